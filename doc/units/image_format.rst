@@ -1,0 +1,275 @@
+.. ============================================================================
+.. image_format.rst : rule image format and rule compiler
+.. ============================================================================
+
+Rule image format
+=================
+
+1. Design
+---------
+
+A rule set is compiled into up to four DFAs. Each DFA is stored as a delta
+finite automaton (dFA) with char-state compression, as described in "Fast
+packet processing on high-performance architectures", sections 2.1.2 (Delta
+Finite Automaton), 2.1.4 (Compressing char-state pairs) and 2.1.5 (dFA with
+C-S). An engine keeps the current state's full transition set, 256 entries of
+8 bits, in registers. On every byte it follows the entry for the byte to the
+next state's record and patches the set with the pairs the record carries.
+The localparams for every field below are in ``rtl/include/el_img_defs.vh``.
+
+A state is named by a character and an 8-bit index. The characters form 16
+groups (group = ``char[7:4]``), and each group has a region of up to 256
+indirection entries. Entry ``b`` of the live set holds the index of the next
+state within region ``b[7:4]``, so the next state's indirection entry is the
+word at ``region_base[b[7:4]] + set[b]``. A state that is entered through
+characters of several groups has one indirection entry in each of those
+groups. All entries of one state carry the same header and inline pairs and
+share the same overflow, resume and match words.
+
+The pairs of a state are its dFA differences. State ``t`` carries a pair for
+character ``c`` exactly when some predecessor ``p`` of ``t`` (a state with a
+transition into ``t``) has ``next(p, c) != next(t, c)``. Patching the full set
+of any predecessor with the pairs of ``t`` therefore gives the full set of
+``t``. A pair holds the character and the index of ``next(t, c)`` in region
+``c[7:4]``. Pairs are sorted by character, and a state has at most 256.
+
+2. Rule memory
+--------------
+
+The rule memory holds 16,384 words of 256 bits in 64 single-port banks of 256
+rows. Words are interleaved over the banks as shown in the table below.
+
+============== ========== ==========================================
+Field          Bits       Meaning
+============== ========== ==========================================
+bank           addr[5:0]  one of 64 banks
+row            addr[13:6] row within the bank
+============== ========== ==========================================
+
+Every region base is a multiple of 64, so the bank of an indirection entry is
+the low six bits of its index. A generation image occupies one contiguous
+range of the rule memory that starts at a multiple of 64 words, and every
+address inside the image is an absolute 14-bit rule-memory address.
+
+A saved state (flow context, stream-state table) is the 14-bit address of any
+one of the state's indirection entries, zero-extended to ``EL_STATE_W``.
+
+3. Indirection entry
+--------------------
+
+An indirection entry is one word: a 64-bit header and 12 inline pairs. The
+header fields are listed in the following table.
+
+============ ========= =====================================================
+Field        Bits      Meaning
+============ ========= =====================================================
+accept       0         the state has a match list
+pairs        9:1       total pair count, 0 to 256
+match        23:10     match-list address (0 when accept is 0)
+more         37:24     address of the first overflow word (0 when pairs <= 12)
+resume       51:38     resume-list address (0 when the resume count is 0)
+resume count 60:52     pairs in the resume list, 0 to 256
+reserved     63:61     zero
+============ ========= =====================================================
+
+Inline pair ``k`` (0 to 11) occupies bits ``[64+16k+15 : 64+16k]``. A pair is
+``{character[15:8], index[7:0]}``. Pairs 12 and up are held in overflow words
+at consecutive addresses from ``more``. Overflow word ``j`` holds pairs
+``12+16j`` to ``27+16j``, pair ``k`` of the word at bits ``[16k+15:16k]``. Pair
+slots beyond the count are zero and must not be applied, because a zero slot
+is a valid pair (character 0, index 0).
+
+An engine that enters state ``t`` through byte ``b`` reads the entry, applies
+all ``pairs`` pairs to its set, reading ``ceil((pairs - 12) / 16)`` overflow
+words when ``pairs`` is above 12, and reports the match list when ``accept``
+is set. Because the pairs are exact differences, the order in which they are
+applied within one state is free.
+
+4. Root set, resume list and match list
+---------------------------------------
+
+The root (start) state's full set is stored in 8 consecutive words. Word
+``w`` holds set entries ``32w`` to ``32w+31``, entry ``b`` at bits
+``[8(b%32)+7 : 8(b%32)]``. A job with its restart bit set loads these words
+and is then in the root state.
+
+The resume list of a state holds its differences from the root set, that is
+one pair for every character ``c`` with ``next(t, c) != next(root, c)``, in
+words of 16 pairs at consecutive addresses with the overflow word layout. To
+resume a saved state an engine loads the root set, reads the saved entry, and
+applies the ``resume count`` pairs of its resume list. The inline and overflow
+pairs of the entry are not applied on resume. The root state's resume count
+is 0.
+
+A match list is one or more consecutive words of 16 entries of 16 bits. Entry
+``k`` sits at bits ``[16k+15:16k]`` and holds the rule id in bits 11:0 and the
+last flag in bit 15. Bits 14:12 are zero. The list ends at the first entry
+with the last flag set. Rule ids are sorted ascending, and states with equal
+rule sets share one list.
+
+5. Placement
+------------
+
+The compiler places records so that engines working in the same part of a
+DFA meet in as few banks as possible. The rules it follows are:
+
+* Each group's region has ``64 * ceil(n / 64)`` words for ``n`` entries, so
+  every region base is a multiple of 64. Every group has at least one entry,
+  because every state has a transition on every byte.
+* Indices are chosen bank by bank rather than in order. The entries that the
+  root state leads to (the root state's own entries and those of its
+  successors, for every group) are placed first, each in the bank used least
+  by that set so far, so that engines in the root state spread over up to 64
+  banks.
+* The entries of one state in different groups are placed in different banks
+  where the region has room.
+* Overflow, resume, match and root-set words fill the free words of the
+  regions first and then follow the last region. Each list is a run of
+  consecutive addresses, so its words fall in consecutive banks.
+
+Engines that ask for the same word in the same cycle (for example several
+engines looping in the root state on bytes of one group) all name one entry.
+If the arbiter grants every request for one word in a cycle and broadcasts
+the data, such requests cost one bank cycle. The image does not depend on
+this option.
+
+6. Generation image
+-------------------
+
+A generation image is what the rule-image DMA loads from DRAM. It is a
+sequence of 256-bit words in the order given by the following table.
+
+============================= ===================================================
+Words                         Contents
+============================= ===================================================
+0                             generation header
+1 to D                        one DFA header per DFA (D = number of DFAs)
+D+1 to D+A                    action table (A words)
+D+A+1 to D+A+W                rule-memory words, copied to base to base+W-1
+============================= ===================================================
+
+The generation header fields are listed in the next table. All other bits
+are zero.
+
+=============== ========== =====================================================
+Field           Bits       Meaning
+=============== ========== =====================================================
+magic           31:0       32'h454C5249
+version         39:32      1
+dfas            42:40      number of DFAs D, 1 to 4
+rules           60:48      rule count, one more than the highest rule id
+base            77:64      rule-memory base address, a multiple of 64
+words           94:80      rule-memory word count W, 1 to 16,384
+actions         102:96     action word count A = ceil(rules / 64)
+=============== ========== =====================================================
+
+A DFA header word holds the fields in the next table.
+
+=============== ========== =====================================================
+Field           Bits       Meaning
+=============== ========== =====================================================
+region g        14g+13:14g base address of the region of group g (g = 0 to 15)
+root set        237:224    address of the first of the 8 root-set words
+root entry      251:238    address of an indirection entry of the root state
+reserved        255:252    zero
+=============== ========== =====================================================
+
+The root entry is the state to save for a stream that has not yet consumed a
+byte. The action of rule ``r`` is held in action word ``r / 64`` at bits
+``[4(r%64)+3 : 4(r%64)]``, with the codes 0 (report), 1 (drop packet) and 2
+(block flow). Rule ids without a rule have action 0 and never match.
+
+7. Rule compiler
+----------------
+
+The rule compiler (``dv/rulec/rulec.py``) reads a rule file and writes the
+generation image, the uncompressed DFAs and a summary. It uses the Python
+standard library only.
+
+7.1 Rule files
+~~~~~~~~~~~~~~
+
+A rule file has one rule per line: the rule id (0 to 4095), the action
+(``report``, ``drop`` or ``block``) and the regular expression, separated by
+single spaces. The regular expression is the rest of the line and may contain
+spaces. Blank lines and lines starting with ``#`` are ignored. Rule ids are
+unique.
+
+7.2 Regular expressions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The expressions are byte-oriented and form a subset of Python's ``re`` syntax
+with the same meaning (bytes patterns with ``re.DOTALL``). The supported
+elements are listed in the following table.
+
+======================== =====================================================
+Element                  Meaning
+======================== =====================================================
+``a``                    literal byte
+``\n \r \t \f \v \0``    control characters
+``\xHH``                 byte by value
+``\.`` and similar       escaped metacharacter
+``\d \w \s \D \W \S``    ASCII digit, word and space classes
+``[a-z0-9_]``            class with ranges, escapes allowed inside
+``[^...]``               negated class
+``.``                    any byte
+``*  +  ?``              zero or more, one or more, optional
+``{m} {m,n} {m,}``       bounded repeat, m and n up to 255
+``( ) (?: )  |``         grouping and alternation
+``^``                    start anchor, first character of the expression only
+======================== =====================================================
+
+An expression that can match the empty string is refused, because it would
+match at every offset.
+
+7.3 Match semantics
+~~~~~~~~~~~~~~~~~~~
+
+A scan stream is the sequence of bytes of one direction of one flow, with
+offsets counted from 0. Rule ``r`` matches at offset ``e`` when some substring
+that ends at byte ``e`` matches its expression. For an anchored rule (``^``)
+the substring must also start at offset 0. Every offset at which a rule
+matches is reported once for that rule, however many substrings end there.
+Leftmost or longest preference does not apply.
+
+A stream that restarts (restart bit) begins again at offset 0 for anchored
+rules.
+
+7.4 DFA assignment
+~~~~~~~~~~~~~~~~~~
+
+With ``--dfas D`` the rule with id ``r`` goes to DFA ``r mod D``. Each DFA is
+built from its rules by Thompson construction, subset construction over the
+byte alphabet and minimization, and is then compressed. An unanchored rule is
+matched by a self-loop on every byte at the NFA start.
+
+7.5 Outputs
+~~~~~~~~~~~
+
+The compiler writes the files listed in the next table into its output
+folder. Every hex file has one value per line, most significant digit first,
+and can be read with ``$readmemh``.
+
+======================== =====================================================
+File                     Contents
+======================== =====================================================
+``image.hex``            generation image, one 256-bit word (64 digits) a line
+``dfaN_next.hex``        next state, line ``s*256 + c``, 16 bits
+``dfaN_state.hex``       per state: ``{accept, count[14:0], offset[15:0]}``
+``dfaN_match.hex``       match-list rule ids, 12 bits, indexed by offset
+``dfaN_entry.hex``       per state: address of its first indirection entry
+``actions.hex``          action code per rule id, 4 bits
+``summary.json``         rules, DFA assignment, states, regions, word counts
+======================== =====================================================
+
+State 0 is the root state of every DFA. The match entries of state ``s`` are
+lines ``offset`` to ``offset + count - 1`` of the match file.
+
+7.6 Errors
+~~~~~~~~~~
+
+The compiler stops with a message and exit status 1 when a rule cannot be
+parsed, matches the empty string, or has a duplicate or out-of-range id, when
+a group is entered into more than 256 states, when a DFA exceeds 65,536
+states, and when the image does not fit between its base and the end of the
+rule memory.
