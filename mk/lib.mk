@@ -1,0 +1,28 @@
+# ============================================================================
+# lib.mk : shared block unit tests
+# ============================================================================
+
+LIB_BUILD     := $(BUILD)/lib
+LIB_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
+                 --timescale 1ns/1ps --x-assign unique --x-initial unique
+LIB_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
+LIB_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+                 dv/checkers/el_axi_chk.sv dv/checkers/el_lib_bind.sv
+LIB_ASAP7     := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
+LIB_SOURCES   := $(wildcard rtl/lib/*.v rtl/lib/asap7/*.v dv/checkers/*.sv dv/unit/lib/*.sv)
+
+# lib_test(name, top, extra verilator arguments)
+define lib_test
+.PHONY: test-lib-$(1)
+test-lib-$(1): $(LIB_BUILD)/$(1)/V$(2)
+	$(LIB_BUILD)/$(1)/V$(2) $(LIB_RUN_ARGS)
+
+$(LIB_BUILD)/$(1)/V$(2): $(LIB_SOURCES) rtl/lib.f mk/lib.mk
+	mkdir -p $(LIB_BUILD)/$(1)
+	$(LIB_VERILATOR) --Mdir $(LIB_BUILD)/$(1) --top-module $(2) $(3) -f rtl/lib.f \
+	    $(LIB_CHECKERS) dv/unit/lib/el_lib_tb_pkg.sv $(filter-out %/el_lib_tb_pkg.sv,$(wildcard dv/unit/lib/*.sv))
+
+TESTS += lib-$(1)
+endef
+
+$(eval $(call lib_test,fifo,tb_el_fifo,))
