@@ -1,0 +1,35 @@
+# ============================================================================
+# top.mk : lint, elaboration and test entry points
+# ============================================================================
+
+TOP_F       := rtl/el_top.f
+JOBS        ?= $(shell nproc)
+LINT_DIR    := $(BUILD)/lint
+ELAB_DIR    := $(BUILD)/elab
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F)
+
+.PHONY: lint lint-verilator lint-slang elab test regs
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR_LINT)
+
+lint-slang:
+	slang --top el_top -f $(TOP_F) -Weverything -Wno-unused-but-set-net \
+	  -Wno-unused-param -Wno-unused-port -Wno-implicit-port-type-mismatch --error-limit 50
+
+elab:
+	mkdir -p $(ELAB_DIR)
+	yosys -q -l $(ELAB_DIR)/elab.log -p "read_slang --top el_top -f $(TOP_F); \
+	  hierarchy -check -top el_top; proc; flatten; opt_clean; \
+	  check -assert -noinit -mapped; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+test:
+	@scripts/run_tests.sh "$(TESTS)" "$(XFAIL)" $(JOBS)
+
+regs:
+	$(PYTHON) sw/gen_regs.py

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : run make test targets in parallel and tally
+# ============================================================================
+# usage: run_tests.sh "<tests>" "<known-issue tests>" <jobs>
+set -u
+tests=($1)
+known=" $2 "
+jobs=${3:-4}
+logdir=build/logs
+mkdir -p "$logdir"
+
+run_one() {
+  local name=$1
+  local start=$SECONDS
+  if make --no-print-directory "test-$name" >"build/logs/$name.log" 2>&1; then
+    echo "PASS $name $((SECONDS - start))s"
+  else
+    echo "FAIL $name $((SECONDS - start))s"
+  fi
+}
+export -f run_one
+
+results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+echo "$results" | sort -k2
+
+passed=0
+failed=0
+known_failed=0
+while read -r verdict name _; do
+  [ -z "${verdict:-}" ] && continue
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    case "$known" in *" $name "*) echo "note: known-issue test $name now passes" ;; esac
+  elif [ "$verdict" = FAIL ]; then
+    case "$known" in
+      *" $name "*) known_failed=$((known_failed + 1)); echo "known issue: $name (doc/known_issues.rst)" ;;
+      *) failed=$((failed + 1)); echo "---- $name (last lines of build/logs/$name.log)"; tail -n 20 "$logdir/$name.log" ;;
+    esac
+  fi
+done <<<"$results"
+
+if [ "${#tests[@]}" -eq 0 ]; then
+  echo "no tests defined"
+  exit 1
+fi
+echo "known-issue tests failing as listed: $known_failed"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
