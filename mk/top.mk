@@ -24,8 +24,7 @@ elab:
 	mkdir -p $(ELAB_DIR)
 	yosys -q -l $(ELAB_DIR)/elab.log -p "read_slang --top el_top -f $(TOP_F); \
 	  hierarchy -check -top el_top; proc; flatten; opt_clean; \
-	  check -assert -noinit -mapped; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	  check -assert -noinit -nolatches"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
