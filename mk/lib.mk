@@ -7,7 +7,7 @@ LIB_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
 LIB_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 LIB_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
-                 dv/checkers/el_axi_chk.sv dv/checkers/el_lib_bind.sv
+                 dv/checkers/el_lib_bind.sv
 LIB_ASAP7     := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
 LIB_SOURCES   := $(wildcard rtl/lib/*.v rtl/lib/asap7/*.v dv/checkers/*.sv dv/unit/lib/*.sv)
 
@@ -26,3 +26,6 @@ TESTS += lib-$(1)
 endef
 
 $(eval $(call lib_test,fifo,tb_el_fifo,))
+$(eval $(call lib_test,rr_arb,tb_el_rr_arb,))
+$(eval $(call lib_test,ram,tb_el_ram,))
+$(eval $(call lib_test,ram_asap7,tb_el_ram,$(LIB_ASAP7)))

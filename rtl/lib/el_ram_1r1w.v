@@ -1,0 +1,127 @@
+// ============================================================================
+// el_ram_1r1w.v : one-read one-write RAM wrapper
+// ============================================================================
+
+module el_ram_1r1w #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 256
+) (
+    input  wire                                         clk,
+    input  wire                                         re,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] raddr,
+    output wire [                            WIDTH-1:0] rdata,
+    input  wire                                         we,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] waddr,
+    input  wire [                            WIDTH-1:0] wdata
+);
+
+  localparam integer ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+`ifdef EL_ASAP7
+  localparam integer FLOP_MAX_BITS = 2048;
+  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS) ? 1 : 0;
+`else
+  localparam integer USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO == 0) begin : g_flop
+
+      // ======================================================================
+      // Behavioral array
+      // ======================================================================
+      reg [WIDTH-1:0] ram_memory[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata;
+
+      always @(posedge clk) begin
+        if (we) begin
+          ram_memory[waddr] <= wdata;
+        end
+        if (re) begin
+          ram_rdata <= ram_memory[raddr];
+        end
+      end
+
+      assign rdata = ram_rdata;
+
+    end else begin : g_macro
+
+      // ======================================================================
+      // Macro selection
+      // ======================================================================
+      localparam integer MACRO_WIDTH = 64;
+      localparam integer MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
+      localparam integer MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+      localparam integer DEPTH_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam integer WIDTH_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam integer PADDED_WIDTH = WIDTH_TILES * MACRO_WIDTH;
+      localparam integer BANK_WIDTH = (DEPTH_TILES > 1) ? $clog2(DEPTH_TILES) : 1;
+      localparam integer WIDE_ADDR_WIDTH = MACRO_ADDR_WIDTH + BANK_WIDTH;
+
+      // ======================================================================
+      // Address and data split
+      // ======================================================================
+      wire [WIDE_ADDR_WIDTH-1:0] ram_wide_raddr;
+      wire [WIDE_ADDR_WIDTH-1:0] ram_wide_waddr;
+      wire [MACRO_ADDR_WIDTH-1:0] ram_macro_raddr = ram_wide_raddr[MACRO_ADDR_WIDTH-1:0];
+      wire [MACRO_ADDR_WIDTH-1:0] ram_macro_waddr = ram_wide_waddr[MACRO_ADDR_WIDTH-1:0];
+      wire [BANK_WIDTH-1:0] ram_read_bank = ram_wide_raddr[WIDE_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      wire [BANK_WIDTH-1:0] ram_write_bank = ram_wide_waddr[WIDE_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      wire [PADDED_WIDTH-1:0] ram_padded_wdata;
+      wire [DEPTH_TILES*PADDED_WIDTH-1:0] ram_tile_rdata;
+      reg [BANK_WIDTH-1:0] ram_read_bank_s1;
+
+      if (WIDE_ADDR_WIDTH > ADDR_WIDTH) begin : g_addr_pad
+        assign ram_wide_raddr = {{(WIDE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, raddr};
+        assign ram_wide_waddr = {{(WIDE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, waddr};
+      end else begin : g_addr_full
+        assign ram_wide_raddr = raddr;
+        assign ram_wide_waddr = waddr;
+      end
+
+      if (PADDED_WIDTH > WIDTH) begin : g_data_pad
+        assign ram_padded_wdata = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wdata};
+      end else begin : g_data_full
+        assign ram_padded_wdata = wdata;
+      end
+
+      // ======================================================================
+      // Macro tiles
+      // ======================================================================
+      genvar depth_index;
+      genvar width_index;
+      for (depth_index = 0; depth_index < DEPTH_TILES; depth_index = depth_index + 1) begin : g_row
+        wire ram_tile_re = re && (ram_read_bank == depth_index);
+        wire ram_tile_we = we && (ram_write_bank == depth_index);
+        for (
+            width_index = 0; width_index < WIDTH_TILES; width_index = width_index + 1
+        ) begin : g_col
+          el_ram_1r1w_macro #(
+              .MACRO_DEPTH(MACRO_DEPTH),
+              .MACRO_WIDTH(MACRO_WIDTH)
+          ) u_macro (
+              .clk(clk),
+              .re(ram_tile_re),
+              .raddr(ram_macro_raddr),
+              .rdata(ram_tile_rdata[depth_index*PADDED_WIDTH+width_index*MACRO_WIDTH+:MACRO_WIDTH]),
+              .we(ram_tile_we),
+              .waddr(ram_macro_waddr),
+              .wdata(ram_padded_wdata[width_index*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+
+      // ======================================================================
+      // Read bank select
+      // ======================================================================
+      always @(posedge clk) begin
+        if (re) begin
+          ram_read_bank_s1 <= ram_read_bank;
+        end
+      end
+
+      assign rdata = ram_tile_rdata[ram_read_bank_s1*PADDED_WIDTH+:WIDTH];
+
+    end
+  endgenerate
+
+endmodule
