@@ -1,0 +1,587 @@
+.. ============================================================================
+.. interface.rst : ports, registers, memory structures and behaviour
+.. ============================================================================
+
+Elster-DPI interface specification
+==================================
+
+1. Design
+---------
+
+Elster-DPI inspects one 50GbE port inline. Frames enter on a 128-bit AXI4-Stream
+slave, are stored on chip, classified to a bidirectional TCP or UDP flow and
+checked against the flow's TCP sequence state. New in-order stream bytes are
+scanned by delta-DFA engines against up to four DFAs of the active rule
+generation. Each frame then leaves on a 128-bit AXI4-Stream master in the
+sequence order of its flow, or is dropped. Flow contexts, held out-of-order
+segments, the event ring and rule images live in DRAM behind one 256-bit AXI4
+master. Software configures the block through APB4 and is told of events
+through one interrupt.
+
+The block has one clock (600 MHz in the reference flow) and one active-low
+asynchronous reset. The APB port runs on the same clock.
+
+2. Ports
+--------
+
+2.1 Signal list
+~~~~~~~~~~~~~~~
+
+The block has the ports listed in the following table. Directions are seen
+from the block.
+
+==================== ====== ======= =================================================
+Signal               Dir    Width   Description
+==================== ====== ======= =================================================
+clk                  in     1       clock
+rst_n                in     1       asynchronous reset, active low
+s_axis_tvalid        in     1       ingress beat valid
+s_axis_tready        out    1       ingress beat accepted
+s_axis_tdata         in     128     ingress data, byte 0 of the beat in bits 7:0
+s_axis_tkeep         in     16      byte enables (contiguous from bit 0)
+s_axis_tlast         in     1       last beat of a frame
+s_axis_tuser         in     5       bits 3:0 port number, bit 4 MAC error (valid with tlast)
+m_axis_tvalid        out    1       egress beat valid
+m_axis_tready        in     1       egress beat accepted
+m_axis_tdata         out    128     egress data
+m_axis_tkeep         out    16      byte enables
+m_axis_tlast         out    1       last beat of a frame
+m_axis_tuser         out    5       bits 3:0 port number of the ingress frame, bit 4 zero
+m_axi_aw*            out    --      write address: awid 8, awaddr 40, awlen 8, awsize 3, awburst 2
+m_axi_w*             out    --      write data: wdata 256, wstrb 32, wlast
+m_axi_b*             in     --      write response: bid 8, bresp 2
+m_axi_ar*            out    --      read address: arid 8, araddr 40, arlen 8, arsize 3, arburst 2
+m_axi_r*             in     --      read data: rid 8, rdata 256, rresp 2, rlast
+apb_psel .. pprot    in     --      APB4: paddr 12, pwdata 32, pstrb 4, pprot 3
+apb_pready           out    1       transfer complete
+apb_prdata           out    32      read data
+apb_pslverr          out    1       error response
+irq                  out    1       interrupt, level, active high
+==================== ====== ======= =================================================
+
+2.2 Stream ports
+~~~~~~~~~~~~~~~~
+
+A frame is carried without its FCS. Every beat but the last has all 16 bytes
+valid, and the last beat has 1 to 16 valid bytes from byte 0. The MAC error
+bit is sampled with tlast. Frames of 14 to 2,048 bytes are processed. Longer
+frames are malformed (section 7.2). Egress frames are byte-for-byte the
+ingress frames. Frames of different flows may leave in any order, and frames
+of one flow leave in the order given in section 7.4.
+
+2.3 DRAM port
+~~~~~~~~~~~~~
+
+Every burst is INCR with 32-byte beats (awsize and arsize 5) and full write
+strobes, and no burst crosses a 4 KiB boundary. The ID names the client in
+bits 7:5, as shown below, and the client's own tag in bits 4:0. Read data of
+different IDs may return in any order. Read data and write responses of one
+ID return in request order.
+
+====== ====================== ================================================
+Client Unit                   Traffic
+====== ====================== ================================================
+0      flow table             signature blocks, slots, table clear
+1      reassembly store       held frames, segment lists, free-block stack
+2      event ring             event records (writes only)
+3      rule-image DMA         generation images (reads only)
+====== ====================== ================================================
+
+No client reads an address to which it has a write whose response has not
+returned. A response other than OKAY is an error (section 10.3).
+
+AXI4 cannot abandon a write burst, so the block's reset must also reset the
+block's port of the memory interconnect. While rst_n is low the interconnect
+drops every transaction of the block, and after reset the block expects no
+response to a request it made before.
+
+2.4 Register port
+~~~~~~~~~~~~~~~~~
+
+APB4 transfers complete with one wait state or more. Accesses must be 32-bit
+aligned words; pstrb is ignored for reads. A write with pstrb other than 4'hF
+writes the enabled bytes only. An access to an unused offset reads zero, is
+ignored when written, and answers with pslverr. pprot is ignored.
+
+3. Memory structures
+--------------------
+
+3.1 Sizes
+~~~~~~~~~
+
+The flow capacity ``F`` is ``2^FLOWS_LOG2`` (a top-level parameter from 16 to
+24, default 20). The DRAM structures and their sizes are given in the
+following table. Each base register must be aligned to 4 KiB, and the
+structures must not overlap.
+
+================== =================== ========================================
+Structure          Base register       Size
+================== =================== ========================================
+signature array    SIG_BASE            ``F/2`` buckets of 32 bytes
+slot array         SLOT_BASE           ``2F`` slots of 128 bytes
+segment lists      LIST_BASE           ``2F`` records of 64 bytes
+block pool         BLOCK_BASE          BLOCKS blocks of 2,048 bytes
+free-block stack   STACK_BASE          BLOCKS entries of 4 bytes
+event ring         RING_BASE           ``2^RING_SIZE_LOG2`` records of 32 bytes
+generation image   RULE_SRC            section 9.4
+================== =================== ========================================
+
+3.2 Flow table
+~~~~~~~~~~~~~~
+
+The flow table is a two-choice cuckoo table of ``F/2`` buckets with four slots
+each, so it has twice as many slots as flows. Bucket ``b`` owns slots ``4b``
+to ``4b+3`` and the signature block at ``SIG_BASE + 32b``. Its entry ``i``
+(bytes ``8i`` to ``8i+7``) describes slot ``4b+i`` as listed in the following
+table.
+
+=========== ======== ====================================================
+Field       Bits     Meaning
+=========== ======== ====================================================
+fingerprint 47:0     48-bit fingerprint of the flow's key
+age         55:48    aging epoch of the last write-back
+gen         56       rule generation slot of the flow
+held        62       the flow has held segments
+valid       63       the slot holds a flow
+=========== ======== ====================================================
+
+Slot ``s`` is at ``SLOT_BASE + 128s``. Bytes 0 to 63 hold the canonical key
+(section 8.1) from bit 0, zero-padded, and bytes 64 to 127 hold the flow
+context (section 8.6). A flow is stored in bucket ``b1`` or ``b2`` of its key
+(section 8.2). Fingerprints are unique within the two buckets of a flow.
+
+3.3 Reassembly store
+~~~~~~~~~~~~~~~~~~~~
+
+A held segment is stored in one block: word 0 (bytes 0 to 31) is a segment
+header and bytes 32 onward hold the whole frame. A frame above 2,016 bytes is
+never held. The segment header is laid out as in the following table.
+
+=============== ========= ==============================================
+Field           Bits      Meaning
+=============== ========= ==============================================
+seq             31:0      sequence number of the first payload byte
+frame length    43:32     frame length in bytes
+payload offset  54:44     offset of the first payload byte in the frame
+payload length  66:55     payload bytes
+flags           74:67     TCP flags
+dir             75        direction bit of the frame
+port            79:76     ingress port
+=============== ========= ==============================================
+
+The segment list of the flow in slot ``s`` is the 64-byte record at
+``LIST_BASE + 64s``. It holds eight 64-bit entries, each as below. Valid
+entries of one direction are sorted by sequence number (modulo ``2^32``
+relative to the direction's next expected number).
+
+======== ========= =================================================
+Field    Bits      Meaning
+======== ========= =================================================
+block    14:0      block index
+dir      15        direction
+length   27:16     payload length
+valid    28        entry in use
+seq      63:32     sequence number of the first payload byte
+======== ========= =================================================
+
+The free-block stack holds 32-bit block indices at ``STACK_BASE + 4k``.
+Initialization writes index ``k`` at position ``k`` for every block. Its top
+and an on-chip cache are not visible to software.
+
+3.4 Event ring
+~~~~~~~~~~~~~~
+
+The event ring holds ``2^RING_SIZE_LOG2`` records of 32 bytes at
+``RING_BASE + 32i``. The hardware writes record RING_HEAD and then advances
+RING_HEAD, only after the write response. Software reads records from
+RING_TAIL and advances RING_TAIL. The ring is full when ``RING_HEAD + 1``
+equals RING_TAIL modulo the size, so one record is never used. Section 10
+gives the record.
+
+4. Registers
+------------
+
+The register map is generated with the C header ``sw/el_regs.h`` from
+``sw/el_regs.csv`` by ``sw/gen_regs.py``. Access types are RO (read only),
+RW (read and write), W1C (write one to clear) and W1S (write one to set,
+reads zero). Every register resets to the value listed. The table below is
+the generated register list.
+
+.. include:: registers.inc.rst
+
+The counters are 64 bits wide at offsets ``0x100 + 8n``. Reading the low word
+captures the high word, and the next read of the high word returns the
+captured value. Counters wrap and are not cleared by reads. They are listed
+with their meaning in section 11.
+
+5. Initialization and reset
+---------------------------
+
+5.1 Reset
+~~~~~~~~~
+
+While rst_n is low, s_axis_tready and m_axis_tvalid are low, no AXI request
+is issued, and the APB port answers transfers with pready and reads of zero.
+No RAM content is relied on after reset.
+
+The MAC and the host are not reset with the block. Their view is as follows:
+
+* A frame whose beats had started entering when rst_n fell is lost. After
+  reset the block accepts beats and discards them up to and including the
+  first beat with tlast, and counts one RESET_DISCARD. These beats are
+  accepted even while initialization runs.
+* A frame that was partly sent on m_axis when rst_n fell is never completed.
+  The host sees its first beats without tlast, followed by the first beat of
+  the next frame the block sends. The host (or the integration, by resetting
+  the host's receive path with the block) must discard such a frame.
+* The DRAM view is given in section 2.3.
+
+5.2 Initialization
+~~~~~~~~~~~~~~~~~~
+
+After reset, STATUS.READY is 0 and s_axis_tready is low except for the
+discard of section 5.1. Software programs the base addresses, sizes and
+policies and then sets CTRL.ENABLE. The hardware clears every signature entry
+(valid 0) and writes the free-block stack, with STATUS.INIT_BUSY set. Then it
+sets STATUS.READY and accepts frames. Registers that describe DRAM structures
+must not change while CTRL.ENABLE is 1. Clearing CTRL.ENABLE has no effect
+other than on the next initialization, which needs a block reset.
+
+5.3 Quiesce
+~~~~~~~~~~~
+
+Setting CTRL.QUIESCE stops ingress at the next frame boundary. Frames already
+accepted are processed and sent or dropped, and every DRAM transaction
+completes. STATUS.IDLE is then 1. Clearing CTRL.QUIESCE opens ingress again.
+
+6. Rule generations
+-------------------
+
+6.1 Loading
+~~~~~~~~~~~
+
+A rule set is loaded as a generation image (section 9.4) by the rule-image
+DMA. Software writes RULE_SRC and sets RULE_CTRL.START. The block has two
+generation slots. The DMA picks the slot that holds no loaded generation, or
+the slot that is loaded but no longer in use. When neither is free, the load
+waits (RULE_STATUS.BUSY stays 1) until the older generation is freed, unless
+RULE_CTRL.REPLACE is set. The image's rule words must not overlap the rule
+words of the generation still in use, or the load ends with
+RULE_STATUS.ERROR. A bad magic number or version also ends with ERROR. At the
+end of a good load the slot becomes RULE_STATUS.CURRENT, RULE_STATUS.DONE is
+set, and a RULE_LOADED event is written. RULE_CTRL.START while BUSY is 1 is
+ignored.
+
+6.2 Use
+~~~~~~~
+
+A flow takes the current generation when it is created or restarted by a
+SYN. Existing flows keep their generation until they end. A generation is
+free when no live flow holds it and no scan job of it is in flight.
+
+In replace mode the DMA waits until no job of the generation in use is in
+flight, then overwrites it. Every flow of the replaced generation moves to
+the new one at its next job, with its DFA states restarted from the start
+state.
+
+7. Frame processing
+-------------------
+
+7.1 Classes
+~~~~~~~~~~~
+
+The parser reads Ethernet, up to two VLAN tags (TPID 0x8100 or 0x88A8), IPv4
+with options, and IPv6 with hop-by-hop, routing and destination-options
+headers. Every frame falls in one of the classes below.
+
+=================== =============================================================
+Class               Frames
+=================== =============================================================
+tracked TCP         IPv4 or IPv6, unfragmented, protocol 6, headers and checksums good
+tracked UDP         IPv4 or IPv6, unfragmented, protocol 17, headers and checksums good
+uninspected         non-IP, other protocols, IPv4 fragments, IPv6 fragment header
+error               MAC error, bad IPv4 header checksum, bad TCP or UDP checksum,
+                    truncated or inconsistent headers, frame above 2,048 bytes
+=================== =============================================================
+
+Uninspected frames are forwarded and counted (UNINSPECTED). Error frames are
+dropped and counted by reason, unless POLICY.PARSE_ERR_FWD is set, in which
+case they are forwarded uninspected (and counted by reason and as
+UNINSPECTED). A UDP checksum of zero over IPv4 means no checksum. The payload
+of a tracked frame is given by the IP length fields, so Ethernet padding is
+not payload.
+
+7.2 Verdicts
+~~~~~~~~~~~~
+
+A tracked frame gets one verdict: forward, drop, or block. Block drops the
+frame and every later frame of the flow, in both directions, until the flow
+ends. The verdict comes from the first rule of the list below that applies.
+
+#. The flow is blocked: drop (DROP_BLOCKED).
+#. The flow table refused the flow (section 8.3): forward uninspected, or drop
+   when POLICY.TABLE_FULL_DROP is 1 (DROP_TABLE_FULL).
+#. The frame is held (section 8.5): no verdict until it is released.
+#. The frame carries no new in-order byte (pure ACK, full retransmission,
+   empty UDP datagram): forward. A full retransmission is counted RETRANS.
+#. The frame conflicts with held bytes (section 8.5): drop, unless
+   POLICY.EVASION_FWD is 1.
+#. Otherwise the frame's new bytes are scanned, and the most severe action of
+   the rules that matched in them applies: block, then drop, then forward.
+   Report-only rules and no match forward the frame.
+
+7.3 Match reports
+~~~~~~~~~~~~~~~~~
+
+Every match of a rule in a frame's scanned bytes is counted (MATCHES). The
+first four matches of a frame, in order of stream offset, each write a MATCH
+event, and the fourth carries the overflow flag when the frame had more.
+Matches of several DFAs at the same offset are ordered by DFA index, then
+rule id.
+
+7.4 Output order
+~~~~~~~~~~~~~~~~
+
+Frames of one flow leave in the order in which the flow tracking accepted
+them, which is sequence order for each direction: a held frame leaves after
+the frames that fill the gap before it. Frames of both directions of a flow
+share this order. Uninspected, error-forwarded and refused frames have no
+flow order and leave as soon as they are stored. No frame is duplicated, and
+a frame is lost only by a counted drop.
+
+8. Flow tracking
+----------------
+
+8.1 Canonical key
+~~~~~~~~~~~~~~~~~
+
+A flow is named by its canonical key. Its two ends are (source address,
+source port) and (destination address, destination port). IPv4 addresses are
+zero-extended to 128 bits. The end that is lower, comparing the address and
+then the port as unsigned numbers, is the lo end. The key is laid out as in
+the following table. A frame whose source is the hi end has direction 1,
+otherwise 0.
+
+=========== ========== ============================
+Field       Bits       Contents
+=========== ========== ============================
+port hi     15:0       port of the hi end
+port lo     31:16      port of the lo end
+address hi  159:32     address of the hi end
+address lo  287:160    address of the lo end
+protocol    295:288    6 or 17
+ipv6        296        1 for IPv6
+=========== ========== ============================
+
+8.2 Hashes
+~~~~~~~~~~
+
+The bucket hash, the 48-bit fingerprint and the second bucket are defined in
+the flow-key section of the unit documents (doc/units/fkey.rst), with
+HASH_SEED_LO seeding the bucket hash and HASH_SEED_HI the fingerprint.
+
+8.3 Flow creation and refusal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TCP SYN (SYN set, ACK clear or set) or any UDP datagram of an unknown flow
+creates the flow. A TCP frame without SYN of an unknown flow follows
+POLICY.UNTRACKED: 0 creates the flow from this frame (its sequence number is
+taken as the next expected), 1 forwards it uninspected, 2 drops it; both
+count UNTRACKED. A new flow is inserted into a free slot of ``b1`` or ``b2``.
+When both buckets are full, the kick-out engine relocates flows along a path
+of at most eight moves. When no path exists, or when a stored flow in either
+bucket has the same fingerprint and a different key, the flow is refused
+(TABLE_FULL, event TABLE_FULL) and its frames follow POLICY.TABLE_FULL_DROP.
+A refused flow is looked up again with each later frame.
+
+8.4 Sequence tracking
+~~~~~~~~~~~~~~~~~~~~~
+
+Each direction of a TCP flow has a next expected sequence number ``N``. The
+first SYN of a direction sets ``N`` to its sequence number plus one and the
+direction's stream base to the same value. Stream offsets of a direction are
+``seq - base`` modulo ``2^32``. Comparisons are modulo ``2^32`` (serial
+arithmetic). A data segment ``[s, e)`` of a direction, with ``W`` the hold
+window (HOLD_WINDOW), is classed as follows.
+
+======================== ===================================================
+Condition                Handling
+======================== ===================================================
+``s == N``               in order: bytes scanned, ``N = e``
+``e <= N``               full retransmission: forwarded unscanned (RETRANS)
+``s < N < e``            partial: bytes ``[N, e)`` scanned, ``N = e``
+``N < s <= N + W``       future: held (section 8.5)
+``s > N + W``            out of window: dropped (OUT_OF_WINDOW)
+======================== ===================================================
+
+A SYN on a flow that is established or closing starts a new connection: the
+held segments are freed, the context is reset, the connection epoch advances
+and the flow takes the current generation. A RST with a sequence number
+inside ``[N, N + W]`` of its direction, or a FIN seen from both directions,
+ends the flow. The flow's frames still queued leave in order, its held
+segments are freed, it is deleted from the table, and a FLOW_END event is
+written. Bytes carried by a FIN or RST segment are tracked like any data.
+
+A retransmission of bytes at or after a byte that the block dropped (by a
+rule, a block, an overlap conflict or a hold timeout with the drop policy) is
+dropped, not forwarded unscanned. A UDP datagram is scanned by itself from
+the start state and has no sequence number.
+
+8.5 Held segments
+~~~~~~~~~~~~~~~~~
+
+A future segment is held: the whole frame moves to a block of the
+reassembly store and enters the flow's sorted list (section 3.3), and
+HELD is counted. A flow holds at most eight segments. A segment that would be
+the ninth, or that finds no free block, is dropped (HOLD_REFUSED).
+
+Bytes received first win. Where a new segment overlaps held bytes, only its
+bytes that are not held are kept, and its overlapping bytes are compared with
+the held ones. A difference sets the flow's evasion flag, writes an EVASION
+event, counts EVASION, and drops the segment unless POLICY.EVASION_FWD is 1.
+Released bytes are not kept, so a retransmission of released bytes is
+forwarded unscanned and never compared. An in-order segment that runs into
+the lowest held segment is scanned up to it, its overlap is compared in the
+same way, and any bytes beyond the held segment are scanned in order as a
+further range of the same frame.
+
+When ``N`` reaches the lowest held segment, the held segments that are now in
+order are released: each is read back, scanned and sent in sequence order
+before any later frame of the flow, and counted RELEASED. A held segment is
+never forwarded before its gap is filled, unless the hold timeout applies.
+
+8.6 Flow context
+~~~~~~~~~~~~~~~~
+
+The context is 64 bytes, stored in bytes 64 to 127 of the flow's slot. Its
+layout is given by the ``EL_CTX_*`` constants and is not needed to use the
+block. Software may read it from DRAM for a flow that is not cached, in which
+case it may be stale.
+
+8.7 Timers
+~~~~~~~~~~
+
+Time is counted in ticks of TICK_DIV cycles. A flow that has held a segment
+for HOLD_TIMEOUT ticks without release meets the hold policy: by default the
+gap is skipped (the held segments are released, the DFA states of the
+direction restart from the start state, the skipped bytes are never scanned
+or forwarded later, and a HOLD_TIMEOUT event is written); with
+POLICY.HOLD_DROP the held segments are dropped. A flow without a frame for
+IDLE_TIMEOUT ticks is aged out: it is deleted from the table (FLOW_AGED)
+after its held segments are freed. A timeout and a frame of the same flow are
+applied in one order, and a timeout whose condition no longer holds when it
+is applied has no effect.
+
+9. Scanning
+-----------
+
+9.1 Streams and matches
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A scan stream is one direction of one flow for one DFA. Every in-order byte
+of a TCP direction is scanned exactly once per DFA of the flow's generation,
+in stream order, continuing across frames. A UDP datagram, the first bytes of
+a connection, the first bytes after a skipped gap and the first bytes after a
+generation change start from the DFA's start state.
+
+A rule matches at stream offset ``e`` when some run of stream bytes ending at
+byte ``e`` matches its regular expression, and for a rule anchored with ``^``
+that run starts at stream offset 0 (for UDP, at the first byte of the
+datagram). Each rule reports each such offset once. The regular-expression
+subset and the compiler are described in doc/units/image_format.rst.
+
+9.2 Match record
+~~~~~~~~~~~~~~~~
+
+A match is reported as rule id, flow (slot index), direction and the stream
+offset of its last byte modulo ``2^32``.
+
+9.3 Actions
+~~~~~~~~~~~
+
+Each rule has a 4-bit action: 0 report, 1 drop the frame, 2 block the flow.
+Other values act as report.
+
+9.4 Generation image
+~~~~~~~~~~~~~~~~~~~~
+
+The generation image is defined in doc/units/image_format.rst, section 6.
+
+10. Events and interrupt
+------------------------
+
+10.1 Event record
+~~~~~~~~~~~~~~~~~
+
+Every event is one 32-byte record, laid out as in the following table.
+Unused fields are zero.
+
+=========== ========== =============================================================
+Field       Bits       Contents
+=========== ========== =============================================================
+type        7:0        1 MATCH, 2 EVASION, 3 HOLD_TIMEOUT, 4 TABLE_FULL, 5 FLOW_END,
+                       6 RULE_LOADED, 7 AXI_ERROR
+flags       15:8       bit 8 direction, bit 9 overflow, bit 10 generation slot,
+                       bit 11 the frame was dropped
+rule        31:16      rule id (MATCH)
+slot        63:32      slot index of the flow
+offset      95:64      stream offset (MATCH), sequence number (EVASION, HOLD_TIMEOUT)
+time        127:96     tick count when the record was written
+aux         159:128    MATCH: DFA index; TABLE_FULL: bucket b1; AXI_ERROR: client
+port        163:160    ingress port of the frame
+=========== ========== =============================================================
+
+10.2 Interrupt
+~~~~~~~~~~~~~~
+
+IRQ_STATUS.EVENT is set when the number of records between RING_TAIL and
+RING_HEAD reaches IRQ_THRESHOLD, or IRQ_HOLDOFF ticks after the first record
+written while the count was below it. IRQ_STATUS.ERROR is set with any bit of
+ERR_STATUS. irq is high while any IRQ_STATUS bit is set with its IRQ_MASK bit.
+A write of one to an IRQ_STATUS bit clears it, and a set condition in the same
+cycle wins. A full ring drops new events and counts EVENTS_LOST.
+
+10.3 Errors
+~~~~~~~~~~~
+
+An AXI response other than OKAY sets ERR_STATUS.AXI_READ or AXI_WRITE, records
+the client in ERR_ADDR_CLIENT (first error only, until ERR_STATUS is
+cleared), counts AXI_ERRORS, and writes an AXI_ERROR event while the ring is
+reachable. The frame or flow whose data was affected is dropped (flow table
+or reassembly read) or loses the affected update.
+
+11. Counters
+------------
+
+The counters are listed in the register table of section 4, each with its
+meaning. Every dropped frame is counted by exactly one drop counter:
+DROP_MAC_ERR, DROP_CSUM, DROP_MALFORMED, DROP_TABLE_FULL, DROP_RULE,
+DROP_BLOCKED, OUT_OF_WINDOW, HOLD_REFUSED, EVASION (when dropped) or
+UNTRACKED (when dropped).
+
+12. Ordering where requests meet
+--------------------------------
+
+The outcome wherever two requests can meet on one address or resource is
+given in the following table.
+
+============================================== ===============================================
+Case                                           Outcome
+============================================== ===============================================
+two frames of one flow                         processed in arrival order; leave per 7.4
+frames of different flows                      order free
+a timeout and a frame of one flow              one order; a stale timeout has no effect
+gap-filling segment and hold timeout, same     the segment fills the gap if it passes flow
+cycle                                          tracking first; otherwise the timeout applies
+                                               and the segment is a retransmission of skipped
+                                               bytes (dropped)
+SYN and held segments of the old connection    the held segments are freed first
+block verdict and later queued frames          the later frames are dropped
+APB write of a W1C bit and a hardware set      the set wins
+read of a counter's low word and an increment  the snapshot is taken before the increment
+RING_TAIL write and a new record               both take effect; pending count uses both
+RULE_CTRL.START while BUSY                     ignored
+two events in one cycle                        both written, order between sources free
+AXI read to an address with an unacknowledged  the read waits for the write response
+write of the same client
+============================================== ===============================================
