@@ -71,6 +71,8 @@ def write_vh(rows, path):
     out.append("`ifndef EL_REGS_VH")
     out.append("`define EL_REGS_VH")
     out.append("")
+    out.append("// Every module that includes this file sees every register; most use few.")
+    out.append("/* verilator lint_off UNUSEDPARAM */")
     counter = 0
     for name, fields in registers(rows).items():
         offset = fields[0]["offset"]
@@ -87,6 +89,7 @@ def write_vh(rows, path):
             stem = f"EL_FLD_{name}_{field['field']}"
             out.append(f"localparam integer {stem}{'':<{34 - len(stem)}}= {field['lsb']};")
     out.append(f"localparam integer EL_CNT_N{'':<26}= {counter};")
+    out.append("/* verilator lint_on UNUSEDPARAM */")
     out.append("")
     out.append("`endif")
     out.append("")

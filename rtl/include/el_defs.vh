@@ -7,6 +7,9 @@
 `ifndef EL_DEFS_VH
 `define EL_DEFS_VH
 
+// Every module that includes this file sees every field; most use few.
+/* verilator lint_off UNUSEDPARAM */
+
 // ============================================================================
 // Port and bus widths
 // ============================================================================
@@ -381,5 +384,7 @@ localparam [1:0]   EL_RSOP_FREE      = 2'd3;
 // ============================================================================
 localparam integer EL_PRD_TAG_W      = 8;
 localparam integer EL_BYTES_W        = 6;
+
+/* verilator lint_on UNUSEDPARAM */
 
 `endif

@@ -6,6 +6,8 @@
 `ifndef EL_REGS_VH
 `define EL_REGS_VH
 
+// Every module that includes this file sees every register; most use few.
+/* verilator lint_off UNUSEDPARAM */
 localparam [11:0] EL_REG_ID                          = 12'h000;
 localparam [31:0] EL_RST_ID                          = 32'h454C5354;
 localparam [11:0] EL_REG_VERSION                     = 12'h004;
@@ -166,5 +168,6 @@ localparam integer EL_CNT_RELEASED               = 30;
 localparam [11:0] EL_REG_CNT_DROP_TABLE_FULL         = 12'h1F8;
 localparam integer EL_CNT_DROP_TABLE_FULL        = 31;
 localparam integer EL_CNT_N                          = 32;
+/* verilator lint_on UNUSEDPARAM */
 
 `endif

@@ -2,11 +2,14 @@
 // el_top.v : Elster-DPI top level
 // ============================================================================
 
+`include "el_defs.vh"
+`include "el_regs.vh"
+
 module el_top #(
     parameter integer FLOWS_LOG2 = 20
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ingress from the MAC
     input  wire         s_axis_tvalid,
@@ -56,22 +59,19 @@ module el_top #(
     input  wire         m_axi_rlast,
 
     // registers
-    input  wire         apb_psel,
-    input  wire         apb_penable,
-    input  wire         apb_pwrite,
-    input  wire [ 11:0] apb_paddr,
-    input  wire [ 31:0] apb_pwdata,
-    input  wire [  3:0] apb_pstrb,
-    input  wire [  2:0] apb_pprot,
-    output wire         apb_pready,
-    output wire [ 31:0] apb_prdata,
-    output wire         apb_pslverr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire        apb_pready,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pslverr,
 
-    output wire         irq
+    output wire irq
 );
-
-`include "el_defs.vh"
-`include "el_regs.vh"
 
   // ==========================================================================
   // Reset
@@ -88,279 +88,279 @@ module el_top #(
   // Interconnect wires
   // ==========================================================================
   // parser
-  wire                     prs_pbuf_valid;
-  wire                     prs_pbuf_ready;
-  wire [EL_AXIS_DATA_W-1:0] prs_pbuf_data;
-  wire [EL_AXIS_KEEP_W-1:0] prs_pbuf_keep;
-  wire                     prs_pbuf_last;
-  wire [EL_PORT_W-1:0]     prs_pbuf_port;
-  wire                     pbuf_prs_id_valid;
-  wire [EL_PKT_ID_W-1:0]   pbuf_prs_id;
-  wire                     prs_pbuf_vd_valid;
-  wire                     prs_pbuf_vd_ready;
-  wire [EL_PKT_ID_W-1:0]   prs_pbuf_vd_pkt;
-  wire [EL_VERDICT_W-1:0]  prs_pbuf_vd_verdict;
-  wire                     prs_fkey_valid;
-  wire                     prs_fkey_ready;
-  wire [EL_PRS_DESC_W-1:0] prs_fkey_desc;
+  wire                                    prs_pbuf_valid;
+  wire                                    prs_pbuf_ready;
+  wire [              EL_AXIS_DATA_W-1:0] prs_pbuf_data;
+  wire [              EL_AXIS_KEEP_W-1:0] prs_pbuf_keep;
+  wire                                    prs_pbuf_last;
+  wire [                   EL_PORT_W-1:0] prs_pbuf_port;
+  wire                                    pbuf_prs_id_valid;
+  wire [                 EL_PKT_ID_W-1:0] pbuf_prs_id;
+  wire                                    prs_pbuf_vd_valid;
+  wire                                    prs_pbuf_vd_ready;
+  wire [                 EL_PKT_ID_W-1:0] prs_pbuf_vd_pkt;
+  wire [                EL_VERDICT_W-1:0] prs_pbuf_vd_verdict;
+  wire                                    prs_fkey_valid;
+  wire                                    prs_fkey_ready;
+  wire [               EL_PRS_DESC_W-1:0] prs_fkey_desc;
 
   // key
-  wire                     fkey_fc_valid;
-  wire                     fkey_fc_ready;
-  wire [EL_PKT_W-1:0]      fkey_fc_pkt;
-  wire [EL_KEY_W-1:0]      fkey_fc_key;
-  wire [EL_BUCKET_W-1:0]   fkey_fc_bucket1;
-  wire [EL_BUCKET_W-1:0]   fkey_fc_bucket2;
-  wire [EL_FP_W-1:0]       fkey_fc_fp;
+  wire                                    fkey_fc_valid;
+  wire                                    fkey_fc_ready;
+  wire [                    EL_PKT_W-1:0] fkey_fc_pkt;
+  wire [                    EL_KEY_W-1:0] fkey_fc_key;
+  wire [                 EL_BUCKET_W-1:0] fkey_fc_bucket1;
+  wire [                 EL_BUCKET_W-1:0] fkey_fc_bucket2;
+  wire [                     EL_FP_W-1:0] fkey_fc_fp;
 
   // cache to tracking
-  wire                     fc_tcp_valid;
-  wire                     fc_tcp_ready;
-  wire [EL_PKT_W-1:0]      fc_tcp_pkt;
-  wire [EL_FLOW_W-1:0]     fc_tcp_flow;
-  wire [EL_CTX_W-1:0]      fc_tcp_ctx;
-  wire [EL_LKS_W-1:0]      fc_tcp_status;
+  wire                                    fc_tcp_valid;
+  wire                                    fc_tcp_ready;
+  wire [                    EL_PKT_W-1:0] fc_tcp_pkt;
+  wire [                   EL_FLOW_W-1:0] fc_tcp_flow;
+  wire [                    EL_CTX_W-1:0] fc_tcp_ctx;
+  wire [                    EL_LKS_W-1:0] fc_tcp_status;
 
   // context ports into the cache
-  wire                     tcp_fc_ctx_valid;
-  wire                     tcp_fc_ctx_ready;
-  wire [EL_FLOW_W-1:0]     tcp_fc_ctx_flow;
-  wire [EL_CTX_MASK_W-1:0] tcp_fc_ctx_mask;
-  wire [EL_CTX_W-1:0]      tcp_fc_ctx_data;
-  wire                     disp_fc_ctx_valid;
-  wire                     disp_fc_ctx_ready;
-  wire                     disp_fc_ctx_write;
-  wire [EL_FLOW_W-1:0]     disp_fc_ctx_flow;
-  wire [EL_CTX_MASK_W-1:0] disp_fc_ctx_mask;
-  wire [EL_CTX_W-1:0]      disp_fc_ctx_data;
-  wire                     fc_disp_ctx_rvalid;
-  wire [EL_CTX_W-1:0]      fc_disp_ctx_rdata;
-  wire                     act_fc_ctx_valid;
-  wire                     act_fc_ctx_ready;
-  wire [EL_FLOW_W-1:0]     act_fc_ctx_flow;
-  wire [EL_CTX_MASK_W-1:0] act_fc_ctx_mask;
-  wire [EL_CTX_W-1:0]      act_fc_ctx_data;
+  wire                                    tcp_fc_ctx_valid;
+  wire                                    tcp_fc_ctx_ready;
+  wire [                   EL_FLOW_W-1:0] tcp_fc_ctx_flow;
+  wire [               EL_CTX_MASK_W-1:0] tcp_fc_ctx_mask;
+  wire [                    EL_CTX_W-1:0] tcp_fc_ctx_data;
+  wire                                    disp_fc_ctx_valid;
+  wire                                    disp_fc_ctx_ready;
+  wire                                    disp_fc_ctx_write;
+  wire [                   EL_FLOW_W-1:0] disp_fc_ctx_flow;
+  wire [               EL_CTX_MASK_W-1:0] disp_fc_ctx_mask;
+  wire [                    EL_CTX_W-1:0] disp_fc_ctx_data;
+  wire                                    fc_disp_ctx_rvalid;
+  wire [                    EL_CTX_W-1:0] fc_disp_ctx_rdata;
+  wire                                    act_fc_ctx_valid;
+  wire                                    act_fc_ctx_ready;
+  wire [                   EL_FLOW_W-1:0] act_fc_ctx_flow;
+  wire [               EL_CTX_MASK_W-1:0] act_fc_ctx_mask;
+  wire [                    EL_CTX_W-1:0] act_fc_ctx_data;
 
   // pin, park and close requests into the cache
-  wire                     tcp_fc_op_valid;
-  wire                     tcp_fc_op_ready;
-  wire [EL_FCOP_W-1:0]     tcp_fc_op;
-  wire [EL_FLOW_W-1:0]     tcp_fc_op_flow;
-  wire                     disp_fc_op_valid;
-  wire                     disp_fc_op_ready;
-  wire [EL_FCOP_W-1:0]     disp_fc_op;
-  wire [EL_FLOW_W-1:0]     disp_fc_op_flow;
-  wire                     rsm_fc_op_valid;
-  wire                     rsm_fc_op_ready;
-  wire [EL_FCOP_W-1:0]     rsm_fc_op;
-  wire [EL_FLOW_W-1:0]     rsm_fc_op_flow;
-  wire                     pbuf_fc_unpin_valid;
-  wire                     pbuf_fc_unpin_ready;
-  wire [EL_FLOW_W-1:0]     pbuf_fc_unpin_flow;
+  wire                                    tcp_fc_op_valid;
+  wire                                    tcp_fc_op_ready;
+  wire [                   EL_FCOP_W-1:0] tcp_fc_op;
+  wire [                   EL_FLOW_W-1:0] tcp_fc_op_flow;
+  wire                                    disp_fc_op_valid;
+  wire                                    disp_fc_op_ready;
+  wire [                   EL_FCOP_W-1:0] disp_fc_op;
+  wire [                   EL_FLOW_W-1:0] disp_fc_op_flow;
+  wire                                    rsm_fc_op_valid;
+  wire                                    rsm_fc_op_ready;
+  wire [                   EL_FCOP_W-1:0] rsm_fc_op;
+  wire [                   EL_FLOW_W-1:0] rsm_fc_op_flow;
+  wire                                    pbuf_fc_unpin_valid;
+  wire                                    pbuf_fc_unpin_ready;
+  wire [                   EL_FLOW_W-1:0] pbuf_fc_unpin_flow;
 
   // re-injection into the cache
-  wire                     rsm_fc_valid;
-  wire                     rsm_fc_ready;
-  wire [EL_PKT_W-1:0]      rsm_fc_pkt;
-  wire [EL_FLOW_W-1:0]     rsm_fc_flow;
+  wire                                    rsm_fc_valid;
+  wire                                    rsm_fc_ready;
+  wire [                    EL_PKT_W-1:0] rsm_fc_pkt;
+  wire [                   EL_FLOW_W-1:0] rsm_fc_flow;
 
   // tracking outputs
-  wire                     tcp_pbuf_valid;
-  wire                     tcp_pbuf_ready;
-  wire [EL_PKT_ID_W-1:0]   tcp_pbuf_pkt;
-  wire [EL_FLOW_W-1:0]     tcp_pbuf_flow;
-  wire                     tcp_pbuf_tracked;
-  wire                     tcp_pbuf_vd_valid;
-  wire [EL_VERDICT_W-1:0]  tcp_pbuf_verdict;
-  wire                     tcp_disp_valid;
-  wire                     tcp_disp_ready;
-  wire [EL_RNG_W-1:0]      tcp_disp_rng;
-  wire                     tcp_rsm_valid;
-  wire                     tcp_rsm_ready;
-  wire [EL_RSOP_W-1:0]     tcp_rsm_op;
-  wire [EL_PKT_W-1:0]      tcp_rsm_pkt;
-  wire [EL_FLOW_W-1:0]     tcp_rsm_flow;
-  wire [EL_SLOT_W-1:0]     tcp_rsm_slot;
-  wire [31:0]              tcp_rsm_seq;
+  wire                                    tcp_pbuf_valid;
+  wire                                    tcp_pbuf_ready;
+  wire [                 EL_PKT_ID_W-1:0] tcp_pbuf_pkt;
+  wire [                   EL_FLOW_W-1:0] tcp_pbuf_flow;
+  wire                                    tcp_pbuf_tracked;
+  wire                                    tcp_pbuf_vd_valid;
+  wire [                EL_VERDICT_W-1:0] tcp_pbuf_verdict;
+  wire                                    tcp_disp_valid;
+  wire                                    tcp_disp_ready;
+  wire [                    EL_RNG_W-1:0] tcp_disp_rng;
+  wire                                    tcp_rsm_valid;
+  wire                                    tcp_rsm_ready;
+  wire [                   EL_RSOP_W-1:0] tcp_rsm_op;
+  wire [                    EL_PKT_W-1:0] tcp_rsm_pkt;
+  wire [                   EL_FLOW_W-1:0] tcp_rsm_flow;
+  wire [                   EL_SLOT_W-1:0] tcp_rsm_slot;
+  wire [                            31:0] tcp_rsm_seq;
 
   // reassembly and the packet buffer
-  wire                     rsm_pbuf_rd_valid;
-  wire                     rsm_pbuf_rd_ready;
-  wire [EL_CELL_W-1:0]     rsm_pbuf_rd_cell;
-  wire                     rsm_pbuf_rd_word;
-  wire [EL_PRD_TAG_W-1:0]  rsm_pbuf_rd_tag;
-  wire                     pbuf_rsm_rd_valid;
-  wire [EL_WORD_W-1:0]     pbuf_rsm_rd_data;
-  wire [EL_CELL_W-1:0]     pbuf_rsm_rd_next;
-  wire [EL_PRD_TAG_W-1:0]  pbuf_rsm_rd_tag;
-  wire                     rsm_pbuf_wr_valid;
-  wire                     rsm_pbuf_wr_ready;
-  wire [EL_WORD_W-1:0]     rsm_pbuf_wr_data;
-  wire [EL_BYTES_W-1:0]    rsm_pbuf_wr_bytes;
-  wire                     rsm_pbuf_wr_last;
-  wire [EL_PORT_W-1:0]     rsm_pbuf_wr_port;
-  wire                     pbuf_rsm_id_valid;
-  wire [EL_PKT_ID_W-1:0]   pbuf_rsm_id;
-  wire                     rsm_pbuf_vd_valid;
-  wire                     rsm_pbuf_vd_ready;
-  wire [EL_PKT_ID_W-1:0]   rsm_pbuf_vd_pkt;
+  wire                                    rsm_pbuf_rd_valid;
+  wire                                    rsm_pbuf_rd_ready;
+  wire [                   EL_CELL_W-1:0] rsm_pbuf_rd_cell;
+  wire                                    rsm_pbuf_rd_word;
+  wire [                EL_PRD_TAG_W-1:0] rsm_pbuf_rd_tag;
+  wire                                    pbuf_rsm_rd_valid;
+  wire [                   EL_WORD_W-1:0] pbuf_rsm_rd_data;
+  wire [                   EL_CELL_W-1:0] pbuf_rsm_rd_next;
+  wire [                EL_PRD_TAG_W-1:0] pbuf_rsm_rd_tag;
+  wire                                    rsm_pbuf_wr_valid;
+  wire                                    rsm_pbuf_wr_ready;
+  wire [                   EL_WORD_W-1:0] rsm_pbuf_wr_data;
+  wire [                  EL_BYTES_W-1:0] rsm_pbuf_wr_bytes;
+  wire                                    rsm_pbuf_wr_last;
+  wire [                   EL_PORT_W-1:0] rsm_pbuf_wr_port;
+  wire                                    pbuf_rsm_id_valid;
+  wire [                 EL_PKT_ID_W-1:0] pbuf_rsm_id;
+  wire                                    rsm_pbuf_vd_valid;
+  wire                                    rsm_pbuf_vd_ready;
+  wire [                 EL_PKT_ID_W-1:0] rsm_pbuf_vd_pkt;
 
   // scan path
-  wire                     dfa_pbuf_rd_valid;
-  wire                     dfa_pbuf_rd_ready;
-  wire [EL_CELL_W-1:0]     dfa_pbuf_rd_cell;
-  wire                     dfa_pbuf_rd_word;
-  wire [EL_PRD_TAG_W-1:0]  dfa_pbuf_rd_tag;
-  wire                     pbuf_dfa_rd_valid;
-  wire [EL_WORD_W-1:0]     pbuf_dfa_rd_data;
-  wire [EL_CELL_W-1:0]     pbuf_dfa_rd_next;
-  wire [EL_PRD_TAG_W-1:0]  pbuf_dfa_rd_tag;
-  wire [EL_ENGINES-1:0]    disp_dfa_valid;
-  wire [EL_ENGINES-1:0]    disp_dfa_ready;
-  wire [EL_JOB_W-1:0]      disp_dfa_job;
-  wire                     dfa_disp_valid;
-  wire                     dfa_disp_ready;
-  wire [EL_END_W-1:0]      dfa_disp_end;
-  wire                     dfa_act_valid;
-  wire                     dfa_act_ready;
-  wire [EL_MATCH_W-1:0]    dfa_act_match;
-  wire                     disp_act_valid;
-  wire                     disp_act_ready;
-  wire [EL_DONE_W-1:0]     disp_act_done;
-  wire                     act_pbuf_valid;
-  wire                     act_pbuf_ready;
-  wire [EL_PKT_ID_W-1:0]   act_pbuf_pkt;
-  wire [EL_VERDICT_W-1:0]  act_pbuf_verdict;
+  wire                                    dfa_pbuf_rd_valid;
+  wire                                    dfa_pbuf_rd_ready;
+  wire [                   EL_CELL_W-1:0] dfa_pbuf_rd_cell;
+  wire                                    dfa_pbuf_rd_word;
+  wire [                EL_PRD_TAG_W-1:0] dfa_pbuf_rd_tag;
+  wire                                    pbuf_dfa_rd_valid;
+  wire [                   EL_WORD_W-1:0] pbuf_dfa_rd_data;
+  wire [                   EL_CELL_W-1:0] pbuf_dfa_rd_next;
+  wire [                EL_PRD_TAG_W-1:0] pbuf_dfa_rd_tag;
+  wire [                  EL_ENGINES-1:0] disp_dfa_valid;
+  wire [                  EL_ENGINES-1:0] disp_dfa_ready;
+  wire [                    EL_JOB_W-1:0] disp_dfa_job;
+  wire                                    dfa_disp_valid;
+  wire                                    dfa_disp_ready;
+  wire [                    EL_END_W-1:0] dfa_disp_end;
+  wire                                    dfa_act_valid;
+  wire                                    dfa_act_ready;
+  wire [                  EL_MATCH_W-1:0] dfa_act_match;
+  wire                                    disp_act_valid;
+  wire                                    disp_act_ready;
+  wire [                   EL_DONE_W-1:0] disp_act_done;
+  wire                                    act_pbuf_valid;
+  wire                                    act_pbuf_ready;
+  wire [                 EL_PKT_ID_W-1:0] act_pbuf_pkt;
+  wire [                EL_VERDICT_W-1:0] act_pbuf_verdict;
 
   // events
-  wire                     act_evq_valid;
-  wire                     act_evq_ready;
-  wire [EL_EVENT_W-1:0]    act_evq_event;
-  wire                     tcp_evq_valid;
-  wire                     tcp_evq_ready;
-  wire [EL_EVENT_W-1:0]    tcp_evq_event;
-  wire                     ftbl_evq_valid;
-  wire                     ftbl_evq_ready;
-  wire [EL_EVENT_W-1:0]    ftbl_evq_event;
-  wire                     rsm_evq_valid;
-  wire                     rsm_evq_ready;
-  wire [EL_EVENT_W-1:0]    rsm_evq_event;
-  wire                     csr_evq_valid;
-  wire                     csr_evq_ready;
-  wire [EL_EVENT_W-1:0]    csr_evq_event;
+  wire                                    act_evq_valid;
+  wire                                    act_evq_ready;
+  wire [                  EL_EVENT_W-1:0] act_evq_event;
+  wire                                    tcp_evq_valid;
+  wire                                    tcp_evq_ready;
+  wire [                  EL_EVENT_W-1:0] tcp_evq_event;
+  wire                                    ftbl_evq_valid;
+  wire                                    ftbl_evq_ready;
+  wire [                  EL_EVENT_W-1:0] ftbl_evq_event;
+  wire                                    rsm_evq_valid;
+  wire                                    rsm_evq_ready;
+  wire [                  EL_EVENT_W-1:0] rsm_evq_event;
+  wire                                    csr_evq_valid;
+  wire                                    csr_evq_ready;
+  wire [                  EL_EVENT_W-1:0] csr_evq_event;
 
   // rule load
-  wire                     csr_dfa_rld_valid;
-  wire                     csr_dfa_rld_ready;
-  wire                     csr_dfa_rld_target;
-  wire [EL_GEN_W-1:0]      csr_dfa_rld_gen;
-  wire [EL_DFA_IDX_W-1:0]  csr_dfa_rld_dfa;
-  wire [EL_RULE_ADDR_W-1:0] csr_dfa_rld_addr;
-  wire [EL_WORD_W-1:0]     csr_dfa_rld_data;
-  wire                     csr_act_ald_valid;
-  wire                     csr_act_ald_ready;
-  wire [EL_GEN_W-1:0]      csr_act_ald_gen;
-  wire [5:0]               csr_act_ald_addr;
-  wire [EL_WORD_W-1:0]     csr_act_ald_data;
+  wire                                    csr_dfa_rld_valid;
+  wire                                    csr_dfa_rld_ready;
+  wire                                    csr_dfa_rld_target;
+  wire [                    EL_GEN_W-1:0] csr_dfa_rld_gen;
+  wire [                EL_DFA_IDX_W-1:0] csr_dfa_rld_dfa;
+  wire [              EL_RULE_ADDR_W-1:0] csr_dfa_rld_addr;
+  wire [                   EL_WORD_W-1:0] csr_dfa_rld_data;
+  wire                                    csr_act_ald_valid;
+  wire                                    csr_act_ald_ready;
+  wire [                    EL_GEN_W-1:0] csr_act_ald_gen;
+  wire [                             5:0] csr_act_ald_addr;
+  wire [                   EL_WORD_W-1:0] csr_act_ald_data;
 
   // configuration
-  wire                     cfg_ingress_open;
-  wire                     cfg_parse_err_fwd;
-  wire                     cfg_table_full_drop;
-  wire [1:0]               cfg_untracked;
-  wire                     cfg_hold_drop;
-  wire                     cfg_evasion_fwd;
-  wire [EL_SEED_W-1:0]     cfg_hash_seed;
-  wire [31:0]              cfg_hold_window;
-  wire [EL_TIME_W-1:0]     cfg_hold_timeout;
-  wire [EL_TIME_W-1:0]     cfg_idle_timeout;
-  wire [15:0]              cfg_sweep_rate;
-  wire [EL_AXI_ADDR_W-1:0] cfg_sig_base;
-  wire [EL_AXI_ADDR_W-1:0] cfg_slot_base;
-  wire [EL_AXI_ADDR_W-1:0] cfg_list_base;
-  wire [EL_AXI_ADDR_W-1:0] cfg_block_base;
-  wire [EL_AXI_ADDR_W-1:0] cfg_stack_base;
-  wire [EL_BLOCK_W-1:0]    cfg_blocks;
-  wire [EL_AXI_ADDR_W-1:0] cfg_ring_base;
-  wire [4:0]               cfg_ring_size_log2;
-  wire [19:0]              cfg_ring_tail;
-  wire [19:0]              cfg_irq_threshold;
-  wire [15:0]              cfg_irq_holdoff;
-  wire                     csr_tick;
-  wire [EL_TIME_W-1:0]     csr_now;
-  wire                     csr_init_start;
-  wire                     ftbl_init_done;
-  wire                     rsm_init_done;
-  wire [19:0]              evq_ring_head;
-  wire                     evq_irq_set;
+  wire                                    cfg_ingress_open;
+  wire                                    cfg_parse_err_fwd;
+  wire                                    cfg_table_full_drop;
+  wire [                             1:0] cfg_untracked;
+  wire                                    cfg_hold_drop;
+  wire                                    cfg_evasion_fwd;
+  wire [                   EL_SEED_W-1:0] cfg_hash_seed;
+  wire [                            31:0] cfg_hold_window;
+  wire [                   EL_TIME_W-1:0] cfg_hold_timeout;
+  wire [                   EL_TIME_W-1:0] cfg_idle_timeout;
+  wire [                            15:0] cfg_sweep_rate;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_sig_base;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_slot_base;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_list_base;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_block_base;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_stack_base;
+  wire [                  EL_BLOCK_W-1:0] cfg_blocks;
+  wire [               EL_AXI_ADDR_W-1:0] cfg_ring_base;
+  wire [                             4:0] cfg_ring_size_log2;
+  wire [                            19:0] cfg_ring_tail;
+  wire [                            19:0] cfg_irq_threshold;
+  wire [                            15:0] cfg_irq_holdoff;
+  wire                                    csr_tick;
+  wire [                   EL_TIME_W-1:0] csr_now;
+  wire                                    csr_init_start;
+  wire                                    ftbl_init_done;
+  wire                                    rsm_init_done;
+  wire [                            19:0] evq_ring_head;
+  wire                                    evq_irq_set;
 
   // rule generations
-  wire [EL_GEN_W-1:0]      csr_cur_gen;
-  wire [1:0]               csr_gen_valid;
-  wire [5:0]               csr_gen_ndfa;
-  wire [1:0]               csr_gen_drain;
-  wire [1:0]               disp_gen_busy;
-  wire                     tcp_gen_inc_valid;
-  wire [EL_GEN_W-1:0]      tcp_gen_inc_gen;
-  wire                     tcp_gen_dec_valid;
-  wire [EL_GEN_W-1:0]      tcp_gen_dec_gen;
-  wire                     ftbl_gen_dec_valid;
-  wire [EL_GEN_W-1:0]      ftbl_gen_dec_gen;
+  wire [                    EL_GEN_W-1:0] csr_cur_gen;
+  wire [                             1:0] csr_gen_valid;
+  wire [                             5:0] csr_gen_ndfa;
+  wire [                             1:0] csr_gen_drain;
+  wire [                             1:0] disp_gen_busy;
+  wire                                    tcp_gen_inc_valid;
+  wire [                    EL_GEN_W-1:0] tcp_gen_inc_gen;
+  wire                                    tcp_gen_dec_valid;
+  wire [                    EL_GEN_W-1:0] tcp_gen_dec_gen;
+  wire                                    ftbl_gen_dec_valid;
+  wire [                    EL_GEN_W-1:0] ftbl_gen_dec_gen;
 
   // counters and idle
-  wire [5:0]               prs_cnt_inc;
-  wire [EL_LEN_W-1:0]      prs_cnt_bytes;
-  wire [1:0]               pbuf_cnt_inc;
-  wire [EL_LEN_W-1:0]      pbuf_cnt_bytes;
-  wire [2:0]               fc_cnt_inc;
-  wire [4:0]               ftbl_cnt_inc;
-  wire [6:0]               tcp_cnt_inc;
-  wire [2:0]               rsm_cnt_inc;
-  wire [1:0]               act_cnt_inc;
-  wire                     evq_cnt_inc;
-  wire [4:0]               dfa_cnt_bytes;
-  wire [EL_CNT_N*2-1:0]    top_cnt_add;
-  wire [9:0]               top_unit_idle;
-  wire                     prs_idle;
-  wire                     fkey_idle;
-  wire                     pbuf_idle;
-  wire                     fc_idle;
-  wire                     ftbl_idle;
-  wire                     tcp_idle;
-  wire                     rsm_idle;
-  wire                     disp_idle;
-  wire                     dfa_idle;
-  wire                     act_idle;
-  wire                     evq_idle;
+  wire [                             5:0] prs_cnt_inc;
+  wire [                    EL_LEN_W-1:0] prs_cnt_bytes;
+  wire [                             1:0] pbuf_cnt_inc;
+  wire [                    EL_LEN_W-1:0] pbuf_cnt_bytes;
+  wire [                             2:0] fc_cnt_inc;
+  wire [                             4:0] ftbl_cnt_inc;
+  wire [                             6:0] tcp_cnt_inc;
+  wire [                             2:0] rsm_cnt_inc;
+  wire [                             1:0] act_cnt_inc;
+  wire                                    evq_cnt_inc;
+  wire [                             4:0] dfa_cnt_bytes;
+  wire [                  EL_CNT_N*2-1:0] top_cnt_add;
+  wire [                             9:0] top_unit_idle;
+  wire                                    prs_idle;
+  wire                                    fkey_idle;
+  wire                                    pbuf_idle;
+  wire                                    fc_idle;
+  wire                                    ftbl_idle;
+  wire                                    tcp_idle;
+  wire                                    rsm_idle;
+  wire                                    disp_idle;
+  wire                                    dfa_idle;
+  wire                                    act_idle;
+  wire                                    evq_idle;
 
   // DRAM clients
-  wire [EL_AXI_CLIENTS-1:0]                 axi_awvalid;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_awready;
-  wire [EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0]    axi_awtag;
-  wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0]   axi_awaddr;
-  wire [EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0]    axi_awlen;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_wvalid;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_wready;
-  wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0]   axi_wdata;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_wlast;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_bvalid;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_bready;
-  wire [EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0]    axi_btag;
-  wire [EL_AXI_CLIENTS*2-1:0]               axi_bresp;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_arvalid;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_arready;
-  wire [EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0]    axi_artag;
-  wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0]   axi_araddr;
-  wire [EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0]    axi_arlen;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_rvalid;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_rready;
-  wire [EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0]    axi_rtag;
-  wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0]   axi_rdata;
-  wire [EL_AXI_CLIENTS*2-1:0]               axi_rresp;
-  wire [EL_AXI_CLIENTS-1:0]                 axi_rlast;
-  wire                                      axi_err_valid;
-  wire [2:0]                                axi_err_client;
-  wire                                      axi_err_write;
+  wire [              EL_AXI_CLIENTS-1:0] axi_awvalid;
+  wire [              EL_AXI_CLIENTS-1:0] axi_awready;
+  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_awtag;
+  wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0] axi_awaddr;
+  wire [ EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0] axi_awlen;
+  wire [              EL_AXI_CLIENTS-1:0] axi_wvalid;
+  wire [              EL_AXI_CLIENTS-1:0] axi_wready;
+  wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0] axi_wdata;
+  wire [              EL_AXI_CLIENTS-1:0] axi_wlast;
+  wire [              EL_AXI_CLIENTS-1:0] axi_bvalid;
+  wire [              EL_AXI_CLIENTS-1:0] axi_bready;
+  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_btag;
+  wire [            EL_AXI_CLIENTS*2-1:0] axi_bresp;
+  wire [              EL_AXI_CLIENTS-1:0] axi_arvalid;
+  wire [              EL_AXI_CLIENTS-1:0] axi_arready;
+  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_artag;
+  wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0] axi_araddr;
+  wire [ EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0] axi_arlen;
+  wire [              EL_AXI_CLIENTS-1:0] axi_rvalid;
+  wire [              EL_AXI_CLIENTS-1:0] axi_rready;
+  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_rtag;
+  wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0] axi_rdata;
+  wire [            EL_AXI_CLIENTS*2-1:0] axi_rresp;
+  wire [              EL_AXI_CLIENTS-1:0] axi_rlast;
+  wire                                    axi_err_valid;
+  wire [                             2:0] axi_err_client;
+  wire                                    axi_err_write;
 
   // ==========================================================================
   // Parser
@@ -539,57 +539,57 @@ module el_top #(
   // TCP tracking
   // ==========================================================================
   el_tcp u_tcp (
-      .clk               (clk),
-      .rst_n             (top_rst_n),
-      .fc_valid          (fc_tcp_valid),
-      .fc_ready          (fc_tcp_ready),
-      .fc_pkt            (fc_tcp_pkt),
-      .fc_flow           (fc_tcp_flow),
-      .fc_ctx            (fc_tcp_ctx),
-      .fc_status         (fc_tcp_status),
-      .fc_ctx_valid      (tcp_fc_ctx_valid),
-      .fc_ctx_ready      (tcp_fc_ctx_ready),
-      .fc_ctx_flow       (tcp_fc_ctx_flow),
-      .fc_ctx_mask       (tcp_fc_ctx_mask),
-      .fc_ctx_data       (tcp_fc_ctx_data),
-      .fc_op_valid       (tcp_fc_op_valid),
-      .fc_op_ready       (tcp_fc_op_ready),
-      .fc_op             (tcp_fc_op),
-      .fc_op_flow        (tcp_fc_op_flow),
-      .pbuf_valid        (tcp_pbuf_valid),
-      .pbuf_ready        (tcp_pbuf_ready),
-      .pbuf_pkt          (tcp_pbuf_pkt),
-      .pbuf_flow         (tcp_pbuf_flow),
-      .pbuf_tracked      (tcp_pbuf_tracked),
-      .pbuf_vd_valid     (tcp_pbuf_vd_valid),
-      .pbuf_verdict      (tcp_pbuf_verdict),
-      .disp_valid        (tcp_disp_valid),
-      .disp_ready        (tcp_disp_ready),
-      .disp_rng          (tcp_disp_rng),
-      .rsm_valid         (tcp_rsm_valid),
-      .rsm_ready         (tcp_rsm_ready),
-      .rsm_op            (tcp_rsm_op),
-      .rsm_pkt           (tcp_rsm_pkt),
-      .rsm_flow          (tcp_rsm_flow),
-      .rsm_slot          (tcp_rsm_slot),
-      .rsm_seq           (tcp_rsm_seq),
-      .evq_valid         (tcp_evq_valid),
-      .evq_ready         (tcp_evq_ready),
-      .evq_event         (tcp_evq_event),
+      .clk                (clk),
+      .rst_n              (top_rst_n),
+      .fc_valid           (fc_tcp_valid),
+      .fc_ready           (fc_tcp_ready),
+      .fc_pkt             (fc_tcp_pkt),
+      .fc_flow            (fc_tcp_flow),
+      .fc_ctx             (fc_tcp_ctx),
+      .fc_status          (fc_tcp_status),
+      .fc_ctx_valid       (tcp_fc_ctx_valid),
+      .fc_ctx_ready       (tcp_fc_ctx_ready),
+      .fc_ctx_flow        (tcp_fc_ctx_flow),
+      .fc_ctx_mask        (tcp_fc_ctx_mask),
+      .fc_ctx_data        (tcp_fc_ctx_data),
+      .fc_op_valid        (tcp_fc_op_valid),
+      .fc_op_ready        (tcp_fc_op_ready),
+      .fc_op              (tcp_fc_op),
+      .fc_op_flow         (tcp_fc_op_flow),
+      .pbuf_valid         (tcp_pbuf_valid),
+      .pbuf_ready         (tcp_pbuf_ready),
+      .pbuf_pkt           (tcp_pbuf_pkt),
+      .pbuf_flow          (tcp_pbuf_flow),
+      .pbuf_tracked       (tcp_pbuf_tracked),
+      .pbuf_vd_valid      (tcp_pbuf_vd_valid),
+      .pbuf_verdict       (tcp_pbuf_verdict),
+      .disp_valid         (tcp_disp_valid),
+      .disp_ready         (tcp_disp_ready),
+      .disp_rng           (tcp_disp_rng),
+      .rsm_valid          (tcp_rsm_valid),
+      .rsm_ready          (tcp_rsm_ready),
+      .rsm_op             (tcp_rsm_op),
+      .rsm_pkt            (tcp_rsm_pkt),
+      .rsm_flow           (tcp_rsm_flow),
+      .rsm_slot           (tcp_rsm_slot),
+      .rsm_seq            (tcp_rsm_seq),
+      .evq_valid          (tcp_evq_valid),
+      .evq_ready          (tcp_evq_ready),
+      .evq_event          (tcp_evq_event),
       .cfg_table_full_drop(cfg_table_full_drop),
-      .cfg_untracked     (cfg_untracked),
-      .cfg_hold_drop     (cfg_hold_drop),
-      .cfg_evasion_fwd   (cfg_evasion_fwd),
-      .cfg_hold_window   (cfg_hold_window),
-      .cfg_hold_timeout  (cfg_hold_timeout),
-      .now               (csr_now),
-      .cur_gen           (csr_cur_gen),
-      .gen_inc_valid     (tcp_gen_inc_valid),
-      .gen_inc_gen       (tcp_gen_inc_gen),
-      .gen_dec_valid     (tcp_gen_dec_valid),
-      .gen_dec_gen       (tcp_gen_dec_gen),
-      .cnt_inc           (tcp_cnt_inc),
-      .idle              (tcp_idle)
+      .cfg_untracked      (cfg_untracked),
+      .cfg_hold_drop      (cfg_hold_drop),
+      .cfg_evasion_fwd    (cfg_evasion_fwd),
+      .cfg_hold_window    (cfg_hold_window),
+      .cfg_hold_timeout   (cfg_hold_timeout),
+      .now                (csr_now),
+      .cur_gen            (csr_cur_gen),
+      .gen_inc_valid      (tcp_gen_inc_valid),
+      .gen_inc_gen        (tcp_gen_inc_gen),
+      .gen_dec_valid      (tcp_gen_dec_valid),
+      .gen_dec_gen        (tcp_gen_dec_gen),
+      .cnt_inc            (tcp_cnt_inc),
+      .idle               (tcp_idle)
   );
 
   // ==========================================================================
@@ -674,108 +674,108 @@ module el_top #(
   // Packet buffer
   // ==========================================================================
   el_pbuf u_pbuf (
-      .clk             (clk),
-      .rst_n           (top_rst_n),
-      .prs_valid       (prs_pbuf_valid),
-      .prs_ready       (prs_pbuf_ready),
-      .prs_data        (prs_pbuf_data),
-      .prs_keep        (prs_pbuf_keep),
-      .prs_last        (prs_pbuf_last),
-      .prs_port        (prs_pbuf_port),
-      .prs_id_valid    (pbuf_prs_id_valid),
-      .prs_id          (pbuf_prs_id),
-      .prs_vd_valid    (prs_pbuf_vd_valid),
-      .prs_vd_ready    (prs_pbuf_vd_ready),
-      .prs_vd_pkt      (prs_pbuf_vd_pkt),
-      .prs_vd_verdict  (prs_pbuf_vd_verdict),
-      .tcp_valid       (tcp_pbuf_valid),
-      .tcp_ready       (tcp_pbuf_ready),
-      .tcp_pkt         (tcp_pbuf_pkt),
-      .tcp_flow        (tcp_pbuf_flow),
-      .tcp_tracked     (tcp_pbuf_tracked),
-      .tcp_vd_valid    (tcp_pbuf_vd_valid),
-      .tcp_verdict     (tcp_pbuf_verdict),
-      .act_valid       (act_pbuf_valid),
-      .act_ready       (act_pbuf_ready),
-      .act_pkt         (act_pbuf_pkt),
-      .act_verdict     (act_pbuf_verdict),
-      .rsm_rd_valid    (rsm_pbuf_rd_valid),
-      .rsm_rd_ready    (rsm_pbuf_rd_ready),
-      .rsm_rd_cell     (rsm_pbuf_rd_cell),
-      .rsm_rd_word     (rsm_pbuf_rd_word),
-      .rsm_rd_tag      (rsm_pbuf_rd_tag),
-      .rsm_rsp_valid   (pbuf_rsm_rd_valid),
-      .rsm_rsp_data    (pbuf_rsm_rd_data),
-      .rsm_rsp_next    (pbuf_rsm_rd_next),
-      .rsm_rsp_tag     (pbuf_rsm_rd_tag),
-      .rsm_wr_valid    (rsm_pbuf_wr_valid),
-      .rsm_wr_ready    (rsm_pbuf_wr_ready),
-      .rsm_wr_data     (rsm_pbuf_wr_data),
-      .rsm_wr_bytes    (rsm_pbuf_wr_bytes),
-      .rsm_wr_last     (rsm_pbuf_wr_last),
-      .rsm_wr_port     (rsm_pbuf_wr_port),
-      .rsm_id_valid    (pbuf_rsm_id_valid),
-      .rsm_id          (pbuf_rsm_id),
-      .rsm_vd_valid    (rsm_pbuf_vd_valid),
-      .rsm_vd_ready    (rsm_pbuf_vd_ready),
-      .rsm_vd_pkt      (rsm_pbuf_vd_pkt),
-      .dfa_rd_valid    (dfa_pbuf_rd_valid),
-      .dfa_rd_ready    (dfa_pbuf_rd_ready),
-      .dfa_rd_cell     (dfa_pbuf_rd_cell),
-      .dfa_rd_word     (dfa_pbuf_rd_word),
-      .dfa_rd_tag      (dfa_pbuf_rd_tag),
-      .dfa_rsp_valid   (pbuf_dfa_rd_valid),
-      .dfa_rsp_data    (pbuf_dfa_rd_data),
-      .dfa_rsp_next    (pbuf_dfa_rd_next),
-      .dfa_rsp_tag     (pbuf_dfa_rd_tag),
-      .fc_unpin_valid  (pbuf_fc_unpin_valid),
-      .fc_unpin_ready  (pbuf_fc_unpin_ready),
-      .fc_unpin_flow   (pbuf_fc_unpin_flow),
-      .m_axis_tvalid   (m_axis_tvalid),
-      .m_axis_tready   (m_axis_tready),
-      .m_axis_tdata    (m_axis_tdata),
-      .m_axis_tkeep    (m_axis_tkeep),
-      .m_axis_tlast    (m_axis_tlast),
-      .m_axis_tuser    (m_axis_tuser),
-      .cnt_inc         (pbuf_cnt_inc),
-      .cnt_bytes       (pbuf_cnt_bytes),
-      .idle            (pbuf_idle)
+      .clk           (clk),
+      .rst_n         (top_rst_n),
+      .prs_valid     (prs_pbuf_valid),
+      .prs_ready     (prs_pbuf_ready),
+      .prs_data      (prs_pbuf_data),
+      .prs_keep      (prs_pbuf_keep),
+      .prs_last      (prs_pbuf_last),
+      .prs_port      (prs_pbuf_port),
+      .prs_id_valid  (pbuf_prs_id_valid),
+      .prs_id        (pbuf_prs_id),
+      .prs_vd_valid  (prs_pbuf_vd_valid),
+      .prs_vd_ready  (prs_pbuf_vd_ready),
+      .prs_vd_pkt    (prs_pbuf_vd_pkt),
+      .prs_vd_verdict(prs_pbuf_vd_verdict),
+      .tcp_valid     (tcp_pbuf_valid),
+      .tcp_ready     (tcp_pbuf_ready),
+      .tcp_pkt       (tcp_pbuf_pkt),
+      .tcp_flow      (tcp_pbuf_flow),
+      .tcp_tracked   (tcp_pbuf_tracked),
+      .tcp_vd_valid  (tcp_pbuf_vd_valid),
+      .tcp_verdict   (tcp_pbuf_verdict),
+      .act_valid     (act_pbuf_valid),
+      .act_ready     (act_pbuf_ready),
+      .act_pkt       (act_pbuf_pkt),
+      .act_verdict   (act_pbuf_verdict),
+      .rsm_rd_valid  (rsm_pbuf_rd_valid),
+      .rsm_rd_ready  (rsm_pbuf_rd_ready),
+      .rsm_rd_cell   (rsm_pbuf_rd_cell),
+      .rsm_rd_word   (rsm_pbuf_rd_word),
+      .rsm_rd_tag    (rsm_pbuf_rd_tag),
+      .rsm_rsp_valid (pbuf_rsm_rd_valid),
+      .rsm_rsp_data  (pbuf_rsm_rd_data),
+      .rsm_rsp_next  (pbuf_rsm_rd_next),
+      .rsm_rsp_tag   (pbuf_rsm_rd_tag),
+      .rsm_wr_valid  (rsm_pbuf_wr_valid),
+      .rsm_wr_ready  (rsm_pbuf_wr_ready),
+      .rsm_wr_data   (rsm_pbuf_wr_data),
+      .rsm_wr_bytes  (rsm_pbuf_wr_bytes),
+      .rsm_wr_last   (rsm_pbuf_wr_last),
+      .rsm_wr_port   (rsm_pbuf_wr_port),
+      .rsm_id_valid  (pbuf_rsm_id_valid),
+      .rsm_id        (pbuf_rsm_id),
+      .rsm_vd_valid  (rsm_pbuf_vd_valid),
+      .rsm_vd_ready  (rsm_pbuf_vd_ready),
+      .rsm_vd_pkt    (rsm_pbuf_vd_pkt),
+      .dfa_rd_valid  (dfa_pbuf_rd_valid),
+      .dfa_rd_ready  (dfa_pbuf_rd_ready),
+      .dfa_rd_cell   (dfa_pbuf_rd_cell),
+      .dfa_rd_word   (dfa_pbuf_rd_word),
+      .dfa_rd_tag    (dfa_pbuf_rd_tag),
+      .dfa_rsp_valid (pbuf_dfa_rd_valid),
+      .dfa_rsp_data  (pbuf_dfa_rd_data),
+      .dfa_rsp_next  (pbuf_dfa_rd_next),
+      .dfa_rsp_tag   (pbuf_dfa_rd_tag),
+      .fc_unpin_valid(pbuf_fc_unpin_valid),
+      .fc_unpin_ready(pbuf_fc_unpin_ready),
+      .fc_unpin_flow (pbuf_fc_unpin_flow),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cnt_inc       (pbuf_cnt_inc),
+      .cnt_bytes     (pbuf_cnt_bytes),
+      .idle          (pbuf_idle)
   );
 
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
   el_disp u_disp (
-      .clk           (clk),
-      .rst_n         (top_rst_n),
-      .tcp_valid     (tcp_disp_valid),
-      .tcp_ready     (tcp_disp_ready),
-      .tcp_rng       (tcp_disp_rng),
-      .fc_ctx_valid  (disp_fc_ctx_valid),
-      .fc_ctx_ready  (disp_fc_ctx_ready),
-      .fc_ctx_write  (disp_fc_ctx_write),
-      .fc_ctx_flow   (disp_fc_ctx_flow),
-      .fc_ctx_mask   (disp_fc_ctx_mask),
-      .fc_ctx_data   (disp_fc_ctx_data),
-      .fc_ctx_rvalid (fc_disp_ctx_rvalid),
-      .fc_ctx_rdata  (fc_disp_ctx_rdata),
-      .fc_op_valid   (disp_fc_op_valid),
-      .fc_op_ready   (disp_fc_op_ready),
-      .fc_op         (disp_fc_op),
-      .fc_op_flow    (disp_fc_op_flow),
-      .dfa_valid     (disp_dfa_valid),
-      .dfa_ready     (disp_dfa_ready),
-      .dfa_job       (disp_dfa_job),
-      .dfa_end_valid (dfa_disp_valid),
-      .dfa_end_ready (dfa_disp_ready),
-      .dfa_end       (dfa_disp_end),
-      .act_valid     (disp_act_valid),
-      .act_ready     (disp_act_ready),
-      .act_done      (disp_act_done),
-      .gen_ndfa      (csr_gen_ndfa),
-      .gen_drain     (csr_gen_drain),
-      .gen_busy      (disp_gen_busy),
-      .idle          (disp_idle)
+      .clk          (clk),
+      .rst_n        (top_rst_n),
+      .tcp_valid    (tcp_disp_valid),
+      .tcp_ready    (tcp_disp_ready),
+      .tcp_rng      (tcp_disp_rng),
+      .fc_ctx_valid (disp_fc_ctx_valid),
+      .fc_ctx_ready (disp_fc_ctx_ready),
+      .fc_ctx_write (disp_fc_ctx_write),
+      .fc_ctx_flow  (disp_fc_ctx_flow),
+      .fc_ctx_mask  (disp_fc_ctx_mask),
+      .fc_ctx_data  (disp_fc_ctx_data),
+      .fc_ctx_rvalid(fc_disp_ctx_rvalid),
+      .fc_ctx_rdata (fc_disp_ctx_rdata),
+      .fc_op_valid  (disp_fc_op_valid),
+      .fc_op_ready  (disp_fc_op_ready),
+      .fc_op        (disp_fc_op),
+      .fc_op_flow   (disp_fc_op_flow),
+      .dfa_valid    (disp_dfa_valid),
+      .dfa_ready    (disp_dfa_ready),
+      .dfa_job      (disp_dfa_job),
+      .dfa_end_valid(dfa_disp_valid),
+      .dfa_end_ready(dfa_disp_ready),
+      .dfa_end      (dfa_disp_end),
+      .act_valid    (disp_act_valid),
+      .act_ready    (disp_act_ready),
+      .act_done     (disp_act_done),
+      .gen_ndfa     (csr_gen_ndfa),
+      .gen_drain    (csr_gen_drain),
+      .gen_busy     (disp_gen_busy),
+      .idle         (disp_idle)
   );
 
   // ==========================================================================
@@ -786,69 +786,69 @@ module el_top #(
       .CONTEXTS(EL_CONTEXTS),
       .BANKS   (EL_RULE_BANKS)
   ) u_dfa (
-      .clk          (clk),
-      .rst_n        (top_rst_n),
-      .job_valid    (disp_dfa_valid),
-      .job_ready    (disp_dfa_ready),
-      .job          (disp_dfa_job),
-      .end_valid    (dfa_disp_valid),
-      .end_ready    (dfa_disp_ready),
-      .end_rec      (dfa_disp_end),
-      .match_valid  (dfa_act_valid),
-      .match_ready  (dfa_act_ready),
-      .match        (dfa_act_match),
-      .pbuf_rd_valid(dfa_pbuf_rd_valid),
-      .pbuf_rd_ready(dfa_pbuf_rd_ready),
-      .pbuf_rd_cell (dfa_pbuf_rd_cell),
-      .pbuf_rd_word (dfa_pbuf_rd_word),
-      .pbuf_rd_tag  (dfa_pbuf_rd_tag),
+      .clk           (clk),
+      .rst_n         (top_rst_n),
+      .job_valid     (disp_dfa_valid),
+      .job_ready     (disp_dfa_ready),
+      .job           (disp_dfa_job),
+      .end_valid     (dfa_disp_valid),
+      .end_ready     (dfa_disp_ready),
+      .end_rec       (dfa_disp_end),
+      .match_valid   (dfa_act_valid),
+      .match_ready   (dfa_act_ready),
+      .match         (dfa_act_match),
+      .pbuf_rd_valid (dfa_pbuf_rd_valid),
+      .pbuf_rd_ready (dfa_pbuf_rd_ready),
+      .pbuf_rd_cell  (dfa_pbuf_rd_cell),
+      .pbuf_rd_word  (dfa_pbuf_rd_word),
+      .pbuf_rd_tag   (dfa_pbuf_rd_tag),
       .pbuf_rsp_valid(pbuf_dfa_rd_valid),
-      .pbuf_rsp_data(pbuf_dfa_rd_data),
-      .pbuf_rsp_next(pbuf_dfa_rd_next),
-      .pbuf_rsp_tag (pbuf_dfa_rd_tag),
-      .rld_valid    (csr_dfa_rld_valid),
-      .rld_ready    (csr_dfa_rld_ready),
-      .rld_target   (csr_dfa_rld_target),
-      .rld_gen      (csr_dfa_rld_gen),
-      .rld_dfa      (csr_dfa_rld_dfa),
-      .rld_addr     (csr_dfa_rld_addr),
-      .rld_data     (csr_dfa_rld_data),
-      .cnt_bytes    (dfa_cnt_bytes),
-      .idle         (dfa_idle)
+      .pbuf_rsp_data (pbuf_dfa_rd_data),
+      .pbuf_rsp_next (pbuf_dfa_rd_next),
+      .pbuf_rsp_tag  (pbuf_dfa_rd_tag),
+      .rld_valid     (csr_dfa_rld_valid),
+      .rld_ready     (csr_dfa_rld_ready),
+      .rld_target    (csr_dfa_rld_target),
+      .rld_gen       (csr_dfa_rld_gen),
+      .rld_dfa       (csr_dfa_rld_dfa),
+      .rld_addr      (csr_dfa_rld_addr),
+      .rld_data      (csr_dfa_rld_data),
+      .cnt_bytes     (dfa_cnt_bytes),
+      .idle          (dfa_idle)
   );
 
   // ==========================================================================
   // Actions and verdicts
   // ==========================================================================
   el_act u_act (
-      .clk          (clk),
-      .rst_n        (top_rst_n),
-      .dfa_valid    (dfa_act_valid),
-      .dfa_ready    (dfa_act_ready),
-      .dfa_match    (dfa_act_match),
-      .disp_valid   (disp_act_valid),
-      .disp_ready   (disp_act_ready),
-      .disp_done    (disp_act_done),
-      .pbuf_valid   (act_pbuf_valid),
-      .pbuf_ready   (act_pbuf_ready),
-      .pbuf_pkt     (act_pbuf_pkt),
-      .pbuf_verdict (act_pbuf_verdict),
-      .fc_ctx_valid (act_fc_ctx_valid),
-      .fc_ctx_ready (act_fc_ctx_ready),
-      .fc_ctx_flow  (act_fc_ctx_flow),
-      .fc_ctx_mask  (act_fc_ctx_mask),
-      .fc_ctx_data  (act_fc_ctx_data),
-      .evq_valid    (act_evq_valid),
-      .evq_ready    (act_evq_ready),
-      .evq_event    (act_evq_event),
-      .ald_valid    (csr_act_ald_valid),
-      .ald_ready    (csr_act_ald_ready),
-      .ald_gen      (csr_act_ald_gen),
-      .ald_addr     (csr_act_ald_addr),
-      .ald_data     (csr_act_ald_data),
-      .now          (csr_now),
-      .cnt_inc      (act_cnt_inc),
-      .idle         (act_idle)
+      .clk         (clk),
+      .rst_n       (top_rst_n),
+      .dfa_valid   (dfa_act_valid),
+      .dfa_ready   (dfa_act_ready),
+      .dfa_match   (dfa_act_match),
+      .disp_valid  (disp_act_valid),
+      .disp_ready  (disp_act_ready),
+      .disp_done   (disp_act_done),
+      .pbuf_valid  (act_pbuf_valid),
+      .pbuf_ready  (act_pbuf_ready),
+      .pbuf_pkt    (act_pbuf_pkt),
+      .pbuf_verdict(act_pbuf_verdict),
+      .fc_ctx_valid(act_fc_ctx_valid),
+      .fc_ctx_ready(act_fc_ctx_ready),
+      .fc_ctx_flow (act_fc_ctx_flow),
+      .fc_ctx_mask (act_fc_ctx_mask),
+      .fc_ctx_data (act_fc_ctx_data),
+      .evq_valid   (act_evq_valid),
+      .evq_ready   (act_evq_ready),
+      .evq_event   (act_evq_event),
+      .ald_valid   (csr_act_ald_valid),
+      .ald_ready   (csr_act_ald_ready),
+      .ald_gen     (csr_act_ald_gen),
+      .ald_addr    (csr_act_ald_addr),
+      .ald_data    (csr_act_ald_data),
+      .now         (csr_now),
+      .cnt_inc     (act_cnt_inc),
+      .idle        (act_idle)
   );
 
   // ==========================================================================
@@ -899,17 +899,27 @@ module el_top #(
   );
 
   // the ring writer never reads
-  assign axi_arvalid[EL_AXI_CLIENT_EVQ]                                = 1'b0;
-  assign axi_artag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W]      = {EL_AXI_TAG_W{1'b0}};
-  assign axi_araddr[EL_AXI_CLIENT_EVQ*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]   = {EL_AXI_ADDR_W{1'b0}};
-  assign axi_arlen[EL_AXI_CLIENT_EVQ*EL_AXI_LEN_W+:EL_AXI_LEN_W]      = {EL_AXI_LEN_W{1'b0}};
-  assign axi_rready[EL_AXI_CLIENT_EVQ]                                 = 1'b1;
+  assign axi_arvalid[EL_AXI_CLIENT_EVQ] = 1'b0;
+  assign axi_artag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W] = {EL_AXI_TAG_W{1'b0}};
+  assign axi_araddr[EL_AXI_CLIENT_EVQ*EL_AXI_ADDR_W+:EL_AXI_ADDR_W] = {EL_AXI_ADDR_W{1'b0}};
+  assign axi_arlen[EL_AXI_CLIENT_EVQ*EL_AXI_LEN_W+:EL_AXI_LEN_W] = {EL_AXI_LEN_W{1'b0}};
+  assign axi_rready[EL_AXI_CLIENT_EVQ] = 1'b1;
 
   // ==========================================================================
   // Registers, counters and rule DMA
   // ==========================================================================
-  assign top_unit_idle = {evq_idle, act_idle, dfa_idle, disp_idle, rsm_idle,
-                          tcp_idle, ftbl_idle, fc_idle, pbuf_idle, prs_idle & fkey_idle};
+  assign top_unit_idle = {
+    evq_idle,
+    act_idle,
+    dfa_idle,
+    disp_idle,
+    rsm_idle,
+    tcp_idle,
+    ftbl_idle,
+    fc_idle,
+    pbuf_idle,
+    prs_idle & fkey_idle
+  };
 
   el_csr u_csr (
       .clk                (clk),
@@ -1002,14 +1012,14 @@ module el_top #(
   );
 
   // the rule DMA never writes
-  assign axi_awvalid[EL_AXI_CLIENT_DMA]                                = 1'b0;
-  assign axi_awtag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W]      = {EL_AXI_TAG_W{1'b0}};
-  assign axi_awaddr[EL_AXI_CLIENT_DMA*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]   = {EL_AXI_ADDR_W{1'b0}};
-  assign axi_awlen[EL_AXI_CLIENT_DMA*EL_AXI_LEN_W+:EL_AXI_LEN_W]      = {EL_AXI_LEN_W{1'b0}};
-  assign axi_wvalid[EL_AXI_CLIENT_DMA]                                 = 1'b0;
-  assign axi_wdata[EL_AXI_CLIENT_DMA*EL_AXI_DATA_W+:EL_AXI_DATA_W]    = {EL_AXI_DATA_W{1'b0}};
-  assign axi_wlast[EL_AXI_CLIENT_DMA]                                  = 1'b0;
-  assign axi_bready[EL_AXI_CLIENT_DMA]                                 = 1'b1;
+  assign axi_awvalid[EL_AXI_CLIENT_DMA]                             = 1'b0;
+  assign axi_awtag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W]    = {EL_AXI_TAG_W{1'b0}};
+  assign axi_awaddr[EL_AXI_CLIENT_DMA*EL_AXI_ADDR_W+:EL_AXI_ADDR_W] = {EL_AXI_ADDR_W{1'b0}};
+  assign axi_awlen[EL_AXI_CLIENT_DMA*EL_AXI_LEN_W+:EL_AXI_LEN_W]    = {EL_AXI_LEN_W{1'b0}};
+  assign axi_wvalid[EL_AXI_CLIENT_DMA]                              = 1'b0;
+  assign axi_wdata[EL_AXI_CLIENT_DMA*EL_AXI_DATA_W+:EL_AXI_DATA_W]  = {EL_AXI_DATA_W{1'b0}};
+  assign axi_wlast[EL_AXI_CLIENT_DMA]                               = 1'b0;
+  assign axi_bready[EL_AXI_CLIENT_DMA]                              = 1'b1;
 
   // ==========================================================================
   // Counter increments
@@ -1063,64 +1073,64 @@ module el_top #(
   el_axi_arb #(
       .CLIENTS(EL_AXI_CLIENTS)
   ) u_axi_arb (
-      .clk          (clk),
-      .rst_n        (top_rst_n),
-      .c_awvalid    (axi_awvalid),
-      .c_awready    (axi_awready),
-      .c_awtag      (axi_awtag),
-      .c_awaddr     (axi_awaddr),
-      .c_awlen      (axi_awlen),
-      .c_wvalid     (axi_wvalid),
-      .c_wready     (axi_wready),
-      .c_wdata      (axi_wdata),
-      .c_wlast      (axi_wlast),
-      .c_bvalid     (axi_bvalid),
-      .c_bready     (axi_bready),
-      .c_btag       (axi_btag),
-      .c_bresp      (axi_bresp),
-      .c_arvalid    (axi_arvalid),
-      .c_arready    (axi_arready),
-      .c_artag      (axi_artag),
-      .c_araddr     (axi_araddr),
-      .c_arlen      (axi_arlen),
-      .c_rvalid     (axi_rvalid),
-      .c_rready     (axi_rready),
-      .c_rtag       (axi_rtag),
-      .c_rdata      (axi_rdata),
-      .c_rresp      (axi_rresp),
-      .c_rlast      (axi_rlast),
-      .err_valid    (axi_err_valid),
-      .err_client   (axi_err_client),
-      .err_write    (axi_err_write),
-      .m_awvalid    (m_axi_awvalid),
-      .m_awready    (m_axi_awready),
-      .m_awid       (m_axi_awid),
-      .m_awaddr     (m_axi_awaddr),
-      .m_awlen      (m_axi_awlen),
-      .m_awsize     (m_axi_awsize),
-      .m_awburst    (m_axi_awburst),
-      .m_wvalid     (m_axi_wvalid),
-      .m_wready     (m_axi_wready),
-      .m_wdata      (m_axi_wdata),
-      .m_wstrb      (m_axi_wstrb),
-      .m_wlast      (m_axi_wlast),
-      .m_bvalid     (m_axi_bvalid),
-      .m_bready     (m_axi_bready),
-      .m_bid        (m_axi_bid),
-      .m_bresp      (m_axi_bresp),
-      .m_arvalid    (m_axi_arvalid),
-      .m_arready    (m_axi_arready),
-      .m_arid       (m_axi_arid),
-      .m_araddr     (m_axi_araddr),
-      .m_arlen      (m_axi_arlen),
-      .m_arsize     (m_axi_arsize),
-      .m_arburst    (m_axi_arburst),
-      .m_rvalid     (m_axi_rvalid),
-      .m_rready     (m_axi_rready),
-      .m_rid        (m_axi_rid),
-      .m_rdata      (m_axi_rdata),
-      .m_rresp      (m_axi_rresp),
-      .m_rlast      (m_axi_rlast)
+      .clk       (clk),
+      .rst_n     (top_rst_n),
+      .c_awvalid (axi_awvalid),
+      .c_awready (axi_awready),
+      .c_awtag   (axi_awtag),
+      .c_awaddr  (axi_awaddr),
+      .c_awlen   (axi_awlen),
+      .c_wvalid  (axi_wvalid),
+      .c_wready  (axi_wready),
+      .c_wdata   (axi_wdata),
+      .c_wlast   (axi_wlast),
+      .c_bvalid  (axi_bvalid),
+      .c_bready  (axi_bready),
+      .c_btag    (axi_btag),
+      .c_bresp   (axi_bresp),
+      .c_arvalid (axi_arvalid),
+      .c_arready (axi_arready),
+      .c_artag   (axi_artag),
+      .c_araddr  (axi_araddr),
+      .c_arlen   (axi_arlen),
+      .c_rvalid  (axi_rvalid),
+      .c_rready  (axi_rready),
+      .c_rtag    (axi_rtag),
+      .c_rdata   (axi_rdata),
+      .c_rresp   (axi_rresp),
+      .c_rlast   (axi_rlast),
+      .err_valid (axi_err_valid),
+      .err_client(axi_err_client),
+      .err_write (axi_err_write),
+      .m_awvalid (m_axi_awvalid),
+      .m_awready (m_axi_awready),
+      .m_awid    (m_axi_awid),
+      .m_awaddr  (m_axi_awaddr),
+      .m_awlen   (m_axi_awlen),
+      .m_awsize  (m_axi_awsize),
+      .m_awburst (m_axi_awburst),
+      .m_wvalid  (m_axi_wvalid),
+      .m_wready  (m_axi_wready),
+      .m_wdata   (m_axi_wdata),
+      .m_wstrb   (m_axi_wstrb),
+      .m_wlast   (m_axi_wlast),
+      .m_bvalid  (m_axi_bvalid),
+      .m_bready  (m_axi_bready),
+      .m_bid     (m_axi_bid),
+      .m_bresp   (m_axi_bresp),
+      .m_arvalid (m_axi_arvalid),
+      .m_arready (m_axi_arready),
+      .m_arid    (m_axi_arid),
+      .m_araddr  (m_axi_araddr),
+      .m_arlen   (m_axi_arlen),
+      .m_arsize  (m_axi_arsize),
+      .m_arburst (m_axi_arburst),
+      .m_rvalid  (m_axi_rvalid),
+      .m_rready  (m_axi_rready),
+      .m_rid     (m_axi_rid),
+      .m_rdata   (m_axi_rdata),
+      .m_rresp   (m_axi_rresp),
+      .m_rlast   (m_axi_rlast)
   );
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/csr/el_csr_cnt.v
+rtl/csr/el_csr_dma.v
+rtl/csr/el_csr.v

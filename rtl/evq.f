@@ -1,0 +1,1 @@
+rtl/evq/el_evq.v
