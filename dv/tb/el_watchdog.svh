@@ -1,0 +1,47 @@
+// ============================================================================
+// el_watchdog.svh : cycle and progress watchdog
+// ============================================================================
+
+class el_watchdog;
+  virtual el_clock_if vif;
+
+  longint limit;
+  longint idle_limit;
+  longint cycle;
+  longint last_progress;
+  bit     expired;
+  bit     fatal;
+  string  reason;
+
+  function new(virtual el_clock_if bus, longint cycle_limit, longint progress_limit);
+    this.vif        = bus;
+    limit           = cycle_limit;
+    idle_limit      = progress_limit;
+    cycle           = 0;
+    last_progress   = 0;
+    expired         = 0;
+    fatal           = 1;
+    reason          = "";
+  endfunction
+
+  function void kick();
+    last_progress = cycle;
+  endfunction
+
+  task automatic run();
+    while (!expired) begin
+      @(posedge vif.clk);
+      cycle++;
+      if (limit > 0 && cycle >= limit) reason = $sformatf("cycle limit %0d reached", limit);
+      else if (idle_limit > 0 && cycle - last_progress >= idle_limit)
+        reason = $sformatf("no progress for %0d cycles", idle_limit);
+      if (reason.len() > 0) begin
+        expired = 1;
+        if (fatal) begin
+          el_report::error({"watchdog: ", reason});
+          el_report::finish();
+        end
+      end
+    end
+  endtask
+endclass
