@@ -16,6 +16,7 @@ TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.svh)
 # ----------------------------------------------------------------------------
 
 TB_SELFTESTS := axis dram apb
+TB_ARGS_axis := +frame_file=dv/tests/cases/traces/inorder.hex
 
 define tb_selftest
 $(TB_BUILD)/selftest_$(1)/sim: $(TB_SOURCES) dv/top/el_selftest_$(1).sv
