@@ -31,3 +31,34 @@ endef
 $(foreach name,$(TB_SELFTESTS),$(eval $(call tb_selftest,$(name))))
 
 TESTS += $(addprefix tb-,$(TB_SELFTESTS))
+
+# ----------------------------------------------------------------------------
+# Reference model against Python re
+# ----------------------------------------------------------------------------
+
+TB_CASES    := dv/tests/cases/traces
+TB_RULES    := $(TB_BUILD)/rules_basic/actions.hex
+TB_MODEL    := $(wildcard dv/model/*.sv dv/model/*.svh)
+TB_MODEL_TESTS := inorder span3
+
+$(TB_RULES): $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
+	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_basic --dfas 2 $<
+
+$(TB_BUILD)/%.matches: $(TB_CASES)/%.pcap $(TB_CASES)/basic.rules dv/traces/expect_matches.py
+	@mkdir -p $(TB_BUILD)
+	$(PYTHON) dv/traces/expect_matches.py $< $(TB_CASES)/basic.rules --out $@
+
+$(TB_BUILD)/selftest_model/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_selftest_model.sv
+	$(VERILATOR) $(TB_FLAGS) --top-module el_selftest_model --Mdir $(TB_BUILD)/selftest_model \
+	  -o sim $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/top/el_selftest_model.sv
+
+define tb_model_test
+.PHONY: test-tb-model-$(1)
+test-tb-model-$(1): $(TB_BUILD)/selftest_model/sim $(TB_RULES) $(TB_BUILD)/$(1).matches
+	$(TB_BUILD)/selftest_model/sim $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic +dfas=2 \
+	  +frames=$(TB_CASES)/$(1).hex +matches=$(TB_BUILD)/$(1).matches
+endef
+
+$(foreach name,$(TB_MODEL_TESTS),$(eval $(call tb_model_test,$(name))))
+
+TESTS += $(addprefix tb-model-,$(TB_MODEL_TESTS))

@@ -285,10 +285,12 @@ def main():
     words = []
     records = []
     for index, (flow, (frame, kind)) in enumerate(order):
-        if args.pad and len(frame) < 60:
-            frame = frame / Raw(bytes(60 - len(frame)))
-        frame.time = index * 1e-6
         data = bytes(frame)
+        if args.pad and len(data) < 60:
+            # padding follows the IP datagram, so it is not payload
+            data += bytes(60 - len(data))
+            frame = Ether(data)
+        frame.time = index * 1e-6
         packets.append(frame)
         words.extend(frame_words(data, flow.port, 0, flow.number, index))
         records.append({"index": index, "flow": flow.number, "kind": kind, "length": len(data)})

@@ -1,0 +1,27 @@
+// ============================================================================
+// el_direction.svh : per-direction sequence and DFA state
+// ============================================================================
+
+class el_direction;
+  bit        known;
+  bit [31:0] next;
+  bit [31:0] base;
+  bit        fin;
+  bit        drop_valid;
+  bit [31:0] drop_mark;
+  int        state      [4];
+
+  function void restart();
+    known      = 0;
+    next       = 0;
+    base       = 0;
+    fin        = 0;
+    drop_valid = 0;
+    drop_mark  = 0;
+    foreach (state[index]) state[index] = 0;
+  endfunction
+
+  function new();
+    restart();
+  endfunction
+endclass

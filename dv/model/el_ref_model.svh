@@ -1,0 +1,504 @@
+// ============================================================================
+// el_ref_model.svh : transaction-level reference model of the block
+// ============================================================================
+
+class el_ref_model;
+  // counter index: register offset 0x100 + 8 * index
+  localparam int RX_FRAMES       = 0;
+  localparam int RX_BYTES        = 1;
+  localparam int TX_FRAMES       = 2;
+  localparam int TX_BYTES        = 3;
+  localparam int DROP_MAC_ERR    = 4;
+  localparam int DROP_CSUM       = 5;
+  localparam int DROP_MALFORMED  = 6;
+  localparam int RESET_DISCARD   = 7;
+  localparam int UNINSPECTED     = 8;
+  localparam int FLOW_INSERT     = 12;
+  localparam int TABLE_FULL      = 14;
+  localparam int FLOW_DELETE     = 15;
+  localparam int RETRANS         = 17;
+  localparam int OUT_OF_WINDOW   = 18;
+  localparam int UNTRACKED       = 19;
+  localparam int HELD            = 20;
+  localparam int HOLD_REFUSED    = 21;
+  localparam int EVASION         = 23;
+  localparam int MATCHES         = 24;
+  localparam int DROP_RULE       = 25;
+  localparam int DROP_BLOCKED    = 26;
+  localparam int SCAN_BYTES      = 29;
+  localparam int RELEASED        = 30;
+  localparam int COUNTERS        = 32;
+  localparam int HELD_LIMIT      = 8;
+  localparam int REPORT_LIMIT    = 4;
+
+  // policies
+  bit    [31:0] hold_window;
+  int           untracked_policy;
+  bit           evasion_forward;
+  bit           parse_error_forward;
+
+  el_rule_set   rules;
+  el_flow       flows        [string];
+  el_flow_queue expected     [string];
+  el_frame      unordered    [$];
+  el_event      events       [$];
+  string        match_log    [$];
+  longint       counter      [COUNTERS];
+  longint       dropped;
+
+
+  function new(el_rule_set rule_set);
+    rules               = rule_set;
+    hold_window         = 32'h0010_0000;
+    untracked_policy    = 0;
+    evasion_forward     = 0;
+    parse_error_forward = 0;
+    dropped             = 0;
+    foreach (counter[index]) counter[index] = 0;
+  endfunction
+
+  // ==========================================================================
+  // Serial arithmetic
+  // ==========================================================================
+
+  local function int distance(bit [31:0] later, bit [31:0] earlier);
+    return int'(later - earlier);
+  endfunction
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  local function void forward_ordered(string key, el_frame frame);
+    if (!expected.exists(key)) expected[key] = new();
+    expected[key].frames.push_back(frame);
+    counter[TX_FRAMES]++;
+    counter[TX_BYTES] += longint'(frame.length());
+  endfunction
+
+  local function void forward_free(el_frame frame);
+    unordered.push_back(frame);
+    counter[TX_FRAMES]++;
+    counter[TX_BYTES] += longint'(frame.length());
+  endfunction
+
+  local function void drop(int reason);
+    counter[reason]++;
+    dropped++;
+  endfunction
+
+  // ==========================================================================
+  // Scanning
+  // ==========================================================================
+
+  // Scans count payload bytes from index; offset is the stream offset of the first.
+  local function void scan(el_direction side, el_packet packet, int index, int count,
+                           bit [31:0] offset, el_scan_result result);
+    int accepted[$];
+    foreach (rules.dfas[dfa]) begin
+      for (int position = 0; position < count; position++) begin
+        side.state[dfa] = rules.dfas[dfa].step(side.state[dfa], packet.payload(index + position));
+        rules.dfas[dfa].accepts(side.state[dfa], accepted);
+        foreach (accepted[entry])
+          result.add(offset + 32'(position), dfa, accepted[entry],
+                     rules.severity(accepted[entry]));
+      end
+    end
+    counter[SCAN_BYTES] += longint'(count) * longint'(rules.dfas.size());
+  endfunction
+
+  // Writes the frame's reports and returns its verdict: 0 forward, 1 drop, 2 block.
+  local function int finish_frame(el_flow flow, el_packet packet, bit direction,
+                                  el_scan_result result);
+    el_event record;
+    int      reports;
+    result.sort();
+    counter[MATCHES] += longint'(result.offset.size());
+    foreach (result.offset[index])
+      match_log.push_back($sformatf("%s %0d %0d %0d", flow.key, direction, result.rule[index],
+                                    result.offset[index]));
+    reports = result.offset.size() < REPORT_LIMIT ? result.offset.size() : REPORT_LIMIT;
+    for (int index = 0; index < reports; index++) begin
+      record           = new();
+      record.kind      = el_event::MATCH;
+      record.direction = direction;
+      record.overflow  = (index == REPORT_LIMIT - 1) && result.offset.size() > REPORT_LIMIT;
+      record.dropped   = result.severity > 0;
+      record.rule      = result.rule[index];
+      record.offset    = result.offset[index];
+      record.aux       = 32'(result.dfa[index]);
+      record.port      = packet.frame.port;
+      record.key       = flow.key;
+      events.push_back(record);
+    end
+    return result.severity;
+  endfunction
+
+  // Applies a verdict to a tracked frame.
+  local function void apply(el_flow flow, el_packet packet, bit direction, int verdict,
+                            bit [31:0] first_seq);
+    el_direction side = flow.side[direction];
+    if (verdict == 0) begin
+      forward_ordered(flow.key, packet.frame);
+      return;
+    end
+    drop(DROP_RULE);
+    if (!side.drop_valid || distance(first_seq, side.drop_mark) < 0) begin
+      side.drop_valid = 1;
+      side.drop_mark  = first_seq;
+    end
+    if (verdict == 2) flow.blocked = 1;
+  endfunction
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+
+  function void process(el_frame frame);
+    el_packet packet = new();
+    el_flow   flow;
+    counter[RX_FRAMES]++;
+    counter[RX_BYTES] += longint'(frame.length());
+    packet.parse(frame);
+    case (packet.kind)
+      el_packet::ERROR_MAC, el_packet::ERROR_CSUM, el_packet::ERROR_MALFORMED: begin
+        if (parse_error_forward) begin
+          counter[packet.kind == el_packet::ERROR_MAC ? DROP_MAC_ERR :
+                  packet.kind == el_packet::ERROR_CSUM ? DROP_CSUM : DROP_MALFORMED]++;
+          counter[UNINSPECTED]++;
+          forward_free(frame);
+        end else begin
+          drop(packet.kind == el_packet::ERROR_MAC ? DROP_MAC_ERR :
+               packet.kind == el_packet::ERROR_CSUM ? DROP_CSUM : DROP_MALFORMED);
+        end
+        return;
+      end
+      el_packet::UNINSPECTED: begin
+        counter[UNINSPECTED]++;
+        forward_free(frame);
+        return;
+      end
+      default: ;
+    endcase
+
+    // flow lookup and creation
+    if (!flows.exists(packet.key)) begin
+      if (packet.kind == el_packet::TRACKED_TCP && (packet.flags & el_packet::SYN) == 0) begin
+        counter[UNTRACKED]++;
+        if (untracked_policy == 1) begin
+          counter[UNINSPECTED]++;
+          forward_free(frame);
+          return;
+        end
+        if (untracked_policy == 2) begin
+          dropped++;
+          return;
+        end
+      end
+      flow = new(packet.key, packet.kind == el_packet::TRACKED_UDP);
+      flows[packet.key] = flow;
+      counter[FLOW_INSERT]++;
+    end
+    flow = flows[packet.key];
+
+    if (packet.kind == el_packet::TRACKED_UDP) process_udp(flow, packet);
+    else process_tcp(flow, packet);
+  endfunction
+
+  local function void process_udp(el_flow flow, el_packet packet);
+    el_direction   side = flow.side[packet.direction];
+    el_scan_result result;
+    if (flow.blocked) begin
+      drop(DROP_BLOCKED);
+      return;
+    end
+    if (packet.payload_length == 0) begin
+      forward_ordered(flow.key, packet.frame);
+      return;
+    end
+    result = new();
+    foreach (side.state[index]) side.state[index] = 0;
+    scan(side, packet, 0, packet.payload_length, 0, result);
+    apply(flow, packet, packet.direction, finish_frame(flow, packet, packet.direction, result), 0);
+  endfunction
+
+  local function void end_flow(el_flow flow, el_packet packet);
+    el_event record = new();
+    record.kind = el_event::FLOW_END;
+    record.port = packet.frame.port;
+    record.key  = flow.key;
+    events.push_back(record);
+    counter[FLOW_DELETE]++;
+    flows.delete(flow.key);
+  endfunction
+
+  local function void process_tcp(el_flow flow, el_packet packet);
+    bit          direction = packet.direction;
+    el_direction side      = flow.side[direction];
+    el_direction other     = flow.side[!direction];
+    bit   [31:0] start;
+    bit   [31:0] finish;
+    int          offset_distance;
+
+    // connection start
+    if ((packet.flags & el_packet::SYN) != 0) begin
+      if (side.known && packet.seq + 32'd1 != side.base &&
+          ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
+        flow.restart();
+        side  = flow.side[direction];
+        other = flow.side[!direction];
+      end
+      if (!side.known) begin
+        side.known = 1;
+        side.next  = packet.seq + 32'd1;
+        side.base  = packet.seq + 32'd1;
+      end
+    end else if (!side.known) begin
+      side.known = 1;
+      side.next  = packet.seq;
+      side.base  = packet.seq;
+    end
+
+    if (flow.blocked) begin
+      drop(DROP_BLOCKED);
+      track_teardown(flow, packet);
+      return;
+    end
+
+    start  = (packet.flags & el_packet::SYN) != 0 ? packet.seq + 32'd1 : packet.seq;
+    finish = start + 32'(packet.payload_length);
+
+    // nothing new to scan
+    if (packet.payload_length == 0) begin
+      forward_ordered(flow.key, packet.frame);
+      track_teardown(flow, packet);
+      return;
+    end
+    offset_distance = distance(start, side.next);
+    if (distance(finish, side.next) <= 0) begin
+      if (side.drop_valid && distance(finish, side.drop_mark) > 0) drop(DROP_RULE);
+      else begin
+        counter[RETRANS]++;
+        forward_ordered(flow.key, packet.frame);
+      end
+      track_teardown(flow, packet);
+      return;
+    end
+    if (offset_distance > 0) begin
+      if (32'(offset_distance) > hold_window) begin
+        drop(OUT_OF_WINDOW);
+        return;
+      end
+      hold(flow, packet, direction, start, finish);
+      return;
+    end
+    if (offset_distance < 0 && side.drop_valid && distance(finish, side.drop_mark) > 0) begin
+      drop(DROP_RULE);
+      return;
+    end
+    in_order(flow, packet, direction, start, finish);
+    track_teardown(flow, packet);
+  endfunction
+
+  local function void track_teardown(el_flow flow, el_packet packet);
+    el_direction side = flow.side[packet.direction];
+    if (!flows.exists(flow.key)) return;
+    if ((packet.flags & el_packet::RST) != 0 && side.known &&
+        distance(packet.seq, side.next) >= 0 &&
+        32'(distance(packet.seq, side.next)) <= hold_window) begin
+      end_flow(flow, packet);
+      return;
+    end
+    if ((packet.flags & el_packet::FIN) != 0) side.fin = 1;
+    if (flow.side[0].fin && flow.side[1].fin) end_flow(flow, packet);
+  endfunction
+
+  // ==========================================================================
+  // Reassembly
+  // ==========================================================================
+
+  // Compares bytes of a packet with held bytes; returns 1 on a difference.
+  local function bit conflicts(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
+                               bit [31:0] finish);
+    bit [31:0] low;
+    bit [31:0] high;
+    foreach (flow.held[index]) begin
+      el_held entry = flow.held[index];
+      if (entry.direction != direction) continue;
+      low  = distance(entry.start, start) > 0 ? entry.start : start;
+      high = distance(entry.finish, finish) < 0 ? entry.finish : finish;
+      for (bit [31:0] position = low; distance(position, high) < 0; position++) begin
+        if (packet.payload(int'(position - packet.payload_seq())) !=
+            entry.packet.payload(int'(position - entry.packet.payload_seq())))
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  local function void evasion(el_flow flow, el_packet packet, bit direction, bit [31:0] start);
+    el_event record = new();
+    flow.evasion     = 1;
+    counter[EVASION]++;
+    record.kind      = el_event::EVASION;
+    record.direction = direction;
+    record.offset    = start;
+    record.port      = packet.frame.port;
+    record.key       = flow.key;
+    record.dropped   = !evasion_forward;
+    events.push_back(record);
+  endfunction
+
+  // True when position is covered by a held segment of the direction.
+  local function bit is_held(el_flow flow, bit direction, bit [31:0] position);
+    foreach (flow.held[index])
+      if (flow.held[index].direction == direction &&
+          distance(position, flow.held[index].start) >= 0 &&
+          distance(position, flow.held[index].finish) < 0)
+        return 1;
+    return 0;
+  endfunction
+
+  local function void hold(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
+                           bit [31:0] finish);
+    el_held    entry;
+    bit [31:0] position;
+    int        place;
+    if (conflicts(flow, packet, direction, start, finish)) begin
+      evasion(flow, packet, direction, start);
+      if (!evasion_forward) begin
+        dropped++;
+        return;
+      end
+    end
+    if (flow.held.size() >= HELD_LIMIT || packet.frame.length() > 2016) begin
+      drop(HOLD_REFUSED);
+      return;
+    end
+    entry           = new();
+    entry.packet    = packet;
+    entry.start     = start;
+    entry.finish    = finish;
+    entry.direction = direction;
+    position        = start;
+    while (distance(position, finish) < 0) begin
+      if (is_held(flow, direction, position)) position++;
+      else begin
+        entry.kept_start.push_back(position);
+        while (distance(position, finish) < 0 && !is_held(flow, direction, position)) position++;
+        entry.kept_finish.push_back(position);
+      end
+    end
+    place = 0;
+    while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
+    flow.held.insert(place, entry);
+    counter[HELD]++;
+  endfunction
+
+  // Scans an in-order range of a frame; held segments reached on the way are released and
+  // scanned in stream order, and leave after the frame that filled their gap.
+  local function void in_order(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
+                               bit [31:0] finish);
+    el_direction   side   = flow.side[direction];
+    el_scan_result result = new();
+    el_held        released[$];
+    el_scan_result released_result[$];
+    bit     [31:0] position;
+    bit     [31:0] first;
+    int            verdict;
+
+    if (conflicts(flow, packet, direction, side.next, finish)) begin
+      evasion(flow, packet, direction, start);
+      if (!evasion_forward) begin
+        dropped++;
+        return;
+      end
+    end
+
+    position = side.next;
+    while (distance(position, finish) < 0) begin
+      if (is_held(flow, direction, position)) begin
+        side.next = position;
+        release_held(flow, direction, released, released_result);
+        position = side.next;
+        continue;
+      end
+      first = position;
+      while (distance(position, finish) < 0 && !is_held(flow, direction, position)) position++;
+      scan(side, packet, int'(first - packet.payload_seq()), int'(position - first),
+           first - side.base, result);
+      side.next = position;
+    end
+    release_held(flow, direction, released, released_result);
+
+    verdict = finish_frame(flow, packet, direction, result);
+    apply(flow, packet, direction, verdict, packet.payload_seq());
+    foreach (released[index]) begin
+      counter[RELEASED]++;
+      verdict = finish_frame(flow, released[index].packet, direction, released_result[index]);
+      if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
+      else apply(flow, released[index].packet, direction, verdict, released[index].start);
+      track_teardown(flow, released[index].packet);
+      if (!flows.exists(flow.key)) break;
+    end
+  endfunction
+
+  // Releases held segments that start at or before the expected number, scans their kept
+  // bytes in stream order and advances the expected number past them.
+  local function void release_held(el_flow flow, bit direction, ref el_held released[$],
+                              ref el_scan_result released_result[$]);
+    el_direction   side = flow.side[direction];
+    el_held        batch[$];
+    el_held        owner;
+    el_scan_result fresh;
+    int            index;
+    int            chosen;
+    int            range;
+    bit     [31:0] low;
+    bit            moved;
+    int            cursor[$];
+    do begin
+      moved = 0;
+      index = 0;
+      batch.delete();
+      while (index < flow.held.size()) begin
+        if (flow.held[index].direction == direction &&
+            distance(flow.held[index].start, side.next) <= 0) begin
+          batch.push_back(flow.held[index]);
+          flow.held.delete(index);
+          moved = 1;
+        end else begin
+          index++;
+        end
+      end
+
+      // kept ranges of the batch, lowest first
+      cursor.delete();
+      foreach (batch[entry]) begin
+        fresh = new();
+        cursor.push_back(0);
+        released.push_back(batch[entry]);
+        released_result.push_back(fresh);
+      end
+      forever begin
+        chosen = -1;
+        foreach (batch[entry])
+          if (cursor[entry] < batch[entry].kept_start.size() &&
+              (chosen < 0 || distance(batch[entry].kept_start[cursor[entry]], low) < 0)) begin
+            chosen = entry;
+            low    = batch[entry].kept_start[cursor[entry]];
+          end
+        if (chosen < 0) break;
+        owner = batch[chosen];
+        range = cursor[chosen];
+        scan(side, owner.packet, int'(owner.kept_start[range] - owner.packet.payload_seq()),
+             int'(owner.kept_finish[range] - owner.kept_start[range]),
+             owner.kept_start[range] - side.base,
+             released_result[released.size() - batch.size() + chosen]);
+        cursor[chosen]++;
+      end
+      foreach (batch[entry])
+        if (distance(batch[entry].finish, side.next) > 0) side.next = batch[entry].finish;
+    end while (moved);
+  endfunction
+endclass
