@@ -3,3 +3,4 @@ rtl/lib/el_fifo.v
 rtl/lib/el_rr_arb.v
 rtl/lib/el_ram_sp.v
 rtl/lib/el_ram_1r1w.v
+rtl/lib/el_axi_arb.v
