@@ -1,0 +1,340 @@
+// ============================================================================
+// tb_el_act.sv : match collection and verdict unit test
+// ============================================================================
+
+// Model variables update immediately inside clocked processes.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off SYNCASYNCNET */
+// The testbench checks only the record fields this unit fills.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_el_act;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  localparam int PACKETS  = 400;
+  localparam int WATCHDOG = 400000;
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+  logic         clk;
+  logic         rst_n;
+  logic         dfa_valid;
+  logic         dfa_ready;
+  logic [69:0]  dfa_match;
+  logic         disp_valid;
+  logic         disp_ready;
+  logic [48:0]  disp_done;
+  logic         pbuf_valid;
+  logic         pbuf_ready;
+  logic [10:0]  pbuf_pkt;
+  logic [1:0]   pbuf_verdict;
+  logic         fc_ctx_valid;
+  logic         fc_ctx_ready;
+  logic [10:0]  fc_ctx_flow;
+  logic [63:0]  fc_ctx_mask;
+  logic [511:0] fc_ctx_data;
+  logic         evq_valid;
+  logic         evq_ready;
+  logic [255:0] evq_event;
+  logic         ald_valid;
+  logic         ald_ready;
+  logic         ald_gen;
+  logic [5:0]   ald_addr;
+  logic [255:0] ald_data;
+  logic [1:0]   cnt_inc;
+  logic         idle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  el_act dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dfa_valid   (dfa_valid),
+      .dfa_ready   (dfa_ready),
+      .dfa_match   (dfa_match),
+      .disp_valid  (disp_valid),
+      .disp_ready  (disp_ready),
+      .disp_done   (disp_done),
+      .pbuf_valid  (pbuf_valid),
+      .pbuf_ready  (pbuf_ready),
+      .pbuf_pkt    (pbuf_pkt),
+      .pbuf_verdict(pbuf_verdict),
+      .fc_ctx_valid(fc_ctx_valid),
+      .fc_ctx_ready(fc_ctx_ready),
+      .fc_ctx_flow (fc_ctx_flow),
+      .fc_ctx_mask (fc_ctx_mask),
+      .fc_ctx_data (fc_ctx_data),
+      .evq_valid   (evq_valid),
+      .evq_ready   (evq_ready),
+      .evq_event   (evq_event),
+      .ald_valid   (ald_valid),
+      .ald_ready   (ald_ready),
+      .ald_gen     (ald_gen),
+      .ald_addr    (ald_addr),
+      .ald_data    (ald_data),
+      .cnt_inc     (cnt_inc),
+      .idle        (idle)
+  );
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  typedef struct {
+    int          rule;
+    int          dfa;
+    logic [31:0] offset;
+  } report_t;
+
+  typedef struct {
+    int        pkt;
+    int        flow;
+    int        dir;
+    int        gen;
+    int        slot;
+    report_t   reports[$];
+  } packet_t;
+
+  logic [3:0] actions[2][4096];
+  packet_t    expected_verdicts[$];
+  report_t    expected_reports[$];
+  int         expected_block_flows[$];
+  int         errors;
+  int         cycle;
+  int         verdicts_seen;
+  int         matches_counted;
+  int         matches_sent;
+
+  task automatic fail(input string what);
+    $display("FAIL tb_el_act: %s (cycle %0d)", what, cycle);
+    errors++;
+  endtask
+
+  function automatic int severity(input int gen, input int rule);
+    case (actions[gen][rule])
+      4'd2: return 2;
+      4'd1: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit earlier(input report_t a, input report_t b);
+    logic [31:0] difference;
+    difference = a.offset - b.offset;
+    if (difference != 0) return difference[31];
+    if (a.dfa != b.dfa) return a.dfa < b.dfa;
+    return a.rule < b.rule;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  // Inputs change at the falling edge; a handshake is recorded at the rising
+  // edge and seen by the driver at the next falling edge.
+  logic ald_taken;
+  logic dfa_taken;
+  logic disp_taken;
+
+  always @(posedge clk) begin
+    ald_taken  <= ald_valid && ald_ready;
+    dfa_taken  <= dfa_valid && dfa_ready;
+    disp_taken <= disp_valid && disp_ready;
+  end
+  task automatic load_actions();
+    for (int g = 0; g < 2; g++) begin
+      for (int w = 0; w < 64; w++) begin
+        logic [255:0] word;
+        for (int r = 0; r < 64; r++) begin
+          int pick = $urandom_range(0, 19);
+          word[r*4+:4] = (pick == 0) ? 4'd2 : (pick < 3) ? 4'd1 : (pick == 3) ? 4'd7 : 4'd0;
+          actions[g][w*64+r] = word[r*4+:4];
+        end
+        @(negedge clk);
+        ald_valid = 1'b1;
+        ald_gen   = g[0];
+        ald_addr  = w[5:0];
+        ald_data  = word;
+        do @(negedge clk); while (!ald_taken);
+        ald_valid = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic send_match(input int pkt, input packet_t p, input report_t r);
+    @(negedge clk);
+    dfa_match = '0;
+    dfa_match[10:0]  = 11'(pkt);
+    dfa_match[21:11] = 11'(p.flow);
+    dfa_match[22]    = p.dir[0];
+    dfa_match[24:23] = 2'(r.dfa);
+    dfa_match[25]    = p.gen[0];
+    dfa_match[37:26] = 12'(r.rule);
+    dfa_match[69:38] = r.offset;
+    dfa_valid = 1'b1;
+    do @(negedge clk); while (!dfa_taken);
+    dfa_valid = 1'b0;
+    matches_sent++;
+  endtask
+
+  task automatic send_done(input packet_t p);
+    @(negedge clk);
+    disp_done = '0;
+    disp_done[10:0]  = 11'(p.pkt);
+    disp_done[21:11] = 11'(p.flow);
+    disp_done[22]    = p.dir[0];
+    disp_done[23]    = p.gen[0];
+    disp_done[48:24] = 25'(p.slot);
+    disp_valid = 1'b1;
+    do @(negedge clk); while (!disp_taken);
+    disp_valid = 1'b0;
+  endtask
+
+  // Packets overlap: matches of several packets interleave before their
+  // done records, and a packet id is reused only after its verdict.
+  task automatic run_packets();
+    packet_t open_packets[$];
+    for (int n = 0; n < PACKETS; n++) begin
+      packet_t p;
+      int count;
+      p.pkt  = n % 64;
+      p.flow = $urandom_range(0, 2047);
+      p.dir  = $urandom_range(0, 1);
+      p.gen  = $urandom_range(0, 1);
+      p.slot = $urandom_range(0, 1 << 20);
+      count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
+      for (int m = 0; m < count; m++) begin
+        report_t r;
+        r.rule   = $urandom_range(0, 4095);
+        r.dfa    = $urandom_range(0, 3);
+        r.offset = 32'hFFFF_FF00 + 32'($urandom_range(0, 511));
+        p.reports.push_back(r);
+        send_match(p.pkt, p, r);
+        if ($urandom_range(0, 2) == 0) repeat ($urandom_range(1, 3)) @(posedge clk);
+      end
+      expected_verdicts.push_back(p);
+      send_done(p);
+      while (expected_verdicts.size() > 40) @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    pbuf_ready   <= ($urandom_range(0, 3) != 0);
+    evq_ready    <= ($urandom_range(0, 2) != 0);
+    fc_ctx_ready <= ($urandom_range(0, 1) != 0);
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_el_act: watchdog verdicts=%0d open=%0d sent=%0d idle=%0d dv=%0d dr=%0d pv=%0d", verdicts_seen, expected_verdicts.size(), matches_sent, idle, disp_valid, disp_ready, dfa_valid);
+      $fatal(1);
+    end
+    if (rst_n && cnt_inc[0]) matches_counted++;
+    if (rst_n && evq_valid && evq_ready) check_report();
+    if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
+      expected_block_flows.push_back(int'(fc_ctx_flow));
+      if (fc_ctx_mask != 64'h1 << 51) fail("blocked flag mask");
+      if (fc_ctx_data[408] !== 1'b1) fail("blocked flag bit");
+    end
+    if (rst_n && pbuf_valid && pbuf_ready) begin
+      packet_t p;
+      int worst;
+      report_t sorted[$];
+      if (expected_verdicts.size() == 0) begin
+        fail("verdict without a packet");
+      end else begin
+        p = expected_verdicts.pop_front();
+        worst = 0;
+        foreach (p.reports[i]) if (severity(p.gen, p.reports[i].rule) > worst) worst = severity(p.gen, p.reports[i].rule);
+        if (int'(pbuf_pkt) != p.pkt) fail($sformatf("verdict for packet %0d, expected %0d", pbuf_pkt, p.pkt));
+        if (int'(pbuf_verdict) != worst) fail($sformatf("verdict %0d, expected %0d", pbuf_verdict, worst));
+        if (worst == 2) begin
+          if (expected_block_flows.size() == 0 || expected_block_flows.pop_front() != p.flow) begin
+            fail("block verdict without a prior blocked-flag write");
+          end
+        end
+        sorted = p.reports;
+        for (int i = 0; i < sorted.size(); i++) begin
+          for (int j = i + 1; j < sorted.size(); j++) begin
+            if (earlier(sorted[j], sorted[i])) begin
+              automatic report_t t = sorted[i];
+              sorted[i] = sorted[j];
+              sorted[j] = t;
+            end
+          end
+        end
+        for (int i = 0; i < sorted.size() && i < 4; i++) begin
+          automatic report_t r = sorted[i];
+          expected_reports.push_back(r);
+        end
+        verdicts_seen++;
+        overflow_expected.push_back(sorted.size() > 4);
+        worst_expected.push_back(worst);
+        slot_expected.push_back(p.slot);
+        reports_expected.push_back(sorted.size() > 4 ? 4 : sorted.size());
+      end
+    end
+  end
+
+  bit overflow_expected[$];
+  int worst_expected[$];
+  int slot_expected[$];
+  int reports_expected[$];
+  int report_in_packet;
+
+  task automatic check_report();
+      report_t r;
+      while (reports_expected.size() > 0 && reports_expected[0] == 0) begin
+        void'(reports_expected.pop_front());
+        void'(overflow_expected.pop_front());
+        void'(worst_expected.pop_front());
+        void'(slot_expected.pop_front());
+      end
+      if (expected_reports.size() == 0 || reports_expected.size() == 0) begin
+        fail("report without a match");
+      end else begin
+        r = expected_reports.pop_front();
+        if (evq_event[7:0] != 8'd1) fail("report type");
+        if (int'(evq_event[27:16]) != r.rule) fail($sformatf("report rule %0d, expected %0d", evq_event[27:16], r.rule));
+        if (evq_event[95:64] != r.offset) fail("report offset");
+        if (int'(evq_event[129:128]) != r.dfa) fail("report DFA");
+        if (int'(evq_event[56:32]) != slot_expected[0]) fail("report slot");
+        if (evq_event[11] != (worst_expected[0] != 0)) fail("report dropped flag");
+        report_in_packet++;
+        if (evq_event[9] != (overflow_expected[0] && report_in_packet == 4)) fail("overflow flag");
+        if (report_in_packet == reports_expected[0]) begin
+          report_in_packet = 0;
+          void'(reports_expected.pop_front());
+          void'(overflow_expected.pop_front());
+          void'(worst_expected.pop_front());
+          void'(slot_expected.pop_front());
+        end
+      end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    rst_n      = 1'b0;
+    dfa_valid  = 1'b0;
+    disp_valid = 1'b0;
+    ald_valid  = 1'b0;
+    cycle      = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    load_actions();
+    run_packets();
+    wait (expected_verdicts.size() == 0 && idle);
+    repeat (20) @(posedge clk);
+    if (verdicts_seen != PACKETS) fail($sformatf("%0d verdicts for %0d packets", verdicts_seen, PACKETS));
+    if (expected_reports.size() != 0) fail($sformatf("%0d reports missing", expected_reports.size()));
+    if (matches_counted != matches_sent) fail("match counter");
+    if (errors == 0) $display("PASS tb_el_act: %0d packets, %0d matches", PACKETS, matches_sent);
+    else $fatal(1);
+    $finish;
+  end
+
+endmodule

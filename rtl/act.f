@@ -1,0 +1,1 @@
+rtl/act/el_act.v

@@ -1,0 +1,398 @@
+// ============================================================================
+// el_act.v : match collection, rule actions and verdicts
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_act_defs.vh"
+
+module el_act (
+    input wire clk,
+    input wire rst_n,
+
+    // matches and finished packets
+    input  wire                  dfa_valid,
+    output wire                  dfa_ready,
+    input  wire [EL_MATCH_W-1:0] dfa_match,
+    input  wire                  disp_valid,
+    output wire                  disp_ready,
+    input  wire [ EL_DONE_W-1:0] disp_done,
+
+    // verdicts
+    output wire                    pbuf_valid,
+    input  wire                    pbuf_ready,
+    output wire [ EL_PKT_ID_W-1:0] pbuf_pkt,
+    output wire [EL_VERDICT_W-1:0] pbuf_verdict,
+
+    // blocked flag
+    output wire                     fc_ctx_valid,
+    input  wire                     fc_ctx_ready,
+    output wire [    EL_FLOW_W-1:0] fc_ctx_flow,
+    output wire [EL_CTX_MASK_W-1:0] fc_ctx_mask,
+    output wire [     EL_CTX_W-1:0] fc_ctx_data,
+
+    // match reports
+    output wire                  evq_valid,
+    input  wire                  evq_ready,
+    output wire [EL_EVENT_W-1:0] evq_event,
+
+    // action table load
+    input  wire                 ald_valid,
+    output wire                 ald_ready,
+    input  wire [ EL_GEN_W-1:0] ald_gen,
+    input  wire [          5:0] ald_addr,
+    input  wire [EL_WORD_W-1:0] ald_data,
+
+    output wire [1:0] cnt_inc,
+    output wire       idle
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer PACKETS = 1 << EL_PKT_ID_W;
+  localparam integer ACTION_WORDS = 128;
+  localparam integer RESULTS = 4;
+  localparam integer REPORTS = EL_MAX_REPORTS;
+
+  // ==========================================================================
+  // Input selection
+  // ==========================================================================
+  // Matches go first: every match of a packet was accepted before its done
+  // record arrived, so taking both in arrival order keeps them ahead.
+  wire act_res_room;
+  reg  act_load_turn;
+  wire act_stall_load = ald_valid && act_load_turn;
+  wire act_take_match = dfa_valid && !act_stall_load;
+  wire act_take_done = disp_valid && !dfa_valid && act_res_room;
+
+  assign dfa_ready  = act_take_match;
+  assign disp_ready = act_take_done;
+  assign ald_ready  = !act_take_match;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_load_turn <= 1'b0;
+    else if (ald_valid && dfa_valid) act_load_turn <= !act_load_turn;
+  end
+
+  wire [EL_PKT_ID_W-1:0]  act_pkt_s0  = act_take_match ? dfa_match[EL_MATCH_PKT_LSB+:EL_PKT_ID_W] :
+                                                         disp_done[EL_DONE_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_GEN_W-1:0] act_gen_s0 = dfa_match[EL_MATCH_GEN_LSB+:EL_GEN_W];
+  wire [5:0] act_word_s0 = dfa_match[EL_MATCH_RULE_LSB+6+:6];
+
+  // ==========================================================================
+  // Action table
+  // ==========================================================================
+  wire [EL_WORD_W-1:0] act_action_word;
+
+  el_ram_sp #(
+      .WIDTH(EL_WORD_W),
+      .DEPTH(ACTION_WORDS)
+  ) u_action_ram (
+      .clk  (clk),
+      .en   (act_take_match || ald_valid),
+      .we   (!act_take_match),
+      .addr (act_take_match ? {act_gen_s0, act_word_s0} : {ald_gen, ald_addr}),
+      .wdata(ald_data),
+      .rdata(act_action_word)
+  );
+
+  // ==========================================================================
+  // Packet entries
+  // ==========================================================================
+  wire [  ACT_ENT_W-1:0] act_entry_rdata;
+  wire                   act_entry_we;
+  wire [EL_PKT_ID_W-1:0] act_entry_waddr;
+  wire [  ACT_ENT_W-1:0] act_entry_wdata;
+
+  el_ram_1r1w #(
+      .WIDTH(ACT_ENT_W),
+      .DEPTH(PACKETS)
+  ) u_entry_ram (
+      .clk  (clk),
+      .re   (act_take_match || act_take_done),
+      .raddr(act_pkt_s0),
+      .rdata(act_entry_rdata),
+      .we   (act_entry_we),
+      .waddr(act_entry_waddr),
+      .wdata(act_entry_wdata)
+  );
+
+  // ==========================================================================
+  // Stage 1 registers
+  // ==========================================================================
+  reg                   act_valid_s1;
+  reg                   act_done_s1;
+  reg [ EL_MATCH_W-1:0] act_match_s1;
+  reg [  EL_DONE_W-1:0] act_finish_s1;
+  reg [EL_PKT_ID_W-1:0] act_pkt_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_s1 <= 1'b0;
+      act_done_s1  <= 1'b0;
+    end else begin
+      act_valid_s1 <= act_take_match || act_take_done;
+      act_done_s1  <= act_take_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_take_match) act_match_s1 <= dfa_match;
+    if (act_take_done) act_finish_s1 <= disp_done;
+    if (act_take_match || act_take_done) act_pkt_s1 <= act_pkt_s0;
+  end
+
+  // ==========================================================================
+  // Entry valid bits and forwarding
+  // ==========================================================================
+  // RAM contents are not trusted after reset, so a flop bit per packet says
+  // whether its entry holds anything. The last write is forwarded because
+  // the RAM returns old data for a read in the cycle of a write.
+  reg [PACKETS-1:0] act_entry_valid;
+  reg act_last_valid;
+  reg [EL_PKT_ID_W-1:0] act_last_pkt;
+  reg [ACT_ENT_W-1:0] act_last_entry;
+
+  wire act_forward = act_last_valid && (act_last_pkt == act_pkt_s1);
+  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward ? act_last_entry :
+                                    act_entry_valid[act_pkt_s1] ? act_entry_rdata :
+                                    {ACT_ENT_W{1'b0}};
+
+  // ==========================================================================
+  // Insertion of a match
+  // ==========================================================================
+  wire [EL_RULE_W-1:0] act_rule_s1 = act_match_s1[EL_MATCH_RULE_LSB+:EL_RULE_W];
+  wire [31:0] act_soff_s1 = act_match_s1[EL_MATCH_SOFF_LSB+:32];
+  wire [1:0] act_dfa_s1 = act_match_s1[EL_MATCH_DFA_LSB+:EL_DFA_IDX_W];
+  wire [3:0] act_code_s1 = act_action_word[act_rule_s1[5:0]*4+:4];
+  wire [1:0]           act_sev_s1  = (act_code_s1 == EL_ACTION_BLOCK) ? ACT_SEV_BLOCK :
+                                     (act_code_s1 == EL_ACTION_DROP) ? ACT_SEV_DROP :
+                                     ACT_SEV_REPORT;
+  wire [ACT_REP_W-1:0] act_new_rep = {act_dfa_s1, act_soff_s1, act_rule_s1};
+
+  wire [ACT_ENT_COUNT_W-1:0] act_count_old = act_old_s1[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
+  wire [ACT_ENT_SEV_W-1:0] act_sev_old = act_old_s1[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
+  wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old : act_count_old + 1'b1;
+  wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s1 > act_sev_old) ? act_sev_s1 : act_sev_old;
+
+  function act_serial_less;
+    input [31:0] offset_a;
+    input [31:0] offset_b;
+    input [13:0] tie_a;
+    input [13:0] tie_b;
+    reg [31:0] difference;
+    begin
+      difference = offset_a - offset_b;
+      if (difference == 32'd0) act_serial_less = (tie_a < tie_b);
+      else act_serial_less = difference[31];
+    end
+  endfunction
+
+  // A report sorts before a stored one when its offset is earlier (serial
+  // arithmetic) or equal with a lower DFA index and rule id.
+  reg [REPORTS-1:0] act_before;
+  reg [ACT_REP_W-1:0] act_rep_old[0:REPORTS-1];
+  reg [ACT_REP_W-1:0] act_rep_new[0:REPORTS-1];
+  integer ri;
+
+  always @(*) begin
+    for (ri = 0; ri < REPORTS; ri = ri + 1) begin
+      act_rep_old[ri] = act_old_s1[ACT_ENT_REP_LSB+ri*ACT_REP_W+:ACT_REP_W];
+      if (ri >= act_count_old) begin
+        act_before[ri] = 1'b1;
+      end else begin
+        act_before[ri] = act_serial_less(
+          act_soff_s1,
+          act_rep_old[ri][ACT_REP_SOFF_LSB+:32],
+          {
+            act_dfa_s1, act_rule_s1
+          },
+          {
+            act_rep_old[ri][ACT_REP_DFA_LSB+:2], act_rep_old[ri][ACT_REP_RULE_LSB+:EL_RULE_W]
+          }
+        );
+      end
+    end
+    // the list stays sorted, so the new report lands at the first slot it
+    // sorts before and the rest shift up
+    for (ri = 0; ri < REPORTS; ri = ri + 1) begin
+      if (!act_before[ri]) act_rep_new[ri] = act_rep_old[ri];
+      else if (ri == 0 || !act_before[ri-1]) act_rep_new[ri] = act_new_rep;
+      else act_rep_new[ri] = act_rep_old[ri-1];
+    end
+  end
+
+
+  wire [ACT_ENT_W-1:0] act_match_entry = {
+    act_rep_new[3], act_rep_new[2], act_rep_new[1], act_rep_new[0], act_sev_new, act_count_new
+  };
+
+  // ==========================================================================
+  // Entry write and clear
+  // ==========================================================================
+  wire act_is_match_s1 = act_valid_s1 && !act_done_s1;
+  wire act_is_done_s1 = act_valid_s1 && act_done_s1;
+
+  assign act_entry_we    = act_is_match_s1;
+  assign act_entry_waddr = act_pkt_s1;
+  assign act_entry_wdata = act_match_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_entry_valid <= {PACKETS{1'b0}};
+      act_last_valid  <= 1'b0;
+      act_last_pkt    <= {EL_PKT_ID_W{1'b0}};
+      act_last_entry  <= {ACT_ENT_W{1'b0}};
+    end else begin
+      act_last_valid <= act_valid_s1;
+      if (act_valid_s1) begin
+        act_last_pkt <= act_pkt_s1;
+        act_last_entry <= act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
+        act_entry_valid[act_pkt_s1] <= act_is_match_s1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result queue
+  // ==========================================================================
+  wire                 act_res_valid;
+  wire                 act_res_pop;
+  wire [ACT_RES_W-1:0] act_res;
+  wire                 act_res_in_ready;
+  wire [          2:0] act_res_count;
+
+  // The queue is entered only from stage 1; a done is taken only while two
+  // places are free, one for it and one for the done already in stage 1.
+  assign act_res_room = (act_res_count <= 3'd2);
+
+  el_fifo #(
+      .WIDTH(ACT_RES_W),
+      .DEPTH(RESULTS)
+  ) u_results (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(act_is_done_s1),
+      .in_ready(act_res_in_ready),
+      .in_data({
+        act_old_s1,
+        act_finish_s1[EL_DONE_SLOT_LSB+:EL_SLOT_W],
+        act_finish_s1[EL_DONE_GEN_LSB+:EL_GEN_W],
+        act_finish_s1[EL_DONE_DIR_LSB],
+        act_finish_s1[EL_DONE_FLOW_LSB+:EL_FLOW_W],
+        act_finish_s1[EL_DONE_PKT_LSB+:EL_PKT_ID_W]
+      }),
+      .out_valid(act_res_valid),
+      .out_ready(act_res_pop),
+      .out_data(act_res),
+      .count(act_res_count)
+  );
+
+  // ==========================================================================
+  // Verdict sequencer
+  // ==========================================================================
+  // Per packet: blocked flag first (so later packets of the flow are
+  // dropped by flow tracking), then the verdict, then up to four reports.
+  localparam [1:0] SEQ_CTX = 2'd0;
+  localparam [1:0] SEQ_VERDICT = 2'd1;
+  localparam [1:0] SEQ_REPORT = 2'd2;
+
+  reg [1:0] act_seq;
+  reg [2:0] act_report_index;
+
+  wire [EL_PKT_ID_W-1:0] res_pkt = act_res[ACT_RES_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_FLOW_W-1:0] res_flow = act_res[ACT_RES_FLOW_LSB+:EL_FLOW_W];
+  wire res_dir = act_res[ACT_RES_DIR_LSB];
+  wire [EL_GEN_W-1:0] res_gen = act_res[ACT_RES_GEN_LSB+:EL_GEN_W];
+  wire [EL_SLOT_W-1:0] res_slot = act_res[ACT_RES_SLOT_LSB+:EL_SLOT_W];
+  wire [ACT_ENT_W-1:0] res_entry = act_res[ACT_RES_ENT_LSB+:ACT_ENT_W];
+  wire [ACT_ENT_COUNT_W-1:0] res_count = res_entry[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
+  wire [ACT_ENT_SEV_W-1:0] res_sev = res_entry[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
+  wire [2:0] res_reports = (res_count > 8'd4) ? 3'd4 : res_count[2:0];
+  wire res_block = (res_sev == ACT_SEV_BLOCK);
+  wire [ACT_REP_W-1:0]       res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:ACT_REP_W];
+
+  wire act_ctx_fire = fc_ctx_valid && fc_ctx_ready;
+  wire act_verdict_fire = pbuf_valid && pbuf_ready;
+  wire act_report_fire = evq_valid && evq_ready;
+  wire act_last_report = (act_report_index + 1'b1 >= res_reports);
+
+  assign act_res_pop = act_res_valid &&
+                       ((act_seq == SEQ_VERDICT && act_verdict_fire && res_reports == 3'd0) ||
+                        (act_seq == SEQ_REPORT && act_report_fire && act_last_report));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_seq          <= SEQ_CTX;
+      act_report_index <= 3'd0;
+    end else if (act_res_valid) begin
+      case (act_seq)
+        SEQ_CTX: begin
+          if (!res_block || act_ctx_fire) act_seq <= SEQ_VERDICT;
+        end
+        SEQ_VERDICT: begin
+          if (act_verdict_fire) begin
+            act_seq          <= (res_reports == 3'd0) ? SEQ_CTX : SEQ_REPORT;
+            act_report_index <= 3'd0;
+          end
+        end
+        default: begin
+          if (act_report_fire) begin
+            if (act_last_report) begin
+              act_seq          <= SEQ_CTX;
+              act_report_index <= 3'd0;
+            end else begin
+              act_report_index <= act_report_index + 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // blocked flag
+  localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
+
+  assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_block;
+  assign fc_ctx_flow = res_flow;
+  assign fc_ctx_mask = {{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE;
+  assign fc_ctx_data = {{(EL_CTX_W - 1) {1'b0}}, 1'b1} << (EL_CTX_ACT_LSB + EL_CTXA_BLOCKED);
+
+  // verdict
+  assign pbuf_valid = act_res_valid && (act_seq == SEQ_VERDICT);
+  assign pbuf_pkt = res_pkt;
+  assign pbuf_verdict = res_block ? EL_VERDICT_BLOCK :
+                        (res_sev == ACT_SEV_DROP) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
+
+  // reports
+  reg [EL_EVENT_W-1:0] act_report;
+
+  always @(*) begin
+    act_report = {EL_EVENT_W{1'b0}};
+    act_report[EL_EV_TYPE_LSB+:8] = EL_EVT_MATCH;
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_DIR] = res_dir;
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) && (res_count > 8'd4);
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_GEN] = res_gen;
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_DROPPED] = (res_sev != ACT_SEV_REPORT);
+    act_report[EL_EV_RULE_LSB+:EL_RULE_W] = res_rep[ACT_REP_RULE_LSB+:EL_RULE_W];
+    act_report[EL_EV_SLOT_LSB+:EL_SLOT_W] = res_slot;
+    act_report[EL_EV_OFFSET_LSB+:32] = res_rep[ACT_REP_SOFF_LSB+:32];
+    act_report[EL_EV_AUX_LSB+:2] = res_rep[ACT_REP_DFA_LSB+:2];
+  end
+
+  assign evq_valid = act_res_valid && (act_seq == SEQ_REPORT);
+  assign evq_event = act_report;
+
+  // ==========================================================================
+  // Counters and idle
+  // ==========================================================================
+  assign cnt_inc[0] = act_take_match;
+  assign cnt_inc[1] = act_verdict_fire && (res_sev != ACT_SEV_REPORT);
+  assign idle = !act_valid_s1 && !act_res_valid && !dfa_valid && !disp_valid;
+
+  // stage-1 fields not used by every record kind
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire act_unused = ^{act_res_in_ready, act_match_s1, act_finish_s1};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,46 @@
+// ============================================================================
+// el_act_defs.vh : match collection record layout
+// ============================================================================
+
+`ifndef EL_ACT_DEFS_VH
+`define EL_ACT_DEFS_VH
+
+/* verilator lint_off UNUSEDPARAM */
+
+// ============================================================================
+// Stored report
+// ============================================================================
+localparam integer ACT_REP_RULE_LSB  = 0;
+localparam integer ACT_REP_SOFF_LSB  = 12;
+localparam integer ACT_REP_DFA_LSB   = 44;
+localparam integer ACT_REP_W         = 46;
+
+// ============================================================================
+// Per-packet entry
+// ============================================================================
+localparam integer ACT_ENT_COUNT_LSB = 0;
+localparam integer ACT_ENT_COUNT_W   = 8;
+localparam integer ACT_ENT_SEV_LSB   = 8;
+localparam integer ACT_ENT_SEV_W     = 2;
+localparam integer ACT_ENT_REP_LSB   = 10;
+localparam integer ACT_ENT_W         = ACT_ENT_REP_LSB + 4 * ACT_REP_W;
+
+// Severity: most severe action wins
+localparam [1:0]   ACT_SEV_REPORT    = 2'd0;
+localparam [1:0]   ACT_SEV_DROP      = 2'd1;
+localparam [1:0]   ACT_SEV_BLOCK     = 2'd2;
+
+// ============================================================================
+// Result record (collection to verdict sequencer)
+// ============================================================================
+localparam integer ACT_RES_PKT_LSB   = 0;
+localparam integer ACT_RES_FLOW_LSB  = 11;
+localparam integer ACT_RES_DIR_LSB   = 22;
+localparam integer ACT_RES_GEN_LSB   = 23;
+localparam integer ACT_RES_SLOT_LSB  = 24;
+localparam integer ACT_RES_ENT_LSB   = 49;
+localparam integer ACT_RES_W         = ACT_RES_ENT_LSB + ACT_ENT_W;
+
+/* verilator lint_on UNUSEDPARAM */
+
+`endif
