@@ -1,0 +1,137 @@
+// ============================================================================
+// el_pbuf_defs.vh : packet buffer constants and record layouts
+// ============================================================================
+
+`ifndef EL_PBUF_DEFS_VH
+`define EL_PBUF_DEFS_VH
+
+// ============================================================================
+// Banks and cells
+// ============================================================================
+localparam integer EL_PBUF_BANK_W       = 4;
+localparam integer EL_PBUF_BANK_DEPTH   = 256;
+localparam integer EL_PBUF_LINK_DEPTH   = 128;
+localparam integer EL_PBUF_FRAME_WORDS  = 64;
+localparam integer EL_PBUF_WORD_IDX_W   = 6;
+localparam integer EL_PBUF_CELL_CNT_W   = 6;
+localparam integer EL_PBUF_COUNT_W      = 12;
+localparam integer EL_PBUF_BEAT_BYTES_W = 5;
+
+// Admission thresholds in unreserved cells. Ingress keeps 64 cells back so
+// that re-injection and a same-cycle re-injection admission always fit.
+localparam [11:0]  EL_PBUF_ADMIT_PRS    = 12'd96;
+localparam [11:0]  EL_PBUF_ADMIT_RSM    = 12'd32;
+localparam [11:0]  EL_PBUF_RESERVE      = 12'd32;
+
+// ============================================================================
+// Bank requesters
+// ============================================================================
+// Requester 0 has fixed priority, the others share a round-robin arbiter
+localparam integer EL_PBUF_REQS         = 6;
+localparam integer EL_PBUF_RR_REQS      = 5;
+localparam integer EL_PBUF_REQ_EGRESS   = 0;
+localparam integer EL_PBUF_REQ_PRS      = 1;
+localparam integer EL_PBUF_REQ_RSM_WR   = 2;
+localparam integer EL_PBUF_REQ_DFA      = 3;
+localparam integer EL_PBUF_REQ_RSM_RD   = 4;
+localparam integer EL_PBUF_REQ_WALK     = 5;
+
+// ============================================================================
+// Writer input word
+// ============================================================================
+localparam integer EL_PBUF_WD_DATA_LSB  = 0;
+localparam integer EL_PBUF_WD_BYTES_LSB = EL_PBUF_WD_DATA_LSB + EL_WORD_W;
+localparam integer EL_PBUF_WD_LAST_LSB  = EL_PBUF_WD_BYTES_LSB + EL_BYTES_W;
+localparam integer EL_PBUF_WD_PORT_LSB  = EL_PBUF_WD_LAST_LSB + 1;
+localparam integer EL_PBUF_WD_W         = EL_PBUF_WD_PORT_LSB + EL_PORT_W;
+
+// Ingress beat
+localparam integer EL_PBUF_BT_DATA_LSB  = 0;
+localparam integer EL_PBUF_BT_KEEP_LSB  = EL_PBUF_BT_DATA_LSB + EL_AXIS_DATA_W;
+localparam integer EL_PBUF_BT_LAST_LSB  = EL_PBUF_BT_KEEP_LSB + EL_AXIS_KEEP_W;
+localparam integer EL_PBUF_BT_PORT_LSB  = EL_PBUF_BT_LAST_LSB + 1;
+localparam integer EL_PBUF_BT_W         = EL_PBUF_BT_PORT_LSB + EL_PORT_W;
+
+// Read request (cell, word, tag)
+localparam integer EL_PBUF_RQ_CELL_LSB  = 0;
+localparam integer EL_PBUF_RQ_WORD_LSB  = EL_PBUF_RQ_CELL_LSB + EL_CELL_W;
+localparam integer EL_PBUF_RQ_TAG_LSB   = EL_PBUF_RQ_WORD_LSB + 1;
+localparam integer EL_PBUF_RQ_W         = EL_PBUF_RQ_TAG_LSB + EL_PRD_TAG_W;
+
+// ============================================================================
+// Frame information table
+// ============================================================================
+localparam integer EL_PBUF_FI_LEN_LSB   = 0;
+localparam integer EL_PBUF_FI_PORT_LSB  = EL_PBUF_FI_LEN_LSB + EL_LEN_W;
+localparam integer EL_PBUF_FI_W         = EL_PBUF_FI_PORT_LSB + EL_PORT_W;
+
+// Finished frame (writer to frame information table)
+localparam integer EL_PBUF_FN_PKT_LSB   = 0;
+localparam integer EL_PBUF_FN_LEN_LSB   = EL_PBUF_FN_PKT_LSB + EL_PKT_ID_W;
+localparam integer EL_PBUF_FN_PORT_LSB  = EL_PBUF_FN_LEN_LSB + EL_LEN_W;
+localparam integer EL_PBUF_FN_W         = EL_PBUF_FN_PORT_LSB + EL_PORT_W;
+
+// ============================================================================
+// Release engine
+// ============================================================================
+localparam integer EL_PBUF_OP_KIND_W    = 2;
+localparam [1:0]   EL_PBUF_OP_ENQ       = 2'd0;
+localparam [1:0]   EL_PBUF_OP_ACT       = 2'd1;
+localparam [1:0]   EL_PBUF_OP_DIRECT    = 2'd2;
+localparam [1:0]   EL_PBUF_OP_HEAD      = 2'd3;
+
+localparam integer EL_PBUF_OP_PKT_LSB   = 0;
+localparam integer EL_PBUF_OP_FLOW_LSB  = EL_PBUF_OP_PKT_LSB + EL_PKT_ID_W;
+localparam integer EL_PBUF_OP_TRK_LSB   = EL_PBUF_OP_FLOW_LSB + EL_FLOW_W;
+localparam integer EL_PBUF_OP_VDV_LSB   = EL_PBUF_OP_TRK_LSB + 1;
+localparam integer EL_PBUF_OP_VD_LSB    = EL_PBUF_OP_VDV_LSB + 1;
+localparam integer EL_PBUF_OP_KIND_LSB  = EL_PBUF_OP_VD_LSB + EL_VERDICT_W;
+localparam integer EL_PBUF_OP_W         = EL_PBUF_OP_KIND_LSB + EL_PBUF_OP_KIND_W;
+
+// Flow queue entry
+localparam integer EL_PBUF_FQ_TAIL_LSB  = 0;
+localparam integer EL_PBUF_FQ_BLOCKED   = EL_PBUF_FQ_TAIL_LSB + EL_PKT_ID_W;
+localparam integer EL_PBUF_FQ_BUSY      = EL_PBUF_FQ_BLOCKED + 1;
+localparam integer EL_PBUF_FQ_W         = EL_PBUF_FQ_BUSY + 1;
+
+// Packet state entry
+localparam integer EL_PBUF_PT_FLOW_LSB  = 0;
+localparam integer EL_PBUF_PT_VD_LSB    = EL_PBUF_PT_FLOW_LSB + EL_FLOW_W;
+localparam integer EL_PBUF_PT_VDV       = EL_PBUF_PT_VD_LSB + EL_VERDICT_W;
+localparam integer EL_PBUF_PT_TRACKED   = EL_PBUF_PT_VDV + 1;
+localparam integer EL_PBUF_PT_HEAD      = EL_PBUF_PT_TRACKED + 1;
+localparam integer EL_PBUF_PT_W         = EL_PBUF_PT_HEAD + 1;
+
+// Release record
+localparam integer EL_PBUF_RL_PKT_LSB   = 0;
+localparam integer EL_PBUF_RL_FLOW_LSB  = EL_PBUF_RL_PKT_LSB + EL_PKT_ID_W;
+localparam integer EL_PBUF_RL_UNPIN     = EL_PBUF_RL_FLOW_LSB + EL_FLOW_W;
+localparam integer EL_PBUF_RL_FWD       = EL_PBUF_RL_UNPIN + 1;
+localparam integer EL_PBUF_RL_BLOCKED   = EL_PBUF_RL_FWD + 1;
+localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BLOCKED + 1;
+
+// Queue depths
+localparam integer EL_PBUF_IN_DEPTH     = 2;
+localparam integer EL_PBUF_FB_DEPTH     = 8;
+localparam integer EL_PBUF_REL_DEPTH    = 8;
+localparam integer EL_PBUF_JOB_DEPTH    = 4;
+localparam integer EL_PBUF_OUT_WORDS    = 4;
+
+// ============================================================================
+// Egress and drop jobs
+// ============================================================================
+localparam integer EL_PBUF_JB_PKT_LSB   = 0;
+localparam integer EL_PBUF_JB_LEN_LSB   = EL_PBUF_JB_PKT_LSB + EL_PKT_ID_W;
+localparam integer EL_PBUF_JB_PORT_LSB  = EL_PBUF_JB_LEN_LSB + EL_LEN_W;
+localparam integer EL_PBUF_JB_W         = EL_PBUF_JB_PORT_LSB + EL_PORT_W;
+localparam integer EL_PBUF_DJ_W         = EL_PBUF_JB_PORT_LSB;
+
+// Egress word buffer entry
+localparam integer EL_PBUF_EW_DATA_LSB  = 0;
+localparam integer EL_PBUF_EW_BYTES_LSB = EL_PBUF_EW_DATA_LSB + EL_WORD_W;
+localparam integer EL_PBUF_EW_LAST_LSB  = EL_PBUF_EW_BYTES_LSB + EL_BYTES_W;
+localparam integer EL_PBUF_EW_PORT_LSB  = EL_PBUF_EW_LAST_LSB + 1;
+localparam integer EL_PBUF_EW_LEN_LSB   = EL_PBUF_EW_PORT_LSB + EL_PORT_W;
+localparam integer EL_PBUF_EW_W         = EL_PBUF_EW_LEN_LSB + EL_LEN_W;
+
+`endif

@@ -1,0 +1,168 @@
+// ============================================================================
+// el_pbuf_banks.v : data and link banks with per-bank arbitration
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_pbuf_defs.vh"
+
+module el_pbuf_banks (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire [                EL_PBUF_REQS-1:0] req_valid,
+    input  wire [      EL_PBUF_REQS*EL_CELL_W-1:0] req_cell,
+    input  wire [                EL_PBUF_REQS-1:0] req_word,
+    input  wire [                EL_PBUF_REQS-1:0] req_data_en,
+    input  wire [                EL_PBUF_REQS-1:0] req_write,
+    input  wire [                EL_PBUF_REQS-1:0] req_link_write,
+    input  wire [      EL_PBUF_REQS*EL_CELL_W-1:0] req_link,
+    input  wire [                   EL_WORD_W-1:0] prs_wdata,
+    input  wire [                   EL_WORD_W-1:0] rsm_wdata,
+    output wire [                EL_PBUF_REQS-1:0] grant,
+    output wire [                   EL_WORD_W-1:0] egress_rdata,
+    output wire [                   EL_CELL_W-1:0] egress_rlink,
+    output wire [                   EL_WORD_W-1:0] dfa_rdata,
+    output wire [                   EL_CELL_W-1:0] dfa_rlink,
+    output wire [                   EL_WORD_W-1:0] rsm_rdata,
+    output wire [                   EL_CELL_W-1:0] rsm_rlink,
+    output wire [                   EL_CELL_W-1:0] walk_rlink
+);
+
+  // ==========================================================================
+  // Bank outputs
+  // ==========================================================================
+  wire [EL_PBUF_BANKS*EL_WORD_W-1:0] bank_rdata;
+  wire [EL_PBUF_BANKS*EL_CELL_W-1:0] bank_rlink;
+  wire [EL_PBUF_BANKS*EL_PBUF_REQS-1:0] bank_grant;
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  genvar bank_index;
+  genvar req_index;
+  generate
+    for (bank_index = 0; bank_index < EL_PBUF_BANKS; bank_index = bank_index + 1) begin : g_bank
+      wire [EL_PBUF_REQS-1:0] bank_req;
+      wire [EL_PBUF_RR_REQS-1:0] bank_rr_grant;
+      wire [EL_PBUF_REQS-1:0] bank_sel;
+      reg [EL_CELL_W-1:0] bank_cell;
+      reg bank_word;
+      reg bank_data_en;
+      reg bank_write;
+      reg bank_link_write;
+      reg [EL_CELL_W-1:0] bank_link;
+      integer sel_index;
+
+      for (req_index = 0; req_index < EL_PBUF_REQS; req_index = req_index + 1) begin : g_req
+        assign bank_req[req_index] = req_valid[req_index] &&
+            (req_cell[req_index*EL_CELL_W+:EL_PBUF_BANK_W] == bank_index);
+      end
+
+      // Egress first, round robin among the rest
+      el_rr_arb #(
+          .N(EL_PBUF_RR_REQS)
+      ) u_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (bank_req[EL_PBUF_REQS-1:1] & {EL_PBUF_RR_REQS{!bank_req[EL_PBUF_REQ_EGRESS]}}),
+          .grant (bank_rr_grant),
+          .accept(1'b1)
+      );
+
+      assign bank_sel = {bank_rr_grant, bank_req[EL_PBUF_REQ_EGRESS]};
+      assign bank_grant[bank_index*EL_PBUF_REQS+:EL_PBUF_REQS] = bank_sel;
+
+      // Granted request
+      always @(*) begin
+        bank_cell       = {EL_CELL_W{1'b0}};
+        bank_word       = 1'b0;
+        bank_data_en    = 1'b0;
+        bank_write      = 1'b0;
+        bank_link_write = 1'b0;
+        bank_link       = {EL_CELL_W{1'b0}};
+        for (sel_index = 0; sel_index < EL_PBUF_REQS; sel_index = sel_index + 1) begin
+          if (bank_sel[sel_index]) begin
+            bank_cell       = bank_cell | req_cell[sel_index*EL_CELL_W+:EL_CELL_W];
+            bank_word       = bank_word | req_word[sel_index];
+            bank_data_en    = bank_data_en | req_data_en[sel_index];
+            bank_write      = bank_write | req_write[sel_index];
+            bank_link_write = bank_link_write | req_link_write[sel_index];
+            bank_link       = bank_link | req_link[sel_index*EL_CELL_W+:EL_CELL_W];
+          end
+        end
+      end
+
+      // Data words: row {cell[10:4], word}
+      el_ram_sp #(
+          .WIDTH(EL_WORD_W),
+          .DEPTH(EL_PBUF_BANK_DEPTH)
+      ) u_data (
+          .clk  (clk),
+          .en   (bank_data_en),
+          .we   (bank_write),
+          .addr ({bank_cell[EL_CELL_W-1:EL_PBUF_BANK_W], bank_word}),
+          .wdata(bank_sel[EL_PBUF_REQ_PRS] ? prs_wdata : rsm_wdata),
+          .rdata(bank_rdata[bank_index*EL_WORD_W+:EL_WORD_W])
+      );
+
+      // Link entries: every read, and writes that carry the next cell
+      el_ram_sp #(
+          .WIDTH(EL_CELL_W),
+          .DEPTH(EL_PBUF_LINK_DEPTH)
+      ) u_link (
+          .clk  (clk),
+          .en   ((|bank_sel) && (bank_link_write || !bank_write)),
+          .we   (bank_link_write),
+          .addr (bank_cell[EL_CELL_W-1:EL_PBUF_BANK_W]),
+          .wdata(bank_link),
+          .rdata(bank_rlink[bank_index*EL_CELL_W+:EL_CELL_W])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Grants per requester
+  // ==========================================================================
+  reg [EL_PBUF_REQS-1:0] grant_any;
+  integer grant_bank;
+
+  always @(*) begin
+    grant_any = {EL_PBUF_REQS{1'b0}};
+    for (grant_bank = 0; grant_bank < EL_PBUF_BANKS; grant_bank = grant_bank + 1) begin
+      grant_any = grant_any | bank_grant[grant_bank*EL_PBUF_REQS+:EL_PBUF_REQS];
+    end
+  end
+
+  assign grant = grant_any;
+
+  // ==========================================================================
+  // Read return select
+  // ==========================================================================
+  reg [EL_PBUF_BANK_W-1:0] egress_bank_s1;
+  reg [EL_PBUF_BANK_W-1:0] dfa_bank_s1;
+  reg [EL_PBUF_BANK_W-1:0] rsm_bank_s1;
+  reg [EL_PBUF_BANK_W-1:0] walk_bank_s1;
+
+  always @(posedge clk) begin
+    if (grant_any[EL_PBUF_REQ_EGRESS]) begin
+      egress_bank_s1 <= req_cell[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_PBUF_BANK_W];
+    end
+    if (grant_any[EL_PBUF_REQ_DFA]) begin
+      dfa_bank_s1 <= req_cell[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_PBUF_BANK_W];
+    end
+    if (grant_any[EL_PBUF_REQ_RSM_RD]) begin
+      rsm_bank_s1 <= req_cell[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_PBUF_BANK_W];
+    end
+    if (grant_any[EL_PBUF_REQ_WALK]) begin
+      walk_bank_s1 <= req_cell[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_PBUF_BANK_W];
+    end
+  end
+
+  assign egress_rdata = bank_rdata[egress_bank_s1*EL_WORD_W+:EL_WORD_W];
+  assign egress_rlink = bank_rlink[egress_bank_s1*EL_CELL_W+:EL_CELL_W];
+  assign dfa_rdata    = bank_rdata[dfa_bank_s1*EL_WORD_W+:EL_WORD_W];
+  assign dfa_rlink    = bank_rlink[dfa_bank_s1*EL_CELL_W+:EL_CELL_W];
+  assign rsm_rdata    = bank_rdata[rsm_bank_s1*EL_WORD_W+:EL_WORD_W];
+  assign rsm_rlink    = bank_rlink[rsm_bank_s1*EL_CELL_W+:EL_CELL_W];
+  assign walk_rlink   = bank_rlink[walk_bank_s1*EL_CELL_W+:EL_CELL_W];
+
+endmodule

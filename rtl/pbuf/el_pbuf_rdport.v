@@ -1,0 +1,89 @@
+// ============================================================================
+// el_pbuf_rdport.v : word read port with in-order pulse responses
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_pbuf_defs.vh"
+
+module el_pbuf_rdport (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    rd_valid,
+    output wire                    rd_ready,
+    input  wire [   EL_CELL_W-1:0] rd_cell,
+    input  wire                    rd_word,
+    input  wire [EL_PRD_TAG_W-1:0] rd_tag,
+    output wire                    req_valid,
+    output wire [   EL_CELL_W-1:0] req_cell,
+    output wire                    req_word,
+    input  wire                    req_grant,
+    input  wire [   EL_WORD_W-1:0] bank_rdata,
+    input  wire [   EL_CELL_W-1:0] bank_rlink,
+    output wire                    rsp_valid,
+    output wire [   EL_WORD_W-1:0] rsp_data,
+    output wire [   EL_CELL_W-1:0] rsp_next,
+    output wire [EL_PRD_TAG_W-1:0] rsp_tag,
+    output wire                    busy
+);
+
+  // ==========================================================================
+  // Request queue
+  // ==========================================================================
+  wire [EL_PBUF_RQ_W-1:0] rd_head;
+  wire [$clog2(EL_PBUF_IN_DEPTH+1)-1:0] rd_count;
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_RQ_W),
+      .DEPTH(EL_PBUF_IN_DEPTH)
+  ) u_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_valid),
+      .in_ready (rd_ready),
+      .in_data  ({rd_tag, rd_word, rd_cell}),
+      .out_valid(req_valid),
+      .out_ready(req_grant),
+      .out_data (rd_head),
+      .count    (rd_count)
+  );
+
+  // ==========================================================================
+  // Response pipeline
+  // ==========================================================================
+  reg                    rd_valid_s1;
+  reg [EL_PRD_TAG_W-1:0] rd_tag_s1;
+  reg                    rd_rsp_valid;
+  reg [   EL_WORD_W-1:0] rd_rsp_data;
+  reg [   EL_CELL_W-1:0] rd_rsp_next;
+  reg [EL_PRD_TAG_W-1:0] rd_rsp_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1  <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+    end else begin
+      rd_valid_s1  <= req_valid && req_grant;
+      rd_rsp_valid <= rd_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid && req_grant) begin
+      rd_tag_s1 <= rd_head[EL_PBUF_RQ_TAG_LSB+:EL_PRD_TAG_W];
+    end
+    if (rd_valid_s1) begin
+      rd_rsp_data <= bank_rdata;
+      rd_rsp_next <= bank_rlink;
+      rd_rsp_tag  <= rd_tag_s1;
+    end
+  end
+
+  assign req_cell  = rd_head[EL_PBUF_RQ_CELL_LSB+:EL_CELL_W];
+  assign req_word  = rd_head[EL_PBUF_RQ_WORD_LSB];
+  assign rsp_valid = rd_rsp_valid;
+  assign rsp_data  = rd_rsp_data;
+  assign rsp_next  = rd_rsp_next;
+  assign rsp_tag   = rd_rsp_tag;
+  assign busy      = req_valid || rd_valid_s1 || rd_rsp_valid || (rd_count != 0);
+
+endmodule

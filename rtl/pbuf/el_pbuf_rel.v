@@ -1,0 +1,495 @@
+// ============================================================================
+// el_pbuf_rel.v : verdicts, per-flow release queues and release decisions
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_pbuf_defs.vh"
+
+module el_pbuf_rel (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // el_tcp packets
+    input  wire                    tcp_valid,
+    output wire                    tcp_ready,
+    input  wire [ EL_PKT_ID_W-1:0] tcp_pkt,
+    input  wire [   EL_FLOW_W-1:0] tcp_flow,
+    input  wire                    tcp_tracked,
+    input  wire                    tcp_vd_valid,
+    input  wire [EL_VERDICT_W-1:0] tcp_verdict,
+    // el_act verdicts
+    input  wire                    act_valid,
+    output wire                    act_ready,
+    input  wire [ EL_PKT_ID_W-1:0] act_pkt,
+    input  wire [EL_VERDICT_W-1:0] act_verdict,
+    // el_prs verdicts
+    input  wire                    prs_vd_valid,
+    output wire                    prs_vd_ready,
+    input  wire [ EL_PKT_ID_W-1:0] prs_vd_pkt,
+    input  wire [EL_VERDICT_W-1:0] prs_vd_verdict,
+    // el_rsm frees
+    input  wire                    rsm_vd_valid,
+    output wire                    rsm_vd_ready,
+    input  wire [ EL_PKT_ID_W-1:0] rsm_vd_pkt,
+    // release decisions
+    output wire                    rel_valid,
+    input  wire                    rel_ready,
+    output wire [EL_PBUF_RL_W-1:0] rel,
+    output wire                    busy
+);
+
+  localparam integer IN_COUNT_W = $clog2(EL_PBUF_IN_DEPTH + 1);
+  localparam integer FB_COUNT_W = $clog2(EL_PBUF_FB_DEPTH + 1);
+  localparam integer REL_COUNT_W = $clog2(EL_PBUF_REL_DEPTH + 1);
+  localparam integer FLOW_LAST_INDEX = EL_FLOWS_CACHED - 1;
+  localparam [EL_FLOW_W-1:0] FLOW_LAST = FLOW_LAST_INDEX[EL_FLOW_W-1:0];
+
+  // ==========================================================================
+  // Flow queue table clear after reset
+  // ==========================================================================
+  reg                 rel_init_done;
+  reg [EL_FLOW_W-1:0] rel_init_flow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_init_done <= 1'b0;
+      rel_init_flow <= {EL_FLOW_W{1'b0}};
+    end else if (!rel_init_done) begin
+      rel_init_flow <= rel_init_flow + 1'b1;
+      rel_init_done <= (rel_init_flow == FLOW_LAST);
+    end
+  end
+
+  // ==========================================================================
+  // Input queues
+  // ==========================================================================
+  wire                    tcp_in_ready;
+  wire                    act_in_ready;
+  wire                    prs_in_ready;
+  wire                    rsm_in_ready;
+  wire                    tcp_op_valid;
+  wire                    act_op_valid;
+  wire                    prs_op_valid;
+  wire                    rsm_op_valid;
+  wire [EL_PBUF_OP_W-1:0] tcp_op;
+  wire [EL_PBUF_OP_W-1:0] act_op;
+  wire [EL_PBUF_OP_W-1:0] prs_op;
+  wire [EL_PBUF_OP_W-1:0] rsm_op;
+  wire [  IN_COUNT_W-1:0] tcp_count;
+  wire [  IN_COUNT_W-1:0] act_count;
+  wire [  IN_COUNT_W-1:0] prs_count;
+  wire [  IN_COUNT_W-1:0] rsm_count;
+  wire                    tcp_pop;
+  wire                    act_pop;
+  wire                    prs_pop;
+  wire                    rsm_pop;
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_OP_W),
+      .DEPTH(EL_PBUF_IN_DEPTH)
+  ) u_tcp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tcp_valid && rel_init_done),
+      .in_ready (tcp_in_ready),
+      .in_data  ({EL_PBUF_OP_ENQ, tcp_verdict, tcp_vd_valid, tcp_tracked, tcp_flow, tcp_pkt}),
+      .out_valid(tcp_op_valid),
+      .out_ready(tcp_pop),
+      .out_data (tcp_op),
+      .count    (tcp_count)
+  );
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_OP_W),
+      .DEPTH(EL_PBUF_IN_DEPTH)
+  ) u_act (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (act_valid && rel_init_done),
+      .in_ready (act_in_ready),
+      .in_data  ({EL_PBUF_OP_ACT, act_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, act_pkt}),
+      .out_valid(act_op_valid),
+      .out_ready(act_pop),
+      .out_data (act_op),
+      .count    (act_count)
+  );
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_OP_W),
+      .DEPTH(EL_PBUF_IN_DEPTH)
+  ) u_prs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (prs_vd_valid && rel_init_done),
+      .in_ready (prs_in_ready),
+      .in_data  ({EL_PBUF_OP_DIRECT, prs_vd_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, prs_vd_pkt}),
+      .out_valid(prs_op_valid),
+      .out_ready(prs_pop),
+      .out_data (prs_op),
+      .count    (prs_count)
+  );
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_OP_W),
+      .DEPTH(EL_PBUF_IN_DEPTH)
+  ) u_rsm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsm_vd_valid && rel_init_done),
+      .in_ready (rsm_in_ready),
+      .in_data  ({EL_PBUF_OP_DIRECT, EL_VERDICT_FREE, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, rsm_vd_pkt}),
+      .out_valid(rsm_op_valid),
+      .out_ready(rsm_pop),
+      .out_data (rsm_op),
+      .count    (rsm_count)
+  );
+
+  assign tcp_ready    = tcp_in_ready && rel_init_done;
+  assign act_ready    = act_in_ready && rel_init_done;
+  assign prs_vd_ready = prs_in_ready && rel_init_done;
+  assign rsm_vd_ready = rsm_in_ready && rel_init_done;
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  // Queue heads that follow from a release go first. New operations wait
+  // while any is queued, so at most five follow-ups are ever outstanding.
+  // el_tcp goes ahead of el_act, so an enqueue is applied before the
+  // verdict that el_act can only send after it.
+  reg                     rel_valid_s1;
+  reg                     rel_valid_s2;
+  reg                     rel_valid_s3;
+  reg                     rel_valid_s4;
+
+  wire                    fb_valid;
+  wire [EL_PBUF_OP_W-1:0] fb_op;
+  wire [  FB_COUNT_W-1:0] fb_count;
+  wire                    fb_in_ready;
+  wire [ REL_COUNT_W-1:0] rel_count;
+  wire                    rel_in_ready;
+
+  wire [ REL_COUNT_W+1:0] rel_pending = {2'b00, rel_count} +
+      {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s1} + {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s2} +
+      {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s3} + {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s4};
+  wire rel_credit = rel_init_done && rel_in_ready && (rel_pending < EL_PBUF_REL_DEPTH[REL_COUNT_W+1:0]);
+  wire rel_fb_idle = !fb_valid && (fb_count == {FB_COUNT_W{1'b0}});
+  wire rel_new_ok = rel_credit && rel_fb_idle && fb_in_ready;
+
+  wire rel_fb_go = rel_credit && fb_valid;
+  assign tcp_pop = rel_new_ok && tcp_op_valid;
+  assign act_pop = rel_new_ok && !tcp_op_valid && act_op_valid;
+  assign prs_pop = rel_new_ok && !tcp_op_valid && !act_op_valid && prs_op_valid;
+  assign rsm_pop = rel_new_ok && !tcp_op_valid && !act_op_valid && !prs_op_valid && rsm_op_valid;
+
+  wire rel_issue = rel_fb_go || tcp_pop || act_pop || prs_pop || rsm_pop;
+  wire [EL_PBUF_OP_W-1:0] rel_op_s0 = rel_fb_go ? fb_op : tcp_pop ? tcp_op :
+      act_pop ? act_op : prs_pop ? prs_op : rsm_op;
+
+  wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s0 = rel_op_s0[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
+  wire rel_fq_read_s0 = rel_issue && ((rel_kind_s0 == EL_PBUF_OP_HEAD) ||
+      ((rel_kind_s0 == EL_PBUF_OP_ENQ) && rel_op_s0[EL_PBUF_OP_TRK_LSB]));
+
+  // ==========================================================================
+  // Stage 1: flow queue
+  // ==========================================================================
+  reg  [    EL_PBUF_OP_W-1:0] rel_op_s1;
+  wire [    EL_PBUF_FQ_W-1:0] rel_fq_rdata;
+  reg                         rel_fq_last_valid;
+  reg  [       EL_FLOW_W-1:0] rel_fq_last_flow;
+  reg  [    EL_PBUF_FQ_W-1:0] rel_fq_last_data;
+
+  wire [       EL_FLOW_W-1:0] rel_flow_s1 = rel_op_s1[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
+  wire [     EL_PKT_ID_W-1:0] rel_pkt_s1 = rel_op_s1[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s1 = rel_op_s1[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
+  wire [    EL_VERDICT_W-1:0] rel_verdict_s1 = rel_op_s1[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
+  wire rel_enq_s1 = rel_valid_s1 && (rel_kind_s1 == EL_PBUF_OP_ENQ) &&
+      rel_op_s1[EL_PBUF_OP_TRK_LSB];
+  wire rel_head_s1 = rel_valid_s1 && (rel_kind_s1 == EL_PBUF_OP_HEAD);
+
+  // Write of the previous cycle is not yet visible to this read
+  wire [EL_PBUF_FQ_W-1:0] rel_fq_s1 =
+      (rel_fq_last_valid && (rel_fq_last_flow == rel_flow_s1)) ? rel_fq_last_data : rel_fq_rdata;
+  wire [EL_PKT_ID_W-1:0] rel_tail_s1 = rel_fq_s1[EL_PBUF_FQ_TAIL_LSB+:EL_PKT_ID_W];
+  wire rel_empty_s1 = !rel_fq_s1[EL_PBUF_FQ_BUSY];
+  wire rel_blocked_s1 = rel_fq_s1[EL_PBUF_FQ_BLOCKED];
+  wire rel_last_s1 = (rel_tail_s1 == rel_pkt_s1);
+  wire rel_fwd_verdict_s1 = (rel_verdict_s1 == EL_VERDICT_FWD);
+
+  wire rel_fq_write_s1 = rel_enq_s1 || rel_head_s1;
+  reg [EL_PBUF_FQ_W-1:0] rel_fq_wdata_s1;
+
+  always @(*) begin
+    if (rel_head_s1) begin
+      if (rel_last_s1) begin
+        rel_fq_wdata_s1 = {EL_PBUF_FQ_W{1'b0}};
+      end else begin
+        rel_fq_wdata_s1 = {1'b1, rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK),
+            rel_tail_s1};
+      end
+    end else begin
+      rel_fq_wdata_s1 = {1'b1, rel_blocked_s1 && !rel_empty_s1, rel_pkt_s1};
+    end
+  end
+
+  el_ram_1r1w #(
+      .WIDTH(EL_PBUF_FQ_W),
+      .DEPTH(EL_FLOWS_CACHED)
+  ) u_fq (
+      .clk  (clk),
+      .re   (rel_fq_read_s0),
+      .raddr(rel_op_s0[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W]),
+      .rdata(rel_fq_rdata),
+      .we   (!rel_init_done || rel_fq_write_s1),
+      .waddr(rel_init_done ? rel_flow_s1 : rel_init_flow),
+      .wdata(rel_init_done ? rel_fq_wdata_s1 : {EL_PBUF_FQ_W{1'b0}})
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_fq_last_valid <= 1'b0;
+      rel_fq_last_flow  <= {EL_FLOW_W{1'b0}};
+      rel_fq_last_data  <= {EL_PBUF_FQ_W{1'b0}};
+    end else begin
+      rel_fq_last_valid <= rel_fq_write_s1;
+      rel_fq_last_flow  <= rel_flow_s1;
+      rel_fq_last_data  <= rel_fq_wdata_s1;
+    end
+  end
+
+  // Next packet of the flow: written on append, read on release
+  wire rel_next_write_s1 = rel_enq_s1 && !rel_empty_s1;
+  wire rel_next_read_s1 = rel_head_s1 && !rel_last_s1;
+  wire [EL_PKT_ID_W-1:0] rel_next_rdata;
+
+  el_ram_sp #(
+      .WIDTH(EL_PKT_ID_W),
+      .DEPTH(EL_CELLS)
+  ) u_next (
+      .clk  (clk),
+      .en   (rel_next_write_s1 || rel_next_read_s1),
+      .we   (rel_next_write_s1),
+      .addr (rel_next_write_s1 ? rel_tail_s1 : rel_pkt_s1),
+      .wdata(rel_pkt_s1),
+      .rdata(rel_next_rdata)
+  );
+
+  // ==========================================================================
+  // Stages 2 and 3: successor and packet table read
+  // ==========================================================================
+  reg [EL_PBUF_OP_W-1:0] rel_op_s2;
+  reg                    rel_is_head_s2;
+  reg                    rel_fwd_s2;
+  reg                    rel_dropb_s2;
+  reg                    rel_succ_s2;
+  reg [EL_PBUF_OP_W-1:0] rel_op_s3;
+  reg                    rel_is_head_s3;
+  reg                    rel_fwd_s3;
+  reg                    rel_dropb_s3;
+  reg                    rel_succ_s3;
+  reg [ EL_PKT_ID_W-1:0] rel_pt_pkt_s3;
+
+  wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s2 = rel_op_s2[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
+  wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s3 = rel_op_s3[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
+  wire rel_pt_read_s3 = rel_valid_s3 &&
+      (((rel_kind_s3 == EL_PBUF_OP_HEAD) && rel_succ_s3) || (rel_kind_s3 == EL_PBUF_OP_ACT));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_s1   <= 1'b0;
+      rel_valid_s2   <= 1'b0;
+      rel_valid_s3   <= 1'b0;
+      rel_valid_s4   <= 1'b0;
+      rel_op_s1      <= {EL_PBUF_OP_W{1'b0}};
+      rel_op_s2      <= {EL_PBUF_OP_W{1'b0}};
+      rel_op_s3      <= {EL_PBUF_OP_W{1'b0}};
+      rel_is_head_s2 <= 1'b0;
+      rel_fwd_s2     <= 1'b0;
+      rel_dropb_s2   <= 1'b0;
+      rel_succ_s2    <= 1'b0;
+      rel_is_head_s3 <= 1'b0;
+      rel_fwd_s3     <= 1'b0;
+      rel_dropb_s3   <= 1'b0;
+      rel_succ_s3    <= 1'b0;
+      rel_pt_pkt_s3  <= {EL_PKT_ID_W{1'b0}};
+    end else begin
+      rel_valid_s1   <= rel_issue;
+      rel_valid_s2   <= rel_valid_s1;
+      rel_valid_s3   <= rel_valid_s2;
+      rel_valid_s4   <= rel_valid_s3;
+      rel_op_s1      <= rel_op_s0;
+      rel_op_s2      <= rel_op_s1;
+      rel_op_s3      <= rel_op_s2;
+      rel_is_head_s2 <= rel_empty_s1;
+      rel_fwd_s2     <= rel_fwd_verdict_s1 && !rel_blocked_s1;
+      rel_dropb_s2   <= rel_fwd_verdict_s1 && rel_blocked_s1;
+      rel_succ_s2    <= rel_next_read_s1;
+      rel_is_head_s3 <= rel_is_head_s2;
+      rel_fwd_s3     <= rel_fwd_s2;
+      rel_dropb_s3   <= rel_dropb_s2;
+      rel_succ_s3    <= rel_succ_s2;
+      rel_pt_pkt_s3  <= ((rel_kind_s2 == EL_PBUF_OP_HEAD) && rel_succ_s2) ? rel_next_rdata :
+          rel_op_s2[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: packet state and decisions
+  // ==========================================================================
+  reg  [    EL_PBUF_OP_W-1:0] rel_op_s4;
+  reg                         rel_is_head_s4;
+  reg                         rel_fwd_s4;
+  reg                         rel_dropb_s4;
+  reg                         rel_succ_s4;
+  reg  [     EL_PKT_ID_W-1:0] rel_pt_pkt_s4;
+  wire [    EL_PBUF_PT_W-1:0] rel_pt_rdata;
+  reg                         rel_pt_last_valid;
+  reg  [     EL_PKT_ID_W-1:0] rel_pt_last_pkt;
+  reg  [    EL_PBUF_PT_W-1:0] rel_pt_last_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_op_s4      <= {EL_PBUF_OP_W{1'b0}};
+      rel_is_head_s4 <= 1'b0;
+      rel_fwd_s4     <= 1'b0;
+      rel_dropb_s4   <= 1'b0;
+      rel_succ_s4    <= 1'b0;
+      rel_pt_pkt_s4  <= {EL_PKT_ID_W{1'b0}};
+    end else begin
+      rel_op_s4      <= rel_op_s3;
+      rel_is_head_s4 <= rel_is_head_s3;
+      rel_fwd_s4     <= rel_fwd_s3;
+      rel_dropb_s4   <= rel_dropb_s3;
+      rel_succ_s4    <= rel_succ_s3;
+      rel_pt_pkt_s4  <= rel_pt_pkt_s3;
+    end
+  end
+
+  wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s4 = rel_op_s4[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
+  wire [     EL_PKT_ID_W-1:0] rel_pkt_s4 = rel_op_s4[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
+  wire [       EL_FLOW_W-1:0] rel_flow_s4 = rel_op_s4[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
+  wire [    EL_VERDICT_W-1:0] rel_verdict_s4 = rel_op_s4[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
+  wire                        rel_vdv_s4 = rel_op_s4[EL_PBUF_OP_VDV_LSB];
+  wire                        rel_tracked_s4 = rel_op_s4[EL_PBUF_OP_TRK_LSB];
+
+  wire [    EL_PBUF_PT_W-1:0] rel_pt_s4 =
+      (rel_pt_last_valid && (rel_pt_last_pkt == rel_pt_pkt_s4)) ? rel_pt_last_data : rel_pt_rdata;
+  wire [       EL_FLOW_W-1:0] rel_pt_flow_s4 = rel_pt_s4[EL_PBUF_PT_FLOW_LSB+:EL_FLOW_W];
+  wire [    EL_VERDICT_W-1:0] rel_pt_verdict_s4 = rel_pt_s4[EL_PBUF_PT_VD_LSB+:EL_VERDICT_W];
+  wire                        rel_pt_vdv_s4 = rel_pt_s4[EL_PBUF_PT_VDV];
+  wire                        rel_pt_tracked_s4 = rel_pt_s4[EL_PBUF_PT_TRACKED];
+  wire                        rel_pt_head_s4 = rel_pt_s4[EL_PBUF_PT_HEAD];
+
+  reg                         rel_pt_write_s4;
+  reg  [    EL_PBUF_PT_W-1:0] rel_pt_wdata_s4;
+  reg                         rel_fb_s4;
+  reg  [    EL_PBUF_OP_W-1:0] rel_fb_op_s4;
+  reg                         rel_out_s4;
+  reg  [    EL_PBUF_RL_W-1:0] rel_out_rec_s4;
+
+  always @(*) begin
+    rel_pt_write_s4 = 1'b0;
+    rel_pt_wdata_s4 = {1'b0, rel_tracked_s4, rel_vdv_s4, rel_verdict_s4, rel_flow_s4};
+    rel_fb_s4       = 1'b0;
+    rel_fb_op_s4    = {EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pkt_s4};
+    rel_out_s4      = 1'b0;
+    rel_out_rec_s4  = {1'b0, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
+    if (rel_valid_s4) begin
+      case (rel_kind_s4)
+        EL_PBUF_OP_ENQ: begin
+          rel_pt_write_s4 = 1'b1;
+          rel_pt_wdata_s4 = {rel_is_head_s4 && rel_tracked_s4, rel_tracked_s4, rel_vdv_s4,
+                             rel_verdict_s4, rel_flow_s4};
+          rel_fb_s4 = rel_tracked_s4 && rel_is_head_s4 && rel_vdv_s4;
+          rel_out_s4 = !rel_tracked_s4 && rel_vdv_s4;
+        end
+        EL_PBUF_OP_ACT: begin
+          if (!rel_pt_tracked_s4) begin
+            rel_out_s4 = 1'b1;
+          end else if (rel_pt_head_s4) begin
+            rel_fb_s4 = 1'b1;
+            rel_fb_op_s4 = {EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_pt_flow_s4, rel_pkt_s4};
+          end else begin
+            rel_pt_write_s4 = 1'b1;
+            rel_pt_wdata_s4 = {1'b0, 1'b1, 1'b1, rel_verdict_s4, rel_pt_flow_s4};
+          end
+        end
+        EL_PBUF_OP_DIRECT: begin
+          rel_out_s4 = 1'b1;
+        end
+        default: begin
+          rel_out_s4 = 1'b1;
+          rel_out_rec_s4 = {rel_dropb_s4, rel_fwd_s4, 1'b1, rel_flow_s4, rel_pkt_s4};
+          if (rel_succ_s4) begin
+            rel_pt_write_s4 = 1'b1;
+            rel_pt_wdata_s4 = {1'b1, 1'b1, rel_pt_vdv_s4, rel_pt_verdict_s4, rel_pt_flow_s4};
+            rel_fb_s4 = rel_pt_vdv_s4;
+            rel_fb_op_s4 = {EL_PBUF_OP_HEAD, rel_pt_verdict_s4, 1'b1, 1'b1, rel_flow_s4,
+                            rel_pt_pkt_s4};
+          end
+        end
+      endcase
+    end
+  end
+
+  el_ram_1r1w #(
+      .WIDTH(EL_PBUF_PT_W),
+      .DEPTH(EL_CELLS)
+  ) u_pt (
+      .clk  (clk),
+      .re   (rel_pt_read_s3),
+      .raddr(rel_pt_pkt_s3),
+      .rdata(rel_pt_rdata),
+      .we   (rel_pt_write_s4),
+      .waddr(rel_pt_pkt_s4),
+      .wdata(rel_pt_wdata_s4)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_pt_last_valid <= 1'b0;
+      rel_pt_last_pkt   <= {EL_PKT_ID_W{1'b0}};
+      rel_pt_last_data  <= {EL_PBUF_PT_W{1'b0}};
+    end else begin
+      rel_pt_last_valid <= rel_pt_write_s4;
+      rel_pt_last_pkt   <= rel_pt_pkt_s4;
+      rel_pt_last_data  <= rel_pt_wdata_s4;
+    end
+  end
+
+  // ==========================================================================
+  // Follow-up and release queues
+  // ==========================================================================
+  el_fifo #(
+      .WIDTH(EL_PBUF_OP_W),
+      .DEPTH(EL_PBUF_FB_DEPTH)
+  ) u_fb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rel_fb_s4),
+      .in_ready (fb_in_ready),
+      .in_data  (rel_fb_op_s4),
+      .out_valid(fb_valid),
+      .out_ready(rel_fb_go),
+      .out_data (fb_op),
+      .count    (fb_count)
+  );
+
+  el_fifo #(
+      .WIDTH(EL_PBUF_RL_W),
+      .DEPTH(EL_PBUF_REL_DEPTH)
+  ) u_rel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rel_out_s4),
+      .in_ready (rel_in_ready),
+      .in_data  (rel_out_rec_s4),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel),
+      .count    (rel_count)
+  );
+
+  assign busy = !rel_init_done || rel_valid_s1 || rel_valid_s2 || rel_valid_s3 ||
+      rel_valid_s4 || (fb_count != 0) || (rel_count != 0) || (tcp_count != 0) ||
+      (act_count != 0) || (prs_count != 0) || (rsm_count != 0);
+
+endmodule
