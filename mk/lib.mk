@@ -28,6 +28,8 @@ TESTS += lib-$(1)
 endef
 
 $(eval $(call lib_test,fifo,tb_el_fifo,tb_el_fifo_lane.sv tb_el_fifo.sv,))
+$(eval $(call lib_test,fifo_sram,tb_el_fifo_sram,tb_el_fifo_lane.sv tb_el_fifo_sram.sv,))
+$(eval $(call lib_test,fifo_sram_asap7,tb_el_fifo_sram,tb_el_fifo_lane.sv tb_el_fifo_sram.sv,$(LIB_ASAP7)))
 $(eval $(call lib_test,rr_arb,tb_el_rr_arb,tb_el_rr_arb_lane.sv tb_el_rr_arb.sv,))
 $(eval $(call lib_test,ram,tb_el_ram,$(LIB_RAM_TB),))
 $(eval $(call lib_test,ram_asap7,tb_el_ram,$(LIB_RAM_TB),$(LIB_ASAP7)))
