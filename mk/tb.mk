@@ -62,3 +62,65 @@ endef
 $(foreach name,$(TB_MODEL_TESTS),$(eval $(call tb_model_test,$(name))))
 
 TESTS += $(addprefix tb-model-,$(TB_MODEL_TESTS))
+
+# ----------------------------------------------------------------------------
+# Top-level tests
+# ----------------------------------------------------------------------------
+
+TB_TOP_SOURCES := $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/tb/el_top_chk.sv \
+                  dv/top/el_tb_top.sv
+TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
+
+$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv rtl/el_top.f
+	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $(TB_BUILD)/top -o sim \
+	  -f rtl/el_top.f $(TB_TOP_SOURCES)
+
+$(TB_BUILD)/rules_one/actions.hex: $(TB_CASES)/basic.rules
+	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_one --dfas 1 $<
+
+$(TB_BUILD)/rules_four/actions.hex: $(TB_CASES)/basic.rules
+	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_four --dfas 4 $<
+
+$(TB_BUILD)/cache.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/cache --seed 11 --flows 2600 --udp 0.2 --bytes 300 \
+	  --segment-low 100 --segment-high 300 --patterns attack ab12cd --matches 1 --span 2
+
+$(TB_BUILD)/target.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/target --seed 12 --mix --flows 4096 --frames 12000 --ipv6 0.3 \
+	  --vlans 0
+
+TB_TOP := $(TB_BUILD)/top/sim $(TB_RUN_FLAGS)
+
+.PHONY: test-top-inorder test-top-span3 test-top-blocked test-top-cache test-top-reset \
+        test-top-target1 test-top-target2
+
+test-top-inorder: $(TB_BUILD)/top/sim $(TB_RULES)
+	$(TB_TOP) +test=trace +frames=$(TB_CASES)/inorder.hex
+
+test-top-span3: $(TB_BUILD)/top/sim $(TB_RULES)
+	$(TB_TOP) +test=trace +frames=$(TB_CASES)/span3.hex
+
+test-top-blocked: $(TB_BUILD)/top/sim $(TB_RULES)
+	$(TB_TOP) +test=trace +frames=$(TB_CASES)/blocked.hex
+
+test-top-cache: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cache.hex
+	$(TB_TOP) +test=trace +frames=$(TB_BUILD)/cache.hex +limit=8000000
+
+test-top-reset: $(TB_BUILD)/top/sim $(TB_RULES)
+	$(TB_TOP) +test=reset +frames=$(TB_CASES)/inorder.hex
+
+test-top-target1: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target.hex
+	$(TB_TOP) +test=target1 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target.hex \
+	  +window=200000 +limit=2000000
+
+test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_four/actions.hex $(TB_BUILD)/target.hex
+	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_four +dfas=4 +frames=$(TB_BUILD)/target.hex \
+	  +window=20000 +limit=2000000
+
+TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2
+TESTS += $(TB_TOP_TESTS)
+
+# The top-level tests fail until every unit is integrated into el_top.
+XFAIL += $(TB_TOP_TESTS)

@@ -19,6 +19,7 @@ package el_model_pkg;
   `include "el_flow.svh"
   `include "el_flow_queue.svh"
   `include "el_ref_model.svh"
+  `include "el_scoreboard.svh"
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */

@@ -9,6 +9,7 @@ class el_host_monitor;
   longint          cycle;
   longint          frames_received;
   longint          bytes_received;
+  longint          frames_cut;
   el_frame         frames            [$];
 
   local el_frame   current;
@@ -24,6 +25,7 @@ class el_host_monitor;
     cycle           = 0;
     frames_received = 0;
     bytes_received  = 0;
+    frames_cut      = 0;
     held            = 0;
     current         = null;
   endfunction
@@ -32,6 +34,13 @@ class el_host_monitor;
     if (!tlast) return tkeep == 16'hFFFF;
     for (int lane = 0; lane < 16; lane++) if (tkeep[lane] == 1'b0) return (tkeep >> lane) == 0 && lane > 0;
     return 1;
+  endfunction
+
+  // A frame cut by a block reset never completes, so its first beats are discarded.
+  function void cut();
+    if (current != null) frames_cut++;
+    current = null;
+    held    = 0;
   endfunction
 
   // Returns the oldest collected frame, waiting for it up to a bound.

@@ -26,6 +26,8 @@ class el_mac_driver;
   el_frame     sent             [$];
   bit          keep_sent;
   bit          busy;
+  bit          in_frame;
+  int          start_budget;
   longint      credit;
 
   function new(virtual el_axis_if bus);
@@ -37,6 +39,8 @@ class el_mac_driver;
     rate_denominator = 1;
     keep_sent        = 1;
     busy             = 0;
+    in_frame         = 0;
+    start_budget     = -1;
     credit           = 0;
     clear_statistics();
   endfunction
@@ -55,6 +59,11 @@ class el_mac_driver;
   function void set_rate(int unsigned numerator, int unsigned denominator);
     rate_numerator   = numerator;
     rate_denominator = denominator;
+  endfunction
+
+  // A budget of zero stops new frames; a negative budget starts frames freely.
+  function void set_start_budget(int budget);
+    start_budget = budget;
   endfunction
 
   function void push(el_frame frame);
@@ -120,16 +129,18 @@ class el_mac_driver;
       present = presenting && !vif.tready;
       if (!present) begin
         if (frame == null && gap > 0) gap--;
-        else if (frame == null && queue.size() > 0 &&
+        else if (frame == null && queue.size() > 0 && start_budget != 0 &&
                  (rate_numerator == 0 || credit >= 0)) begin
           frame  = queue.pop_front();
           number = 0;
+          if (start_budget > 0) start_budget--;
           if (rate_numerator != 0)
             credit -= longint'(frame.length()) * longint'(rate_denominator);
         end
         present = frame != null && !(number > 0 && $urandom_range(99) < stall_percent);
       end
-      busy = frame != null || queue.size() > 0;
+      busy     = frame != null || queue.size() > 0;
+      in_frame = frame != null;
 
       if (present) begin
         frame.beat(number, tdata, tkeep);
