@@ -1,0 +1,147 @@
+.. ============================================================================
+.. verification.rst : test plan, reference model and cover points
+.. ============================================================================
+
+Verification
+============
+
+1. Testbench
+------------
+
+The top-level testbench places el_top between class-based models of its
+partners, all written in SystemVerilog with virtual interfaces and run in
+Verilator with assertions on, from random initial state
+(``+verilator+rand+reset+2``) and a fixed seed (``TB_SEED``, default 1).
+
+================= ================================================================
+Component         Behaviour
+================= ================================================================
+MAC driver        frames from records or tests, random gaps and stalls inside a
+                  frame, back-to-back frames, port and error in tuser, optional
+                  wire-rate pacing, ingress tready statistics
+host monitor      random m_axis tready, frame assembly, stability and tkeep rules
+DRAM model        sparse 256-bit memory, latency 60 cycles plus optional jitter,
+                  read bursts of different IDs out of order, random ready and
+                  valid gaps on every channel, injected SLVERR by address range,
+                  every transaction dropped while rst_n is low, ``$readmemh``
+                  images at a given address, burst format and hazard checks
+APB driver        APB4 transfers with a pready timeout and random idle cycles
+watchdog          total cycle limit and a progress limit
+port checker      concurrent assertions on el_top ports, bound with ``bind``
+reference model   parser, canonical key, flows, TCP tracking, reassembly, DFA
+                  scanning, verdicts, reports, events and counters
+scoreboard        egress frames per flow in model order, unordered frames, event
+                  ring records, counters and the interrupt
+================= ================================================================
+
+Each output of the testbench components is assigned once per clock cycle,
+because Verilator 5.052 may commit two nonblocking assignments of one time
+step from a suspended task out of program order.
+
+2. Reference model
+------------------
+
+The model is written from the interface specification only. It parses each
+frame into its class (section 7.1), names tracked frames by the canonical key,
+and keeps per flow and direction the next expected sequence number, the stream
+base, the four DFA states and the drop mark. It classifies TCP segments with
+modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
+within the hold window, or out of window. Future segments are held up to eight
+per flow with first-received-wins overlap checking, and are released in stream
+order when the gap fills. Scanning steps the uncompressed DFA tables written by
+the rule compiler, so that a fault in the dFA encoding shows as a mismatch.
+Matches are sorted by stream offset, DFA index and rule id. The first four
+become MATCH events and the fourth carries the overflow flag. The verdict is
+the most severe action, and a block verdict drops every later frame of the flow.
+
+The model keeps one expected egress queue per flow and a list of frames without
+flow order. It predicts the counters listed in the next table exactly. Cache,
+table and aging counters depend on timing inside the block and are not
+compared.
+
+=============================== ===============================================
+Compared counters               Not compared
+=============================== ===============================================
+RX and TX frames and bytes,     CACHE_HIT, CACHE_MISS, CACHE_EVICT,
+drops by reason, UNINSPECTED,   FLOW_INSERT, FLOW_KICKOUT, FLOW_DELETE,
+RETRANS, OUT_OF_WINDOW, HELD,   FLOW_AGED, UNTRACKED, TABLE_FULL,
+HOLD_REFUSED, EVASION, MATCHES, HOLD_TIMEOUT, EVENTS_LOST, AXI_ERRORS
+DROP_RULE, DROP_BLOCKED,
+SCAN_BYTES, RELEASED
+=============================== ===============================================
+
+The model is itself checked against Python's ``re`` module. The script
+``dv/traces/expect_matches.py`` reassembles each direction of an in-order trace
+and lists every (flow, direction, rule, offset) match, and the model's list must
+be identical.
+
+3. Traces
+---------
+
+``dv/traces/gen_traces.py`` writes scapy traces as pcap files and as frame
+records for the MAC driver. A record is a 128-bit header word (magic
+``0x454C4652``, flow, frame index, error bit 20, port bits 19:16, length bits
+15:0) followed by the frame bytes, byte 0 in bits 7:0, and a header of length
+zero ends the file. Flows are TCP over IPv4 and IPv6 with zero, one or two VLAN
+tags, with SYN, SYN-ACK, data, replies and FIN teardown, and UDP. Planted
+patterns can span one, two or three segments. Loss, reorder by up to N places,
+duplication and overlap with or without conflicting bytes are options. The
+committed traces in ``dv/tests/cases/traces`` are generated, and their README
+gives the commands.
+
+4. Tests
+--------
+
+The tests are listed in the following table. The top-level tests are on the
+known-issue list until every unit is part of el_top.
+
+======================= =========================================================
+Test                    Stimulus and check
+======================= =========================================================
+tb-axis                 400 random frames through MAC driver and host monitor
+                        with gaps, stalls and backpressure, then a trace file,
+                        then 120 paced frames of the target mix
+tb-dram                 scripted master: 40 writes and reads on 12 IDs, reorder
+                        seen, SLVERR on write and read, hazard counted, reset
+                        drops 7 bursts, image load
+tb-apb                  200 random accesses against a slave with wait states,
+                        SLVERR, watchdog expiry
+tb-model-inorder        model against Python re, 12 flows, IPv4 and IPv6, VLANs,
+                        UDP, patterns across two segments
+tb-model-span3          model against Python re, patterns across three segments
+top-inorder             inorder trace through el_top, all checks of section 2
+top-span3               span3 trace through el_top
+top-blocked             block rule: later frames of the flow dropped
+top-cache               2,600 flows, more than the 2,048 cache entries
+top-reset               reset in mid-traffic, APB read and stream beats in the
+                        first cycle after reset, discard up to the first tlast,
+                        RESET_DISCARD, a fresh model after initialization
+top-target1             one DFA, 4,096 flows, 7:4:1 mix of 64, 576 and 1500-byte
+                        frames paced at 125/12 bytes per cycle, warm-up of a
+                        third of the trace, then 200,000 cycles: no cycle with
+                        s_axis tvalid high and tready low
+top-target2             four DFAs at full ingress rate: CNT_SCAN_BYTES over 20,000
+                        cycles divided by 16 engines must reach 0.75 per cycle
+======================= =========================================================
+
+5. Cover points
+---------------
+
+The cover points below are tracked by the tests and the port checker.
+
+=============================== ================================================
+Cover point                     Where
+=============================== ================================================
+ingress stall                   port checker ``ingress_stall``
+egress backpressure             port checker ``egress_backpressure``
+interrupt raised                port checker ``interrupt_raised``
+read data out of order          DRAM model ``reordered`` counter
+IPv4, IPv6, one and two tags    trace records, model parser
+match across two segments       top-inorder, tb-model-inorder
+match across three segments     top-span3, tb-model-span3
+UDP pattern split over two      inorder trace (must not match)
+datagrams
+block verdict                   top-blocked
+more flows than cache entries   top-cache
+reset under traffic             top-reset
+=============================== ================================================
