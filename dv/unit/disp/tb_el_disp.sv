@@ -1,0 +1,437 @@
+// ============================================================================
+// tb_el_disp.sv : dispatcher unit test with engine and cache models
+// ============================================================================
+
+// Model variables update immediately inside clocked processes.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off MULTIDRIVENPROC */
+// The testbench checks only the record fields this unit fills.
+/* verilator lint_off UNUSEDSIGNAL */
+// Model arrays are indexed by port-width values.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_el_disp;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  localparam int ENGINES   = 16;
+  localparam int JOB_W     = 115;
+  localparam int END_W     = 59;
+  localparam int RNG_W     = 114;
+  localparam int FLOWS     = 24;
+  localparam int PACKETS   = 1500;
+  localparam int TABLE     = 3;
+  localparam int WATCHDOG  = 300000;
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+  logic                     clk;
+  logic                     rst_n;
+  logic                     tcp_valid;
+  logic                     tcp_ready;
+  logic [RNG_W-1:0]         tcp_rng;
+  logic                     fc_ctx_valid;
+  logic                     fc_ctx_ready;
+  logic                     fc_ctx_write;
+  logic [10:0]              fc_ctx_flow;
+  logic [63:0]              fc_ctx_mask;
+  logic [511:0]             fc_ctx_data;
+  logic                     fc_ctx_rvalid;
+  logic [511:0]             fc_ctx_rdata;
+  logic                     fc_op_valid;
+  logic                     fc_op_ready;
+  logic [2:0]               fc_op;
+  logic [10:0]              fc_op_flow;
+  logic [ENGINES-1:0]       dfa_valid;
+  logic [ENGINES-1:0]       dfa_ready;
+  logic [ENGINES*JOB_W-1:0] dfa_job;
+  logic                     end_valid;
+  logic                     end_ready;
+  logic [END_W-1:0]         end_rec;
+  logic                     act_valid;
+  logic                     act_ready;
+  logic [48:0]              act_done;
+  logic [5:0]               gen_ndfa;
+  logic [1:0]               gen_drain;
+  logic [1:0]               gen_busy;
+  logic                     idle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  el_disp dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tcp_valid    (tcp_valid),
+      .tcp_ready    (tcp_ready),
+      .tcp_rng      (tcp_rng),
+      .fc_ctx_valid (fc_ctx_valid),
+      .fc_ctx_ready (fc_ctx_ready),
+      .fc_ctx_write (fc_ctx_write),
+      .fc_ctx_flow  (fc_ctx_flow),
+      .fc_ctx_mask  (fc_ctx_mask),
+      .fc_ctx_data  (fc_ctx_data),
+      .fc_ctx_rvalid(fc_ctx_rvalid),
+      .fc_ctx_rdata (fc_ctx_rdata),
+      .fc_op_valid  (fc_op_valid),
+      .fc_op_ready  (fc_op_ready),
+      .fc_op        (fc_op),
+      .fc_op_flow   (fc_op_flow),
+      .dfa_valid    (dfa_valid),
+      .dfa_ready    (dfa_ready),
+      .dfa_job      (dfa_job),
+      .dfa_end_valid(end_valid),
+      .dfa_end_ready(end_ready),
+      .dfa_end      (end_rec),
+      .act_valid    (act_valid),
+      .act_ready    (act_ready),
+      .act_done     (act_done),
+      .gen_ndfa     (gen_ndfa),
+      .gen_drain    (gen_drain),
+      .gen_busy     (gen_busy),
+      .idle         (idle)
+  );
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  typedef struct {
+    int          pkt;
+    int          flow;
+    int          dir;
+    int          dfa;
+    int          tag;
+    int          gen;
+    int          epoch;
+    int          engine;
+    int          due;
+    logic [15:0] end_state;
+  } job_t;
+
+  logic [511:0] ctx[FLOWS];
+  int           epoch_of[FLOWS];
+  int           pins[FLOWS];
+  // authoritative stream state: flow*8 + dir*4 + dfa
+  logic [15:0]  latest[FLOWS*8];
+  bit           latest_known[FLOWS*8];
+  int           latest_epoch[FLOWS*8];
+  // engine tables
+  int           resident[ENGINES][$];
+  // evicted streams count as resident until their leave record is taken
+  int           leaving[ENGINES][$];
+  job_t         running[$];
+  logic [END_W-1:0] end_queue[$];
+  int           expected_jobs[int];
+  int           packet_jobs_open[int];
+  int           dones_expected;
+  int           pkt_jobs_left[int];
+  int           pkt_jobs_total[int];
+  int           pkt_ranges[int];
+  int           dones_seen;
+  int           jobs_seen;
+  int           errors;
+  int           cycle;
+  int           ctx_reads[$];
+  int           read_delay;
+
+  task automatic fail(input string what);
+    if (errors < 10) $display("FAIL tb_el_disp: %s (cycle %0d)", what, cycle);
+    errors++;
+  endtask
+
+  function automatic int engine_of(input int flow);
+    logic [10:0] f;
+    f = 11'(flow);
+    return int'(f[3:0] ^ f[7:4] ^ {1'b0, f[10:8]});
+  endfunction
+
+  // ==========================================================================
+  // Cache model
+  // ==========================================================================
+  // Reads return in order a few cycles later; writes merge by byte mask.
+  always @(posedge clk) begin
+    fc_ctx_ready  <= ($urandom_range(0, 3) != 0);
+    fc_op_ready   <= ($urandom_range(0, 3) != 0);
+    fc_ctx_rvalid <= 1'b0;
+    if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
+      if (fc_ctx_write) begin
+        for (int b = 0; b < 64; b++) begin
+          if (fc_ctx_mask[b]) ctx[fc_ctx_flow][b*8+:8] = fc_ctx_data[b*8+:8];
+        end
+      end else begin
+        ctx_reads.push_back(int'(fc_ctx_flow));
+      end
+    end
+    if (ctx_reads.size() > 0 && $urandom_range(0, 2) == 0) begin
+      fc_ctx_rvalid <= 1'b1;
+      fc_ctx_rdata  <= ctx[ctx_reads.pop_front()];
+    end
+    if (rst_n && fc_op_valid && fc_op_ready) begin
+      if (fc_op == 3'd0) pins[fc_op_flow]++;
+      else if (fc_op == 3'd1) begin
+        pins[fc_op_flow]--;
+        if (pins[fc_op_flow] < 0) fail("unpin below zero");
+      end else fail("unexpected cache operation");
+    end
+  end
+
+  // ==========================================================================
+  // Engine models
+  // ==========================================================================
+  // A job that finds its stream resident uses the live state. Otherwise its
+  // start state must be the stream's latest end state, which is what the
+  // last leave wrote back.
+  always @(posedge clk) begin
+    for (int e = 0; e < ENGINES; e++) dfa_ready[e] <= ($urandom_range(0, 2) != 0);
+    if (rst_n) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (dfa_valid[e] && dfa_ready[e]) begin
+          logic [JOB_W-1:0] j;
+          job_t r;
+          int key;
+          bit is_resident;
+          j = dfa_job[e*JOB_W+:JOB_W];
+          r.pkt   = int'(j[10:0]);
+          r.flow  = int'(j[21:11]);
+          r.dir   = int'(j[22]);
+          r.dfa   = int'(j[24:23]);
+          r.gen   = int'(j[80]);
+          r.epoch = int'(j[88:81]);
+          r.tag   = int'(j[114:107]);
+          r.engine = e;
+          r.due   = cycle + $urandom_range(2, 40);
+          r.end_state = 16'($urandom_range(1, 16383));
+          key = r.flow * 8 + r.dir * 4 + r.dfa;
+          jobs_seen++;
+          if (engine_of(r.flow) != e) fail("job on the wrong engine");
+          is_resident = 0;
+          foreach (resident[e][i]) if (resident[e][i] == key) is_resident = 1;
+          foreach (leaving[e][i]) if (leaving[e][i] == key) is_resident = 1;
+          if (j[89]) begin
+            if (j[90]) fail("restart job with a saved state");
+          end else if (!is_resident) begin
+            if (latest_known[key] && latest_epoch[key] == r.epoch) begin
+              if (!j[90] || j[106:91] != latest[key]) begin
+                fail($sformatf("stream %0d started from %h/%0d, latest %h", key, j[106:91], j[90], latest[key]));
+              end
+            end else if (j[90]) begin
+              fail($sformatf("stream %0d has a saved state but none was written", key));
+            end
+          end
+          if (!expected_jobs.exists(r.tag)) fail("job for an unknown slot");
+          pkt_jobs_left[r.pkt]++;
+          pkt_jobs_total[r.pkt]++;
+          running.push_back(r);
+        end
+      end
+      // finish due jobs in order of due time
+      for (int i = 0; i < running.size(); i++) begin
+        if (running[i].due <= cycle) begin
+          job_t r;
+          int key;
+          int e;
+          bit is_resident;
+          logic [END_W-1:0] rec;
+          r = running[i];
+          running.delete(i);
+          e = r.engine;
+          key = r.flow * 8 + r.dir * 4 + r.dfa;
+          is_resident = 0;
+          foreach (resident[e][k]) if (resident[e][k] == key) is_resident = 1;
+          if (!is_resident) begin
+            if (resident[e].size() >= TABLE) begin
+              // evict the oldest stream with no job waiting on this engine
+              for (int k = 0; k < resident[e].size(); k++) begin
+                bit busy_stream;
+                int victim;
+                victim = resident[e][k];
+                busy_stream = 0;
+                foreach (running[m]) begin
+                  if (running[m].engine == e && running[m].flow * 8 + running[m].dir * 4 + running[m].dfa == victim) busy_stream = 1;
+                end
+                if (!busy_stream) begin
+                  rec = '0;
+                  rec[0] = 1'b1;
+                  rec[11:1] = 11'(victim / 8);
+                  rec[12] = 1'((victim / 4) % 2);
+                  rec[14:13] = 2'(victim % 4);
+                  rec[15] = 1'b0;
+                  rec[23:16] = 8'(latest_epoch[victim]);
+                  rec[39:24] = latest[victim];
+                  end_queue.push_back(rec);
+                  leaving[e].push_back(victim);
+                  resident[e].delete(k);
+                  break;
+                end
+              end
+            end
+            resident[e].push_back(key);
+          end
+          latest[key] = r.end_state;
+          latest_known[key] = 1;
+          latest_epoch[key] = r.epoch;
+          rec = '0;
+          rec[0] = 1'b0;
+          rec[11:1] = 11'(r.flow);
+          rec[12] = 1'(r.dir);
+          rec[14:13] = 2'(r.dfa);
+          rec[15] = 1'(r.gen);
+          rec[23:16] = 8'(r.epoch);
+          rec[39:24] = r.end_state;
+          rec[47:40] = 8'(r.tag);
+          rec[58:48] = 11'(r.pkt);
+          end_queue.push_back(rec);
+          break;
+        end
+      end
+    end
+  end
+
+  // end records: the stream's live state moves to the context only by a leave
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_valid <= 1'b0;
+    end else begin
+      if (end_valid && end_ready) begin
+        if (!end_rec[0]) begin
+          int tag;
+          tag = int'(end_rec[47:40]);
+          expected_jobs[tag]--;
+          pkt_jobs_left[int'(end_rec[58:48])]--;
+        end else begin
+          int e;
+          int key;
+          e = engine_of(int'(end_rec[11:1]));
+          key = int'(end_rec[11:1]) * 8 + int'(end_rec[12]) * 4 + int'(end_rec[14:13]);
+          foreach (leaving[e][i]) begin
+            if (leaving[e][i] == key) begin
+              leaving[e].delete(i);
+              break;
+            end
+          end
+        end
+        void'(end_queue.pop_front());
+        end_valid <= 1'b0;
+      end else if (!end_valid && end_queue.size() > 0 && $urandom_range(0, 1) == 0) begin
+        end_valid <= 1'b1;
+        end_rec   <= end_queue[0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Done check
+  // ==========================================================================
+  int done_pkt_of_tag[int];
+
+  always @(posedge clk) begin
+    act_ready <= ($urandom_range(0, 2) != 0);
+    if (rst_n && act_valid && act_ready) begin
+      dones_seen++;
+      if (!packet_jobs_open.exists(int'(act_done[10:0]))) begin
+        fail("done for a packet not sent");
+      end else begin
+        int pkt;
+        pkt = int'(act_done[10:0]);
+        if (pkt_jobs_left[pkt] != 0) fail($sformatf("done for packet %0d with %0d jobs running", pkt, pkt_jobs_left[pkt]));
+        if (pkt_jobs_total[pkt] != 4 * pkt_ranges[pkt]) fail($sformatf("packet %0d had %0d jobs for %0d ranges", pkt, pkt_jobs_total[pkt], pkt_ranges[pkt]));
+        if (act_done[23] != 1'b0) fail("done generation");
+        pkt_jobs_total[pkt] = 0;
+        packet_jobs_open.delete(pkt);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  logic tcp_taken;
+  always @(posedge clk) tcp_taken <= tcp_valid && tcp_ready;
+
+  task automatic send_range(input int pkt, input int flow, input int dir, input logic [31:0] soff,
+                            input bit restart, input bit last);
+    @(negedge clk);
+    tcp_rng = '0;
+    tcp_rng[10:0]   = 11'(pkt);
+    tcp_rng[21:11]  = 11'(flow);
+    tcp_rng[22]     = 1'(dir);
+    tcp_rng[33:23]  = 11'd54;
+    tcp_rng[45:34]  = 12'd100;
+    tcp_rng[77:46]  = soff;
+    tcp_rng[78]     = 1'b0;
+    tcp_rng[86:79]  = 8'(epoch_of[flow]);
+    tcp_rng[87]     = restart;
+    tcp_rng[88]     = last;
+    tcp_rng[113:89] = 25'(flow + 1000);
+    tcp_valid = 1'b1;
+    do @(negedge clk); while (!tcp_taken);
+    tcp_valid = 1'b0;
+  endtask
+
+  task automatic run();
+    for (int n = 0; n < PACKETS; n++) begin
+      int flow;
+      int dir;
+      int pkt;
+      int ranges;
+      flow = $urandom_range(0, FLOWS - 1);
+      dir  = $urandom_range(0, 1);
+      pkt  = n % 2048;
+      while (packet_jobs_open.exists(pkt)) @(posedge clk);
+      if ($urandom_range(0, 60) == 0) epoch_of[flow] = (epoch_of[flow] + 1) % 64;
+      packet_jobs_open[pkt] = 1;
+      ranges = ($urandom_range(0, 5) == 0) ? 2 : 1;
+      pkt_ranges[pkt] = ranges;
+      pkt_jobs_left[pkt] = 0;
+      pkt_jobs_total[pkt] = 0;
+      for (int r = 0; r < ranges; r++) begin
+        send_range(pkt, flow, dir, 32'(n * 100), ($urandom_range(0, 30) == 0), r == ranges - 1);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    rst_n     = 1'b0;
+    tcp_valid = 1'b0;
+    gen_ndfa  = 6'b011_100;
+    gen_drain = 2'b00;
+    cycle     = 0;
+    for (int f = 0; f < FLOWS; f++) begin
+      ctx[f] = '0;
+      epoch_of[f] = 0;
+      pins[f] = 0;
+    end
+    for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    run();
+    wait (packet_jobs_open.size() == 0);
+    repeat (200) @(posedge clk);
+    if (!idle) fail("not idle at the end");
+    for (int f = 0; f < FLOWS; f++) begin
+      int streams;
+      streams = 0;
+      for (int e = 0; e < ENGINES; e++) foreach (resident[e][i]) if (resident[e][i] / 8 == f) streams++;
+      if (pins[f] != streams) fail($sformatf("flow %0d holds %0d pins for %0d resident streams", f, pins[f], streams));
+    end
+    if (jobs_seen == 0) fail("no job seen");
+    if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
+    else $fatal(1);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_el_disp: watchdog, %0d packets open, run=%0d endq=%0d ev=%0d er=%0d dv=%h tv=%0d tr=%0d av=%0d mirror_full=%0d opv=%0d", packet_jobs_open.size(), running.size(), end_queue.size(), end_valid, end_ready, dfa_valid, tcp_valid, tcp_ready, act_valid, dut.u_track.trk_mirror_full, fc_op_valid);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/disp/el_disp_track.v
+rtl/disp/el_disp.v

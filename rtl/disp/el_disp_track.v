@@ -1,0 +1,405 @@
+// ============================================================================
+// el_disp_track.v : job completion, stream residency and state write-back
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_disp_defs.vh"
+
+module el_disp_track (
+    input wire clk,
+    input wire rst_n,
+
+    // packet slots
+    output wire                    slot_valid,
+    input  wire                    slot_take,
+    output wire [EL_JOB_TAG_W-1:0] slot_id,
+    input  wire                    slot_open,
+    input  wire [ DISP_INFO_W-1:0] slot_info,
+    input  wire [             2:0] slot_jobs,
+    input  wire                    slot_last,
+    input  wire [EL_JOB_TAG_W-1:0] slot_add_id,
+    input  wire                    slot_add,
+    input  wire [    EL_GEN_W-1:0] slot_gen,
+
+    // engine reports
+    input  wire                end_valid,
+    output wire                end_ready,
+    input  wire [EL_END_W-1:0] end_rec,
+
+    // leave records seen by the job builder
+    output wire                    leave_valid,
+    output wire [   EL_FLOW_W-1:0] leave_flow,
+    output wire                    leave_dir,
+    output wire [EL_DFA_IDX_W-1:0] leave_dfa,
+    output wire [  EL_STATE_W-1:0] leave_state,
+    output wire [    EL_GEN_W-1:0] leave_gen,
+    output wire [  EL_EPOCH_W-1:0] leave_epoch,
+
+    // state write-back
+    output wire                     ctx_valid,
+    input  wire                     ctx_ready,
+    output wire [    EL_FLOW_W-1:0] ctx_flow,
+    output wire [EL_CTX_MASK_W-1:0] ctx_mask,
+    output wire [     EL_CTX_W-1:0] ctx_data,
+
+    // pins
+    output wire                 op_valid,
+    input  wire                 op_ready,
+    output wire [EL_FCOP_W-1:0] op,
+    output wire [EL_FLOW_W-1:0] op_flow,
+
+    // finished packets
+    output wire                 done_valid,
+    input  wire                 done_ready,
+    output wire [EL_DONE_W-1:0] done,
+
+    output wire [1:0] gen_busy,
+    output wire       busy
+);
+
+  // ==========================================================================
+  // Packet slots
+  // ==========================================================================
+  // A slot holds one packet from its first range to its done record. The
+  // job count lives in flops so that a job end and new jobs can meet.
+  reg  [ DISP_JOBS_W-1:0] trk_jobs          [0:DISP_SLOTS-1];
+  reg  [  DISP_SLOTS-1:0] trk_last;
+  reg  [  DISP_SLOTS-1:0] trk_used;
+  reg  [  DISP_SLOTS-1:0] trk_ready_bits;
+  reg  [EL_JOB_TAG_W-1:0] trk_init_index;
+  reg                     trk_init_done;
+
+  wire                    trk_free_valid;
+  wire [EL_JOB_TAG_W-1:0] trk_free_id;
+  wire                    trk_free_in_ready;
+  wire                    trk_release;
+  wire [EL_JOB_TAG_W-1:0] trk_release_id;
+  wire [             8:0] trk_free_fill;
+
+  el_fifo #(
+      .WIDTH(EL_JOB_TAG_W),
+      .DEPTH(DISP_SLOTS)
+  ) u_free_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (!trk_init_done || trk_release),
+      .in_ready (trk_free_in_ready),
+      .in_data  (trk_init_done ? trk_release_id : trk_init_index),
+      .out_valid(trk_free_valid),
+      .out_ready(slot_take),
+      .out_data (trk_free_id),
+      .count    (trk_free_fill)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_init_index <= {EL_JOB_TAG_W{1'b0}};
+      trk_init_done  <= 1'b0;
+    end else if (!trk_init_done && trk_free_in_ready) begin
+      trk_init_index <= trk_init_index + 1'b1;
+      if (&trk_init_index) trk_init_done <= 1'b1;
+    end
+  end
+
+  assign slot_valid = trk_free_valid && trk_init_done;
+  assign slot_id    = trk_free_id;
+
+  // packet information, written at the first range, read at the done
+  wire [DISP_INFO_W-1:0] trk_info_rdata;
+  wire                   trk_info_re;
+
+  el_ram_1r1w #(
+      .WIDTH(DISP_INFO_W),
+      .DEPTH(DISP_SLOTS)
+  ) u_slot_info (
+      .clk  (clk),
+      .re   (trk_info_re),
+      .raddr(trk_release_id),
+      .rdata(trk_info_rdata),
+      .we   (slot_open),
+      .waddr(slot_add_id),
+      .wdata(slot_info)
+  );
+
+  // ==========================================================================
+  // Engine reports
+  // ==========================================================================
+  wire                    trk_end_kind = end_rec[EL_END_KIND_LSB];
+  wire [   EL_FLOW_W-1:0] trk_end_flow = end_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
+  wire                    trk_end_dir = end_rec[EL_END_DIR_LSB];
+  wire [EL_DFA_IDX_W-1:0] trk_end_dfa = end_rec[EL_END_DFA_LSB+:EL_DFA_IDX_W];
+  wire [    EL_GEN_W-1:0] trk_end_gen = end_rec[EL_END_GEN_LSB+:EL_GEN_W];
+  wire [  EL_EPOCH_W-1:0] trk_end_epoch = end_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
+  wire [  EL_STATE_W-1:0] trk_end_state = end_rec[EL_END_STATE_LSB+:EL_STATE_W];
+  wire [EL_JOB_TAG_W-1:0] trk_end_tag = end_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
+  wire [ EL_ENGINE_W-1:0] trk_end_engine = disp_engine_of(trk_end_flow);
+
+  function [EL_ENGINE_W-1:0] disp_engine_of;
+    input [EL_FLOW_W-1:0] flow;
+    begin
+      disp_engine_of = flow[3:0] ^ flow[7:4] ^ {1'b0, flow[10:8]};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Residency mirror
+  // ==========================================================================
+  // The mirror follows each engine's stream-state table: a job end adds its
+  // stream, a leave removes it. The flow stays pinned while any of its
+  // streams is resident, so its handle is never reused under a saved state.
+  reg [DISP_MIRROR-1:0] trk_mirror_valid[0:EL_ENGINES-1];
+  reg [DISP_STREAM_W-1:0] trk_mirror_key[0:EL_ENGINES-1][0:DISP_MIRROR-1];
+  wire [DISP_STREAM_W-1:0] trk_end_key = {trk_end_flow, trk_end_dir, trk_end_dfa};
+  reg [DISP_MIRROR-1:0] trk_hit;
+  reg [DISP_MIRROR-1:0] trk_free_way;
+  integer mi;
+
+  always @(*) begin
+    for (mi = 0; mi < DISP_MIRROR; mi = mi + 1) begin
+      trk_hit[mi] = trk_mirror_valid[trk_end_engine][mi] &&
+                    (trk_mirror_key[trk_end_engine][mi] == trk_end_key);
+    end
+    trk_free_way = ~trk_mirror_valid[trk_end_engine] & (trk_mirror_valid[trk_end_engine] + 1'b1);
+  end
+
+  wire trk_resident = |trk_hit;
+  wire trk_mirror_full = (trk_free_way == {DISP_MIRROR{1'b0}});
+
+  // ==========================================================================
+  // Report handling
+  // ==========================================================================
+  // A job end of a stream not yet resident asks for a pin; a leave writes
+  // the state back and unpins once the write is taken.
+  wire trk_op_ready;
+  wire trk_wb_ready;
+  wire trk_is_job = end_valid && (trk_end_kind == EL_END_KIND_JOB[0]);
+  wire trk_is_leave = end_valid && (trk_end_kind == EL_END_KIND_LEAVE[0]);
+  wire trk_need_pin = trk_is_job && !trk_resident;
+
+  assign end_ready = trk_is_job ? (!trk_need_pin || (trk_op_ready && !trk_mirror_full)) :
+                     trk_is_leave ? trk_wb_ready : 1'b0;
+
+  wire trk_end_fire = end_valid && end_ready;
+  wire trk_job_fire = trk_end_fire && trk_is_job;
+  wire trk_leave_fire = trk_end_fire && trk_is_leave;
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < EL_ENGINES; ge = ge + 1) begin : g_mirror
+      integer wi;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trk_mirror_valid[ge] <= {DISP_MIRROR{1'b0}};
+        end else if (trk_end_fire && trk_end_engine == ge) begin
+          if (trk_is_job && !trk_resident)
+            trk_mirror_valid[ge] <= trk_mirror_valid[ge] | trk_free_way;
+          if (trk_is_leave) trk_mirror_valid[ge] <= trk_mirror_valid[ge] & ~trk_hit;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (trk_job_fire && !trk_resident && trk_end_engine == ge) begin
+          for (wi = 0; wi < DISP_MIRROR; wi = wi + 1) begin
+            if (trk_free_way[wi]) trk_mirror_key[ge][wi] <= trk_end_key;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign leave_valid = trk_leave_fire;
+  assign leave_flow  = trk_end_flow;
+  assign leave_dir   = trk_end_dir;
+  assign leave_dfa   = trk_end_dfa;
+  assign leave_state = trk_end_state;
+  assign leave_gen   = trk_end_gen;
+  assign leave_epoch = trk_end_epoch;
+
+  // ==========================================================================
+  // State write-back and pin requests
+  // ==========================================================================
+  // Writes and unpins leave in one queue so that a flow is unpinned only
+  // after its last state write was taken by the cache.
+  wire trk_wb_valid;
+  wire [DISP_WB_W-1:0] trk_wb;
+  wire trk_wb_pop;
+  wire [2:0] trk_wb_count;
+
+  wire [DISP_WB_W-1:0] trk_wb_in = {
+    trk_end_flow, trk_end_dir, trk_end_dfa, trk_end_gen, trk_end_epoch, trk_end_state
+  };
+
+  el_fifo #(
+      .WIDTH(DISP_WB_W),
+      .DEPTH(4)
+  ) u_writebacks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trk_leave_fire),
+      .in_ready (trk_wb_ready),
+      .in_data  (trk_wb_in),
+      .out_valid(trk_wb_valid),
+      .out_ready(trk_wb_pop),
+      .out_data (trk_wb),
+      .count    (trk_wb_count)
+  );
+
+  wire [EL_FLOW_W-1:0] wb_flow = trk_wb[DISP_WB_FLOW_LSB+:EL_FLOW_W];
+  wire wb_dir = trk_wb[DISP_WB_DIR_LSB];
+  wire [EL_DFA_IDX_W-1:0] wb_dfa = trk_wb[DISP_WB_DFA_LSB+:EL_DFA_IDX_W];
+  wire [EL_GEN_W-1:0] wb_gen = trk_wb[DISP_WB_GEN_LSB+:EL_GEN_W];
+  wire [EL_EPOCH_W-1:0] wb_epoch = trk_wb[DISP_WB_EPOCH_LSB+:EL_EPOCH_W];
+  wire [EL_STATE_W-1:0] wb_state = trk_wb[DISP_WB_STATE_LSB+:EL_STATE_W];
+
+  // state bytes of the stream and the direction's tag byte
+  wire [5:0] wb_state_byte = (wb_dir ? EL_CTX_STATES1_LSB[8:3] : EL_CTX_STATES0_LSB[8:3]) +
+                             {3'd0, wb_dfa, 1'b0};
+  wire [5:0] wb_tag_byte = wb_dir ? EL_CTX_STAG1_LSB[8:3] : EL_CTX_STAG0_LSB[8:3];
+  wire [7:0] wb_tag = {wb_epoch[EL_STAG_EPOCH_W-1:0], wb_gen, 1'b1};
+
+  reg trk_wb_written;
+
+  assign ctx_valid = trk_wb_valid && !trk_wb_written;
+  assign ctx_flow = wb_flow;
+  assign ctx_mask  = ({{(EL_CTX_MASK_W - 2) {1'b0}}, 2'b11} << wb_state_byte) |
+                     ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << wb_tag_byte);
+  assign ctx_data  = ({{(EL_CTX_W - EL_STATE_W) {1'b0}}, wb_state} << {wb_state_byte, 3'd0}) |
+                     ({{(EL_CTX_W - 8) {1'b0}}, wb_tag} << {wb_tag_byte, 3'd0});
+
+  wire trk_ctx_fire = ctx_valid && ctx_ready;
+  wire trk_unpin_go = trk_wb_valid && (trk_wb_written || trk_ctx_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_wb_written <= 1'b0;
+    else if (trk_wb_pop) trk_wb_written <= 1'b0;
+    else if (trk_ctx_fire) trk_wb_written <= 1'b1;
+  end
+
+  // pin requests from job ends and unpins after write-back share the port;
+  // unpins go first so the queue of leaves drains
+  assign op_valid     = trk_unpin_go || trk_need_pin;
+  assign op           = trk_unpin_go ? EL_FCOP_UNPIN : EL_FCOP_PIN;
+  assign op_flow      = trk_unpin_go ? wb_flow : trk_end_flow;
+  assign trk_wb_pop   = trk_unpin_go && op_ready;
+  assign trk_op_ready = op_ready && !trk_unpin_go;
+
+  // ==========================================================================
+  // Job counts
+  // ==========================================================================
+  wire trk_dec = trk_job_fire;
+  integer si;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < DISP_SLOTS; gs = gs + 1) begin : g_slot
+      localparam [EL_JOB_TAG_W-1:0] SLOT_ID = gs;
+      wire trk_add_here = slot_add && (slot_add_id == SLOT_ID);
+      wire trk_dec_here = trk_dec && (trk_end_tag == SLOT_ID);
+      wire trk_rel_here = trk_release && (trk_release_id == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trk_jobs[gs] <= {DISP_JOBS_W{1'b0}};
+          trk_used[gs] <= 1'b0;
+          trk_last[gs] <= 1'b0;
+        end else begin
+          trk_jobs[gs] <= trk_jobs[gs] +
+                          (trk_add_here ? {{(DISP_JOBS_W - 3) {1'b0}}, slot_jobs} : {DISP_JOBS_W{1'b0}}) -
+                          (trk_dec_here ? {{(DISP_JOBS_W - 1) {1'b0}}, 1'b1} : {DISP_JOBS_W{1'b0}});
+          if (trk_rel_here) begin
+            trk_used[gs] <= 1'b0;
+            trk_last[gs] <= 1'b0;
+          end else if (trk_add_here) begin
+            trk_used[gs] <= 1'b1;
+            if (slot_last) trk_last[gs] <= 1'b1;
+          end
+        end
+      end
+
+      always @(*) begin
+        trk_ready_bits[gs] = trk_used[gs] && trk_last[gs] && (trk_jobs[gs] == {DISP_JOBS_W{1'b0}});
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Finished packets
+  // ==========================================================================
+  // A slot is finished when its last range is in and no job is left. One
+  // finished slot is picked per cycle by a rotating scan of ready bits.
+  wire [ DISP_SLOTS-1:0] trk_pick;
+  reg                    trk_out_valid;
+  reg                    trk_read_s1;
+  reg  [DISP_INFO_W-1:0] trk_out_info;
+
+  el_rr_arb #(
+      .N(DISP_SLOTS)
+  ) u_finish_pick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (trk_ready_bits),
+      .grant (trk_pick),
+      .accept(trk_release)
+  );
+
+  reg [EL_JOB_TAG_W-1:0] trk_pick_id;
+  always @(*) begin
+    trk_pick_id = {EL_JOB_TAG_W{1'b0}};
+    for (si = 0; si < DISP_SLOTS; si = si + 1) begin
+      if (trk_pick[si]) trk_pick_id = trk_pick_id | si[EL_JOB_TAG_W-1:0];
+    end
+  end
+
+  // release takes the slot, reads its information, and frees it
+  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready) &&
+                          trk_free_in_ready && trk_init_done;
+  assign trk_release_id = trk_pick_id;
+  assign trk_info_re = trk_release;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_read_s1   <= 1'b0;
+      trk_out_valid <= 1'b0;
+    end else begin
+      trk_read_s1 <= trk_release;
+      if (trk_read_s1) trk_out_valid <= 1'b1;
+      else if (done_ready) trk_out_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_read_s1) trk_out_info <= trk_info_rdata;
+  end
+
+  assign done_valid = trk_out_valid;
+  assign done       = trk_out_info[EL_DONE_W-1:0];
+
+  // ==========================================================================
+  // Generation use and idle
+  // ==========================================================================
+  reg [15:0] trk_gen_jobs[0:1];
+
+  genvar gg;
+  generate
+    for (gg = 0; gg < 2; gg = gg + 1) begin : g_gen
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trk_gen_jobs[gg] <= 16'd0;
+        end else begin
+          trk_gen_jobs[gg] <= trk_gen_jobs[gg] +
+                              ((slot_add && slot_gen == gg) ? {13'd0, slot_jobs} : 16'd0) -
+                              ((trk_dec && trk_end_gen == gg) ? 16'd1 : 16'd0);
+        end
+      end
+      assign gen_busy[gg] = (trk_gen_jobs[gg] != 16'd0);
+    end
+  endgenerate
+
+  assign busy = (|trk_used) || trk_wb_valid || trk_out_valid || trk_read_s1;
+
+  // counts kept for their full width only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire trk_unused = ^{trk_free_fill, trk_wb_count, end_rec, wb_epoch};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,52 @@
+// ============================================================================
+// el_disp_defs.vh : dispatcher sizes and record layouts
+// ============================================================================
+
+`ifndef EL_DISP_DEFS_VH
+`define EL_DISP_DEFS_VH
+
+/* verilator lint_off UNUSEDPARAM */
+
+// ============================================================================
+// Sizes
+// ============================================================================
+localparam integer DISP_SLOTS        = 256;
+localparam integer DISP_JOBS_W       = 4;
+localparam integer DISP_MIRROR       = 16;
+localparam integer DISP_STREAM_W     = EL_FLOW_W + 1 + EL_DFA_IDX_W;
+localparam integer DISP_READS        = 4;
+localparam integer DISP_LEAVES       = 4;
+
+// ============================================================================
+// Packet information (the done record)
+// ============================================================================
+localparam integer DISP_INFO_W       = EL_DONE_W;
+localparam integer DISP_INFO_GEN_LSB = EL_DONE_GEN_LSB;
+
+// ============================================================================
+// State write-back record
+// ============================================================================
+localparam integer DISP_WB_STATE_LSB = 0;
+localparam integer DISP_WB_EPOCH_LSB = DISP_WB_STATE_LSB + EL_STATE_W;
+localparam integer DISP_WB_GEN_LSB   = DISP_WB_EPOCH_LSB + EL_EPOCH_W;
+localparam integer DISP_WB_DFA_LSB   = DISP_WB_GEN_LSB + EL_GEN_W;
+localparam integer DISP_WB_DIR_LSB   = DISP_WB_DFA_LSB + EL_DFA_IDX_W;
+localparam integer DISP_WB_FLOW_LSB  = DISP_WB_DIR_LSB + 1;
+localparam integer DISP_WB_W         = DISP_WB_FLOW_LSB + EL_FLOW_W;
+
+// ============================================================================
+// Range identity of a context read
+// ============================================================================
+localparam integer DISP_RID_FLOW_LSB  = 0;
+localparam integer DISP_RID_GEN_LSB   = EL_FLOW_W;
+localparam integer DISP_RID_EPOCH_LSB = EL_FLOW_W + EL_GEN_W;
+localparam integer DISP_RID_W         = EL_FLOW_W + EL_GEN_W + EL_EPOCH_W;
+
+// ============================================================================
+// Saved states of one direction (ctx read, per pending range)
+// ============================================================================
+localparam integer DISP_SAVED_W      = 4 * EL_STATE_W + 8;
+
+/* verilator lint_on UNUSEDPARAM */
+
+`endif
