@@ -1,0 +1,34 @@
+# ============================================================================
+# prs.mk : parser and flow key unit tests
+# ============================================================================
+
+PRS_BUILD     := $(BUILD)/prs
+PRS_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
+                 --timescale 1ns/1ps --x-assign unique --x-initial unique
+PRS_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+5
+PRS_RTL       := rtl/lib/el_fifo.v $(shell cat rtl/prs.f)
+FKEY_RTL      := $(shell cat rtl/fkey.f)
+PRS_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
+                 dv/checkers/el_prs_chk.sv
+FKEY_CHECKERS := dv/checkers/el_hs_chk.sv dv/checkers/el_fkey_chk.sv
+
+.PHONY: test-prs-parse test-fkey-hash
+
+test-prs-parse: $(PRS_BUILD)/parse/Vtb_el_prs
+	$(PRS_BUILD)/parse/Vtb_el_prs $(PRS_RUN_ARGS)
+
+$(PRS_BUILD)/parse/Vtb_el_prs: $(PRS_RTL) $(PRS_CHECKERS) rtl/include/el_prs_defs.vh \
+    dv/unit/prs/tb_el_prs_pkg.sv dv/unit/prs/tb_el_prs.sv mk/prs.mk
+	mkdir -p $(PRS_BUILD)/parse
+	$(PRS_VERILATOR) --Mdir $(PRS_BUILD)/parse --top-module tb_el_prs $(PRS_RTL) \
+	  $(PRS_CHECKERS) dv/unit/prs/tb_el_prs_pkg.sv dv/unit/prs/tb_el_prs.sv
+
+test-fkey-hash: $(PRS_BUILD)/fkey/Vtb_el_fkey
+	$(PRS_BUILD)/fkey/Vtb_el_fkey $(PRS_RUN_ARGS)
+
+$(PRS_BUILD)/fkey/Vtb_el_fkey: $(FKEY_RTL) $(FKEY_CHECKERS) dv/unit/fkey/tb_el_fkey.sv mk/prs.mk
+	mkdir -p $(PRS_BUILD)/fkey
+	$(PRS_VERILATOR) --Mdir $(PRS_BUILD)/fkey --top-module tb_el_fkey $(FKEY_RTL) \
+	  $(FKEY_CHECKERS) dv/unit/fkey/tb_el_fkey.sv
+
+TESTS += prs-parse fkey-hash
