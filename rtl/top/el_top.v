@@ -217,7 +217,7 @@ module el_top #(
   wire [                EL_PRD_TAG_W-1:0] pbuf_dfa_rd_tag;
   wire [                  EL_ENGINES-1:0] disp_dfa_valid;
   wire [                  EL_ENGINES-1:0] disp_dfa_ready;
-  wire [                    EL_JOB_W-1:0] disp_dfa_job;
+  wire [         EL_ENGINES*EL_JOB_W-1:0] disp_dfa_job;
   wire                                    dfa_disp_valid;
   wire                                    dfa_disp_ready;
   wire [                    EL_END_W-1:0] dfa_disp_end;
@@ -846,7 +846,6 @@ module el_top #(
       .ald_gen     (csr_act_ald_gen),
       .ald_addr    (csr_act_ald_addr),
       .ald_data    (csr_act_ald_data),
-      .now         (csr_now),
       .cnt_inc     (act_cnt_inc),
       .idle        (act_idle)
   );
