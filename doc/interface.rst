@@ -414,9 +414,19 @@ Condition                Handling
 ``s > N + W``            out of window: dropped (OUT_OF_WINDOW)
 ======================== ===================================================
 
-A SYN on a flow that is established or closing starts a new connection: the
-held segments are freed, the context is reset, the connection epoch advances
-and the flow takes the current generation. A RST with a sequence number
+SYN and FIN each take one sequence number after the segment's payload. A
+segment without payload, SYN or FIN (a pure ACK) is forwarded and is never
+counted as a retransmission. A SYN whose sequence number equals the one that
+set the direction's base (minus one) is a retransmitted SYN and changes
+nothing. The first SYN seen in the reverse direction (usually the SYN-ACK)
+sets that direction's ``N`` and base. A direction that has seen no SYN, in a
+flow created without one, takes ``N`` and its base from its first data
+segment.
+
+A SYN with any other sequence number on a flow that is established or
+closing starts a new connection: the held segments are freed, the context is
+reset, the connection epoch advances and the flow takes the current
+generation. A RST with a sequence number
 inside ``[N, N + W]`` of its direction, or a FIN seen from both directions,
 ends the flow. The flow's frames still queued leave in order, its held
 segments are freed, it is deleted from the table, and a FLOW_END event is
@@ -424,8 +434,14 @@ written. Bytes carried by a FIN or RST segment are tracked like any data.
 
 A retransmission of bytes at or after a byte that the block dropped (by a
 rule, a block, an overlap conflict or a hold timeout with the drop policy) is
-dropped, not forwarded unscanned. A UDP datagram is scanned by itself from
-the start state and has no sequence number.
+dropped, not forwarded unscanned, and counted RETRANS. A UDP datagram is
+scanned by itself from the start state, its stream offsets start at 0, and it
+has no sequence number.
+
+A blocked flow still ends on RST or FINs and writes FLOW_END. Frames that
+arrive after the flow ends meet the flow while it is closing and otherwise
+the untracked policy, so their classification depends on timing. The frames
+that can arrive then carry no new payload and are forwarded either way.
 
 8.5 Held segments
 ~~~~~~~~~~~~~~~~~
@@ -433,12 +449,17 @@ the start state and has no sequence number.
 A future segment is held: the whole frame moves to a block of the
 reassembly store and enters the flow's sorted list (section 3.3), and
 HELD is counted. A flow holds at most eight segments. A segment that would be
-the ninth, or that finds no free block, is dropped (HOLD_REFUSED).
+the ninth, that finds no free block, or whose bytes are all held already, is
+dropped (HOLD_REFUSED).
 
 Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
 the held ones. A difference sets the flow's evasion flag, writes an EVASION
-event, counts EVASION, and drops the segment unless POLICY.EVASION_FWD is 1.
+event (its offset field holds the segment's first sequence number), counts
+EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
+EVASION_FWD set, a conflicting future segment is held and a conflicting
+in-order segment is scanned and forwarded, with the held bytes winning in
+both cases.
 Released bytes are not kept, so a retransmission of released bytes is
 forwarded unscanned and never compared. An in-order segment that runs into
 the lowest held segment is scanned up to it, its overlap is compared in the
@@ -514,7 +535,9 @@ The generation image is defined in doc/units/image_format.rst, section 6.
 ~~~~~~~~~~~~~~~~~
 
 Every event is one 32-byte record, laid out as in the following table.
-Unused fields are zero.
+Unused fields are zero. A RULE_LOADED record carries only its type and
+the generation slot flag. An AXI_ERROR record carries its type and the
+client in the aux field. The port field is zero in MATCH records.
 
 =========== ========== =============================================================
 Field       Bits       Contents
@@ -556,8 +579,11 @@ or reassembly read) or loses the affected update.
 The counters are listed in the register table of section 4, each with its
 meaning. Every dropped frame is counted by exactly one drop counter:
 DROP_MAC_ERR, DROP_CSUM, DROP_MALFORMED, DROP_TABLE_FULL, DROP_RULE,
-DROP_BLOCKED, OUT_OF_WINDOW, HOLD_REFUSED, EVASION (when dropped) or
-UNTRACKED (when dropped).
+DROP_BLOCKED, OUT_OF_WINDOW, HOLD_REFUSED, EVASION (when dropped), UNTRACKED
+(when dropped) or RETRANS (when dropped). RX_FRAMES counts every frame
+accepted on s_axis, error frames included. Beats discarded after reset are
+not a frame and count only RESET_DISCARD. A zero UDP checksum over IPv6 is an
+error.
 
 12. Ordering where requests meet
 --------------------------------
