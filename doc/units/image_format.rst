@@ -67,7 +67,7 @@ accept       0         the state has a match list
 pairs        9:1       total pair count, 0 to 256
 match        23:10     match-list address (0 when accept is 0)
 more         37:24     address of the first overflow word (0 when pairs <= 12)
-resume       51:38     resume-list address (0 when the resume count is 0)
+resume       51:38     resume-list address, or first entry when count is 0
 resume count 60:52     pairs in the resume list, 0 to 256
 reserved     63:61     zero
 ============ ========= =====================================================
@@ -84,6 +84,12 @@ all ``pairs`` pairs to its set, reading ``ceil((pairs - 12) / 16)`` overflow
 words when ``pairs`` is above 12, and reports the match list when ``accept``
 is set. Because the pairs are exact differences, the order in which they are
 applied within one state is free.
+
+The ``resume`` field is unique to its state. A state without resume pairs
+carries the address of its own first indirection entry (the entry in its
+lowest group) instead, which no other state can carry. The field therefore
+also serves as the identity of the state, and the identity of the root state
+equals the root entry of the DFA header.
 
 4. Root set, resume list and match list
 ---------------------------------------
@@ -133,7 +139,41 @@ If the arbiter grants every request for one word in a cycle and broadcasts
 the data, such requests cost one bank cycle. The image does not depend on
 this option.
 
-6. Generation image
+6. Engine options
+-----------------
+
+The image supports two shortcuts that an engine may take without changing
+the result. Both are exact because the live set always equals the full set
+of the current state.
+
+* Self loop. When the entry read carries the same ``resume`` field (state
+  identity) as the current state, the set is already correct and neither
+  the inline nor the overflow pairs need to be applied. This needs one
+  14-bit register and comparator per context.
+* Root copy. An engine that holds a copy of the root set of the DFA may enter
+  any state by copying the root set and applying the resume list instead of
+  the pairs, when the resume list needs fewer words than the overflow pairs.
+  This needs 2 Kbit per DFA and generation that an engine can reach.
+
+States close to the root (the first one or two bytes of many rules) are
+entered from almost every other state, so their pairs are the union of many
+differences and often number close to 256, while their resume lists are
+short. The table below gives the rule-memory reads per scanned byte measured
+by the image scanner of ``dv/rulec`` on 16 KiB of uniformly random bytes.
+
+================================ ====== ========= ================
+Rule set, DFAs                   plain  self loop self loop, root
+================================ ====== ========= ================
+throughput.rules, 1              16.91  3.82      1.18
+throughput.rules, 4 (per DFA)    12.0   2.6-3.1   1.15-1.18
+basic.rules, 2 (per DFA)         2.95   1.42-1.48 1.18-1.31
+================================ ====== ========= ================
+
+Without the root copy an engine cannot meet 0.75 bytes per cycle on the
+throughput rule set. The figures are written to ``summary.json`` for every
+compiled image.
+
+7. Generation image
 -------------------
 
 A generation image is what the rule-image DMA loads from DRAM. It is a
@@ -174,19 +214,27 @@ root entry      251:238    address of an indirection entry of the root state
 reserved        255:252    zero
 =============== ========== =====================================================
 
-The root entry is the state to save for a stream that has not yet consumed a
-byte. The action of rule ``r`` is held in action word ``r / 64`` at bits
+The root entry is the root state's first indirection entry and is the state
+to save for a stream that has not yet consumed a byte. The action of rule ``r`` is held in action word ``r / 64`` at bits
 ``[4(r%64)+3 : 4(r%64)]``, with the codes 0 (report), 1 (drop packet) and 2
 (block flow). Rule ids without a rule have action 0 and never match.
 
-7. Rule compiler
+8. Rule compiler
 ----------------
 
 The rule compiler (``dv/rulec/rulec.py``) reads a rule file and writes the
 generation image, the uncompressed DFAs and a summary. It uses the Python
-standard library only.
+standard library only and is run as follows.
 
-7.1 Rule files
+.. code-block:: sh
+
+   python3 dv/rulec/rulec.py RULES --out FOLDER [--dfas D] [--base B]
+
+The base ``B`` is the rule-memory word address of the image and must be a
+multiple of 64 (0 by default). ``make rulec-images`` compiles the committed
+rule sets into ``build/rulec``.
+
+8.1 Rule files
 ~~~~~~~~~~~~~~
 
 A rule file has one rule per line: the rule id (0 to 4095), the action
@@ -195,7 +243,7 @@ single spaces. The regular expression is the rest of the line and may contain
 spaces. Blank lines and lines starting with ``#`` are ignored. Rule ids are
 unique.
 
-7.2 Regular expressions
+8.2 Regular expressions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The expressions are byte-oriented and form a subset of Python's ``re`` syntax
@@ -222,7 +270,7 @@ Element                  Meaning
 An expression that can match the empty string is refused, because it would
 match at every offset.
 
-7.3 Match semantics
+8.3 Match semantics
 ~~~~~~~~~~~~~~~~~~~
 
 A scan stream is the sequence of bytes of one direction of one flow, with
@@ -235,7 +283,7 @@ Leftmost or longest preference does not apply.
 A stream that restarts (restart bit) begins again at offset 0 for anchored
 rules.
 
-7.4 DFA assignment
+8.4 DFA assignment
 ~~~~~~~~~~~~~~~~~~
 
 With ``--dfas D`` the rule with id ``r`` goes to DFA ``r mod D``. Each DFA is
@@ -243,7 +291,7 @@ built from its rules by Thompson construction, subset construction over the
 byte alphabet and minimization, and is then compressed. An unanchored rule is
 matched by a self-loop on every byte at the NFA start.
 
-7.5 Outputs
+8.5 Outputs
 ~~~~~~~~~~~
 
 The compiler writes the files listed in the next table into its output
@@ -263,9 +311,11 @@ File                     Contents
 ======================== =====================================================
 
 State 0 is the root state of every DFA. The match entries of state ``s`` are
-lines ``offset`` to ``offset + count - 1`` of the match file.
+lines ``offset`` to ``offset + count - 1`` of the match file. A DFA without
+any match still has one line (zero) in its match file, so that ``$readmemh``
+finds data.
 
-7.6 Errors
+8.6 Errors
 ~~~~~~~~~~
 
 The compiler stops with a message and exit status 1 when a rule cannot be
@@ -273,3 +323,39 @@ parsed, matches the empty string, or has a duplicate or out-of-range id, when
 a group is entered into more than 256 states, when a DFA exceeds 65,536
 states, and when the image does not fit between its base and the end of the
 rule memory.
+
+9. Verification
+---------------
+
+``make test-rulec`` runs ``dv/rulec/test_rulec.py`` and then compiles the
+committed rule sets. The checks are listed in the following table. Any
+mismatch prints a line starting with ``MISMATCH`` and makes the test fail.
+
+=============================== ==============================================
+Check                           Method
+=============================== ==============================================
+DFA against Python ``re``       every (offset, rule) of the DFA scan equals the
+                                offsets at which ``re`` finds a match ending
+                                there, for ``basic.rules`` with 1, 2 and 4
+                                DFAs, 60 random rule sets of 3 to 8 rules and
+                                every tenth rule of ``throughput.rules``, on
+                                random and text inputs
+Image structure                 for every state and every one of its entries,
+                                resume gives the DFA row; for every state and
+                                every entry it leads to, the patched set gives
+                                the target row and the match list its rules
+Image scan                      the image scanner (all three engine options)
+                                matches the DFA scan byte by byte on inputs cut
+                                into jobs, with random save and resume of the
+                                state and random restarts
+Errors                          malformed, empty-matching and duplicate rules,
+                                a region above 256 entries, a base that is not
+                                aligned, and a rule-memory overflow are refused
+=============================== ==============================================
+
+The image scanner (``dv/rulec/simulator.py``) reads only the generation image
+words and decodes every field as the hardware does. ``throughput.rules`` is
+generated by ``dv/rulec/make_rules.py`` with the seed stated in the file. It
+has 256 rules built from 32 protocol-like prefixes and random tails. Compiled
+into one DFA it has 1,845 states and takes 5,429 rule-memory words, so two
+generations fit. Compiled into four DFAs it takes 9,132 words.
