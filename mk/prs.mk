@@ -6,7 +6,7 @@ PRS_BUILD     := $(BUILD)/prs
 PRS_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
 PRS_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+5
-PRS_RTL       := rtl/lib/el_fifo.v $(shell cat rtl/prs.f)
+PRS_RTL       := rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v rtl/lib/el_ram_1r1w.v $(shell cat rtl/prs.f)
 FKEY_RTL      := $(shell cat rtl/fkey.f)
 PRS_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
                  dv/checkers/el_prs_chk.sv

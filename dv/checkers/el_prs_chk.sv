@@ -6,31 +6,31 @@
 `include "el_prs_defs.vh"
 
 module el_prs_chk (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      s_axis_tvalid,
-    input logic                      s_axis_tready,
-    input logic [EL_AXIS_DATA_W-1:0] s_axis_tdata,
-    input logic [EL_AXIS_KEEP_W-1:0] s_axis_tkeep,
-    input logic                      s_axis_tlast,
-    input logic [    EL_TUSER_W-1:0] s_axis_tuser,
-    input logic                      cfg_ingress_open,
-    input logic                      discard,
-    input logic                      mid,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_tvalid,
+    input logic                       s_axis_tready,
+    input logic [ EL_AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic [ EL_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input logic                       s_axis_tlast,
+    input logic [     EL_TUSER_W-1:0] s_axis_tuser,
+    input logic                       cfg_ingress_open,
+    input logic                       discard,
+    input logic                       mid,
     input logic [EL_PRS_FRAMES_W-1:0] outstanding,
-    input logic                      record_push,
-    input logic                      record_ready,
-    input logic                      result_push,
-    input logic                      result_ready,
-    input logic                      id_push,
-    input logic                      id_ready,
-    input logic                      class_valid,
-    input logic                      csum_valid,
-    input logic                      fkey_valid,
-    input logic [      EL_OFF_W-1:0] fkey_payload_offset,
-    input logic [      EL_LEN_W-1:0] fkey_payload_length,
-    input logic [      EL_LEN_W-1:0] fkey_length,
-    input logic [  EL_PRS_CNT_W-1:0] cnt_inc
+    input logic                       record_push,
+    input logic                       record_ready,
+    input logic                       result_push,
+    input logic                       result_ready,
+    input logic                       id_push,
+    input logic                       id_ready,
+    input logic                       class_valid,
+    input logic                       csum_valid,
+    input logic                       fkey_valid,
+    input logic [       EL_OFF_W-1:0] fkey_payload_offset,
+    input logic [       EL_LEN_W-1:0] fkey_payload_length,
+    input logic [       EL_LEN_W-1:0] fkey_length,
+    input logic [   EL_PRS_CNT_W-1:0] cnt_inc
 );
 
   // Reset holds ingress closed
@@ -38,8 +38,9 @@ module el_prs_chk (
   else $error("el_prs_chk: s_axis_tready high in reset");
 
   // Closed ingress outside a frame or the discard
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tready |-> (discard || mid || $past(cfg_ingress_open)))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> (discard || mid || $past(
+      cfg_ingress_open
+  )))
   else $error("el_prs_chk: s_axis_tready high while ingress is closed");
 
   // Ingress beat format
@@ -54,7 +55,9 @@ module el_prs_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid &&
-      $stable({s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser}))
+      $stable(
+      {s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser}
+  ))
   else $error("el_prs_chk: ingress beat changed while stalled");
 
   // Frame limit keeps every frame queue from overflowing
@@ -80,8 +83,9 @@ module el_prs_chk (
   else $error("el_prs_chk: payload past the frame end");
 
   // One reason per frame, every reason with a received frame
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({cnt_inc[EL_PRS_CNT_MAC], cnt_inc[EL_PRS_CNT_CSUM], cnt_inc[EL_PRS_CNT_MALF]}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cnt_inc[EL_PRS_CNT_MAC], cnt_inc[EL_PRS_CNT_CSUM], cnt_inc[EL_PRS_CNT_MALF]}
+  ))
   else $error("el_prs_chk: more than one drop reason");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,31 +96,31 @@ module el_prs_chk (
 endmodule
 
 bind el_prs el_prs_chk u_el_prs_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tdata    (s_axis_tdata),
-    .s_axis_tkeep    (s_axis_tkeep),
-    .s_axis_tlast    (s_axis_tlast),
-    .s_axis_tuser    (s_axis_tuser),
-    .cfg_ingress_open(cfg_ingress_open),
-    .discard         (prs_discard_q),
-    .mid             (prs_mid_q),
-    .outstanding     (prs_outstanding_q),
-    .record_push     (l4_valid && l4_last),
-    .record_ready    (rec_in_ready),
-    .result_push     (cl_valid),
-    .result_ready    (res_in_ready),
-    .id_push         (pbuf_id_valid),
-    .id_ready        (id_in_ready),
-    .class_valid     (u_class.cl_valid_delay[EL_PRS_CLASS_DELAY-1]),
-    .csum_valid      (cs_valid),
-    .fkey_valid      (fkey_valid),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axis_tvalid      (s_axis_tvalid),
+    .s_axis_tready      (s_axis_tready),
+    .s_axis_tdata       (s_axis_tdata),
+    .s_axis_tkeep       (s_axis_tkeep),
+    .s_axis_tlast       (s_axis_tlast),
+    .s_axis_tuser       (s_axis_tuser),
+    .cfg_ingress_open   (cfg_ingress_open),
+    .discard            (prs_discard_q),
+    .mid                (prs_mid_q),
+    .outstanding        (prs_outstanding_q),
+    .record_push        (l4_valid && l4_last),
+    .record_ready       (rec_in_ready),
+    .result_push        (cl_valid),
+    .result_ready       (res_in_ready),
+    .id_push            (pbuf_id_valid),
+    .id_ready           (id_in_ready),
+    .class_valid        (u_class.cl_valid_delay[EL_PRS_CLASS_DELAY-1]),
+    .csum_valid         (cs_valid),
+    .fkey_valid         (fkey_valid),
     .fkey_payload_offset(fkey_desc[EL_PRS_POFF_LSB+:EL_OFF_W]),
     .fkey_payload_length(fkey_desc[EL_PRS_PLEN_LSB+:EL_LEN_W]),
-    .fkey_length     (fkey_desc[EL_PRS_LEN_LSB+:EL_LEN_W]),
-    .cnt_inc         (cnt_inc)
+    .fkey_length        (fkey_desc[EL_PRS_LEN_LSB+:EL_LEN_W]),
+    .cnt_inc            (cnt_inc)
 );
 
 bind el_prs el_hs_chk #(

@@ -63,17 +63,13 @@ module el_fkey #(
   // ==========================================================================
   // End comparison
   // ==========================================================================
-  wire [END_W-1:0] key_src_end = {
-    prs_desc[EL_PRS_SADDR_LSB+:128], prs_desc[EL_PRS_SPORT_LSB+:16]
-  };
-  wire [END_W-1:0] key_dst_end = {
-    prs_desc[EL_PRS_DADDR_LSB+:128], prs_desc[EL_PRS_DPORT_LSB+:16]
-  };
+  wire [END_W-1:0] key_src_end = {prs_desc[EL_PRS_SADDR_LSB+:128], prs_desc[EL_PRS_SPORT_LSB+:16]};
+  wire [END_W-1:0] key_dst_end = {prs_desc[EL_PRS_DADDR_LSB+:128], prs_desc[EL_PRS_DPORT_LSB+:16]};
 
   reg [EL_PRS_DESC_W-1:0] key_desc_s1;
-  reg [       CHUNKS-1:0] key_greater_s1;
-  reg [       CHUNKS-1:1] key_equal_s1;
-  integer                 chunk;
+  reg [CHUNKS-1:0] key_greater_s1;
+  reg [CHUNKS-1:1] key_equal_s1;
+  integer chunk;
 
   always @(posedge clk) begin
     if (key_advance) begin
@@ -105,7 +101,7 @@ module el_fkey #(
   wire key_udp = key_desc_s1[EL_PRS_UDP_LSB];
 
   reg [EL_KEY_W-1:0] key_canonical;
-  reg [   REC_W-1:0] key_record;
+  reg [REC_W-1:0] key_record;
 
   always @(*) begin
     key_canonical = {EL_KEY_W{1'b0}};
@@ -132,9 +128,9 @@ module el_fkey #(
   // ==========================================================================
   // Key and record delay alongside the hash lanes
   // ==========================================================================
-  reg [EL_KEY_W-1:0] key_key_q   [0:HASH_STAGES];
-  reg [   REC_W-1:0] key_record_q[0:HASH_STAGES];
-  integer            step;
+  reg     [EL_KEY_W-1:0] key_key_q   [0:HASH_STAGES];
+  reg     [   REC_W-1:0] key_record_q[0:HASH_STAGES];
+  integer                step;
 
   always @(posedge clk) begin
     if (key_advance) begin
@@ -198,11 +194,11 @@ module el_fkey #(
   wire [EL_BUCKET_W-1:0] key_step = (key_step_raw == {EL_BUCKET_W{1'b0}}) ? BUCKET_ONE :
       key_step_raw;
 
-  reg [   EL_KEY_W-1:0] key_key_out;
-  reg [      REC_W-1:0] key_record_out;
+  reg [EL_KEY_W-1:0] key_key_out;
+  reg [REC_W-1:0] key_record_out;
   reg [EL_BUCKET_W-1:0] key_bucket1_out;
   reg [EL_BUCKET_W-1:0] key_bucket2_out;
-  reg [    EL_FP_W-1:0] key_print_out;
+  reg [EL_FP_W-1:0] key_print_out;
 
   always @(posedge clk) begin
     if (key_advance) begin

@@ -86,10 +86,12 @@ module el_pbuf_wr (
   // A truncated frame finishes when its last word arrives and its stored
   // words are all written.
   wire wr_discard_ok = !word_last || (!wr_req_valid && !wr_fin_valid);
+  // A last word waits until the finish of the frame before has gone
+  wire wr_fin_busy = wr_fin_valid || (wr_req_valid && wr_req_end);
   wire wr_store_ok = wr_req_free &&
       (!wr_first || (admit_ok && spare_valid)) &&
       (!wr_need_next || spare_valid) &&
-      (!word_last || !wr_fin_valid);
+      (!word_last || !wr_fin_busy);
   wire wr_accept = word_valid && (wr_discard ? wr_discard_ok : wr_store_ok);
   wire wr_store = wr_accept && !wr_discard;
   wire wr_discard_end = wr_accept && wr_discard && word_last;

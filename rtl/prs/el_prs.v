@@ -178,41 +178,41 @@ module el_prs (
     end
   endgenerate
 
-  wire                         l4_valid;
-  wire                         l4_first;
-  wire                         l4_last;
-  wire                         l4_error;
-  wire [   EL_AXIS_DATA_W-1:0] l4_data;
-  wire [   EL_AXIS_KEEP_W-1:0] l4_keep;
-  wire [   EL_PRS_INDEX_W-1:0] l4_index;
-  wire                         l4_present;
-  wire [   EL_PRS_L3END_W-1:0] l4_body_end;
-  wire [      EL_PRS_ST_W-1:0] l4_state;
-  wire [                  3:0] l4_doff;
-  wire [                 15:0] l4_udp_len;
-  wire [                 15:0] l4_udp_csum;
-  wire [      EL_PRS_FR_W-1:0] l4_record;
+  wire                      l4_valid;
+  wire                      l4_first;
+  wire                      l4_last;
+  wire                      l4_error;
+  wire [EL_AXIS_DATA_W-1:0] l4_data;
+  wire [EL_AXIS_KEEP_W-1:0] l4_keep;
+  wire [EL_PRS_INDEX_W-1:0] l4_index;
+  wire                      l4_present;
+  wire [EL_PRS_L3END_W-1:0] l4_body_end;
+  wire [   EL_PRS_ST_W-1:0] l4_state;
+  wire [               3:0] l4_doff;
+  wire [              15:0] l4_udp_len;
+  wire [              15:0] l4_udp_csum;
+  wire [   EL_PRS_FR_W-1:0] l4_record;
 
   el_prs_l4 u_l4 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (ext_valid[EL_PRS_EXT_STAGES]),
-      .in_beat      (ext_beat[EL_PRS_EXT_STAGES]),
-      .in_state     (ext_state[EL_PRS_EXT_STAGES]),
-      .out_valid    (l4_valid),
-      .out_first    (l4_first),
-      .out_last     (l4_last),
-      .out_error    (l4_error),
-      .out_data     (l4_data),
-      .out_keep     (l4_keep),
-      .out_index    (l4_index),
-      .out_present  (l4_present),
-      .out_body_end (l4_body_end),
-      .out_state    (l4_state),
-      .out_doff     (l4_doff),
-      .out_udp_len  (l4_udp_len),
-      .out_udp_csum (l4_udp_csum),
-      .out_record   (l4_record)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (ext_valid[EL_PRS_EXT_STAGES]),
+      .in_beat     (ext_beat[EL_PRS_EXT_STAGES]),
+      .in_state    (ext_state[EL_PRS_EXT_STAGES]),
+      .out_valid   (l4_valid),
+      .out_first   (l4_first),
+      .out_last    (l4_last),
+      .out_error   (l4_error),
+      .out_data    (l4_data),
+      .out_keep    (l4_keep),
+      .out_index   (l4_index),
+      .out_present (l4_present),
+      .out_body_end(l4_body_end),
+      .out_state   (l4_state),
+      .out_doff    (l4_doff),
+      .out_udp_len (l4_udp_len),
+      .out_udp_csum(l4_udp_csum),
+      .out_record  (l4_record)
   );
 
   // ==========================================================================
@@ -223,46 +223,45 @@ module el_prs (
   wire cs_l4_ok;
 
   el_prs_csum u_csum (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (l4_valid),
-      .in_first  (l4_first),
-      .in_last   (l4_last),
-      .in_data   (l4_data),
-      .in_keep    (l4_keep),
-      .in_index   (l4_index),
-      .in_ip4     (l4_state[EL_PRS_ST_L2_DONE] && l4_state[EL_PRS_ST_IP4]),
-      .in_ip      (l4_state[EL_PRS_ST_L2_DONE] && (l4_state[EL_PRS_ST_IP4] ||
-                                                   l4_state[EL_PRS_ST_IP6])),
-      .in_l3off   (l4_state[EL_PRS_ST_L3OFF_LSB+:EL_PRS_L3OFF_W]),
-      .in_v4_end  (l4_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]),
-      .in_present (l4_present),
-      .in_nxt_off (l4_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(l4_valid),
+      .in_first(l4_first),
+      .in_last(l4_last),
+      .in_data(l4_data),
+      .in_keep(l4_keep),
+      .in_index(l4_index),
+      .in_ip4(l4_state[EL_PRS_ST_L2_DONE] && l4_state[EL_PRS_ST_IP4]),
+      .in_ip(l4_state[EL_PRS_ST_L2_DONE] && (l4_state[EL_PRS_ST_IP4] || l4_state[EL_PRS_ST_IP6])),
+      .in_l3off(l4_state[EL_PRS_ST_L3OFF_LSB+:EL_PRS_L3OFF_W]),
+      .in_v4_end(l4_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]),
+      .in_present(l4_present),
+      .in_nxt_off(l4_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W]),
       .in_body_end(l4_body_end),
-      .in_proto   (l4_state[EL_PRS_ST_NXTTYP_LSB+:8]),
-      .out_valid (cs_valid),
-      .out_ip_ok (cs_ip_ok),
-      .out_l4_ok (cs_l4_ok)
+      .in_proto(l4_state[EL_PRS_ST_NXTTYP_LSB+:8]),
+      .out_valid(cs_valid),
+      .out_ip_ok(cs_ip_ok),
+      .out_l4_ok(cs_l4_ok)
   );
 
   wire                   cl_valid;
   wire [EL_PRS_RS_W-1:0] cl_result;
 
   el_prs_class u_class (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (l4_valid && l4_last),
-      .in_error    (l4_error),
-      .in_state    (l4_state),
-      .in_doff     (l4_doff),
-      .in_udp_len  (l4_udp_len),
-      .in_udp_csum (l4_udp_csum),
-      .in_body_end (l4_body_end[EL_PRS_HOFF_W-1:0]),
-      .csum_valid  (cs_valid),
-      .csum_ip_ok  (cs_ip_ok),
-      .csum_l4_ok  (cs_l4_ok),
-      .out_valid   (cl_valid),
-      .out_result  (cl_result)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (l4_valid && l4_last),
+      .in_error   (l4_error),
+      .in_state   (l4_state),
+      .in_doff    (l4_doff),
+      .in_udp_len (l4_udp_len),
+      .in_udp_csum(l4_udp_csum),
+      .in_body_end(l4_body_end[EL_PRS_HOFF_W-1:0]),
+      .csum_valid (cs_valid),
+      .csum_ip_ok (cs_ip_ok),
+      .csum_l4_ok (cs_l4_ok),
+      .out_valid  (cl_valid),
+      .out_result (cl_result)
   );
 
   // ==========================================================================
@@ -286,7 +285,7 @@ module el_prs (
   wire [    COUNT_W-1:0] id_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  el_fifo #(
+  el_fifo_sram #(
       .WIDTH(EL_PRS_FR_W),
       .DEPTH(EL_PRS_FRAMES)
   ) u_record_fifo (

@@ -6,20 +6,20 @@
 `include "el_prs_defs.vh"
 
 module el_prs_class (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         in_valid,
-    input  wire                         in_error,
-    input  wire [      EL_PRS_ST_W-1:0] in_state,
-    input  wire [                  3:0] in_doff,
-    input  wire [                 15:0] in_udp_len,
-    input  wire [                 15:0] in_udp_csum,
-    input  wire [    EL_PRS_HOFF_W-1:0] in_body_end,
-    input  wire                         csum_valid,
-    input  wire                         csum_ip_ok,
-    input  wire                         csum_l4_ok,
-    output wire                         out_valid,
-    output wire [      EL_PRS_RS_W-1:0] out_result
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     in_valid,
+    input  wire                     in_error,
+    input  wire [  EL_PRS_ST_W-1:0] in_state,
+    input  wire [              3:0] in_doff,
+    input  wire [             15:0] in_udp_len,
+    input  wire [             15:0] in_udp_csum,
+    input  wire [EL_PRS_HOFF_W-1:0] in_body_end,
+    input  wire                     csum_valid,
+    input  wire                     csum_ip_ok,
+    input  wire                     csum_l4_ok,
+    output wire                     out_valid,
+    output wire [  EL_PRS_RS_W-1:0] out_result
 );
 
   localparam integer HOLD_W = EL_PRS_KIND_W + EL_PRS_WHY_W + 2 + EL_OFF_W + EL_LEN_W;
@@ -50,8 +50,7 @@ module el_prs_class (
   wire [EL_PRS_L3END_W-1:0] cl_l4_room = cl_l3_end - cl_nxt_wide;
   wire cl_udp = (cl_nxt_type == EL_PROTO_UDP);
   wire cl_tcp = (cl_nxt_type == EL_PROTO_TCP);
-  wire [EL_PRS_HOFF_W-1:0] cl_payload_off =
-      cl_nxt_off + (cl_udp ? 12'd8 : {6'd0, cl_doff, 2'd0});
+  wire [EL_PRS_HOFF_W-1:0] cl_payload_off = cl_nxt_off + (cl_udp ? 12'd8 : {6'd0, cl_doff, 2'd0});
 
   reg cl_mac_s1;
   reg cl_frame_bad_s1;
@@ -101,10 +100,10 @@ module el_prs_class (
   reg                     cl_need_l4;
 
   always @(*) begin
-    cl_kind      = EL_PRS_KIND_FLOW;
-    cl_why       = EL_PRS_WHY_NONE;
-    cl_need_ip   = 1'b0;
-    cl_need_l4   = 1'b0;
+    cl_kind    = EL_PRS_KIND_FLOW;
+    cl_why     = EL_PRS_WHY_NONE;
+    cl_need_ip = 1'b0;
+    cl_need_l4 = 1'b0;
     if (cl_mac_s1) begin
       cl_kind = EL_PRS_KIND_ERROR;
       cl_why  = EL_PRS_WHY_MAC;
@@ -137,18 +136,13 @@ module el_prs_class (
 
   wire [EL_LEN_W-1:0] cl_payload_len = cl_body_end_s1 - cl_payload_off_s1;
 
-  reg [HOLD_W-1:0] cl_hold_s2;
-  reg              cl_valid_s2;
+  reg  [  HOLD_W-1:0] cl_hold_s2;
+  reg                 cl_valid_s2;
 
   always @(posedge clk) begin
     if (cl_valid_s1) begin
       cl_hold_s2 <= {
-        cl_payload_len,
-        cl_payload_off_s1[EL_OFF_W-1:0],
-        cl_need_l4,
-        cl_need_ip,
-        cl_why,
-        cl_kind
+        cl_payload_len, cl_payload_off_s1[EL_OFF_W-1:0], cl_need_l4, cl_need_ip, cl_why, cl_kind
       };
     end
   end
@@ -156,9 +150,9 @@ module el_prs_class (
   // ==========================================================================
   // Alignment with the checksum pipeline
   // ==========================================================================
-  reg [HOLD_W-1:0] cl_hold_delay [0:EL_PRS_CLASS_DELAY-1];
-  reg              cl_valid_delay[0:EL_PRS_CLASS_DELAY-1];
-  integer          step;
+  reg     [HOLD_W-1:0] cl_hold_delay [0:EL_PRS_CLASS_DELAY-1];
+  reg                  cl_valid_delay[0:EL_PRS_CLASS_DELAY-1];
+  integer              step;
 
   always @(posedge clk) begin
     cl_hold_delay[0] <= cl_hold_s2;

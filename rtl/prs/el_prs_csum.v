@@ -63,14 +63,14 @@ module el_prs_csum (
   wire [EL_AXIS_KEEP_W-1:0] cs_span_body = lane_span({5'd0, in_nxt_off}, in_body_end, in_index);
   wire [EL_AXIS_KEEP_W-1:0] cs_span_addr = lane_span(cs_addr_from, cs_addr_to, in_index);
 
-  reg                      cs_valid_s0;
-  reg                      cs_first_s0;
-  reg                      cs_last_s0;
-  reg [EL_AXIS_DATA_W-1:0] cs_data_s0;
-  reg [EL_AXIS_KEEP_W-1:0] cs_mask_ip_s0;
-  reg [EL_AXIS_KEEP_W-1:0] cs_mask_l4_s0;
-  reg [              15:0] cs_length_s0;
-  reg [               7:0] cs_proto_s0;
+  reg                       cs_valid_s0;
+  reg                       cs_first_s0;
+  reg                       cs_last_s0;
+  reg  [EL_AXIS_DATA_W-1:0] cs_data_s0;
+  reg  [EL_AXIS_KEEP_W-1:0] cs_mask_ip_s0;
+  reg  [EL_AXIS_KEEP_W-1:0] cs_mask_l4_s0;
+  reg  [              15:0] cs_length_s0;
+  reg  [               7:0] cs_proto_s0;
 
   always @(posedge clk) begin
     if (in_valid) begin
@@ -108,8 +108,8 @@ module el_prs_csum (
   reg        cs_valid_s1;
   reg        cs_first_s1;
   reg        cs_last_s1;
-  reg [16:0] cs_ip_s1   [0:3];
-  reg [16:0] cs_l4_s1   [0:3];
+  reg [16:0] cs_ip_s1     [0:3];
+  reg [16:0] cs_l4_s1     [0:3];
   reg [15:0] cs_length_s1;
   reg [ 7:0] cs_proto_s1;
 

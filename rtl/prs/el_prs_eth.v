@@ -27,10 +27,10 @@ module el_prs_eth (
   // ==========================================================================
   // Frame position
   // ==========================================================================
-  reg                       eth_mid_q;
-  reg  [EL_PRS_INDEX_W-1:0] eth_index_q;
+  reg eth_mid_q;
+  reg [EL_PRS_INDEX_W-1:0] eth_index_q;
 
-  wire                      eth_first = !eth_mid_q;
+  wire eth_first = !eth_mid_q;
   wire [EL_PRS_INDEX_W-1:0] eth_index =
       eth_first ? {EL_PRS_INDEX_W{1'b0}} :
       (eth_index_q == INDEX_MAX) ? INDEX_MAX : eth_index_q + 1'b1;
@@ -49,7 +49,7 @@ module el_prs_eth (
   // Length so far
   // ==========================================================================
   reg [4:0] eth_keep_count;
-  integer   lane;
+  integer lane;
 
   always @(*) begin
     eth_keep_count = 5'd0;
@@ -75,19 +75,19 @@ module el_prs_eth (
   // ==========================================================================
   // Tag walk
   // ==========================================================================
-  reg                       eth_tagged_q;
-  reg                       eth_done_q;
-  reg                       eth_ip4_q;
-  reg                       eth_ip6_q;
-  reg  [EL_PRS_L3OFF_W-1:0] eth_l3off_q;
+  reg eth_tagged_q;
+  reg eth_done_q;
+  reg eth_ip4_q;
+  reg eth_ip6_q;
+  reg [EL_PRS_L3OFF_W-1:0] eth_l3off_q;
 
-  reg                       eth_tagged;
-  reg                       eth_done;
-  reg                       eth_ip4;
-  reg                       eth_ip6;
-  reg  [EL_PRS_L3OFF_W-1:0] eth_l3off;
-  reg  [              15:0] eth_type;
-  reg                       eth_resolve;
+  reg eth_tagged;
+  reg eth_done;
+  reg eth_ip4;
+  reg eth_ip6;
+  reg [EL_PRS_L3OFF_W-1:0] eth_l3off;
+  reg [15:0] eth_type;
+  reg eth_resolve;
 
   always @(*) begin
     eth_tagged  = eth_first ? 1'b0 : eth_tagged_q;
@@ -149,25 +149,25 @@ module el_prs_eth (
   reg [EL_PRS_ST_W-1:0] eth_state;
 
   always @(*) begin
-    eth_beat                                                  = {EL_PRS_BT_W{1'b0}};
-    eth_beat[EL_PRS_BT_DATA_LSB+:EL_AXIS_DATA_W]              = in_data;
-    eth_beat[EL_PRS_BT_KEEP_LSB+:EL_AXIS_KEEP_W]              = in_keep;
-    eth_beat[EL_PRS_BT_LAST]                                  = in_last;
-    eth_beat[EL_PRS_BT_FIRST]                                 = eth_first;
-    eth_beat[EL_PRS_BT_ERR]                                   = in_user[EL_TUSER_ERR];
-    eth_beat[EL_PRS_BT_PORT_LSB+:EL_PORT_W]                   = in_user[EL_PORT_W-1:0];
-    eth_beat[EL_PRS_BT_INDEX_LSB+:EL_PRS_INDEX_W]             = eth_index;
+    eth_beat                                       = {EL_PRS_BT_W{1'b0}};
+    eth_beat[EL_PRS_BT_DATA_LSB+:EL_AXIS_DATA_W]   = in_data;
+    eth_beat[EL_PRS_BT_KEEP_LSB+:EL_AXIS_KEEP_W]   = in_keep;
+    eth_beat[EL_PRS_BT_LAST]                       = in_last;
+    eth_beat[EL_PRS_BT_FIRST]                      = eth_first;
+    eth_beat[EL_PRS_BT_ERR]                        = in_user[EL_TUSER_ERR];
+    eth_beat[EL_PRS_BT_PORT_LSB+:EL_PORT_W]        = in_user[EL_PORT_W-1:0];
+    eth_beat[EL_PRS_BT_INDEX_LSB+:EL_PRS_INDEX_W]  = eth_index;
 
-    eth_state                                                 = {EL_PRS_ST_W{1'b0}};
-    eth_state[EL_PRS_ST_L2_DONE]                              = eth_done;
-    eth_state[EL_PRS_ST_IP4]                                  = eth_ip4;
-    eth_state[EL_PRS_ST_IP6]                                  = eth_ip6;
-    eth_state[EL_PRS_ST_L3OFF_LSB+:EL_PRS_L3OFF_W]            = eth_l3off;
-    eth_state[EL_PRS_ST_LEN_LSB+:EL_LEN_W]                    = eth_length;
-    eth_state[EL_PRS_ST_OVER]                                 = eth_index[EL_PRS_INDEX_W-1];
-    eth_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]             = {7'd0, eth_l3off};
-    eth_state[EL_PRS_ST_L3END_LSB+:EL_PRS_L3END_W]            = {12'd0, eth_l3off};
-    eth_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W]            = EL_PRS_OFF_BEYOND;
+    eth_state                                      = {EL_PRS_ST_W{1'b0}};
+    eth_state[EL_PRS_ST_L2_DONE]                   = eth_done;
+    eth_state[EL_PRS_ST_IP4]                       = eth_ip4;
+    eth_state[EL_PRS_ST_IP6]                       = eth_ip6;
+    eth_state[EL_PRS_ST_L3OFF_LSB+:EL_PRS_L3OFF_W] = eth_l3off;
+    eth_state[EL_PRS_ST_LEN_LSB+:EL_LEN_W]         = eth_length;
+    eth_state[EL_PRS_ST_OVER]                      = eth_index[EL_PRS_INDEX_W-1];
+    eth_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]  = {7'd0, eth_l3off};
+    eth_state[EL_PRS_ST_L3END_LSB+:EL_PRS_L3END_W] = {12'd0, eth_l3off};
+    eth_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W] = EL_PRS_OFF_BEYOND;
   end
 
   always @(posedge clk or negedge rst_n) begin

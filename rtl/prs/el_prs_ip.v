@@ -42,15 +42,15 @@ module el_prs_ip (
       .out_data(ip_rotated)
   );
 
-  wire [EL_PRS_INDEX_W-1:0] ip_distance = ip_index - {7'd0, ip_l3off[4]};
-  wire [               4:0] ip_start_lane = {1'b0, ip_l3off[3:0]};
+  wire    [ EL_PRS_INDEX_W-1:0] ip_distance = ip_index - {7'd0, ip_l3off[4]};
+  wire    [                4:0] ip_start_lane = {1'b0, ip_l3off[3:0]};
 
-  reg  [         HDR_W-1:0] ip_hdr_q;
-  reg                       ip_seen_first_q;
-  reg                       ip_seen_last_q;
-  reg  [         HDR_W-1:0] ip_hdr;
-  reg  [EL_PRS_L3_BYTES-1:0] ip_capture;
-  integer                   hbyte;
+  reg     [          HDR_W-1:0] ip_hdr_q;
+  reg                           ip_seen_first_q;
+  reg                           ip_seen_last_q;
+  reg     [          HDR_W-1:0] ip_hdr;
+  reg     [EL_PRS_L3_BYTES-1:0] ip_capture;
+  integer                       hbyte;
 
   always @(*) begin
     ip_hdr = ip_first ? {HDR_W{1'b0}} : ip_hdr_q;
@@ -117,20 +117,20 @@ module el_prs_ip (
   // ==========================================================================
   // Stage output
   // ==========================================================================
-  reg                   ip_valid_s1;
+  reg ip_valid_s1;
   reg [EL_PRS_BT_W-1:0] ip_beat_s1;
   reg [EL_PRS_ST_W-1:0] ip_state_s1;
   reg [EL_PRS_ST_W-1:0] ip_state;
 
   always @(*) begin
-    ip_state                                        = in_state;
-    ip_state[EL_PRS_ST_L3_BAD]                      = ip_bad;
-    ip_state[EL_PRS_ST_FRAG]                        = ip_frag;
-    ip_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]    = ip_v4_end;
-    ip_state[EL_PRS_ST_L3END_LSB+:EL_PRS_L3END_W]   = ip_l3_end;
-    ip_state[EL_PRS_ST_NXT_VALID]                   = ip_nxt_valid;
-    ip_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W]   = ip_nxt_off;
-    ip_state[EL_PRS_ST_NXTTYP_LSB+:8]               = ip_nxt_type;
+    ip_state                                      = in_state;
+    ip_state[EL_PRS_ST_L3_BAD]                    = ip_bad;
+    ip_state[EL_PRS_ST_FRAG]                      = ip_frag;
+    ip_state[EL_PRS_ST_V4END_LSB+:EL_PRS_HOFF_W]  = ip_v4_end;
+    ip_state[EL_PRS_ST_L3END_LSB+:EL_PRS_L3END_W] = ip_l3_end;
+    ip_state[EL_PRS_ST_NXT_VALID]                 = ip_nxt_valid;
+    ip_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W] = ip_nxt_off;
+    ip_state[EL_PRS_ST_NXTTYP_LSB+:8]             = ip_nxt_type;
   end
 
   always @(posedge clk or negedge rst_n) begin

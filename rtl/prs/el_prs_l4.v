@@ -70,17 +70,17 @@ module el_prs_l4 (
       .out_data(l4_rotated_ip)
   );
 
-  wire [EL_PRS_INDEX_W-1:0] l4_distance = l4_index - {1'b0, l4_nxt_off[10:4]};
-  wire [EL_PRS_INDEX_W-1:0] l4_distance_ip = l4_index - {7'd0, l4_l3off[4]};
-  wire [5:0] l4_start_lane = {2'd0, l4_nxt_off[3:0]};
-  wire [5:0] l4_start_lane_ip = {2'd0, l4_l3off[3:0]};
+  wire    [EL_PRS_INDEX_W-1:0] l4_distance = l4_index - {1'b0, l4_nxt_off[10:4]};
+  wire    [EL_PRS_INDEX_W-1:0] l4_distance_ip = l4_index - {7'd0, l4_l3off[4]};
+  wire    [               5:0] l4_start_lane = {2'd0, l4_nxt_off[3:0]};
+  wire    [               5:0] l4_start_lane_ip = {2'd0, l4_l3off[3:0]};
 
-  reg  [            L4_W-1:0] l4_header_q;
-  reg  [          ADDR_W-1:0] l4_addr_q;
-  reg  [       EL_PORT_W-1:0] l4_port_q;
-  reg  [            L4_W-1:0] l4_header;
-  reg  [          ADDR_W-1:0] l4_addr;
-  integer                     hbyte;
+  reg     [          L4_W-1:0] l4_header_q;
+  reg     [        ADDR_W-1:0] l4_addr_q;
+  reg     [     EL_PORT_W-1:0] l4_port_q;
+  reg     [          L4_W-1:0] l4_header;
+  reg     [        ADDR_W-1:0] l4_addr;
+  integer                      hbyte;
 
   // Beat of a header byte, counted from the header's first beat
   function [EL_PRS_INDEX_W-1:0] beat_hop;
@@ -101,8 +101,9 @@ module el_prs_l4 (
 
     l4_addr = l4_first ? {ADDR_W{1'b0}} : l4_addr_q;
     for (hbyte = 0; hbyte < EL_PRS_ADDR_BYTES; hbyte = hbyte + 1) begin
-      if (l4_ip && (l4_distance_ip ==
-                    beat_hop(l4_start_lane_ip + hbyte[5:0] + EL_PRS_ADDR_FIRST[5:0]))) begin
+      if (l4_ip && (l4_distance_ip == beat_hop(
+              l4_start_lane_ip + hbyte[5:0] + EL_PRS_ADDR_FIRST[5:0]
+          ))) begin
         l4_addr[hbyte*8+:8] = l4_rotated_ip[((hbyte+EL_PRS_ADDR_FIRST)%16)*8+:8];
       end
     end
@@ -161,11 +162,11 @@ module el_prs_l4 (
       end
     end
 
-    l4_record                                  = {EL_PRS_FR_W{1'b0}};
-    l4_record[EL_PRS_FR_SADDR_LSB+:128]        = l4_saddr;
-    l4_record[EL_PRS_FR_DADDR_LSB+:128]        = l4_daddr;
-    l4_record[EL_PRS_FR_SPORT_LSB+:16]         = {l4_header[0*8+:8], l4_header[1*8+:8]};
-    l4_record[EL_PRS_FR_DPORT_LSB+:16]         = {l4_header[2*8+:8], l4_header[3*8+:8]};
+    l4_record                           = {EL_PRS_FR_W{1'b0}};
+    l4_record[EL_PRS_FR_SADDR_LSB+:128] = l4_saddr;
+    l4_record[EL_PRS_FR_DADDR_LSB+:128] = l4_daddr;
+    l4_record[EL_PRS_FR_SPORT_LSB+:16]  = {l4_header[0*8+:8], l4_header[1*8+:8]};
+    l4_record[EL_PRS_FR_DPORT_LSB+:16]  = {l4_header[2*8+:8], l4_header[3*8+:8]};
     if (!l4_udp) begin
       l4_record[EL_PRS_FR_SEQ_LSB+:32] = {
         l4_header[4*8+:8], l4_header[5*8+:8], l4_header[6*8+:8], l4_header[7*8+:8]
@@ -175,10 +176,10 @@ module el_prs_l4 (
       };
       l4_record[EL_PRS_FR_FLAGS_LSB+:8] = l4_header[13*8+:8];
     end
-    l4_record[EL_PRS_FR_LEN_LSB+:EL_LEN_W]     = in_state[EL_PRS_ST_LEN_LSB+:EL_LEN_W];
-    l4_record[EL_PRS_FR_PORT_LSB+:EL_PORT_W]   = l4_port;
-    l4_record[EL_PRS_FR_UDP]                   = l4_udp;
-    l4_record[EL_PRS_FR_V6]                    = l4_is6;
+    l4_record[EL_PRS_FR_LEN_LSB+:EL_LEN_W]   = in_state[EL_PRS_ST_LEN_LSB+:EL_LEN_W];
+    l4_record[EL_PRS_FR_PORT_LSB+:EL_PORT_W] = l4_port;
+    l4_record[EL_PRS_FR_UDP]                 = l4_udp;
+    l4_record[EL_PRS_FR_V6]                  = l4_is6;
   end
 
   // ==========================================================================
@@ -225,19 +226,19 @@ module el_prs_l4 (
     end
   end
 
-  assign out_valid     = l4_valid_s1;
-  assign out_first     = l4_first_s1;
-  assign out_last      = l4_last_s1;
-  assign out_error     = l4_error_s1;
-  assign out_data      = l4_data_s1;
-  assign out_keep      = l4_keep_s1;
-  assign out_index     = l4_index_s1;
-  assign out_present   = l4_present_s1;
-  assign out_body_end  = l4_body_end_s1;
-  assign out_state     = l4_state_s1;
-  assign out_doff      = l4_doff_s1;
-  assign out_udp_len   = l4_udp_len_s1;
-  assign out_udp_csum  = l4_udp_csum_s1;
-  assign out_record    = l4_record_s1;
+  assign out_valid    = l4_valid_s1;
+  assign out_first    = l4_first_s1;
+  assign out_last     = l4_last_s1;
+  assign out_error    = l4_error_s1;
+  assign out_data     = l4_data_s1;
+  assign out_keep     = l4_keep_s1;
+  assign out_index    = l4_index_s1;
+  assign out_present  = l4_present_s1;
+  assign out_body_end = l4_body_end_s1;
+  assign out_state    = l4_state_s1;
+  assign out_doff     = l4_doff_s1;
+  assign out_udp_len  = l4_udp_len_s1;
+  assign out_udp_csum = l4_udp_csum_s1;
+  assign out_record   = l4_record_s1;
 
 endmodule

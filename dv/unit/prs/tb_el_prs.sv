@@ -98,19 +98,19 @@ module tb_el_prs;
   int       stall_cycles;
   bit       measure;
 
-  prs_frame expect_pbuf[$];
-  prs_frame expect_flow[$];
-  prs_frame expect_verdict[$];
-  prs_frame id_wait[$];
-  int       id_due[$];
+  prs_frame expect_pbuf     [           $];
+  prs_frame expect_flow     [           $];
+  prs_frame expect_verdict  [           $];
+  prs_frame id_wait         [           $];
+  int       id_due          [           $];
 
   // expected and observed counter totals
-  longint   expect_count[EL_PRS_CNT_W];
-  longint   seen_count[EL_PRS_CNT_W];
+  longint   expect_count    [EL_PRS_CNT_W];
+  longint   seen_count      [EL_PRS_CNT_W];
   longint   expect_bytes;
   longint   seen_bytes;
-  int       outcome_total[3];
-  int       reason_total[4];
+  int       outcome_total   [           3];
+  int       reason_total    [           4];
 
   task automatic fail(string text);
     errors++;
@@ -174,7 +174,9 @@ module tb_el_prs;
       end
       // Inputs change at the falling edge; tready is stable until the next
       // rising edge, so a beat seen with tready high here is taken there.
-      while ($urandom_range(99) < gap_percent) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
         @(negedge clk);
         s_axis_tvalid = 1'b0;
         s_axis_tdata  = 'x;
@@ -206,14 +208,15 @@ module tb_el_prs;
   // The block sees a change of cfg_ingress_open one cycle later
   bit open_before;
 
-  initial forever begin
-    @(negedge clk);
-    if (rst_n && s_axis_tready && !discard_pending && !mac_mid && !open_before) begin
-      fail("s_axis_tready high while ingress is closed at a frame boundary");
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && s_axis_tready && !discard_pending && !mac_mid && !open_before) begin
+        fail("s_axis_tready high while ingress is closed at a frame boundary");
+      end
+      open_before = cfg_ingress_open;
+      if (measure && s_axis_tvalid && !s_axis_tready) stall_cycles++;
     end
-    open_before = cfg_ingress_open;
-    if (measure && s_axis_tvalid && !s_axis_tready) stall_cycles++;
-  end
 
   // ==========================================================================
   // Packet buffer model
@@ -227,44 +230,49 @@ module tb_el_prs;
     pbuf_id = '0;
   end
 
-  initial forever begin
-    prs_frame frame;
-    @(negedge clk);
-    pbuf_id_valid = 1'b0;
-    if (rst_n) begin
-      pbuf_ready = ($urandom_range(99) < pbuf_percent);
-      if (pbuf_valid && pbuf_ready) begin
-        if (pbuf_bytes.size() == 0) pbuf_first_port = pbuf_port;
-        if (pbuf_port != pbuf_first_port) fail("pbuf port changed within a frame");
-        for (int lane = 0; lane < 16; lane++) begin
-          if (pbuf_keep[lane]) pbuf_bytes.push_back(pbuf_data[lane*8+:8]);
-        end
-        if (pbuf_last) begin
-          if (expect_pbuf.size() == 0) begin
-            fail("unexpected frame at the packet buffer");
-          end else begin
-            frame = expect_pbuf.pop_front();
-            if (pbuf_bytes != frame.data) begin
-              fail($sformatf("frame %0d bytes differ at the packet buffer (%0d vs %0d bytes)",
-                             frame.serial, pbuf_bytes.size(), frame.length()));
-            end
-            if (pbuf_first_port != frame.port) fail($sformatf("frame %0d port", frame.serial));
-            frame.id = next_id;
-            next_id = (next_id + 1 + $urandom_range(3)) % 2048;
-            id_wait.push_back(frame);
-            id_due.push_back(cycle + $urandom_range(id_delay_max));
+  initial
+    forever begin
+      prs_frame frame;
+      @(negedge clk);
+      pbuf_id_valid = 1'b0;
+      if (rst_n) begin
+        pbuf_ready = ($urandom_range(99) < pbuf_percent);
+        if (pbuf_valid && pbuf_ready) begin
+          if (pbuf_bytes.size() == 0) pbuf_first_port = pbuf_port;
+          if (pbuf_port != pbuf_first_port) fail("pbuf port changed within a frame");
+          for (int lane = 0; lane < 16; lane++) begin
+            if (pbuf_keep[lane]) pbuf_bytes.push_back(pbuf_data[lane*8+:8]);
           end
-          pbuf_bytes.delete();
+          if (pbuf_last) begin
+            if (expect_pbuf.size() == 0) begin
+              fail("unexpected frame at the packet buffer");
+            end else begin
+              frame = expect_pbuf.pop_front();
+              if (pbuf_bytes != frame.data) begin
+                fail($sformatf(
+                     "frame %0d bytes differ at the packet buffer (%0d vs %0d bytes)",
+                     frame.serial,
+                     pbuf_bytes.size(),
+                     frame.length()
+                     ));
+              end
+              if (pbuf_first_port != frame.port) fail($sformatf("frame %0d port", frame.serial));
+              frame.id = next_id;
+              next_id  = (next_id + 1 + $urandom_range(3)) % 2048;
+              id_wait.push_back(frame);
+              id_due.push_back(cycle + $urandom_range(id_delay_max));
+            end
+            pbuf_bytes.delete();
+          end
         end
-      end
-      if (id_wait.size() > 0 && id_due[0] <= cycle) begin
-        frame = id_wait.pop_front();
-        void'(id_due.pop_front());
-        pbuf_id_valid = 1'b1;
-        pbuf_id       = 11'(frame.id);
+        if (id_wait.size() > 0 && id_due[0] <= cycle) begin
+          frame = id_wait.pop_front();
+          void'(id_due.pop_front());
+          pbuf_id_valid = 1'b1;
+          pbuf_id       = 11'(frame.id);
+        end
       end
     end
-  end
 
   // ==========================================================================
   // Descriptor and verdict sinks
@@ -274,60 +282,68 @@ module tb_el_prs;
     pbuf_vd_ready = 1'b0;
   end
 
-  initial forever begin
-    prs_frame frame;
-    logic [EL_PRS_DESC_W-1:0] want;
-    logic [1:0] want_verdict;
-    @(negedge clk);
-    if (rst_n) begin
-      fkey_ready    = ($urandom_range(99) < fkey_percent);
-      pbuf_vd_ready = ($urandom_range(99) < verdict_percent);
-      if (fkey_valid && fkey_ready) begin
-        if (expect_flow.size() == 0) begin
-          fail("unexpected descriptor");
-        end else begin
-          frame = expect_flow.pop_front();
-          want = '0;
-          want[EL_PRS_PKT_ID_LSB+:EL_PKT_ID_W] = 11'(frame.id);
-          want[EL_PRS_LEN_LSB+:EL_LEN_W] = 12'(frame.length());
-          want[EL_PRS_PORT_LSB+:EL_PORT_W] = frame.port;
-          want[EL_PRS_UDP_LSB] = frame.udp;
-          want[EL_PRS_V6_LSB] = frame.ipv6;
-          want[EL_PRS_SADDR_LSB+:128] = frame.saddr;
-          want[EL_PRS_DADDR_LSB+:128] = frame.daddr;
-          want[EL_PRS_SPORT_LSB+:16] = frame.sport;
-          want[EL_PRS_DPORT_LSB+:16] = frame.dport;
-          want[EL_PRS_POFF_LSB+:EL_OFF_W] = 11'(frame.payload_offset);
-          want[EL_PRS_PLEN_LSB+:EL_LEN_W] = 12'(frame.payload_length);
-          want[EL_PRS_SEQ_LSB+:32] = frame.seq;
-          want[EL_PRS_ACK_LSB+:32] = frame.ack;
-          want[EL_PRS_FLAGS_LSB+:8] = frame.flags;
-          if (fkey_desc !== want) begin
-            fail($sformatf("frame %0d descriptor\n  got  %h\n  want %h", frame.serial,
-                           fkey_desc, want));
+  initial
+    forever begin
+      prs_frame frame;
+      logic [EL_PRS_DESC_W-1:0] want;
+      logic [1:0] want_verdict;
+      @(negedge clk);
+      if (rst_n) begin
+        fkey_ready    = ($urandom_range(99) < fkey_percent);
+        pbuf_vd_ready = ($urandom_range(99) < verdict_percent);
+        if (fkey_valid && fkey_ready) begin
+          if (expect_flow.size() == 0) begin
+            fail("unexpected descriptor");
+          end else begin
+            frame = expect_flow.pop_front();
+            want = '0;
+            want[EL_PRS_PKT_ID_LSB+:EL_PKT_ID_W] = 11'(frame.id);
+            want[EL_PRS_LEN_LSB+:EL_LEN_W] = 12'(frame.length());
+            want[EL_PRS_PORT_LSB+:EL_PORT_W] = frame.port;
+            want[EL_PRS_UDP_LSB] = frame.udp;
+            want[EL_PRS_V6_LSB] = frame.ipv6;
+            want[EL_PRS_SADDR_LSB+:128] = frame.saddr;
+            want[EL_PRS_DADDR_LSB+:128] = frame.daddr;
+            want[EL_PRS_SPORT_LSB+:16] = frame.sport;
+            want[EL_PRS_DPORT_LSB+:16] = frame.dport;
+            want[EL_PRS_POFF_LSB+:EL_OFF_W] = 11'(frame.payload_offset);
+            want[EL_PRS_PLEN_LSB+:EL_LEN_W] = 12'(frame.payload_length);
+            want[EL_PRS_SEQ_LSB+:32] = frame.seq;
+            want[EL_PRS_ACK_LSB+:32] = frame.ack;
+            want[EL_PRS_FLAGS_LSB+:8] = frame.flags;
+            if (fkey_desc !== want) begin
+              fail($sformatf(
+                   "frame %0d descriptor\n  got  %h\n  want %h", frame.serial, fkey_desc, want));
+            end
           end
         end
-      end
-      if (pbuf_vd_valid && pbuf_vd_ready) begin
-        if (expect_verdict.size() == 0) begin
-          fail("unexpected verdict");
-        end else begin
-          frame = expect_verdict.pop_front();
-          want_verdict = ((frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd) ?
+        if (pbuf_vd_valid && pbuf_vd_ready) begin
+          if (expect_verdict.size() == 0) begin
+            fail("unexpected verdict");
+          end else begin
+            frame = expect_verdict.pop_front();
+            want_verdict = ((frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd) ?
               EL_VERDICT_FWD : EL_VERDICT_DROP;
-          if (pbuf_vd_pkt !== 11'(frame.id) || pbuf_vd_verdict !== want_verdict) begin
-            fail($sformatf("frame %0d verdict got id %0d/%0d want %0d/%0d (outcome %s %s)",
-                           frame.serial, pbuf_vd_pkt, pbuf_vd_verdict, frame.id, want_verdict,
-                           frame.outcome.name(), frame.reason.name()));
+            if (pbuf_vd_pkt !== 11'(frame.id) || pbuf_vd_verdict !== want_verdict) begin
+              fail($sformatf(
+                   "frame %0d verdict got id %0d/%0d want %0d/%0d (outcome %s %s)",
+                   frame.serial,
+                   pbuf_vd_pkt,
+                   pbuf_vd_verdict,
+                   frame.id,
+                   want_verdict,
+                   frame.outcome.name(),
+                   frame.reason.name()
+                   ));
+            end
           end
         end
+        for (int bit_index = 0; bit_index < EL_PRS_CNT_W; bit_index++) begin
+          if (cnt_inc[bit_index]) seen_count[bit_index]++;
+        end
+        if (cnt_inc[EL_PRS_CNT_RX]) seen_bytes += longint'(cnt_bytes);
       end
-      for (int bit_index = 0; bit_index < EL_PRS_CNT_W; bit_index++) begin
-        if (cnt_inc[bit_index]) seen_count[bit_index]++;
-      end
-      if (cnt_inc[EL_PRS_CNT_RX]) seen_bytes += longint'(cnt_bytes);
     end
-  end
 
   // ==========================================================================
   // Phase helpers
@@ -339,24 +355,35 @@ module tb_el_prs;
       @(posedge clk);
       waited++;
       if (waited > 20000) begin
-        fail($sformatf("%s: no drain (pbuf %0d flow %0d verdict %0d idle %0d)", phase,
-                       expect_pbuf.size(), expect_flow.size(), expect_verdict.size(), idle));
+        fail($sformatf(
+             "%s: no drain (pbuf %0d flow %0d verdict %0d idle %0d)",
+             phase,
+             expect_pbuf.size(),
+             expect_flow.size(),
+             expect_verdict.size(),
+             idle
+             ));
         return;
       end
     end
     repeat (4) @(posedge clk);
     for (int bit_index = 0; bit_index < EL_PRS_CNT_W; bit_index++) begin
       if (seen_count[bit_index] != expect_count[bit_index]) begin
-        fail($sformatf("%s: counter %0d is %0d, expected %0d", phase, bit_index,
-                       seen_count[bit_index], expect_count[bit_index]));
+        fail($sformatf(
+             "%s: counter %0d is %0d, expected %0d",
+             phase,
+             bit_index,
+             seen_count[bit_index],
+             expect_count[bit_index]
+             ));
       end
     end
     if (seen_bytes != expect_bytes) begin
       fail($sformatf("%s: byte count %0d, expected %0d", phase, seen_bytes, expect_bytes));
     end
     $display("[%0d] %s done: frames %0d flow %0d uninspected %0d error %0d", cycle, phase,
-             expect_count[EL_PRS_CNT_RX], outcome_total[OUT_FLOW],
-             outcome_total[OUT_UNINSPECTED], outcome_total[OUT_ERROR]);
+             expect_count[EL_PRS_CNT_RX], outcome_total[OUT_FLOW], outcome_total[OUT_UNINSPECTED],
+             outcome_total[OUT_ERROR]);
   endtask
 
   task automatic clear_expectations();
@@ -382,7 +409,11 @@ module tb_el_prs;
     builder.l3 = (pick < 8) ? L3_NONE : (pick < 55) ? L3_IPV4 : L3_IPV6;
     builder.v4_options = 4 * $urandom_range(0, 10);
     if ($urandom_range(2) == 0) builder.v4_options = 0;
-    repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0) begin
+    repeat ($urandom_range(
+        0, 3
+    ) == 0 ? $urandom_range(
+        1, 4
+    ) : 0) begin
       int types[3] = '{0, 43, 60};
       builder.ext_types.push_back(types[$urandom_range(2)]);
     end
@@ -391,8 +422,8 @@ module tb_el_prs;
     builder.l4 = (pick < 55) ? L4_TCP : (pick < 92) ? L4_UDP : L4_OTHER;
     builder.tcp_options = ($urandom_range(1) == 0) ? 0 : 4 * $urandom_range(1, 10);
     pick = $urandom_range(99);
-    builder.payload = (pick < 40) ? 0 : (pick < 70) ? $urandom_range(1, 32) :
-        (pick < 95) ? $urandom_range(33, 1400) : $urandom_range(1800, 2100);
+    builder.payload = (pick < 40) ? 0 : (pick < 70) ?
+        $urandom_range(1, 32) : (pick < 95) ? $urandom_range(33, 1400) : $urandom_range(1800, 2100);
     builder.udp_trailer = ($urandom_range(7) == 0) ? $urandom_range(1, 9) : 0;
     builder.udp_zero = ($urandom_range(5) == 0);
     builder.tcp_flags = 8'($urandom);
@@ -413,18 +444,20 @@ module tb_el_prs;
     ext_sets[5] = '{0, 43, 60, 60, 60};
     for (int tags = 0; tags <= 3; tags++) begin
       for (int l3 = 0; l3 < 3; l3++) begin
-        for (int variant = 0; variant < ((l3 == L3_IPV6) ? 6 : (l3 == L3_IPV4) ? 4 : 1); variant++) begin
+        for (
+            int variant = 0; variant < ((l3 == L3_IPV6) ? 6 : (l3 == L3_IPV4) ? 4 : 1); variant++
+        ) begin
           for (int l4 = 0; l4 < 3; l4++) begin
             for (int fragment = 0; fragment < 2; fragment++) begin
               prs_builder builder = new();
               int options[4] = '{0, 4, 12, 40};
               builder.tags = tags;
-              builder.l3 = l3_kind_t'(l3);
+              builder.l3   = l3_kind_t'(l3);
               if (l3 == L3_IPV4) builder.v4_options = options[variant];
               if (l3 == L3_IPV6) builder.ext_types = ext_sets[variant];
               builder.l4 = l4_kind_t'(l4);
               builder.fragment = fragment[0];
-              builder.tcp_options = options[(variant + l4) % 4];
+              builder.tcp_options = options[(variant+l4)%4];
               builder.payload = $urandom_range(0, 80);
               if (with_damage) builder.bad = bad_t'($urandom_range(1, BAD_COUNT - 1));
               send(builder.build());
@@ -485,7 +518,7 @@ module tb_el_prs;
     repeat (40) @(posedge clk);
     if (discard_pending) fail("reset discard did not finish while ingress was closed");
     builder = new();
-    frame = builder.build();
+    frame   = builder.build();
     fork
       send(frame);
     join_none
@@ -586,7 +619,7 @@ module tb_el_prs;
     cfg_ingress_open <= 1'b0;
     wait (!mac_mid);
     builder = new();
-    frame = builder.build();
+    frame   = builder.build();
     fork
       send(frame);
     join_none

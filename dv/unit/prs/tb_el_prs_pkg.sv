@@ -31,7 +31,7 @@ package tb_el_prs_pkg;
     // Members are read and written from the testbench module
     /* verilator lint_off UNUSEDSIGNAL */
     /* verilator lint_off UNDRIVEN */
-    byte unsigned data  [$];
+    byte unsigned         data           [$];
     bit                   error;
     bit           [  3:0] port;
     int                   serial;
@@ -85,18 +85,18 @@ package tb_el_prs_pkg;
 
     // Sequential parse of the whole frame
     function void parse();
-      int  total;
-      int  position;
-      int  ethertype;
-      int  tags;
-      int  l3;
-      int  l3_end;
-      int  next;
-      int  next_type;
-      int  header;
-      int  ext_count;
-      int  pseudo;
-      int  udp_length;
+      int total;
+      int position;
+      int ethertype;
+      int tags;
+      int l3;
+      int l3_end;
+      int next;
+      int next_type;
+      int header;
+      int ext_count;
+      int pseudo;
+      int udp_length;
       total = data.size();
       outcome = OUT_UNINSPECTED;
       reason = WHY_NONE;
@@ -274,18 +274,18 @@ package tb_el_prs_pkg;
   } bad_t;
 
   class prs_builder;
-    int       tags;
-    l3_kind_t l3;
-    int       v4_options;
-    int       ext_types [$];
-    bit       fragment;
-    l4_kind_t l4;
-    int       tcp_options;
-    int       payload;
-    int       udp_trailer;
-    bit       udp_zero;
-    bad_t     bad;
-    bit [7:0] tcp_flags;
+    int             tags;
+    l3_kind_t       l3;
+    int             v4_options;
+    int             ext_types   [$];
+    bit             fragment;
+    l4_kind_t       l4;
+    int             tcp_options;
+    int             payload;
+    int             udp_trailer;
+    bit             udp_zero;
+    bad_t           bad;
+    bit       [7:0] tcp_flags;
 
     function new();
       tags        = 0;
@@ -325,17 +325,17 @@ package tb_el_prs_pkg;
     endfunction
 
     function prs_frame build();
-      prs_frame      frame = new();
-      byte unsigned  data     [$];
-      int            l3_start;
-      int            l4_start;
-      int            l4_length;
-      int            csum_at;
-      int            pseudo;
-      bit    [  7:0] next_type;
-      int            value;
-      int            proto;
-      int            cut;
+      prs_frame           frame = new();
+      byte unsigned       data          [$];
+      int                 l3_start;
+      int                 l4_start;
+      int                 l4_length;
+      int                 csum_at;
+      int                 pseudo;
+      bit           [7:0] next_type;
+      int                 value;
+      int                 proto;
+      int                 cut;
 
       put_random(data, 12);
       for (int tag = 0; tag < tags; tag++) begin
@@ -355,8 +355,8 @@ package tb_el_prs_pkg;
         data.push_back(8'h00);
         put16(data, 0);
         put16(data, $urandom);
-        put16(data, fragment ? (($urandom_range(1) == 0) ? 'h2000 : 'h0000 | $urandom_range(1, 'h1FFF))
-                    : 'h4000);
+        put16(data, fragment ? (($urandom_range(1) == 0) ? 'h2000 : 'h0000 | $urandom_range(
+              1, 'h1FFF)) : 'h4000);
         data.push_back(8'd64);
         data.push_back(8'(proto));
         put16(data, 0);
@@ -371,12 +371,12 @@ package tb_el_prs_pkg;
         data.push_back(8'd64);
         put_random(data, 32);
         foreach (ext_types[index]) begin
-          int units = $urandom_range(0, 2);
+          int length_units = $urandom_range(0, 2);
           next_type = 8'((index + 1 < ext_types.size()) ? ext_types[index+1] :
               (fragment ? 44 : proto));
           data.push_back(next_type);
-          data.push_back(8'(units));
-          repeat ((units + 1) * 8 - 2) data.push_back(8'h00);
+          data.push_back(8'(length_units));
+          repeat ((length_units + 1) * 8 - 2) data.push_back(8'h00);
         end
         if (fragment) begin
           data.push_back(8'(proto));
@@ -408,8 +408,8 @@ package tb_el_prs_pkg;
         put16(data, $urandom);
         put16(data, $urandom);
         value = 8 + payload;
-        put16(data, (bad == BAD_UDP_LEN) ? (($urandom_range(1) == 0) ? 7 : value + udp_trailer + 2) :
-                    value);
+        put16(data, (bad == BAD_UDP_LEN) ? (($urandom_range(1
+              ) == 0) ? 7 : value + udp_trailer + 2) : value);
         csum_at = data.size();
         put16(data, 0);
         put_random(data, payload + udp_trailer);
