@@ -1,0 +1,49 @@
+.. ============================================================================
+.. act.rst : match collection, actions and verdicts
+.. ============================================================================
+
+el_act: actions and verdicts
+============================
+
+1. Design
+---------
+
+el_act keeps one entry per packet id in a 1R1W SRAM: the match count, the
+most severe action so far and the first four matches in stream-offset order.
+Matches and done records enter one pipeline in arrival order, with matches
+first, so every match of a packet is applied before its done record reads
+the entry. A flop bit per packet id says whether the entry holds anything,
+because RAM contents are not trusted after reset. The last write is
+forwarded to a read of the same packet in the next cycle.
+
+Each match reads its rule's action from the action table, a 128-word SRAM
+holding both generation slots (64 rules of 4 bits per word). Action-table
+loads from the rule DMA share the RAM port and alternate with matches when
+both wait.
+
+2. Order of matches
+-------------------
+
+Matches sort by stream offset in serial arithmetic, then by DFA index, then
+by rule id. A new match is inserted into the four stored ones and the
+latest drops out, so the stored four are the first four of the packet
+whatever order the engines report them in.
+
+3. Verdict sequence
+-------------------
+
+A finished packet goes to a four-entry result queue. For each packet the
+sequencer writes the blocked flag into the context first when the verdict is
+block, then sends the verdict to el_pbuf, then writes up to four MATCH
+events. The fourth event carries the overflow flag when the packet had more
+than four matches. MATCHES counts every match, and DROP_RULE counts every
+drop or block verdict.
+
+4. Verification
+---------------
+
+``make test-act-verdict`` loads random action tables and sends 400 packets
+with up to nine matches each, interleaved and out of offset order, with
+random back-pressure on every output. It checks every verdict, the blocked
+flag write before each block verdict, every report field, the overflow
+flag and the match count.

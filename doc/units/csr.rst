@@ -1,0 +1,53 @@
+.. ============================================================================
+.. csr.rst : registers, counters, timers and rule DMA
+.. ============================================================================
+
+el_csr: registers and rule DMA
+==============================
+
+1. Design
+---------
+
+el_csr is the APB4 slave. Every transfer takes one wait state: the access
+cycle registers the read data and the next cycle completes. The register
+map is generated from ``sw/el_regs.csv``. Writes merge the enabled bytes
+into the current value and mask the bits the register does not hold.
+
+It also holds the tick divider and the tick counter, the initialization
+sequence (ENABLE starts the signature clear in el_ftbl and the stack build
+in el_rsm, and READY follows when both report done), the quiesce control,
+the error and interrupt status, and the live-flow count of each generation
+slot.
+
+2. Counters
+-----------
+
+The 32 counters are 64-bit flops. Each takes a 2-bit increment per cycle,
+or a byte count for RX_BYTES, TX_BYTES and SCAN_BYTES. The low 32 bits add
+in one cycle and the carry enters the high half one cycle later, which keeps
+every adder at 32 bits. A read of the low word captures the high word plus
+the carry in flight, so the pair read is exact.
+
+3. Rule DMA
+-----------
+
+A load reads the generation header, checks its magic number, version, DFA
+count, base alignment, size and action count, and refuses a rule-word range
+that overlaps the current generation. It then waits for a free slot: an
+empty slot, or the other slot once no flow and no job uses it, or in replace
+mode once the other slot's jobs have drained (gen_drain holds its ranges
+meanwhile). The body is read in bursts of up to 16 beats, never across
+4 KiB, with a 32-word buffer and credits so that no more data is requested
+than the buffer holds. DFA header words go to el_dfa, action words to
+el_act and rule words to el_dfa at base plus offset. At the end the slot
+becomes current and a RULE_LOADED event is written.
+
+4. Verification
+---------------
+
+``make test-csr-regs`` checks reset values, byte strobes, alignment masks,
+read-only and unused offsets, the init and quiesce sequence, counter sums
+and the byte counters, the event and error interrupts with write-one-to-
+clear, and a rule load of a compiler image from a DRAM model with random
+back-pressure, comparing every word delivered to el_dfa and el_act with the
+image. An overlapping second load and a bad magic number must be refused.

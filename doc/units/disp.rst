@@ -1,0 +1,69 @@
+.. ============================================================================
+.. disp.rst : scan-job dispatcher
+.. ============================================================================
+
+el_disp: scan-job dispatcher
+============================
+
+1. Design
+---------
+
+el_disp takes scan ranges from el_tcp in order and makes one job per DFA of
+the range's generation. Every job of a flow goes to engine
+``flow[3:0] ^ flow[7:4] ^ flow[10:8]``, so a flow's streams always run on one
+engine and that engine's stream-state table is the only live copy of their
+states. A range whose restart bit is clear first reads the flow context for
+the saved states of its direction. Jobs wait in one output register per
+engine, so a busy engine never blocks jobs for the others.
+
+A packet holds one of 256 slots from its first range until its done record.
+The slot counts the packet's jobs in flight. When the last range is in and
+the count is zero, the packet's done record goes to el_act.
+
+2. Saved states
+---------------
+
+A saved state is used only when the direction's tag byte in the context
+(valid, generation slot, epoch bits 5:0) matches the job. When a stream
+leaves an engine, el_disp writes its state bytes and the tag byte with one
+masked write and then unpins the flow. The rules below keep every job's
+start state current:
+
+* No context read is issued while a state write is waiting, so a read sees
+  every leave taken before it.
+* A leave is taken only while no context read is in flight. A leave taken
+  while a range waits with its read data overrides that stream's state in
+  the stored read data.
+* A leave patches the job of its stream waiting in the engine's output
+  register.
+
+The dispatcher relies on el_dfa counting a stream as resident until its
+leave record has been taken, so a job that reaches the engine before the
+leave finds the stream in the table.
+
+3. Residency and pins
+---------------------
+
+el_disp mirrors each engine's stream-state table with 16 entries per engine.
+A job end of a stream that is not in the mirror adds it and pins the flow in
+el_fcache. A leave removes it, and the unpin follows the state write. The
+packet's own pin keeps the flow cached until the first job end has pinned
+it. The mirror must be at least as large as the engine's table.
+
+4. Generations
+--------------
+
+The DFA count of each generation slot comes from el_csr. A range of a slot
+that el_csr is draining waits, and ``gen_busy`` reports the slots with jobs
+in flight.
+
+5. Verification
+---------------
+
+``make test-disp-affinity`` runs the unit against engine models with
+three-entry stream tables that evict the oldest idle stream, and a cache
+model that applies masked writes and returns reads late. It checks that
+every job runs on its flow's engine, that a job for a stream not resident
+starts from the stream's latest end state, that each packet gets one job
+per DFA and range and one done record after its last job, and that pins
+match the resident streams at the end.
