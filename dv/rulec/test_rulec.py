@@ -12,7 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import rulec
-from image import ImageError, GROUPS
+from image import ImageError
 from pattern import PatternError
 from simulator import Engine, LoadedImage
 
@@ -76,7 +76,7 @@ def random_sequence(generator, depth, length):
     text = ""
     for _ in range(generator.randint(1, length)):
         atom = random_atom(generator, depth)
-        # Quantified groups are left out: re backtracks exponentially on them
+        # Groups get no quantifier, because re backtracks exponentially on them
         choice = generator.random() if depth == 0 and not atom.startswith("(") else 1.0
         if choice < 0.1:
             atom += "*"
