@@ -8,6 +8,9 @@
 `ifndef EL_IMG_DEFS_VH
 `define EL_IMG_DEFS_VH
 
+// Every module that includes this file sees every field; most use few.
+/* verilator lint_off UNUSEDPARAM */
+
 // ============================================================================
 // Rule memory geometry
 // ============================================================================
@@ -117,5 +120,7 @@ localparam integer EL_IMG_DFA_ROOT_ENT_W     = 14;
 localparam integer EL_IMG_ACTION_W           = 4;
 localparam integer EL_IMG_WORD_ACTIONS       = 64;
 localparam integer EL_IMG_ACTION_WORDS_MAX   = 64;
+
+/* verilator lint_on UNUSEDPARAM */
 
 `endif
