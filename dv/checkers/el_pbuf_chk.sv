@@ -1,0 +1,268 @@
+// ============================================================================
+// el_pbuf_chk.sv : packet buffer handshake and verdict-order checker
+// ============================================================================
+
+module el_pbuf_chk (
+    input logic         clk,
+    input logic         rst_n,
+    // ingress and ids
+    input logic         prs_valid,
+    input logic         prs_ready,
+    input logic [148:0] prs_beat,
+    input logic         prs_id_valid,
+    input logic [ 10:0] prs_id,
+    input logic         rsm_wr_valid,
+    input logic         rsm_wr_ready,
+    input logic [266:0] rsm_word,
+    input logic         rsm_id_valid,
+    input logic [ 10:0] rsm_id,
+    // verdict channels
+    input logic         tcp_valid,
+    input logic         tcp_ready,
+    input logic [ 10:0] tcp_pkt,
+    input logic [ 14:0] tcp_payload,
+    input logic         tcp_vd_valid,
+    input logic         act_valid,
+    input logic         act_ready,
+    input logic [ 10:0] act_pkt,
+    input logic [  1:0] act_verdict,
+    input logic         prs_vd_valid,
+    input logic         prs_vd_ready,
+    input logic [ 10:0] prs_vd_pkt,
+    input logic [  1:0] prs_vd_verdict,
+    input logic         rsm_vd_valid,
+    input logic         rsm_vd_ready,
+    input logic [ 10:0] rsm_vd_pkt,
+    // read ports
+    input logic         dfa_rd_valid,
+    input logic         dfa_rd_ready,
+    input logic [ 19:0] dfa_rd_payload,
+    input logic         dfa_rsp_valid,
+    input logic         rsm_rd_valid,
+    input logic         rsm_rd_ready,
+    input logic [ 19:0] rsm_rd_payload,
+    input logic         rsm_rsp_valid,
+    // outputs
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic [149:0] m_axis_payload,
+    input logic         fc_unpin_valid,
+    input logic         fc_unpin_ready,
+    input logic [ 10:0] fc_unpin_flow,
+    // internals
+    input logic         rel_valid,
+    input logic         rel_ready,
+    input logic [ 10:0] rel_pkt,
+    input logic [ 11:0] avail,
+    input logic [ 11:0] free_cells,
+    input logic         egress_req,
+    input logic         egress_grant,
+    input logic         head_op_s1,
+    input logic         head_empty_s1
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  el_hs_chk #(.WIDTH(149)) u_prs_chk (.clk(clk), .rst_n(rst_n), .valid(prs_valid),
+                                      .ready(prs_ready), .payload(prs_beat));
+  el_hs_chk #(.WIDTH(267)) u_rsm_wr_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_wr_valid),
+                                         .ready(rsm_wr_ready), .payload(rsm_word));
+  el_hs_chk #(.WIDTH(26)) u_tcp_chk (.clk(clk), .rst_n(rst_n), .valid(tcp_valid),
+                                     .ready(tcp_ready), .payload({tcp_pkt, tcp_payload}));
+  el_hs_chk #(.WIDTH(13)) u_act_chk (.clk(clk), .rst_n(rst_n), .valid(act_valid),
+                                     .ready(act_ready), .payload({act_pkt, act_verdict}));
+  el_hs_chk #(.WIDTH(13)) u_prs_vd_chk (.clk(clk), .rst_n(rst_n), .valid(prs_vd_valid),
+                                        .ready(prs_vd_ready),
+                                        .payload({prs_vd_pkt, prs_vd_verdict}));
+  el_hs_chk #(.WIDTH(11)) u_rsm_vd_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_vd_valid),
+                                        .ready(rsm_vd_ready), .payload(rsm_vd_pkt));
+  el_hs_chk #(.WIDTH(20)) u_dfa_rd_chk (.clk(clk), .rst_n(rst_n), .valid(dfa_rd_valid),
+                                        .ready(dfa_rd_ready), .payload(dfa_rd_payload));
+  el_hs_chk #(.WIDTH(20)) u_rsm_rd_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_rd_valid),
+                                        .ready(rsm_rd_ready), .payload(rsm_rd_payload));
+  el_hs_chk #(.WIDTH(150)) u_m_axis_chk (.clk(clk), .rst_n(rst_n), .valid(m_axis_tvalid),
+                                         .ready(m_axis_tready), .payload(m_axis_payload));
+  el_hs_chk #(.WIDTH(11)) u_unpin_chk (.clk(clk), .rst_n(rst_n), .valid(fc_unpin_valid),
+                                       .ready(fc_unpin_ready), .payload(fc_unpin_flow));
+
+  // ==========================================================================
+  // Packet states
+  // ==========================================================================
+  // Stored: id returned. Queued: enqueued by el_tcp without a verdict.
+  // Decided: verdict known. Free: released to egress or the drop walker.
+  localparam logic [1:0] PKT_FREE = 2'd0;
+  localparam logic [1:0] PKT_STORED = 2'd1;
+  localparam logic [1:0] PKT_QUEUED = 2'd2;
+  localparam logic [1:0] PKT_DECIDED = 2'd3;
+
+  logic [1:0] pkt_state[2048];
+  logic tcp_fire;
+  logic act_fire;
+  logic prs_vd_fire;
+  logic rsm_vd_fire;
+  logic rel_fire;
+
+  assign tcp_fire    = tcp_valid && tcp_ready;
+  assign act_fire    = act_valid && act_ready;
+  assign prs_vd_fire = prs_vd_valid && prs_vd_ready;
+  assign rsm_vd_fire = rsm_vd_valid && rsm_vd_ready;
+  assign rel_fire    = rel_valid && rel_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 2048; index++) pkt_state[index] <= PKT_FREE;
+    end else begin
+      if (prs_id_valid) pkt_state[prs_id] <= PKT_STORED;
+      if (rsm_id_valid) pkt_state[rsm_id] <= PKT_STORED;
+      if (tcp_fire) pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
+      if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
+      if (prs_vd_fire) pkt_state[prs_vd_pkt] <= PKT_DECIDED;
+      if (rsm_vd_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      if (rel_fire) pkt_state[rel_pkt] <= PKT_FREE;
+    end
+  end
+
+  // Ids only for free cells
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_id_valid |-> pkt_state[prs_id] == PKT_FREE)
+  else $error("el_pbuf_chk: ingress id %0d still in use", prs_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsm_id_valid |-> pkt_state[rsm_id] == PKT_FREE)
+  else $error("el_pbuf_chk: re-injection id %0d still in use", rsm_id);
+
+  // el_tcp names stored frames only
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tcp_fire |-> pkt_state[tcp_pkt] == PKT_STORED)
+  else $error("el_pbuf_chk: el_tcp packet %0d not stored or already enqueued", tcp_pkt);
+
+  // el_act verdicts come after the enqueue, once
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   act_fire |-> pkt_state[act_pkt] == PKT_QUEUED)
+  else $error("el_pbuf_chk: el_act verdict for packet %0d not awaiting one", act_pkt);
+
+  // el_prs and el_rsm verdicts name frames el_tcp never enqueued
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_vd_fire |-> pkt_state[prs_vd_pkt] == PKT_STORED)
+  else $error("el_pbuf_chk: el_prs verdict for packet %0d not stored or enqueued", prs_vd_pkt);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsm_vd_fire |-> pkt_state[rsm_vd_pkt] == PKT_STORED)
+  else $error("el_pbuf_chk: el_rsm free for packet %0d not stored or enqueued", rsm_vd_pkt);
+
+  // Release only with a verdict
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_fire |-> pkt_state[rel_pkt] == PKT_DECIDED)
+  else $error("el_pbuf_chk: packet %0d released without a verdict", rel_pkt);
+
+  // ==========================================================================
+  // Cells, egress and release engine
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n) free_cells <= 12'd2048)
+  else $error("el_pbuf_chk: free cell count %0d above the cell count", free_cells);
+
+  assert property (@(posedge clk) disable iff (!rst_n) avail <= free_cells)
+  else $error("el_pbuf_chk: reserved cells exceed the free pool");
+
+  assert property (@(posedge clk) disable iff (!rst_n) egress_req |-> egress_grant)
+  else $error("el_pbuf_chk: egress read refused by its bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !m_axis_payload[149])
+  else $error("el_pbuf_chk: egress error bit set");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_op_s1 |-> !head_empty_s1)
+  else $error("el_pbuf_chk: released head of an empty flow queue");
+
+  // Re-injected words: full but the last, at most 64 per frame
+  logic [6:0] rsm_words;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsm_words <= 7'd0;
+    end else if (rsm_wr_valid && rsm_wr_ready) begin
+      rsm_words <= rsm_word[262] ? 7'd0 : rsm_words + 7'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsm_wr_valid |-> (rsm_word[261:256] != 6'd0) && (rsm_word[261:256] <= 6'd32) &&
+                   (rsm_word[262] || rsm_word[261:256] == 6'd32) && (rsm_words < 7'd64))
+  else $error("el_pbuf_chk: re-injection word size or frame length out of range");
+
+  // ==========================================================================
+  // Read responses follow requests
+  // ==========================================================================
+  logic [3:0] dfa_outstanding;
+  logic [3:0] rsm_outstanding;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfa_outstanding <= 4'd0;
+      rsm_outstanding <= 4'd0;
+    end else begin
+      dfa_outstanding <= dfa_outstanding + 4'(dfa_rd_valid && dfa_rd_ready) - 4'(dfa_rsp_valid);
+      rsm_outstanding <= rsm_outstanding + 4'(rsm_rd_valid && rsm_rd_ready) - 4'(rsm_rsp_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) dfa_rsp_valid |-> dfa_outstanding != 0)
+  else $error("el_pbuf_chk: payload response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsm_rsp_valid |-> rsm_outstanding != 0)
+  else $error("el_pbuf_chk: block-copy response without a request");
+
+endmodule
+
+bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .prs_valid     (prs_valid),
+    .prs_ready     (prs_ready),
+    .prs_beat      ({prs_port, prs_last, prs_keep, prs_data}),
+    .prs_id_valid  (prs_id_valid),
+    .prs_id        (prs_id),
+    .rsm_wr_valid  (rsm_wr_valid),
+    .rsm_wr_ready  (rsm_wr_ready),
+    .rsm_word      ({rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
+    .rsm_id_valid  (rsm_id_valid),
+    .rsm_id        (rsm_id),
+    .tcp_valid     (tcp_valid),
+    .tcp_ready     (tcp_ready),
+    .tcp_pkt       (tcp_pkt),
+    .tcp_payload   ({tcp_flow, tcp_tracked, tcp_vd_valid, tcp_verdict}),
+    .tcp_vd_valid  (tcp_vd_valid),
+    .act_valid     (act_valid),
+    .act_ready     (act_ready),
+    .act_pkt       (act_pkt),
+    .act_verdict   (act_verdict),
+    .prs_vd_valid  (prs_vd_valid),
+    .prs_vd_ready  (prs_vd_ready),
+    .prs_vd_pkt    (prs_vd_pkt),
+    .prs_vd_verdict(prs_vd_verdict),
+    .rsm_vd_valid  (rsm_vd_valid),
+    .rsm_vd_ready  (rsm_vd_ready),
+    .rsm_vd_pkt    (rsm_vd_pkt),
+    .dfa_rd_valid  (dfa_rd_valid),
+    .dfa_rd_ready  (dfa_rd_ready),
+    .dfa_rd_payload({dfa_rd_tag, dfa_rd_word, dfa_rd_cell}),
+    .dfa_rsp_valid (dfa_rsp_valid),
+    .rsm_rd_valid  (rsm_rd_valid),
+    .rsm_rd_ready  (rsm_rd_ready),
+    .rsm_rd_payload({rsm_rd_tag, rsm_rd_word, rsm_rd_cell}),
+    .rsm_rsp_valid (rsm_rsp_valid),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_payload({m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata}),
+    .fc_unpin_valid(fc_unpin_valid),
+    .fc_unpin_ready(fc_unpin_ready),
+    .fc_unpin_flow (fc_unpin_flow),
+    .rel_valid     (rel_valid),
+    .rel_ready     (rel_ready),
+    .rel_pkt       (rel[10:0]),
+    .avail         (pbuf_avail),
+    .free_cells    (free_cells),
+    .egress_req    (bank_req_valid[0]),
+    .egress_grant  (bank_grant[0]),
+    .head_op_s1    (u_rel.rel_head_s1),
+    .head_empty_s1 (u_rel.rel_empty_s1)
+);

@@ -1,0 +1,33 @@
+# ============================================================================
+# pbuf.mk : packet buffer unit tests
+# ============================================================================
+
+PBUF_BUILD     := $(BUILD)/pbuf
+PBUF_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
+                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
+PBUF_SOURCES   := $(wildcard rtl/lib/*.v rtl/pbuf/*.v) rtl/include/el_pbuf_defs.vh \
+                  rtl/include/el_defs.vh dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+                  dv/checkers/el_lib_bind.sv dv/checkers/el_pbuf_chk.sv \
+                  dv/unit/pbuf/tb_el_pbuf.sv rtl/pbuf.f rtl/lib.f mk/pbuf.mk
+PBUF_RUN       := $(PBUF_BUILD)/sim/Vtb_el_pbuf +verilator+rand+reset+2
+
+$(PBUF_BUILD)/sim/Vtb_el_pbuf: $(PBUF_SOURCES)
+	mkdir -p $(PBUF_BUILD)/sim
+	$(PBUF_VERILATOR) --Mdir $(PBUF_BUILD)/sim --top-module tb_el_pbuf -f rtl/lib.f \
+	    -f rtl/pbuf.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+	    dv/checkers/el_lib_bind.sv dv/checkers/el_pbuf_chk.sv dv/unit/pbuf/tb_el_pbuf.sv
+
+# pbuf_test(name, run arguments)
+define pbuf_test
+.PHONY: test-pbuf-$(1)
+test-pbuf-$(1): $(PBUF_BUILD)/sim/Vtb_el_pbuf
+	$(PBUF_RUN) $(2)
+
+TESTS += pbuf-$(1)
+endef
+
+$(eval $(call pbuf_test,random,+verilator+seed+11 +mode=0 +frames=1500))
+$(eval $(call pbuf_test,full,+verilator+seed+12 +mode=1 +frames=700 +stall_from=200 +stall_to=30000))
+$(eval $(call pbuf_test,block,+verilator+seed+13 +mode=2 +frames=1200 +flows=2 +block=25))
+$(eval $(call pbuf_test,reset,+verilator+seed+14 +mode=0 +frames=600 +reset_at=3000))
+$(eval $(call pbuf_test,fast,+verilator+seed+15 +mode=0 +frames=1500 +valid=100 +ready=100))
