@@ -291,8 +291,9 @@ state.
 ~~~~~~~~~~~
 
 The parser reads Ethernet, up to two VLAN tags (TPID 0x8100 or 0x88A8), IPv4
-with options, and IPv6 with hop-by-hop, routing and destination-options
-headers. Every frame falls in one of the classes below.
+with options, and IPv6 with up to four hop-by-hop, routing and
+destination-options headers. A fifth extension header makes the frame
+malformed. Every frame falls in one of the classes below.
 
 =================== =============================================================
 Class               Frames
