@@ -1,0 +1,271 @@
+// ============================================================================
+// el_rsm_axi.v : DRAM port merge and pending-write table
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_rsm_defs.vh"
+
+module el_rsm_axi (
+    input wire clk,
+    input wire rst_n,
+
+    // command engine writes
+    input  wire                     ctl_wq_valid,
+    output wire                     ctl_wq_ready,
+    input  wire [EL_AXI_ADDR_W-1:0] ctl_wq_addr,
+    input  wire [ EL_AXI_LEN_W-1:0] ctl_wq_len,
+    input  wire                     ctl_w_valid,
+    output wire                     ctl_w_ready,
+    input  wire [EL_AXI_DATA_W-1:0] ctl_w_data,
+
+    // free-block stack writes
+    input  wire                     free_wq_valid,
+    output wire                     free_wq_ready,
+    input  wire [EL_AXI_ADDR_W-1:0] free_wq_addr,
+    input  wire [ EL_AXI_LEN_W-1:0] free_wq_len,
+    input  wire                     free_w_valid,
+    output wire                     free_w_ready,
+    input  wire [EL_AXI_DATA_W-1:0] free_w_data,
+
+    // reads
+    input  wire                     ctl_rq_valid,
+    output wire                     ctl_rq_ready,
+    input  wire [EL_AXI_ADDR_W-1:0] ctl_rq_addr,
+    input  wire [ EL_AXI_LEN_W-1:0] ctl_rq_len,
+    input  wire [ EL_AXI_TAG_W-1:0] ctl_rq_tag,
+    input  wire                     free_rq_valid,
+    output wire                     free_rq_ready,
+    input  wire [EL_AXI_ADDR_W-1:0] free_rq_addr,
+
+    // read data to both requesters
+    output wire                     rd_valid,
+    output wire [ EL_AXI_TAG_W-1:0] rd_tag,
+    output wire [EL_AXI_DATA_W-1:0] rd_data,
+    output wire                     rd_last,
+
+    output wire pend_empty,
+    output wire port_idle,
+
+    // client port
+    output wire                     axi_awvalid,
+    input  wire                     axi_awready,
+    output wire [ EL_AXI_TAG_W-1:0] axi_awtag,
+    output wire [EL_AXI_ADDR_W-1:0] axi_awaddr,
+    output wire [ EL_AXI_LEN_W-1:0] axi_awlen,
+    output wire                     axi_wvalid,
+    input  wire                     axi_wready,
+    output wire [EL_AXI_DATA_W-1:0] axi_wdata,
+    output wire                     axi_wlast,
+    input  wire                     axi_bvalid,
+    output wire                     axi_bready,
+    input  wire                     axi_arready,
+    output wire                     axi_arvalid,
+    output wire [ EL_AXI_TAG_W-1:0] axi_artag,
+    output wire [EL_AXI_ADDR_W-1:0] axi_araddr,
+    output wire [ EL_AXI_LEN_W-1:0] axi_arlen,
+    input  wire                     axi_rvalid,
+    output wire                     axi_rready,
+    input  wire [ EL_AXI_TAG_W-1:0] axi_rtag,
+    input  wire [EL_AXI_DATA_W-1:0] axi_rdata,
+    input  wire                     axi_rlast
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_ADDR = 2'd1;
+  localparam [1:0] W_DATA = 2'd2;
+
+  localparam integer PEND_IDX_W = EL_RSM_PEND_COUNT_W - 1;
+  localparam [EL_RSM_PEND_COUNT_W-1:0] PEND_FULL = EL_RSM_PEND_DEPTH[EL_RSM_PEND_COUNT_W-1:0];
+
+  // ==========================================================================
+  // Pending-write table
+  // ==========================================================================
+  // One tag for every write, so responses return in issue order and the
+  // table is a queue of 2 KiB granules. Every burst stays in one granule.
+  reg  [  EL_RSM_GRANULE_W-1:0] pend_granule     [0:EL_RSM_PEND_DEPTH-1];
+  reg  [EL_RSM_PEND_DEPTH-1:0]  pend_valid;
+  reg  [        PEND_IDX_W-1:0] pend_head;
+  reg  [        PEND_IDX_W-1:0] pend_tail;
+  reg  [EL_RSM_PEND_COUNT_W-1:0] pend_count;
+
+  reg  [                   1:0] w_state;
+  reg                           w_owner_free;
+  reg  [      EL_AXI_LEN_W-1:0] w_left;
+  reg                           aw_valid_r;
+  reg  [     EL_AXI_ADDR_W-1:0] aw_addr_r;
+  reg  [      EL_AXI_LEN_W-1:0] aw_len_r;
+
+  wire                          aw_fire = aw_valid_r && axi_awready;
+  wire                          b_fire = axi_bvalid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= {EL_RSM_PEND_DEPTH{1'b0}};
+      pend_head  <= {PEND_IDX_W{1'b0}};
+      pend_tail  <= {PEND_IDX_W{1'b0}};
+      pend_count <= {EL_RSM_PEND_COUNT_W{1'b0}};
+    end else begin
+      if (aw_fire) begin
+        pend_valid[pend_tail] <= 1'b1;
+        pend_tail <= pend_tail + 1'b1;
+      end
+      if (b_fire) begin
+        pend_valid[pend_head] <= 1'b0;
+        pend_head <= pend_head + 1'b1;
+      end
+      pend_count <= pend_count + {{(EL_RSM_PEND_COUNT_W - 1) {1'b0}}, aw_fire} -
+          {{(EL_RSM_PEND_COUNT_W - 1) {1'b0}}, b_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_fire) begin
+      pend_granule[pend_tail] <= aw_addr_r[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+    end
+  end
+
+  // ==========================================================================
+  // Write address and data
+  // ==========================================================================
+  wire                     aw_load = (w_state == W_IDLE) && (pend_count != PEND_FULL) &&
+      (free_wq_valid || ctl_wq_valid);
+  wire                     aw_pick_free = free_wq_valid;
+  wire [EL_AXI_ADDR_W-1:0] aw_pick_addr = aw_pick_free ? free_wq_addr : ctl_wq_addr;
+  wire                     w_fire = axi_wvalid && axi_wready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_state      <= W_IDLE;
+      w_owner_free <= 1'b0;
+      w_left       <= {EL_AXI_LEN_W{1'b0}};
+      aw_valid_r   <= 1'b0;
+    end else begin
+      case (w_state)
+        W_IDLE: begin
+          if (aw_load) begin
+            w_state      <= W_ADDR;
+            w_owner_free <= aw_pick_free;
+            aw_valid_r   <= 1'b1;
+          end
+        end
+        W_ADDR: begin
+          if (aw_fire) begin
+            w_state    <= W_DATA;
+            w_left     <= aw_len_r;
+            aw_valid_r <= 1'b0;
+          end
+        end
+        default: begin
+          if (w_fire) begin
+            w_left <= w_left - 1'b1;
+            if (w_left == {EL_AXI_LEN_W{1'b0}}) begin
+              w_state <= W_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_load) begin
+      aw_addr_r <= aw_pick_addr;
+      aw_len_r  <= aw_pick_free ? free_wq_len : ctl_wq_len;
+    end
+  end
+
+  assign free_wq_ready = aw_load && aw_pick_free;
+  assign ctl_wq_ready  = aw_load && !aw_pick_free;
+
+  assign axi_awvalid   = aw_valid_r;
+  assign axi_awtag     = EL_RSM_TAG_WRITE;
+  assign axi_awaddr    = aw_addr_r;
+  assign axi_awlen     = aw_len_r;
+
+  wire w_open = (w_state == W_DATA);
+  assign axi_wvalid   = w_open && (w_owner_free ? free_w_valid : ctl_w_valid);
+  assign axi_wdata    = w_owner_free ? free_w_data : ctl_w_data;
+  assign axi_wlast    = (w_left == {EL_AXI_LEN_W{1'b0}});
+  assign free_w_ready = w_open && w_owner_free && axi_wready;
+  assign ctl_w_ready  = w_open && !w_owner_free && axi_wready;
+  assign axi_bready   = 1'b1;
+
+  // ==========================================================================
+  // Read address with the pending check
+  // ==========================================================================
+  wire [EL_RSM_GRANULE_W-1:0] free_granule = free_rq_addr[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+  wire [EL_RSM_GRANULE_W-1:0] ctl_granule = ctl_rq_addr[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+  wire [EL_RSM_GRANULE_W-1:0] aw_granule = aw_addr_r[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+  wire [EL_RSM_GRANULE_W-1:0] load_granule = aw_pick_addr[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+
+  reg free_hit;
+  reg ctl_hit;
+  integer pend_index;
+  always @* begin
+    free_hit = (aw_load && (load_granule == free_granule)) ||
+        ((w_state == W_ADDR) && (aw_granule == free_granule));
+    ctl_hit = (aw_load && (load_granule == ctl_granule)) ||
+        ((w_state == W_ADDR) && (aw_granule == ctl_granule));
+    for (pend_index = 0; pend_index < EL_RSM_PEND_DEPTH; pend_index = pend_index + 1) begin
+      if (pend_valid[pend_index] && (pend_granule[pend_index] == free_granule)) begin
+        free_hit = 1'b1;
+      end
+      if (pend_valid[pend_index] && (pend_granule[pend_index] == ctl_granule)) begin
+        ctl_hit = 1'b1;
+      end
+    end
+  end
+
+  reg                      ar_valid_r;
+  reg [EL_AXI_ADDR_W-1:0]  ar_addr_r;
+  reg [ EL_AXI_LEN_W-1:0]  ar_len_r;
+  reg [ EL_AXI_TAG_W-1:0]  ar_tag_r;
+
+  wire free_rd_ok = free_rq_valid && !free_hit;
+  wire ctl_rd_ok = ctl_rq_valid && !ctl_hit;
+  wire ar_load = !ar_valid_r && (free_rd_ok || ctl_rd_ok);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (axi_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_addr_r <= free_rd_ok ? free_rq_addr : ctl_rq_addr;
+      ar_len_r  <= free_rd_ok ? {EL_AXI_LEN_W{1'b0}} : ctl_rq_len;
+      ar_tag_r  <= free_rd_ok ? EL_RSM_TAG_STACK : ctl_rq_tag;
+    end
+  end
+
+  assign free_rq_ready = ar_load && free_rd_ok;
+  assign ctl_rq_ready  = ar_load && !free_rd_ok;
+
+  assign axi_arvalid   = ar_valid_r;
+  assign axi_araddr    = ar_addr_r;
+  assign axi_arlen     = ar_len_r;
+  assign axi_artag     = ar_tag_r;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // Every read is issued only with room for its data, so rready stays high
+  // and the shared response queue of the arbiter never waits on this unit.
+  assign axi_rready    = 1'b1;
+  assign rd_valid      = axi_rvalid;
+  assign rd_tag        = axi_rtag;
+  assign rd_data       = axi_rdata;
+  assign rd_last       = axi_rlast;
+
+  assign pend_empty    = (pend_count == {EL_RSM_PEND_COUNT_W{1'b0}});
+  assign port_idle     = (w_state == W_IDLE) && !ar_valid_r;
+
+endmodule

@@ -1,0 +1,274 @@
+// ============================================================================
+// el_rsm_free.v : free-block cache over the DRAM stack
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_rsm_defs.vh"
+
+module el_rsm_free (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [EL_AXI_ADDR_W-1:0] cfg_stack_base,
+    input wire [   EL_BLOCK_W-1:0] cfg_blocks,
+    input wire                     init_start,
+    output reg                     init_done,
+    output reg                     ready,
+
+    // block allocation and return
+    output wire                          alloc_valid,
+    input  wire                          alloc_ready,
+    output wire [EL_RSM_ENT_BLOCK_W-1:0] alloc_block,
+    output wire                          pool_empty,
+    input  wire                          put_valid,
+    output wire                          put_ready,
+    input  wire [EL_RSM_ENT_BLOCK_W-1:0] put_block,
+
+    // stack writes
+    output wire                     wq_valid,
+    input  wire                     wq_ready,
+    output wire [EL_AXI_ADDR_W-1:0] wq_addr,
+    output wire [ EL_AXI_LEN_W-1:0] wq_len,
+    output wire                     w_valid,
+    input  wire                     w_ready,
+    output reg  [EL_AXI_DATA_W-1:0] w_data,
+
+    // stack reads
+    output wire                     rq_valid,
+    input  wire                     rq_ready,
+    output wire [EL_AXI_ADDR_W-1:0] rq_addr,
+    input  wire                     rd_valid,
+    input  wire [ EL_AXI_TAG_W-1:0] rd_tag,
+    input  wire [EL_AXI_DATA_W-1:0] rd_data,
+
+    input  wire pend_empty,
+    output wire idle
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+  localparam [3:0] F_OFF         = 4'd0;
+  localparam [3:0] F_INIT_REQ    = 4'd1;
+  localparam [3:0] F_INIT_DATA   = 4'd2;
+  localparam [3:0] F_INIT_DRAIN  = 4'd3;
+  localparam [3:0] F_IDLE        = 4'd4;
+  localparam [3:0] F_REFILL_REQ  = 4'd5;
+  localparam [3:0] F_REFILL_WAIT = 4'd6;
+  localparam [3:0] F_REFILL_PUSH = 4'd7;
+  localparam [3:0] F_SPILL_POP   = 4'd8;
+  localparam [3:0] F_SPILL_REQ   = 4'd9;
+  localparam [3:0] F_SPILL_DATA  = 4'd10;
+
+  localparam integer BEAT_INDEX_W = EL_BLOCK_W - 2;
+  localparam integer LANE_W = 3;
+  localparam integer STACK_ENTRY_W = 32;
+  localparam [EL_RSM_CACHE_CNT_W-1:0] CACHE_FULL = EL_RSM_CACHE[EL_RSM_CACHE_CNT_W-1:0];
+  localparam [EL_RSM_CACHE_CNT_W-1:0] REFILL_MARK = EL_RSM_REFILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
+  localparam [EL_RSM_CACHE_CNT_W-1:0] SPILL_MARK = EL_RSM_SPILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
+  localparam [BEAT_INDEX_W-1:0] BURST_BEATS = EL_RSM_BURST[BEAT_INDEX_W-1:0];
+
+  reg [                     3:0] free_state;
+  reg [EL_RSM_ENT_BLOCK_W-1:0]   cache_block [0:EL_RSM_CACHE-1];
+  reg [EL_RSM_CACHE_CNT_W-1:0]   cache_count;
+  reg [          EL_BLOCK_W-1:0] stack_top;
+  reg [        BEAT_INDEX_W-1:0] init_beat;
+  reg [        BEAT_INDEX_W-1:0] init_beats;
+  reg [        EL_AXI_LEN_W-1:0] burst_left;
+  reg [              LANE_W-1:0] lane;
+  reg [              LANE_W-1:0] refill_last_lane;
+  reg [       EL_AXI_DATA_W-1:0] stack_beat;
+
+  // ==========================================================================
+  // Cache operations, one per cycle
+  // ==========================================================================
+  wire cache_empty = (cache_count == {EL_RSM_CACHE_CNT_W{1'b0}});
+  wire cache_full = (cache_count == CACHE_FULL);
+  wire [EL_RSM_CACHE_IDX_W-1:0] cache_top_index = cache_count[EL_RSM_CACHE_IDX_W-1:0] - 1'b1;
+  wire [EL_RSM_CACHE_IDX_W-1:0] cache_push_index = cache_count[EL_RSM_CACHE_IDX_W-1:0];
+
+  wire do_alloc = alloc_ready && !cache_empty;
+  wire do_put = put_valid && !do_alloc && !cache_full;
+  wire do_refill = (free_state == F_REFILL_PUSH) && !do_alloc && !put_valid && !cache_full;
+  wire do_spill = (free_state == F_SPILL_POP) && !do_alloc && !put_valid && !cache_empty;
+  wire cache_push = do_put || do_refill;
+  wire cache_pop = do_alloc || do_spill;
+
+  wire [EL_RSM_ENT_BLOCK_W-1:0] refill_block = stack_beat[lane*STACK_ENTRY_W+:EL_RSM_ENT_BLOCK_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_count <= {EL_RSM_CACHE_CNT_W{1'b0}};
+    end else if (cache_push && !cache_pop) begin
+      cache_count <= cache_count + 1'b1;
+    end else if (cache_pop && !cache_push) begin
+      cache_count <= cache_count - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cache_push) begin
+      cache_block[cache_push_index] <= do_put ? put_block : refill_block;
+    end
+  end
+
+  assign alloc_valid = !cache_empty;
+  assign alloc_block = cache_block[cache_top_index];
+  assign put_ready   = !do_alloc && !cache_full;
+  assign pool_empty  = cache_empty && (stack_top == {EL_BLOCK_W{1'b0}}) && (free_state == F_IDLE);
+
+  // ==========================================================================
+  // Stack transfers
+  // ==========================================================================
+  wire [EL_BLOCK_W-1:0] top_last = stack_top - 1'b1;
+  wire [BEAT_INDEX_W-1:0] init_left = init_beats - init_beat;
+  wire [EL_AXI_LEN_W-1:0] init_burst = (init_left > BURST_BEATS) ?
+      EL_RSM_BURST[EL_AXI_LEN_W-1:0] : init_left[EL_AXI_LEN_W-1:0];
+  wire refill_due = (cache_count < REFILL_MARK) && (stack_top != {EL_BLOCK_W{1'b0}});
+  wire spill_due = (cache_count > SPILL_MARK) && (stack_top[LANE_W-1:0] == {LANE_W{1'b0}});
+  wire w_fire = w_valid && w_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_state <= F_OFF;
+      init_done  <= 1'b0;
+      ready      <= 1'b0;
+      stack_top  <= {EL_BLOCK_W{1'b0}};
+      init_beat  <= {BEAT_INDEX_W{1'b0}};
+      init_beats <= {BEAT_INDEX_W{1'b0}};
+      burst_left <= {EL_AXI_LEN_W{1'b0}};
+      lane       <= {LANE_W{1'b0}};
+      refill_last_lane <= {LANE_W{1'b0}};
+    end else begin
+      init_done <= 1'b0;
+      case (free_state)
+        F_OFF: begin
+          if (init_start) begin
+            free_state <= F_INIT_REQ;
+            init_beat  <= {BEAT_INDEX_W{1'b0}};
+            init_beats <= cfg_blocks[EL_BLOCK_W-1:LANE_W] +
+                {{(BEAT_INDEX_W - 1) {1'b0}}, (cfg_blocks[LANE_W-1:0] != {LANE_W{1'b0}})};
+          end
+        end
+        F_INIT_REQ: begin
+          if (init_beat == init_beats) begin
+            free_state <= F_INIT_DRAIN;
+          end else if (wq_ready) begin
+            free_state <= F_INIT_DATA;
+            burst_left <= init_burst - 1'b1;
+          end
+        end
+        F_INIT_DATA: begin
+          if (w_fire) begin
+            init_beat  <= init_beat + 1'b1;
+            burst_left <= burst_left - 1'b1;
+            if (burst_left == {EL_AXI_LEN_W{1'b0}}) begin
+              free_state <= F_INIT_REQ;
+            end
+          end
+        end
+        F_INIT_DRAIN: begin
+          if (pend_empty) begin
+            free_state <= F_IDLE;
+            init_done  <= 1'b1;
+            ready      <= 1'b1;
+            stack_top  <= cfg_blocks;
+          end
+        end
+        F_IDLE: begin
+          if (refill_due) begin
+            free_state <= F_REFILL_REQ;
+            refill_last_lane <= top_last[LANE_W-1:0];
+          end else if (spill_due) begin
+            free_state <= F_SPILL_POP;
+            lane <= {LANE_W{1'b0}};
+          end
+        end
+        F_REFILL_REQ: begin
+          if (rq_ready) begin
+            free_state <= F_REFILL_WAIT;
+            stack_top  <= {top_last[EL_BLOCK_W-1:LANE_W], {LANE_W{1'b0}}};
+          end
+        end
+        F_REFILL_WAIT: begin
+          if (rd_valid && (rd_tag == EL_RSM_TAG_STACK)) begin
+            free_state <= F_REFILL_PUSH;
+            lane <= {LANE_W{1'b0}};
+          end
+        end
+        F_REFILL_PUSH: begin
+          if (do_refill) begin
+            lane <= lane + 1'b1;
+            if (lane == refill_last_lane) begin
+              free_state <= F_IDLE;
+            end
+          end
+        end
+        F_SPILL_POP: begin
+          if (do_spill) begin
+            lane <= lane + 1'b1;
+            if (lane == {LANE_W{1'b1}}) begin
+              free_state <= F_SPILL_REQ;
+            end
+          end
+        end
+        F_SPILL_REQ: begin
+          if (wq_ready) begin
+            free_state <= F_SPILL_DATA;
+          end
+        end
+        default: begin
+          if (w_fire) begin
+            free_state <= F_IDLE;
+            stack_top  <= stack_top + EL_RSM_STACK_LANES[EL_BLOCK_W-1:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Refill and spill beat
+  always @(posedge clk) begin
+    if ((free_state == F_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK)) begin
+      stack_beat <= rd_data;
+    end else if (do_spill) begin
+      stack_beat[lane*STACK_ENTRY_W+:STACK_ENTRY_W] <=
+          {{(STACK_ENTRY_W - EL_RSM_ENT_BLOCK_W) {1'b0}}, cache_block[cache_top_index]};
+    end
+  end
+
+  // ==========================================================================
+  // DRAM requests
+  // ==========================================================================
+  wire [EL_AXI_ADDR_W-1:0] init_addr = cfg_stack_base +
+      {{(EL_AXI_ADDR_W - BEAT_INDEX_W - 5) {1'b0}}, init_beat, 5'd0};
+  wire [EL_AXI_ADDR_W-1:0] spill_addr = cfg_stack_base +
+      {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, stack_top, 2'd0};
+  wire [EL_AXI_ADDR_W-1:0] refill_addr = cfg_stack_base +
+      {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, top_last[EL_BLOCK_W-1:LANE_W], 5'd0};
+
+  wire init_req = (free_state == F_INIT_REQ) && (init_beat != init_beats);
+  assign wq_valid = init_req || (free_state == F_SPILL_REQ);
+  assign wq_addr  = init_req ? init_addr : spill_addr;
+  assign wq_len   = init_req ? (init_burst - 1'b1) : {EL_AXI_LEN_W{1'b0}};
+  assign w_valid  = (free_state == F_INIT_DATA) || (free_state == F_SPILL_DATA);
+
+  integer lane_index;
+  always @* begin
+    if (free_state == F_INIT_DATA) begin
+      for (lane_index = 0; lane_index < EL_RSM_STACK_LANES; lane_index = lane_index + 1) begin
+        w_data[lane_index*STACK_ENTRY_W+:STACK_ENTRY_W] = {
+          {(STACK_ENTRY_W - BEAT_INDEX_W - LANE_W) {1'b0}}, init_beat, lane_index[LANE_W-1:0]
+        };
+      end
+    end else begin
+      w_data = stack_beat;
+    end
+  end
+
+  assign rq_valid = (free_state == F_REFILL_REQ);
+  assign rq_addr  = refill_addr;
+
+  assign idle = ((free_state == F_IDLE) && !refill_due && !spill_due) || (free_state == F_OFF);
+
+endmodule

@@ -1,0 +1,247 @@
+// ============================================================================
+// el_rsm_list.v : segment list record, insert and release scan
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_rsm_defs.vh"
+
+module el_rsm_list (
+    input wire clk,
+    input wire rst_n,
+
+    // record load from DRAM or a fresh record
+    input wire                     load_valid,
+    input wire                     load_beat,
+    input wire [EL_AXI_DATA_W-1:0] load_data,
+    input wire                     clear,
+
+    // command
+    input wire                          cmd_dir,
+    input wire [                  31:0] cmd_seq,
+    input wire [          EL_LEN_W-1:0] cmd_plen,
+    input wire                          cmd_all,
+    input wire [EL_RSM_ENT_BLOCK_W-1:0] insert_block,
+
+    // hold check
+    input  wire                      eval,
+    output reg                       dup,
+    output reg                       full,
+    output reg  [EL_AUX_COUNT_W-1:0] dir_count,
+    output reg  [              31:0] dir_low,
+
+    // release scan
+    input  wire                          scan_start,
+    output wire                          scan_busy,
+    output wire                          rel_any,
+    output wire                          rel_last,
+    output wire [EL_RSM_ENT_BLOCK_W-1:0] rel_block,
+    output wire [          EL_LEN_W-1:0] rel_plen,
+    input  wire                          rel_clear,
+
+    // record to write back
+    input  wire                     out_insert,
+    output wire [EL_RSM_LIST_W-1:0] out_record
+);
+
+  // ==========================================================================
+  // Record and entry fields
+  // ==========================================================================
+  reg  [ EL_RSM_LIST_W-1:0] list_record;
+  reg  [ EL_RSM_LIST_W-1:0] kept_record;
+  reg  [EL_RSM_ENTRIES-1:0] before_mask;
+  reg  [EL_RSM_ENTRIES-1:0] rel_mask;
+
+  wire [EL_RSM_ENTRIES-1:0] entry_valid;
+  wire [EL_RSM_ENTRIES-1:0] entry_same;
+  wire [EL_RSM_ENTRIES-1:0] entry_before;
+  wire [EL_RSM_ENTRIES-1:0] entry_dup;
+  wire [              31:0] entry_seq    [0:EL_RSM_ENTRIES-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < EL_RSM_ENTRIES; entry = entry + 1) begin : g_entry
+      wire [EL_RSM_ENTRY_W-1:0] word = list_record[entry*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+      wire [31:0] seq_diff = word[EL_RSM_ENT_SEQ_LSB+:32] - cmd_seq;
+      assign entry_valid[entry] = word[EL_RSM_ENT_VALID];
+      assign entry_seq[entry] = word[EL_RSM_ENT_SEQ_LSB+:32];
+      assign entry_same[entry] = word[EL_RSM_ENT_VALID] && (word[EL_RSM_ENT_DIR] == cmd_dir);
+      assign entry_before[entry] = word[EL_RSM_ENT_VALID] &&
+          ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_diff[31]));
+      assign entry_dup[entry] = entry_same[entry] && (seq_diff == 32'd0) &&
+          (word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W] == cmd_plen);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Hold check
+  // ==========================================================================
+  reg [EL_AUX_COUNT_W-1:0] eval_count;
+  reg [              31:0] eval_low;
+  reg                      eval_found;
+  integer                  eval_index;
+  always @* begin
+    eval_count = {EL_AUX_COUNT_W{1'b0}};
+    eval_low   = 32'd0;
+    eval_found = 1'b0;
+    for (eval_index = 0; eval_index < EL_RSM_ENTRIES; eval_index = eval_index + 1) begin
+      if (entry_same[eval_index]) begin
+        eval_count = eval_count + 1'b1;
+        if (!eval_found) begin
+          eval_low = entry_seq[eval_index];
+        end
+        eval_found = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Release scan, one entry per cycle
+  // ==========================================================================
+  reg                           scan_on;
+  reg  [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
+  reg  [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
+  reg  [                  31:0] scan_expect;
+  reg                           scan_stop;
+
+  wire [    EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+  wire [                  31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
+  wire [                  31:0] scan_end = scan_seq +
+      {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]};
+  // Only the sign of a serial difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                  31:0] scan_lead = scan_expect - scan_seq;
+  wire [                  31:0] scan_grow = scan_end - scan_expect;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire scan_same = scan_word[EL_RSM_ENT_VALID] && (scan_word[EL_RSM_ENT_DIR] == cmd_dir);
+  wire scan_take = scan_same && (cmd_all || (!scan_stop && !scan_lead[31]));
+  wire scan_keep = scan_word[EL_RSM_ENT_VALID] && !scan_take;
+
+  // Release picking
+  reg  [EL_RSM_ENTRY_IDX_W-1:0] rel_index;
+  integer                       pick_index;
+  always @* begin
+    rel_index = {EL_RSM_ENTRY_IDX_W{1'b0}};
+    for (pick_index = EL_RSM_ENTRIES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (rel_mask[pick_index]) begin
+        rel_index = pick_index[EL_RSM_ENTRY_IDX_W-1:0];
+      end
+    end
+  end
+  wire [EL_RSM_ENTRIES-1:0] rel_rest = rel_mask & ~(8'd1 << rel_index);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_on     <= 1'b0;
+      scan_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      keep_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      scan_stop   <= 1'b0;
+      rel_mask    <= {EL_RSM_ENTRIES{1'b0}};
+      before_mask <= {EL_RSM_ENTRIES{1'b0}};
+      dup         <= 1'b0;
+      full        <= 1'b0;
+      dir_count   <= {EL_AUX_COUNT_W{1'b0}};
+      dir_low     <= 32'd0;
+    end else if (eval) begin
+      before_mask <= entry_before;
+      dup         <= |entry_dup;
+      full        <= &entry_valid;
+      dir_count   <= eval_count;
+      dir_low     <= eval_low;
+    end else if (scan_start) begin
+      scan_on    <= 1'b1;
+      scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      keep_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      scan_stop  <= 1'b0;
+      rel_mask   <= {EL_RSM_ENTRIES{1'b0}};
+      dir_count  <= {EL_AUX_COUNT_W{1'b0}};
+      dir_low    <= 32'd0;
+    end else if (scan_on) begin
+      scan_index <= scan_index + 1'b1;
+      if (scan_index == {EL_RSM_ENTRY_IDX_W{1'b1}}) begin
+        scan_on <= 1'b0;
+      end
+      if (scan_take) begin
+        rel_mask[scan_index] <= 1'b1;
+      end else if (scan_same) begin
+        scan_stop <= 1'b1;
+        dir_count <= dir_count + 1'b1;
+        if (dir_count == {EL_AUX_COUNT_W{1'b0}}) begin
+          dir_low <= scan_seq;
+        end
+      end
+      if (scan_keep) begin
+        keep_index <= keep_index + 1'b1;
+      end
+    end else if (rel_clear) begin
+      rel_mask <= rel_rest;
+    end
+  end
+
+  // Expected sequence and kept entries
+  always @(posedge clk) begin
+    if (scan_start) begin
+      scan_expect <= cmd_seq;
+      kept_record <= {EL_RSM_LIST_W{1'b0}};
+    end else if (scan_on) begin
+      if (scan_take && !scan_grow[31]) begin
+        scan_expect <= scan_end;
+      end
+      if (scan_keep) begin
+        kept_record[keep_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W] <= scan_word;
+      end
+    end
+  end
+
+  // Record load
+  always @(posedge clk) begin
+    if (clear) begin
+      list_record <= {EL_RSM_LIST_W{1'b0}};
+    end else if (load_valid) begin
+      list_record[load_beat*EL_AXI_DATA_W+:EL_AXI_DATA_W] <= load_data;
+    end
+  end
+
+  // ==========================================================================
+  // Insert
+  // ==========================================================================
+  wire [EL_RSM_ENTRY_W-1:0] new_word = {
+    cmd_seq,
+    {(EL_RSM_ENT_SEQ_LSB - EL_RSM_ENT_VALID - 1) {1'b0}},
+    1'b1,
+    cmd_plen,
+    cmd_dir,
+    insert_block
+  };
+
+  wire [EL_RSM_LIST_W-1:0] shifted_record = {
+    list_record[EL_RSM_LIST_W-EL_RSM_ENTRY_W-1:0], {EL_RSM_ENTRY_W{1'b0}}
+  };
+  wire [EL_RSM_ENTRIES-1:0] before_prev = {before_mask[EL_RSM_ENTRIES-2:0], 1'b1};
+
+  reg     [EL_RSM_LIST_W-1:0] insert_record;
+  integer                     insert_index;
+  always @* begin
+    for (insert_index = 0; insert_index < EL_RSM_ENTRIES; insert_index = insert_index + 1) begin
+      if (before_mask[insert_index]) begin
+        insert_record[insert_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W] =
+            list_record[insert_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+      end else if (before_prev[insert_index]) begin
+        insert_record[insert_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W] = new_word;
+      end else begin
+        insert_record[insert_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W] =
+            shifted_record[insert_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign scan_busy  = scan_on || scan_start;
+  assign rel_any    = |rel_mask;
+  assign rel_last   = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
+  assign rel_block  = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
+  assign rel_plen   = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
+  assign out_record = out_insert ? insert_record : kept_record;
+
+endmodule
