@@ -17,6 +17,20 @@ $(PBUF_BUILD)/sim/Vtb_el_pbuf: $(PBUF_SOURCES)
 	    -f rtl/pbuf.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
 	    dv/checkers/el_lib_bind.sv dv/checkers/el_pbuf_chk.sv dv/unit/pbuf/tb_el_pbuf.sv
 
+# Same test over the ASAP7 macro models
+$(PBUF_BUILD)/asap7/Vtb_el_pbuf: $(PBUF_SOURCES) $(wildcard rtl/lib/asap7/*.v)
+	mkdir -p $(PBUF_BUILD)/asap7
+	$(PBUF_VERILATOR) --Mdir $(PBUF_BUILD)/asap7 --top-module tb_el_pbuf +define+EL_ASAP7 \
+	    -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f -f rtl/lib.f \
+	    -f rtl/pbuf.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+	    dv/checkers/el_lib_bind.sv dv/checkers/el_pbuf_chk.sv dv/unit/pbuf/tb_el_pbuf.sv
+
+.PHONY: test-pbuf-asap7
+test-pbuf-asap7: $(PBUF_BUILD)/asap7/Vtb_el_pbuf
+	$(PBUF_BUILD)/asap7/Vtb_el_pbuf +verilator+rand+reset+2 +verilator+seed+16 +mode=0 +frames=1000
+
+TESTS += pbuf-asap7
+
 # pbuf_test(name, run arguments)
 define pbuf_test
 .PHONY: test-pbuf-$(1)

@@ -64,27 +64,96 @@ module el_pbuf_chk (
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  el_hs_chk #(.WIDTH(149)) u_prs_chk (.clk(clk), .rst_n(rst_n), .valid(prs_valid),
-                                      .ready(prs_ready), .payload(prs_beat));
-  el_hs_chk #(.WIDTH(267)) u_rsm_wr_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_wr_valid),
-                                         .ready(rsm_wr_ready), .payload(rsm_word));
-  el_hs_chk #(.WIDTH(26)) u_tcp_chk (.clk(clk), .rst_n(rst_n), .valid(tcp_valid),
-                                     .ready(tcp_ready), .payload({tcp_pkt, tcp_payload}));
-  el_hs_chk #(.WIDTH(13)) u_act_chk (.clk(clk), .rst_n(rst_n), .valid(act_valid),
-                                     .ready(act_ready), .payload({act_pkt, act_verdict}));
-  el_hs_chk #(.WIDTH(13)) u_prs_vd_chk (.clk(clk), .rst_n(rst_n), .valid(prs_vd_valid),
-                                        .ready(prs_vd_ready),
-                                        .payload({prs_vd_pkt, prs_vd_verdict}));
-  el_hs_chk #(.WIDTH(11)) u_rsm_vd_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_vd_valid),
-                                        .ready(rsm_vd_ready), .payload(rsm_vd_pkt));
-  el_hs_chk #(.WIDTH(20)) u_dfa_rd_chk (.clk(clk), .rst_n(rst_n), .valid(dfa_rd_valid),
-                                        .ready(dfa_rd_ready), .payload(dfa_rd_payload));
-  el_hs_chk #(.WIDTH(20)) u_rsm_rd_chk (.clk(clk), .rst_n(rst_n), .valid(rsm_rd_valid),
-                                        .ready(rsm_rd_ready), .payload(rsm_rd_payload));
-  el_hs_chk #(.WIDTH(150)) u_m_axis_chk (.clk(clk), .rst_n(rst_n), .valid(m_axis_tvalid),
-                                         .ready(m_axis_tready), .payload(m_axis_payload));
-  el_hs_chk #(.WIDTH(11)) u_unpin_chk (.clk(clk), .rst_n(rst_n), .valid(fc_unpin_valid),
-                                       .ready(fc_unpin_ready), .payload(fc_unpin_flow));
+  el_hs_chk #(
+      .WIDTH(149)
+  ) u_prs_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(prs_valid),
+      .ready(prs_ready),
+      .payload(prs_beat)
+  );
+  el_hs_chk #(
+      .WIDTH(267)
+  ) u_rsm_wr_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rsm_wr_valid),
+      .ready(rsm_wr_ready),
+      .payload(rsm_word)
+  );
+  el_hs_chk #(
+      .WIDTH(26)
+  ) u_tcp_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(tcp_valid),
+      .ready(tcp_ready),
+      .payload({tcp_pkt, tcp_payload})
+  );
+  el_hs_chk #(
+      .WIDTH(13)
+  ) u_act_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(act_valid),
+      .ready(act_ready),
+      .payload({act_pkt, act_verdict})
+  );
+  el_hs_chk #(
+      .WIDTH(13)
+  ) u_prs_vd_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(prs_vd_valid),
+      .ready(prs_vd_ready),
+      .payload({prs_vd_pkt, prs_vd_verdict})
+  );
+  el_hs_chk #(
+      .WIDTH(11)
+  ) u_rsm_vd_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rsm_vd_valid),
+      .ready(rsm_vd_ready),
+      .payload(rsm_vd_pkt)
+  );
+  el_hs_chk #(
+      .WIDTH(20)
+  ) u_dfa_rd_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(dfa_rd_valid),
+      .ready(dfa_rd_ready),
+      .payload(dfa_rd_payload)
+  );
+  el_hs_chk #(
+      .WIDTH(20)
+  ) u_rsm_rd_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rsm_rd_valid),
+      .ready(rsm_rd_ready),
+      .payload(rsm_rd_payload)
+  );
+  el_hs_chk #(
+      .WIDTH(150)
+  ) u_m_axis_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(m_axis_tvalid),
+      .ready(m_axis_tready),
+      .payload(m_axis_payload)
+  );
+  el_hs_chk #(
+      .WIDTH(11)
+  ) u_unpin_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(fc_unpin_valid),
+      .ready(fc_unpin_ready),
+      .payload(fc_unpin_flow)
+  );
 
   // ==========================================================================
   // Packet states

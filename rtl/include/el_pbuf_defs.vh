@@ -36,6 +36,10 @@ localparam integer EL_PBUF_REQ_DFA      = 3;
 localparam integer EL_PBUF_REQ_RSM_RD   = 4;
 localparam integer EL_PBUF_REQ_WALK     = 5;
 
+// Requesters that access data words, and the two writers
+localparam [5:0]   EL_PBUF_REQ_DATA     = 6'b011111;
+localparam [5:0]   EL_PBUF_REQ_WRITERS  = 6'b000110;
+
 // ============================================================================
 // Writer input word
 // ============================================================================

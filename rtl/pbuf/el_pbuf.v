@@ -101,17 +101,17 @@ module el_pbuf (
   // ==========================================================================
   // Ingress beats and re-injection words
   // ==========================================================================
-  wire                      prs_beat_valid;
-  wire                      prs_beat_ready;
-  wire [  EL_PBUF_BT_W-1:0] prs_beat;
-  wire [    IN_COUNT_W-1:0] prs_beat_count;
-  wire                      prs_word_valid;
-  wire                      prs_word_ready;
-  wire [     EL_WORD_W-1:0] prs_word_data;
-  wire [    EL_BYTES_W-1:0] prs_word_bytes;
-  wire                      prs_word_last;
-  wire [     EL_PORT_W-1:0] prs_word_port;
-  wire                      prs_pack_busy;
+  wire                    prs_beat_valid;
+  wire                    prs_beat_ready;
+  wire [EL_PBUF_BT_W-1:0] prs_beat;
+  wire [  IN_COUNT_W-1:0] prs_beat_count;
+  wire                    prs_word_valid;
+  wire                    prs_word_ready;
+  wire [   EL_WORD_W-1:0] prs_word_data;
+  wire [  EL_BYTES_W-1:0] prs_word_bytes;
+  wire                    prs_word_last;
+  wire [   EL_PORT_W-1:0] prs_word_port;
+  wire                    prs_pack_busy;
 
   el_fifo #(
       .WIDTH(EL_PBUF_BT_W),
@@ -146,8 +146,8 @@ module el_pbuf (
       .busy      (prs_pack_busy)
   );
 
-  wire                  rsm_word_valid;
-  wire                  rsm_word_ready;
+  wire                    rsm_word_valid;
+  wire                    rsm_word_ready;
   wire [EL_PBUF_WD_W-1:0] rsm_word;
   wire [  IN_COUNT_W-1:0] rsm_word_count;
 
@@ -171,15 +171,15 @@ module el_pbuf (
   // ==========================================================================
   // Unreserved cells: the free pool less the rest of the 32-cell reservation
   // that each frame in progress took when it started.
-  wire                          prs_admit;
-  wire                          rsm_admit;
-  wire                          prs_done;
-  wire                          rsm_done;
+  wire prs_admit;
+  wire rsm_admit;
+  wire prs_done;
+  wire rsm_done;
   wire [EL_PBUF_CELL_CNT_W-1:0] prs_done_cells;
   wire [EL_PBUF_CELL_CNT_W-1:0] rsm_done_cells;
-  wire                          free_push_accept;
-  wire [   EL_PBUF_COUNT_W-1:0] free_cells;
-  reg  [   EL_PBUF_COUNT_W-1:0] pbuf_avail;
+  wire free_push_accept;
+  wire [EL_PBUF_COUNT_W-1:0] free_cells;
+  reg [EL_PBUF_COUNT_W-1:0] pbuf_avail;
 
   wire [   EL_PBUF_COUNT_W-1:0] pbuf_prs_return = prs_done ?
       (EL_PBUF_RESERVE - {{(EL_PBUF_COUNT_W - EL_PBUF_CELL_CNT_W) {1'b0}}, prs_done_cells}) :
@@ -200,8 +200,8 @@ module el_pbuf (
     end
   end
 
-  wire prs_admit_ok = (pbuf_avail >= EL_PBUF_ADMIT_PRS);
-  wire rsm_admit_ok = (pbuf_avail >= EL_PBUF_ADMIT_RSM);
+  wire                 prs_admit_ok = (pbuf_avail >= EL_PBUF_ADMIT_PRS);
+  wire                 rsm_admit_ok = (pbuf_avail >= EL_PBUF_ADMIT_RSM);
 
   // ==========================================================================
   // Free list
@@ -241,22 +241,22 @@ module el_pbuf (
   // ==========================================================================
   // Writers
   // ==========================================================================
-  wire [    EL_PBUF_REQS-1:0] bank_req_valid;
+  wire [          EL_PBUF_REQS-1:0] bank_req_valid;
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_cell;
-  wire [    EL_PBUF_REQS-1:0] bank_req_word;
-  wire [    EL_PBUF_REQS-1:0] bank_req_link_write;
+  wire [          EL_PBUF_REQS-1:0] bank_req_word;
+  wire [          EL_PBUF_REQS-1:0] bank_req_link_write;
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_link;
-  wire [    EL_PBUF_REQS-1:0] bank_grant;
-  wire [       EL_WORD_W-1:0] prs_wdata;
-  wire [       EL_WORD_W-1:0] rsm_wdata;
-  wire                        prs_fin_valid;
-  wire                        prs_fin_ready;
-  wire [    EL_PBUF_FN_W-1:0] prs_fin_frame;
-  wire                        rsm_fin_valid;
-  wire                        rsm_fin_ready;
-  wire [    EL_PBUF_FN_W-1:0] rsm_fin_frame;
-  wire                        prs_wr_busy;
-  wire                        rsm_wr_busy;
+  wire [          EL_PBUF_REQS-1:0] bank_grant;
+  wire [             EL_WORD_W-1:0] prs_wdata;
+  wire [             EL_WORD_W-1:0] rsm_wdata;
+  wire                              prs_fin_valid;
+  wire                              prs_fin_ready;
+  wire [          EL_PBUF_FN_W-1:0] prs_fin_frame;
+  wire                              rsm_fin_valid;
+  wire                              rsm_fin_ready;
+  wire [          EL_PBUF_FN_W-1:0] rsm_fin_frame;
+  wire                              prs_wr_busy;
+  wire                              rsm_wr_busy;
 
   el_pbuf_wr u_prs_wr (
       .clk           (clk),
@@ -495,15 +495,15 @@ module el_pbuf (
   );
 
   // Requests without a link write or a data word
-  assign bank_req_word[EL_PBUF_REQ_WALK]                                = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_EGRESS]                        = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_DFA]                           = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_RSM_RD]                        = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_WALK]                          = 1'b0;
-  assign bank_req_link[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_CELL_W]         = {EL_CELL_W{1'b0}};
-  assign bank_req_link[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]            = {EL_CELL_W{1'b0}};
-  assign bank_req_link[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W]         = {EL_CELL_W{1'b0}};
-  assign bank_req_link[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_CELL_W]           = {EL_CELL_W{1'b0}};
+  assign bank_req_word[EL_PBUF_REQ_WALK]                        = 1'b0;
+  assign bank_req_link_write[EL_PBUF_REQ_EGRESS]                = 1'b0;
+  assign bank_req_link_write[EL_PBUF_REQ_DFA]                   = 1'b0;
+  assign bank_req_link_write[EL_PBUF_REQ_RSM_RD]                = 1'b0;
+  assign bank_req_link_write[EL_PBUF_REQ_WALK]                  = 1'b0;
+  assign bank_req_link[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_CELL_W] = {EL_CELL_W{1'b0}};
+  assign bank_req_link[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]    = {EL_CELL_W{1'b0}};
+  assign bank_req_link[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W] = {EL_CELL_W{1'b0}};
+  assign bank_req_link[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_CELL_W]   = {EL_CELL_W{1'b0}};
 
   // ==========================================================================
   // Banks
@@ -514,8 +514,8 @@ module el_pbuf (
       .req_valid     (bank_req_valid),
       .req_cell      (bank_req_cell),
       .req_word      (bank_req_word),
-      .req_data_en   (6'b011111),
-      .req_write     (6'b000110),
+      .req_data_en   (EL_PBUF_REQ_DATA),
+      .req_write     (EL_PBUF_REQ_WRITERS),
       .req_link_write(bank_req_link_write),
       .req_link      (bank_req_link),
       .prs_wdata     (prs_wdata),
@@ -533,7 +533,7 @@ module el_pbuf (
   // ==========================================================================
   // Counters and idle
   // ==========================================================================
-  assign cnt_inc   = {drop_blocked, tx_frame};
+  assign cnt_inc = {drop_blocked, tx_frame};
   assign cnt_bytes = tx_bytes;
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&

@@ -6,32 +6,32 @@
 `include "el_pbuf_defs.vh"
 
 module el_pbuf_banks (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire [                EL_PBUF_REQS-1:0] req_valid,
-    input  wire [      EL_PBUF_REQS*EL_CELL_W-1:0] req_cell,
-    input  wire [                EL_PBUF_REQS-1:0] req_word,
-    input  wire [                EL_PBUF_REQS-1:0] req_data_en,
-    input  wire [                EL_PBUF_REQS-1:0] req_write,
-    input  wire [                EL_PBUF_REQS-1:0] req_link_write,
-    input  wire [      EL_PBUF_REQS*EL_CELL_W-1:0] req_link,
-    input  wire [                   EL_WORD_W-1:0] prs_wdata,
-    input  wire [                   EL_WORD_W-1:0] rsm_wdata,
-    output wire [                EL_PBUF_REQS-1:0] grant,
-    output wire [                   EL_WORD_W-1:0] egress_rdata,
-    output wire [                   EL_CELL_W-1:0] egress_rlink,
-    output wire [                   EL_WORD_W-1:0] dfa_rdata,
-    output wire [                   EL_CELL_W-1:0] dfa_rlink,
-    output wire [                   EL_WORD_W-1:0] rsm_rdata,
-    output wire [                   EL_CELL_W-1:0] rsm_rlink,
-    output wire [                   EL_CELL_W-1:0] walk_rlink
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [          EL_PBUF_REQS-1:0] req_valid,
+    input  wire [EL_PBUF_REQS*EL_CELL_W-1:0] req_cell,
+    input  wire [          EL_PBUF_REQS-1:0] req_word,
+    input  wire [          EL_PBUF_REQS-1:0] req_data_en,
+    input  wire [          EL_PBUF_REQS-1:0] req_write,
+    input  wire [          EL_PBUF_REQS-1:0] req_link_write,
+    input  wire [EL_PBUF_REQS*EL_CELL_W-1:0] req_link,
+    input  wire [             EL_WORD_W-1:0] prs_wdata,
+    input  wire [             EL_WORD_W-1:0] rsm_wdata,
+    output wire [          EL_PBUF_REQS-1:0] grant,
+    output wire [             EL_WORD_W-1:0] egress_rdata,
+    output wire [             EL_CELL_W-1:0] egress_rlink,
+    output wire [             EL_WORD_W-1:0] dfa_rdata,
+    output wire [             EL_CELL_W-1:0] dfa_rlink,
+    output wire [             EL_WORD_W-1:0] rsm_rdata,
+    output wire [             EL_CELL_W-1:0] rsm_rlink,
+    output wire [             EL_CELL_W-1:0] walk_rlink
 );
 
   // ==========================================================================
   // Bank outputs
   // ==========================================================================
-  wire [EL_PBUF_BANKS*EL_WORD_W-1:0] bank_rdata;
-  wire [EL_PBUF_BANKS*EL_CELL_W-1:0] bank_rlink;
+  wire [EL_WORD_W-1:0] bank_rdata[0:EL_PBUF_BANKS-1];
+  wire [EL_CELL_W-1:0] bank_rlink[0:EL_PBUF_BANKS-1];
   wire [EL_PBUF_BANKS*EL_PBUF_REQS-1:0] bank_grant;
 
   // ==========================================================================
@@ -101,7 +101,7 @@ module el_pbuf_banks (
           .we   (bank_write),
           .addr ({bank_cell[EL_CELL_W-1:EL_PBUF_BANK_W], bank_word}),
           .wdata(bank_sel[EL_PBUF_REQ_PRS] ? prs_wdata : rsm_wdata),
-          .rdata(bank_rdata[bank_index*EL_WORD_W+:EL_WORD_W])
+          .rdata(bank_rdata[bank_index])
       );
 
       // Link entries: every read, and writes that carry the next cell
@@ -114,7 +114,7 @@ module el_pbuf_banks (
           .we   (bank_link_write),
           .addr (bank_cell[EL_CELL_W-1:EL_PBUF_BANK_W]),
           .wdata(bank_link),
-          .rdata(bank_rlink[bank_index*EL_CELL_W+:EL_CELL_W])
+          .rdata(bank_rlink[bank_index])
       );
     end
   endgenerate
@@ -157,12 +157,12 @@ module el_pbuf_banks (
     end
   end
 
-  assign egress_rdata = bank_rdata[egress_bank_s1*EL_WORD_W+:EL_WORD_W];
-  assign egress_rlink = bank_rlink[egress_bank_s1*EL_CELL_W+:EL_CELL_W];
-  assign dfa_rdata    = bank_rdata[dfa_bank_s1*EL_WORD_W+:EL_WORD_W];
-  assign dfa_rlink    = bank_rlink[dfa_bank_s1*EL_CELL_W+:EL_CELL_W];
-  assign rsm_rdata    = bank_rdata[rsm_bank_s1*EL_WORD_W+:EL_WORD_W];
-  assign rsm_rlink    = bank_rlink[rsm_bank_s1*EL_CELL_W+:EL_CELL_W];
-  assign walk_rlink   = bank_rlink[walk_bank_s1*EL_CELL_W+:EL_CELL_W];
+  assign egress_rdata = bank_rdata[egress_bank_s1];
+  assign egress_rlink = bank_rlink[egress_bank_s1];
+  assign dfa_rdata    = bank_rdata[dfa_bank_s1];
+  assign dfa_rlink    = bank_rlink[dfa_bank_s1];
+  assign rsm_rdata    = bank_rdata[rsm_bank_s1];
+  assign rsm_rlink    = bank_rlink[rsm_bank_s1];
+  assign walk_rlink   = bank_rlink[walk_bank_s1];
 
 endmodule

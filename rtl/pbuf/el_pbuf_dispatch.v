@@ -41,10 +41,10 @@ module el_pbuf_dispatch (
   wire [JOB_COUNT_W-1:0] disp_egress_count;
   wire [JOB_COUNT_W-1:0] disp_walk_count;
   wire [JOB_COUNT_W-1:0] disp_unpin_count;
-  wire                   disp_egress_in_ready;
-  wire                   disp_walk_in_ready;
-  wire                   disp_unpin_in_ready;
-  reg                    disp_valid_s1;
+  wire disp_egress_in_ready;
+  wire disp_walk_in_ready;
+  wire disp_unpin_in_ready;
+  reg disp_valid_s1;
   reg [EL_PBUF_RL_W-1:0] disp_rel_s1;
 
   wire disp_room = disp_egress_in_ready && disp_walk_in_ready && disp_unpin_in_ready &&
@@ -63,9 +63,9 @@ module el_pbuf_dispatch (
       .WIDTH(EL_PBUF_FI_W),
       .DEPTH(EL_CELLS)
   ) u_info (
-      .clk  (clk),
-      .en   (disp_write || disp_read),
-      .we   (disp_write),
+      .clk(clk),
+      .en(disp_write || disp_read),
+      .we(disp_write),
       .addr (disp_write ? disp_fin[EL_PBUF_FN_PKT_LSB+:EL_PKT_ID_W] :
              rel[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]),
       .wdata({disp_fin[EL_PBUF_FN_PORT_LSB+:EL_PORT_W], disp_fin[EL_PBUF_FN_LEN_LSB+:EL_LEN_W]}),
@@ -141,8 +141,8 @@ module el_pbuf_dispatch (
 
   assign prs_fin_ready = 1'b1;
   assign rsm_fin_ready = !prs_fin_valid;
-  assign rel_ready     = disp_read;
-  assign drop_blocked  = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED];
+  assign rel_ready = disp_read;
+  assign drop_blocked = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED];
   assign busy          = disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);
 

@@ -42,28 +42,28 @@ module el_pbuf_egress (
   localparam integer BUF_COUNT_W = $clog2(EL_PBUF_OUT_WORDS + 1);
   localparam integer FREE_COUNT_W = $clog2(EL_PBUF_IN_DEPTH + 1);
 
-  reg                          eg_active;
-  reg  [       EL_CELL_W-1:0] eg_cell;
-  reg  [       EL_CELL_W-1:0] eg_next;
-  reg                          eg_next_valid;
-  reg  [EL_PBUF_WORD_IDX_W-1:0] eg_word_index;
-  reg  [EL_PBUF_WORD_IDX_W-1:0] eg_word_final;
-  reg  [        EL_LEN_W-1:0] eg_len;
-  reg  [       EL_PORT_W-1:0] eg_port;
+  reg eg_active;
+  reg [EL_CELL_W-1:0] eg_cell;
+  reg [EL_CELL_W-1:0] eg_next;
+  reg eg_next_valid;
+  reg [EL_PBUF_WORD_IDX_W-1:0] eg_word_index;
+  reg [EL_PBUF_WORD_IDX_W-1:0] eg_word_final;
+  reg [EL_LEN_W-1:0] eg_len;
+  reg [EL_PORT_W-1:0] eg_port;
 
-  wire [     BUF_COUNT_W-1:0] eg_buf_count;
-  wire [    FREE_COUNT_W-1:0] eg_free_count;
-  wire                         eg_free_in_ready;
+  wire [BUF_COUNT_W-1:0] eg_buf_count;
+  wire [FREE_COUNT_W-1:0] eg_free_count;
+  wire eg_free_in_ready;
 
-  reg                          eg_valid_s1;
-  reg                          eg_first_word_s1;
-  reg  [      EL_BYTES_W-1:0] eg_bytes_s1;
-  reg                          eg_last_s1;
-  reg  [       EL_PORT_W-1:0] eg_port_s1;
-  reg  [        EL_LEN_W-1:0] eg_len_s1;
+  reg eg_valid_s1;
+  reg eg_first_word_s1;
+  reg [EL_BYTES_W-1:0] eg_bytes_s1;
+  reg eg_last_s1;
+  reg [EL_PORT_W-1:0] eg_port_s1;
+  reg [EL_LEN_W-1:0] eg_len_s1;
 
   // Words of the frame: ceil(len / 32)
-  wire [        EL_LEN_W-1:0] eg_job_len = job[EL_PBUF_JB_LEN_LSB+:EL_LEN_W];
+  wire [EL_LEN_W-1:0] eg_job_len = job[EL_PBUF_JB_LEN_LSB+:EL_LEN_W];
   wire [EL_PBUF_WORD_IDX_W-1:0] eg_job_final = eg_job_len[EL_LEN_W-2:5] -
       {{(EL_PBUF_WORD_IDX_W - 1) {1'b0}}, (eg_job_len[4:0] == 5'd0)};
 
@@ -183,24 +183,24 @@ module el_pbuf_egress (
   // ==========================================================================
   // Beat output
   // ==========================================================================
-  reg                       eg_half;
-  reg                       eg_out_valid;
-  reg  [EL_AXIS_DATA_W-1:0] eg_out_data;
-  reg  [EL_AXIS_KEEP_W-1:0] eg_out_keep;
-  reg                       eg_out_last;
-  reg  [     EL_PORT_W-1:0] eg_out_port;
-  reg  [      EL_LEN_W-1:0] eg_out_len;
-  reg                       eg_tx_frame;
-  reg  [      EL_LEN_W-1:0] eg_tx_bytes;
+  reg eg_half;
+  reg eg_out_valid;
+  reg [EL_AXIS_DATA_W-1:0] eg_out_data;
+  reg [EL_AXIS_KEEP_W-1:0] eg_out_keep;
+  reg eg_out_last;
+  reg [EL_PORT_W-1:0] eg_out_port;
+  reg [EL_LEN_W-1:0] eg_out_len;
+  reg eg_tx_frame;
+  reg [EL_LEN_W-1:0] eg_tx_bytes;
 
-  wire [    EL_BYTES_W-1:0] eg_head_bytes = eg_word[EL_PBUF_EW_BYTES_LSB+:EL_BYTES_W];
-  wire                      eg_head_last = eg_word[EL_PBUF_EW_LAST_LSB];
-  wire                      eg_two_beats = (eg_head_bytes > 6'd16);
+  wire [EL_BYTES_W-1:0] eg_head_bytes = eg_word[EL_PBUF_EW_BYTES_LSB+:EL_BYTES_W];
+  wire eg_head_last = eg_word[EL_PBUF_EW_LAST_LSB];
+  wire eg_two_beats = (eg_head_bytes > 6'd16);
   wire [EL_PBUF_BEAT_BYTES_W-1:0] eg_beat_bytes = eg_half ? (eg_head_bytes[4:0] - 5'd16) :
       (eg_two_beats ? 5'd16 : eg_head_bytes[4:0]);
-  wire                      eg_beat_last = eg_head_last && (eg_half || !eg_two_beats);
-  wire                      eg_out_free = !eg_out_valid || m_axis_tready;
-  wire                      eg_beat_load = eg_word_valid && eg_out_free;
+  wire eg_beat_last = eg_head_last && (eg_half || !eg_two_beats);
+  wire eg_out_free = !eg_out_valid || m_axis_tready;
+  wire eg_beat_load = eg_word_valid && eg_out_free;
   wire [EL_AXIS_KEEP_W-1:0] eg_beat_keep = ~({EL_AXIS_KEEP_W{1'b1}} << eg_beat_bytes) |
       {EL_AXIS_KEEP_W{eg_beat_bytes[4]}};
 
@@ -234,22 +234,21 @@ module el_pbuf_egress (
 
   always @(posedge clk) begin
     if (eg_beat_load) begin
-      eg_out_data <= eg_half ? eg_word[EL_AXIS_DATA_W+:EL_AXIS_DATA_W] :
-          eg_word[0+:EL_AXIS_DATA_W];
+      eg_out_data <= eg_half ? eg_word[EL_AXIS_DATA_W+:EL_AXIS_DATA_W] : eg_word[0+:EL_AXIS_DATA_W];
     end
   end
 
-  assign job_ready     = eg_start;
-  assign req_valid     = eg_issue_ok;
-  assign req_cell      = eg_issue_cell;
-  assign req_word      = eg_odd;
+  assign job_ready = eg_start;
+  assign req_valid = eg_issue_ok;
+  assign req_cell = eg_issue_cell;
+  assign req_word = eg_odd;
   assign m_axis_tvalid = eg_out_valid;
-  assign m_axis_tdata  = eg_out_data;
-  assign m_axis_tkeep  = eg_out_keep;
-  assign m_axis_tlast  = eg_out_last;
-  assign m_axis_tuser  = {1'b0, eg_out_port};
-  assign tx_frame      = eg_tx_frame;
-  assign tx_bytes      = eg_tx_bytes;
+  assign m_axis_tdata = eg_out_data;
+  assign m_axis_tkeep = eg_out_keep;
+  assign m_axis_tlast = eg_out_last;
+  assign m_axis_tuser = {1'b0, eg_out_port};
+  assign tx_frame = eg_tx_frame;
+  assign tx_bytes = eg_tx_bytes;
   assign busy          = eg_active || eg_valid_s1 || eg_word_valid || eg_out_valid ||
       free_valid || (eg_buf_count != 0);
 

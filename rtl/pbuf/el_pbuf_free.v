@@ -32,19 +32,19 @@ module el_pbuf_free (
   // ==========================================================================
   localparam [EL_PBUF_COUNT_W-1:0] ALL_CELLS = EL_CELLS[EL_PBUF_COUNT_W-1:0];
 
-  reg  [EL_PBUF_COUNT_W-1:0] free_fresh;
-  reg  [      EL_CELL_W-1:0] free_rd_ptr;
-  reg  [      EL_CELL_W-1:0] free_wr_ptr;
-  reg  [EL_PBUF_COUNT_W-1:0] free_ram_count;
-  reg                        free_read_s1;
-  reg                        free_read_rsm_s1;
-  reg                        free_prs_valid;
-  reg  [      EL_CELL_W-1:0] free_prs_cell;
-  reg                        free_rsm_valid;
-  reg  [      EL_CELL_W-1:0] free_rsm_cell;
-  reg                        free_turn_rsm;
-  reg  [EL_PBUF_COUNT_W-1:0] free_count;
-  wire [      EL_CELL_W-1:0] free_ram_rdata;
+  reg [EL_PBUF_COUNT_W-1:0] free_fresh;
+  reg [EL_CELL_W-1:0] free_rd_ptr;
+  reg [EL_CELL_W-1:0] free_wr_ptr;
+  reg [EL_PBUF_COUNT_W-1:0] free_ram_count;
+  reg free_read_s1;
+  reg free_read_rsm_s1;
+  reg free_prs_valid;
+  reg [EL_CELL_W-1:0] free_prs_cell;
+  reg free_rsm_valid;
+  reg [EL_CELL_W-1:0] free_rsm_cell;
+  reg free_turn_rsm;
+  reg [EL_PBUF_COUNT_W-1:0] free_count;
+  wire [EL_CELL_W-1:0] free_ram_rdata;
 
   // ==========================================================================
   // Fill choice

@@ -39,18 +39,18 @@ module el_pbuf_pack (
   // ==========================================================================
   // Pairing
   // ==========================================================================
-  reg                       pack_low_valid;
-  reg  [EL_AXIS_DATA_W-1:0] pack_low_data;
-  reg                       pack_out_valid;
-  reg  [     EL_WORD_W-1:0] pack_out_data;
-  reg  [    EL_BYTES_W-1:0] pack_out_bytes;
-  reg                       pack_out_last;
-  reg  [     EL_PORT_W-1:0] pack_out_port;
-  reg  [     EL_PORT_W-1:0] pack_low_port;
+  reg pack_low_valid;
+  reg [EL_AXIS_DATA_W-1:0] pack_low_data;
+  reg pack_out_valid;
+  reg [EL_WORD_W-1:0] pack_out_data;
+  reg [EL_BYTES_W-1:0] pack_out_bytes;
+  reg pack_out_last;
+  reg [EL_PORT_W-1:0] pack_out_port;
+  reg [EL_PORT_W-1:0] pack_low_port;
 
-  wire                      pack_out_free = !pack_out_valid || word_ready;
-  wire                      pack_emit = pack_low_valid || beat_last;
-  wire                      pack_accept = beat_valid && (!pack_emit || pack_out_free);
+  wire pack_out_free = !pack_out_valid || word_ready;
+  wire pack_emit = pack_low_valid || beat_last;
+  wire pack_accept = beat_valid && (!pack_emit || pack_out_free);
   wire [    EL_BYTES_W-1:0] pack_bytes = (pack_low_valid ? 6'd16 : 6'd0) +
       {{(EL_BYTES_W - EL_PBUF_BEAT_BYTES_W) {1'b0}}, pack_beat_bytes};
 

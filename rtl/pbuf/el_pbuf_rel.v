@@ -155,17 +155,17 @@ module el_pbuf_rel (
   // while any is queued, so at most five follow-ups are ever outstanding.
   // el_tcp goes ahead of el_act, so an enqueue is applied before the
   // verdict that el_act can only send after it.
-  reg                     rel_valid_s1;
-  reg                     rel_valid_s2;
-  reg                     rel_valid_s3;
-  reg                     rel_valid_s4;
+  reg rel_valid_s1;
+  reg rel_valid_s2;
+  reg rel_valid_s3;
+  reg rel_valid_s4;
 
-  wire                    fb_valid;
+  wire fb_valid;
   wire [EL_PBUF_OP_W-1:0] fb_op;
-  wire [  FB_COUNT_W-1:0] fb_count;
-  wire                    fb_in_ready;
-  wire [ REL_COUNT_W-1:0] rel_count;
-  wire                    rel_in_ready;
+  wire [FB_COUNT_W-1:0] fb_count;
+  wire fb_in_ready;
+  wire [REL_COUNT_W-1:0] rel_count;
+  wire rel_in_ready;
 
   wire [ REL_COUNT_W+1:0] rel_pending = {2'b00, rel_count} +
       {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s1} + {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s2} +
@@ -191,16 +191,16 @@ module el_pbuf_rel (
   // ==========================================================================
   // Stage 1: flow queue
   // ==========================================================================
-  reg  [    EL_PBUF_OP_W-1:0] rel_op_s1;
-  wire [    EL_PBUF_FQ_W-1:0] rel_fq_rdata;
-  reg                         rel_fq_last_valid;
-  reg  [       EL_FLOW_W-1:0] rel_fq_last_flow;
-  reg  [    EL_PBUF_FQ_W-1:0] rel_fq_last_data;
+  reg [EL_PBUF_OP_W-1:0] rel_op_s1;
+  wire [EL_PBUF_FQ_W-1:0] rel_fq_rdata;
+  reg rel_fq_last_valid;
+  reg [EL_FLOW_W-1:0] rel_fq_last_flow;
+  reg [EL_PBUF_FQ_W-1:0] rel_fq_last_data;
 
-  wire [       EL_FLOW_W-1:0] rel_flow_s1 = rel_op_s1[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
-  wire [     EL_PKT_ID_W-1:0] rel_pkt_s1 = rel_op_s1[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_FLOW_W-1:0] rel_flow_s1 = rel_op_s1[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
+  wire [EL_PKT_ID_W-1:0] rel_pkt_s1 = rel_op_s1[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
   wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s1 = rel_op_s1[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
-  wire [    EL_VERDICT_W-1:0] rel_verdict_s1 = rel_op_s1[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
+  wire [EL_VERDICT_W-1:0] rel_verdict_s1 = rel_op_s1[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
   wire rel_enq_s1 = rel_valid_s1 && (rel_kind_s1 == EL_PBUF_OP_ENQ) &&
       rel_op_s1[EL_PBUF_OP_TRK_LSB];
   wire rel_head_s1 = rel_valid_s1 && (rel_kind_s1 == EL_PBUF_OP_HEAD);
@@ -222,8 +222,9 @@ module el_pbuf_rel (
       if (rel_last_s1) begin
         rel_fq_wdata_s1 = {EL_PBUF_FQ_W{1'b0}};
       end else begin
-        rel_fq_wdata_s1 = {1'b1, rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK),
-            rel_tail_s1};
+        rel_fq_wdata_s1 = {
+          1'b1, rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK), rel_tail_s1
+        };
       end
     end else begin
       rel_fq_wdata_s1 = {1'b1, rel_blocked_s1 && !rel_empty_s1, rel_pkt_s1};
@@ -276,16 +277,16 @@ module el_pbuf_rel (
   // Stages 2 and 3: successor and packet table read
   // ==========================================================================
   reg [EL_PBUF_OP_W-1:0] rel_op_s2;
-  reg                    rel_is_head_s2;
-  reg                    rel_fwd_s2;
-  reg                    rel_dropb_s2;
-  reg                    rel_succ_s2;
+  reg rel_is_head_s2;
+  reg rel_fwd_s2;
+  reg rel_dropb_s2;
+  reg rel_succ_s2;
   reg [EL_PBUF_OP_W-1:0] rel_op_s3;
-  reg                    rel_is_head_s3;
-  reg                    rel_fwd_s3;
-  reg                    rel_dropb_s3;
-  reg                    rel_succ_s3;
-  reg [ EL_PKT_ID_W-1:0] rel_pt_pkt_s3;
+  reg rel_is_head_s3;
+  reg rel_fwd_s3;
+  reg rel_dropb_s3;
+  reg rel_succ_s3;
+  reg [EL_PKT_ID_W-1:0] rel_pt_pkt_s3;
 
   wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s2 = rel_op_s2[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
   wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s3 = rel_op_s3[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
@@ -311,21 +312,21 @@ module el_pbuf_rel (
       rel_succ_s3    <= 1'b0;
       rel_pt_pkt_s3  <= {EL_PKT_ID_W{1'b0}};
     end else begin
-      rel_valid_s1   <= rel_issue;
-      rel_valid_s2   <= rel_valid_s1;
-      rel_valid_s3   <= rel_valid_s2;
-      rel_valid_s4   <= rel_valid_s3;
-      rel_op_s1      <= rel_op_s0;
-      rel_op_s2      <= rel_op_s1;
-      rel_op_s3      <= rel_op_s2;
+      rel_valid_s1 <= rel_issue;
+      rel_valid_s2 <= rel_valid_s1;
+      rel_valid_s3 <= rel_valid_s2;
+      rel_valid_s4 <= rel_valid_s3;
+      rel_op_s1 <= rel_op_s0;
+      rel_op_s2 <= rel_op_s1;
+      rel_op_s3 <= rel_op_s2;
       rel_is_head_s2 <= rel_empty_s1;
-      rel_fwd_s2     <= rel_fwd_verdict_s1 && !rel_blocked_s1;
-      rel_dropb_s2   <= rel_fwd_verdict_s1 && rel_blocked_s1;
-      rel_succ_s2    <= rel_next_read_s1;
+      rel_fwd_s2 <= rel_fwd_verdict_s1 && !rel_blocked_s1;
+      rel_dropb_s2 <= rel_fwd_verdict_s1 && rel_blocked_s1;
+      rel_succ_s2 <= rel_next_read_s1;
       rel_is_head_s3 <= rel_is_head_s2;
-      rel_fwd_s3     <= rel_fwd_s2;
-      rel_dropb_s3   <= rel_dropb_s2;
-      rel_succ_s3    <= rel_succ_s2;
+      rel_fwd_s3 <= rel_fwd_s2;
+      rel_dropb_s3 <= rel_dropb_s2;
+      rel_succ_s3 <= rel_succ_s2;
       rel_pt_pkt_s3  <= ((rel_kind_s2 == EL_PBUF_OP_HEAD) && rel_succ_s2) ? rel_next_rdata :
           rel_op_s2[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
     end
@@ -334,16 +335,16 @@ module el_pbuf_rel (
   // ==========================================================================
   // Stage 4: packet state and decisions
   // ==========================================================================
-  reg  [    EL_PBUF_OP_W-1:0] rel_op_s4;
-  reg                         rel_is_head_s4;
-  reg                         rel_fwd_s4;
-  reg                         rel_dropb_s4;
-  reg                         rel_succ_s4;
-  reg  [     EL_PKT_ID_W-1:0] rel_pt_pkt_s4;
-  wire [    EL_PBUF_PT_W-1:0] rel_pt_rdata;
-  reg                         rel_pt_last_valid;
-  reg  [     EL_PKT_ID_W-1:0] rel_pt_last_pkt;
-  reg  [    EL_PBUF_PT_W-1:0] rel_pt_last_data;
+  reg  [EL_PBUF_OP_W-1:0] rel_op_s4;
+  reg                     rel_is_head_s4;
+  reg                     rel_fwd_s4;
+  reg                     rel_dropb_s4;
+  reg                     rel_succ_s4;
+  reg  [ EL_PKT_ID_W-1:0] rel_pt_pkt_s4;
+  wire [EL_PBUF_PT_W-1:0] rel_pt_rdata;
+  reg                     rel_pt_last_valid;
+  reg  [ EL_PKT_ID_W-1:0] rel_pt_last_pkt;
+  reg  [EL_PBUF_PT_W-1:0] rel_pt_last_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,26 +365,26 @@ module el_pbuf_rel (
   end
 
   wire [EL_PBUF_OP_KIND_W-1:0] rel_kind_s4 = rel_op_s4[EL_PBUF_OP_KIND_LSB+:EL_PBUF_OP_KIND_W];
-  wire [     EL_PKT_ID_W-1:0] rel_pkt_s4 = rel_op_s4[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
-  wire [       EL_FLOW_W-1:0] rel_flow_s4 = rel_op_s4[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
-  wire [    EL_VERDICT_W-1:0] rel_verdict_s4 = rel_op_s4[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
-  wire                        rel_vdv_s4 = rel_op_s4[EL_PBUF_OP_VDV_LSB];
-  wire                        rel_tracked_s4 = rel_op_s4[EL_PBUF_OP_TRK_LSB];
+  wire [EL_PKT_ID_W-1:0] rel_pkt_s4 = rel_op_s4[EL_PBUF_OP_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_FLOW_W-1:0] rel_flow_s4 = rel_op_s4[EL_PBUF_OP_FLOW_LSB+:EL_FLOW_W];
+  wire [EL_VERDICT_W-1:0] rel_verdict_s4 = rel_op_s4[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
+  wire rel_vdv_s4 = rel_op_s4[EL_PBUF_OP_VDV_LSB];
+  wire rel_tracked_s4 = rel_op_s4[EL_PBUF_OP_TRK_LSB];
 
   wire [    EL_PBUF_PT_W-1:0] rel_pt_s4 =
       (rel_pt_last_valid && (rel_pt_last_pkt == rel_pt_pkt_s4)) ? rel_pt_last_data : rel_pt_rdata;
-  wire [       EL_FLOW_W-1:0] rel_pt_flow_s4 = rel_pt_s4[EL_PBUF_PT_FLOW_LSB+:EL_FLOW_W];
-  wire [    EL_VERDICT_W-1:0] rel_pt_verdict_s4 = rel_pt_s4[EL_PBUF_PT_VD_LSB+:EL_VERDICT_W];
-  wire                        rel_pt_vdv_s4 = rel_pt_s4[EL_PBUF_PT_VDV];
-  wire                        rel_pt_tracked_s4 = rel_pt_s4[EL_PBUF_PT_TRACKED];
-  wire                        rel_pt_head_s4 = rel_pt_s4[EL_PBUF_PT_HEAD];
+  wire [EL_FLOW_W-1:0] rel_pt_flow_s4 = rel_pt_s4[EL_PBUF_PT_FLOW_LSB+:EL_FLOW_W];
+  wire [EL_VERDICT_W-1:0] rel_pt_verdict_s4 = rel_pt_s4[EL_PBUF_PT_VD_LSB+:EL_VERDICT_W];
+  wire rel_pt_vdv_s4 = rel_pt_s4[EL_PBUF_PT_VDV];
+  wire rel_pt_tracked_s4 = rel_pt_s4[EL_PBUF_PT_TRACKED];
+  wire rel_pt_head_s4 = rel_pt_s4[EL_PBUF_PT_HEAD];
 
-  reg                         rel_pt_write_s4;
-  reg  [    EL_PBUF_PT_W-1:0] rel_pt_wdata_s4;
-  reg                         rel_fb_s4;
-  reg  [    EL_PBUF_OP_W-1:0] rel_fb_op_s4;
-  reg                         rel_out_s4;
-  reg  [    EL_PBUF_RL_W-1:0] rel_out_rec_s4;
+  reg rel_pt_write_s4;
+  reg [EL_PBUF_PT_W-1:0] rel_pt_wdata_s4;
+  reg rel_fb_s4;
+  reg [EL_PBUF_OP_W-1:0] rel_fb_op_s4;
+  reg rel_out_s4;
+  reg [EL_PBUF_RL_W-1:0] rel_out_rec_s4;
 
   always @(*) begin
     rel_pt_write_s4 = 1'b0;
@@ -396,8 +397,13 @@ module el_pbuf_rel (
       case (rel_kind_s4)
         EL_PBUF_OP_ENQ: begin
           rel_pt_write_s4 = 1'b1;
-          rel_pt_wdata_s4 = {rel_is_head_s4 && rel_tracked_s4, rel_tracked_s4, rel_vdv_s4,
-                             rel_verdict_s4, rel_flow_s4};
+          rel_pt_wdata_s4 = {
+            rel_is_head_s4 && rel_tracked_s4,
+            rel_tracked_s4,
+            rel_vdv_s4,
+            rel_verdict_s4,
+            rel_flow_s4
+          };
           rel_fb_s4 = rel_tracked_s4 && rel_is_head_s4 && rel_vdv_s4;
           rel_out_s4 = !rel_tracked_s4 && rel_vdv_s4;
         end
@@ -406,7 +412,9 @@ module el_pbuf_rel (
             rel_out_s4 = 1'b1;
           end else if (rel_pt_head_s4) begin
             rel_fb_s4 = 1'b1;
-            rel_fb_op_s4 = {EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_pt_flow_s4, rel_pkt_s4};
+            rel_fb_op_s4 = {
+              EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_pt_flow_s4, rel_pkt_s4
+            };
           end else begin
             rel_pt_write_s4 = 1'b1;
             rel_pt_wdata_s4 = {1'b0, 1'b1, 1'b1, rel_verdict_s4, rel_pt_flow_s4};
@@ -422,8 +430,9 @@ module el_pbuf_rel (
             rel_pt_write_s4 = 1'b1;
             rel_pt_wdata_s4 = {1'b1, 1'b1, rel_pt_vdv_s4, rel_pt_verdict_s4, rel_pt_flow_s4};
             rel_fb_s4 = rel_pt_vdv_s4;
-            rel_fb_op_s4 = {EL_PBUF_OP_HEAD, rel_pt_verdict_s4, 1'b1, 1'b1, rel_flow_s4,
-                            rel_pt_pkt_s4};
+            rel_fb_op_s4 = {
+              EL_PBUF_OP_HEAD, rel_pt_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pt_pkt_s4
+            };
           end
         end
       endcase

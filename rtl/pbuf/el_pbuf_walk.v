@@ -6,20 +6,20 @@
 `include "el_pbuf_defs.vh"
 
 module el_pbuf_walk (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    job_valid,
-    output wire                    job_ready,
-    input  wire [   EL_CELL_W-1:0] job_cell,
-    input  wire [    EL_LEN_W-1:0] job_len,
-    output wire                    req_valid,
-    output wire [   EL_CELL_W-1:0] req_cell,
-    input  wire                    req_grant,
-    input  wire [   EL_CELL_W-1:0] bank_rlink,
-    output wire                    free_valid,
-    input  wire                    free_ready,
-    output wire [   EL_CELL_W-1:0] free_cell,
-    output wire                    busy
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 job_valid,
+    output wire                 job_ready,
+    input  wire [EL_CELL_W-1:0] job_cell,
+    input  wire [ EL_LEN_W-1:0] job_len,
+    output wire                 req_valid,
+    output wire [EL_CELL_W-1:0] req_cell,
+    input  wire                 req_grant,
+    input  wire [EL_CELL_W-1:0] bank_rlink,
+    output wire                 free_valid,
+    input  wire                 free_ready,
+    output wire [EL_CELL_W-1:0] free_cell,
+    output wire                 busy
 );
 
   // ==========================================================================
@@ -30,10 +30,10 @@ module el_pbuf_walk (
   localparam [1:0] WALK_LINK = 2'd2;
   localparam [1:0] WALK_FREE = 2'd3;
 
-  reg  [                 1:0] walk_state;
-  reg  [       EL_CELL_W-1:0] walk_cell;
-  reg  [       EL_CELL_W-1:0] walk_next;
-  reg  [EL_PBUF_CELL_CNT_W-1:0] walk_left;
+  reg [1:0] walk_state;
+  reg [EL_CELL_W-1:0] walk_cell;
+  reg [EL_CELL_W-1:0] walk_next;
+  reg [EL_PBUF_CELL_CNT_W-1:0] walk_left;
 
   // Cells of the frame: ceil(len / 64)
   wire [EL_PBUF_CELL_CNT_W-1:0] walk_cells = job_len[EL_LEN_W-1:6] +
@@ -67,8 +67,8 @@ module el_pbuf_walk (
         end
         default: begin
           if (free_ready) begin
-            walk_cell  <= walk_next;
-            walk_left  <= walk_left - 1'b1;
+            walk_cell <= walk_next;
+            walk_left <= walk_left - 1'b1;
             if (walk_last) begin
               walk_state <= WALK_IDLE;
             end else if (walk_left == 6'd2) begin

@@ -48,30 +48,30 @@ module el_pbuf_wr (
   localparam integer WORD_FINAL_INDEX = EL_PBUF_FRAME_WORDS - 1;
   localparam [EL_PBUF_WORD_IDX_W-1:0] WORD_FINAL = WORD_FINAL_INDEX[EL_PBUF_WORD_IDX_W-1:0];
 
-  reg                          wr_in_frame;
-  reg                          wr_discard;
-  reg  [       EL_CELL_W-1:0] wr_head;
-  reg  [       EL_CELL_W-1:0] wr_cell;
-  reg  [EL_PBUF_WORD_IDX_W-1:0] wr_word_index;
-  reg  [        EL_LEN_W-1:0] wr_len;
-  reg  [       EL_PORT_W-1:0] wr_port;
-  reg  [EL_PBUF_CELL_CNT_W-1:0] wr_cells;
+  reg wr_in_frame;
+  reg wr_discard;
+  reg [EL_CELL_W-1:0] wr_head;
+  reg [EL_CELL_W-1:0] wr_cell;
+  reg [EL_PBUF_WORD_IDX_W-1:0] wr_word_index;
+  reg [EL_LEN_W-1:0] wr_len;
+  reg [EL_PORT_W-1:0] wr_port;
+  reg [EL_PBUF_CELL_CNT_W-1:0] wr_cells;
 
-  reg                          wr_req_valid;
-  reg  [       EL_CELL_W-1:0] wr_req_cell;
-  reg                          wr_req_word;
-  reg                          wr_req_link_write;
-  reg  [       EL_CELL_W-1:0] wr_req_link;
-  reg  [       EL_WORD_W-1:0] wr_req_data;
-  reg                          wr_req_end;
+  reg wr_req_valid;
+  reg [EL_CELL_W-1:0] wr_req_cell;
+  reg wr_req_word;
+  reg wr_req_link_write;
+  reg [EL_CELL_W-1:0] wr_req_link;
+  reg [EL_WORD_W-1:0] wr_req_data;
+  reg wr_req_end;
 
-  reg                          wr_fin_valid;
-  reg  [     EL_PBUF_FN_W-1:0] wr_fin_frame;
-  reg  [EL_PBUF_CELL_CNT_W-1:0] wr_fin_cells;
-  reg                          wr_id_valid;
-  reg  [     EL_PKT_ID_W-1:0] wr_id;
-  reg                          wr_done;
-  reg  [EL_PBUF_CELL_CNT_W-1:0] wr_done_cells;
+  reg wr_fin_valid;
+  reg [EL_PBUF_FN_W-1:0] wr_fin_frame;
+  reg [EL_PBUF_CELL_CNT_W-1:0] wr_fin_cells;
+  reg wr_id_valid;
+  reg [EL_PKT_ID_W-1:0] wr_id;
+  reg wr_done;
+  reg [EL_PBUF_CELL_CNT_W-1:0] wr_done_cells;
 
   // ==========================================================================
   // Word acceptance

@@ -129,15 +129,15 @@ module tb_el_pbuf;
   logic                      act_ready;
   logic [   EL_PKT_ID_W-1:0] act_pkt;
   logic [  EL_VERDICT_W-1:0] act_verdict;
-  logic                      rd_valid     [2];
-  logic                      rd_ready     [2];
-  logic [     EL_CELL_W-1:0] rd_cell      [2];
-  logic                      rd_word      [2];
-  logic [  EL_PRD_TAG_W-1:0] rd_tag       [2];
-  logic                      rsp_valid    [2];
-  logic [     EL_WORD_W-1:0] rsp_data     [2];
-  logic [     EL_CELL_W-1:0] rsp_next     [2];
-  logic [  EL_PRD_TAG_W-1:0] rsp_tag      [2];
+  logic                      rd_valid       [2];
+  logic                      rd_ready       [2];
+  logic [     EL_CELL_W-1:0] rd_cell        [2];
+  logic                      rd_word        [2];
+  logic [  EL_PRD_TAG_W-1:0] rd_tag         [2];
+  logic                      rsp_valid      [2];
+  logic [     EL_WORD_W-1:0] rsp_data       [2];
+  logic [     EL_CELL_W-1:0] rsp_next       [2];
+  logic [  EL_PRD_TAG_W-1:0] rsp_tag        [2];
   logic                      rsm_wr_valid;
   logic                      rsm_wr_ready;
   logic [     EL_WORD_W-1:0] rsm_wr_data;
@@ -327,20 +327,19 @@ module tb_el_pbuf;
       frame.verdict = EL_VERDICT_FREE;
       read_jobs[1].push_back(frame);
     end else begin
-      frame.fate       = FATE_TCP;
-      frame.tracked    = ($urandom_range(0, 99) < 85);
-      frame.vd_now     = ($urandom_range(0, 99) < 30);
-      frame.verdict    = frame.vd_now ?
-          (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) :
-          draw_verdict(1'b1);
+      frame.fate = FATE_TCP;
+      frame.tracked = ($urandom_range(0, 99) < 85);
+      frame.vd_now = ($urandom_range(0, 99) < 30);
+      frame.verdict = frame.vd_now ?
+          (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) : draw_verdict(1'b1);
       frame.read_first = !frame.vd_now && ($urandom_range(0, 99) < 40);
       tcp_queue.push_back(frame);
     end
   endfunction
 
   function automatic void frame_stored(pb_frame frame, int id);
-    if (live_id.exists(id)) fail($sformatf("packet id %0d reused while frame %0d is stored",
-                                           id, live_id[id]));
+    if (live_id.exists(id))
+      fail($sformatf("packet id %0d reused while frame %0d is stored", id, live_id[id]));
     live_id[id] = frame.serial;
     frame.id = id;
     stored_count++;
@@ -366,7 +365,7 @@ module tb_el_pbuf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_valid      <= 1'b0;
+      prs_valid <= 1'b0;
       prs_frame = null;
       prs_beat_index = 0;
     end else begin
@@ -392,7 +391,7 @@ module tb_el_pbuf;
           count = (prs_frame.len - first > 16) ? 16 : prs_frame.len - first;
           beat  = {$urandom, $urandom, $urandom, $urandom};
           for (int byte_index = 0; byte_index < count; byte_index++)
-            beat[byte_index*8+:8] = prs_frame.data[first+byte_index];
+          beat[byte_index*8+:8] = prs_frame.data[first+byte_index];
           prs_valid <= 1'b1;
           prs_data  <= beat;
           prs_keep  <= 16'(~(17'h1ffff << count));
@@ -434,7 +433,7 @@ module tb_el_pbuf;
           count = (rsm_frame.len - first > 32) ? 32 : rsm_frame.len - first;
           for (int part = 0; part < 8; part++) word[part*32+:32] = $urandom;
           for (int byte_index = 0; byte_index < count; byte_index++)
-            word[byte_index*8+:8] = rsm_frame.data[first+byte_index];
+          word[byte_index*8+:8] = rsm_frame.data[first+byte_index];
           rsm_wr_valid <= 1'b1;
           rsm_wr_data  <= word;
           rsm_wr_bytes <= 6'(count);
@@ -476,7 +475,7 @@ module tb_el_pbuf;
     int free_slots[$];
     for (int slot = 0; slot < flows_used; slot++) if (!paused[slot]) free_slots.push_back(slot);
     if (free_slots.size() == 0) return -1;
-    return free_slots[$urandom_range(0, free_slots.size() - 1)];
+    return free_slots[$urandom_range(0, free_slots.size()-1)];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -592,15 +591,15 @@ module tb_el_pbuf;
   // ==========================================================================
   // Read ports: payload reads (0) and block-copy reads (1)
   // ==========================================================================
-  pb_frame read_frame[2];
+  pb_frame read_frame    [2];
   int      read_next_word[2];
-  int      read_cells[2][$];
-  pb_frame expect_frame[2][$];
-  int      expect_word[2][$];
-  int      expect_tag[2][$];
-  int      expect_time[2][$];
-  int      read_tag[2];
-  int      read_answered[2];
+  int      read_cells    [2] [$];
+  pb_frame expect_frame  [2] [$];
+  int      expect_word   [2] [$];
+  int      expect_tag    [2] [$];
+  int      expect_time   [2] [$];
+  int      read_tag      [2];
+  int      read_answered [2];
 
   for (genvar port = 0; port < 2; port++) begin : g_reader
     always @(posedge clk or negedge rst_n) begin
@@ -616,9 +615,10 @@ module tb_el_pbuf;
         if (rsp_valid[port]) begin
           pb_frame frame;
           int word;
-          if (expect_frame[port].size() == 0) fail($sformatf("read port %0d: unrequested response", port));
+          if (expect_frame[port].size() == 0)
+            fail($sformatf("read port %0d: unrequested response", port));
           frame = expect_frame[port].pop_front();
-          word = expect_word[port].pop_front();
+          word  = expect_word[port].pop_front();
           if (int'(rsp_tag[port]) != expect_tag[port].pop_front())
             fail($sformatf("read port %0d: tag %0d out of order", port, rsp_tag[port]));
           if (cycle - expect_time[port][0] > max_read_latency)
@@ -628,12 +628,18 @@ module tb_el_pbuf;
             int offset;
             offset = word * 32 + byte_index;
             if (offset < frame.stored && rsp_data[port][byte_index*8+:8] != frame.data[offset])
-              fail($sformatf("read port %0d: frame %0d byte %0d is %02h, expected %02h", port,
-                             frame.serial, offset, rsp_data[port][byte_index*8+:8],
-                             frame.data[offset]));
+              fail($sformatf(
+                   "read port %0d: frame %0d byte %0d is %02h, expected %02h",
+                   port,
+                   frame.serial,
+                   offset,
+                   rsp_data[port][byte_index*8+:8],
+                   frame.data[offset]
+                   ));
           end
           if ((word % 2) == 0 && (word / 2 + 1) * 64 < frame.stored) begin
-            if (read_cells[port].size() == word / 2 + 1) read_cells[port].push_back(int'(rsp_next[port]));
+            if (read_cells[port].size() == word / 2 + 1)
+              read_cells[port].push_back(int'(rsp_next[port]));
           end else if ((word % 2) == 1 && (word / 2 + 1) * 64 < frame.stored) begin
             if (read_cells[port][word/2+1] != int'(rsp_next[port]))
               fail($sformatf("read port %0d: next cell differs between words of a cell", port));
@@ -669,7 +675,9 @@ module tb_el_pbuf;
           if (read_frame[port] != null && read_next_word[port] * 32 < read_frame[port].stored &&
               read_next_word[port] / 2 < read_cells[port].size() &&
               expect_frame[port].size() < READ_OUTSTANDING &&
-              ($urandom_range(0, 99) < valid_percent)) begin
+              ($urandom_range(
+                  0, 99
+              ) < valid_percent)) begin
             rd_valid[port] <= 1'b1;
             rd_cell[port]  <= 11'(read_cells[port][read_next_word[port]/2]);
             rd_word[port]  <= read_next_word[port][0];
@@ -688,8 +696,12 @@ module tb_el_pbuf;
       pb_frame expected = fwd_order[slot].pop_front();
       pb_frame seen = egress_order[slot].pop_front();
       if (expected != seen)
-        fail($sformatf("flow %0d: frame %0d left, expected frame %0d", flow_ids[slot], seen.serial,
-                       expected.serial));
+        fail($sformatf(
+             "flow %0d: frame %0d left, expected frame %0d",
+             flow_ids[slot],
+             seen.serial,
+             expected.serial
+             ));
     end
   endfunction
 
@@ -707,8 +719,8 @@ module tb_el_pbuf;
           fail($sformatf("unpin of flow %0d with no queued packet", fc_unpin_flow));
         frame = model_queue[slot].pop_front();
         if (!frame.vd_sent)
-          fail($sformatf("frame %0d of flow %0d left before its verdict", frame.serial,
-                         fc_unpin_flow));
+          fail($sformatf(
+               "frame %0d of flow %0d left before its verdict", frame.serial, fc_unpin_flow));
         if (frame.verdict == EL_VERDICT_FWD && !blocked[slot]) begin
           fwd_order[slot].push_back(frame);
           expected_tx++;
@@ -751,24 +763,32 @@ module tb_el_pbuf;
           fail("egress port changed within a frame");
         out_port = int'(m_axis_tuser[3:0]);
         for (int byte_index = 0; byte_index < count; byte_index++)
-          out_bytes.push_back(m_axis_tdata[byte_index*8+:8]);
+        out_bytes.push_back(m_axis_tdata[byte_index*8+:8]);
         if (m_axis_tlast) begin
           int serial;
           pb_frame frame;
           serial = {out_bytes[3], out_bytes[2], out_bytes[1], out_bytes[0]};
-          if (!by_serial.exists(serial)) fail($sformatf("egress frame with unknown serial %0d", serial));
+          if (!by_serial.exists(serial))
+            fail($sformatf("egress frame with unknown serial %0d", serial));
           frame = by_serial[serial];
           if (frame.left) fail($sformatf("frame %0d left twice", serial));
           if (frame.oversize || frame.verdict != EL_VERDICT_FWD || !frame.vd_sent)
             fail($sformatf("frame %0d left without a forward verdict", serial));
           if (out_bytes.size() != frame.len)
-            fail($sformatf("frame %0d left with %0d bytes, expected %0d", serial, out_bytes.size(),
-                           frame.len));
+            fail($sformatf(
+                 "frame %0d left with %0d bytes, expected %0d", serial, out_bytes.size(), frame.len
+                 ));
           foreach (out_bytes[index])
-            if (out_bytes[index] != frame.data[index])
-              fail($sformatf("frame %0d byte %0d is %02h, expected %02h", serial, index,
-                             out_bytes[index], frame.data[index]));
-          if (out_port != frame.port) fail($sformatf("frame %0d left on port %0d", serial, out_port));
+          if (out_bytes[index] != frame.data[index])
+            fail($sformatf(
+                 "frame %0d byte %0d is %02h, expected %02h",
+                 serial,
+                 index,
+                 out_bytes[index],
+                 frame.data[index]
+                 ));
+          if (out_port != frame.port)
+            fail($sformatf("frame %0d left on port %0d", serial, out_port));
           frame.left = 1'b1;
           seen_tx++;
           seen_tx_bytes += longint'(frame.len);
@@ -811,8 +831,12 @@ module tb_el_pbuf;
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) fail("cycle limit reached");
     if (in_test && cycle - last_progress > PROGRESS_LIMIT)
-      fail($sformatf("no progress for %0d cycles (%0d of %0d resolved)", PROGRESS_LIMIT,
-                     resolved_count, frames_total));
+      fail($sformatf(
+           "no progress for %0d cycles (%0d of %0d resolved)",
+           PROGRESS_LIMIT,
+           resolved_count,
+           frames_total
+           ));
   end
 
   // ==========================================================================
@@ -866,7 +890,7 @@ module tb_el_pbuf;
     if (!$value$plusargs("stall_from=%d", stall_from)) stall_from = 0;
     if (!$value$plusargs("stall_to=%d", stall_to)) stall_to = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-    clk = 1'b0;
+    clk   = 1'b0;
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
     in_test = 1'b0;
@@ -905,14 +929,17 @@ module tb_el_pbuf;
 
     // Final checks
     if (!idle) fail("unit not idle after the last frame");
-    if (seen_tx != expected_tx) fail($sformatf("%0d frames left, %0d expected", seen_tx, expected_tx));
-    if (counted_tx != seen_tx) fail($sformatf("TX_FRAMES counted %0d, seen %0d", counted_tx, seen_tx));
+    if (seen_tx != expected_tx)
+      fail($sformatf("%0d frames left, %0d expected", seen_tx, expected_tx));
+    if (counted_tx != seen_tx)
+      fail($sformatf("TX_FRAMES counted %0d, seen %0d", counted_tx, seen_tx));
     if (counted_tx_bytes != seen_tx_bytes)
       fail($sformatf("TX bytes counted %0d, seen %0d", counted_tx_bytes, seen_tx_bytes));
     if (counted_drop_blocked != expected_drop_blocked)
-      fail($sformatf("DROP_BLOCKED counted %0d, expected %0d", counted_drop_blocked,
-                     expected_drop_blocked));
-    if (unpins != tracked_count) fail($sformatf("%0d unpins for %0d tracked", unpins, tracked_count));
+      fail($sformatf(
+           "DROP_BLOCKED counted %0d, expected %0d", counted_drop_blocked, expected_drop_blocked));
+    if (unpins != tracked_count)
+      fail($sformatf("%0d unpins for %0d tracked", unpins, tracked_count));
     for (int slot = 0; slot < FLOW_SLOTS; slot++) begin
       if (model_queue[slot].size() != 0 || fwd_order[slot].size() != 0 ||
           egress_order[slot].size() != 0)
@@ -922,9 +949,10 @@ module tb_el_pbuf;
       fail($sformatf("free cells %0d at the end", u_dut.u_free.free_count));
     if (mode == 1 && stall_cycles == 0) fail("ingress was never held back by a full buffer");
     if (mode == 2 && blocked_with_fwd == 0) fail("no forward verdict was dropped by a block");
-    $display("PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d full-buffer stall cycles, min free %0d, %0d frames read, max read latency %0d, %0d cycles",
-             mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked,
-             stall_cycles, min_avail, reads_done, max_read_latency, cycle);
+    $display(
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d full-buffer stall cycles, min free %0d, %0d frames read, max read latency %0d, %0d cycles",
+        mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, stall_cycles,
+        min_avail, reads_done, max_read_latency, cycle);
     $finish;
   end
 
