@@ -743,14 +743,16 @@ module tb_el_pbuf;
   // ==========================================================================
   // Egress monitor
   // ==========================================================================
-  byte unsigned out_bytes[$];
+  byte unsigned out_bytes   [$];
   int           out_port;
+  int           egress_gaps;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_tready <= 1'b0;
       out_bytes.delete();
     end else begin
+      if (out_bytes.size() != 0 && !m_axis_tvalid) egress_gaps++;
       if (m_axis_tvalid && m_axis_tready) begin
         int count;
         count = 0;
@@ -877,6 +879,7 @@ module tb_el_pbuf;
     stall_cycles          = 0;
     min_avail             = EL_CELLS;
     reads_done            = 0;
+    egress_gaps           = 0;
   endtask
 
   initial begin
@@ -949,6 +952,8 @@ module tb_el_pbuf;
       fail($sformatf("free cells %0d at the end", u_dut.u_free.free_count));
     if (mode == 1 && stall_cycles == 0) fail("ingress was never held back by a full buffer");
     if (mode == 2 && blocked_with_fwd == 0) fail("no forward verdict was dropped by a block");
+    if (ready_percent == 100 && egress_gaps != 0)
+      fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
         "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d full-buffer stall cycles, min free %0d, %0d frames read, max read latency %0d, %0d cycles",
         mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, stall_cycles,
