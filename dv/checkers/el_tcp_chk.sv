@@ -1,0 +1,208 @@
+// ============================================================================
+// el_tcp_chk.sv : el_tcp handshake and invariant checker
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_tcp_defs.vh"
+
+module el_tcp_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fc_valid,
+    input logic                     fc_ready,
+    input logic [     EL_PKT_W-1:0] fc_pkt,
+    input logic                     fc_ctx_valid,
+    input logic                     fc_ctx_ready,
+    input logic [EL_CTX_MASK_W-1:0] fc_ctx_mask,
+    input logic [     EL_CTX_W-1:0] fc_ctx_data,
+    input logic [    EL_FLOW_W-1:0] fc_ctx_flow,
+    input logic                     fc_op_valid,
+    input logic                     fc_op_ready,
+    input logic [    EL_FCOP_W-1:0] fc_op,
+    input logic [    EL_FLOW_W-1:0] fc_op_flow,
+    input logic                     pbuf_valid,
+    input logic                     pbuf_ready,
+    input logic [  EL_PKT_ID_W-1:0] pbuf_pkt,
+    input logic [    EL_FLOW_W-1:0] pbuf_flow,
+    input logic                     pbuf_tracked,
+    input logic                     pbuf_vd_valid,
+    input logic [ EL_VERDICT_W-1:0] pbuf_verdict,
+    input logic                     disp_valid,
+    input logic                     disp_ready,
+    input logic [     EL_RNG_W-1:0] disp_rng,
+    input logic                     rsm_valid,
+    input logic                     rsm_ready,
+    input logic [    EL_RSOP_W-1:0] rsm_op,
+    input logic [     EL_PKT_W-1:0] rsm_pkt,
+    input logic [             31:0] rsm_seq,
+    input logic                     evq_valid,
+    input logic                     evq_ready,
+    input logic [   EL_EVENT_W-1:0] evq_event,
+    input logic                     gen_inc_valid,
+    input logic                     gen_dec_valid,
+    input logic [              6:0] cnt_inc,
+    input logic                     idle,
+    input logic                     dispatch,
+    input logic                     dp_divert,
+    input logic                     side_room,
+    input logic                     hazard,
+    input logic                     cl_valid,
+    input logic                     dp_valid,
+    input logic [    EL_FLOW_W-1:0] cl_flow,
+    input logic [    EL_FLOW_W-1:0] dp_flow,
+    input logic                     dp_park_touch
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  el_hs_chk #(.WIDTH(EL_PKT_W)) u_fc_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_valid),
+      .ready  (fc_ready),
+      .payload(fc_pkt)
+  );
+  el_hs_chk #(.WIDTH(EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W)) u_ctx_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_ctx_valid),
+      .ready  (fc_ctx_ready),
+      .payload({fc_ctx_flow, fc_ctx_mask, fc_ctx_data})
+  );
+  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_op_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_op_valid),
+      .ready  (fc_op_ready),
+      .payload({fc_op, fc_op_flow})
+  );
+  el_hs_chk #(.WIDTH(EL_PKT_ID_W + EL_FLOW_W + 2 + EL_VERDICT_W)) u_pbuf_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pbuf_valid),
+      .ready  (pbuf_ready),
+      .payload({pbuf_pkt, pbuf_flow, pbuf_tracked, pbuf_vd_valid, pbuf_verdict})
+  );
+  el_hs_chk #(.WIDTH(EL_RNG_W)) u_disp_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_valid),
+      .ready  (disp_ready),
+      .payload(disp_rng)
+  );
+  el_hs_chk #(.WIDTH(EL_RSOP_W + EL_PKT_W + 32)) u_rsm_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rsm_valid),
+      .ready  (rsm_ready),
+      .payload({rsm_op, rsm_pkt, rsm_seq})
+  );
+  el_hs_chk #(.WIDTH(EL_EVENT_W)) u_evq_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (evq_valid),
+      .ready  (evq_ready),
+      .payload(evq_event)
+  );
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+  // Context writes touch el_tcp bytes only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_ctx_valid |-> ((fc_ctx_mask & ~EL_TCP_OWNED_MASK) == '0) && (fc_ctx_mask != '0))
+  else $error("el_tcp_chk: context write outside own bytes");
+
+  // Untracked packets carry their verdict
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_valid && !pbuf_tracked |-> pbuf_vd_valid)
+  else $error("el_tcp_chk: untracked packet without verdict");
+
+  // Immediate verdicts are forward or drop
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_valid && pbuf_vd_valid |-> (pbuf_verdict == EL_VERDICT_FWD) ||
+      (pbuf_verdict == EL_VERDICT_DROP))
+  else $error("el_tcp_chk: unexpected verdict code");
+
+  // Ranges never longer than a frame payload
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid |-> disp_rng[EL_RNG_LEN_LSB+:EL_LEN_W] <= EL_LEN_W'(EL_MAX_FRAME))
+  else $error("el_tcp_chk: range longer than a frame");
+
+  // Diverted records always find room in the side lane within a bounded time
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_valid && dp_divert && !side_room |-> ##[1:64] side_room)
+  else $error("el_tcp_chk: side lane stays full");
+
+  // A park change in dispatch holds back the next record of the same flow
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_valid && cl_valid && dp_park_touch && dp_flow == cl_flow |-> hazard)
+  else $error("el_tcp_chk: park hazard missed");
+
+  // Releases and counters only on dispatch
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gen_inc_valid || gen_dec_valid || cnt_inc != '0) |-> dispatch)
+  else $error("el_tcp_chk: pulse without dispatch");
+
+  // Idle means no output pending
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !pbuf_valid && !disp_valid && !rsm_valid && !evq_valid && !fc_ctx_valid &&
+      !fc_op_valid)
+  else $error("el_tcp_chk: idle with output pending");
+
+  // Known outputs
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({pbuf_valid, disp_valid, rsm_valid, evq_valid, fc_ctx_valid, fc_op_valid,
+                   fc_ready, idle}))
+  else $error("el_tcp_chk: control output unknown");
+
+endmodule
+
+bind el_tcp el_tcp_chk u_el_tcp_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fc_valid     (fc_valid),
+    .fc_ready     (fc_ready),
+    .fc_pkt       (fc_pkt),
+    .fc_ctx_valid (fc_ctx_valid),
+    .fc_ctx_ready (fc_ctx_ready),
+    .fc_ctx_mask  (fc_ctx_mask),
+    .fc_ctx_data  (fc_ctx_data),
+    .fc_ctx_flow  (fc_ctx_flow),
+    .fc_op_valid  (fc_op_valid),
+    .fc_op_ready  (fc_op_ready),
+    .fc_op        (fc_op),
+    .fc_op_flow   (fc_op_flow),
+    .pbuf_valid   (pbuf_valid),
+    .pbuf_ready   (pbuf_ready),
+    .pbuf_pkt     (pbuf_pkt),
+    .pbuf_flow    (pbuf_flow),
+    .pbuf_tracked (pbuf_tracked),
+    .pbuf_vd_valid(pbuf_vd_valid),
+    .pbuf_verdict (pbuf_verdict),
+    .disp_valid   (disp_valid),
+    .disp_ready   (disp_ready),
+    .disp_rng     (disp_rng),
+    .rsm_valid    (rsm_valid),
+    .rsm_ready    (rsm_ready),
+    .rsm_op       (rsm_op),
+    .rsm_pkt      (rsm_pkt),
+    .rsm_seq      (rsm_seq),
+    .evq_valid    (evq_valid),
+    .evq_ready    (evq_ready),
+    .evq_event    (evq_event),
+    .gen_inc_valid(gen_inc_valid),
+    .gen_dec_valid(gen_dec_valid),
+    .cnt_inc      (cnt_inc),
+    .idle         (idle),
+    .dispatch     (dispatch),
+    .dp_divert    (dp_divert),
+    .side_room    (side_room),
+    .hazard       (hazard),
+    .cl_valid     (cl_valid),
+    .dp_valid     (dp_valid),
+    .cl_flow      (cl_flow),
+    .dp_flow      (dp_flow),
+    .dp_park_touch(dp_park_touch)
+);

@@ -1,0 +1,1444 @@
+// ============================================================================
+// tb_el_tcp.sv : el_tcp unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+// Behavioral stubs update their models with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+// Stub queues are shared by the clocked processes that model one block.
+/* verilator lint_off MULTIDRIVENPROC */
+// The flow-cache stub shows records at the falling edge and takes them at the rising edge.
+/* verilator lint_off MULTIDRIVEN */
+// Testbench variables start from their declared values and are then driven procedurally.
+/* verilator lint_off PROCASSINIT */
+// Model helpers take whole integers and use only the sign or low bits of some.
+/* verilator lint_off UNUSEDSIGNAL */
+// The testbench samples the reset it drives.
+/* verilator lint_off SYNCASYNCNET */
+
+`include "el_defs.vh"
+`include "el_tcp_defs.vh"
+
+module tb_el_tcp;
+
+  // ==========================================================================
+  // Sizes and settings
+  // ==========================================================================
+  localparam int FLOWS = 16;
+  localparam int WATCHDOG = 400000;
+  localparam int DELIVERY_DELAY = 3;
+  localparam int DELIVERY_DEPTH = 4;
+  localparam logic [31:0] WINDOW = 32'h0001_0000;
+
+  string test_name;
+  int errors = 0;
+  int checks = 0;
+  int ready_percent = 70;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                     fc_valid;
+  logic                     fc_ready;
+  logic [     EL_PKT_W-1:0] fc_pkt;
+  logic [    EL_FLOW_W-1:0] fc_flow;
+  logic [     EL_CTX_W-1:0] fc_ctx;
+  logic [     EL_LKS_W-1:0] fc_status;
+  logic                     fc_ctx_valid;
+  logic                     fc_ctx_ready;
+  logic [    EL_FLOW_W-1:0] fc_ctx_flow;
+  logic [EL_CTX_MASK_W-1:0] fc_ctx_mask;
+  logic [     EL_CTX_W-1:0] fc_ctx_data;
+  logic                     fc_op_valid;
+  logic                     fc_op_ready;
+  logic [    EL_FCOP_W-1:0] fc_op;
+  logic [    EL_FLOW_W-1:0] fc_op_flow;
+  logic                     pbuf_valid;
+  logic                     pbuf_ready;
+  logic [  EL_PKT_ID_W-1:0] pbuf_pkt;
+  logic [    EL_FLOW_W-1:0] pbuf_flow;
+  logic                     pbuf_tracked;
+  logic                     pbuf_vd_valid;
+  logic [ EL_VERDICT_W-1:0] pbuf_verdict;
+  logic                     disp_valid;
+  logic                     disp_ready;
+  logic [     EL_RNG_W-1:0] disp_rng;
+  logic                     rsm_valid;
+  logic                     rsm_ready;
+  logic [    EL_RSOP_W-1:0] rsm_op;
+  logic [     EL_PKT_W-1:0] rsm_pkt;
+  logic [    EL_FLOW_W-1:0] rsm_flow;
+  logic [    EL_SLOT_W-1:0] rsm_slot;
+  logic [             31:0] rsm_seq;
+  logic                     evq_valid;
+  logic                     evq_ready;
+  logic [   EL_EVENT_W-1:0] evq_event;
+  logic                     cfg_table_full_drop = 1'b0;
+  logic [              1:0] cfg_untracked = 2'd1;
+  logic                     cfg_hold_drop = 1'b0;
+  logic                     cfg_evasion_fwd = 1'b0;
+  logic [             31:0] cfg_hold_window = WINDOW;
+  logic [    EL_TIME_W-1:0] cfg_hold_timeout = 32'd100;
+  logic [    EL_TIME_W-1:0] cfg_idle_timeout = 32'd1000;
+  logic [    EL_TIME_W-1:0] now = 32'd5;
+  logic [     EL_GEN_W-1:0] cur_gen = 1'b0;
+  logic                     gen_inc_valid;
+  logic [     EL_GEN_W-1:0] gen_inc_gen;
+  logic                     gen_dec_valid;
+  logic [     EL_GEN_W-1:0] gen_dec_gen;
+  logic [              6:0] cnt_inc;
+  logic                     idle;
+
+  el_tcp dut (.*);
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+  typedef struct {
+    int          flow;
+    bit          dir;
+    bit          udp;
+    logic [31:0] seq;
+    int          plen;
+    logic [7:0]  flags;
+    int          version;
+    int          state;  // 0 live, 1 held, 2 finished
+    logic [EL_PTYPE_W-1:0] ptype;
+    logic [EL_AUX_W-1:0]   aux;
+  } frame_t;
+
+  localparam int POFF = 54;
+  frame_t frames[int];
+  int next_pkt = 0;
+
+  function automatic int new_frame(int flow, bit dir, bit udp, logic [31:0] seq, int plen,
+                                   logic [7:0] flags, int version);
+    frame_t f;
+    int id;
+    id = next_pkt;
+    next_pkt = (next_pkt + 1) % 2048;
+    if (frames.exists(id) && frames[id].state != 2) begin
+      $display("ERROR: %s", $sformatf("packet id reuse while live"));
+      errors++;
+    end
+    f.flow = flow; f.dir = dir; f.udp = udp; f.seq = seq; f.plen = plen; f.flags = flags;
+    f.version = version; f.state = 0; f.ptype = EL_PTYPE_PKT; f.aux = '0;
+    frames[id] = f;
+    return id;
+  endfunction
+
+  function automatic logic [EL_PKT_W-1:0] make_pkt(int id);
+    logic [EL_PKT_W-1:0] p;
+    frame_t f;
+    f = frames[id];
+    p = '0;
+    p[EL_PKT_ID_LSB+:EL_PKT_ID_W] = id[EL_PKT_ID_W-1:0];
+    p[EL_PKT_LEN_LSB+:EL_LEN_W] = EL_LEN_W'(POFF + f.plen);
+    p[EL_PKT_UDP_LSB] = f.udp;
+    p[EL_PKT_DIR_LSB] = f.dir;
+    p[EL_PKT_POFF_LSB+:EL_OFF_W] = EL_OFF_W'(POFF);
+    p[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(f.plen);
+    p[EL_PKT_SEQ_LSB+:32] = f.seq;
+    p[EL_PKT_FLAGS_LSB+:8] = f.flags;
+    p[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = f.ptype;
+    p[EL_PKT_AUX_LSB+:EL_AUX_W] = f.aux;
+    return p;
+  endfunction
+
+  // ==========================================================================
+  // Flow-cache stub: context store, lookup, park, pins
+  // ==========================================================================
+  typedef struct {
+    int flow;
+    int pkt;     // frame id, or -1 for a timer record
+    logic [EL_PKT_W-1:0] rec;
+    bit from_rsm;
+    int ready_at;
+  } entry_t;
+
+  logic [EL_CTX_W-1:0] ctx_store[FLOWS];
+  bit created[FLOWS];
+  bit refused[FLOWS];
+  bit parked[FLOWS];
+  int pins[FLOWS];
+  entry_t arrivals[$];
+  entry_t priority_q[$];
+  entry_t wait_list[FLOWS][$];
+  entry_t pipe_q[$];
+  int cycle = 0;
+
+  function automatic void queue_packet(int id);
+    entry_t e;
+    e.flow = frames[id].flow; e.pkt = id; e.rec = make_pkt(id); e.from_rsm = 0; e.ready_at = 0;
+    arrivals.push_back(e);
+  endfunction
+
+  function automatic void queue_timer(int flow, bit dir, logic [EL_PTYPE_W-1:0] ptype,
+                                      logic [31:0] low);
+    entry_t e;
+    e.flow = flow; e.pkt = -1; e.rec = '0; e.from_rsm = 0; e.ready_at = 0;
+    e.rec[EL_PKT_DIR_LSB] = dir;
+    e.rec[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = ptype;
+    e.rec[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = low;
+    arrivals.push_back(e);
+  endfunction
+
+  function automatic logic [EL_LKS_W-1:0] lookup_status(entry_t e);
+    logic [7:0] fl;
+    if (e.from_rsm) return EL_LKS_HIT;
+    if (refused[e.flow]) return EL_LKS_FULL;
+    if (created[e.flow]) return EL_LKS_HIT;
+    fl = e.rec[EL_PKT_FLAGS_LSB+:8];
+    if (e.rec[EL_PKT_UDP_LSB] || fl[EL_TCPF_SYN] || cfg_untracked == 2'd0) return EL_LKS_NEW;
+    return EL_LKS_ABSENT;
+  endfunction
+
+  typedef struct {
+    entry_t e;
+    logic [EL_LKS_W-1:0] status;
+    logic [EL_CTX_W-1:0] ctx;
+  } delivery_t;
+  delivery_t deliveries[$];
+
+  // start one delivery per cycle; parked flows wait
+  task automatic start_delivery();
+    entry_t e;
+    delivery_t d;
+    bit found;
+    found = 0;
+    if (priority_q.size() != 0) begin
+      e = priority_q.pop_front();
+      found = 1;
+    end else if (arrivals.size() != 0) begin
+      e = arrivals.pop_front();
+      if (parked[e.flow] || wait_list[e.flow].size() != 0) begin
+        wait_list[e.flow].push_back(e);
+      end else begin
+        found = 1;
+      end
+    end
+    if (found) begin
+      d.e = e;
+      d.status = lookup_status(e);
+      if (d.status == EL_LKS_NEW) begin
+        created[e.flow] = 1;
+        ctx_store[e.flow] = '0;
+        ctx_store[e.flow][EL_CTX_SLOT_LSB+:32] = 32'(e.flow + 100);
+      end
+      if (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) pins[e.flow]++;
+      d.ctx = (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) ? ctx_store[e.flow] : '0;
+      d.e.ready_at = cycle + DELIVERY_DELAY;
+      deliveries.push_back(d);
+    end
+  endtask
+
+  // output register of the stub
+  bit presented = 0;
+  delivery_t shown;
+  // The unit samples the record at the rising edge; a new one is shown at the falling edge.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (fc_valid && fc_ready) begin
+        presented <= 0;
+        observe_input(shown);
+      end
+      if ($urandom_range(99) < 85 && deliveries.size() < DELIVERY_DEPTH) start_delivery();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && !presented && deliveries.size() != 0 && deliveries[0].e.ready_at <= cycle) begin
+      shown = deliveries.pop_front();
+      presented <= 1;
+    end
+  end
+  assign fc_valid  = presented;
+  assign fc_pkt    = shown.e.rec;
+  assign fc_flow   = EL_FLOW_W'(shown.e.flow);
+  assign fc_ctx    = shown.ctx;
+  assign fc_status = shown.status;
+
+  // context writes and operations
+  always @(posedge clk) begin
+    fc_ctx_ready <= ($urandom_range(99) < ready_percent);
+    fc_op_ready  <= ($urandom_range(99) < ready_percent);
+    if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
+      if ((fc_ctx_mask & ~EL_TCP_OWNED_MASK) != '0) begin
+        $display("ERROR: %s", $sformatf("context write outside el_tcp bytes: %h", fc_ctx_mask));
+        errors++;
+      end
+      for (int b = 0; b < 64; b++) begin
+        if (fc_ctx_mask[b]) ctx_store[int'(fc_ctx_flow)][b*8+:8] = fc_ctx_data[b*8+:8];
+      end
+    end
+    if (rst_n && fc_op_valid && fc_op_ready) begin
+      observe_op(int'(fc_op_flow), fc_op);
+      if ($test$plusargs("trace")) $display("%0d op %0d flow %0d deliveries %0d wait %0d", cycle, fc_op, fc_op_flow, deliveries.size(), wait_list[int'(fc_op_flow)].size());
+      case (fc_op)
+        EL_FCOP_UNPIN: pins[int'(fc_op_flow)]--;
+        EL_FCOP_PARK: begin
+          entry_t keep[$];
+          keep.delete();
+          parked[int'(fc_op_flow)] = 1;
+          // deliveries past the lookup but not shown go back to the wait list
+          foreach (deliveries[i]) begin
+            if (deliveries[i].e.flow == int'(fc_op_flow) && !deliveries[i].e.from_rsm) begin
+              keep.push_back(deliveries[i].e);
+              pins[int'(fc_op_flow)]--;
+            end
+          end
+          deliveries = deliveries.find(x) with (!(x.e.flow == int'(fc_op_flow) &&
+              !x.e.from_rsm));
+          for (int i = keep.size() - 1; i >= 0; i--) wait_list[int'(fc_op_flow)].push_front(keep[i]);
+        end
+        EL_FCOP_UNPARK: begin
+          parked[int'(fc_op_flow)] = 0;
+          for (int i = wait_list[int'(fc_op_flow)].size() - 1; i >= 0; i--) begin
+            arrivals.push_front(wait_list[int'(fc_op_flow)][i]);
+          end
+          wait_list[int'(fc_op_flow)].delete();
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Reassembly stub
+  // ==========================================================================
+  typedef struct {
+    int pkt;
+    logic [31:0] seq;
+    int plen;
+  } held_t;
+  held_t held[FLOWS][2][$];
+
+  function automatic bit conflicts(int id, int flow, bit dir);
+    frame_t f;
+    f = frames[id];
+    foreach (held[flow][dir][i]) begin
+      frame_t h;
+      logic [31:0] a, b;
+      h = frames[held[flow][dir][i].pkt];
+      a = f.seq - h.seq;
+      b = h.seq - f.seq;
+      if ((a[31] == 0 && a < h.plen) || (b[31] == 0 && b < f.plen)) begin
+        if (h.version != f.version) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
+                                     bit conflict, int flow, bit dir);
+    entry_t e;
+    logic [EL_AUX_W-1:0] aux;
+    aux = '0;
+    aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(held[flow][dir].size());
+    aux[EL_AUX_LOWSEQ_LSB+:32] = (held[flow][dir].size() != 0) ? held[flow][dir][0].seq : 32'd0;
+    aux[EL_AUX_LAST_LSB] = last;
+    aux[EL_TCP_AUX_ORIGIN] = origin;
+    aux[EL_TCP_AUX_CONFLICT] = conflict;
+    frames[id].ptype = ptype;
+    frames[id].aux = aux;
+    frames[id].state = 0;
+    e.flow = flow; e.pkt = id; e.rec = make_pkt(id); e.from_rsm = 1; e.ready_at = 0;
+    priority_q.push_back(e);
+  endfunction
+
+  function automatic void hold_insert(int id, int flow, bit dir);
+    held_t h;
+    int at;
+    h.pkt = id; h.seq = frames[id].seq; h.plen = frames[id].plen;
+    at = held[flow][dir].size();
+    foreach (held[flow][dir][i]) begin
+      logic [31:0] diff;
+      diff = h.seq - held[flow][dir][i].seq;
+      if (diff[31] && at == held[flow][dir].size()) at = i;
+    end
+    held[flow][dir].insert(at, h);
+  endfunction
+
+  task automatic rsm_command(logic [EL_RSOP_W-1:0] op, logic [EL_PKT_W-1:0] pkt, int flow,
+                             logic [31:0] seq);
+    int id;
+    bit dir;
+    id = int'(pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]);
+    dir = pkt[EL_PKT_DIR_LSB];
+    case (op)
+      EL_RSOP_HOLD: begin
+        pins[flow]--;
+        if (held[flow][dir].size() >= EL_HELD_MAX) begin
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
+        end else if (conflicts(id, flow, dir)) begin
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir);
+        end else begin
+          frames[id].state = 1;
+          hold_insert(id, flow, dir);
+        end
+      end
+      EL_RSOP_RELEASE: begin
+        if (pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]) begin
+          rsm_answer(id, EL_PTYPE_REINJECT, 0, 1, conflicts(id, flow, dir), flow, dir);
+        end else begin
+          logic [31:0] edge_seq;
+          edge_seq = seq;
+          while (held[flow][dir].size() != 0) begin
+            logic [31:0] diff;
+            held_t h;
+            int copy;
+            diff = held[flow][dir][0].seq - edge_seq;
+            if (diff != 0 && diff[31] == 0) break;
+            h = held[flow][dir].pop_front();
+            diff = (h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN])) - edge_seq;
+            if (diff[31] == 0) edge_seq = h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN]);
+            frames[h.pkt].state = 2;
+            copy = new_frame(flow, dir, 0, h.seq, h.plen, frames[h.pkt].flags,
+                             frames[h.pkt].version);
+            rsm_answer(copy, EL_PTYPE_REINJECT, 0, 0, 0, flow, dir);
+          end
+          mark_last(flow, dir);
+        end
+      end
+      EL_RSOP_SKIP: begin
+        while (held[flow][dir].size() != 0) begin
+          held_t h;
+          int copy;
+          h = held[flow][dir].pop_front();
+          frames[h.pkt].state = 2;
+          copy = new_frame(flow, dir, 0, h.seq, h.plen, frames[h.pkt].flags,
+                           frames[h.pkt].version);
+          rsm_answer(copy, EL_PTYPE_REINJECT, 0, 0, 0, flow, dir);
+        end
+        mark_last(flow, dir);
+      end
+      default: begin
+        foreach (held[flow][dir][i]) frames[held[flow][dir][i].pkt].state = 2;
+        held[flow][dir].delete();
+      end
+    endcase
+  endtask
+
+  // the last released segment carries the new summary
+  function automatic void mark_last(int flow, bit dir);
+    entry_t e;
+    if (priority_q.size() == 0 || priority_q[$].flow != flow) begin
+      $display("ERROR: %s", $sformatf("release with nothing to re-inject, flow %0d", flow));
+      errors++;
+      return;
+    end
+    e = priority_q.pop_back();
+    rsm_answer(e.pkt, EL_PTYPE_REINJECT, 1, 0, 0, flow, dir);
+  endfunction
+
+  always @(posedge clk) begin
+    rsm_ready <= ($urandom_range(99) < ready_percent);
+    if (rst_n && rsm_valid && rsm_ready) begin
+      observe_rsm(int'(rsm_flow), rsm_op, rsm_pkt, rsm_seq);
+      rsm_command(rsm_op, rsm_pkt, int'(rsm_flow), rsm_seq);
+    end
+  end
+
+  // ==========================================================================
+  // Packet buffer, dispatcher and event stubs
+  // ==========================================================================
+  always @(posedge clk) begin
+    pbuf_ready <= ($urandom_range(99) < ready_percent);
+    disp_ready <= ($urandom_range(99) < ready_percent);
+    evq_ready  <= ($urandom_range(99) < ready_percent);
+    if ($test$plusargs("trace") && dut.dp_valid && dut.dp_flow == 1)
+      $display("%0d dp flow 1 pkt %0d divert %0d live %0d c0 %0d op %0d touch %0d hazard %0d",
+               cycle, dut.dp_pkt[10:0], dut.dp_divert, dut.dispatch, dut.dp_c0_valid,
+               dut.dp_c0_op, dut.dp_park_touch, dut.hazard);
+    if (rst_n && pbuf_valid && pbuf_ready) begin
+      observe_pbuf();
+    end
+    if (rst_n && disp_valid && disp_ready) begin
+      observe_range(disp_rng);
+    end
+    if (rst_n && evq_valid && evq_ready) begin
+      observe_event(evq_event);
+    end
+    if (rst_n) begin
+      for (int c = 0; c < 7; c++) if (cnt_inc[c]) counts_seen[c]++;
+      if (gen_inc_valid) gen_live[gen_inc_gen]++;
+      if (gen_dec_valid) gen_live[gen_dec_gen]--;
+    end
+  end
+
+  int counts_seen[7];
+  int counts_expected[7];
+  int gen_live[2];
+  int gen_expected[2];
+
+  // ==========================================================================
+  // Observed and expected outputs, per flow
+  // ==========================================================================
+  string seen_pbuf[FLOWS][$];
+  string want_pbuf[FLOWS][$];
+  string seen_rng[FLOWS][$];
+  string want_rng[FLOWS][$];
+  string seen_rsm[FLOWS][$];
+  string want_rsm[FLOWS][$];
+  string seen_op[FLOWS][$];
+  string want_op[FLOWS][$];
+  string seen_ev[FLOWS][$];
+  string want_ev[FLOWS][$];
+  string untracked_pbuf[$];
+  string untracked_want[$];
+  int pending_last[int];
+
+  function automatic void observe_pbuf();
+    int id;
+    string s;
+    id = int'(pbuf_pkt);
+    s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, pbuf_tracked, pbuf_vd_valid,
+                  pbuf_vd_valid ? pbuf_verdict : 2'd0);
+    if (!frames.exists(id) || frames[id].state != 0) begin
+      $display("ERROR: %s", $sformatf("pbuf record for a frame that is not live: %0d state %0d",
+                                      id, frames.exists(id) ? frames[id].state : -1));
+      errors++;
+    end else begin
+      frames[id].state = 2;
+    end
+    if (pbuf_tracked) begin
+      seen_pbuf[int'(pbuf_flow)].push_back(s);
+      pins[int'(pbuf_flow)]--;
+      if (!pbuf_vd_valid) pending_last[id] = pending_last.exists(id) ? pending_last[id] + 1 : 1;
+    end else begin
+      untracked_pbuf.push_back(s);
+    end
+  endfunction
+
+  // scanned bytes, in stream order per direction
+  logic [31:0] scan_next[FLOWS][2];
+  bit scan_started[FLOWS][2];
+  bit evasion_seen[FLOWS];
+
+  function automatic void observe_range(logic [EL_RNG_W-1:0] r);
+    int id, flow, len, off;
+    bit dir, restart, last;
+    logic [31:0] soff, first_seq;
+    id = int'(r[EL_RNG_PKT_LSB+:EL_PKT_ID_W]);
+    flow = int'(r[EL_RNG_FLOW_LSB+:EL_FLOW_W]);
+    dir = r[EL_RNG_DIR_LSB];
+    off = int'(r[EL_RNG_OFF_LSB+:EL_OFF_W]);
+    len = int'(r[EL_RNG_LEN_LSB+:EL_LEN_W]);
+    soff = r[EL_RNG_SOFF_LSB+:32];
+    restart = r[EL_RNG_RESTART_LSB];
+    last = r[EL_RNG_LAST_LSB];
+    seen_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d",
+                                       id, off, len, soff, restart, last));
+    if (r[EL_RNG_SLOT_LSB+:EL_SLOT_W] != EL_SLOT_W'(flow + 100)) begin
+      $display("ERROR: %s", $sformatf("range slot wrong for flow %0d", flow));
+      errors++;
+    end
+    if (!frames.exists(id) || frames[id].flow != flow || frames[id].dir != dir) begin
+      $display("ERROR: %s", $sformatf("range for an unknown frame %0d", id));
+      errors++;
+      return;
+    end
+    if (off < POFF || off + len > POFF + frames[id].plen) begin
+      $display("ERROR: %s", $sformatf("range outside the payload of frame %0d: off %0d len %0d plen %0d seq %0d ptype %0d", id, off, len, frames[id].plen, frames[id].seq, frames[id].ptype));
+      errors++;
+    end
+    if (frames[id].version != 0 && !evasion_seen[flow] && len != 0) begin
+      $display("ERROR: %s", $sformatf("bytes of a conflicting segment scanned, frame %0d", id));
+      errors++;
+    end
+    // continuity of the scanned stream
+    if (!frames[id].udp && len != 0) begin
+      first_seq = frames[id].seq + 32'(frames[id].flags[EL_TCPF_SYN]) + 32'(off - POFF);
+      if (scan_started[flow][dir] && !restart && first_seq != scan_next[flow][dir]) begin
+        $display("ERROR: %s", $sformatf("scan gap or overlap flow %0d dir %0d: got %0d want %0d", flow, dir, first_seq,
+               scan_next[flow][dir]));
+        errors++;
+      end
+      if (scan_started[flow][dir] && restart) begin
+        logic [31:0] ahead;
+        ahead = first_seq - scan_next[flow][dir];
+        if (ahead[31]) begin
+          $display("ERROR: %s", $sformatf("restart went back in the stream flow %0d", flow));
+          errors++;
+        end
+      end
+      scan_started[flow][dir] = 1;
+      scan_next[flow][dir] = first_seq + 32'(len);
+    end
+    if (last) begin
+      pending_last[id] = pending_last.exists(id) ? pending_last[id] - 1 : -1;
+    end
+  endfunction
+
+  function automatic void observe_rsm(int flow, logic [EL_RSOP_W-1:0] op,
+                                      logic [EL_PKT_W-1:0] p, logic [31:0] seq);
+    string s;
+    s = $sformatf("op %0d dir %0d seq %0d cmp %0d", op, p[EL_PKT_DIR_LSB],
+                  (op == EL_RSOP_FREE) ? 32'd0 : seq, p[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]);
+    seen_rsm[flow].push_back(s);
+    if ($test$plusargs("trace")) $display("%0d rsm flow %0d %s pkt %0d", cycle, flow, s, p[EL_PKT_ID_LSB+:EL_PKT_ID_W]);
+  endfunction
+
+  function automatic void observe_op(int flow, logic [EL_FCOP_W-1:0] op);
+    seen_op[flow].push_back($sformatf("op %0d", op));
+  endfunction
+
+  function automatic void observe_event(logic [EL_EVENT_W-1:0] ev);
+    int flow;
+    flow = int'(ev[EL_EV_SLOT_LSB+:32]) - 100;
+    if (flow < 0 || flow >= FLOWS) begin
+      $display("ERROR: %s", $sformatf("event with a bad slot"));
+      errors++;
+      return;
+    end
+    seen_ev[flow].push_back($sformatf("type %0d dir %0d dropped %0d offset %0d",
+                                      ev[EL_EV_TYPE_LSB+:8], ev[EL_EV_FLAGS_LSB+EL_EVF_DIR],
+                                      ev[EL_EV_FLAGS_LSB+EL_EVF_DROPPED],
+                                      ev[EL_EV_OFFSET_LSB+:32]));
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  typedef struct packed {
+    bit valid;
+    bit udp;
+    bit evasion;
+    bit closing;
+    bit [1:0] restart;
+    logic [1:0][31:0] next;
+    logic [1:0][31:0] base;
+    logic [1:0][31:0] low;
+    logic [1:0][31:0] drop;
+    bit [1:0] fin;
+    bit [1:0] dropv;
+    bit [1:0] seen;
+    logic [1:0][31:0] count;
+    int gen;
+    int epoch;
+    logic [31:0] seen_time;
+    int park;
+    bit tail;
+    int tail_pkt;
+    bit blocked;
+  } model_t;
+
+  model_t m[FLOWS];
+  entry_t deferred[FLOWS][$];
+  logic [EL_PKT_W-1:0] deferred_rec[FLOWS][$];
+
+  function automatic bit after(logic [31:0] a, logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return (d != 0) && !d[31];
+  endfunction
+
+  function automatic void want_pb(int flow, int id, bit tracked, bit vd, int verdict);
+    string s;
+    s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, tracked, vd, vd ? verdict : 0);
+    if (tracked) want_pbuf[flow].push_back(s);
+    else untracked_want.push_back(s);
+  endfunction
+
+  function automatic void want_range(int flow, int id, logic [31:0] first, logic [31:0] stop,
+                                     bit restart, bit last);
+    frame_t f;
+    logic [31:0] soff;
+    int off;
+    f = frames[id];
+    off = POFF + int'(first - (f.seq + 32'(f.flags[EL_TCPF_SYN])));
+    soff = f.udp ? 32'd0 : first - m[flow].base[f.dir];
+    want_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d",
+                                       id, f.udp ? POFF : off, int'(stop - first), soff,
+                                       restart, last));
+  endfunction
+
+  function automatic void want_cmd(int flow, logic [EL_RSOP_W-1:0] op, bit dir, logic [31:0] seq, bit cmp);
+    want_rsm[flow].push_back($sformatf("op %0d dir %0d seq %0d cmp %0d", op, dir,
+                                       (op == EL_RSOP_FREE) ? 32'd0 : seq, cmp));
+  endfunction
+
+  function automatic void want_fcop(int flow, logic [EL_FCOP_W-1:0] op);
+    want_op[flow].push_back($sformatf("op %0d", op));
+  endfunction
+
+  function automatic void want_event(int flow, logic [7:0] kind, bit dir, bit dropped, logic [31:0] off);
+    want_ev[flow].push_back($sformatf("type %0d dir %0d dropped %0d offset %0d", kind, dir,
+                                      dropped, off));
+  endfunction
+
+  function automatic void model_close(int flow, bit dir);
+    m[flow].closing = 1;
+    want_fcop(flow, EL_FCOP_CLOSE);
+    if (m[flow].count[dir] != 0) want_cmd(flow, EL_RSOP_FREE, dir, 0, 0);
+    if (m[flow].count[!dir] != 0) want_cmd(flow, EL_RSOP_FREE, !dir, 0, 0);
+    m[flow].count[0] = 0;
+    m[flow].count[1] = 0;
+    want_event(flow, EL_EVT_FLOW_END, dir, 0, 0);
+    gen_expected[m[flow].gen]--;
+  endfunction
+
+  function automatic void mark_drop(int flow, bit dir, logic [31:0] seq);
+    if (!m[flow].dropv[dir]) begin
+      m[flow].dropv[dir] = 1;
+      m[flow].drop[dir] = seq;
+    end
+  endfunction
+
+  // One record in the order the unit applies it
+  function automatic void model_record(int flow, int id, logic [EL_PKT_W-1:0] rec,
+                                       logic [EL_LKS_W-1:0] status, bit from_side);
+    logic [2:0] ptype;
+    bit dir, syn, fin, rst, udp, last, origin, conflict;
+    logic [31:0] seq, ds, dend, fe, aux_low;
+    int plen, aux_count;
+    model_t s;
+    ptype = rec[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+    dir = rec[EL_PKT_DIR_LSB];
+    udp = rec[EL_PKT_UDP_LSB];
+    syn = rec[EL_PKT_FLAGS_LSB+EL_TCPF_SYN];
+    fin = rec[EL_PKT_FLAGS_LSB+EL_TCPF_FIN];
+    rst = rec[EL_PKT_FLAGS_LSB+EL_TCPF_RST];
+    seq = rec[EL_PKT_SEQ_LSB+:32];
+    plen = int'(rec[EL_PKT_PLEN_LSB+:EL_LEN_W]);
+    ds = seq + 32'(syn);
+    dend = ds + 32'(plen);
+    fe = dend + 32'(fin);
+    aux_low = rec[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32];
+    aux_count = int'(rec[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W]);
+    last = (ptype == EL_PTYPE_REINJECT) && rec[EL_PKT_AUX_LSB+EL_AUX_LAST_LSB];
+    origin = (ptype == EL_PTYPE_REINJECT) && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN];
+    conflict = rec[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT];
+
+    if (status == EL_LKS_FULL) begin
+      if (id >= 0) want_pb(flow, id, 0, 1, cfg_table_full_drop ? 1 : 0);
+      if (id >= 0 && cfg_table_full_drop) counts_expected[6]++;
+      return;
+    end
+    if (status == EL_LKS_ABSENT) begin
+      if (id >= 0) want_pb(flow, id, 0, 1, (cfg_untracked == 2) ? 1 : 0);
+      if (id >= 0) counts_expected[2]++;
+      return;
+    end
+    if ((ptype == EL_PTYPE_PKT || ptype == EL_PTYPE_HOLD_TMO || ptype == EL_PTYPE_IDLE_TMO) &&
+        m[flow].park != 0 && !from_side) begin
+      deferred[flow].push_back('{flow, id, rec, 0, 0});
+      return;
+    end
+    s = m[flow];
+
+    if (ptype == EL_PTYPE_HOLD_TMO) begin
+      if (s.valid && !s.closing && s.count[dir] != 0 && s.low[dir] == aux_low) begin
+        want_event(flow, EL_EVT_HOLD_TMO, dir, cfg_hold_drop, s.next[dir]);
+        counts_expected[3]++;
+        if (cfg_hold_drop) begin
+          want_cmd(flow, EL_RSOP_FREE, dir, 0, 0);
+          m[flow].count[dir] = 0;
+          mark_drop(flow, dir, s.low[dir]);
+          want_fcop(flow, EL_FCOP_UNPIN);
+        end else begin
+          want_cmd(flow, EL_RSOP_SKIP, dir, s.next[dir], 0);
+          mark_drop(flow, dir, s.next[dir]);
+          m[flow].restart[dir] = 1;
+          if (m[flow].park == 0) want_fcop(flow, EL_FCOP_PARK);
+          want_fcop(flow, EL_FCOP_UNPIN);
+          m[flow].park = 1;
+          m[flow].tail = 0;
+        end
+      end else begin
+        want_fcop(flow, EL_FCOP_UNPIN);
+      end
+      return;
+    end
+
+    if (ptype == EL_PTYPE_IDLE_TMO) begin
+      logic [31:0] age;
+      age = now - s.seen_time;
+      if (s.valid && !s.closing && !after(cfg_idle_timeout, age) && !age[31]) begin
+        model_close(flow, dir);
+        want_fcop(flow, EL_FCOP_UNPIN);
+      end else begin
+        want_fcop(flow, EL_FCOP_UNPIN);
+      end
+      return;
+    end
+
+    if (ptype == EL_PTYPE_HOLD_NAK) begin
+      if (m[flow].count[dir] != 0) m[flow].count[dir] = m[flow].count[dir] - 1;
+      if (seq == s.low[dir]) m[flow].low[dir] = aux_low;
+      if (conflict) begin
+        m[flow].evasion = 1;
+        evasion_seen[flow] = 1;
+        want_event(flow, EL_EVT_EVASION, dir, !cfg_evasion_fwd, seq);
+        counts_expected[4]++;
+        want_pb(flow, id, 1, 1, cfg_evasion_fwd ? 0 : 1);
+        if (!cfg_evasion_fwd) mark_drop(flow, dir, seq);
+      end else begin
+        want_pb(flow, id, 1, 1, 1);
+      end
+      return;
+    end
+
+    if (s.blocked) begin
+      want_pb(flow, id, 1, 1, 1);
+      counts_expected[5]++;
+      if (!udp && plen != 0) mark_drop(flow, dir, ds);
+      if (origin) end_park(flow);
+      if (last) begin
+        m[flow].count[dir] = aux_count;
+        m[flow].low[dir] = aux_low;
+        if (m[flow].tail) begin
+          frame_t t;
+          logic [31:0] t_end;
+          t = frames[m[flow].tail_pkt];
+          t_end = t.seq + 32'(t.flags[EL_TCPF_SYN]) + 32'(t.plen);
+          want_range(flow, m[flow].tail_pkt, t_end, t_end, 0, 1);
+        end
+        end_park(flow);
+      end
+      return;
+    end
+
+    if (udp) begin
+      if (!s.valid || status == EL_LKS_NEW) begin
+        m[flow] = '0;
+        m[flow].valid = 1;
+        m[flow].udp = 1;
+        m[flow].gen = int'(cur_gen);
+        gen_expected[cur_gen]++;
+      end
+      if (plen == 0) want_pb(flow, id, 1, 1, 0);
+      else begin
+        want_pb(flow, id, 1, 0, 0);
+        want_range(flow, id, ds, dend, 1, 1);
+      end
+      return;
+    end
+
+    if (origin) begin
+      want_pb(flow, id, 1, conflict && !cfg_evasion_fwd, 1);
+      if (conflict) begin
+        m[flow].evasion = 1;
+        evasion_seen[flow] = 1;
+        want_event(flow, EL_EVT_EVASION, dir, !cfg_evasion_fwd, seq);
+        counts_expected[4]++;
+      end
+      if (conflict && !cfg_evasion_fwd) begin
+        mark_drop(flow, dir, s.next[dir]);
+        end_park(flow);
+      end else begin
+        want_range(flow, id, s.next[dir], s.low[dir], s.restart[dir], 0);
+        m[flow].restart[dir] = 0;
+        m[flow].next[dir] = s.low[dir];
+        want_cmd(flow, EL_RSOP_RELEASE, dir, s.low[dir], 0);
+        m[flow].tail = 1;
+        m[flow].tail_pkt = id;
+      end
+      return;
+    end
+
+    // TCP segments
+    if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
+    if (s.closing && !syn) begin
+      want_pb(flow, id, 1, 1, (cfg_untracked == 2) ? 1 : 0);
+      counts_expected[2]++;
+      return;
+    end
+    if (rst && !syn) begin
+      logic [31:0] rel;
+      rel = seq - s.next[dir];
+      if (!s.seen[dir] || !s.valid || status == EL_LKS_NEW || (!rel[31] && rel <= WINDOW)) begin
+        want_pb(flow, id, 1, 1, 0);
+        if (s.valid && status != EL_LKS_NEW) model_close(flow, dir);
+      end else begin
+        want_pb(flow, id, 1, 1, 1);
+        counts_expected[1]++;
+      end
+      return;
+    end
+    if (!s.valid || status == EL_LKS_NEW || !s.seen[dir] ||
+        (syn && ptype == EL_PTYPE_PKT && ds != s.next[dir])) begin
+      if (!s.valid || status == EL_LKS_NEW) begin
+        m[flow] = '0;
+        m[flow].valid = 1;
+        m[flow].gen = int'(cur_gen);
+        m[flow].seen_time = now;
+        gen_expected[cur_gen]++;
+      end else if (s.seen[dir]) begin
+        if (s.count[dir] != 0) want_cmd(flow, EL_RSOP_FREE, dir, 0, 0);
+        if (s.count[!dir] != 0) want_cmd(flow, EL_RSOP_FREE, !dir, 0, 0);
+        if (s.closing) begin
+          want_fcop(flow, EL_FCOP_REOPEN);
+          gen_expected[cur_gen]++;
+        end else if (s.gen != int'(cur_gen)) begin
+          gen_expected[s.gen]--;
+          gen_expected[cur_gen]++;
+        end
+        m[flow] = '0;
+        m[flow].valid = 1;
+        m[flow].gen = int'(cur_gen);
+        m[flow].epoch = s.epoch + 1;
+        m[flow].seen_time = now;
+        m[flow].blocked = s.blocked;
+      end
+      m[flow].seen[dir] = 1;
+      m[flow].next[dir] = fe;
+      m[flow].base[dir] = ds;
+      m[flow].count[dir] = 0;
+      m[flow].dropv[dir] = 0;
+      m[flow].fin[dir] = 0;
+      m[flow].restart[dir] = 1;
+      if (dend != ds) begin
+        want_pb(flow, id, 1, 0, 0);
+        want_range(flow, id, ds, dend, 1, 1);
+        m[flow].restart[dir] = 0;
+      end else begin
+        want_pb(flow, id, 1, 1, 0);
+      end
+      if (fin) begin
+        m[flow].fin[dir] = 1;
+        if (m[flow].fin[!dir]) model_close(flow, dir);
+      end
+      return;
+    end
+    if (fe == seq) begin
+      want_pb(flow, id, 1, 1, 0);
+      if (last) finish_release(flow, dir, s.next[dir], aux_count, aux_low, 0, id);
+      return;
+    end
+    if (!after(fe, s.next[dir])) begin
+      if (ptype == EL_PTYPE_REINJECT) want_pb(flow, id, 1, 1, 1);
+      else begin
+        want_pb(flow, id, 1, 1, (s.dropv[dir] && after(fe, s.drop[dir])) ? 1 : 0);
+        counts_expected[0]++;
+      end
+      if (last) finish_release(flow, dir, s.next[dir], aux_count, aux_low, 0, id);
+      return;
+    end
+    if (!after(seq, s.next[dir]) || ptype == EL_PTYPE_REINJECT) begin
+      logic [31:0] first;
+      bit restart;
+      first = s.next[dir];
+      restart = s.restart[dir];
+      if (after(seq, s.next[dir])) begin
+        mark_drop(flow, dir, s.next[dir]);
+        first = ds;
+        restart = 1;
+        m[flow].restart[dir] = 1;
+      end
+      if (after(s.next[dir], seq) && s.dropv[dir] && after(s.next[dir], s.drop[dir]) &&
+          ptype == EL_PTYPE_PKT) begin
+        want_pb(flow, id, 1, 1, 1);
+        counts_expected[0]++;
+        return;
+      end
+      if (ptype == EL_PTYPE_PKT && s.count[dir] != 0 && after(fe, s.low[dir])) begin
+        want_cmd(flow, EL_RSOP_RELEASE, dir, s.low[dir], 1);
+        if (m[flow].park == 0) want_fcop(flow, EL_FCOP_PARK);
+        want_fcop(flow, EL_FCOP_UNPIN);
+        m[flow].park = 1;
+        m[flow].tail = 0;
+        return;
+      end
+      if (first == dend) want_pb(flow, id, 1, 1, 0);
+      else begin
+        want_pb(flow, id, 1, 0, 0);
+        want_range(flow, id, first, dend, restart, 1);
+        m[flow].restart[dir] = 0;
+      end
+      m[flow].next[dir] = fe;
+      if (m[flow].dropv[dir] && ((fe - m[flow].drop[dir]) >> 30) == 1) m[flow].dropv[dir] = 0;
+      if (last) begin
+        finish_release(flow, dir, fe, aux_count, aux_low, fin, id);
+        return;
+      end
+      if (fin) begin
+        m[flow].fin[dir] = 1;
+        if (m[flow].fin[!dir]) begin
+          model_close(flow, dir);
+          return;
+        end
+      end
+      if (ptype == EL_PTYPE_PKT && s.count[dir] != 0 && fe == s.low[dir]) begin
+        want_cmd(flow, EL_RSOP_RELEASE, dir, s.low[dir], 0);
+        if (m[flow].park == 0) want_fcop(flow, EL_FCOP_PARK);
+        m[flow].park = 1;
+        m[flow].tail = 0;
+      end
+      return;
+    end
+    if ((seq - s.next[dir]) <= WINDOW) begin
+      want_cmd(flow, EL_RSOP_HOLD, dir, seq, 0);
+      if (s.count[dir] == 0 || after(s.low[dir], seq)) m[flow].low[dir] = seq;
+      if (s.count[dir] < 15) m[flow].count[dir] = m[flow].count[dir] + 1;
+      return;
+    end
+    want_pb(flow, id, 1, 1, 1);
+    counts_expected[1]++;
+  endfunction
+
+  // last re-injected segment: summary, tail of the compared segment, more
+  function automatic void finish_release(int flow, bit dir, logic [31:0] next_now, int aux_count,
+                                         logic [31:0] aux_low, bit fin_here, int id);
+    logic [31:0] next_after;
+    bit fin_any;
+    next_after = next_now;
+    fin_any = fin_here;
+    m[flow].count[dir] = aux_count;
+    m[flow].low[dir] = aux_low;
+    if (m[flow].tail) begin
+      frame_t f;
+      logic [31:0] f_ds, f_dend, f_fe;
+      f = frames[m[flow].tail_pkt];
+      f_ds = f.seq + 32'(f.flags[EL_TCPF_SYN]);
+      f_dend = f_ds + 32'(f.plen);
+      f_fe = f_dend + 32'(f.flags[EL_TCPF_FIN]);
+      if (after(f_fe, next_after)) begin
+        want_range(flow, m[flow].tail_pkt, next_after,
+                   after(f_dend, next_after) ? f_dend : next_after, 0, 1);
+        next_after = f_fe;
+        fin_any = fin_any || f.flags[EL_TCPF_FIN];
+        m[flow].next[dir] = f_fe;
+      end else begin
+        want_range(flow, m[flow].tail_pkt, f_dend, f_dend, 0, 1);
+      end
+      m[flow].tail = 0;
+    end
+    if (fin_any) begin
+      m[flow].fin[dir] = 1;
+      if (m[flow].fin[!dir]) begin
+        model_close(flow, dir);
+        end_park(flow);
+        return;
+      end
+    end
+    if (aux_count != 0 && !after(aux_low, next_after)) begin
+      want_cmd(flow, EL_RSOP_RELEASE, dir, aux_low, 0);
+    end else begin
+      end_park(flow);
+    end
+  endfunction
+
+  // deferred records of the flow run first; a new park keeps the flow parked
+  function automatic void end_park(int flow);
+    m[flow].park = 2;
+    m[flow].tail = 0;
+    while (deferred[flow].size() != 0 && m[flow].park == 2) begin
+      entry_t e;
+      e = deferred[flow].pop_front();
+      model_record(flow, e.pkt, e.rec, EL_LKS_HIT, 1);
+    end
+    if (m[flow].park == 2) begin
+      m[flow].park = 0;
+      want_fcop(flow, EL_FCOP_UNPARK);
+    end
+  endfunction
+
+  function automatic void observe_input(delivery_t d);
+    if ($test$plusargs("trace")) $display("%0d in flow %0d pkt %0d ptype %0d status %0d seq %0d len %0d aux %h", cycle, d.e.flow, d.e.pkt, d.e.rec[EL_PKT_PTYPE_LSB+:3], d.status, d.e.rec[EL_PKT_SEQ_LSB+:32], d.e.rec[EL_PKT_PLEN_LSB+:12], d.e.rec[EL_PKT_AUX_LSB+:40]);
+    model_record(d.e.flow, d.e.pkt, d.e.rec, d.status, 0);
+  endfunction
+
+  // ==========================================================================
+  // Traffic helpers
+  // ==========================================================================
+  function automatic int send(int flow, bit dir, logic [31:0] seq, int plen, logic [7:0] flags,
+                              int version = 0);
+    int id;
+    id = new_frame(flow, dir, 0, seq, plen, flags, version);
+    queue_packet(id);
+    return id;
+  endfunction
+
+  localparam logic [7:0] F_SYN = 8'h02;
+  localparam logic [7:0] F_SYNACK = 8'h12;
+  localparam logic [7:0] F_ACK = 8'h10;
+  localparam logic [7:0] F_FIN = 8'h11;
+  localparam logic [7:0] F_RST = 8'h04;
+
+  task automatic handshake(int flow, logic [31:0] isn0, logic [31:0] isn1);
+    void'(send(flow, 0, isn0, 0, F_SYN));
+    void'(send(flow, 1, isn1, 0, F_SYNACK));
+    void'(send(flow, 0, isn0 + 1, 0, F_ACK));
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (idle && arrivals.size() == 0 && priority_q.size() == 0 && deliveries.size() == 0 &&
+          !presented) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  function automatic void set_blocked(int flow);
+    ctx_store[flow][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED] = 1'b1;
+    m[flow].blocked = 1;
+  endfunction
+
+  function automatic void expect_true(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      $display("ERROR: %s", $sformatf("check failed: %s", what));
+      errors++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Directed sequences
+  // ==========================================================================
+  task automatic run_directed();
+    int f;
+    logic [31:0] a;
+    // handshake and in order, both directions
+    f = 0;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1001, 100, F_ACK));
+    void'(send(f, 0, 1101, 200, F_ACK));
+    void'(send(f, 1, 5001, 300, F_ACK));
+    // full and partial retransmission
+    void'(send(f, 0, 1001, 100, F_ACK));
+    void'(send(f, 0, 1201, 150, F_ACK));
+    // future within and beyond the window, then the gap fill
+    void'(send(f, 0, 1501, 100, F_ACK));
+    void'(send(f, 0, 1351, 0, F_ACK));
+    void'(send(f, 0, 1351 + WINDOW + 10, 100, F_ACK));
+    void'(send(f, 0, 1401, 50, F_ACK));
+    void'(send(f, 0, 1351, 50, F_ACK));
+    void'(send(f, 0, 1601, 64, F_ACK));
+    wait_idle();
+    expect_true(want_rsm[f].size() != 0, "hold and release commands");
+
+    // sequence wrap across 2^32
+    f = 1;
+    handshake(f, 32'hFFFF_FF00, 32'h7000_0000);
+    a = 32'hFFFF_FF01;
+    void'(send(f, 0, a, 200, F_ACK));
+    void'(send(f, 0, a + 300, 100, F_ACK));
+    void'(send(f, 0, a + 200, 100, F_ACK));
+    void'(send(f, 0, a + 100, 150, F_ACK));
+    wait_idle();
+
+    // FIN from both sides, then a late ACK on the closing flow
+    f = 2;
+    handshake(f, 32'd10, 32'd20);
+    void'(send(f, 0, 11, 40, F_ACK));
+    void'(send(f, 0, 51, 0, F_FIN));
+    void'(send(f, 1, 21, 10, F_FIN));
+    void'(send(f, 0, 52, 0, F_ACK));
+    // SYN reuse on the closing flow
+    void'(send(f, 0, 9000, 0, F_SYN));
+    void'(send(f, 1, 7000, 0, F_SYNACK));
+    void'(send(f, 0, 9001, 30, F_ACK));
+    wait_idle();
+
+    // RST in and out of window
+    f = 3;
+    handshake(f, 32'd100, 32'd200);
+    void'(send(f, 0, 101, 10, F_ACK));
+    void'(send(f, 1, 201 + 2 * WINDOW, 0, F_RST));
+    void'(send(f, 1, 201, 0, F_RST));
+    wait_idle();
+
+    // SYN reuse on an established flow with held segments
+    f = 4;
+    handshake(f, 32'd300, 32'd400);
+    void'(send(f, 0, 301, 10, F_ACK));
+    void'(send(f, 0, 331, 10, F_ACK));
+    void'(send(f, 0, 3000, 0, F_SYN));
+    void'(send(f, 0, 3001, 20, F_ACK));
+    wait_idle();
+
+    // UDP datagrams
+    f = 5;
+    void'(queue_udp(f, 0, 80));
+    void'(queue_udp(f, 1, 0));
+    void'(queue_udp(f, 0, 20));
+    wait_idle();
+
+    // blocked flow
+    f = 6;
+    handshake(f, 32'd600, 32'd700);
+    void'(send(f, 0, 601, 10, F_ACK));
+    wait_idle();
+    set_blocked(f);
+    void'(send(f, 0, 611, 10, F_ACK));
+    void'(send(f, 0, 601, 10, F_ACK));
+    wait_idle();
+
+    // table full, forward then drop
+    f = 7;
+    refused[f] = 1;
+    void'(send(f, 0, 1, 10, F_SYN));
+    wait_idle();
+    cfg_table_full_drop = 1'b1;
+    void'(send(f, 0, 11, 10, F_ACK));
+    wait_idle();
+    cfg_table_full_drop = 1'b0;
+    refused[f] = 0;
+
+    // untracked TCP without SYN
+    f = 8;
+    void'(send(f, 0, 50, 10, F_ACK));
+    wait_idle();
+  endtask
+
+  function automatic int queue_udp(int flow, bit dir, int plen);
+    int id;
+    id = new_frame(flow, dir, 1, 0, plen, 8'd0, 0);
+    queue_packet(id);
+    return id;
+  endfunction
+
+  // ==========================================================================
+  // Review cases
+  // ==========================================================================
+  task automatic run_cases();
+    int f;
+    // 1: a dropped segment's retransmission is dropped, not forwarded
+    f = 9;
+    handshake(f, 32'd0, 32'd0);
+    void'(send(f, 0, 1, 1000, F_ACK));
+    void'(send(f, 0, 1500, 100, F_ACK));
+    void'(send(f, 0, 1500, 100, F_ACK, 1));
+    void'(send(f, 0, 1001, 499, F_ACK));
+    void'(send(f, 0, 1500, 100, F_ACK));
+    void'(send(f, 0, 1401, 100, F_ACK));
+    void'(send(f, 0, 1001, 100, F_ACK));
+    void'(send(f, 1, 1, 200, F_ACK));
+    wait_idle();
+    // a rule drop recorded in the context by el_act
+    ctx_store[f][EL_CTX_DROPSEQ1_LSB+:32] = 32'd101;
+    ctx_store[f][EL_CTX_ACT_LSB+EL_TCP_CTXA_DROPV1] = 1'b1;
+    m[f].dropv[1] = 1;
+    m[f].drop[1] = 32'd101;
+    void'(send(f, 1, 101, 100, F_ACK));
+    void'(send(f, 1, 1, 100, F_ACK));
+    void'(send(f, 1, 51, 100, F_ACK));
+    wait_idle();
+    expect_true(counts_seen[0] >= 5, "case 1 retransmissions counted");
+
+    // 2: expected 100, [200,300) held, [100,400) arrives, then [400,500) held released
+    f = 10;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    void'(send(f, 0, 400, 100, F_ACK));
+    void'(send(f, 0, 100, 300, F_ACK));
+    void'(send(f, 0, 500, 20, F_ACK));
+    wait_idle();
+    expect_true(scan_next[f][0] == 32'd520, "case 2 stream scanned to 520");
+
+    // 2 with a conflicting overlap: evasion, segment dropped
+    f = 11;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    void'(send(f, 0, 100, 300, F_ACK, 1));
+    void'(send(f, 0, 100, 300, F_ACK, 1));
+    wait_idle();
+    expect_true(evasion_seen[f], "case 2 evasion flagged");
+
+    // 5: hold timeout with the skip policy, then the missing bytes
+    f = 12;
+    handshake(f, 32'd999, 32'd0);
+    void'(send(f, 0, 1000, 100, F_ACK));
+    void'(send(f, 0, 1200, 100, F_ACK));
+    void'(send(f, 0, 1400, 100, F_ACK));
+    wait_idle();
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd999);
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd1200);
+    wait_idle();
+    void'(send(f, 0, 1100, 100, F_ACK));
+    void'(send(f, 0, 1300, 100, F_ACK));
+    void'(send(f, 0, 1500, 100, F_ACK));
+    wait_idle();
+    // hold timeout with the drop policy
+    cfg_hold_drop = 1'b1;
+    void'(send(f, 0, 1700, 100, F_ACK));
+    wait_idle();
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd1700);
+    wait_idle();
+    cfg_hold_drop = 1'b0;
+
+    // idle timeout, stale then due
+    f = 13;
+    handshake(f, 32'd5, 32'd6);
+    wait_idle();
+    queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+    now = now + cfg_idle_timeout + 1;
+    queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Back-to-back packets of one flow, then random traffic
+  // ==========================================================================
+  task automatic run_burst();
+    int f;
+    f = 14;
+    ready_percent = 100;
+    handshake(f, 32'd0, 32'd0);
+    for (int i = 0; i < 40; i++) void'(send(f, 0, 32'(1 + 10 * i), 10, F_ACK));
+    for (int i = 0; i < 10; i++) void'(send(f, 1, 32'(1 + 7 * i), 7, F_ACK));
+    wait_idle();
+    ready_percent = 70;
+  endtask
+
+  task automatic run_random(int flows_used, int segments);
+    logic [31:0] isn[FLOWS][2];
+    logic [31:0] sent[FLOWS][2];
+    int order[$];
+    for (int f = 0; f < flows_used; f++) begin
+      isn[f][0] = $urandom();
+      isn[f][1] = $urandom();
+      handshake(f, isn[f][0], isn[f][1]);
+      sent[f][0] = isn[f][0] + 1;
+      sent[f][1] = isn[f][1] + 1;
+    end
+    wait_idle();
+    for (int i = 0; i < segments; i++) begin
+      int f, len, kind;
+      bit d;
+      f = $urandom_range(flows_used - 1);
+      d = 1'($urandom_range(1));
+      len = $urandom_range(1, 300);
+      kind = $urandom_range(99);
+      if (kind < 70) begin
+        // new data, displaced by up to three places
+        int id;
+        id = new_frame(f, d, 0, sent[f][d], len, F_ACK, 0);
+        sent[f][d] += 32'(len);
+        order.push_back(id);
+        if (order.size() > 3 || $urandom_range(3) == 0) begin
+          int pick;
+          pick = $urandom_range(order.size() - 1);
+          queue_packet(order[pick]);
+          order.delete(pick);
+        end
+      end else if (kind < 85) begin
+        // retransmission of earlier bytes, possibly straddling
+        logic [31:0] back;
+        back = 32'($urandom_range(1, 400));
+        void'(send(f, d, sent[f][d] - back, len, F_ACK));
+      end else if (kind < 95) begin
+        void'(send(f, d, sent[f][d], 0, F_ACK));
+      end else begin
+        while (order.size() != 0) queue_packet(order.pop_front());
+      end
+      if ($urandom_range(7) == 0) repeat ($urandom_range(1, 20)) @(posedge clk);
+    end
+    while (order.size() != 0) queue_packet(order.pop_front());
+    // fill every gap, then let timers clear what is left
+    for (int f = 0; f < flows_used; f++) begin
+      for (int d = 0; d < 2; d++) begin
+        void'(send(f, d[0], isn[f][d] + 1, int'(sent[f][d] - isn[f][d] - 1) % 1400 + 1, F_ACK));
+      end
+    end
+    wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Final comparison
+  // ==========================================================================
+  function automatic void compare_lists(string what, int flow, string got[$], string want[$]);
+    int n;
+    n = (got.size() > want.size()) ? got.size() : want.size();
+    for (int i = 0; i < n; i++) begin
+      checks++;
+      if (i >= got.size() || i >= want.size() || got[i] != want[i]) begin
+        $display("ERROR: %s", $sformatf("%s flow %0d item %0d: got '%s' want '%s'", what, flow, i,
+               (i < got.size()) ? got[i] : "none", (i < want.size()) ? want[i] : "none"));
+        errors++;
+        break;
+      end
+    end
+  endfunction
+
+  task automatic final_check();
+    for (int f = 0; f < FLOWS; f++) begin
+      compare_lists("pbuf", f, seen_pbuf[f], want_pbuf[f]);
+      compare_lists("range", f, seen_rng[f], want_rng[f]);
+      compare_lists("rsm", f, seen_rsm[f], want_rsm[f]);
+      compare_lists("fc op", f, seen_op[f], want_op[f]);
+      compare_lists("event", f, seen_ev[f], want_ev[f]);
+      if (pins[f] != 0) begin
+        $display("ERROR: %s", $sformatf("flow %0d ends with %0d pins", f, pins[f]));
+        errors++;
+      end
+    end
+    untracked_pbuf.sort();
+    untracked_want.sort();
+    compare_lists("untracked", 0, untracked_pbuf, untracked_want);
+    for (int c = 0; c < 7; c++) begin
+      checks++;
+      if (counts_seen[c] != counts_expected[c]) begin
+        $display("ERROR: %s", $sformatf("counter %0d: got %0d want %0d", c, counts_seen[c], counts_expected[c]));
+        errors++;
+      end
+    end
+    for (int g = 0; g < 2; g++) begin
+      checks++;
+      if (gen_live[g] != gen_expected[g]) begin
+        $display("ERROR: %s", $sformatf("generation %0d live flows: got %0d want %0d", g, gen_live[g], gen_expected[g]));
+        errors++;
+      end
+    end
+    foreach (pending_last[id]) begin
+      checks++;
+      if (pending_last[id] != 0) begin
+        $display("ERROR: %s", $sformatf("frame %0d: last ranges and pending verdicts differ by %0d",
+                                        id, pending_last[id]));
+        errors++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    foreach (m[i]) m[i] = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    case (test_name)
+      "directed": run_directed();
+      "cases": run_cases();
+      "burst": run_burst();
+      "random": run_random(2, 1500);
+      default: begin
+        $display("ERROR: %s", $sformatf("unknown test %s", test_name));
+        errors++;
+      end
+    endcase
+    wait_idle();
+    final_check();
+    if (errors != 0) begin
+      $display("FAIL tb_el_tcp %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+    $display("PASS tb_el_tcp %s: %0d checks", test_name, checks);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL tb_el_tcp %s: watchdog (idle %0d arrivals %0d priority %0d deliveries %0d shown %0d)",
+             test_name, idle, arrivals.size(), priority_q.size(), deliveries.size(), presented);
+    foreach (parked[i]) if (parked[i]) $display("flow %0d parked, %0d waiting", i, wait_list[i].size());
+    $display("in %0d/%0d cl %0d/%0d dp %0d/%0d side %0d park %b/%b unpark %0d",
+             dut.in_valid, dut.in_flow, dut.cl_valid, dut.cl_flow, dut.dp_valid, dut.dp_flow,
+             dut.u_park.side_count, dut.u_park.park_valid, dut.u_park.park_parked, dut.unpark_valid);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# ============================================================================
+# tcp.mk : TCP tracking unit tests
+# ============================================================================
+
+TCP_BUILD     := $(BUILD)/tcp
+TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
+                 --timescale 1ns/1ps --x-assign unique --x-initial unique
+TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v dv/checkers/el_hs_chk.sv \
+                 dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
+TCP_TESTS     := directed cases burst random
+
+$(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh mk/tcp.mk
+	mkdir -p $(TCP_BUILD)
+	$(TCP_VERILATOR) --Mdir $(TCP_BUILD) --top-module tb_el_tcp $(TCP_SOURCES)
+
+# tcp_test(name, seed)
+define tcp_test
+.PHONY: test-tcp-$(1)
+test-tcp-$(1): $(TCP_BUILD)/Vtb_el_tcp
+	$(TCP_BUILD)/Vtb_el_tcp +test=$(1) +verilator+rand+reset+2 +verilator+seed+$(2)
+
+TESTS += tcp-$(1)
+endef
+
+$(eval $(call tcp_test,directed,3))
+$(eval $(call tcp_test,cases,5))
+$(eval $(call tcp_test,burst,7))
+$(eval $(call tcp_test,random,11))

@@ -1,0 +1,66 @@
+// ============================================================================
+// el_tcp_defs.vh : TCP tracking constants and context view
+// ============================================================================
+
+`ifndef EL_TCP_DEFS_VH
+`define EL_TCP_DEFS_VH
+
+// ============================================================================
+// Sizes
+// ============================================================================
+localparam integer EL_TCP_HIST = 5;
+localparam integer EL_TCP_HIST_W = 3;
+localparam integer EL_TCP_PARKS = 2;
+localparam integer EL_TCP_PARK_W = 1;
+localparam integer EL_TCP_SIDE = 8;
+localparam integer EL_TCP_SIDE_W = 3;
+localparam integer EL_TCP_QUEUE = 2;
+
+// ============================================================================
+// Context bits owned by el_tcp beyond the shared ones
+// ============================================================================
+// Flag byte: restart pending per direction
+localparam integer EL_TCP_CTXF_RESTART0 = 6;
+localparam integer EL_TCP_CTXF_RESTART1 = 7;
+
+// Action byte: rule drop recorded in DROPSEQ per direction (set by el_act)
+localparam integer EL_TCP_CTXA_DROPV0 = 1;
+localparam integer EL_TCP_CTXA_DROPV1 = 2;
+
+// ============================================================================
+// Record aux bits between el_tcp and el_rsm
+// ============================================================================
+// el_rsm to el_tcp: overlap differed, compare answer
+localparam integer EL_TCP_AUX_CONFLICT = 37;
+localparam integer EL_TCP_AUX_ORIGIN = 38;
+// el_tcp to el_rsm: RELEASE that only compares and answers
+localparam integer EL_TCP_AUX_COMPARE = 37;
+
+// ============================================================================
+// Context view (el_tcp fields of the 64-byte context)
+// ============================================================================
+localparam integer EL_TCPV_NEXT_LSB = 0;
+localparam integer EL_TCPV_BASE_LSB = 32;
+localparam integer EL_TCPV_LOW_LSB = 64;
+localparam integer EL_TCPV_DROP_LSB = 96;
+localparam integer EL_TCPV_TCP_LSB = 128;
+localparam integer EL_TCPV_DIR_W = 136;
+localparam integer EL_TCPV_FLAGS_LSB = 272;
+localparam integer EL_TCPV_ACT_LSB = 280;
+localparam integer EL_TCPV_GEN_LSB = 288;
+localparam integer EL_TCPV_EPOCH_LSB = 296;
+localparam integer EL_TCPV_SEEN_LSB = 304;
+localparam integer EL_TCPV_SLOT_LSB = 336;
+localparam integer EL_TCPV_W = 368;
+
+// Context bytes el_tcp writes (all but STATES, ACT, STAG and SLOT)
+localparam [63:0] EL_TCP_OWNED_MASK = 64'h0F37_FFFF_0000_FFFF;
+
+// ============================================================================
+// Park table states
+// ============================================================================
+localparam [1:0] EL_TCP_PARK_NONE = 2'd0;
+localparam [1:0] EL_TCP_PARK_PARKED = 2'd1;
+localparam [1:0] EL_TCP_PARK_DRAINING = 2'd2;
+
+`endif

@@ -1,0 +1,652 @@
+// ============================================================================
+// el_tcp.v : TCP sequence tracking
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_tcp_defs.vh"
+
+module el_tcp (
+    input wire clk,
+    input wire rst_n,
+
+    // records from the flow cache
+    input  wire                 fc_valid,
+    output wire                 fc_ready,
+    input  wire [ EL_PKT_W-1:0] fc_pkt,
+    input  wire [EL_FLOW_W-1:0] fc_flow,
+    input  wire [ EL_CTX_W-1:0] fc_ctx,
+    input  wire [ EL_LKS_W-1:0] fc_status,
+
+    // context writes
+    output wire                     fc_ctx_valid,
+    input  wire                     fc_ctx_ready,
+    output wire [    EL_FLOW_W-1:0] fc_ctx_flow,
+    output wire [EL_CTX_MASK_W-1:0] fc_ctx_mask,
+    output wire [     EL_CTX_W-1:0] fc_ctx_data,
+
+    // flow-cache operations
+    output wire                 fc_op_valid,
+    input  wire                 fc_op_ready,
+    output wire [EL_FCOP_W-1:0] fc_op,
+    output wire [EL_FLOW_W-1:0] fc_op_flow,
+
+    // packet buffer
+    output wire                    pbuf_valid,
+    input  wire                    pbuf_ready,
+    output wire [ EL_PKT_ID_W-1:0] pbuf_pkt,
+    output wire [   EL_FLOW_W-1:0] pbuf_flow,
+    output wire                    pbuf_tracked,
+    output wire                    pbuf_vd_valid,
+    output wire [EL_VERDICT_W-1:0] pbuf_verdict,
+
+    // scan ranges
+    output wire                disp_valid,
+    input  wire                disp_ready,
+    output wire [EL_RNG_W-1:0] disp_rng,
+
+    // reassembly commands
+    output wire                 rsm_valid,
+    input  wire                 rsm_ready,
+    output wire [EL_RSOP_W-1:0] rsm_op,
+    output wire [ EL_PKT_W-1:0] rsm_pkt,
+    output wire [EL_FLOW_W-1:0] rsm_flow,
+    output wire [EL_SLOT_W-1:0] rsm_slot,
+    output wire [         31:0] rsm_seq,
+
+    // events
+    output wire                  evq_valid,
+    input  wire                  evq_ready,
+    output wire [EL_EVENT_W-1:0] evq_event,
+
+    // configuration
+    input wire                 cfg_table_full_drop,
+    input wire [          1:0] cfg_untracked,
+    input wire                 cfg_hold_drop,
+    input wire                 cfg_evasion_fwd,
+    input wire [         31:0] cfg_hold_window,
+    // The hold age is measured by the timer source; its pseudo-packet is re-checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [EL_TIME_W-1:0] cfg_hold_timeout,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [EL_TIME_W-1:0] cfg_idle_timeout,
+    input wire [EL_TIME_W-1:0] now,
+    input wire [ EL_GEN_W-1:0] cur_gen,
+
+    // generation use and counters
+    output wire                gen_inc_valid,
+    output wire [EL_GEN_W-1:0] gen_inc_gen,
+    output wire                gen_dec_valid,
+    output wire [EL_GEN_W-1:0] gen_dec_gen,
+    output wire [         6:0] cnt_inc,
+    output wire                idle
+);
+
+  // ==========================================================================
+  // Context view conversion and merge
+  // ==========================================================================
+  // DFA states and their tags belong to el_disp and are not part of the view.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [EL_TCPV_W-1:0] ctx_to_view;
+    input [EL_CTX_W-1:0] ctx;
+    begin
+      ctx_to_view = {EL_TCPV_W{1'b0}};
+      ctx_to_view[EL_TCPV_NEXT_LSB+:32] = ctx[EL_CTX_NEXT0_LSB+:32];
+      ctx_to_view[EL_TCPV_BASE_LSB+:32] = ctx[EL_CTX_BASE0_LSB+:32];
+      ctx_to_view[EL_TCPV_LOW_LSB+:32] = ctx[EL_CTX_LOWSEQ0_LSB+:32];
+      ctx_to_view[EL_TCPV_DROP_LSB+:32] = ctx[EL_CTX_DROPSEQ0_LSB+:32];
+      ctx_to_view[EL_TCPV_TCP_LSB+:8] = ctx[EL_CTX_TCP0_LSB+:8];
+      ctx_to_view[EL_TCPV_DIR_W+EL_TCPV_NEXT_LSB+:32] = ctx[EL_CTX_NEXT1_LSB+:32];
+      ctx_to_view[EL_TCPV_DIR_W+EL_TCPV_BASE_LSB+:32] = ctx[EL_CTX_BASE1_LSB+:32];
+      ctx_to_view[EL_TCPV_DIR_W+EL_TCPV_LOW_LSB+:32] = ctx[EL_CTX_LOWSEQ1_LSB+:32];
+      ctx_to_view[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32] = ctx[EL_CTX_DROPSEQ1_LSB+:32];
+      ctx_to_view[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+:8] = ctx[EL_CTX_TCP1_LSB+:8];
+      ctx_to_view[EL_TCPV_FLAGS_LSB+:8] = ctx[EL_CTX_FLAGS_LSB+:8];
+      ctx_to_view[EL_TCPV_ACT_LSB+:8] = ctx[EL_CTX_ACT_LSB+:8];
+      ctx_to_view[EL_TCPV_GEN_LSB+:8] = ctx[EL_CTX_GEN_LSB+:8];
+      ctx_to_view[EL_TCPV_EPOCH_LSB+:8] = ctx[EL_CTX_EPOCH_LSB+:8];
+      ctx_to_view[EL_TCPV_SEEN_LSB+:32] = ctx[EL_CTX_SEEN_LSB+:32];
+      ctx_to_view[EL_TCPV_SLOT_LSB+:32] = ctx[EL_CTX_SLOT_LSB+:32];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Own fields from the newer view; action bits, slot and foreign drop marks
+  // from the delivered context, which el_act writes through its own port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [EL_TCPV_W-1:0] merge_view;
+    input [EL_TCPV_W-1:0] newer;
+    input [EL_TCPV_W-1:0] delivered;
+    begin
+      merge_view = newer;
+      merge_view[EL_TCPV_ACT_LSB+:8] = newer[EL_TCPV_ACT_LSB+:8] | delivered[EL_TCPV_ACT_LSB+:8];
+      merge_view[EL_TCPV_SLOT_LSB+:32] = delivered[EL_TCPV_SLOT_LSB+:32];
+      if (!newer[EL_TCPV_TCP_LSB+EL_TCPS_DROPV]) begin
+        merge_view[EL_TCPV_DROP_LSB+:32] = delivered[EL_TCPV_DROP_LSB+:32];
+      end
+      if (!newer[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_DROPV]) begin
+        merge_view[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32] =
+            delivered[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+  // input stage
+  reg                     in_valid;
+  reg  [    EL_PKT_W-1:0] in_pkt;
+  reg  [   EL_FLOW_W-1:0] in_flow;
+  reg  [    EL_LKS_W-1:0] in_status;
+  reg  [    EL_CTX_W-1:0] in_ctx;
+  reg                     in_side;
+
+  // classify stage
+  reg                     cl_valid;
+  reg  [    EL_PKT_W-1:0] cl_pkt;
+  reg  [   EL_FLOW_W-1:0] cl_flow;
+  reg  [    EL_LKS_W-1:0] cl_status;
+  reg                     cl_side;
+  reg  [   EL_TCPV_W-1:0] cl_view;
+  reg  [            31:0] cl_ds;
+  reg  [            31:0] cl_dend;
+  reg  [            31:0] cl_fe;
+
+  // dispatch stage
+  reg                     dp_valid;
+  reg  [    EL_PKT_W-1:0] dp_pkt;
+  reg  [   EL_FLOW_W-1:0] dp_flow;
+  reg  [    EL_LKS_W-1:0] dp_status;
+  reg  [   EL_TCPV_W-1:0] dp_view;
+  reg  [   EL_TCPV_W-1:0] dp_old_view;
+  reg  [            31:0] dp_ds;
+  reg  [            31:0] dp_dend;
+  reg  [            31:0] dp_fe;
+  reg                     dp_divert;
+  reg                     dp_has_view;
+  reg                     dp_park_touch;
+  reg                     dp_park_new;
+  reg                     dp_park_alloc;
+  reg                     dp_park_tail_set;
+  reg                     dp_park_drain;
+  reg                     dp_last;
+  reg                     dp_pb_valid;
+  reg                     dp_pb_tracked;
+  reg                     dp_pb_vd_valid;
+  reg  [EL_VERDICT_W-1:0] dp_pb_verdict;
+  reg                     dp_r0_valid;
+  reg  [            31:0] dp_r0_start;
+  reg  [    EL_LEN_W-1:0] dp_r0_end;
+  reg                     dp_r0_restart;
+  reg                     dp_r0_last;
+  reg                     dp_r1_valid;
+  reg  [            31:0] dp_r1_start;
+  reg  [    EL_LEN_W-1:0] dp_r1_end;
+  reg  [ EL_PKT_ID_W-1:0] dp_r1_pkt;
+  reg  [    EL_OFF_W-1:0] dp_r1_poff;
+  reg  [    EL_OFF_W-1:0] dp_r1_ds;
+  reg                     dp_c0_valid;
+  reg  [   EL_RSOP_W-1:0] dp_c0_op;
+  reg  [            31:0] dp_c0_seq;
+  reg                     dp_c0_dir;
+  reg                     dp_c0_compare;
+  reg                     dp_c1_valid;
+  reg                     dp_op0_valid;
+  reg  [   EL_FCOP_W-1:0] dp_op0;
+  reg                     dp_op1_valid;
+  reg  [   EL_FCOP_W-1:0] dp_op1;
+  reg                     dp_ev_valid;
+  reg  [             7:0] dp_ev_type;
+  reg                     dp_ev_dropped;
+  reg  [            31:0] dp_ev_offset;
+  reg  [             6:0] dp_cnt;
+  reg                     dp_gen_inc;
+  reg                     dp_gen_dec;
+  reg  [    EL_GEN_W-1:0] dp_gen_dec_gen;
+
+  reg  [   EL_TIME_W-1:0] idle_limit;
+
+  // ==========================================================================
+  // Stage control
+  // ==========================================================================
+  wire                    out_room;
+  wire                    side_room;
+  wire                    side_valid;
+  wire [   EL_FLOW_W-1:0] side_flow;
+  wire [    EL_PKT_W-1:0] side_pkt;
+  wire [    EL_LKS_W-1:0] side_status;
+
+  wire                    dispatch = dp_valid && out_room && (!dp_divert || side_room);
+  wire                    dp_advance = !dp_valid || dispatch;
+  wire                    hazard = dp_valid && cl_valid && dp_park_touch && (dp_flow == cl_flow);
+  wire                    cl_move = cl_valid && dp_advance && !hazard;
+  wire                    in_move = in_valid && (!cl_valid || cl_move);
+  wire                    in_load = !in_valid || in_move;
+
+  assign fc_ready = in_load && !side_valid;
+  wire side_take = in_load && side_valid;
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else if (in_load) begin
+      in_valid <= side_valid || fc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_load) begin
+      in_pkt    <= side_valid ? side_pkt : fc_pkt;
+      in_flow   <= side_valid ? side_flow : fc_flow;
+      in_status <= side_valid ? side_status : fc_status;
+      in_ctx    <= side_valid ? {EL_CTX_W{1'b0}} : fc_ctx;
+      in_side   <= side_valid;
+    end
+  end
+
+  // ==========================================================================
+  // Context merge
+  // ==========================================================================
+  wire hist_hit;
+  wire [EL_TCPV_W-1:0] hist_view;
+  wire [EL_TCPV_W-1:0] in_fc_view = ctx_to_view(in_ctx);
+  wire in_new = (in_status == EL_LKS_NEW);
+  wire dp_forward_ok = dp_valid && dp_has_view && !dp_divert;
+  wire in_from_dp = dp_forward_ok && (dp_flow == in_flow) && !in_new &&
+      (in_side || dp_view[EL_TCPV_SLOT_LSB+:32] == in_fc_view[EL_TCPV_SLOT_LSB+:32]);
+  wire in_from_hist = hist_hit && !in_new &&
+      (in_side || hist_view[EL_TCPV_SLOT_LSB+:32] == in_fc_view[EL_TCPV_SLOT_LSB+:32]);
+  wire [EL_TCPV_W-1:0] in_source = in_from_dp ? dp_view : hist_view;
+  wire [EL_TCPV_W-1:0] in_view = (in_from_dp || in_from_hist) ? merge_view(
+      in_source, in_side ? in_source : in_fc_view
+  ) : in_fc_view;
+
+  wire [7:0] in_flags = in_pkt[EL_PKT_FLAGS_LSB+:8];
+  wire [31:0] in_seq = in_pkt[EL_PKT_SEQ_LSB+:32];
+  wire [EL_LEN_W-1:0] in_plen = in_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
+  wire [31:0] in_syn = {31'd0, in_flags[EL_TCPF_SYN]};
+  wire [31:0] in_data_length = {{(32 - EL_LEN_W) {1'b0}}, in_plen} + in_syn;
+  wire [31:0] in_full_length = in_data_length + {31'd0, in_flags[EL_TCPF_FIN]};
+
+  el_tcp_hist u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .look_flow  (in_flow),
+      .look_hit   (hist_hit),
+      .look_view  (hist_view),
+      .write_valid(hist_write),
+      .write_flow (dp_flow),
+      .write_view (dp_view),
+      .pin_valid  (pin_valid),
+      .pin_flow   (pin_flow)
+  );
+
+  // ==========================================================================
+  // Classify stage
+  // ==========================================================================
+  wire cl_from_dp = dp_forward_ok && (dp_flow == cl_flow) && (cl_status != EL_LKS_NEW);
+  wire [EL_TCPV_W-1:0] cl_view_now = cl_from_dp ? merge_view(dp_view, cl_view) : cl_view;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_valid <= 1'b0;
+    end else if (in_move) begin
+      cl_valid <= 1'b1;
+    end else if (cl_move) begin
+      cl_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_move) begin
+      cl_pkt    <= in_pkt;
+      cl_flow   <= in_flow;
+      cl_status <= in_status;
+      cl_side   <= in_side;
+      cl_view   <= in_view;
+      cl_ds     <= in_seq + in_syn;
+      cl_dend   <= in_seq + in_data_length;
+      cl_fe     <= in_seq + in_full_length;
+    end else if (cl_valid) begin
+      cl_view <= cl_view_now;
+    end
+  end
+
+  // park table lookup
+  wire [             1:0] park_state;
+  wire                    park_room;
+  wire                    park_tail_valid;
+  wire [ EL_PKT_ID_W-1:0] park_tail_pkt;
+  wire [    EL_OFF_W-1:0] park_tail_poff;
+  wire [    EL_OFF_W-1:0] park_tail_ds;
+  wire [            31:0] park_tail_dend;
+  wire [            31:0] park_tail_fe;
+  wire                    park_tail_fin;
+
+  // decision
+  wire                    class_divert;
+  wire                    class_has_view;
+  wire                    class_park_touch;
+  wire [   EL_TCPV_W-1:0] class_view;
+  wire                    class_pb_valid;
+  wire                    class_pb_tracked;
+  wire                    class_pb_vd_valid;
+  wire [EL_VERDICT_W-1:0] class_pb_verdict;
+  wire                    class_r0_valid;
+  wire [            31:0] class_r0_start;
+  wire [    EL_LEN_W-1:0] class_r0_end;
+  wire                    class_r0_restart;
+  wire                    class_r0_last;
+  wire                    class_r1_valid;
+  wire [            31:0] class_r1_start;
+  wire [    EL_LEN_W-1:0] class_r1_end;
+  wire                    class_c0_valid;
+  wire [   EL_RSOP_W-1:0] class_c0_op;
+  wire [            31:0] class_c0_seq;
+  wire                    class_c0_dir;
+  wire                    class_c0_compare;
+  wire                    class_c1_valid;
+  wire                    class_op0_valid;
+  wire [   EL_FCOP_W-1:0] class_op0;
+  wire                    class_op1_valid;
+  wire [   EL_FCOP_W-1:0] class_op1;
+  wire                    class_park_alloc;
+  wire                    class_park_tail_set;
+  wire                    class_park_drain;
+  wire                    class_ev_valid;
+  wire [             7:0] class_ev_type;
+  wire                    class_ev_dropped;
+  wire [            31:0] class_ev_offset;
+  wire [             6:0] class_cnt;
+  wire                    class_gen_inc;
+  wire                    class_gen_dec;
+  wire [    EL_GEN_W-1:0] class_gen_dec_gen;
+
+  el_tcp_class u_class (
+      .rec_pkt            (cl_pkt),
+      .rec_status         (cl_status),
+      .rec_side           (cl_side),
+      .rec_view           (cl_view_now),
+      .rec_ds             (cl_ds),
+      .rec_dend           (cl_dend),
+      .rec_fe             (cl_fe),
+      .park_state         (park_state),
+      .park_room          (park_room),
+      .park_tail_valid    (park_tail_valid),
+      .park_tail_dend     (park_tail_dend),
+      .park_tail_fe       (park_tail_fe),
+      .park_tail_fin      (park_tail_fin),
+      .cfg_table_full_drop(cfg_table_full_drop),
+      .cfg_untracked      (cfg_untracked),
+      .cfg_hold_drop      (cfg_hold_drop),
+      .cfg_evasion_fwd    (cfg_evasion_fwd),
+      .cfg_hold_window    (cfg_hold_window),
+      .now                (now),
+      .idle_limit         (idle_limit),
+      .cur_gen            (cur_gen),
+      .divert             (class_divert),
+      .has_view           (class_has_view),
+      .park_touch         (class_park_touch),
+      .view_new           (class_view),
+      .pb_valid           (class_pb_valid),
+      .pb_tracked         (class_pb_tracked),
+      .pb_vd_valid        (class_pb_vd_valid),
+      .pb_verdict         (class_pb_verdict),
+      .r0_valid           (class_r0_valid),
+      .r0_start           (class_r0_start),
+      .r0_end             (class_r0_end),
+      .r0_restart         (class_r0_restart),
+      .r0_last            (class_r0_last),
+      .r1_valid           (class_r1_valid),
+      .r1_start           (class_r1_start),
+      .r1_end             (class_r1_end),
+      .c0_valid           (class_c0_valid),
+      .c0_op              (class_c0_op),
+      .c0_seq             (class_c0_seq),
+      .c0_dir             (class_c0_dir),
+      .c0_compare         (class_c0_compare),
+      .c1_valid           (class_c1_valid),
+      .op0_valid          (class_op0_valid),
+      .op0                (class_op0),
+      .op1_valid          (class_op1_valid),
+      .op1                (class_op1),
+      .park_alloc         (class_park_alloc),
+      .park_tail_set      (class_park_tail_set),
+      .park_drain         (class_park_drain),
+      .ev_valid           (class_ev_valid),
+      .ev_type            (class_ev_type),
+      .ev_dropped         (class_ev_dropped),
+      .ev_offset          (class_ev_offset),
+      .cnt                (class_cnt),
+      .gen_inc            (class_gen_inc),
+      .gen_dec            (class_gen_dec),
+      .gen_dec_gen        (class_gen_dec_gen)
+  );
+
+  wire [EL_PTYPE_W-1:0] cl_ptype = cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+  wire [EL_AUX_W-1:0] cl_aux = cl_pkt[EL_PKT_AUX_LSB+:EL_AUX_W];
+  wire cl_last = (cl_ptype == EL_PTYPE_REINJECT) && cl_aux[EL_AUX_LAST_LSB] &&
+      !cl_aux[EL_TCP_AUX_ORIGIN];
+
+  // ==========================================================================
+  // Dispatch stage
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_valid   <= 1'b0;
+      idle_limit <= {EL_TIME_W{1'b0}};
+    end else begin
+      if (dp_advance) begin
+        dp_valid <= cl_move;
+      end
+      idle_limit <= now - cfg_idle_timeout;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dp_advance && cl_move) begin
+      dp_pkt           <= cl_pkt;
+      dp_flow          <= cl_flow;
+      dp_status        <= cl_status;
+      dp_view          <= class_view;
+      dp_old_view      <= cl_view_now;
+      dp_ds            <= cl_ds;
+      dp_dend          <= cl_dend;
+      dp_fe            <= cl_fe;
+      dp_divert        <= class_divert;
+      dp_has_view      <= class_has_view;
+      dp_park_touch    <= class_park_touch;
+      dp_park_new      <= class_park_alloc && (park_state == EL_TCP_PARK_NONE);
+      dp_park_alloc    <= class_park_alloc;
+      dp_park_tail_set <= class_park_tail_set;
+      dp_park_drain    <= class_park_drain;
+      dp_last          <= cl_last;
+      dp_pb_valid      <= class_pb_valid;
+      dp_pb_tracked    <= class_pb_tracked;
+      dp_pb_vd_valid   <= class_pb_vd_valid;
+      dp_pb_verdict    <= class_pb_verdict;
+      dp_r0_valid      <= class_r0_valid;
+      dp_r0_start      <= class_r0_start;
+      dp_r0_end        <= class_r0_end;
+      dp_r0_restart    <= class_r0_restart;
+      dp_r0_last       <= class_r0_last;
+      dp_r1_valid      <= class_r1_valid;
+      dp_r1_start      <= class_r1_start;
+      dp_r1_end        <= class_r1_end;
+      dp_r1_pkt        <= park_tail_pkt;
+      dp_r1_poff       <= park_tail_poff;
+      dp_r1_ds         <= park_tail_ds;
+      dp_c0_valid      <= class_c0_valid;
+      dp_c0_op         <= class_c0_op;
+      dp_c0_seq        <= class_c0_seq;
+      dp_c0_dir        <= class_c0_dir;
+      dp_c0_compare    <= class_c0_compare;
+      dp_c1_valid      <= class_c1_valid;
+      dp_op0_valid     <= class_op0_valid;
+      dp_op0           <= class_op0;
+      dp_op1_valid     <= class_op1_valid;
+      dp_op1           <= class_op1;
+      dp_ev_valid      <= class_ev_valid;
+      dp_ev_type       <= class_ev_type;
+      dp_ev_dropped    <= class_ev_dropped;
+      dp_ev_offset     <= class_ev_offset;
+      dp_cnt           <= class_cnt;
+      dp_gen_inc       <= class_gen_inc;
+      dp_gen_dec       <= class_gen_dec;
+      dp_gen_dec_gen   <= class_gen_dec_gen;
+    end
+  end
+
+  // ==========================================================================
+  // Park table and side lane
+  // ==========================================================================
+  wire                              park_empty;
+  wire [          EL_TCP_PARKS-1:0] pin_valid;
+  wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow;
+  wire                              unpark_valid;
+  wire                              unpark_ready;
+  wire [             EL_FLOW_W-1:0] unpark_flow;
+  wire                              dp_live = dispatch && !dp_divert;
+
+  el_tcp_park u_park (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .look_flow         (cl_flow),
+      .look_alloc_pending(dp_valid && dp_park_new),
+      .look_state        (park_state),
+      .look_room         (park_room),
+      .look_tail_valid   (park_tail_valid),
+      .look_tail_pkt     (park_tail_pkt),
+      .look_tail_poff    (park_tail_poff),
+      .look_tail_ds      (park_tail_ds),
+      .look_tail_dend    (park_tail_dend),
+      .look_tail_fe      (park_tail_fe),
+      .look_tail_fin     (park_tail_fin),
+      .update_valid      (dp_live),
+      .update_flow       (dp_flow),
+      .update_alloc      (dp_park_alloc),
+      .update_tail_set   (dp_park_tail_set),
+      .update_tail_clear (dp_last),
+      .update_drain      (dp_park_drain),
+      .update_pkt        (dp_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]),
+      .update_poff       (dp_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
+      .update_ds         (dp_ds),
+      .update_dend       (dp_dend),
+      .update_fe         (dp_fe),
+      .update_fin        (dp_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN]),
+      .push_valid        (dispatch && dp_divert),
+      .push_flow         (dp_flow),
+      .push_pkt          (dp_pkt),
+      .push_status       (dp_status),
+      .push_room         (side_room),
+      .side_valid        (side_valid),
+      .side_take         (side_take),
+      .side_flow         (side_flow),
+      .side_pkt          (side_pkt),
+      .side_status       (side_status),
+      .busy_valid        ({dp_valid && !dp_divert, cl_valid, in_valid}),
+      .busy_flow         ({dp_flow, cl_flow, in_flow}),
+      .unpark_valid      (unpark_valid),
+      .unpark_ready      (unpark_ready),
+      .unpark_flow       (unpark_flow),
+      .pin_valid         (pin_valid),
+      .pin_flow          (pin_flow),
+      .empty             (park_empty)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  wire ctx_written;
+  wire out_empty;
+  wire hist_write = dp_live && dp_has_view &&
+      (ctx_written || dp_park_touch || dp_status == EL_LKS_NEW);
+
+  el_tcp_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (dp_live),
+      .room         (out_room),
+      .rec_pkt      (dp_pkt),
+      .rec_flow     (dp_flow),
+      .rec_view     (dp_view),
+      .rec_old_view (dp_old_view),
+      .rec_has_view (dp_has_view),
+      .rec_ds       (dp_ds[EL_OFF_W-1:0]),
+      .pb_valid     (dp_pb_valid),
+      .pb_tracked   (dp_pb_tracked),
+      .pb_vd_valid  (dp_pb_vd_valid),
+      .pb_verdict   (dp_pb_verdict),
+      .r0_valid     (dp_r0_valid),
+      .r0_start     (dp_r0_start),
+      .r0_end       (dp_r0_end),
+      .r0_restart   (dp_r0_restart),
+      .r0_last      (dp_r0_last),
+      .r1_valid     (dp_r1_valid),
+      .r1_start     (dp_r1_start),
+      .r1_end       (dp_r1_end),
+      .r1_pkt       (dp_r1_pkt),
+      .r1_poff      (dp_r1_poff),
+      .r1_ds        (dp_r1_ds),
+      .c0_valid     (dp_c0_valid),
+      .c0_op        (dp_c0_op),
+      .c0_seq       (dp_c0_seq),
+      .c0_dir       (dp_c0_dir),
+      .c0_compare   (dp_c0_compare),
+      .c1_valid     (dp_c1_valid),
+      .op0_valid    (dp_op0_valid),
+      .op0          (dp_op0),
+      .op1_valid    (dp_op1_valid),
+      .op1          (dp_op1),
+      .ev_valid     (dp_ev_valid),
+      .ev_type      (dp_ev_type),
+      .ev_dropped   (dp_ev_dropped),
+      .ev_offset    (dp_ev_offset),
+      .ctx_written  (ctx_written),
+      .unpark_valid (unpark_valid),
+      .unpark_ready (unpark_ready),
+      .unpark_flow  (unpark_flow),
+      .fc_ctx_valid (fc_ctx_valid),
+      .fc_ctx_ready (fc_ctx_ready),
+      .fc_ctx_flow  (fc_ctx_flow),
+      .fc_ctx_mask  (fc_ctx_mask),
+      .fc_ctx_data  (fc_ctx_data),
+      .fc_op_valid  (fc_op_valid),
+      .fc_op_ready  (fc_op_ready),
+      .fc_op        (fc_op),
+      .fc_op_flow   (fc_op_flow),
+      .pbuf_valid   (pbuf_valid),
+      .pbuf_ready   (pbuf_ready),
+      .pbuf_pkt     (pbuf_pkt),
+      .pbuf_flow    (pbuf_flow),
+      .pbuf_tracked (pbuf_tracked),
+      .pbuf_vd_valid(pbuf_vd_valid),
+      .pbuf_verdict (pbuf_verdict),
+      .disp_valid   (disp_valid),
+      .disp_ready   (disp_ready),
+      .disp_rng     (disp_rng),
+      .rsm_valid    (rsm_valid),
+      .rsm_ready    (rsm_ready),
+      .rsm_op       (rsm_op),
+      .rsm_pkt      (rsm_pkt),
+      .rsm_flow     (rsm_flow),
+      .rsm_slot     (rsm_slot),
+      .rsm_seq      (rsm_seq),
+      .evq_valid    (evq_valid),
+      .evq_ready    (evq_ready),
+      .evq_event    (evq_event),
+      .empty        (out_empty)
+  );
+
+  assign gen_inc_valid = dp_live && dp_gen_inc;
+  assign gen_inc_gen   = dp_view[EL_TCPV_GEN_LSB+:EL_GEN_W];
+  assign gen_dec_valid = dp_live && dp_gen_dec;
+  assign gen_dec_gen   = dp_gen_dec_gen;
+  assign cnt_inc       = dp_live ? dp_cnt : 7'd0;
+  assign idle          = !in_valid && !cl_valid && !dp_valid && out_empty && park_empty;
+
+endmodule

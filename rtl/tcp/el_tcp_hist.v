@@ -1,0 +1,126 @@
+// ============================================================================
+// el_tcp_hist.v : recent context writes by flow handle
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_tcp_defs.vh"
+
+module el_tcp_hist (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup
+    input  wire [EL_FLOW_W-1:0] look_flow,
+    output reg                  look_hit,
+    output reg  [EL_TCPV_W-1:0] look_view,
+
+    // update
+    input wire                 write_valid,
+    input wire [EL_FLOW_W-1:0] write_flow,
+    input wire [EL_TCPV_W-1:0] write_view,
+
+    // flows that must stay resident
+    input wire [          EL_TCP_PARKS-1:0] pin_valid,
+    input wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow
+);
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+  reg [  EL_TCP_HIST-1:0] hist_valid;
+  reg [    EL_FLOW_W-1:0] hist_flow    [0:EL_TCP_HIST-1];
+  reg [    EL_TCPV_W-1:0] hist_view    [0:EL_TCP_HIST-1];
+  reg [EL_TCP_HIST_W-1:0] hist_pointer;
+  localparam [EL_TCP_HIST_W-1:0] HIST_LAST = EL_TCP_HIST[EL_TCP_HIST_W-1:0] - 1'b1;
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+  integer look_index;
+  always @* begin
+    look_hit  = 1'b0;
+    look_view = {EL_TCPV_W{1'b0}};
+    for (look_index = 0; look_index < EL_TCP_HIST; look_index = look_index + 1) begin
+      if (hist_valid[look_index] && (hist_flow[look_index] == look_flow)) begin
+        look_hit  = 1'b1;
+        look_view = hist_view[look_index];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Victim choice
+  // ==========================================================================
+  reg [EL_TCP_HIST-1:0] hist_pinned;
+  reg [EL_TCP_HIST-1:0] hist_same;
+  integer pin_entry;
+  integer pin_index;
+  always @* begin
+    for (pin_entry = 0; pin_entry < EL_TCP_HIST; pin_entry = pin_entry + 1) begin
+      hist_pinned[pin_entry] = 1'b0;
+      hist_same[pin_entry]   = hist_valid[pin_entry] && (hist_flow[pin_entry] == write_flow);
+      for (pin_index = 0; pin_index < EL_TCP_PARKS; pin_index = pin_index + 1) begin
+        if (pin_valid[pin_index] && hist_valid[pin_entry] &&
+            (pin_flow[pin_index*EL_FLOW_W+:EL_FLOW_W] == hist_flow[pin_entry])) begin
+          hist_pinned[pin_entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Oldest unpinned entry from the rotating pointer
+  reg     [EL_TCP_HIST_W-1:0] hist_victim;
+  reg                         hist_victim_found;
+  reg     [EL_TCP_HIST_W-1:0] hist_candidate;
+  integer                     victim_step;
+  always @* begin
+    hist_victim = hist_pointer;
+    hist_victim_found = 1'b0;
+    hist_candidate = hist_pointer;
+    for (victim_step = 0; victim_step < EL_TCP_HIST; victim_step = victim_step + 1) begin
+      if (!hist_victim_found && !hist_pinned[hist_candidate]) begin
+        hist_victim = hist_candidate;
+        hist_victim_found = 1'b1;
+      end
+      hist_candidate = (hist_candidate == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} :
+          hist_candidate + 1'b1;
+    end
+  end
+
+  reg [EL_TCP_HIST_W-1:0] hist_same_index;
+  integer same_index;
+  always @* begin
+    hist_same_index = {EL_TCP_HIST_W{1'b0}};
+    for (same_index = 0; same_index < EL_TCP_HIST; same_index = same_index + 1) begin
+      if (hist_same[same_index]) begin
+        hist_same_index = same_index[EL_TCP_HIST_W-1:0];
+      end
+    end
+  end
+
+  wire                     hist_update_in_place = |hist_same;
+  wire [EL_TCP_HIST_W-1:0] hist_write_index = hist_update_in_place ? hist_same_index : hist_victim;
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid   <= {EL_TCP_HIST{1'b0}};
+      hist_pointer <= {EL_TCP_HIST_W{1'b0}};
+    end else if (write_valid) begin
+      hist_valid[hist_write_index] <= 1'b1;
+      if (!hist_update_in_place) begin
+        hist_pointer <= (hist_victim == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} : hist_victim + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_valid) begin
+      hist_flow[hist_write_index] <= write_flow;
+      hist_view[hist_write_index] <= write_view;
+    end
+  end
+
+endmodule

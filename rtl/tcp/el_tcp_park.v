@@ -1,0 +1,348 @@
+// ============================================================================
+// el_tcp_park.v : parked flows and their side lane
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_tcp_defs.vh"
+
+module el_tcp_park (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup for the classify stage
+    input  wire [  EL_FLOW_W-1:0] look_flow,
+    input  wire                   look_alloc_pending,
+    output reg  [            1:0] look_state,
+    output wire                   look_room,
+    output reg                    look_tail_valid,
+    output reg  [EL_PKT_ID_W-1:0] look_tail_pkt,
+    output reg  [   EL_OFF_W-1:0] look_tail_poff,
+    output reg  [   EL_OFF_W-1:0] look_tail_ds,
+    output reg  [           31:0] look_tail_dend,
+    output reg  [           31:0] look_tail_fe,
+    output reg                    look_tail_fin,
+
+    // updates from the dispatch stage
+    input wire                   update_valid,
+    input wire [  EL_FLOW_W-1:0] update_flow,
+    input wire                   update_alloc,
+    input wire                   update_tail_set,
+    input wire                   update_tail_clear,
+    input wire                   update_drain,
+    input wire [EL_PKT_ID_W-1:0] update_pkt,
+    input wire [   EL_OFF_W-1:0] update_poff,
+    input wire [           31:0] update_ds,
+    input wire [           31:0] update_dend,
+    input wire [           31:0] update_fe,
+    input wire                   update_fin,
+
+    // side lane entry
+    input  wire                 push_valid,
+    input  wire [EL_FLOW_W-1:0] push_flow,
+    input  wire [ EL_PKT_W-1:0] push_pkt,
+    input  wire [ EL_LKS_W-1:0] push_status,
+    output wire                 push_room,
+
+    // side lane exit
+    output wire                 side_valid,
+    input  wire                 side_take,
+    output wire [EL_FLOW_W-1:0] side_flow,
+    output wire [ EL_PKT_W-1:0] side_pkt,
+    output wire [ EL_LKS_W-1:0] side_status,
+
+    // flows in the pipeline
+    input wire [            2:0] busy_valid,
+    input wire [3*EL_FLOW_W-1:0] busy_flow,
+
+    // end of park
+    output wire                 unpark_valid,
+    input  wire                 unpark_ready,
+    output wire [EL_FLOW_W-1:0] unpark_flow,
+
+    // pins and status
+    output wire [          EL_TCP_PARKS-1:0] pin_valid,
+    output wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow,
+    output wire                              empty
+);
+
+  // ==========================================================================
+  // Park table
+  // ==========================================================================
+  reg     [EL_TCP_PARKS-1:0] park_valid;
+  reg     [EL_TCP_PARKS-1:0] park_parked;
+  reg     [EL_TCP_PARKS-1:0] park_tail;
+  reg     [   EL_FLOW_W-1:0] park_flow   [0:EL_TCP_PARKS-1];
+  reg     [ EL_PKT_ID_W-1:0] park_pkt    [0:EL_TCP_PARKS-1];
+  reg     [    EL_OFF_W-1:0] park_poff   [0:EL_TCP_PARKS-1];
+  reg     [            31:0] park_ds     [0:EL_TCP_PARKS-1];
+  reg     [            31:0] park_dend   [0:EL_TCP_PARKS-1];
+  reg     [            31:0] park_fe     [0:EL_TCP_PARKS-1];
+  reg     [EL_TCP_PARKS-1:0] park_fin;
+
+  // ==========================================================================
+  // Side lane (kept compact, oldest first)
+  // ==========================================================================
+  reg     [ EL_TCP_SIDE-1:0] side_used;
+  reg     [   EL_FLOW_W-1:0] side_flows  [ 0:EL_TCP_SIDE-1];
+  reg     [    EL_PKT_W-1:0] side_pkts   [ 0:EL_TCP_SIDE-1];
+  reg     [    EL_LKS_W-1:0] side_states [ 0:EL_TCP_SIDE-1];
+  reg     [ EL_TCP_SIDE_W:0] side_count;
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+  integer                    look_index;
+  always @* begin
+    look_state      = EL_TCP_PARK_NONE;
+    look_tail_valid = 1'b0;
+    look_tail_pkt   = {EL_PKT_ID_W{1'b0}};
+    look_tail_poff  = {EL_OFF_W{1'b0}};
+    look_tail_ds    = {EL_OFF_W{1'b0}};
+    look_tail_dend  = 32'd0;
+    look_tail_fe    = 32'd0;
+    look_tail_fin   = 1'b0;
+    for (look_index = 0; look_index < EL_TCP_PARKS; look_index = look_index + 1) begin
+      if (park_valid[look_index] && (park_flow[look_index] == look_flow)) begin
+        look_state      = park_parked[look_index] ? EL_TCP_PARK_PARKED : EL_TCP_PARK_DRAINING;
+        look_tail_valid = park_tail[look_index];
+        look_tail_pkt   = park_pkt[look_index];
+        look_tail_poff  = park_poff[look_index];
+        look_tail_ds    = park_ds[look_index][EL_OFF_W-1:0];
+        look_tail_dend  = park_dend[look_index];
+        look_tail_fe    = park_fe[look_index];
+        look_tail_fin   = park_fin[look_index];
+      end
+    end
+  end
+
+  // Free entries, one taken by an allocation still in the dispatch stage
+  reg [EL_TCP_PARK_W:0] park_free_count;
+  integer free_index;
+  always @* begin
+    park_free_count = {(EL_TCP_PARK_W + 1) {1'b0}};
+    for (free_index = 0; free_index < EL_TCP_PARKS; free_index = free_index + 1) begin
+      park_free_count = park_free_count + {{EL_TCP_PARK_W{1'b0}}, !park_valid[free_index]};
+    end
+  end
+
+  assign look_room = look_alloc_pending ? (park_free_count > 1) : (park_free_count != 0);
+
+  // ==========================================================================
+  // Busy flows
+  // ==========================================================================
+  function automatic flow_busy;
+    input [EL_FLOW_W-1:0] flow;
+    input [2:0] valid;
+    input [3*EL_FLOW_W-1:0] flows;
+    begin
+      flow_busy = (valid[0] && flows[0+:EL_FLOW_W] == flow) ||
+          (valid[1] && flows[EL_FLOW_W+:EL_FLOW_W] == flow) ||
+          (valid[2] && flows[2*EL_FLOW_W+:EL_FLOW_W] == flow);
+    end
+  endfunction
+
+  // Park state of a side entry
+  reg [EL_TCP_SIDE-1:0] side_draining;
+  reg [EL_TCP_SIDE-1:0] side_eligible;
+  integer side_index;
+  integer side_park;
+  always @* begin
+    for (side_index = 0; side_index < EL_TCP_SIDE; side_index = side_index + 1) begin
+      side_draining[side_index] = 1'b0;
+      for (side_park = 0; side_park < EL_TCP_PARKS; side_park = side_park + 1) begin
+        if (park_valid[side_park] && !park_parked[side_park] &&
+            park_flow[side_park] == side_flows[side_index]) begin
+          side_draining[side_index] = 1'b1;
+        end
+      end
+      side_eligible[side_index] = side_used[side_index] && side_draining[side_index] &&
+          !flow_busy(side_flows[side_index], busy_valid, busy_flow);
+    end
+  end
+
+  reg     [EL_TCP_SIDE_W-1:0] side_pick;
+  reg                         side_found;
+  integer                     pick_index;
+  always @* begin
+    side_pick  = {EL_TCP_SIDE_W{1'b0}};
+    side_found = 1'b0;
+    for (pick_index = EL_TCP_SIDE - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (side_eligible[pick_index]) begin
+        side_pick  = pick_index[EL_TCP_SIDE_W-1:0];
+        side_found = 1'b1;
+      end
+    end
+  end
+
+  assign side_valid  = side_found;
+  assign side_flow   = side_flows[side_pick];
+  assign side_pkt    = side_pkts[side_pick];
+  assign side_status = side_states[side_pick];
+  assign push_room   = (side_count != EL_TCP_SIDE[EL_TCP_SIDE_W:0]);
+
+  // ==========================================================================
+  // End of park
+  // ==========================================================================
+  reg [EL_TCP_PARKS-1:0] park_done;
+  integer done_index;
+  integer done_side;
+  always @* begin
+    for (done_index = 0; done_index < EL_TCP_PARKS; done_index = done_index + 1) begin
+      park_done[done_index] = park_valid[done_index] && !park_parked[done_index] &&
+          !flow_busy(park_flow[done_index], busy_valid, busy_flow) &&
+          !(update_valid && update_flow == park_flow[done_index]);
+      for (done_side = 0; done_side < EL_TCP_SIDE; done_side = done_side + 1) begin
+        if (side_used[done_side] && side_flows[done_side] == park_flow[done_index]) begin
+          park_done[done_index] = 1'b0;
+        end
+      end
+      if (push_valid && push_flow == park_flow[done_index]) begin
+        park_done[done_index] = 1'b0;
+      end
+    end
+  end
+
+  reg [EL_TCP_PARK_W-1:0] done_pick;
+  integer done_scan;
+  always @* begin
+    done_pick = {EL_TCP_PARK_W{1'b0}};
+    for (done_scan = EL_TCP_PARKS - 1; done_scan >= 0; done_scan = done_scan - 1) begin
+      if (park_done[done_scan]) begin
+        done_pick = done_scan[EL_TCP_PARK_W-1:0];
+      end
+    end
+  end
+
+  assign unpark_valid = |park_done;
+  assign unpark_flow  = park_flow[done_pick];
+  wire park_release = unpark_valid && unpark_ready;
+
+  // ==========================================================================
+  // Park table update
+  // ==========================================================================
+  reg [EL_TCP_PARKS-1:0] update_hit;
+  reg [EL_TCP_PARK_W-1:0] update_index;
+  reg [EL_TCP_PARK_W-1:0] alloc_index;
+  integer update_scan;
+  always @* begin
+    update_index = {EL_TCP_PARK_W{1'b0}};
+    alloc_index  = {EL_TCP_PARK_W{1'b0}};
+    for (update_scan = EL_TCP_PARKS - 1; update_scan >= 0; update_scan = update_scan - 1) begin
+      update_hit[update_scan] = park_valid[update_scan] && park_flow[update_scan] == update_flow;
+      if (update_hit[update_scan]) begin
+        update_index = update_scan[EL_TCP_PARK_W-1:0];
+      end
+      if (!park_valid[update_scan]) begin
+        alloc_index = update_scan[EL_TCP_PARK_W-1:0];
+      end
+    end
+  end
+
+  wire update_exists = |update_hit;
+  wire [EL_TCP_PARK_W-1:0] update_target = update_exists ? update_index : alloc_index;
+  wire update_any = update_valid && (update_alloc || update_tail_set || update_tail_clear ||
+      update_drain) && (update_exists || update_alloc);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid  <= {EL_TCP_PARKS{1'b0}};
+      park_parked <= {EL_TCP_PARKS{1'b0}};
+      park_tail   <= {EL_TCP_PARKS{1'b0}};
+      park_fin    <= {EL_TCP_PARKS{1'b0}};
+    end else begin
+      if (park_release) begin
+        park_valid[done_pick] <= 1'b0;
+      end
+      if (update_any) begin
+        park_valid[update_target] <= 1'b1;
+        if (update_alloc) begin
+          park_parked[update_target] <= 1'b1;
+          park_tail[update_target]   <= 1'b0;
+        end
+        if (update_tail_clear) begin
+          park_tail[update_target] <= 1'b0;
+        end
+        if (update_tail_set) begin
+          park_tail[update_target] <= 1'b1;
+          park_fin[update_target]  <= update_fin;
+        end
+        if (update_drain) begin
+          park_parked[update_target] <= 1'b0;
+          park_tail[update_target]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (update_any) begin
+      park_flow[update_target] <= update_flow;
+      if (update_tail_set) begin
+        park_pkt[update_target]  <= update_pkt;
+        park_poff[update_target] <= update_poff;
+        park_ds[update_target]   <= update_ds;
+        park_dend[update_target] <= update_dend;
+        park_fe[update_target]   <= update_fe;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Side lane update
+  // ==========================================================================
+  wire side_pop = side_take && side_found;
+  wire [EL_TCP_SIDE_W:0] side_push_slot = side_count - {{EL_TCP_SIDE_W{1'b0}}, side_pop};
+
+  integer shift_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_used  <= {EL_TCP_SIDE{1'b0}};
+      side_count <= {(EL_TCP_SIDE_W + 1) {1'b0}};
+    end else begin
+      if (side_pop) begin
+        for (shift_index = 0; shift_index < EL_TCP_SIDE - 1; shift_index = shift_index + 1) begin
+          if (shift_index >= side_pick) begin
+            side_used[shift_index] <= side_used[shift_index+1];
+          end
+        end
+        side_used[EL_TCP_SIDE-1] <= 1'b0;
+      end
+      if (push_valid && push_room) begin
+        side_used[side_push_slot[EL_TCP_SIDE_W-1:0]] <= 1'b1;
+      end
+      side_count <= side_push_slot + {{EL_TCP_SIDE_W{1'b0}}, push_valid && push_room};
+    end
+  end
+
+  integer move_index;
+  always @(posedge clk) begin
+    if (side_pop) begin
+      for (move_index = 0; move_index < EL_TCP_SIDE - 1; move_index = move_index + 1) begin
+        if (move_index >= side_pick) begin
+          side_flows[move_index]  <= side_flows[move_index+1];
+          side_pkts[move_index]   <= side_pkts[move_index+1];
+          side_states[move_index] <= side_states[move_index+1];
+        end
+      end
+    end
+    if (push_valid && push_room) begin
+      side_flows[side_push_slot[EL_TCP_SIDE_W-1:0]]  <= push_flow;
+      side_pkts[side_push_slot[EL_TCP_SIDE_W-1:0]]   <= push_pkt;
+      side_states[side_push_slot[EL_TCP_SIDE_W-1:0]] <= push_status;
+    end
+  end
+
+  // ==========================================================================
+  // Pins and status
+  // ==========================================================================
+  genvar pin_index;
+  generate
+    for (pin_index = 0; pin_index < EL_TCP_PARKS; pin_index = pin_index + 1) begin : g_pin
+      assign pin_valid[pin_index] = park_valid[pin_index];
+      assign pin_flow[pin_index*EL_FLOW_W+:EL_FLOW_W] = park_flow[pin_index];
+    end
+  endgenerate
+
+  assign empty = (park_valid == {EL_TCP_PARKS{1'b0}}) && (side_count == {(EL_TCP_SIDE_W + 1) {1'b0}});
+
+endmodule
