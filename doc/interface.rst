@@ -308,7 +308,8 @@ error               MAC error, bad IPv4 header checksum, bad TCP or UDP checksum
 Uninspected frames are forwarded and counted (UNINSPECTED). Error frames are
 dropped and counted by reason, unless POLICY.PARSE_ERR_FWD is set, in which
 case they are forwarded uninspected (and counted by reason and as
-UNINSPECTED). A UDP checksum of zero over IPv4 means no checksum. The payload
+UNINSPECTED). A frame above 2,048 bytes is always dropped (DROP_MALFORMED),
+because the packet buffer keeps at most 2,048 bytes of a frame. A UDP checksum of zero over IPv4 means no checksum. The payload
 of a tracked frame is given by the IP length fields, so Ethernet padding is
 not payload.
 

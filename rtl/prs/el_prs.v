@@ -336,7 +336,10 @@ module el_prs (
   wire [EL_PRS_KIND_W-1:0] prs_kind = res_data[EL_PRS_RS_KIND_LSB+:EL_PRS_KIND_W];
   wire [EL_PRS_WHY_W-1:0] prs_why = res_data[EL_PRS_RS_WHY_LSB+:EL_PRS_WHY_W];
   wire prs_flow = (prs_kind == EL_PRS_KIND_FLOW);
-  wire prs_forward = (prs_kind == EL_PRS_KIND_UNINSP) || cfg_parse_err_fwd;
+  // The buffer keeps at most 2,048 bytes of a frame, so a longer one is
+  // dropped whatever the error policy says.
+  wire prs_oversize = (rec_data[EL_PRS_FR_LEN_LSB+:EL_LEN_W] > EL_MAX_FRAME[EL_LEN_W-1:0]);
+  wire prs_forward = ((prs_kind == EL_PRS_KIND_UNINSP) || cfg_parse_err_fwd) && !prs_oversize;
   wire prs_error = (prs_kind == EL_PRS_KIND_ERROR);
   wire desc_in_ready;
   wire verdict_in_ready;

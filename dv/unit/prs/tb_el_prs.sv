@@ -148,7 +148,8 @@ module tb_el_prs;
       expect_flow.push_back(frame);
     end else begin
       expect_verdict.push_back(frame);
-      verdict_fwd = (frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd;
+      verdict_fwd = ((frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd) &&
+                    (frame.length() <= 2048);
       if (verdict_fwd) expect_count[EL_PRS_CNT_UNINSP]++;
       case (frame.reason)
         WHY_MAC:       expect_count[EL_PRS_CNT_MAC]++;
@@ -322,7 +323,8 @@ module tb_el_prs;
             fail("unexpected verdict");
           end else begin
             frame = expect_verdict.pop_front();
-            want_verdict = ((frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd) ?
+            want_verdict = (((frame.outcome == OUT_UNINSPECTED) || cfg_parse_err_fwd) &&
+                            (frame.length() <= 2048)) ?
               EL_VERDICT_FWD : EL_VERDICT_DROP;
             if (pbuf_vd_pkt !== 11'(frame.id) || pbuf_vd_verdict !== want_verdict) begin
               fail($sformatf(
