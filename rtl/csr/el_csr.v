@@ -90,7 +90,6 @@ module el_csr (
 
     // rule generations
     output wire [EL_GEN_W-1:0] cur_gen,
-    output wire [         1:0] gen_valid,
     output wire [         5:0] gen_ndfa,
     output wire [         1:0] gen_drain,
     input  wire [         1:0] gen_busy,
@@ -363,6 +362,13 @@ module el_csr (
   // ==========================================================================
   // Rule DMA
   // ==========================================================================
+  wire [1:0] gen_valid;
+  wire [5:0] dma_gen_ndfa;
+
+  // a slot without a loaded rule set has no DFA to run
+  assign gen_ndfa = {
+    gen_valid[1] ? dma_gen_ndfa[5:3] : 3'd0, gen_valid[0] ? dma_gen_ndfa[2:0] : 3'd0
+  };
   wire       dma_start = csr_write && (csr_addr == EL_REG_RULE_CTRL) && apb_pstrb[0] &&
                          csr_wdata[EL_FLD_RULE_CTRL_START];
   wire dma_busy;
@@ -382,7 +388,7 @@ module el_csr (
       .error_set     (dma_error_set),
       .cur_gen       (cur_gen),
       .gen_valid     (gen_valid),
-      .gen_ndfa      (gen_ndfa),
+      .gen_ndfa      (dma_gen_ndfa),
       .gen_drain     (gen_drain),
       .gen_busy      (gen_busy),
       .gen_live      ({csr_gen_flows[1] != 32'd0, csr_gen_flows[0] != 32'd0}),

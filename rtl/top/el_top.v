@@ -296,7 +296,6 @@ module el_top #(
 
   // rule generations
   wire [                    EL_GEN_W-1:0] csr_cur_gen;
-  wire [                             1:0] csr_gen_valid;
   wire [                             5:0] csr_gen_ndfa;
   wire [                             1:0] csr_gen_drain;
   wire [                             1:0] disp_gen_busy;
@@ -582,6 +581,7 @@ module el_top #(
       .cfg_evasion_fwd    (cfg_evasion_fwd),
       .cfg_hold_window    (cfg_hold_window),
       .cfg_hold_timeout   (cfg_hold_timeout),
+      .cfg_idle_timeout   (cfg_idle_timeout),
       .now                (csr_now),
       .cur_gen            (csr_cur_gen),
       .gen_inc_valid      (tcp_gen_inc_valid),
@@ -993,7 +993,6 @@ module el_top #(
       .ftbl_init_done     (ftbl_init_done),
       .rsm_init_done      (rsm_init_done),
       .cur_gen            (csr_cur_gen),
-      .gen_valid          (csr_gen_valid),
       .gen_ndfa           (csr_gen_ndfa),
       .gen_drain          (csr_gen_drain),
       .gen_busy           (disp_gen_busy),
@@ -1019,6 +1018,15 @@ module el_top #(
   assign axi_wdata[EL_AXI_CLIENT_DMA*EL_AXI_DATA_W+:EL_AXI_DATA_W]  = {EL_AXI_DATA_W{1'b0}};
   assign axi_wlast[EL_AXI_CLIENT_DMA]                               = 1'b0;
   assign axi_bready[EL_AXI_CLIENT_DMA]                              = 1'b1;
+
+  // responses of channels that a write-only or read-only client never uses
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire top_unused_axi = ^{axi_btag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W],
+                          axi_bresp[EL_AXI_CLIENT_DMA*2+:2],
+                          axi_rtag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W],
+                          axi_rdata[EL_AXI_CLIENT_EVQ*EL_AXI_DATA_W+:EL_AXI_DATA_W],
+                          axi_rresp[EL_AXI_CLIENT_EVQ*2+:2]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Counter increments

@@ -153,7 +153,6 @@ module tb_el_csr;
       .ftbl_init_done     (ftbl_done),
       .rsm_init_done      (rsm_done),
       .cur_gen            (cur_gen),
-      .gen_valid          (gen_valid),
       .gen_ndfa           (gen_ndfa),
       .gen_drain          (gen_drain),
       .gen_busy           (2'b00),
@@ -436,6 +435,7 @@ module tb_el_csr;
     write_reg(12'h0A8, 32'h1);
     do read_reg(12'h0AC, status); while (status[0]);
     if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("load status %08h", status));
+    gen_valid = dut.gen_valid;
     if (gen_valid !== 2'b01 || cur_gen !== 1'b0) fail("generation slot after the first load");
     if (gen_ndfa[2:0] != 3'(dfas)) fail("DFA count of the loaded generation");
     for (int d = 0; d < dfas; d++) begin
@@ -452,7 +452,7 @@ module tb_el_csr;
     do read_reg(12'h0AC, status); while (status[0]);
     if (status[2]) begin
       // same rule-memory range as the generation in use: refused
-      if (gen_valid !== 2'b01) fail("refused load changed the slots");
+      if (dut.gen_valid !== 2'b01) fail("refused load changed the slots");
     end else begin
       fail("overlapping load accepted");
     end
