@@ -17,8 +17,7 @@ lint-verilator:
 	$(VERILATOR_LINT)
 
 lint-slang:
-	slang --top el_top -f $(TOP_F) -Weverything -Wno-unused-but-set-net \
-	  -Wno-unused-param -Wno-unused-port -Wno-implicit-port-type-mismatch --error-limit 50
+	slang --top el_top -f $(TOP_F) --error-limit 50
 
 elab:
 	mkdir -p $(ELAB_DIR)

@@ -82,6 +82,7 @@ module el_disp (
   // ==========================================================================
   // Context reads
   // ==========================================================================
+  wire dsp_info_ready;
   // Reads and state writes share the port in one order, so a read issued
   // after a write was taken returns the written state.
   reg [2:0] dsp_reads_out;
@@ -106,7 +107,6 @@ module el_disp (
                       (dsp_in_read ? dsp_rd_fire : 1'b1);
 
   // range identity of each read, in read order
-  wire                  dsp_info_ready;
   wire                  dsp_info_valid;
   wire [DISP_RID_W-1:0] dsp_info;
   wire [           2:0] dsp_info_count;
