@@ -1,0 +1,336 @@
+// ============================================================================
+// el_dfa_chk.sv : dFA engine ports, queues and invariants
+// ============================================================================
+
+// The unit's checkers share this file
+/* verilator lint_off DECLFILENAME */
+
+// ============================================================================
+// Top-level ports
+// ============================================================================
+module el_dfa_chk #(
+    parameter int ENGINES = 16
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [       ENGINES-1:0] job_valid,
+    input logic [       ENGINES-1:0] job_ready,
+    input logic [      EL_JOB_W-1:0] job,
+    input logic                      end_valid,
+    input logic                      end_ready,
+    input logic [      EL_END_W-1:0] end_rec,
+    input logic                      match_valid,
+    input logic                      match_ready,
+    input logic [    EL_MATCH_W-1:0] match,
+    input logic                      pbuf_rd_valid,
+    input logic                      pbuf_rd_ready,
+    input logic [     EL_CELL_W-1:0] pbuf_rd_cell,
+    input logic                      pbuf_rd_word,
+    input logic [  EL_PRD_TAG_W-1:0] pbuf_rd_tag,
+    input logic                      pbuf_rsp_valid,
+    input logic [  EL_PRD_TAG_W-1:0] pbuf_rsp_tag,
+    input logic                      rld_valid,
+    input logic                      rld_ready,
+    input logic                      rld_target,
+    input logic [EL_RULE_ADDR_W-1:0] rld_addr,
+    input logic [               4:0] cnt_bytes,
+    input logic                      idle
+);
+
+  // Handshakes
+  el_hs_chk #(
+      .WIDTH(EL_END_W)
+  ) u_end_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (end_valid),
+      .ready  (end_ready),
+      .payload(end_rec)
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_MATCH_W)
+  ) u_match_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (match_valid),
+      .ready  (match_ready),
+      .payload(match)
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_CELL_W + 1 + EL_PRD_TAG_W)
+  ) u_pbuf_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pbuf_rd_valid),
+      .ready  (pbuf_rd_ready),
+      .payload({pbuf_rd_cell, pbuf_rd_word, pbuf_rd_tag})
+  );
+
+  // Job port driven one engine at a time, held until taken
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid))
+  else $error("el_dfa_chk: job offered to several engines in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(job_valid & ~job_ready)) |=> (job_valid == $past(
+      job_valid
+  )) && $stable(
+      job
+  ))
+  else $error("el_dfa_chk: job changed while stalled in %m");
+
+  // Rule-load port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rld_valid && !rld_ready |=> rld_valid && $stable(
+      {rld_target, rld_addr}
+  ))
+  else $error("el_dfa_chk: rule load changed while stalled in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rld_valid && rld_target |-> rld_ready)
+  else $error("el_dfa_chk: header write refused in %m");
+
+  // Nothing accepted in reset, nothing offered by an idle unit
+  assert property (@(posedge clk) !rst_n |-> (job_ready == '0) && !rld_ready)
+  else $error("el_dfa_chk: port ready in reset in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !end_valid && !match_valid && !pbuf_rd_valid && (cnt_bytes == '0))
+  else $error("el_dfa_chk: idle unit offers work in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(cnt_bytes) <= ENGINES)
+  else $error("el_dfa_chk: byte count above the engine count in %m");
+
+  // Payload reads answered in request order: one response per request
+  int reads_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+    end else begin
+      reads_open <= reads_open + int'(pbuf_rd_valid && pbuf_rd_ready) - int'(pbuf_rsp_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_rsp_valid |-> !$isunknown(pbuf_rsp_tag))
+  else $error("el_dfa_chk: payload response tag unknown in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_rsp_valid |-> reads_open > 0)
+  else $error("el_dfa_chk: payload response without request in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> reads_open == 0)
+  else $error("el_dfa_chk: idle with payload reads open in %m");
+
+endmodule
+
+// ============================================================================
+// Engine pipeline and queue
+// ============================================================================
+module el_dfa_engine_chk #(
+    parameter int CONTEXTS = 4
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                a_valid,
+    input logic                rm_grant,
+    input logic                x_valid,
+    input logic                d_valid,
+    input logic [CONTEXTS-1:0] ctx_req_valid,
+    input logic [CONTEXTS-1:0] ctx_req_take,
+    input logic [CONTEXTS-1:0] ctx_ret,
+    input logic [CONTEXTS-1:0] ctx_fresh_valid,
+    input logic [CONTEXTS-1:0] ctx_credit_grant,
+    input logic                idle
+);
+
+  // One rule-memory request per cycle, grants only for offered requests
+  assert property (@(posedge clk) disable iff (!rst_n) rm_grant |-> a_valid)
+  else $error("el_dfa_engine_chk: grant without request in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_req_take))
+  else $error("el_dfa_engine_chk: two requests taken in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_fresh_valid))
+  else $error("el_dfa_engine_chk: two response-stage requests in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_ret))
+  else $error("el_dfa_engine_chk: two refusals in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_credit_grant))
+  else $error("el_dfa_engine_chk: two credits in %m");
+
+  // A refused request returns to a context with no waiting request
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_ret & ctx_req_valid) == '0)
+  else $error("el_dfa_engine_chk: refused request meets a waiting one in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $past(x_valid))
+  else $error("el_dfa_engine_chk: response without read in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !a_valid && !x_valid && !d_valid)
+  else $error("el_dfa_engine_chk: idle engine with reads in flight in %m");
+
+endmodule
+
+// ============================================================================
+// Context
+// ============================================================================
+module el_dfa_ctx_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] ctx_phase,
+    input logic [1:0] ctx_need,
+    input logic       ctx_req_valid,
+    input logic       d_valid,
+    input logic       start_valid,
+    input logic       finish,
+    input logic [1:0] fetch_outstanding,
+    input logic [1:0] slot_valid,
+    input logic [1:0] slot_pending,
+    input logic       rsp_valid,
+    input logic       rsp_skip,
+    input logic       rsp_slot
+);
+
+  // Jobs start on free contexts and finish from the done phase
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> ctx_phase == EL_DFA_PHASE_FREE)
+  else $error("el_dfa_ctx_chk: start on a busy context in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> ctx_phase == EL_DFA_PHASE_DONE)
+  else $error("el_dfa_ctx_chk: finish before done in %m");
+
+  // A done context holds no read of any kind
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_phase == EL_DFA_PHASE_DONE |-> !ctx_req_valid && (fetch_outstanding == 2'd0) &&
+          (slot_pending == 2'b00))
+  else $error("el_dfa_ctx_chk: done context with reads open in %m");
+
+  // One rule-memory read per context: a waiting request excludes a pending need
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_req_valid |-> ctx_need == EL_DFA_NEED_NONE)
+  else $error("el_dfa_ctx_chk: request and need together in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid |-> !ctx_req_valid && (ctx_need == EL_DFA_NEED_NONE))
+  else $error("el_dfa_ctx_chk: response while another read waits in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_phase == EL_DFA_PHASE_FREE |-> !d_valid)
+  else $error("el_dfa_ctx_chk: response to a free context in %m");
+
+  // Payload buffer: a response fills a pending slot, and reserved room suffices
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_skip |-> slot_pending[rsp_slot] && !slot_valid[rsp_slot])
+  else $error("el_dfa_ctx_chk: payload word without reserved slot in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> fetch_outstanding != 2'd0)
+  else $error("el_dfa_ctx_chk: payload response without read in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_outstanding <= 2'd2)
+  else $error("el_dfa_ctx_chk: more than two payload reads open in %m");
+
+endmodule
+
+// ============================================================================
+// Output queue
+// ============================================================================
+module el_dfa_outq_chk #(
+    parameter int DEPTH = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       match_push,
+    input logic       rec_push,
+    input logic       queue_in_ready,
+    input logic [2:0] queue_reserved,
+    input logic [2:0] queue_count
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(match_push && rec_push))
+  else $error("el_dfa_outq_chk: two pushes in one cycle in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (match_push || rec_push) |-> queue_in_ready)
+  else $error("el_dfa_outq_chk: push into a full queue in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) + int'(queue_reserved) <= DEPTH)
+  else $error("el_dfa_outq_chk: credits exceed the queue in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) match_push |-> queue_reserved != '0)
+  else $error("el_dfa_outq_chk: match word without credit in %m");
+
+endmodule
+
+// ============================================================================
+// Binds
+// ============================================================================
+bind el_dfa el_dfa_chk #(
+    .ENGINES(ENGINES)
+) u_el_dfa_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_valid     (job_valid),
+    .job_ready     (job_ready),
+    .job           (job),
+    .end_valid     (end_valid),
+    .end_ready     (end_ready),
+    .end_rec       (end_rec),
+    .match_valid   (match_valid),
+    .match_ready   (match_ready),
+    .match         (match),
+    .pbuf_rd_valid (pbuf_rd_valid),
+    .pbuf_rd_ready (pbuf_rd_ready),
+    .pbuf_rd_cell  (pbuf_rd_cell),
+    .pbuf_rd_word  (pbuf_rd_word),
+    .pbuf_rd_tag   (pbuf_rd_tag),
+    .pbuf_rsp_valid(pbuf_rsp_valid),
+    .pbuf_rsp_tag  (pbuf_rsp_tag),
+    .rld_valid     (rld_valid),
+    .rld_ready     (rld_ready),
+    .rld_target    (rld_target),
+    .rld_addr      (rld_addr),
+    .cnt_bytes     (cnt_bytes),
+    .idle          (idle)
+);
+
+bind el_dfa_engine el_dfa_engine_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_el_dfa_engine_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .a_valid         (a_valid),
+    .rm_grant        (rm_grant),
+    .x_valid         (x_valid),
+    .d_valid         (d_valid),
+    .ctx_req_valid   (ctx_req_valid),
+    .ctx_req_take    (ctx_req_take),
+    .ctx_ret         (ctx_ret),
+    .ctx_fresh_valid (ctx_fresh_valid),
+    .ctx_credit_grant(ctx_credit_grant),
+    .idle            (idle)
+);
+
+bind el_dfa_ctx el_dfa_ctx_chk u_el_dfa_ctx_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctx_phase        (ctx_phase),
+    .ctx_need         (ctx_need),
+    .ctx_req_valid    (ctx_req_valid),
+    .d_valid          (d_valid),
+    .start_valid      (start_valid),
+    .finish           (finish),
+    .fetch_outstanding(fetch_outstanding),
+    .slot_valid       (slot_valid),
+    .slot_pending     (slot_pending),
+    .rsp_valid        (rsp_valid),
+    .rsp_skip         (rsp_skip),
+    .rsp_slot         (rsp_slot)
+);
+
+bind el_dfa_outq el_dfa_outq_chk #(
+    .DEPTH(DEPTH)
+) u_el_dfa_outq_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .match_push    (match_push),
+    .rec_push      (rec_push),
+    .queue_in_ready(queue_in_ready),
+    .queue_reserved(queue_reserved),
+    .queue_count   (queue_count)
+);

@@ -1,0 +1,396 @@
+// ============================================================================
+// el_dfa_engine.v : one dFA engine with its contexts
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_img_defs.vh"
+`include "el_dfa_defs.vh"
+
+module el_dfa_engine #(
+    parameter integer CONTEXTS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // jobs
+    input  wire                job_valid,
+    output wire                job_ready,
+    input  wire [EL_JOB_W-1:0] job,
+
+    // DFA headers
+    input wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr,
+
+    // rule memory
+    output wire                     rm_valid,
+    output wire [EL_IMG_ADDR_W-1:0] rm_addr,
+    input  wire                     rm_grant,
+    input  wire [EL_IMG_WORD_W-1:0] rm_data,
+
+    // payload reads
+    output wire                                                             fetch_valid,
+    output wire [EL_DFA_FREQ_W+((CONTEXTS > 1) ? $clog2(CONTEXTS) : 1)-1:0] fetch_req,
+    input  wire                                                             fetch_take,
+    input  wire                                                             rsp_valid,
+    input  wire [              ((CONTEXTS > 1) ? $clog2(CONTEXTS) : 1)-1:0] rsp_ctx,
+    input  wire                                                             rsp_slot,
+    input  wire                                                             rsp_skip,
+    input  wire [                                            EL_WORD_W-1:0] rsp_data,
+    input  wire [                                            EL_CELL_W-1:0] rsp_next,
+
+    // matches and records
+    output wire                    match_valid,
+    output wire [  EL_MATCH_W-1:0] match,
+    input  wire                    match_take,
+    input  wire                    match_busy,
+    output wire                    end_valid,
+    output wire [    EL_END_W-1:0] end_rec,
+    input  wire                    end_take,
+    input  wire                    leave_done,
+    input  wire [EL_DFA_KEY_W-1:0] leave_key,
+
+    output wire scanned,
+    output wire idle
+);
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer PAIRS_W = EL_IMG_WORD_PAIRS * EL_IMG_PAIR_W;
+  localparam integer INLINE_W = EL_IMG_ENT_INLINE_PAIRS * EL_IMG_PAIR_W;
+
+  // ==========================================================================
+  // Context wiring
+  // ==========================================================================
+  wire    [                    CONTEXTS-1:0] ctx_start;
+  wire    [                    EL_JOB_W-1:0] start_job;
+  wire    [               EL_DFA_MODE_W-1:0] start_mode;
+  wire    [               EL_IMG_ADDR_W-1:0] start_state;
+  wire    [        EL_DFA_HDR_ENTRY_LSB-1:0] start_hdr;
+  wire    [     CONTEXTS*EL_DFA_PHASE_W-1:0] ctx_phase;
+  wire    [           CONTEXTS*EL_JOB_W-1:0] ctx_job;
+  wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_state;
+  wire    [                    CONTEXTS-1:0] ctx_idle_fetch;
+  wire    [                    CONTEXTS-1:0] ctx_finish;
+  wire    [                    CONTEXTS-1:0] ctx_req_valid;
+  wire    [      CONTEXTS*EL_DFA_KIND_W-1:0] ctx_req_kind;
+  wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_req_addr;
+  wire    [                    CONTEXTS-1:0] ctx_req_take;
+  wire    [                    CONTEXTS-1:0] ctx_ret;
+  wire    [                    CONTEXTS-1:0] ctx_fresh_valid;
+  wire    [      CONTEXTS*EL_DFA_KIND_W-1:0] ctx_fresh_kind;
+  wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_fresh_addr;
+  wire    [                    CONTEXTS-1:0] ctx_credit_req;
+  wire    [                    CONTEXTS-1:0] ctx_credit_grant;
+  wire    [CONTEXTS*EL_IMG_PAIR_COUNT_W-1:0] ctx_left;
+  wire    [                  CONTEXTS*3-1:0] ctx_root_word;
+  wire    [                    CONTEXTS-1:0] ctx_ident_valid;
+  wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_ident;
+  wire    [     CONTEXTS*EL_DFA_MINFO_W-1:0] ctx_minfo;
+  wire    [                    CONTEXTS-1:0] ctx_fetch_valid;
+  wire    [      CONTEXTS*EL_DFA_FREQ_W-1:0] ctx_fetch_req;
+  wire    [                    CONTEXTS-1:0] ctx_fetch_take;
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+  // A: bank arbitration, X: word return, D: patch and next lookup
+  reg                                        a_valid;
+  reg     [                       CTX_W-1:0] a_ctx;
+  reg     [               EL_DFA_KIND_W-1:0] a_kind;
+  reg     [               EL_IMG_ADDR_W-1:0] a_addr;
+  reg                                        x_valid;
+  reg     [                       CTX_W-1:0] x_ctx;
+  reg     [               EL_DFA_KIND_W-1:0] x_kind;
+  reg     [               EL_IMG_ADDR_W-1:0] x_addr;
+  reg                                        d_valid;
+  reg     [                       CTX_W-1:0] d_ctx;
+  reg     [               EL_DFA_KIND_W-1:0] d_kind;
+  reg     [               EL_IMG_ADDR_W-1:0] d_addr;
+  reg     [               EL_IMG_WORD_W-1:0] d_data;
+  reg     [                     PAIRS_W-1:0] d_pairs;
+  reg     [           EL_IMG_WORD_PAIRS-1:0] d_mask;
+  reg     [                             2:0] d_root_word;
+  reg                                        d_skip;
+
+  // ==========================================================================
+  // Request select: waiting requests first, then the response stage's own
+  // ==========================================================================
+  wire                                       sel_any = |ctx_req_valid;
+  wire    [                    CONTEXTS-1:0] sel_grant;
+  reg     [                       CTX_W-1:0] sel_ctx;
+  reg     [               EL_DFA_KIND_W-1:0] sel_kind;
+  reg     [               EL_IMG_ADDR_W-1:0] sel_addr;
+  integer                                    sel_index;
+
+  el_rr_arb #(
+      .N(CONTEXTS)
+  ) u_req_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (ctx_req_valid),
+      .grant (sel_grant),
+      .accept(sel_any)
+  );
+
+  always @(*) begin
+    sel_ctx  = {CTX_W{1'b0}};
+    sel_kind = {EL_DFA_KIND_W{1'b0}};
+    sel_addr = {EL_IMG_ADDR_W{1'b0}};
+    for (sel_index = 0; sel_index < CONTEXTS; sel_index = sel_index + 1) begin
+      if (sel_grant[sel_index]) begin
+        sel_ctx  = sel_ctx | sel_index[CTX_W-1:0];
+        sel_kind = sel_kind | ctx_req_kind[sel_index*EL_DFA_KIND_W+:EL_DFA_KIND_W];
+        sel_addr = sel_addr | ctx_req_addr[sel_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+      end
+    end
+  end
+
+  assign ctx_req_take = sel_grant;
+
+  wire                     fresh_valid = |ctx_fresh_valid;
+  wire [EL_DFA_KIND_W-1:0] fresh_kind = ctx_fresh_kind[d_ctx*EL_DFA_KIND_W+:EL_DFA_KIND_W];
+  wire [EL_IMG_ADDR_W-1:0] fresh_addr = ctx_fresh_addr[d_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+      x_valid <= 1'b0;
+      d_valid <= 1'b0;
+    end else begin
+      a_valid <= sel_any || fresh_valid;
+      x_valid <= a_valid && rm_grant;
+      d_valid <= x_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_any) begin
+      a_ctx  <= sel_ctx;
+      a_kind <= sel_kind;
+      a_addr <= sel_addr;
+    end else begin
+      a_ctx  <= d_ctx;
+      a_kind <= fresh_kind;
+      a_addr <= fresh_addr;
+    end
+    x_ctx  <= a_ctx;
+    x_kind <= a_kind;
+    x_addr <= a_addr;
+  end
+
+  // A refused request goes back to its context, which is then offered
+  // behind the other waiting contexts
+  assign ctx_ret = (a_valid && !rm_grant) ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << a_ctx) :
+      {CONTEXTS{1'b0}};
+  assign rm_valid = a_valid;
+  assign rm_addr = a_addr;
+
+  // ==========================================================================
+  // Word return: pairs aligned and masked by count
+  // ==========================================================================
+  wire [EL_IMG_PAIR_COUNT_W-1:0] x_entry_pairs = rm_data[EL_IMG_ENT_PAIRS_LSB+:EL_IMG_ENT_PAIRS_W];
+  wire [EL_IMG_PAIR_COUNT_W-1:0] x_left = ctx_left[x_ctx*EL_IMG_PAIR_COUNT_W+:EL_IMG_PAIR_COUNT_W];
+  // An entry of the state the context is already in changes nothing
+  wire [EL_IMG_ADDR_W-1:0] x_resume_ptr = rm_data[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W];
+  wire x_skip = (x_kind == EL_DFA_KIND_ENTRY) && ctx_ident_valid[x_ctx] &&
+      (ctx_ident[x_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W] == x_resume_ptr);
+  reg [PAIRS_W-1:0] x_pairs;
+  reg [EL_IMG_WORD_PAIRS-1:0] x_mask;
+  integer x_slot;
+
+  always @(*) begin
+    x_mask = {EL_IMG_WORD_PAIRS{1'b0}};
+    if (x_kind == EL_DFA_KIND_ENTRY) begin
+      x_pairs = {{(PAIRS_W - INLINE_W) {1'b0}}, rm_data[EL_IMG_ENT_INLINE_LSB+:INLINE_W]};
+      for (x_slot = 0; x_slot < EL_IMG_ENT_INLINE_PAIRS; x_slot = x_slot + 1) begin
+        x_mask[x_slot] = !x_skip && (x_entry_pairs > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
+      end
+    end else begin
+      x_pairs = rm_data[PAIRS_W-1:0];
+      if ((x_kind == EL_DFA_KIND_MORE) || (x_kind == EL_DFA_KIND_RESLIST)) begin
+        for (x_slot = 0; x_slot < EL_IMG_WORD_PAIRS; x_slot = x_slot + 1) begin
+          x_mask[x_slot] = (x_left > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    d_ctx       <= x_ctx;
+    d_kind      <= x_kind;
+    d_addr      <= x_addr;
+    d_data      <= rm_data;
+    d_pairs     <= x_pairs;
+    d_mask      <= x_mask;
+    d_root_word <= ctx_root_word[x_ctx*3+:3];
+    d_skip      <= x_skip;
+  end
+
+  // ==========================================================================
+  // Patch decode, shared by the contexts
+  // ==========================================================================
+  wire [EL_IMG_SET_ENTRIES-1:0] patch_en;
+  wire [      EL_IMG_SET_W-1:0] patch_data;
+
+  el_dfa_patch u_patch (
+      .kind      (d_kind),
+      .data      (d_data),
+      .pairs     (d_pairs),
+      .mask      (d_mask),
+      .root_word (d_root_word),
+      .patch_en  (patch_en),
+      .patch_data(patch_data)
+  );
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+  genvar ctx_index;
+  generate
+    for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_ctx
+      el_dfa_ctx u_ctx (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .start_valid   (ctx_start[ctx_index]),
+          .start_job     (start_job),
+          .start_mode    (start_mode),
+          .start_state   (start_state),
+          .start_rows    (start_hdr[EL_DFA_HDR_ROWS_LSB+:EL_DFA_HDR_ROWS_W]),
+          .start_root    (start_hdr[EL_DFA_HDR_ROOT_LSB+:EL_IMG_ADDR_W]),
+          .phase         (ctx_phase[ctx_index*EL_DFA_PHASE_W+:EL_DFA_PHASE_W]),
+          .job           (ctx_job[ctx_index*EL_JOB_W+:EL_JOB_W]),
+          .state         (ctx_state[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .idle_fetch    (ctx_idle_fetch[ctx_index]),
+          .finish        (ctx_finish[ctx_index]),
+          .req_valid     (ctx_req_valid[ctx_index]),
+          .req_kind      (ctx_req_kind[ctx_index*EL_DFA_KIND_W+:EL_DFA_KIND_W]),
+          .req_addr      (ctx_req_addr[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .req_take      (ctx_req_take[ctx_index]),
+          .ret_valid     (ctx_ret[ctx_index]),
+          .ret_kind      (a_kind),
+          .ret_addr      (a_addr),
+          .fresh_valid   (ctx_fresh_valid[ctx_index]),
+          .fresh_kind    (ctx_fresh_kind[ctx_index*EL_DFA_KIND_W+:EL_DFA_KIND_W]),
+          .fresh_addr    (ctx_fresh_addr[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .fresh_direct  (!sel_any),
+          .credit_req    (ctx_credit_req[ctx_index]),
+          .credit_grant  (ctx_credit_grant[ctx_index]),
+          .d_valid       (d_valid && (d_ctx == ctx_index[CTX_W-1:0])),
+          .d_kind        (d_kind),
+          .d_addr        (d_addr),
+          .d_data        (d_data),
+          .d_pairs       (d_pairs),
+          .d_mask        (d_mask),
+          .patch_en      (patch_en),
+          .patch_data    (patch_data),
+          .left          (ctx_left[ctx_index*EL_IMG_PAIR_COUNT_W+:EL_IMG_PAIR_COUNT_W]),
+          .root_word     (ctx_root_word[ctx_index*3+:3]),
+          .minfo         (ctx_minfo[ctx_index*EL_DFA_MINFO_W+:EL_DFA_MINFO_W]),
+          .identity_valid(ctx_ident_valid[ctx_index]),
+          .identity      (ctx_ident[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .d_skip        (d_skip),
+          .fetch_valid   (ctx_fetch_valid[ctx_index]),
+          .fetch_req     (ctx_fetch_req[ctx_index*EL_DFA_FREQ_W+:EL_DFA_FREQ_W]),
+          .fetch_take    (ctx_fetch_take[ctx_index]),
+          .rsp_valid     (rsp_valid && (rsp_ctx == ctx_index[CTX_W-1:0])),
+          .rsp_slot      (rsp_slot),
+          .rsp_skip      (rsp_skip),
+          .rsp_data      (rsp_data),
+          .rsp_next      (rsp_next)
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Scheduler
+  // ==========================================================================
+  wire                     rec_room;
+  wire                     rec_push;
+  wire [EL_IMG_WORD_W-1:0] rec_data;
+  wire                     sched_empty;
+
+  el_dfa_sched #(
+      .CONTEXTS(CONTEXTS)
+  ) u_sched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (job_valid),
+      .job_ready  (job_ready),
+      .job        (job),
+      .hdr        (hdr),
+      .ctx_phase  (ctx_phase),
+      .ctx_job    (ctx_job),
+      .ctx_state  (ctx_state),
+      .start_valid(ctx_start),
+      .start_job  (start_job),
+      .start_mode (start_mode),
+      .start_state(start_state),
+      .start_hdr  (start_hdr),
+      .finish     (ctx_finish),
+      .rec_room   (rec_room),
+      .rec_push   (rec_push),
+      .rec_data   (rec_data),
+      .leave_done (leave_done),
+      .leave_key  (leave_key),
+      .empty      (sched_empty)
+  );
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  wire outq_empty;
+
+  el_dfa_outq #(
+      .CONTEXTS(CONTEXTS)
+  ) u_outq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .match_push  (d_valid && (d_kind == EL_DFA_KIND_MATCH)),
+      .match_word  (d_data),
+      .match_info  (ctx_minfo[d_ctx*EL_DFA_MINFO_W+:EL_DFA_MINFO_W]),
+      .credit_req  (ctx_credit_req),
+      .credit_grant(ctx_credit_grant),
+      .rec_room    (rec_room),
+      .rec_push    (rec_push),
+      .rec_data    (rec_data),
+      .match_valid (match_valid),
+      .match       (match),
+      .match_take  (match_take),
+      .match_busy  (match_busy),
+      .end_valid   (end_valid),
+      .end_rec     (end_rec),
+      .end_take    (end_take),
+      .empty       (outq_empty)
+  );
+
+  // ==========================================================================
+  // Payload read requests
+  // ==========================================================================
+  wire [EL_DFA_FREQ_W-1:0] fetch_merge_data;
+  wire [        CTX_W-1:0] fetch_merge_ctx;
+
+  el_dfa_merge #(
+      .N    (CONTEXTS),
+      .WIDTH(EL_DFA_FREQ_W)
+  ) u_fetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (ctx_fetch_valid),
+      .in_data   (ctx_fetch_req),
+      .in_take   (ctx_fetch_take),
+      .out_valid (fetch_valid),
+      .out_ready (fetch_take),
+      .out_data  (fetch_merge_data),
+      .out_source(fetch_merge_ctx)
+  );
+
+  assign fetch_req = {fetch_merge_ctx, fetch_merge_data};
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  wire ctx_all_free = (ctx_phase == {CONTEXTS * EL_DFA_PHASE_W{1'b0}});
+
+  assign scanned = d_valid && (d_kind == EL_DFA_KIND_ENTRY);
+  assign idle = sched_empty && ctx_all_free && (&ctx_idle_fetch) && outq_empty &&
+      !a_valid && !x_valid && !d_valid && !fetch_valid;
+
+endmodule
