@@ -1,0 +1,393 @@
+.. ============================================================================
+.. flow_protocol.rst : flow-context ownership protocol and its models
+.. ============================================================================
+
+Flow-context ownership protocol
+===============================
+
+1. Design
+---------
+
+A flow context has one owner at a time: its DRAM slot, a miss entry of
+el_fcache, a cache way, or the victim buffer. Ownership moves only by the
+messages and operations of this section, and every packet of a flow reaches
+el_tcp in arrival order with the context of the last update before it.
+
+el_fcache owns the on-chip copies. Every change of its tags, miss entries,
+wait lists and victim buffer is made by one operation of its lookup pipeline
+(section 4). el_ftbl owns the DRAM table. It serves the requests of el_fcache
+one at a time in arrival order, each under the locks of the buckets it
+touches, and runs the kick-out engine and the aging sweep under the same
+locks (section 3). Both halves were model-checked in Murphi before their RTL
+was written (section 6).
+
+The context owner is given for each state in the following table.
+
+=====================================  =========================================
+State                                  Owner of the context
+=====================================  =========================================
+Flow not on chip                       DRAM slot
+Miss entry waiting for the table       DRAM slot (the entry holds packets only)
+Miss entry holding fill data           miss entry
+Way valid, replaying, parked, closing  way
+Way deleting                           nobody (the flow ends at the delete)
+Victim buffer writing                  victim buffer
+Victim buffer drained                  the way or miss entry that took it back
+=====================================  =========================================
+
+2. States
+---------
+
+2.1 Cache way
+~~~~~~~~~~~~~
+
+A way is free, valid, replaying, parked, closing or deleting. A way other than
+free holds the flow's fingerprint, slot, pin count, dirty bit and wait list.
+The states are listed in the following table.
+
+===========  =================================================================
+State        Meaning
+===========  =================================================================
+free         no flow
+valid        a lookup hit pins the way and sends the packet to el_tcp
+replaying    the wait list is not empty; a lookup hit joins the wait list
+parked       held segments are being released; lookups join the wait list
+             and el_tcp returns every packet of the flow it meets
+closing      lookups hit; the way is pinned until its pins drain
+deleting     the delete is in flight; a lookup allocates a new miss entry
+===========  =================================================================
+
+A way can be chosen as a victim only when it is valid, unpinned and its wait
+list is empty. A closing way with no pins issues the delete and becomes
+deleting, and the delete acknowledge frees it. A SYN that el_tcp processes on
+a closing way reopens it in place (REOPEN), which returns it to valid. A
+packet that arrives while the way is deleting starts a new miss, and its
+lookup reaches the table after the delete, so it creates a new flow or meets
+the untracked policy.
+
+2.2 Miss entry
+~~~~~~~~~~~~~~
+
+A miss entry is free, waiting (its lookup is at the table) or holding (it owns
+fill data and waits for a way). Its wait list holds every later packet of the
+flow in arrival order. A fill installs into a free way or replaces a victim.
+When no way of the set can be replaced, the entry keeps the fill and is
+retried by the pipeline, without blocking other flows.
+
+2.3 Victim buffer
+~~~~~~~~~~~~~~~~~
+
+A dirty victim moves to a victim-buffer entry (writing) and its write-back is
+sent to el_ftbl. The entry stays until the write acknowledge. A lookup that
+finds its flow in a writing entry takes the context back into a miss entry
+that holds it, marked dirty, and the buffer entry becomes drained. A drained
+entry holds no data and only waits for the acknowledge. A lookup of a flow
+whose entry is drained goes to the table and is served after the write-back.
+
+3. Table operations
+-------------------
+
+3.1 Requests and locks
+~~~~~~~~~~~~~~~~~~~~~~
+
+el_fcache sends lookups, write-backs and deletes on one request channel, and
+el_ftbl accepts them strictly in arrival order. The request at the head waits
+until every bucket it needs is unlocked and then locks them all in one step.
+A lookup locks both buckets of the flow. A write-back or a delete locks the
+bucket of its slot. Locks are released only after the last write response of
+the operation has returned, and the response to el_fcache is sent before the
+release. One response channel carries lookup results and write and delete
+acknowledges in completion order.
+
+The operations are listed in the following table. A beat is 32 bytes.
+
+===========  ===============================================================
+Operation    DRAM accesses under the locks
+===========  ===============================================================
+lookup       read both signature blocks (two 1-beat reads in parallel); on
+             a fingerprint match read the slot (4 beats) and compare the key
+             in full; answer HIT with the context, or FULL when the key
+             differs
+insert       a lookup without a match that may create the flow: write the
+             slot (key and zero context, 4 beats) and the signature block
+             (1 beat) and answer NEW after both write responses
+write-back   read the slot's signature block, write the context half (2
+             beats) and the block with the entry's age, generation and held
+             bit updated
+delete       read the slot's signature block and write it with the entry
+             invalid
+===========  ===============================================================
+
+A lookup that may not create the flow (a TCP packet without SYN under
+POLICY.UNTRACKED 1 or 2) answers ABSENT. An insert finding both buckets full
+waits for the kick-out engine while keeping its locks. When the engine finds
+no path, the answer is FULL and the event TABLE_FULL is written.
+
+3.2 Kick-out engine
+~~~~~~~~~~~~~~~~~~~
+
+One engine serves one insert at a time. It walks a path of at most eight
+moves from the insert's buckets. At each step it picks a victim in the
+current bucket, locks the victim's other bucket, reads that bucket's
+signature block and then probes el_fcache for the victim. A victim whose
+other bucket is locked, whose held bit is set or that the probe reports on
+chip is skipped. The engine never waits for a lock, so it cannot deadlock
+with the operations that wait for it. Once a bucket with a free slot is found
+the flows are moved backwards from the free slot: each move reads the
+victim's slot, writes it to its new slot and writes the new bucket's
+signature block, and the entry left behind is overwritten by the next move
+or by the new flow. Every flow can be found at every step. The locks of the
+path are released when the insert completes.
+
+3.3 Aging sweep
+~~~~~~~~~~~~~~~
+
+The sweep reads the signature array one block per SWEEP_RATE cycles. For an
+entry whose age is older than IDLE_TIMEOUT it locks the bucket, reads the
+block again under the lock and probes el_fcache. An entry that is still
+expired and off chip is deleted by a signature write if its held bit is
+clear; if it is set, the flow is loaded through el_fcache by an AGE_LOAD
+pseudo-packet so that el_tcp frees the held segments and closes the flow. An
+on-chip flow is left to the cache's resident sweep.
+
+3.4 Probe
+~~~~~~~~~
+
+A probe asks whether a fingerprint and slot are on chip. el_fcache answers
+hit when a way or victim-buffer entry holds the slot or a miss entry of any
+state holds the fingerprint. The probe passes through the lookup pipeline
+like any operation. A flow that comes on chip after a probe has missed needs
+a lookup, and that lookup waits for the bucket lock held by the engine or the
+sweep, so it reads the table after the move or delete.
+
+4. el_fcache lookup pipeline
+----------------------------
+
+4.1 Stages
+~~~~~~~~~~
+
+Every operation on tags, miss entries, wait lists and the victim buffer
+passes through three stages: L1 reads the tag set (a one-read one-write RAM
+that returns the old word when written in the same cycle), the miss entries
+and the victim buffer; L2 compares and decides; L3 writes. Operations are
+packet lookups, fills, fill retries, replays, unpins, park, unpark, close,
+reopen, write and delete acknowledges, probes and the resident sweep. The
+set of a flow is given by its fingerprint (``fp[8:0]``), so a probe reads one
+set.
+
+4.2 Forwarding and stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L3 write is forwarded to the operations in L1 and L2 when they address
+the same set. Forwarding into L2 alone is not enough: an operation read in L1
+in the cycle of an L3 write has missed it, and the writer has left the
+pipeline when the reader reaches L2. Miss entries and victim-buffer entries
+are allocated in L2 from the forwarded state. A packet lookup enters L1 only
+while the free miss entries outnumber the lookups in L1 to L3, so an L2
+decision never finds the miss entries exhausted. There is no other stall or
+bypass.
+
+4.3 Replay and unpin
+~~~~~~~~~~~~~~~~~~~~
+
+An installed fill takes over the miss entry's wait list and the way becomes
+replaying. Each replay operation sends the head of the list to el_tcp and
+pins the way, and the one that empties the list makes the way valid. A lookup
+hit on a replaying way joins the list. Replay operations are issued ahead of
+new lookups. An unpin from el_tcp, el_disp or el_pbuf also marks the way
+dirty when the context was written.
+
+4.4 Park and unpark
+~~~~~~~~~~~~~~~~~~~
+
+PARK makes the way parked. A packet of the flow that el_tcp meets afterwards
+is returned to el_fcache and goes to the way's return list, in order. A
+lookup of a parked flow joins the wait list. UNPARK takes effect only when
+the way's packet pins have drained, so every packet already past the lookup
+has reached el_tcp or the return list. The return list is then replayed
+before the wait list.
+
+5. Port boundary
+----------------
+
+The signals between el_fcache and el_ftbl are listed in the following table.
+Widths use the shared names. Every channel is valid/ready except the probe
+answer, which el_ftbl always accepts. A lookup is identified by its miss tag
+(the miss entry), a write-back by its victim-buffer entry and a delete by its
+way, all carried in ``tag``.
+
+===========================  ===  ===============  =========================================
+Signal                       Dir  Width            Meaning
+===========================  ===  ===============  =========================================
+``fc_ftbl_req_valid``        c>t  1                request valid
+``fc_ftbl_req_ready``        t>c  1                request accepted
+``fc_ftbl_req_kind``         c>t  2                LOOKUP 0, WRITE 1, DELETE 2
+``fc_ftbl_req_tag``          c>t  11               miss entry, victim entry or way
+``fc_ftbl_req_key``          c>t  ``EL_KEY_W``     canonical key (lookup)
+``fc_ftbl_req_bucket1``      c>t  ``EL_BUCKET_W``  first bucket (lookup)
+``fc_ftbl_req_bucket2``      c>t  ``EL_BUCKET_W``  second bucket (lookup)
+``fc_ftbl_req_fp``           c>t  ``EL_FP_W``      fingerprint (all kinds)
+``fc_ftbl_req_create``       c>t  1                SYN or UDP: the lookup may insert
+``fc_ftbl_req_slot``         c>t  ``EL_SLOT_W``    slot (write-back, delete)
+``fc_ftbl_req_ctx``          c>t  ``EL_CTX_W``     context (write-back)
+``ftbl_fc_rsp_valid``        t>c  1                response valid
+``ftbl_fc_rsp_ready``        c>t  1                response accepted
+``ftbl_fc_rsp_kind``         t>c  2                kind of the answered request
+``ftbl_fc_rsp_tag``          t>c  11               tag of the answered request
+``ftbl_fc_rsp_status``       t>c  ``EL_LKS_W``     HIT, NEW, FULL or ABSENT (lookup)
+``ftbl_fc_rsp_slot``         t>c  ``EL_SLOT_W``    slot (HIT, NEW)
+``ftbl_fc_rsp_ctx``          t>c  ``EL_CTX_W``     context (HIT), zero for NEW
+``ftbl_fc_probe_valid``      t>c  1                probe valid
+``ftbl_fc_probe_ready``      c>t  1                probe accepted
+``ftbl_fc_probe_fp``         t>c  ``EL_FP_W``      fingerprint of the victim
+``ftbl_fc_probe_slot``       t>c  ``EL_SLOT_W``    slot of the victim
+``fc_ftbl_probe_rvalid``     c>t  1                answer, one per probe, in order
+``fc_ftbl_probe_hit``        c>t  1                flow is on chip
+``ftbl_fc_age_valid``        t>c  1                AGE_LOAD pseudo-packet valid
+``ftbl_fc_age_ready``        c>t  1                pseudo-packet accepted
+``ftbl_fc_age_key``          t>c  ``EL_KEY_W``     key read from the slot
+``ftbl_fc_age_bucket1``      t>c  ``EL_BUCKET_W``  bucket of the slot
+``ftbl_fc_age_bucket2``      t>c  ``EL_BUCKET_W``  other bucket of the flow
+``ftbl_fc_age_fp``           t>c  ``EL_FP_W``      fingerprint
+===========================  ===  ===============  =========================================
+
+el_fcache accepts every response without waiting for another request, and
+answers a probe within a bounded time whatever el_ftbl does. The request
+kinds, the tag width and the table engine sizes are in ``el_ftbl_defs.vh``.
+
+6. Models
+---------
+
+6.1 Message model
+~~~~~~~~~~~~~~~~~
+
+``model/flow_message.m`` holds el_fcache at the level of messages (a lookup,
+a fill or an eviction is one step), el_ftbl with its operations, locks,
+kick-out engine and sweep, DRAM that serves the pending accesses of all
+operations in any order, and el_tcp and el_rsm as environment. A response or
+acknowledge that its receiver does not expect is an error, as is a write-back
+or delete of a slot that does not hold the flow. The size is given in the
+following table.
+
+===========================  ==================================================
+Item                         Size
+===========================  ==================================================
+flows with traffic           2, sharing one bucket
+packets                      3 for flow 0, 2 for flow 1
+table                        3 buckets of one slot; a third flow fixed in the
+                             last bucket fills the pair of flow 1
+cache                        1 set of 2 ways, 2 miss entries, 1 victim entry
+table operations in flight   2, channels of depth 4
+park, close, sweep           one park and one close per flow, one sweep step
+start states                 empty table; flow 0 stored in the shared bucket
+                             so that inserting flow 1 needs a kick-out
+===========================  ==================================================
+
+el_tcp may park, close or reopen a flow at any packet, and el_rsm releases a
+parked flow at any time. The resident sweep may evict any idle way at any
+time, which stands in for replacement pressure.
+
+6.2 Pipeline model
+~~~~~~~~~~~~~~~~~~
+
+``model/flow_pipeline.m`` is the lookup pipeline of section 4 cycle by cycle:
+one set of 2 ways, 2 miss entries with wait lists, 1 victim-buffer entry, the
+context store, and operations for lookup, fill, retry, replay, unpin, write
+acknowledge and resident sweep. Each operation carries the state it read in
+L1 and writes in L3 the fields it decided in L2. The operation issued in each
+cycle is chosen freely among those whose source has work, which covers every
+arbiter. Two flows send 3 packets each. The table serves requests in order
+and is modelled only as far as the pipeline sees it.
+
+6.3 Properties and results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both models check the following properties.
+
+* Ownership: at most one live copy of a context (ways, holding miss entries,
+  a writing victim entry, fills in flight); no miss entry for a flow that a
+  way holds; in the message model every on-chip owner's slot holds the flow
+  in DRAM and a flow has one slot except during a move.
+* Data: each packet increments a counter in the context, and el_tcp checks it
+  against the number of updates made so far, so a lost or stale update is
+  found at the next packet; a drained model holds the current count.
+* Order: el_tcp receives each flow's packets in arrival order, and the flow
+  handle of every packet holds the flow.
+* Deadlock: every reachable state can reach the drained state (a rumur
+  liveness property) and no state is stuck.
+
+The results are given in the following table (rumur 2025.02.02, gcc -O2
+-mcx16, 8 threads).
+
+=================  ==========  ============  =========
+Model              States      Rules fired   Run time
+=================  ==========  ============  =========
+``flow_message``   3,638,795   13,587,205    99 s
+``flow_pipeline``  3,869,652   14,639,216    158 s
+=================  ==========  ============  =========
+
+``make model`` runs both and fails on any error, in about six minutes with
+the compilation of the generated verifiers. ``make model-rules`` builds
+one variant per rule of section 7 with that rule removed and fails unless
+each variant finds a counterexample. Neither target is part of CI.
+
+6.4 What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model has one slot per bucket and one kick-out move, so paths of
+several moves and the skip of locked path buckets are argued in section 3.2
+and not checked. Held segments, AGE_LOAD pseudo-packets and fingerprint
+collisions are not modelled. The pipeline model has one set, so forwarding is
+checked only between operations of one set, and park, close, probes and the
+table's hazards are left to the message model. Neither model has more than
+three packets per flow, AXI error responses or reset.
+
+7. Decisions and counterexamples
+--------------------------------
+
+The decisions below were made while writing the models. Each row gives the
+counterexample that rumur found with the rule removed, and the directed test
+that repeats it in the unit testbench of el_ftbl (``ftbl_*``) or el_fcache
+(``fcache_*``).
+
+==  ==========================================  ==========================================  ================================
+#   Rule                                        Counterexample without it                   Directed test
+==  ==========================================  ==========================================  ================================
+1   Locks are held until the last write         A closed flow's delete releases its lock    ``ftbl_delete_then_lookup``
+    response                                    early; a SYN's lookup reads the slot
+                                                before the delete lands and finds the dead
+                                                flow
+2   Requests are accepted in arrival order      A delete passes the earlier write-back of   ``ftbl_writeback_delete_order``
+                                                the same slot, which then writes a slot the
+                                                flow no longer owns
+3   The probe counts miss entries of any state  The sweep deletes a flow whose NEW answer   ``ftbl_sweep_response_in_flight``
+                                                is on its way to the cache
+4   The sweep probes before it deletes          The sweep deletes a cached flow; its later  ``ftbl_sweep_cached_flow``
+                                                write-back lands in a free slot
+5   The kick-out engine probes each victim      The engine moves a flow whose fill is held  ``ftbl_kick_cached_victim``
+                                                in a miss entry; the cache owns a slot
+                                                that now belongs to the new flow
+6   UNPARK waits until the packet pins drain    A packet still on its way to el_tcp is      ``fcache_unpark_in_flight``
+                                                overtaken by the replayed wait list
+7   Returned packets go to a return list        A returned packet is queued behind a        ``fcache_park_return_order``
+    replayed first                              newer packet that looked the flow up while
+                                                it was parked
+8   L3 writes are forwarded to L1               A lookup read in the cycle of a fill's      ``fcache_fill_lookup_same_cycle``
+                                                write misses the installed way and
+                                                allocates a second miss entry
+9   L3 writes are forwarded to L2               A lookup right behind a fill misses the     ``fcache_fill_lookup_back_to_back``
+                                                installed way
+10  The way stays replaying until the wait      A lookup hit overtakes the packets still    ``fcache_hit_during_replay``
+    list is empty                               in the wait list
+11  Lookups enter L1 only with a free miss      Two lookups in flight find one free miss    ``fcache_miss_entries_exhausted``
+    entry credit                                entry (run with one miss entry)
+12  An unpin carries the dirty mark             Found while the model was written: an       ``fcache_evict_after_update``
+                                                update by el_tcp left the way clean, and
+                                                its eviction dropped the update
+==  ==========================================  ==========================================  ================================
+
+Two choices turned out not to be needed for correctness. Taking a context
+back from the victim buffer saves a DRAM round trip but is safe to omit,
+because a lookup behind the write-back is served after it. Answering NEW
+before the insert's writes complete would also be safe under the locks, but
+NEW is sent after them so that every on-chip owner's slot holds the flow.
