@@ -370,7 +370,7 @@ module el_rsm_ctl (
   wire [EL_LEN_W-1:0] hdr_len = hdr[EL_RSM_HDR_LEN_LSB+:EL_LEN_W];
   wire [    BW-1:0] hdr_words = hdr_len[EL_LEN_W-1:5] +
       {{(BW - 1) {1'b0}}, (hdr_len[4:0] != 5'd0)};
-  wire              out_frame = (out_word != hdr_words);
+  wire              out_frame = (out_word < hdr_words);
   wire              out_last = (out_word == hdr_words - 1'b1);
   wire              out_valid = blk_on && hdr_valid && buf_out_valid;
   wire              out_pop = out_valid && (!out_frame || pbuf_wr_ready);

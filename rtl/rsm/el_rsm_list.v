@@ -61,13 +61,17 @@ module el_rsm_list (
   generate
     for (entry = 0; entry < EL_RSM_ENTRIES; entry = entry + 1) begin : g_entry
       wire [EL_RSM_ENTRY_W-1:0] word = list_record[entry*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
-      wire [31:0] seq_diff = word[EL_RSM_ENT_SEQ_LSB+:32] - cmd_seq;
+      // Only the sign of a serial difference is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] seq_lead = cmd_seq - word[EL_RSM_ENT_SEQ_LSB+:32];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire seq_after = !seq_lead[31];
       assign entry_valid[entry] = word[EL_RSM_ENT_VALID];
       assign entry_seq[entry] = word[EL_RSM_ENT_SEQ_LSB+:32];
       assign entry_same[entry] = word[EL_RSM_ENT_VALID] && (word[EL_RSM_ENT_DIR] == cmd_dir);
       assign entry_before[entry] = word[EL_RSM_ENT_VALID] &&
-          ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_diff[31]));
-      assign entry_dup[entry] = entry_same[entry] && (seq_diff == 32'd0) &&
+          ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_after));
+      assign entry_dup[entry] = entry_same[entry] && (word[EL_RSM_ENT_SEQ_LSB+:32] == cmd_seq) &&
           (word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W] == cmd_plen);
     end
   endgenerate

@@ -1,0 +1,352 @@
+// ============================================================================
+// el_rsm_chk.sv : reassembly store port, ordering and hazard checker
+// ============================================================================
+
+`include "el_defs.vh"
+
+module el_rsm_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     tcp_valid,
+    input logic                     tcp_ready,
+    input logic [    EL_RSOP_W-1:0] tcp_op,
+    input logic [     EL_PKT_W-1:0] tcp_pkt,
+    input logic [    EL_FLOW_W-1:0] tcp_flow,
+    input logic [    EL_SLOT_W-1:0] tcp_slot,
+    input logic [             31:0] tcp_seq,
+    input logic                     fc_valid,
+    input logic                     fc_ready,
+    input logic [     EL_PKT_W-1:0] fc_pkt,
+    input logic [    EL_FLOW_W-1:0] fc_flow,
+    input logic                     fc_op_valid,
+    input logic                     fc_op_ready,
+    input logic [    EL_FCOP_W-1:0] fc_op,
+    input logic [    EL_FLOW_W-1:0] fc_op_flow,
+    input logic                     pbuf_rd_valid,
+    input logic                     pbuf_rd_ready,
+    input logic [    EL_CELL_W-1:0] pbuf_rd_cell,
+    input logic                     pbuf_rd_word,
+    input logic [ EL_PRD_TAG_W-1:0] pbuf_rd_tag,
+    input logic                     pbuf_wr_valid,
+    input logic                     pbuf_wr_ready,
+    input logic [    EL_WORD_W-1:0] pbuf_wr_data,
+    input logic [   EL_BYTES_W-1:0] pbuf_wr_bytes,
+    input logic                     pbuf_wr_last,
+    input logic [    EL_PORT_W-1:0] pbuf_wr_port,
+    input logic                     pbuf_vd_valid,
+    input logic                     pbuf_vd_ready,
+    input logic [  EL_PKT_ID_W-1:0] pbuf_vd_pkt,
+    input logic                     axi_awvalid,
+    input logic                     axi_awready,
+    input logic [ EL_AXI_TAG_W-1:0] axi_awtag,
+    input logic [EL_AXI_ADDR_W-1:0] axi_awaddr,
+    input logic [ EL_AXI_LEN_W-1:0] axi_awlen,
+    input logic                     axi_wvalid,
+    input logic                     axi_wready,
+    input logic [EL_AXI_DATA_W-1:0] axi_wdata,
+    input logic                     axi_wlast,
+    input logic                     axi_bvalid,
+    input logic                     axi_bready,
+    input logic                     axi_arvalid,
+    input logic                     axi_arready,
+    input logic [ EL_AXI_TAG_W-1:0] axi_artag,
+    input logic [EL_AXI_ADDR_W-1:0] axi_araddr,
+    input logic [ EL_AXI_LEN_W-1:0] axi_arlen,
+    input logic                     axi_rvalid,
+    input logic                     axi_rready,
+    input logic                     evq_valid,
+    input logic                     init_start,
+    input logic                     init_done,
+    input logic [              2:0] cnt_inc,
+    input logic                     idle
+);
+
+  localparam int MAX_BURST = 16;
+  localparam longint PAGE = 4096;
+  localparam longint BEAT = 32;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  el_hs_chk #(
+      .WIDTH(EL_RSOP_W + EL_PKT_W + EL_FLOW_W + EL_SLOT_W + 32)
+  ) u_tcp_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (tcp_valid),
+      .ready  (tcp_ready),
+      .payload({tcp_op, tcp_pkt, tcp_flow, tcp_slot, tcp_seq})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_PKT_W + EL_FLOW_W)
+  ) u_fc_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_valid),
+      .ready  (fc_ready),
+      .payload({fc_pkt, fc_flow})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_FCOP_W + EL_FLOW_W)
+  ) u_fc_op_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_op_valid),
+      .ready  (fc_op_ready),
+      .payload({fc_op, fc_op_flow})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_CELL_W + 1 + EL_PRD_TAG_W)
+  ) u_rd_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pbuf_rd_valid),
+      .ready  (pbuf_rd_ready),
+      .payload({pbuf_rd_cell, pbuf_rd_word, pbuf_rd_tag})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_WORD_W + EL_BYTES_W + 1 + EL_PORT_W)
+  ) u_wr_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pbuf_wr_valid),
+      .ready  (pbuf_wr_ready),
+      .payload({pbuf_wr_data, pbuf_wr_bytes, pbuf_wr_last, pbuf_wr_port})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_PKT_ID_W)
+  ) u_vd_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (pbuf_vd_valid),
+      .ready  (pbuf_vd_ready),
+      .payload(pbuf_vd_pkt)
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_AXI_TAG_W + EL_AXI_ADDR_W + EL_AXI_LEN_W)
+  ) u_aw_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (axi_awvalid),
+      .ready  (axi_awready),
+      .payload({axi_awtag, axi_awaddr, axi_awlen})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_AXI_DATA_W + 1)
+  ) u_w_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (axi_wvalid),
+      .ready  (axi_wready),
+      .payload({axi_wdata, axi_wlast})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_AXI_TAG_W + EL_AXI_ADDR_W + EL_AXI_LEN_W)
+  ) u_ar_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (axi_arvalid),
+      .ready  (axi_arready),
+      .payload({axi_artag, axi_araddr, axi_arlen})
+  );
+
+  // ==========================================================================
+  // Write tracking
+  // ==========================================================================
+  typedef struct {
+    longint first;
+    longint last;
+  } range_t;
+
+  range_t       writes_open[$];
+  int unsigned  w_expected[$];
+  int unsigned  w_beat;
+  bit           read_hazard;
+  bit           initialized;
+  bit           started;
+  int           pins;
+
+  always_comb begin
+    read_hazard = 1'b0;
+    foreach (writes_open[i]) begin
+      if ((writes_open[i].first <= longint'(axi_araddr) + (longint'(axi_arlen) + 1) * BEAT - 1) &&
+          (longint'(axi_araddr) <= writes_open[i].last)) begin
+        read_hazard = 1'b1;
+      end
+    end
+    if (axi_awvalid && axi_awready &&
+        (longint'(axi_awaddr) <= longint'(axi_araddr) + (longint'(axi_arlen) + 1) * BEAT - 1) &&
+        (longint'(axi_araddr) <= longint'(axi_awaddr) + (longint'(axi_awlen) + 1) * BEAT - 1)) begin
+      read_hazard = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open.delete();
+      w_expected.delete();
+      w_beat      <= 0;
+      initialized <= 1'b0;
+      started     <= 1'b0;
+      pins        <= 0;
+    end else begin
+      if (axi_awvalid && axi_awready) begin
+        writes_open.push_back('{longint'(axi_awaddr),
+                                longint'(axi_awaddr) + (longint'(axi_awlen) + 1) * BEAT - 1});
+        w_expected.push_back(int'(axi_awlen));
+      end
+      if (axi_wvalid && axi_wready) begin
+        w_beat <= axi_wlast ? 0 : w_beat + 1;
+        if (axi_wlast) begin
+          void'(w_expected.pop_front());
+        end
+      end
+      if (axi_bvalid && axi_bready && (writes_open.size() != 0)) begin
+        void'(writes_open.pop_front());
+      end
+      if (init_done) begin
+        initialized <= 1'b1;
+      end
+      if (init_start) begin
+        started <= 1'b1;
+      end
+      if (fc_op_valid && fc_op_ready) begin
+        pins <= pins + ((fc_op == EL_FCOP_PIN) ? 1 : -1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAM rules
+  // ==========================================================================
+  // No read of an address with an unacknowledged write of this unit
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> !read_hazard)
+  else $error("el_rsm_chk: read overlaps a write without response");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> (int'(axi_awlen) < MAX_BURST) &&
+                   (axi_awaddr[4:0] == 5'd0) &&
+                   ((longint'(axi_awaddr) % PAGE) + (longint'(axi_awlen) + 1) * BEAT <= PAGE))
+  else $error("el_rsm_chk: write burst too long, unaligned or across 4 KiB");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> (int'(axi_arlen) < MAX_BURST) &&
+                   (axi_araddr[4:0] == 5'd0) &&
+                   ((longint'(axi_araddr) % PAGE) + (longint'(axi_arlen) + 1) * BEAT <= PAGE))
+  else $error("el_rsm_chk: read burst too long, unaligned or across 4 KiB");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |->
+                   (w_expected.size() != 0) && (axi_wlast == (w_beat == w_expected[0])))
+  else $error("el_rsm_chk: write data without address or wrong last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> (writes_open.size() != 0))
+  else $error("el_rsm_chk: write response without write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (axi_awvalid || axi_arvalid) |-> started)
+  else $error("el_rsm_chk: DRAM request before initialization started");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> axi_rready)
+  else $error("el_rsm_chk: read data refused");
+
+  // ==========================================================================
+  // Unit rules
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n) tcp_ready |-> initialized || init_done)
+  else $error("el_rsm_chk: command accepted before initialization");
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> !initialized)
+  else $error("el_rsm_chk: second init_done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |->
+                   ((fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT) ||
+                    (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK)))
+  else $error("el_rsm_chk: record type other than REINJECT or HOLD_NAK");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_op_valid |->
+                   ((fc_op == EL_FCOP_PIN) ? (pins == 0) : ((fc_op == EL_FCOP_UNPIN) && (pins == 1))))
+  else $error("el_rsm_chk: pins not balanced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid &&
+                   (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT) |->
+                   (pins == 1) && (fc_flow == fc_op_flow))
+  else $error("el_rsm_chk: re-injection without a pin on its flow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_wr_valid |->
+                   (pbuf_wr_bytes != 0) && (pbuf_wr_bytes <= 32) &&
+                   (pbuf_wr_last || (pbuf_wr_bytes == 32)))
+  else $error("el_rsm_chk: byte count out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |->
+                   (writes_open.size() == 0) && (pins == 0) && !axi_awvalid && !axi_arvalid)
+  else $error("el_rsm_chk: idle with work outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !evq_valid)
+  else $error("el_rsm_chk: event from el_rsm");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cnt_inc))
+  else $error("el_rsm_chk: two counter strobes in one cycle");
+
+endmodule
+
+bind el_rsm el_rsm_chk u_el_rsm_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tcp_valid    (tcp_valid),
+    .tcp_ready    (tcp_ready),
+    .tcp_op       (tcp_op),
+    .tcp_pkt      (tcp_pkt),
+    .tcp_flow     (tcp_flow),
+    .tcp_slot     (tcp_slot),
+    .tcp_seq      (tcp_seq),
+    .fc_valid     (fc_valid),
+    .fc_ready     (fc_ready),
+    .fc_pkt       (fc_pkt),
+    .fc_flow      (fc_flow),
+    .fc_op_valid  (fc_op_valid),
+    .fc_op_ready  (fc_op_ready),
+    .fc_op        (fc_op),
+    .fc_op_flow   (fc_op_flow),
+    .pbuf_rd_valid(pbuf_rd_valid),
+    .pbuf_rd_ready(pbuf_rd_ready),
+    .pbuf_rd_cell (pbuf_rd_cell),
+    .pbuf_rd_word (pbuf_rd_word),
+    .pbuf_rd_tag  (pbuf_rd_tag),
+    .pbuf_wr_valid(pbuf_wr_valid),
+    .pbuf_wr_ready(pbuf_wr_ready),
+    .pbuf_wr_data (pbuf_wr_data),
+    .pbuf_wr_bytes(pbuf_wr_bytes),
+    .pbuf_wr_last (pbuf_wr_last),
+    .pbuf_wr_port (pbuf_wr_port),
+    .pbuf_vd_valid(pbuf_vd_valid),
+    .pbuf_vd_ready(pbuf_vd_ready),
+    .pbuf_vd_pkt  (pbuf_vd_pkt),
+    .axi_awvalid  (axi_awvalid),
+    .axi_awready  (axi_awready),
+    .axi_awtag    (axi_awtag),
+    .axi_awaddr   (axi_awaddr),
+    .axi_awlen    (axi_awlen),
+    .axi_wvalid   (axi_wvalid),
+    .axi_wready   (axi_wready),
+    .axi_wdata    (axi_wdata),
+    .axi_wlast    (axi_wlast),
+    .axi_bvalid   (axi_bvalid),
+    .axi_bready   (axi_bready),
+    .axi_arvalid  (axi_arvalid),
+    .axi_arready  (axi_arready),
+    .axi_artag    (axi_artag),
+    .axi_araddr   (axi_araddr),
+    .axi_arlen    (axi_arlen),
+    .axi_rvalid   (axi_rvalid),
+    .axi_rready   (axi_rready),
+    .evq_valid    (evq_valid),
+    .init_start   (init_start),
+    .init_done    (init_done),
+    .cnt_inc      (cnt_inc),
+    .idle         (idle)
+);

@@ -1,0 +1,1010 @@
+// ============================================================================
+// tb_el_rsm.sv : reassembly store unit testbench
+// ============================================================================
+
+`include "el_defs.vh"
+
+// Testbench models drive at the falling edge with blocking assignments
+/* verilator lint_off BLKSEQ */
+// Model fields are plain integers
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// Inputs start known before the first falling edge
+/* verilator lint_off PROCASSINIT */
+// Event and init outputs are checked by the bound checker only
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_el_rsm;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int MAX_FLOWS = 64;
+  localparam int CELLS = 2048;
+  localparam longint LIST_BASE = 64'h01_0000_0000;
+  localparam longint BLOCK_BASE = 64'h02_0000_0000;
+  localparam longint STACK_BASE = 64'h03_0000_0000;
+
+  localparam int MODE_RANDOM = 0;
+  localparam int MODE_ORDER = 1;
+  localparam int MODE_FULL = 2;
+  localparam int MODE_POOL = 3;
+  localparam int MODE_FREE = 4;
+  localparam int MODE_SKIP = 5;
+  localparam int MODE_SLOWB = 6;
+
+  int mode = MODE_RANDOM;
+  int commands = 400;
+  int blocks_cfg = 61;
+  int flows = 8;
+  int unit_max = 1000;
+  int valid_pct = 70;
+  int ready_pct = 70;
+  int b_min = 2;
+  int b_max = 40;
+  int r_min = 10;
+  int r_max = 60;
+  int resets = 0;
+  longint watchdog = 3000000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n = 1'b0;
+  /* verilator lint_on SYNCASYNCNET */
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                     tcp_valid = 1'b0;
+  logic                     tcp_ready;
+  logic [    EL_RSOP_W-1:0] tcp_op = '0;
+  logic [     EL_PKT_W-1:0] tcp_pkt = '0;
+  logic [    EL_FLOW_W-1:0] tcp_flow = '0;
+  logic [    EL_SLOT_W-1:0] tcp_slot = '0;
+  logic [             31:0] tcp_seq = '0;
+  logic                     fc_valid;
+  logic                     fc_ready = 1'b0;
+  logic [     EL_PKT_W-1:0] fc_pkt;
+  logic [    EL_FLOW_W-1:0] fc_flow;
+  logic                     fc_op_valid;
+  logic                     fc_op_ready = 1'b0;
+  logic [    EL_FCOP_W-1:0] fc_op;
+  logic [    EL_FLOW_W-1:0] fc_op_flow;
+  logic                     pbuf_rd_valid;
+  logic                     pbuf_rd_ready = 1'b0;
+  logic [    EL_CELL_W-1:0] pbuf_rd_cell;
+  logic                     pbuf_rd_word;
+  logic [ EL_PRD_TAG_W-1:0] pbuf_rd_tag;
+  logic                     pbuf_rsp_valid = 1'b0;
+  logic [    EL_WORD_W-1:0] pbuf_rsp_data = '0;
+  logic [    EL_CELL_W-1:0] pbuf_rsp_next = '0;
+  logic [ EL_PRD_TAG_W-1:0] pbuf_rsp_tag = '0;
+  logic                     pbuf_wr_valid;
+  logic                     pbuf_wr_ready = 1'b0;
+  logic [    EL_WORD_W-1:0] pbuf_wr_data;
+  logic [   EL_BYTES_W-1:0] pbuf_wr_bytes;
+  logic                     pbuf_wr_last;
+  logic [    EL_PORT_W-1:0] pbuf_wr_port;
+  logic                     pbuf_id_valid = 1'b0;
+  logic [  EL_PKT_ID_W-1:0] pbuf_id = '0;
+  logic                     pbuf_vd_valid;
+  logic                     pbuf_vd_ready = 1'b0;
+  logic [  EL_PKT_ID_W-1:0] pbuf_vd_pkt;
+  logic                     axi_awvalid;
+  logic                     axi_awready = 1'b0;
+  logic [ EL_AXI_TAG_W-1:0] axi_awtag;
+  logic [EL_AXI_ADDR_W-1:0] axi_awaddr;
+  logic [ EL_AXI_LEN_W-1:0] axi_awlen;
+  logic                     axi_wvalid;
+  logic                     axi_wready = 1'b0;
+  logic [EL_AXI_DATA_W-1:0] axi_wdata;
+  logic                     axi_wlast;
+  logic                     axi_bvalid = 1'b0;
+  logic                     axi_bready;
+  logic [ EL_AXI_TAG_W-1:0] axi_btag = '0;
+  logic [              1:0] axi_bresp = '0;
+  logic                     axi_arvalid;
+  logic                     axi_arready = 1'b0;
+  logic [ EL_AXI_TAG_W-1:0] axi_artag;
+  logic [EL_AXI_ADDR_W-1:0] axi_araddr;
+  logic [ EL_AXI_LEN_W-1:0] axi_arlen;
+  logic                     axi_rvalid = 1'b0;
+  logic                     axi_rready;
+  logic [ EL_AXI_TAG_W-1:0] axi_rtag = '0;
+  logic [EL_AXI_DATA_W-1:0] axi_rdata = '0;
+  logic [              1:0] axi_rresp = '0;
+  logic                     axi_rlast = 1'b0;
+  logic                     evq_valid;
+  logic [   EL_EVENT_W-1:0] evq_event;
+  logic                     init_start = 1'b0;
+  logic                     init_done;
+  logic [              2:0] cnt_inc;
+  logic                     idle;
+
+  el_rsm dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tcp_valid     (tcp_valid),
+      .tcp_ready     (tcp_ready),
+      .tcp_op        (tcp_op),
+      .tcp_pkt       (tcp_pkt),
+      .tcp_flow      (tcp_flow),
+      .tcp_slot      (tcp_slot),
+      .tcp_seq       (tcp_seq),
+      .fc_valid      (fc_valid),
+      .fc_ready      (fc_ready),
+      .fc_pkt        (fc_pkt),
+      .fc_flow       (fc_flow),
+      .fc_op_valid   (fc_op_valid),
+      .fc_op_ready   (fc_op_ready),
+      .fc_op         (fc_op),
+      .fc_op_flow    (fc_op_flow),
+      .pbuf_rd_valid (pbuf_rd_valid),
+      .pbuf_rd_ready (pbuf_rd_ready),
+      .pbuf_rd_cell  (pbuf_rd_cell),
+      .pbuf_rd_word  (pbuf_rd_word),
+      .pbuf_rd_tag   (pbuf_rd_tag),
+      .pbuf_rsp_valid(pbuf_rsp_valid),
+      .pbuf_rsp_data (pbuf_rsp_data),
+      .pbuf_rsp_next (pbuf_rsp_next),
+      .pbuf_rsp_tag  (pbuf_rsp_tag),
+      .pbuf_wr_valid (pbuf_wr_valid),
+      .pbuf_wr_ready (pbuf_wr_ready),
+      .pbuf_wr_data  (pbuf_wr_data),
+      .pbuf_wr_bytes (pbuf_wr_bytes),
+      .pbuf_wr_last  (pbuf_wr_last),
+      .pbuf_wr_port  (pbuf_wr_port),
+      .pbuf_id_valid (pbuf_id_valid),
+      .pbuf_id       (pbuf_id),
+      .pbuf_vd_valid (pbuf_vd_valid),
+      .pbuf_vd_ready (pbuf_vd_ready),
+      .pbuf_vd_pkt   (pbuf_vd_pkt),
+      .axi_awvalid   (axi_awvalid),
+      .axi_awready   (axi_awready),
+      .axi_awtag     (axi_awtag),
+      .axi_awaddr    (axi_awaddr),
+      .axi_awlen     (axi_awlen),
+      .axi_wvalid    (axi_wvalid),
+      .axi_wready    (axi_wready),
+      .axi_wdata     (axi_wdata),
+      .axi_wlast     (axi_wlast),
+      .axi_bvalid    (axi_bvalid),
+      .axi_bready    (axi_bready),
+      .axi_btag      (axi_btag),
+      .axi_bresp     (axi_bresp),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready),
+      .axi_artag     (axi_artag),
+      .axi_araddr    (axi_araddr),
+      .axi_arlen     (axi_arlen),
+      .axi_rvalid    (axi_rvalid),
+      .axi_rready    (axi_rready),
+      .axi_rtag      (axi_rtag),
+      .axi_rdata     (axi_rdata),
+      .axi_rresp     (axi_rresp),
+      .axi_rlast     (axi_rlast),
+      .evq_valid     (evq_valid),
+      .evq_ready     (1'b1),
+      .evq_event     (evq_event),
+      .cfg_list_base (EL_AXI_ADDR_W'(LIST_BASE)),
+      .cfg_block_base(EL_AXI_ADDR_W'(BLOCK_BASE)),
+      .cfg_stack_base(EL_AXI_ADDR_W'(STACK_BASE)),
+      .cfg_blocks    (EL_BLOCK_W'(blocks_cfg)),
+      .init_start    (init_start),
+      .init_done     (init_done),
+      .cnt_inc       (cnt_inc),
+      .idle          (idle)
+  );
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+  int errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, text);
+    if (errors > 10) begin
+      $display("FAIL: tb_el_rsm (too many errors)");
+      $finish;
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Segments and expectations
+  // ==========================================================================
+  // Testbench classes live in the testbench module
+  /* verilator lint_off DECLFILENAME */
+  class Seg;
+    int                  dir;
+    bit [          31:0] seq;
+    int                  plen;
+    int                  poff;
+    int                  len;
+    bit [           7:0] flags;
+    bit [           3:0] port;
+    byte unsigned        data[];
+  endclass
+
+  localparam int EXP_OP = 0;
+  localparam int EXP_NAK = 1;
+  localparam int EXP_REINJECT = 2;
+
+  class Expect;
+    int                  kind;
+    bit [ EL_FCOP_W-1:0] op;
+    int                  flow;
+    bit [  EL_PKT_W-1:0] pkt;
+    bit [  EL_AUX_W-1:0] aux;
+    Seg                  seg;
+  endclass
+
+  class Cmd;
+    bit [ EL_RSOP_W-1:0] op;
+    bit [  EL_PKT_W-1:0] pkt;
+    int                  flow;
+    bit [          31:0] seq;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+  // ==========================================================================
+  // Packet buffer model
+  // ==========================================================================
+  bit [EL_WORD_W-1:0] cell_word [CELLS][2];
+  bit [EL_CELL_W-1:0] cell_next [CELLS];
+  bit                 cell_used [CELLS];
+  int                 frame_len [CELLS];
+  bit [EL_PORT_W-1:0] frame_port[CELLS];
+  int                 free_cells[$];
+
+  function automatic void pb_reset();
+    free_cells.delete();
+    for (int i = 0; i < CELLS; i++) begin
+      cell_used[i] = 1'b0;
+      free_cells.push_back(i);
+    end
+  endfunction
+
+  function automatic int pb_store(byte unsigned data[], bit [3:0] port);
+    int cells = (data.size() + 63) / 64;
+    int chain[$];
+    if (cells > free_cells.size()) begin
+      fail("packet buffer model out of cells");
+      return 0;
+    end
+    for (int c = 0; c < cells; c++) begin
+      int pick = $urandom_range(free_cells.size() - 1);
+      chain.push_back(free_cells[pick]);
+      free_cells.delete(pick);
+    end
+    foreach (chain[c]) begin
+      cell_used[chain[c]] = 1'b1;
+      cell_next[chain[c]] = (c + 1 < cells) ? EL_CELL_W'(chain[c+1]) : EL_CELL_W'($urandom);
+      cell_word[chain[c]][0] = {8{$urandom}};
+      cell_word[chain[c]][1] = {8{$urandom}};
+    end
+    foreach (data[i]) begin
+      cell_word[chain[i/64]][(i%64)/32][(i%32)*8+:8] = data[i];
+    end
+    frame_len[chain[0]]  = data.size();
+    frame_port[chain[0]] = port;
+    return chain[0];
+  endfunction
+
+  function automatic void pb_read(int id, output byte unsigned data[]);
+    int at_cell = id;
+    data = new[frame_len[id]];
+    foreach (data[i]) begin
+      if ((i > 0) && (i % 64 == 0)) at_cell = cell_next[at_cell];
+      data[i] = cell_word[at_cell][(i%64)/32][(i%32)*8+:8];
+    end
+  endfunction
+
+  function automatic void pb_free(int id);
+    int at_cell = id;
+    int cells = (frame_len[id] + 63) / 64;
+    for (int c = 0; c < cells; c++) begin
+      if (!cell_used[at_cell]) fail($sformatf("free of an unused cell %0d (frame %0d)", at_cell, id));
+      cell_used[at_cell] = 1'b0;
+      free_cells.push_back(at_cell);
+      at_cell = cell_next[at_cell];
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  Seg         held       [MAX_FLOWS][$];
+  bit [31:0]  next_seq   [MAX_FLOWS][2];
+  int         unit_len   [MAX_FLOWS];
+  int         in_use;
+  int         exp_counts [3];
+  int         got_counts [3];
+  Expect      exp_out    [$];
+  int         exp_vd     [$];
+  Cmd         cmd_q      [$];
+
+  function automatic bit [EL_SLOT_W-1:0] slot_of(int flow);
+    return EL_SLOT_W'(flow * 37 + 5);
+  endfunction
+
+  function automatic int dir_count(int flow, int dir);
+    int n = 0;
+    foreach (held[flow][i]) if (held[flow][i].dir == dir) n++;
+    return n;
+  endfunction
+
+  // Held entries of one direction in sequence order (kept sorted on insert)
+  function automatic bit [31:0] dir_low(int flow, int dir);
+    foreach (held[flow][i]) if (held[flow][i].dir == dir) return held[flow][i].seq;
+    return 32'd0;
+  endfunction
+
+  function automatic bit [EL_PKT_W-1:0] seg_record(Seg s, int id);
+    bit [EL_PKT_W-1:0] pkt = '0;
+    pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'(id);
+    pkt[EL_PKT_LEN_LSB+:EL_LEN_W] = EL_LEN_W'(s.len);
+    pkt[EL_PKT_PORT_LSB+:EL_PORT_W] = s.port;
+    pkt[EL_PKT_DIR_LSB] = s.dir[0];
+    pkt[EL_PKT_POFF_LSB+:EL_OFF_W] = EL_OFF_W'(s.poff);
+    pkt[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(s.plen);
+    pkt[EL_PKT_SEQ_LSB+:32] = s.seq;
+    pkt[EL_PKT_FLAGS_LSB+:8] = s.flags;
+    return pkt;
+  endfunction
+
+  function automatic void push_cmd(bit [EL_RSOP_W-1:0] op, bit [EL_PKT_W-1:0] pkt, int flow,
+                                   bit [31:0] seq);
+    Cmd c = new;
+    c.op = op;
+    c.pkt = pkt;
+    c.flow = flow;
+    c.seq = seq;
+    cmd_q.push_back(c);
+  endfunction
+
+  function automatic void expect_op(bit [EL_FCOP_W-1:0] op, int flow);
+    Expect e = new;
+    e.kind = EXP_OP;
+    e.op = op;
+    e.flow = flow;
+    exp_out.push_back(e);
+  endfunction
+
+  // HOLD: aux count carries the flow's held total, zero for a fresh list
+  function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff);
+    Seg s = new;
+    bit [EL_PKT_W-1:0] pkt;
+    int id;
+    int total = held[flow].size();
+    bit dup = 1'b0;
+    s.dir = dir;
+    s.seq = seq;
+    s.plen = plen;
+    s.poff = poff;
+    s.len = poff + plen;
+    s.flags = 8'($urandom);
+    s.port = 4'($urandom);
+    s.data = new[s.len];
+    foreach (s.data[i]) s.data[i] = 8'($urandom);
+    id = pb_store(s.data, s.port);
+    pkt = seg_record(s, id);
+    pkt[EL_PKT_ACK_LSB+:32] = $urandom;
+    pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(total);
+    push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
+    exp_vd.push_back(id);
+    foreach (held[flow][i]) begin
+      if ((held[flow][i].dir == dir) && (held[flow][i].seq == seq) && (held[flow][i].plen == plen))
+        dup = 1'b1;
+    end
+    if (dup) return;
+    if ((total == 8) || (s.len > 2016) || (in_use == blocks_cfg)) begin
+      Expect e = new;
+      e.kind = EXP_NAK;
+      e.flow = flow;
+      e.pkt = pkt;
+      e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_NAK;
+      e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {4'd0, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
+      exp_out.push_back(e);
+      exp_counts[1]++;
+      return;
+    end
+    begin
+      int at = 0;
+      foreach (held[flow][i]) begin
+        bit [31:0] key = held[flow][i].seq - next_seq[flow][held[flow][i].dir];
+        bit [31:0] new_key = seq - next_seq[flow][dir];
+        if ((held[flow][i].dir < dir) || ((held[flow][i].dir == dir) && (key <= new_key)))
+          at = i + 1;
+      end
+      held[flow].insert(at, s);
+    end
+    in_use++;
+    exp_counts[0]++;
+  endfunction
+
+  // RELEASE, SKIP and FREE of one direction
+  function automatic void gen_release(bit [EL_RSOP_W-1:0] op, int flow, int dir, bit [31:0] seq);
+    Seg take[$];
+    Seg keep[$];
+    bit [31:0] expect_seq = seq;
+    bit stop = 1'b0;
+    bit [EL_PKT_W-1:0] pkt = '0;
+    pkt[EL_PKT_DIR_LSB] = dir[0];
+    pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'($urandom);
+    push_cmd(op, pkt, flow, seq);
+    foreach (held[flow][i]) begin
+      Seg s = held[flow][i];
+      bit [31:0] lead = expect_seq - s.seq;
+      if (s.dir != dir) begin
+        keep.push_back(s);
+      end else if ((op != EL_RSOP_RELEASE) || (!stop && !lead[31])) begin
+        bit [31:0] grow = s.seq + s.plen - expect_seq;
+        take.push_back(s);
+        if (!grow[31]) expect_seq = s.seq + s.plen;
+      end else begin
+        stop = 1'b1;
+        keep.push_back(s);
+      end
+    end
+    held[flow] = keep;
+    in_use -= take.size();
+    if (op == EL_RSOP_FREE) return;
+    if (op == EL_RSOP_RELEASE) next_seq[flow][dir] = expect_seq;
+    if (take.size() == 0) return;
+    expect_op(EL_FCOP_PIN, flow);
+    foreach (take[i]) begin
+      Expect e = new;
+      e.kind = EXP_REINJECT;
+      e.flow = flow;
+      e.seg = take[i];
+      e.aux = '0;
+      if (i == take.size() - 1) begin
+        e.aux = {3'd0, 1'b1, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
+      end
+      exp_out.push_back(e);
+      exp_counts[2]++;
+    end
+    expect_op(EL_FCOP_UNPIN, flow);
+    if (op == EL_RSOP_SKIP) begin
+      foreach (take[i]) begin
+        bit [31:0] grow = take[i].seq + take[i].plen - next_seq[flow][dir];
+        if (!grow[31]) next_seq[flow][dir] = take[i].seq + take[i].plen;
+      end
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int f = 0; f < MAX_FLOWS; f++) begin
+      held[f].delete();
+      next_seq[f][0] = $urandom;
+      next_seq[f][1] = (f % 3 == 0) ? 32'hFFFF_F000 : $urandom;
+      unit_len[f] = $urandom_range(unit_max, 16);
+    end
+    in_use = 0;
+    exp_out.delete();
+    exp_vd.delete();
+    cmd_q.delete();
+    for (int i = 0; i < 3; i++) begin
+      exp_counts[i] = 0;
+      got_counts[i] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Command driver (el_tcp stub)
+  // ==========================================================================
+  bit tcp_taken = 1'b0;
+  always @(posedge clk) tcp_taken <= rst_n && tcp_valid && tcp_ready;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tcp_valid = 1'b0;
+    end else begin
+      if (tcp_valid && tcp_taken) tcp_valid = 1'b0;
+      if (!tcp_valid && (cmd_q.size() != 0) && chance(valid_pct)) begin
+        automatic Cmd c = cmd_q.pop_front();
+        tcp_valid = 1'b1;
+        tcp_op = c.op;
+        tcp_pkt = c.pkt;
+        tcp_flow = EL_FLOW_W'(c.flow);
+        tcp_slot = slot_of(c.flow);
+        tcp_seq = c.seq;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Flow cache stub: records, pins and counters
+  // ==========================================================================
+  always @(negedge clk) begin
+    fc_ready = rst_n && chance(ready_pct);
+    fc_op_ready = rst_n && chance(ready_pct);
+  end
+
+  function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow);
+    Expect e;
+    bit [2:0] ptype = pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+    if (exp_out.size() == 0) begin
+      fail("unexpected record");
+      return;
+    end
+    e = exp_out.pop_front();
+    if (e.kind == EXP_NAK) begin
+      if ((pkt !== e.pkt) || (flow != e.flow)) begin
+        fail($sformatf("refusal record %h, expected %h", pkt, e.pkt));
+      end
+    end else if (e.kind == EXP_REINJECT) begin
+      bit [EL_PKT_W-1:0] want;
+      int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
+      byte unsigned data[];
+      want = seg_record(e.seg, id);
+      want[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+      want[EL_PKT_AUX_LSB+:EL_AUX_W] = e.aux;
+      if ((pkt !== want) || (flow != e.flow)) begin
+        fail($sformatf("re-injected record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
+      end
+      if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port)) begin
+        fail($sformatf("re-injected frame %0d missing or wrong length: used %0d len %0d/%0d port %0d/%0d", id, cell_used[id], frame_len[id], e.seg.len, frame_port[id], e.seg.port));
+      end else begin
+        pb_read(id, data);
+        if (data != e.seg.data) fail($sformatf("re-injected frame %0d bytes differ", id));
+        pb_free(id);
+      end
+    end else begin
+      fail($sformatf("record of type %0d while a pin operation was expected", ptype));
+    end
+  endfunction
+
+  function automatic void check_op(bit [EL_FCOP_W-1:0] op, int flow);
+    Expect e;
+    if ((exp_out.size() == 0) || (exp_out[0].kind != EXP_OP)) begin
+      fail($sformatf("unexpected pin operation %0d", op));
+      return;
+    end
+    e = exp_out.pop_front();
+    if ((op != e.op) || (flow != e.flow)) fail($sformatf("pin operation %0d flow %0d", op, flow));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fc_valid && fc_ready) check_fc(fc_pkt, int'(fc_flow));
+      if (fc_op_valid && fc_op_ready) check_op(fc_op, int'(fc_op_flow));
+      for (int i = 0; i < 3; i++) if (cnt_inc[i]) got_counts[i]++;
+    end
+  end
+
+  // ==========================================================================
+  // Packet buffer ports
+  // ==========================================================================
+  typedef struct {
+    int     cell_at;
+    int     word;
+    int     tag;
+    longint due;
+  } rd_req_t;
+
+  rd_req_t         rd_q[$];
+  longint          rd_last_due = 0;
+  byte unsigned    wr_bytes[$];
+  int              id_q[$];
+  longint          id_due[$];
+
+  always @(negedge clk) begin
+    pbuf_rd_ready = rst_n && chance(ready_pct);
+    pbuf_wr_ready = rst_n && chance(ready_pct);
+    pbuf_vd_ready = rst_n && chance(ready_pct);
+    pbuf_rsp_valid = 1'b0;
+    pbuf_id_valid = 1'b0;
+    if (!rst_n) begin
+      rd_q.delete();
+      id_q.delete();
+      id_due.delete();
+      wr_bytes.delete();
+    end else begin
+      if ((rd_q.size() != 0) && (rd_q[0].due <= cycle)) begin
+        automatic rd_req_t r = rd_q.pop_front();
+        pbuf_rsp_valid = 1'b1;
+        pbuf_rsp_data = cell_word[r.cell_at][r.word];
+        pbuf_rsp_next = cell_next[r.cell_at];
+        pbuf_rsp_tag = EL_PRD_TAG_W'(r.tag);
+      end
+      if ((id_q.size() != 0) && (id_due[0] <= cycle)) begin
+        pbuf_id_valid = 1'b1;
+        pbuf_id = EL_PKT_ID_W'(id_q.pop_front());
+        void'(id_due.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pbuf_rd_valid && pbuf_rd_ready) begin
+        rd_req_t r;
+        if (!cell_used[pbuf_rd_cell]) fail($sformatf("read of unused cell %0d", pbuf_rd_cell));
+        r.cell_at = pbuf_rd_cell;
+        r.word = pbuf_rd_word;
+        r.tag = pbuf_rd_tag;
+        r.due = cycle + $urandom_range(6, 1);
+        if (r.due <= rd_last_due) r.due = rd_last_due + 1;
+        rd_last_due = r.due;
+        rd_q.push_back(r);
+      end
+      if (pbuf_wr_valid && pbuf_wr_ready) begin
+        for (int b = 0; b < pbuf_wr_bytes; b++) wr_bytes.push_back(pbuf_wr_data[b*8+:8]);
+        if (pbuf_wr_last) begin
+          automatic byte unsigned data[] = new[wr_bytes.size()];
+          foreach (data[i]) data[i] = wr_bytes[i];
+          wr_bytes.delete();
+          id_q.push_back(pb_store(data, pbuf_wr_port));
+          id_due.push_back(cycle + $urandom_range(5, 1));
+        end
+      end
+      if (pbuf_vd_valid && pbuf_vd_ready) begin
+        if ((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) begin
+          fail($sformatf("free of frame %0d not expected", pbuf_vd_pkt));
+        end else begin
+          void'(exp_vd.pop_front());
+          pb_free(int'(pbuf_vd_pkt));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAM model
+  // ==========================================================================
+  // Writes land in memory when their response is sent, so a read that
+  // overtakes an unacknowledged write returns old data and fails the test.
+  typedef struct {
+    longint addr;
+    int     len;
+    int     tag;
+    longint due;
+  } ar_t;
+
+  typedef struct {
+    longint                 addr;
+    int                     len;
+    longint                 due;
+    bit [EL_AXI_DATA_W-1:0] data[16];
+  } wr_t;
+
+  bit [EL_AXI_DATA_W-1:0] mem      [longint];
+  ar_t                    ar_q     [$];
+  ar_t                    aw_q     [$];
+  wr_t                    b_q      [$];
+  wr_t                    w_cur;
+  int                     w_count = 0;
+  longint                 b_last_due = 0;
+  bit                     r_active = 1'b0;
+  ar_t                    r_cur;
+  int                     r_beat = 0;
+  bit                     r_taken = 1'b0;
+  bit                     b_taken = 1'b0;
+
+  always @(posedge clk) begin
+    r_taken <= axi_rvalid && axi_rready;
+    b_taken <= axi_bvalid && axi_bready;
+    if (rst_n) begin
+      if (axi_awvalid && axi_awready) aw_q.push_back('{axi_awaddr, axi_awlen, axi_awtag, 0});
+      if (axi_wvalid && axi_wready) begin
+        if (aw_q.size() == 0) begin
+          fail("write data without address");
+        end else begin
+          w_cur.data[w_count] = axi_wdata;
+          w_count++;
+          if (axi_wlast) begin
+            if (w_count != aw_q[0].len + 1) fail("write burst length");
+            w_cur.addr = aw_q[0].addr;
+            w_cur.len = aw_q[0].len;
+            w_cur.due = cycle + $urandom_range(b_max, b_min);
+            if (w_cur.due < b_last_due) w_cur.due = b_last_due;
+            b_last_due = w_cur.due;
+            b_q.push_back(w_cur);
+            void'(aw_q.pop_front());
+            w_count = 0;
+          end
+        end
+      end
+      if (axi_arvalid && axi_arready) begin
+        ar_q.push_back('{axi_araddr, axi_arlen, axi_artag, cycle + $urandom_range(r_max, r_min)});
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    axi_awready = rst_n && chance(ready_pct);
+    axi_wready  = rst_n && chance(ready_pct);
+    axi_arready = rst_n && chance(ready_pct);
+    if (!rst_n) begin
+      ar_q.delete();
+      aw_q.delete();
+      b_q.delete();
+      w_count = 0;
+      r_active = 1'b0;
+      axi_rvalid = 1'b0;
+      axi_bvalid = 1'b0;
+    end else begin
+      // write responses in order
+      if (axi_bvalid && b_taken) axi_bvalid = 1'b0;
+      if (!axi_bvalid && (b_q.size() != 0) && (b_q[0].due <= cycle)) begin
+        automatic wr_t w = b_q.pop_front();
+        for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
+        axi_bvalid = 1'b1;
+        axi_btag = '0;
+        axi_bresp = EL_AXI_RESP_OKAY;
+      end
+
+      // read data, bursts of different tags out of order
+      if (axi_rvalid && r_taken) begin
+        axi_rvalid = 1'b0;
+        r_beat++;
+        if (r_beat > r_cur.len) r_active = 1'b0;
+      end
+      if (!axi_rvalid) begin
+        if (!r_active) begin
+          automatic int pick[$];
+          automatic bit seen[int];
+          foreach (ar_q[i]) begin
+            if (!seen.exists(ar_q[i].tag) && (ar_q[i].due <= cycle)) pick.push_back(i);
+            seen[ar_q[i].tag] = 1'b1;
+          end
+          if (pick.size() != 0) begin
+            automatic int at = pick[$urandom_range(pick.size() - 1)];
+            r_cur = ar_q[at];
+            ar_q.delete(at);
+            r_active = 1'b1;
+            r_beat = 0;
+          end
+        end
+        if (r_active && chance(ready_pct + 20)) begin
+          automatic longint beat = (r_cur.addr >> 5) + r_beat;
+          axi_rvalid = 1'b1;
+          axi_rdata = mem.exists(beat) ? mem[beat] : {8{$urandom}};
+          axi_rtag = EL_AXI_TAG_W'(r_cur.tag);
+          axi_rresp = EL_AXI_RESP_OKAY;
+          axi_rlast = (r_beat == r_cur.len);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+  task automatic start_block();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    init_start = 1'b1;
+    @(negedge clk);
+    init_start = 1'b0;
+  endtask
+
+  task automatic wait_drained();
+    int quiet = 0;
+    longint start = cycle;
+    while (quiet < 20) begin
+      @(negedge clk);
+      if (idle && (cmd_q.size() == 0) && !tcp_valid && (exp_out.size() == 0) &&
+          (exp_vd.size() == 0) && (id_q.size() == 0))
+        quiet++;
+      else quiet = 0;
+      if (cycle - start > watchdog / 2) begin
+        $display("FAIL: tb_el_rsm watchdog (queued %0d, records %0d, frees %0d)", cmd_q.size(),
+                 exp_out.size(), exp_vd.size());
+        $finish;
+      end
+    end
+  endtask
+
+  function automatic bit [31:0] unit_seq(int flow, int dir, int k);
+    return next_seq[flow][dir] + 32'(k * unit_len[flow]);
+  endfunction
+
+  function automatic int frame_poff();
+    return $urandom_range(120, 14);
+  endfunction
+
+  function automatic bit has_seq(int flow, int dir, bit [31:0] seq);
+    foreach (held[flow][i]) if ((held[flow][i].dir == dir) && (held[flow][i].seq == seq)) return 1;
+    return 0;
+  endfunction
+
+  // One random command chosen from the model state
+  function automatic void gen_random();
+    int flow = $urandom_range(flows - 1);
+    int dir = $urandom_range(1);
+    int pick = $urandom_range(99);
+    if ((pick < 60) || (held[flow].size() == 0)) begin
+      int k = $urandom_range(10, 1);
+      int plen = chance(60) ? unit_len[flow] : $urandom_range(unit_len[flow], 1);
+      int poff = chance(3) ? $urandom_range(1000, 900) : frame_poff();
+      if (chance(8) && (dir_count(flow, dir) != 0)) begin
+        Seg s = held[flow][$urandom_range(held[flow].size() - 1)];
+        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff());
+      end else begin
+        gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff);
+      end
+    end else if (pick < 85) begin
+      if (has_seq(flow, dir, unit_seq(flow, dir, 1))) begin
+        gen_release(EL_RSOP_RELEASE, flow, dir, unit_seq(flow, dir, 1));
+      end else if (dir_count(flow, dir) != 0) begin
+        gen_release(EL_RSOP_RELEASE, flow, dir, dir_low(flow, dir));
+      end
+    end else if (pick < 93) begin
+      gen_release(EL_RSOP_SKIP, flow, dir, next_seq[flow][dir]);
+    end else begin
+      gen_release(EL_RSOP_FREE, flow, dir, next_seq[flow][dir]);
+    end
+  endfunction
+
+  function automatic void gen_free_all();
+    for (int f = 0; f < MAX_FLOWS; f++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (dir_count(f, d) != 0) gen_release(EL_RSOP_FREE, f, d, next_seq[f][d]);
+      end
+    end
+  endfunction
+
+  function automatic void gen_directed();
+    case (mode)
+      MODE_ORDER: begin
+        unit_len[0] = 1000;
+        gen_hold(0, 0, unit_seq(0, 0, 2), 1000, 54);
+        gen_hold(0, 0, unit_seq(0, 0, 3), 1000, 66);
+        gen_hold(0, 0, unit_seq(0, 0, 1), 1000, 78);
+        gen_release(EL_RSOP_RELEASE, 0, 0, unit_seq(0, 0, 1));
+        unit_len[1] = 40;
+        gen_hold(1, 1, unit_seq(1, 1, 3), 40, 54);
+        gen_hold(1, 1, unit_seq(1, 1, 1), 40, 14);
+        gen_hold(1, 1, unit_seq(1, 1, 2), 40, 90);
+        gen_hold(1, 1, unit_seq(1, 1, 5), 40, 54);
+        gen_release(EL_RSOP_RELEASE, 1, 1, unit_seq(1, 1, 1));
+      end
+      MODE_FULL: begin
+        unit_len[2] = 200;
+        for (int k = 1; k <= 9; k++) gen_hold(2, k % 2, unit_seq(2, k % 2, k + 1), 200, 54);
+        gen_hold(2, 0, unit_seq(2, 0, 3), 200, 70);
+        gen_hold(2, 1, unit_seq(2, 1, 12), 200, 54);
+        gen_hold(3, 0, unit_seq(3, 0, 1), 100, 1990);
+        gen_release(EL_RSOP_SKIP, 2, 0, next_seq[2][0]);
+        gen_hold(2, 1, unit_seq(2, 1, 12), 200, 54);
+        gen_release(EL_RSOP_SKIP, 2, 1, next_seq[2][1]);
+      end
+      MODE_POOL: begin
+        for (int f = 0; f < 4; f++) begin
+          for (int k = 1; k <= 5; k++) gen_hold(f, 0, unit_seq(f, 0, k + 1), unit_len[f], 54);
+        end
+        gen_release(EL_RSOP_FREE, 1, 0, next_seq[1][0]);
+        for (int k = 1; k <= 3; k++) gen_hold(5, 1, unit_seq(5, 1, k), unit_len[5], 60);
+        gen_release(EL_RSOP_RELEASE, 5, 1, unit_seq(5, 1, 1));
+      end
+      MODE_FREE: begin
+        for (int k = 1; k <= 6; k++) gen_hold(4, k % 2, unit_seq(4, k % 2, k), unit_len[4], 54);
+        gen_release(EL_RSOP_FREE, 4, 0, next_seq[4][0]);
+        gen_hold(4, 0, unit_seq(4, 0, 2), unit_len[4], 54);
+        gen_release(EL_RSOP_FREE, 4, 1, next_seq[4][1]);
+        gen_release(EL_RSOP_FREE, 4, 0, next_seq[4][0]);
+      end
+      MODE_SKIP: begin
+        gen_hold(6, 0, unit_seq(6, 0, 7), unit_len[6], 54);
+        gen_hold(6, 0, unit_seq(6, 0, 2), unit_len[6], 54);
+        gen_hold(6, 1, unit_seq(6, 1, 2), unit_len[6], 54);
+        gen_hold(6, 0, unit_seq(6, 0, 4), unit_len[6], 54);
+        gen_release(EL_RSOP_SKIP, 6, 0, next_seq[6][0]);
+        gen_release(EL_RSOP_SKIP, 6, 1, next_seq[6][1]);
+      end
+      MODE_SLOWB: begin
+        for (int f = 0; f < 4; f++) begin
+          unit_len[f] = 1400;
+          gen_hold(f, 0, unit_seq(f, 0, 1), 1400, 60);
+          gen_release(EL_RSOP_RELEASE, f, 0, unit_seq(f, 0, 1));
+          gen_hold(f, 1, unit_seq(f, 1, 2), 1400, 60);
+          gen_hold(f, 1, unit_seq(f, 1, 1), 1400, 60);
+          gen_release(EL_RSOP_RELEASE, f, 1, unit_seq(f, 1, 1));
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // Every block is in the cache or on the DRAM stack exactly once
+  task automatic check_blocks();
+    int seen[int];
+    int cache = int'(dut.u_free.cache_count);
+    int top = int'(dut.u_free.stack_top);
+    for (int i = 0; i < cache; i++) seen[int'(dut.u_free.cache_block[i])]++;
+    for (int k = 0; k < top; k++) begin
+      longint beat = ((STACK_BASE + 4 * k) >> 5);
+      bit [EL_AXI_DATA_W-1:0] word = mem.exists(beat) ? mem[beat] : '1;
+      seen[int'(word[(k%8)*32+:32])]++;
+    end
+    if (cache + top != blocks_cfg) fail($sformatf("%0d blocks free of %0d", cache + top, blocks_cfg));
+    for (int b = 0; b < blocks_cfg; b++) begin
+      if (!seen.exists(b) || (seen[b] != 1)) fail($sformatf("block %0d free %0d times", b,
+                                                            seen.exists(b) ? seen[b] : 0));
+    end
+    if (free_cells.size() != CELLS) fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
+    if (in_use != 0) fail("model still holds segments");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    int reset_points[$];
+    void'($value$plusargs("mode=%d", mode));
+    void'($value$plusargs("commands=%d", commands));
+    void'($value$plusargs("blocks=%d", blocks_cfg));
+    void'($value$plusargs("flows=%d", flows));
+    void'($value$plusargs("unit=%d", unit_max));
+    void'($value$plusargs("valid=%d", valid_pct));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("bmin=%d", b_min));
+    void'($value$plusargs("bmax=%d", b_max));
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if (mode == MODE_SLOWB) begin
+      b_min = 300;
+      b_max = 700;
+    end
+
+    pb_reset();
+    model_reset();
+    for (int i = 0; i < resets; i++) reset_points.push_back($urandom_range(commands - 1, 1));
+    reset_points.sort();
+    start_block();
+
+    if (mode != MODE_RANDOM) begin
+      gen_directed();
+    end else begin
+      for (int i = 0; i < commands; i++) begin
+        while (cmd_q.size() > 2) @(negedge clk);
+        if (reset_points.size() != 0 && reset_points[0] == i) begin
+          void'(reset_points.pop_front());
+          repeat ($urandom_range(400, 1)) @(negedge clk);
+          rst_n = 1'b0;
+          $display("reset at cycle %0d", cycle);
+          @(negedge clk);
+          pb_reset();
+          model_reset();
+          start_block();
+        end
+        gen_random();
+      end
+    end
+    wait_drained();
+    gen_free_all();
+    wait_drained();
+    check_blocks();
+    for (int i = 0; i < 3; i++) begin
+      if (got_counts[i] != exp_counts[i]) begin
+        fail($sformatf("counter %0d: %0d strobes, expected %0d", i, got_counts[i], exp_counts[i]));
+      end
+    end
+    $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
+             exp_counts[2], cycle);
+    if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
+    else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > watchdog) begin
+      $display("FAIL: tb_el_rsm watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+endmodule

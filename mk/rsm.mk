@@ -1,0 +1,38 @@
+# ============================================================================
+# rsm.mk : reassembly store unit tests
+# ============================================================================
+
+RSM_BUILD     := $(BUILD)/rsm
+RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
+                 --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
+RSM_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+                 dv/checkers/el_lib_bind.sv dv/checkers/el_rsm_chk.sv
+RSM_SOURCES   := $(wildcard rtl/lib/*.v rtl/rsm/*.v) rtl/include/el_rsm_defs.vh \
+                 rtl/include/el_defs.vh $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv \
+                 rtl/rsm.f rtl/lib.f mk/rsm.mk
+RSM_RUN       := $(RSM_BUILD)/sim/Vtb_el_rsm +verilator+rand+reset+2
+
+$(RSM_BUILD)/sim/Vtb_el_rsm: $(RSM_SOURCES)
+	mkdir -p $(RSM_BUILD)/sim
+	$(RSM_VERILATOR) --Mdir $(RSM_BUILD)/sim --top-module tb_el_rsm -f rtl/lib.f -f rtl/rsm.f \
+	    $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv
+
+# rsm_test(name, run arguments)
+define rsm_test
+.PHONY: test-rsm-$(1)
+test-rsm-$(1): $(RSM_BUILD)/sim/Vtb_el_rsm
+	$(RSM_RUN) $(2)
+
+TESTS += rsm-$(1)
+endef
+
+$(eval $(call rsm_test,order,+verilator+seed+21 +mode=1))
+$(eval $(call rsm_test,full,+verilator+seed+22 +mode=2))
+$(eval $(call rsm_test,pool,+verilator+seed+23 +mode=3 +blocks=12 +unit=300))
+$(eval $(call rsm_test,free,+verilator+seed+24 +mode=4))
+$(eval $(call rsm_test,skip,+verilator+seed+25 +mode=5))
+$(eval $(call rsm_test,slowb,+verilator+seed+26 +mode=6))
+$(eval $(call rsm_test,random,+verilator+seed+27 +mode=0 +commands=1500 +blocks=61 +flows=8))
+$(eval $(call rsm_test,small,+verilator+seed+28 +mode=0 +commands=1500 +blocks=200 +flows=24 +unit=64))
+$(eval $(call rsm_test,fast,+verilator+seed+29 +mode=0 +commands=800 +valid=100 +ready=100))
+$(eval $(call rsm_test,reset,+verilator+seed+30 +mode=0 +commands=1200 +resets=3))
