@@ -7,7 +7,6 @@ TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/includ
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
 TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v dv/checkers/el_hs_chk.sv \
                  dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
-TCP_TESTS     := directed cases burst random
 
 $(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh mk/tcp.mk
 	mkdir -p $(TCP_BUILD)
@@ -26,3 +25,9 @@ $(eval $(call tcp_test,directed,3))
 $(eval $(call tcp_test,cases,5))
 $(eval $(call tcp_test,burst,7))
 $(eval $(call tcp_test,random,11))
+
+.PHONY: test-tcp-random-b
+test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp
+	$(TCP_BUILD)/Vtb_el_tcp +test=random +verilator+rand+reset+2 +verilator+seed+23
+
+TESTS += tcp-random-b
