@@ -1,0 +1,292 @@
+.. ============================================================================
+.. tcp.rst : el_tcp TCP sequence tracking
+.. ============================================================================
+
+el_tcp: TCP sequence tracking
+=============================
+
+1. Design
+---------
+
+el_tcp takes every record that el_fcache delivers, in per-flow order, with the
+flow handle, the 64-byte context and the lookup status. It classifies TCP
+segments against the next expected sequence number of their direction, decides
+which bytes are new and in order, and updates the context. New in-order bytes
+go to el_disp as scan ranges. Segments ahead of a gap go to el_rsm. Every frame
+except a held one is finally enqueued to el_pbuf, with its verdict when el_tcp
+decides it (pure ACK, retransmission, blocked flow, out of window, refused
+flow) or without one when el_act will decide it after the scan.
+
+The unit is a three-stage pipeline that accepts one record per cycle:
+
+#. The input stage registers the record, either from el_fcache or from the
+   side lane (section 5).
+#. The merge stage replaces the delivered context by the newest view that
+   el_tcp itself wrote, when a write of the same flow may still be in flight
+   (section 4), and precomputes the segment bounds.
+#. The classify stage takes the context from the dispatch stage when the
+   record ahead belongs to the same flow, classifies the record and computes
+   the new context.
+#. The dispatch stage formats the outputs and pushes them into two-entry
+   queues, one per output port. A record is dispatched only when every queue
+   it needs has room.
+
+Back-to-back records of one flow pass without a stall. The classify stage
+holds a record for one cycle when the record ahead of it, of the same flow,
+changes the park table (a release starts or ends).
+
+The unit is built from the modules in the following table.
+
+============== ===================================================================
+Module         Function
+============== ===================================================================
+el_tcp         pipeline registers, context merge, stage control
+el_tcp_class   classification and new context (combinational)
+el_tcp_hist    five most recent context views by flow handle
+el_tcp_park    parked flows, tail of a compared segment, side lane of 8 records
+el_tcp_out     range, command, event and context-write formatting, output queues
+============== ===================================================================
+
+2. Ports
+--------
+
+The ports are those of the el_tcp instance in el_top, plus one input listed
+below. Record formats are those of el_defs.vh.
+
+==================== ===== ==================================================
+Port                 Dir   Use
+==================== ===== ==================================================
+fc_*                 in    records from el_fcache (valid/ready)
+fc_ctx_*             out   byte-masked context writes (valid/ready)
+fc_op_*              out   PARK, UNPARK, CLOSE, REOPEN, UNPIN (valid/ready)
+pbuf_*               out   finished frames (valid/ready)
+disp_*               out   scan ranges, EL_RNG_* (valid/ready)
+rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
+evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
+cfg_idle_timeout     in    IDLE_TIMEOUT register, for the idle re-check
+cfg_hold_timeout     in    not used: the timer source measures the hold age
+gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
+cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW, UNTRACKED, HOLD_TIMEOUT,
+                           EVASION, DROP_BLOCKED, DROP_TABLE_FULL (pulses)
+idle                 out   no record in the pipeline, queues, park table or lane
+==================== ===== ==================================================
+
+3. Classification
+-----------------
+
+A segment occupies ``[s, e)`` with ``e = s + SYN + payload + FIN``. Its data
+bytes start at ``s + SYN``. ``N`` is the next expected sequence number of the
+direction, ``L`` the lowest held sequence and ``W`` the hold window. All
+comparisons are serial (modulo 2^32). Records are handled in the order of the
+following table, and the first matching row applies.
+
+================================= ===========================================================
+Condition                         Handling
+================================= ===========================================================
+status FULL                       forward, or drop when TABLE_FULL_DROP (DROP_TABLE_FULL),
+                                  untracked
+status ABSENT                     forward, or drop under UNTRACKED policy 2; UNTRACKED
+flow parked by el_tcp             packet or timer waits in the side lane
+hold timeout                      section 6
+idle timeout, aged flow           close when ``now - SEEN >= IDLE_TIMEOUT``, else discard
+refused hold (HOLD_NAK)           section 5.3
+flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set
+UDP                               whole payload scanned with restart, empty datagram forwarded
+compare answer                    section 5.2
+closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
+RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
+                                  else drop (OUT_OF_WINDOW)
+new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
+empty segment                     forward
+``e <= N``                        full retransmission: forward unscanned (RETRANS), or drop
+                                  when it covers a byte at or after DROPSEQ (RETRANS);
+                                  a released copy that is fully covered is dropped, uncounted
+``s <= N < e``                    in order or partial: bytes ``[N, e)`` scanned, ``N = e``;
+                                  a partial one whose old bytes reach DROPSEQ is dropped
+                                  (RETRANS)
+``N < s <= N + W``                held (section 5.1)
+otherwise                         drop (OUT_OF_WINDOW)
+================================= ===========================================================
+
+A FIN among the new bytes sets the direction's FIN bit. FINs of both
+directions close the flow. Closing a flow sets CLOSING, sends CLOSE to
+el_fcache, frees the held segments of each direction that holds some, writes
+a FLOW_END event and sends a generation decrement.
+
+3.1 New flows and connections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A NEW record (or a context without VALID) initializes the flow: VALID, the
+current generation (increment pulse) and epoch 0. A SYN sets ``N`` and the
+stream base of its direction to ``s + 1``. A first non-SYN segment of a
+direction (untracked policy 0, or data before the SYN-ACK) sets both to ``s``.
+A SYN whose ``s + 1`` differs from ``N`` on a direction already seen starts a
+new connection: the held segments of both directions are freed (FREE), both
+directions are reset, the epoch advances and the flow takes the current
+generation (decrement of the old one and increment of the new one when they
+differ). On a closing flow the SYN also sends REOPEN and an increment. A SYN
+with ``s + 1 == N`` is a retransmission.
+
+3.2 Scan ranges
+~~~~~~~~~~~~~~~
+
+A range carries the payload offset of its first byte, its length, the stream
+offset ``first - base`` (zero for UDP), generation, epoch, slot and the
+restart bit. Restart is set on every UDP range and on the first range of a
+direction after its start, a skipped gap or a new connection. The flag byte
+keeps one restart-pending bit per direction for this (bits 6 and 7). A frame
+has one range unless it overlapped held bytes (section 5.2), in which case it
+has two, and ``last`` is set on the final one only. A zero-length range with
+``last`` closes a frame whose tail was fully covered by held bytes.
+
+4. Context writes and bypass
+----------------------------
+
+A record that changes the context writes the changed bytes only. The mask
+never covers STATES0/1 and STAG0/1 (el_disp), the ACT byte (el_act) or SLOT,
+which el_tcp reads from the delivered context. The DROPSEQ fields are shared
+with el_act: el_tcp writes a direction's DROPSEQ only when it sets the DROPV
+bit of the TCP byte and no drop is recorded yet, and el_act marks its own rule
+drops with bits 1 and 2 of the ACT byte.
+
+A delivered context may predate a write that el_tcp made for the same flow.
+The merge stage therefore takes el_tcp's own fields from the newest view in
+this order: the record in dispatch, then the history of the five most recent
+views, then the delivered context. A view is used only when its slot equals
+the delivered slot, so a handle reused by another flow is never merged, and
+never for a NEW record. The ACT byte is the OR of both, and DROPSEQ comes from
+the delivered context unless the view holds an own drop. The merge is correct
+when el_fcache delivers no context older than the last three writes of el_tcp
+(two history entries may be held by parked flows).
+
+5. Held segments and release
+----------------------------
+
+5.1 Hold
+~~~~~~~~
+
+A future segment is sent to el_rsm with HOLD. The frame's pin passes to
+el_rsm. The direction's held count is incremented and ``L`` lowered to ``s``
+when ``s`` is lower or nothing was held.
+
+5.2 Release and overlap compare
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An in-order packet that ends exactly at ``L`` is scanned and enqueued as
+usual, and the flow is parked: PARK to el_fcache, RELEASE with ``seq = L`` to
+el_rsm. el_rsm re-injects the held segments that start at or before the
+running end of the released bytes, in order. Each is processed as an in-order
+segment. The last one carries the new held summary: if ``N`` has then reached
+the new ``L``, a further RELEASE is sent and the flow stays parked, otherwise
+the park ends.
+
+An in-order packet that runs past ``L`` has bytes that overlap held ones.
+First-received bytes win, so it is first sent to el_rsm with RELEASE and the
+COMPARE bit (aux bit 37 of the record), and the flow is parked. Its pin is
+released with UNPIN. el_rsm compares its bytes with every held byte they
+overlap and answers with the same record as REINJECT, ORIGIN set (aux bit 38)
+and CONFLICT (aux bit 37) when any byte differs. With no conflict, or with
+EVASION_FWD, the answer is scanned from ``N`` to ``L`` (not last), enqueued,
+and a plain RELEASE from ``L`` follows. Its tail, ``[N', e)`` where ``N'`` is
+``N`` after the last re-injected segment, is emitted as the second range of
+the same frame with ``last`` when the last re-injected segment is processed.
+With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
+``N`` and the park ends with the held segments untouched. A conflict always
+sets the EVASION flag, writes an EVASION event and counts EVASION.
+
+For the case of ``N = 100``, ``[200,300)`` held and ``[100,400)`` arriving,
+the scanned stream is ``[100,200)`` from the new frame, ``[200,300)`` from
+the held frame, then ``[300,400)`` from the new frame, so every byte is
+scanned once, in order, from its first copy.
+
+5.3 Refused holds
+~~~~~~~~~~~~~~~~~
+
+el_rsm answers a hold that it cannot store (full list, empty pool) or whose
+bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
+and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
+held count, takes ``L`` from aux when the refused segment was the lowest, and
+enqueues the frame with a drop verdict, or forward under EVASION_FWD for a
+conflict. A refused hold may be applied before packets that wait in the side
+lane for the same flow.
+
+5.4 Park and side lane
+~~~~~~~~~~~~~~~~~~~~~~
+
+The park table holds two flows. A flow is PARKED from the record that starts a
+release until its last re-injected record, then DRAINING until the side lane
+holds no record of it, and then UNPARK is sent. Packets and timers of a parked
+flow that el_fcache delivered before it took the PARK, and those delivered
+while the flow drains, wait in the side lane of eight records. The lane
+replays them one at a time per flow, ahead of new input, and a replayed record
+may start a new release without an UNPARK in between. Re-injected and refused
+records are never held back. When both park entries are in use, a release is
+not started and the segment is treated as in order; the held segments are
+released by a later packet or the hold timeout.
+
+The lane cannot overflow when el_fcache takes PARK within a few cycles of
+offering it and then presents no further packet of the flow. The bound checker
+flags a lane that stays full.
+
+6. Timers
+---------
+
+A hold timeout (ptype HOLD_TMO, aux LOWSEQ = the lowest held sequence it was
+armed for) applies only when the flow is valid, not closing, still holds
+segments in that direction and ``L`` still equals aux LOWSEQ. Otherwise it is
+discarded. Under HOLD_DROP the held segments are freed (FREE), the count is
+cleared, DROPSEQ is set to ``L`` and the event carries the dropped flag. Under
+the skip policy the flow is parked and SKIP is sent, restart is set, and
+DROPSEQ is set to ``N``, the first skipped byte. el_rsm re-injects all held
+segments. A re-injected segment that starts after ``N`` skips the gap to it.
+Both policies count HOLD_TIMEOUT and write a HOLD_TIMEOUT event with ``N`` as
+offset. An idle timeout or an aged-flow load closes the flow when
+``now - SEEN >= IDLE_TIMEOUT``. Every timer record ends with UNPIN.
+
+Bytes skipped by a hold timeout are never scanned or forwarded later: a later
+retransmission of them ends at or before ``N`` and covers a byte at or after
+DROPSEQ, so it is dropped and counted in RETRANS.
+
+7. Pins
+-------
+
+Every record delivered with status HIT or NEW holds one pin, which el_tcp
+disposes of exactly once: a tracked enqueue to el_pbuf (el_pbuf unpins), a
+HOLD (the pin passes to el_rsm), or UNPIN (timers, the first pass of a
+compared segment). Re-injected and refused records hold their own pin.
+
+8. Verification
+---------------
+
+The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
+of el_fcache (delivery delay, park with pull-back of undelivered records,
+wait-list replay, pin counts), el_rsm (sorted lists of eight, compare by byte
+version, release, skip, refusal), el_pbuf, el_disp and el_evq. A reference
+model of the rules above predicts, per flow, the frames sent to el_pbuf, the
+ranges, the el_rsm commands, the el_fcache operations and the events, and the
+counters and generation counts in total. Independently of the model, the
+scanned bytes of every direction are checked to be contiguous, in stream
+order, and never from a copy that lost an overlap compare. The bound checker
+el_tcp_chk carries the handshake and invariant assertions. Ready signals are
+random at 70% except the operation port.
+
+The tests listed in the following table pass.
+
+==================== ===========================================================
+Test                 Content
+==================== ===========================================================
+test-tcp-directed    handshake, in order, full and partial retransmission, future
+                     within and beyond the window, gap fill, wrap across 2^32,
+                     FIN both sides, SYN reuse (closing and established with held
+                     segments), RST in and out of window, UDP, blocked flow, table
+                     full, untracked TCP
+test-tcp-cases       own drops and el_act drops (DROPSEQ), overlap across a held
+                     segment with and without conflict, hold timeout with skip and
+                     drop, late retransmission of skipped bytes, idle timeout
+test-tcp-burst       back-to-back packets of one flow, all ports always ready
+test-tcp-random      two flows, displaced, duplicated and overlapping segments
+test-tcp-random-b    the same with another seed
+==================== ===========================================================
+
+Not covered yet: the park-table-full fallback, the interaction with a
+real el_fcache and el_rsm, and reset in mid-traffic.
