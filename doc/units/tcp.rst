@@ -166,7 +166,8 @@ when el_fcache delivers no context older than the last three writes of el_tcp
 ~~~~~~~~
 
 A future segment is sent to el_rsm with HOLD. The frame's pin passes to
-el_rsm. The direction's held count is incremented and ``L`` lowered to ``s``
+el_rsm. Every command to el_rsm carries, in its aux field, the direction's
+held count and lowest held sequence as they were before the command. The direction's held count is incremented and ``L`` lowered to ``s``
 when ``s`` is lower or nothing was held.
 
 5.2 Release and overlap compare

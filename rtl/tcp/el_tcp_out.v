@@ -292,9 +292,18 @@ module el_tcp_out (
 
   // reassembly commands, the second one frees the other direction
   reg [EL_PKT_W-1:0] command_pkt;
+  // Commands carry the direction's held summary before the command
+  wire [31:0] command_low = c0_dir ? rec_old_view[EL_TCPV_DIR_W+EL_TCPV_LOW_LSB+:32] :
+      rec_old_view[EL_TCPV_LOW_LSB+:32];
+  wire [EL_AUX_COUNT_W-1:0] command_count = c0_dir ?
+      rec_old_view[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W] :
+      rec_old_view[EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W];
   always @* begin
     command_pkt = rec_pkt;
     command_pkt[EL_PKT_DIR_LSB] = c0_dir;
+    command_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {EL_AUX_W{1'b0}};
+    command_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = command_low;
+    command_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = command_count;
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = c0_compare;
   end
 
