@@ -166,13 +166,13 @@ module el_rsm_chk (
     longint last;
   } range_t;
 
-  range_t       writes_open[$];
-  int unsigned  w_expected[$];
-  int unsigned  w_beat;
-  bit           read_hazard;
-  bit           initialized;
-  bit           started;
-  int           pins;
+  range_t      writes_open [$];
+  int unsigned w_expected  [$];
+  int unsigned w_beat;
+  bit          read_hazard;
+  bit          initialized;
+  bit          started;
+  int          pins;
 
   always_comb begin
     read_hazard = 1'b0;
@@ -200,7 +200,7 @@ module el_rsm_chk (
     end else begin
       if (axi_awvalid && axi_awready) begin
         writes_open.push_back('{longint'(axi_awaddr),
-                                longint'(axi_awaddr) + (longint'(axi_awlen) + 1) * BEAT - 1});
+                              longint'(axi_awaddr) + (longint'(axi_awlen) + 1) * BEAT - 1});
         w_expected.push_back(int'(axi_awlen));
       end
       if (axi_wvalid && axi_wready) begin

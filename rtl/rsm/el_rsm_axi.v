@@ -85,21 +85,21 @@ module el_rsm_axi (
   // ==========================================================================
   // One tag for every write, so responses return in issue order and the
   // table is a queue of 2 KiB granules. Every burst stays in one granule.
-  reg  [  EL_RSM_GRANULE_W-1:0] pend_granule     [0:EL_RSM_PEND_DEPTH-1];
-  reg  [EL_RSM_PEND_DEPTH-1:0]  pend_valid;
-  reg  [        PEND_IDX_W-1:0] pend_head;
-  reg  [        PEND_IDX_W-1:0] pend_tail;
+  reg  [   EL_RSM_GRANULE_W-1:0] pend_granule                        [0:EL_RSM_PEND_DEPTH-1];
+  reg  [  EL_RSM_PEND_DEPTH-1:0] pend_valid;
+  reg  [         PEND_IDX_W-1:0] pend_head;
+  reg  [         PEND_IDX_W-1:0] pend_tail;
   reg  [EL_RSM_PEND_COUNT_W-1:0] pend_count;
 
-  reg  [                   1:0] w_state;
-  reg                           w_owner_free;
-  reg  [      EL_AXI_LEN_W-1:0] w_left;
-  reg                           aw_valid_r;
-  reg  [     EL_AXI_ADDR_W-1:0] aw_addr_r;
-  reg  [      EL_AXI_LEN_W-1:0] aw_len_r;
+  reg  [                    1:0] w_state;
+  reg                            w_owner_free;
+  reg  [       EL_AXI_LEN_W-1:0] w_left;
+  reg                            aw_valid_r;
+  reg  [      EL_AXI_ADDR_W-1:0] aw_addr_r;
+  reg  [       EL_AXI_LEN_W-1:0] aw_len_r;
 
-  wire                          aw_fire = aw_valid_r && axi_awready;
-  wire                          b_fire = axi_bvalid;
+  wire                           aw_fire = aw_valid_r && axi_awready;
+  wire                           b_fire = axi_bvalid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,9 +132,9 @@ module el_rsm_axi (
   // ==========================================================================
   wire                     aw_load = (w_state == W_IDLE) && (pend_count != PEND_FULL) &&
       (free_wq_valid || ctl_wq_valid);
-  wire                     aw_pick_free = free_wq_valid;
+  wire aw_pick_free = free_wq_valid;
   wire [EL_AXI_ADDR_W-1:0] aw_pick_addr = aw_pick_free ? free_wq_addr : ctl_wq_addr;
-  wire                     w_fire = axi_wvalid && axi_wready;
+  wire w_fire = axi_wvalid && axi_wready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,13 +220,13 @@ module el_rsm_axi (
   end
 
   reg                      ar_valid_r;
-  reg [EL_AXI_ADDR_W-1:0]  ar_addr_r;
-  reg [ EL_AXI_LEN_W-1:0]  ar_len_r;
-  reg [ EL_AXI_TAG_W-1:0]  ar_tag_r;
+  reg  [EL_AXI_ADDR_W-1:0] ar_addr_r;
+  reg  [ EL_AXI_LEN_W-1:0] ar_len_r;
+  reg  [ EL_AXI_TAG_W-1:0] ar_tag_r;
 
-  wire free_rd_ok = free_rq_valid && !free_hit;
-  wire ctl_rd_ok = ctl_rq_valid && !ctl_hit;
-  wire ar_load = !ar_valid_r && (free_rd_ok || ctl_rd_ok);
+  wire                     free_rd_ok = free_rq_valid && !free_hit;
+  wire                     ctl_rd_ok = ctl_rq_valid && !ctl_hit;
+  wire                     ar_load = !ar_valid_r && (free_rd_ok || ctl_rd_ok);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

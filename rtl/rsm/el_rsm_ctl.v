@@ -88,30 +88,30 @@ module el_rsm_ctl (
   // ==========================================================================
   // States
   // ==========================================================================
-  localparam [4:0] S_IDLE     = 5'd0;
+  localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_LIST_REQ = 5'd1;
-  localparam [4:0] S_LIST_RD  = 5'd2;
-  localparam [4:0] S_EVAL     = 5'd3;
-  localparam [4:0] S_DECIDE   = 5'd4;
-  localparam [4:0] S_ALLOC    = 5'd5;
-  localparam [4:0] S_COPY     = 5'd6;
-  localparam [4:0] S_VD       = 5'd7;
-  localparam [4:0] S_NAK      = 5'd8;
-  localparam [4:0] S_SCAN     = 5'd9;
-  localparam [4:0] S_PUT      = 5'd10;
-  localparam [4:0] S_LIST_AW  = 5'd11;
-  localparam [4:0] S_LIST_W   = 5'd12;
-  localparam [4:0] S_PIN      = 5'd13;
+  localparam [4:0] S_LIST_RD = 5'd2;
+  localparam [4:0] S_EVAL = 5'd3;
+  localparam [4:0] S_DECIDE = 5'd4;
+  localparam [4:0] S_ALLOC = 5'd5;
+  localparam [4:0] S_COPY = 5'd6;
+  localparam [4:0] S_VD = 5'd7;
+  localparam [4:0] S_NAK = 5'd8;
+  localparam [4:0] S_SCAN = 5'd9;
+  localparam [4:0] S_PUT = 5'd10;
+  localparam [4:0] S_LIST_AW = 5'd11;
+  localparam [4:0] S_LIST_W = 5'd12;
+  localparam [4:0] S_PIN = 5'd13;
   localparam [4:0] S_BLK_INIT = 5'd14;
-  localparam [4:0] S_BLK      = 5'd15;
-  localparam [4:0] S_ID       = 5'd16;
-  localparam [4:0] S_FC       = 5'd17;
-  localparam [4:0] S_BLK_PUT  = 5'd18;
-  localparam [4:0] S_UNPIN    = 5'd19;
+  localparam [4:0] S_BLK = 5'd15;
+  localparam [4:0] S_ID = 5'd16;
+  localparam [4:0] S_FC = 5'd17;
+  localparam [4:0] S_BLK_PUT = 5'd18;
+  localparam [4:0] S_UNPIN = 5'd19;
 
   // Counter strobes
-  localparam integer CNT_HELD     = 0;
-  localparam integer CNT_REFUSED  = 1;
+  localparam integer CNT_HELD = 0;
+  localparam integer CNT_REFUSED = 1;
   localparam integer CNT_RELEASED = 2;
 
   localparam integer BW = EL_RSM_BEAT_W;
@@ -122,48 +122,46 @@ module el_rsm_ctl (
   localparam [EL_LEN_W-1:0] POFF_GUESS = EL_RSM_POFF_GUESS[EL_LEN_W-1:0];
   localparam integer HDR_W = EL_RSM_HDR_PORT_LSB + EL_PORT_W;
 
-  reg  [               4:0] state;
+  reg [4:0] state;
 
   // ==========================================================================
   // Command
   // ==========================================================================
-  reg  [     EL_RSOP_W-1:0] cmd_op;
-  reg  [      EL_PKT_W-1:0] cmd_pkt;
-  reg  [     EL_FLOW_W-1:0] cmd_flow;
-  reg  [              31:0] cmd_seq;
-  reg  [ EL_AXI_ADDR_W-1:0] list_addr;
-  reg                       refuse;
-  reg                       drop_dup;
+  reg [EL_RSOP_W-1:0] cmd_op;
+  reg [EL_PKT_W-1:0] cmd_pkt;
+  reg [EL_FLOW_W-1:0] cmd_flow;
+  reg [31:0] cmd_seq;
+  reg [EL_AXI_ADDR_W-1:0] list_addr;
+  reg refuse;
+  reg drop_dup;
 
-  wire                      cmd_hold = (cmd_op == EL_RSOP_HOLD);
-  wire                      cmd_dir = cmd_pkt[EL_PKT_DIR_LSB];
-  wire [      EL_LEN_W-1:0] cmd_len = cmd_pkt[EL_PKT_LEN_LSB+:EL_LEN_W];
-  wire [      EL_LEN_W-1:0] cmd_plen = cmd_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
-  wire [   EL_PKT_ID_W-1:0] cmd_id = cmd_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
+  wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
+  wire cmd_dir = cmd_pkt[EL_PKT_DIR_LSB];
+  wire [EL_LEN_W-1:0] cmd_len = cmd_pkt[EL_PKT_LEN_LSB+:EL_LEN_W];
+  wire [EL_LEN_W-1:0] cmd_plen = cmd_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
+  wire [EL_PKT_ID_W-1:0] cmd_id = cmd_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
   wire [EL_AUX_COUNT_W-1:0] tcp_count = tcp_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W];
-  wire                      tcp_fresh = (tcp_op == EL_RSOP_HOLD) &&
-      (tcp_count == {EL_AUX_COUNT_W{1'b0}});
-  wire                      tcp_fire = tcp_valid && tcp_ready;
+  wire tcp_fresh = (tcp_op == EL_RSOP_HOLD) && (tcp_count == {EL_AUX_COUNT_W{1'b0}});
+  wire tcp_fire = tcp_valid && tcp_ready;
 
   // ==========================================================================
   // Segment list
   // ==========================================================================
-  wire                      list_beat_fire = (state == S_LIST_RD) && rd_valid &&
-      (rd_tag == EL_RSM_TAG_LIST);
-  reg                       list_beat;
-  reg  [EL_RSM_ENT_BLOCK_W-1:0] cur_block;
+  wire list_beat_fire = (state == S_LIST_RD) && rd_valid && (rd_tag == EL_RSM_TAG_LIST);
+  reg list_beat;
+  reg [EL_RSM_ENT_BLOCK_W-1:0] cur_block;
 
-  wire                          list_dup;
-  wire                          list_full;
-  wire [    EL_AUX_COUNT_W-1:0] list_count;
-  wire [                  31:0] list_low;
-  wire                          scan_busy;
-  wire                          rel_any;
-  wire                          rel_last;
+  wire list_dup;
+  wire list_full;
+  wire [EL_AUX_COUNT_W-1:0] list_count;
+  wire [31:0] list_low;
+  wire scan_busy;
+  wire rel_any;
+  wire rel_last;
   wire [EL_RSM_ENT_BLOCK_W-1:0] rel_block;
-  wire [          EL_LEN_W-1:0] rel_plen;
-  wire [     EL_RSM_LIST_W-1:0] list_out;
-  wire                          scan_start = list_beat_fire && rd_last && !cmd_hold;
+  wire [EL_LEN_W-1:0] rel_plen;
+  wire [EL_RSM_LIST_W-1:0] list_out;
+  wire scan_start = list_beat_fire && rd_last && !cmd_hold;
   wire                          rel_clear = ((state == S_PUT) && put_ready && rel_any) ||
       ((state == S_BLK_PUT) && put_ready);
 
@@ -204,8 +202,8 @@ module el_rsm_ctl (
   wire                     buf_out_valid;
   wire                     buf_out_ready;
   wire [EL_AXI_DATA_W-1:0] buf_out_data;
-  wire [ CW-2:0]           buf_count_raw;
-  wire [ CW-1:0]           buf_count = {1'b0, buf_count_raw};
+  wire [           CW-2:0] buf_count_raw;
+  wire [           CW-1:0] buf_count = {1'b0, buf_count_raw};
 
   el_fifo_sram #(
       .WIDTH(EL_AXI_DATA_W),
@@ -225,31 +223,30 @@ module el_rsm_ctl (
   // ==========================================================================
   // Hold copy: packet buffer to block
   // ==========================================================================
-  reg  [ BW-1:0] frame_words;
-  reg            hdr_pushed;
-  reg  [ BW-1:0] rd_word;
-  reg  [EL_CELL_W-1:0] rd_cell;
-  reg            rd_known;
-  reg  [EL_CELL_W-1:0] next_cell;
-  reg            next_known;
-  reg  [ CW-1:0] rd_open;
-  reg  [ BW-1:0] wr_beat;
-  reg  [ BW-1:0] wr_burst;
-  reg            wr_busy;
-  reg  [EL_AXI_LEN_W-1:0] wr_left;
+  reg [BW-1:0] frame_words;
+  reg hdr_pushed;
+  reg [BW-1:0] rd_word;
+  reg [EL_CELL_W-1:0] rd_cell;
+  reg rd_known;
+  reg [EL_CELL_W-1:0] next_cell;
+  reg next_known;
+  reg [CW-1:0] rd_open;
+  reg [BW-1:0] wr_beat;
+  reg [BW-1:0] wr_burst;
+  reg wr_busy;
+  reg [EL_AXI_LEN_W-1:0] wr_left;
 
-  wire [ BW-1:0] hold_beats = frame_words + 1'b1;
-  wire [ BW-1:0] wr_rest = hold_beats - wr_beat;
-  wire [ BW-1:0] wr_len = (wr_rest > BURST_BEATS) ? BURST_BEATS : wr_rest;
-  wire           copy_on = (state == S_COPY);
+  wire [BW-1:0] hold_beats = frame_words + 1'b1;
+  wire [BW-1:0] wr_rest = hold_beats - wr_beat;
+  wire [BW-1:0] wr_len = (wr_rest > BURST_BEATS) ? BURST_BEATS : wr_rest;
+  wire copy_on = (state == S_COPY);
   wire           copy_rd_valid = copy_on && hdr_pushed && (rd_word != frame_words) && rd_known &&
       ((buf_count + rd_open) < BUF_DEPTH);
-  wire           rd_fire = copy_rd_valid && pbuf_rd_ready;
-  wire           rsp_word0 = pbuf_rsp_valid && (pbuf_rsp_tag == {EL_PRD_TAG_W{1'b0}});
-  wire           copy_wq_valid = copy_on && !wr_busy && (wr_beat != hold_beats) &&
-      (buf_count >= wr_len);
-  wire           copy_w_fire = copy_on && wr_busy && buf_out_valid && w_ready;
-  wire           copy_done = copy_on && !wr_busy && (wr_beat == hold_beats);
+  wire rd_fire = copy_rd_valid && pbuf_rd_ready;
+  wire rsp_word0 = pbuf_rsp_valid && (pbuf_rsp_tag == {EL_PRD_TAG_W{1'b0}});
+  wire copy_wq_valid = copy_on && !wr_busy && (wr_beat != hold_beats) && (buf_count >= wr_len);
+  wire copy_w_fire = copy_on && wr_busy && buf_out_valid && w_ready;
+  wire copy_done = copy_on && !wr_busy && (wr_beat == hold_beats);
 
   wire [HDR_W-1:0] hold_header = {
     cmd_pkt[EL_PKT_PORT_LSB+:EL_PORT_W],
@@ -269,7 +266,7 @@ module el_rsm_ctl (
   wire [EL_RSM_GRANULE_W-1:0] block_granule_next =
       cfg_block_base[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB] +
       {{(EL_RSM_GRANULE_W - EL_RSM_ENT_BLOCK_W) {1'b0}}, addr_block};
-  reg  [EL_RSM_GRANULE_W-1:0] block_granule;
+  reg [EL_RSM_GRANULE_W-1:0] block_granule;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,34 +343,33 @@ module el_rsm_ctl (
   // ==========================================================================
   // Release copy: block to packet buffer
   // ==========================================================================
-  reg  [    BW-1:0] blk_next;
-  reg  [    BW-1:0] blk_end;
-  reg  [    CW-1:0] blk_open;
-  reg  [    BW-1:0] blk_rcv;
-  reg  [    BW-1:0] out_word;
-  reg               hdr_valid;
-  reg  [ HDR_W-1:0] hdr;
-  reg               id_have;
-  reg  [EL_PKT_ID_W-1:0] id_reg;
+  reg [BW-1:0] blk_next;
+  reg [BW-1:0] blk_end;
+  reg [CW-1:0] blk_open;
+  reg [BW-1:0] blk_rcv;
+  reg [BW-1:0] out_word;
+  reg hdr_valid;
+  reg [HDR_W-1:0] hdr;
+  reg id_have;
+  reg [EL_PKT_ID_W-1:0] id_reg;
 
-  wire              blk_on = (state == S_BLK);
-  wire [    BW-1:0] blk_rest = blk_end - blk_next;
-  wire [    BW-1:0] blk_len = (blk_rest > BURST_BEATS) ? BURST_BEATS : blk_rest;
+  wire blk_on = (state == S_BLK);
+  wire [BW-1:0] blk_rest = blk_end - blk_next;
+  wire [BW-1:0] blk_len = (blk_rest > BURST_BEATS) ? BURST_BEATS : blk_rest;
   wire              blk_rq_valid = blk_on && (blk_next != blk_end) &&
       ((buf_count + blk_open + blk_len) <= BUF_DEPTH);
-  wire              blk_beat = blk_on && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
-  wire              blk_hdr_beat = blk_beat && (blk_rcv == {BW{1'b0}});
+  wire blk_beat = blk_on && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
+  wire blk_hdr_beat = blk_beat && (blk_rcv == {BW{1'b0}});
   wire [EL_LEN_W-1:0] rd_frame_len = rd_data[EL_RSM_HDR_LEN_LSB+:EL_LEN_W];
   wire [    BW-1:0] rd_frame_beats = rd_frame_len[EL_LEN_W-1:5] +
       {{(BW - 1) {1'b0}}, (rd_frame_len[4:0] != 5'd0)} + 1'b1;
 
   wire [EL_LEN_W-1:0] hdr_len = hdr[EL_RSM_HDR_LEN_LSB+:EL_LEN_W];
-  wire [    BW-1:0] hdr_words = hdr_len[EL_LEN_W-1:5] +
-      {{(BW - 1) {1'b0}}, (hdr_len[4:0] != 5'd0)};
-  wire              out_frame = (out_word < hdr_words);
-  wire              out_last = (out_word == hdr_words - 1'b1);
-  wire              out_valid = blk_on && hdr_valid && buf_out_valid;
-  wire              out_pop = out_valid && (!out_frame || pbuf_wr_ready);
+  wire [BW-1:0] hdr_words = hdr_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (hdr_len[4:0] != 5'd0)};
+  wire out_frame = (out_word < hdr_words);
+  wire out_last = (out_word == hdr_words - 1'b1);
+  wire out_valid = blk_on && hdr_valid && buf_out_valid;
+  wire out_pop = out_valid && (!out_frame || pbuf_wr_ready);
   wire              blk_done = blk_on && hdr_valid && (blk_next == blk_end) &&
       (blk_open == {CW{1'b0}}) && (out_word == blk_end - 1'b1);
 
@@ -437,11 +433,11 @@ module el_rsm_ctl (
   end
 
   assign pbuf_wr_valid = out_valid && out_frame;
-  assign pbuf_wr_data  = buf_out_data;
-  assign pbuf_wr_last  = out_last;
+  assign pbuf_wr_data = buf_out_data;
+  assign pbuf_wr_last = out_last;
   assign pbuf_wr_bytes = !out_last ? 6'd32 :
       ((hdr_len[4:0] == 5'd0) ? 6'd32 : {1'b0, hdr_len[4:0]});
-  assign pbuf_wr_port  = hdr[EL_RSM_HDR_PORT_LSB+:EL_PORT_W];
+  assign pbuf_wr_port = hdr[EL_RSM_HDR_PORT_LSB+:EL_PORT_W];
 
   // ==========================================================================
   // Buffer port muxes
@@ -613,19 +609,18 @@ module el_rsm_ctl (
       block_granule <= block_granule_next;
     end
     if (state == S_ALLOC) begin
-      frame_words <= cmd_len[EL_LEN_W-1:5] +
-          {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
+      frame_words <= cmd_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign tcp_ready   = (state == S_IDLE) && store_ready;
+  assign tcp_ready = (state == S_IDLE) && store_ready;
   assign alloc_ready = (state == S_ALLOC);
 
   assign pbuf_vd_valid = (state == S_VD);
-  assign pbuf_vd_pkt   = cmd_id;
+  assign pbuf_vd_pkt = cmd_id;
 
   assign put_valid = ((state == S_PUT) && rel_any) || (state == S_BLK_PUT);
   assign put_block = (state == S_PUT) ? rel_block : cur_block;
@@ -640,8 +635,7 @@ module el_rsm_ctl (
   assign wq_addr  = copy_on ? beat_addr : list_addr;
   assign wq_len   = copy_on ? ({1'b0, wr_len} - 1'b1) : 8'd1;
   assign w_valid  = (copy_on && wr_busy && buf_out_valid) || (state == S_LIST_W);
-  assign w_data   = copy_on ? buf_out_data :
-      list_out[list_beat*EL_AXI_DATA_W+:EL_AXI_DATA_W];
+  assign w_data   = copy_on ? buf_out_data : list_out[list_beat*EL_AXI_DATA_W+:EL_AXI_DATA_W];
 
   assign rq_valid = blk_rq_valid || (state == S_LIST_REQ);
   assign rq_addr  = blk_on ? beat_addr : list_addr;

@@ -9,11 +9,11 @@ module el_rsm_free (
     input wire clk,
     input wire rst_n,
 
-    input wire [EL_AXI_ADDR_W-1:0] cfg_stack_base,
-    input wire [   EL_BLOCK_W-1:0] cfg_blocks,
-    input wire                     init_start,
-    output reg                     init_done,
-    output reg                     ready,
+    input  wire [EL_AXI_ADDR_W-1:0] cfg_stack_base,
+    input  wire [   EL_BLOCK_W-1:0] cfg_blocks,
+    input  wire                     init_start,
+    output reg                      init_done,
+    output reg                      ready,
 
     // block allocation and return
     output wire                          alloc_valid,
@@ -48,17 +48,17 @@ module el_rsm_free (
   // ==========================================================================
   // States
   // ==========================================================================
-  localparam [3:0] F_OFF         = 4'd0;
-  localparam [3:0] F_INIT_REQ    = 4'd1;
-  localparam [3:0] F_INIT_DATA   = 4'd2;
-  localparam [3:0] F_INIT_DRAIN  = 4'd3;
-  localparam [3:0] F_IDLE        = 4'd4;
-  localparam [3:0] F_REFILL_REQ  = 4'd5;
+  localparam [3:0] F_OFF = 4'd0;
+  localparam [3:0] F_INIT_REQ = 4'd1;
+  localparam [3:0] F_INIT_DATA = 4'd2;
+  localparam [3:0] F_INIT_DRAIN = 4'd3;
+  localparam [3:0] F_IDLE = 4'd4;
+  localparam [3:0] F_REFILL_REQ = 4'd5;
   localparam [3:0] F_REFILL_WAIT = 4'd6;
   localparam [3:0] F_REFILL_PUSH = 4'd7;
-  localparam [3:0] F_SPILL_POP   = 4'd8;
-  localparam [3:0] F_SPILL_REQ   = 4'd9;
-  localparam [3:0] F_SPILL_DATA  = 4'd10;
+  localparam [3:0] F_SPILL_POP = 4'd8;
+  localparam [3:0] F_SPILL_REQ = 4'd9;
+  localparam [3:0] F_SPILL_DATA = 4'd10;
 
   localparam integer BEAT_INDEX_W = EL_BLOCK_W - 2;
   localparam integer LANE_W = 3;
@@ -68,16 +68,16 @@ module el_rsm_free (
   localparam [EL_RSM_CACHE_CNT_W-1:0] SPILL_MARK = EL_RSM_SPILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
   localparam [BEAT_INDEX_W-1:0] BURST_BEATS = EL_RSM_BURST[BEAT_INDEX_W-1:0];
 
-  reg [                     3:0] free_state;
-  reg [EL_RSM_ENT_BLOCK_W-1:0]   cache_block [0:EL_RSM_CACHE-1];
-  reg [EL_RSM_CACHE_CNT_W-1:0]   cache_count;
-  reg [          EL_BLOCK_W-1:0] stack_top;
-  reg [        BEAT_INDEX_W-1:0] init_beat;
-  reg [        BEAT_INDEX_W-1:0] init_beats;
-  reg [        EL_AXI_LEN_W-1:0] burst_left;
-  reg [              LANE_W-1:0] lane;
-  reg [              LANE_W-1:0] refill_last_lane;
-  reg [       EL_AXI_DATA_W-1:0] stack_beat;
+  reg [3:0] free_state;
+  reg [EL_RSM_ENT_BLOCK_W-1:0] cache_block[0:EL_RSM_CACHE-1];
+  reg [EL_RSM_CACHE_CNT_W-1:0] cache_count;
+  reg [EL_BLOCK_W-1:0] stack_top;
+  reg [BEAT_INDEX_W-1:0] init_beat;
+  reg [BEAT_INDEX_W-1:0] init_beats;
+  reg [EL_AXI_LEN_W-1:0] burst_left;
+  reg [LANE_W-1:0] lane;
+  reg [LANE_W-1:0] refill_last_lane;
+  reg [EL_AXI_DATA_W-1:0] stack_beat;
 
   // ==========================================================================
   // Cache operations, one per cycle
@@ -130,14 +130,14 @@ module el_rsm_free (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_state <= F_OFF;
-      init_done  <= 1'b0;
-      ready      <= 1'b0;
-      stack_top  <= {EL_BLOCK_W{1'b0}};
-      init_beat  <= {BEAT_INDEX_W{1'b0}};
-      init_beats <= {BEAT_INDEX_W{1'b0}};
-      burst_left <= {EL_AXI_LEN_W{1'b0}};
-      lane       <= {LANE_W{1'b0}};
+      free_state       <= F_OFF;
+      init_done        <= 1'b0;
+      ready            <= 1'b0;
+      stack_top        <= {EL_BLOCK_W{1'b0}};
+      init_beat        <= {BEAT_INDEX_W{1'b0}};
+      init_beats       <= {BEAT_INDEX_W{1'b0}};
+      burst_left       <= {EL_AXI_LEN_W{1'b0}};
+      lane             <= {LANE_W{1'b0}};
       refill_last_lane <= {LANE_W{1'b0}};
     end else begin
       init_done <= 1'b0;
@@ -145,7 +145,7 @@ module el_rsm_free (
         F_OFF: begin
           if (init_start) begin
             free_state <= F_INIT_REQ;
-            init_beat  <= {BEAT_INDEX_W{1'b0}};
+            init_beat <= {BEAT_INDEX_W{1'b0}};
             init_beats <= cfg_blocks[EL_BLOCK_W-1:LANE_W] +
                 {{(BEAT_INDEX_W - 1) {1'b0}}, (cfg_blocks[LANE_W-1:0] != {LANE_W{1'b0}})};
           end
@@ -232,8 +232,9 @@ module el_rsm_free (
     if ((free_state == F_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK)) begin
       stack_beat <= rd_data;
     end else if (do_spill) begin
-      stack_beat[lane*STACK_ENTRY_W+:STACK_ENTRY_W] <=
-          {{(STACK_ENTRY_W - EL_RSM_ENT_BLOCK_W) {1'b0}}, cache_block[cache_top_index]};
+      stack_beat[lane*STACK_ENTRY_W+:STACK_ENTRY_W] <= {
+        {(STACK_ENTRY_W - EL_RSM_ENT_BLOCK_W) {1'b0}}, cache_block[cache_top_index]
+      };
     end
   end
 
@@ -267,7 +268,7 @@ module el_rsm_free (
   end
 
   assign rq_valid = (free_state == F_REFILL_REQ);
-  assign rq_addr  = refill_addr;
+  assign rq_addr = refill_addr;
 
   assign idle = ((free_state == F_IDLE) && !refill_due && !spill_due) || (free_state == F_OFF);
 

@@ -79,10 +79,10 @@ module el_rsm_list (
   // ==========================================================================
   // Hold check
   // ==========================================================================
-  reg [EL_AUX_COUNT_W-1:0] eval_count;
-  reg [              31:0] eval_low;
-  reg                      eval_found;
-  integer                  eval_index;
+  reg     [EL_AUX_COUNT_W-1:0] eval_count;
+  reg     [              31:0] eval_low;
+  reg                          eval_found;
+  integer                      eval_index;
   always @* begin
     eval_count = {EL_AUX_COUNT_W{1'b0}};
     eval_low   = 32'd0;
@@ -101,28 +101,29 @@ module el_rsm_list (
   // ==========================================================================
   // Release scan, one entry per cycle
   // ==========================================================================
-  reg                           scan_on;
-  reg  [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
-  reg  [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
-  reg  [                  31:0] scan_expect;
-  reg                           scan_stop;
+  // Entries are sorted, so once an entry lies beyond the expected number every
+  // later entry of the direction does too.
+  reg scan_on;
+  reg [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
+  reg [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
+  reg [31:0] scan_expect;
 
-  wire [    EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
-  wire [                  31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
+  wire [EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+  wire [31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
   wire [                  31:0] scan_end = scan_seq +
       {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]};
   // Only the sign of a serial difference is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                  31:0] scan_lead = scan_expect - scan_seq;
-  wire [                  31:0] scan_grow = scan_end - scan_expect;
+  wire [31:0] scan_lead = scan_expect - scan_seq;
+  wire [31:0] scan_grow = scan_end - scan_expect;
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_same = scan_word[EL_RSM_ENT_VALID] && (scan_word[EL_RSM_ENT_DIR] == cmd_dir);
-  wire scan_take = scan_same && (cmd_all || (!scan_stop && !scan_lead[31]));
+  wire scan_take = scan_same && (cmd_all || !scan_lead[31]);
   wire scan_keep = scan_word[EL_RSM_ENT_VALID] && !scan_take;
 
   // Release picking
-  reg  [EL_RSM_ENTRY_IDX_W-1:0] rel_index;
-  integer                       pick_index;
+  reg [EL_RSM_ENTRY_IDX_W-1:0] rel_index;
+  integer pick_index;
   always @* begin
     rel_index = {EL_RSM_ENTRY_IDX_W{1'b0}};
     for (pick_index = EL_RSM_ENTRIES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
@@ -138,7 +139,6 @@ module el_rsm_list (
       scan_on     <= 1'b0;
       scan_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
-      scan_stop   <= 1'b0;
       rel_mask    <= {EL_RSM_ENTRIES{1'b0}};
       before_mask <= {EL_RSM_ENTRIES{1'b0}};
       dup         <= 1'b0;
@@ -155,7 +155,6 @@ module el_rsm_list (
       scan_on    <= 1'b1;
       scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
-      scan_stop  <= 1'b0;
       rel_mask   <= {EL_RSM_ENTRIES{1'b0}};
       dir_count  <= {EL_AUX_COUNT_W{1'b0}};
       dir_low    <= 32'd0;
@@ -167,7 +166,6 @@ module el_rsm_list (
       if (scan_take) begin
         rel_mask[scan_index] <= 1'b1;
       end else if (scan_same) begin
-        scan_stop <= 1'b1;
         dir_count <= dir_count + 1'b1;
         if (dir_count == {EL_AUX_COUNT_W{1'b0}}) begin
           dir_low <= scan_seq;
@@ -222,8 +220,8 @@ module el_rsm_list (
   };
   wire [EL_RSM_ENTRIES-1:0] before_prev = {before_mask[EL_RSM_ENTRIES-2:0], 1'b1};
 
-  reg     [EL_RSM_LIST_W-1:0] insert_record;
-  integer                     insert_index;
+  reg [EL_RSM_LIST_W-1:0] insert_record;
+  integer insert_index;
   always @* begin
     for (insert_index = 0; insert_index < EL_RSM_ENTRIES; insert_index = insert_index + 1) begin
       if (before_mask[insert_index]) begin
@@ -241,11 +239,11 @@ module el_rsm_list (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign scan_busy  = scan_on || scan_start;
-  assign rel_any    = |rel_mask;
-  assign rel_last   = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
-  assign rel_block  = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
-  assign rel_plen   = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
+  assign scan_busy = scan_on || scan_start;
+  assign rel_any = |rel_mask;
+  assign rel_last = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
+  assign rel_block = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
+  assign rel_plen = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
   assign out_record = out_insert ? insert_record : kept_record;
 
 endmodule

@@ -53,7 +53,7 @@ module tb_el_rsm;
   logic clk = 1'b0;
   always #1 clk = ~clk;
   /* verilator lint_off SYNCASYNCNET */
-  logic rst_n = 1'b0;
+  logic   rst_n = 1'b0;
   /* verilator lint_on SYNCASYNCNET */
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -224,13 +224,13 @@ module tb_el_rsm;
   /* verilator lint_off DECLFILENAME */
   class Seg;
     int                  dir;
-    bit [          31:0] seq;
+    bit           [31:0] seq;
     int                  plen;
     int                  poff;
     int                  len;
-    bit [           7:0] flags;
-    bit [           3:0] port;
-    byte unsigned        data[];
+    bit           [ 7:0] flags;
+    bit           [ 3:0] port;
+    byte unsigned        data  [];
   endclass
 
   localparam int EXP_OP = 0;
@@ -238,31 +238,31 @@ module tb_el_rsm;
   localparam int EXP_REINJECT = 2;
 
   class Expect;
-    int                  kind;
-    bit [ EL_FCOP_W-1:0] op;
-    int                  flow;
-    bit [  EL_PKT_W-1:0] pkt;
-    bit [  EL_AUX_W-1:0] aux;
-    Seg                  seg;
+    int                 kind;
+    bit [EL_FCOP_W-1:0] op;
+    int                 flow;
+    bit [ EL_PKT_W-1:0] pkt;
+    bit [ EL_AUX_W-1:0] aux;
+    Seg                 seg;
   endclass
 
   class Cmd;
-    bit [ EL_RSOP_W-1:0] op;
-    bit [  EL_PKT_W-1:0] pkt;
-    int                  flow;
-    bit [          31:0] seq;
+    bit [EL_RSOP_W-1:0] op;
+    bit [ EL_PKT_W-1:0] pkt;
+    int                 flow;
+    bit [         31:0] seq;
   endclass
   /* verilator lint_on DECLFILENAME */
 
   // ==========================================================================
   // Packet buffer model
   // ==========================================================================
-  bit [EL_WORD_W-1:0] cell_word [CELLS][2];
+  bit [EL_WORD_W-1:0] cell_word [CELLS] [2];
   bit [EL_CELL_W-1:0] cell_next [CELLS];
   bit                 cell_used [CELLS];
   int                 frame_len [CELLS];
   bit [EL_PORT_W-1:0] frame_port[CELLS];
-  int                 free_cells[$];
+  int                 free_cells[    $];
 
   function automatic void pb_reset();
     free_cells.delete();
@@ -311,7 +311,8 @@ module tb_el_rsm;
     int at_cell = id;
     int cells = (frame_len[id] + 63) / 64;
     for (int c = 0; c < cells; c++) begin
-      if (!cell_used[at_cell]) fail($sformatf("free of an unused cell %0d (frame %0d)", at_cell, id));
+      if (!cell_used[at_cell])
+        fail($sformatf("free of an unused cell %0d (frame %0d)", at_cell, id));
       cell_used[at_cell] = 1'b0;
       free_cells.push_back(at_cell);
       at_cell = cell_next[at_cell];
@@ -321,15 +322,15 @@ module tb_el_rsm;
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  Seg         held       [MAX_FLOWS][$];
-  bit [31:0]  next_seq   [MAX_FLOWS][2];
-  int         unit_len   [MAX_FLOWS];
-  int         in_use;
-  int         exp_counts [3];
-  int         got_counts [3];
-  Expect      exp_out    [$];
-  int         exp_vd     [$];
-  Cmd         cmd_q      [$];
+  Seg           held      [MAX_FLOWS] [$];
+  bit    [31:0] next_seq  [MAX_FLOWS] [2];
+  int           unit_len  [MAX_FLOWS];
+  int           in_use;
+  int           exp_counts[        3];
+  int           got_counts[        3];
+  Expect        exp_out   [        $];
+  int           exp_vd    [        $];
+  Cmd           cmd_q     [        $];
 
   function automatic bit [EL_SLOT_W-1:0] slot_of(int flow);
     return EL_SLOT_W'(flow * 37 + 5);
@@ -363,17 +364,17 @@ module tb_el_rsm;
   function automatic void push_cmd(bit [EL_RSOP_W-1:0] op, bit [EL_PKT_W-1:0] pkt, int flow,
                                    bit [31:0] seq);
     Cmd c = new;
-    c.op = op;
-    c.pkt = pkt;
+    c.op   = op;
+    c.pkt  = pkt;
     c.flow = flow;
-    c.seq = seq;
+    c.seq  = seq;
     cmd_q.push_back(c);
   endfunction
 
   function automatic void expect_op(bit [EL_FCOP_W-1:0] op, int flow);
     Expect e = new;
     e.kind = EXP_OP;
-    e.op = op;
+    e.op   = op;
     e.flow = flow;
     exp_out.push_back(e);
   endfunction
@@ -385,14 +386,14 @@ module tb_el_rsm;
     int id;
     int total = held[flow].size();
     bit dup = 1'b0;
-    s.dir = dir;
-    s.seq = seq;
-    s.plen = plen;
-    s.poff = poff;
-    s.len = poff + plen;
+    s.dir   = dir;
+    s.seq   = seq;
+    s.plen  = plen;
+    s.poff  = poff;
+    s.len   = poff + plen;
     s.flags = 8'($urandom);
-    s.port = 4'($urandom);
-    s.data = new[s.len];
+    s.port  = 4'($urandom);
+    s.data  = new[s.len];
     foreach (s.data[i]) s.data[i] = 8'($urandom);
     id = pb_store(s.data, s.port);
     pkt = seg_record(s, id);
@@ -464,8 +465,8 @@ module tb_el_rsm;
       Expect e = new;
       e.kind = EXP_REINJECT;
       e.flow = flow;
-      e.seg = take[i];
-      e.aux = '0;
+      e.seg  = take[i];
+      e.aux  = '0;
       if (i == take.size() - 1) begin
         e.aux = {3'd0, 1'b1, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
       end
@@ -552,7 +553,15 @@ module tb_el_rsm;
         fail($sformatf("re-injected record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
       end
       if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port)) begin
-        fail($sformatf("re-injected frame %0d missing or wrong length: used %0d len %0d/%0d port %0d/%0d", id, cell_used[id], frame_len[id], e.seg.len, frame_port[id], e.seg.port));
+        fail($sformatf(
+             "re-injected frame %0d missing or wrong length: used %0d len %0d/%0d port %0d/%0d",
+             id,
+             cell_used[id],
+             frame_len[id],
+             e.seg.len,
+             frame_port[id],
+             e.seg.port
+             ));
       end else begin
         pb_read(id, data);
         if (data != e.seg.data) fail($sformatf("re-injected frame %0d bytes differ", id));
@@ -591,18 +600,18 @@ module tb_el_rsm;
     longint due;
   } rd_req_t;
 
-  rd_req_t         rd_q[$];
-  longint          rd_last_due = 0;
-  byte unsigned    wr_bytes[$];
-  int              id_q[$];
-  longint          id_due[$];
+  rd_req_t      rd_q            [$];
+  longint       rd_last_due = 0;
+  byte unsigned wr_bytes        [$];
+  int           id_q            [$];
+  longint       id_due          [$];
 
   always @(negedge clk) begin
-    pbuf_rd_ready = rst_n && chance(ready_pct);
-    pbuf_wr_ready = rst_n && chance(ready_pct);
-    pbuf_vd_ready = rst_n && chance(ready_pct);
+    pbuf_rd_ready  = rst_n && chance(ready_pct);
+    pbuf_wr_ready  = rst_n && chance(ready_pct);
+    pbuf_vd_ready  = rst_n && chance(ready_pct);
     pbuf_rsp_valid = 1'b0;
-    pbuf_id_valid = 1'b0;
+    pbuf_id_valid  = 1'b0;
     if (!rst_n) begin
       rd_q.delete();
       id_q.delete();
@@ -612,9 +621,9 @@ module tb_el_rsm;
       if ((rd_q.size() != 0) && (rd_q[0].due <= cycle)) begin
         automatic rd_req_t r = rd_q.pop_front();
         pbuf_rsp_valid = 1'b1;
-        pbuf_rsp_data = cell_word[r.cell_at][r.word];
-        pbuf_rsp_next = cell_next[r.cell_at];
-        pbuf_rsp_tag = EL_PRD_TAG_W'(r.tag);
+        pbuf_rsp_data  = cell_word[r.cell_at][r.word];
+        pbuf_rsp_next  = cell_next[r.cell_at];
+        pbuf_rsp_tag   = EL_PRD_TAG_W'(r.tag);
       end
       if ((id_q.size() != 0) && (id_due[0] <= cycle)) begin
         pbuf_id_valid = 1'b1;
@@ -677,18 +686,18 @@ module tb_el_rsm;
     bit [EL_AXI_DATA_W-1:0] data[16];
   } wr_t;
 
-  bit [EL_AXI_DATA_W-1:0] mem      [longint];
-  ar_t                    ar_q     [$];
-  ar_t                    aw_q     [$];
-  wr_t                    b_q      [$];
-  wr_t                    w_cur;
-  int                     w_count = 0;
-  longint                 b_last_due = 0;
-  bit                     r_active = 1'b0;
-  ar_t                    r_cur;
-  int                     r_beat = 0;
-  bit                     r_taken = 1'b0;
-  bit                     b_taken = 1'b0;
+  bit     [EL_AXI_DATA_W-1:0] mem             [longint];
+  ar_t                        ar_q            [$];
+  ar_t                        aw_q            [$];
+  wr_t                        b_q             [$];
+  wr_t                        w_cur;
+  int                         w_count = 0;
+  longint                     b_last_due = 0;
+  bit                         r_active = 1'b0;
+  ar_t                        r_cur;
+  int                         r_beat = 0;
+  bit                         r_taken = 1'b0;
+  bit                         b_taken = 1'b0;
 
   always @(posedge clk) begin
     r_taken <= axi_rvalid && axi_rready;
@@ -704,8 +713,8 @@ module tb_el_rsm;
           if (axi_wlast) begin
             if (w_count != aw_q[0].len + 1) fail("write burst length");
             w_cur.addr = aw_q[0].addr;
-            w_cur.len = aw_q[0].len;
-            w_cur.due = cycle + $urandom_range(b_max, b_min);
+            w_cur.len  = aw_q[0].len;
+            w_cur.due  = cycle + $urandom_range(b_max, b_min);
             if (w_cur.due < b_last_due) w_cur.due = b_last_due;
             b_last_due = w_cur.due;
             b_q.push_back(w_cur);
@@ -739,8 +748,8 @@ module tb_el_rsm;
         automatic wr_t w = b_q.pop_front();
         for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
         axi_bvalid = 1'b1;
-        axi_btag = '0;
-        axi_bresp = EL_AXI_RESP_OKAY;
+        axi_btag   = '0;
+        axi_bresp  = EL_AXI_RESP_OKAY;
       end
 
       // read data, bursts of different tags out of order
@@ -758,20 +767,20 @@ module tb_el_rsm;
             seen[ar_q[i].tag] = 1'b1;
           end
           if (pick.size() != 0) begin
-            automatic int at = pick[$urandom_range(pick.size() - 1)];
+            automatic int at = pick[$urandom_range(pick.size()-1)];
             r_cur = ar_q[at];
             ar_q.delete(at);
             r_active = 1'b1;
-            r_beat = 0;
+            r_beat   = 0;
           end
         end
         if (r_active && chance(ready_pct + 20)) begin
           automatic longint beat = (r_cur.addr >> 5) + r_beat;
           axi_rvalid = 1'b1;
-          axi_rdata = mem.exists(beat) ? mem[beat] : {8{$urandom}};
-          axi_rtag = EL_AXI_TAG_W'(r_cur.tag);
-          axi_rresp = EL_AXI_RESP_OKAY;
-          axi_rlast = (r_beat == r_cur.len);
+          axi_rdata  = mem.exists(beat) ? mem[beat] : {8{$urandom}};
+          axi_rtag   = EL_AXI_TAG_W'(r_cur.tag);
+          axi_rresp  = EL_AXI_RESP_OKAY;
+          axi_rlast  = (r_beat == r_cur.len);
         end
       end
     end
@@ -829,7 +838,7 @@ module tb_el_rsm;
       int plen = chance(60) ? unit_len[flow] : $urandom_range(unit_len[flow], 1);
       int poff = chance(3) ? $urandom_range(1000, 900) : frame_poff();
       if (chance(8) && (dir_count(flow, dir) != 0)) begin
-        Seg s = held[flow][$urandom_range(held[flow].size() - 1)];
+        Seg s = held[flow][$urandom_range(held[flow].size()-1)];
         gen_hold(flow, s.dir, s.seq, s.plen, frame_poff());
       end else begin
         gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff);
@@ -929,12 +938,14 @@ module tb_el_rsm;
       bit [EL_AXI_DATA_W-1:0] word = mem.exists(beat) ? mem[beat] : '1;
       seen[int'(word[(k%8)*32+:32])]++;
     end
-    if (cache + top != blocks_cfg) fail($sformatf("%0d blocks free of %0d", cache + top, blocks_cfg));
+    if (cache + top != blocks_cfg)
+      fail($sformatf("%0d blocks free of %0d", cache + top, blocks_cfg));
     for (int b = 0; b < blocks_cfg; b++) begin
-      if (!seen.exists(b) || (seen[b] != 1)) fail($sformatf("block %0d free %0d times", b,
-                                                            seen.exists(b) ? seen[b] : 0));
+      if (!seen.exists(b) || (seen[b] != 1))
+        fail($sformatf("block %0d free %0d times", b, seen.exists(b) ? seen[b] : 0));
     end
-    if (free_cells.size() != CELLS) fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
+    if (free_cells.size() != CELLS)
+      fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
     if (in_use != 0) fail("model still holds segments");
   endtask
 
