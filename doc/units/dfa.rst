@@ -41,8 +41,10 @@ entry) are kept in flops for two generations of four DFAs.
 3. Jobs and streams
 -------------------
 
-A job enters the engine's window of four jobs when ``job_valid[i]`` and
-``job_ready[i]`` are both high. The oldest window job whose stream (flow,
+Every engine has its own job bus (engine ``i`` reads
+``job[i*EL_JOB_W +: EL_JOB_W]``), so several engines can take a job in the
+same cycle. A job enters the engine's window of four jobs when
+``job_valid[i]`` and ``job_ready[i]`` are both high. The oldest window job whose stream (flow,
 direction, DFA) has no job running issues to a free context. The start state
 is chosen at issue in the order of the following table.
 
@@ -93,7 +95,7 @@ The ports are listed in the following table.
 =================== ====== ========================================================
 Port                Dir    Use
 =================== ====== ========================================================
-job_valid/ready     in/out one bit per engine, shared ``job`` bus (EL_JOB_*)
+job_valid/ready     in/out one bit per engine, one ``job`` bus per engine (EL_JOB_*)
 end_valid/ready     out/in ``end_rec`` (EL_END_*), KIND JOB or LEAVE
 match_valid/ready   out/in ``match`` (EL_MATCH_*)
 pbuf_rd_*           out/in payload read {cell, word, tag}

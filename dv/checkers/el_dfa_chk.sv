@@ -11,30 +11,30 @@
 module el_dfa_chk #(
     parameter int ENGINES = 16
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [       ENGINES-1:0] job_valid,
-    input logic [       ENGINES-1:0] job_ready,
-    input logic [      EL_JOB_W-1:0] job,
-    input logic                      end_valid,
-    input logic                      end_ready,
-    input logic [      EL_END_W-1:0] end_rec,
-    input logic                      match_valid,
-    input logic                      match_ready,
-    input logic [    EL_MATCH_W-1:0] match,
-    input logic                      pbuf_rd_valid,
-    input logic                      pbuf_rd_ready,
-    input logic [     EL_CELL_W-1:0] pbuf_rd_cell,
-    input logic                      pbuf_rd_word,
-    input logic [  EL_PRD_TAG_W-1:0] pbuf_rd_tag,
-    input logic                      pbuf_rsp_valid,
-    input logic [  EL_PRD_TAG_W-1:0] pbuf_rsp_tag,
-    input logic                      rld_valid,
-    input logic                      rld_ready,
-    input logic                      rld_target,
-    input logic [EL_RULE_ADDR_W-1:0] rld_addr,
-    input logic [               4:0] cnt_bytes,
-    input logic                      idle
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [         ENGINES-1:0] job_valid,
+    input logic [         ENGINES-1:0] job_ready,
+    input logic [ENGINES*EL_JOB_W-1:0] job,
+    input logic                        end_valid,
+    input logic                        end_ready,
+    input logic [        EL_END_W-1:0] end_rec,
+    input logic                        match_valid,
+    input logic                        match_ready,
+    input logic [      EL_MATCH_W-1:0] match,
+    input logic                        pbuf_rd_valid,
+    input logic                        pbuf_rd_ready,
+    input logic [       EL_CELL_W-1:0] pbuf_rd_cell,
+    input logic                        pbuf_rd_word,
+    input logic [    EL_PRD_TAG_W-1:0] pbuf_rd_tag,
+    input logic                        pbuf_rsp_valid,
+    input logic [    EL_PRD_TAG_W-1:0] pbuf_rsp_tag,
+    input logic                        rld_valid,
+    input logic                        rld_ready,
+    input logic                        rld_target,
+    input logic [  EL_RULE_ADDR_W-1:0] rld_addr,
+    input logic [                 4:0] cnt_bytes,
+    input logic                        idle
 );
 
   // Handshakes
@@ -68,17 +68,14 @@ module el_dfa_chk #(
       .payload({pbuf_rd_cell, pbuf_rd_word, pbuf_rd_tag})
   );
 
-  // Job port driven one engine at a time, held until taken
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid))
-  else $error("el_dfa_chk: job offered to several engines in %m");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|(job_valid & ~job_ready)) |=> (job_valid == $past(
-      job_valid
-  )) && $stable(
-      job
-  ))
-  else $error("el_dfa_chk: job changed while stalled in %m");
+  // Job ports: each engine's offer held until taken
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_job
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid[engine] && !job_ready[engine] |=> job_valid[engine] && $stable(
+        job[engine*EL_JOB_W+:EL_JOB_W]
+    ))
+    else $error("el_dfa_chk: job of engine %0d changed while stalled in %m", engine);
+  end
 
   // Rule-load port
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,9 +15,9 @@ module el_dfa #(
     input wire rst_n,
 
     // jobs from the dispatcher
-    input  wire [ ENGINES-1:0] job_valid,
-    output wire [ ENGINES-1:0] job_ready,
-    input  wire [EL_JOB_W-1:0] job,
+    input  wire [         ENGINES-1:0] job_valid,
+    output wire [         ENGINES-1:0] job_ready,
+    input  wire [ENGINES*EL_JOB_W-1:0] job,
 
     // job end and stream leave records
     output wire                end_valid,
@@ -159,7 +159,7 @@ module el_dfa #(
           .rst_n      (rst_n),
           .job_valid  (job_valid[engine] && dfa_run),
           .job_ready  (eng_job_ready[engine]),
-          .job        (job),
+          .job        (job[engine*EL_JOB_W+:EL_JOB_W]),
           .hdr        (hdr),
           .rm_valid   (rm_valid[engine]),
           .rm_addr    (rm_addr[engine*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),

@@ -27,33 +27,33 @@ module tb_el_dfa;
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  logic [       ENGINES-1:0] job_valid;
-  wire  [       ENGINES-1:0] job_ready;
-  logic [      EL_JOB_W-1:0] job;
-  wire                       end_valid;
-  logic                      end_ready;
-  wire  [      EL_END_W-1:0] end_rec;
-  wire                       match_valid;
-  logic                      match_ready;
-  wire  [    EL_MATCH_W-1:0] match;
-  wire                       pbuf_rd_valid;
-  logic                      pbuf_rd_ready;
-  wire  [     EL_CELL_W-1:0] pbuf_rd_cell;
-  wire                       pbuf_rd_word;
-  wire  [  EL_PRD_TAG_W-1:0] pbuf_rd_tag;
-  logic                      pbuf_rsp_valid;
-  logic [     EL_WORD_W-1:0] pbuf_rsp_data;
-  logic [     EL_CELL_W-1:0] pbuf_rsp_next;
-  logic [  EL_PRD_TAG_W-1:0] pbuf_rsp_tag;
-  logic                      rld_valid;
-  wire                       rld_ready;
-  logic                      rld_target;
-  logic [      EL_GEN_W-1:0] rld_gen;
-  logic [  EL_DFA_IDX_W-1:0] rld_dfa;
-  logic [EL_RULE_ADDR_W-1:0] rld_addr;
-  logic [     EL_WORD_W-1:0] rld_data;
-  wire  [               4:0] cnt_bytes;
-  wire                       idle;
+  logic [         ENGINES-1:0] job_valid;
+  wire  [         ENGINES-1:0] job_ready;
+  logic [ENGINES*EL_JOB_W-1:0] job;
+  wire                         end_valid;
+  logic                        end_ready;
+  wire  [        EL_END_W-1:0] end_rec;
+  wire                         match_valid;
+  logic                        match_ready;
+  wire  [      EL_MATCH_W-1:0] match;
+  wire                         pbuf_rd_valid;
+  logic                        pbuf_rd_ready;
+  wire  [       EL_CELL_W-1:0] pbuf_rd_cell;
+  wire                         pbuf_rd_word;
+  wire  [    EL_PRD_TAG_W-1:0] pbuf_rd_tag;
+  logic                        pbuf_rsp_valid;
+  logic [       EL_WORD_W-1:0] pbuf_rsp_data;
+  logic [       EL_CELL_W-1:0] pbuf_rsp_next;
+  logic [    EL_PRD_TAG_W-1:0] pbuf_rsp_tag;
+  logic                        rld_valid;
+  wire                         rld_ready;
+  logic                        rld_target;
+  logic [        EL_GEN_W-1:0] rld_gen;
+  logic [    EL_DFA_IDX_W-1:0] rld_dfa;
+  logic [  EL_RULE_ADDR_W-1:0] rld_addr;
+  logic [       EL_WORD_W-1:0] rld_data;
+  wire  [                 4:0] cnt_bytes;
+  wire                         idle;
 
   el_dfa u_dut (
       .clk           (clk),
@@ -129,23 +129,22 @@ module tb_el_dfa;
     int     tag;
     longint due;
   } pbuf_read_t;
-  pbuf_read_t pbuf_reads     [      $];
+  pbuf_read_t               pbuf_reads     [      $];
 
   // ==========================================================================
   // Streams and jobs
   // ==========================================================================
-  flow_t      flows          [      $];
-  stream_t    streams        [int];
-  job_t       job_queue      [ENGINES] [$];
-  int         jobs_ended;
-  int         jobs_made;
-  int         matches_seen;
-  int         leaves_seen;
-  int         resumes_given;
-  bit         presenting;
-  int         present_engine;
-  longint     bytes_measured;
-  longint     bytes_total;
+  flow_t                    flows          [      $];
+  stream_t                  streams        [int];
+  job_t                     job_queue      [ENGINES] [$];
+  int                       jobs_ended;
+  int                       jobs_made;
+  int                       matches_seen;
+  int                       leaves_seen;
+  int                       resumes_given;
+  bit         [ENGINES-1:0] presenting;
+  longint                   bytes_measured;
+  longint                   bytes_total;
 
   function automatic int stream_key(int flow, int dir, int dfa);
     return (dfa << 12) | (dir << 11) | flow;
@@ -549,37 +548,39 @@ module tb_el_dfa;
     return value;
   endfunction
 
-  bit job_taken;
+  bit [ENGINES-1:0] job_taken;
   bit flows_ready;
 
+  // Every engine has its own job bus, so several offers may be open at once
   always @(negedge clk) begin
-    if (job_taken) begin
-      void'(job_queue[present_engine].pop_front());
-      presenting = 1'b0;
-      job_valid <= '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (job_taken[engine]) begin
+        void'(job_queue[engine].pop_front());
+        presenting[engine] = 1'b0;
+        job_valid[engine] <= 1'b0;
+      end
     end
     if (rst_n && flows_ready) begin
       generate_jobs();
-      if (!presenting) begin
-        int start;
-        start = $urandom_range(ENGINES - 1);
-        for (int step = 0; step < ENGINES; step++) begin
-          int engine;
-          engine = (start + step) % ENGINES;
-          if (job_queue[engine].size() != 0 && $urandom_range(99) < ready_percent + 10) begin
-            presenting = 1'b1;
-            present_engine = engine;
-            job <= pack_job(job_queue[engine][0]);
-            job_valid <= ENGINES'(1) << engine;
-            break;
-          end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (!presenting[engine] && job_queue[engine].size() != 0 && $urandom_range(
+                99
+            ) < ready_percent + 10) begin
+          presenting[engine] = 1'b1;
+          job[engine*EL_JOB_W+:EL_JOB_W] <= pack_job(job_queue[engine][0]);
+          job_valid[engine] <= 1'b1;
         end
       end
     end
   end
 
+  int jobs_together;
+
   always @(posedge clk) begin
-    job_taken <= presenting && job_valid[present_engine] && job_ready[present_engine];
+    job_taken <= presenting & job_valid & job_ready;
+    if ($countones(job_valid & job_ready) > 1) begin
+      jobs_together <= jobs_together + 1;
+    end
   end
 
   // ==========================================================================
@@ -889,9 +890,10 @@ module tb_el_dfa;
     cycle = 0;
     bytes_measured = 0;
     bytes_total = 0;
-    presenting = 1'b0;
+    presenting = '0;
     flows_ready = 1'b0;
-    job_taken = 1'b0;
+    job_taken = '0;
+    jobs_together = 0;
     for (int cell_id = 0; cell_id < CELLS; cell_id++) begin
       cell_owner[cell_id] = -1;
       cell_next[cell_id]  = 0;
@@ -920,7 +922,7 @@ module tb_el_dfa;
     measure_start = int'(cycle) + 2000;
 
     // run until every job ended and the engines went idle
-    while (!(generation_done() && !presenting && jobs_ended == jobs_made && idle)) begin
+    while (!(generation_done() && (presenting == '0) && jobs_ended == jobs_made && idle)) begin
       @(negedge clk);
       if (cycle > longint'(max_cycles)) begin
         $display("FAIL: watchdog at cycle %0d, %0d of %0d jobs ended", cycle, jobs_ended,
@@ -966,6 +968,10 @@ module tb_el_dfa;
       end
       $display("starts: %0d from the root set, %0d resumed, %0d from the live set", starts[0],
                starts[1], starts[2]);
+      $display("cycles with jobs taken by several engines: %0d", jobs_together);
+      if (engines_used > 1 && jobs_together == 0) begin
+        fail("jobs never taken by several engines in one cycle");
+      end
       if (mode == "basic" && starts[1] == 0) begin
         fail("resumed starts not exercised");
       end
