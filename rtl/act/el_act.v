@@ -276,6 +276,7 @@ module el_act (
       .in_ready(act_res_in_ready),
       .in_data({
         act_old_s1,
+        act_finish_s1[EL_DONE_SEQ_LSB+:32],
         act_finish_s1[EL_DONE_SLOT_LSB+:EL_SLOT_W],
         act_finish_s1[EL_DONE_GEN_LSB+:EL_GEN_W],
         act_finish_s1[EL_DONE_DIR_LSB],
@@ -306,10 +307,12 @@ module el_act (
   wire [EL_GEN_W-1:0] res_gen = act_res[ACT_RES_GEN_LSB+:EL_GEN_W];
   wire [EL_SLOT_W-1:0] res_slot = act_res[ACT_RES_SLOT_LSB+:EL_SLOT_W];
   wire [ACT_ENT_W-1:0] res_entry = act_res[ACT_RES_ENT_LSB+:ACT_ENT_W];
+  wire [31:0] res_seq = act_res[ACT_RES_SEQ_LSB+:32];
   wire [ACT_ENT_COUNT_W-1:0] res_count = res_entry[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
   wire [ACT_ENT_SEV_W-1:0] res_sev = res_entry[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
   wire [2:0] res_reports = (res_count > 8'd4) ? 3'd4 : res_count[2:0];
   wire res_block = (res_sev == ACT_SEV_BLOCK);
+  wire res_drop = (res_sev != ACT_SEV_REPORT);
   wire [ACT_REP_W-1:0]       res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:ACT_REP_W];
 
   wire act_ctx_fire = fc_ctx_valid && fc_ctx_ready;
@@ -328,7 +331,7 @@ module el_act (
     end else if (act_res_valid) begin
       case (act_seq)
         SEQ_CTX: begin
-          if (!res_block || act_ctx_fire) act_seq <= SEQ_VERDICT;
+          if (!res_drop || act_ctx_fire) act_seq <= SEQ_VERDICT;
         end
         SEQ_VERDICT: begin
           if (act_verdict_fire) begin
@@ -350,13 +353,24 @@ module el_act (
     end
   end
 
-  // blocked flag
+  // context write
+  // A drop or block records the frame's first scanned sequence number as the
+  // direction's dropped byte, so a retransmission of it is dropped too. The
+  // byte write also clears the other direction's rule-drop bit.
   localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
+  localparam integer DROP0_BYTE = EL_CTX_DROPSEQ0_LSB / 8;
+  localparam integer DROP1_BYTE = EL_CTX_DROPSEQ1_LSB / 8;
 
-  assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_block;
+  wire [7:0] act_byte_value = ({7'd0, res_block} << EL_CTXA_BLOCKED) |
+                              ({7'd0, 1'b1} << (res_dir ? EL_CTXA_DROPV1 : EL_CTXA_DROPV0));
+  wire [5:0] act_drop_byte = res_dir ? DROP1_BYTE[5:0] : DROP0_BYTE[5:0];
+
+  assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_drop;
   assign fc_ctx_flow = res_flow;
-  assign fc_ctx_mask = {{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE;
-  assign fc_ctx_data = {{(EL_CTX_W - 1) {1'b0}}, 1'b1} << (EL_CTX_ACT_LSB + EL_CTXA_BLOCKED);
+  assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE) |
+                       ({{(EL_CTX_MASK_W - 4) {1'b0}}, 4'hF} << act_drop_byte);
+  assign fc_ctx_data = ({{(EL_CTX_W - 8) {1'b0}}, act_byte_value} << EL_CTX_ACT_LSB) |
+                       ({{(EL_CTX_W - 32) {1'b0}}, res_seq} << {act_drop_byte, 3'd0});
 
   // verdict
   assign pbuf_valid = act_res_valid && (act_seq == SEQ_VERDICT);

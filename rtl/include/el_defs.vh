@@ -203,8 +203,11 @@ localparam integer EL_CTXF_BYPASS    = 3;
 localparam integer EL_CTXF_CLOSING   = 4;
 localparam integer EL_CTXF_RST       = 5;
 
-// Action byte (el_act)
+// Action byte (el_act): blocked flow, rule drop recorded in DROPSEQ per
+// direction
 localparam integer EL_CTXA_BLOCKED   = 0;
+localparam integer EL_CTXA_DROPV0    = 1;
+localparam integer EL_CTXA_DROPV1    = 2;
 
 // Saved-state tag byte (el_disp): valid, generation slot, epoch[5:0]
 localparam integer EL_STAG_VALID     = 0;
@@ -257,7 +260,8 @@ localparam integer EL_RNG_EPOCH_LSB    = EL_RNG_GEN_LSB + EL_GEN_W;
 localparam integer EL_RNG_RESTART_LSB  = EL_RNG_EPOCH_LSB + EL_EPOCH_W;
 localparam integer EL_RNG_LAST_LSB     = EL_RNG_RESTART_LSB + 1;
 localparam integer EL_RNG_SLOT_LSB     = EL_RNG_LAST_LSB + 1;
-localparam integer EL_RNG_W            = EL_RNG_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_RNG_SEQ_LSB      = EL_RNG_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_RNG_W            = EL_RNG_SEQ_LSB + 32;
 
 localparam integer EL_ENGINES          = 16;
 localparam integer EL_ENGINE_W         = 4;
@@ -310,7 +314,8 @@ localparam integer EL_DONE_FLOW_LSB    = EL_DONE_PKT_LSB + EL_PKT_ID_W;
 localparam integer EL_DONE_DIR_LSB     = EL_DONE_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_DONE_GEN_LSB     = EL_DONE_DIR_LSB + 1;
 localparam integer EL_DONE_SLOT_LSB    = EL_DONE_GEN_LSB + EL_GEN_W;
-localparam integer EL_DONE_W           = EL_DONE_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_DONE_SEQ_LSB     = EL_DONE_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_DONE_W           = EL_DONE_SEQ_LSB + 32;
 
 // Action codes
 localparam integer EL_ACTION_W         = 4;

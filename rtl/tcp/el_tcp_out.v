@@ -147,12 +147,14 @@ module el_tcp_out (
     range0[EL_RNG_RESTART_LSB] = r0_restart;
     range0[EL_RNG_LAST_LSB] = r0_last;
     range0[EL_RNG_SLOT_LSB+:EL_SLOT_W] = slot;
+    range0[EL_RNG_SEQ_LSB+:32] = r0_start;
 
     range1 = range0;
     range1[EL_RNG_PKT_LSB+:EL_PKT_ID_W] = r1_pkt;
     range1[EL_RNG_OFF_LSB+:EL_OFF_W] = r1_poff + r1_skip;
     range1[EL_RNG_LEN_LSB+:EL_LEN_W] = r1_length;
     range1[EL_RNG_SOFF_LSB+:32] = r1_offset;
+    range1[EL_RNG_SEQ_LSB+:32] = r1_start;
     range1[EL_RNG_RESTART_LSB] = 1'b0;
     range1[EL_RNG_LAST_LSB] = 1'b1;
   end

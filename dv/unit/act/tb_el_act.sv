@@ -25,7 +25,7 @@ module tb_el_act;
   logic [69:0]  dfa_match;
   logic         disp_valid;
   logic         disp_ready;
-  logic [48:0]  disp_done;
+  logic [80:0]  disp_done;
   logic         pbuf_valid;
   logic         pbuf_ready;
   logic [10:0]  pbuf_pkt;
@@ -94,6 +94,7 @@ module tb_el_act;
     int        dir;
     int        gen;
     int        slot;
+    logic [31:0] seq;
     report_t   reports[$];
   } packet_t;
 
@@ -101,6 +102,8 @@ module tb_el_act;
   packet_t    expected_verdicts[$];
   report_t    expected_reports[$];
   int         expected_block_flows[$];
+  logic [63:0]  ctx_masks[$];
+  logic [511:0] ctx_datas[$];
   int         errors;
   int         cycle;
   int         verdicts_seen;
@@ -186,6 +189,7 @@ module tb_el_act;
     disp_done[22]    = p.dir[0];
     disp_done[23]    = p.gen[0];
     disp_done[48:24] = 25'(p.slot);
+    disp_done[80:49] = p.seq;
     disp_valid = 1'b1;
     do @(negedge clk); while (!disp_taken);
     disp_valid = 1'b0;
@@ -203,6 +207,7 @@ module tb_el_act;
       p.dir  = $urandom_range(0, 1);
       p.gen  = $urandom_range(0, 1);
       p.slot = $urandom_range(0, 1 << 20);
+      p.seq  = $urandom;
       count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
       for (int m = 0; m < count; m++) begin
         report_t r;
@@ -235,8 +240,8 @@ module tb_el_act;
     if (rst_n && evq_valid && evq_ready) check_report();
     if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
       expected_block_flows.push_back(int'(fc_ctx_flow));
-      if (fc_ctx_mask != 64'h1 << 51) fail("blocked flag mask");
-      if (fc_ctx_data[408] !== 1'b1) fail("blocked flag bit");
+      ctx_masks.push_back(fc_ctx_mask);
+      ctx_datas.push_back(fc_ctx_data);
     end
     if (rst_n && pbuf_valid && pbuf_ready) begin
       packet_t p;
@@ -250,9 +255,18 @@ module tb_el_act;
         foreach (p.reports[i]) if (severity(p.gen, p.reports[i].rule) > worst) worst = severity(p.gen, p.reports[i].rule);
         if (int'(pbuf_pkt) != p.pkt) fail($sformatf("verdict for packet %0d, expected %0d", pbuf_pkt, p.pkt));
         if (int'(pbuf_verdict) != worst) fail($sformatf("verdict %0d, expected %0d", pbuf_verdict, worst));
-        if (worst == 2) begin
+        if (worst != 0) begin
           if (expected_block_flows.size() == 0 || expected_block_flows.pop_front() != p.flow) begin
-            fail("block verdict without a prior blocked-flag write");
+            fail("drop verdict without a prior context write");
+          end else begin
+            logic [63:0] mask;
+            logic [511:0] data;
+            mask = ctx_masks.pop_front();
+            data = ctx_datas.pop_front();
+            if (mask != ((64'h1 << 51) | (64'hF << (40 + 4 * p.dir)))) fail("drop write mask");
+            if (data[408] !== (worst == 2)) fail("blocked bit");
+            if (data[409 + p.dir] !== 1'b1) fail("rule-drop bit");
+            if (data[320 + 32 * p.dir +: 32] !== p.seq) fail("dropped sequence number");
           end
         end
         sorted = p.reports;
