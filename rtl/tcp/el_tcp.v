@@ -272,6 +272,10 @@ module el_tcp (
   wire [31:0] in_data_length = {{(32 - EL_LEN_W) {1'b0}}, in_plen} + in_syn;
   wire [31:0] in_full_length = in_data_length + {31'd0, in_flags[EL_TCPF_FIN]};
 
+  wire [EL_TCP_PARKS-1:0] pin_valid;
+  wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow;
+  wire hist_write;
+
   el_tcp_hist u_hist (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -504,13 +508,11 @@ module el_tcp (
   // ==========================================================================
   // Park table and side lane
   // ==========================================================================
-  wire                              park_empty;
-  wire [          EL_TCP_PARKS-1:0] pin_valid;
-  wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow;
-  wire                              unpark_valid;
-  wire                              unpark_ready;
-  wire [             EL_FLOW_W-1:0] unpark_flow;
-  wire                              dp_live = dispatch && !dp_divert;
+  wire                 park_empty;
+  wire                 unpark_valid;
+  wire                 unpark_ready;
+  wire [EL_FLOW_W-1:0] unpark_flow;
+  wire                 dp_live = dispatch && !dp_divert;
 
   el_tcp_park u_park (
       .clk               (clk),
@@ -563,7 +565,7 @@ module el_tcp (
   // ==========================================================================
   wire ctx_written;
   wire out_empty;
-  wire hist_write = dp_live && dp_has_view &&
+  assign hist_write = dp_live && dp_has_view &&
       (ctx_written || dp_park_touch || dp_status == EL_LKS_NEW);
 
   el_tcp_out u_out (
