@@ -1,0 +1,451 @@
+// ============================================================================
+// el_fcache.v : flow-context cache
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache (
+    input wire clk,
+    input wire rst_n,
+
+    // lookups from el_fkey
+    input  wire                   fkey_valid,
+    output wire                   fkey_ready,
+    input  wire [   EL_PKT_W-1:0] fkey_pkt,
+    input  wire [   EL_KEY_W-1:0] fkey_key,
+    input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
+    input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
+    input  wire [    EL_FP_W-1:0] fkey_fp,
+
+    // re-injection from el_rsm
+    input  wire                 rsm_valid,
+    output wire                 rsm_ready,
+    input  wire [ EL_PKT_W-1:0] rsm_pkt,
+    input  wire [EL_FLOW_W-1:0] rsm_flow,
+
+    // delivery to el_tcp
+    output wire                 tcp_valid,
+    input  wire                 tcp_ready,
+    output wire [ EL_PKT_W-1:0] tcp_pkt,
+    output wire [EL_FLOW_W-1:0] tcp_flow,
+    output wire [ EL_CTX_W-1:0] tcp_ctx,
+    output wire [ EL_LKS_W-1:0] tcp_status,
+
+    // context ports
+    input  wire                     tcp_ctx_valid,
+    output wire                     tcp_ctx_ready,
+    input  wire [    EL_FLOW_W-1:0] tcp_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] tcp_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] tcp_ctx_data,
+    input  wire                     disp_ctx_valid,
+    output wire                     disp_ctx_ready,
+    input  wire                     disp_ctx_write,
+    input  wire [    EL_FLOW_W-1:0] disp_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] disp_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] disp_ctx_data,
+    output wire                     disp_ctx_rvalid,
+    output wire [     EL_CTX_W-1:0] disp_ctx_rdata,
+    input  wire                     act_ctx_valid,
+    output wire                     act_ctx_ready,
+    input  wire [    EL_FLOW_W-1:0] act_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] act_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] act_ctx_data,
+
+    // pin, park and close operations
+    input  wire                 tcp_op_valid,
+    output wire                 tcp_op_ready,
+    input  wire [EL_FCOP_W-1:0] tcp_op,
+    input  wire [EL_FLOW_W-1:0] tcp_op_flow,
+    input  wire                 disp_op_valid,
+    output wire                 disp_op_ready,
+    input  wire [EL_FCOP_W-1:0] disp_op,
+    input  wire [EL_FLOW_W-1:0] disp_op_flow,
+    input  wire                 rsm_op_valid,
+    output wire                 rsm_op_ready,
+    input  wire [EL_FCOP_W-1:0] rsm_op,
+    input  wire [EL_FLOW_W-1:0] rsm_op_flow,
+    input  wire                 pbuf_unpin_valid,
+    output wire                 pbuf_unpin_ready,
+    input  wire [EL_FLOW_W-1:0] pbuf_unpin_flow,
+
+    // flow table requests and responses
+    output wire                     ftbl_req_valid,
+    input  wire                     ftbl_req_ready,
+    output wire [EL_FTQ_KIND_W-1:0] ftbl_req_kind,
+    output wire [ EL_FTQ_TAG_W-1:0] ftbl_req_tag,
+    output wire [     EL_KEY_W-1:0] ftbl_req_key,
+    output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket1,
+    output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket2,
+    output wire [      EL_FP_W-1:0] ftbl_req_fp,
+    output wire                     ftbl_req_create,
+    output wire [    EL_SLOT_W-1:0] ftbl_req_slot,
+    output wire [     EL_CTX_W-1:0] ftbl_req_ctx,
+    input  wire                     ftbl_rsp_valid,
+    output wire                     ftbl_rsp_ready,
+    input  wire [EL_FTQ_KIND_W-1:0] ftbl_rsp_kind,
+    input  wire [ EL_FTQ_TAG_W-1:0] ftbl_rsp_tag,
+    input  wire [     EL_LKS_W-1:0] ftbl_rsp_status,
+    input  wire [    EL_SLOT_W-1:0] ftbl_rsp_slot,
+    input  wire [     EL_CTX_W-1:0] ftbl_rsp_ctx,
+    input  wire                     ftbl_probe_valid,
+    output wire                     ftbl_probe_ready,
+    input  wire [      EL_FP_W-1:0] ftbl_probe_fp,
+    input  wire [    EL_SLOT_W-1:0] ftbl_probe_slot,
+    output wire                     ftbl_probe_rvalid,
+    output wire                     ftbl_probe_hit,
+    input  wire                     ftbl_age_valid,
+    output wire                     ftbl_age_ready,
+    input  wire [     EL_KEY_W-1:0] ftbl_age_key,
+    input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket1,
+    input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket2,
+    input  wire [      EL_FP_W-1:0] ftbl_age_fp,
+
+    // configuration and time
+    input wire [EL_TIME_W-1:0] cfg_hold_timeout,
+    input wire [EL_TIME_W-1:0] cfg_idle_timeout,
+    input wire [         15:0] cfg_sweep_rate,
+    // timers compare against now, so the tick strobe itself is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                 tick,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [EL_TIME_W-1:0] now,
+
+    output wire [2:0] cnt_inc,
+    output wire       idle
+);
+
+  // ==========================================================================
+  // Table responses: fill data is stored as the response is accepted
+  // ==========================================================================
+  wire                rspq_in_ready;
+  wire                rspq_valid;
+  wire                rspq_ready;
+  wire [EL_FCS_W-1:0] rspq_head;
+  // Occupancy is bounded by the miss, victim and delete entries, so the
+  // response and request queues never fill; the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         6:0] rspq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
+  wire                rsp_take = ftbl_rsp_valid && rspq_in_ready;
+  wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
+      ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
+
+  assign ftbl_rsp_ready = rspq_in_ready;
+
+  el_fifo_sram #(
+      .WIDTH(EL_FCS_W),
+      .DEPTH(EL_FC_FTQ)
+  ) u_rspq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ftbl_rsp_valid),
+      .in_ready (rspq_in_ready),
+      .in_data  (rsp_word),
+      .out_valid(rspq_valid),
+      .out_ready(rspq_ready),
+      .out_data (rspq_head),
+      .count    (rspq_count)
+  );
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  wire                      init_busy;
+  wire                      lookup_room;
+  wire                      node_room;
+  wire                      park_room;
+  wire [               3:0] cmd_count;
+  wire [EL_CACHE_SET_W-1:0] rsp_set;
+  wire                      replay_valid;
+  wire [ EL_FC_OWNER_W-1:0] replay_owner;
+  wire [EL_CACHE_SET_W-1:0] replay_set;
+  wire                      retry_valid;
+  wire [ EL_FC_OWNER_W-1:0] retry_owner;
+  wire [EL_CACHE_SET_W-1:0] retry_set;
+  wire                      timer_valid;
+  wire                      timer_ready;
+  wire [      EL_FCR_W-1:0] timer_data;
+  wire                      step_valid;
+  wire                      step_ready;
+  wire [     EL_FLOW_W-1:0] step_flow;
+  wire                      l1_valid;
+  wire [      EL_FCP_W-1:0] l1_op;
+  wire [               3:0] port_ready;
+
+  // three operations may be ahead of an issued one
+  wire ctx_room = cmd_count <= 4'd4;
+
+  el_fcache_issue u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (!init_busy),
+      .ctx_room    (ctx_room),
+      .lookup_room (lookup_room),
+      .node_room   (node_room),
+      .park_room   (park_room),
+      .rsp_valid   (rspq_valid),
+      .rsp_ready   (rspq_ready),
+      .rsp_data    (rspq_head),
+      .rsp_set     (rsp_set),
+      .replay_valid(replay_valid),
+      .replay_owner(replay_owner),
+      .replay_set  (replay_set),
+      .retry_valid (retry_valid),
+      .retry_owner (retry_owner),
+      .retry_set   (retry_set),
+      .rsm_valid   (rsm_valid),
+      .rsm_ready   (rsm_ready),
+      .rsm_pkt     (rsm_pkt),
+      .rsm_flow    (rsm_flow),
+      .port_valid  ({pbuf_unpin_valid, rsm_op_valid, disp_op_valid, tcp_op_valid}),
+      .port_ready  (port_ready),
+      .port_op     ({EL_FCOP_UNPIN, rsm_op, disp_op, tcp_op}),
+      .port_flow   ({pbuf_unpin_flow, rsm_op_flow, disp_op_flow, tcp_op_flow}),
+      .timer_valid (timer_valid),
+      .timer_ready (timer_ready),
+      .timer_data  (timer_data),
+      .probe_valid (ftbl_probe_valid),
+      .probe_ready (ftbl_probe_ready),
+      .probe_fp    (ftbl_probe_fp),
+      .probe_slot  (ftbl_probe_slot),
+      .sweep_valid (step_valid),
+      .sweep_ready (step_ready),
+      .sweep_flow  (step_flow),
+      .age_valid   (ftbl_age_valid),
+      .age_ready   (ftbl_age_ready),
+      .age_key     (ftbl_age_key),
+      .age_bucket1 (ftbl_age_bucket1),
+      .age_bucket2 (ftbl_age_bucket2),
+      .age_fp      (ftbl_age_fp),
+      .fkey_valid  (fkey_valid),
+      .fkey_ready  (fkey_ready),
+      .fkey_pkt    (fkey_pkt),
+      .fkey_key    (fkey_key),
+      .fkey_bucket1(fkey_bucket1),
+      .fkey_bucket2(fkey_bucket2),
+      .fkey_fp     (fkey_fp),
+      .op_valid    (l1_valid),
+      .op          (l1_op)
+  );
+
+  assign tcp_op_ready     = port_ready[0];
+  assign disp_op_ready    = port_ready[1];
+  assign rsm_op_ready     = port_ready[2];
+  assign pbuf_unpin_ready = port_ready[3];
+
+  // ==========================================================================
+  // Lookup pipeline
+  // ==========================================================================
+  wire                      cmd_valid;
+  wire [      EL_FCQ_W-1:0] cmd_data;
+  wire                      req_valid;
+  wire [      EL_FCF_W-1:0] req_data;
+  wire                      victim_ready_valid;
+  wire [EL_FC_VICTIM_W-1:0] victim_ready_index;
+  wire                      victim_lent_clear;
+  wire [EL_FC_VICTIM_W-1:0] victim_lent_index;
+  wire                      fill_read;
+  wire [  EL_FC_MISS_W-1:0] fill_read_index;
+  wire [ EL_FC_VICTIMS-1:0] victim_data_ready;
+  wire                      pipe_idle;
+
+  el_fcache_pipe u_pipe (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .l1_valid          (l1_valid),
+      .l1_op             (l1_op),
+      .init_busy         (init_busy),
+      .lookup_room       (lookup_room),
+      .node_room         (node_room),
+      .park_room         (park_room),
+      .rsp_tag           (rspq_head[EL_FCS_TAG_LSB+:EL_FTQ_TAG_W]),
+      .rsp_kind          (rspq_head[EL_FCS_KIND_LSB+:EL_FTQ_KIND_W]),
+      .rsp_set           (rsp_set),
+      .replay_valid      (replay_valid),
+      .replay_owner      (replay_owner),
+      .replay_set        (replay_set),
+      .retry_valid       (retry_valid),
+      .retry_owner       (retry_owner),
+      .retry_set         (retry_set),
+      .cmd_valid         (cmd_valid),
+      .cmd_data          (cmd_data),
+      .req_valid         (req_valid),
+      .req_data          (req_data),
+      .victim_ready_valid(victim_ready_valid),
+      .victim_ready_index(victim_ready_index),
+      .victim_lent_clear (victim_lent_clear),
+      .victim_lent_index (victim_lent_index),
+      .fill_read         (fill_read),
+      .fill_read_index   (fill_read_index),
+      .victim_data_ready (victim_data_ready),
+      .probe_rvalid      (ftbl_probe_rvalid),
+      .probe_hit         (ftbl_probe_hit),
+      .cnt_inc           (cnt_inc),
+      .idle              (pipe_idle)
+  );
+
+  // ==========================================================================
+  // Context store
+  // ==========================================================================
+  wire                      wb_read;
+  wire [EL_FC_VICTIM_W-1:0] wb_victim;
+  wire                      wb_grant;
+  wire [      EL_CTX_W-1:0] wb_ctx;
+  wire                      sweep_read_valid;
+  wire [     EL_FLOW_W-1:0] sweep_read_flow;
+  wire [ EL_FC_FP_HI_W-1:0] sweep_read_fp;
+  wire [      EL_CTX_W-1:0] sweep_read_ctx;
+  wire                      ctx_idle;
+
+  el_fcache_ctx u_ctx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_valid         (cmd_valid),
+      .cmd_data          (cmd_data),
+      .cmd_count         (cmd_count),
+      .tcp_ctx_valid     (tcp_ctx_valid),
+      .tcp_ctx_ready     (tcp_ctx_ready),
+      .tcp_ctx_flow      (tcp_ctx_flow),
+      .tcp_ctx_mask      (tcp_ctx_mask),
+      .tcp_ctx_data      (tcp_ctx_data),
+      .disp_ctx_valid    (disp_ctx_valid),
+      .disp_ctx_ready    (disp_ctx_ready),
+      .disp_ctx_write    (disp_ctx_write),
+      .disp_ctx_flow     (disp_ctx_flow),
+      .disp_ctx_mask     (disp_ctx_mask),
+      .disp_ctx_data     (disp_ctx_data),
+      .disp_ctx_rvalid   (disp_ctx_rvalid),
+      .disp_ctx_rdata    (disp_ctx_rdata),
+      .act_ctx_valid     (act_ctx_valid),
+      .act_ctx_ready     (act_ctx_ready),
+      .act_ctx_flow      (act_ctx_flow),
+      .act_ctx_mask      (act_ctx_mask),
+      .act_ctx_data      (act_ctx_data),
+      .tcp_valid         (tcp_valid),
+      .tcp_ready         (tcp_ready),
+      .tcp_pkt           (tcp_pkt),
+      .tcp_flow          (tcp_flow),
+      .tcp_ctx           (tcp_ctx),
+      .tcp_status        (tcp_status),
+      .fill_we           (fill_we),
+      .fill_miss         (ftbl_rsp_tag[EL_FC_MISS_W-1:0]),
+      .fill_ctx          (ftbl_rsp_ctx),
+      .fill_read         (fill_read),
+      .fill_read_index   (fill_read_index),
+      .wb_read           (wb_read),
+      .wb_victim         (wb_victim),
+      .wb_grant          (wb_grant),
+      .wb_ctx            (wb_ctx),
+      .victim_ready_valid(victim_ready_valid),
+      .victim_ready_index(victim_ready_index),
+      .victim_lent_clear (victim_lent_clear),
+      .victim_lent_index (victim_lent_index),
+      .sweep_valid       (sweep_read_valid),
+      .sweep_flow        (sweep_read_flow),
+      .sweep_fp          (sweep_read_fp),
+      .sweep_ctx         (sweep_read_ctx),
+      .idle              (ctx_idle)
+  );
+
+  // ==========================================================================
+  // Resident sweep
+  // ==========================================================================
+  wire sweep_idle;
+
+  el_fcache_sweep u_sweep (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_hold_timeout(cfg_hold_timeout),
+      .cfg_idle_timeout(cfg_idle_timeout),
+      .cfg_sweep_rate  (cfg_sweep_rate),
+      .now             (now),
+      .step_valid      (step_valid),
+      .step_ready      (step_ready),
+      .step_flow       (step_flow),
+      .read_valid      (sweep_read_valid),
+      .read_flow       (sweep_read_flow),
+      .read_fp         (sweep_read_fp),
+      .read_ctx        (sweep_read_ctx),
+      .timer_valid     (timer_valid),
+      .timer_ready     (timer_ready),
+      .timer_data      (timer_data),
+      .idle            (sweep_idle)
+  );
+
+  // ==========================================================================
+  // Table requests, in pipeline order
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                reqq_in_ready;
+  wire [         6:0] reqq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                reqq_valid;
+  wire                reqq_pop;
+  wire [EL_FCF_W-1:0] reqq_head;
+
+  el_fifo_sram #(
+      .WIDTH(EL_FCF_W),
+      .DEPTH(EL_FC_FTQ)
+  ) u_reqq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_valid),
+      .in_ready (reqq_in_ready),
+      .in_data  (req_data),
+      .out_valid(reqq_valid),
+      .out_ready(reqq_pop),
+      .out_data (reqq_head),
+      .count    (reqq_count)
+  );
+
+  // A write-back reads its context from the victim buffer once it is there
+  reg                 send_valid;
+  reg [EL_FCF_W-1:0]  send_word;
+  reg [EL_CTX_W-1:0]  send_ctx;
+  reg                 send_fetch;
+
+  wire [EL_FTQ_KIND_W-1:0] head_kind = reqq_head[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
+  wire head_write = head_kind == EL_FTQ_WRITE;
+  assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:EL_FC_VICTIM_W];
+  wire send_free = !send_valid && !send_fetch;
+  assign wb_read = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
+  assign reqq_pop = send_free && reqq_valid && (!head_write || (wb_read && wb_grant));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_valid <= 1'b0;
+      send_fetch <= 1'b0;
+    end else begin
+      send_fetch <= reqq_pop && head_write;
+      if (send_valid && ftbl_req_ready) send_valid <= 1'b0;
+      else if (send_fetch || (reqq_pop && !head_write)) send_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reqq_pop) begin
+      send_word <= reqq_head;
+      send_ctx  <= {EL_CTX_W{1'b0}};
+    end else if (send_fetch) begin
+      send_ctx <= wb_ctx;
+    end
+  end
+
+  assign ftbl_req_valid   = send_valid;
+  assign ftbl_req_kind    = send_word[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
+  assign ftbl_req_tag     = send_word[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W];
+  assign ftbl_req_key     = send_word[EL_FCF_KEY_LSB+:EL_KEY_W];
+  assign ftbl_req_bucket1 = send_word[EL_FCF_B1_LSB+:EL_BUCKET_W];
+  assign ftbl_req_bucket2 = send_word[EL_FCF_B2_LSB+:EL_BUCKET_W];
+  assign ftbl_req_fp      = send_word[EL_FCF_FP_LSB+:EL_FP_W];
+  assign ftbl_req_create  = send_word[EL_FCF_CREATE];
+  assign ftbl_req_slot    = send_word[EL_FCF_SLOT_LSB+:EL_SLOT_W];
+  assign ftbl_req_ctx     = send_ctx;
+
+  assign idle = pipe_idle && ctx_idle && sweep_idle && !reqq_valid && !send_valid &&
+      !send_fetch && !rspq_valid && !fkey_valid && !rsm_valid;
+
+endmodule

@@ -1,0 +1,460 @@
+// ============================================================================
+// el_fcache_ctx.v : banked context store and delivery
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_ctx (
+    input wire clk,
+    input wire rst_n,
+
+    // commands from the pipeline
+    input  wire                 cmd_valid,
+    input  wire [EL_FCQ_W-1:0]  cmd_data,
+    output wire [          3:0] cmd_count,
+
+    // client ports
+    input  wire                     tcp_ctx_valid,
+    output wire                     tcp_ctx_ready,
+    input  wire [    EL_FLOW_W-1:0] tcp_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] tcp_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] tcp_ctx_data,
+    input  wire                     disp_ctx_valid,
+    output wire                     disp_ctx_ready,
+    input  wire                     disp_ctx_write,
+    input  wire [    EL_FLOW_W-1:0] disp_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] disp_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] disp_ctx_data,
+    output reg                      disp_ctx_rvalid,
+    output wire [     EL_CTX_W-1:0] disp_ctx_rdata,
+    input  wire                     act_ctx_valid,
+    output wire                     act_ctx_ready,
+    input  wire [    EL_FLOW_W-1:0] act_ctx_flow,
+    input  wire [EL_CTX_MASK_W-1:0] act_ctx_mask,
+    input  wire [     EL_CTX_W-1:0] act_ctx_data,
+
+    // delivery to el_tcp
+    output wire                tcp_valid,
+    input  wire                tcp_ready,
+    output wire [EL_PKT_W-1:0] tcp_pkt,
+    output wire [EL_FLOW_W-1:0] tcp_flow,
+    output wire [EL_CTX_W-1:0] tcp_ctx,
+    output wire [EL_LKS_W-1:0] tcp_status,
+
+    // fill data from the table
+    input wire                    fill_we,
+    input wire [EL_FC_MISS_W-1:0] fill_miss,
+    input wire [    EL_CTX_W-1:0] fill_ctx,
+    output reg                    fill_read,
+    output reg [EL_FC_MISS_W-1:0] fill_read_index,
+
+    // victim data for write-backs
+    input  wire                      wb_read,
+    input  wire [EL_FC_VICTIM_W-1:0] wb_victim,
+    output wire                      wb_grant,
+    output wire [      EL_CTX_W-1:0] wb_ctx,
+    output reg                       victim_ready_valid,
+    output reg  [EL_FC_VICTIM_W-1:0] victim_ready_index,
+    output reg                       victim_lent_clear,
+    output reg  [EL_FC_VICTIM_W-1:0] victim_lent_index,
+
+    // resident sweep reads
+    output reg                      sweep_valid,
+    output reg  [    EL_FLOW_W-1:0] sweep_flow,
+    output reg  [EL_FC_FP_HI_W-1:0] sweep_fp,
+    output wire [     EL_CTX_W-1:0] sweep_ctx,
+
+    output wire idle
+);
+
+  // ==========================================================================
+  // Command queue
+  // ==========================================================================
+  localparam integer REQ_TCP = 0;
+  localparam integer REQ_DISP = 1;
+  localparam integer REQ_ACT = 2;
+  localparam integer REQ_INT = 3;
+  localparam integer OUT_W = EL_PKT_W + EL_FLOW_W + EL_CTX_W + EL_LKS_W;
+
+  wire                cmdq_valid;
+  wire                cmdq_pop;
+  wire [EL_FCQ_W-1:0] cmdq_head;
+  // the pipeline issues only with room for three commands ahead of its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                cmdq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  el_fifo #(
+      .WIDTH(EL_FCQ_W),
+      .DEPTH(EL_FC_CMDQ)
+  ) u_cmdq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_valid),
+      .in_ready (cmdq_in_ready),
+      .in_data  (cmd_data),
+      .out_valid(cmdq_valid),
+      .out_ready(cmdq_pop),
+      .out_data (cmdq_head),
+      .count    (cmd_count)
+  );
+
+  wire [      EL_FCC_W-1:0] head_kind = cmdq_head[EL_FCQ_KIND_LSB+:EL_FCC_W];
+  wire [     EL_FLOW_W-1:0] head_flow = cmdq_head[EL_FCQ_FLOW_LSB+:EL_FLOW_W];
+  wire [      EL_LKS_W-1:0] head_status = cmdq_head[EL_FCQ_STATUS_LSB+:EL_LKS_W];
+  wire [      EL_PKT_W-1:0] head_pkt = cmdq_head[EL_FCQ_PKT_LSB+:EL_PKT_W];
+  wire                      head_evict = cmdq_head[EL_FCQ_EVICT];
+  wire [EL_FC_VICTIM_W-1:0] head_victim = cmdq_head[EL_FCQ_VICTIM_LSB+:EL_FC_VICTIM_W];
+  wire                      head_from_victim = cmdq_head[EL_FCQ_FROM_VICT];
+  wire [  EL_FC_MISS_W-1:0] head_src = cmdq_head[EL_FCQ_SRC_LSB+:EL_FC_MISS_W];
+  wire [     EL_SLOT_W-1:0] head_slot = cmdq_head[EL_FCQ_SLOT_LSB+:EL_SLOT_W];
+  wire [ EL_FC_FP_HI_W-1:0] head_fp = cmdq_head[EL_FCQ_FP_LSB+:EL_FC_FP_HI_W];
+
+  // ==========================================================================
+  // Delivery queue toward el_tcp
+  // ==========================================================================
+  reg                 out_push;
+  reg  [   OUT_W-1:0] out_word;
+  // deliveries start only with room in this queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                out_valid;
+  wire [   OUT_W-1:0] out_head;
+  wire [         1:0] out_count;
+
+  el_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(2)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_word),
+      .out_valid(out_valid),
+      .out_ready(tcp_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  assign tcp_valid  = out_valid;
+  assign tcp_pkt    = out_head[0+:EL_PKT_W];
+  assign tcp_flow   = out_head[EL_PKT_W+:EL_FLOW_W];
+  assign tcp_ctx    = out_head[EL_PKT_W+EL_FLOW_W+:EL_CTX_W];
+  assign tcp_status = out_head[EL_PKT_W+EL_FLOW_W+EL_CTX_W+:EL_LKS_W];
+
+  // ==========================================================================
+  // Internal requester
+  // ==========================================================================
+  reg  ib_valid;
+  reg  [EL_FCC_W-1:0] ib_kind;
+  reg  [EL_FC_BANK_W-1:0] ib_bank;
+  reg  [EL_FLOW_W-1:0] ib_flow;
+  reg  [EL_LKS_W-1:0] ib_status;
+  reg  [EL_PKT_W-1:0] ib_pkt;
+  reg  [EL_FC_VICTIM_W-1:0] ib_victim;
+  reg  [EL_SLOT_W-1:0] ib_slot;
+  reg  [EL_FC_FP_HI_W-1:0] ib_fp;
+
+  // evict half of an install done, install half next
+  reg head_evicted;
+
+  wire head_tracked = (head_status == EL_LKS_HIT) || (head_status == EL_LKS_NEW);
+  wire out_room = ({1'b0, out_count} + {1'b0, out_push} + {1'b0, ib_valid &&
+                   (ib_kind == EL_FCC_DELIVER)}) < 3'd2;
+  wire head_direct = cmdq_valid && (head_kind == EL_FCC_DELIVER) && !head_tracked;
+  wire head_evict_now = (head_kind == EL_FCC_INSTALL) && head_evict && !head_evicted;
+  wire int_bank_req = cmdq_valid && !head_direct &&
+      ((head_kind != EL_FCC_DELIVER) || out_room);
+  wire [EL_FC_BANK_W-1:0] int_bank = head_flow[2+:EL_FC_BANK_W];
+  wire int_source_read = (head_kind == EL_FCC_INSTALL) && !head_evict_now;
+
+  wire [EL_FC_BANKS-1:0] bank_int_grant;
+  wire int_granted = |bank_int_grant;
+  wire direct_go = head_direct && out_room && !(ib_valid && (ib_kind == EL_FCC_DELIVER));
+
+  assign cmdq_pop = direct_go || (int_granted && !head_evict_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_evicted <= 1'b0;
+    end else if (int_granted && head_evict_now) begin
+      head_evicted <= 1'b1;
+    end else if (cmdq_pop) begin
+      head_evicted <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  wire [EL_FC_BANK_W-1:0] tcp_bank = tcp_ctx_flow[2+:EL_FC_BANK_W];
+  wire [EL_FC_BANK_W-1:0] disp_bank = disp_ctx_flow[2+:EL_FC_BANK_W];
+  wire [EL_FC_BANK_W-1:0] act_bank = act_ctx_flow[2+:EL_FC_BANK_W];
+
+  wire [EL_FC_BANKS-1:0] bank_tcp_grant;
+  wire [EL_FC_BANKS-1:0] bank_disp_grant;
+  wire [EL_FC_BANKS-1:0] bank_act_grant;
+  wire [EL_FC_BANKS*EL_CTX_W-1:0] bank_rdata;
+
+  // write half of a read-modify-write, per bank
+  reg [EL_FC_BANKS-1:0] wb_pending;
+  reg [EL_FC_BANKS-1:0] wb_install;
+  reg [EL_CTX_MASK_W-1:0] wb_mask[0:EL_FC_BANKS-1];
+  reg [EL_CTX_W-1:0] wb_data[0:EL_FC_BANKS-1];
+  reg [8:0] wb_addr[0:EL_FC_BANKS-1];
+
+  wire [EL_CTX_W-1:0] source_rdata;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < EL_FC_BANKS; bank_index = bank_index + 1) begin : g_bank
+      wire [3:0] bank_req;
+      wire [3:0] bank_grant;
+      assign bank_req[REQ_TCP] = tcp_ctx_valid && (tcp_bank == bank_index);
+      assign bank_req[REQ_DISP] = disp_ctx_valid && (disp_bank == bank_index);
+      assign bank_req[REQ_ACT] = act_ctx_valid && (act_bank == bank_index);
+      assign bank_req[REQ_INT] = int_bank_req && (int_bank == bank_index);
+
+      wire bank_free = !wb_pending[bank_index];
+      wire [3:0] bank_arb_grant;
+
+      el_rr_arb #(
+          .N(4)
+      ) u_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (bank_req),
+          .grant (bank_arb_grant),
+          .accept(bank_free)
+      );
+
+      assign bank_grant = bank_free ? bank_arb_grant : 4'd0;
+      assign bank_tcp_grant[bank_index] = bank_grant[REQ_TCP];
+      assign bank_disp_grant[bank_index] = bank_grant[REQ_DISP];
+      assign bank_act_grant[bank_index] = bank_grant[REQ_ACT];
+      assign bank_int_grant[bank_index] = bank_grant[REQ_INT];
+
+      // Granted request; its bank bits are this bank
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [EL_FLOW_W-1:0] grant_flow;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg grant_write;
+      reg grant_read;
+      reg [EL_CTX_MASK_W-1:0] grant_mask;
+      reg [EL_CTX_W-1:0] grant_data;
+      always @* begin
+        grant_flow  = head_flow;
+        grant_write = 1'b0;
+        grant_read  = 1'b0;
+        grant_mask  = {EL_CTX_MASK_W{1'b1}};
+        grant_data  = {EL_CTX_W{1'b0}};
+        if (bank_grant[REQ_TCP]) begin
+          grant_flow  = tcp_ctx_flow;
+          grant_write = 1'b1;
+          grant_read  = 1'b1;
+          grant_mask  = tcp_ctx_mask;
+          grant_data  = tcp_ctx_data;
+        end else if (bank_grant[REQ_DISP]) begin
+          grant_flow  = disp_ctx_flow;
+          grant_write = disp_ctx_write;
+          grant_read  = 1'b1;
+          grant_mask  = disp_ctx_mask;
+          grant_data  = disp_ctx_data;
+        end else if (bank_grant[REQ_ACT]) begin
+          grant_flow  = act_ctx_flow;
+          grant_write = 1'b1;
+          grant_read  = 1'b1;
+          grant_mask  = act_ctx_mask;
+          grant_data  = act_ctx_data;
+        end else if (bank_grant[REQ_INT]) begin
+          grant_flow  = head_flow;
+          grant_write = int_source_read;
+          grant_read  = !int_source_read;
+        end
+      end
+
+      wire [8:0] grant_addr = {grant_flow[EL_FLOW_W-1:4], grant_flow[1:0]};
+
+      // RAM port: write half has the port, else the granted read
+      wire [EL_CTX_W-1:0] ram_rdata;
+      wire [EL_CTX_W-1:0] ram_merge;
+      genvar byte_index;
+      for (byte_index = 0; byte_index < EL_CTX_MASK_W; byte_index = byte_index + 1) begin : g_byte
+        assign ram_merge[byte_index*8+:8] = wb_mask[bank_index][byte_index] ?
+            wb_data[bank_index][byte_index*8+:8] :
+            (wb_install[bank_index] ? source_rdata[byte_index*8+:8] :
+                                      ram_rdata[byte_index*8+:8]);
+      end
+
+      reg [EL_CTX_W-1:0] ram_wdata;
+      always @* begin
+        ram_wdata = ram_merge;
+        if (wb_install[bank_index]) begin
+          ram_wdata[EL_CTX_SLOT_LSB+:EL_SLOT_W] = ib_slot;
+        end
+      end
+
+      el_ram_sp #(
+          .WIDTH(EL_CTX_W),
+          .DEPTH(EL_FC_BANK_WORDS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (wb_pending[bank_index] || (grant_read && |bank_grant)),
+          .we   (wb_pending[bank_index]),
+          .addr (wb_pending[bank_index] ? wb_addr[bank_index] : grant_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata)
+      );
+
+      assign bank_rdata[bank_index*EL_CTX_W+:EL_CTX_W] = ram_rdata;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wb_pending[bank_index] <= 1'b0;
+          wb_install[bank_index] <= 1'b0;
+        end else begin
+          wb_pending[bank_index] <= (|bank_grant) && grant_write;
+          wb_install[bank_index] <= bank_grant[REQ_INT] && int_source_read;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (|bank_grant) begin
+          wb_mask[bank_index] <= bank_grant[REQ_INT] ? {EL_CTX_MASK_W{1'b0}} : grant_mask;
+          wb_data[bank_index] <= grant_data;
+          wb_addr[bank_index] <= grant_addr;
+        end
+      end
+    end
+  endgenerate
+
+  assign tcp_ctx_ready  = |bank_tcp_grant;
+  assign disp_ctx_ready = |bank_disp_grant;
+  assign act_ctx_ready  = |bank_act_grant;
+
+  // ==========================================================================
+  // Fill and victim data
+  // ==========================================================================
+  wire source_from_victim = head_from_victim;
+  wire victim_read_int = int_granted && int_source_read && source_from_victim;
+  wire [EL_CTX_W-1:0] miss_rdata;
+  wire [EL_CTX_W-1:0] victim_rdata;
+  reg source_victim_s1;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_CTX_W),
+      .DEPTH(EL_FC_MISSES)
+  ) u_fill_ram (
+      .clk  (clk),
+      .re   (int_granted && int_source_read && !source_from_victim),
+      .raddr(head_src),
+      .rdata(miss_rdata),
+      .we   (fill_we),
+      .waddr(fill_miss),
+      .wdata(fill_ctx)
+  );
+
+  // evicted context lands in the victim entry one cycle after its read
+  reg ib_evict_data;
+  wire [EL_CTX_W-1:0] ib_rdata = bank_rdata[ib_bank*EL_CTX_W+:EL_CTX_W];
+
+  el_ram_1r1w #(
+      .WIDTH(EL_CTX_W),
+      .DEPTH(EL_FC_VICTIMS)
+  ) u_victim_ram (
+      .clk  (clk),
+      .re   (victim_read_int || wb_read),
+      .raddr(victim_read_int ? head_src[EL_FC_VICTIM_W-1:0] : wb_victim),
+      .rdata(victim_rdata),
+      .we   (ib_evict_data),
+      .waddr(ib_victim),
+      .wdata(ib_rdata)
+  );
+
+  assign wb_grant = wb_read && !victim_read_int;
+  assign wb_ctx = victim_rdata;
+  assign source_rdata = source_victim_s1 ? victim_rdata : miss_rdata;
+
+  // ==========================================================================
+  // Read data return
+  // ==========================================================================
+  reg [EL_FC_BANK_W-1:0] disp_bank_s1;
+  integer grant_scan;
+  reg [EL_FC_BANK_W-1:0] int_grant_bank;
+  always @* begin
+    int_grant_bank = {EL_FC_BANK_W{1'b0}};
+    for (grant_scan = 0; grant_scan < EL_FC_BANKS; grant_scan = grant_scan + 1) begin
+      if (bank_int_grant[grant_scan]) int_grant_bank = grant_scan[EL_FC_BANK_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ib_valid           <= 1'b0;
+      ib_evict_data      <= 1'b0;
+      disp_ctx_rvalid    <= 1'b0;
+      victim_ready_valid <= 1'b0;
+      victim_lent_clear  <= 1'b0;
+      fill_read          <= 1'b0;
+      sweep_valid        <= 1'b0;
+      out_push           <= 1'b0;
+    end else begin
+      ib_valid           <= int_granted;
+      ib_evict_data      <= int_granted && head_evict_now;
+      disp_ctx_rvalid    <= disp_ctx_valid && disp_ctx_ready && !disp_ctx_write;
+      victim_ready_valid <= ib_evict_data;
+      victim_lent_clear  <= victim_read_int;
+      fill_read          <= int_granted && int_source_read && !source_from_victim;
+      sweep_valid        <= ib_valid && (ib_kind == EL_FCC_SWEEP);
+      out_push           <= direct_go || (ib_valid && (ib_kind == EL_FCC_DELIVER));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (disp_ctx_valid && disp_ctx_ready) begin
+      disp_bank_s1 <= disp_bank;
+    end
+    if (int_granted) begin
+      ib_kind          <= head_kind;
+      ib_bank          <= int_grant_bank;
+      ib_flow          <= head_flow;
+      ib_status        <= head_status;
+      ib_pkt           <= head_pkt;
+      ib_victim        <= head_victim;
+      ib_slot          <= head_slot;
+      ib_fp            <= head_fp;
+      source_victim_s1 <= source_from_victim;
+    end
+    victim_ready_index <= ib_victim;
+    victim_lent_index  <= head_src[EL_FC_VICTIM_W-1:0];
+    fill_read_index    <= head_src;
+    sweep_flow         <= ib_flow;
+    sweep_fp           <= ib_fp;
+    if (direct_go) begin
+      out_word <= {head_status, {EL_CTX_W{1'b0}}, {EL_FLOW_W{1'b0}}, head_pkt};
+    end else if (ib_valid) begin
+      out_word <= {ib_status, ib_rdata, ib_flow, ib_pkt};
+    end
+  end
+
+  reg [EL_CTX_W-1:0] sweep_rdata;
+  always @(posedge clk) begin
+    if (ib_valid) sweep_rdata <= ib_rdata;
+  end
+  assign sweep_ctx = sweep_rdata;
+  assign disp_ctx_rdata = bank_rdata[disp_bank_s1*EL_CTX_W+:EL_CTX_W];
+
+  // ==========================================================================
+  // Delivery read, seen by the testbench and the checker
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dlv_read_fire = int_granted && (head_kind == EL_FCC_DELIVER);
+  wire [EL_PKT_W-1:0] dlv_read_pkt = head_pkt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign idle = !cmdq_valid && !ib_valid && !out_valid && !out_push && !(|wb_pending);
+
+endmodule

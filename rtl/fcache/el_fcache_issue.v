@@ -1,0 +1,275 @@
+// ============================================================================
+// el_fcache_issue.v : operation sources and issue priority
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_issue (
+    input wire clk,
+    input wire rst_n,
+
+    // issue permissions
+    input wire enable,
+    input wire ctx_room,
+    input wire lookup_room,
+    input wire node_room,
+    input wire park_room,
+
+    // table responses
+    input  wire                 rsp_valid,
+    output wire                 rsp_ready,
+    // tag bits above the owner index are used by delete acknowledges only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [EL_FCS_W-1:0]  rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [EL_CACHE_SET_W-1:0] rsp_set,
+
+    // replay and retry candidates
+    input  wire                      replay_valid,
+    input  wire [ EL_FC_OWNER_W-1:0] replay_owner,
+    input  wire [EL_CACHE_SET_W-1:0] replay_set,
+    input  wire                      retry_valid,
+    input  wire [ EL_FC_OWNER_W-1:0] retry_owner,
+    input  wire [EL_CACHE_SET_W-1:0] retry_set,
+
+    // re-injection
+    input  wire                 rsm_valid,
+    output wire                 rsm_ready,
+    input  wire [EL_PKT_W-1:0]  rsm_pkt,
+    input  wire [EL_FLOW_W-1:0] rsm_flow,
+
+    // operation ports: el_tcp, el_disp, el_rsm, el_pbuf
+    input  wire [          3:0] port_valid,
+    output wire [          3:0] port_ready,
+    input  wire [4*EL_FCOP_W-1:0] port_op,
+    input  wire [4*EL_FLOW_W-1:0] port_flow,
+
+    // timer pseudo-packets
+    input  wire                timer_valid,
+    output wire                timer_ready,
+    input  wire [EL_FCR_W-1:0] timer_data,
+
+    // probe
+    input  wire                 probe_valid,
+    output wire                 probe_ready,
+    input  wire [  EL_FP_W-1:0] probe_fp,
+    input  wire [EL_SLOT_W-1:0] probe_slot,
+
+    // resident sweep step
+    input  wire                 sweep_valid,
+    output wire                 sweep_ready,
+    input  wire [EL_FLOW_W-1:0] sweep_flow,
+
+    // lookups: AGE_LOAD from the table, packets from el_fkey
+    input  wire                   age_valid,
+    output wire                   age_ready,
+    input  wire [   EL_KEY_W-1:0] age_key,
+    input  wire [EL_BUCKET_W-1:0] age_bucket1,
+    input  wire [EL_BUCKET_W-1:0] age_bucket2,
+    input  wire [    EL_FP_W-1:0] age_fp,
+    input  wire                   fkey_valid,
+    output wire                   fkey_ready,
+    input  wire [   EL_PKT_W-1:0] fkey_pkt,
+    input  wire [   EL_KEY_W-1:0] fkey_key,
+    input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
+    input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
+    input  wire [    EL_FP_W-1:0] fkey_fp,
+
+    // issued operation
+    output reg                 op_valid,
+    output reg [EL_FCP_W-1:0]  op
+);
+
+  // ==========================================================================
+  // Source requests
+  // ==========================================================================
+  wire [EL_FTQ_KIND_W-1:0] rsp_kind = rsp_data[EL_FCS_KIND_LSB+:EL_FTQ_KIND_W];
+  wire rsp_needs_ctx = (rsp_kind == EL_FTQ_LOOKUP);
+  wire [3:0] port_is_park;
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < 4; port_index = port_index + 1) begin : g_port
+      assign port_is_park[port_index] =
+          (port_op[port_index*EL_FCOP_W+:EL_FCOP_W] == EL_FCOP_PARK);
+    end
+  endgenerate
+
+  wire want_rsp = rsp_valid && (!rsp_needs_ctx || ctx_room);
+  wire want_replay = replay_valid && ctx_room;
+  wire want_retry = retry_valid && ctx_room;
+  wire want_rsm = rsm_valid && ctx_room;
+  wire [3:0] port_eligible = port_valid & ~(port_is_park & {4{!park_room}});
+  wire want_port = |port_eligible;
+  wire want_timer = timer_valid && ctx_room && node_room;
+  wire want_probe = probe_valid;
+  wire want_sweep = sweep_valid && ctx_room;
+  wire lookup_ok = ctx_room && lookup_room && node_room;
+  wire want_age = age_valid && lookup_ok;
+  wire want_fkey = fkey_valid && lookup_ok;
+
+  // ==========================================================================
+  // Priority: responses, replays, retries, re-injection, ports, timers,
+  // probes, sweep, then lookups
+  // ==========================================================================
+  wire pick_rsp = enable && want_rsp;
+  wire pick_replay = enable && !want_rsp && want_replay;
+  wire pick_retry = enable && !want_rsp && !want_replay && want_retry;
+  wire above_rsm = want_rsp || want_replay || want_retry;
+  wire pick_rsm = enable && !above_rsm && want_rsm;
+  wire above_port = above_rsm || want_rsm;
+  wire pick_port = enable && !above_port && want_port;
+  wire above_timer = above_port || want_port;
+  wire pick_timer = enable && !above_timer && want_timer;
+  wire above_probe = above_timer || want_timer;
+  wire pick_probe = enable && !above_probe && want_probe;
+  wire above_sweep = above_probe || want_probe;
+  wire pick_sweep = enable && !above_sweep && want_sweep;
+  wire above_age = above_sweep || want_sweep;
+  wire pick_age = enable && !above_age && want_age;
+  wire pick_fkey = enable && !above_age && !want_age && want_fkey;
+
+  wire [3:0] port_grant;
+  el_rr_arb #(
+      .N(4)
+  ) u_port_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (port_eligible),
+      .grant (port_grant),
+      .accept(pick_port)
+  );
+
+  assign rsp_ready   = pick_rsp;
+  assign rsm_ready   = pick_rsm;
+  assign port_ready  = pick_port ? port_grant : 4'd0;
+  assign timer_ready = pick_timer;
+  assign probe_ready = pick_probe;
+  assign sweep_ready = pick_sweep;
+  assign age_ready   = pick_age;
+  assign fkey_ready  = pick_fkey;
+
+  // ==========================================================================
+  // Operation record
+  // ==========================================================================
+  reg [EL_FCOP_W-1:0] port_op_pick;
+  reg [EL_FLOW_W-1:0] port_flow_pick;
+  integer grant_index;
+  always @* begin
+    port_op_pick   = {EL_FCOP_W{1'b0}};
+    port_flow_pick = {EL_FLOW_W{1'b0}};
+    for (grant_index = 0; grant_index < 4; grant_index = grant_index + 1) begin
+      if (port_grant[grant_index]) begin
+        port_op_pick   = port_op[grant_index*EL_FCOP_W+:EL_FCOP_W];
+        port_flow_pick = port_flow[grant_index*EL_FLOW_W+:EL_FLOW_W];
+      end
+    end
+  end
+
+  wire [EL_FC_OWNER_W-1:0] rsp_tag = rsp_data[EL_FCS_TAG_LSB+:EL_FC_OWNER_W];
+  wire [EL_LKS_W-1:0] rsp_status = rsp_data[EL_FCS_STATUS_LSB+:EL_LKS_W];
+  wire rsp_refused = (rsp_status == EL_LKS_FULL) || (rsp_status == EL_LKS_ABSENT);
+  wire [EL_FLOW_W-1:0] timer_flow = timer_data[EL_FCR_FLOW_LSB+:EL_FLOW_W];
+
+  // pseudo-packet records
+  reg [EL_PKT_W-1:0] timer_pkt;
+  reg [EL_PKT_W-1:0] age_pkt;
+  always @* begin
+    timer_pkt = {EL_PKT_W{1'b0}};
+    timer_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = timer_data[EL_FCR_PTYPE_LSB+:EL_PTYPE_W];
+    timer_pkt[EL_PKT_DIR_LSB] = timer_data[EL_FCR_DIR_LSB];
+    timer_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = timer_data[EL_FCR_AUX_LSB+:EL_AUX_W];
+    age_pkt = {EL_PKT_W{1'b0}};
+    age_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_AGE_LOAD;
+  end
+
+  wire fkey_create = fkey_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_SYN] || fkey_pkt[EL_PKT_UDP_LSB];
+
+  reg [EL_FCP_W-1:0] op_next;
+  always @* begin
+    op_next = {EL_FCP_W{1'b0}};
+    if (pick_rsp) begin
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = rsp_set;
+      op_next[EL_FCP_STATUS_LSB+:EL_LKS_W] = rsp_status;
+      op_next[EL_FCP_SLOT_LSB+:EL_SLOT_W] = rsp_data[EL_FCS_SLOT_LSB+:EL_SLOT_W];
+      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = rsp_tag[EL_FC_OWNER_W-1:0];
+      op_next[EL_FCP_VICTIM_LSB+:EL_FC_VICTIM_W] = rsp_tag[EL_FC_VICTIM_W-1:0];
+      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = rsp_tag[EL_FC_WAY_W-1:0];
+      if (rsp_kind == EL_FTQ_LOOKUP) begin
+        op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = rsp_refused ? EL_FCO_REFUSE : EL_FCO_FILL;
+      end else if (rsp_kind == EL_FTQ_WRITE) begin
+        op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_WRITE_ACK;
+      end else begin
+        op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_DELETE_ACK;
+      end
+    end else if (pick_replay) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_REPLAY;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = replay_set;
+      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = replay_owner;
+    end else if (pick_retry) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_RETRY;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = retry_set;
+      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = retry_owner;
+    end else if (pick_rsm) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_REINJECT;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = rsm_flow[EL_FLOW_W-1:EL_FC_WAY_W];
+      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = rsm_flow[EL_FC_WAY_W-1:0];
+      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = rsm_pkt;
+    end else if (pick_port) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_PORT;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = port_flow_pick[EL_FLOW_W-1:EL_FC_WAY_W];
+      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = port_flow_pick[EL_FC_WAY_W-1:0];
+      op_next[EL_FCP_PORTOP_LSB+:EL_FCOP_W] = port_op_pick;
+    end else if (pick_timer) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_TIMER;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = timer_flow[EL_FLOW_W-1:EL_FC_WAY_W];
+      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = timer_flow[EL_FC_WAY_W-1:0];
+      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = timer_pkt;
+      op_next[EL_FCP_FP_LSB+EL_CACHE_SET_W+:EL_FC_FP_HI_W] =
+          timer_data[EL_FCR_FP_LSB+:EL_FC_FP_HI_W];
+    end else if (pick_probe) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_PROBE;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = probe_fp[EL_CACHE_SET_W-1:0];
+      op_next[EL_FCP_FP_LSB+:EL_FP_W] = probe_fp;
+      op_next[EL_FCP_SLOT_LSB+:EL_SLOT_W] = probe_slot;
+    end else if (pick_sweep) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_SWEEP;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = sweep_flow[EL_FLOW_W-1:EL_FC_WAY_W];
+      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = sweep_flow[EL_FC_WAY_W-1:0];
+    end else if (pick_age) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = age_fp[EL_CACHE_SET_W-1:0];
+      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = age_pkt;
+      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = age_key;
+      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = age_bucket1;
+      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = age_bucket2;
+      op_next[EL_FCP_FP_LSB+:EL_FP_W] = age_fp;
+    end else if (pick_fkey) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = fkey_fp[EL_CACHE_SET_W-1:0];
+      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = fkey_pkt;
+      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = fkey_key;
+      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = fkey_bucket1;
+      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = fkey_bucket2;
+      op_next[EL_FCP_FP_LSB+:EL_FP_W] = fkey_fp;
+      op_next[EL_FCP_CREATE] = fkey_create;
+    end
+  end
+
+  wire picked = pick_rsp || pick_replay || pick_retry || pick_rsm || pick_port || pick_timer ||
+      pick_probe || pick_sweep || pick_age || pick_fkey;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= 1'b0;
+    end else begin
+      op_valid <= picked;
+    end
+  end
+
+  always @(posedge clk) begin
+    op <= op_next;
+  end
+
+endmodule

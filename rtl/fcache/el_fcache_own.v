@@ -1,0 +1,337 @@
+// ============================================================================
+// el_fcache_own.v : miss, park, victim and wait-list node state
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_own (
+    input wire clk,
+    input wire rst_n,
+
+    // owner write from L3
+    input wire                      we,
+    input wire [ EL_FC_OWNER_W-1:0] w_index,
+    input wire [      EL_FCM_W-1:0] w_state,
+    input wire [       EL_FP_W-1:0] w_fp,
+    input wire [   EL_FC_WAY_W-1:0] w_way,
+    input wire [     EL_SLOT_W-1:0] w_slot,
+    input wire [      EL_LKS_W-1:0] w_status,
+    input wire                      w_new,
+    input wire                      w_vv,
+    input wire [EL_FC_VICTIM_W-1:0] w_victim,
+    input wire [  EL_FC_NODE_W-1:0] w_head,
+    input wire [  EL_FC_NODE_W-1:0] w_tail,
+    input wire [ EL_FC_COUNT_W-1:0] w_count,
+    input wire                      w_due,
+
+    // retry hints
+    input wire                      due_set,
+    input wire [EL_CACHE_SET_W-1:0] due_set_index,
+    input wire                      due_all,
+    input wire                      retry_taken,
+    input wire [ EL_FC_OWNER_W-1:0] retry_taken_index,
+
+    // victim write from L3 and context-store events
+    input  wire                      vic_we,
+    input  wire [EL_FC_VICTIM_W-1:0] vic_index,
+    input  wire [               1:0] vic_state,
+    input  wire [       EL_FP_W-1:0] vic_fp,
+    input  wire [     EL_SLOT_W-1:0] vic_slot,
+    input  wire [      EL_KEY_W-1:0] vic_key,
+    input  wire                      vic_lend,
+    input  wire                      victim_ready_valid,
+    input  wire [EL_FC_VICTIM_W-1:0] victim_ready_index,
+    input  wire                      victim_lent_clear,
+    input  wire [EL_FC_VICTIM_W-1:0] victim_lent_index,
+    output wire [ EL_FC_VICTIMS-1:0] victim_data_ready,
+
+    // wait-list nodes
+    input wire                    push,
+    input wire [EL_FC_NODE_W-1:0] push_node,
+    input wire                    link,
+    input wire [EL_FC_NODE_W-1:0] link_node,
+    input wire                    pop,
+    input wire [EL_FC_NODE_W-1:0] pop_node,
+
+    // fill data still to be read by an install
+    input  wire                    miss_lend,
+    input  wire [EL_FC_MISS_W-1:0] miss_lend_index,
+    input  wire                    fill_read,
+    input  wire [EL_FC_MISS_W-1:0] fill_read_index,
+    output wire [EL_FC_MISSES-1:0] miss_lent_view,
+
+    // outstanding deletes
+    input wire del_inc,
+    input wire del_dec,
+
+    // L1 fingerprint match of miss entries
+    input  wire [      EL_FP_W-1:0] l1_fp,
+    output wire [EL_FC_MISSES-1:0]  l1_fp_match,
+
+    // L2 views
+    output wire [    EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
+    output wire [     EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
+    output wire [ EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
+    output wire [   EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
+    output wire [    EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
+    output wire [             EL_FC_OWNERS-1:0] view_new,
+    output wire [             EL_FC_OWNERS-1:0] view_vv,
+    output wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim,
+    output wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
+    output wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
+    output wire [EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
+    output wire [          EL_FC_VICTIMS*2-1:0] vview_state,
+    output wire [    EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
+    output wire [  EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
+    output wire [   EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
+    output wire [            EL_FC_VICTIMS-1:0] vview_lent,
+    output wire [              EL_FC_NODES-1:0] node_free_view,
+    output wire [ EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
+    output wire [           EL_FC_DELETE_W-1:0] delete_view,
+
+    // issue support
+    output wire [               EL_FC_OWNERS-1:0] own_busy,
+    output wire [               EL_FC_OWNERS-1:0] own_held_due,
+    output wire [               EL_FC_OWNERS-1:0] own_replay,
+    output wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set,
+    output reg  [                            7:0] free_nodes,
+    output reg  [                            5:0] free_misses,
+    output reg  [                            2:0] free_parks
+);
+
+  // ==========================================================================
+  // Owner entries
+  // ==========================================================================
+  reg [      EL_FCM_W-1:0] own_state [0:EL_FC_OWNERS-1];
+  reg [       EL_FP_W-1:0] own_fp    [0:EL_FC_OWNERS-1];
+  reg [   EL_FC_WAY_W-1:0] own_way   [0:EL_FC_OWNERS-1];
+  reg [     EL_SLOT_W-1:0] own_slot  [0:EL_FC_OWNERS-1];
+  reg [      EL_LKS_W-1:0] own_status[0:EL_FC_OWNERS-1];
+  reg [  EL_FC_OWNERS-1:0] own_new;
+  reg [  EL_FC_OWNERS-1:0] own_vv;
+  reg [EL_FC_VICTIM_W-1:0] own_victim[0:EL_FC_OWNERS-1];
+  reg [  EL_FC_NODE_W-1:0] own_head  [0:EL_FC_OWNERS-1];
+  reg [  EL_FC_NODE_W-1:0] own_tail  [0:EL_FC_OWNERS-1];
+  reg [ EL_FC_COUNT_W-1:0] own_count [0:EL_FC_OWNERS-1];
+  reg [  EL_FC_OWNERS-1:0] own_due;
+
+  genvar owner_index;
+  generate
+    for (owner_index = 0; owner_index < EL_FC_OWNERS; owner_index = owner_index + 1)
+    begin : g_owner
+      wire owner_write = we && (w_index == owner_index);
+      wire [EL_FCM_W-1:0] state_next = owner_write ? w_state : own_state[owner_index];
+      wire [EL_FP_W-1:0] fp_next = owner_write ? w_fp : own_fp[owner_index];
+      wire due_event = (due_set && (fp_next[EL_CACHE_SET_W-1:0] == due_set_index)) || due_all;
+      wire due_keep = owner_write ? w_due :
+          (own_due[owner_index] && !(retry_taken && (retry_taken_index == owner_index)));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          own_state[owner_index] <= EL_FCM_FREE;
+          own_due[owner_index]   <= 1'b0;
+        end else begin
+          own_state[owner_index] <= state_next;
+          own_due[owner_index]   <= (due_keep || due_event) && (state_next == EL_FCM_HELD);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (owner_write) begin
+          own_fp[owner_index]     <= w_fp;
+          own_way[owner_index]    <= w_way;
+          own_slot[owner_index]   <= w_slot;
+          own_status[owner_index] <= w_status;
+          own_new[owner_index]    <= w_new;
+          own_vv[owner_index]     <= w_vv;
+          own_victim[owner_index] <= w_victim;
+          own_head[owner_index]   <= w_head;
+          own_tail[owner_index]   <= w_tail;
+          own_count[owner_index]  <= w_count;
+        end
+      end
+
+      // Views with the L3 write of this cycle
+      assign view_state[owner_index*EL_FCM_W+:EL_FCM_W] = state_next;
+      assign view_fp[owner_index*EL_FP_W+:EL_FP_W] = fp_next;
+      assign view_way[owner_index*EL_FC_WAY_W+:EL_FC_WAY_W] =
+          owner_write ? w_way : own_way[owner_index];
+      assign view_slot[owner_index*EL_SLOT_W+:EL_SLOT_W] =
+          owner_write ? w_slot : own_slot[owner_index];
+      assign view_status[owner_index*EL_LKS_W+:EL_LKS_W] =
+          owner_write ? w_status : own_status[owner_index];
+      assign view_new[owner_index] = owner_write ? w_new : own_new[owner_index];
+      assign view_vv[owner_index] = owner_write ? w_vv : own_vv[owner_index];
+      assign view_victim[owner_index*EL_FC_VICTIM_W+:EL_FC_VICTIM_W] =
+          owner_write ? w_victim : own_victim[owner_index];
+      assign view_head[owner_index*EL_FC_NODE_W+:EL_FC_NODE_W] =
+          owner_write ? w_head : own_head[owner_index];
+      assign view_tail[owner_index*EL_FC_NODE_W+:EL_FC_NODE_W] =
+          owner_write ? w_tail : own_tail[owner_index];
+      assign view_count[owner_index*EL_FC_COUNT_W+:EL_FC_COUNT_W] =
+          owner_write ? w_count : own_count[owner_index];
+
+      assign own_busy[owner_index] = own_state[owner_index] != EL_FCM_FREE;
+      assign own_held_due[owner_index] = (own_state[owner_index] == EL_FCM_HELD) &&
+          own_due[owner_index];
+      assign own_replay[owner_index] = ((own_state[owner_index] == EL_FCM_REPLAY) ||
+          (own_state[owner_index] == EL_FCM_NOFLOW)) && (own_count[owner_index] != 0);
+      assign own_set[owner_index*EL_CACHE_SET_W+:EL_CACHE_SET_W] =
+          own_fp[owner_index][EL_CACHE_SET_W-1:0];
+
+      if (owner_index < EL_FC_MISSES) begin : g_match
+        assign l1_fp_match[owner_index] = ((own_state[owner_index] == EL_FCM_WAIT) ||
+            (own_state[owner_index] == EL_FCM_HELD) ||
+            (own_state[owner_index] == EL_FCM_NOFLOW)) && (own_fp[owner_index] == l1_fp);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Fill data lent to an install
+  // ==========================================================================
+  reg  [EL_FC_MISSES-1:0] miss_lent;
+  wire [EL_FC_MISSES-1:0] lend_mask = miss_lend ?
+      ({{(EL_FC_MISSES - 1) {1'b0}}, 1'b1} << miss_lend_index) : {EL_FC_MISSES{1'b0}};
+  wire [EL_FC_MISSES-1:0] read_mask = fill_read ?
+      ({{(EL_FC_MISSES - 1) {1'b0}}, 1'b1} << fill_read_index) : {EL_FC_MISSES{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_lent <= {EL_FC_MISSES{1'b0}};
+    end else begin
+      miss_lent <= (miss_lent & ~read_mask) | lend_mask;
+    end
+  end
+
+  assign miss_lent_view = miss_lent | lend_mask;
+
+  integer count_index;
+  always @* begin
+    free_misses = 6'd0;
+    free_parks  = 3'd0;
+    for (count_index = 0; count_index < EL_FC_OWNERS; count_index = count_index + 1) begin
+      if (own_state[count_index] == EL_FCM_FREE) begin
+        if (count_index < EL_FC_MISSES) begin
+          if (!miss_lent[count_index]) free_misses = free_misses + 6'd1;
+        end
+        else begin
+          free_parks = free_parks + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Victim buffer
+  // ==========================================================================
+  reg [              1:0] vic_state_q [0:EL_FC_VICTIMS-1];
+  reg [      EL_FP_W-1:0] vic_fp_q    [0:EL_FC_VICTIMS-1];
+  reg [    EL_SLOT_W-1:0] vic_slot_q  [0:EL_FC_VICTIMS-1];
+  reg [     EL_KEY_W-1:0] vic_key_q   [0:EL_FC_VICTIMS-1];
+  reg [EL_FC_VICTIMS-1:0] vic_lent_q;
+  reg [EL_FC_VICTIMS-1:0] vic_ready_q;
+
+  genvar victim_index;
+  generate
+    for (victim_index = 0; victim_index < EL_FC_VICTIMS; victim_index = victim_index + 1)
+    begin : g_victim
+      wire victim_write = vic_we && (vic_index == victim_index);
+      wire victim_alloc = victim_write && (vic_state == EL_FCV_WRITING);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          vic_state_q[victim_index] <= EL_FCV_FREE;
+          vic_lent_q[victim_index]  <= 1'b0;
+          vic_ready_q[victim_index] <= 1'b0;
+        end else begin
+          if (victim_write) vic_state_q[victim_index] <= vic_state;
+          if (victim_write && vic_lend) vic_lent_q[victim_index] <= 1'b1;
+          else if (victim_lent_clear && (victim_lent_index == victim_index))
+            vic_lent_q[victim_index] <= 1'b0;
+          if (victim_alloc) vic_ready_q[victim_index] <= 1'b0;
+          else if (victim_ready_valid && (victim_ready_index == victim_index))
+            vic_ready_q[victim_index] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (victim_alloc) begin
+          vic_fp_q[victim_index]   <= vic_fp;
+          vic_slot_q[victim_index] <= vic_slot;
+          vic_key_q[victim_index]  <= vic_key;
+        end
+      end
+
+      assign vview_state[victim_index*2+:2] = victim_write ? vic_state : vic_state_q[victim_index];
+      assign vview_fp[victim_index*EL_FP_W+:EL_FP_W] =
+          victim_alloc ? vic_fp : vic_fp_q[victim_index];
+      assign vview_slot[victim_index*EL_SLOT_W+:EL_SLOT_W] =
+          victim_alloc ? vic_slot : vic_slot_q[victim_index];
+      assign vview_key[victim_index*EL_KEY_W+:EL_KEY_W] =
+          victim_alloc ? vic_key : vic_key_q[victim_index];
+      assign vview_lent[victim_index] = vic_lent_q[victim_index] || (victim_write && vic_lend);
+      assign victim_data_ready[victim_index] = vic_ready_q[victim_index];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Wait-list nodes
+  // ==========================================================================
+  reg [EL_FC_NODES-1:0] node_free;
+  reg [EL_FC_NODE_W-1:0] node_next[0:EL_FC_NODES-1];
+
+  wire [EL_FC_NODES-1:0] push_mask = push ? ({{(EL_FC_NODES - 1) {1'b0}}, 1'b1} << push_node) :
+      {EL_FC_NODES{1'b0}};
+  wire [EL_FC_NODES-1:0] pop_mask = pop ? ({{(EL_FC_NODES - 1) {1'b0}}, 1'b1} << pop_node) :
+      {EL_FC_NODES{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_free <= {EL_FC_NODES{1'b1}};
+    end else begin
+      node_free <= (node_free & ~push_mask) | pop_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link) node_next[link_node] <= push_node;
+  end
+
+  assign node_free_view = (node_free & ~push_mask) | pop_mask;
+
+  genvar node_index;
+  generate
+    for (node_index = 0; node_index < EL_FC_NODES; node_index = node_index + 1) begin : g_node
+      assign next_view[node_index*EL_FC_NODE_W+:EL_FC_NODE_W] =
+          (link && (link_node == node_index)) ? push_node : node_next[node_index];
+    end
+  endgenerate
+
+  integer node_count;
+  always @* begin
+    free_nodes = 8'd0;
+    for (node_count = 0; node_count < EL_FC_NODES; node_count = node_count + 1) begin
+      free_nodes = free_nodes + {7'd0, node_free[node_count]};
+    end
+  end
+
+  // ==========================================================================
+  // Outstanding deletes
+  // ==========================================================================
+  reg [EL_FC_DELETE_W-1:0] delete_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delete_count <= {EL_FC_DELETE_W{1'b0}};
+    end else begin
+      delete_count <= delete_view;
+    end
+  end
+
+  assign delete_view = delete_count + {{(EL_FC_DELETE_W - 1) {1'b0}}, del_inc} -
+      {{(EL_FC_DELETE_W - 1) {1'b0}}, del_dec};
+
+endmodule

@@ -1,0 +1,202 @@
+// ============================================================================
+// el_fcache_sweep.v : resident sweep and timer pseudo-packets
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_sweep (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [EL_TIME_W-1:0] cfg_hold_timeout,
+    input wire [EL_TIME_W-1:0] cfg_idle_timeout,
+    input wire [         15:0] cfg_sweep_rate,
+    input wire [EL_TIME_W-1:0] now,
+
+    // sweep steps into the pipeline
+    output reg                  step_valid,
+    input  wire                 step_ready,
+    output reg  [EL_FLOW_W-1:0] step_flow,
+
+    // context read back by the context store
+    input wire                     read_valid,
+    input wire [    EL_FLOW_W-1:0] read_flow,
+    input wire [EL_FC_FP_HI_W-1:0] read_fp,
+    // the sweep reads the flag, TCP, lowest held and last-seen fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     EL_CTX_W-1:0] read_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // timer pseudo-packets
+    output wire                timer_valid,
+    input  wire                timer_ready,
+    output wire [EL_FCR_W-1:0] timer_data,
+
+    output wire idle
+);
+
+  // ==========================================================================
+  // Watch word: hold timer of one entry
+  // ==========================================================================
+  localparam integer WATCH_VALID = 0;
+  localparam integer WATCH_DIR = 1;
+  localparam integer WATCH_LOW_LSB = 2;
+  localparam integer WATCH_SINCE_LSB = 34;
+  localparam integer WATCH_W = 66;
+
+  // ==========================================================================
+  // Watch invalidation after reset
+  // ==========================================================================
+  reg [EL_FLOW_W:0] init_count;
+  wire init_busy = !init_count[EL_FLOW_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count <= {(EL_FLOW_W + 1) {1'b0}};
+    end else if (init_busy) begin
+      init_count <= init_count + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Step generator
+  // ==========================================================================
+  reg [15:0] step_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid <= 1'b0;
+      step_flow  <= {EL_FLOW_W{1'b0}};
+      step_wait  <= 16'd0;
+    end else if (step_valid) begin
+      if (step_ready) begin
+        step_valid <= 1'b0;
+        step_flow  <= step_flow + 1'b1;
+        step_wait  <= 16'd0;
+      end
+    end else if (!init_busy && (cfg_sweep_rate != 16'd0)) begin
+      if (step_wait >= cfg_sweep_rate) step_valid <= 1'b1;
+      else step_wait <= step_wait + 16'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Watch read
+  // ==========================================================================
+  wire [WATCH_W-1:0] watch_rdata;
+  reg                eval_valid;
+  reg [EL_FLOW_W-1:0] eval_flow;
+  reg [EL_FC_FP_HI_W-1:0] eval_fp;
+  reg [7:0] eval_flags;
+  reg [3:0] eval_held0;
+  reg [3:0] eval_held1;
+  reg [31:0] eval_low0;
+  reg [31:0] eval_low1;
+  reg [31:0] eval_seen;
+
+  reg                 watch_we;
+  reg [EL_FLOW_W-1:0] watch_waddr;
+  reg [  WATCH_W-1:0] watch_wdata;
+
+  el_ram_1r1w #(
+      .WIDTH(WATCH_W),
+      .DEPTH(EL_FLOWS_CACHED)
+  ) u_watch (
+      .clk  (clk),
+      .re   (read_valid),
+      .raddr(read_flow),
+      .rdata(watch_rdata),
+      .we   (init_busy || watch_we),
+      .waddr(init_busy ? init_count[EL_FLOW_W-1:0] : watch_waddr),
+      .wdata(init_busy ? {WATCH_W{1'b0}} : watch_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid <= 1'b0;
+    end else begin
+      eval_valid <= read_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    eval_flow  <= read_flow;
+    eval_fp    <= read_fp;
+    eval_flags <= read_ctx[EL_CTX_FLAGS_LSB+:8];
+    eval_held0 <= read_ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4];
+    eval_held1 <= read_ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+    eval_low0  <= read_ctx[EL_CTX_LOWSEQ0_LSB+:32];
+    eval_low1  <= read_ctx[EL_CTX_LOWSEQ1_LSB+:32];
+    eval_seen  <= read_ctx[EL_CTX_SEEN_LSB+:32];
+  end
+
+  // ==========================================================================
+  // Timer conditions
+  // ==========================================================================
+  wire [3:0] held0 = eval_held0;
+  wire [3:0] held1 = eval_held1;
+  wire flow_live = eval_flags[EL_CTXF_VALID] && !eval_flags[EL_CTXF_CLOSING];
+  wire holding = (held0 != 4'd0) || (held1 != 4'd0);
+  wire hold_dir = (held0 == 4'd0);
+  wire [31:0] hold_low = hold_dir ? eval_low1 : eval_low0;
+  wire [3:0] hold_count = hold_dir ? held1 : held0;
+  wire [31:0] idle_age = now - eval_seen;
+  wire idle_due = flow_live && (idle_age >= cfg_idle_timeout);
+  wire watch_same = watch_rdata[WATCH_VALID] && (watch_rdata[WATCH_DIR] == hold_dir) &&
+      (watch_rdata[WATCH_LOW_LSB+:32] == hold_low);
+  wire [31:0] hold_age = now - watch_rdata[WATCH_SINCE_LSB+:32];
+  wire hold_due = flow_live && holding && watch_same && (hold_age >= cfg_hold_timeout);
+
+  wire timer_in_ready;
+  wire emit = eval_valid && (idle_due || hold_due) && timer_in_ready;
+
+  reg [EL_FCR_W-1:0] timer_word;
+  always @* begin
+    timer_word = {EL_FCR_W{1'b0}};
+    timer_word[EL_FCR_FLOW_LSB+:EL_FLOW_W] = eval_flow;
+    timer_word[EL_FCR_FP_LSB+:EL_FC_FP_HI_W] = eval_fp;
+    if (idle_due) begin
+      timer_word[EL_FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_IDLE_TMO;
+    end else begin
+      timer_word[EL_FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_TMO;
+      timer_word[EL_FCR_DIR_LSB] = hold_dir;
+      timer_word[EL_FCR_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = hold_low;
+      timer_word[EL_FCR_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = hold_count;
+    end
+  end
+
+  // Watch update: restart on a new lowest held segment, rearm after a timeout
+  always @* begin
+    watch_we    = eval_valid;
+    watch_waddr = eval_flow;
+    watch_wdata = {WATCH_W{1'b0}};
+    if (flow_live && holding) begin
+      watch_wdata[WATCH_VALID] = 1'b1;
+      watch_wdata[WATCH_DIR] = hold_dir;
+      watch_wdata[WATCH_LOW_LSB+:32] = hold_low;
+      watch_wdata[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
+          watch_rdata[WATCH_SINCE_LSB+:32] : now;
+    end
+  end
+
+  wire [1:0] timer_count;
+  el_fifo #(
+      .WIDTH(EL_FCR_W),
+      .DEPTH(2)
+  ) u_timer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit),
+      .in_ready (timer_in_ready),
+      .in_data  (timer_word),
+      .out_valid(timer_valid),
+      .out_ready(timer_ready),
+      .out_data (timer_data),
+      .count    (timer_count)
+  );
+
+  assign idle = !init_busy && !eval_valid && (timer_count == 2'd0);
+
+endmodule
