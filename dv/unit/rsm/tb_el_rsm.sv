@@ -57,6 +57,8 @@ module tb_el_rsm;
   /* verilator lint_on SYNCASYNCNET */
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+  longint busy_cycles = 0;
+  always @(posedge clk) if (rst_n && !idle) busy_cycles <= busy_cycles + 1;
 
   logic                     tcp_valid = 1'b0;
   logic                     tcp_ready;
@@ -322,15 +324,17 @@ module tb_el_rsm;
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  Seg           held      [MAX_FLOWS] [$];
-  bit    [31:0] next_seq  [MAX_FLOWS] [2];
-  int           unit_len  [MAX_FLOWS];
-  int           in_use;
-  int           exp_counts[        3];
-  int           got_counts[        3];
-  Expect        exp_out   [        $];
-  int           exp_vd    [        $];
-  Cmd           cmd_q     [        $];
+  Seg            held               [MAX_FLOWS] [$];
+  bit     [31:0] next_seq           [MAX_FLOWS] [2];
+  int            unit_len           [MAX_FLOWS];
+  int            in_use;
+  int            exp_counts         [        3];
+  longint        bytes_held = 0;
+  longint        bytes_released = 0;
+  int            got_counts         [        3];
+  Expect         exp_out            [        $];
+  int            exp_vd             [        $];
+  Cmd            cmd_q              [        $];
 
   function automatic bit [EL_SLOT_W-1:0] slot_of(int flow);
     return EL_SLOT_W'(flow * 37 + 5);
@@ -429,6 +433,7 @@ module tb_el_rsm;
     end
     in_use++;
     exp_counts[0]++;
+    bytes_held += s.len;
   endfunction
 
   // RELEASE, SKIP and FREE of one direction
@@ -472,6 +477,7 @@ module tb_el_rsm;
       end
       exp_out.push_back(e);
       exp_counts[2]++;
+      bytes_released += take[i].len;
     end
     expect_op(EL_FCOP_UNPIN, flow);
     if (op == EL_RSOP_SKIP) begin
@@ -964,6 +970,8 @@ module tb_el_rsm;
     void'($value$plusargs("bmin=%d", b_min));
     void'($value$plusargs("bmax=%d", b_max));
     void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("rmin=%d", r_min));
+    void'($value$plusargs("rmax=%d", r_max));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (mode == MODE_SLOWB) begin
       b_min = 300;
@@ -1003,6 +1011,8 @@ module tb_el_rsm;
         fail($sformatf("counter %0d: %0d strobes, expected %0d", i, got_counts[i], exp_counts[i]));
       end
     end
+    $display("frame bytes held %0d, released %0d, %0.2f bytes per busy cycle each way", bytes_held,
+             bytes_released, real'(bytes_held + bytes_released) / real'(2 * busy_cycles));
     $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
              exp_counts[2], cycle);
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
