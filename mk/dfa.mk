@@ -21,7 +21,7 @@ $(DFA_IMG_BASIC): dv/tests/cases/rules/basic.rules $(wildcard dv/rulec/*.py)
 	$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 4 --base 0
 
 $(DFA_IMG_DENSE): dv/unit/dfa/dense.rules $(wildcard dv/rulec/*.py)
-	$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 2 --base 4096
+	$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 2 --base 4096 --gen 1
 
 $(DFA_SIM): $(DFA_SOURCES) mk/dfa.mk
 	mkdir -p $(DFA_BUILD)/sim

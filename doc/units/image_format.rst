@@ -127,6 +127,12 @@ DFA meet in as few banks as possible. The rules it follows are:
   successors, for every group) are placed first, each in the bank used least
   by that set so far, so that engines in the root state spread over up to 64
   banks.
+* The hot placement of DFA ``d`` in an image compiled for generation slot
+  ``g`` starts at bank ``(16d + 8g) mod 64`` and goes on in the banks after
+  it. The entry that byte 0 leads to from the root state is placed first, so
+  it sits exactly in that bank. Engines in the start states of different
+  DFAs, or of one DFA in two resident generations, therefore begin in
+  different banks instead of all meeting in bank 0.
 * The entries of one state in different groups are placed in different banks
   where the region has room.
 * Overflow, resume, match and root-set words fill the free words of the
@@ -228,10 +234,13 @@ standard library only and is run as follows.
 
 .. code-block:: sh
 
-   python3 dv/rulec/rulec.py RULES --out FOLDER [--dfas D] [--base B]
+   python3 dv/rulec/rulec.py RULES --out FOLDER [--dfas D] [--base B] [--gen G]
 
 The base ``B`` is the rule-memory word address of the image and must be a
-multiple of 64 (0 by default). ``make rulec-images`` compiles the committed
+multiple of 64 (0 by default). ``G`` is the generation slot the image is
+meant for, 0 or 1 (0 by default). It selects only the start banks of the hot
+placement, so an image compiled for one slot also runs correctly in the
+other. ``make rulec-images`` compiles the committed
 rule sets into ``build/rulec``.
 
 8.1 Rule files
@@ -321,8 +330,8 @@ finds data.
 The compiler stops with a message and exit status 1 when a rule cannot be
 parsed, matches the empty string, or has a duplicate or out-of-range id, when
 a group is entered into more than 256 states, when a DFA exceeds 65,536
-states, and when the image does not fit between its base and the end of the
-rule memory.
+states, when the image does not fit between its base and the end of the
+rule memory, and when the generation slot is not 0 or 1.
 
 9. Verification
 ---------------
@@ -348,9 +357,16 @@ Image scan                      the image scanner (all three engine options)
                                 matches the DFA scan byte by byte on inputs cut
                                 into jobs, with random save and resume of the
                                 state and random restarts
+Hot placement rotation          for ``basic.rules`` in 4 DFAs, compiled for
+                                slot 0 at base 0 and slot 1 at base 4096, the
+                                word that byte 0 reads from the root set is
+                                in bank ``(16d + 8g) mod 64``, the eight start
+                                banks differ, and the image structure check
+                                passes
 Errors                          malformed, empty-matching and duplicate rules,
                                 a region above 256 entries, a base that is not
-                                aligned, and a rule-memory overflow are refused
+                                aligned, a rule-memory overflow and generation
+                                slot 2 are refused
 =============================== ==============================================
 
 The image scanner (``dv/rulec/simulator.py``) reads only the generation image

@@ -18,7 +18,12 @@ ROOT_WORD_ENTRIES  = 32
 MATCH_WORD_ENTRIES = 16
 RULES_MAX          = 4096
 DFAS_MAX           = 4
+GENERATIONS        = 2
 ACTIONS_PER_WORD   = 64
+
+# Hot placement start bank: 16 banks per DFA number, 8 per generation slot
+HOT_DFA_STRIDE     = BANKS // DFAS_MAX
+HOT_GEN_STRIDE     = HOT_DFA_STRIDE // GENERATIONS
 
 ENTRY_ACCEPT       = 0
 ENTRY_PAIRS        = (1, 9)
@@ -123,10 +128,15 @@ class Allocator:
 # ============================================================================
 # Per-DFA compression
 # ============================================================================
+def hot_start_bank(number, gen):
+    return (number * HOT_DFA_STRIDE + gen * HOT_GEN_STRIDE) % BANKS
+
+
 class DfaImage:
-    def __init__(self, dfa, number):
+    def __init__(self, dfa, number, gen=0):
         self.dfa = dfa
         self.number = number
+        self.hot_start = hot_start_bank(number, gen)
         size = dfa.size
         rows = dfa.next_state
 
@@ -204,7 +214,7 @@ class DfaImage:
         load = [0] * BANKS
         state_banks = {}
         self.index = {}
-        cursor = 0
+        cursor = self.hot_start
         for is_hot, names in ((True, hot), (False, rest)):
             for state, group in names:
                 banks = state_banks.setdefault(state, set())
@@ -233,14 +243,17 @@ class DfaImage:
 # Generation image
 # ============================================================================
 class GenerationImage:
-    def __init__(self, dfas, actions, base):
+    def __init__(self, dfas, actions, base, gen=0):
         if base % BANKS or not 0 <= base < RULE_WORDS:
             raise ImageError("rule-memory base %d is not a multiple of 64 below %d" % (base, RULE_WORDS))
         if not 1 <= len(dfas) <= DFAS_MAX:
             raise ImageError("%d DFAs, 1 to %d allowed" % (len(dfas), DFAS_MAX))
+        if not 0 <= gen < GENERATIONS:
+            raise ImageError("generation slot %d, 0 to %d allowed" % (gen, GENERATIONS - 1))
         self.base = base
+        self.gen = gen
         self.actions = actions
-        self.images = [DfaImage(dfa, number) for number, dfa in enumerate(dfas)]
+        self.images = [DfaImage(dfa, number, gen) for number, dfa in enumerate(dfas)]
         self.layout()
 
     def layout(self):

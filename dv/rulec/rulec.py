@@ -74,7 +74,7 @@ def read_rules(path):
 # Compilation
 # ============================================================================
 class Compiled:
-    def __init__(self, rules, dfa_count, base):
+    def __init__(self, rules, dfa_count, base, gen=0):
         if not 1 <= dfa_count <= DFAS_MAX:
             raise RuleError("DFA count %d outside 1 to %d" % (dfa_count, DFAS_MAX))
         self.rules = sorted(rules, key=lambda rule: rule.rule_id)
@@ -89,7 +89,7 @@ class Compiled:
             except PatternError as error:
                 raise RuleError("DFA %d: %s" % (number, error))
         actions = {rule.rule_id: rule.action for rule in self.rules}
-        self.image = GenerationImage(self.dfas, actions, base)
+        self.image = GenerationImage(self.dfas, actions, base, gen)
         self.words = self.image.dram_words()
 
 
@@ -125,6 +125,7 @@ def summary(compiled):
             "states_over_inline": sum(1 for count in pairs if count > INLINE_PAIRS),
             "mean_resume_words": round(sum((count + WORD_PAIRS - 1) // WORD_PAIRS for count in resume)
                                        / len(resume), 2),
+            "hot_start_bank": image.hot_start,
             "root_successor_entries": image.hot_entries,
             "root_successor_banks": image.hot_banks,
             "reads_per_random_byte": {
@@ -139,6 +140,7 @@ def summary(compiled):
                   for rule in compiled.rules],
         "rule_count": compiled.image.rule_count(),
         "base": compiled.image.base,
+        "generation_slot": compiled.image.gen,
         "rule_memory_words": compiled.image.words,
         "dram_words": len(compiled.words),
         "dfas": dfas,
@@ -183,9 +185,10 @@ def main():
     arguments.add_argument("--out", required=True, help="output folder")
     arguments.add_argument("--dfas", type=int, default=1, help="number of DFAs, 1 to 4")
     arguments.add_argument("--base", type=int, default=0, help="rule-memory base word, multiple of 64")
+    arguments.add_argument("--gen", type=int, default=0, help="generation slot, 0 or 1 (placement only)")
     options = arguments.parse_args()
     try:
-        compiled = Compiled(read_rules(options.rules), options.dfas, options.base)
+        compiled = Compiled(read_rules(options.rules), options.dfas, options.base, options.gen)
         write_outputs(compiled, options.out)
     except (RuleError, ImageError, OSError) as error:
         print("rulec: error: %s" % error, file=sys.stderr)

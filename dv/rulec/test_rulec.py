@@ -286,6 +286,35 @@ def check_errors(checker):
 
 
 # ============================================================================
+# Hot placement rotation
+# ============================================================================
+def check_rotation(checker):
+    # The entry that byte 0 leads to from the root is the first hot entry
+    # placed, so its bank is the start bank of the DFA's hot placement.
+    rules = rulec.read_rules(os.path.join(CASES, "basic.rules"))
+    starts = {}
+    for gen, base in ((0, 0), (1, 4096)):
+        compiled = rulec.Compiled(rules, 4, base, gen)
+        loaded = LoadedImage(compiled.words)
+        for number in range(4):
+            engine = Engine(loaded, number)
+            engine.restart()
+            bank = (engine.regions[0] + engine.live[0]) % 64
+            expected = (16 * number + 8 * gen) % 64
+            checker.expect(bank == expected, "gen %d dfa%d: byte 0 from the root reads bank %d, expected %d"
+                           % (gen, number, bank, expected))
+            starts[(gen, number)] = bank
+        check_structure(checker, compiled, "rotation gen %d" % gen, 100)
+    checker.expect(len(set(starts.values())) == len(starts),
+                   "hot placements share a start bank: %s" % sorted(starts.items()))
+    try:
+        rulec.Compiled(rules, 1, 0, 2)
+        checker.expect(False, "generation slot 2 accepted")
+    except ImageError as error:
+        checker.expect(True, str(error))
+
+
+# ============================================================================
 # Main
 # ============================================================================
 def run_set(checker, name, rules, dfa_count, base, generator, inputs, length, state_limit):
@@ -304,6 +333,7 @@ def main():
     generator = random.Random(20261220)
 
     check_errors(checker)
+    check_rotation(checker)
 
     basic = rulec.read_rules(os.path.join(CASES, "basic.rules"))
     for dfa_count, base in ((1, 0), (2, 4096), (4, 64)):
