@@ -592,7 +592,7 @@ module el_csr (
   assign cfg_list_base       = {reg_list_hi, reg_list_lo};
   assign cfg_block_base      = {reg_block_hi, reg_block_lo};
   assign cfg_stack_base      = {reg_stack_hi, reg_stack_lo};
-  assign cfg_blocks          = reg_blocks;
+  assign cfg_blocks          = (reg_blocks > 20'd32768) ? 20'd32768 : reg_blocks;
   assign cfg_ring_base       = {reg_ring_hi, reg_ring_lo};
   assign cfg_ring_size_log2  = reg_ring_log2;
   assign cfg_ring_tail       = reg_ring_tail;
