@@ -34,6 +34,59 @@ localparam integer EL_FT_KICK_MOVES = 8;
 localparam integer EL_FT_MOVE_W = 4;
 localparam integer EL_FT_AGE_W = 8;
 
+// ============================================================================
+// Operation kinds and phases
+// ============================================================================
+localparam [1:0] EL_FT_KIND_LOOKUP = 2'd0;
+localparam [1:0] EL_FT_KIND_WRITE = 2'd1;
+localparam [1:0] EL_FT_KIND_DELETE = 2'd2;
+localparam [1:0] EL_FT_KIND_SWEEP = 2'd3;
+
+localparam integer EL_FT_PHASE_W = 5;
+localparam [4:0] EL_FT_FREE = 5'd0;
+localparam [4:0] EL_FT_SIG_FIRST = 5'd1;
+localparam [4:0] EL_FT_SIG_SECOND = 5'd2;
+localparam [4:0] EL_FT_SIG_WAIT = 5'd3;
+localparam [4:0] EL_FT_SLOT_READ = 5'd4;
+localparam [4:0] EL_FT_SLOT_WAIT = 5'd5;
+localparam [4:0] EL_FT_INSERT_SLOT = 5'd6;
+localparam [4:0] EL_FT_INSERT_SIG = 5'd7;
+localparam [4:0] EL_FT_BLOCK_READ = 5'd8;
+localparam [4:0] EL_FT_BLOCK_WAIT = 5'd9;
+localparam [4:0] EL_FT_CTX_WRITE = 5'd10;
+localparam [4:0] EL_FT_BLOCK_WRITE = 5'd11;
+localparam [4:0] EL_FT_WRITE_WAIT = 5'd12;
+localparam [4:0] EL_FT_RESPOND = 5'd13;
+localparam [4:0] EL_FT_PROBE = 5'd14;
+localparam [4:0] EL_FT_KEY_READ = 5'd15;
+localparam [4:0] EL_FT_KEY_WAIT = 5'd16;
+
+// ============================================================================
+// Write data descriptors
+// ============================================================================
+localparam [1:0] EL_FT_WRITE_KEY = 2'd0;
+localparam [1:0] EL_FT_WRITE_CTX = 2'd1;
+localparam [1:0] EL_FT_WRITE_SIG = 2'd2;
+localparam [1:0] EL_FT_WRITE_ZERO = 2'd3;
+
+localparam [1:0] EL_FT_SIG_SET = 2'd0;
+localparam [1:0] EL_FT_SIG_UPDATE = 2'd1;
+localparam [1:0] EL_FT_SIG_CLEAR = 2'd2;
+
+localparam integer EL_FT_WD_OP_LSB = 0;
+localparam integer EL_FT_WD_KIND_LSB = EL_FT_WD_OP_LSB + EL_FT_OP_W;
+localparam integer EL_FT_WD_MODE_LSB = EL_FT_WD_KIND_LSB + 2;
+localparam integer EL_FT_WD_ENTRY_LSB = EL_FT_WD_MODE_LSB + 2;
+localparam integer EL_FT_WD_SELECT_LSB = EL_FT_WD_ENTRY_LSB + 2;
+localparam integer EL_FT_WD_LEN_LSB = EL_FT_WD_SELECT_LSB + 1;
+localparam integer EL_FT_WD_VALUE_LSB = EL_FT_WD_LEN_LSB + 4;
+localparam integer EL_FT_WD_W = EL_FT_WD_VALUE_LSB + 64;
+
+// ============================================================================
+// Clear bursts
+// ============================================================================
+localparam integer EL_FT_CLEAR_BEATS = 16;
+
 /* verilator lint_on UNUSEDPARAM */
 
 `endif

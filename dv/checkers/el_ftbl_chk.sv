@@ -1,0 +1,128 @@
+// ============================================================================
+// el_ftbl_chk.sv : flow table lock and handshake checker
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_chk (
+    input logic clk,
+    input logic rst_n
+);
+
+  // ==========================================================================
+  // Lock table
+  // ==========================================================================
+  logic lock_conflict;
+
+  always_comb begin
+    lock_conflict = 1'b0;
+    for (int first = 0; first < EL_FT_OPS; first++) begin
+      for (int second = first + 1; second < EL_FT_OPS; second++) begin
+        if (el_ftbl.u_lock.lock_valid_q[first] && el_ftbl.u_lock.lock_valid_q[second]) begin
+          if (el_ftbl.u_lock.lock_first_q[first] == el_ftbl.u_lock.lock_first_q[second]) begin
+            lock_conflict = 1'b1;
+          end
+          if (el_ftbl.u_lock.lock_pair_q[second]
+              && el_ftbl.u_lock.lock_first_q[first] == el_ftbl.u_lock.lock_second_q[second]) begin
+            lock_conflict = 1'b1;
+          end
+          if (el_ftbl.u_lock.lock_pair_q[first]
+              && el_ftbl.u_lock.lock_second_q[first] == el_ftbl.u_lock.lock_first_q[second]) begin
+            lock_conflict = 1'b1;
+          end
+          if (el_ftbl.u_lock.lock_pair_q[first] && el_ftbl.u_lock.lock_pair_q[second]
+              && el_ftbl.u_lock.lock_second_q[first] == el_ftbl.u_lock.lock_second_q[second]) begin
+            lock_conflict = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // No two operations own one bucket
+  assert property (@(posedge clk) disable iff (!rst_n) !lock_conflict)
+  else $error("el_ftbl_chk: two operations hold one bucket");
+
+  // A lock is held exactly while its operation is active
+  for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_op
+    assert property (@(posedge clk) disable iff (!rst_n)
+        el_ftbl.u_lock.lock_valid_q[op] == (el_ftbl.op_phase[op] != EL_FT_FREE))
+    else $error("el_ftbl_chk: lock of operation %0d out of step with its phase", op);
+  end
+
+  // ==========================================================================
+  // DRAM responses
+  // ==========================================================================
+  // Write response for an operation with a write outstanding
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.axi_bvalid && !el_ftbl.clear_active_q |-> el_ftbl.op_writes[el_ftbl.axi_btag] != 2'd0)
+  else $error("el_ftbl_chk: write response without an outstanding write");
+
+  // Read data for an operation that waits for it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.r_valid_q |-> (el_ftbl.r_sig_beat || el_ftbl.r_slot_beat || el_ftbl.r_block_beat
+                              || el_ftbl.r_key_beat))
+  else $error("el_ftbl_chk: read data for an operation that does not wait for it");
+
+  // ==========================================================================
+  // Cache ports
+  // ==========================================================================
+  // Nothing accepted before the table is cleared
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.fc_req_ready |-> el_ftbl.table_ready_q)
+  else $error("el_ftbl_chk: request accepted before the table is ready");
+
+  // One probe at a time
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.fc_probe_rvalid |-> el_ftbl.probe_state_q == 2'd2)
+  else $error("el_ftbl_chk: probe answer without a probe");
+
+  el_hs_chk #(
+      .WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_LKS_W + EL_SLOT_W + EL_CTX_W)
+  ) u_response_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (el_ftbl.fc_rsp_valid),
+      .ready  (el_ftbl.fc_rsp_ready),
+      .payload({el_ftbl.fc_rsp_ctx, el_ftbl.fc_rsp_slot, el_ftbl.fc_rsp_status,
+                el_ftbl.fc_rsp_tag, el_ftbl.fc_rsp_kind})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_FP_W + EL_SLOT_W)
+  ) u_probe_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (el_ftbl.fc_probe_valid),
+      .ready  (el_ftbl.fc_probe_ready),
+      .payload({el_ftbl.fc_probe_fp, el_ftbl.fc_probe_slot})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_KEY_W + 2 * EL_BUCKET_W + EL_FP_W)
+  ) u_age_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (el_ftbl.fc_age_valid),
+      .ready  (el_ftbl.fc_age_ready),
+      .payload({el_ftbl.fc_age_key, el_ftbl.fc_age_bucket1, el_ftbl.fc_age_bucket2,
+                el_ftbl.fc_age_fp})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_EVENT_W)
+  ) u_event_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (el_ftbl.evq_valid),
+      .ready  (el_ftbl.evq_ready),
+      .payload(el_ftbl.evq_event)
+  );
+
+endmodule
+
+bind el_ftbl el_ftbl_chk u_ftbl_chk (
+    .clk  (clk),
+    .rst_n(rst_n)
+);

@@ -1,0 +1,915 @@
+// ============================================================================
+// tb_el_ftbl.sv : flow table testbench with DRAM and cache models
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+// Testbench arithmetic mixes address, index and counter widths on purpose.
+/* verilator lint_off WIDTH */
+// The models update their state immediately inside clocked processes.
+/* verilator lint_off BLKSEQ */
+// Model state starts from its declared value.
+/* verilator lint_off PROCASSINIT */
+// The models look only at the fields they check.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_el_ftbl;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int FLOWS_LOG2 = 16;
+  localparam int FLOWS = 48;
+  localparam int TABLE_BUCKETS = 8;
+  localparam int WATCHDOG = 400000;
+  localparam logic [EL_AXI_ADDR_W-1:0] SIG_BASE = 40'h01_0000_0000;
+  localparam logic [EL_AXI_ADDR_W-1:0] SLOT_BASE = 40'h02_0000_0000;
+  localparam logic [EL_BUCKET_W-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
+
+  // ==========================================================================
+  // Clock, reset, configuration
+  // ==========================================================================
+  logic clk;
+  // The reset feeds asynchronous flops and the disable of the assertions.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic [              1:0] cfg_untracked;
+  logic [    EL_TIME_W-1:0] cfg_idle_timeout;
+  logic [             15:0] cfg_sweep_rate;
+  logic [    EL_TIME_W-1:0] now;
+  logic                     init_start;
+  logic                     init_done;
+  logic                     gen_dec_valid;
+  logic [     EL_GEN_W-1:0] gen_dec_gen;
+  logic [              4:0] cnt_inc;
+  logic                     idle;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  logic                     req_valid;
+  logic                     req_ready;
+  logic [EL_FTQ_KIND_W-1:0] req_kind;
+  logic [ EL_FTQ_TAG_W-1:0] req_tag;
+  logic [     EL_KEY_W-1:0] req_key;
+  logic [  EL_BUCKET_W-1:0] req_bucket1;
+  logic [  EL_BUCKET_W-1:0] req_bucket2;
+  logic [      EL_FP_W-1:0] req_fp;
+  logic                     req_create;
+  logic [    EL_SLOT_W-1:0] req_slot;
+  logic [     EL_CTX_W-1:0] req_ctx;
+
+  logic                     rsp_valid;
+  logic                     rsp_ready;
+  logic [EL_FTQ_KIND_W-1:0] rsp_kind;
+  logic [ EL_FTQ_TAG_W-1:0] rsp_tag;
+  logic [     EL_LKS_W-1:0] rsp_status;
+  logic [    EL_SLOT_W-1:0] rsp_slot;
+  logic [     EL_CTX_W-1:0] rsp_ctx;
+
+  logic                     probe_valid;
+  logic                     probe_ready;
+  logic [      EL_FP_W-1:0] probe_fp;
+  logic [    EL_SLOT_W-1:0] probe_slot;
+  logic                     probe_rvalid;
+  logic                     probe_hit;
+
+  logic                     age_valid;
+  logic                     age_ready;
+  logic [     EL_KEY_W-1:0] age_key;
+  logic [  EL_BUCKET_W-1:0] age_bucket1;
+  logic [  EL_BUCKET_W-1:0] age_bucket2;
+  logic [      EL_FP_W-1:0] age_fp;
+
+  logic                     evq_valid;
+  logic                     evq_ready;
+  logic [   EL_EVENT_W-1:0] evq_event;
+
+  logic                     awvalid;
+  logic                     awready;
+  logic [ EL_AXI_TAG_W-1:0] awtag;
+  logic [EL_AXI_ADDR_W-1:0] awaddr;
+  logic [ EL_AXI_LEN_W-1:0] awlen;
+  logic                     wvalid;
+  logic                     wready;
+  logic [EL_AXI_DATA_W-1:0] wdata;
+  logic                     wlast;
+  logic                     bvalid;
+  logic                     bready;
+  logic [ EL_AXI_TAG_W-1:0] btag;
+  logic                     arvalid;
+  logic                     arready;
+  logic [ EL_AXI_TAG_W-1:0] artag;
+  logic [EL_AXI_ADDR_W-1:0] araddr;
+  logic [ EL_AXI_LEN_W-1:0] arlen;
+  logic                     rvalid;
+  logic                     rready;
+  logic [ EL_AXI_TAG_W-1:0] rtag;
+  logic [EL_AXI_DATA_W-1:0] rdata;
+  logic                     rlast;
+
+  el_ftbl #(
+      .FLOWS_LOG2(FLOWS_LOG2)
+  ) el_ftbl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fc_req_valid    (req_valid),
+      .fc_req_ready    (req_ready),
+      .fc_req_kind     (req_kind),
+      .fc_req_tag      (req_tag),
+      .fc_req_key      (req_key),
+      .fc_req_bucket1  (req_bucket1),
+      .fc_req_bucket2  (req_bucket2),
+      .fc_req_fp       (req_fp),
+      .fc_req_create   (req_create),
+      .fc_req_slot     (req_slot),
+      .fc_req_ctx      (req_ctx),
+      .fc_rsp_valid    (rsp_valid),
+      .fc_rsp_ready    (rsp_ready),
+      .fc_rsp_kind     (rsp_kind),
+      .fc_rsp_tag      (rsp_tag),
+      .fc_rsp_status   (rsp_status),
+      .fc_rsp_slot     (rsp_slot),
+      .fc_rsp_ctx      (rsp_ctx),
+      .fc_probe_valid  (probe_valid),
+      .fc_probe_ready  (probe_ready),
+      .fc_probe_fp     (probe_fp),
+      .fc_probe_slot   (probe_slot),
+      .fc_probe_rvalid (probe_rvalid),
+      .fc_probe_hit    (probe_hit),
+      .fc_age_valid    (age_valid),
+      .fc_age_ready    (age_ready),
+      .fc_age_key      (age_key),
+      .fc_age_bucket1  (age_bucket1),
+      .fc_age_bucket2  (age_bucket2),
+      .fc_age_fp       (age_fp),
+      .axi_awvalid     (awvalid),
+      .axi_awready     (awready),
+      .axi_awtag       (awtag),
+      .axi_awaddr      (awaddr),
+      .axi_awlen       (awlen),
+      .axi_wvalid      (wvalid),
+      .axi_wready      (wready),
+      .axi_wdata       (wdata),
+      .axi_wlast       (wlast),
+      .axi_bvalid      (bvalid),
+      .axi_bready      (bready),
+      .axi_btag        (btag),
+      .axi_bresp       (2'b00),
+      .axi_arvalid     (arvalid),
+      .axi_arready     (arready),
+      .axi_artag       (artag),
+      .axi_araddr      (araddr),
+      .axi_arlen       (arlen),
+      .axi_rvalid      (rvalid),
+      .axi_rready      (rready),
+      .axi_rtag        (rtag),
+      .axi_rdata       (rdata),
+      .axi_rresp       (2'b00),
+      .axi_rlast       (rlast),
+      .evq_valid       (evq_valid),
+      .evq_ready       (evq_ready),
+      .evq_event       (evq_event),
+      .cfg_sig_base    (SIG_BASE),
+      .cfg_slot_base   (SLOT_BASE),
+      .cfg_untracked   (cfg_untracked),
+      .cfg_idle_timeout(cfg_idle_timeout),
+      .cfg_sweep_rate  (cfg_sweep_rate),
+      .tick            (1'b0),
+      .now             (now),
+      .init_start      (init_start),
+      .init_done       (init_done),
+      .gen_dec_valid   (gen_dec_valid),
+      .gen_dec_gen     (gen_dec_gen),
+      .cnt_inc         (cnt_inc),
+      .idle            (idle)
+  );
+
+  el_axi_chk #(
+      .ID_WIDTH  (EL_AXI_TAG_W),
+      .CLIENT_LSB(EL_AXI_TAG_W)
+  ) u_axi_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awtag),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (3'd5),
+      .awburst(2'b01),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  ({32{1'b1}}),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (btag),
+      .bresp  (2'b00),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (artag),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (3'd5),
+      .arburst(2'b01),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rtag),
+      .rdata  (rdata),
+      .rresp  (2'b00),
+      .rlast  (rlast)
+  );
+
+  // ==========================================================================
+  // Errors and watchdog
+  // ==========================================================================
+  int errors = 0;
+  longint cycle = 0;
+  string test_name;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cycle);
+    end
+  end
+
+  // ==========================================================================
+  // DRAM model
+  // ==========================================================================
+  typedef struct {
+    logic [EL_AXI_TAG_W-1:0] tag;
+    longint                  word;
+    int                      beats;
+    longint                  due;
+  } burst_t;
+
+  typedef struct {
+    logic [EL_AXI_TAG_W-1:0] tag;
+    longint                  due;
+  } ack_t;
+
+  logic   [EL_AXI_DATA_W-1:0] memory       [longint];
+  burst_t                     reads        [$];
+  burst_t                     writes       [$];
+  ack_t                       acks         [$];
+  burst_t                     active_read;
+  bit                         read_busy = 0;
+  int                         read_beat = 0;
+  int                         write_beat = 0;
+  int                         ready_percent = 70;
+
+  function automatic logic [EL_AXI_DATA_W-1:0] memory_word(longint word);
+    if (memory.exists(word)) return memory[word];
+    return {8{$urandom()}};
+  endfunction
+
+  function automatic bit tag_older(int position, logic [EL_AXI_TAG_W-1:0] tag);
+    for (int index = 0; index < position; index++) begin
+      if (reads[index].tag == tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit ack_older(int position, logic [EL_AXI_TAG_W-1:0] tag);
+    for (int index = 0; index < position; index++) begin
+      if (acks[index].tag == tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      acks.delete();
+      read_busy  <= 0;
+      rvalid     <= 1'b0;
+      bvalid     <= 1'b0;
+      arready    <= 1'b0;
+      awready    <= 1'b0;
+      wready     <= 1'b0;
+      write_beat <= 0;
+    end else begin
+      // address channels
+      if (arvalid && arready) begin
+        burst_t burst;
+        burst.tag = artag;
+        burst.word = longint'(araddr >> 5);
+        burst.beats = int'(arlen) + 1;
+        burst.due = cycle + 8 + longint'($urandom_range(0, 40));
+        reads.push_back(burst);
+      end
+      if (awvalid && awready) begin
+        burst_t burst;
+        burst.tag = awtag;
+        burst.word = longint'(awaddr >> 5);
+        burst.beats = int'(awlen) + 1;
+        burst.due = 0;
+        writes.push_back(burst);
+      end
+      arready <= ($urandom_range(0, 99) < ready_percent);
+      awready <= ($urandom_range(0, 99) < ready_percent);
+
+      // write data
+      if (wvalid && wready) begin
+        if (writes.size() == 0) begin
+          fail("write data without an address");
+        end else begin
+          memory[writes[0].word+write_beat] = wdata;
+          if ((write_beat + 1 == writes[0].beats) != wlast) fail("write last flag misplaced");
+          if (write_beat + 1 == writes[0].beats) begin
+            ack_t ack;
+            ack.tag = writes[0].tag;
+            ack.due = cycle + 4 + longint'($urandom_range(0, 30));
+            acks.push_back(ack);
+            void'(writes.pop_front());
+            write_beat <= 0;
+          end else begin
+            write_beat <= write_beat + 1;
+          end
+        end
+      end
+      wready <= ($urandom_range(0, 99) < ready_percent);
+
+      // write responses, any order across tags
+      if (!bvalid || bready) begin
+        bvalid <= 1'b0;
+        for (int index = 0; index < acks.size(); index++) begin
+          if (acks[index].due <= cycle && !ack_older(index, acks[index].tag)
+              && $urandom_range(0, 3) != 0) begin
+            bvalid <= 1'b1;
+            btag   <= acks[index].tag;
+            acks.delete(index);
+            break;
+          end
+        end
+      end
+
+      // read data, any order across tags
+      if (!rvalid || rready) begin
+        rvalid <= 1'b0;
+        if (!read_busy) begin
+          for (int index = 0; index < reads.size(); index++) begin
+            if (reads[index].due <= cycle && !tag_older(index, reads[index].tag)
+                && $urandom_range(0, 2) != 0) begin
+              active_read = reads[index];
+              reads.delete(index);
+              read_busy = 1;
+              read_beat = 0;
+              break;
+            end
+          end
+        end
+        if (read_busy && $urandom_range(0, 4) != 0) begin
+          rvalid    <= 1'b1;
+          rtag      <= active_read.tag;
+          rdata     <= memory_word(active_read.word + read_beat);
+          rlast     <= read_beat + 1 == active_read.beats;
+          read_beat = read_beat + 1;
+          if (read_beat == active_read.beats) read_busy = 0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Flows and the reference table
+  // ==========================================================================
+  typedef enum int {
+    FLOW_OFF,
+    FLOW_LOOKUP,
+    FLOW_ON
+  } flow_state_t;
+
+  logic        [     EL_KEY_W-1:0] flow_key      [FLOWS];
+  logic        [      EL_FP_W-1:0] flow_fp       [FLOWS];
+  logic        [  EL_BUCKET_W-1:0] flow_bucket1  [FLOWS];
+  logic        [  EL_BUCKET_W-1:0] flow_bucket2  [FLOWS];
+  flow_state_t                     flow_state    [FLOWS];
+  logic        [    EL_SLOT_W-1:0] flow_slot     [FLOWS];
+  logic        [     EL_CTX_W-1:0] flow_ctx      [FLOWS];
+  int                              flow_pending  [FLOWS];
+
+  bit                              table_valid   [TABLE_BUCKETS*4];
+  int                              table_flow    [TABLE_BUCKETS*4];
+  logic        [     EL_CTX_W-1:0] table_ctx     [TABLE_BUCKETS*4];
+
+  function automatic logic [EL_BUCKET_W-1:0] distance(logic [EL_FP_W-1:0] fp);
+    logic [EL_BUCKET_W-1:0] value = (fp[22:0] ^ fp[46:24]) & BUCKET_MASK;
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  task automatic make_flows();
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      logic [22:0] high = 23'($urandom());
+      logic [EL_BUCKET_W-1:0] step = EL_BUCKET_W'($urandom_range(1, TABLE_BUCKETS - 1));
+      logic [22:0] low = high ^ {8'($urandom()), step[14:0]};
+      flow_fp[flow] = {1'($urandom()), high, 1'($urandom()), low};
+      flow_bucket1[flow] = EL_BUCKET_W'($urandom_range(0, TABLE_BUCKETS - 1));
+      flow_bucket2[flow] = flow_bucket1[flow] ^ distance(flow_fp[flow]);
+      for (int word = 0; word < 10; word++) flow_key[flow][word*32+:32] = $urandom();
+      flow_key[flow][EL_KEY_W-1:288] = 9'($urandom());
+      flow_state[flow] = FLOW_OFF;
+      flow_pending[flow] = 0;
+    end
+    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) table_valid[slot] = 0;
+  endtask
+
+  function automatic logic [EL_CTX_W-1:0] random_ctx(bit held);
+    logic [EL_CTX_W-1:0] value;
+    for (int word = 0; word < 16; word++) value[word*32+:32] = $urandom();
+    value[EL_CTX_SEEN_LSB+:EL_TIME_W] = now;
+    value[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] = held ? 4'd2 : 4'd0;
+    value[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] = 4'd0;
+    return value;
+  endfunction
+
+  function automatic int table_find(int flow);
+    for (int side = 0; side < 2; side++) begin
+      int bucket = int'(side == 0 ? flow_bucket1[flow] : flow_bucket2[flow]);
+      for (int entry = 0; entry < 4; entry++) begin
+        if (table_valid[bucket*4+entry] && table_flow[bucket*4+entry] == flow) return bucket * 4 + entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int table_space(int flow);
+    for (int side = 0; side < 2; side++) begin
+      int bucket = int'(side == 0 ? flow_bucket1[flow] : flow_bucket2[flow]);
+      for (int entry = 0; entry < 4; entry++) begin
+        if (!table_valid[bucket*4+entry]) return bucket * 4 + entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Requests and expected responses
+  // ==========================================================================
+  typedef struct {
+    logic [EL_FTQ_KIND_W-1:0] kind;
+    int                       flow;
+    bit                       create;
+    logic [EL_SLOT_W-1:0]     slot;
+    logic [EL_CTX_W-1:0]      ctx;
+    logic [EL_LKS_W-1:0]      status;
+    longint                   order;
+    int                       bucket_a;
+    int                       bucket_b;
+  } request_t;
+
+  request_t send_queue [$];
+  request_t outstanding[$];
+  longint   order_next = 0;
+  int       count_new = 0;
+  int       count_full = 0;
+  int       count_delete = 0;
+  int       count_responses = 0;
+
+  // Expected values come from the reference table in request order, which is
+  // the order in which the table accepts requests.
+  task automatic request(input logic [EL_FTQ_KIND_W-1:0] kind, input int flow, input bit create,
+                         input logic [EL_CTX_W-1:0] ctx);
+    request_t item;
+    int       slot;
+    item.kind = kind;
+    item.flow = flow;
+    item.create = create;
+    item.ctx = ctx;
+    item.order = order_next++;
+    item.status = EL_LKS_HIT;
+    item.slot = flow_slot[flow];
+    if (kind == EL_FTQ_LOOKUP) begin
+      item.bucket_a = int'(flow_bucket1[flow]);
+      item.bucket_b = int'(flow_bucket2[flow]);
+      slot = table_find(flow);
+      if (slot >= 0) begin
+        item.status = EL_LKS_HIT;
+        item.slot = EL_SLOT_W'(slot);
+        item.ctx = table_ctx[slot];
+      end else if (!create && cfg_untracked != 2'd0) begin
+        item.status = EL_LKS_ABSENT;
+      end else begin
+        slot = table_space(flow);
+        if (slot >= 0) begin
+          item.status = EL_LKS_NEW;
+          item.slot = EL_SLOT_W'(slot);
+          item.ctx = '0;
+          table_valid[slot] = 1;
+          table_flow[slot] = flow;
+          table_ctx[slot] = '0;
+        end else begin
+          item.status = EL_LKS_FULL;
+        end
+      end
+    end else begin
+      item.bucket_a = int'(flow_slot[flow] >> 2);
+      item.bucket_b = item.bucket_a;
+      if (!table_valid[flow_slot[flow]] || table_flow[flow_slot[flow]] != flow) begin
+        fail($sformatf("testbench sent a request for slot %0d that flow %0d does not own",
+                       flow_slot[flow], flow));
+      end
+      if (kind == EL_FTQ_WRITE) table_ctx[flow_slot[flow]] = ctx;
+      else table_valid[flow_slot[flow]] = 0;
+    end
+    flow_pending[flow]++;
+    send_queue.push_back(item);
+    outstanding.push_back(item);
+  endtask
+
+  // request driver
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      if (req_valid && req_ready) begin
+        void'(send_queue.pop_front());
+        req_valid <= 1'b0;
+      end
+      if ((!req_valid || req_ready) && send_queue.size() > 0 && $urandom_range(0, 3) != 0) begin
+        automatic request_t item = send_queue[0];
+        req_valid   <= 1'b1;
+        req_kind    <= item.kind;
+        req_tag     <= EL_FTQ_TAG_W'(item.flow);
+        req_key     <= flow_key[item.flow];
+        req_bucket1 <= flow_bucket1[item.flow];
+        req_bucket2 <= flow_bucket2[item.flow];
+        req_fp      <= flow_fp[item.flow];
+        req_create  <= item.create;
+        req_slot    <= item.slot;
+        req_ctx     <= item.ctx;
+      end
+    end
+  end
+
+  // response checker
+  bit hold_responses = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_ready <= 1'b0;
+    end else begin
+      rsp_ready <= !hold_responses && $urandom_range(0, 3) != 0;
+      if (rsp_valid && rsp_ready) begin
+        automatic int found = -1;
+        count_responses++;
+        for (int index = 0; index < outstanding.size(); index++) begin
+          if (outstanding[index].kind == rsp_kind && outstanding[index].flow == int'(rsp_tag)) begin
+            found = index;
+            break;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected response kind %0d tag %0d", rsp_kind, rsp_tag));
+        end else begin
+          automatic request_t item = outstanding[found];
+          for (int index = 0; index < found; index++) begin
+            if (outstanding[index].bucket_a == item.bucket_a || outstanding[index].bucket_a == item.bucket_b
+                || outstanding[index].bucket_b == item.bucket_a || outstanding[index].bucket_b == item.bucket_b) begin
+              fail($sformatf("response for flow %0d overtook an earlier request on its buckets", item.flow));
+            end
+          end
+          if (item.kind == EL_FTQ_LOOKUP) begin
+            if (rsp_status != item.status) begin
+              fail($sformatf("flow %0d status %0d, expected %0d", item.flow, rsp_status, item.status));
+            end else if (item.status == EL_LKS_HIT || item.status == EL_LKS_NEW) begin
+              if (rsp_slot != item.slot) fail($sformatf("flow %0d slot %0d, expected %0d", item.flow, rsp_slot, item.slot));
+              if (rsp_ctx != item.ctx) fail($sformatf("flow %0d context differs", item.flow));
+            end
+            if (rsp_status == EL_LKS_NEW) count_new++;
+            if (rsp_status == EL_LKS_FULL) count_full++;
+            if (rsp_status == EL_LKS_HIT || rsp_status == EL_LKS_NEW) begin
+              flow_state[item.flow] = FLOW_ON;
+              flow_slot[item.flow] = rsp_slot;
+              flow_ctx[item.flow] = rsp_ctx;
+            end else begin
+              flow_state[item.flow] = FLOW_OFF;
+            end
+          end else if (item.kind == EL_FTQ_DELETE) begin
+            count_delete++;
+          end
+          flow_pending[item.flow]--;
+          outstanding.delete(found);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Probe, aged flows, events, counters
+  // ==========================================================================
+  int count_probe_hit = 0;
+  int count_probe_miss = 0;
+  int count_events = 0;
+  int count_insert_pulses = 0;
+  int count_full_pulses = 0;
+  int count_delete_pulses = 0;
+  int count_aged_pulses = 0;
+  int count_gen_dec = 0;
+  logic [EL_GEN_W-1:0] last_gen_dec;
+  logic [EL_CTX_W-1:0] idle_ctx;
+  int aged_loads [$];
+
+  function automatic bit on_chip(logic [EL_FP_W-1:0] fp);
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      if (flow_fp[flow] == fp) return flow_state[flow] != FLOW_OFF || flow_pending[flow] != 0;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_ready  <= 1'b0;
+      probe_rvalid <= 1'b0;
+      age_ready    <= 1'b0;
+      evq_ready    <= 1'b0;
+    end else begin
+      probe_rvalid <= 1'b0;
+      probe_ready  <= $urandom_range(0, 1) != 0;
+      if (probe_valid && probe_ready) begin
+        probe_rvalid <= 1'b1;
+        probe_hit    <= on_chip(probe_fp);
+        if (on_chip(probe_fp)) count_probe_hit++;
+        else count_probe_miss++;
+      end
+      age_ready <= $urandom_range(0, 1) != 0;
+      if (age_valid && age_ready) begin
+        automatic int match = -1;
+        for (int flow = 0; flow < FLOWS; flow++) if (flow_fp[flow] == age_fp) match = flow;
+        if (match < 0) fail("aged load for an unknown fingerprint");
+        else begin
+          if (age_key != flow_key[match]) fail("aged load key differs");
+          if (!((age_bucket1 == flow_bucket1[match] && age_bucket2 == flow_bucket2[match])
+                || (age_bucket1 == flow_bucket2[match] && age_bucket2 == flow_bucket1[match])))
+            fail("aged load buckets differ");
+          aged_loads.push_back(match);
+        end
+      end
+      evq_ready <= $urandom_range(0, 1) != 0;
+      if (evq_valid && evq_ready) begin
+        count_events++;
+        if (evq_event[EL_EV_TYPE_LSB+:8] != EL_EVT_TABLE_FULL) fail("unexpected event type");
+      end
+      if (cnt_inc[0]) count_insert_pulses++;
+      if (cnt_inc[2]) count_full_pulses++;
+      if (cnt_inc[3]) count_delete_pulses++;
+      if (cnt_inc[4]) count_aged_pulses++;
+      if (gen_dec_valid) begin
+        count_gen_dec++;
+        last_gen_dec = gen_dec_gen;
+      end
+      if (cnt_inc[1]) fail("kick-out counted without a kick-out engine");
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_drained();
+    int guard = 0;
+    while ((send_queue.size() != 0 || outstanding.size() != 0 || req_valid) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000) fail("requests never drained");
+  endtask
+
+  task automatic initialize();
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(3);
+    if (req_ready) fail("request accepted before the table is cleared");
+    @(negedge clk);
+    init_start = 1'b1;
+    @(negedge clk);
+    init_start = 1'b0;
+    while (!init_done) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic check_memory();
+    for (int bucket = 0; bucket < TABLE_BUCKETS; bucket++) begin
+      logic [EL_AXI_DATA_W-1:0] block = memory_word(longint'((SIG_BASE >> 5) + bucket));
+      for (int entry = 0; entry < 4; entry++) begin
+        int slot = bucket * 4 + entry;
+        logic [63:0] word = block[entry*64+:64];
+        if (word[EL_SIGE_VALID] != table_valid[slot]) begin
+          fail($sformatf("slot %0d valid %0d in DRAM, expected %0d", slot, word[EL_SIGE_VALID], table_valid[slot]));
+        end else if (table_valid[slot]) begin
+          int flow = table_flow[slot];
+          longint base = longint'((SLOT_BASE >> 5) + slot * 4);
+          if (word[EL_SIGE_FP_LSB+:EL_FP_W] != flow_fp[flow]) fail($sformatf("slot %0d fingerprint differs", slot));
+          if ({memory_word(base + 1), memory_word(base)} != {{(512 - EL_KEY_W) {1'b0}}, flow_key[flow]})
+            fail($sformatf("slot %0d key differs", slot));
+          if ({memory_word(base + 3), memory_word(base + 2)} != table_ctx[slot])
+            fail($sformatf("slot %0d context differs", slot));
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [EL_AXI_DATA_W-1:0] signature_block(int bucket);
+    return memory_word(longint'((SIG_BASE >> 5) + bucket));
+  endfunction
+
+  // random traffic with races between write-backs, deletes and lookups
+  task automatic run_random(input int steps);
+    for (int step = 0; step < steps; step++) begin
+      int flow = $urandom_range(0, FLOWS - 1);
+      int action = $urandom_range(0, 9);
+      if (step % 250 == 0) begin
+        wait_drained();
+        cfg_untracked = (step % 500 == 0) ? 2'd0 : 2'd1;
+      end
+      case (flow_state[flow])
+        FLOW_OFF: begin
+          if (flow_pending[flow] <= 1) begin
+            flow_state[flow] = FLOW_LOOKUP;
+            request(EL_FTQ_LOOKUP, flow, $urandom_range(0, 4) != 0, '0);
+          end
+        end
+        FLOW_ON: begin
+          if (action < 4) begin
+            flow_ctx[flow] = random_ctx(0);
+          end else if (action < 8) begin
+            flow_state[flow] = FLOW_OFF;
+            request(EL_FTQ_WRITE, flow, 0, flow_ctx[flow]);
+            if (action == 7) begin
+              flow_state[flow] = FLOW_LOOKUP;
+              request(EL_FTQ_LOOKUP, flow, 0, '0);
+            end
+          end else begin
+            flow_state[flow] = FLOW_OFF;
+            request(EL_FTQ_DELETE, flow, 0, '0);
+            if (action == 9) begin
+              flow_state[flow] = FLOW_LOOKUP;
+              request(EL_FTQ_LOOKUP, flow, 1, '0);
+            end
+          end
+        end
+        default: ;
+      endcase
+      wait_cycles($urandom_range(0, 3));
+      while (send_queue.size() > 8) @(posedge clk);
+    end
+    wait_drained();
+  endtask
+
+  // Murphi counterexample: a lookup behind a delete must see the delete
+  task automatic run_delete_then_lookup();
+    for (int round = 0; round < 20; round++) begin
+      int flow = round % FLOWS;
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) continue;
+      flow_state[flow] = FLOW_OFF;
+      request(EL_FTQ_DELETE, flow, 0, '0);
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] == FLOW_ON) begin
+        flow_state[flow] = FLOW_OFF;
+        request(EL_FTQ_WRITE, flow, 0, random_ctx(0));
+        wait_drained();
+      end
+    end
+  endtask
+
+  // Murphi counterexample: a delete may not pass the write-back before it
+  task automatic run_writeback_delete_order();
+    cfg_untracked = 2'd1;
+    for (int round = 0; round < 20; round++) begin
+      int flow = round % FLOWS;
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) continue;
+      flow_state[flow] = FLOW_OFF;
+      request(EL_FTQ_WRITE, flow, 0, random_ctx(0));
+      request(EL_FTQ_LOOKUP, flow, 0, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) begin
+        fail("lookup behind a write-back missed the flow");
+        continue;
+      end
+      flow_state[flow] = FLOW_OFF;
+      request(EL_FTQ_WRITE, flow, 0, random_ctx(0));
+      request(EL_FTQ_DELETE, flow, 0, '0);
+      request(EL_FTQ_LOOKUP, flow, 0, '0);
+      wait_drained();
+    end
+  endtask
+
+  // Murphi counterexamples: the sweep skips cached flows and flows whose
+  // lookup answer is still on its way, deletes idle ones and loads held ones
+  task automatic run_sweep();
+    int cached = 0;
+    int idle_flow = 1;
+    int held = 2;
+    int answering = 3;
+    for (int flow = 0; flow < 4; flow++) begin
+      flow_bucket1[flow] = EL_BUCKET_W'(flow);
+      flow_bucket2[flow] = EL_BUCKET_W'(flow) ^ distance(flow_fp[flow]);
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_slot[flow] >> 2 != flow) fail("sweep flow not in its first bucket");
+    end
+    flow_state[idle_flow] = FLOW_OFF;
+    idle_ctx = random_ctx(0);
+    request(EL_FTQ_WRITE, idle_flow, 0, idle_ctx);
+    flow_state[held] = FLOW_OFF;
+    request(EL_FTQ_WRITE, held, 0, random_ctx(1));
+    flow_state[answering] = FLOW_OFF;
+    request(EL_FTQ_WRITE, answering, 0, random_ctx(0));
+    wait_drained();
+
+    now = now + 150;
+    wait_cycles(4);
+    hold_responses = 1;
+    flow_state[answering] = FLOW_LOOKUP;
+    request(EL_FTQ_LOOKUP, answering, 0, '0);
+    while (send_queue.size() != 0 || req_valid) @(posedge clk);
+    wait_cycles(200);
+    cfg_sweep_rate = 16'd4;
+    while (el_ftbl.sweep_bucket_q < 6) @(posedge clk);
+    while (el_ftbl.sweep_active_q) @(posedge clk);
+    cfg_sweep_rate = 16'd0;
+    hold_responses = 0;
+    wait_drained();
+    wait_cycles(50);
+
+    table_valid[flow_slot[idle_flow]] = 0;
+    check_memory();
+    if (count_aged_pulses != 1) fail($sformatf("%0d flows aged, expected 1", count_aged_pulses));
+    if (count_gen_dec != 1) fail("generation count not decremented once");
+    else if (last_gen_dec != idle_ctx[EL_CTX_GEN_LSB]) fail("aged flow decremented the wrong generation");
+    if (aged_loads.size() != 1 || aged_loads[0] != held) fail("held flow not loaded through the cache");
+    if (count_probe_hit < 2) fail("cached and answering flows not probed");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    rst_n = 1'b0;
+    cfg_untracked = 2'd0;
+    cfg_idle_timeout = 32'd100;
+    cfg_sweep_rate = 16'd0;
+    now = 32'd0;
+    init_start = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    make_flows();
+    initialize();
+    case (test_name)
+      "random": begin
+        run_random(6000);
+        wait_cycles(100);
+        check_memory();
+        if (count_new == 0 || count_full == 0) fail("random traffic missed inserts or a full table");
+      end
+      "delete_then_lookup": run_delete_then_lookup();
+      "writeback_delete_order": run_writeback_delete_order();
+      "sweep": run_sweep();
+      default: fail({"unknown test ", test_name});
+    endcase
+    wait_cycles(100);
+    if (count_insert_pulses != count_new) fail("insert counter differs from NEW answers");
+    if (count_full_pulses != count_full || count_events != count_full) fail("table-full count or events differ");
+    if (count_delete_pulses != count_delete) fail("delete counter differs from delete answers");
+    if (!idle) fail("table not idle at the end");
+    if (errors == 0) begin
+      $display("PASS %s: %0d responses, %0d new, %0d full, %0d deletes", test_name, count_responses,
+               count_new, count_full, count_delete);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    end
+  end
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on WIDTH */

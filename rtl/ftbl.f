@@ -1,0 +1,3 @@
+rtl/ftbl/el_ftbl_lock.v
+rtl/ftbl/el_ftbl_wdata.v
+rtl/ftbl/el_ftbl.v

@@ -1,0 +1,115 @@
+// ============================================================================
+// el_ftbl_lock.v : bucket lock table of the flow table
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_lock (
+    input wire clk,
+    input wire rst_n,
+
+    // lock set by an allocated operation
+    input wire                   set_valid,
+    input wire [ EL_FT_OP_W-1:0] set_op,
+    input wire [EL_BUCKET_W-1:0] set_bucket1,
+    input wire [EL_BUCKET_W-1:0] set_bucket2,
+    input wire                   set_pair,
+
+    // release by a finished operation
+    input wire                  clear_valid,
+    input wire [EL_FT_OP_W-1:0] clear_op,
+
+    // request at the head
+    input  wire [EL_BUCKET_W-1:0] query_bucket1,
+    input  wire [EL_BUCKET_W-1:0] query_bucket2,
+    input  wire                   query_pair,
+    output wire                   query_busy,
+
+    // sweep bucket
+    input  wire [EL_BUCKET_W-1:0] sweep_bucket,
+    output wire                   sweep_busy,
+
+    // held locks
+    output wire [            EL_FT_OPS-1:0] lock_valid,
+    output wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
+    output wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2
+);
+
+  // ==========================================================================
+  // Lock entries
+  // ==========================================================================
+  reg     [  EL_FT_OPS-1:0] lock_valid_q;
+  reg     [  EL_FT_OPS-1:0] lock_pair_q;
+  reg     [EL_BUCKET_W-1:0] lock_first_q [0:EL_FT_OPS-1];
+  reg     [EL_BUCKET_W-1:0] lock_second_q[0:EL_FT_OPS-1];
+
+  integer                   index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid_q <= {EL_FT_OPS{1'b0}};
+      lock_pair_q  <= {EL_FT_OPS{1'b0}};
+    end else begin
+      if (clear_valid) begin
+        lock_valid_q[clear_op] <= 1'b0;
+      end
+      if (set_valid) begin
+        lock_valid_q[set_op] <= 1'b1;
+        lock_pair_q[set_op]  <= set_pair;
+      end
+    end
+  end
+
+  // Bucket values are data: only entries with a valid bit are compared.
+  always @(posedge clk) begin
+    if (set_valid) begin
+      lock_first_q[set_op]  <= set_bucket1;
+      lock_second_q[set_op] <= set_bucket2;
+    end
+  end
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+  reg query_hit;
+  reg sweep_hit;
+
+  always @(*) begin
+    query_hit = 1'b0;
+    sweep_hit = 1'b0;
+    for (index = 0; index < EL_FT_OPS; index = index + 1) begin
+      if (lock_valid_q[index]) begin
+        if (lock_first_q[index] == query_bucket1 ||
+            (lock_pair_q[index] && lock_second_q[index] == query_bucket1)) begin
+          query_hit = 1'b1;
+        end
+        if (query_pair && (lock_first_q[index] == query_bucket2 ||
+            (lock_pair_q[index] && lock_second_q[index] == query_bucket2))) begin
+          query_hit = 1'b1;
+        end
+        if (lock_first_q[index] == sweep_bucket ||
+            (lock_pair_q[index] && lock_second_q[index] == sweep_bucket)) begin
+          sweep_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign query_busy = query_hit;
+  assign sweep_busy = sweep_hit;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  genvar slot;
+  generate
+    for (slot = 0; slot < EL_FT_OPS; slot = slot + 1) begin : g_out
+      assign lock_bucket1[slot*EL_BUCKET_W+:EL_BUCKET_W] = lock_first_q[slot];
+      assign lock_bucket2[slot*EL_BUCKET_W+:EL_BUCKET_W] = lock_second_q[slot];
+    end
+  endgenerate
+
+  assign lock_valid = lock_valid_q;
+
+endmodule

@@ -1,0 +1,243 @@
+// ============================================================================
+// el_ftbl_wdata.v : write-data engine of the flow table
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_wdata (
+    input wire clk,
+    input wire rst_n,
+
+    // descriptors in write-address order
+    input  wire                  desc_valid,
+    output wire                  desc_ready,
+    input  wire [EL_FT_WD_W-1:0] desc,
+
+    // operation data written at accept
+    input wire                  key_we,
+    input wire [EL_FT_OP_W-1:0] key_addr,
+    input wire [  EL_KEY_W-1:0] key_data,
+    input wire                  ctx_we,
+    input wire [EL_FT_OP_W-1:0] ctx_addr,
+    input wire [  EL_CTX_W-1:0] ctx_data,
+
+    // signature blocks written by the read path
+    input wire                     sig_we,
+    input wire [     EL_FT_OP_W:0] sig_addr,
+    input wire [EL_AXI_DATA_W-1:0] sig_data,
+
+    // write data channel
+    output wire                     axi_wvalid,
+    input  wire                     axi_wready,
+    output wire [EL_AXI_DATA_W-1:0] axi_wdata,
+    output wire                     axi_wlast,
+
+    output wire idle
+);
+
+  // ==========================================================================
+  // Descriptor queue
+  // ==========================================================================
+  wire                  queue_valid;
+  wire                  queue_ready;
+  wire [EL_FT_WD_W-1:0] queue_desc;
+  wire [           2:0] queue_count;
+
+  el_fifo #(
+      .WIDTH(EL_FT_WD_W),
+      .DEPTH(4)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_valid),
+      .in_ready (desc_ready),
+      .in_data  (desc),
+      .out_valid(queue_valid),
+      .out_ready(queue_ready),
+      .out_data (queue_desc),
+      .count    (queue_count)
+  );
+
+  // ==========================================================================
+  // Engine state
+  // ==========================================================================
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_LOAD = 2'd1;
+  localparam [1:0] STATE_SEND = 2'd2;
+
+  reg  [              1:0] wd_state_q;
+  reg  [              1:0] wd_kind;
+  reg  [              1:0] wd_mode;
+  reg  [              1:0] wd_entry;
+  reg  [              3:0] wd_len;
+  reg  [             63:0] wd_value;
+  reg  [              3:0] wd_beat_q;
+  reg  [EL_AXI_DATA_W-1:0] wd_data_q;
+  reg                      wd_valid_q;
+  wire                     wd_last = wd_beat_q == wd_len;
+  wire                     wd_take = wd_valid_q && axi_wready;
+
+  assign queue_ready = wd_state_q == STATE_IDLE;
+
+  // ==========================================================================
+  // Data memories
+  // ==========================================================================
+  wire                     read_enable = queue_valid && queue_ready;
+  wire [   EL_FT_OP_W-1:0] read_op = queue_desc[EL_FT_WD_OP_LSB+:EL_FT_OP_W];
+  wire [     EL_FT_OP_W:0] read_block = {read_op, queue_desc[EL_FT_WD_SELECT_LSB]};
+  wire [     EL_KEY_W-1:0] key_word;
+  wire [EL_AXI_DATA_W-1:0] ctx_low;
+  wire [EL_AXI_DATA_W-1:0] ctx_high;
+  wire [EL_AXI_DATA_W-1:0] sig_block;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_KEY_W),
+      .DEPTH(EL_FT_OPS)
+  ) u_key (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_op),
+      .rdata(key_word),
+      .we   (key_we),
+      .waddr(key_addr),
+      .wdata(key_data)
+  );
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(EL_FT_OPS)
+  ) u_ctx_low (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_op),
+      .rdata(ctx_low),
+      .we   (ctx_we),
+      .waddr(ctx_addr),
+      .wdata(ctx_data[0+:EL_AXI_DATA_W])
+  );
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(EL_FT_OPS)
+  ) u_ctx_high (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_op),
+      .rdata(ctx_high),
+      .we   (ctx_we),
+      .waddr(ctx_addr),
+      .wdata(ctx_data[EL_AXI_DATA_W+:EL_AXI_DATA_W])
+  );
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(2 * EL_FT_OPS)
+  ) u_sig (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_block),
+      .rdata(sig_block),
+      .we   (sig_we),
+      .waddr(sig_addr),
+      .wdata(sig_data)
+  );
+
+  // ==========================================================================
+  // Beat data
+  // ==========================================================================
+  wire [              3:0] form_beat = (wd_state_q == STATE_LOAD) ? 4'd0 : wd_beat_q + 4'd1;
+
+  reg  [EL_AXI_DATA_W-1:0] beat_data;
+  reg  [             63:0] old_entry;
+  reg  [             63:0] new_entry;
+
+  always @(*) begin
+    old_entry = sig_block[wd_entry*64+:64];
+    case (wd_mode)
+      EL_FT_SIG_SET: new_entry = wd_value;
+      EL_FT_SIG_UPDATE: begin
+        new_entry = old_entry;
+        new_entry[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = wd_value[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W];
+        new_entry[EL_SIGE_GEN_LSB] = wd_value[EL_SIGE_GEN_LSB];
+        new_entry[EL_SIGE_HELD] = wd_value[EL_SIGE_HELD];
+      end
+      default: new_entry = 64'd0;
+    endcase
+
+    beat_data = {EL_AXI_DATA_W{1'b0}};
+    case (wd_kind)
+      EL_FT_WRITE_KEY: begin
+        if (form_beat == 4'd0) begin
+          beat_data = key_word[0+:EL_AXI_DATA_W];
+        end else if (form_beat == 4'd1) begin
+          beat_data[0+:EL_KEY_W-EL_AXI_DATA_W] = key_word[EL_AXI_DATA_W+:EL_KEY_W-EL_AXI_DATA_W];
+        end
+      end
+      EL_FT_WRITE_CTX: beat_data = (form_beat == 4'd0) ? ctx_low : ctx_high;
+      EL_FT_WRITE_SIG: begin
+        beat_data = sig_block;
+        beat_data[wd_entry*64+:64] = new_entry;
+      end
+      default: beat_data = {EL_AXI_DATA_W{1'b0}};
+    endcase
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_state_q <= STATE_IDLE;
+      wd_beat_q  <= 4'd0;
+      wd_valid_q <= 1'b0;
+      wd_kind    <= EL_FT_WRITE_ZERO;
+      wd_mode    <= EL_FT_SIG_CLEAR;
+      wd_entry   <= 2'd0;
+      wd_len     <= 4'd0;
+      wd_value   <= 64'd0;
+    end else begin
+      case (wd_state_q)
+        STATE_IDLE: begin
+          if (queue_valid) begin
+            wd_kind    <= queue_desc[EL_FT_WD_KIND_LSB+:2];
+            wd_mode    <= queue_desc[EL_FT_WD_MODE_LSB+:2];
+            wd_entry   <= queue_desc[EL_FT_WD_ENTRY_LSB+:2];
+            wd_len     <= queue_desc[EL_FT_WD_LEN_LSB+:4];
+            wd_value   <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
+            wd_beat_q  <= 4'd0;
+            wd_state_q <= STATE_LOAD;
+          end
+        end
+        STATE_LOAD: begin
+          wd_valid_q <= 1'b1;
+          wd_state_q <= STATE_SEND;
+        end
+        default: begin
+          if (wd_take) begin
+            if (wd_last) begin
+              wd_valid_q <= 1'b0;
+              wd_state_q <= STATE_IDLE;
+            end else begin
+              wd_beat_q <= wd_beat_q + 4'd1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Read data holds until the next read, so every beat of a descriptor is
+  // formed from the one read made when it was taken.
+  always @(posedge clk) begin
+    if (wd_state_q == STATE_LOAD || (wd_take && !wd_last)) begin
+      wd_data_q <= beat_data;
+    end
+  end
+
+  assign axi_wvalid = wd_valid_q;
+  assign axi_wdata  = wd_data_q;
+  assign axi_wlast  = wd_beat_q == wd_len;
+  assign idle       = wd_state_q == STATE_IDLE && queue_count == 3'd0;
+
+endmodule
