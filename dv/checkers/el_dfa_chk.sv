@@ -128,6 +128,9 @@ module el_dfa_engine_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                a_valid,
+    input logic                a_hit,
+    input logic [         2:0] a_kind,
+    input logic                rm_valid,
     input logic                rm_grant,
     input logic                x_valid,
     input logic                d_valid,
@@ -142,6 +145,11 @@ module el_dfa_engine_chk #(
   // One rule-memory request per cycle, grants only for offered requests
   assert property (@(posedge clk) disable iff (!rst_n) rm_grant |-> a_valid)
   else $error("el_dfa_engine_chk: grant without request in %m");
+
+  // A held-word request is an entry lookup served without a bank
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid && a_hit |-> (a_kind == EL_DFA_KIND_ENTRY) && !rm_valid && (ctx_ret == '0))
+  else $error("el_dfa_engine_chk: held-word request left the engine in %m");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_req_take))
   else $error("el_dfa_engine_chk: two requests taken in %m");
@@ -292,6 +300,9 @@ bind el_dfa_engine el_dfa_engine_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .a_valid         (a_valid),
+    .a_hit           (a_hit),
+    .a_kind          (a_kind),
+    .rm_valid        (rm_valid),
     .rm_grant        (rm_grant),
     .x_valid         (x_valid),
     .d_valid         (d_valid),

@@ -29,6 +29,7 @@ module el_dfa_ctx (
     output wire                     req_valid,
     output wire [EL_DFA_KIND_W-1:0] req_kind,
     output wire [EL_IMG_ADDR_W-1:0] req_addr,
+    output wire                     req_hit,
     input  wire                     req_take,
     input  wire                     ret_valid,
     input  wire [EL_DFA_KIND_W-1:0] ret_kind,
@@ -38,6 +39,7 @@ module el_dfa_ctx (
     output wire                     fresh_valid,
     output wire [EL_DFA_KIND_W-1:0] fresh_kind,
     output wire [EL_IMG_ADDR_W-1:0] fresh_addr,
+    output wire                     fresh_hit,
     input  wire                     fresh_direct,
 
     // match-list credit
@@ -60,6 +62,8 @@ module el_dfa_ctx (
     output wire [     EL_DFA_MINFO_W-1:0] minfo,
     output wire                           identity_valid,
     output wire [      EL_IMG_ADDR_W-1:0] identity,
+    output wire                           held_accept,
+    output wire [      EL_IMG_ADDR_W-1:0] held_match,
     input  wire                           d_skip,
 
     // payload fetch
@@ -107,6 +111,12 @@ module el_dfa_ctx (
   reg ctx_req_valid;
   reg [EL_DFA_KIND_W-1:0] ctx_req_kind;
   reg [EL_IMG_ADDR_W-1:0] ctx_req_addr;
+  reg ctx_req_hit;
+
+  // Header of the entry word last read, named by ctx_state
+  reg ctx_held_valid;
+  reg ctx_held_accept;
+  reg [EL_IMG_ADDR_W-1:0] ctx_held_match;
 
   reg pf_valid;
   reg [EL_IMG_CHAR_W-1:0] pf_byte;
@@ -170,6 +180,18 @@ module el_dfa_ctx (
   wire [EL_IMG_INDEX_W-1:0] bypass_index = bypass_hit ? bypass_hit_index : pf_index;
   wire [EL_IMG_ADDR_W-1:0] bypass_addr = {pf_row[bypass_index[7:6]], bypass_index[5:0]};
   wire [EL_IMG_ADDR_W-1:0] side_addr = {pf_row[pf_index[7:6]], pf_index[5:0]};
+
+  // ==========================================================================
+  // Held entry word
+  // ==========================================================================
+  // A lookup that names the entry word just read by this context enters the
+  // same state again, so it reuses the held header instead of a bank read.
+  // An entry in the response stage is newer than ctx_state.
+  wire d_entry = d_valid && (d_kind == EL_DFA_KIND_ENTRY);
+  wire held_now_valid = d_entry || ctx_held_valid;
+  wire [EL_IMG_ADDR_W-1:0] held_now_addr = d_entry ? d_addr : ctx_state;
+  wire bypass_hit_held = held_now_valid && (bypass_addr == held_now_addr);
+  wire side_hit_held = ctx_held_valid && (side_addr == ctx_state);
 
   // ==========================================================================
   // Response decode
@@ -285,6 +307,7 @@ module el_dfa_ctx (
   assign fresh_valid = d_valid && (step_fresh || lookup_bypass);
   assign fresh_kind  = lookup_bypass ? EL_DFA_KIND_ENTRY : step_kind;
   assign fresh_addr  = lookup_bypass ? bypass_addr : step_addr;
+  assign fresh_hit   = lookup_bypass && bypass_hit_held;
 
   // ==========================================================================
   // Context control
@@ -301,6 +324,7 @@ module el_dfa_ctx (
       ctx_resume      <= 1'b0;
       ctx_remaining   <= {EL_LEN_W{1'b0}};
       ctx_ident_valid <= 1'b0;
+      ctx_held_valid  <= 1'b0;
     end else begin
       ctx_settle <= start_valid || d_valid || lookup_any;
 
@@ -311,27 +335,39 @@ module el_dfa_ctx (
         ctx_ident_valid <= 1'b1;
       end
 
+      // held entry word, dropped at every job start
+      if (start_valid) begin
+        ctx_held_valid <= 1'b0;
+      end else if (d_valid && ((d_kind == EL_DFA_KIND_ENTRY) || (d_kind == EL_DFA_KIND_RESENTRY))) begin
+        ctx_held_valid <= 1'b1;
+      end
+
       // request register
       if (start_valid && (start_mode != EL_DFA_MODE_LIVE)) begin
         ctx_req_valid <= 1'b1;
         ctx_req_kind  <= EL_DFA_KIND_ROOT;
         ctx_req_addr  <= start_root;
+        ctx_req_hit   <= 1'b0;
       end else if (ret_valid) begin
         ctx_req_valid <= 1'b1;
         ctx_req_kind  <= ret_kind;
         ctx_req_addr  <= ret_addr;
+        ctx_req_hit   <= 1'b0;
       end else if (fresh_valid && !fresh_direct) begin
         ctx_req_valid <= 1'b1;
         ctx_req_kind  <= fresh_kind;
         ctx_req_addr  <= fresh_addr;
+        ctx_req_hit   <= fresh_hit;
       end else if (lookup_side) begin
         ctx_req_valid <= 1'b1;
         ctx_req_kind  <= EL_DFA_KIND_ENTRY;
         ctx_req_addr  <= side_addr;
+        ctx_req_hit   <= side_hit_held;
       end else if (match_issue) begin
         ctx_req_valid <= 1'b1;
         ctx_req_kind  <= EL_DFA_KIND_MATCH;
         ctx_req_addr  <= ctx_match_ptr;
+        ctx_req_hit   <= 1'b0;
       end else if (req_take) begin
         ctx_req_valid <= 1'b0;
       end
@@ -407,6 +443,10 @@ module el_dfa_ctx (
       end
       if (d_valid && ((d_kind == EL_DFA_KIND_ENTRY) || (d_kind == EL_DFA_KIND_RESENTRY))) begin
         ctx_ident <= d_resume_ptr;
+      end
+      if (d_valid && ((d_kind == EL_DFA_KIND_ENTRY) || (d_kind == EL_DFA_KIND_RESENTRY))) begin
+        ctx_held_accept <= d_accept;
+        ctx_held_match  <= d_match_ptr;
       end
       if (d_valid && (d_kind == EL_DFA_KIND_ENTRY)) begin
         ctx_match_ptr <= d_match_ptr;
@@ -548,6 +588,9 @@ module el_dfa_ctx (
   assign req_valid                                  = ctx_req_valid;
   assign req_kind                                   = ctx_req_kind;
   assign req_addr                                   = ctx_req_addr;
+  assign req_hit                                    = ctx_req_hit;
+  assign held_accept                                = ctx_held_accept;
+  assign held_match                                 = ctx_held_match;
   assign credit_req                                 = (ctx_need == EL_DFA_NEED_MATCH);
   assign left                                       = ctx_left;
   assign identity_valid                             = ctx_ident_valid;

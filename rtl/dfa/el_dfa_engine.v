@@ -72,11 +72,15 @@ module el_dfa_engine #(
   wire    [                    CONTEXTS-1:0] ctx_req_valid;
   wire    [      CONTEXTS*EL_DFA_KIND_W-1:0] ctx_req_kind;
   wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_req_addr;
+  wire    [                    CONTEXTS-1:0] ctx_req_hit;
   wire    [                    CONTEXTS-1:0] ctx_req_take;
   wire    [                    CONTEXTS-1:0] ctx_ret;
   wire    [                    CONTEXTS-1:0] ctx_fresh_valid;
   wire    [      CONTEXTS*EL_DFA_KIND_W-1:0] ctx_fresh_kind;
   wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_fresh_addr;
+  wire    [                    CONTEXTS-1:0] ctx_fresh_hit;
+  wire    [                    CONTEXTS-1:0] ctx_held_accept;
+  wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_held_match;
   wire    [                    CONTEXTS-1:0] ctx_credit_req;
   wire    [                    CONTEXTS-1:0] ctx_credit_grant;
   wire    [CONTEXTS*EL_IMG_PAIR_COUNT_W-1:0] ctx_left;
@@ -96,10 +100,12 @@ module el_dfa_engine #(
   reg     [                       CTX_W-1:0] a_ctx;
   reg     [               EL_DFA_KIND_W-1:0] a_kind;
   reg     [               EL_IMG_ADDR_W-1:0] a_addr;
+  reg                                        a_hit;
   reg                                        x_valid;
   reg     [                       CTX_W-1:0] x_ctx;
   reg     [               EL_DFA_KIND_W-1:0] x_kind;
   reg     [               EL_IMG_ADDR_W-1:0] x_addr;
+  reg                                        x_hit;
   reg                                        d_valid;
   reg     [                       CTX_W-1:0] d_ctx;
   reg     [               EL_DFA_KIND_W-1:0] d_kind;
@@ -118,6 +124,7 @@ module el_dfa_engine #(
   reg     [                       CTX_W-1:0] sel_ctx;
   reg     [               EL_DFA_KIND_W-1:0] sel_kind;
   reg     [               EL_IMG_ADDR_W-1:0] sel_addr;
+  reg                                        sel_hit;
   integer                                    sel_index;
 
   el_rr_arb #(
@@ -134,11 +141,13 @@ module el_dfa_engine #(
     sel_ctx  = {CTX_W{1'b0}};
     sel_kind = {EL_DFA_KIND_W{1'b0}};
     sel_addr = {EL_IMG_ADDR_W{1'b0}};
+    sel_hit  = 1'b0;
     for (sel_index = 0; sel_index < CONTEXTS; sel_index = sel_index + 1) begin
       if (sel_grant[sel_index]) begin
         sel_ctx  = sel_ctx | sel_index[CTX_W-1:0];
         sel_kind = sel_kind | ctx_req_kind[sel_index*EL_DFA_KIND_W+:EL_DFA_KIND_W];
         sel_addr = sel_addr | ctx_req_addr[sel_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+        sel_hit  = sel_hit | ctx_req_hit[sel_index];
       end
     end
   end
@@ -148,6 +157,7 @@ module el_dfa_engine #(
   wire                     fresh_valid = |ctx_fresh_valid;
   wire [EL_DFA_KIND_W-1:0] fresh_kind = ctx_fresh_kind[d_ctx*EL_DFA_KIND_W+:EL_DFA_KIND_W];
   wire [EL_IMG_ADDR_W-1:0] fresh_addr = ctx_fresh_addr[d_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+  wire                     fresh_hit = ctx_fresh_hit[d_ctx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,7 +166,7 @@ module el_dfa_engine #(
       d_valid <= 1'b0;
     end else begin
       a_valid <= sel_any || fresh_valid;
-      x_valid <= a_valid && rm_grant;
+      x_valid <= a_valid && (rm_grant || a_hit);
       d_valid <= x_valid;
     end
   end
@@ -166,30 +176,49 @@ module el_dfa_engine #(
       a_ctx  <= sel_ctx;
       a_kind <= sel_kind;
       a_addr <= sel_addr;
+      a_hit  <= sel_hit;
     end else begin
       a_ctx  <= d_ctx;
       a_kind <= fresh_kind;
       a_addr <= fresh_addr;
+      a_hit  <= fresh_hit;
     end
     x_ctx  <= a_ctx;
     x_kind <= a_kind;
     x_addr <= a_addr;
+    x_hit  <= a_hit;
   end
 
   // A refused request goes back to its context, which is then offered
-  // behind the other waiting contexts
-  assign ctx_ret = (a_valid && !rm_grant) ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << a_ctx) :
-      {CONTEXTS{1'b0}};
-  assign rm_valid = a_valid;
+  // behind the other waiting contexts. A held-word request needs no bank.
+  assign ctx_ret = (a_valid && !a_hit && !rm_grant) ?
+      ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << a_ctx) : {CONTEXTS{1'b0}};
+  assign rm_valid = a_valid && !a_hit;
   assign rm_addr = a_addr;
 
   // ==========================================================================
   // Word return: pairs aligned and masked by count
   // ==========================================================================
-  wire [EL_IMG_PAIR_COUNT_W-1:0] x_entry_pairs = rm_data[EL_IMG_ENT_PAIRS_LSB+:EL_IMG_ENT_PAIRS_W];
+  // The held header names the state the context is in and carries no pairs
+  reg [EL_IMG_ENT_HEADER_W-1:0] x_held_header;
+
+  always @(*) begin
+    x_held_header = {EL_IMG_ENT_HEADER_W{1'b0}};
+    x_held_header[EL_IMG_ENT_ACCEPT] = ctx_held_accept[x_ctx];
+    x_held_header[EL_IMG_ENT_MATCH_PTR_LSB+:EL_IMG_ENT_MATCH_PTR_W] =
+        ctx_held_match[x_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+    x_held_header[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W] =
+        ctx_ident[x_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
+  end
+
+  wire [EL_IMG_WORD_W-1:0] x_data = {
+    rm_data[EL_IMG_WORD_W-1:EL_IMG_ENT_HEADER_W],
+    x_hit ? x_held_header : rm_data[EL_IMG_ENT_HEADER_W-1:0]
+  };
+  wire [EL_IMG_PAIR_COUNT_W-1:0] x_entry_pairs = x_data[EL_IMG_ENT_PAIRS_LSB+:EL_IMG_ENT_PAIRS_W];
   wire [EL_IMG_PAIR_COUNT_W-1:0] x_left = ctx_left[x_ctx*EL_IMG_PAIR_COUNT_W+:EL_IMG_PAIR_COUNT_W];
   // An entry of the state the context is already in changes nothing
-  wire [EL_IMG_ADDR_W-1:0] x_resume_ptr = rm_data[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W];
+  wire [EL_IMG_ADDR_W-1:0] x_resume_ptr = x_data[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W];
   wire x_skip = (x_kind == EL_DFA_KIND_ENTRY) && ctx_ident_valid[x_ctx] &&
       (ctx_ident[x_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W] == x_resume_ptr);
   reg [PAIRS_W-1:0] x_pairs;
@@ -199,12 +228,12 @@ module el_dfa_engine #(
   always @(*) begin
     x_mask = {EL_IMG_WORD_PAIRS{1'b0}};
     if (x_kind == EL_DFA_KIND_ENTRY) begin
-      x_pairs = {{(PAIRS_W - INLINE_W) {1'b0}}, rm_data[EL_IMG_ENT_INLINE_LSB+:INLINE_W]};
+      x_pairs = {{(PAIRS_W - INLINE_W) {1'b0}}, x_data[EL_IMG_ENT_INLINE_LSB+:INLINE_W]};
       for (x_slot = 0; x_slot < EL_IMG_ENT_INLINE_PAIRS; x_slot = x_slot + 1) begin
         x_mask[x_slot] = !x_skip && (x_entry_pairs > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
       end
     end else begin
-      x_pairs = rm_data[PAIRS_W-1:0];
+      x_pairs = x_data[PAIRS_W-1:0];
       if ((x_kind == EL_DFA_KIND_MORE) || (x_kind == EL_DFA_KIND_RESLIST)) begin
         for (x_slot = 0; x_slot < EL_IMG_WORD_PAIRS; x_slot = x_slot + 1) begin
           x_mask[x_slot] = (x_left > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
@@ -217,7 +246,7 @@ module el_dfa_engine #(
     d_ctx       <= x_ctx;
     d_kind      <= x_kind;
     d_addr      <= x_addr;
-    d_data      <= rm_data;
+    d_data      <= x_data;
     d_pairs     <= x_pairs;
     d_mask      <= x_mask;
     d_root_word <= ctx_root_word[x_ctx*3+:3];
@@ -263,6 +292,7 @@ module el_dfa_engine #(
           .req_valid     (ctx_req_valid[ctx_index]),
           .req_kind      (ctx_req_kind[ctx_index*EL_DFA_KIND_W+:EL_DFA_KIND_W]),
           .req_addr      (ctx_req_addr[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .req_hit       (ctx_req_hit[ctx_index]),
           .req_take      (ctx_req_take[ctx_index]),
           .ret_valid     (ctx_ret[ctx_index]),
           .ret_kind      (a_kind),
@@ -270,6 +300,7 @@ module el_dfa_engine #(
           .fresh_valid   (ctx_fresh_valid[ctx_index]),
           .fresh_kind    (ctx_fresh_kind[ctx_index*EL_DFA_KIND_W+:EL_DFA_KIND_W]),
           .fresh_addr    (ctx_fresh_addr[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .fresh_hit     (ctx_fresh_hit[ctx_index]),
           .fresh_direct  (!sel_any),
           .credit_req    (ctx_credit_req[ctx_index]),
           .credit_grant  (ctx_credit_grant[ctx_index]),
@@ -286,6 +317,8 @@ module el_dfa_engine #(
           .minfo         (ctx_minfo[ctx_index*EL_DFA_MINFO_W+:EL_DFA_MINFO_W]),
           .identity_valid(ctx_ident_valid[ctx_index]),
           .identity      (ctx_ident[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
+          .held_accept   (ctx_held_accept[ctx_index]),
+          .held_match    (ctx_held_match[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .d_skip        (d_skip),
           .fetch_valid   (ctx_fetch_valid[ctx_index]),
           .fetch_req     (ctx_fetch_req[ctx_index*EL_DFA_FREQ_W+:EL_DFA_FREQ_W]),

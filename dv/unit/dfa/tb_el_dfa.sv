@@ -779,6 +779,8 @@ module tb_el_dfa;
   longint rm_requests;
   longint rm_grants;
   longint rm_kind[6];
+  longint rm_held;
+  longint held_total;
 
   always @(posedge clk) begin
     if (rst_n && cycle >= longint'(measure_start) &&
@@ -793,6 +795,14 @@ module tb_el_dfa;
       if (rst_n && u_dut.g_engine[engine].u_engine.d_valid && cycle >= longint'(measure_start) &&
           cycle < longint'(measure_start) + longint'(measure_cycles)) begin
         rm_kind[u_dut.g_engine[engine].u_engine.d_kind]++;
+      end
+      if (rst_n && u_dut.g_engine[engine].u_engine.a_valid &&
+          u_dut.g_engine[engine].u_engine.a_hit) begin
+        held_total++;
+        if (cycle >= longint'(measure_start) &&
+            cycle < longint'(measure_start) + longint'(measure_cycles)) begin
+          rm_held++;
+        end
       end
     end
   end
@@ -886,6 +896,8 @@ module tb_el_dfa;
     rm_requests = 0;
     rm_grants = 0;
     rm_kind = '{0, 0, 0, 0, 0, 0};
+    rm_held = 0;
+    held_total = 0;
     errors = 0;
     cycle = 0;
     bytes_measured = 0;
@@ -969,6 +981,10 @@ module tb_el_dfa;
       $display("starts: %0d from the root set, %0d resumed, %0d from the live set", starts[0],
                starts[1], starts[2]);
       $display("cycles with jobs taken by several engines: %0d", jobs_together);
+      $display("entry lookups served by the held word: %0d", held_total);
+      if (mode == "basic" && held_total == 0) begin
+        fail("held entry word never reused");
+      end
       if (engines_used > 1 && jobs_together == 0) begin
         fail("jobs never taken by several engines in one cycle");
       end
@@ -989,6 +1005,7 @@ module tb_el_dfa;
                real'(rm_grants) / real'(measure_cycles) / real'(engines_used));
       $display("reads by kind: entry %0d, overflow %0d, match %0d, root %0d, resume %0d+%0d",
                rm_kind[0], rm_kind[1], rm_kind[2], rm_kind[3], rm_kind[4], rm_kind[5]);
+      $display("entry lookups served by the held word in the window: %0d", rm_held);
       if (rate < target_rate) begin
         fail($sformatf("throughput %0.3f below the target %0.2f", rate, target_rate));
       end
