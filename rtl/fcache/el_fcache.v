@@ -175,8 +175,9 @@ module el_fcache (
   wire [      EL_FCP_W-1:0] l1_op;
   wire [               3:0] port_ready;
 
-  // three operations may be ahead of an issued one
-  wire ctx_room = cmd_count <= 4'd4;
+  // every operation in L1 to L3 and the command register may push a command
+  wire [2:0] ops_in_flight;
+  wire ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
 
   el_fcache_issue u_issue (
       .clk         (clk),
@@ -283,6 +284,7 @@ module el_fcache (
       .victim_data_ready (victim_data_ready),
       .probe_rvalid      (ftbl_probe_rvalid),
       .probe_hit         (ftbl_probe_hit),
+      .ops_in_flight     (ops_in_flight),
       .cnt_inc           (cnt_inc),
       .idle              (pipe_idle)
   );

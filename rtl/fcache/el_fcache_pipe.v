@@ -50,6 +50,7 @@ module el_fcache_pipe (
     output reg probe_rvalid,
     output reg probe_hit,
 
+    output wire [2:0] ops_in_flight,
     output reg  [2:0] cnt_inc,
     output wire       idle
 );
@@ -1304,6 +1305,9 @@ module el_fcache_pipe (
   assign rsp_set = (rsp_kind == EL_FTQ_LOOKUP) ?
       own_set[rsp_tag[EL_FC_OWNER_W-1:0]*EL_CACHE_SET_W+:EL_CACHE_SET_W] :
       (rsp_kind == EL_FTQ_DELETE) ? rsp_tag[EL_FLOW_W-1:EL_FC_WAY_W] : {EL_CACHE_SET_W{1'b0}};
+
+  assign ops_in_flight = {2'd0, l1_valid} + {2'd0, l2_valid} + {2'd0, l3_valid} +
+      {2'd0, cmd_valid};
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
       (vview_state == {(2 * EL_FC_VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&

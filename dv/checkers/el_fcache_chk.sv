@@ -1,0 +1,295 @@
+// ============================================================================
+// el_fcache_chk.sv : flow-context cache handshake and invariant checker
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    // ports
+    input logic                      fkey_valid,
+    input logic                      fkey_ready,
+    input logic [      EL_PKT_W-1:0] fkey_pkt,
+    input logic [       EL_FP_W-1:0] fkey_fp,
+    input logic                      rsm_valid,
+    input logic                      rsm_ready,
+    input logic [      EL_PKT_W-1:0] rsm_pkt,
+    input logic [     EL_FLOW_W-1:0] rsm_flow,
+    input logic                      tcp_valid,
+    input logic                      tcp_ready,
+    input logic [      EL_PKT_W-1:0] tcp_pkt,
+    input logic [     EL_FLOW_W-1:0] tcp_flow,
+    input logic [      EL_LKS_W-1:0] tcp_status,
+    input logic                      tcp_ctx_valid,
+    input logic                      tcp_ctx_ready,
+    input logic [     EL_FLOW_W-1:0] tcp_ctx_flow,
+    input logic                      disp_ctx_valid,
+    input logic                      disp_ctx_ready,
+    input logic [     EL_FLOW_W-1:0] disp_ctx_flow,
+    input logic                      act_ctx_valid,
+    input logic                      act_ctx_ready,
+    input logic [     EL_FLOW_W-1:0] act_ctx_flow,
+    input logic                      tcp_op_valid,
+    input logic                      tcp_op_ready,
+    input logic [     EL_FCOP_W-1:0] tcp_op,
+    input logic [     EL_FLOW_W-1:0] tcp_op_flow,
+    input logic                      disp_op_valid,
+    input logic                      disp_op_ready,
+    input logic [     EL_FCOP_W-1:0] disp_op,
+    input logic [     EL_FLOW_W-1:0] disp_op_flow,
+    input logic                      rsm_op_valid,
+    input logic                      rsm_op_ready,
+    input logic [     EL_FCOP_W-1:0] rsm_op,
+    input logic [     EL_FLOW_W-1:0] rsm_op_flow,
+    input logic                      pbuf_unpin_valid,
+    input logic                      pbuf_unpin_ready,
+    input logic [     EL_FLOW_W-1:0] pbuf_unpin_flow,
+    input logic                      ftbl_req_valid,
+    input logic                      ftbl_req_ready,
+    input logic [EL_FTQ_KIND_W-1:0]  ftbl_req_kind,
+    input logic [ EL_FTQ_TAG_W-1:0]  ftbl_req_tag,
+    input logic [     EL_SLOT_W-1:0] ftbl_req_slot,
+    input logic                      ftbl_rsp_valid,
+    input logic                      ftbl_rsp_ready,
+    input logic [EL_FTQ_KIND_W-1:0]  ftbl_rsp_kind,
+    input logic [ EL_FTQ_TAG_W-1:0]  ftbl_rsp_tag,
+    input logic                      ftbl_probe_valid,
+    input logic                      ftbl_probe_ready,
+    input logic                      ftbl_probe_rvalid,
+    input logic                      ftbl_age_valid,
+    input logic                      ftbl_age_ready,
+    // internals
+    input logic                      l3_valid,
+    input logic [      EL_FCO_W-1:0] l3_kind,
+    input logic                      tag_write,
+    input logic [   EL_FC_SET_W-1:0] tag_word,
+    input logic                      own_write,
+    input logic [      EL_FCM_W-1:0] own_state,
+    input logic                      push,
+    input logic                      pop,
+    input logic [             7:0]   free_nodes,
+    input logic [             5:0]   free_misses,
+    input logic                      cmd_push,
+    input logic                      cmd_in_ready,
+    input logic                      out_push,
+    input logic                      out_in_ready,
+    input logic [             6:0]   rspq_count,
+    input logic                      reqq_in_ready,
+    input logic                      req_push,
+    input logic                      init_busy
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FP_W)) u_fkey_chk (
+      .clk(clk), .rst_n(rst_n), .valid(fkey_valid), .ready(fkey_ready),
+      .payload({fkey_pkt, fkey_fp}));
+  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FLOW_W)) u_rsm_chk (
+      .clk(clk), .rst_n(rst_n), .valid(rsm_valid), .ready(rsm_ready),
+      .payload({rsm_pkt, rsm_flow}));
+  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FLOW_W + EL_LKS_W)) u_tcp_chk (
+      .clk(clk), .rst_n(rst_n), .valid(tcp_valid), .ready(tcp_ready),
+      .payload({tcp_pkt, tcp_flow, tcp_status}));
+  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_tcp_ctx_chk (
+      .clk(clk), .rst_n(rst_n), .valid(tcp_ctx_valid), .ready(tcp_ctx_ready),
+      .payload(tcp_ctx_flow));
+  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_disp_ctx_chk (
+      .clk(clk), .rst_n(rst_n), .valid(disp_ctx_valid), .ready(disp_ctx_ready),
+      .payload(disp_ctx_flow));
+  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_act_ctx_chk (
+      .clk(clk), .rst_n(rst_n), .valid(act_ctx_valid), .ready(act_ctx_ready),
+      .payload(act_ctx_flow));
+  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_tcp_op_chk (
+      .clk(clk), .rst_n(rst_n), .valid(tcp_op_valid), .ready(tcp_op_ready),
+      .payload({tcp_op, tcp_op_flow}));
+  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_disp_op_chk (
+      .clk(clk), .rst_n(rst_n), .valid(disp_op_valid), .ready(disp_op_ready),
+      .payload({disp_op, disp_op_flow}));
+  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_rsm_op_chk (
+      .clk(clk), .rst_n(rst_n), .valid(rsm_op_valid), .ready(rsm_op_ready),
+      .payload({rsm_op, rsm_op_flow}));
+  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_unpin_chk (
+      .clk(clk), .rst_n(rst_n), .valid(pbuf_unpin_valid), .ready(pbuf_unpin_ready),
+      .payload(pbuf_unpin_flow));
+  el_hs_chk #(.WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W)) u_rsp_chk (
+      .clk(clk), .rst_n(rst_n), .valid(ftbl_rsp_valid), .ready(ftbl_rsp_ready),
+      .payload({ftbl_rsp_kind, ftbl_rsp_tag}));
+  el_hs_chk #(.WIDTH(1)) u_age_chk (
+      .clk(clk), .rst_n(rst_n), .valid(ftbl_age_valid), .ready(ftbl_age_ready),
+      .payload(1'b0));
+  el_hs_chk #(.WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_SLOT_W)) u_req_chk (
+      .clk(clk), .rst_n(rst_n), .valid(ftbl_req_valid), .ready(ftbl_req_ready),
+      .payload({ftbl_req_kind, ftbl_req_tag, ftbl_req_slot}));
+
+  // ==========================================================================
+  // Port rules
+  // ==========================================================================
+  // No port accepts during tag invalidation
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy |-> !(fkey_ready || rsm_ready || tcp_op_ready || disp_op_ready ||
+                      rsm_op_ready || pbuf_unpin_ready || ftbl_probe_ready || ftbl_age_ready))
+  else $error("el_fcache_chk: port accepted during tag invalidation");
+
+  // Every response is accepted at once: the queues never fill
+  assert property (@(posedge clk) disable iff (!rst_n) ftbl_rsp_valid |-> ftbl_rsp_ready)
+  else $error("el_fcache_chk: table response refused");
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> reqq_in_ready)
+  else $error("el_fcache_chk: table request queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rspq_count <= 7'd52)
+  else $error("el_fcache_chk: more responses than outstanding requests");
+
+  // Context command queue keeps its credit
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_in_ready)
+  else $error("el_fcache_chk: context command queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
+  else $error("el_fcache_chk: delivery queue overflow");
+
+  // Delivered status and handle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcp_valid && (tcp_status == EL_LKS_FULL || tcp_status == EL_LKS_ABSENT) |->
+      tcp_flow == {EL_FLOW_W{1'b0}})
+  else $error("el_fcache_chk: refused record with a flow handle");
+
+  // ==========================================================================
+  // Pipeline invariants
+  // ==========================================================================
+  // Each way: deleting only when closing, attached owner when parked, pins in range
+  genvar way_index;
+  generate
+    for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin : g_way
+      wire [EL_FCT_W-1:0] way_word = tag_word[way_index*EL_FCT_W+:EL_FCT_W];
+      assert property (@(posedge clk) disable iff (!rst_n)
+          l3_valid && tag_write && way_word[EL_FCT_DELETING] |-> way_word[EL_FCT_CLOSING])
+      else $error("el_fcache_chk: deleting way that is not closing");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          l3_valid && tag_write && way_word[EL_FCT_PARKED] |-> way_word[EL_FCT_ATTACHED])
+      else $error("el_fcache_chk: parked way without a wait list");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          l3_valid && tag_write && !way_word[EL_FCT_VALID] |->
+          !way_word[EL_FCT_ATTACHED] && (way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W] == 0))
+      else $error("el_fcache_chk: free way with pins or a wait list");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          l3_valid && tag_write |-> way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W] != '1)
+      else $error("el_fcache_chk: pin count overflow");
+    end
+  endgenerate
+
+  // Recency ranks stay a permutation
+  wire [7:0] ranks = tag_word[EL_FC_RANK_LSB+:8];
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l3_valid && tag_write |-> (ranks[1:0] != ranks[3:2]) && (ranks[1:0] != ranks[5:4]) &&
+      (ranks[1:0] != ranks[7:6]) && (ranks[3:2] != ranks[5:4]) && (ranks[3:2] != ranks[7:6]) &&
+      (ranks[5:4] != ranks[7:6]))
+  else $error("el_fcache_chk: recency ranks are not a permutation");
+
+  // Lookup decisions always find a miss entry and a node
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l3_valid && (l3_kind == EL_FCO_LOOKUP) |-> free_misses <= 6'd32)
+  else $error("el_fcache_chk: miss entry count out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> free_nodes != 8'd0)
+  else $error("el_fcache_chk: wait-list push without a free node");
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> free_nodes != 8'd128)
+  else $error("el_fcache_chk: wait-list pop of an empty pool");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_write |-> own_state <= EL_FCM_NOFLOW)
+  else $error("el_fcache_chk: unknown owner state");
+
+  // Operations on handles name a valid way
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcp_op_valid |-> tcp_op <= EL_FCOP_REOPEN)
+  else $error("el_fcache_chk: unknown el_tcp operation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_op_valid |-> (disp_op == EL_FCOP_PIN) || (disp_op == EL_FCOP_UNPIN))
+  else $error("el_fcache_chk: el_disp operation other than pin or unpin");
+
+  // Every probe is answered
+  int probes_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) probes_open <= 0;
+    else probes_open <= probes_open + int'(ftbl_probe_valid && ftbl_probe_ready) -
+        int'(ftbl_probe_rvalid);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) probes_open >= 0 && probes_open <= 3)
+  else $error("el_fcache_chk: probe answers out of step");
+
+endmodule
+
+bind el_fcache el_fcache_chk u_el_fcache_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fkey_valid       (fkey_valid),
+    .fkey_ready       (fkey_ready),
+    .fkey_pkt         (fkey_pkt),
+    .fkey_fp          (fkey_fp),
+    .rsm_valid        (rsm_valid),
+    .rsm_ready        (rsm_ready),
+    .rsm_pkt          (rsm_pkt),
+    .rsm_flow         (rsm_flow),
+    .tcp_valid        (tcp_valid),
+    .tcp_ready        (tcp_ready),
+    .tcp_pkt          (tcp_pkt),
+    .tcp_flow         (tcp_flow),
+    .tcp_status       (tcp_status),
+    .tcp_ctx_valid    (tcp_ctx_valid),
+    .tcp_ctx_ready    (tcp_ctx_ready),
+    .tcp_ctx_flow     (tcp_ctx_flow),
+    .disp_ctx_valid   (disp_ctx_valid),
+    .disp_ctx_ready   (disp_ctx_ready),
+    .disp_ctx_flow    (disp_ctx_flow),
+    .act_ctx_valid    (act_ctx_valid),
+    .act_ctx_ready    (act_ctx_ready),
+    .act_ctx_flow     (act_ctx_flow),
+    .tcp_op_valid     (tcp_op_valid),
+    .tcp_op_ready     (tcp_op_ready),
+    .tcp_op           (tcp_op),
+    .tcp_op_flow      (tcp_op_flow),
+    .disp_op_valid    (disp_op_valid),
+    .disp_op_ready    (disp_op_ready),
+    .disp_op          (disp_op),
+    .disp_op_flow     (disp_op_flow),
+    .rsm_op_valid     (rsm_op_valid),
+    .rsm_op_ready     (rsm_op_ready),
+    .rsm_op           (rsm_op),
+    .rsm_op_flow      (rsm_op_flow),
+    .pbuf_unpin_valid (pbuf_unpin_valid),
+    .pbuf_unpin_ready (pbuf_unpin_ready),
+    .pbuf_unpin_flow  (pbuf_unpin_flow),
+    .ftbl_req_valid   (ftbl_req_valid),
+    .ftbl_req_ready   (ftbl_req_ready),
+    .ftbl_req_kind    (ftbl_req_kind),
+    .ftbl_req_tag     (ftbl_req_tag),
+    .ftbl_req_slot    (ftbl_req_slot),
+    .ftbl_rsp_valid   (ftbl_rsp_valid),
+    .ftbl_rsp_ready   (ftbl_rsp_ready),
+    .ftbl_rsp_kind    (ftbl_rsp_kind),
+    .ftbl_rsp_tag     (ftbl_rsp_tag),
+    .ftbl_probe_valid (ftbl_probe_valid),
+    .ftbl_probe_ready (ftbl_probe_ready),
+    .ftbl_probe_rvalid(ftbl_probe_rvalid),
+    .ftbl_age_valid   (ftbl_age_valid),
+    .ftbl_age_ready   (ftbl_age_ready),
+    .l3_valid         (u_pipe.l3_valid),
+    .l3_kind          (u_pipe.l3_kind),
+    .tag_write        (u_pipe.w_tag_we),
+    .tag_word         (u_pipe.w_tag),
+    .own_write        (u_pipe.l3_valid && u_pipe.w_own_we),
+    .own_state        (u_pipe.w_own_state),
+    .push             (u_pipe.l3_valid && u_pipe.w_push),
+    .pop              (u_pipe.l3_valid && u_pipe.w_pop),
+    .free_nodes       (u_pipe.free_nodes),
+    .free_misses      (u_pipe.free_misses),
+    .cmd_push         (cmd_valid),
+    .cmd_in_ready     (u_ctx.cmdq_in_ready),
+    .out_push         (u_ctx.out_push),
+    .out_in_ready     (u_ctx.out_in_ready),
+    .rspq_count       (rspq_count),
+    .reqq_in_ready    (reqq_in_ready),
+    .req_push         (req_valid),
+    .init_busy        (init_busy)
+);

@@ -1,0 +1,439 @@
+// ============================================================================
+// tb_el_fcache_run.svh : test modes, traffic, watchdog and end checks
+// ============================================================================
+
+  // ==========================================================================
+  // Timers seen by el_tcp
+  // ==========================================================================
+  int hold_timers;
+  int idle_timers;
+
+  task automatic timer_record(delivery_t item);
+    int ptype;
+    int flow;
+    ptype = field(item.record, EL_PKT_PTYPE_LSB, EL_PTYPE_W);
+    flow  = flow_of_handle.exists(item.handle) ? flow_of_handle[item.handle] : -1;
+    if (ptype == int'(EL_PTYPE_HOLD_TMO)) begin
+      hold_timers++;
+      if (flow < 0 || flow % 2 != 1) fail("hold timeout for a flow without held segments");
+      else if (field(item.record, EL_PKT_AUX_LSB + EL_AUX_LOWSEQ_LSB, 32) != flow * 1000 + 7)
+        fail($sformatf("flow %0d: hold timeout with a wrong lowest sequence", flow));
+    end else begin
+      idle_timers++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+  task automatic send_packet(int flow, bit syn);
+    lookup_item_t item;
+    item.flow   = flow;
+    item.record = make_record(flow, flow_sent[flow], KIND_PKT, EL_PTYPE_PKT, syn);
+    flow_sent[flow]++;
+    lookup_queue.push_back(item);
+  endtask
+
+  task automatic random_traffic(int count);
+    int flow;
+    int burst;
+    int sent;
+    sent = 0;
+    while (sent < count) begin
+      flow  = $urandom_range(0, flows_used - 1);
+      burst = $urandom_range(1, 4);
+      for (int index = 0; index < burst && sent < count; index++) begin
+        send_packet(flow, (flow_sent[flow] == 0) || (flow_closing[flow] && $urandom_range(0, 3) == 0)
+                    || ($urandom_range(0, 19) == 0));
+        sent++;
+      end
+      while (lookup_queue.size() > 8) @(negedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Progress and watchdog
+  // ==========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FAIL: tb_el_fcache mode %0d, cycle limit", mode);
+      $finish;
+    end
+    if (!traffic_done && cycle - last_progress > PROGRESS_LIMIT) begin
+      $display("FAIL: tb_el_fcache mode %0d, no delivery for %0d cycles", mode, PROGRESS_LIMIT);
+      $finish;
+    end
+  end
+
+  // Counters
+  int hits_counted;
+  int misses_counted;
+  int evicts_counted;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits_counted   <= hits_counted + int'(cnt_inc[0]);
+      misses_counted <= misses_counted + int'(cnt_inc[1]);
+      evicts_counted <= evicts_counted + int'(cnt_inc[2]);
+    end
+  end
+
+  // Time base
+  initial begin : time_base
+    int divider;
+    tick = 1'b0;
+    now  = '0;
+    divider = 0;
+    forever begin
+      @(negedge clk);
+      divider++;
+      tick = (divider % 4) == 0;
+      if (tick) now = now + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Drain and end checks
+  // ==========================================================================
+  function automatic int packets_left();
+    int total;
+    total = 0;
+    foreach (flow_sent[flow]) total += flow_sent[flow] - flow_next[flow];
+    return total;
+  endfunction
+
+  function automatic int pins_held();
+    int total;
+    total = 0;
+    foreach (handle_pins[handle]) total += handle_pins[handle];
+    return total;
+  endfunction
+
+  task automatic drain();
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (packets_left() == 0 && pins_held() == 0 && chains_open == 0 && idle &&
+          lookup_queue.size() == 0 && reinject_queue.size() == 0 && unpin_queue.size() == 0 &&
+          disp_op_queue.size() == 0 && act_job_queue.size() == 0 && disp_job_queue.size() == 0)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic finish_test();
+    traffic_done = 1'b1;
+    if (hits_counted + misses_counted == 0) fail("no lookup counted");
+    $display("tb_el_fcache mode %0d: %0d delivered, %0d hits, %0d misses, %0d evictions", mode,
+             delivered, hits_counted, misses_counted, evicts_counted);
+    $display("  parks %0d, closes %0d, refused %0d, timers %0d hold %0d idle", parks_done,
+             closes_done, refused_seen, hold_timers, idle_timers);
+    if (errors == 0) $display("PASS: tb_el_fcache mode %0d", mode);
+    else $display("FAIL: tb_el_fcache mode %0d, %0d errors", mode, errors);
+    $finish;
+  endtask
+
+  // ==========================================================================
+  // Coverage of the directed cases, seen inside the pipeline
+  // ==========================================================================
+  int cover_fill_l1;
+  int cover_fill_l2;
+  int cover_replay_join;
+  int cover_park_join;
+  int cover_take_back;
+  int cover_held;
+  int cover_miss_full;
+  int cover_pass_miss;
+  int cover_side_lane;
+  int miss_open[int];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pipe.l3_valid) begin
+      if (u_dut.u_pipe.l3_kind == EL_FCO_FILL && u_dut.u_pipe.w_tag_we) begin
+        if (u_dut.u_pipe.l2_valid && u_dut.u_pipe.l2_kind == EL_FCO_LOOKUP &&
+            u_dut.u_pipe.l2_set == u_dut.u_pipe.l3_set)
+          cover_fill_l2++;
+        if (u_dut.l1_valid && u_dut.l1_op[EL_FCP_KIND_LSB+:EL_FCO_W] == EL_FCO_LOOKUP &&
+            u_dut.l1_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W] == u_dut.u_pipe.l3_set)
+          cover_fill_l1++;
+      end
+      if (u_dut.u_pipe.w_vic_we && u_dut.u_pipe.w_vic_state == EL_FCV_DRAINED) cover_take_back++;
+      if (u_dut.u_pipe.w_own_we && u_dut.u_pipe.w_own_state == EL_FCM_HELD &&
+          u_dut.u_pipe.l3_kind != EL_FCO_LOOKUP)
+        cover_held++;
+      if (u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
+          u_dut.u_pipe.w_own_state == EL_FCM_REPLAY)
+        cover_replay_join++;
+      if (u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
+          u_dut.u_pipe.w_own_state == EL_FCM_PARKED)
+        cover_park_join++;
+    end
+    if (rst_n && fkey_valid && !u_dut.lookup_room) cover_miss_full++;
+    if (rst_n && ftbl_req_valid && ftbl_req_ready && ftbl_req_kind == EL_FTQ_LOOKUP)
+      miss_open[int'(ftbl_req_fp[EL_CACHE_SET_W-1:0])] =
+          (miss_open.exists(int'(ftbl_req_fp[EL_CACHE_SET_W-1:0])) ?
+           miss_open[int'(ftbl_req_fp[EL_CACHE_SET_W-1:0])] : 0) + 1;
+    if (rst_n && ftbl_rsp_valid && ftbl_rsp_ready && ftbl_rsp_kind == EL_FTQ_LOOKUP) begin
+      for (int index = 0; index < 1; index++) begin
+        int set_index;
+        set_index = int'(u_dut.u_pipe.own_set[int'(ftbl_rsp_tag[EL_FC_OWNER_W-1:0]) *
+                                              EL_CACHE_SET_W+:EL_CACHE_SET_W]);
+        if (miss_open.exists(set_index) && miss_open[set_index] > 0) miss_open[set_index]--;
+      end
+    end
+    if (rst_n && tcp_valid && tcp_ready && tcp_status == EL_LKS_HIT &&
+        miss_open.exists(int'(tcp_flow[EL_FLOW_W-1:EL_FC_WAY_W])) &&
+        miss_open[int'(tcp_flow[EL_FLOW_W-1:EL_FC_WAY_W])] > 0)
+      cover_pass_miss++;
+  end
+
+  task automatic require(string name, int count);
+    if (count == 0) fail($sformatf("case %s not reached", name));
+    else $display("  %s reached %0d times", name, count);
+  endtask
+
+  // ==========================================================================
+  // Held pins for the all-ways-pinned case
+  // ==========================================================================
+  bit pins_frozen;
+
+  // ==========================================================================
+  // Test body
+  // ==========================================================================
+  string test_name;
+
+  task automatic setup_flows(int count, int sets);
+    for (int flow = 0; flow < count; flow++) begin
+      flow_create(flow, (sets >= EL_FC_SETS) ? $urandom_range(0, EL_FC_SETS - 1) :
+                  (7 + 37 * (flow % sets)) % EL_FC_SETS);
+    end
+    flows_used = count;
+  endtask
+
+  task automatic wait_delivered();
+    while (packets_left() != 0) @(negedge clk);
+  endtask
+
+  initial begin : main
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    valid_percent  = 90;
+    ready_percent  = 80;
+    park_percent   = 0;
+    close_percent  = 0;
+    disp_percent   = 30;
+    act_percent    = 30;
+    table_latency  = 60;
+    ack_latency    = 60;
+    unpin_delay    = 40;
+    refuse_percent = 0;
+    sweep_rate     = 0;
+    packets_total  = 4000;
+    cycle          = 0;
+    slot_next      = 100;
+    rst_n          = 1'b0;
+    fkey_valid     = 1'b0;
+    ftbl_probe_valid = 1'b0;
+    ftbl_age_valid = 1'b0;
+    cfg_hold_timeout = 32'd200;
+    cfg_idle_timeout = 32'd100000;
+    cfg_sweep_rate = 16'd0;
+    mode = 0;
+
+    case (test_name)
+      "random": begin
+        setup_flows(3000, EL_FC_SETS);
+        packets_total  = 20000;
+        park_percent   = 1;
+        close_percent  = 1;
+        refuse_percent = 2;
+      end
+      "hit_under_miss": begin
+        setup_flows(6, 1);
+        table_latency = 400;
+        packets_total = 1500;
+      end
+      "wait_list": begin
+        setup_flows(40, 8);
+        table_latency = 600;
+        packets_total = 3000;
+      end
+      "victim": begin
+        setup_flows(9, 1);
+        ack_latency   = 1500;
+        table_latency = 30;
+        unpin_delay   = 4;
+        packets_total = 3000;
+      end
+      "pinned": begin
+        setup_flows(12, 2);
+        packets_total = 1200;
+      end
+      "park": begin
+        setup_flows(16, 3);
+        park_percent  = 25;
+        packets_total = 3000;
+      end
+      "close": begin
+        setup_flows(16, 3);
+        close_percent = 20;
+        packets_total = 3000;
+      end
+      "fill_lookup": begin
+        setup_flows(7, 1);
+        valid_percent = 100;
+        ready_percent = 100;
+        table_latency = 12;
+        unpin_delay   = 2;
+        disp_percent  = 0;
+        act_percent   = 0;
+        packets_total = 4000;
+      end
+      "miss_entries": begin
+        setup_flows(200, EL_FC_SETS);
+        table_latency = 900;
+        valid_percent = 100;
+        packets_total = 2000;
+      end
+      "sweep": begin
+        setup_flows(40, 10);
+        packets_total  = 600;
+        cfg_sweep_rate = 16'd4;
+        cfg_idle_timeout = 32'd1500;
+        cfg_hold_timeout = 32'd300;
+      end
+      default: begin
+        $display("FAIL: tb_el_fcache, unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    // first access right after reset ends
+    random_traffic(1);
+
+    case (test_name)
+      "hit_under_miss": begin
+        // warm flows 1..5, then flow 0 misses while they hit
+        for (int flow = 1; flow < 6; flow++) send_packet(flow, 1'b1);
+        wait_delivered();
+        for (int round = 0; round < 200; round++) begin
+          send_packet(0, 1'b1);
+          for (int flow = 1; flow < 4; flow++) send_packet(flow, 1'b0);
+          while (lookup_queue.size() > 8) @(negedge clk);
+        end
+        random_traffic(packets_total - 1000);
+      end
+      "wait_list": begin
+        for (int round = 0; round < 60; round++) begin
+          for (int burst = 0; burst < 4; burst++) send_packet(round % 3, 1'b1);
+          send_packet(3 + $urandom_range(0, 36), 1'b1);
+          while (lookup_queue.size() > 8) @(negedge clk);
+        end
+        random_traffic(packets_total - 300);
+      end
+      "pinned": begin
+        // four flows of set 0 keep their pins while a fifth misses
+        pins_frozen = 1'b1;
+        for (int flow = 0; flow < 8; flow += 2) send_packet(flow, 1'b1);
+        wait_delivered();
+        send_packet(8, 1'b1);
+        for (int round = 0; round < 100; round++) send_packet(1 + 2 * (round % 5), 1'b1);
+        repeat (3000) @(negedge clk);
+        if (flow_next[8] != 0) fail("fill installed into a set with four pinned ways");
+        pins_frozen = 1'b0;
+        random_traffic(packets_total - 110);
+      end
+      "sweep": begin
+        random_traffic(packets_total);
+        wait_delivered();
+        repeat (30000) @(negedge clk);
+      end
+      default: begin
+        fork
+          random_traffic(packets_total);
+          begin
+            if (test_name == "random") begin
+              for (int probe = 0; probe < 200; probe++) begin
+                int flow;
+                repeat ($urandom_range(20, 200)) @(negedge clk);
+                flow = $urandom_range(0, flows_used - 1);
+                if (flow_sent[flow] == 0) probe_send(flow_fp[flow], 1, 0);
+                else probe_send(flow_fp[flow], 1, -1);
+                if (probe % 4 == 0) age_send(flow);
+              end
+            end
+          end
+        join
+      end
+    endcase
+
+    drain();
+    case (test_name)
+      "hit_under_miss": require("hit under a miss of the same set", cover_pass_miss);
+      "wait_list": require("hit under a miss of the same set", cover_pass_miss);
+      "victim": require("take-back from the victim buffer", cover_take_back);
+      "pinned": require("fill held with four pinned ways", cover_held);
+      "park": begin
+        require("lookup joining a parked way", cover_park_join);
+        require("packet past the lookup returned to the side lane", cover_side_lane);
+      end
+      "close": require("delete after close", deletes_seen);
+      "fill_lookup": begin
+        require("fill in L3 with a lookup of its set in L1", cover_fill_l1);
+        require("fill in L3 with a lookup of its set in L2", cover_fill_l2);
+        require("lookup joining a replaying way", cover_replay_join);
+      end
+      "miss_entries": require("lookup stalled without a free miss entry", cover_miss_full);
+      "sweep": begin
+        require("hold timeout", hold_timers);
+        require("idle timeout", idle_timers);
+      end
+      "random": begin
+        require("eviction", evicts_counted);
+        require("probe answered", probes_answered);
+        if (probes_answered != probes_sent) fail("probe answers lost");
+      end
+      default: ;
+    endcase
+    finish_test();
+  end
+
+  // ==========================================================================
+  // Trace of one flow
+  // ==========================================================================
+  int trace_flow = -1;
+  initial void'($value$plusargs("trace=%d", trace_flow));
+  always @(posedge clk) begin
+    if (trace_flow >= 0 && rst_n) begin
+      if (fkey_valid && fkey_ready && int'(fkey_key[31:0]) == trace_flow)
+        $display("[%0d] trace: lookup %0d set %0d", cycle, fkey_pkt[EL_PKT_SEQ_LSB+:32],
+                 fkey_fp[8:0]);
+      if (tcp_valid && tcp_ready && tag_flow.exists(int'(tcp_pkt[EL_PKT_ACK_LSB+:32])) &&
+          tag_flow[int'(tcp_pkt[EL_PKT_ACK_LSB+:32])] == trace_flow)
+        $display("[%0d] trace: deliver %0d handle %0d status %0d", cycle,
+                 tcp_pkt[EL_PKT_SEQ_LSB+:32], tcp_flow, tcp_status);
+      if (ftbl_req_valid && ftbl_req_ready && ftbl_req_kind == EL_FTQ_LOOKUP &&
+          int'(ftbl_req_key[31:0]) == trace_flow)
+        $display("[%0d] trace: table lookup tag %0d", cycle, ftbl_req_tag);
+      if (u_dut.u_pipe.l3_valid && int'(u_dut.u_pipe.l3_op[EL_FCP_KEY_LSB+:32]) == trace_flow &&
+          u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP)
+        $display("[%0d] trace: L3 lookup %0d push %0d owner %0d state %0d count %0d cmd %0d",
+                 cycle, u_dut.u_pipe.l3_op[EL_FCP_PKT_LSB+EL_PKT_SEQ_LSB+:32],
+                 u_dut.u_pipe.w_push, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
+                 u_dut.u_pipe.w_own_count, u_dut.u_pipe.w_cmd);
+    end
+  end
+  always @(posedge clk) begin
+    if (trace_flow >= 0 && rst_n && u_dut.u_pipe.l3_valid &&
+        (u_dut.u_pipe.l3_kind == EL_FCO_REPLAY || u_dut.u_pipe.l3_kind == EL_FCO_FILL ||
+         u_dut.u_pipe.l3_kind == EL_FCO_RETRY) &&
+        u_dut.u_pipe.l3_owner == u_dut.u_pipe.w_own && u_dut.u_pipe.w_own_we &&
+        int'(u_dut.u_pipe.w_own_fp[8:0]) == int'(flow_fp[trace_flow][8:0]))
+      $display("[%0d] trace: L3 kind %0d owner %0d state %0d count %0d head %0d pop %0d cmd %0d rec %0d",
+               cycle, u_dut.u_pipe.l3_kind, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
+               u_dut.u_pipe.w_own_count, u_dut.u_pipe.w_own_head, u_dut.u_pipe.w_pop_node,
+               u_dut.u_pipe.w_cmd, u_dut.u_pipe.replay_record[EL_PKT_SEQ_LSB+:32]);
+  end

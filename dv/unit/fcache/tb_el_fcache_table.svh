@@ -1,0 +1,220 @@
+// ============================================================================
+// tb_el_fcache_table.svh : behavioral flow table and DRAM slots
+// ============================================================================
+
+  // ==========================================================================
+  // Table contents, by flow of the test
+  // ==========================================================================
+  bit                  table_live   [int];
+  int                  table_slot   [int];
+  logic [EL_CTX_W-1:0] table_ctx    [int];
+  bit                  table_onchip [int];
+  int                  slot_flow    [int];
+  int                  slot_next;
+  int                  lookups_seen;
+  int                  writes_seen;
+  int                  deletes_seen;
+  int                  refused_made;
+
+  // flow of a key
+  function automatic int flow_of_key(logic [EL_KEY_W-1:0] key);
+    return int'(key[31:0]);
+  endfunction
+
+  typedef struct {
+    int                   ready_at;
+    int                   flow;
+    logic [EL_FTQ_KIND_W-1:0] kind;
+    logic [EL_FTQ_TAG_W-1:0]  tag;
+    logic [EL_LKS_W-1:0]      status;
+    logic [EL_SLOT_W-1:0]     slot;
+    logic [EL_CTX_W-1:0]      ctx;
+  } answer_t;
+
+  answer_t answers[$];
+
+  // ==========================================================================
+  // Requests, applied in arrival order
+  // ==========================================================================
+  always @(posedge clk) begin
+    answer_t answer;
+    int flow;
+    if (rst_n && ftbl_req_valid && ftbl_req_ready) begin
+      answer.kind     = ftbl_req_kind;
+      answer.tag      = ftbl_req_tag;
+      answer.status   = EL_LKS_HIT;
+      answer.slot     = '0;
+      answer.ctx      = '0;
+      answer.ready_at = cycle + $urandom_range(table_latency / 2, table_latency);
+      case (ftbl_req_kind)
+        EL_FTQ_LOOKUP: begin
+          lookups_seen++;
+          flow = flow_of_key(ftbl_req_key);
+          answer.flow = flow;
+          if (ftbl_req_fp != flow_fp[flow] || ftbl_req_bucket1 != flow_bucket1[flow] ||
+              ftbl_req_bucket2 != flow_bucket2[flow])
+            fail($sformatf("flow %0d: lookup with wrong buckets or fingerprint", flow));
+          if (table_onchip.exists(flow) && table_onchip[flow])
+            fail($sformatf("flow %0d: lookup while the cache owns the flow", flow));
+          if (table_live.exists(flow) && table_live[flow]) begin
+            answer.status = EL_LKS_HIT;
+            answer.slot   = EL_SLOT_W'(table_slot[flow]);
+            answer.ctx    = table_ctx[flow];
+            table_onchip[flow] = 1'b1;
+          end else if (!ftbl_req_create) begin
+            answer.status = EL_LKS_ABSENT;
+          end else if ($urandom_range(0, 99) < refuse_percent) begin
+            answer.status = EL_LKS_FULL;
+            refused_made++;
+          end else begin
+            table_live[flow]   = 1'b1;
+            table_slot[flow]   = slot_next;
+            slot_flow[slot_next] = flow;
+            slot_next++;
+            table_ctx[flow]    = '0;
+            table_onchip[flow] = 1'b1;
+            answer.status      = EL_LKS_NEW;
+            answer.slot        = EL_SLOT_W'(table_slot[flow]);
+            tcp_count[flow]    = 0;
+            act_count[flow]    = 0;
+            disp_count[flow]   = 0;
+            tcp_accepted[flow] = 0;
+            act_accepted[flow] = 0;
+            disp_accepted[flow] = 0;
+          end
+        end
+        EL_FTQ_WRITE: begin
+          writes_seen++;
+          answer.ready_at = cycle + $urandom_range(ack_latency / 2, ack_latency);
+          if (!slot_flow.exists(int'(ftbl_req_slot))) begin
+            fail($sformatf("write-back to slot %0d that holds no flow", ftbl_req_slot));
+          end else begin
+            flow = slot_flow[int'(ftbl_req_slot)];
+            answer.flow = flow;
+            if (!table_live[flow] || ftbl_req_fp != flow_fp[flow])
+              fail($sformatf("flow %0d: write-back to a slot it does not own", flow));
+            table_ctx[flow]    = ftbl_req_ctx;
+            table_onchip[flow] = 1'b0;
+          end
+        end
+        default: begin
+          deletes_seen++;
+          if (!slot_flow.exists(int'(ftbl_req_slot))) begin
+            fail($sformatf("delete of slot %0d that holds no flow", ftbl_req_slot));
+          end else begin
+            flow = slot_flow[int'(ftbl_req_slot)];
+            answer.flow = flow;
+            if (!table_live[flow] || ftbl_req_fp != flow_fp[flow])
+              fail($sformatf("flow %0d: delete of a slot it does not own", flow));
+            if (handle_pins.exists(int'(ftbl_req_tag)) && handle_pins[int'(ftbl_req_tag)] != 0)
+              fail($sformatf("flow %0d: deleted with %0d pins", flow,
+                             handle_pins[int'(ftbl_req_tag)]));
+            table_live[flow]   = 1'b0;
+            table_onchip[flow] = 1'b0;
+            slot_flow.delete(int'(ftbl_req_slot));
+            flow_closing[flow] = 1'b0;
+          end
+        end
+      endcase
+      answers.push_back(answer);
+    end
+  end
+
+  // ==========================================================================
+  // Responses: each flow in order, flows free to pass each other
+  // ==========================================================================
+  logic rsp_taken;
+  always @(posedge clk) rsp_taken <= ftbl_rsp_valid && ftbl_rsp_ready;
+
+  function automatic int answer_pick();
+    for (int index = 0; index < answers.size(); index++) begin
+      bit earlier;
+      earlier = 1'b0;
+      for (int prior = 0; prior < index; prior++) begin
+        if (answers[prior].flow == answers[index].flow) earlier = 1'b1;
+      end
+      if (!earlier && answers[index].ready_at <= cycle) return index;
+    end
+    return -1;
+  endfunction
+
+  initial begin : table_responder
+    int pick;
+    answer_t answer;
+    ftbl_rsp_valid = 1'b0;
+    forever begin
+      @(negedge clk);
+      pick = answer_pick();
+      if (rst_n && pick >= 0) begin
+        answer = answers[pick];
+        answers.delete(pick);
+        ftbl_rsp_valid  = 1'b1;
+        ftbl_rsp_kind   = answer.kind;
+        ftbl_rsp_tag    = answer.tag;
+        ftbl_rsp_status = answer.status;
+        ftbl_rsp_slot   = answer.slot;
+        ftbl_rsp_ctx    = answer.ctx;
+        do @(negedge clk); while (!rsp_taken);
+        ftbl_rsp_valid = 1'b0;
+      end
+    end
+  end
+
+  initial begin : table_request_ready
+    ftbl_req_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      ftbl_req_ready = rst_n && ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // ==========================================================================
+  // Probes: a pinned flow is on chip, a flow never looked up is not
+  // ==========================================================================
+  int probes_sent;
+  int probes_answered;
+  int probe_expect[$];
+  logic probe_taken;
+  always @(posedge clk) probe_taken <= ftbl_probe_valid && ftbl_probe_ready;
+
+  always @(posedge clk) begin
+    int expect_hit;
+    if (rst_n && ftbl_probe_rvalid) begin
+      probes_answered++;
+      if (probe_expect.size() == 0) begin
+        fail("probe answer without a probe");
+      end else begin
+        expect_hit = probe_expect.pop_front();
+        if (expect_hit >= 0 && ftbl_probe_hit != expect_hit[0])
+          fail($sformatf("probe answered %0d, %0d expected", ftbl_probe_hit, expect_hit));
+      end
+    end
+  end
+
+  task automatic probe_send(logic [EL_FP_W-1:0] fp, int slot, int expect_hit);
+    ftbl_probe_valid = 1'b1;
+    ftbl_probe_fp    = fp;
+    ftbl_probe_slot  = EL_SLOT_W'(slot);
+    do @(negedge clk); while (!probe_taken);
+    ftbl_probe_valid = 1'b0;
+    probe_expect.push_back(expect_hit);
+    probes_sent++;
+  endtask
+
+  // ==========================================================================
+  // AGE_LOAD pseudo-packets
+  // ==========================================================================
+  int ages_sent;
+  logic age_taken;
+  always @(posedge clk) age_taken <= ftbl_age_valid && ftbl_age_ready;
+
+  task automatic age_send(int flow);
+    ftbl_age_valid   = 1'b1;
+    ftbl_age_key     = flow_key[flow];
+    ftbl_age_bucket1 = flow_bucket1[flow];
+    ftbl_age_bucket2 = flow_bucket2[flow];
+    ftbl_age_fp      = flow_fp[flow];
+    do @(negedge clk); while (!age_taken);
+    ftbl_age_valid = 1'b0;
+    ages_sent++;
+  endtask

@@ -1,0 +1,40 @@
+# ============================================================================
+# fcache.mk : flow-context cache unit tests
+# ============================================================================
+
+FCACHE_BUILD     := $(BUILD)/fcache
+FCACHE_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
+                    --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include \
+                    -Idv/unit/fcache
+FCACHE_SOURCES   := $(wildcard rtl/lib/*.v rtl/fcache/*.v dv/unit/fcache/*) \
+                    rtl/include/el_fcache_defs.vh rtl/include/el_ftbl_defs.vh \
+                    rtl/include/el_defs.vh dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+                    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv rtl/fcache.f \
+                    rtl/lib.f mk/fcache.mk
+FCACHE_RUN       := $(FCACHE_BUILD)/sim/Vtb_el_fcache +verilator+rand+reset+2
+
+$(FCACHE_BUILD)/sim/Vtb_el_fcache: $(FCACHE_SOURCES)
+	mkdir -p $(FCACHE_BUILD)/sim
+	$(FCACHE_VERILATOR) --Mdir $(FCACHE_BUILD)/sim --top-module tb_el_fcache -f rtl/lib.f \
+	    -f rtl/fcache.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+	    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv dv/unit/fcache/tb_el_fcache.sv
+
+# fcache_test(name, run arguments)
+define fcache_test
+.PHONY: test-fcache-$(1)
+test-fcache-$(1): $(FCACHE_BUILD)/sim/Vtb_el_fcache
+	$(FCACHE_RUN) $(2)
+
+TESTS += fcache-$(1)
+endef
+
+$(eval $(call fcache_test,random,+verilator+seed+21 +test=random))
+$(eval $(call fcache_test,hit_under_miss,+verilator+seed+22 +test=hit_under_miss))
+$(eval $(call fcache_test,wait_list,+verilator+seed+23 +test=wait_list))
+$(eval $(call fcache_test,victim,+verilator+seed+24 +test=victim))
+$(eval $(call fcache_test,pinned,+verilator+seed+25 +test=pinned))
+$(eval $(call fcache_test,park,+verilator+seed+26 +test=park))
+$(eval $(call fcache_test,close,+verilator+seed+27 +test=close))
+$(eval $(call fcache_test,fill_lookup,+verilator+seed+28 +test=fill_lookup))
+$(eval $(call fcache_test,miss_entries,+verilator+seed+29 +test=miss_entries))
+$(eval $(call fcache_test,sweep,+verilator+seed+30 +test=sweep))
