@@ -1,0 +1,148 @@
+.. ============================================================================
+.. synthesis.rst : synthesis, timing and layout flow
+.. ============================================================================
+
+Synthesis and timing
+====================
+
+1. Flow
+-------
+
+The block is synthesized, timed and laid out with the stock OpenROAD flow
+on the ASAP7 platform. One configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) serve ``el_top`` and every unit.
+The make variable ``DESIGN_NAME`` selects the top module, and ``el_top`` is
+the default. Yosys reads the RTL through its slang frontend with
+``EL_ASAP7`` defined and ``rtl/include`` on the include path, so every RAM
+wrapper above 2,048 bits is built from ASAP7 macros.
+
+The file list of ``el_top`` is ``rtl/el_top.f``. A unit reads ``rtl/lib.f``
+and its own list (``el_act`` reads ``rtl/act.f``). Both add
+``rtl/lib/asap7/macros.f``. The simulation models of the macros are never
+read, and the macros stay black boxes with the platform's LEF and Liberty
+views of ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``,
+``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64``.
+
+Synthesis maps to the slow corner (WC, SS at 0.63 V and 100 C). Timing is
+checked at the slow and the fast corner (BC, FF at 0.77 V and 25 C). The
+macro views have one corner only and are used at both. Every output of the
+flow is written under ``build/syn``.
+
+2. Running
+----------
+
+The targets are listed in the table below. They run outside CI and use at
+most ``SYN_CORES`` threads (4 by default). ``FLOW_HOME`` must point to the
+stock flow.
+
+=====================================  ===========================================
+Target                                 Action
+=====================================  ===========================================
+``make synth``                         Synthesize ``el_top`` and time it at both
+                                       corners
+``make synth-unit UNIT=el_act``        Synthesize one unit and time it at both
+                                       corners
+``make pnr UNIT=el_evq``               Synthesize, place, route and finish one
+                                       unit, then time it at both corners with
+                                       extracted parasitics
+=====================================  ===========================================
+
+Each run writes a summary of cell count, macro count and the worst setup
+and hold path per corner to
+``build/syn/reports/asap7/<design>/base/el_summary_<stage>.txt``, and the
+five worst paths per check and corner to ``el_timing_<stage>.rpt`` beside
+it. The stage is ``synth`` or ``final``.
+
+3. Constraints
+--------------
+
+One clock ``clk`` of 1,667 ps (600 MHz) drives every flop. The port delays
+are given in the table below.
+
+============================  ==========  ========================================
+Constraint                    Value (ps)  Ports
+============================  ==========  ========================================
+Clock period                  1,667       ``clk``
+Input delay, maximum          333.4       All inputs except ``clk`` and ``rst_n``
+Input delay, minimum          25          All inputs except ``clk`` and ``rst_n``
+Output delay, maximum         333.4       All outputs
+Output delay, minimum         -15         All outputs
+============================  ==========  ========================================
+
+Every port of a unit faces a register in a neighbouring unit, and every
+port of ``el_top`` faces one in the SoC. The neighbour may spend a fifth of
+the period on its side of the port, so the maximum delays are 20% of the
+period. The minimum input delay is below the 34 ps clock-to-output of a
+lightly loaded ASAP7 flop at the fast corner, and the minimum output delay of
+-15 ps asks the data to hold 15 ps past the edge for the receiving flop.
+Hold is therefore checked at every port.
+
+``rst_n`` has no port delay. Before placement the reset nets reach every
+flop unbuffered, so the synthesis report times data pins only and turns
+recovery and removal checks off. After layout these checks are on, and the
+release of reset inside ``el_top`` is timed from the reset synchronizer.
+Before placement the clock is ideal and wires have no load, so the setup
+figures of section 4 are estimates and the hold figures are only
+indicative, because the flow repairs hold after clock tree synthesis.
+
+4. Results
+----------
+
+The table below gives the results of ``make synth-unit UNIT=<unit>`` for the
+units that were complete when it was run. Slack is the worst setup slack at
+the slow corner. Cells are standard cells of the mapped netlist.
+
+===========  ========  ======  ==========  ==========================================
+Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
+===========  ========  ======  ==========  ==========================================
+``el_act``   30,625    65      -1,623.4    ``act_entry_waddr[1]`` to
+                                           ``act_last_entry[1]``
+``el_csr``   \-        \-      \-          Synthesis fails (section 4.2)
+``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
+                                           ``u_track.trk_jobs[631]``
+``el_evq``   3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
+                                           ``irq_set``
+``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
+                                           ``u_lane_print_high.lane_level1_s1``
+``el_pbuf``  159,763   51      220.7       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
+                                           to ``u_rel.u_fb.out_data[25]``
+``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
+                                           ``u_eth.out_state[19]``
+===========  ========  ======  ==========  ==========================================
+
+4.1 el_act
+~~~~~~~~~~
+
+The worst path of ``el_act`` runs from the write address register of the
+entry RAM through an address compare and the RAM's control logic to
+``act_last_entry``, and arrives at 3,248 ps. The entry RAM ``u_entry_ram``
+holds 2,048 entries of 194 bits in 64 ``fakeregfile_128x64`` macros, so
+its address and control nets carry macro pin loads: the address register
+output drives 65 pins (321 fF) and two later nets about 80 fF each. These
+three stages take 1,732 ps before placement buffering, and the logic
+between them takes about 1.5 ns of the 1,624 ps available. The path misses
+timing at the slow corner and is unlikely to close with buffering alone. Registering the
+compare result, and replicating the macro controls per row of macros,
+would shorten it. At the fast corner the worst setup slack is 272.3 ps.
+
+4.2 el_csr
+~~~~~~~~~~
+
+Synthesis of ``el_csr`` stops at the flow's memory check. The read buffer
+of the rule-image DMA (``u_read_buffer`` in ``el_csr_dma``) is an
+``el_fifo`` of 32 words of 257 bits, which Yosys infers as a flop memory of
+31 rows of 257 bits (7,967 bits). The flow refuses flop memories above
+4,096 bits, and storage above 2 Kbit must be a RAM macro. The buffer needs
+``el_fifo_sram``.
+
+5. What was not run
+-------------------
+
+``make synth`` on ``el_top`` did not build: Yosys stops at elaboration
+because ``el_fcache_defs.vh`` uses ``EL_FTQ_KIND_W`` and ``EL_FTQ_TAG_W``,
+which no included file declares. ``el_tcp``, ``el_rsm``, ``el_dfa``,
+``el_fcache`` and ``el_ftbl`` were not synthesized on their own. ``make
+pnr`` was not run on any unit except ``el_evq`` (section 5.1), and never on
+``el_top``. No hold figure after clock tree synthesis, router DRC count or
+gate-level simulation is reported for the other units.

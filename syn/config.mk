@@ -1,0 +1,76 @@
+# ============================================================================
+# config.mk : stock flow configuration for el_top and its units
+# ============================================================================
+
+SYN_DIR                := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+EL_ROOT                := $(abspath $(SYN_DIR)/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= el_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+export WORK_HOME        = $(EL_ROOT)/build/syn
+export SDC_FILE         = $(SYN_DIR)/constraint.sdc
+
+# el_top reads its own list, a unit reads the lib list and its own
+# (el_act -> rtl/act.f); both add the macro selection wrappers
+el_flist = $(foreach entry,$(if $(1),$(shell sed -e 's/^[[:space:]]*-f[[:space:]]*/-f:/' $(EL_ROOT)/$(1))), \
+             $(if $(filter -f:%,$(entry)), \
+               $(call el_flist,$(patsubst -f:%,%,$(entry))), \
+               $(filter-out +%,$(entry))))
+
+ifeq ($(DESIGN_NAME),el_top)
+EL_FILE_LISTS          := rtl/el_top.f rtl/lib/asap7/macros.f
+else
+EL_FILE_LISTS          := rtl/lib.f rtl/$(patsubst el_%,%,$(DESIGN_NAME)).f rtl/lib/asap7/macros.f
+endif
+
+EL_FILES               := $(addprefix $(EL_ROOT)/,$(foreach list,$(EL_FILE_LISTS),$(call el_flist,$(list))))
+export VERILOG_FILES        = $(EL_FILES)
+export VERILOG_INCLUDE_DIRS = $(EL_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D EL_ASAP7
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE      :=
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+EL_MACROS              := fakeram7_64x256 \
+                          fakeram7_256x256 \
+                          fakeram7_128x64 \
+                          fakeram7_256x32 \
+                          fakeram7_2048x39 \
+                          fakeregfile_64x64 \
+                          fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(EL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(EL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The macro views have one corner only, so both corners use them
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Units have wide ports, so pins sit one track apart to fit the die edge
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
