@@ -4,6 +4,7 @@
 
 `include "el_defs.vh"
 `include "el_regs.vh"
+`include "el_ftbl_defs.vh"
 
 module el_top #(
     parameter integer FLOWS_LOG2 = 20
@@ -163,6 +164,38 @@ module el_top #(
   wire                                    rsm_fc_ready;
   wire [                    EL_PKT_W-1:0] rsm_fc_pkt;
   wire [                   EL_FLOW_W-1:0] rsm_fc_flow;
+
+  // cache to table
+  wire                                    fc_ftbl_req_valid;
+  wire                                    fc_ftbl_req_ready;
+  wire [               EL_FTQ_KIND_W-1:0] fc_ftbl_req_kind;
+  wire [                EL_FTQ_TAG_W-1:0] fc_ftbl_req_tag;
+  wire [                    EL_KEY_W-1:0] fc_ftbl_req_key;
+  wire [                 EL_BUCKET_W-1:0] fc_ftbl_req_bucket1;
+  wire [                 EL_BUCKET_W-1:0] fc_ftbl_req_bucket2;
+  wire [                     EL_FP_W-1:0] fc_ftbl_req_fp;
+  wire                                    fc_ftbl_req_create;
+  wire [                   EL_SLOT_W-1:0] fc_ftbl_req_slot;
+  wire [                    EL_CTX_W-1:0] fc_ftbl_req_ctx;
+  wire                                    ftbl_fc_rsp_valid;
+  wire                                    ftbl_fc_rsp_ready;
+  wire [               EL_FTQ_KIND_W-1:0] ftbl_fc_rsp_kind;
+  wire [                EL_FTQ_TAG_W-1:0] ftbl_fc_rsp_tag;
+  wire [                    EL_LKS_W-1:0] ftbl_fc_rsp_status;
+  wire [                   EL_SLOT_W-1:0] ftbl_fc_rsp_slot;
+  wire [                    EL_CTX_W-1:0] ftbl_fc_rsp_ctx;
+  wire                                    ftbl_fc_probe_valid;
+  wire                                    ftbl_fc_probe_ready;
+  wire [                     EL_FP_W-1:0] ftbl_fc_probe_fp;
+  wire [                   EL_SLOT_W-1:0] ftbl_fc_probe_slot;
+  wire                                    fc_ftbl_probe_rvalid;
+  wire                                    fc_ftbl_probe_hit;
+  wire                                    ftbl_fc_age_valid;
+  wire                                    ftbl_fc_age_ready;
+  wire [                    EL_KEY_W-1:0] ftbl_fc_age_key;
+  wire [                 EL_BUCKET_W-1:0] ftbl_fc_age_bucket1;
+  wire [                 EL_BUCKET_W-1:0] ftbl_fc_age_bucket2;
+  wire [                     EL_FP_W-1:0] ftbl_fc_age_fp;
 
   // tracking outputs
   wire                                    tcp_pbuf_valid;
@@ -421,66 +454,95 @@ module el_top #(
   // Flow-context cache
   // ==========================================================================
   el_fcache u_fcache (
-      .clk             (clk),
-      .rst_n           (top_rst_n),
-      .fkey_valid      (fkey_fc_valid),
-      .fkey_ready      (fkey_fc_ready),
-      .fkey_pkt        (fkey_fc_pkt),
-      .fkey_key        (fkey_fc_key),
-      .fkey_bucket1    (fkey_fc_bucket1),
-      .fkey_bucket2    (fkey_fc_bucket2),
-      .fkey_fp         (fkey_fc_fp),
-      .rsm_valid       (rsm_fc_valid),
-      .rsm_ready       (rsm_fc_ready),
-      .rsm_pkt         (rsm_fc_pkt),
-      .rsm_flow        (rsm_fc_flow),
-      .tcp_valid       (fc_tcp_valid),
-      .tcp_ready       (fc_tcp_ready),
-      .tcp_pkt         (fc_tcp_pkt),
-      .tcp_flow        (fc_tcp_flow),
-      .tcp_ctx         (fc_tcp_ctx),
-      .tcp_status      (fc_tcp_status),
-      .tcp_ctx_valid   (tcp_fc_ctx_valid),
-      .tcp_ctx_ready   (tcp_fc_ctx_ready),
-      .tcp_ctx_flow    (tcp_fc_ctx_flow),
-      .tcp_ctx_mask    (tcp_fc_ctx_mask),
-      .tcp_ctx_data    (tcp_fc_ctx_data),
-      .disp_ctx_valid  (disp_fc_ctx_valid),
-      .disp_ctx_ready  (disp_fc_ctx_ready),
-      .disp_ctx_write  (disp_fc_ctx_write),
-      .disp_ctx_flow   (disp_fc_ctx_flow),
-      .disp_ctx_mask   (disp_fc_ctx_mask),
-      .disp_ctx_data   (disp_fc_ctx_data),
-      .disp_ctx_rvalid (fc_disp_ctx_rvalid),
-      .disp_ctx_rdata  (fc_disp_ctx_rdata),
-      .act_ctx_valid   (act_fc_ctx_valid),
-      .act_ctx_ready   (act_fc_ctx_ready),
-      .act_ctx_flow    (act_fc_ctx_flow),
-      .act_ctx_mask    (act_fc_ctx_mask),
-      .act_ctx_data    (act_fc_ctx_data),
-      .tcp_op_valid    (tcp_fc_op_valid),
-      .tcp_op_ready    (tcp_fc_op_ready),
-      .tcp_op          (tcp_fc_op),
-      .tcp_op_flow     (tcp_fc_op_flow),
-      .disp_op_valid   (disp_fc_op_valid),
-      .disp_op_ready   (disp_fc_op_ready),
-      .disp_op         (disp_fc_op),
-      .disp_op_flow    (disp_fc_op_flow),
-      .rsm_op_valid    (rsm_fc_op_valid),
-      .rsm_op_ready    (rsm_fc_op_ready),
-      .rsm_op          (rsm_fc_op),
-      .rsm_op_flow     (rsm_fc_op_flow),
-      .pbuf_unpin_valid(pbuf_fc_unpin_valid),
-      .pbuf_unpin_ready(pbuf_fc_unpin_ready),
-      .pbuf_unpin_flow (pbuf_fc_unpin_flow),
-      // FTBL_PORTS
-      .cfg_hold_timeout(cfg_hold_timeout),
-      .cfg_idle_timeout(cfg_idle_timeout),
-      .cfg_sweep_rate  (cfg_sweep_rate),
-      .tick            (csr_tick),
-      .now             (csr_now),
-      .cnt_inc         (fc_cnt_inc),
-      .idle            (fc_idle)
+      .clk              (clk),
+      .rst_n            (top_rst_n),
+      .fkey_valid       (fkey_fc_valid),
+      .fkey_ready       (fkey_fc_ready),
+      .fkey_pkt         (fkey_fc_pkt),
+      .fkey_key         (fkey_fc_key),
+      .fkey_bucket1     (fkey_fc_bucket1),
+      .fkey_bucket2     (fkey_fc_bucket2),
+      .fkey_fp          (fkey_fc_fp),
+      .rsm_valid        (rsm_fc_valid),
+      .rsm_ready        (rsm_fc_ready),
+      .rsm_pkt          (rsm_fc_pkt),
+      .rsm_flow         (rsm_fc_flow),
+      .tcp_valid        (fc_tcp_valid),
+      .tcp_ready        (fc_tcp_ready),
+      .tcp_pkt          (fc_tcp_pkt),
+      .tcp_flow         (fc_tcp_flow),
+      .tcp_ctx          (fc_tcp_ctx),
+      .tcp_status       (fc_tcp_status),
+      .tcp_ctx_valid    (tcp_fc_ctx_valid),
+      .tcp_ctx_ready    (tcp_fc_ctx_ready),
+      .tcp_ctx_flow     (tcp_fc_ctx_flow),
+      .tcp_ctx_mask     (tcp_fc_ctx_mask),
+      .tcp_ctx_data     (tcp_fc_ctx_data),
+      .disp_ctx_valid   (disp_fc_ctx_valid),
+      .disp_ctx_ready   (disp_fc_ctx_ready),
+      .disp_ctx_write   (disp_fc_ctx_write),
+      .disp_ctx_flow    (disp_fc_ctx_flow),
+      .disp_ctx_mask    (disp_fc_ctx_mask),
+      .disp_ctx_data    (disp_fc_ctx_data),
+      .disp_ctx_rvalid  (fc_disp_ctx_rvalid),
+      .disp_ctx_rdata   (fc_disp_ctx_rdata),
+      .act_ctx_valid    (act_fc_ctx_valid),
+      .act_ctx_ready    (act_fc_ctx_ready),
+      .act_ctx_flow     (act_fc_ctx_flow),
+      .act_ctx_mask     (act_fc_ctx_mask),
+      .act_ctx_data     (act_fc_ctx_data),
+      .tcp_op_valid     (tcp_fc_op_valid),
+      .tcp_op_ready     (tcp_fc_op_ready),
+      .tcp_op           (tcp_fc_op),
+      .tcp_op_flow      (tcp_fc_op_flow),
+      .disp_op_valid    (disp_fc_op_valid),
+      .disp_op_ready    (disp_fc_op_ready),
+      .disp_op          (disp_fc_op),
+      .disp_op_flow     (disp_fc_op_flow),
+      .rsm_op_valid     (rsm_fc_op_valid),
+      .rsm_op_ready     (rsm_fc_op_ready),
+      .rsm_op           (rsm_fc_op),
+      .rsm_op_flow      (rsm_fc_op_flow),
+      .pbuf_unpin_valid (pbuf_fc_unpin_valid),
+      .pbuf_unpin_ready (pbuf_fc_unpin_ready),
+      .pbuf_unpin_flow  (pbuf_fc_unpin_flow),
+      .ftbl_req_valid   (fc_ftbl_req_valid),
+      .ftbl_req_ready   (fc_ftbl_req_ready),
+      .ftbl_req_kind    (fc_ftbl_req_kind),
+      .ftbl_req_tag     (fc_ftbl_req_tag),
+      .ftbl_req_key     (fc_ftbl_req_key),
+      .ftbl_req_bucket1 (fc_ftbl_req_bucket1),
+      .ftbl_req_bucket2 (fc_ftbl_req_bucket2),
+      .ftbl_req_fp      (fc_ftbl_req_fp),
+      .ftbl_req_create  (fc_ftbl_req_create),
+      .ftbl_req_slot    (fc_ftbl_req_slot),
+      .ftbl_req_ctx     (fc_ftbl_req_ctx),
+      .ftbl_rsp_valid   (ftbl_fc_rsp_valid),
+      .ftbl_rsp_ready   (ftbl_fc_rsp_ready),
+      .ftbl_rsp_kind    (ftbl_fc_rsp_kind),
+      .ftbl_rsp_tag     (ftbl_fc_rsp_tag),
+      .ftbl_rsp_status  (ftbl_fc_rsp_status),
+      .ftbl_rsp_slot    (ftbl_fc_rsp_slot),
+      .ftbl_rsp_ctx     (ftbl_fc_rsp_ctx),
+      .ftbl_probe_valid (ftbl_fc_probe_valid),
+      .ftbl_probe_ready (ftbl_fc_probe_ready),
+      .ftbl_probe_fp    (ftbl_fc_probe_fp),
+      .ftbl_probe_slot  (ftbl_fc_probe_slot),
+      .ftbl_probe_rvalid(fc_ftbl_probe_rvalid),
+      .ftbl_probe_hit   (fc_ftbl_probe_hit),
+      .ftbl_age_valid   (ftbl_fc_age_valid),
+      .ftbl_age_ready   (ftbl_fc_age_ready),
+      .ftbl_age_key     (ftbl_fc_age_key),
+      .ftbl_age_bucket1 (ftbl_fc_age_bucket1),
+      .ftbl_age_bucket2 (ftbl_fc_age_bucket2),
+      .ftbl_age_fp      (ftbl_fc_age_fp),
+      .cfg_hold_timeout (cfg_hold_timeout),
+      .cfg_idle_timeout (cfg_idle_timeout),
+      .cfg_sweep_rate   (cfg_sweep_rate),
+      .tick             (csr_tick),
+      .now              (csr_now),
+      .cnt_inc          (fc_cnt_inc),
+      .idle             (fc_idle)
   );
 
   // ==========================================================================
@@ -491,7 +553,36 @@ module el_top #(
   ) u_ftbl (
       .clk             (clk),
       .rst_n           (top_rst_n),
-      // FCACHE_PORTS
+      .fc_req_valid    (fc_ftbl_req_valid),
+      .fc_req_ready    (fc_ftbl_req_ready),
+      .fc_req_kind     (fc_ftbl_req_kind),
+      .fc_req_tag      (fc_ftbl_req_tag),
+      .fc_req_key      (fc_ftbl_req_key),
+      .fc_req_bucket1  (fc_ftbl_req_bucket1),
+      .fc_req_bucket2  (fc_ftbl_req_bucket2),
+      .fc_req_fp       (fc_ftbl_req_fp),
+      .fc_req_create   (fc_ftbl_req_create),
+      .fc_req_slot     (fc_ftbl_req_slot),
+      .fc_req_ctx      (fc_ftbl_req_ctx),
+      .fc_rsp_valid    (ftbl_fc_rsp_valid),
+      .fc_rsp_ready    (ftbl_fc_rsp_ready),
+      .fc_rsp_kind     (ftbl_fc_rsp_kind),
+      .fc_rsp_tag      (ftbl_fc_rsp_tag),
+      .fc_rsp_status   (ftbl_fc_rsp_status),
+      .fc_rsp_slot     (ftbl_fc_rsp_slot),
+      .fc_rsp_ctx      (ftbl_fc_rsp_ctx),
+      .fc_probe_valid  (ftbl_fc_probe_valid),
+      .fc_probe_ready  (ftbl_fc_probe_ready),
+      .fc_probe_fp     (ftbl_fc_probe_fp),
+      .fc_probe_slot   (ftbl_fc_probe_slot),
+      .fc_probe_rvalid (fc_ftbl_probe_rvalid),
+      .fc_probe_hit    (fc_ftbl_probe_hit),
+      .fc_age_valid    (ftbl_fc_age_valid),
+      .fc_age_ready    (ftbl_fc_age_ready),
+      .fc_age_key      (ftbl_fc_age_key),
+      .fc_age_bucket1  (ftbl_fc_age_bucket1),
+      .fc_age_bucket2  (ftbl_fc_age_bucket2),
+      .fc_age_fp       (ftbl_fc_age_fp),
       .axi_awvalid     (axi_awvalid[EL_AXI_CLIENT_FTBL]),
       .axi_awready     (axi_awready[EL_AXI_CLIENT_FTBL]),
       .axi_awtag       (axi_awtag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
