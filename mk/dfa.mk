@@ -3,7 +3,7 @@
 # ============================================================================
 
 DFA_BUILD     := $(BUILD)/dfa
-DFA_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
+DFA_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 DFA_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+11
 DFA_SOURCES   := $(wildcard rtl/dfa/*.v rtl/lib/*.v rtl/include/*.vh dv/unit/dfa/*.sv) \
@@ -12,22 +12,30 @@ DFA_SIM       := $(DFA_BUILD)/sim/Vtb_el_dfa
 DFA_RULEC     := dv/rulec/rulec.py
 DFA_IMG_BASIC := $(DFA_BUILD)/img_basic/image.hex
 DFA_IMG_DENSE := $(DFA_BUILD)/img_dense/image.hex
+DFA_IMG_WIDE  := $(DFA_BUILD)/img_wide/image.hex
 DFA_IMAGES    := $(DFA_IMG_BASIC) $(DFA_IMG_DENSE)
 
 # ----------------------------------------------------------------------------
 # Compiler images: basic rules in gen 0 from word 0, dense rules in gen 1
 # ----------------------------------------------------------------------------
+# Tests of this fragment may run in parallel and share these outputs, so
+# each is made under a lock, and a waiter that finds it current skips it
+dfa_locked = mkdir -p $(DFA_BUILD) && flock $(DFA_BUILD)/build.lock sh -c \
+    'test -e $@ && test -z "$$(find $^ -newer $@)" || { $(1); }'
+
 $(DFA_IMG_BASIC): dv/tests/cases/rules/basic.rules $(wildcard dv/rulec/*.py)
-	$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 4 --base 0
+	$(call dfa_locked,$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 4 --base 0)
 
 $(DFA_IMG_DENSE): dv/unit/dfa/dense.rules $(wildcard dv/rulec/*.py)
-	$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 2 --base 4096 --gen 1
+	$(call dfa_locked,$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 2 --base 4096 --gen 1)
+
+$(DFA_IMG_WIDE): dv/tests/cases/rules/throughput.rules $(wildcard dv/rulec/*.py)
+	$(call dfa_locked,$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 1 --base 0)
 
 $(DFA_SIM): $(DFA_SOURCES) mk/dfa.mk
-	mkdir -p $(DFA_BUILD)/sim
-	$(DFA_VERILATOR) --Mdir $(DFA_BUILD)/sim --top-module tb_el_dfa -f rtl/lib.f -f rtl/dfa.f \
-	    dv/checkers/el_hs_chk.sv dv/checkers/el_dfa_chk.sv \
-	    dv/unit/dfa/el_dfa_tb_pkg.sv dv/unit/dfa/tb_el_dfa.sv
+	$(call dfa_locked,$(DFA_VERILATOR) --Mdir $(DFA_BUILD)/sim --top-module tb_el_dfa \
+	    -f rtl/lib.f -f rtl/dfa.f dv/checkers/el_hs_chk.sv dv/checkers/el_dfa_chk.sv \
+	    dv/unit/dfa/el_dfa_tb_pkg.sv dv/unit/dfa/tb_el_dfa.sv)
 
 # dfa_test(name, arguments)
 define dfa_test
@@ -49,5 +57,14 @@ $(eval $(call dfa_test,perf,+mode=perf +payload=random +seed=4 +flows=4 +dfas=1 
 # Root-state-heavy payload on every engine
 $(eval $(call dfa_test,zeros,+mode=perf +payload=zeros +seed=5 +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000))
 
-# Below the 0.75 bytes per cycle target: hot entries of all DFAs share banks
-XFAIL += dfa-perf dfa-zeros
+# Sixteen engines on the 256-rule set in one DFA, random payload
+.PHONY: test-dfa-wide
+test-dfa-wide: $(DFA_SIM) $(DFA_IMG_WIDE)
+	$(DFA_SIM) $(DFA_RUN_ARGS) +img0=$(DFA_BUILD)/img_wide +mode=perf +payload=random +seed=6 \
+	    +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000
+
+TESTS += dfa-wide
+
+# Below the 0.75 bytes per cycle target: wide states cost 3.8 reads per byte
+# without the root-set copy
+XFAIL += dfa-wide

@@ -29,6 +29,19 @@ other contexts keep issuing. An entry whose state identity (its resume
 pointer) equals the context's current state is not applied, and its overflow
 words are not read, because the set already holds that state.
 
+Every context also holds the accept flag and match-list pointer of the entry
+word it read last, together with that word's address (the current state).
+When the next lookup names the same address, the state loops on itself
+through the same entry, so the request is marked as a held-word request. It
+still takes the engine's request slot and passes stages A, X and D, but it
+asks no bank and cannot be refused. In stage X the held header replaces the
+returned word, with no pairs and the current state identity, so the set is
+left as it is and the match list is read as usual when the state accepts.
+The held header is dropped at every job start and becomes valid again with
+the next entry word or resumed entry word. A stream that sits in one state
+on a run of bytes of one group (for example a run of zero bytes in the root
+state) then reads the rule memory once for the whole run.
+
 2. Rule memory
 --------------
 
@@ -125,20 +138,77 @@ through the rule-load port. It acts as the dispatcher and the packet buffer,
 and checks every match, job end and LEAVE record against its own scan of the
 uncompressed DFA that the compiler writes. End states are compared through
 the state identity of the entry address. The tests are listed in the
-following table with their results on seed 11.
+following table with their results on seed 11. The throughput tests measure
+the bytes applied per cycle and engine over 20,000 cycles, starting 2,000
+cycles after the images are loaded, with every engine running four streams
+of different DFAs, 700-byte jobs and no backpressure.
 
-========== =========================================================================== ======================
-Test       Traffic                                                                     Result
-========== =========================================================================== ======================
-dfa-basic  16 engines, mixed payload, two generations, saved starts, epoch changes      pass
-dfa-text   text payload, 24 streams per engine (more than the table holds)              pass
-dfa-o1     four DFAs of one flow on one engine, 60 back-to-back packets                 pass
-dfa-perf   16 engines, four ready streams each, random payload                          0.57 B/cycle, fails
-dfa-zeros  16 engines, four ready streams each, all-zero payload                        0.21 B/cycle, fails
-========== =========================================================================== ======================
+============== ====================================================================== ======================
+Test           Traffic                                                                Result
+============== ====================================================================== ======================
+dfa-basic      16 engines, mixed payload, two generations, saved starts, epoch changes pass
+dfa-text       text payload, 24 streams per engine (more than the table holds)        pass
+dfa-o1         four DFAs of one flow on one engine, 60 back-to-back packets           pass
+dfa-perf       ``basic.rules`` in 4 DFAs, random payload                              0.821 B/cycle, pass
+dfa-zeros      ``basic.rules`` in 4 DFAs, all-zero payload                            0.997 B/cycle, pass
+dfa-wide       ``throughput.rules`` in 1 DFA, random payload                          0.244 B/cycle, fails
+============== ====================================================================== ======================
 
-Both throughput tests are below the 0.75 bytes per cycle target and are kept
-in the known-failure list. With random payload an engine offers about 0.84
-requests per cycle, 79 percent are granted and 15 percent of reads are
-overflow words. With all-zero payload the looping entries of all four DFAs of
-the basic image sit in bank 0, so only one of them is read per cycle.
+Each test runs as ``make test-<name>``. The next table shows how each change
+moved the two throughput figures, as printed by the command lines of ``make
+test-dfa-perf`` and ``make test-dfa-zeros`` at each step. The first row is
+the testbench with one job bus shared by all engines, and the other rows use
+one job bus per engine.
+
+==================================================== ============= ==============
+Design                                               dfa-perf      dfa-zeros
+==================================================== ============= ==============
+shared job bus, hot placement from bank 0            0.57          0.21
+one job bus per engine, hot placement from bank 0    0.656         0.285
+hot placement rotated by DFA and generation slot     0.815         0.997
+rotation and held entry word                         0.821         0.997
+==================================================== ============= ==============
+
+With random payload an engine now offers 0.95 requests per cycle, and 0.90
+are granted. About 14 percent of the reads are overflow words, and 6 percent
+of the entry lookups use the held word. With all-zero payload almost every
+lookup uses the held word, so an engine asks for 0.003 bank reads per cycle
+and is limited only by its request slot.
+
+``dfa-wide`` is kept in the known-failure list. The 256-rule set gives states
+close to the root with nearly 256 pairs and short resume lists, so an engine
+needs about 3.8 reads per byte, and its figure is bound by the rule-memory
+reads (0.93 grants per cycle) rather than by bank conflicts.
+
+7. Root-set copy
+----------------
+
+The image allows an engine to enter a state by copying the root set into the
+live set and applying the state's resume list, when that list has fewer
+words than the state's overflow pairs (rule image format, section 6). The
+engine does not take this shortcut, because it cannot be built within the
+transition-set flops. The next table gives the rule-memory reads per byte on
+16 KiB of random bytes for the engine as built, for a root copy made by
+reading the 8 root-set words again, and for a root copy taken in one cycle
+from a stored root set. They were counted by the engine model of the image
+scanner, extended by hand with the held entry word and the two copies, and
+are not part of the test suite.
+
+=========================== ============ ================ ==================
+Rule set, DFAs              as built     copy by reads    copy in one cycle
+=========================== ============ ================ ==================
+basic.rules, 4              1.103        1.103            1.020
+throughput.rules, 1         3.767        2.584            1.128
+throughput.rules, 4         2.830        2.386            1.104
+=========================== ============ ================ ==================
+
+Only the one-cycle copy reaches 0.75 bytes per cycle on the 256-rule set.
+It needs a root set at every context, because the four contexts of an engine
+normally run streams of different DFAs. A second 2 Kbit register per
+context, loaded while the start words of a job are read, would add 128 Kbit
+of flops and double the transition-set budget. A root store per engine holds
+up to eight sets (four DFAs in two generations), 16 Kbit, which must be an
+SRAM, and an SRAM delivers one 256-bit word per cycle, so the copy takes
+eight cycles of the engine's request slot, which is the copy by reads above.
+Copying by reads is not built either, because it saves nothing on the basic
+rule set and leaves the 256-rule set below 0.4 bytes per cycle.
