@@ -43,7 +43,10 @@ module el_tb_top;
   localparam int        RING_LOG2  = 12;
 
   logic clk;
+  // the bound checkers read the asynchronous reset inside disable iff
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
