@@ -79,6 +79,7 @@ module el_fcache_chk (
     input logic [             6:0]   rspq_count,
     input logic                      reqq_in_ready,
     input logic                      req_push,
+    input logic                      copy_busy,
     input logic                      init_busy
 );
 
@@ -135,7 +136,7 @@ module el_fcache_chk (
   else $error("el_fcache_chk: port accepted during tag invalidation");
 
   // Every response is accepted at once: the queues never fill
-  assert property (@(posedge clk) disable iff (!rst_n) ftbl_rsp_valid |-> ftbl_rsp_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) ftbl_rsp_valid |-> ftbl_rsp_ready || copy_busy)
   else $error("el_fcache_chk: table response refused");
 
   assert property (@(posedge clk) disable iff (!rst_n) req_push |-> reqq_in_ready)
@@ -291,5 +292,6 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .rspq_count       (rspq_count),
     .reqq_in_ready    (reqq_in_ready),
     .req_push         (req_valid),
+    .copy_busy        (copy_busy),
     .init_busy        (init_busy)
 );

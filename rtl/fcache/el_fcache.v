@@ -129,11 +129,13 @@ module el_fcache (
   wire [         6:0] rspq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
-  wire                rsp_take = ftbl_rsp_valid && rspq_in_ready;
+  wire                copy_busy;
+  wire                rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
 
-  assign ftbl_rsp_ready = rspq_in_ready;
+  // the fill RAM write port is lent to a take-back copy for one cycle
+  assign ftbl_rsp_ready = rspq_in_ready && !copy_busy;
 
   el_fifo_sram #(
       .WIDTH(EL_FCS_W),
@@ -141,7 +143,7 @@ module el_fcache (
   ) u_rspq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ftbl_rsp_valid),
+      .in_valid (rsp_take),
       .in_ready (rspq_in_ready),
       .in_data  (rsp_word),
       .out_valid(rspq_valid),
@@ -349,6 +351,7 @@ module el_fcache (
       .sweep_flow        (sweep_read_flow),
       .sweep_fp          (sweep_read_fp),
       .sweep_ctx         (sweep_read_ctx),
+      .copy_busy         (copy_busy),
       .idle              (ctx_idle)
   );
 

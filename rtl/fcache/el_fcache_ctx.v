@@ -65,6 +65,7 @@ module el_fcache_ctx (
     output reg  [EL_FC_FP_HI_W-1:0] sweep_fp,
     output wire [     EL_CTX_W-1:0] sweep_ctx,
 
+    output wire copy_busy,
     output wire idle
 );
 
@@ -164,9 +165,11 @@ module el_fcache_ctx (
   wire head_tracked = (head_status == EL_LKS_HIT) || (head_status == EL_LKS_NEW);
   wire out_room = ({1'b0, out_count} + {1'b0, out_push} + {1'b0, ib_valid &&
                    (ib_kind == EL_FCC_DELIVER)}) < 3'd2;
+  reg  copy_pending;
+  wire head_copy = cmdq_valid && (head_kind == EL_FCC_COPY) && !copy_pending;
   wire head_direct = cmdq_valid && (head_kind == EL_FCC_DELIVER) && !head_tracked;
   wire head_evict_now = (head_kind == EL_FCC_INSTALL) && head_evict && !head_evicted;
-  wire int_bank_req = cmdq_valid && !head_direct &&
+  wire int_bank_req = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
       ((head_kind != EL_FCC_DELIVER) || out_room);
   wire [EL_FC_BANK_W-1:0] int_bank = head_flow[2+:EL_FC_BANK_W];
   wire int_source_read = (head_kind == EL_FCC_INSTALL) && !head_evict_now;
@@ -175,7 +178,8 @@ module el_fcache_ctx (
   wire int_granted = |bank_int_grant;
   wire direct_go = head_direct && out_room && !(ib_valid && (ib_kind == EL_FCC_DELIVER));
 
-  assign cmdq_pop = direct_go || (int_granted && !head_evict_now);
+  // a take-back copies its victim entry into the fill RAM of its miss entry
+  assign cmdq_pop = direct_go || head_copy || (int_granted && !head_evict_now);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,7 +343,20 @@ module el_fcache_ctx (
   // Fill and victim data
   // ==========================================================================
   wire source_from_victim = head_from_victim;
-  wire victim_read_int = int_granted && int_source_read && source_from_victim;
+  wire victim_read_int = (int_granted && int_source_read && source_from_victim) || head_copy;
+  reg [EL_FC_MISS_W-1:0] copy_miss;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_pending <= 1'b0;
+    end else begin
+      copy_pending <= head_copy;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_miss <= head_src;
+  end
   wire [EL_CTX_W-1:0] miss_rdata;
   wire [EL_CTX_W-1:0] victim_rdata;
   reg source_victim_s1;
@@ -352,9 +369,9 @@ module el_fcache_ctx (
       .re   (int_granted && int_source_read && !source_from_victim),
       .raddr(head_src),
       .rdata(miss_rdata),
-      .we   (fill_we),
-      .waddr(fill_miss),
-      .wdata(fill_ctx)
+      .we   (fill_we || copy_pending),
+      .waddr(copy_pending ? copy_miss : fill_miss),
+      .wdata(copy_pending ? victim_rdata : fill_ctx)
   );
 
   // evicted context lands in the victim entry one cycle after its read
@@ -367,7 +384,8 @@ module el_fcache_ctx (
   ) u_victim_ram (
       .clk  (clk),
       .re   (victim_read_int || wb_read),
-      .raddr(victim_read_int ? head_src[EL_FC_VICTIM_W-1:0] : wb_victim),
+      .raddr(victim_read_int ? (head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0]) :
+                               wb_victim),
       .rdata(victim_rdata),
       .we   (ib_evict_data),
       .waddr(ib_victim),
@@ -429,7 +447,7 @@ module el_fcache_ctx (
       source_victim_s1 <= source_from_victim;
     end
     victim_ready_index <= ib_victim;
-    victim_lent_index  <= head_src[EL_FC_VICTIM_W-1:0];
+    victim_lent_index  <= head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0];
     fill_read_index    <= head_src;
     sweep_flow         <= ib_flow;
     sweep_fp           <= ib_fp;
@@ -445,6 +463,7 @@ module el_fcache_ctx (
     if (ib_valid) sweep_rdata <= ib_rdata;
   end
   assign sweep_ctx = sweep_rdata;
+  assign copy_busy = copy_pending;
   assign disp_ctx_rdata = bank_rdata[disp_bank_s1*EL_CTX_W+:EL_CTX_W];
 
   // ==========================================================================

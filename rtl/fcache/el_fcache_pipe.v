@@ -877,9 +877,12 @@ module el_fcache_pipe (
             d_own_state  = EL_FCM_HELD;
             d_own_slot   = vview_slot[victim_match_index*EL_SLOT_W+:EL_SLOT_W];
             d_own_status = EL_LKS_HIT;
-            d_own_vv     = 1'b1;
+            d_own_vv     = 1'b0;
             d_own_victim = victim_match_index;
             d_own_due    = 1'b1;
+            d_cmd        = 1'b1;
+            d_cmd_data = make_cmd(EL_FCC_COPY, {EL_FLOW_W{1'b0}}, EL_LKS_HIT, l2_pkt, 1'b0,
+                                  victim_match_index, 1'b0, free_miss, 25'd0, 39'd0);
             d_vic_we     = 1'b1;
             d_vic        = victim_match_index;
             d_vic_state  = EL_FCV_DRAINED;

@@ -93,6 +93,7 @@ localparam integer EL_FCC_W          = 2;
 localparam [1:0]   EL_FCC_DELIVER    = 2'd0;
 localparam [1:0]   EL_FCC_INSTALL    = 2'd1;
 localparam [1:0]   EL_FCC_SWEEP      = 2'd2;
+localparam [1:0]   EL_FCC_COPY       = 2'd3;
 
 // Command record
 localparam integer EL_FCQ_KIND_LSB   = 0;

@@ -19,6 +19,8 @@ module tb_el_fcache;
   // ==========================================================================
   localparam int CYCLE_LIMIT = 2000000;
   localparam int PROGRESS_LIMIT = 40000;
+  // flows el_tcp keeps parked at once
+  localparam int TCP_PARKS = 2;
 
   int mode;
   int packets_total;

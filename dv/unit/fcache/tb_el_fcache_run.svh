@@ -62,9 +62,30 @@
     end
     if (!traffic_done && cycle - last_progress > PROGRESS_LIMIT) begin
       $display("FAIL: tb_el_fcache mode %0d, no delivery for %0d cycles", mode, PROGRESS_LIMIT);
+      dump_state();
       $finish;
     end
   end
+
+  task automatic dump_state();
+    for (int owner = 0; owner < EL_FC_OWNERS; owner++) begin
+      if (u_dut.u_pipe.view_state[owner*EL_FCM_W+:EL_FCM_W] != 0)
+        $display("  owner %0d state %0d count %0d due %0d", owner,
+                 u_dut.u_pipe.view_state[owner*EL_FCM_W+:EL_FCM_W],
+                 u_dut.u_pipe.view_count[owner*EL_FC_COUNT_W+:EL_FC_COUNT_W],
+                 u_dut.u_pipe.u_own.own_due[owner]);
+    end
+    for (int victim = 0; victim < EL_FC_VICTIMS; victim++)
+      $display("  victim %0d state %0d lent %0d ready %0d", victim,
+               u_dut.u_pipe.vview_state[victim*2+:2], u_dut.u_pipe.vview_lent[victim],
+               u_dut.u_pipe.victim_data_ready[victim]);
+    $display("  cmdq %0d reqq %0d answers %0d lookups queued %0d inbox %0d free nodes %0d",
+             u_dut.cmd_count, u_dut.reqq_count, answers.size(), lookup_queue.size(),
+             tcp_inbox.size(), u_dut.u_pipe.free_nodes);
+    foreach (handle_pins[handle]) if (handle_pins[handle] != 0)
+      $display("  handle %0d pins %0d flow %0d", handle, handle_pins[handle],
+               flow_of_handle[handle]);
+  endtask
 
   // Counters
   int hits_counted;
@@ -127,8 +148,8 @@
     if (hits_counted + misses_counted == 0) fail("no lookup counted");
     $display("tb_el_fcache mode %0d: %0d delivered, %0d hits, %0d misses, %0d evictions", mode,
              delivered, hits_counted, misses_counted, evicts_counted);
-    $display("  parks %0d, closes %0d, refused %0d, timers %0d hold %0d idle", parks_done,
-             closes_done, refused_seen, hold_timers, idle_timers);
+    $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
+             closes_done, refused_seen, timers_seen, hold_timers, idle_timers);
     if (errors == 0) $display("PASS: tb_el_fcache mode %0d", mode);
     else $display("FAIL: tb_el_fcache mode %0d, %0d errors", mode, errors);
     $finish;
@@ -232,7 +253,9 @@
     packets_total  = 4000;
     cycle          = 0;
     slot_next      = 100;
-    rst_n          = 1'b0;
+    // an edge on the reset, whatever its random initial value
+    rst_n          = 1'b1;
+    #1 rst_n       = 1'b0;
     fkey_valid     = 1'b0;
     ftbl_probe_valid = 1'b0;
     ftbl_age_valid = 1'b0;
@@ -300,7 +323,7 @@
         setup_flows(40, 10);
         packets_total  = 600;
         cfg_sweep_rate = 16'd4;
-        cfg_idle_timeout = 32'd1500;
+        cfg_idle_timeout = 32'd6000;
         cfg_hold_timeout = 32'd300;
       end
       default: begin
@@ -349,7 +372,8 @@
       "sweep": begin
         random_traffic(packets_total);
         wait_delivered();
-        repeat (30000) @(negedge clk);
+        repeat (60000) @(negedge clk);
+        cfg_sweep_rate = 16'd0;
       end
       default: begin
         fork
@@ -436,4 +460,15 @@
                cycle, u_dut.u_pipe.l3_kind, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
                u_dut.u_pipe.w_own_count, u_dut.u_pipe.w_own_head, u_dut.u_pipe.w_pop_node,
                u_dut.u_pipe.w_cmd, u_dut.u_pipe.replay_record[EL_PKT_SEQ_LSB+:32]);
+  end
+  always @(posedge clk) begin
+    if (trace_flow == -2 && rst_n) begin
+      if (disp_ctx_valid && disp_ctx_ready)
+        $display("[%0d] disp %s handle %0d data %0d", cycle, disp_ctx_write ? "write" : "read",
+                 disp_ctx_flow, disp_ctx_data[EL_CTX_STATES0_LSB+:32]);
+      if (disp_ctx_rvalid)
+        $display("[%0d] disp rvalid %0d", cycle, disp_ctx_rdata[EL_CTX_STATES0_LSB+:32]);
+      if (tcp_ctx_valid && tcp_ctx_ready && tcp_ctx_flow[3:2] == 2'd0)
+        $display("[%0d] tcp write handle %0d", cycle, tcp_ctx_flow);
+    end
   end

@@ -320,7 +320,7 @@
   initial disp_read_seen = 1'b0;
   logic [EL_CTX_W-1:0] disp_read_data;
   always @(posedge clk) begin
-    if (disp_ctx_rvalid) begin
+    if (rst_n && disp_ctx_rvalid) begin
       if (disp_read_seen) fail("el_disp read data without a request");
       disp_read_seen <= 1'b1;
       disp_read_data <= disp_ctx_rdata;
@@ -542,6 +542,7 @@
           join_none
         end
         flow_parked[flow] = 1'b0;
+        parks_active--;
         tcp_op_send(handle, EL_FCOP_UNPARK);
         tcp_op_send(handle, EL_FCOP_UNPIN);
         handle_unpinned(handle);
@@ -549,7 +550,9 @@
     end else if (syn && flow_closing[flow]) begin
       tcp_op_send(handle, EL_FCOP_REOPEN);
       flow_closing[flow] = 1'b0;
-    end else if (!flow_closing[flow] && $urandom_range(0, 99) < park_percent) begin
+    end else if (!flow_closing[flow] && parks_active < TCP_PARKS &&
+                 $urandom_range(0, 99) < park_percent) begin
+      parks_active++;
       tcp_op_send(handle, EL_FCOP_PIN);
       handle_pinned(handle);
       tcp_op_send(handle, EL_FCOP_PARK);
@@ -574,6 +577,7 @@
   endtask
 
   int parks_done;
+  int parks_active;
   int closes_done;
   int refused_seen;
   int ops_pending_tcp;
