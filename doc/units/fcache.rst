@@ -1,0 +1,311 @@
+.. ============================================================================
+.. fcache.rst : flow-context cache
+.. ============================================================================
+
+Flow-context cache (el_fcache)
+==============================
+
+1. Design
+---------
+
+el_fcache holds the 64-byte context, the canonical key and the DRAM slot of
+2,048 flows in 512 sets of 4 ways. The set of a flow is ``fp[8:0]``, as the
+flow-context ownership protocol states, so a probe from el_ftbl names one
+set. It looks every packet up in arrival order, hands it to el_tcp with its
+flow handle ``{set, way}`` and the current context, and lets packets of
+other flows pass a miss. It implements the protocol of the flow-context
+ownership specification. Section 11 lists where it differs.
+
+The unit is built from the blocks listed in the following table.
+
+=====================  ===================================================
+Block                  Function
+=====================  ===================================================
+``el_fcache_issue``    Operation sources and issue priority
+``el_fcache_pipe``     Three-stage pipeline over tags, keys and wait lists
+``el_fcache_own``      Miss and park entries, victim buffer, list nodes
+``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
+                       delivery queue toward el_tcp
+``el_fcache_sweep``    Resident sweep and timer pseudo-packets
+``el_fcache``          Table request and response queues, wiring
+=====================  ===================================================
+
+The storage is listed in the following table. Every array above 2 Kbit is
+an ``el_ram_sp`` or ``el_ram_1r1w``.
+
+=====================  ===========================  ========================
+Array                  Size                         Wrapper
+=====================  ===========================  ========================
+Tag set words          512 x 356 bits               ``el_ram_1r1w``
+Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
+Context banks          4 x 512 x 512 bits           ``el_ram_sp``
+Miss-entry keys        32 x 297 bits                ``el_ram_1r1w``
+Fill data              32 x 512 bits                ``el_ram_1r1w``
+Victim data            4 x 512 bits                 ``el_ram_1r1w``
+Wait-list records      128 x 167 bits               ``el_ram_1r1w``
+Hold timers            2,048 x 66 bits              ``el_ram_1r1w``
+Table request queue    64 x 424 bits                ``el_fifo_sram``
+Table response queue   64 x 40 bits                 ``el_fifo_sram``
+=====================  ===========================  ========================
+
+2. Ports
+--------
+
+The ports toward the other units are those of the ``u_fcache`` instance of
+``el_top`` and are described in the interface notes. The ports toward
+el_ftbl follow the port boundary of the flow-context ownership
+specification, with the ``fc_ftbl_`` and ``ftbl_fc_`` wire prefixes shortened
+to ``ftbl_`` on the el_fcache side. They are listed in the following table.
+
+==============================  ===  ================================================
+Port                            Dir  Meaning
+==============================  ===  ================================================
+``ftbl_req_valid/ready``        out  Request channel (lookup, write-back, delete)
+``ftbl_req_kind``, ``_tag``     out  Kind and tag (miss entry, victim entry, handle)
+``ftbl_req_key``, ``_bucket1``  out  Lookup key and buckets
+``ftbl_req_bucket2``, ``_fp``   out  Second bucket and fingerprint
+``ftbl_req_create``             out  First packet is a SYN or UDP
+``ftbl_req_slot``, ``_ctx``     out  Slot and context of a write-back or delete
+``ftbl_rsp_valid/ready``        in   Response channel
+``ftbl_rsp_kind``, ``_tag``     in   Kind and tag of the answered request
+``ftbl_rsp_status``             in   HIT, NEW, FULL or ABSENT
+``ftbl_rsp_slot``, ``_ctx``     in   Slot and context of a HIT or NEW
+``ftbl_probe_valid/ready``      in   Probe of a fingerprint and slot
+``ftbl_probe_fp``, ``_slot``    in   Probed flow
+``ftbl_probe_rvalid``, ``_hit`` out  Answer, one per probe, in order
+``ftbl_age_valid/ready``        in   AGE_LOAD pseudo-packet
+``ftbl_age_key``, ``_bucket1``  in   Key and bucket of the aged flow
+``ftbl_age_bucket2``, ``_fp``   in   Other bucket and fingerprint
+==============================  ===  ================================================
+
+3. Lookup pipeline
+------------------
+
+3.1 Stages
+~~~~~~~~~~
+
+One operation is issued per cycle into L1. L1 reads the tag set word, the
+four keys of the set and the key of the miss entry whose fingerprint
+matches. L2 decides from these with forwarding and registers every write.
+L3 writes the tag and key RAMs, the miss, park and victim entries and the
+list nodes, and pushes at most one context command and one table request.
+The L3 write is forwarded to the operation in L1 (registered and applied in
+L2) and to the operation in L2, as the protocol requires. Miss, park and
+victim entries are flops and are read in L2 through the L3 write of the same
+cycle. A lookup needs one packet lookup per cycle at best and never searches
+a RAM.
+
+3.2 Operations and priority
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Operations are issued in the priority order of the following table. Ports
+are accepted only in the cycle in which their operation is issued, so the
+order of acceptance on the pin and park ports is the order of the pipeline.
+
+==  ===================  ==================================================
+#   Source               Operation
+==  ===================  ==================================================
+1   Table responses      Fill (HIT, NEW), refusal (FULL, ABSENT), write and
+                         delete acknowledges
+2   Replay               Head of a wait list that may be replayed
+3   Retry                Held fill whose set has changed since
+4   el_rsm records       Re-injected records on a pinned handle
+5   Operation ports      el_tcp, el_disp, el_rsm, el_pbuf, round robin
+6   Timers               Pseudo-packets from the resident sweep
+7   Probes               el_ftbl probe
+8   Sweep step           Next entry of the resident sweep
+9   AGE_LOAD             Lookup without insert
+10  el_fkey              Packet lookup
+==  ===================  ==================================================
+
+A lookup is issued only while the free miss entries outnumber the lookups
+in L1 to L3 and the free list nodes outnumber the lookups and timers in L1
+to L3. A PARK is issued only while a park entry is free for it. Any
+operation that can push a context command is issued only while the command
+queue has room for every operation in L1 to L3 and its output register.
+
+4. Ways, miss entries and wait lists
+------------------------------------
+
+4.1 Way states
+~~~~~~~~~~~~~~
+
+A way holds valid, parked, closing, deleting and attached bits, the index
+of its list owner, ``fp[47:9]``, the slot and a 12-bit pin count. The set
+word adds a 2-bit recency rank per way. A lookup hits a way when the way is
+valid, not deleting, and both the fingerprint and the full key match. A hit
+on a parked or attached way joins the owner's wait list, otherwise it pins
+the way and the packet is delivered with status HIT. A replacement takes an
+invalid way first, else the least recent way that is valid, unpinned, not
+parked, closing, deleting or attached, and only while a victim entry is
+free.
+
+4.2 Owners
+~~~~~~~~~~
+
+The 32 miss entries and 4 park entries own the wait lists. Their states are
+listed in the following table.
+
+=========  ===================================================================
+State      Meaning
+=========  ===================================================================
+free       no flow
+wait       lookup at the table, packets wait in order
+held       fill data in the fill RAM, no way of the set can be replaced
+replay     installed, attached to its way, the list drains by replays
+parked     attached to a parked way, lookups join the list
+noflow     refused (FULL or ABSENT), the list drains without a flow
+=========  ===================================================================
+
+A miss entry stays attached to its way until its list is empty, and the way
+is replaying while it is attached and not parked. A lookup of the flow in
+that time joins the list, so a newer packet never passes the waiting ones.
+The first record replayed after a NEW fill carries status NEW. PARK
+attaches a park entry, or turns the attached miss entry into a parked one.
+UNPARK replays a non-empty list and frees an empty one.
+
+4.3 Lists
+~~~~~~~~~
+
+Waiting records are kept in a pool of 128 nodes, a record RAM and a
+next-pointer array. A push writes the record in L3 and links the old tail.
+A replay reads the head record in L2 and delivers it from L3. An owner has
+one replay or retry in flight at a time.
+
+5. Victim buffer
+----------------
+
+A replaced way goes to one of 4 victim entries with its key, slot and
+fingerprint, and its context is read from the bank into the victim RAM
+before the install overwrites the bank word. Every replaced way is written
+back. The write-back request is queued in L3, in pipeline order with the
+lookups and deletes, and leaves once its context is in the victim RAM. A
+lookup whose key matches a writing entry takes the context back: it
+allocates a held miss entry, copies the victim data into the fill RAM and
+marks the entry drained. An entry is reused after its write acknowledge and
+after the copy.
+
+6. Context store
+----------------
+
+The context store has 4 single-port banks selected by ``set[1:0]``, each
+512 words of 512 bits, with a round-robin arbiter among the el_tcp, el_disp
+and el_act ports and the head of the internal command queue. A write is a
+read followed by a write of the merged word in the next cycle, and the bank
+grants nothing in that cycle. A port is ready only in the cycle its request
+is granted, so a write accepted on any port is in the bank before any read
+or delivery that is granted after it. el_disp reads return one cycle after
+their grant, in request order.
+
+The internal commands are handled in order: deliveries (a bank read into a
+two-entry queue toward el_tcp), installs (fill or copied data written with
+the slot field set, after the victim's context is read when a way is
+replaced), take-back copies and sweep reads. A refused record is delivered
+without a bank access, with a zero context and handle.
+
+7. Pins, park and close
+-----------------------
+
+Delivery, re-injection and timer records take a pin when they are decided.
+PIN and UNPIN from any port, and every el_pbuf release, change the count by
+one. A closing way whose pins have drained, with no list attached and not
+parked, issues its delete and becomes deleting. At most 16 deletes are
+outstanding; a way that drains while 16 are outstanding is deleted at its
+next operation or sweep visit. The delete acknowledge frees the way. REOPEN
+clears closing.
+
+8. Table requests and responses
+-------------------------------
+
+Lookups, write-backs and deletes are queued in L3 and sent in that order.
+Each outstanding request holds a miss entry, a victim entry or a delete
+count, so at most 52 requests and responses are outstanding and neither
+queue of 64 entries fills. A response is accepted as it arrives, except in
+the single cycle in which a take-back copy uses the fill RAM write port, and
+a fill's context is written into the fill RAM at that time.
+
+9. Resident sweep
+-----------------
+
+The sweep issues one step every SWEEP_RATE cycles (0 stops it) over the
+2,048 entries. A valid way that is not closing or deleting has its context
+read, and a hold timer per entry, kept in a RAM, records the direction and
+lowest held sequence with the time it was first seen. An IDLE_TMO
+pseudo-packet is emitted when ``now`` minus the last-seen field reaches
+IDLE_TIMEOUT. Otherwise a HOLD_TMO pseudo-packet, with the direction, the
+lowest held sequence and the held count in its aux field, is emitted when
+the same lowest held segment has been seen for HOLD_TIMEOUT ticks. The
+pseudo-packet enters the pipeline with the fingerprint of the swept way and
+is dropped if the way now holds another flow, joins the wait list of a
+parked or replaying way, or is delivered with a pin.
+
+10. Counters, idle and reset
+----------------------------
+
+``cnt_inc[0]`` (CACHE_HIT) counts lookups that find their way,
+``cnt_inc[1]`` (CACHE_MISS) all other lookups, and ``cnt_inc[2]``
+(CACHE_EVICT) installs that replace a valid way. ``idle`` is high when no
+operation, owner, victim entry, delete, command or table request is
+pending. After reset the tag set words and the hold timers are written to
+invalid in 512 and 2,048 cycles, and no port is accepted until the tags are
+done.
+
+11. Deviations from the protocol specification
+----------------------------------------------
+
+* Return list. el_tcp keeps the packets that it meets on a parked flow in
+  its own side lane and sends UNPARK after it has processed them, and the
+  top level has no channel to return packets. UNPARK therefore takes effect
+  at once. Every record delivered before PARK reaches el_tcp ahead of the
+  re-injected ones on the same in-order channel, so the order that rules 6
+  and 7 protect is kept by el_tcp.
+* Dirty bit. The operation ports carry no write indication, so every
+  replaced way is written back.
+* Fingerprint collisions on chip. A lookup whose fingerprint matches a way
+  or a miss entry with another key is delivered with status FULL, as the
+  table does for a fingerprint collision in a bucket pair.
+* Take-back. The taken-back context is copied into the fill RAM, so the
+  victim entry is reused independently of the install.
+* A refused lookup replays its whole wait list with the refusal, even if a
+  later packet in the list is a SYN.
+* Park entries. Four park entries cover the two flows el_tcp parks at once.
+
+12. Verification
+----------------
+
+The unit testbench in ``dv/unit/fcache`` drives every port with random
+valid and ready timing and runs with ``el_fcache_chk`` bound and assertions
+on, from random initial state. Its table model follows the protocol
+specification: it applies requests in arrival order, answers each flow in
+order and lets flows pass each other, and fails on a lookup of a flow the
+cache owns, or on a write-back or delete of a slot the flow does not own. A
+stub el_tcp checks the order of every flow, the handle, and the el_tcp,
+el_disp and el_act counter fields of the delivered context against the
+writes accepted before the delivery read. Stub el_disp and el_act write
+their bytes and el_disp reads them back. The tests are listed in the
+following table and run with ``make test-fcache-<name>``.
+
+================  ============================================================
+Test              Case
+================  ============================================================
+``random``        3,000 flows over all sets, 20,000 packets, park, close,
+                  refusals, probes and AGE_LOAD
+``hit_under_miss``  Hits of flows of a set while a miss of that set waits
+``wait_list``     Bursts of one flow on a slow miss while other flows pass
+``victim``        Nine flows of one set with slow write acknowledges, so
+                  lookups take contexts back from the victim buffer
+``pinned``        Four pinned ways; the fifth flow's fill is held and other
+                  flows pass until the pins are released
+``park``          Park with records past the lookup (protocol rules 6, 7)
+``close``         Close, delete and SYN reopen
+``fill_lookup``   Fill in L3 with a lookup of its set in L1 and in L2, and
+                  lookups joining a replaying way (rules 8, 9, 10)
+``miss_entries``  All miss entries busy: lookups stall (rule 11, run with 32
+                  entries)
+``sweep``         Hold and idle timeouts of resident flows
+================  ============================================================
+
+Rule 12 is covered by the context checks of every test. The tests were run
+with four seeds each. A reset in mid-traffic, AXI errors and a probe of
+every state are not tested. No formal proof or synthesis of the unit has
+been run.
