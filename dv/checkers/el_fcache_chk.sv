@@ -7,124 +7,202 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_chk (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                     clk,
+    input logic                     rst_n,
     // ports
-    input logic                      fkey_valid,
-    input logic                      fkey_ready,
-    input logic [      EL_PKT_W-1:0] fkey_pkt,
-    input logic [       EL_FP_W-1:0] fkey_fp,
-    input logic                      rsm_valid,
-    input logic                      rsm_ready,
-    input logic [      EL_PKT_W-1:0] rsm_pkt,
-    input logic [     EL_FLOW_W-1:0] rsm_flow,
-    input logic                      tcp_valid,
-    input logic                      tcp_ready,
-    input logic [      EL_PKT_W-1:0] tcp_pkt,
-    input logic [     EL_FLOW_W-1:0] tcp_flow,
-    input logic [      EL_LKS_W-1:0] tcp_status,
-    input logic                      tcp_ctx_valid,
-    input logic                      tcp_ctx_ready,
-    input logic [     EL_FLOW_W-1:0] tcp_ctx_flow,
-    input logic                      disp_ctx_valid,
-    input logic                      disp_ctx_ready,
-    input logic [     EL_FLOW_W-1:0] disp_ctx_flow,
-    input logic                      act_ctx_valid,
-    input logic                      act_ctx_ready,
-    input logic [     EL_FLOW_W-1:0] act_ctx_flow,
-    input logic                      tcp_op_valid,
-    input logic                      tcp_op_ready,
-    input logic [     EL_FCOP_W-1:0] tcp_op,
-    input logic [     EL_FLOW_W-1:0] tcp_op_flow,
-    input logic                      disp_op_valid,
-    input logic                      disp_op_ready,
-    input logic [     EL_FCOP_W-1:0] disp_op,
-    input logic [     EL_FLOW_W-1:0] disp_op_flow,
-    input logic                      rsm_op_valid,
-    input logic                      rsm_op_ready,
-    input logic [     EL_FCOP_W-1:0] rsm_op,
-    input logic [     EL_FLOW_W-1:0] rsm_op_flow,
-    input logic                      pbuf_unpin_valid,
-    input logic                      pbuf_unpin_ready,
-    input logic [     EL_FLOW_W-1:0] pbuf_unpin_flow,
-    input logic                      ftbl_req_valid,
-    input logic                      ftbl_req_ready,
-    input logic [EL_FTQ_KIND_W-1:0]  ftbl_req_kind,
-    input logic [ EL_FTQ_TAG_W-1:0]  ftbl_req_tag,
-    input logic [     EL_SLOT_W-1:0] ftbl_req_slot,
-    input logic                      ftbl_rsp_valid,
-    input logic                      ftbl_rsp_ready,
-    input logic [EL_FTQ_KIND_W-1:0]  ftbl_rsp_kind,
-    input logic [ EL_FTQ_TAG_W-1:0]  ftbl_rsp_tag,
-    input logic                      ftbl_probe_valid,
-    input logic                      ftbl_probe_ready,
-    input logic                      ftbl_probe_rvalid,
-    input logic                      ftbl_age_valid,
-    input logic                      ftbl_age_ready,
+    input logic                     fkey_valid,
+    input logic                     fkey_ready,
+    input logic [     EL_PKT_W-1:0] fkey_pkt,
+    input logic [      EL_FP_W-1:0] fkey_fp,
+    input logic                     rsm_valid,
+    input logic                     rsm_ready,
+    input logic [     EL_PKT_W-1:0] rsm_pkt,
+    input logic [    EL_FLOW_W-1:0] rsm_flow,
+    input logic                     tcp_valid,
+    input logic                     tcp_ready,
+    input logic [     EL_PKT_W-1:0] tcp_pkt,
+    input logic [    EL_FLOW_W-1:0] tcp_flow,
+    input logic [     EL_LKS_W-1:0] tcp_status,
+    input logic                     tcp_ctx_valid,
+    input logic                     tcp_ctx_ready,
+    input logic [    EL_FLOW_W-1:0] tcp_ctx_flow,
+    input logic                     disp_ctx_valid,
+    input logic                     disp_ctx_ready,
+    input logic [    EL_FLOW_W-1:0] disp_ctx_flow,
+    input logic                     act_ctx_valid,
+    input logic                     act_ctx_ready,
+    input logic [    EL_FLOW_W-1:0] act_ctx_flow,
+    input logic                     tcp_op_valid,
+    input logic                     tcp_op_ready,
+    input logic [    EL_FCOP_W-1:0] tcp_op,
+    input logic [    EL_FLOW_W-1:0] tcp_op_flow,
+    input logic                     disp_op_valid,
+    input logic                     disp_op_ready,
+    input logic [    EL_FCOP_W-1:0] disp_op,
+    input logic [    EL_FLOW_W-1:0] disp_op_flow,
+    input logic                     rsm_op_valid,
+    input logic                     rsm_op_ready,
+    input logic [    EL_FCOP_W-1:0] rsm_op,
+    input logic [    EL_FLOW_W-1:0] rsm_op_flow,
+    input logic                     pbuf_unpin_valid,
+    input logic                     pbuf_unpin_ready,
+    input logic [    EL_FLOW_W-1:0] pbuf_unpin_flow,
+    input logic                     ftbl_req_valid,
+    input logic                     ftbl_req_ready,
+    input logic [EL_FTQ_KIND_W-1:0] ftbl_req_kind,
+    input logic [ EL_FTQ_TAG_W-1:0] ftbl_req_tag,
+    input logic [    EL_SLOT_W-1:0] ftbl_req_slot,
+    input logic                     ftbl_rsp_valid,
+    input logic                     ftbl_rsp_ready,
+    input logic [EL_FTQ_KIND_W-1:0] ftbl_rsp_kind,
+    input logic [ EL_FTQ_TAG_W-1:0] ftbl_rsp_tag,
+    input logic                     ftbl_probe_valid,
+    input logic                     ftbl_probe_ready,
+    input logic                     ftbl_probe_rvalid,
+    input logic                     ftbl_age_valid,
+    input logic                     ftbl_age_ready,
     // internals
-    input logic                      l3_valid,
-    input logic [      EL_FCO_W-1:0] l3_kind,
-    input logic                      tag_write,
-    input logic [   EL_FC_SET_W-1:0] tag_word,
-    input logic                      own_write,
-    input logic [      EL_FCM_W-1:0] own_state,
-    input logic                      push,
-    input logic                      pop,
-    input logic [             7:0]   free_nodes,
-    input logic [             5:0]   free_misses,
-    input logic                      cmd_push,
-    input logic                      cmd_in_ready,
-    input logic                      out_push,
-    input logic                      out_in_ready,
-    input logic [             6:0]   rspq_count,
-    input logic                      reqq_in_ready,
-    input logic                      req_push,
-    input logic                      copy_busy,
-    input logic                      init_busy
+    input logic                     l3_valid,
+    input logic [     EL_FCO_W-1:0] l3_kind,
+    input logic                     tag_write,
+    input logic [  EL_FC_SET_W-1:0] tag_word,
+    input logic                     own_write,
+    input logic [     EL_FCM_W-1:0] own_state,
+    input logic                     push,
+    input logic                     pop,
+    input logic [              7:0] free_nodes,
+    input logic [              5:0] free_misses,
+    input logic                     cmd_push,
+    input logic                     cmd_in_ready,
+    input logic                     out_push,
+    input logic                     out_in_ready,
+    input logic [              6:0] rspq_count,
+    input logic                     reqq_in_ready,
+    input logic                     req_push,
+    input logic                     copy_busy,
+    input logic                     init_busy
 );
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FP_W)) u_fkey_chk (
-      .clk(clk), .rst_n(rst_n), .valid(fkey_valid), .ready(fkey_ready),
-      .payload({fkey_pkt, fkey_fp}));
-  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FLOW_W)) u_rsm_chk (
-      .clk(clk), .rst_n(rst_n), .valid(rsm_valid), .ready(rsm_ready),
-      .payload({rsm_pkt, rsm_flow}));
-  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FLOW_W + EL_LKS_W)) u_tcp_chk (
-      .clk(clk), .rst_n(rst_n), .valid(tcp_valid), .ready(tcp_ready),
-      .payload({tcp_pkt, tcp_flow, tcp_status}));
-  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_tcp_ctx_chk (
-      .clk(clk), .rst_n(rst_n), .valid(tcp_ctx_valid), .ready(tcp_ctx_ready),
-      .payload(tcp_ctx_flow));
-  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_disp_ctx_chk (
-      .clk(clk), .rst_n(rst_n), .valid(disp_ctx_valid), .ready(disp_ctx_ready),
-      .payload(disp_ctx_flow));
-  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_act_ctx_chk (
-      .clk(clk), .rst_n(rst_n), .valid(act_ctx_valid), .ready(act_ctx_ready),
-      .payload(act_ctx_flow));
-  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_tcp_op_chk (
-      .clk(clk), .rst_n(rst_n), .valid(tcp_op_valid), .ready(tcp_op_ready),
-      .payload({tcp_op, tcp_op_flow}));
-  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_disp_op_chk (
-      .clk(clk), .rst_n(rst_n), .valid(disp_op_valid), .ready(disp_op_ready),
-      .payload({disp_op, disp_op_flow}));
-  el_hs_chk #(.WIDTH(EL_FCOP_W + EL_FLOW_W)) u_rsm_op_chk (
-      .clk(clk), .rst_n(rst_n), .valid(rsm_op_valid), .ready(rsm_op_ready),
-      .payload({rsm_op, rsm_op_flow}));
-  el_hs_chk #(.WIDTH(EL_FLOW_W)) u_unpin_chk (
-      .clk(clk), .rst_n(rst_n), .valid(pbuf_unpin_valid), .ready(pbuf_unpin_ready),
-      .payload(pbuf_unpin_flow));
-  el_hs_chk #(.WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W)) u_rsp_chk (
-      .clk(clk), .rst_n(rst_n), .valid(ftbl_rsp_valid), .ready(ftbl_rsp_ready),
-      .payload({ftbl_rsp_kind, ftbl_rsp_tag}));
-  el_hs_chk #(.WIDTH(1)) u_age_chk (
-      .clk(clk), .rst_n(rst_n), .valid(ftbl_age_valid), .ready(ftbl_age_ready),
-      .payload(1'b0));
-  el_hs_chk #(.WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_SLOT_W)) u_req_chk (
-      .clk(clk), .rst_n(rst_n), .valid(ftbl_req_valid), .ready(ftbl_req_ready),
-      .payload({ftbl_req_kind, ftbl_req_tag, ftbl_req_slot}));
+  el_hs_chk #(
+      .WIDTH(EL_PKT_W + EL_FP_W)
+  ) u_fkey_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(fkey_valid),
+      .ready(fkey_ready),
+      .payload({fkey_pkt, fkey_fp})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_PKT_W + EL_FLOW_W)
+  ) u_rsm_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rsm_valid),
+      .ready(rsm_ready),
+      .payload({rsm_pkt, rsm_flow})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_PKT_W + EL_FLOW_W + EL_LKS_W)
+  ) u_tcp_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(tcp_valid),
+      .ready(tcp_ready),
+      .payload({tcp_pkt, tcp_flow, tcp_status})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FLOW_W)
+  ) u_tcp_ctx_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(tcp_ctx_valid),
+      .ready(tcp_ctx_ready),
+      .payload(tcp_ctx_flow)
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FLOW_W)
+  ) u_disp_ctx_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(disp_ctx_valid),
+      .ready(disp_ctx_ready),
+      .payload(disp_ctx_flow)
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FLOW_W)
+  ) u_act_ctx_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(act_ctx_valid),
+      .ready(act_ctx_ready),
+      .payload(act_ctx_flow)
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FCOP_W + EL_FLOW_W)
+  ) u_tcp_op_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(tcp_op_valid),
+      .ready(tcp_op_ready),
+      .payload({tcp_op, tcp_op_flow})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FCOP_W + EL_FLOW_W)
+  ) u_disp_op_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(disp_op_valid),
+      .ready(disp_op_ready),
+      .payload({disp_op, disp_op_flow})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FCOP_W + EL_FLOW_W)
+  ) u_rsm_op_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(rsm_op_valid),
+      .ready(rsm_op_ready),
+      .payload({rsm_op, rsm_op_flow})
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FLOW_W)
+  ) u_unpin_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(pbuf_unpin_valid),
+      .ready(pbuf_unpin_ready),
+      .payload(pbuf_unpin_flow)
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W)
+  ) u_rsp_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(ftbl_rsp_valid),
+      .ready(ftbl_rsp_ready),
+      .payload({ftbl_rsp_kind, ftbl_rsp_tag})
+  );
+  el_hs_chk #(
+      .WIDTH(1)
+  ) u_age_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(ftbl_age_valid),
+      .ready(ftbl_age_ready),
+      .payload(1'b0)
+  );
+  el_hs_chk #(
+      .WIDTH(EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_SLOT_W)
+  ) u_req_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(ftbl_req_valid),
+      .ready(ftbl_req_ready),
+      .payload({ftbl_req_kind, ftbl_req_tag, ftbl_req_slot})
+  );
 
   // ==========================================================================
   // Port rules
@@ -197,13 +275,11 @@ module el_fcache_chk (
   else $error("el_fcache_chk: wait-list push without a free node");
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> free_nodes != 8'd128)
   else $error("el_fcache_chk: wait-list pop of an empty pool");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      own_write |-> own_state <= EL_FCM_NOFLOW)
+  assert property (@(posedge clk) disable iff (!rst_n) own_write |-> own_state <= EL_FCM_NOFLOW)
   else $error("el_fcache_chk: unknown owner state");
 
   // Operations on handles name a valid way
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tcp_op_valid |-> tcp_op <= EL_FCOP_REOPEN)
+  assert property (@(posedge clk) disable iff (!rst_n) tcp_op_valid |-> tcp_op <= EL_FCOP_REOPEN)
   else $error("el_fcache_chk: unknown el_tcp operation");
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_op_valid |-> (disp_op == EL_FCOP_PIN) || (disp_op == EL_FCOP_UNPIN))
@@ -213,7 +289,8 @@ module el_fcache_chk (
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) probes_open <= 0;
-    else probes_open <= probes_open + int'(ftbl_probe_valid && ftbl_probe_ready) -
+    else
+      probes_open <= probes_open + int'(ftbl_probe_valid && ftbl_probe_ready) -
         int'(ftbl_probe_rvalid);
   end
   assert property (@(posedge clk) disable iff (!rst_n) probes_open >= 0 && probes_open <= 3)

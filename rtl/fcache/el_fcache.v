@@ -119,18 +119,18 @@ module el_fcache (
   // ==========================================================================
   // Table responses: fill data is stored as the response is accepted
   // ==========================================================================
-  wire                rspq_in_ready;
-  wire                rspq_valid;
-  wire                rspq_ready;
+  wire rspq_in_ready;
+  wire rspq_valid;
+  wire rspq_ready;
   wire [EL_FCS_W-1:0] rspq_head;
   // Occupancy is bounded by the miss, victim and delete entries, so the
   // response and request queues never fill; the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         6:0] rspq_count;
+  wire [6:0] rspq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
-  wire                copy_busy;
-  wire                rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
+  wire copy_busy;
+  wire rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
 
@@ -178,8 +178,8 @@ module el_fcache (
   wire [               3:0] port_ready;
 
   // every operation in L1 to L3 and the command register may push a command
-  wire [2:0] ops_in_flight;
-  wire ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  wire [               2:0] ops_in_flight;
+  wire                      ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
 
   el_fcache_issue u_issue (
       .clk         (clk),
@@ -407,16 +407,16 @@ module el_fcache (
   );
 
   // A write-back reads its context from the victim buffer once it is there
-  reg                 send_valid;
-  reg [EL_FCF_W-1:0]  send_word;
-  reg [EL_CTX_W-1:0]  send_ctx;
-  reg                 send_fetch;
+  reg                      send_valid;
+  reg  [     EL_FCF_W-1:0] send_word;
+  reg  [     EL_CTX_W-1:0] send_ctx;
+  reg                      send_fetch;
 
   wire [EL_FTQ_KIND_W-1:0] head_kind = reqq_head[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
-  wire head_write = head_kind == EL_FTQ_WRITE;
+  wire                     head_write = head_kind == EL_FTQ_WRITE;
   assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:EL_FC_VICTIM_W];
   wire send_free = !send_valid && !send_fetch;
-  assign wb_read = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
+  assign wb_read  = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
   assign reqq_pop = send_free && reqq_valid && (!head_write || (wb_read && wb_grant));
 
   always @(posedge clk or negedge rst_n) begin
@@ -439,16 +439,16 @@ module el_fcache (
     end
   end
 
-  assign ftbl_req_valid   = send_valid;
-  assign ftbl_req_kind    = send_word[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
-  assign ftbl_req_tag     = send_word[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W];
-  assign ftbl_req_key     = send_word[EL_FCF_KEY_LSB+:EL_KEY_W];
+  assign ftbl_req_valid = send_valid;
+  assign ftbl_req_kind = send_word[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
+  assign ftbl_req_tag = send_word[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W];
+  assign ftbl_req_key = send_word[EL_FCF_KEY_LSB+:EL_KEY_W];
   assign ftbl_req_bucket1 = send_word[EL_FCF_B1_LSB+:EL_BUCKET_W];
   assign ftbl_req_bucket2 = send_word[EL_FCF_B2_LSB+:EL_BUCKET_W];
-  assign ftbl_req_fp      = send_word[EL_FCF_FP_LSB+:EL_FP_W];
-  assign ftbl_req_create  = send_word[EL_FCF_CREATE];
-  assign ftbl_req_slot    = send_word[EL_FCF_SLOT_LSB+:EL_SLOT_W];
-  assign ftbl_req_ctx     = send_ctx;
+  assign ftbl_req_fp = send_word[EL_FCF_FP_LSB+:EL_FP_W];
+  assign ftbl_req_create = send_word[EL_FCF_CREATE];
+  assign ftbl_req_slot = send_word[EL_FCF_SLOT_LSB+:EL_SLOT_W];
+  assign ftbl_req_ctx = send_ctx;
 
   assign idle = pipe_idle && ctx_idle && sweep_idle && !reqq_valid && !send_valid &&
       !send_fetch && !rspq_valid && !fkey_valid && !rsm_valid;

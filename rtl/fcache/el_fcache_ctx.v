@@ -10,9 +10,9 @@ module el_fcache_ctx (
     input wire rst_n,
 
     // commands from the pipeline
-    input  wire                 cmd_valid,
-    input  wire [EL_FCQ_W-1:0]  cmd_data,
-    output wire [          3:0] cmd_count,
+    input  wire                cmd_valid,
+    input  wire [EL_FCQ_W-1:0] cmd_data,
+    output wire [         3:0] cmd_count,
 
     // client ports
     input  wire                     tcp_ctx_valid,
@@ -35,19 +35,19 @@ module el_fcache_ctx (
     input  wire [     EL_CTX_W-1:0] act_ctx_data,
 
     // delivery to el_tcp
-    output wire                tcp_valid,
-    input  wire                tcp_ready,
-    output wire [EL_PKT_W-1:0] tcp_pkt,
+    output wire                 tcp_valid,
+    input  wire                 tcp_ready,
+    output wire [ EL_PKT_W-1:0] tcp_pkt,
     output wire [EL_FLOW_W-1:0] tcp_flow,
-    output wire [EL_CTX_W-1:0] tcp_ctx,
-    output wire [EL_LKS_W-1:0] tcp_status,
+    output wire [ EL_CTX_W-1:0] tcp_ctx,
+    output wire [ EL_LKS_W-1:0] tcp_status,
 
     // fill data from the table
-    input wire                    fill_we,
-    input wire [EL_FC_MISS_W-1:0] fill_miss,
-    input wire [    EL_CTX_W-1:0] fill_ctx,
-    output reg                    fill_read,
-    output reg [EL_FC_MISS_W-1:0] fill_read_index,
+    input  wire                    fill_we,
+    input  wire [EL_FC_MISS_W-1:0] fill_miss,
+    input  wire [    EL_CTX_W-1:0] fill_ctx,
+    output reg                     fill_read,
+    output reg  [EL_FC_MISS_W-1:0] fill_read_index,
 
     // victim data for write-backs
     input  wire                      wb_read,
@@ -115,15 +115,15 @@ module el_fcache_ctx (
   // ==========================================================================
   // Delivery queue toward el_tcp
   // ==========================================================================
-  reg                 out_push;
-  reg  [   OUT_W-1:0] out_word;
+  reg                       out_push;
+  reg  [         OUT_W-1:0] out_word;
   // deliveries start only with room in this queue
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                out_in_ready;
+  wire                      out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                out_valid;
-  wire [   OUT_W-1:0] out_head;
-  wire [         1:0] out_count;
+  wire                      out_valid;
+  wire [         OUT_W-1:0] out_head;
+  wire [               1:0] out_count;
 
   el_fifo #(
       .WIDTH(OUT_W),
@@ -149,15 +149,15 @@ module el_fcache_ctx (
   // ==========================================================================
   // Internal requester
   // ==========================================================================
-  reg  ib_valid;
-  reg  [EL_FCC_W-1:0] ib_kind;
-  reg  [EL_FC_BANK_W-1:0] ib_bank;
-  reg  [EL_FLOW_W-1:0] ib_flow;
-  reg  [EL_LKS_W-1:0] ib_status;
-  reg  [EL_PKT_W-1:0] ib_pkt;
-  reg  [EL_FC_VICTIM_W-1:0] ib_victim;
-  reg  [EL_SLOT_W-1:0] ib_slot;
-  reg  [EL_FC_FP_HI_W-1:0] ib_fp;
+  reg ib_valid;
+  reg [EL_FCC_W-1:0] ib_kind;
+  reg [EL_FC_BANK_W-1:0] ib_bank;
+  reg [EL_FLOW_W-1:0] ib_flow;
+  reg [EL_LKS_W-1:0] ib_status;
+  reg [EL_PKT_W-1:0] ib_pkt;
+  reg [EL_FC_VICTIM_W-1:0] ib_victim;
+  reg [EL_SLOT_W-1:0] ib_slot;
+  reg [EL_FC_FP_HI_W-1:0] ib_fp;
 
   // evict half of an install done, install half next
   reg head_evicted;
@@ -165,7 +165,7 @@ module el_fcache_ctx (
   wire head_tracked = (head_status == EL_LKS_HIT) || (head_status == EL_LKS_NEW);
   wire out_room = ({1'b0, out_count} + {1'b0, out_push} + {1'b0, ib_valid &&
                    (ib_kind == EL_FCC_DELIVER)}) < 3'd2;
-  reg  copy_pending;
+  reg copy_pending;
   wire head_copy = cmdq_valid && (head_kind == EL_FCC_COPY) && !copy_pending;
   wire head_direct = cmdq_valid && (head_kind == EL_FCC_DELIVER) && !head_tracked;
   wire head_evict_now = (head_kind == EL_FCC_INSTALL) && head_evict && !head_evicted;
@@ -217,10 +217,10 @@ module el_fcache_ctx (
     for (bank_index = 0; bank_index < EL_FC_BANKS; bank_index = bank_index + 1) begin : g_bank
       wire [3:0] bank_req;
       wire [3:0] bank_grant;
-      assign bank_req[REQ_TCP] = tcp_ctx_valid && (tcp_bank == bank_index);
+      assign bank_req[REQ_TCP]  = tcp_ctx_valid && (tcp_bank == bank_index);
       assign bank_req[REQ_DISP] = disp_ctx_valid && (disp_bank == bank_index);
-      assign bank_req[REQ_ACT] = act_ctx_valid && (act_bank == bank_index);
-      assign bank_req[REQ_INT] = int_bank_req && (int_bank == bank_index);
+      assign bank_req[REQ_ACT]  = act_ctx_valid && (act_bank == bank_index);
+      assign bank_req[REQ_INT]  = int_bank_req && (int_bank == bank_index);
 
       wire bank_free = !wb_pending[bank_index];
       wire [3:0] bank_arb_grant;
@@ -382,12 +382,12 @@ module el_fcache_ctx (
       .WIDTH(EL_CTX_W),
       .DEPTH(EL_FC_VICTIMS)
   ) u_victim_ram (
-      .clk  (clk),
-      .re   (victim_read_int || wb_read),
+      .clk(clk),
+      .re(victim_read_int || wb_read),
       .raddr(victim_read_int ? (head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0]) :
                                wb_victim),
       .rdata(victim_rdata),
-      .we   (ib_evict_data),
+      .we(ib_evict_data),
       .waddr(ib_victim),
       .wdata(ib_rdata)
   );

@@ -18,31 +18,31 @@ module el_fcache_issue (
     input wire park_room,
 
     // table responses
-    input  wire                 rsp_valid,
-    output wire                 rsp_ready,
+    input  wire                      rsp_valid,
+    output wire                      rsp_ready,
     // tag bits above the owner index are used by delete acknowledges only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [EL_FCS_W-1:0]  rsp_data,
+    input  wire [      EL_FCS_W-1:0] rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [EL_CACHE_SET_W-1:0] rsp_set,
 
     // replay and retry candidates
-    input  wire                      replay_valid,
-    input  wire [ EL_FC_OWNER_W-1:0] replay_owner,
-    input  wire [EL_CACHE_SET_W-1:0] replay_set,
-    input  wire                      retry_valid,
-    input  wire [ EL_FC_OWNER_W-1:0] retry_owner,
-    input  wire [EL_CACHE_SET_W-1:0] retry_set,
+    input wire                      replay_valid,
+    input wire [ EL_FC_OWNER_W-1:0] replay_owner,
+    input wire [EL_CACHE_SET_W-1:0] replay_set,
+    input wire                      retry_valid,
+    input wire [ EL_FC_OWNER_W-1:0] retry_owner,
+    input wire [EL_CACHE_SET_W-1:0] retry_set,
 
     // re-injection
     input  wire                 rsm_valid,
     output wire                 rsm_ready,
-    input  wire [EL_PKT_W-1:0]  rsm_pkt,
+    input  wire [ EL_PKT_W-1:0] rsm_pkt,
     input  wire [EL_FLOW_W-1:0] rsm_flow,
 
     // operation ports: el_tcp, el_disp, el_rsm, el_pbuf
-    input  wire [          3:0] port_valid,
-    output wire [          3:0] port_ready,
+    input  wire [            3:0] port_valid,
+    output wire [            3:0] port_ready,
     input  wire [4*EL_FCOP_W-1:0] port_op,
     input  wire [4*EL_FLOW_W-1:0] port_flow,
 
@@ -78,8 +78,8 @@ module el_fcache_issue (
     input  wire [    EL_FP_W-1:0] fkey_fp,
 
     // issued operation
-    output reg                 op_valid,
-    output reg [EL_FCP_W-1:0]  op
+    output reg                op_valid,
+    output reg [EL_FCP_W-1:0] op
 );
 
   // ==========================================================================
@@ -91,8 +91,7 @@ module el_fcache_issue (
   genvar port_index;
   generate
     for (port_index = 0; port_index < 4; port_index = port_index + 1) begin : g_port
-      assign port_is_park[port_index] =
-          (port_op[port_index*EL_FCOP_W+:EL_FCOP_W] == EL_FCOP_PARK);
+      assign port_is_park[port_index] = (port_op[port_index*EL_FCOP_W+:EL_FCOP_W] == EL_FCOP_PARK);
     end
   endgenerate
 
@@ -100,7 +99,7 @@ module el_fcache_issue (
   wire want_replay = replay_valid && ctx_room;
   wire want_retry = retry_valid && ctx_room;
   wire want_rsm = rsm_valid && ctx_room;
-  wire [3:0] port_eligible = port_valid & ~(port_is_park & {4{!park_room}});
+  wire [3:0] port_eligible = port_valid & ~(port_is_park &{4{!park_room}});
   wire want_port = |port_eligible;
   wire want_timer = timer_valid && ctx_room && node_room;
   wire want_probe = probe_valid;

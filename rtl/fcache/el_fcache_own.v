@@ -67,29 +67,29 @@ module el_fcache_own (
     input wire del_dec,
 
     // L1 fingerprint match of miss entries
-    input  wire [      EL_FP_W-1:0] l1_fp,
-    output wire [EL_FC_MISSES-1:0]  l1_fp_match,
+    input  wire [     EL_FP_W-1:0] l1_fp,
+    output wire [EL_FC_MISSES-1:0] l1_fp_match,
 
     // L2 views
-    output wire [    EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
-    output wire [     EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
-    output wire [ EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
-    output wire [   EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
-    output wire [    EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
-    output wire [             EL_FC_OWNERS-1:0] view_new,
-    output wire [             EL_FC_OWNERS-1:0] view_vv,
+    output wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
+    output wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
+    output wire [   EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
+    output wire [     EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
+    output wire [      EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
+    output wire [               EL_FC_OWNERS-1:0] view_new,
+    output wire [               EL_FC_OWNERS-1:0] view_vv,
     output wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim,
-    output wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
-    output wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
-    output wire [EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    output wire [          EL_FC_VICTIMS*2-1:0] vview_state,
-    output wire [    EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
-    output wire [  EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
-    output wire [   EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
-    output wire [            EL_FC_VICTIMS-1:0] vview_lent,
-    output wire [              EL_FC_NODES-1:0] node_free_view,
-    output wire [ EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
-    output wire [           EL_FC_DELETE_W-1:0] delete_view,
+    output wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
+    output wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
+    output wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
+    output wire [            EL_FC_VICTIMS*2-1:0] vview_state,
+    output wire [      EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
+    output wire [    EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
+    output wire [     EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
+    output wire [              EL_FC_VICTIMS-1:0] vview_lent,
+    output wire [                EL_FC_NODES-1:0] node_free_view,
+    output wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
+    output wire [             EL_FC_DELETE_W-1:0] delete_view,
 
     // issue support
     output wire [               EL_FC_OWNERS-1:0] own_busy,
@@ -119,8 +119,7 @@ module el_fcache_own (
 
   genvar owner_index;
   generate
-    for (owner_index = 0; owner_index < EL_FC_OWNERS; owner_index = owner_index + 1)
-    begin : g_owner
+    for (owner_index = 0; owner_index < EL_FC_OWNERS; owner_index = owner_index + 1) begin : g_owner
       wire owner_write = we && (w_index == owner_index);
       wire [EL_FCM_W-1:0] state_next = owner_write ? w_state : own_state[owner_index];
       wire [EL_FP_W-1:0] fp_next = owner_write ? w_fp : own_fp[owner_index];
@@ -192,7 +191,7 @@ module el_fcache_own (
   // ==========================================================================
   // Fill data lent to an install
   // ==========================================================================
-  reg  [EL_FC_MISSES-1:0] miss_lent;
+  reg [EL_FC_MISSES-1:0] miss_lent;
   wire [EL_FC_MISSES-1:0] lend_mask = miss_lend ?
       ({{(EL_FC_MISSES - 1) {1'b0}}, 1'b1} << miss_lend_index) : {EL_FC_MISSES{1'b0}};
   wire [EL_FC_MISSES-1:0] read_mask = fill_read ?
@@ -216,8 +215,7 @@ module el_fcache_own (
       if (own_state[count_index] == EL_FCM_FREE) begin
         if (count_index < EL_FC_MISSES) begin
           if (!miss_lent[count_index]) free_misses = free_misses + 6'd1;
-        end
-        else begin
+        end else begin
           free_parks = free_parks + 3'd1;
         end
       end
@@ -236,8 +234,9 @@ module el_fcache_own (
 
   genvar victim_index;
   generate
-    for (victim_index = 0; victim_index < EL_FC_VICTIMS; victim_index = victim_index + 1)
-    begin : g_victim
+    for (
+        victim_index = 0; victim_index < EL_FC_VICTIMS; victim_index = victim_index + 1
+    ) begin : g_victim
       wire victim_write = vic_we && (vic_index == victim_index);
       wire victim_alloc = victim_write && (vic_state == EL_FCV_WRITING);
 

@@ -19,8 +19,8 @@ module el_fcache_pipe (
     output wire                      lookup_room,
     output wire                      node_room,
     output wire                      park_room,
-    input  wire [EL_FTQ_TAG_W-1:0]   rsp_tag,
-    input  wire [EL_FTQ_KIND_W-1:0]  rsp_kind,
+    input  wire [  EL_FTQ_TAG_W-1:0] rsp_tag,
+    input  wire [ EL_FTQ_KIND_W-1:0] rsp_kind,
     output wire [EL_CACHE_SET_W-1:0] rsp_set,
     output wire                      replay_valid,
     output wire [ EL_FC_OWNER_W-1:0] replay_owner,
@@ -30,12 +30,12 @@ module el_fcache_pipe (
     output wire [EL_CACHE_SET_W-1:0] retry_set,
 
     // context commands
-    output reg                 cmd_valid,
-    output reg  [EL_FCQ_W-1:0] cmd_data,
+    output reg                cmd_valid,
+    output reg [EL_FCQ_W-1:0] cmd_data,
 
     // table requests
-    output reg                 req_valid,
-    output reg  [EL_FCF_W-1:0] req_data,
+    output reg                req_valid,
+    output reg [EL_FCF_W-1:0] req_data,
 
     // victim buffer events from the context store
     input  wire                      victim_ready_valid,
@@ -81,7 +81,7 @@ module el_fcache_pipe (
   // ==========================================================================
   // Tag invalidation after reset
   // ==========================================================================
-  reg  [EL_CACHE_SET_W:0] init_count;
+  reg [EL_CACHE_SET_W:0] init_count;
   assign init_busy = !init_count[EL_CACHE_SET_W];
   wire [EL_FC_SET_W-1:0] init_word = {8'b11_10_01_00, {(EL_FC_WAYS * EL_FCT_W) {1'b0}}};
 
@@ -96,32 +96,32 @@ module el_fcache_pipe (
   // ==========================================================================
   // Stage registers
   // ==========================================================================
-  reg                l2_valid;
-  reg [EL_FCP_W-1:0] l2_op;
-  reg                l3_valid;
+  reg                       l2_valid;
+  reg  [      EL_FCP_W-1:0] l2_op;
+  reg                       l3_valid;
   // L3 uses the set, owner, key and record of the operation only
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [EL_FCP_W-1:0] l3_op;
+  reg  [      EL_FCP_W-1:0] l3_op;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [      EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l1_set = l1_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [      EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [EL_FC_WAY_W-1:0] l2_way = l2_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
-  wire [EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
-  wire [EL_LKS_W-1:0] l2_status = l2_op[EL_FCP_STATUS_LSB+:EL_LKS_W];
-  wire [EL_SLOT_W-1:0] l2_slot = l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W];
+  wire [   EL_FC_WAY_W-1:0] l2_way = l2_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
+  wire [ EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
+  wire [     EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
+  wire [      EL_LKS_W-1:0] l2_status = l2_op[EL_FCP_STATUS_LSB+:EL_LKS_W];
+  wire [     EL_SLOT_W-1:0] l2_slot = l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W];
   wire [EL_FC_VICTIM_W-1:0] l2_victim = l2_op[EL_FCP_VICTIM_LSB+:EL_FC_VICTIM_W];
-  wire [EL_PKT_W-1:0] l2_pkt = l2_op[EL_FCP_PKT_LSB+:EL_PKT_W];
-  wire [EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
-  wire [EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
-  wire [EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
-  wire [EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [      EL_PKT_W-1:0] l2_pkt = l2_op[EL_FCP_PKT_LSB+:EL_PKT_W];
+  wire [      EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
+  wire [       EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
+  wire [ EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
+  wire [      EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [EL_FC_OWNER_W-1:0] l3_owner = l3_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
+  wire [ EL_FC_OWNER_W-1:0] l3_owner = l3_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
+  wire [      EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,103 +141,103 @@ module el_fcache_pipe (
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  reg                      w_tag_we;
-  reg [   EL_FC_SET_W-1:0] w_tag;
-  reg                      w_key_we;
-  reg [   EL_FC_WAY_W-1:0] w_key_way;
-  reg [      EL_KEY_W-1:0] w_key;
-  reg                      w_own_we;
-  reg [ EL_FC_OWNER_W-1:0] w_own;
-  reg [     EL_FCM_W-1:0] w_own_state;
-  reg [       EL_FP_W-1:0] w_own_fp;
-  reg [   EL_FC_WAY_W-1:0] w_own_way;
-  reg [     EL_SLOT_W-1:0] w_own_slot;
-  reg [      EL_LKS_W-1:0] w_own_status;
-  reg                      w_own_new;
-  reg                      w_own_vv;
-  reg [EL_FC_VICTIM_W-1:0] w_own_victim;
-  reg [  EL_FC_NODE_W-1:0] w_own_head;
-  reg [  EL_FC_NODE_W-1:0] w_own_tail;
-  reg [ EL_FC_COUNT_W-1:0] w_own_count;
-  reg                      w_own_due;
-  reg                      w_mkey_we;
-  reg                      w_vic_we;
-  reg [EL_FC_VICTIM_W-1:0] w_vic;
-  reg [               1:0] w_vic_state;
-  reg [       EL_FP_W-1:0] w_vic_fp;
-  reg [     EL_SLOT_W-1:0] w_vic_slot;
-  reg [      EL_KEY_W-1:0] w_vic_key;
-  reg                      w_vic_lend;
-  reg                      w_push;
-  reg [  EL_FC_NODE_W-1:0] w_push_node;
-  reg                      w_link;
-  reg [  EL_FC_NODE_W-1:0] w_link_node;
-  reg                      w_pop;
-  reg [  EL_FC_NODE_W-1:0] w_pop_node;
-  reg                      w_cmd;
-  reg [      EL_FCQ_W-1:0] w_cmd_data;
-  reg                      w_cmd_pool;
-  reg                      w_req;
-  reg [      EL_FCF_W-1:0] w_req_data;
-  reg                      w_probe;
-  reg                      w_probe_hit;
-  reg [               2:0] w_cnt;
-  reg                      w_due_set;
-  reg                      w_due_victim;
-  reg                      w_del_inc;
-  reg                      w_del_dec;
+  reg                       w_tag_we;
+  reg  [   EL_FC_SET_W-1:0] w_tag;
+  reg                       w_key_we;
+  reg  [   EL_FC_WAY_W-1:0] w_key_way;
+  reg  [      EL_KEY_W-1:0] w_key;
+  reg                       w_own_we;
+  reg  [ EL_FC_OWNER_W-1:0] w_own;
+  reg  [      EL_FCM_W-1:0] w_own_state;
+  reg  [       EL_FP_W-1:0] w_own_fp;
+  reg  [   EL_FC_WAY_W-1:0] w_own_way;
+  reg  [     EL_SLOT_W-1:0] w_own_slot;
+  reg  [      EL_LKS_W-1:0] w_own_status;
+  reg                       w_own_new;
+  reg                       w_own_vv;
+  reg  [EL_FC_VICTIM_W-1:0] w_own_victim;
+  reg  [  EL_FC_NODE_W-1:0] w_own_head;
+  reg  [  EL_FC_NODE_W-1:0] w_own_tail;
+  reg  [ EL_FC_COUNT_W-1:0] w_own_count;
+  reg                       w_own_due;
+  reg                       w_mkey_we;
+  reg                       w_vic_we;
+  reg  [EL_FC_VICTIM_W-1:0] w_vic;
+  reg  [               1:0] w_vic_state;
+  reg  [       EL_FP_W-1:0] w_vic_fp;
+  reg  [     EL_SLOT_W-1:0] w_vic_slot;
+  reg  [      EL_KEY_W-1:0] w_vic_key;
+  reg                       w_vic_lend;
+  reg                       w_push;
+  reg  [  EL_FC_NODE_W-1:0] w_push_node;
+  reg                       w_link;
+  reg  [  EL_FC_NODE_W-1:0] w_link_node;
+  reg                       w_pop;
+  reg  [  EL_FC_NODE_W-1:0] w_pop_node;
+  reg                       w_cmd;
+  reg  [      EL_FCQ_W-1:0] w_cmd_data;
+  reg                       w_cmd_pool;
+  reg                       w_req;
+  reg  [      EL_FCF_W-1:0] w_req_data;
+  reg                       w_probe;
+  reg                       w_probe_hit;
+  reg  [               2:0] w_cnt;
+  reg                       w_due_set;
+  reg                       w_due_victim;
+  reg                       w_del_inc;
+  reg                       w_del_dec;
 
   // L2 decision, registered into the L3 write record
-  reg                      d_tag_we;
-  reg [   EL_FC_SET_W-1:0] d_tag;
-  reg                      d_key_we;
-  reg [   EL_FC_WAY_W-1:0] d_key_way;
-  reg [      EL_KEY_W-1:0] d_key;
-  reg                      d_own_we;
-  reg [ EL_FC_OWNER_W-1:0] d_own;
-  reg [     EL_FCM_W-1:0] d_own_state;
-  reg [       EL_FP_W-1:0] d_own_fp;
-  reg [   EL_FC_WAY_W-1:0] d_own_way;
-  reg [     EL_SLOT_W-1:0] d_own_slot;
-  reg [      EL_LKS_W-1:0] d_own_status;
-  reg                      d_own_new;
-  reg                      d_own_vv;
-  reg [EL_FC_VICTIM_W-1:0] d_own_victim;
-  reg [  EL_FC_NODE_W-1:0] d_own_head;
-  reg [  EL_FC_NODE_W-1:0] d_own_tail;
-  reg [ EL_FC_COUNT_W-1:0] d_own_count;
-  reg                      d_own_due;
-  reg                      d_mkey_we;
-  reg                      d_vic_we;
-  reg [EL_FC_VICTIM_W-1:0] d_vic;
-  reg [               1:0] d_vic_state;
-  reg [       EL_FP_W-1:0] d_vic_fp;
-  reg [     EL_SLOT_W-1:0] d_vic_slot;
-  reg [      EL_KEY_W-1:0] d_vic_key;
-  reg                      d_vic_lend;
-  reg                      d_push;
-  reg [  EL_FC_NODE_W-1:0] d_push_node;
-  reg                      d_link;
-  reg [  EL_FC_NODE_W-1:0] d_link_node;
-  reg                      d_pop;
-  reg [  EL_FC_NODE_W-1:0] d_pop_node;
-  reg                      d_cmd;
-  reg [      EL_FCQ_W-1:0] d_cmd_data;
-  reg                      d_cmd_pool;
-  reg                      d_req;
-  reg [      EL_FCF_W-1:0] d_req_data;
-  reg                      d_probe;
-  reg                      d_probe_hit;
-  reg [               2:0] d_cnt;
-  reg                      d_due_set;
-  reg                      d_due_victim;
-  reg                      d_del_inc;
-  reg                      d_del_dec;
+  reg                       d_tag_we;
+  reg  [   EL_FC_SET_W-1:0] d_tag;
+  reg                       d_key_we;
+  reg  [   EL_FC_WAY_W-1:0] d_key_way;
+  reg  [      EL_KEY_W-1:0] d_key;
+  reg                       d_own_we;
+  reg  [ EL_FC_OWNER_W-1:0] d_own;
+  reg  [      EL_FCM_W-1:0] d_own_state;
+  reg  [       EL_FP_W-1:0] d_own_fp;
+  reg  [   EL_FC_WAY_W-1:0] d_own_way;
+  reg  [     EL_SLOT_W-1:0] d_own_slot;
+  reg  [      EL_LKS_W-1:0] d_own_status;
+  reg                       d_own_new;
+  reg                       d_own_vv;
+  reg  [EL_FC_VICTIM_W-1:0] d_own_victim;
+  reg  [  EL_FC_NODE_W-1:0] d_own_head;
+  reg  [  EL_FC_NODE_W-1:0] d_own_tail;
+  reg  [ EL_FC_COUNT_W-1:0] d_own_count;
+  reg                       d_own_due;
+  reg                       d_mkey_we;
+  reg                       d_vic_we;
+  reg  [EL_FC_VICTIM_W-1:0] d_vic;
+  reg  [               1:0] d_vic_state;
+  reg  [       EL_FP_W-1:0] d_vic_fp;
+  reg  [     EL_SLOT_W-1:0] d_vic_slot;
+  reg  [      EL_KEY_W-1:0] d_vic_key;
+  reg                       d_vic_lend;
+  reg                       d_push;
+  reg  [  EL_FC_NODE_W-1:0] d_push_node;
+  reg                       d_link;
+  reg  [  EL_FC_NODE_W-1:0] d_link_node;
+  reg                       d_pop;
+  reg  [  EL_FC_NODE_W-1:0] d_pop_node;
+  reg                       d_cmd;
+  reg  [      EL_FCQ_W-1:0] d_cmd_data;
+  reg                       d_cmd_pool;
+  reg                       d_req;
+  reg  [      EL_FCF_W-1:0] d_req_data;
+  reg                       d_probe;
+  reg                       d_probe_hit;
+  reg  [               2:0] d_cnt;
+  reg                       d_due_set;
+  reg                       d_due_victim;
+  reg                       d_del_inc;
+  reg                       d_del_dec;
 
   // ==========================================================================
   // Tag and key RAMs: read in L1, write in L3
   // ==========================================================================
-  wire [EL_FC_SET_W-1:0] tag_rdata;
+  wire [   EL_FC_SET_W-1:0] tag_rdata;
 
   el_ram_1r1w #(
       .WIDTH(EL_FC_SET_W),
@@ -304,7 +304,8 @@ module el_fcache_pipe (
     for (view_index = 0; view_index < EL_FC_WAYS; view_index = view_index + 1) begin
       if (l3_valid && w_key_we && (l3_set == l2_set) && ({30'd0, w_key_way} == view_index))
         key_view[view_index] = w_key;
-      else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index)) key_view[view_index] = fwd_key;
+      else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index))
+        key_view[view_index] = fwd_key;
       else key_view[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
     end
   end
@@ -342,81 +343,81 @@ module el_fcache_pipe (
   wire [2:0] free_parks;
 
   el_fcache_own u_own (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .we                (l3_valid && w_own_we),
-      .w_index           (w_own),
-      .w_state           (w_own_state),
-      .w_fp              (w_own_fp),
-      .w_way             (w_own_way),
-      .w_slot            (w_own_slot),
-      .w_status          (w_own_status),
-      .w_new             (w_own_new),
-      .w_vv              (w_own_vv),
-      .w_victim          (w_own_victim),
-      .w_head            (w_own_head),
-      .w_tail            (w_own_tail),
-      .w_count           (w_own_count),
-      .w_due             (w_own_due),
-      .due_set           (l3_valid && w_due_set),
-      .due_set_index     (l3_set),
-      .due_all           ((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late),
-      .retry_taken       (retry_take_l1),
-      .retry_taken_index (l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W]),
-      .vic_we            (l3_valid && w_vic_we),
-      .vic_index         (w_vic),
-      .vic_state         (w_vic_state),
-      .vic_fp            (w_vic_fp),
-      .vic_slot          (w_vic_slot),
-      .vic_key           (w_vic_key),
-      .vic_lend          (w_vic_lend),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(l3_valid && w_own_we),
+      .w_index(w_own),
+      .w_state(w_own_state),
+      .w_fp(w_own_fp),
+      .w_way(w_own_way),
+      .w_slot(w_own_slot),
+      .w_status(w_own_status),
+      .w_new(w_own_new),
+      .w_vv(w_own_vv),
+      .w_victim(w_own_victim),
+      .w_head(w_own_head),
+      .w_tail(w_own_tail),
+      .w_count(w_own_count),
+      .w_due(w_own_due),
+      .due_set(l3_valid && w_due_set),
+      .due_set_index(l3_set),
+      .due_all((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late),
+      .retry_taken(retry_take_l1),
+      .retry_taken_index(l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W]),
+      .vic_we(l3_valid && w_vic_we),
+      .vic_index(w_vic),
+      .vic_state(w_vic_state),
+      .vic_fp(w_vic_fp),
+      .vic_slot(w_vic_slot),
+      .vic_key(w_vic_key),
+      .vic_lend(w_vic_lend),
       .victim_ready_valid(victim_ready_valid),
       .victim_ready_index(victim_ready_index),
-      .victim_lent_clear (victim_lent_clear),
-      .victim_lent_index (victim_lent_index),
-      .victim_data_ready (victim_data_ready),
-      .push              (l3_valid && w_push),
-      .push_node         (w_push_node),
-      .link              (l3_valid && w_link),
-      .link_node         (w_link_node),
-      .pop               (l3_valid && w_pop),
-      .pop_node          (w_pop_node),
+      .victim_lent_clear(victim_lent_clear),
+      .victim_lent_index(victim_lent_index),
+      .victim_data_ready(victim_data_ready),
+      .push(l3_valid && w_push),
+      .push_node(w_push_node),
+      .link(l3_valid && w_link),
+      .link_node(w_link_node),
+      .pop(l3_valid && w_pop),
+      .pop_node(w_pop_node),
       .miss_lend         (l3_valid && w_cmd && !w_cmd_data[EL_FCQ_FROM_VICT] &&
                           (w_cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_INSTALL)),
-      .miss_lend_index   (w_cmd_data[EL_FCQ_SRC_LSB+:EL_FC_MISS_W]),
-      .fill_read         (fill_read),
-      .fill_read_index   (fill_read_index),
-      .miss_lent_view    (miss_lent_view),
-      .del_inc           (l3_valid && w_del_inc),
-      .del_dec           (l3_valid && w_del_dec),
-      .l1_fp             (l1_op[EL_FCP_FP_LSB+:EL_FP_W]),
-      .l1_fp_match       (own_fp_match_l1),
-      .view_state        (view_state),
-      .view_fp           (view_fp),
-      .view_way          (view_way),
-      .view_slot         (view_slot),
-      .view_status       (view_status),
-      .view_new          (view_new),
-      .view_vv           (view_vv),
-      .view_victim       (view_victim),
-      .view_head         (view_head),
-      .view_tail         (view_tail),
-      .view_count        (view_count),
-      .vview_state       (vview_state),
-      .vview_fp          (vview_fp),
-      .vview_slot        (vview_slot),
-      .vview_key         (vview_key),
-      .vview_lent        (vview_lent),
-      .node_free_view    (node_free_view),
-      .next_view         (next_view),
-      .delete_view       (delete_view),
-      .own_busy          (own_busy),
-      .own_held_due      (own_held_due),
-      .own_replay        (own_replay),
-      .own_set           (own_set),
-      .free_nodes        (free_nodes),
-      .free_misses       (free_misses),
-      .free_parks        (free_parks)
+      .miss_lend_index(w_cmd_data[EL_FCQ_SRC_LSB+:EL_FC_MISS_W]),
+      .fill_read(fill_read),
+      .fill_read_index(fill_read_index),
+      .miss_lent_view(miss_lent_view),
+      .del_inc(l3_valid && w_del_inc),
+      .del_dec(l3_valid && w_del_dec),
+      .l1_fp(l1_op[EL_FCP_FP_LSB+:EL_FP_W]),
+      .l1_fp_match(own_fp_match_l1),
+      .view_state(view_state),
+      .view_fp(view_fp),
+      .view_way(view_way),
+      .view_slot(view_slot),
+      .view_status(view_status),
+      .view_new(view_new),
+      .view_vv(view_vv),
+      .view_victim(view_victim),
+      .view_head(view_head),
+      .view_tail(view_tail),
+      .view_count(view_count),
+      .vview_state(vview_state),
+      .vview_fp(vview_fp),
+      .vview_slot(vview_slot),
+      .vview_key(vview_key),
+      .vview_lent(vview_lent),
+      .node_free_view(node_free_view),
+      .next_view(next_view),
+      .delete_view(delete_view),
+      .own_busy(own_busy),
+      .own_held_due(own_held_due),
+      .own_replay(own_replay),
+      .own_set(own_set),
+      .free_nodes(free_nodes),
+      .free_misses(free_misses),
+      .free_parks(free_parks)
   );
 
   // a victim freed while a fill was deciding in L2 is seen again one cycle late
@@ -494,11 +495,10 @@ module el_fcache_pipe (
   // ==========================================================================
   // Wait-list records: written in L3, read in L2 by replays
   // ==========================================================================
-  wire [EL_FC_NODE_W-1:0] replay_head =
-      view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [EL_PKT_W-1:0] pool_rdata;
-  reg                 pool_fwd_valid;
-  reg [EL_PKT_W-1:0]  pool_fwd;
+  wire [EL_FC_NODE_W-1:0] replay_head = view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [    EL_PKT_W-1:0] pool_rdata;
+  reg                     pool_fwd_valid;
+  reg  [    EL_PKT_W-1:0] pool_fwd;
 
   el_ram_1r1w #(
       .WIDTH(EL_PKT_W),
@@ -523,15 +523,15 @@ module el_fcache_pipe (
   // ==========================================================================
   // L2 decision: way fields of the tag view
   // ==========================================================================
-  reg [  EL_FC_WAYS-1:0] t_valid;
-  reg [  EL_FC_WAYS-1:0] t_parked;
-  reg [  EL_FC_WAYS-1:0] t_closing;
-  reg [  EL_FC_WAYS-1:0] t_deleting;
-  reg [  EL_FC_WAYS-1:0] t_attached;
+  reg [EL_FC_WAYS-1:0] t_valid;
+  reg [EL_FC_WAYS-1:0] t_parked;
+  reg [EL_FC_WAYS-1:0] t_closing;
+  reg [EL_FC_WAYS-1:0] t_deleting;
+  reg [EL_FC_WAYS-1:0] t_attached;
   reg [EL_FC_OWNER_W-1:0] t_owner[0:EL_FC_WAYS-1];
-  reg [EL_FC_FP_HI_W-1:0] t_fp   [0:EL_FC_WAYS-1];
-  reg [    EL_SLOT_W-1:0] t_slot [0:EL_FC_WAYS-1];
-  reg [ EL_FC_PINS_W-1:0] t_pins [0:EL_FC_WAYS-1];
+  reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
+  reg [EL_SLOT_W-1:0] t_slot[0:EL_FC_WAYS-1];
+  reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
   wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
 
   reg [EL_FC_WAYS-1:0] way_fp_match;
@@ -541,16 +541,16 @@ module el_fcache_pipe (
   reg [EL_FCT_W-1:0] way_word;
   always @* begin
     for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin
-      way_word              = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
-      t_valid[way_index]    = way_word[EL_FCT_VALID];
-      t_parked[way_index]   = way_word[EL_FCT_PARKED];
-      t_closing[way_index]  = way_word[EL_FCT_CLOSING];
+      way_word = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
+      t_valid[way_index] = way_word[EL_FCT_VALID];
+      t_parked[way_index] = way_word[EL_FCT_PARKED];
+      t_closing[way_index] = way_word[EL_FCT_CLOSING];
       t_deleting[way_index] = way_word[EL_FCT_DELETING];
       t_attached[way_index] = way_word[EL_FCT_ATTACHED];
-      t_owner[way_index]    = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
-      t_fp[way_index]       = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
-      t_slot[way_index]     = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
-      t_pins[way_index]     = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
+      t_owner[way_index] = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
+      t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
+      t_slot[way_index] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
+      t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
       way_fp_match[way_index] = t_valid[way_index] && !t_deleting[way_index] &&
           (t_fp[way_index] == l2_fp_hi);
       way_key_match[way_index] = key_view[way_index] == l2_key;
@@ -563,16 +563,16 @@ module el_fcache_pipe (
   // ==========================================================================
   // L2 decision: matches and free entries
   // ==========================================================================
-  wire [EL_FC_WAYS-1:0] hit_vector = way_fp_match & way_key_match;
-  wire way_collision = |(way_fp_match & ~way_key_match);
+  wire    [ EL_FC_WAYS-1:0] hit_vector = way_fp_match & way_key_match;
+  wire                      way_collision = |(way_fp_match & ~way_key_match);
 
-  reg [EL_FC_WAY_W-1:0] hit_way;
-  reg [EL_FC_WAY_W-1:0] free_way;
-  reg                   free_way_found;
-  reg [EL_FC_WAY_W-1:0] evict_way;
-  reg                   evict_found;
-  reg [            1:0] evict_rank;
-  integer scan_way;
+  reg     [EL_FC_WAY_W-1:0] hit_way;
+  reg     [EL_FC_WAY_W-1:0] free_way;
+  reg                       free_way_found;
+  reg     [EL_FC_WAY_W-1:0] evict_way;
+  reg                       evict_found;
+  reg     [            1:0] evict_rank;
+  integer                   scan_way;
   always @* begin
     hit_way        = {EL_FC_WAY_W{1'b0}};
     free_way       = {EL_FC_WAY_W{1'b0}};
@@ -588,8 +588,7 @@ module el_fcache_pipe (
       end
     end
     for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
-      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank)))
-      begin
+      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank))) begin
         evict_way   = scan_way[EL_FC_WAY_W-1:0];
         evict_found = 1'b1;
         evict_rank  = t_ranks[scan_way*2+:2];
@@ -598,13 +597,13 @@ module el_fcache_pipe (
   end
 
   // miss entries holding the fingerprint
-  reg [EL_FC_MISSES-1:0] miss_match;
-  reg [EL_FC_MISS_W-1:0] miss_match_index;
-  reg [EL_FC_MISS_W-1:0] free_miss;
-  reg [EL_FC_OWNER_W-1:0] free_park;
-  reg                     owner_fp_hit;
-  integer scan_owner;
-  reg [EL_FCM_W-1:0] scan_state;
+  reg     [ EL_FC_MISSES-1:0] miss_match;
+  reg     [ EL_FC_MISS_W-1:0] miss_match_index;
+  reg     [ EL_FC_MISS_W-1:0] free_miss;
+  reg     [EL_FC_OWNER_W-1:0] free_park;
+  reg                         owner_fp_hit;
+  integer                     scan_owner;
+  reg     [     EL_FCM_W-1:0] scan_state;
   always @* begin
     miss_match_index = {EL_FC_MISS_W{1'b0}};
     free_miss        = {EL_FC_MISS_W{1'b0}};
@@ -633,8 +632,8 @@ module el_fcache_pipe (
   reg [EL_FC_VICTIMS-1:0] victim_match;
   reg [EL_FC_VICTIM_W-1:0] victim_match_index;
   reg [EL_FC_VICTIM_W-1:0] free_victim;
-  reg                      free_victim_found;
-  reg                      victim_slot_hit;
+  reg free_victim_found;
+  reg victim_slot_hit;
   integer scan_victim;
   always @* begin
     victim_match_index = {EL_FC_VICTIM_W{1'b0}};
@@ -671,9 +670,8 @@ module el_fcache_pipe (
   // ==========================================================================
   function automatic [EL_FCQ_W-1:0] make_cmd(
       input [EL_FCC_W-1:0] kind, input [EL_FLOW_W-1:0] flow, input [EL_LKS_W-1:0] status,
-      input [EL_PKT_W-1:0] pkt, input evict, input [EL_FC_VICTIM_W-1:0] victim,
-      input from_victim, input [EL_FC_MISS_W-1:0] source, input [EL_SLOT_W-1:0] slot,
-      input [EL_FC_FP_HI_W-1:0] fp_hi);
+      input [EL_PKT_W-1:0] pkt, input evict, input [EL_FC_VICTIM_W-1:0] victim, input from_victim,
+      input [EL_FC_MISS_W-1:0] source, input [EL_SLOT_W-1:0] slot, input [EL_FC_FP_HI_W-1:0] fp_hi);
     begin
       make_cmd = {EL_FCQ_W{1'b0}};
       make_cmd[EL_FCQ_KIND_LSB+:EL_FCC_W] = kind;
@@ -689,9 +687,9 @@ module el_fcache_pipe (
     end
   endfunction
 
-  function automatic [EL_FCF_W-1:0] make_req(
-      input [EL_FTQ_KIND_W-1:0] kind, input [EL_FTQ_TAG_W-1:0] tag, input [EL_FP_W-1:0] fp,
-      input [EL_SLOT_W-1:0] slot);
+  function automatic [EL_FCF_W-1:0] make_req(input [EL_FTQ_KIND_W-1:0] kind,
+                                             input [EL_FTQ_TAG_W-1:0] tag, input [EL_FP_W-1:0] fp,
+                                             input [EL_SLOT_W-1:0] slot);
     begin
       make_req = {EL_FCF_W{1'b0}};
       make_req[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = kind;
@@ -702,19 +700,19 @@ module el_fcache_pipe (
   endfunction
 
   // target owner of the operation
-  reg  [EL_FC_OWNER_W-1:0] target;
-  wire [     EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
-  wire [      EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
-  wire [  EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
-  wire [    EL_SLOT_W-1:0] tgt_slot = view_slot[target*EL_SLOT_W+:EL_SLOT_W];
-  wire [     EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
-  wire                     tgt_new = view_new[target];
-  wire                     tgt_vv = view_vv[target];
+  reg  [ EL_FC_OWNER_W-1:0] target;
+  wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
+  wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
+  wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
+  wire [     EL_SLOT_W-1:0] tgt_slot = view_slot[target*EL_SLOT_W+:EL_SLOT_W];
+  wire [      EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
+  wire                      tgt_new = view_new[target];
+  wire                      tgt_vv = view_vv[target];
   wire [EL_FC_VICTIM_W-1:0] tgt_victim = view_victim[target*EL_FC_VICTIM_W+:EL_FC_VICTIM_W];
-  wire [ EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [ EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
-  wire [ EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
 
   always @* begin
     case (l2_kind)
@@ -845,24 +843,34 @@ module el_fcache_pipe (
           if (t_parked[hit_way] || t_attached[hit_way]) begin
             list_push();
           end else begin
-            d_tag_we         = 1'b1;
-            n_pins[hit_way]  = t_pins[hit_way] + 1'b1;
-            n_ranks          = rank_touch(t_ranks, hit_way);
-            d_cmd            = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0,
-                                  1'b0, 5'd0, 25'd0, 39'd0);
+            d_tag_we = 1'b1;
+            n_pins[hit_way] = t_pins[hit_way] + 1'b1;
+            n_ranks = rank_touch(t_ranks, hit_way);
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
+                                  5'd0, 25'd0, 39'd0);
           end
         end else if (way_collision || ((|miss_match) && !miss_key_equal)) begin
           // fingerprint on chip with another key: refused like a table collision
-          d_cnt[1]   = 1'b1;
-          d_cmd      = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_DELIVER, {EL_FLOW_W{1'b0}}, EL_LKS_FULL, l2_pkt, 1'b0,
-                                2'd0, 1'b0, 5'd0, 25'd0, 39'd0);
+          d_cnt[1] = 1'b1;
+          d_cmd = 1'b1;
+          d_cmd_data = make_cmd(
+            EL_FCC_DELIVER,
+            {EL_FLOW_W{1'b0}},
+            EL_LKS_FULL,
+            l2_pkt,
+            1'b0,
+            2'd0,
+            1'b0,
+            5'd0,
+            25'd0,
+            39'd0
+          );
         end else if (|miss_match) begin
           d_cnt[1] = 1'b1;
           list_push();
         end else begin
-          d_cnt[1]    = 1'b1;
+          d_cnt[1] = 1'b1;
           list_push();
           d_mkey_we   = 1'b1;
           d_own_fp    = l2_fp;
@@ -874,24 +882,34 @@ module el_fcache_pipe (
           d_link      = 1'b0;
           if (|victim_match) begin
             // take the context back from the victim buffer
-            d_own_state  = EL_FCM_HELD;
-            d_own_slot   = vview_slot[victim_match_index*EL_SLOT_W+:EL_SLOT_W];
+            d_own_state = EL_FCM_HELD;
+            d_own_slot = vview_slot[victim_match_index*EL_SLOT_W+:EL_SLOT_W];
             d_own_status = EL_LKS_HIT;
-            d_own_vv     = 1'b0;
+            d_own_vv = 1'b0;
             d_own_victim = victim_match_index;
-            d_own_due    = 1'b1;
-            d_cmd        = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_COPY, {EL_FLOW_W{1'b0}}, EL_LKS_HIT, l2_pkt, 1'b0,
-                                  victim_match_index, 1'b0, free_miss, 25'd0, 39'd0);
-            d_vic_we     = 1'b1;
-            d_vic        = victim_match_index;
-            d_vic_state  = EL_FCV_DRAINED;
-            d_vic_lend   = 1'b1;
+            d_own_due = 1'b1;
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(
+              EL_FCC_COPY,
+              {EL_FLOW_W{1'b0}},
+              EL_LKS_HIT,
+              l2_pkt,
+              1'b0,
+              victim_match_index,
+              1'b0,
+              free_miss,
+              25'd0,
+              39'd0
+            );
+            d_vic_we = 1'b1;
+            d_vic = victim_match_index;
+            d_vic_state = EL_FCV_DRAINED;
+            d_vic_lend = 1'b1;
           end else begin
-            d_own_state  = EL_FCM_WAIT;
-            d_own_vv     = 1'b0;
-            d_req        = 1'b1;
-            d_req_data   = make_req(EL_FTQ_LOOKUP, {6'd0, free_miss}, l2_fp, {EL_SLOT_W{1'b0}});
+            d_own_state = EL_FCM_WAIT;
+            d_own_vv = 1'b0;
+            d_req = 1'b1;
+            d_req_data = make_req(EL_FTQ_LOOKUP, {6'd0, free_miss}, l2_fp, {EL_SLOT_W{1'b0}});
             d_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l2_key;
             d_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B1_LSB+:EL_BUCKET_W];
             d_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B2_LSB+:EL_BUCKET_W];
@@ -905,9 +923,9 @@ module el_fcache_pipe (
       // ----------------------------------------------------------------------
       EL_FCO_REINJECT: begin
         if (t_valid[l2_way]) begin
-          d_tag_we        = 1'b1;
-          n_pins[l2_way]  = t_pins[l2_way] + 1'b1;
-          d_cmd           = 1'b1;
+          d_tag_we = 1'b1;
+          n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+          d_cmd = 1'b1;
           d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
                                 5'd0, 25'd0, 39'd0);
         end
@@ -921,11 +939,11 @@ module el_fcache_pipe (
           if (t_parked[l2_way] || t_attached[l2_way]) begin
             list_push();
           end else begin
-            d_tag_we       = 1'b1;
+            d_tag_we = 1'b1;
             n_pins[l2_way] = t_pins[l2_way] + 1'b1;
-            d_cmd          = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0,
-                                  1'b0, 5'd0, 25'd0, 39'd0);
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
+                                  5'd0, 25'd0, 39'd0);
           end
         end
       end
@@ -964,21 +982,29 @@ module el_fcache_pipe (
             d_own_new = install_new;
             d_own_vv = 1'b0;
             d_cmd = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_INSTALL, l2_handle, EL_LKS_HIT, l2_pkt, install_evict,
-                                  free_victim, tgt_vv,
-                                  tgt_vv ? {3'd0, tgt_victim} : target[EL_FC_MISS_W-1:0],
-                                  install_slot, 39'd0);
+            d_cmd_data = make_cmd(
+              EL_FCC_INSTALL,
+              l2_handle,
+              EL_LKS_HIT,
+              l2_pkt,
+              install_evict,
+              free_victim,
+              tgt_vv,
+              tgt_vv ? {3'd0, tgt_victim} : target[EL_FC_MISS_W-1:0],
+              install_slot,
+              39'd0
+            );
             if (install_evict) begin
-              d_cnt[2]    = 1'b1;
-              d_vic_we    = 1'b1;
-              d_vic       = free_victim;
+              d_cnt[2] = 1'b1;
+              d_vic_we = 1'b1;
+              d_vic = free_victim;
               d_vic_state = EL_FCV_WRITING;
-              d_vic_fp    = {t_fp[install_way], l2_set};
-              d_vic_slot  = t_slot[install_way];
-              d_vic_key   = key_view[install_way];
-              d_req       = 1'b1;
-              d_req_data  = make_req(EL_FTQ_WRITE, {9'd0, free_victim},
-                                     {t_fp[install_way], l2_set}, t_slot[install_way]);
+              d_vic_fp = {t_fp[install_way], l2_set};
+              d_vic_slot = t_slot[install_way];
+              d_vic_key = key_view[install_way];
+              d_req = 1'b1;
+              d_req_data = make_req(EL_FTQ_WRITE, {9'd0, free_victim}, {t_fp[install_way], l2_set},
+                                    t_slot[install_way]);
             end
           end else begin
             d_own_state = EL_FCM_HELD;
@@ -1015,15 +1041,35 @@ module el_fcache_pipe (
           d_cmd_pool  = 1'b1;
           if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) d_own_state = EL_FCM_FREE;
           if (tgt_state == EL_FCM_REPLAY) begin
-            l2_handle         = {l2_set, tgt_way};
-            d_tag_we          = 1'b1;
-            n_pins[tgt_way]   = t_pins[tgt_way] + 1'b1;
+            l2_handle       = {l2_set, tgt_way};
+            d_tag_we        = 1'b1;
+            n_pins[tgt_way] = t_pins[tgt_way] + 1'b1;
             if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT,
-                                  l2_pkt, 1'b0, 2'd0, 1'b0, 5'd0, 25'd0, 39'd0);
+            d_cmd_data = make_cmd(
+              EL_FCC_DELIVER,
+              l2_handle,
+              tgt_new ? EL_LKS_NEW : EL_LKS_HIT,
+              l2_pkt,
+              1'b0,
+              2'd0,
+              1'b0,
+              5'd0,
+              25'd0,
+              39'd0
+            );
           end else begin
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, {EL_FLOW_W{1'b0}}, tgt_status, l2_pkt, 1'b0,
-                                  2'd0, 1'b0, 5'd0, 25'd0, 39'd0);
+            d_cmd_data = make_cmd(
+              EL_FCC_DELIVER,
+              {EL_FLOW_W{1'b0}},
+              tgt_status,
+              l2_pkt,
+              1'b0,
+              2'd0,
+              1'b0,
+              5'd0,
+              25'd0,
+              39'd0
+            );
           end
         end
       end
@@ -1035,7 +1081,7 @@ module el_fcache_pipe (
         if (t_valid[l2_way]) begin
           d_tag_we = 1'b1;
           case (l2_portop)
-            EL_FCOP_PIN: n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+            EL_FCOP_PIN:    n_pins[l2_way] = t_pins[l2_way] + 1'b1;
             EL_FCOP_UNPIN: begin
               if (t_pins[l2_way] != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = t_pins[l2_way] - 1'b1;
             end
@@ -1068,7 +1114,7 @@ module el_fcache_pipe (
             end
             EL_FCOP_CLOSE:  n_closing[l2_way] = 1'b1;
             EL_FCOP_REOPEN: n_closing[l2_way] = 1'b0;
-            default: ;
+            default:        ;
           endcase
           d_due_set = (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) || (l2_portop == EL_FCOP_UNPARK);
         end
@@ -1100,7 +1146,7 @@ module el_fcache_pipe (
       // Probe from the table
       // ----------------------------------------------------------------------
       EL_FCO_PROBE: begin
-        d_probe     = 1'b1;
+        d_probe = 1'b1;
         d_probe_hit = owner_fp_hit || victim_slot_hit ||
             (t_valid[0] && (t_slot[0] == l2_slot)) || (t_valid[1] && (t_slot[1] == l2_slot)) ||
             (t_valid[2] && (t_slot[2] == l2_slot)) || (t_valid[3] && (t_slot[3] == l2_slot));
@@ -1111,9 +1157,9 @@ module el_fcache_pipe (
       // ----------------------------------------------------------------------
       EL_FCO_SWEEP: begin
         if (t_valid[l2_way] && !t_deleting[l2_way] && !t_closing[l2_way]) begin
-          d_cmd      = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
-                                5'd0, 25'd0, t_fp[l2_way]);
+          d_cmd = 1'b1;
+          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0, 5'd0,
+                                25'd0, t_fp[l2_way]);
         end
       end
 
@@ -1125,12 +1171,12 @@ module el_fcache_pipe (
         n_closing[l2_way] && !n_deleting[l2_way] && !n_attached[l2_way] && !n_parked[l2_way] &&
         (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) && (delete_view < EL_FC_DELETES[EL_FC_DELETE_W-1:0]);
     if (delete_ok) begin
-      d_tag_we           = 1'b1;
+      d_tag_we = 1'b1;
       n_deleting[l2_way] = 1'b1;
-      d_del_inc          = 1'b1;
-      d_req              = 1'b1;
-      d_req_data = make_req(EL_FTQ_DELETE, {l2_set, l2_way}, {t_fp[l2_way], l2_set},
-                            t_slot[l2_way]);
+      d_del_inc = 1'b1;
+      d_req = 1'b1;
+      d_req_data =
+          make_req(EL_FTQ_DELETE, {l2_set, l2_way}, {t_fp[l2_way], l2_set}, t_slot[l2_way]);
     end
 
     // set word
@@ -1149,22 +1195,22 @@ module el_fcache_pipe (
     end
     d_tag[EL_FC_RANK_LSB+:2*EL_FC_WAYS] = n_ranks;
     if (!l2_valid) begin
-      d_tag_we  = 1'b0;
-      d_key_we  = 1'b0;
-      d_own_we  = 1'b0;
-      d_mkey_we = 1'b0;
-      d_vic_we  = 1'b0;
-      d_push    = 1'b0;
-      d_link    = 1'b0;
-      d_pop     = 1'b0;
-      d_cmd     = 1'b0;
-      d_req     = 1'b0;
-      d_probe   = 1'b0;
-      d_cnt     = 3'd0;
-      d_due_set = 1'b0;
+      d_tag_we     = 1'b0;
+      d_key_we     = 1'b0;
+      d_own_we     = 1'b0;
+      d_mkey_we    = 1'b0;
+      d_vic_we     = 1'b0;
+      d_push       = 1'b0;
+      d_link       = 1'b0;
+      d_pop        = 1'b0;
+      d_cmd        = 1'b0;
+      d_req        = 1'b0;
+      d_probe      = 1'b0;
+      d_cnt        = 3'd0;
+      d_due_set    = 1'b0;
       d_due_victim = 1'b0;
-      d_del_inc = 1'b0;
-      d_del_dec = 1'b0;
+      d_del_inc    = 1'b0;
+      d_del_dec    = 1'b0;
     end
   end
 
@@ -1264,15 +1310,16 @@ module el_fcache_pipe (
 
   // one lookup beyond those in flight must still find a free entry and node
   assign lookup_room = free_misses > {3'd0, lookups_in_flight};
-  assign node_room = free_nodes > {5'd0, pushers_in_flight};
-  assign park_room = free_parks > parks_in_flight;
+  assign node_room   = free_nodes > {5'd0, pushers_in_flight};
+  assign park_room   = free_parks > parks_in_flight;
 
   // one replay or retry per owner in flight
   wire [EL_FC_OWNERS-1:0] owner_in_flight;
   genvar flight_index;
   generate
-    for (flight_index = 0; flight_index < EL_FC_OWNERS; flight_index = flight_index + 1)
-    begin : g_flight
+    for (
+        flight_index = 0; flight_index < EL_FC_OWNERS; flight_index = flight_index + 1
+    ) begin : g_flight
       assign owner_in_flight[flight_index] =
           (l1_valid && ((l1_kind == EL_FCO_REPLAY) || (l1_kind == EL_FCO_RETRY)) &&
            (l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] == flight_index)) ||
@@ -1309,8 +1356,7 @@ module el_fcache_pipe (
       own_set[rsp_tag[EL_FC_OWNER_W-1:0]*EL_CACHE_SET_W+:EL_CACHE_SET_W] :
       (rsp_kind == EL_FTQ_DELETE) ? rsp_tag[EL_FLOW_W-1:EL_FC_WAY_W] : {EL_CACHE_SET_W{1'b0}};
 
-  assign ops_in_flight = {2'd0, l1_valid} + {2'd0, l2_valid} + {2'd0, l3_valid} +
-      {2'd0, cmd_valid};
+  assign ops_in_flight = {2'd0, l1_valid} + {2'd0, l2_valid} + {2'd0, l3_valid} + {2'd0, cmd_valid};
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
       (vview_state == {(2 * EL_FC_VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&

@@ -85,20 +85,20 @@ module el_fcache_sweep (
   // ==========================================================================
   // Watch read
   // ==========================================================================
-  wire [WATCH_W-1:0] watch_rdata;
-  reg                eval_valid;
-  reg [EL_FLOW_W-1:0] eval_flow;
-  reg [EL_FC_FP_HI_W-1:0] eval_fp;
-  reg [7:0] eval_flags;
-  reg [3:0] eval_held0;
-  reg [3:0] eval_held1;
-  reg [31:0] eval_low0;
-  reg [31:0] eval_low1;
-  reg [31:0] eval_seen;
+  wire [      WATCH_W-1:0] watch_rdata;
+  reg                      eval_valid;
+  reg  [    EL_FLOW_W-1:0] eval_flow;
+  reg  [EL_FC_FP_HI_W-1:0] eval_fp;
+  reg  [              7:0] eval_flags;
+  reg  [              3:0] eval_held0;
+  reg  [              3:0] eval_held1;
+  reg  [             31:0] eval_low0;
+  reg  [             31:0] eval_low1;
+  reg  [             31:0] eval_seen;
 
-  reg                 watch_we;
-  reg [EL_FLOW_W-1:0] watch_waddr;
-  reg [  WATCH_W-1:0] watch_wdata;
+  reg                      watch_we;
+  reg  [    EL_FLOW_W-1:0] watch_waddr;
+  reg  [      WATCH_W-1:0] watch_wdata;
 
   el_ram_1r1w #(
       .WIDTH(WATCH_W),

@@ -11,148 +11,148 @@
 // ============================================================================
 // Sizes
 // ============================================================================
-localparam integer EL_FC_SETS        = 512;
-localparam integer EL_FC_WAYS        = 4;
-localparam integer EL_FC_WAY_W       = 2;
-localparam integer EL_FC_MISSES      = 32;
-localparam integer EL_FC_PARKS       = 4;
-localparam integer EL_FC_OWNERS      = EL_FC_MISSES + EL_FC_PARKS;
-localparam integer EL_FC_OWNER_W     = 6;
-localparam integer EL_FC_MISS_W      = 5;
-localparam integer EL_FC_VICTIMS     = 4;
-localparam integer EL_FC_VICTIM_W    = 2;
-localparam integer EL_FC_NODES       = 128;
-localparam integer EL_FC_NODE_W      = 7;
-localparam integer EL_FC_COUNT_W     = 8;
-localparam integer EL_FC_PINS_W      = 12;
-localparam integer EL_FC_DELETES     = 16;
-localparam integer EL_FC_DELETE_W    = 5;
-localparam integer EL_FC_BANKS       = 4;
-localparam integer EL_FC_BANK_W      = 2;
-localparam integer EL_FC_BANK_WORDS  = 512;
-localparam integer EL_FC_CMDQ        = 8;
-localparam integer EL_FC_FTQ         = 64;
-localparam integer EL_FC_FP_HI_W     = EL_FP_W - EL_CACHE_SET_W;
+localparam integer EL_FC_SETS = 512;
+localparam integer EL_FC_WAYS = 4;
+localparam integer EL_FC_WAY_W = 2;
+localparam integer EL_FC_MISSES = 32;
+localparam integer EL_FC_PARKS = 4;
+localparam integer EL_FC_OWNERS = EL_FC_MISSES + EL_FC_PARKS;
+localparam integer EL_FC_OWNER_W = 6;
+localparam integer EL_FC_MISS_W = 5;
+localparam integer EL_FC_VICTIMS = 4;
+localparam integer EL_FC_VICTIM_W = 2;
+localparam integer EL_FC_NODES = 128;
+localparam integer EL_FC_NODE_W = 7;
+localparam integer EL_FC_COUNT_W = 8;
+localparam integer EL_FC_PINS_W = 12;
+localparam integer EL_FC_DELETES = 16;
+localparam integer EL_FC_DELETE_W = 5;
+localparam integer EL_FC_BANKS = 4;
+localparam integer EL_FC_BANK_W = 2;
+localparam integer EL_FC_BANK_WORDS = 512;
+localparam integer EL_FC_CMDQ = 8;
+localparam integer EL_FC_FTQ = 64;
+localparam integer EL_FC_FP_HI_W = EL_FP_W - EL_CACHE_SET_W;
 
 // ============================================================================
 // Tag way word
 // ============================================================================
-localparam integer EL_FCT_VALID      = 0;
-localparam integer EL_FCT_PARKED     = 1;
-localparam integer EL_FCT_CLOSING    = 2;
-localparam integer EL_FCT_DELETING   = 3;
-localparam integer EL_FCT_ATTACHED   = 4;
-localparam integer EL_FCT_OWNER_LSB  = 5;
-localparam integer EL_FCT_FP_LSB     = EL_FCT_OWNER_LSB + EL_FC_OWNER_W;
-localparam integer EL_FCT_SLOT_LSB   = EL_FCT_FP_LSB + EL_FC_FP_HI_W;
-localparam integer EL_FCT_PINS_LSB   = EL_FCT_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_FCT_W          = EL_FCT_PINS_LSB + EL_FC_PINS_W;
+localparam integer EL_FCT_VALID = 0;
+localparam integer EL_FCT_PARKED = 1;
+localparam integer EL_FCT_CLOSING = 2;
+localparam integer EL_FCT_DELETING = 3;
+localparam integer EL_FCT_ATTACHED = 4;
+localparam integer EL_FCT_OWNER_LSB = 5;
+localparam integer EL_FCT_FP_LSB = EL_FCT_OWNER_LSB + EL_FC_OWNER_W;
+localparam integer EL_FCT_SLOT_LSB = EL_FCT_FP_LSB + EL_FC_FP_HI_W;
+localparam integer EL_FCT_PINS_LSB = EL_FCT_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_FCT_W = EL_FCT_PINS_LSB + EL_FC_PINS_W;
 
 // Set word: four ways, then four 2-bit recency ranks (0 newest)
-localparam integer EL_FC_RANK_LSB    = EL_FC_WAYS * EL_FCT_W;
-localparam integer EL_FC_SET_W       = EL_FC_RANK_LSB + 2 * EL_FC_WAYS;
+localparam integer EL_FC_RANK_LSB = EL_FC_WAYS * EL_FCT_W;
+localparam integer EL_FC_SET_W = EL_FC_RANK_LSB + 2 * EL_FC_WAYS;
 
 // ============================================================================
 // Pipeline operations
 // ============================================================================
-localparam integer EL_FCO_W          = 4;
-localparam [3:0]   EL_FCO_NONE       = 4'd0;
-localparam [3:0]   EL_FCO_LOOKUP     = 4'd1;
-localparam [3:0]   EL_FCO_REINJECT   = 4'd2;
-localparam [3:0]   EL_FCO_FILL       = 4'd3;
-localparam [3:0]   EL_FCO_REFUSE     = 4'd4;
-localparam [3:0]   EL_FCO_RETRY      = 4'd5;
-localparam [3:0]   EL_FCO_REPLAY     = 4'd6;
-localparam [3:0]   EL_FCO_PORT       = 4'd7;
-localparam [3:0]   EL_FCO_WRITE_ACK  = 4'd8;
-localparam [3:0]   EL_FCO_DELETE_ACK = 4'd9;
-localparam [3:0]   EL_FCO_PROBE      = 4'd10;
-localparam [3:0]   EL_FCO_SWEEP      = 4'd11;
-localparam [3:0]   EL_FCO_TIMER      = 4'd12;
+localparam integer EL_FCO_W = 4;
+localparam [3:0] EL_FCO_NONE = 4'd0;
+localparam [3:0] EL_FCO_LOOKUP = 4'd1;
+localparam [3:0] EL_FCO_REINJECT = 4'd2;
+localparam [3:0] EL_FCO_FILL = 4'd3;
+localparam [3:0] EL_FCO_REFUSE = 4'd4;
+localparam [3:0] EL_FCO_RETRY = 4'd5;
+localparam [3:0] EL_FCO_REPLAY = 4'd6;
+localparam [3:0] EL_FCO_PORT = 4'd7;
+localparam [3:0] EL_FCO_WRITE_ACK = 4'd8;
+localparam [3:0] EL_FCO_DELETE_ACK = 4'd9;
+localparam [3:0] EL_FCO_PROBE = 4'd10;
+localparam [3:0] EL_FCO_SWEEP = 4'd11;
+localparam [3:0] EL_FCO_TIMER = 4'd12;
 
 // ============================================================================
 // Owner (miss and park entry) states
 // ============================================================================
-localparam integer EL_FCM_W          = 3;
-localparam [2:0]   EL_FCM_FREE       = 3'd0;
-localparam [2:0]   EL_FCM_WAIT       = 3'd1;
-localparam [2:0]   EL_FCM_HELD       = 3'd2;
-localparam [2:0]   EL_FCM_REPLAY     = 3'd3;
-localparam [2:0]   EL_FCM_PARKED     = 3'd4;
-localparam [2:0]   EL_FCM_NOFLOW     = 3'd5;
+localparam integer EL_FCM_W = 3;
+localparam [2:0] EL_FCM_FREE = 3'd0;
+localparam [2:0] EL_FCM_WAIT = 3'd1;
+localparam [2:0] EL_FCM_HELD = 3'd2;
+localparam [2:0] EL_FCM_REPLAY = 3'd3;
+localparam [2:0] EL_FCM_PARKED = 3'd4;
+localparam [2:0] EL_FCM_NOFLOW = 3'd5;
 
 // Victim-buffer entry states
-localparam [1:0]   EL_FCV_FREE       = 2'd0;
-localparam [1:0]   EL_FCV_WRITING    = 2'd1;
-localparam [1:0]   EL_FCV_DRAINED    = 2'd2;
+localparam [1:0] EL_FCV_FREE = 2'd0;
+localparam [1:0] EL_FCV_WRITING = 2'd1;
+localparam [1:0] EL_FCV_DRAINED = 2'd2;
 
 // ============================================================================
 // Context commands (pipeline to context store)
 // ============================================================================
-localparam integer EL_FCC_W          = 2;
-localparam [1:0]   EL_FCC_DELIVER    = 2'd0;
-localparam [1:0]   EL_FCC_INSTALL    = 2'd1;
-localparam [1:0]   EL_FCC_SWEEP      = 2'd2;
-localparam [1:0]   EL_FCC_COPY       = 2'd3;
+localparam integer EL_FCC_W = 2;
+localparam [1:0] EL_FCC_DELIVER = 2'd0;
+localparam [1:0] EL_FCC_INSTALL = 2'd1;
+localparam [1:0] EL_FCC_SWEEP = 2'd2;
+localparam [1:0] EL_FCC_COPY = 2'd3;
 
 // Command record
-localparam integer EL_FCQ_KIND_LSB   = 0;
-localparam integer EL_FCQ_FLOW_LSB   = EL_FCQ_KIND_LSB + EL_FCC_W;
+localparam integer EL_FCQ_KIND_LSB = 0;
+localparam integer EL_FCQ_FLOW_LSB = EL_FCQ_KIND_LSB + EL_FCC_W;
 localparam integer EL_FCQ_STATUS_LSB = EL_FCQ_FLOW_LSB + EL_FLOW_W;
-localparam integer EL_FCQ_PKT_LSB    = EL_FCQ_STATUS_LSB + EL_LKS_W;
-localparam integer EL_FCQ_EVICT      = EL_FCQ_PKT_LSB + EL_PKT_W;
+localparam integer EL_FCQ_PKT_LSB = EL_FCQ_STATUS_LSB + EL_LKS_W;
+localparam integer EL_FCQ_EVICT = EL_FCQ_PKT_LSB + EL_PKT_W;
 localparam integer EL_FCQ_VICTIM_LSB = EL_FCQ_EVICT + 1;
-localparam integer EL_FCQ_FROM_VICT  = EL_FCQ_VICTIM_LSB + EL_FC_VICTIM_W;
-localparam integer EL_FCQ_SRC_LSB    = EL_FCQ_FROM_VICT + 1;
-localparam integer EL_FCQ_SLOT_LSB   = EL_FCQ_SRC_LSB + EL_FC_MISS_W;
-localparam integer EL_FCQ_FP_LSB     = EL_FCQ_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_FCQ_W          = EL_FCQ_FP_LSB + EL_FC_FP_HI_W;
+localparam integer EL_FCQ_FROM_VICT = EL_FCQ_VICTIM_LSB + EL_FC_VICTIM_W;
+localparam integer EL_FCQ_SRC_LSB = EL_FCQ_FROM_VICT + 1;
+localparam integer EL_FCQ_SLOT_LSB = EL_FCQ_SRC_LSB + EL_FC_MISS_W;
+localparam integer EL_FCQ_FP_LSB = EL_FCQ_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_FCQ_W = EL_FCQ_FP_LSB + EL_FC_FP_HI_W;
 
 // Timer request (sweep to pipeline)
-localparam integer EL_FCR_FLOW_LSB   = 0;
-localparam integer EL_FCR_FP_LSB     = EL_FCR_FLOW_LSB + EL_FLOW_W;
-localparam integer EL_FCR_PTYPE_LSB  = EL_FCR_FP_LSB + EL_FC_FP_HI_W;
-localparam integer EL_FCR_DIR_LSB    = EL_FCR_PTYPE_LSB + EL_PTYPE_W;
-localparam integer EL_FCR_AUX_LSB    = EL_FCR_DIR_LSB + 1;
-localparam integer EL_FCR_W          = EL_FCR_AUX_LSB + EL_AUX_W;
+localparam integer EL_FCR_FLOW_LSB = 0;
+localparam integer EL_FCR_FP_LSB = EL_FCR_FLOW_LSB + EL_FLOW_W;
+localparam integer EL_FCR_PTYPE_LSB = EL_FCR_FP_LSB + EL_FC_FP_HI_W;
+localparam integer EL_FCR_DIR_LSB = EL_FCR_PTYPE_LSB + EL_PTYPE_W;
+localparam integer EL_FCR_AUX_LSB = EL_FCR_DIR_LSB + 1;
+localparam integer EL_FCR_W = EL_FCR_AUX_LSB + EL_AUX_W;
 
 
 // ============================================================================
 // Pipeline operation record
 // ============================================================================
-localparam integer EL_FCP_KIND_LSB   = 0;
-localparam integer EL_FCP_SET_LSB    = EL_FCP_KIND_LSB + EL_FCO_W;
-localparam integer EL_FCP_WAY_LSB    = EL_FCP_SET_LSB + EL_CACHE_SET_W;
-localparam integer EL_FCP_OWNER_LSB  = EL_FCP_WAY_LSB + EL_FC_WAY_W;
+localparam integer EL_FCP_KIND_LSB = 0;
+localparam integer EL_FCP_SET_LSB = EL_FCP_KIND_LSB + EL_FCO_W;
+localparam integer EL_FCP_WAY_LSB = EL_FCP_SET_LSB + EL_CACHE_SET_W;
+localparam integer EL_FCP_OWNER_LSB = EL_FCP_WAY_LSB + EL_FC_WAY_W;
 localparam integer EL_FCP_PORTOP_LSB = EL_FCP_OWNER_LSB + EL_FC_OWNER_W;
 localparam integer EL_FCP_STATUS_LSB = EL_FCP_PORTOP_LSB + EL_FCOP_W;
-localparam integer EL_FCP_SLOT_LSB   = EL_FCP_STATUS_LSB + EL_LKS_W;
+localparam integer EL_FCP_SLOT_LSB = EL_FCP_STATUS_LSB + EL_LKS_W;
 localparam integer EL_FCP_VICTIM_LSB = EL_FCP_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_FCP_CREATE     = EL_FCP_VICTIM_LSB + EL_FC_VICTIM_W;
-localparam integer EL_FCP_PKT_LSB    = EL_FCP_CREATE + 1;
-localparam integer EL_FCP_KEY_LSB    = EL_FCP_PKT_LSB + EL_PKT_W;
-localparam integer EL_FCP_B1_LSB     = EL_FCP_KEY_LSB + EL_KEY_W;
-localparam integer EL_FCP_B2_LSB     = EL_FCP_B1_LSB + EL_BUCKET_W;
-localparam integer EL_FCP_FP_LSB     = EL_FCP_B2_LSB + EL_BUCKET_W;
-localparam integer EL_FCP_W          = EL_FCP_FP_LSB + EL_FP_W;
+localparam integer EL_FCP_CREATE = EL_FCP_VICTIM_LSB + EL_FC_VICTIM_W;
+localparam integer EL_FCP_PKT_LSB = EL_FCP_CREATE + 1;
+localparam integer EL_FCP_KEY_LSB = EL_FCP_PKT_LSB + EL_PKT_W;
+localparam integer EL_FCP_B1_LSB = EL_FCP_KEY_LSB + EL_KEY_W;
+localparam integer EL_FCP_B2_LSB = EL_FCP_B1_LSB + EL_BUCKET_W;
+localparam integer EL_FCP_FP_LSB = EL_FCP_B2_LSB + EL_BUCKET_W;
+localparam integer EL_FCP_W = EL_FCP_FP_LSB + EL_FP_W;
 
 // Table request record (pipeline to request queue)
-localparam integer EL_FCF_KIND_LSB   = 0;
-localparam integer EL_FCF_TAG_LSB    = EL_FCF_KIND_LSB + EL_FTQ_KIND_W;
-localparam integer EL_FCF_KEY_LSB    = EL_FCF_TAG_LSB + EL_FTQ_TAG_W;
-localparam integer EL_FCF_B1_LSB     = EL_FCF_KEY_LSB + EL_KEY_W;
-localparam integer EL_FCF_B2_LSB     = EL_FCF_B1_LSB + EL_BUCKET_W;
-localparam integer EL_FCF_FP_LSB     = EL_FCF_B2_LSB + EL_BUCKET_W;
-localparam integer EL_FCF_CREATE     = EL_FCF_FP_LSB + EL_FP_W;
-localparam integer EL_FCF_SLOT_LSB   = EL_FCF_CREATE + 1;
-localparam integer EL_FCF_W          = EL_FCF_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_FCF_KIND_LSB = 0;
+localparam integer EL_FCF_TAG_LSB = EL_FCF_KIND_LSB + EL_FTQ_KIND_W;
+localparam integer EL_FCF_KEY_LSB = EL_FCF_TAG_LSB + EL_FTQ_TAG_W;
+localparam integer EL_FCF_B1_LSB = EL_FCF_KEY_LSB + EL_KEY_W;
+localparam integer EL_FCF_B2_LSB = EL_FCF_B1_LSB + EL_BUCKET_W;
+localparam integer EL_FCF_FP_LSB = EL_FCF_B2_LSB + EL_BUCKET_W;
+localparam integer EL_FCF_CREATE = EL_FCF_FP_LSB + EL_FP_W;
+localparam integer EL_FCF_SLOT_LSB = EL_FCF_CREATE + 1;
+localparam integer EL_FCF_W = EL_FCF_SLOT_LSB + EL_SLOT_W;
 
 // Table response record (response queue)
-localparam integer EL_FCS_KIND_LSB   = 0;
-localparam integer EL_FCS_TAG_LSB    = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;
+localparam integer EL_FCS_KIND_LSB = 0;
+localparam integer EL_FCS_TAG_LSB = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;
 localparam integer EL_FCS_STATUS_LSB = EL_FCS_TAG_LSB + EL_FTQ_TAG_W;
-localparam integer EL_FCS_SLOT_LSB   = EL_FCS_STATUS_LSB + EL_LKS_W;
-localparam integer EL_FCS_W          = EL_FCS_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_FCS_SLOT_LSB = EL_FCS_STATUS_LSB + EL_LKS_W;
+localparam integer EL_FCS_W = EL_FCS_SLOT_LSB + EL_SLOT_W;
 
 /* verilator lint_on UNUSEDPARAM */
 

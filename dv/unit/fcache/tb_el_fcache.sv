@@ -22,26 +22,26 @@ module tb_el_fcache;
   // flows el_tcp keeps parked at once
   localparam int TCP_PARKS = 2;
 
-  int mode;
-  int packets_total;
-  int flows_used;
-  int sets_used;
-  int valid_percent;
-  int ready_percent;
-  int park_percent;
-  int close_percent;
-  int disp_percent;
-  int act_percent;
-  int table_latency;
-  int ack_latency;
-  int unpin_delay;
-  int refuse_percent;
-  int sweep_rate;
-  int reset_at;
-  int errors;
-  int cycle;
-  int last_progress;
-  bit traffic_done;
+  int   mode;
+  int   packets_total;
+  int   flows_used;
+  int   sets_used;
+  int   valid_percent;
+  int   ready_percent;
+  int   park_percent;
+  int   close_percent;
+  int   disp_percent;
+  int   act_percent;
+  int   table_latency;
+  int   ack_latency;
+  int   unpin_delay;
+  int   refuse_percent;
+  int   sweep_rate;
+  int   reset_at;
+  int   errors;
+  int   cycle;
+  int   last_progress;
+  bit   traffic_done;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -144,95 +144,95 @@ module tb_el_fcache;
   logic [      EL_FP_W-1:0] ftbl_age_fp;
 
   el_fcache u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fkey_valid      (fkey_valid),
-      .fkey_ready      (fkey_ready),
-      .fkey_pkt        (fkey_pkt),
-      .fkey_key        (fkey_key),
-      .fkey_bucket1    (fkey_bucket1),
-      .fkey_bucket2    (fkey_bucket2),
-      .fkey_fp         (fkey_fp),
-      .rsm_valid       (rsm_valid),
-      .rsm_ready       (rsm_ready),
-      .rsm_pkt         (rsm_pkt),
-      .rsm_flow        (rsm_flow),
-      .tcp_valid       (tcp_valid),
-      .tcp_ready       (tcp_ready),
-      .tcp_pkt         (tcp_pkt),
-      .tcp_flow        (tcp_flow),
-      .tcp_ctx         (tcp_ctx),
-      .tcp_status      (tcp_status),
-      .tcp_ctx_valid   (tcp_ctx_valid),
-      .tcp_ctx_ready   (tcp_ctx_ready),
-      .tcp_ctx_flow    (tcp_ctx_flow),
-      .tcp_ctx_mask    (tcp_ctx_mask),
-      .tcp_ctx_data    (tcp_ctx_data),
-      .disp_ctx_valid  (disp_ctx_valid),
-      .disp_ctx_ready  (disp_ctx_ready),
-      .disp_ctx_write  (disp_ctx_write),
-      .disp_ctx_flow   (disp_ctx_flow),
-      .disp_ctx_mask   (disp_ctx_mask),
-      .disp_ctx_data   (disp_ctx_data),
-      .disp_ctx_rvalid (disp_ctx_rvalid),
-      .disp_ctx_rdata  (disp_ctx_rdata),
-      .act_ctx_valid   (act_ctx_valid),
-      .act_ctx_ready   (act_ctx_ready),
-      .act_ctx_flow    (act_ctx_flow),
-      .act_ctx_mask    (act_ctx_mask),
-      .act_ctx_data    (act_ctx_data),
-      .tcp_op_valid    (tcp_op_valid),
-      .tcp_op_ready    (tcp_op_ready),
-      .tcp_op          (tcp_op),
-      .tcp_op_flow     (tcp_op_flow),
-      .disp_op_valid   (disp_op_valid),
-      .disp_op_ready   (disp_op_ready),
-      .disp_op         (disp_op),
-      .disp_op_flow    (disp_op_flow),
-      .rsm_op_valid    (rsm_op_valid),
-      .rsm_op_ready    (rsm_op_ready),
-      .rsm_op          (rsm_op),
-      .rsm_op_flow     (rsm_op_flow),
-      .pbuf_unpin_valid(pbuf_unpin_valid),
-      .pbuf_unpin_ready(pbuf_unpin_ready),
-      .pbuf_unpin_flow (pbuf_unpin_flow),
-      .ftbl_req_valid  (ftbl_req_valid),
-      .ftbl_req_ready  (ftbl_req_ready),
-      .ftbl_req_kind   (ftbl_req_kind),
-      .ftbl_req_tag    (ftbl_req_tag),
-      .ftbl_req_key    (ftbl_req_key),
-      .ftbl_req_bucket1(ftbl_req_bucket1),
-      .ftbl_req_bucket2(ftbl_req_bucket2),
-      .ftbl_req_fp     (ftbl_req_fp),
-      .ftbl_req_create (ftbl_req_create),
-      .ftbl_req_slot   (ftbl_req_slot),
-      .ftbl_req_ctx    (ftbl_req_ctx),
-      .ftbl_rsp_valid  (ftbl_rsp_valid),
-      .ftbl_rsp_ready  (ftbl_rsp_ready),
-      .ftbl_rsp_kind   (ftbl_rsp_kind),
-      .ftbl_rsp_tag    (ftbl_rsp_tag),
-      .ftbl_rsp_status (ftbl_rsp_status),
-      .ftbl_rsp_slot   (ftbl_rsp_slot),
-      .ftbl_rsp_ctx    (ftbl_rsp_ctx),
-      .ftbl_probe_valid(ftbl_probe_valid),
-      .ftbl_probe_ready(ftbl_probe_ready),
-      .ftbl_probe_fp   (ftbl_probe_fp),
-      .ftbl_probe_slot (ftbl_probe_slot),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fkey_valid       (fkey_valid),
+      .fkey_ready       (fkey_ready),
+      .fkey_pkt         (fkey_pkt),
+      .fkey_key         (fkey_key),
+      .fkey_bucket1     (fkey_bucket1),
+      .fkey_bucket2     (fkey_bucket2),
+      .fkey_fp          (fkey_fp),
+      .rsm_valid        (rsm_valid),
+      .rsm_ready        (rsm_ready),
+      .rsm_pkt          (rsm_pkt),
+      .rsm_flow         (rsm_flow),
+      .tcp_valid        (tcp_valid),
+      .tcp_ready        (tcp_ready),
+      .tcp_pkt          (tcp_pkt),
+      .tcp_flow         (tcp_flow),
+      .tcp_ctx          (tcp_ctx),
+      .tcp_status       (tcp_status),
+      .tcp_ctx_valid    (tcp_ctx_valid),
+      .tcp_ctx_ready    (tcp_ctx_ready),
+      .tcp_ctx_flow     (tcp_ctx_flow),
+      .tcp_ctx_mask     (tcp_ctx_mask),
+      .tcp_ctx_data     (tcp_ctx_data),
+      .disp_ctx_valid   (disp_ctx_valid),
+      .disp_ctx_ready   (disp_ctx_ready),
+      .disp_ctx_write   (disp_ctx_write),
+      .disp_ctx_flow    (disp_ctx_flow),
+      .disp_ctx_mask    (disp_ctx_mask),
+      .disp_ctx_data    (disp_ctx_data),
+      .disp_ctx_rvalid  (disp_ctx_rvalid),
+      .disp_ctx_rdata   (disp_ctx_rdata),
+      .act_ctx_valid    (act_ctx_valid),
+      .act_ctx_ready    (act_ctx_ready),
+      .act_ctx_flow     (act_ctx_flow),
+      .act_ctx_mask     (act_ctx_mask),
+      .act_ctx_data     (act_ctx_data),
+      .tcp_op_valid     (tcp_op_valid),
+      .tcp_op_ready     (tcp_op_ready),
+      .tcp_op           (tcp_op),
+      .tcp_op_flow      (tcp_op_flow),
+      .disp_op_valid    (disp_op_valid),
+      .disp_op_ready    (disp_op_ready),
+      .disp_op          (disp_op),
+      .disp_op_flow     (disp_op_flow),
+      .rsm_op_valid     (rsm_op_valid),
+      .rsm_op_ready     (rsm_op_ready),
+      .rsm_op           (rsm_op),
+      .rsm_op_flow      (rsm_op_flow),
+      .pbuf_unpin_valid (pbuf_unpin_valid),
+      .pbuf_unpin_ready (pbuf_unpin_ready),
+      .pbuf_unpin_flow  (pbuf_unpin_flow),
+      .ftbl_req_valid   (ftbl_req_valid),
+      .ftbl_req_ready   (ftbl_req_ready),
+      .ftbl_req_kind    (ftbl_req_kind),
+      .ftbl_req_tag     (ftbl_req_tag),
+      .ftbl_req_key     (ftbl_req_key),
+      .ftbl_req_bucket1 (ftbl_req_bucket1),
+      .ftbl_req_bucket2 (ftbl_req_bucket2),
+      .ftbl_req_fp      (ftbl_req_fp),
+      .ftbl_req_create  (ftbl_req_create),
+      .ftbl_req_slot    (ftbl_req_slot),
+      .ftbl_req_ctx     (ftbl_req_ctx),
+      .ftbl_rsp_valid   (ftbl_rsp_valid),
+      .ftbl_rsp_ready   (ftbl_rsp_ready),
+      .ftbl_rsp_kind    (ftbl_rsp_kind),
+      .ftbl_rsp_tag     (ftbl_rsp_tag),
+      .ftbl_rsp_status  (ftbl_rsp_status),
+      .ftbl_rsp_slot    (ftbl_rsp_slot),
+      .ftbl_rsp_ctx     (ftbl_rsp_ctx),
+      .ftbl_probe_valid (ftbl_probe_valid),
+      .ftbl_probe_ready (ftbl_probe_ready),
+      .ftbl_probe_fp    (ftbl_probe_fp),
+      .ftbl_probe_slot  (ftbl_probe_slot),
       .ftbl_probe_rvalid(ftbl_probe_rvalid),
-      .ftbl_probe_hit  (ftbl_probe_hit),
-      .ftbl_age_valid  (ftbl_age_valid),
-      .ftbl_age_ready  (ftbl_age_ready),
-      .ftbl_age_key    (ftbl_age_key),
-      .ftbl_age_bucket1(ftbl_age_bucket1),
-      .ftbl_age_bucket2(ftbl_age_bucket2),
-      .ftbl_age_fp     (ftbl_age_fp),
-      .cfg_hold_timeout(cfg_hold_timeout),
-      .cfg_idle_timeout(cfg_idle_timeout),
-      .cfg_sweep_rate  (cfg_sweep_rate),
-      .tick            (tick),
-      .now             (now),
-      .cnt_inc         (cnt_inc),
-      .idle            (idle)
+      .ftbl_probe_hit   (ftbl_probe_hit),
+      .ftbl_age_valid   (ftbl_age_valid),
+      .ftbl_age_ready   (ftbl_age_ready),
+      .ftbl_age_key     (ftbl_age_key),
+      .ftbl_age_bucket1 (ftbl_age_bucket1),
+      .ftbl_age_bucket2 (ftbl_age_bucket2),
+      .ftbl_age_fp      (ftbl_age_fp),
+      .cfg_hold_timeout (cfg_hold_timeout),
+      .cfg_idle_timeout (cfg_idle_timeout),
+      .cfg_sweep_rate   (cfg_sweep_rate),
+      .tick             (tick),
+      .now              (now),
+      .cnt_inc          (cnt_inc),
+      .idle             (idle)
   );
 
   // ==========================================================================
@@ -247,8 +247,8 @@ module tb_el_fcache;
     end
   endfunction
 
-`include "tb_el_fcache_stub.svh"
-`include "tb_el_fcache_table.svh"
-`include "tb_el_fcache_run.svh"
+  `include "tb_el_fcache_stub.svh"
+  `include "tb_el_fcache_table.svh"
+  `include "tb_el_fcache_run.svh"
 
 endmodule
