@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
 module el_fcache_ctx (

@@ -342,6 +342,15 @@ module el_fcache_pipe (
   wire [5:0] free_misses;
   wire [2:0] free_parks;
 
+  // a victim freed while a fill was deciding in L2 is seen again one cycle late
+  reg lent_clear_late;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lent_clear_late <= 1'b0;
+    else lent_clear_late <= victim_lent_clear;
+  end
+
+  wire retry_take_l1 = l1_valid && (l1_kind == EL_FCO_RETRY);
+
   el_fcache_own u_own (
       .clk(clk),
       .rst_n(rst_n),
@@ -420,14 +429,6 @@ module el_fcache_pipe (
       .free_parks(free_parks)
   );
 
-  // a victim freed while a fill was deciding in L2 is seen again one cycle late
-  reg lent_clear_late;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lent_clear_late <= 1'b0;
-    else lent_clear_late <= victim_lent_clear;
-  end
-
-  wire retry_take_l1 = l1_valid && (l1_kind == EL_FCO_RETRY);
 
   // ==========================================================================
   // Miss-entry keys: read in L1, write in L3
