@@ -68,6 +68,7 @@ CONTROL_RE = re.compile(
     r"take|accept|last|first|sel|issue|kick|flush|clear|retry|wait|owner|alloc|free|phase|"
     r"mode|active|lost|room|hit|miss|match|error|drop|_we$|_we_|_re$"
 )
+FAILURE_RE = re.compile(r"^(?!make|verilator|c\+\+|build/).*(\bFAIL\b|Assertion failed|watchdog)", re.M)
 HANDSHAKE_RE = re.compile(r"valid|ready|vld|rdy")
 COMPARE_RE = re.compile(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])")
 CONST_RE = re.compile(r"(?<![\w'{])(\d+)'([dhb])([0-9a-fA-F_]+)(?!\w|\s*,)")
@@ -364,20 +365,26 @@ def run_targets(folder, targets, deps, log, limits):
     needed = sorted({dep for target in targets for dep in deps[target]})
     if needed and sh(["make", "--no-print-directory", *needed], folder, log, BUILD_TIMEOUT) != 0:
         return "no-build", "", 0
+    # A FAIL line, a failed assertion or a watchdog is a failure even at exit status 0
     for target in targets:
-        start = time.time()
-        status = sh(["make", "--no-print-directory", target], folder, log, limits.get(target))
+        start, part = time.time(), Path(f"{log}.{target}")
+        part.unlink(missing_ok=True)
+        status = sh(["make", "--no-print-directory", target], folder, part, limits.get(target))
+        text = part.read_text(errors="replace")
+        with open(log, "a") as out:
+            out.write(text)
+        part.unlink()
         if status is None:
             return "timeout", target, time.time() - start
-        if status != 0:
+        if status != 0 or FAILURE_RE.search(text):
             return "killed", target, time.time() - start
     return "passed", "", 0
 
 
 def evidence(log):
-    pattern = re.compile(r"FAIL|[Aa]ssert|watchdog|timeout|%Error|%Fatal|Segmentation")
+    pattern = re.compile(r"\bFAIL\b|Assertion failed|watchdog|%Fatal|%Error(?!: Exiting)|Segmentation")
     for line in Path(log).read_text(errors="replace").splitlines():
-        if pattern.search(line) and not line.startswith("make"):
+        if pattern.search(line) and not line.startswith(("make", "verilator", "c++", "build/")):
             return line.strip()[:160]
     return ""
 
