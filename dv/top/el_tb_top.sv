@@ -239,7 +239,11 @@ module el_tb_top;
     join_none
   endtask
 
+  // A falling edge starts every reset, so the asynchronous reset takes hold
+  // at once even when the run starts with it.
   task automatic reset_block(int cycles);
+    rst_n = 1'b1;
+    #0.1;
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n = 1'b1;
