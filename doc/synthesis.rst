@@ -122,9 +122,9 @@ its address and control nets carry macro pin loads: the address register
 output drives 65 pins (321 fF) and two later nets about 80 fF each. These
 three stages take 1,732 ps before placement buffering, and the logic
 between them takes about 1.5 ns of the 1,624 ps available. The path misses
-timing at the slow corner and is unlikely to close with buffering alone. Registering the
-compare result, and replicating the macro controls per row of macros,
-would shorten it. At the fast corner the worst setup slack is 272.3 ps.
+timing at the slow corner and is unlikely to close with buffering alone.
+Registering the compare result, and replicating the macro controls per row
+of macros, would shorten it. At the fast corner the worst setup slack is 272.3 ps.
 
 4.2 el_csr
 ~~~~~~~~~~
@@ -139,10 +139,15 @@ of the rule-image DMA (``u_read_buffer`` in ``el_csr_dma``) is an
 5. What was not run
 -------------------
 
-``make synth`` on ``el_top`` did not build: Yosys stops at elaboration
-because ``el_fcache_defs.vh`` uses ``EL_FTQ_KIND_W`` and ``EL_FTQ_TAG_W``,
-which no included file declares. ``el_tcp``, ``el_rsm``, ``el_dfa``,
-``el_fcache`` and ``el_ftbl`` were not synthesized on their own. ``make
-pnr`` was not run on any unit except ``el_evq`` (section 5.1), and never on
-``el_top``. No hold figure after clock tree synthesis, router DRC count or
-gate-level simulation is reported for the other units.
+``make synth`` on ``el_top`` has not completed, so no figure is given for
+the whole block. The configuration raises the slang loop unroll limit to
+16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
+entries by 16 pairs, above the default limit of 4,000. ``el_tcp``,
+``el_rsm``, ``el_dfa``, ``el_fcache`` and ``el_ftbl`` were not synthesized
+on their own.
+
+``make pnr UNIT=el_evq`` placed the unit and reached detailed routing, where
+two violations remained after 14 iterations. It had not finished when these
+figures were taken. No layout result, hold figure after clock tree
+synthesis or gate-level simulation is reported for any unit, and ``make
+pnr`` was never run on ``el_top``.

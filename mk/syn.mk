@@ -22,7 +22,6 @@ endef
 
 syn-unit-check:
 	@test -n "$(UNIT)" || { echo "syn: set UNIT, for example UNIT=el_act"; exit 1; }
-	@test "$(UNIT)" != el_top || { echo "syn: el_top is built by make synth"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Targets

@@ -37,6 +37,8 @@ export VERILOG_DEFINES      = -D EL_ASAP7
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
+# The dFA patch loop runs 256 entries by 16 pairs, past slang's default of 4,000
+export SYNTH_SLANG_ARGS     = --unroll-limit=16384
 export ADDER_MAP_FILE      :=
 
 # ----------------------------------------------------------------------------

@@ -43,6 +43,28 @@ puts $summary "cells    $cell_count"
 puts $summary "macros   $macro_count"
 
 # ----------------------------------------------------------------------------
+# Router result
+# ----------------------------------------------------------------------------
+if {$::env(EL_STAGE) eq "final"} {
+  set drc_name $::env(REPORTS_DIR)/5_route_drc.rpt
+  set drc_count 0
+  if {[file exists $drc_name]} {
+    set drc_file [open $drc_name r]
+    set drc_count [regexp -all -line {violation type} [read $drc_file]]
+    close $drc_file
+  }
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {![$net isSpecial] && [$net getITermCount] + [$net getBTermCount] > 1 &&
+        [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $summary "drc      $drc_count"
+  puts $summary "unrouted $unrouted"
+}
+
+# ----------------------------------------------------------------------------
 # Worst paths per corner
 # ----------------------------------------------------------------------------
 proc path_points {path_end} {
