@@ -5,6 +5,7 @@
 TB_BUILD     := $(BUILD)/tb
 TB_SEED      ?= 1
 TB_FLAGS     := --binary --timing --assert -Wall -j 4 --x-assign unique --x-initial unique \
+                --timescale 1ns/1ps \
                 -Idv/tb -Idv/model -Idv/top
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 TB_IF        := dv/tb/el_clock_if.sv dv/tb/el_axis_if.sv dv/tb/el_axi_if.sv dv/tb/el_apb_if.sv
