@@ -142,7 +142,8 @@ of the rule-image DMA (``u_read_buffer`` in ``el_csr_dma``) is an
 ``make synth`` on ``el_top`` has not completed, so no figure is given for
 the whole block. The configuration raises the slang loop unroll limit to
 16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
-entries by 16 pairs, above the default limit of 4,000. ``el_tcp``,
+entries by 16 pairs, above the default limit of 4,000. With that limit
+the whole design elaborates in Yosys. ``el_tcp``,
 ``el_rsm``, ``el_dfa``, ``el_fcache`` and ``el_ftbl`` were not synthesized
 on their own.
 
