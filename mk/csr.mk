@@ -3,7 +3,7 @@
 # ============================================================================
 
 CSR_BUILD := $(BUILD)/csr
-CSR_RTL   := rtl/lib/el_fifo.v rtl/csr/el_csr_cnt.v rtl/csr/el_csr_dma.v rtl/csr/el_csr.v
+CSR_RTL   := rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v rtl/lib/el_ram_1r1w.v rtl/csr/el_csr_cnt.v rtl/csr/el_csr_dma.v rtl/csr/el_csr.v
 
 .PHONY: test-csr-regs
 test-csr-regs: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex

@@ -112,7 +112,7 @@ module el_csr_dma (
   wire               dma_buf_in_ready;
   wire [        5:0] dma_buf_count;
 
-  el_fifo #(
+  el_fifo_sram #(
       .WIDTH(EL_WORD_W + 1),
       .DEPTH(BUFFER)
   ) u_read_buffer (
