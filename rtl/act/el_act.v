@@ -136,6 +136,9 @@ module el_act (
     end
   end
 
+  wire act_is_match_s1 = act_valid_s1 && !act_done_s1;
+  wire act_is_done_s1 = act_valid_s1 && act_done_s1;
+
   always @(posedge clk) begin
     if (act_take_match) act_match_s1 <= dfa_match;
     if (act_take_done) act_finish_s1 <= disp_done;
@@ -149,14 +152,27 @@ module el_act (
   // whether its entry holds anything. The last write is forwarded because
   // the RAM returns old data for a read in the cycle of a write.
   reg [PACKETS-1:0] act_entry_valid;
-  reg act_last_valid;
-  reg [EL_PKT_ID_W-1:0] act_last_pkt;
   reg [ACT_ENT_W-1:0] act_last_entry;
 
-  wire act_forward = act_last_valid && (act_last_pkt == act_pkt_s1);
-  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward ? act_last_entry :
-                                    act_entry_valid[act_pkt_s1] ? act_entry_rdata :
-                                    {ACT_ENT_W{1'b0}};
+  // Both selects are looked up one stage early so that stage 1 starts from
+  // registers: the valid bit with the stage-1 write forwarded, and whether
+  // the stage-1 write is to the same packet.
+  reg act_forward_s1;
+  reg act_vbit_s1;
+  wire act_same_s0 = act_valid_s1 && (act_pkt_s1 == act_pkt_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_forward_s1 <= 1'b0;
+      act_vbit_s1    <= 1'b0;
+    end else if (act_take_match || act_take_done) begin
+      act_forward_s1 <= act_same_s0;
+      act_vbit_s1    <= act_same_s0 ? act_is_match_s1 : act_entry_valid[act_pkt_s0];
+    end
+  end
+
+  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward_s1 ? act_last_entry :
+                                    act_vbit_s1 ? act_entry_rdata : {ACT_ENT_W{1'b0}};
 
   // ==========================================================================
   // Insertion of a match
@@ -175,16 +191,18 @@ module el_act (
   wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old : act_count_old + 1'b1;
   wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s1 > act_sev_old) ? act_sev_s1 : act_sev_old;
 
+  // The offsets of one frame lie within 2,048 bytes of each other, so their
+  // low 12 bits order them in serial arithmetic.
   function act_serial_less;
-    input [31:0] offset_a;
-    input [31:0] offset_b;
+    input [11:0] offset_a;
+    input [11:0] offset_b;
     input [13:0] tie_a;
     input [13:0] tie_b;
-    reg [31:0] difference;
+    reg [11:0] difference;
     begin
       difference = offset_a - offset_b;
-      if (difference == 32'd0) act_serial_less = (tie_a < tie_b);
-      else act_serial_less = difference[31];
+      if (difference == 12'd0) act_serial_less = (tie_a < tie_b);
+      else act_serial_less = difference[11];
     end
   endfunction
 
@@ -202,8 +220,8 @@ module el_act (
         act_before[ri] = 1'b1;
       end else begin
         act_before[ri] = act_serial_less(
-          act_soff_s1,
-          act_rep_old[ri][ACT_REP_SOFF_LSB+:32],
+          act_soff_s1[11:0],
+          act_rep_old[ri][ACT_REP_SOFF_LSB+:12],
           {
             act_dfa_s1, act_rule_s1
           },
@@ -230,8 +248,6 @@ module el_act (
   // ==========================================================================
   // Entry write and clear
   // ==========================================================================
-  wire act_is_match_s1 = act_valid_s1 && !act_done_s1;
-  wire act_is_done_s1 = act_valid_s1 && act_done_s1;
 
   assign act_entry_we    = act_is_match_s1;
   assign act_entry_waddr = act_pkt_s1;
@@ -240,13 +256,9 @@ module el_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_entry_valid <= {PACKETS{1'b0}};
-      act_last_valid  <= 1'b0;
-      act_last_pkt    <= {EL_PKT_ID_W{1'b0}};
       act_last_entry  <= {ACT_ENT_W{1'b0}};
     end else begin
-      act_last_valid <= act_valid_s1;
       if (act_valid_s1) begin
-        act_last_pkt <= act_pkt_s1;
         act_last_entry <= act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
         act_entry_valid[act_pkt_s1] <= act_is_match_s1;
       end
