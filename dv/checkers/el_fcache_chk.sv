@@ -210,6 +210,7 @@ module el_fcache_chk (
   // No port accepts during tag invalidation
   assert property (@(posedge clk) disable iff (!rst_n)
       init_busy |-> !(fkey_ready || rsm_ready || tcp_op_ready || disp_op_ready ||
+                      tcp_ctx_ready || disp_ctx_ready || act_ctx_ready ||
                       rsm_op_ready || pbuf_unpin_ready || ftbl_probe_ready || ftbl_age_ready))
   else $error("el_fcache_chk: port accepted during tag invalidation");
 

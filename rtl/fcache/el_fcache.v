@@ -307,6 +307,7 @@ module el_fcache (
   el_fcache_ctx u_ctx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .enable            (!init_busy),
       .cmd_valid         (cmd_valid),
       .cmd_data          (cmd_data),
       .cmd_count         (cmd_count),

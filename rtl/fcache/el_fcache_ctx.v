@@ -10,6 +10,9 @@ module el_fcache_ctx (
     input wire clk,
     input wire rst_n,
 
+    // client ports open once the tags are invalid
+    input wire enable,
+
     // commands from the pipeline
     input  wire                cmd_valid,
     input  wire [EL_FCQ_W-1:0] cmd_data,
@@ -218,9 +221,9 @@ module el_fcache_ctx (
     for (bank_index = 0; bank_index < EL_FC_BANKS; bank_index = bank_index + 1) begin : g_bank
       wire [3:0] bank_req;
       wire [3:0] bank_grant;
-      assign bank_req[REQ_TCP]  = tcp_ctx_valid && (tcp_bank == bank_index);
-      assign bank_req[REQ_DISP] = disp_ctx_valid && (disp_bank == bank_index);
-      assign bank_req[REQ_ACT]  = act_ctx_valid && (act_bank == bank_index);
+      assign bank_req[REQ_TCP]  = enable && tcp_ctx_valid && (tcp_bank == bank_index);
+      assign bank_req[REQ_DISP] = enable && disp_ctx_valid && (disp_bank == bank_index);
+      assign bank_req[REQ_ACT]  = enable && act_ctx_valid && (act_bank == bank_index);
       assign bank_req[REQ_INT]  = int_bank_req && (int_bank == bank_index);
 
       wire bank_free = !wb_pending[bank_index];

@@ -215,6 +215,56 @@
   endtask
 
   // ==========================================================================
+  // Reset in mid-traffic: on-chip state is lost, the table keeps its slots
+  // ==========================================================================
+  task automatic block_reset();
+    logic [EL_CTX_W-1:0] ctx;
+    in_reset = 1'b1;
+    epoch++;
+    resets_done++;
+    rst_n = 1'b0;
+    tcp_inbox.delete();
+    repeat (4) @(negedge clk);
+    lookup_queue.delete();
+    reinject_queue.delete();
+    disp_op_queue.delete();
+    rsm_op_queue.delete();
+    unpin_queue.delete();
+    disp_job_queue.delete();
+    act_job_queue.delete();
+    tcp_inbox.delete();
+    answers.delete();
+    probe_expect.delete();
+    side_lane.delete();
+    reinjects_left.delete();
+    handle_pins.delete();
+    flow_of_handle.delete();
+    chains_open = 0;
+    parks_active = 0;
+    disp_read_seen = 1'b0;
+    foreach (flow_sent[flow]) begin
+      flow_next[flow]    = flow_sent[flow];
+      flow_parked[flow]  = 1'b0;
+      flow_closing[flow] = 1'b0;
+      flow_handle[flow]  = -1;
+      table_onchip[flow] = 1'b0;
+      ctx = (table_live.exists(flow) && table_live[flow]) ? table_ctx[flow] : '0;
+      tcp_count[flow]     = int'(ctx[31:0]);
+      tcp_accepted[flow]  = int'(ctx[31:0]);
+      act_count[flow]     = int'(ctx[EL_CTX_ACT_LSB+:8]);
+      act_accepted[flow]  = int'(ctx[EL_CTX_ACT_LSB+:8]);
+      disp_count[flow]    = int'(ctx[EL_CTX_STATES0_LSB+:32]);
+      disp_accepted[flow] = int'(ctx[EL_CTX_STATES0_LSB+:32]);
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    last_progress = cycle;
+  endtask
+
+  int resets_done;
+
+  // ==========================================================================
   // Held pins for the all-ways-pinned case
   // ==========================================================================
   bit pins_frozen;
@@ -319,6 +369,12 @@
         valid_percent = 100;
         packets_total = 2000;
       end
+      "reset": begin
+        setup_flows(300, 64);
+        packets_total = 6000;
+        park_percent  = 2;
+        close_percent = 2;
+      end
       "sweep": begin
         setup_flows(40, 10);
         packets_total  = 600;
@@ -369,6 +425,18 @@
         pins_frozen = 1'b0;
         random_traffic(packets_total - 110);
       end
+      "reset": begin
+        fork
+          random_traffic(packets_total);
+          begin
+            repeat (4000) @(negedge clk);
+            block_reset();
+            random_traffic(2);
+            repeat (5000) @(negedge clk);
+            block_reset();
+          end
+        join
+      end
       "sweep": begin
         random_traffic(packets_total);
         wait_delivered();
@@ -411,6 +479,7 @@
         require("lookup joining a replaying way", cover_replay_join);
       end
       "miss_entries": require("lookup stalled without a free miss entry", cover_miss_full);
+      "reset": require("reset in mid-traffic", resets_done);
       "sweep": begin
         require("hold timeout", hold_timers);
         require("idle timeout", idle_timers);

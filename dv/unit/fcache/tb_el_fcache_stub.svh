@@ -136,19 +136,22 @@
 
   initial begin : fkey_driver
     lookup_item_t item;
+    int pop_epoch;
     fkey_valid = 1'b0;
     forever begin
       @(negedge clk);
       if (rst_n && lookup_queue.size() > 0) begin
         item = lookup_queue.pop_front();
+        pop_epoch = epoch;
         idle_gap();
+        if (pop_epoch != epoch) continue;
         fkey_valid   = 1'b1;
         fkey_pkt     = item.record;
         fkey_key     = flow_key[item.flow];
         fkey_bucket1 = flow_bucket1[item.flow];
         fkey_bucket2 = flow_bucket2[item.flow];
         fkey_fp      = flow_fp[item.flow];
-        do @(negedge clk); while (!fkey_taken);
+        do @(negedge clk); while (!fkey_taken && !in_reset);
         fkey_valid = 1'b0;
       end
     end
@@ -156,16 +159,19 @@
 
   initial begin : rsm_driver
     reinject_item_t item;
+    int pop_epoch;
     rsm_valid = 1'b0;
     forever begin
       @(negedge clk);
       if (rst_n && reinject_queue.size() > 0) begin
         item = reinject_queue.pop_front();
+        pop_epoch = epoch;
         idle_gap();
+        if (pop_epoch != epoch) continue;
         rsm_valid = 1'b1;
         rsm_pkt   = item.record;
         rsm_flow  = EL_FLOW_W'(item.handle);
-        do @(negedge clk); while (!rsm_taken);
+        do @(negedge clk); while (!rsm_taken && !in_reset);
         rsm_valid = 1'b0;
       end
     end
@@ -181,10 +187,10 @@
         disp_op_valid = 1'b1;
         disp_op       = item.op;
         disp_op_flow  = EL_FLOW_W'(item.handle);
-        do @(negedge clk); while (!disp_op_taken);
+        do @(negedge clk); while (!disp_op_taken && !in_reset);
         disp_op_valid = 1'b0;
-        if (item.op == EL_FCOP_PIN) disp_pin_accepted++;
-        if (item.op == EL_FCOP_UNPIN) handle_unpinned(item.handle);
+        if (!in_reset && item.op == EL_FCOP_PIN) disp_pin_accepted++;
+        if (!in_reset && item.op == EL_FCOP_UNPIN) handle_unpinned(item.handle, "op port");
       end
     end
   end
@@ -199,26 +205,29 @@
         rsm_op_valid = 1'b1;
         rsm_op       = item.op;
         rsm_op_flow  = EL_FLOW_W'(item.handle);
-        do @(negedge clk); while (!rsm_op_taken);
+        do @(negedge clk); while (!rsm_op_taken && !in_reset);
         rsm_op_valid = 1'b0;
-        if (item.op == EL_FCOP_UNPIN) handle_unpinned(item.handle);
+        if (!in_reset && item.op == EL_FCOP_UNPIN) handle_unpinned(item.handle, "op port");
       end
     end
   end
 
   initial begin : unpin_driver
     int handle;
+    int pop_epoch;
     pbuf_unpin_valid = 1'b0;
     forever begin
       @(negedge clk);
       if (rst_n && unpin_queue.size() > 0) begin
         handle = unpin_queue.pop_front();
+        pop_epoch = epoch;
         idle_gap();
+        if (pop_epoch != epoch) continue;
         pbuf_unpin_valid = 1'b1;
         pbuf_unpin_flow  = EL_FLOW_W'(handle);
-        do @(negedge clk); while (!unpin_taken);
+        do @(negedge clk); while (!unpin_taken && !in_reset);
         pbuf_unpin_valid = 1'b0;
-        handle_unpinned(handle);
+        if (!in_reset) handle_unpinned(handle, "pbuf");
       end
     end
   end
@@ -229,13 +238,15 @@
   int handle_pins[int];
 
   function automatic void handle_pinned(int handle);
+    if (in_reset) return;
     if (!handle_pins.exists(handle)) handle_pins[handle] = 0;
     handle_pins[handle]++;
   endfunction
 
-  function automatic void handle_unpinned(int handle);
+  function automatic void handle_unpinned(int handle, string who = "");
+    if (in_reset) return;
     if (!handle_pins.exists(handle) || handle_pins[handle] == 0) begin
-      fail($sformatf("unpin of handle %0d without a pin", handle));
+      fail($sformatf("unpin of handle %0d without a pin (%s)", handle, who));
     end else begin
       handle_pins[handle]--;
     end
@@ -248,7 +259,7 @@
     tcp_op_valid = 1'b1;
     tcp_op       = op;
     tcp_op_flow  = EL_FLOW_W'(handle);
-    do @(negedge clk); while (!tcp_op_taken);
+    do @(negedge clk); while (!tcp_op_taken && !in_reset);
     tcp_op_valid = 1'b0;
   endtask
 
@@ -266,9 +277,9 @@
       tcp_ctx_data[EL_CTX_FLAGS_LSB+EL_CTXF_VALID] = 1'b1;
       tcp_ctx_data[EL_CTX_SEEN_LSB+:32] = now;
     end
-    do @(negedge clk); while (!tcp_ctx_taken);
+    do @(negedge clk); while (!tcp_ctx_taken && !in_reset);
     tcp_ctx_valid = 1'b0;
-    tcp_accepted[flow] = value;
+    if (!in_reset) tcp_accepted[flow] = value;
   endtask
 
   // ==========================================================================
@@ -299,13 +310,19 @@
         disp_ctx_mask  = 64'h0000_0000_000F_0000;
         disp_ctx_data  = '0;
         disp_ctx_data[EL_CTX_STATES0_LSB+:32] = 32'(value);
-        do @(negedge clk); while (!disp_ctx_taken);
+        do @(negedge clk); while (!disp_ctx_taken && !in_reset);
+        if (in_reset) begin
+          disp_ctx_valid = 1'b0;
+          continue;
+        end
         disp_accepted[item.flow] = value;
         disp_ctx_write = 1'b0;
         disp_ctx_mask  = '0;
-        do @(negedge clk); while (!disp_ctx_taken);
+        do @(negedge clk); while (!disp_ctx_taken && !in_reset);
         disp_ctx_valid = 1'b0;
-        while (!disp_read_seen) @(negedge clk);
+        if (in_reset) continue;
+        while (!disp_read_seen && !in_reset) @(negedge clk);
+        if (in_reset) continue;
         disp_read_seen = 1'b0;
         if (disp_read_data[EL_CTX_STATES0_LSB+:32] != 32'(value)) begin
           fail($sformatf("flow %0d: el_disp read %0d, wrote %0d", item.flow,
@@ -340,8 +357,9 @@
         act_ctx_mask  = 64'h0008_0000_0000_0000;
         act_ctx_data  = '0;
         act_ctx_data[EL_CTX_ACT_LSB+:8] = 8'(act_count[item.flow]);
-        do @(negedge clk); while (!act_ctx_taken);
+        do @(negedge clk); while (!act_ctx_taken && !in_reset);
         act_ctx_valid = 1'b0;
+        if (in_reset) continue;
         act_accepted[item.flow] = act_count[item.flow];
         unpin_queue.push_back(item.handle);
       end
@@ -370,9 +388,10 @@
   // ==========================================================================
   // Post-delivery chain: disp job, act write, then buffer release
   // ==========================================================================
-  task automatic post_chain(int flow, int handle);
+  task automatic post_chain(int flow, int handle, int start_epoch);
     int delay;
     int target;
+    if (epoch != start_epoch) return;
     chains_open++;
     if ($urandom_range(0, 99) < disp_percent) begin
       target = disp_pin_issued;
@@ -380,13 +399,14 @@
       disp_op_queue.push_back('{handle: handle, op: EL_FCOP_PIN});
       handle_pinned(handle);
       disp_job_queue.push_back('{flow: flow, handle: handle});
-      while (disp_pin_accepted <= target) @(negedge clk);
+      while (disp_pin_accepted <= target && epoch == start_epoch) @(negedge clk);
     end
     delay = $urandom_range(0, unpin_delay);
     repeat (delay) @(negedge clk);
     if (flow < 8 && flow % 2 == 0) begin
       while (pins_frozen) @(negedge clk);
     end
+    if (epoch != start_epoch) return;
     chains_open--;
     if ($urandom_range(0, 99) < act_percent) begin
       act_job_queue.push_back('{flow: flow, handle: handle});
@@ -471,6 +491,8 @@
     bit syn;
     int count;
     delivery_t held;
+    int record_epoch;
+    record_epoch = epoch;
     ptype  = field(item.record, EL_PKT_PTYPE_LSB, EL_PTYPE_W);
     handle = item.handle;
     delivered++;
@@ -483,7 +505,7 @@
         handle_pinned(handle);
         if (ptype != int'(EL_PTYPE_AGE_LOAD)) timer_record(item);
         tcp_op_send(handle, EL_FCOP_UNPIN);
-        handle_unpinned(handle);
+        handle_unpinned(handle, "pseudo");
       end else if (ptype != int'(EL_PTYPE_AGE_LOAD)) begin
         fail("timer record without a flow");
       end
@@ -530,6 +552,7 @@
     end
 
     tcp_apply(flow, item);
+    if (in_reset) return;
 
     if (kind == KIND_REINJECT) begin
       reinjects_left[flow]--;
@@ -537,15 +560,16 @@
         while (side_lane[flow].size() > 0) begin
           held = side_lane[flow].pop_front();
           tcp_apply(flow, held);
+          if (epoch != record_epoch) return;
           fork
-            post_chain(flow, held.handle);
+            post_chain(flow, held.handle, record_epoch);
           join_none
         end
         flow_parked[flow] = 1'b0;
         parks_active--;
         tcp_op_send(handle, EL_FCOP_UNPARK);
         tcp_op_send(handle, EL_FCOP_UNPIN);
-        handle_unpinned(handle);
+        handle_unpinned(handle, "unpark");
       end
     end else if (syn && flow_closing[flow]) begin
       tcp_op_send(handle, EL_FCOP_REOPEN);
@@ -571,13 +595,16 @@
       closes_done++;
     end
 
+    if (epoch != record_epoch) return;
     fork
-      post_chain(flow, handle);
+      post_chain(flow, handle, record_epoch);
     join_none
   endtask
 
   int parks_done;
   int parks_active;
+  bit in_reset;
+  int epoch;
   int closes_done;
   int refused_seen;
   int ops_pending_tcp;
@@ -589,7 +616,7 @@
     tcp_ctx_valid = 1'b0;
     forever begin
       @(negedge clk);
-      if (tcp_inbox.size() > 0) begin
+      if (tcp_inbox.size() > 0 && !in_reset) begin
         tcp_ready = 1'b0;
         item = tcp_inbox.pop_front();
         tcp_record(item);

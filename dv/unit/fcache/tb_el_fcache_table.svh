@@ -154,7 +154,7 @@
         ftbl_rsp_status = answer.status;
         ftbl_rsp_slot   = answer.slot;
         ftbl_rsp_ctx    = answer.ctx;
-        do @(negedge clk); while (!rsp_taken);
+        do @(negedge clk); while (!rsp_taken && !in_reset);
         ftbl_rsp_valid = 1'b0;
       end
     end
@@ -195,7 +195,7 @@
     ftbl_probe_valid = 1'b1;
     ftbl_probe_fp    = fp;
     ftbl_probe_slot  = EL_SLOT_W'(slot);
-    do @(negedge clk); while (!probe_taken);
+    do @(negedge clk); while (!probe_taken && !in_reset);
     ftbl_probe_valid = 1'b0;
     probe_expect.push_back(expect_hit);
     probes_sent++;
@@ -214,7 +214,7 @@
     ftbl_age_bucket1 = flow_bucket1[flow];
     ftbl_age_bucket2 = flow_bucket2[flow];
     ftbl_age_fp      = flow_fp[flow];
-    do @(negedge clk); while (!age_taken);
+    do @(negedge clk); while (!age_taken && !in_reset);
     ftbl_age_valid = 1'b0;
     ages_sent++;
   endtask
