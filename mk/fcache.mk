@@ -39,3 +39,12 @@ $(eval $(call fcache_test,fill_lookup,+verilator+seed+28 +test=fill_lookup))
 $(eval $(call fcache_test,miss_entries,+verilator+seed+29 +test=miss_entries))
 $(eval $(call fcache_test,sweep,+verilator+seed+30 +test=sweep))
 $(eval $(call fcache_test,reset,+verilator+seed+31 +test=reset))
+
+# Counterexamples of the flow-context ownership models
+$(eval $(call fcache_test,unpark_in_flight,+verilator+seed+61 +test=unpark_in_flight))
+$(eval $(call fcache_test,park_return_order,+verilator+seed+62 +test=park_return_order))
+$(eval $(call fcache_test,fill_lookup_same_cycle,+verilator+seed+63 +test=fill_lookup_same_cycle))
+$(eval $(call fcache_test,fill_lookup_back_to_back,+verilator+seed+64 +test=fill_lookup_back_to_back))
+$(eval $(call fcache_test,hit_during_replay,+verilator+seed+65 +test=hit_during_replay))
+$(eval $(call fcache_test,miss_entries_exhausted,+verilator+seed+66 +test=miss_entries_exhausted))
+$(eval $(call fcache_test,evict_after_update,+verilator+seed+67 +test=evict_after_update))

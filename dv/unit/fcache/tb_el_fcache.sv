@@ -22,26 +22,26 @@ module tb_el_fcache;
   // flows el_tcp keeps parked at once
   localparam int TCP_PARKS = 2;
 
-  int   mode;
-  int   packets_total;
-  int   flows_used;
-  int   sets_used;
-  int   valid_percent;
-  int   ready_percent;
-  int   park_percent;
-  int   close_percent;
-  int   disp_percent;
-  int   act_percent;
-  int   table_latency;
-  int   ack_latency;
-  int   unpin_delay;
-  int   refuse_percent;
-  int   sweep_rate;
-  int   reset_at;
-  int   errors;
-  int   cycle;
-  int   last_progress;
-  bit   traffic_done;
+  string case_name;
+  int packets_total;
+  int flows_used;
+  int sets_used;
+  int valid_percent;
+  int ready_percent;
+  int park_percent;
+  int close_percent;
+  int disp_percent;
+  int act_percent;
+  int table_latency;
+  int ack_latency;
+  int unpin_delay;
+  int refuse_percent;
+  int sweep_rate;
+  int reset_at;
+  int errors;
+  int cycle;
+  int last_progress;
+  bit traffic_done;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -242,7 +242,7 @@ module tb_el_fcache;
     errors++;
     $display("[%0d] ERROR: %s", cycle, message);
     if (errors > 10) begin
-      $display("FAIL: tb_el_fcache mode %0d, too many errors", mode);
+      $display("FAIL: tb_el_fcache %s, too many errors", case_name);
       $finish;
     end
   endfunction

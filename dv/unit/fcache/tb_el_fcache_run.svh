@@ -57,11 +57,11 @@
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) begin
-      $display("FAIL: tb_el_fcache mode %0d, cycle limit", mode);
+      $display("FAIL: tb_el_fcache %s, cycle limit", case_name);
       $finish;
     end
     if (!traffic_done && cycle - last_progress > PROGRESS_LIMIT) begin
-      $display("FAIL: tb_el_fcache mode %0d, no delivery for %0d cycles", mode, PROGRESS_LIMIT);
+      $display("FAIL: tb_el_fcache %s, no delivery for %0d cycles", case_name, PROGRESS_LIMIT);
       dump_state();
       $finish;
     end
@@ -146,12 +146,12 @@
   task automatic finish_test();
     traffic_done = 1'b1;
     if (hits_counted + misses_counted == 0) fail("no lookup counted");
-    $display("tb_el_fcache mode %0d: %0d delivered, %0d hits, %0d misses, %0d evictions", mode,
+    $display("tb_el_fcache %s: %0d delivered, %0d hits, %0d misses, %0d evictions", case_name,
              delivered, hits_counted, misses_counted, evicts_counted);
     $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
              closes_done, refused_seen, timers_seen, hold_timers, idle_timers);
-    if (errors == 0) $display("PASS: tb_el_fcache mode %0d", mode);
-    else $display("FAIL: tb_el_fcache mode %0d, %0d errors", mode, errors);
+    if (errors == 0) $display("PASS: tb_el_fcache %s", case_name);
+    else $display("FAIL: tb_el_fcache %s, %0d errors", case_name, errors);
     $finish;
   endtask
 
@@ -289,6 +289,15 @@
   initial begin : main
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    case_name = test_name;
+    case (test_name)
+      "unpark_in_flight", "park_return_order": test_name = "park";
+      "fill_lookup_same_cycle", "fill_lookup_back_to_back", "hit_during_replay":
+      test_name = "fill_lookup";
+      "miss_entries_exhausted": test_name = "miss_entries";
+      "evict_after_update": test_name = "victim";
+      default: ;
+    endcase
     valid_percent  = 90;
     ready_percent  = 80;
     park_percent   = 0;
@@ -312,7 +321,6 @@
     cfg_hold_timeout = 32'd200;
     cfg_idle_timeout = 32'd100000;
     cfg_sweep_rate = 16'd0;
-    mode = 0;
 
     case (test_name)
       "random": begin
@@ -383,7 +391,7 @@
         cfg_hold_timeout = 32'd300;
       end
       default: begin
-        $display("FAIL: tb_el_fcache, unknown test %s", test_name);
+        $display("FAIL: tb_el_fcache, unknown test %s", case_name);
         $finish;
       end
     endcase
@@ -463,6 +471,17 @@
     endcase
 
     drain();
+    case (case_name)
+      "unpark_in_flight": require("packet past the lookup returned to the side lane", cover_side_lane);
+      "park_return_order": require("lookup joining a parked way", cover_park_join);
+      "fill_lookup_same_cycle": require("fill in L3 with a lookup of its set in L1", cover_fill_l1);
+      "fill_lookup_back_to_back": require("fill in L3 with a lookup of its set in L2", cover_fill_l2);
+      "hit_during_replay": require("lookup joining a replaying way", cover_replay_join);
+      "miss_entries_exhausted": require("lookup stalled without a free miss entry", cover_miss_full);
+      "evict_after_update": require("eviction of an updated way", evicts_counted);
+      default: ;
+    endcase
+    if (case_name == test_name)
     case (test_name)
       "hit_under_miss": require("hit under a miss of the same set", cover_pass_miss);
       "wait_list": require("hit under a miss of the same set", cover_pass_miss);
