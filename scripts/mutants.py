@@ -393,8 +393,13 @@ def apply(folder, row):
     path = folder / row["file"]
     lines = path.read_text().split("\n")
     number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+
+    # Reformatting changes only the spacing, so the line is looked up without it
+    def same(line):
+        return line.split() == row["old"].split()
+
+    if number >= len(lines) or not same(lines[number]):
+        found = [index for index, line in enumerate(lines) if same(line)]
         if len(found) != 1:
             return False
         number = found[0]
