@@ -347,24 +347,24 @@ three packets per flow, AXI error responses or reset.
 
 The decisions below were made while writing the models. Each row gives the
 counterexample that rumur found with the rule removed, and the directed test
-that repeats it in the unit testbench of el_ftbl (``ftbl_*``) or el_fcache
-(``fcache_*``).
+that repeats it: a make target of the el_ftbl testbench (``test-ftbl-*``) or
+a test of the el_fcache testbench (``fcache_*``).
 
-==  ==========================================  ==========================================  ================================
+==  ==========================================  ==========================================  ====================================
 #   Rule                                        Counterexample without it                   Directed test
-==  ==========================================  ==========================================  ================================
-1   Locks are held until the last write         A closed flow's delete releases its lock    ``ftbl_delete_then_lookup``
+==  ==========================================  ==========================================  ====================================
+1   Locks are held until the last write         A closed flow's delete releases its lock    ``test-ftbl-delete-then-lookup``
     response                                    early; a SYN's lookup reads the slot
                                                 before the delete lands and finds the dead
                                                 flow
-2   Requests are accepted in arrival order      A delete passes the earlier write-back of   ``ftbl_writeback_delete_order``
-                                                the same slot, which then writes a slot the
-                                                flow no longer owns
-3   The probe counts miss entries of any state  The sweep deletes a flow whose NEW answer   ``ftbl_sweep_response_in_flight``
+2   Requests are accepted in arrival order      A delete passes the earlier write-back of   ``test-ftbl-writeback-delete-order``
+                                                the same slot, which then writes a slot
+                                                the flow no longer owns
+3   The probe counts miss entries of any state  The sweep deletes a flow whose NEW answer   ``test-ftbl-sweep``
                                                 is on its way to the cache
-4   The sweep probes before it deletes          The sweep deletes a cached flow; its later  ``ftbl_sweep_cached_flow``
+4   The sweep probes before it deletes          The sweep deletes a cached flow; its later  ``test-ftbl-sweep``
                                                 write-back lands in a free slot
-5   The kick-out engine probes each victim      The engine moves a flow whose fill is held  ``ftbl_kick_cached_victim``
+5   The kick-out engine probes each victim      The engine moves a flow whose fill is held  ``test-ftbl-kick-cached-victim``
                                                 in a miss entry; the cache owns a slot
                                                 that now belongs to the new flow
 6   UNPARK waits until the packet pins drain    A packet still on its way to el_tcp is      ``fcache_unpark_in_flight``
@@ -375,8 +375,9 @@ that repeats it in the unit testbench of el_ftbl (``ftbl_*``) or el_fcache
 8   L3 writes are forwarded to L1               A lookup read in the cycle of a fill's      ``fcache_fill_lookup_same_cycle``
                                                 write misses the installed way and
                                                 allocates a second miss entry
-9   L3 writes are forwarded to L2               A lookup right behind a fill misses the     ``fcache_fill_lookup_back_to_back``
-                                                installed way
+9   L3 writes are forwarded to L2               A lookup or fill right behind a fill        ``fcache_fill_lookup_back_to_back``
+                                                decides on the state before it and finds
+                                                a miss entry that has moved on
 10  The way stays replaying until the wait      A lookup hit overtakes the packets still    ``fcache_hit_during_replay``
     list is empty                               in the wait list
 11  Lookups enter L1 only with a free miss      Two lookups in flight find one free miss    ``fcache_miss_entries_exhausted``
@@ -384,7 +385,7 @@ that repeats it in the unit testbench of el_ftbl (``ftbl_*``) or el_fcache
 12  An unpin carries the dirty mark             Found while the model was written: an       ``fcache_evict_after_update``
                                                 update by el_tcp left the way clean, and
                                                 its eviction dropped the update
-==  ==========================================  ==========================================  ================================
+==  ==========================================  ==========================================  ====================================
 
 Two choices turned out not to be needed for correctness. Taking a context
 back from the victim buffer saves a DRAM round trip but is safe to omit,

@@ -14,6 +14,7 @@ module el_ftbl_chk (
   // Lock table
   // ==========================================================================
   logic lock_conflict;
+  logic kick_conflict;
 
   always_comb begin
     lock_conflict = 1'b0;
@@ -40,6 +41,32 @@ module el_ftbl_chk (
     end
   end
 
+  // kick-out path locks against each other and against operations
+  always_comb begin
+    kick_conflict = 1'b0;
+    for (int path = 0; path < EL_FT_KICK_MOVES; path++) begin
+      if (el_ftbl.u_lock.kick_valid_q[path]) begin
+        for (int other = path + 1; other < EL_FT_KICK_MOVES; other++) begin
+          if (el_ftbl.u_lock.kick_valid_q[other]
+              && el_ftbl.u_lock.kick_bucket_q[path] == el_ftbl.u_lock.kick_bucket_q[other]) begin
+            kick_conflict = 1'b1;
+          end
+        end
+        for (int op = 0; op < EL_FT_OPS; op++) begin
+          if (el_ftbl.u_lock.lock_valid_q[op]
+              && (el_ftbl.u_lock.lock_first_q[op] == el_ftbl.u_lock.kick_bucket_q[path]
+                  || (el_ftbl.u_lock.lock_pair_q[op]
+                      && el_ftbl.u_lock.lock_second_q[op] == el_ftbl.u_lock.kick_bucket_q[path]))) begin
+            kick_conflict = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !kick_conflict)
+  else $error("el_ftbl_chk: a kick-out path bucket is held twice");
+
   // No two operations own one bucket
   assert property (@(posedge clk) disable iff (!rst_n) !lock_conflict)
   else $error("el_ftbl_chk: two operations hold one bucket");
@@ -62,7 +89,7 @@ module el_ftbl_chk (
   // Read data for an operation that waits for it
   assert property (@(posedge clk) disable iff (!rst_n)
       el_ftbl.r_valid_q |-> (el_ftbl.r_sig_beat || el_ftbl.r_slot_beat || el_ftbl.r_block_beat
-                              || el_ftbl.r_key_beat))
+                              || el_ftbl.r_key_beat || el_ftbl.r_kick_beat))
   else $error("el_ftbl_chk: read data for an operation that does not wait for it");
 
   // ==========================================================================

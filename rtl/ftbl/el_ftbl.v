@@ -290,30 +290,69 @@ module el_ftbl #(
   wire alloc_pair = head_ready && head_lookup;
 
   // ==========================================================================
+  // Kick-out engine wires
+  // ==========================================================================
+  wire kick_busy;
+  wire [OP_W-1:0] kick_op;
+  wire kick_finish;
+  wire kick_found;
+  wire [EL_SLOT_W-1:0] kick_slot;
+  wire kick_move;
+  wire kick_ar_request;
+  wire [EL_AXI_ADDR_W-1:0] kick_ar_addr;
+  wire [EL_AXI_LEN_W-1:0] kick_ar_len;
+  wire kick_aw_request;
+  wire [EL_AXI_ADDR_W-1:0] kick_aw_addr;
+  wire [EL_AXI_LEN_W-1:0] kick_aw_len;
+  wire [EL_FT_WD_W-1:0] kick_aw_desc;
+  wire kick_beat_block;
+  wire [3:0] kick_beat_block_index;
+  wire [1:0] kick_beat_slot_index;
+  wire kick_lock_set;
+  wire [2:0] kick_lock_set_index;
+  wire [BW-1:0] kick_lock_set_bucket;
+  wire kick_lock_clear;
+  wire [2:0] kick_lock_clear_index;
+  wire kick_lock_clear_all;
+  wire [BW-1:0] kick_lock_query;
+  wire kick_lock_busy;
+  wire kick_probe_request;
+  wire [EL_FP_W-1:0] kick_probe_fp;
+  wire [EL_SLOT_W-1:0] kick_probe_slot;
+
+  // ==========================================================================
   // Lock table
   // ==========================================================================
   wire free_valid;
   wire [OP_W-1:0] free_op;
 
   el_ftbl_lock u_lock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .set_valid    (alloc_valid),
-      .set_op       (alloc_op),
-      .set_bucket1  (alloc_bucket1),
-      .set_bucket2  (head_bucket2),
-      .set_pair     (alloc_pair),
-      .clear_valid  (free_valid),
-      .clear_op     (free_op),
-      .query_bucket1(head_lock1),
-      .query_bucket2(head_bucket2),
-      .query_pair   (head_lookup),
-      .query_busy   (head_busy),
-      .sweep_bucket (sweep_bucket_q),
-      .sweep_busy   (sweep_lock_busy),
-      .lock_valid   (lock_valid),
-      .lock_bucket1 (lock_bucket1),
-      .lock_bucket2 (lock_bucket2)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .set_valid        (alloc_valid),
+      .set_op           (alloc_op),
+      .set_bucket1      (alloc_bucket1),
+      .set_bucket2      (head_bucket2),
+      .set_pair         (alloc_pair),
+      .clear_valid      (free_valid),
+      .clear_op         (free_op),
+      .query_bucket1    (head_lock1),
+      .query_bucket2    (head_bucket2),
+      .query_pair       (head_lookup),
+      .query_busy       (head_busy),
+      .sweep_bucket     (sweep_bucket_q),
+      .sweep_busy       (sweep_lock_busy),
+      .kick_set_valid   (kick_lock_set),
+      .kick_set_index   (kick_lock_set_index),
+      .kick_set_bucket  (kick_lock_set_bucket),
+      .kick_clear_valid (kick_lock_clear),
+      .kick_clear_index (kick_lock_clear_index),
+      .kick_clear_all   (kick_lock_clear_all),
+      .kick_query_bucket(kick_lock_query),
+      .kick_query_busy  (kick_lock_busy),
+      .lock_valid       (lock_valid),
+      .lock_bucket1     (lock_bucket1),
+      .lock_bucket2     (lock_bucket2)
   );
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
@@ -367,7 +406,8 @@ module el_ftbl #(
   end
 
   wire                     ar_free = !ar_valid_q || axi_arready;
-  wire                     ar_load = ar_free && |ar_request;
+  wire                     kick_ar_taken = ar_free && kick_ar_request;
+  wire                     ar_load = ar_free && |ar_request && !kick_ar_request;
   wire [         OP_W-1:0] ar_op = encode(ar_grant);
   wire [EL_FT_PHASE_W-1:0] ar_phase = op_phase[ar_op];
 
@@ -415,6 +455,11 @@ module el_ftbl #(
       ar_tag_q   <= {EL_AXI_TAG_W{1'b0}};
       ar_addr_q  <= {EL_AXI_ADDR_W{1'b0}};
       ar_len_q   <= {EL_AXI_LEN_W{1'b0}};
+    end else if (kick_ar_taken) begin
+      ar_valid_q <= 1'b1;
+      ar_tag_q   <= kick_op;
+      ar_addr_q  <= kick_ar_addr;
+      ar_len_q   <= kick_ar_len;
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
       ar_tag_q   <= ar_op;
@@ -456,9 +501,10 @@ module el_ftbl #(
   // Write data may follow its address only after the arbiter took it, so the
   // descriptor enters the data queue at the handshake and a new address is
   // loaded only into an empty register.
-  wire                     aw_free = !aw_valid_q;
-  wire                     aw_load = aw_free && desc_ready && |aw_request && !clear_active_q;
-  wire [         OP_W-1:0] aw_op = encode(aw_grant);
+  wire aw_free = !aw_valid_q;
+  wire kick_aw_taken = aw_free && desc_ready && kick_aw_request;
+  wire aw_load = aw_free && desc_ready && |aw_request && !clear_active_q && !kick_aw_request;
+  wire [OP_W-1:0] aw_op = encode(aw_grant);
   wire [EL_FT_PHASE_W-1:0] aw_phase = op_phase[aw_op];
 
   assign clear_issue = clear_active_q && !clear_all_issued && aw_free && desc_ready;
@@ -523,7 +569,7 @@ module el_ftbl #(
   end
 
   wire [EL_FT_WD_W-1:0] clear_desc = {
-    64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}
+    1'b0, 64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -539,6 +585,12 @@ module el_ftbl #(
       aw_tag_q   <= {EL_AXI_TAG_W{1'b0}};
       aw_addr_q  <= cfg_sig_base + {{(EL_AXI_ADDR_W - CLEAR_W - 9) {1'b0}}, clear_issued_q, 9'd0};
       aw_len_q   <= CLEAR_LEN;
+    end else if (kick_aw_taken) begin
+      aw_valid_q <= 1'b1;
+      aw_desc_q  <= kick_aw_desc;
+      aw_tag_q   <= kick_op;
+      aw_addr_q  <= kick_aw_addr;
+      aw_len_q   <= kick_aw_len;
     end else if (aw_load) begin
       aw_valid_q <= 1'b1;
       aw_desc_q  <= aw_desc;
@@ -561,30 +613,36 @@ module el_ftbl #(
   reg                      r_valid_q;
   reg  [         OP_W-1:0] r_op_q;
   reg  [EL_AXI_DATA_W-1:0] r_data_q;
+  wire                     r_kick_beat;
   wire                     wdata_idle;
   wire                     r_sig_we;
   wire [           OP_W:0] r_sig_addr;
 
   el_ftbl_wdata u_wdata (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .desc_valid(aw_valid_q && axi_awready),
-      .desc_ready(desc_ready),
-      .desc      (aw_desc_q),
-      .key_we    (head_ready && head_lookup),
-      .key_addr  (alloc_op),
-      .key_data  (head_key),
-      .ctx_we    (head_ready && head_kind == EL_FTQ_WRITE),
-      .ctx_addr  (alloc_op),
-      .ctx_data  (head_ctx),
-      .sig_we    (r_sig_we),
-      .sig_addr  (r_sig_addr),
-      .sig_data  (r_data_q),
-      .axi_wvalid(axi_wvalid),
-      .axi_wready(axi_wready),
-      .axi_wdata (axi_wdata),
-      .axi_wlast (axi_wlast),
-      .idle      (wdata_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_valid     (aw_valid_q && axi_awready),
+      .desc_ready     (desc_ready),
+      .desc           (aw_desc_q),
+      .key_we         (head_ready && head_lookup),
+      .key_addr       (alloc_op),
+      .key_data       (head_key),
+      .ctx_we         (head_ready && head_kind == EL_FTQ_WRITE),
+      .ctx_addr       (alloc_op),
+      .ctx_data       (head_ctx),
+      .sig_we         (r_sig_we),
+      .sig_addr       (r_sig_addr),
+      .sig_data       (r_data_q),
+      .kick_block_we  (r_valid_q && r_kick_beat && kick_beat_block),
+      .kick_block_addr(kick_beat_block_index),
+      .kick_slot_we   (r_valid_q && r_kick_beat && !kick_beat_block),
+      .kick_slot_index(kick_beat_slot_index),
+      .kick_data      (r_data_q),
+      .axi_wvalid     (axi_wvalid),
+      .axi_wready     (axi_wready),
+      .axi_wdata      (axi_wdata),
+      .axi_wlast      (axi_wlast),
+      .idle           (wdata_idle)
   );
 
   // ==========================================================================
@@ -630,7 +688,8 @@ module el_ftbl #(
   wire                     r_slot_beat = r_phase == EL_FT_SLOT_WAIT;
   wire                     r_block_beat = r_phase == EL_FT_BLOCK_WAIT;
   wire                     r_key_beat = r_phase == EL_FT_KEY_WAIT;
-  wire [           BW-1:0] r_bucket = r_beat[0] ? second_bucket(r_op_q) : first_bucket(r_op_q);
+  assign r_kick_beat = r_phase == EL_FT_KICK;
+  wire [BW-1:0] r_bucket = r_beat[0] ? second_bucket(r_op_q) : first_bucket(r_op_q);
 
   assign r_sig_we   = r_valid_q && (r_sig_beat || r_block_beat);
   assign r_sig_addr = {r_op_q, r_sig_beat && r_beat[0]};
@@ -719,9 +778,26 @@ module el_ftbl #(
   localparam [1:0] PROBE_WAIT = 2'd2;
 
   reg [1:0] probe_state_q;
-  wire       probe_start = probe_state_q == PROBE_IDLE && sweep_active_q
-                           && op_phase[sweep_op_q] == EL_FT_PROBE;
-  wire probe_answer = probe_state_q == PROBE_WAIT && fc_probe_rvalid;
+  reg probe_kick_q;
+  reg [EL_FP_W-1:0] probe_fp_q;
+  reg [EL_SLOT_W-1:0] probe_slot_q;
+  wire probe_sweep = sweep_active_q && op_phase[sweep_op_q] == EL_FT_PROBE;
+  wire probe_start = probe_state_q == PROBE_IDLE && (kick_probe_request || probe_sweep);
+  wire kick_probe_taken = probe_state_q == PROBE_IDLE && kick_probe_request;
+  wire probe_answer = probe_state_q == PROBE_WAIT && fc_probe_rvalid && !probe_kick_q;
+  wire kick_probe_answer = probe_state_q == PROBE_WAIT && fc_probe_rvalid && probe_kick_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_kick_q <= 1'b0;
+      probe_fp_q   <= {EL_FP_W{1'b0}};
+      probe_slot_q <= {EL_SLOT_W{1'b0}};
+    end else if (probe_start) begin
+      probe_kick_q <= kick_probe_request;
+      probe_fp_q   <= kick_probe_request ? kick_probe_fp : op_fp[sweep_op_q];
+      probe_slot_q <= kick_probe_request ? kick_probe_slot : op_slot[sweep_op_q];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -736,8 +812,76 @@ module el_ftbl #(
   end
 
   assign fc_probe_valid = probe_state_q == PROBE_SEND;
-  assign fc_probe_fp    = op_fp[sweep_op_q];
-  assign fc_probe_slot  = op_slot[sweep_op_q];
+  assign fc_probe_fp    = probe_fp_q;
+  assign fc_probe_slot  = probe_slot_q;
+
+  // ==========================================================================
+  // Kick-out engine
+  // ==========================================================================
+  reg     [OP_W-1:0] kick_wait_op;
+  reg                kick_wait_any;
+  integer            kick_index;
+
+  always @(*) begin
+    kick_wait_op  = {OP_W{1'b0}};
+    kick_wait_any = 1'b0;
+    for (kick_index = OPS - 1; kick_index >= 0; kick_index = kick_index - 1) begin
+      if (op_phase[kick_index] == EL_FT_KICK_WAIT) begin
+        kick_wait_op  = kick_index[OP_W-1:0];
+        kick_wait_any = 1'b1;
+      end
+    end
+  end
+
+  wire kick_start = kick_wait_any && !kick_busy;
+
+  el_ftbl_kick #(
+      .FLOWS_LOG2(FLOWS_LOG2)
+  ) u_kick (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (kick_start),
+      .start_op         (kick_wait_op),
+      .start_bucket1    (first_bucket(kick_wait_op)),
+      .start_bucket2    (second_bucket(kick_wait_op)),
+      .busy             (kick_busy),
+      .kick_op          (kick_op),
+      .finish_valid     (kick_finish),
+      .finish_found     (kick_found),
+      .finish_slot      (kick_slot),
+      .move_done        (kick_move),
+      .ar_request       (kick_ar_request),
+      .ar_addr          (kick_ar_addr),
+      .ar_len           (kick_ar_len),
+      .ar_taken         (kick_ar_taken),
+      .aw_request       (kick_aw_request),
+      .aw_addr          (kick_aw_addr),
+      .aw_len           (kick_aw_len),
+      .aw_desc          (kick_aw_desc),
+      .aw_taken         (kick_aw_taken),
+      .writes_done      (op_writes[kick_op] == 2'd0),
+      .beat_valid       (r_valid_q && r_kick_beat),
+      .beat_data        (r_data_q),
+      .beat_block       (kick_beat_block),
+      .beat_block_index (kick_beat_block_index),
+      .beat_slot_index  (kick_beat_slot_index),
+      .lock_set_valid   (kick_lock_set),
+      .lock_set_index   (kick_lock_set_index),
+      .lock_set_bucket  (kick_lock_set_bucket),
+      .lock_clear_valid (kick_lock_clear),
+      .lock_clear_index (kick_lock_clear_index),
+      .lock_clear_all   (kick_lock_clear_all),
+      .lock_query_bucket(kick_lock_query),
+      .lock_query_busy  (kick_lock_busy),
+      .probe_request    (kick_probe_request),
+      .probe_taken      (kick_probe_taken),
+      .probe_fp         (kick_probe_fp),
+      .probe_slot       (kick_probe_slot),
+      .probe_answer     (kick_probe_answer),
+      .probe_hit        (fc_probe_hit),
+      .cfg_sig_base     (cfg_sig_base),
+      .cfg_slot_base    (cfg_slot_base)
+  );
 
   // ==========================================================================
   // Response builder
@@ -910,7 +1054,7 @@ module el_ftbl #(
       gen_value_q <= 1'b0;
     end else begin
       cnt_q[0]    <= build_done && build_kind == EL_FT_KIND_LOOKUP && build_status == EL_LKS_NEW;
-      cnt_q[1]    <= 1'b0;
+      cnt_q[1]    <= kick_move;
       cnt_q[2]    <= build_done && build_full;
       cnt_q[3]    <= build_done && build_kind == EL_FT_KIND_DELETE;
       cnt_q[4]    <= build_done && build_sweep && build_status == SWEEP_AGED;
@@ -935,7 +1079,8 @@ module el_ftbl #(
   always @(*) begin
     for (count_index = 0; count_index < OPS; count_index = count_index + 1) begin
       writes_next[count_index] = op_writes[count_index]
-          + {1'b0, aw_load && aw_op == count_index[OP_W-1:0]}
+          + {1'b0, (aw_load && aw_op == count_index[OP_W-1:0])
+                   || (kick_aw_taken && kick_op == count_index[OP_W-1:0])}
           - {1'b0, b_op_fire && b_op == count_index[OP_W-1:0]};
     end
   end
@@ -1044,8 +1189,7 @@ module el_ftbl #(
               op_status[r_op_q] <= EL_LKS_NEW;
               op_phase[r_op_q]  <= EL_FT_INSERT_SLOT;
             end else begin
-              op_status[r_op_q] <= EL_LKS_FULL;
-              op_phase[r_op_q]  <= EL_FT_RESPOND;
+              op_phase[r_op_q] <= EL_FT_KICK_WAIT;
             end
           end
         end
@@ -1093,6 +1237,21 @@ module el_ftbl #(
         end else begin
           op_status[sweep_op_q] <= SWEEP_AGED;
           op_phase[sweep_op_q]  <= EL_FT_BLOCK_WRITE;
+        end
+      end
+
+      // kick-out
+      if (kick_start) begin
+        op_phase[kick_wait_op] <= EL_FT_KICK;
+      end
+      if (kick_finish) begin
+        if (kick_found) begin
+          op_slot[kick_op]   <= kick_slot;
+          op_status[kick_op] <= EL_LKS_NEW;
+          op_phase[kick_op]  <= EL_FT_INSERT_SLOT;
+        end else begin
+          op_status[kick_op] <= EL_LKS_FULL;
+          op_phase[kick_op]  <= EL_FT_RESPOND;
         end
       end
 
@@ -1178,6 +1337,6 @@ module el_ftbl #(
   assign idle = !clear_active_q && !(|lock_valid) && head_count == 2'd0 && wdata_idle
                 && !ar_valid_q && !aw_valid_q && build_state_q == BUILD_IDLE
                 && rsp_count == 2'd0 && !age_valid_q && !event_valid_q
-                && probe_state_q == PROBE_IDLE && !r_valid_q;
+                && probe_state_q == PROBE_IDLE && !r_valid_q && !kick_busy;
 
 endmodule

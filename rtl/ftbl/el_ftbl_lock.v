@@ -30,6 +30,16 @@ module el_ftbl_lock (
     input  wire [EL_BUCKET_W-1:0] sweep_bucket,
     output wire                   sweep_busy,
 
+    // kick-out path
+    input  wire                   kick_set_valid,
+    input  wire [            2:0] kick_set_index,
+    input  wire [EL_BUCKET_W-1:0] kick_set_bucket,
+    input  wire                   kick_clear_valid,
+    input  wire [            2:0] kick_clear_index,
+    input  wire                   kick_clear_all,
+    input  wire [EL_BUCKET_W-1:0] kick_query_bucket,
+    output wire                   kick_query_busy,
+
     // held locks
     output wire [            EL_FT_OPS-1:0] lock_valid,
     output wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
@@ -39,12 +49,36 @@ module el_ftbl_lock (
   // ==========================================================================
   // Lock entries
   // ==========================================================================
-  reg     [  EL_FT_OPS-1:0] lock_valid_q;
-  reg     [  EL_FT_OPS-1:0] lock_pair_q;
-  reg     [EL_BUCKET_W-1:0] lock_first_q [0:EL_FT_OPS-1];
-  reg     [EL_BUCKET_W-1:0] lock_second_q[0:EL_FT_OPS-1];
+  reg     [       EL_FT_OPS-1:0] lock_valid_q;
+  reg     [       EL_FT_OPS-1:0] lock_pair_q;
+  reg     [     EL_BUCKET_W-1:0] lock_first_q [       0:EL_FT_OPS-1];
+  reg     [     EL_BUCKET_W-1:0] lock_second_q[       0:EL_FT_OPS-1];
 
-  integer                   index;
+  reg     [EL_FT_KICK_MOVES-1:0] kick_valid_q;
+  reg     [     EL_BUCKET_W-1:0] kick_bucket_q[0:EL_FT_KICK_MOVES-1];
+
+  integer                        index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kick_valid_q <= {EL_FT_KICK_MOVES{1'b0}};
+    end else if (kick_clear_all) begin
+      kick_valid_q <= {EL_FT_KICK_MOVES{1'b0}};
+    end else begin
+      if (kick_clear_valid) begin
+        kick_valid_q[kick_clear_index] <= 1'b0;
+      end
+      if (kick_set_valid) begin
+        kick_valid_q[kick_set_index] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kick_set_valid) begin
+      kick_bucket_q[kick_set_index] <= kick_set_bucket;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,10 +108,20 @@ module el_ftbl_lock (
   // ==========================================================================
   reg query_hit;
   reg sweep_hit;
+  reg kick_hit;
 
   always @(*) begin
     query_hit = 1'b0;
     sweep_hit = 1'b0;
+    kick_hit  = 1'b0;
+    for (index = 0; index < EL_FT_KICK_MOVES; index = index + 1) begin
+      if (kick_valid_q[index]) begin
+        if (kick_bucket_q[index] == query_bucket1) query_hit = 1'b1;
+        if (query_pair && kick_bucket_q[index] == query_bucket2) query_hit = 1'b1;
+        if (kick_bucket_q[index] == sweep_bucket) sweep_hit = 1'b1;
+        if (kick_bucket_q[index] == kick_query_bucket) kick_hit = 1'b1;
+      end
+    end
     for (index = 0; index < EL_FT_OPS; index = index + 1) begin
       if (lock_valid_q[index]) begin
         if (lock_first_q[index] == query_bucket1 ||
@@ -92,12 +136,17 @@ module el_ftbl_lock (
             (lock_pair_q[index] && lock_second_q[index] == sweep_bucket)) begin
           sweep_hit = 1'b1;
         end
+        if (lock_first_q[index] == kick_query_bucket ||
+            (lock_pair_q[index] && lock_second_q[index] == kick_query_bucket)) begin
+          kick_hit = 1'b1;
+        end
       end
     end
   end
 
   assign query_busy = query_hit;
   assign sweep_busy = sweep_hit;
+  assign kick_query_busy = kick_hit;
 
   // ==========================================================================
   // Outputs

@@ -27,6 +27,13 @@ module el_ftbl_wdata (
     input wire [     EL_FT_OP_W:0] sig_addr,
     input wire [EL_AXI_DATA_W-1:0] sig_data,
 
+    // kick-out path blocks and the slot being moved
+    input wire                     kick_block_we,
+    input wire [              3:0] kick_block_addr,
+    input wire                     kick_slot_we,
+    input wire [              1:0] kick_slot_index,
+    input wire [EL_AXI_DATA_W-1:0] kick_data,
+
     // write data channel
     output wire                     axi_wvalid,
     input  wire                     axi_wready,
@@ -72,6 +79,7 @@ module el_ftbl_wdata (
   reg  [              1:0] wd_entry;
   reg  [              3:0] wd_len;
   reg  [             63:0] wd_value;
+  reg                      wd_kick;
   reg  [              3:0] wd_beat_q;
   reg  [EL_AXI_DATA_W-1:0] wd_data_q;
   reg                      wd_valid_q;
@@ -143,6 +151,28 @@ module el_ftbl_wdata (
       .wdata(sig_data)
   );
 
+  wire [EL_AXI_DATA_W-1:0] kick_block;
+  reg  [EL_AXI_DATA_W-1:0] kick_slot_q[0:3];
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(16)
+  ) u_kick_block (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_op[3:0]),
+      .rdata(kick_block),
+      .we   (kick_block_we),
+      .waddr(kick_block_addr),
+      .wdata(kick_data)
+  );
+
+  always @(posedge clk) begin
+    if (kick_slot_we) begin
+      kick_slot_q[kick_slot_index] <= kick_data;
+    end
+  end
+
   // ==========================================================================
   // Beat data
   // ==========================================================================
@@ -152,8 +182,10 @@ module el_ftbl_wdata (
   reg  [             63:0] old_entry;
   reg  [             63:0] new_entry;
 
+  wire [EL_AXI_DATA_W-1:0] base_block = wd_kick ? kick_block : sig_block;
+
   always @(*) begin
-    old_entry = sig_block[wd_entry*64+:64];
+    old_entry = base_block[wd_entry*64+:64];
     case (wd_mode)
       EL_FT_SIG_SET: new_entry = wd_value;
       EL_FT_SIG_UPDATE: begin
@@ -168,7 +200,9 @@ module el_ftbl_wdata (
     beat_data = {EL_AXI_DATA_W{1'b0}};
     case (wd_kind)
       EL_FT_WRITE_KEY: begin
-        if (form_beat == 4'd0) begin
+        if (wd_kick) begin
+          beat_data = kick_slot_q[form_beat[1:0]];
+        end else if (form_beat == 4'd0) begin
           beat_data = key_word[0+:EL_AXI_DATA_W];
         end else if (form_beat == 4'd1) begin
           beat_data[0+:EL_KEY_W-EL_AXI_DATA_W] = key_word[EL_AXI_DATA_W+:EL_KEY_W-EL_AXI_DATA_W];
@@ -176,7 +210,7 @@ module el_ftbl_wdata (
       end
       EL_FT_WRITE_CTX: beat_data = (form_beat == 4'd0) ? ctx_low : ctx_high;
       EL_FT_WRITE_SIG: begin
-        beat_data = sig_block;
+        beat_data = base_block;
         beat_data[wd_entry*64+:64] = new_entry;
       end
       default: beat_data = {EL_AXI_DATA_W{1'b0}};
@@ -196,6 +230,8 @@ module el_ftbl_wdata (
       wd_entry   <= 2'd0;
       wd_len     <= 4'd0;
       wd_value   <= 64'd0;
+      wd_kick    <= 1'b0;
+      wd_kick    <= 1'b0;
     end else begin
       case (wd_state_q)
         STATE_IDLE: begin
@@ -205,6 +241,8 @@ module el_ftbl_wdata (
             wd_entry   <= queue_desc[EL_FT_WD_ENTRY_LSB+:2];
             wd_len     <= queue_desc[EL_FT_WD_LEN_LSB+:4];
             wd_value   <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
+            wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
+            wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
             wd_beat_q  <= 4'd0;
             wd_state_q <= STATE_LOAD;
           end

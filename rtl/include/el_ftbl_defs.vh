@@ -60,6 +60,8 @@ localparam [4:0] EL_FT_RESPOND = 5'd13;
 localparam [4:0] EL_FT_PROBE = 5'd14;
 localparam [4:0] EL_FT_KEY_READ = 5'd15;
 localparam [4:0] EL_FT_KEY_WAIT = 5'd16;
+localparam [4:0] EL_FT_KICK_WAIT = 5'd17;
+localparam [4:0] EL_FT_KICK = 5'd18;
 
 // ============================================================================
 // Write data descriptors
@@ -80,7 +82,8 @@ localparam integer EL_FT_WD_ENTRY_LSB = EL_FT_WD_MODE_LSB + 2;
 localparam integer EL_FT_WD_SELECT_LSB = EL_FT_WD_ENTRY_LSB + 2;
 localparam integer EL_FT_WD_LEN_LSB = EL_FT_WD_SELECT_LSB + 1;
 localparam integer EL_FT_WD_VALUE_LSB = EL_FT_WD_LEN_LSB + 4;
-localparam integer EL_FT_WD_W = EL_FT_WD_VALUE_LSB + 64;
+localparam integer EL_FT_WD_KICK_LSB = EL_FT_WD_VALUE_LSB + 64;
+localparam integer EL_FT_WD_W = EL_FT_WD_KICK_LSB + 1;
 
 // ============================================================================
 // Clear bursts

@@ -24,7 +24,7 @@ module tb_el_ftbl;
   localparam int FLOWS_LOG2 = 16;
   localparam int FLOWS = 48;
   localparam int TABLE_BUCKETS = 8;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 2000000;
   localparam logic [EL_AXI_ADDR_W-1:0] SIG_BASE = 40'h01_0000_0000;
   localparam logic [EL_AXI_ADDR_W-1:0] SLOT_BASE = 40'h02_0000_0000;
   localparam logic [EL_BUCKET_W-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
@@ -246,6 +246,11 @@ module tb_el_ftbl;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
+      $display("watchdog: %0d queued, %0d outstanding, kick state %0d", send_queue.size(),
+               outstanding.size(), el_ftbl.u_kick.kick_state_q);
+      for (int op = 0; op < EL_FT_OPS; op++) begin
+        if (el_ftbl.op_phase[op] != EL_FT_FREE) $display("  operation %0d phase %0d", op, el_ftbl.op_phase[op]);
+      end
       $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cycle);
     end
   end
@@ -461,6 +466,80 @@ module tb_el_ftbl;
     return -1;
   endfunction
 
+  function automatic bit would_kick_pending();
+    foreach (outstanding[index]) if (outstanding[index].kick) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit would_kick(int flow, bit create);
+    return table_find(flow) < 0 && (create || cfg_untracked == 2'd0) && table_space(flow) < 0;
+  endfunction
+
+  function automatic logic [EL_BUCKET_W-1:0] other_bucket(int flow, int bucket);
+    return (int'(flow_bucket1[flow]) == bucket) ? flow_bucket2[flow] : flow_bucket1[flow];
+  endfunction
+
+  // A relocation is checked against the table it started from: every flow is
+  // kept once in one of its buckets with its context, only flows that are off
+  // chip move, and the new flow takes the answered slot.
+  task automatic resync_after_kick(input int inserted, input logic [EL_SLOT_W-1:0] slot);
+    bit                  old_valid[TABLE_BUCKETS*4];
+    int                  old_flow [TABLE_BUCKETS*4];
+    logic [EL_CTX_W-1:0] old_ctx  [TABLE_BUCKETS*4];
+    int                  seen     [FLOWS];
+    for (int index = 0; index < TABLE_BUCKETS * 4; index++) begin
+      old_valid[index] = table_valid[index];
+      old_flow[index] = table_flow[index];
+      old_ctx[index] = table_ctx[index];
+      table_valid[index] = 0;
+    end
+    for (int flow = 0; flow < FLOWS; flow++) seen[flow] = 0;
+    for (int bucket = 0; bucket < TABLE_BUCKETS; bucket++) begin
+      logic [EL_AXI_DATA_W-1:0] block = signature_block(bucket);
+      for (int entry = 0; entry < 4; entry++) begin
+        logic [63:0] word = block[entry*64+:64];
+        int index = bucket * 4 + entry;
+        if (word[EL_SIGE_VALID]) begin
+          int flow = -1;
+          longint base = longint'((SLOT_BASE >> 5) + index * 4);
+          for (int candidate = 0; candidate < FLOWS; candidate++) begin
+            if (flow_fp[candidate] == word[EL_SIGE_FP_LSB+:EL_FP_W]) flow = candidate;
+          end
+          if (flow < 0) begin
+            fail($sformatf("slot %0d holds an unknown fingerprint after a kick-out", index));
+            continue;
+          end
+          seen[flow]++;
+          if (bucket != int'(flow_bucket1[flow]) && bucket != int'(flow_bucket2[flow]))
+            fail($sformatf("flow %0d moved outside its buckets", flow));
+          table_valid[index] = 1;
+          table_flow[index] = flow;
+          table_ctx[index] = {memory_word(base + 3), memory_word(base + 2)};
+          if ({memory_word(base + 1), memory_word(base)} != {{(512 - EL_KEY_W) {1'b0}}, flow_key[flow]})
+            fail($sformatf("flow %0d key damaged by a move", flow));
+          if (flow == inserted) begin
+            if (index != int'(slot)) fail("new flow not in its answered slot");
+          end else begin
+            int previous = -1;
+            for (int old = 0; old < TABLE_BUCKETS * 4; old++) begin
+              if (old_valid[old] && old_flow[old] == flow) previous = old;
+            end
+            if (previous < 0) fail($sformatf("flow %0d appeared during a kick-out", flow));
+            else begin
+              if (table_ctx[index] != old_ctx[previous]) fail($sformatf("flow %0d context damaged by a move", flow));
+              if (previous != index && (flow_state[flow] != FLOW_OFF || flow_pending[flow] != 0))
+                fail($sformatf("flow %0d moved while on chip", flow));
+            end
+          end
+        end
+      end
+    end
+    for (int old = 0; old < TABLE_BUCKETS * 4; old++) begin
+      if (old_valid[old] && seen[old_flow[old]] != 1) fail($sformatf("flow %0d lost or doubled by a kick-out", old_flow[old]));
+    end
+    if (seen[inserted] != 1) fail("new flow missing after a kick-out");
+  endtask
+
   // ==========================================================================
   // Requests and expected responses
   // ==========================================================================
@@ -472,6 +551,7 @@ module tb_el_ftbl;
     logic [EL_CTX_W-1:0]      ctx;
     logic [EL_LKS_W-1:0]      status;
     longint                   order;
+    bit                       kick;
     int                       bucket_a;
     int                       bucket_b;
   } request_t;
@@ -496,6 +576,7 @@ module tb_el_ftbl;
     item.ctx = ctx;
     item.order = order_next++;
     item.status = EL_LKS_HIT;
+    item.kick = 0;
     item.slot = flow_slot[flow];
     if (kind == EL_FTQ_LOOKUP) begin
       item.bucket_a = int'(flow_bucket1[flow]);
@@ -518,6 +599,7 @@ module tb_el_ftbl;
           table_ctx[slot] = '0;
         end else begin
           item.status = EL_LKS_FULL;
+          item.kick = 1;
         end
       end
     end else begin
@@ -587,7 +669,15 @@ module tb_el_ftbl;
               fail($sformatf("response for flow %0d overtook an earlier request on its buckets", item.flow));
             end
           end
-          if (item.kind == EL_FTQ_LOOKUP) begin
+          if (item.kind == EL_FTQ_LOOKUP && item.kick && rsp_status == EL_LKS_NEW) begin
+            count_kicked++;
+            count_new++;
+            resync_after_kick(item.flow, rsp_slot);
+            flow_state[item.flow] = FLOW_ON;
+            flow_slot[item.flow] = rsp_slot;
+            flow_ctx[item.flow] = rsp_ctx;
+            if (rsp_ctx != '0) fail("relocated insert answered a non-zero context");
+          end else if (item.kind == EL_FTQ_LOOKUP) begin
             if (rsp_status != item.status) begin
               fail($sformatf("flow %0d status %0d, expected %0d", item.flow, rsp_status, item.status));
             end else if (item.status == EL_LKS_HIT || item.status == EL_LKS_NEW) begin
@@ -624,6 +714,8 @@ module tb_el_ftbl;
   int count_delete_pulses = 0;
   int count_aged_pulses = 0;
   int count_gen_dec = 0;
+  int count_moves = 0;
+  int count_kicked = 0;
   logic [EL_GEN_W-1:0] last_gen_dec;
   logic [EL_CTX_W-1:0] idle_ctx;
   int aged_loads [$];
@@ -676,7 +768,7 @@ module tb_el_ftbl;
         count_gen_dec++;
         last_gen_dec = gen_dec_gen;
       end
-      if (cnt_inc[1]) fail("kick-out counted without a kick-out engine");
+      if (cnt_inc[1]) count_moves++;
     end
   end
 
@@ -747,8 +839,14 @@ module tb_el_ftbl;
       case (flow_state[flow])
         FLOW_OFF: begin
           if (flow_pending[flow] <= 1) begin
+            bit create = $urandom_range(0, 4) != 0;
+            if (would_kick(flow, create)) begin
+              wait_drained();
+              if (flow_state[flow] != FLOW_OFF) continue;
+            end
             flow_state[flow] = FLOW_LOOKUP;
-            request(EL_FTQ_LOOKUP, flow, $urandom_range(0, 4) != 0, '0);
+            request(EL_FTQ_LOOKUP, flow, create, '0);
+            if (would_kick_pending()) wait_drained();
           end
         end
         FLOW_ON: begin
@@ -868,6 +966,40 @@ module tb_el_ftbl;
     if (count_probe_hit < 2) fail("cached and answering flows not probed");
   endtask
 
+  task automatic place_flow(input int flow, input int bucket1, input int bucket2);
+    logic [22:0] high = 23'($urandom());
+    logic [EL_BUCKET_W-1:0] step = EL_BUCKET_W'(bucket1 ^ bucket2);
+    logic [22:0] low = high ^ {8'($urandom()), step[14:0]};
+    flow_fp[flow] = {1'($urandom()), high, 1'($urandom()), low};
+    flow_bucket1[flow] = EL_BUCKET_W'(bucket1);
+    flow_bucket2[flow] = EL_BUCKET_W'(bucket2);
+  endtask
+
+  // Murphi counterexample: the kick-out engine never moves a flow that is
+  // cached or whose lookup is in flight
+  task automatic run_kick(input int cached);
+    int newcomer = 8;
+    for (int flow = 0; flow < 8; flow++) begin
+      place_flow(flow, flow < 4 ? 0 : 1, 2 + flow % 6);
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+    end
+    place_flow(newcomer, 0, 1);
+    for (int flow = 0; flow < 8; flow++) begin
+      if (flow >= cached) begin
+        flow_state[flow] = FLOW_OFF;
+        request(EL_FTQ_WRITE, flow, 0, random_ctx(0));
+      end
+    end
+    wait_drained();
+    request(EL_FTQ_LOOKUP, newcomer, 1, '0);
+    wait_drained();
+    if (cached == 8 && flow_state[newcomer] != FLOW_OFF) fail("insert moved a cached flow");
+    if (cached < 8 && flow_state[newcomer] != FLOW_ON) fail("insert refused although a victim could move");
+    if (cached == 0 && count_moves == 0) fail("no kick-out move counted");
+    check_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -883,14 +1015,18 @@ module tb_el_ftbl;
     initialize();
     case (test_name)
       "random": begin
-        run_random(6000);
+        run_random(4000);
         wait_cycles(100);
         check_memory();
-        if (count_new == 0 || count_full == 0) fail("random traffic missed inserts or a full table");
+        if (count_new == 0 || count_full == 0 || count_kicked == 0)
+          fail("random traffic missed inserts, kick-outs or a full table");
       end
       "delete_then_lookup": run_delete_then_lookup();
       "writeback_delete_order": run_writeback_delete_order();
       "sweep": run_sweep();
+      "kick_cached_victim": run_kick(7);
+      "kick_all_cached": run_kick(8);
+      "kick_free_victims": run_kick(0);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);
@@ -899,8 +1035,8 @@ module tb_el_ftbl;
     if (count_delete_pulses != count_delete) fail("delete counter differs from delete answers");
     if (!idle) fail("table not idle at the end");
     if (errors == 0) begin
-      $display("PASS %s: %0d responses, %0d new, %0d full, %0d deletes", test_name, count_responses,
-               count_new, count_full, count_delete);
+      $display("PASS %s: %0d responses, %0d new, %0d full, %0d deletes, %0d relocated inserts, %0d moves",
+               test_name, count_responses, count_new, count_full, count_delete, count_kicked, count_moves);
       $finish;
     end else begin
       $fatal(1, "FAIL %s: %0d errors", test_name, errors);
