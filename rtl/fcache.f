@@ -1,5 +1,6 @@
 rtl/fcache/el_fcache_issue.v
 rtl/fcache/el_fcache_own.v
+rtl/fcache/el_fcache_decide.v
 rtl/fcache/el_fcache_pipe.v
 rtl/fcache/el_fcache_ctx.v
 rtl/fcache/el_fcache_sweep.v

@@ -1,0 +1,844 @@
+// ============================================================================
+// el_fcache_decide.v : lookup pipeline decision stage
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_decide (
+    // operation in L2 and its reads
+    input wire                           l2_valid,
+    input wire [           EL_FCP_W-1:0] l2_op,
+    input wire [        EL_FC_SET_W-1:0] tag_view,
+    input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
+
+    // miss-entry key sources
+    input wire                    l3_mkey_we,
+    input wire [EL_FC_MISS_W-1:0] l3_mkey_index,
+    input wire [    EL_KEY_W-1:0] l3_mkey,
+    input wire                    prev_mkey_valid,
+    input wire [EL_FC_MISS_W-1:0] prev_mkey_index,
+    input wire [    EL_KEY_W-1:0] prev_mkey,
+    input wire                    l2_mkey_valid,
+    input wire [EL_FC_MISS_W-1:0] l2_mkey_index,
+    input wire [    EL_KEY_W-1:0] mkey_rdata,
+
+    // owner, victim and node views
+    input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
+    input wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
+    input wire [   EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
+    input wire [     EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
+    input wire [      EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
+    input wire [               EL_FC_OWNERS-1:0] view_new,
+    input wire [               EL_FC_OWNERS-1:0] view_vv,
+    input wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim,
+    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
+    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
+    input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
+    input wire [            EL_FC_VICTIMS*2-1:0] vview_state,
+    input wire [      EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
+    input wire [    EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
+    input wire [     EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
+    input wire [              EL_FC_VICTIMS-1:0] vview_lent,
+    input wire [                EL_FC_NODES-1:0] node_free_view,
+    input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
+    input wire [             EL_FC_DELETE_W-1:0] delete_view,
+    input wire [               EL_FC_MISSES-1:0] miss_lent_view,
+
+    // decided writes
+    output reg                      d_tag_we,
+    output reg [   EL_FC_SET_W-1:0] d_tag,
+    output reg                      d_key_we,
+    output reg [   EL_FC_WAY_W-1:0] d_key_way,
+    output reg [      EL_KEY_W-1:0] d_key,
+    output reg                      d_own_we,
+    output reg [ EL_FC_OWNER_W-1:0] d_own,
+    output reg [      EL_FCM_W-1:0] d_own_state,
+    output reg [       EL_FP_W-1:0] d_own_fp,
+    output reg [   EL_FC_WAY_W-1:0] d_own_way,
+    output reg [     EL_SLOT_W-1:0] d_own_slot,
+    output reg [      EL_LKS_W-1:0] d_own_status,
+    output reg                      d_own_new,
+    output reg                      d_own_vv,
+    output reg [EL_FC_VICTIM_W-1:0] d_own_victim,
+    output reg [  EL_FC_NODE_W-1:0] d_own_head,
+    output reg [  EL_FC_NODE_W-1:0] d_own_tail,
+    output reg [ EL_FC_COUNT_W-1:0] d_own_count,
+    output reg                      d_own_due,
+    output reg                      d_mkey_we,
+    output reg                      d_vic_we,
+    output reg [EL_FC_VICTIM_W-1:0] d_vic,
+    output reg [               1:0] d_vic_state,
+    output reg [       EL_FP_W-1:0] d_vic_fp,
+    output reg [     EL_SLOT_W-1:0] d_vic_slot,
+    output reg [      EL_KEY_W-1:0] d_vic_key,
+    output reg                      d_vic_lend,
+    output reg                      d_push,
+    output reg [  EL_FC_NODE_W-1:0] d_push_node,
+    output reg                      d_link,
+    output reg [  EL_FC_NODE_W-1:0] d_link_node,
+    output reg                      d_pop,
+    output reg [  EL_FC_NODE_W-1:0] d_pop_node,
+    output reg                      d_cmd,
+    output reg [      EL_FCQ_W-1:0] d_cmd_data,
+    output reg                      d_cmd_pool,
+    output reg                      d_req,
+    output reg [      EL_FCF_W-1:0] d_req_data,
+    output reg                      d_probe,
+    output reg                      d_probe_hit,
+    output reg [               2:0] d_cnt,
+    output reg                      d_due_set,
+    output reg                      d_due_victim,
+    output reg                      d_del_inc,
+    output reg                      d_del_dec
+);
+
+  // ==========================================================================
+  // Operation fields
+  // ==========================================================================
+  wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
+  wire [EL_FC_WAY_W-1:0] l2_way = l2_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
+  wire [EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
+  wire [EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
+  wire [EL_LKS_W-1:0] l2_status = l2_op[EL_FCP_STATUS_LSB+:EL_LKS_W];
+  wire [EL_SLOT_W-1:0] l2_slot = l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W];
+  wire [EL_FC_VICTIM_W-1:0] l2_victim = l2_op[EL_FCP_VICTIM_LSB+:EL_FC_VICTIM_W];
+  wire [EL_PKT_W-1:0] l2_pkt = l2_op[EL_FCP_PKT_LSB+:EL_PKT_W];
+  wire [EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
+  wire [EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
+  wire [EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
+
+  reg [EL_KEY_W-1:0] key_way[0:EL_FC_WAYS-1];
+  integer unpack_index;
+  always @* begin
+    for (unpack_index = 0; unpack_index < EL_FC_WAYS; unpack_index = unpack_index + 1) begin
+      key_way[unpack_index] = key_view[unpack_index*EL_KEY_W+:EL_KEY_W];
+    end
+  end
+
+  function automatic [2*EL_FC_WAYS-1:0] rank_touch(input [2*EL_FC_WAYS-1:0] ranks,
+                                                   input [EL_FC_WAY_W-1:0] way);
+    integer rank_index;
+    reg [1:0] rank_old;
+    begin
+      rank_old = ranks[way*2+:2];
+      for (rank_index = 0; rank_index < EL_FC_WAYS; rank_index = rank_index + 1) begin
+        if (rank_index == {30'd0, way}) rank_touch[rank_index*2+:2] = 2'd0;
+        else if (ranks[rank_index*2+:2] < rank_old)
+          rank_touch[rank_index*2+:2] = ranks[rank_index*2+:2] + 2'd1;
+        else rank_touch[rank_index*2+:2] = ranks[rank_index*2+:2];
+      end
+    end
+  endfunction
+
+  // key of miss entry index as seen in L2: known, and its value
+  function automatic mkey_known(input [EL_FC_MISS_W-1:0] index);
+    mkey_known = (l3_mkey_we && (l3_mkey_index == index)) ||
+        (prev_mkey_valid && (prev_mkey_index == index)) ||
+        (l2_mkey_valid && (l2_mkey_index == index));
+  endfunction
+
+  function automatic [EL_KEY_W-1:0] mkey_value(input [EL_FC_MISS_W-1:0] index);
+    if (l3_mkey_we && (l3_mkey_index == index)) mkey_value = l3_mkey;
+    else if (prev_mkey_valid && (prev_mkey_index == index)) mkey_value = prev_mkey;
+    else mkey_value = mkey_rdata;
+  endfunction
+
+  // ==========================================================================
+  // L2 decision: way fields of the tag view
+  // ==========================================================================
+  reg [EL_FC_WAYS-1:0] t_valid;
+  reg [EL_FC_WAYS-1:0] t_parked;
+  reg [EL_FC_WAYS-1:0] t_closing;
+  reg [EL_FC_WAYS-1:0] t_deleting;
+  reg [EL_FC_WAYS-1:0] t_attached;
+  reg [EL_FC_OWNER_W-1:0] t_owner[0:EL_FC_WAYS-1];
+  reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
+  reg [EL_SLOT_W-1:0] t_slot[0:EL_FC_WAYS-1];
+  reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
+  wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
+
+  reg [EL_FC_WAYS-1:0] way_fp_match;
+  reg [EL_FC_WAYS-1:0] way_key_match;
+  reg [EL_FC_WAYS-1:0] way_candidate;
+  integer way_index;
+  reg [EL_FCT_W-1:0] way_word;
+  always @* begin
+    for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin
+      way_word = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
+      t_valid[way_index] = way_word[EL_FCT_VALID];
+      t_parked[way_index] = way_word[EL_FCT_PARKED];
+      t_closing[way_index] = way_word[EL_FCT_CLOSING];
+      t_deleting[way_index] = way_word[EL_FCT_DELETING];
+      t_attached[way_index] = way_word[EL_FCT_ATTACHED];
+      t_owner[way_index] = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
+      t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
+      t_slot[way_index] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
+      t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
+      way_fp_match[way_index] = t_valid[way_index] && !t_deleting[way_index] &&
+          (t_fp[way_index] == l2_fp_hi);
+      way_key_match[way_index] = key_way[way_index] == l2_key;
+      way_candidate[way_index] = t_valid[way_index] && !t_parked[way_index] &&
+          !t_closing[way_index] && !t_deleting[way_index] && !t_attached[way_index] &&
+          (t_pins[way_index] == {EL_FC_PINS_W{1'b0}});
+    end
+  end
+
+  // ==========================================================================
+  // L2 decision: matches and free entries
+  // ==========================================================================
+  wire    [ EL_FC_WAYS-1:0] hit_vector = way_fp_match & way_key_match;
+  wire                      way_collision = |(way_fp_match & ~way_key_match);
+
+  reg     [EL_FC_WAY_W-1:0] hit_way;
+  reg     [EL_FC_WAY_W-1:0] free_way;
+  reg                       free_way_found;
+  reg     [EL_FC_WAY_W-1:0] evict_way;
+  reg                       evict_found;
+  reg     [            1:0] evict_rank;
+  integer                   scan_way;
+  always @* begin
+    hit_way        = {EL_FC_WAY_W{1'b0}};
+    free_way       = {EL_FC_WAY_W{1'b0}};
+    free_way_found = 1'b0;
+    evict_way      = {EL_FC_WAY_W{1'b0}};
+    evict_found    = 1'b0;
+    evict_rank     = 2'd0;
+    for (scan_way = EL_FC_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
+      if (hit_vector[scan_way]) hit_way = scan_way[EL_FC_WAY_W-1:0];
+      if (!t_valid[scan_way]) begin
+        free_way       = scan_way[EL_FC_WAY_W-1:0];
+        free_way_found = 1'b1;
+      end
+    end
+    for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
+      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank))) begin
+        evict_way   = scan_way[EL_FC_WAY_W-1:0];
+        evict_found = 1'b1;
+        evict_rank  = t_ranks[scan_way*2+:2];
+      end
+    end
+  end
+
+  // miss entries holding the fingerprint
+  reg     [ EL_FC_MISSES-1:0] miss_match;
+  reg     [ EL_FC_MISS_W-1:0] miss_match_index;
+  reg     [ EL_FC_MISS_W-1:0] free_miss;
+  reg     [EL_FC_OWNER_W-1:0] free_park;
+  reg                         owner_fp_hit;
+  integer                     scan_owner;
+  reg     [     EL_FCM_W-1:0] scan_state;
+  always @* begin
+    miss_match_index = {EL_FC_MISS_W{1'b0}};
+    free_miss        = {EL_FC_MISS_W{1'b0}};
+    free_park        = EL_FC_MISSES[EL_FC_OWNER_W-1:0];
+    owner_fp_hit     = 1'b0;
+    for (scan_owner = EL_FC_OWNERS - 1; scan_owner >= 0; scan_owner = scan_owner - 1) begin
+      scan_state = view_state[scan_owner*EL_FCM_W+:EL_FCM_W];
+      if ((scan_state != EL_FCM_FREE) && (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp))
+        owner_fp_hit = 1'b1;
+      if (scan_owner < EL_FC_MISSES) begin
+        miss_match[scan_owner] = ((scan_state == EL_FCM_WAIT) || (scan_state == EL_FCM_HELD) ||
+                                  (scan_state == EL_FCM_NOFLOW)) &&
+            (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp);
+        if (miss_match[scan_owner]) miss_match_index = scan_owner[EL_FC_MISS_W-1:0];
+        if ((scan_state == EL_FCM_FREE) && !miss_lent_view[scan_owner])
+          free_miss = scan_owner[EL_FC_MISS_W-1:0];
+      end else if (scan_state == EL_FCM_FREE) begin
+        free_park = scan_owner[EL_FC_OWNER_W-1:0];
+      end
+    end
+  end
+
+  wire miss_key_equal = mkey_known(miss_match_index) && (mkey_value(miss_match_index) == l2_key);
+
+  // victim buffer
+  reg [EL_FC_VICTIMS-1:0] victim_match;
+  reg [EL_FC_VICTIM_W-1:0] victim_match_index;
+  reg [EL_FC_VICTIM_W-1:0] free_victim;
+  reg free_victim_found;
+  reg victim_slot_hit;
+  integer scan_victim;
+  always @* begin
+    victim_match_index = {EL_FC_VICTIM_W{1'b0}};
+    free_victim        = {EL_FC_VICTIM_W{1'b0}};
+    free_victim_found  = 1'b0;
+    victim_slot_hit    = 1'b0;
+    for (scan_victim = EL_FC_VICTIMS - 1; scan_victim >= 0; scan_victim = scan_victim - 1) begin
+      victim_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
+          (vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp) &&
+          (vview_key[scan_victim*EL_KEY_W+:EL_KEY_W] == l2_key);
+      if (victim_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
+      if ((vview_state[scan_victim*2+:2] == EL_FCV_FREE) && !vview_lent[scan_victim]) begin
+        free_victim       = scan_victim[EL_FC_VICTIM_W-1:0];
+        free_victim_found = 1'b1;
+      end
+      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) &&
+          (vview_slot[scan_victim*EL_SLOT_W+:EL_SLOT_W] == l2_slot))
+        victim_slot_hit = 1'b1;
+    end
+  end
+
+  // wait-list node
+  reg [EL_FC_NODE_W-1:0] free_node;
+  integer scan_node;
+  always @* begin
+    free_node = {EL_FC_NODE_W{1'b0}};
+    for (scan_node = EL_FC_NODES - 1; scan_node >= 0; scan_node = scan_node - 1) begin
+      if (node_free_view[scan_node]) free_node = scan_node[EL_FC_NODE_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // L2 decision: records
+  // ==========================================================================
+  function automatic [EL_FCQ_W-1:0] make_cmd(
+      input [EL_FCC_W-1:0] kind, input [EL_FLOW_W-1:0] flow, input [EL_LKS_W-1:0] status,
+      input [EL_PKT_W-1:0] pkt, input evict, input [EL_FC_VICTIM_W-1:0] victim, input from_victim,
+      input [EL_FC_MISS_W-1:0] source, input [EL_SLOT_W-1:0] slot, input [EL_FC_FP_HI_W-1:0] fp_hi);
+    begin
+      make_cmd = {EL_FCQ_W{1'b0}};
+      make_cmd[EL_FCQ_KIND_LSB+:EL_FCC_W] = kind;
+      make_cmd[EL_FCQ_FLOW_LSB+:EL_FLOW_W] = flow;
+      make_cmd[EL_FCQ_STATUS_LSB+:EL_LKS_W] = status;
+      make_cmd[EL_FCQ_PKT_LSB+:EL_PKT_W] = pkt;
+      make_cmd[EL_FCQ_EVICT] = evict;
+      make_cmd[EL_FCQ_VICTIM_LSB+:EL_FC_VICTIM_W] = victim;
+      make_cmd[EL_FCQ_FROM_VICT] = from_victim;
+      make_cmd[EL_FCQ_SRC_LSB+:EL_FC_MISS_W] = source;
+      make_cmd[EL_FCQ_SLOT_LSB+:EL_SLOT_W] = slot;
+      make_cmd[EL_FCQ_FP_LSB+:EL_FC_FP_HI_W] = fp_hi;
+    end
+  endfunction
+
+  function automatic [EL_FCF_W-1:0] make_req(input [EL_FTQ_KIND_W-1:0] kind,
+                                             input [EL_FTQ_TAG_W-1:0] tag, input [EL_FP_W-1:0] fp,
+                                             input [EL_SLOT_W-1:0] slot);
+    begin
+      make_req = {EL_FCF_W{1'b0}};
+      make_req[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = kind;
+      make_req[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = tag;
+      make_req[EL_FCF_FP_LSB+:EL_FP_W] = fp;
+      make_req[EL_FCF_SLOT_LSB+:EL_SLOT_W] = slot;
+    end
+  endfunction
+
+  // target owner of the operation
+  reg  [ EL_FC_OWNER_W-1:0] target;
+  wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
+  wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
+  wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
+  wire [     EL_SLOT_W-1:0] tgt_slot = view_slot[target*EL_SLOT_W+:EL_SLOT_W];
+  wire [      EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
+  wire                      tgt_new = view_new[target];
+  wire                      tgt_vv = view_vv[target];
+  wire [EL_FC_VICTIM_W-1:0] tgt_victim = view_victim[target*EL_FC_VICTIM_W+:EL_FC_VICTIM_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
+  wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
+
+  always @* begin
+    case (l2_kind)
+      EL_FCO_LOOKUP: begin
+        if (|hit_vector) target = t_owner[hit_way];
+        else if (|miss_match) target = {1'b0, miss_match_index};
+        else target = {1'b0, free_miss};
+      end
+      EL_FCO_TIMER: target = t_owner[l2_way];
+      EL_FCO_PORT: begin
+        if ((l2_portop == EL_FCOP_PARK) && !t_attached[l2_way]) target = free_park;
+        else target = t_owner[l2_way];
+      end
+      default: target = l2_owner;
+    endcase
+  end
+
+  // ==========================================================================
+  // L2 decision
+  // ==========================================================================
+  reg [EL_FC_WAYS-1:0] n_valid;
+  reg [EL_FC_WAYS-1:0] n_parked;
+  reg [EL_FC_WAYS-1:0] n_closing;
+  reg [EL_FC_WAYS-1:0] n_deleting;
+  reg [EL_FC_WAYS-1:0] n_attached;
+  reg [EL_FC_OWNER_W-1:0] n_owner[0:EL_FC_WAYS-1];
+  reg [EL_FC_FP_HI_W-1:0] n_fp[0:EL_FC_WAYS-1];
+  reg [EL_SLOT_W-1:0] n_slot[0:EL_FC_WAYS-1];
+  reg [EL_FC_PINS_W-1:0] n_pins[0:EL_FC_WAYS-1];
+  reg [2*EL_FC_WAYS-1:0] n_ranks;
+
+  reg [EL_FLOW_W-1:0] l2_handle;
+  reg [EL_FC_WAY_W-1:0] install_way;
+  reg install_evict;
+  reg install_ok;
+  reg [EL_SLOT_W-1:0] install_slot;
+  reg install_new;
+  reg delete_ok;
+  integer build_way;
+
+  // push the operation's record onto the target owner's list
+  task automatic list_push;
+    begin
+      d_push      = 1'b1;
+      d_push_node = free_node;
+      d_link      = tgt_count != {EL_FC_COUNT_W{1'b0}};
+      d_link_node = tgt_tail;
+      d_own_we    = 1'b1;
+      d_own_head  = (tgt_count == {EL_FC_COUNT_W{1'b0}}) ? free_node : tgt_head;
+      d_own_tail  = free_node;
+      d_own_count = tgt_count + 1'b1;
+    end
+  endtask
+
+  always @* begin
+    // defaults: nothing written
+    for (build_way = 0; build_way < EL_FC_WAYS; build_way = build_way + 1) begin
+      n_valid[build_way]    = t_valid[build_way];
+      n_parked[build_way]   = t_parked[build_way];
+      n_closing[build_way]  = t_closing[build_way];
+      n_deleting[build_way] = t_deleting[build_way];
+      n_attached[build_way] = t_attached[build_way];
+      n_owner[build_way]    = t_owner[build_way];
+      n_fp[build_way]       = t_fp[build_way];
+      n_slot[build_way]     = t_slot[build_way];
+      n_pins[build_way]     = t_pins[build_way];
+    end
+    n_ranks       = t_ranks;
+    d_tag_we      = 1'b0;
+    d_key_we      = 1'b0;
+    d_key_way     = {EL_FC_WAY_W{1'b0}};
+    d_key         = mkey_value(l2_owner[EL_FC_MISS_W-1:0]);
+    d_own_we      = 1'b0;
+    d_own         = target;
+    d_own_state   = tgt_state;
+    d_own_fp      = tgt_fp;
+    d_own_way     = tgt_way;
+    d_own_slot    = tgt_slot;
+    d_own_status  = tgt_status;
+    d_own_new     = tgt_new;
+    d_own_vv      = tgt_vv;
+    d_own_victim  = tgt_victim;
+    d_own_head    = tgt_head;
+    d_own_tail    = tgt_tail;
+    d_own_count   = tgt_count;
+    d_own_due     = 1'b0;
+    d_mkey_we     = 1'b0;
+    d_vic_we      = 1'b0;
+    d_vic         = free_victim;
+    d_vic_state   = EL_FCV_FREE;
+    d_vic_fp      = l2_fp;
+    d_vic_slot    = l2_slot;
+    d_vic_key     = l2_key;
+    d_vic_lend    = 1'b0;
+    d_push        = 1'b0;
+    d_push_node   = free_node;
+    d_link        = 1'b0;
+    d_link_node   = tgt_tail;
+    d_pop         = 1'b0;
+    d_pop_node    = tgt_head;
+    d_cmd         = 1'b0;
+    d_cmd_data    = {EL_FCQ_W{1'b0}};
+    d_cmd_pool    = 1'b0;
+    d_req         = 1'b0;
+    d_req_data    = {EL_FCF_W{1'b0}};
+    d_probe       = 1'b0;
+    d_probe_hit   = 1'b0;
+    d_cnt         = 3'd0;
+    d_due_set     = 1'b0;
+    d_due_victim  = 1'b0;
+    d_del_inc     = 1'b0;
+    d_del_dec     = 1'b0;
+    install_ok    = 1'b0;
+    install_evict = 1'b0;
+    install_way   = free_way;
+    install_slot  = l2_slot;
+    install_new   = l2_status == EL_LKS_NEW;
+    l2_handle     = {l2_set, l2_way};
+
+    case (l2_kind)
+      // ----------------------------------------------------------------------
+      // Packet lookup
+      // ----------------------------------------------------------------------
+      EL_FCO_LOOKUP: begin
+        if (|hit_vector) begin
+          d_cnt[0]  = 1'b1;
+          l2_handle = {l2_set, hit_way};
+          if (t_parked[hit_way] || t_attached[hit_way]) begin
+            list_push();
+          end else begin
+            d_tag_we = 1'b1;
+            n_pins[hit_way] = t_pins[hit_way] + 1'b1;
+            n_ranks = rank_touch(t_ranks, hit_way);
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
+                                  5'd0, 25'd0, 39'd0);
+          end
+        end else if (way_collision || ((|miss_match) && !miss_key_equal)) begin
+          // fingerprint on chip with another key: refused like a table collision
+          d_cnt[1] = 1'b1;
+          d_cmd = 1'b1;
+          d_cmd_data = make_cmd(
+            EL_FCC_DELIVER,
+            {EL_FLOW_W{1'b0}},
+            EL_LKS_FULL,
+            l2_pkt,
+            1'b0,
+            2'd0,
+            1'b0,
+            5'd0,
+            25'd0,
+            39'd0
+          );
+        end else if (|miss_match) begin
+          d_cnt[1] = 1'b1;
+          list_push();
+        end else begin
+          d_cnt[1] = 1'b1;
+          list_push();
+          d_mkey_we   = 1'b1;
+          d_own_fp    = l2_fp;
+          d_own_way   = {EL_FC_WAY_W{1'b0}};
+          d_own_new   = 1'b0;
+          d_own_head  = free_node;
+          d_own_tail  = free_node;
+          d_own_count = {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1};
+          d_link      = 1'b0;
+          if (|victim_match) begin
+            // take the context back from the victim buffer
+            d_own_state = EL_FCM_HELD;
+            d_own_slot = vview_slot[victim_match_index*EL_SLOT_W+:EL_SLOT_W];
+            d_own_status = EL_LKS_HIT;
+            d_own_vv = 1'b0;
+            d_own_victim = victim_match_index;
+            d_own_due = 1'b1;
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(
+              EL_FCC_COPY,
+              {EL_FLOW_W{1'b0}},
+              EL_LKS_HIT,
+              l2_pkt,
+              1'b0,
+              victim_match_index,
+              1'b0,
+              free_miss,
+              25'd0,
+              39'd0
+            );
+            d_vic_we = 1'b1;
+            d_vic = victim_match_index;
+            d_vic_state = EL_FCV_DRAINED;
+            d_vic_lend = 1'b1;
+          end else begin
+            d_own_state = EL_FCM_WAIT;
+            d_own_vv = 1'b0;
+            d_req = 1'b1;
+            d_req_data = make_req(EL_FTQ_LOOKUP, {6'd0, free_miss}, l2_fp, {EL_SLOT_W{1'b0}});
+            d_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l2_key;
+            d_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B1_LSB+:EL_BUCKET_W];
+            d_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B2_LSB+:EL_BUCKET_W];
+            d_req_data[EL_FCF_CREATE] = l2_op[EL_FCP_CREATE];
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Re-injected record on a pinned handle
+      // ----------------------------------------------------------------------
+      EL_FCO_REINJECT: begin
+        if (t_valid[l2_way]) begin
+          d_tag_we = 1'b1;
+          n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+          d_cmd = 1'b1;
+          d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
+                                5'd0, 25'd0, 39'd0);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Timer pseudo-packet from the resident sweep
+      // ----------------------------------------------------------------------
+      EL_FCO_TIMER: begin
+        if (t_valid[l2_way] && !t_deleting[l2_way] && (t_fp[l2_way] == l2_fp_hi)) begin
+          if (t_parked[l2_way] || t_attached[l2_way]) begin
+            list_push();
+          end else begin
+            d_tag_we = 1'b1;
+            n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
+                                  5'd0, 25'd0, 39'd0);
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Fill from the table and retry of a held fill
+      // ----------------------------------------------------------------------
+      EL_FCO_FILL, EL_FCO_RETRY: begin
+        if (((l2_kind == EL_FCO_FILL) && (tgt_state == EL_FCM_WAIT)) ||
+            ((l2_kind == EL_FCO_RETRY) && (tgt_state == EL_FCM_HELD))) begin
+          if (l2_kind == EL_FCO_RETRY) begin
+            install_slot = tgt_slot;
+            install_new  = tgt_new;
+          end
+          install_ok    = free_way_found || (evict_found && free_victim_found);
+          install_evict = !free_way_found;
+          install_way   = free_way_found ? free_way : evict_way;
+          d_own_we      = 1'b1;
+          if (install_ok) begin
+            l2_handle = {l2_set, install_way};
+            d_tag_we = 1'b1;
+            n_valid[install_way] = 1'b1;
+            n_parked[install_way] = 1'b0;
+            n_closing[install_way] = 1'b0;
+            n_deleting[install_way] = 1'b0;
+            n_attached[install_way] = tgt_count != {EL_FC_COUNT_W{1'b0}};
+            n_owner[install_way] = target;
+            n_fp[install_way] = tgt_fp[EL_FP_W-1:EL_CACHE_SET_W];
+            n_slot[install_way] = install_slot;
+            n_pins[install_way] = {EL_FC_PINS_W{1'b0}};
+            n_ranks = rank_touch(t_ranks, install_way);
+            d_key_we = 1'b1;
+            d_key_way = install_way;
+            d_own_state = (tgt_count != {EL_FC_COUNT_W{1'b0}}) ? EL_FCM_REPLAY : EL_FCM_FREE;
+            d_own_way = install_way;
+            d_own_new = install_new;
+            d_own_vv = 1'b0;
+            d_cmd = 1'b1;
+            d_cmd_data = make_cmd(
+              EL_FCC_INSTALL,
+              l2_handle,
+              EL_LKS_HIT,
+              l2_pkt,
+              install_evict,
+              free_victim,
+              tgt_vv,
+              tgt_vv ? {3'd0, tgt_victim} : target[EL_FC_MISS_W-1:0],
+              install_slot,
+              39'd0
+            );
+            if (install_evict) begin
+              d_cnt[2] = 1'b1;
+              d_vic_we = 1'b1;
+              d_vic = free_victim;
+              d_vic_state = EL_FCV_WRITING;
+              d_vic_fp = {t_fp[install_way], l2_set};
+              d_vic_slot = t_slot[install_way];
+              d_vic_key = key_way[install_way];
+              d_req = 1'b1;
+              d_req_data = make_req(EL_FTQ_WRITE, {9'd0, free_victim}, {t_fp[install_way], l2_set},
+                                    t_slot[install_way]);
+            end
+          end else begin
+            d_own_state = EL_FCM_HELD;
+            d_own_slot  = install_slot;
+            d_own_new   = install_new;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Lookup refused: the wait list leaves without a flow
+      // ----------------------------------------------------------------------
+      EL_FCO_REFUSE: begin
+        if (tgt_state == EL_FCM_WAIT) begin
+          d_own_we     = 1'b1;
+          d_own_state  = EL_FCM_NOFLOW;
+          d_own_status = l2_status;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Replay of the head of a wait list
+      // ----------------------------------------------------------------------
+      EL_FCO_REPLAY: begin
+        if (((tgt_state == EL_FCM_REPLAY) || (tgt_state == EL_FCM_NOFLOW)) &&
+            (tgt_count != {EL_FC_COUNT_W{1'b0}})) begin
+          d_pop       = 1'b1;
+          d_pop_node  = tgt_head;
+          d_own_we    = 1'b1;
+          d_own_head  = tgt_next;
+          d_own_count = tgt_count - 1'b1;
+          d_own_new   = 1'b0;
+          d_cmd       = 1'b1;
+          d_cmd_pool  = 1'b1;
+          if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) d_own_state = EL_FCM_FREE;
+          if (tgt_state == EL_FCM_REPLAY) begin
+            l2_handle       = {l2_set, tgt_way};
+            d_tag_we        = 1'b1;
+            n_pins[tgt_way] = t_pins[tgt_way] + 1'b1;
+            if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
+            d_cmd_data = make_cmd(
+              EL_FCC_DELIVER,
+              l2_handle,
+              tgt_new ? EL_LKS_NEW : EL_LKS_HIT,
+              l2_pkt,
+              1'b0,
+              2'd0,
+              1'b0,
+              5'd0,
+              25'd0,
+              39'd0
+            );
+          end else begin
+            d_cmd_data = make_cmd(
+              EL_FCC_DELIVER,
+              {EL_FLOW_W{1'b0}},
+              tgt_status,
+              l2_pkt,
+              1'b0,
+              2'd0,
+              1'b0,
+              5'd0,
+              25'd0,
+              39'd0
+            );
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Pin, unpin, park, unpark, close and reopen
+      // ----------------------------------------------------------------------
+      EL_FCO_PORT: begin
+        if (t_valid[l2_way]) begin
+          d_tag_we = 1'b1;
+          case (l2_portop)
+            EL_FCOP_PIN:    n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+            EL_FCOP_UNPIN: begin
+              if (t_pins[l2_way] != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = t_pins[l2_way] - 1'b1;
+            end
+            EL_FCOP_PARK: begin
+              n_parked[l2_way] = 1'b1;
+              d_own_we         = 1'b1;
+              d_own_state      = EL_FCM_PARKED;
+              if (!t_attached[l2_way]) begin
+                n_attached[l2_way] = 1'b1;
+                n_owner[l2_way]    = free_park;
+                d_own_fp           = {t_fp[l2_way], l2_set};
+                d_own_way          = l2_way;
+                d_own_new          = 1'b0;
+                d_own_vv           = 1'b0;
+                d_own_count        = {EL_FC_COUNT_W{1'b0}};
+              end
+            end
+            EL_FCOP_UNPARK: begin
+              n_parked[l2_way] = 1'b0;
+              if (t_attached[l2_way]) begin
+                d_own_we = 1'b1;
+                if (tgt_count != {EL_FC_COUNT_W{1'b0}}) begin
+                  d_own_state = EL_FCM_REPLAY;
+                  d_own_way   = l2_way;
+                end else begin
+                  d_own_state        = EL_FCM_FREE;
+                  n_attached[l2_way] = 1'b0;
+                end
+              end
+            end
+            EL_FCOP_CLOSE:  n_closing[l2_way] = 1'b1;
+            EL_FCOP_REOPEN: n_closing[l2_way] = 1'b0;
+            default:        ;
+          endcase
+          d_due_set = (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) || (l2_portop == EL_FCOP_UNPARK);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Table acknowledges
+      // ----------------------------------------------------------------------
+      EL_FCO_WRITE_ACK: begin
+        d_vic_we     = 1'b1;
+        d_vic        = l2_victim;
+        d_vic_state  = EL_FCV_FREE;
+        d_due_victim = 1'b1;
+      end
+
+      EL_FCO_DELETE_ACK: begin
+        d_tag_we           = 1'b1;
+        n_valid[l2_way]    = 1'b0;
+        n_parked[l2_way]   = 1'b0;
+        n_closing[l2_way]  = 1'b0;
+        n_deleting[l2_way] = 1'b0;
+        n_attached[l2_way] = 1'b0;
+        n_pins[l2_way]     = {EL_FC_PINS_W{1'b0}};
+        d_del_dec          = 1'b1;
+        d_due_set          = 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Probe from the table
+      // ----------------------------------------------------------------------
+      EL_FCO_PROBE: begin
+        d_probe = 1'b1;
+        d_probe_hit = owner_fp_hit || victim_slot_hit ||
+            (t_valid[0] && (t_slot[0] == l2_slot)) || (t_valid[1] && (t_slot[1] == l2_slot)) ||
+            (t_valid[2] && (t_slot[2] == l2_slot)) || (t_valid[3] && (t_slot[3] == l2_slot));
+      end
+
+      // ----------------------------------------------------------------------
+      // Resident sweep step
+      // ----------------------------------------------------------------------
+      EL_FCO_SWEEP: begin
+        if (t_valid[l2_way] && !t_deleting[l2_way] && !t_closing[l2_way]) begin
+          d_cmd = 1'b1;
+          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0, 5'd0,
+                                25'd0, t_fp[l2_way]);
+        end
+      end
+
+      default: ;
+    endcase
+
+    // A closing way without pins or waiting packets is deleted
+    delete_ok = ((l2_kind == EL_FCO_PORT) || (l2_kind == EL_FCO_SWEEP)) && n_valid[l2_way] &&
+        n_closing[l2_way] && !n_deleting[l2_way] && !n_attached[l2_way] && !n_parked[l2_way] &&
+        (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) && (delete_view < EL_FC_DELETES[EL_FC_DELETE_W-1:0]);
+    if (delete_ok) begin
+      d_tag_we = 1'b1;
+      n_deleting[l2_way] = 1'b1;
+      d_del_inc = 1'b1;
+      d_req = 1'b1;
+      d_req_data =
+          make_req(EL_FTQ_DELETE, {l2_set, l2_way}, {t_fp[l2_way], l2_set}, t_slot[l2_way]);
+    end
+
+    // set word
+    for (build_way = 0; build_way < EL_FC_WAYS; build_way = build_way + 1) begin
+      d_tag[build_way*EL_FCT_W+:EL_FCT_W] = {
+        n_pins[build_way],
+        n_slot[build_way],
+        n_fp[build_way],
+        n_owner[build_way],
+        n_attached[build_way],
+        n_deleting[build_way],
+        n_closing[build_way],
+        n_parked[build_way],
+        n_valid[build_way]
+      };
+    end
+    d_tag[EL_FC_RANK_LSB+:2*EL_FC_WAYS] = n_ranks;
+    if (!l2_valid) begin
+      d_tag_we     = 1'b0;
+      d_key_we     = 1'b0;
+      d_own_we     = 1'b0;
+      d_mkey_we    = 1'b0;
+      d_vic_we     = 1'b0;
+      d_push       = 1'b0;
+      d_link       = 1'b0;
+      d_pop        = 1'b0;
+      d_cmd        = 1'b0;
+      d_req        = 1'b0;
+      d_probe      = 1'b0;
+      d_cnt        = 3'd0;
+      d_due_set    = 1'b0;
+      d_due_victim = 1'b0;
+      d_del_inc    = 1'b0;
+      d_del_dec    = 1'b0;
+    end
+  end
+
+
+endmodule
