@@ -12,9 +12,12 @@ el_act keeps one entry per packet id in a 1R1W SRAM: the match count, the
 most severe action so far and the first four matches in stream-offset order.
 Matches and done records enter one pipeline in arrival order, with matches
 first, so every match of a packet is applied before its done record reads
-the entry. A flop bit per packet id says whether the entry holds anything,
-because RAM contents are not trusted after reset. The last write is
-forwarded to a read of the same packet in the next cycle.
+the entry. RAM contents are not trusted after reset, so the unit writes
+every entry to zero in the 2,048 cycles after reset, before it takes its
+first match, and a done record clears its entry. The last write is
+forwarded to a read of the same packet in the next cycle. Offsets within a
+frame are ordered by their low 12 bits, because a frame spans at most
+2,048 bytes of its stream.
 
 Each match reads its rule's action from the action table, a 128-word SRAM
 holding both generation slots (64 rules of 4 bits per word). Action-table

@@ -62,8 +62,9 @@ module el_act (
   wire act_res_room;
   reg  act_load_turn;
   wire act_stall_load = ald_valid && act_load_turn;
-  wire act_take_match = dfa_valid && !act_stall_load;
-  wire act_take_done = disp_valid && !dfa_valid && act_res_room;
+  wire act_init_busy;
+  wire act_take_match = dfa_valid && !act_stall_load && !act_init_busy;
+  wire act_take_done = disp_valid && !dfa_valid && act_res_room && !act_init_busy;
 
   assign dfa_ready  = act_take_match;
   assign disp_ready = act_take_done;
@@ -146,33 +147,40 @@ module el_act (
   end
 
   // ==========================================================================
-  // Entry valid bits and forwarding
+  // Entry clear and forwarding
   // ==========================================================================
-  // RAM contents are not trusted after reset, so a flop bit per packet says
-  // whether its entry holds anything. The last write is forwarded because
-  // the RAM returns old data for a read in the cycle of a write.
-  reg [PACKETS-1:0] act_entry_valid;
-  reg [ACT_ENT_W-1:0] act_last_entry;
+  // RAM contents are not trusted after reset, so every entry is written to
+  // zero before the first match is taken, and a done record clears its
+  // entry again. The last write is forwarded because the RAM returns old
+  // data for a read in the cycle of a write.
+  reg                   act_init_run;
+  reg [EL_PKT_ID_W-1:0] act_init_addr;
+  reg [  ACT_ENT_W-1:0] act_last_entry;
+  reg                   act_forward_s1;
 
-  // Both selects are looked up one stage early so that stage 1 starts from
-  // registers: the valid bit with the stage-1 write forwarded, and whether
-  // the stage-1 write is to the same packet.
-  reg act_forward_s1;
-  reg act_vbit_s1;
-  wire act_same_s0 = act_valid_s1 && (act_pkt_s1 == act_pkt_s0);
+  assign act_init_busy = act_init_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_forward_s1 <= 1'b0;
-      act_vbit_s1    <= 1'b0;
-    end else if (act_take_match || act_take_done) begin
-      act_forward_s1 <= act_same_s0;
-      act_vbit_s1    <= act_same_s0 ? act_is_match_s1 : act_entry_valid[act_pkt_s0];
+      act_init_run  <= 1'b1;
+      act_init_addr <= {EL_PKT_ID_W{1'b0}};
+    end else if (act_init_run) begin
+      act_init_addr <= act_init_addr + 1'b1;
+      if (&act_init_addr) act_init_run <= 1'b0;
     end
   end
 
-  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward_s1 ? act_last_entry :
-                                    act_vbit_s1 ? act_entry_rdata : {ACT_ENT_W{1'b0}};
+  // the select is looked up one stage early so that stage 1 starts from a
+  // register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_forward_s1 <= 1'b0;
+    end else if (act_take_match || act_take_done) begin
+      act_forward_s1 <= act_valid_s1 && (act_pkt_s1 == act_pkt_s0);
+    end
+  end
+
+  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward_s1 ? act_last_entry : act_entry_rdata;
 
   // ==========================================================================
   // Insertion of a match
@@ -249,19 +257,15 @@ module el_act (
   // Entry write and clear
   // ==========================================================================
 
-  assign act_entry_we    = act_is_match_s1;
-  assign act_entry_waddr = act_pkt_s1;
-  assign act_entry_wdata = act_match_entry;
+  assign act_entry_we    = act_valid_s1 || act_init_run;
+  assign act_entry_waddr = act_init_run ? act_init_addr : act_pkt_s1;
+  assign act_entry_wdata = act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_entry_valid <= {PACKETS{1'b0}};
-      act_last_entry  <= {ACT_ENT_W{1'b0}};
-    end else begin
-      if (act_valid_s1) begin
-        act_last_entry <= act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
-        act_entry_valid[act_pkt_s1] <= act_is_match_s1;
-      end
+      act_last_entry <= {ACT_ENT_W{1'b0}};
+    end else if (act_valid_s1) begin
+      act_last_entry <= act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
     end
   end
 
@@ -414,7 +418,7 @@ module el_act (
   // ==========================================================================
   assign cnt_inc[0] = act_take_match;
   assign cnt_inc[1] = act_verdict_fire && (res_sev != ACT_SEV_REPORT);
-  assign idle = !act_valid_s1 && !act_res_valid && !dfa_valid && !disp_valid;
+  assign idle = !act_valid_s1 && !act_res_valid && !dfa_valid && !disp_valid && !act_init_run;
 
   // stage-1 fields not used by every record kind
   /* verilator lint_off UNUSEDSIGNAL */
