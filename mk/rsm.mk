@@ -37,3 +37,5 @@ $(eval $(call rsm_test,small,+verilator+seed+28 +mode=0 +commands=1500 +blocks=2
 $(eval $(call rsm_test,fast,+verilator+seed+29 +mode=0 +commands=800 +valid=100 +ready=100))
 $(eval $(call rsm_test,reset,+verilator+seed+30 +mode=0 +commands=1200 +resets=3))
 $(eval $(call rsm_test,rate,+verilator+seed+31 +mode=0 +commands=600 +valid=100 +ready=100 +unit=1400 +flows=16 +blocks=400 +rmin=60 +rmax=60 +bmin=60 +bmax=60))
+$(eval $(call rsm_test,compare,+verilator+seed+32 +mode=7))
+$(eval $(call rsm_test,span,+verilator+seed+33 +mode=8))

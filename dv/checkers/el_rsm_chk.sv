@@ -218,9 +218,9 @@ module el_rsm_chk (
       if (init_start) begin
         started <= 1'b1;
       end
-      if (fc_op_valid && fc_op_ready) begin
-        pins <= pins + ((fc_op == EL_FCOP_PIN) ? 1 : -1);
-      end
+      // A HOLD hands its pin over; PIN and UNPIN take and give back
+      pins <= pins + ((tcp_valid && tcp_ready && (tcp_op == EL_RSOP_HOLD)) ? 1 : 0) +
+          ((fc_op_valid && fc_op_ready) ? ((fc_op == EL_FCOP_PIN) ? 1 : -1) : 0);
     end
   end
 
@@ -272,10 +272,12 @@ module el_rsm_chk (
                    ((fc_op == EL_FCOP_PIN) ? (pins == 0) : ((fc_op == EL_FCOP_UNPIN) && (pins == 1))))
   else $error("el_rsm_chk: pins not balanced");
 
-  assert property (@(posedge clk) disable iff (!rst_n) fc_valid &&
-                   (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT) |->
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |->
                    (pins == 1) && (fc_flow == fc_op_flow))
-  else $error("el_rsm_chk: re-injection without a pin on its flow");
+  else $error("el_rsm_chk: record without a pin on its flow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tcp_valid && tcp_ready |-> (pins == 0))
+  else $error("el_rsm_chk: command accepted while a pin is held");
 
   assert property (@(posedge clk) disable iff (!rst_n) pbuf_wr_valid |->
                    (pbuf_wr_bytes != 0) && (pbuf_wr_bytes <= 32) &&

@@ -35,6 +35,8 @@ localparam integer EL_TCP_AUX_CONFLICT = 37;
 localparam integer EL_TCP_AUX_ORIGIN = 38;
 // el_tcp to el_rsm: RELEASE that only compares and answers
 localparam integer EL_TCP_AUX_COMPARE = 37;
+// el_tcp to el_rsm: the other direction holds segments
+localparam integer EL_TCP_AUX_OTHER = 39;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)

@@ -4,6 +4,10 @@
 
 `include "el_defs.vh"
 `include "el_rsm_defs.vh"
+// Only the record aux bits shared with el_tcp are used
+/* verilator lint_off UNUSEDPARAM */
+`include "el_tcp_defs.vh"
+/* verilator lint_on UNUSEDPARAM */
 
 module el_rsm_ctl (
     input wire clk,
@@ -108,6 +112,13 @@ module el_rsm_ctl (
   localparam [4:0] S_FC = 5'd17;
   localparam [4:0] S_BLK_PUT = 5'd18;
   localparam [4:0] S_UNPIN = 5'd19;
+  localparam [4:0] S_SCAN_GO = 5'd20;
+  localparam [4:0] S_LOAD_INIT = 5'd21;
+  localparam [4:0] S_LOAD = 5'd22;
+  localparam [4:0] S_CMP_NEXT = 5'd23;
+  localparam [4:0] S_CMP_WAIT = 5'd24;
+  localparam [4:0] S_CMP_END = 5'd25;
+  localparam [4:0] S_ANS = 5'd26;
 
   // Counter strobes
   localparam integer CNT_HELD = 0;
@@ -132,16 +143,23 @@ module el_rsm_ctl (
   reg [EL_FLOW_W-1:0] cmd_flow;
   reg [31:0] cmd_seq;
   reg [EL_AXI_ADDR_W-1:0] list_addr;
+  reg cmd_compare;
+  reg cmd_fresh;
   reg refuse;
-  reg drop_dup;
+  reg conflict;
+  reg stored;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
+  wire cmd_check = cmd_hold || cmd_compare;
   wire cmd_dir = cmd_pkt[EL_PKT_DIR_LSB];
   wire [EL_LEN_W-1:0] cmd_len = cmd_pkt[EL_PKT_LEN_LSB+:EL_LEN_W];
   wire [EL_LEN_W-1:0] cmd_plen = cmd_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
   wire [EL_PKT_ID_W-1:0] cmd_id = cmd_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
   wire [EL_AUX_COUNT_W-1:0] tcp_count = tcp_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W];
-  wire tcp_fresh = (tcp_op == EL_RSOP_HOLD) && (tcp_count == {EL_AUX_COUNT_W{1'b0}});
+  wire tcp_compare = (tcp_op == EL_RSOP_RELEASE) && tcp_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE];
+  // A flow that holds nothing may have a list record never written
+  wire tcp_fresh = (tcp_op == EL_RSOP_HOLD) && (tcp_count == {EL_AUX_COUNT_W{1'b0}}) &&
+      !tcp_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER];
   wire tcp_fire = tcp_valid && tcp_ready;
 
   // ==========================================================================
@@ -151,8 +169,12 @@ module el_rsm_ctl (
   reg list_beat;
   reg [EL_RSM_ENT_BLOCK_W-1:0] cur_block;
 
-  wire list_dup;
   wire list_full;
+  wire list_all_held;
+  wire ovl_any;
+  wire [EL_RSM_ENT_BLOCK_W-1:0] ovl_block;
+  wire [31:0] ovl_seq;
+  wire [EL_LEN_W-1:0] ovl_plen;
   wire [EL_AUX_COUNT_W-1:0] list_count;
   wire [31:0] list_low;
   wire scan_busy;
@@ -161,7 +183,7 @@ module el_rsm_ctl (
   wire [EL_RSM_ENT_BLOCK_W-1:0] rel_block;
   wire [EL_LEN_W-1:0] rel_plen;
   wire [EL_RSM_LIST_W-1:0] list_out;
-  wire scan_start = list_beat_fire && rd_last && !cmd_hold;
+  wire scan_start = (state == S_SCAN_GO);
   wire                          rel_clear = ((state == S_PUT) && put_ready && rel_any) ||
       ((state == S_BLK_PUT) && put_ready);
 
@@ -175,13 +197,19 @@ module el_rsm_ctl (
       .cmd_dir     (cmd_dir),
       .cmd_seq     (cmd_seq),
       .cmd_plen    (cmd_plen),
+      .cmd_take    (!cmd_check),
       .cmd_all     ((cmd_op == EL_RSOP_SKIP) || (cmd_op == EL_RSOP_FREE)),
       .insert_block(cur_block),
       .eval        (state == S_EVAL),
-      .dup         (list_dup),
       .full        (list_full),
+      .all_held    (list_all_held),
       .dir_count   (list_count),
       .dir_low     (list_low),
+      .ovl_any     (ovl_any),
+      .ovl_block   (ovl_block),
+      .ovl_seq     (ovl_seq),
+      .ovl_plen    (ovl_plen),
+      .ovl_clear   (ovl_clear),
       .scan_start  (scan_start),
       .scan_busy   (scan_busy),
       .rel_any     (rel_any),
@@ -189,7 +217,7 @@ module el_rsm_ctl (
       .rel_block   (rel_block),
       .rel_plen    (rel_plen),
       .rel_clear   (rel_clear),
-      .out_insert  (cmd_hold),
+      .out_insert  (cmd_hold && stored),
       .out_record  (list_out)
   );
 
@@ -240,8 +268,12 @@ module el_rsm_ctl (
   wire [BW-1:0] wr_rest = hold_beats - wr_beat;
   wire [BW-1:0] wr_len = (wr_rest > BURST_BEATS) ? BURST_BEATS : wr_rest;
   wire copy_on = (state == S_COPY);
-  wire           copy_rd_valid = copy_on && hdr_pushed && (rd_word != frame_words) && rd_known &&
-      ((buf_count + rd_open) < BUF_DEPTH);
+  wire load_on = (state == S_LOAD);
+  wire pb_on = copy_on || load_on;
+  // A load writes the frame store, which always has room
+  wire           copy_rd_valid = pb_on && (hdr_pushed || load_on) && (rd_word != frame_words) &&
+      rd_known && (load_on || ((buf_count + rd_open) < BUF_DEPTH));
+  wire load_done = load_on && (rd_word == frame_words) && (rd_open == {CW{1'b0}});
   wire rd_fire = copy_rd_valid && pbuf_rd_ready;
   wire rsp_word0 = pbuf_rsp_valid && (pbuf_rsp_tag == {EL_PRD_TAG_W{1'b0}});
   wire copy_wq_valid = copy_on && !wr_busy && (wr_beat != hold_beats) && (buf_count >= wr_len);
@@ -279,7 +311,7 @@ module el_rsm_ctl (
       wr_burst   <= {BW{1'b0}};
       wr_busy    <= 1'b0;
       wr_left    <= {EL_AXI_LEN_W{1'b0}};
-    end else if (state == S_ALLOC) begin
+    end else if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
       hdr_pushed <= 1'b0;
       rd_word    <= {BW{1'b0}};
       rd_known   <= 1'b1;
@@ -287,8 +319,8 @@ module el_rsm_ctl (
       rd_open    <= {CW{1'b0}};
       wr_beat    <= {BW{1'b0}};
       wr_busy    <= 1'b0;
-    end else if (copy_on) begin
-      hdr_pushed <= hdr_pushed || buf_in_ready;
+    end else if (pb_on) begin
+      hdr_pushed <= hdr_pushed || (copy_on && buf_in_ready);
       rd_open <= rd_open + {{(CW - 1) {1'b0}}, rd_fire} - {{(CW - 1) {1'b0}}, pbuf_rsp_valid};
       if (rd_fire) begin
         rd_word <= rd_word + 1'b1;
@@ -321,9 +353,9 @@ module el_rsm_ctl (
   end
 
   always @(posedge clk) begin
-    if (state == S_ALLOC) begin
+    if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
       rd_cell <= cmd_id;
-    end else if (copy_on) begin
+    end else if (pb_on) begin
       if (rd_fire && rd_word[0]) begin
         rd_cell <= next_known ? next_cell : pbuf_rsp_next;
       end else if (rsp_word0 && !rd_known) begin
@@ -449,27 +481,69 @@ module el_rsm_ctl (
   assign buf_out_ready = copy_w_fire || out_pop;
 
   // ==========================================================================
+  // Overlap compare
+  // ==========================================================================
+  wire cmp_start = (state == S_CMP_NEXT) && ovl_any && !cmp_differ;
+  wire cmp_busy;
+  wire cmp_differ;
+  wire cmp_rq_valid;
+  wire [EL_AXI_ADDR_W-1:0] cmp_rq_addr;
+  wire [EL_AXI_LEN_W-1:0] cmp_rq_len;
+  wire ovl_clear = (state == S_CMP_WAIT) && !cmp_busy;
+
+  el_rsm_cmp u_cmp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_block_base(cfg_block_base),
+      .load_start    (state == S_LOAD_INIT),
+      .load_valid    (load_on && pbuf_rsp_valid),
+      .load_data     (pbuf_rsp_data),
+      .seg_seq       (cmd_pkt[EL_PKT_SEQ_LSB+:32]),
+      .seg_plen      (cmd_plen),
+      .seg_poff      (cmd_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
+      .start         (cmp_start),
+      .ent_block     (ovl_block),
+      .ent_seq       (ovl_seq),
+      .ent_plen      (ovl_plen),
+      .busy          (cmp_busy),
+      .differ        (cmp_differ),
+      .rq_valid      (cmp_rq_valid),
+      .rq_ready      (rq_ready),
+      .rq_addr       (cmp_rq_addr),
+      .rq_len        (cmp_rq_len),
+      .rd_valid      (rd_valid),
+      .rd_tag        (rd_tag),
+      .rd_data       (rd_data)
+  );
+
+  // ==========================================================================
   // Command sequence
   // ==========================================================================
   wire list_w_fire = (state == S_LIST_W) && w_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state     <= S_IDLE;
-      cmd_op    <= EL_RSOP_HOLD;
-      refuse    <= 1'b0;
-      drop_dup  <= 1'b0;
-      list_beat <= 1'b0;
-      cnt_inc   <= 3'd0;
+      state       <= S_IDLE;
+      cmd_op      <= EL_RSOP_HOLD;
+      cmd_compare <= 1'b0;
+      cmd_fresh   <= 1'b0;
+      refuse      <= 1'b0;
+      conflict    <= 1'b0;
+      stored      <= 1'b0;
+      list_beat   <= 1'b0;
+      cnt_inc     <= 3'd0;
     end else begin
       cnt_inc <= 3'd0;
       case (state)
         S_IDLE: begin
           refuse   <= 1'b0;
-          drop_dup <= 1'b0;
+          conflict <= 1'b0;
+          stored   <= 1'b0;
           if (tcp_fire) begin
-            cmd_op <= tcp_op;
-            state  <= tcp_fresh ? S_EVAL : S_LIST_REQ;
+            cmd_op      <= tcp_op;
+            cmd_compare <= tcp_compare;
+            cmd_fresh   <= tcp_fresh;
+            state       <= tcp_fresh ? S_SCAN_GO : S_LIST_REQ;
           end
         end
         S_LIST_REQ: begin
@@ -482,7 +556,19 @@ module el_rsm_ctl (
           if (list_beat_fire) begin
             list_beat <= 1'b1;
             if (rd_last) begin
-              state <= cmd_hold ? S_EVAL : S_SCAN;
+              state <= S_SCAN_GO;
+            end
+          end
+        end
+        S_SCAN_GO: begin
+          state <= S_SCAN;
+        end
+        S_SCAN: begin
+          if (!scan_busy) begin
+            if (cmd_check) begin
+              state <= S_EVAL;
+            end else begin
+              state <= (cmd_op == EL_RSOP_FREE) ? S_PUT : S_LIST_AW;
             end
           end
         end
@@ -490,22 +576,49 @@ module el_rsm_ctl (
           state <= S_DECIDE;
         end
         S_DECIDE: begin
-          if (list_dup) begin
-            drop_dup <= 1'b1;
-            state    <= S_VD;
+          if (cmd_compare) begin
+            state <= ovl_any ? S_LOAD_INIT : S_PIN;
           end else if (list_full || (cmd_len > MAX_HELD)) begin
             refuse <= 1'b1;
-            state  <= S_VD;
+            state  <= S_NAK;
+          end else begin
+            state <= ovl_any ? S_LOAD_INIT : S_ALLOC;
+          end
+        end
+        S_LOAD_INIT: begin
+          state <= S_LOAD;
+        end
+        S_LOAD: begin
+          if (load_done) begin
+            state <= S_CMP_NEXT;
+          end
+        end
+        S_CMP_NEXT: begin
+          state <= cmp_start ? S_CMP_WAIT : S_CMP_END;
+        end
+        S_CMP_WAIT: begin
+          if (!cmp_busy) begin
+            state <= S_CMP_NEXT;
+          end
+        end
+        S_CMP_END: begin
+          conflict <= cmp_differ;
+          if (cmd_compare) begin
+            state <= S_PIN;
+          end else if (cmp_differ || list_all_held) begin
+            refuse <= !cmp_differ;
+            state  <= S_NAK;
           end else begin
             state <= S_ALLOC;
           end
         end
         S_ALLOC: begin
           if (alloc_valid) begin
-            state <= S_COPY;
+            stored <= 1'b1;
+            state  <= S_COPY;
           end else if (pool_empty) begin
             refuse <= 1'b1;
-            state  <= S_VD;
+            state  <= S_NAK;
           end
         end
         S_COPY: begin
@@ -515,18 +628,14 @@ module el_rsm_ctl (
         end
         S_VD: begin
           if (pbuf_vd_ready) begin
-            state <= refuse ? S_NAK : (drop_dup ? S_IDLE : S_LIST_AW);
+            state <= S_LIST_AW;
           end
         end
         S_NAK: begin
           if (fc_ready) begin
-            cnt_inc[CNT_REFUSED] <= 1'b1;
-            state <= S_IDLE;
-          end
-        end
-        S_SCAN: begin
-          if (!scan_busy) begin
-            state <= (cmd_op == EL_RSOP_FREE) ? S_PUT : S_LIST_AW;
+            cnt_inc[CNT_REFUSED] <= refuse;
+            // A record never written is written empty, so a later read finds it valid
+            state <= cmd_fresh ? S_LIST_AW : S_UNPIN;
           end
         end
         S_PUT: begin
@@ -545,8 +654,8 @@ module el_rsm_ctl (
             list_beat <= 1'b1;
             if (list_beat) begin
               if (cmd_hold) begin
-                cnt_inc[CNT_HELD] <= 1'b1;
-                state <= S_IDLE;
+                cnt_inc[CNT_HELD] <= stored;
+                state <= S_UNPIN;
               end else if ((cmd_op != EL_RSOP_FREE) && rel_any) begin
                 state <= S_PIN;
               end else begin
@@ -557,7 +666,12 @@ module el_rsm_ctl (
         end
         S_PIN: begin
           if (fc_op_ready) begin
-            state <= S_BLK_INIT;
+            state <= cmd_compare ? S_ANS : S_BLK_INIT;
+          end
+        end
+        S_ANS: begin
+          if (fc_ready) begin
+            state <= S_UNPIN;
           end
         end
         S_BLK_INIT: begin
@@ -597,7 +711,8 @@ module el_rsm_ctl (
     if (tcp_fire) begin
       cmd_pkt   <= tcp_pkt;
       cmd_flow  <= tcp_flow;
-      cmd_seq   <= tcp_seq;
+      // A compare measures the frame's own bytes
+      cmd_seq   <= tcp_compare ? tcp_pkt[EL_PKT_SEQ_LSB+:32] : tcp_seq;
       list_addr <= cfg_list_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 6) {1'b0}}, tcp_slot, 6'd0};
     end
     if ((state == S_ALLOC) && alloc_valid) begin
@@ -608,7 +723,7 @@ module el_rsm_ctl (
     if (((state == S_COPY) && !hdr_pushed) || (state == S_BLK_INIT)) begin
       block_granule <= block_granule_next;
     end
-    if (state == S_ALLOC) begin
+    if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
       frame_words <= cmd_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
     end
   end
@@ -637,20 +752,25 @@ module el_rsm_ctl (
   assign w_valid  = (copy_on && wr_busy && buf_out_valid) || (state == S_LIST_W);
   assign w_data   = copy_on ? buf_out_data : list_out[list_beat*EL_AXI_DATA_W+:EL_AXI_DATA_W];
 
-  assign rq_valid = blk_rq_valid || (state == S_LIST_REQ);
-  assign rq_addr  = blk_on ? beat_addr : list_addr;
-  assign rq_len   = blk_on ? ({1'b0, blk_len} - 1'b1) : 8'd1;
-  assign rq_tag   = blk_on ? EL_RSM_TAG_BLOCK : EL_RSM_TAG_LIST;
+  wire cmp_on = (state == S_CMP_WAIT);
+  assign rq_valid = blk_rq_valid || cmp_rq_valid || (state == S_LIST_REQ);
+  assign rq_addr  = blk_on ? beat_addr : (cmp_on ? cmp_rq_addr : list_addr);
+  assign rq_len   = blk_on ? ({1'b0, blk_len} - 1'b1) : (cmp_on ? cmp_rq_len : 8'd1);
+  assign rq_tag   = (blk_on || cmp_on) ? EL_RSM_TAG_BLOCK : EL_RSM_TAG_LIST;
 
-  // Re-injected record from the segment header, or the refused record
+  // Re-injected record from the segment header, the refused record or the
+  // compare answer
   always @* begin
     fc_pkt = {EL_PKT_W{1'b0}};
-    if (state == S_NAK) begin
+    if ((state == S_NAK) || (state == S_ANS)) begin
       fc_pkt = cmd_pkt;
-      fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_NAK;
-      fc_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {
-        {(EL_AUX_W - EL_AUX_COUNT_LSB - EL_AUX_COUNT_W) {1'b0}}, list_count, list_low
-      };
+      fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = (state == S_NAK) ? EL_PTYPE_HOLD_NAK :
+          EL_PTYPE_REINJECT;
+      fc_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {EL_AUX_W{1'b0}};
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_low;
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == S_ANS);
     end else begin
       fc_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = id_reg;
       fc_pkt[EL_PKT_LEN_LSB+:EL_LEN_W] = hdr_len;
@@ -669,7 +789,7 @@ module el_rsm_ctl (
     end
   end
 
-  assign fc_valid    = (state == S_NAK) || (state == S_FC);
+  assign fc_valid    = (state == S_NAK) || (state == S_ANS) || (state == S_FC);
   assign fc_flow     = cmd_flow;
   assign fc_op_valid = (state == S_PIN) || (state == S_UNPIN);
   assign fc_op       = (state == S_PIN) ? EL_FCOP_PIN : EL_FCOP_UNPIN;

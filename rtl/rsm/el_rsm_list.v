@@ -1,5 +1,5 @@
 // ============================================================================
-// el_rsm_list.v : segment list record, insert and release scan
+// el_rsm_list.v : segment list record, insert and scans
 // ============================================================================
 
 `include "el_defs.vh"
@@ -19,17 +19,25 @@ module el_rsm_list (
     input wire                          cmd_dir,
     input wire [                  31:0] cmd_seq,
     input wire [          EL_LEN_W-1:0] cmd_plen,
+    input wire                          cmd_take,
     input wire                          cmd_all,
     input wire [EL_RSM_ENT_BLOCK_W-1:0] insert_block,
 
     // hold check
     input  wire                      eval,
-    output reg                       dup,
     output reg                       full,
+    output wire                      all_held,
     output reg  [EL_AUX_COUNT_W-1:0] dir_count,
     output reg  [              31:0] dir_low,
 
-    // release scan
+    // overlapping entries, lowest first
+    output wire                          ovl_any,
+    output wire [EL_RSM_ENT_BLOCK_W-1:0] ovl_block,
+    output wire [                  31:0] ovl_seq,
+    output wire [          EL_LEN_W-1:0] ovl_plen,
+    input  wire                          ovl_clear,
+
+    // scan and release
     input  wire                          scan_start,
     output wire                          scan_busy,
     output wire                          rel_any,
@@ -50,59 +58,43 @@ module el_rsm_list (
   reg  [ EL_RSM_LIST_W-1:0] kept_record;
   reg  [EL_RSM_ENTRIES-1:0] before_mask;
   reg  [EL_RSM_ENTRIES-1:0] rel_mask;
+  reg  [EL_RSM_ENTRIES-1:0] ovl_mask;
 
   wire [EL_RSM_ENTRIES-1:0] entry_valid;
   wire [EL_RSM_ENTRIES-1:0] entry_same;
   wire [EL_RSM_ENTRIES-1:0] entry_before;
-  wire [EL_RSM_ENTRIES-1:0] entry_dup;
-  wire [              31:0] entry_seq    [0:EL_RSM_ENTRIES-1];
+  wire [EL_RSM_ENTRIES-1:0] entry_overlap;
+  wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
 
   genvar entry;
   generate
     for (entry = 0; entry < EL_RSM_ENTRIES; entry = entry + 1) begin : g_entry
       wire [EL_RSM_ENTRY_W-1:0] word = list_record[entry*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
-      // Only the sign of a serial difference is used
+      wire [              31:0] seq = word[EL_RSM_ENT_SEQ_LSB+:32];
+      wire [      EL_LEN_W-1:0] plen = word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
+      wire [              31:0] seg_end = seq + {{(32 - EL_LEN_W) {1'b0}}, plen};
+      // Only the sign and zero of a serial difference are used
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [31:0] seq_lead = cmd_seq - word[EL_RSM_ENT_SEQ_LSB+:32];
+      wire [              31:0] seq_lead = cmd_seq - seq;
+      wire [              31:0] end_lead = cmd_end - seq;
+      wire [              31:0] seg_lead = seg_end - cmd_seq;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire seq_after = !seq_lead[31];
+      wire                      seq_after = !seq_lead[31];
       assign entry_valid[entry] = word[EL_RSM_ENT_VALID];
-      assign entry_seq[entry] = word[EL_RSM_ENT_SEQ_LSB+:32];
       assign entry_same[entry] = word[EL_RSM_ENT_VALID] && (word[EL_RSM_ENT_DIR] == cmd_dir);
       assign entry_before[entry] = word[EL_RSM_ENT_VALID] &&
           ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_after));
-      assign entry_dup[entry] = entry_same[entry] && (word[EL_RSM_ENT_SEQ_LSB+:32] == cmd_seq) &&
-          (word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W] == cmd_plen);
+      assign entry_overlap[entry] = entry_same[entry] &&
+          !end_lead[31] && (end_lead != 32'd0) && !seg_lead[31] && (seg_lead != 32'd0);
     end
   endgenerate
 
   // ==========================================================================
-  // Hold check
+  // Scan, one entry per cycle
   // ==========================================================================
-  reg     [EL_AUX_COUNT_W-1:0] eval_count;
-  reg     [              31:0] eval_low;
-  reg                          eval_found;
-  integer                      eval_index;
-  always @* begin
-    eval_count = {EL_AUX_COUNT_W{1'b0}};
-    eval_low   = 32'd0;
-    eval_found = 1'b0;
-    for (eval_index = 0; eval_index < EL_RSM_ENTRIES; eval_index = eval_index + 1) begin
-      if (entry_same[eval_index]) begin
-        eval_count = eval_count + 1'b1;
-        if (!eval_found) begin
-          eval_low = entry_seq[eval_index];
-        end
-        eval_found = 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Release scan, one entry per cycle
-  // ==========================================================================
-  // Entries are sorted, so once an entry lies beyond the expected number every
-  // later entry of the direction does too.
+  // Entries are sorted, so once an entry lies beyond the running end every
+  // later entry of the direction does too. Without take the scan only
+  // measures how far held bytes cover the command's segment.
   reg scan_on;
   reg [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
   reg [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
@@ -116,22 +108,29 @@ module el_rsm_list (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] scan_lead = scan_expect - scan_seq;
   wire [31:0] scan_grow = scan_end - scan_expect;
+  wire [31:0] cover_lead = scan_expect - cmd_end;
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_same = scan_word[EL_RSM_ENT_VALID] && (scan_word[EL_RSM_ENT_DIR] == cmd_dir);
-  wire scan_take = scan_same && (cmd_all || !scan_lead[31]);
+  wire scan_reach = scan_same && !scan_lead[31];
+  wire scan_take = scan_same && cmd_take && (cmd_all || !scan_lead[31]);
   wire scan_keep = scan_word[EL_RSM_ENT_VALID] && !scan_take;
 
-  // Release picking
-  reg [EL_RSM_ENTRY_IDX_W-1:0] rel_index;
-  integer pick_index;
-  always @* begin
-    rel_index = {EL_RSM_ENTRY_IDX_W{1'b0}};
-    for (pick_index = EL_RSM_ENTRIES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rel_mask[pick_index]) begin
-        rel_index = pick_index[EL_RSM_ENTRY_IDX_W-1:0];
+  // Lowest marked entry
+  function [EL_RSM_ENTRY_IDX_W-1:0] lowest;
+    input [EL_RSM_ENTRIES-1:0] mask;
+    integer pick_index;
+    begin
+      lowest = {EL_RSM_ENTRY_IDX_W{1'b0}};
+      for (pick_index = EL_RSM_ENTRIES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+        if (mask[pick_index]) begin
+          lowest = pick_index[EL_RSM_ENTRY_IDX_W-1:0];
+        end
       end
     end
-  end
+  endfunction
+
+  wire [EL_RSM_ENTRY_IDX_W-1:0] rel_index = lowest(rel_mask);
+  wire [EL_RSM_ENTRY_IDX_W-1:0] ovl_index = lowest(ovl_mask);
   wire [EL_RSM_ENTRIES-1:0] rel_rest = rel_mask & ~(8'd1 << rel_index);
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,22 +139,21 @@ module el_rsm_list (
       scan_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       rel_mask    <= {EL_RSM_ENTRIES{1'b0}};
+      ovl_mask    <= {EL_RSM_ENTRIES{1'b0}};
       before_mask <= {EL_RSM_ENTRIES{1'b0}};
-      dup         <= 1'b0;
       full        <= 1'b0;
       dir_count   <= {EL_AUX_COUNT_W{1'b0}};
       dir_low     <= 32'd0;
     end else if (eval) begin
       before_mask <= entry_before;
-      dup         <= |entry_dup;
+      ovl_mask    <= entry_overlap;
       full        <= &entry_valid;
-      dir_count   <= eval_count;
-      dir_low     <= eval_low;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
       scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       rel_mask   <= {EL_RSM_ENTRIES{1'b0}};
+      ovl_mask   <= {EL_RSM_ENTRIES{1'b0}};
       dir_count  <= {EL_AUX_COUNT_W{1'b0}};
       dir_low    <= 32'd0;
     end else if (scan_on) begin
@@ -176,16 +174,18 @@ module el_rsm_list (
       end
     end else if (rel_clear) begin
       rel_mask <= rel_rest;
+    end else if (ovl_clear) begin
+      ovl_mask <= ovl_mask & ~(8'd1 << ovl_index);
     end
   end
 
-  // Expected sequence and kept entries
+  // Running end and kept entries
   always @(posedge clk) begin
     if (scan_start) begin
       scan_expect <= cmd_seq;
       kept_record <= {EL_RSM_LIST_W{1'b0}};
     end else if (scan_on) begin
-      if (scan_take && !scan_grow[31]) begin
+      if (scan_reach && !scan_grow[31]) begin
         scan_expect <= scan_end;
       end
       if (scan_keep) begin
@@ -240,10 +240,15 @@ module el_rsm_list (
   // Outputs
   // ==========================================================================
   assign scan_busy = scan_on || scan_start;
+  assign all_held = (cmd_plen != {EL_LEN_W{1'b0}}) && !cover_lead[31];
   assign rel_any = |rel_mask;
   assign rel_last = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
   assign rel_block = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
   assign rel_plen = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
+  assign ovl_any = |ovl_mask;
+  assign ovl_block = list_record[ovl_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
+  assign ovl_seq = list_record[ovl_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];
+  assign ovl_plen = list_record[ovl_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
   assign out_record = out_insert ? insert_record : kept_record;
 
 endmodule

@@ -300,6 +300,9 @@ module el_tcp_out (
   wire [EL_AUX_COUNT_W-1:0] command_count = c0_dir ?
       rec_old_view[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W] :
       rec_old_view[EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W];
+  wire [EL_AUX_COUNT_W-1:0] command_other = c0_dir ?
+      rec_old_view[EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W] :
+      rec_old_view[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:EL_AUX_COUNT_W];
   always @* begin
     command_pkt = rec_pkt;
     command_pkt[EL_PKT_DIR_LSB] = c0_dir;
@@ -307,6 +310,7 @@ module el_tcp_out (
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = command_low;
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = command_count;
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = c0_compare;
+    command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (command_other != {EL_AUX_COUNT_W{1'b0}});
   end
 
   wire [RSQ_W-1:0] rsq_out;

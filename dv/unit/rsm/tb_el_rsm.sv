@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_tcp_defs.vh"
 
 // Testbench models drive at the falling edge with blocking assignments
 /* verilator lint_off BLKSEQ */
@@ -32,6 +33,8 @@ module tb_el_rsm;
   localparam int MODE_FREE = 4;
   localparam int MODE_SKIP = 5;
   localparam int MODE_SLOWB = 6;
+  localparam int MODE_COMPARE = 7;
+  localparam int MODE_SPAN = 8;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -45,6 +48,7 @@ module tb_el_rsm;
   int r_min = 10;
   int r_max = 60;
   int resets = 0;
+  int corrupt_pct = 20;
   longint watchdog = 3000000;
 
   // ==========================================================================
@@ -238,6 +242,7 @@ module tb_el_rsm;
   localparam int EXP_OP = 0;
   localparam int EXP_NAK = 1;
   localparam int EXP_REINJECT = 2;
+  localparam int EXP_ANSWER = 3;
 
   class Expect;
     int                 kind;
@@ -332,6 +337,7 @@ module tb_el_rsm;
   longint        bytes_held = 0;
   longint        bytes_released = 0;
   int            got_counts         [        3];
+  int            answers            [        4];
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
@@ -383,13 +389,16 @@ module tb_el_rsm;
     exp_out.push_back(e);
   endfunction
 
-  // HOLD: aux count carries the flow's held total, zero for a fresh list
-  function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff);
+  // Stream bytes of a direction, so that copies of the same bytes agree
+  function automatic byte unsigned stream_byte(int flow, int dir, bit [31:0] seq);
+    bit [31:0] mix = (seq * 32'h9E37_79B1) ^ (32'(flow) << 20) ^ (32'(dir) << 28);
+    return 8'(mix ^ (mix >> 13) ^ (mix >> 24));
+  endfunction
+
+  // Frame with stream payload; one payload byte may differ from the stream
+  function automatic Seg make_seg(int flow, int dir, bit [31:0] seq, int plen, int poff,
+                                  int corrupt, int flip);
     Seg s = new;
-    bit [EL_PKT_W-1:0] pkt;
-    int id;
-    int total = held[flow].size();
-    bit dup = 1'b0;
     s.dir   = dir;
     s.seq   = seq;
     s.plen  = plen;
@@ -399,26 +408,87 @@ module tb_el_rsm;
     s.port  = 4'($urandom);
     s.data  = new[s.len];
     foreach (s.data[i]) s.data[i] = 8'($urandom);
-    id = pb_store(s.data, s.port);
-    pkt = seg_record(s, id);
-    pkt[EL_PKT_ACK_LSB+:32] = $urandom;
-    pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(total);
-    push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
-    exp_vd.push_back(id);
-    foreach (held[flow][i]) begin
-      if ((held[flow][i].dir == dir) && (held[flow][i].seq == seq) && (held[flow][i].plen == plen))
-        dup = 1'b1;
+    for (int i = 0; i < plen; i++) s.data[poff+i] = stream_byte(flow, dir, seq + 32'(i));
+    if ((plen != 0) && chance(corrupt)) begin
+      int at = poff + $urandom_range(plen - 1);
+      s.data[at] = s.data[at] ^ 8'($urandom_range(255, 1));
     end
-    if (dup) return;
-    if ((total == 8) || (s.len > 2016) || (in_use == blocks_cfg)) begin
-      Expect e = new;
-      e.kind = EXP_NAK;
-      e.flow = flow;
-      e.pkt = pkt;
-      e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_NAK;
-      e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {4'd0, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
-      exp_out.push_back(e);
-      exp_counts[1]++;
+    if ((flip >= 0) && (flip < plen)) s.data[poff+flip] = s.data[poff+flip] ^ 8'h5A;
+    return s;
+  endfunction
+
+  // Overlap with held bytes of the direction: any byte differing, every byte held
+  function automatic void overlap(int flow, Seg s, output bit differ, output bit all_held);
+    differ   = 1'b0;
+    all_held = (s.plen != 0);
+    for (int i = 0; i < s.plen; i++) begin
+      bit covered;
+      byte unsigned mine;
+      covered = 1'b0;
+      mine = s.data[s.poff+i];
+      for (int k = 0; k < held[flow].size(); k++) begin
+        Seg h;
+        bit [31:0] at;
+        int where;
+        byte unsigned theirs;
+        h = held[flow][k];
+        at = s.seq + 32'(i) - h.seq;
+        if ((h.dir == s.dir) && (at < 32'(h.plen))) begin
+          covered = 1'b1;
+          where = h.poff + int'(at);
+          theirs = h.data[where];
+          if (theirs != mine) differ = 1'b1;
+        end
+      end
+      if (!covered) all_held = 1'b0;
+    end
+  endfunction
+
+  // Command record with the summary el_tcp sends
+  function automatic bit [EL_PKT_W-1:0] command_record(Seg s, int id, int flow);
+    bit [EL_PKT_W-1:0] pkt = seg_record(s, id);
+    pkt[EL_PKT_ACK_LSB+:32] = $urandom;
+    pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = dir_low(flow, s.dir);
+    pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, s.dir));
+    pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (dir_count(flow, 1 - s.dir) != 0);
+    return pkt;
+  endfunction
+
+  // Answer record: the command's record with a new type and the summary
+  function automatic void expect_answer(int kind, bit [EL_PKT_W-1:0] pkt, int flow, int dir,
+                                        bit conflict);
+    Expect e = new;
+    e.kind = kind;
+    e.flow = flow;
+    e.pkt = pkt;
+    e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = (kind == EXP_NAK) ? EL_PTYPE_HOLD_NAK :
+        EL_PTYPE_REINJECT;
+    e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = '0;
+    e.pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = dir_low(flow, dir);
+    e.pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, dir));
+    e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
+    e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
+    exp_out.push_back(e);
+    answers[(kind == EXP_ANSWER) ? 2 + conflict : conflict]++;
+  endfunction
+
+  // HOLD: the pin passes with the command and is given back with UNPIN
+  function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
+                                   int corrupt = 0, int flip = -1);
+    Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip);
+    bit [EL_PKT_W-1:0] pkt;
+    bit differ;
+    bit all_held;
+    int id = pb_store(s.data, s.port);
+    pkt = command_record(s, id, flow);
+    push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
+    overlap(flow, s, differ, all_held);
+    if ((held[flow].size() == 8) || (s.len > 2016) || differ || all_held ||
+        (in_use == blocks_cfg)) begin
+      expect_answer(EXP_NAK, pkt, flow, dir, differ && (held[flow].size() != 8) &&
+                    (s.len <= 2016));
+      if (!(differ && (held[flow].size() != 8) && (s.len <= 2016))) exp_counts[1]++;
+      expect_op(EL_FCOP_UNPIN, flow);
       return;
     end
     begin
@@ -431,9 +501,28 @@ module tb_el_rsm;
       end
       held[flow].insert(at, s);
     end
+    exp_vd.push_back(id);
+    expect_op(EL_FCOP_UNPIN, flow);
     in_use++;
     exp_counts[0]++;
     bytes_held += s.len;
+  endfunction
+
+  // RELEASE with COMPARE: an in-order frame from first to end that runs into held bytes
+  function automatic void gen_compare(int flow, int dir, bit [31:0] first, int plen,
+                                      int corrupt = 0, int flip = -1);
+    Seg s = make_seg(flow, dir, first, plen, frame_poff(), corrupt, flip);
+    bit [EL_PKT_W-1:0] pkt;
+    bit differ;
+    bit all_held;
+    int id = pb_store(s.data, s.port);
+    pkt = command_record(s, id, flow);
+    pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = 1'b1;
+    push_cmd(EL_RSOP_RELEASE, pkt, flow, dir_low(flow, dir));
+    overlap(flow, s, differ, all_held);
+    expect_op(EL_FCOP_PIN, flow);
+    expect_answer(EXP_ANSWER, pkt, flow, dir, differ);
+    expect_op(EL_FCOP_UNPIN, flow);
   endfunction
 
   // RELEASE, SKIP and FREE of one direction
@@ -544,9 +633,16 @@ module tb_el_rsm;
       return;
     end
     e = exp_out.pop_front();
-    if (e.kind == EXP_NAK) begin
+    if ((e.kind == EXP_NAK) || (e.kind == EXP_ANSWER)) begin
+      int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
       if ((pkt !== e.pkt) || (flow != e.flow)) begin
-        fail($sformatf("refusal record %h, expected %h", pkt, e.pkt));
+        fail($sformatf("%s record %h, expected %h", (e.kind == EXP_NAK) ? "refusal" : "answer",
+                       pkt, e.pkt));
+      end else if (!cell_used[id]) begin
+        fail($sformatf("frame %0d answered without its cells", id));
+      end else begin
+        // the frame goes on to el_pbuf, which frees it
+        pb_free(id);
       end
     end else if (e.kind == EXP_REINJECT) begin
       bit [EL_PKT_W-1:0] want;
@@ -839,15 +935,26 @@ module tb_el_rsm;
     int flow = $urandom_range(flows - 1);
     int dir = $urandom_range(1);
     int pick = $urandom_range(99);
-    if ((pick < 60) || (held[flow].size() == 0)) begin
+    if ((pick < 55) || (held[flow].size() == 0)) begin
       int k = $urandom_range(10, 1);
       int plen = chance(60) ? unit_len[flow] : $urandom_range(unit_len[flow], 1);
       int poff = chance(3) ? $urandom_range(1000, 900) : frame_poff();
       if (chance(8) && (dir_count(flow, dir) != 0)) begin
         Seg s = held[flow][$urandom_range(held[flow].size()-1)];
-        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff());
+        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct);
+      end else if (chance(15)) begin
+        // straddles a unit boundary, so it may overlap held bytes
+        bit [31:0] seq = unit_seq(flow, dir, k) + 32'($urandom_range(unit_len[flow] - 1));
+        gen_hold(flow, dir, seq, plen, frame_poff(), corrupt_pct);
       end else begin
-        gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff);
+        gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff, corrupt_pct);
+      end
+    end else if (pick < 62) begin
+      if (dir_count(flow, dir) != 0) begin
+        bit [31:0] low = dir_low(flow, dir);
+        bit [31:0] first = next_seq[flow][dir] - 32'($urandom_range(20));
+        int reach = int'(low - first) + $urandom_range(unit_len[flow], 1);
+        if (reach + 140 <= 2016) gen_compare(flow, dir, first, reach, corrupt_pct);
       end
     end else if (pick < 85) begin
       if (has_seq(flow, dir, unit_seq(flow, dir, 1))) begin
@@ -926,6 +1033,52 @@ module tb_el_rsm;
           gen_hold(f, 1, unit_seq(f, 1, 2), 1400, 60);
           gen_hold(f, 1, unit_seq(f, 1, 1), 1400, 60);
           gen_release(EL_RSOP_RELEASE, f, 1, unit_seq(f, 1, 1));
+        end
+      end
+      MODE_COMPARE: begin
+        for (int f = 7; f <= 8; f++) begin
+          int d = f - 7;
+          bit [31:0] n = next_seq[f][d];
+          gen_hold(f, d, n + 600, 300, 54);
+          gen_hold(f, d, n + 1200, 300, 66);
+          // partial overlaps, equal and differing
+          gen_compare(f, d, n - 10, 710);
+          gen_compare(f, d, n - 10, 710, 0, 650);
+          gen_compare(f, d, n, 1400);
+          gen_compare(f, d, n, 1400, 0, 1499 - 0);
+          gen_compare(f, d, n + 3, 1397, 0, 1300 - 3);
+          gen_compare(f, d, n, 1450, 0, 1000);
+          // held bytes win on a hold: equal, differing, all held
+          gen_hold(f, d, n + 850, 200, 90);
+          gen_hold(f, d, n + 1450, 100, 14, 0, 20);
+          gen_hold(f, d, n + 1250, 50, 120);
+          gen_hold(f, d, n + 600, 300, 78, 0, 299);
+          gen_hold(f, d, n + 1, 10, 54);
+          gen_hold(f, d, n + 5, 10, 54, 0, 5);
+          for (int k = 0; k < 12; k++) gen_compare(f, d, n - 32'(k), 600 + 67 * k, 0, 590 + 67 * k);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 1);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 600);
+        end
+      end
+      MODE_SPAN: begin
+        for (int f = 9; f <= 10; f++) begin
+          bit [31:0] n = next_seq[f][0];
+          gen_hold(f, 0, n + 100, 100, 54);
+          gen_hold(f, 0, n + 150, 200, 60);
+          gen_hold(f, 0, n + 350, 50, 70);
+          gen_hold(f, 0, n + 500, 100, 54);
+          gen_hold(f, 0, n + 390, 60, 80);
+          gen_hold(f, 1, next_seq[f][1] + 10, 100, 54);
+          gen_hold(f, 1, next_seq[f][1] + 400, 100, 54);
+          gen_release(EL_RSOP_RELEASE, f, 0, n + 100);
+          if (f == 9) begin
+            gen_release(EL_RSOP_FREE, f, 1, next_seq[f][1]);
+            gen_hold(f, 0, n + 700, 10, 54);
+            gen_release(EL_RSOP_RELEASE, f, 0, n + 500);
+          end else begin
+            gen_release(EL_RSOP_FREE, f, 0, next_seq[f][0]);
+            gen_release(EL_RSOP_SKIP, f, 1, next_seq[f][1]);
+          end
         end
       end
       default: begin
@@ -1015,6 +1168,8 @@ module tb_el_rsm;
              bytes_released, real'(bytes_held + bytes_released) / real'(2 * busy_cycles));
     $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
              exp_counts[2], cycle);
+    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict",
+             answers[0], answers[1], answers[2], answers[3]);
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
     if (errors != 0) $fatal(1);
