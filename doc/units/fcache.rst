@@ -23,6 +23,7 @@ Block                  Function
 =====================  ===================================================
 ``el_fcache_issue``    Operation sources and issue priority
 ``el_fcache_pipe``     Three-stage pipeline over tags, keys and wait lists
+``el_fcache_decide``   L2 decision of the pipeline
 ``el_fcache_own``      Miss and park entries, victim buffer, list nodes
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
                        delivery queue toward el_tcp
@@ -303,9 +304,31 @@ Test              Case
 ``miss_entries``  All miss entries busy: lookups stall (rule 11, run with 32
                   entries)
 ``sweep``         Hold and idle timeouts of resident flows
+``reset``         Two resets in mid-traffic; on-chip updates are lost and the
+                  table keeps its slots, and a lookup waits at the port from
+                  the first cycle after reset
 ================  ============================================================
 
-Rule 12 is covered by the context checks of every test. The tests were run
-with four seeds each. A reset in mid-traffic, AXI errors and a probe of
-every state are not tested. No formal proof or synthesis of the unit has
-been run.
+Each counterexample of the protocol models that names an el_fcache test has
+a target of that name. It runs the stimulus of the related test above and
+fails unless the case named in the following table is reached.
+
+==============================  ================================================
+Test                            Case that must be reached
+==============================  ================================================
+``unpark_in_flight``            A record past the lookup of a parked flow
+``park_return_order``           A lookup joining a parked way's wait list
+``fill_lookup_same_cycle``      A fill in L3 with a lookup of its set in L1
+``fill_lookup_back_to_back``    A fill in L3 with a lookup of its set in L2
+``hit_during_replay``           A lookup joining a replaying way
+``miss_entries_exhausted``      A lookup held back without a free miss entry
+                                (32 entries, not the model's one)
+``evict_after_update``          Evictions of updated ways, checked when the
+                                flows return
+==============================  ================================================
+
+The tests were run with several seeds each. AXI errors and a probe of every
+owner state are not tested. The unit passes Verilator and slang lint and a
+Yosys elaboration with no latch. No synthesis or timing run has been made;
+the L2 stage compares up to nine 297-bit keys and decides in one cycle, and
+its timing at 600 MHz has not been checked.
