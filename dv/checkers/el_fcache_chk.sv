@@ -80,6 +80,12 @@ module el_fcache_chk (
     input logic                     reqq_in_ready,
     input logic                     req_push,
     input logic                     copy_busy,
+    input logic                     l2_valid,
+    input logic [     EL_FCO_W-1:0] l2_kind,
+    input logic [    EL_FCOP_W-1:0] l2_portop,
+    input logic                     l2_way_valid,
+    input logic                     l2_way_deleting,
+    input logic [ EL_FC_PINS_W-1:0] l2_way_pins,
     input logic                     init_busy
 );
 
@@ -286,6 +292,17 @@ module el_fcache_chk (
       disp_op_valid |-> (disp_op == EL_FCOP_PIN) || (disp_op == EL_FCOP_UNPIN))
   else $error("el_fcache_chk: el_disp operation other than pin or unpin");
 
+  // Operations on a handle find its flow: the handle is pinned by the caller
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_valid && ((l2_kind == EL_FCO_PORT) || (l2_kind == EL_FCO_REINJECT)) |-> l2_way_valid)
+  else $error("el_fcache_chk: operation on a handle without a flow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_valid && (l2_kind == EL_FCO_PORT) && (l2_portop == EL_FCOP_UNPIN) |-> l2_way_pins != 0)
+  else $error("el_fcache_chk: unpin of a way without pins");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_valid && (l2_kind == EL_FCO_PORT) |-> !l2_way_deleting)
+  else $error("el_fcache_chk: operation on a way whose delete is in flight");
+
   // Every probe is answered
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
@@ -371,5 +388,11 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .reqq_in_ready    (reqq_in_ready),
     .req_push         (req_valid),
     .copy_busy        (copy_busy),
+    .l2_valid         (u_pipe.l2_valid),
+    .l2_kind          (u_pipe.l2_kind),
+    .l2_portop        (u_pipe.u_decide.l2_portop),
+    .l2_way_valid     (u_pipe.u_decide.t_valid[u_pipe.u_decide.l2_way]),
+    .l2_way_deleting  (u_pipe.u_decide.t_deleting[u_pipe.u_decide.l2_way]),
+    .l2_way_pins      (u_pipe.u_decide.t_pins[u_pipe.u_decide.l2_way]),
     .init_busy        (init_busy)
 );
