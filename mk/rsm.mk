@@ -39,3 +39,18 @@ $(eval $(call rsm_test,reset,+verilator+seed+30 +mode=0 +commands=1200 +resets=3
 $(eval $(call rsm_test,rate,+verilator+seed+31 +mode=0 +commands=600 +valid=100 +ready=100 +unit=1400 +flows=16 +blocks=400 +rmin=60 +rmax=60 +bmin=60 +bmax=60))
 $(eval $(call rsm_test,compare,+verilator+seed+32 +mode=7))
 $(eval $(call rsm_test,span,+verilator+seed+33 +mode=8))
+
+# el_tcp and el_rsm together
+RSM_PAIR_SOURCES := $(RSM_SOURCES) $(shell cat rtl/tcp.f) rtl/include/el_tcp_defs.vh \
+                    dv/checkers/el_tcp_chk.sv dv/unit/rsm/tb_rsm_tcp.sv
+
+$(RSM_BUILD)/pair/Vtb_rsm_tcp: $(RSM_PAIR_SOURCES)
+	mkdir -p $(RSM_BUILD)/pair
+	$(RSM_VERILATOR) --Mdir $(RSM_BUILD)/pair --top-module tb_rsm_tcp -f rtl/lib.f -f rtl/rsm.f \
+	    -f rtl/tcp.f $(RSM_CHECKERS) dv/checkers/el_tcp_chk.sv dv/unit/rsm/tb_rsm_tcp.sv
+
+.PHONY: test-rsm-tcp
+test-rsm-tcp: $(RSM_BUILD)/pair/Vtb_rsm_tcp
+	$(RSM_BUILD)/pair/Vtb_rsm_tcp +verilator+rand+reset+2 +verilator+seed+41
+
+TESTS += rsm-tcp

@@ -15,10 +15,10 @@ whole frame, copied from ``el_pbuf`` into one 2 KiB block. Each flow has a
 sorted by sequence number within each direction. Free blocks live on a stack
 in DRAM with a 32-entry cache on chip.
 
-The unit has four parts. ``el_rsm_ctl`` runs one command at a time and holds
+The unit has five parts. ``el_rsm_ctl`` runs one command at a time and holds
 a 32-word data buffer (``el_fifo_sram``) that carries block data in either
-direction. ``el_rsm_list`` holds the list record of the current command and
-does the insert and the release scan. ``el_rsm_free`` owns the free-block
+direction. ``el_rsm_cmp`` compares a frame's bytes with held bytes. ``el_rsm_list`` holds the list record of the current command and
+does the insert, the coverage and release scan and the overlap selection. ``el_rsm_free`` owns the free-block
 cache, the stack top and the stack initialization. ``el_rsm_axi`` merges the
 DRAM requests onto the client port and keeps the pending-write table.
 
@@ -36,12 +36,12 @@ by group in the following table.
 Group                          Direction  Use
 =============================  =========  =====================================================
 ``tcp_*``                      in         commands (op, packet record, flow, slot, sequence)
-``fc_valid``, ``fc_pkt``,      out        re-injected and refused records to ``el_fcache``
+``fc_valid``, ``fc_pkt``,      out        re-injected, refused and compare records
 ``fc_flow``
-``fc_op_*``                    out        PIN and UNPIN of the flow during a release
-``pbuf_rd_*``, ``pbuf_rsp_*``  out/in     reads of a held frame's words and cell chain
+``fc_op_*``                    out        PIN and UNPIN of the flow (section 3.5)
+``pbuf_rd_*``, ``pbuf_rsp_*``  out/in     reads of a frame's words and cell chain
 ``pbuf_wr_*``, ``pbuf_id*``    out/in     re-injected frame words and the new packet id
-``pbuf_vd_*``                  out        free of a held or refused frame's cells
+``pbuf_vd_*``                  out        free of a stored frame's cells
 ``axi_*``                      out/in     client 1 of ``el_axi_arb``
 ``evq_*``                      out        unused, ``evq_valid`` stays low
 ``cfg_*``, ``init_*``          in/out     base addresses, block count, stack build
@@ -56,48 +56,70 @@ Group                          Direction  Use
 ~~~~~~~~
 
 The segment is described by the packet record (id, length, port, direction,
-payload offset and length, flags) and by ``tcp_seq``. The list record is
-read, or taken as empty when the record's aux count is zero (section 3.5).
-The segment is then handled as follows, in this order of checks.
+payload offset and length, flags) and by ``tcp_seq``. The record's aux field
+carries the direction's held count and lowest held sequence number before the
+command, and aux bit 39 is set when the other direction holds segments. When
+the count is zero and bit 39 is clear, the flow holds nothing, so the list
+record is taken as empty without being read and is written whole afterwards,
+whatever the outcome. Otherwise the record is read. The entries of the
+direction are then scanned once to measure how far held bytes cover the
+segment, and the segment is handled as follows, in this order of checks.
 
 ==================================================  ============================================
 Condition                                           Handling
 ==================================================  ============================================
-same direction, sequence and payload length as a    dropped silently, the first copy stays; the
-held entry                                          cells are freed
-eight entries held, frame above 2,016 bytes, or no  refused: the cells are freed, HOLD_REFUSED is
-free block                                          counted and a HOLD_NAK record is sent
-otherwise                                           stored: block written, entry inserted, cells
-                                                    freed, HELD counted
+eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counted
+bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
+                                                    refuses the hold with CONFLICT set, and
+                                                    HOLD_REFUSED is not counted
+every payload byte already held                     refused, HOLD_REFUSED counted
+no free block                                       refused, HOLD_REFUSED counted
+otherwise                                           stored, HELD counted
 ==================================================  ============================================
 
 A stored segment pops a block from the cache (waiting for a refill when the
 cache is empty and the stack is not), writes the segment header and the
 frame words to the block, frees the frame's cells with ``pbuf_vd``, and then
-writes the whole list record with the new entry in place. The HOLD_NAK
-record is the command's packet record with ptype HOLD_NAK and aux set to the
-held count and lowest held sequence number of the direction.
+writes the whole list record with the new entry in place. A refused segment
+keeps its cells: the unit sends the command's packet record back with ptype
+HOLD_NAK, and ``el_tcp`` enqueues the frame to ``el_pbuf``. The refusal's aux
+field holds the direction's current held count and lowest held sequence
+number, and CONFLICT (bit 37) when the refusal comes from a difference.
 
-3.2 RELEASE and SKIP
-~~~~~~~~~~~~~~~~~~~~
+3.2 RELEASE, SKIP and FREE
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-RELEASE carries the new expected sequence number of the direction given by
-the record's dir bit. The entries of that direction are taken in list order
-while each starts at or before the expected number, which then moves to the
-end of the entry when that lies further on. SKIP takes every entry of the
-direction. The new list record is written first. When entries were taken,
-``fc_op`` PIN is sent, then each taken entry is read back from DRAM, written
-into ``el_pbuf``, and re-injected as a REINJECT record with the id that
-``el_pbuf`` returned. A block goes back to the free cache only after its
-record has been accepted on ``fc_*``, and RELEASED is counted at the same
-time. UNPIN follows the last record.
+RELEASE carries the lowest held sequence number of the direction given by the
+record's dir bit. The entries of that direction are taken in list order while
+each starts at or before the running end of the released bytes, which begins
+at ``tcp_seq`` and moves to the end of each taken entry that lies further on.
+SKIP takes every entry of the direction. The new list record is written
+first. When entries were taken, ``fc_op`` PIN is sent, then each taken entry
+is read back from DRAM, written into ``el_pbuf``, and re-injected as a
+REINJECT record with the id that ``el_pbuf`` returned. A block goes back to
+the free cache only after its record has been accepted on ``fc_*``, and
+RELEASED is counted at the same time. UNPIN follows the last record.
 
-3.3 FREE
-~~~~~~~~
+FREE drops every entry of the command's direction only, returns their blocks
+to the cache and writes the list record without them. No record is sent.
 
-FREE drops every entry of the record's direction, returns their blocks to
-the cache and writes the list record without them. No record is sent. A
-command with nothing to release or free only rewrites the list record.
+3.3 Overlap compare
+~~~~~~~~~~~~~~~~~~~
+
+Bytes received first win. A HOLD whose bytes overlap held bytes of the same
+direction, and a RELEASE with the COMPARE bit (aux bit 37), compare the
+frame's overlapping payload bytes with the held ones byte for byte. The frame
+is first read from ``el_pbuf`` into a 64-word frame store of two banks, even
+and odd words. Then, for each overlapping entry, the block's header word is
+read for the held payload offset, the held words that cover the overlap are
+read in bursts, and each held word is compared with the two frame words under
+it, shifted into place, with a byte mask for the ends. The compare stops at
+the first entry that differs.
+
+A RELEASE with COMPARE changes nothing in the list. It answers with PIN, the
+command's packet record with ptype REINJECT, ORIGIN (aux bit 38) set, CONFLICT
+(aux bit 37) set when any byte differs and the direction's held summary, and
+then UNPIN. The frame's cells are left in ``el_pbuf``.
 
 3.4 Re-injected record
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -119,22 +141,21 @@ aux               last record of the command: last flag, count and lowest
                   other records: zero
 ================  ==============================================================
 
-3.5 Contract with el_tcp
-~~~~~~~~~~~~~~~~~~~~~~~~
+3.5 Pins and contract with el_tcp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-List records are never cleared by the hardware. The unit therefore relies on
-these rules from ``el_tcp``:
+A HOLD hands the frame's pin to the unit, which returns it with UNPIN when the
+command ends, after the refusal record when there is one. A release or a
+compare takes its own pin with PIN before its first record and returns it
+after the last. ``el_fcache`` gives every record it delivers from this unit a
+pin of its own. List records are never cleared by the hardware, so the unit
+relies on these rules from ``el_tcp``:
 
-* a HOLD carries in its aux count field the number of segments the flow
-  holds in both directions before this one, and zero only when the flow
-  holds none, in which case the list record is written whole without being
-  read;
+* a HOLD's aux count and bit 39 are zero only when the flow holds nothing;
 * RELEASE, SKIP and FREE are sent only for a flow that holds segments;
-* a RELEASE names an expected number that reaches at least one held entry,
-  because a RELEASE that takes nothing sends no record and so cannot clear
-  the flow's park state;
-* the flow handle stays valid while a command is queued; ``el_rsm`` pins it
-  only from the start of a release.
+* a RELEASE names a sequence number that reaches at least one held entry,
+  because a RELEASE that takes nothing sends no record;
+* the flow handle stays valid while a command is queued.
 
 4. DRAM use
 -----------
@@ -155,6 +176,7 @@ block write       0            header and frame words, up to 16 beats each
 block read        2            first burst sized from the payload length plus 96
                                header bytes, the rest after the header arrives;
                                beats past the frame are discarded
+compare reads     2            header beat, then the words of the overlap
 list read         0            2 beats
 list write        0            2 beats
 stack build       0            up to 16 beats at 512-byte boundaries
@@ -207,18 +229,16 @@ initialization. After reset the unit accepts no command until
 7. Not built and limits
 -----------------------
 
-The following items of the architecture are not built in this version:
+The following items are not built in this version:
 
-* overlap compare with held bytes other than the exact duplicate of
-  section 3.1, and so no EVASION detection in this unit; the compare-only
-  RELEASE that ``el_tcp`` marks with aux bit 37 is treated as a plain
-  RELEASE and gets no compare answer;
 * AXI error responses are not acted on here (``el_axi_arb`` reports them);
-* no event records;
-* one command at a time.
+* no event records: ``el_tcp`` writes the EVASION event;
+* one command at a time;
+* the compare takes the sequence number of a frame's first payload byte from
+  the record's seq field, without the SYN offset.
 
-A silently dropped duplicate leaves the held count of ``el_tcp`` one too
-high until the last record of the next release carries the corrected count.
+With POLICY.EVASION_FWD set, the interface specification holds a conflicting
+future segment; here the hold is refused and ``el_tcp`` forwards the frame.
 
 8. Verification
 ---------------
@@ -240,22 +260,44 @@ the following table and run with ``make test-rsm-<name>``.
 Test        Content
 ==========  ==============================================================
 ``order``   three and four segments held out of order, then released
-``full``    list full, a duplicate, an oversize frame, SKIP of both sides
+``full``    list full, a duplicate refused, an oversize frame, SKIP of
+            both sides; refused frames keep their cells
 ``pool``    12 blocks: pool empty, FREE, holds again
 ``free``    FREE of each direction
 ``skip``    SKIP over gaps
 ``slowb``   write responses after 300 to 700 cycles, release right after
             hold, so reads wait on unacknowledged writes
-``random``  1,500 random commands, 61 blocks, 8 flows
+``random``  1,500 random commands with overlapping and changed copies and
+            compares, 61 blocks, 8 flows
 ``small``   1,500 random commands with small frames, 24 flows
 ``fast``    full-rate valid and ready
 ``reset``   three resets in mid-command, each followed by initialization
 ``rate``    DRAM latency 60 cycles, segments up to 1,400 bytes
+``compare`` compares with and without a difference over one and two held
+            segments and at many alignments; holds that overlap, differ or
+            are wholly held
+``span``    release of several overlapping segments by running end, FREE
+            of one direction while the other holds
+``tcp``     ``el_tcp`` and ``el_rsm`` together (below)
 ==========  ==============================================================
+
+The ``tcp`` test (``dv/unit/rsm/tb_rsm_tcp.sv``) connects the real ``el_tcp``
+and ``el_rsm`` with behavioral models of ``el_fcache`` (context store, park
+with pull-back, wait-list replay, pins), ``el_pbuf`` and DRAM. Two flows send
+both directions out of order with loss, straddling segments and copies with a
+changed byte already sent, then the whole stream in order and FINs, with
+POLICY.EVASION_FWD set. It checks that the scanned bytes of every direction
+are each stream byte exactly once with its first-received value, that every
+block is free and every cell released at the end, and that pins balance.
+It passes with its seed. Of eight other seeds, four pass, one sends no copy
+that conflicts, and three fail: the ``el_tcp`` checker reports a side lane
+that stays full, or the traffic stalls before every held segment returns.
+These have not been analysed yet.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` measures 2.18 frame bytes per busy cycle in each direction. Frames
+``rate`` measures 1.70 frame bytes per busy cycle in each direction, with
+random compares and refusals among its commands. Frames
 of about 100 bytes reach about 0.5 bytes per cycle, because each command
 waits on its own list read and write. Formal proofs, coverage and synthesis
 of this unit have not been run.

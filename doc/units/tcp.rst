@@ -167,8 +167,10 @@ when el_fcache delivers no context older than the last three writes of el_tcp
 
 A future segment is sent to el_rsm with HOLD. The frame's pin passes to
 el_rsm. Every command to el_rsm carries, in its aux field, the direction's
-held count and lowest held sequence as they were before the command. The direction's held count is incremented and ``L`` lowered to ``s``
-when ``s`` is lower or nothing was held.
+held count and lowest held sequence as they were before the command, and
+aux bit 39 set when the other direction holds segments, so that el_rsm can
+tell a flow that holds nothing. The direction's held count is incremented and
+``L`` lowered to ``s`` when ``s`` is lower or nothing was held.
 
 5.2 Release and overlap compare
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -203,7 +205,8 @@ scanned once, in order, from its first copy.
 5.3 Refused holds
 ~~~~~~~~~~~~~~~~~
 
-el_rsm answers a hold that it cannot store (full list, empty pool) or whose
+el_rsm answers a hold that it cannot store (full list, empty pool, every byte
+already held) or whose
 bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
 and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
 held count, takes ``L`` from aux when the refused segment was the lowest, and
