@@ -15,4 +15,8 @@ $(DISP_BUILD)/Vtb_el_disp: $(DISP_RTL) rtl/include/el_disp_defs.vh dv/unit/disp/
 	$(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include --Mdir $(DISP_BUILD) \
 	  --timescale 1ns/1ps --top-module tb_el_disp $(DISP_RTL) dv/unit/disp/tb_el_disp.sv
 
-TESTS += disp-affinity
+.PHONY: test-disp-hot
+test-disp-hot: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+4 +hot
+
+TESTS += disp-affinity disp-hot

@@ -267,6 +267,7 @@ module el_disp (
   wire trk_slot_valid;
   wire [EL_JOB_TAG_W-1:0] trk_slot_id;
   wire [EL_ENGINES-1:0] out_free;
+  wire [EL_ENGINES-1:0] out_leave_taken;
 
   wire bld_has_saved = !bld_read || dsp_saved_valid;
   wire bld_need_slot = !bld_open;
@@ -347,6 +348,12 @@ module el_disp (
                           (out_cur[EL_JOB_EPOCH_LSB+:EL_EPOCH_W] == trk_leave_epoch);
 
       assign out_free[ge] = !out_valid[ge] || dfa_ready[ge];
+      assign out_leave_taken[ge] = out_valid[ge] && dfa_ready[ge] && dsp_leave_wait &&
+                                   (out_job[ge][EL_JOB_FLOW_LSB+:EL_FLOW_W] ==
+                                    dfa_end[EL_END_FLOW_LSB+:EL_FLOW_W]) &&
+                                   (out_job[ge][EL_JOB_DIR_LSB] == dfa_end[EL_END_DIR_LSB]) &&
+                                   (out_job[ge][EL_JOB_DFA_LSB+:EL_DFA_IDX_W] ==
+                                    dfa_end[EL_END_DFA_LSB+:EL_DFA_IDX_W]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) out_valid[ge] <= 1'b0;
@@ -375,7 +382,10 @@ module el_disp (
   // ==========================================================================
   wire trk_end_ready;
   wire trk_busy;
-  wire dsp_end_ok = !dsp_leave_wait || (dsp_in_flight == 3'd0);
+  // A leave is not taken in the cycle its stream's job is taken by the
+  // engine: the engine still counts the stream resident then, and the job
+  // leaves with its start state unpatched.
+  wire dsp_end_ok = !dsp_leave_wait || ((dsp_in_flight == 3'd0) && !(|out_leave_taken));
 
   el_disp_track u_track (
       .clk(clk),

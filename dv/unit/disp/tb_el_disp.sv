@@ -111,13 +111,13 @@ module tb_el_disp;
     logic [15:0] end_state;
   } job_t;
 
-  logic [511:0] ctx[FLOWS];
-  int           epoch_of[FLOWS];
-  int           pins[FLOWS];
+  logic [511:0] ctx[2048];
+  int           epoch_of[2048];
+  int           pins[2048];
   // authoritative stream state: flow*8 + dir*4 + dfa
-  logic [15:0]  latest[FLOWS*8];
-  bit           latest_known[FLOWS*8];
-  int           latest_epoch[FLOWS*8];
+  logic [15:0]  latest[2048*8];
+  bit           latest_known[2048*8];
+  int           latest_epoch[2048*8];
   // engine tables
   int           resident[ENGINES][$];
   // evicted streams count as resident until their leave record is taken
@@ -142,6 +142,14 @@ module tb_el_disp;
     if (errors < 10) $display("FAIL tb_el_disp: %s (cycle %0d)", what, cycle);
     errors++;
   endtask
+
+  // All flows of the hot mode share engine 0.
+  bit hot;
+  int stall_left[ENGINES];
+
+  function automatic int handle_of(input int index);
+    return hot ? index * 17 : index;
+  endfunction
 
   function automatic int engine_of(input int flow);
     logic [10:0] f;
@@ -186,7 +194,22 @@ module tb_el_disp;
   // start state must be the stream's latest end state, which is what the
   // last leave wrote back.
   always @(posedge clk) begin
-    for (int e = 0; e < ENGINES; e++) dfa_ready[e] <= ($urandom_range(0, 2) != 0);
+    for (int e = 0; e < ENGINES; e++) begin
+      if (hot) begin
+        // long stalls so that leaves meet jobs waiting at the engine
+        if (stall_left[e] > 0) begin
+          stall_left[e]--;
+          dfa_ready[e] <= 1'b0;
+        end else if ($urandom_range(0, 20) == 0) begin
+          stall_left[e] = $urandom_range(5, 60);
+          dfa_ready[e] <= 1'b0;
+        end else begin
+          dfa_ready[e] <= 1'b1;
+        end
+      end else begin
+        dfa_ready[e] <= ($urandom_range(0, 2) != 0);
+      end
+    end
     if (rst_n) begin
       for (int e = 0; e < ENGINES; e++) begin
         if (dfa_valid[e] && dfa_ready[e]) begin
@@ -380,7 +403,7 @@ module tb_el_disp;
       int dir;
       int pkt;
       int ranges;
-      flow = $urandom_range(0, FLOWS - 1);
+      flow = handle_of($urandom_range(0, hot ? 11 : FLOWS - 1));
       dir  = $urandom_range(0, 1);
       pkt  = n % 2048;
       while (packet_jobs_open.exists(pkt)) @(posedge clk);
@@ -406,11 +429,13 @@ module tb_el_disp;
     gen_ndfa  = 6'b011_100;
     gen_drain = 2'b00;
     cycle     = 0;
-    for (int f = 0; f < FLOWS; f++) begin
+    hot = $test$plusargs("hot");
+    for (int f = 0; f < 2048; f++) begin
       ctx[f] = '0;
       epoch_of[f] = 0;
       pins[f] = 0;
     end
+    for (int e = 0; e < ENGINES; e++) stall_left[e] = 0;
     for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -418,7 +443,7 @@ module tb_el_disp;
     wait (packet_jobs_open.size() == 0);
     repeat (200) @(posedge clk);
     if (!idle) fail("not idle at the end");
-    for (int f = 0; f < FLOWS; f++) begin
+    for (int f = 0; f < 2048; f++) begin
       int streams;
       streams = 0;
       for (int e = 0; e < ENGINES; e++) foreach (resident[e][i]) if (resident[e][i] / 8 == f) streams++;
