@@ -201,8 +201,11 @@ Test                        Coverage
                             chip makes room
 ``kick-all-cached``         an insert whose victims are all cached is refused
 ``kick-free-victims``       an insert into two full buckets relocates one flow
+``reset``                   reset in mid-traffic with the DRAM model dropping
+                            its transactions, a request waiting from the first
+                            cycle after reset and refused until the clear ends,
+                            then random traffic and a DRAM check
 ==========================  ======================================================
 
-Not run: a reset in mid-traffic and an access in the first cycle after it,
-AXI error responses, formal proofs, and a run at the full default size (the
-tests use FLOWS_LOG2 16).
+Not run: AXI error responses, formal proofs, and a run at the full default
+size (the tests use FLOWS_LOG2 16).

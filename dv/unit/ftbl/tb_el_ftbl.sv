@@ -828,8 +828,10 @@ module tb_el_ftbl;
   endfunction
 
   // random traffic with races between write-backs, deletes and lookups
+  bit abort_traffic = 0;
+
   task automatic run_random(input int steps);
-    for (int step = 0; step < steps; step++) begin
+    for (int step = 0; step < steps && !abort_traffic; step++) begin
       int flow = $urandom_range(0, FLOWS - 1);
       int action = $urandom_range(0, 9);
       if (step % 250 == 0) begin
@@ -871,9 +873,58 @@ module tb_el_ftbl;
         default: ;
       endcase
       wait_cycles($urandom_range(0, 3));
-      while (send_queue.size() > 8) @(posedge clk);
+      while (send_queue.size() > 8 && !abort_traffic) @(posedge clk);
+    end
+    if (!abort_traffic) wait_drained();
+  endtask
+
+  // Reset in mid-traffic, with a request waiting in the first cycle after it:
+  // nothing is accepted until the table has been cleared again.
+  task automatic run_reset();
+    fork
+      run_random(100000);
+    join_none
+    wait_cycles(3000);
+    abort_traffic = 1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    send_queue.delete();
+    outstanding.delete();
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      flow_state[flow] = FLOW_OFF;
+      flow_pending[flow] = 0;
+    end
+    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) table_valid[slot] = 0;
+    wait_cycles(5);
+    abort_traffic = 0;
+    count_new = 0;
+    count_full = 0;
+    count_delete = 0;
+    count_insert_pulses = 0;
+    count_full_pulses = 0;
+    count_delete_pulses = 0;
+    count_events = 0;
+    cfg_untracked = 2'd0;
+    request(EL_FTQ_LOOKUP, 0, 1, '0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (req_ready) fail("request accepted before the clear after reset");
+    end
+    @(negedge clk);
+    init_start = 1'b1;
+    @(negedge clk);
+    init_start = 1'b0;
+    while (!init_done) begin
+      @(posedge clk);
+      if (req_ready && !init_done) fail("request accepted during the clear");
     end
     wait_drained();
+    if (flow_state[0] != FLOW_ON) fail("first request after reset not served");
+    run_random(800);
+    wait_cycles(100);
+    check_memory();
   endtask
 
   // Murphi counterexample: a lookup behind a delete must see the delete
@@ -1027,6 +1078,7 @@ module tb_el_ftbl;
       "kick_cached_victim": run_kick(7);
       "kick_all_cached": run_kick(8);
       "kick_free_victims": run_kick(0);
+      "reset": run_reset();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);
