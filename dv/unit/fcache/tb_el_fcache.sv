@@ -242,8 +242,7 @@ module tb_el_fcache;
     errors++;
     $display("[%0d] ERROR: %s", cycle, message);
     if (errors > 10) begin
-      $display("FAIL: tb_el_fcache %s, too many errors", case_name);
-      $finish;
+      $fatal(1, "FAIL: tb_el_fcache %s, too many errors", case_name);
     end
   endfunction
 

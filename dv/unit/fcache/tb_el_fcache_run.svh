@@ -57,13 +57,12 @@
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) begin
-      $display("FAIL: tb_el_fcache %s, cycle limit", case_name);
-      $finish;
+      $fatal(1, "FAIL: tb_el_fcache %s, cycle limit", case_name);
     end
     if (!traffic_done && cycle - last_progress > PROGRESS_LIMIT) begin
       $display("FAIL: tb_el_fcache %s, no delivery for %0d cycles", case_name, PROGRESS_LIMIT);
       dump_state();
-      $finish;
+      $fatal(1, "FAIL: tb_el_fcache %s, watchdog", case_name);
     end
   end
 
@@ -150,8 +149,8 @@
              delivered, hits_counted, misses_counted, evicts_counted);
     $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
              closes_done, refused_seen, timers_seen, hold_timers, idle_timers);
-    if (errors == 0) $display("PASS: tb_el_fcache %s", case_name);
-    else $display("FAIL: tb_el_fcache %s, %0d errors", case_name, errors);
+    if (errors != 0) $fatal(1, "FAIL: tb_el_fcache %s, %0d errors", case_name, errors);
+    $display("PASS: tb_el_fcache %s", case_name);
     $finish;
   endtask
 
@@ -391,8 +390,7 @@
         cfg_hold_timeout = 32'd300;
       end
       default: begin
-        $display("FAIL: tb_el_fcache, unknown test %s", case_name);
-        $finish;
+        $fatal(1, "FAIL: tb_el_fcache, unknown test %s", case_name);
       end
     endcase
 
