@@ -45,7 +45,7 @@ Fill data              32 x 512 bits                ``el_ram_1r1w``
 Victim data            4 x 512 bits                 ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 66 bits              ``el_ram_1r1w``
-Table request queue    64 x 424 bits                ``el_fifo_sram``
+Table request queue    64 x 430 bits                ``el_fifo_sram``
 Table response queue   64 x 40 bits                 ``el_fifo_sram``
 =====================  ===========================  ========================
 
