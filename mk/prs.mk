@@ -9,7 +9,7 @@ PRS_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+5
 PRS_RTL       := rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v rtl/lib/el_ram_1r1w.v $(shell cat rtl/prs.f)
 FKEY_RTL      := $(shell cat rtl/fkey.f)
 PRS_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
-                 dv/checkers/el_prs_chk.sv
+                 dv/checkers/el_prs_chk.sv dv/checkers/el_prs_stage_chk.sv
 FKEY_CHECKERS := dv/checkers/el_hs_chk.sv dv/checkers/el_fkey_chk.sv
 
 .PHONY: test-prs-parse test-fkey-hash

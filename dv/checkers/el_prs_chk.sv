@@ -152,3 +152,4 @@ bind el_prs el_hs_chk #(
     .ready  (fkey_ready),
     .payload(fkey_desc)
 );
+

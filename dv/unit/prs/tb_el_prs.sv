@@ -117,7 +117,7 @@ module tb_el_prs;
     $display("[%0d] ERROR %s", cycle, text);
     if (errors > 20) begin
       $display("FAIL tb_el_prs: too many errors");
-      $finish;
+      $fatal(1);
     end
   endtask
 
