@@ -128,7 +128,7 @@ module tb_el_prs;
       cycle++;
       if (cycle > CYCLE_LIMIT) begin
         $display("FAIL tb_el_prs: cycle watchdog");
-        $finish;
+        $fatal(1);
       end
     end
   end
@@ -660,7 +660,10 @@ module tb_el_prs;
     if (seen_count[EL_PRS_CNT_DISCARD] != 1) fail("RESET_DISCARD after mid-traffic reset");
 
     if (errors == 0) $display("PASS tb_el_prs");
-    else $display("FAIL tb_el_prs: %0d errors", errors);
+    else begin
+      $display("FAIL tb_el_prs: %0d errors", errors);
+      $fatal(1);
+    end
     $finish;
   end
 
