@@ -13,7 +13,9 @@ mkdir -p "$logdir"
 run_one() {
   local name=$1
   local start=$SECONDS
-  if make --no-print-directory "test-$name" >"build/logs/$name.log" 2>&1; then
+  # a FAIL line or a simulator error counts even when the exit status is 0
+  if make --no-print-directory "test-$name" >"build/logs/$name.log" 2>&1 &&
+    ! grep -Eq '(^|[^A-Za-z])FAIL([^A-Za-z]|$)|%Error|%Fatal' "build/logs/$name.log"; then
     echo "PASS $name $((SECONDS - start))s"
   else
     echo "FAIL $name $((SECONDS - start))s"

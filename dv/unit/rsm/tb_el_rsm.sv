@@ -215,7 +215,7 @@ module tb_el_rsm;
     $display("ERROR @%0d: %s", cycle, text);
     if (errors > 10) begin
       $display("FAIL: tb_el_rsm (too many errors)");
-      $finish;
+      $fatal(1);
     end
   endfunction
 
@@ -912,7 +912,7 @@ module tb_el_rsm;
       if (cycle - start > watchdog / 2) begin
         $display("FAIL: tb_el_rsm watchdog (queued %0d, records %0d, frees %0d)", cmd_q.size(),
                  exp_out.size(), exp_vd.size());
-        $finish;
+        $fatal(1);
       end
     end
   endtask

@@ -289,7 +289,7 @@ module tb_rsm_tcp;
     $display("ERROR @%0d: %s", cycle, text);
     if (errors > 10) begin
       $display("FAIL: tb_rsm_tcp (too many errors)");
-      $finish;
+      $fatal(1);
     end
   endfunction
 
