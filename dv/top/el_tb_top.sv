@@ -249,6 +249,26 @@ module el_tb_top;
     rst_n = 1'b1;
   endtask
 
+  // After every reset the block discards ingress up to the first tlast (interface
+  // specification, section 5.1), so bring-up gives it one frame outside the model.
+  task automatic discard_after_reset();
+    el_frame filler = new();
+    longint  discard;
+    repeat (6) filler.data.push_back(8'hFF);
+    repeat (6) filler.data.push_back(8'h02);
+    filler.data.push_back(8'h88);
+    filler.data.push_back(8'hB5);
+    repeat (46) filler.data.push_back(8'($urandom()));
+    mac.push(filler);
+    while (mac.busy) begin
+      @(posedge clk);
+      watchdog.kick();
+    end
+    repeat (4) @(posedge clk);
+    read_counter(el_ref_model::RESET_DISCARD, discard);
+    el_report::check(discard == 1, $sformatf("RESET_DISCARD %0d after bring-up, expected 1", discard));
+  endtask
+
   function automatic void new_model(string folder, int dfas);
     rules = new();
     void'(rules.load(folder, dfas));
@@ -481,12 +501,11 @@ module el_tb_top;
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     el_report::test_name = {"top-", test};
 
-    rst_n = 1'b0;
     start_components(limit);
     new_model(folder, dfas);
-    repeat ($urandom_range(8, 3)) @(posedge clk);
-    rst_n = 1'b1;
+    reset_block($urandom_range(8, 3));
     repeat (2) @(posedge clk);
+    discard_after_reset();
     configure();
     load_rules(folder);
     enable();
