@@ -224,8 +224,9 @@ class el_ref_model;
 
   local function void end_flow(el_flow flow, el_packet packet);
     el_event record = new();
-    record.kind = el_event::FLOW_END;
-    record.port = packet.frame.port;
+    record.kind      = el_event::FLOW_END;
+    record.direction = packet.direction;
+    record.port      = packet.frame.port;
     record.key  = flow.key;
     events.push_back(record);
     counter[FLOW_DELETE]++;
