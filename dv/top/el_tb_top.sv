@@ -40,7 +40,7 @@ module el_tb_top;
   localparam bit [39:0] RING_BASE  = 40'h00_0500_0000;
   localparam bit [39:0] RULE_BASE  = 40'h00_0600_0000;
   localparam int        BLOCKS     = 1024;
-  localparam int        RING_LOG2  = 12;
+  localparam int        RING_LOG2  = 16;
 
   logic clk;
   // the bound checkers read the asynchronous reset inside disable iff
