@@ -45,6 +45,11 @@ class el_ref_model;
   string        match_log    [$];
   longint       counter      [COUNTERS];
   longint       dropped;
+  // Payload bytes of frames dropped on a blocked flow, once per DFA. The block may
+  // have scanned them before the verdict reached it (interface specification,
+  // section 12: later queued frames are dropped), so SCAN_BYTES may exceed the
+  // model's count by up to this amount.
+  longint       blocked_scan_slack;
 
 
   function new(el_rule_set rule_set);
@@ -54,6 +59,7 @@ class el_ref_model;
     evasion_forward     = 0;
     parse_error_forward = 0;
     dropped             = 0;
+    blocked_scan_slack  = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
 
@@ -210,6 +216,7 @@ class el_ref_model;
     el_scan_result result;
     if (flow.blocked) begin
       drop(DROP_BLOCKED);
+      blocked_scan_slack += longint'(packet.payload_length) * longint'(rules.dfas.size());
       return;
     end
     if (packet.payload_length == 0) begin
@@ -262,6 +269,7 @@ class el_ref_model;
 
     if (flow.blocked) begin
       drop(DROP_BLOCKED);
+      blocked_scan_slack += longint'(packet.payload_length) * longint'(rules.dfas.size());
       track_teardown(flow, packet);
       return;
     end

@@ -323,7 +323,15 @@ module el_tb_top;
     };
     foreach (exact[index]) begin
       read_counter(exact[index], value);
-      scoreboard.check_counter(exact[index], value, $sformatf("index %0d", exact[index]));
+      if (exact[index] == el_ref_model::SCAN_BYTES && model.blocked_scan_slack > 0) begin
+        el_report::check(value >= model.counter[el_ref_model::SCAN_BYTES] &&
+                         value <= model.counter[el_ref_model::SCAN_BYTES] + model.blocked_scan_slack,
+                         $sformatf("SCAN_BYTES %0d outside %0d to %0d", value,
+                                   model.counter[el_ref_model::SCAN_BYTES],
+                                   model.counter[el_ref_model::SCAN_BYTES] + model.blocked_scan_slack));
+      end else begin
+        scoreboard.check_counter(exact[index], value, $sformatf("index %0d", exact[index]));
+      end
     end
   endtask
 
