@@ -85,6 +85,21 @@ module el_top #(
       .rst_n_out(top_rst_n)
   );
 
+  // Handshakes gated by the reset input, so the ports are quiet from the
+  // first instant of a reset, also when the synchronizer output was already
+  // low and no reset edge reaches the units before the first clock.
+  wire prs_s_axis_tready;
+  wire pbuf_m_axis_tvalid;
+  wire arb_m_axi_awvalid;
+  wire arb_m_axi_wvalid;
+  wire arb_m_axi_arvalid;
+
+  assign s_axis_tready = prs_s_axis_tready & rst_n;
+  assign m_axis_tvalid = pbuf_m_axis_tvalid & rst_n;
+  assign m_axi_awvalid = arb_m_axi_awvalid & rst_n;
+  assign m_axi_wvalid  = arb_m_axi_wvalid & rst_n;
+  assign m_axi_arvalid = arb_m_axi_arvalid & rst_n;
+
   // ==========================================================================
   // Interconnect wires
   // ==========================================================================
@@ -401,7 +416,7 @@ module el_top #(
       .clk              (clk),
       .rst_n            (top_rst_n),
       .s_axis_tvalid    (s_axis_tvalid),
-      .s_axis_tready    (s_axis_tready),
+      .s_axis_tready    (prs_s_axis_tready),
       .s_axis_tdata     (s_axis_tdata),
       .s_axis_tkeep     (s_axis_tkeep),
       .s_axis_tlast     (s_axis_tlast),
@@ -822,7 +837,7 @@ module el_top #(
       .fc_unpin_valid(pbuf_fc_unpin_valid),
       .fc_unpin_ready(pbuf_fc_unpin_ready),
       .fc_unpin_flow (pbuf_fc_unpin_flow),
-      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tvalid (pbuf_m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tkeep  (m_axis_tkeep),
@@ -1200,14 +1215,14 @@ module el_top #(
       .err_valid (axi_err_valid),
       .err_client(axi_err_client),
       .err_write (axi_err_write),
-      .m_awvalid (m_axi_awvalid),
+      .m_awvalid (arb_m_axi_awvalid),
       .m_awready (m_axi_awready),
       .m_awid    (m_axi_awid),
       .m_awaddr  (m_axi_awaddr),
       .m_awlen   (m_axi_awlen),
       .m_awsize  (m_axi_awsize),
       .m_awburst (m_axi_awburst),
-      .m_wvalid  (m_axi_wvalid),
+      .m_wvalid  (arb_m_axi_wvalid),
       .m_wready  (m_axi_wready),
       .m_wdata   (m_axi_wdata),
       .m_wstrb   (m_axi_wstrb),
@@ -1216,7 +1231,7 @@ module el_top #(
       .m_bready  (m_axi_bready),
       .m_bid     (m_axi_bid),
       .m_bresp   (m_axi_bresp),
-      .m_arvalid (m_axi_arvalid),
+      .m_arvalid (arb_m_axi_arvalid),
       .m_arready (m_axi_arready),
       .m_arid    (m_axi_arid),
       .m_araddr  (m_axi_araddr),
