@@ -187,6 +187,10 @@ module el_rsm_ctl (
   wire                          rel_clear = ((state == S_PUT) && put_ready && rel_any) ||
       ((state == S_BLK_PUT) && put_ready);
 
+  wire cmp_busy;
+  wire cmp_differ;
+  wire ovl_clear;
+
   el_rsm_list u_list (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -484,12 +488,10 @@ module el_rsm_ctl (
   // Overlap compare
   // ==========================================================================
   wire cmp_start = (state == S_CMP_NEXT) && ovl_any && !cmp_differ;
-  wire cmp_busy;
-  wire cmp_differ;
   wire cmp_rq_valid;
   wire [EL_AXI_ADDR_W-1:0] cmp_rq_addr;
   wire [EL_AXI_LEN_W-1:0] cmp_rq_len;
-  wire ovl_clear = (state == S_CMP_WAIT) && !cmp_busy;
+  assign ovl_clear = (state == S_CMP_WAIT) && !cmp_busy;
 
   el_rsm_cmp u_cmp (
       .clk           (clk),
