@@ -19,9 +19,11 @@ lint-verilator:
 lint-slang:
 	slang --top el_top -f $(TOP_F) --error-limit 50
 
+# The dFA patch loop of el_dfa_patch runs 256 entries by 16 pairs, past the
+# default unroll limit of the Yosys slang frontend.
 elab:
 	mkdir -p $(ELAB_DIR)
-	yosys -q -l $(ELAB_DIR)/elab.log -p "read_slang --top el_top -f $(TOP_F); \
+	yosys -q -l $(ELAB_DIR)/elab.log -p "read_slang --unroll-limit=16384 --top el_top -f $(TOP_F); \
 	  hierarchy -check -top el_top; proc; flatten; opt_clean; \
 	  check -assert -noinit -nolatches"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
