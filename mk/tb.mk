@@ -72,7 +72,9 @@ TB_TOP_SOURCES := $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/tb/el_top_chk.s
                   dv/top/el_tb_top.sv
 TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
 
-$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv rtl/el_top.f
+TB_TOP_RTL     := rtl/el_top.f $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh)
+
+$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
 	mkdir -p $(TB_BUILD)/top
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $(TB_BUILD)/top -o sim \
 	  -f rtl/el_top.f $(TB_TOP_SOURCES)
