@@ -17,13 +17,14 @@ in arrival order once its buckets are unlocked and a slot is free. The bucket
 locks are held in a table of flops next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
 
-The unit is split into four modules, listed in the following table.
+The unit is split into five modules, listed in the following table.
 
 =====================  ========================================================
 Module                 Content
 =====================  ========================================================
 ``el_ftbl``            request queue, operation slots, read and write address
-                       issue, read data, probe, response builder, sweep, clear
+                       issue, read data, probe, sweep, clear
+``el_ftbl_respond``    answers, aged-flow loads, events and counters
 ``el_ftbl_lock``       lock table of the operations and of the kick-out path
 ``el_ftbl_kick``       kick-out path search and moves
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need

@@ -102,7 +102,6 @@ module el_ftbl #(
   localparam integer OPS = EL_FT_OPS;
   localparam integer OP_W = EL_FT_OP_W;
   localparam integer BW = EL_BUCKET_W;
-  localparam integer RSP_W = EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_LKS_W + EL_SLOT_W + EL_CTX_W;
   localparam [BW-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
   localparam [BW-1:0] BUCKET_ONE = 1;
   localparam integer CLEAR_BURSTS = (1 << (FLOWS_LOG2 - 1)) / EL_FT_CLEAR_BEATS;
@@ -736,39 +735,8 @@ module el_ftbl #(
   wire r_key_high_equal = r_data_q[0+:KEY_HIGH_W] == r_key[EL_AXI_DATA_W+:KEY_HIGH_W];
   wire r_may_create = op_create[r_op_q] || cfg_untracked == 2'd0;
 
-  // contexts read from the table, for responses and aged flows
-  wire builder_read;
-  wire [OP_W-1:0] builder_op;
-  wire [EL_AXI_DATA_W-1:0] read_low;
-  wire [EL_AXI_DATA_W-1:0] read_high;
   wire r_low_we = r_valid_q && ((r_slot_beat && r_beat == 3'd2) || (r_key_beat && r_beat == 3'd0));
   wire r_high_we = r_valid_q && ((r_slot_beat && r_beat == 3'd3) || (r_key_beat && r_beat == 3'd1));
-
-  el_ram_1r1w #(
-      .WIDTH(EL_AXI_DATA_W),
-      .DEPTH(OPS)
-  ) u_read_low (
-      .clk  (clk),
-      .re   (builder_read),
-      .raddr(builder_op),
-      .rdata(read_low),
-      .we   (r_low_we),
-      .waddr(r_op_q),
-      .wdata(r_data_q)
-  );
-
-  el_ram_1r1w #(
-      .WIDTH(EL_AXI_DATA_W),
-      .DEPTH(OPS)
-  ) u_read_high (
-      .clk  (clk),
-      .re   (builder_read),
-      .raddr(builder_op),
-      .rdata(read_high),
-      .we   (r_high_we),
-      .waddr(r_op_q),
-      .wdata(r_data_q)
-  );
 
   // ==========================================================================
   // Probe
@@ -884,26 +852,14 @@ module el_ftbl #(
   );
 
   // ==========================================================================
-  // Response builder
+  // Answers
   // ==========================================================================
-  localparam [1:0] BUILD_IDLE = 2'd0;
-  localparam [1:0] BUILD_READ = 2'd1;
-  localparam [1:0] BUILD_OUT = 2'd2;
-
-  reg     [           1:0] build_state_q;
-  reg     [      OP_W-1:0] build_op_q;
-  reg     [       OPS-1:0] build_request;
-  wire    [       OPS-1:0] build_grant;
-  wire                     rsp_in_ready;
-  reg                      age_valid_q;
-  reg     [  EL_KEY_W-1:0] age_key_q;
-  reg     [        BW-1:0] age_bucket1_q;
-  reg     [        BW-1:0] age_bucket2_q;
-  reg     [   EL_FP_W-1:0] age_fp_q;
-  reg                      event_valid_q;
-  reg     [EL_EVENT_W-1:0] event_q;
-
-  integer                  build_index;
+  reg     [ OPS-1:0] build_request;
+  wire    [OP_W-1:0] build_op_q;
+  wire               build_done;
+  wire               respond_idle;
+  wire               build_sweep = op_kind[build_op_q] == EL_FT_KIND_SWEEP;
+  integer            build_index;
 
   always @(*) begin
     for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
@@ -911,161 +867,50 @@ module el_ftbl #(
     end
   end
 
-  wire build_accept = build_state_q == BUILD_IDLE && |build_request;
-
-  el_rr_arb #(
-      .N(OPS)
-  ) u_build_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (build_request),
-      .grant (build_grant),
-      .accept(build_accept)
+  el_ftbl_respond #(
+      .FLOWS_LOG2(FLOWS_LOG2)
+  ) u_respond (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (build_request),
+      .answer_op     (build_op_q),
+      .answer_done   (build_done),
+      .op_kind       (op_kind[build_op_q]),
+      .op_status     (op_status[build_op_q]),
+      .op_tag        (op_tag[build_op_q]),
+      .op_slot       (op_slot[build_op_q]),
+      .op_fp         (op_fp[build_op_q]),
+      .op_gen        (op_gen[build_op_q]),
+      .op_bucket     (first_bucket(build_op_q)),
+      .read_low_we   (r_low_we),
+      .read_high_we  (r_high_we),
+      .read_addr     (r_op_q),
+      .read_data     (r_data_q),
+      .fc_rsp_valid  (fc_rsp_valid),
+      .fc_rsp_ready  (fc_rsp_ready),
+      .fc_rsp_kind   (fc_rsp_kind),
+      .fc_rsp_tag    (fc_rsp_tag),
+      .fc_rsp_status (fc_rsp_status),
+      .fc_rsp_slot   (fc_rsp_slot),
+      .fc_rsp_ctx    (fc_rsp_ctx),
+      .fc_age_valid  (fc_age_valid),
+      .fc_age_ready  (fc_age_ready),
+      .fc_age_key    (fc_age_key),
+      .fc_age_bucket1(fc_age_bucket1),
+      .fc_age_bucket2(fc_age_bucket2),
+      .fc_age_fp     (fc_age_fp),
+      .evq_valid     (evq_valid),
+      .evq_ready     (evq_ready),
+      .evq_event     (evq_event),
+      .kick_move     (kick_move),
+      .cnt_inc       (cnt_inc),
+      .gen_dec_valid (gen_dec_valid),
+      .gen_dec_gen   (gen_dec_gen),
+      .idle          (respond_idle)
   );
-
-  assign builder_read = build_accept;
-  assign builder_op   = encode(build_grant);
-
-  wire [1:0] build_kind = op_kind[build_op_q];
-  wire [1:0] build_status = op_status[build_op_q];
-  wire build_sweep = build_kind == EL_FT_KIND_SWEEP;
-  wire build_full = !build_sweep && build_kind == EL_FT_KIND_LOOKUP && build_status == EL_LKS_FULL;
-  wire build_load = build_sweep && build_status == SWEEP_LOAD;
-  wire       build_done = build_state_q == BUILD_OUT
-                          && (build_sweep ? (!build_load || !age_valid_q)
-                                          : (rsp_in_ready && (!build_full || !event_valid_q)));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_state_q <= BUILD_IDLE;
-      build_op_q    <= {OP_W{1'b0}};
-    end else begin
-      case (build_state_q)
-        BUILD_IDLE: begin
-          if (build_accept) begin
-            build_op_q    <= builder_op;
-            build_state_q <= BUILD_READ;
-          end
-        end
-        BUILD_READ: build_state_q <= BUILD_OUT;
-        default: if (build_done) build_state_q <= BUILD_IDLE;
-      endcase
-    end
-  end
 
   assign free_valid = build_done;
   assign free_op    = build_op_q;
-
-  // response channel
-  wire [EL_FTQ_KIND_W-1:0] build_rsp_kind = (build_kind == EL_FT_KIND_LOOKUP) ? EL_FTQ_LOOKUP :
-                                            (build_kind == EL_FT_KIND_WRITE)  ? EL_FTQ_WRITE :
-                                                                                EL_FTQ_DELETE;
-  wire build_hit = build_kind == EL_FT_KIND_LOOKUP && build_status == EL_LKS_HIT;
-  wire [EL_CTX_W-1:0] build_ctx = build_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
-  wire [EL_SLOT_W-1:0] build_slot = op_slot[build_op_q];
-  wire rsp_push = build_done && !build_sweep;
-  wire [RSP_W-1:0] rsp_data;
-  wire [1:0] rsp_count;
-
-  el_fifo #(
-      .WIDTH(RSP_W),
-      .DEPTH(2)
-  ) u_response (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_push),
-      .in_ready (rsp_in_ready),
-      .in_data  ({build_ctx, build_slot, build_status, op_tag[build_op_q], build_rsp_kind}),
-      .out_valid(fc_rsp_valid),
-      .out_ready(fc_rsp_ready),
-      .out_data (rsp_data),
-      .count    (rsp_count)
-  );
-
-  assign fc_rsp_kind   = rsp_data[0+:EL_FTQ_KIND_W];
-  assign fc_rsp_tag    = rsp_data[EL_FTQ_KIND_W+:EL_FTQ_TAG_W];
-  assign fc_rsp_status = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+:EL_LKS_W];
-  assign fc_rsp_slot   = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+EL_LKS_W+:EL_SLOT_W];
-  assign fc_rsp_ctx    = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+EL_LKS_W+EL_SLOT_W+:EL_CTX_W];
-
-  // aged flow load
-  wire [EL_FP_W-1:0] build_fp = op_fp[build_op_q];
-  wire [BW-1:0] build_distance_raw = (build_fp[22:0] ^ build_fp[46:24]) & BUCKET_MASK;
-  wire [     BW-1:0] build_distance = (build_distance_raw == {BW{1'b0}}) ? BUCKET_ONE
-                                                                          : build_distance_raw;
-  wire [BW-1:0] build_bucket = first_bucket(build_op_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_valid_q <= 1'b0;
-    end else if (build_done && build_load) begin
-      age_valid_q <= 1'b1;
-    end else if (fc_age_ready) begin
-      age_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (build_done && build_load) begin
-      age_key_q     <= {read_high[0+:KEY_HIGH_W], read_low};
-      age_bucket1_q <= build_bucket;
-      age_bucket2_q <= build_bucket ^ build_distance;
-      age_fp_q      <= build_fp;
-    end
-  end
-
-  assign fc_age_valid   = age_valid_q;
-  assign fc_age_key     = age_key_q;
-  assign fc_age_bucket1 = age_bucket1_q;
-  assign fc_age_bucket2 = age_bucket2_q;
-  assign fc_age_fp      = age_fp_q;
-
-  // table-full event
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_q <= 1'b0;
-    end else if (build_done && build_full) begin
-      event_valid_q <= 1'b1;
-    end else if (evq_ready) begin
-      event_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (build_done && build_full) begin
-      event_q <= {EL_EVENT_W{1'b0}};
-      event_q[EL_EV_TYPE_LSB+:8] <= EL_EVT_TABLE_FULL;
-      event_q[EL_EV_AUX_LSB+:BW] <= build_bucket;
-    end
-  end
-
-  assign evq_valid = event_valid_q;
-  assign evq_event = event_q;
-
-  // counters and generation count
-  reg [4:0] cnt_q;
-  reg       gen_dec_q;
-  reg       gen_value_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_q       <= 5'd0;
-      gen_dec_q   <= 1'b0;
-      gen_value_q <= 1'b0;
-    end else begin
-      cnt_q[0]    <= build_done && build_kind == EL_FT_KIND_LOOKUP && build_status == EL_LKS_NEW;
-      cnt_q[1]    <= kick_move;
-      cnt_q[2]    <= build_done && build_full;
-      cnt_q[3]    <= build_done && build_kind == EL_FT_KIND_DELETE;
-      cnt_q[4]    <= build_done && build_sweep && build_status == SWEEP_AGED;
-      gen_dec_q   <= build_done && build_sweep && build_status == SWEEP_AGED;
-      gen_value_q <= op_gen[build_op_q];
-    end
-  end
-
-  assign cnt_inc       = cnt_q;
-  assign gen_dec_valid = gen_dec_q;
-  assign gen_dec_gen   = gen_value_q;
 
   // ==========================================================================
   // Operation updates
@@ -1335,8 +1180,7 @@ module el_ftbl #(
   // Idle
   // ==========================================================================
   assign idle = !clear_active_q && !(|lock_valid) && head_count == 2'd0 && wdata_idle
-                && !ar_valid_q && !aw_valid_q && build_state_q == BUILD_IDLE
-                && rsp_count == 2'd0 && !age_valid_q && !event_valid_q
+                && !ar_valid_q && !aw_valid_q && respond_idle
                 && probe_state_q == PROBE_IDLE && !r_valid_q && !kick_busy;
 
 endmodule

@@ -1,0 +1,296 @@
+// ============================================================================
+// el_ftbl_respond.v : flow table answers, aged loads and events
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_respond #(
+    parameter integer FLOWS_LOG2 = 20
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // operations ready to answer
+    input  wire [ EL_FT_OPS-1:0] request,
+    output wire [EL_FT_OP_W-1:0] answer_op,
+    output wire                  answer_done,
+
+    // fields of the answered operation
+    input wire [             1:0] op_kind,
+    input wire [    EL_LKS_W-1:0] op_status,
+    input wire [EL_FTQ_TAG_W-1:0] op_tag,
+    input wire [   EL_SLOT_W-1:0] op_slot,
+    input wire [     EL_FP_W-1:0] op_fp,
+    input wire                    op_gen,
+    input wire [ EL_BUCKET_W-1:0] op_bucket,
+
+    // contexts and keys read from the table
+    input wire                     read_low_we,
+    input wire                     read_high_we,
+    input wire [   EL_FT_OP_W-1:0] read_addr,
+    input wire [EL_AXI_DATA_W-1:0] read_data,
+
+    // responses to the flow cache
+    output wire                     fc_rsp_valid,
+    input  wire                     fc_rsp_ready,
+    output wire [EL_FTQ_KIND_W-1:0] fc_rsp_kind,
+    output wire [ EL_FTQ_TAG_W-1:0] fc_rsp_tag,
+    output wire [     EL_LKS_W-1:0] fc_rsp_status,
+    output wire [    EL_SLOT_W-1:0] fc_rsp_slot,
+    output wire [     EL_CTX_W-1:0] fc_rsp_ctx,
+
+    // aged flows with held segments
+    output wire                   fc_age_valid,
+    input  wire                   fc_age_ready,
+    output wire [   EL_KEY_W-1:0] fc_age_key,
+    output wire [EL_BUCKET_W-1:0] fc_age_bucket1,
+    output wire [EL_BUCKET_W-1:0] fc_age_bucket2,
+    output wire [    EL_FP_W-1:0] fc_age_fp,
+
+    // events and counts
+    output wire                  evq_valid,
+    input  wire                  evq_ready,
+    output wire [EL_EVENT_W-1:0] evq_event,
+    input  wire                  kick_move,
+    output wire [           4:0] cnt_inc,
+    output wire                  gen_dec_valid,
+    output wire [  EL_GEN_W-1:0] gen_dec_gen,
+    output wire                  idle
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer OPS = EL_FT_OPS;
+  localparam integer OP_W = EL_FT_OP_W;
+  localparam integer BW = EL_BUCKET_W;
+  localparam integer KEY_HIGH_W = EL_KEY_W - EL_AXI_DATA_W;
+  localparam integer RSP_W = EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_LKS_W + EL_SLOT_W + EL_CTX_W;
+  localparam [BW-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
+  localparam [BW-1:0] BUCKET_ONE = 1;
+
+  localparam [1:0] SWEEP_AGED = 2'd1;
+  localparam [1:0] SWEEP_LOAD = 2'd2;
+
+  localparam [1:0] BUILD_IDLE = 2'd0;
+  localparam [1:0] BUILD_READ = 2'd1;
+  localparam [1:0] BUILD_OUT = 2'd2;
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  reg     [     1:0] build_state_q;
+  reg     [OP_W-1:0] build_op_q;
+  wire    [ OPS-1:0] build_grant;
+  wire               build_accept = build_state_q == BUILD_IDLE && |request;
+  reg     [OP_W-1:0] build_pick;
+  integer            pick_index;
+
+  el_rr_arb #(
+      .N(OPS)
+  ) u_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (request),
+      .grant (build_grant),
+      .accept(build_accept)
+  );
+
+  always @(*) begin
+    build_pick = {OP_W{1'b0}};
+    for (pick_index = 0; pick_index < OPS; pick_index = pick_index + 1) begin
+      if (build_grant[pick_index]) begin
+        build_pick = pick_index[OP_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read contexts
+  // ==========================================================================
+  wire [EL_AXI_DATA_W-1:0] read_low;
+  wire [EL_AXI_DATA_W-1:0] read_high;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(OPS)
+  ) u_read_low (
+      .clk  (clk),
+      .re   (build_accept),
+      .raddr(build_pick),
+      .rdata(read_low),
+      .we   (read_low_we),
+      .waddr(read_addr),
+      .wdata(read_data)
+  );
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(OPS)
+  ) u_read_high (
+      .clk  (clk),
+      .re   (build_accept),
+      .raddr(build_pick),
+      .rdata(read_high),
+      .we   (read_high_we),
+      .waddr(read_addr),
+      .wdata(read_data)
+  );
+
+  // ==========================================================================
+  // Answer
+  // ==========================================================================
+  wire rsp_in_ready;
+  reg age_valid_q;
+  reg event_valid_q;
+
+  wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
+  wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL;
+  wire build_load = build_sweep && op_status == SWEEP_LOAD;
+  wire build_done = build_state_q == BUILD_OUT
+                    && (build_sweep ? (!build_load || !age_valid_q)
+                                    : (rsp_in_ready && (!build_full || !event_valid_q)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_state_q <= BUILD_IDLE;
+      build_op_q    <= {OP_W{1'b0}};
+    end else begin
+      case (build_state_q)
+        BUILD_IDLE: begin
+          if (build_accept) begin
+            build_op_q    <= build_pick;
+            build_state_q <= BUILD_READ;
+          end
+        end
+        BUILD_READ: build_state_q <= BUILD_OUT;
+        default: if (build_done) build_state_q <= BUILD_IDLE;
+      endcase
+    end
+  end
+
+  assign answer_op   = build_op_q;
+  assign answer_done = build_done;
+
+  // ==========================================================================
+  // Response channel
+  // ==========================================================================
+  wire [EL_FTQ_KIND_W-1:0] rsp_kind = (op_kind == EL_FT_KIND_LOOKUP) ? EL_FTQ_LOOKUP :
+                                      (op_kind == EL_FT_KIND_WRITE) ? EL_FTQ_WRITE : EL_FTQ_DELETE;
+  wire rsp_hit = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_HIT;
+  wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
+  wire [RSP_W-1:0] rsp_data;
+  wire [1:0] rsp_count;
+
+  el_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(2)
+  ) u_response (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_done && !build_sweep),
+      .in_ready (rsp_in_ready),
+      .in_data  ({rsp_ctx, op_slot, op_status, op_tag, rsp_kind}),
+      .out_valid(fc_rsp_valid),
+      .out_ready(fc_rsp_ready),
+      .out_data (rsp_data),
+      .count    (rsp_count)
+  );
+
+  assign fc_rsp_kind   = rsp_data[0+:EL_FTQ_KIND_W];
+  assign fc_rsp_tag    = rsp_data[EL_FTQ_KIND_W+:EL_FTQ_TAG_W];
+  assign fc_rsp_status = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+:EL_LKS_W];
+  assign fc_rsp_slot   = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+EL_LKS_W+:EL_SLOT_W];
+  assign fc_rsp_ctx    = rsp_data[EL_FTQ_KIND_W+EL_FTQ_TAG_W+EL_LKS_W+EL_SLOT_W+:EL_CTX_W];
+
+  // ==========================================================================
+  // Aged flow load
+  // ==========================================================================
+  reg  [EL_KEY_W-1:0] age_key_q;
+  reg  [      BW-1:0] age_bucket1_q;
+  reg  [      BW-1:0] age_bucket2_q;
+  reg  [ EL_FP_W-1:0] age_fp_q;
+  wire [      BW-1:0] distance_raw = (op_fp[22:0] ^ op_fp[46:24]) & BUCKET_MASK;
+  wire [      BW-1:0] distance = (distance_raw == {BW{1'b0}}) ? BUCKET_ONE : distance_raw;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_valid_q <= 1'b0;
+    end else if (build_done && build_load) begin
+      age_valid_q <= 1'b1;
+    end else if (fc_age_ready) begin
+      age_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (build_done && build_load) begin
+      age_key_q     <= {read_high[0+:KEY_HIGH_W], read_low};
+      age_bucket1_q <= op_bucket;
+      age_bucket2_q <= op_bucket ^ distance;
+      age_fp_q      <= op_fp;
+    end
+  end
+
+  assign fc_age_valid   = age_valid_q;
+  assign fc_age_key     = age_key_q;
+  assign fc_age_bucket1 = age_bucket1_q;
+  assign fc_age_bucket2 = age_bucket2_q;
+  assign fc_age_fp      = age_fp_q;
+
+  // ==========================================================================
+  // Table-full event
+  // ==========================================================================
+  reg [EL_EVENT_W-1:0] event_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+    end else if (build_done && build_full) begin
+      event_valid_q <= 1'b1;
+    end else if (evq_ready) begin
+      event_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (build_done && build_full) begin
+      event_q                    <= {EL_EVENT_W{1'b0}};
+      event_q[EL_EV_TYPE_LSB+:8] <= EL_EVT_TABLE_FULL;
+      event_q[EL_EV_AUX_LSB+:BW] <= op_bucket;
+    end
+  end
+
+  assign evq_valid = event_valid_q;
+  assign evq_event = event_q;
+
+  // ==========================================================================
+  // Counters and generation count
+  // ==========================================================================
+  reg [4:0] cnt_q;
+  reg       gen_dec_q;
+  reg       gen_value_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_q       <= 5'd0;
+      gen_dec_q   <= 1'b0;
+      gen_value_q <= 1'b0;
+    end else begin
+      cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW;
+      cnt_q[1]    <= kick_move;
+      cnt_q[2]    <= build_done && build_full;
+      cnt_q[3]    <= build_done && op_kind == EL_FT_KIND_DELETE;
+      cnt_q[4]    <= build_done && build_sweep && op_status == SWEEP_AGED;
+      gen_dec_q   <= build_done && build_sweep && op_status == SWEEP_AGED;
+      gen_value_q <= op_gen;
+    end
+  end
+
+  assign cnt_inc = cnt_q;
+  assign gen_dec_valid = gen_dec_q;
+  assign gen_dec_gen = gen_value_q;
+  assign idle = build_state_q == BUILD_IDLE && rsp_count == 2'd0 && !age_valid_q && !event_valid_q;
+
+endmodule
