@@ -340,9 +340,9 @@ module el_tcp_class (
           set_dropseq = !cfg_evasion_fwd && !dropv;
           dropseq_value = seq;
         end
-      end else if (blocked) begin
+      end else if (blocked && !flow_closing) begin
         // --------------------------------------------------------------------
-        // Blocked flow
+        // Blocked flow: dropped, still ended by RST or FINs
         // --------------------------------------------------------------------
         pb_valid    = 1'b1;
         pb_vd_valid = 1'b1;
@@ -360,6 +360,14 @@ module el_tcp_class (
           park_touch = 1'b1;
           r1_valid = park_tail_valid;
           r1_start = park_tail_dend;
+        end
+        if (is_pkt && !udp && rst && !syn && (!dir_seen || rst_in_window)) begin
+          close_flow = 1'b1;
+          flag_new[EL_CTXF_RST] = 1'b1;
+          op0_valid = 1'b1;
+          op0 = EL_FCOP_CLOSE;
+        end else if (is_pkt && !udp) begin
+          fin_new = fin;
         end
       end else if (udp) begin
         // --------------------------------------------------------------------

@@ -795,7 +795,7 @@ module tb_el_tcp;
       return;
     end
 
-    if (s.blocked) begin
+    if (s.blocked && !s.closing) begin
       want_pb(flow, id, 1, 1, 1);
       counts_expected[5]++;
       if (!udp && plen != 0) mark_drop(flow, dir, ds);
@@ -811,6 +811,17 @@ module tb_el_tcp;
           want_range(flow, m[flow].tail_pkt, t_end, t_end, 0, 1);
         end
         end_park(flow);
+      end
+      // a blocked flow still ends on RST or FINs
+      if (ptype == EL_PTYPE_PKT && !udp) begin
+        logic [31:0] rel;
+        rel = seq - s.next[dir];
+        if (rst && !syn && (!s.seen[dir] || (!rel[31] && rel <= WINDOW))) begin
+          model_close(flow, dir);
+        end else if (fin) begin
+          m[flow].fin[dir] = 1;
+          if (m[flow].fin[!dir]) model_close(flow, dir);
+        end
       end
       return;
     end
