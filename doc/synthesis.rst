@@ -96,9 +96,10 @@ the slow corner. Cells are standard cells of the mapped netlist.
 ===========  ========  ======  ==========  ==========================================
 Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ===========  ========  ======  ==========  ==========================================
-``el_act``   30,625    65      -1,623.4    ``act_entry_waddr[1]`` to
-                                           ``act_last_entry[1]``
-``el_csr``   \-        \-      \-          Synthesis fails (section 4.2)
+``el_act``   15,815    65      -695.9      ``act_init_busy`` to the write address of
+                                           the entry RAM (one net, 64 macro pins)
+``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
+                                           ``u_counters.rd_data[23]``
 ``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
                                            ``u_track.trk_jobs[631]``
 ``el_evq``   3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
@@ -114,27 +115,23 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 4.1 el_act
 ~~~~~~~~~~
 
-The worst path of ``el_act`` runs from the write address register of the
-entry RAM through an address compare and the RAM's control logic to
-``act_last_entry``, and arrives at 3,248 ps. The entry RAM ``u_entry_ram``
-holds 2,048 entries of 194 bits in 64 ``fakeregfile_128x64`` macros, so
-its address and control nets carry macro pin loads: the address register
-output drives 65 pins (321 fF) and two later nets about 80 fF each. These
-three stages take 1,732 ps before placement buffering, and the logic
-between them takes about 1.5 ns of the 1,624 ps available. The path misses
-timing at the slow corner and is unlikely to close with buffering alone.
-Registering the compare result, and replicating the macro controls per row
-of macros, would shorten it. At the fast corner the worst setup slack is 272.3 ps.
+A first run gave -1,623.4 ps, with a 2,048-to-1 select of valid flops and a
+forward compare in front of the entry insertion. The unit now clears its
+entries after reset instead of keeping valid flops and looks up the forward
+select a stage early, which gave the figure in the table. The remaining
+path is one net that drives the write address of all 64
+``fakeregfile_128x64`` macros of the entry RAM (320 fF). Before placement
+that net has no buffers, and it takes 2,065 ps alone. The flow buffers such
+nets during placement, which was not run for this unit, so the figure after
+placement is not known.
 
 4.2 el_csr
 ~~~~~~~~~~
 
-Synthesis of ``el_csr`` stops at the flow's memory check. The read buffer
-of the rule-image DMA (``u_read_buffer`` in ``el_csr_dma``) is an
-``el_fifo`` of 32 words of 257 bits, which Yosys infers as a flop memory of
-31 rows of 257 bits (7,967 bits). The flow refuses flop memories above
-4,096 bits, and storage above 2 Kbit must be a RAM macro. The buffer needs
-``el_fifo_sram``.
+A first run stopped at the flow's memory check, because the read buffer of
+the rule-image DMA was a flop FIFO of 32 words of 257 bits. It is now an
+``el_fifo_sram``, and the unit meets timing at both corners before
+placement.
 
 5. What was not run
 -------------------
