@@ -98,8 +98,11 @@ module el_tcp_hist (
     end
   end
 
-  wire                     hist_update_in_place = |hist_same;
-  wire [EL_TCP_HIST_W-1:0] hist_write_index = hist_update_in_place ? hist_same_index : hist_victim;
+  // Every write takes the oldest unpinned entry and retires the flow's older
+  // entry, so the entries stay in write order. An update in place would keep
+  // the entry's old age and let the next write evict the newest view.
+  wire                     hist_retire = (|hist_same) && (hist_same_index != hist_victim);
+  wire [EL_TCP_HIST_W-1:0] hist_write_index = hist_victim;
 
   // ==========================================================================
   // Update
@@ -109,10 +112,11 @@ module el_tcp_hist (
       hist_valid   <= {EL_TCP_HIST{1'b0}};
       hist_pointer <= {EL_TCP_HIST_W{1'b0}};
     end else if (write_valid) begin
-      hist_valid[hist_write_index] <= 1'b1;
-      if (!hist_update_in_place) begin
-        hist_pointer <= (hist_victim == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} : hist_victim + 1'b1;
+      if (hist_retire) begin
+        hist_valid[hist_same_index] <= 1'b0;
       end
+      hist_valid[hist_write_index] <= 1'b1;
+      hist_pointer <= (hist_victim == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} : hist_victim + 1'b1;
     end
   end
 
