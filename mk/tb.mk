@@ -126,5 +126,6 @@ test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_four/actions.hex $(TB_BU
 TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2
 TESTS += $(TB_TOP_TESTS)
 
-# The top-level tests fail until every unit is integrated into el_top.
-XFAIL += $(TB_TOP_TESTS)
+# Top-level tests still failing stay known failures.
+TB_TOP_PASSING := top-inorder top-span3 top-cache top-reset
+XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
