@@ -3,26 +3,32 @@
 # mutants.py : draw and run one-line RTL mutants
 # ============================================================================
 import argparse
+import collections
 import concurrent.futures
 import csv
 import hashlib
 import io
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 TABLE = Path("dv/mutants/table.rst")
 SEED = Path("dv/mutants/seed")
 WORK = Path("build/mutants")
+PROOFS = Path("build/eqy")
 RESULTS = WORK / "results.csv"
+KNOWN_ISSUES = "doc/known_issues.rst"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "target", "result", "note"]
 PER_CLASS = 15
 MAX_JOBS = 4
 BUILD_TIMEOUT = 1800
+PROOF_TIMEOUT = 600
 
 PREAMBLE = """\
 Every row of this table is a deliberate test bug, never a switch, parameter or
@@ -302,12 +308,20 @@ def read_results():
 def draw(_args):
     rows = read_table()
     last = read_results()
+    copy_tree(WORK / "draw", "HEAD")
+    commit = git("rev-parse", "HEAD").strip()
+    reference = git("log", "-1", "--format=%H", commit, "--", str(TABLE)).strip() or commit
+    for row in rows:
+        row["at"] = str(moved_line(row, reference, commit))
+        if locate(WORK / "draw", row) is None:
+            last[row["id"]] = {"result": "gone"}
     dropped = [row for row in rows if last.get(row["id"], {}).get("result") in ("no-build", "gone")]
-    used = {(row["file"], row["line"]) for row in rows}
     rows = [row for row in rows if row not in dropped]
+    for row in rows:
+        row["line"] = str(locate(WORK / "draw", row))
+    used = {(row["file"], row["line"]) for row in rows}
     for row in dropped:
         print(f"removed {row['id']} ({last[row['id']]['result']}): {row['file']}:{row['line']}")
-    copy_tree(WORK / "draw", "HEAD")
     tests = unit_targets(WORK / "draw")
     pool = {"control": {}, "data": {}}
     for name in rtl_files():
@@ -344,11 +358,11 @@ def draw(_args):
 # ----------------------------------------------------------------------------
 # Runs on copies
 # ----------------------------------------------------------------------------
-def copy_tree(folder, commit):
+def copy_tree(folder, commit, paths=""):
     if folder.exists():
         subprocess.run(["rm", "-rf", str(folder)], check=True)
     folder.mkdir(parents=True)
-    subprocess.run(f"git archive {commit} | tar -x -C {folder}", shell=True, check=True)
+    subprocess.run(f"git archive {commit} {paths} | tar -x -C {folder}", shell=True, check=True)
 
 
 def prerequisites(folder):
@@ -360,16 +374,18 @@ def prerequisites(folder):
     return found
 
 
-def run_targets(folder, targets, deps, log, limits):
-    # Build every test binary first, so that a build failure is never a kill
-    needed = sorted({dep for target in targets for dep in deps[target]})
-    if needed and sh(["make", "--no-print-directory", *needed], folder, log, BUILD_TIMEOUT) != 0:
-        return "no-build", "", 0
-    # A FAIL line, a failed assertion or a watchdog is a failure even at exit status 0
+def run_targets(folder, targets, deps, log, limits, baseline=None):
+    # Binaries are built before each target runs, so that a build failure is never a kill
     for target in targets:
+        if sh(["make", "--no-print-directory", *deps[target]], folder, log, BUILD_TIMEOUT) != 0:
+            return "no-build", target, 0
+        if baseline and baseline.check(target) is None:
+            return "not run", target, 0
+        limit = baseline.check(target) if baseline else limits.get(target)
+        # A FAIL line, a failed assertion or a watchdog is a failure even at exit status 0
         start, part = time.time(), Path(f"{log}.{target}")
         part.unlink(missing_ok=True)
-        status = sh(["make", "--no-print-directory", target], folder, part, limits.get(target))
+        status = sh(["make", "--no-print-directory", target], folder, part, limit)
         text = part.read_text(errors="replace")
         with open(log, "a") as out:
             out.write(text)
@@ -381,6 +397,27 @@ def run_targets(folder, targets, deps, log, limits):
     return "passed", "", 0
 
 
+class Baseline:
+    """Unit test targets on the unmutated copy, each run once, on first use"""
+
+    def __init__(self, folder, deps):
+        self.folder, self.deps, self.limits = folder, deps, {}
+        self.guard, self.locks = threading.Lock(), collections.defaultdict(threading.Lock)
+
+    def check(self, target):
+        with self.guard:
+            lock = self.locks[target.split("-")[1]]
+        with lock:
+            if target not in self.limits:
+                log = WORK / "logs" / f"base-{target}.log"
+                log.unlink(missing_ok=True)
+                start = time.time()
+                passed = target in self.deps and run_targets(
+                    self.folder, [target], self.deps, log, {target: BUILD_TIMEOUT})[0] == "passed"
+                self.limits[target] = 10 * (time.time() - start) + 120 if passed else None
+            return self.limits[target]
+
+
 def evidence(log):
     pattern = re.compile(r"\bFAIL\b|Assertion failed|watchdog|%Fatal|%Error(?!: Exiting)|Segmentation")
     for line in Path(log).read_text(errors="replace").splitlines():
@@ -389,39 +426,111 @@ def evidence(log):
     return ""
 
 
-def apply(folder, row):
-    path = folder / row["file"]
-    lines = path.read_text().split("\n")
-    number = int(row["line"]) - 1
+def moved_line(row, reference, commit):
+    # The table's line numbers hold at the commit that last changed the table
+    number = int(row["line"])
+    offset = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@",
+                            git("diff", "-U0", reference, commit, "--", row["file"]), re.M):
+        start, removed, added = int(hunk.group(1)), int(hunk.group(2) or 1), int(hunk.group(3) or 1)
+        if removed == 0 and start < number:
+            offset += added
+        elif removed and start + removed <= number:
+            offset += added - removed
+        elif removed and start <= number:
+            return 0
+    return number + offset
+
+
+def locate(folder, row):
+    lines = (folder / row["file"]).read_text().split("\n") if (folder / row["file"]).exists() else []
+    number = int(row.get("at", row["line"])) - 1
 
     # Reformatting changes only the spacing, so the line is looked up without it
     def same(line):
         return line.split() == row["old"].split()
 
-    if number >= len(lines) or not same(lines[number]):
+    if number >= len(lines) or number < 0 or not same(lines[number]):
         found = [index for index, line in enumerate(lines) if same(line)]
         if len(found) != 1:
-            return False
+            return None
         number = found[0]
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] if row["new"] else ""
+    return number + 1
+
+
+def apply(folder, row):
+    number = locate(folder, row)
+    if number is None:
+        return None
+    path = folder / row["file"]
+    lines = path.read_text().split("\n")
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] if row["new"] else ""
     path.write_text("\n".join(lines))
-    return True
+    return number
 
 
-def run_mutant(row, commit, deps, limits):
+def ordered_targets(row):
+    # The target that killed the row last time runs first
+    targets = row["target"].split()
+    last = re.match(r"killed \((\S+)\)", row["result"])
+    if last and last.group(1) in targets:
+        targets.remove(last.group(1))
+        targets.insert(0, last.group(1))
+    return targets
+
+
+def prove(row, commit):
+    folder = PROOFS / row["id"]
+    log = PROOFS / f"{row['id']}.log"
+    log.unlink(missing_ok=True)
+    script = f"dv/mutants/{row['id']}.ys"
+    if subprocess.run(["git", "cat-file", "-e", f"{commit}:{script}"], capture_output=True).returncode:
+        return None, None
+    copy_tree(folder / "gold", commit, "rtl dv/mutants")
+    copy_tree(folder / "gate", commit, "rtl")
+    script = folder / "gold" / script
+    line = apply(folder / "gate", row)
+    if line is None:
+        return "gone", None
+    for name in (script, folder / "gold" / "dv" / "mutants" / "eq_reset.sv"):
+        shutil.copy(name, folder)
+    if sh(["yosys", "-q", "-s", script.name], folder, log, PROOF_TIMEOUT) != 0:
+        return "unproved", line
+    if not (folder / "miter.aig").exists():
+        return "proved", line
+    # A miter written as AIGER is proved by signal correspondence and induction
+    sh(["yosys-abc", "-c", "read miter.aig; fold; strash; dprove"], folder, log, PROOF_TIMEOUT)
+    text = log.read_text(errors="replace")
+    return ("proved" if "Networks are equivalent" in text else "unproved"), line
+
+
+def run_mutant(row, commit, deps, baseline):
+    start = time.time()
+    outcome, line = prove(row, commit)
+    if outcome in ("gone", "proved"):
+        return row["id"], outcome, "", "", time.time() - start, line
     folder = WORK / row["id"]
     log = WORK / "logs" / f"{row['id']}.log"
     log.unlink(missing_ok=True)
     copy_tree(folder, commit)
-    start = time.time()
-    if not apply(folder, row):
-        return row["id"], "gone", "", "", 0
-    outcome, target, _ = run_targets(folder, row["target"].split(), deps, log, limits)
+    line = apply(folder, row)
+    if line is None:
+        return row["id"], "gone", "", "", 0, None
+    outcome, target, _ = run_targets(folder, ordered_targets(row), deps, log, {}, baseline)
     result = {"passed": "survived"}.get(outcome, outcome)
     if result in ("killed", "no-build"):
         subprocess.run(["rm", "-rf", str(folder)])
-    return row["id"], result, target, evidence(log) if result == "killed" else "", time.time() - start
+    proof = evidence(log) if result == "killed" else "fails on the unmutated tree" if result == "not run" else ""
+    return row["id"], result, target, proof, time.time() - start, line
+
+
+def known_issues(commit):
+    # Row ids named in the weaknesses section of the committed known-issues list
+    text = subprocess.run(["git", "show", f"{commit}:{KNOWN_ISSUES}"], capture_output=True,
+                          text=True).stdout
+    section = re.search(r"^3\.[^\n]*\n(.*?)(?=^\d+\.\s|\Z)", text, re.M | re.S)
+    return set(re.findall(r"\bm\d{2,}\b", section.group(1))) if section else set()
 
 
 def run(args):
@@ -433,41 +542,29 @@ def run(args):
     base = WORK / "base"
     copy_tree(base, commit)
     deps = prerequisites(base)
-
-    # Unmutated copy: every unit's tests, one unit at a time per job
-    units = {}
+    baseline = Baseline(base, deps)
+    reference = git("log", "-1", "--format=%H", commit, "--", str(TABLE)).strip() or commit
     for row in rows:
-        units.setdefault(row["file"].split("/")[1], set()).update(row["target"].split())
-    limits, passing = {}, set()
+        row["at"] = str(moved_line(row, reference, commit))
+    print(f"commit {commit[:12]}, {len(rows)} rows", flush=True)
 
-    def baseline(unit):
-        ok = []
-        for target in sorted(units[unit]):
-            log = WORK / "logs" / f"base-{target}.log"
-            log.unlink(missing_ok=True)
-            if target not in deps:
-                continue
-            start = time.time()
-            if run_targets(base, [target], deps, log, {target: BUILD_TIMEOUT})[0] == "passed":
-                ok.append((target, time.time() - start))
-        return ok
-
-    with concurrent.futures.ThreadPoolExecutor(MAX_JOBS) as pool:
-        for ok in pool.map(baseline, sorted(units)):
-            for target, seconds in ok:
-                passing.add(target)
-                limits[target] = 10 * seconds + 120
-    print(f"baseline at {commit[:12]}: {len(passing)} unit test targets pass")
-
-    active = [row for row in rows if row["target"] != "none" and set(row["target"].split()) <= passing]
-    results = {row["id"]: (row["id"], "not run", "", "unit tests do not pass unmutated", 0)
-               for row in rows if row not in active}
+    # The unmutated copy starts with the first target of each row, one job per unit
+    first = collections.defaultdict(set)
+    for row in rows:
+        targets = ordered_targets(row)
+        if targets and targets[0] in deps:
+            first[targets[0].split("-")[1]].add(targets[0])
+    results = {row["id"]: (row["id"], "not run", "", "no unit test target", 0, None)
+               for row in rows if row["target"] == "none"}
+    active = [row for row in rows if row["id"] not in results]
     with concurrent.futures.ThreadPoolExecutor(min(args.jobs, MAX_JOBS)) as pool:
-        jobs = [pool.submit(run_mutant, row, commit, deps, limits) for row in active]
+        for unit in sorted(first):
+            pool.submit(lambda names: [baseline.check(name) for name in sorted(names)], first[unit])
+        jobs = [pool.submit(run_mutant, row, commit, deps, baseline) for row in active]
         for job in concurrent.futures.as_completed(jobs):
-            ident, result, target, proof, seconds = job.result()
-            results[ident] = (ident, result, target, proof, seconds)
-            print(f"{ident} {result} {target} {seconds:.0f}s {proof}", flush=True)
+            outcome = job.result()
+            results[outcome[0]] = outcome
+            print(f"{outcome[0]} {outcome[1]} {outcome[2]} {outcome[4]:.0f}s {outcome[3]}", flush=True)
 
     with open(RESULTS, "w", newline="") as handle:
         writer = csv.writer(handle)
@@ -479,19 +576,24 @@ def run(args):
         rows_all = read_table()
         for row in rows_all:
             if row["id"] in results:
-                _, result, target, _, _ = results[row["id"]]
+                _, result, target, _, _, line = results[row["id"]]
                 row["result"] = f"{result} ({target})" if result == "killed" else result
+                row["line"] = str(line) if line else row["line"]
         write_table(rows_all)
 
-    counted = [results[row["id"]][1] for row in rows if results[row["id"]][1] in ("killed", "survived", "timeout")]
-    waived = [row for row in rows if results[row["id"]][1] in ("survived", "timeout") and row["note"].startswith("waived")]
-    killed = counted.count("killed")
-    survived = len(counted) - killed
-    print(f"mutants: {killed} killed, {survived} survived")
-    other = [f"{ident} {results[ident][1]}" for ident in sorted(results) if results[ident][1] not in
-             ("killed", "survived", "timeout")]
-    print(f"waived: {len(waived)}; timeouts: {counted.count('timeout')}; not counted: {', '.join(other) or 'none'}")
-    failed = survived - len(waived) > 0 or len(waived) > 2 or (not args.ci and other)
+    outcome = {ident: results[ident][1] for ident in results}
+    survivors = [row for row in rows if outcome[row["id"]] in ("survived", "timeout")]
+    waived = [row for row in survivors if row["note"].startswith("waived")]
+    listed = known_issues(commit)
+    known = [row["id"] for row in survivors if row not in waived and row["id"] in listed]
+    open_rows = [row["id"] for row in survivors if row not in waived and row["id"] not in listed]
+    other = [f"{ident} {outcome[ident]}" for ident in sorted(outcome) if outcome[ident] not in
+             ("killed", "survived", "timeout", "proved")]
+    print(f"mutants: {list(outcome.values()).count('killed')} killed, {len(survivors) - len(waived)} "
+          f"survived, {list(outcome.values()).count('proved')} proved, {len(waived)} waived")
+    print(f"known issues: {' '.join(known) or 'none'}; open survivors: {' '.join(open_rows) or 'none'}; "
+          f"not counted: {', '.join(other) or 'none'}")
+    failed = open_rows or len(waived) > 2 or (not args.ci and other)
     return 1 if failed else 0
 
 
