@@ -550,9 +550,10 @@ def run(args):
 
     # The unmutated copy starts with the first target of each row, one job per unit
     first = collections.defaultdict(set)
+    proofs = set(git("ls-tree", "--name-only", commit, "dv/mutants/").split())
     for row in rows:
         targets = ordered_targets(row)
-        if targets and targets[0] in deps:
+        if targets and targets[0] in deps and f"dv/mutants/{row['id']}.ys" not in proofs:
             first[targets[0].split("-")[1]].add(targets[0])
     results = {row["id"]: (row["id"], "not run", "", "no unit test target", 0, None)
                for row in rows if row["target"] == "none"}
