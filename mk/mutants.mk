@@ -5,7 +5,7 @@
 MUTANTS     := $(PYTHON) scripts/mutants.py
 MUTANT_IDS  ?=
 
-.PHONY: mutants mutants-ci mutants-draw
+.PHONY: mutants mutants-ci mutants-draw mutants-record
 
 # Every row of the table, results written back into it
 mutants:
@@ -14,6 +14,10 @@ mutants:
 # Rows of units whose own tests pass on the unmutated tree
 mutants-ci:
 	$(MUTANTS) run --ci
+
+# Results of the last run written into the table
+mutants-record:
+	$(MUTANTS) record
 
 # Drop rows that did not build or lost their line, then refill each half
 mutants-draw:

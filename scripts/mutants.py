@@ -525,6 +525,19 @@ def run_mutant(row, commit, deps, baseline):
     return row["id"], result, target, proof, time.time() - start, line
 
 
+def record(_args):
+    # Results of the last run written into the table
+    results = read_results()
+    rows = read_table()
+    for row in rows:
+        if row["id"] in results:
+            last = results[row["id"]]
+            row["result"] = f"{last['result']} ({last['target']})" if last["result"] == "killed" else last["result"]
+            row["line"] = last.get("line") or row["line"]
+    write_table(rows)
+    return 0
+
+
 def known_issues(commit):
     # Row ids named in the weaknesses section of the committed known-issues list
     text = subprocess.run(["git", "show", f"{commit}:{KNOWN_ISSUES}"], capture_output=True,
@@ -569,18 +582,11 @@ def run(args):
 
     with open(RESULTS, "w", newline="") as handle:
         writer = csv.writer(handle)
-        writer.writerow(["id", "result", "target", "evidence", "seconds"])
+        writer.writerow(["id", "result", "target", "evidence", "seconds", "line"])
         for ident in sorted(results):
-            writer.writerow([*results[ident][:4], f"{results[ident][4]:.0f}"])
-
+            writer.writerow([*results[ident][:4], f"{results[ident][4]:.0f}", results[ident][5] or ""])
     if args.record:
-        rows_all = read_table()
-        for row in rows_all:
-            if row["id"] in results:
-                _, result, target, _, _, line = results[row["id"]]
-                row["result"] = f"{result} ({target})" if result == "killed" else result
-                row["line"] = str(line) if line else row["line"]
-        write_table(rows_all)
+        record(args)
 
     outcome = {ident: results[ident][1] for ident in results}
     survivors = [row for row in rows if outcome[row["id"]] in ("survived", "timeout")]
@@ -602,13 +608,14 @@ def main():
     parser = argparse.ArgumentParser(description="one-line RTL mutants")
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("draw")
+    commands.add_parser("record")
     runner = commands.add_parser("run")
     runner.add_argument("--ci", action="store_true", help="rows of units whose tests pass")
     runner.add_argument("--record", action="store_true", help="write results into the table")
     runner.add_argument("--ids", default="", help="space-separated row ids")
     runner.add_argument("--jobs", type=int, default=MAX_JOBS)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "record": record, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
