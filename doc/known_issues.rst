@@ -1,0 +1,125 @@
+.. ============================================================================
+.. known_issues.rst : open problems, missed targets and missing features
+.. ============================================================================
+
+Known issues
+============
+
+1. Failing tests
+----------------
+
+The tests below fail and stay in the suite. They are listed in ``XFAIL`` in
+their make fragments, so ``make test`` runs them and reports them without
+failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Reason
+   * - ``test-dfa-wide``
+     - Target 2 on the 256-rule set: 0.244 bytes per cycle per engine
+       against 0.75. States near the start state carry close to 256 pairs,
+       and the start-set copy that would fix it does not fit the
+       transition-set flop budget (``doc/units/dfa.rst``, section 7).
+   * - ``test-top-blocked``
+     - The last ACK of a blocked flow that has closed is dropped as
+       DROP_BLOCKED instead of forwarded, because el_pbuf clears its
+       per-flow blocked bit only when the flow's queue empties, and the ACK
+       queues behind frames still waiting for their verdicts.
+   * - ``test-top-target1``
+     - Target 1 (50 Gb/s for 200,000 cycles without backpressure) has not
+       been run to completion at the top level.
+   * - ``test-top-target2``
+     - Target 2 at the top level has not been run to completion; the unit
+       figures are in ``doc/units/dfa.rst``.
+
+2. Missed or unmeasured targets
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Target
+     - Required
+     - Best measured
+     - Make target
+   * - Target 2 on the 256-rule set
+     - 0.75 B/cycle per engine
+     - 0.244
+     - ``make test-dfa-wide``
+   * - Target 1 at the top level
+     - no tready-low cycle
+     - not measured
+     - ``make test-top-target1``
+   * - Target 3 (reorder at 45 Gb/s)
+     - 45 Gb/s
+     - no test
+     - none
+   * - 600 MHz after placement
+     - no negative slack
+     - not run; el_act is -695.9 ps before placement on an unbuffered net
+     - ``make synth-unit``, ``make pnr``
+
+3. Missing features and weaknesses
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Rule-drop record per direction
+     - el_act writes the whole action byte, so a rule drop in one direction
+       clears the record of an earlier rule drop in the other direction; a
+       retransmission of the first direction's dropped bytes is then
+       forwarded unscanned.
+   * - SYN reopening a blocked flow
+     - The blocked flag in the context is owned by el_act and is not reset
+       when a SYN starts a new connection on a closing blocked flow.
+   * - Replace mode restart of saved states
+     - A flow of the replaced generation keeps its saved DFA states; they are
+       not restarted at its next job.
+   * - Engine choice by load
+     - el_disp binds a flow to an engine by its handle, not by engine load.
+   * - Reassembly with EVASION_FWD
+     - A conflicting future segment is refused, not held as section 8.5 of
+       the specification says.
+   * - Reassembly release after a refused hold
+     - A release sent for a hold that el_rsm later refuses takes nothing and
+       sends no record, so the flow's park would not end.
+   * - ``test-rsm-tcp`` seeds
+     - The joint el_tcp and el_rsm test passes on its committed seed and
+       fails on three of eight other seeds (a full side lane with both
+       flows parked, and a stall after a close); the cause is not found.
+   * - Re-injected frames
+     - The segment header in a block has no ACK field, so re-injected
+       records carry ACK 0.
+   * - el_fcache write-backs
+     - The operation ports carry no dirty flag, so every evicted way is
+       written back; a refused lookup replays its whole wait list as
+       refused, even a later SYN.
+   * - el_ftbl
+     - AXI error responses are ignored; the kick-out search is a random walk
+       with one restart; sweep ages alias when a bucket is not visited in
+       about 128 epochs; tests cover FLOWS_LOG2 = 16 only.
+   * - Packet-buffer link table
+     - 16 tables of 128 x 11 bits in flops (22 Kbit in all); each is under
+       2 Kbit but together they exceed the SRAM rule.
+   * - Registers without reset in reset blocks
+     - Yosys warns that 195 data registers in asynchronous-reset blocks have
+       no reset value (mostly el_dfa context request fields); they hold data
+       only, but the blocks should be split.
+   * - File size
+     - ``el_ftbl.v``, ``el_fcache_decide.v`` and ``el_fcache_pipe.v`` are
+       over the 600-line guide.
+   * - Mutant m04
+     - Waived as equivalent by inspection (``dv/mutants/table.rst``); the
+       equivalence proof did not finish.
+   * - Not built yet
+     - Formal proofs (``make formal``), coverage (``make coverage``), the
+       tshark comparison of reordered traces, the reorder target test, and
+       the full-block synthesis and layout.
