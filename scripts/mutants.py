@@ -94,6 +94,21 @@ def sh(cmd, cwd=None, log=None, timeout=None):
             return None
 
 
+def sh_watch(cmd, cwd, log, timeout):
+    # The target is stopped at its first failure line, which decides the result anyway
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+    start = time.time()
+    while proc.poll() is None:
+        time.sleep(1)
+        late = timeout is not None and time.time() - start > timeout
+        if late or FAILURE_RE.search(Path(log).read_text(errors="replace")):
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return None if late else -signal.SIGKILL
+    return proc.returncode
+
+
 def code_end(text):
     return text.find("//") if "//" in text else len(text)
 
@@ -385,7 +400,7 @@ def run_targets(folder, targets, deps, log, limits, baseline=None):
         # A FAIL line, a failed assertion or a watchdog is a failure even at exit status 0
         start, part = time.time(), Path(f"{log}.{target}")
         part.unlink(missing_ok=True)
-        status = sh(["make", "--no-print-directory", target], folder, part, limit)
+        status = sh_watch(["make", "--no-print-directory", target], folder, part, limit)
         text = part.read_text(errors="replace")
         with open(log, "a") as out:
             out.write(text)
@@ -530,7 +545,7 @@ def record(_args):
     results = read_results()
     rows = read_table()
     for row in rows:
-        if row["id"] in results:
+        if row["id"] in results and results[row["id"]]["result"] != "waived":
             last = results[row["id"]]
             row["result"] = f"{last['result']} ({last['target']})" if last["result"] == "killed" else last["result"]
             row["line"] = last.get("line") or row["line"]
@@ -570,7 +585,14 @@ def run(args):
             first[targets[0].split("-")[1]].add(targets[0])
     results = {row["id"]: (row["id"], "not run", "", "no unit test target", 0, None)
                for row in rows if row["target"] == "none"}
-    active = [row for row in rows if row["id"] not in results]
+    # A waived row passes whatever its tests do, so CI does not run it
+    if args.ci:
+        results.update({row["id"]: (row["id"], "waived", "", "", 0, None)
+                        for row in rows if row["note"].startswith("waived")})
+    # The longest rows of the last run start first
+    last = read_results()
+    active = sorted((row for row in rows if row["id"] not in results),
+                    key=lambda row: -float(last.get(row["id"], {}).get("seconds") or 0))
     with concurrent.futures.ThreadPoolExecutor(min(args.jobs, MAX_JOBS)) as pool:
         for unit in sorted(first):
             pool.submit(lambda names: [baseline.check(name) for name in sorted(names)], first[unit])
@@ -589,13 +611,13 @@ def run(args):
         record(args)
 
     outcome = {ident: results[ident][1] for ident in results}
-    survivors = [row for row in rows if outcome[row["id"]] in ("survived", "timeout")]
+    survivors = [row for row in rows if outcome[row["id"]] in ("survived", "timeout", "waived")]
     waived = [row for row in survivors if row["note"].startswith("waived")]
     listed = known_issues(commit)
     known = [row["id"] for row in survivors if row not in waived and row["id"] in listed]
     open_rows = [row["id"] for row in survivors if row not in waived and row["id"] not in listed]
     other = [f"{ident} {outcome[ident]}" for ident in sorted(outcome) if outcome[ident] not in
-             ("killed", "survived", "timeout", "proved")]
+             ("killed", "survived", "timeout", "proved", "waived")]
     print(f"mutants: {list(outcome.values()).count('killed')} killed, {len(survivors) - len(waived)} "
           f"survived, {list(outcome.values()).count('proved')} proved, {len(waived)} waived")
     print(f"known issues: {' '.join(known) or 'none'}; open survivors: {' '.join(open_rows) or 'none'}; "
