@@ -10,6 +10,23 @@ jobs=${3:-4}
 logdir=build/logs
 mkdir -p "$logdir"
 
+# Build every simulator and input file first in one make, so that tests that
+# share a binary never build it twice at the same time.
+prereqs=$(make -pnq 2>/dev/null | python3 -c '
+import re, sys
+wanted = set(sys.argv[1:])
+found = []
+for line in sys.stdin:
+    match = re.match(r"^test-([A-Za-z0-9_-]+): (.*)$", line)
+    if match and match.group(1) in wanted:
+        found += [item for item in match.group(2).split() if "/" in item]
+print(" ".join(sorted(set(found))))
+' "${tests[@]}")
+echo "building $(echo "$prereqs" | wc -w) simulators and inputs"
+if ! make --no-print-directory -k -j "$jobs" $prereqs >"$logdir/build.log" 2>&1; then
+  echo "some builds failed (build/logs/build.log); their tests fail below"
+fi
+
 run_one() {
   local name=$1
   local start=$SECONDS

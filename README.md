@@ -38,14 +38,16 @@ is `doc/verification.rst`. Open problems are listed in
 The per-landing checks are the ones CI runs:
 
 ```
-make lint elab test
+make lint elab test mutants-ci
 ```
 
 `make lint` runs Verilator `-Wall` and slang on `rtl/el_top.f`. `make elab`
 reads the whole design into Yosys and fails on latches, combinational loops,
 undriven and multiply driven nets. `make test` runs every unit and top-level
 test with assertions on and prints `N passed, N failed`; tests listed in the
-known issues run as well but do not fail the target. `make model` runs the
+known issues run as well but do not fail the target. `make mutants-ci` runs
+the planted one-line faults of `dv/mutants/table.rst` (deliberate test bugs,
+each applied to a copy) against the tests of their units. `make model` runs the
 Murphi models of the flow-context ownership protocol (not part of CI).
 
 The rule compiler is `dv/rulec/rulec.py` (Python standard library only). The
