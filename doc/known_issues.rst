@@ -29,11 +29,13 @@ failing.
        per-flow blocked bit only when the flow's queue empties, and the ACK
        queues behind frames still waiting for their verdicts.
    * - ``test-top-target1``
-     - Target 1 (50 Gb/s for 200,000 cycles without backpressure) has not
-       been run to completion at the top level.
+     - Hang under load: with 4,096 flows offered at 50 Gb/s the block stops
+       making progress after about 147,700 cycles (no egress or ingress for
+       100,000 cycles, the testbench watchdog). The cause is not found yet.
    * - ``test-top-target2``
-     - Target 2 at the top level has not been run to completion; the unit
-       figures are in ``doc/units/dfa.rst``.
+     - With 16 engines loaded through the whole block, no byte is scanned in
+       the 20,000-cycle measuring window, most likely the same stall as
+       target 1; the unit figures are in ``doc/units/dfa.rst``.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -52,8 +54,12 @@ failing.
      - ``make test-dfa-wide``
    * - Target 1 at the top level
      - no tready-low cycle
-     - not measured
+     - not measured: the run stalls after about 147,700 cycles
      - ``make test-top-target1``
+   * - Target 2 at the top level
+     - 0.75 B/cycle per engine
+     - 0.0 in the measuring window (stall)
+     - ``make test-top-target2``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s
      - no test

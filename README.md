@@ -68,7 +68,9 @@ requirements' figures.
 | Scan rate per engine, 16 engines busy, `basic.rules` in 4 DFAs, random payload | at least 0.75 B/cycle | 0.821 B/cycle | `make test-dfa-perf` |
 | Scan rate per engine, same, all-zero payload | at least 0.75 B/cycle | 0.997 B/cycle | `make test-dfa-zeros` |
 | Scan rate per engine, 256-rule set in 1 DFA, random payload | at least 0.75 B/cycle | 0.244 B/cycle (missed) | `make test-dfa-wide` |
-| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | not measured yet (top-level test fails) | `make test-top-target1` |
+| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | not measured: the block stalls after about 147,700 cycles | `make test-top-target1` |
+| Scan rate per engine through the whole block, 16 engines | at least 0.75 B/cycle | 0.0 in the measuring window (same stall) | `make test-top-target2` |
+| In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Reorder throughput, 5% displaced, 1% duplicated | at least 45 Gb/s | no test yet | none |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Murphi message and pipeline models | no violation, no deadlock | 3.6M and 3.9M states, no violation | `make model` |
