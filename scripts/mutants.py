@@ -27,6 +27,7 @@ KNOWN_ISSUES = "doc/known_issues.rst"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "target", "result", "note"]
 PER_CLASS = 15
 MAX_JOBS = 4
+BASE_JOBS = 2
 BUILD_TIMEOUT = 1800
 PROOF_TIMEOUT = 600
 
@@ -400,7 +401,7 @@ def run_targets(folder, targets, deps, log, limits, baseline=None):
         # A FAIL line, a failed assertion or a watchdog is a failure even at exit status 0
         start, part = time.time(), Path(f"{log}.{target}")
         part.unlink(missing_ok=True)
-        status = sh_watch(["make", "--no-print-directory", target], folder, part, limit)
+        status = sh_watch(["stdbuf", "-oL", "-eL", "make", "--no-print-directory", target], folder, part, limit)
         text = part.read_text(errors="replace")
         with open(log, "a") as out:
             out.write(text)
@@ -593,9 +594,15 @@ def run(args):
     last = read_results()
     active = sorted((row for row in rows if row["id"] not in results),
                     key=lambda row: -float(last.get(row["id"], {}).get("seconds") or 0))
-    with concurrent.futures.ThreadPoolExecutor(min(args.jobs, MAX_JOBS)) as pool:
-        for unit in sorted(first):
-            pool.submit(lambda names: [baseline.check(name) for name in sorted(names)], first[unit])
+    with concurrent.futures.ThreadPoolExecutor(BASE_JOBS) as base_pool, \
+            concurrent.futures.ThreadPoolExecutor(min(args.jobs, MAX_JOBS)) as pool:
+        # The units of the longest rows start first
+        cost = collections.Counter()
+        for row in active:
+            unit = row["file"].split("/")[1]
+            cost[unit] = max(cost[unit], float(last.get(row["id"], {}).get("seconds") or 0))
+        for unit in sorted(first, key=lambda unit: -cost[unit]):
+            base_pool.submit(lambda names: [baseline.check(name) for name in sorted(names)], first[unit])
         jobs = [pool.submit(run_mutant, row, commit, deps, baseline) for row in active]
         for job in concurrent.futures.as_completed(jobs):
             outcome = job.result()
