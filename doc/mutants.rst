@@ -56,16 +56,35 @@ Zero padding at the head of a concatenation (``{7'd0, x}``) is not mutated.
 ----------
 
 ``make mutants`` runs every row and writes the results into the table.
-``make mutants-ci`` runs the rows whose unit tests pass on the unmutated tree
-and leaves the table alone. Both take the committed tree (``git archive`` of
-``HEAD``) and never touch the working tree.
+``make mutants-ci`` runs the same rows and leaves the table alone, and
+``make mutants-record`` writes the results of the last run into the table.
+Every run takes the committed tree (``git archive`` of ``HEAD``) and never
+touches the working tree.
 
-Every run first executes the unit test targets named by the rows on an
-unmutated copy in ``build/mutants/base/``. A row takes part only when all of
-its targets pass there. Each mutant is then copied to ``build/mutants/<id>/``,
-its line is replaced, the unit test binaries are built, and the targets run in
-order until one fails. At most four mutants run at a time. The possible results
-are given in the following table.
+The line of a row is first mapped through ``git diff`` from the commit that
+last changed the table to ``HEAD``, and is then compared with the old text
+without regard to spacing. When the mapped line does not hold the old text, the
+text is searched in the whole file and must occur exactly once. Otherwise the
+row is gone. A recorded run writes the line numbers it used back into the
+table.
+
+A row that has a proof script ``dv/mutants/<id>.ys`` is proved first. The
+unmutated and mutated RTL are copied to ``build/eqy/<id>/gold`` and
+``build/eqy/<id>/gate``, and the script is run there by Yosys. A script that
+ends in ``equiv_status -assert`` proves the row when Yosys exits without an
+error. A script that writes ``miter.aig`` proves the row when ABC's ``dprove``
+reports the networks equivalent. A proved row is not simulated, and a row whose
+proof fails is simulated like any other.
+
+Every other row is copied to ``build/mutants/<id>/``, its line is replaced, and
+its unit test targets run one after another until one fails, starting with the
+target that killed it last time. The test binaries are built before each target
+runs. Each target also runs once on an unmutated copy in
+``build/mutants/base/``, and a row counts only when the targets it ran pass
+there. At most four mutants run at a time, and the unmutated targets run in two
+further jobs. The rows and units that took longest in the last run start first.
+A waived row passes whatever its tests do, so ``make mutants-ci`` does not run
+it. The possible results are given in the following table.
 
 =========== ===================================================================
 Result      Meaning
@@ -73,69 +92,99 @@ Result      Meaning
 killed      a target failed: non-zero exit status, or a FAIL line, a failed
             assertion or a watchdog message in its output
 survived    every target passed
+proved      the proof script showed the mutant equivalent to the original
 timeout     a target ran past ten times its unmutated time plus two minutes,
             which is not a kill
 no-build    the copy did not build, which is not a kill
-gone        the line is no longer in the file
+gone        the line is no longer in the file, or its text is ambiguous
 not run     a target of the row fails or is missing on the unmutated tree
 =========== ===================================================================
 
 A FAIL line counts even at exit status 0, because some testbenches end with
-``$finish`` after printing FAIL. The run prints ``mutants: N killed, N
-survived``, where survived includes time-outs. It exits non-zero when a
-survivor is not waived or more than two are waived, and ``make mutants`` also
-when a row could not be judged. A waiver is a note starting with ``waived:`` and
-a reason.
+``$finish`` after printing FAIL, and a target is stopped at its first such
+line. The run prints the summary ``mutants: N
+killed, N survived, N proved, N waived``, where survived counts the time-outs
+and the survivors that are not waived. A waiver is a note starting with
+``waived:`` and a reason. A survivor may also stand in section 3 of the known
+issues list, which is read from the committed tree. The run exits non-zero when
+a survivor is neither waived nor listed there, or when more than two rows are
+waived. ``make mutants`` also fails when a row could not be judged, while
+``make mutants-ci`` leaves such rows out.
 
-``make mutants-draw`` removes the rows whose last result was no-build or gone
-and draws replacements of the same half from the current ``HEAD``. The new rows
-are committed before they are run. Rows are never removed for any other
-reason, and ids are not reused.
+``make mutants-draw`` removes the rows that are gone at ``HEAD`` or whose last
+result was no-build or gone, and draws replacements of the same half from
+``HEAD``. The new rows are committed before they are run. Rows are never
+removed for any other reason, and ids are not reused.
 
-3. Results
+3. Equivalence Proofs
+---------------------
+
+Four rows survived every run of their unit tests. Three are proved equivalent
+and one is waived, as listed in the following table. Each proof takes the
+smallest module that holds the line, never the whole unit, except m04, whose
+line sits in the top module of el_ftbl.
+
+===== ================ ===================================== ======================
+Row   Module           Method                                Result
+===== ================ ===================================== ======================
+m05   el_rsm_free      miter of both copies, reset in the    proved, unbounded
+                       first cycle, ABC ``dprove``
+m16   el_tcp_class     ``equiv_make``, ``equiv_simple``,     proved, every state
+                       ``equiv_induct``
+m33   el_rsm_free      ``equiv_make``, ``equiv_simple``,     proved, every state
+                       ``equiv_induct``
+m04   el_ftbl          miter of both copies, ABC ``dprove``  waived, did not finish
+===== ================ ===================================== ======================
+
+The ``equiv_*`` proofs match every register and output by name and show that
+equal state and equal inputs give equal next state and outputs, so they hold
+for every reachable state. The m05 mutant differs in a register's reset value,
+so its proof starts from reset. Both copies start with every other register at
+zero, the mutant's ``init_beat`` starts at any value, and reset is asserted in
+the first cycle and free afterwards. ABC's ``dprove`` proves the miter output
+constant by signal correspondence and induction, which holds for every depth.
+
+Each proof was checked against a mutant that is not equivalent. ``flag_new =
+8'h80`` for m16, a compare against 15 for m33, and m05 with the second clear of
+``init_beat`` also removed all fail, the last one at the second cycle after
+reset.
+
+The m04 line is in the 1,300-line top module of el_ftbl, so its proof takes
+the whole unit with its RAMs. At ``6525aff`` the ``equiv_*`` flow found
+110,335 ``$equiv`` cells and proved about 5,500 of them in six minutes, and
+``equiv_struct`` did not finish either. The miter for ``dprove`` (154,334
+latches, 1.36 million AND gates) took seven minutes to build. ABC found no
+difference in the first 16 cycles from reset but had not finished the proof
+after ten minutes. The row is waived with the reason given in its note, and no
+other row is waived.
+
+4. Results
 ----------
 
-The table below holds the results of ``make mutants``. Rows m01 to m33 were
-run at commit ``fb72014`` and m35 at ``3883b60``, each with the unit tests as
-committed there. Every unit test target named by the rows passed on the
-unmutated tree, so every row took part.
+The table below holds the results of ``make mutants-ci`` at commit
+``70f763c``, written into it by ``make mutants-record``. Every unit test target
+that a row ran passed on the unmutated tree, so every row took part. Row m04 is
+waived and no longer run by CI. It survived at ``fb72014`` and again at
+``c02ead2``, where it ran all four ftbl targets in 614 seconds.
 
 .. include:: ../dv/mutants/table.rst
 
-Of the 30 rows, 24 are killed and 6 survive, and none is waived. Four of the
-survivors are equivalent by inspection but not yet proved, and two show gaps
-in the unit tests. An eqy run on m04 (strategy ``sat``, depth 5, over the whole
-of el_ftbl) did not finish in 15 minutes.
+Of the 30 rows, 26 are killed, 3 are proved equivalent and 1 is waived, and no
+row survives. The run printed ``mutants: 26 killed, 0 survived, 3 proved, 1
+waived`` and exited with status 0.
 
-The survivors are listed in the following table with the reason the tests
-missed them.
+The run at ``70f763c`` took 12 minutes 26 seconds of wall time on 8 cores, with
+four mutant jobs and two unmutated jobs, while another full test run shared the
+machine. The two ftbl rows and the three simulated rsm rows set that time,
+because their testbenches take four to nine minutes to build. The three proofs
+took 28 seconds together. The same run took 21 minutes 16 seconds at
+``2e0e6bf``, before the longest rows started first and before the unmutated
+targets had jobs of their own.
 
-===== =========================================== ==============================
-Row   Reason                                      Action
-===== =========================================== ==============================
-m04   r_hit_entry is read only when r_hit is set, prove with eqy on the entry
-      and the loop then overwrites the default    compare alone
-m05   init_beat is cleared on the step from F_OFF prove sequential equivalence,
-      to F_INIT_REQ before any state reads it     or waive
-m06   ext_valid_s1 loses its reset. prs-parse     add a reset with a beat in the
-      resets once, before traffic, from one seed, extension stage, and an
-      so the random power-up value was 0          assertion that every stage
-                                                  valid is low in the first
-                                                  cycle after reset
-m15   the leave patch of a waiting job compares   add a job that waits on a
-      the DFA index. disp-affinity never checks   stalled engine while leaves of
-      a leave of another DFA of the same flow and its flow and direction arrive
-      direction against a waiting job             for its own and another DFA
-m16   bit 0 of flag_new is EL_CTXF_VALID, which   prove with eqy, or waive
-      the next line sets to 1
-m33   at init_left equal to BURST_BEATS both      prove with eqy, or waive
-      branches give 16 (EL_RSM_BURST)
-===== =========================================== ==============================
-
-4. Removed Rows
+5. Removed Rows
 ---------------
 
-Five rows left the table, and each was replaced by a new draw of the same half
+Six rows left the table, and each was replaced by a new draw of the same half
 before it was run. They are listed in the following table.
 
 ===== ================================ ========== =================================
@@ -146,14 +195,23 @@ m21   rtl/lib/el_axi_arb.v:383         no-build   loop bound past the array (lin
 m23   rtl/act/el_act.v:156             no-build   act_last_pkt unused (lint)
 m27   rtl/fcache/el_fcache_pipe.v:1155 gone       the text now occurs three times
 m34   rtl/rsm/el_rsm_axi.v:228         no-build   ctl_hit unused (lint)
+m14   rtl/rsm/el_rsm_ctl.v:494         gone       the el_rsm rework removed drop_dup
 ===== ================================ ========== =================================
 
-5. Testbench Findings
+Row m36 (``rtl/tcp/el_tcp_park.v``, an inverted ``if`` in the side pick) was
+drawn for m14 at ``443d52a`` and committed before its first run. Row m16 kept
+its place because its line is now found through the diff, although its text
+occurs three times in the file.
+
+6. Testbench Findings
 ---------------------
 
 The first run counted only the exit status. The rsm, prs and fcache
 testbenches end with ``$finish`` after some FAIL messages (too many errors, and
-the rsm watchdog), so those tests exit with status 0 on failure. The run now
-counts a FAIL line as a failure. The fcache tests park, sweep and victim printed
-FAIL on the unmutated tree at the commit before ``fb72014`` and passed at
-``fb72014``.
+the rsm watchdog), so those tests exit with status 0 on failure. The run counts
+a FAIL line as a failure, and stops a target at its first such line. The fcache
+tests park, sweep and victim printed FAIL on the unmutated tree at the commit
+before ``fb72014`` and passed at ``fb72014``.
+
+Rows m06 and m15 survived the first run and are now killed by tests added
+since (a stage-valid assertion in reset for prs, and ``test-disp-hot``).
