@@ -74,6 +74,7 @@ requirements' figures.
 | Reorder throughput, 5% displaced, 1% duplicated | at least 45 Gb/s | no test yet | none |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Murphi message and pipeline models | no violation, no deadlock | 3.6M and 3.9M states, no violation | `make model` |
+| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
 `doc/known_issues.rst`.
