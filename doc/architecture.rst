@@ -86,19 +86,159 @@ of the 408 cycles, 65% of the ingress port.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each engine issues at most one rule-memory read a cycle and scans at most
-one byte a cycle. The per-byte loop (set lookup, entry address, bank
-arbitration, SRAM read, patch) takes three to four cycles, and four contexts
-per engine cover it when four streams are ready. Sixteen engines at the
-target of 0.75 bytes a cycle scan 12 bytes a cycle, 1.36 times the 8.83 of
-the first target.
+one byte a cycle. Sixteen engines at the target of 0.75 bytes a cycle scan
+12 bytes a cycle, 1.36 times the 8.83 of the first target. The target holds
+for a deployed rule set of hundreds of signatures, so the budget below is
+worked for the 256-signature set ``throughput.rules`` as well as for
+``basic.rules``.
+
+3.3.1 State records
+^^^^^^^^^^^^^^^^^^^
+
+A state stores only the transitions that differ from its predecessors'. For
+state ``t`` the compiler forms two lists of (character, index) pairs:
+
+* the predecessor list, one pair for every character on which some
+  predecessor of ``t`` differs from ``t``, so that patching any
+  predecessor's full set gives the set of ``t``;
+* the root list, one pair for every character on which ``t`` differs from
+  the start state.
+
+A state entered from many predecessors (the first bytes of many signatures)
+has a predecessor list close to 256 pairs but a root list of a few pairs.
+The compiler stores the list that needs fewer rule-memory words, the
+predecessor list on a tie, and sets the ROOT flag of the state's entries
+when it stores the root list. An entry word holds 12 pairs and every further
+word 16, so a list of ``n`` pairs takes ``1 + ceil((n - 12) / 16)`` words.
+Next-state pointers keep the char-state compression: a set entry holds an
+8-bit index into the region of the character's group, and the region table
+of the DFA header turns it into the entry address.
+
+3.3.2 Set and start row
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each context keeps its 256-entry set in flops, as before, and a 256-bit
+start flag beside it. The effective index of character ``b`` is the start
+state's index of ``b`` when flag ``b`` is set, and set entry ``b`` otherwise.
+Applying a pair writes the set entry and clears its flag. A ROOT entry first
+sets all 256 flags in the cycle it is applied, which returns the set to the
+start state, and then applies its pairs in the same cycle, so pairs win over
+the flags.
+
+The start state's row of each DFA lives in a root store per engine: one
+1R1W register file of 64 words of 256 bits (eight slots, four DFAs in each
+of the two generation slots, eight words of 32 indices per slot), built from
+four ``fakeregfile_64x64`` macros behind ``el_ram_1r1w``. It is written by
+the rule load: the DFA headers of an image come before its rule words, and a
+rule word whose address falls in the eight root-set words of a header of the
+generation slot being loaded is also written into that slot of every
+engine's root store. The rule memory keeps the root-set words as well.
+
+A restart and a resume no longer read the eight root-set words. A restart
+sets all flags in the start cycle, and a resume sets them and then reads the
+saved entry and its root list, as before.
+
+3.3.3 Loop at 600 MHz
+^^^^^^^^^^^^^^^^^^^^^
+
+A context loops through three stages, and four contexts keep the engine's
+request slot full. The cycles for byte ``n`` of one context are the
+following.
+
+====== ==========================================================================
+Stage  Work
+====== ==========================================================================
+A      The entry request of byte ``n`` meets the bank arbiter of its bank. The
+       root store is read at {generation, DFA, byte ``n+1`` bits 7:5} for the
+       context in stage A, whose next byte is already known.
+X      The bank word returns through the crossbar, its pairs are aligned and
+       masked by count, and the ROOT flag is decoded. The root store word is
+       reduced to the 8-bit index of byte ``n+1`` and registered in the
+       context.
+D      The set and flags are patched. The lookup of byte ``n+1`` selects the
+       arriving pair for that byte, else the registered start index when the
+       entry is ROOT or the flag is set, else the set entry, and forms the
+       next entry address, which goes to stage A in the next cycle.
+====== ==========================================================================
+
+The start index is a flop in stage D, so stage D gains one 2:1 mux level
+beside the pair comparison it already has. The 32:1 reduction of the root
+store word sits in stage X after the macro's clock-to-output. A context
+whose next byte was not buffered during stage A, or which looks up from the
+waiting state, asks the root store on a free read cycle before its lookup;
+waiting contexts go before the stage-A context, so no context waits longer
+than the three others' reads.
+
+3.3.4 Reads per byte and bank conflicts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 With 16 requests spread at random over 64 banks, the expected number of
 banks asked is ``64 (1 - (63/64)^16) = 14.25``, so 0.89 of the requests are
 granted each cycle. Requests for the same word in one cycle are all granted
-and share the read data, so engines that sit in the start state on bytes of
-one group cost one bank access. Extra record words, match lists and resume
-lists add reads, which the margin between 0.89 and 0.75 covers when records
-are mostly one word.
+and share the read data. The root store is private to its engine and adds no
+bank traffic.
+
+The reads per byte are counted by the compiler's image scanner on 16 KiB of
+random bytes, with the self-loop and held-word options of the engine. The
+figures in the next table come from the image-scanner model extended for a
+one-cycle return to the start row and are rechecked by the compiler on every
+build (``summary.json`` and its printed lines).
+
+================================== ============ ===================== ==============
+Rule set, DFAs                     before       with ROOT entries     needed grants
+================================== ============ ===================== ==============
+``basic.rules``, 4                 1.10         1.02                  0.77
+``throughput.rules``, 1            3.77         1.13                  0.85
+``throughput.rules``, 4 of 64      2.83         1.10                  0.83
+================================== ============ ===================== ==============
+
+The last column is the grant rate per engine that 0.75 bytes a cycle needs,
+which stays below the 0.89 of random bank conflicts. With ``basic.rules``
+the engines measured 0.91 grants a cycle, so 0.80 bytes a cycle is expected
+for the 256-signature set. In the worst case every engine asks for one bank,
+for example when all 16 engines start in the same DFA on a byte of one group
+at once. The arbiter then grants one word per cycle, and requests for the
+same word are all granted, so engines in the start state on the same byte
+pass together. Engines on different words of one bank wait their turn
+round-robin, at most 15 cycles, and the hot placement of the compiler puts
+the start state's successors of each DFA and generation slot in different
+banks so that this case does not persist.
+
+3.3.5 Storage added
+^^^^^^^^^^^^^^^^^^^
+
+The storage of the scan path is listed in the next table. The sets and
+flags must be flops because every context reads any entry of its set every
+cycle, patches up to 16 entries in one cycle and sets all 256 flags in one
+cycle.
+
+========================= ========== ========== ====================================
+Structure                 Size       Kind       Reason
+========================= ========== ========== ====================================
+transition set            2,048 b    flops      per context, 64 in all (128 Kbit)
+start flags               256 b      flops      per context, 64 in all (16 Kbit)
+start index               9 b        flops      per context, registered root store read
+root store                16 Kbit    4 macros   per engine, 64 ``fakeregfile_64x64``
+rule memory               512 KiB    64 macros  ``fakeram7_256x256``, unchanged
+========================= ========== ========== ====================================
+
+The root-word counter of each context and the root-word patch decode go
+away.
+
+3.3.6 Job starts and generations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A job names its generation slot and DFA, which select the root store slot
+and the DFA header. A job whose start is the live set (the context last ran
+the stream) keeps its set and flags. Every other start sets the flags. The
+stream-state table of an engine is used only when generation and epoch equal
+the job's. In replace mode the load waits until no job of the slot being
+overwritten is in flight, and its header and root-set words are written
+before any job of the new image can issue. A flow of the replaced generation
+must then restart from the start state at its next job, whether its last
+state is saved in the flow context or still held in an engine's stream-state
+table. el_disp sets the restart bit for such jobs, and a job with the
+restart bit never uses the table.
 
 3.4 DRAM
 ~~~~~~~~
