@@ -31,6 +31,7 @@ ENTRY_MATCH        = (10, 14)
 ENTRY_MORE         = (24, 14)
 ENTRY_RESUME_PTR   = (38, 14)
 ENTRY_RESUME       = (52, 9)
+ENTRY_ROOT         = 61
 ENTRY_INLINE_LSB   = 64
 
 MATCH_LAST         = 15
@@ -69,6 +70,11 @@ def extract(word, position):
 
 def words_for(count, per_word):
     return (count + per_word - 1) // per_word
+
+
+def record_words(pairs):
+    """Rule-memory words of a record of this many pairs: entry plus overflow."""
+    return 1 + (words_for(pairs - INLINE_PAIRS, WORD_PAIRS) if pairs > INLINE_PAIRS else 0)
 
 
 def pack_pairs(pairs):
@@ -168,8 +174,12 @@ class DfaImage:
                 column[target] = column.get(target, 0) | (1 << state)
             columns.append(column)
 
+        # Each state stores its predecessor list or its root list, whichever
+        # takes fewer words; a tie keeps the predecessor list.
         self.pairs = []
         self.resume = []
+        self.rooted = []
+        self.predecessor_pairs = []
         root = rows[0]
         for state in range(size):
             row = rows[state]
@@ -183,8 +193,11 @@ class DfaImage:
                     pairs.append(name)
                 if target != root[character]:
                     resume.append(name)
-            self.pairs.append(pairs)
+            rooted = record_words(len(resume)) < record_words(len(pairs))
+            self.predecessor_pairs.append(len(pairs))
+            self.pairs.append(resume if rooted else pairs)
             self.resume.append(resume)
+            self.rooted.append(rooted)
         self.root_set = [self.index[(root[character], character >> 4)] for character in range(256)]
 
     def place(self, entered):
@@ -314,6 +327,7 @@ class GenerationImage:
                 rules = image.dfa.accept[state]
                 header = field(1 if rules else 0, (ENTRY_ACCEPT, 1))
                 header |= field(len(pairs), ENTRY_PAIRS)
+                header |= field(1 if image.rooted[state] else 0, (ENTRY_ROOT, 1))
                 if rules:
                     header |= field(image.match_address[state] + absolute, ENTRY_MATCH)
                 more = image.more_address[state]

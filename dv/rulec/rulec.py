@@ -12,7 +12,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import automaton
-from image import GenerationImage, ImageError, INLINE_PAIRS, RULES_MAX, WORD_PAIRS, DFAS_MAX
+from image import GenerationImage, ImageError, INLINE_PAIRS, RULES_MAX, WORD_PAIRS, DFAS_MAX, record_words
 from pattern import PatternError, compile_rule
 from simulator import Engine, LoadedImage
 
@@ -93,10 +93,10 @@ class Compiled:
         self.words = self.image.dram_words()
 
 
-def reads_per_byte(compiled, number, skip_self, root_copy, length=16384, seed=1):
+def reads_per_byte(compiled, number, skip_self, held, length=16384, seed=1):
     generator = random.Random(seed)
     data = bytes(generator.randrange(256) for _ in range(length))
-    engine = Engine(LoadedImage(compiled.words), number, skip_self, root_copy)
+    engine = Engine(LoadedImage(compiled.words), number, skip_self, held)
     engine.restart()
     engine.reads = 0
     engine.scan(data)
@@ -107,6 +107,7 @@ def summary(compiled):
     dfas = []
     for number, image in enumerate(compiled.image.images):
         pairs = [len(item) for item in image.pairs]
+        words = [record_words(count) for count in pairs]
         resume = [len(item) for item in image.resume]
         entries = sum(len(addresses) for addresses in image.entry_addresses)
         dfas.append({
@@ -120,8 +121,13 @@ def summary(compiled):
             "root_set": image.root_set_address,
             "root_entry": image.root_entry,
             "root_pairs": pairs[0],
+            "rooted_states": sum(1 for rooted in image.rooted if rooted),
             "mean_pairs": round(sum(pairs) / len(pairs), 2),
             "max_pairs": max(pairs),
+            "mean_predecessor_pairs": round(sum(image.predecessor_pairs) / len(pairs), 2),
+            "max_predecessor_pairs": max(image.predecessor_pairs),
+            "mean_words": round(sum(words) / len(words), 3),
+            "max_words": max(words),
             "states_over_inline": sum(1 for count in pairs if count > INLINE_PAIRS),
             "mean_resume_words": round(sum((count + WORD_PAIRS - 1) // WORD_PAIRS for count in resume)
                                        / len(resume), 2),
@@ -131,7 +137,7 @@ def summary(compiled):
             "reads_per_random_byte": {
                 "plain": round(reads_per_byte(compiled, number, False, False), 3),
                 "skip_self": round(reads_per_byte(compiled, number, True, False), 3),
-                "skip_self_root_copy": round(reads_per_byte(compiled, number, True, True), 3)},
+                "skip_self_held": round(reads_per_byte(compiled, number, True, True), 3)},
             "entry_addresses": image.entry_addresses,
         })
     return {
@@ -174,9 +180,11 @@ def write_outputs(compiled, folder):
     actions = {rule.rule_id: rule.action for rule in compiled.rules}
     write_lines(os.path.join(folder, "actions.hex"),
                 ["%x" % actions.get(rule_id, 0) for rule_id in range(compiled.image.rule_count())])
+    facts = summary(compiled)
     with open(os.path.join(folder, "summary.json"), "w") as handle:
-        json.dump(summary(compiled), handle, indent=1)
+        json.dump(facts, handle, indent=1)
         handle.write("\n")
+    return facts
 
 
 def main():
@@ -189,7 +197,7 @@ def main():
     options = arguments.parse_args()
     try:
         compiled = Compiled(read_rules(options.rules), options.dfas, options.base, options.gen)
-        write_outputs(compiled, options.out)
+        facts = write_outputs(compiled, options.out)
     except (RuleError, ImageError, OSError) as error:
         print("rulec: error: %s" % error, file=sys.stderr)
         return 1
@@ -197,6 +205,11 @@ def main():
     print("rulec: %d rules, %d DFAs, states %s, %d rule-memory words from %d"
           % (len(compiled.rules), compiled.dfa_count, [dfa.size for dfa in compiled.dfas],
              image.words, image.base))
+    for item in facts["dfas"]:
+        print("rulec: dfa%d: %d states (%d start-relative), pairs per state mean %.2f max %d, "
+              "words per state mean %.3f max %d, expected reads per byte %.3f"
+              % (item["dfa"], item["states"], item["rooted_states"], item["mean_pairs"], item["max_pairs"],
+                 item["mean_words"], item["max_words"], item["reads_per_random_byte"]["skip_self_held"]))
     return 0
 
 

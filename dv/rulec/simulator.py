@@ -4,7 +4,7 @@
 
 from image import (ACTIONS_PER_WORD, DFA_REGION_BITS, DFA_ROOT_ENTRY, DFA_ROOT_SET, ENTRY_ACCEPT,
                    ENTRY_INLINE_LSB, ENTRY_MATCH, ENTRY_MORE, ENTRY_PAIRS, ENTRY_RESUME,
-                   ENTRY_RESUME_PTR, GEN_ACTIONS, GEN_BASE, GEN_DFAS, GEN_MAGIC, GEN_RULES,
+                   ENTRY_RESUME_PTR, ENTRY_ROOT, GEN_ACTIONS, GEN_BASE, GEN_DFAS, GEN_MAGIC, GEN_RULES,
                    GEN_VERSION, GEN_WORDS, GROUPS, INLINE_PAIRS, MAGIC, MATCH_LAST, MATCH_WORD_ENTRIES,
                    PAIRS_MAX, ROOT_WORD_ENTRIES, ROOT_WORDS, RULES_MAX, RULE_WORDS, VERSION, WORD_PAIRS,
                    extract)
@@ -58,12 +58,13 @@ class LoadedImage:
 # One engine context scanning one DFA
 # ============================================================================
 class Engine:
-    """Options: skip_self skips the pairs of an entry whose resume pointer (the
-    state identity) equals the current one; root_copy keeps a copy of the root
-    set and enters a state by root set plus resume list when that reads fewer
-    words."""
+    """The start row of the DFA is loaded with the image, as the engines'
+    root stores are, so a restart and a ROOT entry read no rule-memory word.
+    Options: skip_self skips the pairs of an entry whose resume pointer (the
+    state identity) equals the current one; held reuses the entry word last
+    read when the lookup names it again, without a rule-memory read."""
 
-    def __init__(self, loaded, number, skip_self=False, root_copy=False):
+    def __init__(self, loaded, number, skip_self=False, held=False):
         self.memory = loaded.memory
         self.regions, self.root_set, self.root_entry = loaded.headers[number]
         self.reads = 0
@@ -71,11 +72,11 @@ class Engine:
         self.state = None
         self.identity = None
         self.skip_self = skip_self
-        self.shortcut = root_copy
-        if root_copy:
-            self.load_root()
-            self.root_copy = bytes(self.live)
-            self.reads = 0
+        self.held = held and skip_self
+        self.held_entry = None
+        self.load_root()
+        self.root_row = bytes(self.live)
+        self.reads = 0
 
     def read(self, address):
         if address not in self.memory:
@@ -97,13 +98,15 @@ class Engine:
             self.live[pair >> 8] = pair & 0xFF
 
     def restart(self):
-        self.load_root()
+        self.live[:] = self.root_row
         self.state = self.root_entry
         self.identity = self.root_entry
+        self.held_entry = None
 
     def resume(self, address):
-        self.load_root()
+        self.live[:] = self.root_row
         entry = self.read(address)
+        self.held_entry = entry
         count = extract(entry, ENTRY_RESUME)
         if count > PAIRS_MAX:
             raise ImageFault("resume count %d" % count)
@@ -125,21 +128,17 @@ class Engine:
 
     def step(self, byte):
         address = self.regions[byte >> 4] + self.live[byte]
-        entry = self.read(address)
+        if self.held and self.held_entry is not None and address == self.state:
+            entry = self.held_entry
+        else:
+            entry = self.read(address)
         count = extract(entry, ENTRY_PAIRS)
         if count > PAIRS_MAX:
             raise ImageFault("pair count %d at %d" % (count, address))
-        resume = extract(entry, ENTRY_RESUME)
-        more_words = (count - INLINE_PAIRS + WORD_PAIRS - 1) // WORD_PAIRS if count > INLINE_PAIRS else 0
-        resume_words = (resume + WORD_PAIRS - 1) // WORD_PAIRS
         identity = extract(entry, ENTRY_RESUME_PTR)
-        if self.skip_self and identity == self.identity:
-            pass
-        elif self.shortcut and resume_words < more_words:
-            self.live[:] = self.root_copy
-            if resume:
-                self.apply_words(extract(entry, ENTRY_RESUME_PTR), resume)
-        else:
+        if not (self.skip_self and identity == self.identity):
+            if entry >> ENTRY_ROOT & 1:
+                self.live[:] = self.root_row
             for slot in range(min(count, INLINE_PAIRS)):
                 pair = (entry >> (ENTRY_INLINE_LSB + 16 * slot)) & 0xFFFF
                 self.live[pair >> 8] = pair & 0xFF
@@ -147,6 +146,7 @@ class Engine:
                 self.apply_words(extract(entry, ENTRY_MORE), count - INLINE_PAIRS)
         self.state = address
         self.identity = identity
+        self.held_entry = entry
         if entry >> ENTRY_ACCEPT & 1:
             return self.match_list(extract(entry, ENTRY_MATCH))
         return []

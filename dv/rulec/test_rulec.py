@@ -12,12 +12,12 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import rulec
-from image import ImageError
+from image import ImageError, record_words
 from pattern import PatternError
 from simulator import Engine, LoadedImage
 
 CASES = os.path.join(HERE, "..", "tests", "cases", "rules")
-ENGINE_OPTIONS = ((False, False), (True, False), (True, True))
+ENGINE_OPTIONS = ((False, False), (True, False), (True, True))  # (skip_self, held)
 
 
 class Checker:
@@ -190,6 +190,12 @@ def check_structure(checker, compiled, name, state_limit):
                                "%s dfa%d patch %d->%d" % (name, number, state, target))
                 checker.expect(tuple(rules) == dfa.accept[target],
                                "%s dfa%d match list of %d" % (name, number, target))
+    for number, image in enumerate(compiled.image.images):
+        for state in range(image.dfa.size):
+            predecessor = record_words(image.predecessor_pairs[state])
+            root = record_words(len(image.resume[state]))
+            checker.expect(image.rooted[state] == (root < predecessor),
+                           "%s dfa%d state %d stores the longer list" % (name, number, state))
     checker.expect(loaded.actions == [({rule.rule_id: rule.action for rule in compiled.rules}).get(rule_id, 0)
                                       for rule_id in range(loaded.rules)], "%s action table" % name)
 
@@ -198,11 +204,11 @@ def check_scan(checker, compiled, data, generator, name):
     loaded = LoadedImage(compiled.words)
     for number, dfa in enumerate(compiled.dfas):
         owner = state_map(compiled, number)
-        for skip_self, root_copy in ENGINE_OPTIONS:
+        for skip_self, held in ENGINE_OPTIONS:
             expected = []
             found = []
             state = 0
-            engine = Engine(loaded, number, skip_self, root_copy)
+            engine = Engine(loaded, number, skip_self, held)
             engine.restart()
             position = 0
             stream_start = 0
@@ -212,7 +218,7 @@ def check_scan(checker, compiled, data, generator, name):
                 choice = generator.random()
                 if choice < 0.4:
                     saved = engine.state
-                    engine = Engine(loaded, number, skip_self, root_copy)
+                    engine = Engine(loaded, number, skip_self, held)
                     engine.resume(saved)
                 elif choice < 0.5:
                     engine.restart()
@@ -229,7 +235,7 @@ def check_scan(checker, compiled, data, generator, name):
                                    "%s dfa%d state at %d" % (name, number, position + offset))
                 position += len(piece)
             checker.expect(found == expected, "%s dfa%d scan options %s: %d matches, %d expected"
-                           % (name, number, (skip_self, root_copy), len(found), len(expected)))
+                           % (name, number, (skip_self, held), len(found), len(expected)))
 
 
 def check_against_python(checker, compiled, data, name):
