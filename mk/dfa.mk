@@ -3,7 +3,7 @@
 # ============================================================================
 
 DFA_BUILD     := $(BUILD)/dfa
-DFA_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
+DFA_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 3 --no-skip-identical \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 DFA_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+11
 DFA_SOURCES   := $(wildcard rtl/dfa/*.v rtl/lib/*.v rtl/include/*.vh dv/unit/dfa/*.sv) \
@@ -57,14 +57,35 @@ $(eval $(call dfa_test,perf,+mode=perf +payload=random +seed=4 +flows=4 +dfas=1 
 # Root-state-heavy payload on every engine
 $(eval $(call dfa_test,zeros,+mode=perf +payload=zeros +seed=5 +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000))
 
-# Sixteen engines on the 256-rule set in one DFA, random payload
-.PHONY: test-dfa-wide
-test-dfa-wide: $(DFA_SIM) $(DFA_IMG_WIDE)
-	$(DFA_SIM) $(DFA_RUN_ARGS) +img0=$(DFA_BUILD)/img_wide +mode=perf +payload=random +seed=6 \
-	    +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000
+# Basic rules with text payload on every engine
+$(eval $(call dfa_test,perf-text,+mode=perf +payload=text +seed=7 +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000))
 
-TESTS += dfa-wide
+# ----------------------------------------------------------------------------
+# 256-signature set: one DFA, and four DFAs of 64 rules
+# ----------------------------------------------------------------------------
+DFA_IMG_WIDE4 := $(DFA_BUILD)/img_wide4/image.hex
+DFA_IMG_WIDE1 := $(DFA_BUILD)/img_wide1/image.hex
 
-# Below the 0.75 bytes per cycle target: wide states cost 3.8 reads per byte
-# without the root-set copy
-XFAIL += dfa-wide
+$(DFA_IMG_WIDE4): dv/tests/cases/rules/throughput.rules $(wildcard dv/rulec/*.py)
+	$(call dfa_locked,$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 4 --base 0)
+
+$(DFA_IMG_WIDE1): dv/tests/cases/rules/throughput.rules $(wildcard dv/rulec/*.py)
+	$(call dfa_locked,$(PYTHON) $(DFA_RULEC) $< --out $(dir $@) --dfas 1 --base 8192 --gen 1)
+
+# dfa_wide_test(name, image folder, arguments)
+define dfa_wide_test
+.PHONY: test-dfa-$(1)
+test-dfa-$(1): $(DFA_SIM) $(DFA_IMG_WIDE) $(DFA_IMG_WIDE4) $(DFA_IMG_WIDE1)
+	$(DFA_SIM) $(DFA_RUN_ARGS) +img0=$(DFA_BUILD)/$(2) $(3)
+
+TESTS += dfa-$(1)
+endef
+
+DFA_WIDE_PERF := +mode=perf +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000
+
+$(eval $(call dfa_wide_test,wide,img_wide,$(DFA_WIDE_PERF) +payload=random +seed=6))
+$(eval $(call dfa_wide_test,wide-text,img_wide,$(DFA_WIDE_PERF) +payload=text +seed=8))
+$(eval $(call dfa_wide_test,wide4,img_wide4,$(DFA_WIDE_PERF) +payload=random +seed=9))
+$(eval $(call dfa_wide_test,wide4-text,img_wide4,$(DFA_WIDE_PERF) +payload=text +seed=10))
+# Four DFAs in generation 0 and one DFA in generation 1, saved starts, epochs
+$(eval $(call dfa_wide_test,wide-mixed,img_wide4,+img1=$(DFA_BUILD)/img_wide1 +mode=basic +payload=mixed +seed=12 +packets=5))

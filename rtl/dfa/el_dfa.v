@@ -81,6 +81,9 @@ module el_dfa #(
   wire [   ENGINES*EL_IMG_WORD_W-1:0] rm_data;
   wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr;
   wire                                rmem_rld_ready;
+  wire                                root_we;
+  wire [      EL_DFA_ROOT_ADDR_W-1:0] root_waddr;
+  wire [           EL_IMG_WORD_W-1:0] root_wdata;
 
   el_dfa_rmem #(
       .ENGINES(ENGINES),
@@ -99,7 +102,10 @@ module el_dfa #(
       .rld_dfa   (rld_dfa),
       .rld_addr  (rld_addr),
       .rld_data  (rld_data),
-      .hdr       (hdr)
+      .hdr       (hdr),
+      .root_we   (root_we),
+      .root_waddr(root_waddr),
+      .root_wdata(root_wdata)
   );
 
   assign rld_ready = rmem_rld_ready && dfa_run;
@@ -161,6 +167,9 @@ module el_dfa #(
           .job_ready  (eng_job_ready[engine]),
           .job        (job[engine*EL_JOB_W+:EL_JOB_W]),
           .hdr        (hdr),
+          .root_we    (root_we),
+          .root_waddr (root_waddr),
+          .root_wdata (root_wdata),
           .rm_valid   (rm_valid[engine]),
           .rm_addr    (rm_addr[engine*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .rm_grant   (rm_grant[engine]),

@@ -16,7 +16,6 @@ module el_dfa_ctx (
     input wire [    EL_DFA_MODE_W-1:0] start_mode,
     input wire [    EL_IMG_ADDR_W-1:0] start_state,
     input wire [EL_DFA_HDR_ROWS_W-1:0] start_rows,
-    input wire [    EL_IMG_ADDR_W-1:0] start_root,
 
     // status and finish
     output wire [EL_DFA_PHASE_W-1:0] phase,
@@ -58,13 +57,21 @@ module el_dfa_ctx (
 
     // record progress for the response stage
     output wire [EL_IMG_PAIR_COUNT_W-1:0] left,
-    output wire [                    2:0] root_word,
     output wire [     EL_DFA_MINFO_W-1:0] minfo,
     output wire                           identity_valid,
     output wire [      EL_IMG_ADDR_W-1:0] identity,
     output wire                           held_accept,
     output wire [      EL_IMG_ADDR_W-1:0] held_match,
     input  wire                           d_skip,
+
+    // root store read of the head byte's start index
+    output wire                          root_want,
+    output wire                          root_urgent,
+    output wire [EL_DFA_ROOT_ADDR_W-1:0] root_addr,
+    output wire [ EL_DFA_ROOT_SEL_W-1:0] root_sel,
+    input  wire                          root_grant,
+    input  wire                          root_ret_valid,
+    input  wire [    EL_IMG_INDEX_W-1:0] root_ret_index,
 
     // payload fetch
     output wire                     fetch_valid,
@@ -82,7 +89,6 @@ module el_dfa_ctx (
   // ==========================================================================
   localparam [EL_IMG_PAIR_COUNT_W-1:0] INLINE_PAIRS = EL_IMG_ENT_INLINE_PAIRS[EL_IMG_PAIR_COUNT_W-1:0];
   localparam [EL_IMG_PAIR_COUNT_W-1:0] WORD_PAIRS = EL_IMG_WORD_PAIRS[EL_IMG_PAIR_COUNT_W-1:0];
-  localparam [2:0] ROOT_LAST = 3'd7;
   localparam [EL_LEN_W-1:0] LEN_ONE = 1;
 
   // ==========================================================================
@@ -93,11 +99,8 @@ module el_dfa_ctx (
   reg [EL_JOB_W-1:0] ctx_job;
   reg [EL_DFA_HDR_ROWS_W-1:0] ctx_rows;
   reg [EL_IMG_ADDR_W-1:0] ctx_state;
-  reg [EL_IMG_ADDR_W-1:0] ctx_saved;
-  reg ctx_resume;
   reg ctx_ident_valid;
   reg [EL_IMG_ADDR_W-1:0] ctx_ident;
-  reg [2:0] ctx_root_word;
   reg [EL_IMG_PAIR_COUNT_W-1:0] ctx_left;
   reg ctx_accept;
   reg [EL_IMG_ADDR_W-1:0] ctx_match_ptr;
@@ -107,6 +110,13 @@ module el_dfa_ctx (
   reg [EL_LEN_W-1:0] ctx_pos;
   reg ctx_settle;
   reg [EL_IMG_SET_W-1:0] ctx_set;
+  reg [EL_IMG_SET_ENTRIES-1:0] ctx_flag;
+
+  // Start index of the head byte from the root store
+  reg ctx_root_ok;
+  reg ctx_root_pend;
+  reg ctx_root_live;
+  reg [EL_IMG_INDEX_W-1:0] ctx_root_index;
 
   reg ctx_req_valid;
   reg [EL_DFA_KIND_W-1:0] ctx_req_kind;
@@ -121,6 +131,7 @@ module el_dfa_ctx (
   reg pf_valid;
   reg [EL_IMG_CHAR_W-1:0] pf_byte;
   reg [EL_IMG_INDEX_W-1:0] pf_index;
+  reg pf_flag;
   reg [EL_DFA_ROW_W-1:0] pf_row[0:3];
 
   reg [EL_DFA_FWORD_W-1:0] fetch_next_word;
@@ -154,6 +165,7 @@ module el_dfa_ctx (
   wire head_avail = (ctx_remaining != {EL_LEN_W{1'b0}}) && slot_valid[head_slot];
   wire [   EL_IMG_CHAR_W-1:0] head_byte = slot_data[head_slot][ctx_pos[4:0]*EL_IMG_CHAR_W+:EL_IMG_CHAR_W];
   wire [EL_IMG_INDEX_W-1:0] head_index = ctx_set[head_byte*EL_IMG_INDEX_W+:EL_IMG_INDEX_W];
+  wire head_flag = ctx_flag[head_byte];
   wire [    EL_DFA_ROW_W-1:0] head_row =
       ctx_rows[head_byte[EL_IMG_GROUP_LSB+:EL_IMG_GROUP_W]*EL_DFA_ROW_W+:EL_DFA_ROW_W];
 
@@ -177,9 +189,16 @@ module el_dfa_ctx (
     end
   end
 
-  wire [EL_IMG_INDEX_W-1:0] bypass_index = bypass_hit ? bypass_hit_index : pf_index;
+  // A ROOT entry returns every set entry to the start row before its pairs
+  wire d_root_reset = d_valid && (d_kind == EL_DFA_KIND_ENTRY) && d_data[EL_IMG_ENT_ROOT] && !d_skip;
+  wire bypass_root = !bypass_hit && (d_root_reset || pf_flag);
+  wire bypass_blocked = bypass_root && !ctx_root_ok;
+  wire [EL_IMG_INDEX_W-1:0] bypass_index =
+      bypass_hit ? bypass_hit_index : (bypass_root ? ctx_root_index : pf_index);
   wire [EL_IMG_ADDR_W-1:0] bypass_addr = {pf_row[bypass_index[7:6]], bypass_index[5:0]};
-  wire [EL_IMG_ADDR_W-1:0] side_addr = {pf_row[pf_index[7:6]], pf_index[5:0]};
+  wire side_blocked = pf_flag && !ctx_root_ok;
+  wire [EL_IMG_INDEX_W-1:0] side_index = pf_flag ? ctx_root_index : pf_index;
+  wire [EL_IMG_ADDR_W-1:0] side_addr = {pf_row[side_index[7:6]], side_index[5:0]};
 
   // ==========================================================================
   // Held entry word
@@ -262,18 +281,6 @@ module el_dfa_ctx (
           step_match = 1'b1;
         end
       end
-      EL_DFA_KIND_ROOT: begin
-        if (ctx_root_word != ROOT_LAST) begin
-          step_fresh = 1'b1;
-          step_kind  = EL_DFA_KIND_ROOT;
-        end else if (ctx_resume) begin
-          step_fresh = 1'b1;
-          step_kind  = EL_DFA_KIND_RESENTRY;
-          step_addr  = ctx_saved;
-        end else begin
-          step_side = 1'b1;
-        end
-      end
       EL_DFA_KIND_RESENTRY: begin
         if (d_resume_count != {EL_IMG_PAIR_COUNT_W{1'b0}}) begin
           step_fresh = 1'b1;
@@ -296,9 +303,9 @@ module el_dfa_ctx (
 
   // A finished record looks up the next byte at once when it is buffered
   wire lookup_end = d_valid && step_lookup && (ctx_remaining == {EL_LEN_W{1'b0}});
-  wire lookup_bypass = d_valid && step_lookup && !lookup_end && pf_valid;
-  wire lookup_wait = d_valid && ((step_lookup && !lookup_end && !pf_valid) || step_side);
-  wire lookup_side = (ctx_need == EL_DFA_NEED_LOOKUP) && !ctx_settle && pf_valid && !d_valid;
+  wire lookup_bypass = d_valid && step_lookup && !lookup_end && pf_valid && !bypass_blocked;
+  wire lookup_wait = d_valid && ((step_lookup && !lookup_end && !(pf_valid && !bypass_blocked)) || step_side);
+  wire lookup_side = (ctx_need == EL_DFA_NEED_LOOKUP) && !ctx_settle && pf_valid && !side_blocked && !d_valid;
   wire side_end = (ctx_need == EL_DFA_NEED_LOOKUP) && !ctx_settle &&
       (ctx_remaining == {EL_LEN_W{1'b0}}) && !d_valid;
   wire lookup_any = lookup_bypass || lookup_side;
@@ -318,10 +325,8 @@ module el_dfa_ctx (
       ctx_need        <= EL_DFA_NEED_NONE;
       ctx_req_valid   <= 1'b0;
       ctx_settle      <= 1'b0;
-      ctx_root_word   <= 3'd0;
       ctx_left        <= {EL_IMG_PAIR_COUNT_W{1'b0}};
       ctx_accept      <= 1'b0;
-      ctx_resume      <= 1'b0;
       ctx_remaining   <= {EL_LEN_W{1'b0}};
       ctx_ident_valid <= 1'b0;
       ctx_held_valid  <= 1'b0;
@@ -343,10 +348,10 @@ module el_dfa_ctx (
       end
 
       // request register
-      if (start_valid && (start_mode != EL_DFA_MODE_LIVE)) begin
+      if (start_valid && (start_mode == EL_DFA_MODE_RESUME)) begin
         ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= EL_DFA_KIND_ROOT;
-        ctx_req_addr  <= start_root;
+        ctx_req_kind  <= EL_DFA_KIND_RESENTRY;
+        ctx_req_addr  <= start_state;
         ctx_req_hit   <= 1'b0;
       end else if (ret_valid) begin
         ctx_req_valid <= 1'b1;
@@ -374,10 +379,8 @@ module el_dfa_ctx (
 
       // job start
       if (start_valid) begin
-        ctx_phase     <= (start_mode == EL_DFA_MODE_LIVE) ? EL_DFA_PHASE_SCAN : EL_DFA_PHASE_LOAD;
-        ctx_need      <= (start_mode == EL_DFA_MODE_LIVE) ? EL_DFA_NEED_LOOKUP : EL_DFA_NEED_NONE;
-        ctx_resume    <= (start_mode == EL_DFA_MODE_RESUME);
-        ctx_root_word <= 3'd0;
+        ctx_phase     <= (start_mode == EL_DFA_MODE_RESUME) ? EL_DFA_PHASE_LOAD : EL_DFA_PHASE_SCAN;
+        ctx_need      <= (start_mode == EL_DFA_MODE_RESUME) ? EL_DFA_NEED_NONE : EL_DFA_NEED_LOOKUP;
         ctx_accept    <= 1'b0;
         ctx_remaining <= start_len;
       end else if (finish) begin
@@ -394,9 +397,6 @@ module el_dfa_ctx (
             end
             EL_DFA_KIND_RESENTRY: begin
               ctx_left <= d_resume_count;
-            end
-            EL_DFA_KIND_ROOT: begin
-              ctx_root_word <= ctx_root_word + 3'd1;
             end
             default: begin
               ctx_accept <= 1'b0;
@@ -433,7 +433,6 @@ module el_dfa_ctx (
       ctx_job       <= start_job;
       ctx_rows      <= start_rows;
       ctx_state     <= start_state;
-      ctx_saved     <= start_state;
       ctx_ident     <= start_state;
       ctx_soff_next <= start_job[EL_JOB_SOFF_LSB+:32];
       ctx_pos       <= {1'b0, start_off};
@@ -476,6 +475,52 @@ module el_dfa_ctx (
     end
   end
 
+  // Every start other than the live set begins in the start state
+  always @(posedge clk) begin
+    if (start_valid && (start_mode != EL_DFA_MODE_LIVE)) begin
+      ctx_flag <= {EL_IMG_SET_ENTRIES{1'b1}};
+    end else if (d_valid) begin
+      ctx_flag <= (d_root_reset ? {EL_IMG_SET_ENTRIES{1'b1}} : ctx_flag) & ~patch_en;
+    end
+  end
+
+  // ==========================================================================
+  // Start index of the head byte
+  // ==========================================================================
+  // A read granted in the cycle the head byte is consumed, or returning in
+  // that cycle, belongs to the old byte and is dropped.
+  assign root_want = (ctx_phase != EL_DFA_PHASE_FREE) && head_avail && !ctx_root_ok &&
+      !ctx_root_pend && !start_valid;
+  assign root_urgent = root_want && (ctx_need == EL_DFA_NEED_LOOKUP);
+  assign root_addr = {
+    ctx_job[EL_JOB_GEN_LSB+:EL_GEN_W],
+    ctx_job[EL_JOB_DFA_LSB+:EL_DFA_IDX_W],
+    head_byte[EL_IMG_CHAR_W-1:EL_DFA_ROOT_SEL_W]
+  };
+  assign root_sel = head_byte[EL_DFA_ROOT_SEL_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_root_ok   <= 1'b0;
+      ctx_root_pend <= 1'b0;
+      ctx_root_live <= 1'b0;
+    end else begin
+      ctx_root_pend <= root_grant;
+      ctx_root_live <= root_grant && !lookup_any;
+      if (start_valid || lookup_any) begin
+        ctx_root_ok <= 1'b0;
+      end else if (root_ret_valid && ctx_root_live) begin
+        ctx_root_ok <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (root_ret_valid) begin
+      ctx_root_index <= root_ret_index;
+    end
+  end
+
   // ==========================================================================
   // Next-byte prefetch
   // ==========================================================================
@@ -490,6 +535,7 @@ module el_dfa_ctx (
   always @(posedge clk) begin
     pf_byte   <= head_byte;
     pf_index  <= head_index;
+    pf_flag   <= head_flag;
     pf_row[0] <= head_row;
     pf_row[1] <= head_row + 8'd1;
     pf_row[2] <= head_row + 8'd2;
@@ -595,7 +641,6 @@ module el_dfa_ctx (
   assign left                                       = ctx_left;
   assign identity_valid                             = ctx_ident_valid;
   assign identity                                   = ctx_ident;
-  assign root_word                                  = ctx_root_word;
 
   assign minfo[EL_DFA_MINFO_PKT_LSB+:EL_PKT_ID_W]   = ctx_job[EL_JOB_PKT_LSB+:EL_PKT_ID_W];
   assign minfo[EL_DFA_MINFO_FLOW_LSB+:EL_FLOW_W]    = ctx_job[EL_JOB_FLOW_LSB+:EL_FLOW_W];

@@ -17,8 +17,11 @@ module el_dfa_engine #(
     output wire                job_ready,
     input  wire [EL_JOB_W-1:0] job,
 
-    // DFA headers
+    // DFA headers and root store writes
     input wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr,
+    input wire                                root_we,
+    input wire [        EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
+    input wire [             EL_IMG_WORD_W-1:0] root_wdata,
 
     // rule memory
     output wire                     rm_valid,
@@ -63,7 +66,7 @@ module el_dfa_engine #(
   wire    [                    EL_JOB_W-1:0] start_job;
   wire    [               EL_DFA_MODE_W-1:0] start_mode;
   wire    [               EL_IMG_ADDR_W-1:0] start_state;
-  wire    [        EL_DFA_HDR_ENTRY_LSB-1:0] start_hdr;
+  wire    [         EL_DFA_HDR_ROOT_LSB-1:0] start_hdr;
   wire    [     CONTEXTS*EL_DFA_PHASE_W-1:0] ctx_phase;
   wire    [           CONTEXTS*EL_JOB_W-1:0] ctx_job;
   wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_state;
@@ -84,7 +87,11 @@ module el_dfa_engine #(
   wire    [                    CONTEXTS-1:0] ctx_credit_req;
   wire    [                    CONTEXTS-1:0] ctx_credit_grant;
   wire    [CONTEXTS*EL_IMG_PAIR_COUNT_W-1:0] ctx_left;
-  wire    [                  CONTEXTS*3-1:0] ctx_root_word;
+  wire    [                    CONTEXTS-1:0] ctx_root_want;
+  wire    [                    CONTEXTS-1:0] ctx_root_urgent;
+  wire    [ CONTEXTS*EL_DFA_ROOT_ADDR_W-1:0] ctx_root_addr;
+  wire    [  CONTEXTS*EL_DFA_ROOT_SEL_W-1:0] ctx_root_sel;
+  reg     [                    CONTEXTS-1:0] ctx_root_grant;
   wire    [                    CONTEXTS-1:0] ctx_ident_valid;
   wire    [      CONTEXTS*EL_IMG_ADDR_W-1:0] ctx_ident;
   wire    [     CONTEXTS*EL_DFA_MINFO_W-1:0] ctx_minfo;
@@ -113,7 +120,6 @@ module el_dfa_engine #(
   reg     [               EL_IMG_WORD_W-1:0] d_data;
   reg     [                     PAIRS_W-1:0] d_pairs;
   reg     [           EL_IMG_WORD_PAIRS-1:0] d_mask;
-  reg     [                             2:0] d_root_word;
   reg                                        d_skip;
 
   // ==========================================================================
@@ -249,7 +255,6 @@ module el_dfa_engine #(
     d_data      <= x_data;
     d_pairs     <= x_pairs;
     d_mask      <= x_mask;
-    d_root_word <= ctx_root_word[x_ctx*3+:3];
     d_skip      <= x_skip;
   end
 
@@ -260,14 +265,74 @@ module el_dfa_engine #(
   wire [      EL_IMG_SET_W-1:0] patch_data;
 
   el_dfa_patch u_patch (
-      .kind      (d_kind),
-      .data      (d_data),
       .pairs     (d_pairs),
       .mask      (d_mask),
-      .root_word (d_root_word),
       .patch_en  (patch_en),
       .patch_data(patch_data)
   );
+
+  // ==========================================================================
+  // Root store
+  // ==========================================================================
+  // One read a cycle: contexts waiting to look up first, then the context
+  // whose request is in stage A, then any other context with a head byte.
+  reg                          root_any;
+  reg [             CTX_W-1:0] root_ctx;
+  reg                          root_valid_s1;
+  reg [             CTX_W-1:0] root_ctx_s1;
+  reg [EL_DFA_ROOT_SEL_W-1:0] root_sel_s1;
+  wire [    EL_IMG_WORD_W-1:0] root_rdata;
+  integer                      root_index;
+
+  always @(*) begin
+    root_any = 1'b0;
+    root_ctx = {CTX_W{1'b0}};
+    for (root_index = CONTEXTS - 1; root_index >= 0; root_index = root_index - 1) begin
+      if (ctx_root_want[root_index]) begin
+        root_any = 1'b1;
+        root_ctx = root_index[CTX_W-1:0];
+      end
+    end
+    if (a_valid && ctx_root_want[a_ctx]) begin
+      root_ctx = a_ctx;
+    end
+    for (root_index = CONTEXTS - 1; root_index >= 0; root_index = root_index - 1) begin
+      if (ctx_root_urgent[root_index]) begin
+        root_ctx = root_index[CTX_W-1:0];
+      end
+    end
+    ctx_root_grant = root_any ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << root_ctx) : {CONTEXTS{1'b0}};
+  end
+
+  el_ram_1r1w #(
+      .WIDTH(EL_IMG_WORD_W),
+      .DEPTH(EL_DFA_ROOT_ROWS)
+  ) u_root (
+      .clk  (clk),
+      .re   (root_any),
+      .raddr(ctx_root_addr[root_ctx*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W]),
+      .rdata(root_rdata),
+      .we   (root_we),
+      .waddr(root_waddr),
+      .wdata(root_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_valid_s1 <= 1'b0;
+    end else begin
+      root_valid_s1 <= root_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (root_any) begin
+      root_ctx_s1 <= root_ctx;
+      root_sel_s1 <= ctx_root_sel[root_ctx*EL_DFA_ROOT_SEL_W+:EL_DFA_ROOT_SEL_W];
+    end
+  end
+
+  wire [EL_IMG_INDEX_W-1:0] root_ret_index = root_rdata[root_sel_s1*EL_IMG_INDEX_W+:EL_IMG_INDEX_W];
 
   // ==========================================================================
   // Contexts
@@ -283,7 +348,6 @@ module el_dfa_engine #(
           .start_mode    (start_mode),
           .start_state   (start_state),
           .start_rows    (start_hdr[EL_DFA_HDR_ROWS_LSB+:EL_DFA_HDR_ROWS_W]),
-          .start_root    (start_hdr[EL_DFA_HDR_ROOT_LSB+:EL_IMG_ADDR_W]),
           .phase         (ctx_phase[ctx_index*EL_DFA_PHASE_W+:EL_DFA_PHASE_W]),
           .job           (ctx_job[ctx_index*EL_JOB_W+:EL_JOB_W]),
           .state         (ctx_state[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
@@ -313,13 +377,19 @@ module el_dfa_engine #(
           .patch_en      (patch_en),
           .patch_data    (patch_data),
           .left          (ctx_left[ctx_index*EL_IMG_PAIR_COUNT_W+:EL_IMG_PAIR_COUNT_W]),
-          .root_word     (ctx_root_word[ctx_index*3+:3]),
           .minfo         (ctx_minfo[ctx_index*EL_DFA_MINFO_W+:EL_DFA_MINFO_W]),
           .identity_valid(ctx_ident_valid[ctx_index]),
           .identity      (ctx_ident[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .held_accept   (ctx_held_accept[ctx_index]),
           .held_match    (ctx_held_match[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .d_skip        (d_skip),
+          .root_want     (ctx_root_want[ctx_index]),
+          .root_urgent   (ctx_root_urgent[ctx_index]),
+          .root_addr     (ctx_root_addr[ctx_index*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W]),
+          .root_sel      (ctx_root_sel[ctx_index*EL_DFA_ROOT_SEL_W+:EL_DFA_ROOT_SEL_W]),
+          .root_grant    (ctx_root_grant[ctx_index]),
+          .root_ret_valid(root_valid_s1 && (root_ctx_s1 == ctx_index[CTX_W-1:0])),
+          .root_ret_index(root_ret_index),
           .fetch_valid   (ctx_fetch_valid[ctx_index]),
           .fetch_req     (ctx_fetch_req[ctx_index*EL_DFA_FREQ_W+:EL_DFA_FREQ_W]),
           .fetch_take    (ctx_fetch_take[ctx_index]),

@@ -23,7 +23,10 @@ module el_dfa_rmem #(
     input  wire [            EL_DFA_IDX_W-1:0] rld_dfa,
     input  wire [          EL_RULE_ADDR_W-1:0] rld_addr,
     input  wire [               EL_WORD_W-1:0] rld_data,
-    output wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr
+    output wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr,
+    output reg                                 root_we,
+    output reg  [      EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
+    output reg  [           EL_IMG_WORD_W-1:0] root_wdata
 );
 
   localparam integer BANK_W = $clog2(BANKS);
@@ -185,13 +188,69 @@ module el_dfa_rmem #(
         rld_data[EL_IMG_DFA_ROOT_ENT_LSB+:EL_IMG_DFA_ROOT_ENT_W];
   end
 
+  // A header written for DFA 0 starts a new image in its generation slot,
+  // so the other headers of that slot stop naming root-set words.
+  reg [EL_DFA_HDRS-1:0] rmem_hdr_live;
+  wire rld_hdr = rld_valid && (rld_target == EL_RLD_TGT_HDR[0]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (hdr_index = 0; hdr_index < EL_DFA_HDRS; hdr_index = hdr_index + 1) begin
-        rmem_hdr[hdr_index] <= {EL_DFA_HDR_W{1'b0}};
+      rmem_hdr_live <= {EL_DFA_HDRS{1'b0}};
+    end else if (rld_hdr) begin
+      if (rld_dfa == {EL_DFA_IDX_W{1'b0}}) begin
+        for (hdr_index = 0; hdr_index < EL_DFA_HDRS; hdr_index = hdr_index + 1) begin
+          if ((hdr_index / EL_DFAS) == {{(32 - EL_GEN_W) {1'b0}}, rld_gen}) begin
+            rmem_hdr_live[hdr_index] <= 1'b0;
+          end
+        end
       end
-    end else if (rld_valid && (rld_target == EL_RLD_TGT_HDR[0])) begin
+      rmem_hdr_live[rld_hdr_index] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rld_hdr) begin
       rmem_hdr[rld_hdr_index] <= rld_hdr_word;
+    end
+  end
+
+  // ==========================================================================
+  // Root store writes
+  // ==========================================================================
+  // A rule word inside the root set of a live header of the slot being
+  // loaded is copied into that root store slot of every engine. Headers come
+  // before the rule words of their image.
+  reg                          root_hit;
+  reg [EL_DFA_ROOT_ADDR_W-1:0] root_hit_addr;
+  reg [     EL_IMG_ADDR_W-1:0] root_offset;
+  integer                      root_dfa;
+
+  always @(*) begin
+    root_hit      = 1'b0;
+    root_hit_addr = {EL_DFA_ROOT_ADDR_W{1'b0}};
+    root_offset   = {EL_IMG_ADDR_W{1'b0}};
+    for (root_dfa = EL_DFAS - 1; root_dfa >= 0; root_dfa = root_dfa - 1) begin
+      root_offset = rld_addr - rmem_hdr[{rld_gen, root_dfa[EL_DFA_IDX_W-1:0]}][EL_DFA_HDR_ROOT_LSB+:EL_IMG_ADDR_W];
+      if (rmem_hdr_live[{rld_gen, root_dfa[EL_DFA_IDX_W-1:0]}] &&
+          (root_offset < EL_IMG_ROOT_WORDS[EL_IMG_ADDR_W-1:0])) begin
+        root_hit      = 1'b1;
+        root_hit_addr = {rld_gen, root_dfa[EL_DFA_IDX_W-1:0], root_offset[2:0]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_we <= 1'b0;
+    end else begin
+      root_we <= rld_rule && rld_ready && root_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rld_rule && rld_ready && root_hit) begin
+      root_waddr <= root_hit_addr;
+      root_wdata <= rld_data;
     end
   end
 

@@ -30,7 +30,7 @@ module el_dfa_sched #(
     output reg  [               EL_JOB_W-1:0] start_job,
     output reg  [          EL_DFA_MODE_W-1:0] start_mode,
     output reg  [          EL_IMG_ADDR_W-1:0] start_state,
-    output reg  [   EL_DFA_HDR_ENTRY_LSB-1:0] start_hdr,
+    output reg  [    EL_DFA_HDR_ROOT_LSB-1:0] start_hdr,
     output wire [               CONTEXTS-1:0] finish,
 
     // end and leave records
@@ -205,8 +205,9 @@ EL_DFA_HDRS
 )-1:0] issue_hdr_index = {
     issue_job[EL_JOB_GEN_LSB+:EL_GEN_W], issue_job[EL_JOB_DFA_LSB+:EL_DFA_IDX_W]
   };
-  wire [EL_DFA_HDR_W-1:0] issue_hdr = hdr[issue_hdr_index*EL_DFA_HDR_W+:EL_DFA_HDR_W];
-  wire [EL_IMG_ADDR_W-1:0] issue_root_entry = issue_hdr[EL_DFA_HDR_ENTRY_LSB+:EL_IMG_ADDR_W];
+  wire [EL_DFA_HDR_ROOT_LSB-1:0] issue_rows = hdr[issue_hdr_index*EL_DFA_HDR_W+:EL_DFA_HDR_ROOT_LSB];
+  wire [EL_IMG_ADDR_W-1:0] issue_root_entry =
+      hdr[issue_hdr_index*EL_DFA_HDR_W+EL_DFA_HDR_ENTRY_LSB+:EL_IMG_ADDR_W];
 
   reg [EL_DFA_MODE_W-1:0] issue_mode;
   reg [EL_IMG_ADDR_W-1:0] issue_state;
@@ -287,7 +288,7 @@ EL_DFA_HDRS
     start_job   = issue_job;
     start_mode  = issue_mode;
     start_state = issue_state;
-    start_hdr   = issue_hdr[EL_DFA_HDR_ENTRY_LSB-1:0];
+    start_hdr   = issue_rows;
   end
 
   // ==========================================================================

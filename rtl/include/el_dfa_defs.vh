@@ -22,7 +22,6 @@ localparam integer EL_DFA_KIND_W         = 3;
 localparam [2:0] EL_DFA_KIND_ENTRY       = 3'd0;
 localparam [2:0] EL_DFA_KIND_MORE        = 3'd1;
 localparam [2:0] EL_DFA_KIND_MATCH       = 3'd2;
-localparam [2:0] EL_DFA_KIND_ROOT        = 3'd3;
 localparam [2:0] EL_DFA_KIND_RESENTRY    = 3'd4;
 localparam [2:0] EL_DFA_KIND_RESLIST     = 3'd5;
 
@@ -66,6 +65,13 @@ localparam integer EL_DFA_HDR_ROOT_LSB   = EL_DFA_HDR_ROWS_LSB + EL_DFA_HDR_ROWS
 localparam integer EL_DFA_HDR_ENTRY_LSB  = EL_DFA_HDR_ROOT_LSB + EL_IMG_ADDR_W;
 localparam integer EL_DFA_HDR_W          = EL_DFA_HDR_ENTRY_LSB + EL_IMG_ADDR_W;
 localparam integer EL_DFA_HDRS           = 2 * EL_DFAS;
+
+// ============================================================================
+// Root store: start-state rows of eight header slots, 32 indices a word
+// ============================================================================
+localparam integer EL_DFA_ROOT_ROWS      = EL_DFA_HDRS * EL_IMG_ROOT_WORDS;
+localparam integer EL_DFA_ROOT_ADDR_W    = $clog2(EL_DFA_ROOT_ROWS);
+localparam integer EL_DFA_ROOT_SEL_W     = 5;
 
 // ============================================================================
 // Packet-buffer read tag {engine, context, slot, skip}

@@ -64,6 +64,7 @@ localparam integer EL_IMG_ENT_RESUME_PTR_LSB = 38;
 localparam integer EL_IMG_ENT_RESUME_PTR_W   = 14;
 localparam integer EL_IMG_ENT_RESUME_LSB     = 52;
 localparam integer EL_IMG_ENT_RESUME_W       = 9;
+localparam integer EL_IMG_ENT_ROOT           = 61;
 localparam integer EL_IMG_ENT_HEADER_W       = 64;
 localparam integer EL_IMG_ENT_INLINE_LSB     = 64;
 localparam integer EL_IMG_ENT_INLINE_PAIRS   = 12;

@@ -191,12 +191,12 @@ module tb_el_dfa;
       end
     end
 
-    // rule words, then the DFA headers
-    for (int word = 0; word < count; word++) begin
-      rld_put(1'b0, gen, 0, base + word, words[1+dfas+actions+word]);
-    end
+    // DFA headers, then the rule words, in the order of the image
     for (int header = 0; header < dfas; header++) begin
       rld_put(1'b1, gen, header, 0, words[1+header]);
+    end
+    for (int word = 0; word < count; word++) begin
+      rld_put(1'b0, gen, 0, base + word, words[1+dfas+actions+word]);
     end
     while (rld_queue.size() != 0) @(negedge clk);
     gen_loaded[gen] = 1'b1;
@@ -1003,8 +1003,8 @@ module tb_el_dfa;
       $display("rule memory: %0.3f requests and %0.3f grants per engine per cycle",
                real'(rm_requests) / real'(measure_cycles) / real'(engines_used),
                real'(rm_grants) / real'(measure_cycles) / real'(engines_used));
-      $display("responses by kind: entry %0d, overflow %0d, match %0d, root %0d, resume %0d+%0d",
-               rm_kind[0], rm_kind[1], rm_kind[2], rm_kind[3], rm_kind[4], rm_kind[5]);
+      $display("responses by kind: entry %0d, overflow %0d, match %0d, resume %0d+%0d",
+               rm_kind[0], rm_kind[1], rm_kind[2], rm_kind[4], rm_kind[5]);
       $display("entry lookups served by the held word in the window: %0d", rm_held);
       if (rate < target_rate) begin
         fail($sformatf("throughput %0.3f below the target %0.2f", rate, target_rate));
