@@ -48,3 +48,7 @@ $(eval $(call fcache_test,fill_lookup_back_to_back,+verilator+seed+64 +test=fill
 $(eval $(call fcache_test,hit_during_replay,+verilator+seed+65 +test=hit_during_replay))
 $(eval $(call fcache_test,miss_entries_exhausted,+verilator+seed+66 +test=miss_entries_exhausted))
 $(eval $(call fcache_test,evict_after_update,+verilator+seed+67 +test=evict_after_update))
+
+# Refused lookups with records waiting, and write-backs of updated ways only
+$(eval $(call fcache_test,refuse_list,+verilator+seed+32 +test=refuse_list))
+$(eval $(call fcache_test,clean_evict,+verilator+seed+33 +test=clean_evict))

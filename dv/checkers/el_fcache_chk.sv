@@ -80,6 +80,7 @@ module el_fcache_chk (
     input logic                     reqq_in_ready,
     input logic                     req_push,
     input logic                     copy_busy,
+    input logic                     ack_local,
     input logic                     l2_valid,
     input logic [     EL_FCO_W-1:0] l2_kind,
     input logic [    EL_FCOP_W-1:0] l2_portop,
@@ -221,7 +222,8 @@ module el_fcache_chk (
   else $error("el_fcache_chk: port accepted during tag invalidation");
 
   // Every response is accepted at once: the queues never fill
-  assert property (@(posedge clk) disable iff (!rst_n) ftbl_rsp_valid |-> ftbl_rsp_ready || copy_busy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftbl_rsp_valid |-> ftbl_rsp_ready || copy_busy || ack_local)
   else $error("el_fcache_chk: table response refused");
 
   assert property (@(posedge clk) disable iff (!rst_n) req_push |-> reqq_in_ready)
@@ -388,6 +390,7 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .reqq_in_ready    (reqq_in_ready),
     .req_push         (req_valid),
     .copy_busy        (copy_busy),
+    .ack_local        (ack_local),
     .l2_valid         (u_pipe.l2_valid),
     .l2_kind          (u_pipe.l2_kind),
     .l2_portop        (u_pipe.u_decide.l2_portop),

@@ -130,12 +130,15 @@ module el_fcache (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
   wire copy_busy;
+  wire ack_local;
+  wire [EL_FCS_W-1:0] ack_word;
   wire rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
 
-  // the fill RAM write port is lent to a take-back copy for one cycle
-  assign ftbl_rsp_ready = rspq_in_ready && !copy_busy;
+  // The fill RAM write port is lent to a take-back copy for one cycle, and
+  // the queue input to the acknowledge of a clean victim that is not sent.
+  assign ftbl_rsp_ready = rspq_in_ready && !copy_busy && !ack_local;
 
   el_fifo_sram #(
       .WIDTH(EL_FCS_W),
@@ -143,9 +146,9 @@ module el_fcache (
   ) u_rspq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_take),
+      .in_valid (rsp_take || ack_local),
       .in_ready (rspq_in_ready),
-      .in_data  (rsp_word),
+      .in_data  (ack_local ? ack_word : rsp_word),
       .out_valid(rspq_valid),
       .out_ready(rspq_ready),
       .out_data (rspq_head),
@@ -248,6 +251,7 @@ module el_fcache (
   wire [      EL_FCF_W-1:0] req_data;
   wire                      victim_ready_valid;
   wire [EL_FC_VICTIM_W-1:0] victim_ready_index;
+  wire                      victim_ready_dirty;
   wire                      victim_lent_clear;
   wire [EL_FC_VICTIM_W-1:0] victim_lent_index;
   wire                      fill_read;
@@ -346,6 +350,7 @@ module el_fcache (
       .wb_ctx            (wb_ctx),
       .victim_ready_valid(victim_ready_valid),
       .victim_ready_index(victim_ready_index),
+      .victim_ready_dirty(victim_ready_dirty),
       .victim_lent_clear (victim_lent_clear),
       .victim_lent_index (victim_lent_index),
       .sweep_valid       (sweep_read_valid),
@@ -407,32 +412,44 @@ module el_fcache (
       .count    (reqq_count)
   );
 
-  // A write-back reads its context from the victim buffer once it is there
+  // A write-back reads its context from the victim buffer once it is there.
+  // A clean victim is not written: its acknowledge enters the response queue
+  // at once, in the place of the table's.
   reg                      send_valid;
   reg  [     EL_FCF_W-1:0] send_word;
   reg  [     EL_CTX_W-1:0] send_ctx;
   reg                      send_fetch;
+  reg  [EL_FC_VICTIMS-1:0] victim_dirty;
 
   wire [EL_FTQ_KIND_W-1:0] head_kind = reqq_head[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
   wire                     head_write = head_kind == EL_FTQ_WRITE;
   assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:EL_FC_VICTIM_W];
   wire send_free = !send_valid && !send_fetch;
-  assign wb_read  = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
-  assign reqq_pop = send_free && reqq_valid && (!head_write || (wb_read && wb_grant));
+  wire head_victim_ready = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
+  assign wb_read = head_victim_ready && victim_dirty[wb_victim];
+  assign ack_local = head_victim_ready && !victim_dirty[wb_victim] && rspq_in_ready;
+  assign ack_word = {
+    {EL_SLOT_W{1'b0}}, EL_LKS_HIT, reqq_head[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W], EL_FTQ_WRITE
+  };
+  assign reqq_pop = send_free && reqq_valid && (!head_write || (wb_read && wb_grant) || ack_local);
+
+  always @(posedge clk) begin
+    if (victim_ready_valid) victim_dirty[victim_ready_index] <= victim_ready_dirty;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_valid <= 1'b0;
       send_fetch <= 1'b0;
     end else begin
-      send_fetch <= reqq_pop && head_write;
+      send_fetch <= reqq_pop && head_write && !ack_local;
       if (send_valid && ftbl_req_ready) send_valid <= 1'b0;
       else if (send_fetch || (reqq_pop && !head_write)) send_valid <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (reqq_pop) begin
+    if (reqq_pop && !ack_local) begin
       send_word <= reqq_head;
       send_ctx  <= {EL_CTX_W{1'b0}};
     end else if (send_fetch) begin

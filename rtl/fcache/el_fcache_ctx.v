@@ -60,6 +60,7 @@ module el_fcache_ctx (
     output wire [      EL_CTX_W-1:0] wb_ctx,
     output reg                       victim_ready_valid,
     output reg  [EL_FC_VICTIM_W-1:0] victim_ready_index,
+    output reg                       victim_ready_dirty,
     output reg                       victim_lent_clear,
     output reg  [EL_FC_VICTIM_W-1:0] victim_lent_index,
 
@@ -216,6 +217,10 @@ module el_fcache_ctx (
 
   wire [EL_CTX_W-1:0] source_rdata;
 
+  // dirty flag of every way, read by the evict half of an install
+  wire                   install_dirty = head_from_victim || (head_status == EL_LKS_NEW);
+  wire [EL_FC_BANKS-1:0] bank_dirty;
+
   genvar bank_index;
   generate
     for (bank_index = 0; bank_index < EL_FC_BANKS; bank_index = bank_index + 1) begin : g_bank
@@ -285,6 +290,16 @@ module el_fcache_ctx (
       end
 
       wire [8:0] grant_addr = {grant_flow[EL_FLOW_W-1:4], grant_flow[1:0]};
+
+      // A client write marks the way dirty and an install sets the flag of
+      // its source; the flag is written only where the bank word is written.
+      reg [EL_FC_BANK_WORDS-1:0] dirty_bits;
+      always @(posedge clk) begin
+        if ((|bank_grant) && grant_write) begin
+          dirty_bits[grant_addr] <= bank_grant[REQ_INT] ? install_dirty : 1'b1;
+        end
+      end
+      assign bank_dirty[bank_index] = dirty_bits[grant_addr];
 
       // RAM port: write half has the port, else the granted read
       wire [EL_CTX_W-1:0] ram_rdata;
@@ -380,6 +395,7 @@ module el_fcache_ctx (
 
   // evicted context lands in the victim entry one cycle after its read
   reg ib_evict_data;
+  reg ib_dirty;
   wire [EL_CTX_W-1:0] ib_rdata = bank_rdata[ib_bank*EL_CTX_W+:EL_CTX_W];
 
   el_ram_1r1w #(
@@ -451,6 +467,8 @@ module el_fcache_ctx (
       source_victim_s1 <= source_from_victim;
     end
     victim_ready_index <= ib_victim;
+    victim_ready_dirty <= ib_dirty;
+    if (int_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];
     victim_lent_index  <= head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0];
     fill_read_index    <= head_src;
     sweep_flow         <= ib_flow;

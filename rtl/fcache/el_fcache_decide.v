@@ -16,13 +16,13 @@ module el_fcache_decide (
     // miss-entry key sources
     input wire                    l3_mkey_we,
     input wire [EL_FC_MISS_W-1:0] l3_mkey_index,
-    input wire [    EL_KEY_W-1:0] l3_mkey,
+    input wire [EL_FC_MKEY_W-1:0] l3_mkey,
     input wire                    prev_mkey_valid,
     input wire [EL_FC_MISS_W-1:0] prev_mkey_index,
-    input wire [    EL_KEY_W-1:0] prev_mkey,
+    input wire [EL_FC_MKEY_W-1:0] prev_mkey,
     input wire                    l2_mkey_valid,
     input wire [EL_FC_MISS_W-1:0] l2_mkey_index,
-    input wire [    EL_KEY_W-1:0] mkey_rdata,
+    input wire [EL_FC_MKEY_W-1:0] mkey_rdata,
 
     // owner, victim and node views
     input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
@@ -43,6 +43,7 @@ module el_fcache_decide (
     input wire [              EL_FC_VICTIMS-1:0] vview_lent,
     input wire [                EL_FC_NODES-1:0] node_free_view,
     input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
+    input wire [                EL_FC_NODES-1:0] node_create_view,
     input wire [             EL_FC_DELETE_W-1:0] delete_view,
     input wire [               EL_FC_MISSES-1:0] miss_lent_view,
 
@@ -76,6 +77,7 @@ module el_fcache_decide (
     output reg                      d_vic_lend,
     output reg                      d_push,
     output reg [  EL_FC_NODE_W-1:0] d_push_node,
+    output reg                      d_push_create,
     output reg                      d_link,
     output reg [  EL_FC_NODE_W-1:0] d_link_node,
     output reg                      d_pop,
@@ -140,7 +142,7 @@ module el_fcache_decide (
         (l2_mkey_valid && (l2_mkey_index == index));
   endfunction
 
-  function automatic [EL_KEY_W-1:0] mkey_value(input [EL_FC_MISS_W-1:0] index);
+  function automatic [EL_FC_MKEY_W-1:0] mkey_value(input [EL_FC_MISS_W-1:0] index);
     if (l3_mkey_we && (l3_mkey_index == index)) mkey_value = l3_mkey;
     else if (prev_mkey_valid && (prev_mkey_index == index)) mkey_value = prev_mkey;
     else mkey_value = mkey_rdata;
@@ -252,7 +254,18 @@ module el_fcache_decide (
     end
   end
 
-  wire miss_key_equal = mkey_known(miss_match_index) && (mkey_value(miss_match_index) == l2_key);
+  // the buckets of the word are not compared
+  function automatic [EL_KEY_W-1:0] mkey_key(input [EL_FC_MISS_W-1:0] index);
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [EL_FC_MKEY_W-1:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      word     = mkey_value(index);
+      mkey_key = word[EL_KEY_W-1:0];
+    end
+  endfunction
+
+  wire miss_key_equal = mkey_known(miss_match_index) && (mkey_key(miss_match_index) == l2_key);
 
   // victim buffer
   reg [EL_FC_VICTIMS-1:0] victim_match;
@@ -339,6 +352,8 @@ module el_fcache_decide (
   wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
   wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
   wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire                      tgt_next_create = node_create_view[tgt_next];
+  wire [  EL_FC_MKEY_W-1:0] owner_mkey = mkey_value(l2_owner[EL_FC_MISS_W-1:0]);
 
   always @* begin
     case (l2_kind)
@@ -384,6 +399,7 @@ module el_fcache_decide (
     begin
       d_push      = 1'b1;
       d_push_node = free_node;
+      d_push_create = l2_op[EL_FCP_CREATE];
       d_link      = tgt_count != {EL_FC_COUNT_W{1'b0}};
       d_link_node = tgt_tail;
       d_own_we    = 1'b1;
@@ -410,7 +426,7 @@ module el_fcache_decide (
     d_tag_we      = 1'b0;
     d_key_we      = 1'b0;
     d_key_way     = {EL_FC_WAY_W{1'b0}};
-    d_key         = mkey_value(l2_owner[EL_FC_MISS_W-1:0]);
+    d_key         = owner_mkey[EL_KEY_W-1:0];
     d_own_we      = 1'b0;
     d_own         = target;
     d_own_state   = tgt_state;
@@ -435,6 +451,7 @@ module el_fcache_decide (
     d_vic_lend    = 1'b0;
     d_push        = 1'b0;
     d_push_node   = free_node;
+    d_push_create = 1'b0;
     d_link        = 1'b0;
     d_link_node   = tgt_tail;
     d_pop         = 1'b0;
@@ -611,7 +628,7 @@ module el_fcache_decide (
             d_cmd_data = make_cmd(
               EL_FCC_INSTALL,
               l2_handle,
-              EL_LKS_HIT,
+              install_new ? EL_LKS_NEW : EL_LKS_HIT,
               l2_pkt,
               install_evict,
               free_victim,
@@ -696,6 +713,18 @@ module el_fcache_decide (
               25'd0,
               39'd0
             );
+            // Only the record whose lookup was refused takes the refusal; the
+            // next record repeats the lookup with its own create flag.
+            if (tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) begin
+              d_own_state = EL_FCM_WAIT;
+              d_req = 1'b1;
+              d_req_data = make_req(EL_FTQ_LOOKUP, {5'd0, target}, tgt_fp, {EL_SLOT_W{1'b0}});
+              d_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = owner_mkey[EL_KEY_W-1:0];
+              d_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = owner_mkey[EL_KEY_W+:EL_BUCKET_W];
+              d_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] =
+                  owner_mkey[EL_KEY_W+EL_BUCKET_W+:EL_BUCKET_W];
+              d_req_data[EL_FCF_CREATE] = tgt_next_create;
+            end
           end
         end
       end

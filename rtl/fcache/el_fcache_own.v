@@ -50,6 +50,7 @@ module el_fcache_own (
     // wait-list nodes
     input wire                    push,
     input wire [EL_FC_NODE_W-1:0] push_node,
+    input wire                    push_create,
     input wire                    link,
     input wire [EL_FC_NODE_W-1:0] link_node,
     input wire                    pop,
@@ -89,6 +90,7 @@ module el_fcache_own (
     output wire [              EL_FC_VICTIMS-1:0] vview_lent,
     output wire [                EL_FC_NODES-1:0] node_free_view,
     output wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
+    output wire [                EL_FC_NODES-1:0] node_create_view,
     output wire [             EL_FC_DELETE_W-1:0] delete_view,
 
     // issue support
@@ -295,11 +297,17 @@ module el_fcache_own (
     end
   end
 
+  // create flag of each waiting record, for a lookup repeated after a refusal
+  reg [EL_FC_NODES-1:0] node_create;
+
   always @(posedge clk) begin
     if (link) node_next[link_node] <= push_node;
+    if (push) node_create[push_node] <= push_create;
   end
 
   assign node_free_view = (node_free & ~push_mask) | pop_mask;
+  assign node_create_view = push ? ((node_create & ~push_mask) | (push_create ? push_mask : {EL_FC_NODES{1'b0}})) :
+      node_create;
 
   genvar node_index;
   generate

@@ -140,6 +140,7 @@ module el_fcache_pipe (
   reg                       w_vic_lend;
   reg                       w_push;
   reg  [  EL_FC_NODE_W-1:0] w_push_node;
+  reg                       w_push_create;
   reg                       w_link;
   reg  [  EL_FC_NODE_W-1:0] w_link_node;
   reg                       w_pop;
@@ -187,6 +188,7 @@ module el_fcache_pipe (
   wire                      d_vic_lend;
   wire                      d_push;
   wire [  EL_FC_NODE_W-1:0] d_push_node;
+  wire                      d_push_create;
   wire                      d_link;
   wire [  EL_FC_NODE_W-1:0] d_link_node;
   wire                      d_pop;
@@ -304,6 +306,7 @@ module el_fcache_pipe (
   wire [EL_FC_VICTIMS-1:0] vview_lent;
   wire [EL_FC_NODES-1:0] node_free_view;
   wire [EL_FC_NODES*EL_FC_NODE_W-1:0] next_view;
+  wire [EL_FC_NODES-1:0] node_create_view;
   wire [EL_FC_DELETE_W-1:0] delete_view;
   wire [EL_FC_MISSES-1:0] miss_lent_view;
   wire [EL_FC_OWNERS-1:0] own_busy;
@@ -360,6 +363,7 @@ module el_fcache_pipe (
       .victim_data_ready(victim_data_ready),
       .push(l3_valid && w_push),
       .push_node(w_push_node),
+      .push_create(w_push_create),
       .link(l3_valid && w_link),
       .link_node(w_link_node),
       .pop(l3_valid && w_pop),
@@ -392,6 +396,7 @@ module el_fcache_pipe (
       .vview_lent(vview_lent),
       .node_free_view(node_free_view),
       .next_view(next_view),
+      .node_create_view(node_create_view),
       .delete_view(delete_view),
       .own_busy(own_busy),
       .own_held_due(own_held_due),
@@ -418,9 +423,12 @@ module el_fcache_pipe (
     end
   end
 
-  wire [EL_KEY_W-1:0] mkey_rdata;
+  wire [EL_FC_MKEY_W-1:0] mkey_rdata;
+  wire [EL_FC_MKEY_W-1:0] l3_mkey = {
+    l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W], l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
+  };
   el_ram_1r1w #(
-      .WIDTH(EL_KEY_W),
+      .WIDTH(EL_FC_MKEY_W),
       .DEPTH(EL_FC_MISSES)
   ) u_mkey (
       .clk  (clk),
@@ -429,14 +437,14 @@ module el_fcache_pipe (
       .rdata(mkey_rdata),
       .we   (l3_valid && w_mkey_we),
       .waddr(w_own[EL_FC_MISS_W-1:0]),
-      .wdata(l3_key_op)
+      .wdata(l3_mkey)
   );
 
   reg                    l2_mkey_valid;
   reg [EL_FC_MISS_W-1:0] l2_mkey_index;
   reg                    prev_mkey_valid;
   reg [EL_FC_MISS_W-1:0] prev_mkey_index;
-  reg [    EL_KEY_W-1:0] prev_mkey;
+  reg [EL_FC_MKEY_W-1:0] prev_mkey;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,7 +458,7 @@ module el_fcache_pipe (
     l2_mkey_valid   <= l1_valid;
     l2_mkey_index   <= l1_mkey_index;
     prev_mkey_index <= w_own[EL_FC_MISS_W-1:0];
-    prev_mkey       <= l3_key_op;
+    prev_mkey       <= l3_mkey;
   end
 
 
@@ -492,7 +500,7 @@ module el_fcache_pipe (
       .key_view       (key_view_flat),
       .l3_mkey_we     (l3_valid && w_mkey_we),
       .l3_mkey_index  (w_own[EL_FC_MISS_W-1:0]),
-      .l3_mkey        (l3_key_op),
+      .l3_mkey        (l3_mkey),
       .prev_mkey_valid(prev_mkey_valid),
       .prev_mkey_index(prev_mkey_index),
       .prev_mkey      (prev_mkey),
@@ -517,6 +525,7 @@ module el_fcache_pipe (
       .vview_lent     (vview_lent),
       .node_free_view (node_free_view),
       .next_view      (next_view),
+      .node_create_view(node_create_view),
       .delete_view    (delete_view),
       .miss_lent_view (miss_lent_view),
       .d_tag_we       (d_tag_we),
@@ -548,6 +557,7 @@ module el_fcache_pipe (
       .d_vic_lend     (d_vic_lend),
       .d_push         (d_push),
       .d_push_node    (d_push_node),
+      .d_push_create  (d_push_create),
       .d_link         (d_link),
       .d_link_node    (d_link_node),
       .d_pop          (d_pop),
@@ -599,6 +609,7 @@ module el_fcache_pipe (
     w_vic_lend <= d_vic_lend;
     w_push <= d_push;
     w_push_node <= d_push_node;
+    w_push_create <= d_push_create;
     w_link <= d_link;
     w_link_node <= d_link_node;
     w_pop <= d_pop;

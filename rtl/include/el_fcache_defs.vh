@@ -34,6 +34,9 @@ localparam integer EL_FC_CMDQ = 8;
 localparam integer EL_FC_FTQ = 64;
 localparam integer EL_FC_FP_HI_W = EL_FP_W - EL_CACHE_SET_W;
 
+// Miss-entry key word: key, then both buckets for a repeated lookup
+localparam integer EL_FC_MKEY_W = EL_KEY_W + 2 * EL_BUCKET_W;
+
 // ============================================================================
 // Tag way word
 // ============================================================================

@@ -145,10 +145,19 @@
   task automatic finish_test();
     traffic_done = 1'b1;
     if (hits_counted + misses_counted == 0) fail("no lookup counted");
+    // a refused AGE_LOAD names no flow, so it is counted in total only
+    begin
+      int owed;
+      owed = 0;
+      foreach (refusals_owed[flow]) owed += refusals_owed[flow];
+      if (owed != age_refused)
+        fail($sformatf("%0d refusals never delivered, %0d AGE_LOAD refusals", owed, age_refused));
+    end
     $display("tb_el_fcache %s: %0d delivered, %0d hits, %0d misses, %0d evictions", case_name,
              delivered, hits_counted, misses_counted, evicts_counted);
     $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
              closes_done, refused_seen, timers_seen, hold_timers, idle_timers);
+    $display("  write-backs %0d, evictions without a write-back %0d", writes_seen, clean_drops);
     if (errors != 0) $fatal(1, "FAIL: tb_el_fcache %s, %0d errors", case_name, errors);
     $display("PASS: tb_el_fcache %s", case_name);
     $finish;
@@ -238,6 +247,8 @@
     reinjects_left.delete();
     handle_pins.delete();
     flow_of_handle.delete();
+    refusals_owed.delete();
+    age_refused = 0;
     chains_open = 0;
     parks_active = 0;
     disp_read_seen = 1'b0;
@@ -283,6 +294,61 @@
 
   task automatic wait_delivered();
     while (packets_left() != 0) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Refusal of a lookup with later records waiting behind it
+  // ==========================================================================
+  // Each case sends four records of an unknown flow back to back, so that
+  // the last three wait behind the first lookup. Every record takes its own
+  // outcome: a refused record is delivered without a flow, and the record
+  // after it repeats the lookup with its own create flag.
+  task automatic refuse_case(int flow, int refusals, bit syn0, bit syn1, bit syn2, bit syn3,
+                             logic [EL_LKS_W-1:0] status0, logic [EL_LKS_W-1:0] status1,
+                             logic [EL_LKS_W-1:0] status2, logic [EL_LKS_W-1:0] status3,
+                             bit create0, bit create1, bit create2);
+    int expect_status[4];
+    bit expect_create[$];
+    int first;
+    expect_status = '{int'(status0), int'(status1), int'(status2), int'(status3)};
+    expect_create = '{create0, create1};
+    if (status2 != EL_LKS_HIT) expect_create.push_back(create2);
+    force_full[flow] = refusals;
+    first = delivered_log.size();
+    send_packet(flow, syn0);
+    send_packet(flow, syn1);
+    send_packet(flow, syn2);
+    send_packet(flow, syn3);
+    wait_delivered();
+    for (int index = first; index < delivered_log.size(); index++) begin
+      if (delivered_log[index].flow == flow) begin
+        if (delivered_log[index].serial > 3) continue;
+        if (delivered_log[index].status != expect_status[delivered_log[index].serial])
+          fail($sformatf("flow %0d: record %0d delivered with status %0d, %0d expected", flow,
+                         delivered_log[index].serial, delivered_log[index].status,
+                         expect_status[delivered_log[index].serial]));
+        refuse_checked++;
+      end
+    end
+    if (lookup_creates[flow] != expect_create)
+      fail($sformatf("flow %0d: %0d table lookups with create flags %p, %p expected", flow,
+                     lookup_creates[flow].size(), lookup_creates[flow], expect_create));
+  endtask
+
+  int refuse_checked;
+
+  task automatic refuse_cases();
+    // untracked record, then a SYN: the SYN inserts the flow
+    refuse_case(1, 0, 1'b0, 1'b1, 1'b0, 1'b0, EL_LKS_ABSENT, EL_LKS_NEW, EL_LKS_HIT,
+                EL_LKS_HIT, 1'b0, 1'b1, 1'b0);
+    // table full, then an untracked record, then a SYN
+    refuse_case(2, 1, 1'b1, 1'b0, 1'b1, 1'b0, EL_LKS_FULL, EL_LKS_ABSENT, EL_LKS_NEW,
+                EL_LKS_HIT, 1'b1, 1'b0, 1'b1);
+    // table full twice, then the third SYN inserts
+    refuse_case(3, 2, 1'b1, 1'b1, 1'b1, 1'b0, EL_LKS_FULL, EL_LKS_FULL, EL_LKS_NEW,
+                EL_LKS_HIT, 1'b1, 1'b1, 1'b1);
+    if (refuse_checked != 12) fail($sformatf("%0d refusal outcomes checked, 12 expected",
+                                             refuse_checked));
   endtask
 
   initial begin : main
@@ -382,6 +448,18 @@
         park_percent  = 2;
         close_percent = 2;
       end
+      "refuse_list": begin
+        setup_flows(8, 4);
+        table_latency = 400;
+        packets_total = 600;
+      end
+      "clean_evict": begin
+        setup_flows(10, 1);
+        table_latency = 40;
+        ack_latency   = 80;
+        unpin_delay   = 8;
+        packets_total = 4000;
+      end
       "sweep": begin
         setup_flows(40, 10);
         packets_total  = 600;
@@ -397,7 +475,13 @@
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     // first access right after reset ends
-    random_traffic(1);
+    if (test_name == "refuse_list") begin
+      flows_used = 1;
+      random_traffic(1);
+      flows_used = 8;
+    end else begin
+      random_traffic(1);
+    end
 
     case (test_name)
       "hit_under_miss": begin
@@ -430,6 +514,10 @@
         if (flow_next[8] != 0) fail("fill installed into a set with four pinned ways");
         pins_frozen = 1'b0;
         random_traffic(packets_total - 110);
+      end
+      "refuse_list": begin
+        refuse_cases();
+        random_traffic(packets_total);
       end
       "reset": begin
         fork
@@ -497,6 +585,10 @@
       end
       "miss_entries": require("lookup stalled without a free miss entry", cover_miss_full);
       "reset": require("reset in mid-traffic", resets_done);
+      "clean_evict": begin
+        require("write-back of an updated way", writes_seen);
+        require("eviction without a write-back", clean_drops);
+      end
       "sweep": begin
         require("hold timeout", hold_timers);
         require("idle timeout", idle_timers);

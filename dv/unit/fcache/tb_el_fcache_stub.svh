@@ -280,6 +280,7 @@
     do @(negedge clk); while (!tcp_ctx_taken && !in_reset);
     tcp_ctx_valid = 1'b0;
     if (!in_reset) tcp_accepted[flow] = value;
+    flow_written(flow);
   endtask
 
   // ==========================================================================
@@ -316,6 +317,7 @@
           continue;
         end
         disp_accepted[item.flow] = value;
+        flow_written(item.flow);
         disp_ctx_write = 1'b0;
         disp_ctx_mask  = '0;
         do @(negedge clk); while (!disp_ctx_taken && !in_reset);
@@ -361,6 +363,7 @@
         act_ctx_valid = 1'b0;
         if (in_reset) continue;
         act_accepted[item.flow] = act_count[item.flow];
+        flow_written(item.flow);
         unpin_queue.push_back(item.handle);
       end
     end
@@ -393,7 +396,7 @@
     int target;
     if (epoch != start_epoch) return;
     chains_open++;
-    if ($urandom_range(0, 99) < disp_percent) begin
+    if (!flow_read_only(flow) && $urandom_range(0, 99) < disp_percent) begin
       target = disp_pin_issued;
       disp_pin_issued++;
       disp_op_queue.push_back('{handle: handle, op: EL_FCOP_PIN});
@@ -408,7 +411,7 @@
     end
     if (epoch != start_epoch) return;
     chains_open--;
-    if ($urandom_range(0, 99) < act_percent) begin
+    if (!flow_read_only(flow) && $urandom_range(0, 99) < act_percent) begin
       act_job_queue.push_back('{flow: flow, handle: handle});
     end else begin
       unpin_queue.push_back(handle);
@@ -426,6 +429,19 @@
   } delivery_t;
 
   delivery_t tcp_inbox[$];
+
+  typedef struct {
+    int flow;
+    int serial;
+    int status;
+  } outcome_t;
+
+  outcome_t  delivered_log[$];
+
+  // Flows that el_tcp, el_disp and el_act never write in the clean_evict test
+  function automatic bit flow_read_only(int flow);
+    return test_name == "clean_evict" && flow % 2 == 1;
+  endfunction
   delivery_t side_lane[int][$];
   int        delivered;
   int        timers_seen;
@@ -478,6 +494,7 @@
     if (item.status == EL_LKS_NEW && tcp_count[flow] != 0) begin
       fail($sformatf("flow %0d: status NEW for a flow with %0d updates", flow, tcp_count[flow]));
     end
+    if (flow_read_only(flow)) return;
     tcp_count[flow]++;
     tcp_ctx_send(flow, item.handle, tcp_count[flow]);
   endtask
@@ -508,6 +525,8 @@
         handle_unpinned(handle, "pseudo");
       end else if (ptype != int'(EL_PTYPE_AGE_LOAD)) begin
         fail("timer record without a flow");
+      end else begin
+        age_refused++;
       end
       return;
     end
@@ -517,8 +536,16 @@
     kind = tag_kind[tag];
     syn  = item.record[EL_PKT_FLAGS_LSB+EL_TCPF_SYN];
 
+    if (kind == KIND_PKT)
+      delivered_log.push_back('{flow: flow, serial: field(item.record, EL_PKT_SEQ_LSB, 32),
+                                status: int'(item.status)});
+
     if (item.status == EL_LKS_FULL || item.status == EL_LKS_ABSENT) begin
       if (kind != KIND_PKT) fail("re-injected record without a flow");
+      if (!refusals_owed.exists(flow) || refusals_owed[flow] == 0)
+        fail($sformatf("flow %0d: record %0d refused without a refusal of its own lookup", flow,
+                       field(item.record, EL_PKT_SEQ_LSB, 32)));
+      else refusals_owed[flow]--;
       if (field(item.record, EL_PKT_SEQ_LSB, 32) != flow_next[flow]) begin
         fail($sformatf("flow %0d: untracked record %0d, %0d expected", flow,
                        field(item.record, EL_PKT_SEQ_LSB, 32), flow_next[flow]));

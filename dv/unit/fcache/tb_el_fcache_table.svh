@@ -15,6 +15,19 @@
   int                  writes_seen;
   int                  deletes_seen;
   int                  refused_made;
+  int                  clean_drops;
+
+  // Dirty expectation of an on-chip flow: a NEW fill or any accepted context
+  // write since its install must be written back. A context taken back from
+  // the victim buffer is clean, as the write-back queued ahead of it carries it.
+  bit                  flow_dirty   [int];
+  bit                  victim_expect[int];
+  int                  victim_flow  [int];
+  int                  age_refused;
+  // refusals answered and not yet delivered, and forced refusals
+  int                  refusals_owed[int];
+  int                  force_full   [int];
+  bit                  lookup_creates[int][$];
 
   // flow of a key
   function automatic int flow_of_key(logic [EL_KEY_W-1:0] key);
@@ -56,15 +69,19 @@
             fail($sformatf("flow %0d: lookup with wrong buckets or fingerprint", flow));
           if (table_onchip.exists(flow) && table_onchip[flow])
             fail($sformatf("flow %0d: lookup while the cache owns the flow", flow));
+          lookup_creates[flow].push_back(ftbl_req_create);
           if (table_live.exists(flow) && table_live[flow]) begin
             answer.status = EL_LKS_HIT;
             answer.slot   = EL_SLOT_W'(table_slot[flow]);
             answer.ctx    = table_ctx[flow];
             table_onchip[flow] = 1'b1;
+            flow_dirty[flow] = 1'b0;
           end else if (!ftbl_req_create) begin
             answer.status = EL_LKS_ABSENT;
-          end else if ($urandom_range(0, 99) < refuse_percent) begin
+          end else if ((force_full.exists(flow) && force_full[flow] > 0) ||
+                       $urandom_range(0, 99) < refuse_percent) begin
             answer.status = EL_LKS_FULL;
+            if (force_full.exists(flow) && force_full[flow] > 0) force_full[flow]--;
             refused_made++;
           end else begin
             table_live[flow]   = 1'b1;
@@ -75,6 +92,7 @@
             table_onchip[flow] = 1'b1;
             answer.status      = EL_LKS_NEW;
             answer.slot        = EL_SLOT_W'(table_slot[flow]);
+            flow_dirty[flow]   = 1'b1;
             tcp_count[flow]    = 0;
             act_count[flow]    = 0;
             disp_count[flow]   = 0;
@@ -82,6 +100,8 @@
             act_accepted[flow] = 0;
             disp_accepted[flow] = 0;
           end
+          if (answer.status == EL_LKS_FULL || answer.status == EL_LKS_ABSENT)
+            refusals_owed[flow] = (refusals_owed.exists(flow) ? refusals_owed[flow] : 0) + 1;
         end
         EL_FTQ_WRITE: begin
           writes_seen++;
@@ -93,6 +113,8 @@
             answer.flow = flow;
             if (!table_live[flow] || ftbl_req_fp != flow_fp[flow])
               fail($sformatf("flow %0d: write-back to a slot it does not own", flow));
+            if (!victim_expect[int'(ftbl_req_tag[EL_FC_VICTIM_W-1:0])])
+              fail($sformatf("flow %0d: write-back of a way without an update", flow));
             table_ctx[flow]    = ftbl_req_ctx;
             table_onchip[flow] = 1'b0;
           end
@@ -119,6 +141,51 @@
       answers.push_back(answer);
     end
   end
+
+  // ==========================================================================
+  // Evictions without a write-back: the context must equal the table's
+  // ==========================================================================
+  always @(posedge clk) begin
+    int flow;
+    int slot;
+    int victim;
+    if (rst_n && u_dut.ack_local) begin
+      victim = int'(u_dut.wb_victim);
+      slot   = int'(u_dut.reqq_head[EL_FCF_SLOT_LSB+:EL_SLOT_W]);
+      clean_drops++;
+      if (!slot_flow.exists(slot)) begin
+        fail($sformatf("eviction without a write-back of slot %0d that holds no flow", slot));
+      end else begin
+        flow = slot_flow[slot];
+        if (!table_live[flow] || victim_flow[victim] != flow)
+          fail($sformatf("flow %0d: eviction without a write-back of another flow's slot", flow));
+        if (victim_expect[victim])
+          fail($sformatf("flow %0d: updated way evicted without a write-back", flow));
+        if (u_dut.u_ctx.u_victim_ram.g_flop.ram_memory[victim] !== table_ctx[flow])
+          fail($sformatf("flow %0d: context evicted without a write-back differs from the table",
+                         flow));
+        table_onchip[flow] = 1'b0;
+      end
+    end
+  end
+
+  // Expectation taken when the pipeline decides the eviction
+  always @(posedge clk) begin
+    int slot;
+    if (rst_n && u_dut.u_pipe.l3_valid && u_dut.u_pipe.w_vic_we &&
+        u_dut.u_pipe.w_vic_state == EL_FCV_WRITING) begin
+      slot = int'(u_dut.u_pipe.w_vic_slot);
+      if (slot_flow.exists(slot)) begin
+        victim_expect[int'(u_dut.u_pipe.w_vic)] = flow_dirty[slot_flow[slot]];
+        victim_flow[int'(u_dut.u_pipe.w_vic)]   = slot_flow[slot];
+        flow_dirty[slot_flow[slot]] = 1'b0;
+      end
+    end
+  end
+
+  function automatic void flow_written(int flow);
+    if (!in_reset) flow_dirty[flow] = 1'b1;
+  endfunction
 
   // ==========================================================================
   // Responses: each flow in order, flows free to pass each other
