@@ -14,3 +14,10 @@ $(EVQ_BUILD)/Vtb_el_evq: rtl/evq/el_evq.v dv/unit/evq/tb_el_evq.sv rtl/lib/el_rr
 	  --timescale 1ns/1ps --top-module tb_el_evq rtl/lib/el_rr_arb.v rtl/evq/el_evq.v dv/unit/evq/tb_el_evq.sv
 
 TESTS += evq-ring
+
+# write responses with errors: lost records, head kept on the failed record
+.PHONY: test-evq-axi-err
+test-evq-axi-err: $(EVQ_BUILD)/Vtb_el_evq
+	$(EVQ_BUILD)/Vtb_el_evq +verilator+rand+reset+2 +verilator+seed+12 +errors
+
+TESTS += evq-axi-err

@@ -51,7 +51,7 @@ module el_evq (
 
     output wire [19:0] ring_head,
     output wire        irq_set,
-    output wire        cnt_inc,
+    output wire [ 1:0] cnt_inc,
     output wire        idle
 );
 
@@ -107,6 +107,8 @@ module el_evq (
   reg  [      INDEX_W-1:0] evq_head;
   reg  [      INDEX_W-1:0] evq_issue;
   reg  [OUTSTANDING_W-1:0] evq_inflight;
+  reg  [OUTSTANDING_W-1:0] evq_discard;
+  reg                      evq_rewind;
   wire [      INDEX_W-1:0] evq_size_mask;
   wire [              4:0] evq_size_log2;
   wire [      INDEX_W-1:0] evq_issue_next;
@@ -131,6 +133,7 @@ module el_evq (
   reg evq_aw_done;
   reg evq_w_done;
   reg evq_lost;
+  reg evq_dropped;
 
   wire evq_aw_fire = axi_awvalid && axi_awready;
   wire evq_w_fire = axi_wvalid && axi_wready;
@@ -149,11 +152,12 @@ module el_evq (
       evq_lost      <= 1'b0;
     end else begin
       evq_lost <= evq_take && evq_full;
+      if (evq_rewind) evq_issue <= evq_head;
+      else if (evq_take && !evq_full) evq_issue <= evq_issue_next;
       if (evq_take && !evq_full) begin
         evq_rec_valid <= 1'b1;
         evq_aw_done   <= 1'b0;
         evq_w_done    <= 1'b0;
-        evq_issue     <= evq_issue_next;
       end else if (evq_rec_done) begin
         evq_rec_valid <= 1'b0;
       end else begin
@@ -182,30 +186,42 @@ module el_evq (
   // ==========================================================================
   // Write responses
   // ==========================================================================
-  // Responses of one tag return in order, so the head follows them. An
-  // error response still advances the head; the arbiter reports the error.
-  wire evq_b_fire = axi_bvalid && axi_bready;
+  // Responses of one tag return in order, so the head follows them. A record
+  // whose write fails is lost, and so is every record taken before its
+  // response: their responses are discarded, the head stays on the failed
+  // record and the next record is written there. The arbiter reports the
+  // error itself.
+  wire                     evq_b_fire = axi_bvalid && axi_bready;
+  wire                     evq_b_error = evq_b_fire && axi_bresp[1];
+  wire                     evq_b_drop = evq_b_fire && (evq_discard != {OUTSTANDING_W{1'b0}});
+  wire                     evq_advance = evq_b_fire && !evq_b_drop && !evq_b_error;
+  wire [OUTSTANDING_W-1:0] evq_inflight_next;
 
   assign axi_bready = 1'b1;
+  assign evq_inflight_next = evq_inflight + {{(OUTSTANDING_W - 1) {1'b0}}, evq_take && !evq_full} -
+      {{(OUTSTANDING_W - 1) {1'b0}}, evq_b_fire};
 
-  // tag and response are checked by el_axi_arb
+  always @(*) begin
+    evq_rewind = evq_b_error && !evq_b_drop;
+  end
+
+  // tag and the low response bit are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire evq_unused_b = ^{axi_btag, axi_bresp};
+  wire evq_unused_b = ^{axi_btag, axi_bresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evq_head     <= {INDEX_W{1'b0}};
       evq_inflight <= {OUTSTANDING_W{1'b0}};
+      evq_discard  <= {OUTSTANDING_W{1'b0}};
+      evq_dropped  <= 1'b0;
     end else begin
-      if (evq_b_fire) evq_head <= (evq_head + 1'b1) & evq_size_mask;
-      case ({
-        evq_take && !evq_full, evq_b_fire
-      })
-        2'b10:   evq_inflight <= evq_inflight + 1'b1;
-        2'b01:   evq_inflight <= evq_inflight - 1'b1;
-        default: evq_inflight <= evq_inflight;
-      endcase
+      if (evq_advance) evq_head <= (evq_head + 1'b1) & evq_size_mask;
+      evq_inflight <= evq_inflight_next;
+      evq_dropped  <= evq_b_drop || evq_rewind;
+      if (evq_rewind) evq_discard <= evq_inflight_next;
+      else if (evq_b_drop) evq_discard <= evq_discard - 1'b1;
     end
   end
 
@@ -227,7 +243,7 @@ module el_evq (
       evq_hold_fire <= 1'b0;
       if (evq_empty || evq_over) begin
         evq_hold_run <= 1'b0;
-      end else if (!evq_hold_run && evq_b_fire) begin
+      end else if (!evq_hold_run && evq_advance) begin
         evq_hold_run   <= 1'b1;
         evq_hold_count <= cfg_irq_holdoff;
       end else if (evq_hold_run && tick) begin
@@ -243,7 +259,7 @@ module el_evq (
 
   assign irq_set   = evq_over || evq_hold_fire;
   assign ring_head = evq_head;
-  assign cnt_inc   = evq_lost;
+  assign cnt_inc   = {1'b0, evq_lost} + {1'b0, evq_dropped};
   assign idle      = !evq_rec_valid && (evq_inflight == {OUTSTANDING_W{1'b0}}) && !(|evq_req);
 
 endmodule

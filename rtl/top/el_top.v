@@ -364,7 +364,7 @@ module el_top #(
   wire [                             6:0] tcp_cnt_inc;
   wire [                             2:0] rsm_cnt_inc;
   wire [                             1:0] act_cnt_inc;
-  wire                                    evq_cnt_inc;
+  wire [                             1:0] evq_cnt_inc;
   wire [                             4:0] dfa_cnt_bytes;
   wire [                  EL_CNT_N*2-1:0] top_cnt_add;
   wire [                             9:0] top_unit_idle;
@@ -1174,7 +1174,7 @@ module el_top #(
   assign top_cnt_add[EL_CNT_MATCHES*2+:2]         = {1'b0, act_cnt_inc[0]};
   assign top_cnt_add[EL_CNT_DROP_RULE*2+:2]       = {1'b0, act_cnt_inc[1]};
   assign top_cnt_add[EL_CNT_DROP_BLOCKED*2+:2]    = top_cnt2(tcp_cnt_inc[5], pbuf_cnt_inc[1]);
-  assign top_cnt_add[EL_CNT_EVENTS_LOST*2+:2]     = {1'b0, evq_cnt_inc};
+  assign top_cnt_add[EL_CNT_EVENTS_LOST*2+:2]     = evq_cnt_inc;
   assign top_cnt_add[EL_CNT_AXI_ERRORS*2+:2]      = {1'b0, axi_err_valid};
   assign top_cnt_add[EL_CNT_SCAN_BYTES*2+:2]      = 2'd0;
   assign top_cnt_add[EL_CNT_RELEASED*2+:2]        = {1'b0, rsm_cnt_inc[2]};

@@ -13,6 +13,8 @@ module tb_el_evq;
   // ==========================================================================
   localparam int SOURCES     = 5;
   localparam int EVENTS      = 600;
+  // one write response in ERROR_RATE is SLVERR with +errors
+  localparam int ERROR_RATE  = 12;
   localparam int RING_LOG2   = 4;
   localparam int RING        = 1 << RING_LOG2;
   localparam int WATCHDOG    = 200000;
@@ -49,7 +51,7 @@ module tb_el_evq;
   logic [31:0]  now;
   logic [19:0]  ring_head;
   logic         irq_set;
-  logic         cnt_inc;
+  logic [1:0]   cnt_inc;
   logic         idle;
 
   initial clk = 1'b0;
@@ -102,17 +104,27 @@ module tb_el_evq;
   // ==========================================================================
   // Model state
   // ==========================================================================
-  logic [255:0] accepted[$];
+  // A taken record is pending until its write response. An OKAY response
+  // makes it readable by software. An error response loses it together with
+  // every record taken up to that cycle, whose responses are then ignored,
+  // and frees their ring positions.
+  logic [255:0] pending[$];
+  logic [255:0] confirmed[$];
   logic [255:0] ring_mem[RING];
+  bit           error_mode;
   int           lost;
   int           errors;
   int           sent;
   int           kept;
   int           expected_lost;
+  int           full_lost;
+  int           error_lost;
+  int           discard_left;
+  int           bresp_errors;
   int           cycle;
   logic [39:0]  aw_queue[$];
   logic [255:0] w_queue[$];
-  int           b_pending;
+  logic [1:0]   b_queue[$];
 
   task automatic fail(input string what);
     $display("FAIL tb_el_evq: %s (cycle %0d)", what, cycle);
@@ -127,16 +139,16 @@ module tb_el_evq;
     tick  <= ($urandom_range(0, 7) == 0);
     if (tick) now <= now + 1;
     if (cycle > WATCHDOG) begin
-      $display("FAIL tb_el_evq: watchdog sent=%0d checked=%0d lost=%0d head=%0d tail=%0d idle=%0d acc=%0d bp=%0d", sent, checked, lost, ring_head, ring_tail, idle, accepted.size(), b_pending);
+      $display("FAIL tb_el_evq: watchdog sent=%0d checked=%0d lost=%0d head=%0d tail=%0d idle=%0d",
+               sent, checked, lost, ring_head, ring_tail, idle);
       $fatal(1);
     end
   end
 
   // ==========================================================================
-  // Sources
+  // Sources and write responses, in one process so that a record taken in
+  // the cycle of an error response is lost with it
   // ==========================================================================
-  // Each source holds its record until taken; a taken record is expected in
-  // the ring in acceptance order with the time field replaced.
   always @(posedge clk) begin
     if (!rst_n) begin
       src_valid <= '0;
@@ -148,8 +160,9 @@ module tb_el_evq;
           expected[127:96] = now;
           if ((((kept & (RING - 1)) - int'(ring_tail)) & (RING - 1)) == RING - 1) begin
             expected_lost++;
+            full_lost++;
           end else begin
-            accepted.push_back(expected);
+            pending.push_back(expected);
             kept++;
           end
           src_valid[s] <= 1'b0;
@@ -161,20 +174,36 @@ module tb_el_evq;
           sent = sent + 1;
         end
       end
+      if (axi_bvalid && axi_bready) begin
+        if (discard_left > 0) begin
+          discard_left--;
+        end else if (axi_bresp != 2'b00) begin
+          if (pending.size() == 0) fail("write response without a record");
+          expected_lost += pending.size();
+          error_lost += pending.size();
+          discard_left = pending.size() - 1;
+          kept -= pending.size();
+          pending.delete();
+        end else if (pending.size() == 0) begin
+          fail("write response without a record");
+        end else begin
+          confirmed.push_back(pending.pop_front());
+        end
+      end
     end
   end
 
-  always @(posedge clk) if (rst_n && cnt_inc) lost <= lost + 1;
+  always @(posedge clk) if (rst_n) lost <= lost + int'(cnt_inc);
 
   // ==========================================================================
   // DRAM write model
   // ==========================================================================
+  // A write answered with an error leaves the record position unchanged.
   always @(posedge clk) begin
     if (!rst_n) begin
       axi_awready <= 1'b0;
       axi_wready  <= 1'b0;
       axi_bvalid  <= 1'b0;
-      b_pending   <= 0;
     end else begin
       axi_awready <= ($urandom_range(0, 2) != 0);
       axi_wready  <= ($urandom_range(0, 2) != 0);
@@ -188,31 +217,30 @@ module tb_el_evq;
         if (!axi_wlast) fail("wlast missing");
         w_queue.push_back(axi_wdata);
       end
-      begin
-        int pending_next;
-        pending_next = b_pending;
-        if (aw_queue.size() > 0 && w_queue.size() > 0) begin
-          logic [39:0] address;
-          int index;
-          address = aw_queue.pop_front();
-          index = int'((address - BASE) >> 5);
-          if (index < 0 || index >= RING) fail("record outside the ring");
-          else ring_mem[index] = w_queue.pop_front();
-          pending_next++;
-        end
-        if (axi_bvalid && axi_bready) begin
-          axi_bvalid <= 1'b0;
-        end else if (!axi_bvalid && b_pending > 0 && $urandom_range(0, 4) == 0) begin
-          axi_bvalid <= 1'b1;
-          pending_next--;
-        end
-        b_pending <= pending_next;
+      if (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        logic [39:0] address;
+        logic [255:0] data;
+        logic [1:0] response;
+        int index;
+        address  = aw_queue.pop_front();
+        data     = w_queue.pop_front();
+        response = (error_mode && $urandom_range(1, ERROR_RATE) == 1) ? 2'b10 : 2'b00;
+        index    = int'((address - BASE) >> 5);
+        if (index < 0 || index >= RING) fail("record outside the ring");
+        else if (response == 2'b00) ring_mem[index] = data;
+        b_queue.push_back(response);
+      end
+      if (axi_bvalid && axi_bready) begin
+        axi_bvalid <= 1'b0;
+      end else if (!axi_bvalid && b_queue.size() > 0 && $urandom_range(0, 4) == 0) begin
+        axi_bvalid <= 1'b1;
+        axi_bresp  <= b_queue.pop_front();
+        if (axi_bresp != 2'b00) bresp_errors++;
       end
     end
   end
 
-  assign axi_btag  = '0;
-  assign axi_bresp = 2'b00;
+  assign axi_btag = '0;
 
   // ==========================================================================
   // Software model
@@ -225,10 +253,10 @@ module tb_el_evq;
       ring_tail <= '0;
     end else if (ring_head != ring_tail && $urandom_range(0, 9) == 0) begin
       logic [255:0] expected;
-      if (accepted.size() == 0) begin
-        fail("record in the ring that no source sent");
+      if (confirmed.size() == 0) begin
+        fail("record in the ring that was not written");
       end else begin
-        expected = accepted.pop_front();
+        expected = confirmed.pop_front();
         if (ring_mem[ring_tail[RING_LOG2-1:0]] !== expected) begin
           fail($sformatf("ring record %0d differs", ring_tail));
         end
@@ -238,15 +266,14 @@ module tb_el_evq;
     end
   end
 
-
   // ==========================================================================
   // Interrupt check
   // ==========================================================================
   int over_cycles;
 
   always @(posedge clk) begin
-    automatic int pending = int'(20'((ring_head - ring_tail) & 20'(RING - 1)));
-    if (rst_n && pending >= int'(irq_threshold) && irq_threshold != 0 && !irq_set) begin
+    automatic int pending_count = int'(20'((ring_head - ring_tail) & 20'(RING - 1)));
+    if (rst_n && pending_count >= int'(irq_threshold) && irq_threshold != 0 && !irq_set) begin
       over_cycles <= over_cycles + 1;
     end
   end
@@ -255,10 +282,12 @@ module tb_el_evq;
   // Sequence
   // ==========================================================================
   initial begin
+    error_mode    = $test$plusargs("errors");
     src_valid     = '0;
     cycle         = 0;
     now           = 0;
     tick          = 0;
+    axi_bresp     = 2'b00;
     irq_threshold = 20'd6;
     irq_holdoff   = 16'd3;
     repeat (5) @(posedge clk);
@@ -267,12 +296,17 @@ module tb_el_evq;
     repeat (2000) @(posedge clk);
     wait (idle && ring_head == ring_tail);
     repeat (5) @(posedge clk);
-    if (accepted.size() != 0) fail($sformatf("%0d accepted records never read", accepted.size()));
-    if (lost == 0) fail("ring never filled, full handling not exercised");
+    if (confirmed.size() != 0 || pending.size() != 0)
+      fail($sformatf("%0d written records never read", confirmed.size() + pending.size()));
+    if (full_lost == 0) fail("ring never filled, full handling not exercised");
+    if (error_mode && error_lost == 0) fail("no record lost by an error response");
+    if (!error_mode && bresp_errors != 0) fail("error response without +errors");
     if (over_cycles > 1) fail($sformatf("threshold met for %0d cycles without irq_set", over_cycles));
     if (lost != expected_lost) fail($sformatf("lost %0d, expected %0d", lost, expected_lost));
     if (checked + lost != EVENTS) fail($sformatf("checked %0d + lost %0d != %0d", checked, lost, EVENTS));
-    if (errors == 0) $display("PASS tb_el_evq: %0d records checked, %0d lost on a full ring", checked, lost);
+    if (errors == 0)
+      $display("PASS tb_el_evq: %0d records checked, %0d lost on a full ring, %0d by %0d error responses",
+               checked, full_lost, error_lost, bresp_errors);
     else $fatal(1);
     $finish;
   end
