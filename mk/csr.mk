@@ -7,7 +7,8 @@ CSR_RTL   := rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v rtl/lib/el_ram_1r1w.v rtl/
 
 .PHONY: test-csr-regs
 test-csr-regs: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
-	$(CSR_BUILD)/Vtb_el_csr +verilator+rand+reset+2 +verilator+seed+9
+	$(CSR_BUILD)/Vtb_el_csr +verilator+rand+reset+2 +verilator+seed+9 \
+	  +image=$(CSR_BUILD)/rules/image.hex
 
 $(CSR_BUILD)/rules/image.hex: dv/tests/cases/rules/basic.rules $(wildcard dv/rulec/*.py)
 	mkdir -p $(CSR_BUILD)/rules
@@ -19,3 +20,11 @@ $(CSR_BUILD)/Vtb_el_csr: $(CSR_RTL) dv/unit/csr/tb_el_csr.sv mk/csr.mk
 	  --no-skip-identical --timescale 1ns/1ps --top-module tb_el_csr $(CSR_RTL) dv/unit/csr/tb_el_csr.sv
 
 TESTS += csr-regs
+
+# injected error responses: error registers, records, rule loads with read errors
+.PHONY: test-csr-axi-err
+test-csr-axi-err: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
+	$(CSR_BUILD)/Vtb_el_csr +verilator+rand+reset+2 +verilator+seed+10 +axi_errors \
+	  +image=$(CSR_BUILD)/rules/image.hex
+
+TESTS += csr-axi-err

@@ -321,6 +321,7 @@ module el_csr (
   wire       csr_err_clear = csr_write && (csr_addr == EL_REG_ERR_STATUS) && apb_pstrb[0];
   wire       csr_irq_clear = csr_write && (csr_addr == EL_REG_IRQ_STATUS) && apb_pstrb[0];
   wire [1:0] csr_err_set = axi_err_valid ? (axi_err_write ? 2'b10 : 2'b01) : 2'b00;
+  wire [1:0] csr_err_kept = csr_err_status & ~(csr_err_clear ? csr_wdata[1:0] : 2'b00);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,8 +329,8 @@ module el_csr (
       csr_err_client <= 3'd0;
       csr_irq_status <= 2'b00;
     end else begin
-      csr_err_status <= (csr_err_status & ~(csr_err_clear ? csr_wdata[1:0] : 2'b00)) | csr_err_set;
-      if (axi_err_valid && (csr_err_status == 2'b00)) csr_err_client <= axi_err_client;
+      csr_err_status <= csr_err_kept | csr_err_set;
+      if (axi_err_valid && (csr_err_kept == 2'b00)) csr_err_client <= axi_err_client;
       csr_irq_status <= (csr_irq_status & ~(csr_irq_clear ? csr_wdata[1:0] : 2'b00)) |
                         {|csr_err_set, evq_irq_set};
     end
@@ -375,12 +376,14 @@ module el_csr (
   wire dma_done_set;
   wire dma_error_set;
   reg [1:0] csr_rule_status;
+  // BUSY stays set until DONE or ERROR is visible
+  wire rule_busy = dma_busy || dma_done_set || dma_error_set;
   wire csr_rule_clear = csr_write && (csr_addr == EL_REG_RULE_STATUS) && apb_pstrb[0];
 
   el_csr_dma u_dma (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (dma_start && !dma_busy),
+      .start         (dma_start && !rule_busy),
       .replace       (reg_rule_replace),
       .src           ({reg_rule_src_hi, reg_rule_src_lo}),
       .busy          (dma_busy),
@@ -429,24 +432,43 @@ module el_csr (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // One record each for a finished load and the first error response; a
-  // second one while the first still waits is counted by the ring only.
+  // A finished load and an error response each write a record. Errors that
+  // arrive while an error record waits for the ring share one further
+  // record, which names the first of them. An error of the ring's own writes
+  // writes no record, so that a ring that cannot be written does not feed
+  // itself with records.
   reg                  csr_ev_valid;
   reg [EL_EVENT_W-1:0] csr_ev_data;
+  reg                  csr_err_wait;
+  reg [           2:0] csr_err_wait_client;
+  wire                 csr_err_event = axi_err_valid && (axi_err_client != EL_AXI_CLIENT_EVQ[2:0]);
+  wire                 csr_ev_load = !csr_ev_valid || evq_ready;
+  wire                 csr_ev_error = csr_err_wait || csr_err_event;
+  wire [           2:0] csr_ev_client = csr_err_wait ? csr_err_wait_client : axi_err_client;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_ev_valid <= 1'b0;
-      csr_ev_data  <= {EL_EVENT_W{1'b0}};
-    end else if (!csr_ev_valid || evq_ready) begin
-      csr_ev_valid <= dma_done_set || axi_err_valid;
-      csr_ev_data  <= {EL_EVENT_W{1'b0}};
-      if (dma_done_set) begin
-        csr_ev_data[EL_EV_TYPE_LSB+:8] <= EL_EVT_RULE_LOADED;
-        csr_ev_data[EL_EV_FLAGS_LSB+EL_EVF_GEN] <= cur_gen;
-      end else begin
-        csr_ev_data[EL_EV_TYPE_LSB+:8] <= EL_EVT_AXI_ERROR;
-        csr_ev_data[EL_EV_AUX_LSB+:3]  <= axi_err_client;
+      csr_ev_valid        <= 1'b0;
+      csr_ev_data         <= {EL_EVENT_W{1'b0}};
+      csr_err_wait        <= 1'b0;
+      csr_err_wait_client <= 3'd0;
+    end else begin
+      if (csr_ev_load) begin
+        csr_ev_valid <= dma_done_set || csr_ev_error;
+        csr_ev_data  <= {EL_EVENT_W{1'b0}};
+        if (dma_done_set) begin
+          csr_ev_data[EL_EV_TYPE_LSB+:8] <= EL_EVT_RULE_LOADED;
+          csr_ev_data[EL_EV_FLAGS_LSB+EL_EVF_GEN] <= cur_gen;
+        end else begin
+          csr_ev_data[EL_EV_TYPE_LSB+:8] <= EL_EVT_AXI_ERROR;
+          csr_ev_data[EL_EV_AUX_LSB+:3]  <= csr_ev_client;
+        end
+      end
+      if (csr_ev_load && !dma_done_set) begin
+        csr_err_wait <= 1'b0;
+      end else if (csr_err_event && !csr_err_wait) begin
+        csr_err_wait        <= 1'b1;
+        csr_err_wait_client <= axi_err_client;
       end
     end
   end
@@ -545,7 +567,7 @@ module el_csr (
       EL_REG_RULE_SRC_HI: csr_rvalue = {24'd0, reg_rule_src_hi};
       EL_REG_RULE_CTRL: csr_rvalue = {30'd0, reg_rule_replace, 1'b0};
       EL_REG_RULE_STATUS:
-      csr_rvalue = {22'd0, gen_valid, 3'd0, cur_gen, 1'b0, csr_rule_status, dma_busy};
+      csr_rvalue = {22'd0, gen_valid, 3'd0, cur_gen, 1'b0, csr_rule_status, rule_busy};
       EL_REG_GEN_FLOWS0: csr_rvalue = csr_gen_flows[0];
       EL_REG_GEN_FLOWS1: csr_rvalue = csr_gen_flows[1];
       EL_REG_ERR_STATUS: csr_rvalue = {30'd0, csr_err_status};

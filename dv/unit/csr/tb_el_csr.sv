@@ -49,6 +49,11 @@ module tb_el_csr;
   logic [255:0] rdata;
   logic         rlast;
   logic         axi_err_valid;
+  logic         err_manual;
+  logic [2:0]   err_manual_client;
+  logic         err_manual_write;
+  logic         err_read;
+  logic [1:0]   rresp;
   logic         rld_valid;
   logic         rld_ready;
   logic         rld_target;
@@ -108,11 +113,11 @@ module tb_el_csr;
       .axi_rready         (rready),
       .axi_rtag           (5'd0),
       .axi_rdata          (rdata),
-      .axi_rresp          (2'b00),
+      .axi_rresp          (rresp),
       .axi_rlast          (rlast),
       .axi_err_valid      (axi_err_valid),
-      .axi_err_client     (3'd1),
-      .axi_err_write      (1'b1),
+      .axi_err_client     (err_read ? 3'd3 : err_manual_client),
+      .axi_err_write      (err_read ? 1'b0 : err_manual_write),
       .dfa_rld_valid      (rld_valid),
       .dfa_rld_ready      (rld_ready),
       .dfa_rld_target     (rld_target),
@@ -233,6 +238,9 @@ module tb_el_csr;
   // ==========================================================================
   logic [255:0] image[0:4095];
   int           image_words;
+  string        image_file;
+  // image word answered with SLVERR once, -1 for none
+  int           error_word;
   logic [39:0]  burst_addr[$];
   int           burst_len[$];
   int           beat;
@@ -262,6 +270,7 @@ module tb_el_csr;
         rvalid <= 1'b1;
         rdata  <= (word >= 0 && word < image_words) ? image[word] : '0;
         rlast  <= (beat == burst_len[0] - 1);
+        rresp  <= (word == error_word) ? 2'b10 : 2'b00;
       end else if (!(rvalid && !rready)) begin
         rvalid <= 1'b0;
       end
@@ -272,6 +281,29 @@ module tb_el_csr;
   logic [255:0] rule_seen[int];
   logic [255:0] header_seen[int];
   logic [255:0] action_seen[int];
+
+  // The arbiter of the block reports a read error one cycle after its beat.
+  always @(posedge clk) begin
+    err_read <= rst_n && rvalid && rready && rresp[1];
+    if (rst_n && rvalid && rready && rresp[1]) begin
+      error_word <= -1;
+      read_errors++;
+    end
+  end
+
+  assign axi_err_valid = err_read || err_manual;
+
+  // Records written to the ring
+  logic [7:0] event_type[$];
+  logic [2:0] event_client[$];
+  int         read_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && evq_valid && evq_ready) begin
+      event_type.push_back(evq_event[7:0]);
+      event_client.push_back(evq_event[130:128]);
+    end
+  end
 
   always @(posedge clk) begin
     rld_ready <= ($urandom_range(0, 3) != 0);
@@ -402,10 +434,7 @@ module tb_el_csr;
     write_reg(12'h08C, 32'h1);
     repeat (2) @(posedge clk);
     if (irq) fail("interrupt not cleared");
-    @(negedge clk);
-    axi_err_valid = 1'b1;
-    @(negedge clk);
-    axi_err_valid = 1'b0;
+    error_pulse(3'd1, 1'b1);
     repeat (2) @(posedge clk);
     if (!irq) fail("error interrupt not raised");
     expect_reg(12'h0C0, 32'h2);
@@ -417,13 +446,133 @@ module tb_el_csr;
     if (irq) fail("error interrupt not cleared");
   endtask
 
+  task automatic error_pulse(input logic [2:0] client, input bit write);
+    @(negedge clk);
+    err_manual        = 1'b1;
+    err_manual_client = client;
+    err_manual_write  = write;
+    @(negedge clk);
+    err_manual = 1'b0;
+  endtask
+
+  // Records of one type written since index first
+  function automatic int events_of(int first, logic [7:0] kind);
+    int count;
+    count = 0;
+    for (int index = first; index < event_type.size(); index++)
+      if (event_type[index] == kind) count++;
+    return count;
+  endfunction
+
+  task automatic load_and_wait(output logic [31:0] status);
+    write_reg(12'h0AC, 32'h6);
+    write_reg(12'h0A8, 32'h1);
+    do read_reg(12'h0AC, status); while (status[0]);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // AXI error responses: registers, records and rule loads
+  // ==========================================================================
+  task automatic check_axi_errors();
+    logic [31:0] status;
+    int first;
+    int dfas;
+    int actions;
+    int base;
+    int words;
+    int second_base;
+
+    // first error only is named, until ERR_STATUS is cleared
+    first = event_type.size();
+    error_pulse(3'd3, 1'b0);
+    error_pulse(3'd1, 1'b1);
+    repeat (20) @(posedge clk);
+    expect_reg(12'h0C0, 32'h3);
+    expect_reg(12'h0C4, 32'h3);
+    if (events_of(first, EL_EVT_AXI_ERROR) < 1) fail("no AXI_ERROR record");
+    if (event_client[first] != 3'd3) fail("AXI_ERROR record names another client");
+
+    // an error of the ring's own writes writes no record
+    write_reg(12'h0C0, 32'h3);
+    expect_reg(12'h0C0, 32'h0);
+    first = event_type.size();
+    error_pulse(3'(EL_AXI_CLIENT_EVQ), 1'b1);
+    repeat (20) @(posedge clk);
+    expect_reg(12'h0C0, 32'h2);
+    expect_reg(12'h0C4, 32'(EL_AXI_CLIENT_EVQ));
+    if (events_of(first, EL_EVT_AXI_ERROR) != 0) fail("record written for an error of the ring");
+    write_reg(12'h0C0, 32'h3);
+    error_pulse(3'd1, 1'b1);
+    expect_reg(12'h0C4, 32'h1);
+    write_reg(12'h0C0, 32'h3);
+
+    // first load: a read error in the rule words ends it with ERROR
+    $readmemh(image_file, image);
+    dfas    = int'(image[0][42:40]);
+    base    = int'(image[0][77:64]);
+    words   = int'(image[0][94:80]);
+    actions = int'(image[0][102:96]);
+    image_words = 1 + dfas + actions + words;
+    write_reg(12'h0A0, IMAGE_ADDR[31:0]);
+    write_reg(12'h0A4, 32'(IMAGE_ADDR[39:32]));
+    first = event_type.size();
+    error_word = 1 + dfas + actions + words / 2;
+    load_and_wait(status);
+    if (status[2] !== 1'b1 || status[1] !== 1'b0) fail($sformatf("load with a read error: status %08h", status));
+    if (dut.gen_valid !== 2'b00 || gen_ndfa != 6'd0) fail("generation used after a read error");
+    if (events_of(first, EL_EVT_RULE_LOADED) != 0) fail("RULE_LOADED after a read error");
+    if (events_of(first, EL_EVT_AXI_ERROR) != 1) fail("no AXI_ERROR record for the read error");
+    expect_reg(12'h0C0, 32'h1);
+    expect_reg(12'h0C4, 32'h3);
+    write_reg(12'h0C0, 32'h3);
+
+    // the same load without an error
+    first = event_type.size();
+    load_and_wait(status);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("repeated load: status %08h", status));
+    if (dut.gen_valid !== 2'b01 || cur_gen !== 1'b0) fail("generation slot after the repeated load");
+    if (events_of(first, EL_EVT_RULE_LOADED) != 1) fail("no RULE_LOADED after the repeated load");
+    for (int w = 0; w < words; w++) begin
+      if (rule_seen[base + w] !== image[1 + dfas + actions + w]) fail($sformatf("rule word %0d", w));
+    end
+
+    // a read error in the header of the next load
+    error_word = 0;
+    load_and_wait(status);
+    if (status[2] !== 1'b1) fail("load with a header read error not ended with ERROR");
+    if (dut.gen_valid !== 2'b01 || cur_gen !== 1'b0) fail("slots changed by a header read error");
+
+    // a second generation beside the first, with a read error in a DFA header
+    second_base = ((base + words + 63) / 64) * 64;
+    image[0][77:64] = 14'(second_base);
+    first = event_type.size();
+    error_word = 1;
+    load_and_wait(status);
+    if (status[2] !== 1'b1) fail("second load with a read error not ended with ERROR");
+    if (dut.gen_valid !== 2'b01 || cur_gen !== 1'b0 || gen_ndfa[5:3] != 3'd0)
+      fail("half-loaded second generation in use");
+    if (events_of(first, EL_EVT_RULE_LOADED) != 0) fail("RULE_LOADED after a read error");
+    first = event_type.size();
+    load_and_wait(status);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("second load: status %08h", status));
+    if (dut.gen_valid !== 2'b11 || cur_gen !== 1'b1 || gen_ndfa[5:3] != 3'(dfas))
+      fail("second generation not current after its load");
+    if (events_of(first, EL_EVT_RULE_LOADED) != 1) fail("no RULE_LOADED after the second load");
+    for (int w = 0; w < words; w++) begin
+      if (rule_seen[second_base + w] !== image[1 + dfas + actions + w])
+        fail($sformatf("second generation rule word %0d", w));
+    end
+    if (read_errors != 3) fail($sformatf("%0d read errors injected, 3 expected", read_errors));
+  endtask
+
   task automatic check_rule_load();
     logic [31:0] status;
     int dfas;
     int actions;
     int base;
     int words;
-    $readmemh("build/csr/rules/image.hex", image);
+    $readmemh(image_file, image);
     dfas    = int'(image[0][42:40]);
     base    = int'(image[0][77:64]);
     words   = int'(image[0][94:80]);
@@ -476,7 +625,12 @@ module tb_el_csr;
     pwdata        = '0;
     pstrb         = '0;
     evq_irq_set   = 1'b0;
-    axi_err_valid = 1'b0;
+    err_manual    = 1'b0;
+    err_manual_client = 3'd0;
+    err_manual_write  = 1'b0;
+    error_word    = -1;
+    if (!$value$plusargs("image=%s", image_file)) image_file = "build/csr/rules/image.hex";
+    rresp         = 2'b00;
     ftbl_done     = 1'b0;
     rsm_done      = 1'b0;
     cnt_add       = '0;
@@ -490,6 +644,12 @@ module tb_el_csr;
     check_init();
     check_counters();
     check_irq();
+    if ($test$plusargs("axi_errors")) begin
+      check_axi_errors();
+      if (errors == 0) $display("PASS tb_el_csr: AXI error responses and rule loads with read errors");
+      else $fatal(1);
+      $finish;
+    end
     check_rule_load();
     if (errors == 0) $display("PASS tb_el_csr: registers, init, counters, interrupt and rule load");
     else $fatal(1);
