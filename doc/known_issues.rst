@@ -23,11 +23,6 @@ failing.
        against 0.75. States near the start state carry close to 256 pairs,
        and the start-set copy that would fix it does not fit the
        transition-set flop budget (``doc/units/dfa.rst``, section 7).
-   * - ``test-top-blocked``
-     - The last ACK of a blocked flow that has closed is dropped as
-       DROP_BLOCKED instead of forwarded, because el_pbuf clears its
-       per-flow blocked bit only when the flow's queue empties, and the ACK
-       queues behind frames still waiting for their verdicts.
    * - ``test-top-target1``
      - Hang under load: with 4,096 flows offered at 50 Gb/s the block stops
        making progress after about 147,700 cycles (no egress or ingress for
@@ -112,9 +107,6 @@ failing.
      - AXI error responses are ignored; the kick-out search is a random walk
        with one restart; sweep ages alias when a bucket is not visited in
        about 128 epochs; tests cover FLOWS_LOG2 = 16 only.
-   * - Packet-buffer link table
-     - 16 tables of 128 x 11 bits in flops (22 Kbit in all); each is under
-       2 Kbit but together they exceed the SRAM rule.
    * - Registers without reset in reset blocks
      - Yosys warns that 195 data registers in asynchronous-reset blocks have
        no reset value (mostly el_dfa context request fields); they hold data

@@ -127,5 +127,5 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
-TB_TOP_PASSING := top-inorder top-span3 top-cache top-reset
+TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -12,15 +12,26 @@ el_pbuf stores every frame in 64-byte cells until its verdict is known and
 every earlier frame of its flow has left. The 128 KiB data store is 2,048
 cells in 16 one-port banks of 256 words of 256 bits. Cell ``c`` lives in
 bank ``c[3:0]`` at rows ``{c[10:4], 0}`` and ``{c[10:4], 1}``, so the
-cells of a frame spread over the banks as the free list hands them out. Each
-data bank has a link bank beside it (128 entries of 11 bits) that holds the
-next cell of every cell of the bank. Both are accessed under the same grant,
-so every word read also returns the next cell.
+cells of a frame spread over the banks as the free list hands them out. The
+link table holds the next cell of every cell in one one-port SRAM of 2,048
+entries of 11 bits (``fakeram7_2048x39``).
 
-Each bank grants one request per cycle. The egress streamer has fixed
-priority, and the two writers, the two read ports and the drop walker share
-a round-robin arbiter per bank. A request that loses keeps its place and
-retries in the next cycle.
+Each bank grants one request per cycle, and so does the link table. The
+egress streamer has fixed priority at both, and the two writers, the two
+read ports and the drop walker share a round-robin arbiter per bank and one
+at the link table. A request that needs a data word and a link access is
+granted only when it wins both in the same cycle, so the link entry is read
+or written beside the word and returns with it one cycle later. A request
+that loses keeps its place and retries in the next cycle, and the link
+arbiter keeps its turn until the winner is granted.
+
+The link table is used once per cell by every user. A writer writes the
+link of a cell with the cell's second word. The egress streamer reads it
+with word 0 of every cell that has a successor, and the drop walker reads
+it alone. Each read port remembers the cell of its last link read and its
+next cell, so the second word of a cell needs no link access. A link write
+to the remembered cell clears the copy, because the cell has been freed and
+taken by a new frame.
 
 The tables below the data store are listed in the following table.
 
@@ -28,12 +39,12 @@ The tables below the data store are listed in the following table.
 Table              Size          Use
 ================== ============= ======================================================
 data banks         16 x 256x256  frame bytes, one SRAM macro per bank
-link banks         16 x 128x11   next cell, flops behind the RAM wrapper (1,408 bits each)
+link table         2048 x 11     next cell of each cell, one-port SRAM
 free list          2048 x 11     returned cells, circular queue in one-port SRAM
 frame information  2048 x 16     length and port by packet id, one-port SRAM
 flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1R1W
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
-packet state       2048 x 16     flow, verdict, verdict known, tracked, head, 1R1W
+packet state       2048 x 17     flow, verdict, verdict known, tracked, head, flow end, 1R1W
 ================== ============= ======================================================
 
 2. Writing frames
@@ -75,7 +86,12 @@ of cycles and no table is searched.
 
 A head release drops the packet when the flow's blocked bit is set and
 counts DROP_BLOCKED when its own verdict was forward. A block verdict sets
-the bit and drops the packet. The bit clears when the queue becomes empty.
+the bit and drops the packet. The bit clears when the queue becomes empty,
+and after the head release of the packet that ends its flow (``tcp_end``,
+sent by el_tcp with the frame whose RST or FIN closes the flow). A block
+lasts until the flow ends, so the frames queued behind the closing frame
+(the last ACK, or a SYN that opens the flow again) are released by their own
+verdicts.
 Every tracked packet that leaves, sent or dropped, sends one unpin of its
 flow. Untracked packets leave as soon as their verdict is known.
 
@@ -102,7 +118,8 @@ The egress streamer reads a frame word by word into a four-word buffer and
 sends two beats per word with ``m_axis_tuser = {0, port}``. The next cell
 comes from the link read beside word 0, so word 0 of the next cell can be
 read two cycles later and a frame leaves without gaps while
-``m_axis_tready`` is high. Each cell returns to the free list once its last
+``m_axis_tready`` is high. Its priority at the link table costs the others
+at most every other cycle, because it reads one link per two words. Each cell returns to the free list once its last
 word is read. The drop walker follows the chain of a dropped frame with one
 link read per cell and returns the cells.
 
@@ -110,29 +127,36 @@ link read per cell and returns the cells.
 ------------
 
 The latencies below are counted in cycles from the accepting edge and
-follow from the pipeline registers. The first column holds without bank
-conflicts. The worst-case read latency adds at most 16 cycles
-of bank waiting, because the egress streamer can take at most 4 plus half
-of the waiting cycles and each other requester is granted at most once
-ahead.
+follow from the pipeline registers. They hold without bank or link
+conflicts. A read that needs a link access waits for the link table as
+well as for its bank. The egress streamer takes at most every other link
+cycle and each other requester is granted at most once ahead at the link
+table and once at the bank, so the wait is bounded, and the longest read
+latency seen by the unit tests is 10 cycles (``make test-pbuf-fast``).
 
-======================================== =========== ==========
-Path                                     No conflict Worst case
-======================================== =========== ==========
-read request to response pulse           3           19
-last ingress beat to packet id           5           22
-verdict of an untracked frame to tvalid  12          --
-verdict of a flow's head frame to tvalid 17          --
-queued frame after the one before it     5           5
-verdict of a flow's head frame to unpin  13          --
-======================================== =========== ==========
+======================================== ===========
+Path                                     No conflict
+======================================== ===========
+read request to response pulse           3
+last ingress beat to packet id           5
+verdict of an untracked frame to tvalid  12
+verdict of a flow's head frame to tvalid 17
+queued frame after the one before it     5
+verdict of a flow's head frame to unpin  13
+======================================== ===========
 
 6. Budget
 ---------
 
 At target 1 the buffer carries about 133 word writes, 133 egress reads and
 121 payload reads per 408-cycle period, 0.95 accesses per cycle in total or
-0.06 per bank. Drops add one link read per cell. The free list RAM sees one
+0.06 per bank. The 12 frames of the period take 67 cells. The link table
+sees 55 writes and 55 egress reads (cells that have a successor) and at most
+one read per payload word, 231 accesses or 0.57 per cycle when no payload
+read finds its cell remembered. Scanning is bounded by the engines at 12
+bytes per cycle, so payload reads stay below 0.45 per cycle with any number
+of DFAs, and the table stays below 0.8 per cycle. A dropped frame replaces
+its egress reads by the same number of walker reads. The free list RAM sees one
 push and one pop per cell (about 0.33 per cycle), and the release pipeline
 about three operations per frame against one per cycle. A burst of minimum
 frames every 4 cycles needs 0.75 operations per cycle.
@@ -144,13 +168,15 @@ frames every 4 cycles needs 0.75 operations per cycle.
 re-injection side, enqueues and verdicts in random order across and within
 flows, payload and block-copy reads that walk the chains, and random
 back-pressure on every output. Its reference keeps each flow's queue and
-blocked bit, updated at each unpin, and checks that every forwarded frame
+blocked bit, updated at each unpin and lifted by a flow end, and checks that every forwarded frame
 leaves intact on its port and in its flow's order, that no other frame
 leaves, that every read returns the right bytes and next cells, that each
 tracked packet is unpinned once, the counters, and that all 2,048 cells are
 free and the unit idle at the end. A block verdict pauses new enqueues of
-its flow until the queue drains, so that the blocked outcome is exact. The
-tests are listed in the following table.
+its flow until the queue drains, so that the blocked outcome is exact. One
+tracked enqueue in 20 ends its flow. The bound checker keeps a copy of the
+link table and checks that the next cell remembered by each read port
+always equals it. The tests are listed in the following table.
 
 ====================== ==========================================================
 Target                 Run
@@ -159,9 +185,13 @@ test-pbuf-random       1,500 frames, 8 flows, 80% valid and 85% ready
 test-pbuf-full         700 large forwarded frames, egress stalled for 30,000
                        cycles, ingress must be held back by the full buffer
 test-pbuf-block        1,200 frames on 2 flows with 25% block verdicts, forward
-                       verdicts behind a block must be dropped
+                       verdicts behind a block must be dropped, and a flow
+                       end must lift a block ahead of queued frames
 test-pbuf-reset        reset after 3,000 cycles of traffic, then 600 frames
 test-pbuf-fast         1,500 frames without idle cycles on any channel
+test-pbuf-reuse        6,000 frames with rare block-copy reads, so that the
+                       cell remembered by that read port is freed and taken
+                       again, which must happen at least once
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

@@ -111,7 +111,9 @@ otherwise                         drop (OUT_OF_WINDOW)
 A FIN among the new bytes sets the direction's FIN bit. FINs of both
 directions close the flow. Closing a flow sets CLOSING, sends CLOSE to
 el_fcache, frees the held segments of each direction that holds some, writes
-a FLOW_END event and sends a generation decrement.
+a FLOW_END event and sends a generation decrement. The frame that closes the
+flow goes to el_pbuf with ``pbuf_end`` set, so that el_pbuf lifts the flow's
+block for the frames queued after it.
 
 3.1 New flows and connections
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

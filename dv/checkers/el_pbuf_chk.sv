@@ -20,8 +20,10 @@ module el_pbuf_chk (
     input logic         tcp_valid,
     input logic         tcp_ready,
     input logic [ 10:0] tcp_pkt,
-    input logic [ 14:0] tcp_payload,
+    input logic [ 15:0] tcp_payload,
     input logic         tcp_vd_valid,
+    input logic         tcp_tracked,
+    input logic         tcp_end,
     input logic         act_valid,
     input logic         act_ready,
     input logic [ 10:0] act_pkt,
@@ -58,7 +60,14 @@ module el_pbuf_chk (
     input logic         egress_req,
     input logic         egress_grant,
     input logic         head_op_s1,
-    input logic         head_empty_s1
+    input logic         head_empty_s1,
+    input logic         link_write,
+    input logic [ 10:0] link_write_cell,
+    input logic [ 10:0] link_wdata,
+    input logic [  1:0] known,
+    input logic [  1:0] known_fresh,
+    input logic [ 21:0] known_cell,
+    input logic [ 21:0] known_next
 );
 
   // ==========================================================================
@@ -83,7 +92,7 @@ module el_pbuf_chk (
       .payload(rsm_word)
   );
   el_hs_chk #(
-      .WIDTH(26)
+      .WIDTH(27)
   ) u_tcp_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -206,6 +215,10 @@ module el_pbuf_chk (
                    tcp_fire |-> pkt_state[tcp_pkt] == PKT_STORED)
   else $error("el_pbuf_chk: el_tcp packet %0d not stored or already enqueued", tcp_pkt);
 
+  // Only a tracked frame ends its flow
+  assert property (@(posedge clk) disable iff (!rst_n) tcp_fire && tcp_end |-> tcp_tracked)
+  else $error("el_pbuf_chk: flow end on untracked packet %0d", tcp_pkt);
+
   // el_act verdicts come after the enqueue, once
   assert property (@(posedge clk) disable iff (!rst_n)
                    act_fire |-> pkt_state[act_pkt] == PKT_QUEUED)
@@ -259,6 +272,30 @@ module el_pbuf_chk (
   else $error("el_pbuf_chk: re-injection word size or frame length out of range");
 
   // ==========================================================================
+  // Remembered next cells of the read ports match the link table
+  // ==========================================================================
+  logic [10:0] link_shadow      [2048];
+  logic        link_shadow_valid[2048];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 2048; index++) link_shadow_valid[index] <= 1'b0;
+    end else if (link_write) begin
+      link_shadow[link_write_cell]       <= link_wdata;
+      link_shadow_valid[link_write_cell] <= 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_known
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     known[port] && !known_fresh[port] &&
+                     link_shadow_valid[known_cell[port*11+:11]] |->
+                     known_next[port*11+:11] == link_shadow[known_cell[port*11+:11]])
+    else $error("el_pbuf_chk: read port %0d keeps a stale next cell for cell %0d", port,
+                known_cell[port*11+:11]);
+  end
+
+  // ==========================================================================
   // Read responses follow requests
   // ==========================================================================
   logic [3:0] dfa_outstanding;
@@ -298,8 +335,10 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .tcp_valid     (tcp_valid),
     .tcp_ready     (tcp_ready),
     .tcp_pkt       (tcp_pkt),
-    .tcp_payload   ({tcp_flow, tcp_tracked, tcp_vd_valid, tcp_verdict}),
+    .tcp_payload   ({tcp_flow, tcp_end, tcp_tracked, tcp_vd_valid, tcp_verdict}),
     .tcp_vd_valid  (tcp_vd_valid),
+    .tcp_tracked   (tcp_tracked),
+    .tcp_end       (tcp_end),
     .act_valid     (act_valid),
     .act_ready     (act_ready),
     .act_pkt       (act_pkt),
@@ -333,5 +372,12 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .egress_req    (bank_req_valid[0]),
     .egress_grant  (bank_grant[0]),
     .head_op_s1    (u_rel.rel_head_s1),
-    .head_empty_s1 (u_rel.rel_empty_s1)
+    .head_empty_s1 (u_rel.rel_empty_s1),
+    .link_write    (u_banks.link_write),
+    .link_write_cell(u_banks.link_write_cell),
+    .link_wdata    (u_banks.link_wdata),
+    .known         ({u_rsm_rd.rd_known, u_dfa_rd.rd_known}),
+    .known_fresh   ({u_rsm_rd.rd_link_s1, u_dfa_rd.rd_link_s1}),
+    .known_cell    ({u_rsm_rd.rd_known_cell, u_dfa_rd.rd_known_cell}),
+    .known_next    ({u_rsm_rd.rd_known_next, u_dfa_rd.rd_known_next})
 );

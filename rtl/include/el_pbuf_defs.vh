@@ -10,7 +10,6 @@
 // ============================================================================
 localparam integer EL_PBUF_BANK_W       = 4;
 localparam integer EL_PBUF_BANK_DEPTH   = 256;
-localparam integer EL_PBUF_LINK_DEPTH   = 128;
 localparam integer EL_PBUF_FRAME_WORDS  = 64;
 localparam integer EL_PBUF_WORD_IDX_W   = 6;
 localparam integer EL_PBUF_CELL_CNT_W   = 6;
@@ -89,7 +88,8 @@ localparam integer EL_PBUF_OP_FLOW_LSB  = EL_PBUF_OP_PKT_LSB + EL_PKT_ID_W;
 localparam integer EL_PBUF_OP_TRK_LSB   = EL_PBUF_OP_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_PBUF_OP_VDV_LSB   = EL_PBUF_OP_TRK_LSB + 1;
 localparam integer EL_PBUF_OP_VD_LSB    = EL_PBUF_OP_VDV_LSB + 1;
-localparam integer EL_PBUF_OP_KIND_LSB  = EL_PBUF_OP_VD_LSB + EL_VERDICT_W;
+localparam integer EL_PBUF_OP_END      = EL_PBUF_OP_VD_LSB + EL_VERDICT_W;
+localparam integer EL_PBUF_OP_KIND_LSB  = EL_PBUF_OP_END + 1;
 localparam integer EL_PBUF_OP_W         = EL_PBUF_OP_KIND_LSB + EL_PBUF_OP_KIND_W;
 
 // Flow queue entry
@@ -104,7 +104,8 @@ localparam integer EL_PBUF_PT_VD_LSB    = EL_PBUF_PT_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_PBUF_PT_VDV       = EL_PBUF_PT_VD_LSB + EL_VERDICT_W;
 localparam integer EL_PBUF_PT_TRACKED   = EL_PBUF_PT_VDV + 1;
 localparam integer EL_PBUF_PT_HEAD      = EL_PBUF_PT_TRACKED + 1;
-localparam integer EL_PBUF_PT_W         = EL_PBUF_PT_HEAD + 1;
+localparam integer EL_PBUF_PT_END       = EL_PBUF_PT_HEAD + 1;
+localparam integer EL_PBUF_PT_W         = EL_PBUF_PT_END + 1;
 
 // Release record
 localparam integer EL_PBUF_RL_PKT_LSB   = 0;

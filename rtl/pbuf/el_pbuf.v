@@ -33,6 +33,7 @@ module el_pbuf (
     input  wire                    tcp_tracked,
     input  wire                    tcp_vd_valid,
     input  wire [EL_VERDICT_W-1:0] tcp_verdict,
+    input  wire                    tcp_end,
 
     // el_act verdicts
     input  wire                    act_valid,
@@ -244,8 +245,11 @@ module el_pbuf (
   wire [          EL_PBUF_REQS-1:0] bank_req_valid;
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_cell;
   wire [          EL_PBUF_REQS-1:0] bank_req_word;
-  wire [          EL_PBUF_REQS-1:0] bank_req_link_write;
+  wire [          EL_PBUF_REQS-1:0] bank_req_link_use;
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_link;
+  wire [             EL_CELL_W-1:0] link_rdata;
+  wire                              link_write;
+  wire [             EL_CELL_W-1:0] link_write_cell;
   wire [          EL_PBUF_REQS-1:0] bank_grant;
   wire [             EL_WORD_W-1:0] prs_wdata;
   wire [             EL_WORD_W-1:0] rsm_wdata;
@@ -277,7 +281,7 @@ module el_pbuf (
       .req_valid     (bank_req_valid[EL_PBUF_REQ_PRS]),
       .req_cell      (bank_req_cell[EL_PBUF_REQ_PRS*EL_CELL_W+:EL_CELL_W]),
       .req_word      (bank_req_word[EL_PBUF_REQ_PRS]),
-      .req_link_write(bank_req_link_write[EL_PBUF_REQ_PRS]),
+      .req_link_write(bank_req_link_use[EL_PBUF_REQ_PRS]),
       .req_link      (bank_req_link[EL_PBUF_REQ_PRS*EL_CELL_W+:EL_CELL_W]),
       .req_data      (prs_wdata),
       .req_grant     (bank_grant[EL_PBUF_REQ_PRS]),
@@ -308,7 +312,7 @@ module el_pbuf (
       .req_valid     (bank_req_valid[EL_PBUF_REQ_RSM_WR]),
       .req_cell      (bank_req_cell[EL_PBUF_REQ_RSM_WR*EL_CELL_W+:EL_CELL_W]),
       .req_word      (bank_req_word[EL_PBUF_REQ_RSM_WR]),
-      .req_link_write(bank_req_link_write[EL_PBUF_REQ_RSM_WR]),
+      .req_link_write(bank_req_link_use[EL_PBUF_REQ_RSM_WR]),
       .req_link      (bank_req_link[EL_PBUF_REQ_RSM_WR*EL_CELL_W+:EL_CELL_W]),
       .req_data      (rsm_wdata),
       .req_grant     (bank_grant[EL_PBUF_REQ_RSM_WR]),
@@ -324,52 +328,56 @@ module el_pbuf (
   // Read ports
   // ==========================================================================
   wire [EL_WORD_W-1:0] dfa_bank_rdata;
-  wire [EL_CELL_W-1:0] dfa_bank_rlink;
   wire [EL_WORD_W-1:0] rsm_bank_rdata;
-  wire [EL_CELL_W-1:0] rsm_bank_rlink;
   wire                 dfa_port_busy;
   wire                 rsm_port_busy;
 
   el_pbuf_rdport u_dfa_rd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_valid  (dfa_rd_valid),
-      .rd_ready  (dfa_rd_ready),
-      .rd_cell   (dfa_rd_cell),
-      .rd_word   (dfa_rd_word),
-      .rd_tag    (dfa_rd_tag),
-      .req_valid (bank_req_valid[EL_PBUF_REQ_DFA]),
-      .req_cell  (bank_req_cell[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]),
-      .req_word  (bank_req_word[EL_PBUF_REQ_DFA]),
-      .req_grant (bank_grant[EL_PBUF_REQ_DFA]),
-      .bank_rdata(dfa_bank_rdata),
-      .bank_rlink(dfa_bank_rlink),
-      .rsp_valid (dfa_rsp_valid),
-      .rsp_data  (dfa_rsp_data),
-      .rsp_next  (dfa_rsp_next),
-      .rsp_tag   (dfa_rsp_tag),
-      .busy      (dfa_port_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_valid       (dfa_rd_valid),
+      .rd_ready       (dfa_rd_ready),
+      .rd_cell        (dfa_rd_cell),
+      .rd_word        (dfa_rd_word),
+      .rd_tag         (dfa_rd_tag),
+      .req_valid      (bank_req_valid[EL_PBUF_REQ_DFA]),
+      .req_cell       (bank_req_cell[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]),
+      .req_word       (bank_req_word[EL_PBUF_REQ_DFA]),
+      .req_link_use   (bank_req_link_use[EL_PBUF_REQ_DFA]),
+      .req_grant      (bank_grant[EL_PBUF_REQ_DFA]),
+      .bank_rdata     (dfa_bank_rdata),
+      .link_rdata     (link_rdata),
+      .link_write     (link_write),
+      .link_write_cell(link_write_cell),
+      .rsp_valid      (dfa_rsp_valid),
+      .rsp_data       (dfa_rsp_data),
+      .rsp_next       (dfa_rsp_next),
+      .rsp_tag        (dfa_rsp_tag),
+      .busy           (dfa_port_busy)
   );
 
   el_pbuf_rdport u_rsm_rd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rd_valid  (rsm_rd_valid),
-      .rd_ready  (rsm_rd_ready),
-      .rd_cell   (rsm_rd_cell),
-      .rd_word   (rsm_rd_word),
-      .rd_tag    (rsm_rd_tag),
-      .req_valid (bank_req_valid[EL_PBUF_REQ_RSM_RD]),
-      .req_cell  (bank_req_cell[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W]),
-      .req_word  (bank_req_word[EL_PBUF_REQ_RSM_RD]),
-      .req_grant (bank_grant[EL_PBUF_REQ_RSM_RD]),
-      .bank_rdata(rsm_bank_rdata),
-      .bank_rlink(rsm_bank_rlink),
-      .rsp_valid (rsm_rsp_valid),
-      .rsp_data  (rsm_rsp_data),
-      .rsp_next  (rsm_rsp_next),
-      .rsp_tag   (rsm_rsp_tag),
-      .busy      (rsm_port_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_valid       (rsm_rd_valid),
+      .rd_ready       (rsm_rd_ready),
+      .rd_cell        (rsm_rd_cell),
+      .rd_word        (rsm_rd_word),
+      .rd_tag         (rsm_rd_tag),
+      .req_valid      (bank_req_valid[EL_PBUF_REQ_RSM_RD]),
+      .req_cell       (bank_req_cell[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W]),
+      .req_word       (bank_req_word[EL_PBUF_REQ_RSM_RD]),
+      .req_link_use   (bank_req_link_use[EL_PBUF_REQ_RSM_RD]),
+      .req_grant      (bank_grant[EL_PBUF_REQ_RSM_RD]),
+      .bank_rdata     (rsm_bank_rdata),
+      .link_rdata     (link_rdata),
+      .link_write     (link_write),
+      .link_write_cell(link_write_cell),
+      .rsp_valid      (rsm_rsp_valid),
+      .rsp_data       (rsm_rsp_data),
+      .rsp_next       (rsm_rsp_next),
+      .rsp_tag        (rsm_rsp_tag),
+      .busy           (rsm_port_busy)
   );
 
   // ==========================================================================
@@ -398,6 +406,7 @@ module el_pbuf (
       .tcp_tracked   (tcp_tracked),
       .tcp_vd_valid  (tcp_vd_valid),
       .tcp_verdict   (tcp_verdict),
+      .tcp_end       (tcp_end),
       .act_valid     (act_valid),
       .act_ready     (act_ready),
       .act_pkt       (act_pkt),
@@ -444,8 +453,6 @@ module el_pbuf (
   // Egress and drop walker
   // ==========================================================================
   wire [EL_WORD_W-1:0] egress_bank_rdata;
-  wire [EL_CELL_W-1:0] egress_bank_rlink;
-  wire [EL_CELL_W-1:0] walk_bank_rlink;
   wire                 tx_frame;
   wire [ EL_LEN_W-1:0] tx_bytes;
   wire                 egress_busy;
@@ -460,9 +467,10 @@ module el_pbuf (
       .req_valid    (bank_req_valid[EL_PBUF_REQ_EGRESS]),
       .req_cell     (bank_req_cell[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_CELL_W]),
       .req_word     (bank_req_word[EL_PBUF_REQ_EGRESS]),
+      .req_link_use (bank_req_link_use[EL_PBUF_REQ_EGRESS]),
       .req_grant    (bank_grant[EL_PBUF_REQ_EGRESS]),
       .bank_rdata   (egress_bank_rdata),
-      .bank_rlink   (egress_bank_rlink),
+      .link_rdata   (link_rdata),
       .free_valid   (egress_free_valid),
       .free_ready   (egress_free_ready),
       .free_cell    (egress_free_cell),
@@ -487,19 +495,16 @@ module el_pbuf (
       .req_valid (bank_req_valid[EL_PBUF_REQ_WALK]),
       .req_cell  (bank_req_cell[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_CELL_W]),
       .req_grant (bank_grant[EL_PBUF_REQ_WALK]),
-      .bank_rlink(walk_bank_rlink),
+      .link_rdata(link_rdata),
       .free_valid(walk_free_valid),
       .free_ready(walk_free_ready),
       .free_cell (walk_free_cell),
       .busy      (walk_busy)
   );
 
-  // Requests without a link write or a data word
+  // The drop walker reads links only, the readers write none
   assign bank_req_word[EL_PBUF_REQ_WALK]                        = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_EGRESS]                = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_DFA]                   = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_RSM_RD]                = 1'b0;
-  assign bank_req_link_write[EL_PBUF_REQ_WALK]                  = 1'b0;
+  assign bank_req_link_use[EL_PBUF_REQ_WALK]                    = 1'b1;
   assign bank_req_link[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_CELL_W] = {EL_CELL_W{1'b0}};
   assign bank_req_link[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]    = {EL_CELL_W{1'b0}};
   assign bank_req_link[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W] = {EL_CELL_W{1'b0}};
@@ -509,25 +514,24 @@ module el_pbuf (
   // Banks
   // ==========================================================================
   el_pbuf_banks u_banks (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req_valid     (bank_req_valid),
-      .req_cell      (bank_req_cell),
-      .req_word      (bank_req_word),
-      .req_data_en   (EL_PBUF_REQ_DATA),
-      .req_write     (EL_PBUF_REQ_WRITERS),
-      .req_link_write(bank_req_link_write),
-      .req_link      (bank_req_link),
-      .prs_wdata     (prs_wdata),
-      .rsm_wdata     (rsm_wdata),
-      .grant         (bank_grant),
-      .egress_rdata  (egress_bank_rdata),
-      .egress_rlink  (egress_bank_rlink),
-      .dfa_rdata     (dfa_bank_rdata),
-      .dfa_rlink     (dfa_bank_rlink),
-      .rsm_rdata     (rsm_bank_rdata),
-      .rsm_rlink     (rsm_bank_rlink),
-      .walk_rlink    (walk_bank_rlink)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (bank_req_valid),
+      .req_cell       (bank_req_cell),
+      .req_word       (bank_req_word),
+      .req_data_en    (EL_PBUF_REQ_DATA),
+      .req_write      (EL_PBUF_REQ_WRITERS),
+      .req_link_use   (bank_req_link_use),
+      .req_link       (bank_req_link),
+      .prs_wdata      (prs_wdata),
+      .rsm_wdata      (rsm_wdata),
+      .grant          (bank_grant),
+      .egress_rdata   (egress_bank_rdata),
+      .dfa_rdata      (dfa_bank_rdata),
+      .rsm_rdata      (rsm_bank_rdata),
+      .link_rdata     (link_rdata),
+      .link_write     (link_write),
+      .link_write_cell(link_write_cell)
   );
 
   // ==========================================================================

@@ -1,5 +1,5 @@
 // ============================================================================
-// el_pbuf_banks.v : data and link banks with per-bank arbitration
+// el_pbuf_banks.v : data banks, link table and their arbitration
 // ============================================================================
 
 `include "el_defs.vh"
@@ -13,30 +13,48 @@ module el_pbuf_banks (
     input  wire [          EL_PBUF_REQS-1:0] req_word,
     input  wire [          EL_PBUF_REQS-1:0] req_data_en,
     input  wire [          EL_PBUF_REQS-1:0] req_write,
-    input  wire [          EL_PBUF_REQS-1:0] req_link_write,
+    input  wire [          EL_PBUF_REQS-1:0] req_link_use,
     input  wire [EL_PBUF_REQS*EL_CELL_W-1:0] req_link,
     input  wire [             EL_WORD_W-1:0] prs_wdata,
     input  wire [             EL_WORD_W-1:0] rsm_wdata,
     output wire [          EL_PBUF_REQS-1:0] grant,
     output wire [             EL_WORD_W-1:0] egress_rdata,
-    output wire [             EL_CELL_W-1:0] egress_rlink,
     output wire [             EL_WORD_W-1:0] dfa_rdata,
-    output wire [             EL_CELL_W-1:0] dfa_rlink,
     output wire [             EL_WORD_W-1:0] rsm_rdata,
-    output wire [             EL_CELL_W-1:0] rsm_rlink,
-    output wire [             EL_CELL_W-1:0] walk_rlink
+    output wire [             EL_CELL_W-1:0] link_rdata,
+    output wire                              link_write,
+    output wire [             EL_CELL_W-1:0] link_write_cell
 );
 
   // ==========================================================================
-  // Bank outputs
+  // Link port arbitration
   // ==========================================================================
-  wire [EL_WORD_W-1:0] bank_rdata[0:EL_PBUF_BANKS-1];
-  wire [EL_CELL_W-1:0] bank_rlink[0:EL_PBUF_BANKS-1];
-  wire [EL_PBUF_BANKS*EL_PBUF_REQS-1:0] bank_grant;
+  // One link access per cycle. Egress goes first, the others take turns, and
+  // a request that needs both the link port and a data bank is granted only
+  // with both in the same cycle.
+  wire [   EL_PBUF_REQS-1:0] link_req = req_valid & req_link_use;
+  wire [EL_PBUF_RR_REQS-1:0] link_rr_grant;
+  wire [   EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_req[EL_PBUF_REQ_EGRESS]};
+  wire                       link_go;
+
+  el_rr_arb #(
+      .N(EL_PBUF_RR_REQS)
+  ) u_link_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (link_req[EL_PBUF_REQS-1:1] & {EL_PBUF_RR_REQS{!link_req[EL_PBUF_REQ_EGRESS]}}),
+      .grant (link_rr_grant),
+      .accept(link_go)
+  );
+
+  wire [EL_PBUF_REQS-1:0] link_ok = ~req_link_use | link_sel;
 
   // ==========================================================================
-  // Banks
+  // Data banks
   // ==========================================================================
+  wire [EL_WORD_W-1:0] bank_rdata[0:EL_PBUF_BANKS-1];
+  wire [EL_PBUF_BANKS*EL_PBUF_REQS-1:0] bank_grant;
+
   genvar bank_index;
   genvar req_index;
   generate
@@ -48,12 +66,11 @@ module el_pbuf_banks (
       reg bank_word;
       reg bank_data_en;
       reg bank_write;
-      reg bank_link_write;
-      reg [EL_CELL_W-1:0] bank_link;
       integer sel_index;
 
       for (req_index = 0; req_index < EL_PBUF_REQS; req_index = req_index + 1) begin : g_req
-        assign bank_req[req_index] = req_valid[req_index] &&
+        assign bank_req[req_index] = req_valid[req_index] && req_data_en[req_index] &&
+            link_ok[req_index] &&
             (req_cell[req_index*EL_CELL_W+:EL_PBUF_BANK_W] == bank_index);
       end
 
@@ -73,20 +90,16 @@ module el_pbuf_banks (
 
       // Granted request
       always @(*) begin
-        bank_cell       = {EL_CELL_W{1'b0}};
-        bank_word       = 1'b0;
-        bank_data_en    = 1'b0;
-        bank_write      = 1'b0;
-        bank_link_write = 1'b0;
-        bank_link       = {EL_CELL_W{1'b0}};
+        bank_cell    = {EL_CELL_W{1'b0}};
+        bank_word    = 1'b0;
+        bank_data_en = 1'b0;
+        bank_write   = 1'b0;
         for (sel_index = 0; sel_index < EL_PBUF_REQS; sel_index = sel_index + 1) begin
           if (bank_sel[sel_index]) begin
-            bank_cell       = bank_cell | req_cell[sel_index*EL_CELL_W+:EL_CELL_W];
-            bank_word       = bank_word | req_word[sel_index];
-            bank_data_en    = bank_data_en | req_data_en[sel_index];
-            bank_write      = bank_write | req_write[sel_index];
-            bank_link_write = bank_link_write | req_link_write[sel_index];
-            bank_link       = bank_link | req_link[sel_index*EL_CELL_W+:EL_CELL_W];
+            bank_cell    = bank_cell | req_cell[sel_index*EL_CELL_W+:EL_CELL_W];
+            bank_word    = bank_word | req_word[sel_index];
+            bank_data_en = bank_data_en | req_data_en[sel_index];
+            bank_write   = bank_write | req_write[sel_index];
           end
         end
       end
@@ -103,36 +116,65 @@ module el_pbuf_banks (
           .wdata(bank_sel[EL_PBUF_REQ_PRS] ? prs_wdata : rsm_wdata),
           .rdata(bank_rdata[bank_index])
       );
-
-      // Link entries: every read, and writes that carry the next cell
-      el_ram_sp #(
-          .WIDTH(EL_CELL_W),
-          .DEPTH(EL_PBUF_LINK_DEPTH)
-      ) u_link (
-          .clk  (clk),
-          .en   ((|bank_sel) && (bank_link_write || !bank_write)),
-          .we   (bank_link_write),
-          .addr (bank_cell[EL_CELL_W-1:EL_PBUF_BANK_W]),
-          .wdata(bank_link),
-          .rdata(bank_rlink[bank_index])
-      );
     end
   endgenerate
 
   // ==========================================================================
   // Grants per requester
   // ==========================================================================
-  reg [EL_PBUF_REQS-1:0] grant_any;
+  reg [EL_PBUF_REQS-1:0] bank_any;
   integer grant_bank;
 
   always @(*) begin
-    grant_any = {EL_PBUF_REQS{1'b0}};
+    bank_any = {EL_PBUF_REQS{1'b0}};
     for (grant_bank = 0; grant_bank < EL_PBUF_BANKS; grant_bank = grant_bank + 1) begin
-      grant_any = grant_any | bank_grant[grant_bank*EL_PBUF_REQS+:EL_PBUF_REQS];
+      bank_any = bank_any | bank_grant[grant_bank*EL_PBUF_REQS+:EL_PBUF_REQS];
     end
   end
 
-  assign grant = grant_any;
+  // Link-only requests (the drop walker) need no bank
+  wire [EL_PBUF_REQS-1:0] grant_all = (bank_any & req_data_en) |
+      (link_sel & req_valid & ~req_data_en);
+
+  assign grant   = grant_all;
+  assign link_go = |(link_sel & grant_all);
+
+  // ==========================================================================
+  // Link table
+  // ==========================================================================
+  reg [EL_CELL_W-1:0] link_cell;
+  reg [EL_CELL_W-1:0] link_wdata;
+  reg link_we;
+  integer link_index;
+
+  always @(*) begin
+    link_cell  = {EL_CELL_W{1'b0}};
+    link_wdata = {EL_CELL_W{1'b0}};
+    link_we    = 1'b0;
+    for (link_index = 0; link_index < EL_PBUF_REQS; link_index = link_index + 1) begin
+      if (link_sel[link_index]) begin
+        link_cell  = link_cell | req_cell[link_index*EL_CELL_W+:EL_CELL_W];
+        link_wdata = link_wdata | req_link[link_index*EL_CELL_W+:EL_CELL_W];
+        link_we    = link_we | req_write[link_index];
+      end
+    end
+  end
+
+  // Next cell of every cell, read beside the word that needs it
+  el_ram_sp #(
+      .WIDTH(EL_CELL_W),
+      .DEPTH(EL_CELLS)
+  ) u_link (
+      .clk  (clk),
+      .en   (link_go),
+      .we   (link_we),
+      .addr (link_cell),
+      .wdata(link_wdata),
+      .rdata(link_rdata)
+  );
+
+  assign link_write      = link_go && link_we;
+  assign link_write_cell = link_cell;
 
   // ==========================================================================
   // Read return select
@@ -140,29 +182,21 @@ module el_pbuf_banks (
   reg [EL_PBUF_BANK_W-1:0] egress_bank_s1;
   reg [EL_PBUF_BANK_W-1:0] dfa_bank_s1;
   reg [EL_PBUF_BANK_W-1:0] rsm_bank_s1;
-  reg [EL_PBUF_BANK_W-1:0] walk_bank_s1;
 
   always @(posedge clk) begin
-    if (grant_any[EL_PBUF_REQ_EGRESS]) begin
+    if (grant_all[EL_PBUF_REQ_EGRESS]) begin
       egress_bank_s1 <= req_cell[EL_PBUF_REQ_EGRESS*EL_CELL_W+:EL_PBUF_BANK_W];
     end
-    if (grant_any[EL_PBUF_REQ_DFA]) begin
+    if (grant_all[EL_PBUF_REQ_DFA]) begin
       dfa_bank_s1 <= req_cell[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_PBUF_BANK_W];
     end
-    if (grant_any[EL_PBUF_REQ_RSM_RD]) begin
+    if (grant_all[EL_PBUF_REQ_RSM_RD]) begin
       rsm_bank_s1 <= req_cell[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_PBUF_BANK_W];
-    end
-    if (grant_any[EL_PBUF_REQ_WALK]) begin
-      walk_bank_s1 <= req_cell[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_PBUF_BANK_W];
     end
   end
 
   assign egress_rdata = bank_rdata[egress_bank_s1];
-  assign egress_rlink = bank_rlink[egress_bank_s1];
   assign dfa_rdata    = bank_rdata[dfa_bank_s1];
-  assign dfa_rlink    = bank_rlink[dfa_bank_s1];
   assign rsm_rdata    = bank_rdata[rsm_bank_s1];
-  assign rsm_rlink    = bank_rlink[rsm_bank_s1];
-  assign walk_rlink   = bank_rlink[walk_bank_s1];
 
 endmodule

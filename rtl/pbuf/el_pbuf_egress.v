@@ -16,9 +16,10 @@ module el_pbuf_egress (
     output wire                      req_valid,
     output wire [     EL_CELL_W-1:0] req_cell,
     output wire                      req_word,
+    output wire                      req_link_use,
     input  wire                      req_grant,
     input  wire [     EL_WORD_W-1:0] bank_rdata,
-    input  wire [     EL_CELL_W-1:0] bank_rlink,
+    input  wire [     EL_CELL_W-1:0] link_rdata,
     // returned cells
     output wire                      free_valid,
     input  wire                      free_ready,
@@ -71,6 +72,9 @@ module el_pbuf_egress (
   wire eg_cell_switch = !eg_odd && (eg_word_index != {EL_PBUF_WORD_IDX_W{1'b0}});
   wire eg_final = (eg_word_index == eg_word_final);
   wire eg_frees_cell = eg_odd || eg_final;
+  // Word 0 of a cell reads the link when a later cell follows
+  wire eg_link_need = !eg_odd &&
+      (eg_word_final[EL_PBUF_WORD_IDX_W-1:1] != eg_word_index[EL_PBUF_WORD_IDX_W-1:1]);
   wire eg_buf_in_ready;
   wire eg_credit = eg_buf_in_ready &&
       (({1'b0, eg_buf_count} + {{BUF_COUNT_W{1'b0}}, eg_valid_s1}) <
@@ -116,7 +120,7 @@ module el_pbuf_egress (
       // Next cell from the link read beside word 0
       if (eg_valid_s1 && eg_first_word_s1) begin
         eg_next_valid <= 1'b1;
-        eg_next       <= bank_rlink;
+        eg_next       <= link_rdata;
       end else if (eg_start || (eg_issue && eg_cell_switch)) begin
         eg_next_valid <= 1'b0;
       end
@@ -136,7 +140,7 @@ module el_pbuf_egress (
       eg_len_s1        <= {EL_LEN_W{1'b0}};
     end else begin
       eg_valid_s1      <= eg_issue;
-      eg_first_word_s1 <= eg_issue && !eg_odd && !eg_final;
+      eg_first_word_s1 <= eg_issue && eg_link_need;
       eg_bytes_s1      <= eg_word_bytes;
       eg_last_s1       <= eg_final;
       eg_port_s1       <= eg_port;
@@ -242,6 +246,7 @@ module el_pbuf_egress (
   assign req_valid = eg_issue_ok;
   assign req_cell = eg_issue_cell;
   assign req_word = eg_odd;
+  assign req_link_use = eg_link_need;
   assign m_axis_tvalid = eg_out_valid;
   assign m_axis_tdata = eg_out_data;
   assign m_axis_tkeep = eg_out_keep;

@@ -16,9 +16,12 @@ module el_pbuf_rdport (
     output wire                    req_valid,
     output wire [   EL_CELL_W-1:0] req_cell,
     output wire                    req_word,
+    output wire                    req_link_use,
     input  wire                    req_grant,
     input  wire [   EL_WORD_W-1:0] bank_rdata,
-    input  wire [   EL_CELL_W-1:0] bank_rlink,
+    input  wire [   EL_CELL_W-1:0] link_rdata,
+    input  wire                    link_write,
+    input  wire [   EL_CELL_W-1:0] link_write_cell,
     output wire                    rsp_valid,
     output wire [   EL_WORD_W-1:0] rsp_data,
     output wire [   EL_CELL_W-1:0] rsp_next,
@@ -48,6 +51,43 @@ module el_pbuf_rdport (
   );
 
   // ==========================================================================
+  // Next cell of the last cell read
+  // ==========================================================================
+  // Both words of a cell share one link read. A link write to the remembered
+  // cell means it was freed and taken again, so the copy is dropped.
+  reg                  rd_known;
+  reg  [EL_CELL_W-1:0] rd_known_cell;
+  reg  [EL_CELL_W-1:0] rd_known_next;
+  reg                  rd_link_s1;
+
+  wire [EL_CELL_W-1:0] rd_head_cell = rd_head[EL_PBUF_RQ_CELL_LSB+:EL_CELL_W];
+  wire                 rd_hit = rd_known && (rd_known_cell == rd_head_cell);
+  wire                 rd_link_grant = req_valid && req_grant && !rd_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_known   <= 1'b0;
+      rd_link_s1 <= 1'b0;
+    end else begin
+      rd_link_s1 <= rd_link_grant;
+      if (rd_link_grant) begin
+        rd_known <= 1'b1;
+      end else if (link_write && (link_write_cell == rd_known_cell)) begin
+        rd_known <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_link_grant) begin
+      rd_known_cell <= rd_head_cell;
+    end
+    if (rd_link_s1) begin
+      rd_known_next <= link_rdata;
+    end
+  end
+
+  // ==========================================================================
   // Response pipeline
   // ==========================================================================
   reg                    rd_valid_s1;
@@ -73,17 +113,18 @@ module el_pbuf_rdport (
     end
     if (rd_valid_s1) begin
       rd_rsp_data <= bank_rdata;
-      rd_rsp_next <= bank_rlink;
+      rd_rsp_next <= rd_link_s1 ? link_rdata : rd_known_next;
       rd_rsp_tag  <= rd_tag_s1;
     end
   end
 
-  assign req_cell  = rd_head[EL_PBUF_RQ_CELL_LSB+:EL_CELL_W];
-  assign req_word  = rd_head[EL_PBUF_RQ_WORD_LSB];
-  assign rsp_valid = rd_rsp_valid;
-  assign rsp_data  = rd_rsp_data;
-  assign rsp_next  = rd_rsp_next;
-  assign rsp_tag   = rd_rsp_tag;
-  assign busy      = req_valid || rd_valid_s1 || rd_rsp_valid || (rd_count != 0);
+  assign req_cell     = rd_head_cell;
+  assign req_word     = rd_head[EL_PBUF_RQ_WORD_LSB];
+  assign req_link_use = !rd_hit;
+  assign rsp_valid    = rd_rsp_valid;
+  assign rsp_data     = rd_rsp_data;
+  assign rsp_next     = rd_rsp_next;
+  assign rsp_tag      = rd_rsp_tag;
+  assign busy         = req_valid || rd_valid_s1 || rd_rsp_valid || (rd_count != 0);
 
 endmodule

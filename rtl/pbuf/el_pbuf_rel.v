@@ -16,6 +16,7 @@ module el_pbuf_rel (
     input  wire                    tcp_tracked,
     input  wire                    tcp_vd_valid,
     input  wire [EL_VERDICT_W-1:0] tcp_verdict,
+    input  wire                    tcp_end,
     // el_act verdicts
     input  wire                    act_valid,
     output wire                    act_ready,
@@ -87,15 +88,17 @@ module el_pbuf_rel (
       .WIDTH(EL_PBUF_OP_W),
       .DEPTH(EL_PBUF_IN_DEPTH)
   ) u_tcp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tcp_valid && rel_init_done),
-      .in_ready (tcp_in_ready),
-      .in_data  ({EL_PBUF_OP_ENQ, tcp_verdict, tcp_vd_valid, tcp_tracked, tcp_flow, tcp_pkt}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tcp_valid && rel_init_done),
+      .in_ready(tcp_in_ready),
+      .in_data({
+        EL_PBUF_OP_ENQ, tcp_end, tcp_verdict, tcp_vd_valid, tcp_tracked, tcp_flow, tcp_pkt
+      }),
       .out_valid(tcp_op_valid),
       .out_ready(tcp_pop),
-      .out_data (tcp_op),
-      .count    (tcp_count)
+      .out_data(tcp_op),
+      .count(tcp_count)
   );
 
   el_fifo #(
@@ -106,7 +109,7 @@ module el_pbuf_rel (
       .rst_n    (rst_n),
       .in_valid (act_valid && rel_init_done),
       .in_ready (act_in_ready),
-      .in_data  ({EL_PBUF_OP_ACT, act_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, act_pkt}),
+      .in_data  ({EL_PBUF_OP_ACT, 1'b0, act_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, act_pkt}),
       .out_valid(act_op_valid),
       .out_ready(act_pop),
       .out_data (act_op),
@@ -117,30 +120,34 @@ module el_pbuf_rel (
       .WIDTH(EL_PBUF_OP_W),
       .DEPTH(EL_PBUF_IN_DEPTH)
   ) u_prs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (prs_vd_valid && rel_init_done),
-      .in_ready (prs_in_ready),
-      .in_data  ({EL_PBUF_OP_DIRECT, prs_vd_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, prs_vd_pkt}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(prs_vd_valid && rel_init_done),
+      .in_ready(prs_in_ready),
+      .in_data({
+        EL_PBUF_OP_DIRECT, 1'b0, prs_vd_verdict, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, prs_vd_pkt
+      }),
       .out_valid(prs_op_valid),
       .out_ready(prs_pop),
-      .out_data (prs_op),
-      .count    (prs_count)
+      .out_data(prs_op),
+      .count(prs_count)
   );
 
   el_fifo #(
       .WIDTH(EL_PBUF_OP_W),
       .DEPTH(EL_PBUF_IN_DEPTH)
   ) u_rsm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsm_vd_valid && rel_init_done),
-      .in_ready (rsm_in_ready),
-      .in_data  ({EL_PBUF_OP_DIRECT, EL_VERDICT_FREE, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, rsm_vd_pkt}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rsm_vd_valid && rel_init_done),
+      .in_ready(rsm_in_ready),
+      .in_data({
+        EL_PBUF_OP_DIRECT, 1'b0, EL_VERDICT_FREE, 1'b1, 1'b0, {EL_FLOW_W{1'b0}}, rsm_vd_pkt
+      }),
       .out_valid(rsm_op_valid),
       .out_ready(rsm_pop),
-      .out_data (rsm_op),
-      .count    (rsm_count)
+      .out_data(rsm_op),
+      .count(rsm_count)
   );
 
   assign tcp_ready    = tcp_in_ready && rel_init_done;
@@ -213,17 +220,20 @@ module el_pbuf_rel (
   wire rel_blocked_s1 = rel_fq_s1[EL_PBUF_FQ_BLOCKED];
   wire rel_last_s1 = (rel_tail_s1 == rel_pkt_s1);
   wire rel_fwd_verdict_s1 = (rel_verdict_s1 == EL_VERDICT_FWD);
+  wire rel_end_s1 = rel_op_s1[EL_PBUF_OP_END];
 
   wire rel_fq_write_s1 = rel_enq_s1 || rel_head_s1;
   reg [EL_PBUF_FQ_W-1:0] rel_fq_wdata_s1;
 
+  // The frame that ends its flow takes the block and then lifts it, so the
+  // frames after the end are not dropped for the closed flow's block.
   always @(*) begin
     if (rel_head_s1) begin
       if (rel_last_s1) begin
         rel_fq_wdata_s1 = {EL_PBUF_FQ_W{1'b0}};
       end else begin
         rel_fq_wdata_s1 = {
-          1'b1, rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK), rel_tail_s1
+          1'b1, (rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK)) && !rel_end_s1, rel_tail_s1
         };
       end
     end else begin
@@ -370,6 +380,7 @@ module el_pbuf_rel (
   wire [EL_VERDICT_W-1:0] rel_verdict_s4 = rel_op_s4[EL_PBUF_OP_VD_LSB+:EL_VERDICT_W];
   wire rel_vdv_s4 = rel_op_s4[EL_PBUF_OP_VDV_LSB];
   wire rel_tracked_s4 = rel_op_s4[EL_PBUF_OP_TRK_LSB];
+  wire rel_end_s4 = rel_op_s4[EL_PBUF_OP_END];
 
   wire [    EL_PBUF_PT_W-1:0] rel_pt_s4 =
       (rel_pt_last_valid && (rel_pt_last_pkt == rel_pt_pkt_s4)) ? rel_pt_last_data : rel_pt_rdata;
@@ -378,6 +389,7 @@ module el_pbuf_rel (
   wire rel_pt_vdv_s4 = rel_pt_s4[EL_PBUF_PT_VDV];
   wire rel_pt_tracked_s4 = rel_pt_s4[EL_PBUF_PT_TRACKED];
   wire rel_pt_head_s4 = rel_pt_s4[EL_PBUF_PT_HEAD];
+  wire rel_pt_end_s4 = rel_pt_s4[EL_PBUF_PT_END];
 
   reg rel_pt_write_s4;
   reg [EL_PBUF_PT_W-1:0] rel_pt_wdata_s4;
@@ -388,16 +400,19 @@ module el_pbuf_rel (
 
   always @(*) begin
     rel_pt_write_s4 = 1'b0;
-    rel_pt_wdata_s4 = {1'b0, rel_tracked_s4, rel_vdv_s4, rel_verdict_s4, rel_flow_s4};
-    rel_fb_s4       = 1'b0;
-    rel_fb_op_s4    = {EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pkt_s4};
-    rel_out_s4      = 1'b0;
-    rel_out_rec_s4  = {1'b0, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
+    rel_pt_wdata_s4 = {rel_end_s4, 1'b0, rel_tracked_s4, rel_vdv_s4, rel_verdict_s4, rel_flow_s4};
+    rel_fb_s4 = 1'b0;
+    rel_fb_op_s4 = {
+      EL_PBUF_OP_HEAD, rel_end_s4, rel_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pkt_s4
+    };
+    rel_out_s4 = 1'b0;
+    rel_out_rec_s4 = {1'b0, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
     if (rel_valid_s4) begin
       case (rel_kind_s4)
         EL_PBUF_OP_ENQ: begin
           rel_pt_write_s4 = 1'b1;
           rel_pt_wdata_s4 = {
+            rel_end_s4,
             rel_is_head_s4 && rel_tracked_s4,
             rel_tracked_s4,
             rel_vdv_s4,
@@ -413,11 +428,11 @@ module el_pbuf_rel (
           end else if (rel_pt_head_s4) begin
             rel_fb_s4 = 1'b1;
             rel_fb_op_s4 = {
-              EL_PBUF_OP_HEAD, rel_verdict_s4, 1'b1, 1'b1, rel_pt_flow_s4, rel_pkt_s4
+              EL_PBUF_OP_HEAD, rel_pt_end_s4, rel_verdict_s4, 1'b1, 1'b1, rel_pt_flow_s4, rel_pkt_s4
             };
           end else begin
             rel_pt_write_s4 = 1'b1;
-            rel_pt_wdata_s4 = {1'b0, 1'b1, 1'b1, rel_verdict_s4, rel_pt_flow_s4};
+            rel_pt_wdata_s4 = {rel_pt_end_s4, 1'b0, 1'b1, 1'b1, rel_verdict_s4, rel_pt_flow_s4};
           end
         end
         EL_PBUF_OP_DIRECT: begin
@@ -428,10 +443,18 @@ module el_pbuf_rel (
           rel_out_rec_s4 = {rel_dropb_s4, rel_fwd_s4, 1'b1, rel_flow_s4, rel_pkt_s4};
           if (rel_succ_s4) begin
             rel_pt_write_s4 = 1'b1;
-            rel_pt_wdata_s4 = {1'b1, 1'b1, rel_pt_vdv_s4, rel_pt_verdict_s4, rel_pt_flow_s4};
+            rel_pt_wdata_s4 = {
+              rel_pt_end_s4, 1'b1, 1'b1, rel_pt_vdv_s4, rel_pt_verdict_s4, rel_pt_flow_s4
+            };
             rel_fb_s4 = rel_pt_vdv_s4;
             rel_fb_op_s4 = {
-              EL_PBUF_OP_HEAD, rel_pt_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pt_pkt_s4
+              EL_PBUF_OP_HEAD,
+              rel_pt_end_s4,
+              rel_pt_verdict_s4,
+              1'b1,
+              1'b1,
+              rel_flow_s4,
+              rel_pt_pkt_s4
             };
           end
         end

@@ -15,7 +15,7 @@ module el_pbuf_walk (
     output wire                 req_valid,
     output wire [EL_CELL_W-1:0] req_cell,
     input  wire                 req_grant,
-    input  wire [EL_CELL_W-1:0] bank_rlink,
+    input  wire [EL_CELL_W-1:0] link_rdata,
     output wire                 free_valid,
     input  wire                 free_ready,
     output wire [EL_CELL_W-1:0] free_cell,
@@ -62,7 +62,7 @@ module el_pbuf_walk (
           end
         end
         WALK_LINK: begin
-          walk_next  <= bank_rlink;
+          walk_next  <= link_rdata;
           walk_state <= WALK_FREE;
         end
         default: begin

@@ -38,6 +38,7 @@ module el_tcp (
     output wire                    pbuf_tracked,
     output wire                    pbuf_vd_valid,
     output wire [EL_VERDICT_W-1:0] pbuf_verdict,
+    output wire                    pbuf_end,
 
     // scan ranges
     output wire                disp_valid,
@@ -628,6 +629,7 @@ module el_tcp (
       .pbuf_tracked (pbuf_tracked),
       .pbuf_vd_valid(pbuf_vd_valid),
       .pbuf_verdict (pbuf_verdict),
+      .pbuf_end     (pbuf_end),
       .disp_valid   (disp_valid),
       .disp_ready   (disp_ready),
       .disp_rng     (disp_rng),

@@ -75,6 +75,7 @@ module el_tcp_out (
     output wire                    pbuf_tracked,
     output wire                    pbuf_vd_valid,
     output wire [EL_VERDICT_W-1:0] pbuf_verdict,
+    output wire                    pbuf_end,
 
     // scan ranges
     output wire                disp_valid,
@@ -101,7 +102,7 @@ module el_tcp_out (
   // ==========================================================================
   // Entry widths
   // ==========================================================================
-  localparam integer PBQ_W = EL_PKT_ID_W + EL_FLOW_W + 2 + EL_VERDICT_W;
+  localparam integer PBQ_W = EL_PKT_ID_W + EL_FLOW_W + 3 + EL_VERDICT_W;
   localparam integer DSQ_W = 2 + 2 * EL_RNG_W;
   localparam integer RSQ_W = 2 + EL_RSOP_W + EL_PKT_W + EL_FLOW_W + EL_SLOT_W + 32;
   localparam integer FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 * EL_FCOP_W;
@@ -232,7 +233,8 @@ module el_tcp_out (
   wire fcq_push_record = push && need_fc;
   assign unpark_ready = fcq_in_ready && !fcq_push_record;
 
-  // packet buffer
+  // packet buffer, with the frame that ends its flow marked
+  wire pb_end = ev_valid && (ev_type == EL_EVT_FLOW_END);
   wire [PBQ_W-1:0] pbq_out;
   wire pbq_out_valid;
   wire [CNT_W-1:0] pbq_count;
@@ -244,7 +246,7 @@ module el_tcp_out (
       .rst_n    (rst_n),
       .in_valid (push && pb_valid),
       .in_ready (pbq_in_ready),
-      .in_data  ({pkt_id, rec_flow, pb_tracked, pb_vd_valid, pb_verdict}),
+      .in_data  ({pkt_id, rec_flow, pb_end, pb_tracked, pb_vd_valid, pb_verdict}),
       .out_valid(pbq_out_valid),
       .out_ready(pbuf_ready),
       .out_data (pbq_out),
@@ -256,6 +258,7 @@ module el_tcp_out (
   assign pbuf_tracked  = pbq_out[EL_VERDICT_W+1];
   assign pbuf_vd_valid = pbq_out[EL_VERDICT_W];
   assign pbuf_verdict  = pbq_out[EL_VERDICT_W-1:0];
+  assign pbuf_end      = pbq_out[EL_VERDICT_W+2];
 
   // scan ranges, two per entry
   wire [DSQ_W-1:0] dsq_out;

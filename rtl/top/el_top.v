@@ -220,6 +220,7 @@ module el_top #(
   wire                                    tcp_pbuf_tracked;
   wire                                    tcp_pbuf_vd_valid;
   wire [                EL_VERDICT_W-1:0] tcp_pbuf_verdict;
+  wire                                    tcp_pbuf_end;
   wire                                    tcp_disp_valid;
   wire                                    tcp_disp_ready;
   wire [                    EL_RNG_W-1:0] tcp_disp_rng;
@@ -668,6 +669,7 @@ module el_top #(
       .pbuf_tracked       (tcp_pbuf_tracked),
       .pbuf_vd_valid      (tcp_pbuf_vd_valid),
       .pbuf_verdict       (tcp_pbuf_verdict),
+      .pbuf_end           (tcp_pbuf_end),
       .disp_valid         (tcp_disp_valid),
       .disp_ready         (tcp_disp_ready),
       .disp_rng           (tcp_disp_rng),
@@ -801,6 +803,7 @@ module el_top #(
       .tcp_tracked   (tcp_pbuf_tracked),
       .tcp_vd_valid  (tcp_pbuf_vd_valid),
       .tcp_verdict   (tcp_pbuf_verdict),
+      .tcp_end       (tcp_pbuf_end),
       .act_valid     (act_pbuf_valid),
       .act_ready     (act_pbuf_ready),
       .act_pkt       (act_pbuf_pkt),

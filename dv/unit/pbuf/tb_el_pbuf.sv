@@ -59,6 +59,7 @@ module tb_el_pbuf;
     bit tracked;
     int slot;
     bit vd_now;
+    bit ends;
     logic [1:0] verdict;
     bit read_first;
     bit vd_sent;
@@ -125,6 +126,7 @@ module tb_el_pbuf;
   logic                      tcp_tracked;
   logic                      tcp_vd_valid;
   logic [  EL_VERDICT_W-1:0] tcp_verdict;
+  logic                      tcp_end;
   logic                      act_valid;
   logic                      act_ready;
   logic [   EL_PKT_ID_W-1:0] act_pkt;
@@ -184,6 +186,7 @@ module tb_el_pbuf;
       .tcp_tracked   (tcp_tracked),
       .tcp_vd_valid  (tcp_vd_valid),
       .tcp_verdict   (tcp_verdict),
+      .tcp_end       (tcp_end),
       .act_valid     (act_valid),
       .act_ready     (act_ready),
       .act_pkt       (act_pkt),
@@ -267,6 +270,8 @@ module tb_el_pbuf;
   int tracked_count;
   int block_verdicts;
   int blocked_with_fwd;
+  int end_lifts;
+  int forgets;
   int stall_cycles;
   int min_avail;
   int max_read_latency;
@@ -322,7 +327,7 @@ module tb_el_pbuf;
       frame.fate    = FATE_PRS;
       frame.verdict = ($urandom_range(0, 99) < 70) ? EL_VERDICT_FWD : EL_VERDICT_DROP;
       prs_vd_pool.push_back(frame);
-    end else if (mode != 1 && pick < 22) begin
+    end else if (mode != 1 && pick < ((mode == 3) ? 13 : 22)) begin
       frame.fate = FATE_HELD;
       frame.verdict = EL_VERDICT_FREE;
       read_jobs[1].push_back(frame);
@@ -333,6 +338,7 @@ module tb_el_pbuf;
       frame.verdict = frame.vd_now ?
           (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) : draw_verdict(1'b1);
       frame.read_first = !frame.vd_now && ($urandom_range(0, 99) < 40);
+      frame.ends = ($urandom_range(0, 99) < 5);
       tcp_queue.push_back(frame);
     end
   endfunction
@@ -534,6 +540,7 @@ module tb_el_pbuf;
           tcp_tracked  <= tcp_frame.tracked;
           tcp_vd_valid <= tcp_frame.vd_now;
           tcp_verdict  <= tcp_frame.vd_now ? tcp_frame.verdict : 2'($urandom);
+          tcp_end      <= tcp_frame.tracked && tcp_frame.ends;
         end
       end
 
@@ -729,6 +736,11 @@ module tb_el_pbuf;
           blocked_with_fwd++;
         end
         if (frame.verdict == EL_VERDICT_BLOCK) blocked[slot] = 1'b1;
+        // The frame that ends its flow lifts the block for the frames after it
+        if (frame.ends) begin
+          if (blocked[slot] && model_queue[slot].size() != 0) end_lifts++;
+          blocked[slot] = 1'b0;
+        end
         if (model_queue[slot].size() == 0) begin
           blocked[slot] = 1'b0;
           paused[slot]  = 1'b0;
@@ -814,6 +826,9 @@ module tb_el_pbuf;
         counted_tx_bytes += longint'(cnt_bytes);
       end
       if (cnt_inc[1]) counted_drop_blocked++;
+      if (u_dut.link_write && u_dut.u_rsm_rd.rd_known &&
+          u_dut.link_write_cell == u_dut.u_rsm_rd.rd_known_cell)
+        forgets++;
       if (prs_valid && !prs_ready && u_dut.pbuf_avail < EL_PBUF_ADMIT_PRS) stall_cycles++;
       if (int'(u_dut.u_free.free_count) < min_avail) min_avail = int'(u_dut.u_free.free_count);
     end
@@ -876,6 +891,8 @@ module tb_el_pbuf;
     tracked_count         = 0;
     block_verdicts        = 0;
     blocked_with_fwd      = 0;
+    end_lifts             = 0;
+    forgets               = 0;
     stall_cycles          = 0;
     min_avail             = EL_CELLS;
     reads_done            = 0;
@@ -952,12 +969,15 @@ module tb_el_pbuf;
       fail($sformatf("free cells %0d at the end", u_dut.u_free.free_count));
     if (mode == 1 && stall_cycles == 0) fail("ingress was never held back by a full buffer");
     if (mode == 2 && blocked_with_fwd == 0) fail("no forward verdict was dropped by a block");
+    if (mode == 2 && end_lifts == 0) fail("no flow end lifted a block ahead of queued frames");
+    if (mode == 3 && forgets == 0) fail("no remembered next cell was rewritten");
     if (ready_percent == 100 && egress_gaps != 0)
       fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
-        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d full-buffer stall cycles, min free %0d, %0d frames read, max read latency %0d, %0d cycles",
-        mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, stall_cycles,
-        min_avail, reads_done, max_read_latency, cycle);
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d blocks lifted by a flow end, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, max read latency %0d, %0d cycles",
+        mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, end_lifts,
+        stall_cycles,
+        min_avail, reads_done, forgets, max_read_latency, cycle);
     $finish;
   end
 

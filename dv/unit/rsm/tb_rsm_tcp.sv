@@ -72,6 +72,7 @@ module tb_rsm_tcp;
   logic                     pbuf_tracked;
   logic                     pbuf_vd_valid;
   logic [ EL_VERDICT_W-1:0] pbuf_verdict;
+  logic                     pbuf_end;
   logic                     disp_valid;
   logic                     disp_ready = 1'b0;
   logic [     EL_RNG_W-1:0] disp_rng;
@@ -116,6 +117,7 @@ module tb_rsm_tcp;
       .pbuf_tracked       (pbuf_tracked),
       .pbuf_vd_valid      (pbuf_vd_valid),
       .pbuf_verdict       (pbuf_verdict),
+      .pbuf_end           (pbuf_end),
       .disp_valid         (disp_valid),
       .disp_ready         (disp_ready),
       .disp_rng           (disp_rng),

@@ -67,6 +67,7 @@ module tb_el_tcp;
   logic                     pbuf_tracked;
   logic                     pbuf_vd_valid;
   logic [ EL_VERDICT_W-1:0] pbuf_verdict;
+  logic                     pbuf_end;
   logic                     disp_valid;
   logic                     disp_ready;
   logic [     EL_RNG_W-1:0] disp_rng;
