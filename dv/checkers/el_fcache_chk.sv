@@ -373,7 +373,7 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .ftbl_age_valid   (ftbl_age_valid),
     .ftbl_age_ready   (ftbl_age_ready),
     .l3_valid         (u_pipe.l3_valid),
-    .l3_kind          (u_pipe.l3_kind),
+    .l3_kind          (u_pipe.u_credit.l3_kind),
     .tag_write        (u_pipe.w_tag_we),
     .tag_word         (u_pipe.w_tag),
     .own_write        (u_pipe.l3_valid && u_pipe.w_own_we),

@@ -36,16 +36,30 @@ module el_fcache_decide (
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
     input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    input wire [            EL_FC_VICTIMS*2-1:0] vview_state,
-    input wire [      EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
     input wire [    EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
-    input wire [     EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
-    input wire [              EL_FC_VICTIMS-1:0] vview_lent,
-    input wire [                EL_FC_NODES-1:0] node_free_view,
     input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
     input wire [                EL_FC_NODES-1:0] node_create_view,
     input wire [             EL_FC_DELETE_W-1:0] delete_view,
-    input wire [               EL_FC_MISSES-1:0] miss_lent_view,
+
+    // search results
+    input wire [    EL_FC_WAYS-1:0] hit_vector,
+    input wire                      way_collision,
+    input wire [   EL_FC_WAY_W-1:0] hit_way,
+    input wire [   EL_FC_WAY_W-1:0] free_way,
+    input wire                      free_way_found,
+    input wire [   EL_FC_WAY_W-1:0] evict_way,
+    input wire                      evict_found,
+    input wire [  EL_FC_MISSES-1:0] miss_match,
+    input wire [  EL_FC_MISS_W-1:0] miss_match_index,
+    input wire [  EL_FC_MISS_W-1:0] free_miss,
+    input wire [ EL_FC_OWNER_W-1:0] free_park,
+    input wire                      owner_fp_hit,
+    input wire [ EL_FC_VICTIMS-1:0] victim_match,
+    input wire [EL_FC_VICTIM_W-1:0] victim_match_index,
+    input wire [EL_FC_VICTIM_W-1:0] free_victim,
+    input wire                      free_victim_found,
+    input wire                      victim_slot_hit,
+    input wire [  EL_FC_NODE_W-1:0] free_node,
 
     // decided writes
     output reg                      d_tag_we,
@@ -162,9 +176,6 @@ module el_fcache_decide (
   reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
   wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
 
-  reg [EL_FC_WAYS-1:0] way_fp_match;
-  reg [EL_FC_WAYS-1:0] way_key_match;
-  reg [EL_FC_WAYS-1:0] way_candidate;
   integer way_index;
   reg [EL_FCT_W-1:0] way_word;
   always @* begin
@@ -179,81 +190,12 @@ module el_fcache_decide (
       t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
       t_slot[way_index] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
       t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
-      way_fp_match[way_index] = t_valid[way_index] && !t_deleting[way_index] &&
-          (t_fp[way_index] == l2_fp_hi);
-      way_key_match[way_index] = key_way[way_index] == l2_key;
-      way_candidate[way_index] = t_valid[way_index] && !t_parked[way_index] &&
-          !t_closing[way_index] && !t_deleting[way_index] && !t_attached[way_index] &&
-          (t_pins[way_index] == {EL_FC_PINS_W{1'b0}});
     end
   end
 
   // ==========================================================================
   // L2 decision: matches and free entries
   // ==========================================================================
-  wire    [ EL_FC_WAYS-1:0] hit_vector = way_fp_match & way_key_match;
-  wire                      way_collision = |(way_fp_match & ~way_key_match);
-
-  reg     [EL_FC_WAY_W-1:0] hit_way;
-  reg     [EL_FC_WAY_W-1:0] free_way;
-  reg                       free_way_found;
-  reg     [EL_FC_WAY_W-1:0] evict_way;
-  reg                       evict_found;
-  reg     [            1:0] evict_rank;
-  integer                   scan_way;
-  always @* begin
-    hit_way        = {EL_FC_WAY_W{1'b0}};
-    free_way       = {EL_FC_WAY_W{1'b0}};
-    free_way_found = 1'b0;
-    evict_way      = {EL_FC_WAY_W{1'b0}};
-    evict_found    = 1'b0;
-    evict_rank     = 2'd0;
-    for (scan_way = EL_FC_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
-      if (hit_vector[scan_way]) hit_way = scan_way[EL_FC_WAY_W-1:0];
-      if (!t_valid[scan_way]) begin
-        free_way       = scan_way[EL_FC_WAY_W-1:0];
-        free_way_found = 1'b1;
-      end
-    end
-    for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
-      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank))) begin
-        evict_way   = scan_way[EL_FC_WAY_W-1:0];
-        evict_found = 1'b1;
-        evict_rank  = t_ranks[scan_way*2+:2];
-      end
-    end
-  end
-
-  // miss entries holding the fingerprint
-  reg     [ EL_FC_MISSES-1:0] miss_match;
-  reg     [ EL_FC_MISS_W-1:0] miss_match_index;
-  reg     [ EL_FC_MISS_W-1:0] free_miss;
-  reg     [EL_FC_OWNER_W-1:0] free_park;
-  reg                         owner_fp_hit;
-  integer                     scan_owner;
-  reg     [     EL_FCM_W-1:0] scan_state;
-  always @* begin
-    miss_match_index = {EL_FC_MISS_W{1'b0}};
-    free_miss        = {EL_FC_MISS_W{1'b0}};
-    free_park        = EL_FC_MISSES[EL_FC_OWNER_W-1:0];
-    owner_fp_hit     = 1'b0;
-    for (scan_owner = EL_FC_OWNERS - 1; scan_owner >= 0; scan_owner = scan_owner - 1) begin
-      scan_state = view_state[scan_owner*EL_FCM_W+:EL_FCM_W];
-      if ((scan_state != EL_FCM_FREE) && (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp))
-        owner_fp_hit = 1'b1;
-      if (scan_owner < EL_FC_MISSES) begin
-        miss_match[scan_owner] = ((scan_state == EL_FCM_WAIT) || (scan_state == EL_FCM_HELD) ||
-                                  (scan_state == EL_FCM_NOFLOW)) &&
-            (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp);
-        if (miss_match[scan_owner]) miss_match_index = scan_owner[EL_FC_MISS_W-1:0];
-        if ((scan_state == EL_FCM_FREE) && !miss_lent_view[scan_owner])
-          free_miss = scan_owner[EL_FC_MISS_W-1:0];
-      end else if (scan_state == EL_FCM_FREE) begin
-        free_park = scan_owner[EL_FC_OWNER_W-1:0];
-      end
-    end
-  end
-
   // the buckets of the word are not compared
   function automatic [EL_KEY_W-1:0] mkey_key(input [EL_FC_MISS_W-1:0] index);
     /* verilator lint_off UNUSEDSIGNAL */
@@ -266,43 +208,6 @@ module el_fcache_decide (
   endfunction
 
   wire miss_key_equal = mkey_known(miss_match_index) && (mkey_key(miss_match_index) == l2_key);
-
-  // victim buffer
-  reg [EL_FC_VICTIMS-1:0] victim_match;
-  reg [EL_FC_VICTIM_W-1:0] victim_match_index;
-  reg [EL_FC_VICTIM_W-1:0] free_victim;
-  reg free_victim_found;
-  reg victim_slot_hit;
-  integer scan_victim;
-  always @* begin
-    victim_match_index = {EL_FC_VICTIM_W{1'b0}};
-    free_victim        = {EL_FC_VICTIM_W{1'b0}};
-    free_victim_found  = 1'b0;
-    victim_slot_hit    = 1'b0;
-    for (scan_victim = EL_FC_VICTIMS - 1; scan_victim >= 0; scan_victim = scan_victim - 1) begin
-      victim_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
-          (vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp) &&
-          (vview_key[scan_victim*EL_KEY_W+:EL_KEY_W] == l2_key);
-      if (victim_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
-      if ((vview_state[scan_victim*2+:2] == EL_FCV_FREE) && !vview_lent[scan_victim]) begin
-        free_victim       = scan_victim[EL_FC_VICTIM_W-1:0];
-        free_victim_found = 1'b1;
-      end
-      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) &&
-          (vview_slot[scan_victim*EL_SLOT_W+:EL_SLOT_W] == l2_slot))
-        victim_slot_hit = 1'b1;
-    end
-  end
-
-  // wait-list node
-  reg [EL_FC_NODE_W-1:0] free_node;
-  integer scan_node;
-  always @* begin
-    free_node = {EL_FC_NODE_W{1'b0}};
-    for (scan_node = EL_FC_NODES - 1; scan_node >= 0; scan_node = scan_node - 1) begin
-      if (node_free_view[scan_node]) free_node = scan_node[EL_FC_NODE_W-1:0];
-    end
-  end
 
   // ==========================================================================
   // L2 decision: records
@@ -324,6 +229,12 @@ module el_fcache_decide (
       make_cmd[EL_FCQ_SLOT_LSB+:EL_SLOT_W] = slot;
       make_cmd[EL_FCQ_FP_LSB+:EL_FC_FP_HI_W] = fp_hi;
     end
+  endfunction
+
+  function automatic [EL_FCQ_W-1:0] deliver_cmd(input [EL_FLOW_W-1:0] flow,
+                                                input [EL_LKS_W-1:0] status,
+                                                input [EL_PKT_W-1:0] pkt);
+    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, pkt, 1'b0, 2'd0, 1'b0, 5'd0, 25'd0, 39'd0);
   endfunction
 
   function automatic [EL_FCF_W-1:0] make_req(input [EL_FTQ_KIND_W-1:0] kind,
@@ -490,25 +401,13 @@ module el_fcache_decide (
             n_pins[hit_way] = t_pins[hit_way] + 1'b1;
             n_ranks = rank_touch(t_ranks, hit_way);
             d_cmd = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
-                                  5'd0, 25'd0, 39'd0);
+            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
           end
         end else if (way_collision || ((|miss_match) && !miss_key_equal)) begin
           // fingerprint on chip with another key: refused like a table collision
           d_cnt[1] = 1'b1;
           d_cmd = 1'b1;
-          d_cmd_data = make_cmd(
-            EL_FCC_DELIVER,
-            {EL_FLOW_W{1'b0}},
-            EL_LKS_FULL,
-            l2_pkt,
-            1'b0,
-            2'd0,
-            1'b0,
-            5'd0,
-            25'd0,
-            39'd0
-          );
+          d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, EL_LKS_FULL, l2_pkt);
         end else if (|miss_match) begin
           d_cnt[1] = 1'b1;
           list_push();
@@ -569,8 +468,7 @@ module el_fcache_decide (
           d_tag_we = 1'b1;
           n_pins[l2_way] = t_pins[l2_way] + 1'b1;
           d_cmd = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
-                                5'd0, 25'd0, 39'd0);
+          d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
         end
       end
 
@@ -585,8 +483,7 @@ module el_fcache_decide (
             d_tag_we = 1'b1;
             n_pins[l2_way] = t_pins[l2_way] + 1'b1;
             d_cmd = 1'b1;
-            d_cmd_data = make_cmd(EL_FCC_DELIVER, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0,
-                                  5'd0, 25'd0, 39'd0);
+            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
           end
         end
       end
@@ -688,31 +585,9 @@ module el_fcache_decide (
             d_tag_we        = 1'b1;
             n_pins[tgt_way] = t_pins[tgt_way] + 1'b1;
             if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
-            d_cmd_data = make_cmd(
-              EL_FCC_DELIVER,
-              l2_handle,
-              tgt_new ? EL_LKS_NEW : EL_LKS_HIT,
-              l2_pkt,
-              1'b0,
-              2'd0,
-              1'b0,
-              5'd0,
-              25'd0,
-              39'd0
-            );
+            d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT, l2_pkt);
           end else begin
-            d_cmd_data = make_cmd(
-              EL_FCC_DELIVER,
-              {EL_FLOW_W{1'b0}},
-              tgt_status,
-              l2_pkt,
-              1'b0,
-              2'd0,
-              1'b0,
-              5'd0,
-              25'd0,
-              39'd0
-            );
+            d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, tgt_status, l2_pkt);
             // Only the record whose lookup was refused takes the refusal; the
             // next record repeats the lookup with its own create flag.
             if (tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) begin

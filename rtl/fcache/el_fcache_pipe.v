@@ -57,21 +57,6 @@ module el_fcache_pipe (
 
 
   // ==========================================================================
-  // Tag invalidation after reset
-  // ==========================================================================
-  reg [EL_CACHE_SET_W:0] init_count;
-  assign init_busy = !init_count[EL_CACHE_SET_W];
-  wire [EL_FC_SET_W-1:0] init_word = {8'b11_10_01_00, {(EL_FC_WAYS * EL_FCT_W) {1'b0}}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_count <= {(EL_CACHE_SET_W + 1) {1'b0}};
-    end else if (init_busy) begin
-      init_count <= init_count + 1'b1;
-    end
-  end
-
-  // ==========================================================================
   // Stage registers
   // ==========================================================================
   reg                       l2_valid;
@@ -87,10 +72,7 @@ module el_fcache_pipe (
   wire [      EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
   wire [ EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [     EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
-  wire [      EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [ EL_FC_OWNER_W-1:0] l3_owner = l3_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
   wire [      EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -207,83 +189,28 @@ module el_fcache_pipe (
   wire                      d_del_dec;
 
   // ==========================================================================
-  // Tag and key RAMs: read in L1, write in L3
+  // Tag and key RAMs with their L2 views
   // ==========================================================================
-  wire [   EL_FC_SET_W-1:0] tag_rdata;
+  wire [        EL_FC_SET_W-1:0] tag_view;
+  wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view_flat;
 
-  el_ram_1r1w #(
-      .WIDTH(EL_FC_SET_W),
-      .DEPTH(EL_FC_SETS)
-  ) u_tag (
-      .clk  (clk),
-      .re   (l1_valid),
-      .raddr(l1_set),
-      .rdata(tag_rdata),
-      .we   (init_busy || (l3_valid && w_tag_we)),
-      .waddr(init_busy ? init_count[EL_CACHE_SET_W-1:0] : l3_set),
-      .wdata(init_busy ? init_word : w_tag)
+  el_fcache_tags u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_busy(init_busy),
+      .l1_valid (l1_valid),
+      .l1_set   (l1_set),
+      .l2_set   (l2_set),
+      .l3_valid (l3_valid),
+      .l3_set   (l3_set),
+      .w_tag_we (w_tag_we),
+      .w_tag    (w_tag),
+      .w_key_we (w_key_we),
+      .w_key_way(w_key_way),
+      .w_key    (w_key),
+      .tag_view (tag_view),
+      .key_view (key_view_flat)
   );
-
-  wire [EL_FC_WAYS*EL_KEY_W-1:0] key_rdata;
-  genvar key_index;
-  generate
-    for (key_index = 0; key_index < EL_FC_WAYS; key_index = key_index + 1) begin : g_key
-      el_ram_1r1w #(
-          .WIDTH(EL_KEY_W),
-          .DEPTH(EL_FC_SETS)
-      ) u_key (
-          .clk  (clk),
-          .re   (l1_valid),
-          .raddr(l1_set),
-          .rdata(key_rdata[key_index*EL_KEY_W+:EL_KEY_W]),
-          .we   (l3_valid && w_key_we && (w_key_way == key_index)),
-          .waddr(l3_set),
-          .wdata(w_key)
-      );
-    end
-  endgenerate
-
-  // L3 writes made while the operation was in L1
-  reg                   fwd_tag_valid;
-  reg [EL_FC_SET_W-1:0] fwd_tag;
-  reg                   fwd_key_valid;
-  reg [EL_FC_WAY_W-1:0] fwd_key_way;
-  reg [   EL_KEY_W-1:0] fwd_key;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_tag_valid <= 1'b0;
-      fwd_key_valid <= 1'b0;
-    end else begin
-      fwd_tag_valid <= l3_valid && w_tag_we && (l3_set == l1_set);
-      fwd_key_valid <= l3_valid && w_key_we && (l3_set == l1_set);
-    end
-  end
-
-  always @(posedge clk) begin
-    fwd_tag     <= w_tag;
-    fwd_key_way <= w_key_way;
-    fwd_key     <= w_key;
-  end
-
-  // Forwarded views in L2
-  wire l3_tag_same = l3_valid && w_tag_we && (l3_set == l2_set);
-  wire [EL_FC_SET_W-1:0] tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
-
-  reg [EL_KEY_W-1:0] key_view[0:EL_FC_WAYS-1];
-  wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view_flat = {
-    key_view[3], key_view[2], key_view[1], key_view[0]
-  };
-  integer view_index;
-  always @* begin
-    for (view_index = 0; view_index < EL_FC_WAYS; view_index = view_index + 1) begin
-      if (l3_valid && w_key_we && (l3_set == l2_set) && ({30'd0, w_key_way} == view_index))
-        key_view[view_index] = w_key;
-      else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index))
-        key_view[view_index] = fwd_key;
-      else key_view[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
-    end
-  end
 
   // ==========================================================================
   // Owner, victim and node storage with its L2 views
@@ -491,6 +418,63 @@ module el_fcache_pipe (
   wire [EL_PKT_W-1:0] replay_record = pool_fwd_valid ? pool_fwd : pool_rdata;
 
   // ==========================================================================
+  // L2 search of ways, owners, victims and nodes
+  // ==========================================================================
+  wire [   EL_FC_WAYS-1:0] hit_vector;
+  wire                     way_collision;
+  wire [  EL_FC_WAY_W-1:0] hit_way;
+  wire [  EL_FC_WAY_W-1:0] free_way;
+  wire                     free_way_found;
+  wire [  EL_FC_WAY_W-1:0] evict_way;
+  wire                     evict_found;
+  wire [ EL_FC_MISSES-1:0] miss_match;
+  wire [ EL_FC_MISS_W-1:0] miss_match_index;
+  wire [ EL_FC_MISS_W-1:0] free_miss;
+  wire [EL_FC_OWNER_W-1:0] free_park;
+  wire                     owner_fp_hit;
+  wire [EL_FC_VICTIMS-1:0] victim_match;
+  wire [EL_FC_VICTIM_W-1:0] victim_match_index;
+  wire [EL_FC_VICTIM_W-1:0] free_victim;
+  wire                     free_victim_found;
+  wire                     victim_slot_hit;
+  wire [ EL_FC_NODE_W-1:0] free_node;
+
+  el_fcache_search u_search (
+      .tag_view          (tag_view),
+      .key_view          (key_view_flat),
+      .l2_key            (l2_op[EL_FCP_KEY_LSB+:EL_KEY_W]),
+      .l2_fp             (l2_op[EL_FCP_FP_LSB+:EL_FP_W]),
+      .l2_slot           (l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W]),
+      .view_state        (view_state),
+      .view_fp           (view_fp),
+      .miss_lent_view    (miss_lent_view),
+      .vview_state       (vview_state),
+      .vview_fp          (vview_fp),
+      .vview_slot        (vview_slot),
+      .vview_key         (vview_key),
+      .vview_lent        (vview_lent),
+      .node_free_view    (node_free_view),
+      .hit_vector        (hit_vector),
+      .way_collision     (way_collision),
+      .hit_way           (hit_way),
+      .free_way          (free_way),
+      .free_way_found    (free_way_found),
+      .evict_way         (evict_way),
+      .evict_found       (evict_found),
+      .miss_match        (miss_match),
+      .miss_match_index  (miss_match_index),
+      .free_miss         (free_miss),
+      .free_park         (free_park),
+      .owner_fp_hit      (owner_fp_hit),
+      .victim_match      (victim_match),
+      .victim_match_index(victim_match_index),
+      .free_victim       (free_victim),
+      .free_victim_found (free_victim_found),
+      .victim_slot_hit   (victim_slot_hit),
+      .free_node         (free_node)
+  );
+
+  // ==========================================================================
   // L2 decision
   // ==========================================================================
   el_fcache_decide u_decide (
@@ -518,16 +502,28 @@ module el_fcache_pipe (
       .view_head      (view_head),
       .view_tail      (view_tail),
       .view_count     (view_count),
-      .vview_state    (vview_state),
-      .vview_fp       (vview_fp),
       .vview_slot     (vview_slot),
-      .vview_key      (vview_key),
-      .vview_lent     (vview_lent),
-      .node_free_view (node_free_view),
       .next_view      (next_view),
       .node_create_view(node_create_view),
       .delete_view    (delete_view),
-      .miss_lent_view (miss_lent_view),
+      .hit_vector      (hit_vector),
+      .way_collision   (way_collision),
+      .hit_way         (hit_way),
+      .free_way        (free_way),
+      .free_way_found  (free_way_found),
+      .evict_way       (evict_way),
+      .evict_found     (evict_found),
+      .miss_match      (miss_match),
+      .miss_match_index(miss_match_index),
+      .free_miss       (free_miss),
+      .free_park       (free_park),
+      .owner_fp_hit    (owner_fp_hit),
+      .victim_match    (victim_match),
+      .victim_match_index(victim_match_index),
+      .free_victim     (free_victim),
+      .free_victim_found(free_victim_found),
+      .victim_slot_hit (victim_slot_hit),
+      .free_node       (free_node),
       .d_tag_we       (d_tag_we),
       .d_tag          (d_tag),
       .d_key_we       (d_key_we),
@@ -655,71 +651,34 @@ module el_fcache_pipe (
   // ==========================================================================
   // Issue support
   // ==========================================================================
-  wire l1_lookup = l1_valid && (l1_kind == EL_FCO_LOOKUP);
-  wire l2_lookup = l2_valid && (l2_kind == EL_FCO_LOOKUP);
-  wire l3_lookup = l3_valid && (l3_kind == EL_FCO_LOOKUP);
-  wire l1_pusher = l1_valid && ((l1_kind == EL_FCO_LOOKUP) || (l1_kind == EL_FCO_TIMER));
-  wire l2_pusher = l2_valid && ((l2_kind == EL_FCO_LOOKUP) || (l2_kind == EL_FCO_TIMER));
-  wire l3_pusher = l3_valid && ((l3_kind == EL_FCO_LOOKUP) || (l3_kind == EL_FCO_TIMER));
-  wire l1_park = l1_valid && (l1_kind == EL_FCO_PORT) &&
-      (l1_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
-  wire l2_park = l2_valid && (l2_kind == EL_FCO_PORT) && (l2_portop == EL_FCOP_PARK);
-  wire l3_park = l3_valid && (l3_kind == EL_FCO_PORT) &&
-      (l3_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
-
-  wire [2:0] lookups_in_flight = {2'd0, l1_lookup} + {2'd0, l2_lookup} + {2'd0, l3_lookup};
-  wire [2:0] pushers_in_flight = {2'd0, l1_pusher} + {2'd0, l2_pusher} + {2'd0, l3_pusher};
-  wire [2:0] parks_in_flight = {2'd0, l1_park} + {2'd0, l2_park} + {2'd0, l3_park};
-
-  // one lookup beyond those in flight must still find a free entry and node
-  assign lookup_room = free_misses > {3'd0, lookups_in_flight};
-  assign node_room   = free_nodes > {5'd0, pushers_in_flight};
-  assign park_room   = free_parks > parks_in_flight;
-
-  // one replay or retry per owner in flight
-  wire [EL_FC_OWNERS-1:0] owner_in_flight;
-  genvar flight_index;
-  generate
-    for (
-        flight_index = 0; flight_index < EL_FC_OWNERS; flight_index = flight_index + 1
-    ) begin : g_flight
-      assign owner_in_flight[flight_index] =
-          (l1_valid && ((l1_kind == EL_FCO_REPLAY) || (l1_kind == EL_FCO_RETRY)) &&
-           (l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] == flight_index)) ||
-          (l2_valid && ((l2_kind == EL_FCO_REPLAY) || (l2_kind == EL_FCO_RETRY)) &&
-           (l2_owner == flight_index)) ||
-          (l3_valid && ((l3_kind == EL_FCO_REPLAY) || (l3_kind == EL_FCO_RETRY)) &&
-           (l3_owner == flight_index));
-    end
-  endgenerate
-
-  wire [EL_FC_OWNERS-1:0] replay_ready = own_replay & ~owner_in_flight;
-  wire [EL_FC_OWNERS-1:0] retry_ready = own_held_due & ~owner_in_flight;
-
-  reg [EL_FC_OWNER_W-1:0] replay_pick;
-  reg [EL_FC_OWNER_W-1:0] retry_pick;
-  integer pick_index;
-  always @* begin
-    replay_pick = {EL_FC_OWNER_W{1'b0}};
-    retry_pick  = {EL_FC_OWNER_W{1'b0}};
-    for (pick_index = EL_FC_OWNERS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (replay_ready[pick_index]) replay_pick = pick_index[EL_FC_OWNER_W-1:0];
-      if (retry_ready[pick_index]) retry_pick = pick_index[EL_FC_OWNER_W-1:0];
-    end
-  end
-
-  assign replay_valid = |replay_ready;
-  assign replay_owner = replay_pick;
-  assign replay_set = own_set[replay_pick*EL_CACHE_SET_W+:EL_CACHE_SET_W];
-  assign retry_valid = |retry_ready;
-  assign retry_owner = retry_pick;
-  assign retry_set = own_set[retry_pick*EL_CACHE_SET_W+:EL_CACHE_SET_W];
-
-  assign rsp_set = (rsp_kind == EL_FTQ_LOOKUP) ?
-      own_set[rsp_tag[EL_FC_OWNER_W-1:0]*EL_CACHE_SET_W+:EL_CACHE_SET_W] :
-      (rsp_kind == EL_FTQ_DELETE) ? rsp_tag[EL_FLOW_W-1:EL_FC_WAY_W] : {EL_CACHE_SET_W{1'b0}};
-
-  assign ops_in_flight = {2'd0, l1_valid} + {2'd0, l2_valid} + {2'd0, l3_valid} + {2'd0, cmd_valid};
+  el_fcache_credit u_credit (
+      .l1_valid     (l1_valid),
+      .l1_op        (l1_op),
+      .l2_valid     (l2_valid),
+      .l2_op        (l2_op),
+      .l3_valid     (l3_valid),
+      .l3_op        (l3_op),
+      .cmd_valid    (cmd_valid),
+      .own_held_due (own_held_due),
+      .own_replay   (own_replay),
+      .own_set      (own_set),
+      .free_nodes   (free_nodes),
+      .free_misses  (free_misses),
+      .free_parks   (free_parks),
+      .rsp_tag      (rsp_tag),
+      .rsp_kind     (rsp_kind),
+      .rsp_set      (rsp_set),
+      .lookup_room  (lookup_room),
+      .node_room    (node_room),
+      .park_room    (park_room),
+      .replay_valid (replay_valid),
+      .replay_owner (replay_owner),
+      .replay_set   (replay_set),
+      .retry_valid  (retry_valid),
+      .retry_owner  (retry_owner),
+      .retry_set    (retry_set),
+      .ops_in_flight(ops_in_flight)
+  );
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
       (vview_state == {(2 * EL_FC_VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&

@@ -179,7 +179,7 @@
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_pipe.l3_valid) begin
-      if (u_dut.u_pipe.l3_kind == EL_FCO_FILL && u_dut.u_pipe.w_tag_we) begin
+      if (u_dut.u_pipe.u_credit.l3_kind == EL_FCO_FILL && u_dut.u_pipe.w_tag_we) begin
         if (u_dut.u_pipe.l2_valid && u_dut.u_pipe.l2_kind == EL_FCO_LOOKUP &&
             u_dut.u_pipe.l2_set == u_dut.u_pipe.l3_set)
           cover_fill_l2++;
@@ -189,12 +189,12 @@
       end
       if (u_dut.u_pipe.w_vic_we && u_dut.u_pipe.w_vic_state == EL_FCV_DRAINED) cover_take_back++;
       if (u_dut.u_pipe.w_own_we && u_dut.u_pipe.w_own_state == EL_FCM_HELD &&
-          u_dut.u_pipe.l3_kind != EL_FCO_LOOKUP)
+          u_dut.u_pipe.u_credit.l3_kind != EL_FCO_LOOKUP)
         cover_held++;
-      if (u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
+      if (u_dut.u_pipe.u_credit.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
           u_dut.u_pipe.w_own_state == EL_FCM_REPLAY)
         cover_replay_join++;
-      if (u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
+      if (u_dut.u_pipe.u_credit.l3_kind == EL_FCO_LOOKUP && u_dut.u_pipe.w_push &&
           u_dut.u_pipe.w_own_state == EL_FCM_PARKED)
         cover_park_join++;
     end
@@ -621,7 +621,7 @@
           int'(ftbl_req_key[31:0]) == trace_flow)
         $display("[%0d] trace: table lookup tag %0d", cycle, ftbl_req_tag);
       if (u_dut.u_pipe.l3_valid && int'(u_dut.u_pipe.l3_op[EL_FCP_KEY_LSB+:32]) == trace_flow &&
-          u_dut.u_pipe.l3_kind == EL_FCO_LOOKUP)
+          u_dut.u_pipe.u_credit.l3_kind == EL_FCO_LOOKUP)
         $display("[%0d] trace: L3 lookup %0d push %0d owner %0d state %0d count %0d cmd %0d",
                  cycle, u_dut.u_pipe.l3_op[EL_FCP_PKT_LSB+EL_PKT_SEQ_LSB+:32],
                  u_dut.u_pipe.w_push, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
@@ -630,12 +630,12 @@
   end
   always @(posedge clk) begin
     if (trace_flow >= 0 && rst_n && u_dut.u_pipe.l3_valid &&
-        (u_dut.u_pipe.l3_kind == EL_FCO_REPLAY || u_dut.u_pipe.l3_kind == EL_FCO_FILL ||
-         u_dut.u_pipe.l3_kind == EL_FCO_RETRY) &&
-        u_dut.u_pipe.l3_owner == u_dut.u_pipe.w_own && u_dut.u_pipe.w_own_we &&
+        (u_dut.u_pipe.u_credit.l3_kind == EL_FCO_REPLAY || u_dut.u_pipe.u_credit.l3_kind == EL_FCO_FILL ||
+         u_dut.u_pipe.u_credit.l3_kind == EL_FCO_RETRY) &&
+        u_dut.u_pipe.u_credit.l3_owner == u_dut.u_pipe.w_own && u_dut.u_pipe.w_own_we &&
         int'(u_dut.u_pipe.w_own_fp[8:0]) == int'(flow_fp[trace_flow][8:0]))
       $display("[%0d] trace: L3 kind %0d owner %0d state %0d count %0d head %0d pop %0d cmd %0d rec %0d",
-               cycle, u_dut.u_pipe.l3_kind, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
+               cycle, u_dut.u_pipe.u_credit.l3_kind, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
                u_dut.u_pipe.w_own_count, u_dut.u_pipe.w_own_head, u_dut.u_pipe.w_pop_node,
                u_dut.u_pipe.w_cmd, u_dut.u_pipe.replay_record[EL_PKT_SEQ_LSB+:32]);
   end

@@ -1,0 +1,186 @@
+// ============================================================================
+// el_fcache_search.v : L2 search of ways, owners, victims and nodes
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_search (
+    // operation in L2 and its reads
+    input wire [        EL_FC_SET_W-1:0] tag_view,
+    input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
+    input wire [           EL_KEY_W-1:0] l2_key,
+    input wire [            EL_FP_W-1:0] l2_fp,
+    input wire [          EL_SLOT_W-1:0] l2_slot,
+
+    // owner, victim and node views
+    input wire [ EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
+    input wire [  EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
+    input wire [          EL_FC_MISSES-1:0] miss_lent_view,
+    input wire [       EL_FC_VICTIMS*2-1:0] vview_state,
+    input wire [ EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
+    input wire [EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
+    input wire [EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
+    input wire [         EL_FC_VICTIMS-1:0] vview_lent,
+    input wire [           EL_FC_NODES-1:0] node_free_view,
+
+    // ways
+    output wire [ EL_FC_WAYS-1:0] hit_vector,
+    output wire                   way_collision,
+    output reg  [EL_FC_WAY_W-1:0] hit_way,
+    output reg  [EL_FC_WAY_W-1:0] free_way,
+    output reg                    free_way_found,
+    output reg  [EL_FC_WAY_W-1:0] evict_way,
+    output reg                    evict_found,
+
+    // owners
+    output reg [ EL_FC_MISSES-1:0] miss_match,
+    output reg [ EL_FC_MISS_W-1:0] miss_match_index,
+    output reg [ EL_FC_MISS_W-1:0] free_miss,
+    output reg [EL_FC_OWNER_W-1:0] free_park,
+    output reg                     owner_fp_hit,
+
+    // victims and nodes
+    output reg [ EL_FC_VICTIMS-1:0] victim_match,
+    output reg [EL_FC_VICTIM_W-1:0] victim_match_index,
+    output reg [EL_FC_VICTIM_W-1:0] free_victim,
+    output reg                      free_victim_found,
+    output reg                      victim_slot_hit,
+    output reg [  EL_FC_NODE_W-1:0] free_node
+);
+
+  wire [EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
+
+  reg [EL_KEY_W-1:0] key_way[0:EL_FC_WAYS-1];
+  integer unpack_index;
+  always @* begin
+    for (unpack_index = 0; unpack_index < EL_FC_WAYS; unpack_index = unpack_index + 1) begin
+      key_way[unpack_index] = key_view[unpack_index*EL_KEY_W+:EL_KEY_W];
+    end
+  end
+
+  // ==========================================================================
+  // Way fields of the tag view
+  // ==========================================================================
+  reg [EL_FC_WAYS-1:0] t_valid;
+  reg [EL_FC_WAYS-1:0] t_parked;
+  reg [EL_FC_WAYS-1:0] t_closing;
+  reg [EL_FC_WAYS-1:0] t_deleting;
+  reg [EL_FC_WAYS-1:0] t_attached;
+  reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
+  reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
+  wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
+
+  reg [EL_FC_WAYS-1:0] way_fp_match;
+  reg [EL_FC_WAYS-1:0] way_key_match;
+  reg [EL_FC_WAYS-1:0] way_candidate;
+  integer way_index;
+  reg [EL_FCT_W-1:0] way_word;
+  always @* begin
+    for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin
+      way_word = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
+      t_valid[way_index] = way_word[EL_FCT_VALID];
+      t_parked[way_index] = way_word[EL_FCT_PARKED];
+      t_closing[way_index] = way_word[EL_FCT_CLOSING];
+      t_deleting[way_index] = way_word[EL_FCT_DELETING];
+      t_attached[way_index] = way_word[EL_FCT_ATTACHED];
+      t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
+      t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
+      way_fp_match[way_index] = t_valid[way_index] && !t_deleting[way_index] &&
+          (t_fp[way_index] == l2_fp_hi);
+      way_key_match[way_index] = key_way[way_index] == l2_key;
+      way_candidate[way_index] = t_valid[way_index] && !t_parked[way_index] &&
+          !t_closing[way_index] && !t_deleting[way_index] && !t_attached[way_index] &&
+          (t_pins[way_index] == {EL_FC_PINS_W{1'b0}});
+    end
+  end
+
+  // ==========================================================================
+  // Matches and free entries
+  // ==========================================================================
+  assign hit_vector    = way_fp_match & way_key_match;
+  assign way_collision = |(way_fp_match & ~way_key_match);
+
+  reg     [            1:0] evict_rank;
+  integer                   scan_way;
+  always @* begin
+    hit_way        = {EL_FC_WAY_W{1'b0}};
+    free_way       = {EL_FC_WAY_W{1'b0}};
+    free_way_found = 1'b0;
+    evict_way      = {EL_FC_WAY_W{1'b0}};
+    evict_found    = 1'b0;
+    evict_rank     = 2'd0;
+    for (scan_way = EL_FC_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
+      if (hit_vector[scan_way]) hit_way = scan_way[EL_FC_WAY_W-1:0];
+      if (!t_valid[scan_way]) begin
+        free_way       = scan_way[EL_FC_WAY_W-1:0];
+        free_way_found = 1'b1;
+      end
+    end
+    for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
+      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank))) begin
+        evict_way   = scan_way[EL_FC_WAY_W-1:0];
+        evict_found = 1'b1;
+        evict_rank  = t_ranks[scan_way*2+:2];
+      end
+    end
+  end
+
+  // miss entries holding the fingerprint
+  integer                     scan_owner;
+  reg     [     EL_FCM_W-1:0] scan_state;
+  always @* begin
+    miss_match_index = {EL_FC_MISS_W{1'b0}};
+    free_miss        = {EL_FC_MISS_W{1'b0}};
+    free_park        = EL_FC_MISSES[EL_FC_OWNER_W-1:0];
+    owner_fp_hit     = 1'b0;
+    for (scan_owner = EL_FC_OWNERS - 1; scan_owner >= 0; scan_owner = scan_owner - 1) begin
+      scan_state = view_state[scan_owner*EL_FCM_W+:EL_FCM_W];
+      if ((scan_state != EL_FCM_FREE) && (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp))
+        owner_fp_hit = 1'b1;
+      if (scan_owner < EL_FC_MISSES) begin
+        miss_match[scan_owner] = ((scan_state == EL_FCM_WAIT) || (scan_state == EL_FCM_HELD) ||
+                                  (scan_state == EL_FCM_NOFLOW)) &&
+            (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp);
+        if (miss_match[scan_owner]) miss_match_index = scan_owner[EL_FC_MISS_W-1:0];
+        if ((scan_state == EL_FCM_FREE) && !miss_lent_view[scan_owner])
+          free_miss = scan_owner[EL_FC_MISS_W-1:0];
+      end else if (scan_state == EL_FCM_FREE) begin
+        free_park = scan_owner[EL_FC_OWNER_W-1:0];
+      end
+    end
+  end
+
+  // victim buffer
+  integer scan_victim;
+  always @* begin
+    victim_match_index = {EL_FC_VICTIM_W{1'b0}};
+    free_victim        = {EL_FC_VICTIM_W{1'b0}};
+    free_victim_found  = 1'b0;
+    victim_slot_hit    = 1'b0;
+    for (scan_victim = EL_FC_VICTIMS - 1; scan_victim >= 0; scan_victim = scan_victim - 1) begin
+      victim_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
+          (vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp) &&
+          (vview_key[scan_victim*EL_KEY_W+:EL_KEY_W] == l2_key);
+      if (victim_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
+      if ((vview_state[scan_victim*2+:2] == EL_FCV_FREE) && !vview_lent[scan_victim]) begin
+        free_victim       = scan_victim[EL_FC_VICTIM_W-1:0];
+        free_victim_found = 1'b1;
+      end
+      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) &&
+          (vview_slot[scan_victim*EL_SLOT_W+:EL_SLOT_W] == l2_slot))
+        victim_slot_hit = 1'b1;
+    end
+  end
+
+  // wait-list node
+  integer scan_node;
+  always @* begin
+    free_node = {EL_FC_NODE_W{1'b0}};
+    for (scan_node = EL_FC_NODES - 1; scan_node >= 0; scan_node = scan_node - 1) begin
+      if (node_free_view[scan_node]) free_node = scan_node[EL_FC_NODE_W-1:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,126 @@
+// ============================================================================
+// el_fcache_tags.v : tag and key RAMs with forwarded views
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+`include "el_fcache_defs.vh"
+
+module el_fcache_tags (
+    input wire clk,
+    input wire rst_n,
+
+    output wire init_busy,
+
+    // reads in L1, views in L2
+    input  wire                           l1_valid,
+    input  wire [     EL_CACHE_SET_W-1:0] l1_set,
+    input  wire [     EL_CACHE_SET_W-1:0] l2_set,
+    output wire [        EL_FC_SET_W-1:0] tag_view,
+    output wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
+
+    // writes in L3
+    input wire                      l3_valid,
+    input wire [EL_CACHE_SET_W-1:0] l3_set,
+    input wire                      w_tag_we,
+    input wire [   EL_FC_SET_W-1:0] w_tag,
+    input wire                      w_key_we,
+    input wire [   EL_FC_WAY_W-1:0] w_key_way,
+    input wire [      EL_KEY_W-1:0] w_key
+);
+
+  // ==========================================================================
+  // Tag invalidation after reset
+  // ==========================================================================
+  reg [EL_CACHE_SET_W:0] init_count;
+  assign init_busy = !init_count[EL_CACHE_SET_W];
+  wire [EL_FC_SET_W-1:0] init_word = {8'b11_10_01_00, {(EL_FC_WAYS * EL_FCT_W) {1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count <= {(EL_CACHE_SET_W + 1) {1'b0}};
+    end else if (init_busy) begin
+      init_count <= init_count + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Tag and key RAMs: read in L1, write in L3
+  // ==========================================================================
+  wire [   EL_FC_SET_W-1:0] tag_rdata;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_FC_SET_W),
+      .DEPTH(EL_FC_SETS)
+  ) u_tag (
+      .clk  (clk),
+      .re   (l1_valid),
+      .raddr(l1_set),
+      .rdata(tag_rdata),
+      .we   (init_busy || (l3_valid && w_tag_we)),
+      .waddr(init_busy ? init_count[EL_CACHE_SET_W-1:0] : l3_set),
+      .wdata(init_busy ? init_word : w_tag)
+  );
+
+  wire [EL_FC_WAYS*EL_KEY_W-1:0] key_rdata;
+  genvar key_index;
+  generate
+    for (key_index = 0; key_index < EL_FC_WAYS; key_index = key_index + 1) begin : g_key
+      el_ram_1r1w #(
+          .WIDTH(EL_KEY_W),
+          .DEPTH(EL_FC_SETS)
+      ) u_key (
+          .clk  (clk),
+          .re   (l1_valid),
+          .raddr(l1_set),
+          .rdata(key_rdata[key_index*EL_KEY_W+:EL_KEY_W]),
+          .we   (l3_valid && w_key_we && (w_key_way == key_index)),
+          .waddr(l3_set),
+          .wdata(w_key)
+      );
+    end
+  endgenerate
+
+  // L3 writes made while the operation was in L1
+  reg                   fwd_tag_valid;
+  reg [EL_FC_SET_W-1:0] fwd_tag;
+  reg                   fwd_key_valid;
+  reg [EL_FC_WAY_W-1:0] fwd_key_way;
+  reg [   EL_KEY_W-1:0] fwd_key;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_tag_valid <= 1'b0;
+      fwd_key_valid <= 1'b0;
+    end else begin
+      fwd_tag_valid <= l3_valid && w_tag_we && (l3_set == l1_set);
+      fwd_key_valid <= l3_valid && w_key_we && (l3_set == l1_set);
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_tag     <= w_tag;
+    fwd_key_way <= w_key_way;
+    fwd_key     <= w_key;
+  end
+
+  // Forwarded views in L2
+  wire l3_tag_same = l3_valid && w_tag_we && (l3_set == l2_set);
+  assign tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
+
+  reg [EL_KEY_W-1:0] key_way_view[0:EL_FC_WAYS-1];
+  assign key_view = {
+    key_way_view[3], key_way_view[2], key_way_view[1], key_way_view[0]
+  };
+  integer view_index;
+  always @* begin
+    for (view_index = 0; view_index < EL_FC_WAYS; view_index = view_index + 1) begin
+      if (l3_valid && w_key_we && (l3_set == l2_set) && ({30'd0, w_key_way} == view_index))
+        key_way_view[view_index] = w_key;
+      else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index))
+        key_way_view[view_index] = fwd_key;
+      else key_way_view[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
+    end
+  end
+
+endmodule
