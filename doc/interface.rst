@@ -575,6 +575,24 @@ cleared), counts AXI_ERRORS, and writes an AXI_ERROR event while the ring is
 reachable. The frame or flow whose data was affected is dropped (flow table
 or reassembly read) or loses the affected update.
 
+Each read beat and each write response with an error counts once in
+AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to
+enter the ring shares one further record, which names the first client. An
+error of the event ring's own writes writes no AXI_ERROR record.
+
+When the write of an event record fails, RING_HEAD stays on that record. The
+record is lost, together with every record accepted by the ring writer up to
+the cycle of the error response, and each is counted in EVENTS_LOST. The
+next record is written at RING_HEAD. Software therefore never reads a record
+whose write failed.
+
+A rule load that receives a read error in its header or body ends with
+RULE_STATUS.ERROR and writes no RULE_LOADED record. The current generation
+does not change. The slot that was being loaded holds no generation
+afterwards, so in replace mode the flows of the overwritten generation are
+scanned by no DFA until they end or a later load fills the slot.
+RULE_STATUS.BUSY stays set until DONE or ERROR is set.
+
 11. Counters
 ------------
 

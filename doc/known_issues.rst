@@ -99,10 +99,14 @@ failing.
    * - Re-injected frames
      - The segment header in a block has no ACK field, so re-injected
        records carry ACK 0.
-   * - el_fcache write-backs
-     - The operation ports carry no dirty flag, so every evicted way is
-       written back; a refused lookup replays its whole wait list as
-       refused, even a later SYN.
+   * - el_fcache mutant lines
+     - The split of ``el_fcache_pipe.v`` moved the lines of mutants m08 and
+       m35 into ``el_fcache_tags.v`` and ``el_fcache_credit.v``; their rows
+       in ``dv/mutants/table.rst`` still name the old file.
+   * - Rule load read error in replace mode
+     - The overwritten slot holds no generation after the error, so the
+       flows that held it are scanned by no DFA until a later load fills
+       the slot (specification section 10.3).
    * - el_ftbl
      - AXI error responses are ignored; the kick-out search is a random walk
        with one restart; sweep ages alias when a bucket is not visited in
@@ -112,8 +116,8 @@ failing.
        no reset value (mostly el_dfa context request fields); they hold data
        only, but the blocks should be split.
    * - File size
-     - ``el_ftbl.v``, ``el_fcache_decide.v`` and ``el_fcache_pipe.v`` are
-       over the 600-line guide.
+     - ``el_ftbl.v`` is over the 600-line guide. ``el_fcache_decide.v``
+       holds 603 lines of logic (748 with ports and comments).
    * - Mutant m04
      - Waived as equivalent by inspection (``dv/mutants/table.rst``); the
        equivalence proof did not finish.

@@ -19,6 +19,13 @@ in el_rsm, and READY follows when both report done), the quiesce control,
 the error and interrupt status, and the live-flow count of each generation
 slot.
 
+ERR_STATUS, ERR_ADDR_CLIENT and the AXI_ERROR record are driven by the error
+report of el_axi_arb, and AXI_ERRORS is counted at the top level. The client
+is recorded when no status bit remains set after the write of the same cycle.
+An error waiting for the event port is kept in one flag with its client, so a
+RULE_LOADED record and an error in the same cycle both get a record. Errors
+of client 2 (the event ring) write no record.
+
 2. Counters
 -----------
 
@@ -40,7 +47,11 @@ meanwhile). The body is read in bursts of up to 16 beats, never across
 4 KiB, with a 32-word buffer and credits so that no more data is requested
 than the buffer holds. DFA header words go to el_dfa, action words to
 el_act and rule words to el_dfa at base plus offset. At the end the slot
-becomes current and a RULE_LOADED event is written.
+becomes current and a RULE_LOADED event is written. Every beat carries its
+response into the read buffer; a header beat with an error fails the header
+check, and a body beat with an error marks the load bad, so the load drains
+its bursts and ends with ERROR without making the slot valid. RULE_STATUS.BUSY
+reads as set until the cycle after DONE or ERROR is written.
 
 4. Verification
 ---------------
@@ -51,3 +62,10 @@ and the byte counters, the event and error interrupts with write-one-to-
 clear, and a rule load of a compiler image from a DRAM model with random
 back-pressure, comparing every word delivered to el_dfa and el_act with the
 image. An overlapping second load and a bad magic number must be refused.
+
+``make test-csr-axi-err`` injects error reports and read errors: the first
+client is held in ERR_ADDR_CLIENT until ERR_STATUS is cleared, an error of
+the ring writes no record, and loads with a read error in a rule word, in the
+generation header and in a DFA header of a second generation end with ERROR,
+no RULE_LOADED record and no change of the current generation, while the
+same loads without the error succeed and deliver every word.

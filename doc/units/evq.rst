@@ -12,8 +12,16 @@ el_evq takes event records from el_act, el_tcp, el_ftbl, el_rsm and el_csr
 round-robin, one per cycle. It stamps the record's time field with the tick
 count and writes it as a one-beat burst to ``RING_BASE + 32 * index``. Up to
 four writes are outstanding. All writes use one AXI tag, so their responses
-return in order and RING_HEAD advances by one per response. An error
-response advances the head as well, and el_axi_arb reports the error.
+return in order and RING_HEAD advances by one per OKAY response.
+
+An error response keeps RING_HEAD on the failed record and moves the issue
+index back to it. The records taken up to that cycle are lost, and the
+responses of those still outstanding are discarded by a count taken at the
+error. The stale writes of the discarded records land at or behind indices
+that are written again later, in the same order on the same tag, so software
+never reads them. el_axi_arb reports the error itself. EVENTS_LOST takes up
+to two increments per cycle, one for a record dropped on a full ring and one
+for a lost or discarded record.
 
 The ring is full when the next index to issue equals RING_TAIL. A record
 taken while the ring is full is dropped and counted in EVENTS_LOST.
@@ -31,8 +39,20 @@ the ring empties or the threshold is reached.
 3. Verification
 ---------------
 
+The tests are listed in the following table.
+
+=====================  ======================================================
+Test                   Case
+=====================  ======================================================
+``test-evq-ring``      Records from all sources, full ring, back-pressure
+``test-evq-axi-err``   The same with one write response in 12 answered SLVERR
+=====================  ======================================================
+
 ``make test-evq-ring`` sends 600 random records from all five sources into
 a 16-record ring read slowly by a software model, with random AXI
 back-pressure and response delays. It checks every record read against the
 records taken, the drop count against the ring occupancy, and that the
-threshold condition raises the interrupt.
+threshold condition raises the interrupt. With ``+errors`` the DRAM model
+leaves the position of a failed write unchanged, and its model of the ring
+loses the failed record and every record taken up to its response, so a head
+that moves past a failed record shows as a record that differs.

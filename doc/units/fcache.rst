@@ -22,7 +22,10 @@ The unit is built from the blocks listed in the following table.
 Block                  Function
 =====================  ===================================================
 ``el_fcache_issue``    Operation sources and issue priority
+``el_fcache_credit``   Issue credits, replay and retry picks
 ``el_fcache_pipe``     Three-stage pipeline over tags, keys and wait lists
+``el_fcache_tags``     Tag and key RAMs, invalidation, forwarded views
+``el_fcache_search``   L2 search of ways, owners, victims and nodes
 ``el_fcache_decide``   L2 decision of the pipeline
 ``el_fcache_own``      Miss and park entries, victim buffer, list nodes
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
@@ -40,7 +43,7 @@ Array                  Size                         Wrapper
 Tag set words          512 x 356 bits               ``el_ram_1r1w``
 Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
-Miss-entry keys        32 x 297 bits                ``el_ram_1r1w``
+Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
 Fill data              32 x 512 bits                ``el_ram_1r1w``
 Victim data            4 x 512 bits                 ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
@@ -155,8 +158,17 @@ wait       lookup at the table, packets wait in order
 held       fill data in the fill RAM, no way of the set can be replaced
 replay     installed, attached to its way, the list drains by replays
 parked     attached to a parked way, lookups join the list
-noflow     refused (FULL or ABSENT), the list drains without a flow
+noflow     refused (FULL or ABSENT); the head of the list leaves without a
+           flow
 =========  ===================================================================
+
+A refusal answers the record whose lookup was sent, and that record is
+delivered with the refusal. When records wait behind it, the replay that
+delivers it returns the entry to wait and sends a new lookup for the next
+record, with that record's create flag (kept per list node) and the key and
+buckets kept in the miss-entry key RAM. Every record of a refused flow
+therefore has its own lookup, as the specification's table-full and
+untracked policies require: a SYN behind a refused record inserts the flow.
 
 A miss entry stays attached to its way until its list is empty, and the way
 is replaying while it is attached and not parked. A lookup of the flow in
@@ -178,9 +190,22 @@ one replay or retry in flight at a time.
 
 A replaced way goes to one of 4 victim entries with its key, slot and
 fingerprint, and its context is read from the bank into the victim RAM
-before the install overwrites the bank word. Every replaced way is written
-back. The write-back request is queued in L3, in pipeline order with the
-lookups and deletes, and leaves once its context is in the victim RAM. A
+before the install overwrites the bank word. The write-back request is
+queued in L3, in pipeline order with the lookups and deletes, and leaves
+once its context is in the victim RAM.
+
+A dirty flag per way (2,048 flops, one 512-bit array per bank) is set by
+every write granted to el_tcp, el_disp or el_act and written by every
+install: set for a NEW fill, whose DRAM copy holds no slot field, and clear
+for a HIT fill or a take-back. The evict half of an install reads the flag
+with the bank word, and it travels to the request queue with the victim's
+data-ready event. A clean write-back request at the head of the queue is not
+sent: its acknowledge enters the response queue in place of the table's, in
+queue order, and frees the victim entry as a table acknowledge would. A
+client writes only while it holds a pin and before its unpin, so the flag is
+set before any eviction of the way can be decided. A take-back is clean
+because the write-back of its victim entry, queued ahead of every later
+request of the flow, carries the same context. A
 lookup whose key matches a writing entry takes the context back: it
 allocates a held miss entry, copies the victim data into the fill RAM and
 marks the entry drained. An entry is reused after its write acknowledge and
@@ -196,7 +221,8 @@ read followed by a write of the merged word in the next cycle, and the bank
 grants nothing in that cycle. A port is ready only in the cycle its request
 is granted, so a write accepted on any port is in the bank before any read
 or delivery that is granted after it. el_disp reads return one cycle after
-their grant, in request order.
+their grant, in request order. A granted write also sets the way's dirty
+flag (section 5).
 
 The internal commands are handled in order: deliveries (a bank read into a
 two-entry queue toward el_tcp), installs (fill or copied data written with
@@ -222,8 +248,9 @@ Lookups, write-backs and deletes are queued in L3 and sent in that order.
 Each outstanding request holds a miss entry, a victim entry or a delete
 count, so at most 52 requests and responses are outstanding and neither
 queue of 64 entries fills. A response is accepted as it arrives, except in
-the single cycle in which a take-back copy uses the fill RAM write port, and
-a fill's context is written into the fill RAM at that time.
+the cycle in which a take-back copy uses the fill RAM write port or a clean
+victim's acknowledge enters the response queue, and a fill's context is
+written into the fill RAM at that time.
 
 9. Resident sweep
 -----------------
@@ -260,15 +287,15 @@ done.
   at once. Every record delivered before PARK reaches el_tcp ahead of the
   re-injected ones on the same in-order channel, so the order that rules 6
   and 7 protect is kept by el_tcp.
-* Dirty bit. The operation ports carry no write indication, so every
-  replaced way is written back.
+* Dirty bit. The context store sets the dirty flag at each client write
+  instead of at the unpin, which comes later, and a take-back installs clean
+  (section 5). A clean victim still takes a victim entry, so that a lookup can
+  take it back, but no table write.
 * Fingerprint collisions on chip. A lookup whose fingerprint matches a way
   or a miss entry with another key is delivered with status FULL, as the
   table does for a fingerprint collision in a bucket pair.
 * Take-back. The taken-back context is copied into the fill RAM, so the
   victim entry is reused independently of the install.
-* A refused lookup replays its whole wait list with the refusal, even if a
-  later packet in the list is a SYN.
 * Park entries. Four park entries cover the two flows el_tcp parks at once.
 
 12. Verification
@@ -276,7 +303,10 @@ done.
 
 The unit testbench in ``dv/unit/fcache`` drives every port with random
 valid and ready timing and runs with ``el_fcache_chk`` bound and assertions
-on, from random initial state. Its table model follows the protocol
+on, from random initial state. In every test the table model expects a
+write-back exactly for a way written since its install or installed NEW,
+compares the context of a way evicted without one with its DRAM copy, and
+expects each refused record to follow a refusal of its own lookup. Its table model follows the protocol
 specification: it applies requests in arrival order, answers each flow in
 order and lets flows pass each other, and fails on a lookup of a flow the
 cache owns, or on a write-back or delete of a slot the flow does not own. A
@@ -304,6 +334,12 @@ Test              Case
 ``miss_entries``  All miss entries busy: lookups stall (rule 11, run with 32
                   entries)
 ``sweep``         Hold and idle timeouts of resident flows
+``refuse_list``   Four records of an unknown flow behind one lookup: an
+                  untracked record then a SYN, a table-full SYN then an
+                  untracked record and a SYN, and two table-full SYNs; each
+                  record's status and each lookup's create flag are checked
+``clean_evict``   Ten flows of one set, half never written: updated ways are
+                  written back and the others are not
 ``reset``         Two resets in mid-traffic; on-chip updates are lost and the
                   table keeps its slots, and a lookup waits at the port from
                   the first cycle after reset

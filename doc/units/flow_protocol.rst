@@ -197,6 +197,14 @@ hit on a replaying way joins the list. Replay operations are issued ahead of
 new lookups. An unpin from el_tcp, el_disp or el_pbuf also marks the way
 dirty when the context was written.
 
+In the RTL the context store sets the dirty flag when it grants the write
+itself, which precedes the client's unpin, and a take-back installs clean
+because the write-back of its victim entry is queued ahead of every later
+request of the flow. A clean victim takes a victim entry, which a lookup can
+take back, and its write-back is acknowledged on chip instead of being sent.
+The flag is therefore never clear where the models have it set while the
+context differs from DRAM, and the models were not changed.
+
 4.4 Park and unpark
 ~~~~~~~~~~~~~~~~~~~
 
