@@ -39,6 +39,7 @@ $(eval $(call rsm_test,reset,+verilator+seed+30 +mode=0 +commands=1200 +resets=3
 $(eval $(call rsm_test,rate,+verilator+seed+31 +mode=0 +commands=600 +valid=100 +ready=100 +unit=1400 +flows=16 +blocks=400 +rmin=60 +rmax=60 +bmin=60 +bmax=60))
 $(eval $(call rsm_test,compare,+verilator+seed+32 +mode=7))
 $(eval $(call rsm_test,span,+verilator+seed+33 +mode=8))
+$(eval $(call rsm_test,void,+verilator+seed+34 +mode=9))
 
 # el_tcp and el_rsm together
 RSM_PAIR_SOURCES := $(RSM_SOURCES) $(shell cat rtl/tcp.f) rtl/include/el_tcp_defs.vh \
@@ -49,8 +50,16 @@ $(RSM_BUILD)/pair/Vtb_rsm_tcp: $(RSM_PAIR_SOURCES)
 	$(RSM_VERILATOR) --Mdir $(RSM_BUILD)/pair --top-module tb_rsm_tcp -f rtl/lib.f -f rtl/rsm.f \
 	    -f rtl/tcp.f $(RSM_CHECKERS) dv/checkers/el_tcp_chk.sv dv/unit/rsm/tb_rsm_tcp.sv
 
-.PHONY: test-rsm-tcp
-test-rsm-tcp: $(RSM_BUILD)/pair/Vtb_rsm_tcp
-	$(RSM_BUILD)/pair/Vtb_rsm_tcp +verilator+rand+reset+2 +verilator+seed+41
+# rsm_pair_test(name, seed)
+define rsm_pair_test
+.PHONY: test-rsm-$(1)
+test-rsm-$(1): $(RSM_BUILD)/pair/Vtb_rsm_tcp
+	$(RSM_BUILD)/pair/Vtb_rsm_tcp +verilator+rand+reset+2 +verilator+seed+$(2)
 
-TESTS += rsm-tcp
+TESTS += rsm-$(1)
+endef
+
+RSM_PAIR_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+
+$(eval $(call rsm_pair_test,tcp,41))
+$(foreach seed,$(RSM_PAIR_SEEDS),$(eval $(call rsm_pair_test,tcp-$(seed),$(seed))))

@@ -37,6 +37,8 @@ localparam integer EL_TCP_AUX_ORIGIN = 38;
 localparam integer EL_TCP_AUX_COMPARE = 37;
 // el_tcp to el_rsm: the other direction holds segments
 localparam integer EL_TCP_AUX_OTHER = 39;
+// el_rsm to el_tcp: release end without a frame (the release took nothing)
+localparam integer EL_TCP_AUX_VOID = 39;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)

@@ -119,6 +119,7 @@ module el_rsm_ctl (
   localparam [4:0] S_CMP_WAIT = 5'd24;
   localparam [4:0] S_CMP_END = 5'd25;
   localparam [4:0] S_ANS = 5'd26;
+  localparam [4:0] S_VOID = 5'd27;
 
   // Counter strobes
   localparam integer CNT_HELD = 0;
@@ -658,7 +659,7 @@ module el_rsm_ctl (
               if (cmd_hold) begin
                 cnt_inc[CNT_HELD] <= stored;
                 state <= S_UNPIN;
-              end else if ((cmd_op != EL_RSOP_FREE) && rel_any) begin
+              end else if (cmd_op != EL_RSOP_FREE) begin
                 state <= S_PIN;
               end else begin
                 state <= S_IDLE;
@@ -668,10 +669,10 @@ module el_rsm_ctl (
         end
         S_PIN: begin
           if (fc_op_ready) begin
-            state <= cmd_compare ? S_ANS : S_BLK_INIT;
+            state <= cmd_compare ? S_ANS : (rel_any ? S_BLK_INIT : S_VOID);
           end
         end
-        S_ANS: begin
+        S_ANS, S_VOID: begin
           if (fc_ready) begin
             state <= S_UNPIN;
           end
@@ -773,6 +774,14 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == S_ANS);
+    end else if (state == S_VOID) begin
+      fc_pkt[EL_PKT_DIR_LSB] = cmd_dir;
+      fc_pkt[EL_PKT_SEQ_LSB+:32] = cmd_seq;
+      fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID] = 1'b1;
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LAST_LSB] = 1'b1;
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_low;
     end else begin
       fc_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = id_reg;
       fc_pkt[EL_PKT_LEN_LSB+:EL_LEN_W] = hdr_len;
@@ -791,7 +800,7 @@ module el_rsm_ctl (
     end
   end
 
-  assign fc_valid    = (state == S_NAK) || (state == S_ANS) || (state == S_FC);
+  assign fc_valid    = (state == S_NAK) || (state == S_ANS) || (state == S_FC) || (state == S_VOID);
   assign fc_flow     = cmd_flow;
   assign fc_op_valid = (state == S_PIN) || (state == S_UNPIN);
   assign fc_op       = (state == S_PIN) ? EL_FCOP_PIN : EL_FCOP_UNPIN;

@@ -219,13 +219,31 @@ module el_tcp (
   wire [    EL_LKS_W-1:0] side_status;
 
   wire                    dispatch = dp_valid && out_room && (!dp_divert || side_room);
+  wire                    dp_live = dispatch && !dp_divert;
   wire                    dp_advance = !dp_valid || dispatch;
   wire                    hazard = dp_valid && cl_valid && dp_park_touch && (dp_flow == cl_flow);
   wire                    cl_move = cl_valid && dp_advance && !hazard;
   wire                    in_move = in_valid && (!cl_valid || cl_move);
   wire                    in_load = !in_valid || in_move;
 
-  assign fc_ready = in_load && !side_valid;
+  // Input stops from a park start until el_fcache has taken its PARK, so that
+  // each park diverts at most three records (input and classify stages and
+  // the record on offer) and two parks fit in the side lane.
+  reg  [EL_TCP_PARK_W:0] park_wait;
+  wire                   park_queued = dp_live && dp_park_new;
+  wire                   park_taken = fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_PARK);
+  wire                   park_hold = (dp_valid && dp_park_new) || (park_wait != {(EL_TCP_PARK_W + 1) {1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_wait <= {(EL_TCP_PARK_W + 1) {1'b0}};
+    end else begin
+      park_wait <= park_wait + {{EL_TCP_PARK_W{1'b0}}, park_queued} -
+          {{EL_TCP_PARK_W{1'b0}}, park_taken};
+    end
+  end
+
+  assign fc_ready = in_load && !side_valid && !park_hold;
   wire side_take = in_load && side_valid;
 
   // ==========================================================================
@@ -235,7 +253,7 @@ module el_tcp (
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else if (in_load) begin
-      in_valid <= side_valid || fc_valid;
+      in_valid <= side_valid || (fc_valid && !park_hold);
     end
   end
 
@@ -513,7 +531,6 @@ module el_tcp (
   wire                 unpark_valid;
   wire                 unpark_ready;
   wire [EL_FLOW_W-1:0] unpark_flow;
-  wire                 dp_live = dispatch && !dp_divert;
 
   el_tcp_park u_park (
       .clk               (clk),

@@ -102,13 +102,15 @@ module el_tcp_class (
   wire aux_last = aux[EL_AUX_LAST_LSB];
   wire aux_conflict = aux[EL_TCP_AUX_CONFLICT];
   wire aux_origin = aux[EL_TCP_AUX_ORIGIN];
+  wire aux_void = aux[EL_TCP_AUX_VOID];
 
   wire is_pkt = (ptype == EL_PTYPE_PKT);
   wire is_reinject = (ptype == EL_PTYPE_REINJECT);
   wire is_nak = (ptype == EL_PTYPE_HOLD_NAK);
   wire is_hold_tmo = (ptype == EL_PTYPE_HOLD_TMO);
   wire is_idle_tmo = (ptype == EL_PTYPE_IDLE_TMO) || (ptype == EL_PTYPE_AGE_LOAD);
-  wire is_frame = is_pkt || is_reinject || is_nak;
+  wire is_void = is_reinject && aux_void;
+  wire is_frame = is_pkt || (is_reinject && !aux_void) || is_nak;
   wire is_origin = is_reinject && aux_origin;
   wire is_last = is_reinject && aux_last && !aux_origin;
   wire has_flow = (rec_status == EL_LKS_HIT) || (rec_status == EL_LKS_NEW);
@@ -340,6 +342,31 @@ module el_tcp_class (
           set_dropseq = !cfg_evasion_fwd && !dropv;
           dropseq_value = seq;
         end
+      end else if (is_void) begin
+        // --------------------------------------------------------------------
+        // Release end without a frame: summary and tail only
+        // --------------------------------------------------------------------
+        op1_valid = 1'b1;
+        op1 = EL_FCOP_UNPIN;
+        count_new = aux_count;
+        dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
+        again_rel = again_next;
+        if (park_tail_valid) begin
+          r1_valid = 1'b1;
+          r1_start = park_tail_dend;
+          if (!blocked && !tail_vs_next[31] && (tail_vs_next != 32'd0)) begin
+            r1_start = next_seq;
+            tail_fin_new = park_tail_fin;
+            again_rel = again_tail;
+            dir_new[EL_TCPV_NEXT_LSB+:32] = park_tail_fe;
+            if (!tail_data_vs_next[31] && (tail_data_vs_next != 32'd0)) begin
+              flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+            end else begin
+              r1_end = r1_start[EL_LEN_W-1:0];
+            end
+          end
+        end
+        again = !blocked && (aux_count != 4'd0) && !again_rel[31];
       end else if (blocked && !flow_closing) begin
         // --------------------------------------------------------------------
         // Blocked flow: dropped, still ended by RST or FINs

@@ -35,6 +35,7 @@ module tb_el_rsm;
   localparam int MODE_SLOWB = 6;
   localparam int MODE_COMPARE = 7;
   localparam int MODE_SPAN = 8;
+  localparam int MODE_VOID = 9;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -243,6 +244,7 @@ module tb_el_rsm;
   localparam int EXP_NAK = 1;
   localparam int EXP_REINJECT = 2;
   localparam int EXP_ANSWER = 3;
+  localparam int EXP_VOID = 4;
 
   class Expect;
     int                 kind;
@@ -338,6 +340,7 @@ module tb_el_rsm;
   longint        bytes_released = 0;
   int            got_counts         [        3];
   int            answers            [        4];
+  int            voids = 0;
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
@@ -553,8 +556,23 @@ module tb_el_rsm;
     in_use -= take.size();
     if (op == EL_RSOP_FREE) return;
     if (op == EL_RSOP_RELEASE) next_seq[flow][dir] = expect_seq;
-    if (take.size() == 0) return;
     expect_op(EL_FCOP_PIN, flow);
+    if (take.size() == 0) begin
+      // a release that takes nothing still ends with a record carrying the summary
+      Expect e = new;
+      e.kind = EXP_VOID;
+      e.flow = flow;
+      e.pkt = '0;
+      e.pkt[EL_PKT_DIR_LSB] = dir[0];
+      e.pkt[EL_PKT_SEQ_LSB+:32] = seq;
+      e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+      e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'(dir_count(flow, dir)),
+                                         dir_low(flow, dir)};
+      exp_out.push_back(e);
+      voids++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     foreach (take[i]) begin
       Expect e = new;
       e.kind = EXP_REINJECT;
@@ -633,7 +651,10 @@ module tb_el_rsm;
       return;
     end
     e = exp_out.pop_front();
-    if ((e.kind == EXP_NAK) || (e.kind == EXP_ANSWER)) begin
+    if (e.kind == EXP_VOID) begin
+      if ((pkt !== e.pkt) || (flow != e.flow))
+        fail($sformatf("release end record %h, expected %h", pkt, e.pkt));
+    end else if ((e.kind == EXP_NAK) || (e.kind == EXP_ANSWER)) begin
       int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
       if ((pkt !== e.pkt) || (flow != e.flow)) begin
         fail($sformatf("%s record %h, expected %h", (e.kind == EXP_NAK) ? "refusal" : "answer",
@@ -1060,6 +1081,17 @@ module tb_el_rsm;
           gen_release(EL_RSOP_RELEASE, f, d, n + 600);
         end
       end
+      MODE_VOID: begin
+        // releases that take nothing: behind a refused hold, and of an empty direction
+        for (int k = 2; k <= 9; k++) gen_hold(11, 0, unit_seq(11, 0, k), unit_len[11], 54);
+        gen_hold(11, 0, unit_seq(11, 0, 1), unit_len[11], 54);
+        gen_release(EL_RSOP_RELEASE, 11, 0, unit_seq(11, 0, 1));
+        gen_release(EL_RSOP_SKIP, 11, 1, next_seq[11][1]);
+        gen_release(EL_RSOP_RELEASE, 11, 0, unit_seq(11, 0, 1));
+        gen_hold(11, 0, unit_seq(11, 0, 3), unit_len[11], 54);
+        gen_release(EL_RSOP_FREE, 11, 0, next_seq[11][0]);
+        gen_release(EL_RSOP_RELEASE, 11, 0, next_seq[11][0]);
+      end
       MODE_SPAN: begin
         for (int f = 9; f <= 10; f++) begin
           bit [31:0] n = next_seq[f][0];
@@ -1168,8 +1200,9 @@ module tb_el_rsm;
              bytes_released, real'(bytes_held + bytes_released) / real'(2 * busy_cycles));
     $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
              exp_counts[2], cycle);
-    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict",
-             answers[0], answers[1], answers[2], answers[3]);
+    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases",
+             answers[0], answers[1], answers[2], answers[3], voids);
+    if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
     if (errors != 0) $fatal(1);

@@ -310,6 +310,28 @@ module tb_rsm_tcp;
     return 8'(mix ^ (mix >> 13) ^ (mix >> 24));
   endfunction
 
+  // Copies in send order; a refused copy was dropped, so its bytes were never received
+  typedef struct {
+    int           first;
+    byte unsigned data[];
+    bit           refused;
+  } copy_t;
+
+  copy_t copies[FLOWS][2][$];
+  int    copy_flow[int];
+  int    copy_dir[int];
+  int    copy_index[int];
+
+  function automatic byte unsigned first_kept(int flow, int dir, int at);
+    foreach (copies[flow][dir][k]) begin
+      if (!copies[flow][dir][k].refused && (at >= copies[flow][dir][k].first) &&
+          (at < copies[flow][dir][k].first + copies[flow][dir][k].data.size()))
+        return copies[flow][dir][k].data[at-copies[flow][dir][k].first];
+    end
+    fail($sformatf("stream byte %0d of flow %0d dir %0d was never kept", at, flow, dir));
+    return 8'd0;
+  endfunction
+
   // ==========================================================================
   // Packet buffer model
   // ==========================================================================
@@ -464,8 +486,13 @@ module tb_rsm_tcp;
       e.rec = rf_pkt;
       e.from_rsm = 1;
       e.ready_at = 0;
-      if (!cell_used[int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W])])
+      if (!rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID] && !cell_used[int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W])])
         fail("record from el_rsm for a frame without cells");
+      if (rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID]) voids++;
+      if (rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) begin
+        automatic int id = int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]);
+        if (copy_index.exists(id)) copies[copy_flow[id]][copy_dir[id]][copy_index[id]].refused = 1;
+      end
       priority_q.push_back(e);
     end
     if (rst_n && rf_op_valid && rf_op_ready) begin
@@ -507,6 +534,7 @@ module tb_rsm_tcp;
   // ==========================================================================
   byte unsigned scanned[FLOWS][2][int];
   int evasions = 0;
+  int voids = 0;
   int retrans = 0;
 
   always @(posedge clk) begin
@@ -535,7 +563,7 @@ module tb_rsm_tcp;
           if (scanned[flow][dir].exists(soff + i))
             fail($sformatf("stream byte %0d of flow %0d dir %0d scanned twice", soff + i, flow, dir));
           scanned[flow][dir][soff+i] = b;
-          if (b != stream_byte(flow, dir, isn[flow][dir] + 1 + 32'(soff + i)))
+          if (b != first_kept(flow, dir, soff + i))
             fail($sformatf("stream byte %0d of flow %0d dir %0d is not the first received one",
                            soff + i, flow, dir));
         end
@@ -753,6 +781,19 @@ module tb_rsm_tcp;
     if (flags[EL_TCPF_SYN]) seq = isn[flow][dir];
     id = pb_store(data);
     if (trace) $display("  as frame %0d", id);
+    if (plen != 0) begin
+      copy_t c;
+      c.first = first;
+      c.data = new[plen];
+      for (int i = 0; i < plen; i++) c.data[i] = data[POFF+i];
+      c.refused = 0;
+      copy_flow[id] = flow;
+      copy_dir[id] = dir;
+      copy_index[id] = copies[flow][dir].size();
+      copies[flow][dir].push_back(c);
+    end else begin
+      copy_index.delete(id);
+    end
     pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'(id);
     pkt[EL_PKT_LEN_LSB+:EL_LEN_W] = EL_LEN_W'(POFF + plen);
     pkt[EL_PKT_DIR_LSB] = dir[0];
@@ -783,6 +824,9 @@ module tb_rsm_tcp;
       send(f, 0, -1, 0, F_SYN);
       send(f, 1, -1, 0, F_SYN | F_ACK);
     end
+    // a changed copy that overlaps a held segment, so one conflict is always met
+    send(0, 0, (segments - 1) * seg_len, seg_len, F_ACK);
+    send(0, 0, (segments - 1) * seg_len - seg_len / 2, seg_len, F_ACK, 1);
     for (int f = 0; f < FLOWS; f++) begin
       for (int d = 0; d < 2; d++) begin
         for (int g = 0; g < segments; g += 3) begin
@@ -884,8 +928,8 @@ module tb_rsm_tcp;
     traffic();
     wait_quiet();
     check_end();
-    $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, cycles %0d",
-             rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, cycle);
+    $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, empty releases %0d, cycles %0d",
+             rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, voids, cycle);
     if ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0))
       fail("no holds, releases or conflicts exercised");
     if (errors == 0) $display("PASS: tb_rsm_tcp");
