@@ -84,8 +84,8 @@ endef
 DFA_WIDE_PERF := +mode=perf +flows=4 +dfas=1 +packets=12 +resume=0 +epoch=0 +gen1=0 +measure=20000
 
 $(eval $(call dfa_wide_test,wide,img_wide,$(DFA_WIDE_PERF) +payload=random +seed=6))
-$(eval $(call dfa_wide_test,wide-text,img_wide,$(DFA_WIDE_PERF) +payload=text +seed=8))
+$(eval $(call dfa_wide_test,wide-text,img_wide,$(DFA_WIDE_PERF) +payload=text +samples +seed=8))
 $(eval $(call dfa_wide_test,wide4,img_wide4,$(DFA_WIDE_PERF) +payload=random +seed=9))
-$(eval $(call dfa_wide_test,wide4-text,img_wide4,$(DFA_WIDE_PERF) +payload=text +seed=10))
+$(eval $(call dfa_wide_test,wide4-text,img_wide4,$(DFA_WIDE_PERF) +payload=text +samples +seed=10))
 # Four DFAs in generation 0 and one DFA in generation 1, saved starts, epochs
-$(eval $(call dfa_wide_test,wide-mixed,img_wide4,+img1=$(DFA_BUILD)/img_wide1 +mode=basic +payload=mixed +seed=12 +packets=5))
+$(eval $(call dfa_wide_test,wide-mixed,img_wide4,+img1=$(DFA_BUILD)/img_wide1 +mode=basic +payload=mixed +samples +seed=12 +packets=5))

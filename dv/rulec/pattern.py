@@ -252,6 +252,22 @@ def parse(text):
 # ============================================================================
 # Node properties
 # ============================================================================
+def sample(node, generator):
+    """One byte string that the expression node matches, drawn at random."""
+    kind = node[0]
+    if kind == "set":
+        mask = node[1]
+        values = [byte for byte in range(256) if mask >> byte & 1]
+        return bytes([generator.choice(values)])
+    if kind == "cat":
+        return b"".join(sample(item, generator) for item in node[1])
+    if kind == "alt":
+        return sample(generator.choice(node[1]), generator)
+    _, item, minimum, maximum = node
+    upper = minimum + 3 if maximum is None else maximum
+    return b"".join(sample(item, generator) for _ in range(generator.randint(minimum, upper)))
+
+
 def nullable(node):
     kind = node[0]
     if kind == "set":

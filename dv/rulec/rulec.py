@@ -13,10 +13,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import automaton
 from image import GenerationImage, ImageError, INLINE_PAIRS, RULES_MAX, WORD_PAIRS, DFAS_MAX, record_words
-from pattern import PatternError, compile_rule
+from pattern import PatternError, compile_rule, sample
 from simulator import Engine, LoadedImage
 
 ACTION_CODES = {"report": 0, "drop": 1, "block": 2}
+SAMPLE_BYTES_MAX = 31
 
 
 class RuleError(Exception):
@@ -161,6 +162,20 @@ def write_lines(path, lines):
         handle.write("\n".join(lines) + "\n")
 
 
+def sample_words(compiled):
+    """One matching string per rule for testbench payloads: length in byte 0,
+    the string from byte 1, at most 31 bytes."""
+    words = []
+    for rule in compiled.rules:
+        generator = random.Random(rule.rule_id)
+        for _ in range(8):
+            text = sample(rule.node, generator)
+            if len(text) <= SAMPLE_BYTES_MAX:
+                words.append(int.from_bytes(bytes([len(text)]) + text, "little"))
+                break
+    return words or [0]
+
+
 def write_outputs(compiled, folder):
     os.makedirs(folder, exist_ok=True)
     write_lines(os.path.join(folder, "image.hex"), ["%064x" % word for word in compiled.words])
@@ -180,6 +195,7 @@ def write_outputs(compiled, folder):
     actions = {rule.rule_id: rule.action for rule in compiled.rules}
     write_lines(os.path.join(folder, "actions.hex"),
                 ["%x" % actions.get(rule_id, 0) for rule_id in range(compiled.image.rule_count())])
+    write_lines(os.path.join(folder, "samples.hex"), ["%064x" % word for word in sample_words(compiled)])
     facts = summary(compiled)
     with open(os.path.join(folder, "summary.json"), "w") as handle:
         json.dump(facts, handle, indent=1)

@@ -13,7 +13,7 @@ sys.path.insert(0, HERE)
 
 import rulec
 from image import ImageError, record_words
-from pattern import PatternError
+from pattern import PatternError, sample
 from simulator import Engine, LoadedImage
 
 CASES = os.path.join(HERE, "..", "tests", "cases", "rules")
@@ -106,21 +106,6 @@ def random_rules(generator, count):
         lines.append("%d %s %s" % (rule_id, generator.choice(["report", "drop", "block"]), text))
         rule_id += generator.randint(1, 5)
     return rulec.parse_rules(lines)
-
-
-def sample(node, generator):
-    kind = node[0]
-    if kind == "set":
-        mask = node[1]
-        values = [byte for byte in range(256) if mask >> byte & 1]
-        return bytes([generator.choice(values)])
-    if kind == "cat":
-        return b"".join(sample(item, generator) for item in node[1])
-    if kind == "alt":
-        return sample(generator.choice(node[1]), generator)
-    _, item, minimum, maximum = node
-    upper = minimum + 3 if maximum is None else maximum
-    return b"".join(sample(item, generator) for _ in range(generator.randint(minimum, upper)))
 
 
 def random_input(generator, rules, length, text):

@@ -348,31 +348,9 @@ module el_dfa_ctx (
       end
 
       // request register
-      if (start_valid && (start_mode == EL_DFA_MODE_RESUME)) begin
+      if ((start_valid && (start_mode == EL_DFA_MODE_RESUME)) || ret_valid ||
+          (fresh_valid && !fresh_direct) || lookup_side || match_issue) begin
         ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= EL_DFA_KIND_RESENTRY;
-        ctx_req_addr  <= start_state;
-        ctx_req_hit   <= 1'b0;
-      end else if (ret_valid) begin
-        ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= ret_kind;
-        ctx_req_addr  <= ret_addr;
-        ctx_req_hit   <= 1'b0;
-      end else if (fresh_valid && !fresh_direct) begin
-        ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= fresh_kind;
-        ctx_req_addr  <= fresh_addr;
-        ctx_req_hit   <= fresh_hit;
-      end else if (lookup_side) begin
-        ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= EL_DFA_KIND_ENTRY;
-        ctx_req_addr  <= side_addr;
-        ctx_req_hit   <= side_hit_held;
-      end else if (match_issue) begin
-        ctx_req_valid <= 1'b1;
-        ctx_req_kind  <= EL_DFA_KIND_MATCH;
-        ctx_req_addr  <= ctx_match_ptr;
-        ctx_req_hit   <= 1'b0;
       end else if (req_take) begin
         ctx_req_valid <= 1'b0;
       end
@@ -422,6 +400,33 @@ module el_dfa_ctx (
           ctx_remaining <= ctx_remaining - LEN_ONE;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Request data
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (start_valid && (start_mode == EL_DFA_MODE_RESUME)) begin
+      ctx_req_kind <= EL_DFA_KIND_RESENTRY;
+      ctx_req_addr <= start_state;
+      ctx_req_hit  <= 1'b0;
+    end else if (ret_valid) begin
+      ctx_req_kind <= ret_kind;
+      ctx_req_addr <= ret_addr;
+      ctx_req_hit  <= 1'b0;
+    end else if (fresh_valid && !fresh_direct) begin
+      ctx_req_kind <= fresh_kind;
+      ctx_req_addr <= fresh_addr;
+      ctx_req_hit  <= fresh_hit;
+    end else if (lookup_side) begin
+      ctx_req_kind <= EL_DFA_KIND_ENTRY;
+      ctx_req_addr <= side_addr;
+      ctx_req_hit  <= side_hit_held;
+    end else if (match_issue) begin
+      ctx_req_kind <= EL_DFA_KIND_MATCH;
+      ctx_req_addr <= ctx_match_ptr;
+      ctx_req_hit  <= 1'b0;
     end
   end
 

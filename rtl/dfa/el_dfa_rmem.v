@@ -193,18 +193,20 @@ module el_dfa_rmem #(
   reg [EL_DFA_HDRS-1:0] rmem_hdr_live;
   wire rld_hdr = rld_valid && (rld_target == EL_RLD_TGT_HDR[0]);
 
+  reg [EL_DFA_HDRS-1:0] rmem_hdr_keep;
+
+  always @(*) begin
+    for (hdr_index = 0; hdr_index < EL_DFA_HDRS; hdr_index = hdr_index + 1) begin
+      rmem_hdr_keep[hdr_index] = (rld_dfa != {EL_DFA_IDX_W{1'b0}}) ||
+          ((hdr_index / EL_DFAS) != {{(32 - EL_GEN_W) {1'b0}}, rld_gen});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmem_hdr_live <= {EL_DFA_HDRS{1'b0}};
     end else if (rld_hdr) begin
-      if (rld_dfa == {EL_DFA_IDX_W{1'b0}}) begin
-        for (hdr_index = 0; hdr_index < EL_DFA_HDRS; hdr_index = hdr_index + 1) begin
-          if ((hdr_index / EL_DFAS) == {{(32 - EL_GEN_W) {1'b0}}, rld_gen}) begin
-            rmem_hdr_live[hdr_index] <= 1'b0;
-          end
-        end
-      end
-      rmem_hdr_live[rld_hdr_index] <= 1'b1;
+      rmem_hdr_live <= (rmem_hdr_live & rmem_hdr_keep) | ({{(EL_DFA_HDRS - 1) {1'b0}}, 1'b1} << rld_hdr_index);
     end
   end
 

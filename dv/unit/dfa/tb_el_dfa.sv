@@ -297,8 +297,12 @@ module tb_el_dfa;
       "zz"
   };
 
+  // Matching strings of the rules of generation 0, one word each
+  logic [255:0] samples[$];
+
   function automatic void fill_payload(ref byte payload[$], input int length);
     string word;
+    logic [255:0] sample;
     payload.delete();
     if (payload_kind == "zeros") begin
       repeat (length) payload.push_back(8'h00);
@@ -312,6 +316,11 @@ module tb_el_dfa;
           payload.push_back(byte'($urandom_range(255)));
         end else if ($urandom_range(15) == 0) begin
           repeat (4) payload.push_back(8'h90);
+        end else if ((samples.size() != 0) && ($urandom_range(3) == 0)) begin
+          sample = samples[$urandom_range(samples.size()-1)];
+          for (int index = 1; index <= int'(sample[7:0]); index++) begin
+            payload.push_back(byte'(sample[8*index+:8]));
+          end
         end else begin
           word = vocabulary[$urandom_range(vocabulary.size()-1)];
           for (int index = 0; index < word.len(); index++) begin
@@ -790,6 +799,23 @@ module tb_el_dfa;
     end
   end
 
+  // Lookups that wait for the root store instead of issuing from stage D
+  longint root_waits;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_root_wait
+    for (genvar context_index = 0; context_index < EL_CONTEXTS; context_index++) begin : g_context
+      always @(posedge clk) begin
+        if (rst_n && u_dut.g_engine[engine].u_engine.g_ctx[context_index].u_ctx.lookup_wait &&
+            u_dut.g_engine[engine].u_engine.g_ctx[context_index].u_ctx.bypass_blocked &&
+            u_dut.g_engine[engine].u_engine.g_ctx[context_index].u_ctx.pf_valid &&
+            cycle >= longint'(measure_start) &&
+            cycle < longint'(measure_start) + longint'(measure_cycles)) begin
+          root_waits++;
+        end
+      end
+    end
+  end
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_kind
     always @(posedge clk) begin
       if (rst_n && u_dut.g_engine[engine].u_engine.d_valid && cycle >= longint'(measure_start) &&
@@ -873,6 +899,9 @@ module tb_el_dfa;
     if (!$value$plusargs("measure=%d", measure_cycles)) measure_cycles = 0;
     target_rate = 0.75;
     trace = $test$plusargs("trace");
+    if ($test$plusargs("samples")) begin
+      read_words({image_dir[0], "/samples.hex"}, samples);
+    end
     void'($urandom(seed));
 
     clk = 1'b0;
@@ -897,6 +926,7 @@ module tb_el_dfa;
     rm_grants = 0;
     rm_kind = '{0, 0, 0, 0, 0, 0};
     rm_held = 0;
+    root_waits = 0;
     held_total = 0;
     errors = 0;
     cycle = 0;
@@ -1006,6 +1036,7 @@ module tb_el_dfa;
       $display("responses by kind: entry %0d, overflow %0d, match %0d, resume %0d+%0d",
                rm_kind[0], rm_kind[1], rm_kind[2], rm_kind[4], rm_kind[5]);
       $display("entry lookups served by the held word in the window: %0d", rm_held);
+      $display("lookups that waited for the root store in the window: %0d", root_waits);
       if (rate < target_rate) begin
         fail($sformatf("throughput %0.3f below the target %0.2f", rate, target_rate));
       end
