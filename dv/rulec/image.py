@@ -32,6 +32,9 @@ ENTRY_MORE         = (24, 14)
 ENTRY_RESUME_PTR   = (38, 14)
 ENTRY_RESUME       = (52, 9)
 ENTRY_ROOT         = 61
+ENTRY_FULL         = 62
+FULL_WORDS         = 8
+FULL_WORD_ENTRIES  = 32
 ENTRY_INLINE_LSB   = 64
 
 MATCH_LAST         = 15
@@ -73,7 +76,11 @@ def words_for(count, per_word):
 
 
 def record_words(pairs):
-    """Rule-memory words of a record of this many pairs: entry plus overflow."""
+    """Rule-memory words of a record of this many pairs: entry plus overflow.
+    A list of all 256 characters is a full record: the entry and 8 words of
+    32 indices in character order."""
+    if pairs == PAIRS_MAX:
+        return 1 + FULL_WORDS
     return 1 + (words_for(pairs - INLINE_PAIRS, WORD_PAIRS) if pairs > INLINE_PAIRS else 0)
 
 
@@ -285,8 +292,8 @@ class GenerationImage:
             image.more_address = []
             image.resume_address = []
             for state in range(image.dfa.size):
-                extra = len(image.pairs[state]) - INLINE_PAIRS
-                image.more_address.append(allocator.run(words_for(extra, WORD_PAIRS)) if extra > 0 else None)
+                words = record_words(len(image.pairs[state])) - 1
+                image.more_address.append(allocator.run(words) if words else None)
                 resume = len(image.resume[state])
                 image.resume_address.append(allocator.run(words_for(resume, WORD_PAIRS)) if resume else None)
             image.match_address = []
@@ -327,11 +334,21 @@ class GenerationImage:
                 rules = image.dfa.accept[state]
                 header = field(1 if rules else 0, (ENTRY_ACCEPT, 1))
                 header |= field(len(pairs), ENTRY_PAIRS)
-                header |= field(1 if image.rooted[state] else 0, (ENTRY_ROOT, 1))
+                full = len(pairs) == PAIRS_MAX
+                header |= field(1 if image.rooted[state] and not full else 0, (ENTRY_ROOT, 1))
+                header |= field(1 if full else 0, (ENTRY_FULL, 1))
                 if rules:
                     header |= field(image.match_address[state] + absolute, ENTRY_MATCH)
                 more = image.more_address[state]
-                if more is not None:
+                if full:
+                    header |= field(more + absolute, ENTRY_MORE)
+                    for word in range(FULL_WORDS):
+                        value = 0
+                        for slot in range(FULL_WORD_ENTRIES):
+                            character, index = pairs[word * FULL_WORD_ENTRIES + slot]
+                            value |= index << (8 * (character % FULL_WORD_ENTRIES))
+                        memory[more + word] = value
+                elif more is not None:
                     header |= field(more + absolute, ENTRY_MORE)
                     for word in range(words_for(len(pairs) - INLINE_PAIRS, WORD_PAIRS)):
                         start = INLINE_PAIRS + word * WORD_PAIRS
@@ -344,7 +361,7 @@ class GenerationImage:
                         memory[pointer + word] = pack_pairs(resume[word * WORD_PAIRS:(word + 1) * WORD_PAIRS])
                 else:
                     header |= field(first_entry[state], ENTRY_RESUME_PTR)
-                entry = header | pack_pairs(pairs[:INLINE_PAIRS]) << ENTRY_INLINE_LSB
+                entry = header | (0 if full else pack_pairs(pairs[:INLINE_PAIRS]) << ENTRY_INLINE_LSB)
                 for group in range(GROUPS):
                     index = image.index.get((state, group))
                     if index is not None:

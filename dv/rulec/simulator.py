@@ -4,7 +4,7 @@
 
 from image import (ACTIONS_PER_WORD, DFA_REGION_BITS, DFA_ROOT_ENTRY, DFA_ROOT_SET, ENTRY_ACCEPT,
                    ENTRY_INLINE_LSB, ENTRY_MATCH, ENTRY_MORE, ENTRY_PAIRS, ENTRY_RESUME,
-                   ENTRY_RESUME_PTR, ENTRY_ROOT, GEN_ACTIONS, GEN_BASE, GEN_DFAS, GEN_MAGIC, GEN_RULES,
+                   ENTRY_RESUME_PTR, ENTRY_ROOT, ENTRY_FULL, FULL_WORDS, FULL_WORD_ENTRIES, GEN_ACTIONS, GEN_BASE, GEN_DFAS, GEN_MAGIC, GEN_RULES,
                    GEN_VERSION, GEN_WORDS, GROUPS, INLINE_PAIRS, MAGIC, MATCH_LAST, MATCH_WORD_ENTRIES,
                    PAIRS_MAX, ROOT_WORD_ENTRIES, ROOT_WORDS, RULES_MAX, RULE_WORDS, VERSION, WORD_PAIRS,
                    extract)
@@ -137,7 +137,16 @@ class Engine:
             raise ImageFault("pair count %d at %d" % (count, address))
         identity = extract(entry, ENTRY_RESUME_PTR)
         if not (self.skip_self and identity == self.identity):
-            if entry >> ENTRY_ROOT & 1:
+            if entry >> ENTRY_FULL & 1:
+                if count != PAIRS_MAX:
+                    raise ImageFault("full record at %d with %d pairs" % (address, count))
+                pointer = extract(entry, ENTRY_MORE)
+                for word_number in range(FULL_WORDS):
+                    word = self.read(pointer + word_number)
+                    for slot in range(FULL_WORD_ENTRIES):
+                        self.live[word_number * FULL_WORD_ENTRIES + slot] = (word >> (8 * slot)) & 0xFF
+                count = 0
+            elif entry >> ENTRY_ROOT & 1:
                 self.live[:] = self.root_row
             for slot in range(min(count, INLINE_PAIRS)):
                 pair = (entry >> (ENTRY_INLINE_LSB + 16 * slot)) & 0xFFFF

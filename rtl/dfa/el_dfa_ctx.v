@@ -63,6 +63,7 @@ module el_dfa_ctx (
     output wire                           held_accept,
     output wire [      EL_IMG_ADDR_W-1:0] held_match,
     input  wire                           d_skip,
+    input  wire [EL_IMG_FULL_BLOCK_W-1:0] d_block,
 
     // root store read of the head byte's start index
     output wire                          root_want,
@@ -89,6 +90,8 @@ module el_dfa_ctx (
   // ==========================================================================
   localparam [EL_IMG_PAIR_COUNT_W-1:0] INLINE_PAIRS = EL_IMG_ENT_INLINE_PAIRS[EL_IMG_PAIR_COUNT_W-1:0];
   localparam [EL_IMG_PAIR_COUNT_W-1:0] WORD_PAIRS = EL_IMG_WORD_PAIRS[EL_IMG_PAIR_COUNT_W-1:0];
+  localparam [EL_IMG_PAIR_COUNT_W-1:0] FULL_ENTRIES = EL_IMG_FULL_WORD_ENTRIES[EL_IMG_PAIR_COUNT_W-1:0];
+  localparam [EL_IMG_PAIR_COUNT_W-1:0] ALL_PAIRS = EL_IMG_PAIRS_MAX[EL_IMG_PAIR_COUNT_W-1:0];
   localparam [EL_LEN_W-1:0] LEN_ONE = 1;
 
   // ==========================================================================
@@ -191,9 +194,16 @@ module el_dfa_ctx (
 
   // A ROOT entry returns every set entry to the start row before its pairs
   wire d_root_reset = d_valid && (d_kind == EL_DFA_KIND_ENTRY) && d_data[EL_IMG_ENT_ROOT] && !d_skip;
-  wire bypass_root = !bypass_hit && (d_root_reset || pf_flag);
+  wire bypass_root = !bypass_hit && !bypass_full && (d_root_reset || pf_flag);
   wire bypass_blocked = bypass_root && !ctx_root_ok;
+  // The last word of a full record holds the next byte's entry when the
+  // byte falls in its block
+  wire bypass_full = d_valid && (d_kind == EL_DFA_KIND_FULL) &&
+      (pf_byte[EL_IMG_CHAR_W-1:EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W] == d_block);
+  wire [EL_IMG_INDEX_W-1:0] bypass_full_index =
+      d_data[pf_byte[EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W-1:0]*EL_IMG_INDEX_W+:EL_IMG_INDEX_W];
   wire [EL_IMG_INDEX_W-1:0] bypass_index =
+      bypass_full ? bypass_full_index :
       bypass_hit ? bypass_hit_index : (bypass_root ? ctx_root_index : pf_index);
   wire [EL_IMG_ADDR_W-1:0] bypass_addr = {pf_row[bypass_index[7:6]], bypass_index[5:0]};
   wire side_blocked = pf_flag && !ctx_root_ok;
@@ -217,6 +227,7 @@ module el_dfa_ctx (
   // ==========================================================================
   wire [EL_IMG_PAIR_COUNT_W-1:0] d_pairs_count = d_data[EL_IMG_ENT_PAIRS_LSB+:EL_IMG_ENT_PAIRS_W];
   wire d_accept = d_data[EL_IMG_ENT_ACCEPT];
+  wire d_full = d_data[EL_IMG_ENT_FULL];
   wire [EL_IMG_ADDR_W-1:0] d_match_ptr = d_data[EL_IMG_ENT_MATCH_PTR_LSB+:EL_IMG_ENT_MATCH_PTR_W];
   wire [EL_IMG_ADDR_W-1:0] d_more_ptr = d_data[EL_IMG_ENT_MORE_PTR_LSB+:EL_IMG_ENT_MORE_PTR_W];
   wire [EL_IMG_ADDR_W-1:0] d_resume_ptr = d_data[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W];
@@ -254,9 +265,9 @@ module el_dfa_ctx (
     step_match  = 1'b0;
     case (d_kind)
       EL_DFA_KIND_ENTRY: begin
-        if ((d_pairs_count > INLINE_PAIRS) && !d_skip) begin
+        if (((d_pairs_count > INLINE_PAIRS) || d_full) && !d_skip) begin
           step_fresh = 1'b1;
-          step_kind  = EL_DFA_KIND_MORE;
+          step_kind  = d_full ? EL_DFA_KIND_FULL : EL_DFA_KIND_MORE;
           step_addr  = d_more_ptr;
         end else if (d_accept) begin
           step_match = 1'b1;
@@ -268,6 +279,16 @@ module el_dfa_ctx (
         if (ctx_left > WORD_PAIRS) begin
           step_fresh = 1'b1;
           step_kind  = EL_DFA_KIND_MORE;
+        end else if (ctx_accept) begin
+          step_match = 1'b1;
+        end else begin
+          step_lookup = 1'b1;
+        end
+      end
+      EL_DFA_KIND_FULL: begin
+        if (ctx_left > FULL_ENTRIES) begin
+          step_fresh = 1'b1;
+          step_kind  = EL_DFA_KIND_FULL;
         end else if (ctx_accept) begin
           step_match = 1'b1;
         end else begin
@@ -368,10 +389,13 @@ module el_dfa_ctx (
           case (d_kind)
             EL_DFA_KIND_ENTRY: begin
               ctx_accept <= d_accept;
-              ctx_left   <= d_pairs_count - INLINE_PAIRS;
+              ctx_left   <= d_full ? ALL_PAIRS : d_pairs_count - INLINE_PAIRS;
             end
             EL_DFA_KIND_MORE, EL_DFA_KIND_RESLIST: begin
               ctx_left <= ctx_left - WORD_PAIRS;
+            end
+            EL_DFA_KIND_FULL: begin
+              ctx_left <= ctx_left - FULL_ENTRIES;
             end
             EL_DFA_KIND_RESENTRY: begin
               ctx_left <= d_resume_count;

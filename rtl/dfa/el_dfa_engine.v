@@ -121,6 +121,7 @@ module el_dfa_engine #(
   reg     [                     PAIRS_W-1:0] d_pairs;
   reg     [           EL_IMG_WORD_PAIRS-1:0] d_mask;
   reg                                        d_skip;
+  reg     [         EL_IMG_FULL_BLOCK_W-1:0] d_block;
 
   // ==========================================================================
   // Request select: waiting requests first, then the response stage's own
@@ -227,6 +228,11 @@ module el_dfa_engine #(
   wire [EL_IMG_ADDR_W-1:0] x_resume_ptr = x_data[EL_IMG_ENT_RESUME_PTR_LSB+:EL_IMG_ENT_RESUME_PTR_W];
   wire x_skip = (x_kind == EL_DFA_KIND_ENTRY) && ctx_ident_valid[x_ctx] &&
       (ctx_ident[x_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W] == x_resume_ptr);
+  // A full record carries no inline pairs; its words follow in set order
+  wire x_full = x_data[EL_IMG_ENT_FULL];
+  // The entries left are a multiple of 32, so the block is 256 less that
+  wire [EL_IMG_FULL_BLOCK_W-1:0] x_full_block = {EL_IMG_FULL_BLOCK_W{1'b0}} -
+      x_left[EL_IMG_CHAR_W-1:EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W];
   reg [PAIRS_W-1:0] x_pairs;
   reg [EL_IMG_WORD_PAIRS-1:0] x_mask;
   integer x_slot;
@@ -236,7 +242,7 @@ module el_dfa_engine #(
     if (x_kind == EL_DFA_KIND_ENTRY) begin
       x_pairs = {{(PAIRS_W - INLINE_W) {1'b0}}, x_data[EL_IMG_ENT_INLINE_LSB+:INLINE_W]};
       for (x_slot = 0; x_slot < EL_IMG_ENT_INLINE_PAIRS; x_slot = x_slot + 1) begin
-        x_mask[x_slot] = !x_skip && (x_entry_pairs > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
+        x_mask[x_slot] = !x_skip && !x_full && (x_entry_pairs > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
       end
     end else begin
       x_pairs = x_data[PAIRS_W-1:0];
@@ -256,6 +262,7 @@ module el_dfa_engine #(
     d_pairs     <= x_pairs;
     d_mask      <= x_mask;
     d_skip      <= x_skip;
+    d_block     <= x_full_block;
   end
 
   // ==========================================================================
@@ -265,6 +272,9 @@ module el_dfa_engine #(
   wire [      EL_IMG_SET_W-1:0] patch_data;
 
   el_dfa_patch u_patch (
+      .full      (d_kind == EL_DFA_KIND_FULL),
+      .block     (d_block),
+      .data      (d_data),
       .pairs     (d_pairs),
       .mask      (d_mask),
       .patch_en  (patch_en),
@@ -383,6 +393,7 @@ module el_dfa_engine #(
           .held_accept   (ctx_held_accept[ctx_index]),
           .held_match    (ctx_held_match[ctx_index*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .d_skip        (d_skip),
+          .d_block       (d_block),
           .root_want     (ctx_root_want[ctx_index]),
           .root_urgent   (ctx_root_urgent[ctx_index]),
           .root_addr     (ctx_root_addr[ctx_index*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W]),

@@ -22,6 +22,7 @@ localparam integer EL_DFA_KIND_W         = 3;
 localparam [2:0] EL_DFA_KIND_ENTRY       = 3'd0;
 localparam [2:0] EL_DFA_KIND_MORE        = 3'd1;
 localparam [2:0] EL_DFA_KIND_MATCH       = 3'd2;
+localparam [2:0] EL_DFA_KIND_FULL        = 3'd3;
 localparam [2:0] EL_DFA_KIND_RESENTRY    = 3'd4;
 localparam [2:0] EL_DFA_KIND_RESLIST     = 3'd5;
 

@@ -65,12 +65,18 @@ localparam integer EL_IMG_ENT_RESUME_PTR_W   = 14;
 localparam integer EL_IMG_ENT_RESUME_LSB     = 52;
 localparam integer EL_IMG_ENT_RESUME_W       = 9;
 localparam integer EL_IMG_ENT_ROOT           = 61;
+localparam integer EL_IMG_ENT_FULL           = 62;
 localparam integer EL_IMG_ENT_HEADER_W       = 64;
 localparam integer EL_IMG_ENT_INLINE_LSB     = 64;
 localparam integer EL_IMG_ENT_INLINE_PAIRS   = 12;
 
 // Overflow and resume words: pair k at [16k+15:16k]
 localparam integer EL_IMG_WORD_PAIRS         = 16;
+
+// Full record words: word w holds set entries 32w to 32w+31
+localparam integer EL_IMG_FULL_WORDS         = 8;
+localparam integer EL_IMG_FULL_WORD_ENTRIES  = 32;
+localparam integer EL_IMG_FULL_BLOCK_W       = 3;
 
 // ============================================================================
 // Root set and match list

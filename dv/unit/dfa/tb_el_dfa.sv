@@ -1033,8 +1033,8 @@ module tb_el_dfa;
       $display("rule memory: %0.3f requests and %0.3f grants per engine per cycle",
                real'(rm_requests) / real'(measure_cycles) / real'(engines_used),
                real'(rm_grants) / real'(measure_cycles) / real'(engines_used));
-      $display("responses by kind: entry %0d, overflow %0d, match %0d, resume %0d+%0d",
-               rm_kind[0], rm_kind[1], rm_kind[2], rm_kind[4], rm_kind[5]);
+      $display("responses by kind: entry %0d, overflow %0d, full %0d, match %0d, resume %0d+%0d",
+               rm_kind[0], rm_kind[1], rm_kind[3], rm_kind[2], rm_kind[4], rm_kind[5]);
       $display("entry lookups served by the held word in the window: %0d", rm_held);
       $display("lookups that waited for the root store in the window: %0d", root_waits);
       if (rate < target_rate) begin
