@@ -61,7 +61,7 @@ failing.
      - none
    * - 600 MHz after placement
      - no negative slack
-     - not run; el_act is -695.9 ps before placement on an unbuffered net
+     - not run
      - ``make synth-unit``, ``make pnr``
 
 3. Missing features and weaknesses
@@ -73,11 +73,12 @@ failing.
 
    * - Item
      - Reason
-   * - Rule-drop record per direction
-     - el_act writes the whole action byte, so a rule drop in one direction
-       clears the record of an earlier rule drop in the other direction; a
-       retransmission of the first direction's dropped bytes is then
-       forwarded unscanned.
+   * - Rule-drop mark moves forward
+     - el_act writes the first sequence number of every rule-dropped frame
+       into its direction's DROPSEQ, so a later rule drop in the same
+       direction moves the mark past the earlier dropped bytes, and a
+       retransmission of those bytes is forwarded unscanned. The reference
+       model keeps the earliest mark.
    * - SYN reopening a blocked flow
      - The blocked flag in the context is owned by el_act and is not reset
        when a SYN starts a new connection on a closing blocked flow.

@@ -96,8 +96,8 @@ the slow corner. Cells are standard cells of the mapped netlist.
 ===========  ========  ======  ==========  ==========================================
 Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ===========  ========  ======  ==========  ==========================================
-``el_act``   15,815    65      -695.9      ``act_init_busy`` to the write address of
-                                           the entry RAM (one net, 64 macro pins)
+``el_act``   13,463    14      230.7       Report pool read data to
+                                           ``act_last_group[4]``
 ``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
                                            ``u_counters.rd_data[23]``
 ``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
@@ -106,8 +106,8 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            ``irq_set``
 ``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
                                            ``u_lane_print_high.lane_level1_s1``
-``el_pbuf``  159,763   51      220.7       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
-                                           to ``u_rel.u_fb.out_data[25]``
+``el_pbuf``  56,275    52      178.8       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
+                                           to ``u_rel.u_fb.fifo_body[0][25]``
 ``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                            ``u_eth.out_state[19]``
 ===========  ========  ======  ==========  ==========================================
@@ -116,14 +116,16 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ~~~~~~~~~~
 
 A first run gave -1,623.4 ps, with a 2,048-to-1 select of valid flops and a
-forward compare in front of the entry insertion. The unit now clears its
-entries after reset instead of keeping valid flops and looks up the forward
-select a stage early, which gave the figure in the table. The remaining
-path is one net that drives the write address of all 64
-``fakeregfile_128x64`` macros of the entry RAM (320 fF). Before placement
-that net has no buffers, and it takes 2,065 ps alone. The flow buffers such
-nets during placement, which was not run for this unit, so the figure after
-placement is not known.
+forward compare in front of the entry insertion. A second run gave -695.9 ps
+with 15,815 cells and 65 macros. It kept four reports for every packet id,
+397 Kbit in 64 ``fakeregfile_128x64`` macros, and one unbuffered net drove
+the write address of all of them. The reports now sit in a pool of 260
+groups (12 ``fakeregfile_128x64``) behind a head table of 2,048 group
+pointers (one ``fakeram7_2048x39``), which gave the figure in the table. The
+worst path runs from the pool read data through the owner check and the
+group choice. Hold at both corners is -25.0 ps from input ``ald_data`` to the
+data pins of the action-table macro, which has no flop in front of it. Hold
+is repaired after clock tree synthesis, which was not run for this unit.
 
 4.2 el_csr
 ~~~~~~~~~~
@@ -132,6 +134,27 @@ A first run stopped at the flow's memory check, because the read buffer of
 the rule-image DMA was a flop FIFO of 32 words of 257 bits. It is now an
 ``el_fifo_sram``, and the unit meets timing at both corners before
 placement.
+
+4.3 el_pbuf
+~~~~~~~~~~~
+
+A first run gave 159,763 cells, 51 macros and 220.7 ps. Most of the
+difference to the figure in the table was the link table, 22 Kbit of flops
+in sixteen banks with a 128-to-1 read select and a write decode each. The table is now one
+``fakeram7_2048x39``, which gave the figure in the table. The remaining
+cells are mostly the data path of the 16 banks. Each of the three 256-bit
+readers (egress and the two read ports) selects its word from 16 banks, and
+each bank selects its write word from the two writers, which is about
+30,000 two-input gates by count. The report's largest groups are AO21
+(11,700), AND2 (7,919), OA211 (6,257), NAND2 (6,059) and buffers (5,973),
+the cells of those selects. The 5,436 flops are mostly the queues of
+256-bit words in front of and behind the banks. The selects are needed
+because egress, payload reads and block-copy reads proceed in parallel on
+different banks, which is what carries target 1's 0.95 word accesses per
+cycle. The 52 macros are the 16 data banks, 32 ``fakeregfile_128x64`` for
+the flow-queue and packet-state tables (2,048 entries of 13 and 17 bits in
+128-entry tiles), and four ``fakeram7_2048x39`` for the link table, the free
+list, the frame information and the next-packet table.
 
 5. What was not run
 -------------------

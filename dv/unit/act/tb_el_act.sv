@@ -12,8 +12,10 @@ module tb_el_act;
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  localparam int PACKETS  = 400;
-  localparam int WATCHDOG = 400000;
+  localparam int PACKETS  = 3000;
+  localparam int WATCHDOG = 1000000;
+  localparam int FLOWS    = 8;
+  localparam int OPEN_MAX = 256;
 
   // ==========================================================================
   // Signals
@@ -109,6 +111,14 @@ module tb_el_act;
   int         verdicts_seen;
   int         matches_counted;
   int         matches_sent;
+  int         open_now;
+  int         open_peak;
+  int         kept_other;
+  int         kept_block;
+  logic [511:0] ctx_model[FLOWS];
+  bit         model_blocked[FLOWS];
+  bit         model_dropv[FLOWS][2];
+  logic [31:0] model_dropseq[FLOWS][2];
 
   task automatic fail(input string what);
     $display("FAIL tb_el_act: %s (cycle %0d)", what, cycle);
@@ -166,7 +176,6 @@ module tb_el_act;
   endtask
 
   task automatic send_match(input int pkt, input packet_t p, input report_t r);
-    @(negedge clk);
     dfa_match = '0;
     dfa_match[10:0]  = 11'(pkt);
     dfa_match[21:11] = 11'(p.flow);
@@ -182,7 +191,6 @@ module tb_el_act;
   endtask
 
   task automatic send_done(input packet_t p);
-    @(negedge clk);
     disp_done = '0;
     disp_done[10:0]  = 11'(p.pkt);
     disp_done[21:11] = 11'(p.flow);
@@ -195,33 +203,94 @@ module tb_el_act;
     disp_valid = 1'b0;
   endtask
 
-  // Packets overlap: matches of several packets interleave before their
-  // done records, and a packet id is reused only after its verdict.
-  task automatic run_packets();
-    packet_t open_packets[$];
-    for (int n = 0; n < PACKETS; n++) begin
-      packet_t p;
-      int count;
-      p.pkt  = n % 64;
-      p.flow = $urandom_range(0, 2047);
-      p.dir  = $urandom_range(0, 1);
-      p.gen  = $urandom_range(0, 1);
-      p.slot = $urandom_range(0, 1 << 20);
-      p.seq  = $urandom;
-      count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
-      for (int m = 0; m < count; m++) begin
-        report_t r;
-        r.rule   = $urandom_range(0, 4095);
-        r.dfa    = $urandom_range(0, 3);
-        r.offset = 32'hFFFF_FF00 + 32'($urandom_range(0, 511));
-        p.reports.push_back(r);
-        send_match(p.pkt, p, r);
-        if ($urandom_range(0, 2) == 0) repeat ($urandom_range(1, 3)) @(posedge clk);
+  // Packets overlap: up to OPEN_MAX packets are open at once, as many as
+  // el_disp has slots, and the matches of the open packets interleave. A
+  // packet's done record follows its last accepted match, in the order the
+  // packets complete, and a packet id is reused only after its verdict.
+  packet_t open_packets[$];
+  int      open_left[$];
+  packet_t done_ready_packets[$];
+  int      free_ids[$];
+  bit      matches_finished;
+
+  task automatic match_driver();
+    int made;
+    int last_pkt;
+    made = 0;
+    last_pkt = -1;
+    @(negedge clk);
+    while (made < PACKETS || open_packets.size() != 0) begin
+      if (made < PACKETS && open_packets.size() < OPEN_MAX && free_ids.size() != 0 &&
+          (open_packets.size() == 0 || $urandom_range(0, 3) == 0)) begin
+        packet_t p;
+        int count;
+        int pick;
+        pick   = $urandom_range(0, free_ids.size() - 1);
+        p.pkt  = free_ids[pick];
+        free_ids.delete(pick);
+        p.flow = $urandom_range(0, FLOWS - 1);
+        p.dir  = $urandom_range(0, 1);
+        p.gen  = $urandom_range(0, 1);
+        p.slot = $urandom_range(0, (1 << 25) - 1);
+        p.seq  = $urandom;
+        count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
+        for (int m = 0; m < count; m++) begin
+          report_t r;
+          r.rule   = $urandom_range(0, 4095);
+          r.dfa    = $urandom_range(0, 3);
+          r.offset = 32'hFFFF_FF00 + 32'($urandom_range(0, 511));
+          p.reports.push_back(r);
+        end
+        made++;
+        if (count == 0) begin
+          done_ready_packets.push_back(p);
+        end else begin
+          open_packets.push_back(p);
+          open_left.push_back(0);
+          if (open_packets.size() > open_peak) open_peak = open_packets.size();
+        end
+      end else if (open_packets.size() != 0) begin
+        int index;
+        // half the time the packet of the previous match, back to back
+        index = $urandom_range(0, open_packets.size() - 1);
+        foreach (open_packets[i]) if (open_packets[i].pkt == last_pkt && $urandom_range(0, 1) == 0) index = i;
+        last_pkt = open_packets[index].pkt;
+        send_match(open_packets[index].pkt, open_packets[index], open_packets[index].reports[open_left[index]]);
+        open_left[index]++;
+        if (open_left[index] == open_packets[index].reports.size()) begin
+          done_ready_packets.push_back(open_packets[index]);
+          open_packets.delete(index);
+          open_left.delete(index);
+        end
+        if ($urandom_range(0, 4) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
+      end else begin
+        @(negedge clk);
       end
-      expected_verdicts.push_back(p);
-      send_done(p);
-      while (expected_verdicts.size() > 40) @(posedge clk);
     end
+    matches_finished = 1'b1;
+  endtask
+
+  task automatic done_driver();
+    while (!matches_finished || done_ready_packets.size() != 0) begin
+      if (done_ready_packets.size() != 0 && expected_verdicts.size() < 300) begin
+        packet_t p;
+        p = done_ready_packets.pop_front();
+        expected_verdicts.push_back(p);
+        @(negedge clk);
+        send_done(p);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic run_packets();
+    for (int id = 0; id < 2048; id++) free_ids.push_back(id);
+    matches_finished = 1'b0;
+    fork
+      match_driver();
+      done_driver();
+    join
   endtask
 
   // ==========================================================================
@@ -251,6 +320,7 @@ module tb_el_act;
         fail("verdict without a packet");
       end else begin
         p = expected_verdicts.pop_front();
+        free_ids.push_back(p.pkt);
         worst = 0;
         foreach (p.reports[i]) if (severity(p.gen, p.reports[i].rule) > worst) worst = severity(p.gen, p.reports[i].rule);
         if (int'(pbuf_pkt) != p.pkt) fail($sformatf("verdict for packet %0d, expected %0d", pbuf_pkt, p.pkt));
@@ -261,12 +331,31 @@ module tb_el_act;
           end else begin
             logic [63:0] mask;
             logic [511:0] data;
+            logic [511:0] ctx;
+            bit blocked_before;
+            bit other_before;
             mask = ctx_masks.pop_front();
             data = ctx_datas.pop_front();
-            if (mask != ((64'h1 << 51) | (64'hF << (40 + 4 * p.dir)))) fail("drop write mask");
-            if (data[408] !== (worst == 2)) fail("blocked bit");
-            if (data[409 + p.dir] !== 1'b1) fail("rule-drop bit");
-            if (data[320 + 32 * p.dir +: 32] !== p.seq) fail("dropped sequence number");
+            // the write lands on the flow's context image
+            ctx = ctx_model[p.flow];
+            for (int b = 0; b < 64; b++) if (mask[b]) ctx[b*8+:8] = data[b*8+:8];
+            ctx_model[p.flow] = ctx;
+            if (mask != (((worst == 2) ? 64'h1 << 51 : 64'h0) | (64'hF << (40 + 4 * p.dir))))
+              fail("drop write mask");
+            blocked_before = model_blocked[p.flow];
+            other_before = model_dropv[p.flow][1-p.dir];
+            if (worst == 2) model_blocked[p.flow] = 1'b1;
+            model_dropv[p.flow][p.dir] = 1'b1;
+            model_dropseq[p.flow][p.dir] = (p.seq == 0) ? 32'd1 : p.seq;
+            if (ctx[408] !== model_blocked[p.flow]) fail("blocked bit");
+            if (ctx[320 + 32 * p.dir +: 32] !== model_dropseq[p.flow][p.dir])
+              fail("dropped sequence number");
+            // the other direction's record stays
+            if (ctx[320 + 32 * (1 - p.dir) +: 32] !==
+                (model_dropv[p.flow][1-p.dir] ? model_dropseq[p.flow][1-p.dir] : 32'd0))
+              fail("other direction's dropped sequence number changed");
+            if (other_before) kept_other++;
+            if (blocked_before && worst == 1) kept_block++;
           end
         end
         sorted = p.reports;
@@ -334,6 +423,12 @@ module tb_el_act;
   initial begin
     rst_n      = 1'b0;
     dfa_valid  = 1'b0;
+    for (int f = 0; f < FLOWS; f++) begin
+      ctx_model[f] = '0;
+      model_blocked[f] = 1'b0;
+      model_dropv[f][0] = 1'b0;
+      model_dropv[f][1] = 1'b0;
+    end
     disp_valid = 1'b0;
     ald_valid  = 1'b0;
     cycle      = 0;
@@ -346,7 +441,12 @@ module tb_el_act;
     if (verdicts_seen != PACKETS) fail($sformatf("%0d verdicts for %0d packets", verdicts_seen, PACKETS));
     if (expected_reports.size() != 0) fail($sformatf("%0d reports missing", expected_reports.size()));
     if (matches_counted != matches_sent) fail("match counter");
-    if (errors == 0) $display("PASS tb_el_act: %0d packets, %0d matches", PACKETS, matches_sent);
+    if (open_peak < 200) fail($sformatf("only %0d packets open at once", open_peak));
+    if (kept_other == 0) fail("no rule drop met the other direction's record");
+    if (kept_block == 0) fail("no drop verdict followed a block of its flow");
+    if (errors == 0)
+      $display("PASS tb_el_act: %0d packets, %0d matches, %0d open at most, %0d other-direction records kept, %0d blocks kept through a drop",
+               PACKETS, matches_sent, open_peak, kept_other, kept_block);
     else $fatal(1);
     $finish;
   end
