@@ -430,7 +430,8 @@ module el_tb_top;
   // Target 1: 50 Gb/s of a 7:4:1 mix over 4,096 warm flows without ingress backpressure.
   task automatic run_target_one(string frames_name, int window);
     static el_frame_file trace = new();
-    int warm;
+    int     warm;
+    longint sent;
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
     warm = trace.frames.size() / 3;
     mac.gap_percent = 0;
@@ -438,7 +439,15 @@ module el_tb_top;
     host.ready_percent = 100;
     foreach (trace.frames[index]) model.process(trace.frames[index]);
     for (int index = 0; index < warm; index++) mac.push(trace.frames[index]);
-    mac.wait_idle();
+
+    // The warm-up opens every flow of the trace and can outlast the watchdog,
+    // so every frame taken on s_axis counts as progress.
+    sent = mac.frames_sent;
+    while (!mac.idle()) begin
+      @(posedge clk);
+      if (mac.frames_sent != sent) watchdog.kick();
+      sent = mac.frames_sent;
+    end
     watchdog.kick();
     mac.clear_statistics();
     mac.measuring = 1;
