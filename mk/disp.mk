@@ -12,11 +12,16 @@ test-disp-affinity: $(DISP_BUILD)/Vtb_el_disp
 
 $(DISP_BUILD)/Vtb_el_disp: $(DISP_RTL) rtl/include/el_disp_defs.vh dv/unit/disp/tb_el_disp.sv mk/disp.mk
 	mkdir -p $(DISP_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include --Mdir $(DISP_BUILD) \
+	$(VERILATOR) --binary --timing --assert -Wall -j 3 -Irtl/include --Mdir $(DISP_BUILD) \
 	  --timescale 1ns/1ps --top-module tb_el_disp $(DISP_RTL) dv/unit/disp/tb_el_disp.sv
 
 .PHONY: test-disp-hot
 test-disp-hot: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+4 +hot
 
-TESTS += disp-affinity disp-hot
+# Two replace loads of slot 0 under running jobs and resident streams
+.PHONY: test-disp-replace
+test-disp-replace: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +replace
+
+TESTS += disp-affinity disp-hot disp-replace

@@ -80,6 +80,27 @@ module el_disp (
   wire dsp_in_hold = gen_drain[dsp_in_gen];
 
   // ==========================================================================
+  // Replace loads
+  // ==========================================================================
+  // A slot's load count advances when its drain ends, that is when a replace
+  // load has overwritten it. Saved states carry the count they were written
+  // under, and a state of an older count is not used.
+  reg [1:0] dsp_drain_s1;
+  reg [DISP_LOAD_W-1:0] dsp_load[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dsp_drain_s1 <= 2'b00;
+      dsp_load[0]  <= {DISP_LOAD_W{1'b0}};
+      dsp_load[1]  <= {DISP_LOAD_W{1'b0}};
+    end else begin
+      dsp_drain_s1 <= gen_drain;
+      if (dsp_drain_s1[0] && !gen_drain[0]) dsp_load[0] <= dsp_load[0] + 1'b1;
+      if (dsp_drain_s1[1] && !gen_drain[1]) dsp_load[1] <= dsp_load[1] + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Context reads
   // ==========================================================================
   wire dsp_info_ready;
@@ -297,9 +318,11 @@ module el_disp (
 
   // start state of the stream: a recent leave wins over the context read
   wire [EL_DFA_IDX_W-1:0] bld_dfa = bld_index[EL_DFA_IDX_W-1:0];
-  wire [EL_STATE_W-1:0] bld_ctx_state = bld_saved[bld_dfa*EL_STATE_W+:EL_STATE_W];
+  wire [EL_STATE_W-1:0] bld_ctx_word = bld_saved[bld_dfa*EL_STATE_W+:EL_STATE_W];
+  wire [EL_STATE_W-1:0] bld_ctx_state = {{DISP_LOAD_W{1'b0}}, bld_ctx_word[DISP_LOAD_LSB-1:0]};
+  wire [DISP_LOAD_W-1:0] bld_ctx_load = bld_ctx_word[DISP_LOAD_LSB+:DISP_LOAD_W];
   wire [7:0] bld_tagbyte = bld_saved[4*EL_STATE_W+:8];
-  wire bld_ctx_ok = bld_tagbyte[EL_STAG_VALID] &&
+  wire bld_ctx_ok = bld_tagbyte[EL_STAG_VALID] && (bld_ctx_load == dsp_load[bld_gen]) &&
                     (bld_tagbyte[EL_STAG_GEN] == bld_gen[0]) &&
                     (bld_tagbyte[EL_STAG_EPOCH_LSB+:EL_STAG_EPOCH_W] == bld_epoch[EL_STAG_EPOCH_W-1:0]);
 
@@ -407,6 +430,7 @@ module el_disp (
       .slot_add_id(bld_tag),
       .slot_add(bld_go && (bld_first || bld_final)),
       .slot_gen(bld_gen),
+      .gen_load({dsp_load[1], dsp_load[0]}),
       .end_valid(dfa_end_valid && dsp_end_ok),
       .end_ready(trk_end_ready),
       .end_rec(dfa_end),

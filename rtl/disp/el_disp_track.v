@@ -20,6 +20,7 @@ module el_disp_track (
     input  wire [EL_JOB_TAG_W-1:0] slot_add_id,
     input  wire                    slot_add,
     input  wire [    EL_GEN_W-1:0] slot_gen,
+    input  wire [2*DISP_LOAD_W-1:0] gen_load,
 
     // engine reports
     input  wire                end_valid,
@@ -149,6 +150,7 @@ module el_disp_track (
   // streams is resident, so its handle is never reused under a saved state.
   reg [DISP_MIRROR-1:0] trk_mirror_valid[0:EL_ENGINES-1];
   reg [DISP_STREAM_W-1:0] trk_mirror_key[0:EL_ENGINES-1][0:DISP_MIRROR-1];
+  reg [DISP_MIRROR-1:0] trk_mirror_gen[0:EL_ENGINES-1];
   wire [DISP_STREAM_W-1:0] trk_end_key = {trk_end_flow, trk_end_dir, trk_end_dfa};
   reg [DISP_MIRROR-1:0] trk_hit;
   reg [DISP_MIRROR-1:0] trk_free_way;
@@ -163,6 +165,8 @@ module el_disp_track (
   end
 
   wire trk_resident = |trk_hit;
+  // generation the stream was counted under
+  wire trk_hit_gen = |(trk_hit & trk_mirror_gen[trk_end_engine]);
   wire trk_mirror_full = (trk_free_way == {DISP_MIRROR{1'b0}});
 
   // ==========================================================================
@@ -198,9 +202,13 @@ module el_disp_track (
       end
 
       always @(posedge clk) begin
-        if (trk_job_fire && !trk_resident && trk_end_engine == ge) begin
+        if (trk_job_fire && trk_end_engine == ge) begin
           for (wi = 0; wi < DISP_MIRROR; wi = wi + 1) begin
-            if (trk_free_way[wi]) trk_mirror_key[ge][wi] <= trk_end_key;
+            if (!trk_resident && trk_free_way[wi]) begin
+              trk_mirror_key[ge][wi] <= trk_end_key;
+              trk_mirror_gen[ge][wi] <= trk_end_gen[0];
+            end
+            if (trk_hit[wi]) trk_mirror_gen[ge][wi] <= trk_end_gen[0];
           end
         end
       end
@@ -225,8 +233,17 @@ module el_disp_track (
   wire trk_wb_pop;
   wire [2:0] trk_wb_count;
 
+  // The load count is taken when the leave is taken: a leave of a draining
+  // slot belongs to the image being replaced.
+  wire [DISP_LOAD_W-1:0] trk_end_load = gen_load[trk_end_gen*DISP_LOAD_W+:DISP_LOAD_W];
   wire [DISP_WB_W-1:0] trk_wb_in = {
-    trk_end_flow, trk_end_dir, trk_end_dfa, trk_end_gen, trk_end_epoch, trk_end_state
+    trk_end_flow,
+    trk_end_dir,
+    trk_end_dfa,
+    trk_end_gen,
+    trk_end_epoch,
+    trk_end_load,
+    trk_end_state[DISP_LOAD_LSB-1:0]
   };
 
   el_fifo #(
@@ -377,7 +394,13 @@ module el_disp_track (
   // ==========================================================================
   // Generation use and idle
   // ==========================================================================
+  // A slot is busy while it has jobs in flight or streams resident in an
+  // engine, so a replace load starts only after every state of the old image
+  // has been written back with the old load count.
   reg [15:0] trk_gen_jobs[0:1];
+  reg [DISP_RESIDENT_W-1:0] trk_gen_resident[0:1];
+  wire trk_add_stream = trk_job_fire && !trk_resident;
+  wire trk_move_stream = trk_job_fire && trk_resident && (trk_hit_gen != trk_end_gen[0]);
 
   genvar gg;
   generate
@@ -391,7 +414,19 @@ module el_disp_track (
                               ((trk_dec && trk_end_gen == gg) ? 16'd1 : 16'd0);
         end
       end
-      assign gen_busy[gg] = (trk_gen_jobs[gg] != 16'd0);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trk_gen_resident[gg] <= {DISP_RESIDENT_W{1'b0}};
+        end else begin
+          trk_gen_resident[gg] <= trk_gen_resident[gg] +
+              (((trk_add_stream || trk_move_stream) && (trk_end_gen == gg)) ?
+               {{(DISP_RESIDENT_W - 1) {1'b0}}, 1'b1} : {DISP_RESIDENT_W{1'b0}}) -
+              (((trk_leave_fire || trk_move_stream) && (trk_hit_gen == gg)) ?
+               {{(DISP_RESIDENT_W - 1) {1'b0}}, 1'b1} : {DISP_RESIDENT_W{1'b0}});
+        end
+      end
+
+      assign gen_busy[gg] = (trk_gen_jobs[gg] != 16'd0) || (trk_gen_resident[gg] != {DISP_RESIDENT_W{1'b0}});
     end
   endgenerate
 

@@ -16,6 +16,15 @@ localparam integer DISP_MIRROR       = 16;
 localparam integer DISP_STREAM_W     = EL_FLOW_W + 1 + EL_DFA_IDX_W;
 localparam integer DISP_READS        = 4;
 localparam integer DISP_LEAVES       = 4;
+localparam integer DISP_RESIDENT_W   = 9;
+
+// ============================================================================
+// Saved state in the flow context: entry address and load count
+// ============================================================================
+// The engines use the low EL_IMG_STATE_W bits. The top bits hold the count
+// of replace loads of the state's generation slot when it was saved.
+localparam integer DISP_LOAD_W       = 2;
+localparam integer DISP_LOAD_LSB     = EL_STATE_W - DISP_LOAD_W;
 
 // ============================================================================
 // Packet information (the done record)

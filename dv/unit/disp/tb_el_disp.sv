@@ -251,6 +251,34 @@ module tb_el_disp;
           running.push_back(r);
         end
       end
+      // a draining slot's idle streams leave, as the engines age them out
+      if (gen_drain[0]) begin
+        for (int e = 0; e < ENGINES; e++) begin
+          for (int k = 0; k < resident[e].size(); k++) begin
+            bit busy_stream;
+            int victim;
+            logic [END_W-1:0] rec;
+            victim = resident[e][k];
+            busy_stream = 0;
+            foreach (running[m]) begin
+              if (running[m].engine == e && running[m].flow * 8 + running[m].dir * 4 + running[m].dfa == victim) busy_stream = 1;
+            end
+            if (!busy_stream && $urandom_range(0, 7) == 0) begin
+              rec = '0;
+              rec[0] = 1'b1;
+              rec[11:1] = 11'(victim / 8);
+              rec[12] = 1'((victim / 4) % 2);
+              rec[14:13] = 2'(victim % 4);
+              rec[23:16] = 8'(latest_epoch[victim]);
+              rec[39:24] = latest[victim];
+              end_queue.push_back(rec);
+              leaving[e].push_back(victim);
+              resident[e].delete(k);
+              break;
+            end
+          end
+        end
+      end
       // finish due jobs in order of due time
       for (int i = 0; i < running.size(); i++) begin
         if (running[i].due <= cycle) begin
@@ -421,6 +449,42 @@ module tb_el_disp;
   endtask
 
   // ==========================================================================
+  // Replace load
+  // ==========================================================================
+  // Slot 0 is drained while jobs run and streams are resident. It must stay
+  // busy until every job has ended and every stream has left, and after the
+  // load no saved state of the old image may start a job.
+  int replaces;
+
+  task automatic replace_load();
+    int busy_seen;
+    wait (jobs_seen > 40 * replaces + 60 && running.size() > 0);
+    @(negedge clk);
+    gen_drain = 2'b01;
+    busy_seen = 0;
+    do begin
+      @(negedge clk);
+      if (gen_busy[0]) busy_seen++;
+    end while (gen_busy[0]);
+    if (busy_seen == 0) fail("replace drain found the slot free while jobs were running");
+    repeat (30) @(negedge clk);
+    for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
+    gen_drain = 2'b00;
+    replaces++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && gen_drain[0] && !gen_busy[0]) begin
+      int streams;
+      streams = 0;
+      for (int e = 0; e < ENGINES; e++) streams += resident[e].size() + leaving[e].size();
+      if (running.size() != 0) fail("slot free with jobs running");
+      if (streams != 0) fail($sformatf("slot free with %0d streams resident", streams));
+      if (end_queue.size() != 0 || end_valid) fail("slot free with engine records waiting");
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -439,7 +503,18 @@ module tb_el_disp;
     for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
-    run();
+    replaces = 0;
+    if ($test$plusargs("replace")) begin
+      fork
+        run();
+        begin
+          replace_load();
+          replace_load();
+        end
+      join
+    end else begin
+      run();
+    end
     wait (packet_jobs_open.size() == 0);
     repeat (200) @(posedge clk);
     if (!idle) fail("not idle at the end");
@@ -450,6 +525,7 @@ module tb_el_disp;
       if (pins[f] != streams) fail($sformatf("flow %0d holds %0d pins for %0d resident streams", f, pins[f], streams));
     end
     if (jobs_seen == 0) fail("no job seen");
+    if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
     if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
     else $fatal(1);
     $finish;
