@@ -528,7 +528,10 @@ Other values act as report.
 9.4 Generation image
 ~~~~~~~~~~~~~~~~~~~~
 
-The generation image is defined in doc/units/image_format.rst, section 6.
+The generation image is defined in the rule image format section
+(``doc/units/image_format.rst``), section 7, and the records it holds in
+sections 1 to 4 of that section. Its DFA headers come before its rule
+words, and a load must write them to the engines in that order.
 
 10. Events and interrupt
 ------------------------

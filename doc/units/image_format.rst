@@ -26,12 +26,21 @@ characters of several groups has one indirection entry in each of those
 groups. All entries of one state carry the same header and inline pairs and
 share the same overflow, resume and match words.
 
-The pairs of a state are its dFA differences. State ``t`` carries a pair for
-character ``c`` exactly when some predecessor ``p`` of ``t`` (a state with a
-transition into ``t``) has ``next(p, c) != next(t, c)``. Patching the full set
-of any predecessor with the pairs of ``t`` therefore gives the full set of
-``t``. A pair holds the character and the index of ``next(t, c)`` in region
-``c[7:4]``. Pairs are sorted by character, and a state has at most 256.
+Each state stores one of two lists of pairs. Its predecessor list has a
+pair for character ``c`` exactly when some predecessor ``p`` of ``t`` (a state
+with a transition into ``t``) has ``next(p, c) != next(t, c)``, so patching
+the full set of any predecessor with it gives the full set of ``t``. Its root
+list has a pair for every character ``c`` with ``next(t, c) != next(root, c)``,
+so patching the root set with it gives the full set of ``t``. A pair holds
+the character and the index of ``next(t, c)`` in region ``c[7:4]``, and pairs
+are sorted by character.
+
+The compiler stores the list that needs fewer rule-memory words (section 3),
+the predecessor list on a tie, and marks a state that stores its root list
+with the ROOT flag. A state entered from many predecessors, such as the
+state after the first byte of many signatures, has a predecessor list close
+to 256 pairs and a root list of a few pairs. A list that covers all 256
+characters is stored as a full record.
 
 2. Rule memory
 --------------
@@ -69,7 +78,10 @@ match        23:10     match-list address (0 when accept is 0)
 more         37:24     address of the first overflow word (0 when pairs <= 12)
 resume       51:38     resume-list address, or first entry when count is 0
 resume count 60:52     pairs in the resume list, 0 to 256
-reserved     63:61     zero
+root         61        the pairs are the root list (ROOT flag)
+full         62        full record, ``pairs`` is 256 and there are no inline
+                       pairs
+reserved     63        zero
 ============ ========= =====================================================
 
 Inline pair ``k`` (0 to 11) occupies bits ``[64+16k+15 : 64+16k]``. A pair is
@@ -79,11 +91,17 @@ at consecutive addresses from ``more``. Overflow word ``j`` holds pairs
 slots beyond the count are zero and must not be applied, because a zero slot
 is a valid pair (character 0, index 0).
 
-An engine that enters state ``t`` through byte ``b`` reads the entry, applies
-all ``pairs`` pairs to its set, reading ``ceil((pairs - 12) / 16)`` overflow
-words when ``pairs`` is above 12, and reports the match list when ``accept``
-is set. Because the pairs are exact differences, the order in which they are
-applied within one state is free.
+An engine that enters state ``t`` through byte ``b`` reads the entry. When
+ROOT is set it first returns its set to the root set, and then it applies
+all ``pairs`` pairs, reading ``ceil((pairs - 12) / 16)`` overflow words when
+``pairs`` is above 12. When ``full`` is set it reads 8 full words from
+``more`` instead, word ``w`` holding set entries ``32w`` to ``32w+31`` with
+entry ``b`` at bits ``[8(b%32)+7 : 8(b%32)]``, and replaces its whole set. It
+reports the match list when ``accept`` is set. Because the pairs are exact
+differences, the order in which they are applied within one state is free.
+A record therefore takes ``1 + ceil((n - 12) / 16)`` words for ``n`` pairs
+below 256 and 9 words for a full record, and the compiler compares these
+counts when it chooses the list.
 
 The ``resume`` field is unique to its state. A state without resume pairs
 carries the address of its own first indirection entry (the entry in its
@@ -94,18 +112,21 @@ equals the root entry of the DFA header.
 4. Root set, resume list and match list
 ---------------------------------------
 
-The root (start) state's full set is stored in 8 consecutive words. Word
-``w`` holds set entries ``32w`` to ``32w+31``, entry ``b`` at bits
-``[8(b%32)+7 : 8(b%32)]``. A job with its restart bit set loads these words
-and is then in the root state.
+The root (start) state's full set is stored in 8 consecutive words with the
+full-word layout. The engines do not read these words during a scan. When
+the rule load writes them, each engine also copies them into its own root
+store, so a job with its restart bit set, a resume and a ROOT entry each
+return the set to the root set in one cycle without a rule-memory read. The
+DFA headers of a generation must be loaded before its rule words, as the
+rule-image DMA does, so that the engines know which rule words are root-set
+words.
 
-The resume list of a state holds its differences from the root set, that is
-one pair for every character ``c`` with ``next(t, c) != next(root, c)``, in
-words of 16 pairs at consecutive addresses with the overflow word layout. To
-resume a saved state an engine loads the root set, reads the saved entry, and
-applies the ``resume count`` pairs of its resume list. The inline and overflow
-pairs of the entry are not applied on resume. The root state's resume count
-is 0.
+The resume list of a state is its root list, in words of 16 pairs at
+consecutive addresses with the overflow word layout. To resume a saved state
+an engine returns its set to the root set, reads the saved entry, and
+applies the ``resume count`` pairs of its resume list. The inline, overflow
+and full words of the entry are not applied on resume. The root state's
+resume count is 0.
 
 A match list is one or more consecutive words of 16 entries of 16 bits. Entry
 ``k`` sits at bits ``[16k+15:16k]`` and holds the rule id in bits 11:0 and the
@@ -154,30 +175,26 @@ of the current state.
 
 * Self loop. When the entry read carries the same ``resume`` field (state
   identity) as the current state, the set is already correct and neither
-  the inline nor the overflow pairs need to be applied. This needs one
-  14-bit register and comparator per context.
-* Root copy. An engine that holds a copy of the root set of the DFA may enter
-  any state by copying the root set and applying the resume list instead of
-  the pairs, when the resume list needs fewer words than the overflow pairs.
-  This needs 2 Kbit per DFA and generation that an engine can reach.
+  the ROOT return nor the pairs need to be applied.
+* Held entry. When the next lookup names the entry word that the context
+  read last, the state loops on itself through the same entry, and the held
+  header can stand in for the word without a rule-memory read.
 
-States close to the root (the first one or two bytes of many rules) are
-entered from almost every other state, so their pairs are the union of many
-differences and often number close to 256, while their resume lists are
-short. The table below gives the rule-memory reads per scanned byte measured
-by the image scanner of ``dv/rulec`` on 16 KiB of uniformly random bytes.
+The compiler prints, for every DFA, the number of states, the mean and
+largest stored list, the mean and largest record in words, and the
+rule-memory reads per byte that its image scanner counts with both shortcuts
+on 16 KiB of uniformly random bytes. The next table gives these figures for
+the committed rule sets.
 
-================================ ====== ========= ================
-Rule set, DFAs                   plain  self loop self loop, root
-================================ ====== ========= ================
-throughput.rules, 1              16.91  3.82      1.18
-throughput.rules, 4 (per DFA)    12.0   2.6-3.1   1.15-1.18
-basic.rules, 2 (per DFA)         2.95   1.42-1.48 1.18-1.31
-================================ ====== ========= ================
+================================ ====== ========== =========== ==============
+Rule set, DFAs                   states mean pairs mean words  reads per byte
+================================ ====== ========== =========== ==============
+throughput.rules, 1              1,845  4.40       1.042       0.949
+throughput.rules, 4 (per DFA)    573-634 3.3-4.0   1.03-1.05   0.943-0.945
+basic.rules, 4 (per DFA)         17-91  3.4-112    1.00-4.43   0.93-1.03
+================================ ====== ========== =========== ==============
 
-Without the root copy an engine cannot meet 0.75 bytes per cycle on the
-throughput rule set. The figures are written to ``summary.json`` for every
-compiled image.
+The figures are also written to ``summary.json`` with every compiled image.
 
 7. Generation image
 -------------------
@@ -316,6 +333,9 @@ File                     Contents
 ``dfaN_match.hex``       match-list rule ids, 12 bits, indexed by offset
 ``dfaN_entry.hex``       per state: address of its first indirection entry
 ``actions.hex``          action code per rule id, 4 bits
+``samples.hex``          one matching string per rule for testbench payloads:
+                         length in byte 0 and the string from byte 1, at most
+                         31 bytes, 64 digits a line
 ``summary.json``         rules, DFA assignment, states, regions, word counts
 ======================== =====================================================
 
@@ -352,8 +372,10 @@ DFA against Python ``re``       every (offset, rule) of the DFA scan equals the
 Image structure                 for every state and every one of its entries,
                                 resume gives the DFA row; for every state and
                                 every entry it leads to, the patched set gives
-                                the target row and the match list its rules
-Image scan                      the image scanner (all three engine options)
+                                the target row and the match list its rules;
+                                every state stores the list with fewer words
+Image scan                      the image scanner (no shortcut, self loop, self
+                                loop and held entry)
                                 matches the DFA scan byte by byte on inputs cut
                                 into jobs, with random save and resume of the
                                 state and random restarts
@@ -372,6 +394,6 @@ Errors                          malformed, empty-matching and duplicate rules,
 The image scanner (``dv/rulec/simulator.py``) reads only the generation image
 words and decodes every field as the hardware does. ``throughput.rules`` is
 generated by ``dv/rulec/make_rules.py`` with the seed stated in the file. It
-has 256 rules built from 32 protocol-like prefixes and random tails. Compiled
-into one DFA it has 1,845 states and takes 5,429 rule-memory words, so two
-generations fit. Compiled into four DFAs it takes 9,132 words.
+has 256 rules built from 32 protocol-like prefixes and random tails.
+Compiled into one DFA it has 1,845 states and takes 4,153 rule-memory words,
+so two generations fit. Compiled into four DFAs it takes 5,420 words.
