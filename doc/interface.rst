@@ -167,6 +167,7 @@ payload length  66:55     payload bytes
 flags           74:67     TCP flags
 dir             75        direction bit of the frame
 port            79:76     ingress port
+ack             111:80    acknowledgment number of the frame
 =============== ========= ==============================================
 
 The segment list of the flow in slot ``s`` is the 64-byte record at

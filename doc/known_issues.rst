@@ -90,16 +90,6 @@ failing.
    * - Reassembly with EVASION_FWD
      - A conflicting future segment is refused, not held as section 8.5 of
        the specification says.
-   * - Reassembly release after a refused hold
-     - A release sent for a hold that el_rsm later refuses takes nothing and
-       sends no record, so the flow's park would not end.
-   * - ``test-rsm-tcp`` seeds
-     - The joint el_tcp and el_rsm test passes on its committed seed and
-       fails on three of eight other seeds (a full side lane with both
-       flows parked, and a stall after a close); the cause is not found.
-   * - Re-injected frames
-     - The segment header in a block has no ACK field, so re-injected
-       records carry ACK 0.
    * - el_fcache mutant lines
      - The split of ``el_fcache_pipe.v`` moved the lines of mutants m08 and
        m35 into ``el_fcache_tags.v`` and ``el_fcache_credit.v``; their rows

@@ -133,8 +133,7 @@ Field             Value
 id                packet id returned by ``el_pbuf``
 len, port, dir    from the segment header
 poff, plen, seq   from the segment header
-flags             from the segment header
-ack               zero, because the segment header has no field for it
+flags, ack        from the segment header
 ptype             REINJECT
 aux               last record of the command: last flag, count and lowest
                   sequence number of the entries of the direction still held;

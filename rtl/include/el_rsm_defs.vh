@@ -48,6 +48,8 @@ localparam integer EL_RSM_HDR_PLEN_LSB  = 55;
 localparam integer EL_RSM_HDR_FLAGS_LSB = 67;
 localparam integer EL_RSM_HDR_DIR       = 75;
 localparam integer EL_RSM_HDR_PORT_LSB  = 76;
+localparam integer EL_RSM_HDR_ACK_LSB   = 80;
+localparam integer EL_RSM_HDR_W         = 112;
 
 // ============================================================================
 // Segment list entry (eight per 64-byte record)

@@ -132,7 +132,7 @@ module el_rsm_ctl (
   localparam [CW-1:0] BUF_DEPTH = EL_RSM_BUF_DEPTH[CW-1:0];
   localparam [EL_LEN_W-1:0] MAX_HELD = EL_RSM_MAX_HELD[EL_LEN_W-1:0];
   localparam [EL_LEN_W-1:0] POFF_GUESS = EL_RSM_POFF_GUESS[EL_LEN_W-1:0];
-  localparam integer HDR_W = EL_RSM_HDR_PORT_LSB + EL_PORT_W;
+  localparam integer HDR_W = EL_RSM_HDR_W;
 
   reg [4:0] state;
 
@@ -286,6 +286,7 @@ module el_rsm_ctl (
   wire copy_done = copy_on && !wr_busy && (wr_beat == hold_beats);
 
   wire [HDR_W-1:0] hold_header = {
+    cmd_pkt[EL_PKT_ACK_LSB+:32],
     cmd_pkt[EL_PKT_PORT_LSB+:EL_PORT_W],
     cmd_dir,
     cmd_pkt[EL_PKT_FLAGS_LSB+:8],
@@ -791,6 +792,7 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W] = hdr[EL_RSM_HDR_PLEN_LSB+:EL_LEN_W];
       fc_pkt[EL_PKT_SEQ_LSB+:32] = hdr[EL_RSM_HDR_SEQ_LSB+:32];
       fc_pkt[EL_PKT_FLAGS_LSB+:8] = hdr[EL_RSM_HDR_FLAGS_LSB+:8];
+      fc_pkt[EL_PKT_ACK_LSB+:32] = hdr[EL_RSM_HDR_ACK_LSB+:32];
       fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
       if (rel_last) begin
         fc_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {

@@ -237,6 +237,7 @@ module tb_el_rsm;
     int                  len;
     bit           [ 7:0] flags;
     bit           [ 3:0] port;
+    bit           [31:0] ack;
     byte unsigned        data  [];
   endclass
 
@@ -371,6 +372,7 @@ module tb_el_rsm;
     pkt[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(s.plen);
     pkt[EL_PKT_SEQ_LSB+:32] = s.seq;
     pkt[EL_PKT_FLAGS_LSB+:8] = s.flags;
+    pkt[EL_PKT_ACK_LSB+:32] = s.ack;
     return pkt;
   endfunction
 
@@ -409,6 +411,7 @@ module tb_el_rsm;
     s.len   = poff + plen;
     s.flags = 8'($urandom);
     s.port  = 4'($urandom);
+    s.ack   = $urandom;
     s.data  = new[s.len];
     foreach (s.data[i]) s.data[i] = 8'($urandom);
     for (int i = 0; i < plen; i++) s.data[poff+i] = stream_byte(flow, dir, seq + 32'(i));
@@ -450,7 +453,6 @@ module tb_el_rsm;
   // Command record with the summary el_tcp sends
   function automatic bit [EL_PKT_W-1:0] command_record(Seg s, int id, int flow);
     bit [EL_PKT_W-1:0] pkt = seg_record(s, id);
-    pkt[EL_PKT_ACK_LSB+:32] = $urandom;
     pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = dir_low(flow, s.dir);
     pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, s.dir));
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (dir_count(flow, 1 - s.dir) != 0);
