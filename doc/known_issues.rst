@@ -31,6 +31,10 @@ failing.
      - With 16 engines loaded through the whole block, no byte is scanned in
        the 20,000-cycle measuring window, most likely the same stall as
        target 1; the unit figures are in ``doc/units/dfa.rst``.
+   * - ``test-top-target2-wide``
+     - Target 2 with the 256-rule set in four DFAs through the whole block:
+       no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
+       does not move), the same symptom as ``test-top-target2``.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -55,6 +59,10 @@ failing.
      - 0.75 B/cycle per engine
      - 0.0 in the measuring window (stall)
      - ``make test-top-target2``
+   * - Target 2 at the top level, 256-rule set in four DFAs
+     - 0.75 B/cycle per engine
+     - 0.0 in the measuring window (stall)
+     - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s
      - no test

@@ -70,6 +70,19 @@ DROP_RULE, DROP_BLOCKED,
 SCAN_BYTES, RELEASED
 =============================== ===============================================
 
+The tests of rule generations use a model extension that keeps the
+generation slot of every flow: a flow takes the current generation when it is
+created or restarted by a SYN, a normal load changes only the current
+generation, and a replace restarts the DFA states of every flow of the
+replaced slot. They also check three invariants at the end of the run. Every
+accepted frame either left once or was dropped by a stated policy, for the
+whole block (RX_FRAMES minus TX_FRAMES equals the model's drops, TX_FRAMES
+equals the frames the host received, and every one of them was checked) and
+for each flow (frames in equal frames out plus drops). SCAN_BYTES equals the
+number of in-sequence stream bytes times the DFAs of the generation that
+scanned them, counted from the raw sequence numbers apart from the model's
+TCP tracking.
+
 The model is itself checked against Python's ``re`` module. The script
 ``dv/traces/expect_matches.py`` reassembles each direction of an in-order trace
 and lists every (flow, direction, rule, offset) match, and the model's list must
@@ -122,6 +135,20 @@ top-target1             one DFA, 4,096 flows, 7:4:1 mix of 64, 576 and 1500-byte
                         s_axis tvalid high and tready low
 top-target2             four DFAs at full ingress rate: CNT_SCAN_BYTES over 20,000
                         cycles divided by 16 engines must reach 0.75 per cycle
+top-target2-wide        as top-target2 with ``throughput.rules`` (256 rules) in four
+                        DFAs
+top-swap                long-running flows on set A; set B loaded by the rule DMA
+                        while a 1,400-byte job of A runs and the flows go on; new
+                        flows, UDP and a new connection take B, old flows keep A
+                        across the load; a third load waits (BUSY) while both
+                        sets hold flows and goes into A's slot when they end;
+                        GEN_FLOWS, RULE_STATUS and RULE_LOADED slots checked
+top-replace             sets A and B resident with flows; set C replaces A
+                        (RULE_CTRL.REPLACE) while a 1,400-byte job of A runs and
+                        a SYN reuses that flow's 5-tuple; old flows move to C
+                        with their states restarted (patterns split across the
+                        replace must not match); the new connection's generation
+                        is read from GEN_FLOWS
 ======================= =========================================================
 
 5. Cover points

@@ -20,6 +20,7 @@ package el_model_pkg;
   `include "el_flow_queue.svh"
   `include "el_ref_model.svh"
   `include "el_scoreboard.svh"
+  `include "el_gen_model.svh"
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */

@@ -7,6 +7,7 @@ class el_scoreboard;
   longint      matched;
   longint      received;
   string       slot_of_key [string];
+  longint      egress_of   [string];
 
   function new(el_ref_model expected_model);
     model    = expected_model;
@@ -32,6 +33,7 @@ class el_scoreboard;
       if (head.same(frame)) begin
         void'(model.expected[packet.key].frames.pop_front());
         matched++;
+        count_egress(packet.key);
         return;
       end
       foreach (model.expected[packet.key].frames[index]) begin
@@ -48,6 +50,7 @@ class el_scoreboard;
       if (model.unordered[index].same(frame)) begin
         model.unordered.delete(index);
         matched++;
+        count_egress(packet.key);
         return;
       end
     end
@@ -55,10 +58,18 @@ class el_scoreboard;
                                frame.describe()));
   endfunction
 
+  local function void count_egress(string key);
+    if (key == "") return;
+    egress_of[key] = (egress_of.exists(key) ? egress_of[key] : 0) + 1;
+  endfunction
+
+  // One line per flow: the first missing frame and how many follow it.
   function void check_drained();
     foreach (model.expected[key])
-      foreach (model.expected[key].frames[index])
-        el_report::error($sformatf("missing egress %s", model.expected[key].frames[index].describe()));
+      if (model.expected[key].frames.size() > 0)
+        el_report::error($sformatf("missing egress: %0d frames of a flow from %s",
+                                   model.expected[key].frames.size(),
+                                   model.expected[key].frames[0].describe()));
     foreach (model.unordered[index])
       el_report::error($sformatf("missing unordered egress %s", model.unordered[index].describe()));
   endfunction
@@ -93,5 +104,48 @@ class el_scoreboard;
     if (value != model.counter[index])
       el_report::error($sformatf("counter %s read %0d, model %0d", name, value,
                                  model.counter[index]));
+  endfunction
+
+  // ==========================================================================
+  // Frame accounting
+  // ==========================================================================
+
+  // Every accepted frame leaves once or is dropped by a stated policy. The
+  // model's own frames must add up, the block's drops (RX_FRAMES - TX_FRAMES)
+  // must equal the model's, and every frame counted at egress must have been
+  // seen by the host and checked here.
+  function void check_accounting(longint rx_frames, longint tx_frames, longint host_frames);
+    longint model_rx = model.counter[el_ref_model::RX_FRAMES];
+    longint model_tx = model.counter[el_ref_model::TX_FRAMES];
+    if (model_rx != model_tx + model.dropped)
+      el_report::error($sformatf("model accounting: %0d frames in, %0d out, %0d dropped", model_rx,
+                                 model_tx, model.dropped));
+    if (rx_frames - tx_frames != model.dropped)
+      el_report::error($sformatf("block dropped %0d frames (RX_FRAMES %0d, TX_FRAMES %0d), model %0d",
+                                 rx_frames - tx_frames, rx_frames, tx_frames, model.dropped));
+    if (tx_frames != host_frames)
+      el_report::error($sformatf("TX_FRAMES %0d, host received %0d frames", tx_frames, host_frames));
+    if (host_frames != received)
+      el_report::error($sformatf("host received %0d frames, scoreboard checked %0d", host_frames,
+                                 received));
+    if (matched != received)
+      el_report::error($sformatf("%0d of %0d egress frames matched no expected frame",
+                                 received - matched, received));
+    if (pending() != 0)
+      el_report::error($sformatf("%0d expected frames never left", pending()));
+  endfunction
+
+  // Per flow: frames in = frames out + frames dropped.
+  function void check_flow_ledger(longint frames_in[string], longint drops_of[string]);
+    longint out;
+    foreach (frames_in[key]) begin
+      out = egress_of.exists(key) ? egress_of[key] : 0;
+      if (frames_in[key] != out + drops_of[key])
+        el_report::error($sformatf("flow %s: %0d frames in, %0d out, %0d dropped", key,
+                                   frames_in[key], out, drops_of[key]));
+    end
+    foreach (egress_of[key])
+      if (!frames_in.exists(key))
+        el_report::error($sformatf("flow %s: %0d frames out, none in", key, egress_of[key]));
   endfunction
 endclass

@@ -502,6 +502,8 @@ module el_tb_top;
     el_report::check(per_engine >= 0.75, "target 2 missed: below 0.75 bytes per cycle per engine");
   endtask
 
+  `include "el_tb_rules.svh"
+
   initial begin
     string  test;
     string  frames_name;
@@ -532,6 +534,8 @@ module el_tb_top;
       "reset":   run_reset(frames_name, folder, dfas);
       "target1": run_target_one(frames_name, window);
       "target2": run_target_two(frames_name, window, dfas);
+      "swap":    run_swap(frames_name, dfas);
+      "replace": run_replace(frames_name, dfas);
       default:   el_report::error({"unknown test ", test});
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");
