@@ -99,12 +99,13 @@ of the 408 cycles, 65% of the ingress port.
 3.3 Scan capacity and rule memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each engine issues at most one rule-memory read a cycle and scans at most
+Each engine issues at most one rule-memory request a cycle and scans at most
 one byte a cycle. Sixteen engines at the target of 0.75 bytes a cycle scan
 12 bytes a cycle, 1.36 times the 8.83 of the first target. The target holds
 for a deployed rule set of hundreds of signatures, so the budget below is
 worked for the 256-signature set ``throughput.rules`` as well as for
-``basic.rules``.
+``basic.rules``, on text that carries signature strings as well as on random
+bytes.
 
 3.3.1 State records
 ^^^^^^^^^^^^^^^^^^^
@@ -123,7 +124,10 @@ has a predecessor list close to 256 pairs but a root list of a few pairs.
 The compiler stores the list that needs fewer rule-memory words, the
 predecessor list on a tie, and sets the ROOT flag of the state's entries
 when it stores the root list. An entry word holds 12 pairs and every further
-word 16, so a list of ``n`` pairs takes ``1 + ceil((n - 12) / 16)`` words.
+word 16, so a list of ``n`` pairs takes ``1 + ceil((n - 12) / 16)`` words. A
+list that covers all 256 characters holds every transition of the state, so
+its character fields carry nothing; it is stored as a full record of the
+entry and 8 words of 32 indices in character order, 9 words instead of 17.
 Next-state pointers keep the char-state compression: a set entry holds an
 8-bit index into the region of the character's group, and the region table
 of the DFA header turns it into the entry address.
@@ -134,10 +138,10 @@ of the DFA header turns it into the entry address.
 Each context keeps its 256-entry set in flops, as before, and a 256-bit
 start flag beside it. The effective index of character ``b`` is the start
 state's index of ``b`` when flag ``b`` is set, and set entry ``b`` otherwise.
-Applying a pair writes the set entry and clears its flag. A ROOT entry first
-sets all 256 flags in the cycle it is applied, which returns the set to the
-start state, and then applies its pairs in the same cycle, so pairs win over
-the flags.
+Applying a pair or a full word writes the set entries and clears their
+flags. A ROOT entry first sets all 256 flags in the cycle it is applied,
+which returns the set to the start state, and then applies its pairs in the
+same cycle, so pairs win over the flags.
 
 The start state's row of each DFA lives in a root store per engine: one
 1R1W register file of 64 words of 256 bits (eight slots, four DFAs in each
@@ -146,11 +150,13 @@ four ``fakeregfile_64x64`` macros behind ``el_ram_1r1w``. It is written by
 the rule load: the DFA headers of an image come before its rule words, and a
 rule word whose address falls in the eight root-set words of a header of the
 generation slot being loaded is also written into that slot of every
-engine's root store. The rule memory keeps the root-set words as well.
+engine's root store. A header for DFA 0 retires the other headers of its
+slot, so stale headers of an earlier image never capture rule words. The
+rule memory keeps the root-set words as well.
 
 A restart and a resume no longer read the eight root-set words. A restart
 sets all flags in the start cycle, and a resume sets them and then reads the
-saved entry and its root list, as before.
+saved entry and its root list.
 
 3.3.3 Loop at 600 MHz
 ^^^^^^^^^^^^^^^^^^^^^
@@ -170,74 +176,91 @@ X      The bank word returns through the crossbar, its pairs are aligned and
        reduced to the 8-bit index of byte ``n+1`` and registered in the
        context.
 D      The set and flags are patched. The lookup of byte ``n+1`` selects the
-       arriving pair for that byte, else the registered start index when the
-       entry is ROOT or the flag is set, else the set entry, and forms the
-       next entry address, which goes to stage A in the next cycle.
+       arriving pair or full-word entry for that byte, else the registered
+       start index when the entry is ROOT or the flag is set, else the set
+       entry, and forms the next entry address, which goes to stage A in the
+       next cycle.
 ====== ==========================================================================
 
 The start index is a flop in stage D, so stage D gains one 2:1 mux level
-beside the pair comparison it already has. The 32:1 reduction of the root
-store word sits in stage X after the macro's clock-to-output. A context
-whose next byte was not buffered during stage A, or which looks up from the
-waiting state, asks the root store on a free read cycle before its lookup;
-waiting contexts go before the stage-A context, so no context waits longer
-than the three others' reads.
+beside the pair comparison it already has, and the full-word bypass is a
+32:1 mux of the arriving word on the next byte's low five bits, in parallel
+with the pair comparison. The 32:1 reduction of the root store word sits in
+stage X after the macro's clock-to-output. A context whose next byte was not
+buffered during stage A, or which looks up from the waiting state, asks the
+root store on a cycle of its own before its lookup. Waiting contexts go
+before the stage-A context, so no context waits longer than the three
+others' reads; the stage-A context that loses the port waits in turn. This
+costs few cycles: 134 waits in 320,000 engine cycles on signature text and
+425 on random bytes (``make test-dfa-wide-text``, ``make test-dfa-wide``).
 
-3.3.4 Reads per byte and bank conflicts
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+3.3.4 Request slots per byte and bank conflicts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-With 16 requests spread at random over 64 banks, the expected number of
-banks asked is ``64 (1 - (63/64)^16) = 14.25``, so 0.89 of the requests are
-granted each cycle. Requests for the same word in one cycle are all granted
-and share the read data. The root store is private to its engine and adds no
-bank traffic.
+The binding resource is the engine's request slot, one a cycle. Each byte
+takes one entry lookup, either a bank read or a held-word lookup that asks
+no bank, and some bytes take overflow, full or match-list words. A refused
+bank request takes a slot too and is offered again. With 16 requests spread
+at random over 64 banks, ``64 (1 - (63/64)^16) = 14.25`` banks are asked, so
+0.89 of the requests are granted. Requests for the same word in one cycle
+are all granted and share the read data. The root store is private to its
+engine and adds no bank traffic.
 
-The reads per byte are counted by the compiler's image scanner on 16 KiB of
-random bytes, with the self-loop and held-word options of the engine. The
-figures in the next table come from the image-scanner model extended for a
-one-cycle return to the start row and are rechecked by the compiler on every
-build (``summary.json`` and its printed lines).
+The next table gives the slots per byte, by kind of request, measured by
+the unit tests with 16 engines, four streams each and 700-byte jobs. The text payload mixes a
+matching string of a random rule into every fourth word of a vocabulary of
+protocol words (``+samples``).
 
-================================== ============ ===================== ==============
-Rule set, DFAs                     before       with ROOT entries     needed grants
-================================== ============ ===================== ==============
-``basic.rules``, 4                 1.10         1.02                  0.77
-``throughput.rules``, 1            3.77         1.13                  0.85
-``throughput.rules``, 4 of 64      2.83         1.10                  0.83
-================================== ============ ===================== ==============
+======================= ========================= ====== ======== ===== ===== ======= ===== =======
+Make target             Load                      lookup overflow full  match refused slots B/cycle
+======================= ========================= ====== ======== ===== ===== ======= ===== =======
+``test-dfa-wide-text``  256 rules, 1 DFA, text    1      0.026    0.085 0.029 0.087   1.23  0.813
+``test-dfa-wide4-text`` 256 rules, 4 DFAs, text   1      0        0.068 0.007 0.085   1.16  0.862
+``test-dfa-wide``       256 rules, 1 DFA, random  1      0.004    0     0     0       1.01  0.992
+======================= ========================= ====== ======== ===== ===== ======= ===== =======
 
-The last column is the grant rate per engine that 0.75 bytes a cycle needs,
-which stays below the 0.89 of random bank conflicts. With ``basic.rules``
-the engines measured 0.91 grants a cycle, so 0.80 bytes a cycle is expected
-for the 256-signature set. In the worst case every engine asks for one bank,
-for example when all 16 engines start in the same DFA on a byte of one group
-at once. The arbiter then grants one word per cycle, and requests for the
-same word are all granted, so engines in the start state on the same byte
-pass together. Engines on different words of one bank wait their turn
-round-robin, at most 15 cycles, and the hot placement of the compiler puts
-the start state's successors of each DFA and generation slot in different
-banks so that this case does not persist.
+An engine scans ``1 / slots per byte`` bytes a cycle when its four contexts
+keep the slot full, which the measured figures confirm. Before the change the
+same set cost 3.8 reads per byte on random bytes (0.244 bytes a cycle), and
+without full records the 1-DFA signature text reached only 0.758, because
+two states that differ from the start state on every byte cost 17 words each.
+
+In the worst case every engine asks for one bank, for example when all 16
+engines start in the same DFA on a byte of one group at once. The arbiter
+then grants one word per cycle, and requests for the same word are all
+granted, so engines in the start state on the same byte pass together.
+Engines on different words of one bank wait their turn round-robin, at most
+15 cycles, and the hot placement of the compiler puts the start state's
+successors of each DFA and generation slot in different banks so that this
+case does not persist.
 
 3.3.5 Storage added
 ^^^^^^^^^^^^^^^^^^^
 
 The storage of the scan path is listed in the next table. The sets and
 flags must be flops because every context reads any entry of its set every
-cycle, patches up to 16 entries in one cycle and sets all 256 flags in one
-cycle.
+cycle, patches up to 32 entries in one cycle and sets all 256 flags in one
+cycle. Areas are the ASAP7 macro outlines and about 0.3 square microns per
+flop.
 
-========================= ========== ========== ====================================
-Structure                 Size       Kind       Reason
-========================= ========== ========== ====================================
-transition set            2,048 b    flops      per context, 64 in all (128 Kbit)
-start flags               256 b      flops      per context, 64 in all (16 Kbit)
-start index               9 b        flops      per context, registered root store read
-root store                16 Kbit    4 macros   per engine, 64 ``fakeregfile_64x64``
-rule memory               512 KiB    64 macros  ``fakeram7_256x256``, unchanged
-========================= ========== ========== ====================================
+========================= ========== ========== ========== ====================================
+Structure                 Size       Kind       Area (um2) Reason
+========================= ========== ========== ========== ====================================
+transition set            2,048 b    flops      39,000     per context, 64 in all (128 Kbit)
+start flags               256 b      flops      4,900      per context, 64 in all (16 Kbit)
+start index               9 b        flops      170        per context, registered root store read
+root store                16 Kbit    4 macros   15,000     per engine, 64 ``fakeregfile_64x64``
+rule memory               512 KiB    64 macros  179,000    ``fakeram7_256x256``, unchanged
+========================= ========== ========== ========== ====================================
 
-The root-word counter of each context and the root-word patch decode go
-away.
+The root store adds about 8% to the rule memory's macro area. Every lookup
+whose entry is flagged needs the start index of its byte, and an engine
+looks up close to one byte a cycle, so an engine needs close to one root
+store read a cycle. A store shared by two engines on alternate cycles would
+limit each engine to half a read a cycle, and one shared by more engines
+through a crossbar would need as many read ports as engines, so each engine
+has its own. The root-word counter of each context is gone, and the patch
+decode of full words replaces the old root-word decode.
 
 3.3.6 Job starts and generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -246,13 +269,21 @@ A job names its generation slot and DFA, which select the root store slot
 and the DFA header. A job whose start is the live set (the context last ran
 the stream) keeps its set and flags. Every other start sets the flags. The
 stream-state table of an engine is used only when generation and epoch equal
-the job's. In replace mode the load waits until no job of the slot being
-overwritten is in flight, and its header and root-set words are written
-before any job of the new image can issue. A flow of the replaced generation
-must then restart from the start state at its next job, whether its last
-state is saved in the flow context or still held in an engine's stream-state
-table. el_disp sets the restart bit for such jobs, and a job with the
-restart bit never uses the table.
+the job's.
+
+A generation slot counts as busy while any of its jobs is in flight or any
+of its streams is resident in an engine's stream-state table. A load into a
+slot waits until it is not busy, in replace mode too, so no engine holds a
+state or a live set of the old image when the new one is written, and every
+such state has been written back to its flow context. el_disp keeps a load
+count of two bits per slot, advanced when a replace drain ends, and writes
+it into the top two bits of each saved state (the engines use the low 14).
+A saved state whose count differs from its slot's is not used, so a flow of
+the replaced generation starts from the start state at its next job. The
+count wraps after four replace loads of one slot, so a flow that sees no
+job through four replaces of its slot could resume an old state; this is
+listed as a limit. A replace drain lasts until the idle streams of the slot
+have aged out of the engines, about 768 cycles after their last job.
 
 3.4 DRAM
 ~~~~~~~~
