@@ -186,13 +186,13 @@ rule-memory reads per byte that its image scanner counts with both shortcuts
 on 16 KiB of uniformly random bytes. The next table gives these figures for
 the committed rule sets.
 
-================================ ====== ========== =========== ==============
-Rule set, DFAs                   states mean pairs mean words  reads per byte
-================================ ====== ========== =========== ==============
-throughput.rules, 1              1,845  4.40       1.042       0.949
-throughput.rules, 4 (per DFA)    573-634 3.3-4.0   1.03-1.05   0.943-0.945
-basic.rules, 4 (per DFA)         17-91  3.4-112    1.00-4.43   0.93-1.03
-================================ ====== ========== =========== ==============
+================================ ======== ========== =========== ==============
+Rule set, DFAs                   states   mean pairs mean words  reads per byte
+================================ ======== ========== =========== ==============
+throughput.rules, 1              1,845    4.40       1.042       0.949
+throughput.rules, 4 (per DFA)    573-634  3.3-4.0    1.03-1.05   0.943-0.945
+basic.rules, 4 (per DFA)         17-91    3.4-112    1.00-4.43   0.93-1.03
+================================ ======== ========== =========== ==============
 
 The figures are also written to ``summary.json`` with every compiled image.
 
