@@ -12,22 +12,37 @@ el_dfa holds 16 engines (``ENGINES``) of four contexts each (``CONTEXTS``)
 over a rule memory of 64 single-port banks (``BANKS``) of 256 words of 256
 bits. The image layout it reads is described in the rule image format
 section. Every context keeps the full transition set of its current state,
-256 entries of 8 bits, in its own flops and patches it with the pairs of each
-state it enters.
+256 entries of 8 bits, in its own flops, with a start flag per entry beside
+it. A set entry whose flag is set stands for the start state's entry of that
+character. Entering a state patches the set with the state's pairs and
+clears their flags. A ROOT entry sets all flags first, in the same cycle, so
+the set returns to the start state and then takes the state's few
+differences from it. A full record replaces the whole set from 8 words of 32
+indices.
+
+Each engine has a root store, a register file of 64 words of 256 bits that
+holds the start state's row of every DFA of both generation slots. It is
+read once a cycle for the next byte of the context in stage A (below), and
+the 8-bit start index is registered in that context for its next lookup. A
+context that could not be served in stage A, or that looks up from the
+waiting state, asks the root store on its own; waiting contexts are served
+first, so every wait is bounded.
 
 An engine offers at most one rule-memory read per cycle. A read passes three
 stages. In stage A the request meets the bank arbiters, in stage X the word
 returns through the crossbar and its pairs are aligned and masked by count,
 and in stage D the context patches its set and forms its next request. The
-pairs of the arriving word are bypassed into the lookup of the next byte, so
+pairs of the arriving word, or the entry of the next byte in an arriving full
+word, are bypassed into the lookup of the next byte, so
 a context that is granted every time issues once every three cycles and four
 contexts keep the engine's request slot full. A refused request returns to
 its context and the engine offers the other waiting contexts first.
 
 A record longer than one word is read word by word by its context while the
 other contexts keep issuing. An entry whose state identity (its resume
-pointer) equals the context's current state is not applied, and its overflow
-words are not read, because the set already holds that state.
+pointer) equals the context's current state is not applied, neither its ROOT
+flag nor its pairs, and its overflow or full words are not read, because the
+set already holds that state.
 
 Every context also holds the accept flag and match-list pointer of the entry
 word it read last, together with that word's address (the current state).
@@ -51,6 +66,12 @@ the same data. Rule-load words are written into a bank in a cycle in which no
 engine asks for it. DFA header words (region table, root-set pointer, root
 entry) are kept in flops for two generations of four DFAs.
 
+The DFA headers of a generation must be loaded before its rule words. A rule
+word whose address lies in the root set of a header of the slot being loaded
+is also written, one cycle later, into that slot of every engine's root
+store. A header for DFA 0 retires the other three headers of its slot, so a
+header left from an earlier image with more DFAs never captures a rule word.
+
 3. Jobs and streams
 -------------------
 
@@ -64,11 +85,11 @@ is chosen at issue in the order of the following table.
 =========================================================== ======================================
 Condition                                                   Start
 =========================================================== ======================================
-restart bit set                                             root set, state = root entry
-stream in the table, context holds the stream's last set    live set, no reads
-stream in the table                                         root set and resume list of its state
-saved state in the job (SVALID)                             root set and resume list of that state
-otherwise                                                   root set
+restart bit set                                             start flags set, state = root entry
+stream in the table, context holds the stream's last set    live set and flags, no reads
+stream in the table                                         start flags set, resume list of its state
+saved state in the job (SVALID)                             start flags set, resume list of that state
+otherwise                                                   start flags set, state = root entry
 =========================================================== ======================================
 
 A table entry is used only when its generation and epoch equal the job's.
@@ -127,88 +148,57 @@ EL_DFA_WINDOW       4      jobs waiting per engine
 EL_DFA_TABLE        8      stream-state entries per engine
 EL_DFA_QUEUE        4      output queue entries per engine
 EL_DFA_AGE_TICK_W   8      table age tick of 256 cycles, leave after three ticks
+EL_DFA_ROOT_ROWS    64     root store words per engine (8 header slots x 8)
 =================== ====== ========================================================
 
 6. Verification
 ---------------
 
-The unit testbench (``dv/unit/dfa``) loads two compiler images, the basic
-rule set as generation 0 and a rule set with wide states as generation 1,
-through the rule-load port. It acts as the dispatcher and the packet buffer,
-and checks every match, job end and LEAVE record against its own scan of the
-uncompressed DFA that the compiler writes. End states are compared through
-the state identity of the entry address. The tests are listed in the
-following table with their results on seed 11. The throughput tests measure
-the bytes applied per cycle and engine over 20,000 cycles, starting 2,000
-cycles after the images are loaded, with every engine running four streams
-of different DFAs, 700-byte jobs and no backpressure.
+The unit testbench (``dv/unit/dfa``) loads compiler images through the
+rule-load port, DFA headers first. The functional tests use the basic rule
+set as generation 0 and a rule set with wide states as generation 1, or the
+256-rule set in four DFAs as generation 0 and in one DFA as generation 1.
+The testbench acts as the dispatcher and the packet buffer, and checks every
+match, job end and LEAVE record against its own scan of the uncompressed DFA
+that the compiler writes. End states are compared through the state identity
+of the entry address. With ``+samples`` the text payload carries a matching
+string of a random rule of generation 0 in every fourth word. The tests are
+listed in the following table with their results on seed 11. The throughput
+tests measure the bytes applied per cycle and engine over 20,000 cycles,
+starting 2,000 cycles after the images are loaded, with every engine running
+four streams of different DFAs, 700-byte jobs and no backpressure.
 
-============== ====================================================================== ======================
-Test           Traffic                                                                Result
-============== ====================================================================== ======================
-dfa-basic      16 engines, mixed payload, two generations, saved starts, epoch changes pass
-dfa-text       text payload, 24 streams per engine (more than the table holds)        pass
-dfa-o1         four DFAs of one flow on one engine, 60 back-to-back packets           pass
-dfa-perf       ``basic.rules`` in 4 DFAs, random payload                              0.821 B/cycle, pass
-dfa-zeros      ``basic.rules`` in 4 DFAs, all-zero payload                            0.997 B/cycle, pass
-dfa-wide       ``throughput.rules`` in 1 DFA, random payload                          0.244 B/cycle, fails
-============== ====================================================================== ======================
+================== ====================================================================== ==================
+Test               Traffic                                                                Result
+================== ====================================================================== ==================
+dfa-basic          16 engines, mixed payload, two generations, saved starts, epochs        pass
+dfa-text           text payload, 24 streams per engine (more than the table holds)        pass
+dfa-o1             four DFAs of one flow on one engine, 60 back-to-back packets           pass
+dfa-wide-mixed     256 rules in 4 DFAs and in 1 DFA, two generations, saved starts        pass
+dfa-perf           ``basic.rules`` in 4 DFAs, random payload                              0.935 B/cycle
+dfa-perf-text      ``basic.rules`` in 4 DFAs, text payload                                0.881 B/cycle
+dfa-zeros          ``basic.rules`` in 4 DFAs, all-zero payload                            0.996 B/cycle
+dfa-wide           ``throughput.rules`` in 1 DFA, random payload                          0.992 B/cycle
+dfa-wide-text      ``throughput.rules`` in 1 DFA, text with rule samples                  0.813 B/cycle
+dfa-wide4          ``throughput.rules`` in 4 DFAs of 64 rules, random payload             0.942 B/cycle
+dfa-wide4-text     ``throughput.rules`` in 4 DFAs of 64 rules, text with rule samples     0.862 B/cycle
+================== ====================================================================== ==================
 
-Each test runs as ``make test-<name>``. The next table shows how each change
-moved the two throughput figures, as printed by the command lines of ``make
-test-dfa-perf`` and ``make test-dfa-zeros`` at each step. The first row is
-the testbench with one job bus shared by all engines, and the other rows use
-one job bus per engine.
+Each test runs as ``make test-<name>``, and every throughput test fails
+below 0.75 bytes per cycle. The next table shows how each change moved the
+figures, as printed by the tests at each step.
 
-==================================================== ============= ==============
-Design                                               dfa-perf      dfa-zeros
-==================================================== ============= ==============
-shared job bus, hot placement from bank 0            0.57          0.21
-one job bus per engine, hot placement from bank 0    0.656         0.285
-hot placement rotated by DFA and generation slot     0.815         0.997
-rotation and held entry word                         0.821         0.997
-==================================================== ============= ==============
+======================================================= ========== ========== =============
+Design                                                  dfa-perf   dfa-wide   dfa-wide-text
+======================================================= ========== ========== =============
+shared job bus, hot placement from bank 0               0.57       not run    not run
+one job bus per engine, hot placement rotated           0.815      not run    not run
+rotation and held entry word                            0.821      0.244      not run
+ROOT entries, start flags and root store                0.936      0.993      0.758
+full records                                            0.935      0.992      0.813
+======================================================= ========== ========== =============
 
-With random payload an engine now offers 0.95 requests per cycle, and 0.90
-are granted. About 14 percent of the reads are overflow words, and 6 percent
-of the entry lookups use the held word. With all-zero payload almost every
-lookup uses the held word, so an engine asks for 0.003 bank reads per cycle
-and is limited only by its request slot.
-
-``dfa-wide`` is kept in the known-failure list. The 256-rule set gives states
-close to the root with nearly 256 pairs and short resume lists, so an engine
-needs about 3.8 reads per byte, and its figure is bound by the rule-memory
-reads (0.93 grants per cycle) rather than by bank conflicts.
-
-7. Root-set copy
-----------------
-
-The image allows an engine to enter a state by copying the root set into the
-live set and applying the state's resume list, when that list has fewer
-words than the state's overflow pairs (rule image format, section 6). The
-engine does not take this shortcut, because it cannot be built within the
-transition-set flops. The next table gives the rule-memory reads per byte on
-16 KiB of random bytes for the engine as built, for a root copy made by
-reading the 8 root-set words again, and for a root copy taken in one cycle
-from a stored root set. They were counted by the engine model of the image
-scanner, extended by hand with the held entry word and the two copies, and
-are not part of the test suite.
-
-=========================== ============ ================ ==================
-Rule set, DFAs              as built     copy by reads    copy in one cycle
-=========================== ============ ================ ==================
-basic.rules, 4              1.103        1.103            1.020
-throughput.rules, 1         3.767        2.584            1.128
-throughput.rules, 4         2.830        2.386            1.104
-=========================== ============ ================ ==================
-
-Only the one-cycle copy reaches 0.75 bytes per cycle on the 256-rule set.
-It needs a root set at every context, because the four contexts of an engine
-normally run streams of different DFAs. A second 2 Kbit register per
-context, loaded while the start words of a job are read, would add 128 Kbit
-of flops and double the transition-set budget. A root store per engine holds
-up to eight sets (four DFAs in two generations), 16 Kbit, which must be an
-SRAM, and an SRAM delivers one 256-bit word per cycle, so the copy takes
-eight cycles of the engine's request slot, which is the copy by reads above.
-Copying by reads is not built either, because it saves nothing on the basic
-rule set and leaves the 256-rule set below 0.4 bytes per cycle.
+The budget of request slots per byte behind these figures is worked in the
+architecture section, 3.3.4. With signature text the slot is full: each
+byte takes its entry lookup, and about a quarter of the bytes take a further
+overflow, full-word, match-list or refused request.
