@@ -24,9 +24,11 @@ the count is zero, the packet's done record goes to el_act.
 ---------------
 
 A saved state is used only when the direction's tag byte in the context
-(valid, generation slot, epoch bits 5:0) matches the job. When a stream
-leaves an engine, el_disp writes its state bytes and the tag byte with one
-masked write and then unpins the flow. The rules below keep every job's
+(valid, generation slot, epoch bits 5:0) matches the job and the load count
+in the state's top two bits equals the current load count of its generation
+slot. When a stream leaves an engine, el_disp writes its state bytes, with
+the slot's load count at the time the leave is taken, and the tag byte with
+one masked write and then unpins the flow. The rules below keep every job's
 start state current:
 
 * No context read is issued while a state write is waiting, so a read sees
@@ -54,11 +56,29 @@ it. The mirror must be at least as large as the engine's table.
 --------------
 
 The DFA count of each generation slot comes from el_csr. A range of a slot
-that el_csr is draining waits, and ``gen_busy`` reports the slots with jobs
-in flight.
+that el_csr is draining waits. ``gen_busy`` reports the slots that have jobs
+in flight or streams resident in an engine; each mirror entry holds the
+generation it was counted under, and a job end that moves a resident stream
+to the other generation moves its count.
+
+A replace load overwrites a slot whose flows are still live. el_csr drains
+the slot and waits until it is not busy, so every stream of the old image has
+left its engine and its state is written back under the old load count.
+el_disp advances the slot's two-bit load count when the drain ends. A later
+range of such a flow finds a saved state of an older count, builds its jobs
+without a saved state, and the engines start them from the start state. The
+drain lasts until the slot's idle streams have aged out of the engines,
+about 768 cycles after their last job, and ranges of the slot wait at the
+head of the intake meanwhile.
 
 5. Verification
 ---------------
+
+``make test-disp-replace`` runs the same traffic and drains slot 0 twice
+while jobs run and streams are resident. The engine models let idle streams
+of a draining slot leave. It checks that the slot stays busy until no job
+runs, no stream is resident and no record waits, and that after each load no
+job starts from a state saved before it.
 
 ``make test-disp-affinity`` runs the unit against engine models with
 three-entry stream tables that evict the oldest idle stream, and a cache
