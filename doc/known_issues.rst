@@ -87,6 +87,14 @@ failing.
        direction moves the mark past the earlier dropped bytes, and a
        retransmission of those bytes is forwarded unscanned. The reference
        model keeps the earliest mark.
+   * - el_pbuf read latency
+     - Reads wait for the link table as well as for their bank. The wait is
+       bounded by the arbitration, but no worst-case figure is derived; the
+       unit tests see at most 13 cycles from request to response.
+   * - el_act pool guard
+     - A match waits for a free report group when fewer than three are free.
+       el_disp's slot count keeps this from happening, so no test exercises
+       the wait.
    * - SYN reopening a blocked flow
      - The blocked flag in the context is owned by el_act and is not reset
        when a SYN starts a new connection on a closing blocked flow.

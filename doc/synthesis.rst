@@ -106,8 +106,8 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            ``irq_set``
 ``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
                                            ``u_lane_print_high.lane_level1_s1``
-``el_pbuf``  56,275    52      178.8       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
-                                           to ``u_rel.u_fb.fifo_body[0][25]``
+``el_pbuf``  56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
+                                           to ``u_rel.u_fb.out_data[25]``
 ``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                            ``u_eth.out_state[19]``
 ===========  ========  ======  ==========  ==========================================
@@ -146,8 +146,8 @@ cells are mostly the data path of the 16 banks. Each of the three 256-bit
 readers (egress and the two read ports) selects its word from 16 banks, and
 each bank selects its write word from the two writers, which is about
 30,000 two-input gates by count. The report's largest groups are AO21
-(11,700), AND2 (7,919), OA211 (6,257), NAND2 (6,059) and buffers (5,973),
-the cells of those selects. The 5,436 flops are mostly the queues of
+(11,881), AND2 (7,526), OA211 (6,381), NAND2 (6,073) and buffers (6,169),
+the cells of those selects. The 5,435 flops are mostly the queues of
 256-bit words in front of and behind the banks. The selects are needed
 because egress, payload reads and block-copy reads proceed in parallel on
 different banks, which is what carries target 1's 0.95 word accesses per

@@ -3,7 +3,7 @@
 # ============================================================================
 
 PBUF_BUILD     := $(BUILD)/pbuf
-PBUF_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
+PBUF_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 2 \
                   --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 PBUF_SOURCES   := $(wildcard rtl/lib/*.v rtl/pbuf/*.v) rtl/include/el_pbuf_defs.vh \
                   rtl/include/el_defs.vh dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \

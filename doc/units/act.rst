@@ -99,4 +99,6 @@ checks that the blocked bit stays set once a block was written, that each
 direction's DROPSEQ holds its last rule drop, and that a write of one
 direction leaves the other direction's record. It requires more than 200
 packets open at once, a drop that meets the other direction's record, and
-a drop verdict after a block of its flow.
+a drop verdict after a block of its flow. No test runs the pool out, because
+with at most 256 packets open a match always finds three free groups, so the
+wait at the input for a free group is not exercised.

@@ -18,8 +18,11 @@ entries of 11 bits (``fakeram7_2048x39``).
 
 Each bank grants one request per cycle, and so does the link table. The
 egress streamer has fixed priority at both, and the two writers, the two
-read ports and the drop walker share a round-robin arbiter per bank and one
-at the link table. A request that needs a data word and a link access is
+read ports and the drop walker share a round-robin arbiter per bank. At the
+link table the ingress writer comes second and the others share a
+round-robin arbiter, so that ingress and egress both keep the line rate
+while the read ports take the remaining link cycles. A request that needs a
+data word and a link access is
 granted only when it wins both in the same cycle, so the link entry is read
 or written beside the word and returns with it one cycle later. A request
 that loses keeps its place and retries in the next cycle, and the link
@@ -119,7 +122,8 @@ sends two beats per word with ``m_axis_tuser = {0, port}``. The next cell
 comes from the link read beside word 0, so word 0 of the next cell can be
 read two cycles later and a frame leaves without gaps while
 ``m_axis_tready`` is high. Its priority at the link table costs the others
-at most every other cycle, because it reads one link per two words. Each cell returns to the free list once its last
+at most every other cycle, because it reads one link per two words, and
+the ingress writer likewise. Each cell returns to the free list once its last
 word is read. The drop walker follows the chain of a dropped frame with one
 link read per cell and returns the cells.
 
@@ -129,10 +133,11 @@ link read per cell and returns the cells.
 The latencies below are counted in cycles from the accepting edge and
 follow from the pipeline registers. They hold without bank or link
 conflicts. A read that needs a link access waits for the link table as
-well as for its bank. The egress streamer takes at most every other link
-cycle and each other requester is granted at most once ahead at the link
-table and once at the bank, so the wait is bounded, and the longest read
-latency seen by the unit tests is 10 cycles (``make test-pbuf-fast``).
+well as for its bank. Egress and ingress each take at most every other
+link cycle and each other requester is granted at most once ahead at the
+link table and once at the bank, so the wait is bounded, and the longest
+read latency seen by the unit tests is 13 cycles (``make
+test-pbuf-reuse``).
 
 ======================================== ===========
 Path                                     No conflict
@@ -174,7 +179,7 @@ leaves, that every read returns the right bytes and next cells, that each
 tracked packet is unpinned once, the counters, and that all 2,048 cells are
 free and the unit idle at the end. A block verdict pauses new enqueues of
 its flow until the queue drains, so that the blocked outcome is exact. One
-tracked enqueue in 20 ends its flow. The bound checker keeps a copy of the
+tracked enqueue in 20 ends its flow (one in 10 in ``test-pbuf-block``). The bound checker keeps a copy of the
 link table and checks that the next cell remembered by each read port
 always equals it. The tests are listed in the following table.
 

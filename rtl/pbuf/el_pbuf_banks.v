@@ -29,20 +29,25 @@ module el_pbuf_banks (
   // ==========================================================================
   // Link port arbitration
   // ==========================================================================
-  // One link access per cycle. Egress goes first, the others take turns, and
-  // a request that needs both the link port and a data bank is granted only
-  // with both in the same cycle.
-  wire [   EL_PBUF_REQS-1:0] link_req = req_valid & req_link_use;
-  wire [EL_PBUF_RR_REQS-1:0] link_rr_grant;
-  wire [   EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_req[EL_PBUF_REQ_EGRESS]};
-  wire                       link_go;
+  // One link access per cycle. Egress goes first and ingress second, so
+  // that both keep the line rate, and the others take turns. A request that
+  // needs both the link port and a data bank is granted only with both in
+  // the same cycle.
+  localparam integer LINK_RR_REQS = EL_PBUF_REQS - 2;
+
+  wire [EL_PBUF_REQS-1:0] link_req = req_valid & req_link_use;
+  wire                    link_first = link_req[EL_PBUF_REQ_EGRESS];
+  wire                    link_second = link_req[EL_PBUF_REQ_PRS] && !link_first;
+  wire [LINK_RR_REQS-1:0] link_rr_grant;
+  wire [EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_second, link_first};
+  wire                    link_go;
 
   el_rr_arb #(
-      .N(EL_PBUF_RR_REQS)
+      .N(LINK_RR_REQS)
   ) u_link_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (link_req[EL_PBUF_REQS-1:1] & {EL_PBUF_RR_REQS{!link_req[EL_PBUF_REQ_EGRESS]}}),
+      .req   (link_req[EL_PBUF_REQS-1:2] & {LINK_RR_REQS{!link_first && !link_second}}),
       .grant (link_rr_grant),
       .accept(link_go)
   );

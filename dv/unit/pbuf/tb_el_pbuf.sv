@@ -272,6 +272,7 @@ module tb_el_pbuf;
   int blocked_with_fwd;
   int end_lifts;
   int forgets;
+  int ingress_waits;
   int stall_cycles;
   int min_avail;
   int max_read_latency;
@@ -338,7 +339,7 @@ module tb_el_pbuf;
       frame.verdict = frame.vd_now ?
           (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) : draw_verdict(1'b1);
       frame.read_first = !frame.vd_now && ($urandom_range(0, 99) < 40);
-      frame.ends = ($urandom_range(0, 99) < 5);
+      frame.ends = ($urandom_range(0, 99) < ((mode == 2) ? 10 : 5));
       tcp_queue.push_back(frame);
     end
   endfunction
@@ -830,6 +831,7 @@ module tb_el_pbuf;
           u_dut.link_write_cell == u_dut.u_rsm_rd.rd_known_cell)
         forgets++;
       if (prs_valid && !prs_ready && u_dut.pbuf_avail < EL_PBUF_ADMIT_PRS) stall_cycles++;
+      else if (prs_valid && !prs_ready) ingress_waits++;
       if (int'(u_dut.u_free.free_count) < min_avail) min_avail = int'(u_dut.u_free.free_count);
     end
   end
@@ -893,6 +895,7 @@ module tb_el_pbuf;
     blocked_with_fwd      = 0;
     end_lifts             = 0;
     forgets               = 0;
+    ingress_waits         = 0;
     stall_cycles          = 0;
     min_avail             = EL_CELLS;
     reads_done            = 0;
@@ -974,10 +977,10 @@ module tb_el_pbuf;
     if (ready_percent == 100 && egress_gaps != 0)
       fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
-        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d blocks lifted by a flow end, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, max read latency %0d, %0d cycles",
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d blocks lifted by a flow end, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
         mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, end_lifts,
         stall_cycles,
-        min_avail, reads_done, forgets, max_read_latency, cycle);
+        min_avail, reads_done, forgets, ingress_waits, max_read_latency, cycle);
     $finish;
   end
 
