@@ -182,3 +182,49 @@ The table gives the outcome for each case.
      - major
      - Fixed. Requests for one word in one cycle are all granted with the data shared; the compiler spreads the start state's successors over banks and rotates the start bank per DFA and generation slot.
      - ``test-dfa-zeros``, ``test-rulec``
+
+3. Scan path review
+-------------------
+
+The scan path was changed so that the 256-signature rule set meets the
+second target: states store their predecessor or start-relative list, each
+context has start flags beside its set, and each engine has a root store of
+the start rows. A reviewer who had no part in the change read the
+requirements, the scanning budget of ``doc/architecture.rst`` (section 3.3)
+and the change, and worked cases through them. The findings and their fixes
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - A replace load overwrites the slot of a live flow whose stream is resident in an engine; the next job starts from the live set or a saved state of the old image, and the set mixes entries of two images.
+     - major
+     - Fixed. A slot stays busy while any of its streams is resident, so a load waits until every old state is written back; saved states carry a two-bit load count per slot, and a state of an older count is not used. The count wraps after four replaces of one slot (``doc/known_issues.rst``).
+     - ``test-disp-replace``
+   * - T2
+     - The image format section still described reserved header bits, predecessor-only pairs and a root-set load on resume, so a model written from it applies a ROOT entry's pairs to a deep predecessor's set.
+     - major
+     - Fixed. The section describes the ROOT and full flags, both lists and their choice, the one-cycle return to the start row and the root store loaded by the rule load.
+     - ``test-rulec`` (structure check from every predecessor)
+   * - T3
+     - The budget used reads per byte on random bytes and claimed a 7% margin; on text with signature strings the request slot is full and the 1-DFA figure was 0.758.
+     - major
+     - Fixed. The budget counts request slots per byte on signature text; states whose list covers every character are stored as full records of 9 words instead of 17, which gives 0.813.
+     - ``test-dfa-wide-text``, ``test-dfa-wide4-text``
+   * - T4
+     - Waiting contexts take the root store read from the stage-A context, which then waits in turn.
+     - minor
+     - Kept, because serving the stage-A context first can starve a waiting context. The cost is stated: 134 waits in 320,000 engine cycles on signature text.
+     - ``test-dfa-wide-text`` (counter printed)
+   * - T5
+     - The plan gave no area for the root stores and did not show why each engine needs its own.
+     - minor
+     - Fixed. Section 3.3.5 gives the areas and the read rate that rules out sharing.
+     - review of ``doc/architecture.rst``
