@@ -18,11 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-dfa-wide``
-     - Target 2 on the 256-rule set: 0.244 bytes per cycle per engine
-       against 0.75. States near the start state carry close to 256 pairs,
-       and the start-set copy that would fix it does not fit the
-       transition-set flop budget (``doc/units/dfa.rst``, section 7).
    * - ``test-top-target1``
      - Hang under load: with 4,096 flows offered at 50 Gb/s the block stops
        making progress after about 147,700 cycles (no egress or ingress for
@@ -47,10 +42,6 @@ failing.
      - Required
      - Best measured
      - Make target
-   * - Target 2 on the 256-rule set
-     - 0.75 B/cycle per engine
-     - 0.244
-     - ``make test-dfa-wide``
    * - Target 1 at the top level
      - no tready-low cycle
      - not measured: the run stalls after about 147,700 cycles
@@ -98,9 +89,17 @@ failing.
    * - SYN reopening a blocked flow
      - The blocked flag in the context is owned by el_act and is not reset
        when a SYN starts a new connection on a closing blocked flow.
-   * - Replace mode restart of saved states
-     - A flow of the replaced generation keeps its saved DFA states; they are
-       not restarted at its next job.
+   * - Replace-mode load count
+     - Saved states carry a two-bit load count per generation slot, so a
+       flow that has no job through four replace loads of its slot could
+       resume a state of an older image. A replace drain waits until the
+       slot's idle streams age out of the engines (about 768 cycles), and
+       ranges of the slot wait at the head of el_disp's intake meanwhile.
+   * - Scan rate margin on signature text
+     - With the 256-rule set in one DFA on text dense with signature
+       strings, the unit measures 0.813 bytes per cycle per engine
+       (``make test-dfa-wide-text``), 8% above the target; the request slot
+       is the limit (architecture, section 3.3.4).
    * - Engine choice by load
      - el_disp binds a flow to an engine by its handle, not by engine load.
    * - Reassembly with EVASION_FWD
@@ -114,16 +113,28 @@ failing.
      - The overwritten slot holds no generation after the error, so the
        flows that held it are scanned by no DFA until a later load fills
        the slot (specification section 10.3).
-   * - el_ftbl
-     - AXI error responses are ignored; the kick-out search is a random walk
-       with one restart; sweep ages alias when a bucket is not visited in
-       about 128 epochs; tests cover FLOWS_LOG2 = 16 only.
+   * - el_ftbl error outcome
+     - A lookup whose DRAM read fails is answered FULL, so its frame follows
+       POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
+       is clear, where section 10.3 of the specification drops it. The
+       response port has no error status to carry it to el_tcp.
+   * - el_ftbl double faults
+     - When the block write that clears a failed insert or a failed
+       kick-out move fails as well, a stale entry stays until the sweep
+       ages it.
+   * - el_ftbl sweep pace
+     - The forced sweep pace keeps ages from wrapping only while the sweep
+       can step fast enough (an IDLE_TIMEOUT above about 100 million cycles
+       for 1M flows at one step per 100 cycles), and an entry left idle for
+       more than 256 epochs while SWEEP_RATE is 0 is aged up to one timeout
+       late. Unit tests run at FLOWS_LOG2 = 16 only; 20 and 24 are linted.
    * - Registers without reset in reset blocks
-     - Yosys warns that 195 data registers in asynchronous-reset blocks have
-       no reset value (mostly el_dfa context request fields); they hold data
-       only, but the blocks should be split.
+     - Yosys warns that 2 data registers in asynchronous-reset blocks have
+       no reset value (el_tcp_park and el_ftbl_kick); they hold data only,
+       but the blocks should be split. el_dfa and el_disp have none.
    * - File size
-     - ``el_ftbl.v`` is over the 600-line guide. ``el_fcache_decide.v``
+     - ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
+       connections of its submodules and comments). ``el_fcache_decide.v``
        holds 603 lines of logic (748 with ports and comments).
    * - Mutant m04
      - Waived as equivalent by inspection (``dv/mutants/table.rst``); the
