@@ -65,9 +65,13 @@ requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Scan rate per engine, 16 engines busy, `basic.rules` in 4 DFAs, random payload | at least 0.75 B/cycle | 0.821 B/cycle | `make test-dfa-perf` |
-| Scan rate per engine, same, all-zero payload | at least 0.75 B/cycle | 0.997 B/cycle | `make test-dfa-zeros` |
-| Scan rate per engine, 256-rule set in 1 DFA, random payload | at least 0.75 B/cycle | 0.244 B/cycle (missed) | `make test-dfa-wide` |
+| Scan rate per engine, 16 engines busy, `basic.rules` in 4 DFAs, random payload | at least 0.75 B/cycle | 0.935 B/cycle | `make test-dfa-perf` |
+| Scan rate per engine, same, text payload | at least 0.75 B/cycle | 0.881 B/cycle | `make test-dfa-perf-text` |
+| Scan rate per engine, same, all-zero payload | at least 0.75 B/cycle | 0.996 B/cycle | `make test-dfa-zeros` |
+| Scan rate per engine, 256-rule set in 1 DFA, random payload | at least 0.75 B/cycle | 0.992 B/cycle | `make test-dfa-wide` |
+| Scan rate per engine, 256-rule set in 1 DFA, text with rule samples | at least 0.75 B/cycle | 0.813 B/cycle | `make test-dfa-wide-text` |
+| Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
+| Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | not measured: the block stalls after about 147,700 cycles | `make test-top-target1` |
 | Scan rate per engine through the whole block, 16 engines | at least 0.75 B/cycle | 0.0 in the measuring window (same stall) | `make test-top-target2` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
