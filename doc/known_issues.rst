@@ -109,6 +109,14 @@ failing.
      - The split of ``el_fcache_pipe.v`` moved the lines of mutants m08 and
        m35 into ``el_fcache_tags.v`` and ``el_fcache_credit.v``; their rows
        in ``dv/mutants/table.rst`` still name the old file.
+   * - Rule-generation test timing
+     - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
+       after the last beat of a 1,400-byte frame and assume that its job has
+       been dispatched by then, because the specification does not say which
+       generation scans a frame accepted but not yet dispatched when a
+       replace starts. The generation of the new connection whose SYN meets
+       the replace is read from GEN_FLOWS; every run so far tracked the SYN
+       before the replace ended, so the other order is not exercised.
    * - Rule load read error in replace mode
      - The overwritten slot holds no generation after the error, so the
        flows that held it are scanned by no DFA until a later load fills

@@ -148,7 +148,8 @@ top-replace             sets A and B resident with flows; set C replaces A
                         a SYN reuses that flow's 5-tuple; old flows move to C
                         with their states restarted (patterns split across the
                         replace must not match); the new connection's generation
-                        is read from GEN_FLOWS
+                        is read from GEN_FLOWS; a SYN after the replace on a moved
+                        flow takes C
 ======================= =========================================================
 
 5. Cover points

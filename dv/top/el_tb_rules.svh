@@ -122,6 +122,7 @@
     read_counter(el_ref_model::RX_FRAMES, rx_frames);
     read_counter(el_ref_model::TX_FRAMES, tx_frames);
     scoreboard.check_accounting(rx_frames, tx_frames, host.frames_received);
+    check_drop_counters(rx_frames, tx_frames);
     scoreboard.check_flow_ledger(generations.frames_in, generations.drops_of);
     el_report::check(generations.stream_exact, "in-sequence byte count: a segment left a gap");
     read_counter(el_ref_model::SCAN_BYTES, scanned);
@@ -132,6 +133,34 @@
     check_loaded_records();
     list_match_differences();
     check_events();
+  endtask
+
+  // Without parse errors forwarded, and with RETRANS, EVASION and UNTRACKED at
+  // zero, every frame that did not leave must be counted by exactly one drop
+  // counter (interface specification, section 11), whatever the model says.
+  task automatic check_drop_counters(longint rx_frames, longint tx_frames);
+    int     only_drops[$] = '{el_ref_model::DROP_MAC_ERR, el_ref_model::DROP_CSUM,
+                              el_ref_model::DROP_MALFORMED, el_ref_model::DROP_TABLE_FULL,
+                              el_ref_model::DROP_RULE, el_ref_model::DROP_BLOCKED,
+                              el_ref_model::OUT_OF_WINDOW, el_ref_model::HOLD_REFUSED};
+    int     shared[$] = '{el_ref_model::RETRANS, el_ref_model::EVASION, el_ref_model::UNTRACKED};
+    longint value;
+    longint counted = 0;
+    bit     exact   = !model.parse_error_forward;
+    foreach (shared[index]) begin
+      read_counter(shared[index], value);
+      if (value != 0) exact = 0;
+    end
+    foreach (only_drops[index]) begin
+      read_counter(only_drops[index], value);
+      counted += value;
+    end
+    if (exact)
+      el_report::check(rx_frames - tx_frames == counted,
+                       $sformatf("%0d frames did not leave, drop counters add up to %0d",
+                                 rx_frames - tx_frames, counted));
+    else
+      el_report::note("drop counters not summed: a shared counter is non-zero or errors are forwarded");
   endtask
 
   // MATCH records of the ring and of the model that have no partner, with the

@@ -205,6 +205,12 @@ def replace_scenario(rng, args):
         phases[3].append(flow.tcp(True, "PA", payload(rng, 500, b"cowfeedmilk", head=head)))
         phases[3].append(flow.tcp(False, "PA", payload(rng, 200, b"apple-pie", head=b"2hill")))
         phases[3].append(flow.tcp(True, "PA", payload(rng, 300, b"ant42hill")))
+    # a new connection on a moved flow takes the set that replaced its own
+    second = olds[1]
+    second.new_connection(rng)
+    phases[3] += second.handshake()
+    phases[3].append(second.tcp(True, "PA", payload(rng, 300, b"bear-claw", tail=b"cat-")))
+    phases[3].append(second.tcp(True, "PA", payload(rng, 300, b"apple-pie", head=b"nap")))
     for flow in news:
         phases[3].append(flow.tcp(True, "PA", payload(rng, 300, b"cat-nap", head=b"nap")))
     for flow in lasts:
