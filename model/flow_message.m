@@ -12,6 +12,7 @@ const
   BUCKETS    : 3;
   WAYS       : 2;
   MISSES     : 2;
+  VICTIMS    : 1;
   CHANNEL    : 4;
   OPERATIONS : 2;
   COUNT_MAX  : 4;
@@ -33,6 +34,7 @@ type
   Bucket    : 0..BUCKETS-1;
   WayIndex  : 0..WAYS-1;
   MissIndex : 0..MISSES-1;
+  VictimIndex : 0..VICTIMS-1;
   Count     : 0..COUNT_MAX;
   Pins      : 0..PINS_MAX;
   OpIndex   : 0..OPERATIONS-1;
@@ -64,7 +66,7 @@ type
     returned : WaitList;
   end;
 
-  MissState : enum { MISS_FREE, MISS_LOOKUP, MISS_HELD };
+  MissState : enum { MISS_FREE, MISS_LOOKUP, MISS_HELD, MISS_NOFLOW };
 
   Miss : record
     state   : MissState;
@@ -82,26 +84,30 @@ type
     flow  : Flow;
     slot  : Bucket;
     data  : Count;
+    dirty : boolean;
   end;
 
   RequestKind : enum { REQ_LOOKUP, REQ_WRITE_BACK, REQ_DELETE };
 
   Request : record
-    kind : RequestKind;
-    flow : Flow;
-    miss : MissIndex;
-    slot : Bucket;
-    data : Count;
+    kind   : RequestKind;
+    flow   : Flow;
+    miss   : MissIndex;
+    create : boolean;
+    entry  : VictimIndex;
+    slot   : Bucket;
+    data   : Count;
   end;
 
   ResponseKind : enum { RSP_FOUND, RSP_NEW, RSP_REFUSED, RSP_WRITE_ACK, RSP_DELETE_ACK };
 
   Response : record
-    kind : ResponseKind;
-    flow : Flow;
-    miss : MissIndex;
-    slot : Bucket;
-    data : Count;
+    kind  : ResponseKind;
+    flow  : Flow;
+    miss  : MissIndex;
+    entry : VictimIndex;
+    slot  : Bucket;
+    data  : Count;
   end;
 
   OpPhase : enum { OP_FREE, OP_SIGNATURE, OP_SLOT, OP_INSERT, OP_KICK, OP_WRITE };
@@ -152,7 +158,7 @@ var
   -- cache
   way         : array [WayIndex] of Way;
   miss        : array [MissIndex] of Miss;
-  victim      : Victim;
+  victim      : array [VictimIndex] of Victim;
 
   -- channels
   request_count  : 0..CHANNEL;
@@ -171,9 +177,12 @@ var
 
   -- traffic and budgets
   arrived        : array [Flow] of Sequence;
+  create         : array [Flow] of array [0..PACKETS-1] of boolean;
   park_budget    : array [Flow] of 0..1;
   close_budget   : array [Flow] of 0..1;
   sweep_budget   : 0..1;
+  plain_budget   : 0..1;
+  read_budget    : 0..1;
   release_wanted : array [Flow] of boolean;
 
   -- reference state
@@ -260,6 +269,9 @@ begin
     m.slot := slot;
     m.data := data;
   end;
+  if kind = RSP_WRITE_ACK then
+    m.entry := r.entry;
+  end;
   response_queue[response_count] := m;
   response_count := response_count + 1;
 end;
@@ -335,10 +347,22 @@ begin
   list_clear(miss[m].waiting);
 end;
 
-procedure free_victim();
+procedure free_victim(v : VictimIndex);
 begin
-  undefine victim;
-  victim.state := VICTIM_FREE;
+  undefine victim[v];
+  victim[v].state := VICTIM_FREE;
+end;
+
+procedure send_lookup(f : Flow; m : MissIndex; s : Sequence);
+var
+  r : Request;
+begin
+  undefine r;
+  r.kind := REQ_LOOKUP;
+  r.flow := f;
+  r.miss := m;
+  r.create := create[f][s];
+  send_request(r);
 end;
 
 function live_way(w : WayIndex) : boolean;
@@ -355,7 +379,7 @@ begin
   return (exists w : WayIndex do way[w].state != WAY_FREE & way[w].flow = f end)
        | (RULE_PROBE_MISSES = 1 & (exists m : MissIndex do miss[m].state != MISS_FREE & miss[m].flow = f end))
        | (RULE_PROBE_MISSES = 0 & (exists m : MissIndex do miss[m].state = MISS_HELD & miss[m].flow = f end))
-       | (victim.state != VICTIM_FREE & victim.flow = f);
+       | (exists v : VictimIndex do victim[v].state != VICTIM_FREE & victim[v].flow = f end);
 end;
 
 -- live copies of a context outside DRAM
@@ -374,8 +398,10 @@ begin
       n := n + 1;
     end;
   end;
-  if victim.state = VICTIM_WRITING & victim.flow = f then
-    n := n + 1;
+  for v : VictimIndex do
+    if victim[v].state = VICTIM_WRITING & victim[v].flow = f then
+      n := n + 1;
+    end;
   end;
   for i : 0..CHANNEL-1 do
     if i < response_count then
@@ -446,7 +472,9 @@ begin
   for m : MissIndex do
     free_miss(m);
   end;
-  free_victim();
+  for v : VictimIndex do
+    free_victim(v);
+  end;
   request_count := 0;
   undefine request_queue;
   response_count := 0;
@@ -467,7 +495,8 @@ begin
   end;
   for f : Flow do
     arrived[f] := 0;
-    park_budget[f] := 1;
+    undefine create[f];
+    park_budget[f] := 1 - f;
     close_budget[f] := 1;
     release_wanted[f] := false;
     expected[f] := 0;
@@ -475,6 +504,8 @@ begin
     alive[f] := false;
   end;
   sweep_budget := 1;
+  plain_budget := 1;
+  read_budget := 1;
 end;
 
 startstate "empty table"
@@ -498,16 +529,17 @@ end;
 -- Cache: packet lookup
 -- ============================================================================
 
-ruleset f : Flow do
+-- a record with create set is a SYN or UDP packet and may insert its flow
+ruleset f : Flow; c : boolean do
   rule "packet lookup"
-    arrived[f] < packets_of(f)
+    arrived[f] < packets_of(f) & (c | (f = 1 & plain_budget > 0))
   ==>
   var
     s    : Sequence;
     done : boolean;
-    r    : Request;
   begin
     s := arrived[f];
+    create[f][s] := c;
     done := false;
 
     -- hit
@@ -530,19 +562,22 @@ ruleset f : Flow do
       end;
     end;
 
-    -- take back from the victim buffer
-    if !done & victim.state = VICTIM_WRITING & victim.flow = f then
-      for m : MissIndex do
-        if !done & miss[m].state = MISS_FREE then
-          miss[m].state := MISS_HELD;
-          miss[m].flow := f;
-          miss[m].slot := victim.slot;
-          miss[m].data := victim.data;
-          miss[m].dirty := true;
-          list_push(miss[m].waiting, s);
-          victim.state := VICTIM_DRAINED;
-          undefine victim.data;
-          done := true;
+    -- Take back from the victim buffer. The way installs clean because the
+    -- write-back of the entry, queued ahead, carries the same context.
+    for v : VictimIndex do
+      if !done & victim[v].state = VICTIM_WRITING & victim[v].flow = f then
+        for m : MissIndex do
+          if !done & miss[m].state = MISS_FREE then
+            miss[m].state := MISS_HELD;
+            miss[m].flow := f;
+            miss[m].slot := victim[v].slot;
+            miss[m].data := victim[v].data;
+            miss[m].dirty := false;
+            list_push(miss[m].waiting, s);
+            victim[v].state := VICTIM_DRAINED;
+            undefine victim[v].data;
+            done := true;
+          end;
         end;
       end;
     end;
@@ -554,11 +589,7 @@ ruleset f : Flow do
           miss[m].state := MISS_LOOKUP;
           miss[m].flow := f;
           list_push(miss[m].waiting, s);
-          undefine r;
-          r.kind := REQ_LOOKUP;
-          r.flow := f;
-          r.miss := m;
-          send_request(r);
+          send_lookup(f, m, s);
           done := true;
         end;
       end;
@@ -567,6 +598,11 @@ ruleset f : Flow do
     -- no miss entry: the lookup stalls
     if done then
       arrived[f] := arrived[f] + 1;
+      if !c then
+        plain_budget := 0;
+      end;
+    else
+      undefine create[f][s];
     end;
   end;
 end;
@@ -591,26 +627,22 @@ begin
     if miss[m].state != MISS_LOOKUP | miss[m].flow != r.flow then
       error "unexpected lookup response";
     end;
+    -- a NEW slot in DRAM holds no context yet, so a NEW fill installs dirty
     miss[m].state := MISS_HELD;
     miss[m].slot := r.slot;
     miss[m].data := r.data;
-    miss[m].dirty := false;
+    miss[m].dirty := r.kind = RSP_NEW;
   case RSP_REFUSED:
     m := r.miss;
     if miss[m].state != MISS_LOOKUP | miss[m].flow != r.flow then
       error "unexpected refusal";
     end;
-    for i : 0..PACKETS-1 do
-      if i < miss[m].waiting.count then
-        send_tcp(r.flow, miss[m].waiting.item[i], false, 0);
-      end;
-    end;
-    free_miss(m);
+    miss[m].state := MISS_NOFLOW;
   case RSP_WRITE_ACK:
-    if victim.state = VICTIM_FREE | victim.flow != r.flow then
+    if victim[r.entry].state = VICTIM_FREE | victim[r.entry].flow != r.flow then
       error "unexpected write-back acknowledge";
     end;
-    free_victim();
+    free_victim(r.entry);
   case RSP_DELETE_ACK:
     found := false;
     for w : WayIndex do
@@ -621,6 +653,34 @@ begin
     end;
     if !found then
       error "unexpected delete acknowledge";
+    end;
+  end;
+end;
+
+-- Only the record whose lookup was refused is delivered without a flow; the
+-- next record repeats the lookup with its own create flag.
+ruleset m : MissIndex do
+  rule "deliver refused record"
+    miss[m].state = MISS_NOFLOW
+    & (miss[m].waiting.count = 1 | request_count < CHANNEL)
+  ==>
+  var
+    f : Flow;
+  begin
+    f := miss[m].flow;
+    send_tcp(f, miss[m].waiting.item[0], false, 0);
+    if miss[m].waiting.count = 1 then
+      free_miss(m);
+    else
+      for i : 0..PACKETS-2 do
+        if i + 1 < miss[m].waiting.count then
+          miss[m].waiting.item[i] := miss[m].waiting.item[i + 1];
+        end;
+      end;
+      miss[m].waiting.count := miss[m].waiting.count - 1;
+      undefine miss[m].waiting.item[miss[m].waiting.count];
+      miss[m].state := MISS_LOOKUP;
+      send_lookup(f, m, miss[m].waiting.item[0]);
     end;
   end;
 end;
@@ -645,25 +705,34 @@ ruleset m : MissIndex; w : WayIndex do
   end;
 end;
 
+-- A clean victim takes an entry too, so that a lookup can take it back, and
+-- its write-back request is acknowledged on chip at the head of the queue.
 ruleset w : WayIndex do
   rule "evict"
-    way[w].state = WAY_VALID & way[w].pins = 0
-    & (!way[w].dirty | (victim.state = VICTIM_FREE & request_count < CHANNEL))
+    way[w].state = WAY_VALID & way[w].pins = 0 & request_count < CHANNEL
+    & (exists v : VictimIndex do victim[v].state = VICTIM_FREE end)
   ==>
   var
-    r : Request;
+    r    : Request;
+    done : boolean;
   begin
-    if way[w].dirty then
-      victim.state := VICTIM_WRITING;
-      victim.flow := way[w].flow;
-      victim.slot := way[w].slot;
-      victim.data := way[w].data;
-      undefine r;
-      r.kind := REQ_WRITE_BACK;
-      r.flow := way[w].flow;
-      r.slot := way[w].slot;
-      r.data := way[w].data;
-      send_request(r);
+    done := false;
+    for v : VictimIndex do
+      if !done & victim[v].state = VICTIM_FREE then
+        done := true;
+        victim[v].state := VICTIM_WRITING;
+        victim[v].flow := way[w].flow;
+        victim[v].slot := way[w].slot;
+        victim[v].data := way[w].data;
+        victim[v].dirty := way[w].dirty;
+        undefine r;
+        r.kind := REQ_WRITE_BACK;
+        r.flow := way[w].flow;
+        r.entry := v;
+        r.slot := way[w].slot;
+        r.data := way[w].data;
+        send_request(r);
+      end;
     end;
     free_way(w);
   end;
@@ -686,14 +755,31 @@ ruleset w : WayIndex do
   end;
 end;
 
+rule "clean write-back acknowledged on chip"
+  request_count > 0 & request_queue[0].kind = REQ_WRITE_BACK
+  & !victim[request_queue[0].entry].dirty & response_count < CHANNEL
+==>
+var
+  r : Request;
+begin
+  r := request_queue[0];
+  take_request(0);
+  send_response(RSP_WRITE_ACK, r, 0, 0);
+end;
+
 -- ============================================================================
 -- el_tcp and el_rsm
 -- ============================================================================
 
 -- choice: 0 update, 1 update and park, 2 update and close, 3 reopen
-ruleset choice : 0..3 do
+-- writer: 0 none, 1 el_tcp, 2 el_disp, 3 el_act; each writes under the pin of
+-- the packet, before its unpin
+ruleset choice : 0..3; writer : 0..3 do
   rule "tcp packet"
     tcp_count > 0
+    & (tcp_queue[0].tracked & (choice = 0 | writer = 1)
+       & (writer > 0 | (tcp_queue[0].flow = 0 & read_budget > 0))
+       | !tcp_queue[0].tracked & choice = 0 & writer = 0)
     & (choice = 0
        | (tcp_queue[0].tracked & choice = 1 & park_budget[tcp_queue[0].flow] > 0
           & way[tcp_queue[0].way].state = WAY_VALID)
@@ -707,6 +793,8 @@ ruleset choice : 0..3 do
   begin
     p := tcp_queue[0];
     take_tcp();
+    -- the create flag is kept only while the record may repeat a lookup
+    undefine create[p.flow][p.seq];
     if p.tracked then
       w := p.way;
       if !live_way(w) | way[w].flow != p.flow then
@@ -727,9 +815,22 @@ ruleset choice : 0..3 do
         if way[w].data != updates[p.flow] then
           error "lost context update";
         end;
-        way[w].data := way[w].data + 1;
-        way[w].dirty := true;
-        updates[p.flow] := updates[p.flow] + 1;
+        switch writer
+        case 1:
+          way[w].data := way[w].data + 1;
+          way[w].dirty := true;
+          updates[p.flow] := updates[p.flow] + 1;
+        case 2:
+          way[w].data := way[w].data + 1;
+          way[w].dirty := true;
+          updates[p.flow] := updates[p.flow] + 1;
+        case 3:
+          way[w].data := way[w].data + 1;
+          way[w].dirty := true;
+          updates[p.flow] := updates[p.flow] + 1;
+        else
+          read_budget := 0;
+        end;
         switch choice
         case 1:
           way[w].state := WAY_PARKED;
@@ -783,6 +884,7 @@ ruleset i : Position; o : OpIndex do
   rule "table accept"
     i < request_count & operation[o].phase = OP_FREE
     & (RULE_IN_ORDER_ACCEPT = 0 | i = 0)
+    & !(request_queue[i].kind = REQ_WRITE_BACK & !victim[request_queue[i].entry].dirty)
     & !request_blocked(i)
   ==>
   var
@@ -829,6 +931,7 @@ end;
 ruleset o : OpIndex do
   rule "dram read signatures"
     operation[o].phase = OP_SIGNATURE & operation[o].access.read_signature
+    & response_count < CHANNEL
   ==>
   var
     f     : Flow;
@@ -850,6 +953,8 @@ ruleset o : OpIndex do
     if hit then
       operation[o].phase := OP_SLOT;
       operation[o].access.read_slot := true;
+    elsif !operation[o].request.create then
+      finish_op(o, RSP_REFUSED, 0, 0);
     else
       for s : Side do
         b := bucket_of(f, s);
@@ -1077,7 +1182,7 @@ begin
        & kick.phase = KICK_IDLE & sweep.phase = SWEEP_IDLE
        & (forall m : MissIndex do miss[m].state = MISS_FREE end)
        & (forall w : WayIndex do way[w].state = WAY_FREE | way[w].state = WAY_VALID end)
-       & victim.state = VICTIM_FREE;
+       & (forall v : VictimIndex do victim[v].state = VICTIM_FREE end);
 end;
 
 rule "idle"
@@ -1101,8 +1206,10 @@ invariant "owner slot holds the flow"
     miss[m].state = MISS_HELD
       -> (signature[miss[m].slot].valid & signature[miss[m].slot].owner = miss[m].flow)
   end
-  & (victim.state = VICTIM_WRITING
-      -> (signature[victim.slot].valid & signature[victim.slot].owner = victim.flow));
+  & forall v : VictimIndex do
+    victim[v].state = VICTIM_WRITING
+      -> (signature[victim[v].slot].valid & signature[victim[v].slot].owner = victim[v].flow)
+  end;
 
 invariant "one slot per flow"
   forall f : Flow do
@@ -1120,7 +1227,8 @@ invariant "one slot per flow"
 
 invariant "resting context is current"
   forall f : Flow do
-    (alive[f] & copies(f) = 0 & !(victim.state != VICTIM_FREE & victim.flow = f)
+    (alive[f] & copies(f) = 0
+     & !(exists v : VictimIndex do victim[v].state != VICTIM_FREE & victim[v].flow = f end)
      & !(exists o : OpIndex do operation[o].phase = OP_WRITE & operation[o].request.flow = f end))
       -> (exists b : Bucket do
             signature[b].valid & signature[b].owner = f

@@ -42,19 +42,19 @@ type
   Tag : record
     state : TagState;
     flow  : Flow;
-    dirty : boolean;
     pins  : Pins;
     list  : WaitList;
   end;
 
-  MissState : enum { MISS_FREE, MISS_LOOKUP, MISS_HELD };
+  MissState : enum { MISS_FREE, MISS_LOOKUP, MISS_HELD, MISS_NOFLOW };
 
+  -- created: the fill answered NEW and installs dirty
   Miss : record
-    state : MissState;
-    flow  : Flow;
-    data  : Count;
-    dirty : boolean;
-    list  : WaitList;
+    state   : MissState;
+    flow    : Flow;
+    data    : Count;
+    created : boolean;
+    list    : WaitList;
   end;
 
   VictimState : enum { VICTIM_FREE, VICTIM_WRITING, VICTIM_DRAINED };
@@ -84,25 +84,30 @@ type
     evict_way    : boolean;
     install      : boolean;
     install_data : Count;
+    install_new  : boolean;
     send_tcp     : boolean;
     tcp_seq      : Sequence;
+    tcp_tracked  : boolean;
     send_lookup  : boolean;
+    lookup_seq   : Sequence;
   end;
 
-  OpKind : enum { OP_NONE, OP_LOOKUP, OP_FILL, OP_RETRY, OP_REPLAY, OP_DONE, OP_ACK, OP_EVICT };
+  OpKind : enum { OP_NONE, OP_LOOKUP, OP_FILL, OP_REFUSE, OP_RETRY, OP_REPLAY, OP_DELIVER,
+                  OP_DONE, OP_ACK, OP_EVICT };
 
   Op : record
-    kind  : OpKind;
-    flow  : Flow;
-    seq   : Sequence;
-    miss  : MissIndex;
-    way   : WayIndex;
-    data  : Count;
-    snap  : SetState;
-    write : Write;
+    kind    : OpKind;
+    flow    : Flow;
+    seq     : Sequence;
+    miss    : MissIndex;
+    way     : WayIndex;
+    data    : Count;
+    created : boolean;
+    snap    : SetState;
+    write   : Write;
   end;
 
-  ResponseKind : enum { RSP_FILL, RSP_ACK };
+  ResponseKind : enum { RSP_HIT, RSP_NEW, RSP_REFUSED, RSP_ACK };
 
   Response : record
     kind : ResponseKind;
@@ -114,21 +119,25 @@ type
   RequestKind : enum { REQ_LOOKUP, REQ_WRITE_BACK };
 
   Request : record
-    kind : RequestKind;
-    flow : Flow;
-    miss : MissIndex;
-    data : Count;
+    kind   : RequestKind;
+    flow   : Flow;
+    miss   : MissIndex;
+    create : boolean;
+    data   : Count;
   end;
 
   Packet : record
-    flow : Flow;
-    seq  : Sequence;
-    way  : WayIndex;
+    flow    : Flow;
+    seq     : Sequence;
+    tracked : boolean;
+    way     : WayIndex;
   end;
 
 var
   table          : SetState;
   store          : array [WayIndex] of Count;
+  dirty          : array [WayIndex] of boolean;
+  victim_dirty   : boolean;
   stage          : array [Stage] of Op;
 
   request_count  : 0..CHANNEL;
@@ -144,6 +153,9 @@ var
   dram           : array [Flow] of Count;
 
   arrived        : array [Flow] of Sequence;
+  plain_budget   : 0..1;
+  read_budget    : 0..1;
+  create         : array [Flow] of array [0..PACKETS-1] of boolean;
   expected       : array [Flow] of Sequence;
   updates        : array [Flow] of Count;
 
@@ -208,6 +220,20 @@ begin
   w.send_lookup := false;
 end;
 
+procedure push_lookup(f : Flow; m : MissIndex; s : Sequence);
+var
+  r : Request;
+begin
+  assert request_count < CHANNEL "request channel overflow";
+  undefine r;
+  r.kind := REQ_LOOKUP;
+  r.flow := f;
+  r.miss := m;
+  r.create := create[f][s];
+  request_queue[request_count] := r;
+  request_count := request_count + 1;
+end;
+
 procedure clear_op(var o : Op);
 begin
   undefine o;
@@ -223,7 +249,9 @@ begin
   for w : WayIndex do
     clear_tag(table.tag[w]);
     undefine store[w];
+    undefine dirty[w];
   end;
+  undefine victim_dirty;
   for m : MissIndex do
     clear_miss(table.miss[m]);
   end;
@@ -243,9 +271,12 @@ begin
     dram_valid[f] := false;
     undefine dram[f];
     arrived[f] := 0;
+    undefine create[f];
     expected[f] := 0;
     updates[f] := 0;
   end;
+  plain_budget := 1;
+  read_budget := 1;
 end;
 
 -- ============================================================================
@@ -253,7 +284,7 @@ end;
 -- ============================================================================
 
 -- install the context of miss entry m, evicting an idle way when needed
-procedure decide_install(var o : Op; m : MissIndex; data : Count; dirty : boolean);
+procedure decide_install(var o : Op; m : MissIndex; data : Count; created : boolean);
 var
   chosen : boolean;
   w      : WayIndex;
@@ -269,22 +300,19 @@ begin
   end;
   for i : WayIndex do
     if !chosen & s.tag[i].state = TAG_VALID & s.tag[i].pins = 0 & s.tag[i].list.count = 0
-       & (!s.tag[i].dirty | s.victim.state = VICTIM_FREE) then
+       & s.victim.state = VICTIM_FREE then
       chosen := true;
       w := i;
-      if s.tag[i].dirty then
-        o.write.evict_way := true;
-        o.write.victim_valid := true;
-        o.write.victim_value.state := VICTIM_WRITING;
-        o.write.victim_value.flow := s.tag[i].flow;
-      end;
+      o.write.evict_way := true;
+      o.write.victim_valid := true;
+      o.write.victim_value.state := VICTIM_WRITING;
+      o.write.victim_value.flow := s.tag[i].flow;
     end;
   end;
   if chosen then
     o.write.tag_valid := true;
     o.write.tag_index := w;
     o.write.tag_value.flow := s.miss[m].flow;
-    o.write.tag_value.dirty := dirty;
     o.write.tag_value.pins := 0;
     o.write.tag_value.list := s.miss[m].list;
     if RULE_REPLAY_STATE = 1 then
@@ -294,6 +322,7 @@ begin
     end;
     o.write.install := true;
     o.write.install_data := data;
+    o.write.install_new := created;
     o.write.miss_valid := true;
     o.write.miss_index := m;
     clear_miss(o.write.miss_value);
@@ -303,7 +332,7 @@ begin
     o.write.miss_value := s.miss[m];
     o.write.miss_value.state := MISS_HELD;
     o.write.miss_value.data := data;
-    o.write.miss_value.dirty := dirty;
+    o.write.miss_value.created := created;
   end;
 end;
 
@@ -328,6 +357,7 @@ begin
           t.pins := t.pins + 1;
           o.write.send_tcp := true;
           o.write.tcp_seq := o.seq;
+          o.write.tcp_tracked := true;
           o.way := w;
         else
           list_push(t.list, o.seq);
@@ -356,9 +386,10 @@ begin
         list_push(o.write.miss_value.list, o.seq);
         if s.victim.state = VICTIM_WRITING & s.victim.flow = f then
           -- take back from the victim buffer
+          -- installs clean: the queued write-back carries the same context
           o.write.miss_value.state := MISS_HELD;
           o.write.miss_value.data := s.victim.data;
-          o.write.miss_value.dirty := true;
+          o.write.miss_value.created := false;
           o.write.victim_valid := true;
           o.write.victim_value := s.victim;
           o.write.victim_value.state := VICTIM_DRAINED;
@@ -366,6 +397,7 @@ begin
         else
           o.write.miss_value.state := MISS_LOOKUP;
           o.write.send_lookup := true;
+          o.write.lookup_seq := o.seq;
           o.miss := m;
         end;
       end;
@@ -378,11 +410,40 @@ begin
     if s.miss[o.miss].state != MISS_LOOKUP | s.miss[o.miss].flow != o.flow then
       error "fill for a miss entry that is not waiting";
     end;
-    decide_install(o, o.miss, o.data, false);
+    decide_install(o, o.miss, o.data, o.created);
+
+  case OP_REFUSE:
+    if s.miss[o.miss].state != MISS_LOOKUP | s.miss[o.miss].flow != o.flow then
+      error "refusal for a miss entry that is not waiting";
+    end;
+    o.write.miss_valid := true;
+    o.write.miss_index := o.miss;
+    o.write.miss_value := s.miss[o.miss];
+    o.write.miss_value.state := MISS_NOFLOW;
 
   case OP_RETRY:
     if s.miss[o.miss].state = MISS_HELD then
-      decide_install(o, o.miss, s.miss[o.miss].data, s.miss[o.miss].dirty);
+      decide_install(o, o.miss, s.miss[o.miss].data, s.miss[o.miss].created);
+    end;
+
+  case OP_DELIVER:
+    -- the refused head leaves, the next record repeats the lookup
+    if s.miss[o.miss].state = MISS_NOFLOW & s.miss[o.miss].list.count > 0 then
+      o.flow := s.miss[o.miss].flow;
+      o.write.send_tcp := true;
+      o.write.tcp_seq := s.miss[o.miss].list.item[0];
+      o.write.tcp_tracked := false;
+      o.write.miss_valid := true;
+      o.write.miss_index := o.miss;
+      o.write.miss_value := s.miss[o.miss];
+      list_pop(o.write.miss_value.list);
+      if o.write.miss_value.list.count = 0 then
+        clear_miss(o.write.miss_value);
+      else
+        o.write.miss_value.state := MISS_LOOKUP;
+        o.write.send_lookup := true;
+        o.write.lookup_seq := o.write.miss_value.list.item[0];
+      end;
     end;
 
   case OP_REPLAY:
@@ -391,6 +452,7 @@ begin
       o.flow := t.flow;
       o.write.send_tcp := true;
       o.write.tcp_seq := t.list.item[0];
+      o.write.tcp_tracked := true;
       list_pop(t.list);
       t.pins := t.pins + 1;
       if t.list.count = 0 then
@@ -403,6 +465,7 @@ begin
       o.flow := t.flow;
       o.write.send_tcp := true;
       o.write.tcp_seq := t.list.item[0];
+      o.write.tcp_tracked := true;
       list_pop(t.list);
       t.pins := t.pins + 1;
       o.write.tag_valid := true;
@@ -416,7 +479,6 @@ begin
       error "unpin of a way that is not pinned";
     end;
     t.pins := t.pins - 1;
-    t.dirty := true;
     o.write.tag_valid := true;
     o.write.tag_index := o.way;
     o.write.tag_value := t;
@@ -424,14 +486,11 @@ begin
   case OP_EVICT:
     -- resident sweep
     t := s.tag[o.way];
-    if t.state = TAG_VALID & t.pins = 0 & t.list.count = 0
-       & (!t.dirty | s.victim.state = VICTIM_FREE) then
-      if t.dirty then
-        o.write.evict_way := true;
-        o.write.victim_valid := true;
-        o.write.victim_value.state := VICTIM_WRITING;
-        o.write.victim_value.flow := t.flow;
-      end;
+    if t.state = TAG_VALID & t.pins = 0 & t.list.count = 0 & s.victim.state = VICTIM_FREE then
+      o.write.evict_way := true;
+      o.write.victim_valid := true;
+      o.write.victim_value.state := VICTIM_WRITING;
+      o.write.victim_value.flow := t.flow;
       o.write.tag_valid := true;
       o.write.tag_index := o.way;
       clear_tag(o.write.tag_value);
@@ -471,9 +530,10 @@ var
   w : WayIndex;
 begin
   if o.write.evict_way then
-    -- the victim's data leaves the context store in L3
+    -- the victim's data and dirty flag leave the context store in L3
     w := o.write.tag_index;
     o.write.victim_value.data := store[w];
+    victim_dirty := dirty[w];
     assert request_count < CHANNEL "request channel overflow";
     undefine r;
     r.kind := REQ_WRITE_BACK;
@@ -484,21 +544,26 @@ begin
   end;
   if o.write.install then
     store[o.write.tag_index] := o.write.install_data;
+    dirty[o.write.tag_index] := o.write.install_new;
+  elsif o.write.evict_way then
+    undefine store[o.write.tag_index];
+    undefine dirty[o.write.tag_index];
+  end;
+  if o.kind = OP_ACK then
+    undefine victim_dirty;
   end;
   if o.write.send_lookup then
-    assert request_count < CHANNEL "request channel overflow";
-    undefine r;
-    r.kind := REQ_LOOKUP;
-    r.flow := o.flow;
-    r.miss := o.miss;
-    request_queue[request_count] := r;
-    request_count := request_count + 1;
+    push_lookup(o.flow, o.miss, o.write.lookup_seq);
   end;
   if o.write.send_tcp then
     assert tcp_count < FLOWS * PACKETS "el_tcp queue overflow";
+    undefine p;
     p.flow := o.flow;
     p.seq := o.write.tcp_seq;
-    p.way := o.write.tag_index;
+    p.tracked := o.write.tcp_tracked;
+    if p.tracked then
+      p.way := o.write.tag_index;
+    end;
     tcp_queue[tcp_count] := p;
     tcp_count := tcp_count + 1;
   end;
@@ -535,22 +600,36 @@ begin
   return n;
 end;
 
+-- flow 1 sends one packet less
+function packets_of(f : Flow) : Sequence;
+begin
+  if f = 0 then
+    return PACKETS;
+  end;
+  return PACKETS - 1;
+end;
+
 function may_issue(k : OpKind; x : Index) : boolean;
 begin
   switch k
   case OP_NONE:
     return x = 0;
   case OP_LOOKUP:
-    return arrived[x] < PACKETS
+    return arrived[x] < packets_of(x)
          & (RULE_MISS_CREDIT = 0 | free_misses() > lookups_in_flight());
   case OP_FILL:
-    return x = 0 & response_count > 0 & response_queue[0].kind = RSP_FILL;
+    return x = 0 & response_count > 0
+         & (response_queue[0].kind = RSP_HIT | response_queue[0].kind = RSP_NEW);
+  case OP_REFUSE:
+    return x = 0 & response_count > 0 & response_queue[0].kind = RSP_REFUSED;
   case OP_ACK:
     return x = 0 & response_count > 0 & response_queue[0].kind = RSP_ACK;
   case OP_RETRY:
     return x < MISSES & table.miss[x].state = MISS_HELD;
   case OP_REPLAY:
     return table.tag[x].state != TAG_FREE & table.tag[x].list.count > 0;
+  case OP_DELIVER:
+    return x < MISSES & table.miss[x].state = MISS_NOFLOW;
   case OP_DONE:
     return x = 0 & done_count > 0;
   case OP_EVICT:
@@ -581,7 +660,7 @@ begin
   undefine done_queue[done_count];
 end;
 
-procedure make_op(var o : Op; k : OpKind; x : Index);
+procedure make_op(var o : Op; k : OpKind; x : Index; c : boolean);
 begin
   clear_op(o);
   o.kind := k;
@@ -589,12 +668,23 @@ begin
   case OP_LOOKUP:
     o.flow := x;
     o.seq := arrived[x];
+    create[x][o.seq] := c;
+    if !c then
+      plain_budget := 0;
+    end;
     arrived[x] := arrived[x] + 1;
   case OP_FILL:
     o.flow := response_queue[0].flow;
     o.miss := response_queue[0].miss;
     o.data := response_queue[0].data;
+    o.created := response_queue[0].kind = RSP_NEW;
     take_response();
+  case OP_REFUSE:
+    o.flow := response_queue[0].flow;
+    o.miss := response_queue[0].miss;
+    take_response();
+  case OP_DELIVER:
+    o.miss := x;
   case OP_ACK:
     o.flow := response_queue[0].flow;
     take_response();
@@ -615,9 +705,10 @@ end;
 -- Clock
 -- ============================================================================
 
-ruleset k : OpKind; x : Index do
+-- c is the create flag of a packet lookup: SYN or UDP
+ruleset k : OpKind; x : Index; c : boolean do
   rule "cycle"
-    may_issue(k, x)
+    may_issue(k, x) & ((k = OP_LOOKUP & (c | (x = 1 & plain_budget > 0))) | (k != OP_LOOKUP & !c))
   ==>
   var
     before : SetState;
@@ -653,7 +744,7 @@ ruleset k : OpKind; x : Index do
     -- advance
     stage[3] := stage[2];
     stage[2] := stage[1];
-    make_op(stage[1], k, x);
+    make_op(stage[1], k, x, c);
   end;
 end;
 
@@ -661,13 +752,19 @@ end;
 -- el_tcp and the table
 -- ============================================================================
 
+-- writer: 0 none, 1 el_tcp, 2 el_disp, 3 el_act; a granted write sets the
+-- way's dirty flag in the context store before the unpin is issued
+ruleset writer : 0..3 do
 rule "tcp packet"
   tcp_count > 0 & done_count < FLOWS * PACKETS
+  & (tcp_queue[0].tracked & (writer > 0 | read_budget > 0) | !tcp_queue[0].tracked & writer = 0)
 ==>
 var
   p : Packet;
 begin
   p := tcp_queue[0];
+  -- the create flag is kept only while the record may repeat a lookup
+  undefine create[p.flow][p.seq];
   for j : 0..FLOWS*PACKETS-2 do
     if j + 1 < tcp_count then
       tcp_queue[j] := tcp_queue[j + 1];
@@ -676,25 +773,43 @@ begin
   tcp_count := tcp_count - 1;
   undefine tcp_queue[tcp_count];
 
-  if table.tag[p.way].state = TAG_FREE | table.tag[p.way].flow != p.flow then
-    error "flow handle does not hold the flow";
-  end;
   if p.seq != expected[p.flow] then
     error "packet out of flow order";
   end;
   expected[p.flow] := expected[p.flow] + 1;
-  if store[p.way] != updates[p.flow] then
-    error "lost context update";
+  if p.tracked then
+    if table.tag[p.way].state = TAG_FREE | table.tag[p.way].flow != p.flow then
+      error "flow handle does not hold the flow";
+    end;
+    if store[p.way] != updates[p.flow] then
+      error "lost context update";
+    end;
+    switch writer
+    case 1:
+      store[p.way] := store[p.way] + 1;
+      dirty[p.way] := true;
+      updates[p.flow] := updates[p.flow] + 1;
+    case 2:
+      store[p.way] := store[p.way] + 1;
+      dirty[p.way] := true;
+      updates[p.flow] := updates[p.flow] + 1;
+    case 3:
+      store[p.way] := store[p.way] + 1;
+      dirty[p.way] := true;
+      updates[p.flow] := updates[p.flow] + 1;
+    else
+      read_budget := 0;
+    end;
+    done_queue[done_count] := p.way;
+    done_count := done_count + 1;
   end;
-  store[p.way] := store[p.way] + 1;
-  updates[p.flow] := updates[p.flow] + 1;
-  done_queue[done_count] := p.way;
-  done_count := done_count + 1;
+end;
 end;
 
 -- the table serves requests in order; its own hazards are in the message model
 rule "table serve"
   request_count > 0 & response_count < CHANNEL
+  & !(request_queue[0].kind = REQ_WRITE_BACK & !victim_dirty)
 ==>
 var
   r : Request;
@@ -712,18 +827,48 @@ begin
   undefine a;
   a.flow := r.flow;
   if r.kind = REQ_LOOKUP then
-    a.kind := RSP_FILL;
     a.miss := r.miss;
-    if !dram_valid[r.flow] then
+    if dram_valid[r.flow] then
+      a.kind := RSP_HIT;
+      a.data := dram[r.flow];
+    elsif r.create then
+      a.kind := RSP_NEW;
       dram_valid[r.flow] := true;
       dram[r.flow] := 0;
       updates[r.flow] := 0;
+      a.data := 0;
+    else
+      a.kind := RSP_REFUSED;
     end;
-    a.data := dram[r.flow];
   else
+    if !victim_dirty then
+      error "clean write-back sent to the table";
+    end;
     a.kind := RSP_ACK;
     dram[r.flow] := r.data;
   end;
+  response_queue[response_count] := a;
+  response_count := response_count + 1;
+end;
+
+-- a clean write-back is not sent: its acknowledge enters the response queue
+rule "clean write-back acknowledged on chip"
+  request_count > 0 & request_queue[0].kind = REQ_WRITE_BACK & !victim_dirty
+  & response_count < CHANNEL
+==>
+var
+  a : Response;
+begin
+  undefine a;
+  a.kind := RSP_ACK;
+  a.flow := request_queue[0].flow;
+  for j : 0..CHANNEL-2 do
+    if j + 1 < request_count then
+      request_queue[j] := request_queue[j + 1];
+    end;
+  end;
+  request_count := request_count - 1;
+  undefine request_queue[request_count];
   response_queue[response_count] := a;
   response_count := response_count + 1;
 end;
@@ -758,7 +903,7 @@ invariant "single owner"
 
 function quiet() : boolean;
 begin
-  return (forall f : Flow do expected[f] = PACKETS end)
+  return (forall f : Flow do expected[f] = packets_of(f) end)
        & (forall s : Stage do stage[s].kind = OP_NONE end)
        & request_count = 0 & response_count = 0 & tcp_count = 0 & done_count = 0
        & (forall m : MissIndex do table.miss[m].state = MISS_FREE end)
@@ -773,8 +918,27 @@ invariant "drained context is current"
           table.tag[w].state = TAG_VALID & table.tag[w].flow = f & store[w] = updates[f]
         end)
        | (!(exists w : WayIndex do table.tag[w].state = TAG_VALID & table.tag[w].flow = f end)
-          & dram_valid[f] & dram[f] = updates[f])
+          & (!dram_valid[f] | dram[f] = updates[f]))
      end;
+
+-- off chip: no way, miss entry, victim entry, request, response or fill or
+-- acknowledge in the pipeline holds the flow
+function off_chip(f : Flow) : boolean;
+begin
+  return !(exists w : WayIndex do table.tag[w].state != TAG_FREE & table.tag[w].flow = f end)
+       & !(exists m : MissIndex do table.miss[m].state != MISS_FREE & table.miss[m].flow = f end)
+       & !(table.victim.state != VICTIM_FREE & table.victim.flow = f)
+       & !(exists i : 0..CHANNEL-1 do i < request_count & request_queue[i].flow = f end)
+       & !(exists i : 0..CHANNEL-1 do i < response_count & response_queue[i].flow = f end)
+       & !(exists s : Stage do
+             (stage[s].kind = OP_FILL | stage[s].kind = OP_ACK) & stage[s].flow = f
+           end);
+end;
+
+invariant "resting context is current"
+  forall f : Flow do
+    (dram_valid[f] & off_chip(f)) -> dram[f] = updates[f]
+  end;
 
 liveness "every packet is delivered and the pipeline drains"
   quiet();

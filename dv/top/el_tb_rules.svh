@@ -6,6 +6,7 @@
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam bit [11:0] REG_GEN_FLOWS = 12'h0B0;
+  localparam int        DROP_FULL     = 31;
   localparam bit [39:0] IMAGE_STEP    = 40'h10_0000;
 
   el_gen_model generations;
@@ -140,7 +141,7 @@
   // counter (interface specification, section 11), whatever the model says.
   task automatic check_drop_counters(longint rx_frames, longint tx_frames);
     int     only_drops[$] = '{el_ref_model::DROP_MAC_ERR, el_ref_model::DROP_CSUM,
-                              el_ref_model::DROP_MALFORMED, el_ref_model::DROP_TABLE_FULL,
+                              el_ref_model::DROP_MALFORMED, DROP_FULL,
                               el_ref_model::DROP_RULE, el_ref_model::DROP_BLOCKED,
                               el_ref_model::OUT_OF_WINDOW, el_ref_model::HOLD_REFUSED};
     int     shared[$] = '{el_ref_model::RETRANS, el_ref_model::EVASION, el_ref_model::UNTRACKED};
