@@ -19,17 +19,23 @@ failing.
    * - Test
      - Reason
    * - ``test-top-target1``
-     - Hang under load: with 4,096 flows offered at 50 Gb/s the block stops
-       making progress after about 147,700 cycles (no egress or ingress for
-       100,000 cycles, the testbench watchdog). The cause is not found yet.
+     - Target 1 missed, without a hang: s_axis tready is low for 33,917 of
+       the 200,000 cycles, so 1,747,395 bytes are offered (8.74 bytes per
+       cycle). el_disp waits for the engine that the flow is bound to, and
+       the range output of el_tcp waits behind it for over a third of the
+       window.
    * - ``test-top-target2``
-     - With 16 engines loaded through the whole block, no byte is scanned in
-       the 20,000-cycle measuring window, most likely the same stall as
-       target 1; the unit figures are in ``doc/units/dfa.rst``.
+     - No byte is scanned in the 20,000-cycle window, and the block is not
+       stalled. The trace opens its 4,096 flows with SYN frames, and their
+       flow setup takes about 95,000 cycles, so the window holds no payload.
+       Every new flow evicts a context, and the four victim entries, each
+       held until its DRAM write-back is acknowledged, are all busy for most
+       of the setup. The unit figures are in ``doc/units/dfa.rst``.
    * - ``test-top-target2-wide``
      - Target 2 with the 256-rule set in four DFAs through the whole block:
        no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
-       does not move), the same symptom as ``test-top-target2``.
+       does not move), because the window falls inside the flow setup, as
+       in ``test-top-target2``.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -44,15 +50,15 @@ failing.
      - Make target
    * - Target 1 at the top level
      - no tready-low cycle
-     - not measured: the run stalls after about 147,700 cycles
+     - tready low for 33,917 of 200,000 cycles
      - ``make test-top-target1``
    * - Target 2 at the top level
      - 0.75 B/cycle per engine
-     - 0.0 in the measuring window (stall)
+     - 0.0 in the measuring window (flow setup, no payload)
      - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.0 in the measuring window (stall)
+     - 0.0 in the measuring window (flow setup, no payload)
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s

@@ -72,9 +72,9 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 1 DFA, text with rule samples | at least 0.75 B/cycle | 0.813 B/cycle | `make test-dfa-wide-text` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
-| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | not measured: the block stalls after about 147,700 cycles | `make test-top-target1` |
-| Scan rate per engine through the whole block, 16 engines | at least 0.75 B/cycle | 0.0 in the measuring window (same stall) | `make test-top-target2` |
-| Scan rate per engine through the whole block, 256-rule set in 4 DFAs | at least 0.75 B/cycle | 0.0 in the measuring window (same stall) | `make test-top-target2-wide` |
+| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | tready low for 33,917 cycles (missed), no hang | `make test-top-target1` |
+| Scan rate per engine through the whole block, 16 engines | at least 0.75 B/cycle | 0.0 in the measuring window, which falls inside the flow setup (missed) | `make test-top-target2` |
+| Scan rate per engine through the whole block, 256-rule set in 4 DFAs | at least 0.75 B/cycle | 0.0 in the measuring window, which falls inside the flow setup (missed) | `make test-top-target2-wide` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
 | Reorder throughput, 5% displaced, 1% duplicated | at least 45 Gb/s | no test yet | none |
