@@ -434,6 +434,10 @@ inside ``[N, N + W]`` of its direction, or a FIN seen from both directions,
 ends the flow. The flow's frames still queued leave in order, its held
 segments are freed, it is deleted from the table, and a FLOW_END event is
 written. Bytes carried by a FIN or RST segment are tracked like any data.
+A RST outside ``[N, N + W]`` changes nothing in the flow. One beyond
+``N + W`` is dropped and counted OUT_OF_WINDOW even without payload, so that
+a blind reset far ahead never reaches the host, and one before ``N`` is
+forwarded like a pure ACK.
 
 A retransmission of bytes at or after a byte that the block dropped (by a
 rule, a block, an overlap conflict or a hold timeout with the drop policy) is
