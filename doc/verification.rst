@@ -54,6 +54,14 @@ Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
 the most severe action, and a block verdict drops every later frame of the flow.
 
+Timed actions enter the model when the test applies them: a hold timeout
+skips the gap (the DFA states restart, the first skipped byte becomes the
+drop mark, the held segments are released) or drops the held segments; aging
+deletes every flow; a full table refuses every new flow and writes a
+TABLE_FULL record with bucket ``b1`` per refused frame, computed with the hash
+of the flow-key unit section; a lost read drops its frame. Where the
+specification is silent the model takes the reading listed in section 6.
+
 The model keeps one expected egress queue per flow and a list of frames without
 flow order. It predicts the counters listed in the next table exactly. Cache,
 table and aging counters depend on timing inside the block and are not
@@ -150,7 +158,79 @@ top-replace             sets A and B resident with flows; set C replaces A
                         replace must not match); the new connection's generation
                         is read from GEN_FLOWS; a SYN after the replace on a moved
                         flow takes C
+top-target3             one DFA, 4,096 flows, the 7:4:1 mix with 5% of segments
+                        displaced by up to four places within their flow and 1%
+                        duplicated, 32,768 blocks, offered at 125/12 bytes per
+                        cycle after a warm-up of a third of the trace: accepted
+                        bytes over 200,000 cycles at least 75/8 per cycle
+                        (45 Gb/s), egress, events and counters against the model
+top-reserve             forty flows hold eight 1,500-byte segments each, their
+                        gaps filled back to back, 1,200 frames of 40 other flows
+                        behind them, all at wire rate: no hang, model agrees
+top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
+                        consistent overlaps; egress, scan count and matches also
+                        against tshark's TCP stream following
+top-wrap                24 flows whose client sequence crosses 2^32, patterns
+                        over three segments, reorder, duplicates and consistent
+                        overlaps; also against tshark
+top-overlap             40 flows with overlaps, half of them conflicting
+top-loss                32 flows with 4% loss; FINs wait until every held gap
+                        has timed out (skip policy)
+top-span3-retx          a match over three segments with a retransmission of
+                        different bytes between them; the third segment held and
+                        overlapped with different bytes before the gap fills
+top-inorder-conflict    an in-order segment runs into a held one with different
+                        bytes (dropped), then a consistent one fills the gap
+top-evict               2,600 flows visited twice in clusters of 48, DRAM latency
+                        150 to 230 cycles, so that flows are evicted and refilled
+                        while misses are outstanding
+top-synreuse            a SYN on a 5-tuple whose connection holds two segments,
+                        with and without a retransmitted SYN first
+top-rstsyn              RST on a flow holding eight segments, a SYN at once
+top-race                24 flows hold segments; gap fillers sent from 0.5 to 3
+                        hold timeouts later; the order taken per flow is read
+                        from the egress and the model follows it (skip policy)
+top-race-drop           the same with POLICY.HOLD_DROP
+top-teardown            FIN from both sides, RST in the window from either side,
+                        a blocked flow ended by RST, a 5-tuple reused after FIN
+top-rstwindow           a RST beyond the window and one behind N, both forwarded
+                        as pure segments
+top-aging               flows aged by IDLE_TIMEOUT (FLOW_AGED exact), then data
+                        without SYN, new SYNs and UDP on the aged 5-tuples
+top-tablefull           every free signature entry filled by the testbench; new
+                        flows refused and forwarded uninspected, TABLE_FULL events
+                        with bucket b1, old flows unaffected
+top-tablefull-drop      the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL)
+top-kickout             table full but for two slots in one bucket; two new flows
+                        need paths of two and one moves through each other's
+                        buckets: both inserted, FLOW_KICKOUT 3
+top-forged              hold window 8,192: a segment beyond it (OUT_OF_WINDOW),
+                        one half the sequence space ahead (retransmission), one
+                        inside it held; the skip moves N to it, and the skipped
+                        bytes sent later are dropped
+top-axierr              SLVERR on a flow's signature read and on a held
+                        segment's read-back: ERR_STATUS, ERR_ADDR_CLIENT,
+                        AXI_ERRORS, AXI_ERROR event, frame dropped, traffic goes on
+top-flows20             reorder trace with FLOWS_LOG2 = 20 in its own simulator
 ======================= =========================================================
+
+The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
+may carry a phase in header bits 31:24. ``+before<p>`` and ``+after<p>`` name
+an action that runs before or after the frames of phase ``p``: drain the
+egress, wait for the hold timeouts the model predicts (``hold``) or for the
+aging of every flow (``age``), fill the table (``fill``), arrange the
+kick-out case (``kick``), or inject a read error on a signature block or the
+block pool (``sigerr``, ``blockerr``) and check the error registers. The wait
+for a timer ends when the block's counter reaches the model's value, so only
+the time, not the count, comes from the block.
+
+The tshark comparison (``dv/traces/tshark_check.py``) follows every TCP stream
+of the ingress pcap with ``tshark -z follow,tcp,raw``. It rebuilds each
+direction from the egress frames in the order they left and requires the same
+bytes, no frame ahead of a gap, SCAN_BYTES equal to the stream and UDP bytes
+times the DFA count, MATCHES equal to the matches Python's ``re`` finds in
+those streams, and every MATCH record among them. A missing tshark fails the
+test. Traces with conflicting overlaps are not compared with tshark.
 
 5. Cover points
 ---------------
@@ -172,4 +252,37 @@ datagrams
 block verdict                   top-blocked
 more flows than cache entries   top-cache
 reset under traffic             top-reset
+held segments released          top-reserve, top-reorder, top-span3-retx
+conflicting overlap, held       top-span3-retx, top-overlap
+conflicting overlap, in order   top-inorder-conflict
+hold timeout, both orders       top-race, top-race-drop (per-flow notes)
+sequence wrap                   top-wrap
+flow aged, refused, relocated   top-aging, top-tablefull, top-kickout
+AXI error response              top-axierr
 =============================== ================================================
+
+6. Readings where the specification is silent
+---------------------------------------------
+
+The model and the tests take the readings in the following table where the
+interface specification does not decide. Each is a question for the
+specification, not a fact about the design.
+
+=============================================== ===============================================
+Case                                            Reading taken
+=============================================== ===============================================
+sequence number and port of a HOLD_TIMEOUT      not compared
+record
+HOLD_TIMEOUT record under POLICY.HOLD_DROP      written, with the dropped flag set
+held frames freed by a SYN, a teardown, aging   no drop counter
+or the drop policy
+AXI_ERRORS for a read burst with SLVERR         one per burst or one per beat, both accepted
+frame dropped after a failed flow-table or      no drop counter
+reassembly read
+segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
+whose bytes are all held
+partial retransmission that crosses the drop    dropped as RETRANS, ``N`` unchanged
+mark
+refused flow with several frames                one TABLE_FULL count and record per frame
+flow aged out                                   no event
+=============================================== ===============================================

@@ -95,25 +95,26 @@ $(TB_BUILD)/target.hex: dv/traces/gen_traces.py
 	$(TB_GEN) --out $(TB_BUILD)/target --seed 12 --mix --flows 4096 --frames 12000 --ipv6 0.3 \
 	  --vlans 0
 
-TB_TOP := $(TB_BUILD)/top/sim $(TB_RUN_FLAGS)
+TB_TOP   := $(TB_BUILD)/top/sim $(TB_RUN_FLAGS)
+TB_BASIC := $(TB_TOP) +rules=$(TB_BUILD)/rules_basic
 
 .PHONY: test-top-inorder test-top-span3 test-top-blocked test-top-cache test-top-reset \
         test-top-target1 test-top-target2
 
 test-top-inorder: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_TOP) +test=trace +frames=$(TB_CASES)/inorder.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/inorder.hex
 
 test-top-span3: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_TOP) +test=trace +frames=$(TB_CASES)/span3.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/span3.hex
 
 test-top-blocked: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_TOP) +test=trace +frames=$(TB_CASES)/blocked.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/blocked.hex
 
 test-top-cache: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cache.hex
-	$(TB_TOP) +test=trace +frames=$(TB_BUILD)/cache.hex +limit=8000000
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cache.hex +limit=8000000
 
 test-top-reset: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_TOP) +test=reset +frames=$(TB_CASES)/inorder.hex
+	$(TB_BASIC) +test=reset +frames=$(TB_CASES)/inorder.hex
 
 test-top-target1: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target.hex
 	$(TB_TOP) +test=target1 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target.hex \
@@ -123,7 +124,159 @@ test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_four/actions.hex $(TB_BU
 	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_four +dfas=4 +frames=$(TB_BUILD)/target.hex \
 	  +window=20000 +limit=2000000
 
-TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2
+# ----------------------------------------------------------------------------
+# Reassembly, teardown, aging and table tests
+# ----------------------------------------------------------------------------
+
+TB_CASE_GEN := $(PYTHON) dv/traces/gen_cases.py
+TB_TSHARK   := $(PYTHON) dv/traces/tshark_check.py
+TB_PATTERNS := --patterns attack ab12cd ab77cd
+
+# counter indexes compared beside the default set
+TB_FLOW_INSERT     := 12
+TB_FLOW_KICKOUT    := 13
+TB_TABLE_FULL      := 14
+TB_FLOW_AGED       := 16
+TB_HOLD_TIMEOUT    := 22
+TB_DROP_TABLE_FULL := 31
+
+$(TB_BUILD)/cases/%.hex: dv/traces/gen_cases.py dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)/cases
+	$(TB_CASE_GEN) $* --out $(TB_BUILD)/cases/$*
+
+$(TB_BUILD)/target3.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/target3 --seed 13 --mix --flows 4096 --frames 16000 --ipv6 0.3 \
+	  --vlans 0 --reorder 0.05 --displace 4 --duplicate 0.01
+
+$(TB_BUILD)/reorder.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(PYTHON) dv/traces/gen_traces.py --out $(TB_BUILD)/reorder --seed 21 --flows 48 --udp 0.15 \
+	  --bytes 1500 $(TB_PATTERNS) --matches 3 --span 2 --reorder 0.1 --displace 4 --duplicate 0.03 \
+	  --overlap 0.06 --conflict 0 --reply 0.2
+
+$(TB_BUILD)/wrap.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(PYTHON) dv/traces/gen_traces.py --out $(TB_BUILD)/wrap --seed 22 --flows 24 --udp 0 \
+	  --bytes 2400 $(TB_PATTERNS) --matches 4 --span 3 --segment-low 2 --segment-high 300 --wrap \
+	  --reorder 0.1 --displace 4 --duplicate 0.03 --overlap 0.05 --conflict 0
+
+$(TB_BUILD)/overlap.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/overlap --seed 23 --flows 40 --udp 0.1 --bytes 1500 $(TB_PATTERNS) \
+	  --matches 3 --span 3 --segment-low 20 --segment-high 200 --reorder 0.15 --displace 4 \
+	  --duplicate 0.03 --overlap 0.15 --conflict 0.5
+
+$(TB_BUILD)/loss.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/loss --seed 24 --flows 32 --udp 0 --bytes 1500 $(TB_PATTERNS) \
+	  --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 --duplicate 0.01 --phase-fin
+
+TB_TIMERS := +tick_div=16 +sweep_rate=1
+
+.PHONY: test-top-target3 test-top-reserve test-top-reorder test-top-wrap test-top-overlap \
+        test-top-loss test-top-span3-retx test-top-evict test-top-synreuse test-top-race \
+        test-top-race-drop test-top-teardown test-top-aging test-top-tablefull \
+        test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
+        test-top-inorder-conflict test-top-rstwindow
+
+test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
+	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
+	  +blocks=32768 +window=200000 +limit=2000000
+
+test-top-reserve: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/reserve.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/reserve.hex +line_rate
+
+test-top-reorder: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/reorder.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/reorder.hex +dump=$(TB_BUILD)/reorder.egress
+	$(TB_TSHARK) $(TB_BUILD)/reorder.pcap $(TB_BUILD)/reorder.egress $(TB_CASES)/basic.rules
+
+test-top-wrap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/wrap.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/wrap.hex +dump=$(TB_BUILD)/wrap.egress
+	$(TB_TSHARK) $(TB_BUILD)/wrap.pcap $(TB_BUILD)/wrap.egress $(TB_CASES)/basic.rules
+
+test-top-overlap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap.hex
+
+test-top-loss: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/loss.hex +tick_div=100 +hold_timeout=1500 \
+	  +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-span3-retx: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/span3.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/span3.hex
+
+test-top-inorder-conflict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/inorder-conflict.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/inorder-conflict.hex
+
+test-top-rstwindow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstwindow.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstwindow.hex
+
+test-top-evict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/evict.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/evict.hex +latency=150 +jitter=80 \
+	  +limit=8000000
+
+test-top-synreuse: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synreuse.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synreuse.hex
+
+test-top-rstsyn: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstsyn.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstsyn.hex
+
+test-top-race: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race.hex
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race.hex $(TB_TIMERS) +hold_timeout=500 \
+	  +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-race-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race.hex
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race.hex $(TB_TIMERS) +hold_timeout=500 \
+	  +policy=10 +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-teardown: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/teardown.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/teardown.hex
+
+test-top-aging: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/aging.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/aging.hex $(TB_TIMERS) +idle_timeout=1000 \
+	  +after0=age
+
+test-top-tablefull: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/tablefull.hex +before1=fill \
+	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
+
+test-top-tablefull-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/tablefull.hex +before1=fill +policy=2 \
+	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
+
+test-top-kickout: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick \
+	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT)
+
+test-top-forged: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/forged.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/forged.hex $(TB_TIMERS) +hold_timeout=300 \
+	  +hold_window=8192 +after0=hold +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-axierr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before1=sigerr +after1=error0 \
+	  +before3=blockerr +after3=error1
+
+# ----------------------------------------------------------------------------
+# Default table size
+# ----------------------------------------------------------------------------
+
+# FLOWS_LOG2 = 20 needs its own simulator; the sparse DRAM model holds only
+# the words written, so the 16 MiB signature clear stays small.
+$(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
+	mkdir -p $(TB_BUILD)/top20
+	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top -GFLOWS_LOG2=20 --Mdir $(TB_BUILD)/top20 -o sim \
+	  -f rtl/el_top.f $(TB_TOP_SOURCES)
+
+.PHONY: test-top-flows20
+test-top-flows20: $(TB_BUILD)/top20/sim $(TB_RULES) $(TB_BUILD)/reorder.hex
+	$(TB_BUILD)/top20/sim $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic +test=trace \
+	  +frames=$(TB_BUILD)/reorder.hex +limit=8000000
+
+TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2 \
+                top-target3 top-reserve top-reorder top-wrap top-overlap top-loss \
+                top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
+                top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
+                top-axierr top-inorder-conflict top-rstwindow top-flows20
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.

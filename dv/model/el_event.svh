@@ -50,8 +50,13 @@ class el_event;
     port       = record[163:160];
   endfunction
 
-  // fields that the model predicts; slot and time are the block's own
+  // Fields that the model predicts; slot and time are the block's own. The
+  // specification does not say which sequence number a HOLD_TIMEOUT record
+  // carries, nor its port, so those two are left out for that type.
   function string signature();
+    if (kind == HOLD_TIMEOUT)
+      return $sformatf("type %0d dir %0d overflow %0d dropped %0d rule %0d aux %0d", kind,
+                       direction, overflow, dropped, rule, aux);
     return $sformatf("type %0d dir %0d overflow %0d dropped %0d rule %0d offset %0d aux %0d port %0d",
                      kind, direction, overflow, dropped, rule, offset, aux, port);
   endfunction

@@ -9,4 +9,5 @@ class el_held;
   bit    [31:0] kept_start  [$];
   bit    [31:0] kept_finish [$];
   bit           direction;
+  bit           lost;
 endclass

@@ -12,6 +12,7 @@ package el_model_pkg;
   `include "el_dfa.svh"
   `include "el_rule_set.svh"
   `include "el_packet.svh"
+  `include "el_flow_hash.svh"
   `include "el_event.svh"
   `include "el_scan_result.svh"
   `include "el_held.svh"

@@ -218,6 +218,25 @@ class el_packet;
                       destination, destination_port);
   endfunction
 
+  // canonical key as laid out in the interface specification, section 8.1
+  function bit [319:0] key_bits();
+    bit [319:0] value = '0;
+    if (direction) begin
+      value[15:0]    = source_port;
+      value[31:16]   = destination_port;
+      value[159:32]  = source;
+      value[287:160] = destination;
+    end else begin
+      value[15:0]    = destination_port;
+      value[31:16]   = source_port;
+      value[159:32]  = destination;
+      value[287:160] = source;
+    end
+    value[295:288] = protocol;
+    value[296]     = ipv6;
+    return value;
+  endfunction
+
   function bit [31:0] payload_seq();
     return (flags & SYN) != 0 ? seq + 32'd1 : seq;
   endfunction

@@ -14,19 +14,24 @@ class el_ref_model;
   localparam int RESET_DISCARD   = 7;
   localparam int UNINSPECTED     = 8;
   localparam int FLOW_INSERT     = 12;
+  localparam int FLOW_KICKOUT    = 13;
   localparam int TABLE_FULL      = 14;
   localparam int FLOW_DELETE     = 15;
+  localparam int FLOW_AGED       = 16;
   localparam int RETRANS         = 17;
   localparam int OUT_OF_WINDOW   = 18;
   localparam int UNTRACKED       = 19;
   localparam int HELD            = 20;
   localparam int HOLD_REFUSED    = 21;
+  localparam int HOLD_TIMEOUT    = 22;
   localparam int EVASION         = 23;
   localparam int MATCHES         = 24;
   localparam int DROP_RULE       = 25;
   localparam int DROP_BLOCKED    = 26;
+  localparam int AXI_ERRORS      = 28;
   localparam int SCAN_BYTES      = 29;
   localparam int RELEASED        = 30;
+  localparam int DROP_TABLE_FULL = 31;
   localparam int COUNTERS        = 32;
   localparam int HELD_LIMIT      = 8;
   localparam int REPORT_LIMIT    = 4;
@@ -36,9 +41,20 @@ class el_ref_model;
   int           untracked_policy;
   bit           evasion_forward;
   bit           parse_error_forward;
+  bit           table_full_drop;
+  bit           hold_drop;
+
+  // table state the test arranged: new flows are refused while refuse_new is set
+  bit           refuse_new;
+  bit    [31:0] hash_seed_low;
+  bit    [31:0] hash_seed_high;
+  int           flows_log2;
+  // the next released held segment is lost to a reassembly read error
+  bit           lose_next_release;
 
   el_rule_set   rules;
   el_flow       flows        [string];
+  bit           ended        [string];
   el_flow_queue expected     [string];
   el_frame      unordered    [$];
   el_event      events       [$];
@@ -58,6 +74,13 @@ class el_ref_model;
     untracked_policy    = 0;
     evasion_forward     = 0;
     parse_error_forward = 0;
+    table_full_drop     = 0;
+    hold_drop           = 0;
+    refuse_new          = 0;
+    hash_seed_low       = 32'h9E37_79B9;
+    hash_seed_high      = 32'h7F4A_7C15;
+    flows_log2          = 16;
+    lose_next_release   = 0;
     dropped             = 0;
     blocked_scan_slack  = 0;
     foreach (counter[index]) counter[index] = 0;
@@ -160,6 +183,40 @@ class el_ref_model;
   // Frames
   // ==========================================================================
 
+  // Refused by a full table: each frame is looked up again and refused again
+  // (interface specification, section 8.3).
+  local function void refuse(el_packet packet);
+    el_event         record = new();
+    bit       [22:0] first_bucket;
+    bit       [22:0] second_bucket;
+    bit       [47:0] fingerprint;
+    el_flow_hash::buckets(packet.key_bits(), hash_seed_low, hash_seed_high, flows_log2,
+                          first_bucket, second_bucket, fingerprint);
+    counter[TABLE_FULL]++;
+    record.kind = el_event::TABLE_FULL;
+    record.aux  = 32'(first_bucket);
+    record.port = packet.frame.port;
+    record.key  = packet.key;
+    events.push_back(record);
+    if (table_full_drop) drop(DROP_TABLE_FULL);
+    else forward_free(packet.frame);
+  endfunction
+
+  // A frame whose flow-table read failed: accepted, then dropped without a verdict.
+  function void lose(el_frame frame);
+    counter[RX_FRAMES]++;
+    counter[RX_BYTES] += longint'(frame.length());
+    dropped++;
+  endfunction
+
+  function void axi_error(int client);
+    el_event record = new();
+    record.kind = el_event::AXI_ERROR;
+    record.aux  = 32'(client);
+    events.push_back(record);
+    counter[AXI_ERRORS]++;
+  endfunction
+
   function void process(el_frame frame);
     el_packet packet = new();
     el_flow   flow;
@@ -187,6 +244,14 @@ class el_ref_model;
       default: ;
     endcase
 
+    // A frame without payload after its flow ended meets the closing flow or the
+    // untracked policy, and is forwarded either way (interface specification, 8.4).
+    if (!flows.exists(packet.key) && ended.exists(packet.key) && packet.kind == el_packet::TRACKED_TCP &&
+        (packet.flags & el_packet::SYN) == 0 && packet.payload_length == 0) begin
+      forward_ordered(packet.key, frame);
+      return;
+    end
+
     // flow lookup and creation
     if (!flows.exists(packet.key)) begin
       if (packet.kind == el_packet::TRACKED_TCP && (packet.flags & el_packet::SYN) == 0) begin
@@ -200,6 +265,10 @@ class el_ref_model;
           dropped++;
           return;
         end
+      end
+      if (refuse_new) begin
+        refuse(packet);
+        return;
       end
       flow = new(packet.key, packet.kind == el_packet::TRACKED_UDP);
       flows[packet.key] = flow;
@@ -238,6 +307,7 @@ class el_ref_model;
     events.push_back(record);
     counter[FLOW_DELETE]++;
     flows.delete(flow.key);
+    ended[flow.key] = 1;
   endfunction
 
   local function void process_tcp(el_flow flow, el_packet packet);
@@ -277,6 +347,13 @@ class el_ref_model;
     start  = (packet.flags & el_packet::SYN) != 0 ? packet.seq + 32'd1 : packet.seq;
     finish = start + 32'(packet.payload_length);
 
+    // a RST beyond the window never reaches the host (interface specification, 8.4)
+    if ((packet.flags & el_packet::RST) != 0 && packet.payload_length == 0 &&
+        distance(packet.seq, side.next) > 0 && 32'(distance(packet.seq, side.next)) > hold_window) begin
+      drop(OUT_OF_WINDOW);
+      return;
+    end
+
     // nothing new to scan
     if (packet.payload_length == 0) begin
       forward_ordered(flow.key, packet.frame);
@@ -285,7 +362,7 @@ class el_ref_model;
     end
     offset_distance = distance(start, side.next);
     if (distance(finish, side.next) <= 0) begin
-      if (side.drop_valid && distance(finish, side.drop_mark) > 0) drop(DROP_RULE);
+      if (side.drop_valid && distance(finish, side.drop_mark) > 0) drop(RETRANS);
       else begin
         counter[RETRANS]++;
         forward_ordered(flow.key, packet.frame);
@@ -302,7 +379,7 @@ class el_ref_model;
       return;
     end
     if (offset_distance < 0 && side.drop_valid && distance(finish, side.drop_mark) > 0) begin
-      drop(DROP_RULE);
+      drop(RETRANS);
       return;
     end
     in_order(flow, packet, direction, start, finish);
@@ -442,7 +519,18 @@ class el_ref_model;
 
     verdict = finish_frame(flow, packet, direction, result);
     apply(flow, packet, direction, verdict, packet.payload_seq());
+    send_released(flow, direction, released, released_result);
+  endfunction
+
+  // Released segments leave in stream order after the frame or timeout that released them.
+  local function void send_released(el_flow flow, bit direction, ref el_held released[$],
+                                    ref el_scan_result released_result[$]);
+    int verdict;
     foreach (released[index]) begin
+      if (released[index].lost) begin
+        dropped++;
+        continue;
+      end
       counter[RELEASED]++;
       verdict = finish_frame(flow, released[index].packet, direction, released_result[index]);
       if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
@@ -450,6 +538,96 @@ class el_ref_model;
       track_teardown(flow, released[index].packet);
       if (!flows.exists(flow.key)) break;
     end
+  endfunction
+
+  // ==========================================================================
+  // Timers
+  // ==========================================================================
+
+  // Applies the hold policy to every direction that holds segments; returns the
+  // number of timeouts applied (interface specification, section 8.7).
+  function int hold_timeout_all();
+    string keys[$];
+    int    applied = 0;
+    foreach (flows[key]) keys.push_back(key);
+    foreach (keys[index])
+      if (flows.exists(keys[index])) applied += hold_timeout(keys[index]);
+    return applied;
+  endfunction
+
+  function bit holds(string key);
+    return flows.exists(key) && flows[key].held.size() > 0;
+  endfunction
+
+  function int hold_timeout(string key);
+    el_flow        flow;
+    el_direction   side;
+    el_held        released[$];
+    el_scan_result released_result[$];
+    el_event       record;
+    bit     [31:0] lowest;
+    bit            found;
+    int            applied = 0;
+    if (!flows.exists(key)) return 0;
+    flow = flows[key];
+    for (int direction = 0; direction < 2; direction++) begin
+      if (!flows.exists(key)) break;
+      side  = flow.side[direction];
+      found = 0;
+      foreach (flow.held[index])
+        if (flow.held[index].direction == 1'(direction) &&
+            (!found || distance(flow.held[index].start, lowest) < 0)) begin
+          lowest = flow.held[index].start;
+          found  = 1;
+        end
+      if (!found) continue;
+      applied++;
+      counter[HOLD_TIMEOUT]++;
+      // The specification names the event for the skip policy only; the drop policy is
+      // taken to write it as well, with the dropped flag set.
+      record           = new();
+      record.kind      = el_event::HOLD_TIMEOUT;
+      record.direction = 1'(direction);
+      record.offset    = side.next;
+      record.dropped   = hold_drop;
+      record.key       = key;
+      events.push_back(record);
+      if (hold_drop) begin
+        for (int index = flow.held.size() - 1; index >= 0; index--)
+          if (flow.held[index].direction == 1'(direction)) begin
+            flow.held.delete(index);
+            dropped++;
+          end
+        if (!side.drop_valid || distance(lowest, side.drop_mark) < 0) begin
+          side.drop_valid = 1;
+          side.drop_mark  = lowest;
+        end
+        continue;
+      end
+      if (!side.drop_valid || distance(side.next, side.drop_mark) < 0) begin
+        side.drop_valid = 1;
+        side.drop_mark  = side.next;
+      end
+      side.next = lowest;
+      foreach (side.state[index]) side.state[index] = 0;
+      released.delete();
+      released_result.delete();
+      release_held(flow, 1'(direction), released, released_result);
+      send_released(flow, 1'(direction), released, released_result);
+    end
+    return applied;
+  endfunction
+
+  // Ages out every flow; returns the number deleted.
+  function int age_all();
+    string keys[$];
+    foreach (flows[key]) keys.push_back(key);
+    foreach (keys[index]) begin
+      dropped += longint'(flows[keys[index]].held.size());
+      flows.delete(keys[index]);
+      counter[FLOW_AGED]++;
+    end
+    return keys.size();
   endfunction
 
   // Releases held segments that start at or before the expected number, scans their kept
@@ -500,6 +678,14 @@ class el_ref_model;
         if (chosen < 0) break;
         owner = batch[chosen];
         range = cursor[chosen];
+        if (lose_next_release && range == 0) begin
+          owner.lost        = 1;
+          lose_next_release = 0;
+        end
+        if (owner.lost) begin
+          cursor[chosen]++;
+          continue;
+        end
         scan(side, owner.packet, int'(owner.kept_start[range] - owner.packet.payload_seq()),
              int'(owner.kept_finish[range] - owner.kept_start[range]),
              owner.kept_start[range] - side.base,

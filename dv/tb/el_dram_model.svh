@@ -29,6 +29,7 @@ class el_dram_model;
   longint             write_beats;
   longint             reordered;
   longint             slverr_count;
+  longint             slverr_beats;
   longint             dropped;
   longint             protocol_errors;
   longint             hazards;
@@ -72,6 +73,7 @@ class el_dram_model;
     write_beats     = 0;
     reordered       = 0;
     slverr_count    = 0;
+    slverr_beats    = 0;
     dropped         = 0;
     protocol_errors = 0;
     hazards         = 0;
@@ -324,6 +326,7 @@ class el_dram_model;
 
       // write response
       if (b_current != null && vif.bvalid && vif.bready) begin
+        if (b_current.response != OKAY) slverr_beats++;
         commit_write(b_current);
         b_current = null;
       end
@@ -352,6 +355,7 @@ class el_dram_model;
 
       // read data
       if (r_current != null && vif.rvalid && vif.rready) begin
+        if (r_current.response != OKAY) slverr_beats++;
         r_current.sent++;
         read_beats++;
         if (r_current.sent == r_current.beats) r_current = null;

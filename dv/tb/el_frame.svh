@@ -8,6 +8,7 @@ class el_frame;
   bit           error;
   int unsigned  flow;
   int unsigned  index;
+  int           phase;
   longint       first_cycle;
   longint       last_cycle;
 
@@ -16,6 +17,7 @@ class el_frame;
     error       = 0;
     flow        = 0;
     index       = 0;
+    phase       = 0;
     first_cycle = 0;
     last_cycle  = 0;
   endfunction
@@ -56,6 +58,7 @@ class el_frame;
     duplicate.error = error;
     duplicate.flow  = flow;
     duplicate.index = index;
+    duplicate.phase = phase;
     return duplicate;
   endfunction
 

@@ -8,7 +8,8 @@ class el_frame_file;
   el_frame frames[$];
 
   // Record layout in 128-bit words: header, then the frame bytes in lane order.
-  // Header: magic 127:96, flow 95:64, index 63:32, error 20, port 19:16, length 15:0.
+  // Header: magic 127:96, flow 95:64, index 63:32, phase 31:24, error 20, port 19:16,
+  // length 15:0.
   function bit load(string name);
     el_hex_file      file = new();
     int              position;
@@ -31,6 +32,7 @@ class el_frame_file;
       frame       = new();
       frame.flow  = header[95:64];
       frame.index = header[63:32];
+      frame.phase = int'(header[31:24]);
       frame.error = header[20];
       frame.port  = header[19:16];
       for (int offset = 0; offset < length; offset++) begin

@@ -2,16 +2,22 @@
 // el_tb_top.sv : top-level testbench around el_top
 // ============================================================================
 
-module el_tb_top;
+module el_tb_top #(
+    parameter int FLOWS_LOG2 = 16
+);
   import el_tb_pkg::*;
   import el_model_pkg::*;
-
-  localparam int FLOWS_LOG2 = 16;
 
   // registers
   localparam bit [11:0] REG_ID            = 12'h000;
   localparam bit [11:0] REG_CTRL          = 12'h008;
   localparam bit [11:0] REG_STATUS        = 12'h00C;
+  localparam bit [11:0] REG_POLICY        = 12'h010;
+  localparam bit [11:0] REG_HOLD_WINDOW   = 12'h020;
+  localparam bit [11:0] REG_HOLD_TIMEOUT  = 12'h024;
+  localparam bit [11:0] REG_IDLE_TIMEOUT  = 12'h028;
+  localparam bit [11:0] REG_TICK_DIV      = 12'h02C;
+  localparam bit [11:0] REG_SWEEP_RATE    = 12'h030;
   localparam bit [11:0] REG_SIG_BASE      = 12'h040;
   localparam bit [11:0] REG_SLOT_BASE     = 12'h048;
   localparam bit [11:0] REG_LIST_BASE     = 12'h050;
@@ -28,19 +34,37 @@ module el_tb_top;
   localparam bit [11:0] REG_RULE_SRC      = 12'h0A0;
   localparam bit [11:0] REG_RULE_CTRL     = 12'h0A8;
   localparam bit [11:0] REG_RULE_STATUS   = 12'h0AC;
+  localparam bit [11:0] REG_ERR_STATUS    = 12'h0C0;
+  localparam bit [11:0] REG_ERR_CLIENT    = 12'h0C4;
   localparam bit [11:0] REG_COUNTERS      = 12'h100;
   localparam bit [31:0] ID_VALUE          = 32'h454C5354;
 
-  // DRAM layout, every base 4 KiB aligned
-  localparam bit [39:0] SIG_BASE   = 40'h00_0010_0000;
-  localparam bit [39:0] SLOT_BASE  = 40'h00_0100_0000;
-  localparam bit [39:0] LIST_BASE  = 40'h00_0200_0000;
-  localparam bit [39:0] BLOCK_BASE = 40'h00_0300_0000;
+  // DRAM layout, every base 4 KiB aligned; large tables and pools move above 4 GiB
+  localparam bit        WIDE       = FLOWS_LOG2 > 16;
+  localparam bit [39:0] SIG_BASE   = WIDE ? 40'h10_0000_0000 : 40'h00_0010_0000;
+  localparam bit [39:0] SLOT_BASE  = WIDE ? 40'h20_0000_0000 : 40'h00_0100_0000;
+  localparam bit [39:0] LIST_BASE  = WIDE ? 40'h30_0000_0000 : 40'h00_0200_0000;
+  localparam bit [39:0] SMALL_POOL = 40'h00_0300_0000;
+  localparam bit [39:0] LARGE_POOL = 40'h40_0000_0000;
   localparam bit [39:0] STACK_BASE = 40'h00_0400_0000;
   localparam bit [39:0] RING_BASE  = 40'h00_0500_0000;
   localparam bit [39:0] RULE_BASE  = 40'h00_0600_0000;
-  localparam int        BLOCKS     = 1024;
   localparam int        RING_LOG2  = 16;
+  localparam int        BUCKETS    = 1 << (FLOWS_LOG2 - 1);
+
+  // configuration of the run, from plusargs
+  int        blocks;
+  bit [39:0] block_base;
+  bit [31:0] policy;
+  bit [31:0] hold_window;
+  bit [31:0] hold_timeout;
+  bit [31:0] idle_timeout;
+  bit [31:0] tick_div;
+  bit [31:0] sweep_rate;
+  int        compare_extra [$];
+  longint    cycle;
+  el_frame   egress_log    [$];
+  bit        keep_egress;
 
   logic clk;
   // the bound checkers read the asynchronous reset inside disable iff
@@ -50,6 +74,9 @@ module el_tb_top;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Ports
@@ -200,14 +227,53 @@ module el_tb_top;
     write_base(REG_SIG_BASE, SIG_BASE);
     write_base(REG_SLOT_BASE, SLOT_BASE);
     write_base(REG_LIST_BASE, LIST_BASE);
-    write_base(REG_BLOCK_BASE, BLOCK_BASE);
+    write_base(REG_BLOCK_BASE, block_base);
     write_base(REG_STACK_BASE, STACK_BASE);
-    write_register(REG_BLOCKS, BLOCKS);
+    write_register(REG_BLOCKS, blocks);
     write_base(REG_RING_BASE, RING_BASE);
     write_register(REG_RING_SIZE, RING_LOG2);
     write_register(REG_IRQ_THRESHOLD, 1);
     write_register(REG_IRQ_MASK, 32'h3);
+    write_register(REG_POLICY, policy);
+    write_register(REG_HOLD_WINDOW, hold_window);
+    write_register(REG_HOLD_TIMEOUT, hold_timeout);
+    write_register(REG_IDLE_TIMEOUT, idle_timeout);
+    write_register(REG_TICK_DIV, tick_div);
+    write_register(REG_SWEEP_RATE, sweep_rate);
+    model.parse_error_forward = policy[0];
+    model.table_full_drop     = policy[1];
+    model.untracked_policy    = int'(policy[3:2]);
+    model.hold_drop           = policy[4];
+    model.evasion_forward     = policy[5];
+    model.hold_window         = hold_window;
+    model.flows_log2          = FLOWS_LOG2;
   endtask
+
+  function automatic void read_configuration();
+    string compare_text;
+    int    value;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 1024;
+    block_base = blocks > 4096 ? LARGE_POOL : SMALL_POOL;
+    if (!$value$plusargs("policy=%h", policy)) policy = 32'h0;
+    if (!$value$plusargs("hold_window=%d", hold_window)) hold_window = 32'h0010_0000;
+    if (!$value$plusargs("hold_timeout=%d", hold_timeout)) hold_timeout = 32'h1000;
+    if (!$value$plusargs("idle_timeout=%d", idle_timeout)) idle_timeout = 32'h0010_0000;
+    if (!$value$plusargs("tick_div=%d", tick_div)) tick_div = 32'h258;
+    if (!$value$plusargs("sweep_rate=%d", sweep_rate)) sweep_rate = 32'h100;
+    keep_egress = $test$plusargs("dump=");
+    // extra counters compared exactly, as a list of counter indexes
+    if ($value$plusargs("compare=%s", compare_text)) begin
+      value = 0;
+      for (int position = 0; position <= compare_text.len(); position++) begin
+        if (position == compare_text.len() || compare_text[position] == ",") begin
+          compare_extra.push_back(value);
+          value = 0;
+        end else begin
+          value = value * 10 + int'(compare_text[position]) - 48;
+        end
+      end
+    end
+  endfunction
 
   task automatic load_rules(string folder);
     el_event record = new();
@@ -225,10 +291,19 @@ module el_tb_top;
   endtask
 
   task automatic start_components(longint cycle_limit);
+    int latency;
+    int jitter;
     mac        = new(ingress);
     host       = new(egress);
     dram       = new(memory_bus);
     apb        = new(apb_bus);
+    if ($value$plusargs("latency=%d", latency)) dram.latency = latency;
+    if ($value$plusargs("jitter=%d", jitter)) dram.jitter = jitter;
+    // wire-rate ingress
+    if ($test$plusargs("line_rate")) begin
+      mac.gap_percent = 0;
+      mac.set_rate(125, 12);
+    end
     watchdog   = new(clock_bus, cycle_limit, 100000);
     apb.reset_outputs();
     fork
@@ -280,13 +355,18 @@ module el_tb_top;
   // Checks
   // ==========================================================================
 
+  function automatic void take_frame(el_frame frame);
+    if (keep_egress) egress_log.push_back(frame);
+    scoreboard.check_frame(frame);
+  endfunction
+
   task automatic drain_egress(int idle_limit);
     el_frame frame;
     int      idle = 0;
     while (scoreboard.pending() > 0 && idle < idle_limit) begin
       if (host.frames.size() > 0) begin
         frame = host.frames.pop_front();
-        scoreboard.check_frame(frame);
+        take_frame(frame);
         watchdog.kick();
         idle = 0;
       end else begin
@@ -294,8 +374,13 @@ module el_tb_top;
         idle++;
       end
     end
+    if (idle >= idle_limit)
+      el_report::note($sformatf({"egress quiet for %0d cycles with %0d frames expected: ingress ",
+                                 "sent %0d frames with %0d queued, s_axis tready %0d, %0d DRAM ",
+                                 "transactions open"}, idle, scoreboard.pending(), mac.frames_sent,
+                                mac.queue.size(), ingress.tready, dram.outstanding()));
     repeat (200) @(posedge clk);
-    while (host.frames.size() > 0) scoreboard.check_frame(host.frames.pop_front());
+    while (host.frames.size() > 0) take_frame(host.frames.pop_front());
     scoreboard.check_drained();
   endtask
 
@@ -333,6 +418,10 @@ module el_tb_top;
         scoreboard.check_counter(exact[index], value, $sformatf("index %0d", exact[index]));
       end
     end
+    foreach (compare_extra[index]) begin
+      read_counter(compare_extra[index], value);
+      scoreboard.check_counter(compare_extra[index], value, $sformatf("index %0d", compare_extra[index]));
+    end
   endtask
 
   task automatic check_events();
@@ -364,14 +453,434 @@ module el_tb_top;
   // Tests
   // ==========================================================================
 
+  // ==========================================================================
+  // Phases and actions
+  // ==========================================================================
+
+  // A frame file may carry phases; +before<p> and +after<p> name an action run
+  // before and after the frames of phase p are pushed.
+  function automatic string phase_action(string when, int phase);
+    string action;
+    if (!$value$plusargs($sformatf("%s%0d=%%s", when, phase), action)) action = "";
+    return action;
+  endfunction
+
+  task automatic wait_counter(int index, longint target, longint limit_cycles, string what);
+    longint value;
+    longint start = cycle;
+    do begin
+      repeat (500) @(posedge clk);
+      watchdog.kick();
+      read_counter(index, value);
+    end while (value < target && cycle - start < limit_cycles);
+    el_report::check(value == target, $sformatf("%s: counter %0d read %0d, model %0d after %0d cycles",
+                                                what, index, value, target, cycle - start));
+  endtask
+
+  // Signature entry i of bucket b, as laid out in the interface specification, section 3.2.
+  function automatic bit [63:0] signature_entry(int bucket, int entry);
+    logic [255:0] block = dram.peek(SIG_BASE + 40'(bucket) * 32);
+    return block[entry*64+:64];
+  endfunction
+
+  function automatic void set_signature(int bucket, int entry, bit [63:0] value);
+    logic [255:0] block = dram.peek(SIG_BASE + 40'(bucket) * 32);
+    block[entry*64+:64] = value;
+    dram.poke(SIG_BASE + 40'(bucket) * 32, block);
+  endfunction
+
+  // A fingerprint whose second-bucket offset moves bucket b to bucket target.
+  function automatic bit [47:0] fingerprint_towards(int bucket, int target);
+    bit [47:0] value = 48'({$urandom(), $urandom()});
+    bit [22:0] wanted = 23'(bucket ^ target);
+    value[22:0] = wanted ^ value[46:24];
+    return value;
+  endfunction
+
+  // Fills every free slot of the table with a stored flow that software could
+  // have left there; targets[b] names the bucket its entries move to, -1 for any,
+  // and keep[b] the number of slots left free in bucket b.
+  task automatic fill_table(int targets[int], int keep[int]);
+    bit [63:0] entry;
+    bit [7:0]  age = 8'h0;
+    int        free;
+    int        stored = 0;
+    int        filled = 0;
+    for (int bucket = 0; bucket < BUCKETS; bucket++)
+      for (int index = 0; index < 4; index++) begin
+        entry = signature_entry(bucket, index);
+        if (entry[63]) begin
+          age = entry[55:48];
+          stored++;
+        end
+      end
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      free = keep.exists(bucket) ? keep[bucket] : 0;
+      for (int index = 0; index < 4; index++) begin
+        entry = signature_entry(bucket, index);
+        if (entry[63]) continue;
+        if (free > 0) begin
+          free--;
+          continue;
+        end
+        entry        = '0;
+        entry[63]    = 1'b1;
+        entry[55:48] = age;
+        if (targets.exists(bucket)) entry[47:0] = fingerprint_towards(bucket, targets[bucket]);
+        else entry[47:0] = 48'({$urandom(), $urandom()});
+        set_signature(bucket, index, entry);
+        filled++;
+      end
+      if (bucket % 4096 == 0) begin
+        @(posedge clk);
+        watchdog.kick();
+      end
+    end
+    el_report::note($sformatf("table fill: %0d flows stored by the block, %0d slots filled", stored,
+                              filled));
+  endtask
+
+  function automatic void buckets_of(el_frame frame, output int first, output int second);
+    el_packet  packet = new();
+    bit [22:0] one;
+    bit [22:0] two;
+    bit [47:0] fingerprint;
+    packet.parse(frame);
+    el_flow_hash::buckets(packet.key_bits(), model.hash_seed_low, model.hash_seed_high, FLOWS_LOG2,
+                          one, two, fingerprint);
+    first  = int'(one);
+    second = int'(two);
+    el_report::check(fingerprint != 48'h0 || one != two, "hash of a flow key");
+  endfunction
+
+  // L1: the first two new flows of the phase each need a kick-out through the
+  // other's buckets to reach the only bucket with free slots.
+  task automatic arrange_kickout(el_frame frames[$]);
+    int        x1, x2, y1, y2;
+    int        spare;
+    int        targets [int];
+    int        keep    [int];
+    el_frame   first   = null;
+    el_frame   second  = null;
+    el_packet  packet;
+    string     first_key;
+    foreach (frames[index]) begin
+      packet = new();
+      packet.parse(frames[index]);
+      if (first == null) begin
+        first     = frames[index];
+        first_key = packet.key;
+      end else if (second == null && packet.key != first_key) begin
+        second = frames[index];
+      end
+    end
+    buckets_of(first, x1, x2);
+    buckets_of(second, y1, y2);
+    spare = (x1 + BUCKETS / 2) % BUCKETS;
+    while (spare == x1 || spare == x2 || spare == y1 || spare == y2) spare = (spare + 1) % BUCKETS;
+    el_report::check(x1 != y1 && x1 != y2 && x2 != y1 && x2 != y2,
+                     "kick-out case: the two flows share a bucket");
+    targets[x1] = y1;
+    targets[x2] = y2;
+    targets[y1] = spare;
+    targets[y2] = spare;
+    keep[spare] = 2;
+    // the first flow moves two entries, the second one
+    model.counter[el_ref_model::FLOW_KICKOUT] += 3;
+    el_report::note($sformatf("kick-out case: buckets %0d/%0d and %0d/%0d, free slots in %0d",
+                              x1, x2, y1, y2, spare));
+    fill_table(targets, keep);
+  endtask
+
+  task automatic check_error_registers(int client);
+    bit [31:0] value;
+    longint    errors;
+    read_register(REG_ERR_STATUS, value);
+    el_report::check(value[1:0] == 2'b01, $sformatf("ERR_STATUS %h, expected AXI_READ", value));
+    read_register(REG_ERR_CLIENT, value);
+    el_report::check(value[2:0] == 3'(client), $sformatf("ERR_ADDR_CLIENT %0d, expected %0d", value,
+                                                          client));
+    read_register(REG_IRQ_STATUS, value);
+    el_report::check(value[1], "IRQ_STATUS.ERROR clear after an error response");
+    el_report::check(irq === 1'b1, "irq low with an error pending and unmasked");
+    // Every read beat carries its own response, and the specification does not say whether
+    // AXI_ERRORS counts bursts or beats, so either count is accepted.
+    read_counter(el_ref_model::AXI_ERRORS, errors);
+    el_report::check(errors >= dram.slverr_count && errors <= dram.slverr_beats,
+                     $sformatf("AXI_ERRORS %0d, expected %0d error responses (%0d beats)", errors,
+                               dram.slverr_count, dram.slverr_beats));
+    write_register(REG_ERR_STATUS, 32'h3);
+    write_register(REG_IRQ_STATUS, 32'h2);
+  endtask
+
+  task automatic run_action(string action, el_frame next_frames[$], ref bit lose_first);
+    int     applied;
+    longint value;
+    int     targets [int];
+    int     keep    [int];
+    int     first;
+    int     second;
+    int     pause;
+    if (action == "") return;
+    if (action == "drain") begin
+      drain_egress(50000);
+    end else if (action == "hold") begin
+      // every direction holding segments times out, released gaps may hold again
+      drain_egress(50000);
+      applied = 0;
+      while (model.hold_timeout_all() > 0) applied++;
+      el_report::note($sformatf("hold timeout applied in %0d rounds", applied));
+      wait_counter(el_ref_model::HOLD_TIMEOUT, model.counter[el_ref_model::HOLD_TIMEOUT],
+                   longint'(hold_timeout) * longint'(tick_div) * 8 + 400000, "hold timeout");
+      drain_egress(50000);
+    end else if (action == "age") begin
+      drain_egress(50000);
+      void'(model.age_all());
+      wait_counter(el_ref_model::FLOW_AGED, model.counter[el_ref_model::FLOW_AGED],
+                   longint'(idle_timeout) * longint'(tick_div) * 4 + 100000, "aging");
+      read_counter(el_ref_model::FLOW_DELETE, value);
+      el_report::note($sformatf("aging: FLOW_DELETE reads %0d, teardowns in the model %0d", value,
+                                model.counter[el_ref_model::FLOW_DELETE]));
+    end else if (action == "fill") begin
+      drain_egress(50000);
+      fill_table(targets, keep);
+      model.refuse_new = 1;
+    end else if (action == "kick") begin
+      drain_egress(50000);
+      arrange_kickout(next_frames);
+    end else if (action == "sigerr") begin
+      // read error on the first signature block of the next frame's flow
+      drain_egress(50000);
+      buckets_of(next_frames[0], first, second);
+      dram.inject_error(SIG_BASE + 40'(first) * 32, SIG_BASE + 40'(first) * 32 + 31, 0, 1);
+      el_report::note($sformatf("read error on bucket %0d of buckets %0d and %0d", first, first,
+                                second));
+      model.axi_error(0);
+      lose_first = 1;
+    end else if (action == "blockerr") begin
+      drain_egress(50000);
+      dram.inject_error(block_base, block_base + 40'(blocks) * 2048 - 1, 0, 1);
+      model.axi_error(1);
+      model.lose_next_release = 1;
+    end else if (action == "error0" || action == "error1") begin
+      drain_egress(50000);
+      check_error_registers(action == "error0" ? 0 : 1);
+    end else if ($sscanf(action, "wait%d", pause) == 1) begin
+      repeat (pause) @(posedge clk);
+      watchdog.kick();
+    end else begin
+      el_report::error({"unknown action ", action});
+    end
+  endtask
+
   task automatic run_trace(string frames_name);
     static el_frame_file trace = new();
+    el_frame phase_frames [$];
+    int      last_phase = 0;
+    bit      lose_first;
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
-    foreach (trace.frames[index]) begin
-      model.process(trace.frames[index]);
-      mac.push(trace.frames[index]);
+    foreach (trace.frames[index])
+      if (trace.frames[index].phase > last_phase) last_phase = trace.frames[index].phase;
+    for (int phase = 0; phase <= last_phase; phase++) begin
+      phase_frames.delete();
+      foreach (trace.frames[index])
+        if (trace.frames[index].phase == phase) phase_frames.push_back(trace.frames[index]);
+      lose_first = 0;
+      run_action(phase_action("before", phase), phase_frames, lose_first);
+      foreach (phase_frames[index]) begin
+        if (lose_first && index == 0) model.lose(phase_frames[index]);
+        else model.process(phase_frames[index]);
+        mac.push(phase_frames[index]);
+      end
+      run_action(phase_action("after", phase), phase_frames, lose_first);
     end
     drain_egress(50000);
+    check_counters();
+    check_events();
+    dump_results();
+  endtask
+
+  // Egress frames in arrival order and the scan results, for the tshark comparison.
+  task automatic dump_results();
+    string     name;
+    int        handle;
+    longint    value;
+    bit [31:0] head;
+    el_event   record;
+    if (!$value$plusargs("dump=%s", name)) return;
+    handle = $fopen({name, ".hex"}, "w");
+    foreach (egress_log[index]) begin
+      $fdisplay(handle, "%032x", {32'h454C4652, 32'(egress_log[index].flow), 32'(index), 11'h0,
+                                  egress_log[index].error, egress_log[index].port,
+                                  16'(egress_log[index].length())});
+      for (int position = 0; position < egress_log[index].length(); position += 16) begin
+        logic [127:0] word = '0;
+        for (int lane = 0; lane < 16 && position + lane < egress_log[index].length(); lane++)
+          word[lane*8+:8] = egress_log[index].data[position+lane];
+        $fdisplay(handle, "%032x", word);
+      end
+    end
+    $fdisplay(handle, "%032x", {32'h454C4652, 96'h0});
+    $fclose(handle);
+    handle = $fopen({name, ".txt"}, "w");
+    read_counter(el_ref_model::SCAN_BYTES, value);
+    $fdisplay(handle, "scan_bytes %0d", value);
+    read_counter(el_ref_model::MATCHES, value);
+    $fdisplay(handle, "matches %0d", value);
+    $fdisplay(handle, "dfas %0d", rules.dfas.size());
+    read_register(REG_RING_HEAD, head);
+    for (int index = 0; index < int'(head); index++) begin
+      record = new();
+      record.unpack(dram.peek(RING_BASE + 40'(index * 32)));
+      if (record.kind == el_event::MATCH)
+        $fdisplay(handle, "match %0d %0d %0d %0d", record.slot, record.direction, record.rule,
+                  record.offset);
+    end
+    $fclose(handle);
+  endtask
+
+  // ==========================================================================
+  // Hold timeout against the gap filler
+  // ==========================================================================
+
+  // Phase 0 holds segments in every flow; the gap fillers of phase 1 are sent
+  // spread from 0.5 to 3 hold timeouts later, so that some meet the timeout
+  // in the same cycle or close to it. Either order is allowed (interface
+  // specification, section 12); the egress shows which one the block took,
+  // and the model then follows that order for the flow.
+  task automatic run_hold_race(string frames_name);
+    static el_frame_file trace = new();
+    el_frame  setup   [$];
+    el_frame  fillers [$];
+    el_frame  seen    [$];
+    el_frame  held_frames [string][$];
+    el_packet packet;
+    longint   start;
+    longint   span;
+    longint   last_egress;
+    bit       timeout_first;
+    bit       present;
+    if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
+    foreach (trace.frames[index])
+      if (trace.frames[index].phase == 0) setup.push_back(trace.frames[index]);
+      else fillers.push_back(trace.frames[index]);
+    foreach (setup[index]) begin
+      model.process(setup[index]);
+      mac.push(setup[index]);
+    end
+    mac.wait_idle();
+    start = cycle;
+    drain_egress(50000);
+
+    // held frames per flow, before any filler
+    foreach (model.flows[key])
+      foreach (model.flows[key].held[index]) held_frames[key].push_back(model.flows[key].held[index].packet.frame);
+
+    span = longint'(hold_timeout) * longint'(tick_div);
+    foreach (fillers[index]) begin
+      while (cycle < start + span / 2 + span * 5 * longint'(index) / (2 * longint'(fillers.size())))
+        @(posedge clk);
+      watchdog.kick();
+      mac.push(fillers[index]);
+    end
+    mac.wait_idle();
+
+    // collect egress until every timeout has passed and the port is quiet
+    last_egress = cycle;
+    while (cycle < start + span * 5 + 20000 || cycle - last_egress < 20000) begin
+      @(posedge clk);
+      while (host.frames.size() > 0) begin
+        seen.push_back(host.frames.pop_front());
+        last_egress = cycle;
+      end
+      if (cycle % 1000 == 0) watchdog.kick();
+    end
+
+    // the order the block took, per flow
+    foreach (fillers[index]) begin
+      packet = new();
+      packet.parse(fillers[index]);
+      present = 0;
+      if (model.hold_drop) begin
+        if (held_frames.exists(packet.key))
+          foreach (seen[position]) if (seen[position].same(held_frames[packet.key][0])) present = 1;
+      end else begin
+        foreach (seen[position]) if (seen[position].same(fillers[index])) present = 1;
+      end
+      timeout_first = !present;
+      el_report::note($sformatf("hold race: flow %0d filler sent at %0d of %0d timeout cycles, %s",
+                                fillers[index].flow, fillers[index].first_cycle - start, span,
+                                timeout_first ? "timeout first" : "filler first"));
+      if (timeout_first) void'(model.hold_timeout(packet.key));
+      model.process(fillers[index]);
+    end
+    foreach (seen[index]) take_frame(seen[index]);
+    scoreboard.check_drained();
+    check_counters();
+    check_events();
+  endtask
+
+  // ==========================================================================
+  // Target 3
+  // ==========================================================================
+
+  // Offered at 50 Gb/s with displaced and duplicated segments; the accepted
+  // bytes per cycle over the window must reach 45 Gb/s (75/8 bytes per cycle).
+  task automatic run_target_three(string frames_name, int window);
+    static el_frame_file trace = new();
+    int     warm;
+    int     next;
+    bit     feeding;
+    bit     checking;
+    real    accepted;
+    if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
+    warm = trace.frames.size() / 3;
+    mac.gap_percent = 0;
+    mac.keep_sent = 0;
+    mac.set_rate(125, 12);
+    host.ready_percent = 100;
+    next     = 0;
+    feeding  = 1;
+    checking = 1;
+    fork
+      while (checking) begin
+        el_frame frame;
+        host.next(frame, 1000);
+        if (frame != null) begin
+          take_frame(frame);
+          watchdog.kick();
+        end
+      end
+    join_none
+    fork
+      while (feeding && next < trace.frames.size()) begin
+        if (mac.queue.size() < 64) begin
+          model.process(trace.frames[next]);
+          mac.push(trace.frames[next]);
+          next++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+    join_none
+    while (mac.frames_sent < longint'(warm)) @(posedge clk);
+    watchdog.kick();
+    mac.clear_statistics();
+    mac.measuring = 1;
+    repeat (window) @(posedge clk);
+    mac.measuring = 0;
+    feeding = 0;
+    accepted = real'(mac.bytes_sent) / real'(window);
+    el_report::note($sformatf("target 3: %0d bytes accepted in %0d cycles, %f bytes per cycle (%f Gb/s at 600 MHz), tready low %0d, stalled %0d",
+                              mac.bytes_sent, window, accepted, accepted * 4.8, mac.ready_low_cycles,
+                              mac.stall_cycles));
+    el_report::check(next < trace.frames.size(), "target 3 ran out of offered traffic");
+    el_report::check(mac.bytes_sent * 8 >= longint'(window) * 75,
+                     "target 3 missed: below 45 Gb/s (9.375 bytes per cycle) accepted");
+    mac.wait_idle();
+    checking = 0;
+    repeat (1100) @(posedge clk);
+    drain_egress(100000);
     check_counters();
     check_events();
   endtask
@@ -519,6 +1028,7 @@ module el_tb_top;
     if (!$value$plusargs("window=%d", window)) window = 200000;
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     el_report::test_name = {"top-", test};
+    read_configuration();
 
     start_components(limit);
     new_model(folder, dfas);
@@ -534,6 +1044,8 @@ module el_tb_top;
       "reset":   run_reset(frames_name, folder, dfas);
       "target1": run_target_one(frames_name, window);
       "target2": run_target_two(frames_name, window, dfas);
+      "target3": run_target_three(frames_name, window);
+      "race":    run_hold_race(frames_name);
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
       default:   el_report::error({"unknown test ", test});

@@ -154,18 +154,25 @@ def tcp_flow(rng, flow, args, patterns):
         (flow.tcp(False, "SA", flow.server_isn, client_next), "syn-ack"),
         (flow.tcp(True, "A", client_next, server_next), "ack"),
     ]
+    # replies acknowledge only the bytes received without a gap, as a real receiver would
+    received = []
+    contiguous = 0
     for segment in impair(rng, segments, args):
         frames.append((flow.tcp(True, "PA", client_next + segment["offset"], server_next,
                                 segment["data"]), segment["kind"]))
+        received.append((segment["offset"], segment["offset"] + len(segment["data"])))
+        for low, high in sorted(received):
+            if low <= contiguous < high:
+                contiguous = high
         if rng.random() < args.reply:
             reply = filler(rng, rng.randint(1, 40))
-            frames.append((flow.tcp(False, "PA", server_next, client_next + segment["offset"],
-                                    reply), "reply"))
+            frames.append((flow.tcp(False, "PA", server_next, client_next + contiguous, reply),
+                           "reply"))
             server_next += len(reply)
     end = client_next + len(data)
     frames.append((flow.tcp(True, "FA", end, server_next), "fin"))
     frames.append((flow.tcp(False, "FA", server_next, end + 1), "fin-ack"))
-    frames.append((flow.tcp(True, "A", end + 1, server_next + 1), "ack"))
+    frames.append((flow.tcp(True, "A", end + 1, server_next + 1), "last-ack"))
     return frames, [(low, high, "client") for low, high in spans]
 
 
@@ -201,22 +208,51 @@ def mix_frames(rng, flows):
 
 
 def mix_sizes(rng, args):
-    """Target mix: 7:4:1 frames of 64, 576 and 1500 bytes over many flows."""
+    """Target mix: 7:4:1 frames of 64, 576 and 1500 bytes over many flows.
+
+    Reordering and duplication act on each flow's own segment order, because a
+    displacement in the interleaved order would rarely reorder a flow. A
+    displaced segment moves 1 to --displace places later among its flow's
+    segments and takes the frame slot of the segment it lands on.
+    """
     flows = [Flow(rng, number, args) for number in range(args.flows)]
     order = []
     sizes = [64] * 7 + [576] * 4 + [1500]
     sequence = {flow.number: flow.client_isn + 1 for flow in flows}
+    slots = {flow.number: [] for flow in flows}
     for flow in flows:
         flow.udp = False
         order.append((flow, (flow.tcp(True, "S", flow.client_isn, 0), "syn")))
+    schedule = []
     for index in range(args.frames):
         flow = flows[rng.randrange(len(flows))]
         size = sizes[index % len(sizes)]
         header = len(flow.tcp(True, "PA", 0, 0))
         payload = filler(rng, max(1, size - header))
-        frame = flow.tcp(True, "PA", sequence[flow.number], 1, payload)
+        slots[flow.number].append((sequence[flow.number], payload))
         sequence[flow.number] += len(payload)
-        order.append((flow, (frame, "mix")))
+        schedule.append(flow)
+
+    # displacement inside each flow
+    kinds = {}
+    for number, segments in slots.items():
+        marks = ["mix"] * len(segments)
+        for index in range(len(segments)):
+            if args.displace > 0 and rng.random() < args.reorder:
+                target = min(len(segments) - 1, index + rng.randint(1, args.displace))
+                segments.insert(target, segments.pop(index))
+                marks.pop(index)
+                marks.insert(target, "displaced")
+        kinds[number] = marks
+    taken = {flow.number: 0 for flow in flows}
+    for flow in schedule:
+        position = taken[flow.number]
+        taken[flow.number] += 1
+        seq, payload = slots[flow.number][position]
+        frame = flow.tcp(True, "PA", seq, 1, payload)
+        order.append((flow, (frame, kinds[flow.number][position])))
+        if rng.random() < args.duplicate:
+            order.append((flow, (frame, "duplicate")))
     return order
 
 
@@ -224,9 +260,9 @@ def mix_sizes(rng, args):
 # Output
 # ============================================================================
 
-def frame_words(frame_bytes, port, error, flow, index):
+def frame_words(frame_bytes, port, error, flow, index, phase=0):
     header = (MAGIC << 96) | ((flow & MASK32) << 64) | ((index & MASK32) << 32)
-    header |= (error << 20) | (port << 16) | len(frame_bytes)
+    header |= (phase << 24) | (error << 20) | (port << 16) | len(frame_bytes)
     words = [header]
     for position in range(0, len(frame_bytes), 16):
         chunk = frame_bytes[position:position + 16]
@@ -260,6 +296,7 @@ def main():
     parser.add_argument("--mix", action="store_true", help="7:4:1 size mix of data frames")
     parser.add_argument("--frames", type=int, default=1200, help="data frames in the size mix")
     parser.add_argument("--pad", type=int, default=1, help="pad frames to 60 bytes like a MAC")
+    parser.add_argument("--phase-fin", action="store_true", help="FIN teardown frames in phase 1")
     parser.add_argument("--no-pcap", action="store_true")
     args = parser.parse_args()
 
@@ -292,8 +329,10 @@ def main():
             frame = Ether(data)
         frame.time = index * 1e-6
         packets.append(frame)
-        words.extend(frame_words(data, flow.port, 0, flow.number, index))
-        records.append({"index": index, "flow": flow.number, "kind": kind, "length": len(data)})
+        phase = 1 if args.phase_fin and kind in ("fin", "fin-ack", "last-ack") else 0
+        words.extend(frame_words(data, flow.port, 0, flow.number, index, phase))
+        records.append({"index": index, "flow": flow.number, "kind": kind, "length": len(data),
+                        "phase": phase})
     words.append(MAGIC << 96)
 
     with open(args.out + ".hex", "w") as handle:
