@@ -24,4 +24,9 @@ test-disp-hot: $(DISP_BUILD)/Vtb_el_disp
 test-disp-replace: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +replace
 
-TESTS += disp-affinity disp-hot disp-replace
+# Six heavy flows and 120 light ones: every engine must stay busy
+.PHONY: test-disp-balance
+test-disp-balance: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+6 +balance
+
+TESTS += disp-affinity disp-hot disp-replace disp-balance

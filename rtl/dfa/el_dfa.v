@@ -261,6 +261,7 @@ module el_dfa #(
   // Record merge
   // ==========================================================================
   wire [ENGINE_W-1:0] end_engine;
+  wire [EL_END_W-1:0] end_merged;
   wire                end_leave_done = end_valid && end_ready && end_rec[EL_END_KIND_LSB];
 
   el_dfa_merge #(
@@ -274,9 +275,17 @@ module el_dfa #(
       .in_take   (eng_end_take),
       .out_valid (end_valid),
       .out_ready (end_ready),
-      .out_data  (end_rec),
+      .out_data  (end_merged),
       .out_source(end_engine)
   );
+
+  // A LEAVE record names its engine in the tag field, which only job ends use
+  assign end_rec = end_merged[EL_END_KIND_LSB] ? {
+    end_merged[EL_END_W-1:EL_END_TAG_LSB+EL_JOB_TAG_W],
+    {(EL_JOB_TAG_W - ENGINE_W) {1'b0}},
+    end_engine,
+    end_merged[EL_END_TAG_LSB-1:0]
+  } : end_merged;
 
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_leave

@@ -192,16 +192,17 @@ module el_dfa_ctx (
     end
   end
 
-  // A ROOT entry returns every set entry to the start row before its pairs
-  wire d_root_reset = d_valid && (d_kind == EL_DFA_KIND_ENTRY) && d_data[EL_IMG_ENT_ROOT] && !d_skip;
-  wire bypass_root = !bypass_hit && !bypass_full && (d_root_reset || pf_flag);
-  wire bypass_blocked = bypass_root && !ctx_root_ok;
   // The last word of a full record holds the next byte's entry when the
   // byte falls in its block
   wire bypass_full = d_valid && (d_kind == EL_DFA_KIND_FULL) &&
       (pf_byte[EL_IMG_CHAR_W-1:EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W] == d_block);
   wire [EL_IMG_INDEX_W-1:0] bypass_full_index =
       d_data[pf_byte[EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W-1:0]*EL_IMG_INDEX_W+:EL_IMG_INDEX_W];
+
+  // A ROOT entry returns every set entry to the start row before its pairs
+  wire d_root_reset = d_valid && (d_kind == EL_DFA_KIND_ENTRY) && d_data[EL_IMG_ENT_ROOT] && !d_skip;
+  wire bypass_root = !bypass_hit && !bypass_full && (d_root_reset || pf_flag);
+  wire bypass_blocked = bypass_root && !ctx_root_ok;
   wire [EL_IMG_INDEX_W-1:0] bypass_index =
       bypass_full ? bypass_full_index :
       bypass_hit ? bypass_hit_index : (bypass_root ? ctx_root_index : pf_index);

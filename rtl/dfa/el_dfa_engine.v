@@ -20,8 +20,8 @@ module el_dfa_engine #(
     // DFA headers and root store writes
     input wire [EL_DFA_HDRS*EL_DFA_HDR_W-1:0] hdr,
     input wire                                root_we,
-    input wire [        EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
-    input wire [             EL_IMG_WORD_W-1:0] root_wdata,
+    input wire [      EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
+    input wire [           EL_IMG_WORD_W-1:0] root_wdata,
 
     // rule memory
     output wire                     rm_valid,
@@ -255,14 +255,14 @@ module el_dfa_engine #(
   end
 
   always @(posedge clk) begin
-    d_ctx       <= x_ctx;
-    d_kind      <= x_kind;
-    d_addr      <= x_addr;
-    d_data      <= x_data;
-    d_pairs     <= x_pairs;
-    d_mask      <= x_mask;
-    d_skip      <= x_skip;
-    d_block     <= x_full_block;
+    d_ctx   <= x_ctx;
+    d_kind  <= x_kind;
+    d_addr  <= x_addr;
+    d_data  <= x_data;
+    d_pairs <= x_pairs;
+    d_mask  <= x_mask;
+    d_skip  <= x_skip;
+    d_block <= x_full_block;
   end
 
   // ==========================================================================
@@ -286,13 +286,13 @@ module el_dfa_engine #(
   // ==========================================================================
   // One read a cycle: contexts waiting to look up first, then the context
   // whose request is in stage A, then any other context with a head byte.
-  reg                          root_any;
-  reg [             CTX_W-1:0] root_ctx;
-  reg                          root_valid_s1;
-  reg [             CTX_W-1:0] root_ctx_s1;
-  reg [EL_DFA_ROOT_SEL_W-1:0] root_sel_s1;
-  wire [    EL_IMG_WORD_W-1:0] root_rdata;
-  integer                      root_index;
+  reg                             root_any;
+  reg     [            CTX_W-1:0] root_ctx;
+  reg                             root_valid_s1;
+  reg     [            CTX_W-1:0] root_ctx_s1;
+  reg     [EL_DFA_ROOT_SEL_W-1:0] root_sel_s1;
+  wire    [    EL_IMG_WORD_W-1:0] root_rdata;
+  integer                         root_index;
 
   always @(*) begin
     root_any = 1'b0;

@@ -8,7 +8,7 @@
 
 module el_dfa_patch (
     input  wire                                       full,
-    input  wire [              EL_IMG_FULL_BLOCK_W-1:0] block,
+    input  wire [            EL_IMG_FULL_BLOCK_W-1:0] block,
     input  wire [                  EL_IMG_WORD_W-1:0] data,
     input  wire [EL_IMG_WORD_PAIRS*EL_IMG_PAIR_W-1:0] pairs,
     input  wire [              EL_IMG_WORD_PAIRS-1:0] mask,

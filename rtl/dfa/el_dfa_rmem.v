@@ -222,10 +222,10 @@ module el_dfa_rmem #(
   // A rule word inside the root set of a live header of the slot being
   // loaded is copied into that root store slot of every engine. Headers come
   // before the rule words of their image.
-  reg                          root_hit;
-  reg [EL_DFA_ROOT_ADDR_W-1:0] root_hit_addr;
-  reg [     EL_IMG_ADDR_W-1:0] root_offset;
-  integer                      root_dfa;
+  reg                              root_hit;
+  reg     [EL_DFA_ROOT_ADDR_W-1:0] root_hit_addr;
+  reg     [     EL_IMG_ADDR_W-1:0] root_offset;
+  integer                          root_dfa;
 
   always @(*) begin
     root_hit      = 1'b0;

@@ -268,16 +268,13 @@ module el_disp (
   wire [EL_EPOCH_W-1:0] bld_epoch = bld_rng[EL_RNG_EPOCH_LSB+:EL_EPOCH_W];
   wire bld_restart = bld_rng[EL_RNG_RESTART_LSB];
   wire bld_last = bld_rng[EL_RNG_LAST_LSB];
-  wire [EL_ENGINE_W-1:0] bld_engine = dsp_engine_of(bld_flow);
   wire [DISP_SAVED_W-1:0] bld_saved = bld_dir ? dsp_saved[DISP_SAVED_W+:DISP_SAVED_W] :
                                                 dsp_saved[0+:DISP_SAVED_W];
 
-  function [EL_ENGINE_W-1:0] dsp_engine_of;
-    input [EL_FLOW_W-1:0] flow;
-    begin
-      dsp_engine_of = flow[3:0] ^ flow[7:4] ^ {1'b0, flow[10:8]};
-    end
-  endfunction
+  // binding of the range at the head, made below
+  reg bind_valid;
+  reg [EL_ENGINE_W-1:0] bind_engine;
+  wire [EL_ENGINE_W-1:0] bld_engine = bind_engine;
 
   // ==========================================================================
   // Job builder
@@ -296,7 +293,7 @@ module el_disp (
   wire bld_first = (bld_index == 3'd0);
   wire bld_no_jobs = (bld_ndfa == 3'd0);
   wire bld_go        = dsp_pend_valid && bld_has_saved && bld_slot_ok &&
-                       (bld_no_jobs || out_free[bld_engine]);
+                       (bld_no_jobs || (bind_valid && out_free[bld_engine]));
   wire bld_final = bld_no_jobs || (bld_index + 1'b1 == bld_ndfa);
   wire [EL_JOB_TAG_W-1:0] bld_tag = bld_open ? bld_slot : trk_slot_id;
 
@@ -348,6 +345,146 @@ module el_disp (
     bld_flow,
     bld_rng[EL_RNG_PKT_LSB+:EL_PKT_ID_W]
   };
+
+  // ==========================================================================
+  // Flow binding
+  // ==========================================================================
+  // A flow holds its engine while it has jobs in flight or streams resident
+  // there. The table counts these holds per flow: a range adds its jobs, and
+  // the track drops one hold for each job end of a resident stream and each
+  // leave. A flow with no hold goes to the least-loaded engine. Updates pass
+  // one read-modify-write a cycle, drops first; a read in the cycle of a
+  // write to the same flow takes the written value.
+  wire trk_drop_valid;
+  wire [EL_FLOW_W-1:0] trk_drop_flow;
+  wire trk_job_done;
+  wire [EL_ENGINE_W-1:0] trk_job_done_engine;
+
+  reg bind_init_done;
+  reg [EL_FLOW_W-1:0] bind_init_flow;
+  reg bind_pending;
+  reg bind_w_valid;
+  reg bind_w_drop;
+  reg [EL_FLOW_W-1:0] bind_w_flow;
+  reg [2:0] bind_w_add;
+  reg bind_last_valid;
+  reg [EL_FLOW_W-1:0] bind_last_flow;
+  reg [DISP_BIND_W-1:0] bind_last_value;
+  wire [DISP_BIND_W-1:0] bind_rdata;
+  reg [EL_ENGINE_W-1:0] bind_least;
+
+  wire bind_req = bind_init_done && dsp_pend_valid && (bld_index == 3'd0) && !bld_no_jobs &&
+                  !bind_valid && !bind_pending && !trk_drop_valid;
+  wire bind_read = trk_drop_valid || bind_req;
+
+  wire [DISP_BIND_W-1:0] bind_old = (bind_last_valid && (bind_last_flow == bind_w_flow)) ?
+                                    bind_last_value : bind_rdata;
+  wire [DISP_HOLD_W-1:0] bind_old_holds = bind_old[DISP_BIND_HOLD_LSB+:DISP_HOLD_W];
+  wire [EL_ENGINE_W-1:0] bind_new_engine =
+      (bind_w_drop || (bind_old_holds != {DISP_HOLD_W{1'b0}})) ?
+      bind_old[DISP_BIND_ENG_LSB+:EL_ENGINE_W] : bind_least;
+  wire [DISP_HOLD_W-1:0] bind_new_holds = bind_w_drop ?
+      bind_old_holds - {{(DISP_HOLD_W - 1) {1'b0}}, 1'b1} :
+      bind_old_holds + {{(DISP_HOLD_W - 3) {1'b0}}, bind_w_add};
+  wire [DISP_BIND_W-1:0] bind_new = {bind_new_engine, bind_new_holds};
+  wire bind_done = bind_w_valid && !bind_w_drop;
+
+  el_ram_1r1w #(
+      .WIDTH(DISP_BIND_W),
+      .DEPTH(DISP_FLOWS)
+  ) u_bind (
+      .clk  (clk),
+      .re   (bind_read),
+      .raddr(trk_drop_valid ? trk_drop_flow : bld_flow),
+      .rdata(bind_rdata),
+      .we   (bind_w_valid || !bind_init_done),
+      .waddr(bind_init_done ? bind_w_flow : bind_init_flow),
+      .wdata(bind_init_done ? bind_new : {DISP_BIND_W{1'b0}})
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_init_done  <= 1'b0;
+      bind_init_flow  <= {EL_FLOW_W{1'b0}};
+      bind_pending    <= 1'b0;
+      bind_valid      <= 1'b0;
+      bind_w_valid    <= 1'b0;
+      bind_last_valid <= 1'b0;
+    end else begin
+      if (!bind_init_done) begin
+        bind_init_flow <= bind_init_flow + 1'b1;
+        if (&bind_init_flow) bind_init_done <= 1'b1;
+      end
+      bind_w_valid    <= bind_read;
+      bind_last_valid <= bind_w_valid;
+      if (bind_req) bind_pending <= 1'b1;
+      else if (bind_done) bind_pending <= 1'b0;
+      if (bind_done) bind_valid <= 1'b1;
+      else if (bld_go && bld_final) bind_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bind_read) begin
+      bind_w_drop <= trk_drop_valid;
+      bind_w_flow <= trk_drop_valid ? trk_drop_flow : bld_flow;
+      bind_w_add  <= bld_ndfa;
+    end
+    if (bind_w_valid) begin
+      bind_last_flow  <= bind_w_flow;
+      bind_last_value <= bind_new;
+    end
+    if (bind_done) bind_engine <= bind_new_engine;
+  end
+
+  // ==========================================================================
+  // Engine load
+  // ==========================================================================
+  // Jobs bound to each engine and not yet ended. The least-loaded engine is
+  // registered; ties go to the first engine after a rotating start.
+  reg [DISP_ELOAD_W-1:0] eng_load[0:EL_ENGINES-1];
+  reg [EL_ENGINE_W-1:0] eng_rotate;
+  reg [DISP_ELOAD_W-1:0] least_load;
+  reg [EL_ENGINE_W-1:0] least_index;
+  integer le;
+
+  always @(*) begin
+    least_load  = {DISP_ELOAD_W{1'b1}};
+    least_index = eng_rotate;
+    for (le = 0; le < EL_ENGINES; le = le + 1) begin
+      if (eng_load[eng_rotate+le[EL_ENGINE_W-1:0]] < least_load) begin
+        least_load  = eng_load[eng_rotate+le[EL_ENGINE_W-1:0]];
+        least_index = eng_rotate + le[EL_ENGINE_W-1:0];
+      end
+    end
+  end
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < EL_ENGINES; gl = gl + 1) begin : g_load
+      wire load_add = bind_done && (bind_new_engine == gl);
+      wire load_sub = trk_job_done && (trk_job_done_engine == gl);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          eng_load[gl] <= {DISP_ELOAD_W{1'b0}};
+        end else begin
+          eng_load[gl] <= eng_load[gl] +
+              (load_add ? {{(DISP_ELOAD_W - 3) {1'b0}}, bind_w_add} : {DISP_ELOAD_W{1'b0}}) -
+              (load_sub ? {{(DISP_ELOAD_W - 1) {1'b0}}, 1'b1} : {DISP_ELOAD_W{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_rotate <= {EL_ENGINE_W{1'b0}};
+      bind_least <= {EL_ENGINE_W{1'b0}};
+    end else begin
+      eng_rotate <= eng_rotate + 1'b1;
+      bind_least <= least_index;
+    end
+  end
 
   // ==========================================================================
   // Engine output registers
@@ -431,6 +568,12 @@ module el_disp (
       .slot_add(bld_go && (bld_first || bld_final)),
       .slot_gen(bld_gen),
       .gen_load({dsp_load[1], dsp_load[0]}),
+      .slot_engine_we(bld_go && bld_first && !bld_no_jobs),
+      .slot_engine(bld_engine),
+      .drop_valid(trk_drop_valid),
+      .drop_flow(trk_drop_flow),
+      .job_done(trk_job_done),
+      .job_done_engine(trk_job_done_engine),
       .end_valid(dfa_end_valid && dsp_end_ok),
       .end_ready(trk_end_ready),
       .end_rec(dfa_end),

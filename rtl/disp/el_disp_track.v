@@ -10,22 +10,30 @@ module el_disp_track (
     input wire rst_n,
 
     // packet slots
-    output wire                    slot_valid,
-    input  wire                    slot_take,
-    output wire [EL_JOB_TAG_W-1:0] slot_id,
-    input  wire                    slot_open,
-    input  wire [ DISP_INFO_W-1:0] slot_info,
-    input  wire [             2:0] slot_jobs,
-    input  wire                    slot_last,
-    input  wire [EL_JOB_TAG_W-1:0] slot_add_id,
-    input  wire                    slot_add,
-    input  wire [    EL_GEN_W-1:0] slot_gen,
+    output wire                     slot_valid,
+    input  wire                     slot_take,
+    output wire [ EL_JOB_TAG_W-1:0] slot_id,
+    input  wire                     slot_open,
+    input  wire [  DISP_INFO_W-1:0] slot_info,
+    input  wire [              2:0] slot_jobs,
+    input  wire                     slot_last,
+    input  wire [ EL_JOB_TAG_W-1:0] slot_add_id,
+    input  wire                     slot_add,
+    input  wire [     EL_GEN_W-1:0] slot_gen,
     input  wire [2*DISP_LOAD_W-1:0] gen_load,
+    input  wire                     slot_engine_we,
+    input  wire [  EL_ENGINE_W-1:0] slot_engine,
 
     // engine reports
     input  wire                end_valid,
     output wire                end_ready,
     input  wire [EL_END_W-1:0] end_rec,
+
+    // holds released per flow, and job ends per engine
+    output wire                   drop_valid,
+    output wire [  EL_FLOW_W-1:0] drop_flow,
+    output wire                   job_done,
+    output wire [EL_ENGINE_W-1:0] job_done_engine,
 
     // leave records seen by the job builder
     output wire                    leave_valid,
@@ -133,14 +141,16 @@ module el_disp_track (
   wire [  EL_EPOCH_W-1:0] trk_end_epoch = end_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
   wire [  EL_STATE_W-1:0] trk_end_state = end_rec[EL_END_STATE_LSB+:EL_STATE_W];
   wire [EL_JOB_TAG_W-1:0] trk_end_tag = end_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
-  wire [ EL_ENGINE_W-1:0] trk_end_engine = disp_engine_of(trk_end_flow);
 
-  function [EL_ENGINE_W-1:0] disp_engine_of;
-    input [EL_FLOW_W-1:0] flow;
-    begin
-      disp_engine_of = flow[3:0] ^ flow[7:4] ^ {1'b0, flow[10:8]};
-    end
-  endfunction
+  // A job end names its engine through its packet slot, a leave in its tag
+  reg  [ EL_ENGINE_W-1:0] trk_slot_engine                                       [0:DISP_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (slot_engine_we) trk_slot_engine[slot_add_id] <= slot_engine;
+  end
+
+  wire [EL_ENGINE_W-1:0] trk_end_engine = (trk_end_kind == EL_END_KIND_LEAVE[0]) ?
+      trk_end_tag[EL_ENGINE_W-1:0] : trk_slot_engine[trk_end_tag];
 
   // ==========================================================================
   // Residency mirror
@@ -215,13 +225,20 @@ module el_disp_track (
     end
   endgenerate
 
-  assign leave_valid = trk_leave_fire;
-  assign leave_flow  = trk_end_flow;
-  assign leave_dir   = trk_end_dir;
-  assign leave_dfa   = trk_end_dfa;
-  assign leave_state = trk_end_state;
-  assign leave_gen   = trk_end_gen;
-  assign leave_epoch = trk_end_epoch;
+  // A job end of a resident stream and a leave each end one hold of the
+  // flow; a job end that makes its stream resident turns its hold over.
+  assign drop_valid      = (trk_job_fire && trk_resident) || trk_leave_fire;
+  assign drop_flow       = trk_end_flow;
+  assign job_done        = trk_job_fire;
+  assign job_done_engine = trk_end_engine;
+
+  assign leave_valid     = trk_leave_fire;
+  assign leave_flow      = trk_end_flow;
+  assign leave_dir       = trk_end_dir;
+  assign leave_dfa       = trk_end_dfa;
+  assign leave_state     = trk_end_state;
+  assign leave_gen       = trk_end_gen;
+  assign leave_epoch     = trk_end_epoch;
 
   // ==========================================================================
   // State write-back and pin requests

@@ -19,6 +19,16 @@ localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
 
 // ============================================================================
+// Flow binding: engine and holds (jobs in flight, resident streams)
+// ============================================================================
+localparam integer DISP_FLOWS        = 1 << EL_FLOW_W;
+localparam integer DISP_HOLD_W       = 6;
+localparam integer DISP_BIND_HOLD_LSB = 0;
+localparam integer DISP_BIND_ENG_LSB = DISP_HOLD_W;
+localparam integer DISP_BIND_W       = DISP_HOLD_W + EL_ENGINE_W;
+localparam integer DISP_ELOAD_W      = 6;
+
+// ============================================================================
 // Saved state in the flow context: entry address and load count
 // ============================================================================
 // The engines use the low EL_IMG_STATE_W bits. The top bits hold the count

@@ -143,7 +143,8 @@ module tb_el_disp;
     errors++;
   endtask
 
-  // All flows of the hot mode share engine 0.
+  // The hot mode uses flow handles that a hash of the handle would put on
+  // one engine, and long engine stalls.
   bit hot;
   int stall_left[ENGINES];
 
@@ -151,10 +152,33 @@ module tb_el_disp;
     return hot ? index * 17 : index;
   endfunction
 
-  function automatic int engine_of(input int flow);
-    logic [10:0] f;
-    f = 11'(flow);
-    return int'(f[3:0] ^ f[7:4] ^ {1'b0, f[10:8]});
+  // Balance mode: cycles in which each engine holds a job
+  bit balance;
+  int busy_cycles[ENGINES];
+  int measured_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && balance && jobs_seen > 500 && tcp_valid) begin
+      measured_cycles++;
+      for (int e = 0; e < ENGINES; e++) if (eng_jobs[e] > 0) busy_cycles[e]++;
+    end
+  end
+
+  // The hold count of a flow never wraps: it stays within what the engines
+  // and the builder can hold for one flow, and a drop never finds it zero.
+  always @(posedge clk) begin
+    if (rst_n && dut.bind_w_valid) begin
+      if (dut.bind_w_drop && dut.bind_old_holds == 0) fail($sformatf("hold drop below zero for flow %0d", dut.bind_w_flow));
+      if (dut.bind_new_holds > 48) fail($sformatf("flow %0d holds %0d", dut.bind_w_flow, dut.bind_new_holds));
+    end
+  end
+
+  // engines on which a flow holds a job or a resident stream
+  function automatic bit holds_on(input int flow, input int e);
+    foreach (running[i]) if (running[i].flow == flow && running[i].engine == e) return 1;
+    foreach (resident[e][i]) if (resident[e][i] / 8 == flow) return 1;
+    foreach (leaving[e][i]) if (leaving[e][i] / 8 == flow) return 1;
+    return 0;
   endfunction
 
   // ==========================================================================
@@ -193,9 +217,16 @@ module tb_el_disp;
   // A job that finds its stream resident uses the live state. Otherwise its
   // start state must be the stream's latest end state, which is what the
   // last leave wrote back.
+  // An engine holds a job from its take until its end record is taken: in
+  // its window, a context or its output queue, twelve at most.
+  int eng_jobs[ENGINES];
+  int end_engine_queue[$];
+
   always @(posedge clk) begin
     for (int e = 0; e < ENGINES; e++) begin
-      if (hot) begin
+      if (eng_jobs[e] >= 12) begin
+        dfa_ready[e] <= 1'b0;
+      end else if (hot) begin
         // long stalls so that leaves meet jobs waiting at the engine
         if (stall_left[e] > 0) begin
           stall_left[e]--;
@@ -230,7 +261,11 @@ module tb_el_disp;
           r.end_state = 16'($urandom_range(1, 16383));
           key = r.flow * 8 + r.dir * 4 + r.dfa;
           jobs_seen++;
-          if (engine_of(r.flow) != e) fail("job on the wrong engine");
+          for (int other = 0; other < ENGINES; other++) begin
+            if (other != e && holds_on(r.flow, other)) begin
+              fail($sformatf("flow %0d sent to engine %0d while it holds engine %0d", r.flow, e, other));
+            end
+          end
           is_resident = 0;
           foreach (resident[e][i]) if (resident[e][i] == key) is_resident = 1;
           foreach (leaving[e][i]) if (leaving[e][i] == key) is_resident = 1;
@@ -246,6 +281,7 @@ module tb_el_disp;
             end
           end
           if (!expected_jobs.exists(r.tag)) fail("job for an unknown slot");
+          eng_jobs[e]++;
           pkt_jobs_left[r.pkt]++;
           pkt_jobs_total[r.pkt]++;
           running.push_back(r);
@@ -271,7 +307,9 @@ module tb_el_disp;
               rec[14:13] = 2'(victim % 4);
               rec[23:16] = 8'(latest_epoch[victim]);
               rec[39:24] = latest[victim];
+              rec[47:40] = 8'(e);
               end_queue.push_back(rec);
+              end_engine_queue.push_back(e);
               leaving[e].push_back(victim);
               resident[e].delete(k);
               break;
@@ -313,7 +351,9 @@ module tb_el_disp;
                   rec[15] = 1'b0;
                   rec[23:16] = 8'(latest_epoch[victim]);
                   rec[39:24] = latest[victim];
+                  rec[47:40] = 8'(e);
                   end_queue.push_back(rec);
+              end_engine_queue.push_back(e);
                   leaving[e].push_back(victim);
                   resident[e].delete(k);
                   break;
@@ -336,6 +376,7 @@ module tb_el_disp;
           rec[47:40] = 8'(r.tag);
           rec[58:48] = 11'(r.pkt);
           end_queue.push_back(rec);
+              end_engine_queue.push_back(e);
           break;
         end
       end
@@ -351,12 +392,13 @@ module tb_el_disp;
         if (!end_rec[0]) begin
           int tag;
           tag = int'(end_rec[47:40]);
+          eng_jobs[end_engine_queue[0]]--;
           expected_jobs[tag]--;
           pkt_jobs_left[int'(end_rec[58:48])]--;
         end else begin
           int e;
           int key;
-          e = engine_of(int'(end_rec[11:1]));
+          e = int'(end_rec[43:40]);
           key = int'(end_rec[11:1]) * 8 + int'(end_rec[12]) * 4 + int'(end_rec[14:13]);
           foreach (leaving[e][i]) begin
             if (leaving[e][i] == key) begin
@@ -366,6 +408,7 @@ module tb_el_disp;
           end
         end
         void'(end_queue.pop_front());
+        void'(end_engine_queue.pop_front());
         end_valid <= 1'b0;
       end else if (!end_valid && end_queue.size() > 0 && $urandom_range(0, 1) == 0) begin
         end_valid <= 1'b1;
@@ -431,7 +474,13 @@ module tb_el_disp;
       int dir;
       int pkt;
       int ranges;
-      flow = handle_of($urandom_range(0, hot ? 11 : FLOWS - 1));
+      if (balance) begin
+        // six heavy flows that a hash of the handle puts on engine 0, and
+        // 120 light flows
+        flow = ($urandom_range(0, 9) < 5) ? 17 * $urandom_range(1, 6) : 200 + $urandom_range(0, 119);
+      end else begin
+        flow = handle_of($urandom_range(0, hot ? 11 : FLOWS - 1));
+      end
       dir  = $urandom_range(0, 1);
       pkt  = n % 2048;
       while (packet_jobs_open.exists(pkt)) @(posedge clk);
@@ -494,12 +543,18 @@ module tb_el_disp;
     gen_drain = 2'b00;
     cycle     = 0;
     hot = $test$plusargs("hot");
+    balance = $test$plusargs("balance");
+    measured_cycles = 0;
+    for (int e = 0; e < ENGINES; e++) busy_cycles[e] = 0;
     for (int f = 0; f < 2048; f++) begin
       ctx[f] = '0;
       epoch_of[f] = 0;
       pins[f] = 0;
     end
-    for (int e = 0; e < ENGINES; e++) stall_left[e] = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      stall_left[e] = 0;
+      eng_jobs[e] = 0;
+    end
     for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -525,6 +580,19 @@ module tb_el_disp;
       if (pins[f] != streams) fail($sformatf("flow %0d holds %0d pins for %0d resident streams", f, pins[f], streams));
     end
     if (jobs_seen == 0) fail("no job seen");
+    if (balance) begin
+      int least;
+      least = measured_cycles;
+      for (int e = 0; e < ENGINES; e++) if (busy_cycles[e] < least) least = busy_cycles[e];
+      $display("balance: %0d cycles measured, least busy engine holds a job in %0d (%0d%%)", measured_cycles,
+               least, 100 * least / measured_cycles);
+      for (int e = 0; e < ENGINES; e++) $write("%0d ", 100 * busy_cycles[e] / measured_cycles);
+      $display("");
+      if (measured_cycles < 1000) fail("balance window too short");
+      // With flows bound by a hash of their handle, the heavy flows share
+      // engine 0 and the other engines hold a job in 15 to 24% of the cycles.
+      if (2 * least < measured_cycles) fail("an engine held no job in more than half of the cycles");
+    end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
     if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
     else $fatal(1);
