@@ -354,31 +354,35 @@ module el_disp (
   // the track drops one hold for each job end of a resident stream and each
   // leave. A flow with no hold goes to the least-loaded engine. Updates pass
   // one read-modify-write a cycle, drops first; a read in the cycle of a
-  // write to the same flow takes the written value.
+  // write to the same row takes the written row.
   wire trk_drop_valid;
   wire [EL_FLOW_W-1:0] trk_drop_flow;
   wire trk_job_done;
   wire [EL_ENGINE_W-1:0] trk_job_done_engine;
 
   reg bind_init_done;
-  reg [EL_FLOW_W-1:0] bind_init_flow;
+  reg [DISP_BIND_ROW_W-1:0] bind_init_row;
   reg bind_pending;
   reg bind_w_valid;
   reg bind_w_drop;
   reg [EL_FLOW_W-1:0] bind_w_flow;
   reg [2:0] bind_w_add;
   reg bind_last_valid;
-  reg [EL_FLOW_W-1:0] bind_last_flow;
-  reg [DISP_BIND_W-1:0] bind_last_value;
-  wire [DISP_BIND_W-1:0] bind_rdata;
+  reg [DISP_BIND_ROW_W-1:0] bind_last_row;
+  reg [DISP_BIND_WORD_W-1:0] bind_last_word;
+  wire [DISP_BIND_WORD_W-1:0] bind_rdata;
   reg [EL_ENGINE_W-1:0] bind_least;
 
   wire bind_req = bind_init_done && dsp_pend_valid && (bld_index == 3'd0) && !bld_no_jobs &&
                   !bind_valid && !bind_pending && !trk_drop_valid;
   wire bind_read = trk_drop_valid || bind_req;
+  wire [EL_FLOW_W-1:0] bind_read_flow = trk_drop_valid ? trk_drop_flow : bld_flow;
 
-  wire [DISP_BIND_W-1:0] bind_old = (bind_last_valid && (bind_last_flow == bind_w_flow)) ?
-                                    bind_last_value : bind_rdata;
+  wire [DISP_BIND_ROW_W-1:0] bind_w_row = bind_w_flow[EL_FLOW_W-1:DISP_BIND_SEL_W];
+  wire [DISP_BIND_SEL_W-1:0] bind_w_sel = bind_w_flow[DISP_BIND_SEL_W-1:0];
+  wire [DISP_BIND_WORD_W-1:0] bind_old_word = (bind_last_valid && (bind_last_row == bind_w_row)) ?
+                                              bind_last_word : bind_rdata;
+  wire [DISP_BIND_W-1:0] bind_old = bind_old_word[bind_w_sel*DISP_BIND_W+:DISP_BIND_W];
   wire [DISP_HOLD_W-1:0] bind_old_holds = bind_old[DISP_BIND_HOLD_LSB+:DISP_HOLD_W];
   wire [EL_ENGINE_W-1:0] bind_new_engine =
       (bind_w_drop || (bind_old_holds != {DISP_HOLD_W{1'b0}})) ?
@@ -387,33 +391,40 @@ module el_disp (
       bind_old_holds - {{(DISP_HOLD_W - 1) {1'b0}}, 1'b1} :
       bind_old_holds + {{(DISP_HOLD_W - 3) {1'b0}}, bind_w_add};
   wire [DISP_BIND_W-1:0] bind_new = {bind_new_engine, bind_new_holds};
+
+  reg [DISP_BIND_WORD_W-1:0] bind_new_word;
+  always @(*) begin
+    bind_new_word = bind_old_word;
+    bind_new_word[bind_w_sel*DISP_BIND_W+:DISP_BIND_W] = bind_new;
+  end
+
   wire bind_done = bind_w_valid && !bind_w_drop;
 
   el_ram_1r1w #(
-      .WIDTH(DISP_BIND_W),
-      .DEPTH(DISP_FLOWS)
+      .WIDTH(DISP_BIND_WORD_W),
+      .DEPTH(DISP_BIND_ROWS)
   ) u_bind (
       .clk  (clk),
       .re   (bind_read),
-      .raddr(trk_drop_valid ? trk_drop_flow : bld_flow),
+      .raddr(bind_read_flow[EL_FLOW_W-1:DISP_BIND_SEL_W]),
       .rdata(bind_rdata),
       .we   (bind_w_valid || !bind_init_done),
-      .waddr(bind_init_done ? bind_w_flow : bind_init_flow),
-      .wdata(bind_init_done ? bind_new : {DISP_BIND_W{1'b0}})
+      .waddr(bind_init_done ? bind_w_row : bind_init_row),
+      .wdata(bind_init_done ? bind_new_word : {DISP_BIND_WORD_W{1'b0}})
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bind_init_done  <= 1'b0;
-      bind_init_flow  <= {EL_FLOW_W{1'b0}};
+      bind_init_row   <= {DISP_BIND_ROW_W{1'b0}};
       bind_pending    <= 1'b0;
       bind_valid      <= 1'b0;
       bind_w_valid    <= 1'b0;
       bind_last_valid <= 1'b0;
     end else begin
       if (!bind_init_done) begin
-        bind_init_flow <= bind_init_flow + 1'b1;
-        if (&bind_init_flow) bind_init_done <= 1'b1;
+        bind_init_row <= bind_init_row + 1'b1;
+        if (&bind_init_row) bind_init_done <= 1'b1;
       end
       bind_w_valid    <= bind_read;
       bind_last_valid <= bind_w_valid;
@@ -427,12 +438,12 @@ module el_disp (
   always @(posedge clk) begin
     if (bind_read) begin
       bind_w_drop <= trk_drop_valid;
-      bind_w_flow <= trk_drop_valid ? trk_drop_flow : bld_flow;
+      bind_w_flow <= bind_read_flow;
       bind_w_add  <= bld_ndfa;
     end
     if (bind_w_valid) begin
-      bind_last_flow  <= bind_w_flow;
-      bind_last_value <= bind_new;
+      bind_last_row  <= bind_w_row;
+      bind_last_word <= bind_new_word;
     end
     if (bind_done) bind_engine <= bind_new_engine;
   end

@@ -203,11 +203,11 @@ localparam integer EL_CTXF_BYPASS    = 3;
 localparam integer EL_CTXF_CLOSING   = 4;
 localparam integer EL_CTXF_RST       = 5;
 
-// Action byte (el_act): blocked flow, written only to set it. A rule drop
-// writes only the direction's DROPSEQ, and a nonzero DROPSEQ without the
-// direction's TCPS_DROPV bit is el_act's record, so the two directions and
-// the blocked bit never share a written byte.
+// Action byte (el_act): blocked flow, rule drop recorded in DROPSEQ per
+// direction
 localparam integer EL_CTXA_BLOCKED   = 0;
+localparam integer EL_CTXA_DROPV0    = 1;
+localparam integer EL_CTXA_DROPV1    = 2;
 
 // Saved-state tag byte (el_disp): valid, generation slot, epoch[5:0]
 localparam integer EL_STAG_VALID     = 0;

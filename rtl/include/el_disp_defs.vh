@@ -26,6 +26,11 @@ localparam integer DISP_HOLD_W       = 6;
 localparam integer DISP_BIND_HOLD_LSB = 0;
 localparam integer DISP_BIND_ENG_LSB = DISP_HOLD_W;
 localparam integer DISP_BIND_W       = DISP_HOLD_W + EL_ENGINE_W;
+// 16 flows a row, so the table fits three 128 x 64 register files
+localparam integer DISP_BIND_SEL_W   = 4;
+localparam integer DISP_BIND_ROW_W   = EL_FLOW_W - DISP_BIND_SEL_W;
+localparam integer DISP_BIND_ROWS    = DISP_FLOWS >> DISP_BIND_SEL_W;
+localparam integer DISP_BIND_WORD_W  = DISP_BIND_W << DISP_BIND_SEL_W;
 localparam integer DISP_ELOAD_W      = 6;
 
 // ============================================================================

@@ -23,6 +23,10 @@ localparam integer EL_TCP_QUEUE = 2;
 localparam integer EL_TCP_CTXF_RESTART0 = 6;
 localparam integer EL_TCP_CTXF_RESTART1 = 7;
 
+// Action byte: rule drop recorded in DROPSEQ per direction (set by el_act)
+localparam integer EL_TCP_CTXA_DROPV0 = EL_CTXA_DROPV0;
+localparam integer EL_TCP_CTXA_DROPV1 = EL_CTXA_DROPV1;
+
 // ============================================================================
 // Record aux bits between el_tcp and el_rsm
 // ============================================================================

@@ -131,14 +131,15 @@ module el_tcp_class (
   wire dir_seen = tcp_byte[EL_TCPS_SEEN];
   wire own_dropv = tcp_byte[EL_TCPS_DROPV];
   wire [7:0] flag_byte = rec_view[EL_TCPV_FLAGS_LSB+:8];
+  wire [7:0] act_byte = rec_view[EL_TCPV_ACT_LSB+:8];
   wire [EL_GEN_W-1:0] flow_gen = rec_view[EL_TCPV_GEN_LSB+:EL_GEN_W];
   wire [7:0] flow_epoch = rec_view[EL_TCPV_EPOCH_LSB+:8];
   wire [31:0] seen_time = rec_view[EL_TCPV_SEEN_LSB+:32];
   wire flow_valid = flag_byte[EL_CTXF_VALID];
   wire flow_closing = flag_byte[EL_CTXF_CLOSING];
   wire restart_pending = dir ? flag_byte[EL_TCP_CTXF_RESTART1] : flag_byte[EL_TCP_CTXF_RESTART0];
-  wire blocked = rec_view[EL_TCPV_ACT_LSB+EL_CTXA_BLOCKED];
-  wire act_dropv = (drop_seq != 32'd0);
+  wire blocked = act_byte[EL_CTXA_BLOCKED];
+  wire act_dropv = dir ? act_byte[EL_TCP_CTXA_DROPV1] : act_byte[EL_TCP_CTXA_DROPV0];
   wire dropv = own_dropv || act_dropv;
 
   // ==========================================================================

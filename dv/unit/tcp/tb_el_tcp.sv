@@ -1239,6 +1239,7 @@ module tb_el_tcp;
     wait_idle();
     // a rule drop recorded in the context by el_act
     ctx_store[f][EL_CTX_DROPSEQ1_LSB+:32] = 32'd101;
+    ctx_store[f][EL_CTX_ACT_LSB+EL_TCP_CTXA_DROPV1] = 1'b1;
     m[f].dropv[1] = 1;
     m[f].drop[1] = 32'd101;
     void'(send(f, 1, 101, 100, F_ACK));
