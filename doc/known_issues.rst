@@ -107,7 +107,12 @@ failing.
        (``make test-dfa-wide-text``), 8% above the target; the request slot
        is the limit (architecture, section 3.3.4).
    * - Engine choice by load
-     - el_disp binds a flow to an engine by its handle, not by engine load.
+     - A flow holds its engine while any of its streams is resident, up to
+       about 768 cycles after its last job, so only flows idle that long
+       move to a less loaded engine. With heavy and light flows the least
+       busy engine holds a job in 54 percent of the cycles of
+       ``make test-disp-balance``, a figure bound by the testbench's offered
+       rate.
    * - Reassembly with EVASION_FWD
      - A conflicting future segment is refused, not held as section 8.5 of
        the specification says.

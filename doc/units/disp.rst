@@ -9,12 +9,26 @@ el_disp: scan-job dispatcher
 ---------
 
 el_disp takes scan ranges from el_tcp in order and makes one job per DFA of
-the range's generation. Every job of a flow goes to engine
-``flow[3:0] ^ flow[7:4] ^ flow[10:8]``, so a flow's streams always run on one
-engine and that engine's stream-state table is the only live copy of their
-states. A range whose restart bit is clear first reads the flow context for
-the saved states of its direction. Jobs wait in one output register per
-engine, so a busy engine never blocks jobs for the others.
+the range's generation. A flow is bound to one engine while it holds any job
+in flight or any stream resident in that engine's stream-state table, so
+that table is the only live copy of its states. A flow that holds nothing
+goes to the engine with the fewest jobs bound to it. A range whose restart
+bit is clear first reads the flow context for the saved states of its
+direction. Jobs wait in one output register per engine, so a busy engine
+never blocks jobs for the others.
+
+A binding table counts the holds of every flow and keeps its engine, 16
+flows to a row of a 128-word register file. A range at the head of the
+pending queue adds its job count and takes the stored engine, or the
+least-loaded one when the count was zero. The track drops one hold for each
+job end of a resident stream and for each leave; a job end that makes its
+stream resident turns its job's hold into the stream's. The table passes one
+read-modify-write a cycle, drops first, and a read in the cycle of a write
+to the same row takes the written row. A job end names its engine through
+the engine recorded for its packet slot, and a LEAVE record carries its
+engine in the tag field. The load of an engine is the number of jobs bound
+to it and not yet ended, and ties go to the first engine after a start that
+advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
 The slot counts the packet's jobs in flight. When the last range is in and
@@ -74,6 +88,15 @@ head of the intake meanwhile.
 5. Verification
 ---------------
 
+``make test-disp-balance`` sends half the ranges on six heavy flows whose
+handles a hash would put on one engine and half on 120 light flows. Every
+engine must hold a job in at least half of the cycles after the first 500
+jobs; it measures 54 percent for the least busy engine, where a binding by
+handle hash leaves 15 engines between 15 and 24 percent. The offered rate of
+the testbench, one range at a time, bounds the figure. Every test checks that
+a job goes to the engine on which its flow holds a job or a resident stream,
+and that no flow's hold count drops below zero or passes 48.
+
 ``make test-disp-replace`` runs the same traffic and drains slot 0 twice
 while jobs run and streams are resident. The engine models let idle streams
 of a draining slot leave. It checks that the slot stays busy until no job
@@ -83,7 +106,7 @@ job starts from a state saved before it.
 ``make test-disp-affinity`` runs the unit against engine models with
 three-entry stream tables that evict the oldest idle stream, and a cache
 model that applies masked writes and returns reads late. It checks that
-every job runs on its flow's engine, that a job for a stream not resident
+every job runs on the engine its flow is bound to, that a job for a stream not resident
 starts from the stream's latest end state, that each packet gets one job
 per DFA and range and one done record after its last job, and that pins
 match the resident streams at the end.

@@ -474,23 +474,21 @@ module el_act (
   // context write
   // A drop or block records the frame's first scanned sequence number as the
   // direction's dropped byte, so a retransmission of it is dropped too. The
-  // record is the nonzero sequence number alone, so a frame that starts at
-  // sequence 0 records 1 and only its first byte loses the record. The
-  // blocked byte is written only by a block, so no later drop clears it.
+  // byte write also clears the other direction's rule-drop bit.
   localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
   localparam integer DROP0_BYTE = EL_CTX_DROPSEQ0_LSB / 8;
   localparam integer DROP1_BYTE = EL_CTX_DROPSEQ1_LSB / 8;
 
-  wire [ 7:0] act_byte_value = 8'd1 << EL_CTXA_BLOCKED;
-  wire [ 5:0] act_drop_byte = res_dir ? DROP1_BYTE[5:0] : DROP0_BYTE[5:0];
-  wire [31:0] act_drop_seq = (res_seq == 32'd0) ? 32'd1 : res_seq;
+  wire [7:0] act_byte_value = ({7'd0, res_block} << EL_CTXA_BLOCKED) |
+                              ({7'd0, 1'b1} << (res_dir ? EL_CTXA_DROPV1 : EL_CTXA_DROPV0));
+  wire [5:0] act_drop_byte = res_dir ? DROP1_BYTE[5:0] : DROP0_BYTE[5:0];
 
   assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_drop;
   assign fc_ctx_flow = res_flow;
-  assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, res_block} << ACT_BYTE) |
+  assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE) |
                        ({{(EL_CTX_MASK_W - 4) {1'b0}}, 4'hF} << act_drop_byte);
   assign fc_ctx_data = ({{(EL_CTX_W - 8) {1'b0}}, act_byte_value} << EL_CTX_ACT_LSB) |
-                       ({{(EL_CTX_W - 32) {1'b0}}, act_drop_seq} << {act_drop_byte, 3'd0});
+                       ({{(EL_CTX_W - 32) {1'b0}}, res_seq} << {act_drop_byte, 3'd0});
 
   // verdict
   assign pbuf_valid = act_res_valid && (act_seq == SEQ_VERDICT);
