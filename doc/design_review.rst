@@ -39,7 +39,7 @@ The first table covers ordinary operation.
      - A retransmission racing the release of held segments is scanned ahead of them.
      - critical
      - A release parks the flow; packets already past the lookup go to the wait list or to el_tcp's side lane.
-     - ``test-fcache-park``, ``test-tcp-cases``
+     - ``test-fcache-park``, ``test-tcp-cases``; at the top level ``test-top-reorder`` is a listed known issue
    * - R4
      - A block verdict arrives while later packets of the flow already hold forward verdicts.
      - major
@@ -66,17 +66,17 @@ The second table covers limits, errors and mode changes.
      - Two inserts on a nearly full table wait for each other's buckets.
      - critical
      - One kick-out engine; the path is searched before any move; both bucket locks taken in one step.
-     - ``test-ftbl-kick-free-victims``, ``test-ftbl-kick-all-cached``; ``make model``
+     - ``test-ftbl-kick-free-victims``, ``test-ftbl-kick-all-cached``; ``make model``; at the top level ``test-top-kickout`` is a listed known issue
    * - R7
      - A hold timeout lands just after the gap filler and skips or frees segments being released.
      - critical
      - Park state; pseudo-packets re-check their condition; blocks freed after their descriptor passed.
-     - ``test-tcp-cases``
+     - ``test-tcp-cases``, ``test-top-race``, ``test-top-race-drop``
    * - R8
      - RST on a flow with held segments leaks blocks and races a new SYN.
      - critical
      - Closing state pinned until frames left, held segments freed and the delete acknowledged.
-     - ``test-fcache-close``; ``make model``
+     - ``test-fcache-close``, ``test-top-rstsyn``; ``make model``
    * - R9
      - Replace mode overwrites a generation under a running job.
      - critical
@@ -91,12 +91,12 @@ The second table covers limits, errors and mode changes.
      - A forged far-ahead segment with the skip policy moves the expected number past all real data.
      - major
      - Hold window; segments beyond it are dropped.
-     - ``test-tcp-directed``
+     - ``test-tcp-directed``, ``test-top-forged``
    * - R12
      - Stream offsets wrap after 4 GiB.
      - minor
      - Offsets reported modulo 2^32.
-     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``
+     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``; at the top level ``test-top-wrap`` is a listed known issue
 
 The third table covers budgets.
 
@@ -161,7 +161,7 @@ The table gives the outcome for each case.
      - A segment that runs past a held segment sends its tail unscanned and stalls the flow.
      - critical
      - Fixed. A frame may carry several scan ranges, scanned in stream order between the held bytes; its verdict follows its last range.
-     - ``test-tcp-cases``, ``test-disp-affinity``
+     - ``test-tcp-cases``, ``test-disp-affinity``; at the top level ``test-top-inorder-conflict`` is a listed known issue
    * - S3
      - A job starts from the live set of a context that did not run the stream's latest job, or on an engine that never saw the stream's latest state.
      - critical
@@ -171,12 +171,12 @@ The table gives the outcome for each case.
      - Packets waiting on parked flows fill the packet buffer and the re-injection finds no cell.
      - critical
      - Fixed. Ingress starts a frame only with 96 free cells and re-injection with 32, so re-injection always finds cells.
-     - ``test-pbuf-full`` (buffer filled by an egress stall); re-injection under a full buffer is not covered at the top level
+     - ``test-pbuf-full`` (buffer filled by an egress stall); at the top level ``test-top-reserve`` is a listed known issue
    * - S5
      - After a hold timeout skips a gap, the missing bytes are later forwarded unscanned.
      - major
      - Fixed. The skip records the first skipped byte as dropped, so its retransmission is dropped (interface 8.7).
-     - ``test-tcp-cases``
+     - ``test-tcp-cases``, ``test-top-forged``
    * - S6
      - Engines in the start state collide on the start state's banks.
      - major

@@ -36,6 +36,46 @@ failing.
        no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
        does not move), because the window falls inside the flow setup, as
        in ``test-top-target2``.
+   * - ``test-top-target3``
+     - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
+       200,000-cycle window, with s_axis tready low for 81,352 cycles, and
+       about 90,000 cycles later the block stops (no ingress or egress for
+       100,000 cycles), most likely the reassembly stall below.
+   * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``,
+       ``test-top-loss``, ``test-top-span3-retx``
+     - The block stops accepting ingress (s_axis tready stays low) after 83
+       to 411 frames of traces with held segments, and held segments are
+       never released. The smallest trace found is flows 0 to 4 of the
+       span3 case (60 frames); flows 0 to 3 alone pass.
+   * - ``test-top-reserve``
+     - Forty flows storing eight 1,500-byte segments each at wire rate: the
+       block stops accepting ingress after 530 frames, before the gaps are
+       filled, with DRAM transactions open.
+   * - ``test-top-inorder-conflict``
+     - After an in-order segment that conflicts with held bytes is dropped,
+       the consistent gap filler leaves twice and the held segment never
+       leaves, so the flow stops.
+   * - ``test-top-rstwindow``
+     - A RST before ``N`` is dropped instead of forwarded like a pure ACK.
+   * - ``test-top-kickout``
+     - Of two inserts that each have a kick-out path, the first is refused
+       (TABLE_FULL) while the other's kick-out runs, and inserted at its next
+       frame.
+   * - ``test-top-tablefull-drop``
+     - With TABLE_FULL_DROP every refused frame is dropped, but TABLE_FULL
+       and DROP_TABLE_FULL count 1 instead of 43 and one TABLE_FULL record is
+       written, so 42 drops have no counter.
+   * - ``test-top-aging``
+     - Aged flows are counted as FLOW_DELETE instead of FLOW_AGED, and each
+       writes a FLOW_END record.
+   * - ``test-top-axierr``
+     - A SYN whose signature read returns SLVERR is forwarded instead of
+       dropped; after a failed read-back the flow keeps ``N`` at the lost
+       segment and holds its FIN.
+   * - ``test-top-evict``
+     - Egress agrees, but DROP_RULE counts 5 with no frame dropped, and 18
+       MATCH records more than the model are written, when flows are
+       evicted and refilled while misses are outstanding.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -61,9 +101,9 @@ failing.
      - 0.0 in the measuring window (flow setup, no payload)
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
-     - 45 Gb/s
-     - no test
-     - none
+     - 45 Gb/s (9.375 B/cycle accepted)
+     - 6.23 B/cycle (29.9 Gb/s), then a stall
+     - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack
      - not run
@@ -78,12 +118,17 @@ failing.
 
    * - Item
      - Reason
-   * - Rule-drop mark moves forward
-     - el_act writes the first sequence number of every rule-dropped frame
-       into its direction's DROPSEQ, so a later rule drop in the same
-       direction moves the mark past the earlier dropped bytes, and a
-       retransmission of those bytes is forwarded unscanned. The reference
-       model keeps the earliest mark.
+   * - Rule-drop record per direction
+     - el_act writes the whole action byte, so a rule drop in one direction
+       clears the rule-drop bit of the other direction, and a drop verdict
+       clears an earlier block; a retransmission of the first direction's
+       dropped bytes is then forwarded unscanned. Each rule drop also
+       rewrites its direction's DROPSEQ, so a later drop moves the mark past
+       earlier dropped bytes, where the reference model keeps the earliest
+       mark. Every byte of the 64-byte context is in use, so the bits cannot
+       get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
+       failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
+       from a delivered context that can be older than its own view.
    * - el_pbuf read latency
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the
@@ -158,7 +203,13 @@ failing.
    * - Mutant m04
      - Waived as equivalent by inspection (``dv/mutants/table.rst``); the
        equivalence proof did not finish.
+   * - Specification gaps found by the top-level tests
+     - The cases in section 6 of ``doc/verification.rst`` are not decided by
+       the specification; the model takes the reading listed there.
+   * - tshark comparison
+     - Only ``test-top-reorder`` and ``test-top-wrap`` compare with tshark;
+       traces with conflicting overlaps, loss or timeouts, and the 4,096-flow
+       target 3 trace, are compared with the model only.
    * - Not built yet
-     - Formal proofs (``make formal``), coverage (``make coverage``), the
-       tshark comparison of reordered traces, the reorder target test, and
-       the full-block synthesis and layout.
+     - Formal proofs (``make formal``), coverage (``make coverage``) and the
+       full-block synthesis and layout.

@@ -181,7 +181,7 @@ top-span3-retx          a match over three segments with a retransmission of
                         overlapped with different bytes before the gap fills
 top-inorder-conflict    an in-order segment runs into a held one with different
                         bytes (dropped), then a consistent one fills the gap
-top-evict               2,600 flows visited twice in clusters of 48, DRAM latency
+top-evict               2,200 flows visited twice in clusters of 48, DRAM latency
                         150 to 230 cycles, so that flows are evicted and refilled
                         while misses are outstanding
 top-synreuse            a SYN on a 5-tuple whose connection holds two segments,

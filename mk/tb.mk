@@ -280,5 +280,6 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
-TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset
+TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
+                  top-race top-race-drop top-teardown top-tablefull top-forged
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

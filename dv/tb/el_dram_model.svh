@@ -142,6 +142,20 @@ class el_dram_model;
         (r_current != null);
   endfunction
 
+  // open transactions by channel state, for hang reports
+  function string describe();
+    string text = $sformatf("%0d write bursts without all data, %0d write responses, %0d read bursts",
+                            aw_queue.size(), b_pending.size() + (b_current != null),
+                            r_pending.size() + (r_current != null));
+    if (b_current != null) text = {text, $sformatf(", bvalid held for id %h", b_current.id)};
+    if (r_current != null) text = {text, $sformatf(", rvalid held for id %h", r_current.id)};
+    foreach (aw_queue[position])
+      text = {text, $sformatf(", aw id %h address %h %0d of %0d beats", aw_queue[position].id,
+                              aw_queue[position].address, aw_queue[position].data.size(),
+                              aw_queue[position].beats)};
+    return text;
+  endfunction
+
   local function longint delay_jitter();
     int unsigned extra = jitter > 0 ? $urandom_range(jitter) : 0;
     return longint'(extra);

@@ -379,6 +379,7 @@ module el_tb_top #(
                                  "sent %0d frames with %0d queued, s_axis tready %0d, %0d DRAM ",
                                  "transactions open"}, idle, scoreboard.pending(), mac.frames_sent,
                                 mac.queue.size(), ingress.tready, dram.outstanding()));
+    if (idle >= idle_limit && dram.outstanding() > 0) el_report::note({"DRAM: ", dram.describe()});
     repeat (200) @(posedge clk);
     while (host.frames.size() > 0) take_frame(host.frames.pop_front());
     scoreboard.check_drained();
@@ -1048,6 +1049,7 @@ module el_tb_top #(
       "race":    run_hold_race(frames_name);
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
+      "target2wide": run_target_two_wide(frames_name, window, dfas);
       default:   el_report::error({"unknown test ", test});
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");

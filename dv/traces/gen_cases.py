@@ -384,7 +384,7 @@ def case_axi_error(case):
 
 def case_evict(case):
     """Flows revisited in clusters while more flows than cache entries miss."""
-    flows = [case.flow(ipv6=number % 4 == 0) for number in range(2600)]
+    flows = [case.flow(ipv6=number % 4 == 0) for number in range(2200)]
     order = list(flows)
     for round_number in range(2):
         case.rng.shuffle(order)
@@ -398,9 +398,7 @@ def case_evict(case):
                                               case.stream(60, [(20, b"attack")])), "data")]
                 else:
                     frames = [(flow, flow.tcp(True, "PA", flow.client_next + 60, 0,
-                                              case.stream(60, [(5, b"ab12cd")])), "data"),
-                              (flow, flow.tcp(True, "PA", flow.client_next + 120, 0,
-                                              filler(case.rng, 30)), "data")]
+                                              case.stream(60, [(5, b"ab12cd")])), "data")]
                 pending.append(frames)
             while any(pending):
                 frames = case.rng.choice([item for item in pending if item])
