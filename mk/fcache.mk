@@ -3,7 +3,7 @@
 # ============================================================================
 
 FCACHE_BUILD     := $(BUILD)/fcache
-FCACHE_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
+FCACHE_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 3 --no-skip-identical \
                     --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include \
                     -Idv/unit/fcache
 FCACHE_SOURCES   := $(wildcard rtl/lib/*.v rtl/fcache/*.v dv/unit/fcache/*) \

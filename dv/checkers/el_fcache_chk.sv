@@ -76,7 +76,7 @@ module el_fcache_chk (
     input logic                     cmd_in_ready,
     input logic                     out_push,
     input logic                     out_in_ready,
-    input logic [              6:0] rspq_count,
+    input logic [EL_FC_FTQ_COUNT_W-1:0] rspq_count,
     input logic                     reqq_in_ready,
     input logic                     req_push,
     input logic                     copy_busy,
@@ -229,7 +229,8 @@ module el_fcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) req_push |-> reqq_in_ready)
   else $error("el_fcache_chk: table request queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rspq_count <= 7'd52)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rspq_count <= EL_FC_FTQ_COUNT_W'(EL_FC_MISSES + EL_FC_VICTIMS + EL_FC_DELETES))
   else $error("el_fcache_chk: more responses than outstanding requests");
 
   // Context command queue keeps its credit

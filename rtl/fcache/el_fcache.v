@@ -126,7 +126,7 @@ module el_fcache (
   // Occupancy is bounded by the miss, victim and delete entries, so the
   // response and request queues never fill; the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] rspq_count;
+  wire [EL_FC_FTQ_COUNT_W-1:0] rspq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
   wire copy_busy;
@@ -391,7 +391,7 @@ module el_fcache (
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   wire                reqq_in_ready;
-  wire [         6:0] reqq_count;
+  wire [EL_FC_FTQ_COUNT_W-1:0] reqq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                reqq_valid;
   wire                reqq_pop;

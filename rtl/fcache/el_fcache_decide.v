@@ -24,6 +24,17 @@ module el_fcache_decide (
     input wire [EL_FC_MISS_W-1:0] l2_mkey_index,
     input wire [EL_FC_MKEY_W-1:0] mkey_rdata,
 
+    // victim key sources
+    input wire                      l3_vkey_we,
+    input wire [EL_FC_VICTIM_W-1:0] l3_vkey_index,
+    input wire [  EL_FC_VKEY_W-1:0] l3_vkey,
+    input wire                      prev_vkey_valid,
+    input wire [EL_FC_VICTIM_W-1:0] prev_vkey_index,
+    input wire [  EL_FC_VKEY_W-1:0] prev_vkey,
+    input wire                      l2_vkey_valid,
+    input wire [EL_FC_VICTIM_W-1:0] l2_vkey_index,
+    input wire [  EL_FC_VKEY_W-1:0] vkey_rdata,
+
     // owner, victim and node views
     input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
     input wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
@@ -36,7 +47,6 @@ module el_fcache_decide (
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
     input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    input wire [    EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
     input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
     input wire [                EL_FC_NODES-1:0] node_create_view,
     input wire [             EL_FC_DELETE_W-1:0] delete_view,
@@ -54,11 +64,11 @@ module el_fcache_decide (
     input wire [  EL_FC_MISS_W-1:0] free_miss,
     input wire [ EL_FC_OWNER_W-1:0] free_park,
     input wire                      owner_fp_hit,
-    input wire [ EL_FC_VICTIMS-1:0] victim_match,
+    input wire [ EL_FC_VICTIMS-1:0] victim_fp_match,
     input wire [EL_FC_VICTIM_W-1:0] victim_match_index,
     input wire [EL_FC_VICTIM_W-1:0] free_victim,
     input wire                      free_victim_found,
-    input wire                      victim_slot_hit,
+    input wire                      victim_probe_hit,
     input wire [  EL_FC_NODE_W-1:0] free_node,
 
     // decided writes
@@ -209,6 +219,18 @@ module el_fcache_decide (
 
   wire miss_key_equal = mkey_known(miss_match_index) && (mkey_key(miss_match_index) == l2_key);
 
+  // Victim key and slot of the matching entry, from its L3 write of this or
+  // the last cycle, or from the L1 read
+  wire l3_vkey_hit = l3_vkey_we && (l3_vkey_index == victim_match_index);
+  wire prev_vkey_hit = prev_vkey_valid && (prev_vkey_index == victim_match_index);
+  wire read_vkey_hit = l2_vkey_valid && (l2_vkey_index == victim_match_index);
+  wire [EL_FC_VKEY_W-1:0] victim_word = l3_vkey_hit ? l3_vkey : (prev_vkey_hit ? prev_vkey :
+      vkey_rdata);
+  wire victim_key_equal = (l3_vkey_hit || prev_vkey_hit || read_vkey_hit) &&
+      (victim_word[EL_KEY_W-1:0] == l2_key);
+  wire victim_take = (|victim_fp_match) && victim_key_equal;
+  wire [EL_SLOT_W-1:0] victim_slot = victim_word[EL_KEY_W+:EL_SLOT_W];
+
   // ==========================================================================
   // L2 decision: records
   // ==========================================================================
@@ -234,7 +256,8 @@ module el_fcache_decide (
   function automatic [EL_FCQ_W-1:0] deliver_cmd(input [EL_FLOW_W-1:0] flow,
                                                 input [EL_LKS_W-1:0] status,
                                                 input [EL_PKT_W-1:0] pkt);
-    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, pkt, 1'b0, 2'd0, 1'b0, 5'd0, 25'd0, 39'd0);
+    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, pkt, 1'b0, {EL_FC_VICTIM_W{1'b0}}, 1'b0,
+                           5'd0, 25'd0, 39'd0);
   endfunction
 
   function automatic [EL_FCF_W-1:0] make_req(input [EL_FTQ_KIND_W-1:0] kind,
@@ -403,7 +426,8 @@ module el_fcache_decide (
             d_cmd = 1'b1;
             d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
           end
-        end else if (way_collision || ((|miss_match) && !miss_key_equal)) begin
+        end else if (way_collision || ((|miss_match) && !miss_key_equal) ||
+                     ((|victim_fp_match) && !victim_key_equal)) begin
           // fingerprint on chip with another key: refused like a table collision
           d_cnt[1] = 1'b1;
           d_cmd = 1'b1;
@@ -422,10 +446,10 @@ module el_fcache_decide (
           d_own_tail  = free_node;
           d_own_count = {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1};
           d_link      = 1'b0;
-          if (|victim_match) begin
+          if (victim_take) begin
             // take the context back from the victim buffer
             d_own_state = EL_FCM_HELD;
-            d_own_slot = vview_slot[victim_match_index*EL_SLOT_W+:EL_SLOT_W];
+            d_own_slot = victim_slot;
             d_own_status = EL_LKS_HIT;
             d_own_vv = 1'b0;
             d_own_victim = victim_match_index;
@@ -530,7 +554,7 @@ module el_fcache_decide (
               install_evict,
               free_victim,
               tgt_vv,
-              tgt_vv ? {3'd0, tgt_victim} : target[EL_FC_MISS_W-1:0],
+              tgt_vv ? tgt_victim : target[EL_FC_MISS_W-1:0],
               install_slot,
               39'd0
             );
@@ -543,7 +567,8 @@ module el_fcache_decide (
               d_vic_slot = t_slot[install_way];
               d_vic_key = key_way[install_way];
               d_req = 1'b1;
-              d_req_data = make_req(EL_FTQ_WRITE, {9'd0, free_victim}, {t_fp[install_way], l2_set},
+              d_req_data = make_req(EL_FTQ_WRITE, {{(EL_FTQ_TAG_W - EL_FC_VICTIM_W) {1'b0}}, free_victim},
+                                    {t_fp[install_way], l2_set},
                                     t_slot[install_way]);
             end
           end else begin
@@ -677,7 +702,7 @@ module el_fcache_decide (
       // ----------------------------------------------------------------------
       EL_FCO_PROBE: begin
         d_probe = 1'b1;
-        d_probe_hit = owner_fp_hit || victim_slot_hit ||
+        d_probe_hit = owner_fp_hit || victim_probe_hit ||
             (t_valid[0] && (t_slot[0] == l2_slot)) || (t_valid[1] && (t_slot[1] == l2_slot)) ||
             (t_valid[2] && (t_slot[2] == l2_slot)) || (t_valid[3] && (t_slot[3] == l2_slot));
       end
@@ -688,8 +713,8 @@ module el_fcache_decide (
       EL_FCO_SWEEP: begin
         if (t_valid[l2_way] && !t_deleting[l2_way] && !t_closing[l2_way]) begin
           d_cmd = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0, 2'd0, 1'b0, 5'd0,
-                                25'd0, t_fp[l2_way]);
+          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0,
+                                {EL_FC_VICTIM_W{1'b0}}, 1'b0, 5'd0, 25'd0, t_fp[l2_way]);
         end
       end
 

@@ -38,8 +38,6 @@ module el_fcache_own (
     input  wire [EL_FC_VICTIM_W-1:0] vic_index,
     input  wire [               1:0] vic_state,
     input  wire [       EL_FP_W-1:0] vic_fp,
-    input  wire [     EL_SLOT_W-1:0] vic_slot,
-    input  wire [      EL_KEY_W-1:0] vic_key,
     input  wire                      vic_lend,
     input  wire                      victim_ready_valid,
     input  wire [EL_FC_VICTIM_W-1:0] victim_ready_index,
@@ -69,7 +67,8 @@ module el_fcache_own (
 
     // L1 fingerprint match of miss entries
     input  wire [     EL_FP_W-1:0] l1_fp,
-    output wire [EL_FC_MISSES-1:0] l1_fp_match,
+    output wire [ EL_FC_MISSES-1:0] l1_fp_match,
+    output wire [EL_FC_VICTIMS-1:0] l1_victim_match,
 
     // L2 views
     output wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
@@ -85,8 +84,6 @@ module el_fcache_own (
     output wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
     output wire [            EL_FC_VICTIMS*2-1:0] vview_state,
     output wire [      EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
-    output wire [    EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
-    output wire [     EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
     output wire [              EL_FC_VICTIMS-1:0] vview_lent,
     output wire [                EL_FC_NODES-1:0] node_free_view,
     output wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
@@ -225,12 +222,10 @@ module el_fcache_own (
   end
 
   // ==========================================================================
-  // Victim buffer
+  // Victim buffer: state and fingerprint searched here, key and slot in RAM
   // ==========================================================================
   reg [              1:0] vic_state_q [0:EL_FC_VICTIMS-1];
   reg [      EL_FP_W-1:0] vic_fp_q    [0:EL_FC_VICTIMS-1];
-  reg [    EL_SLOT_W-1:0] vic_slot_q  [0:EL_FC_VICTIMS-1];
-  reg [     EL_KEY_W-1:0] vic_key_q   [0:EL_FC_VICTIMS-1];
   reg [EL_FC_VICTIMS-1:0] vic_lent_q;
   reg [EL_FC_VICTIMS-1:0] vic_ready_q;
 
@@ -259,22 +254,16 @@ module el_fcache_own (
       end
 
       always @(posedge clk) begin
-        if (victim_alloc) begin
-          vic_fp_q[victim_index]   <= vic_fp;
-          vic_slot_q[victim_index] <= vic_slot;
-          vic_key_q[victim_index]  <= vic_key;
-        end
+        if (victim_alloc) vic_fp_q[victim_index] <= vic_fp;
       end
 
       assign vview_state[victim_index*2+:2] = victim_write ? vic_state : vic_state_q[victim_index];
       assign vview_fp[victim_index*EL_FP_W+:EL_FP_W] =
           victim_alloc ? vic_fp : vic_fp_q[victim_index];
-      assign vview_slot[victim_index*EL_SLOT_W+:EL_SLOT_W] =
-          victim_alloc ? vic_slot : vic_slot_q[victim_index];
-      assign vview_key[victim_index*EL_KEY_W+:EL_KEY_W] =
-          victim_alloc ? vic_key : vic_key_q[victim_index];
       assign vview_lent[victim_index] = vic_lent_q[victim_index] || (victim_write && vic_lend);
       assign victim_data_ready[victim_index] = vic_ready_q[victim_index];
+      assign l1_victim_match[victim_index] = (vic_state_q[victim_index] == EL_FCV_WRITING) &&
+          (vic_fp_q[victim_index] == l1_fp);
     end
   endgenerate
 

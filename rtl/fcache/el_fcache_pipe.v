@@ -228,8 +228,6 @@ module el_fcache_pipe (
   wire [EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count;
   wire [EL_FC_VICTIMS*2-1:0] vview_state;
   wire [EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp;
-  wire [EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot;
-  wire [EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key;
   wire [EL_FC_VICTIMS-1:0] vview_lent;
   wire [EL_FC_NODES-1:0] node_free_view;
   wire [EL_FC_NODES*EL_FC_NODE_W-1:0] next_view;
@@ -241,6 +239,7 @@ module el_fcache_pipe (
   wire [EL_FC_OWNERS-1:0] own_replay;
   wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set;
   wire [EL_FC_MISSES-1:0] own_fp_match_l1;
+  wire [EL_FC_VICTIMS-1:0] victim_fp_match_l1;
   wire [7:0] free_nodes;
   wire [5:0] free_misses;
   wire [2:0] free_parks;
@@ -280,8 +279,6 @@ module el_fcache_pipe (
       .vic_index(w_vic),
       .vic_state(w_vic_state),
       .vic_fp(w_vic_fp),
-      .vic_slot(w_vic_slot),
-      .vic_key(w_vic_key),
       .vic_lend(w_vic_lend),
       .victim_ready_valid(victim_ready_valid),
       .victim_ready_index(victim_ready_index),
@@ -305,6 +302,7 @@ module el_fcache_pipe (
       .del_dec(l3_valid && w_del_dec),
       .l1_fp(l1_op[EL_FCP_FP_LSB+:EL_FP_W]),
       .l1_fp_match(own_fp_match_l1),
+      .l1_victim_match(victim_fp_match_l1),
       .view_state(view_state),
       .view_fp(view_fp),
       .view_way(view_way),
@@ -318,8 +316,6 @@ module el_fcache_pipe (
       .view_count(view_count),
       .vview_state(vview_state),
       .vview_fp(vview_fp),
-      .vview_slot(vview_slot),
-      .vview_key(vview_key),
       .vview_lent(vview_lent),
       .node_free_view(node_free_view),
       .next_view(next_view),
@@ -390,6 +386,56 @@ module el_fcache_pipe (
 
 
   // ==========================================================================
+  // Victim keys and slots: read in L1, written in L3 as the victim is taken
+  // ==========================================================================
+  reg [EL_FC_VICTIM_W-1:0] l1_vkey_index;
+  integer victim_scan;
+  always @* begin
+    l1_vkey_index = {EL_FC_VICTIM_W{1'b0}};
+    for (victim_scan = EL_FC_VICTIMS - 1; victim_scan >= 0; victim_scan = victim_scan - 1) begin
+      if (victim_fp_match_l1[victim_scan]) l1_vkey_index = victim_scan[EL_FC_VICTIM_W-1:0];
+    end
+  end
+
+  wire                      l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
+  wire [  EL_FC_VKEY_W-1:0] l3_vkey = {w_vic_slot, w_vic_key};
+  wire [  EL_FC_VKEY_W-1:0] vkey_rdata;
+  reg                       l2_vkey_valid;
+  reg  [EL_FC_VICTIM_W-1:0] l2_vkey_index;
+  reg                       prev_vkey_valid;
+  reg  [EL_FC_VICTIM_W-1:0] prev_vkey_index;
+  reg  [  EL_FC_VKEY_W-1:0] prev_vkey;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_FC_VKEY_W),
+      .DEPTH(EL_FC_VICTIMS)
+  ) u_vkey (
+      .clk  (clk),
+      .re   (l1_valid && (l1_kind == EL_FCO_LOOKUP)),
+      .raddr(l1_vkey_index),
+      .rdata(vkey_rdata),
+      .we   (l3_vkey_we),
+      .waddr(w_vic),
+      .wdata(l3_vkey)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_vkey_valid <= 1'b0;
+      l2_vkey_valid   <= 1'b0;
+    end else begin
+      prev_vkey_valid <= l3_vkey_we;
+      l2_vkey_valid   <= l1_valid && (l1_kind == EL_FCO_LOOKUP) && (|victim_fp_match_l1);
+    end
+  end
+
+  always @(posedge clk) begin
+    l2_vkey_index   <= l1_vkey_index;
+    prev_vkey_index <= w_vic;
+    prev_vkey       <= l3_vkey;
+  end
+
+  // ==========================================================================
   // Wait-list records: written in L3, read in L2 by replays
   // ==========================================================================
   wire [EL_FC_NODE_W-1:0] replay_head = view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W];
@@ -432,11 +478,11 @@ module el_fcache_pipe (
   wire [ EL_FC_MISS_W-1:0] free_miss;
   wire [EL_FC_OWNER_W-1:0] free_park;
   wire                     owner_fp_hit;
-  wire [EL_FC_VICTIMS-1:0] victim_match;
+  wire [EL_FC_VICTIMS-1:0] victim_fp_match;
   wire [EL_FC_VICTIM_W-1:0] victim_match_index;
   wire [EL_FC_VICTIM_W-1:0] free_victim;
   wire                     free_victim_found;
-  wire                     victim_slot_hit;
+  wire                     victim_probe_hit;
   wire [ EL_FC_NODE_W-1:0] free_node;
 
   el_fcache_search u_search (
@@ -444,14 +490,11 @@ module el_fcache_pipe (
       .key_view          (key_view_flat),
       .l2_key            (l2_op[EL_FCP_KEY_LSB+:EL_KEY_W]),
       .l2_fp             (l2_op[EL_FCP_FP_LSB+:EL_FP_W]),
-      .l2_slot           (l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W]),
       .view_state        (view_state),
       .view_fp           (view_fp),
       .miss_lent_view    (miss_lent_view),
       .vview_state       (vview_state),
       .vview_fp          (vview_fp),
-      .vview_slot        (vview_slot),
-      .vview_key         (vview_key),
       .vview_lent        (vview_lent),
       .node_free_view    (node_free_view),
       .hit_vector        (hit_vector),
@@ -466,11 +509,11 @@ module el_fcache_pipe (
       .free_miss         (free_miss),
       .free_park         (free_park),
       .owner_fp_hit      (owner_fp_hit),
-      .victim_match      (victim_match),
+      .victim_fp_match   (victim_fp_match),
       .victim_match_index(victim_match_index),
       .free_victim       (free_victim),
       .free_victim_found (free_victim_found),
-      .victim_slot_hit   (victim_slot_hit),
+      .victim_probe_hit  (victim_probe_hit),
       .free_node         (free_node)
   );
 
@@ -491,6 +534,15 @@ module el_fcache_pipe (
       .l2_mkey_valid  (l2_mkey_valid),
       .l2_mkey_index  (l2_mkey_index),
       .mkey_rdata     (mkey_rdata),
+      .l3_vkey_we     (l3_vkey_we),
+      .l3_vkey_index  (w_vic),
+      .l3_vkey        (l3_vkey),
+      .prev_vkey_valid(prev_vkey_valid),
+      .prev_vkey_index(prev_vkey_index),
+      .prev_vkey      (prev_vkey),
+      .l2_vkey_valid  (l2_vkey_valid),
+      .l2_vkey_index  (l2_vkey_index),
+      .vkey_rdata     (vkey_rdata),
       .view_state     (view_state),
       .view_fp        (view_fp),
       .view_way       (view_way),
@@ -502,7 +554,6 @@ module el_fcache_pipe (
       .view_head      (view_head),
       .view_tail      (view_tail),
       .view_count     (view_count),
-      .vview_slot     (vview_slot),
       .next_view      (next_view),
       .node_create_view(node_create_view),
       .delete_view    (delete_view),
@@ -518,11 +569,11 @@ module el_fcache_pipe (
       .free_miss       (free_miss),
       .free_park       (free_park),
       .owner_fp_hit    (owner_fp_hit),
-      .victim_match    (victim_match),
+      .victim_fp_match (victim_fp_match),
       .victim_match_index(victim_match_index),
       .free_victim     (free_victim),
       .free_victim_found(free_victim_found),
-      .victim_slot_hit (victim_slot_hit),
+      .victim_probe_hit(victim_probe_hit),
       .free_node       (free_node),
       .d_tag_we       (d_tag_we),
       .d_tag          (d_tag),

@@ -12,7 +12,6 @@ module el_fcache_search (
     input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
     input wire [           EL_KEY_W-1:0] l2_key,
     input wire [            EL_FP_W-1:0] l2_fp,
-    input wire [          EL_SLOT_W-1:0] l2_slot,
 
     // owner, victim and node views
     input wire [ EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
@@ -20,8 +19,6 @@ module el_fcache_search (
     input wire [          EL_FC_MISSES-1:0] miss_lent_view,
     input wire [       EL_FC_VICTIMS*2-1:0] vview_state,
     input wire [ EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
-    input wire [EL_FC_VICTIMS*EL_SLOT_W-1:0] vview_slot,
-    input wire [EL_FC_VICTIMS*EL_KEY_W-1:0] vview_key,
     input wire [         EL_FC_VICTIMS-1:0] vview_lent,
     input wire [           EL_FC_NODES-1:0] node_free_view,
 
@@ -42,11 +39,11 @@ module el_fcache_search (
     output reg                     owner_fp_hit,
 
     // victims and nodes
-    output reg [ EL_FC_VICTIMS-1:0] victim_match,
+    output reg [ EL_FC_VICTIMS-1:0] victim_fp_match,
     output reg [EL_FC_VICTIM_W-1:0] victim_match_index,
     output reg [EL_FC_VICTIM_W-1:0] free_victim,
     output reg                      free_victim_found,
-    output reg                      victim_slot_hit,
+    output reg                      victim_probe_hit,
     output reg [  EL_FC_NODE_W-1:0] free_node
 );
 
@@ -152,25 +149,25 @@ module el_fcache_search (
     end
   end
 
-  // victim buffer
+  // victim buffer: fingerprints only, the key is compared in the decision
   integer scan_victim;
+  reg     victim_fp_equal;
   always @* begin
     victim_match_index = {EL_FC_VICTIM_W{1'b0}};
     free_victim        = {EL_FC_VICTIM_W{1'b0}};
     free_victim_found  = 1'b0;
-    victim_slot_hit    = 1'b0;
+    victim_probe_hit   = 1'b0;
     for (scan_victim = EL_FC_VICTIMS - 1; scan_victim >= 0; scan_victim = scan_victim - 1) begin
-      victim_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
-          (vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp) &&
-          (vview_key[scan_victim*EL_KEY_W+:EL_KEY_W] == l2_key);
-      if (victim_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
+      victim_fp_equal = vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp;
+      victim_fp_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
+          victim_fp_equal;
+      if (victim_fp_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
       if ((vview_state[scan_victim*2+:2] == EL_FCV_FREE) && !vview_lent[scan_victim]) begin
         free_victim       = scan_victim[EL_FC_VICTIM_W-1:0];
         free_victim_found = 1'b1;
       end
-      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) &&
-          (vview_slot[scan_victim*EL_SLOT_W+:EL_SLOT_W] == l2_slot))
-        victim_slot_hit = 1'b1;
+      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) && victim_fp_equal)
+        victim_probe_hit = 1'b1;
     end
   end
 
