@@ -40,6 +40,8 @@ $(eval $(call rsm_test,rate,+verilator+seed+31 +mode=0 +commands=600 +valid=100 
 $(eval $(call rsm_test,compare,+verilator+seed+32 +mode=7))
 $(eval $(call rsm_test,span,+verilator+seed+33 +mode=8))
 $(eval $(call rsm_test,void,+verilator+seed+34 +mode=9))
+$(eval $(call rsm_test,keep,+verilator+seed+35 +mode=10))
+$(eval $(call rsm_test,keep-random,+verilator+seed+36 +mode=0 +commands=1500 +blocks=61 +flows=8 +keep=50))
 
 # el_tcp and el_rsm together
 RSM_PAIR_SOURCES := $(RSM_SOURCES) $(shell cat rtl/tcp.f) rtl/include/el_tcp_defs.vh \

@@ -35,6 +35,10 @@ localparam integer EL_TCP_AUX_CONFLICT = 37;
 localparam integer EL_TCP_AUX_ORIGIN = 38;
 // el_tcp to el_rsm: RELEASE that only compares and answers
 localparam integer EL_TCP_AUX_COMPARE = 37;
+// el_tcp to el_rsm: HOLD that keeps a conflicting segment (EVASION_FWD)
+localparam integer EL_TCP_AUX_KEEP = 38;
+// el_rsm to el_tcp: refusal record of a conflicting segment that was kept
+localparam integer EL_TCP_AUX_KEPT = 38;
 // el_tcp to el_rsm: the other direction holds segments
 localparam integer EL_TCP_AUX_OTHER = 39;
 // el_rsm to el_tcp: release end without a frame (the release took nothing)

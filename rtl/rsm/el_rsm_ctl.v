@@ -151,10 +151,24 @@ module el_rsm_ctl (
   reg stored;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
+  wire cmd_keep = cmd_hold && cmd_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP];
   wire cmd_check = cmd_hold || cmd_compare;
   wire cmd_dir = cmd_pkt[EL_PKT_DIR_LSB];
   wire [EL_LEN_W-1:0] cmd_len = cmd_pkt[EL_PKT_LEN_LSB+:EL_LEN_W];
   wire [EL_LEN_W-1:0] cmd_plen = cmd_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
+  // A kept conflicting segment ends where a later held segment begins, so
+  // the held bytes win at release; its FIN, if any, is not kept with it.
+  wire list_trim_any;
+  wire [EL_LEN_W-1:0] list_trim_plen;
+  wire store_trim = conflict && list_trim_any;
+  wire [EL_LEN_W-1:0] store_plen = store_trim ? list_trim_plen : cmd_plen;
+  reg [7:0] store_flags;
+  always @* begin
+    store_flags = cmd_pkt[EL_PKT_FLAGS_LSB+:8];
+    if (store_trim) begin
+      store_flags[EL_TCPF_FIN] = 1'b0;
+    end
+  end
   wire [EL_PKT_ID_W-1:0] cmd_id = cmd_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
   wire [EL_AUX_COUNT_W-1:0] tcp_count = tcp_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W];
   wire tcp_compare = (tcp_op == EL_RSOP_RELEASE) && tcp_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE];
@@ -205,11 +219,14 @@ module el_rsm_ctl (
       .cmd_take    (!cmd_check),
       .cmd_all     ((cmd_op == EL_RSOP_SKIP) || (cmd_op == EL_RSOP_FREE)),
       .insert_block(cur_block),
+      .insert_plen (store_plen),
       .eval        (state == S_EVAL),
       .full        (list_full),
       .all_held    (list_all_held),
       .dir_count   (list_count),
       .dir_low     (list_low),
+      .trim_any    (list_trim_any),
+      .trim_plen   (list_trim_plen),
       .ovl_any     (ovl_any),
       .ovl_block   (ovl_block),
       .ovl_seq     (ovl_seq),
@@ -289,8 +306,8 @@ module el_rsm_ctl (
     cmd_pkt[EL_PKT_ACK_LSB+:32],
     cmd_pkt[EL_PKT_PORT_LSB+:EL_PORT_W],
     cmd_dir,
-    cmd_pkt[EL_PKT_FLAGS_LSB+:8],
-    cmd_plen,
+    store_flags,
+    store_plen,
     cmd_pkt[EL_PKT_POFF_LSB+:EL_OFF_W],
     cmd_len,
     cmd_seq
@@ -609,7 +626,7 @@ module el_rsm_ctl (
           conflict <= cmp_differ;
           if (cmd_compare) begin
             state <= S_PIN;
-          end else if (cmp_differ || list_all_held) begin
+          end else if ((cmp_differ && !cmd_keep) || list_all_held) begin
             refuse <= !cmp_differ;
             state  <= S_NAK;
           end else begin
@@ -621,7 +638,7 @@ module el_rsm_ctl (
             stored <= 1'b1;
             state  <= S_COPY;
           end else if (pool_empty) begin
-            refuse <= 1'b1;
+            refuse <= !conflict;
             state  <= S_NAK;
           end
         end
@@ -639,7 +656,7 @@ module el_rsm_ctl (
           if (fc_ready) begin
             cnt_inc[CNT_REFUSED] <= refuse;
             // A record never written is written empty, so a later read finds it valid
-            state <= cmd_fresh ? S_LIST_AW : S_UNPIN;
+            state <= (cmd_fresh && !stored) ? S_LIST_AW : S_UNPIN;
           end
         end
         S_PUT: begin
@@ -659,7 +676,7 @@ module el_rsm_ctl (
             if (list_beat) begin
               if (cmd_hold) begin
                 cnt_inc[CNT_HELD] <= stored;
-                state <= S_UNPIN;
+                state <= (stored && conflict) ? S_NAK : S_UNPIN;
               end else if (cmd_op != EL_RSOP_FREE) begin
                 state <= S_PIN;
               end else begin
@@ -775,6 +792,7 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == S_ANS);
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = (state == S_ANS) || stored;
     end else if (state == S_VOID) begin
       fc_pkt[EL_PKT_DIR_LSB] = cmd_dir;
       fc_pkt[EL_PKT_SEQ_LSB+:32] = cmd_seq;

@@ -22,6 +22,7 @@ module el_rsm_list (
     input wire                          cmd_take,
     input wire                          cmd_all,
     input wire [EL_RSM_ENT_BLOCK_W-1:0] insert_block,
+    input wire [          EL_LEN_W-1:0] insert_plen,
 
     // hold check
     input  wire                      eval,
@@ -29,6 +30,10 @@ module el_rsm_list (
     output wire                      all_held,
     output reg  [EL_AUX_COUNT_W-1:0] dir_count,
     output reg  [              31:0] dir_low,
+
+    // first overlapping entry that starts after the command's segment
+    output reg                       trim_any,
+    output reg  [      EL_LEN_W-1:0] trim_plen,
 
     // overlapping entries, lowest first
     output wire                          ovl_any,
@@ -64,6 +69,7 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_same;
   wire [EL_RSM_ENTRIES-1:0] entry_before;
   wire [EL_RSM_ENTRIES-1:0] entry_overlap;
+  wire [EL_RSM_ENTRIES-1:0] entry_later;
   wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
 
   genvar entry;
@@ -86,6 +92,7 @@ module el_rsm_list (
           ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_after));
       assign entry_overlap[entry] = entry_same[entry] &&
           !end_lead[31] && (end_lead != 32'd0) && !seg_lead[31] && (seg_lead != 32'd0);
+      assign entry_later[entry] = entry_overlap[entry] && seq_lead[31];
     end
   endgenerate
 
@@ -142,12 +149,14 @@ module el_rsm_list (
       ovl_mask    <= {EL_RSM_ENTRIES{1'b0}};
       before_mask <= {EL_RSM_ENTRIES{1'b0}};
       full        <= 1'b0;
+      trim_any    <= 1'b0;
       dir_count   <= {EL_AUX_COUNT_W{1'b0}};
       dir_low     <= 32'd0;
     end else if (eval) begin
       before_mask <= entry_before;
       ovl_mask    <= entry_overlap;
       full        <= &entry_valid;
+      trim_any    <= |entry_later;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
       scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
@@ -176,6 +185,19 @@ module el_rsm_list (
       rel_mask <= rel_rest;
     end else if (ovl_clear) begin
       ovl_mask <= ovl_mask & ~(8'd1 << ovl_index);
+    end
+  end
+
+  // Bytes of a kept conflicting segment before the held entry it runs into
+  wire [EL_RSM_ENTRY_IDX_W-1:0] later_index = lowest(entry_later);
+  wire [31:0] later_seq = list_record[later_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] later_lead = later_seq - cmd_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (eval) begin
+      trim_plen <= later_lead[EL_LEN_W-1:0];
     end
   end
 
@@ -210,7 +232,7 @@ module el_rsm_list (
     cmd_seq,
     {(EL_RSM_ENT_SEQ_LSB - EL_RSM_ENT_VALID - 1) {1'b0}},
     1'b1,
-    cmd_plen,
+    insert_plen,
     cmd_dir,
     insert_block
   };

@@ -617,6 +617,7 @@ module el_tcp (
       .c0_seq       (dp_c0_seq),
       .c0_dir       (dp_c0_dir),
       .c0_compare   (dp_c0_compare),
+      .c0_keep      (cfg_evasion_fwd),
       .c1_valid     (dp_c1_valid),
       .op0_valid    (dp_op0_valid),
       .op0          (dp_op0),

@@ -103,6 +103,7 @@ module el_tcp_class (
   wire aux_conflict = aux[EL_TCP_AUX_CONFLICT];
   wire aux_origin = aux[EL_TCP_AUX_ORIGIN];
   wire aux_void = aux[EL_TCP_AUX_VOID];
+  wire aux_kept = aux[EL_TCP_AUX_KEPT];
 
   wire is_pkt = (ptype == EL_PTYPE_PKT);
   wire is_reinject = (ptype == EL_PTYPE_REINJECT);
@@ -320,6 +321,17 @@ module el_tcp_class (
           op1_valid = 1'b1;
           op1 = EL_FCOP_UNPIN;
         end
+      end else if (is_nak && aux_kept) begin
+        // --------------------------------------------------------------------
+        // Conflicting segment held under EVASION_FWD: evasion only
+        // --------------------------------------------------------------------
+        op0_valid = 1'b1;
+        op0 = EL_FCOP_UNPIN;
+        flag_new[EL_CTXF_EVASION] = 1'b1;
+        ev_valid = 1'b1;
+        ev_type = EL_EVT_EVASION;
+        ev_offset = seq;
+        cnt[CNT_EVASION] = 1'b1;
       end else if (is_nak) begin
         // --------------------------------------------------------------------
         // Hold refused or conflicting

@@ -38,6 +38,7 @@ module el_tcp_out (
     input  wire [            31:0] c0_seq,
     input  wire                    c0_dir,
     input  wire                    c0_compare,
+    input  wire                    c0_keep,
     input  wire                    c1_valid,
     input  wire                    op0_valid,
     input  wire [   EL_FCOP_W-1:0] op0,
@@ -313,6 +314,7 @@ module el_tcp_out (
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = command_low;
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = command_count;
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = c0_compare;
+    command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = c0_keep && (c0_op == EL_RSOP_HOLD);
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (command_other != {EL_AUX_COUNT_W{1'b0}});
   end
 

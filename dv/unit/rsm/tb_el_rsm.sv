@@ -36,6 +36,7 @@ module tb_el_rsm;
   localparam int MODE_COMPARE = 7;
   localparam int MODE_SPAN = 8;
   localparam int MODE_VOID = 9;
+  localparam int MODE_KEEP = 10;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -50,6 +51,7 @@ module tb_el_rsm;
   int r_max = 60;
   int resets = 0;
   int corrupt_pct = 20;
+  int keep_pct = 0;
   longint watchdog = 3000000;
 
   // ==========================================================================
@@ -246,6 +248,7 @@ module tb_el_rsm;
   localparam int EXP_REINJECT = 2;
   localparam int EXP_ANSWER = 3;
   localparam int EXP_VOID = 4;
+  localparam int EXP_KEPT = 5;
 
   class Expect;
     int                 kind;
@@ -342,6 +345,7 @@ module tb_el_rsm;
   int            got_counts         [        3];
   int            answers            [        4];
   int            voids = 0;
+  int            kept = 0;
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
@@ -478,17 +482,19 @@ module tb_el_rsm;
   endfunction
 
   // HOLD: the pin passes with the command and is given back with UNPIN
+  // With keep (EVASION_FWD) a conflicting segment is stored up to the first later held entry
   function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
-                                   int corrupt = 0, int flip = -1);
+                                   int corrupt = 0, int flip = -1, bit keep = 0);
     Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
     bit all_held;
     int id = pb_store(s.data, s.port);
     pkt = command_record(s, id, flow);
+    pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
     overlap(flow, s, differ, all_held);
-    if ((held[flow].size() == 8) || (s.len > 2016) || differ || all_held ||
+    if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) || all_held ||
         (in_use == blocks_cfg)) begin
       expect_answer(EXP_NAK, pkt, flow, dir, differ && (held[flow].size() != 8) &&
                     (s.len <= 2016));
@@ -503,6 +509,24 @@ module tb_el_rsm;
         bit [31:0] new_key = seq - next_seq[flow][dir];
         if ((held[flow][i].dir < dir) || ((held[flow][i].dir == dir) && (key <= new_key)))
           at = i + 1;
+      end
+      if (differ) begin
+        // the notice carries the summary before the insert
+        Expect e;
+        expect_answer(EXP_NAK, pkt, flow, dir, 1'b1);
+        e = exp_out[$];
+        e.kind = EXP_KEPT;
+        answers[1]--;
+        e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = 1'b1;
+        kept++;
+        foreach (held[flow][i]) begin
+          bit [31:0] lead = held[flow][i].seq - seq;
+          if ((held[flow][i].dir == dir) && !lead[31] && (lead != 0) && (lead < 32'(s.plen))) begin
+            s.plen = int'(lead);
+            s.flags[EL_TCPF_FIN] = 1'b0;
+            break;
+          end
+        end
       end
       held[flow].insert(at, s);
     end
@@ -653,9 +677,10 @@ module tb_el_rsm;
       return;
     end
     e = exp_out.pop_front();
-    if (e.kind == EXP_VOID) begin
+    if ((e.kind == EXP_VOID) || (e.kind == EXP_KEPT)) begin
       if ((pkt !== e.pkt) || (flow != e.flow))
-        fail($sformatf("release end record %h, expected %h", pkt, e.pkt));
+        fail($sformatf("%s record %h, expected %h", (e.kind == EXP_VOID) ? "release end" : "kept conflict",
+                       pkt, e.pkt));
     end else if ((e.kind == EXP_NAK) || (e.kind == EXP_ANSWER)) begin
       int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
       if ((pkt !== e.pkt) || (flow != e.flow)) begin
@@ -964,11 +989,13 @@ module tb_el_rsm;
       int poff = chance(3) ? $urandom_range(1000, 900) : frame_poff();
       if (chance(8) && (dir_count(flow, dir) != 0)) begin
         Seg s = held[flow][$urandom_range(held[flow].size()-1)];
-        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct);
+        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct, -1, chance(keep_pct));
       end else if (chance(15)) begin
         // straddles a unit boundary, so it may overlap held bytes
         bit [31:0] seq = unit_seq(flow, dir, k) + 32'($urandom_range(unit_len[flow] - 1));
-        gen_hold(flow, dir, seq, plen, frame_poff(), corrupt_pct);
+        bit keep = chance(keep_pct);
+        gen_hold(flow, dir, seq, plen, frame_poff(), corrupt_pct,
+                 keep ? $urandom_range(plen - 1) : -1, keep);
       end else begin
         gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff, corrupt_pct);
       end
@@ -1094,6 +1121,21 @@ module tb_el_rsm;
         gen_release(EL_RSOP_FREE, 11, 0, next_seq[11][0]);
         gen_release(EL_RSOP_RELEASE, 11, 0, next_seq[11][0]);
       end
+      MODE_KEEP: begin
+        // conflicting holds under EVASION_FWD: before, inside and over held bytes
+        for (int f = 12; f <= 13; f++) begin
+          int d = f - 12;
+          bit [31:0] n = next_seq[f][d];
+          gen_hold(f, d, n + 200, 100, 54);
+          gen_hold(f, d, n + 150, 100, 60, 0, 60, 1);
+          gen_hold(f, d, n + 280, 100, 70, 0, 5, 1);
+          gen_hold(f, d, n + 210, 30, 54, 0, 3, 1);
+          gen_hold(f, d, n + 120, 40, 54, 0, 35, 1);
+          gen_hold(f, d, n + 100, 60, 66, 0, 55, 0);
+          gen_hold(f, d, n + 90, 400, 80, 0, 150, 1);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 90);
+        end
+      end
       MODE_SPAN: begin
         for (int f = 9; f <= 10; f++) begin
           bit [31:0] n = next_seq[f][0];
@@ -1152,6 +1194,7 @@ module tb_el_rsm;
     void'($value$plusargs("blocks=%d", blocks_cfg));
     void'($value$plusargs("flows=%d", flows));
     void'($value$plusargs("unit=%d", unit_max));
+    void'($value$plusargs("keep=%d", keep_pct));
     void'($value$plusargs("valid=%d", valid_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("bmin=%d", b_min));
@@ -1202,9 +1245,10 @@ module tb_el_rsm;
              bytes_released, real'(bytes_held + bytes_released) / real'(2 * busy_cycles));
     $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
              exp_counts[2], cycle);
-    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases",
-             answers[0], answers[1], answers[2], answers[3], voids);
+    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts",
+             answers[0], answers[1], answers[2], answers[3], voids, kept);
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
+    if ((mode == MODE_KEEP) && (kept < 6)) fail($sformatf("%0d kept conflicts, expected 6 or more", kept));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
     if (errors != 0) $fatal(1);

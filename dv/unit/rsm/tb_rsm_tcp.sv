@@ -482,14 +482,18 @@ module tb_rsm_tcp;
     end
     if (rst_n && rf_valid && rf_ready) begin
       entry_t e;
+      automatic bit kept_notice = (rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) &&
+          rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT];
       e.flow = int'(rf_flow);
       e.rec = rf_pkt;
       e.from_rsm = 1;
       e.ready_at = 0;
-      if (!rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID] && !cell_used[int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W])])
+      if (!rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID] && !kept_notice &&
+          !cell_used[int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W])])
         fail("record from el_rsm for a frame without cells");
       if (rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID]) voids++;
-      if (rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) begin
+      if (kept_notice) kept++;
+      if ((rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) && !kept_notice) begin
         automatic int id = int'(rf_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]);
         if (copy_index.exists(id)) copies[copy_flow[id]][copy_dir[id]][copy_index[id]].refused = 1;
       end
@@ -535,6 +539,7 @@ module tb_rsm_tcp;
   byte unsigned scanned[FLOWS][2][int];
   int evasions = 0;
   int voids = 0;
+  int kept = 0;
   int retrans = 0;
 
   always @(posedge clk) begin
@@ -928,8 +933,9 @@ module tb_rsm_tcp;
     traffic();
     wait_quiet();
     check_end();
-    $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, empty releases %0d, cycles %0d",
-             rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, voids, cycle);
+    $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, empty releases %0d, kept conflicts %0d, cycles %0d",
+             rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, voids, kept,
+             cycle);
     if ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0))
       fail("no holds, releases or conflicts exercised");
     if (errors == 0) $display("PASS: tb_rsm_tcp");
