@@ -93,7 +93,6 @@ type
     kind   : RequestKind;
     flow   : Flow;
     miss   : MissIndex;
-    create : boolean;
     entry  : VictimIndex;
     slot   : Bucket;
     data   : Count;
@@ -177,11 +176,9 @@ var
 
   -- traffic and budgets
   arrived        : array [Flow] of Sequence;
-  create         : array [Flow] of array [0..PACKETS-1] of boolean;
   park_budget    : array [Flow] of 0..1;
   close_budget   : array [Flow] of 0..1;
   sweep_budget   : 0..1;
-  plain_budget   : 0..1;
   read_budget    : 0..1;
   release_wanted : array [Flow] of boolean;
 
@@ -353,7 +350,7 @@ begin
   victim[v].state := VICTIM_FREE;
 end;
 
-procedure send_lookup(f : Flow; m : MissIndex; s : Sequence);
+procedure send_lookup(f : Flow; m : MissIndex);
 var
   r : Request;
 begin
@@ -361,7 +358,6 @@ begin
   r.kind := REQ_LOOKUP;
   r.flow := f;
   r.miss := m;
-  r.create := create[f][s];
   send_request(r);
 end;
 
@@ -495,7 +491,6 @@ begin
   end;
   for f : Flow do
     arrived[f] := 0;
-    undefine create[f];
     park_budget[f] := 1 - f;
     close_budget[f] := 1;
     release_wanted[f] := false;
@@ -504,7 +499,6 @@ begin
     alive[f] := false;
   end;
   sweep_budget := 1;
-  plain_budget := 1;
   read_budget := 1;
 end;
 
@@ -529,17 +523,16 @@ end;
 -- Cache: packet lookup
 -- ============================================================================
 
--- a record with create set is a SYN or UDP packet and may insert its flow
-ruleset f : Flow; c : boolean do
+-- every record is a SYN or UDP packet and may insert its flow
+ruleset f : Flow do
   rule "packet lookup"
-    arrived[f] < packets_of(f) & (c | (f = 1 & plain_budget > 0))
+    arrived[f] < packets_of(f)
   ==>
   var
     s    : Sequence;
     done : boolean;
   begin
     s := arrived[f];
-    create[f][s] := c;
     done := false;
 
     -- hit
@@ -589,7 +582,7 @@ ruleset f : Flow; c : boolean do
           miss[m].state := MISS_LOOKUP;
           miss[m].flow := f;
           list_push(miss[m].waiting, s);
-          send_lookup(f, m, s);
+          send_lookup(f, m);
           done := true;
         end;
       end;
@@ -598,11 +591,6 @@ ruleset f : Flow; c : boolean do
     -- no miss entry: the lookup stalls
     if done then
       arrived[f] := arrived[f] + 1;
-      if !c then
-        plain_budget := 0;
-      end;
-    else
-      undefine create[f][s];
     end;
   end;
 end;
@@ -658,7 +646,7 @@ begin
 end;
 
 -- Only the record whose lookup was refused is delivered without a flow; the
--- next record repeats the lookup with its own create flag.
+-- next record repeats the lookup.
 ruleset m : MissIndex do
   rule "deliver refused record"
     miss[m].state = MISS_NOFLOW
@@ -680,7 +668,7 @@ ruleset m : MissIndex do
       miss[m].waiting.count := miss[m].waiting.count - 1;
       undefine miss[m].waiting.item[miss[m].waiting.count];
       miss[m].state := MISS_LOOKUP;
-      send_lookup(f, m, miss[m].waiting.item[0]);
+      send_lookup(f, m);
     end;
   end;
 end;
@@ -793,8 +781,6 @@ ruleset choice : 0..3; writer : 0..3 do
   begin
     p := tcp_queue[0];
     take_tcp();
-    -- the create flag is kept only while the record may repeat a lookup
-    undefine create[p.flow][p.seq];
     if p.tracked then
       w := p.way;
       if !live_way(w) | way[w].flow != p.flow then
@@ -931,7 +917,6 @@ end;
 ruleset o : OpIndex do
   rule "dram read signatures"
     operation[o].phase = OP_SIGNATURE & operation[o].access.read_signature
-    & response_count < CHANNEL
   ==>
   var
     f     : Flow;
@@ -953,8 +938,6 @@ ruleset o : OpIndex do
     if hit then
       operation[o].phase := OP_SLOT;
       operation[o].access.read_slot := true;
-    elsif !operation[o].request.create then
-      finish_op(o, RSP_REFUSED, 0, 0);
     else
       for s : Side do
         b := bucket_of(f, s);

@@ -28,6 +28,7 @@ State                                  Owner of the context
 =====================================  =========================================
 Flow not on chip                       DRAM slot
 Miss entry waiting for the table       DRAM slot (the entry holds packets only)
+Miss entry refused                     nobody (the entry holds packets only)
 Miss entry holding fill data           miss entry
 Way valid, replaying, parked, closing  way
 Way deleting                           nobody (the flow ends at the delete)
@@ -68,21 +69,33 @@ the untracked policy.
 2.2 Miss entry
 ~~~~~~~~~~~~~~
 
-A miss entry is free, waiting (its lookup is at the table) or holding (it owns
-fill data and waits for a way). Its wait list holds every later packet of the
-flow in arrival order. A fill installs into a free way or replaces a victim.
-When no way of the set can be replaced, the entry keeps the fill and is
-retried by the pipeline, without blocking other flows.
+A miss entry is free, waiting (its lookup is at the table), holding (it owns
+fill data and waits for a way) or refused (the table answered FULL or
+ABSENT). Its wait list holds every later packet of the flow in arrival
+order, each with its create flag (SYN or UDP). A fill installs into a free
+way or replaces a victim. When no way of the set can be replaced, the entry
+keeps the fill and is retried by the pipeline, without blocking other flows.
+
+A refusal answers only the record whose lookup was sent. That record leaves
+without a flow, and when more records wait behind it the entry returns to
+waiting and sends a new lookup for the next record with that record's own
+create flag. A SYN behind a refused record therefore inserts the flow, and a
+lookup of the flow meanwhile joins the list.
 
 2.3 Victim buffer
 ~~~~~~~~~~~~~~~~~
 
-A dirty victim moves to a victim-buffer entry (writing) and its write-back is
-sent to el_ftbl. The entry stays until the write acknowledge. A lookup that
-finds its flow in a writing entry takes the context back into a miss entry
-that holds it, marked dirty, and the buffer entry becomes drained. A drained
-entry holds no data and only waits for the acknowledge. A lookup of a flow
-whose entry is drained goes to the table and is served after the write-back.
+Every replaced way moves to a victim-buffer entry (writing) with its dirty
+flag. The write-back of a dirty victim is sent to el_ftbl. The write-back
+request of a clean victim is not sent: when it reaches the head of the
+request queue, its acknowledge enters the response queue in place of the
+table's. The entry stays until the acknowledge. A lookup that finds its flow
+in a writing entry takes the context back into a miss entry that holds it,
+and the buffer entry becomes drained. The taken-back context installs clean,
+because the write-back of its entry, queued ahead of every later request of
+the flow, carries the same context. A drained entry holds no data and only
+waits for the acknowledge. A lookup of a flow whose entry is drained goes to
+the table and is served after the write-back.
 
 3. Table operations
 -------------------
@@ -194,16 +207,14 @@ An installed fill takes over the miss entry's wait list and the way becomes
 replaying. Each replay operation sends the head of the list to el_tcp and
 pins the way, and the one that empties the list makes the way valid. A lookup
 hit on a replaying way joins the list. Replay operations are issued ahead of
-new lookups. An unpin from el_tcp, el_disp or el_pbuf also marks the way
-dirty when the context was written.
+new lookups.
 
-In the RTL the context store sets the dirty flag when it grants the write
-itself, which precedes the client's unpin, and a take-back installs clean
-because the write-back of its victim entry is queued ahead of every later
-request of the flow. A clean victim takes a victim entry, which a lookup can
-take back, and its write-back is acknowledged on chip instead of being sent.
-The flag is therefore never clear where the models have it set while the
-context differs from DRAM, and the models were not changed.
+Each way has a dirty flag in the context store. Every context write granted
+to el_tcp, el_disp or el_act sets it. A client writes only while it holds a
+pin and before its unpin, so the flag is set before an eviction of the way
+can be decided. An install writes the flag: set for a NEW fill, whose DRAM
+slot holds no context yet, and clear for a HIT fill or a take-back. The
+eviction reads the flag with the victim's context (section 2.3).
 
 4.4 Park and unpark
 ~~~~~~~~~~~~~~~~~~~
@@ -282,30 +293,51 @@ Item                         Size
 ===========================  ==================================================
 flows with traffic           2, sharing one bucket
 packets                      3 for flow 0, 2 for flow 1
+records                      every record SYN or UDP, so that a refusal is
+                             FULL
+context writes               each packet written by el_tcp, el_disp, el_act
+                             or by none; at most one packet of flow 0 is
+                             not written
 table                        3 buckets of one slot; a third flow fixed in the
                              last bucket fills the pair of flow 1
 cache                        1 set of 2 ways, 2 miss entries, 1 victim entry
 table operations in flight   2, channels of depth 4
-park, close, sweep           one park and one close per flow, one sweep step
+park, close, sweep           one park of flow 0, one close per flow, one
+                             sweep step
 start states                 empty table; flow 0 stored in the shared bucket
                              so that inserting flow 1 needs a kick-out
 ===========================  ==================================================
 
 el_tcp may park, close or reopen a flow at any packet, and el_rsm releases a
 parked flow at any time. The resident sweep may evict any idle way at any
-time, which stands in for replacement pressure.
+time, which stands in for replacement pressure. A write sets the way's dirty
+flag, an install writes it as section 4.3 gives, and an eviction takes the
+victim entry with the flag. A clean write-back request is acknowledged on
+chip when it reaches the head of the request channel and is never accepted
+by the table. The table refuses an insert without a kick-out path (FULL),
+and the refused miss entry delivers its head and repeats the lookup for the
+next record as section 2.2 gives.
 
 6.2 Pipeline model
 ~~~~~~~~~~~~~~~~~~
 
 ``model/flow_pipeline.m`` is the lookup pipeline of section 4 cycle by cycle:
 one set of 2 ways, 2 miss entries with wait lists, 1 victim-buffer entry, the
-context store, and operations for lookup, fill, retry, replay, unpin, write
-acknowledge and resident sweep. Each operation carries the state it read in
+context store, and operations for lookup, fill, refusal, retry, replay,
+delivery of a refused record, unpin, write acknowledge and resident sweep. Each operation carries the state it read in
 L1 and writes in L3 the fields it decided in L2. The operation issued in each
 cycle is chosen freely among those whose source has work, which covers every
-arbiter. Two flows send 3 packets each. The table serves requests in order
-and is modelled only as far as the pipeline sees it.
+arbiter. Flow 0 sends 3 packets and flow 1 sends 2. The table serves requests
+in order and is modelled only as far as the pipeline sees it: it answers HIT,
+NEW for a lookup with the create flag of an absent flow, and ABSENT
+otherwise. A refusal makes the miss entry refused, and a deliver operation
+sends its head to el_tcp without a flow and repeats the lookup for the next
+record. The dirty flag of each way is kept beside the context store. A
+write by el_tcp, el_disp or el_act sets it, an install in L3 writes it, and
+the eviction in L3 reads it with the victim's context. A clean write-back
+request is acknowledged on chip at the head of the request queue. At most one
+record, of flow 1, has no create flag, and at most one packet of either flow
+is not written.
 
 6.3 Properties and results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,28 +348,43 @@ Both models check the following properties.
   a writing victim entry, fills in flight); no miss entry for a flow that a
   way holds; in the message model every on-chip owner's slot holds the flow
   in DRAM and a flow has one slot except during a move.
-* Data: each packet increments a counter in the context, and el_tcp checks it
-  against the number of updates made so far, so a lost or stale update is
-  found at the next packet; a drained model holds the current count.
+* Data: each written packet increments a counter in the context, and el_tcp
+  checks it against the number of updates made so far, so a lost or stale
+  update is found at the next packet. The DRAM copy holds the current count
+  whenever the flow is off chip, that is, when no way, miss entry, victim
+  entry or write-back in flight holds it (the pipeline model also counts its
+  requests, responses and fills). A dirty flag left clear after a write
+  breaks this property at once.
 * Order: el_tcp receives each flow's packets in arrival order, and the flow
   handle of every packet holds the flow.
 * Deadlock: every reachable state can reach the drained state (a rumur
   liveness property) and no state is stuck.
 
-The results are given in the following table (rumur 2025.02.02, gcc -O2
--mcx16, 8 threads).
+The results of ``make model`` are given in the following table (rumur
+2025.02.02, gcc -O2 -mcx16, 8 threads on a shared machine, so the run times
+vary with its load). Both models found no error.
 
 =================  ==========  ============  =========
 Model              States      Rules fired   Run time
 =================  ==========  ============  =========
-``flow_message``   3,638,795   13,587,205    99 s
-``flow_pipeline``  3,869,652   14,639,216    158 s
+``flow_message``   3,640,018   15,225,462    123 s
+``flow_pipeline``  4,843,394   21,648,297    182 s
 =================  ==========  ============  =========
 
-``make model`` runs both and fails on any error, in about six minutes with
-the compilation of the generated verifiers. ``make model-rules`` builds
+``make model`` runs both and fails on any error. ``make model-rules`` builds
 one variant per rule of section 7 with that rule removed and fails unless
-each variant finds a counterexample. Neither target is part of CI.
+each variant finds a counterexample. It was not run again after the dirty
+flag and the repeated lookup were added. Neither target is part of CI.
+
+As a check that the models can fail on the dirty flag, a copy of each model
+in which a write by el_act leaves the flag clear was run by hand. Both
+copies fail. The message model breaks the invariant that the DRAM copy is
+current after 10 steps: flow 0 is installed from a HIT, el_act writes the
+context of its packet, the clean way is evicted, and the on-chip acknowledge
+frees the victim entry while DRAM holds the old count (14,660 states). The
+pipeline model ends drained with the DRAM copy one update behind: a way
+written by el_act is evicted by the resident sweep and its write-back is
+acknowledged on chip (342,039 states).
 
 6.4 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,6 +396,21 @@ collisions are not modelled. The pipeline model has one set, so forwarding is
 checked only between operations of one set, and park, close, probes and the
 table's hazards are left to the message model. Neither model has more than
 three packets per flow, AXI error responses or reset.
+
+Both models were cut to finish in under five minutes. In the message model
+every record has the create flag, so that its refusals are FULL, flow 1 is
+never parked, and at most one packet of flow 0 is not written. A refused
+record followed by a SYN is therefore checked in the pipeline model only,
+and the table's ABSENT answer under its locks is not checked. A run of the
+message model in which one record of flow 1 may lack the create flag found
+no error in 7,433,390 states but took 552 s, over the limit. The message
+model has one victim entry, so two write-backs of one flow are never
+outstanding at once. The case in which a clean victim's on-chip acknowledge
+passes the table's acknowledge of an earlier write-back of the same flow
+(a take-back evicted again clean with four victim entries) rests on the
+argument of section 2.3: a lookup of the flow still meets the drained entry
+and is served after that write-back. The pipeline model refuses only with
+ABSENT, which is the same event for the pipeline as FULL.
 
 7. Decisions and counterexamples
 --------------------------------
@@ -390,9 +452,13 @@ a test of the el_fcache testbench (``fcache_*``).
     list is empty                               in the wait list
 11  Lookups enter L1 only with a free miss      Two lookups in flight find one free miss    ``fcache_miss_entries_exhausted``
     entry credit                                entry (run with one miss entry)
-12  An unpin carries the dirty mark             Found while the model was written: an       ``fcache_evict_after_update``
-                                                update by el_tcp left the way clean, and
-                                                its eviction dropped the update
+12  A granted write of any client sets the     Found while the model was written: an       ``fcache_evict_after_update``,
+    dirty flag                                  update by el_tcp left the way clean, and    ``fcache_clean_evict``
+                                                its eviction dropped the update. With a
+                                                write of el_act not setting the flag, the
+                                                way is evicted clean, its write-back is
+                                                acknowledged on chip and DRAM keeps the
+                                                old context
 ==  ==========================================  ==========================================  ====================================
 
 Two choices turned out not to be needed for correctness. Taking a context
