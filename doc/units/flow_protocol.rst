@@ -406,8 +406,8 @@ message model in which one record of flow 1 may lack the create flag found
 no error in 7,433,390 states but took 552 s, over the limit. The message
 model has one victim entry, so two write-backs of one flow are never
 outstanding at once. The case in which a clean victim's on-chip acknowledge
-passes the table's acknowledge of an earlier write-back of the same flow
-(a take-back evicted again clean with four victim entries) rests on the
+passes the table's acknowledge of an earlier write-back of the same flow (a
+take-back evicted again clean into a second victim entry) rests on the
 argument of section 2.3: a lookup of the flow still meets the drained entry
 and is served after that write-back. The pipeline model refuses only with
 ABSENT, which is the same event for the pipeline as FULL.
