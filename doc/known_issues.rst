@@ -118,12 +118,17 @@ failing.
 
    * - Item
      - Reason
-   * - Rule-drop mark moves forward
-     - el_act writes the first sequence number of every rule-dropped frame
-       into its direction's DROPSEQ, so a later rule drop in the same
-       direction moves the mark past the earlier dropped bytes, and a
-       retransmission of those bytes is forwarded unscanned. The reference
-       model keeps the earliest mark.
+   * - Rule-drop record per direction
+     - el_act writes the whole action byte, so a rule drop in one direction
+       clears the rule-drop bit of the other direction, and a drop verdict
+       clears an earlier block; a retransmission of the first direction's
+       dropped bytes is then forwarded unscanned. Each rule drop also
+       rewrites its direction's DROPSEQ, so a later drop moves the mark past
+       earlier dropped bytes, where the reference model keeps the earliest
+       mark. Every byte of the 64-byte context is in use, so the bits cannot
+       get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
+       failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
+       from a delivered context that can be older than its own view.
    * - el_pbuf read latency
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the

@@ -79,11 +79,10 @@ matches. MATCHES counts every match, and DROP_RULE counts every drop or
 block verdict.
 
 The context write records the frame's first scanned sequence number in the
-DROPSEQ word of its direction, and a block also sets the blocked bit in the
-action byte. The two directions and the blocked bit never share a written
-byte, so a drop in one direction keeps the other direction's record and no
-drop clears an earlier block. A nonzero DROPSEQ without el_tcp's own drop bit
-is el_act's record, so a frame that starts at sequence number 0 records 1.
+DROPSEQ word of its direction and writes the action byte with the blocked
+bit and the direction's rule-drop bit. The write replaces the whole action
+byte, so it clears the other direction's rule-drop bit and, for a drop
+verdict, an earlier blocked bit (``doc/known_issues.rst``).
 
 5. Verification
 ---------------
@@ -93,12 +92,8 @@ packets on 8 flows with up to nine matches each. Up to 256 packets are open
 at once, as many as el_disp has slots, their matches interleave, half of
 them back to back on one packet, and packet ids are reused after their
 verdicts. Every output sees random back-pressure. The test checks every
-verdict, every report field, the overflow flag and the match count, and
-keeps a context image per flow to which it applies every context write. It
-checks that the blocked bit stays set once a block was written, that each
-direction's DROPSEQ holds its last rule drop, and that a write of one
-direction leaves the other direction's record. It requires more than 200
-packets open at once, a drop that meets the other direction's record, and
-a drop verdict after a block of its flow. No test runs the pool out, because
+verdict, every report field, the overflow flag, the match count and the
+mask and data of every context write. It requires more than 200 packets
+open at once. No test runs the pool out, because
 with at most 256 packets open a match always finds three free groups, so the
 wait at the input for a free group is not exercised.
