@@ -156,6 +156,26 @@ the flow-queue and packet-state tables (2,048 entries of 13 and 17 bits in
 128-entry tiles), and four ``fakeram7_2048x39`` for the link table, the free
 list, the frame information and the next-packet table.
 
+4.4 el_disp
+~~~~~~~~~~~
+
+A run of el_disp before its flow binding table was added gave 76,195 cells,
+4 macros and 36.8 ps of setup slack from ``dfa_end`` to ``dfa_end_ready``.
+Its 12,696 flops are mostly the residency mirror (16 engines of 16 stream
+keys with their generation bits, 3.8 Kbit), the 16 job output registers
+(1,840 bits), the free-slot queue (256 entries of 8 bits), the per-slot job
+counters and flags (1,536 bits) and the pending-range queue (900 bits). Most
+of the gates serve three selects: the per-slot counters, each with two
+8-bit tag decoders and an add, the 256-way pick of finished slots with its
+encoder, and the choice of one engine's 16 mirror keys for every engine
+record. They are needed because a job end and a new range can update any of
+the 256 packets in flight in one cycle and because every record of 16
+engines is matched against the residency of its own engine. Moving the slot
+counters and the free-slot queue into register files, and the mirror keys
+into one register file per engine read a cycle ahead, would remove most of
+these selects, and has not been done. The binding table adds three
+``fakeregfile_128x64`` macros.
+
 5. What was not run
 -------------------
 
