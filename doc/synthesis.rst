@@ -96,8 +96,7 @@ the slow corner. Cells are standard cells of the mapped netlist.
 ===========  ========  ======  ==========  ==========================================
 Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ===========  ========  ======  ==========  ==========================================
-``el_act``   13,463    14      230.7       Report pool read data to
-                                           ``act_last_group[4]``
+``el_act``   13,677    14      226.5       ``act_last_group[5]`` to itself
 ``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
                                            ``u_counters.rd_data[23]``
 ``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
@@ -122,8 +121,8 @@ with 15,815 cells and 65 macros. It kept four reports for every packet id,
 the write address of all of them. The reports now sit in a pool of 260
 groups (12 ``fakeregfile_128x64``) behind a head table of 2,048 group
 pointers (one ``fakeram7_2048x39``), which gave the figure in the table. The
-worst path runs from the pool read data through the owner check and the
-group choice. Hold at both corners is -25.0 ps from input ``ald_data`` to the
+worst path runs from the group of the last write through the forwarding
+compare, the owner check and the group choice back to that register. Hold at both corners is -25.0 ps from input ``ald_data`` to the
 data pins of the action-table macro, which has no flop in front of it. Hold
 is repaired after clock tree synthesis, which was not run for this unit.
 
