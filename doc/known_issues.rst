@@ -32,10 +32,11 @@ failing.
        held until its DRAM write-back is acknowledged, are all busy for most
        of the setup. The unit figures are in ``doc/units/dfa.rst``.
    * - ``test-top-target2-wide``
-     - Target 2 with the 256-rule set in four DFAs through the whole block:
-       no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
-       does not move), because the window falls inside the flow setup, as
-       in ``test-top-target2``.
+     - Target 2 missed with the 256-rule set in four DFAs through the whole
+       block: 0.650 bytes per cycle per engine in the 20,000-cycle window
+       that starts after a third of the target trace has been accepted
+       (214,696 cycles, flow setup included). Only 181 frames enter in the
+       window, so ingress is held back while the engines scan.
    * - ``test-top-target3``
      - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
        200,000-cycle window, with s_axis tready low for 81,352 cycles, and
@@ -98,7 +99,7 @@ failing.
      - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.0 in the measuring window (flow setup, no payload)
+     - 0.650
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)

@@ -61,8 +61,8 @@ test-top-replace: $(TB_BUILD)/top/sim $(TB_GEN_SETS) $(TB_BUILD)/rules_gen_c/act
 
 # Target 2 on the 256-rule set in four DFAs through the whole block
 test-top-target2-wide: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
-	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_wide4 +dfas=4 +frames=$(TB_BUILD)/target.hex \
-	  +window=20000 +limit=2000000
+	$(TB_TOP) +test=target2wide +rules=$(TB_BUILD)/rules_wide4 +dfas=4 \
+	  +frames=$(TB_BUILD)/target.hex +window=20000 +limit=2000000
 
 TESTS += top-swap top-replace top-target2-wide
 

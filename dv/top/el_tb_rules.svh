@@ -323,4 +323,51 @@
     check_generation_flows("at the end");
   endtask
 
+  // ==========================================================================
+  // Target 2 through the whole block
+  // ==========================================================================
+
+  // Every flow's SYN comes first in the target trace, so the window starts
+  // once a third of the trace has been accepted and the engines have data
+  // frames to scan; the rest of the trace keeps them loaded through the window.
+  task automatic run_target_two_wide(string frames_name, int window, int dfas);
+    static el_frame_file trace = new();
+    longint scanned_before;
+    longint scanned_after;
+    longint sent_before;
+    longint start;
+    int     warm;
+    real    per_engine;
+    if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
+    warm = trace.frames.size() / 3;
+    mac.gap_percent = 0;
+    host.ready_percent = 100;
+    foreach (trace.frames[index]) mac.push(trace.frames[index]);
+    fork
+      forever begin
+        @(posedge clk);
+        while (host.frames.size() > 0) void'(host.frames.pop_front());
+      end
+    join_none
+    start       = 0;
+    sent_before = 0;
+    while (mac.frames_sent < longint'(warm)) begin
+      @(posedge clk);
+      start++;
+      if (mac.frames_sent > sent_before) watchdog.kick();
+      sent_before = mac.frames_sent;
+    end
+    read_counter(el_ref_model::SCAN_BYTES, scanned_before);
+    sent_before = mac.frames_sent;
+    repeat (window) @(posedge clk);
+    watchdog.kick();
+    read_counter(el_ref_model::SCAN_BYTES, scanned_after);
+    per_engine = real'(scanned_after - scanned_before) / (16.0 * real'(window));
+    el_report::note($sformatf("target 2: warm-up of %0d frames took %0d cycles; %0d frames accepted and %0d bytes scanned by %0d DFAs in %0d cycles, %f bytes per cycle per engine",
+                              warm, start, mac.frames_sent - sent_before,
+                              scanned_after - scanned_before, dfas, window, per_engine));
+    el_report::check(!mac.idle(), "target 2 ran out of offered traffic");
+    el_report::check(per_engine >= 0.75, "target 2 missed: below 0.75 bytes per cycle per engine");
+  endtask
+
   /* verilator lint_on UNUSEDSIGNAL */
