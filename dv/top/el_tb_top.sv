@@ -1050,7 +1050,6 @@ module el_tb_top #(
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
       "target2wide": run_target_two_wide(frames_name, window, dfas);
-      "target2wide": run_target_two_wide(frames_name, window, dfas);
       default:   el_report::error({"unknown test ", test});
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");
