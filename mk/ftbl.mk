@@ -3,13 +3,13 @@
 # ============================================================================
 
 FTBL_BUILD     := $(BUILD)/ftbl
-FTBL_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
+FTBL_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 3 -Irtl/include \
                   --timescale 1ns/1ps --x-assign unique --x-initial unique
 FTBL_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 FTBL_RTL       := $(shell cat rtl/lib.f) $(shell cat rtl/ftbl.f)
 FTBL_DV        := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
                   dv/checkers/el_axi_chk.sv dv/checkers/el_ftbl_chk.sv dv/unit/ftbl/tb_el_ftbl.sv
-FTBL_TESTS     := random delete_then_lookup writeback_delete_order sweep kick_cached_victim kick_all_cached kick_free_victims reset
+FTBL_TESTS     := random delete_then_lookup writeback_delete_order sweep kick_cached_victim kick_all_cached kick_free_victims reset axi_errors kick_fill sweep_alias
 
 .PHONY: $(addprefix test-ftbl-,$(subst _,-,$(FTBL_TESTS)))
 
@@ -25,3 +25,11 @@ endef
 $(foreach test,$(FTBL_TESTS),$(eval $(call FTBL_TEST,$(test))))
 
 TESTS += $(addprefix ftbl-,$(subst _,-,$(FTBL_TESTS)))
+
+# Whole-design lint at the smallest, default and largest flow table
+FTBL_LINT_FLOWS := 16 20 24
+
+.PHONY: lint-flows
+
+lint-flows:
+	$(foreach flows,$(FTBL_LINT_FLOWS),$(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F) -GFLOWS_LOG2=$(flows) && ) true

@@ -11,7 +11,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F)
 
 .PHONY: lint lint-verilator lint-slang elab test regs
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-flows
 
 lint-verilator:
 	$(VERILATOR_LINT)

@@ -17,15 +17,19 @@ in arrival order once its buckets are unlocked and a slot is free. The bucket
 locks are held in a table of flops next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
 
-The unit is split into five modules, listed in the following table.
+The unit is split into nine modules, listed in the following table.
 
 =====================  ========================================================
 Module                 Content
 =====================  ========================================================
-``el_ftbl``            request queue, operation slots, read and write address
-                       issue, read data, probe, sweep, clear
+``el_ftbl``            request queue, read data, key compare, connections
+``el_ftbl_ops``        operation slots, their phases, write counts and error
+                       flags
+``el_ftbl_match``      signature block compare (hit, free entry, expired entry)
+``el_ftbl_issue``      read and write address issue, table clear
+``el_ftbl_sweep``      aging epochs, sweep scheduler and pace, probe port
 ``el_ftbl_respond``    answers, aged-flow loads, events and counters
-``el_ftbl_lock``       lock table of the operations and of the kick-out path
+``el_ftbl_lock``       lock table of the operations and of the kick-out tree
 ``el_ftbl_kick``       kick-out path search and moves
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need
 =====================  ========================================================
@@ -33,7 +37,8 @@ Module                 Content
 Storage above 2 Kbit is in ``el_ram_1r1w`` wrappers: the keys of the
 operations (twice, one copy for the key compare and one for the insert data),
 the write-back contexts, the signature blocks read by the operations, the
-contexts read for responses and the blocks of the kick-out path. Per-slot
+contexts read for responses and the blocks of the kick-out tree (two
+copies, one for the search and one for the move writes). Per-slot
 control fields are separate flop arrays of at most 1.5 Kbit each.
 
 2. Ports
@@ -108,26 +113,69 @@ accepted. An operation releases its locks in the cycle its response enters
 the response queue, which is after its last write response. The sweep
 allocates an operation slot of its own and locks one bucket.
 
+3.4 Error responses
+~~~~~~~~~~~~~~~~~~~
+
+A read or write response other than OKAY marks the operation whose tag it
+carries. The error is reported by ``el_axi_arb``, so ERR_STATUS,
+ERR_ADDR_CLIENT, AXI_ERRORS and the AXI_ERROR event are raised by el_top and
+not here. The operation then ends as listed in the following table, always
+with its response and the release of its locks, and never with a TABLE_FULL
+event or a count of its own.
+
+==========================  ==================================================
+Failed access               Outcome
+==========================  ==================================================
+lookup signature read       FULL, the frame is refused and nothing is written
+lookup slot read            FULL
+kick-out search read        the search ends, FULL, nothing was moved
+kick-out move               the move's target entry is cleared again and the
+                            insert is answered FULL (section 4)
+insert slot or block write  the new entry is cleared by a second block write,
+                            then FULL
+write-back block read       the context is written, the block is not, so the
+                            age, generation and held bit keep their old values
+write-back write            the update is lost, the acknowledge is sent
+delete block read or write  the flow stays in the table, the acknowledge is
+                            sent, FLOW_DELETE is not counted
+sweep block or key read     the entry is left for the next pass
+sweep block write           FLOW_AGED is not counted, the next pass retries
+==========================  ==================================================
+
+A refused frame follows POLICY.TABLE_FULL_DROP, because the response port has
+no separate error status. The frame is dropped and counted by
+DROP_TABLE_FULL when the policy drops, and forwarded uninspected otherwise.
+A refused flow is looked up again with its next frame. If the clearing
+write after a failed insert or move fails as well, a stale entry remains
+until the sweep ages it.
+
 4. Kick-out engine
 ------------------
 
-The engine takes the lowest operation that waits for it. It starts from one
-of the insert's buckets, picked at random, and walks at most eight moves.
-At each step it reads the current bucket's block and tries its entries from
-a random one: a victim is usable when it is valid, its held bit is clear, its
-other bucket (``b ^ d(fp)``) is neither on the path nor locked. The engine
-then locks that bucket and probes el_fcache. A victim on chip is skipped and
-its lock is dropped. When the first bucket has no usable victim, the search
-restarts once from the other bucket. The walk ends at a block with a free
-entry, or fails after eight moves or when a bucket has no usable victim, in
-which case the insert is answered FULL.
+The engine takes the lowest operation that waits for it and searches a
+breadth-first tree of at most 16 buckets, rooted at the insert's two buckets
+and at most eight moves deep. It reads the two root blocks, then expands the
+tree's buckets in the order they were added. For each entry of the expanded
+bucket, in entry order, the victim is usable when it is valid, its held bit
+is clear, its other bucket (``b ^ d(fp)``) is not yet in the tree and is not
+locked, and the tree has room. The engine then locks the other bucket and
+probes el_fcache. A victim on chip is skipped and its lock dropped. Otherwise
+the other bucket becomes a node and its block is read. The search ends at
+the first node with a free entry, which gives the shortest path, or fails
+when every node has been expanded, in which case the insert is answered FULL
+with a TABLE_FULL event. The engine never waits for a lock.
 
-The moves run backwards from the free entry. Each move reads the victim's
-slot, writes it to its new slot and writes the new bucket's block with the
-victim's entry, and waits for both write responses before the next move. The
-entry left behind is overwritten by the next move, and the new flow takes the
-first victim's entry in the insert's bucket. The path locks are released when
-the engine finishes. Each move counts FLOW_KICKOUT.
+The moves run backwards from the free entry along the parent links. Each
+move reads the victim's slot, writes it to its new slot and writes the new
+bucket's block with the victim's entry, and waits for both write responses
+before the next move, so every flow is findable at every step. The entry
+left behind is overwritten by the next move, and the new flow takes the
+first victim's entry in the root bucket. Every bucket of the path is written
+once, from the copy read during the search. A failed move rewrites its target
+block from that copy with the target entry cleared, which removes both a
+half-written copy of its own victim and the old copy of the flow moved just
+before it. The tree locks are released when the engine finishes. Each
+completed move counts FLOW_KICKOUT.
 
 5. Aging sweep
 --------------
@@ -136,18 +184,33 @@ Ages are 8-bit epochs. The epoch length is chosen from IDLE_TIMEOUT so that
 the timeout spans 64 to 127 epochs: with ``m`` the index of its highest set
 bit, the shift is ``m - 6`` for ``m >= 7`` and 0 otherwise, the epoch of a
 time ``t`` is ``(t >> shift) mod 256``, and an entry is expired when
-``(epoch(now) - age) mod 256`` exceeds ``IDLE_TIMEOUT >> shift``. An entry
-that is not written back for 256 epochs or more aliases to a young age, so
-the sweep must visit every bucket at least once per ``256 - 128`` epochs.
+``(epoch(now) - age) mod 256`` exceeds ``IDLE_TIMEOUT >> shift``. The gap is
+exact only while it is below 256, so every bucket must be visited before an
+expired entry's gap wraps.
 
-Every SWEEP_RATE cycles the sweep takes the next bucket when it is unlocked
-and reads its block under its lock. For the first expired entry it probes
-el_fcache. An entry on chip is skipped and the block is read again for the
-next expired entry. An off-chip entry with the held bit clear is deleted by a
-block write (FLOW_AGED, and ``gen_dec`` with its generation slot); one with
-the held bit set has its key half read and is sent to el_fcache on the age
-port as an AGE_LOAD pseudo-packet, with its bucket and the other bucket of
-its fingerprint. One entry is removed or loaded per visit.
+Every SWEEP_RATE cycles the sweep takes its current bucket when it is
+unlocked and reads its block under its lock. For the first expired entry at
+or after its resume entry it probes el_fcache. An entry on chip is skipped
+and the block is read again for the next expired entry. An off-chip entry
+with the held bit clear is deleted by a block write (FLOW_AGED, and
+``gen_dec`` with its generation slot); one with the held bit set has its key
+half read and is sent to el_fcache on the age port as an AGE_LOAD
+pseudo-packet, with its bucket and the other bucket of its fingerprint.
+After a removal or a load the next step returns to the same bucket from the
+following entry, so a visit leaves no expired off-chip entry behind.
+
+A pass over all buckets is paced to finish within 32 epochs whatever
+SWEEP_RATE is. The sweep counts the epochs since the pass started, and while
+that count exceeds the fraction of the pass already covered (the bucket
+index shifted right by ``FLOWS_LOG2 - 6``) it steps without waiting for
+SWEEP_RATE. Two visits of a bucket are then at most 64 epochs apart, and an
+expired entry is found with a gap of at most 127 + 64 = 191 epochs, before
+it wraps. The pace holds as long as the sweep can step that fast: at one
+step per 100 cycles, a 1M-flow table needs an epoch of at least 1.6 million
+cycles, that is an IDLE_TIMEOUT above about 100 million cycles. A
+SWEEP_RATE of 0 stops the sweep, and an entry that was idle for more than
+256 epochs while it was stopped can look young and is then aged up to one
+timeout late.
 
 6. Table clear
 --------------
@@ -206,7 +269,36 @@ Test                        Coverage
                             its transactions, a request waiting from the first
                             cycle after reset and refused until the clear ends,
                             then random traffic and a DRAM check
+``axi-errors``              SLVERR on the signature and slot reads of lookups
+                            and inserts, on the slot and block writes of an
+                            insert, on the context write and block read of a
+                            write-back, on the block read and write of a
+                            delete, on a kick-out search read and on the block
+                            and slot writes of a kick-out move: answers, DRAM
+                            contents, counters and events checked, then the
+                            flows are served again
+``kick-fill``               new flows into an empty table of FLOWS_LOG2 16 until
+                            the first refusal: no TABLE_FULL up to F flows,
+                            every stored flow once in one of its buckets with
+                            its key, fill at the first refusal printed
+``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
+                            a bucket unvisited for far longer than 256 epochs:
+                            the idle flow is aged 101 to 165 epochs after its
+                            write-back and its bucket is never unvisited for
+                            more than 65 epochs
 ==========================  ======================================================
 
-Not run: AXI error responses, formal proofs, and a run at the full default
-size (the tests use FLOWS_LOG2 16).
+The kick-out engine was measured with ``make test-ftbl-kick-fill`` at
+FLOWS_LOG2 16 (F = 65,536 flows in 131,072 slots) with the probe reporting
+every flow off chip. The results are given in the following table.
+
+=====================================  ============  ==========================
+Figure                                 Required      Measured
+=====================================  ============  ==========================
+TABLE_FULL refusals up to F flows      none          none
+Slots used at the first refusal        not stated    100,912 of 131,072 (77.0%)
+=====================================  ============  ==========================
+
+``make lint-flows`` lints the whole design with Verilator at FLOWS_LOG2 16, 20
+and 24. Not run: formal proofs, random traffic with error responses, and
+simulation at the default size or above (the tests use FLOWS_LOG2 16).

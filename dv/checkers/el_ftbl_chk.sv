@@ -44,9 +44,9 @@ module el_ftbl_chk (
   // kick-out path locks against each other and against operations
   always_comb begin
     kick_conflict = 1'b0;
-    for (int path = 0; path < EL_FT_KICK_MOVES; path++) begin
+    for (int path = 0; path < EL_FT_KICK_NODES; path++) begin
       if (el_ftbl.u_lock.kick_valid_q[path]) begin
-        for (int other = path + 1; other < EL_FT_KICK_MOVES; other++) begin
+        for (int other = path + 1; other < EL_FT_KICK_NODES; other++) begin
           if (el_ftbl.u_lock.kick_valid_q[other]
               && el_ftbl.u_lock.kick_bucket_q[path] == el_ftbl.u_lock.kick_bucket_q[other]) begin
             kick_conflict = 1'b1;
@@ -74,7 +74,7 @@ module el_ftbl_chk (
   // A lock is held exactly while its operation is active
   for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_op
     assert property (@(posedge clk) disable iff (!rst_n)
-        el_ftbl.u_lock.lock_valid_q[op] == (el_ftbl.op_phase[op] != EL_FT_FREE))
+        el_ftbl.u_lock.lock_valid_q[op] == (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE))
     else $error("el_ftbl_chk: lock of operation %0d out of step with its phase", op);
   end
 
@@ -83,12 +83,12 @@ module el_ftbl_chk (
   // ==========================================================================
   // Write response for an operation with a write outstanding
   assert property (@(posedge clk) disable iff (!rst_n)
-      el_ftbl.axi_bvalid && !el_ftbl.clear_active_q |-> el_ftbl.op_writes[el_ftbl.axi_btag] != 2'd0)
+      el_ftbl.axi_bvalid && !el_ftbl.clear_active |-> el_ftbl.u_ops.op_writes[el_ftbl.axi_btag] != 2'd0)
   else $error("el_ftbl_chk: write response without an outstanding write");
 
   // Read data for an operation that waits for it
   assert property (@(posedge clk) disable iff (!rst_n)
-      el_ftbl.r_valid_q |-> (el_ftbl.r_sig_beat || el_ftbl.r_slot_beat || el_ftbl.r_block_beat
+      el_ftbl.r_valid_q |-> (el_ftbl.r_sig_beat || el_ftbl.r_slot_beat || (el_ftbl.r_phase == EL_FT_BLOCK_WAIT)
                               || el_ftbl.r_key_beat || el_ftbl.r_kick_beat))
   else $error("el_ftbl_chk: read data for an operation that does not wait for it");
 
@@ -97,12 +97,12 @@ module el_ftbl_chk (
   // ==========================================================================
   // Nothing accepted before the table is cleared
   assert property (@(posedge clk) disable iff (!rst_n)
-      el_ftbl.fc_req_ready |-> el_ftbl.table_ready_q)
+      el_ftbl.fc_req_ready |-> el_ftbl.table_ready)
   else $error("el_ftbl_chk: request accepted before the table is ready");
 
   // One probe at a time
   assert property (@(posedge clk) disable iff (!rst_n)
-      el_ftbl.fc_probe_rvalid |-> el_ftbl.probe_state_q == 2'd2)
+      el_ftbl.fc_probe_rvalid |-> el_ftbl.u_sweep.probe_state_q == 2'd2)
   else $error("el_ftbl_chk: probe answer without a probe");
 
   el_hs_chk #(

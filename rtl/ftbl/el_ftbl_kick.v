@@ -36,20 +36,22 @@ module el_ftbl_kick #(
     output wire [   EL_FT_WD_W-1:0] aw_desc,
     input  wire                     aw_taken,
     input  wire                     writes_done,
+    input  wire                     writes_error,
 
     // read data routed to the engine
     input  wire                     beat_valid,
+    input  wire                     beat_error,
     input  wire [EL_AXI_DATA_W-1:0] beat_data,
     output wire                     beat_block,
-    output wire [              3:0] beat_block_index,
+    output wire [ EL_FT_NODE_W-1:0] beat_block_index,
     output wire [              1:0] beat_slot_index,
 
     // path locks
     output wire                   lock_set_valid,
-    output wire [            2:0] lock_set_index,
+    output wire [EL_FT_NODE_W-1:0] lock_set_index,
     output wire [EL_BUCKET_W-1:0] lock_set_bucket,
     output wire                   lock_clear_valid,
-    output wire [            2:0] lock_clear_index,
+    output wire [EL_FT_NODE_W-1:0] lock_clear_index,
     output wire                   lock_clear_all,
     output wire [EL_BUCKET_W-1:0] lock_query_bucket,
     input  wire                   lock_query_busy,
@@ -70,68 +72,86 @@ module el_ftbl_kick #(
   // Sizes and states
   // ==========================================================================
   localparam integer BW = EL_BUCKET_W;
-  localparam integer MOVES = EL_FT_KICK_MOVES;
+  localparam integer NODES = EL_FT_KICK_NODES;
+  localparam integer NODE_W = EL_FT_NODE_W;
   localparam [BW-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
   localparam [BW-1:0] BUCKET_ONE = 1;
+  localparam [31:0] MOVES_WORD = EL_FT_KICK_MOVES;
+  localparam [31:0] NODES_WORD = EL_FT_KICK_NODES;
+  localparam [EL_FT_MOVE_W-1:0] MOVES = MOVES_WORD[EL_FT_MOVE_W-1:0];
+  localparam [NODE_W:0] NODE_LIMIT = NODES_WORD[NODE_W:0];
+  localparam [NODE_W:0] NODE_ROOTS = 2;
+  localparam [NODE_W-1:0] ROOT_SECOND = 1;
 
   localparam [3:0] KICK_IDLE = 4'd0;
   localparam [3:0] KICK_READ = 4'd1;
   localparam [3:0] KICK_READ_WAIT = 4'd2;
-  localparam [3:0] KICK_PICK = 4'd3;
-  localparam [3:0] KICK_PROBE = 4'd4;
-  localparam [3:0] KICK_PROBE_WAIT = 4'd5;
-  localparam [3:0] KICK_MOVE_READ = 4'd6;
-  localparam [3:0] KICK_MOVE_WAIT = 4'd7;
-  localparam [3:0] KICK_MOVE_SLOT = 4'd8;
-  localparam [3:0] KICK_MOVE_SIG = 4'd9;
-  localparam [3:0] KICK_MOVE_ACK = 4'd10;
-  localparam [3:0] KICK_DONE = 4'd11;
-  localparam [3:0] KICK_FAIL = 4'd12;
+  localparam [3:0] KICK_LOAD = 4'd3;
+  localparam [3:0] KICK_CAPTURE = 4'd4;
+  localparam [3:0] KICK_PICK = 4'd5;
+  localparam [3:0] KICK_PROBE = 4'd6;
+  localparam [3:0] KICK_PROBE_WAIT = 4'd7;
+  localparam [3:0] KICK_MOVE_READ = 4'd8;
+  localparam [3:0] KICK_MOVE_WAIT = 4'd9;
+  localparam [3:0] KICK_MOVE_SLOT = 4'd10;
+  localparam [3:0] KICK_MOVE_SIG = 4'd11;
+  localparam [3:0] KICK_MOVE_ACK = 4'd12;
+  localparam [3:0] KICK_CLEAN = 4'd13;
+  localparam [3:0] KICK_CLEAN_ACK = 4'd14;
+  localparam [3:0] KICK_FINISH = 4'd15;
 
   // ==========================================================================
-  // State
+  // Search tree
   // ==========================================================================
-  reg [3:0] kick_state_q;
-  reg [EL_FT_OP_W-1:0] kick_op_q;
-  reg [3:0] kick_steps_q;
-  reg [3:0] kick_move_q;
-  reg [1:0] kick_beat_q;
-  reg [1:0] kick_try_q;
-  reg [2:0] kick_tries_q;
-  reg [1:0] kick_free_q;
-  reg [63:0] kick_word_q[0:3];
-  reg [BW-1:0] kick_path_q[0:MOVES];
-  reg [1:0] kick_entry_q[0:MOVES-1];
-  reg [63:0] kick_moved_q[0:MOVES-1];
-  reg [15:0] kick_random_q;
-  reg kick_other_q;
-  reg [BW-1:0] kick_second_q;
+  // Node n holds a bucket of the tree. Its victim sits in the parent bucket
+  // at entry node_entry and moves into node n's bucket. Nodes 0 and 1 are
+  // the insert's own buckets, locked by the insert.
+  reg [             3:0] kick_state_q;
+  reg [  EL_FT_OP_W-1:0] kick_op_q;
+  reg                    kick_found_q;
+  reg [        BW-1:0]   node_bucket_q [0:NODES-1];
+  reg [    NODE_W-1:0]   node_parent_q [0:NODES-1];
+  reg [             1:0] node_entry_q  [0:NODES-1];
+  reg [EL_FT_MOVE_W-1:0] node_depth_q  [0:NODES-1];
+  reg [            63:0] node_word_q   [0:NODES-1];
+  reg [      NODE_W:0]   node_count_q;
+  reg [    NODE_W-1:0]   read_node_q;
+  reg [    NODE_W-1:0]   expand_q;
+  reg [             1:0] try_q;
+  reg [            63:0] kick_word_q   [0:3];
+  reg [    NODE_W-1:0]   move_node_q;
+  reg [             1:0] move_free_q;
+  reg [             1:0] move_beat_q;
+  reg [     EL_SLOT_W-1:0] finish_slot_q;
 
-  wire [BW-1:0] kick_current = kick_path_q[kick_steps_q];
+  wire [NODE_W-1:0] new_node = node_count_q[NODE_W-1:0];
 
   // ==========================================================================
   // Candidate victim
   // ==========================================================================
-  wire [1:0] try_entry = kick_try_q + kick_tries_q[1:0];
-  wire [63:0] try_word = kick_word_q[try_entry];
+  wire [BW-1:0] expand_bucket = node_bucket_q[expand_q];
+  wire [63:0] try_word = kick_word_q[try_q];
   wire [EL_FP_W-1:0] try_fp = try_word[EL_SIGE_FP_LSB+:EL_FP_W];
   wire [BW-1:0] try_step_raw = (try_fp[22:0] ^ try_fp[46:24]) & BUCKET_MASK;
   wire [BW-1:0] try_step = (try_step_raw == {BW{1'b0}}) ? BUCKET_ONE : try_step_raw;
-  wire [BW-1:0] try_bucket = kick_current ^ try_step;
-  reg try_on_path;
-  integer path_index;
+  wire [BW-1:0] try_bucket = expand_bucket ^ try_step;
+  reg try_in_tree;
+  integer tree_index;
 
   always @(*) begin
-    try_on_path = 1'b0;
-    for (path_index = 0; path_index <= MOVES; path_index = path_index + 1) begin
-      if (path_index <= kick_steps_q && kick_path_q[path_index] == try_bucket) begin
-        try_on_path = 1'b1;
+    try_in_tree = 1'b0;
+    for (tree_index = 0; tree_index < NODES; tree_index = tree_index + 1) begin
+      if (tree_index < node_count_q && node_bucket_q[tree_index] == try_bucket) begin
+        try_in_tree = 1'b1;
       end
     end
   end
 
-  wire try_usable = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_on_path
-                    && !lock_query_busy;
+  wire try_room = node_count_q != NODE_LIMIT && node_depth_q[expand_q] != MOVES;
+  wire try_usable = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_in_tree
+                    && !lock_query_busy && try_room;
+  wire try_last = try_q == 2'd3;
+  wire expand_last = {1'b0, expand_q} + 1'b1 == node_count_q;
 
   // free entry of an arriving block
   reg beat_space;
@@ -150,107 +170,134 @@ module el_ftbl_kick #(
   end
 
   // ==========================================================================
+  // Block copies for the expansion
+  // ==========================================================================
+  wire [EL_AXI_DATA_W-1:0] expand_block;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_AXI_DATA_W),
+      .DEPTH(NODES)
+  ) u_block (
+      .clk  (clk),
+      .re   (kick_state_q == KICK_LOAD),
+      .raddr(expand_q),
+      .rdata(expand_block),
+      .we   (kick_state_q == KICK_READ_WAIT && beat_valid),
+      .waddr(read_node_q),
+      .wdata(beat_data)
+  );
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
-  wire [3:0] last_move = kick_steps_q - 4'd1;
-
-  // a first bucket without a usable victim hands the search to the other one
-  wire       restart = kick_steps_q == 4'd0 && !kick_other_q;
+  wire [NODE_W-1:0] move_parent = node_parent_q[move_node_q];
+  wire move_last = node_depth_q[move_node_q] == {{(EL_FT_MOVE_W - 1) {1'b0}}, 1'b1};
+  wire read_root = read_node_q == {NODE_W{1'b0}} || read_node_q == ROOT_SECOND;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick_state_q  <= KICK_IDLE;
-      kick_op_q     <= {EL_FT_OP_W{1'b0}};
-      kick_steps_q  <= 4'd0;
-      kick_move_q   <= 4'd0;
-      kick_beat_q   <= 2'd0;
-      kick_try_q    <= 2'd0;
-      kick_tries_q  <= 3'd0;
-      kick_free_q   <= 2'd0;
-      kick_random_q <= 16'hACE1;
+      kick_state_q <= KICK_IDLE;
+      kick_op_q    <= {EL_FT_OP_W{1'b0}};
+      kick_found_q <= 1'b0;
+      node_count_q <= {(NODE_W + 1) {1'b0}};
+      read_node_q  <= {NODE_W{1'b0}};
+      expand_q     <= {NODE_W{1'b0}};
+      try_q        <= 2'd0;
+      move_node_q  <= {NODE_W{1'b0}};
+      move_free_q  <= 2'd0;
+      move_beat_q  <= 2'd0;
     end else begin
-      kick_random_q <= {
-        kick_random_q[14:0],
-        kick_random_q[15] ^ kick_random_q[13] ^ kick_random_q[12] ^ kick_random_q[10]
-      };
       case (kick_state_q)
         KICK_IDLE: begin
           if (start_valid) begin
-            kick_op_q      <= start_op;
-            kick_steps_q   <= 4'd0;
-            kick_path_q[0] <= kick_random_q[0] ? start_bucket2 : start_bucket1;
-            kick_second_q  <= kick_random_q[0] ? start_bucket1 : start_bucket2;
-            kick_other_q   <= 1'b0;
-            kick_state_q   <= KICK_READ;
+            kick_op_q    <= start_op;
+            kick_found_q <= 1'b0;
+            node_count_q <= NODE_ROOTS;
+            read_node_q  <= {NODE_W{1'b0}};
+            expand_q     <= {NODE_W{1'b0}};
+            kick_state_q <= KICK_READ;
           end
         end
-        KICK_READ:      if (ar_taken) kick_state_q <= KICK_READ_WAIT;
+
+        // block reads: the two roots first, then each new node
+        KICK_READ: if (ar_taken) kick_state_q <= KICK_READ_WAIT;
         KICK_READ_WAIT: begin
           if (beat_valid) begin
-            kick_word_q[0] <= beat_data[0+:64];
-            kick_word_q[1] <= beat_data[64+:64];
-            kick_word_q[2] <= beat_data[128+:64];
-            kick_word_q[3] <= beat_data[192+:64];
-            kick_try_q     <= kick_random_q[2:1];
-            kick_tries_q   <= 3'd0;
-            if (kick_steps_q != 4'd0 && beat_space) begin
-              kick_free_q  <= beat_space_entry;
-              kick_move_q  <= last_move;
+            if (beat_error) begin
+              kick_state_q <= KICK_FINISH;
+            end else if (read_root) begin
+              read_node_q  <= ROOT_SECOND;
+              kick_state_q <= (read_node_q == ROOT_SECOND) ? KICK_LOAD : KICK_READ;
+            end else if (beat_space) begin
+              move_node_q  <= read_node_q;
+              move_free_q  <= beat_space_entry;
               kick_state_q <= KICK_MOVE_READ;
-            end else if (kick_steps_q == MOVES[3:0]) begin
-              kick_state_q <= KICK_FAIL;
             end else begin
-              kick_state_q <= KICK_PICK;
+              if (try_last) begin
+                try_q        <= 2'd0;
+                kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
+                expand_q     <= expand_q + 1'b1;
+              end else begin
+                try_q        <= try_q + 2'd1;
+                kick_state_q <= KICK_PICK;
+              end
             end
           end
+        end
+
+        // breadth-first expansion of one node
+        KICK_LOAD: kick_state_q <= KICK_CAPTURE;
+        KICK_CAPTURE: begin
+          kick_word_q[0] <= expand_block[0+:64];
+          kick_word_q[1] <= expand_block[64+:64];
+          kick_word_q[2] <= expand_block[128+:64];
+          kick_word_q[3] <= expand_block[192+:64];
+          try_q          <= 2'd0;
+          kick_state_q   <= KICK_PICK;
         end
         KICK_PICK: begin
           if (try_usable) begin
             kick_state_q <= KICK_PROBE;
-          end else if (kick_tries_q == 3'd3) begin
-            kick_state_q <= restart ? KICK_READ : KICK_FAIL;
-            if (restart) begin
-              kick_path_q[0] <= kick_second_q;
-              kick_other_q   <= 1'b1;
-            end
+          end else if (try_last) begin
+            try_q        <= 2'd0;
+            expand_q     <= expand_q + 1'b1;
+            kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
           end else begin
-            kick_tries_q <= kick_tries_q + 3'd1;
+            try_q <= try_q + 2'd1;
           end
         end
-        KICK_PROBE:     if (probe_taken) kick_state_q <= KICK_PROBE_WAIT;
+        KICK_PROBE: if (probe_taken) kick_state_q <= KICK_PROBE_WAIT;
         KICK_PROBE_WAIT: begin
           if (probe_answer) begin
             if (probe_hit) begin
-              if (kick_tries_q == 3'd3) begin
-                kick_state_q <= restart ? KICK_READ : KICK_FAIL;
-                if (restart) begin
-                  kick_path_q[0] <= kick_second_q;
-                  kick_other_q   <= 1'b1;
-                end
+              if (try_last) begin
+                try_q        <= 2'd0;
+                expand_q     <= expand_q + 1'b1;
+                kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
               end else begin
-                kick_tries_q <= kick_tries_q + 3'd1;
+                try_q        <= try_q + 2'd1;
                 kick_state_q <= KICK_PICK;
               end
             end else begin
-              kick_entry_q[kick_steps_q[2:0]] <= try_entry;
-              kick_moved_q[kick_steps_q[2:0]] <= try_word;
-              kick_path_q[kick_steps_q+4'd1]  <= try_bucket;
-              kick_steps_q                    <= kick_steps_q + 4'd1;
-              kick_state_q                    <= KICK_READ;
+              node_count_q <= node_count_q + 1'b1;
+              read_node_q  <= new_node;
+              kick_state_q <= KICK_READ;
             end
           end
         end
+
+        // moves backwards from the free entry
         KICK_MOVE_READ: begin
           if (ar_taken) begin
-            kick_beat_q  <= 2'd0;
+            move_beat_q  <= 2'd0;
             kick_state_q <= KICK_MOVE_WAIT;
           end
         end
         KICK_MOVE_WAIT: begin
           if (beat_valid) begin
-            kick_beat_q <= kick_beat_q + 2'd1;
-            if (kick_beat_q == 2'd3) begin
-              kick_state_q <= KICK_MOVE_SLOT;
+            move_beat_q <= move_beat_q + 2'd1;
+            if (move_beat_q == 2'd3) begin
+              kick_state_q <= (writes_error || beat_error) ? KICK_CLEAN : KICK_MOVE_SLOT;
             end
           end
         end
@@ -258,30 +305,52 @@ module el_ftbl_kick #(
         KICK_MOVE_SIG:  if (aw_taken) kick_state_q <= KICK_MOVE_ACK;
         KICK_MOVE_ACK: begin
           if (writes_done) begin
-            if (kick_move_q == 4'd0) begin
-              kick_state_q <= KICK_DONE;
+            if (writes_error) begin
+              kick_state_q <= KICK_CLEAN;
+            end else if (move_last) begin
+              kick_found_q  <= 1'b1;
+              finish_slot_q <= {node_bucket_q[move_parent], node_entry_q[move_node_q]};
+              kick_state_q  <= KICK_FINISH;
             end else begin
-              kick_move_q  <= kick_move_q - 4'd1;
+              move_free_q  <= node_entry_q[move_node_q];
+              move_node_q  <= move_parent;
               kick_state_q <= KICK_MOVE_READ;
             end
           end
         end
+
+        // A failed move leaves its target entry cleared, which removes both a
+        // half-written copy and the old copy of the flow moved before it.
+        KICK_CLEAN:     if (aw_taken) kick_state_q <= KICK_CLEAN_ACK;
+        KICK_CLEAN_ACK: if (writes_done) kick_state_q <= KICK_FINISH;
         default:        kick_state_q <= KICK_IDLE;
       endcase
+    end
+  end
+
+  // tree nodes
+  always @(posedge clk) begin
+    if (kick_state_q == KICK_IDLE && start_valid) begin
+      node_bucket_q[0] <= start_bucket1;
+      node_bucket_q[1] <= start_bucket2;
+      node_depth_q[0]  <= {EL_FT_MOVE_W{1'b0}};
+      node_depth_q[1]  <= {EL_FT_MOVE_W{1'b0}};
+    end
+    if (kick_state_q == KICK_PROBE_WAIT && probe_answer && !probe_hit) begin
+      node_bucket_q[new_node] <= try_bucket;
+      node_parent_q[new_node] <= expand_q;
+      node_entry_q[new_node]  <= try_q;
+      node_depth_q[new_node]  <= node_depth_q[expand_q] + 1'b1;
+      node_word_q[new_node]   <= try_word;
     end
   end
 
   // ==========================================================================
   // Requests
   // ==========================================================================
-  wire [BW-1:0] move_source = kick_path_q[kick_move_q];
-  wire [BW-1:0] move_target = kick_path_q[kick_move_q+4'd1];
-  wire [1:0] move_entry = kick_entry_q[kick_move_q[2:0]];
-  wire [   1:0] move_free = (kick_move_q == last_move) ? kick_free_q
-                                                        : kick_entry_q[kick_move_q[2:0]+3'd1];
-  wire [EL_SLOT_W-1:0] source_slot = {move_source, move_entry};
-  wire [EL_SLOT_W-1:0] target_slot = {move_target, move_free};
-  wire [EL_SLOT_W-1:0] try_slot = {kick_current, try_entry};
+  wire [EL_SLOT_W-1:0] source_slot = {node_bucket_q[move_parent], node_entry_q[move_node_q]};
+  wire [EL_SLOT_W-1:0] target_slot = {node_bucket_q[move_node_q], move_free_q};
+  wire [EL_SLOT_W-1:0] try_slot = {expand_bucket, try_q};
 
   function automatic [EL_AXI_ADDR_W-1:0] block_address(input [BW-1:0] bucket);
     block_address = cfg_sig_base + {{(EL_AXI_ADDR_W - BW - 5) {1'b0}}, bucket, 5'd0};
@@ -300,51 +369,49 @@ module el_ftbl_kick #(
       desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
       desc[EL_FT_WD_LEN_LSB+:4]  = 4'd3;
     end else begin
-      desc[EL_FT_WD_KIND_LSB+:2]   = EL_FT_WRITE_SIG;
-      desc[EL_FT_WD_MODE_LSB+:2]   = EL_FT_SIG_SET;
-      desc[EL_FT_WD_ENTRY_LSB+:2]  = move_free;
-      desc[EL_FT_WD_OP_LSB+:4]     = kick_move_q + 4'd1;
-      desc[EL_FT_WD_VALUE_LSB+:64] = kick_moved_q[kick_move_q[2:0]];
+      desc[EL_FT_WD_KIND_LSB+:2]       = EL_FT_WRITE_SIG;
+      desc[EL_FT_WD_MODE_LSB+:2]       = (kick_state_q == KICK_CLEAN) ? EL_FT_SIG_CLEAR
+                                                                      : EL_FT_SIG_SET;
+      desc[EL_FT_WD_ENTRY_LSB+:2]      = move_free_q;
+      desc[EL_FT_WD_OP_LSB+:NODE_W]    = move_node_q;
+      desc[EL_FT_WD_VALUE_LSB+:64]     = node_word_q[move_node_q];
     end
   end
 
-  assign ar_request = kick_state_q == KICK_READ || kick_state_q == KICK_MOVE_READ;
-  assign ar_addr = (kick_state_q == KICK_READ) ? block_address(
-      kick_current
-  ) : slot_address(
-      source_slot
-  );
-  assign ar_len = (kick_state_q == KICK_READ) ? 8'd0 : 8'd3;
-  assign aw_request = kick_state_q == KICK_MOVE_SLOT || kick_state_q == KICK_MOVE_SIG;
-  assign aw_addr = (kick_state_q == KICK_MOVE_SLOT) ? slot_address(
-      target_slot
-  ) : block_address(
-      move_target
-  );
+  wire search_read = kick_state_q == KICK_READ;
+
+  assign ar_request = search_read || kick_state_q == KICK_MOVE_READ;
+  assign ar_addr = search_read ? block_address(node_bucket_q[read_node_q])
+                               : slot_address(source_slot);
+  assign ar_len = search_read ? 8'd0 : 8'd3;
+  assign aw_request = kick_state_q == KICK_MOVE_SLOT || kick_state_q == KICK_MOVE_SIG
+                      || kick_state_q == KICK_CLEAN;
+  assign aw_addr = (kick_state_q == KICK_MOVE_SLOT) ? slot_address(target_slot)
+                                                    : block_address(node_bucket_q[move_node_q]);
   assign aw_len = (kick_state_q == KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
   assign aw_desc = desc;
 
   assign beat_block = kick_state_q == KICK_READ_WAIT;
-  assign beat_block_index = kick_steps_q;
-  assign beat_slot_index = kick_beat_q;
+  assign beat_block_index = read_node_q;
+  assign beat_slot_index = move_beat_q;
 
-  // the path bucket is locked when its victim is probed
+  // a bucket is locked when its victim is probed and kept while it is a node
   assign lock_query_bucket = try_bucket;
   assign lock_set_valid = kick_state_q == KICK_PICK && try_usable;
-  assign lock_set_index = kick_steps_q[2:0];
+  assign lock_set_index = new_node;
   assign lock_set_bucket = try_bucket;
   assign lock_clear_valid = kick_state_q == KICK_PROBE_WAIT && probe_answer && probe_hit;
-  assign lock_clear_index = kick_steps_q[2:0];
-  assign lock_clear_all = kick_state_q == KICK_DONE || kick_state_q == KICK_FAIL;
+  assign lock_clear_index = new_node;
+  assign lock_clear_all = kick_state_q == KICK_FINISH;
 
   assign probe_request = kick_state_q == KICK_PROBE;
   assign probe_fp = try_fp;
   assign probe_slot = try_slot;
 
-  assign finish_valid = kick_state_q == KICK_DONE || kick_state_q == KICK_FAIL;
-  assign finish_found = kick_state_q == KICK_DONE;
-  assign finish_slot = {kick_path_q[0], kick_entry_q[0]};
-  assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done;
+  assign finish_valid = kick_state_q == KICK_FINISH;
+  assign finish_found = kick_found_q;
+  assign finish_slot = finish_slot_q;
+  assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error;
   assign busy = kick_state_q != KICK_IDLE;
   assign kick_op = kick_op_q;
 

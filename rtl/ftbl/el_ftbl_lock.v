@@ -32,10 +32,10 @@ module el_ftbl_lock (
 
     // kick-out path
     input  wire                   kick_set_valid,
-    input  wire [            2:0] kick_set_index,
+    input  wire [ EL_FT_NODE_W-1:0] kick_set_index,
     input  wire [EL_BUCKET_W-1:0] kick_set_bucket,
     input  wire                   kick_clear_valid,
-    input  wire [            2:0] kick_clear_index,
+    input  wire [ EL_FT_NODE_W-1:0] kick_clear_index,
     input  wire                   kick_clear_all,
     input  wire [EL_BUCKET_W-1:0] kick_query_bucket,
     output wire                   kick_query_busy,
@@ -54,16 +54,16 @@ module el_ftbl_lock (
   reg     [     EL_BUCKET_W-1:0] lock_first_q [       0:EL_FT_OPS-1];
   reg     [     EL_BUCKET_W-1:0] lock_second_q[       0:EL_FT_OPS-1];
 
-  reg     [EL_FT_KICK_MOVES-1:0] kick_valid_q;
-  reg     [     EL_BUCKET_W-1:0] kick_bucket_q[0:EL_FT_KICK_MOVES-1];
+  reg     [EL_FT_KICK_NODES-1:0] kick_valid_q;
+  reg     [     EL_BUCKET_W-1:0] kick_bucket_q[0:EL_FT_KICK_NODES-1];
 
   integer                        index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick_valid_q <= {EL_FT_KICK_MOVES{1'b0}};
+      kick_valid_q <= {EL_FT_KICK_NODES{1'b0}};
     end else if (kick_clear_all) begin
-      kick_valid_q <= {EL_FT_KICK_MOVES{1'b0}};
+      kick_valid_q <= {EL_FT_KICK_NODES{1'b0}};
     end else begin
       if (kick_clear_valid) begin
         kick_valid_q[kick_clear_index] <= 1'b0;
@@ -114,7 +114,7 @@ module el_ftbl_lock (
     query_hit = 1'b0;
     sweep_hit = 1'b0;
     kick_hit  = 1'b0;
-    for (index = 0; index < EL_FT_KICK_MOVES; index = index + 1) begin
+    for (index = 0; index < EL_FT_KICK_NODES; index = index + 1) begin
       if (kick_valid_q[index]) begin
         if (kick_bucket_q[index] == query_bucket1) query_hit = 1'b1;
         if (query_pair && kick_bucket_q[index] == query_bucket2) query_hit = 1'b1;
@@ -144,9 +144,14 @@ module el_ftbl_lock (
     end
   end
 
+  // An operation locked in this cycle is not in the table yet, so the
+  // kick-out engine also compares against it.
+  wire kick_set_hit = set_valid && (set_bucket1 == kick_query_bucket
+                                    || (set_pair && set_bucket2 == kick_query_bucket));
+
   assign query_busy = query_hit;
   assign sweep_busy = sweep_hit;
-  assign kick_query_busy = kick_hit;
+  assign kick_query_busy = kick_hit || kick_set_hit;
 
   // ==========================================================================
   // Outputs

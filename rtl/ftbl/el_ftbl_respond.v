@@ -19,6 +19,7 @@ module el_ftbl_respond #(
     // fields of the answered operation
     input wire [             1:0] op_kind,
     input wire [    EL_LKS_W-1:0] op_status,
+    input wire                    op_error,
     input wire [EL_FTQ_TAG_W-1:0] op_tag,
     input wire [   EL_SLOT_W-1:0] op_slot,
     input wire [     EL_FP_W-1:0] op_fp,
@@ -145,9 +146,12 @@ module el_ftbl_respond #(
   reg age_valid_q;
   reg event_valid_q;
 
+  // An operation hit by a DRAM error answers as usual, but raises no
+  // TABLE_FULL event and counts nothing: the error itself is counted.
   wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
-  wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL;
-  wire build_load = build_sweep && op_status == SWEEP_LOAD;
+  wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_error;
+  wire build_load = build_sweep && op_status == SWEEP_LOAD && !op_error;
+  wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
   wire build_done = build_state_q == BUILD_OUT
                     && (build_sweep ? (!build_load || !age_valid_q)
                                     : (rsp_in_ready && (!build_full || !event_valid_q)));
@@ -281,9 +285,9 @@ module el_ftbl_respond #(
       cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW;
       cnt_q[1]    <= kick_move;
       cnt_q[2]    <= build_done && build_full;
-      cnt_q[3]    <= build_done && op_kind == EL_FT_KIND_DELETE;
-      cnt_q[4]    <= build_done && build_sweep && op_status == SWEEP_AGED;
-      gen_dec_q   <= build_done && build_sweep && op_status == SWEEP_AGED;
+      cnt_q[3]    <= build_done && op_kind == EL_FT_KIND_DELETE && !op_error;
+      cnt_q[4]    <= build_done && build_aged;
+      gen_dec_q   <= build_done && build_aged;
       gen_value_q <= op_gen;
     end
   end

@@ -29,7 +29,7 @@ module el_ftbl_wdata (
 
     // kick-out path blocks and the slot being moved
     input wire                     kick_block_we,
-    input wire [              3:0] kick_block_addr,
+    input wire [   EL_FT_NODE_W-1:0] kick_block_addr,
     input wire                     kick_slot_we,
     input wire [              1:0] kick_slot_index,
     input wire [EL_AXI_DATA_W-1:0] kick_data,
@@ -156,11 +156,11 @@ module el_ftbl_wdata (
 
   el_ram_1r1w #(
       .WIDTH(EL_AXI_DATA_W),
-      .DEPTH(16)
+      .DEPTH(EL_FT_KICK_NODES)
   ) u_kick_block (
       .clk  (clk),
       .re   (read_enable),
-      .raddr(read_op[3:0]),
+      .raddr(read_op[EL_FT_NODE_W-1:0]),
       .rdata(kick_block),
       .we   (kick_block_we),
       .waddr(kick_block_addr),
@@ -231,7 +231,6 @@ module el_ftbl_wdata (
       wd_len     <= 4'd0;
       wd_value   <= 64'd0;
       wd_kick    <= 1'b0;
-      wd_kick    <= 1'b0;
     end else begin
       case (wd_state_q)
         STATE_IDLE: begin
@@ -241,7 +240,6 @@ module el_ftbl_wdata (
             wd_entry   <= queue_desc[EL_FT_WD_ENTRY_LSB+:2];
             wd_len     <= queue_desc[EL_FT_WD_LEN_LSB+:4];
             wd_value   <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
-            wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
             wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
             wd_beat_q  <= 4'd0;
             wd_state_q <= STATE_LOAD;

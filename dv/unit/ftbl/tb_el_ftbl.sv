@@ -106,6 +106,7 @@ module tb_el_ftbl;
   logic                     bvalid;
   logic                     bready;
   logic [ EL_AXI_TAG_W-1:0] btag;
+  logic [              1:0] bresp;
   logic                     arvalid;
   logic                     arready;
   logic [ EL_AXI_TAG_W-1:0] artag;
@@ -115,6 +116,7 @@ module tb_el_ftbl;
   logic                     rready;
   logic [ EL_AXI_TAG_W-1:0] rtag;
   logic [EL_AXI_DATA_W-1:0] rdata;
+  logic [              1:0] rresp;
   logic                     rlast;
 
   el_ftbl #(
@@ -164,7 +166,7 @@ module tb_el_ftbl;
       .axi_bvalid      (bvalid),
       .axi_bready      (bready),
       .axi_btag        (btag),
-      .axi_bresp       (2'b00),
+      .axi_bresp       (bresp),
       .axi_arvalid     (arvalid),
       .axi_arready     (arready),
       .axi_artag       (artag),
@@ -174,7 +176,7 @@ module tb_el_ftbl;
       .axi_rready      (rready),
       .axi_rtag        (rtag),
       .axi_rdata       (rdata),
-      .axi_rresp       (2'b00),
+      .axi_rresp       (rresp),
       .axi_rlast       (rlast),
       .evq_valid       (evq_valid),
       .evq_ready       (evq_ready),
@@ -215,7 +217,7 @@ module tb_el_ftbl;
       .bvalid (bvalid),
       .bready (bready),
       .bid    (btag),
-      .bresp  (2'b00),
+      .bresp  (bresp),
       .arvalid(arvalid),
       .arready(arready),
       .arid   (artag),
@@ -227,7 +229,7 @@ module tb_el_ftbl;
       .rready (rready),
       .rid    (rtag),
       .rdata  (rdata),
-      .rresp  (2'b00),
+      .rresp  (rresp),
       .rlast  (rlast)
   );
 
@@ -236,6 +238,7 @@ module tb_el_ftbl;
   // ==========================================================================
   int errors = 0;
   longint cycle = 0;
+  longint watchdog_limit = WATCHDOG;
   string test_name;
 
   task automatic fail(input string message);
@@ -245,11 +248,11 @@ module tb_el_ftbl;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog_limit) begin
       $display("watchdog: %0d queued, %0d outstanding, kick state %0d", send_queue.size(),
                outstanding.size(), el_ftbl.u_kick.kick_state_q);
       for (int op = 0; op < EL_FT_OPS; op++) begin
-        if (el_ftbl.op_phase[op] != EL_FT_FREE) $display("  operation %0d phase %0d", op, el_ftbl.op_phase[op]);
+        if (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE) $display("  operation %0d phase %0d", op, el_ftbl.u_ops.op_phase[op]);
       end
       $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cycle);
     end
@@ -263,12 +266,35 @@ module tb_el_ftbl;
     longint                  word;
     int                      beats;
     longint                  due;
+    bit                      error;
   } burst_t;
 
   typedef struct {
     logic [EL_AXI_TAG_W-1:0] tag;
     longint                  due;
+    bit                      error;
   } ack_t;
+
+  // SLVERR injection: one burst starting at a chosen word, after a number of
+  // bursts to that word have passed
+  longint read_error_word = -1;
+  int     read_error_skip = 0;
+  longint write_error_word = -1;
+  int     write_error_skip = 0;
+  int     read_errors = 0;
+  int     write_errors = 0;
+  int     latency_base = 8;
+  int     latency_spread = 40;
+
+  function automatic bit inject(input longint word, ref longint target, ref int skip);
+    if (word != target) return 0;
+    if (skip > 0) begin
+      skip--;
+      return 0;
+    end
+    target = -1;
+    return 1;
+  endfunction
 
   logic   [EL_AXI_DATA_W-1:0] memory       [longint];
   burst_t                     reads        [$];
@@ -318,7 +344,9 @@ module tb_el_ftbl;
         burst.tag = artag;
         burst.word = longint'(araddr >> 5);
         burst.beats = int'(arlen) + 1;
-        burst.due = cycle + 8 + longint'($urandom_range(0, 40));
+        burst.due = cycle + latency_base + longint'($urandom_range(0, latency_spread));
+        burst.error = inject(burst.word, read_error_word, read_error_skip);
+        if (burst.error) read_errors++;
         reads.push_back(burst);
       end
       if (awvalid && awready) begin
@@ -327,6 +355,8 @@ module tb_el_ftbl;
         burst.word = longint'(awaddr >> 5);
         burst.beats = int'(awlen) + 1;
         burst.due = 0;
+        burst.error = inject(burst.word, write_error_word, write_error_skip);
+        if (burst.error) write_errors++;
         writes.push_back(burst);
       end
       arready <= ($urandom_range(0, 99) < ready_percent);
@@ -337,12 +367,13 @@ module tb_el_ftbl;
         if (writes.size() == 0) begin
           fail("write data without an address");
         end else begin
-          memory[writes[0].word+write_beat] = wdata;
+          if (!writes[0].error) memory[writes[0].word+write_beat] = wdata;
           if ((write_beat + 1 == writes[0].beats) != wlast) fail("write last flag misplaced");
           if (write_beat + 1 == writes[0].beats) begin
             ack_t ack;
             ack.tag = writes[0].tag;
             ack.due = cycle + 4 + longint'($urandom_range(0, 30));
+            ack.error = writes[0].error;
             acks.push_back(ack);
             void'(writes.pop_front());
             write_beat <= 0;
@@ -361,6 +392,7 @@ module tb_el_ftbl;
               && $urandom_range(0, 3) != 0) begin
             bvalid <= 1'b1;
             btag   <= acks[index].tag;
+            bresp  <= acks[index].error ? 2'b10 : 2'b00;
             acks.delete(index);
             break;
           end
@@ -386,6 +418,7 @@ module tb_el_ftbl;
           rvalid    <= 1'b1;
           rtag      <= active_read.tag;
           rdata     <= memory_word(active_read.word + read_beat);
+          rresp     <= active_read.error ? 2'b10 : 2'b00;
           rlast     <= read_beat + 1 == active_read.beats;
           read_beat = read_beat + 1;
           if (read_beat == active_read.beats) read_busy = 0;
@@ -552,6 +585,12 @@ module tb_el_ftbl;
     logic [EL_LKS_W-1:0]      status;
     longint                   order;
     bit                       kick;
+    bit                       error;
+    bit                       raw;
+    logic [EL_KEY_W-1:0]      raw_key;
+    logic [EL_FP_W-1:0]       raw_fp;
+    logic [EL_BUCKET_W-1:0]   raw_bucket1;
+    logic [EL_BUCKET_W-1:0]   raw_bucket2;
     int                       bucket_a;
     int                       bucket_b;
   } request_t;
@@ -563,6 +602,7 @@ module tb_el_ftbl;
   int       count_full = 0;
   int       count_delete = 0;
   int       count_responses = 0;
+  int       count_error_full = 0;
 
   // Expected values come from the reference table in request order, which is
   // the order in which the table accepts requests.
@@ -577,6 +617,8 @@ module tb_el_ftbl;
     item.order = order_next++;
     item.status = EL_LKS_HIT;
     item.kick = 0;
+    item.error = 0;
+    item.raw = 0;
     item.slot = flow_slot[flow];
     if (kind == EL_FTQ_LOOKUP) begin
       item.bucket_a = int'(flow_bucket1[flow]);
@@ -631,10 +673,10 @@ module tb_el_ftbl;
         req_valid   <= 1'b1;
         req_kind    <= item.kind;
         req_tag     <= EL_FTQ_TAG_W'(item.flow);
-        req_key     <= flow_key[item.flow];
-        req_bucket1 <= flow_bucket1[item.flow];
-        req_bucket2 <= flow_bucket2[item.flow];
-        req_fp      <= flow_fp[item.flow];
+        req_key     <= item.raw ? item.raw_key : flow_key[item.flow];
+        req_bucket1 <= item.raw ? item.raw_bucket1 : flow_bucket1[item.flow];
+        req_bucket2 <= item.raw ? item.raw_bucket2 : flow_bucket2[item.flow];
+        req_fp      <= item.raw ? item.raw_fp : flow_fp[item.flow];
         req_create  <= item.create;
         req_slot    <= item.slot;
         req_ctx     <= item.ctx;
@@ -644,13 +686,14 @@ module tb_el_ftbl;
 
   // response checker
   bit hold_responses = 0;
+  bit fill_mode = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_ready <= 1'b0;
     end else begin
       rsp_ready <= !hold_responses && $urandom_range(0, 3) != 0;
-      if (rsp_valid && rsp_ready) begin
+      if (rsp_valid && rsp_ready && !fill_mode) begin
         automatic int found = -1;
         count_responses++;
         for (int index = 0; index < outstanding.size(); index++) begin
@@ -685,7 +728,8 @@ module tb_el_ftbl;
               if (rsp_ctx != item.ctx) fail($sformatf("flow %0d context differs", item.flow));
             end
             if (rsp_status == EL_LKS_NEW) count_new++;
-            if (rsp_status == EL_LKS_FULL) count_full++;
+            if (rsp_status == EL_LKS_FULL && !item.error) count_full++;
+            if (rsp_status == EL_LKS_FULL && item.error) count_error_full++;
             if (rsp_status == EL_LKS_HIT || rsp_status == EL_LKS_NEW) begin
               flow_state[item.flow] = FLOW_ON;
               flow_slot[item.flow] = rsp_slot;
@@ -694,7 +738,7 @@ module tb_el_ftbl;
               flow_state[item.flow] = FLOW_OFF;
             end
           end else if (item.kind == EL_FTQ_DELETE) begin
-            count_delete++;
+            if (!item.error) count_delete++;
           end
           flow_pending[item.flow]--;
           outstanding.delete(found);
@@ -802,7 +846,23 @@ module tb_el_ftbl;
     wait_cycles(2);
   endtask
 
+  // The DRAM check runs in one process so that its unrolled loops are
+  // compiled once, not at every place that asks for it.
+  bit check_pending = 0;
+
   task automatic check_memory();
+    check_pending = 1;
+    wait (!check_pending);
+  endtask
+
+  always @(posedge clk) begin
+    if (check_pending) begin
+      check_memory_now();
+      check_pending = 0;
+    end
+  end
+
+  task automatic check_memory_now();
     for (int bucket = 0; bucket < TABLE_BUCKETS; bucket++) begin
       logic [EL_AXI_DATA_W-1:0] block = memory_word(longint'((SIG_BASE >> 5) + bucket));
       for (int entry = 0; entry < 4; entry++) begin
@@ -1001,8 +1061,8 @@ module tb_el_ftbl;
     while (send_queue.size() != 0 || req_valid) @(posedge clk);
     wait_cycles(200);
     cfg_sweep_rate = 16'd4;
-    while (el_ftbl.sweep_bucket_q < 6) @(posedge clk);
-    while (el_ftbl.sweep_active_q) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_bucket_q < 6) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
     cfg_sweep_rate = 16'd0;
     hold_responses = 0;
     wait_drained();
@@ -1051,6 +1111,311 @@ module tb_el_ftbl;
     check_memory();
   endtask
 
+
+  // ==========================================================================
+  // AXI error responses
+  // ==========================================================================
+  function automatic longint block_word(int bucket);
+    return longint'((SIG_BASE >> 5) + bucket);
+  endfunction
+
+  function automatic longint slot_word(int slot);
+    return longint'((SLOT_BASE >> 5) + slot * 4);
+  endfunction
+
+  // A request whose answer is given by the caller: the reference table is
+  // left alone, since an error loses the update.
+  task automatic request_error(input logic [EL_FTQ_KIND_W-1:0] kind, input int flow, input bit create,
+                               input logic [EL_CTX_W-1:0] ctx, input logic [EL_LKS_W-1:0] status);
+    request_t item;
+    item.kind = kind;
+    item.flow = flow;
+    item.create = create;
+    item.ctx = ctx;
+    item.order = order_next++;
+    item.status = status;
+    item.kick = 0;
+    item.error = 1;
+    item.raw = 0;
+    item.slot = flow_slot[flow];
+    if (kind == EL_FTQ_LOOKUP) begin
+      item.bucket_a = int'(flow_bucket1[flow]);
+      item.bucket_b = int'(flow_bucket2[flow]);
+    end else begin
+      item.bucket_a = int'(flow_slot[flow] >> 2);
+      item.bucket_b = item.bucket_a;
+    end
+    flow_pending[flow]++;
+    send_queue.push_back(item);
+    outstanding.push_back(item);
+  endtask
+
+  task automatic expect_errors(input int read_count, input int write_count, input string step);
+    if (read_errors != read_count || write_errors != write_count)
+      fail($sformatf("%s: %0d read and %0d write errors injected, expected %0d and %0d", step,
+                     read_errors, write_errors, read_count, write_count));
+    if (read_error_word >= 0 || write_error_word >= 0) fail($sformatf("%s: error never injected", step));
+    check_memory();
+  endtask
+
+  task automatic lookup_on(input int flow);
+    request(EL_FTQ_LOOKUP, flow, 1, '0);
+    wait_drained();
+    if (flow_state[flow] != FLOW_ON) fail($sformatf("flow %0d not found after an error", flow));
+  endtask
+
+  task automatic write_back(input int flow);
+    flow_state[flow] = FLOW_OFF;
+    request(EL_FTQ_WRITE, flow, 0, random_ctx(0));
+    wait_drained();
+  endtask
+
+  task automatic run_axi_errors();
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int d = 3;
+    int newcomer = 20;
+    logic [EL_CTX_W-1:0] ctx;
+    place_flow(a, 2, 3);
+    place_flow(b, 3, 4);
+    place_flow(c, 4, 5);
+    place_flow(d, 5, 7);
+
+    // lookup reads
+    lookup_on(a);
+    lookup_on(b);
+    write_back(a);
+    write_back(b);
+    read_error_word = block_word(2);
+    request_error(EL_FTQ_LOOKUP, a, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(1, 0, "signature read of a lookup");
+    read_error_word = slot_word(int'(flow_slot[a]));
+    request_error(EL_FTQ_LOOKUP, a, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(2, 0, "slot read of a lookup");
+    lookup_on(a);
+    write_back(a);
+    read_error_word = block_word(5);
+    request_error(EL_FTQ_LOOKUP, c, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(3, 0, "signature read of an insert");
+
+    // insert writes: the entry is cleared again and the flow is refused
+    write_error_word = slot_word(4 * 4);
+    request_error(EL_FTQ_LOOKUP, c, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(3, 1, "slot write of an insert");
+    write_error_word = block_word(5);
+    request_error(EL_FTQ_LOOKUP, d, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(3, 2, "signature write of an insert");
+    lookup_on(c);
+    lookup_on(d);
+
+    // write-back and delete
+    flow_state[c] = FLOW_OFF;
+    write_error_word = slot_word(int'(flow_slot[c])) + 2;
+    request_error(EL_FTQ_WRITE, c, 0, random_ctx(0), EL_LKS_HIT);
+    wait_drained();
+    expect_errors(3, 3, "context write of a write-back");
+    flow_state[d] = FLOW_OFF;
+    ctx = random_ctx(0);
+    read_error_word = block_word(5);
+    request_error(EL_FTQ_WRITE, d, 0, ctx, EL_LKS_HIT);
+    table_ctx[flow_slot[d]] = ctx;
+    wait_drained();
+    expect_errors(4, 3, "block read of a write-back");
+    read_error_word = block_word(3);
+    request_error(EL_FTQ_DELETE, b, 0, '0, EL_LKS_HIT);
+    wait_drained();
+    expect_errors(5, 3, "block read of a delete");
+    lookup_on(b);
+    write_back(b);
+    write_error_word = block_word(3);
+    request_error(EL_FTQ_DELETE, b, 0, '0, EL_LKS_HIT);
+    wait_drained();
+    expect_errors(5, 4, "block write of a delete");
+    lookup_on(b);
+    write_back(b);
+
+    // kick-out: a failed search and a failed move leave every flow in place
+    for (int flow = 4; flow < 12; flow++) begin
+      place_flow(flow, flow < 8 ? 0 : 1, 2 + flow % 6);
+      lookup_on(flow);
+      write_back(flow);
+    end
+    place_flow(newcomer, 0, 1);
+    read_error_word = block_word(0);
+    read_error_skip = 1;
+    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(6, 4, "block read of the kick-out search");
+    write_error_word = block_word(2 + 4 % 6);
+    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(6, 5, "block write of a kick-out move");
+    write_error_word = slot_word(4 * (2 + 4 % 6));
+    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    expect_errors(6, 6, "slot write of a kick-out move");
+    if (count_moves != 0) fail("a failed move was counted");
+    request(EL_FTQ_LOOKUP, newcomer, 1, '0);
+    wait_drained();
+    if (flow_state[newcomer] != FLOW_ON) fail("insert refused after the errors");
+    check_memory();
+    if (count_error_full != 8) fail($sformatf("%0d refusals by errors, expected 8", count_error_full));
+  endtask
+
+  // ==========================================================================
+  // Fill of a table of 2^FLOWS_LOG2 flows
+  // ==========================================================================
+  localparam int FILL_BUCKETS = 1 << (FLOWS_LOG2 - 1);
+  localparam int FILL_FLOWS = 1 << FLOWS_LOG2;
+  localparam int FILL_WINDOW = 24;
+
+  int                     fill_stored = 0;
+  int                     fill_refused = 0;
+  int                     fill_first_refusal = -1;
+  int                     fill_in_flight = 0;
+  int                     fill_index_of [logic [EL_FP_W-1:0]];
+  logic [EL_FP_W-1:0]     fill_fp [$];
+  logic [EL_BUCKET_W-1:0] fill_bucket1 [$];
+
+  function automatic logic [EL_KEY_W-1:0] fill_key(int index);
+    logic [EL_KEY_W-1:0] key = '0;
+    for (int word = 0; word < 9; word++) key[word*32+:32] = 32'(index) ^ (32'h9E37_79B9 * word);
+    return key;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && fill_mode && rsp_valid && rsp_ready) begin
+      fill_in_flight--;
+      if (rsp_kind != EL_FTQ_LOOKUP) fail("fill: answer to a request never sent");
+      else if (rsp_status == EL_LKS_NEW) fill_stored++;
+      else if (rsp_status == EL_LKS_FULL) begin
+        fill_refused++;
+        if (fill_first_refusal < 0) fill_first_refusal = fill_stored;
+      end else fail($sformatf("fill: status %0d for a new flow", rsp_status));
+    end
+  end
+
+  task automatic run_fill();
+    int index = 0;
+    int seen[int];
+    int valid = 0;
+    fill_mode = 1;
+    ready_percent = 100;
+    latency_base = 4;
+    latency_spread = 8;
+    watchdog_limit = 400000000;
+    while (fill_first_refusal < 0 && index < 2 * FILL_FLOWS) begin
+      if (fill_in_flight < FILL_WINDOW && send_queue.size() < 2) begin
+        request_t item;
+        logic [EL_FP_W-1:0] fp;
+        do fp = {16'($urandom()), 32'($urandom())}; while (fill_index_of.exists(fp));
+        fill_index_of[fp] = index;
+        fill_fp.push_back(fp);
+        fill_bucket1.push_back(EL_BUCKET_W'($urandom_range(0, FILL_BUCKETS - 1)));
+        item.kind = EL_FTQ_LOOKUP;
+        item.flow = index % 2048;
+        item.create = 1;
+        item.raw = 1;
+        item.raw_key = fill_key(index);
+        item.raw_fp = fp;
+        item.raw_bucket1 = fill_bucket1[index];
+        item.raw_bucket2 = fill_bucket1[index] ^ distance(fp);
+        send_queue.push_back(item);
+        fill_in_flight++;
+        index++;
+      end
+      @(posedge clk);
+    end
+    while (fill_in_flight != 0 || send_queue.size() != 0 || req_valid) @(posedge clk);
+    wait_cycles(100);
+
+    // every stored flow once, in one of its buckets, with its key
+    for (int bucket = 0; bucket < FILL_BUCKETS; bucket++) begin
+      logic [EL_AXI_DATA_W-1:0] block = signature_block(bucket);
+      for (int entry = 0; entry < 4; entry++) begin
+        logic [63:0] word = block[entry*64+:64];
+        if (word[EL_SIGE_VALID]) begin
+          logic [EL_FP_W-1:0] fp = word[EL_SIGE_FP_LSB+:EL_FP_W];
+          valid++;
+          if (!fill_index_of.exists(fp)) fail($sformatf("bucket %0d holds an unknown flow", bucket));
+          else begin
+            int flow = fill_index_of[fp];
+            longint base = slot_word(bucket * 4 + entry);
+            if (seen.exists(flow)) fail($sformatf("flow %0d stored twice", flow));
+            seen[flow] = 1;
+            if (bucket != int'(fill_bucket1[flow]) && bucket != int'(fill_bucket1[flow] ^ distance(fp)))
+              fail($sformatf("flow %0d outside its buckets", flow));
+            if ({memory_word(base + 1), memory_word(base)} != {{(512 - EL_KEY_W) {1'b0}}, fill_key(flow)})
+              fail($sformatf("flow %0d key differs", flow));
+          end
+        end
+      end
+    end
+    if (valid != fill_stored) fail($sformatf("%0d flows in the table, %0d answered NEW", valid, fill_stored));
+    if (fill_first_refusal >= 0 && fill_first_refusal < FILL_FLOWS)
+      fail($sformatf("TABLE_FULL with %0d flows stored, below %0d", fill_first_refusal, FILL_FLOWS));
+    if (fill_first_refusal < 0) fail("no refusal within twice the flow capacity");
+    $display("fill: no TABLE_FULL up to %0d flows; first refusal with %0d of %0d slots used (%0.1f%%), %0d moves",
+             FILL_FLOWS, fill_first_refusal, 2 * FILL_FLOWS, 100.0 * fill_first_refusal / (2 * FILL_FLOWS),
+             count_moves);
+    count_new = fill_stored;
+    count_full = fill_refused;
+    fill_mode = 0;
+  endtask
+
+  // ==========================================================================
+  // Sweep pace against age aliasing
+  // ==========================================================================
+  // SWEEP_RATE alone would leave a bucket unvisited for far longer than the
+  // 256-epoch alias period; the forced pace must visit it often enough that
+  // the idle flow is aged between 100 and 100 + 64 epochs after its last
+  // write-back.
+  localparam int EPOCH_CYCLES = 40000;
+
+  task automatic run_sweep_alias();
+    int flow = 0;
+    int seen_at;
+    int aged_at = -1;
+    int last_visit = -1;
+    int longest = 0;
+    latency_base = 4;
+    latency_spread = 8;
+    ready_percent = 100;
+    watchdog_limit = 40000000;
+    place_flow(flow, 2, 3);
+    lookup_on(flow);
+    write_back(flow);
+    seen_at = int'(now);
+    cfg_sweep_rate = 16'hFFFF;
+    while (aged_at < 0 && int'(now) - seen_at < 300) begin
+      for (int step = 0; step < EPOCH_CYCLES; step++) begin
+        @(posedge clk);
+        if (el_ftbl.u_sweep.sweep_alloc && el_ftbl.u_sweep.sweep_bucket == 2) begin
+          if (last_visit >= 0 && int'(now) - last_visit > longest) longest = int'(now) - last_visit;
+          last_visit = int'(now);
+        end
+        if (count_aged_pulses != 0 && aged_at < 0) aged_at = int'(now);
+      end
+      now = now + 1;
+    end
+    cfg_sweep_rate = 16'd0;
+    wait_cycles(200);
+    if (aged_at < 0) fail($sformatf("idle flow not aged %0d epochs after its write-back", int'(now) - seen_at));
+    else if (aged_at - seen_at <= 100 || aged_at - seen_at > 165)
+      fail($sformatf("idle flow aged %0d epochs after its write-back", aged_at - seen_at));
+    if (longest > 65) fail($sformatf("bucket unvisited for %0d epochs", longest));
+    $display("sweep: flow aged %0d epochs after its write-back, longest visit gap %0d epochs",
+             aged_at - seen_at, longest);
+    table_valid[flow_slot[flow]] = 0;
+    check_memory();
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1079,6 +1444,9 @@ module tb_el_ftbl;
       "kick_all_cached": run_kick(8);
       "kick_free_victims": run_kick(0);
       "reset": run_reset();
+      "axi_errors": run_axi_errors();
+      "kick_fill": run_fill();
+      "sweep_alias": run_sweep_alias();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);

@@ -1,0 +1,396 @@
+// ============================================================================
+// el_ftbl_issue.v : flow table DRAM address issue and table clear
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_issue #(
+    parameter integer FLOWS_LOG2 = 20
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // operation fields, one slice per operation
+    input wire [EL_FT_OPS*EL_FT_PHASE_W-1:0] op_phase,
+    input wire [            EL_FT_OPS*2-1:0] op_kind,
+    input wire [    EL_FT_OPS*EL_SLOT_W-1:0] op_slot,
+    input wire [      EL_FT_OPS*EL_FP_W-1:0] op_fp,
+    input wire [            EL_FT_OPS*8-1:0] op_age,
+    input wire [              EL_FT_OPS-1:0] op_gen,
+    input wire [              EL_FT_OPS-1:0] op_held,
+    input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
+    input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
+
+    // issued addresses
+    output wire                     ar_load,
+    output wire [   EL_FT_OP_W-1:0] ar_op,
+    output wire [EL_FT_PHASE_W-1:0] ar_phase,
+    output wire                     aw_load,
+    output wire [   EL_FT_OP_W-1:0] aw_op,
+    output wire [EL_FT_PHASE_W-1:0] aw_phase,
+
+    // kick-out engine requests
+    input  wire [   EL_FT_OP_W-1:0] kick_op,
+    input  wire                     kick_ar_request,
+    input  wire [EL_AXI_ADDR_W-1:0] kick_ar_addr,
+    input  wire [ EL_AXI_LEN_W-1:0] kick_ar_len,
+    output wire                     kick_ar_taken,
+    input  wire                     kick_aw_request,
+    input  wire [EL_AXI_ADDR_W-1:0] kick_aw_addr,
+    input  wire [ EL_AXI_LEN_W-1:0] kick_aw_len,
+    input  wire [   EL_FT_WD_W-1:0] kick_aw_desc,
+    output wire                     kick_aw_taken,
+
+    // write data descriptors
+    output wire                  desc_valid,
+    input  wire                  desc_ready,
+    output wire [EL_FT_WD_W-1:0] desc,
+    input  wire                  wdata_idle,
+
+    // table clear
+    input  wire init_start,
+    output wire init_done,
+    output wire clear_active,
+    output wire table_ready,
+
+    // DRAM client address channels
+    output wire                     axi_awvalid,
+    input  wire                     axi_awready,
+    output wire [ EL_AXI_TAG_W-1:0] axi_awtag,
+    output wire [EL_AXI_ADDR_W-1:0] axi_awaddr,
+    output wire [ EL_AXI_LEN_W-1:0] axi_awlen,
+    input  wire                     axi_bvalid,
+    output wire                     axi_arvalid,
+    input  wire                     axi_arready,
+    output wire [ EL_AXI_TAG_W-1:0] axi_artag,
+    output wire [EL_AXI_ADDR_W-1:0] axi_araddr,
+    output wire [ EL_AXI_LEN_W-1:0] axi_arlen,
+
+    input wire [EL_AXI_ADDR_W-1:0] cfg_sig_base,
+    input wire [EL_AXI_ADDR_W-1:0] cfg_slot_base
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer OPS = EL_FT_OPS;
+  localparam integer OP_W = EL_FT_OP_W;
+  localparam integer BW = EL_BUCKET_W;
+  localparam integer PW = EL_FT_PHASE_W;
+  localparam integer CLEAR_BURSTS = (1 << (FLOWS_LOG2 - 1)) / EL_FT_CLEAR_BEATS;
+  localparam integer CLEAR_W = FLOWS_LOG2;
+
+  localparam [31:0] CLEAR_COUNT = CLEAR_BURSTS;
+  localparam [31:0] CLEAR_BEATS_LESS = EL_FT_CLEAR_BEATS - 1;
+  localparam [FLOWS_LOG2-1:0] CLEAR_LAST = CLEAR_COUNT[FLOWS_LOG2-1:0];
+  localparam [EL_AXI_LEN_W-1:0] CLEAR_LEN = CLEAR_BEATS_LESS[EL_AXI_LEN_W-1:0];
+
+  function automatic [PW-1:0] phase_of(input [OP_W-1:0] op);
+    phase_of = op_phase[op*PW+:PW];
+  endfunction
+
+  function automatic [EL_SLOT_W-1:0] slot_of(input [OP_W-1:0] op);
+    slot_of = op_slot[op*EL_SLOT_W+:EL_SLOT_W];
+  endfunction
+
+  function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
+    first_bucket = lock_bucket1[op*BW+:BW];
+  endfunction
+
+  function automatic [BW-1:0] second_bucket(input [OP_W-1:0] op);
+    second_bucket = lock_bucket2[op*BW+:BW];
+  endfunction
+
+  function automatic [EL_AXI_ADDR_W-1:0] block_address(input [BW-1:0] bucket);
+    block_address = cfg_sig_base + {{(EL_AXI_ADDR_W - BW - 5) {1'b0}}, bucket, 5'd0};
+  endfunction
+
+  function automatic [EL_AXI_ADDR_W-1:0] slot_address(input [EL_SLOT_W-1:0] slot);
+    slot_address = cfg_slot_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 7) {1'b0}}, slot, 7'd0};
+  endfunction
+
+  function automatic [OP_W-1:0] encode(input [OPS-1:0] onehot);
+    integer position;
+    begin
+      encode = {OP_W{1'b0}};
+      for (position = 0; position < OPS; position = position + 1) begin
+        if (onehot[position]) begin
+          encode = position[OP_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Read address issue
+  // ==========================================================================
+  reg     [          OPS-1:0] ar_request;
+  wire    [          OPS-1:0] ar_grant;
+  reg                         ar_valid_q;
+  reg     [ EL_AXI_TAG_W-1:0] ar_tag_q;
+  reg     [EL_AXI_ADDR_W-1:0] ar_addr_q;
+  reg     [ EL_AXI_LEN_W-1:0] ar_len_q;
+  integer                     ar_index;
+
+  always @(*) begin
+    for (ar_index = 0; ar_index < OPS; ar_index = ar_index + 1) begin
+      ar_request[ar_index] = phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_FIRST
+                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND
+                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_SLOT_READ
+                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_BLOCK_READ
+                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ;
+    end
+  end
+
+  wire ar_free = !ar_valid_q || axi_arready;
+
+  assign kick_ar_taken = ar_free && kick_ar_request;
+  assign ar_load       = ar_free && |ar_request && !kick_ar_request;
+  assign ar_op         = encode(ar_grant);
+  assign ar_phase      = phase_of(ar_op);
+
+  el_rr_arb #(
+      .N(OPS)
+  ) u_ar_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (ar_request),
+      .grant (ar_grant),
+      .accept(ar_load)
+  );
+
+  reg [EL_AXI_ADDR_W-1:0] ar_addr;
+  reg [ EL_AXI_LEN_W-1:0] ar_len;
+
+  always @(*) begin
+    case (ar_phase)
+      EL_FT_SIG_SECOND: begin
+        ar_addr = block_address(second_bucket(ar_op));
+        ar_len  = 8'd0;
+      end
+      EL_FT_SLOT_READ: begin
+        ar_addr = slot_address(slot_of(ar_op));
+        ar_len  = 8'd3;
+      end
+      EL_FT_KEY_READ: begin
+        ar_addr = slot_address(slot_of(ar_op));
+        ar_len  = 8'd1;
+      end
+      default: begin
+        ar_addr = block_address(first_bucket(ar_op));
+        ar_len  = 8'd0;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (kick_ar_taken || ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (axi_arready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kick_ar_taken) begin
+      ar_tag_q  <= kick_op;
+      ar_addr_q <= kick_ar_addr;
+      ar_len_q  <= kick_ar_len;
+    end else if (ar_load) begin
+      ar_tag_q  <= ar_op;
+      ar_addr_q <= ar_addr;
+      ar_len_q  <= ar_len;
+    end
+  end
+
+  assign axi_arvalid = ar_valid_q;
+  assign axi_artag   = ar_tag_q;
+  assign axi_araddr  = ar_addr_q;
+  assign axi_arlen   = ar_len_q;
+
+  // ==========================================================================
+  // Write address issue
+  // ==========================================================================
+  reg     [          OPS-1:0] aw_request;
+  wire    [          OPS-1:0] aw_grant;
+  reg                         aw_valid_q;
+  reg     [ EL_AXI_TAG_W-1:0] aw_tag_q;
+  reg     [EL_AXI_ADDR_W-1:0] aw_addr_q;
+  reg     [ EL_AXI_LEN_W-1:0] aw_len_q;
+  reg     [   EL_FT_WD_W-1:0] aw_desc_q;
+  reg                         clear_active_q;
+  reg     [      CLEAR_W-1:0] clear_issued_q;
+  wire                        clear_all_issued = clear_issued_q == CLEAR_LAST;
+  integer                     aw_index;
+
+  always @(*) begin
+    for (aw_index = 0; aw_index < OPS; aw_index = aw_index + 1) begin
+      aw_request[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SLOT
+                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG
+                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE
+                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE;
+    end
+  end
+
+  // Write data may follow its address only after the arbiter took it, so the
+  // descriptor enters the data queue at the handshake and a new address is
+  // loaded only into an empty register.
+  wire aw_free = !aw_valid_q;
+  wire clear_issue = clear_active_q && !clear_all_issued && aw_free && desc_ready;
+
+  assign kick_aw_taken = aw_free && desc_ready && kick_aw_request;
+  assign aw_load       = aw_free && desc_ready && |aw_request && !clear_active_q && !kick_aw_request;
+  assign aw_op         = encode(aw_grant);
+  assign aw_phase      = phase_of(aw_op);
+
+  el_rr_arb #(
+      .N(OPS)
+  ) u_aw_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (aw_request),
+      .grant (aw_grant),
+      .accept(aw_load)
+  );
+
+  // signature block of the written entry
+  wire [EL_SLOT_W-1:0] aw_slot = slot_of(aw_op);
+  wire [       BW-1:0] aw_bucket = aw_slot[EL_SLOT_W-1:2];
+  wire [          1:0] aw_kind = op_kind[aw_op*2+:2];
+  reg  [EL_AXI_ADDR_W-1:0] aw_addr;
+  reg  [ EL_AXI_LEN_W-1:0] aw_len;
+  reg  [   EL_FT_WD_W-1:0] aw_desc;
+  reg  [             63:0] new_entry;
+
+  always @(*) begin
+    new_entry = 64'd0;
+    new_entry[EL_SIGE_VALID] = 1'b1;
+    new_entry[EL_SIGE_FP_LSB+:EL_FP_W] = op_fp[aw_op*EL_FP_W+:EL_FP_W];
+    new_entry[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = op_age[aw_op*8+:8];
+    new_entry[EL_SIGE_GEN_LSB] = op_gen[aw_op];
+    new_entry[EL_SIGE_HELD] = op_held[aw_op];
+
+    aw_desc = {EL_FT_WD_W{1'b0}};
+    aw_desc[EL_FT_WD_OP_LSB+:OP_W] = aw_op;
+    aw_desc[EL_FT_WD_ENTRY_LSB+:2] = aw_slot[1:0];
+    aw_desc[EL_FT_WD_VALUE_LSB+:64] = new_entry;
+    aw_desc[EL_FT_WD_SELECT_LSB] = aw_bucket != first_bucket(aw_op);
+    case (aw_phase)
+      EL_FT_INSERT_SLOT: begin
+        aw_addr = slot_address(aw_slot);
+        aw_len = 8'd3;
+        aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
+        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd3;
+      end
+      EL_FT_INSERT_SIG: begin
+        aw_addr = block_address(aw_bucket);
+        aw_len = 8'd0;
+        aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
+        aw_desc[EL_FT_WD_MODE_LSB+:2] = EL_FT_SIG_SET;
+      end
+      EL_FT_CTX_WRITE: begin
+        aw_addr = slot_address(aw_slot) + 40'd64;
+        aw_len = 8'd1;
+        aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_CTX;
+        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
+      end
+      default: begin
+        // write-back update, or a clear by a delete, the sweep or a failed insert
+        aw_addr = block_address(aw_bucket);
+        aw_len = 8'd0;
+        aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
+        aw_desc[EL_FT_WD_MODE_LSB+:2] = (aw_kind == EL_FT_KIND_WRITE) ? EL_FT_SIG_UPDATE
+                                                                      : EL_FT_SIG_CLEAR;
+      end
+    endcase
+  end
+
+  wire [EL_FT_WD_W-1:0] clear_desc = {
+    1'b0, 64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (clear_issue || kick_aw_taken || aw_load) begin
+      aw_valid_q <= 1'b1;
+    end else if (axi_awready) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_issue) begin
+      aw_desc_q <= clear_desc;
+      aw_tag_q  <= {EL_AXI_TAG_W{1'b0}};
+      aw_addr_q <= cfg_sig_base + {{(EL_AXI_ADDR_W - CLEAR_W - 9) {1'b0}}, clear_issued_q, 9'd0};
+      aw_len_q  <= CLEAR_LEN;
+    end else if (kick_aw_taken) begin
+      aw_desc_q <= kick_aw_desc;
+      aw_tag_q  <= kick_op;
+      aw_addr_q <= kick_aw_addr;
+      aw_len_q  <= kick_aw_len;
+    end else if (aw_load) begin
+      aw_desc_q <= aw_desc;
+      aw_tag_q  <= aw_op;
+      aw_addr_q <= aw_addr;
+      aw_len_q  <= aw_len;
+    end
+  end
+
+  assign axi_awvalid = aw_valid_q;
+  assign axi_awtag   = aw_tag_q;
+  assign axi_awaddr  = aw_addr_q;
+  assign axi_awlen   = aw_len_q;
+  assign desc_valid  = aw_valid_q && axi_awready;
+  assign desc        = aw_desc_q;
+
+  // ==========================================================================
+  // Table clear
+  // ==========================================================================
+  // Clear writes are not checked for errors: a failed clear leaves entries
+  // that the sweep later removes or that lookups find with a wrong key.
+  reg               table_ready_q;
+  reg               init_done_q;
+  reg [CLEAR_W-1:0] clear_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_active_q  <= 1'b0;
+      table_ready_q   <= 1'b0;
+      init_done_q     <= 1'b0;
+      clear_issued_q  <= {CLEAR_W{1'b0}};
+      clear_pending_q <= {CLEAR_W{1'b0}};
+    end else begin
+      init_done_q <= 1'b0;
+      if (init_start && !clear_active_q) begin
+        clear_active_q  <= 1'b1;
+        table_ready_q   <= 1'b0;
+        clear_issued_q  <= {CLEAR_W{1'b0}};
+        clear_pending_q <= {CLEAR_W{1'b0}};
+      end else if (clear_active_q) begin
+        if (clear_issue) begin
+          clear_issued_q <= clear_issued_q + 1'b1;
+        end
+        if (clear_issue && !axi_bvalid) begin
+          clear_pending_q <= clear_pending_q + 1'b1;
+        end else if (!clear_issue && axi_bvalid) begin
+          clear_pending_q <= clear_pending_q - 1'b1;
+        end
+        if (clear_all_issued && clear_pending_q == {CLEAR_W{1'b0}} && wdata_idle && !aw_valid_q) begin
+          clear_active_q <= 1'b0;
+          table_ready_q  <= 1'b1;
+          init_done_q    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign init_done    = init_done_q;
+  assign clear_active = clear_active_q;
+  assign table_ready  = table_ready_q;
+
+endmodule

@@ -1,0 +1,61 @@
+// ============================================================================
+// el_ftbl_match.v : signature block compare of the flow table
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_match (
+    input wire [EL_AXI_DATA_W-1:0] block,
+    input wire [      EL_FP_W-1:0] fp,
+    input wire [              7:0] age_now,
+    input wire [              7:0] age_limit,
+    input wire [              2:0] expired_from,
+
+    output reg         hit,
+    output reg  [ 1:0] hit_entry,
+    output reg         space,
+    output reg  [ 1:0] space_entry,
+    output reg         expired,
+    output reg  [ 1:0] expired_entry,
+    output wire [63:0] expired_word
+);
+
+  // ==========================================================================
+  // Entry scan
+  // ==========================================================================
+  // Ages are compared modulo 256. The sweep visits every bucket often enough
+  // that a live entry is never older than the window.
+  reg     [7:0] age_gap;
+  integer       entry_index;
+
+  always @(*) begin
+    hit           = 1'b0;
+    hit_entry     = 2'd0;
+    space         = 1'b0;
+    space_entry   = 2'd0;
+    expired       = 1'b0;
+    expired_entry = 2'd0;
+    age_gap       = 8'd0;
+    for (entry_index = 3; entry_index >= 0; entry_index = entry_index - 1) begin
+      if (block[entry_index*64+EL_SIGE_VALID]
+          && block[entry_index*64+EL_SIGE_FP_LSB+:EL_FP_W] == fp) begin
+        hit       = 1'b1;
+        hit_entry = entry_index[1:0];
+      end
+      if (!block[entry_index*64+EL_SIGE_VALID]) begin
+        space       = 1'b1;
+        space_entry = entry_index[1:0];
+      end
+      age_gap = age_now - block[entry_index*64+EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W];
+      if (block[entry_index*64+EL_SIGE_VALID] && age_gap > age_limit
+          && entry_index >= {29'd0, expired_from}) begin
+        expired       = 1'b1;
+        expired_entry = entry_index[1:0];
+      end
+    end
+  end
+
+  assign expired_word = block[expired_entry*64+:64];
+
+endmodule

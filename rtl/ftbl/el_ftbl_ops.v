@@ -1,0 +1,451 @@
+// ============================================================================
+// el_ftbl_ops.v : operation table of the flow table
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_ops (
+    input wire clk,
+    input wire rst_n,
+
+    // allocation by the request at the head or by the sweep
+    input  wire                     head_ready,
+    input  wire [EL_FTQ_KIND_W-1:0] head_kind,
+    input  wire [ EL_FTQ_TAG_W-1:0] head_tag,
+    input  wire [      EL_FP_W-1:0] head_fp,
+    input  wire [    EL_SLOT_W-1:0] head_slot,
+    input  wire                     head_create,
+    input  wire [              7:0] head_age,
+    input  wire                     head_gen,
+    input  wire                     head_held,
+    input  wire                     sweep_alloc,
+    input  wire [              2:0] sweep_from,
+    input  wire [   EL_FT_OP_W-1:0] sweep_op,
+    output reg  [   EL_FT_OP_W-1:0] alloc_op,
+    output reg                      alloc_any,
+
+    // buckets of the locks
+    input wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
+    input wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
+
+    // address issue and write responses
+    input wire                     ar_load,
+    input wire [   EL_FT_OP_W-1:0] ar_op,
+    input wire [EL_FT_PHASE_W-1:0] ar_phase,
+    input wire                     aw_load,
+    input wire [   EL_FT_OP_W-1:0] aw_op,
+    input wire [EL_FT_PHASE_W-1:0] aw_phase,
+    input wire                     axi_bvalid,
+    input wire [ EL_AXI_TAG_W-1:0] axi_btag,
+    input wire [              1:0] axi_bresp,
+    input wire                     clear_active,
+
+    // read data and its compare
+    input  wire                     r_valid_q,
+    input  wire                     r_error_q,
+    input  wire [   EL_FT_OP_W-1:0] r_op_q,
+    output wire [EL_FT_PHASE_W-1:0] r_phase,
+    output wire [              2:0] r_beat,
+    output wire [      EL_FP_W-1:0] r_fp,
+    output wire [              2:0] r_free,
+    input  wire                     r_hit,
+    input  wire [              1:0] r_hit_entry,
+    input  wire                     r_space,
+    input  wire [              1:0] r_space_entry,
+    input  wire                     r_expired,
+    input  wire [              1:0] r_expired_entry,
+    input  wire [             63:0] r_expired_word,
+    input  wire                     r_key_low_equal,
+    input  wire                     r_key_high_equal,
+    input  wire [              1:0] cfg_untracked,
+
+    // sweep probe
+    input  wire                 sweep_probe_answer,
+    input  wire                 probe_hit,
+    output wire                 sweep_probe_request,
+    output wire [  EL_FP_W-1:0] sweep_probe_fp,
+    output wire [EL_SLOT_W-1:0] sweep_probe_slot,
+    input  wire                 sweep_active,
+
+    // kick-out engine
+    input  wire                  kick_busy,
+    input  wire [EL_FT_OP_W-1:0] kick_op,
+    input  wire                  kick_aw_taken,
+    input  wire                  kick_finish,
+    input  wire                  kick_found,
+    input  wire [ EL_SLOT_W-1:0] kick_slot,
+    output reg  [EL_FT_OP_W-1:0] kick_wait_op,
+    output wire                  kick_start,
+    output wire                  kick_writes_done,
+    output wire                  kick_error,
+
+    // answered operation
+    input  wire                    build_done,
+    input  wire [  EL_FT_OP_W-1:0] build_op,
+    output reg  [   EL_FT_OPS-1:0] build_request,
+    output wire [             1:0] build_kind,
+    output wire [    EL_LKS_W-1:0] build_status,
+    output wire                    build_error,
+    output wire [EL_FTQ_TAG_W-1:0] build_tag,
+    output wire [   EL_SLOT_W-1:0] build_slot,
+    output wire [     EL_FP_W-1:0] build_fp,
+    output wire                    build_gen,
+
+    // flat operation fields
+    output wire [EL_FT_OPS*EL_FT_PHASE_W-1:0] op_phase_flat,
+    output wire [            EL_FT_OPS*2-1:0] op_kind_flat,
+    output wire [    EL_FT_OPS*EL_SLOT_W-1:0] op_slot_flat,
+    output wire [      EL_FT_OPS*EL_FP_W-1:0] op_fp_flat,
+    output wire [            EL_FT_OPS*8-1:0] op_age_flat,
+    output wire [              EL_FT_OPS-1:0] op_gen_flat,
+    output wire [              EL_FT_OPS-1:0] op_held_flat
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer OPS = EL_FT_OPS;
+  localparam integer OP_W = EL_FT_OP_W;
+  localparam integer BW = EL_BUCKET_W;
+
+  // sweep outcomes
+  localparam [1:0] SWEEP_NONE = 2'd0;
+  localparam [1:0] SWEEP_AGED = 2'd1;
+  localparam [1:0] SWEEP_LOAD = 2'd2;
+
+  // ==========================================================================
+  // Operation table
+  // ==========================================================================
+  reg     [EL_FT_PHASE_W-1:0] op_phase                                        [0:OPS-1];
+  reg     [              1:0] op_kind                                         [0:OPS-1];
+  reg     [ EL_FTQ_TAG_W-1:0] op_tag                                          [0:OPS-1];
+  reg     [      EL_FP_W-1:0] op_fp                                           [0:OPS-1];
+  reg     [    EL_SLOT_W-1:0] op_slot                                         [0:OPS-1];
+  reg     [              1:0] op_status                                       [0:OPS-1];
+  reg     [              2:0] op_beats                                        [0:OPS-1];
+  reg     [              1:0] op_writes                                       [0:OPS-1];
+  reg                         op_error                                        [0:OPS-1];
+  reg                         op_create                                       [0:OPS-1];
+  reg                         op_found                                        [0:OPS-1];
+  reg                         op_space                                        [0:OPS-1];
+  reg     [              2:0] op_free                                         [0:OPS-1];
+  reg                         op_mismatch                                     [0:OPS-1];
+  reg     [              7:0] op_age                                          [0:OPS-1];
+  reg                         op_gen                                          [0:OPS-1];
+  reg                         op_held                                         [0:OPS-1];
+
+
+  function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
+    first_bucket = lock_bucket1[op*BW+:BW];
+  endfunction
+
+  function automatic [BW-1:0] second_bucket(input [OP_W-1:0] op);
+    second_bucket = lock_bucket2[op*BW+:BW];
+  endfunction
+
+  genvar flat;
+  generate
+    for (flat = 0; flat < OPS; flat = flat + 1) begin : g_flat
+      assign op_phase_flat[flat*EL_FT_PHASE_W+:EL_FT_PHASE_W] = op_phase[flat];
+      assign op_kind_flat[flat*2+:2]                          = op_kind[flat];
+      assign op_slot_flat[flat*EL_SLOT_W+:EL_SLOT_W]          = op_slot[flat];
+      assign op_fp_flat[flat*EL_FP_W+:EL_FP_W]                = op_fp[flat];
+      assign op_age_flat[flat*8+:8]                           = op_age[flat];
+      assign op_gen_flat[flat]                                = op_gen[flat];
+      assign op_held_flat[flat]                               = op_held[flat];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Allocation, kick-out and answer selection
+  // ==========================================================================
+  reg     kick_wait_any;
+  integer alloc_index;
+  integer kick_index;
+  integer build_index;
+
+  always @(*) begin
+    alloc_op  = {OP_W{1'b0}};
+    alloc_any = 1'b0;
+    for (alloc_index = OPS - 1; alloc_index >= 0; alloc_index = alloc_index - 1) begin
+      if (op_phase[alloc_index] == EL_FT_FREE) begin
+        alloc_op  = alloc_index[OP_W-1:0];
+        alloc_any = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    kick_wait_op  = {OP_W{1'b0}};
+    kick_wait_any = 1'b0;
+    for (kick_index = OPS - 1; kick_index >= 0; kick_index = kick_index - 1) begin
+      if (op_phase[kick_index] == EL_FT_KICK_WAIT) begin
+        kick_wait_op  = kick_index[OP_W-1:0];
+        kick_wait_any = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
+      build_request[build_index] = op_phase[build_index] == EL_FT_RESPOND;
+    end
+  end
+
+  wire alloc_valid = head_ready || sweep_alloc;
+  wire head_lookup = head_kind == EL_FTQ_LOOKUP;
+
+  assign kick_start       = kick_wait_any && !kick_busy;
+  assign kick_writes_done = op_writes[kick_op] == 2'd0;
+  assign kick_error       = op_error[kick_op];
+
+  assign build_kind   = op_kind[build_op];
+  assign build_status = op_status[build_op];
+  assign build_error  = op_error[build_op];
+  assign build_tag    = op_tag[build_op];
+  assign build_slot   = op_slot[build_op];
+  assign build_fp     = op_fp[build_op];
+  assign build_gen    = op_gen[build_op];
+
+  assign sweep_probe_request = sweep_active && op_phase[sweep_op] == EL_FT_PROBE;
+  assign sweep_probe_fp      = op_fp[sweep_op];
+  assign sweep_probe_slot    = op_slot[sweep_op];
+
+  // ==========================================================================
+  // Read data fields
+  // ==========================================================================
+  assign r_phase = op_phase[r_op_q];
+  assign r_beat  = op_beats[r_op_q];
+  assign r_fp    = op_fp[r_op_q];
+  assign r_free  = op_free[r_op_q];
+
+  // an error on this beat or an earlier one of the operation
+  wire r_failed = r_error_q || op_error[r_op_q];
+
+  wire          r_sig_beat = r_phase == EL_FT_SIG_SECOND || r_phase == EL_FT_SIG_WAIT;
+  wire          r_slot_beat = r_phase == EL_FT_SLOT_WAIT;
+  wire          r_block_beat = r_phase == EL_FT_BLOCK_WAIT;
+  wire          r_key_beat = r_phase == EL_FT_KEY_WAIT;
+  wire [BW-1:0] r_bucket = r_beat[0] ? second_bucket(r_op_q) : first_bucket(r_op_q);
+  wire          r_may_create = op_create[r_op_q] || cfg_untracked == 2'd0;
+
+  // ==========================================================================
+  // Operation updates
+  // ==========================================================================
+  wire               b_op_fire = axi_bvalid && !clear_active;
+  wire               b_error = axi_bresp != 2'b00;
+  wire    [OP_W-1:0] b_op = axi_btag;
+  reg     [     1:0] writes_next                               [0:OPS-1];
+  reg                error_next                                [0:OPS-1];
+  integer            count_index;
+  integer            update_index;
+
+  always @(*) begin
+    for (count_index = 0; count_index < OPS; count_index = count_index + 1) begin
+      writes_next[count_index] = op_writes[count_index]
+          + {1'b0, (aw_load && aw_op == count_index[OP_W-1:0])
+                   || (kick_aw_taken && kick_op == count_index[OP_W-1:0])}
+          - {1'b0, b_op_fire && b_op == count_index[OP_W-1:0]};
+      error_next[count_index] = op_error[count_index]
+          || (b_op_fire && b_error && b_op == count_index[OP_W-1:0])
+          || (r_valid_q && r_error_q && r_op_q == count_index[OP_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+        op_phase[update_index]  <= EL_FT_FREE;
+        op_writes[update_index] <= 2'd0;
+        op_error[update_index]  <= 1'b0;
+        op_beats[update_index]  <= 3'd0;
+      end
+    end else begin
+      // write responses and errors
+      for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+        op_writes[update_index] <= writes_next[update_index];
+        op_error[update_index]  <= error_next[update_index];
+        if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
+          // A failed insert clears its entry again before it answers FULL.
+          if (op_kind[update_index] == EL_FT_KIND_LOOKUP && op_status[update_index] == EL_LKS_NEW
+              && error_next[update_index]) begin
+            op_status[update_index] <= EL_LKS_FULL;
+            op_phase[update_index]  <= EL_FT_BLOCK_WRITE;
+          end else begin
+            op_phase[update_index] <= EL_FT_RESPOND;
+          end
+        end
+      end
+
+      // allocation
+      if (alloc_valid) begin
+        op_kind[alloc_op]     <= head_ready ? head_kind : EL_FT_KIND_SWEEP;
+        op_beats[alloc_op]    <= 3'd0;
+        op_error[alloc_op]    <= 1'b0;
+        op_found[alloc_op]    <= 1'b0;
+        op_space[alloc_op]    <= 1'b0;
+        op_mismatch[alloc_op] <= 1'b0;
+        op_status[alloc_op]   <= SWEEP_NONE;
+        if (head_ready) begin
+          op_phase[alloc_op] <= head_lookup ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
+          op_tag[alloc_op] <= head_tag;
+          op_fp[alloc_op] <= head_fp;
+          op_slot[alloc_op] <= head_slot;
+          op_create[alloc_op] <= head_create;
+          op_age[alloc_op] <= head_age;
+          op_gen[alloc_op] <= head_gen;
+          op_held[alloc_op] <= head_held;
+        end else begin
+          op_phase[alloc_op]  <= EL_FT_BLOCK_READ;
+          op_create[alloc_op] <= 1'b0;
+          op_free[alloc_op]   <= sweep_from;
+        end
+      end
+
+      // read address issued
+      if (ar_load) begin
+        case (ar_phase)
+          EL_FT_SIG_FIRST: begin
+            op_phase[ar_op] <= EL_FT_SIG_SECOND;
+            op_beats[ar_op] <= 3'd0;
+          end
+          EL_FT_SIG_SECOND: op_phase[ar_op] <= EL_FT_SIG_WAIT;
+          EL_FT_SLOT_READ: begin
+            op_phase[ar_op] <= EL_FT_SLOT_WAIT;
+            op_beats[ar_op] <= 3'd0;
+          end
+          EL_FT_KEY_READ: begin
+            op_phase[ar_op] <= EL_FT_KEY_WAIT;
+            op_beats[ar_op] <= 3'd0;
+          end
+          default: begin
+            op_phase[ar_op] <= EL_FT_BLOCK_WAIT;
+            op_beats[ar_op] <= 3'd0;
+          end
+        endcase
+      end
+
+      // write address issued
+      if (aw_load) begin
+        case (aw_phase)
+          EL_FT_INSERT_SLOT: op_phase[aw_op] <= EL_FT_INSERT_SIG;
+          EL_FT_CTX_WRITE:   op_phase[aw_op] <= op_error[aw_op] ? EL_FT_WRITE_WAIT : EL_FT_BLOCK_WRITE;
+          default:           op_phase[aw_op] <= EL_FT_WRITE_WAIT;
+        endcase
+      end
+
+      // read data
+      if (r_valid_q) begin
+        op_beats[r_op_q] <= r_beat + 3'd1;
+        if (r_sig_beat) begin
+          if (!op_found[r_op_q] && r_hit) begin
+            op_found[r_op_q] <= 1'b1;
+            op_slot[r_op_q]  <= {r_bucket, r_hit_entry};
+          end
+          if (!op_space[r_op_q] && r_space) begin
+            op_space[r_op_q] <= 1'b1;
+            op_free[r_op_q]  <= {r_beat[0], r_space_entry};
+          end
+          if (r_beat[0]) begin
+            if (r_failed) begin
+              op_status[r_op_q] <= EL_LKS_FULL;
+              op_phase[r_op_q]  <= EL_FT_RESPOND;
+            end else if (op_found[r_op_q] || r_hit) begin
+              op_phase[r_op_q] <= EL_FT_SLOT_READ;
+            end else if (!r_may_create) begin
+              op_status[r_op_q] <= EL_LKS_ABSENT;
+              op_phase[r_op_q]  <= EL_FT_RESPOND;
+            end else if (op_space[r_op_q]) begin
+              op_slot[r_op_q] <= {
+                (op_free[r_op_q][2] ? second_bucket(r_op_q) : first_bucket(r_op_q)),
+                op_free[r_op_q][1:0]
+              };
+              op_status[r_op_q] <= EL_LKS_NEW;
+              op_phase[r_op_q] <= EL_FT_INSERT_SLOT;
+            end else if (r_space) begin
+              op_slot[r_op_q]   <= {r_bucket, r_space_entry};
+              op_status[r_op_q] <= EL_LKS_NEW;
+              op_phase[r_op_q]  <= EL_FT_INSERT_SLOT;
+            end else begin
+              op_phase[r_op_q] <= EL_FT_KICK_WAIT;
+            end
+          end
+        end
+        if (r_slot_beat) begin
+          if ((r_beat == 3'd0 && !r_key_low_equal) || (r_beat == 3'd1 && !r_key_high_equal)) begin
+            op_mismatch[r_op_q] <= 1'b1;
+          end
+          if (r_beat == 3'd3) begin
+            op_status[r_op_q] <= (op_mismatch[r_op_q] || r_failed) ? EL_LKS_FULL : EL_LKS_HIT;
+            op_phase[r_op_q]  <= EL_FT_RESPOND;
+          end
+        end
+        if (r_block_beat) begin
+          // A block that failed to read is never written back, so a
+          // write-back keeps only its context write.
+          if (op_kind[r_op_q] == EL_FT_KIND_WRITE) begin
+            op_phase[r_op_q] <= EL_FT_CTX_WRITE;
+          end else if (r_failed) begin
+            op_phase[r_op_q] <= EL_FT_RESPOND;
+          end else if (op_kind[r_op_q] == EL_FT_KIND_DELETE) begin
+            op_phase[r_op_q] <= EL_FT_BLOCK_WRITE;
+          end else if (r_expired) begin
+            op_slot[r_op_q]  <= {first_bucket(r_op_q), r_expired_entry};
+            op_fp[r_op_q]    <= r_expired_word[EL_SIGE_FP_LSB+:EL_FP_W];
+            op_gen[r_op_q]   <= r_expired_word[EL_SIGE_GEN_LSB];
+            op_held[r_op_q]  <= r_expired_word[EL_SIGE_HELD];
+            op_phase[r_op_q] <= EL_FT_PROBE;
+          end else begin
+            op_phase[r_op_q] <= EL_FT_RESPOND;
+          end
+        end
+        if (r_key_beat && r_beat == 3'd1) begin
+          if (r_failed) begin
+            op_status[r_op_q] <= SWEEP_NONE;
+          end
+          op_phase[r_op_q] <= EL_FT_RESPOND;
+        end
+      end
+
+      // probe answer
+      // An on-chip flow is skipped and the block is read again for the
+      // next expired entry, so one cached flow cannot shield its bucket.
+      if (sweep_probe_answer) begin
+        if (probe_hit && op_slot[sweep_op][1:0] == 2'd3) begin
+          op_phase[sweep_op] <= EL_FT_RESPOND;
+        end else if (probe_hit) begin
+          op_free[sweep_op]  <= {1'b0, op_slot[sweep_op][1:0]} + 3'd1;
+          op_phase[sweep_op] <= EL_FT_BLOCK_READ;
+        end else if (op_held[sweep_op]) begin
+          op_status[sweep_op] <= SWEEP_LOAD;
+          op_phase[sweep_op]  <= EL_FT_KEY_READ;
+        end else begin
+          op_status[sweep_op] <= SWEEP_AGED;
+          op_phase[sweep_op]  <= EL_FT_BLOCK_WRITE;
+        end
+      end
+
+      // kick-out
+      if (kick_start) begin
+        op_phase[kick_wait_op] <= EL_FT_KICK;
+      end
+      if (kick_finish) begin
+        if (kick_found) begin
+          op_slot[kick_op]   <= kick_slot;
+          op_status[kick_op] <= EL_LKS_NEW;
+          op_phase[kick_op]  <= EL_FT_INSERT_SLOT;
+        end else begin
+          op_status[kick_op] <= EL_LKS_FULL;
+          op_phase[kick_op]  <= EL_FT_RESPOND;
+        end
+      end
+
+      // response sent
+      if (build_done) begin
+        op_phase[build_op] <= EL_FT_FREE;
+      end
+    end
+  end
+
+endmodule
