@@ -52,3 +52,6 @@ $(eval $(call fcache_test,evict_after_update,+verilator+seed+67 +test=evict_afte
 # Refused lookups with records waiting, and write-backs of updated ways only
 $(eval $(call fcache_test,refuse_list,+verilator+seed+32 +test=refuse_list))
 $(eval $(call fcache_test,clean_evict,+verilator+seed+33 +test=clean_evict))
+
+# One new flow per 8 cycles with dirty evictions over 140-cycle table answers
+$(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))

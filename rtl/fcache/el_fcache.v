@@ -424,7 +424,8 @@ module el_fcache (
   wire [EL_FTQ_KIND_W-1:0] head_kind = reqq_head[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
   wire                     head_write = head_kind == EL_FTQ_WRITE;
   assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:EL_FC_VICTIM_W];
-  wire send_free = !send_valid && !send_fetch;
+  // the send register takes the next request in the cycle its own is accepted
+  wire send_free = !send_fetch && (!send_valid || ftbl_req_ready);
   wire head_victim_ready = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
   assign wb_read = head_victim_ready && victim_dirty[wb_victim];
   assign ack_local = head_victim_ready && !victim_dirty[wb_victim] && rspq_in_ready;
@@ -443,8 +444,7 @@ module el_fcache (
       send_fetch <= 1'b0;
     end else begin
       send_fetch <= reqq_pop && head_write && !ack_local;
-      if (send_valid && ftbl_req_ready) send_valid <= 1'b0;
-      else if (send_fetch || (reqq_pop && !head_write)) send_valid <= 1'b1;
+      send_valid <= (send_valid && !ftbl_req_ready) || send_fetch || (reqq_pop && !head_write);
     end
   end
 

@@ -21,6 +21,8 @@ module tb_el_fcache;
   localparam int PROGRESS_LIMIT = 40000;
   // flows el_tcp keeps parked at once
   localparam int TCP_PARKS = 2;
+  // one minimum 50GbE frame every 8 cycles, each of a new flow in the worst case
+  localparam int LINE_RATE_CYCLES = 8;
 
   string case_name;
   int packets_total;
@@ -34,6 +36,7 @@ module tb_el_fcache;
   int act_percent;
   int table_latency;
   int ack_latency;
+  bit latency_fixed;
   int unpin_delay;
   int refuse_percent;
   int sweep_rate;

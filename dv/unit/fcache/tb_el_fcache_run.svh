@@ -52,6 +52,71 @@
   endtask
 
   // ==========================================================================
+  // Line rate: one new flow offered every LINE_RATE_CYCLES
+  // ==========================================================================
+  bit rate_on;
+  int rate_start;
+  int rate_last_accept;
+  int rate_lookups;
+  int rate_waits;
+  int rate_waits_entry;
+  int rate_waits_command;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_on && fkey_valid) begin
+      if (fkey_ready) begin
+        rate_last_accept = cycle;
+        rate_lookups++;
+      end else begin
+        rate_waits++;
+        if (!u_dut.lookup_room) rate_waits_entry++;
+        if (!u_dut.ctx_room) rate_waits_command++;
+      end
+    end
+  end
+
+  task automatic paced_flows(int first, int count, bit syn);
+    for (int flow = first; flow < first + count; flow++) begin
+      send_packet(flow, syn);
+      repeat (LINE_RATE_CYCLES) @(negedge clk);
+    end
+  endtask
+
+  // Every way is filled by the warm-up, so each later lookup misses and
+  // evicts a written way. The returning flows come back with a HIT fill whose
+  // context the stub el_tcp checks against every write accepted before.
+  task automatic line_rate_run();
+    int ways;
+    int writes_before;
+    real cycles_per_flow;
+    ways = EL_FC_WAYS * EL_FC_SETS;
+    paced_flows(0, ways, 1'b1);
+    wait_delivered();
+    writes_before = writes_seen;
+    rate_start    = cycle;
+    rate_on       = 1'b1;
+    paced_flows(ways, 2 * ways, 1'b1);
+    paced_flows(0, ways, 1'b0);
+    while (lookup_queue.size() != 0 || fkey_valid) @(negedge clk);
+    rate_on = 1'b0;
+    cycles_per_flow = real'(rate_last_accept - rate_start + 1) / real'(rate_lookups);
+    $display("line rate: %0d new-flow lookups in %0d cycles, %0.2f cycles per new flow, ",
+             rate_lookups, rate_last_accept - rate_start + 1, cycles_per_flow,
+             "lookups waited %0d cycles, %0d write-backs", rate_waits, writes_seen - writes_before);
+    $display("  waits without a free miss entry %0d, without command queue room %0d",
+             rate_waits_entry, rate_waits_command);
+    if (rate_lookups != 3 * ways) fail($sformatf("%0d lookups measured, %0d sent", rate_lookups,
+                                                 3 * ways));
+    if (cycles_per_flow > real'(LINE_RATE_CYCLES))
+      fail($sformatf("%0.2f cycles per new flow, at most %0d required", cycles_per_flow,
+                     LINE_RATE_CYCLES));
+    wait_delivered();
+    if (writes_seen - writes_before < 3 * ways)
+      fail($sformatf("%0d write-backs for %0d evictions of written ways",
+                     writes_seen - writes_before, 3 * ways));
+  endtask
+
+  // ==========================================================================
   // Progress and watchdog
   // ==========================================================================
   always @(posedge clk) begin
@@ -371,6 +436,7 @@
     act_percent    = 30;
     table_latency  = 60;
     ack_latency    = 60;
+    latency_fixed  = 1'b0;
     unpin_delay    = 40;
     refuse_percent = 0;
     sweep_rate     = 0;
@@ -460,6 +526,18 @@
         unpin_delay   = 8;
         packets_total = 4000;
       end
+      "line_rate": begin
+        // two dependent 60-cycle reads per lookup and a 60-cycle write, each
+        // with queueing, arbitration and bursts in el_ftbl
+        for (int flow = 0; flow < 3 * EL_FC_WAYS * EL_FC_SETS; flow++)
+          flow_create(flow, flow % EL_FC_SETS);
+        flows_used    = 1;
+        valid_percent = 100;
+        ready_percent = 100;
+        table_latency = 140;
+        ack_latency   = 140;
+        latency_fixed = 1'b1;
+      end
       "sweep": begin
         setup_flows(40, 10);
         packets_total  = 600;
@@ -531,6 +609,7 @@
           end
         join
       end
+      "line_rate": line_rate_run();
       "sweep": begin
         random_traffic(packets_total);
         wait_delivered();

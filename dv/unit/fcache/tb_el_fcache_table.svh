@@ -58,7 +58,8 @@
       answer.status   = EL_LKS_HIT;
       answer.slot     = '0;
       answer.ctx      = '0;
-      answer.ready_at = cycle + $urandom_range(table_latency / 2, table_latency);
+      answer.ready_at = cycle + (latency_fixed ? table_latency :
+                                 $urandom_range(table_latency / 2, table_latency));
       case (ftbl_req_kind)
         EL_FTQ_LOOKUP: begin
           lookups_seen++;
@@ -105,7 +106,8 @@
         end
         EL_FTQ_WRITE: begin
           writes_seen++;
-          answer.ready_at = cycle + $urandom_range(ack_latency / 2, ack_latency);
+          answer.ready_at = cycle + (latency_fixed ? ack_latency :
+                                     $urandom_range(ack_latency / 2, ack_latency));
           if (!slot_flow.exists(int'(ftbl_req_slot))) begin
             fail($sformatf("write-back to slot %0d that holds no flow", ftbl_req_slot));
           end else begin
