@@ -131,7 +131,7 @@ tb-model-inorder        model against Python re, 12 flows, IPv4 and IPv6, VLANs,
                         UDP, patterns across two segments
 tb-model-span3          model against Python re, patterns across three segments
 top-inorder             inorder trace through el_top, all checks of section 2
-top-span3               span3 trace through el_top
+top-span3               span3 trace through el_top, also against tshark
 top-blocked             block rule: later frames of the flow dropped
 top-cache               2,600 flows, more than the 2,048 cache entries
 top-reset               reset in mid-traffic, APB read and stream beats in the
@@ -227,7 +227,8 @@ block pool (``sigerr``, ``blockerr``) and check the error registers. The wait
 for a timer ends when the block's counter reaches the model's value, so only
 the time, not the count, comes from the block.
 
-The tshark comparison (``dv/traces/tshark_check.py``) follows every TCP stream
+The tshark comparison (``dv/traces/tshark_check.py``, in top-span3, top-reorder
+and top-wrap, for traces whose rules only report) follows every TCP stream
 of the ingress pcap with ``tshark -z follow,tcp,raw``. It rebuilds each
 direction from the egress frames in the order they left and requires the same
 bytes, no frame ahead of a gap, SCAN_BYTES equal to the stream and UDP bytes

@@ -285,9 +285,11 @@ module el_tb_top #(
     model.events.push_back(record);
   endtask
 
+  // The signature clear writes F/2 blocks of 32 bytes, about 580,000 cycles at
+  // FLOWS_LOG2 = 20, so the wait scales with the table.
   task automatic enable();
     write_register(REG_CTRL, 32'h1);
-    wait_status(REG_STATUS, 0, 4000, "STATUS.READY");
+    wait_status(REG_STATUS, 0, 4000 << (FLOWS_LOG2 > 16 ? FLOWS_LOG2 - 16 : 0), "STATUS.READY");
   endtask
 
   task automatic start_components(longint cycle_limit);
