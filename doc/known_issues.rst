@@ -32,11 +32,10 @@ failing.
        held until its DRAM write-back is acknowledged, are all busy for most
        of the setup. The unit figures are in ``doc/units/dfa.rst``.
    * - ``test-top-target2-wide``
-     - Target 2 missed with the 256-rule set in four DFAs through the whole
-       block: 0.650 bytes per cycle per engine in the 20,000-cycle window
-       that starts after a third of the target trace has been accepted
-       (214,696 cycles, flow setup included). Only 181 frames enter in the
-       window, so ingress is held back while the engines scan.
+     - Target 2 with the 256-rule set in four DFAs through the whole block:
+       no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
+       does not move), because the window falls inside the flow setup, as
+       in ``test-top-target2``.
    * - ``test-top-target3``
      - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
        200,000-cycle window, with s_axis tready low for 81,352 cycles, and
@@ -99,7 +98,7 @@ failing.
      - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.650
+     - 0.0 in the measuring window (flow setup, no payload)
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)
@@ -119,17 +118,12 @@ failing.
 
    * - Item
      - Reason
-   * - Rule-drop record per direction
-     - el_act writes the whole action byte, so a rule drop in one direction
-       clears the rule-drop bit of the other direction, and a drop verdict
-       clears an earlier block; a retransmission of the first direction's
-       dropped bytes is then forwarded unscanned. Each rule drop also
-       rewrites its direction's DROPSEQ, so a later drop moves the mark past
-       earlier dropped bytes, where the reference model keeps the earliest
-       mark. Every byte of the 64-byte context is in use, so the bits cannot
-       get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
-       failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
-       from a delivered context that can be older than its own view.
+   * - Rule-drop mark moves forward
+     - el_act writes the first sequence number of every rule-dropped frame
+       into its direction's DROPSEQ, so a later rule drop in the same
+       direction moves the mark past the earlier dropped bytes, and a
+       retransmission of those bytes is forwarded unscanned. The reference
+       model keeps the earliest mark.
    * - el_pbuf read latency
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the
