@@ -32,10 +32,11 @@ failing.
        held until its DRAM write-back is acknowledged, are all busy for most
        of the setup. The unit figures are in ``doc/units/dfa.rst``.
    * - ``test-top-target2-wide``
-     - Target 2 with the 256-rule set in four DFAs through the whole block:
-       no byte is scanned in the 20,000-cycle measuring window (SCAN_BYTES
-       does not move), because the window falls inside the flow setup, as
-       in ``test-top-target2``.
+     - Target 2 missed with the 256-rule set in four DFAs through the whole
+       block: 0.650 bytes per cycle per engine in the 20,000-cycle window
+       that starts after a third of the target trace has been accepted
+       (214,696 cycles, flow setup included). Only 181 frames enter in the
+       window, so ingress is held back while the engines scan.
    * - ``test-top-target3``
      - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
        200,000-cycle window, with s_axis tready low for 81,352 cycles, and
@@ -50,7 +51,16 @@ failing.
    * - ``test-top-reserve``
      - Forty flows storing eight 1,500-byte segments each at wire rate: the
        block stops accepting ingress after 530 frames, before the gaps are
-       filled, with DRAM transactions open.
+       filled. A held frame's write burst to the block pool has 3 of its 16
+       data beats, so the write data channel stops.
+   * - ``test-top-tablefull``
+     - Passed at an earlier commit; at the current one, one of the new flows
+       is inserted although every slot of the table is taken (TABLE_FULL 39
+       instead of 43, its bytes scanned).
+   * - ``test-top-flows20``
+     - At FLOWS_LOG2 = 20 the first run waited too short for the signature
+       clear (about 580,000 cycles); the wait now scales with the table and
+       the test has not been run again.
    * - ``test-top-inorder-conflict``
      - After an in-order segment that conflicts with held bytes is dropped,
        the consistent gap filler leaves twice and the held segment never
@@ -98,7 +108,7 @@ failing.
      - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.0 in the measuring window (flow setup, no payload)
+     - 0.650
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)
@@ -118,12 +128,17 @@ failing.
 
    * - Item
      - Reason
-   * - Rule-drop mark moves forward
-     - el_act writes the first sequence number of every rule-dropped frame
-       into its direction's DROPSEQ, so a later rule drop in the same
-       direction moves the mark past the earlier dropped bytes, and a
-       retransmission of those bytes is forwarded unscanned. The reference
-       model keeps the earliest mark.
+   * - Rule-drop record per direction
+     - el_act writes the whole action byte, so a rule drop in one direction
+       clears the rule-drop bit of the other direction, and a drop verdict
+       clears an earlier block; a retransmission of the first direction's
+       dropped bytes is then forwarded unscanned. Each rule drop also
+       rewrites its direction's DROPSEQ, so a later drop moves the mark past
+       earlier dropped bytes, where the reference model keeps the earliest
+       mark. Every byte of the 64-byte context is in use, so the bits cannot
+       get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
+       failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
+       from a delivered context that can be older than its own view.
    * - el_pbuf read latency
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the
@@ -202,7 +217,8 @@ failing.
      - The cases in section 6 of ``doc/verification.rst`` are not decided by
        the specification; the model takes the reading listed there.
    * - tshark comparison
-     - Only ``test-top-reorder`` and ``test-top-wrap`` compare with tshark;
+     - Only ``test-top-span3``, ``test-top-reorder`` and ``test-top-wrap``
+       compare with tshark, and only the first passes;
        traces with conflicting overlaps, loss or timeouts, and the 4,096-flow
        target 3 trace, are compared with the model only.
    * - Not built yet
