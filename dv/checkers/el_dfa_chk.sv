@@ -139,8 +139,22 @@ module el_dfa_engine_chk #(
     input logic [CONTEXTS-1:0] ctx_ret,
     input logic [CONTEXTS-1:0] ctx_fresh_valid,
     input logic [CONTEXTS-1:0] ctx_credit_grant,
+    input logic [CONTEXTS-1:0] ctx_root_want,
+    input logic [CONTEXTS-1:0] ctx_root_urgent,
+    input logic [CONTEXTS-1:0] ctx_root_grant,
     input logic                idle
 );
+
+  // One root store read a cycle, to a context that asks, waiting ones first
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_root_grant))
+  else $error("el_dfa_engine_chk: two root store reads in one cycle in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_root_grant & ~ctx_root_want) == '0)
+  else $error("el_dfa_engine_chk: root store read for a context that did not ask in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (ctx_root_urgent != '0) |-> ((ctx_root_grant & ctx_root_urgent) != '0))
+  else $error("el_dfa_engine_chk: a waiting context lost the root store read in %m");
 
   // One rule-memory request per cycle, grants only for offered requests
   assert property (@(posedge clk) disable iff (!rst_n) rm_grant |-> a_valid)
@@ -192,8 +206,18 @@ module el_dfa_ctx_chk (
     input logic [1:0] slot_pending,
     input logic       rsp_valid,
     input logic       rsp_skip,
-    input logic       rsp_slot
+    input logic       rsp_slot,
+    input logic       lookup_bypass,
+    input logic       bypass_root,
+    input logic       lookup_side,
+    input logic       pf_flag,
+    input logic       ctx_root_ok
 );
+
+  // A lookup that takes the start index has it for its byte
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (lookup_bypass && bypass_root) || (lookup_side && pf_flag) |-> ctx_root_ok)
+  else $error("el_dfa_ctx_chk: lookup without its start index in %m");
 
   // Jobs start on free contexts and finish from the done phase
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> ctx_phase == EL_DFA_PHASE_FREE)
@@ -311,6 +335,9 @@ bind el_dfa_engine el_dfa_engine_chk #(
     .ctx_ret         (ctx_ret),
     .ctx_fresh_valid (ctx_fresh_valid),
     .ctx_credit_grant(ctx_credit_grant),
+    .ctx_root_want   (ctx_root_want),
+    .ctx_root_urgent (ctx_root_urgent),
+    .ctx_root_grant  (ctx_root_grant),
     .idle            (idle)
 );
 
@@ -328,7 +355,12 @@ bind el_dfa_ctx el_dfa_ctx_chk u_el_dfa_ctx_chk (
     .slot_pending     (slot_pending),
     .rsp_valid        (rsp_valid),
     .rsp_skip         (rsp_skip),
-    .rsp_slot         (rsp_slot)
+    .rsp_slot         (rsp_slot),
+    .lookup_bypass    (lookup_bypass),
+    .bypass_root      (bypass_root),
+    .lookup_side      (lookup_side),
+    .pf_flag          (pf_flag),
+    .ctx_root_ok      (ctx_root_ok)
 );
 
 bind el_dfa_outq el_dfa_outq_chk #(
