@@ -126,18 +126,18 @@ was applied in a cycle.
 
 The ports are listed in the following table.
 
-=================== ====== ========================================================
+=================== ====== ==========================================================================
 Port                Dir    Use
-=================== ====== ========================================================
+=================== ====== ==========================================================================
 job_valid/ready     in/out one bit per engine, one ``job`` bus per engine (EL_JOB_*)
-end_valid/ready     out/in ``end_rec`` (EL_END_*), KIND JOB or LEAVE
+end_valid/ready     out/in ``end_rec`` (EL_END_*), KIND JOB or LEAVE; a LEAVE names its engine in TAG
 match_valid/ready   out/in ``match`` (EL_MATCH_*)
 pbuf_rd_*           out/in payload read {cell, word, tag}
 pbuf_rsp_*          in     payload response {data, next, tag} in request order
-rld_*               in/out rule word (target 0) or DFA header word (target 1)
+rld_*               in/out rule word (target 0) or DFA header word (target 1), headers first
 cnt_bytes           out    bytes scanned this cycle
 idle                out    no job, record, read or table entry held
-=================== ====== ========================================================
+=================== ====== ==========================================================================
 
 The internal sizes are set in ``el_dfa_defs.vh`` and listed in the next table.
 
