@@ -45,11 +45,12 @@ Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
 Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
 Fill data              32 x 512 bits                ``el_ram_1r1w``
-Victim data            4 x 512 bits                 ``el_ram_1r1w``
+Victim keys and slots  32 x 322 bits                ``el_ram_1r1w``
+Victim data            32 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 66 bits              ``el_ram_1r1w``
-Table request queue    64 x 430 bits                ``el_fifo_sram``
-Table response queue   64 x 40 bits                 ``el_fifo_sram``
+Table request queue    128 x 430 bits               ``el_fifo_sram``
+Table response queue   128 x 40 bits                ``el_fifo_sram``
 =====================  ===========================  ========================
 
 2. Ports
@@ -89,15 +90,18 @@ Port                            Dir  Meaning
 ~~~~~~~~~~
 
 One operation is issued per cycle into L1. L1 reads the tag set word, the
-four keys of the set and the key of the miss entry whose fingerprint
-matches. L2 decides from these with forwarding and registers every write.
+four keys of the set, the key of the miss entry whose fingerprint matches
+and the key and slot of the writing victim entry whose fingerprint matches.
+L2 decides from these with forwarding and registers every write.
 L3 writes the tag and key RAMs, the miss, park and victim entries and the
 list nodes, and pushes at most one context command and one table request.
 The L3 write is forwarded to the operation in L1 (registered and applied in
 L2) and to the operation in L2, as the protocol requires. Miss, park and
-victim entries are flops and are read in L2 through the L3 write of the same
-cycle. A lookup needs one packet lookup per cycle at best and never searches
-a RAM.
+victim entry states and fingerprints are flops and are read in L2 through
+the L3 write of the same cycle. The miss-entry and victim keys read in L1
+are replaced in L2 by an L3 write of this or the last cycle to the same
+entry. The pipeline takes one packet lookup per cycle at best and never
+searches a RAM.
 
 3.2 Operations and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -188,11 +192,44 @@ one replay or retry in flight at a time.
 5. Victim buffer
 ----------------
 
-A replaced way goes to one of 4 victim entries with its key, slot and
-fingerprint, and its context is read from the bank into the victim RAM
-before the install overwrites the bank word. The write-back request is
-queued in L3, in pipeline order with the lookups and deletes, and leaves
-once its context is in the victim RAM.
+5.1 Sizing
+~~~~~~~~~~
+
+At the line rate a minimum frame arrives every 8 cycles, and in the worst
+case each one is a new flow whose install replaces a written way. A victim
+entry is held from the install decision until the acknowledge of its
+write-back has passed L3. The following table gives an estimate of the
+parts of that time for the DRAM latency of the requirements.
+
+===========================================================  ==========
+Step                                                         Cycles
+===========================================================  ==========
+Install decision to the bank read into the victim RAM        5 to 20
+Request queue behind the lookups queued ahead, send          2 to 10
+el_ftbl bucket locks and write-channel arbitration, 2 beats  10 to 20
+DRAM write response                                          60
+el_ftbl response, response queue, acknowledge through L3     10 to 20
+Total                                                        about 140
+===========================================================  ==========
+
+One eviction every 8 cycles therefore keeps about 140 / 8 = 18 entries
+busy. A burst of misses can install up to one context per miss entry
+before the first write-back returns, so the buffer has 32 entries, as many
+as the miss entries. Four entries sustain only one eviction every 35
+cycles.
+
+5.2 Entries
+~~~~~~~~~~~
+
+A replaced way goes to one of 32 victim entries. The entry state, the
+lent bit, the data-ready bit and the 48-bit fingerprint are flops (52 bits
+per entry), because lookups and probes search them. The key and slot are
+written into the victim key RAM in L3, and the context is read from the
+bank into the victim RAM before the install overwrites the bank word. A
+lookup compares the fingerprints of the writing entries in L1 and reads the
+key and slot of the matching entry, and L2 compares the key. The write-back
+request is queued in L3, in pipeline order with the lookups and deletes,
+and leaves once its context is in the victim RAM.
 
 A dirty flag per way (2,048 flops, one 512-bit array per bank) is set by
 every write granted to el_tcp, el_disp or el_act and written by every
@@ -246,8 +283,12 @@ clears closing.
 
 Lookups, write-backs and deletes are queued in L3 and sent in that order.
 Each outstanding request holds a miss entry, a victim entry or a delete
-count, so at most 52 requests and responses are outstanding and neither
-queue of 64 entries fills. A response is accepted as it arrives, except in
+count, so at most 80 requests and responses are outstanding and neither
+queue of 128 entries fills. The send register takes the next request in
+the cycle in which its own is accepted, so a lookup or delete leaves every
+cycle and a write-back, whose context is read from the victim RAM first,
+every second cycle. A new flow that evicts a written way uses the request
+channel for 3 cycles. A response is accepted as it arrives, except in
 the cycle in which a take-back copy uses the fill RAM write port or a clean
 victim's acknowledge enters the response queue, and a fill's context is
 written into the fill RAM at that time.
@@ -291,9 +332,15 @@ done.
   instead of at the unpin, which comes later, and a take-back installs clean
   (section 5). A clean victim still takes a victim entry, so that a lookup can
   take it back, but no table write.
-* Fingerprint collisions on chip. A lookup whose fingerprint matches a way
-  or a miss entry with another key is delivered with status FULL, as the
-  table does for a fingerprint collision in a bucket pair.
+* Fingerprint collisions on chip. A lookup whose fingerprint matches a way,
+  a miss entry or a writing victim entry with another key is delivered with
+  status FULL, as the table does for a fingerprint collision in a bucket
+  pair. At most one writing victim entry therefore holds a fingerprint, and
+  the L1 read of one victim key is enough.
+* Probe of the victim buffer. A probe hits a victim entry on the
+  fingerprint alone, because the slot is kept in the victim key RAM. A flow
+  of another slot with the same fingerprint is reported on chip, which can
+  only make the kick-out skip it.
 * Take-back. The taken-back context is copied into the fill RAM, so the
   victim entry is reused independently of the install.
 * Park entries. Four park entries cover the two flows el_tcp parks at once.
@@ -340,6 +387,8 @@ Test              Case
                   record's status and each lookup's create flag are checked
 ``clean_evict``   Ten flows of one set, half never written: updated ways are
                   written back and the others are not
+``line_rate``     One new flow every 8 cycles over 140-cycle table answers
+                  and acknowledges (section 12.1)
 ``reset``         Two resets in mid-traffic; on-chip updates are lost and the
                   table keeps its slots, and a lookup waits at the port from
                   the first cycle after reset
@@ -363,8 +412,42 @@ Test                            Case that must be reached
                                 flows return
 ==============================  ================================================
 
+12.1 Line rate
+~~~~~~~~~~~~~~
+
+``line_rate`` fills all 2,048 ways with flows of every set, and then offers
+one lookup of a flow that is not on chip every 8 cycles: 4,096 new flows
+(SYN) and then the first 2,048 flows again. Every lookup misses and every
+install replaces a way written by the stub clients, so every eviction is
+written back. The table model answers each lookup and acknowledges each
+write-back exactly 140 cycles after the request, and the request and
+delivery channels are always ready. The returning flows come back with a
+HIT fill, and the stub el_tcp checks their counters against every write
+accepted before, so a lost update fails the test, as do the table model's
+checks. The test measures the cycles from the first offered lookup to the
+last accepted one, divided by the number of lookups, and fails above 8.
+The figures of ``make test-fcache-line_rate`` are given in the following
+table.
+
+==========================================  ============  ============
+Figure                                      4 victims     32 victims
+==========================================  ============  ============
+Cycles per new flow                         39.05         8.00
+Cycles a lookup waited at the port          227,437       8,670
+Of these, without a free miss entry         175,696       0
+==========================================  ============  ============
+
+With 32 victim entries no lookup waits for a miss entry or for room in the
+command queue. The remaining waits are cycles in which an operation of
+higher priority (a fill, an acknowledge, a replay or a pin) is issued; the
+lookups still leave at the rate they are offered. The 4-entry figures were
+measured with the same test on the design before the victim buffer was
+enlarged, and that run fails the check.
+
 The tests were run with several seeds each. AXI errors and a probe of every
 owner state are not tested. The unit passes Verilator and slang lint and a
 Yosys elaboration with no latch. No synthesis or timing run has been made;
-the L2 stage compares up to nine 297-bit keys and decides in one cycle, and
-its timing at 600 MHz has not been checked.
+the L2 stage compares up to six 297-bit keys (four ways, one miss entry and
+one victim entry) after the 48-bit fingerprint search of 32 miss and 32
+victim entries, and decides in one cycle, and its timing at 600 MHz has not
+been checked.
