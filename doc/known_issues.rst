@@ -116,7 +116,7 @@ failing.
      - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack
-     - not run
+     - not run; el_act is -695.9 ps before placement on an unbuffered net
      - ``make synth-unit``, ``make pnr``
 
 3. Missing features and weaknesses
@@ -143,10 +143,13 @@ failing.
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the
        unit tests see at most 13 cycles from request to response.
-   * - el_act pool guard
-     - A match waits for a free report group when fewer than three are free.
-       el_disp's slot count keeps this from happening, so no test exercises
-       the wait.
+   * - el_act report store
+     - el_act keeps four reports for each of 2,048 packet ids, 397 Kbit in 64
+       register-file macros. A pool of 260 report groups behind a head table
+       (sized to el_disp's 256 slots and four done records in transit) passed
+       ``test-act-verdict`` but failed ``test-top-cache`` (two extra DROP_RULE
+       verdicts and MATCH events one byte off), so it was withdrawn; the cause
+       is not found.
    * - SYN reopening a blocked flow
      - The blocked flag in the context is owned by el_act and is not reset
        when a SYN starts a new connection on a closing blocked flow.

@@ -96,7 +96,8 @@ the slow corner. Cells are standard cells of the mapped netlist.
 ===========  ========  ======  ==========  ==========================================
 Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ===========  ========  ======  ==========  ==========================================
-``el_act``   13,677    14      226.5       ``act_last_group[5]`` to itself
+``el_act``   15,815    65      -695.9      ``act_init_busy`` to the write address of
+                                           the entry RAM (one net, 64 macro pins)
 ``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
                                            ``u_counters.rd_data[23]``
 ``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
@@ -115,16 +116,19 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ~~~~~~~~~~
 
 A first run gave -1,623.4 ps, with a 2,048-to-1 select of valid flops and a
-forward compare in front of the entry insertion. A second run gave -695.9 ps
-with 15,815 cells and 65 macros. It kept four reports for every packet id,
-397 Kbit in 64 ``fakeregfile_128x64`` macros, and one unbuffered net drove
-the write address of all of them. The reports now sit in a pool of 260
-groups (12 ``fakeregfile_128x64``) behind a head table of 2,048 group
-pointers (one ``fakeram7_2048x39``), which gave the figure in the table. The
-worst path runs from the group of the last write through the forwarding
-compare, the owner check and the group choice back to that register. Hold at both corners is -25.0 ps from input ``ald_data`` to the
-data pins of the action-table macro, which has no flop in front of it. Hold
-is repaired after clock tree synthesis, which was not run for this unit.
+forward compare in front of the entry insertion. The unit now clears its
+entries after reset instead of keeping valid flops and looks up the forward
+select a stage early, which gave the figure in the table. The remaining
+path is one net that drives the write address of all 64
+``fakeregfile_128x64`` macros of the entry RAM (320 fF). Before placement
+that net has no buffers, and it takes 2,065 ps alone. The flow buffers such
+nets during placement, which was not run for this unit, so the figure after
+placement is not known.
+
+A version that kept the reports in a pool of 260 groups behind a head table
+of group pointers gave 13,677 cells, 14 macros and 226.5 ps. It passed its
+unit test but failed ``test-top-cache`` and was withdrawn
+(``doc/known_issues.rst``).
 
 4.2 el_csr
 ~~~~~~~~~~
