@@ -33,9 +33,9 @@ failing.
        of the setup. The unit figures are in ``doc/units/dfa.rst``.
    * - ``test-top-target2-wide``
      - Target 2 missed with the 256-rule set in four DFAs through the whole
-       block: 0.650 bytes per cycle per engine in the 20,000-cycle window
+       block: 0.716 bytes per cycle per engine in the 20,000-cycle window
        that starts after a third of the target trace has been accepted
-       (214,696 cycles, flow setup included). Only 181 frames enter in the
+       (182,817 cycles, flow setup included). Only 181 frames enter in the
        window, so ingress is held back while the engines scan.
    * - ``test-top-target3``
      - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
@@ -108,7 +108,7 @@ failing.
      - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.650
+     - 0.716
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)
