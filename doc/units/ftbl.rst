@@ -153,7 +153,7 @@ until the sweep ages it.
 ------------------
 
 The engine takes the lowest operation that waits for it and searches a
-breadth-first tree of at most 16 buckets, rooted at the insert's two buckets
+breadth-first tree of at most 32 buckets, rooted at the insert's two buckets
 and at most eight moves deep. It reads the two root blocks, then expands the
 tree's buckets in the order they were added. For each entry of the expanded
 bucket, in entry order, the victim is usable when it is valid, its held bit
@@ -296,8 +296,11 @@ every flow off chip. The results are given in the following table.
 Figure                                 Required      Measured
 =====================================  ============  ==========================
 TABLE_FULL refusals up to F flows      none          none
-Slots used at the first refusal        not stated    100,912 of 131,072 (77.0%)
+Slots used at the first refusal        not stated    111,402 of 131,072 (85.0%)
 =====================================  ============  ==========================
+
+The run made 7,922 moves. With a tree of 16 buckets the first refusal came
+at 77.0%, so the tree size, not the eight-move depth, bounds the fill.
 
 ``make lint-flows`` lints the whole design with Verilator at FLOWS_LOG2 16, 20
 and 24. Not run: formal proofs, random traffic with error responses, and

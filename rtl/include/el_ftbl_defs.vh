@@ -32,8 +32,8 @@ localparam integer EL_FT_OPS = 32;
 localparam integer EL_FT_OP_W = 5;
 localparam integer EL_FT_KICK_MOVES = 8;
 localparam integer EL_FT_MOVE_W = 4;
-localparam integer EL_FT_KICK_NODES = 16;
-localparam integer EL_FT_NODE_W = 4;
+localparam integer EL_FT_KICK_NODES = 32;
+localparam integer EL_FT_NODE_W = 5;
 localparam integer EL_FT_AGE_W = 8;
 
 // A sweep pass is forced to finish within this many epochs (log2), so a
