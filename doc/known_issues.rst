@@ -58,9 +58,9 @@ failing.
        is inserted although every slot of the table is taken (TABLE_FULL 39
        instead of 43, its bytes scanned).
    * - ``test-top-flows20``
-     - At FLOWS_LOG2 = 20 the first run waited too short for the signature
-       clear (about 580,000 cycles); the wait now scales with the table and
-       the test has not been run again.
+     - The reorder trace at FLOWS_LOG2 = 20 stops like ``test-top-reorder``
+       (ingress held low after 303 frames); initialization of the 16 MiB
+       signature array completes, and ``test-top-flows20-inorder`` passes.
    * - ``test-top-inorder-conflict``
      - After an in-order segment that conflicts with held bytes is dropped,
        the consistent gap filler leaves twice and the held segment never

@@ -215,6 +215,7 @@ top-axierr              SLVERR on a flow's signature read and on a held
                         segment's read-back: ERR_STATUS, ERR_ADDR_CLIENT,
                         AXI_ERRORS, AXI_ERROR event, frame dropped, traffic goes on
 top-flows20             reorder trace with FLOWS_LOG2 = 20 in its own simulator
+top-flows20-inorder     inorder trace with FLOWS_LOG2 = 20
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record

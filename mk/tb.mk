@@ -269,19 +269,23 @@ $(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RT
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top -GFLOWS_LOG2=20 --Mdir $(TB_BUILD)/top20 -o sim \
 	  -f rtl/el_top.f $(TB_TOP_SOURCES)
 
-.PHONY: test-top-flows20
+.PHONY: test-top-flows20 test-top-flows20-inorder
 test-top-flows20: $(TB_BUILD)/top20/sim $(TB_RULES) $(TB_BUILD)/reorder.hex
 	$(TB_BUILD)/top20/sim $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic +test=trace \
 	  +frames=$(TB_BUILD)/reorder.hex +limit=8000000
+
+test-top-flows20-inorder: $(TB_BUILD)/top20/sim $(TB_RULES)
+	$(TB_BUILD)/top20/sim $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic +test=trace \
+	  +frames=$(TB_CASES)/inorder.hex +limit=8000000
 
 TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2 \
                 top-target3 top-reserve top-reorder top-wrap top-overlap top-loss \
                 top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
-                top-axierr top-inorder-conflict top-rstwindow top-flows20
+                top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
 TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
-                  top-race top-race-drop top-teardown top-forged
+                  top-race top-race-drop top-teardown top-forged top-flows20-inorder
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
