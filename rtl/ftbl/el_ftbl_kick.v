@@ -248,12 +248,8 @@ module el_ftbl_kick #(
         // breadth-first expansion of one node
         KICK_LOAD: kick_state_q <= KICK_CAPTURE;
         KICK_CAPTURE: begin
-          kick_word_q[0] <= expand_block[0+:64];
-          kick_word_q[1] <= expand_block[64+:64];
-          kick_word_q[2] <= expand_block[128+:64];
-          kick_word_q[3] <= expand_block[192+:64];
-          try_q          <= 2'd0;
-          kick_state_q   <= KICK_PICK;
+          try_q        <= 2'd0;
+          kick_state_q <= KICK_PICK;
         end
         KICK_PICK: begin
           if (try_usable) begin
@@ -308,9 +304,8 @@ module el_ftbl_kick #(
             if (writes_error) begin
               kick_state_q <= KICK_CLEAN;
             end else if (move_last) begin
-              kick_found_q  <= 1'b1;
-              finish_slot_q <= {node_bucket_q[move_parent], node_entry_q[move_node_q]};
-              kick_state_q  <= KICK_FINISH;
+              kick_found_q <= 1'b1;
+              kick_state_q <= KICK_FINISH;
             end else begin
               move_free_q  <= node_entry_q[move_node_q];
               move_node_q  <= move_parent;
@@ -328,8 +323,17 @@ module el_ftbl_kick #(
     end
   end
 
-  // tree nodes
+  // tree nodes and the blocks and slot in use
   always @(posedge clk) begin
+    if (kick_state_q == KICK_CAPTURE) begin
+      kick_word_q[0] <= expand_block[0+:64];
+      kick_word_q[1] <= expand_block[64+:64];
+      kick_word_q[2] <= expand_block[128+:64];
+      kick_word_q[3] <= expand_block[192+:64];
+    end
+    if (kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error && move_last) begin
+      finish_slot_q <= {node_bucket_q[move_parent], node_entry_q[move_node_q]};
+    end
     if (kick_state_q == KICK_IDLE && start_valid) begin
       node_bucket_q[0] <= start_bucket1;
       node_bucket_q[1] <= start_bucket2;
