@@ -53,18 +53,14 @@ failing.
        block stops accepting ingress after 530 frames, before the gaps are
        filled. A held frame's write burst to the block pool has 3 of its 16
        data beats, so the write data channel stops.
-   * - ``test-top-tablefull``
-     - Passed at an earlier commit; at the current one, one of the new flows
-       is inserted although every slot of the table is taken (TABLE_FULL 39
-       instead of 43, its bytes scanned).
    * - ``test-top-flows20``
      - The reorder trace at FLOWS_LOG2 = 20 stops like ``test-top-reorder``
        (ingress held low after 303 frames); initialization of the 16 MiB
        signature array completes, and ``test-top-flows20-inorder`` passes.
    * - ``test-top-inorder-conflict``
      - After an in-order segment that conflicts with held bytes is dropped,
-       the consistent gap filler leaves twice and the held segment never
-       leaves, so the flow stops.
+       the consistent gap filler does not release the held segment, so the
+       flow stops (earlier, the filler also left twice).
    * - ``test-top-rstwindow``
      - A RST before ``N`` is dropped instead of forwarded like a pure ACK.
    * - ``test-top-kickout``
@@ -73,8 +69,8 @@ failing.
        frame.
    * - ``test-top-tablefull-drop``
      - With TABLE_FULL_DROP every refused frame is dropped, but TABLE_FULL
-       and DROP_TABLE_FULL count 1 instead of 43 and one TABLE_FULL record is
-       written, so 42 drops have no counter.
+       and DROP_TABLE_FULL count 0 instead of 43 and no TABLE_FULL record is
+       written, so the drops have no counter.
    * - ``test-top-aging``
      - Aged flows are counted as FLOW_DELETE instead of FLOW_AGED, and each
        writes a FLOW_END record.
