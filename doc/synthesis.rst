@@ -176,8 +176,12 @@ the 256 packets in flight in one cycle and because every record of 16
 engines is matched against the residency of its own engine. Moving the slot
 counters and the free-slot queue into register files, and the mirror keys
 into one register file per engine read a cycle ahead, would remove most of
-these selects, and has not been done. The binding table adds three
-``fakeregfile_128x64`` macros.
+these selects, and has not been done. A second run with the flow binding
+gave 83,740 cells and 7 macros (the binding table adds three
+``fakeregfile_128x64``) and -1,132.1 ps of setup slack at the slow corner,
+on a least-loaded engine search that compared the 16 engine loads in a
+chain. The search is now a tree of four compare levels whose result is
+registered; it has not been synthesized since.
 
 5. What was not run
 -------------------

@@ -452,20 +452,28 @@ module el_disp (
   // Engine load
   // ==========================================================================
   // Jobs bound to each engine and not yet ended. The least-loaded engine is
-  // registered; ties go to the first engine after a rotating start.
+  // found by a tree of four compare levels and registered; ties go to the
+  // first engine after a start that advances every cycle.
+  localparam integer LEAST_KEY_W = DISP_ELOAD_W + EL_ENGINE_W;
+
   reg [DISP_ELOAD_W-1:0] eng_load[0:EL_ENGINES-1];
   reg [EL_ENGINE_W-1:0] eng_rotate;
-  reg [DISP_ELOAD_W-1:0] least_load;
-  reg [EL_ENGINE_W-1:0] least_index;
+  reg [LEAST_KEY_W-1:0] least_key[0:2*EL_ENGINES-2];
+  reg [EL_ENGINE_W-1:0] least_index[0:2*EL_ENGINES-2];
   integer le;
 
   always @(*) begin
-    least_load  = {DISP_ELOAD_W{1'b1}};
-    least_index = eng_rotate;
     for (le = 0; le < EL_ENGINES; le = le + 1) begin
-      if (eng_load[eng_rotate+le[EL_ENGINE_W-1:0]] < least_load) begin
-        least_load  = eng_load[eng_rotate+le[EL_ENGINE_W-1:0]];
-        least_index = eng_rotate + le[EL_ENGINE_W-1:0];
+      least_key[EL_ENGINES-1+le]   = {eng_load[le], le[EL_ENGINE_W-1:0] - eng_rotate};
+      least_index[EL_ENGINES-1+le] = le[EL_ENGINE_W-1:0];
+    end
+    for (le = EL_ENGINES - 2; le >= 0; le = le - 1) begin
+      if (least_key[2*le+2] < least_key[2*le+1]) begin
+        least_key[le]   = least_key[2*le+2];
+        least_index[le] = least_index[2*le+2];
+      end else begin
+        least_key[le]   = least_key[2*le+1];
+        least_index[le] = least_index[2*le+1];
       end
     end
   end
@@ -493,7 +501,7 @@ module el_disp (
       bind_least <= {EL_ENGINE_W{1'b0}};
     end else begin
       eng_rotate <= eng_rotate + 1'b1;
-      bind_least <= least_index;
+      bind_least <= least_index[0];
     end
   end
 
