@@ -38,10 +38,10 @@ failing.
        (182,817 cycles, flow setup included). Only 181 frames enter in the
        window, so ingress is held back while the engines scan.
    * - ``test-top-target3``
-     - Target 3 missed: 6.23 bytes per cycle (29.9 Gb/s) accepted in the
-       200,000-cycle window, with s_axis tready low for 81,352 cycles, and
-       about 90,000 cycles later the block stops (no ingress or egress for
-       100,000 cycles), most likely the reassembly stall below.
+     - Target 3 missed: 7.74 bytes per cycle (37.1 Gb/s) accepted in the
+       200,000-cycle window, with s_axis tready low for 51,374 cycles, and
+       after the window the block stops (no ingress or egress for 100,000
+       cycles), most likely the reassembly stall below.
    * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``,
        ``test-top-loss``, ``test-top-span3-retx``
      - The block stops accepting ingress (s_axis tready stays low) after 83
@@ -108,7 +108,7 @@ failing.
      - ``make test-top-target2-wide``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)
-     - 6.23 B/cycle (29.9 Gb/s), then a stall
+     - 7.74 B/cycle (37.1 Gb/s), then a stall
      - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack

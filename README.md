@@ -77,7 +77,7 @@ requirements' figures.
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after a third of the trace | at least 0.75 B/cycle | 0.716 B/cycle (missed) | `make test-top-target2-wide` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
-| Reorder throughput, 4,096 flows, 5% of segments displaced by up to four places, 1% duplicated, 200,000 cycles | at least 45 Gb/s (9.375 B/cycle accepted) | 6.23 B/cycle (29.9 Gb/s), then the block stalls (missed) | `make test-top-target3` |
+| Reorder throughput, 4,096 flows, 5% of segments displaced by up to four places, 1% duplicated, 200,000 cycles | at least 45 Gb/s (9.375 B/cycle accepted) | 7.74 B/cycle (37.1 Gb/s), then the block stalls (missed) | `make test-top-target3` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
 | Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
