@@ -63,10 +63,6 @@ failing.
        flow stops (earlier, the filler also left twice).
    * - ``test-top-rstwindow``
      - A RST before ``N`` is dropped instead of forwarded like a pure ACK.
-   * - ``test-top-kickout``
-     - Of two inserts that each have a kick-out path, the first is refused
-       (TABLE_FULL) while the other's kick-out runs, and inserted at its next
-       frame.
    * - ``test-top-tablefull-drop``
      - With TABLE_FULL_DROP every refused frame is dropped, but TABLE_FULL
        and DROP_TABLE_FULL count 0 instead of 43 and no TABLE_FULL record is

@@ -158,12 +158,17 @@ and at most eight moves deep. It reads the two root blocks, then expands the
 tree's buckets in the order they were added. For each entry of the expanded
 bucket, in entry order, the victim is usable when it is valid, its held bit
 is clear, its other bucket (``b ^ d(fp)``) is not yet in the tree and is not
-locked, and the tree has room. The engine then locks the other bucket and
+locked, and the tree has room. The buckets of an insert that waits for the
+engine do not count as locked, because that insert reads its blocks again
+when its own search starts. The engine then locks the other bucket and
 probes el_fcache. A victim on chip is skipped and its lock dropped. Otherwise
 the other bucket becomes a node and its block is read. The search ends at
 the first node with a free entry, which gives the shortest path, or fails
-when every node has been expanded, in which case the insert is answered FULL
-with a TABLE_FULL event. The engine never waits for a lock.
+when every node has been expanded. A failed search that skipped a victim
+only for a lock held by another operation is not a refusal. The insert waits
+again and is not taken by the engine until some operation has answered and
+released its locks, and then searches again. Only a failed search that met
+no such lock answers FULL with a TABLE_FULL event.
 
 The moves run backwards from the free entry along the parent links. Each
 move reads the victim's slot, writes it to its new slot and writes the new

@@ -41,7 +41,8 @@ module el_ftbl_chk (
     end
   end
 
-  // kick-out path locks against each other and against operations
+  // kick-out path locks against each other and against operations not
+  // waiting for the engine
   always_comb begin
     kick_conflict = 1'b0;
     for (int path = 0; path < EL_FT_KICK_NODES; path++) begin
@@ -53,7 +54,7 @@ module el_ftbl_chk (
           end
         end
         for (int op = 0; op < EL_FT_OPS; op++) begin
-          if (el_ftbl.u_lock.lock_valid_q[op]
+          if (el_ftbl.u_lock.lock_valid_q[op] && !el_ftbl.u_lock.kick_query_skip[op]
               && (el_ftbl.u_lock.lock_first_q[op] == el_ftbl.u_lock.kick_bucket_q[path]
                   || (el_ftbl.u_lock.lock_pair_q[op]
                       && el_ftbl.u_lock.lock_second_q[op] == el_ftbl.u_lock.kick_bucket_q[path]))) begin

@@ -174,6 +174,8 @@ module el_ftbl #(
   wire [       OPS*BW-1:0] lock_bucket1;
   wire [       OPS*BW-1:0] lock_bucket2;
   wire [OPS*EL_FT_PHASE_W-1:0] op_phase_flat;
+  wire [              OPS-1:0] kick_waiting;
+  wire                         kick_blocked;
   wire [            OPS*2-1:0] op_kind_flat;
   wire [    OPS*EL_SLOT_W-1:0] op_slot_flat;
   wire [      OPS*EL_FP_W-1:0] op_fp_flat;
@@ -314,6 +316,17 @@ module el_ftbl #(
   wire                     kick_lock_busy;
 
   // ==========================================================================
+  // Inserts waiting for the kick-out engine
+  // ==========================================================================
+  genvar waiting;
+  generate
+    for (waiting = 0; waiting < OPS; waiting = waiting + 1) begin : g_waiting
+      assign kick_waiting[waiting] =
+          op_phase_flat[waiting*EL_FT_PHASE_W+:EL_FT_PHASE_W] == EL_FT_KICK_WAIT;
+    end
+  endgenerate
+
+  // ==========================================================================
   // Lock table
   // ==========================================================================
   el_ftbl_lock u_lock (
@@ -339,6 +352,7 @@ module el_ftbl #(
       .kick_clear_index (kick_lock_clear_index),
       .kick_clear_all   (kick_lock_clear_all),
       .kick_query_bucket(kick_lock_query),
+      .kick_query_skip  (kick_waiting),
       .kick_query_busy  (kick_lock_busy),
       .lock_valid       (lock_valid),
       .lock_bucket1     (lock_bucket1),
@@ -547,6 +561,7 @@ module el_ftbl #(
       .kick_op          (kick_op),
       .finish_valid     (kick_finish),
       .finish_found     (kick_found),
+      .finish_blocked   (kick_blocked),
       .finish_slot      (kick_slot),
       .move_done        (kick_move),
       .ar_request       (kick_ar_request),
@@ -695,6 +710,7 @@ module el_ftbl #(
       .kick_aw_taken      (kick_aw_taken),
       .kick_finish        (kick_finish),
       .kick_found         (kick_found),
+      .kick_blocked       (kick_blocked),
       .kick_slot          (kick_slot),
       .kick_wait_op       (kick_wait_op),
       .kick_start         (kick_start),

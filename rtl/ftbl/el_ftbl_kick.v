@@ -22,6 +22,7 @@ module el_ftbl_kick #(
     // outcome
     output wire                 finish_valid,
     output wire                 finish_found,
+    output wire                 finish_blocked,
     output wire [EL_SLOT_W-1:0] finish_slot,
     output wire                 move_done,
 
@@ -109,6 +110,7 @@ module el_ftbl_kick #(
   reg [             3:0] kick_state_q;
   reg [  EL_FT_OP_W-1:0] kick_op_q;
   reg                    kick_found_q;
+  reg                    kick_blocked_q;
   reg [        BW-1:0]   node_bucket_q [0:NODES-1];
   reg [    NODE_W-1:0]   node_parent_q [0:NODES-1];
   reg [             1:0] node_entry_q  [0:NODES-1];
@@ -150,6 +152,8 @@ module el_ftbl_kick #(
   wire try_room = node_count_q != NODE_LIMIT && node_depth_q[expand_q] != MOVES;
   wire try_usable = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_in_tree
                     && !lock_query_busy && try_room;
+  wire try_locked = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_in_tree
+                    && lock_query_busy && try_room;
   wire try_last = try_q == 2'd3;
   wire expand_last = {1'b0, expand_q} + 1'b1 == node_count_q;
 
@@ -199,6 +203,7 @@ module el_ftbl_kick #(
       kick_state_q <= KICK_IDLE;
       kick_op_q    <= {EL_FT_OP_W{1'b0}};
       kick_found_q <= 1'b0;
+      kick_blocked_q <= 1'b0;
       node_count_q <= {(NODE_W + 1) {1'b0}};
       read_node_q  <= {NODE_W{1'b0}};
       expand_q     <= {NODE_W{1'b0}};
@@ -212,6 +217,7 @@ module el_ftbl_kick #(
           if (start_valid) begin
             kick_op_q    <= start_op;
             kick_found_q <= 1'b0;
+            kick_blocked_q <= 1'b0;
             node_count_q <= NODE_ROOTS;
             read_node_q  <= {NODE_W{1'b0}};
             expand_q     <= {NODE_W{1'b0}};
@@ -224,11 +230,13 @@ module el_ftbl_kick #(
         KICK_READ_WAIT: begin
           if (beat_valid) begin
             if (beat_error) begin
+              kick_blocked_q <= 1'b0;
               kick_state_q <= KICK_FINISH;
             end else if (read_root) begin
               read_node_q  <= ROOT_SECOND;
               kick_state_q <= (read_node_q == ROOT_SECOND) ? KICK_LOAD : KICK_READ;
             end else if (beat_space) begin
+              kick_blocked_q <= 1'b0;
               move_node_q  <= read_node_q;
               move_free_q  <= beat_space_entry;
               kick_state_q <= KICK_MOVE_READ;
@@ -252,6 +260,9 @@ module el_ftbl_kick #(
           kick_state_q <= KICK_PICK;
         end
         KICK_PICK: begin
+          if (try_locked) begin
+            kick_blocked_q <= 1'b1;
+          end
           if (try_usable) begin
             kick_state_q <= KICK_PROBE;
           end else if (try_last) begin
@@ -414,6 +425,7 @@ module el_ftbl_kick #(
 
   assign finish_valid = kick_state_q == KICK_FINISH;
   assign finish_found = kick_found_q;
+  assign finish_blocked = kick_blocked_q;
   assign finish_slot = finish_slot_q;
   assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error;
   assign busy = kick_state_q != KICK_IDLE;

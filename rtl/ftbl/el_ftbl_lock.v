@@ -38,6 +38,7 @@ module el_ftbl_lock (
     input  wire [ EL_FT_NODE_W-1:0] kick_clear_index,
     input  wire                   kick_clear_all,
     input  wire [EL_BUCKET_W-1:0] kick_query_bucket,
+    input  wire [  EL_FT_OPS-1:0] kick_query_skip,
     output wire                   kick_query_busy,
 
     // held locks
@@ -136,13 +137,16 @@ module el_ftbl_lock (
             (lock_pair_q[index] && lock_second_q[index] == sweep_bucket)) begin
           sweep_hit = 1'b1;
         end
-        if (lock_first_q[index] == kick_query_bucket ||
-            (lock_pair_q[index] && lock_second_q[index] == kick_query_bucket)) begin
+        if (!kick_query_skip[index] && (lock_first_q[index] == kick_query_bucket ||
+            (lock_pair_q[index] && lock_second_q[index] == kick_query_bucket))) begin
           kick_hit = 1'b1;
         end
       end
     end
   end
+
+  // An insert waiting for the kick-out engine reads its blocks again when
+  // its own search starts, so its buckets may take moves meanwhile.
 
   // An operation locked in this cycle is not in the table yet, so the
   // kick-out engine also compares against it.

@@ -74,6 +74,7 @@ module el_ftbl_ops (
     input  wire                  kick_aw_taken,
     input  wire                  kick_finish,
     input  wire                  kick_found,
+    input  wire                  kick_blocked,
     input  wire [ EL_SLOT_W-1:0] kick_slot,
     output reg  [EL_FT_OP_W-1:0] kick_wait_op,
     output wire                  kick_start,
@@ -134,6 +135,7 @@ module el_ftbl_ops (
   reg     [              7:0] op_age                                          [0:OPS-1];
   reg                         op_gen                                          [0:OPS-1];
   reg                         op_held                                         [0:OPS-1];
+  reg     [          OPS-1:0] op_retry;
 
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
@@ -180,7 +182,7 @@ module el_ftbl_ops (
     kick_wait_op  = {OP_W{1'b0}};
     kick_wait_any = 1'b0;
     for (kick_index = OPS - 1; kick_index >= 0; kick_index = kick_index - 1) begin
-      if (op_phase[kick_index] == EL_FT_KICK_WAIT) begin
+      if (op_phase[kick_index] == EL_FT_KICK_WAIT && !op_retry[kick_index]) begin
         kick_wait_op  = kick_index[OP_W-1:0];
         kick_wait_any = 1'b1;
       end
@@ -261,6 +263,7 @@ module el_ftbl_ops (
         op_error[update_index]  <= 1'b0;
         op_beats[update_index]  <= 3'd0;
       end
+      op_retry <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
@@ -435,10 +438,23 @@ module el_ftbl_ops (
           op_slot[kick_op]   <= kick_slot;
           op_status[kick_op] <= EL_LKS_NEW;
           op_phase[kick_op]  <= EL_FT_INSERT_SLOT;
+        end else if (kick_blocked) begin
+          op_phase[kick_op] <= EL_FT_KICK_WAIT;
         end else begin
           op_status[kick_op] <= EL_LKS_FULL;
           op_phase[kick_op]  <= EL_FT_RESPOND;
         end
+      end
+
+      // kick-out retry
+      // A search that found no path only because another operation held a
+      // bucket runs again once some operation has answered and released
+      // its lock.
+      if (build_done) begin
+        op_retry <= {OPS{1'b0}};
+      end
+      if (kick_finish && !kick_found && kick_blocked && !build_done) begin
+        op_retry[kick_op] <= 1'b1;
       end
 
       // response sent
