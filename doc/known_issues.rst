@@ -163,9 +163,15 @@ failing.
        busy engine holds a job in 54 percent of the cycles of
        ``make test-disp-balance``, a figure bound by the testbench's offered
        rate.
-   * - Reassembly with EVASION_FWD
-     - A conflicting future segment is refused, not held as section 8.5 of
-       the specification says.
+   * - Reassembly store DRAM errors
+     - A failed list read ends the command without writing the list, so the
+       blocks it names are lost until the next initialization; a failed
+       stack refill or spill loses up to eight blocks. The release and
+       stack cases are not covered by ``test-rsm-error``.
+   * - Kept conflicting segment
+     - Under EVASION_FWD a conflicting segment is stored only up to the first
+       later held segment it overlaps, so its bytes beyond that segment are
+       not kept, unlike the reference model.
    * - el_fcache mutant lines
      - The split of ``el_fcache_pipe.v`` moved the lines of mutants m08 and
        m35 into ``el_fcache_tags.v`` and ``el_fcache_credit.v``; their rows
@@ -202,7 +208,7 @@ failing.
        no reset value (el_tcp_park and el_ftbl_kick); they hold data only,
        but the blocks should be split. el_dfa and el_disp have none.
    * - File size
-     - ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
+     - ``el_rsm_ctl.v`` (925 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments). ``el_fcache_decide.v``
        holds 603 lines of logic (748 with ports and comments).
    * - Mutant m04

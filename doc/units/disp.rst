@@ -61,8 +61,14 @@ leave finds the stream in the table.
 ---------------------
 
 el_disp mirrors each engine's stream-state table with 16 entries per engine.
-A job end of a stream that is not in the mirror adds it and pins the flow in
-el_fcache. A leave removes it, and the unpin follows the state write. The
+The stream keys (3,584 bits) sit in a register file with one 224-bit row per
+engine, and their valid and generation bits sit in flops. The row of the
+engine named by the record at the head of the report port is read every
+cycle, and the record is taken once the row read in the previous cycle is
+its own and was not written in that cycle. A record on another engine than
+the one before it, or a record after an add on the same engine, therefore
+waits one cycle. A job end of a stream that is not in the mirror adds it and
+pins the flow in el_fcache. A leave removes it, and the unpin follows the state write. The
 packet's own pin keeps the flow cached until the first job end has pinned
 it. The mirror must be at least as large as the engine's table.
 
@@ -91,7 +97,7 @@ head of the intake meanwhile.
 ``make test-disp-balance`` sends half the ranges on six heavy flows whose
 handles a hash would put on one engine and half on 120 light flows. Every
 engine must hold a job in at least half of the cycles after the first 500
-jobs; it measures 54 percent for the least busy engine, where a binding by
+jobs; it measures 52 percent for the least busy engine, where a binding by
 handle hash leaves 15 engines between 15 and 24 percent. The offered rate of
 the testbench, one range at a time, bounds the figure. Every test checks that
 a job goes to the engine on which its flow holds a job or a resident stream,

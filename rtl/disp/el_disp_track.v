@@ -158,20 +158,61 @@ module el_disp_track (
   // The mirror follows each engine's stream-state table: a job end adds its
   // stream, a leave removes it. The flow stays pinned while any of its
   // streams is resident, so its handle is never reused under a saved state.
+  // Keys sit in one register-file row per engine, valid and generation bits
+  // in flops. The row of the record at the head is read every cycle, and the
+  // record is taken only when the row read in the previous cycle is its own
+  // and was not written then. A change of engine between records, or an add
+  // on the same engine, costs one cycle.
   reg [DISP_MIRROR-1:0] trk_mirror_valid[0:EL_ENGINES-1];
-  reg [DISP_STREAM_W-1:0] trk_mirror_key[0:EL_ENGINES-1][0:DISP_MIRROR-1];
   reg [DISP_MIRROR-1:0] trk_mirror_gen[0:EL_ENGINES-1];
   wire [DISP_STREAM_W-1:0] trk_end_key = {trk_end_flow, trk_end_dir, trk_end_dfa};
+  wire [DISP_MIRROR_ROW_W-1:0] trk_row;
+  reg [DISP_MIRROR_ROW_W-1:0] trk_row_new;
+  reg [EL_ENGINE_W-1:0] trk_row_engine_s1;
+  reg trk_row_written_s1;
   reg [DISP_MIRROR-1:0] trk_hit;
   reg [DISP_MIRROR-1:0] trk_free_way;
+  wire trk_row_write;
   integer mi;
 
+  el_ram_1r1w #(
+      .WIDTH(DISP_MIRROR_ROW_W),
+      .DEPTH(EL_ENGINES)
+  ) u_mirror (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(trk_end_engine),
+      .rdata(trk_row),
+      .we   (trk_row_write),
+      .waddr(trk_end_engine),
+      .wdata(trk_row_new)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_row_written_s1 <= 1'b0;
+    end else begin
+      trk_row_written_s1 <= trk_row_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_row_engine_s1 <= trk_end_engine;
+  end
+
+  // a write goes to the row read in the same cycle
+  wire trk_row_ok = (trk_row_engine_s1 == trk_end_engine) && !trk_row_written_s1;
+
   always @(*) begin
+    trk_row_new = trk_row;
     for (mi = 0; mi < DISP_MIRROR; mi = mi + 1) begin
       trk_hit[mi] = trk_mirror_valid[trk_end_engine][mi] &&
-                    (trk_mirror_key[trk_end_engine][mi] == trk_end_key);
+                    (trk_row[mi*DISP_STREAM_W+:DISP_STREAM_W] == trk_end_key);
     end
     trk_free_way = ~trk_mirror_valid[trk_end_engine] & (trk_mirror_valid[trk_end_engine] + 1'b1);
+    for (mi = 0; mi < DISP_MIRROR; mi = mi + 1) begin
+      if (trk_free_way[mi]) trk_row_new[mi*DISP_STREAM_W+:DISP_STREAM_W] = trk_end_key;
+    end
   end
 
   wire trk_resident = |trk_hit;
@@ -186,8 +227,8 @@ module el_disp_track (
   // the state back and unpins once the write is taken.
   wire trk_op_ready;
   wire trk_wb_ready;
-  wire trk_is_job = end_valid && (trk_end_kind == EL_END_KIND_JOB[0]);
-  wire trk_is_leave = end_valid && (trk_end_kind == EL_END_KIND_LEAVE[0]);
+  wire trk_is_job = end_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_JOB[0]);
+  wire trk_is_leave = end_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_LEAVE[0]);
   wire trk_need_pin = trk_is_job && !trk_resident;
 
   assign end_ready = trk_is_job ? (!trk_need_pin || (trk_op_ready && !trk_mirror_full)) :
@@ -196,6 +237,7 @@ module el_disp_track (
   wire trk_end_fire = end_valid && end_ready;
   wire trk_job_fire = trk_end_fire && trk_is_job;
   wire trk_leave_fire = trk_end_fire && trk_is_leave;
+  assign trk_row_write = trk_job_fire && !trk_resident;
 
   genvar ge;
   generate
@@ -214,10 +256,7 @@ module el_disp_track (
       always @(posedge clk) begin
         if (trk_job_fire && trk_end_engine == ge) begin
           for (wi = 0; wi < DISP_MIRROR; wi = wi + 1) begin
-            if (!trk_resident && trk_free_way[wi]) begin
-              trk_mirror_key[ge][wi] <= trk_end_key;
-              trk_mirror_gen[ge][wi] <= trk_end_gen[0];
-            end
+            if (!trk_resident && trk_free_way[wi]) trk_mirror_gen[ge][wi] <= trk_end_gen[0];
             if (trk_hit[wi]) trk_mirror_gen[ge][wi] <= trk_end_gen[0];
           end
         end

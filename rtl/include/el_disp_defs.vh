@@ -14,6 +14,7 @@ localparam integer DISP_SLOTS        = 256;
 localparam integer DISP_JOBS_W       = 4;
 localparam integer DISP_MIRROR       = 16;
 localparam integer DISP_STREAM_W     = EL_FLOW_W + 1 + EL_DFA_IDX_W;
+localparam integer DISP_MIRROR_ROW_W = DISP_STREAM_W * DISP_MIRROR;
 localparam integer DISP_READS        = 4;
 localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
