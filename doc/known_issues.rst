@@ -74,10 +74,6 @@ failing.
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
        segment and holds its FIN.
-   * - ``test-top-evict``
-     - Egress agrees, but DROP_RULE counts 5 with no frame dropped, and 18
-       MATCH records more than the model are written, when flows are
-       evicted and refilled while misses are outstanding.
 
 2. Missed or unmeasured targets
 -------------------------------
