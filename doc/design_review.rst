@@ -66,7 +66,7 @@ The second table covers limits, errors and mode changes.
      - Two inserts on a nearly full table wait for each other's buckets.
      - critical
      - One kick-out engine; the path is searched before any move; both bucket locks taken in one step.
-     - ``test-ftbl-kick-free-victims``, ``test-ftbl-kick-all-cached``; ``make model``; at the top level ``test-top-kickout`` is a listed known issue
+     - ``test-ftbl-kick-free-victims``, ``test-ftbl-kick-all-cached``; ``test-top-kickout``; ``make model``
    * - R7
      - A hold timeout lands just after the gap filler and skips or frees segments being released.
      - critical
