@@ -82,9 +82,6 @@ $(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
 $(TB_BUILD)/rules_one/actions.hex: $(TB_CASES)/basic.rules
 	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_one --dfas 1 $<
 
-$(TB_BUILD)/rules_four/actions.hex: $(TB_CASES)/basic.rules
-	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_four --dfas 4 $<
-
 $(TB_BUILD)/cache.hex: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
 	$(TB_GEN) --out $(TB_BUILD)/cache --seed 11 --flows 2600 --udp 0.2 --bytes 300 \
@@ -122,9 +119,10 @@ test-top-target1: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUI
 	$(TB_TOP) +test=target1 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target.hex \
 	  +window=200000 +limit=2000000
 
-test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_four/actions.hex $(TB_BUILD)/target.hex
-	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_four +dfas=4 +frames=$(TB_BUILD)/target.hex \
-	  +window=20000 +limit=2000000
+# Target 2 on the 256-rule set in four DFAs, measured after the flow setup
+test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
+	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_wide4 +dfas=4 \
+	  +frames=$(TB_BUILD)/target.hex +window=20000 +limit=2000000
 
 # ----------------------------------------------------------------------------
 # Reassembly, teardown, aging and table tests

@@ -47,7 +47,7 @@ $(TB_BUILD)/replace_p0.hex: dv/traces/gen_swap.py
 TB_GEN_TOP := $(TB_BUILD)/top/sim $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_gen_a +dfas=2 \
               +rules_b=$(TB_BUILD)/rules_gen_b
 
-.PHONY: test-top-swap test-top-replace test-top-target2-wide
+.PHONY: test-top-swap test-top-replace
 
 test-top-swap: $(TB_BUILD)/top/sim $(TB_GEN_SETS) $(TB_BUILD)/rules_gen_c_high/actions.hex \
                $(TB_BUILD)/swap_p0.hex
@@ -59,12 +59,5 @@ test-top-replace: $(TB_BUILD)/top/sim $(TB_GEN_SETS) $(TB_BUILD)/rules_gen_c/act
 	$(TB_GEN_TOP) +test=replace +rules_c=$(TB_BUILD)/rules_gen_c +frames=$(TB_BUILD)/replace \
 	  +limit=3000000
 
-# Target 2 on the 256-rule set in four DFAs through the whole block
-test-top-target2-wide: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
-	$(TB_TOP) +test=target2wide +rules=$(TB_BUILD)/rules_wide4 +dfas=4 \
-	  +frames=$(TB_BUILD)/target.hex +window=20000 +limit=2000000
+TESTS += top-swap top-replace
 
-TESTS += top-swap top-replace top-target2-wide
-
-# The block stalls under target load (doc/known_issues.rst).
-XFAIL += top-target2-wide

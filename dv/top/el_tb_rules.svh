@@ -330,7 +330,7 @@
   // Every flow's SYN comes first in the target trace, so the window starts
   // once a third of the trace has been accepted and the engines have data
   // frames to scan; the rest of the trace keeps them loaded through the window.
-  task automatic run_target_two_wide(string frames_name, int window, int dfas);
+  task automatic run_target_two(string frames_name, int window, int dfas);
     static el_frame_file trace = new();
     longint scanned_before;
     longint scanned_after;

@@ -986,33 +986,6 @@ module el_tb_top #(
                      $sformatf("target 1 missed: s_axis stalled %0d cycles", mac.stall_cycles));
   endtask
 
-  // Target 2: every engine busy averages at least 0.75 bytes per cycle.
-  task automatic run_target_two(string frames_name, int window, int dfas);
-    static el_frame_file trace = new();
-    longint scanned_before;
-    longint scanned_after;
-    real    per_engine;
-    if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
-    mac.gap_percent = 0;
-    host.ready_percent = 100;
-    foreach (trace.frames[index]) mac.push(trace.frames[index]);
-    fork
-      forever begin
-        @(posedge clk);
-        while (host.frames.size() > 0) void'(host.frames.pop_front());
-        if (host.frames_received > 0) watchdog.kick();
-      end
-    join_none
-    repeat (window / 4) @(posedge clk);
-    read_counter(el_ref_model::SCAN_BYTES, scanned_before);
-    repeat (window) @(posedge clk);
-    read_counter(el_ref_model::SCAN_BYTES, scanned_after);
-    per_engine = real'(scanned_after - scanned_before) / (16.0 * real'(window));
-    el_report::note($sformatf("target 2: %0d bytes scanned by %0d DFAs in %0d cycles, %f per engine",
-                              scanned_after - scanned_before, dfas, window, per_engine));
-    el_report::check(!mac.idle(), "target 2 ran out of offered traffic");
-    el_report::check(per_engine >= 0.75, "target 2 missed: below 0.75 bytes per cycle per engine");
-  endtask
 
   `include "el_tb_rules.svh"
 
@@ -1046,12 +1019,11 @@ module el_tb_top #(
       "trace":   run_trace(frames_name);
       "reset":   run_reset(frames_name, folder, dfas);
       "target1": run_target_one(frames_name, window);
-      "target2": run_target_two(frames_name, window, dfas);
       "target3": run_target_three(frames_name, window);
       "race":    run_hold_race(frames_name);
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
-      "target2wide": run_target_two_wide(frames_name, window, dfas);
+      "target2": run_target_two(frames_name, window, dfas);
       default:   el_report::error({"unknown test ", test});
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");
