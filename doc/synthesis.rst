@@ -104,13 +104,27 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            ``u_track.trk_jobs[631]``
 ``el_evq``   3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                            ``irq_set``
+``el_fcache`` 177,897  191     -1,296.9    ``u_pipe.l3_op[6]`` to
+                                           ``u_pipe.w_req_data[404]``
 ``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
                                            ``u_lane_print_high.lane_level1_s1``
+``el_ftbl``  108,539   34      -269.7      ``r_op_q[2]`` to ``op_slot[21][0]``
 ``el_pbuf``  56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
                                            to ``u_rel.u_fb.out_data[25]``
 ``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                            ``u_eth.out_state[19]``
+``el_rsm``   46,810    12      -298.1      Input ``cfg_stack_base[7]`` to
+                                           ``u_ctl.blk_open[5]``
+``el_tcp``   52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
 ===========  ========  ======  ==========  ==========================================
+
+The rows of ``el_fcache``, ``el_ftbl``, ``el_rsm`` and ``el_tcp`` were
+taken at commit ``01a0a0d`` and are their first runs. Their negative paths
+are not fixed yet and are listed in ``doc/known_issues.rst``. The 191 macros
+of ``el_fcache`` are mostly the context store, the victim data and its two
+queues of 128 table requests and responses in ``fakeregfile`` tiles. The
+hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
 ~~~~~~~~~~
@@ -187,12 +201,14 @@ registered; it has not been synthesized since.
 -------------------
 
 ``make synth`` on ``el_top`` has not completed, so no figure is given for
-the whole block. The configuration raises the slang loop unroll limit to
+the whole block. A run on two cores at full default size reached the ABC
+mapping step after about an hour and was stopped after another hour in it,
+with Yosys at 8.6 GB and ABC at 3.6 GB. The unit rows of section 4 therefore
+stand in for it. The configuration raises the slang loop unroll limit to
 16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
 entries by 16 pairs, above the default limit of 4,000. With that limit
-the whole design elaborates in Yosys. ``el_tcp``,
-``el_rsm``, ``el_dfa``, ``el_fcache`` and ``el_ftbl`` were not synthesized
-on their own.
+the whole design elaborates in Yosys. ``el_dfa`` has not been
+synthesized on its own.
 
 ``make pnr UNIT=el_evq`` placed the unit and reached detailed routing, where
 two violations remained after 14 iterations. It had not finished when these
