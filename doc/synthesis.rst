@@ -202,7 +202,7 @@ registered; it has not been synthesized since.
 
 ``make synth`` on ``el_top`` has not completed, so no figure is given for
 the whole block. A run on two cores at full default size reached the ABC
-mapping step after about an hour and was stopped after another hour in it,
+mapping step after about 55 minutes and was stopped after 50 minutes in it,
 with Yosys at 8.6 GB and ABC at 3.6 GB. The unit rows of section 4 therefore
 stand in for it. The configuration raises the slang loop unroll limit to
 16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
