@@ -163,11 +163,10 @@ failing.
        busy engine holds a job in 54 percent of the cycles of
        ``make test-disp-balance``, a figure bound by the testbench's offered
        rate.
-   * - Reassembly store DRAM errors
-     - A failed list read ends the command without writing the list, so the
-       blocks it names are lost until the next initialization; a failed
-       stack refill or spill loses up to eight blocks. The release and
-       stack cases are not covered by ``test-rsm-error``.
+   * - Reassembly store AXI errors
+     - el_rsm does not act on error responses (el_axi_arb reports them to
+       the registers and the event ring), so a failed block read is
+       re-injected with wrong bytes and a failed write is not seen.
    * - Kept conflicting segment
      - Under EVASION_FWD a conflicting segment is stored only up to the first
        later held segment it overlaps, so its bytes beyond that segment are
@@ -208,7 +207,7 @@ failing.
        no reset value (el_tcp_park and el_ftbl_kick); they hold data only,
        but the blocks should be split. el_dfa and el_disp have none.
    * - File size
-     - ``el_rsm_ctl.v`` (925 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
+     - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments). ``el_fcache_decide.v``
        holds 603 lines of logic (748 with ports and comments).
    * - Mutant m04

@@ -94,11 +94,14 @@ record's dir bit. The entries of that direction are taken in list order while
 each starts at or before the running end of the released bytes, which begins
 at ``tcp_seq`` and moves to the end of each taken entry that lies further on.
 SKIP takes every entry of the direction. The new list record is written
-first. When entries were taken, ``fc_op`` PIN is sent, then each taken entry
+first. ``fc_op`` PIN is then sent, and each taken entry
 is read back from DRAM, written into ``el_pbuf``, and re-injected as a
 REINJECT record with the id that ``el_pbuf`` returned. A block goes back to
 the free cache only after its record has been accepted on ``fc_*``, and
-RELEASED is counted at the same time. UNPIN follows the last record.
+RELEASED is counted at the same time. UNPIN follows the last record. A
+RELEASE or SKIP that takes nothing sends one REINJECT record without a frame
+instead, with aux bit 39 (VOID), the last flag and the direction's held
+count and lowest sequence number, so that the park of the flow always ends.
 
 FREE drops every entry of the command's direction only, returns their blocks
 to the cache and writes the list record without them. No record is sent.
@@ -152,8 +155,6 @@ relies on these rules from ``el_tcp``:
 
 * a HOLD's aux count and bit 39 are zero only when the flow holds nothing;
 * RELEASE, SKIP and FREE are sent only for a flow that holds segments;
-* a RELEASE names a sequence number that reaches at least one held entry,
-  because a RELEASE that takes nothing sends no record;
 * the flow handle stays valid while a command is queued.
 
 4. DRAM use
@@ -236,8 +237,14 @@ The following items are not built in this version:
 * the compare takes the sequence number of a frame's first payload byte from
   the record's seq field, without the SYN offset.
 
-With POLICY.EVASION_FWD set, the interface specification holds a conflicting
-future segment; here the hold is refused and ``el_tcp`` forwards the frame.
+With POLICY.EVASION_FWD set, ``el_tcp`` marks every HOLD with aux bit 38
+(KEEP). A conflicting segment is then stored, ending where the first later
+held segment that it overlaps begins, so the held bytes win at release. Its
+bytes beyond that segment are not kept, and its FIN is cleared in the
+header. After the list write the unit sends the command's record as
+HOLD_NAK with CONFLICT and KEPT (aux bit 38), from which ``el_tcp`` writes
+the evasion.
+
 
 8. Verification
 ---------------
@@ -277,8 +284,13 @@ Test        Content
             are wholly held
 ``span``    release of several overlapping segments by running end, FREE
             of one direction while the other holds
+``void``    releases and a SKIP that take nothing, behind a refused hold
+``keep``    conflicting holds with KEEP before, inside and over held bytes
 ``tcp``     ``el_tcp`` and ``el_rsm`` together (below)
 ==========  ==============================================================
+
+The ``keep-random`` test is the ``random`` test with half of the
+straddling holds marked KEEP and given a changed byte.
 
 The ``tcp`` test (``dv/unit/rsm/tb_rsm_tcp.sv``) connects the real ``el_tcp``
 and ``el_rsm`` with behavioral models of ``el_fcache`` (context store, park
@@ -288,10 +300,11 @@ changed byte already sent, then the whole stream in order and FINs, with
 POLICY.EVASION_FWD set. It checks that the scanned bytes of every direction
 are each stream byte exactly once with its first-received value, that every
 block is free and every cell released at the end, and that pins balance.
-It passes with its seed. Of eight other seeds, four pass, one sends no copy
-that conflicts, and three fail: the ``el_tcp`` checker reports a side lane
-that stays full, or the traffic stalls before every held segment returns.
-These have not been analysed yet.
+A copy that overlaps a held segment with a changed byte is always sent at
+the start, and a stream byte is expected from the first copy that was not
+refused. The test runs on its committed seed (``test-rsm-tcp``) and on seeds
+1 to 16 (``test-rsm-tcp-1`` to ``test-rsm-tcp-16``), which all pass; seeds 17
+to 60 were also run once and passed.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,

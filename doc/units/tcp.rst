@@ -230,9 +230,19 @@ records are never held back. When both park entries are in use, a release is
 not started and the segment is treated as in order; the held segments are
 released by a later packet or the hold timeout.
 
-The lane cannot overflow when el_fcache takes PARK within a few cycles of
-offering it and then presents no further packet of the flow. The bound checker
+From the cycle a record that starts a park reaches the dispatch stage until
+el_fcache has taken its PARK, el_tcp takes no new record from el_fcache. A park
+then diverts at most three records (the input and classify stages and the
+record on offer), so two parks fit in the lane of eight. The bound checker
 flags a lane that stays full.
+
+A REINJECT record with aux bit 39 (VOID) carries no frame. It ends a release
+that took nothing: the held summary is taken from it as from a last record,
+the tail of a compared segment is emitted, and its pin is returned with
+UNPIN. Under EVASION_FWD every HOLD carries aux bit 38 (KEEP), and a
+HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
+stored: it sets EVASION, writes the EVASION event, counts EVASION and
+returns its pin, and changes nothing else.
 
 6. Timers
 ---------
