@@ -63,14 +63,6 @@ failing.
        flow stops (earlier, the filler also left twice).
    * - ``test-top-rstwindow``
      - A RST before ``N`` is dropped instead of forwarded like a pure ACK.
-   * - ``test-top-tablefull-drop``
-     - With TABLE_FULL_DROP every refused frame is dropped, but TABLE_FULL
-       and DROP_TABLE_FULL count 0 instead of 43 and no TABLE_FULL record is
-       written, so the drops have no counter. The test reads the counters as
-       soon as the forwarded frames have left, while the refused frames still
-       wait for the kick-out engine. Each refusal runs a full search of about
-       3,000 cycles, one at a time, and with the check moved 600,000 cycles
-       later 40 of the 43 refusals had been answered and counted.
    * - ``test-top-aging``
      - Aged flows are counted as FLOW_DELETE instead of FLOW_AGED, and each
        writes a FLOW_END record.

@@ -242,7 +242,7 @@ test-top-tablefull: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.
 
 test-top-tablefull-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/tablefull.hex +before1=fill +policy=2 \
-	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
+	  +after1=refused +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
 
 test-top-kickout: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick \
@@ -286,5 +286,5 @@ TESTS += $(TB_TOP_TESTS)
 # Top-level tests still failing stay known failures.
 TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
                   top-race top-race-drop top-teardown top-tablefull top-kickout top-forged \
-                  top-evict top-flows20-inorder
+                  top-evict top-flows20-inorder top-tablefull-drop
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -648,6 +648,11 @@ module el_tb_top #(
       drain_egress(50000);
       fill_table(targets, keep);
       model.refuse_new = 1;
+    end else if (action == "refused") begin
+      // dropped frames of refused flows leave nothing at egress, so the
+      // refusals are awaited by their counter
+      wait_counter(el_ref_model::TABLE_FULL, model.counter[el_ref_model::TABLE_FULL], 1000000,
+                   "table full");
     end else if (action == "kick") begin
       drain_egress(50000);
       arrange_kickout(next_frames);
