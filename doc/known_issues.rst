@@ -112,6 +112,19 @@ failing.
 
    * - Item
      - Reason
+   * - el_disp setup slack
+     - ``make synth-unit UNIT=el_disp`` gives -168.6 ps at the slow corner
+       from the engine report input ``dfa_end`` through the residency mirror
+       match to the mirror valid bits and generation counts. A register
+       stage for the reports is needed and waits for the fault below.
+   * - el_disp saved state per direction
+     - The context keeps one tag byte per direction, and each leave rewrites
+       it with its own stream's epoch. When jobs of two epochs of one
+       direction end out of order, a leave of an older epoch hides the saved
+       state of a newer one, and a job starts from the start state.
+       ``tb_el_disp`` with ``+verilator+seed+8``, ``12`` and ``14`` in the
+       affinity mode fails on it. ``make test-disp-affinity`` (seed 3)
+       passes.
    * - Rule-drop record per direction
      - el_act writes the whole action byte, so a rule drop in one direction
        clears the rule-drop bit of the other direction, and a drop verdict

@@ -100,8 +100,8 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            the entry RAM (one net, 64 macro pins)
 ``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
                                            ``u_counters.rd_data[23]``
-``el_disp``  71,648    2       121.6       Input ``dfa_end[5]`` to
-                                           ``u_track.trk_jobs[631]``
+``el_disp``  66,186    11      -168.6      Input ``dfa_end[41]`` to
+                                           ``u_track.trk_gen_resident[17]``
 ``el_evq``   3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                            ``irq_set``
 ``el_fcache`` 177,897  191     -1,296.9    ``u_pipe.l3_op[6]`` to
@@ -178,24 +178,30 @@ list, the frame information and the next-packet table.
 
 A run of el_disp before its flow binding table was added gave 76,195 cells,
 4 macros and 36.8 ps of setup slack from ``dfa_end`` to ``dfa_end_ready``.
-Its 12,696 flops are mostly the residency mirror (16 engines of 16 stream
-keys with their generation bits, 3.8 Kbit), the 16 job output registers
-(1,840 bits), the free-slot queue (256 entries of 8 bits), the per-slot job
-counters and flags (1,536 bits) and the pending-range queue (900 bits). Most
-of the gates serve three selects: the per-slot counters, each with two
+Most of its gates served three selects: the per-slot counters, each with two
 8-bit tag decoders and an add, the 256-way pick of finished slots with its
 encoder, and the choice of one engine's 16 mirror keys for every engine
-record. They are needed because a job end and a new range can update any of
-the 256 packets in flight in one cycle and because every record of 16
-engines is matched against the residency of its own engine. Moving the slot
-counters and the free-slot queue into register files, and the mirror keys
-into one register file per engine read a cycle ahead, would remove most of
-these selects, and has not been done. A second run with the flow binding
-gave 83,740 cells and 7 macros (the binding table adds three
-``fakeregfile_128x64``) and -1,132.1 ps of setup slack at the slow corner,
-on a least-loaded engine search that compared the 16 engine loads in a
-chain. The search is now a tree of four compare levels whose result is
-registered; it has not been synthesized since.
+record. A second run with the flow binding gave 83,740 cells and 7 macros
+(the binding table adds three ``fakeregfile_128x64``) and -1,132.1 ps of
+setup slack at the slow corner, on a least-loaded engine search that
+compared the 16 engine loads in a chain.
+
+The row in the table above comes from commit ``0d61996``, where the search
+is a tree of four compare levels with a registered result and the mirror
+keys sit in four ``fakeregfile_64x64`` tiles, one 224-bit row per engine.
+It gives 66,186 cells, 11 macros and -168.6 ps of setup slack at the slow
+corner, with -8,929.1 ps of total negative slack. The search has no
+negative path. All 220 endpoints with negative slack start at the engine
+report input ``dfa_end``, which arrives 333 ps into the cycle. On that path
+the record's packet slot names its engine through a 256-way select, the
+engine's mirror valid bits and key row are matched against the record, and
+the match decides the port's ready and the updates of the mirror valid
+bits (160 endpoints), the generation counts, the engine loads and the
+binding table. A register stage for the reports in front of the track
+would cut this path. It was tried and is not in the design, because with
+it ``make test-disp-affinity`` fails on the saved-state fault listed in
+``doc/known_issues.rst``. The slot counters and the free-slot queue are
+still flops.
 
 5. What was not run
 -------------------
