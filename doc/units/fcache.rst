@@ -275,8 +275,10 @@ PIN and UNPIN from any port, and every el_pbuf release, change the count by
 one. A closing way whose pins have drained, with no list attached and not
 parked, issues its delete and becomes deleting. At most 16 deletes are
 outstanding; a way that drains while 16 are outstanding is deleted at its
-next operation or sweep visit. The delete acknowledge frees the way. REOPEN
-clears closing.
+next operation or sweep visit. The delete acknowledge frees the way. AGE
+closes the way like CLOSE and also marks it aged, and its delete request
+carries the mark in the create bit, so that the table counts FLOW_AGED for
+it. REOPEN clears closing and the aged mark.
 
 8. Table requests and responses
 -------------------------------

@@ -70,7 +70,8 @@ Port                     Dir  Width         Meaning
 ``gen_dec_valid``        out  1             pulse: an aged flow left the table
 ``gen_dec_gen``          out  1             its generation slot
 ``cnt_inc``              out  5             FLOW_INSERT, FLOW_KICKOUT, TABLE_FULL,
-                                            FLOW_DELETE, FLOW_AGED
+                                            FLOW_DELETE, FLOW_AGED (a delete with the
+                                            create bit set counts FLOW_AGED)
 ``idle``                 out  1             no request, operation or DRAM access pending
 =======================  ===  ============  ===============================================
 

@@ -289,7 +289,7 @@ module el_fcache_chk (
   else $error("el_fcache_chk: unknown owner state");
 
   // Operations on handles name a valid way
-  assert property (@(posedge clk) disable iff (!rst_n) tcp_op_valid |-> tcp_op <= EL_FCOP_REOPEN)
+  assert property (@(posedge clk) disable iff (!rst_n) tcp_op_valid |-> tcp_op <= EL_FCOP_AGE)
   else $error("el_fcache_chk: unknown el_tcp operation");
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_op_valid |-> (disp_op == EL_FCOP_PIN) || (disp_op == EL_FCOP_UNPIN))

@@ -180,6 +180,7 @@ module el_fcache_decide (
   reg [EL_FC_WAYS-1:0] t_closing;
   reg [EL_FC_WAYS-1:0] t_deleting;
   reg [EL_FC_WAYS-1:0] t_attached;
+  reg [EL_FC_WAYS-1:0] t_aged;
   reg [EL_FC_OWNER_W-1:0] t_owner[0:EL_FC_WAYS-1];
   reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
   reg [EL_SLOT_W-1:0] t_slot[0:EL_FC_WAYS-1];
@@ -196,6 +197,7 @@ module el_fcache_decide (
       t_closing[way_index] = way_word[EL_FCT_CLOSING];
       t_deleting[way_index] = way_word[EL_FCT_DELETING];
       t_attached[way_index] = way_word[EL_FCT_ATTACHED];
+      t_aged[way_index] = way_word[EL_FCT_AGED];
       t_owner[way_index] = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
       t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
       t_slot[way_index] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
@@ -313,6 +315,7 @@ module el_fcache_decide (
   reg [EL_FC_WAYS-1:0] n_closing;
   reg [EL_FC_WAYS-1:0] n_deleting;
   reg [EL_FC_WAYS-1:0] n_attached;
+  reg [EL_FC_WAYS-1:0] n_aged;
   reg [EL_FC_OWNER_W-1:0] n_owner[0:EL_FC_WAYS-1];
   reg [EL_FC_FP_HI_W-1:0] n_fp[0:EL_FC_WAYS-1];
   reg [EL_SLOT_W-1:0] n_slot[0:EL_FC_WAYS-1];
@@ -351,6 +354,7 @@ module el_fcache_decide (
       n_closing[build_way]  = t_closing[build_way];
       n_deleting[build_way] = t_deleting[build_way];
       n_attached[build_way] = t_attached[build_way];
+      n_aged[build_way]     = t_aged[build_way];
       n_owner[build_way]    = t_owner[build_way];
       n_fp[build_way]       = t_fp[build_way];
       n_slot[build_way]     = t_slot[build_way];
@@ -533,6 +537,7 @@ module el_fcache_decide (
             n_parked[install_way] = 1'b0;
             n_closing[install_way] = 1'b0;
             n_deleting[install_way] = 1'b0;
+            n_aged[install_way] = 1'b0;
             n_attached[install_way] = tgt_count != {EL_FC_COUNT_W{1'b0}};
             n_owner[install_way] = target;
             n_fp[install_way] = tgt_fp[EL_FP_W-1:EL_CACHE_SET_W];
@@ -668,7 +673,14 @@ module el_fcache_decide (
               end
             end
             EL_FCOP_CLOSE:  n_closing[l2_way] = 1'b1;
-            EL_FCOP_REOPEN: n_closing[l2_way] = 1'b0;
+            EL_FCOP_AGE: begin
+              n_closing[l2_way] = 1'b1;
+              n_aged[l2_way]    = 1'b1;
+            end
+            EL_FCOP_REOPEN: begin
+              n_closing[l2_way] = 1'b0;
+              n_aged[l2_way]    = 1'b0;
+            end
             default:        ;
           endcase
           d_due_set = (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) || (l2_portop == EL_FCOP_UNPARK);
@@ -691,6 +703,7 @@ module el_fcache_decide (
         n_parked[l2_way]   = 1'b0;
         n_closing[l2_way]  = 1'b0;
         n_deleting[l2_way] = 1'b0;
+        n_aged[l2_way]     = 1'b0;
         n_attached[l2_way] = 1'b0;
         n_pins[l2_way]     = {EL_FC_PINS_W{1'b0}};
         d_del_dec          = 1'b1;
@@ -732,11 +745,13 @@ module el_fcache_decide (
       d_req = 1'b1;
       d_req_data =
           make_req(EL_FTQ_DELETE, {l2_set, l2_way}, {t_fp[l2_way], l2_set}, t_slot[l2_way]);
+      d_req_data[EL_FCF_AGED] = n_aged[l2_way];
     end
 
     // set word
     for (build_way = 0; build_way < EL_FC_WAYS; build_way = build_way + 1) begin
       d_tag[build_way*EL_FCT_W+:EL_FCT_W] = {
+        n_aged[build_way],
         n_pins[build_way],
         n_slot[build_way],
         n_fp[build_way],

@@ -291,6 +291,8 @@ module el_ftbl_ops (
         op_mismatch[alloc_op] <= 1'b0;
         op_status[alloc_op]   <= SWEEP_NONE;
         if (head_ready) begin
+          // A delete by aging is counted like a flow aged off-chip.
+          if (head_kind == EL_FTQ_DELETE && head_create) op_status[alloc_op] <= SWEEP_AGED;
           op_phase[alloc_op] <= head_lookup ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
           op_tag[alloc_op] <= head_tag;
           op_fp[alloc_op] <= head_fp;

@@ -151,7 +151,9 @@ module el_ftbl_respond #(
   wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
   wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_error;
   wire build_load = build_sweep && op_status == SWEEP_LOAD && !op_error;
+  wire build_delete = op_kind == EL_FT_KIND_DELETE;
   wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
+  wire delete_aged = build_delete && op_status == SWEEP_AGED;
   wire build_done = build_state_q == BUILD_OUT
                     && (build_sweep ? (!build_load || !age_valid_q)
                                     : (rsp_in_ready && (!build_full || !event_valid_q)));
@@ -183,6 +185,7 @@ module el_ftbl_respond #(
   wire [EL_FTQ_KIND_W-1:0] rsp_kind = (op_kind == EL_FT_KIND_LOOKUP) ? EL_FTQ_LOOKUP :
                                       (op_kind == EL_FT_KIND_WRITE) ? EL_FTQ_WRITE : EL_FTQ_DELETE;
   wire rsp_hit = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_HIT;
+  wire [EL_LKS_W-1:0] rsp_status = build_delete ? {EL_LKS_W{1'b0}} : op_status;
   wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
   wire [RSP_W-1:0] rsp_data;
   wire [1:0] rsp_count;
@@ -195,7 +198,7 @@ module el_ftbl_respond #(
       .rst_n    (rst_n),
       .in_valid (build_done && !build_sweep),
       .in_ready (rsp_in_ready),
-      .in_data  ({rsp_ctx, op_slot, op_status, op_tag, rsp_kind}),
+      .in_data  ({rsp_ctx, op_slot, rsp_status, op_tag, rsp_kind}),
       .out_valid(fc_rsp_valid),
       .out_ready(fc_rsp_ready),
       .out_data (rsp_data),
@@ -285,8 +288,8 @@ module el_ftbl_respond #(
       cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW;
       cnt_q[1]    <= kick_move;
       cnt_q[2]    <= build_done && build_full;
-      cnt_q[3]    <= build_done && op_kind == EL_FT_KIND_DELETE && !op_error;
-      cnt_q[4]    <= build_done && build_aged;
+      cnt_q[3]    <= build_done && build_delete && !delete_aged && !op_error;
+      cnt_q[4]    <= build_done && (build_aged || (delete_aged && !op_error));
       gen_dec_q   <= build_done && build_aged;
       gen_value_q <= op_gen;
     end

@@ -374,6 +374,7 @@ localparam [2:0]   EL_FCOP_PARK      = 3'd2;
 localparam [2:0]   EL_FCOP_UNPARK    = 3'd3;
 localparam [2:0]   EL_FCOP_CLOSE     = 3'd4;
 localparam [2:0]   EL_FCOP_REOPEN    = 3'd5;
+localparam [2:0]   EL_FCOP_AGE       = 3'd6;
 
 // ============================================================================
 // Reassembly commands (el_tcp to el_rsm)

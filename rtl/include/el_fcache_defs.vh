@@ -53,7 +53,8 @@ localparam integer EL_FCT_OWNER_LSB = 5;
 localparam integer EL_FCT_FP_LSB = EL_FCT_OWNER_LSB + EL_FC_OWNER_W;
 localparam integer EL_FCT_SLOT_LSB = EL_FCT_FP_LSB + EL_FC_FP_HI_W;
 localparam integer EL_FCT_PINS_LSB = EL_FCT_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_FCT_W = EL_FCT_PINS_LSB + EL_FC_PINS_W;
+localparam integer EL_FCT_AGED = EL_FCT_PINS_LSB + EL_FC_PINS_W;
+localparam integer EL_FCT_W = EL_FCT_AGED + 1;
 
 // Set word: four ways, then four 2-bit recency ranks (0 newest)
 localparam integer EL_FC_RANK_LSB = EL_FC_WAYS * EL_FCT_W;
@@ -151,6 +152,8 @@ localparam integer EL_FCF_B1_LSB = EL_FCF_KEY_LSB + EL_KEY_W;
 localparam integer EL_FCF_B2_LSB = EL_FCF_B1_LSB + EL_BUCKET_W;
 localparam integer EL_FCF_FP_LSB = EL_FCF_B2_LSB + EL_BUCKET_W;
 localparam integer EL_FCF_CREATE = EL_FCF_FP_LSB + EL_FP_W;
+// A delete has no use for the create bit: it marks a flow removed by aging.
+localparam integer EL_FCF_AGED = EL_FCF_CREATE;
 localparam integer EL_FCF_SLOT_LSB = EL_FCF_CREATE + 1;
 localparam integer EL_FCF_W = EL_FCF_SLOT_LSB + EL_SLOT_W;
 

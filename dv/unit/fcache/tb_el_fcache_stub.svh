@@ -15,6 +15,7 @@
   int                     flow_pins     [int];
   bit                     flow_parked   [int];
   bit                     flow_closing  [int];
+  bit                     flow_aged     [int];
   int                     tcp_count     [int];
   int                     act_count     [int];
   int                     disp_count    [int];
@@ -617,7 +618,8 @@
                                                        EL_PTYPE_REINJECT, 1'b0)});
       end
     end else if (!flow_closing[flow] && $urandom_range(0, 99) < close_percent) begin
-      tcp_op_send(handle, EL_FCOP_CLOSE);
+      flow_aged[flow] = $urandom_range(0, 1) == 1;
+      tcp_op_send(handle, flow_aged[flow] ? EL_FCOP_AGE : EL_FCOP_CLOSE);
       flow_closing[flow] = 1'b1;
       closes_done++;
     end

@@ -130,6 +130,8 @@
             answer.flow = flow;
             if (!table_live[flow] || ftbl_req_fp != flow_fp[flow])
               fail($sformatf("flow %0d: delete of a slot it does not own", flow));
+            if (ftbl_req_create != (flow_aged.exists(flow) && flow_aged[flow]))
+              fail($sformatf("flow %0d: delete does not carry its aging mark", flow));
             if (handle_pins.exists(int'(ftbl_req_tag)) && handle_pins[int'(ftbl_req_tag)] != 0)
               fail($sformatf("flow %0d: deleted with %0d pins", flow,
                              handle_pins[int'(ftbl_req_tag)]));

@@ -601,6 +601,7 @@ module tb_el_ftbl;
   int       count_new = 0;
   int       count_full = 0;
   int       count_delete = 0;
+  int       count_aged_delete = 0;
   int       count_responses = 0;
   int       count_error_full = 0;
 
@@ -738,7 +739,9 @@ module tb_el_ftbl;
               flow_state[item.flow] = FLOW_OFF;
             end
           end else if (item.kind == EL_FTQ_DELETE) begin
-            if (!item.error) count_delete++;
+            // the create bit of a delete marks a flow removed by aging
+            if (!item.error && item.create) count_aged_delete++;
+            else if (!item.error) count_delete++;
           end
           flow_pending[item.flow]--;
           outstanding.delete(found);
@@ -995,7 +998,7 @@ module tb_el_ftbl;
       wait_drained();
       if (flow_state[flow] != FLOW_ON) continue;
       flow_state[flow] = FLOW_OFF;
-      request(EL_FTQ_DELETE, flow, 0, '0);
+      request(EL_FTQ_DELETE, flow, round[0], '0);
       request(EL_FTQ_LOOKUP, flow, 1, '0);
       wait_drained();
       if (flow_state[flow] == FLOW_ON) begin
@@ -1004,6 +1007,9 @@ module tb_el_ftbl;
         wait_drained();
       end
     end
+    wait_cycles(20);
+    if (count_aged_delete == 0) fail("no aged delete answered");
+    if (count_aged_pulses != count_aged_delete) fail("aged counter differs from aged deletes");
   endtask
 
   // Murphi counterexample: a delete may not pass the write-back before it
