@@ -58,7 +58,7 @@ Port                 Dir   Use
 ==================== ===== ==================================================
 fc_*                 in    records from el_fcache (valid/ready)
 fc_ctx_*             out   byte-masked context writes (valid/ready)
-fc_op_*              out   PARK, UNPARK, CLOSE, REOPEN, UNPIN (valid/ready)
+fc_op_*              out   PARK, UNPARK, CLOSE, AGE, REOPEN, UNPIN (valid/ready)
 pbuf_*               out   finished frames (valid/ready)
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
@@ -95,7 +95,7 @@ UDP                               whole payload scanned with restart, empty data
 compare answer                    section 5.2
 closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
 RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
-                                  else drop (OUT_OF_WINDOW)
+                                  ``s < N``: forward; else drop (OUT_OF_WINDOW)
 new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
 empty segment                     forward
 ``e <= N``                        full retransmission: forward unscanned (RETRANS), or drop
@@ -126,8 +126,11 @@ A SYN whose ``s + 1`` differs from ``N`` on a direction already seen starts a
 new connection: the held segments of both directions are freed (FREE), both
 directions are reset, the epoch advances and the flow takes the current
 generation (decrement of the old one and increment of the new one when they
-differ). On a closing flow the SYN also sends REOPEN and an increment. A SYN
-with ``s + 1 == N`` is a retransmission.
+differ). The SYN also clears the action byte (blocked flag and rule-drop
+marks), which belongs to the old connection, and action bits delivered with
+the older epoch are not merged into the new view. On a closing flow the SYN
+also sends REOPEN and an increment. A SYN with ``s + 1 == N`` is a
+retransmission.
 
 3.2 Scan ranges
 ~~~~~~~~~~~~~~~
@@ -256,8 +259,10 @@ the skip policy the flow is parked and SKIP is sent, restart is set, and
 DROPSEQ is set to ``N``, the first skipped byte. el_rsm re-injects all held
 segments. A re-injected segment that starts after ``N`` skips the gap to it.
 Both policies count HOLD_TIMEOUT and write a HOLD_TIMEOUT event with ``N`` as
-offset. An idle timeout or an aged-flow load closes the flow when
-``now - SEEN >= IDLE_TIMEOUT``. Every timer record ends with UNPIN.
+offset. An idle timeout or an aged-flow load ends the flow when
+``now - SEEN >= IDLE_TIMEOUT``. It sends AGE instead of CLOSE and writes no
+FLOW_END event, so that the table counts the flow as FLOW_AGED. Every timer
+record ends with UNPIN.
 
 Bytes skipped by a hold timeout are never scanned or forwarded later: a later
 retransmission of them ends at or before ``N`` and covers a byte at or after

@@ -61,8 +61,9 @@ localparam integer EL_TCPV_SEEN_LSB = 304;
 localparam integer EL_TCPV_SLOT_LSB = 336;
 localparam integer EL_TCPV_W = 368;
 
-// Context bytes el_tcp writes (all but STATES, ACT, STAG and SLOT)
-localparam [63:0] EL_TCP_OWNED_MASK = 64'h0F37_FFFF_0000_FFFF;
+// Context bytes el_tcp writes (all but STATES, STAG and SLOT). It changes the
+// ACT byte only to clear it when a SYN starts a new connection.
+localparam [63:0] EL_TCP_OWNED_MASK = 64'h0F3F_FFFF_0000_FFFF;
 
 // ============================================================================
 // Park table states

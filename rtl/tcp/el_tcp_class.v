@@ -317,7 +317,7 @@ module el_tcp_class (
         op0 = EL_FCOP_UNPIN;
         if (flow_valid && !flow_closing && idle_expired) begin
           close_flow = 1'b1;
-          op0 = EL_FCOP_CLOSE;
+          op0 = EL_FCOP_AGE;
           op1_valid = 1'b1;
           op1 = EL_FCOP_UNPIN;
         end
@@ -483,7 +483,7 @@ module el_tcp_class (
             flag_new[EL_CTXF_RST] = 1'b1;
             op0_valid = close_flow;
             op0 = EL_FCOP_CLOSE;
-          end else begin
+          end else if (!rel_start[31]) begin
             pb_verdict   = EL_VERDICT_DROP;
             cnt[CNT_OOW] = 1'b1;
           end
@@ -508,6 +508,8 @@ module el_tcp_class (
             flag_new[EL_CTXF_VALID] = 1'b1;
             view_new[EL_TCPV_GEN_LSB+:8] = {{(8 - EL_GEN_W) {1'b0}}, cur_gen};
             view_new[EL_TCPV_EPOCH_LSB+:8] = flow_epoch + 8'd1;
+            // block and rule drops belong to the old connection
+            view_new[EL_TCPV_ACT_LSB+:8] = 8'd0;
             other_new = {EL_TCPV_DIR_W{1'b0}};
             other_count_new = 4'd0;
             if (flow_closing) begin
@@ -678,7 +680,7 @@ module el_tcp_class (
         c1_valid = (other_count_new != 4'd0);
         count_new = 4'd0;
         other_count_new = 4'd0;
-        ev_valid = 1'b1;
+        ev_valid = !is_idle_tmo;
         ev_type = EL_EVT_FLOW_END;
         ev_offset = 32'd0;
         ev_dropped = 1'b0;

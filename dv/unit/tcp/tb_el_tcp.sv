@@ -684,14 +684,14 @@ module tb_el_tcp;
                                       dropped, off));
   endfunction
 
-  function automatic void model_close(int flow, bit dir);
+  function automatic void model_close(int flow, bit dir, bit aged = 0);
     m[flow].closing = 1;
-    want_fcop(flow, EL_FCOP_CLOSE);
+    want_fcop(flow, aged ? EL_FCOP_AGE : EL_FCOP_CLOSE);
     if (m[flow].count[dir] != 0) want_cmd(flow, EL_RSOP_FREE, dir, 0, 0);
     if (m[flow].count[!dir] != 0) want_cmd(flow, EL_RSOP_FREE, !dir, 0, 0);
     m[flow].count[0] = 0;
     m[flow].count[1] = 0;
-    want_event(flow, EL_EVT_FLOW_END, dir, 0, 0);
+    if (!aged) want_event(flow, EL_EVT_FLOW_END, dir, 0, 0);
     gen_expected[m[flow].gen]--;
   endfunction
 
@@ -772,7 +772,7 @@ module tb_el_tcp;
       logic [31:0] age;
       age = now - s.seen_time;
       if (s.valid && !s.closing && !after(cfg_idle_timeout, age) && !age[31]) begin
-        model_close(flow, dir);
+        model_close(flow, dir, 1);
         want_fcop(flow, EL_FCOP_UNPIN);
       end else begin
         want_fcop(flow, EL_FCOP_UNPIN);
@@ -878,6 +878,8 @@ module tb_el_tcp;
       if (!s.seen[dir] || !s.valid || status == EL_LKS_NEW || (!rel[31] && rel <= WINDOW)) begin
         want_pb(flow, id, 1, 1, 0);
         if (s.valid && status != EL_LKS_NEW) model_close(flow, dir);
+      end else if (rel[31]) begin
+        want_pb(flow, id, 1, 1, 0);
       end else begin
         want_pb(flow, id, 1, 1, 1);
         counts_expected[1]++;
@@ -907,7 +909,6 @@ module tb_el_tcp;
         m[flow].gen = int'(cur_gen);
         m[flow].epoch = s.epoch + 1;
         m[flow].seen_time = now;
-        m[flow].blocked = s.blocked;
       end
       m[flow].seen[dir] = 1;
       m[flow].next[dir] = fe;
@@ -1167,6 +1168,7 @@ module tb_el_tcp;
     handshake(f, 32'd100, 32'd200);
     void'(send(f, 0, 101, 10, F_ACK));
     void'(send(f, 1, 201 + 2 * WINDOW, 0, F_RST));
+    void'(send(f, 1, 101, 0, F_RST));
     void'(send(f, 1, 201, 0, F_RST));
     wait_idle();
 
@@ -1195,6 +1197,14 @@ module tb_el_tcp;
     void'(send(f, 0, 611, 10, F_ACK));
     void'(send(f, 0, 601, 10, F_ACK));
     wait_idle();
+    // FINs end the blocked flow, a new connection is not blocked
+    void'(send(f, 0, 621, 0, F_FIN));
+    void'(send(f, 1, 701, 0, F_FIN));
+    void'(send(f, 0, 6000, 0, F_SYN));
+    void'(send(f, 1, 7000, 0, F_SYNACK));
+    void'(send(f, 0, 6001, 20, F_ACK));
+    wait_idle();
+    expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "new connection unblocked");
 
     // table full, forward then drop
     f = 7;
