@@ -61,11 +61,6 @@ failing.
      - After an in-order segment that conflicts with held bytes is dropped,
        the consistent gap filler does not release the held segment, so the
        flow stops (earlier, the filler also left twice).
-   * - ``test-top-rstwindow``
-     - A RST before ``N`` is dropped instead of forwarded like a pure ACK.
-   * - ``test-top-aging``
-     - Aged flows are counted as FLOW_DELETE instead of FLOW_AGED, and each
-       writes a FLOW_END record.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
@@ -147,9 +142,10 @@ failing.
        ``test-act-verdict`` but failed ``test-top-cache`` (two extra DROP_RULE
        verdicts and MATCH events one byte off), so it was withdrawn; the cause
        is not found.
-   * - SYN reopening a blocked flow
-     - The blocked flag in the context is owned by el_act and is not reset
-       when a SYN starts a new connection on a closing blocked flow.
+   * - Block written after a new connection
+     - el_act writes the action byte without a connection epoch, so a block
+       or rule drop decided for a frame of the old connection after the SYN
+       of a new one is applied to the new connection.
    * - Replace-mode load count
      - Saved states carry a two-bit load count per generation slot, so a
        flow that has no job through four replace loads of its slot could
