@@ -25,18 +25,12 @@ failing.
        the range output of el_tcp waits behind it for over a third of the
        window.
    * - ``test-top-target2``
-     - No byte is scanned in the 20,000-cycle window, and the block is not
-       stalled. The trace opens its 4,096 flows with SYN frames, and their
-       flow setup takes about 95,000 cycles, so the window holds no payload.
-       Every new flow evicts a context, and the four victim entries, each
-       held until its DRAM write-back is acknowledged, are all busy for most
-       of the setup. The unit figures are in ``doc/units/dfa.rst``.
-   * - ``test-top-target2-wide``
      - Target 2 missed with the 256-rule set in four DFAs through the whole
-       block: 0.716 bytes per cycle per engine in the 20,000-cycle window
-       that starts after a third of the target trace has been accepted
-       (182,817 cycles, flow setup included). Only 181 frames enter in the
-       window, so ingress is held back while the engines scan.
+       block: 0.715 bytes per cycle per engine in the 20,000-cycle window
+       that starts after a third of the target trace has been accepted (the
+       flow setup of the 4,096 flows takes 188,859 cycles). Only 195 frames
+       enter in the window, so ingress is held back while the engines scan.
+       The unit figures are met (``doc/units/dfa.rst``).
    * - ``test-top-target3``
      - Target 3 missed: 7.74 bytes per cycle (37.1 Gb/s) accepted in the
        200,000-cycle window, with s_axis tready low for 51,374 cycles, and
@@ -44,15 +38,26 @@ failing.
        cycles), most likely the reassembly stall below.
    * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``,
        ``test-top-loss``, ``test-top-span3-retx``
-     - The block stops accepting ingress (s_axis tready stays low) after 83
-       to 411 frames of traces with held segments, and held segments are
-       never released. The smallest trace found is flows 0 to 4 of the
-       span3 case (60 frames); flows 0 to 3 alone pass.
+     - Hang. The block stops accepting ingress (s_axis tready stays low)
+       after 83 to 411 frames of traces with held segments, and held
+       segments are never released. The smallest trace is flows 0 to 4 of
+       the span3 case (60 frames). The cause is a circular wait. el_rsm
+       waits to hand a record (a refused hold or a compare answer) to
+       el_fcache, which has no room because its queue toward el_tcp is
+       full. el_tcp takes nothing, because its last stage holds a frame
+       that needs a HOLD command and its two-entry command queue toward
+       el_rsm is full, and that queue empties only when el_rsm is idle. No
+       fixed queue depth removes the loop, because each record can create
+       two commands. The fix gives el_rsm's records a path into el_tcp of
+       their own with room reserved in el_fcache, or moves a record that
+       needs a command while the queue is full to the side lane; both
+       change the contract between the three units and are not built.
    * - ``test-top-reserve``
      - Forty flows storing eight 1,500-byte segments each at wire rate: the
        block stops accepting ingress after 530 frames, before the gaps are
        filled. A held frame's write burst to the block pool has 3 of its 16
-       data beats, so the write data channel stops.
+       data beats, so the write data channel stops. Whether this is the
+       circular wait above or a fault of its own is not known.
    * - ``test-top-flows20``
      - The reorder trace at FLOWS_LOG2 = 20 stops like ``test-top-reorder``
        (ingress held low after 303 frames); initialization of the 16 MiB
@@ -64,7 +69,8 @@ failing.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
-       segment and holds its FIN.
+       segment and holds its FIN. The first part is the el_ftbl error
+       outcome of section 3.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -81,22 +87,24 @@ failing.
      - no tready-low cycle
      - tready low for 33,917 of 200,000 cycles
      - ``make test-top-target1``
-   * - Target 2 at the top level
-     - 0.75 B/cycle per engine
-     - 0.0 in the measuring window (flow setup, no payload)
-     - ``make test-top-target2``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
-     - 0.716
-     - ``make test-top-target2-wide``
+     - 0.715
+     - ``make test-top-target2``
    * - Target 3 (reorder at 45 Gb/s)
      - 45 Gb/s (9.375 B/cycle accepted)
      - 7.74 B/cycle (37.1 Gb/s), then a stall
      - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack
-     - not run; el_act is -695.9 ps before placement on an unbuffered net
+     - not run; before placement el_fcache is -1,296.9 ps, el_act -695.9
+       ps (one unbuffered net), el_rsm -298.1 ps, el_ftbl -269.7 ps,
+       el_disp -168.6 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
+   * - Full-block synthesis
+     - ``make synth`` completes
+     - stopped after 50 minutes in the ABC mapping step
+     - ``make synth``
 
 3. Missing features and weaknesses
 ----------------------------------
@@ -172,10 +180,6 @@ failing.
      - Under EVASION_FWD a conflicting segment is stored only up to the first
        later held segment it overlaps, so its bytes beyond that segment are
        not kept, unlike the reference model.
-   * - el_fcache mutant lines
-     - The split of ``el_fcache_pipe.v`` moved the lines of mutants m08 and
-       m35 into ``el_fcache_tags.v`` and ``el_fcache_credit.v``; their rows
-       in ``dv/mutants/table.rst`` still name the old file.
    * - Rule-generation test timing
      - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
        after the last beat of a 1,400-byte frame and assume that its job has
@@ -193,6 +197,17 @@ failing.
        POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
        is clear, where section 10.3 of the specification drops it. The
        response port has no error status to carry it to el_tcp.
+   * - Refused flows
+     - Every frame of a refused flow is looked up again and runs a full
+       kick-out search of about 3,000 cycles, one search at a time, so a
+       full table handles about one refused frame per 3,000 cycles and its
+       lookups queue behind them.
+   * - el_fcache size
+     - ``make synth-unit UNIT=el_fcache`` gives 177,897 cells and 191
+       macros. The queues of 128 table requests and responses and the
+       32-entry victim data are sized for the worst case of one miss per 8
+       cycles and have not been trimmed to what the table can have
+       outstanding.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
        kick-out move fails as well, a stale entry stays until the sweep
@@ -211,9 +226,6 @@ failing.
      - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments). ``el_fcache_decide.v``
        holds 603 lines of logic (748 with ports and comments).
-   * - Mutant m04
-     - Waived as equivalent by inspection (``dv/mutants/table.rst``); the
-       equivalence proof did not finish.
    * - Specification gaps found by the top-level tests
      - The cases in section 6 of ``doc/verification.rst`` are not decided by
        the specification; the model takes the reading listed there.

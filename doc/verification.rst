@@ -141,9 +141,7 @@ top-target1             one DFA, 4,096 flows, 7:4:1 mix of 64, 576 and 1500-byte
                         frames paced at 125/12 bytes per cycle, warm-up of a
                         third of the trace, then 200,000 cycles: no cycle with
                         s_axis tvalid high and tready low
-top-target2             four DFAs at full ingress rate: CNT_SCAN_BYTES over 20,000
-                        cycles divided by 16 engines must reach 0.75 per cycle
-top-target2-wide        ``throughput.rules`` (256 rules) in four DFAs, the target
+top-target2             ``throughput.rules`` (256 rules) in four DFAs, the target
                         trace offered at full ingress rate; the 20,000-cycle window
                         starts after a third of the trace has been accepted, past
                         the flow setup: CNT_SCAN_BYTES divided by 16 engines must
