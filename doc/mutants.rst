@@ -119,10 +119,10 @@ removed for any other reason, and ids are not reused.
 3. Equivalence Proofs
 ---------------------
 
-Four rows survived every run of their unit tests. Three are proved equivalent
-and one is waived, as listed in the following table. Each proof takes the
-smallest module that holds the line, never the whole unit, except m04, whose
-line sits in the top module of el_ftbl.
+Four rows survived every run of their unit tests. Three are proved
+equivalent, as listed in the following table, and the fourth (m04) was
+waived until its line left the table. Each proof takes the smallest module
+that holds the line.
 
 ===== ================ ===================================== ======================
 Row   Module           Method                                Result
@@ -133,7 +133,6 @@ m16   el_tcp_class     ``equiv_make``, ``equiv_simple``,     proved, every state
                        ``equiv_induct``
 m33   el_rsm_free      ``equiv_make``, ``equiv_simple``,     proved, every state
                        ``equiv_induct``
-m04   el_ftbl          miter of both copies, ABC ``dprove``  waived, did not finish
 ===== ================ ===================================== ======================
 
 The ``equiv_*`` proofs match every register and output by name and show that
@@ -149,14 +148,15 @@ Each proof was checked against a mutant that is not equivalent. ``flag_new =
 ``init_beat`` also removed all fail, the last one at the second cycle after
 reset.
 
-The m04 line is in the 1,300-line top module of el_ftbl, so its proof takes
+Row m04 sat in the 1,300-line top module of el_ftbl, so its proof took
 the whole unit with its RAMs. At ``6525aff`` the ``equiv_*`` flow found
 110,335 ``$equiv`` cells and proved about 5,500 of them in six minutes, and
 ``equiv_struct`` did not finish either. The miter for ``dprove`` (154,334
 latches, 1.36 million AND gates) took seven minutes to build. ABC found no
 difference in the first 16 cycles from reset but had not finished the proof
-after ten minutes. The row is waived with the reason given in its note, and no
-other row is waived.
+after ten minutes. The row was waived with that reason. The split of
+el_ftbl renamed its signal, so the line is gone and the row has left the
+table (section 5). No row is waived now.
 
 4. Results
 ----------
@@ -184,8 +184,8 @@ targets had jobs of their own.
 5. Removed Rows
 ---------------
 
-Six rows left the table, and each was replaced by a new draw of the same half
-before it was run. They are listed in the following table.
+Eight rows left the table, and each was replaced by a new draw of the same
+half before it was run. They are listed in the following table.
 
 ===== ================================ ========== =================================
 Row   Line                             Result     Cause
@@ -196,10 +196,17 @@ m23   rtl/act/el_act.v:156             no-build   act_last_pkt unused (lint)
 m27   rtl/fcache/el_fcache_pipe.v:1155 gone       the text now occurs three times
 m34   rtl/rsm/el_rsm_axi.v:228         no-build   ctl_hit unused (lint)
 m14   rtl/rsm/el_rsm_ctl.v:494         gone       the el_rsm rework removed drop_dup
+m04   rtl/ftbl/el_ftbl.v:708           gone       the el_ftbl split renamed r_hit_entry
+m32   rtl/ftbl/el_ftbl.v:727           gone       the el_ftbl split renamed r_expired
 ===== ================================ ========== =================================
 
 Row m36 (``rtl/tcp/el_tcp_park.v``, an inverted ``if`` in the side pick) was
-drawn for m14 at ``443d52a`` and committed before its first run. Row m16 kept
+drawn for m14 at ``443d52a`` and committed before its first run. Rows m37
+(control, ``rtl/fkey/el_fkey.v``) and m38 (data, ``rtl/tcp/el_tcp_out.v``)
+were drawn for m04 and m32 at ``33e522d`` and committed before their first
+run, which killed both. The splits of el_fcache and el_ftbl moved the
+unchanged lines of m08, m35 and m17 into new files, and their rows now name
+those files. Row m16 kept
 its place because its line is now found through the diff, although its text
 occurs three times in the file.
 
