@@ -80,8 +80,8 @@ The second table covers limits, errors and mode changes.
    * - R9
      - Replace mode overwrites a generation under a running job.
      - critical
-     - Generation and epoch on jobs and saved states; drain before the load.
-     - ``test-csr-regs`` (load refused on overlap); the state restart of replaced flows is not covered (known issue)
+     - Generation, load count and epoch on jobs and saved states; drain before the load; replaced streams restart.
+     - ``test-csr-regs`` (load refused on overlap), ``test-disp-replace``, ``test-top-replace`` (a replace under a running job with a SYN reuse)
    * - R10
      - A reset in mid-burst pairs old write beats with new addresses, and the rest of a frame is parsed as a new one.
      - critical
