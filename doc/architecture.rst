@@ -62,17 +62,24 @@ el_csr     registers, counters, timers, rule DMA            counter flops, read 
 The sections of each unit are in ``doc/units/``.
 
 A flop array above 2 Kbit is allowed only where an SRAM port cannot serve
-its accesses, and each one is listed with its reason. el_pbuf and el_act
-keep none. Their largest flop arrays are listed in the following table, and
-every indexed table of the two units is an SRAM.
+its accesses, and each one is listed with its reason. el_pbuf, el_act and
+el_disp keep none. The arrays above 2 Kbit of el_dfa, and the largest
+arrays of el_pbuf and el_act, are listed in the following table. Every
+indexed table of these four units is an SRAM. The other units have not been
+audited in this way yet.
 
-======== ===================== ========= ===============================================
-Unit     Array                 Bits      Use
-======== ===================== ========= ===============================================
-el_pbuf  egress word buffer    4 x 279   words between bank reads and m_axis
-el_pbuf  re-injection queue    2 x 267   words from el_rsm in front of the writer
-el_act   result queue          4 x 275   finished packets for the verdict sequencer
-======== ===================== ========= ===============================================
+======== ===================== ========== ===============================================
+Unit     Array                 Bits       Use
+======== ===================== ========== ===============================================
+el_dfa   transition sets       64 x 2048  every context looks up any entry of its set
+                                          every cycle and patches up to 16 entries at
+                                          once, which no SRAM port can serve
+el_dfa   start flags           64 x 256   returned to the start row in one cycle, all
+                                          256 entries at once
+el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
+el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
+el_act   result queue          4 x 275    finished packets for the verdict sequencer
+======== ===================== ========== ===============================================
 
 3. Budgets
 ----------

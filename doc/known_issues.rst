@@ -208,6 +208,11 @@ failing.
        32-entry victim data are sized for the worst case of one miss per 8
        cycles and have not been trimmed to what the table can have
        outstanding.
+   * - Flop arrays not audited
+     - The list of flop arrays above 2 Kbit in ``doc/architecture.rst``
+       covers el_dfa, el_disp, el_pbuf and el_act only. el_prs, el_fkey,
+       el_fcache, el_ftbl, el_tcp, el_rsm, el_evq and el_csr have not been
+       audited for indexed tables held in flops.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
        kick-out move fails as well, a stale entry stays until the sweep
