@@ -19,11 +19,10 @@ failing.
    * - Test
      - Reason
    * - ``test-top-target1``
-     - Target 1 missed, without a hang: s_axis tready is low for 33,917 of
-       the 200,000 cycles, so 1,747,395 bytes are offered (8.74 bytes per
-       cycle). el_disp waits for the engine that the flow is bound to, and
-       the range output of el_tcp waits behind it for over a third of the
-       window.
+     - Target 1 missed by a small margin: s_axis tready is low for 29 of
+       the 200,000 cycles, and 2,082,817 bytes are offered (10.41 bytes per
+       cycle). The unit that holds ingress back for those cycles has not
+       been found.
    * - ``test-top-target2``
      - Target 2 missed with the 256-rule set in four DFAs through the whole
        block: 0.715 bytes per cycle per engine in the 20,000-cycle window
@@ -85,7 +84,7 @@ failing.
      - Make target
    * - Target 1 at the top level
      - no tready-low cycle
-     - tready low for 33,917 of 200,000 cycles
+     - tready low for 29 of 200,000 cycles
      - ``make test-top-target1``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
