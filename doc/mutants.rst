@@ -162,24 +162,19 @@ table (section 5). No row is waived now.
 ----------
 
 The table below holds the results of ``make mutants-ci`` at commit
-``70f763c``, written into it by ``make mutants-record``. Every unit test target
-that a row ran passed on the unmutated tree, so every row took part. Row m04 is
-waived and no longer run by CI. It survived at ``fb72014`` and again at
-``c02ead2``, where it ran all four ftbl targets in 614 seconds.
+``e64ad45``, run by ``.ci/run`` on a clean clone. Every unit test target that
+a row ran passed on the unmutated tree, so every row took part.
 
 .. include:: ../dv/mutants/table.rst
 
-Of the 30 rows, 26 are killed, 3 are proved equivalent and 1 is waived, and no
-row survives. The run printed ``mutants: 26 killed, 0 survived, 3 proved, 1
-waived`` and exited with status 0.
+Of the 30 rows, 27 are killed and 3 are proved equivalent. No row survives
+and none is waived. The run printed ``mutants: 27 killed, 0 survived, 3
+proved, 0 waived`` and exited with status 0.
 
-The run at ``70f763c`` took 12 minutes 26 seconds of wall time on 8 cores, with
-four mutant jobs and two unmutated jobs, while another full test run shared the
-machine. The two ftbl rows and the three simulated rsm rows set that time,
-because their testbenches take four to nine minutes to build. The three proofs
-took 28 seconds together. The same run took 21 minutes 16 seconds at
-``2e0e6bf``, before the longest rows started first and before the unmutated
-targets had jobs of their own.
+The whole ``.ci/run`` at ``e64ad45``, lint, elaboration, the 144 tests and
+the mutants, took 25 minutes 18 seconds of wall time on 8 cores. The
+longest rows were the three simulated rsm rows, at about eight minutes
+each, most of it the build of their testbench.
 
 5. Removed Rows
 ---------------

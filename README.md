@@ -83,7 +83,7 @@ requirements' figures.
 | Reorder throughput, 4,096 flows, 5% of segments displaced by up to four places, 1% duplicated, 200,000 cycles | at least 45 Gb/s (9.375 B/cycle accepted) | 7.74 B/cycle (37.1 Gb/s), then the block stalls (missed) | `make test-top-target3` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
-| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
+| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent, none waived | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
 `doc/known_issues.rst`.
