@@ -117,6 +117,9 @@ localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BLOCKED + 1;
 
 // Queue depths
 localparam integer EL_PBUF_IN_DEPTH     = 2;
+// Ingress beats wait here while egress holds the writer's bank or link port,
+// which costs the writer up to four cycles.
+localparam integer EL_PBUF_PRS_DEPTH    = 8;
 localparam integer EL_PBUF_FB_DEPTH     = 8;
 localparam integer EL_PBUF_REL_DEPTH    = 8;
 localparam integer EL_PBUF_JOB_DEPTH    = 4;

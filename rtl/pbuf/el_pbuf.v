@@ -97,7 +97,8 @@ module el_pbuf (
     output wire                idle
 );
 
-  localparam integer IN_COUNT_W = $clog2(EL_PBUF_IN_DEPTH + 1);
+  localparam integer IN_COUNT_W  = $clog2(EL_PBUF_IN_DEPTH + 1);
+  localparam integer PRS_COUNT_W = $clog2(EL_PBUF_PRS_DEPTH + 1);
 
   // ==========================================================================
   // Ingress beats and re-injection words
@@ -105,7 +106,7 @@ module el_pbuf (
   wire                    prs_beat_valid;
   wire                    prs_beat_ready;
   wire [EL_PBUF_BT_W-1:0] prs_beat;
-  wire [  IN_COUNT_W-1:0] prs_beat_count;
+  wire [ PRS_COUNT_W-1:0] prs_beat_count;
   wire                    prs_word_valid;
   wire                    prs_word_ready;
   wire [   EL_WORD_W-1:0] prs_word_data;
@@ -116,7 +117,7 @@ module el_pbuf (
 
   el_fifo #(
       .WIDTH(EL_PBUF_BT_W),
-      .DEPTH(EL_PBUF_IN_DEPTH)
+      .DEPTH(EL_PBUF_PRS_DEPTH)
   ) u_prs_in (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -542,6 +543,6 @@ module el_pbuf (
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&
       !rsm_wr_busy && !dfa_port_busy && !rsm_port_busy && !rel_busy && !dispatch_busy &&
-      !egress_busy && !walk_busy && (prs_beat_count == 0) && (rsm_word_count == 0);
+      !egress_busy && !walk_busy && (prs_beat_count == {PRS_COUNT_W{1'b0}}) && (rsm_word_count == 0);
 
 endmodule
