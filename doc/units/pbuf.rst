@@ -54,7 +54,11 @@ packet state       2048 x 17     flow, verdict, verdict known, tracked, head, fl
 -----------------
 
 Ingress beats are paired into words. Re-injected words from el_rsm arrive
-whole, and every word but the last must carry 32 bytes. Each writer takes
+whole, and every word but the last must carry 32 bytes. Ingress beats wait
+in a queue of eight in front of the pairing, because egress comes first at a
+bank and at the link port and can hold the ingress writer for up to four
+cycles. With a queue of two, such conflicts held ``s_axis_tready`` low for
+29 cycles of target 1's window. Each writer takes
 cells from its own spare register, which the free list refills. The first
 word of a frame takes the head cell, and the second word of a cell that is
 not the frame's last word takes the next cell and writes it into the link
