@@ -18,11 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-target1``
-     - Target 1 missed by a small margin: s_axis tready is low for 29 of
-       the 200,000 cycles, and 2,082,817 bytes are offered (10.41 bytes per
-       cycle). The unit that holds ingress back for those cycles has not
-       been found.
    * - ``test-top-target2``
      - Target 2 missed with the 256-rule set in four DFAs through the whole
        block: 0.715 bytes per cycle per engine in the 20,000-cycle window
@@ -82,10 +77,6 @@ failing.
      - Required
      - Best measured
      - Make target
-   * - Target 1 at the top level
-     - no tready-low cycle
-     - tready low for 29 of 200,000 cycles
-     - ``make test-top-target1``
    * - Target 2 at the top level, 256-rule set in four DFAs
      - 0.75 B/cycle per engine
      - 0.715

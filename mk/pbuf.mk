@@ -42,7 +42,7 @@ endef
 
 $(eval $(call pbuf_test,random,+verilator+seed+11 +mode=0 +frames=1500))
 $(eval $(call pbuf_test,full,+verilator+seed+12 +mode=1 +frames=700 +stall_from=200 +stall_to=30000))
-$(eval $(call pbuf_test,block,+verilator+seed+13 +mode=2 +frames=1200 +flows=2 +block=25))
+$(eval $(call pbuf_test,block,+verilator+seed+13 +mode=2 +frames=3000 +flows=2 +block=25))
 $(eval $(call pbuf_test,reset,+verilator+seed+14 +mode=0 +frames=600 +reset_at=3000))
 $(eval $(call pbuf_test,fast,+verilator+seed+15 +mode=0 +frames=1500 +valid=100 +ready=100))
 $(eval $(call pbuf_test,reuse,+verilator+seed+17 +mode=3 +frames=6000))

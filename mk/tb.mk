@@ -286,5 +286,5 @@ TESTS += $(TB_TOP_TESTS)
 # Top-level tests still failing stay known failures.
 TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
                   top-race top-race-drop top-teardown top-tablefull top-kickout top-forged \
-                  top-evict top-flows20-inorder top-tablefull-drop top-aging top-rstwindow
+                  top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -74,7 +74,7 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 1 DFA, text with rule samples | at least 0.75 B/cycle | 0.813 B/cycle | `make test-dfa-wide-text` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
-| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | tready low for 29 of 200,000 cycles, 2,082,817 bytes offered (missed) | `make test-top-target1` |
+| 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | 0.715 B/cycle (missed) | `make test-top-target2` |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 85.0% of the slots | `make test-ftbl-kick-fill` |
