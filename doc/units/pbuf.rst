@@ -193,7 +193,7 @@ Target                 Run
 test-pbuf-random       1,500 frames, 8 flows, 80% valid and 85% ready
 test-pbuf-full         700 large forwarded frames, egress stalled for 30,000
                        cycles, ingress must be held back by the full buffer
-test-pbuf-block        1,200 frames on 2 flows with 25% block verdicts, forward
+test-pbuf-block        3,000 frames on 2 flows with 25% block verdicts, forward
                        verdicts behind a block must be dropped, and a flow
                        end must lift a block ahead of queued frames
 test-pbuf-reset        reset after 3,000 cycles of traffic, then 600 frames
