@@ -7,33 +7,29 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_decide (
-    // operation in L2 and its reads
-    input wire                           l2_valid,
-    input wire [           EL_FCP_W-1:0] l2_op,
-    input wire [        EL_FC_SET_W-1:0] tag_view,
-    input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
+    // operation in L2
+    input wire                l2_valid,
+    input wire [EL_FCP_W-1:0] l2_op,
 
-    // miss-entry key sources
-    input wire                    l3_mkey_we,
-    input wire [EL_FC_MISS_W-1:0] l3_mkey_index,
-    input wire [EL_FC_MKEY_W-1:0] l3_mkey,
-    input wire                    prev_mkey_valid,
-    input wire [EL_FC_MISS_W-1:0] prev_mkey_index,
-    input wire [EL_FC_MKEY_W-1:0] prev_mkey,
-    input wire                    l2_mkey_valid,
-    input wire [EL_FC_MISS_W-1:0] l2_mkey_index,
-    input wire [EL_FC_MKEY_W-1:0] mkey_rdata,
+    // way fields and keys of the set
+    input wire [             EL_FC_WAYS-1:0] way_valid,
+    input wire [             EL_FC_WAYS-1:0] way_parked,
+    input wire [             EL_FC_WAYS-1:0] way_closing,
+    input wire [             EL_FC_WAYS-1:0] way_deleting,
+    input wire [             EL_FC_WAYS-1:0] way_attached,
+    input wire [             EL_FC_WAYS-1:0] way_aged,
+    input wire [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner,
+    input wire [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp,
+    input wire [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot,
+    input wire [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins,
+    input wire [           2*EL_FC_WAYS-1:0] way_ranks,
+    input wire [     EL_FC_WAYS*EL_KEY_W-1:0] key_view,
 
-    // victim key sources
-    input wire                      l3_vkey_we,
-    input wire [EL_FC_VICTIM_W-1:0] l3_vkey_index,
-    input wire [  EL_FC_VKEY_W-1:0] l3_vkey,
-    input wire                      prev_vkey_valid,
-    input wire [EL_FC_VICTIM_W-1:0] prev_vkey_index,
-    input wire [  EL_FC_VKEY_W-1:0] prev_vkey,
-    input wire                      l2_vkey_valid,
-    input wire [EL_FC_VICTIM_W-1:0] l2_vkey_index,
-    input wire [  EL_FC_VKEY_W-1:0] vkey_rdata,
+    // miss-entry and victim keys
+    input wire                    miss_key_equal,
+    input wire                    victim_key_equal,
+    input wire [   EL_SLOT_W-1:0] victim_slot,
+    input wire [    EL_KEY_W-1:0] owner_key,
 
     // owner, victim and node views
     input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
@@ -110,7 +106,10 @@ module el_fcache_decide (
     output reg [      EL_FCQ_W-1:0] d_cmd_data,
     output reg                      d_cmd_pool,
     output reg                      d_req,
-    output reg [      EL_FCF_W-1:0] d_req_data,
+    output reg [    EL_FCG_W-1:0] d_req_source,
+    output reg                      d_req_create,
+    output reg [ EL_FC_FP_HI_W-1:0] d_req_fp_hi,
+    output reg [     EL_SLOT_W-1:0] d_req_slot,
     output reg                      d_probe,
     output reg                      d_probe_hit,
     output reg [               2:0] d_cnt,
@@ -131,18 +130,30 @@ module el_fcache_decide (
   wire [EL_LKS_W-1:0] l2_status = l2_op[EL_FCP_STATUS_LSB+:EL_LKS_W];
   wire [EL_SLOT_W-1:0] l2_slot = l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W];
   wire [EL_FC_VICTIM_W-1:0] l2_victim = l2_op[EL_FCP_VICTIM_LSB+:EL_FC_VICTIM_W];
-  wire [EL_PKT_W-1:0] l2_pkt = l2_op[EL_FCP_PKT_LSB+:EL_PKT_W];
   wire [EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
   wire [EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
   wire [EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
+  // the record itself joins the command or the wait list in L3
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EL_FCP_W-1:0] unused_op = l2_op;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [EL_KEY_W-1:0] key_way[0:EL_FC_WAYS-1];
-  integer unpack_index;
-  always @* begin
-    for (unpack_index = 0; unpack_index < EL_FC_WAYS; unpack_index = unpack_index + 1) begin
-      key_way[unpack_index] = key_view[unpack_index*EL_KEY_W+:EL_KEY_W];
-    end
-  end
+  // fields of one way
+  function automatic [EL_FC_OWNER_W-1:0] owner_of(input [EL_FC_WAY_W-1:0] way);
+    owner_of = way_owner[way*EL_FC_OWNER_W+:EL_FC_OWNER_W];
+  endfunction
+
+  function automatic [EL_FC_FP_HI_W-1:0] fp_of(input [EL_FC_WAY_W-1:0] way);
+    fp_of = way_fp[way*EL_FC_FP_HI_W+:EL_FC_FP_HI_W];
+  endfunction
+
+  function automatic [EL_SLOT_W-1:0] slot_of(input [EL_FC_WAY_W-1:0] way);
+    slot_of = way_slot[way*EL_SLOT_W+:EL_SLOT_W];
+  endfunction
+
+  function automatic [EL_FC_PINS_W-1:0] pins_of(input [EL_FC_WAY_W-1:0] way);
+    pins_of = way_pins[way*EL_FC_PINS_W+:EL_FC_PINS_W];
+  endfunction
 
   function automatic [2*EL_FC_WAYS-1:0] rank_touch(input [2*EL_FC_WAYS-1:0] ranks,
                                                    input [EL_FC_WAY_W-1:0] way);
@@ -159,93 +170,21 @@ module el_fcache_decide (
     end
   endfunction
 
-  // key of miss entry index as seen in L2: known, and its value
-  function automatic mkey_known(input [EL_FC_MISS_W-1:0] index);
-    mkey_known = (l3_mkey_we && (l3_mkey_index == index)) ||
-        (prev_mkey_valid && (prev_mkey_index == index)) ||
-        (l2_mkey_valid && (l2_mkey_index == index));
-  endfunction
-
-  function automatic [EL_FC_MKEY_W-1:0] mkey_value(input [EL_FC_MISS_W-1:0] index);
-    if (l3_mkey_we && (l3_mkey_index == index)) mkey_value = l3_mkey;
-    else if (prev_mkey_valid && (prev_mkey_index == index)) mkey_value = prev_mkey;
-    else mkey_value = mkey_rdata;
-  endfunction
-
-  // ==========================================================================
-  // L2 decision: way fields of the tag view
-  // ==========================================================================
-  reg [EL_FC_WAYS-1:0] t_valid;
-  reg [EL_FC_WAYS-1:0] t_parked;
-  reg [EL_FC_WAYS-1:0] t_closing;
-  reg [EL_FC_WAYS-1:0] t_deleting;
-  reg [EL_FC_WAYS-1:0] t_attached;
-  reg [EL_FC_WAYS-1:0] t_aged;
-  reg [EL_FC_OWNER_W-1:0] t_owner[0:EL_FC_WAYS-1];
-  reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
-  reg [EL_SLOT_W-1:0] t_slot[0:EL_FC_WAYS-1];
-  reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
-  wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
-
-  integer way_index;
-  reg [EL_FCT_W-1:0] way_word;
-  always @* begin
-    for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin
-      way_word = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
-      t_valid[way_index] = way_word[EL_FCT_VALID];
-      t_parked[way_index] = way_word[EL_FCT_PARKED];
-      t_closing[way_index] = way_word[EL_FCT_CLOSING];
-      t_deleting[way_index] = way_word[EL_FCT_DELETING];
-      t_attached[way_index] = way_word[EL_FCT_ATTACHED];
-      t_aged[way_index] = way_word[EL_FCT_AGED];
-      t_owner[way_index] = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
-      t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
-      t_slot[way_index] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
-      t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
-    end
-  end
-
-  // ==========================================================================
-  // L2 decision: matches and free entries
-  // ==========================================================================
-  // the buckets of the word are not compared
-  function automatic [EL_KEY_W-1:0] mkey_key(input [EL_FC_MISS_W-1:0] index);
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [EL_FC_MKEY_W-1:0] word;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      word     = mkey_value(index);
-      mkey_key = word[EL_KEY_W-1:0];
-    end
-  endfunction
-
-  wire miss_key_equal = mkey_known(miss_match_index) && (mkey_key(miss_match_index) == l2_key);
-
-  // Victim key and slot of the matching entry, from its L3 write of this or
-  // the last cycle, or from the L1 read
-  wire l3_vkey_hit = l3_vkey_we && (l3_vkey_index == victim_match_index);
-  wire prev_vkey_hit = prev_vkey_valid && (prev_vkey_index == victim_match_index);
-  wire read_vkey_hit = l2_vkey_valid && (l2_vkey_index == victim_match_index);
-  wire [EL_FC_VKEY_W-1:0] victim_word = l3_vkey_hit ? l3_vkey : (prev_vkey_hit ? prev_vkey :
-      vkey_rdata);
-  wire victim_key_equal = (l3_vkey_hit || prev_vkey_hit || read_vkey_hit) &&
-      (victim_word[EL_KEY_W-1:0] == l2_key);
   wire victim_take = (|victim_fp_match) && victim_key_equal;
-  wire [EL_SLOT_W-1:0] victim_slot = victim_word[EL_KEY_W+:EL_SLOT_W];
 
   // ==========================================================================
-  // L2 decision: records
+  // Records
   // ==========================================================================
+  // The packet field is filled in L3 from the operation or the wait list.
   function automatic [EL_FCQ_W-1:0] make_cmd(
       input [EL_FCC_W-1:0] kind, input [EL_FLOW_W-1:0] flow, input [EL_LKS_W-1:0] status,
-      input [EL_PKT_W-1:0] pkt, input evict, input [EL_FC_VICTIM_W-1:0] victim, input from_victim,
+      input evict, input [EL_FC_VICTIM_W-1:0] victim, input from_victim,
       input [EL_FC_MISS_W-1:0] source, input [EL_SLOT_W-1:0] slot, input [EL_FC_FP_HI_W-1:0] fp_hi);
     begin
       make_cmd = {EL_FCQ_W{1'b0}};
       make_cmd[EL_FCQ_KIND_LSB+:EL_FCC_W] = kind;
       make_cmd[EL_FCQ_FLOW_LSB+:EL_FLOW_W] = flow;
       make_cmd[EL_FCQ_STATUS_LSB+:EL_LKS_W] = status;
-      make_cmd[EL_FCQ_PKT_LSB+:EL_PKT_W] = pkt;
       make_cmd[EL_FCQ_EVICT] = evict;
       make_cmd[EL_FCQ_VICTIM_LSB+:EL_FC_VICTIM_W] = victim;
       make_cmd[EL_FCQ_FROM_VICT] = from_victim;
@@ -256,25 +195,14 @@ module el_fcache_decide (
   endfunction
 
   function automatic [EL_FCQ_W-1:0] deliver_cmd(input [EL_FLOW_W-1:0] flow,
-                                                input [EL_LKS_W-1:0] status,
-                                                input [EL_PKT_W-1:0] pkt);
-    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, pkt, 1'b0, {EL_FC_VICTIM_W{1'b0}}, 1'b0,
-                           5'd0, 25'd0, 39'd0);
+                                                input [EL_LKS_W-1:0] status);
+    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, 1'b0, {EL_FC_VICTIM_W{1'b0}}, 1'b0,
+                           {EL_FC_MISS_W{1'b0}}, {EL_SLOT_W{1'b0}}, {EL_FC_FP_HI_W{1'b0}});
   endfunction
 
-  function automatic [EL_FCF_W-1:0] make_req(input [EL_FTQ_KIND_W-1:0] kind,
-                                             input [EL_FTQ_TAG_W-1:0] tag, input [EL_FP_W-1:0] fp,
-                                             input [EL_SLOT_W-1:0] slot);
-    begin
-      make_req = {EL_FCF_W{1'b0}};
-      make_req[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = kind;
-      make_req[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = tag;
-      make_req[EL_FCF_FP_LSB+:EL_FP_W] = fp;
-      make_req[EL_FCF_SLOT_LSB+:EL_SLOT_W] = slot;
-    end
-  endfunction
-
-  // target owner of the operation
+  // ==========================================================================
+  // Target owner of the operation
+  // ==========================================================================
   reg  [ EL_FC_OWNER_W-1:0] target;
   wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
   wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
@@ -289,19 +217,18 @@ module el_fcache_decide (
   wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
   wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
   wire                      tgt_next_create = node_create_view[tgt_next];
-  wire [  EL_FC_MKEY_W-1:0] owner_mkey = mkey_value(l2_owner[EL_FC_MISS_W-1:0]);
 
   always @* begin
     case (l2_kind)
       EL_FCO_LOOKUP: begin
-        if (|hit_vector) target = t_owner[hit_way];
+        if (|hit_vector) target = owner_of(hit_way);
         else if (|miss_match) target = {1'b0, miss_match_index};
         else target = {1'b0, free_miss};
       end
-      EL_FCO_TIMER: target = t_owner[l2_way];
+      EL_FCO_TIMER: target = owner_of(l2_way);
       EL_FCO_PORT: begin
-        if ((l2_portop == EL_FCOP_PARK) && !t_attached[l2_way]) target = free_park;
-        else target = t_owner[l2_way];
+        if ((l2_portop == EL_FCOP_PARK) && !way_attached[l2_way]) target = free_park;
+        else target = owner_of(l2_way);
       end
       default: target = l2_owner;
     endcase
@@ -349,22 +276,22 @@ module el_fcache_decide (
   always @* begin
     // defaults: nothing written
     for (build_way = 0; build_way < EL_FC_WAYS; build_way = build_way + 1) begin
-      n_valid[build_way]    = t_valid[build_way];
-      n_parked[build_way]   = t_parked[build_way];
-      n_closing[build_way]  = t_closing[build_way];
-      n_deleting[build_way] = t_deleting[build_way];
-      n_attached[build_way] = t_attached[build_way];
-      n_aged[build_way]     = t_aged[build_way];
-      n_owner[build_way]    = t_owner[build_way];
-      n_fp[build_way]       = t_fp[build_way];
-      n_slot[build_way]     = t_slot[build_way];
-      n_pins[build_way]     = t_pins[build_way];
+      n_valid[build_way]    = way_valid[build_way];
+      n_parked[build_way]   = way_parked[build_way];
+      n_closing[build_way]  = way_closing[build_way];
+      n_deleting[build_way] = way_deleting[build_way];
+      n_attached[build_way] = way_attached[build_way];
+      n_aged[build_way]     = way_aged[build_way];
+      n_owner[build_way]    = owner_of(build_way[EL_FC_WAY_W-1:0]);
+      n_fp[build_way]       = fp_of(build_way[EL_FC_WAY_W-1:0]);
+      n_slot[build_way]     = slot_of(build_way[EL_FC_WAY_W-1:0]);
+      n_pins[build_way]     = pins_of(build_way[EL_FC_WAY_W-1:0]);
     end
-    n_ranks       = t_ranks;
+    n_ranks       = way_ranks;
     d_tag_we      = 1'b0;
     d_key_we      = 1'b0;
     d_key_way     = {EL_FC_WAY_W{1'b0}};
-    d_key         = owner_mkey[EL_KEY_W-1:0];
+    d_key         = owner_key;
     d_own_we      = 1'b0;
     d_own         = target;
     d_own_state   = tgt_state;
@@ -398,7 +325,10 @@ module el_fcache_decide (
     d_cmd_data    = {EL_FCQ_W{1'b0}};
     d_cmd_pool    = 1'b0;
     d_req         = 1'b0;
-    d_req_data    = {EL_FCF_W{1'b0}};
+    d_req_source  = EL_FCG_LOOKUP;
+    d_req_create  = l2_op[EL_FCP_CREATE];
+    d_req_fp_hi   = fp_of(l2_way);
+    d_req_slot    = slot_of(l2_way);
     d_probe       = 1'b0;
     d_probe_hit   = 1'b0;
     d_cnt         = 3'd0;
@@ -421,21 +351,21 @@ module el_fcache_decide (
         if (|hit_vector) begin
           d_cnt[0]  = 1'b1;
           l2_handle = {l2_set, hit_way};
-          if (t_parked[hit_way] || t_attached[hit_way]) begin
+          if (way_parked[hit_way] || way_attached[hit_way]) begin
             list_push();
           end else begin
             d_tag_we = 1'b1;
-            n_pins[hit_way] = t_pins[hit_way] + 1'b1;
-            n_ranks = rank_touch(t_ranks, hit_way);
+            n_pins[hit_way] = pins_of(hit_way) + 1'b1;
+            n_ranks = rank_touch(way_ranks, hit_way);
             d_cmd = 1'b1;
-            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
+            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
           end
         end else if (way_collision || ((|miss_match) && !miss_key_equal) ||
                      ((|victim_fp_match) && !victim_key_equal)) begin
           // fingerprint on chip with another key: refused like a table collision
           d_cnt[1] = 1'b1;
           d_cmd = 1'b1;
-          d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, EL_LKS_FULL, l2_pkt);
+          d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, EL_LKS_FULL);
         end else if (|miss_match) begin
           d_cnt[1] = 1'b1;
           list_push();
@@ -463,13 +393,12 @@ module el_fcache_decide (
               EL_FCC_COPY,
               {EL_FLOW_W{1'b0}},
               EL_LKS_HIT,
-              l2_pkt,
               1'b0,
               victim_match_index,
               1'b0,
               free_miss,
-              25'd0,
-              39'd0
+              {EL_SLOT_W{1'b0}},
+              {EL_FC_FP_HI_W{1'b0}}
             );
             d_vic_we = 1'b1;
             d_vic = victim_match_index;
@@ -479,11 +408,7 @@ module el_fcache_decide (
             d_own_state = EL_FCM_WAIT;
             d_own_vv = 1'b0;
             d_req = 1'b1;
-            d_req_data = make_req(EL_FTQ_LOOKUP, {6'd0, free_miss}, l2_fp, {EL_SLOT_W{1'b0}});
-            d_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l2_key;
-            d_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B1_LSB+:EL_BUCKET_W];
-            d_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] = l2_op[EL_FCP_B2_LSB+:EL_BUCKET_W];
-            d_req_data[EL_FCF_CREATE] = l2_op[EL_FCP_CREATE];
+            d_req_source = EL_FCG_LOOKUP;
           end
         end
       end
@@ -492,11 +417,11 @@ module el_fcache_decide (
       // Re-injected record on a pinned handle
       // ----------------------------------------------------------------------
       EL_FCO_REINJECT: begin
-        if (t_valid[l2_way]) begin
+        if (way_valid[l2_way]) begin
           d_tag_we = 1'b1;
-          n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+          n_pins[l2_way] = pins_of(l2_way) + 1'b1;
           d_cmd = 1'b1;
-          d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
+          d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
         end
       end
 
@@ -504,14 +429,14 @@ module el_fcache_decide (
       // Timer pseudo-packet from the resident sweep
       // ----------------------------------------------------------------------
       EL_FCO_TIMER: begin
-        if (t_valid[l2_way] && !t_deleting[l2_way] && (t_fp[l2_way] == l2_fp_hi)) begin
-          if (t_parked[l2_way] || t_attached[l2_way]) begin
+        if (way_valid[l2_way] && !way_deleting[l2_way] && (fp_of(l2_way) == l2_fp_hi)) begin
+          if (way_parked[l2_way] || way_attached[l2_way]) begin
             list_push();
           end else begin
             d_tag_we = 1'b1;
-            n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+            n_pins[l2_way] = pins_of(l2_way) + 1'b1;
             d_cmd = 1'b1;
-            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT, l2_pkt);
+            d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
           end
         end
       end
@@ -543,7 +468,7 @@ module el_fcache_decide (
             n_fp[install_way] = tgt_fp[EL_FP_W-1:EL_CACHE_SET_W];
             n_slot[install_way] = install_slot;
             n_pins[install_way] = {EL_FC_PINS_W{1'b0}};
-            n_ranks = rank_touch(t_ranks, install_way);
+            n_ranks = rank_touch(way_ranks, install_way);
             d_key_we = 1'b1;
             d_key_way = install_way;
             d_own_state = (tgt_count != {EL_FC_COUNT_W{1'b0}}) ? EL_FCM_REPLAY : EL_FCM_FREE;
@@ -555,26 +480,23 @@ module el_fcache_decide (
               EL_FCC_INSTALL,
               l2_handle,
               install_new ? EL_LKS_NEW : EL_LKS_HIT,
-              l2_pkt,
               install_evict,
               free_victim,
               tgt_vv,
               tgt_vv ? tgt_victim : target[EL_FC_MISS_W-1:0],
               install_slot,
-              39'd0
+              {EL_FC_FP_HI_W{1'b0}}
             );
             if (install_evict) begin
               d_cnt[2] = 1'b1;
               d_vic_we = 1'b1;
               d_vic = free_victim;
               d_vic_state = EL_FCV_WRITING;
-              d_vic_fp = {t_fp[install_way], l2_set};
-              d_vic_slot = t_slot[install_way];
-              d_vic_key = key_way[install_way];
+              d_vic_fp = {fp_of(install_way), l2_set};
+              d_vic_slot = slot_of(install_way);
+              d_vic_key = key_view[install_way*EL_KEY_W+:EL_KEY_W];
               d_req = 1'b1;
-              d_req_data = make_req(EL_FTQ_WRITE, {{(EL_FTQ_TAG_W - EL_FC_VICTIM_W) {1'b0}}, free_victim},
-                                    {t_fp[install_way], l2_set},
-                                    t_slot[install_way]);
+              d_req_source = EL_FCG_WRITE;
             end
           end else begin
             d_own_state = EL_FCM_HELD;
@@ -613,22 +535,18 @@ module el_fcache_decide (
           if (tgt_state == EL_FCM_REPLAY) begin
             l2_handle       = {l2_set, tgt_way};
             d_tag_we        = 1'b1;
-            n_pins[tgt_way] = t_pins[tgt_way] + 1'b1;
+            n_pins[tgt_way] = pins_of(tgt_way) + 1'b1;
             if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
-            d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT, l2_pkt);
+            d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT);
           end else begin
-            d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, tgt_status, l2_pkt);
+            d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, tgt_status);
             // Only the record whose lookup was refused takes the refusal; the
             // next record repeats the lookup with its own create flag.
             if (tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) begin
               d_own_state = EL_FCM_WAIT;
               d_req = 1'b1;
-              d_req_data = make_req(EL_FTQ_LOOKUP, {5'd0, target}, tgt_fp, {EL_SLOT_W{1'b0}});
-              d_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = owner_mkey[EL_KEY_W-1:0];
-              d_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = owner_mkey[EL_KEY_W+:EL_BUCKET_W];
-              d_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] =
-                  owner_mkey[EL_KEY_W+EL_BUCKET_W+:EL_BUCKET_W];
-              d_req_data[EL_FCF_CREATE] = tgt_next_create;
+              d_req_source = EL_FCG_REPEAT;
+              d_req_create = tgt_next_create;
             end
           end
         end
@@ -638,21 +556,21 @@ module el_fcache_decide (
       // Pin, unpin, park, unpark, close and reopen
       // ----------------------------------------------------------------------
       EL_FCO_PORT: begin
-        if (t_valid[l2_way]) begin
+        if (way_valid[l2_way]) begin
           d_tag_we = 1'b1;
           case (l2_portop)
-            EL_FCOP_PIN:    n_pins[l2_way] = t_pins[l2_way] + 1'b1;
+            EL_FCOP_PIN:    n_pins[l2_way] = pins_of(l2_way) + 1'b1;
             EL_FCOP_UNPIN: begin
-              if (t_pins[l2_way] != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = t_pins[l2_way] - 1'b1;
+              if (pins_of(l2_way) != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = pins_of(l2_way) - 1'b1;
             end
             EL_FCOP_PARK: begin
               n_parked[l2_way] = 1'b1;
               d_own_we         = 1'b1;
               d_own_state      = EL_FCM_PARKED;
-              if (!t_attached[l2_way]) begin
+              if (!way_attached[l2_way]) begin
                 n_attached[l2_way] = 1'b1;
                 n_owner[l2_way]    = free_park;
-                d_own_fp           = {t_fp[l2_way], l2_set};
+                d_own_fp           = {fp_of(l2_way), l2_set};
                 d_own_way          = l2_way;
                 d_own_new          = 1'b0;
                 d_own_vv           = 1'b0;
@@ -661,7 +579,7 @@ module el_fcache_decide (
             end
             EL_FCOP_UNPARK: begin
               n_parked[l2_way] = 1'b0;
-              if (t_attached[l2_way]) begin
+              if (way_attached[l2_way]) begin
                 d_own_we = 1'b1;
                 if (tgt_count != {EL_FC_COUNT_W{1'b0}}) begin
                   d_own_state = EL_FCM_REPLAY;
@@ -716,18 +634,19 @@ module el_fcache_decide (
       EL_FCO_PROBE: begin
         d_probe = 1'b1;
         d_probe_hit = owner_fp_hit || victim_probe_hit ||
-            (t_valid[0] && (t_slot[0] == l2_slot)) || (t_valid[1] && (t_slot[1] == l2_slot)) ||
-            (t_valid[2] && (t_slot[2] == l2_slot)) || (t_valid[3] && (t_slot[3] == l2_slot));
+            (way_valid[0] && (slot_of(0) == l2_slot)) || (way_valid[1] && (slot_of(1) == l2_slot)) ||
+            (way_valid[2] && (slot_of(2) == l2_slot)) || (way_valid[3] && (slot_of(3) == l2_slot));
       end
 
       // ----------------------------------------------------------------------
       // Resident sweep step
       // ----------------------------------------------------------------------
       EL_FCO_SWEEP: begin
-        if (t_valid[l2_way] && !t_deleting[l2_way] && !t_closing[l2_way]) begin
+        if (way_valid[l2_way] && !way_deleting[l2_way] && !way_closing[l2_way]) begin
           d_cmd = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, l2_pkt, 1'b0,
-                                {EL_FC_VICTIM_W{1'b0}}, 1'b0, 5'd0, 25'd0, t_fp[l2_way]);
+          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, 1'b0,
+                                {EL_FC_VICTIM_W{1'b0}}, 1'b0, {EL_FC_MISS_W{1'b0}}, {EL_SLOT_W{1'b0}},
+                                fp_of(l2_way));
         end
       end
 
@@ -743,9 +662,8 @@ module el_fcache_decide (
       n_deleting[l2_way] = 1'b1;
       d_del_inc = 1'b1;
       d_req = 1'b1;
-      d_req_data =
-          make_req(EL_FTQ_DELETE, {l2_set, l2_way}, {t_fp[l2_way], l2_set}, t_slot[l2_way]);
-      d_req_data[EL_FCF_AGED] = n_aged[l2_way];
+      d_req_source = EL_FCG_DELETE;
+      d_req_create = n_aged[l2_way];
     end
 
     // set word

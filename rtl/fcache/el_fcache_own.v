@@ -70,6 +70,11 @@ module el_fcache_own (
     output wire [ EL_FC_MISSES-1:0] l1_fp_match,
     output wire [EL_FC_VICTIMS-1:0] l1_victim_match,
 
+    // L2 fingerprint compares through the L3 write of this cycle
+    input  wire [      EL_FP_W-1:0] l2_fp,
+    output wire [ EL_FC_OWNERS-1:0] l2_owner_fp_equal,
+    output wire [EL_FC_VICTIMS-1:0] l2_victim_fp_equal,
+
     // L2 views
     output wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
     output wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
@@ -83,7 +88,6 @@ module el_fcache_own (
     output wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
     output wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
     output wire [            EL_FC_VICTIMS*2-1:0] vview_state,
-    output wire [      EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
     output wire [              EL_FC_VICTIMS-1:0] vview_lent,
     output wire [                EL_FC_NODES-1:0] node_free_view,
     output wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
@@ -115,6 +119,9 @@ module el_fcache_own (
   reg [  EL_FC_NODE_W-1:0] own_tail  [0:EL_FC_OWNERS-1];
   reg [ EL_FC_COUNT_W-1:0] own_count [0:EL_FC_OWNERS-1];
   reg [  EL_FC_OWNERS-1:0] own_due;
+
+  wire w_fp_equal = w_fp == l2_fp;
+  wire vic_fp_equal = vic_fp == l2_fp;
 
   genvar owner_index;
   generate
@@ -154,6 +161,8 @@ module el_fcache_own (
       // Views with the L3 write of this cycle
       assign view_state[owner_index*EL_FCM_W+:EL_FCM_W] = state_next;
       assign view_fp[owner_index*EL_FP_W+:EL_FP_W] = fp_next;
+      assign l2_owner_fp_equal[owner_index] =
+          owner_write ? w_fp_equal : (own_fp[owner_index] == l2_fp);
       assign view_way[owner_index*EL_FC_WAY_W+:EL_FC_WAY_W] =
           owner_write ? w_way : own_way[owner_index];
       assign view_slot[owner_index*EL_SLOT_W+:EL_SLOT_W] =
@@ -258,8 +267,8 @@ module el_fcache_own (
       end
 
       assign vview_state[victim_index*2+:2] = victim_write ? vic_state : vic_state_q[victim_index];
-      assign vview_fp[victim_index*EL_FP_W+:EL_FP_W] =
-          victim_alloc ? vic_fp : vic_fp_q[victim_index];
+      assign l2_victim_fp_equal[victim_index] =
+          victim_alloc ? vic_fp_equal : (vic_fp_q[victim_index] == l2_fp);
       assign vview_lent[victim_index] = vic_lent_q[victim_index] || (victim_write && vic_lend);
       assign victim_data_ready[victim_index] = vic_ready_q[victim_index];
       assign l1_victim_match[victim_index] = (vic_state_q[victim_index] == EL_FCV_WRITING) &&

@@ -73,6 +73,9 @@ module el_fcache_pipe (
   wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
   wire [ EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
   wire [EL_CACHE_SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
+  wire [   EL_FC_WAY_W-1:0] l3_way = l3_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
+  wire [      EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
+  wire [       EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
   wire [      EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -131,7 +134,11 @@ module el_fcache_pipe (
   reg  [      EL_FCQ_W-1:0] w_cmd_data;
   reg                       w_cmd_pool;
   reg                       w_req;
-  reg  [      EL_FCF_W-1:0] w_req_data;
+  reg  [      EL_FCG_W-1:0] w_req_source;
+  reg                       w_req_create;
+  reg  [ EL_FC_FP_HI_W-1:0] w_req_fp_hi;
+  reg  [     EL_SLOT_W-1:0] w_req_slot;
+  reg  [2*EL_BUCKET_W-1:0] w_req_buckets;
   reg                       w_probe;
   reg                       w_probe_hit;
   reg  [               2:0] w_cnt;
@@ -179,7 +186,10 @@ module el_fcache_pipe (
   wire [      EL_FCQ_W-1:0] d_cmd_data;
   wire                      d_cmd_pool;
   wire                      d_req;
-  wire [      EL_FCF_W-1:0] d_req_data;
+  wire [      EL_FCG_W-1:0] d_req_source;
+  wire                      d_req_create;
+  wire [ EL_FC_FP_HI_W-1:0] d_req_fp_hi;
+  wire [     EL_SLOT_W-1:0] d_req_slot;
   wire                      d_probe;
   wire                      d_probe_hit;
   wire [               2:0] d_cnt;
@@ -193,6 +203,8 @@ module el_fcache_pipe (
   // ==========================================================================
   wire [        EL_FC_SET_W-1:0] tag_view;
   wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view_flat;
+  wire [         EL_FC_WAYS-1:0] way_key_equal;
+  wire [         EL_FC_WAYS-1:0] way_fp_equal;
 
   el_fcache_tags u_tags (
       .clk      (clk),
@@ -201,6 +213,8 @@ module el_fcache_pipe (
       .l1_valid (l1_valid),
       .l1_set   (l1_set),
       .l2_set   (l2_set),
+      .l2_key   (l2_key),
+      .l2_fp_hi (l2_fp[EL_FP_W-1:EL_CACHE_SET_W]),
       .l3_valid (l3_valid),
       .l3_set   (l3_set),
       .w_tag_we (w_tag_we),
@@ -209,7 +223,9 @@ module el_fcache_pipe (
       .w_key_way(w_key_way),
       .w_key    (w_key),
       .tag_view (tag_view),
-      .key_view (key_view_flat)
+      .key_view (key_view_flat),
+      .way_key_equal(way_key_equal),
+      .way_fp_equal(way_fp_equal)
   );
 
   // ==========================================================================
@@ -227,7 +243,6 @@ module el_fcache_pipe (
   wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail;
   wire [EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count;
   wire [EL_FC_VICTIMS*2-1:0] vview_state;
-  wire [EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp;
   wire [EL_FC_VICTIMS-1:0] vview_lent;
   wire [EL_FC_NODES-1:0] node_free_view;
   wire [EL_FC_NODES*EL_FC_NODE_W-1:0] next_view;
@@ -240,6 +255,8 @@ module el_fcache_pipe (
   wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set;
   wire [EL_FC_MISSES-1:0] own_fp_match_l1;
   wire [EL_FC_VICTIMS-1:0] victim_fp_match_l1;
+  wire [EL_FC_OWNERS-1:0] owner_fp_equal;
+  wire [EL_FC_VICTIMS-1:0] victim_fp_equal;
   wire [7:0] free_nodes;
   wire [5:0] free_misses;
   wire [2:0] free_parks;
@@ -303,6 +320,9 @@ module el_fcache_pipe (
       .l1_fp(l1_op[EL_FCP_FP_LSB+:EL_FP_W]),
       .l1_fp_match(own_fp_match_l1),
       .l1_victim_match(victim_fp_match_l1),
+      .l2_fp(l2_fp),
+      .l2_owner_fp_equal(owner_fp_equal),
+      .l2_victim_fp_equal(victim_fp_equal),
       .view_state(view_state),
       .view_fp(view_fp),
       .view_way(view_way),
@@ -315,7 +335,6 @@ module el_fcache_pipe (
       .view_tail(view_tail),
       .view_count(view_count),
       .vview_state(vview_state),
-      .vview_fp(vview_fp),
       .vview_lent(vview_lent),
       .node_free_view(node_free_view),
       .next_view(next_view),
@@ -332,108 +351,42 @@ module el_fcache_pipe (
 
 
   // ==========================================================================
-  // Miss-entry keys: read in L1, write in L3
+  // Miss-entry and victim keys
   // ==========================================================================
-  reg [EL_FC_MISS_W-1:0] l1_mkey_index;
-  integer match_index;
-  always @* begin
-    l1_mkey_index = l1_op[EL_FCP_OWNER_LSB+:EL_FC_MISS_W];
-    if (l1_kind == EL_FCO_LOOKUP) begin
-      l1_mkey_index = {EL_FC_MISS_W{1'b0}};
-      for (match_index = EL_FC_MISSES - 1; match_index >= 0; match_index = match_index - 1) begin
-        if (own_fp_match_l1[match_index]) l1_mkey_index = match_index[EL_FC_MISS_W-1:0];
-      end
-    end
-  end
-
-  wire [EL_FC_MKEY_W-1:0] mkey_rdata;
-  wire [EL_FC_MKEY_W-1:0] l3_mkey = {
+  wire                      l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
+  wire [  EL_FC_MKEY_W-1:0] l3_mkey = {
     l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W], l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
   };
-  el_ram_1r1w #(
-      .WIDTH(EL_FC_MKEY_W),
-      .DEPTH(EL_FC_MISSES)
-  ) u_mkey (
-      .clk  (clk),
-      .re   (l1_valid),
-      .raddr(l1_mkey_index),
-      .rdata(mkey_rdata),
-      .we   (l3_valid && w_mkey_we),
-      .waddr(w_own[EL_FC_MISS_W-1:0]),
-      .wdata(l3_mkey)
+  wire                      miss_key_equal;
+  wire                      victim_key_equal;
+  wire [     EL_SLOT_W-1:0] victim_slot;
+  wire [  EL_FC_MKEY_W-1:0] owner_mkey;
+  wire [  EL_FC_MISS_W-1:0] miss_match_index;
+  wire [EL_FC_VICTIM_W-1:0] victim_match_index;
+
+  el_fcache_keys u_keys (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .l1_valid          (l1_valid),
+      .l1_lookup         (l1_kind == EL_FCO_LOOKUP),
+      .l1_owner          (l1_op[EL_FCP_OWNER_LSB+:EL_FC_MISS_W]),
+      .l1_miss_match     (own_fp_match_l1),
+      .l1_victim_match   (victim_fp_match_l1),
+      .l2_key            (l2_key),
+      .l2_owner          (l2_owner[EL_FC_MISS_W-1:0]),
+      .miss_match_index  (miss_match_index),
+      .victim_match_index(victim_match_index),
+      .miss_key_equal    (miss_key_equal),
+      .victim_key_equal  (victim_key_equal),
+      .victim_slot       (victim_slot),
+      .owner_mkey        (owner_mkey),
+      .mkey_we           (l3_valid && w_mkey_we),
+      .mkey_index        (w_own[EL_FC_MISS_W-1:0]),
+      .mkey_data         (l3_mkey),
+      .vkey_we           (l3_vkey_we),
+      .vkey_index        (w_vic),
+      .vkey_data         ({w_vic_slot, w_vic_key})
   );
-
-  reg                    l2_mkey_valid;
-  reg [EL_FC_MISS_W-1:0] l2_mkey_index;
-  reg                    prev_mkey_valid;
-  reg [EL_FC_MISS_W-1:0] prev_mkey_index;
-  reg [EL_FC_MKEY_W-1:0] prev_mkey;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_mkey_valid <= 1'b0;
-    end else begin
-      prev_mkey_valid <= l3_valid && w_mkey_we;
-    end
-  end
-
-  always @(posedge clk) begin
-    l2_mkey_valid   <= l1_valid;
-    l2_mkey_index   <= l1_mkey_index;
-    prev_mkey_index <= w_own[EL_FC_MISS_W-1:0];
-    prev_mkey       <= l3_mkey;
-  end
-
-
-  // ==========================================================================
-  // Victim keys and slots: read in L1, written in L3 as the victim is taken
-  // ==========================================================================
-  reg [EL_FC_VICTIM_W-1:0] l1_vkey_index;
-  integer victim_scan;
-  always @* begin
-    l1_vkey_index = {EL_FC_VICTIM_W{1'b0}};
-    for (victim_scan = EL_FC_VICTIMS - 1; victim_scan >= 0; victim_scan = victim_scan - 1) begin
-      if (victim_fp_match_l1[victim_scan]) l1_vkey_index = victim_scan[EL_FC_VICTIM_W-1:0];
-    end
-  end
-
-  wire                      l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
-  wire [  EL_FC_VKEY_W-1:0] l3_vkey = {w_vic_slot, w_vic_key};
-  wire [  EL_FC_VKEY_W-1:0] vkey_rdata;
-  reg                       l2_vkey_valid;
-  reg  [EL_FC_VICTIM_W-1:0] l2_vkey_index;
-  reg                       prev_vkey_valid;
-  reg  [EL_FC_VICTIM_W-1:0] prev_vkey_index;
-  reg  [  EL_FC_VKEY_W-1:0] prev_vkey;
-
-  el_ram_1r1w #(
-      .WIDTH(EL_FC_VKEY_W),
-      .DEPTH(EL_FC_VICTIMS)
-  ) u_vkey (
-      .clk  (clk),
-      .re   (l1_valid && (l1_kind == EL_FCO_LOOKUP)),
-      .raddr(l1_vkey_index),
-      .rdata(vkey_rdata),
-      .we   (l3_vkey_we),
-      .waddr(w_vic),
-      .wdata(l3_vkey)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_vkey_valid <= 1'b0;
-      l2_vkey_valid   <= 1'b0;
-    end else begin
-      prev_vkey_valid <= l3_vkey_we;
-      l2_vkey_valid   <= l1_valid && (l1_kind == EL_FCO_LOOKUP) && (|victim_fp_match_l1);
-    end
-  end
-
-  always @(posedge clk) begin
-    l2_vkey_index   <= l1_vkey_index;
-    prev_vkey_index <= w_vic;
-    prev_vkey       <= l3_vkey;
-  end
 
   // ==========================================================================
   // Wait-list records: written in L3, read in L2 by replays
@@ -466,37 +419,56 @@ module el_fcache_pipe (
   // ==========================================================================
   // L2 search of ways, owners, victims and nodes
   // ==========================================================================
-  wire [   EL_FC_WAYS-1:0] hit_vector;
-  wire                     way_collision;
-  wire [  EL_FC_WAY_W-1:0] hit_way;
-  wire [  EL_FC_WAY_W-1:0] free_way;
-  wire                     free_way_found;
-  wire [  EL_FC_WAY_W-1:0] evict_way;
-  wire                     evict_found;
-  wire [ EL_FC_MISSES-1:0] miss_match;
-  wire [ EL_FC_MISS_W-1:0] miss_match_index;
-  wire [ EL_FC_MISS_W-1:0] free_miss;
-  wire [EL_FC_OWNER_W-1:0] free_park;
-  wire                     owner_fp_hit;
-  wire [EL_FC_VICTIMS-1:0] victim_fp_match;
-  wire [EL_FC_VICTIM_W-1:0] victim_match_index;
-  wire [EL_FC_VICTIM_W-1:0] free_victim;
-  wire                     free_victim_found;
-  wire                     victim_probe_hit;
-  wire [ EL_FC_NODE_W-1:0] free_node;
+  wire [             EL_FC_WAYS-1:0] way_valid;
+  wire [             EL_FC_WAYS-1:0] way_parked;
+  wire [             EL_FC_WAYS-1:0] way_closing;
+  wire [             EL_FC_WAYS-1:0] way_deleting;
+  wire [             EL_FC_WAYS-1:0] way_attached;
+  wire [             EL_FC_WAYS-1:0] way_aged;
+  wire [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner;
+  wire [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp;
+  wire [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot;
+  wire [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins;
+  wire [           2*EL_FC_WAYS-1:0] way_ranks;
+  wire [              EL_FC_WAYS-1:0] hit_vector;
+  wire                                way_collision;
+  wire [             EL_FC_WAY_W-1:0] hit_way;
+  wire [             EL_FC_WAY_W-1:0] free_way;
+  wire                                free_way_found;
+  wire [             EL_FC_WAY_W-1:0] evict_way;
+  wire                                evict_found;
+  wire [            EL_FC_MISSES-1:0] miss_match;
+  wire [            EL_FC_MISS_W-1:0] free_miss;
+  wire [           EL_FC_OWNER_W-1:0] free_park;
+  wire                                owner_fp_hit;
+  wire [           EL_FC_VICTIMS-1:0] victim_fp_match;
+  wire [          EL_FC_VICTIM_W-1:0] free_victim;
+  wire                                free_victim_found;
+  wire                                victim_probe_hit;
+  wire [            EL_FC_NODE_W-1:0] free_node;
 
   el_fcache_search u_search (
       .tag_view          (tag_view),
-      .key_view          (key_view_flat),
-      .l2_key            (l2_op[EL_FCP_KEY_LSB+:EL_KEY_W]),
-      .l2_fp             (l2_op[EL_FCP_FP_LSB+:EL_FP_W]),
+      .way_key_equal     (way_key_equal),
+      .way_fp_equal      (way_fp_equal),
       .view_state        (view_state),
-      .view_fp           (view_fp),
+      .owner_fp_equal    (owner_fp_equal),
       .miss_lent_view    (miss_lent_view),
       .vview_state       (vview_state),
-      .vview_fp          (vview_fp),
+      .victim_fp_equal   (victim_fp_equal),
       .vview_lent        (vview_lent),
       .node_free_view    (node_free_view),
+      .way_valid         (way_valid),
+      .way_parked        (way_parked),
+      .way_closing       (way_closing),
+      .way_deleting      (way_deleting),
+      .way_attached      (way_attached),
+      .way_aged          (way_aged),
+      .way_owner         (way_owner),
+      .way_fp            (way_fp),
+      .way_slot          (way_slot),
+      .way_pins          (way_pins),
+      .way_ranks         (way_ranks),
       .hit_vector        (hit_vector),
       .way_collision     (way_collision),
       .hit_way           (hit_way),
@@ -521,106 +493,105 @@ module el_fcache_pipe (
   // L2 decision
   // ==========================================================================
   el_fcache_decide u_decide (
-      .l2_valid       (l2_valid),
-      .l2_op          (l2_op),
-      .tag_view       (tag_view),
-      .key_view       (key_view_flat),
-      .l3_mkey_we     (l3_valid && w_mkey_we),
-      .l3_mkey_index  (w_own[EL_FC_MISS_W-1:0]),
-      .l3_mkey        (l3_mkey),
-      .prev_mkey_valid(prev_mkey_valid),
-      .prev_mkey_index(prev_mkey_index),
-      .prev_mkey      (prev_mkey),
-      .l2_mkey_valid  (l2_mkey_valid),
-      .l2_mkey_index  (l2_mkey_index),
-      .mkey_rdata     (mkey_rdata),
-      .l3_vkey_we     (l3_vkey_we),
-      .l3_vkey_index  (w_vic),
-      .l3_vkey        (l3_vkey),
-      .prev_vkey_valid(prev_vkey_valid),
-      .prev_vkey_index(prev_vkey_index),
-      .prev_vkey      (prev_vkey),
-      .l2_vkey_valid  (l2_vkey_valid),
-      .l2_vkey_index  (l2_vkey_index),
-      .vkey_rdata     (vkey_rdata),
-      .view_state     (view_state),
-      .view_fp        (view_fp),
-      .view_way       (view_way),
-      .view_slot      (view_slot),
-      .view_status    (view_status),
-      .view_new       (view_new),
-      .view_vv        (view_vv),
-      .view_victim    (view_victim),
-      .view_head      (view_head),
-      .view_tail      (view_tail),
-      .view_count     (view_count),
-      .next_view      (next_view),
-      .node_create_view(node_create_view),
-      .delete_view    (delete_view),
-      .hit_vector      (hit_vector),
-      .way_collision   (way_collision),
-      .hit_way         (hit_way),
-      .free_way        (free_way),
-      .free_way_found  (free_way_found),
-      .evict_way       (evict_way),
-      .evict_found     (evict_found),
-      .miss_match      (miss_match),
-      .miss_match_index(miss_match_index),
-      .free_miss       (free_miss),
-      .free_park       (free_park),
-      .owner_fp_hit    (owner_fp_hit),
-      .victim_fp_match (victim_fp_match),
+      .l2_valid          (l2_valid),
+      .l2_op             (l2_op),
+      .way_valid         (way_valid),
+      .way_parked        (way_parked),
+      .way_closing       (way_closing),
+      .way_deleting      (way_deleting),
+      .way_attached      (way_attached),
+      .way_aged          (way_aged),
+      .way_owner         (way_owner),
+      .way_fp            (way_fp),
+      .way_slot          (way_slot),
+      .way_pins          (way_pins),
+      .way_ranks         (way_ranks),
+      .key_view          (key_view_flat),
+      .miss_key_equal    (miss_key_equal),
+      .victim_key_equal  (victim_key_equal),
+      .victim_slot       (victim_slot),
+      .owner_key         (owner_mkey[EL_KEY_W-1:0]),
+      .view_state        (view_state),
+      .view_fp           (view_fp),
+      .view_way          (view_way),
+      .view_slot         (view_slot),
+      .view_status       (view_status),
+      .view_new          (view_new),
+      .view_vv           (view_vv),
+      .view_victim       (view_victim),
+      .view_head         (view_head),
+      .view_tail         (view_tail),
+      .view_count        (view_count),
+      .next_view         (next_view),
+      .node_create_view  (node_create_view),
+      .delete_view       (delete_view),
+      .hit_vector        (hit_vector),
+      .way_collision     (way_collision),
+      .hit_way           (hit_way),
+      .free_way          (free_way),
+      .free_way_found    (free_way_found),
+      .evict_way         (evict_way),
+      .evict_found       (evict_found),
+      .miss_match        (miss_match),
+      .miss_match_index  (miss_match_index),
+      .free_miss         (free_miss),
+      .free_park         (free_park),
+      .owner_fp_hit      (owner_fp_hit),
+      .victim_fp_match   (victim_fp_match),
       .victim_match_index(victim_match_index),
-      .free_victim     (free_victim),
-      .free_victim_found(free_victim_found),
-      .victim_probe_hit(victim_probe_hit),
-      .free_node       (free_node),
-      .d_tag_we       (d_tag_we),
-      .d_tag          (d_tag),
-      .d_key_we       (d_key_we),
-      .d_key_way      (d_key_way),
-      .d_key          (d_key),
-      .d_own_we       (d_own_we),
-      .d_own          (d_own),
-      .d_own_state    (d_own_state),
-      .d_own_fp       (d_own_fp),
-      .d_own_way      (d_own_way),
-      .d_own_slot     (d_own_slot),
-      .d_own_status   (d_own_status),
-      .d_own_new      (d_own_new),
-      .d_own_vv       (d_own_vv),
-      .d_own_victim   (d_own_victim),
-      .d_own_head     (d_own_head),
-      .d_own_tail     (d_own_tail),
-      .d_own_count    (d_own_count),
-      .d_own_due      (d_own_due),
-      .d_mkey_we      (d_mkey_we),
-      .d_vic_we       (d_vic_we),
-      .d_vic          (d_vic),
-      .d_vic_state    (d_vic_state),
-      .d_vic_fp       (d_vic_fp),
-      .d_vic_slot     (d_vic_slot),
-      .d_vic_key      (d_vic_key),
-      .d_vic_lend     (d_vic_lend),
-      .d_push         (d_push),
-      .d_push_node    (d_push_node),
-      .d_push_create  (d_push_create),
-      .d_link         (d_link),
-      .d_link_node    (d_link_node),
-      .d_pop          (d_pop),
-      .d_pop_node     (d_pop_node),
-      .d_cmd          (d_cmd),
-      .d_cmd_data     (d_cmd_data),
-      .d_cmd_pool     (d_cmd_pool),
-      .d_req          (d_req),
-      .d_req_data     (d_req_data),
-      .d_probe        (d_probe),
-      .d_probe_hit    (d_probe_hit),
-      .d_cnt          (d_cnt),
-      .d_due_set      (d_due_set),
-      .d_due_victim   (d_due_victim),
-      .d_del_inc      (d_del_inc),
-      .d_del_dec      (d_del_dec)
+      .free_victim       (free_victim),
+      .free_victim_found (free_victim_found),
+      .victim_probe_hit  (victim_probe_hit),
+      .free_node         (free_node),
+      .d_tag_we          (d_tag_we),
+      .d_tag             (d_tag),
+      .d_key_we          (d_key_we),
+      .d_key_way         (d_key_way),
+      .d_key             (d_key),
+      .d_own_we          (d_own_we),
+      .d_own             (d_own),
+      .d_own_state       (d_own_state),
+      .d_own_fp          (d_own_fp),
+      .d_own_way         (d_own_way),
+      .d_own_slot        (d_own_slot),
+      .d_own_status      (d_own_status),
+      .d_own_new         (d_own_new),
+      .d_own_vv          (d_own_vv),
+      .d_own_victim      (d_own_victim),
+      .d_own_head        (d_own_head),
+      .d_own_tail        (d_own_tail),
+      .d_own_count       (d_own_count),
+      .d_own_due         (d_own_due),
+      .d_mkey_we         (d_mkey_we),
+      .d_vic_we          (d_vic_we),
+      .d_vic             (d_vic),
+      .d_vic_state       (d_vic_state),
+      .d_vic_fp          (d_vic_fp),
+      .d_vic_slot        (d_vic_slot),
+      .d_vic_key         (d_vic_key),
+      .d_vic_lend        (d_vic_lend),
+      .d_push            (d_push),
+      .d_push_node       (d_push_node),
+      .d_push_create     (d_push_create),
+      .d_link            (d_link),
+      .d_link_node       (d_link_node),
+      .d_pop             (d_pop),
+      .d_pop_node        (d_pop_node),
+      .d_cmd             (d_cmd),
+      .d_cmd_data        (d_cmd_data),
+      .d_cmd_pool        (d_cmd_pool),
+      .d_req             (d_req),
+      .d_req_source      (d_req_source),
+      .d_req_create      (d_req_create),
+      .d_req_fp_hi       (d_req_fp_hi),
+      .d_req_slot        (d_req_slot),
+      .d_probe           (d_probe),
+      .d_probe_hit       (d_probe_hit),
+      .d_cnt             (d_cnt),
+      .d_due_set         (d_due_set),
+      .d_due_victim      (d_due_victim),
+      .d_del_inc         (d_del_inc),
+      .d_del_dec         (d_del_dec)
   );
 
   // ==========================================================================
@@ -665,7 +636,11 @@ module el_fcache_pipe (
     w_cmd_data <= d_cmd_data;
     w_cmd_pool <= d_cmd_pool;
     w_req <= d_req;
-    w_req_data <= d_req_data;
+    w_req_source <= d_req_source;
+    w_req_create <= d_req_create;
+    w_req_fp_hi <= d_req_fp_hi;
+    w_req_slot <= d_req_slot;
+    w_req_buckets <= owner_mkey[EL_KEY_W+:2*EL_BUCKET_W];
     w_probe <= d_probe;
     w_probe_hit <= d_probe_hit;
     w_cnt <= d_cnt;
@@ -692,10 +667,50 @@ module el_fcache_pipe (
     end
   end
 
+  // Request and command records are completed here from the operation, so
+  // their wide fields stay out of the L2 decision.
+  reg [EL_FCF_W-1:0] l3_req_data;
+  always @* begin
+    l3_req_data = {EL_FCF_W{1'b0}};
+    case (w_req_source)
+      EL_FCG_LOOKUP: begin
+        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
+        l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l3_key_op;
+        l3_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W];
+        l3_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] = l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W];
+        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = l3_op[EL_FCP_FP_LSB+:EL_FP_W];
+        l3_req_data[EL_FCF_CREATE] = w_req_create;
+      end
+      EL_FCG_REPEAT: begin
+        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
+        l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = w_key;
+        l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = w_req_buckets;
+        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_own_fp;
+        l3_req_data[EL_FCF_CREATE] = w_req_create;
+      end
+      EL_FCG_WRITE: begin
+        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_WRITE;
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {6'd0, w_vic};
+        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_vic_fp;
+        l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_vic_slot;
+      end
+      default: begin
+        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_DELETE;
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {l3_set, l3_way};
+        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = {w_req_fp_hi, l3_set};
+        l3_req_data[EL_FCF_AGED] = w_req_create;
+        l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_req_slot;
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     cmd_data <= w_cmd_data;
-    if (w_cmd_pool) cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W] <= replay_record;
-    req_data  <= w_req_data;
+    cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W] <= w_cmd_pool ? replay_record :
+        l3_op[EL_FCP_PKT_LSB+:EL_PKT_W];
+    req_data  <= l3_req_data;
     probe_hit <= w_probe_hit;
   end
 

@@ -7,20 +7,32 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_search (
-    // operation in L2 and its reads
-    input wire [        EL_FC_SET_W-1:0] tag_view,
-    input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
-    input wire [           EL_KEY_W-1:0] l2_key,
-    input wire [            EL_FP_W-1:0] l2_fp,
+    // tag view and compares of the operation in L2
+    input wire [EL_FC_SET_W-1:0] tag_view,
+    input wire [ EL_FC_WAYS-1:0] way_key_equal,
+    input wire [ EL_FC_WAYS-1:0] way_fp_equal,
 
     // owner, victim and node views
-    input wire [ EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
-    input wire [  EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
-    input wire [          EL_FC_MISSES-1:0] miss_lent_view,
-    input wire [       EL_FC_VICTIMS*2-1:0] vview_state,
-    input wire [ EL_FC_VICTIMS*EL_FP_W-1:0] vview_fp,
-    input wire [         EL_FC_VICTIMS-1:0] vview_lent,
-    input wire [           EL_FC_NODES-1:0] node_free_view,
+    input wire [EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
+    input wire [         EL_FC_OWNERS-1:0] owner_fp_equal,
+    input wire [         EL_FC_MISSES-1:0] miss_lent_view,
+    input wire [      EL_FC_VICTIMS*2-1:0] vview_state,
+    input wire [        EL_FC_VICTIMS-1:0] victim_fp_equal,
+    input wire [        EL_FC_VICTIMS-1:0] vview_lent,
+    input wire [          EL_FC_NODES-1:0] node_free_view,
+
+    // way fields of the tag view
+    output reg [             EL_FC_WAYS-1:0] way_valid,
+    output reg [             EL_FC_WAYS-1:0] way_parked,
+    output reg [             EL_FC_WAYS-1:0] way_closing,
+    output reg [             EL_FC_WAYS-1:0] way_deleting,
+    output reg [             EL_FC_WAYS-1:0] way_attached,
+    output reg [             EL_FC_WAYS-1:0] way_aged,
+    output reg [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner,
+    output reg [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp,
+    output reg [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot,
+    output reg [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins,
+    output wire [          2*EL_FC_WAYS-1:0] way_ranks,
 
     // ways
     output wire [ EL_FC_WAYS-1:0] hit_vector,
@@ -47,57 +59,42 @@ module el_fcache_search (
     output reg [  EL_FC_NODE_W-1:0] free_node
 );
 
-  wire [EL_FC_FP_HI_W-1:0] l2_fp_hi = l2_fp[EL_FP_W-1:EL_CACHE_SET_W];
-
-  reg [EL_KEY_W-1:0] key_way[0:EL_FC_WAYS-1];
-  integer unpack_index;
-  always @* begin
-    for (unpack_index = 0; unpack_index < EL_FC_WAYS; unpack_index = unpack_index + 1) begin
-      key_way[unpack_index] = key_view[unpack_index*EL_KEY_W+:EL_KEY_W];
-    end
-  end
-
   // ==========================================================================
   // Way fields of the tag view
   // ==========================================================================
-  reg [EL_FC_WAYS-1:0] t_valid;
-  reg [EL_FC_WAYS-1:0] t_parked;
-  reg [EL_FC_WAYS-1:0] t_closing;
-  reg [EL_FC_WAYS-1:0] t_deleting;
-  reg [EL_FC_WAYS-1:0] t_attached;
-  reg [EL_FC_FP_HI_W-1:0] t_fp[0:EL_FC_WAYS-1];
-  reg [EL_FC_PINS_W-1:0] t_pins[0:EL_FC_WAYS-1];
-  wire [2*EL_FC_WAYS-1:0] t_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
+  assign way_ranks = tag_view[EL_FC_RANK_LSB+:2*EL_FC_WAYS];
 
   reg [EL_FC_WAYS-1:0] way_fp_match;
-  reg [EL_FC_WAYS-1:0] way_key_match;
   reg [EL_FC_WAYS-1:0] way_candidate;
   integer way_index;
   reg [EL_FCT_W-1:0] way_word;
   always @* begin
     for (way_index = 0; way_index < EL_FC_WAYS; way_index = way_index + 1) begin
       way_word = tag_view[way_index*EL_FCT_W+:EL_FCT_W];
-      t_valid[way_index] = way_word[EL_FCT_VALID];
-      t_parked[way_index] = way_word[EL_FCT_PARKED];
-      t_closing[way_index] = way_word[EL_FCT_CLOSING];
-      t_deleting[way_index] = way_word[EL_FCT_DELETING];
-      t_attached[way_index] = way_word[EL_FCT_ATTACHED];
-      t_fp[way_index] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
-      t_pins[way_index] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
-      way_fp_match[way_index] = t_valid[way_index] && !t_deleting[way_index] &&
-          (t_fp[way_index] == l2_fp_hi);
-      way_key_match[way_index] = key_way[way_index] == l2_key;
-      way_candidate[way_index] = t_valid[way_index] && !t_parked[way_index] &&
-          !t_closing[way_index] && !t_deleting[way_index] && !t_attached[way_index] &&
-          (t_pins[way_index] == {EL_FC_PINS_W{1'b0}});
+      way_valid[way_index] = way_word[EL_FCT_VALID];
+      way_parked[way_index] = way_word[EL_FCT_PARKED];
+      way_closing[way_index] = way_word[EL_FCT_CLOSING];
+      way_deleting[way_index] = way_word[EL_FCT_DELETING];
+      way_attached[way_index] = way_word[EL_FCT_ATTACHED];
+      way_aged[way_index] = way_word[EL_FCT_AGED];
+      way_owner[way_index*EL_FC_OWNER_W+:EL_FC_OWNER_W] =
+          way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
+      way_fp[way_index*EL_FC_FP_HI_W+:EL_FC_FP_HI_W] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
+      way_slot[way_index*EL_SLOT_W+:EL_SLOT_W] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
+      way_pins[way_index*EL_FC_PINS_W+:EL_FC_PINS_W] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
+      way_fp_match[way_index] = way_valid[way_index] && !way_deleting[way_index] &&
+          way_fp_equal[way_index];
+      way_candidate[way_index] = way_valid[way_index] && !way_parked[way_index] &&
+          !way_closing[way_index] && !way_deleting[way_index] && !way_attached[way_index] &&
+          (way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W] == {EL_FC_PINS_W{1'b0}});
     end
   end
 
   // ==========================================================================
   // Matches and free entries
   // ==========================================================================
-  assign hit_vector    = way_fp_match & way_key_match;
-  assign way_collision = |(way_fp_match & ~way_key_match);
+  assign hit_vector    = way_fp_match & way_key_equal;
+  assign way_collision = |(way_fp_match & ~way_key_equal);
 
   reg     [            1:0] evict_rank;
   integer                   scan_way;
@@ -110,16 +107,17 @@ module el_fcache_search (
     evict_rank     = 2'd0;
     for (scan_way = EL_FC_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
       if (hit_vector[scan_way]) hit_way = scan_way[EL_FC_WAY_W-1:0];
-      if (!t_valid[scan_way]) begin
+      if (!way_valid[scan_way]) begin
         free_way       = scan_way[EL_FC_WAY_W-1:0];
         free_way_found = 1'b1;
       end
     end
     for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
-      if (way_candidate[scan_way] && (!evict_found || (t_ranks[scan_way*2+:2] > evict_rank))) begin
+      if (way_candidate[scan_way] &&
+          (!evict_found || (way_ranks[scan_way*2+:2] > evict_rank))) begin
         evict_way   = scan_way[EL_FC_WAY_W-1:0];
         evict_found = 1'b1;
-        evict_rank  = t_ranks[scan_way*2+:2];
+        evict_rank  = way_ranks[scan_way*2+:2];
       end
     end
   end
@@ -134,12 +132,10 @@ module el_fcache_search (
     owner_fp_hit     = 1'b0;
     for (scan_owner = EL_FC_OWNERS - 1; scan_owner >= 0; scan_owner = scan_owner - 1) begin
       scan_state = view_state[scan_owner*EL_FCM_W+:EL_FCM_W];
-      if ((scan_state != EL_FCM_FREE) && (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp))
-        owner_fp_hit = 1'b1;
+      if ((scan_state != EL_FCM_FREE) && owner_fp_equal[scan_owner]) owner_fp_hit = 1'b1;
       if (scan_owner < EL_FC_MISSES) begin
         miss_match[scan_owner] = ((scan_state == EL_FCM_WAIT) || (scan_state == EL_FCM_HELD) ||
-                                  (scan_state == EL_FCM_NOFLOW)) &&
-            (view_fp[scan_owner*EL_FP_W+:EL_FP_W] == l2_fp);
+                                  (scan_state == EL_FCM_NOFLOW)) && owner_fp_equal[scan_owner];
         if (miss_match[scan_owner]) miss_match_index = scan_owner[EL_FC_MISS_W-1:0];
         if ((scan_state == EL_FCM_FREE) && !miss_lent_view[scan_owner])
           free_miss = scan_owner[EL_FC_MISS_W-1:0];
@@ -149,24 +145,22 @@ module el_fcache_search (
     end
   end
 
-  // victim buffer: fingerprints only, the key is compared in the decision
+  // victim buffer: fingerprints only, the key is compared beside the key RAM
   integer scan_victim;
-  reg     victim_fp_equal;
   always @* begin
     victim_match_index = {EL_FC_VICTIM_W{1'b0}};
     free_victim        = {EL_FC_VICTIM_W{1'b0}};
     free_victim_found  = 1'b0;
     victim_probe_hit   = 1'b0;
     for (scan_victim = EL_FC_VICTIMS - 1; scan_victim >= 0; scan_victim = scan_victim - 1) begin
-      victim_fp_equal = vview_fp[scan_victim*EL_FP_W+:EL_FP_W] == l2_fp;
       victim_fp_match[scan_victim] = (vview_state[scan_victim*2+:2] == EL_FCV_WRITING) &&
-          victim_fp_equal;
+          victim_fp_equal[scan_victim];
       if (victim_fp_match[scan_victim]) victim_match_index = scan_victim[EL_FC_VICTIM_W-1:0];
       if ((vview_state[scan_victim*2+:2] == EL_FCV_FREE) && !vview_lent[scan_victim]) begin
         free_victim       = scan_victim[EL_FC_VICTIM_W-1:0];
         free_victim_found = 1'b1;
       end
-      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) && victim_fp_equal)
+      if ((vview_state[scan_victim*2+:2] != EL_FCV_FREE) && victim_fp_equal[scan_victim])
         victim_probe_hit = 1'b1;
     end
   end

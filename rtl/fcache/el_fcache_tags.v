@@ -16,8 +16,12 @@ module el_fcache_tags (
     input  wire                           l1_valid,
     input  wire [     EL_CACHE_SET_W-1:0] l1_set,
     input  wire [     EL_CACHE_SET_W-1:0] l2_set,
+    input  wire [           EL_KEY_W-1:0] l2_key,
+    input  wire [      EL_FC_FP_HI_W-1:0] l2_fp_hi,
     output wire [        EL_FC_SET_W-1:0] tag_view,
     output wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
+    output reg  [         EL_FC_WAYS-1:0] way_key_equal,
+    output reg  [         EL_FC_WAYS-1:0] way_fp_equal,
 
     // writes in L3
     input wire                      l3_valid,
@@ -87,6 +91,7 @@ module el_fcache_tags (
   reg                   fwd_key_valid;
   reg [EL_FC_WAY_W-1:0] fwd_key_way;
   reg [   EL_KEY_W-1:0] fwd_key;
+  reg                   l3_same_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,28 +103,53 @@ module el_fcache_tags (
     end
   end
 
+  // the operation in L1 meets the one now in L2 when both have moved on
   always @(posedge clk) begin
     fwd_tag     <= w_tag;
     fwd_key_way <= w_key_way;
     fwd_key     <= w_key;
+    l3_same_set <= l1_set == l2_set;
   end
 
+  // ==========================================================================
   // Forwarded views in L2
-  wire l3_tag_same = l3_valid && w_tag_we && (l3_set == l2_set);
+  // ==========================================================================
+  wire l3_tag_same = l3_valid && w_tag_we && l3_same_set;
+  wire l3_key_same = l3_valid && w_key_we && l3_same_set;
   assign tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
 
   reg [EL_KEY_W-1:0] key_way_view[0:EL_FC_WAYS-1];
   assign key_view = {
     key_way_view[3], key_way_view[2], key_way_view[1], key_way_view[0]
   };
+
+  // Keys and fingerprints are compared in every source before the forwarded
+  // one is chosen, which keeps the wide selects out of the compare paths.
+  wire l3_key_equal = w_key == l2_key;
+  wire fwd_key_equal = fwd_key == l2_key;
   integer view_index;
   always @* begin
     for (view_index = 0; view_index < EL_FC_WAYS; view_index = view_index + 1) begin
-      if (l3_valid && w_key_we && (l3_set == l2_set) && ({30'd0, w_key_way} == view_index))
-        key_way_view[view_index] = w_key;
-      else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index))
-        key_way_view[view_index] = fwd_key;
-      else key_way_view[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
+      if (l3_key_same && ({30'd0, w_key_way} == view_index)) begin
+        key_way_view[view_index]  = w_key;
+        way_key_equal[view_index] = l3_key_equal;
+      end else if (fwd_key_valid && ({30'd0, fwd_key_way} == view_index)) begin
+        key_way_view[view_index]  = fwd_key;
+        way_key_equal[view_index] = fwd_key_equal;
+      end else begin
+        key_way_view[view_index]  = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
+        way_key_equal[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W] == l2_key;
+      end
+      if (l3_tag_same) begin
+        way_fp_equal[view_index] =
+            w_tag[view_index*EL_FCT_W+EL_FCT_FP_LSB+:EL_FC_FP_HI_W] == l2_fp_hi;
+      end else if (fwd_tag_valid) begin
+        way_fp_equal[view_index] =
+            fwd_tag[view_index*EL_FCT_W+EL_FCT_FP_LSB+:EL_FC_FP_HI_W] == l2_fp_hi;
+      end else begin
+        way_fp_equal[view_index] =
+            tag_rdata[view_index*EL_FCT_W+EL_FCT_FP_LSB+:EL_FC_FP_HI_W] == l2_fp_hi;
+      end
     end
   end
 

@@ -157,6 +157,13 @@ localparam integer EL_FCF_AGED = EL_FCF_CREATE;
 localparam integer EL_FCF_SLOT_LSB = EL_FCF_CREATE + 1;
 localparam integer EL_FCF_W = EL_FCF_SLOT_LSB + EL_SLOT_W;
 
+// Table request source (decision to the L3 request builder)
+localparam integer EL_FCG_W = 2;
+localparam [1:0] EL_FCG_LOOKUP = 2'd0;
+localparam [1:0] EL_FCG_REPEAT = 2'd1;
+localparam [1:0] EL_FCG_WRITE = 2'd2;
+localparam [1:0] EL_FCG_DELETE = 2'd3;
+
 // Table response record (response queue)
 localparam integer EL_FCS_KIND_LSB = 0;
 localparam integer EL_FCS_TAG_LSB = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;
