@@ -7,6 +7,8 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_decide (
+    input wire clk,
+
     // operation in L2
     input wire                l2_valid,
     input wire [EL_FCP_W-1:0] l2_op,
@@ -29,7 +31,7 @@ module el_fcache_decide (
     input wire                    miss_key_equal,
     input wire                    victim_key_equal,
     input wire [   EL_SLOT_W-1:0] victim_slot,
-    input wire [    EL_KEY_W-1:0] owner_key,
+    input wire [EL_FC_MKEY_W-1:0] owner_mkey,
 
     // owner, victim and node views
     input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
@@ -67,56 +69,57 @@ module el_fcache_decide (
     input wire                      victim_probe_hit,
     input wire [  EL_FC_NODE_W-1:0] free_node,
 
-    // decided writes
-    output reg                      d_tag_we,
-    output reg [   EL_FC_SET_W-1:0] d_tag,
-    output reg                      d_key_we,
-    output reg [   EL_FC_WAY_W-1:0] d_key_way,
-    output reg [      EL_KEY_W-1:0] d_key,
-    output reg                      d_own_we,
-    output reg [ EL_FC_OWNER_W-1:0] d_own,
-    output reg [      EL_FCM_W-1:0] d_own_state,
-    output reg [       EL_FP_W-1:0] d_own_fp,
-    output reg [   EL_FC_WAY_W-1:0] d_own_way,
-    output reg [     EL_SLOT_W-1:0] d_own_slot,
-    output reg [      EL_LKS_W-1:0] d_own_status,
-    output reg                      d_own_new,
-    output reg                      d_own_vv,
-    output reg [EL_FC_VICTIM_W-1:0] d_own_victim,
-    output reg [  EL_FC_NODE_W-1:0] d_own_head,
-    output reg [  EL_FC_NODE_W-1:0] d_own_tail,
-    output reg [ EL_FC_COUNT_W-1:0] d_own_count,
-    output reg                      d_own_due,
-    output reg                      d_mkey_we,
-    output reg                      d_vic_we,
-    output reg [EL_FC_VICTIM_W-1:0] d_vic,
-    output reg [               1:0] d_vic_state,
-    output reg [       EL_FP_W-1:0] d_vic_fp,
-    output reg [     EL_SLOT_W-1:0] d_vic_slot,
-    output reg [      EL_KEY_W-1:0] d_vic_key,
-    output reg                      d_vic_lend,
-    output reg                      d_push,
-    output reg [  EL_FC_NODE_W-1:0] d_push_node,
-    output reg                      d_push_create,
-    output reg                      d_link,
-    output reg [  EL_FC_NODE_W-1:0] d_link_node,
-    output reg                      d_pop,
-    output reg [  EL_FC_NODE_W-1:0] d_pop_node,
-    output reg                      d_cmd,
-    output reg [      EL_FCQ_W-1:0] d_cmd_data,
-    output reg                      d_cmd_pool,
-    output reg                      d_req,
-    output reg [    EL_FCG_W-1:0] d_req_source,
-    output reg                      d_req_create,
-    output reg [ EL_FC_FP_HI_W-1:0] d_req_fp_hi,
-    output reg [     EL_SLOT_W-1:0] d_req_slot,
-    output reg                      d_probe,
-    output reg                      d_probe_hit,
-    output reg [               2:0] d_cnt,
-    output reg                      d_due_set,
-    output reg                      d_due_victim,
-    output reg                      d_del_inc,
-    output reg                      d_del_dec
+    // decided writes, registered for L3
+    output reg                      w_tag_we,
+    output reg [   EL_FC_SET_W-1:0] w_tag,
+    output reg                      w_key_we,
+    output reg [   EL_FC_WAY_W-1:0] w_key_way,
+    output reg [      EL_KEY_W-1:0] w_key,
+    output reg                      w_own_we,
+    output reg [ EL_FC_OWNER_W-1:0] w_own,
+    output reg [      EL_FCM_W-1:0] w_own_state,
+    output reg [       EL_FP_W-1:0] w_own_fp,
+    output reg [   EL_FC_WAY_W-1:0] w_own_way,
+    output reg [     EL_SLOT_W-1:0] w_own_slot,
+    output reg [      EL_LKS_W-1:0] w_own_status,
+    output reg                      w_own_new,
+    output reg                      w_own_vv,
+    output reg [EL_FC_VICTIM_W-1:0] w_own_victim,
+    output reg [  EL_FC_NODE_W-1:0] w_own_head,
+    output reg [  EL_FC_NODE_W-1:0] w_own_tail,
+    output reg [ EL_FC_COUNT_W-1:0] w_own_count,
+    output reg                      w_own_due,
+    output reg                      w_mkey_we,
+    output reg                      w_vic_we,
+    output reg [EL_FC_VICTIM_W-1:0] w_vic,
+    output reg [               1:0] w_vic_state,
+    output reg [       EL_FP_W-1:0] w_vic_fp,
+    output reg [     EL_SLOT_W-1:0] w_vic_slot,
+    output reg [      EL_KEY_W-1:0] w_vic_key,
+    output reg                      w_vic_lend,
+    output reg                      w_push,
+    output reg [  EL_FC_NODE_W-1:0] w_push_node,
+    output reg                      w_push_create,
+    output reg                      w_link,
+    output reg [  EL_FC_NODE_W-1:0] w_link_node,
+    output reg                      w_pop,
+    output reg [  EL_FC_NODE_W-1:0] w_pop_node,
+    output reg                      w_cmd,
+    output reg [      EL_FCQ_W-1:0] w_cmd_data,
+    output reg                      w_cmd_pool,
+    output reg                      w_req,
+    output reg [    EL_FCG_W-1:0] w_req_source,
+    output reg                      w_req_create,
+    output reg [ EL_FC_FP_HI_W-1:0] w_req_fp_hi,
+    output reg [     EL_SLOT_W-1:0] w_req_slot,
+    output reg                      w_probe,
+    output reg                      w_probe_hit,
+    output reg [               2:0] w_cnt,
+    output reg                      w_due_set,
+    output reg                      w_due_victim,
+    output reg                      w_del_inc,
+    output reg                      w_del_dec,
+    output reg [ 2*EL_BUCKET_W-1:0] w_req_buckets
 );
 
   // ==========================================================================
@@ -199,6 +202,59 @@ module el_fcache_decide (
     deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, 1'b0, {EL_FC_VICTIM_W{1'b0}}, 1'b0,
                            {EL_FC_MISS_W{1'b0}}, {EL_SLOT_W{1'b0}}, {EL_FC_FP_HI_W{1'b0}});
   endfunction
+
+  // ==========================================================================
+  // Decided writes
+  // ==========================================================================
+  reg                      d_tag_we;
+  reg [   EL_FC_SET_W-1:0] d_tag;
+  reg                      d_key_we;
+  reg [   EL_FC_WAY_W-1:0] d_key_way;
+  reg [      EL_KEY_W-1:0] d_key;
+  reg                      d_own_we;
+  reg [ EL_FC_OWNER_W-1:0] d_own;
+  reg [      EL_FCM_W-1:0] d_own_state;
+  reg [       EL_FP_W-1:0] d_own_fp;
+  reg [   EL_FC_WAY_W-1:0] d_own_way;
+  reg [     EL_SLOT_W-1:0] d_own_slot;
+  reg [      EL_LKS_W-1:0] d_own_status;
+  reg                      d_own_new;
+  reg                      d_own_vv;
+  reg [EL_FC_VICTIM_W-1:0] d_own_victim;
+  reg [  EL_FC_NODE_W-1:0] d_own_head;
+  reg [  EL_FC_NODE_W-1:0] d_own_tail;
+  reg [ EL_FC_COUNT_W-1:0] d_own_count;
+  reg                      d_own_due;
+  reg                      d_mkey_we;
+  reg                      d_vic_we;
+  reg [EL_FC_VICTIM_W-1:0] d_vic;
+  reg [               1:0] d_vic_state;
+  reg [       EL_FP_W-1:0] d_vic_fp;
+  reg [     EL_SLOT_W-1:0] d_vic_slot;
+  reg [      EL_KEY_W-1:0] d_vic_key;
+  reg                      d_vic_lend;
+  reg                      d_push;
+  reg [  EL_FC_NODE_W-1:0] d_push_node;
+  reg                      d_push_create;
+  reg                      d_link;
+  reg [  EL_FC_NODE_W-1:0] d_link_node;
+  reg                      d_pop;
+  reg [  EL_FC_NODE_W-1:0] d_pop_node;
+  reg                      d_cmd;
+  reg [      EL_FCQ_W-1:0] d_cmd_data;
+  reg                      d_cmd_pool;
+  reg                      d_req;
+  reg [    EL_FCG_W-1:0] d_req_source;
+  reg                      d_req_create;
+  reg [ EL_FC_FP_HI_W-1:0] d_req_fp_hi;
+  reg [     EL_SLOT_W-1:0] d_req_slot;
+  reg                      d_probe;
+  reg                      d_probe_hit;
+  reg [               2:0] d_cnt;
+  reg                      d_due_set;
+  reg                      d_due_victim;
+  reg                      d_del_inc;
+  reg                      d_del_dec;
 
   // ==========================================================================
   // Target owner of the operation
@@ -291,7 +347,7 @@ module el_fcache_decide (
     d_tag_we      = 1'b0;
     d_key_we      = 1'b0;
     d_key_way     = {EL_FC_WAY_W{1'b0}};
-    d_key         = owner_key;
+    d_key         = owner_mkey[EL_KEY_W-1:0];
     d_own_we      = 1'b0;
     d_own         = target;
     d_own_state   = tgt_state;
@@ -702,5 +758,61 @@ module el_fcache_decide (
     end
   end
 
+
+  // ==========================================================================
+  // L2 to L3 register
+  // ==========================================================================
+  always @(posedge clk) begin
+    w_tag_we <= d_tag_we;
+    w_tag <= d_tag;
+    w_key_we <= d_key_we;
+    w_key_way <= d_key_way;
+    w_key <= d_key;
+    w_own_we <= d_own_we;
+    w_own <= d_own;
+    w_own_state <= d_own_state;
+    w_own_fp <= d_own_fp;
+    w_own_way <= d_own_way;
+    w_own_slot <= d_own_slot;
+    w_own_status <= d_own_status;
+    w_own_new <= d_own_new;
+    w_own_vv <= d_own_vv;
+    w_own_victim <= d_own_victim;
+    w_own_head <= d_own_head;
+    w_own_tail <= d_own_tail;
+    w_own_count <= d_own_count;
+    w_own_due <= d_own_due;
+    w_mkey_we <= d_mkey_we;
+    w_vic_we <= d_vic_we;
+    w_vic <= d_vic;
+    w_vic_state <= d_vic_state;
+    w_vic_fp <= d_vic_fp;
+    w_vic_slot <= d_vic_slot;
+    w_vic_key <= d_vic_key;
+    w_vic_lend <= d_vic_lend;
+    w_push <= d_push;
+    w_push_node <= d_push_node;
+    w_push_create <= d_push_create;
+    w_link <= d_link;
+    w_link_node <= d_link_node;
+    w_pop <= d_pop;
+    w_pop_node <= d_pop_node;
+    w_cmd <= d_cmd;
+    w_cmd_data <= d_cmd_data;
+    w_cmd_pool <= d_cmd_pool;
+    w_req <= d_req;
+    w_req_source <= d_req_source;
+    w_req_create <= d_req_create;
+    w_req_fp_hi <= d_req_fp_hi;
+    w_req_slot <= d_req_slot;
+    w_req_buckets <= owner_mkey[EL_KEY_W+:2*EL_BUCKET_W];
+    w_probe <= d_probe;
+    w_probe_hit <= d_probe_hit;
+    w_cnt <= d_cnt;
+    w_due_set <= d_due_set;
+    w_due_victim <= d_due_victim;
+    w_del_inc <= d_del_inc;
+    w_del_dec <= d_del_dec;
+  end
 
 endmodule

@@ -30,12 +30,12 @@ module el_fcache_pipe (
     output wire [EL_CACHE_SET_W-1:0] retry_set,
 
     // context commands
-    output reg                cmd_valid,
-    output reg [EL_FCQ_W-1:0] cmd_data,
+    output wire                cmd_valid,
+    output wire [EL_FCQ_W-1:0] cmd_data,
 
     // table requests
-    output reg                req_valid,
-    output reg [EL_FCF_W-1:0] req_data,
+    output wire                req_valid,
+    output wire [EL_FCF_W-1:0] req_data,
 
     // victim buffer events from the context store
     input  wire                      victim_ready_valid,
@@ -47,11 +47,11 @@ module el_fcache_pipe (
     input  wire [  EL_FC_MISS_W-1:0] fill_read_index,
 
     // probe answer
-    output reg probe_rvalid,
-    output reg probe_hit,
+    output wire probe_rvalid,
+    output wire probe_hit,
 
     output wire [2:0] ops_in_flight,
-    output reg  [2:0] cnt_inc,
+    output wire [2:0] cnt_inc,
     output wire       idle
 );
 
@@ -73,7 +73,6 @@ module el_fcache_pipe (
   wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
   wire [ EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
   wire [EL_CACHE_SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [   EL_FC_WAY_W-1:0] l3_way = l3_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
   wire [      EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
   wire [       EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
   wire [      EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
@@ -96,107 +95,57 @@ module el_fcache_pipe (
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  reg                       w_tag_we;
-  reg  [   EL_FC_SET_W-1:0] w_tag;
-  reg                       w_key_we;
-  reg  [   EL_FC_WAY_W-1:0] w_key_way;
-  reg  [      EL_KEY_W-1:0] w_key;
-  reg                       w_own_we;
-  reg  [ EL_FC_OWNER_W-1:0] w_own;
-  reg  [      EL_FCM_W-1:0] w_own_state;
-  reg  [       EL_FP_W-1:0] w_own_fp;
-  reg  [   EL_FC_WAY_W-1:0] w_own_way;
-  reg  [     EL_SLOT_W-1:0] w_own_slot;
-  reg  [      EL_LKS_W-1:0] w_own_status;
-  reg                       w_own_new;
-  reg                       w_own_vv;
-  reg  [EL_FC_VICTIM_W-1:0] w_own_victim;
-  reg  [  EL_FC_NODE_W-1:0] w_own_head;
-  reg  [  EL_FC_NODE_W-1:0] w_own_tail;
-  reg  [ EL_FC_COUNT_W-1:0] w_own_count;
-  reg                       w_own_due;
-  reg                       w_mkey_we;
-  reg                       w_vic_we;
-  reg  [EL_FC_VICTIM_W-1:0] w_vic;
-  reg  [               1:0] w_vic_state;
-  reg  [       EL_FP_W-1:0] w_vic_fp;
-  reg  [     EL_SLOT_W-1:0] w_vic_slot;
-  reg  [      EL_KEY_W-1:0] w_vic_key;
-  reg                       w_vic_lend;
-  reg                       w_push;
-  reg  [  EL_FC_NODE_W-1:0] w_push_node;
-  reg                       w_push_create;
-  reg                       w_link;
-  reg  [  EL_FC_NODE_W-1:0] w_link_node;
-  reg                       w_pop;
-  reg  [  EL_FC_NODE_W-1:0] w_pop_node;
-  reg                       w_cmd;
-  reg  [      EL_FCQ_W-1:0] w_cmd_data;
-  reg                       w_cmd_pool;
-  reg                       w_req;
-  reg  [      EL_FCG_W-1:0] w_req_source;
-  reg                       w_req_create;
-  reg  [ EL_FC_FP_HI_W-1:0] w_req_fp_hi;
-  reg  [     EL_SLOT_W-1:0] w_req_slot;
-  reg  [2*EL_BUCKET_W-1:0] w_req_buckets;
-  reg                       w_probe;
-  reg                       w_probe_hit;
-  reg  [               2:0] w_cnt;
-  reg                       w_due_set;
-  reg                       w_due_victim;
-  reg                       w_del_inc;
-  reg                       w_del_dec;
+  wire                       w_tag_we;
+  wire  [   EL_FC_SET_W-1:0] w_tag;
+  wire                       w_key_we;
+  wire  [   EL_FC_WAY_W-1:0] w_key_way;
+  wire  [      EL_KEY_W-1:0] w_key;
+  wire                       w_own_we;
+  wire  [ EL_FC_OWNER_W-1:0] w_own;
+  wire  [      EL_FCM_W-1:0] w_own_state;
+  wire  [       EL_FP_W-1:0] w_own_fp;
+  wire  [   EL_FC_WAY_W-1:0] w_own_way;
+  wire  [     EL_SLOT_W-1:0] w_own_slot;
+  wire  [      EL_LKS_W-1:0] w_own_status;
+  wire                       w_own_new;
+  wire                       w_own_vv;
+  wire  [EL_FC_VICTIM_W-1:0] w_own_victim;
+  wire  [  EL_FC_NODE_W-1:0] w_own_head;
+  wire  [  EL_FC_NODE_W-1:0] w_own_tail;
+  wire  [ EL_FC_COUNT_W-1:0] w_own_count;
+  wire                       w_own_due;
+  wire                       w_mkey_we;
+  wire                       w_vic_we;
+  wire  [EL_FC_VICTIM_W-1:0] w_vic;
+  wire  [               1:0] w_vic_state;
+  wire  [       EL_FP_W-1:0] w_vic_fp;
+  wire  [     EL_SLOT_W-1:0] w_vic_slot;
+  wire  [      EL_KEY_W-1:0] w_vic_key;
+  wire                       w_vic_lend;
+  wire                       w_push;
+  wire  [  EL_FC_NODE_W-1:0] w_push_node;
+  wire                       w_push_create;
+  wire                       w_link;
+  wire  [  EL_FC_NODE_W-1:0] w_link_node;
+  wire                       w_pop;
+  wire  [  EL_FC_NODE_W-1:0] w_pop_node;
+  wire                       w_cmd;
+  wire  [      EL_FCQ_W-1:0] w_cmd_data;
+  wire                       w_cmd_pool;
+  wire                       w_req;
+  wire  [      EL_FCG_W-1:0] w_req_source;
+  wire                       w_req_create;
+  wire  [ EL_FC_FP_HI_W-1:0] w_req_fp_hi;
+  wire  [     EL_SLOT_W-1:0] w_req_slot;
+  wire  [2*EL_BUCKET_W-1:0] w_req_buckets;
+  wire                       w_probe;
+  wire                       w_probe_hit;
+  wire  [               2:0] w_cnt;
+  wire                       w_due_set;
+  wire                       w_due_victim;
+  wire                       w_del_inc;
+  wire                       w_del_dec;
 
-  // L2 decision, registered into the L3 write record
-  wire                      d_tag_we;
-  wire [   EL_FC_SET_W-1:0] d_tag;
-  wire                      d_key_we;
-  wire [   EL_FC_WAY_W-1:0] d_key_way;
-  wire [      EL_KEY_W-1:0] d_key;
-  wire                      d_own_we;
-  wire [ EL_FC_OWNER_W-1:0] d_own;
-  wire [      EL_FCM_W-1:0] d_own_state;
-  wire [       EL_FP_W-1:0] d_own_fp;
-  wire [   EL_FC_WAY_W-1:0] d_own_way;
-  wire [     EL_SLOT_W-1:0] d_own_slot;
-  wire [      EL_LKS_W-1:0] d_own_status;
-  wire                      d_own_new;
-  wire                      d_own_vv;
-  wire [EL_FC_VICTIM_W-1:0] d_own_victim;
-  wire [  EL_FC_NODE_W-1:0] d_own_head;
-  wire [  EL_FC_NODE_W-1:0] d_own_tail;
-  wire [ EL_FC_COUNT_W-1:0] d_own_count;
-  wire                      d_own_due;
-  wire                      d_mkey_we;
-  wire                      d_vic_we;
-  wire [EL_FC_VICTIM_W-1:0] d_vic;
-  wire [               1:0] d_vic_state;
-  wire [       EL_FP_W-1:0] d_vic_fp;
-  wire [     EL_SLOT_W-1:0] d_vic_slot;
-  wire [      EL_KEY_W-1:0] d_vic_key;
-  wire                      d_vic_lend;
-  wire                      d_push;
-  wire [  EL_FC_NODE_W-1:0] d_push_node;
-  wire                      d_push_create;
-  wire                      d_link;
-  wire [  EL_FC_NODE_W-1:0] d_link_node;
-  wire                      d_pop;
-  wire [  EL_FC_NODE_W-1:0] d_pop_node;
-  wire                      d_cmd;
-  wire [      EL_FCQ_W-1:0] d_cmd_data;
-  wire                      d_cmd_pool;
-  wire                      d_req;
-  wire [      EL_FCG_W-1:0] d_req_source;
-  wire                      d_req_create;
-  wire [ EL_FC_FP_HI_W-1:0] d_req_fp_hi;
-  wire [     EL_SLOT_W-1:0] d_req_slot;
-  wire                      d_probe;
-  wire                      d_probe_hit;
-  wire [               2:0] d_cnt;
-  wire                      d_due_set;
-  wire                      d_due_victim;
-  wire                      d_del_inc;
-  wire                      d_del_dec;
 
   // ==========================================================================
   // Tag and key RAMs with their L2 views
@@ -389,34 +338,6 @@ module el_fcache_pipe (
   );
 
   // ==========================================================================
-  // Wait-list records: written in L3, read in L2 by replays
-  // ==========================================================================
-  wire [EL_FC_NODE_W-1:0] replay_head = view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [    EL_PKT_W-1:0] pool_rdata;
-  reg                     pool_fwd_valid;
-  reg  [    EL_PKT_W-1:0] pool_fwd;
-
-  el_ram_1r1w #(
-      .WIDTH(EL_PKT_W),
-      .DEPTH(EL_FC_NODES)
-  ) u_pool (
-      .clk  (clk),
-      .re   (l2_valid && (l2_kind == EL_FCO_REPLAY)),
-      .raddr(replay_head),
-      .rdata(pool_rdata),
-      .we   (l3_valid && w_push),
-      .waddr(w_push_node),
-      .wdata(l3_op[EL_FCP_PKT_LSB+:EL_PKT_W])
-  );
-
-  always @(posedge clk) begin
-    pool_fwd_valid <= l3_valid && w_push && (w_push_node == replay_head);
-    pool_fwd       <= l3_op[EL_FCP_PKT_LSB+:EL_PKT_W];
-  end
-
-  wire [EL_PKT_W-1:0] replay_record = pool_fwd_valid ? pool_fwd : pool_rdata;
-
-  // ==========================================================================
   // L2 search of ways, owners, victims and nodes
   // ==========================================================================
   wire [             EL_FC_WAYS-1:0] way_valid;
@@ -493,6 +414,7 @@ module el_fcache_pipe (
   // L2 decision
   // ==========================================================================
   el_fcache_decide u_decide (
+      .clk               (clk),
       .l2_valid          (l2_valid),
       .l2_op             (l2_op),
       .way_valid         (way_valid),
@@ -510,7 +432,7 @@ module el_fcache_pipe (
       .miss_key_equal    (miss_key_equal),
       .victim_key_equal  (victim_key_equal),
       .victim_slot       (victim_slot),
-      .owner_key         (owner_mkey[EL_KEY_W-1:0]),
+      .owner_mkey        (owner_mkey),
       .view_state        (view_state),
       .view_fp           (view_fp),
       .view_way          (view_way),
@@ -543,176 +465,96 @@ module el_fcache_pipe (
       .free_victim_found (free_victim_found),
       .victim_probe_hit  (victim_probe_hit),
       .free_node         (free_node),
-      .d_tag_we          (d_tag_we),
-      .d_tag             (d_tag),
-      .d_key_we          (d_key_we),
-      .d_key_way         (d_key_way),
-      .d_key             (d_key),
-      .d_own_we          (d_own_we),
-      .d_own             (d_own),
-      .d_own_state       (d_own_state),
-      .d_own_fp          (d_own_fp),
-      .d_own_way         (d_own_way),
-      .d_own_slot        (d_own_slot),
-      .d_own_status      (d_own_status),
-      .d_own_new         (d_own_new),
-      .d_own_vv          (d_own_vv),
-      .d_own_victim      (d_own_victim),
-      .d_own_head        (d_own_head),
-      .d_own_tail        (d_own_tail),
-      .d_own_count       (d_own_count),
-      .d_own_due         (d_own_due),
-      .d_mkey_we         (d_mkey_we),
-      .d_vic_we          (d_vic_we),
-      .d_vic             (d_vic),
-      .d_vic_state       (d_vic_state),
-      .d_vic_fp          (d_vic_fp),
-      .d_vic_slot        (d_vic_slot),
-      .d_vic_key         (d_vic_key),
-      .d_vic_lend        (d_vic_lend),
-      .d_push            (d_push),
-      .d_push_node       (d_push_node),
-      .d_push_create     (d_push_create),
-      .d_link            (d_link),
-      .d_link_node       (d_link_node),
-      .d_pop             (d_pop),
-      .d_pop_node        (d_pop_node),
-      .d_cmd             (d_cmd),
-      .d_cmd_data        (d_cmd_data),
-      .d_cmd_pool        (d_cmd_pool),
-      .d_req             (d_req),
-      .d_req_source      (d_req_source),
-      .d_req_create      (d_req_create),
-      .d_req_fp_hi       (d_req_fp_hi),
-      .d_req_slot        (d_req_slot),
-      .d_probe           (d_probe),
-      .d_probe_hit       (d_probe_hit),
-      .d_cnt             (d_cnt),
-      .d_due_set         (d_due_set),
-      .d_due_victim      (d_due_victim),
-      .d_del_inc         (d_del_inc),
-      .d_del_dec         (d_del_dec)
+      .w_tag_we          (w_tag_we),
+      .w_tag             (w_tag),
+      .w_key_we          (w_key_we),
+      .w_key_way         (w_key_way),
+      .w_key             (w_key),
+      .w_own_we          (w_own_we),
+      .w_own             (w_own),
+      .w_own_state       (w_own_state),
+      .w_own_fp          (w_own_fp),
+      .w_own_way         (w_own_way),
+      .w_own_slot        (w_own_slot),
+      .w_own_status      (w_own_status),
+      .w_own_new         (w_own_new),
+      .w_own_vv          (w_own_vv),
+      .w_own_victim      (w_own_victim),
+      .w_own_head        (w_own_head),
+      .w_own_tail        (w_own_tail),
+      .w_own_count       (w_own_count),
+      .w_own_due         (w_own_due),
+      .w_mkey_we         (w_mkey_we),
+      .w_vic_we          (w_vic_we),
+      .w_vic             (w_vic),
+      .w_vic_state       (w_vic_state),
+      .w_vic_fp          (w_vic_fp),
+      .w_vic_slot        (w_vic_slot),
+      .w_vic_key         (w_vic_key),
+      .w_vic_lend        (w_vic_lend),
+      .w_push            (w_push),
+      .w_push_node       (w_push_node),
+      .w_push_create     (w_push_create),
+      .w_link            (w_link),
+      .w_link_node       (w_link_node),
+      .w_pop             (w_pop),
+      .w_pop_node        (w_pop_node),
+      .w_cmd             (w_cmd),
+      .w_cmd_data        (w_cmd_data),
+      .w_cmd_pool        (w_cmd_pool),
+      .w_req             (w_req),
+      .w_req_source      (w_req_source),
+      .w_req_create      (w_req_create),
+      .w_req_fp_hi       (w_req_fp_hi),
+      .w_req_slot        (w_req_slot),
+      .w_probe           (w_probe),
+      .w_probe_hit       (w_probe_hit),
+      .w_cnt             (w_cnt),
+      .w_due_set         (w_due_set),
+      .w_due_victim      (w_due_victim),
+      .w_del_inc         (w_del_inc),
+      .w_del_dec         (w_del_dec),
+      .w_req_buckets     (w_req_buckets)
   );
 
   // ==========================================================================
-  // L2 to L3 register
+  // L3 records toward the queues
   // ==========================================================================
-  always @(posedge clk) begin
-    w_tag_we <= d_tag_we;
-    w_tag <= d_tag;
-    w_key_we <= d_key_we;
-    w_key_way <= d_key_way;
-    w_key <= d_key;
-    w_own_we <= d_own_we;
-    w_own <= d_own;
-    w_own_state <= d_own_state;
-    w_own_fp <= d_own_fp;
-    w_own_way <= d_own_way;
-    w_own_slot <= d_own_slot;
-    w_own_status <= d_own_status;
-    w_own_new <= d_own_new;
-    w_own_vv <= d_own_vv;
-    w_own_victim <= d_own_victim;
-    w_own_head <= d_own_head;
-    w_own_tail <= d_own_tail;
-    w_own_count <= d_own_count;
-    w_own_due <= d_own_due;
-    w_mkey_we <= d_mkey_we;
-    w_vic_we <= d_vic_we;
-    w_vic <= d_vic;
-    w_vic_state <= d_vic_state;
-    w_vic_fp <= d_vic_fp;
-    w_vic_slot <= d_vic_slot;
-    w_vic_key <= d_vic_key;
-    w_vic_lend <= d_vic_lend;
-    w_push <= d_push;
-    w_push_node <= d_push_node;
-    w_push_create <= d_push_create;
-    w_link <= d_link;
-    w_link_node <= d_link_node;
-    w_pop <= d_pop;
-    w_pop_node <= d_pop_node;
-    w_cmd <= d_cmd;
-    w_cmd_data <= d_cmd_data;
-    w_cmd_pool <= d_cmd_pool;
-    w_req <= d_req;
-    w_req_source <= d_req_source;
-    w_req_create <= d_req_create;
-    w_req_fp_hi <= d_req_fp_hi;
-    w_req_slot <= d_req_slot;
-    w_req_buckets <= owner_mkey[EL_KEY_W+:2*EL_BUCKET_W];
-    w_probe <= d_probe;
-    w_probe_hit <= d_probe_hit;
-    w_cnt <= d_cnt;
-    w_due_set <= d_due_set;
-    w_due_victim <= d_due_victim;
-    w_del_inc <= d_del_inc;
-    w_del_dec <= d_del_dec;
-  end
-
-  // ==========================================================================
-  // L3 outputs
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid    <= 1'b0;
-      req_valid    <= 1'b0;
-      probe_rvalid <= 1'b0;
-      cnt_inc      <= 3'd0;
-    end else begin
-      cmd_valid    <= l3_valid && w_cmd;
-      req_valid    <= l3_valid && w_req;
-      probe_rvalid <= l3_valid && w_probe;
-      cnt_inc      <= l3_valid ? w_cnt : 3'd0;
-    end
-  end
-
-  // Request and command records are completed here from the operation, so
-  // their wide fields stay out of the L2 decision.
-  reg [EL_FCF_W-1:0] l3_req_data;
-  always @* begin
-    l3_req_data = {EL_FCF_W{1'b0}};
-    case (w_req_source)
-      EL_FCG_LOOKUP: begin
-        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
-        l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l3_key_op;
-        l3_req_data[EL_FCF_B1_LSB+:EL_BUCKET_W] = l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W];
-        l3_req_data[EL_FCF_B2_LSB+:EL_BUCKET_W] = l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W];
-        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = l3_op[EL_FCP_FP_LSB+:EL_FP_W];
-        l3_req_data[EL_FCF_CREATE] = w_req_create;
-      end
-      EL_FCG_REPEAT: begin
-        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
-        l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = w_key;
-        l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = w_req_buckets;
-        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_own_fp;
-        l3_req_data[EL_FCF_CREATE] = w_req_create;
-      end
-      EL_FCG_WRITE: begin
-        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_WRITE;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {6'd0, w_vic};
-        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_vic_fp;
-        l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_vic_slot;
-      end
-      default: begin
-        l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_DELETE;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {l3_set, l3_way};
-        l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = {w_req_fp_hi, l3_set};
-        l3_req_data[EL_FCF_AGED] = w_req_create;
-        l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_req_slot;
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    cmd_data <= w_cmd_data;
-    cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W] <= w_cmd_pool ? replay_record :
-        l3_op[EL_FCP_PKT_LSB+:EL_PKT_W];
-    req_data  <= l3_req_data;
-    probe_hit <= w_probe_hit;
-  end
+  el_fcache_records u_records (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .replay_read  (l2_valid && (l2_kind == EL_FCO_REPLAY)),
+      .replay_head  (view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W]),
+      .l3_valid     (l3_valid),
+      .l3_op        (l3_op),
+      .w_push       (w_push),
+      .w_push_node  (w_push_node),
+      .w_cmd        (w_cmd),
+      .w_cmd_data   (w_cmd_data),
+      .w_cmd_pool   (w_cmd_pool),
+      .w_req        (w_req),
+      .w_req_source (w_req_source),
+      .w_req_create (w_req_create),
+      .w_req_fp_hi  (w_req_fp_hi),
+      .w_req_slot   (w_req_slot),
+      .w_req_buckets(w_req_buckets),
+      .w_own        (w_own),
+      .w_own_fp     (w_own_fp),
+      .w_key        (w_key),
+      .w_vic        (w_vic),
+      .w_vic_fp     (w_vic_fp),
+      .w_vic_slot   (w_vic_slot),
+      .w_probe      (w_probe),
+      .w_probe_hit  (w_probe_hit),
+      .w_cnt        (w_cnt),
+      .cmd_valid    (cmd_valid),
+      .cmd_data     (cmd_data),
+      .req_valid    (req_valid),
+      .req_data     (req_data),
+      .probe_rvalid (probe_rvalid),
+      .probe_hit    (probe_hit),
+      .cnt_inc      (cnt_inc)
+  );
 
   // ==========================================================================
   // Issue support

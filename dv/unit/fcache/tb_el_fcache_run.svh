@@ -716,7 +716,7 @@
       $display("[%0d] trace: L3 kind %0d owner %0d state %0d count %0d head %0d pop %0d cmd %0d rec %0d",
                cycle, u_dut.u_pipe.u_credit.l3_kind, u_dut.u_pipe.w_own, u_dut.u_pipe.w_own_state,
                u_dut.u_pipe.w_own_count, u_dut.u_pipe.w_own_head, u_dut.u_pipe.w_pop_node,
-               u_dut.u_pipe.w_cmd, u_dut.u_pipe.replay_record[EL_PKT_SEQ_LSB+:32]);
+               u_dut.u_pipe.w_cmd, u_dut.u_pipe.u_records.replay_record[EL_PKT_SEQ_LSB+:32]);
   end
   always @(posedge clk) begin
     if (trace_flow == -2 && rst_n) begin
