@@ -54,7 +54,7 @@ el_rsm     held segments, lists, free-block stack           free-block cache
 el_pbuf    packet buffer, release queues, egress            data, link and packet-table SRAMs
 el_disp    jobs, engine affinity, state write-back          slot SRAM, residency mirror
 el_dfa     16 engines of 4 contexts, 64-bank rule memory    rule SRAM, transition-set flops
-el_act     match collection, actions, verdicts              action SRAM, entry SRAM
+el_act     match collection, actions, verdicts              action, head and report-pool SRAMs
 el_evq     event ring writer, interrupt moderation          record stage
 el_csr     registers, counters, timers, rule DMA            counter flops, read buffer
 ========== ================================================ =====================================
@@ -79,6 +79,8 @@ el_dfa   start flags           64 x 256   returned to the start row in one cycle
 el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
 el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
 el_act   result queue          4 x 275    finished packets for the verdict sequencer
+el_act   group flags           260 x 1    report groups in use; each allocation picks the
+                                          lowest clear flag of all 260 in one cycle
 ======== ===================== ========== ===============================================
 
 3. Budgets

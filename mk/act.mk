@@ -4,15 +4,24 @@
 
 ACT_BUILD := $(BUILD)/act
 ACT_RTL   := rtl/lib/el_fifo.v rtl/lib/el_ram_sp.v rtl/lib/el_ram_1r1w.v rtl/act/el_act.v
+ACT_DV    := dv/checkers/el_hs_chk.sv dv/checkers/el_act_chk.sv dv/unit/act/tb_el_act.sv
+ACT_SEEDS := 1 2 3 4 6 7 8 9
 
-.PHONY: test-act-verdict
+.PHONY: test-act-verdict test-act-seeds
 test-act-verdict: $(ACT_BUILD)/Vtb_el_act
 	$(ACT_BUILD)/Vtb_el_act +verilator+rand+reset+2 +verilator+seed+5
 
-$(ACT_BUILD)/Vtb_el_act: $(ACT_RTL) rtl/include/el_act_defs.vh rtl/include/el_disp_defs.vh \
-                      dv/unit/act/tb_el_act.sv mk/act.mk
-	mkdir -p $(ACT_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wall -j 2 -Irtl/include --Mdir $(ACT_BUILD) \
-	  --timescale 1ns/1ps --top-module tb_el_act $(ACT_RTL) dv/unit/act/tb_el_act.sv
+# RAM contents start random, so heads that name no group are met on every seed
+test-act-seeds: $(ACT_BUILD)/Vtb_el_act
+	for seed in $(ACT_SEEDS); do \
+	  $(ACT_BUILD)/Vtb_el_act +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done
 
-TESTS += act-verdict
+$(ACT_BUILD)/Vtb_el_act: $(ACT_RTL) rtl/include/el_act_defs.vh rtl/include/el_disp_defs.vh \
+                      rtl/include/el_defs.vh $(ACT_DV) mk/act.mk
+	mkdir -p $(ACT_BUILD)
+	$(VERILATOR) --binary --timing --assert -Wall -j 2 --x-assign unique --x-initial unique \
+	  -Irtl/include --Mdir $(ACT_BUILD) --timescale 1ns/1ps --top-module tb_el_act \
+	  $(ACT_RTL) $(ACT_DV)
+
+TESTS += act-verdict act-seeds

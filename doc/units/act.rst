@@ -8,23 +8,66 @@ el_act: actions and verdicts
 1. Design
 ---------
 
-el_act keeps one entry per packet id in a 1R1W SRAM: the match count, the
-most severe action so far and the first four matches in stream-offset order.
-Matches and done records enter one pipeline in arrival order, with matches
-first, so every match of a packet is applied before its done record reads
-the entry. RAM contents are not trusted after reset, so the unit writes
-every entry to zero in the 2,048 cycles after reset, before it takes its
-first match, and a done record clears its entry. The last write is
-forwarded to a read of the same packet in the next cycle. Offsets within a
-frame are ordered by their low 12 bits, because a frame spans at most
-2,048 bytes of its stream.
+el_act collects the matches of every packet in a shared pool of report
+groups. A group holds the match count, the most severe action so far, the
+first four matches in stream-offset order and the packet id that owns it. A
+packet takes a group at its first match and returns it with its done record,
+so packets without a match use no group. Matches and done records enter one
+three-stage pipeline in arrival order, with matches first, so every match of
+a packet is applied before its done record reads the group. Offsets within a
+frame are ordered by their low 12 bits, because a frame spans at most 2,048
+bytes of its stream.
 
-Each match reads its rule's action from the action table, a 128-word SRAM
-holding both generation slots (64 rules of 4 bits per word). Action-table
-loads from the rule DMA share the RAM port and alternate with matches when
-both wait.
+The storage is listed in the following table.
 
-2. Order of matches
+=============== ============ ====================================================
+Table           Size         Use
+=============== ============ ====================================================
+head table      2048 x 9     group of each packet id, one-port SRAM
+report pool     260 x 205    owner, count, action and four reports, 1R1W SRAM
+group flags     260 flops    group in use, reset
+action table    128 x 256    rule actions of both generation slots, one-port SRAM
+result queue    4 x 275      finished packets for the verdict sequencer, flops
+=============== ============ ====================================================
+
+Each match reads its rule's action from the action table (64 rules of 4 bits
+per word). Action-table loads from the rule DMA share the RAM port and
+alternate with matches when both wait.
+
+2. Pool
+-------
+
+Stage 0 reads the packet's head pointer, stage 1 reads its group, and stage
+2 checks that the group is in use and owned by the packet, inserts the match
+or hands the group to the result queue, and writes the group back. A match
+of a packet that owns no group takes the free group with the lowest index,
+and its head pointer is written in the next cycle, in which the pipeline
+takes no input.
+
+Head pointers are never cleared, so the unit needs no table clear after
+reset. A head counts only when it lies inside the pool, its group flag is
+set and the group names the packet as its owner. The range check matters
+after reset, because the 9-bit head of a packet id that has not yet had a
+match can hold any value up to 511, and the flags and the pool have no
+entry beyond 259.
+
+A head read in the cycle of an allocation is stale for that packet. The
+packet's next operation takes the new group from the allocation register in
+stage 1, or from the operation ahead of it in stage 2, and a group written in
+the cycle it is read is forwarded from that write.
+
+The pool has 260 groups, the number of packets that can hold one. A packet
+holds one of el_disp's 256 slots from its first range to its done record, and
+its matches arrive only while it holds the slot. After the slot is freed the
+done record can still wait in el_disp's release read stage and output
+register and in stages 1 and 2 here, four records in all. A match is taken
+only while the free groups outnumber the matches in stages 1 and 2, so the
+pool cannot run out and, while el_disp keeps its slot count, a match never
+waits for a group. Were the pool short, matches would wait at the input
+while done records are still taken and free their groups. No match is ever
+dropped.
+
+3. Order of matches
 -------------------
 
 Matches sort by stream offset in serial arithmetic, then by DFA index, then
@@ -32,23 +75,64 @@ by rule id. A new match is inserted into the four stored ones and the
 latest drops out, so the stored four are the first four of the packet
 whatever order the engines report them in.
 
-3. Verdict sequence
+4. Verdict sequence
 -------------------
 
 A finished packet goes to a four-entry result queue. For each packet the
-sequencer writes the blocked flag into the context first when the verdict is
-block, then sends the verdict to el_pbuf, then writes up to four MATCH
-events. The fourth event carries the overflow flag when the packet had more
-than four matches. MATCHES counts every match, and DROP_RULE counts every
-drop or block verdict.
+sequencer writes the context first when the verdict is drop or block, then
+sends the verdict to el_pbuf, then writes up to four MATCH events. The
+fourth event carries the overflow flag when the packet had more than four
+matches. MATCHES counts every match, and DROP_RULE counts every drop or
+block verdict.
 
-4. Verification
+The context write sets the action byte and records the frame's first
+scanned sequence number as the DROPSEQ word of its direction, so a
+retransmission of the dropped bytes is dropped too. The action byte holds
+the blocked bit and a rule-drop bit per direction, and it is written whole.
+The weaknesses of this record are listed in ``doc/known_issues.rst``.
+
+5. Connection epoch
+-------------------
+
+The context write carries no connection epoch. When a SYN starts a new
+connection while a frame of the old one is still being scanned, a drop or
+block decided for that frame is written into the new connection's context.
+The frame's own verdict is right. An exact fix needs two changes outside
+this unit, listed in the following table.
+
+============================ ====================================================
+Change                       Reason
+============================ ====================================================
+epoch in the done record     el_disp receives the epoch in each range record but
+                             keeps only the done fields in its slot table, so
+                             the table needs 8 more bits (2 Kbit)
+epoch compare on the         only el_fcache reads the context, so its bank
+context port                 read-modify-write must drop an el_act write whose
+                             epoch differs from the stored epoch byte
+============================ ====================================================
+
+A tag in the five spare bits of the action byte, checked by el_tcp, would
+still need the epoch in the done record, and it would wrap after 32 new
+connections of one flow.
+
+6. Verification
 ---------------
 
 ``make test-act-verdict`` loads random action tables and sends 3,000
 packets on 8 flows with up to nine matches each. Up to 256 packets are open
 at once, as many as el_disp has slots, their matches interleave, half of
 them back to back on one packet, and packet ids are reused after their
-verdicts. Every output sees random back-pressure. The test checks every
-verdict, the context write before each drop or block verdict, every report
-field, the overflow flag and the match count.
+verdicts. Finished packets wait for their done record in larger numbers
+than el_disp allows, so the pool runs short and matches wait at the input.
+Every output sees random back-pressure. The test checks every verdict, the
+context write before each drop or block verdict, every report field, the
+overflow flag and the match count.
+
+The test is built with random initial contents of every register and RAM,
+so head pointers beyond the pool and groups with stale owners are met from
+the first packet. ``make test-act-seeds`` runs it with eight further seeds.
+The bound checker ``el_act_chk`` checks the output handshakes, that the
+free count equals the number of clear group flags, that an allocation
+takes a clear group and a release a set one, and that the result queue is
+never full when a done record reaches it. A pool without the range check
+fails ``test-act-seeds`` on three of its eight seeds.

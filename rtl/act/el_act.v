@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_disp_defs.vh"
 `include "el_act_defs.vh"
 
 module el_act (
@@ -53,18 +54,32 @@ module el_act (
   localparam integer ACTION_WORDS = 128;
   localparam integer RESULTS = 4;
   localparam integer REPORTS = EL_MAX_REPORTS;
+  localparam integer POOL_LAST_INDEX = ACT_POOL - 1;
+  localparam [ACT_POOL_IDX_W-1:0] POOL_LAST = POOL_LAST_INDEX[ACT_POOL_IDX_W-1:0];
+  localparam [ACT_POOL_IDX_W:0] POOL_COUNT = ACT_POOL[ACT_POOL_IDX_W:0];
 
   // ==========================================================================
   // Input selection
   // ==========================================================================
   // Matches go first: every match of a packet was accepted before its done
-  // record arrived, so taking both in arrival order keeps them ahead.
-  wire act_res_room;
-  reg  act_load_turn;
-  wire act_stall_load = ald_valid && act_load_turn;
-  wire act_init_busy;
-  wire act_take_match = dfa_valid && !act_stall_load && !act_init_busy;
-  wire act_take_done = disp_valid && !dfa_valid && act_res_room && !act_init_busy;
+  // record arrived, so taking both in arrival order keeps them ahead. A
+  // match is taken only while the pool has a group for it and for each
+  // match in stages 1 and 2, and nothing is taken in the cycle a head
+  // pointer is written.
+  wire                    act_res_room;
+  reg                     act_load_turn;
+  reg                     act_head_pending;
+  reg  [ACT_POOL_IDX_W:0] act_pool_free;
+  wire                    act_is_match_s1;
+  wire                    act_is_match_s2;
+  wire [ACT_POOL_IDX_W:0] act_pool_claims = {{ACT_POOL_IDX_W{1'b0}}, act_is_match_s1} +
+                                            {{ACT_POOL_IDX_W{1'b0}}, act_is_match_s2};
+  wire                    act_pool_room = (act_pool_free > act_pool_claims);
+  wire                    act_stall_load = ald_valid && act_load_turn;
+  wire act_take_match = dfa_valid && !act_stall_load && act_pool_room && !act_head_pending;
+  wire act_take_done = disp_valid && (!dfa_valid || !act_pool_room) && act_res_room &&
+                       !act_head_pending;
+  wire act_take = act_take_match || act_take_done;
 
   assign dfa_ready  = act_take_match;
   assign disp_ready = act_take_done;
@@ -75,10 +90,11 @@ module el_act (
     else if (ald_valid && dfa_valid) act_load_turn <= !act_load_turn;
   end
 
-  wire [EL_PKT_ID_W-1:0]  act_pkt_s0  = act_take_match ? dfa_match[EL_MATCH_PKT_LSB+:EL_PKT_ID_W] :
-                                                         disp_done[EL_DONE_PKT_LSB+:EL_PKT_ID_W];
-  wire [EL_GEN_W-1:0] act_gen_s0 = dfa_match[EL_MATCH_GEN_LSB+:EL_GEN_W];
-  wire [5:0] act_word_s0 = dfa_match[EL_MATCH_RULE_LSB+6+:6];
+  wire [EL_PKT_ID_W-1:0] act_pkt_s0 = act_take_match ?
+                                      dfa_match[EL_MATCH_PKT_LSB+:EL_PKT_ID_W] :
+                                      disp_done[EL_DONE_PKT_LSB+:EL_PKT_ID_W];
+  wire [   EL_GEN_W-1:0] act_gen_s0 = dfa_match[EL_MATCH_GEN_LSB+:EL_GEN_W];
+  wire [            5:0] act_word_s0 = dfa_match[EL_MATCH_RULE_LSB+6+:6];
 
   // ==========================================================================
   // Action table
@@ -98,106 +114,172 @@ module el_act (
   );
 
   // ==========================================================================
-  // Packet entries
+  // Head table
   // ==========================================================================
-  wire [  ACT_ENT_W-1:0] act_entry_rdata;
-  wire                   act_entry_we;
-  wire [EL_PKT_ID_W-1:0] act_entry_waddr;
-  wire [  ACT_ENT_W-1:0] act_entry_wdata;
+  // Group of each packet id, written when the packet's first match takes a
+  // group. Entries are never cleared, so a head counts only when it lies in
+  // the pool, its group is in use and the group names the packet as owner.
+  reg  [   EL_PKT_ID_W-1:0] act_head_pkt;
+  reg  [ACT_POOL_IDX_W-1:0] act_head_group;
+  wire [ACT_POOL_IDX_W-1:0] act_head_rdata;
 
-  el_ram_1r1w #(
-      .WIDTH(ACT_ENT_W),
+  el_ram_sp #(
+      .WIDTH(ACT_POOL_IDX_W),
       .DEPTH(PACKETS)
-  ) u_entry_ram (
+  ) u_head_ram (
       .clk  (clk),
-      .re   (act_take_match || act_take_done),
-      .raddr(act_pkt_s0),
-      .rdata(act_entry_rdata),
-      .we   (act_entry_we),
-      .waddr(act_entry_waddr),
-      .wdata(act_entry_wdata)
+      .en   (act_take || act_head_pending),
+      .we   (act_head_pending),
+      .addr (act_head_pending ? act_head_pkt : act_pkt_s0),
+      .wdata(act_head_group),
+      .rdata(act_head_rdata)
   );
 
   // ==========================================================================
-  // Stage 1 registers
+  // Stage 1: head pointer and group read
   // ==========================================================================
-  reg                   act_valid_s1;
-  reg                   act_done_s1;
-  reg [ EL_MATCH_W-1:0] act_match_s1;
-  reg [  EL_DONE_W-1:0] act_finish_s1;
-  reg [EL_PKT_ID_W-1:0] act_pkt_s1;
+  reg                      act_valid_s1;
+  reg                      act_done_s1;
+  reg [    EL_MATCH_W-1:0] act_match_s1;
+  reg [     EL_DONE_W-1:0] act_finish_s1;
+  reg [   EL_PKT_ID_W-1:0] act_pkt_s1;
+  reg                      act_alloc_last;
+  reg [   EL_PKT_ID_W-1:0] act_alloc_last_pkt;
+  reg [ACT_POOL_IDX_W-1:0] act_alloc_last_group;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_valid_s1 <= 1'b0;
       act_done_s1  <= 1'b0;
     end else begin
-      act_valid_s1 <= act_take_match || act_take_done;
+      act_valid_s1 <= act_take;
       act_done_s1  <= act_take_done;
     end
   end
 
-  wire act_is_match_s1 = act_valid_s1 && !act_done_s1;
-  wire act_is_done_s1 = act_valid_s1 && act_done_s1;
+  assign act_is_match_s1 = act_valid_s1 && !act_done_s1;
 
   always @(posedge clk) begin
     if (act_take_match) act_match_s1 <= dfa_match;
     if (act_take_done) act_finish_s1 <= disp_done;
-    if (act_take_match || act_take_done) act_pkt_s1 <= act_pkt_s0;
+    if (act_take) act_pkt_s1 <= act_pkt_s0;
   end
 
-  // ==========================================================================
-  // Entry clear and forwarding
-  // ==========================================================================
-  // RAM contents are not trusted after reset, so every entry is written to
-  // zero before the first match is taken, and a done record clears its
-  // entry again. The last write is forwarded because the RAM returns old
-  // data for a read in the cycle of a write.
-  reg                   act_init_run;
-  reg [EL_PKT_ID_W-1:0] act_init_addr;
-  reg [  ACT_ENT_W-1:0] act_last_entry;
-  reg                   act_forward_s1;
+  // A head read in the cycle of a group allocation is stale for that packet.
+  // The head table is not cleared after reset, so an unwritten head can hold
+  // any index, also one beyond the pool.
+  wire act_alloc_hit_s1 = act_alloc_last && (act_alloc_last_pkt == act_pkt_s1);
+  wire [ACT_POOL_IDX_W-1:0] act_group_s1 = act_alloc_hit_s1 ? act_alloc_last_group :
+                                                              act_head_rdata;
+  wire act_range_s1 = (act_group_s1 <= POOL_LAST);
 
-  assign act_init_busy = act_init_run;
+  wire [ACT_POOL_W-1:0] act_pool_rdata;
+  wire act_pool_we;
+  wire [ACT_POOL_IDX_W-1:0] act_pool_waddr;
+  wire [ACT_POOL_W-1:0] act_pool_wdata;
+
+  el_ram_1r1w #(
+      .WIDTH(ACT_POOL_W),
+      .DEPTH(ACT_POOL)
+  ) u_pool_ram (
+      .clk  (clk),
+      .re   (act_valid_s1 && act_range_s1),
+      .raddr(act_group_s1),
+      .rdata(act_pool_rdata),
+      .we   (act_pool_we),
+      .waddr(act_pool_waddr),
+      .wdata(act_pool_wdata)
+  );
+
+  // ==========================================================================
+  // Stage 2 registers
+  // ==========================================================================
+  reg                       act_valid_s2;
+  reg                       act_done_s2;
+  reg  [    EL_MATCH_W-1:0] act_match_s2;
+  reg  [     EL_DONE_W-1:0] act_finish_s2;
+  reg  [   EL_PKT_ID_W-1:0] act_pkt_s2;
+  reg  [ACT_POOL_IDX_W-1:0] act_group_s2;
+  reg                       act_range_s2;
+  reg  [               3:0] act_code_s2;
+  reg                       act_same_s2;
+  reg                       act_last_valid;
+  reg  [ACT_POOL_IDX_W-1:0] act_last_group;
+  reg                       act_last_used;
+  reg  [    ACT_POOL_W-1:0] act_last_entry;
+
+  wire [               5:0] act_rule_low_s1 = act_match_s1[EL_MATCH_RULE_LSB+:6];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_init_run  <= 1'b1;
-      act_init_addr <= {EL_PKT_ID_W{1'b0}};
-    end else if (act_init_run) begin
-      act_init_addr <= act_init_addr + 1'b1;
-      if (&act_init_addr) act_init_run <= 1'b0;
+      act_valid_s2 <= 1'b0;
+      act_done_s2  <= 1'b0;
+      act_same_s2  <= 1'b0;
+    end else begin
+      act_valid_s2 <= act_valid_s1;
+      act_done_s2  <= act_done_s1;
+      // the op now in stage 2 is the last one when this op gets there
+      act_same_s2  <= act_valid_s1 && act_valid_s2 && (act_pkt_s1 == act_pkt_s2);
     end
   end
 
-  // the select is looked up one stage early so that stage 1 starts from a
-  // register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_forward_s1 <= 1'b0;
-    end else if (act_take_match || act_take_done) begin
-      act_forward_s1 <= act_valid_s1 && (act_pkt_s1 == act_pkt_s0);
+  always @(posedge clk) begin
+    if (act_valid_s1) begin
+      act_match_s2  <= act_match_s1;
+      act_finish_s2 <= act_finish_s1;
+      act_pkt_s2    <= act_pkt_s1;
+      act_group_s2  <= act_group_s1;
+      act_range_s2  <= act_range_s1;
+      act_code_s2   <= act_action_word[act_rule_low_s1*4+:4];
     end
   end
 
-  wire [ACT_ENT_W-1:0] act_old_s1 = act_forward_s1 ? act_last_entry : act_entry_rdata;
+  // ==========================================================================
+  // Stage 2: group state with forwarding
+  // ==========================================================================
+  // Group in-use flags and the free group with the lowest index
+  reg     [      ACT_POOL-1:0] act_used;
+  reg     [ACT_POOL_IDX_W-1:0] act_free_group;
+  integer                      free_index;
+
+  always @(*) begin
+    act_free_group = POOL_LAST;
+    for (free_index = ACT_POOL - 1; free_index >= 0; free_index = free_index - 1) begin
+      if (!act_used[free_index]) act_free_group = free_index[ACT_POOL_IDX_W-1:0];
+    end
+  end
+
+  // The op before wrote its group in the cycle this op read it, and a later
+  // op of the same packet follows its group choice.
+  wire [ACT_POOL_IDX_W-1:0] act_group_now = act_same_s2 ? act_last_group : act_group_s2;
+  wire act_entry_fwd = act_last_valid && (act_last_group == act_group_now);
+  wire [ACT_POOL_W-1:0] act_group_entry = act_entry_fwd ? act_last_entry : act_pool_rdata;
+  wire act_group_used = act_same_s2 ? act_last_used : (act_range_s2 && act_used[act_group_s2]);
+  wire act_owned = act_group_used &&
+                   (act_group_entry[ACT_POOL_OWNER_LSB+:EL_PKT_ID_W] == act_pkt_s2);
+  wire [ACT_ENT_W-1:0] act_old_s2 = act_owned ? act_group_entry[0+:ACT_ENT_W] : {ACT_ENT_W{1'b0}};
+
+  assign act_is_match_s2 = act_valid_s2 && !act_done_s2;
+  wire act_is_done_s2 = act_valid_s2 && act_done_s2;
+  wire act_alloc_s2 = act_is_match_s2 && !act_owned;
+  wire act_free_s2 = act_is_done_s2 && act_owned;
+  wire [ACT_POOL_IDX_W-1:0] act_target_s2 = act_alloc_s2 ? act_free_group : act_group_now;
 
   // ==========================================================================
   // Insertion of a match
   // ==========================================================================
-  wire [EL_RULE_W-1:0] act_rule_s1 = act_match_s1[EL_MATCH_RULE_LSB+:EL_RULE_W];
-  wire [31:0] act_soff_s1 = act_match_s1[EL_MATCH_SOFF_LSB+:32];
-  wire [1:0] act_dfa_s1 = act_match_s1[EL_MATCH_DFA_LSB+:EL_DFA_IDX_W];
-  wire [3:0] act_code_s1 = act_action_word[act_rule_s1[5:0]*4+:4];
-  wire [1:0]           act_sev_s1  = (act_code_s1 == EL_ACTION_BLOCK) ? ACT_SEV_BLOCK :
-                                     (act_code_s1 == EL_ACTION_DROP) ? ACT_SEV_DROP :
-                                     ACT_SEV_REPORT;
-  wire [ACT_REP_W-1:0] act_new_rep = {act_dfa_s1, act_soff_s1, act_rule_s1};
+  wire [EL_RULE_W-1:0] act_rule_s2 = act_match_s2[EL_MATCH_RULE_LSB+:EL_RULE_W];
+  wire [31:0] act_soff_s2 = act_match_s2[EL_MATCH_SOFF_LSB+:32];
+  wire [1:0] act_dfa_s2 = act_match_s2[EL_MATCH_DFA_LSB+:EL_DFA_IDX_W];
+  wire [1:0] act_sev_s2 = (act_code_s2 == EL_ACTION_BLOCK) ? ACT_SEV_BLOCK :
+                          (act_code_s2 == EL_ACTION_DROP) ? ACT_SEV_DROP : ACT_SEV_REPORT;
+  wire [ACT_REP_W-1:0] act_new_rep = {act_dfa_s2, act_soff_s2, act_rule_s2};
 
-  wire [ACT_ENT_COUNT_W-1:0] act_count_old = act_old_s1[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
-  wire [ACT_ENT_SEV_W-1:0] act_sev_old = act_old_s1[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
-  wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old : act_count_old + 1'b1;
-  wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s1 > act_sev_old) ? act_sev_s1 : act_sev_old;
+  wire [ACT_ENT_COUNT_W-1:0] act_count_old = act_old_s2[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
+  wire [ACT_ENT_SEV_W-1:0] act_sev_old = act_old_s2[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
+  wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old :
+                                                                act_count_old + 1'b1;
+  wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s2 > act_sev_old) ? act_sev_s2 : act_sev_old;
 
   // The offsets of one frame lie within 2,048 bytes of each other, so their
   // low 12 bits order them in serial arithmetic.
@@ -223,15 +305,15 @@ module el_act (
 
   always @(*) begin
     for (ri = 0; ri < REPORTS; ri = ri + 1) begin
-      act_rep_old[ri] = act_old_s1[ACT_ENT_REP_LSB+ri*ACT_REP_W+:ACT_REP_W];
+      act_rep_old[ri] = act_old_s2[ACT_ENT_REP_LSB+ri*ACT_REP_W+:ACT_REP_W];
       if (ri >= act_count_old) begin
         act_before[ri] = 1'b1;
       end else begin
         act_before[ri] = act_serial_less(
-          act_soff_s1[11:0],
+          act_soff_s2[11:0],
           act_rep_old[ri][ACT_REP_SOFF_LSB+:12],
           {
-            act_dfa_s1, act_rule_s1
+            act_dfa_s2, act_rule_s2
           },
           {
             act_rep_old[ri][ACT_REP_DFA_LSB+:2], act_rep_old[ri][ACT_REP_RULE_LSB+:EL_RULE_W]
@@ -248,24 +330,56 @@ module el_act (
     end
   end
 
-
-  wire [ACT_ENT_W-1:0] act_match_entry = {
-    act_rep_new[3], act_rep_new[2], act_rep_new[1], act_rep_new[0], act_sev_new, act_count_new
+  wire [ACT_POOL_W-1:0] act_match_entry = {
+    act_pkt_s2,
+    act_rep_new[3],
+    act_rep_new[2],
+    act_rep_new[1],
+    act_rep_new[0],
+    act_sev_new,
+    act_count_new
   };
 
   // ==========================================================================
-  // Entry write and clear
+  // Group write, allocation and release
   // ==========================================================================
-
-  assign act_entry_we    = act_valid_s1 || act_init_run;
-  assign act_entry_waddr = act_init_run ? act_init_addr : act_pkt_s1;
-  assign act_entry_wdata = act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
+  assign act_pool_we    = act_is_match_s2;
+  assign act_pool_waddr = act_target_s2;
+  assign act_pool_wdata = act_match_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_last_entry <= {ACT_ENT_W{1'b0}};
-    end else if (act_valid_s1) begin
-      act_last_entry <= act_is_match_s1 ? act_match_entry : {ACT_ENT_W{1'b0}};
+      act_used         <= {ACT_POOL{1'b0}};
+      act_pool_free    <= POOL_COUNT;
+      act_head_pending <= 1'b0;
+      act_alloc_last   <= 1'b0;
+      act_last_valid   <= 1'b0;
+      act_last_used    <= 1'b0;
+    end else begin
+      if (act_alloc_s2) begin
+        act_used[act_free_group] <= 1'b1;
+      end else if (act_free_s2) begin
+        act_used[act_group_now] <= 1'b0;
+      end
+      act_pool_free <= act_pool_free - {{ACT_POOL_IDX_W{1'b0}}, act_alloc_s2} +
+                       {{ACT_POOL_IDX_W{1'b0}}, act_free_s2};
+      act_head_pending <= act_alloc_s2;
+      act_alloc_last <= act_alloc_s2;
+      act_last_valid <= act_valid_s2;
+      act_last_used <= act_is_match_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_alloc_s2) begin
+      act_head_pkt         <= act_pkt_s2;
+      act_head_group       <= act_free_group;
+      act_alloc_last_pkt   <= act_pkt_s2;
+      act_alloc_last_group <= act_free_group;
+    end
+    if (act_valid_s2) begin
+      act_last_group <= act_target_s2;
+      act_last_entry <= act_is_match_s2 ? act_match_entry : act_group_entry;
     end
   end
 
@@ -278,9 +392,10 @@ module el_act (
   wire                 act_res_in_ready;
   wire [          2:0] act_res_count;
 
-  // The queue is entered only from stage 1; a done is taken only while two
-  // places are free, one for it and one for the done already in stage 1.
-  assign act_res_room = (act_res_count <= 3'd2);
+  // The queue is entered only from stage 2; a done is taken only while there
+  // is a place for it and for each done in stages 1 and 2.
+  assign act_res_room = ({1'b0, act_res_count} + {3'd0, act_valid_s1 && act_done_s1} +
+                         {3'd0, act_is_done_s2}) < 4'd4;
 
   el_fifo #(
       .WIDTH(ACT_RES_W),
@@ -288,16 +403,16 @@ module el_act (
   ) u_results (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(act_is_done_s1),
+      .in_valid(act_is_done_s2),
       .in_ready(act_res_in_ready),
       .in_data({
-        act_old_s1,
-        act_finish_s1[EL_DONE_SEQ_LSB+:32],
-        act_finish_s1[EL_DONE_SLOT_LSB+:EL_SLOT_W],
-        act_finish_s1[EL_DONE_GEN_LSB+:EL_GEN_W],
-        act_finish_s1[EL_DONE_DIR_LSB],
-        act_finish_s1[EL_DONE_FLOW_LSB+:EL_FLOW_W],
-        act_finish_s1[EL_DONE_PKT_LSB+:EL_PKT_ID_W]
+        act_old_s2,
+        act_finish_s2[EL_DONE_SEQ_LSB+:32],
+        act_finish_s2[EL_DONE_SLOT_LSB+:EL_SLOT_W],
+        act_finish_s2[EL_DONE_GEN_LSB+:EL_GEN_W],
+        act_finish_s2[EL_DONE_DIR_LSB],
+        act_finish_s2[EL_DONE_FLOW_LSB+:EL_FLOW_W],
+        act_finish_s2[EL_DONE_PKT_LSB+:EL_PKT_ID_W]
       }),
       .out_valid(act_res_valid),
       .out_ready(act_res_pop),
@@ -329,7 +444,8 @@ module el_act (
   wire [2:0] res_reports = (res_count > 8'd4) ? 3'd4 : res_count[2:0];
   wire res_block = (res_sev == ACT_SEV_BLOCK);
   wire res_drop = (res_sev != ACT_SEV_REPORT);
-  wire [ACT_REP_W-1:0]       res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:ACT_REP_W];
+  wire [ACT_REP_W-1:0] res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:
+                                           ACT_REP_W];
 
   wire act_ctx_fire = fc_ctx_valid && fc_ctx_ready;
   wire act_verdict_fire = pbuf_valid && pbuf_ready;
@@ -401,7 +517,8 @@ module el_act (
     act_report = {EL_EVENT_W{1'b0}};
     act_report[EL_EV_TYPE_LSB+:8] = EL_EVT_MATCH;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DIR] = res_dir;
-    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) && (res_count > 8'd4);
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) &&
+                                                  (res_count > 8'd4);
     act_report[EL_EV_FLAGS_LSB+EL_EVF_GEN] = res_gen;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DROPPED] = (res_sev != ACT_SEV_REPORT);
     act_report[EL_EV_RULE_LSB+:EL_RULE_W] = res_rep[ACT_REP_RULE_LSB+:EL_RULE_W];
@@ -418,11 +535,12 @@ module el_act (
   // ==========================================================================
   assign cnt_inc[0] = act_take_match;
   assign cnt_inc[1] = act_verdict_fire && (res_sev != ACT_SEV_REPORT);
-  assign idle = !act_valid_s1 && !act_res_valid && !dfa_valid && !disp_valid && !act_init_run;
+  assign idle = !act_valid_s1 && !act_valid_s2 && !act_head_pending && !act_res_valid &&
+                !dfa_valid && !disp_valid;
 
-  // stage-1 fields not used by every record kind
+  // stage fields not used by every record kind
   /* verilator lint_off UNUSEDSIGNAL */
-  wire act_unused = ^{act_res_in_ready, act_match_s1, act_finish_s1};
+  wire act_unused = ^{act_res_in_ready, act_match_s2, act_finish_s2, act_group_entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

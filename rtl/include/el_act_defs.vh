@@ -16,7 +16,7 @@ localparam integer ACT_REP_DFA_LSB   = 44;
 localparam integer ACT_REP_W         = 46;
 
 // ============================================================================
-// Per-packet entry
+// Report group: one packet's count, severity and first four reports
 // ============================================================================
 localparam integer ACT_ENT_COUNT_LSB = 0;
 localparam integer ACT_ENT_COUNT_W   = 8;
@@ -29,6 +29,18 @@ localparam integer ACT_ENT_W         = ACT_ENT_REP_LSB + 4 * ACT_REP_W;
 localparam [1:0]   ACT_SEV_REPORT    = 2'd0;
 localparam [1:0]   ACT_SEV_DROP      = 2'd1;
 localparam [1:0]   ACT_SEV_BLOCK     = 2'd2;
+
+// ============================================================================
+// Report pool
+// ============================================================================
+// A packet takes a group at its first match and returns it at its done
+// record. A packet with a group holds an el_disp slot, or its done record is
+// in el_disp's release read or output register or in stage 1 or 2 here.
+localparam integer ACT_POOL_TRANSIT  = 4;
+localparam integer ACT_POOL          = DISP_SLOTS + ACT_POOL_TRANSIT;
+localparam integer ACT_POOL_IDX_W    = 9;
+localparam integer ACT_POOL_OWNER_LSB = ACT_ENT_W;
+localparam integer ACT_POOL_W        = ACT_POOL_OWNER_LSB + EL_PKT_ID_W;
 
 // ============================================================================
 // Result record (collection to verdict sequencer)
