@@ -87,9 +87,9 @@ failing.
      - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_fcache is -1,296.9 ps, el_act -695.9
-       ps (one unbuffered net), el_rsm -298.1 ps, el_ftbl -269.7 ps,
-       el_disp -168.6 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
+     - not run; before placement el_fcache is -1,296.9 ps, el_rsm -298.1
+       ps, el_ftbl -269.7 ps, el_disp -168.6 ps and el_tcp -80.1 ps
+       (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
@@ -133,17 +133,14 @@ failing.
      - Reads wait for the link table as well as for their bank. The wait is
        bounded by the arbitration, but no worst-case figure is derived; the
        unit tests see at most 13 cycles from request to response.
-   * - el_act report store
-     - el_act keeps four reports for each of 2,048 packet ids, 397 Kbit in 64
-       register-file macros. A pool of 260 report groups behind a head table
-       (sized to el_disp's 256 slots and four done records in transit) passed
-       ``test-act-verdict`` but failed ``test-top-cache`` (two extra DROP_RULE
-       verdicts and MATCH events one byte off), so it was withdrawn; the cause
-       is not found.
    * - Block written after a new connection
      - el_act writes the action byte without a connection epoch, so a block
        or rule drop decided for a frame of the old connection after the SYN
-       of a new one is applied to the new connection.
+       of a new one is applied to the new connection. The done record has no
+       epoch field and el_act cannot read the context, so the fix needs the
+       epoch in el_disp's done record and an epoch compare in el_fcache's
+       context write (section 5 of ``doc/units/act.rst``). No test covers
+       the case yet.
    * - Replace-mode load count
      - Saved states carry a two-bit load count per generation slot, so a
        flow that has no job through four replace loads of its slot could

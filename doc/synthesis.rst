@@ -96,8 +96,7 @@ the slow corner. Cells are standard cells of the mapped netlist.
 ===========  ========  ======  ==========  ==========================================
 Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ===========  ========  ======  ==========  ==========================================
-``el_act``   15,815    65      -695.9      ``act_init_busy`` to the write address of
-                                           the entry RAM (one net, 64 macro pins)
+``el_act``   13,760    14      218.8       ``act_group_s2[0]`` to ``act_last_group[6]``
 ``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
                                            ``u_counters.rd_data[23]``
 ``el_disp``  66,186    11      -168.6      Input ``dfa_end[41]`` to
@@ -130,19 +129,24 @@ input ports and are repaired after clock tree synthesis.
 ~~~~~~~~~~
 
 A first run gave -1,623.4 ps, with a 2,048-to-1 select of valid flops and a
-forward compare in front of the entry insertion. The unit now clears its
-entries after reset instead of keeping valid flops and looks up the forward
-select a stage early, which gave the figure in the table. The remaining
-path is one net that drives the write address of all 64
-``fakeregfile_128x64`` macros of the entry RAM (320 fF). Before placement
-that net has no buffers, and it takes 2,065 ps alone. The flow buffers such
-nets during placement, which was not run for this unit, so the figure after
-placement is not known.
+forward compare in front of the entry insertion. With four reports kept for
+each of the 2,048 packet ids, cleared after reset instead of a valid-bit
+array, the unit gave 15,815 cells, 65 macros and -695.9 ps. That path was
+one unbuffered net that drives the write address of all 64
+``fakeregfile_128x64`` macros of the 397 Kbit entry RAM.
 
-A version that kept the reports in a pool of 260 groups behind a head table
-of group pointers gave 13,677 cells, 14 macros and 226.5 ps. It passed its
-unit test but failed ``test-top-cache`` and was withdrawn
-(``doc/known_issues.rst``).
+The row in the table comes from commit ``38d96ae``, where the reports sit
+in a pool of 260 groups behind a head table. Its 14 macros are the head
+table in one ``fakeram7_2048x39``, the pool in twelve
+``fakeregfile_128x64`` and the action table in one ``fakeram7_256x256``.
+The worst setup path at the slow corner, 218.8 ps, starts at the stage-2
+group register and runs through the 260-way select of the group flags, the
+owner check and the free-group choice to the forwarded group register. Its
+last net drives the write address of the twelve pool macros without buffers
+(409 ps). Placement buffers such nets, but it was not run for this unit.
+The hold figure of -25.0 ps is on the
+unbuffered ``ald_data`` inputs of the action table and is repaired after
+clock tree synthesis.
 
 4.2 el_csr
 ~~~~~~~~~~
