@@ -213,15 +213,25 @@ Total                                                        about 140
 ===========================================================  ==========
 
 One eviction every 8 cycles therefore keeps about 140 / 8 = 18 entries
-busy. A burst of misses can install up to one context per miss entry
-before the first write-back returns, so the buffer has 32 entries, as many
-as the miss entries. Four entries sustain only one eviction every 35
-cycles.
+busy. Most of that time the write-back is held by el_ftbl, which has 32
+operation slots for lookups, write-backs and deletes together (el_ftbl
+section 1). Each new flow of this case brings el_ftbl one lookup and one
+write-back, and both take two dependent DRAM accesses, so while el_ftbl
+keeps pace with the lookups it holds at most 16 write-backs. The steps
+outside el_ftbl take about 40 cycles, 5 more entries at one eviction every
+8 cycles. The buffer has 24 entries, 16 for the write-backs el_ftbl can
+hold and 8 for those before and after it. When more installs evict at once
+after a burst of fills, the fill waits held in its miss entry until an
+acknowledge frees a victim entry.
+
+``make test-fcache-line_rate`` (section 12.1) keeps 8.00 cycles per new
+flow with 24 entries, and with 20. With 16 entries it needs 9.73 cycles
+and fails. Four entries sustain only one eviction every 35 cycles.
 
 5.2 Entries
 ~~~~~~~~~~~
 
-A replaced way goes to one of 32 victim entries. The entry state, the
+A replaced way goes to one of 24 victim entries. The entry state, the
 lent bit, the data-ready bit and the 48-bit fingerprint are flops (52 bits
 per entry), because lookups and probes search them. The key and slot are
 written into the victim key RAM in L3, and the context is read from the
@@ -285,8 +295,26 @@ it. REOPEN clears closing and the aged mark.
 
 Lookups, write-backs and deletes are queued in L3 and sent in that order.
 Each outstanding request holds a miss entry, a victim entry or a delete
-count, so at most 80 requests and responses are outstanding and neither
-queue of 128 entries fills. The send register takes the next request in
+count, so at most 32 + 24 + 16 = 72 requests are outstanding. el_ftbl
+holds at most 36 of them, two in its request queue, 32 in its operation
+slots and two in its response queue, and it holds fewer while the head of
+its queue waits for a locked bucket. The request queue therefore has 72
+entries, so it takes every request without a credit check in the issue
+stage, and the checker asserts that it never overflows.
+
+The response queue has 4 entries. Responses have the first issue
+priority, so an answer leaves the queue in the cycle after it arrives
+unless it is a lookup answer and the command queue is full. While the
+queue is full, el_ftbl keeps its answers in its response queue and its
+operation slots, which hold every request it has accepted, so a deeper
+queue would only hold answers that el_ftbl can already hold. el_ftbl
+answers at most one operation every three cycles (el_ftbl section 7) and
+the pipeline takes one every cycle, so the queue fills only while the
+command queue is full. The checker asserts that an
+answer is refused only while the queue is full or its input is lent, and
+that an answer waits in the queue only for room in the command queue.
+
+The send register takes the next request in
 the cycle in which its own is accepted, so a lookup or delete leaves every
 cycle and a write-back, whose context is read from the victim RAM first,
 every second cycle. A new flow that evicts a written way uses the request
@@ -432,14 +460,14 @@ The figures of ``make test-fcache-line_rate`` are given in the following
 table.
 
 ==========================================  ============  ============
-Figure                                      4 victims     32 victims
+Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       8,670
+Cycles a lookup waited at the port          227,437       8,380
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
-With 32 victim entries no lookup waits for a miss entry or for room in the
+With 24 victim entries no lookup waits for a miss entry or for room in the
 command queue. The remaining waits are cycles in which an operation of
 higher priority (a fill, an acknowledge, a replay or a pin) is issued; the
 lookups still leave at the rate they are offered. The 4-entry figures were

@@ -76,7 +76,11 @@ module el_fcache_chk (
     input logic                     cmd_in_ready,
     input logic                     out_push,
     input logic                     out_in_ready,
-    input logic [EL_FC_FTQ_COUNT_W-1:0] rspq_count,
+    input logic                     rspq_in_ready,
+    input logic                     rspq_valid,
+    input logic                     rspq_ready,
+    input logic [EL_FTQ_KIND_W-1:0] rspq_kind,
+    input logic                     ctx_room,
     input logic                     reqq_in_ready,
     input logic                     req_push,
     input logic                     copy_busy,
@@ -221,17 +225,19 @@ module el_fcache_chk (
                       rsm_op_ready || pbuf_unpin_ready || ftbl_probe_ready || ftbl_age_ready))
   else $error("el_fcache_chk: port accepted during tag invalidation");
 
-  // Every response is accepted at once: the queues never fill
+  // A response is refused only while the queue is full or its port is lent
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftbl_rsp_valid |-> ftbl_rsp_ready || copy_busy || ack_local)
-  else $error("el_fcache_chk: table response refused");
+      ftbl_rsp_valid && !ftbl_rsp_ready |-> !rspq_in_ready || copy_busy || ack_local)
+  else $error("el_fcache_chk: table response refused with room");
 
+  // A response waits in the queue only for room in the command queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rspq_valid && !rspq_ready && !init_busy |-> (rspq_kind == EL_FTQ_LOOKUP) && !ctx_room)
+  else $error("el_fcache_chk: table response held without cause");
+
+  // The request queue holds every request the entries can have outstanding
   assert property (@(posedge clk) disable iff (!rst_n) req_push |-> reqq_in_ready)
   else $error("el_fcache_chk: table request queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rspq_count <= EL_FC_FTQ_COUNT_W'(EL_FC_MISSES + EL_FC_VICTIMS + EL_FC_DELETES))
-  else $error("el_fcache_chk: more responses than outstanding requests");
 
   // Context command queue keeps its credit
   assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_in_ready)
@@ -387,7 +393,11 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .cmd_in_ready     (u_ctx.cmdq_in_ready),
     .out_push         (u_ctx.out_push),
     .out_in_ready     (u_ctx.out_in_ready),
-    .rspq_count       (rspq_count),
+    .rspq_in_ready    (rspq_in_ready),
+    .rspq_valid       (rspq_valid),
+    .rspq_ready       (rspq_ready),
+    .rspq_kind        (rspq_head[EL_FCS_KIND_LSB+:EL_FTQ_KIND_W]),
+    .ctx_room         (ctx_room),
     .reqq_in_ready    (reqq_in_ready),
     .req_push         (req_valid),
     .copy_busy        (copy_busy),

@@ -123,10 +123,9 @@ module el_fcache (
   wire rspq_valid;
   wire rspq_ready;
   wire [EL_FCS_W-1:0] rspq_head;
-  // Occupancy is bounded by the miss, victim and delete entries, so the
-  // response and request queues never fill; the checker asserts it
+  // A full response queue leaves the answers in el_ftbl's operation slots
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [EL_FC_FTQ_COUNT_W-1:0] rspq_count;
+  wire [EL_FC_RSPQ_COUNT_W-1:0] rspq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
   wire copy_busy;
@@ -140,9 +139,9 @@ module el_fcache (
   // the queue input to the acknowledge of a clean victim that is not sent.
   assign ftbl_rsp_ready = rspq_in_ready && !copy_busy && !ack_local;
 
-  el_fifo_sram #(
+  el_fifo #(
       .WIDTH(EL_FCS_W),
-      .DEPTH(EL_FC_FTQ)
+      .DEPTH(EL_FC_RSPQ)
   ) u_rspq (
       .clk      (clk),
       .rst_n    (rst_n),

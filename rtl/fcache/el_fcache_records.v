@@ -93,7 +93,7 @@ module el_fcache_records (
     case (w_req_source)
       EL_FCG_LOOKUP: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own};
         l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
         l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = l3_op[EL_FCP_B1_LSB+:2*EL_BUCKET_W];
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = l3_op[EL_FCP_FP_LSB+:EL_FP_W];
@@ -101,7 +101,7 @@ module el_fcache_records (
       end
       EL_FCG_REPEAT: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {5'd0, w_own};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own};
         l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = w_key;
         l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = w_req_buckets;
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_own_fp;
@@ -109,7 +109,7 @@ module el_fcache_records (
       end
       EL_FCG_WRITE: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_WRITE;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {6'd0, w_vic};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_VICTIM_W) {1'b0}}, w_vic};
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_vic_fp;
         l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_vic_slot;
       end

@@ -19,7 +19,7 @@ localparam integer EL_FC_PARKS = 4;
 localparam integer EL_FC_OWNERS = EL_FC_MISSES + EL_FC_PARKS;
 localparam integer EL_FC_OWNER_W = 6;
 localparam integer EL_FC_MISS_W = 5;
-localparam integer EL_FC_VICTIMS = 32;
+localparam integer EL_FC_VICTIMS = 24;
 localparam integer EL_FC_VICTIM_W = 5;
 localparam integer EL_FC_NODES = 128;
 localparam integer EL_FC_NODE_W = 7;
@@ -31,8 +31,10 @@ localparam integer EL_FC_BANKS = 4;
 localparam integer EL_FC_BANK_W = 2;
 localparam integer EL_FC_BANK_WORDS = 512;
 localparam integer EL_FC_CMDQ = 8;
-localparam integer EL_FC_FTQ = 128;
-localparam integer EL_FC_FTQ_COUNT_W = 8;
+localparam integer EL_FC_FTQ = EL_FC_MISSES + EL_FC_VICTIMS + EL_FC_DELETES;
+localparam integer EL_FC_FTQ_COUNT_W = 7;
+localparam integer EL_FC_RSPQ = 4;
+localparam integer EL_FC_RSPQ_COUNT_W = 3;
 localparam integer EL_FC_FP_HI_W = EL_FP_W - EL_CACHE_SET_W;
 
 // Miss-entry key word: key, then both buckets for a repeated lookup
