@@ -24,9 +24,12 @@ Block                  Function
 ``el_fcache_issue``    Operation sources and issue priority
 ``el_fcache_credit``   Issue credits, replay and retry picks
 ``el_fcache_pipe``     Three-stage pipeline over tags, keys and wait lists
-``el_fcache_tags``     Tag and key RAMs, invalidation, forwarded views
+``el_fcache_tags``     Tag and key RAMs, invalidation, forwarded views and
+                       way compares
+``el_fcache_keys``     Miss-entry and victim key RAMs and their L2 compares
 ``el_fcache_search``   L2 search of ways, owners, victims and nodes
-``el_fcache_decide``   L2 decision of the pipeline
+``el_fcache_decide``   L2 decision, registered into the L3 write record
+``el_fcache_records``  Wait-list records, L3 table requests and commands
 ``el_fcache_own``      Miss and park entries, victim buffer, list nodes
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
                        delivery queue toward el_tcp
@@ -34,8 +37,9 @@ Block                  Function
 ``el_fcache``          Table request and response queues, wiring
 =====================  ===================================================
 
-The storage is listed in the following table. Every array above 2 Kbit is
-an ``el_ram_sp`` or ``el_ram_1r1w``.
+The storage is listed in the following table. Every indexed array above 2
+Kbit is an ``el_ram_sp`` or ``el_ram_1r1w``. The owner entries are flops
+(section 4.2), as the flop-array list of the architecture gives.
 
 =====================  ===========================  ========================
 Array                  Size                         Wrapper
@@ -45,12 +49,12 @@ Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
 Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
 Fill data              32 x 512 bits                ``el_ram_1r1w``
-Victim keys and slots  32 x 322 bits                ``el_ram_1r1w``
-Victim data            32 x 512 bits                ``el_ram_1r1w``
+Victim keys and slots  24 x 322 bits                ``el_ram_1r1w``
+Victim data            24 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 66 bits              ``el_ram_1r1w``
-Table request queue    128 x 430 bits               ``el_fifo_sram``
-Table response queue   128 x 40 bits                ``el_fifo_sram``
+Table request queue    72 x 430 bits                ``el_fifo_sram``
+Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
 =====================  ===========================  ========================
 
 2. Ports
@@ -95,13 +99,20 @@ and the key and slot of the writing victim entry whose fingerprint matches.
 L2 decides from these with forwarding and registers every write.
 L3 writes the tag and key RAMs, the miss, park and victim entries and the
 list nodes, and pushes at most one context command and one table request.
+L2 registers only the source and the narrow fields of a table request and
+the command without its packet record, and L3 completes both from the
+operation, the wait list and the write record.
 The L3 write is forwarded to the operation in L1 (registered and applied in
 L2) and to the operation in L2, as the protocol requires. Miss, park and
 victim entry states and fingerprints are flops and are read in L2 through
 the L3 write of the same cycle. The miss-entry and victim keys read in L1
 are replaced in L2 by an L3 write of this or the last cycle to the same
-entry. The pipeline takes one packet lookup per cycle at best and never
-searches a RAM.
+entry. Every key and fingerprint that L2 compares is compared in each of
+its sources (RAM read, last L3 write, current L3 write) before the
+forwarding select, and the set match of L2 against L3 is registered a
+cycle early, so the wide selects stay out of the compare paths. The
+pipeline takes one packet lookup per cycle at best and never searches a
+RAM.
 
 3.2 Operations and priority
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
