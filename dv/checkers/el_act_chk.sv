@@ -66,7 +66,9 @@ module el_act_chk (
 
   always_comb begin
     clear_count = '0;
-    for (int i = 0; i < ACT_POOL; i++) clear_count = clear_count + {{ACT_POOL_IDX_W{1'b0}}, !used[i]};
+    for (int i = 0; i < ACT_POOL; i++) begin
+      clear_count = clear_count + {{ACT_POOL_IDX_W{1'b0}}, !used[i]};
+    end
   end
 
   // Free count

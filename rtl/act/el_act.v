@@ -66,16 +66,16 @@ module el_act (
   // match is taken only while the pool has a group for it and for each
   // match in stages 1 and 2, and nothing is taken in the cycle a head
   // pointer is written.
-  wire                    act_res_room;
-  reg                     act_load_turn;
-  reg                     act_head_pending;
-  reg  [ACT_POOL_IDX_W:0] act_pool_free;
-  wire                    act_is_match_s1;
-  wire                    act_is_match_s2;
+  wire act_res_room;
+  reg act_load_turn;
+  reg act_head_pending;
+  reg [ACT_POOL_IDX_W:0] act_pool_free;
+  wire act_is_match_s1;
+  wire act_is_match_s2;
   wire [ACT_POOL_IDX_W:0] act_pool_claims = {{ACT_POOL_IDX_W{1'b0}}, act_is_match_s1} +
                                             {{ACT_POOL_IDX_W{1'b0}}, act_is_match_s2};
-  wire                    act_pool_room = (act_pool_free > act_pool_claims);
-  wire                    act_stall_load = ald_valid && act_load_turn;
+  wire act_pool_room = (act_pool_free > act_pool_claims);
+  wire act_stall_load = ald_valid && act_load_turn;
   wire act_take_match = dfa_valid && !act_stall_load && act_pool_room && !act_head_pending;
   wire act_take_done = disp_valid && (!dfa_valid || !act_pool_room) && act_res_room &&
                        !act_head_pending;
@@ -93,8 +93,8 @@ module el_act (
   wire [EL_PKT_ID_W-1:0] act_pkt_s0 = act_take_match ?
                                       dfa_match[EL_MATCH_PKT_LSB+:EL_PKT_ID_W] :
                                       disp_done[EL_DONE_PKT_LSB+:EL_PKT_ID_W];
-  wire [   EL_GEN_W-1:0] act_gen_s0 = dfa_match[EL_MATCH_GEN_LSB+:EL_GEN_W];
-  wire [            5:0] act_word_s0 = dfa_match[EL_MATCH_RULE_LSB+6+:6];
+  wire [EL_GEN_W-1:0] act_gen_s0 = dfa_match[EL_MATCH_GEN_LSB+:EL_GEN_W];
+  wire [5:0] act_word_s0 = dfa_match[EL_MATCH_RULE_LSB+6+:6];
 
   // ==========================================================================
   // Action table
@@ -169,8 +169,7 @@ module el_act (
   // The head table is not cleared after reset, so an unwritten head can hold
   // any index, also one beyond the pool.
   wire act_alloc_hit_s1 = act_alloc_last && (act_alloc_last_pkt == act_pkt_s1);
-  wire [ACT_POOL_IDX_W-1:0] act_group_s1 = act_alloc_hit_s1 ? act_alloc_last_group :
-                                                              act_head_rdata;
+  wire [ACT_POOL_IDX_W-1:0] act_group_s1 = act_alloc_hit_s1 ? act_alloc_last_group : act_head_rdata;
   wire act_range_s1 = (act_group_s1 <= POOL_LAST);
 
   wire [ACT_POOL_W-1:0] act_pool_rdata;
@@ -517,8 +516,7 @@ module el_act (
     act_report = {EL_EVENT_W{1'b0}};
     act_report[EL_EV_TYPE_LSB+:8] = EL_EVT_MATCH;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DIR] = res_dir;
-    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) &&
-                                                  (res_count > 8'd4);
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) && (res_count > 8'd4);
     act_report[EL_EV_FLAGS_LSB+EL_EVF_GEN] = res_gen;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DROPPED] = (res_sev != ACT_SEV_REPORT);
     act_report[EL_EV_RULE_LSB+:EL_RULE_W] = res_rep[ACT_REP_RULE_LSB+:EL_RULE_W];
