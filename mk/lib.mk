@@ -7,7 +7,9 @@ LIB_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique --no-skip-identical
 LIB_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 LIB_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_axi_chk.sv \
-                 dv/checkers/el_lib_bind.sv
+                 dv/checkers/el_lib_bind.sv dv/checkers/el_fifo_order_chk.sv \
+                 dv/checkers/el_rr_arb_chk.sv dv/checkers/el_axi_order_chk.sv \
+                 dv/checkers/el_order_bind.sv
 LIB_ASAP7     := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
 LIB_RAM_TB    := tb_el_ram_sp_lane.sv tb_el_ram_1r1w_lane.sv tb_el_ram.sv
 LIB_AXI_TB    := tb_el_axi_client.sv tb_el_axi_memory.sv tb_el_axi_arb.sv
