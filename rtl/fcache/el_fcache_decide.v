@@ -89,6 +89,7 @@ module el_fcache_decide (
     output reg [  EL_FC_NODE_W-1:0] w_own_tail,
     output reg [ EL_FC_COUNT_W-1:0] w_own_count,
     output reg                      w_own_due,
+    output reg                      w_own_list,
     output reg                      w_mkey_we,
     output reg                      w_vic_we,
     output reg [EL_FC_VICTIM_W-1:0] w_vic,
@@ -225,6 +226,7 @@ module el_fcache_decide (
   reg [  EL_FC_NODE_W-1:0] d_own_tail;
   reg [ EL_FC_COUNT_W-1:0] d_own_count;
   reg                      d_own_due;
+  reg                      d_own_list;
   reg                      d_mkey_we;
   reg                      d_vic_we;
   reg [EL_FC_VICTIM_W-1:0] d_vic;
@@ -259,7 +261,15 @@ module el_fcache_decide (
   // ==========================================================================
   // Target owner of the operation
   // ==========================================================================
+  // The owner a lookup joins is known only after the key compares, so it
+  // selects just the list fields; every other field comes from the owner
+  // the operation names, which is known early.
   reg  [ EL_FC_OWNER_W-1:0] target;
+  reg  [ EL_FC_OWNER_W-1:0] list_target;
+  wire [  EL_FC_NODE_W-1:0] list_head = view_head[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [  EL_FC_NODE_W-1:0] list_tail = view_tail[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [ EL_FC_COUNT_W-1:0] list_count = view_count[list_target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
+  wire [      EL_FCM_W-1:0] list_state = view_state[list_target*EL_FCM_W+:EL_FCM_W];
   wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
   wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
   wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
@@ -276,11 +286,7 @@ module el_fcache_decide (
 
   always @* begin
     case (l2_kind)
-      EL_FCO_LOOKUP: begin
-        if (|hit_vector) target = owner_of(hit_way);
-        else if (|miss_match) target = {1'b0, miss_match_index};
-        else target = {1'b0, free_miss};
-      end
+      EL_FCO_LOOKUP: target = {1'b0, free_miss};
       EL_FCO_TIMER: target = owner_of(l2_way);
       EL_FCO_PORT: begin
         if ((l2_portop == EL_FCOP_PARK) && !way_attached[l2_way]) target = free_park;
@@ -288,6 +294,22 @@ module el_fcache_decide (
       end
       default: target = l2_owner;
     endcase
+    list_target = target;
+    if (l2_kind == EL_FCO_LOOKUP) begin
+      if (|hit_vector) list_target = owner_of(hit_way);
+      else if (|miss_match) list_target = {1'b0, miss_match_index};
+    end
+  end
+
+  // pin counts and recency ranks for each way that the operation may touch
+  reg [EL_FC_PINS_W-1:0] pins_up[0:EL_FC_WAYS-1];
+  reg [2*EL_FC_WAYS-1:0] ranks_touched[0:EL_FC_WAYS-1];
+  integer touch_way;
+  always @* begin
+    for (touch_way = 0; touch_way < EL_FC_WAYS; touch_way = touch_way + 1) begin
+      pins_up[touch_way] = pins_of(touch_way[EL_FC_WAY_W-1:0]) + 1'b1;
+      ranks_touched[touch_way] = rank_touch(way_ranks, touch_way[EL_FC_WAY_W-1:0]);
+    end
   end
 
   // ==========================================================================
@@ -314,18 +336,21 @@ module el_fcache_decide (
   reg delete_ok;
   integer build_way;
 
-  // push the operation's record onto the target owner's list
+  // push the operation's record onto the list of the owner it joins
   task automatic list_push;
     begin
-      d_push      = 1'b1;
-      d_push_node = free_node;
+      d_push        = 1'b1;
+      d_push_node   = free_node;
       d_push_create = l2_op[EL_FCP_CREATE];
-      d_link      = tgt_count != {EL_FC_COUNT_W{1'b0}};
-      d_link_node = tgt_tail;
-      d_own_we    = 1'b1;
-      d_own_head  = (tgt_count == {EL_FC_COUNT_W{1'b0}}) ? free_node : tgt_head;
-      d_own_tail  = free_node;
-      d_own_count = tgt_count + 1'b1;
+      d_link        = list_count != {EL_FC_COUNT_W{1'b0}};
+      d_link_node   = list_tail;
+      d_own_we      = 1'b1;
+      d_own_list    = 1'b1;
+      d_own         = list_target;
+      d_own_state   = list_state;
+      d_own_head    = (list_count == {EL_FC_COUNT_W{1'b0}}) ? free_node : list_head;
+      d_own_tail    = free_node;
+      d_own_count   = list_count + 1'b1;
     end
   endtask
 
@@ -350,6 +375,7 @@ module el_fcache_decide (
     d_key         = owner_mkey[EL_KEY_W-1:0];
     d_own_we      = 1'b0;
     d_own         = target;
+    d_own_list    = 1'b0;
     d_own_state   = tgt_state;
     d_own_fp      = tgt_fp;
     d_own_way     = tgt_way;
@@ -374,7 +400,7 @@ module el_fcache_decide (
     d_push_node   = free_node;
     d_push_create = 1'b0;
     d_link        = 1'b0;
-    d_link_node   = tgt_tail;
+    d_link_node   = list_tail;
     d_pop         = 1'b0;
     d_pop_node    = tgt_head;
     d_cmd         = 1'b0;
@@ -411,8 +437,8 @@ module el_fcache_decide (
             list_push();
           end else begin
             d_tag_we = 1'b1;
-            n_pins[hit_way] = pins_of(hit_way) + 1'b1;
-            n_ranks = rank_touch(way_ranks, hit_way);
+            n_pins[hit_way] = pins_up[hit_way];
+            n_ranks = ranks_touched[hit_way];
             d_cmd = 1'b1;
             d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
           end
@@ -428,6 +454,8 @@ module el_fcache_decide (
         end else begin
           d_cnt[1] = 1'b1;
           list_push();
+          d_own_list  = 1'b0;
+          d_own       = target;
           d_mkey_we   = 1'b1;
           d_own_fp    = l2_fp;
           d_own_way   = {EL_FC_WAY_W{1'b0}};
@@ -475,7 +503,7 @@ module el_fcache_decide (
       EL_FCO_REINJECT: begin
         if (way_valid[l2_way]) begin
           d_tag_we = 1'b1;
-          n_pins[l2_way] = pins_of(l2_way) + 1'b1;
+          n_pins[l2_way] = pins_up[l2_way];
           d_cmd = 1'b1;
           d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
         end
@@ -490,7 +518,7 @@ module el_fcache_decide (
             list_push();
           end else begin
             d_tag_we = 1'b1;
-            n_pins[l2_way] = pins_of(l2_way) + 1'b1;
+            n_pins[l2_way] = pins_up[l2_way];
             d_cmd = 1'b1;
             d_cmd_data = deliver_cmd(l2_handle, EL_LKS_HIT);
           end
@@ -524,7 +552,7 @@ module el_fcache_decide (
             n_fp[install_way] = tgt_fp[EL_FP_W-1:EL_CACHE_SET_W];
             n_slot[install_way] = install_slot;
             n_pins[install_way] = {EL_FC_PINS_W{1'b0}};
-            n_ranks = rank_touch(way_ranks, install_way);
+            n_ranks = ranks_touched[install_way];
             d_key_we = 1'b1;
             d_key_way = install_way;
             d_own_state = (tgt_count != {EL_FC_COUNT_W{1'b0}}) ? EL_FCM_REPLAY : EL_FCM_FREE;
@@ -591,7 +619,7 @@ module el_fcache_decide (
           if (tgt_state == EL_FCM_REPLAY) begin
             l2_handle       = {l2_set, tgt_way};
             d_tag_we        = 1'b1;
-            n_pins[tgt_way] = pins_of(tgt_way) + 1'b1;
+            n_pins[tgt_way] = pins_up[tgt_way];
             if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
             d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT);
           end else begin
@@ -615,7 +643,7 @@ module el_fcache_decide (
         if (way_valid[l2_way]) begin
           d_tag_we = 1'b1;
           case (l2_portop)
-            EL_FCOP_PIN:    n_pins[l2_way] = pins_of(l2_way) + 1'b1;
+            EL_FCOP_PIN:    n_pins[l2_way] = pins_up[l2_way];
             EL_FCOP_UNPIN: begin
               if (pins_of(l2_way) != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = pins_of(l2_way) - 1'b1;
             end
@@ -782,6 +810,7 @@ module el_fcache_decide (
     w_own_tail <= d_own_tail;
     w_own_count <= d_own_count;
     w_own_due <= d_own_due;
+    w_own_list <= d_own_list;
     w_mkey_we <= d_mkey_we;
     w_vic_we <= d_vic_we;
     w_vic <= d_vic;

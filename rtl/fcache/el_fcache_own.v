@@ -25,6 +25,8 @@ module el_fcache_own (
     input wire [  EL_FC_NODE_W-1:0] w_tail,
     input wire [ EL_FC_COUNT_W-1:0] w_count,
     input wire                      w_due,
+    // a list write changes only the head, tail and count
+    input wire                      w_list,
 
     // retry hints
     input wire                      due_set,
@@ -127,8 +129,9 @@ module el_fcache_own (
   generate
     for (owner_index = 0; owner_index < EL_FC_OWNERS; owner_index = owner_index + 1) begin : g_owner
       wire owner_write = we && (w_index == owner_index);
-      wire [EL_FCM_W-1:0] state_next = owner_write ? w_state : own_state[owner_index];
-      wire [EL_FP_W-1:0] fp_next = owner_write ? w_fp : own_fp[owner_index];
+      wire owner_fields = owner_write && !w_list;
+      wire [EL_FCM_W-1:0] state_next = owner_fields ? w_state : own_state[owner_index];
+      wire [EL_FP_W-1:0] fp_next = owner_fields ? w_fp : own_fp[owner_index];
       wire due_event = (due_set && (fp_next[EL_CACHE_SET_W-1:0] == due_set_index)) || due_all;
       wire due_keep = owner_write ? w_due :
           (own_due[owner_index] && !(retry_taken && (retry_taken_index == owner_index)));
@@ -144,7 +147,7 @@ module el_fcache_own (
       end
 
       always @(posedge clk) begin
-        if (owner_write) begin
+        if (owner_fields) begin
           own_fp[owner_index]     <= w_fp;
           own_way[owner_index]    <= w_way;
           own_slot[owner_index]   <= w_slot;
@@ -152,6 +155,8 @@ module el_fcache_own (
           own_new[owner_index]    <= w_new;
           own_vv[owner_index]     <= w_vv;
           own_victim[owner_index] <= w_victim;
+        end
+        if (owner_write) begin
           own_head[owner_index]   <= w_head;
           own_tail[owner_index]   <= w_tail;
           own_count[owner_index]  <= w_count;
@@ -162,17 +167,17 @@ module el_fcache_own (
       assign view_state[owner_index*EL_FCM_W+:EL_FCM_W] = state_next;
       assign view_fp[owner_index*EL_FP_W+:EL_FP_W] = fp_next;
       assign l2_owner_fp_equal[owner_index] =
-          owner_write ? w_fp_equal : (own_fp[owner_index] == l2_fp);
+          owner_fields ? w_fp_equal : (own_fp[owner_index] == l2_fp);
       assign view_way[owner_index*EL_FC_WAY_W+:EL_FC_WAY_W] =
-          owner_write ? w_way : own_way[owner_index];
+          owner_fields ? w_way : own_way[owner_index];
       assign view_slot[owner_index*EL_SLOT_W+:EL_SLOT_W] =
-          owner_write ? w_slot : own_slot[owner_index];
+          owner_fields ? w_slot : own_slot[owner_index];
       assign view_status[owner_index*EL_LKS_W+:EL_LKS_W] =
-          owner_write ? w_status : own_status[owner_index];
-      assign view_new[owner_index] = owner_write ? w_new : own_new[owner_index];
-      assign view_vv[owner_index] = owner_write ? w_vv : own_vv[owner_index];
+          owner_fields ? w_status : own_status[owner_index];
+      assign view_new[owner_index] = owner_fields ? w_new : own_new[owner_index];
+      assign view_vv[owner_index] = owner_fields ? w_vv : own_vv[owner_index];
       assign view_victim[owner_index*EL_FC_VICTIM_W+:EL_FC_VICTIM_W] =
-          owner_write ? w_victim : own_victim[owner_index];
+          owner_fields ? w_victim : own_victim[owner_index];
       assign view_head[owner_index*EL_FC_NODE_W+:EL_FC_NODE_W] =
           owner_write ? w_head : own_head[owner_index];
       assign view_tail[owner_index*EL_FC_NODE_W+:EL_FC_NODE_W] =

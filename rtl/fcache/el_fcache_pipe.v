@@ -114,6 +114,7 @@ module el_fcache_pipe (
   wire  [  EL_FC_NODE_W-1:0] w_own_tail;
   wire  [ EL_FC_COUNT_W-1:0] w_own_count;
   wire                       w_own_due;
+  wire                       w_own_list;
   wire                       w_mkey_we;
   wire                       w_vic_we;
   wire  [EL_FC_VICTIM_W-1:0] w_vic;
@@ -236,6 +237,7 @@ module el_fcache_pipe (
       .w_tail(w_own_tail),
       .w_count(w_own_count),
       .w_due(w_own_due),
+      .w_list(w_own_list),
       .due_set(l3_valid && w_due_set),
       .due_set_index(l3_set),
       .due_all((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late),
@@ -484,6 +486,7 @@ module el_fcache_pipe (
       .w_own_tail        (w_own_tail),
       .w_own_count       (w_own_count),
       .w_own_due         (w_own_due),
+      .w_own_list        (w_own_list),
       .w_mkey_we         (w_mkey_we),
       .w_vic_we          (w_vic_we),
       .w_vic             (w_vic),
