@@ -65,8 +65,8 @@ A flop array above 2 Kbit is allowed only where an SRAM port cannot serve
 its accesses, and each one is listed with its reason. el_pbuf, el_act and
 el_disp keep none. The arrays above 2 Kbit of el_dfa, and the largest
 arrays of el_pbuf and el_act, are listed in the following table. Every
-indexed table of these four units is an SRAM. The other units have not been
-audited in this way yet.
+indexed table of these four units is an SRAM. The other units except
+el_fcache have not been audited in this way yet.
 
 ======== ===================== ========== ===============================================
 Unit     Array                 Bits       Use
@@ -82,6 +82,21 @@ el_act   result queue          4 x 275    finished packets for the verdict seque
 el_act   group flags           260 x 1    report groups in use; each allocation picks the
                                           lowest clear flag of all 260 in one cycle
 ======== ===================== ========== ===============================================
+
+In el_fcache every indexed table is an SRAM except the two arrays in the
+following table.
+
+============ ==================== ========== ============================================
+Unit         Array                Bits       Use
+============ ==================== ========== ============================================
+el_fcache    owner entries        36 x 110   every lookup compares all fingerprints in L1
+                                             and L2, the issue stage reads every state
+                                             and count each cycle, and L2 reads the entry
+                                             that its own search picks through the L3
+                                             write of the same cycle
+el_fcache    bank write stage     4 x 585    one read-modify-write register per context
+                                             bank, all four in use every cycle
+============ ==================== ========== ============================================
 
 3. Budgets
 ----------
