@@ -17,7 +17,7 @@ in arrival order once its buckets are unlocked and a slot is free. The bucket
 locks are held in a table of flops next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
 
-The unit is split into nine modules, listed in the following table.
+The unit is split into ten modules, listed in the following table.
 
 =====================  ========================================================
 Module                 Content
@@ -31,15 +31,19 @@ Module                 Content
 ``el_ftbl_respond``    answers, aged-flow loads, events and counters
 ``el_ftbl_lock``       lock table of the operations and of the kick-out tree
 ``el_ftbl_kick``       kick-out path search and moves
+``el_ftbl_refuse``     failed searches remembered by their pair of buckets
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need
 =====================  ========================================================
 
 Storage above 2 Kbit is in ``el_ram_1r1w`` wrappers: the keys of the
 operations (twice, one copy for the key compare and one for the insert data),
 the write-back contexts, the signature blocks read by the operations, the
-contexts read for responses and the blocks of the kick-out tree (two
-copies, one for the search and one for the move writes). Per-slot
-control fields are separate flop arrays of at most 1.5 Kbit each.
+contexts read for responses, the blocks of the kick-out tree (two
+copies, one for the search and one for the move writes) and the link
+records of the tree (parent, entry and signature word of each node).
+Per-slot control fields are separate flop arrays of at most 1.5 Kbit each.
+The flop arrays above 2 Kbit are listed with their reasons in the
+architecture document (section 2).
 
 2. Ports
 --------
@@ -92,7 +96,16 @@ flow takes the lowest free entry of the first bucket, or else of the second:
 the slot is written with the key and a zero context (4 beats), the block is
 written with the new entry (valid, age of now, generation 0, fingerprint),
 and NEW is answered after both write responses. When both buckets are full
-the operation waits for the kick-out engine with its locks held.
+the pair of buckets is checked against the remembered refusals (section
+4.1). A remembered pair is answered FULL at once, and otherwise the
+operation waits for the kick-out engine with its locks held.
+
+Read data passes two register stages. The first routes the beat to the key
+compare, the signature copies and the kick-out engine, and compares the
+block with the fingerprint. The second updates the operation. A phase
+changes only at the last beat of a read, so the first stage reads the
+phase from the table, and only the beat count of a beat still in the
+second stage is passed forward to the next beat of the same operation.
 
 3.2 Write-back and delete
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -182,6 +195,33 @@ block from that copy with the target entry cleared, which removes both a
 half-written copy of its own victim and the old copy of the flow moved just
 before it. The tree locks are released when the engine finishes. Each
 completed move counts FLOW_KICKOUT.
+
+4.1 Remembered refusals
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A search that ends without a path and without a skipped lock is remembered
+as the pair of its root buckets, in order, in one of 32 entries. A free
+entry is taken first, otherwise the entries are replaced in turn. An insert
+whose two buckets are full and whose pair is remembered is answered FULL
+with a TABLE_FULL event and count, like a search that failed, but reads only
+its two signature blocks. The check takes three cycles, one insert at a
+time, beside the engine.
+
+An entry is dropped when a signature block of either of its buckets is
+written other than by an insert: a write-back, a delete, an aging step,
+the clear after a failed insert and every block write of a kick-out move.
+Such a write can free an entry, clear a held bit or change a victim of the
+root buckets. An entry is also dropped three to four ticks of 2^18 cycles
+after it was recorded (1.3 to 1.75 ms at 600 MHz), because a path can open
+further away in the tree, and a victim that was on chip can leave the cache
+clean without any table write. The clear of ``init_start`` drops every
+entry.
+
+The remembered pair makes the cost of a later frame of a refused flow that
+of a lookup. The price is that a path opened deeper in the tree, or by a
+victim that left the cache clean, is found only after the entry ages out,
+and until then frames of the flow are refused although a search would
+succeed.
 
 5. Aging sweep
 --------------

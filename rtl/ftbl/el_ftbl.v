@@ -302,6 +302,7 @@ module el_ftbl #(
   wire [EL_AXI_ADDR_W-1:0] kick_aw_addr;
   wire [ EL_AXI_LEN_W-1:0] kick_aw_len;
   wire [   EL_FT_WD_W-1:0] kick_aw_desc;
+  wire [           BW-1:0] kick_aw_bucket;
   wire                     kick_aw_taken;
   wire                     kick_beat_block;
   wire [ EL_FT_NODE_W-1:0] kick_beat_block_index;
@@ -373,6 +374,8 @@ module el_ftbl #(
   wire [   EL_FT_WD_W-1:0] desc;
   wire                     wdata_idle;
   wire                     clear_active;
+  wire                     change_valid;
+  wire [           BW-1:0] change_bucket;
 
   el_ftbl_issue #(
       .FLOWS_LOG2(FLOWS_LOG2)
@@ -403,7 +406,10 @@ module el_ftbl #(
       .kick_aw_addr   (kick_aw_addr),
       .kick_aw_len    (kick_aw_len),
       .kick_aw_desc   (kick_aw_desc),
+      .kick_aw_bucket (kick_aw_bucket),
       .kick_aw_taken  (kick_aw_taken),
+      .change_valid   (change_valid),
+      .change_bucket  (change_bucket),
       .desc_valid     (desc_valid),
       .desc_ready     (desc_ready),
       .desc           (desc),
@@ -572,6 +578,7 @@ module el_ftbl #(
       .aw_addr          (kick_aw_addr),
       .aw_len           (kick_aw_len),
       .aw_desc          (kick_aw_desc),
+      .aw_bucket        (kick_aw_bucket),
       .aw_taken         (kick_aw_taken),
       .writes_done      (kick_writes_done),
       .writes_error     (kick_error),
@@ -597,6 +604,35 @@ module el_ftbl #(
       .probe_hit        (fc_probe_hit),
       .cfg_sig_base     (cfg_sig_base),
       .cfg_slot_base    (cfg_slot_base)
+  );
+
+  // ==========================================================================
+  // Remembered refusals
+  // ==========================================================================
+  wire [OP_W-1:0] check_wait_op;
+  wire            check_any;
+  wire            check_take;
+  wire            check_result_valid;
+  wire [OP_W-1:0] check_result_op;
+  wire            check_result_refused;
+
+  el_ftbl_refuse u_refuse (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_valid   (check_any),
+      .check_op      (check_wait_op),
+      .check_bucket1 (first_bucket(check_wait_op)),
+      .check_bucket2 (second_bucket(check_wait_op)),
+      .check_take    (check_take),
+      .result_valid  (check_result_valid),
+      .result_op     (check_result_op),
+      .result_refused(check_result_refused),
+      .record_valid  (kick_finish && !kick_found && !kick_blocked && !kick_error),
+      .record_bucket1(first_bucket(kick_op)),
+      .record_bucket2(second_bucket(kick_op)),
+      .change_valid  (change_valid),
+      .change_bucket (change_bucket),
+      .clear         (init_start)
   );
 
   // ==========================================================================
@@ -716,6 +752,12 @@ module el_ftbl #(
       .kick_start         (kick_start),
       .kick_writes_done   (kick_writes_done),
       .kick_error         (kick_error),
+      .check_wait_op      (check_wait_op),
+      .check_any          (check_any),
+      .check_take         (check_take),
+      .check_result_valid (check_result_valid),
+      .check_result_op    (check_result_op),
+      .check_result_refused(check_result_refused),
       .build_done         (build_done),
       .build_op           (build_op_q),
       .build_request      (build_request),

@@ -40,7 +40,12 @@ module el_ftbl_issue #(
     input  wire [EL_AXI_ADDR_W-1:0] kick_aw_addr,
     input  wire [ EL_AXI_LEN_W-1:0] kick_aw_len,
     input  wire [   EL_FT_WD_W-1:0] kick_aw_desc,
+    input  wire [      EL_BUCKET_W-1:0] kick_aw_bucket,
     output wire                     kick_aw_taken,
+
+    // signature block written other than by an insert
+    output wire                   change_valid,
+    output wire [EL_BUCKET_W-1:0] change_bucket,
 
     // write data descriptors
     output wire                  desc_valid,
@@ -307,6 +312,13 @@ module el_ftbl_issue #(
       end
     endcase
   end
+
+  // A write-back, a delete, an aging step, a clear after a failed insert or a
+  // kick-out block write can open a slot or a victim.
+  wire kick_block_write = kick_aw_desc[EL_FT_WD_KIND_LSB+:2] == EL_FT_WRITE_SIG;
+
+  assign change_valid  = (kick_aw_taken && kick_block_write) || (aw_load && aw_phase == EL_FT_BLOCK_WRITE);
+  assign change_bucket = kick_aw_taken ? kick_aw_bucket : aw_bucket;
 
   wire [EL_FT_WD_W-1:0] clear_desc = {
     1'b0, 64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}

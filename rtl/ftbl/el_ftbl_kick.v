@@ -35,6 +35,7 @@ module el_ftbl_kick #(
     output wire [EL_AXI_ADDR_W-1:0] aw_addr,
     output wire [ EL_AXI_LEN_W-1:0] aw_len,
     output wire [   EL_FT_WD_W-1:0] aw_desc,
+    output wire [  EL_BUCKET_W-1:0] aw_bucket,
     input  wire                     aw_taken,
     input  wire                     writes_done,
     input  wire                     writes_error,
@@ -405,6 +406,7 @@ module el_ftbl_kick #(
                                                     : block_address(node_bucket_q[move_node_q]);
   assign aw_len = (kick_state_q == KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
   assign aw_desc = desc;
+  assign aw_bucket = node_bucket_q[move_node_q];
 
   assign beat_block = kick_state_q == KICK_READ_WAIT;
   assign beat_block_index = read_node_q;

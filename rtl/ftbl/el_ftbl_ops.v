@@ -81,6 +81,14 @@ module el_ftbl_ops (
     output wire                  kick_writes_done,
     output wire                  kick_error,
 
+    // remembered refusals
+    output reg  [EL_FT_OP_W-1:0] check_wait_op,
+    output reg                   check_any,
+    input  wire                  check_take,
+    input  wire                  check_result_valid,
+    input  wire [EL_FT_OP_W-1:0] check_result_op,
+    input  wire                  check_result_refused,
+
     // answered operation
     input  wire                    build_done,
     input  wire [  EL_FT_OP_W-1:0] build_op,
@@ -166,6 +174,7 @@ module el_ftbl_ops (
   integer alloc_index;
   integer kick_index;
   integer build_index;
+  integer check_index;
 
   always @(*) begin
     alloc_op  = {OP_W{1'b0}};
@@ -185,6 +194,17 @@ module el_ftbl_ops (
       if (op_phase[kick_index] == EL_FT_KICK_WAIT && !op_retry[kick_index]) begin
         kick_wait_op  = kick_index[OP_W-1:0];
         kick_wait_any = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    check_wait_op = {OP_W{1'b0}};
+    check_any     = 1'b0;
+    for (check_index = OPS - 1; check_index >= 0; check_index = check_index - 1) begin
+      if (op_phase[check_index] == EL_FT_REFUSE_CHECK) begin
+        check_wait_op = check_index[OP_W-1:0];
+        check_any     = 1'b1;
       end
     end
   end
@@ -217,20 +237,77 @@ module el_ftbl_ops (
   // ==========================================================================
   // Read data fields
   // ==========================================================================
+  // The first stage routes the beat and compares it; the second stage
+  // updates the operation. A phase changes only at the last beat of a read,
+  // so the first stage reads it from the table, and only the beat count of a
+  // beat still in the second stage is passed forward.
+  reg                     s2_valid_q;
+  reg  [        OP_W-1:0] s2_op_q;
+  reg                     s2_error_q;
+  reg  [             2:0] s2_beat_q;
+  reg                     s2_sig_q;
+  reg                     s2_slot_q;
+  reg                     s2_block_q;
+  reg                     s2_key_q;
+  reg                     s2_hit_q;
+  reg  [             1:0] s2_hit_entry_q;
+  reg                     s2_space_q;
+  reg  [             1:0] s2_space_entry_q;
+  reg                     s2_expired_q;
+  reg  [             1:0] s2_expired_entry_q;
+  reg  [            63:0] s2_expired_word_q;
+  reg                     s2_key_low_equal_q;
+  reg                     s2_key_high_equal_q;
+  reg  [          BW-1:0] s2_first_q;
+  reg  [          BW-1:0] s2_second_q;
+  reg                     s2_may_create_q;
+  reg  [             1:0] s2_kind_q;
+
+  wire                    r_beat_forward = s2_valid_q && s2_op_q == r_op_q;
+
   assign r_phase = op_phase[r_op_q];
-  assign r_beat  = op_beats[r_op_q];
+  assign r_beat  = op_beats[r_op_q] + {2'd0, r_beat_forward};
   assign r_fp    = op_fp[r_op_q];
   assign r_free  = op_free[r_op_q];
 
-  // an error on this beat or an earlier one of the operation
-  wire r_failed = r_error_q || op_error[r_op_q];
+  wire r_sig_beat = r_phase == EL_FT_SIG_SECOND || r_phase == EL_FT_SIG_WAIT;
 
-  wire          r_sig_beat = r_phase == EL_FT_SIG_SECOND || r_phase == EL_FT_SIG_WAIT;
-  wire          r_slot_beat = r_phase == EL_FT_SLOT_WAIT;
-  wire          r_block_beat = r_phase == EL_FT_BLOCK_WAIT;
-  wire          r_key_beat = r_phase == EL_FT_KEY_WAIT;
-  wire [BW-1:0] r_bucket = r_beat[0] ? second_bucket(r_op_q) : first_bucket(r_op_q);
-  wire          r_may_create = op_create[r_op_q] || cfg_untracked == 2'd0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= r_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_valid_q) begin
+      s2_op_q             <= r_op_q;
+      s2_error_q          <= r_error_q;
+      s2_beat_q           <= r_beat;
+      s2_sig_q            <= r_sig_beat;
+      s2_slot_q           <= r_phase == EL_FT_SLOT_WAIT;
+      s2_block_q          <= r_phase == EL_FT_BLOCK_WAIT;
+      s2_key_q            <= r_phase == EL_FT_KEY_WAIT;
+      s2_hit_q            <= r_hit;
+      s2_hit_entry_q      <= r_hit_entry;
+      s2_space_q          <= r_space;
+      s2_space_entry_q    <= r_space_entry;
+      s2_expired_q        <= r_expired;
+      s2_expired_entry_q  <= r_expired_entry;
+      s2_expired_word_q   <= r_expired_word;
+      s2_key_low_equal_q  <= r_key_low_equal;
+      s2_key_high_equal_q <= r_key_high_equal;
+      s2_first_q          <= first_bucket(r_op_q);
+      s2_second_q         <= second_bucket(r_op_q);
+      s2_may_create_q     <= op_create[r_op_q] || cfg_untracked == 2'd0;
+      s2_kind_q           <= op_kind[r_op_q];
+    end
+  end
+
+  // an error on this beat or an earlier one of the operation
+  wire          s2_failed = s2_error_q || op_error[s2_op_q];
+  wire [BW-1:0] s2_bucket = s2_beat_q[0] ? s2_second_q : s2_first_q;
 
   // ==========================================================================
   // Operation updates
@@ -340,76 +417,75 @@ module el_ftbl_ops (
         endcase
       end
 
-      // read data
-      if (r_valid_q) begin
-        op_beats[r_op_q] <= r_beat + 3'd1;
-        if (r_sig_beat) begin
-          if (!op_found[r_op_q] && r_hit) begin
-            op_found[r_op_q] <= 1'b1;
-            op_slot[r_op_q]  <= {r_bucket, r_hit_entry};
+      // read data, second stage
+      if (s2_valid_q) begin
+        op_beats[s2_op_q] <= s2_beat_q + 3'd1;
+        if (s2_sig_q) begin
+          if (!op_found[s2_op_q] && s2_hit_q) begin
+            op_found[s2_op_q] <= 1'b1;
+            op_slot[s2_op_q]  <= {s2_bucket, s2_hit_entry_q};
           end
-          if (!op_space[r_op_q] && r_space) begin
-            op_space[r_op_q] <= 1'b1;
-            op_free[r_op_q]  <= {r_beat[0], r_space_entry};
+          if (!op_space[s2_op_q] && s2_space_q) begin
+            op_space[s2_op_q] <= 1'b1;
+            op_free[s2_op_q]  <= {s2_beat_q[0], s2_space_entry_q};
           end
-          if (r_beat[0]) begin
-            if (r_failed) begin
-              op_status[r_op_q] <= EL_LKS_FULL;
-              op_phase[r_op_q]  <= EL_FT_RESPOND;
-            end else if (op_found[r_op_q] || r_hit) begin
-              op_phase[r_op_q] <= EL_FT_SLOT_READ;
-            end else if (!r_may_create) begin
-              op_status[r_op_q] <= EL_LKS_ABSENT;
-              op_phase[r_op_q]  <= EL_FT_RESPOND;
-            end else if (op_space[r_op_q]) begin
-              op_slot[r_op_q] <= {
-                (op_free[r_op_q][2] ? second_bucket(r_op_q) : first_bucket(r_op_q)),
-                op_free[r_op_q][1:0]
+          if (s2_beat_q[0]) begin
+            if (s2_failed) begin
+              op_status[s2_op_q] <= EL_LKS_FULL;
+              op_phase[s2_op_q]  <= EL_FT_RESPOND;
+            end else if (op_found[s2_op_q] || s2_hit_q) begin
+              op_phase[s2_op_q] <= EL_FT_SLOT_READ;
+            end else if (!s2_may_create_q) begin
+              op_status[s2_op_q] <= EL_LKS_ABSENT;
+              op_phase[s2_op_q]  <= EL_FT_RESPOND;
+            end else if (op_space[s2_op_q]) begin
+              op_slot[s2_op_q] <= {
+                (op_free[s2_op_q][2] ? s2_second_q : s2_first_q), op_free[s2_op_q][1:0]
               };
-              op_status[r_op_q] <= EL_LKS_NEW;
-              op_phase[r_op_q] <= EL_FT_INSERT_SLOT;
-            end else if (r_space) begin
-              op_slot[r_op_q]   <= {r_bucket, r_space_entry};
-              op_status[r_op_q] <= EL_LKS_NEW;
-              op_phase[r_op_q]  <= EL_FT_INSERT_SLOT;
+              op_status[s2_op_q] <= EL_LKS_NEW;
+              op_phase[s2_op_q] <= EL_FT_INSERT_SLOT;
+            end else if (s2_space_q) begin
+              op_slot[s2_op_q]   <= {s2_bucket, s2_space_entry_q};
+              op_status[s2_op_q] <= EL_LKS_NEW;
+              op_phase[s2_op_q]  <= EL_FT_INSERT_SLOT;
             end else begin
-              op_phase[r_op_q] <= EL_FT_KICK_WAIT;
+              op_phase[s2_op_q] <= EL_FT_REFUSE_CHECK;
             end
           end
         end
-        if (r_slot_beat) begin
-          if ((r_beat == 3'd0 && !r_key_low_equal) || (r_beat == 3'd1 && !r_key_high_equal)) begin
-            op_mismatch[r_op_q] <= 1'b1;
+        if (s2_slot_q) begin
+          if ((s2_beat_q == 3'd0 && !s2_key_low_equal_q) || (s2_beat_q == 3'd1 && !s2_key_high_equal_q)) begin
+            op_mismatch[s2_op_q] <= 1'b1;
           end
-          if (r_beat == 3'd3) begin
-            op_status[r_op_q] <= (op_mismatch[r_op_q] || r_failed) ? EL_LKS_FULL : EL_LKS_HIT;
-            op_phase[r_op_q]  <= EL_FT_RESPOND;
+          if (s2_beat_q == 3'd3) begin
+            op_status[s2_op_q] <= (op_mismatch[s2_op_q] || s2_failed) ? EL_LKS_FULL : EL_LKS_HIT;
+            op_phase[s2_op_q]  <= EL_FT_RESPOND;
           end
         end
-        if (r_block_beat) begin
+        if (s2_block_q) begin
           // A block that failed to read is never written back, so a
           // write-back keeps only its context write.
-          if (op_kind[r_op_q] == EL_FT_KIND_WRITE) begin
-            op_phase[r_op_q] <= EL_FT_CTX_WRITE;
-          end else if (r_failed) begin
-            op_phase[r_op_q] <= EL_FT_RESPOND;
-          end else if (op_kind[r_op_q] == EL_FT_KIND_DELETE) begin
-            op_phase[r_op_q] <= EL_FT_BLOCK_WRITE;
-          end else if (r_expired) begin
-            op_slot[r_op_q]  <= {first_bucket(r_op_q), r_expired_entry};
-            op_fp[r_op_q]    <= r_expired_word[EL_SIGE_FP_LSB+:EL_FP_W];
-            op_gen[r_op_q]   <= r_expired_word[EL_SIGE_GEN_LSB];
-            op_held[r_op_q]  <= r_expired_word[EL_SIGE_HELD];
-            op_phase[r_op_q] <= EL_FT_PROBE;
+          if (s2_kind_q == EL_FT_KIND_WRITE) begin
+            op_phase[s2_op_q] <= EL_FT_CTX_WRITE;
+          end else if (s2_failed) begin
+            op_phase[s2_op_q] <= EL_FT_RESPOND;
+          end else if (s2_kind_q == EL_FT_KIND_DELETE) begin
+            op_phase[s2_op_q] <= EL_FT_BLOCK_WRITE;
+          end else if (s2_expired_q) begin
+            op_slot[s2_op_q]  <= {s2_first_q, s2_expired_entry_q};
+            op_fp[s2_op_q]    <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
+            op_gen[s2_op_q]   <= s2_expired_word_q[EL_SIGE_GEN_LSB];
+            op_held[s2_op_q]  <= s2_expired_word_q[EL_SIGE_HELD];
+            op_phase[s2_op_q] <= EL_FT_PROBE;
           end else begin
-            op_phase[r_op_q] <= EL_FT_RESPOND;
+            op_phase[s2_op_q] <= EL_FT_RESPOND;
           end
         end
-        if (r_key_beat && r_beat == 3'd1) begin
-          if (r_failed) begin
-            op_status[r_op_q] <= SWEEP_NONE;
+        if (s2_key_q && s2_beat_q == 3'd1) begin
+          if (s2_failed) begin
+            op_status[s2_op_q] <= SWEEP_NONE;
           end
-          op_phase[r_op_q] <= EL_FT_RESPOND;
+          op_phase[s2_op_q] <= EL_FT_RESPOND;
         end
       end
 
@@ -428,6 +504,19 @@ module el_ftbl_ops (
         end else begin
           op_status[sweep_op] <= SWEEP_AGED;
           op_phase[sweep_op]  <= EL_FT_BLOCK_WRITE;
+        end
+      end
+
+      // remembered refusal, else a search
+      if (check_take) begin
+        op_phase[check_wait_op] <= EL_FT_REFUSE_WAIT;
+      end
+      if (check_result_valid) begin
+        if (check_result_refused) begin
+          op_status[check_result_op] <= EL_LKS_FULL;
+          op_phase[check_result_op]  <= EL_FT_RESPOND;
+        end else begin
+          op_phase[check_result_op] <= EL_FT_KICK_WAIT;
         end
       end
 

@@ -36,6 +36,13 @@ localparam integer EL_FT_KICK_NODES = 32;
 localparam integer EL_FT_NODE_W = 5;
 localparam integer EL_FT_AGE_W = 8;
 
+// Remembered failed searches and their lifetime of three to four ticks of
+// 2^18 cycles (about 1.3 to 1.75 ms at 600 MHz)
+localparam integer EL_FT_REFUSALS = 32;
+localparam integer EL_FT_REFUSAL_W = 5;
+localparam integer EL_FT_REFUSE_TICK_LOG2 = 18;
+localparam integer EL_FT_REFUSE_AGE_W = 2;
+
 // A sweep pass is forced to finish within this many epochs (log2), so a
 // bucket is visited at least once per 64 epochs.
 localparam integer EL_FT_PASS_EPOCHS_LOG2 = 5;
@@ -68,6 +75,8 @@ localparam [4:0] EL_FT_KEY_READ = 5'd15;
 localparam [4:0] EL_FT_KEY_WAIT = 5'd16;
 localparam [4:0] EL_FT_KICK_WAIT = 5'd17;
 localparam [4:0] EL_FT_KICK = 5'd18;
+localparam [4:0] EL_FT_REFUSE_CHECK = 5'd19;
+localparam [4:0] EL_FT_REFUSE_WAIT = 5'd20;
 
 // ============================================================================
 // Write data descriptors

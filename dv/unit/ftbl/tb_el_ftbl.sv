@@ -284,6 +284,8 @@ module tb_el_ftbl;
   int     read_errors = 0;
   int     write_errors = 0;
   int     latency_base = 8;
+  // full speed drives every port and the read data without random stalls
+  bit     full_speed = 0;
   int     latency_spread = 40;
 
   function automatic bit inject(input longint word, ref longint target, ref int skip);
@@ -405,7 +407,7 @@ module tb_el_ftbl;
         if (!read_busy) begin
           for (int index = 0; index < reads.size(); index++) begin
             if (reads[index].due <= cycle && !tag_older(index, reads[index].tag)
-                && $urandom_range(0, 2) != 0) begin
+                && (full_speed || $urandom_range(0, 2) != 0)) begin
               active_read = reads[index];
               reads.delete(index);
               read_busy = 1;
@@ -414,7 +416,7 @@ module tb_el_ftbl;
             end
           end
         end
-        if (read_busy && $urandom_range(0, 4) != 0) begin
+        if (read_busy && (full_speed || $urandom_range(0, 4) != 0)) begin
           rvalid    <= 1'b1;
           rtag      <= active_read.tag;
           rdata     <= memory_word(active_read.word + read_beat);
@@ -669,7 +671,7 @@ module tb_el_ftbl;
         void'(send_queue.pop_front());
         req_valid <= 1'b0;
       end
-      if ((!req_valid || req_ready) && send_queue.size() > 0 && $urandom_range(0, 3) != 0) begin
+      if ((!req_valid || req_ready) && send_queue.size() > 0 && (full_speed || $urandom_range(0, 3) != 0)) begin
         automatic request_t item = send_queue[0];
         req_valid   <= 1'b1;
         req_kind    <= item.kind;
@@ -693,7 +695,7 @@ module tb_el_ftbl;
     if (!rst_n) begin
       rsp_ready <= 1'b0;
     end else begin
-      rsp_ready <= !hold_responses && $urandom_range(0, 3) != 0;
+      rsp_ready <= !hold_responses && (full_speed || $urandom_range(0, 3) != 0);
       if (rsp_valid && rsp_ready && !fill_mode) begin
         automatic int found = -1;
         count_responses++;
@@ -782,7 +784,7 @@ module tb_el_ftbl;
       evq_ready    <= 1'b0;
     end else begin
       probe_rvalid <= 1'b0;
-      probe_ready  <= $urandom_range(0, 1) != 0;
+      probe_ready  <= full_speed || $urandom_range(0, 1) != 0;
       if (probe_valid && probe_ready) begin
         probe_rvalid <= 1'b1;
         probe_hit    <= on_chip(probe_fp);
@@ -802,7 +804,7 @@ module tb_el_ftbl;
           aged_loads.push_back(match);
         end
       end
-      evq_ready <= $urandom_range(0, 1) != 0;
+      evq_ready <= full_speed || $urandom_range(0, 1) != 0;
       if (evq_valid && evq_ready) begin
         count_events++;
         if (evq_event[EL_EV_TYPE_LSB+:8] != EL_EVT_TABLE_FULL) fail("unexpected event type");
@@ -1376,6 +1378,136 @@ module tb_el_ftbl;
   endtask
 
   // ==========================================================================
+  // Refused flows at line rate
+  // ==========================================================================
+  // Every signature entry of the table is valid and off chip, so a search
+  // expands its whole tree and finds no free entry. Later frames of the
+  // refused flows must be refused without a search, at least one per 8
+  // cycles, the minimum-frame interval at 50 Gb/s.
+  localparam int REFUSED_FIRST = 24;
+  localparam int REFUSED_FRAMES = 100;
+  localparam int LINE_RATE_CYCLES = 8;
+  localparam int REFUSAL_LIFE = 4 << EL_FT_REFUSE_TICK_LOG2;
+
+  task automatic request_raw(input logic [EL_FTQ_KIND_W-1:0] kind, input int flow, input bit create,
+                             input logic [EL_SLOT_W-1:0] slot, input logic [EL_CTX_W-1:0] ctx,
+                             input logic [EL_LKS_W-1:0] status);
+    request_t item;
+    item.kind = kind;
+    item.flow = flow;
+    item.create = create;
+    item.ctx = ctx;
+    item.order = order_next++;
+    item.status = status;
+    item.kick = 0;
+    item.error = 0;
+    item.raw = 0;
+    item.slot = slot;
+    if (kind == EL_FTQ_LOOKUP) begin
+      item.bucket_a = int'(flow_bucket1[flow]);
+      item.bucket_b = int'(flow_bucket2[flow]);
+    end else begin
+      item.bucket_a = int'(slot >> 2);
+      item.bucket_b = item.bucket_a;
+    end
+    flow_pending[flow]++;
+    send_queue.push_back(item);
+    outstanding.push_back(item);
+  endtask
+
+  function automatic int probes_seen();
+    return count_probe_hit + count_probe_miss;
+  endfunction
+
+  task automatic lookup_refused(input int flow, input bit searched, input string step);
+    int probes = probes_seen();
+    request_raw(EL_FTQ_LOOKUP, flow, 1, '0, '0, EL_LKS_FULL);
+    wait_drained();
+    if (searched && probes_seen() == probes) fail($sformatf("%s: refused without a search", step));
+    if (!searched && probes_seen() != probes) fail($sformatf("%s: searched again", step));
+  endtask
+
+  task automatic run_refused();
+    int     flows = FLOWS - REFUSED_FIRST;
+    int     remaining[FLOWS];
+    int     probes;
+    longint start;
+    longint search_cycles;
+    longint frame_cycles;
+    latency_base = 60;
+    latency_spread = 4;
+    ready_percent = 100;
+    watchdog_limit = 4 * REFUSAL_LIFE;
+
+    // every entry of every bucket valid, never cached, never held
+    for (int bucket = 0; bucket < FILL_BUCKETS; bucket++) begin
+      logic [EL_AXI_DATA_W-1:0] block;
+      for (int entry = 0; entry < 4; entry++) begin
+        logic [63:0] word = '0;
+        word[EL_SIGE_VALID] = 1'b1;
+        word[EL_SIGE_FP_LSB+:EL_FP_W] = {16'($urandom()), 32'($urandom())};
+        block[entry*64+:64] = word;
+      end
+      memory[block_word(bucket)] = block;
+    end
+    // Buckets shared by two flows would serialize their lookups on the locks,
+    // so every flow gets buckets of its own.
+    for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) begin
+      flow_bucket1[flow] = EL_BUCKET_W'((flow - REFUSED_FIRST) * 1024 + $urandom_range(8, 1015));
+      flow_bucket2[flow] = flow_bucket1[flow] ^ distance(flow_fp[flow]);
+    end
+
+    // first frame of each flow: a full search each
+    start = cycle;
+    for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) request_raw(EL_FTQ_LOOKUP, flow, 1, '0, '0, EL_LKS_FULL);
+    wait_drained();
+    search_cycles = (cycle - start) / flows;
+    if (probes_seen() < flows) fail("first frames refused without searches");
+
+    // later frames, one lookup in flight per flow as el_fcache sends them
+    full_speed = 1;
+    probes = probes_seen();
+    for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) remaining[flow] = REFUSED_FRAMES;
+    start = cycle;
+    for (int sent = 0; sent < flows * REFUSED_FRAMES;) begin
+      for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) begin
+        if (flow_pending[flow] == 0 && remaining[flow] > 0) begin
+          request_raw(EL_FTQ_LOOKUP, flow, 1, '0, '0, EL_LKS_FULL);
+          remaining[flow]--;
+          sent++;
+        end
+      end
+      @(posedge clk);
+    end
+    wait_drained();
+    frame_cycles = cycle - start;
+    full_speed = 0;
+    if (probes_seen() != probes) fail("a later frame of a refused flow ran a search");
+    if (frame_cycles > longint'(LINE_RATE_CYCLES) * flows * REFUSED_FRAMES)
+      fail($sformatf("%0d cycles for %0d refused frames, above %0d per frame", frame_cycles,
+                     flows * REFUSED_FRAMES, LINE_RATE_CYCLES));
+    $display("refused: first frame %0d cycles per search, later frames %0.2f cycles each (%0d frames of %0d flows)",
+             search_cycles, real'(frame_cycles) / (flows * REFUSED_FRAMES), flows * REFUSED_FRAMES, flows);
+
+    // a write-back into a root bucket lets the next frame search again
+    request_raw(EL_FTQ_WRITE, REFUSED_FIRST, 0, {flow_bucket2[REFUSED_FIRST], 2'd1}, random_ctx(0), EL_LKS_HIT);
+    wait_drained();
+    lookup_refused(REFUSED_FIRST, 1, "frame after a write-back into its bucket");
+    lookup_refused(REFUSED_FIRST, 0, "second frame after a write-back into its bucket");
+
+    // a delete in a root bucket makes room, and the frame inserts its flow
+    request_raw(EL_FTQ_DELETE, REFUSED_FIRST + 1, 0, {flow_bucket1[REFUSED_FIRST+1], 2'd3}, '0, EL_LKS_HIT);
+    wait_drained();
+    request_raw(EL_FTQ_LOOKUP, REFUSED_FIRST + 1, 1, {flow_bucket1[REFUSED_FIRST+1], 2'd3}, '0, EL_LKS_NEW);
+    wait_drained();
+
+    // a remembered refusal lasts three to four ticks
+    lookup_refused(REFUSED_FIRST + 2, 0, "frame before the lifetime");
+    wait_cycles(REFUSAL_LIFE);
+    lookup_refused(REFUSED_FIRST + 2, 1, "frame after the lifetime");
+  endtask
+
+  // ==========================================================================
   // Sweep pace against age aliasing
   // ==========================================================================
   // SWEEP_RATE alone would leave a bucket unvisited for far longer than the
@@ -1453,6 +1585,7 @@ module tb_el_ftbl;
       "axi_errors": run_axi_errors();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
+      "refused": run_refused();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);
