@@ -7,9 +7,12 @@ ACT_RTL   := rtl/lib/el_fifo.v rtl/lib/el_ram_sp.v rtl/lib/el_ram_1r1w.v rtl/act
 ACT_DV    := dv/checkers/el_hs_chk.sv dv/checkers/el_act_chk.sv dv/unit/act/tb_el_act.sv
 ACT_SEEDS := 1 2 3 4 6 7 8 9
 
-.PHONY: test-act-verdict test-act-seeds
+.PHONY: test-act-verdict test-act-seeds test-act-reset
 test-act-verdict: $(ACT_BUILD)/Vtb_el_act
 	$(ACT_BUILD)/Vtb_el_act +verilator+rand+reset+2 +verilator+seed+5
+
+test-act-reset: $(ACT_BUILD)/Vtb_el_act
+	$(ACT_BUILD)/Vtb_el_act +verilator+rand+reset+2 +verilator+seed+5 +reset_mid
 
 # RAM contents start random, so heads that name no group are met on every seed
 test-act-seeds: $(ACT_BUILD)/Vtb_el_act
@@ -24,4 +27,4 @@ $(ACT_BUILD)/Vtb_el_act: $(ACT_RTL) rtl/include/el_act_defs.vh rtl/include/el_di
 	  -Irtl/include --Mdir $(ACT_BUILD) --timescale 1ns/1ps --top-module tb_el_act \
 	  $(ACT_RTL) $(ACT_DV)
 
-TESTS += act-verdict act-seeds
+TESTS += act-verdict act-seeds act-reset

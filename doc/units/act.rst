@@ -128,6 +128,12 @@ Every output sees random back-pressure. The test checks every verdict, the
 context write before each drop or block verdict, every report field, the
 overflow flag and the match count.
 
+``make test-act-reset`` runs the same traffic but asserts reset after 600
+verdicts, with more than 100 packets open. The packets open at the reset
+are dropped from the model, their ids are used again, and the action table
+is loaded again, its first word in the first cycle after the reset. The
+second run of 3,000 packets is checked in full.
+
 The test is built with random initial contents of every register and RAM,
 so head pointers beyond the pool and groups with stale owners are met from
 the first packet. ``make test-act-seeds`` runs it with eight further seeds.

@@ -16,6 +16,7 @@ module tb_el_act;
   localparam int WATCHDOG = 1000000;
   localparam int FLOWS    = 8;
   localparam int OPEN_MAX = 256;
+  localparam int RESET_AFTER = 600;
 
   // ==========================================================================
   // Signals
@@ -113,6 +114,8 @@ module tb_el_act;
   int         matches_sent;
   int         open_now;
   int         open_peak;
+  bit         abort_traffic;
+  bit         reset_mid;
 
   task automatic fail(input string what);
     $display("FAIL tb_el_act: %s (cycle %0d)", what, cycle);
@@ -163,7 +166,15 @@ module tb_el_act;
         ald_gen   = g[0];
         ald_addr  = w[5:0];
         ald_data  = word;
-        do @(negedge clk); while (!ald_taken);
+        // a reset still held ends with the first word waiting, which must be
+        // taken in the first cycle after it
+        if (!rst_n) begin
+          rst_n = 1'b1;
+          @(negedge clk);
+          if (!ald_taken) fail("action load not taken in the first cycle after reset");
+        end else begin
+          do @(negedge clk); while (!ald_taken);
+        end
         ald_valid = 1'b0;
       end
     end
@@ -179,9 +190,9 @@ module tb_el_act;
     dfa_match[37:26] = 12'(r.rule);
     dfa_match[69:38] = r.offset;
     dfa_valid = 1'b1;
-    do @(negedge clk); while (!dfa_taken);
+    do @(negedge clk); while (!dfa_taken && !abort_traffic);
     dfa_valid = 1'b0;
-    matches_sent++;
+    if (dfa_taken) matches_sent++;
   endtask
 
   task automatic send_done(input packet_t p);
@@ -193,7 +204,7 @@ module tb_el_act;
     disp_done[48:24] = 25'(p.slot);
     disp_done[80:49] = p.seq;
     disp_valid = 1'b1;
-    do @(negedge clk); while (!disp_taken);
+    do @(negedge clk); while (!disp_taken && !abort_traffic);
     disp_valid = 1'b0;
   endtask
 
@@ -213,7 +224,7 @@ module tb_el_act;
     made = 0;
     last_pkt = -1;
     @(negedge clk);
-    while (made < PACKETS || open_packets.size() != 0) begin
+    while ((made < PACKETS || open_packets.size() != 0) && !abort_traffic) begin
       if (made < PACKETS && open_packets.size() < OPEN_MAX && free_ids.size() != 0 &&
           (open_packets.size() == 0 || $urandom_range(0, 3) == 0)) begin
         packet_t p;
@@ -265,7 +276,7 @@ module tb_el_act;
   endtask
 
   task automatic done_driver();
-    while (!matches_finished || done_ready_packets.size() != 0) begin
+    while ((!matches_finished || done_ready_packets.size() != 0) && !abort_traffic) begin
       if (done_ready_packets.size() != 0 && expected_verdicts.size() < 300) begin
         packet_t p;
         p = done_ready_packets.pop_front();
@@ -279,12 +290,49 @@ module tb_el_act;
   endtask
 
   task automatic run_packets();
+    free_ids.delete();
     for (int id = 0; id < 2048; id++) free_ids.push_back(id);
     matches_finished = 1'b0;
     fork
       match_driver();
       done_driver();
     join
+  endtask
+
+  // Reset in mid-traffic: the packets open at the reset are forgotten by the
+  // unit and by the model, their ids are used again, and the action table is
+  // loaded again before the second run.
+  task automatic reset_in_traffic();
+    fork
+      run_packets();
+      begin
+        wait (verdicts_seen >= RESET_AFTER);
+        @(negedge clk);
+        abort_traffic = 1'b1;
+        rst_n = 1'b0;
+      end
+    join
+    if (open_packets.size() < 100) fail($sformatf("only %0d packets open at the reset", open_packets.size()));
+    repeat (3) @(negedge clk);
+    open_packets.delete();
+    open_left.delete();
+    done_ready_packets.delete();
+    expected_verdicts.delete();
+    expected_reports.delete();
+    expected_block_flows.delete();
+    ctx_masks.delete();
+    ctx_datas.delete();
+    overflow_expected.delete();
+    worst_expected.delete();
+    slot_expected.delete();
+    reports_expected.delete();
+    report_in_packet = 0;
+    verdicts_seen = 0;
+    matches_counted = 0;
+    matches_sent = 0;
+    open_peak = 0;
+    abort_traffic = 1'b0;
+    load_actions();
   endtask
 
   // ==========================================================================
@@ -401,9 +449,12 @@ module tb_el_act;
     disp_valid = 1'b0;
     ald_valid  = 1'b0;
     cycle      = 0;
+    abort_traffic = 1'b0;
+    reset_mid = $test$plusargs("reset_mid");
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     load_actions();
+    if (reset_mid) reset_in_traffic();
     run_packets();
     wait (expected_verdicts.size() == 0 && idle);
     repeat (20) @(posedge clk);
@@ -412,8 +463,8 @@ module tb_el_act;
     if (matches_counted != matches_sent) fail("match counter");
     if (open_peak < 200) fail($sformatf("only %0d packets open at once", open_peak));
     if (errors == 0)
-      $display("PASS tb_el_act: %0d packets, %0d matches, %0d open at most", PACKETS,
-               matches_sent, open_peak);
+      $display("PASS tb_el_act: %0d packets, %0d matches, %0d open at most%s", PACKETS,
+               matches_sent, open_peak, reset_mid ? " after a reset in traffic" : "");
     else $fatal(1);
     $finish;
   end
