@@ -5,6 +5,7 @@ rtl/fcache/el_fcache_search.v
 rtl/fcache/el_fcache_keys.v
 rtl/fcache/el_fcache_records.v
 rtl/fcache/el_fcache_decide.v
+rtl/fcache/el_fcache_l2.v
 rtl/fcache/el_fcache_credit.v
 rtl/fcache/el_fcache_pipe.v
 rtl/fcache/el_fcache_ctx.v

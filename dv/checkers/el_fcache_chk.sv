@@ -404,9 +404,9 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .ack_local        (ack_local),
     .l2_valid         (u_pipe.l2_valid),
     .l2_kind          (u_pipe.l2_kind),
-    .l2_portop        (u_pipe.u_decide.l2_portop),
-    .l2_way_valid     (u_pipe.way_valid[u_pipe.u_decide.l2_way]),
-    .l2_way_deleting  (u_pipe.way_deleting[u_pipe.u_decide.l2_way]),
-    .l2_way_pins      (u_pipe.way_pins[u_pipe.u_decide.l2_way*EL_FC_PINS_W+:EL_FC_PINS_W]),
+    .l2_portop        (u_pipe.u_l2.l2_portop),
+    .l2_way_valid     (u_pipe.u_l2.way_valid[u_pipe.u_l2.l2_way]),
+    .l2_way_deleting  (u_pipe.u_l2.way_deleting[u_pipe.u_l2.l2_way]),
+    .l2_way_pins      (u_pipe.u_l2.way_pins[u_pipe.u_l2.l2_way*EL_FC_PINS_W+:EL_FC_PINS_W]),
     .init_busy        (init_busy)
 );

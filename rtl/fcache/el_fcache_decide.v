@@ -1,5 +1,5 @@
 // ============================================================================
-// el_fcache_decide.v : lookup pipeline decision stage
+// el_fcache_decide.v : lookup pipeline decision in L2
 // ============================================================================
 
 `include "el_defs.vh"
@@ -7,47 +7,51 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_decide (
-    input wire clk,
-
     // operation in L2
     input wire                l2_valid,
     input wire [EL_FCP_W-1:0] l2_op,
 
     // way fields and keys of the set
-    input wire [             EL_FC_WAYS-1:0] way_valid,
-    input wire [             EL_FC_WAYS-1:0] way_parked,
-    input wire [             EL_FC_WAYS-1:0] way_closing,
-    input wire [             EL_FC_WAYS-1:0] way_deleting,
-    input wire [             EL_FC_WAYS-1:0] way_attached,
-    input wire [             EL_FC_WAYS-1:0] way_aged,
+    input wire [              EL_FC_WAYS-1:0] way_valid,
+    input wire [              EL_FC_WAYS-1:0] way_parked,
+    input wire [              EL_FC_WAYS-1:0] way_closing,
+    input wire [              EL_FC_WAYS-1:0] way_deleting,
+    input wire [              EL_FC_WAYS-1:0] way_attached,
+    input wire [              EL_FC_WAYS-1:0] way_aged,
     input wire [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner,
     input wire [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp,
     input wire [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot,
     input wire [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins,
-    input wire [           2*EL_FC_WAYS-1:0] way_ranks,
+    input wire [            2*EL_FC_WAYS-1:0] way_ranks,
     input wire [     EL_FC_WAYS*EL_KEY_W-1:0] key_view,
 
     // miss-entry and victim keys
-    input wire                    miss_key_equal,
-    input wire                    victim_key_equal,
-    input wire [   EL_SLOT_W-1:0] victim_slot,
-    input wire [EL_FC_MKEY_W-1:0] owner_mkey,
+    input wire                 miss_key_equal,
+    input wire                 victim_key_equal,
+    input wire [EL_SLOT_W-1:0] victim_slot,
+    input wire [ EL_KEY_W-1:0] owner_key,
 
-    // owner, victim and node views
-    input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
-    input wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
-    input wire [   EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
-    input wire [     EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
-    input wire [      EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
-    input wire [               EL_FC_OWNERS-1:0] view_new,
-    input wire [               EL_FC_OWNERS-1:0] view_vv,
-    input wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim,
-    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
-    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
-    input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
-    input wire [                EL_FC_NODES-1:0] node_create_view,
-    input wire [             EL_FC_DELETE_W-1:0] delete_view,
+    // owner the operation names and owner whose list it joins
+    input wire [ EL_FC_OWNER_W-1:0] target,
+    input wire [      EL_FCM_W-1:0] tgt_state,
+    input wire [       EL_FP_W-1:0] tgt_fp,
+    input wire [   EL_FC_WAY_W-1:0] tgt_way,
+    input wire [     EL_SLOT_W-1:0] tgt_slot,
+    input wire [      EL_LKS_W-1:0] tgt_status,
+    input wire                      tgt_new,
+    input wire                      tgt_vv,
+    input wire [EL_FC_VICTIM_W-1:0] tgt_victim,
+    input wire [  EL_FC_NODE_W-1:0] tgt_head,
+    input wire [  EL_FC_NODE_W-1:0] tgt_tail,
+    input wire [ EL_FC_COUNT_W-1:0] tgt_count,
+    input wire [  EL_FC_NODE_W-1:0] tgt_next,
+    input wire                      tgt_next_create,
+    input wire [ EL_FC_OWNER_W-1:0] list_target,
+    input wire [      EL_FCM_W-1:0] list_state,
+    input wire [  EL_FC_NODE_W-1:0] list_head,
+    input wire [  EL_FC_NODE_W-1:0] list_tail,
+    input wire [ EL_FC_COUNT_W-1:0] list_count,
+    input wire [EL_FC_DELETE_W-1:0] delete_view,
 
     // search results
     input wire [    EL_FC_WAYS-1:0] hit_vector,
@@ -58,7 +62,6 @@ module el_fcache_decide (
     input wire [   EL_FC_WAY_W-1:0] evict_way,
     input wire                      evict_found,
     input wire [  EL_FC_MISSES-1:0] miss_match,
-    input wire [  EL_FC_MISS_W-1:0] miss_match_index,
     input wire [  EL_FC_MISS_W-1:0] free_miss,
     input wire [ EL_FC_OWNER_W-1:0] free_park,
     input wire                      owner_fp_hit,
@@ -69,58 +72,57 @@ module el_fcache_decide (
     input wire                      victim_probe_hit,
     input wire [  EL_FC_NODE_W-1:0] free_node,
 
-    // decided writes, registered for L3
-    output reg                      w_tag_we,
-    output reg [   EL_FC_SET_W-1:0] w_tag,
-    output reg                      w_key_we,
-    output reg [   EL_FC_WAY_W-1:0] w_key_way,
-    output reg [      EL_KEY_W-1:0] w_key,
-    output reg                      w_own_we,
-    output reg [ EL_FC_OWNER_W-1:0] w_own,
-    output reg [      EL_FCM_W-1:0] w_own_state,
-    output reg [       EL_FP_W-1:0] w_own_fp,
-    output reg [   EL_FC_WAY_W-1:0] w_own_way,
-    output reg [     EL_SLOT_W-1:0] w_own_slot,
-    output reg [      EL_LKS_W-1:0] w_own_status,
-    output reg                      w_own_new,
-    output reg                      w_own_vv,
-    output reg [EL_FC_VICTIM_W-1:0] w_own_victim,
-    output reg [  EL_FC_NODE_W-1:0] w_own_head,
-    output reg [  EL_FC_NODE_W-1:0] w_own_tail,
-    output reg [ EL_FC_COUNT_W-1:0] w_own_count,
-    output reg                      w_own_due,
-    output reg                      w_own_list,
-    output reg                      w_mkey_we,
-    output reg                      w_vic_we,
-    output reg [EL_FC_VICTIM_W-1:0] w_vic,
-    output reg [               1:0] w_vic_state,
-    output reg [       EL_FP_W-1:0] w_vic_fp,
-    output reg [     EL_SLOT_W-1:0] w_vic_slot,
-    output reg [      EL_KEY_W-1:0] w_vic_key,
-    output reg                      w_vic_lend,
-    output reg                      w_push,
-    output reg [  EL_FC_NODE_W-1:0] w_push_node,
-    output reg                      w_push_create,
-    output reg                      w_link,
-    output reg [  EL_FC_NODE_W-1:0] w_link_node,
-    output reg                      w_pop,
-    output reg [  EL_FC_NODE_W-1:0] w_pop_node,
-    output reg                      w_cmd,
-    output reg [      EL_FCQ_W-1:0] w_cmd_data,
-    output reg                      w_cmd_pool,
-    output reg                      w_req,
-    output reg [    EL_FCG_W-1:0] w_req_source,
-    output reg                      w_req_create,
-    output reg [ EL_FC_FP_HI_W-1:0] w_req_fp_hi,
-    output reg [     EL_SLOT_W-1:0] w_req_slot,
-    output reg                      w_probe,
-    output reg                      w_probe_hit,
-    output reg [               2:0] w_cnt,
-    output reg                      w_due_set,
-    output reg                      w_due_victim,
-    output reg                      w_del_inc,
-    output reg                      w_del_dec,
-    output reg [ 2*EL_BUCKET_W-1:0] w_req_buckets
+    // decided writes
+    output reg                      d_tag_we,
+    output reg [   EL_FC_SET_W-1:0] d_tag,
+    output reg                      d_key_we,
+    output reg [   EL_FC_WAY_W-1:0] d_key_way,
+    output reg [      EL_KEY_W-1:0] d_key,
+    output reg                      d_own_we,
+    output reg [ EL_FC_OWNER_W-1:0] d_own,
+    output reg [      EL_FCM_W-1:0] d_own_state,
+    output reg [       EL_FP_W-1:0] d_own_fp,
+    output reg [   EL_FC_WAY_W-1:0] d_own_way,
+    output reg [     EL_SLOT_W-1:0] d_own_slot,
+    output reg [      EL_LKS_W-1:0] d_own_status,
+    output reg                      d_own_new,
+    output reg                      d_own_vv,
+    output reg [EL_FC_VICTIM_W-1:0] d_own_victim,
+    output reg [  EL_FC_NODE_W-1:0] d_own_head,
+    output reg [  EL_FC_NODE_W-1:0] d_own_tail,
+    output reg [ EL_FC_COUNT_W-1:0] d_own_count,
+    output reg                      d_own_due,
+    output reg                      d_own_list,
+    output reg                      d_mkey_we,
+    output reg                      d_vic_we,
+    output reg [EL_FC_VICTIM_W-1:0] d_vic,
+    output reg [               1:0] d_vic_state,
+    output reg [       EL_FP_W-1:0] d_vic_fp,
+    output reg [     EL_SLOT_W-1:0] d_vic_slot,
+    output reg [      EL_KEY_W-1:0] d_vic_key,
+    output reg                      d_vic_lend,
+    output reg                      d_push,
+    output reg [  EL_FC_NODE_W-1:0] d_push_node,
+    output reg                      d_push_create,
+    output reg                      d_link,
+    output reg [  EL_FC_NODE_W-1:0] d_link_node,
+    output reg                      d_pop,
+    output reg [  EL_FC_NODE_W-1:0] d_pop_node,
+    output reg                      d_cmd,
+    output reg [      EL_FCQ_W-1:0] d_cmd_data,
+    output reg                      d_cmd_pool,
+    output reg                      d_req,
+    output reg [      EL_FCG_W-1:0] d_req_source,
+    output reg                      d_req_create,
+    output reg [ EL_FC_FP_HI_W-1:0] d_req_fp_hi,
+    output reg [     EL_SLOT_W-1:0] d_req_slot,
+    output reg                      d_probe,
+    output reg                      d_probe_hit,
+    output reg [               2:0] d_cnt,
+    output reg                      d_due_set,
+    output reg                      d_due_victim,
+    output reg                      d_del_inc,
+    output reg                      d_del_dec
 );
 
   // ==========================================================================
@@ -129,7 +131,6 @@ module el_fcache_decide (
   wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
   wire [EL_FC_WAY_W-1:0] l2_way = l2_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
-  wire [EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
   wire [EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
   wire [EL_LKS_W-1:0] l2_status = l2_op[EL_FCP_STATUS_LSB+:EL_LKS_W];
   wire [EL_SLOT_W-1:0] l2_slot = l2_op[EL_FCP_SLOT_LSB+:EL_SLOT_W];
@@ -200,108 +201,23 @@ module el_fcache_decide (
 
   function automatic [EL_FCQ_W-1:0] deliver_cmd(input [EL_FLOW_W-1:0] flow,
                                                 input [EL_LKS_W-1:0] status);
-    deliver_cmd = make_cmd(EL_FCC_DELIVER, flow, status, 1'b0, {EL_FC_VICTIM_W{1'b0}}, 1'b0,
-                           {EL_FC_MISS_W{1'b0}}, {EL_SLOT_W{1'b0}}, {EL_FC_FP_HI_W{1'b0}});
+    deliver_cmd = make_cmd(
+        EL_FCC_DELIVER,
+        flow,
+        status,
+        1'b0,
+        {EL_FC_VICTIM_W{1'b0}},
+        1'b0,
+        {EL_FC_MISS_W{1'b0}},
+        {EL_SLOT_W{1'b0}},
+        {EL_FC_FP_HI_W{1'b0}}
+    );
   endfunction
 
   // ==========================================================================
-  // Decided writes
+  // Per-way updates
   // ==========================================================================
-  reg                      d_tag_we;
-  reg [   EL_FC_SET_W-1:0] d_tag;
-  reg                      d_key_we;
-  reg [   EL_FC_WAY_W-1:0] d_key_way;
-  reg [      EL_KEY_W-1:0] d_key;
-  reg                      d_own_we;
-  reg [ EL_FC_OWNER_W-1:0] d_own;
-  reg [      EL_FCM_W-1:0] d_own_state;
-  reg [       EL_FP_W-1:0] d_own_fp;
-  reg [   EL_FC_WAY_W-1:0] d_own_way;
-  reg [     EL_SLOT_W-1:0] d_own_slot;
-  reg [      EL_LKS_W-1:0] d_own_status;
-  reg                      d_own_new;
-  reg                      d_own_vv;
-  reg [EL_FC_VICTIM_W-1:0] d_own_victim;
-  reg [  EL_FC_NODE_W-1:0] d_own_head;
-  reg [  EL_FC_NODE_W-1:0] d_own_tail;
-  reg [ EL_FC_COUNT_W-1:0] d_own_count;
-  reg                      d_own_due;
-  reg                      d_own_list;
-  reg                      d_mkey_we;
-  reg                      d_vic_we;
-  reg [EL_FC_VICTIM_W-1:0] d_vic;
-  reg [               1:0] d_vic_state;
-  reg [       EL_FP_W-1:0] d_vic_fp;
-  reg [     EL_SLOT_W-1:0] d_vic_slot;
-  reg [      EL_KEY_W-1:0] d_vic_key;
-  reg                      d_vic_lend;
-  reg                      d_push;
-  reg [  EL_FC_NODE_W-1:0] d_push_node;
-  reg                      d_push_create;
-  reg                      d_link;
-  reg [  EL_FC_NODE_W-1:0] d_link_node;
-  reg                      d_pop;
-  reg [  EL_FC_NODE_W-1:0] d_pop_node;
-  reg                      d_cmd;
-  reg [      EL_FCQ_W-1:0] d_cmd_data;
-  reg                      d_cmd_pool;
-  reg                      d_req;
-  reg [    EL_FCG_W-1:0] d_req_source;
-  reg                      d_req_create;
-  reg [ EL_FC_FP_HI_W-1:0] d_req_fp_hi;
-  reg [     EL_SLOT_W-1:0] d_req_slot;
-  reg                      d_probe;
-  reg                      d_probe_hit;
-  reg [               2:0] d_cnt;
-  reg                      d_due_set;
-  reg                      d_due_victim;
-  reg                      d_del_inc;
-  reg                      d_del_dec;
-
-  // ==========================================================================
-  // Target owner of the operation
-  // ==========================================================================
-  // The owner a lookup joins is known only after the key compares, so it
-  // selects just the list fields; every other field comes from the owner
-  // the operation names, which is known early.
-  reg  [ EL_FC_OWNER_W-1:0] target;
-  reg  [ EL_FC_OWNER_W-1:0] list_target;
-  wire [  EL_FC_NODE_W-1:0] list_head = view_head[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [  EL_FC_NODE_W-1:0] list_tail = view_tail[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [ EL_FC_COUNT_W-1:0] list_count = view_count[list_target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
-  wire [      EL_FCM_W-1:0] list_state = view_state[list_target*EL_FCM_W+:EL_FCM_W];
-  wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
-  wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
-  wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
-  wire [     EL_SLOT_W-1:0] tgt_slot = view_slot[target*EL_SLOT_W+:EL_SLOT_W];
-  wire [      EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
-  wire                      tgt_new = view_new[target];
-  wire                      tgt_vv = view_vv[target];
-  wire [EL_FC_VICTIM_W-1:0] tgt_victim = view_victim[target*EL_FC_VICTIM_W+:EL_FC_VICTIM_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire                      tgt_next_create = node_create_view[tgt_next];
-
-  always @* begin
-    case (l2_kind)
-      EL_FCO_LOOKUP: target = {1'b0, free_miss};
-      EL_FCO_TIMER: target = owner_of(l2_way);
-      EL_FCO_PORT: begin
-        if ((l2_portop == EL_FCOP_PARK) && !way_attached[l2_way]) target = free_park;
-        else target = owner_of(l2_way);
-      end
-      default: target = l2_owner;
-    endcase
-    list_target = target;
-    if (l2_kind == EL_FCO_LOOKUP) begin
-      if (|hit_vector) list_target = owner_of(hit_way);
-      else if (|miss_match) list_target = {1'b0, miss_match_index};
-    end
-  end
-
-  // pin counts and recency ranks for each way that the operation may touch
+  // pin counts and recency ranks for each way the operation may touch
   reg [EL_FC_PINS_W-1:0] pins_up[0:EL_FC_WAYS-1];
   reg [2*EL_FC_WAYS-1:0] ranks_touched[0:EL_FC_WAYS-1];
   integer touch_way;
@@ -372,7 +288,7 @@ module el_fcache_decide (
     d_tag_we      = 1'b0;
     d_key_we      = 1'b0;
     d_key_way     = {EL_FC_WAY_W{1'b0}};
-    d_key         = owner_mkey[EL_KEY_W-1:0];
+    d_key         = owner_key;
     d_own_we      = 1'b0;
     d_own         = target;
     d_own_list    = 1'b0;
@@ -643,7 +559,7 @@ module el_fcache_decide (
         if (way_valid[l2_way]) begin
           d_tag_we = 1'b1;
           case (l2_portop)
-            EL_FCOP_PIN:    n_pins[l2_way] = pins_up[l2_way];
+            EL_FCOP_PIN:   n_pins[l2_way] = pins_up[l2_way];
             EL_FCOP_UNPIN: begin
               if (pins_of(l2_way) != {EL_FC_PINS_W{1'b0}}) n_pins[l2_way] = pins_of(l2_way) - 1'b1;
             end
@@ -674,7 +590,7 @@ module el_fcache_decide (
                 end
               end
             end
-            EL_FCOP_CLOSE:  n_closing[l2_way] = 1'b1;
+            EL_FCOP_CLOSE: n_closing[l2_way] = 1'b1;
             EL_FCOP_AGE: begin
               n_closing[l2_way] = 1'b1;
               n_aged[l2_way]    = 1'b1;
@@ -683,7 +599,7 @@ module el_fcache_decide (
               n_closing[l2_way] = 1'b0;
               n_aged[l2_way]    = 1'b0;
             end
-            default:        ;
+            default:       ;
           endcase
           d_due_set = (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) || (l2_portop == EL_FCOP_UNPARK);
         end
@@ -717,8 +633,8 @@ module el_fcache_decide (
       // ----------------------------------------------------------------------
       EL_FCO_PROBE: begin
         d_probe = 1'b1;
-        d_probe_hit = owner_fp_hit || victim_probe_hit ||
-            (way_valid[0] && (slot_of(0) == l2_slot)) || (way_valid[1] && (slot_of(1) == l2_slot)) ||
+        d_probe_hit = owner_fp_hit || victim_probe_hit || (
+            way_valid[0] && (slot_of(0) == l2_slot)) || (way_valid[1] && (slot_of(1) == l2_slot)) ||
             (way_valid[2] && (slot_of(2) == l2_slot)) || (way_valid[3] && (slot_of(3) == l2_slot));
       end
 
@@ -728,9 +644,18 @@ module el_fcache_decide (
       EL_FCO_SWEEP: begin
         if (way_valid[l2_way] && !way_deleting[l2_way] && !way_closing[l2_way]) begin
           d_cmd = 1'b1;
-          d_cmd_data = make_cmd(EL_FCC_SWEEP, l2_handle, EL_LKS_HIT, 1'b0,
-                                {EL_FC_VICTIM_W{1'b0}}, 1'b0, {EL_FC_MISS_W{1'b0}}, {EL_SLOT_W{1'b0}},
-                                fp_of(l2_way));
+          d_cmd_data = make_cmd(
+            EL_FCC_SWEEP,
+            l2_handle,
+            EL_LKS_HIT,
+            1'b0,
+            {EL_FC_VICTIM_W{1'b0}},
+            1'b0,
+            {EL_FC_MISS_W{1'b0}},
+            {EL_SLOT_W{1'b0}},
+            fp_of(
+              l2_way)
+          );
         end
       end
 
@@ -784,64 +709,6 @@ module el_fcache_decide (
       d_del_inc    = 1'b0;
       d_del_dec    = 1'b0;
     end
-  end
-
-
-  // ==========================================================================
-  // L2 to L3 register
-  // ==========================================================================
-  always @(posedge clk) begin
-    w_tag_we <= d_tag_we;
-    w_tag <= d_tag;
-    w_key_we <= d_key_we;
-    w_key_way <= d_key_way;
-    w_key <= d_key;
-    w_own_we <= d_own_we;
-    w_own <= d_own;
-    w_own_state <= d_own_state;
-    w_own_fp <= d_own_fp;
-    w_own_way <= d_own_way;
-    w_own_slot <= d_own_slot;
-    w_own_status <= d_own_status;
-    w_own_new <= d_own_new;
-    w_own_vv <= d_own_vv;
-    w_own_victim <= d_own_victim;
-    w_own_head <= d_own_head;
-    w_own_tail <= d_own_tail;
-    w_own_count <= d_own_count;
-    w_own_due <= d_own_due;
-    w_own_list <= d_own_list;
-    w_mkey_we <= d_mkey_we;
-    w_vic_we <= d_vic_we;
-    w_vic <= d_vic;
-    w_vic_state <= d_vic_state;
-    w_vic_fp <= d_vic_fp;
-    w_vic_slot <= d_vic_slot;
-    w_vic_key <= d_vic_key;
-    w_vic_lend <= d_vic_lend;
-    w_push <= d_push;
-    w_push_node <= d_push_node;
-    w_push_create <= d_push_create;
-    w_link <= d_link;
-    w_link_node <= d_link_node;
-    w_pop <= d_pop;
-    w_pop_node <= d_pop_node;
-    w_cmd <= d_cmd;
-    w_cmd_data <= d_cmd_data;
-    w_cmd_pool <= d_cmd_pool;
-    w_req <= d_req;
-    w_req_source <= d_req_source;
-    w_req_create <= d_req_create;
-    w_req_fp_hi <= d_req_fp_hi;
-    w_req_slot <= d_req_slot;
-    w_req_buckets <= owner_mkey[EL_KEY_W+:2*EL_BUCKET_W];
-    w_probe <= d_probe;
-    w_probe_hit <= d_probe_hit;
-    w_cnt <= d_cnt;
-    w_due_set <= d_due_set;
-    w_due_victim <= d_due_victim;
-    w_del_inc <= d_del_inc;
-    w_del_dec <= d_del_dec;
   end
 
 endmodule

@@ -11,11 +11,11 @@ module el_fcache_keys (
     input wire rst_n,
 
     // reads in L1
-    input wire                      l1_valid,
-    input wire                      l1_lookup,
-    input wire [  EL_FC_MISS_W-1:0] l1_owner,
-    input wire [  EL_FC_MISSES-1:0] l1_miss_match,
-    input wire [ EL_FC_VICTIMS-1:0] l1_victim_match,
+    input wire                     l1_valid,
+    input wire                     l1_lookup,
+    input wire [ EL_FC_MISS_W-1:0] l1_owner,
+    input wire [ EL_FC_MISSES-1:0] l1_miss_match,
+    input wire [EL_FC_VICTIMS-1:0] l1_victim_match,
 
     // compares in L2
     input  wire [      EL_KEY_W-1:0] l2_key,

@@ -68,7 +68,7 @@ module el_fcache_own (
     input wire del_dec,
 
     // L1 fingerprint match of miss entries
-    input  wire [     EL_FP_W-1:0] l1_fp,
+    input  wire [      EL_FP_W-1:0] l1_fp,
     output wire [ EL_FC_MISSES-1:0] l1_fp_match,
     output wire [EL_FC_VICTIMS-1:0] l1_victim_match,
 
@@ -109,21 +109,21 @@ module el_fcache_own (
   // ==========================================================================
   // Owner entries
   // ==========================================================================
-  reg [      EL_FCM_W-1:0] own_state [0:EL_FC_OWNERS-1];
-  reg [       EL_FP_W-1:0] own_fp    [0:EL_FC_OWNERS-1];
-  reg [   EL_FC_WAY_W-1:0] own_way   [0:EL_FC_OWNERS-1];
-  reg [     EL_SLOT_W-1:0] own_slot  [0:EL_FC_OWNERS-1];
-  reg [      EL_LKS_W-1:0] own_status[0:EL_FC_OWNERS-1];
-  reg [  EL_FC_OWNERS-1:0] own_new;
-  reg [  EL_FC_OWNERS-1:0] own_vv;
-  reg [EL_FC_VICTIM_W-1:0] own_victim[0:EL_FC_OWNERS-1];
-  reg [  EL_FC_NODE_W-1:0] own_head  [0:EL_FC_OWNERS-1];
-  reg [  EL_FC_NODE_W-1:0] own_tail  [0:EL_FC_OWNERS-1];
-  reg [ EL_FC_COUNT_W-1:0] own_count [0:EL_FC_OWNERS-1];
-  reg [  EL_FC_OWNERS-1:0] own_due;
+  reg  [      EL_FCM_W-1:0] own_state                      [0:EL_FC_OWNERS-1];
+  reg  [       EL_FP_W-1:0] own_fp                         [0:EL_FC_OWNERS-1];
+  reg  [   EL_FC_WAY_W-1:0] own_way                        [0:EL_FC_OWNERS-1];
+  reg  [     EL_SLOT_W-1:0] own_slot                       [0:EL_FC_OWNERS-1];
+  reg  [      EL_LKS_W-1:0] own_status                     [0:EL_FC_OWNERS-1];
+  reg  [  EL_FC_OWNERS-1:0] own_new;
+  reg  [  EL_FC_OWNERS-1:0] own_vv;
+  reg  [EL_FC_VICTIM_W-1:0] own_victim                     [0:EL_FC_OWNERS-1];
+  reg  [  EL_FC_NODE_W-1:0] own_head                       [0:EL_FC_OWNERS-1];
+  reg  [  EL_FC_NODE_W-1:0] own_tail                       [0:EL_FC_OWNERS-1];
+  reg  [ EL_FC_COUNT_W-1:0] own_count                      [0:EL_FC_OWNERS-1];
+  reg  [  EL_FC_OWNERS-1:0] own_due;
 
-  wire w_fp_equal = w_fp == l2_fp;
-  wire vic_fp_equal = vic_fp == l2_fp;
+  wire                      w_fp_equal = w_fp == l2_fp;
+  wire                      vic_fp_equal = vic_fp == l2_fp;
 
   genvar owner_index;
   generate
@@ -157,9 +157,9 @@ module el_fcache_own (
           own_victim[owner_index] <= w_victim;
         end
         if (owner_write) begin
-          own_head[owner_index]   <= w_head;
-          own_tail[owner_index]   <= w_tail;
-          own_count[owner_index]  <= w_count;
+          own_head[owner_index]  <= w_head;
+          own_tail[owner_index]  <= w_tail;
+          own_count[owner_index] <= w_count;
         end
       end
 

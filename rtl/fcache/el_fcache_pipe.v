@@ -95,57 +95,57 @@ module el_fcache_pipe (
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  wire                       w_tag_we;
-  wire  [   EL_FC_SET_W-1:0] w_tag;
-  wire                       w_key_we;
-  wire  [   EL_FC_WAY_W-1:0] w_key_way;
-  wire  [      EL_KEY_W-1:0] w_key;
-  wire                       w_own_we;
-  wire  [ EL_FC_OWNER_W-1:0] w_own;
-  wire  [      EL_FCM_W-1:0] w_own_state;
-  wire  [       EL_FP_W-1:0] w_own_fp;
-  wire  [   EL_FC_WAY_W-1:0] w_own_way;
-  wire  [     EL_SLOT_W-1:0] w_own_slot;
-  wire  [      EL_LKS_W-1:0] w_own_status;
-  wire                       w_own_new;
-  wire                       w_own_vv;
-  wire  [EL_FC_VICTIM_W-1:0] w_own_victim;
-  wire  [  EL_FC_NODE_W-1:0] w_own_head;
-  wire  [  EL_FC_NODE_W-1:0] w_own_tail;
-  wire  [ EL_FC_COUNT_W-1:0] w_own_count;
-  wire                       w_own_due;
-  wire                       w_own_list;
-  wire                       w_mkey_we;
-  wire                       w_vic_we;
-  wire  [EL_FC_VICTIM_W-1:0] w_vic;
-  wire  [               1:0] w_vic_state;
-  wire  [       EL_FP_W-1:0] w_vic_fp;
-  wire  [     EL_SLOT_W-1:0] w_vic_slot;
-  wire  [      EL_KEY_W-1:0] w_vic_key;
-  wire                       w_vic_lend;
-  wire                       w_push;
-  wire  [  EL_FC_NODE_W-1:0] w_push_node;
-  wire                       w_push_create;
-  wire                       w_link;
-  wire  [  EL_FC_NODE_W-1:0] w_link_node;
-  wire                       w_pop;
-  wire  [  EL_FC_NODE_W-1:0] w_pop_node;
-  wire                       w_cmd;
-  wire  [      EL_FCQ_W-1:0] w_cmd_data;
-  wire                       w_cmd_pool;
-  wire                       w_req;
-  wire  [      EL_FCG_W-1:0] w_req_source;
-  wire                       w_req_create;
-  wire  [ EL_FC_FP_HI_W-1:0] w_req_fp_hi;
-  wire  [     EL_SLOT_W-1:0] w_req_slot;
-  wire  [2*EL_BUCKET_W-1:0] w_req_buckets;
-  wire                       w_probe;
-  wire                       w_probe_hit;
-  wire  [               2:0] w_cnt;
-  wire                       w_due_set;
-  wire                       w_due_victim;
-  wire                       w_del_inc;
-  wire                       w_del_dec;
+  wire                           w_tag_we;
+  wire [        EL_FC_SET_W-1:0] w_tag;
+  wire                           w_key_we;
+  wire [        EL_FC_WAY_W-1:0] w_key_way;
+  wire [           EL_KEY_W-1:0] w_key;
+  wire                           w_own_we;
+  wire [      EL_FC_OWNER_W-1:0] w_own;
+  wire [           EL_FCM_W-1:0] w_own_state;
+  wire [            EL_FP_W-1:0] w_own_fp;
+  wire [        EL_FC_WAY_W-1:0] w_own_way;
+  wire [          EL_SLOT_W-1:0] w_own_slot;
+  wire [           EL_LKS_W-1:0] w_own_status;
+  wire                           w_own_new;
+  wire                           w_own_vv;
+  wire [     EL_FC_VICTIM_W-1:0] w_own_victim;
+  wire [       EL_FC_NODE_W-1:0] w_own_head;
+  wire [       EL_FC_NODE_W-1:0] w_own_tail;
+  wire [      EL_FC_COUNT_W-1:0] w_own_count;
+  wire                           w_own_due;
+  wire                           w_own_list;
+  wire                           w_mkey_we;
+  wire                           w_vic_we;
+  wire [     EL_FC_VICTIM_W-1:0] w_vic;
+  wire [                    1:0] w_vic_state;
+  wire [            EL_FP_W-1:0] w_vic_fp;
+  wire [          EL_SLOT_W-1:0] w_vic_slot;
+  wire [           EL_KEY_W-1:0] w_vic_key;
+  wire                           w_vic_lend;
+  wire                           w_push;
+  wire [       EL_FC_NODE_W-1:0] w_push_node;
+  wire                           w_push_create;
+  wire                           w_link;
+  wire [       EL_FC_NODE_W-1:0] w_link_node;
+  wire                           w_pop;
+  wire [       EL_FC_NODE_W-1:0] w_pop_node;
+  wire                           w_cmd;
+  wire [           EL_FCQ_W-1:0] w_cmd_data;
+  wire                           w_cmd_pool;
+  wire                           w_req;
+  wire [           EL_FCG_W-1:0] w_req_source;
+  wire                           w_req_create;
+  wire [      EL_FC_FP_HI_W-1:0] w_req_fp_hi;
+  wire [          EL_SLOT_W-1:0] w_req_slot;
+  wire [      2*EL_BUCKET_W-1:0] w_req_buckets;
+  wire                           w_probe;
+  wire                           w_probe_hit;
+  wire [                    2:0] w_cnt;
+  wire                           w_due_set;
+  wire                           w_due_victim;
+  wire                           w_del_inc;
+  wire                           w_del_dec;
 
 
   // ==========================================================================
@@ -157,25 +157,25 @@ module el_fcache_pipe (
   wire [         EL_FC_WAYS-1:0] way_fp_equal;
 
   el_fcache_tags u_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_busy(init_busy),
-      .l1_valid (l1_valid),
-      .l1_set   (l1_set),
-      .l2_set   (l2_set),
-      .l2_key   (l2_key),
-      .l2_fp_hi (l2_fp[EL_FP_W-1:EL_CACHE_SET_W]),
-      .l3_valid (l3_valid),
-      .l3_set   (l3_set),
-      .w_tag_we (w_tag_we),
-      .w_tag    (w_tag),
-      .w_key_we (w_key_we),
-      .w_key_way(w_key_way),
-      .w_key    (w_key),
-      .tag_view (tag_view),
-      .key_view (key_view_flat),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_busy    (init_busy),
+      .l1_valid     (l1_valid),
+      .l1_set       (l1_set),
+      .l2_set       (l2_set),
+      .l2_key       (l2_key),
+      .l2_fp_hi     (l2_fp[EL_FP_W-1:EL_CACHE_SET_W]),
+      .l3_valid     (l3_valid),
+      .l3_set       (l3_set),
+      .w_tag_we     (w_tag_we),
+      .w_tag        (w_tag),
+      .w_key_we     (w_key_we),
+      .w_key_way    (w_key_way),
+      .w_key        (w_key),
+      .tag_view     (tag_view),
+      .key_view     (key_view_flat),
       .way_key_equal(way_key_equal),
-      .way_fp_equal(way_fp_equal)
+      .way_fp_equal (way_fp_equal)
   );
 
   // ==========================================================================
@@ -304,15 +304,15 @@ module el_fcache_pipe (
   // ==========================================================================
   // Miss-entry and victim keys
   // ==========================================================================
-  wire                      l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
-  wire [  EL_FC_MKEY_W-1:0] l3_mkey = {
+  wire l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
+  wire [EL_FC_MKEY_W-1:0] l3_mkey = {
     l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W], l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
   };
-  wire                      miss_key_equal;
-  wire                      victim_key_equal;
-  wire [     EL_SLOT_W-1:0] victim_slot;
-  wire [  EL_FC_MKEY_W-1:0] owner_mkey;
-  wire [  EL_FC_MISS_W-1:0] miss_match_index;
+  wire miss_key_equal;
+  wire victim_key_equal;
+  wire [EL_SLOT_W-1:0] victim_slot;
+  wire [EL_FC_MKEY_W-1:0] owner_mkey;
+  wire [EL_FC_MISS_W-1:0] miss_match_index;
   wire [EL_FC_VICTIM_W-1:0] victim_match_index;
 
   el_fcache_keys u_keys (
@@ -340,101 +340,16 @@ module el_fcache_pipe (
   );
 
   // ==========================================================================
-  // L2 search of ways, owners, victims and nodes
+  // L2 search, owner targets and decision
   // ==========================================================================
-  wire [             EL_FC_WAYS-1:0] way_valid;
-  wire [             EL_FC_WAYS-1:0] way_parked;
-  wire [             EL_FC_WAYS-1:0] way_closing;
-  wire [             EL_FC_WAYS-1:0] way_deleting;
-  wire [             EL_FC_WAYS-1:0] way_attached;
-  wire [             EL_FC_WAYS-1:0] way_aged;
-  wire [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner;
-  wire [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp;
-  wire [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot;
-  wire [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins;
-  wire [           2*EL_FC_WAYS-1:0] way_ranks;
-  wire [              EL_FC_WAYS-1:0] hit_vector;
-  wire                                way_collision;
-  wire [             EL_FC_WAY_W-1:0] hit_way;
-  wire [             EL_FC_WAY_W-1:0] free_way;
-  wire                                free_way_found;
-  wire [             EL_FC_WAY_W-1:0] evict_way;
-  wire                                evict_found;
-  wire [            EL_FC_MISSES-1:0] miss_match;
-  wire [            EL_FC_MISS_W-1:0] free_miss;
-  wire [           EL_FC_OWNER_W-1:0] free_park;
-  wire                                owner_fp_hit;
-  wire [           EL_FC_VICTIMS-1:0] victim_fp_match;
-  wire [          EL_FC_VICTIM_W-1:0] free_victim;
-  wire                                free_victim_found;
-  wire                                victim_probe_hit;
-  wire [            EL_FC_NODE_W-1:0] free_node;
-
-  el_fcache_search u_search (
-      .tag_view          (tag_view),
-      .way_key_equal     (way_key_equal),
-      .way_fp_equal      (way_fp_equal),
-      .view_state        (view_state),
-      .owner_fp_equal    (owner_fp_equal),
-      .miss_lent_view    (miss_lent_view),
-      .vview_state       (vview_state),
-      .victim_fp_equal   (victim_fp_equal),
-      .vview_lent        (vview_lent),
-      .node_free_view    (node_free_view),
-      .way_valid         (way_valid),
-      .way_parked        (way_parked),
-      .way_closing       (way_closing),
-      .way_deleting      (way_deleting),
-      .way_attached      (way_attached),
-      .way_aged          (way_aged),
-      .way_owner         (way_owner),
-      .way_fp            (way_fp),
-      .way_slot          (way_slot),
-      .way_pins          (way_pins),
-      .way_ranks         (way_ranks),
-      .hit_vector        (hit_vector),
-      .way_collision     (way_collision),
-      .hit_way           (hit_way),
-      .free_way          (free_way),
-      .free_way_found    (free_way_found),
-      .evict_way         (evict_way),
-      .evict_found       (evict_found),
-      .miss_match        (miss_match),
-      .miss_match_index  (miss_match_index),
-      .free_miss         (free_miss),
-      .free_park         (free_park),
-      .owner_fp_hit      (owner_fp_hit),
-      .victim_fp_match   (victim_fp_match),
-      .victim_match_index(victim_match_index),
-      .free_victim       (free_victim),
-      .free_victim_found (free_victim_found),
-      .victim_probe_hit  (victim_probe_hit),
-      .free_node         (free_node)
-  );
-
-  // ==========================================================================
-  // L2 decision
-  // ==========================================================================
-  el_fcache_decide u_decide (
+  el_fcache_l2 u_l2 (
       .clk               (clk),
       .l2_valid          (l2_valid),
       .l2_op             (l2_op),
-      .way_valid         (way_valid),
-      .way_parked        (way_parked),
-      .way_closing       (way_closing),
-      .way_deleting      (way_deleting),
-      .way_attached      (way_attached),
-      .way_aged          (way_aged),
-      .way_owner         (way_owner),
-      .way_fp            (way_fp),
-      .way_slot          (way_slot),
-      .way_pins          (way_pins),
-      .way_ranks         (way_ranks),
+      .tag_view          (tag_view),
       .key_view          (key_view_flat),
-      .miss_key_equal    (miss_key_equal),
-      .victim_key_equal  (victim_key_equal),
-      .victim_slot       (victim_slot),
-      .owner_mkey        (owner_mkey),
+      .way_key_equal     (way_key_equal),
+      .way_fp_equal      (way_fp_equal),
       .view_state        (view_state),
       .view_fp           (view_fp),
       .view_way          (view_way),
@@ -449,24 +364,18 @@ module el_fcache_pipe (
       .next_view         (next_view),
       .node_create_view  (node_create_view),
       .delete_view       (delete_view),
-      .hit_vector        (hit_vector),
-      .way_collision     (way_collision),
-      .hit_way           (hit_way),
-      .free_way          (free_way),
-      .free_way_found    (free_way_found),
-      .evict_way         (evict_way),
-      .evict_found       (evict_found),
-      .miss_match        (miss_match),
+      .owner_fp_equal    (owner_fp_equal),
+      .miss_lent_view    (miss_lent_view),
+      .vview_state       (vview_state),
+      .victim_fp_equal   (victim_fp_equal),
+      .vview_lent        (vview_lent),
+      .node_free_view    (node_free_view),
       .miss_match_index  (miss_match_index),
-      .free_miss         (free_miss),
-      .free_park         (free_park),
-      .owner_fp_hit      (owner_fp_hit),
-      .victim_fp_match   (victim_fp_match),
       .victim_match_index(victim_match_index),
-      .free_victim       (free_victim),
-      .free_victim_found (free_victim_found),
-      .victim_probe_hit  (victim_probe_hit),
-      .free_node         (free_node),
+      .miss_key_equal    (miss_key_equal),
+      .victim_key_equal  (victim_key_equal),
+      .victim_slot       (victim_slot),
+      .owner_mkey        (owner_mkey),
       .w_tag_we          (w_tag_we),
       .w_tag             (w_tag),
       .w_key_we          (w_key_we),

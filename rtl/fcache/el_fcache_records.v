@@ -58,9 +58,9 @@ module el_fcache_records (
   // ==========================================================================
   // Wait-list records: written in L3, read in L2 by replays
   // ==========================================================================
-  wire [EL_PKT_W-1:0] pool_rdata;
-  reg                 pool_fwd_valid;
-  reg  [EL_PKT_W-1:0] pool_fwd;
+  wire [      EL_PKT_W-1:0] pool_rdata;
+  reg                       pool_fwd_valid;
+  reg  [      EL_PKT_W-1:0] pool_fwd;
 
   el_ram_1r1w #(
       .WIDTH(EL_PKT_W),
@@ -87,13 +87,15 @@ module el_fcache_records (
   // ==========================================================================
   // Request and command records are completed here from the operation, so
   // their wide fields stay out of the L2 decision.
-  reg [EL_FCF_W-1:0] l3_req_data;
+  reg  [EL_FCF_W-1:0] l3_req_data;
   always @* begin
     l3_req_data = {EL_FCF_W{1'b0}};
     case (w_req_source)
       EL_FCG_LOOKUP: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {
+          {(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own
+        };
         l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
         l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = l3_op[EL_FCP_B1_LSB+:2*EL_BUCKET_W];
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = l3_op[EL_FCP_FP_LSB+:EL_FP_W];
@@ -101,7 +103,9 @@ module el_fcache_records (
       end
       EL_FCG_REPEAT: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_LOOKUP;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {
+          {(EL_FTQ_TAG_W - EL_FC_OWNER_W) {1'b0}}, w_own
+        };
         l3_req_data[EL_FCF_KEY_LSB+:EL_KEY_W] = w_key;
         l3_req_data[EL_FCF_B1_LSB+:2*EL_BUCKET_W] = w_req_buckets;
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_own_fp;
@@ -109,7 +113,9 @@ module el_fcache_records (
       end
       EL_FCG_WRITE: begin
         l3_req_data[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W] = EL_FTQ_WRITE;
-        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {{(EL_FTQ_TAG_W - EL_FC_VICTIM_W) {1'b0}}, w_vic};
+        l3_req_data[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W] = {
+          {(EL_FTQ_TAG_W - EL_FC_VICTIM_W) {1'b0}}, w_vic
+        };
         l3_req_data[EL_FCF_FP_LSB+:EL_FP_W] = w_vic_fp;
         l3_req_data[EL_FCF_SLOT_LSB+:EL_SLOT_W] = w_vic_slot;
       end
@@ -143,7 +149,7 @@ module el_fcache_records (
   always @(posedge clk) begin
     cmd_data <= w_cmd_data;
     cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W] <= w_cmd_pool ? replay_record : l3_pkt;
-    req_data  <= l3_req_data;
+    req_data <= l3_req_data;
     probe_hit <= w_probe_hit;
   end
 

@@ -22,17 +22,17 @@ module el_fcache_search (
     input wire [          EL_FC_NODES-1:0] node_free_view,
 
     // way fields of the tag view
-    output reg [             EL_FC_WAYS-1:0] way_valid,
-    output reg [             EL_FC_WAYS-1:0] way_parked,
-    output reg [             EL_FC_WAYS-1:0] way_closing,
-    output reg [             EL_FC_WAYS-1:0] way_deleting,
-    output reg [             EL_FC_WAYS-1:0] way_attached,
-    output reg [             EL_FC_WAYS-1:0] way_aged,
-    output reg [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner,
-    output reg [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp,
-    output reg [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot,
-    output reg [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins,
-    output wire [          2*EL_FC_WAYS-1:0] way_ranks,
+    output reg  [              EL_FC_WAYS-1:0] way_valid,
+    output reg  [              EL_FC_WAYS-1:0] way_parked,
+    output reg  [              EL_FC_WAYS-1:0] way_closing,
+    output reg  [              EL_FC_WAYS-1:0] way_deleting,
+    output reg  [              EL_FC_WAYS-1:0] way_attached,
+    output reg  [              EL_FC_WAYS-1:0] way_aged,
+    output reg  [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner,
+    output reg  [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp,
+    output reg  [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot,
+    output reg  [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins,
+    output wire [            2*EL_FC_WAYS-1:0] way_ranks,
 
     // ways
     output wire [ EL_FC_WAYS-1:0] hit_vector,
@@ -77,8 +77,7 @@ module el_fcache_search (
       way_deleting[way_index] = way_word[EL_FCT_DELETING];
       way_attached[way_index] = way_word[EL_FCT_ATTACHED];
       way_aged[way_index] = way_word[EL_FCT_AGED];
-      way_owner[way_index*EL_FC_OWNER_W+:EL_FC_OWNER_W] =
-          way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
+      way_owner[way_index*EL_FC_OWNER_W+:EL_FC_OWNER_W] = way_word[EL_FCT_OWNER_LSB+:EL_FC_OWNER_W];
       way_fp[way_index*EL_FC_FP_HI_W+:EL_FC_FP_HI_W] = way_word[EL_FCT_FP_LSB+:EL_FC_FP_HI_W];
       way_slot[way_index*EL_SLOT_W+:EL_SLOT_W] = way_word[EL_FCT_SLOT_LSB+:EL_SLOT_W];
       way_pins[way_index*EL_FC_PINS_W+:EL_FC_PINS_W] = way_word[EL_FCT_PINS_LSB+:EL_FC_PINS_W];
@@ -96,8 +95,8 @@ module el_fcache_search (
   assign hit_vector    = way_fp_match & way_key_equal;
   assign way_collision = |(way_fp_match & ~way_key_equal);
 
-  reg     [            1:0] evict_rank;
-  integer                   scan_way;
+  reg     [1:0] evict_rank;
+  integer       scan_way;
   always @* begin
     hit_way        = {EL_FC_WAY_W{1'b0}};
     free_way       = {EL_FC_WAY_W{1'b0}};
@@ -123,8 +122,8 @@ module el_fcache_search (
   end
 
   // miss entries holding the fingerprint
-  integer                     scan_owner;
-  reg     [     EL_FCM_W-1:0] scan_state;
+  integer                scan_owner;
+  reg     [EL_FCM_W-1:0] scan_state;
   always @* begin
     miss_match_index = {EL_FC_MISS_W{1'b0}};
     free_miss        = {EL_FC_MISS_W{1'b0}};

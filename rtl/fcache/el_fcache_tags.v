@@ -51,7 +51,7 @@ module el_fcache_tags (
   // ==========================================================================
   // Tag and key RAMs: read in L1, write in L3
   // ==========================================================================
-  wire [   EL_FC_SET_W-1:0] tag_rdata;
+  wire [EL_FC_SET_W-1:0] tag_rdata;
 
   el_ram_1r1w #(
       .WIDTH(EL_FC_SET_W),
@@ -119,9 +119,7 @@ module el_fcache_tags (
   assign tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
 
   reg [EL_KEY_W-1:0] key_way_view[0:EL_FC_WAYS-1];
-  assign key_view = {
-    key_way_view[3], key_way_view[2], key_way_view[1], key_way_view[0]
-  };
+  assign key_view = {key_way_view[3], key_way_view[2], key_way_view[1], key_way_view[0]};
 
   // Keys and fingerprints are compared in every source before the forwarded
   // one is chosen, which keeps the wide selects out of the compare paths.
