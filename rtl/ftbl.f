@@ -1,3 +1,4 @@
+rtl/ftbl/el_ftbl_pick.v
 rtl/ftbl/el_ftbl_lock.v
 rtl/ftbl/el_ftbl_wdata.v
 rtl/ftbl/el_ftbl_kick.v

@@ -295,11 +295,13 @@ module el_ftbl #(
   wire [    EL_SLOT_W-1:0] kick_slot;
   wire                     kick_move;
   wire                     kick_ar_request;
-  wire [EL_AXI_ADDR_W-1:0] kick_ar_addr;
+  wire                     kick_ar_block;
+  wire [             31:0] kick_ar_offset;
   wire [ EL_AXI_LEN_W-1:0] kick_ar_len;
   wire                     kick_ar_taken;
   wire                     kick_aw_request;
-  wire [EL_AXI_ADDR_W-1:0] kick_aw_addr;
+  wire                     kick_aw_block;
+  wire [             31:0] kick_aw_offset;
   wire [ EL_AXI_LEN_W-1:0] kick_aw_len;
   wire [   EL_FT_WD_W-1:0] kick_aw_desc;
   wire [           BW-1:0] kick_aw_bucket;
@@ -363,12 +365,8 @@ module el_ftbl #(
   // ==========================================================================
   // Address issue and table clear
   // ==========================================================================
-  wire                     ar_load;
-  wire [         OP_W-1:0] ar_op;
-  wire [EL_FT_PHASE_W-1:0] ar_phase;
-  wire                     aw_load;
-  wire [         OP_W-1:0] aw_op;
-  wire [EL_FT_PHASE_W-1:0] aw_phase;
+  wire [          OPS-1:0] ar_take;
+  wire [          OPS-1:0] aw_take;
   wire                     desc_valid;
   wire                     desc_ready;
   wire [   EL_FT_WD_W-1:0] desc;
@@ -391,19 +389,17 @@ module el_ftbl #(
       .op_held        (op_held_flat),
       .lock_bucket1   (lock_bucket1),
       .lock_bucket2   (lock_bucket2),
-      .ar_load        (ar_load),
-      .ar_op          (ar_op),
-      .ar_phase       (ar_phase),
-      .aw_load        (aw_load),
-      .aw_op          (aw_op),
-      .aw_phase       (aw_phase),
+      .ar_take        (ar_take),
+      .aw_take        (aw_take),
       .kick_op        (kick_op),
       .kick_ar_request(kick_ar_request),
-      .kick_ar_addr   (kick_ar_addr),
+      .kick_ar_block  (kick_ar_block),
+      .kick_ar_offset (kick_ar_offset),
       .kick_ar_len    (kick_ar_len),
       .kick_ar_taken  (kick_ar_taken),
       .kick_aw_request(kick_aw_request),
-      .kick_aw_addr   (kick_aw_addr),
+      .kick_aw_block  (kick_aw_block),
+      .kick_aw_offset (kick_aw_offset),
       .kick_aw_len    (kick_aw_len),
       .kick_aw_desc   (kick_aw_desc),
       .kick_aw_bucket (kick_aw_bucket),
@@ -571,11 +567,13 @@ module el_ftbl #(
       .finish_slot      (kick_slot),
       .move_done        (kick_move),
       .ar_request       (kick_ar_request),
-      .ar_addr          (kick_ar_addr),
+      .ar_block         (kick_ar_block),
+      .ar_offset        (kick_ar_offset),
       .ar_len           (kick_ar_len),
       .ar_taken         (kick_ar_taken),
       .aw_request       (kick_aw_request),
-      .aw_addr          (kick_aw_addr),
+      .aw_block         (kick_aw_block),
+      .aw_offset        (kick_aw_offset),
       .aw_len           (kick_aw_len),
       .aw_desc          (kick_aw_desc),
       .aw_bucket        (kick_aw_bucket),
@@ -601,9 +599,7 @@ module el_ftbl #(
       .probe_fp         (kick_probe_fp),
       .probe_slot       (kick_probe_slot),
       .probe_answer     (kick_probe_answer),
-      .probe_hit        (fc_probe_hit),
-      .cfg_sig_base     (cfg_sig_base),
-      .cfg_slot_base    (cfg_slot_base)
+      .probe_hit        (fc_probe_hit)
   );
 
   // ==========================================================================
@@ -708,12 +704,8 @@ module el_ftbl #(
       .alloc_any          (alloc_any),
       .lock_bucket1       (lock_bucket1),
       .lock_bucket2       (lock_bucket2),
-      .ar_load            (ar_load),
-      .ar_op              (ar_op),
-      .ar_phase           (ar_phase),
-      .aw_load            (aw_load),
-      .aw_op              (aw_op),
-      .aw_phase           (aw_phase),
+      .ar_take            (ar_take),
+      .aw_take            (aw_take),
       .axi_bvalid         (axi_bvalid),
       .axi_btag           (axi_btag),
       .axi_bresp          (axi_bresp),

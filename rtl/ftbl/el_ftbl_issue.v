@@ -22,22 +22,20 @@ module el_ftbl_issue #(
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
-    // issued addresses
-    output wire                     ar_load,
-    output wire [   EL_FT_OP_W-1:0] ar_op,
-    output wire [EL_FT_PHASE_W-1:0] ar_phase,
-    output wire                     aw_load,
-    output wire [   EL_FT_OP_W-1:0] aw_op,
-    output wire [EL_FT_PHASE_W-1:0] aw_phase,
+    // issued addresses, one bit per operation
+    output wire [EL_FT_OPS-1:0] ar_take,
+    output wire [EL_FT_OPS-1:0] aw_take,
 
     // kick-out engine requests
     input  wire [   EL_FT_OP_W-1:0] kick_op,
     input  wire                     kick_ar_request,
-    input  wire [EL_AXI_ADDR_W-1:0] kick_ar_addr,
+    input  wire                     kick_ar_block,
+    input  wire [             31:0] kick_ar_offset,
     input  wire [ EL_AXI_LEN_W-1:0] kick_ar_len,
     output wire                     kick_ar_taken,
     input  wire                     kick_aw_request,
-    input  wire [EL_AXI_ADDR_W-1:0] kick_aw_addr,
+    input  wire                     kick_aw_block,
+    input  wire [             31:0] kick_aw_offset,
     input  wire [ EL_AXI_LEN_W-1:0] kick_aw_len,
     input  wire [   EL_FT_WD_W-1:0] kick_aw_desc,
     input  wire [      EL_BUCKET_W-1:0] kick_aw_bucket,
@@ -107,22 +105,39 @@ module el_ftbl_issue #(
     second_bucket = lock_bucket2[op*BW+:BW];
   endfunction
 
-  function automatic [EL_AXI_ADDR_W-1:0] block_address(input [BW-1:0] bucket);
-    block_address = cfg_sig_base + {{(EL_AXI_ADDR_W - BW - 5) {1'b0}}, bucket, 5'd0};
+  // Offsets within the signature and slot arrays
+  function automatic [31:0] block_offset(input [BW-1:0] bucket);
+    block_offset = {{(27 - BW) {1'b0}}, bucket, 5'd0};
   endfunction
 
-  function automatic [EL_AXI_ADDR_W-1:0] slot_address(input [EL_SLOT_W-1:0] slot);
-    slot_address = cfg_slot_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 7) {1'b0}}, slot, 7'd0};
+  function automatic [31:0] slot_offset(input [EL_SLOT_W-1:0] slot);
+    slot_offset = {{(25 - EL_SLOT_W) {1'b0}}, slot, 7'd0};
   endfunction
 
-  function automatic [OP_W-1:0] encode(input [OPS-1:0] onehot);
-    integer position;
+  // Base plus offset as a carry-select adder of 8-bit blocks: every block
+  // adds with and without a carry in parallel, so the carry passes one
+  // select per block instead of one full adder per bit.
+  function automatic [EL_AXI_ADDR_W-1:0] base_plus(input [EL_AXI_ADDR_W-1:0] base,
+                                                   input [31:0] offset);
+    integer block;
+    reg     carry;
+    reg [7:0] base_part;
+    reg [7:0] offset_part;
+    reg [8:0] sum_without;
+    // The low bit of the padded sum only carries the one in.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [9:0] sum_with;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      encode = {OP_W{1'b0}};
-      for (position = 0; position < OPS; position = position + 1) begin
-        if (onehot[position]) begin
-          encode = position[OP_W-1:0];
-        end
+      base_plus = {EL_AXI_ADDR_W{1'b0}};
+      carry     = 1'b0;
+      for (block = 0; block < EL_AXI_ADDR_W / 8; block = block + 1) begin
+        base_part   = base[block*8+:8];
+        offset_part = (block < 4) ? offset[block*8+:8] : 8'd0;
+        sum_without = {1'b0, base_part} + {1'b0, offset_part};
+        sum_with    = {1'b0, base_part, 1'b1} + {1'b0, offset_part, 1'b1};
+        base_plus[block*8+:8] = carry ? sum_with[8:1] : sum_without[7:0];
+        carry = carry ? sum_with[9] : sum_without[8];
       end
     end
   endfunction
@@ -132,6 +147,8 @@ module el_ftbl_issue #(
   // ==========================================================================
   reg     [          OPS-1:0] ar_request;
   wire    [          OPS-1:0] ar_grant;
+  wire    [         OP_W-1:0] ar_op;
+  wire                        ar_any;
   reg                         ar_valid_q;
   reg     [ EL_AXI_TAG_W-1:0] ar_tag_q;
   reg     [EL_AXI_ADDR_W-1:0] ar_addr_q;
@@ -149,45 +166,34 @@ module el_ftbl_issue #(
   end
 
   wire ar_free = !ar_valid_q || axi_arready;
+  wire ar_load = ar_free && ar_any && !kick_ar_request;
 
   assign kick_ar_taken = ar_free && kick_ar_request;
-  assign ar_load       = ar_free && |ar_request && !kick_ar_request;
-  assign ar_op         = encode(ar_grant);
-  assign ar_phase      = phase_of(ar_op);
+  assign ar_take       = ar_grant & {OPS{ar_load}};
 
-  el_rr_arb #(
-      .N(OPS)
-  ) u_ar_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (ar_request),
-      .grant (ar_grant),
-      .accept(ar_load)
+  el_ftbl_pick u_ar_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(ar_request),
+      .accept (ar_load),
+      .any    (ar_any),
+      .grant  (ar_grant),
+      .index  (ar_op)
   );
 
-  reg [EL_AXI_ADDR_W-1:0] ar_addr;
-  reg [ EL_AXI_LEN_W-1:0] ar_len;
-
-  always @(*) begin
-    case (ar_phase)
-      EL_FT_SIG_SECOND: begin
-        ar_addr = block_address(second_bucket(ar_op));
-        ar_len  = 8'd0;
-      end
-      EL_FT_SLOT_READ: begin
-        ar_addr = slot_address(slot_of(ar_op));
-        ar_len  = 8'd3;
-      end
-      EL_FT_KEY_READ: begin
-        ar_addr = slot_address(slot_of(ar_op));
-        ar_len  = 8'd1;
-      end
-      default: begin
-        ar_addr = block_address(first_bucket(ar_op));
-        ar_len  = 8'd0;
-      end
-    endcase
-  end
+  // The source is chosen by the requests alone, so the ready of the port
+  // gates only the register load.
+  wire [          PW-1:0] ar_phase = phase_of(ar_op);
+  wire                    ar_op_slot = ar_phase == EL_FT_SLOT_READ || ar_phase == EL_FT_KEY_READ;
+  wire [          BW-1:0] ar_bucket = (ar_phase == EL_FT_SIG_SECOND) ? second_bucket(ar_op)
+                                                                     : first_bucket(ar_op);
+  wire                    ar_block = kick_ar_request ? kick_ar_block : !ar_op_slot;
+  wire [            31:0] ar_offset = kick_ar_request ? kick_ar_offset :
+                                        ar_op_slot ? slot_offset(slot_of(ar_op)) : block_offset(ar_bucket);
+  wire [EL_AXI_ADDR_W-1:0] ar_addr = base_plus(ar_block ? cfg_sig_base : cfg_slot_base, ar_offset);
+  wire [ EL_AXI_LEN_W-1:0] ar_len = kick_ar_request ? kick_ar_len :
+                                    (ar_phase == EL_FT_SLOT_READ) ? 8'd3 :
+                                    (ar_phase == EL_FT_KEY_READ) ? 8'd1 : 8'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,12 +206,8 @@ module el_ftbl_issue #(
   end
 
   always @(posedge clk) begin
-    if (kick_ar_taken) begin
-      ar_tag_q  <= kick_op;
-      ar_addr_q <= kick_ar_addr;
-      ar_len_q  <= kick_ar_len;
-    end else if (ar_load) begin
-      ar_tag_q  <= ar_op;
+    if (kick_ar_taken || ar_load) begin
+      ar_tag_q  <= kick_ar_request ? kick_op : ar_op;
       ar_addr_q <= ar_addr;
       ar_len_q  <= ar_len;
     end
@@ -246,26 +248,30 @@ module el_ftbl_issue #(
   wire aw_free = !aw_valid_q;
   wire clear_issue = clear_active_q && !clear_all_issued && aw_free && desc_ready;
 
-  assign kick_aw_taken = aw_free && desc_ready && kick_aw_request;
-  assign aw_load       = aw_free && desc_ready && |aw_request && !clear_active_q && !kick_aw_request;
-  assign aw_op         = encode(aw_grant);
-  assign aw_phase      = phase_of(aw_op);
+  wire [OP_W-1:0] aw_op;
+  wire            aw_any;
+  wire            aw_load = aw_free && desc_ready && aw_any && !clear_active_q && !kick_aw_request;
 
-  el_rr_arb #(
-      .N(OPS)
-  ) u_aw_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (aw_request),
-      .grant (aw_grant),
-      .accept(aw_load)
+  assign kick_aw_taken = aw_free && desc_ready && kick_aw_request;
+  assign aw_take       = aw_grant & {OPS{aw_load}};
+
+  el_ftbl_pick u_aw_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(aw_request),
+      .accept (aw_load),
+      .any    (aw_any),
+      .grant  (aw_grant),
+      .index  (aw_op)
   );
 
   // signature block of the written entry
+  wire [       PW-1:0] aw_phase = phase_of(aw_op);
   wire [EL_SLOT_W-1:0] aw_slot = slot_of(aw_op);
   wire [       BW-1:0] aw_bucket = aw_slot[EL_SLOT_W-1:2];
   wire [          1:0] aw_kind = op_kind[aw_op*2+:2];
-  reg  [EL_AXI_ADDR_W-1:0] aw_addr;
+  reg  [         31:0] aw_offset;
+  reg                  aw_block;
   reg  [ EL_AXI_LEN_W-1:0] aw_len;
   reg  [   EL_FT_WD_W-1:0] aw_desc;
   reg  [             63:0] new_entry;
@@ -285,26 +291,31 @@ module el_ftbl_issue #(
     aw_desc[EL_FT_WD_SELECT_LSB] = aw_bucket != first_bucket(aw_op);
     case (aw_phase)
       EL_FT_INSERT_SLOT: begin
-        aw_addr = slot_address(aw_slot);
+        aw_block = 1'b0;
+        aw_offset = slot_offset(aw_slot);
         aw_len = 8'd3;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
         aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd3;
       end
       EL_FT_INSERT_SIG: begin
-        aw_addr = block_address(aw_bucket);
+        aw_block = 1'b1;
+        aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
         aw_desc[EL_FT_WD_MODE_LSB+:2] = EL_FT_SIG_SET;
       end
       EL_FT_CTX_WRITE: begin
-        aw_addr = slot_address(aw_slot) + 40'd64;
+        // the context half starts 64 bytes into the 128-byte slot
+        aw_block = 1'b0;
+        aw_offset = slot_offset(aw_slot) | 32'd64;
         aw_len = 8'd1;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_CTX;
         aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       default: begin
         // write-back update, or a clear by a delete, the sweep or a failed insert
-        aw_addr = block_address(aw_bucket);
+        aw_block = 1'b1;
+        aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
         aw_desc[EL_FT_WD_MODE_LSB+:2] = (aw_kind == EL_FT_KIND_WRITE) ? EL_FT_SIG_UPDATE
@@ -323,6 +334,14 @@ module el_ftbl_issue #(
   wire [EL_FT_WD_W-1:0] clear_desc = {
     1'b0, 64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}
   };
+  wire [31:0] clear_offset = {{(23 - CLEAR_W) {1'b0}}, clear_issued_q, 9'd0};
+
+  // source chosen by state and requests, the ready gates only the load
+  wire aw_source_block = clear_active_q ? 1'b1 : kick_aw_request ? kick_aw_block : aw_block;
+  wire [31:0] aw_source_offset = clear_active_q ? clear_offset :
+                                 kick_aw_request ? kick_aw_offset : aw_offset;
+  wire [EL_AXI_ADDR_W-1:0] aw_addr = base_plus(aw_source_block ? cfg_sig_base : cfg_slot_base,
+                                               aw_source_offset);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,20 +354,20 @@ module el_ftbl_issue #(
   end
 
   always @(posedge clk) begin
+    if (clear_issue || kick_aw_taken || aw_load) begin
+      aw_addr_q <= aw_addr;
+    end
     if (clear_issue) begin
       aw_desc_q <= clear_desc;
       aw_tag_q  <= {EL_AXI_TAG_W{1'b0}};
-      aw_addr_q <= cfg_sig_base + {{(EL_AXI_ADDR_W - CLEAR_W - 9) {1'b0}}, clear_issued_q, 9'd0};
       aw_len_q  <= CLEAR_LEN;
     end else if (kick_aw_taken) begin
       aw_desc_q <= kick_aw_desc;
       aw_tag_q  <= kick_op;
-      aw_addr_q <= kick_aw_addr;
       aw_len_q  <= kick_aw_len;
     end else if (aw_load) begin
       aw_desc_q <= aw_desc;
       aw_tag_q  <= aw_op;
-      aw_addr_q <= aw_addr;
       aw_len_q  <= aw_len;
     end
   end

@@ -28,11 +28,13 @@ module el_ftbl_kick #(
 
     // DRAM requests under the insert's tag
     output wire                     ar_request,
-    output wire [EL_AXI_ADDR_W-1:0] ar_addr,
+    output wire                     ar_block,
+    output wire [             31:0] ar_offset,
     output wire [ EL_AXI_LEN_W-1:0] ar_len,
     input  wire                     ar_taken,
     output wire                     aw_request,
-    output wire [EL_AXI_ADDR_W-1:0] aw_addr,
+    output wire                     aw_block,
+    output wire [             31:0] aw_offset,
     output wire [ EL_AXI_LEN_W-1:0] aw_len,
     output wire [   EL_FT_WD_W-1:0] aw_desc,
     output wire [  EL_BUCKET_W-1:0] aw_bucket,
@@ -64,10 +66,7 @@ module el_ftbl_kick #(
     output wire [  EL_FP_W-1:0] probe_fp,
     output wire [EL_SLOT_W-1:0] probe_slot,
     input  wire                 probe_answer,
-    input  wire                 probe_hit,
-
-    input wire [EL_AXI_ADDR_W-1:0] cfg_sig_base,
-    input wire [EL_AXI_ADDR_W-1:0] cfg_slot_base
+    input  wire                 probe_hit
 );
 
   // ==========================================================================
@@ -85,38 +84,42 @@ module el_ftbl_kick #(
   localparam [NODE_W:0] NODE_ROOTS = 2;
   localparam [NODE_W-1:0] ROOT_SECOND = 1;
 
-  localparam [3:0] KICK_IDLE = 4'd0;
-  localparam [3:0] KICK_READ = 4'd1;
-  localparam [3:0] KICK_READ_WAIT = 4'd2;
-  localparam [3:0] KICK_LOAD = 4'd3;
-  localparam [3:0] KICK_CAPTURE = 4'd4;
-  localparam [3:0] KICK_PICK = 4'd5;
-  localparam [3:0] KICK_PROBE = 4'd6;
-  localparam [3:0] KICK_PROBE_WAIT = 4'd7;
-  localparam [3:0] KICK_MOVE_READ = 4'd8;
-  localparam [3:0] KICK_MOVE_WAIT = 4'd9;
-  localparam [3:0] KICK_MOVE_SLOT = 4'd10;
-  localparam [3:0] KICK_MOVE_SIG = 4'd11;
-  localparam [3:0] KICK_MOVE_ACK = 4'd12;
-  localparam [3:0] KICK_CLEAN = 4'd13;
-  localparam [3:0] KICK_CLEAN_ACK = 4'd14;
-  localparam [3:0] KICK_FINISH = 4'd15;
+  localparam integer STATE_W = 5;
+  localparam [STATE_W-1:0] KICK_IDLE = 5'd0;
+  localparam [STATE_W-1:0] KICK_READ = 5'd1;
+  localparam [STATE_W-1:0] KICK_READ_WAIT = 5'd2;
+  localparam [STATE_W-1:0] KICK_LOAD = 5'd3;
+  localparam [STATE_W-1:0] KICK_CAPTURE = 5'd4;
+  localparam [STATE_W-1:0] KICK_PICK = 5'd5;
+  localparam [STATE_W-1:0] KICK_PROBE = 5'd6;
+  localparam [STATE_W-1:0] KICK_PROBE_WAIT = 5'd7;
+  localparam [STATE_W-1:0] KICK_MOVE_LOAD = 5'd8;
+  localparam [STATE_W-1:0] KICK_MOVE_READ = 5'd9;
+  localparam [STATE_W-1:0] KICK_MOVE_WAIT = 5'd10;
+  localparam [STATE_W-1:0] KICK_MOVE_SLOT = 5'd11;
+  localparam [STATE_W-1:0] KICK_MOVE_SIG = 5'd12;
+  localparam [STATE_W-1:0] KICK_MOVE_ACK = 5'd13;
+  localparam [STATE_W-1:0] KICK_CLEAN = 5'd14;
+  localparam [STATE_W-1:0] KICK_CLEAN_ACK = 5'd15;
+  localparam [STATE_W-1:0] KICK_FINISH = 5'd16;
+
+  // victim record of a node: parent node, entry in the parent, signature word
+  localparam integer LINK_W = NODE_W + 2 + 64;
 
   // ==========================================================================
   // Search tree
   // ==========================================================================
   // Node n holds a bucket of the tree. Its victim sits in the parent bucket
-  // at entry node_entry and moves into node n's bucket. Nodes 0 and 1 are
-  // the insert's own buckets, locked by the insert.
-  reg [             3:0] kick_state_q;
+  // at the entry of its link record and moves into node n's bucket. Nodes 0
+  // and 1 are the insert's own buckets, locked by the insert. Buckets and
+  // depths are flops because every pick compares or reads them; the link
+  // records are read only by the moves and sit in a RAM.
+  reg [       STATE_W-1:0] kick_state_q;
   reg [  EL_FT_OP_W-1:0] kick_op_q;
   reg                    kick_found_q;
   reg                    kick_blocked_q;
   reg [        BW-1:0]   node_bucket_q [0:NODES-1];
-  reg [    NODE_W-1:0]   node_parent_q [0:NODES-1];
-  reg [             1:0] node_entry_q  [0:NODES-1];
   reg [EL_FT_MOVE_W-1:0] node_depth_q  [0:NODES-1];
-  reg [            63:0] node_word_q   [0:NODES-1];
   reg [      NODE_W:0]   node_count_q;
   reg [    NODE_W-1:0]   read_node_q;
   reg [    NODE_W-1:0]   expand_q;
@@ -193,9 +196,30 @@ module el_ftbl_kick #(
   );
 
   // ==========================================================================
+  // Link records of the nodes
+  // ==========================================================================
+  wire [LINK_W-1:0] move_link;
+
+  el_ram_1r1w #(
+      .WIDTH(LINK_W),
+      .DEPTH(NODES)
+  ) u_link (
+      .clk  (clk),
+      .re   (kick_state_q == KICK_MOVE_LOAD),
+      .raddr(move_node_q),
+      .rdata(move_link),
+      .we   (kick_state_q == KICK_PROBE_WAIT && probe_answer && !probe_hit),
+      .waddr(new_node),
+      .wdata({try_word, try_q, expand_q})
+  );
+
+  wire [NODE_W-1:0] move_parent = move_link[0+:NODE_W];
+  wire [       1:0] move_entry = move_link[NODE_W+:2];
+  wire [      63:0] move_word = move_link[NODE_W+2+:64];
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
-  wire [NODE_W-1:0] move_parent = node_parent_q[move_node_q];
   wire move_last = node_depth_q[move_node_q] == {{(EL_FT_MOVE_W - 1) {1'b0}}, 1'b1};
   wire read_root = read_node_q == {NODE_W{1'b0}} || read_node_q == ROOT_SECOND;
 
@@ -240,7 +264,7 @@ module el_ftbl_kick #(
               kick_blocked_q <= 1'b0;
               move_node_q  <= read_node_q;
               move_free_q  <= beat_space_entry;
-              kick_state_q <= KICK_MOVE_READ;
+              kick_state_q <= KICK_MOVE_LOAD;
             end else begin
               if (try_last) begin
                 try_q        <= 2'd0;
@@ -295,6 +319,7 @@ module el_ftbl_kick #(
         end
 
         // moves backwards from the free entry
+        KICK_MOVE_LOAD: kick_state_q <= KICK_MOVE_READ;
         KICK_MOVE_READ: begin
           if (ar_taken) begin
             move_beat_q  <= 2'd0;
@@ -319,9 +344,9 @@ module el_ftbl_kick #(
               kick_found_q <= 1'b1;
               kick_state_q <= KICK_FINISH;
             end else begin
-              move_free_q  <= node_entry_q[move_node_q];
+              move_free_q  <= move_entry;
               move_node_q  <= move_parent;
-              kick_state_q <= KICK_MOVE_READ;
+              kick_state_q <= KICK_MOVE_LOAD;
             end
           end
         end
@@ -344,7 +369,7 @@ module el_ftbl_kick #(
       kick_word_q[3] <= expand_block[192+:64];
     end
     if (kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error && move_last) begin
-      finish_slot_q <= {node_bucket_q[move_parent], node_entry_q[move_node_q]};
+      finish_slot_q <= {node_bucket_q[move_parent], move_entry};
     end
     if (kick_state_q == KICK_IDLE && start_valid) begin
       node_bucket_q[0] <= start_bucket1;
@@ -354,26 +379,24 @@ module el_ftbl_kick #(
     end
     if (kick_state_q == KICK_PROBE_WAIT && probe_answer && !probe_hit) begin
       node_bucket_q[new_node] <= try_bucket;
-      node_parent_q[new_node] <= expand_q;
-      node_entry_q[new_node]  <= try_q;
       node_depth_q[new_node]  <= node_depth_q[expand_q] + 1'b1;
-      node_word_q[new_node]   <= try_word;
     end
   end
 
   // ==========================================================================
   // Requests
   // ==========================================================================
-  wire [EL_SLOT_W-1:0] source_slot = {node_bucket_q[move_parent], node_entry_q[move_node_q]};
+  wire [EL_SLOT_W-1:0] source_slot = {node_bucket_q[move_parent], move_entry};
   wire [EL_SLOT_W-1:0] target_slot = {node_bucket_q[move_node_q], move_free_q};
   wire [EL_SLOT_W-1:0] try_slot = {expand_bucket, try_q};
 
-  function automatic [EL_AXI_ADDR_W-1:0] block_address(input [BW-1:0] bucket);
-    block_address = cfg_sig_base + {{(EL_AXI_ADDR_W - BW - 5) {1'b0}}, bucket, 5'd0};
+  // offsets within the signature and slot arrays, added to the bases at issue
+  function automatic [31:0] block_offset(input [BW-1:0] bucket);
+    block_offset = {{(27 - BW) {1'b0}}, bucket, 5'd0};
   endfunction
 
-  function automatic [EL_AXI_ADDR_W-1:0] slot_address(input [EL_SLOT_W-1:0] slot);
-    slot_address = cfg_slot_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 7) {1'b0}}, slot, 7'd0};
+  function automatic [31:0] slot_offset(input [EL_SLOT_W-1:0] slot);
+    slot_offset = {{(25 - EL_SLOT_W) {1'b0}}, slot, 7'd0};
   endfunction
 
   reg [EL_FT_WD_W-1:0] desc;
@@ -390,20 +413,22 @@ module el_ftbl_kick #(
                                                                       : EL_FT_SIG_SET;
       desc[EL_FT_WD_ENTRY_LSB+:2]      = move_free_q;
       desc[EL_FT_WD_OP_LSB+:NODE_W]    = move_node_q;
-      desc[EL_FT_WD_VALUE_LSB+:64]     = node_word_q[move_node_q];
+      desc[EL_FT_WD_VALUE_LSB+:64]     = move_word;
     end
   end
 
   wire search_read = kick_state_q == KICK_READ;
 
   assign ar_request = search_read || kick_state_q == KICK_MOVE_READ;
-  assign ar_addr = search_read ? block_address(node_bucket_q[read_node_q])
-                               : slot_address(source_slot);
+  assign ar_block = search_read;
+  assign ar_offset = search_read ? block_offset(node_bucket_q[read_node_q])
+                                 : slot_offset(source_slot);
   assign ar_len = search_read ? 8'd0 : 8'd3;
   assign aw_request = kick_state_q == KICK_MOVE_SLOT || kick_state_q == KICK_MOVE_SIG
                       || kick_state_q == KICK_CLEAN;
-  assign aw_addr = (kick_state_q == KICK_MOVE_SLOT) ? slot_address(target_slot)
-                                                    : block_address(node_bucket_q[move_node_q]);
+  assign aw_block = kick_state_q != KICK_MOVE_SLOT;
+  assign aw_offset = (kick_state_q == KICK_MOVE_SLOT) ? slot_offset(target_slot)
+                                                      : block_offset(node_bucket_q[move_node_q]);
   assign aw_len = (kick_state_q == KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
   assign aw_desc = desc;
   assign aw_bucket = node_bucket_q[move_node_q];

@@ -30,12 +30,8 @@ module el_ftbl_ops (
     input wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
     // address issue and write responses
-    input wire                     ar_load,
-    input wire [   EL_FT_OP_W-1:0] ar_op,
-    input wire [EL_FT_PHASE_W-1:0] ar_phase,
-    input wire                     aw_load,
-    input wire [   EL_FT_OP_W-1:0] aw_op,
-    input wire [EL_FT_PHASE_W-1:0] aw_phase,
+    input wire [EL_FT_OPS-1:0] ar_take,
+    input wire [EL_FT_OPS-1:0] aw_take,
     input wire                     axi_bvalid,
     input wire [ EL_AXI_TAG_W-1:0] axi_btag,
     input wire [              1:0] axi_bresp,
@@ -323,7 +319,7 @@ module el_ftbl_ops (
   always @(*) begin
     for (count_index = 0; count_index < OPS; count_index = count_index + 1) begin
       writes_next[count_index] = op_writes[count_index]
-          + {1'b0, (aw_load && aw_op == count_index[OP_W-1:0])
+          + {1'b0, aw_take[count_index]
                    || (kick_aw_taken && kick_op == count_index[OP_W-1:0])}
           - {1'b0, b_op_fire && b_op == count_index[OP_W-1:0]};
       error_next[count_index] = op_error[count_index]
@@ -385,36 +381,28 @@ module el_ftbl_ops (
         end
       end
 
-      // read address issued
-      if (ar_load) begin
-        case (ar_phase)
-          EL_FT_SIG_FIRST: begin
-            op_phase[ar_op] <= EL_FT_SIG_SECOND;
-            op_beats[ar_op] <= 3'd0;
-          end
-          EL_FT_SIG_SECOND: op_phase[ar_op] <= EL_FT_SIG_WAIT;
-          EL_FT_SLOT_READ: begin
-            op_phase[ar_op] <= EL_FT_SLOT_WAIT;
-            op_beats[ar_op] <= 3'd0;
-          end
-          EL_FT_KEY_READ: begin
-            op_phase[ar_op] <= EL_FT_KEY_WAIT;
-            op_beats[ar_op] <= 3'd0;
-          end
-          default: begin
-            op_phase[ar_op] <= EL_FT_BLOCK_WAIT;
-            op_beats[ar_op] <= 3'd0;
-          end
-        endcase
-      end
-
-      // write address issued
-      if (aw_load) begin
-        case (aw_phase)
-          EL_FT_INSERT_SLOT: op_phase[aw_op] <= EL_FT_INSERT_SIG;
-          EL_FT_CTX_WRITE:   op_phase[aw_op] <= op_error[aw_op] ? EL_FT_WRITE_WAIT : EL_FT_BLOCK_WRITE;
-          default:           op_phase[aw_op] <= EL_FT_WRITE_WAIT;
-        endcase
+      // addresses issued
+      for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+        if (ar_take[update_index]) begin
+          // the second signature read keeps the count of the first
+          if (op_phase[update_index] != EL_FT_SIG_SECOND) op_beats[update_index] <= 3'd0;
+          case (op_phase[update_index])
+            EL_FT_SIG_FIRST:  op_phase[update_index] <= EL_FT_SIG_SECOND;
+            EL_FT_SIG_SECOND: op_phase[update_index] <= EL_FT_SIG_WAIT;
+            EL_FT_SLOT_READ:  op_phase[update_index] <= EL_FT_SLOT_WAIT;
+            EL_FT_KEY_READ:   op_phase[update_index] <= EL_FT_KEY_WAIT;
+            default:          op_phase[update_index] <= EL_FT_BLOCK_WAIT;
+          endcase
+        end
+        if (aw_take[update_index]) begin
+          case (op_phase[update_index])
+            EL_FT_INSERT_SLOT: op_phase[update_index] <= EL_FT_INSERT_SIG;
+            EL_FT_CTX_WRITE: begin
+              op_phase[update_index] <= op_error[update_index] ? EL_FT_WRITE_WAIT : EL_FT_BLOCK_WRITE;
+            end
+            default: op_phase[update_index] <= EL_FT_WRITE_WAIT;
+          endcase
+        end
       end
 
       // read data, second stage

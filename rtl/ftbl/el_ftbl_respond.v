@@ -81,31 +81,26 @@ module el_ftbl_respond #(
   // ==========================================================================
   // Selection
   // ==========================================================================
-  reg     [     1:0] build_state_q;
-  reg     [OP_W-1:0] build_op_q;
-  wire    [ OPS-1:0] build_grant;
-  wire               build_accept = build_state_q == BUILD_IDLE && |request;
-  reg     [OP_W-1:0] build_pick;
-  integer            pick_index;
+  reg  [     1:0] build_state_q;
+  reg  [OP_W-1:0] build_op_q;
+  wire [ OPS-1:0] build_grant;
+  wire            build_any;
+  wire [OP_W-1:0] build_pick;
+  wire            build_accept = build_state_q == BUILD_IDLE && build_any;
 
-  el_rr_arb #(
-      .N(OPS)
-  ) u_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (request),
-      .grant (build_grant),
-      .accept(build_accept)
+  el_ftbl_pick u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .accept (build_accept),
+      .any    (build_any),
+      .grant  (build_grant),
+      .index  (build_pick)
   );
 
-  always @(*) begin
-    build_pick = {OP_W{1'b0}};
-    for (pick_index = 0; pick_index < OPS; pick_index = pick_index + 1) begin
-      if (build_grant[pick_index]) begin
-        build_pick = pick_index[OP_W-1:0];
-      end
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_grant = ^build_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Read contexts
