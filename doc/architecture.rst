@@ -66,7 +66,7 @@ its accesses, and each one is listed with its reason. el_pbuf, el_act and
 el_disp keep none. The arrays above 2 Kbit of el_dfa, and the largest
 arrays of el_pbuf and el_act, are listed in the following table. Every
 indexed table of these four units is an SRAM. The other units except
-el_fcache have not been audited in this way yet.
+el_fcache and el_ftbl have not been audited in this way yet.
 
 ======== ===================== ========== ===============================================
 Unit     Array                 Bits       Use
@@ -96,6 +96,22 @@ el_fcache    owner entries        36 x 110   every lookup compares all fingerpri
                                              write of the same cycle
 el_fcache    bank write stage     4 x 585    one read-modify-write register per context
                                              bank, all four in use every cycle
+============ ==================== ========== ============================================
+
+In el_ftbl every indexed table is an SRAM except the two arrays in the
+following table. Each is kept as separate field arrays of at most 1.5 Kbit.
+
+============ ==================== ========== ============================================
+Unit         Array                Bits       Use
+============ ==================== ========== ============================================
+el_ftbl      operation table      32 x 117   every phase is compared in every cycle by
+                                             the read, write, answer, refusal and
+                                             kick-out picks, and the fields of up to six
+                                             operations are read and several written in
+                                             one cycle
+el_ftbl      lock table           32 x 48 +  the request at the head, the sweep and the
+                                  32 x 24    kick-out engine compare their buckets with
+                                             every held lock in every cycle
 ============ ==================== ========== ============================================
 
 3. Budgets
