@@ -98,8 +98,9 @@ el_fcache    bank write stage     4 x 585    one read-modify-write register per 
                                              bank, all four in use every cycle
 ============ ==================== ========== ============================================
 
-In el_ftbl every indexed table is an SRAM except the two arrays in the
-following table. Each is kept as separate field arrays of at most 1.5 Kbit.
+In el_ftbl every indexed table above 2 Kbit is an SRAM except the two
+arrays in the following table. Each is kept as separate field arrays of at
+most 1.5 Kbit.
 
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use
