@@ -2,6 +2,7 @@
 // el_ftbl_pick.v : round-robin pick among the operations
 // ============================================================================
 
+`include "el_defs.vh"
 `include "el_ftbl_defs.vh"
 
 module el_ftbl_pick (
