@@ -397,6 +397,15 @@ bucket has the same fingerprint and a different key, the flow is refused
 (TABLE_FULL, event TABLE_FULL) and its frames follow POLICY.TABLE_FULL_DROP.
 A refused flow is looked up again with each later frame.
 
+A search that finds no path is remembered by the pair of buckets of its
+flow, for the 32 latest such pairs. A new flow whose two buckets are a
+remembered pair, both still full, is refused without a search, so later
+frames of a refused flow cost one lookup each. A pair is forgotten when a
+signature block of either bucket is written other than by an insert (a
+write-back, a delete, aging or a kick-out move), and between 3 x 2^18 and
+4 x 2^18 cycles after its search. A path that opens elsewhere in the table
+is therefore used at the latest after that time.
+
 8.4 Sequence tracking
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -185,10 +185,16 @@ failing.
        is clear, where section 10.3 of the specification drops it. The
        response port has no error status to carry it to el_tcp.
    * - Refused flows
-     - Every frame of a refused flow is looked up again and runs a full
-       kick-out search of about 3,000 cycles, one search at a time, so a
-       full table handles about one refused frame per 3,000 cycles and its
-       lookups queue behind them.
+     - A later frame of a refused flow is refused from the 32 remembered
+       bucket pairs without a search (3.36 cycles per frame in
+       ``make test-ftbl-refused``), but the first frame of each new flow
+       into a full table still searches for about 2,450 cycles, one search
+       at a time. A path that opens deeper in the tree, or through a victim
+       that left the cache clean, is used only when the pair is forgotten,
+       up to 4 x 2^18 cycles later. Two refused flows that share a bucket
+       serialize on the bucket locks and hold up the in-order request queue
+       behind them: with one such pair among 24 flows the same test gave
+       6.6 cycles per frame.
    * - el_fcache size
      - ``make synth-unit UNIT=el_fcache`` gives 177,897 cells and 191
        macros. The queues of 128 table requests and responses and the
@@ -197,8 +203,8 @@ failing.
        outstanding.
    * - Flop arrays not audited
      - The list of flop arrays above 2 Kbit in ``doc/architecture.rst``
-       covers el_dfa, el_disp, el_pbuf and el_act only. el_prs, el_fkey,
-       el_fcache, el_ftbl, el_tcp, el_rsm, el_evq and el_csr have not been
+       covers el_dfa, el_disp, el_pbuf, el_act and el_ftbl only. el_prs,
+       el_fkey, el_fcache, el_tcp, el_rsm, el_evq and el_csr have not been
        audited for indexed tables held in flops.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
@@ -211,9 +217,11 @@ failing.
        more than 256 epochs while SWEEP_RATE is 0 is aged up to one timeout
        late. Unit tests run at FLOWS_LOG2 = 16 only; 20 and 24 are linted.
    * - Registers without reset in reset blocks
-     - Yosys warns that 2 data registers in asynchronous-reset blocks have
-       no reset value (el_tcp_park and el_ftbl_kick); they hold data only,
-       but the blocks should be split. el_dfa and el_disp have none.
+     - Yosys warns that a data register in an asynchronous-reset block has
+       no reset value (el_tcp_park); it holds data only, but the block should
+       be split. el_dfa, el_disp and el_ftbl_kick have none. The operation
+       table of ``el_ftbl_ops.v`` still writes its data fields (tag,
+       fingerprint, slot, status) in the block that resets its phases.
    * - File size
      - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments). ``el_fcache_decide.v``
