@@ -29,37 +29,42 @@ failing.
      - Target 3 missed: 7.74 bytes per cycle (37.1 Gb/s) accepted in the
        200,000-cycle window, with s_axis tready low for 51,374 cycles, and
        after the window the block stops (no ingress or egress for 100,000
-       cycles), most likely the reassembly stall below.
-   * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``,
-       ``test-top-loss``, ``test-top-span3-retx``
-     - Hang. The block stops accepting ingress (s_axis tready stays low)
-       after 83 to 411 frames of traces with held segments, and held
-       segments are never released. The smallest trace is flows 0 to 4 of
-       the span3 case (60 frames). The cause is a circular wait. el_rsm
-       waits to hand a record (a refused hold or a compare answer) to
-       el_fcache, which has no room because its queue toward el_tcp is
-       full. el_tcp takes nothing, because its last stage holds a frame
-       that needs a HOLD command and its two-entry command queue toward
-       el_rsm is full, and that queue empties only when el_rsm is idle. No
-       fixed queue depth removes the loop, because each record can create
-       two commands. The fix gives el_rsm's records a path into el_tcp of
-       their own with room reserved in el_fcache, or moves a record that
-       needs a command while the queue is full to the side lane; both
-       change the contract between the three units and are not built.
+       cycles). It has not been rerun since the circular wait between
+       el_rsm, el_fcache and el_tcp was removed.
+   * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``
+     - The traces now run to the end with every frame accepted (the
+       circular wait between el_rsm, el_fcache and el_tcp is removed, see
+       ``doc/units/tcp.rst``, section 5.5), but frames of some flows leave
+       out of order or are missing. In ``test-top-inorder-conflict`` the
+       cause is the full park table of el_tcp: while two flows are parked,
+       a segment that reaches or runs past the lowest held segment of a
+       third flow is taken as in order, so its overlap is not compared and
+       the held segments stay until a hold timeout, which these traces do
+       not reach. The specification (section 8.5) has no such exception.
+       These traces were not analysed further.
+   * - ``test-top-loss``
+     - Not rerun after the circular wait was removed; it stopped on that
+       wait before.
    * - ``test-top-reserve``
      - Forty flows storing eight 1,500-byte segments each at wire rate: the
-       block stops accepting ingress after 530 frames, before the gaps are
-       filled. A held frame's write burst to the block pool has 3 of its 16
-       data beats, so the write data channel stops. Whether this is the
-       circular wait above or a fault of its own is not known.
+       block stops accepting ingress after 529 frames, before the gaps are
+       filled. With the circular wait removed, no DRAM transaction is open
+       when it stops (before, a write burst had 3 of 16 beats). Probes every
+       20,000 cycles show el_rsm still working through held frames with
+       four commands queued in el_tcp until shortly before the stop; the
+       state at the stop was not probed, and the cause is not found. The 40
+       gap fillers also meet the full park table described above.
    * - ``test-top-flows20``
-     - The reorder trace at FLOWS_LOG2 = 20 stops like ``test-top-reorder``
-       (ingress held low after 303 frames); initialization of the 16 MiB
-       signature array completes, and ``test-top-flows20-inorder`` passes.
+     - The reorder trace at FLOWS_LOG2 = 20 stopped like
+       ``test-top-reorder`` (ingress held low after 303 frames); it has not
+       been rerun since the circular wait was removed.
+       ``test-top-flows20-inorder`` passes.
    * - ``test-top-inorder-conflict``
-     - After an in-order segment that conflicts with held bytes is dropped,
-       the consistent gap filler does not release the held segment, so the
-       flow stops (earlier, the filler also left twice).
+     - The first two flows now complete (conflict dropped, filler
+       compared, held segment released). The third and fourth flows meet
+       the full park table while the first two are parked: the conflicting
+       in-order segment is scanned without a compare, and the held segment
+       and the FIN behind it are never released.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
@@ -110,14 +115,6 @@ failing.
        from the engine report input ``dfa_end`` through the residency mirror
        match to the mirror valid bits and generation counts. A register
        stage for the reports is needed and waits for the fault below.
-   * - el_disp saved state per direction
-     - The context keeps one tag byte per direction, and each leave rewrites
-       it with its own stream's epoch. When jobs of two epochs of one
-       direction end out of order, a leave of an older epoch hides the saved
-       state of a newer one, and a job starts from the start state.
-       ``tb_el_disp`` with ``+verilator+seed+8``, ``12`` and ``14`` in the
-       affinity mode fails on it. ``make test-disp-affinity`` (seed 3)
-       passes.
    * - Rule-drop record per direction
      - el_act writes the whole action byte, so a rule drop in one direction
        clears the rule-drop bit of the other direction, and a drop verdict
@@ -156,9 +153,10 @@ failing.
      - A flow holds its engine while any of its streams is resident, up to
        about 768 cycles after its last job, so only flows idle that long
        move to a less loaded engine. With heavy and light flows the least
-       busy engine holds a job in 54 percent of the cycles of
+       busy engine holds a job in 51 percent of the cycles of
        ``make test-disp-balance``, a figure bound by the testbench's offered
-       rate.
+       rate. Seeds 2, 4, 13 and 15 of the same traffic give 49 percent and
+       fail the test's 50 percent floor.
    * - Reassembly store AXI errors
      - el_rsm does not act on error responses (el_axi_arb reports them to
        the registers and the event ring), so a failed block read is

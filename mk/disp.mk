@@ -29,4 +29,20 @@ test-disp-replace: $(DISP_BUILD)/Vtb_el_disp
 test-disp-balance: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+6 +balance
 
-TESTS += disp-affinity disp-hot disp-replace disp-balance
+# Affinity traffic on further seeds, which met leaves of an older connection
+.PHONY: test-disp-affinity-8 test-disp-affinity-12 test-disp-affinity-14
+test-disp-affinity-8 test-disp-affinity-12 test-disp-affinity-14: test-disp-affinity-%: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+$*
+
+# A new connection on one packet in four. Seed 11 meets a leave of the old
+# connection after one of the new; seed 5 meets a read while a state write
+# waits behind an unpin.
+.PHONY: test-disp-epochs test-disp-epochs-read
+test-disp-epochs: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+11 +epochs
+
+test-disp-epochs-read: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +epochs
+
+TESTS += disp-affinity disp-hot disp-replace disp-balance disp-affinity-8 disp-affinity-12 \
+         disp-affinity-14 disp-epochs disp-epochs-read

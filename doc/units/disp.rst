@@ -17,8 +17,9 @@ bit is clear first reads the flow context for the saved states of its
 direction. Jobs wait in one output register per engine, so a busy engine
 never blocks jobs for the others.
 
-A binding table counts the holds of every flow and keeps its engine, 16
-flows to a row of a 128-word register file. A range at the head of the
+A binding table counts the holds of every flow and keeps its engine and the
+low six bits of the epoch of its newest range, 16 flows to a row of a
+128-word register file. A range at the head of the
 pending queue adds its job count and takes the stored engine, or the
 least-loaded one when the count was zero. The track drops one hold for each
 job end of a resident stream and for each leave; a job end that makes its
@@ -42,30 +43,46 @@ A saved state is used only when the direction's tag byte in the context
 in the state's top two bits equals the current load count of its generation
 slot. When a stream leaves an engine, el_disp writes its state bytes, with
 the slot's load count at the time the leave is taken, and the tag byte with
-one masked write and then unpins the flow. The rules below keep every job's
-start state current:
+one masked write and then unpins the flow.
 
-* No context read is issued while a state write is waiting, so a read sees
-  every leave taken before it.
+The tag byte serves the four streams of a direction. A leave whose epoch
+differs from the epoch of its flow's newest range in the binding table is
+stale, and its flow is unpinned without a write. Its connection has ended,
+and its tag byte would otherwise hide the states that streams of the newer
+connection have already written. The first range of each direction of a new
+connection carries the restart bit (el_tcp), so every stream of that
+direction runs a job of the new epoch before any state of it is read, and a
+state word left from the older connection under the newer tag byte is never
+used.
+
+The rules below keep every job's start state current:
+
+* No context read is issued while a taken leave has not reached the context
+  port, including a write queued behind an unpin, so a read sees every leave
+  taken before it.
 * A leave is taken only while no context read is in flight. A leave taken
   while a range waits with its read data overrides that stream's state in
   the stored read data.
 * A leave patches the job of its stream waiting in the engine's output
   register.
 
-The dispatcher relies on el_dfa counting a stream as resident until its
-leave record has been taken, so a job that reaches the engine before the
-leave finds the stream in the table.
+A leave is taken when it enters the two-entry report queue in front of the
+residency mirror, and the patches above are made in that cycle. The
+dispatcher relies on el_dfa counting a stream as resident until its leave
+record has been taken, so a job that reaches the engine before the leave
+finds the stream in the table.
 
 3. Residency and pins
 ---------------------
 
 el_disp mirrors each engine's stream-state table with 16 entries per engine.
 The stream keys (3,584 bits) sit in a register file with one 224-bit row per
-engine, and their valid and generation bits sit in flops. The row of the
-engine named by the record at the head of the report port is read every
-cycle, and the record is taken once the row read in the previous cycle is
-its own and was not written in that cycle. A record on another engine than
+engine, and their valid and generation bits sit in flops. Engine reports
+enter a two-entry queue, which also holds the engine of each record (looked
+up by packet slot for a job end). The row of the engine named by the record
+at the head of the queue is read every cycle, and the record is taken once
+the row read in the previous cycle is its own and was not written in that
+cycle. A record on another engine than
 the one before it, or a record after an add on the same engine, therefore
 waits one cycle. A job end of a stream that is not in the mirror adds it and
 pins the flow in el_fcache. A leave removes it, and the unpin follows the state write. The
@@ -97,7 +114,7 @@ head of the intake meanwhile.
 ``make test-disp-balance`` sends half the ranges on six heavy flows whose
 handles a hash would put on one engine and half on 120 light flows. Every
 engine must hold a job in at least half of the cycles after the first 500
-jobs; it measures 52 percent for the least busy engine, where a binding by
+jobs; it measures 51 percent for the least busy engine, where a binding by
 handle hash leaves 15 engines between 15 and 24 percent. The offered rate of
 the testbench, one range at a time, bounds the figure. Every test checks that
 a job goes to the engine on which its flow holds a job or a resident stream,
@@ -110,9 +127,20 @@ runs, no stream is resident and no record waits, and that after each load no
 job starts from a state saved before it.
 
 ``make test-disp-affinity`` runs the unit against engine models with
-three-entry stream tables that evict the oldest idle stream, and a cache
-model that applies masked writes and returns reads late. It checks that
-every job runs on the engine its flow is bound to, that a job for a stream not resident
-starts from the stream's latest end state, that each packet gets one job
+three-entry stream tables that evict a random stream without a job taken,
+run the jobs of one stream in order, and a cache model that applies masked
+writes and returns reads late. A new connection of a flow sets the restart
+bit on the first range of each direction, as el_tcp does. The test checks
+that every job runs on the engine its flow is bound to, that a job for a
+stream neither resident nor queued behind a job of its stream starts from
+the stream's latest end state of its epoch, that each packet gets one job
 per DFA and range and one done record after its last job, and that pins
-match the resident streams at the end.
+match the resident streams at the end. ``make test-disp-affinity-8``,
+``-12`` and ``-14`` run the same traffic on other seeds.
+
+``make test-disp-epochs`` and ``make test-disp-epochs-read`` start a new
+connection on one packet in four. Without the stale-leave rule of section 2,
+seed 11 starts a job from the start state after a leave of the older
+connection rewrote the tag byte, and without the wait for writes queued
+behind an unpin, seed 5 starts a job from a state read before its leave was
+written.

@@ -109,12 +109,13 @@ module el_disp (
   reg [2:0] dsp_reads_out;
   wire dsp_pend_ready;
   wire dsp_wr_valid;
+  wire trk_write_wait;
   wire [EL_FLOW_W-1:0] dsp_wr_flow;
   wire [EL_CTX_MASK_W-1:0] dsp_wr_mask;
   wire [EL_CTX_W-1:0] dsp_wr_data;
   wire dsp_leave_wait = dfa_end_valid && (dfa_end[EL_END_KIND_LSB] == EL_END_KIND_LEAVE[0]);
   wire       dsp_rd_valid = dsp_in_valid && !dsp_in_hold && dsp_in_read && dsp_pend_ready &&
-                            (dsp_reads_out < DISP_READS[2:0]) && !dsp_wr_valid && !dsp_leave_wait &&
+                            (dsp_reads_out < DISP_READS[2:0]) && !trk_write_wait && !dsp_leave_wait &&
                             dsp_info_ready;
   wire dsp_rd_fire = dsp_rd_valid && fc_ctx_ready;
 
@@ -355,8 +356,13 @@ module el_disp (
   // leave. A flow with no hold goes to the least-loaded engine. Updates pass
   // one read-modify-write a cycle, drops first; a read in the cycle of a
   // write to the same row takes the written row.
+  // Each range also records its epoch. A leave of another epoch is stale:
+  // its connection has ended, and its state write would hide the states of
+  // the newer one, which the direction's tag byte then names.
   wire trk_drop_valid;
   wire [EL_FLOW_W-1:0] trk_drop_flow;
+  wire trk_drop_leave;
+  wire [DISP_BIND_EPOCH_W-1:0] trk_drop_epoch;
   wire trk_job_done;
   wire [EL_ENGINE_W-1:0] trk_job_done_engine;
 
@@ -365,6 +371,8 @@ module el_disp (
   reg bind_pending;
   reg bind_w_valid;
   reg bind_w_drop;
+  reg bind_w_leave;
+  reg [DISP_BIND_EPOCH_W-1:0] bind_w_epoch;
   reg [EL_FLOW_W-1:0] bind_w_flow;
   reg [2:0] bind_w_add;
   reg bind_last_valid;
@@ -390,7 +398,10 @@ module el_disp (
   wire [DISP_HOLD_W-1:0] bind_new_holds = bind_w_drop ?
       bind_old_holds - {{(DISP_HOLD_W - 1) {1'b0}}, 1'b1} :
       bind_old_holds + {{(DISP_HOLD_W - 3) {1'b0}}, bind_w_add};
-  wire [DISP_BIND_W-1:0] bind_new = {bind_new_engine, bind_new_holds};
+  wire [DISP_BIND_EPOCH_W-1:0] bind_old_epoch = bind_old[DISP_BIND_EPOCH_LSB+:DISP_BIND_EPOCH_W];
+  wire [DISP_BIND_EPOCH_W-1:0] bind_new_epoch = bind_w_drop ? bind_old_epoch : bind_w_epoch;
+  wire [DISP_BIND_W-1:0] bind_new = {bind_new_epoch, bind_new_engine, bind_new_holds};
+  wire bind_leave_stale = bind_w_valid && bind_w_leave && (bind_old_epoch != bind_w_epoch);
 
   reg [DISP_BIND_WORD_W-1:0] bind_new_word;
   always @(*) begin
@@ -437,9 +448,12 @@ module el_disp (
 
   always @(posedge clk) begin
     if (bind_read) begin
-      bind_w_drop <= trk_drop_valid;
-      bind_w_flow <= bind_read_flow;
-      bind_w_add  <= bld_ndfa;
+      bind_w_drop  <= trk_drop_valid;
+      bind_w_leave <= trk_drop_valid && trk_drop_leave;
+      bind_w_epoch <= trk_drop_valid ? trk_drop_epoch :
+                                       bld_epoch[DISP_BIND_EPOCH_W-1:0];
+      bind_w_flow  <= bind_read_flow;
+      bind_w_add   <= bld_ndfa;
     end
     if (bind_w_valid) begin
       bind_last_row  <= bind_w_row;
@@ -591,6 +605,8 @@ module el_disp (
       .slot_engine(bld_engine),
       .drop_valid(trk_drop_valid),
       .drop_flow(trk_drop_flow),
+      .drop_leave(trk_drop_leave),
+      .drop_epoch(trk_drop_epoch),
       .job_done(trk_job_done),
       .job_done_engine(trk_job_done_engine),
       .end_valid(dfa_end_valid && dsp_end_ok),
@@ -603,6 +619,8 @@ module el_disp (
       .leave_state(trk_leave_state),
       .leave_gen(trk_leave_gen),
       .leave_epoch(trk_leave_epoch),
+      .leave_stale(bind_leave_stale),
+      .write_wait(trk_write_wait),
       .ctx_valid(dsp_wr_valid),
       .ctx_ready(fc_ctx_ready),
       .ctx_flow(dsp_wr_flow),

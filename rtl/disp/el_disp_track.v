@@ -32,10 +32,12 @@ module el_disp_track (
     // holds released per flow, and job ends per engine
     output wire                   drop_valid,
     output wire [  EL_FLOW_W-1:0] drop_flow,
+    output wire                   drop_leave,
+    output wire [DISP_BIND_EPOCH_W-1:0] drop_epoch,
     output wire                   job_done,
     output wire [EL_ENGINE_W-1:0] job_done_engine,
 
-    // leave records seen by the job builder
+    // leave records as they are taken from the engines
     output wire                    leave_valid,
     output wire [   EL_FLOW_W-1:0] leave_flow,
     output wire                    leave_dir,
@@ -43,6 +45,10 @@ module el_disp_track (
     output wire [  EL_STATE_W-1:0] leave_state,
     output wire [    EL_GEN_W-1:0] leave_gen,
     output wire [  EL_EPOCH_W-1:0] leave_epoch,
+    // the leave at the binding table is older than its flow's newest range
+    input  wire                    leave_stale,
+    // a taken leave has not reached the context port yet
+    output wire                    write_wait,
 
     // state write-back
     output wire                     ctx_valid,
@@ -133,14 +139,11 @@ module el_disp_track (
   // ==========================================================================
   // Engine reports
   // ==========================================================================
-  wire                    trk_end_kind = end_rec[EL_END_KIND_LSB];
-  wire [   EL_FLOW_W-1:0] trk_end_flow = end_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
-  wire                    trk_end_dir = end_rec[EL_END_DIR_LSB];
-  wire [EL_DFA_IDX_W-1:0] trk_end_dfa = end_rec[EL_END_DFA_LSB+:EL_DFA_IDX_W];
-  wire [    EL_GEN_W-1:0] trk_end_gen = end_rec[EL_END_GEN_LSB+:EL_GEN_W];
-  wire [  EL_EPOCH_W-1:0] trk_end_epoch = end_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
-  wire [  EL_STATE_W-1:0] trk_end_state = end_rec[EL_END_STATE_LSB+:EL_STATE_W];
-  wire [EL_JOB_TAG_W-1:0] trk_end_tag = end_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
+  // Reports wait in a two-entry queue, so the residency match starts from
+  // flops. A leave counts as taken when it enters the queue: its stream has
+  // left the engine, and the job builder patches its jobs in that cycle.
+  wire                    rpt_in_kind = end_rec[EL_END_KIND_LSB];
+  wire [EL_JOB_TAG_W-1:0] rpt_in_tag = end_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
 
   // A job end names its engine through its packet slot, a leave in its tag
   reg  [ EL_ENGINE_W-1:0] trk_slot_engine                                       [0:DISP_SLOTS-1];
@@ -149,8 +152,45 @@ module el_disp_track (
     if (slot_engine_we) trk_slot_engine[slot_add_id] <= slot_engine;
   end
 
-  wire [EL_ENGINE_W-1:0] trk_end_engine = (trk_end_kind == EL_END_KIND_LEAVE[0]) ?
-      trk_end_tag[EL_ENGINE_W-1:0] : trk_slot_engine[trk_end_tag];
+  wire [EL_ENGINE_W-1:0] rpt_in_engine = (rpt_in_kind == EL_END_KIND_LEAVE[0]) ?
+      rpt_in_tag[EL_ENGINE_W-1:0] : trk_slot_engine[rpt_in_tag];
+
+  wire                            rpt_in_ready;
+  wire                            rpt_valid;
+  wire                            rpt_pop;
+  wire [EL_ENGINE_W+EL_END_W-1:0] rpt_head;
+  wire [                     1:0] rpt_count;
+
+  el_fifo #(
+      .WIDTH(EL_ENGINE_W + EL_END_W),
+      .DEPTH(2)
+  ) u_reports (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (end_valid),
+      .in_ready (rpt_in_ready),
+      .in_data  ({rpt_in_engine, end_rec}),
+      .out_valid(rpt_valid),
+      .out_ready(rpt_pop),
+      .out_data (rpt_head),
+      .count    (rpt_count)
+  );
+
+  assign end_ready = rpt_in_ready;
+
+  wire rpt_leave_in = end_valid && rpt_in_ready && (rpt_in_kind == EL_END_KIND_LEAVE[0]);
+
+  wire [  EL_END_W-1:0] rpt_rec = rpt_head[EL_END_W-1:0];
+  wire [EL_ENGINE_W-1:0] trk_end_engine = rpt_head[EL_END_W+:EL_ENGINE_W];
+
+  wire                    trk_end_kind = rpt_rec[EL_END_KIND_LSB];
+  wire [   EL_FLOW_W-1:0] trk_end_flow = rpt_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
+  wire                    trk_end_dir = rpt_rec[EL_END_DIR_LSB];
+  wire [EL_DFA_IDX_W-1:0] trk_end_dfa = rpt_rec[EL_END_DFA_LSB+:EL_DFA_IDX_W];
+  wire [    EL_GEN_W-1:0] trk_end_gen = rpt_rec[EL_END_GEN_LSB+:EL_GEN_W];
+  wire [  EL_EPOCH_W-1:0] trk_end_epoch = rpt_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
+  wire [  EL_STATE_W-1:0] trk_end_state = rpt_rec[EL_END_STATE_LSB+:EL_STATE_W];
+  wire [EL_JOB_TAG_W-1:0] trk_end_tag = rpt_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
 
   // ==========================================================================
   // Residency mirror
@@ -227,14 +267,14 @@ module el_disp_track (
   // the state back and unpins once the write is taken.
   wire trk_op_ready;
   wire trk_wb_ready;
-  wire trk_is_job = end_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_JOB[0]);
-  wire trk_is_leave = end_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_LEAVE[0]);
+  wire trk_is_job = rpt_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_JOB[0]);
+  wire trk_is_leave = rpt_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_LEAVE[0]);
   wire trk_need_pin = trk_is_job && !trk_resident;
 
-  assign end_ready = trk_is_job ? (!trk_need_pin || (trk_op_ready && !trk_mirror_full)) :
-                     trk_is_leave ? trk_wb_ready : 1'b0;
+  assign rpt_pop = trk_is_job ? (!trk_need_pin || (trk_op_ready && !trk_mirror_full)) :
+                   trk_is_leave ? trk_wb_ready : 1'b0;
 
-  wire trk_end_fire = end_valid && end_ready;
+  wire trk_end_fire = rpt_valid && rpt_pop;
   wire trk_job_fire = trk_end_fire && trk_is_job;
   wire trk_leave_fire = trk_end_fire && trk_is_leave;
   assign trk_row_write = trk_job_fire && !trk_resident;
@@ -268,55 +308,97 @@ module el_disp_track (
   // flow; a job end that makes its stream resident turns its hold over.
   assign drop_valid      = (trk_job_fire && trk_resident) || trk_leave_fire;
   assign drop_flow       = trk_end_flow;
+  assign drop_leave      = trk_leave_fire;
+  assign drop_epoch      = trk_end_epoch[DISP_BIND_EPOCH_W-1:0];
   assign job_done        = trk_job_fire;
   assign job_done_engine = trk_end_engine;
 
-  assign leave_valid     = trk_leave_fire;
-  assign leave_flow      = trk_end_flow;
-  assign leave_dir       = trk_end_dir;
-  assign leave_dfa       = trk_end_dfa;
-  assign leave_state     = trk_end_state;
-  assign leave_gen       = trk_end_gen;
-  assign leave_epoch     = trk_end_epoch;
+  assign leave_valid     = rpt_leave_in;
+  assign leave_flow      = end_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
+  assign leave_dir       = end_rec[EL_END_DIR_LSB];
+  assign leave_dfa       = end_rec[EL_END_DFA_LSB+:EL_DFA_IDX_W];
+  assign leave_state     = end_rec[EL_END_STATE_LSB+:EL_STATE_W];
+  assign leave_gen       = end_rec[EL_END_GEN_LSB+:EL_GEN_W];
+  assign leave_epoch     = end_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
+
+  // leaves taken and not yet past the residency match
+  reg [1:0] rpt_leaves;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rpt_leaves <= 2'd0;
+    else rpt_leaves <= rpt_leaves + {1'b0, rpt_leave_in} - {1'b0, trk_leave_fire};
+  end
 
   // ==========================================================================
   // State write-back and pin requests
   // ==========================================================================
   // Writes and unpins leave in one queue so that a flow is unpinned only
-  // after its last state write was taken by the cache.
+  // after its last state write was taken by the cache. A leave waits one
+  // cycle in front of the queue for the binding table's answer: a stale
+  // leave only unpins, because a newer connection of its flow has ranges
+  // dispatched and its state would hide theirs.
   wire trk_wb_valid;
-  wire [DISP_WB_W-1:0] trk_wb;
+  wire [DISP_WB_W:0] trk_wb;
   wire trk_wb_pop;
   wire [2:0] trk_wb_count;
+  wire trk_wb_in_ready;
 
   // The load count is taken when the leave is taken: a leave of a draining
   // slot belongs to the image being replaced.
   wire [DISP_LOAD_W-1:0] trk_end_load = gen_load[trk_end_gen*DISP_LOAD_W+:DISP_LOAD_W];
-  wire [DISP_WB_W-1:0] trk_wb_in = {
-    trk_end_flow,
-    trk_end_dir,
-    trk_end_dfa,
-    trk_end_gen,
-    trk_end_epoch,
-    trk_end_load,
-    trk_end_state[DISP_LOAD_LSB-1:0]
-  };
+
+  reg wb_s1_valid;
+  reg wb_s1_new;
+  reg wb_s1_skip;
+  reg [DISP_WB_W-1:0] wb_s1;
+
+  wire wb_s1_stale = wb_s1_new ? leave_stale : wb_s1_skip;
+  wire wb_s1_push = wb_s1_valid && trk_wb_in_ready;
+
+  assign trk_wb_ready = !wb_s1_valid || trk_wb_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_s1_valid <= 1'b0;
+      wb_s1_new   <= 1'b0;
+    end else begin
+      if (trk_leave_fire) wb_s1_valid <= 1'b1;
+      else if (wb_s1_push) wb_s1_valid <= 1'b0;
+      wb_s1_new <= trk_leave_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_leave_fire) begin
+      wb_s1 <= {
+        trk_end_flow,
+        trk_end_dir,
+        trk_end_dfa,
+        trk_end_gen,
+        trk_end_epoch,
+        trk_end_load,
+        trk_end_state[DISP_LOAD_LSB-1:0]
+      };
+    end
+    if (wb_s1_new) wb_s1_skip <= leave_stale;
+  end
 
   el_fifo #(
-      .WIDTH(DISP_WB_W),
+      .WIDTH(DISP_WB_W + 1),
       .DEPTH(4)
   ) u_writebacks (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (trk_leave_fire),
-      .in_ready (trk_wb_ready),
-      .in_data  (trk_wb_in),
+      .in_valid (wb_s1_valid),
+      .in_ready (trk_wb_in_ready),
+      .in_data  ({wb_s1_stale, wb_s1}),
       .out_valid(trk_wb_valid),
       .out_ready(trk_wb_pop),
       .out_data (trk_wb),
       .count    (trk_wb_count)
   );
 
+  wire wb_stale = trk_wb[DISP_WB_W];
   wire [EL_FLOW_W-1:0] wb_flow = trk_wb[DISP_WB_FLOW_LSB+:EL_FLOW_W];
   wire wb_dir = trk_wb[DISP_WB_DIR_LSB];
   wire [EL_DFA_IDX_W-1:0] wb_dfa = trk_wb[DISP_WB_DFA_LSB+:EL_DFA_IDX_W];
@@ -332,7 +414,7 @@ module el_disp_track (
 
   reg trk_wb_written;
 
-  assign ctx_valid = trk_wb_valid && !trk_wb_written;
+  assign ctx_valid = trk_wb_valid && !trk_wb_written && !wb_stale;
   assign ctx_flow = wb_flow;
   assign ctx_mask  = ({{(EL_CTX_MASK_W - 2) {1'b0}}, 2'b11} << wb_state_byte) |
                      ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << wb_tag_byte);
@@ -340,7 +422,12 @@ module el_disp_track (
                      ({{(EL_CTX_W - 8) {1'b0}}, wb_tag} << {wb_tag_byte, 3'd0});
 
   wire trk_ctx_fire = ctx_valid && ctx_ready;
-  wire trk_unpin_go = trk_wb_valid && (trk_wb_written || trk_ctx_fire);
+  wire trk_unpin_go = trk_wb_valid && (trk_wb_written || wb_stale || trk_ctx_fire);
+
+  // A context read waits for every taken leave's write, so it returns the
+  // leave's state.
+  assign write_wait = (rpt_leaves != 2'd0) || wb_s1_valid ||
+                      (trk_wb_count > {2'd0, trk_wb_written});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) trk_wb_written <= 1'b0;
@@ -486,11 +573,12 @@ module el_disp_track (
     end
   endgenerate
 
-  assign busy = (|trk_used) || trk_wb_valid || trk_out_valid || trk_read_s1;
+  assign busy = (|trk_used) || rpt_valid || wb_s1_valid || trk_wb_valid || trk_out_valid ||
+                trk_read_s1;
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{trk_free_fill, trk_wb_count, end_rec, wb_epoch};
+  wire trk_unused = ^{trk_free_fill, rpt_count, end_rec, trk_end_state, wb_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -20,14 +20,17 @@ localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
 
 // ============================================================================
-// Flow binding: engine and holds (jobs in flight, resident streams)
+// Flow binding: engine, holds (jobs in flight, resident streams) and the
+// epoch of the flow's newest range
 // ============================================================================
-localparam integer DISP_FLOWS        = 1 << EL_FLOW_W;
-localparam integer DISP_HOLD_W       = 6;
+localparam integer DISP_FLOWS         = 1 << EL_FLOW_W;
+localparam integer DISP_HOLD_W        = 6;
+localparam integer DISP_BIND_EPOCH_W  = EL_STAG_EPOCH_W;
 localparam integer DISP_BIND_HOLD_LSB = 0;
-localparam integer DISP_BIND_ENG_LSB = DISP_HOLD_W;
-localparam integer DISP_BIND_W       = DISP_HOLD_W + EL_ENGINE_W;
-// 16 flows a row, so the table fits three 128 x 64 register files
+localparam integer DISP_BIND_ENG_LSB  = DISP_HOLD_W;
+localparam integer DISP_BIND_EPOCH_LSB = DISP_BIND_ENG_LSB + EL_ENGINE_W;
+localparam integer DISP_BIND_W        = DISP_BIND_EPOCH_LSB + DISP_BIND_EPOCH_W;
+// 16 flows a row, so the table fits four 128 x 64 register files
 localparam integer DISP_BIND_SEL_W   = 4;
 localparam integer DISP_BIND_ROW_W   = EL_FLOW_W - DISP_BIND_SEL_W;
 localparam integer DISP_BIND_ROWS    = DISP_FLOWS >> DISP_BIND_SEL_W;

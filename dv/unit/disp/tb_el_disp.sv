@@ -113,6 +113,8 @@ module tb_el_disp;
 
   logic [511:0] ctx[2048];
   int           epoch_of[2048];
+  // el_tcp restarts the first range of each direction of a new connection
+  bit           restart_due[2048][2];
   int           pins[2048];
   // authoritative stream state: flow*8 + dir*4 + dfa
   logic [15:0]  latest[2048*8];
@@ -154,6 +156,8 @@ module tb_el_disp;
 
   // Balance mode: cycles in which each engine holds a job
   bit balance;
+  // Epochs mode: a new connection on one packet in four
+  bit epochs;
   int busy_cycles[ENGINES];
   int measured_cycles;
 
@@ -172,6 +176,15 @@ module tb_el_disp;
       if (dut.bind_new_holds > 48) fail($sformatf("flow %0d holds %0d", dut.bind_w_flow, dut.bind_new_holds));
     end
   end
+
+  // An engine runs one job of a stream at a time, in the order taken
+  function automatic bit queued_behind(input int index);
+    for (int m = 0; m < index; m++) begin
+      if (running[m].engine == running[index].engine && running[m].flow == running[index].flow &&
+          running[m].dir == running[index].dir && running[m].dfa == running[index].dfa) return 1;
+    end
+    return 0;
+  endfunction
 
   // engines on which a flow holds a job or a resident stream
   function automatic bit holds_on(input int flow, input int e);
@@ -269,6 +282,11 @@ module tb_el_disp;
           is_resident = 0;
           foreach (resident[e][i]) if (resident[e][i] == key) is_resident = 1;
           foreach (leaving[e][i]) if (leaving[e][i] == key) is_resident = 1;
+          // A job queued behind a running job of its stream starts from the
+          // table entry that the running job's end writes.
+          foreach (running[m]) begin
+            if (running[m].engine == e && running[m].flow * 8 + running[m].dir * 4 + running[m].dfa == key) is_resident = 1;
+          end
           if (j[89]) begin
             if (j[90]) fail("restart job with a saved state");
           end else if (!is_resident) begin
@@ -317,9 +335,9 @@ module tb_el_disp;
           end
         end
       end
-      // finish due jobs in order of due time
+      // finish due jobs in order of due time, one stream's jobs in order
       for (int i = 0; i < running.size(); i++) begin
-        if (running[i].due <= cycle) begin
+        if (running[i].due <= cycle && !queued_behind(i)) begin
           job_t r;
           int key;
           int e;
@@ -333,10 +351,16 @@ module tb_el_disp;
           foreach (resident[e][k]) if (resident[e][k] == key) is_resident = 1;
           if (!is_resident) begin
             if (resident[e].size() >= TABLE) begin
-              // evict the oldest stream with no job waiting on this engine
-              for (int k = 0; k < resident[e].size(); k++) begin
+              // Evict any stream with no job taken on this engine, starting
+              // at a random entry: the engine's choice follows its table
+              // index, not the age of the stream.
+              int first;
+              first = $urandom_range(0, resident[e].size() - 1);
+              for (int n = 0; n < resident[e].size(); n++) begin
                 bit busy_stream;
                 int victim;
+                int k;
+                k = (first + n) % resident[e].size();
                 victim = resident[e][k];
                 busy_stream = 0;
                 foreach (running[m]) begin
@@ -353,7 +377,7 @@ module tb_el_disp;
                   rec[39:24] = latest[victim];
                   rec[47:40] = 8'(e);
                   end_queue.push_back(rec);
-              end_engine_queue.push_back(e);
+                  end_engine_queue.push_back(e);
                   leaving[e].push_back(victim);
                   resident[e].delete(k);
                   break;
@@ -459,7 +483,8 @@ module tb_el_disp;
     tcp_rng[77:46]  = soff;
     tcp_rng[78]     = 1'b0;
     tcp_rng[86:79]  = 8'(epoch_of[flow]);
-    tcp_rng[87]     = restart;
+    tcp_rng[87]     = restart || restart_due[flow][dir];
+    restart_due[flow][dir] = 1'b0;
     tcp_rng[88]     = last;
     tcp_rng[113:89] = 25'(flow + 1000);
     tcp_rng[145:114] = soff + 32'h1000;
@@ -484,7 +509,11 @@ module tb_el_disp;
       dir  = $urandom_range(0, 1);
       pkt  = n % 2048;
       while (packet_jobs_open.exists(pkt)) @(posedge clk);
-      if ($urandom_range(0, 60) == 0) epoch_of[flow] = (epoch_of[flow] + 1) % 64;
+      if ($urandom_range(0, epochs ? 3 : 60) == 0) begin
+        epoch_of[flow] = (epoch_of[flow] + 1) % 64;
+        restart_due[flow][0] = 1'b1;
+        restart_due[flow][1] = 1'b1;
+      end
       packet_jobs_open[pkt] = 1;
       ranges = ($urandom_range(0, 5) == 0) ? 2 : 1;
       pkt_ranges[pkt] = ranges;
@@ -544,11 +573,14 @@ module tb_el_disp;
     cycle     = 0;
     hot = $test$plusargs("hot");
     balance = $test$plusargs("balance");
+    epochs = $test$plusargs("epochs");
     measured_cycles = 0;
     for (int e = 0; e < ENGINES; e++) busy_cycles[e] = 0;
     for (int f = 0; f < 2048; f++) begin
       ctx[f] = '0;
       epoch_of[f] = 0;
+      restart_due[f][0] = 1'b0;
+      restart_due[f][1] = 1'b0;
       pins[f] = 0;
     end
     for (int e = 0; e < ENGINES; e++) begin
