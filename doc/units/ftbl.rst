@@ -269,12 +269,33 @@ clear has finished, and the sweep stays off.
 7. Throughput
 -------------
 
-One read address and one write address can be issued per cycle. The write
-data sequencer takes one cycle to load the data of a burst and then sends a
-beat per cycle. The response builder answers one operation every three
-cycles. A lookup miss needs 6 read beats, an insert 5 write beats and a
-write-back 1 read and 3 write beats, which the budget of one miss per 8
+One read address and one write address can be issued per cycle. The read,
+write and answer picks are round robin over the 32 operations, each a
+prefix OR of doubling shifts, and an issued address updates its operation
+through a one-hot take. An address is the array base plus an offset, added
+after the source has been chosen by a carry-select adder of 8-bit blocks,
+and the ready of the address channel gates only the register load. The
+write data sequencer takes one cycle to load the data of a burst and then
+sends a beat per cycle. The response builder answers one operation every
+three cycles. A lookup miss needs 6 read beats, an insert 5 write beats and
+a write-back 1 read and 3 write beats, which the budget of one miss per 8
 cycles leaves room for.
+
+A later frame of a refused flow costs one lookup of two signature reads, a
+three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
+every signature entry of a FLOWS_LOG2 16 table, refuses one flow in each of
+24 bucket pairs by a full search, and then sends 100 further frames of each
+flow with one lookup in flight per flow, as el_fcache sends them, at a DRAM
+latency of 60 to 64 cycles. The results are given in the following table.
+
+=======================================  ============  ==========================
+Figure                                   Required      Measured
+=======================================  ============  ==========================
+Cycles per later frame of a refused      at most 8     3.36
+flow
+Cycles per first search of a full table  not stated    2,452
+Searches for the 2,400 later frames      none          none
+=======================================  ============  ==========================
 
 8. Verification
 ---------------
@@ -327,6 +348,12 @@ Test                        Coverage
                             the first refusal: no TABLE_FULL up to F flows,
                             every stored flow once in one of its buckets with
                             its key, fill at the first refusal printed
+``refused``                 later frames of refused flows answered FULL without a
+                            search, at most 8 cycles per frame on average
+                            (section 7), a search again after a write-back into
+                            a root bucket, an insert after a delete in a root
+                            bucket, and a search again after the lifetime of a
+                            remembered pair
 ``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
                             a bucket unvisited for far longer than 256 epochs:
                             the idle flow is aged 101 to 165 epochs after its
@@ -342,10 +369,10 @@ every flow off chip. The results are given in the following table.
 Figure                                 Required      Measured
 =====================================  ============  ==========================
 TABLE_FULL refusals up to F flows      none          none
-Slots used at the first refusal        not stated    111,402 of 131,072 (85.0%)
+Slots used at the first refusal        not stated    114,084 of 131,072 (87.0%)
 =====================================  ============  ==========================
 
-The run made 7,922 moves. With a tree of 16 buckets the first refusal came
+The run made 9,340 moves. With a tree of 16 buckets the first refusal came
 at 77.0%, so the tree size, not the eight-move depth, bounds the fill.
 
 ``make lint-flows`` lints the whole design with Verilator at FLOWS_LOG2 16, 20

@@ -77,7 +77,8 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | 0.715 B/cycle (missed) | `make test-top-target2` |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 85.0% of the slots | `make test-ftbl-kick-fill` |
+| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 87.0% of the slots | `make test-ftbl-kick-fill` |
+| Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.36 cycles, no search | `make test-ftbl-refused` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
 | Reorder throughput, 4,096 flows, 5% of segments displaced by up to four places, 1% duplicated, 200,000 cycles | at least 45 Gb/s (9.375 B/cycle accepted) | 7.74 B/cycle (37.1 Gb/s), then the block stalls (missed) | `make test-top-target3` |
