@@ -91,6 +91,8 @@ module el_fcache_chk (
     input logic                     l2_way_valid,
     input logic                     l2_way_deleting,
     input logic [ EL_FC_PINS_W-1:0] l2_way_pins,
+    input logic                     replay_live,
+    input logic                     replay_head_kept,
     input logic                     init_busy
 );
 
@@ -312,6 +314,10 @@ module el_fcache_chk (
       l2_valid && (l2_kind == EL_FCO_PORT) |-> !l2_way_deleting)
   else $error("el_fcache_chk: operation on a way whose delete is in flight");
 
+  // The head of a replaying list read in L1 is still its head in L2
+  assert property (@(posedge clk) disable iff (!rst_n) replay_live |-> replay_head_kept)
+  else $error("el_fcache_chk: replaying list changed its head in flight");
+
   // Every probe is answered
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
@@ -408,5 +414,8 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .l2_way_valid     (u_pipe.u_l2.way_valid[u_pipe.u_l2.l2_way]),
     .l2_way_deleting  (u_pipe.u_l2.way_deleting[u_pipe.u_l2.l2_way]),
     .l2_way_pins      (u_pipe.u_l2.way_pins[u_pipe.u_l2.l2_way*EL_FC_PINS_W+:EL_FC_PINS_W]),
+    .replay_live      (u_pipe.l2_valid && (u_pipe.l2_kind == EL_FCO_REPLAY) &&
+                       (u_pipe.u_l2.tgt_count != 0)),
+    .replay_head_kept (u_pipe.u_own.replay_head_q == u_pipe.u_l2.tgt_head),
     .init_busy        (init_busy)
 );

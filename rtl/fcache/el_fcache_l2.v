@@ -29,8 +29,8 @@ module el_fcache_l2 (
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
     input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
     input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    input wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
-    input wire [                EL_FC_NODES-1:0] node_create_view,
+    input wire [               EL_FC_NODE_W-1:0] replay_next,
+    input wire                                   replay_next_create,
     input wire [             EL_FC_DELETE_W-1:0] delete_view,
     input wire [               EL_FC_OWNERS-1:0] owner_fp_equal,
     input wire [               EL_FC_MISSES-1:0] miss_lent_view,
@@ -207,10 +207,38 @@ module el_fcache_l2 (
     end
   end
 
-  wire [  EL_FC_NODE_W-1:0] list_head = view_head[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [  EL_FC_NODE_W-1:0] list_tail = view_tail[list_target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [ EL_FC_COUNT_W-1:0] list_count = view_count[list_target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
-  wire [      EL_FCM_W-1:0] list_state = view_state[list_target*EL_FCM_W+:EL_FCM_W];
+  // List fields of every owner that a lookup can join, chosen once the key
+  // compares are known
+  function automatic [EL_FC_LIST_W-1:0] list_fields(input [EL_FC_OWNER_W-1:0] owner);
+    list_fields = {
+      view_state[owner*EL_FCM_W+:EL_FCM_W],
+      view_head[owner*EL_FC_NODE_W+:EL_FC_NODE_W],
+      view_tail[owner*EL_FC_NODE_W+:EL_FC_NODE_W],
+      view_count[owner*EL_FC_COUNT_W+:EL_FC_COUNT_W]
+    };
+  endfunction
+
+  reg [EL_FC_LIST_W-1:0] way_list[0:EL_FC_WAYS-1];
+  integer list_way;
+  always @* begin
+    for (list_way = 0; list_way < EL_FC_WAYS; list_way = list_way + 1) begin
+      way_list[list_way] = list_fields(way_owner[list_way*EL_FC_OWNER_W+:EL_FC_OWNER_W]);
+    end
+  end
+
+  wire [EL_FC_LIST_W-1:0] miss_list = list_fields({1'b0, miss_match_index});
+  wire [EL_FC_LIST_W-1:0] target_list = list_fields(target);
+  wire lookup_hit = (l2_kind == EL_FCO_LOOKUP) && (|hit_vector);
+  wire lookup_miss = (l2_kind == EL_FCO_LOOKUP) && (|miss_match);
+  wire [EL_FC_LIST_W-1:0] joined_list = lookup_hit ? way_list[hit_way] :
+      lookup_miss ? miss_list : target_list;
+
+  wire [EL_FCM_W-1:0] list_state;
+  wire [EL_FC_NODE_W-1:0] list_head;
+  wire [EL_FC_NODE_W-1:0] list_tail;
+  wire [EL_FC_COUNT_W-1:0] list_count;
+  assign {list_state, list_head, list_tail, list_count} = joined_list;
+
   wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
   wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
   wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
@@ -222,8 +250,6 @@ module el_fcache_l2 (
   wire [  EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
   wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
   wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_next = next_view[tgt_head*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire                      tgt_next_create = node_create_view[tgt_next];
 
   // ==========================================================================
   // Decision
@@ -310,8 +336,8 @@ module el_fcache_l2 (
       .tgt_head          (tgt_head),
       .tgt_tail          (tgt_tail),
       .tgt_count         (tgt_count),
-      .tgt_next          (tgt_next),
-      .tgt_next_create   (tgt_next_create),
+      .tgt_next          (replay_next),
+      .tgt_next_create   (replay_next_create),
       .list_target       (list_target),
       .list_state        (list_state),
       .list_head         (list_head),

@@ -69,6 +69,7 @@ module el_fcache_own (
 
     // L1 fingerprint match of miss entries
     input  wire [      EL_FP_W-1:0] l1_fp,
+    input  wire [EL_FC_OWNER_W-1:0] l1_owner,
     output wire [ EL_FC_MISSES-1:0] l1_fp_match,
     output wire [EL_FC_VICTIMS-1:0] l1_victim_match,
 
@@ -92,8 +93,8 @@ module el_fcache_own (
     output wire [            EL_FC_VICTIMS*2-1:0] vview_state,
     output wire [              EL_FC_VICTIMS-1:0] vview_lent,
     output wire [                EL_FC_NODES-1:0] node_free_view,
-    output wire [   EL_FC_NODES*EL_FC_NODE_W-1:0] next_view,
-    output wire [                EL_FC_NODES-1:0] node_create_view,
+    output wire [               EL_FC_NODE_W-1:0] replay_next,
+    output wire                                   replay_next_create,
     output wire [             EL_FC_DELETE_W-1:0] delete_view,
 
     // issue support
@@ -308,6 +309,9 @@ module el_fcache_own (
     if (push) node_create[push_node] <= push_create;
   end
 
+  wire [EL_FC_NODES-1:0] node_create_view;
+  wire [EL_FC_NODES*EL_FC_NODE_W-1:0] next_view;
+
   assign node_free_view = (node_free & ~push_mask) | pop_mask;
   assign node_create_view = push ? ((node_create & ~push_mask) | (push_create ? push_mask : {EL_FC_NODES{1'b0}})) :
       node_create;
@@ -319,6 +323,25 @@ module el_fcache_own (
           (link && (link_node == node_index)) ? push_node : node_next[node_index];
     end
   endgenerate
+
+  // The node after the head of a replaying list is looked up while the
+  // replay is in L1. Its head cannot change before L2, because the owner has
+  // no other replay in flight and a push to a list that is not empty keeps
+  // the head, so only a link or push of the next cycle is applied in L2.
+  wire [EL_FC_NODE_W-1:0] l1_head = view_head[l1_owner*EL_FC_NODE_W+:EL_FC_NODE_W];
+  wire [EL_FC_NODE_W-1:0] l1_next = next_view[l1_head*EL_FC_NODE_W+:EL_FC_NODE_W];
+  reg  [EL_FC_NODE_W-1:0] replay_head_q;
+  reg  [EL_FC_NODE_W-1:0] replay_next_q;
+  reg                     replay_create_q;
+
+  always @(posedge clk) begin
+    replay_head_q   <= l1_head;
+    replay_next_q   <= l1_next;
+    replay_create_q <= node_create_view[l1_next];
+  end
+
+  assign replay_next = (link && (link_node == replay_head_q)) ? push_node : replay_next_q;
+  assign replay_next_create = (push && (push_node == replay_next)) ? push_create : replay_create_q;
 
   integer node_count;
   always @* begin

@@ -195,8 +195,8 @@ module el_fcache_pipe (
   wire [EL_FC_VICTIMS*2-1:0] vview_state;
   wire [EL_FC_VICTIMS-1:0] vview_lent;
   wire [EL_FC_NODES-1:0] node_free_view;
-  wire [EL_FC_NODES*EL_FC_NODE_W-1:0] next_view;
-  wire [EL_FC_NODES-1:0] node_create_view;
+  wire [EL_FC_NODE_W-1:0] replay_next;
+  wire replay_next_create;
   wire [EL_FC_DELETE_W-1:0] delete_view;
   wire [EL_FC_MISSES-1:0] miss_lent_view;
   wire [EL_FC_OWNERS-1:0] own_busy;
@@ -288,8 +288,9 @@ module el_fcache_pipe (
       .vview_state(vview_state),
       .vview_lent(vview_lent),
       .node_free_view(node_free_view),
-      .next_view(next_view),
-      .node_create_view(node_create_view),
+      .l1_owner(l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W]),
+      .replay_next(replay_next),
+      .replay_next_create(replay_next_create),
       .delete_view(delete_view),
       .own_busy(own_busy),
       .own_held_due(own_held_due),
@@ -361,8 +362,8 @@ module el_fcache_pipe (
       .view_head         (view_head),
       .view_tail         (view_tail),
       .view_count        (view_count),
-      .next_view         (next_view),
-      .node_create_view  (node_create_view),
+      .replay_next       (replay_next),
+      .replay_next_create(replay_next_create),
       .delete_view       (delete_view),
       .owner_fp_equal    (owner_fp_equal),
       .miss_lent_view    (miss_lent_view),

@@ -95,15 +95,16 @@ module el_fcache_search (
   assign hit_vector    = way_fp_match & way_key_equal;
   assign way_collision = |(way_fp_match & ~way_key_equal);
 
-  reg     [1:0] evict_rank;
-  integer       scan_way;
+  // The least recent candidate is found by comparing every pair of ways at
+  // once; on equal ranks the lower way wins, as a scan in way order would.
+  reg     [EL_FC_WAYS-1:0] evict_best;
+  integer                  scan_way;
+  integer                  other_way;
   always @* begin
     hit_way        = {EL_FC_WAY_W{1'b0}};
     free_way       = {EL_FC_WAY_W{1'b0}};
     free_way_found = 1'b0;
     evict_way      = {EL_FC_WAY_W{1'b0}};
-    evict_found    = 1'b0;
-    evict_rank     = 2'd0;
     for (scan_way = EL_FC_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
       if (hit_vector[scan_way]) hit_way = scan_way[EL_FC_WAY_W-1:0];
       if (!way_valid[scan_way]) begin
@@ -112,13 +113,18 @@ module el_fcache_search (
       end
     end
     for (scan_way = 0; scan_way < EL_FC_WAYS; scan_way = scan_way + 1) begin
-      if (way_candidate[scan_way] &&
-          (!evict_found || (way_ranks[scan_way*2+:2] > evict_rank))) begin
-        evict_way   = scan_way[EL_FC_WAY_W-1:0];
-        evict_found = 1'b1;
-        evict_rank  = way_ranks[scan_way*2+:2];
+      evict_best[scan_way] = way_candidate[scan_way];
+      for (other_way = 0; other_way < EL_FC_WAYS; other_way = other_way + 1) begin
+        if ((other_way < scan_way) && way_candidate[other_way] &&
+            (way_ranks[other_way*2+:2] >= way_ranks[scan_way*2+:2]))
+          evict_best[scan_way] = 1'b0;
+        if ((other_way > scan_way) && way_candidate[other_way] &&
+            (way_ranks[other_way*2+:2] > way_ranks[scan_way*2+:2]))
+          evict_best[scan_way] = 1'b0;
       end
+      if (evict_best[scan_way]) evict_way = scan_way[EL_FC_WAY_W-1:0];
     end
+    evict_found = |way_candidate;
   end
 
   // miss entries holding the fingerprint

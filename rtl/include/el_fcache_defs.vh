@@ -43,6 +43,9 @@ localparam integer EL_FC_MKEY_W = EL_KEY_W + 2 * EL_BUCKET_W;
 // Victim key word: key, then slot
 localparam integer EL_FC_VKEY_W = EL_KEY_W + EL_SLOT_W;
 
+// List fields of an owner: state, head, tail, count
+localparam integer EL_FC_LIST_W = EL_FCM_W + 2 * EL_FC_NODE_W + EL_FC_COUNT_W;
+
 // ============================================================================
 // Tag way word
 // ============================================================================
