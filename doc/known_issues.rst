@@ -70,6 +70,17 @@ failing.
        dropped; after a failed read-back the flow keeps ``N`` at the lost
        segment and holds its FIN. The first part is the el_ftbl error
        outcome of section 3.
+   * - ``test-top-race-many``, ``test-top-race-edge``
+     - Under the skip policy a hold timeout that meets the gap filler is
+       applied although the filler won. The filler leaves and the held
+       segments are released in order, yet HOLD_TIMEOUT is counted and the
+       DFA states restart at the held segment, so the match that spans the
+       filler and the held segment is lost. ``test-top-race-edge`` counts 20
+       HOLD_TIMEOUT where the egress implies 14, and 28 MATCHES where 34 are
+       expected. ``test-top-race-many`` counts 19 against 16 and 29 against
+       32. The specification (sections 8.7 and 12) gives a timeout no effect
+       once the filler has passed flow tracking. The same trace passes under
+       POLICY.HOLD_DROP (``test-top-race-edge-drop``).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -228,10 +239,25 @@ failing.
      - The cases in section 6 of ``doc/verification.rst`` are not decided by
        the specification; the model takes the reading listed there.
    * - tshark comparison
-     - Only ``test-top-span3``, ``test-top-reorder`` and ``test-top-wrap``
-       compare with tshark, and only the first passes;
-       traces with conflicting overlaps, loss or timeouts, and the 4,096-flow
-       target 3 trace, are compared with the model only.
+     - Every top-level trace without conflicting overlaps is compared with
+       tshark, except in the tests listed in section 4 of
+       ``doc/verification.rst``, whose expected bytes depend on a reset, a
+       measurement window, the order taken in a hold race, a forged
+       segment, injected errors or a rule change. The comparisons in
+       ``test-top-reorder``, ``test-top-wrap``, ``test-top-loss`` and
+       ``test-top-reserve`` belong to failing tests and have not yet passed.
+   * - Hold race resolution
+     - The cycle in which the block applies a hold timeout is not seen at
+       the ports, so ``test-top-race-edge`` brackets it with gap fillers
+       170 cycles apart instead of aiming at one cycle. Its calibration
+       flow saw the timeout applied 23,781 cycles after the held frame for a
+       timeout of 16,000 cycles (1,000 ticks of 16 cycles). The
+       specification gives no bound on that delay.
+   * - IPv6 minimum frames
+     - The target 1 and target 3 traces cannot make a 64-byte TCP frame
+       over IPv6, because the headers alone take 74 bytes, so the small
+       frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
+       frames of the target 3 trace).
    * - Not built yet
      - Formal proofs (``make formal``), coverage (``make coverage``) and the
        full-block synthesis and layout.

@@ -130,10 +130,13 @@ tb-apb                  200 random accesses against a slave with wait states,
 tb-model-inorder        model against Python re, 12 flows, IPv4 and IPv6, VLANs,
                         UDP, patterns across two segments
 tb-model-span3          model against Python re, patterns across three segments
-top-inorder             inorder trace through el_top, all checks of section 2
+top-inorder             inorder trace through el_top, all checks of section 2,
+                        also against tshark
 top-span3               span3 trace through el_top, also against tshark
-top-blocked             block rule: later frames of the flow dropped
-top-cache               2,600 flows, more than the 2,048 cache entries
+top-blocked             block rule: later frames of the flow dropped; also
+                        against tshark
+top-cache               2,600 flows, more than the 2,048 cache entries; also
+                        against tshark
 top-reset               reset in mid-traffic, APB read and stream beats in the
                         first cycle after reset, discard up to the first tlast,
                         RESET_DISCARD, a fresh model after initialization
@@ -159,15 +162,18 @@ top-replace             sets A and B resident with flows; set C replaces A
                         replace must not match); the new connection's generation
                         is read from GEN_FLOWS; a SYN after the replace on a moved
                         flow takes C
-top-target3             one DFA, 4,096 flows, the 7:4:1 mix with 5% of segments
-                        displaced by up to four places within their flow and 1%
-                        duplicated, 32,768 blocks, offered at 125/12 bytes per
+top-target3             one DFA, 4,096 flows, the 7:4:1 mix with exactly 5% of
+                        the data segments displaced by one to four places within
+                        their flow (two displaced segments of a flow at least
+                        five places apart) and exactly 1% duplicated, 32,768
+                        blocks, offered at 125/12 bytes per
                         cycle after a warm-up of a third of the trace: accepted
                         bytes over 200,000 cycles at least 75/8 per cycle
                         (45 Gb/s), egress, events and counters against the model
 top-reserve             forty flows hold eight 1,500-byte segments each, their
                         gaps filled back to back, 1,200 frames of 40 other flows
-                        behind them, all at wire rate: no hang, model agrees
+                        behind them, all at wire rate: no hang, model and
+                        tshark agree
 top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
                         consistent overlaps; egress, scan count and matches also
                         against tshark's TCP stream following
@@ -176,7 +182,8 @@ top-wrap                24 flows whose client sequence crosses 2^32, patterns
                         overlaps; also against tshark
 top-overlap             40 flows with overlaps, half of them conflicting
 top-loss                32 flows with 4% loss; FINs wait until every held gap
-                        has timed out (skip policy)
+                        has timed out (skip policy); also against tshark with
+                        the lost gaps skipped
 top-span3-retx          a match over three segments with a retransmission of
                         different bytes between them; the third segment held and
                         overlapped with different bytes before the gap fills
@@ -184,27 +191,45 @@ top-inorder-conflict    an in-order segment runs into a held one with different
                         bytes (dropped), then a consistent one fills the gap
 top-evict               2,200 flows visited twice in clusters of 48, DRAM latency
                         150 to 230 cycles, so that flows are evicted and refilled
-                        while misses are outstanding
+                        while misses are outstanding; also against tshark
 top-synreuse            a SYN on a 5-tuple whose connection holds two segments,
-                        with and without a retransmitted SYN first
-top-rstsyn              RST on a flow holding eight segments, a SYN at once
+                        with and without a retransmitted SYN first; also against
+                        tshark, the old connection up to its first gap
+top-rstsyn              RST on a flow holding eight segments, a SYN at once; also
+                        against tshark, the old connection up to its first gap
 top-race                24 flows hold segments; gap fillers sent from 0.5 to 3
                         hold timeouts later; the order taken per flow is read
                         from the egress and the model follows it (skip policy)
 top-race-drop           the same with POLICY.HOLD_DROP
+top-race-many           the race of top-race over 48 flows
+top-race-edge           48 flows; the first holds alone, and the cycles from its
+                        held frame to its HOLD_TIMEOUT count give the delay the
+                        block takes; each other gap filler is sent that delay
+                        after its own flow's first held frame, shifted from
+                        4,096 cycles before to 4,096 after in steps of 170
+                        cycles, so that the fillers bracket the sweep visit
+                        that applies the timeout; both orders must occur
+                        among those flows (skip policy)
+top-race-edge-drop      the same with POLICY.HOLD_DROP
 top-teardown            FIN from both sides, RST in the window from either side,
-                        a blocked flow ended by RST, a 5-tuple reused after FIN
+                        a blocked flow ended by RST, a 5-tuple reused after FIN;
+                        also against tshark
 top-rstwindow           a RST beyond the window and one behind N, both forwarded
-                        as pure segments
+                        as pure segments; also against tshark
 top-aging               flows aged by IDLE_TIMEOUT (FLOW_AGED exact), then data
-                        without SYN, new SYNs and UDP on the aged 5-tuples
+                        without SYN, new SYNs and UDP on the aged 5-tuples; also
+                        against tshark, each aged direction restarted at its
+                        next data
 top-tablefull           every free signature entry filled by the testbench; new
                         flows refused and forwarded uninspected, TABLE_FULL events
-                        with bucket b1, old flows unaffected
-top-tablefull-drop      the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL)
+                        with bucket b1, old flows unaffected; also against
+                        tshark, refused flows sent and not scanned
+top-tablefull-drop      the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL);
+                        against tshark, refused flows neither sent nor scanned
 top-kickout             table full but for two slots in one bucket; two new flows
                         need paths of two and one moves through each other's
-                        buckets: both inserted, FLOW_KICKOUT 3
+                        buckets: both inserted, FLOW_KICKOUT 3; also against
+                        tshark
 top-forged              hold window 8,192: a segment beyond it (OUT_OF_WINDOW),
                         one half the sequence space ahead (retransmission), one
                         inside it held; the skip moves N to it, and the skipped
@@ -226,14 +251,52 @@ block pool (``sigerr``, ``blockerr``) and check the error registers. The wait
 for a timer ends when the block's counter reaches the model's value, so only
 the time, not the count, comes from the block.
 
-The tshark comparison (``dv/traces/tshark_check.py``, in top-span3, top-reorder
-and top-wrap, for traces whose rules only report) follows every TCP stream
-of the ingress pcap with ``tshark -z follow,tcp,raw``. It rebuilds each
-direction from the egress frames in the order they left and requires the same
-bytes, no frame ahead of a gap, SCAN_BYTES equal to the stream and UDP bytes
-times the DFA count, MATCHES equal to the matches Python's ``re`` finds in
-those streams, and every MATCH record among them. A missing tshark fails the
-test. Traces with conflicting overlaps are not compared with tshark.
+The tshark comparison (``dv/traces/tshark_check.py``) follows every TCP
+connection of the ingress pcap with ``tshark -z follow,tcp,raw``. A 5-tuple
+reused by a SYN with a new sequence number is a connection of its own. The
+trace's own segments must give the bytes that tshark follows. They place each
+byte at its sequence offset and name the frame that carried it first, so that
+the stated policies can be applied to the tshark bytes. A frame whose bytes
+complete a drop-rule match is not sent, and a block-rule match stops every
+later frame of its flow. A gap that is never filled is either skipped by the
+hold timeout (``--gaps skip``, each piece scanned from the start state) or
+ends what leaves (``--gaps end``, held segments freed by a new connection or
+a RST). Flows first seen in a given phase are refused (``--refused-phase``),
+sent unscanned or, with ``--refused-drop``, dropped. A flow aged before a
+given phase restarts its stream offsets and DFA states at its next data
+(``--restart-phase``).
+
+The checker rebuilds each direction from the egress frames in the order they
+left. It requires the expected bytes and no frame ahead of an expected byte,
+the UDP datagrams not dropped by a rule, SCAN_BYTES equal to the scanned
+stream and UDP bytes times the DFA count, MATCHES equal to the matches
+Python's ``re`` finds in the scanned pieces, and every MATCH record among
+them. Frames behind a block may have been scanned before the block verdict,
+so with a block rule SCAN_BYTES must lie in a range. A missing tshark fails
+the test.
+
+Every top-level trace without conflicting overlaps is compared with tshark,
+except in the tests listed in the following table.
+
+======================= =========================================================
+Test                    Reason for no tshark comparison
+======================= =========================================================
+top-reset               the frames around the reset are lost by design
+top-target1,            the run ends with the measurement window, before the
+top-target2,            streams end; the egress is compared with the model only
+top-target3
+top-race, top-race-drop the order taken between timeout and filler is read from
+top-race-many,          the egress, so the expected bytes follow the block's
+top-race-edge,          choice; the model follows it
+top-race-edge-drop
+top-forged              the forged segment and the real bytes sent later at the
+                        same sequence numbers differ, a conflicting overlap in
+                        effect
+top-axierr              frames are lost to injected read errors
+top-swap, top-replace   the rule set changes between generations
+top-flows20,            the traces of top-reorder and top-inorder at another
+top-flows20-inorder     table size
+======================= =========================================================
 
 5. Cover points
 ---------------
@@ -259,6 +322,8 @@ held segments released          top-reserve, top-reorder, top-span3-retx
 conflicting overlap, held       top-span3-retx, top-overlap
 conflicting overlap, in order   top-inorder-conflict
 hold timeout, both orders       top-race, top-race-drop (per-flow notes)
+hold timeout at its deadline    top-race-edge, top-race-edge-drop (both orders
+                                required)
 sequence wrap                   top-wrap
 flow aged, refused, relocated   top-aging, top-tablefull, top-kickout
 AXI error response              top-axierr

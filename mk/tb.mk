@@ -82,10 +82,10 @@ $(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
 $(TB_BUILD)/rules_one/actions.hex: $(TB_CASES)/basic.rules
 	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_one --dfas 1 $<
 
-$(TB_BUILD)/cache.hex: dv/traces/gen_traces.py
+$(TB_BUILD)/cache.hex $(TB_BUILD)/cache.pcap &: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
-	$(TB_GEN) --out $(TB_BUILD)/cache --seed 11 --flows 2600 --udp 0.2 --bytes 300 \
-	  --segment-low 100 --segment-high 300 --patterns attack ab12cd --matches 1 --span 2
+	$(PYTHON) dv/traces/gen_traces.py --out $(TB_BUILD)/cache --seed 11 --flows 2600 --udp 0.2 \
+	  --bytes 300 --segment-low 100 --segment-high 300 --patterns attack ab12cd --matches 1 --span 2
 
 $(TB_BUILD)/target.hex: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
@@ -99,7 +99,9 @@ TB_BASIC := $(TB_TOP) +rules=$(TB_BUILD)/rules_basic
         test-top-target1 test-top-target2
 
 test-top-inorder: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/inorder.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/inorder.hex +dump=$(TB_BUILD)/inorder.egress
+	$(PYTHON) dv/traces/tshark_check.py $(TB_CASES)/inorder.pcap $(TB_BUILD)/inorder.egress \
+	  $(TB_CASES)/basic.rules
 
 test-top-span3: $(TB_BUILD)/top/sim $(TB_RULES)
 	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/span3.hex +dump=$(TB_BUILD)/span3.egress
@@ -107,10 +109,15 @@ test-top-span3: $(TB_BUILD)/top/sim $(TB_RULES)
 	  $(TB_CASES)/basic.rules
 
 test-top-blocked: $(TB_BUILD)/top/sim $(TB_RULES)
-	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/blocked.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_CASES)/blocked.hex +dump=$(TB_BUILD)/blocked.egress
+	$(PYTHON) dv/traces/tshark_check.py $(TB_CASES)/blocked.pcap $(TB_BUILD)/blocked.egress \
+	  $(TB_CASES)/basic.rules
 
 test-top-cache: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cache.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cache.hex +limit=8000000
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cache.hex +limit=8000000 \
+	  +dump=$(TB_BUILD)/cache.egress
+	$(PYTHON) dv/traces/tshark_check.py $(TB_BUILD)/cache.pcap $(TB_BUILD)/cache.egress \
+	  $(TB_CASES)/basic.rules
 
 test-top-reset: $(TB_BUILD)/top/sim $(TB_RULES)
 	$(TB_BASIC) +test=reset +frames=$(TB_CASES)/inorder.hex
@@ -167,10 +174,11 @@ $(TB_BUILD)/overlap.hex: dv/traces/gen_traces.py
 	  --matches 3 --span 3 --segment-low 20 --segment-high 200 --reorder 0.15 --displace 4 \
 	  --duplicate 0.03 --overlap 0.15 --conflict 0.5
 
-$(TB_BUILD)/loss.hex: dv/traces/gen_traces.py
+$(TB_BUILD)/loss.hex $(TB_BUILD)/loss.pcap &: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
-	$(TB_GEN) --out $(TB_BUILD)/loss --seed 24 --flows 32 --udp 0 --bytes 1500 $(TB_PATTERNS) \
-	  --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 --duplicate 0.01 --phase-fin
+	$(PYTHON) dv/traces/gen_traces.py --out $(TB_BUILD)/loss --seed 24 --flows 32 --udp 0 \
+	  --bytes 1500 $(TB_PATTERNS) --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 \
+	  --duplicate 0.01 --phase-fin
 
 TB_TIMERS := +tick_div=16 +sweep_rate=1
 
@@ -178,14 +186,17 @@ TB_TIMERS := +tick_div=16 +sweep_rate=1
         test-top-loss test-top-span3-retx test-top-evict test-top-synreuse test-top-race \
         test-top-race-drop test-top-teardown test-top-aging test-top-tablefull \
         test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
-        test-top-inorder-conflict test-top-rstwindow
+        test-top-inorder-conflict test-top-rstwindow test-top-race-many test-top-race-edge \
+        test-top-race-edge-drop
 
 test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
 	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
 	  +blocks=32768 +window=200000 +limit=2000000
 
 test-top-reserve: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/reserve.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/reserve.hex +line_rate
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/reserve.hex +line_rate \
+	  +dump=$(TB_BUILD)/reserve.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/reserve.pcap $(TB_BUILD)/reserve.egress $(TB_CASES)/basic.rules
 
 test-top-reorder: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/reorder.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/reorder.hex +dump=$(TB_BUILD)/reorder.egress
@@ -200,7 +211,8 @@ test-top-overlap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
 
 test-top-loss: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/loss.hex +tick_div=100 +hold_timeout=1500 \
-	  +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT)
+	  +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT) +dump=$(TB_BUILD)/loss.egress
+	$(TB_TSHARK) $(TB_BUILD)/loss.pcap $(TB_BUILD)/loss.egress $(TB_CASES)/basic.rules --gaps skip
 
 test-top-span3-retx: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/span3.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/span3.hex
@@ -209,17 +221,23 @@ test-top-inorder-conflict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ino
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/inorder-conflict.hex
 
 test-top-rstwindow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstwindow.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstwindow.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstwindow.hex +dump=$(TB_BUILD)/rstwindow.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/rstwindow.pcap $(TB_BUILD)/rstwindow.egress $(TB_CASES)/basic.rules
 
 test-top-evict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/evict.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/evict.hex +latency=150 +jitter=80 \
-	  +limit=8000000
+	  +limit=8000000 +dump=$(TB_BUILD)/evict.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/evict.pcap $(TB_BUILD)/evict.egress $(TB_CASES)/basic.rules
 
 test-top-synreuse: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synreuse.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synreuse.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synreuse.hex +dump=$(TB_BUILD)/synreuse.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/synreuse.pcap $(TB_BUILD)/synreuse.egress $(TB_CASES)/basic.rules \
+	  --gaps end
 
 test-top-rstsyn: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstsyn.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstsyn.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstsyn.hex +dump=$(TB_BUILD)/rstsyn.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/rstsyn.pcap $(TB_BUILD)/rstsyn.egress $(TB_CASES)/basic.rules \
+	  --gaps end
 
 test-top-race: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race.hex
 	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race.hex $(TB_TIMERS) +hold_timeout=500 \
@@ -229,24 +247,47 @@ test-top-race-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race.hex
 	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race.hex $(TB_TIMERS) +hold_timeout=500 \
 	  +policy=10 +compare=$(TB_HOLD_TIMEOUT)
 
+test-top-race-many: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race-edge.hex
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race-edge.hex $(TB_TIMERS) +hold_timeout=500 \
+	  +compare=$(TB_HOLD_TIMEOUT)
+
+# one flow calibrates the timeout delay; the other fillers bracket it over 8,192 cycles
+test-top-race-edge: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race-edge.hex
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race-edge.hex $(TB_TIMERS) +hold_timeout=1000 \
+	  +race_edge=8192 +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-race-edge-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race-edge.hex
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race-edge.hex $(TB_TIMERS) +hold_timeout=1000 \
+	  +race_edge=8192 +policy=10 +compare=$(TB_HOLD_TIMEOUT)
+
 test-top-teardown: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/teardown.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/teardown.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/teardown.hex +dump=$(TB_BUILD)/teardown.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/teardown.pcap $(TB_BUILD)/teardown.egress $(TB_CASES)/basic.rules
 
 test-top-aging: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/aging.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/aging.hex $(TB_TIMERS) +idle_timeout=1000 \
-	  +after0=age
+	  +after0=age +dump=$(TB_BUILD)/aging.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/aging.pcap $(TB_BUILD)/aging.egress $(TB_CASES)/basic.rules \
+	  --phases $(TB_BUILD)/cases/aging.json --restart-phase 1
 
 test-top-tablefull: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/tablefull.hex +before1=fill \
-	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
+	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL) +dump=$(TB_BUILD)/tablefull.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/tablefull.pcap $(TB_BUILD)/tablefull.egress \
+	  $(TB_CASES)/basic.rules --phases $(TB_BUILD)/cases/tablefull.json --refused-phase 1
 
 test-top-tablefull-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/tablefull.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/tablefull.hex +before1=fill +policy=2 \
-	  +after1=refused +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL)
+	  +after1=refused +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL) \
+	  +dump=$(TB_BUILD)/tablefull-drop.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/tablefull.pcap $(TB_BUILD)/tablefull-drop.egress \
+	  $(TB_CASES)/basic.rules --phases $(TB_BUILD)/cases/tablefull.json --refused-phase 1 \
+	  --refused-drop
 
 test-top-kickout: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick \
-	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT)
+	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT) +dump=$(TB_BUILD)/kickout.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/kickout.pcap $(TB_BUILD)/kickout.egress $(TB_CASES)/basic.rules
 
 test-top-forged: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/forged.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/forged.hex $(TB_TIMERS) +hold_timeout=300 \
@@ -280,11 +321,13 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
                 top-target3 top-reserve top-reorder top-wrap top-overlap top-loss \
                 top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
-                top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder
+                top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder \
+                top-race-many top-race-edge top-race-edge-drop
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
 TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
                   top-race top-race-drop top-teardown top-tablefull top-kickout top-forged \
-                  top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow
+                  top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
+                  top-race-edge-drop
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

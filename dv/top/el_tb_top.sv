@@ -756,6 +756,14 @@ module el_tb_top #(
   // in the same cycle or close to it. Either order is allowed (interface
   // specification, section 12); the egress shows which one the block took,
   // and the model then follows that order for the flow.
+  //
+  // With +race_edge=<cycles> phase 0 holds one flow, phase 1 the others and
+  // phase 2 carries the fillers. The first flow calibrates: the cycles from
+  // its held frame to the HOLD_TIMEOUT count give the delay the block takes.
+  // Every other filler is due that delay after its own flow's held frame,
+  // shifted across a window of the given cycles centred on it, because the
+  // sweep visit that applies each timeout is not seen at the ports. Both
+  // orders must then be seen.
   task automatic run_hold_race(string frames_name);
     static el_frame_file trace = new();
     el_frame  setup   [$];
@@ -765,29 +773,72 @@ module el_tb_top #(
     el_packet packet;
     longint   start;
     longint   span;
+    longint   delay;
     longint   last_egress;
+    longint   count;
     bit       timeout_first;
     bit       present;
+    int       last_phase = 0;
+    int       edge_window = 0;
+    int       orders  [2] = '{0, 0};
+    longint   due     [$];
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
+    void'($value$plusargs("race_edge=%d", edge_window));
     foreach (trace.frames[index])
-      if (trace.frames[index].phase == 0) setup.push_back(trace.frames[index]);
+      if (trace.frames[index].phase > last_phase) last_phase = trace.frames[index].phase;
+    foreach (trace.frames[index])
+      if (trace.frames[index].phase < last_phase) setup.push_back(trace.frames[index]);
       else fillers.push_back(trace.frames[index]);
+    span = longint'(hold_timeout) * longint'(tick_div);
+    delay = span;
+
     foreach (setup[index]) begin
+      if (edge_window > 0 && setup[index].phase == 1 && setup[index - 1].phase == 0) begin
+        // calibration flow: wait for its timeout, keeping what leaves for later
+        mac.wait_idle();
+        drain_egress(50000);
+        foreach (model.flows[key])
+          if (model.flows[key].held.size() > 0)
+            start = model.flows[key].held[0].packet.frame.last_cycle + (cycle - mac.cycle);
+        do begin
+          repeat (50) @(posedge clk);
+          watchdog.kick();
+          while (host.frames.size() > 0) seen.push_back(host.frames.pop_front());
+          read_counter(el_ref_model::HOLD_TIMEOUT, count);
+        end while (count == 0 && cycle - start < span * 8);
+        el_report::check(count == 1, "race edge: the calibration flow never timed out");
+        delay = cycle - start;
+        el_report::note($sformatf("hold race: timeout applied %0d cycles after the held frame (%0d timeout cycles)",
+                                  delay, span));
+      end
       model.process(setup[index]);
       mac.push(setup[index]);
     end
     mac.wait_idle();
     start = cycle;
-    drain_egress(50000);
+    if (edge_window == 0) drain_egress(50000);
 
     // held frames per flow, before any filler
     foreach (model.flows[key])
       foreach (model.flows[key].held[index]) held_frames[key].push_back(model.flows[key].held[index].packet.frame);
 
-    span = longint'(hold_timeout) * longint'(tick_div);
     foreach (fillers[index]) begin
-      while (cycle < start + span / 2 + span * 5 * longint'(index) / (2 * longint'(fillers.size())))
+      packet = new();
+      packet.parse(fillers[index]);
+      if (edge_window > 0) begin
+        el_report::check(held_frames.exists(packet.key), "race edge: a filler's flow holds nothing");
+        due.push_back(held_frames[packet.key][0].last_cycle + (cycle - mac.cycle) + delay -
+                      longint'(edge_window) / 2 +
+                      longint'(edge_window) * longint'(index) / longint'(fillers.size()));
+      end else begin
+        due.push_back(start + span / 2 + span * 5 * longint'(index) / (2 * longint'(fillers.size())));
+      end
+    end
+    foreach (fillers[index]) begin
+      while (cycle < due[index]) begin
         @(posedge clk);
+        while (host.frames.size() > 0) seen.push_back(host.frames.pop_front());
+      end
       watchdog.kick();
       mac.push(fillers[index]);
     end
@@ -816,12 +867,24 @@ module el_tb_top #(
         foreach (seen[position]) if (seen[position].same(fillers[index])) present = 1;
       end
       timeout_first = !present;
-      el_report::note($sformatf("hold race: flow %0d filler sent at %0d of %0d timeout cycles, %s",
-                                fillers[index].flow, fillers[index].first_cycle - start, span,
-                                timeout_first ? "timeout first" : "filler first"));
+      if (edge_window == 0 || index > 0) orders[timeout_first]++;
+      if (edge_window > 0)
+        el_report::note($sformatf("hold race: flow %0d filler sent %0d cycles after its held frame, %s",
+                                  fillers[index].flow,
+                                  fillers[index].first_cycle - held_frames[packet.key][0].last_cycle,
+                                  timeout_first ? "timeout first" : "filler first"));
+      else
+        el_report::note($sformatf("hold race: flow %0d filler sent at %0d of %0d timeout cycles, %s",
+                                  fillers[index].flow, fillers[index].first_cycle - start, span,
+                                  timeout_first ? "timeout first" : "filler first"));
       if (timeout_first) void'(model.hold_timeout(packet.key));
       model.process(fillers[index]);
     end
+    el_report::note($sformatf("hold race: %0d flows filler first, %0d timeout first", orders[0],
+                              orders[1]));
+    if (edge_window > 0)
+      el_report::check(orders[0] > 0 && orders[1] > 0,
+                       "race edge: the window did not bracket the timeout (one order only)");
     foreach (seen[index]) take_frame(seen[index]);
     scoreboard.check_drained();
     check_counters();

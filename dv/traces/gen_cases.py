@@ -323,18 +323,24 @@ def case_kickout(case):
         case.close(flow, 200)
 
 
-def case_race(case):
-    """Hold timeout against the gap filler: held segments first, then fillers spread in time."""
-    flows = [case.flow(ipv6=number % 2 == 1) for number in range(24)]
+def case_race(case, count=24, calibrate=False):
+    """Hold timeout against the gap filler: held segments first, then fillers spread in time.
+
+    With calibrate, the first flow holds alone in phase 0, the others follow in
+    phase 1 and the fillers in phase 2.
+    """
+    flows = [case.flow(ipv6=number % 2 == 1) for number in range(count)]
     streams = {}
     for flow in flows:
+        if calibrate and flow is flows[1]:
+            case.phase = 1
         case.handshake(flow)
         stream = case.stream(400, [(197, b"attack")])
         streams[flow.number] = stream
         case.data(flow, 0, stream[:100], "segment-1")
         case.data(flow, 200, stream[200:300], "held")
         case.data(flow, 300, stream[300:400], "held")
-    case.phase = 1
+    case.phase += 1
     for flow in flows:
         case.data(flow, 100, streams[flow.number][100:200], "filler")
 
@@ -418,6 +424,7 @@ CASES = {
     "tablefull": case_table_full,
     "kickout": case_kickout,
     "race": case_race,
+    "race-edge": lambda case: case_race(case, 48, calibrate=True),
     "forged": case_forged,
     "axierr": case_axi_error,
     "evict": case_evict,

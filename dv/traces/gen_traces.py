@@ -211,9 +211,12 @@ def mix_sizes(rng, args):
     """Target mix: 7:4:1 frames of 64, 576 and 1500 bytes over many flows.
 
     Reordering and duplication act on each flow's own segment order, because a
-    displacement in the interleaved order would rarely reorder a flow. A
-    displaced segment moves 1 to --displace places later among its flow's
-    segments and takes the frame slot of the segment it lands on.
+    displacement in the interleaved order would rarely reorder a flow. The
+    --reorder fraction of all data segments is displaced, each by 1 to
+    --displace places later among its flow's segments (fewer when its flow has
+    fewer later segments), and takes the frame slot of the segment it lands on.
+    Other segments keep their order, so every displaced segment is passed by at
+    least one and at most --displace later segments.
     """
     flows = [Flow(rng, number, args) for number in range(args.flows)]
     order = []
@@ -234,24 +237,37 @@ def mix_sizes(rng, args):
         schedule.append(flow)
 
     # displacement inside each flow
+    candidates = [(number, index) for number, segments in sorted(slots.items())
+                  for index in range(len(segments) - 1)]
+    chosen = {}
+    if args.displace > 0:
+        # two displaced segments of a flow stay more than --displace places apart
+        count = round(args.reorder * args.frames)
+        rng.shuffle(candidates)
+        for number, index in candidates:
+            if len(chosen) == count:
+                break
+            if any((number, index + step) in chosen or (number, index - step) in chosen
+                   for step in range(args.displace + 1)):
+                continue
+            later = len(slots[number]) - 1 - index
+            chosen[(number, index)] = min(later, rng.randint(1, args.displace))
     kinds = {}
     for number, segments in slots.items():
-        marks = ["mix"] * len(segments)
-        for index in range(len(segments)):
-            if args.displace > 0 and rng.random() < args.reorder:
-                target = min(len(segments) - 1, index + rng.randint(1, args.displace))
-                segments.insert(target, segments.pop(index))
-                marks.pop(index)
-                marks.insert(target, "displaced")
-        kinds[number] = marks
+        keys = [index + chosen[(number, index)] + 0.5 if (number, index) in chosen else index
+                for index in range(len(segments))]
+        order_in_flow = sorted(range(len(segments)), key=lambda index: keys[index])
+        slots[number] = [segments[index] for index in order_in_flow]
+        kinds[number] = ["displaced" if (number, index) in chosen else "mix" for index in order_in_flow]
     taken = {flow.number: 0 for flow in flows}
-    for flow in schedule:
+    duplicated = set(rng.sample(range(len(schedule)), round(args.duplicate * len(schedule))))
+    for index, flow in enumerate(schedule):
         position = taken[flow.number]
         taken[flow.number] += 1
         seq, payload = slots[flow.number][position]
         frame = flow.tcp(True, "PA", seq, 1, payload)
         order.append((flow, (frame, kinds[flow.number][position])))
-        if rng.random() < args.duplicate:
+        if index in duplicated:
             order.append((flow, (frame, "duplicate")))
     return order
 
