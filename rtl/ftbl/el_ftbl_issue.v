@@ -334,7 +334,7 @@ module el_ftbl_issue #(
   wire [EL_FT_WD_W-1:0] clear_desc = {
     1'b0, 64'd0, 4'd15, 1'b0, 2'd0, EL_FT_SIG_CLEAR, EL_FT_WRITE_ZERO, {OP_W{1'b0}}
   };
-  wire [31:0] clear_offset = {{(23 - CLEAR_W) {1'b0}}, clear_issued_q, 9'd0};
+  wire [31:0] clear_offset = {{(32 - CLEAR_W) {1'b0}}, clear_issued_q} << 9;
 
   // source chosen by state and requests, the ready gates only the load
   wire aw_source_block = clear_active_q ? 1'b1 : kick_aw_request ? kick_aw_block : aw_block;
