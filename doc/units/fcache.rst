@@ -102,6 +102,9 @@ list nodes, and pushes at most one context command and one table request.
 L2 registers only the source and the narrow fields of a table request and
 the command without its packet record, and L3 completes both from the
 operation, the wait list and the write record.
+L2 registers only the source and the narrow fields of a table request and
+the command without its packet record, and L3 completes both from the
+operation, the wait list and the write record.
 The L3 write is forwarded to the operation in L1 (registered and applied in
 L2) and to the operation in L2, as the protocol requires. Miss, park and
 victim entry states and fingerprints are flops and are read in L2 through
@@ -141,7 +144,10 @@ A lookup is issued only while the free miss entries outnumber the lookups
 in L1 to L3 and the free list nodes outnumber the lookups and timers in L1
 to L3. A PARK is issued only while a park entry is free for it. Any
 operation that can push a context command is issued only while the command
-queue has room for every operation in L1 to L3 and its output register.
+queue has room for every operation in L1 to L3 and its output register. A
+record from el_rsm is issued only while the queue of el_rsm records has room
+for it and for the el_rsm records in L1 to L3 and the output register, and
+never waits for the command queue.
 
 4. Ways, miss entries and wait lists
 ------------------------------------
@@ -288,6 +294,17 @@ the slot field set, after the victim's context is read when a way is
 replaced), take-back copies and sweep reads. A refused record is delivered
 without a bank access, with a zero context and handle.
 
+Deliveries of re-injected, refused and compare records from el_rsm leave the
+pipeline into a queue of four entries of their own, and after their bank
+read into a second two-entry delivery queue with its own port toward el_tcp
+(``tcp_rsm_*``). The internal requester serves this queue ahead of the
+command queue. el_tcp can then take el_rsm's records while it holds packet
+records back, which breaks the wait between el_rsm, el_fcache and el_tcp
+(el_tcp section, 5.5). A delivery can therefore wait long in its queue, and
+every client write granted to the bank word of a queued tracked delivery is
+merged into its copy, so el_tcp takes the context the bank holds at that
+time.
+
 7. Pins, park and close
 -----------------------
 
@@ -366,9 +383,11 @@ done.
 * Return list. el_tcp keeps the packets that it meets on a parked flow in
   its own side lane and sends UNPARK after it has processed them, and the
   top level has no channel to return packets. UNPARK therefore takes effect
-  at once. Every record delivered before PARK reaches el_tcp ahead of the
-  re-injected ones on the same in-order channel, so the order that rules 6
-  and 7 protect is kept by el_tcp.
+  at once. Re-injected records have a port of their own and can pass
+  records delivered before PARK. el_tcp diverts such a record while the
+  flow is parked or draining, and one that it takes after UNPARK is still
+  ahead of the wait list, which is replayed into the queue behind it, so the
+  order that rules 6 and 7 protect is kept by el_tcp.
 * Dirty bit. The context store sets the dirty flag at each client write
   instead of at the unpin, which comes later, and a take-back installs clean
   (section 5). A clean victim still takes a victim entry, so that a lookup can

@@ -157,6 +157,20 @@ relies on these rules from ``el_tcp``:
 * RELEASE, SKIP and FREE are sent only for a flow that holds segments;
 * the flow handle stays valid while a command is queued.
 
+3.6 Progress
+~~~~~~~~~~~~
+
+The unit waits on ``fc_*`` while it holds a refusal, a compare answer or a
+re-injected record, and it takes no command until the current one has
+ended. ``el_fcache`` queues these records apart from packet records, in four
+entries of their own, and delivers them to ``el_tcp`` on a port of their
+own. ``el_tcp`` takes them ahead of new records and keeps four of the six
+entries of its command queue for the commands they make, so it never stops
+taking them while this unit is busy (the el_tcp section, 5.5). Every wait of
+the unit on ``el_fcache`` therefore ends, the unit finishes each command, and
+the command queue of ``el_tcp`` drains. The unit's other waits are on DRAM,
+``el_pbuf`` and the free-block cache, none of which waits for ``el_tcp``.
+
 4. DRAM use
 -----------
 

@@ -19,8 +19,9 @@ flow) or without one when el_act will decide it after the scan.
 
 The unit is a three-stage pipeline that accepts one record per cycle:
 
-#. The input stage registers the record, either from el_fcache or from the
-   side lane (section 5).
+#. The input stage registers the record from the side lane (section 5), the
+   el_rsm record port or the el_fcache record port, in this order of
+   priority (section 5.5).
 #. The merge stage replaces the delivered context by the newest view that
    el_tcp itself wrote, when a write of the same flow may still be in flight
    (section 4), and precomputes the segment bounds.
@@ -31,7 +32,8 @@ The unit is a three-stage pipeline that accepts one record per cycle:
    queues, one per output port. A record is dispatched only when every queue
    it needs has room.
 
-Back-to-back records of one flow pass without a stall. The classify stage
+Back-to-back records of one flow pass without a stall, at the rate that the
+admission rule of section 5.5 allows. The classify stage
 holds a record for one cycle when the record ahead of it, of the same flow,
 changes the park table (a release starts or ends).
 
@@ -57,6 +59,8 @@ below. Record formats are those of el_defs.vh.
 Port                 Dir   Use
 ==================== ===== ==================================================
 fc_*                 in    records from el_fcache (valid/ready)
+fc_rsm_*             in    records from el_rsm, queued apart by el_fcache
+                           (valid/ready, status HIT)
 fc_ctx_*             out   byte-masked context writes (valid/ready)
 fc_op_*              out   PARK, UNPARK, CLOSE, AGE, REOPEN, UNPIN (valid/ready)
 pbuf_*               out   finished frames (valid/ready)
@@ -162,7 +166,10 @@ the delivered slot, so a handle reused by another flow is never merged, and
 never for a NEW record. The ACT byte is the OR of both, and DROPSEQ comes from
 the delivered context unless the view holds an own drop. The merge is correct
 when el_fcache delivers no context older than the last three writes of el_tcp
-(two history entries may be held by parked flows).
+(two history entries may be held by parked flows). A record can wait long in
+el_fcache while el_tcp holds packet records back (section 5.5), so el_fcache
+merges every context write that reaches the bank into the records it has
+queued, and only writes still on their way from el_tcp are missing.
 
 5. Held segments and release
 ----------------------------
@@ -214,9 +221,13 @@ el_rsm answers a hold that it cannot store (full list, empty pool, every byte
 already held) or whose
 bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
 and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
-held count, takes ``L`` from aux when the refused segment was the lowest, and
-enqueues the frame with a drop verdict, or forward under EVASION_FWD for a
-conflict. A refused hold may be applied before packets that wait in the side
+held count, and enqueues the frame with a drop verdict, or forward under
+EVASION_FWD for a conflict. When the refused segment was the lowest, ``L`` is
+taken from aux only when the aux count equals the new held count. Otherwise
+holds of the direction are still queued behind the refused one and missing
+from the summary, so ``L`` stays at the refused segment, below every segment
+still held. The next release or compare answer then carries the exact
+summary. A refused hold may be applied before packets that wait in the side
 lane for the same flow.
 
 5.4 Park and side lane
@@ -246,6 +257,64 @@ UNPIN. Under EVASION_FWD every HOLD carries aux bit 38 (KEEP), and a
 HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
 stored: it sets EVASION, writes the EVASION event, counts EVASION and
 returns its pin, and changes nothing else.
+
+5.5 el_rsm command queue and progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+el_rsm takes a command only while it is idle, and it becomes idle only when
+el_fcache has taken every record of its current command. Those records reach
+el_tcp through el_fcache, so el_tcp must be able to take them while its own
+command queue toward el_rsm is full. Three rules give this.
+
+#. Records from el_rsm have a queue of four entries in el_fcache and a port
+   of their own into el_tcp, which takes them ahead of new records. They
+   never wait behind packet records.
+#. The command queue has six entries. Each entry holds the commands of one
+   record, a command and the FREE of the other direction. Four entries are
+   kept for commands made by records from el_rsm.
+#. A packet, timer or side-lane record enters the input stage only while the
+   queued entries and the records in the three stages, with the new one,
+   come to at most the other two. Every queued entry and every record in
+   the stages is counted, which is more than the rule needs. Packet records
+   therefore enter at most two in three cycles, well above the frame rate.
+
+Records from el_rsm make commands as listed in the following table. A
+refused hold and a kept-conflict notice make none.
+
+=============================  ===============================================
+Record                         Command
+=============================  ===============================================
+last REINJECT, VOID record     RELEASE of the next held segment, or the FREE of
+                               both directions when it closes the flow
+other REINJECT                 FREE of both directions when it closes the flow
+compare answer (ORIGIN)        RELEASE from ``L`` when there is no conflict
+=============================  ===============================================
+
+Each of these records belongs to a flow in the park table. A release is one
+chain of commands, since its next RELEASE is made only by the last record of
+the one before. A release command therefore has at most two entries in the
+queue or still to come from records on their way: the FREE of a close, and
+the command of its last record. A close sets both held counts to zero, so a
+later record of the same command finds nothing to free. The entries that an
+ended release leaves in the queue are ahead of the first command of the next
+release on the same park entry, and that command is taken before any of its
+records exist. With two park entries, records from el_rsm never need more
+than four entries.
+
+Each wait in the loop between the three units then ends:
+
+#. The dispatch stage never waits for the command queue. A packet record
+   finds one of the two shared entries and a record from el_rsm one of the
+   four kept entries. The bound checker asserts both limits and that
+   dispatch never finds the queue full.
+#. The other output queues drain into el_pbuf, el_disp, the context and
+   operation ports of el_fcache and el_evq, none of which waits for el_tcp
+   to take a record, and a diverted record finds room in the side lane
+   (section 5.4). The stages therefore keep moving.
+#. el_fcache issues a record from el_rsm only with room for it in its own
+   queue, which el_tcp drains by the two points above.
+#. el_rsm therefore finishes every command and takes the next entry, so the
+   command queue drains and new records are admitted again.
 
 6. Timers
 ---------
@@ -308,6 +377,9 @@ test-tcp-burst       back-to-back packets of one flow, all ports always ready
 test-tcp-random      two flows, displaced, duplicated and overlapping segments
 test-tcp-random-b    the same with another seed
 ==================== ===========================================================
+
+The stubs deliver records from el_rsm on their own port and merge context
+writes into the records they have queued, as el_fcache does.
 
 Not covered yet: the park-table-full fallback, the interaction with a
 real el_fcache and el_rsm, and reset in mid-traffic.

@@ -11,6 +11,10 @@ module el_tcp_chk (
     input logic                     fc_valid,
     input logic                     fc_ready,
     input logic [     EL_PKT_W-1:0] fc_pkt,
+    input logic                     fc_rsm_valid,
+    input logic                     fc_rsm_ready,
+    input logic [     EL_PKT_W-1:0] fc_rsm_pkt,
+    input logic [    EL_FLOW_W-1:0] fc_rsm_flow,
     input logic                     fc_ctx_valid,
     input logic                     fc_ctx_ready,
     input logic [EL_CTX_MASK_W-1:0] fc_ctx_mask,
@@ -50,7 +54,14 @@ module el_tcp_chk (
     input logic                     dp_valid,
     input logic [    EL_FLOW_W-1:0] cl_flow,
     input logic [    EL_FLOW_W-1:0] dp_flow,
-    input logic                     dp_park_touch
+    input logic                     dp_park_touch,
+    input logic                     in_valid,
+    input logic [   EL_PTYPE_W-1:0] in_ptype,
+    input logic [   EL_PTYPE_W-1:0] cl_ptype,
+    input logic [   EL_PTYPE_W-1:0] dp_ptype,
+    input logic                     dp_commands,
+    input logic                     command_room,
+    input logic                     command_pop
 );
 
   // ==========================================================================
@@ -62,6 +73,13 @@ module el_tcp_chk (
       .valid  (fc_valid),
       .ready  (fc_ready),
       .payload(fc_pkt)
+  );
+  el_hs_chk #(.WIDTH(EL_PKT_W + EL_FLOW_W)) u_fc_rsm_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fc_rsm_valid),
+      .ready  (fc_rsm_ready),
+      .payload({fc_rsm_pkt, fc_rsm_flow})
   );
   el_hs_chk #(.WIDTH(EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W)) u_ctx_chk (
       .clk    (clk),
@@ -105,6 +123,55 @@ module el_tcp_chk (
       .ready  (evq_ready),
       .payload(evq_event)
   );
+
+  // ==========================================================================
+  // el_rsm command queue bound
+  // ==========================================================================
+  // Records from el_rsm (REINJECT, HOLD_NAK) are told from packet and timer
+  // records by their type. The entries each kind holds in the command queue
+  // are followed here, so the two bounds of the admission rule are checked
+  // beside the property they give: a record never waits for the queue.
+  function automatic bit from_rsm(logic [EL_PTYPE_W-1:0] ptype);
+    return (ptype == EL_PTYPE_REINJECT) || (ptype == EL_PTYPE_HOLD_NAK);
+  endfunction
+
+  bit command_origin[$];
+  int rsm_entries;
+  int packet_entries;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_origin.delete();
+    end else begin
+      if (command_pop && command_origin.size() != 0) void'(command_origin.pop_front());
+      if (dispatch && !dp_divert && dp_commands) command_origin.push_back(from_rsm(dp_ptype));
+    end
+  end
+  always_comb begin
+    rsm_entries = 0;
+    foreach (command_origin[i]) rsm_entries += int'(command_origin[i]);
+    packet_entries = command_origin.size() - rsm_entries;
+  end
+
+  wire [2:0] packet_stages = {
+    in_valid && !from_rsm(in_ptype), cl_valid && !from_rsm(cl_ptype),
+    dp_valid && !from_rsm(dp_ptype)
+  };
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_valid && !dp_divert && dp_commands |-> command_room)
+  else $error("el_tcp_chk: dispatch waits for the el_rsm command queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsm_entries <= EL_TCP_RESERVE)
+  else $error("el_tcp_chk: records from el_rsm hold more than the kept entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_entries + $countones(packet_stages) <= EL_TCP_SHARED)
+  else $error("el_tcp_chk: packet records claim more than the shared entries");
+
+  // One record enters a cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fc_valid && fc_ready && fc_rsm_valid && fc_rsm_ready))
+  else $error("el_tcp_chk: two records taken in one cycle");
 
   // ==========================================================================
   // Invariants
@@ -154,7 +221,7 @@ module el_tcp_chk (
   // Known outputs
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({pbuf_valid, disp_valid, rsm_valid, evq_valid, fc_ctx_valid, fc_op_valid,
-                   fc_ready, idle}))
+                   fc_ready, fc_rsm_ready, idle}))
   else $error("el_tcp_chk: control output unknown");
 
 endmodule
@@ -165,6 +232,10 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .fc_valid     (fc_valid),
     .fc_ready     (fc_ready),
     .fc_pkt       (fc_pkt),
+    .fc_rsm_valid (fc_rsm_valid),
+    .fc_rsm_ready (fc_rsm_ready),
+    .fc_rsm_pkt   (fc_rsm_pkt),
+    .fc_rsm_flow  (fc_rsm_flow),
     .fc_ctx_valid (fc_ctx_valid),
     .fc_ctx_ready (fc_ctx_ready),
     .fc_ctx_mask  (fc_ctx_mask),
@@ -204,5 +275,12 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .dp_valid     (dp_valid),
     .cl_flow      (cl_flow),
     .dp_flow      (dp_flow),
-    .dp_park_touch(dp_park_touch)
+    .dp_park_touch(dp_park_touch),
+    .in_valid     (in_valid),
+    .in_ptype     (in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
+    .cl_ptype     (cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
+    .dp_ptype     (dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
+    .dp_commands  (dp_c0_valid || dp_c1_valid),
+    .command_room (u_out.rsq_in_ready),
+    .command_pop  (u_out.rsq_pop)
 );

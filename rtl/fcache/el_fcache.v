@@ -5,6 +5,7 @@
 `include "el_defs.vh"
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
+`include "el_rsm_defs.vh"
 
 module el_fcache (
     input wire clk,
@@ -32,6 +33,13 @@ module el_fcache (
     output wire [EL_FLOW_W-1:0] tcp_flow,
     output wire [ EL_CTX_W-1:0] tcp_ctx,
     output wire [ EL_LKS_W-1:0] tcp_status,
+
+    // delivery of el_rsm records to el_tcp
+    output wire                 tcp_rsm_valid,
+    input  wire                 tcp_rsm_ready,
+    output wire [ EL_PKT_W-1:0] tcp_rsm_pkt,
+    output wire [EL_FLOW_W-1:0] tcp_rsm_flow,
+    output wire [ EL_CTX_W-1:0] tcp_rsm_ctx,
 
     // context ports
     input  wire                     tcp_ctx_valid,
@@ -162,6 +170,8 @@ module el_fcache (
   wire                      node_room;
   wire                      park_room;
   wire [               3:0] cmd_count;
+  wire [ EL_RSM_FC_QUEUE_W-1:0] rsm_count;
+  wire                      rsm_cmd_valid;
   wire [EL_CACHE_SET_W-1:0] rsp_set;
   wire                      replay_valid;
   wire [ EL_FC_OWNER_W-1:0] replay_owner;
@@ -205,6 +215,8 @@ module el_fcache (
       .rsm_ready   (rsm_ready),
       .rsm_pkt     (rsm_pkt),
       .rsm_flow    (rsm_flow),
+      .rsm_queued  (rsm_count),
+      .rsm_landed  (rsm_cmd_valid),
       .port_valid  ({pbuf_unpin_valid, rsm_op_valid, disp_op_valid, tcp_op_valid}),
       .port_ready  (port_ready),
       .port_op     ({EL_FCOP_UNPIN, rsm_op, disp_op, tcp_op}),
@@ -244,7 +256,7 @@ module el_fcache (
   // ==========================================================================
   // Lookup pipeline
   // ==========================================================================
-  wire                      cmd_valid;
+  wire                      pipe_cmd_valid;
   wire [      EL_FCQ_W-1:0] cmd_data;
   wire                      req_valid;
   wire [      EL_FCF_W-1:0] req_data;
@@ -276,7 +288,7 @@ module el_fcache (
       .retry_valid       (retry_valid),
       .retry_owner       (retry_owner),
       .retry_set         (retry_set),
-      .cmd_valid         (cmd_valid),
+      .cmd_valid         (pipe_cmd_valid),
       .cmd_data          (cmd_data),
       .req_valid         (req_valid),
       .req_data          (req_data),
@@ -293,6 +305,13 @@ module el_fcache (
       .cnt_inc           (cnt_inc),
       .idle              (pipe_idle)
   );
+
+  // Records from el_rsm go to a queue of their own
+  wire [EL_PTYPE_W-1:0] cmd_ptype = cmd_data[EL_FCQ_PKT_LSB+EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+  wire cmd_from_rsm = (cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_DELIVER) &&
+      ((cmd_ptype == EL_PTYPE_REINJECT) || (cmd_ptype == EL_PTYPE_HOLD_NAK));
+  wire cmd_valid = pipe_cmd_valid && !cmd_from_rsm;
+  assign rsm_cmd_valid = pipe_cmd_valid && cmd_from_rsm;
 
   // ==========================================================================
   // Context store
@@ -312,8 +331,10 @@ module el_fcache (
       .rst_n             (rst_n),
       .enable            (!init_busy),
       .cmd_valid         (cmd_valid),
+      .rsm_cmd_valid     (rsm_cmd_valid),
       .cmd_data          (cmd_data),
       .cmd_count         (cmd_count),
+      .rsm_count         (rsm_count),
       .tcp_ctx_valid     (tcp_ctx_valid),
       .tcp_ctx_ready     (tcp_ctx_ready),
       .tcp_ctx_flow      (tcp_ctx_flow),
@@ -338,6 +359,11 @@ module el_fcache (
       .tcp_flow          (tcp_flow),
       .tcp_ctx           (tcp_ctx),
       .tcp_status        (tcp_status),
+      .tcp_rsm_valid     (tcp_rsm_valid),
+      .tcp_rsm_ready     (tcp_rsm_ready),
+      .tcp_rsm_pkt       (tcp_rsm_pkt),
+      .tcp_rsm_flow      (tcp_rsm_flow),
+      .tcp_rsm_ctx       (tcp_rsm_ctx),
       .fill_we           (fill_we),
       .fill_miss         (ftbl_rsp_tag[EL_FC_MISS_W-1:0]),
       .fill_ctx          (ftbl_rsp_ctx),

@@ -5,6 +5,7 @@
 `include "el_defs.vh"
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
+`include "el_rsm_defs.vh"
 
 module el_fcache_ctx (
     input wire clk,
@@ -13,10 +14,12 @@ module el_fcache_ctx (
     // client ports open once the tags are invalid
     input wire enable,
 
-    // commands from the pipeline
-    input  wire                cmd_valid,
-    input  wire [EL_FCQ_W-1:0] cmd_data,
-    output wire [         3:0] cmd_count,
+    // commands from the pipeline, records from el_rsm apart
+    input  wire                         cmd_valid,
+    input  wire                         rsm_cmd_valid,
+    input  wire [         EL_FCQ_W-1:0] cmd_data,
+    output wire [                  3:0] cmd_count,
+    output wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count,
 
     // client ports
     input  wire                     tcp_ctx_valid,
@@ -45,6 +48,13 @@ module el_fcache_ctx (
     output wire [EL_FLOW_W-1:0] tcp_flow,
     output wire [ EL_CTX_W-1:0] tcp_ctx,
     output wire [ EL_LKS_W-1:0] tcp_status,
+
+    // delivery of el_rsm records to el_tcp
+    output wire                 tcp_rsm_valid,
+    input  wire                 tcp_rsm_ready,
+    output wire [ EL_PKT_W-1:0] tcp_rsm_pkt,
+    output wire [EL_FLOW_W-1:0] tcp_rsm_flow,
+    output wire [ EL_CTX_W-1:0] tcp_rsm_ctx,
 
     // fill data from the table
     input  wire                    fill_we,
@@ -118,7 +128,40 @@ module el_fcache_ctx (
   wire [ EL_FC_FP_HI_W-1:0] head_fp = cmdq_head[EL_FCQ_FP_LSB+:EL_FC_FP_HI_W];
 
   // ==========================================================================
-  // Delivery queue toward el_tcp
+  // Queue of el_rsm records
+  // ==========================================================================
+  // Records from el_rsm pass the packet records on a queue and delivery port
+  // of their own, so el_tcp can take them while it holds packet records back.
+  localparam integer RSM_W = EL_FLOW_W + EL_PKT_W;
+
+  wire                 rsmq_valid;
+  wire                 rsmq_pop;
+  wire [    RSM_W-1:0] rsmq_head;
+  // el_fcache_issue issues a record only with room for it here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 rsmq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  el_fifo #(
+      .WIDTH(RSM_W),
+      .DEPTH(EL_RSM_FC_QUEUE)
+  ) u_rsmq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsm_cmd_valid),
+      .in_ready (rsmq_in_ready),
+      .in_data  ({cmd_data[EL_FCQ_FLOW_LSB+:EL_FLOW_W], cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W]}),
+      .out_valid(rsmq_valid),
+      .out_ready(rsmq_pop),
+      .out_data (rsmq_head),
+      .count    (rsm_count)
+  );
+
+  wire [EL_FLOW_W-1:0] rsmq_flow = rsmq_head[EL_PKT_W+:EL_FLOW_W];
+  wire [ EL_PKT_W-1:0] rsmq_pkt = rsmq_head[0+:EL_PKT_W];
+
+  // ==========================================================================
+  // Delivery queues toward el_tcp (section below the banks)
   // ==========================================================================
   reg                       out_push;
   reg  [         OUT_W-1:0] out_word;
@@ -130,26 +173,26 @@ module el_fcache_ctx (
   wire [         OUT_W-1:0] out_head;
   wire [               1:0] out_count;
 
-  el_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(2)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (out_word),
-      .out_valid(out_valid),
-      .out_ready(tcp_ready),
-      .out_data (out_head),
-      .count    (out_count)
-  );
-
   assign tcp_valid  = out_valid;
   assign tcp_pkt    = out_head[0+:EL_PKT_W];
   assign tcp_flow   = out_head[EL_PKT_W+:EL_FLOW_W];
   assign tcp_ctx    = out_head[EL_PKT_W+EL_FLOW_W+:EL_CTX_W];
   assign tcp_status = out_head[EL_PKT_W+EL_FLOW_W+EL_CTX_W+:EL_LKS_W];
+
+  reg                       rsm_out_push;
+  reg  [         OUT_W-1:0] rsm_out_word;
+  // el_rsm records are read only with room in their queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      rsm_out_in_ready;
+  wire [         OUT_W-1:0] rsm_out_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                      rsm_out_valid;
+  wire [               1:0] rsm_out_count;
+
+  assign tcp_rsm_valid = rsm_out_valid;
+  assign tcp_rsm_pkt   = rsm_out_head[0+:EL_PKT_W];
+  assign tcp_rsm_flow  = rsm_out_head[EL_PKT_W+:EL_FLOW_W];
+  assign tcp_rsm_ctx   = rsm_out_head[EL_PKT_W+EL_FLOW_W+:EL_CTX_W];
 
   // ==========================================================================
   // Internal requester
@@ -163,33 +206,43 @@ module el_fcache_ctx (
   reg [EL_FC_VICTIM_W-1:0] ib_victim;
   reg [EL_SLOT_W-1:0] ib_slot;
   reg [EL_FC_FP_HI_W-1:0] ib_fp;
+  reg ib_rsm;
 
   // evict half of an install done, install half next
   reg head_evicted;
 
   wire head_tracked = (head_status == EL_LKS_HIT) || (head_status == EL_LKS_NEW);
-  wire out_room = ({1'b0, out_count} + {1'b0, out_push} + {1'b0, ib_valid &&
-                   (ib_kind == EL_FCC_DELIVER)}) < 3'd2;
+  wire ib_deliver = ib_valid && (ib_kind == EL_FCC_DELIVER) && !ib_rsm;
+  wire out_room = ({1'b0, out_count} + {1'b0, out_push} + {1'b0, ib_deliver}) < 3'd2;
+  wire rsm_out_room = ({1'b0, rsm_out_count} + {1'b0, rsm_out_push} +
+                       {1'b0, ib_valid && ib_rsm}) < 3'd2;
   reg copy_pending;
   wire head_copy = cmdq_valid && (head_kind == EL_FCC_COPY) && !copy_pending;
   wire head_direct = cmdq_valid && (head_kind == EL_FCC_DELIVER) && !head_tracked;
   wire head_evict_now = (head_kind == EL_FCC_INSTALL) && head_evict && !head_evicted;
-  wire int_bank_req = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
+
+  // internal requester: el_rsm records first, then the command queue head
+  wire int_rsm = rsmq_valid && rsm_out_room;
+  wire int_main = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
       ((head_kind != EL_FCC_DELIVER) || out_room);
-  wire [EL_FC_BANK_W-1:0] int_bank = head_flow[2+:EL_FC_BANK_W];
-  wire int_source_read = (head_kind == EL_FCC_INSTALL) && !head_evict_now;
+  wire int_bank_req = int_rsm || int_main;
+  wire [EL_FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : head_flow;
+  wire [EL_FC_BANK_W-1:0] int_bank = int_flow[2+:EL_FC_BANK_W];
+  wire int_source_read = !int_rsm && (head_kind == EL_FCC_INSTALL) && !head_evict_now;
 
   wire [EL_FC_BANKS-1:0] bank_int_grant;
   wire int_granted = |bank_int_grant;
-  wire direct_go = head_direct && out_room && !(ib_valid && (ib_kind == EL_FCC_DELIVER));
+  wire main_granted = int_granted && !int_rsm;
+  wire direct_go = head_direct && out_room && !ib_deliver;
 
   // a take-back copies its victim entry into the fill RAM of its miss entry
-  assign cmdq_pop = direct_go || head_copy || (int_granted && !head_evict_now);
+  assign cmdq_pop = direct_go || head_copy || (main_granted && !head_evict_now);
+  assign rsmq_pop = int_granted && int_rsm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_evicted <= 1'b0;
-    end else if (int_granted && head_evict_now) begin
+    end else if (main_granted && head_evict_now) begin
       head_evicted <= 1'b1;
     end else if (cmdq_pop) begin
       head_evicted <= 1'b0;
@@ -259,7 +312,7 @@ module el_fcache_ctx (
       reg [EL_CTX_MASK_W-1:0] grant_mask;
       reg [EL_CTX_W-1:0] grant_data;
       always @* begin
-        grant_flow  = head_flow;
+        grant_flow  = int_flow;
         grant_write = 1'b0;
         grant_read  = 1'b0;
         grant_mask  = {EL_CTX_MASK_W{1'b1}};
@@ -283,7 +336,7 @@ module el_fcache_ctx (
           grant_mask  = act_ctx_mask;
           grant_data  = act_ctx_data;
         end else if (bank_grant[REQ_INT]) begin
-          grant_flow  = head_flow;
+          grant_flow  = int_flow;
           grant_write = int_source_read;
           grant_read  = !int_source_read;
         end
@@ -362,7 +415,7 @@ module el_fcache_ctx (
   // Fill and victim data
   // ==========================================================================
   wire source_from_victim = head_from_victim;
-  wire victim_read_int = (int_granted && int_source_read && source_from_victim) || head_copy;
+  wire victim_read_int = (main_granted && int_source_read && source_from_victim) || head_copy;
   reg [EL_FC_MISS_W-1:0] copy_miss;
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,6 +485,7 @@ module el_fcache_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ib_valid           <= 1'b0;
+      ib_rsm             <= 1'b0;
       ib_evict_data      <= 1'b0;
       disp_ctx_rvalid    <= 1'b0;
       victim_ready_valid <= 1'b0;
@@ -439,15 +493,18 @@ module el_fcache_ctx (
       fill_read          <= 1'b0;
       sweep_valid        <= 1'b0;
       out_push           <= 1'b0;
+      rsm_out_push       <= 1'b0;
     end else begin
       ib_valid           <= int_granted;
-      ib_evict_data      <= int_granted && head_evict_now;
+      ib_rsm             <= int_granted && int_rsm;
+      ib_evict_data      <= main_granted && head_evict_now;
       disp_ctx_rvalid    <= disp_ctx_valid && disp_ctx_ready && !disp_ctx_write;
       victim_ready_valid <= ib_evict_data;
       victim_lent_clear  <= victim_read_int;
       fill_read          <= int_granted && int_source_read && !source_from_victim;
       sweep_valid        <= ib_valid && (ib_kind == EL_FCC_SWEEP);
-      out_push           <= direct_go || (ib_valid && (ib_kind == EL_FCC_DELIVER));
+      out_push           <= direct_go || ib_deliver;
+      rsm_out_push       <= ib_valid && ib_rsm;
     end
   end
 
@@ -456,11 +513,11 @@ module el_fcache_ctx (
       disp_bank_s1 <= disp_bank;
     end
     if (int_granted) begin
-      ib_kind          <= head_kind;
+      ib_kind          <= int_rsm ? EL_FCC_DELIVER : head_kind;
       ib_bank          <= int_grant_bank;
-      ib_flow          <= head_flow;
-      ib_status        <= head_status;
-      ib_pkt           <= head_pkt;
+      ib_flow          <= int_flow;
+      ib_status        <= int_rsm ? EL_LKS_HIT : head_status;
+      ib_pkt           <= int_rsm ? rsmq_pkt : head_pkt;
       ib_victim        <= head_victim;
       ib_slot          <= head_slot;
       ib_fp            <= head_fp;
@@ -468,7 +525,7 @@ module el_fcache_ctx (
     end
     victim_ready_index <= ib_victim;
     victim_ready_dirty <= ib_dirty;
-    if (int_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];
+    if (main_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];
     victim_lent_index  <= head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0];
     fill_read_index    <= head_src;
     sweep_flow         <= ib_flow;
@@ -478,7 +535,98 @@ module el_fcache_ctx (
     end else if (ib_valid) begin
       out_word <= {ib_status, ib_rdata, ib_flow, ib_pkt};
     end
+    if (ib_valid) begin
+      rsm_out_word <= {EL_LKS_HIT, ib_rdata, ib_flow, ib_pkt};
+    end
   end
+
+  // ==========================================================================
+  // Delivery queues
+  // ==========================================================================
+  // A delivery waits in its queue until el_tcp takes it, which can be long
+  // while el_tcp holds packet records back. Every client write that reaches
+  // the bank word of a queued delivery is therefore merged into its copy, so
+  // the context el_tcp takes is the bank's at that time; el_tcp covers only
+  // its own writes that are still on their way.
+  function automatic [OUT_W-1:0] forward_word;
+    input [OUT_W-1:0] word;
+    reg [EL_FLOW_W-1:0] flow;
+    reg [EL_LKS_W-1:0] status;
+    reg [EL_FC_BANK_W-1:0] bank;
+    reg [8:0] addr;
+    integer byte_index;
+    begin
+      forward_word = word;
+      flow = word[EL_PKT_W+:EL_FLOW_W];
+      status = word[EL_PKT_W+EL_FLOW_W+EL_CTX_W+:EL_LKS_W];
+      bank = flow[2+:EL_FC_BANK_W];
+      addr = {flow[EL_FLOW_W-1:4], flow[1:0]};
+      if (((status == EL_LKS_HIT) || (status == EL_LKS_NEW)) && wb_pending[bank] &&
+          !wb_install[bank] && (wb_addr[bank] == addr)) begin
+        for (byte_index = 0; byte_index < EL_CTX_MASK_W; byte_index = byte_index + 1) begin
+          if (wb_mask[bank][byte_index]) begin
+            forward_word[EL_PKT_W+EL_FLOW_W+byte_index*8+:8] = wb_data[bank][byte_index*8+:8];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // queue 0: command queue deliveries, queue 1: el_rsm records
+  wire [      1:0] queue_push = {rsm_out_push, out_push};
+  wire [2*OUT_W-1:0] queue_word = {rsm_out_word, out_word};
+  wire [      1:0] queue_pop = {tcp_rsm_valid && tcp_rsm_ready, tcp_valid && tcp_ready};
+  wire [      1:0] queue_valid;
+  wire [      1:0] queue_in_ready;
+  wire [      3:0] queue_count;
+  wire [2*OUT_W-1:0] queue_head;
+
+  genvar queue_index;
+  generate
+    for (queue_index = 0; queue_index < 2; queue_index = queue_index + 1) begin : g_queue
+      reg  [      1:0] slot_valid;
+      reg  [OUT_W-1:0] slot_word     [0:1];
+      wire             push = queue_push[queue_index];
+      wire             pop = queue_pop[queue_index];
+      wire [OUT_W-1:0] forward_in = forward_word(queue_word[queue_index*OUT_W+:OUT_W]);
+      wire [OUT_W-1:0] forward_head = forward_word(slot_word[0]);
+      wire [OUT_W-1:0] forward_next = forward_word(slot_word[1]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_valid <= 2'b00;
+        end else if (pop && !push) begin
+          slot_valid <= {1'b0, slot_valid[1]};
+        end else if (push && !pop) begin
+          slot_valid <= {slot_valid[0], 1'b1};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pop) begin
+          slot_word[0] <= slot_valid[1] ? forward_next : forward_in;
+          slot_word[1] <= forward_in;
+        end else begin
+          slot_word[0] <= slot_valid[0] ? forward_head : forward_in;
+          slot_word[1] <= slot_valid[1] ? forward_next : forward_in;
+        end
+      end
+
+      assign queue_valid[queue_index] = slot_valid[0];
+      assign queue_in_ready[queue_index] = !slot_valid[1];
+      assign queue_count[queue_index*2+:2] = {slot_valid[1], slot_valid[0] && !slot_valid[1]};
+      assign queue_head[queue_index*OUT_W+:OUT_W] = slot_word[0];
+    end
+  endgenerate
+
+  assign out_valid        = queue_valid[0];
+  assign out_in_ready     = queue_in_ready[0];
+  assign out_count        = queue_count[0+:2];
+  assign out_head         = queue_head[0+:OUT_W];
+  assign rsm_out_valid    = queue_valid[1];
+  assign rsm_out_in_ready = queue_in_ready[1];
+  assign rsm_out_count    = queue_count[2+:2];
+  assign rsm_out_head     = queue_head[OUT_W+:OUT_W];
 
   reg [EL_CTX_W-1:0] sweep_rdata;
   always @(posedge clk) begin
@@ -492,10 +640,11 @@ module el_fcache_ctx (
   // Delivery read, seen by the testbench and the checker
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire dlv_read_fire = int_granted && (head_kind == EL_FCC_DELIVER);
-  wire [EL_PKT_W-1:0] dlv_read_pkt = head_pkt;
+  wire dlv_read_fire = int_granted && (int_rsm || (head_kind == EL_FCC_DELIVER));
+  wire [EL_PKT_W-1:0] dlv_read_pkt = int_rsm ? rsmq_pkt : head_pkt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !cmdq_valid && !ib_valid && !out_valid && !out_push && !(|wb_pending);
+  assign idle = !cmdq_valid && !rsmq_valid && !ib_valid && !out_valid && !rsm_out_valid &&
+      !out_push && !rsm_out_push && !(|wb_pending);
 
 endmodule

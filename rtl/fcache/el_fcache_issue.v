@@ -5,6 +5,7 @@
 `include "el_defs.vh"
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
+`include "el_rsm_defs.vh"
 
 module el_fcache_issue (
     input wire clk,
@@ -34,11 +35,13 @@ module el_fcache_issue (
     input wire [ EL_FC_OWNER_W-1:0] retry_owner,
     input wire [EL_CACHE_SET_W-1:0] retry_set,
 
-    // re-injection
-    input  wire                 rsm_valid,
-    output wire                 rsm_ready,
-    input  wire [ EL_PKT_W-1:0] rsm_pkt,
-    input  wire [EL_FLOW_W-1:0] rsm_flow,
+    // re-injection, with the queue it lands in
+    input  wire                         rsm_valid,
+    output wire                         rsm_ready,
+    input  wire [         EL_PKT_W-1:0] rsm_pkt,
+    input  wire [        EL_FLOW_W-1:0] rsm_flow,
+    input  wire [EL_RSM_FC_QUEUE_W-1:0] rsm_queued,
+    input  wire                         rsm_landed,
 
     // operation ports: el_tcp, el_disp, el_rsm, el_pbuf
     input  wire [            3:0] port_valid,
@@ -95,10 +98,16 @@ module el_fcache_issue (
     end
   endgenerate
 
+  // el_rsm records wait for room in their own queue only, never for the
+  // command queue, whose drain depends on el_tcp taking packet records
+  reg  [EL_RSM_FC_QUEUE_W-1:0] rsm_flight;
+  wire rsm_room = ({1'b0, rsm_queued} + {1'b0, rsm_flight}) <
+      EL_RSM_FC_QUEUE[EL_RSM_FC_QUEUE_W:0];
+
   wire want_rsp = rsp_valid && (!rsp_needs_ctx || ctx_room);
   wire want_replay = replay_valid && ctx_room;
   wire want_retry = retry_valid && ctx_room;
-  wire want_rsm = rsm_valid && ctx_room;
+  wire want_rsm = rsm_valid && rsm_room;
   wire [3:0] port_eligible = port_valid & ~(port_is_park &{4{!park_room}});
   wire want_port = |port_eligible;
   wire want_timer = timer_valid && ctx_room && node_room;
@@ -139,6 +148,16 @@ module el_fcache_issue (
       .grant (port_grant),
       .accept(pick_port)
   );
+
+  // records between the pick and their queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsm_flight <= {EL_RSM_FC_QUEUE_W{1'b0}};
+    end else begin
+      rsm_flight <= rsm_flight + {{(EL_RSM_FC_QUEUE_W - 1) {1'b0}}, pick_rsm} -
+          {{(EL_RSM_FC_QUEUE_W - 1) {1'b0}}, rsm_landed};
+    end
+  end
 
   assign rsp_ready   = pick_rsp;
   assign rsm_ready   = pick_rsm;

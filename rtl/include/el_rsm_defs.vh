@@ -22,6 +22,10 @@ localparam integer EL_RSM_PEND_COUNT_W = 5;
 localparam integer EL_RSM_GRANULE_LSB  = 11;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
+// Records from el_rsm queued in el_fcache toward el_tcp
+localparam integer EL_RSM_FC_QUEUE     = 4;
+localparam integer EL_RSM_FC_QUEUE_W   = 3;
+
 // Free-block cache: refill below the low mark, spill above the high mark
 localparam integer EL_RSM_CACHE        = 32;
 localparam integer EL_RSM_CACHE_IDX_W  = 5;

@@ -16,6 +16,13 @@ localparam integer EL_TCP_SIDE = 8;
 localparam integer EL_TCP_SIDE_W = 3;
 localparam integer EL_TCP_QUEUE = 2;
 
+// el_rsm command queue: entries kept for records from el_rsm, two per park
+// entry, and the rest shared by the packet records in the stages
+localparam integer EL_TCP_COMMANDS = 6;
+localparam integer EL_TCP_COMMANDS_W = 3;
+localparam integer EL_TCP_RESERVE = 2 * EL_TCP_PARKS;
+localparam integer EL_TCP_SHARED = EL_TCP_COMMANDS - EL_TCP_RESERVE;
+
 // ============================================================================
 // Context bits owned by el_tcp beyond the shared ones
 // ============================================================================

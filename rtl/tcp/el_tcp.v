@@ -17,6 +17,13 @@ module el_tcp (
     input  wire [ EL_CTX_W-1:0] fc_ctx,
     input  wire [ EL_LKS_W-1:0] fc_status,
 
+    // re-injected, refused and compare records from el_rsm, through el_fcache
+    input  wire                 fc_rsm_valid,
+    output wire                 fc_rsm_ready,
+    input  wire [ EL_PKT_W-1:0] fc_rsm_pkt,
+    input  wire [EL_FLOW_W-1:0] fc_rsm_flow,
+    input  wire [ EL_CTX_W-1:0] fc_rsm_ctx,
+
     // context writes
     output wire                     fc_ctx_valid,
     input  wire                     fc_ctx_ready,
@@ -247,8 +254,23 @@ module el_tcp (
     end
   end
 
-  assign fc_ready = in_load && !side_valid && !park_hold;
-  wire side_take = in_load && side_valid;
+  // A packet, timer or side-lane record enters only while the el_rsm command
+  // queue has room for one command entry of every record in the stages,
+  // itself included, beside the entries kept for records from el_rsm. The
+  // dispatch stage then never waits for that queue, which drains only while
+  // el_rsm is idle, and records from el_rsm always move on.
+  wire [EL_TCP_COMMANDS_W-1:0] commands_queued;
+  wire [EL_TCP_COMMANDS_W:0] command_claim = {1'b0, commands_queued} +
+      {{EL_TCP_COMMANDS_W{1'b0}}, in_valid} + {{EL_TCP_COMMANDS_W{1'b0}}, cl_valid} +
+      {{EL_TCP_COMMANDS_W{1'b0}}, dp_valid};
+  wire admit = command_claim < EL_TCP_SHARED[EL_TCP_COMMANDS_W:0];
+
+  // input priority: side lane, records from el_rsm, new records
+  wire side_go = side_valid && admit;
+  wire fc_go = fc_valid && !side_valid && !fc_rsm_valid && !park_hold && admit;
+  wire side_take = in_load && side_go;
+  assign fc_rsm_ready = in_load && !side_go;
+  assign fc_ready = in_load && !side_valid && !fc_rsm_valid && !park_hold && admit;
 
   // ==========================================================================
   // Input stage
@@ -257,17 +279,29 @@ module el_tcp (
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else if (in_load) begin
-      in_valid <= side_valid || (fc_valid && !park_hold);
+      in_valid <= side_go || fc_rsm_valid || fc_go;
     end
   end
 
   always @(posedge clk) begin
     if (in_load) begin
-      in_pkt    <= side_valid ? side_pkt : fc_pkt;
-      in_flow   <= side_valid ? side_flow : fc_flow;
-      in_status <= side_valid ? side_status : fc_status;
-      in_ctx    <= side_valid ? {EL_CTX_W{1'b0}} : fc_ctx;
-      in_side   <= side_valid;
+      if (side_go) begin
+        in_pkt    <= side_pkt;
+        in_flow   <= side_flow;
+        in_status <= side_status;
+        in_ctx    <= {EL_CTX_W{1'b0}};
+      end else if (fc_rsm_valid) begin
+        in_pkt    <= fc_rsm_pkt;
+        in_flow   <= fc_rsm_flow;
+        in_status <= EL_LKS_HIT;
+        in_ctx    <= fc_rsm_ctx;
+      end else begin
+        in_pkt    <= fc_pkt;
+        in_flow   <= fc_flow;
+        in_status <= fc_status;
+        in_ctx    <= fc_ctx;
+      end
+      in_side <= side_go;
     end
   end
 
@@ -665,6 +699,7 @@ module el_tcp (
       .evq_valid    (evq_valid),
       .evq_ready    (evq_ready),
       .evq_event    (evq_event),
+      .commands_queued(commands_queued),
       .empty        (out_empty)
   );
 

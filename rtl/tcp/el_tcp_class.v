@@ -340,7 +340,10 @@ module el_tcp_class (
         pb_vd_valid = 1'b1;
         pb_verdict  = EL_VERDICT_DROP;
         count_new   = (held_count == 4'd0) ? 4'd0 : held_count - 4'd1;
-        if (seq == low_seq) begin
+        // The summary in aux misses holds still queued behind the refused
+        // one. L is then kept at the refused segment, below every segment
+        // still held, and the next release or compare answer corrects it.
+        if ((seq == low_seq) && (aux_count == count_new)) begin
           dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
         end
         if (aux_conflict) begin

@@ -97,7 +97,8 @@ module el_tcp_out (
     input  wire                  evq_ready,
     output wire [EL_EVENT_W-1:0] evq_event,
 
-    output wire empty
+    output wire [EL_TCP_COMMANDS_W-1:0] commands_queued,
+    output wire                         empty
 );
 
   // ==========================================================================
@@ -320,7 +321,7 @@ module el_tcp_out (
 
   wire [RSQ_W-1:0] rsq_out;
   wire rsq_out_valid;
-  wire [CNT_W-1:0] rsq_count;
+  wire [EL_TCP_COMMANDS_W-1:0] rsq_count;
   reg rsq_second;
   wire rsq_has0 = rsq_out[RSQ_W-1];
   wire rsq_has1 = rsq_out[RSQ_W-2];
@@ -328,7 +329,7 @@ module el_tcp_out (
   wire rsq_pop = rsq_out_valid && rsm_ready && (rsq_on1 || !rsq_has1);
   el_fifo #(
       .WIDTH(RSQ_W),
-      .DEPTH(EL_TCP_QUEUE)
+      .DEPTH(EL_TCP_COMMANDS)
   ) u_rsq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -432,8 +433,9 @@ module el_tcp_out (
       .count    (evq_count)
   );
 
+  assign commands_queued = rsq_count;
   assign empty = (pbq_count == {CNT_W{1'b0}}) && (dsq_count == {CNT_W{1'b0}}) &&
-      (rsq_count == {CNT_W{1'b0}}) && (fcq_count == {CNT_W{1'b0}}) &&
+      (rsq_count == {EL_TCP_COMMANDS_W{1'b0}}) && (fcq_count == {CNT_W{1'b0}}) &&
       (evq_count == {CNT_W{1'b0}});
 
 endmodule

@@ -136,6 +136,11 @@ module el_top #(
   wire [                   EL_FLOW_W-1:0] fc_tcp_flow;
   wire [                    EL_CTX_W-1:0] fc_tcp_ctx;
   wire [                    EL_LKS_W-1:0] fc_tcp_status;
+  wire                                    fc_tcp_rsm_valid;
+  wire                                    fc_tcp_rsm_ready;
+  wire [                    EL_PKT_W-1:0] fc_tcp_rsm_pkt;
+  wire [                   EL_FLOW_W-1:0] fc_tcp_rsm_flow;
+  wire [                    EL_CTX_W-1:0] fc_tcp_rsm_ctx;
 
   // context ports into the cache
   wire                                    tcp_fc_ctx_valid;
@@ -489,6 +494,11 @@ module el_top #(
       .tcp_flow         (fc_tcp_flow),
       .tcp_ctx          (fc_tcp_ctx),
       .tcp_status       (fc_tcp_status),
+      .tcp_rsm_valid    (fc_tcp_rsm_valid),
+      .tcp_rsm_ready    (fc_tcp_rsm_ready),
+      .tcp_rsm_pkt      (fc_tcp_rsm_pkt),
+      .tcp_rsm_flow     (fc_tcp_rsm_flow),
+      .tcp_rsm_ctx      (fc_tcp_rsm_ctx),
       .tcp_ctx_valid    (tcp_fc_ctx_valid),
       .tcp_ctx_ready    (tcp_fc_ctx_ready),
       .tcp_ctx_flow     (tcp_fc_ctx_flow),
@@ -653,6 +663,11 @@ module el_top #(
       .fc_flow            (fc_tcp_flow),
       .fc_ctx             (fc_tcp_ctx),
       .fc_status          (fc_tcp_status),
+      .fc_rsm_valid       (fc_tcp_rsm_valid),
+      .fc_rsm_ready       (fc_tcp_rsm_ready),
+      .fc_rsm_pkt         (fc_tcp_rsm_pkt),
+      .fc_rsm_flow        (fc_tcp_rsm_flow),
+      .fc_rsm_ctx         (fc_tcp_rsm_ctx),
       .fc_ctx_valid       (tcp_fc_ctx_valid),
       .fc_ctx_ready       (tcp_fc_ctx_ready),
       .fc_ctx_flow        (tcp_fc_ctx_flow),

@@ -74,6 +74,11 @@ module tb_el_fcache;
   logic [    EL_FLOW_W-1:0] tcp_flow;
   logic [     EL_CTX_W-1:0] tcp_ctx;
   logic [     EL_LKS_W-1:0] tcp_status;
+  logic                     tcp_rsm_valid;
+  logic                     tcp_rsm_ready;
+  logic [     EL_PKT_W-1:0] tcp_rsm_pkt;
+  logic [    EL_FLOW_W-1:0] tcp_rsm_flow;
+  logic [     EL_CTX_W-1:0] tcp_rsm_ctx;
   logic                     tcp_ctx_valid;
   logic                     tcp_ctx_ready;
   logic [    EL_FLOW_W-1:0] tcp_ctx_flow;
@@ -166,6 +171,11 @@ module tb_el_fcache;
       .tcp_flow         (tcp_flow),
       .tcp_ctx          (tcp_ctx),
       .tcp_status       (tcp_status),
+      .tcp_rsm_valid    (tcp_rsm_valid),
+      .tcp_rsm_ready    (tcp_rsm_ready),
+      .tcp_rsm_pkt      (tcp_rsm_pkt),
+      .tcp_rsm_flow     (tcp_rsm_flow),
+      .tcp_rsm_ctx      (tcp_rsm_ctx),
       .tcp_ctx_valid    (tcp_ctx_valid),
       .tcp_ctx_ready    (tcp_ctx_ready),
       .tcp_ctx_flow     (tcp_ctx_flow),

@@ -389,6 +389,30 @@
   end
   int tag_disp_seen[int];
 
+  // A delivery waits in el_fcache with every later write merged into it, so
+  // its fields lie between the values at its read and at its take, and equal
+  // the latter once the flow's last write is a few cycles old.
+  int flow_write_cycle[int];
+  int tag_tcp_take[int];
+  int tag_act_take[int];
+  int tag_disp_take[int];
+  bit tag_settled[int];
+
+  function automatic void record_take(int tag);
+    int flow;
+    if (!tag_flow.exists(tag)) return;
+    flow = tag_flow[tag];
+    tag_tcp_take[tag]  = tcp_accepted[flow];
+    tag_act_take[tag]  = act_accepted[flow];
+    tag_disp_take[tag] = disp_accepted.exists(flow) ? disp_accepted[flow] : 0;
+    tag_settled[tag]   = !flow_write_cycle.exists(flow) || (flow_write_cycle[flow] + 4 <= cycle);
+  endfunction
+
+  function automatic bit field_ok(int value, int at_read, int at_take, bit settled);
+    if (settled) return value == at_take;
+    return value >= at_read && value <= at_take;
+  endfunction
+
   // ==========================================================================
   // Post-delivery chain: disp job, act write, then buffer release
   // ==========================================================================
@@ -450,8 +474,14 @@
 
   always @(posedge clk) begin
     if (rst_n && tcp_valid && tcp_ready) begin
+      record_take(int'(tcp_pkt[EL_PKT_ACK_LSB+:32]));
       tcp_inbox.push_back('{record: tcp_pkt, handle: int'(tcp_flow), ctx: tcp_ctx,
                             status: tcp_status});
+    end
+    if (rst_n && tcp_rsm_valid && tcp_rsm_ready) begin
+      record_take(int'(tcp_rsm_pkt[EL_PKT_ACK_LSB+:32]));
+      tcp_inbox.push_back('{record: tcp_rsm_pkt, handle: int'(tcp_rsm_flow), ctx: tcp_rsm_ctx,
+                            status: EL_LKS_HIT});
     end
   end
 
@@ -479,17 +509,21 @@
     if (!tag_read[tag]) begin
       fail($sformatf("flow %0d: record %0d delivered without a context read", flow, serial));
     end else begin
-      if (item.ctx[31:0] != 32'(tag_tcp_seen[tag])) begin
-        fail($sformatf("flow %0d: el_tcp field %0d, %0d accepted before the read", flow,
-                       item.ctx[31:0], tag_tcp_seen[tag]));
+      if (!field_ok(int'(item.ctx[31:0]), tag_tcp_seen[tag], tag_tcp_take[tag],
+                    tag_settled[tag])) begin
+        fail($sformatf("flow %0d: el_tcp field %0d, %0d accepted before the read, %0d before the take",
+                       flow, item.ctx[31:0], tag_tcp_seen[tag], tag_tcp_take[tag]));
       end
-      if (item.ctx[EL_CTX_ACT_LSB+:8] != 8'(tag_act_seen[tag])) begin
-        fail($sformatf("flow %0d: el_act field %0d, %0d accepted before the read", flow,
-                       item.ctx[EL_CTX_ACT_LSB+:8], 8'(tag_act_seen[tag])));
+      if (!field_ok(int'(item.ctx[EL_CTX_ACT_LSB+:8]), tag_act_seen[tag] % 256,
+                    tag_act_take[tag] % 256, tag_settled[tag])) begin
+        fail($sformatf("flow %0d: el_act field %0d, %0d accepted before the read, %0d before the take",
+                       flow, item.ctx[EL_CTX_ACT_LSB+:8], tag_act_seen[tag], tag_act_take[tag]));
       end
-      if (item.ctx[EL_CTX_STATES0_LSB+:32] != 32'(tag_disp_seen[tag])) begin
-        fail($sformatf("flow %0d: el_disp field %0d, %0d accepted before the read", flow,
-                       item.ctx[EL_CTX_STATES0_LSB+:32], tag_disp_seen[tag]));
+      if (!field_ok(int'(item.ctx[EL_CTX_STATES0_LSB+:32]), tag_disp_seen[tag],
+                    tag_disp_take[tag], tag_settled[tag])) begin
+        fail($sformatf("flow %0d: el_disp field %0d, %0d accepted before the read, %0d before the take",
+                       flow, item.ctx[EL_CTX_STATES0_LSB+:32], tag_disp_seen[tag],
+                       tag_disp_take[tag]));
       end
     end
     if (item.status == EL_LKS_NEW && tcp_count[flow] != 0) begin
@@ -641,17 +675,22 @@
   initial begin : tcp_stub
     delivery_t item;
     tcp_ready     = 1'b0;
+    tcp_rsm_ready = 1'b0;
     tcp_op_valid  = 1'b0;
     tcp_ctx_valid = 1'b0;
     forever begin
       @(negedge clk);
       if (tcp_inbox.size() > 0 && !in_reset) begin
         tcp_ready = 1'b0;
+        tcp_rsm_ready = 1'b0;
         item = tcp_inbox.pop_front();
         tcp_record(item);
         last_progress = cycle;
       end else begin
-        tcp_ready = rst_n && ($urandom_range(0, 99) < ready_percent);
+        // el_tcp takes one record a cycle, el_rsm records first
+        tcp_rsm_ready = rst_n && ($urandom_range(0, 99) < ready_percent);
+        tcp_ready = rst_n && ($urandom_range(0, 99) < ready_percent) &&
+            !(tcp_rsm_valid && tcp_rsm_ready);
       end
     end
   end

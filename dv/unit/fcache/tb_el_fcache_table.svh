@@ -189,6 +189,7 @@
 
   function automatic void flow_written(int flow);
     if (!in_reset) flow_dirty[flow] = 1'b1;
+    flow_write_cycle[flow] = cycle;
   endfunction
 
   // ==========================================================================

@@ -30,6 +30,8 @@ module tb_rsm_tcp;
   localparam int POFF = 54;
   localparam int DELIVERY_DELAY = 3;
   localparam int DELIVERY_DEPTH = 4;
+  // records from el_rsm held in the flow cache, as in el_fcache
+  localparam int RSM_QUEUE = 4;
   localparam longint LIST_BASE = 64'h01_0000_0000;
   localparam longint BLOCK_BASE = 64'h02_0000_0000;
   localparam longint STACK_BASE = 64'h03_0000_0000;
@@ -56,6 +58,11 @@ module tb_rsm_tcp;
   logic [    EL_FLOW_W-1:0] fc_flow;
   logic [     EL_CTX_W-1:0] fc_ctx;
   logic [     EL_LKS_W-1:0] fc_status;
+  logic                     fc_rsm_valid;
+  logic                     fc_rsm_ready;
+  logic [     EL_PKT_W-1:0] fc_rsm_pkt;
+  logic [    EL_FLOW_W-1:0] fc_rsm_flow;
+  logic [     EL_CTX_W-1:0] fc_rsm_ctx;
   logic                     fc_ctx_valid;
   logic                     fc_ctx_ready = 1'b0;
   logic [    EL_FLOW_W-1:0] fc_ctx_flow;
@@ -101,6 +108,11 @@ module tb_rsm_tcp;
       .fc_flow            (fc_flow),
       .fc_ctx             (fc_ctx),
       .fc_status          (fc_status),
+      .fc_rsm_valid       (fc_rsm_valid),
+      .fc_rsm_ready       (fc_rsm_ready),
+      .fc_rsm_pkt         (fc_rsm_pkt),
+      .fc_rsm_flow        (fc_rsm_flow),
+      .fc_rsm_ctx         (fc_rsm_ctx),
       .fc_ctx_valid       (fc_ctx_valid),
       .fc_ctx_ready       (fc_ctx_ready),
       .fc_ctx_flow        (fc_ctx_flow),
@@ -413,15 +425,26 @@ module tb_rsm_tcp;
   delivery_t                deliveries[$];
   bit                       presented = 0;
   delivery_t                shown;
+  delivery_t                rsm_deliveries[$];
+  bit                       rsm_presented = 0;
+  delivery_t                rsm_shown;
+
+  // records from el_rsm have a delivery path of their own
+  task automatic start_rsm_delivery();
+    delivery_t d;
+    d.e = priority_q.pop_front();
+    d.status = EL_LKS_HIT;
+    pins[d.e.flow]++;
+    d.ctx = ctx_store[d.e.flow];
+    d.e.ready_at = cycle + DELIVERY_DELAY;
+    rsm_deliveries.push_back(d);
+  endtask
 
   task automatic start_delivery();
     entry_t e;
     delivery_t d;
     bit found = 0;
-    if (priority_q.size() != 0) begin
-      e = priority_q.pop_front();
-      found = 1;
-    end else if (arrivals.size() != 0) begin
+    if (arrivals.size() != 0) begin
       e = arrivals.pop_front();
       if (parked[e.flow] || (wait_list[e.flow].size() != 0)) begin
         wait_list[e.flow].push_back(e);
@@ -453,7 +476,17 @@ module tb_rsm_tcp;
                             fc_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W], fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W],
                             fc_status);
       end
+      if (fc_rsm_valid && fc_rsm_ready) begin
+        rsm_presented <= 0;
+        if (trace) $display("%0d to el_tcp flow %0d pkt %0d type %0d from el_rsm", cycle,
+                            fc_rsm_flow, fc_rsm_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W],
+                            fc_rsm_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+      end
+      if (fc_valid && fc_ready && fc_rsm_valid && fc_rsm_ready)
+        fail("two records taken by el_tcp in one cycle");
       if (chance(85) && (deliveries.size() < DELIVERY_DEPTH)) start_delivery();
+      if (chance(85) && (rsm_deliveries.size() < 2) && (priority_q.size() != 0))
+        start_rsm_delivery();
     end
   end
 
@@ -462,23 +495,43 @@ module tb_rsm_tcp;
       shown = deliveries.pop_front();
       presented <= 1;
     end
+    if (rst_n && !rsm_presented && (rsm_deliveries.size() != 0) &&
+        (rsm_deliveries[0].e.ready_at <= cycle)) begin
+      rsm_shown = rsm_deliveries.pop_front();
+      rsm_presented <= 1;
+    end
   end
-  assign fc_valid  = presented;
-  assign fc_pkt    = shown.e.rec;
-  assign fc_flow   = EL_FLOW_W'(shown.e.flow);
-  assign fc_ctx    = shown.ctx;
-  assign fc_status = shown.status;
+  assign fc_valid     = presented;
+  assign fc_pkt       = shown.e.rec;
+  assign fc_flow      = EL_FLOW_W'(shown.e.flow);
+  assign fc_ctx       = shown.ctx;
+  assign fc_status    = shown.status;
+  assign fc_rsm_valid = rsm_presented;
+  assign fc_rsm_pkt   = rsm_shown.e.rec;
+  assign fc_rsm_flow  = EL_FLOW_W'(rsm_shown.e.flow);
+  assign fc_rsm_ctx   = rsm_shown.ctx;
+
+  function automatic void forward_write(ref delivery_t d, input int flow,
+                                         input logic [EL_CTX_MASK_W-1:0] mask,
+                                         input logic [EL_CTX_W-1:0] data);
+    if (d.e.flow != flow || !(d.status == EL_LKS_HIT || d.status == EL_LKS_NEW)) return;
+    for (int b = 0; b < 64; b++) if (mask[b]) d.ctx[b*8+:8] = data[b*8+:8];
+  endfunction
 
   // context writes and operations of el_tcp; records and pins of el_rsm
   always @(posedge clk) begin
     fc_ctx_ready <= chance(ready_pct);
     fc_op_ready  <= 1'b1;
-    rf_ready     <= chance(ready_pct);
     rf_op_ready  <= chance(ready_pct);
     if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
       for (int b = 0; b < 64; b++) begin
         if (fc_ctx_mask[b]) ctx_store[int'(fc_ctx_flow)][b*8+:8] = fc_ctx_data[b*8+:8];
       end
+      // queued deliveries follow the store, as in el_fcache
+      foreach (deliveries[i]) forward_write(deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      foreach (rsm_deliveries[i]) forward_write(rsm_deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      forward_write(shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      forward_write(rsm_shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
     end
     if (rst_n && rf_valid && rf_ready) begin
       entry_t e;
@@ -499,6 +552,9 @@ module tb_rsm_tcp;
       end
       priority_q.push_back(e);
     end
+    // el_rsm waits while the flow cache holds RSM_QUEUE of its records
+    rf_ready <= chance(ready_pct) &&
+        (priority_q.size() + rsm_deliveries.size() + int'(rsm_presented) < RSM_QUEUE);
     if (rst_n && rf_op_valid && rf_op_ready) begin
       if (rf_op == EL_FCOP_PIN) pins[int'(rf_op_flow)]++;
       else if (rf_op == EL_FCOP_UNPIN) pins[int'(rf_op_flow)]--;
@@ -874,7 +930,8 @@ module tb_rsm_tcp;
     while (quiet < 200) begin
       @(negedge clk);
       if (tcp_idle && rsm_idle && (arrivals.size() == 0) && (priority_q.size() == 0) &&
-          (deliveries.size() == 0) && !presented && (id_q.size() == 0) && (rd_q.size() == 0))
+          (deliveries.size() == 0) && !presented && (rsm_deliveries.size() == 0) &&
+          !rsm_presented && (id_q.size() == 0) && (rd_q.size() == 0))
         quiet++;
       else quiet = 0;
       if (cycle > watchdog) begin

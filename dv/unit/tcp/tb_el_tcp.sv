@@ -51,6 +51,11 @@ module tb_el_tcp;
   logic [    EL_FLOW_W-1:0] fc_flow;
   logic [     EL_CTX_W-1:0] fc_ctx;
   logic [     EL_LKS_W-1:0] fc_status;
+  logic                     fc_rsm_valid;
+  logic                     fc_rsm_ready;
+  logic [     EL_PKT_W-1:0] fc_rsm_pkt;
+  logic [    EL_FLOW_W-1:0] fc_rsm_flow;
+  logic [     EL_CTX_W-1:0] fc_rsm_ctx;
   logic                     fc_ctx_valid;
   logic                     fc_ctx_ready;
   logic [    EL_FLOW_W-1:0] fc_ctx_flow;
@@ -207,6 +212,18 @@ module tb_el_tcp;
     logic [EL_CTX_W-1:0] ctx;
   } delivery_t;
   delivery_t deliveries[$];
+  delivery_t rsm_deliveries[$];
+
+  // records from el_rsm have a delivery path of their own
+  task automatic start_rsm_delivery();
+    delivery_t d;
+    d.e = priority_q.pop_front();
+    d.status = EL_LKS_HIT;
+    pins[d.e.flow]++;
+    d.ctx = ctx_store[d.e.flow];
+    d.e.ready_at = cycle + DELIVERY_DELAY;
+    rsm_deliveries.push_back(d);
+  endtask
 
   // start one delivery per cycle; parked flows wait
   task automatic start_delivery();
@@ -214,10 +231,7 @@ module tb_el_tcp;
     delivery_t d;
     bit found;
     found = 0;
-    if (priority_q.size() != 0) begin
-      e = priority_q.pop_front();
-      found = 1;
-    end else if (arrivals.size() != 0) begin
+    if (arrivals.size() != 0) begin
       e = arrivals.pop_front();
       if (parked[e.flow] || wait_list[e.flow].size() != 0) begin
         wait_list[e.flow].push_back(e);
@@ -243,15 +257,28 @@ module tb_el_tcp;
   // output register of the stub
   bit presented = 0;
   delivery_t shown;
+  bit rsm_presented = 0;
+  delivery_t rsm_shown;
   // The unit samples the record at the rising edge; a new one is shown at the falling edge.
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      if (fc_valid && fc_ready && fc_rsm_valid && fc_rsm_ready) begin
+        $display("ERROR: %s", "two records taken in one cycle");
+        errors++;
+      end
       if (fc_valid && fc_ready) begin
         presented <= 0;
         observe_input(shown);
       end
+      if (fc_rsm_valid && fc_rsm_ready) begin
+        rsm_presented <= 0;
+        observe_input(rsm_shown);
+      end
       if ($urandom_range(99) < 85 && deliveries.size() < DELIVERY_DEPTH) start_delivery();
+      if ($urandom_range(99) < 85 && rsm_deliveries.size() < DELIVERY_DEPTH &&
+          priority_q.size() != 0)
+        start_rsm_delivery();
     end
   end
 
@@ -260,12 +287,28 @@ module tb_el_tcp;
       shown = deliveries.pop_front();
       presented <= 1;
     end
+    if (rst_n && !rsm_presented && rsm_deliveries.size() != 0 &&
+        rsm_deliveries[0].e.ready_at <= cycle) begin
+      rsm_shown = rsm_deliveries.pop_front();
+      rsm_presented <= 1;
+    end
   end
-  assign fc_valid  = presented;
-  assign fc_pkt    = shown.e.rec;
-  assign fc_flow   = EL_FLOW_W'(shown.e.flow);
-  assign fc_ctx    = shown.ctx;
-  assign fc_status = shown.status;
+  assign fc_valid     = presented;
+  assign fc_pkt       = shown.e.rec;
+  assign fc_flow      = EL_FLOW_W'(shown.e.flow);
+  assign fc_ctx       = shown.ctx;
+  assign fc_status    = shown.status;
+  assign fc_rsm_valid = rsm_presented;
+  assign fc_rsm_pkt   = rsm_shown.e.rec;
+  assign fc_rsm_flow  = EL_FLOW_W'(rsm_shown.e.flow);
+  assign fc_rsm_ctx   = rsm_shown.ctx;
+
+  function automatic void forward_write(ref delivery_t d, input int flow,
+                                         input logic [EL_CTX_MASK_W-1:0] mask,
+                                         input logic [EL_CTX_W-1:0] data);
+    if (d.e.flow != flow || !(d.status == EL_LKS_HIT || d.status == EL_LKS_NEW)) return;
+    for (int b = 0; b < 64; b++) if (mask[b]) d.ctx[b*8+:8] = data[b*8+:8];
+  endfunction
 
   // context writes and operations
   always @(posedge clk) begin
@@ -280,6 +323,11 @@ module tb_el_tcp;
       for (int b = 0; b < 64; b++) begin
         if (fc_ctx_mask[b]) ctx_store[int'(fc_ctx_flow)][b*8+:8] = fc_ctx_data[b*8+:8];
       end
+      // queued deliveries follow the store, as in el_fcache
+      foreach (deliveries[i]) forward_write(deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      foreach (rsm_deliveries[i]) forward_write(rsm_deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      forward_write(shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      forward_write(rsm_shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
     end
     if (rst_n && fc_op_valid && fc_op_ready) begin
       observe_op(int'(fc_op_flow), fc_op);
@@ -782,7 +830,8 @@ module tb_el_tcp;
 
     if (ptype == EL_PTYPE_HOLD_NAK) begin
       if (m[flow].count[dir] != 0) m[flow].count[dir] = m[flow].count[dir] - 1;
-      if (seq == s.low[dir]) m[flow].low[dir] = aux_low;
+      // a summary that misses queued holds keeps the refused segment as lowest
+      if (seq == s.low[dir] && aux_count == m[flow].count[dir]) m[flow].low[dir] = aux_low;
       if (conflict) begin
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
@@ -1097,7 +1146,7 @@ module tb_el_tcp;
     while (quiet < 40) begin
       @(posedge clk);
       if (idle && arrivals.size() == 0 && priority_q.size() == 0 && deliveries.size() == 0 &&
-          !presented) quiet++;
+          rsm_deliveries.size() == 0 && !presented && !rsm_presented) quiet++;
       else quiet = 0;
     end
   endtask
