@@ -28,7 +28,9 @@ Block                  Function
                        way compares
 ``el_fcache_keys``     Miss-entry and victim key RAMs and their L2 compares
 ``el_fcache_search``   L2 search of ways, owners, victims and nodes
-``el_fcache_decide``   L2 decision, registered into the L3 write record
+``el_fcache_l2``       L2 stage: search, owner targets, write record
+                       register
+``el_fcache_decide``   L2 decision
 ``el_fcache_records``  Wait-list records, L3 table requests and commands
 ``el_fcache_own``      Miss and park entries, victim buffer, list nodes
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
@@ -203,8 +205,14 @@ UNPARK replays a non-empty list and frees an empty one.
 
 Waiting records are kept in a pool of 128 nodes, a record RAM and a
 next-pointer array. A push writes the record in L3 and links the old tail.
+It writes only the head, tail and count of the owner, and L2 selects these
+from the owners of the four ways and the matching miss entry once the key
+compares are known, so the other owner fields never wait for them.
 A replay reads the head record in L2 and delivers it from L3. An owner has
-one replay or retry in flight at a time.
+one replay or retry in flight at a time. Its head therefore stays the same
+from issue to L2, and the node after the head is looked up while the
+replay is in L1. A link or push of the next cycle is applied in L2, and the
+checker asserts that the head is unchanged.
 
 5. Victim buffer
 ----------------

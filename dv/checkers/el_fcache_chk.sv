@@ -91,6 +91,7 @@ module el_fcache_chk (
     input logic                     l2_way_valid,
     input logic                     l2_way_deleting,
     input logic [ EL_FC_PINS_W-1:0] l2_way_pins,
+    input logic [EL_FC_NODES-1:0]   node_free,
     input logic                     replay_live,
     input logic                     replay_head_kept,
     input logic                     init_busy
@@ -314,6 +315,10 @@ module el_fcache_chk (
       l2_valid && (l2_kind == EL_FCO_PORT) |-> !l2_way_deleting)
   else $error("el_fcache_chk: operation on a way whose delete is in flight");
 
+  // The free node count follows the free flags
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(node_free) == int'(free_nodes))
+  else $error("el_fcache_chk: free node count differs from the free flags");
+
   // The head of a replaying list read in L1 is still its head in L2
   assert property (@(posedge clk) disable iff (!rst_n) replay_live |-> replay_head_kept)
   else $error("el_fcache_chk: replaying list changed its head in flight");
@@ -414,6 +419,7 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .l2_way_valid     (u_pipe.u_l2.way_valid[u_pipe.u_l2.l2_way]),
     .l2_way_deleting  (u_pipe.u_l2.way_deleting[u_pipe.u_l2.l2_way]),
     .l2_way_pins      (u_pipe.u_l2.way_pins[u_pipe.u_l2.l2_way*EL_FC_PINS_W+:EL_FC_PINS_W]),
+    .node_free        (u_pipe.u_own.node_free),
     .replay_live      (u_pipe.l2_valid && (u_pipe.l2_kind == EL_FCO_REPLAY) &&
                        (u_pipe.u_l2.tgt_count != 0)),
     .replay_head_kept (u_pipe.u_own.replay_head_q == u_pipe.u_l2.tgt_head),

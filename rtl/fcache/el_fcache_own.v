@@ -343,11 +343,12 @@ module el_fcache_own (
   assign replay_next = (link && (link_node == replay_head_q)) ? push_node : replay_next_q;
   assign replay_next_create = (push && (push_node == replay_next)) ? push_create : replay_create_q;
 
-  integer node_count;
-  always @* begin
-    free_nodes = 8'd0;
-    for (node_count = 0; node_count < EL_FC_NODES; node_count = node_count + 1) begin
-      free_nodes = free_nodes + {7'd0, node_free[node_count]};
+  // free node count kept beside the flags, so the issue credit needs no adder tree
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_nodes <= EL_FC_NODES[7:0];
+    end else begin
+      free_nodes <= free_nodes - {7'd0, push} + {7'd0, pop};
     end
   end
 
