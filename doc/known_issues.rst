@@ -189,10 +189,11 @@ failing.
        flows that held it are scanned by no DFA until a later load fills
        the slot (specification section 10.3).
    * - el_ftbl error outcome
-     - A lookup whose DRAM read fails is answered FULL, so its frame follows
+     - el_ftbl marks a FULL answer caused by a DRAM error with 1 in its slot
+       field (``doc/units/flow_protocol.rst``, section 5), but el_fcache and
+       el_tcp do not use the mark yet. Such a frame therefore still follows
        POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
-       is clear, where section 10.3 of the specification drops it. The
-       response port has no error status to carry it to el_tcp.
+       is clear, where section 10.3 of the specification drops it.
    * - Refused flows
      - A later frame of a refused flow is refused from the 32 remembered
        bucket pairs without a search (3.36 cycles per frame in

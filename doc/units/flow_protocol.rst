@@ -254,7 +254,9 @@ Signal                       Dir  Width            Meaning
 ``ftbl_fc_rsp_kind``         t>c  2                kind of the answered request
 ``ftbl_fc_rsp_tag``          t>c  11               tag of the answered request
 ``ftbl_fc_rsp_status``       t>c  ``EL_LKS_W``     HIT, NEW, FULL or ABSENT (lookup)
-``ftbl_fc_rsp_slot``         t>c  ``EL_SLOT_W``    slot (HIT, NEW)
+``ftbl_fc_rsp_slot``         t>c  ``EL_SLOT_W``    slot (HIT, NEW); for FULL, 1 when a DRAM
+                                                   access of the lookup failed and 0 for a
+                                                   refusal
 ``ftbl_fc_rsp_ctx``          t>c  ``EL_CTX_W``     context (HIT), zero for NEW
 ``ftbl_fc_probe_valid``      t>c  1                probe valid
 ``ftbl_fc_probe_ready``      c>t  1                probe accepted
@@ -271,7 +273,17 @@ Signal                       Dir  Width            Meaning
 ===========================  ===  ===============  =========================================
 
 el_fcache accepts every response without waiting for another request, and
-answers a probe within a bounded time whatever el_ftbl does. The request
+answers a probe within a bounded time whatever el_ftbl does.
+
+A FULL answer whose slot field is 1 (``EL_FTQ_FULL_ERROR``) is a lookup
+whose signature or slot read, kick-out search read or insert write returned
+an error. Its frame is affected data in the sense of the specification
+(section 10.3) and must be dropped without a drop counter, whatever
+POLICY.TABLE_FULL_DROP says, and it counts no TABLE_FULL and writes no
+TABLE_FULL event. el_fcache treats it as a refusal of the record whose
+lookup was sent and must deliver that record to el_tcp marked as an error,
+and el_tcp must drop it without a counter. Neither unit uses the field yet,
+so such a frame still follows POLICY.TABLE_FULL_DROP at the top level. The request
 kinds, the tag width and the table engine sizes are in ``el_ftbl_defs.vh``.
 
 6. Models

@@ -156,10 +156,13 @@ sweep block or key read     the entry is left for the next pass
 sweep block write           FLOW_AGED is not counted, the next pass retries
 ==========================  ==================================================
 
-A refused frame follows POLICY.TABLE_FULL_DROP, because the response port has
-no separate error status. The frame is dropped and counted by
-DROP_TABLE_FULL when the policy drops, and forwarded uninspected otherwise.
-A refused flow is looked up again with its next frame. If the clearing
+Every FULL answer of a lookup that met an error carries 1
+(``EL_FTQ_FULL_ERROR``) in its slot field, and every other FULL answer
+carries 0, so that el_fcache and el_tcp can drop the frame as the
+specification requires (section 10.3) instead of applying
+POLICY.TABLE_FULL_DROP. The flow-protocol section (section 5) states what
+the two units must do with it. A refused flow is looked up again with its
+next frame. If the clearing
 write after a failed insert or move fails as well, a stale entry remains
 until the sweep ages it.
 
@@ -341,9 +344,10 @@ Test                        Coverage
                             insert, on the context write and block read of a
                             write-back, on the block read and write of a
                             delete, on a kick-out search read and on the block
-                            and slot writes of a kick-out move: answers, DRAM
-                            contents, counters and events checked, then the
-                            flows are served again
+                            and slot writes of a kick-out move: answers, the
+                            error mark of every FULL answer, DRAM contents,
+                            counters and events checked, then the flows are
+                            served again
 ``kick-fill``               new flows into an empty table of FLOWS_LOG2 16 until
                             the first refusal: no TABLE_FULL up to F flows,
                             every stored flow once in one of its buckets with

@@ -182,6 +182,10 @@ module el_ftbl_respond #(
   wire rsp_hit = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_HIT;
   wire [EL_LKS_W-1:0] rsp_status = build_delete ? {EL_LKS_W{1'b0}} : op_status;
   wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
+  wire rsp_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL;
+  wire [EL_SLOT_W-1:0] rsp_slot = !rsp_full ? op_slot
+                                : op_error ? EL_FTQ_FULL_ERROR[EL_SLOT_W-1:0]
+                                           : EL_FTQ_FULL_REFUSED[EL_SLOT_W-1:0];
   wire [RSP_W-1:0] rsp_data;
   wire [1:0] rsp_count;
 
@@ -193,7 +197,7 @@ module el_ftbl_respond #(
       .rst_n    (rst_n),
       .in_valid (build_done && !build_sweep),
       .in_ready (rsp_in_ready),
-      .in_data  ({rsp_ctx, op_slot, rsp_status, op_tag, rsp_kind}),
+      .in_data  ({rsp_ctx, rsp_slot, rsp_status, op_tag, rsp_kind}),
       .out_valid(fc_rsp_valid),
       .out_ready(fc_rsp_ready),
       .out_data (rsp_data),

@@ -18,6 +18,11 @@ localparam [1:0] EL_FTQ_DELETE = 2'd2;
 // miss entry, victim-buffer entry or way of the requester
 localparam integer EL_FTQ_TAG_W = 11;
 
+// Slot field of a FULL answer: a refusal, or a lookup or insert whose table
+// read or write failed
+localparam integer EL_FTQ_FULL_REFUSED = 0;
+localparam integer EL_FTQ_FULL_ERROR = 1;
+
 // ============================================================================
 // Boundary widths
 // ============================================================================

@@ -729,6 +729,9 @@ module tb_el_ftbl;
             end else if (item.status == EL_LKS_HIT || item.status == EL_LKS_NEW) begin
               if (rsp_slot != item.slot) fail($sformatf("flow %0d slot %0d, expected %0d", item.flow, rsp_slot, item.slot));
               if (rsp_ctx != item.ctx) fail($sformatf("flow %0d context differs", item.flow));
+            end else if (item.status == EL_LKS_FULL
+                         && rsp_slot != EL_SLOT_W'(item.error ? EL_FTQ_FULL_ERROR : EL_FTQ_FULL_REFUSED)) begin
+              fail($sformatf("flow %0d FULL with slot field %0d, error %0d", item.flow, rsp_slot, item.error));
             end
             if (rsp_status == EL_LKS_NEW) count_new++;
             if (rsp_status == EL_LKS_FULL && !item.error) count_full++;
