@@ -43,17 +43,18 @@ failing.
        not reach. The specification (section 8.5) has no such exception.
        These traces were not analysed further.
    * - ``test-top-loss``
-     - Not rerun after the circular wait was removed; it stopped on that
-       wait before.
+     - The trace now runs to the end with all 515 frames accepted and the
+       hold timeout applied, but one frame is missing at the end (10
+       errors, one read burst still open when egress goes quiet). Not
+       analysed further.
    * - ``test-top-reserve``
      - Forty flows storing eight 1,500-byte segments each at wire rate: the
        block stops accepting ingress after 529 frames, before the gaps are
-       filled. With the circular wait removed, no DRAM transaction is open
-       when it stops (before, a write burst had 3 of 16 beats). Probes every
-       20,000 cycles show el_rsm still working through held frames with
-       four commands queued in el_tcp until shortly before the stop; the
-       state at the stop was not probed, and the cause is not found. The 40
-       gap fillers also meet the full park table described above.
+       filled. With the circular wait removed it still stops after 527
+       frames, with a held frame's write burst to the block pool open at 12
+       of 16 data beats, so it is a fault of its own in the write path and
+       not the circular wait; its cause is not found. The 40 gap fillers
+       also meet the full park table described above.
    * - ``test-top-flows20``
      - The reorder trace at FLOWS_LOG2 = 20 stopped like
        ``test-top-reorder`` (ingress held low after 303 frames); it has not
