@@ -230,9 +230,7 @@ failing.
    * - Registers without reset in reset blocks
      - Yosys warns that a data register in an asynchronous-reset block has
        no reset value (el_tcp_park); it holds data only, but the block should
-       be split. el_dfa, el_disp and el_ftbl_kick have none. The operation
-       table of ``el_ftbl_ops.v`` still writes its data fields (tag,
-       fingerprint, slot, status) in the block that resets its phases.
+       be split. el_dfa, el_disp and el_ftbl have none.
    * - File size
      - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments). ``el_fcache_decide.v``

@@ -303,6 +303,7 @@ module el_ftbl_ops (
 
   // an error on this beat or an earlier one of the operation
   wire          s2_failed = s2_error_q || op_error[s2_op_q];
+  wire          s2_found = op_found[s2_op_q] || s2_hit_q;
   wire [BW-1:0] s2_bucket = s2_beat_q[0] ? s2_second_q : s2_first_q;
 
   // ==========================================================================
@@ -313,6 +314,7 @@ module el_ftbl_ops (
   wire    [OP_W-1:0] b_op = axi_btag;
   reg     [     1:0] writes_next                               [0:OPS-1];
   reg                error_next                                [0:OPS-1];
+  reg     [ OPS-1:0] insert_failed;
   integer            count_index;
   integer            update_index;
 
@@ -325,9 +327,13 @@ module el_ftbl_ops (
       error_next[count_index] = op_error[count_index]
           || (b_op_fire && b_error && b_op == count_index[OP_W-1:0])
           || (r_valid_q && r_error_q && r_op_q == count_index[OP_W-1:0]);
+      insert_failed[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
+          && op_status[count_index] == EL_LKS_NEW && error_next[count_index];
     end
   end
 
+  // Phases, write counts, errors and beat counts are control and reset;
+  // the other fields are written before any phase reads them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
@@ -344,10 +350,8 @@ module el_ftbl_ops (
         op_error[update_index]  <= error_next[update_index];
         if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
           // A failed insert clears its entry again before it answers FULL.
-          if (op_kind[update_index] == EL_FT_KIND_LOOKUP && op_status[update_index] == EL_LKS_NEW
-              && error_next[update_index]) begin
-            op_status[update_index] <= EL_LKS_FULL;
-            op_phase[update_index]  <= EL_FT_BLOCK_WRITE;
+          if (insert_failed[update_index]) begin
+            op_phase[update_index] <= EL_FT_BLOCK_WRITE;
           end else begin
             op_phase[update_index] <= EL_FT_RESPOND;
           end
@@ -356,29 +360,9 @@ module el_ftbl_ops (
 
       // allocation
       if (alloc_valid) begin
-        op_kind[alloc_op]     <= head_ready ? head_kind : EL_FT_KIND_SWEEP;
-        op_beats[alloc_op]    <= 3'd0;
-        op_error[alloc_op]    <= 1'b0;
-        op_found[alloc_op]    <= 1'b0;
-        op_space[alloc_op]    <= 1'b0;
-        op_mismatch[alloc_op] <= 1'b0;
-        op_status[alloc_op]   <= SWEEP_NONE;
-        if (head_ready) begin
-          // A delete by aging is counted like a flow aged off-chip.
-          if (head_kind == EL_FTQ_DELETE && head_create) op_status[alloc_op] <= SWEEP_AGED;
-          op_phase[alloc_op] <= head_lookup ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
-          op_tag[alloc_op] <= head_tag;
-          op_fp[alloc_op] <= head_fp;
-          op_slot[alloc_op] <= head_slot;
-          op_create[alloc_op] <= head_create;
-          op_age[alloc_op] <= head_age;
-          op_gen[alloc_op] <= head_gen;
-          op_held[alloc_op] <= head_held;
-        end else begin
-          op_phase[alloc_op]  <= EL_FT_BLOCK_READ;
-          op_create[alloc_op] <= 1'b0;
-          op_free[alloc_op]   <= sweep_from;
-        end
+        op_beats[alloc_op] <= 3'd0;
+        op_error[alloc_op] <= 1'b0;
+        op_phase[alloc_op] <= (head_ready && head_lookup) ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
       end
 
       // addresses issued
@@ -408,47 +392,19 @@ module el_ftbl_ops (
       // read data, second stage
       if (s2_valid_q) begin
         op_beats[s2_op_q] <= s2_beat_q + 3'd1;
-        if (s2_sig_q) begin
-          if (!op_found[s2_op_q] && s2_hit_q) begin
-            op_found[s2_op_q] <= 1'b1;
-            op_slot[s2_op_q]  <= {s2_bucket, s2_hit_entry_q};
-          end
-          if (!op_space[s2_op_q] && s2_space_q) begin
-            op_space[s2_op_q] <= 1'b1;
-            op_free[s2_op_q]  <= {s2_beat_q[0], s2_space_entry_q};
-          end
-          if (s2_beat_q[0]) begin
-            if (s2_failed) begin
-              op_status[s2_op_q] <= EL_LKS_FULL;
-              op_phase[s2_op_q]  <= EL_FT_RESPOND;
-            end else if (op_found[s2_op_q] || s2_hit_q) begin
-              op_phase[s2_op_q] <= EL_FT_SLOT_READ;
-            end else if (!s2_may_create_q) begin
-              op_status[s2_op_q] <= EL_LKS_ABSENT;
-              op_phase[s2_op_q]  <= EL_FT_RESPOND;
-            end else if (op_space[s2_op_q]) begin
-              op_slot[s2_op_q] <= {
-                (op_free[s2_op_q][2] ? s2_second_q : s2_first_q), op_free[s2_op_q][1:0]
-              };
-              op_status[s2_op_q] <= EL_LKS_NEW;
-              op_phase[s2_op_q] <= EL_FT_INSERT_SLOT;
-            end else if (s2_space_q) begin
-              op_slot[s2_op_q]   <= {s2_bucket, s2_space_entry_q};
-              op_status[s2_op_q] <= EL_LKS_NEW;
-              op_phase[s2_op_q]  <= EL_FT_INSERT_SLOT;
-            end else begin
-              op_phase[s2_op_q] <= EL_FT_REFUSE_CHECK;
-            end
+        if (s2_sig_q && s2_beat_q[0]) begin
+          if (s2_failed || (!s2_found && !s2_may_create_q)) begin
+            op_phase[s2_op_q] <= EL_FT_RESPOND;
+          end else if (s2_found) begin
+            op_phase[s2_op_q] <= EL_FT_SLOT_READ;
+          end else if (op_space[s2_op_q] || s2_space_q) begin
+            op_phase[s2_op_q] <= EL_FT_INSERT_SLOT;
+          end else begin
+            op_phase[s2_op_q] <= EL_FT_REFUSE_CHECK;
           end
         end
-        if (s2_slot_q) begin
-          if ((s2_beat_q == 3'd0 && !s2_key_low_equal_q) || (s2_beat_q == 3'd1 && !s2_key_high_equal_q)) begin
-            op_mismatch[s2_op_q] <= 1'b1;
-          end
-          if (s2_beat_q == 3'd3) begin
-            op_status[s2_op_q] <= (op_mismatch[s2_op_q] || s2_failed) ? EL_LKS_FULL : EL_LKS_HIT;
-            op_phase[s2_op_q]  <= EL_FT_RESPOND;
-          end
+        if ((s2_slot_q && s2_beat_q == 3'd3) || (s2_key_q && s2_beat_q == 3'd1)) begin
+          op_phase[s2_op_q] <= EL_FT_RESPOND;
         end
         if (s2_block_q) begin
           // A block that failed to read is never written back, so a
@@ -460,20 +416,10 @@ module el_ftbl_ops (
           end else if (s2_kind_q == EL_FT_KIND_DELETE) begin
             op_phase[s2_op_q] <= EL_FT_BLOCK_WRITE;
           end else if (s2_expired_q) begin
-            op_slot[s2_op_q]  <= {s2_first_q, s2_expired_entry_q};
-            op_fp[s2_op_q]    <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
-            op_gen[s2_op_q]   <= s2_expired_word_q[EL_SIGE_GEN_LSB];
-            op_held[s2_op_q]  <= s2_expired_word_q[EL_SIGE_HELD];
             op_phase[s2_op_q] <= EL_FT_PROBE;
           end else begin
             op_phase[s2_op_q] <= EL_FT_RESPOND;
           end
-        end
-        if (s2_key_q && s2_beat_q == 3'd1) begin
-          if (s2_failed) begin
-            op_status[s2_op_q] <= SWEEP_NONE;
-          end
-          op_phase[s2_op_q] <= EL_FT_RESPOND;
         end
       end
 
@@ -484,14 +430,11 @@ module el_ftbl_ops (
         if (probe_hit && op_slot[sweep_op][1:0] == 2'd3) begin
           op_phase[sweep_op] <= EL_FT_RESPOND;
         end else if (probe_hit) begin
-          op_free[sweep_op]  <= {1'b0, op_slot[sweep_op][1:0]} + 3'd1;
           op_phase[sweep_op] <= EL_FT_BLOCK_READ;
         end else if (op_held[sweep_op]) begin
-          op_status[sweep_op] <= SWEEP_LOAD;
-          op_phase[sweep_op]  <= EL_FT_KEY_READ;
+          op_phase[sweep_op] <= EL_FT_KEY_READ;
         end else begin
-          op_status[sweep_op] <= SWEEP_AGED;
-          op_phase[sweep_op]  <= EL_FT_BLOCK_WRITE;
+          op_phase[sweep_op] <= EL_FT_BLOCK_WRITE;
         end
       end
 
@@ -500,12 +443,7 @@ module el_ftbl_ops (
         op_phase[check_wait_op] <= EL_FT_REFUSE_WAIT;
       end
       if (check_result_valid) begin
-        if (check_result_refused) begin
-          op_status[check_result_op] <= EL_LKS_FULL;
-          op_phase[check_result_op]  <= EL_FT_RESPOND;
-        end else begin
-          op_phase[check_result_op] <= EL_FT_KICK_WAIT;
-        end
+        op_phase[check_result_op] <= check_result_refused ? EL_FT_RESPOND : EL_FT_KICK_WAIT;
       end
 
       // kick-out
@@ -514,14 +452,11 @@ module el_ftbl_ops (
       end
       if (kick_finish) begin
         if (kick_found) begin
-          op_slot[kick_op]   <= kick_slot;
-          op_status[kick_op] <= EL_LKS_NEW;
-          op_phase[kick_op]  <= EL_FT_INSERT_SLOT;
+          op_phase[kick_op] <= EL_FT_INSERT_SLOT;
         end else if (kick_blocked) begin
           op_phase[kick_op] <= EL_FT_KICK_WAIT;
         end else begin
-          op_status[kick_op] <= EL_LKS_FULL;
-          op_phase[kick_op]  <= EL_FT_RESPOND;
+          op_phase[kick_op] <= EL_FT_RESPOND;
         end
       end
 
@@ -540,6 +475,108 @@ module el_ftbl_ops (
       if (build_done) begin
         op_phase[build_op] <= EL_FT_FREE;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    // failed insert
+    for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+      if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0
+          && insert_failed[update_index]) begin
+        op_status[update_index] <= EL_LKS_FULL;
+      end
+    end
+
+    // allocation
+    if (alloc_valid) begin
+      op_kind[alloc_op]     <= head_ready ? head_kind : EL_FT_KIND_SWEEP;
+      op_found[alloc_op]    <= 1'b0;
+      op_space[alloc_op]    <= 1'b0;
+      op_mismatch[alloc_op] <= 1'b0;
+      op_status[alloc_op]   <= SWEEP_NONE;
+      if (head_ready) begin
+        // A delete by aging is counted like a flow aged off-chip.
+        if (head_kind == EL_FTQ_DELETE && head_create) op_status[alloc_op] <= SWEEP_AGED;
+        op_tag[alloc_op]    <= head_tag;
+        op_fp[alloc_op]     <= head_fp;
+        op_slot[alloc_op]   <= head_slot;
+        op_create[alloc_op] <= head_create;
+        op_age[alloc_op]    <= head_age;
+        op_gen[alloc_op]    <= head_gen;
+        op_held[alloc_op]   <= head_held;
+      end else begin
+        op_create[alloc_op] <= 1'b0;
+        op_free[alloc_op]   <= sweep_from;
+      end
+    end
+
+    // read data, second stage
+    if (s2_valid_q) begin
+      if (s2_sig_q) begin
+        if (!op_found[s2_op_q] && s2_hit_q) begin
+          op_found[s2_op_q] <= 1'b1;
+          op_slot[s2_op_q]  <= {s2_bucket, s2_hit_entry_q};
+        end
+        if (!op_space[s2_op_q] && s2_space_q) begin
+          op_space[s2_op_q] <= 1'b1;
+          op_free[s2_op_q]  <= {s2_beat_q[0], s2_space_entry_q};
+        end
+        if (s2_beat_q[0]) begin
+          // a found flow is decided by its slot read
+          if (s2_failed) begin
+            op_status[s2_op_q] <= EL_LKS_FULL;
+          end else if (!s2_found && !s2_may_create_q) begin
+            op_status[s2_op_q] <= EL_LKS_ABSENT;
+          end else if (!s2_found && op_space[s2_op_q]) begin
+            op_slot[s2_op_q] <= {
+              (op_free[s2_op_q][2] ? s2_second_q : s2_first_q), op_free[s2_op_q][1:0]
+            };
+            op_status[s2_op_q] <= EL_LKS_NEW;
+          end else if (!s2_found && s2_space_q) begin
+            op_slot[s2_op_q]   <= {s2_bucket, s2_space_entry_q};
+            op_status[s2_op_q] <= EL_LKS_NEW;
+          end
+        end
+      end
+      if (s2_slot_q) begin
+        if ((s2_beat_q == 3'd0 && !s2_key_low_equal_q) || (s2_beat_q == 3'd1 && !s2_key_high_equal_q)) begin
+          op_mismatch[s2_op_q] <= 1'b1;
+        end
+        if (s2_beat_q == 3'd3) begin
+          op_status[s2_op_q] <= (op_mismatch[s2_op_q] || s2_failed) ? EL_LKS_FULL : EL_LKS_HIT;
+        end
+      end
+      if (s2_block_q && s2_kind_q == EL_FT_KIND_SWEEP && !s2_failed && s2_expired_q) begin
+        op_slot[s2_op_q] <= {s2_first_q, s2_expired_entry_q};
+        op_fp[s2_op_q]   <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
+        op_gen[s2_op_q]  <= s2_expired_word_q[EL_SIGE_GEN_LSB];
+        op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD];
+      end
+      if (s2_key_q && s2_beat_q == 3'd1 && s2_failed) begin
+        op_status[s2_op_q] <= SWEEP_NONE;
+      end
+    end
+
+    // probe answer
+    if (sweep_probe_answer) begin
+      if (probe_hit && op_slot[sweep_op][1:0] != 2'd3) begin
+        op_free[sweep_op] <= {1'b0, op_slot[sweep_op][1:0]} + 3'd1;
+      end else if (!probe_hit) begin
+        op_status[sweep_op] <= op_held[sweep_op] ? SWEEP_LOAD : SWEEP_AGED;
+      end
+    end
+
+    // remembered refusal
+    if (check_result_valid && check_result_refused) begin
+      op_status[check_result_op] <= EL_LKS_FULL;
+    end
+
+    // kick-out
+    if (kick_finish && kick_found) begin
+      op_slot[kick_op]   <= kick_slot;
+      op_status[kick_op] <= EL_LKS_NEW;
+    end else if (kick_finish && !kick_blocked) begin
+      op_status[kick_op] <= EL_LKS_FULL;
     end
   end
 
