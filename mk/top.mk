@@ -29,7 +29,7 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
-	@scripts/run_tests.sh "$(TESTS)" "$(XFAIL)" $(JOBS)
+	@scripts/run_tests.sh "$(TESTS)" "$(XFAIL)" $(JOBS) $(BUILD)
 
 regs:
 	$(PYTHON) sw/gen_regs.py
