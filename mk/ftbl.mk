@@ -26,10 +26,13 @@ $(foreach test,$(FTBL_TESTS),$(eval $(call FTBL_TEST,$(test))))
 
 TESTS += $(addprefix ftbl-,$(subst _,-,$(FTBL_TESTS)))
 
-# Whole-design lint at the smallest, default and largest flow table
-FTBL_LINT_FLOWS := 16 20 24
+# Whole-design lint at the smallest and largest flow table; lint-verilator
+# covers the default of 20
+FTBL_LINT_FLOWS := 16 24
 
-.PHONY: lint-flows
+.PHONY: lint-flows $(addprefix lint-flows-,$(FTBL_LINT_FLOWS))
 
-lint-flows:
-	$(foreach flows,$(FTBL_LINT_FLOWS),$(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F) -GFLOWS_LOG2=$(flows) && ) true
+lint-flows: $(addprefix lint-flows-,$(FTBL_LINT_FLOWS))
+
+$(addprefix lint-flows-,$(FTBL_LINT_FLOWS)): lint-flows-%:
+	$(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F) -GFLOWS_LOG2=$*
