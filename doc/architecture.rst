@@ -65,8 +65,7 @@ A flop array above 2 Kbit is allowed only where an SRAM port cannot serve
 its accesses, and each one is listed with its reason. el_pbuf, el_act and
 el_disp keep none. The arrays above 2 Kbit of el_dfa, and the largest
 arrays of el_pbuf and el_act, are listed in the following table. Every
-indexed table of these four units is an SRAM. The other units except
-el_fcache and el_ftbl have not been audited in this way yet.
+indexed table of these four units is an SRAM.
 
 ======== ===================== ========== ===============================================
 Unit     Array                 Bits       Use
@@ -76,6 +75,7 @@ el_dfa   transition sets       64 x 2048  every context looks up any entry of it
                                           once, which no SRAM port can serve
 el_dfa   start flags           64 x 256   returned to the start row in one cycle, all
                                           256 entries at once
+el_pbuf  ingress beat queue    8 x 149    beats from el_prs in front of the writer
 el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
 el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
 el_act   result queue          4 x 275    finished packets for the verdict sequencer
@@ -113,6 +113,27 @@ el_ftbl      operation table      32 x 117   every phase is compared in every cy
 el_ftbl      lock table           32 x 48 +  the request at the head, the sweep and the
                                   32 x 24    kick-out engine compare their buckets with
                                              every held lock in every cycle
+============ ==================== ========== ============================================
+
+In el_prs, el_fkey, el_tcp, el_rsm, el_evq and el_csr every indexed table
+above 2 Kbit is an SRAM behind the wrappers. Their flop arrays above 1 Kbit
+are listed in the following table. Only the el_csr counters exceed 2 Kbit.
+The key and record delay of el_fkey (7 x 421 bits) is a pipeline beside the
+hash lanes, not a table, and is listed among the known issues.
+
+============ ==================== ========== ============================================
+Unit         Array                Bits       Use
+============ ==================== ========== ============================================
+el_csr       statistics counters  32 x 65    every counter can step in the same cycle,
+                                             and each high half takes its carry one
+                                             cycle later
+el_tcp       view history         5 x 379    every record compares its flow with all
+                                             five entries and takes the matching view in
+                                             the same cycle
+el_tcp       side lane            8 x 180    every cycle compares all eight flows with
+                                             the parked flows, and the entries shift as
+                                             one leaves
+el_tcp       command queue        6 x 239    commands toward el_rsm
 ============ ==================== ========== ============================================
 
 3. Budgets

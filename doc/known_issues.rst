@@ -212,11 +212,12 @@ failing.
        32-entry victim data are sized for the worst case of one miss per 8
        cycles and have not been trimmed to what the table can have
        outstanding.
-   * - Flop arrays not audited
-     - The list of flop arrays above 2 Kbit in ``doc/architecture.rst``
-       covers el_dfa, el_disp, el_pbuf, el_act and el_ftbl only. el_prs,
-       el_fkey, el_fcache, el_tcp, el_rsm, el_evq and el_csr have not been
-       audited for indexed tables held in flops.
+   * - el_fkey key delay
+     - The canonical key and the frame record wait beside the six hash
+       stages in seven flop stages of 421 bits, 2,947 bits in all, above
+       the 2 Kbit limit for flops. A 1R1W register file with a rotating
+       index can hold them. The flop arrays above 2 Kbit of the other
+       units are listed with their reasons in ``doc/architecture.rst``.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
        kick-out move fails as well, a stale entry stays until the sweep
