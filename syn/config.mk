@@ -41,6 +41,13 @@ export SYNTH_ARGS           = -noabc
 export SYNTH_SLANG_ARGS     = --unroll-limit=16384
 export ADDER_MAP_FILE      :=
 
+# el_top keeps its larger modules, so that ABC maps one module at a time and
+# the report gives cells per unit
+ifeq ($(DESIGN_NAME),el_top)
+export SYNTH_HIERARCHICAL      ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
+endif
+
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
