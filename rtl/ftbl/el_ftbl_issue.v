@@ -153,6 +153,11 @@ module el_ftbl_issue #(
   reg     [ EL_AXI_TAG_W-1:0] ar_tag_q;
   reg     [EL_AXI_ADDR_W-1:0] ar_addr_q;
   reg     [ EL_AXI_LEN_W-1:0] ar_len_q;
+  reg                         ar_pick_valid_q;
+  reg     [ EL_AXI_TAG_W-1:0] ar_pick_tag_q;
+  reg                         ar_pick_block_q;
+  reg     [             31:0] ar_pick_offset_q;
+  reg     [ EL_AXI_LEN_W-1:0] ar_pick_len_q;
   integer                     ar_index;
 
   always @(*) begin
@@ -165,24 +170,41 @@ module el_ftbl_issue #(
     end
   end
 
+  // The picked source waits one cycle in the pick register, where its base
+  // is added, so the pick and the adder never share a cycle.
   wire ar_free = !ar_valid_q || axi_arready;
-  wire ar_load = ar_free && ar_any && !kick_ar_request;
+  wire ar_move = ar_pick_valid_q && ar_free;
+  wire ar_pick_free = !ar_pick_valid_q || ar_free;
+  wire ar_load = ar_pick_free && ar_any && !kick_ar_request;
 
-  assign kick_ar_taken = ar_free && kick_ar_request;
+  assign kick_ar_taken = ar_pick_free && kick_ar_request;
   assign ar_take       = ar_grant & {OPS{ar_load}};
+
+  // Requests are registered. An operation leaves a request phase only when
+  // its address is taken, so only the one taken in the last cycle is stale.
+  reg [OPS-1:0] ar_request_q;
+  reg [OPS-1:0] ar_take_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_request_q <= {OPS{1'b0}};
+      ar_take_q    <= {OPS{1'b0}};
+    end else begin
+      ar_request_q <= ar_request;
+      ar_take_q    <= ar_take;
+    end
+  end
 
   el_ftbl_pick u_ar_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(ar_request),
+      .request(ar_request_q & ~ar_take_q),
       .accept (ar_load),
       .any    (ar_any),
       .grant  (ar_grant),
       .index  (ar_op)
   );
 
-  // The source is chosen by the requests alone, so the ready of the port
-  // gates only the register load.
   wire [          PW-1:0] ar_phase = phase_of(ar_op);
   wire                    ar_op_slot = ar_phase == EL_FT_SLOT_READ || ar_phase == EL_FT_KEY_READ;
   wire [          BW-1:0] ar_bucket = (ar_phase == EL_FT_SIG_SECOND) ? second_bucket(ar_op)
@@ -190,26 +212,41 @@ module el_ftbl_issue #(
   wire                    ar_block = kick_ar_request ? kick_ar_block : !ar_op_slot;
   wire [            31:0] ar_offset = kick_ar_request ? kick_ar_offset :
                                         ar_op_slot ? slot_offset(slot_of(ar_op)) : block_offset(ar_bucket);
-  wire [EL_AXI_ADDR_W-1:0] ar_addr = base_plus(ar_block ? cfg_sig_base : cfg_slot_base, ar_offset);
+  wire [EL_AXI_ADDR_W-1:0] ar_addr = base_plus(ar_pick_block_q ? cfg_sig_base : cfg_slot_base,
+                                              ar_pick_offset_q);
   wire [ EL_AXI_LEN_W-1:0] ar_len = kick_ar_request ? kick_ar_len :
                                     (ar_phase == EL_FT_SLOT_READ) ? 8'd3 :
                                     (ar_phase == EL_FT_KEY_READ) ? 8'd1 : 8'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (kick_ar_taken || ar_load) begin
-      ar_valid_q <= 1'b1;
-    end else if (axi_arready) begin
-      ar_valid_q <= 1'b0;
+      ar_pick_valid_q <= 1'b0;
+      ar_valid_q      <= 1'b0;
+    end else begin
+      if (kick_ar_taken || ar_load) begin
+        ar_pick_valid_q <= 1'b1;
+      end else if (ar_move) begin
+        ar_pick_valid_q <= 1'b0;
+      end
+      if (ar_move) begin
+        ar_valid_q <= 1'b1;
+      end else if (axi_arready) begin
+        ar_valid_q <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (kick_ar_taken || ar_load) begin
-      ar_tag_q  <= kick_ar_request ? kick_op : ar_op;
+      ar_pick_tag_q    <= kick_ar_request ? kick_op : ar_op;
+      ar_pick_block_q  <= ar_block;
+      ar_pick_offset_q <= ar_offset;
+      ar_pick_len_q    <= ar_len;
+    end
+    if (ar_move) begin
+      ar_tag_q  <= ar_pick_tag_q;
       ar_addr_q <= ar_addr;
-      ar_len_q  <= ar_len;
+      ar_len_q  <= ar_pick_len_q;
     end
   end
 
@@ -228,6 +265,12 @@ module el_ftbl_issue #(
   reg     [EL_AXI_ADDR_W-1:0] aw_addr_q;
   reg     [ EL_AXI_LEN_W-1:0] aw_len_q;
   reg     [   EL_FT_WD_W-1:0] aw_desc_q;
+  reg                         aw_pick_valid_q;
+  reg     [ EL_AXI_TAG_W-1:0] aw_pick_tag_q;
+  reg                         aw_pick_block_q;
+  reg     [             31:0] aw_pick_offset_q;
+  reg     [ EL_AXI_LEN_W-1:0] aw_pick_len_q;
+  reg     [   EL_FT_WD_W-1:0] aw_pick_desc_q;
   reg                         clear_active_q;
   reg     [      CLEAR_W-1:0] clear_issued_q;
   wire                        clear_all_issued = clear_issued_q == CLEAR_LAST;
@@ -244,21 +287,37 @@ module el_ftbl_issue #(
 
   // Write data may follow its address only after the arbiter took it, so the
   // descriptor enters the data queue at the handshake and a new address is
-  // loaded only into an empty register.
+  // loaded only into an empty register. As for reads, the picked source
+  // waits one cycle in the pick register, where its base is added.
   wire aw_free = !aw_valid_q;
-  wire clear_issue = clear_active_q && !clear_all_issued && aw_free && desc_ready;
+  wire aw_move = aw_pick_valid_q && aw_free && desc_ready;
+  wire aw_pick_free = !aw_pick_valid_q || aw_move;
+  wire clear_issue = clear_active_q && !clear_all_issued && aw_pick_free;
 
   wire [OP_W-1:0] aw_op;
   wire            aw_any;
-  wire            aw_load = aw_free && desc_ready && aw_any && !clear_active_q && !kick_aw_request;
+  wire            aw_load = aw_pick_free && aw_any && !clear_active_q && !kick_aw_request;
 
-  assign kick_aw_taken = aw_free && desc_ready && kick_aw_request;
+  assign kick_aw_taken = aw_pick_free && kick_aw_request;
   assign aw_take       = aw_grant & {OPS{aw_load}};
+
+  reg [OPS-1:0] aw_request_q;
+  reg [OPS-1:0] aw_take_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_request_q <= {OPS{1'b0}};
+      aw_take_q    <= {OPS{1'b0}};
+    end else begin
+      aw_request_q <= aw_request;
+      aw_take_q    <= aw_take;
+    end
+  end
 
   el_ftbl_pick u_aw_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(aw_request),
+      .request(aw_request_q & ~aw_take_q),
       .accept (aw_load),
       .any    (aw_any),
       .grant  (aw_grant),
@@ -336,39 +395,52 @@ module el_ftbl_issue #(
   };
   wire [31:0] clear_offset = {{(32 - CLEAR_W) {1'b0}}, clear_issued_q} << 9;
 
-  // source chosen by state and requests, the ready gates only the load
-  wire aw_source_block = clear_active_q ? 1'b1 : kick_aw_request ? kick_aw_block : aw_block;
-  wire [31:0] aw_source_offset = clear_active_q ? clear_offset :
-                                 kick_aw_request ? kick_aw_offset : aw_offset;
-  wire [EL_AXI_ADDR_W-1:0] aw_addr = base_plus(aw_source_block ? cfg_sig_base : cfg_slot_base,
-                                               aw_source_offset);
+  wire [EL_AXI_ADDR_W-1:0] aw_addr = base_plus(aw_pick_block_q ? cfg_sig_base : cfg_slot_base,
+                                               aw_pick_offset_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-    end else if (clear_issue || kick_aw_taken || aw_load) begin
-      aw_valid_q <= 1'b1;
-    end else if (axi_awready) begin
-      aw_valid_q <= 1'b0;
+      aw_pick_valid_q <= 1'b0;
+      aw_valid_q      <= 1'b0;
+    end else begin
+      if (clear_issue || kick_aw_taken || aw_load) begin
+        aw_pick_valid_q <= 1'b1;
+      end else if (aw_move) begin
+        aw_pick_valid_q <= 1'b0;
+      end
+      if (aw_move) begin
+        aw_valid_q <= 1'b1;
+      end else if (axi_awready) begin
+        aw_valid_q <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (clear_issue || kick_aw_taken || aw_load) begin
-      aw_addr_q <= aw_addr;
-    end
     if (clear_issue) begin
-      aw_desc_q <= clear_desc;
-      aw_tag_q  <= {EL_AXI_TAG_W{1'b0}};
-      aw_len_q  <= CLEAR_LEN;
+      aw_pick_block_q  <= 1'b1;
+      aw_pick_offset_q <= clear_offset;
+      aw_pick_desc_q   <= clear_desc;
+      aw_pick_tag_q    <= {EL_AXI_TAG_W{1'b0}};
+      aw_pick_len_q    <= CLEAR_LEN;
     end else if (kick_aw_taken) begin
-      aw_desc_q <= kick_aw_desc;
-      aw_tag_q  <= kick_op;
-      aw_len_q  <= kick_aw_len;
+      aw_pick_block_q  <= kick_aw_block;
+      aw_pick_offset_q <= kick_aw_offset;
+      aw_pick_desc_q   <= kick_aw_desc;
+      aw_pick_tag_q    <= kick_op;
+      aw_pick_len_q    <= kick_aw_len;
     end else if (aw_load) begin
-      aw_desc_q <= aw_desc;
-      aw_tag_q  <= aw_op;
-      aw_len_q  <= aw_len;
+      aw_pick_block_q  <= aw_block;
+      aw_pick_offset_q <= aw_offset;
+      aw_pick_desc_q   <= aw_desc;
+      aw_pick_tag_q    <= aw_op;
+      aw_pick_len_q    <= aw_len;
+    end
+    if (aw_move) begin
+      aw_addr_q <= aw_addr;
+      aw_desc_q <= aw_pick_desc_q;
+      aw_tag_q  <= aw_pick_tag_q;
+      aw_len_q  <= aw_pick_len_q;
     end
   end
 
@@ -411,7 +483,8 @@ module el_ftbl_issue #(
         end else if (!clear_issue && axi_bvalid) begin
           clear_pending_q <= clear_pending_q - 1'b1;
         end
-        if (clear_all_issued && clear_pending_q == {CLEAR_W{1'b0}} && wdata_idle && !aw_valid_q) begin
+        if (clear_all_issued && clear_pending_q == {CLEAR_W{1'b0}} && wdata_idle && !aw_valid_q
+            && !aw_pick_valid_q) begin
           clear_active_q <= 1'b0;
           table_ready_q  <= 1'b1;
           init_done_q    <= 1'b1;

@@ -22,8 +22,8 @@ module el_ftbl_ops (
     input  wire                     sweep_alloc,
     input  wire [              2:0] sweep_from,
     input  wire [   EL_FT_OP_W-1:0] sweep_op,
-    output reg  [   EL_FT_OP_W-1:0] alloc_op,
-    output reg                      alloc_any,
+    output wire [   EL_FT_OP_W-1:0] alloc_op,
+    output wire                     alloc_any,
 
     // buckets of the locks
     input wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
@@ -72,14 +72,14 @@ module el_ftbl_ops (
     input  wire                  kick_found,
     input  wire                  kick_blocked,
     input  wire [ EL_SLOT_W-1:0] kick_slot,
-    output reg  [EL_FT_OP_W-1:0] kick_wait_op,
+    output wire [EL_FT_OP_W-1:0] kick_wait_op,
     output wire                  kick_start,
     output wire                  kick_writes_done,
     output wire                  kick_error,
 
     // remembered refusals
-    output reg  [EL_FT_OP_W-1:0] check_wait_op,
-    output reg                   check_any,
+    output wire [EL_FT_OP_W-1:0] check_wait_op,
+    output wire                  check_any,
     input  wire                  check_take,
     input  wire                  check_result_valid,
     input  wire [EL_FT_OP_W-1:0] check_result_op,
@@ -166,44 +166,72 @@ module el_ftbl_ops (
   // ==========================================================================
   // Allocation, kick-out and answer selection
   // ==========================================================================
-  reg     kick_wait_any;
-  integer alloc_index;
-  integer kick_index;
-  integer build_index;
-  integer check_index;
+  wire alloc_valid = head_ready || sweep_alloc;
+
+  // The free operation, the insert waiting for the engine and the insert
+  // waiting for the refusal check are picked a cycle ahead from the phases.
+  // The free operation on offer in this cycle is left out whether it is
+  // taken or not, so the allocation never waits for the pick. An insert leaves
+  // the two waiting phases only when it is started, and the engine and the
+  // check are busy for the next cycles, so the early pick is never stale.
+  function automatic [OP_W:0] first_of(input [OPS-1:0] bits);
+    reg     [OPS-1:0] prefix;
+    reg     [OPS-1:0] onehot;
+    integer           shift;
+    integer           bit_index;
+    integer           position;
+    begin
+      prefix = bits;
+      for (shift = 1; shift < OPS; shift = shift * 2) begin
+        prefix = prefix | (prefix << shift);
+      end
+      onehot   = bits & ~(prefix << 1);
+      first_of = {OP_W + 1{1'b0}};
+      first_of[OP_W] = |bits;
+      for (bit_index = 0; bit_index < OP_W; bit_index = bit_index + 1) begin
+        for (position = 0; position < OPS; position = position + 1) begin
+          if (position[bit_index] && onehot[position]) first_of[bit_index] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  reg     [ OPS-1:0] free_next;
+  reg     [ OPS-1:0] kick_waiting;
+  reg     [ OPS-1:0] check_waiting;
+  reg     [  OP_W:0] alloc_pick_q;
+  reg     [  OP_W:0] kick_pick_q;
+  reg     [  OP_W:0] check_pick_q;
+  integer            pick_index;
+  integer            build_index;
 
   always @(*) begin
-    alloc_op  = {OP_W{1'b0}};
-    alloc_any = 1'b0;
-    for (alloc_index = OPS - 1; alloc_index >= 0; alloc_index = alloc_index - 1) begin
-      if (op_phase[alloc_index] == EL_FT_FREE) begin
-        alloc_op  = alloc_index[OP_W-1:0];
-        alloc_any = 1'b1;
-      end
+    for (pick_index = 0; pick_index < OPS; pick_index = pick_index + 1) begin
+      free_next[pick_index] = op_phase[pick_index] == EL_FT_FREE
+          && !(alloc_any && alloc_op == pick_index[OP_W-1:0]);
+      kick_waiting[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT && !op_retry[pick_index];
+      check_waiting[pick_index] = op_phase[pick_index] == EL_FT_REFUSE_CHECK;
     end
   end
 
-  always @(*) begin
-    kick_wait_op  = {OP_W{1'b0}};
-    kick_wait_any = 1'b0;
-    for (kick_index = OPS - 1; kick_index >= 0; kick_index = kick_index - 1) begin
-      if (op_phase[kick_index] == EL_FT_KICK_WAIT && !op_retry[kick_index]) begin
-        kick_wait_op  = kick_index[OP_W-1:0];
-        kick_wait_any = 1'b1;
-      end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pick_q <= {OP_W + 1{1'b0}};
+      kick_pick_q  <= {OP_W + 1{1'b0}};
+      check_pick_q <= {OP_W + 1{1'b0}};
+    end else begin
+      alloc_pick_q <= first_of(free_next);
+      kick_pick_q  <= first_of(kick_waiting);
+      check_pick_q <= first_of(check_waiting);
     end
   end
 
-  always @(*) begin
-    check_wait_op = {OP_W{1'b0}};
-    check_any     = 1'b0;
-    for (check_index = OPS - 1; check_index >= 0; check_index = check_index - 1) begin
-      if (op_phase[check_index] == EL_FT_REFUSE_CHECK) begin
-        check_wait_op = check_index[OP_W-1:0];
-        check_any     = 1'b1;
-      end
-    end
-  end
+  assign alloc_op      = alloc_pick_q[OP_W-1:0];
+  assign alloc_any     = alloc_pick_q[OP_W];
+  assign kick_wait_op  = kick_pick_q[OP_W-1:0];
+  assign check_wait_op = check_pick_q[OP_W-1:0];
+  assign check_any     = check_pick_q[OP_W];
+  wire   kick_wait_any = kick_pick_q[OP_W];
 
   always @(*) begin
     for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
@@ -211,7 +239,6 @@ module el_ftbl_ops (
     end
   end
 
-  wire alloc_valid = head_ready || sweep_alloc;
   wire head_lookup = head_kind == EL_FTQ_LOOKUP;
 
   assign kick_start       = kick_wait_any && !kick_busy;

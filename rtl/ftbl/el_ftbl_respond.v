@@ -88,10 +88,27 @@ module el_ftbl_respond #(
   wire [OP_W-1:0] build_pick;
   wire            build_accept = build_state_q == BUILD_IDLE && build_any;
 
+  // Requests are registered, and the operation answered in the last cycle
+  // is still in them.
+  wire            build_done;
+  reg  [ OPS-1:0] request_q;
+  reg             answered_q;
+  wire [ OPS-1:0] answered_mask = {{(OPS - 1) {1'b0}}, answered_q} << build_op_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q  <= {OPS{1'b0}};
+      answered_q <= 1'b0;
+    end else begin
+      request_q  <= request;
+      answered_q <= build_done;
+    end
+  end
+
   el_ftbl_pick u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request),
+      .request(request_q & ~answered_mask),
       .accept (build_accept),
       .any    (build_any),
       .grant  (build_grant),
@@ -149,7 +166,7 @@ module el_ftbl_respond #(
   wire build_delete = op_kind == EL_FT_KIND_DELETE;
   wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
   wire delete_aged = build_delete && op_status == SWEEP_AGED;
-  wire build_done = build_state_q == BUILD_OUT
+  assign build_done = build_state_q == BUILD_OUT
                     && (build_sweep ? (!build_load || !age_valid_q)
                                     : (rsp_in_ready && (!build_full || !event_valid_q)));
 
