@@ -33,7 +33,7 @@ $(FORMAL_BUILD)/$(1)_$(2).pass: $(FORMAL_SOURCES)
 	@rm -f $$@
 	@mkdir -p $(FORMAL_BUILD)
 	cd formal && sby -f -d $(abspath $(FORMAL_BUILD))/$(1)_$(2) $(1).sby $(2) > $(abspath $(FORMAL_BUILD))/$(1)_$(2).log 2>&1 || \
-	  { tail -n 5 $(FORMAL_BUILD)/$(1)_$(2).log; exit 1; }
+	  { tail -n 5 $(abspath $(FORMAL_BUILD))/$(1)_$(2).log; exit 1; }
 	@touch $$@
 endef
 
