@@ -240,9 +240,9 @@ flow that el_fcache delivered before it took the PARK, and those delivered
 while the flow drains, wait in the side lane of eight records. The lane
 replays them one at a time per flow, ahead of new input, and a replayed record
 may start a new release without an UNPARK in between. Re-injected and refused
-records are never held back. When both park entries are in use, a release is
-not started and the segment is treated as in order; the held segments are
-released by a later packet or the hold timeout.
+records are never held back. A record that may start a park is taken from
+el_fcache only while a park entry is free for it (section 5.6), so a release,
+a compare or a skip always finds an entry.
 
 From the cycle a record that starts a park reaches the dispatch stage until
 el_fcache has taken its PARK, el_tcp takes no new record from el_fcache. A park
@@ -315,6 +315,39 @@ Each wait in the loop between the three units then ends:
    queue, which el_tcp drains by the two points above.
 #. el_rsm therefore finishes every command and takes the next entry, so the
    command queue drains and new records are admitted again.
+
+5.6 Park admission
+~~~~~~~~~~~~~~~~~~
+
+A park is started only by a TCP packet with status HIT that reaches or runs
+past the lowest held segment of its direction, or by a hold timeout under
+the skip policy. Records from el_rsm and side-lane records never need a new
+entry, because their flow already holds one.
+
+A record from el_fcache may start a park when it is a hold timeout under the
+skip policy, or a TCP packet with status HIT whose direction holds segments
+in the delivered context or in the newest view of the history, or whose flow
+has a record in the input, classify or dispatch stage. Such a record is taken
+only while the free park entries outnumber the records of this kind already
+in the three stages. Every record that starts a park has been taken this way,
+so it always finds a free entry. The bound checker asserts that the records
+of this kind in the stages never outnumber the free entries and that a park
+is started only by one of them.
+
+The rule adds one wait: a record at the el_fcache port waits until a park
+entry ends. This wait ends for the following reasons.
+
+#. The record waits outside the stages, so the stages keep moving as in
+   section 5.5.
+#. A parked entry is ended by the last record of its release or by its
+   compare answer. Both come from el_rsm on their own port, and el_rsm
+   finishes every command by section 5.5.
+#. A draining entry ends once its side-lane records have been replayed,
+   which the lane does ahead of both ports, and el_fcache has taken the
+   UNPARK, which it does without waiting for el_tcp.
+
+A packet of a flow that holds segments therefore waits at the port only
+while both entries are in use.
 
 6. Timers
 ---------

@@ -58,6 +58,12 @@ module el_tcp_chk (
     input logic                     in_valid,
     input logic [   EL_PTYPE_W-1:0] in_ptype,
     input logic [   EL_PTYPE_W-1:0] cl_ptype,
+    input logic [EL_TCP_PARK_W:0]   park_free,
+    input logic                     in_claim,
+    input logic                     cl_claim,
+    input logic                     dp_claim,
+    input logic                     cl_park_new,
+    input logic                     dp_park_new,
     input logic [   EL_PTYPE_W-1:0] dp_ptype,
     input logic                     dp_commands,
     input logic                     command_room,
@@ -167,6 +173,23 @@ module el_tcp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       packet_entries + $countones(packet_stages) <= EL_TCP_SHARED)
   else $error("el_tcp_chk: packet records claim more than the shared entries");
+
+  // ==========================================================================
+  // Park entries
+  // ==========================================================================
+  // Every record that starts a park was admitted with a claim, and the
+  // claims in the stages never outnumber the free entries, so a release,
+  // compare or skip is never refused for a full park table.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(in_claim) + int'(cl_claim) + int'(dp_claim) <= int'(park_free))
+  else $error("el_tcp_chk: park claims exceed the free entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cl_valid && cl_park_new |-> cl_claim)
+  else $error("el_tcp_chk: park started by a record without a claim");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cl_valid && cl_park_new |-> int'(park_free) > int'(dp_valid && dp_park_new))
+  else $error("el_tcp_chk: park started with the table full");
 
   // One record enters a cycle
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,6 +302,12 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .in_valid     (in_valid),
     .in_ptype     (in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
     .cl_ptype     (cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
+    .park_free    (park_free),
+    .in_claim     (in_claim),
+    .cl_claim     (cl_claim),
+    .dp_claim     (dp_claim),
+    .cl_park_new  (class_park_alloc && (park_state == EL_TCP_PARK_NONE)),
+    .dp_park_new  (dp_park_new),
     .dp_ptype     (dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
     .dp_commands  (dp_c0_valid || dp_c1_valid),
     .command_room (u_out.rsq_in_ready),

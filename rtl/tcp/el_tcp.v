@@ -265,12 +265,38 @@ module el_tcp (
       {{EL_TCP_COMMANDS_W{1'b0}}, dp_valid};
   wire admit = command_claim < EL_TCP_SHARED[EL_TCP_COMMANDS_W:0];
 
+  // A packet or timer record that may start a park enters only while the
+  // park table has a free entry for it beside the entries claimed by such
+  // records in the stages. A record that needs an entry then always finds
+  // one and never waits in the stages, which records from el_rsm must pass
+  // to end the parks that hold the table.
+  wire [EL_TCP_PARK_W:0] park_free;
+  wire check_hit;
+  wire [7:0] check_held;
+  reg in_claim;
+  reg cl_claim;
+  reg dp_claim;
+
+  wire [EL_PTYPE_W-1:0] fc_ptype = fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+  wire fc_dir = fc_pkt[EL_PKT_DIR_LSB];
+  wire [3:0] fc_held = fc_dir ? fc_ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] :
+      fc_ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4];
+  wire [3:0] fc_hist_held = fc_dir ? check_held[7:4] : check_held[3:0];
+  wire fc_in_stages = (in_valid && (in_flow == fc_flow)) || (cl_valid && (cl_flow == fc_flow)) ||
+      (dp_valid && (dp_flow == fc_flow));
+  wire fc_held_any = (fc_held != 4'd0) || (check_hit && (fc_hist_held != 4'd0)) || fc_in_stages;
+  wire fc_may_park = ((fc_ptype == EL_PTYPE_PKT) && (fc_status == EL_LKS_HIT) &&
+      !fc_pkt[EL_PKT_UDP_LSB] && fc_held_any) || ((fc_ptype == EL_PTYPE_HOLD_TMO) && !cfg_hold_drop);
+  wire [EL_TCP_PARK_W:0] park_claims = {{EL_TCP_PARK_W{1'b0}}, in_claim} +
+      {{EL_TCP_PARK_W{1'b0}}, cl_claim} + {{EL_TCP_PARK_W{1'b0}}, dp_claim};
+  wire park_admit = !fc_may_park || (park_free > park_claims);
+
   // input priority: side lane, records from el_rsm, new records
   wire side_go = side_valid && admit;
-  wire fc_go = fc_valid && !side_valid && !fc_rsm_valid && !park_hold && admit;
+  wire fc_go = fc_valid && !side_valid && !fc_rsm_valid && !park_hold && admit && park_admit;
   wire side_take = in_load && side_go;
   assign fc_rsm_ready = in_load && !side_go;
-  assign fc_ready = in_load && !side_valid && !fc_rsm_valid && !park_hold && admit;
+  assign fc_ready = in_load && !side_valid && !fc_rsm_valid && !park_hold && admit && park_admit;
 
   // ==========================================================================
   // Input stage
@@ -278,8 +304,10 @@ module el_tcp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
+      in_claim <= 1'b0;
     end else if (in_load) begin
       in_valid <= side_go || fc_rsm_valid || fc_go;
+      in_claim <= fc_go && fc_may_park;
     end
   end
 
@@ -339,6 +367,9 @@ module el_tcp (
       .look_flow  (in_flow),
       .look_hit   (hist_hit),
       .look_view  (hist_view),
+      .check_flow (fc_flow),
+      .check_hit  (check_hit),
+      .check_held (check_held),
       .write_valid(hist_write),
       .write_flow (dp_flow),
       .write_view (dp_view),
@@ -355,10 +386,13 @@ module el_tcp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_valid <= 1'b0;
+      cl_claim <= 1'b0;
     end else if (in_move) begin
       cl_valid <= 1'b1;
+      cl_claim <= in_claim;
     end else if (cl_move) begin
       cl_valid <= 1'b0;
+      cl_claim <= 1'b0;
     end
   end
 
@@ -379,7 +413,6 @@ module el_tcp (
 
   // park table lookup
   wire [             1:0] park_state;
-  wire                    park_room;
   wire                    park_tail_valid;
   wire [ EL_PKT_ID_W-1:0] park_tail_pkt;
   wire [    EL_OFF_W-1:0] park_tail_poff;
@@ -436,7 +469,6 @@ module el_tcp (
       .rec_dend           (cl_dend),
       .rec_fe             (cl_fe),
       .park_state         (park_state),
-      .park_room          (park_room),
       .park_tail_valid    (park_tail_valid),
       .park_tail_dend     (park_tail_dend),
       .park_tail_fe       (park_tail_fe),
@@ -499,10 +531,12 @@ module el_tcp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dp_valid   <= 1'b0;
+      dp_claim   <= 1'b0;
       idle_limit <= {EL_TIME_W{1'b0}};
     end else begin
       if (dp_advance) begin
         dp_valid <= cl_move;
+        dp_claim <= cl_move && cl_claim;
       end
       idle_limit <= now - cfg_idle_timeout;
     end
@@ -574,9 +608,8 @@ module el_tcp (
       .clk               (clk),
       .rst_n             (rst_n),
       .look_flow         (cl_flow),
-      .look_alloc_pending(dp_valid && dp_park_new),
       .look_state        (park_state),
-      .look_room         (park_room),
+      .free_count        (park_free),
       .look_tail_valid   (park_tail_valid),
       .look_tail_pkt     (park_tail_pkt),
       .look_tail_poff    (park_tail_poff),

@@ -17,7 +17,6 @@ module el_tcp_class (
 
     // park entry of the flow
     input wire [ 1:0] park_state,
-    input wire        park_room,
     input wire        park_tail_valid,
     input wire [31:0] park_tail_dend,
     input wire [31:0] park_tail_fe,
@@ -174,7 +173,6 @@ module el_tcp_class (
   wire front_covers_drop = dropv && !rel_next_drop[31] && (rel_next_drop != 32'd0);
   wire drop_far = (rel_drop_end[31:30] == 2'b01);
   wire empty_segment = (rec_fe == seq);
-  wire can_park = (park_state != EL_TCP_PARK_NONE) || park_room;
 
   // ==========================================================================
   // Decision
@@ -279,8 +277,7 @@ module el_tcp_class (
         // --------------------------------------------------------------------
         op0_valid = 1'b1;
         op0 = EL_FCOP_UNPIN;
-        if (flow_valid && !flow_closing && (held_count != 4'd0) && (low_seq == aux_low) &&
-            (cfg_hold_drop || can_park)) begin
+        if (flow_valid && !flow_closing && (held_count != 4'd0) && (low_seq == aux_low)) begin
           ev_valid  = 1'b1;
           ev_type   = EL_EVT_HOLD_TMO;
           ev_offset = next_seq;
@@ -565,7 +562,7 @@ module el_tcp_class (
             pb_vd_valid = 1'b1;
             pb_verdict = EL_VERDICT_DROP;
             cnt[CNT_RETRANS] = 1'b1;
-          end else if (is_pkt && (held_count != 4'd0) && end_past_low && can_park) begin
+          end else if (is_pkt && (held_count != 4'd0) && end_past_low) begin
             // runs past the lowest held segment: compare first
             pb_valid = 1'b0;
             c0_valid = 1'b1;
@@ -591,7 +588,7 @@ module el_tcp_class (
               flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
             end
             dir_new[EL_TCPV_NEXT_LSB+:32] = rec_fe;
-            if (is_pkt && (held_count != 4'd0) && end_at_low && can_park) begin
+            if (is_pkt && (held_count != 4'd0) && end_at_low) begin
               // reached the lowest held segment: release
               c0_valid = 1'b1;
               c0_op = EL_RSOP_RELEASE;

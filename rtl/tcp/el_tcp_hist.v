@@ -14,6 +14,11 @@ module el_tcp_hist (
     output reg                  look_hit,
     output reg  [EL_TCPV_W-1:0] look_view,
 
+    // held counts for the admission check
+    input  wire [EL_FLOW_W-1:0] check_flow,
+    output reg                  check_hit,
+    output reg  [          7:0] check_held,
+
     // update
     input wire                 write_valid,
     input wire [EL_FLOW_W-1:0] write_flow,
@@ -44,6 +49,21 @@ module el_tcp_hist (
       if (hist_valid[look_index] && (hist_flow[look_index] == look_flow)) begin
         look_hit  = 1'b1;
         look_view = hist_view[look_index];
+      end
+    end
+  end
+
+  integer check_index;
+  always @* begin
+    check_hit  = 1'b0;
+    check_held = 8'd0;
+    for (check_index = 0; check_index < EL_TCP_HIST; check_index = check_index + 1) begin
+      if (hist_valid[check_index] && (hist_flow[check_index] == check_flow)) begin
+        check_hit = 1'b1;
+        check_held = {
+          hist_view[check_index][EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:4],
+          hist_view[check_index][EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:4]
+        };
       end
     end
   end

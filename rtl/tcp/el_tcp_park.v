@@ -11,9 +11,8 @@ module el_tcp_park (
 
     // lookup for the classify stage
     input  wire [  EL_FLOW_W-1:0] look_flow,
-    input  wire                   look_alloc_pending,
     output reg  [            1:0] look_state,
-    output wire                   look_room,
+    output reg  [EL_TCP_PARK_W:0] free_count,
     output reg                    look_tail_valid,
     output reg  [EL_PKT_ID_W-1:0] look_tail_pkt,
     output reg  [   EL_OFF_W-1:0] look_tail_poff,
@@ -115,17 +114,14 @@ module el_tcp_park (
     end
   end
 
-  // Free entries, one taken by an allocation still in the dispatch stage
-  reg [EL_TCP_PARK_W:0] park_free_count;
+  // Free entries
   integer free_index;
   always @* begin
-    park_free_count = {(EL_TCP_PARK_W + 1) {1'b0}};
+    free_count = {(EL_TCP_PARK_W + 1) {1'b0}};
     for (free_index = 0; free_index < EL_TCP_PARKS; free_index = free_index + 1) begin
-      park_free_count = park_free_count + {{EL_TCP_PARK_W{1'b0}}, !park_valid[free_index]};
+      free_count = free_count + {{EL_TCP_PARK_W{1'b0}}, !park_valid[free_index]};
     end
   end
-
-  assign look_room = look_alloc_pending ? (park_free_count > 1) : (park_free_count != 0);
 
   // ==========================================================================
   // Busy flows
