@@ -35,37 +35,41 @@ failing.
      - The traces now run to the end with every frame accepted (the
        circular wait between el_rsm, el_fcache and el_tcp is removed, see
        ``doc/units/tcp.rst``, section 5.5), but frames of some flows leave
-       out of order or are missing. In ``test-top-inorder-conflict`` the
-       cause is the full park table of el_tcp: while two flows are parked,
-       a segment that reaches or runs past the lowest held segment of a
-       third flow is taken as in order, so its overlap is not compared and
-       the held segments stay until a hold timeout, which these traces do
-       not reach. The specification (section 8.5) has no such exception.
-       These traces were not analysed further.
+       out of order or are missing. el_tcp no longer takes a segment as in
+       order when its park table is full (``doc/units/tcp.rst``, section
+       5.6). ``test-top-reorder`` still misses frames of three flows after
+       that change. These traces were not analysed further.
    * - ``test-top-loss``
      - The trace now runs to the end with all 515 frames accepted and the
        hold timeout applied, but one frame is missing at the end (10
        errors, one read burst still open when egress goes quiet). Not
        analysed further.
    * - ``test-top-reserve``
-     - Forty flows storing eight 1,500-byte segments each at wire rate: the
-       block stops accepting ingress after 529 frames, before the gaps are
-       filled. With the circular wait removed it still stops after 527
-       frames, with a held frame's write burst to the block pool open at 12
-       of 16 data beats, so it is a fault of its own in the write path and
-       not the circular wait; its cause is not found. The 40 gap fillers
-       also meet the full park table described above.
+     - Forty flows storing eight 1,500-byte segments each at wire rate. The
+       block does not stop: el_rsm keeps storing segments until the end of
+       the run, and the write burst reported open is the one in progress.
+       el_rsm stores one 1,500-byte segment in about 205 cycles (24 in each
+       10 us of the run), because each HOLD waits for its list read before
+       it copies the frame, while the trace offers one every 144 cycles.
+       No frame leaves while the segments are being held, so the
+       testbench's limit of 50,000 cycles without egress ends the run after
+       527 frames have been accepted and 256 segments stored. A HOLD that
+       copies the frame while its list read is outstanding would meet the
+       rate. It is not built.
    * - ``test-top-flows20``
      - The reorder trace at FLOWS_LOG2 = 20 stopped like
        ``test-top-reorder`` (ingress held low after 303 frames); it has not
        been rerun since the circular wait was removed.
        ``test-top-flows20-inorder`` passes.
    * - ``test-top-inorder-conflict``
-     - The first two flows now complete (conflict dropped, filler
-       compared, held segment released). The third and fourth flows meet
-       the full park table while the first two are parked: the conflicting
-       in-order segment is scanned without a compare, and the held segment
-       and the FIN behind it are never released.
+     - el_tcp now handles all four flows as the specification says
+       (conflict dropped, filler compared, held segment released, FINs
+       forwarded). The IPv6 flows complete. For the two IPv4 flows, whose
+       fillers fit in one packet-buffer cell, the filler leaves egress twice
+       and the re-injected held segment and the FINs behind it never leave,
+       although el_tcp enqueued the held segment with its own packet id.
+       The cause lies between the el_rsm re-injection and el_pbuf egress
+       and is not found.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost

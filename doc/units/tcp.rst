@@ -414,5 +414,6 @@ test-tcp-random-b    the same with another seed
 The stubs deliver records from el_rsm on their own port and merge context
 writes into the records they have queued, as el_fcache does.
 
-Not covered yet: the park-table-full fallback, the interaction with a
-real el_fcache and el_rsm, and reset in mid-traffic.
+Not covered yet: the park admission of section 5.6 with both entries in
+use (it runs only in the top-level tests), the interaction with a real
+el_fcache and el_rsm, and reset in mid-traffic.
