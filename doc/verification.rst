@@ -47,8 +47,9 @@ and keeps per flow and direction the next expected sequence number, the stream
 base, the four DFA states and the drop mark. It classifies TCP segments with
 modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
-per flow with first-received-wins overlap checking, and are released in stream
-order when the gap fills. Scanning steps the uncompressed DFA tables written by
+per flow with first-received-wins overlap checking, a segment whose bytes are
+all held already is refused, and held segments are released in stream order
+when the gap fills. Scanning steps the uncompressed DFA tables written by
 the rule compiler, so that a fault in the dFA encoding shows as a mismatch.
 Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
@@ -113,8 +114,8 @@ gives the commands.
 4. Tests
 --------
 
-The tests are listed in the following table. The top-level tests are on the
-known-issue list until every unit is part of el_top.
+The tests are listed in the following table. A test that fails is listed in
+``doc/known_issues.rst`` and in ``XFAIL`` of its make fragment.
 
 ======================= =========================================================
 Test                    Stimulus and check
@@ -189,6 +190,9 @@ top-span3-retx          a match over three segments with a retransmission of
                         overlapped with different bytes before the gap fills
 top-inorder-conflict    an in-order segment runs into a held one with different
                         bytes (dropped), then a consistent one fills the gap
+top-duplicate           16 flows, IPv4 and IPv6, every data segment of 64, 576 or
+                        1,500 bytes followed at once by an identical copy, at
+                        wire rate; also against tshark
 top-evict               2,200 flows visited twice in clusters of 48, DRAM latency
                         150 to 230 cycles, so that flows are evicted and refilled
                         while misses are outstanding; also against tshark

@@ -187,7 +187,7 @@ TB_TIMERS := +tick_div=16 +sweep_rate=1
         test-top-race-drop test-top-teardown test-top-aging test-top-tablefull \
         test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
         test-top-inorder-conflict test-top-rstwindow test-top-race-many test-top-race-edge \
-        test-top-race-edge-drop
+        test-top-race-edge-drop test-top-duplicate
 
 test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
 	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
@@ -223,6 +223,11 @@ test-top-inorder-conflict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ino
 test-top-rstwindow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstwindow.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstwindow.hex +dump=$(TB_BUILD)/rstwindow.egress
 	$(TB_TSHARK) $(TB_BUILD)/cases/rstwindow.pcap $(TB_BUILD)/rstwindow.egress $(TB_CASES)/basic.rules
+
+test-top-duplicate: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/duplicate.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/duplicate.hex +line_rate \
+	  +dump=$(TB_BUILD)/duplicate.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/duplicate.pcap $(TB_BUILD)/duplicate.egress $(TB_CASES)/basic.rules
 
 test-top-evict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/evict.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/evict.hex +latency=150 +jitter=80 \
@@ -322,12 +327,12 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
                 top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
                 top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder \
-                top-race-many top-race-edge top-race-edge-drop
+                top-race-many top-race-edge top-race-edge-drop top-duplicate
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
 TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synreuse top-rstsyn \
                   top-race top-race-drop top-teardown top-tablefull top-kickout top-forged \
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
-                  top-race-edge-drop top-span3-retx
+                  top-race-edge-drop top-span3-retx top-duplicate
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -475,6 +475,11 @@ class el_ref_model;
         entry.kept_finish.push_back(position);
       end
     end
+    // a segment whose bytes are all held already is refused
+    if (entry.kept_start.size() == 0) begin
+      drop(HOLD_REFUSED);
+      return;
+    end
     place = 0;
     while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
     flow.held.insert(place, entry);

@@ -412,6 +412,24 @@ def case_evict(case):
                 case.add(flow, frame, kind)
 
 
+def case_duplicate(case):
+    """Every data segment followed at once by an identical copy, in order, many flows."""
+    flows = [case.flow(ipv6=number % 3 == 0, vlans=number % 2) for number in range(16)]
+    for flow in flows:
+        case.handshake(flow)
+    sizes = [64, 576, 64, 1500, 64, 576]
+    sent = {flow.number: 0 for flow in flows}
+    for index in range(len(sizes)):
+        for flow in flows:
+            length = max(1, payload_size(flow, sizes[index]))
+            data = case.stream(length, [(0, b"attack")] if length > 20 and index == 3 else [])
+            case.data(flow, sent[flow.number], data, "data")
+            case.data(flow, sent[flow.number], data, "duplicate")
+            sent[flow.number] += length
+    for flow in flows:
+        case.close(flow, sent[flow.number])
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -428,6 +446,7 @@ CASES = {
     "forged": case_forged,
     "axierr": case_axi_error,
     "evict": case_evict,
+    "duplicate": case_duplicate,
 }
 
 
