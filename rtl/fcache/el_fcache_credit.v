@@ -7,6 +7,9 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_credit (
+    input wire clk,
+    input wire rst_n,
+
     // operations in L1 to L3 and the command register
     input wire                l1_valid,
     input wire [EL_FCP_W-1:0] l1_op,
@@ -17,12 +20,12 @@ module el_fcache_credit (
     input wire                cmd_valid,
 
     // owner state
-    input wire [                 EL_FC_OWNERS-1:0] own_held_due,
-    input wire [                 EL_FC_OWNERS-1:0] own_replay,
+    input wire [               EL_FC_OWNERS-1:0] own_held_due,
+    input wire [               EL_FC_OWNERS-1:0] own_replay,
     input wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set,
-    input wire [                              7:0] free_nodes,
-    input wire [                              5:0] free_misses,
-    input wire [                              2:0] free_parks,
+    input wire [                            7:0] free_nodes,
+    input wire [                            5:0] free_misses,
+    input wire [                            2:0] free_parks,
 
     // head of the response queue
     input  wire [  EL_FTQ_TAG_W-1:0] rsp_tag,
@@ -46,12 +49,12 @@ module el_fcache_credit (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EL_FCP_W-1:0] unused_ops = l1_op ^ l2_op ^ l3_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [     EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [     EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
   wire [EL_FC_OWNER_W-1:0] l3_owner = l3_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [    EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
+  wire [EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
 
   // ==========================================================================
   // Credits
@@ -68,9 +71,24 @@ module el_fcache_credit (
   wire l3_park = l3_valid && (l3_kind == EL_FCO_PORT) &&
       (l3_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
 
-  wire [2:0] lookups_in_flight = {2'd0, l1_lookup} + {2'd0, l2_lookup} + {2'd0, l3_lookup};
+  // lookups and parks that left L3 in the last cycle, not yet in the counts
+  reg l4_lookup;
+  reg l4_park;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l4_lookup <= 1'b0;
+      l4_park   <= 1'b0;
+    end else begin
+      l4_lookup <= l3_lookup;
+      l4_park   <= l3_park;
+    end
+  end
+
+  wire [2:0] lookups_in_flight = {2'd0, l1_lookup} + {2'd0, l2_lookup} + {2'd0, l3_lookup} +
+      {2'd0, l4_lookup};
   wire [2:0] pushers_in_flight = {2'd0, l1_pusher} + {2'd0, l2_pusher} + {2'd0, l3_pusher};
-  wire [2:0] parks_in_flight = {2'd0, l1_park} + {2'd0, l2_park} + {2'd0, l3_park};
+  wire [2:0] parks_in_flight = {2'd0, l1_park} + {2'd0, l2_park} + {2'd0, l3_park} +
+      {2'd0, l4_park};
 
   // one lookup beyond those in flight must still find a free entry and node
   assign lookup_room = free_misses > {3'd0, lookups_in_flight};

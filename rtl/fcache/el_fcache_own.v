@@ -221,18 +221,33 @@ module el_fcache_own (
 
   assign miss_lent_view = miss_lent | lend_mask;
 
-  integer count_index;
+  // Free entries are counted into registers, so the issue credits see last
+  // cycle's count; the credit stage counts the lookups and parks that left L3
+  // in that cycle as still in flight.
+  reg     [5:0] free_miss_count;
+  reg     [2:0] free_park_count;
+  integer       count_index;
   always @* begin
-    free_misses = 6'd0;
-    free_parks  = 3'd0;
+    free_miss_count = 6'd0;
+    free_park_count = 3'd0;
     for (count_index = 0; count_index < EL_FC_OWNERS; count_index = count_index + 1) begin
       if (own_state[count_index] == EL_FCM_FREE) begin
         if (count_index < EL_FC_MISSES) begin
-          if (!miss_lent[count_index]) free_misses = free_misses + 6'd1;
+          if (!miss_lent[count_index]) free_miss_count = free_miss_count + 6'd1;
         end else begin
-          free_parks = free_parks + 3'd1;
+          free_park_count = free_park_count + 3'd1;
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_misses <= EL_FC_MISSES[5:0];
+      free_parks  <= EL_FC_PARKS[2:0];
+    end else begin
+      free_misses <= free_miss_count;
+      free_parks  <= free_park_count;
     end
   end
 

@@ -473,6 +473,8 @@ module el_fcache_pipe (
   // Issue support
   // ==========================================================================
   el_fcache_credit u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .l1_valid     (l1_valid),
       .l1_op        (l1_op),
       .l2_valid     (l2_valid),

@@ -135,6 +135,18 @@ module el_fcache_sweep (
   // ==========================================================================
   // Timer conditions
   // ==========================================================================
+  // The time and the timeouts are registered at the port, because they reach
+  // the unit late in the cycle; a delay of one cycle is far below a tick.
+  reg [EL_TIME_W-1:0] now_q;
+  reg [EL_TIME_W-1:0] idle_timeout_q;
+  reg [EL_TIME_W-1:0] hold_timeout_q;
+
+  always @(posedge clk) begin
+    now_q          <= now;
+    idle_timeout_q <= cfg_idle_timeout;
+    hold_timeout_q <= cfg_hold_timeout;
+  end
+
   wire [3:0] held0 = eval_held0;
   wire [3:0] held1 = eval_held1;
   wire flow_live = eval_flags[EL_CTXF_VALID] && !eval_flags[EL_CTXF_CLOSING];
@@ -142,12 +154,12 @@ module el_fcache_sweep (
   wire hold_dir = (held0 == 4'd0);
   wire [31:0] hold_low = hold_dir ? eval_low1 : eval_low0;
   wire [3:0] hold_count = hold_dir ? held1 : held0;
-  wire [31:0] idle_age = now - eval_seen;
-  wire idle_due = flow_live && (idle_age >= cfg_idle_timeout);
+  wire [31:0] idle_age = now_q - eval_seen;
+  wire idle_due = flow_live && (idle_age >= idle_timeout_q);
   wire watch_same = watch_rdata[WATCH_VALID] && (watch_rdata[WATCH_DIR] == hold_dir) &&
       (watch_rdata[WATCH_LOW_LSB+:32] == hold_low);
-  wire [31:0] hold_age = now - watch_rdata[WATCH_SINCE_LSB+:32];
-  wire hold_due = flow_live && holding && watch_same && (hold_age >= cfg_hold_timeout);
+  wire [31:0] hold_age = now_q - watch_rdata[WATCH_SINCE_LSB+:32];
+  wire hold_due = flow_live && holding && watch_same && (hold_age >= hold_timeout_q);
 
   wire timer_in_ready;
   wire emit = eval_valid && (idle_due || hold_due) && timer_in_ready;
@@ -177,7 +189,7 @@ module el_fcache_sweep (
       watch_wdata[WATCH_DIR] = hold_dir;
       watch_wdata[WATCH_LOW_LSB+:32] = hold_low;
       watch_wdata[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
-          watch_rdata[WATCH_SINCE_LSB+:32] : now;
+          watch_rdata[WATCH_SINCE_LSB+:32] : now_q;
     end
   end
 

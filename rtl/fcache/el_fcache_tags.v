@@ -51,6 +51,24 @@ module el_fcache_tags (
   // ==========================================================================
   // Tag and key RAMs: read in L1, write in L3
   // ==========================================================================
+  // The write addresses are flops of their own, loaded from L2, because each
+  // address bit reaches 104 macro pins.
+  reg  [EL_CACHE_SET_W-1:0] tag_waddr;
+  reg  [EL_CACHE_SET_W-1:0] key_waddr;
+  wire [  EL_CACHE_SET_W:0] init_next = init_busy ? init_count + 1'b1 : init_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_waddr <= {EL_CACHE_SET_W{1'b0}};
+    end else begin
+      tag_waddr <= init_next[EL_CACHE_SET_W] ? l2_set : init_next[EL_CACHE_SET_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    key_waddr <= l2_set;
+  end
+
   wire [EL_FC_SET_W-1:0] tag_rdata;
 
   el_ram_1r1w #(
@@ -62,7 +80,7 @@ module el_fcache_tags (
       .raddr(l1_set),
       .rdata(tag_rdata),
       .we   (init_busy || (l3_valid && w_tag_we)),
-      .waddr(init_busy ? init_count[EL_CACHE_SET_W-1:0] : l3_set),
+      .waddr(tag_waddr),
       .wdata(init_busy ? init_word : w_tag)
   );
 
@@ -79,7 +97,7 @@ module el_fcache_tags (
           .raddr(l1_set),
           .rdata(key_rdata[key_index*EL_KEY_W+:EL_KEY_W]),
           .we   (l3_valid && w_key_we && (w_key_way == key_index)),
-          .waddr(l3_set),
+          .waddr(key_waddr),
           .wdata(w_key)
       );
     end
