@@ -11,6 +11,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module el_top -f $(TOP_F)
 
 .PHONY: lint lint-verilator lint-slang elab test regs
 
+# The parts are independent and run side by side under make -j
 lint: lint-verilator lint-slang lint-flows
 
 lint-verilator:
