@@ -307,6 +307,7 @@ module el_ftbl #(
   wire [           BW-1:0] kick_aw_bucket;
   wire                     kick_aw_taken;
   wire                     kick_beat_block;
+  wire                     kick_beat_root;
   wire [ EL_FT_NODE_W-1:0] kick_beat_block_index;
   wire [              1:0] kick_beat_slot_index;
   wire                     kick_lock_set;
@@ -515,8 +516,14 @@ module el_ftbl #(
   wire                     r_key_beat = r_phase == EL_FT_KEY_WAIT;
   assign r_kick_beat = r_phase == EL_FT_KICK;
 
-  assign r_sig_we   = r_valid_q && (r_sig_beat || r_phase == EL_FT_BLOCK_WAIT);
-  assign r_sig_addr = {r_op_q, r_sig_beat && r_beat[0]};
+  // The root blocks read again when the search of a waiting insert starts
+  // also replace the insert's own copies, because other searches may have
+  // moved flows into its buckets while it waited, and the insert writes its
+  // entry into the block from that copy.
+  wire r_root_beat = r_kick_beat && kick_beat_root;
+
+  assign r_sig_we   = r_valid_q && (r_sig_beat || r_phase == EL_FT_BLOCK_WAIT || r_root_beat);
+  assign r_sig_addr = {r_op_q, r_root_beat ? kick_beat_block_index[0] : (r_sig_beat && r_beat[0])};
 
   wire       r_hit;
   wire [1:0] r_hit_entry;
@@ -584,6 +591,7 @@ module el_ftbl #(
       .beat_error       (r_error_q),
       .beat_data        (r_data_q),
       .beat_block       (kick_beat_block),
+      .beat_root        (kick_beat_root),
       .beat_block_index (kick_beat_block_index),
       .beat_slot_index  (kick_beat_slot_index),
       .lock_set_valid   (kick_lock_set),

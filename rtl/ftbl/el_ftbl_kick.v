@@ -47,6 +47,7 @@ module el_ftbl_kick #(
     input  wire                     beat_error,
     input  wire [EL_AXI_DATA_W-1:0] beat_data,
     output wire                     beat_block,
+    output wire                     beat_root,
     output wire [ EL_FT_NODE_W-1:0] beat_block_index,
     output wire [              1:0] beat_slot_index,
 
@@ -434,6 +435,7 @@ module el_ftbl_kick #(
   assign aw_bucket = node_bucket_q[move_node_q];
 
   assign beat_block = kick_state_q == KICK_READ_WAIT;
+  assign beat_root = kick_state_q == KICK_READ_WAIT && read_root;
   assign beat_block_index = read_node_q;
   assign beat_slot_index = move_beat_q;
 
