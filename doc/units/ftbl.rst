@@ -177,7 +177,9 @@ bucket, in entry order, the victim is usable when it is valid, its held bit
 is clear, its other bucket (``b ^ d(fp)``) is not yet in the tree and is not
 locked, and the tree has room. The buckets of an insert that waits for the
 engine do not count as locked, because that insert reads its blocks again
-when its own search starts. The engine then locks the other bucket and
+when its own search starts. Those reads also replace the insert's own
+copies of its two blocks, from which it writes its new entry, so a flow
+that another search moved into one of its buckets meanwhile is kept. The engine then locks the other bucket and
 probes el_fcache. A victim on chip is skipped and its lock dropped. Otherwise
 the other bucket becomes a node and its block is read. The search ends at
 the first node with a free entry, which gives the shortest path, or fails
@@ -274,15 +276,18 @@ clear has finished, and the sweep stays off.
 
 One read address and one write address can be issued per cycle. The read,
 write and answer picks are round robin over the 32 operations, each a
-prefix OR of doubling shifts, and an issued address updates its operation
-through a one-hot take. An address is the array base plus an offset, added
-after the source has been chosen by a carry-select adder of 8-bit blocks,
-and the ready of the address channel gates only the register load. The
-write data sequencer takes one cycle to load the data of a burst and then
-sends a beat per cycle. The response builder answers one operation every
-three cycles. A lookup miss needs 6 read beats, an insert 5 write beats and
-a write-back 1 read and 3 write beats, which the budget of one miss per 8
-cycles leaves room for.
+prefix OR of doubling shifts, and work on requests registered from the
+phases of the previous cycle. An issued address updates its operation
+through a one-hot take. The picked source waits one cycle in a pick
+register, where the array base is added to its offset by a carry-select
+adder of 8-bit blocks, and then enters the address register of the port.
+The free operation, the insert for the kick-out engine and the insert for
+the refusal check are picked one cycle ahead. The write data sequencer
+takes one cycle to load the data of a burst and then sends a beat per
+cycle. The response builder answers one operation every three cycles. A
+lookup miss needs 6 read beats, an insert 5 write beats and a write-back 1
+read and 3 write beats, which the budget of one miss per 8 cycles leaves
+room for.
 
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
@@ -294,9 +299,9 @@ latency of 60 to 64 cycles. The results are given in the following table.
 =======================================  ============  ==========================
 Figure                                   Required      Measured
 =======================================  ============  ==========================
-Cycles per later frame of a refused      at most 8     3.36
+Cycles per later frame of a refused      at most 8     3.56
 flow
-Cycles per first search of a full table  not stated    2,452
+Cycles per first search of a full table  not stated    2,483
 Searches for the 2,400 later frames      none          none
 =======================================  ============  ==========================
 
@@ -373,10 +378,10 @@ every flow off chip. The results are given in the following table.
 Figure                                 Required      Measured
 =====================================  ============  ==========================
 TABLE_FULL refusals up to F flows      none          none
-Slots used at the first refusal        not stated    114,084 of 131,072 (87.0%)
+Slots used at the first refusal        not stated    107,405 of 131,072 (81.9%)
 =====================================  ============  ==========================
 
-The run made 9,340 moves. With a tree of 16 buckets the first refusal came
+The run made 6,107 moves. With a tree of 16 buckets the first refusal came
 at 77.0%, so the tree size, not the eight-move depth, bounds the fill.
 
 ``make lint-flows`` lints the whole design with Verilator at FLOWS_LOG2 16, 20

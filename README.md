@@ -84,8 +84,8 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | 0.715 B/cycle (missed) | `make test-top-target2` |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 87.0% of the slots | `make test-ftbl-kick-fill` |
-| Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.36 cycles, no search | `make test-ftbl-refused` |
+| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 81.9% of the slots | `make test-ftbl-kick-fill` |
+| Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 13 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches); the reorder, wrap, loss and reserve traces stop before the comparison | `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
