@@ -109,8 +109,7 @@ failing.
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_fcache is -1,296.9 ps, el_rsm -298.1
-       ps, el_ftbl -269.7 ps, el_disp -168.6 ps and el_tcp -80.1 ps
-       (``doc/synthesis.rst``)
+       ps, el_disp -168.6 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
@@ -201,9 +200,9 @@ failing.
        is clear, where section 10.3 of the specification drops it.
    * - Refused flows
      - A later frame of a refused flow is refused from the 32 remembered
-       bucket pairs without a search (3.36 cycles per frame in
+       bucket pairs without a search (3.56 cycles per frame in
        ``make test-ftbl-refused``), but the first frame of each new flow
-       into a full table still searches for about 2,450 cycles, one search
+       into a full table still searches for about 2,480 cycles, one search
        at a time. A path that opens deeper in the tree, or through a victim
        that left the cache clean, is used only when the pair is forgotten,
        up to 4 x 2^18 cycles later. Two refused flows that share a bucket

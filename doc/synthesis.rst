@@ -107,7 +107,8 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            ``u_pipe.w_req_data[404]``
 ``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
                                            ``u_lane_print_high.lane_level1_s1``
-``el_ftbl``  108,539   34      -269.7      ``r_op_q[2]`` to ``op_slot[21][0]``
+``el_ftbl``  137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
+                                           ``u_ops.alloc_pick_q[1]``
 ``el_pbuf``  56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
                                            to ``u_rel.u_fb.out_data[25]``
 ``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
@@ -117,9 +118,10 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_tcp``   52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
 ===========  ========  ======  ==========  ==========================================
 
-The rows of ``el_fcache``, ``el_ftbl``, ``el_rsm`` and ``el_tcp`` were
-taken at commit ``01a0a0d`` and are their first runs. Their negative paths
-are not fixed yet and are listed in ``doc/known_issues.rst``. The 191 macros
+The rows of ``el_fcache``, ``el_rsm`` and ``el_tcp`` were taken at commit
+``01a0a0d`` and are their first runs. Their negative paths are not fixed yet
+and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
+taken at commit ``1e7ff0c`` (section 4.5). The 191 macros
 of ``el_fcache`` are mostly the context store, the victim data and its two
 queues of 128 table requests and responses in ``fakeregfile`` tiles. The
 hold figures of these runs at macro inputs (-25 ps) come from unbuffered
@@ -206,6 +208,38 @@ would cut this path. It was tried and is not in the design, because with
 it ``make test-disp-affinity`` fails on the saved-state fault listed in
 ``doc/known_issues.rst``. The slot counters and the free-slot queue are
 still flops.
+
+4.5 el_ftbl
+~~~~~~~~~~~
+
+The first run, at commit ``01a0a0d``, gave 108,539 cells, 34 macros and
+-269.7 ps from the read tag to the operation slots. A run at commit
+``266a92e``, before the changes below, gave 126,435 cells, 38 macros and
+-448.7 ps, with 978 endpoints below zero. The DRAM address registers were
+worst (-448.7 ps), because each address was its base plus
+an offset in a ripple adder behind the round-robin arbiter, the index of
+its grant and the source select. The operation phases updated through the
+arbiter index followed (-169.1 ps), then the read tag selecting the fields
+that update the operation slots (-117.4 ps) and the answer arbiter
+(-93.3 ps). The shared round-robin arbiter finds its grant with a carry
+chain over its 32 requests.
+
+The unit now has two read-data stages, so the beat is compared in the
+first and the operation is updated in the second. The read, write and
+answer picks find the first request with a prefix OR of doubling shifts
+and work on requests registered a cycle earlier, and an issued address
+updates its operation through a one-hot take. The picked source waits in a
+pick register, and its base is added there by a carry-select adder of 8-bit
+blocks before the address register of the port. The free operation and the
+inserts waiting for the kick-out engine and for the refusal check are
+picked one cycle ahead. A run at commit ``5896bfd``, with the adders after
+the source select but in the same cycle as the pick, gave 134,309 cells,
+40 macros and -351.6 ps, from the write pick through the slot select and
+the adder. The run of the table, at commit ``1e7ff0c``, has no negative
+setup path at either corner (214.7 ps at the slow corner, 908.9 ps at the
+fast corner), and its worst path is now the early pick of the free
+operation. The later commit ``8799c85`` adds one select on the write of the
+signature copies and was not synthesized again.
 
 5. What was not run
 -------------------
