@@ -17,7 +17,7 @@ in arrival order once its buckets are unlocked and a slot is free. The bucket
 locks are held in a table of flops next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
 
-The unit is split into ten modules, listed in the following table.
+The unit is split into eleven modules, listed in the following table.
 
 =====================  ========================================================
 Module                 Content
@@ -32,6 +32,7 @@ Module                 Content
 ``el_ftbl_lock``       lock table of the operations and of the kick-out tree
 ``el_ftbl_kick``       kick-out path search and moves
 ``el_ftbl_refuse``     failed searches remembered by their pair of buckets
+``el_ftbl_pick``       round-robin pick among the operations (three copies)
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need
 =====================  ========================================================
 
