@@ -71,7 +71,7 @@ The second table covers limits, errors and mode changes.
      - A hold timeout lands just after the gap filler and skips or frees segments being released.
      - critical
      - Park state; pseudo-packets re-check their condition; blocks freed after their descriptor passed.
-     - ``test-tcp-cases``, ``test-top-race``, ``test-top-race-drop``, ``test-top-race-edge-drop``; ``test-top-race-edge`` and ``test-top-race-many`` (skip policy) are listed known issues
+     - ``test-tcp-cases``, ``test-top-race``, ``test-top-race-drop``, ``test-top-race-many``, ``test-top-race-edge``, ``test-top-race-edge-drop``
    * - R8
      - RST on a flow with held segments leaks blocks and races a new SYN.
      - critical

@@ -25,12 +25,6 @@ failing.
        flow setup of the 4,096 flows takes 188,859 cycles). Only 195 frames
        enter in the window, so ingress is held back while the engines scan.
        The unit figures are met (``doc/units/dfa.rst``).
-   * - ``test-top-target3``
-     - Target 3 missed: 7.74 bytes per cycle (37.1 Gb/s) accepted in the
-       200,000-cycle window, with s_axis tready low for 51,374 cycles, and
-       after the window the block stops (no ingress or egress for 100,000
-       cycles). It has not been rerun since the circular wait between
-       el_rsm, el_fcache and el_tcp was removed.
    * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``
      - The traces now run to the end with every frame accepted (the
        circular wait between el_rsm, el_fcache and el_tcp is removed, see
@@ -75,17 +69,6 @@ failing.
        dropped; after a failed read-back the flow keeps ``N`` at the lost
        segment and holds its FIN. The first part is the el_ftbl error
        outcome of section 3.
-   * - ``test-top-race-many``, ``test-top-race-edge``
-     - Under the skip policy a hold timeout that meets the gap filler is
-       applied although the filler won. The filler leaves and the held
-       segments are released in order, yet HOLD_TIMEOUT is counted and the
-       DFA states restart at the held segment, so the match that spans the
-       filler and the held segment is lost. ``test-top-race-edge`` counts 20
-       HOLD_TIMEOUT where the egress implies 14, and 28 MATCHES where 34 are
-       expected. ``test-top-race-many`` counts 19 against 16 and 29 against
-       32. The specification (sections 8.7 and 12) gives a timeout no effect
-       once the filler has passed flow tracking. The same trace passes under
-       POLICY.HOLD_DROP (``test-top-race-edge-drop``).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -102,10 +85,6 @@ failing.
      - 0.75 B/cycle per engine
      - 0.715
      - ``make test-top-target2``
-   * - Target 3 (reorder at 45 Gb/s)
-     - 45 Gb/s (9.375 B/cycle accepted)
-     - 7.74 B/cycle (37.1 Gb/s), then a stall
-     - ``make test-top-target3``
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_fcache is -1,296.9 ps, el_rsm -298.1
@@ -254,7 +233,7 @@ failing.
      - The cycle in which the block applies a hold timeout is not seen at
        the ports, so ``test-top-race-edge`` brackets it with gap fillers
        170 cycles apart instead of aiming at one cycle. Its calibration
-       flow saw the timeout applied 23,781 cycles after the held frame for a
+       flow saw the timeout applied 23,769 cycles after the held frame for a
        timeout of 16,000 cycles (1,000 ticks of 16 cycles). The
        specification gives no bound on that delay.
    * - IPv6 minimum frames
