@@ -229,6 +229,8 @@ failing.
        segment, injected errors or a rule change. The comparisons in
        ``test-top-reorder``, ``test-top-wrap``, ``test-top-loss`` and
        ``test-top-reserve`` belong to failing tests and have not yet passed.
+       Run by hand on the egress of the failing runs of the first three,
+       tshark's streams show the same missing stream bytes as the model.
    * - Hold race resolution
      - The cycle in which the block applies a hold timeout is not seen at
        the ports, so ``test-top-race-edge`` brackets it with gap fillers

@@ -31,6 +31,7 @@ MAGIC = 0x454C4652
 MASK32 = 0xFFFFFFFF
 ACTION_DROP = 1
 ACTION_BLOCK = 2
+MISSING = re.compile(rb"\[(\d+) bytes missing in capture file\]\x00?")
 
 
 # ============================================================================
@@ -296,14 +297,24 @@ class Check:
         for (flow, sender), direction in self.directions.items():
             followed = bytes(self.followed.get((flow[1], sender), b""))
             direction.runs = self.runs_of(direction)
+            # tshark writes a gap it has seen as a text marker among the bytes; the
+            # generated payloads never contain one
+            missing = [int(found.group(1)) for found in MISSING.finditer(followed)
+                       if found.end() < len(followed)]
+            followed = MISSING.sub(b"", followed)
+            edges = [(0, 0)] + direction.runs
+            holes = [high_start - low_end for (_, low_end), (high_start, _) in zip(edges, edges[1:])]
+            if any(size not in holes for size in missing):
+                self.error("stream %d from %s: tshark reports gaps of %s bytes, the trace's segments %s" %
+                           (flow[1], sender, missing, holes))
             offsets = sorted(direction.bytes)
-            if self.args.gaps == "end" and direction.runs:
-                offsets = list(range(*direction.runs[0]))
+            if self.args.gaps == "end":
+                offsets = [offset for low, high in self.delivered_runs(direction) for offset in range(low, high)]
             own = bytes(direction.bytes[offset] for offset in offsets)
             if own != followed:
                 self.error("stream %d from %s: tshark follows %d bytes, the trace's segments give %d" %
                            (flow[1], sender, len(followed), len(own)))
-            if len(direction.runs) > 1 and self.args.gaps == "fill":
+            if any(holes) and self.args.gaps == "fill":
                 self.error("stream %d from %s has a gap that is never filled; name a --gaps policy" %
                            (flow[1], sender))
 
@@ -316,8 +327,9 @@ class Check:
         return phase is not None and self.flows[flow][0].phase >= phase
 
     def delivered_runs(self, direction):
+        """Runs that leave; under --gaps end only a run from the first byte."""
         if self.args.gaps == "end":
-            return direction.runs[:1]
+            return [run for run in direction.runs[:1] if run[0] == 0]
         return direction.runs
 
     def scan_pieces(self, direction):
