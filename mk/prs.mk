@@ -7,12 +7,13 @@ PRS_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/includ
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
 PRS_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+5
 PRS_RTL       := rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v rtl/lib/el_ram_1r1w.v $(shell cat rtl/prs.f)
-FKEY_RTL      := $(shell cat rtl/fkey.f)
+FKEY_RTL      := rtl/lib/el_ram_1r1w.v $(shell cat rtl/fkey.f)
+FKEY_ASAP7    := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
 PRS_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
                  dv/checkers/el_prs_chk.sv dv/checkers/el_prs_stage_chk.sv
 FKEY_CHECKERS := dv/checkers/el_hs_chk.sv dv/checkers/el_fkey_chk.sv
 
-.PHONY: test-prs-parse test-fkey-hash
+.PHONY: test-prs-parse test-fkey-hash test-fkey-hash-asap7
 
 test-prs-parse: $(PRS_BUILD)/parse/Vtb_el_prs
 	$(PRS_BUILD)/parse/Vtb_el_prs $(PRS_RUN_ARGS)
@@ -31,4 +32,14 @@ $(PRS_BUILD)/fkey/Vtb_el_fkey: $(FKEY_RTL) $(FKEY_CHECKERS) dv/unit/fkey/tb_el_f
 	$(PRS_VERILATOR) --Mdir $(PRS_BUILD)/fkey --top-module tb_el_fkey $(FKEY_RTL) \
 	  $(FKEY_CHECKERS) dv/unit/fkey/tb_el_fkey.sv
 
-TESTS += prs-parse fkey-hash
+# Same test over the ASAP7 macro models
+test-fkey-hash-asap7: $(PRS_BUILD)/fkey_asap7/Vtb_el_fkey
+	$(PRS_BUILD)/fkey_asap7/Vtb_el_fkey $(PRS_RUN_ARGS)
+
+$(PRS_BUILD)/fkey_asap7/Vtb_el_fkey: $(FKEY_RTL) $(FKEY_CHECKERS) $(wildcard rtl/lib/asap7/*.v) \
+    dv/unit/fkey/tb_el_fkey.sv mk/prs.mk
+	mkdir -p $(PRS_BUILD)/fkey_asap7
+	$(PRS_VERILATOR) --Mdir $(PRS_BUILD)/fkey_asap7 --top-module tb_el_fkey $(FKEY_ASAP7) \
+	  $(FKEY_RTL) $(FKEY_CHECKERS) dv/unit/fkey/tb_el_fkey.sv
+
+TESTS += prs-parse fkey-hash fkey-hash-asap7

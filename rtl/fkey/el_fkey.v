@@ -43,6 +43,12 @@ module el_fkey #(
   localparam [31:0] LANE_BUCKET = 32'h00000000;
   localparam [31:0] LANE_PRINT_LOW = 32'h71374491;
   localparam [31:0] LANE_PRINT_HIGH = 32'hB5C0FBCF;
+  localparam integer DELAY_W = EL_KEY_W + REC_W;
+  localparam integer DELAY_DEPTH = 8;
+  localparam integer DELAY_INDEX_W = 3;
+  localparam integer DELAY_LAG = HASH_STAGES - 1;
+  localparam [DELAY_INDEX_W-1:0] DELAY_WRITE_START = DELAY_LAG[DELAY_INDEX_W-1:0];
+  localparam [DELAY_INDEX_W-1:0] DELAY_STEP = 1;
 
   // ==========================================================================
   // Stage valids
@@ -126,22 +132,49 @@ module el_fkey #(
   end
 
   // ==========================================================================
-  // Key and record delay alongside the hash lanes
+  // Key stage
   // ==========================================================================
-  reg     [EL_KEY_W-1:0] key_key_q   [0:HASH_STAGES];
-  reg     [   REC_W-1:0] key_record_q[0:HASH_STAGES];
-  integer                step;
+  reg [EL_KEY_W-1:0] key_key_s2;
+  reg [REC_W-1:0] key_record_s2;
 
   always @(posedge clk) begin
     if (key_advance) begin
-      key_key_q[0]    <= key_canonical;
-      key_record_q[0] <= key_record;
-      for (step = 1; step <= HASH_STAGES; step = step + 1) begin
-        key_key_q[step]    <= key_key_q[step-1];
-        key_record_q[step] <= key_record_q[step-1];
-      end
+      key_key_s2    <= key_canonical;
+      key_record_s2 <= key_record;
     end
   end
+
+  // ==========================================================================
+  // Key and record delay RAM
+  // ==========================================================================
+  // Both indexes step on every advance, bubbles included, so the read index
+  // trails the write by DELAY_LAG and the entry leaves the RAM with its hash.
+  reg [DELAY_INDEX_W-1:0] key_write_index;
+  reg [DELAY_INDEX_W-1:0] key_read_index;
+  wire [DELAY_W-1:0] key_delay_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_write_index <= DELAY_WRITE_START;
+      key_read_index  <= {DELAY_INDEX_W{1'b0}};
+    end else if (key_advance) begin
+      key_write_index <= key_write_index + DELAY_STEP;
+      key_read_index  <= key_read_index + DELAY_STEP;
+    end
+  end
+
+  el_ram_1r1w #(
+      .WIDTH(DELAY_W),
+      .DEPTH(DELAY_DEPTH)
+  ) u_delay (
+      .clk  (clk),
+      .re   (key_advance && key_valid_q[HASH_STAGES]),
+      .raddr(key_read_index),
+      .rdata(key_delay_out),
+      .we   (key_advance && key_valid_q[1]),
+      .waddr(key_write_index),
+      .wdata({key_key_s2, key_record_s2})
+  );
 
   // ==========================================================================
   // Hash lanes
@@ -159,7 +192,7 @@ module el_fkey #(
   ) u_lane_bucket (
       .clk    (clk),
       .advance(key_advance),
-      .in_key (key_key_q[0]),
+      .in_key (key_key_s2),
       .seed   (cfg_hash_seed[31:0]),
       .hash   (key_hash_bucket)
   );
@@ -169,7 +202,7 @@ module el_fkey #(
   ) u_lane_print_low (
       .clk    (clk),
       .advance(key_advance),
-      .in_key (key_key_q[0]),
+      .in_key (key_key_s2),
       .seed   (cfg_hash_seed[63:32]),
       .hash   (key_hash_low)
   );
@@ -179,7 +212,7 @@ module el_fkey #(
   ) u_lane_print_high (
       .clk    (clk),
       .advance(key_advance),
-      .in_key (key_key_q[0]),
+      .in_key (key_key_s2),
       .seed   (cfg_hash_seed[63:32]),
       .hash   (key_hash_high)
   );
@@ -202,8 +235,8 @@ module el_fkey #(
 
   always @(posedge clk) begin
     if (key_advance) begin
-      key_key_out     <= key_key_q[HASH_STAGES];
-      key_record_out  <= key_record_q[HASH_STAGES];
+      key_key_out     <= key_delay_out[REC_W+:EL_KEY_W];
+      key_record_out  <= key_delay_out[REC_W-1:0];
       key_bucket1_out <= key_bucket1;
       key_bucket2_out <= key_bucket1 ^ key_step;
       key_print_out   <= key_print;
