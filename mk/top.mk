@@ -30,7 +30,7 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
-	@scripts/run_tests.sh "$(TESTS)" "$(XFAIL)" $(JOBS) $(BUILD)
+	@python3 scripts/run_tests.py "$(TESTS)" "$(XFAIL)" $(JOBS) $(BUILD)
 
 regs:
 	$(PYTHON) sw/gen_regs.py
