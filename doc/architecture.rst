@@ -46,7 +46,7 @@ storage above 2 Kbit sits behind the RAM wrappers ``el_ram_sp`` and
 Unit       Function                                         Main storage
 ========== ================================================ =====================================
 el_prs     parser, checksums, reset discard                 pipeline registers
-el_fkey    canonical key, bucket hash, fingerprint          pipeline registers
+el_fkey    canonical key, bucket hash, fingerprint          key and record delay register file
 el_fcache  context cache, miss entries, wait lists, pins    tag, key and context SRAMs
 el_ftbl    DRAM cuckoo table, locks, kick-out, aging        lock table
 el_tcp     sequence tracking and classification             pipeline registers, bypass
@@ -118,8 +118,8 @@ el_ftbl      lock table           32 x 48 +  the request at the head, the sweep 
 In el_prs, el_fkey, el_tcp, el_rsm, el_evq and el_csr every indexed table
 above 2 Kbit is an SRAM behind the wrappers. Their flop arrays above 1 Kbit
 are listed in the following table. Only the el_csr counters exceed 2 Kbit.
-The key and record delay of el_fkey (7 x 421 bits) is a pipeline beside the
-hash lanes, not a table, and is listed among the known issues.
+The key and the record of el_fkey wait beside the hash lanes in a 1R1W
+register file of 8 x 421 bits.
 
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use

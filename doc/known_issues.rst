@@ -194,12 +194,6 @@ failing.
        32-entry victim data are sized for the worst case of one miss per 8
        cycles and have not been trimmed to what the table can have
        outstanding.
-   * - el_fkey key delay
-     - The canonical key and the frame record wait beside the six hash
-       stages in seven flop stages of 421 bits, 2,947 bits in all, above
-       the 2 Kbit limit for flops. A 1R1W register file with a rotating
-       index can hold them. The flop arrays above 2 Kbit of the other
-       units are listed with their reasons in ``doc/architecture.rst``.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
        kick-out move fails as well, a stale entry stays until the sweep

@@ -105,7 +105,7 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
                                            ``irq_set``
 ``el_fcache`` 177,897  191     -1,296.9    ``u_pipe.l3_op[6]`` to
                                            ``u_pipe.w_req_data[404]``
-``el_fkey``  24,666    0       475.9       Input ``cfg_hash_seed[32]`` to
+``el_fkey``  16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                            ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``  137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
                                            ``u_ops.alloc_pick_q[1]``
@@ -121,7 +121,9 @@ Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
 The rows of ``el_fcache``, ``el_rsm`` and ``el_tcp`` were taken at commit
 ``01a0a0d`` and are their first runs. Their negative paths are not fixed yet
 and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
-taken at commit ``1e7ff0c`` (section 4.5). The 191 macros
+taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
+commit ``15ea9aa``, where the key and the record wait beside the hash lanes
+in seven ``fakeregfile_64x64`` macros. The 191 macros
 of ``el_fcache`` are mostly the context store, the victim data and its two
 queues of 128 table requests and responses in ``fakeregfile`` tiles. The
 hold figures of these runs at macro inputs (-25 ps) come from unbuffered

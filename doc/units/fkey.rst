@@ -17,6 +17,16 @@ compares the two ends in four 36-bit slices, the second orders them into the
 key, six stages run three 32-bit hash lanes, and the last forms the buckets.
 ``idle`` is 1 when no stage holds a descriptor.
 
+The key and the record (421 bits) wait beside the hash lanes in a 1R1W
+register file of eight entries behind ``el_ram_1r1w``, seven
+``fakeregfile_64x64`` macros on ASAP7. The write and the read index are
+reset to 5 and 0 and both step on every advance of the pipeline, bubbles
+included, so the entry written when a descriptor enters the first hash stage
+is read when it enters the sixth and arrives with the hash. At most six
+entries are in use, so a read never meets the write of the same cycle. The
+RAM is written and read only for valid stages, and a stalled pipeline holds
+both indexes and the read data.
+
 The record carries ptype PKT and aux zero. Its fields come from the descriptor,
 and DIR is 1 when the packet's source is the hi end of the key.
 
@@ -104,14 +114,16 @@ written only while ingress is stopped and the table is empty.
 
 Every hash stage is one 32-bit addition between two exclusive-or levels, and
 the bucket stage is a fold, a mask, a zero test and an exclusive or, so no
-stage needs more than one adder. The key and the record travel beside the
-lanes through eight registers.
+stage needs more than one adder. The register file is written from the key
+stage registers and read into the output registers, so neither path holds
+logic beside the macro.
 
 6. Verification
 ---------------
 
 ``make test-fkey-hash`` runs ``dv/unit/fkey/tb_el_fkey.sv`` against three
-instances with FLOWS_LOG2 of 16, 20 and 24. The testbench holds its own
+instances with FLOWS_LOG2 of 16, 20 and 24, and ``make test-fkey-hash-asap7``
+runs the same test with the register file built from the ASAP7 macro models. The testbench holds its own
 implementation of section 4 and sends 8,000 descriptors, each flow in both
 directions, including ends with equal addresses and equal ports, under random
 valid and ready and with three different seed settings. It checks the record,
