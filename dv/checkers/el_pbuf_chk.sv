@@ -59,6 +59,12 @@ module el_pbuf_chk (
     input logic [ 11:0] free_cells,
     input logic         egress_req,
     input logic         egress_grant,
+    input logic         dfa_head,
+    input logic         dfa_grant,
+    input logic         rsm_head,
+    input logic         rsm_grant,
+    input logic         dfa_aged,
+    input logic         rsm_aged,
     input logic         head_op_s1,
     input logic         head_empty_s1,
     input logic         link_write,
@@ -317,6 +323,74 @@ module el_pbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rsm_rsp_valid |-> rsm_outstanding != 0)
   else $error("el_pbuf_chk: block-copy response without a request");
 
+  // ==========================================================================
+  // Read wait and latency bounds
+  // ==========================================================================
+  localparam int EGRESS_RUN_MAX = 5;
+  localparam int DFA_WAIT_MAX = 13;
+  localparam int RSM_WAIT_MAX = 19;
+  localparam longint DFA_LATENCY_MAX = 2 * DFA_WAIT_MAX + 3;
+  localparam longint RSM_LATENCY_MAX = 2 * RSM_WAIT_MAX + 3;
+
+  int egress_run;
+  int dfa_wait;
+  int rsm_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_run <= 0;
+      dfa_wait   <= 0;
+      rsm_wait   <= 0;
+    end else begin
+      egress_run <= egress_req ? egress_run + 1 : 0;
+      dfa_wait   <= (dfa_head && !dfa_grant) ? dfa_wait + 1 : 0;
+      rsm_wait   <= (rsm_head && !rsm_grant) ? rsm_wait + 1 : 0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) egress_req |-> egress_run < EGRESS_RUN_MAX)
+  else $error("el_pbuf_chk: egress issues in more than %0d consecutive cycles", EGRESS_RUN_MAX);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dfa_head && !dfa_grant |-> dfa_wait < DFA_WAIT_MAX)
+  else $error("el_pbuf_chk: payload read refused for more than %0d cycles", DFA_WAIT_MAX);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsm_head && !rsm_grant |-> rsm_wait < RSM_WAIT_MAX)
+  else $error("el_pbuf_chk: block-copy read refused for more than %0d cycles", RSM_WAIT_MAX);
+
+  cover property (@(posedge clk) disable iff (!rst_n) dfa_aged && dfa_grant);
+  cover property (@(posedge clk) disable iff (!rst_n) rsm_aged && rsm_grant);
+
+  // Request to response, one accept cycle kept per outstanding request
+  longint read_cycle;
+  longint dfa_accepted[$];
+  longint rsm_accepted[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cycle <= 0;
+      dfa_accepted.delete();
+      rsm_accepted.delete();
+    end else begin
+      read_cycle <= read_cycle + 1;
+      if (dfa_rsp_valid && dfa_accepted.size() != 0) begin
+        assert (read_cycle - dfa_accepted[0] <= DFA_LATENCY_MAX)
+        else $error("el_pbuf_chk: payload read answered after %0d cycles",
+                    read_cycle - dfa_accepted[0]);
+        void'(dfa_accepted.pop_front());
+      end
+      if (rsm_rsp_valid && rsm_accepted.size() != 0) begin
+        assert (read_cycle - rsm_accepted[0] <= RSM_LATENCY_MAX)
+        else $error("el_pbuf_chk: block-copy read answered after %0d cycles",
+                    read_cycle - rsm_accepted[0]);
+        void'(rsm_accepted.pop_front());
+      end
+      if (dfa_rd_valid && dfa_rd_ready) dfa_accepted.push_back(read_cycle);
+      if (rsm_rd_valid && rsm_rd_ready) rsm_accepted.push_back(read_cycle);
+    end
+  end
+
 endmodule
 
 bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
@@ -371,6 +445,12 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .free_cells    (free_cells),
     .egress_req    (bank_req_valid[0]),
     .egress_grant  (bank_grant[0]),
+    .dfa_head      (bank_req_valid[3]),
+    .dfa_grant     (bank_grant[3]),
+    .rsm_head      (bank_req_valid[4]),
+    .rsm_grant     (bank_grant[4]),
+    .dfa_aged      (bank_req_aged[3]),
+    .rsm_aged      (bank_req_aged[4]),
     .head_op_s1    (u_rel.rel_head_s1),
     .head_empty_s1 (u_rel.rel_empty_s1),
     .link_write    (u_banks.link_write),

@@ -39,6 +39,10 @@ localparam integer EL_PBUF_REQ_WALK     = 5;
 localparam [5:0]   EL_PBUF_REQ_DATA     = 6'b011111;
 localparam [5:0]   EL_PBUF_REQ_WRITERS  = 6'b000110;
 
+// A read that has waited this many cycles goes ahead of all but egress
+localparam integer EL_PBUF_READ_AGE     = 8;
+localparam integer EL_PBUF_AGE_W        = 4;
+
 // ============================================================================
 // Writer input word
 // ============================================================================

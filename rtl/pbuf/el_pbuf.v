@@ -247,6 +247,7 @@ module el_pbuf (
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_cell;
   wire [          EL_PBUF_REQS-1:0] bank_req_word;
   wire [          EL_PBUF_REQS-1:0] bank_req_link_use;
+  wire [          EL_PBUF_REQS-1:0] bank_req_aged;
   wire [EL_PBUF_REQS*EL_CELL_W-1:0] bank_req_link;
   wire [             EL_CELL_W-1:0] link_rdata;
   wire                              link_write;
@@ -345,6 +346,7 @@ module el_pbuf (
       .req_cell       (bank_req_cell[EL_PBUF_REQ_DFA*EL_CELL_W+:EL_CELL_W]),
       .req_word       (bank_req_word[EL_PBUF_REQ_DFA]),
       .req_link_use   (bank_req_link_use[EL_PBUF_REQ_DFA]),
+      .req_aged       (bank_req_aged[EL_PBUF_REQ_DFA]),
       .req_grant      (bank_grant[EL_PBUF_REQ_DFA]),
       .bank_rdata     (dfa_bank_rdata),
       .link_rdata     (link_rdata),
@@ -369,6 +371,7 @@ module el_pbuf (
       .req_cell       (bank_req_cell[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W]),
       .req_word       (bank_req_word[EL_PBUF_REQ_RSM_RD]),
       .req_link_use   (bank_req_link_use[EL_PBUF_REQ_RSM_RD]),
+      .req_aged       (bank_req_aged[EL_PBUF_REQ_RSM_RD]),
       .req_grant      (bank_grant[EL_PBUF_REQ_RSM_RD]),
       .bank_rdata     (rsm_bank_rdata),
       .link_rdata     (link_rdata),
@@ -511,6 +514,12 @@ module el_pbuf (
   assign bank_req_link[EL_PBUF_REQ_RSM_RD*EL_CELL_W+:EL_CELL_W] = {EL_CELL_W{1'b0}};
   assign bank_req_link[EL_PBUF_REQ_WALK*EL_CELL_W+:EL_CELL_W]   = {EL_CELL_W{1'b0}};
 
+  // Only the read ports age
+  assign bank_req_aged[EL_PBUF_REQ_EGRESS]                      = 1'b0;
+  assign bank_req_aged[EL_PBUF_REQ_PRS]                         = 1'b0;
+  assign bank_req_aged[EL_PBUF_REQ_RSM_WR]                      = 1'b0;
+  assign bank_req_aged[EL_PBUF_REQ_WALK]                        = 1'b0;
+
   // ==========================================================================
   // Banks
   // ==========================================================================
@@ -523,6 +532,7 @@ module el_pbuf (
       .req_data_en    (EL_PBUF_REQ_DATA),
       .req_write      (EL_PBUF_REQ_WRITERS),
       .req_link_use   (bank_req_link_use),
+      .req_aged       (bank_req_aged),
       .req_link       (bank_req_link),
       .prs_wdata      (prs_wdata),
       .rsm_wdata      (rsm_wdata),

@@ -14,6 +14,7 @@ module el_pbuf_banks (
     input  wire [          EL_PBUF_REQS-1:0] req_data_en,
     input  wire [          EL_PBUF_REQS-1:0] req_write,
     input  wire [          EL_PBUF_REQS-1:0] req_link_use,
+    input  wire [          EL_PBUF_REQS-1:0] req_aged,
     input  wire [EL_PBUF_REQS*EL_CELL_W-1:0] req_link,
     input  wire [             EL_WORD_W-1:0] prs_wdata,
     input  wire [             EL_WORD_W-1:0] rsm_wdata,
@@ -29,17 +30,21 @@ module el_pbuf_banks (
   // ==========================================================================
   // Link port arbitration
   // ==========================================================================
-  // One link access per cycle. Egress goes first and ingress second, so
-  // that both keep the line rate, and the others take turns. A request that
-  // needs both the link port and a data bank is granted only with both in
-  // the same cycle.
+  // One link access per cycle. Egress goes first, then an aged read, then
+  // ingress, so that egress and ingress keep the line rate and a read waits
+  // a bounded time. The others take turns. A request that needs both the
+  // link port and a data bank is granted only with both in the same cycle.
   localparam integer LINK_RR_REQS = EL_PBUF_REQS - 2;
 
   wire [EL_PBUF_REQS-1:0] link_req = req_valid & req_link_use;
   wire                    link_first = link_req[EL_PBUF_REQ_EGRESS];
-  wire                    link_second = link_req[EL_PBUF_REQ_PRS] && !link_first;
+  wire [EL_PBUF_REQS-1:0] link_aged_req = link_req & req_aged & {EL_PBUF_REQS{!link_first}};
+  wire [EL_PBUF_REQS-1:0] link_aged = link_aged_req & (~link_aged_req + 1'b1);
+  wire                    link_aged_any = |link_aged_req;
+  wire                    link_second = link_req[EL_PBUF_REQ_PRS] && !link_first && !link_aged_any;
+  wire                    link_turns = !link_first && !link_aged_any && !link_second;
   wire [LINK_RR_REQS-1:0] link_rr_grant;
-  wire [EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_second, link_first};
+  wire [EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_second, link_first} | link_aged;
   wire                    link_go;
 
   el_rr_arb #(
@@ -47,7 +52,7 @@ module el_pbuf_banks (
   ) u_link_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (link_req[EL_PBUF_REQS-1:2] & {LINK_RR_REQS{!link_first && !link_second}}),
+      .req   (link_req[EL_PBUF_REQS-1:2] & {LINK_RR_REQS{link_turns}}),
       .grant (link_rr_grant),
       .accept(link_go)
   );
@@ -65,6 +70,9 @@ module el_pbuf_banks (
   generate
     for (bank_index = 0; bank_index < EL_PBUF_BANKS; bank_index = bank_index + 1) begin : g_bank
       wire [EL_PBUF_REQS-1:0] bank_req;
+      wire [EL_PBUF_REQS-1:0] bank_aged_req;
+      wire [EL_PBUF_REQS-1:0] bank_aged;
+      wire bank_turns;
       wire [EL_PBUF_RR_REQS-1:0] bank_rr_grant;
       wire [EL_PBUF_REQS-1:0] bank_sel;
       reg [EL_CELL_W-1:0] bank_cell;
@@ -79,18 +87,22 @@ module el_pbuf_banks (
             (req_cell[req_index*EL_CELL_W+:EL_PBUF_BANK_W] == bank_index);
       end
 
-      // Egress first, round robin among the rest
+      // Egress first, then an aged read, round robin among the rest
+      assign bank_aged_req = bank_req & req_aged & {EL_PBUF_REQS{!bank_req[EL_PBUF_REQ_EGRESS]}};
+      assign bank_aged = bank_aged_req & (~bank_aged_req + 1'b1);
+      assign bank_turns = !bank_req[EL_PBUF_REQ_EGRESS] && !(|bank_aged_req);
+
       el_rr_arb #(
           .N(EL_PBUF_RR_REQS)
       ) u_arb (
           .clk   (clk),
           .rst_n (rst_n),
-          .req   (bank_req[EL_PBUF_REQS-1:1] & {EL_PBUF_RR_REQS{!bank_req[EL_PBUF_REQ_EGRESS]}}),
+          .req   (bank_req[EL_PBUF_REQS-1:1] & {EL_PBUF_RR_REQS{bank_turns}}),
           .grant (bank_rr_grant),
           .accept(1'b1)
       );
 
-      assign bank_sel = {bank_rr_grant, bank_req[EL_PBUF_REQ_EGRESS]};
+      assign bank_sel = {bank_rr_grant, bank_req[EL_PBUF_REQ_EGRESS]} | bank_aged;
       assign bank_grant[bank_index*EL_PBUF_REQS+:EL_PBUF_REQS] = bank_sel;
 
       // Granted request

@@ -17,6 +17,7 @@ module el_pbuf_rdport (
     output wire [   EL_CELL_W-1:0] req_cell,
     output wire                    req_word,
     output wire                    req_link_use,
+    output wire                    req_aged,
     input  wire                    req_grant,
     input  wire [   EL_WORD_W-1:0] bank_rdata,
     input  wire [   EL_CELL_W-1:0] link_rdata,
@@ -49,6 +50,24 @@ module el_pbuf_rdport (
       .out_data (rd_head),
       .count    (rd_count)
   );
+
+  // ==========================================================================
+  // Wait of the head request
+  // ==========================================================================
+  localparam [EL_PBUF_AGE_W-1:0] AGE_LIMIT = EL_PBUF_READ_AGE[EL_PBUF_AGE_W-1:0];
+  localparam [EL_PBUF_AGE_W-1:0] AGE_STEP = 1;
+
+  reg [EL_PBUF_AGE_W-1:0] rd_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_age <= {EL_PBUF_AGE_W{1'b0}};
+    end else if (!req_valid || req_grant) begin
+      rd_age <= {EL_PBUF_AGE_W{1'b0}};
+    end else if (rd_age != AGE_LIMIT) begin
+      rd_age <= rd_age + AGE_STEP;
+    end
+  end
 
   // ==========================================================================
   // Next cell of the last cell read
@@ -121,6 +140,7 @@ module el_pbuf_rdport (
   assign req_cell     = rd_head_cell;
   assign req_word     = rd_head[EL_PBUF_RQ_WORD_LSB];
   assign req_link_use = !rd_hit;
+  assign req_aged     = req_valid && (rd_age == AGE_LIMIT);
   assign rsp_valid    = rd_rsp_valid;
   assign rsp_data     = rd_rsp_data;
   assign rsp_next     = rd_rsp_next;
