@@ -84,16 +84,23 @@ module el_fcache_credit (
     end
   end
 
-  wire [2:0] lookups_in_flight = {2'd0, l1_lookup} + {2'd0, l2_lookup} + {2'd0, l3_lookup} +
-      {2'd0, l4_lookup};
-  wire [2:0] pushers_in_flight = {2'd0, l1_pusher} + {2'd0, l2_pusher} + {2'd0, l3_pusher};
-  wire [2:0] parks_in_flight = {2'd0, l1_park} + {2'd0, l2_park} + {2'd0, l3_park} +
-      {2'd0, l4_park};
+  // Operations in L2 to L4 are counted from registers, and the one in L1
+  // only picks between two compares, so the issue pick waits for no adder.
+  wire [2:0] lookups_later = {2'd0, l2_lookup} + {2'd0, l3_lookup} + {2'd0, l4_lookup};
+  wire [2:0] pushers_later = {2'd0, l2_pusher} + {2'd0, l3_pusher};
+  wire [2:0] parks_later = {2'd0, l2_park} + {2'd0, l3_park} + {2'd0, l4_park};
 
   // one lookup beyond those in flight must still find a free entry and node
-  assign lookup_room = free_misses > {3'd0, lookups_in_flight};
-  assign node_room   = free_nodes > {5'd0, pushers_in_flight};
-  assign park_room   = free_parks > parks_in_flight;
+  wire lookup_room_l1 = free_misses > ({3'd0, lookups_later} + 6'd1);
+  wire lookup_room_no_l1 = free_misses > {3'd0, lookups_later};
+  wire node_room_l1 = free_nodes > ({5'd0, pushers_later} + 8'd1);
+  wire node_room_no_l1 = free_nodes > {5'd0, pushers_later};
+  wire park_room_l1 = free_parks > (parks_later + 3'd1);
+  wire park_room_no_l1 = free_parks > parks_later;
+
+  assign lookup_room = l1_lookup ? lookup_room_l1 : lookup_room_no_l1;
+  assign node_room   = l1_pusher ? node_room_l1 : node_room_no_l1;
+  assign park_room   = l1_park ? park_room_l1 : park_room_no_l1;
 
   // one replay or retry per owner in flight
   wire [EL_FC_OWNERS-1:0] owner_in_flight;

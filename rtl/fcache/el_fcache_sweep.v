@@ -132,6 +132,41 @@ module el_fcache_sweep (
     eval_seen  <= read_ctx[EL_CTX_SEEN_LSB+:32];
   end
 
+  // The watch word and the context fields are registered once more before
+  // the ages are taken, so the RAM read and its row select are not in front
+  // of the 32-bit subtracts. The watch is written back a cycle later, which
+  // no step can meet, as every step reads another entry.
+  reg                     check_valid;
+  reg [    EL_FLOW_W-1:0] check_flow;
+  reg [EL_FC_FP_HI_W-1:0] check_fp;
+  reg [              7:0] check_flags;
+  reg [              3:0] check_held0;
+  reg [              3:0] check_held1;
+  reg [             31:0] check_low0;
+  reg [             31:0] check_low1;
+  reg [             31:0] check_seen;
+  reg [      WATCH_W-1:0] watch_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= eval_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    check_flow  <= eval_flow;
+    check_fp    <= eval_fp;
+    check_flags <= eval_flags;
+    check_held0 <= eval_held0;
+    check_held1 <= eval_held1;
+    check_low0  <= eval_low0;
+    check_low1  <= eval_low1;
+    check_seen  <= eval_seen;
+    watch_word  <= watch_rdata;
+  end
+
   // ==========================================================================
   // Timer conditions
   // ==========================================================================
@@ -147,28 +182,28 @@ module el_fcache_sweep (
     hold_timeout_q <= cfg_hold_timeout;
   end
 
-  wire [3:0] held0 = eval_held0;
-  wire [3:0] held1 = eval_held1;
-  wire flow_live = eval_flags[EL_CTXF_VALID] && !eval_flags[EL_CTXF_CLOSING];
+  wire [3:0] held0 = check_held0;
+  wire [3:0] held1 = check_held1;
+  wire flow_live = check_flags[EL_CTXF_VALID] && !check_flags[EL_CTXF_CLOSING];
   wire holding = (held0 != 4'd0) || (held1 != 4'd0);
   wire hold_dir = (held0 == 4'd0);
-  wire [31:0] hold_low = hold_dir ? eval_low1 : eval_low0;
+  wire [31:0] hold_low = hold_dir ? check_low1 : check_low0;
   wire [3:0] hold_count = hold_dir ? held1 : held0;
-  wire [31:0] idle_age = now_q - eval_seen;
+  wire [31:0] idle_age = now_q - check_seen;
   wire idle_due = flow_live && (idle_age >= idle_timeout_q);
-  wire watch_same = watch_rdata[WATCH_VALID] && (watch_rdata[WATCH_DIR] == hold_dir) &&
-      (watch_rdata[WATCH_LOW_LSB+:32] == hold_low);
-  wire [31:0] hold_age = now_q - watch_rdata[WATCH_SINCE_LSB+:32];
+  wire watch_same = watch_word[WATCH_VALID] && (watch_word[WATCH_DIR] == hold_dir) &&
+      (watch_word[WATCH_LOW_LSB+:32] == hold_low);
+  wire [31:0] hold_age = now_q - watch_word[WATCH_SINCE_LSB+:32];
   wire hold_due = flow_live && holding && watch_same && (hold_age >= hold_timeout_q);
 
   wire timer_in_ready;
-  wire emit = eval_valid && (idle_due || hold_due) && timer_in_ready;
+  wire emit = check_valid && (idle_due || hold_due) && timer_in_ready;
 
   reg [EL_FCR_W-1:0] timer_word;
   always @* begin
     timer_word = {EL_FCR_W{1'b0}};
-    timer_word[EL_FCR_FLOW_LSB+:EL_FLOW_W] = eval_flow;
-    timer_word[EL_FCR_FP_LSB+:EL_FC_FP_HI_W] = eval_fp;
+    timer_word[EL_FCR_FLOW_LSB+:EL_FLOW_W] = check_flow;
+    timer_word[EL_FCR_FP_LSB+:EL_FC_FP_HI_W] = check_fp;
     if (idle_due) begin
       timer_word[EL_FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_IDLE_TMO;
     end else begin
@@ -181,15 +216,15 @@ module el_fcache_sweep (
 
   // Watch update: restart on a new lowest held segment, rearm after a timeout
   always @* begin
-    watch_we    = eval_valid;
-    watch_waddr = eval_flow;
+    watch_we    = check_valid;
+    watch_waddr = check_flow;
     watch_wdata = {WATCH_W{1'b0}};
     if (flow_live && holding) begin
       watch_wdata[WATCH_VALID] = 1'b1;
       watch_wdata[WATCH_DIR] = hold_dir;
       watch_wdata[WATCH_LOW_LSB+:32] = hold_low;
       watch_wdata[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
-          watch_rdata[WATCH_SINCE_LSB+:32] : now_q;
+          watch_word[WATCH_SINCE_LSB+:32] : now_q;
     end
   end
 
@@ -209,6 +244,6 @@ module el_fcache_sweep (
       .count    (timer_count)
   );
 
-  assign idle = !init_busy && !eval_valid && (timer_count == 2'd0);
+  assign idle = !init_busy && !eval_valid && !check_valid && (timer_count == 2'd0);
 
 endmodule
