@@ -93,40 +93,38 @@ The table below gives the results of ``make synth-unit UNIT=<unit>`` for the
 units that were complete when it was run. Slack is the worst setup slack at
 the slow corner. Cells are standard cells of the mapped netlist.
 
-===========  ========  ======  ==========  ==========================================
-Unit         Cells     Macros  Slack (ps)  Worst path (start to end)
-===========  ========  ======  ==========  ==========================================
-``el_act``   13,760    14      218.8       ``act_group_s2[0]`` to ``act_last_group[6]``
-``el_csr``   20,959    5       368.3       Input ``apb_paddr[3]`` to
-                                           ``u_counters.rd_data[23]``
-``el_disp``  66,186    11      -168.6      Input ``dfa_end[41]`` to
-                                           ``u_track.trk_gen_resident[17]``
-``el_evq``   3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
-                                           ``irq_set``
-``el_fcache`` 177,897  191     -1,296.9    ``u_pipe.l3_op[6]`` to
-                                           ``u_pipe.w_req_data[404]``
-``el_fkey``  16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
-                                           ``u_lane_print_high.lane_level1_s1``
-``el_ftbl``  137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
-                                           ``u_ops.alloc_pick_q[1]``
-``el_pbuf``  56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
-                                           to ``u_rel.u_fb.out_data[25]``
-``el_prs``   29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
-                                           ``u_eth.out_state[19]``
-``el_rsm``   46,810    12      -298.1      Input ``cfg_stack_base[7]`` to
-                                           ``u_ctl.blk_open[5]``
-``el_tcp``   52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
-===========  ========  ======  ==========  ==========================================
+=============  ========  ======  ==========  ==========================================
+Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
+=============  ========  ======  ==========  ==========================================
+``el_act``     13,760    14      218.8       ``act_group_s2[0]`` to ``act_last_group[6]``
+``el_csr``     20,959    5       368.3       Input ``apb_paddr[3]`` to
+                                             ``u_counters.rd_data[23]``
+``el_disp``    66,186    11      -168.6      Input ``dfa_end[41]`` to
+                                             ``u_track.trk_gen_resident[17]``
+``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
+                                             ``irq_set``
+``el_fcache``  215,656   190     -154.0      ``u_sweep.u_watch`` read data to
+                                             ``u_sweep.u_watch`` write data
+``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
+                                             ``u_lane_print_high.lane_level1_s1``
+``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
+                                             ``u_ops.alloc_pick_q[1]``
+``el_pbuf``    56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
+                                             to ``u_rel.u_fb.out_data[25]``
+``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
+                                             ``u_eth.out_state[19]``
+``el_rsm``     46,810    12      -298.1      Input ``cfg_stack_base[7]`` to
+                                             ``u_ctl.blk_open[5]``
+``el_tcp``     52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
+=============  ========  ======  ==========  ==========================================
 
-The rows of ``el_fcache``, ``el_rsm`` and ``el_tcp`` were taken at commit
-``01a0a0d`` and are their first runs. Their negative paths are not fixed yet
+The rows of ``el_rsm`` and ``el_tcp`` were taken at commit ``01a0a0d``
+and are their first runs. Their negative paths are not fixed yet
 and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
-in seven ``fakeregfile_64x64`` macros. The 191 macros
-of ``el_fcache`` are mostly the context store, the victim data and its two
-queues of 128 table requests and responses in ``fakeregfile`` tiles. The
-hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
+at commit ``9ce571a`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
 input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
@@ -242,6 +240,44 @@ setup path at either corner (214.7 ps at the slow corner, 908.9 ps at the
 fast corner), and its worst path is now the early pick of the free
 operation. The later commit ``8799c85`` adds one select on the write of the
 signature copies and was not synthesized again.
+
+4.6 el_fcache
+~~~~~~~~~~~~~
+
+The first run gave 177,897 cells, 191 macros and -1,296.9 ps, from the set
+field of the operation in L3 through the forwarding of the tag word, the
+way compares, the choice of the owner and the table request record to the
+L2 write record. The pipeline now compares every key and fingerprint in
+each of its sources before the forwarding select, registers the set match
+of L2 against L3 a cycle early, completes the table requests and the packet
+field of the commands in L3, selects only the list fields of the owner that
+a lookup joins after the compares, looks up the successor of a replaying
+list's head in L1, and finds the least recent way by pairwise compares. A
+run at commit ``b6eff88`` with these changes gave 215,820 cells, 190 macros
+and -249.6 ps, and no path through the L2 decision was negative. Its 790
+negative endpoints came from three places: the set field of L3, which
+reached 104 write-address pins of the tag and key macros through the
+invalidation select; the ``now`` input, which arrives a fifth of the period
+late, through the 32-bit age subtracts of the sweep into the hold-timer
+RAM; and the count of free miss entries, an adder over 32 flags in front of
+the issue pick and ``fkey_ready``. The write addresses now come from flops
+of their own, the time and timeouts are registered, and the free-entry
+counts are registers, which gave the row in the table.
+
+That run has 513 negative endpoints. 512 are the write data pins of the
+hold-timer RAM, reached from its own read data through the 16-to-1 row
+select and the age subtract (-154.0 ps), and one is ``fkey_ready`` from
+the issue register through the credits and the issue pick (-88.5 ps). The
+cells grew by 37,759 over the first run. The compares in every source and
+the list selects of every owner a lookup can join add to them, and so does
+the queue of el_rsm records that the context store gained in the same
+period, so not all of the growth comes from the changes above. The 190
+macros are the tags and keys (104), the hold timers (32), the context
+banks (16), the fill data and victim data (8 each), the miss-entry and
+victim keys (6 each), the request queue (7) and the wait-list records (3).
+The request queue of 72 entries still takes 128-deep tiles, and the victim
+RAMs of 24 entries 64-deep ones, so trimming them saved no macro; the
+response queue moved to flops and saved one.
 
 5. What was not run
 -------------------
