@@ -87,8 +87,8 @@ failing.
      - ``make test-top-target2``
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_fcache is -1,296.9 ps, el_rsm -298.1
-       ps, el_disp -168.6 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
+     - not run; before placement el_rsm is -298.1 ps, el_disp -168.6 ps,
+       el_fcache -154.0 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
@@ -188,12 +188,22 @@ failing.
        serialize on the bucket locks and hold up the in-order request queue
        behind them: with one such pair among 24 flows the same test gave
        6.6 cycles per frame.
+   * - el_fcache setup slack
+     - ``make synth-unit UNIT=el_fcache`` gives -154.0 ps before placement
+       from the read data of the hold-timer RAM through its row select and
+       the age subtract of the sweep to its write data, and -88.5 ps from
+       the issue register through the credits and the issue pick to
+       ``fkey_ready`` (``doc/synthesis.rst``, section 4.6). No path through
+       the L2 decision is negative.
    * - el_fcache size
-     - ``make synth-unit UNIT=el_fcache`` gives 177,897 cells and 191
-       macros. The queues of 128 table requests and responses and the
-       32-entry victim data are sized for the worst case of one miss per 8
-       cycles and have not been trimmed to what the table can have
-       outstanding.
+     - The request queue keeps 72 entries, one for every request that the
+       miss, victim and delete entries can have outstanding, because el_ftbl
+       holds fewer than its 36 while a locked bucket stops its queue. A
+       credit check in the issue stage, with the deletes of port operations
+       deferred as the delete limit already defers them, would let it
+       shrink toward what el_ftbl holds. The 72 entries and the 24 victim
+       entries still take 128-deep and 64-deep register-file tiles, so the
+       trimming saved cells but no macro.
    * - el_ftbl double faults
      - When the block write that clears a failed insert or a failed
        kick-out move fails as well, a stale entry stays until the sweep
@@ -210,8 +220,7 @@ failing.
        be split. el_dfa, el_disp and el_ftbl have none.
    * - File size
      - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
-       connections of its submodules and comments). ``el_fcache_decide.v``
-       holds 603 lines of logic (748 with ports and comments).
+       connections of its submodules and comments).
    * - Specification gaps found by the top-level tests
      - The cases in section 6 of ``doc/verification.rst`` are not decided by
        the specification; the model takes the reading listed there.
