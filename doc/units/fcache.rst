@@ -68,26 +68,26 @@ el_ftbl follow the port boundary of the flow-context ownership
 specification, with the ``fc_ftbl_`` and ``ftbl_fc_`` wire prefixes shortened
 to ``ftbl_`` on the el_fcache side. They are listed in the following table.
 
-==============================  ===  ================================================
-Port                            Dir  Meaning
-==============================  ===  ================================================
-``ftbl_req_valid/ready``        out  Request channel (lookup, write-back, delete)
-``ftbl_req_kind``, ``_tag``     out  Kind and tag (miss entry, victim entry, handle)
-``ftbl_req_key``, ``_bucket1``  out  Lookup key and buckets
-``ftbl_req_bucket2``, ``_fp``   out  Second bucket and fingerprint
-``ftbl_req_create``             out  First packet is a SYN or UDP
-``ftbl_req_slot``, ``_ctx``     out  Slot and context of a write-back or delete
-``ftbl_rsp_valid/ready``        in   Response channel
-``ftbl_rsp_kind``, ``_tag``     in   Kind and tag of the answered request
-``ftbl_rsp_status``             in   HIT, NEW, FULL or ABSENT
-``ftbl_rsp_slot``, ``_ctx``     in   Slot and context of a HIT or NEW
-``ftbl_probe_valid/ready``      in   Probe of a fingerprint and slot
-``ftbl_probe_fp``, ``_slot``    in   Probed flow
-``ftbl_probe_rvalid``, ``_hit`` out  Answer, one per probe, in order
-``ftbl_age_valid/ready``        in   AGE_LOAD pseudo-packet
-``ftbl_age_key``, ``_bucket1``  in   Key and bucket of the aged flow
-``ftbl_age_bucket2``, ``_fp``   in   Other bucket and fingerprint
-==============================  ===  ================================================
+=================================  ===  ================================================
+Port                               Dir  Meaning
+=================================  ===  ================================================
+``ftbl_req_valid/ready``           out  Request channel (lookup, write-back, delete)
+``ftbl_req_kind``, ``_tag``        out  Kind and tag (miss entry, victim entry, handle)
+``ftbl_req_key``, ``_bucket1``     out  Lookup key and buckets
+``ftbl_req_bucket2``, ``_fp``      out  Second bucket and fingerprint
+``ftbl_req_create``                out  First packet is a SYN or UDP
+``ftbl_req_slot``, ``_ctx``        out  Slot and context of a write-back or delete
+``ftbl_rsp_valid/ready``           in   Response channel
+``ftbl_rsp_kind``, ``_tag``        in   Kind and tag of the answered request
+``ftbl_rsp_status``                in   HIT, NEW, FULL or ABSENT
+``ftbl_rsp_slot``, ``_ctx``        in   Slot and context of a HIT or NEW
+``ftbl_probe_valid/ready``         in   Probe of a fingerprint and slot
+``ftbl_probe_fp``, ``_slot``       in   Probed flow
+``ftbl_probe_rvalid``, ``_hit``    out  Answer, one per probe, in order
+``ftbl_age_valid/ready``           in   AGE_LOAD pseudo-packet
+``ftbl_age_key``, ``_bucket1``     in   Key and bucket of the aged flow
+``ftbl_age_bucket2``, ``_fp``      in   Other bucket and fingerprint
+=================================  ===  ================================================
 
 3. Lookup pipeline
 ------------------
@@ -101,9 +101,6 @@ and the key and slot of the writing victim entry whose fingerprint matches.
 L2 decides from these with forwarding and registers every write.
 L3 writes the tag and key RAMs, the miss, park and victim entries and the
 list nodes, and pushes at most one context command and one table request.
-L2 registers only the source and the narrow fields of a table request and
-the command without its packet record, and L3 completes both from the
-operation, the wait list and the write record.
 L2 registers only the source and the narrow fields of a table request and
 the command without its packet record, and L3 completes both from the
 operation, the wait list and the write record.
@@ -431,36 +428,36 @@ writes accepted before the delivery read. Stub el_disp and el_act write
 their bytes and el_disp reads them back. The tests are listed in the
 following table and run with ``make test-fcache-<name>``.
 
-================  ============================================================
-Test              Case
-================  ============================================================
-``random``        3,000 flows over all sets, 20,000 packets, park, close,
-                  refusals, probes and AGE_LOAD
+==================  ============================================================
+Test                Case
+==================  ============================================================
+``random``          3,000 flows over all sets, 20,000 packets, park, close,
+                    refusals, probes and AGE_LOAD
 ``hit_under_miss``  Hits of flows of a set while a miss of that set waits
-``wait_list``     Bursts of one flow on a slow miss while other flows pass
-``victim``        Nine flows of one set with slow write acknowledges, so
-                  lookups take contexts back from the victim buffer
-``pinned``        Four pinned ways; the fifth flow's fill is held and other
-                  flows pass until the pins are released
-``park``          Park with records past the lookup (protocol rules 6, 7)
-``close``         Close, delete and SYN reopen
-``fill_lookup``   Fill in L3 with a lookup of its set in L1 and in L2, and
-                  lookups joining a replaying way (rules 8, 9, 10)
-``miss_entries``  All miss entries busy: lookups stall (rule 11, run with 32
-                  entries)
-``sweep``         Hold and idle timeouts of resident flows
-``refuse_list``   Four records of an unknown flow behind one lookup: an
-                  untracked record then a SYN, a table-full SYN then an
-                  untracked record and a SYN, and two table-full SYNs; each
-                  record's status and each lookup's create flag are checked
-``clean_evict``   Ten flows of one set, half never written: updated ways are
-                  written back and the others are not
-``line_rate``     One new flow every 8 cycles over 140-cycle table answers
-                  and acknowledges (section 12.1)
-``reset``         Two resets in mid-traffic; on-chip updates are lost and the
-                  table keeps its slots, and a lookup waits at the port from
-                  the first cycle after reset
-================  ============================================================
+``wait_list``       Bursts of one flow on a slow miss while other flows pass
+``victim``          Nine flows of one set with slow write acknowledges, so
+                    lookups take contexts back from the victim buffer
+``pinned``          Four pinned ways; the fifth flow's fill is held and other
+                    flows pass until the pins are released
+``park``            Park with records past the lookup (protocol rules 6, 7)
+``close``           Close, delete and SYN reopen
+``fill_lookup``     Fill in L3 with a lookup of its set in L1 and in L2, and
+                    lookups joining a replaying way (rules 8, 9, 10)
+``miss_entries``    All miss entries busy: lookups stall (rule 11, run with 32
+                    entries)
+``sweep``           Hold and idle timeouts of resident flows
+``refuse_list``     Four records of an unknown flow behind one lookup: an
+                    untracked record then a SYN, a table-full SYN then an
+                    untracked record and a SYN, and two table-full SYNs; each
+                    record's status and each lookup's create flag are checked
+``clean_evict``     Ten flows of one set, half never written: updated ways are
+                    written back and the others are not
+``line_rate``       One new flow every 8 cycles over 140-cycle table answers
+                    and acknowledges (section 12.1)
+``reset``           Two resets in mid-traffic; on-chip updates are lost and the
+                    table keeps its slots, and a lookup waits at the port from
+                    the first cycle after reset
+==================  ============================================================
 
 Each counterexample of the protocol models that names an el_fcache test has
 a target of that name. It runs the stimulus of the related test above and
@@ -501,7 +498,7 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       8,380
+Cycles a lookup waited at the port          227,437       8,429
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
@@ -513,9 +510,7 @@ measured with the same test on the design before the victim buffer was
 enlarged, and that run fails the check.
 
 The tests were run with several seeds each. AXI errors and a probe of every
-owner state are not tested. The unit passes Verilator and slang lint and a
-Yosys elaboration with no latch. No synthesis or timing run has been made;
-the L2 stage compares up to six 297-bit keys (four ways, one miss entry and
-one victim entry) after the 48-bit fingerprint search of 32 miss and 32
-victim entries, and decides in one cycle, and its timing at 600 MHz has not
-been checked.
+owner state are not tested. The unit passes Verilator lint with ``-Wall``.
+Its cells, macros and setup slack before placement are given in the
+synthesis section of the documentation (``make synth-unit
+UNIT=el_fcache``).
