@@ -18,5 +18,5 @@ coverage:
 	  $(MAKE) --no-print-directory coverage-report && exit $$status
 
 coverage-report:
-	$(PYTHON) scripts/coverage_report.py $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat \
-	  --exclude $(COVERAGE_EXCLUDE) --missed $(COVERAGE_BUILD)/missed.txt
+	$(PYTHON) scripts/coverage_report.py $(COVERAGE_BUILD)/merged.dat --exclude $(COVERAGE_EXCLUDE) \
+	  --missed $(COVERAGE_BUILD)/missed.txt

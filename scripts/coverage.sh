@@ -7,6 +7,8 @@ set -u
 tests=($1)
 build=$(realpath -m "$2")
 jobs=${3:-3}
+# Verilator builds share the machine, so at most three run at a time
+build_jobs=$((jobs < 3 ? jobs : 3))
 verilator="$4 --coverage-line --coverage-user"
 root=$PWD
 mkdir -p "$build/dat" "$build/run" "$build/logs"
@@ -24,7 +26,7 @@ for line in sys.stdin:
 print(" ".join(sorted(set(found))))
 ' "${tests[@]}")
 echo "building $(echo "$prereqs" | wc -w) simulators and inputs with coverage"
-if ! make --no-print-directory -k -j "$jobs" BUILD="$build/work" VERILATOR="$verilator" \
+if ! make --no-print-directory -k -j "$build_jobs" BUILD="$build/work" VERILATOR="$verilator" \
   $prereqs >"$build/logs/build.log" 2>&1; then
   echo "some builds failed ($build/logs/build.log); their tests fail below"
 fi
@@ -63,7 +65,6 @@ if [ "${#files[@]}" -eq 0 ]; then
   exit 1
 fi
 verilator_coverage --write "$build/merged.dat" "${files[@]}" || exit 1
-verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || exit 1
 echo "merged ${#files[@]} coverage files"
 if [ "$failed" -ne 0 ]; then
   echo "$failed tests failed under coverage"

@@ -2,7 +2,7 @@
 # ============================================================================
 # coverage_report.py : per-unit line, branch and cover point figures
 # ============================================================================
-"""Summarize verilator_coverage output per RTL unit against the target."""
+"""Summarize merged Verilator coverage data per RTL unit against the target."""
 
 import argparse
 import fnmatch
@@ -34,39 +34,22 @@ def excluded(rules, path, line):
                for pattern, first, last in rules)
 
 
-def read_info(path):
-    lines = defaultdict(int)
-    branches = defaultdict(int)
-    source = None
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for raw in handle:
-            raw = raw.strip()
-            if raw.startswith("SF:"):
-                source = raw[3:]
-            elif raw.startswith("DA:"):
-                number, count = raw[3:].split(",")[:2]
-                lines[(source, int(number))] += int(count)
-            elif raw.startswith("BRDA:"):
-                number, block, name, count = raw[5:].split(",")
-                hits = 0 if count == "-" else int(count)
-                branches[(source, int(number), block, name)] += hits
-    return lines, branches
+def span_lines(text):
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        yield from range(int(first), int(last or first) + 1)
 
 
-def read_covers(path):
-    covers = defaultdict(int)
+def read_points(path):
+    """Yield the fields and count of every point, all instances apart."""
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="utf-8", errors="replace") as handle:
         for raw in handle:
             match = pattern.match(raw.rstrip("\n"))
-            if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            if not fields.get("page", "").startswith("v_user"):
-                continue
-            name = f"{fields.get('f', '?')}:{fields.get('l', '?')}"
-            covers[name] += int(match.group(2))
-    return covers
+            if match:
+                fields = dict(item.split("\x02", 1)
+                              for item in match.group(1).split("\x01") if item)
+                yield fields, int(match.group(2))
 
 
 def unit_of(path):
@@ -80,7 +63,6 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("info")
     parser.add_argument("dat")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, default=90.0)
@@ -88,25 +70,39 @@ def main():
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
-    lines, branches = read_info(args.info)
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    covers = defaultdict(int)
+    for fields, count in read_points(args.dat):
+        path = fields.get("f", "")
+        kind = fields.get("t", "")
+        if fields.get("page", "").startswith("v_user"):
+            covers[(path, int(fields.get("l", 0)), fields.get("n", ""))] += count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        # Every statement line of a block or branch arm is executed with it
+        for number in span_lines(fields.get("S", fields.get("l", "0"))):
+            if not excluded(rules, path, number):
+                lines[(path, number)] += count
+        number = int(fields.get("l", 0))
+        if kind == "branch" and not excluded(rules, path, number):
+            branches[(path, number, fields.get("n", ""), fields.get("o", ""))] += count
+
     table = defaultdict(lambda: [0, 0, 0, 0])
     missed = []
     for (path, number), count in sorted(lines.items()):
-        if not path.startswith("rtl/") or excluded(rules, path, number):
-            continue
         row = table[unit_of(path)]
         row[0] += count > 0
         row[1] += 1
         if count == 0:
             missed.append(f"{path}:{number} line")
-    for (path, number, block, name), count in sorted(branches.items()):
-        if not path.startswith("rtl/") or excluded(rules, path, number):
-            continue
+    for (path, number, column, name), count in sorted(branches.items()):
         row = table[unit_of(path)]
         row[2] += count > 0
         row[3] += 1
         if count == 0:
-            missed.append(f"{path}:{number} branch {block} {name}")
+            missed.append(f"{path}:{number}:{column} branch {name}")
 
     print(f"{'Unit':<8} {'Lines':>15} {'%':>6} {'Branches':>15} {'%':>6}")
     total = [0, 0, 0, 0]
@@ -120,8 +116,8 @@ def main():
     print(f"{'total':<8} {total[0]:>7}/{total[1]:<7} {line_figure:>6.1f} "
           f"{total[2]:>7}/{total[3]:<7} {branch_figure:>6.1f}")
 
-    covers = read_covers(args.dat)
-    unhit = sorted(name for name, count in covers.items() if count == 0)
+    unhit = sorted(f"{path}:{number}" for (path, number, _), count in covers.items()
+                   if count == 0)
     print(f"cover properties: {len(covers) - len(unhit)} of {len(covers)} hit")
     for name in unhit:
         print(f"  not hit: {name}")
@@ -131,6 +127,9 @@ def main():
             handle.write("\n".join(missed) + "\n")
 
     status = 0
+    if not lines:
+        print("no RTL coverage points")
+        status = 1
     if line_figure < args.target or branch_figure < args.target:
         print(f"coverage below the {args.target:.0f}% target")
         status = 1
