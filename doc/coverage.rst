@@ -75,9 +75,8 @@ total      5,929 of 5,987       99.0      2,158 of 2,204       97.9
 Most of the uncovered points are error and corner paths that no required
 test reaches. Examples are the error report of ``el_axi_arb`` (no required
 test drives an error response through it, and ``test-top-axierr`` is a known
-failure), the ring
-size clamp of ``el_evq`` for RING_SIZE_LOG2 outside 4 to 20, and 46 lines
-and branches of ``el_tcp_class``. Logic that Verilator removes as constant
+failure), the ring size clamp of ``el_evq`` for RING_SIZE_LOG2 outside 4 to
+20, and 46 lines and branches of ``el_tcp_class``. Logic that Verilator removes as constant
 or unused carries no point and is not counted.
 
 4. Cover points

@@ -247,5 +247,21 @@ failing.
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
    * - Not built yet
-     - Formal proofs (``make formal``), coverage (``make coverage``) and the
-       full-block synthesis and layout.
+     - The full-block synthesis and layout.
+   * - Formal proof scope
+     - ``make formal`` proves the FIFOs, the two arbiters and the el_evq
+       ring only (``doc/formal.rst``). The per-flow release order and the
+       cell free list of el_pbuf and the exclusive ownership of
+       el_fcache_own are not proved. el_pbuf_free takes its size from the
+       include file and has no parameters, so a reduced instance cannot be
+       read without an RTL change.
+   * - Coverage and sign-off run time
+     - ``make coverage`` took 68 minutes with three jobs on the loaded
+       8-core machine, 45 of them building the simulators, and ``make
+       formal`` took 48 seconds. With ``make mutants-ci`` at about 25
+       minutes, the three targets miss the half hour that CI aims at.
+   * - Test plan cover points
+     - Apart from the three port checker covers, the cover points of
+       ``doc/verification.rst`` section 5 are reached by directed tests, not
+       by cover properties or scoreboard counters, so ``make coverage``
+       counts only the 13 cover properties of the bound checkers.
