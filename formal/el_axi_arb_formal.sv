@@ -75,7 +75,7 @@ module el_axi_arb_formal #(
   logic                          m_rready;
 
   // Reset in the first cycle
-  logic formal_started = 1'b0;
+  logic                          formal_started = 1'b0;
   always_ff @(posedge clk) formal_started <= 1'b1;
   always_comb if (!formal_started) assume (!rst_n);
 

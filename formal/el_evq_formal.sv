@@ -13,7 +13,7 @@ module el_evq_formal #(
     input logic                     clk,
     input logic                     rst_n,
     input logic [              4:0] src_valid,
-    input logic [    DATA_BITS-1:0] src_data  [5],
+    input logic [    DATA_BITS-1:0] src_data         [5],
     input logic                     axi_awready,
     input logic                     axi_wready,
     input logic                     axi_bvalid,
@@ -28,21 +28,21 @@ module el_evq_formal #(
 
   localparam int COUNT_WIDTH = 4;
 
-  logic [               4:0] src_ready;
-  logic [EL_EVENT_W*5-1:0]   src_event;
-  logic                      axi_awvalid;
-  logic [  EL_AXI_TAG_W-1:0] axi_awtag;
-  logic [ EL_AXI_ADDR_W-1:0] axi_awaddr;
-  logic [  EL_AXI_LEN_W-1:0] axi_awlen;
-  logic                      axi_wvalid;
-  logic [ EL_AXI_DATA_W-1:0] axi_wdata;
-  logic                      axi_wlast;
-  logic                      axi_bready;
-  logic [              19:0] ring_head;
-  logic                      irq_set;
-  logic [               1:0] cnt_inc;
-  logic                      idle;
-  logic [               4:0] size_log2;
+  logic [              4:0] src_ready;
+  logic [ EL_EVENT_W*5-1:0] src_event;
+  logic                     axi_awvalid;
+  logic [ EL_AXI_TAG_W-1:0] axi_awtag;
+  logic [EL_AXI_ADDR_W-1:0] axi_awaddr;
+  logic [ EL_AXI_LEN_W-1:0] axi_awlen;
+  logic                     axi_wvalid;
+  logic [EL_AXI_DATA_W-1:0] axi_wdata;
+  logic                     axi_wlast;
+  logic                     axi_bready;
+  logic [             19:0] ring_head;
+  logic                     irq_set;
+  logic [              1:0] cnt_inc;
+  logic                     idle;
+  logic [              4:0] size_log2;
 
   // Small records keep the data state small
   for (genvar i = 0; i < 5; i++) begin : g_event

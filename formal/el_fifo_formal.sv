@@ -22,7 +22,7 @@ module el_fifo_formal #(
   logic [COUNT_WIDTH-1:0] count;
 
   // Reset in the first cycle
-  logic formal_started = 1'b0;
+  logic                   formal_started = 1'b0;
   always_ff @(posedge clk) formal_started <= 1'b1;
   always_comb if (!formal_started) assume (!rst_n);
 

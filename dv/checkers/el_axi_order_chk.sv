@@ -12,46 +12,46 @@ module el_axi_order_chk #(
     parameter int ORDER_DEPTH  = 8,
     parameter int QUEUE_DEPTH  = 4
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [                    CLIENTS-1:0] c_awvalid,
-    input logic [                    CLIENTS-1:0] c_awready,
-    input logic [          CLIENTS*TAG_WIDTH-1:0] c_awtag,
-    input logic [         CLIENTS*ADDR_WIDTH-1:0] c_awaddr,
-    input logic [          CLIENTS*LEN_WIDTH-1:0] c_awlen,
-    input logic [                    CLIENTS-1:0] c_wvalid,
-    input logic [                    CLIENTS-1:0] c_wready,
-    input logic [         CLIENTS*DATA_WIDTH-1:0] c_wdata,
-    input logic [                    CLIENTS-1:0] c_wlast,
-    input logic [                    CLIENTS-1:0] c_bvalid,
-    input logic [                    CLIENTS-1:0] c_bready,
-    input logic [          CLIENTS*TAG_WIDTH-1:0] c_btag,
-    input logic [                  CLIENTS*2-1:0] c_bresp,
-    input logic [                    CLIENTS-1:0] c_rvalid,
-    input logic [                    CLIENTS-1:0] c_rready,
-    input logic [          CLIENTS*TAG_WIDTH-1:0] c_rtag,
-    input logic [         CLIENTS*DATA_WIDTH-1:0] c_rdata,
-    input logic [                  CLIENTS*2-1:0] c_rresp,
-    input logic [                    CLIENTS-1:0] c_rlast,
-    input logic                                   m_awvalid,
-    input logic                                   m_awready,
-    input logic [     CLIENT_WIDTH+TAG_WIDTH-1:0] m_awid,
-    input logic [                 ADDR_WIDTH-1:0] m_awaddr,
-    input logic [                  LEN_WIDTH-1:0] m_awlen,
-    input logic                                   m_wvalid,
-    input logic                                   m_wready,
-    input logic [                 DATA_WIDTH-1:0] m_wdata,
-    input logic                                   m_wlast,
-    input logic                                   m_bvalid,
-    input logic                                   m_bready,
-    input logic [     CLIENT_WIDTH+TAG_WIDTH-1:0] m_bid,
-    input logic [                            1:0] m_bresp,
-    input logic                                   m_rvalid,
-    input logic                                   m_rready,
-    input logic [     CLIENT_WIDTH+TAG_WIDTH-1:0] m_rid,
-    input logic [                 DATA_WIDTH-1:0] m_rdata,
-    input logic [                            1:0] m_rresp,
-    input logic                                   m_rlast
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [               CLIENTS-1:0] c_awvalid,
+    input logic [               CLIENTS-1:0] c_awready,
+    input logic [     CLIENTS*TAG_WIDTH-1:0] c_awtag,
+    input logic [    CLIENTS*ADDR_WIDTH-1:0] c_awaddr,
+    input logic [     CLIENTS*LEN_WIDTH-1:0] c_awlen,
+    input logic [               CLIENTS-1:0] c_wvalid,
+    input logic [               CLIENTS-1:0] c_wready,
+    input logic [    CLIENTS*DATA_WIDTH-1:0] c_wdata,
+    input logic [               CLIENTS-1:0] c_wlast,
+    input logic [               CLIENTS-1:0] c_bvalid,
+    input logic [               CLIENTS-1:0] c_bready,
+    input logic [     CLIENTS*TAG_WIDTH-1:0] c_btag,
+    input logic [             CLIENTS*2-1:0] c_bresp,
+    input logic [               CLIENTS-1:0] c_rvalid,
+    input logic [               CLIENTS-1:0] c_rready,
+    input logic [     CLIENTS*TAG_WIDTH-1:0] c_rtag,
+    input logic [    CLIENTS*DATA_WIDTH-1:0] c_rdata,
+    input logic [             CLIENTS*2-1:0] c_rresp,
+    input logic [               CLIENTS-1:0] c_rlast,
+    input logic                              m_awvalid,
+    input logic                              m_awready,
+    input logic [CLIENT_WIDTH+TAG_WIDTH-1:0] m_awid,
+    input logic [            ADDR_WIDTH-1:0] m_awaddr,
+    input logic [             LEN_WIDTH-1:0] m_awlen,
+    input logic                              m_wvalid,
+    input logic                              m_wready,
+    input logic [            DATA_WIDTH-1:0] m_wdata,
+    input logic                              m_wlast,
+    input logic                              m_bvalid,
+    input logic                              m_bready,
+    input logic [CLIENT_WIDTH+TAG_WIDTH-1:0] m_bid,
+    input logic [                       1:0] m_bresp,
+    input logic                              m_rvalid,
+    input logic                              m_rready,
+    input logic [CLIENT_WIDTH+TAG_WIDTH-1:0] m_rid,
+    input logic [            DATA_WIDTH-1:0] m_rdata,
+    input logic [                       1:0] m_rresp,
+    input logic                              m_rlast
 );
 
   // ==========================================================================
@@ -68,14 +68,14 @@ module el_axi_order_chk #(
   // ==========================================================================
   // Client side handshakes
   // ==========================================================================
-  logic [ CLIENTS-1:0] aw_take;
-  logic [ CLIENTS-1:0] w_take;
-  logic [ CLIENTS-1:0] b_take;
-  logic [ CLIENTS-1:0] r_take;
+  logic [CLIENTS-1:0] aw_take;
+  logic [CLIENTS-1:0] w_take;
+  logic [CLIENTS-1:0] b_take;
+  logic [CLIENTS-1:0] r_take;
   logic [CLIENT_WIDTH-1:0] aw_client;
   logic [CLIENT_WIDTH-1:0] w_client;
   logic [AW_WIDTH-1:0] aw_word;
-  logic [ W_WIDTH-1:0] w_word;
+  logic [W_WIDTH-1:0] w_word;
 
   assign aw_take = c_awvalid & c_awready;
   assign w_take  = c_wvalid & c_wready;
@@ -118,9 +118,9 @@ module el_axi_order_chk #(
 
   // Words between the client ports and m_axi
   logic [QUEUE_DEPTH-1:0][AW_WIDTH-1:0] aw_data;
-  logic [QUEUE_DEPTH-1:0][ W_WIDTH-1:0] w_data;
-  logic [QUEUE_DEPTH-1:0][ B_WIDTH-1:0] b_data;
-  logic [QUEUE_DEPTH-1:0][ R_WIDTH-1:0] r_data;
+  logic [QUEUE_DEPTH-1:0][W_WIDTH-1:0] w_data;
+  logic [QUEUE_DEPTH-1:0][B_WIDTH-1:0] b_data;
+  logic [QUEUE_DEPTH-1:0][R_WIDTH-1:0] r_data;
   logic [QUEUE_COUNT_WIDTH-1:0] aw_count;
   logic [QUEUE_COUNT_WIDTH-1:0] w_count;
   logic [QUEUE_COUNT_WIDTH-1:0] b_count;
@@ -152,11 +152,11 @@ module el_axi_order_chk #(
       aw_ahead    <= '0;
     end else begin
       order_count <= order_count + ORDER_COUNT_WIDTH'(order_push) - ORDER_COUNT_WIDTH'(order_pop);
-      aw_count    <= aw_count + QUEUE_COUNT_WIDTH'(order_push) - QUEUE_COUNT_WIDTH'(aw_issue);
-      w_count     <= w_count + QUEUE_COUNT_WIDTH'(w_take != '0) - QUEUE_COUNT_WIDTH'(w_issue);
-      b_count     <= b_count + QUEUE_COUNT_WIDTH'(b_arrive) - QUEUE_COUNT_WIDTH'(b_leave);
-      r_count     <= r_count + QUEUE_COUNT_WIDTH'(r_arrive) - QUEUE_COUNT_WIDTH'(r_leave);
-      aw_ahead    <= aw_ahead + ORDER_COUNT_WIDTH'(aw_issue) - ORDER_COUNT_WIDTH'(w_issue && m_wlast);
+      aw_count <= aw_count + QUEUE_COUNT_WIDTH'(order_push) - QUEUE_COUNT_WIDTH'(aw_issue);
+      w_count <= w_count + QUEUE_COUNT_WIDTH'(w_take != '0) - QUEUE_COUNT_WIDTH'(w_issue);
+      b_count <= b_count + QUEUE_COUNT_WIDTH'(b_arrive) - QUEUE_COUNT_WIDTH'(b_leave);
+      r_count <= r_count + QUEUE_COUNT_WIDTH'(r_arrive) - QUEUE_COUNT_WIDTH'(r_leave);
+      aw_ahead <= aw_ahead + ORDER_COUNT_WIDTH'(aw_issue) - ORDER_COUNT_WIDTH'(w_issue && m_wlast);
     end
   end
 
@@ -190,9 +190,9 @@ module el_axi_order_chk #(
   // Heads
   logic [CLIENT_WIDTH-1:0] order_head;
   logic [AW_WIDTH-1:0] aw_head;
-  logic [ W_WIDTH-1:0] w_head;
-  logic [ B_WIDTH-1:0] b_head;
-  logic [ R_WIDTH-1:0] r_head;
+  logic [W_WIDTH-1:0] w_head;
+  logic [B_WIDTH-1:0] b_head;
+  logic [R_WIDTH-1:0] r_head;
   logic [CLIENT_WIDTH-1:0] b_client;
   logic [CLIENT_WIDTH-1:0] r_client;
   logic [CLIENTS-1:0] b_route;

@@ -11,26 +11,26 @@ module el_evq_ring_chk #(
     parameter int OUTSTANDING = 4,
     parameter bit DATA_CHECK  = 1
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [                SOURCES-1:0] src_valid,
-    input logic [                SOURCES-1:0] src_ready,
-    input logic [SOURCES*EVENT_WIDTH-1:0]     src_event,
-    input logic                               axi_awvalid,
-    input logic                               axi_awready,
-    input logic [             ADDR_WIDTH-1:0] axi_awaddr,
-    input logic                               axi_wvalid,
-    input logic                               axi_wready,
-    input logic [            EVENT_WIDTH-1:0] axi_wdata,
-    input logic                               axi_bvalid,
-    input logic                               axi_bready,
-    input logic                               axi_berror,
-    input logic [             ADDR_WIDTH-1:0] cfg_ring_base,
-    input logic [                        4:0] cfg_ring_size_log2,
-    input logic [                       19:0] cfg_ring_tail,
-    input logic [             TIME_WIDTH-1:0] now,
-    input logic [                       19:0] ring_head,
-    input logic [                        1:0] cnt_inc
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [            SOURCES-1:0] src_valid,
+    input logic [            SOURCES-1:0] src_ready,
+    input logic [SOURCES*EVENT_WIDTH-1:0] src_event,
+    input logic                           axi_awvalid,
+    input logic                           axi_awready,
+    input logic [         ADDR_WIDTH-1:0] axi_awaddr,
+    input logic                           axi_wvalid,
+    input logic                           axi_wready,
+    input logic [        EVENT_WIDTH-1:0] axi_wdata,
+    input logic                           axi_bvalid,
+    input logic                           axi_bready,
+    input logic                           axi_berror,
+    input logic [         ADDR_WIDTH-1:0] cfg_ring_base,
+    input logic [                    4:0] cfg_ring_size_log2,
+    input logic [                   19:0] cfg_ring_tail,
+    input logic [         TIME_WIDTH-1:0] now,
+    input logic [                   19:0] ring_head,
+    input logic [                    1:0] cnt_inc
 );
 
   // ==========================================================================
@@ -46,7 +46,7 @@ module el_evq_ring_chk #(
   assign size_log2 = (cfg_ring_size_log2 < 5'd4) ? 5'd4 :
                      (cfg_ring_size_log2 > 5'd20) ? 5'd20 : cfg_ring_size_log2;
   assign size_mask = ~({INDEX_WIDTH{1'b1}} << size_log2);
-  assign tail      = cfg_ring_tail & size_mask;
+  assign tail = cfg_ring_tail & size_mask;
 
   // ==========================================================================
   // Taken records
@@ -150,16 +150,13 @@ module el_evq_ring_chk #(
   else $error("el_evq_ring_chk: source taken twice or without valid in %m");
 
   // A record is written once, address and data, before the next is taken
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !take_ok || !record_valid || record_done)
+  assert property (@(posedge clk) disable iff (!rst_n) !take_ok || !record_valid || record_done)
   else $error("el_evq_ring_chk: record taken before the previous one was written in %m");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !aw_fire || (record_valid && !record_aw))
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_fire || (record_valid && !record_aw))
   else $error("el_evq_ring_chk: write address without a record or twice in %m");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !w_fire || (record_valid && !record_w))
+  assert property (@(posedge clk) disable iff (!rst_n) !w_fire || (record_valid && !record_w))
   else $error("el_evq_ring_chk: write data without a record or twice in %m");
 
   // Record contents with the time stamp
@@ -168,10 +165,11 @@ module el_evq_ring_chk #(
   else $error("el_evq_ring_chk: record written differs from the one taken in %m");
 
   // Consecutive indices, rewound to the head after a failed write
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !aw_fire || (aw_index == record_index))
-  else $error("el_evq_ring_chk: record written at index %0d, expected %0d in %m", aw_index,
-              record_index);
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_fire || (aw_index == record_index))
+  else
+    $error(
+        "el_evq_ring_chk: record written at index %0d, expected %0d in %m", aw_index, record_index
+    );
 
   // Head counts the records written without error
   assert property (@(posedge clk) disable iff (!rst_n) ring_head == ok_head)
@@ -189,8 +187,8 @@ module el_evq_ring_chk #(
 
   // Dropped, lost and discarded records counted
   assert property (@(posedge clk) disable iff (!rst_n) cnt_inc == expect_inc)
-  else $error("el_evq_ring_chk: EVENTS_LOST increment %0d, expected %0d in %m", cnt_inc,
-              expect_inc);
+  else
+    $error("el_evq_ring_chk: EVENTS_LOST increment %0d, expected %0d in %m", cnt_inc, expect_inc);
 
   // ==========================================================================
   // Cover points

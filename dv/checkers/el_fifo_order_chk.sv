@@ -26,16 +26,16 @@ module el_fifo_order_chk #(
   localparam int MODEL_WIDTH = $clog2(DEPTH + 2);
   localparam int HIDDEN_WIDTH = 4;
 
-  logic [DEPTH-1:0][WIDTH-1:0] model_data;
-  logic [MODEL_WIDTH-1:0] model_count;
-  logic [MODEL_WIDTH-1:0] model_push_index;
-  logic                   model_run;
-  logic [HIDDEN_WIDTH-1:0] model_hidden;
-  logic                   push;
-  logic                   pop;
+  logic [       DEPTH-1:0][WIDTH-1:0] model_data;
+  logic [ MODEL_WIDTH-1:0]            model_count;
+  logic [ MODEL_WIDTH-1:0]            model_push_index;
+  logic                               model_run;
+  logic [HIDDEN_WIDTH-1:0]            model_hidden;
+  logic                               push;
+  logic                               pop;
 
   assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
+  assign pop = out_valid && out_ready;
   assign model_push_index = model_count - MODEL_WIDTH'(pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
