@@ -109,7 +109,7 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
                                              ``u_ops.alloc_pick_q[1]``
-``el_pbuf``    56,740    52      261.3       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
+``el_pbuf``    61,087    52      207.9       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                              ``u_eth.out_state[19]``
@@ -164,7 +164,8 @@ placement.
 A first run gave 159,763 cells, 51 macros and 220.7 ps. Most of the
 difference to the figure in the table was the link table, 22 Kbit of flops
 in sixteen banks with a 128-to-1 read select and a write decode each. The table is now one
-``fakeram7_2048x39``, which gave the figure in the table. The remaining
+``fakeram7_2048x39``, which gave 56,740 cells and 261.3 ps on the path in
+the table. The remaining
 cells are mostly the data path of the 16 banks. Each of the three 256-bit
 readers (egress and the two read ports) selects its word from 16 banks, and
 each bank selects its write word from the two writers, which is about
@@ -178,6 +179,10 @@ cycle. The 52 macros are the 16 data banks, 32 ``fakeregfile_128x64`` for
 the flow-queue and packet-state tables (2,048 entries of 13 and 17 bits in
 128-entry tiles), and four ``fakeram7_2048x39`` for the link table, the free
 list, the frame information and the next-packet table.
+
+The row in the table was taken at commit ``fecf495``, where an aged read
+goes ahead of ingress at the banks and at the link table. Its worst path
+does not pass through the arbitration.
 
 4.4 el_disp
 ~~~~~~~~~~~
