@@ -87,8 +87,8 @@ failing.
      - ``make test-top-target2``
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -298.1 ps, el_disp -168.6 ps,
-       el_fcache -154.0 ps and el_tcp -80.1 ps (``doc/synthesis.rst``)
+     - not run; before placement el_rsm is -298.1 ps, el_fcache -154.0 ps
+       and el_tcp -80.1 ps, and el_dfa has no figure (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
@@ -104,11 +104,18 @@ failing.
 
    * - Item
      - Reason
-   * - el_disp setup slack
-     - ``make synth-unit UNIT=el_disp`` gives -168.6 ps at the slow corner
-       from the engine report input ``dfa_end`` through the residency mirror
-       match to the mirror valid bits and generation counts. A register
-       stage for the reports is needed and waits for the fault below.
+   * - el_dfa synthesis
+     - ``make synth-unit UNIT=el_dfa`` has not completed: a flat run was
+       stopped in the coarse passes, and a hierarchical run was killed while
+       the machine ran out of memory, in ABC after 70 minutes
+       (``doc/synthesis.rst``, section 5). The unit's cells, flops, macros
+       and setup slack are not known, and none of its paths has been
+       checked against 600 MHz.
+   * - el_disp size
+     - ``make synth-unit UNIT=el_disp`` gives 67,412 cells, about 40% of
+       them in the 256 packet slots, and 11,589 in the free-slot queue alone
+       (``doc/synthesis.rst``, section 4.4). A free slot taken from the used
+       bits would remove the queue but is not built.
    * - Rule-drop record per direction
      - el_act writes the whole action byte, so a rule drop in one direction
        clears the rule-drop bit of the other direction, and a drop verdict

@@ -99,8 +99,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_act``     13,760    14      218.8       ``act_group_s2[0]`` to ``act_last_group[6]``
 ``el_csr``     20,959    5       368.3       Input ``apb_paddr[3]`` to
                                              ``u_counters.rd_data[23]``
-``el_disp``    66,186    11      -168.6      Input ``dfa_end[41]`` to
-                                             ``u_track.trk_gen_resident[17]``
+``el_disp``    67,412    12      214.1       ``u_track.trk_jobs[233]`` to
+                                             ``u_track.trk_used[208]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
 ``el_fcache``  215,656   190     -154.0      ``u_sweep.u_watch`` read data to
@@ -118,6 +118,7 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_tcp``     52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
+The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
 The rows of ``el_rsm`` and ``el_tcp`` were taken at commit ``01a0a0d``
 and are their first runs. Their negative paths are not fixed yet
 and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
@@ -197,22 +198,58 @@ record. A second run with the flow binding gave 83,740 cells and 7 macros
 setup slack at the slow corner, on a least-loaded engine search that
 compared the 16 engine loads in a chain.
 
-The row in the table above comes from commit ``0d61996``, where the search
-is a tree of four compare levels with a registered result and the mirror
-keys sit in four ``fakeregfile_64x64`` tiles, one 224-bit row per engine.
-It gives 66,186 cells, 11 macros and -168.6 ps of setup slack at the slow
-corner, with -8,929.1 ps of total negative slack. The search has no
-negative path. All 220 endpoints with negative slack start at the engine
-report input ``dfa_end``, which arrives 333 ps into the cycle. On that path
-the record's packet slot names its engine through a 256-way select, the
-engine's mirror valid bits and key row are matched against the record, and
-the match decides the port's ready and the updates of the mirror valid
-bits (160 endpoints), the generation counts, the engine loads and the
-binding table. A register stage for the reports in front of the track
-would cut this path. It was tried and is not in the design, because with
-it ``make test-disp-affinity`` fails on the saved-state fault listed in
-``doc/known_issues.rst``. The slot counters and the free-slot queue are
-still flops.
+A run at commit ``0d61996``, where the search is a tree of four compare
+levels with a registered result and the mirror keys sit in four
+``fakeregfile_64x64`` tiles, one 224-bit row per engine, gave 66,186 cells,
+11 macros and -168.6 ps of setup slack at the slow corner. All 220 negative
+endpoints started at the engine report input ``dfa_end``, which arrives
+333 ps into the cycle. On that path the record's packet slot named its
+engine through a 256-way select, the engine's mirror valid bits and key
+row were matched against the record, and the match decided the port's
+ready and the updates of the mirror, the generation counts, the engine
+loads and the binding table.
+
+Engine reports now enter a two-entry queue in front of the residency
+match, and the engine of each record is looked up by packet slot on the
+way in, so the match starts from flops. The binding table carries the
+epoch of each flow's newest range as well, which adds one
+``fakeregfile_128x64``. The run of the table has no negative setup path
+at either corner (214.1 ps at the slow corner, 796.9 ps at the fast
+corner). Its worst path is the pick of finished packet slots, from a job
+count through the ready bits and the 256-way round-robin pick to the used
+bit of the released slot.
+
+The 67,412 cells contain 10,697 flops and 6,888 buffers. The next table
+divides the rest by the flops whose input logic they form alone, found by
+walking the input cone of every flop in the synthesized netlist. A further 10,141 gates feed more than one of
+these groups and are not counted in it.
+
+====================================  ======  ===========  ======================================
+Structure                             Flops   Gates alone  Use
+====================================  ======  ===========  ======================================
+free-slot queue (256 x 8)             2,048   9,541        slot ids in the order they were freed
+job counts, used and last bits        1,536   9,860        one count per packet slot
+slot engine (256 x 4)                 1,024   2,702        engine of a job end's packet slot
+finished-slot pick                    256     795          round-robin pick over 256 ready bits
+engine output registers (16 x 115)    1,840   7,649        one waiting job per engine, with its
+                                                           leave patch
+pending ranges and range intake       1,192   4,337        ranges between the read and the build
+saved states of read ranges           1,232   2,724        context states with their leave
+                                                           overrides
+====================================  ======  ===========  ======================================
+
+The packet slots take about 40% of the cells. A slot holds a packet from
+its first range to its done record and counts the packet's jobs, which end
+in any order on their engine, and the 256 slots bound the packets between
+the dispatcher and el_act. The free-slot queue costs most for its size: its
+2,048 bits do not pass the 2 Kbit limit above which the RAM wrappers use a
+macro, so it is a flop FIFO with a 255-way read select and a write enable
+per bit. Handing out the lowest free slot from the used bits would remove
+it, but it would reuse a slot at once instead of in the order of release,
+so el_act's handling of done records in transit would have to be checked
+first, and this was not done. The engine output registers hold one job per
+engine, so a busy engine never blocks the others, and each compares its
+job with every leave taken.
 
 4.5 el_ftbl
 ~~~~~~~~~~~
@@ -294,8 +331,18 @@ with Yosys at 8.6 GB and ABC at 3.6 GB. The unit rows of section 4 therefore
 stand in for it. The configuration raises the slang loop unroll limit to
 16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
 entries by 16 pairs, above the default limit of 4,000. With that limit
-the whole design elaborates in Yosys. ``el_dfa`` has not been
-synthesized on its own.
+the whole design elaborates in Yosys.
+
+``make synth-unit UNIT=el_dfa SYN_CORES=1`` has not completed, so no figure
+is given for ``el_dfa``. A flat run was stopped after 43 minutes in the
+coarse optimization passes, with Yosys at 6.5 GB. A run with
+``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000`` kept
+``el_dfa``, each of the 16 engines and each engine's patch decode as
+modules of their own, each mapped by ABC on its own. The frontend makes a
+module per instance, so ABC ran 33 times; the run was killed (signal 9)
+after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
+out of memory. Its cells, flops, slack and worst path are therefore not
+known, and no path of ``el_dfa`` has been fixed from a timing report.
 
 ``make pnr UNIT=el_evq`` placed the unit and reached detailed routing, where
 two violations remained after 14 iterations. It had not finished when these
