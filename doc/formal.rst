@@ -119,10 +119,12 @@ inductive and are proved with them.
 4. Checks of the proofs
 -----------------------
 
-Each harness was checked to fail on a faulty copy of its block. A copy of
-``el_fifo`` whose read index never advances fails with ``DEPTH`` 4, and a copy
-of ``el_evq`` whose ring is full one index late fails the event ring proof.
-The copies were made under ``build/`` and are not part of the repository.
+Two harnesses were run on faulty copies of their blocks. A copy of
+``el_fifo`` whose read index never advances gives a counterexample with
+``DEPTH`` 4. A copy of ``el_evq`` whose ring is full one index late is not
+proved, because its induction step fails, so the run fails. The copies were
+made under ``build/`` and are not part of the repository. The round-robin and
+AXI arbiter harnesses have not been run on faulty copies.
 
 5. Run time
 -----------
