@@ -119,12 +119,22 @@ inductive and are proved with them.
 4. Checks of the proofs
 -----------------------
 
-Two harnesses were run on faulty copies of their blocks. A copy of
-``el_fifo`` whose read index never advances gives a counterexample with
-``DEPTH`` 4. A copy of ``el_evq`` whose ring is full one index late is not
-proved, because its induction step fails, so the run fails. The copies were
-made under ``build/`` and are not part of the repository. The round-robin and
-AXI arbiter harnesses have not been run on faulty copies.
+Each harness was run on a faulty copy of its block. The faults and outcomes
+are listed in the following table. The copies were made under ``build/`` and
+are not part of the repository.
+
+================ ============================================ =====================
+Block            Fault                                        Outcome
+================ ============================================ =====================
+``el_fifo``      read index never advances, ``DEPTH`` of 4    counterexample
+``el_rr_arb``    pointer kept on the granted requester,       counterexample
+                 ``N`` of 3
+``el_axi_arb``   write data released before its address is    counterexample
+                 issued, 3 clients
+``el_evq``       ring full one index late                     not proved (the
+                                                              induction step
+                                                              fails), run fails
+================ ============================================ =====================
 
 5. Run time
 -----------
