@@ -127,10 +127,6 @@ failing.
        get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
        failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
        from a delivered context that can be older than its own view.
-   * - el_pbuf read latency
-     - Reads wait for the link table as well as for their bank. The wait is
-       bounded by the arbitration, but no worst-case figure is derived; the
-       unit tests see at most 13 cycles from request to response.
    * - Block written after a new connection
      - el_act writes the action byte without a connection epoch, so a block
        or rule drop decided for a frame of the old connection after the SYN

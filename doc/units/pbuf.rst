@@ -17,16 +17,18 @@ link table holds the next cell of every cell in one one-port SRAM of 2,048
 entries of 11 bits (``fakeram7_2048x39``).
 
 Each bank grants one request per cycle, and so does the link table. The
-egress streamer has fixed priority at both, and the two writers, the two
-read ports and the drop walker share a round-robin arbiter per bank. At the
-link table the ingress writer comes second and the others share a
-round-robin arbiter, so that ingress and egress both keep the line rate
-while the read ports take the remaining link cycles. A request that needs a
-data word and a link access is
-granted only when it wins both in the same cycle, so the link entry is read
-or written beside the word and returns with it one cycle later. A request
-that loses keeps its place and retries in the next cycle, and the link
-arbiter keeps its turn until the winner is granted.
+egress streamer has fixed priority at both. A read that has waited 8 cycles
+at the head of its port (``EL_PBUF_READ_AGE``) is aged and comes next, the
+payload port ahead of the block-copy port. After them the two writers and
+the two read ports share a round-robin arbiter per bank. At the link table
+the ingress writer comes after an aged read, and the re-injection writer,
+the read ports and the drop walker share a round-robin arbiter, so that
+ingress and egress both keep the line rate while the read ports take the
+remaining link cycles. A request that needs a data word and a link access
+is granted only when it wins both in the same cycle, so the link entry is
+read or written beside the word and returns with it one cycle later. A
+request that loses keeps its place and retries in the next cycle, and the
+link arbiter moves its turn only when its winner is granted.
 
 The link table is used once per cell by every user. A writer writes the
 link of a cell with the cell's second word. The egress streamer reads it
@@ -55,9 +57,9 @@ packet state       2048 x 17     flow, verdict, verdict known, tracked, head, fl
 
 Ingress beats are paired into words. Re-injected words from el_rsm arrive
 whole, and every word but the last must carry 32 bytes. Ingress beats wait
-in a queue of eight in front of the pairing, because egress comes first at a
-bank and at the link port and can hold the ingress writer for up to four
-cycles. With a queue of two, such conflicts held ``s_axis_tready`` low for
+in a queue of eight in front of the pairing, because egress and aged reads
+come first at a bank and at the link port and can hold the ingress writer
+for several cycles (section 5). With a queue of two, such conflicts held ``s_axis_tready`` low for
 29 cycles of target 1's window. Each writer takes
 cells from its own spare register, which the free list refills. The first
 word of a frame takes the head cell, and the second word of a cell that is
@@ -136,12 +138,7 @@ link read per cell and returns the cells.
 
 The latencies below are counted in cycles from the accepting edge and
 follow from the pipeline registers. They hold without bank or link
-conflicts. A read that needs a link access waits for the link table as
-well as for its bank. Egress and ingress each take at most every other
-link cycle and each other requester is granted at most once ahead at the
-link table and once at the bank, so the wait is bounded, and the longest
-read latency seen by the unit tests is 13 cycles (``make
-test-pbuf-reuse``).
+conflicts.
 
 ======================================== ===========
 Path                                     No conflict
@@ -153,6 +150,43 @@ verdict of a flow's head frame to tvalid 17
 queued frame after the one before it     5
 verdict of a flow's head frame to unpin  13
 ======================================== ===========
+
+A read that needs a link access waits for the link table as well as for its
+bank, and its worst case follows from the arbitration of section 1. For its
+first 8 cycles at the head of its port a read takes turns with the others.
+From then on it is aged, and only egress and, at the block-copy port, an
+aged payload read can refuse it.
+
+Egress issues a word only while fewer than four words are in its buffer or
+on their way to it. A word issued in cycle t enters the buffer in cycle
+t + 2 and, unless it ends its frame, is sent as two beats, so it leaves no
+earlier than the end of cycle t + 3. A new frame starts in a cycle without
+a read. Egress therefore reads in at most five consecutive cycles, and the
+cycle after such a run is free of egress.
+
+An aged payload read is granted in the first cycle that egress leaves free.
+The next request at the head of the payload port becomes aged only 8 cycles
+later, so an aged payload read comes ahead of an aged block-copy read at
+most once. The longest refusals are listed in the following table.
+
+====================  ===============  ======  =================  =====
+Port                  Turns, not aged  Egress  Aged payload read  Total
+====================  ===============  ======  =================  =====
+payload (el_dfa)      8                5       0                  13
+block copy (el_rsm)   8                10      1                  19
+====================  ===============  ======  =================  =====
+
+A request reaches the head one cycle after it is accepted, or one cycle
+after the request ahead of it in the queue of two is granted, and its
+response pulse follows the grant by two cycles. With W the longest refusal,
+a read is answered at most 2W + 3 cycles after it is accepted, 29 cycles at
+the payload port and 41 at the block-copy port.
+
+The bound checker asserts the run of five egress reads, both refusal bounds
+and both latencies, in the unit tests and in the top-level tests. The
+longest latency seen by the unit tests is 12 cycles (``make
+test-pbuf-fast``), and aged reads are granted in ``make test-pbuf-random``,
+``make test-pbuf-fast`` and ``make test-pbuf-reuse``.
 
 6. Budget
 ---------
