@@ -55,15 +55,6 @@ failing.
        ``test-top-reorder`` (ingress held low after 303 frames); it has not
        been rerun since the circular wait was removed.
        ``test-top-flows20-inorder`` passes.
-   * - ``test-top-inorder-conflict``
-     - el_tcp now handles all four flows as the specification says
-       (conflict dropped, filler compared, held segment released, FINs
-       forwarded). The IPv6 flows complete. For the two IPv4 flows, whose
-       fillers fit in one packet-buffer cell, the filler leaves egress twice
-       and the re-injected held segment and the FINs behind it never leave,
-       although el_tcp enqueued the held segment with its own packet id.
-       The cause lies between the el_rsm re-injection and el_pbuf egress
-       and is not found.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost

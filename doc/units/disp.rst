@@ -33,7 +33,12 @@ advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
 The slot counts the packet's jobs in flight. When the last range is in and
-the count is zero, the packet's done record goes to el_act.
+the count is zero, the packet's done record goes to el_act. A frame that
+overlapped held bytes sends its tail range only after the ranges of the
+re-injected segments and of other flows, so a packet whose range came
+without ``last`` keeps its slot in a table of open packets, looked up by
+packet id. The table has two entries, one per el_tcp park entry, since
+only a parked frame leaves a range open.
 
 2. Saved states
 ---------------

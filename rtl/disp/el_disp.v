@@ -281,22 +281,56 @@ module el_disp (
   // Job builder
   // ==========================================================================
   reg [2:0] bld_index;
-  reg bld_open;
   reg [EL_JOB_TAG_W-1:0] bld_slot;
   wire trk_slot_valid;
   wire [EL_JOB_TAG_W-1:0] trk_slot_id;
   wire [EL_ENGINES-1:0] out_free;
   wire [EL_ENGINES-1:0] out_leave_taken;
 
+  // Open packets
+  // A frame that overlapped held bytes sends its tail range after the ranges
+  // of the re-injected segments and of other flows, so its slot is kept by
+  // packet id until the range with last comes.
+  reg [DISP_OPEN-1:0] opn_valid;
+  reg [EL_PKT_ID_W-1:0] opn_pkt[0:DISP_OPEN-1];
+  reg [EL_JOB_TAG_W-1:0] opn_slot[0:DISP_OPEN-1];
+  reg opn_hit;
+  reg [DISP_OPEN_W-1:0] opn_hit_index;
+  reg [EL_JOB_TAG_W-1:0] opn_hit_slot;
+  reg opn_free;
+  reg [DISP_OPEN_W-1:0] opn_free_index;
+  wire [EL_PKT_ID_W-1:0] bld_pkt = bld_rng[EL_RNG_PKT_LSB+:EL_PKT_ID_W];
+
+  integer oi;
+  always @(*) begin
+    opn_hit        = 1'b0;
+    opn_hit_index  = {DISP_OPEN_W{1'b0}};
+    opn_hit_slot   = {EL_JOB_TAG_W{1'b0}};
+    opn_free       = 1'b0;
+    opn_free_index = {DISP_OPEN_W{1'b0}};
+    for (oi = DISP_OPEN - 1; oi >= 0; oi = oi - 1) begin
+      if (opn_valid[oi] && (opn_pkt[oi] == bld_pkt)) begin
+        opn_hit       = 1'b1;
+        opn_hit_index = oi[DISP_OPEN_W-1:0];
+        opn_hit_slot  = opn_slot[oi];
+      end
+      if (!opn_valid[oi]) begin
+        opn_free       = 1'b1;
+        opn_free_index = oi[DISP_OPEN_W-1:0];
+      end
+    end
+  end
+
   wire bld_has_saved = !bld_read || dsp_saved_valid;
-  wire bld_need_slot = !bld_open;
-  wire bld_slot_ok = bld_open || trk_slot_valid;
   wire bld_first = (bld_index == 3'd0);
+  wire bld_need_slot = bld_first && !opn_hit;
+  wire bld_need_open = !opn_hit && !bld_last;
+  wire bld_slot_ok = (!bld_need_slot || trk_slot_valid) && (!bld_need_open || opn_free);
   wire bld_no_jobs = (bld_ndfa == 3'd0);
   wire bld_go        = dsp_pend_valid && bld_has_saved && bld_slot_ok &&
                        (bld_no_jobs || (bind_valid && out_free[bld_engine]));
   wire bld_final = bld_no_jobs || (bld_index + 1'b1 == bld_ndfa);
-  wire [EL_JOB_TAG_W-1:0] bld_tag = bld_open ? bld_slot : trk_slot_id;
+  wire [EL_JOB_TAG_W-1:0] bld_tag = !bld_first ? bld_slot : opn_hit ? opn_hit_slot : trk_slot_id;
 
   assign dsp_pend_pop  = bld_go && bld_final;
   assign dsp_saved_pop = bld_go && bld_final && bld_read;
@@ -304,13 +338,24 @@ module el_disp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bld_index <= 3'd0;
-      bld_open  <= 1'b0;
-      bld_slot  <= {EL_JOB_TAG_W{1'b0}};
+      opn_valid <= {DISP_OPEN{1'b0}};
     end else if (bld_go) begin
       bld_index <= bld_final ? 3'd0 : bld_index + 1'b1;
-      if (bld_first && bld_need_slot) bld_slot <= trk_slot_id;
-      if (bld_final) bld_open <= !bld_last;
-      else if (bld_first) bld_open <= 1'b1;
+      if (bld_final && opn_hit && bld_last) begin
+        opn_valid[opn_hit_index] <= 1'b0;
+      end else if (bld_final && bld_need_open) begin
+        opn_valid[opn_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bld_go && bld_first) begin
+      bld_slot <= bld_tag;
+    end
+    if (bld_go && bld_final && bld_need_open) begin
+      opn_pkt[opn_free_index]  <= bld_pkt;
+      opn_slot[opn_free_index] <= bld_first ? bld_tag : bld_slot;
     end
   end
 

@@ -18,6 +18,9 @@ localparam integer DISP_MIRROR_ROW_W = DISP_STREAM_W * DISP_MIRROR;
 localparam integer DISP_READS        = 4;
 localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
+// Packets with a range still to come, one per el_tcp park entry
+localparam integer DISP_OPEN         = 2;
+localparam integer DISP_OPEN_W       = 1;
 
 // ============================================================================
 // Flow binding: engine, holds (jobs in flight, resident streams) and the
