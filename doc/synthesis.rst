@@ -103,8 +103,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_track.trk_used[208]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
-``el_fcache``  215,656   190     -154.0      ``u_sweep.u_watch`` read data to
-                                             ``u_sweep.u_watch`` write data
+``el_fcache``  215,957   190     -30.3       ``u_issue.op_valid`` to output
+                                             ``fkey_ready``
 ``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                              ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
@@ -125,7 +125,7 @@ and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
-at commit ``9ce571a`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+at commit ``29491ba`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
 input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
@@ -304,13 +304,18 @@ late, through the 32-bit age subtracts of the sweep into the hold-timer
 RAM; and the count of free miss entries, an adder over 32 flags in front of
 the issue pick and ``fkey_ready``. The write addresses now come from flops
 of their own, the time and timeouts are registered, and the free-entry
-counts are registers, which gave the row in the table.
-
-That run has 513 negative endpoints. 512 are the write data pins of the
+counts are registers. A run at commit ``9ce571a`` gave 215,656 cells and
+-154.0 ps with 513 negative endpoints: 512 write data pins of the
 hold-timer RAM, reached from its own read data through the 16-to-1 row
-select and the age subtract (-154.0 ps), and one is ``fkey_ready`` from
-the issue register through the credits and the issue pick (-88.5 ps). The
-cells grew by 37,759 over the first run. The compares in every source and
+select and the age subtract, and ``fkey_ready`` from the issue register
+through the credits and the issue pick (-88.5 ps). The sweep now registers
+the watch word before the subtracts, and the credits pick between two
+compares by the operation in L1, which gave the row in the table.
+
+That run has one negative endpoint, ``fkey_ready`` at -30.3 ps. Its path
+runs from the issue register through the credits and the issue priority
+chain, and the output delay of a fifth of the period leaves it 1,333.6 ps.
+The cells grew by 38,060 over the first run. The compares in every source and
 the list selects of every owner a lookup can join add to them, and so does
 the queue of el_rsm records that the context store gained in the same
 period, so not all of the growth comes from the changes above. The 190
