@@ -78,7 +78,7 @@ failing.
      - ``make test-top-target2``
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -298.1 ps, el_fcache -154.0 ps
+     - not run; before placement el_rsm is -298.1 ps, el_fcache -30.3 ps
        and el_tcp -80.1 ps, and el_dfa has no figure (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
@@ -183,12 +183,12 @@ failing.
        behind them: with one such pair among 24 flows the same test gave
        6.6 cycles per frame.
    * - el_fcache setup slack
-     - ``make synth-unit UNIT=el_fcache`` gives -154.0 ps before placement
-       from the read data of the hold-timer RAM through its row select and
-       the age subtract of the sweep to its write data, and -88.5 ps from
-       the issue register through the credits and the issue pick to
-       ``fkey_ready`` (``doc/synthesis.rst``, section 4.6). No path through
-       the L2 decision is negative.
+     - ``make synth-unit UNIT=el_fcache`` gives -30.3 ps before placement on
+       one endpoint, the output ``fkey_ready``, from the issue register
+       through the credits and the issue priority chain
+       (``doc/synthesis.rst``, section 4.6). A registered ready, or a pick
+       of the el_fkey lookup a cycle ahead, would remove it; neither is
+       built. No path through the L2 decision is negative.
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl

@@ -498,7 +498,7 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       8,429
+Cycles a lookup waited at the port          227,437       8,486
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
