@@ -12,9 +12,12 @@ RSM_SOURCES   := $(wildcard rtl/lib/*.v rtl/rsm/*.v) rtl/include/el_rsm_defs.vh 
                  rtl/rsm.f rtl/lib.f mk/rsm.mk
 RSM_RUN       := $(RSM_BUILD)/sim/Vtb_el_rsm +verilator+rand+reset+2
 
+# The testbench's main process becomes one C++ function of 7.5 MB, which gcc
+# takes over nine CPU minutes to compile at -O1. It is built at -O0 instead,
+# in under a minute, and the tests still run in a few seconds each.
 $(RSM_BUILD)/sim/Vtb_el_rsm: $(RSM_SOURCES)
 	mkdir -p $(RSM_BUILD)/sim
-	$(RSM_VERILATOR) --Mdir $(RSM_BUILD)/sim --top-module tb_el_rsm -f rtl/lib.f -f rtl/rsm.f \
+	$(RSM_VERILATOR) -MAKEFLAGS OPT_FAST=-O0 --Mdir $(RSM_BUILD)/sim --top-module tb_el_rsm -f rtl/lib.f -f rtl/rsm.f \
 	    $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv
 
 # rsm_test(name, run arguments)
