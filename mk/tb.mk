@@ -68,13 +68,15 @@ TESTS += $(addprefix tb-model-,$(TB_MODEL_TESTS))
 # Top-level tests
 # ----------------------------------------------------------------------------
 
+# Bound checkers that run at the top level as well
+TB_TOP_CHECKERS := dv/checkers/el_top_bind.vlt dv/checkers/el_hs_chk.sv dv/checkers/el_pbuf_chk.sv
 TB_TOP_SOURCES := $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/tb/el_top_chk.sv \
-                  dv/top/el_tb_top.sv
+                  dv/top/el_tb_top.sv $(TB_TOP_CHECKERS)
 TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
 
 TB_TOP_RTL     := rtl/el_top.f $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh)
 
-$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
+$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL) $(TB_TOP_CHECKERS)
 	mkdir -p $(TB_BUILD)/top
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $(TB_BUILD)/top -o sim \
 	  -f rtl/el_top.f $(TB_TOP_SOURCES)
@@ -308,7 +310,8 @@ test-top-axierr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
 
 # FLOWS_LOG2 = 20 needs its own simulator; the sparse DRAM model holds only
 # the words written, so the 16 MiB signature clear stays small.
-$(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL)
+$(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL) \
+    $(TB_TOP_CHECKERS)
 	mkdir -p $(TB_BUILD)/top20
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top -GFLOWS_LOG2=20 --Mdir $(TB_BUILD)/top20 -o sim \
 	  -f rtl/el_top.f $(TB_TOP_SOURCES)
