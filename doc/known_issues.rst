@@ -79,7 +79,8 @@ failing.
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_rsm is -298.1 ps, el_fcache -30.3 ps
-       and el_tcp -80.1 ps, and el_dfa has no figure (``doc/synthesis.rst``)
+       and el_tcp -80.1 ps, and el_dfa is timed with two engines only
+       (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
@@ -96,12 +97,13 @@ failing.
    * - Item
      - Reason
    * - el_dfa synthesis
-     - ``make synth-unit UNIT=el_dfa`` has not completed: a flat run was
-       stopped in the coarse passes, and a hierarchical run was killed while
-       the machine ran out of memory, in ABC after 70 minutes
-       (``doc/synthesis.rst``, section 5). The unit's cells, flops, macros
-       and setup slack are not known, and none of its paths has been
-       checked against 600 MHz.
+     - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
+       flat run was stopped in the coarse passes, and a hierarchical run was
+       killed while the machine ran out of memory, in ABC after 70 minutes
+       (``doc/synthesis.rst``, section 5). A run with two engines has no
+       negative setup path (421.0 ps, section 4.7), but the bank
+       arbitration and grant paths, which grow with the engine count, are
+       not timed at 16 engines.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 67,412 cells, about 40% of
        them in the 256 packet slots, and 11,589 in the free-slot queue alone

@@ -326,6 +326,43 @@ The request queue of 72 entries still takes 128-deep tiles, and the victim
 RAMs of 24 entries 64-deep ones, so trimming them saved no macro; the
 response queue moved to flops and saved one.
 
+4.7 el_dfa
+~~~~~~~~~~
+
+The unit was synthesized with two of its 16 engines, by the command below,
+with the engines and their patch decode kept as modules. The other sizes
+(four contexts, 64 rule banks) are the default ones.
+
+.. code-block:: text
+
+   make synth-unit UNIT=el_dfa SYN_CORES=1 SYNTH_HIERARCHICAL=1 \
+        SYNTH_MINIMUM_KEEP_SIZE=20000 \
+        "SYNTH_SLANG_ARGS=--unroll-limit=16384 -G ENGINES=2"
+
+The result is given in the next table, per module of the netlist.
+
+==========================  ========  ======  ======
+Module                      Cells     Flops   Macros
+==========================  ========  ======  ======
+engine (each of two)        91,451    15,690  4
+patch decode (each of two)  35,543    0       0
+rule memory and crossbar    71,809    1,659   64
+top level                   1,364     433     0
+whole unit                  326,574   33,472  72
+==========================  ========  ======  ======
+
+The worst setup slack is 421.0 ps at the slow corner and 774.6 ps at the
+fast corner, so no setup path is negative at this size. The worst path runs
+from the job input of an engine to its output queue of match records. Hold
+at the macro inputs (-25 ps) comes from unbuffered input ports, as for the
+other units. An engine with its patch decode is about 127,000 cells and
+15,690 flops, most of them the transition sets and start flags of its four
+contexts (9,216 bits). At 16 engines the unit is therefore about two
+million cells. The paths that grow with the number of engines are the bank
+arbiters (16 requesters instead of two), the same-word compares between
+engines and the grant back to each engine, so the reduced run does not show
+whether they meet 600 MHz at full size.
+
 5. What was not run
 -------------------
 
@@ -338,8 +375,8 @@ stand in for it. The configuration raises the slang loop unroll limit to
 entries by 16 pairs, above the default limit of 4,000. With that limit
 the whole design elaborates in Yosys.
 
-``make synth-unit UNIT=el_dfa SYN_CORES=1`` has not completed, so no figure
-is given for ``el_dfa``. A flat run was stopped after 43 minutes in the
+``make synth-unit UNIT=el_dfa SYN_CORES=1`` has not completed at full
+size, so section 4.7 gives a run at reduced size only. A flat run was stopped after 43 minutes in the
 coarse optimization passes, with Yosys at 6.5 GB. A run with
 ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000`` kept
 ``el_dfa``, each of the 16 engines and each engine's patch decode as
@@ -347,7 +384,7 @@ modules of their own, each mapped by ABC on its own. The frontend makes a
 module per instance, so ABC ran 33 times; the run was killed (signal 9)
 after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
-known, and no path of ``el_dfa`` has been fixed from a timing report.
+known at full size.
 
 ``make pnr UNIT=el_evq`` placed the unit and reached detailed routing, where
 two violations remained after 14 iterations. It had not finished when these
