@@ -403,6 +403,8 @@ following:
 * A stream counts as resident in its engine until its leave record has been
   taken by el_disp. el_disp takes a leave only while no context read is in
   flight, and patches the start state of every job it still holds for that
-  stream, so no job starts from a state older than the leave.
+  stream, so no job starts from a state older than the leave. A leave of an
+  older connection than its flow's newest range writes no state, because
+  the direction's tag byte would then hide the newer connection's states.
 * No DRAM client reads an address while its own write to that address is
   unacknowledged.
