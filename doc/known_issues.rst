@@ -86,6 +86,11 @@ failing.
      - ``make synth`` completes
      - stopped after 50 minutes in the ABC mapping step
      - ``make synth``
+   * - Per-landing CI time (lint, test and elab)
+     - about 10 minutes
+     - 25.9 minutes on a clean clone beside other builds at a load
+       average of 15 to 30 (``doc/verification.rst``, section 7)
+     - ``.ci/run``
 
 3. Missing features and weaknesses
 ----------------------------------
@@ -242,6 +247,13 @@ failing.
        over IPv6, because the headers alone take 74 bytes, so the small
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
+   * - Scoreboard pending count
+     - The scoreboard counts the pending frames by visiting the queue of
+       every flow in every cycle of the egress drain. This takes about 60%
+       of the CPU time of ``make test-top-cache`` and
+       ``make test-top-evict``, the two longest tests, which bound the
+       time of ``make test``. A count kept up to date by the model would
+       remove it.
    * - Not built yet
      - The full-block synthesis and layout.
    * - Formal proof scope
