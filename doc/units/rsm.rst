@@ -86,6 +86,13 @@ HOLD_NAK, and ``el_tcp`` enqueues the frame to ``el_pbuf``. The refusal's aux
 field holds the direction's current held count and lowest held sequence
 number, and CONFLICT (bit 37) when the refusal comes from a difference.
 
+A HOLD of a frame of up to 2,016 bytes takes its block as soon as the cache
+offers one and copies the frame while its list record is read and scanned,
+so the list read does not add to the time of a HOLD. When the checks then
+refuse the segment or find an overlap, the unit waits for the end of that
+copy, returns the block to the cache and handles the segment as the table
+says, with a new copy after a compare without difference.
+
 3.2 RELEASE, SKIP and FREE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -322,8 +329,9 @@ to 60 were also run once and passed.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` measures 1.70 frame bytes per busy cycle in each direction, with
-random compares and refusals among its commands. Frames
-of about 100 bytes reach about 0.5 bytes per cycle, because each command
-waits on its own list read and write. Formal proofs, coverage and synthesis
+``rate`` (``make test-rsm-rate``) measures 1.91 frame bytes per busy cycle
+in each direction, with random compares and refusals among its commands
+(1.70 before the early copy of section 3.1). Frames of about 100 bytes reach
+about 0.5 bytes per cycle, because each command still waits on its own list
+write, and a release on its list read. Formal proofs, coverage and synthesis
 of this unit have not been run.

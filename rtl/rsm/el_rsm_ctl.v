@@ -120,6 +120,7 @@ module el_rsm_ctl (
   localparam [4:0] S_CMP_END = 5'd25;
   localparam [4:0] S_ANS = 5'd26;
   localparam [4:0] S_VOID = 5'd27;
+  localparam [4:0] S_DROP = 5'd28;
 
   // Counter strobes
   localparam integer CNT_HELD = 0;
@@ -149,6 +150,7 @@ module el_rsm_ctl (
   reg refuse;
   reg conflict;
   reg stored;
+  reg early;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
   wire cmd_keep = cmd_hold && cmd_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP];
@@ -286,10 +288,24 @@ module el_rsm_ctl (
   reg wr_busy;
   reg [EL_AXI_LEN_W-1:0] wr_left;
 
+  reg copy_run;
+  reg copy_fin;
+
   wire [BW-1:0] hold_beats = frame_words + 1'b1;
   wire [BW-1:0] wr_rest = hold_beats - wr_beat;
   wire [BW-1:0] wr_len = (wr_rest > BURST_BEATS) ? BURST_BEATS : wr_rest;
-  wire copy_on = (state == S_COPY);
+
+  // Early copy
+  // A hold takes its block and copies the frame while its list record is
+  // read. The decision then keeps the copy, or waits for its end and returns
+  // the block when the hold is refused or overlaps held bytes.
+  wire early_state = (state == S_LIST_REQ) || (state == S_LIST_RD) || (state == S_SCAN_GO) ||
+      (state == S_SCAN);
+  wire early_take = early_state && cmd_hold && !early && !copy_run && alloc_valid &&
+      (cmd_len <= MAX_HELD);
+  wire copy_start = ((state == S_ALLOC) && alloc_valid) || early_take;
+  wire copy_init = (state == S_ALLOC) || (state == S_LOAD_INIT) || early_take;
+  wire copy_on = copy_run;
   wire load_on = (state == S_LOAD);
   wire pb_on = copy_on || load_on;
   // A load writes the frame store, which always has room
@@ -300,7 +316,20 @@ module el_rsm_ctl (
   wire rsp_word0 = pbuf_rsp_valid && (pbuf_rsp_tag == {EL_PRD_TAG_W{1'b0}});
   wire copy_wq_valid = copy_on && !wr_busy && (wr_beat != hold_beats) && (buf_count >= wr_len);
   wire copy_w_fire = copy_on && wr_busy && buf_out_valid && w_ready;
-  wire copy_done = copy_on && !wr_busy && (wr_beat == hold_beats);
+  wire copy_end = copy_on && !wr_busy && (wr_beat == hold_beats);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_run <= 1'b0;
+      copy_fin <= 1'b0;
+    end else if (copy_start) begin
+      copy_run <= 1'b1;
+      copy_fin <= 1'b0;
+    end else if (copy_end) begin
+      copy_run <= 1'b0;
+      copy_fin <= 1'b1;
+    end
+  end
 
   wire [HDR_W-1:0] hold_header = {
     cmd_pkt[EL_PKT_ACK_LSB+:32],
@@ -334,7 +363,7 @@ module el_rsm_ctl (
       wr_burst   <= {BW{1'b0}};
       wr_busy    <= 1'b0;
       wr_left    <= {EL_AXI_LEN_W{1'b0}};
-    end else if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
+    end else if (copy_init) begin
       hdr_pushed <= 1'b0;
       rd_word    <= {BW{1'b0}};
       rd_known   <= 1'b1;
@@ -376,7 +405,7 @@ module el_rsm_ctl (
   end
 
   always @(posedge clk) begin
-    if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
+    if (copy_init) begin
       rd_cell <= cmd_id;
     end else if (pb_on) begin
       if (rd_fire && rd_word[0]) begin
@@ -551,6 +580,7 @@ module el_rsm_ctl (
       refuse      <= 1'b0;
       conflict    <= 1'b0;
       stored      <= 1'b0;
+      early       <= 1'b0;
       list_beat   <= 1'b0;
       cnt_inc     <= 3'd0;
     end else begin
@@ -560,6 +590,7 @@ module el_rsm_ctl (
           refuse   <= 1'b0;
           conflict <= 1'b0;
           stored   <= 1'b0;
+          early    <= 1'b0;
           if (tcp_fire) begin
             cmd_op      <= tcp_op;
             cmd_compare <= tcp_compare;
@@ -569,11 +600,13 @@ module el_rsm_ctl (
         end
         S_LIST_REQ: begin
           list_beat <= 1'b0;
+          early     <= early || early_take;
           if (rq_ready) begin
             state <= S_LIST_RD;
           end
         end
         S_LIST_RD: begin
+          early <= early || early_take;
           if (list_beat_fire) begin
             list_beat <= 1'b1;
             if (rd_last) begin
@@ -582,9 +615,11 @@ module el_rsm_ctl (
           end
         end
         S_SCAN_GO: begin
+          early <= early || early_take;
           state <= S_SCAN;
         end
         S_SCAN: begin
+          early <= early || early_take;
           if (!scan_busy) begin
             if (cmd_check) begin
               state <= S_EVAL;
@@ -599,11 +634,22 @@ module el_rsm_ctl (
         S_DECIDE: begin
           if (cmd_compare) begin
             state <= ovl_any ? S_LOAD_INIT : S_PIN;
+          end else if (early && (list_full || ovl_any)) begin
+            state <= S_DROP;
           end else if (list_full || (cmd_len > MAX_HELD)) begin
             refuse <= 1'b1;
             state  <= S_NAK;
+          end else if (early) begin
+            stored <= 1'b1;
+            state  <= S_COPY;
           end else begin
             state <= ovl_any ? S_LOAD_INIT : S_ALLOC;
+          end
+        end
+        S_DROP: begin
+          if (!copy_run && put_ready) begin
+            early <= 1'b0;
+            state <= S_DECIDE;
           end
         end
         S_LOAD_INIT: begin
@@ -643,7 +689,7 @@ module el_rsm_ctl (
           end
         end
         S_COPY: begin
-          if (copy_done) begin
+          if (copy_fin) begin
             state <= S_VD;
           end
         end
@@ -736,15 +782,15 @@ module el_rsm_ctl (
       cmd_seq   <= tcp_compare ? tcp_pkt[EL_PKT_SEQ_LSB+:32] : tcp_seq;
       list_addr <= cfg_list_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 6) {1'b0}}, tcp_slot, 6'd0};
     end
-    if ((state == S_ALLOC) && alloc_valid) begin
+    if (((state == S_ALLOC) && alloc_valid) || early_take) begin
       cur_block <= alloc_block;
     end else if (state == S_BLK_INIT) begin
       cur_block <= rel_block;
     end
-    if (((state == S_COPY) && !hdr_pushed) || (state == S_BLK_INIT)) begin
+    if ((copy_on && !hdr_pushed) || (state == S_BLK_INIT)) begin
       block_granule <= block_granule_next;
     end
-    if ((state == S_ALLOC) || (state == S_LOAD_INIT)) begin
+    if (copy_init) begin
       frame_words <= cmd_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
     end
   end
@@ -753,12 +799,13 @@ module el_rsm_ctl (
   // Outputs
   // ==========================================================================
   assign tcp_ready = (state == S_IDLE) && store_ready;
-  assign alloc_ready = (state == S_ALLOC);
+  assign alloc_ready = (state == S_ALLOC) || early_take;
 
   assign pbuf_vd_valid = (state == S_VD);
   assign pbuf_vd_pkt = cmd_id;
 
-  assign put_valid = ((state == S_PUT) && rel_any) || (state == S_BLK_PUT);
+  assign put_valid = ((state == S_PUT) && rel_any) || (state == S_BLK_PUT) ||
+      ((state == S_DROP) && !copy_run);
   assign put_block = (state == S_PUT) ? rel_block : cur_block;
 
   // Block bursts stay inside the 2 KiB block, so the offset is ORed in
