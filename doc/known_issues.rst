@@ -195,7 +195,12 @@ failing.
        through the credits and the issue priority chain
        (``doc/synthesis.rst``, section 4.6). A registered ready, or a pick
        of the el_fkey lookup a cycle ahead, would remove it; neither is
-       built. No path through the L2 decision is negative.
+       built. A run with the replay and retry valid flags of the credits
+       rebuilt (proved equivalent with Yosys, not kept) moved that path
+       above zero but gave -34.8 ps on the age compare of the sweep, from
+       the registered time to the write data of the hold-timer RAM, so that
+       path has no margin either. No path through the L2 decision is
+       negative.
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl
