@@ -43,9 +43,6 @@ localparam integer EL_FC_MKEY_W = EL_KEY_W + 2 * EL_BUCKET_W;
 // Victim key word: key, then slot
 localparam integer EL_FC_VKEY_W = EL_KEY_W + EL_SLOT_W;
 
-// List fields of an owner: state, head, tail, count
-localparam integer EL_FC_LIST_W = EL_FCM_W + 2 * EL_FC_NODE_W + EL_FC_COUNT_W;
-
 // ============================================================================
 // Tag way word
 // ============================================================================
@@ -93,6 +90,9 @@ localparam [2:0] EL_FCM_HELD = 3'd2;
 localparam [2:0] EL_FCM_REPLAY = 3'd3;
 localparam [2:0] EL_FCM_PARKED = 3'd4;
 localparam [2:0] EL_FCM_NOFLOW = 3'd5;
+
+// List fields of an owner: state, head, tail, count
+localparam integer EL_FC_LIST_W = EL_FCM_W + 2 * EL_FC_NODE_W + EL_FC_COUNT_W;
 
 // Victim-buffer entry states
 localparam [1:0] EL_FCV_FREE = 2'd0;
