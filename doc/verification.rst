@@ -358,3 +358,69 @@ mark
 refused flow with several frames                one TABLE_FULL count and record per frame
 flow aged out                                   no event
 =============================================== ===============================================
+
+7. Continuous integration
+-------------------------
+
+``.ci/run`` installs the missing Debian packages (ccache among them) and
+scapy, and then runs ``make lint`` and ``make elab`` beside ``make test``,
+followed by ``make mutants-ci``. The three lint parts run side by side under
+``make -j 3``. The flow-table lint covers ``FLOWS_LOG2`` 16 and 24, because
+``lint-verilator`` already lints el_top at its default of 20.
+
+``make test`` calls ``scripts/run_tests.py``. It reads the test targets and
+their prerequisites from the make database and builds every simulator and
+input file once, each with a make of its own, so that a test starts as soon
+as the files it needs are built. Builds for the top-level tests go first,
+then tests that are ready, then the other builds. A test whose simulator or
+input does not build fails. The simulators' C++ is compiled at ``-O1``, and
+ccache compiles the Verilator run-time library once for all simulators.
+
+The compiler option was chosen on the top-level simulator. The following
+table gives the CPU seconds of compiling its C++ and of one
+``make test-top-target1`` run at each option.
+
+======== ================== =====================
+Option   C++ compile (s)    test-top-target1 (s)
+======== ================== =====================
+-O0      78                 325
+-O1      142                46
+-Os      178                55
+-O2      234                38
+======== ================== =====================
+
+The el_rsm unit simulator is built at ``-O0`` instead. The main process of
+its testbench becomes one C++ function of 7.5 MB, which took gcc over nine
+CPU minutes at ``-O1``. At ``-O0`` the build takes 57 CPU seconds, and its
+longest tests take about 2 seconds instead of 0.4.
+
+``make elab`` keeps its flow. read_slang flattens the design while it
+elaborates, and its process passes take most of the 213 CPU seconds.
+Reading with ``--keep-hierarchy`` took 238 CPU seconds and 5.7 GB instead of
+3.5 GB.
+
+The minutes of each part on a clean clone with an empty ``HOME`` are given
+in the following table, before and after these changes, on the same design
+and tests. Lint and elab run beside the tests after the changes, so their
+minutes no longer add to the run. Both runs shared the 8-core machine with
+other builds at a load average of 15 to 30, so all minutes are well above
+those of an idle machine, and the ten-minute aim is not met.
+
+============================ ==================== ======== ========
+Part                         Make target          Before   After
+============================ ==================== ======== ========
+lint                         ``make lint``        1.1      3.7
+elab                         ``make elab``        27.3     17.7
+test                         ``make test``        65.2     25.9
+lint, elab and test          ``.ci/run``          66.3     25.9
+mutants                      ``make mutants-ci``  18.9     11.7
+whole run with installation  ``.ci/run``          85.2     37.7
+============================ ==================== ======== ========
+
+The after run still built the el_rsm unit simulator at ``-O1``. Its build
+was the last to finish, and the other 128 tests were done after 20 minutes.
+Before the changes the longest path of ``make test`` was the top-level
+simulator build followed by ``test-top-cache`` and ``test-top-evict``, which
+took 376 and 337 CPU seconds. About 60% of their time is spent counting the
+pending frames of the scoreboard, which visits the queue of every flow in
+every cycle of the egress drain.
