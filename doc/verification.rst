@@ -404,7 +404,9 @@ in the following table, before and after these changes, on the same design
 and tests. Lint and elab run beside the tests after the changes, so their
 minutes no longer add to the run. Both runs shared the 8-core machine with
 other builds at a load average of 15 to 30, so all minutes are well above
-those of an idle machine, and the ten-minute aim is not met.
+those of an idle machine, and the ten-minute aim is not met. Both runs
+ended with 133 tests passed and the same 11 known-issue tests failing, and
+``make mutants-ci`` killed 27 faults and found 3 equivalent in both.
 
 ============================ ==================== ======== ========
 Part                         Make target          Before   After
