@@ -25,31 +25,34 @@ failing.
        flow setup of the 4,096 flows takes 188,859 cycles). Only 195 frames
        enter in the window, so ingress is held back while the engines scan.
        The unit figures are met (``doc/units/dfa.rst``).
-   * - ``test-top-reorder``, ``test-top-wrap``, ``test-top-overlap``
-     - The traces now run to the end with every frame accepted (the
-       circular wait between el_rsm, el_fcache and el_tcp is removed, see
-       ``doc/units/tcp.rst``, section 5.5), but frames of some flows leave
-       out of order or are missing. el_tcp no longer takes a segment as in
-       order when its park table is full (``doc/units/tcp.rst``, section
-       5.6). ``test-top-reorder`` still misses frames of three flows after
-       that change. These traces were not analysed further.
+   * - ``test-top-overlap``
+     - The run stops at 20 mismatches, all frames that the reference model
+       forwards and the block drops. Each is a full retransmission in a
+       direction where an earlier segment was dropped for an overlap
+       conflict, of bytes after the dropped ones. For example, in the
+       direction of frame 563 (bytes 1,051 to 1,119 from the base), frame
+       300 (bytes 718 to 746) overlapped a held segment with different
+       bytes and was dropped. Section 8 of the specification drops a
+       retransmission of bytes at or after a byte dropped for an overlap
+       conflict, and the block does so, but the reference model records no
+       drop mark for a conflict drop. The mismatches after the first 20 are
+       not analysed.
    * - ``test-top-loss``
      - The trace now runs to the end with all 515 frames accepted and the
        hold timeout applied, but one frame is missing at the end (10
-       errors, one read burst still open when egress goes quiet). Not
-       analysed further.
+       errors, one read burst still open when egress goes quiet). Rerun
+       after the open-packet table of el_disp and the early copy of el_rsm
+       with the same 10 errors. Not analysed further.
    * - ``test-top-reserve``
-     - Forty flows storing eight 1,500-byte segments each at wire rate. The
-       block does not stop: el_rsm keeps storing segments until the end of
-       the run, and the write burst reported open is the one in progress.
-       el_rsm stores one 1,500-byte segment in about 205 cycles (24 in each
-       10 us of the run), because each HOLD waits for its list read before
-       it copies the frame, while the trace offers one every 144 cycles.
-       No frame leaves while the segments are being held, so the
-       testbench's limit of 50,000 cycles without egress ends the run after
-       527 frames have been accepted and 256 segments stored. A HOLD that
-       copies the frame while its list read is outstanding would meet the
-       rate. It is not built.
+     - Forty flows storing eight 1,500-byte segments each at wire rate.
+       el_rsm now stores one segment every 144 cycles, the rate the trace
+       offers (320 HOLD commands in 45,936 cycles), because a HOLD copies
+       the frame while its list record is read (``doc/units/rsm.rst``,
+       section 3.1). The run still ends at the testbench's limit of 50,000
+       cycles without egress, after 584 frames have been accepted. No frame
+       leaves during the 46,000-cycle hold phase of the trace, and the first
+       filler's 1,446 payload bytes, scanned by two DFAs on one engine at
+       about 0.67 bytes per cycle, need about 4,300 cycles more.
    * - ``test-top-flows20``
      - The reorder trace at FLOWS_LOG2 = 20 stopped like
        ``test-top-reorder`` (ingress held low after 303 frames); it has not
