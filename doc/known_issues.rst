@@ -27,16 +27,22 @@ failing.
        The unit figures are met (``doc/units/dfa.rst``).
    * - ``test-top-overlap``
      - The run stops at 20 mismatches, all frames that the reference model
-       forwards and the block drops. Each is a full retransmission in a
-       direction where an earlier segment was dropped for an overlap
-       conflict, of bytes after the dropped ones. For example, in the
-       direction of frame 563 (bytes 1,051 to 1,119 from the base), frame
-       300 (bytes 718 to 746) overlapped a held segment with different
-       bytes and was dropped. Section 8 of the specification drops a
-       retransmission of bytes at or after a byte dropped for an overlap
-       conflict, and the block does so, but the reference model records no
-       drop mark for a conflict drop. The mismatches after the first 20 are
-       not analysed.
+       forwards and the block drops, from five flows. In two of them (frames
+       563 and 802) the frame is a full retransmission in a direction where
+       an earlier segment was dropped for an overlap conflict, of bytes
+       after the dropped ones. For example, in the direction of frame 563
+       (bytes 1,051 to 1,119 from the base), frame 300 (bytes 718 to 746)
+       overlapped a held segment with different bytes and was dropped.
+       Section 8 of the specification drops a retransmission of bytes at or
+       after a byte dropped for an overlap conflict, and the block does so,
+       but the reference model records no drop mark for a conflict drop.
+       Two others (frames 921 and 945) are FIN segments without payload
+       that arrive ahead of ``N``. el_tcp sends them to el_rsm as HOLD,
+       el_rsm refuses them because they carry no payload byte, and the
+       block drops them, while the model forwards every segment without
+       payload at once. The specification does not say how such a FIN is
+       handled. The fifth (frame 930) and the mismatches after the first 20
+       are not analysed.
    * - ``test-top-loss``
      - The trace now runs to the end with all 515 frames accepted and the
        hold timeout applied, but one frame is missing at the end (10
