@@ -59,11 +59,6 @@ failing.
        leaves during the 46,000-cycle hold phase of the trace, and the first
        filler's 1,446 payload bytes, scanned by two DFAs on one engine at
        about 0.67 bytes per cycle, need about 4,300 cycles more.
-   * - ``test-top-flows20``
-     - The reorder trace at FLOWS_LOG2 = 20 stopped like
-       ``test-top-reorder`` (ingress held low after 303 frames); it has not
-       been rerun since the circular wait was removed.
-       ``test-top-flows20-inorder`` passes.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost

@@ -69,7 +69,8 @@ TESTS += $(addprefix tb-model-,$(TB_MODEL_TESTS))
 # ----------------------------------------------------------------------------
 
 # Bound checkers that run at the top level as well
-TB_TOP_CHECKERS := dv/checkers/el_top_bind.vlt dv/checkers/el_hs_chk.sv dv/checkers/el_pbuf_chk.sv
+TB_TOP_CHECKERS := dv/checkers/el_top_bind.vlt dv/checkers/el_hs_chk.sv dv/checkers/el_pbuf_chk.sv \
+                   dv/checkers/el_disp_chk.sv
 TB_TOP_SOURCES := $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/tb/el_top_chk.sv \
                   dv/top/el_tb_top.sv $(TB_TOP_CHECKERS)
 TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
@@ -338,5 +339,6 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-race top-race-drop top-teardown top-tablefull top-kickout top-forged \
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
-                  top-race-edge top-inorder-conflict top-reorder top-wrap
+                  top-race-edge top-inorder-conflict top-reorder top-wrap \
+                  top-flows20
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

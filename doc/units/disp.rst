@@ -38,7 +38,9 @@ overlapped held bytes sends its tail range only after the ranges of the
 re-injected segments and of other flows, so a packet whose range came
 without ``last`` keeps its slot in a table of open packets, looked up by
 packet id. The table has two entries, one per el_tcp park entry, since
-only a parked frame leaves a range open.
+only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
+bound in the top-level tests, asserts that a range opening a packet always
+finds a free entry and that no packet is open twice.
 
 2. Saved states
 ---------------
