@@ -277,6 +277,8 @@ failing.
        8-core machine, 45 of them building the simulators, and ``make
        formal`` took 48 seconds. With ``make mutants-ci`` at about 25
        minutes, the three targets miss the half hour that CI aims at.
+       CI therefore runs ``make mutants-ci`` and ``make formal`` and leaves
+       ``make coverage`` out.
    * - Test plan cover points
      - Apart from the three port checker covers, the cover points of
        ``doc/verification.rst`` section 5 are reached by directed tests, not
