@@ -82,13 +82,15 @@ failing.
      - ``make test-top-target2``
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -298.1 ps, el_fcache -30.3 ps
-       and el_tcp -80.1 ps, and el_dfa is timed with two engines only
+     - not run; before placement el_rsm is -242.7 ps, el_fcache -30.3 ps
+       and el_tcp -30.9 ps, and el_dfa is timed with two engines only
        (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
      - ``make synth`` completes
-     - stopped after 50 minutes in the ABC mapping step
+     - not completed in four runs: a flat run stopped in ABC, and
+       module-by-module runs killed when the machine ran out of memory
+       (``doc/synthesis.rst``, section 5)
      - ``make synth``
    * - Per-landing CI time (lint, test and elab)
      - about 10 minutes

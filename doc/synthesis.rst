@@ -113,15 +113,19 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                              ``u_eth.out_state[19]``
-``el_rsm``     46,810    12      -298.1      Input ``cfg_stack_base[7]`` to
-                                             ``u_ctl.blk_open[5]``
-``el_tcp``     52,167    0       -80.1       ``cl_flow[4]`` to ``dp_c0_seq[11]``
+``el_rsm``     46,879    12      -242.7      Input ``cfg_stack_base[10]`` to
+                                             ``u_ctl.blk_open[6]``
+``el_tcp``     56,204    0       -30.9       ``cl_flow[3]`` to ``dp_view[167]``
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
-The rows of ``el_rsm`` and ``el_tcp`` were taken at commit ``01a0a0d``
-and are their first runs. Their negative paths are not fixed yet
-and are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
+The row of ``el_tcp`` was taken at commit ``9948275`` and the row of
+``el_rsm`` at commit ``51e65de``. Their first runs, at commit ``01a0a0d``,
+gave 52,167 cells and -80.1 ps for el_tcp and 46,810 cells and -298.1 ps
+for el_rsm. The el_rsm path runs from the stack base through the address
+adder of the free-list refill, the compare with the pending writes and the
+read grant into the open-block count of the control. Neither negative path
+has been worked on yet, and both are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
@@ -367,10 +371,17 @@ whether they meet 600 MHz at full size.
 -------------------
 
 ``make synth`` on ``el_top`` has not completed, so no figure is given for
-the whole block. A run on two cores at full default size reached the ABC
-mapping step after about 55 minutes and was stopped after 50 minutes in it,
-with Yosys at 8.6 GB and ABC at 3.6 GB. The unit rows of section 4 therefore
-stand in for it. The configuration raises the slang loop unroll limit to
+the whole block. A flat run on two cores at full default size reached the
+ABC mapping step after about 55 minutes and was stopped after 50 minutes in
+it, with Yosys at 8.6 GB and ABC at 3.6 GB. ``syn/config.mk`` now keeps the
+modules of ``el_top`` above 20,000 gate equivalents as modules of their
+own (``SYNTH_HIERARCHICAL``), so that ABC maps one module at a time and
+the report gives cells per unit. Two such runs on two cores were killed
+(signal 9) while the machine ran out of memory under other builds: the
+first after 72 minutes, in the 23rd module mapped by ABC, at a peak of
+5.9 GB, and the second after 31 minutes, before ABC. A third run was still
+in ABC when these figures were taken. The unit rows of section 4 therefore
+stand in for the whole block. The configuration raises the slang loop unroll limit to
 16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
 entries by 16 pairs, above the default limit of 4,000. With that limit
 the whole design elaborates in Yosys.
