@@ -18,13 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-target2``
-     - Target 2 missed with the 256-rule set in four DFAs through the whole
-       block: 0.715 bytes per cycle per engine in the 20,000-cycle window
-       that starts after a third of the target trace has been accepted (the
-       flow setup of the 4,096 flows takes 188,859 cycles). Only 195 frames
-       enter in the window, so ingress is held back while the engines scan.
-       The unit figures are met (``doc/units/dfa.rst``).
    * - ``test-top-overlap``
      - The run stops at 20 mismatches, all frames that the reference model
        forwards and the block drops, from five flows. In two of them (frames
@@ -76,10 +69,6 @@ failing.
      - Required
      - Best measured
      - Make target
-   * - Target 2 at the top level, 256-rule set in four DFAs
-     - 0.75 B/cycle per engine
-     - 0.715
-     - ``make test-top-target2``
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_rsm is -242.7 ps, el_fcache -30.3 ps
@@ -145,6 +134,11 @@ failing.
        resume a state of an older image. A replace drain waits until the
        slot's idle streams age out of the engines (about 768 cycles), and
        ranges of the slot wait at the head of el_disp's intake meanwhile.
+   * - Scan rate margin at the top level
+     - ``make test-top-target2`` measures 0.760 bytes per cycle per engine
+       with the 256-rule set in four DFAs, 1.4% above target 2, in a
+       window of 223 frames. A change of the flow setup or of the ingress
+       rate can move the figure below the target.
    * - Scan rate margin on signature text
      - With the 256-rule set in one DFA on text dense with signature
        strings, the unit measures 0.813 bytes per cycle per engine

@@ -340,5 +340,5 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
                   top-race-edge top-inorder-conflict top-reorder top-wrap \
-                  top-flows20
+                  top-flows20 top-target2
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
