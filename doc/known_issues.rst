@@ -81,10 +81,11 @@ failing.
        module-by-module runs killed when the machine ran out of memory
        (``doc/synthesis.rst``, section 5)
      - ``make synth``
-   * - Per-landing CI time (lint, test and elab)
+   * - Per-landing CI time (lint, test and elab) on a shared machine
      - about 10 minutes
-     - 25.9 minutes on a clean clone beside other builds at a load
-       average of 15 to 30 (``doc/verification.rst``, section 7)
+     - 7.2 minutes on a lightly loaded machine, 25.9 minutes beside other
+       builds at a load average of 15 to 30 (``doc/verification.rst``,
+       section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

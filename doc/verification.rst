@@ -419,6 +419,17 @@ mutants                      ``make mutants-ci``  18.9     11.7
 whole run with installation  ``.ci/run``          85.2     37.7
 ============================ ==================== ======== ========
 
+A third run, at commit ``51e65de`` with the el_rsm simulator at ``-O0``
+and ``make formal`` added after the mutants, ran on a clean clone with an
+empty ``HOME`` (so with an empty ccache) while the machine carried only
+three synthesis processes. It took 9.6 minutes in all. Lint, elab and test
+ended 7.2 minutes after the virtual environment was built (elab after 5.2
+minutes, beside the tests), ``make mutants-ci`` took 1.7 minutes and
+``make formal`` about one. It ended with 153 tests passed, 0 failed and
+4 known-issue tests failing, 27 faults killed and 3 proved equivalent, and
+12 of 12 proofs passed. The ten-minute aim is met on a lightly loaded
+machine and missed when the machine is shared with other builds.
+
 The after run still built the el_rsm unit simulator at ``-O1``. Its build
 was the last to finish, and the other 128 tests were done after 20 minutes.
 Before the changes the longest path of ``make test`` was the top-level
