@@ -113,19 +113,22 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                              ``u_eth.out_state[19]``
-``el_rsm``     46,879    12      -242.7      Input ``cfg_stack_base[10]`` to
-                                             ``u_ctl.blk_open[6]``
+``el_rsm``     47,177    12      -45.8       ``u_ctl.cmd_seq[6]`` to
+                                             ``u_ctl.u_list.trim_plen[11]``
 ``el_tcp``     56,204    0       -30.9       ``cl_flow[3]`` to ``dp_view[167]``
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
-The row of ``el_tcp`` was taken at commit ``9948275`` and the row of
-``el_rsm`` at commit ``51e65de``. Their first runs, at commit ``01a0a0d``,
-gave 52,167 cells and -80.1 ps for el_tcp and 46,810 cells and -298.1 ps
-for el_rsm. The el_rsm path runs from the stack base through the address
-adder of the free-list refill, the compare with the pending writes and the
-read grant into the open-block count of the control. Neither negative path
-has been worked on yet, and both are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
+The row of ``el_tcp`` was taken at commit ``9948275``. Its first run, at
+commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and its negative path
+has not been worked on yet. The first run of el_rsm gave 46,810 cells and
+-298.1 ps, and a run at commit ``51e65de`` gave 46,879 cells and -242.7 ps,
+on a path from the stack base through the address adder of the free-list
+refill, the compare with the pending writes and the read grant into the
+open-block count of the control. The free list now registers the stack
+base at its port and the refill address before the request, which gave the
+row in the table, on a path of the segment trim instead. Both negative
+paths are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken

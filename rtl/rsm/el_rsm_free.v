@@ -241,12 +241,25 @@ module el_rsm_free (
   // ==========================================================================
   // DRAM requests
   // ==========================================================================
-  wire [EL_AXI_ADDR_W-1:0] init_addr = cfg_stack_base +
+  // Stack base registered at the port. The registers hold it still while the
+  // unit is enabled, and enabling takes a later register write.
+  reg [EL_AXI_ADDR_W-1:0] stack_base;
+  always @(posedge clk) begin
+    stack_base <= cfg_stack_base;
+  end
+
+  wire [EL_AXI_ADDR_W-1:0] init_addr = stack_base +
       {{(EL_AXI_ADDR_W - BEAT_INDEX_W - 5) {1'b0}}, init_beat, 5'd0};
-  wire [EL_AXI_ADDR_W-1:0] spill_addr = cfg_stack_base +
+  wire [EL_AXI_ADDR_W-1:0] spill_addr = stack_base +
       {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, stack_top, 2'd0};
-  wire [EL_AXI_ADDR_W-1:0] refill_addr = cfg_stack_base +
-      {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, top_last[EL_BLOCK_W-1:LANE_W], 5'd0};
+
+  // Refill address registered. stack_top holds still in the idle cycle before
+  // a refill request and through it, so the registered sum is always current.
+  reg [EL_AXI_ADDR_W-1:0] refill_addr;
+  always @(posedge clk) begin
+    refill_addr <= stack_base +
+        {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, top_last[EL_BLOCK_W-1:LANE_W], 5'd0};
+  end
 
   wire init_req = (free_state == F_INIT_REQ) && (init_beat != init_beats);
   assign wq_valid = init_req || (free_state == F_SPILL_REQ);
