@@ -468,6 +468,11 @@ HELD is counted. A flow holds at most eight segments. A segment that would be
 the ninth, that finds no free block, or whose bytes are all held already, is
 dropped (HOLD_REFUSED).
 
+A FIN counts as one byte after the segment's payload in these rules, so a FIN
+without payload ahead of ``N`` is held like any future segment and released
+when ``N`` reaches its sequence number. A FIN whose sequence number is held
+already (inside a held segment or on a held FIN) is dropped (HOLD_REFUSED).
+
 Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
 the held ones. A difference sets the flow's evasion flag, writes an EVASION
