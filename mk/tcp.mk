@@ -8,7 +8,7 @@ TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/includ
 TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v dv/checkers/el_hs_chk.sv \
                  dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
 
-$(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh mk/tcp.mk
+$(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh rtl/include/el_ftbl_defs.vh mk/tcp.mk
 	mkdir -p $(TCP_BUILD)
 	$(TCP_VERILATOR) --Mdir $(TCP_BUILD) --top-module tb_el_tcp $(TCP_SOURCES)
 
@@ -25,6 +25,8 @@ $(eval $(call tcp_test,directed,3))
 $(eval $(call tcp_test,cases,5))
 $(eval $(call tcp_test,burst,7))
 $(eval $(call tcp_test,random,11))
+$(eval $(call tcp_test,error,13))
+$(eval $(call tcp_test,fin,17))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

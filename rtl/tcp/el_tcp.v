@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_ftbl_defs.vh"
 `include "el_tcp_defs.vh"
 
 module el_tcp (
@@ -147,103 +148,105 @@ module el_tcp (
   // Pipeline registers
   // ==========================================================================
   // input stage
-  reg                     in_valid;
-  reg  [    EL_PKT_W-1:0] in_pkt;
-  reg  [   EL_FLOW_W-1:0] in_flow;
-  reg  [    EL_LKS_W-1:0] in_status;
-  reg  [    EL_CTX_W-1:0] in_ctx;
-  reg                     in_side;
+  reg in_valid;
+  reg [EL_PKT_W-1:0] in_pkt;
+  reg [EL_FLOW_W-1:0] in_flow;
+  reg [EL_LKS_W-1:0] in_status;
+  reg [EL_CTX_W-1:0] in_ctx;
+  reg in_side;
 
   // classify stage
-  reg                     cl_valid;
-  reg  [    EL_PKT_W-1:0] cl_pkt;
-  reg  [   EL_FLOW_W-1:0] cl_flow;
-  reg  [    EL_LKS_W-1:0] cl_status;
-  reg                     cl_side;
-  reg  [   EL_TCPV_W-1:0] cl_view;
-  reg  [            31:0] cl_ds;
-  reg  [            31:0] cl_dend;
-  reg  [            31:0] cl_fe;
+  reg cl_valid;
+  reg [EL_PKT_W-1:0] cl_pkt;
+  reg [EL_FLOW_W-1:0] cl_flow;
+  reg [EL_LKS_W-1:0] cl_status;
+  reg cl_error;
+  reg cl_side;
+  reg cl_dp_same;
+  reg [EL_TCPV_W-1:0] cl_view;
+  reg [31:0] cl_ds;
+  reg [31:0] cl_dend;
+  reg [31:0] cl_fe;
 
   // dispatch stage
-  reg                     dp_valid;
-  reg  [    EL_PKT_W-1:0] dp_pkt;
-  reg  [   EL_FLOW_W-1:0] dp_flow;
-  reg  [    EL_LKS_W-1:0] dp_status;
-  reg  [   EL_TCPV_W-1:0] dp_view;
-  reg  [   EL_TCPV_W-1:0] dp_old_view;
-  reg  [            31:0] dp_ds;
-  reg  [            31:0] dp_dend;
-  reg  [            31:0] dp_fe;
-  reg                     dp_divert;
-  reg                     dp_has_view;
-  reg                     dp_park_touch;
-  reg                     dp_park_new;
-  reg                     dp_park_alloc;
-  reg                     dp_park_tail_set;
-  reg                     dp_park_drain;
-  reg                     dp_last;
-  reg                     dp_pb_valid;
-  reg                     dp_pb_tracked;
-  reg                     dp_pb_vd_valid;
-  reg  [EL_VERDICT_W-1:0] dp_pb_verdict;
-  reg                     dp_r0_valid;
-  reg  [            31:0] dp_r0_start;
-  reg  [    EL_LEN_W-1:0] dp_r0_end;
-  reg                     dp_r0_restart;
-  reg                     dp_r0_last;
-  reg                     dp_r1_valid;
-  reg  [            31:0] dp_r1_start;
-  reg  [    EL_LEN_W-1:0] dp_r1_end;
-  reg  [ EL_PKT_ID_W-1:0] dp_r1_pkt;
-  reg  [    EL_OFF_W-1:0] dp_r1_poff;
-  reg  [    EL_OFF_W-1:0] dp_r1_ds;
-  reg                     dp_c0_valid;
-  reg  [   EL_RSOP_W-1:0] dp_c0_op;
-  reg  [            31:0] dp_c0_seq;
-  reg                     dp_c0_dir;
-  reg                     dp_c0_compare;
-  reg                     dp_c1_valid;
-  reg                     dp_op0_valid;
-  reg  [   EL_FCOP_W-1:0] dp_op0;
-  reg                     dp_op1_valid;
-  reg  [   EL_FCOP_W-1:0] dp_op1;
-  reg                     dp_ev_valid;
-  reg  [             7:0] dp_ev_type;
-  reg                     dp_ev_dropped;
-  reg  [            31:0] dp_ev_offset;
-  reg  [             6:0] dp_cnt;
-  reg                     dp_gen_inc;
-  reg                     dp_gen_dec;
-  reg  [    EL_GEN_W-1:0] dp_gen_dec_gen;
+  reg dp_valid;
+  reg [EL_PKT_W-1:0] dp_pkt;
+  reg [EL_FLOW_W-1:0] dp_flow;
+  reg [EL_LKS_W-1:0] dp_status;
+  reg [EL_TCPV_W-1:0] dp_view;
+  reg [EL_TCPV_W-1:0] dp_old_view;
+  reg [31:0] dp_ds;
+  reg [31:0] dp_dend;
+  reg [31:0] dp_fe;
+  reg dp_divert;
+  reg dp_has_view;
+  reg dp_park_touch;
+  reg dp_park_new;
+  reg dp_park_alloc;
+  reg dp_park_tail_set;
+  reg dp_park_drain;
+  reg dp_last;
+  reg dp_pb_valid;
+  reg dp_pb_tracked;
+  reg dp_pb_vd_valid;
+  reg [EL_VERDICT_W-1:0] dp_pb_verdict;
+  reg dp_r0_valid;
+  reg [31:0] dp_r0_start;
+  reg [EL_LEN_W-1:0] dp_r0_end;
+  reg dp_r0_restart;
+  reg dp_r0_last;
+  reg dp_r1_valid;
+  reg [31:0] dp_r1_start;
+  reg [EL_LEN_W-1:0] dp_r1_end;
+  reg [EL_PKT_ID_W-1:0] dp_r1_pkt;
+  reg [EL_OFF_W-1:0] dp_r1_poff;
+  reg [EL_OFF_W-1:0] dp_r1_ds;
+  reg dp_c0_valid;
+  reg [EL_RSOP_W-1:0] dp_c0_op;
+  reg [31:0] dp_c0_seq;
+  reg dp_c0_dir;
+  reg dp_c0_compare;
+  reg dp_c1_valid;
+  reg dp_op0_valid;
+  reg [EL_FCOP_W-1:0] dp_op0;
+  reg dp_op1_valid;
+  reg [EL_FCOP_W-1:0] dp_op1;
+  reg dp_ev_valid;
+  reg [7:0] dp_ev_type;
+  reg dp_ev_dropped;
+  reg [31:0] dp_ev_offset;
+  reg [6:0] dp_cnt;
+  reg dp_gen_inc;
+  reg dp_gen_dec;
+  reg [EL_GEN_W-1:0] dp_gen_dec_gen;
 
-  reg  [   EL_TIME_W-1:0] idle_limit;
+  reg [EL_TIME_W-1:0] idle_limit;
 
   // ==========================================================================
   // Stage control
   // ==========================================================================
-  wire                    out_room;
-  wire                    side_room;
-  wire                    side_valid;
-  wire [   EL_FLOW_W-1:0] side_flow;
-  wire [    EL_PKT_W-1:0] side_pkt;
-  wire [    EL_LKS_W-1:0] side_status;
+  wire out_room;
+  wire side_room;
+  wire side_valid;
+  wire [EL_FLOW_W-1:0] side_flow;
+  wire [EL_PKT_W-1:0] side_pkt;
+  wire [EL_LKS_W-1:0] side_status;
 
-  wire                    dispatch = dp_valid && out_room && (!dp_divert || side_room);
-  wire                    dp_live = dispatch && !dp_divert;
-  wire                    dp_advance = !dp_valid || dispatch;
-  wire                    hazard = dp_valid && cl_valid && dp_park_touch && (dp_flow == cl_flow);
-  wire                    cl_move = cl_valid && dp_advance && !hazard;
-  wire                    in_move = in_valid && (!cl_valid || cl_move);
-  wire                    in_load = !in_valid || in_move;
+  wire dispatch = dp_valid && out_room && (!dp_divert || side_room);
+  wire dp_live = dispatch && !dp_divert;
+  wire dp_advance = !dp_valid || dispatch;
+  wire hazard = dp_valid && cl_valid && dp_park_touch && cl_dp_same;
+  wire cl_move = cl_valid && dp_advance && !hazard;
+  wire in_move = in_valid && (!cl_valid || cl_move);
+  wire in_load = !in_valid || in_move;
 
   // Input stops from a park start until el_fcache has taken its PARK, so that
   // each park diverts at most three records (input and classify stages and
   // the record on offer) and two parks fit in the side lane.
-  reg  [EL_TCP_PARK_W:0] park_wait;
-  wire                   park_queued = dp_live && dp_park_new;
-  wire                   park_taken = fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_PARK);
-  wire                   park_hold = (dp_valid && dp_park_new) || (park_wait != {(EL_TCP_PARK_W + 1) {1'b0}});
+  reg [EL_TCP_PARK_W:0] park_wait;
+  wire park_queued = dp_live && dp_park_new;
+  wire park_taken = fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_PARK);
+  wire park_hold = (dp_valid && dp_park_new) || (park_wait != {(EL_TCP_PARK_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,16 +383,24 @@ module el_tcp (
   // ==========================================================================
   // Classify stage
   // ==========================================================================
-  wire cl_from_dp = dp_forward_ok && (dp_flow == cl_flow) && (cl_status != EL_LKS_NEW);
+  wire cl_from_dp = dp_forward_ok && cl_dp_same && (cl_status != EL_LKS_NEW);
   wire [EL_TCPV_W-1:0] cl_view_now = cl_from_dp ? merge_view(dp_view, cl_view) : cl_view;
+
+  // The flow compare between the classify and dispatch stages is made a
+  // cycle ahead, against the record that each stage holds after the edge, so
+  // that the bypass select does not wait for it.
+  wire in_same_cl = (in_flow == cl_flow);
+  wire in_same_dp = (in_flow == dp_flow);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cl_valid <= 1'b0;
-      cl_claim <= 1'b0;
+      cl_valid   <= 1'b0;
+      cl_claim   <= 1'b0;
+      cl_dp_same <= 1'b0;
     end else if (in_move) begin
-      cl_valid <= 1'b1;
-      cl_claim <= in_claim;
+      cl_valid   <= 1'b1;
+      cl_claim   <= in_claim;
+      cl_dp_same <= dp_advance ? in_same_cl : in_same_dp;
     end else if (cl_move) begin
       cl_valid <= 1'b0;
       cl_claim <= 1'b0;
@@ -401,6 +412,7 @@ module el_tcp (
       cl_pkt    <= in_pkt;
       cl_flow   <= in_flow;
       cl_status <= in_status;
+      cl_error  <= (in_status == EL_LKS_FULL) && (in_flow == EL_FTQ_FULL_ERROR[EL_FLOW_W-1:0]);
       cl_side   <= in_side;
       cl_view   <= in_view;
       cl_ds     <= in_seq + in_syn;
@@ -463,6 +475,7 @@ module el_tcp (
   el_tcp_class u_class (
       .rec_pkt            (cl_pkt),
       .rec_status         (cl_status),
+      .rec_error          (cl_error),
       .rec_side           (cl_side),
       .rec_view           (cl_view_now),
       .rec_ds             (cl_ds),
@@ -605,48 +618,50 @@ module el_tcp (
   wire [EL_FLOW_W-1:0] unpark_flow;
 
   el_tcp_park u_park (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .look_flow         (cl_flow),
-      .look_state        (park_state),
-      .free_count        (park_free),
-      .look_tail_valid   (park_tail_valid),
-      .look_tail_pkt     (park_tail_pkt),
-      .look_tail_poff    (park_tail_poff),
-      .look_tail_ds      (park_tail_ds),
-      .look_tail_dend    (park_tail_dend),
-      .look_tail_fe      (park_tail_fe),
-      .look_tail_fin     (park_tail_fin),
-      .update_valid      (dp_live),
-      .update_flow       (dp_flow),
-      .update_alloc      (dp_park_alloc),
-      .update_tail_set   (dp_park_tail_set),
-      .update_tail_clear (dp_last),
-      .update_drain      (dp_park_drain),
-      .update_pkt        (dp_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]),
-      .update_poff       (dp_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
-      .update_ds         (dp_ds),
-      .update_dend       (dp_dend),
-      .update_fe         (dp_fe),
-      .update_fin        (dp_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN]),
-      .push_valid        (dispatch && dp_divert),
-      .push_flow         (dp_flow),
-      .push_pkt          (dp_pkt),
-      .push_status       (dp_status),
-      .push_room         (side_room),
-      .side_valid        (side_valid),
-      .side_take         (side_take),
-      .side_flow         (side_flow),
-      .side_pkt          (side_pkt),
-      .side_status       (side_status),
-      .busy_valid        ({dp_valid && !dp_divert, cl_valid, in_valid}),
-      .busy_flow         ({dp_flow, cl_flow, in_flow}),
-      .unpark_valid      (unpark_valid),
-      .unpark_ready      (unpark_ready),
-      .unpark_flow       (unpark_flow),
-      .pin_valid         (pin_valid),
-      .pin_flow          (pin_flow),
-      .empty             (park_empty)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .look_flow        (cl_flow),
+      .look_load        (in_move),
+      .look_next_flow   (in_flow),
+      .look_state       (park_state),
+      .free_count       (park_free),
+      .look_tail_valid  (park_tail_valid),
+      .look_tail_pkt    (park_tail_pkt),
+      .look_tail_poff   (park_tail_poff),
+      .look_tail_ds     (park_tail_ds),
+      .look_tail_dend   (park_tail_dend),
+      .look_tail_fe     (park_tail_fe),
+      .look_tail_fin    (park_tail_fin),
+      .update_valid     (dp_live),
+      .update_flow      (dp_flow),
+      .update_alloc     (dp_park_alloc),
+      .update_tail_set  (dp_park_tail_set),
+      .update_tail_clear(dp_last),
+      .update_drain     (dp_park_drain),
+      .update_pkt       (dp_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]),
+      .update_poff      (dp_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
+      .update_ds        (dp_ds),
+      .update_dend      (dp_dend),
+      .update_fe        (dp_fe),
+      .update_fin       (dp_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN]),
+      .push_valid       (dispatch && dp_divert),
+      .push_flow        (dp_flow),
+      .push_pkt         (dp_pkt),
+      .push_status      (dp_status),
+      .push_room        (side_room),
+      .side_valid       (side_valid),
+      .side_take        (side_take),
+      .side_flow        (side_flow),
+      .side_pkt         (side_pkt),
+      .side_status      (side_status),
+      .busy_valid       ({dp_valid && !dp_divert, cl_valid, in_valid}),
+      .busy_flow        ({dp_flow, cl_flow, in_flow}),
+      .unpark_valid     (unpark_valid),
+      .unpark_ready     (unpark_ready),
+      .unpark_flow      (unpark_flow),
+      .pin_valid        (pin_valid),
+      .pin_flow         (pin_flow),
+      .empty            (park_empty)
   );
 
   // ==========================================================================
@@ -658,82 +673,82 @@ module el_tcp (
       (ctx_written || dp_park_touch || dp_status == EL_LKS_NEW);
 
   el_tcp_out u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (dp_live),
-      .room         (out_room),
-      .rec_pkt      (dp_pkt),
-      .rec_flow     (dp_flow),
-      .rec_view     (dp_view),
-      .rec_old_view (dp_old_view),
-      .rec_has_view (dp_has_view),
-      .rec_ds       (dp_ds[EL_OFF_W-1:0]),
-      .pb_valid     (dp_pb_valid),
-      .pb_tracked   (dp_pb_tracked),
-      .pb_vd_valid  (dp_pb_vd_valid),
-      .pb_verdict   (dp_pb_verdict),
-      .r0_valid     (dp_r0_valid),
-      .r0_start     (dp_r0_start),
-      .r0_end       (dp_r0_end),
-      .r0_restart   (dp_r0_restart),
-      .r0_last      (dp_r0_last),
-      .r1_valid     (dp_r1_valid),
-      .r1_start     (dp_r1_start),
-      .r1_end       (dp_r1_end),
-      .r1_pkt       (dp_r1_pkt),
-      .r1_poff      (dp_r1_poff),
-      .r1_ds        (dp_r1_ds),
-      .c0_valid     (dp_c0_valid),
-      .c0_op        (dp_c0_op),
-      .c0_seq       (dp_c0_seq),
-      .c0_dir       (dp_c0_dir),
-      .c0_compare   (dp_c0_compare),
-      .c0_keep      (cfg_evasion_fwd),
-      .c1_valid     (dp_c1_valid),
-      .op0_valid    (dp_op0_valid),
-      .op0          (dp_op0),
-      .op1_valid    (dp_op1_valid),
-      .op1          (dp_op1),
-      .ev_valid     (dp_ev_valid),
-      .ev_type      (dp_ev_type),
-      .ev_dropped   (dp_ev_dropped),
-      .ev_offset    (dp_ev_offset),
-      .ctx_written  (ctx_written),
-      .unpark_valid (unpark_valid),
-      .unpark_ready (unpark_ready),
-      .unpark_flow  (unpark_flow),
-      .fc_ctx_valid (fc_ctx_valid),
-      .fc_ctx_ready (fc_ctx_ready),
-      .fc_ctx_flow  (fc_ctx_flow),
-      .fc_ctx_mask  (fc_ctx_mask),
-      .fc_ctx_data  (fc_ctx_data),
-      .fc_op_valid  (fc_op_valid),
-      .fc_op_ready  (fc_op_ready),
-      .fc_op        (fc_op),
-      .fc_op_flow   (fc_op_flow),
-      .pbuf_valid   (pbuf_valid),
-      .pbuf_ready   (pbuf_ready),
-      .pbuf_pkt     (pbuf_pkt),
-      .pbuf_flow    (pbuf_flow),
-      .pbuf_tracked (pbuf_tracked),
-      .pbuf_vd_valid(pbuf_vd_valid),
-      .pbuf_verdict (pbuf_verdict),
-      .pbuf_end     (pbuf_end),
-      .disp_valid   (disp_valid),
-      .disp_ready   (disp_ready),
-      .disp_rng     (disp_rng),
-      .rsm_valid    (rsm_valid),
-      .rsm_ready    (rsm_ready),
-      .rsm_op       (rsm_op),
-      .rsm_pkt      (rsm_pkt),
-      .rsm_flow     (rsm_flow),
-      .rsm_slot     (rsm_slot),
-      .rsm_seq      (rsm_seq),
-      .evq_valid    (evq_valid),
-      .evq_ready    (evq_ready),
-      .evq_event    (evq_event),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push           (dp_live),
+      .room           (out_room),
+      .rec_pkt        (dp_pkt),
+      .rec_flow       (dp_flow),
+      .rec_view       (dp_view),
+      .rec_old_view   (dp_old_view),
+      .rec_has_view   (dp_has_view),
+      .rec_ds         (dp_ds[EL_OFF_W-1:0]),
+      .pb_valid       (dp_pb_valid),
+      .pb_tracked     (dp_pb_tracked),
+      .pb_vd_valid    (dp_pb_vd_valid),
+      .pb_verdict     (dp_pb_verdict),
+      .r0_valid       (dp_r0_valid),
+      .r0_start       (dp_r0_start),
+      .r0_end         (dp_r0_end),
+      .r0_restart     (dp_r0_restart),
+      .r0_last        (dp_r0_last),
+      .r1_valid       (dp_r1_valid),
+      .r1_start       (dp_r1_start),
+      .r1_end         (dp_r1_end),
+      .r1_pkt         (dp_r1_pkt),
+      .r1_poff        (dp_r1_poff),
+      .r1_ds          (dp_r1_ds),
+      .c0_valid       (dp_c0_valid),
+      .c0_op          (dp_c0_op),
+      .c0_seq         (dp_c0_seq),
+      .c0_dir         (dp_c0_dir),
+      .c0_compare     (dp_c0_compare),
+      .c0_keep        (cfg_evasion_fwd),
+      .c1_valid       (dp_c1_valid),
+      .op0_valid      (dp_op0_valid),
+      .op0            (dp_op0),
+      .op1_valid      (dp_op1_valid),
+      .op1            (dp_op1),
+      .ev_valid       (dp_ev_valid),
+      .ev_type        (dp_ev_type),
+      .ev_dropped     (dp_ev_dropped),
+      .ev_offset      (dp_ev_offset),
+      .ctx_written    (ctx_written),
+      .unpark_valid   (unpark_valid),
+      .unpark_ready   (unpark_ready),
+      .unpark_flow    (unpark_flow),
+      .fc_ctx_valid   (fc_ctx_valid),
+      .fc_ctx_ready   (fc_ctx_ready),
+      .fc_ctx_flow    (fc_ctx_flow),
+      .fc_ctx_mask    (fc_ctx_mask),
+      .fc_ctx_data    (fc_ctx_data),
+      .fc_op_valid    (fc_op_valid),
+      .fc_op_ready    (fc_op_ready),
+      .fc_op          (fc_op),
+      .fc_op_flow     (fc_op_flow),
+      .pbuf_valid     (pbuf_valid),
+      .pbuf_ready     (pbuf_ready),
+      .pbuf_pkt       (pbuf_pkt),
+      .pbuf_flow      (pbuf_flow),
+      .pbuf_tracked   (pbuf_tracked),
+      .pbuf_vd_valid  (pbuf_vd_valid),
+      .pbuf_verdict   (pbuf_verdict),
+      .pbuf_end       (pbuf_end),
+      .disp_valid     (disp_valid),
+      .disp_ready     (disp_ready),
+      .disp_rng       (disp_rng),
+      .rsm_valid      (rsm_valid),
+      .rsm_ready      (rsm_ready),
+      .rsm_op         (rsm_op),
+      .rsm_pkt        (rsm_pkt),
+      .rsm_flow       (rsm_flow),
+      .rsm_slot       (rsm_slot),
+      .rsm_seq        (rsm_seq),
+      .evq_valid      (evq_valid),
+      .evq_ready      (evq_ready),
+      .evq_event      (evq_event),
       .commands_queued(commands_queued),
-      .empty        (out_empty)
+      .empty          (out_empty)
   );
 
   assign gen_inc_valid = dp_live && dp_gen_inc;

@@ -9,6 +9,7 @@ module el_tcp_class (
     // record and context view
     input wire [ EL_PKT_W-1:0] rec_pkt,
     input wire [ EL_LKS_W-1:0] rec_status,
+    input wire                 rec_error,
     input wire                 rec_side,
     input wire [EL_TCPV_W-1:0] rec_view,
     input wire [         31:0] rec_ds,
@@ -255,7 +256,11 @@ module el_tcp_class (
       pb_valid    = is_frame;
       pb_tracked  = 1'b0;
       pb_vd_valid = 1'b1;
-      if (rec_status == EL_LKS_FULL) begin
+      if ((rec_status == EL_LKS_FULL) && rec_error) begin
+        // Lookup met a DRAM error: dropped whatever the policy. el_axi_arb
+        // has counted the error already, so no drop counter moves.
+        pb_verdict = EL_VERDICT_DROP;
+      end else if (rec_status == EL_LKS_FULL) begin
         pb_verdict = cfg_table_full_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
         cnt[CNT_DROP_TABLE_FULL] = is_frame && cfg_table_full_drop;
       end else begin

@@ -11,6 +11,8 @@ module el_tcp_park (
 
     // lookup for the classify stage
     input  wire [  EL_FLOW_W-1:0] look_flow,
+    input  wire                   look_load,
+    input  wire [  EL_FLOW_W-1:0] look_next_flow,
     output reg  [            1:0] look_state,
     output reg  [EL_TCP_PARK_W:0] free_count,
     output reg                    look_tail_valid,
@@ -90,6 +92,10 @@ module el_tcp_park (
   // ==========================================================================
   // Lookup
   // ==========================================================================
+  // The entry of the classify stage's flow is found a cycle ahead, against
+  // the table as the next edge leaves it, so that the flow compare stays off
+  // the path from the classify stage into the new view.
+  reg     [EL_TCP_PARKS-1:0] look_match;
   integer                    look_index;
   always @* begin
     look_state      = EL_TCP_PARK_NONE;
@@ -101,7 +107,7 @@ module el_tcp_park (
     look_tail_fe    = 32'd0;
     look_tail_fin   = 1'b0;
     for (look_index = 0; look_index < EL_TCP_PARKS; look_index = look_index + 1) begin
-      if (park_valid[look_index] && (park_flow[look_index] == look_flow)) begin
+      if (look_match[look_index]) begin
         look_state      = park_parked[look_index] ? EL_TCP_PARK_PARKED : EL_TCP_PARK_DRAINING;
         look_tail_valid = park_tail[look_index];
         look_tail_pkt   = park_pkt[look_index];
@@ -239,37 +245,63 @@ module el_tcp_park (
   wire update_any = update_valid && (update_alloc || update_tail_set || update_tail_clear ||
       update_drain) && (update_exists || update_alloc);
 
+  // Next state of the table
+  reg [EL_TCP_PARKS-1:0] park_write;
+  reg [EL_TCP_PARKS-1:0] valid_next;
+  reg [EL_TCP_PARKS-1:0] parked_next;
+  reg [EL_TCP_PARKS-1:0] tail_next;
+  reg [EL_TCP_PARKS-1:0] match_load;
+  reg [EL_TCP_PARKS-1:0] match_keep;
+  reg [EL_FLOW_W-1:0] flow_next;
+  integer next_index;
+  always @* begin
+    valid_next  = park_valid;
+    parked_next = park_parked;
+    tail_next   = park_tail;
+    for (next_index = 0; next_index < EL_TCP_PARKS; next_index = next_index + 1) begin
+      park_write[next_index] = update_any && (update_target == next_index[EL_TCP_PARK_W-1:0]);
+      if (park_release && (done_pick == next_index[EL_TCP_PARK_W-1:0])) begin
+        valid_next[next_index] = 1'b0;
+      end
+      if (park_write[next_index]) begin
+        valid_next[next_index] = 1'b1;
+        if (update_alloc) begin
+          parked_next[next_index] = 1'b1;
+          tail_next[next_index]   = 1'b0;
+        end
+        if (update_tail_clear) begin
+          tail_next[next_index] = 1'b0;
+        end
+        if (update_tail_set) begin
+          tail_next[next_index] = 1'b1;
+        end
+        if (update_drain) begin
+          parked_next[next_index] = 1'b0;
+          tail_next[next_index]   = 1'b0;
+        end
+      end
+      flow_next = park_write[next_index] ? update_flow : park_flow[next_index];
+      match_load[next_index] = valid_next[next_index] && (flow_next == look_next_flow);
+      match_keep[next_index] = valid_next[next_index] && (flow_next == look_flow);
+    end
+  end
+
+  // Table control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_valid  <= {EL_TCP_PARKS{1'b0}};
       park_parked <= {EL_TCP_PARKS{1'b0}};
       park_tail   <= {EL_TCP_PARKS{1'b0}};
-      park_fin    <= {EL_TCP_PARKS{1'b0}};
+      look_match  <= {EL_TCP_PARKS{1'b0}};
     end else begin
-      if (park_release) begin
-        park_valid[done_pick] <= 1'b0;
-      end
-      if (update_any) begin
-        park_valid[update_target] <= 1'b1;
-        if (update_alloc) begin
-          park_parked[update_target] <= 1'b1;
-          park_tail[update_target]   <= 1'b0;
-        end
-        if (update_tail_clear) begin
-          park_tail[update_target] <= 1'b0;
-        end
-        if (update_tail_set) begin
-          park_tail[update_target] <= 1'b1;
-          park_fin[update_target]  <= update_fin;
-        end
-        if (update_drain) begin
-          park_parked[update_target] <= 1'b0;
-          park_tail[update_target]   <= 1'b0;
-        end
-      end
+      park_valid  <= valid_next;
+      park_parked <= parked_next;
+      park_tail   <= tail_next;
+      look_match  <= look_load ? match_load : match_keep;
     end
   end
 
+  // Table data
   always @(posedge clk) begin
     if (update_any) begin
       park_flow[update_target] <= update_flow;
@@ -279,6 +311,7 @@ module el_tcp_park (
         park_ds[update_target]   <= update_ds;
         park_dend[update_target] <= update_dend;
         park_fe[update_target]   <= update_fe;
+        park_fin[update_target]  <= update_fin;
       end
     end
   end
@@ -286,26 +319,32 @@ module el_tcp_park (
   // ==========================================================================
   // Side lane update
   // ==========================================================================
-  wire side_pop = side_take && side_found;
-  wire [EL_TCP_SIDE_W:0] side_push_slot = side_count - {{EL_TCP_SIDE_W{1'b0}}, side_pop};
+  wire                      side_pop = side_take && side_found;
+  wire    [EL_TCP_SIDE_W:0] side_push_slot = side_count - {{EL_TCP_SIDE_W{1'b0}}, side_pop};
 
-  integer shift_index;
+  reg     [EL_TCP_SIDE-1:0] side_used_next;
+  integer                   shift_index;
+  always @* begin
+    side_used_next = side_used;
+    if (side_pop) begin
+      for (shift_index = 0; shift_index < EL_TCP_SIDE - 1; shift_index = shift_index + 1) begin
+        if (shift_index >= side_pick) begin
+          side_used_next[shift_index] = side_used[shift_index+1];
+        end
+      end
+      side_used_next[EL_TCP_SIDE-1] = 1'b0;
+    end
+    if (push_valid && push_room) begin
+      side_used_next[side_push_slot[EL_TCP_SIDE_W-1:0]] = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_used  <= {EL_TCP_SIDE{1'b0}};
       side_count <= {(EL_TCP_SIDE_W + 1) {1'b0}};
     end else begin
-      if (side_pop) begin
-        for (shift_index = 0; shift_index < EL_TCP_SIDE - 1; shift_index = shift_index + 1) begin
-          if (shift_index >= side_pick) begin
-            side_used[shift_index] <= side_used[shift_index+1];
-          end
-        end
-        side_used[EL_TCP_SIDE-1] <= 1'b0;
-      end
-      if (push_valid && push_room) begin
-        side_used[side_push_slot[EL_TCP_SIDE_W-1:0]] <= 1'b1;
-      end
+      side_used  <= side_used_next;
       side_count <= side_push_slot + {{EL_TCP_SIDE_W{1'b0}}, push_valid && push_room};
     end
   end

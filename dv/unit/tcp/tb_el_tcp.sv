@@ -18,6 +18,7 @@
 /* verilator lint_off SYNCASYNCNET */
 
 `include "el_defs.vh"
+`include "el_ftbl_defs.vh"
 `include "el_tcp_defs.vh"
 
 module tb_el_tcp;
@@ -123,6 +124,8 @@ module tb_el_tcp;
   localparam int POFF = 54;
   frame_t frames[int];
   int next_pkt = 0;
+  // frames whose table lookup meets a DRAM error while their flow is refused
+  bit lookup_error[int];
 
   function automatic int new_frame(int flow, bit dir, bit udp, logic [31:0] seq, int plen,
                                    logic [7:0] flags, int version);
@@ -137,6 +140,7 @@ module tb_el_tcp;
     f.flow = flow; f.dir = dir; f.udp = udp; f.seq = seq; f.plen = plen; f.flags = flags;
     f.version = version; f.state = 0; f.ptype = EL_PTYPE_PKT; f.aux = '0;
     frames[id] = f;
+    lookup_error.delete(id);
     return id;
   endfunction
 
@@ -206,10 +210,18 @@ module tb_el_tcp;
     return EL_LKS_ABSENT;
   endfunction
 
+  // A FULL delivery carries its cause in the flow field
+  function automatic logic [EL_FLOW_W-1:0] delivered_flow(entry_t e, logic [EL_LKS_W-1:0] status);
+    if (status != EL_LKS_FULL) return EL_FLOW_W'(e.flow);
+    if (e.pkt >= 0 && lookup_error.exists(e.pkt)) return EL_FLOW_W'(EL_FTQ_FULL_ERROR);
+    return EL_FLOW_W'(EL_FTQ_FULL_REFUSED);
+  endfunction
+
   typedef struct {
     entry_t e;
     logic [EL_LKS_W-1:0] status;
     logic [EL_CTX_W-1:0] ctx;
+    logic [EL_FLOW_W-1:0] handle;
   } delivery_t;
   delivery_t deliveries[$];
   delivery_t rsm_deliveries[$];
@@ -221,6 +233,7 @@ module tb_el_tcp;
     d.status = EL_LKS_HIT;
     pins[d.e.flow]++;
     d.ctx = ctx_store[d.e.flow];
+    d.handle = EL_FLOW_W'(d.e.flow);
     d.e.ready_at = cycle + DELIVERY_DELAY;
     rsm_deliveries.push_back(d);
   endtask
@@ -249,6 +262,7 @@ module tb_el_tcp;
       end
       if (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) pins[e.flow]++;
       d.ctx = (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) ? ctx_store[e.flow] : '0;
+      d.handle = delivered_flow(e, d.status);
       d.e.ready_at = cycle + DELIVERY_DELAY;
       deliveries.push_back(d);
     end
@@ -295,7 +309,7 @@ module tb_el_tcp;
   end
   assign fc_valid     = presented;
   assign fc_pkt       = shown.e.rec;
-  assign fc_flow      = EL_FLOW_W'(shown.e.flow);
+  assign fc_flow      = shown.handle;
   assign fc_ctx       = shown.ctx;
   assign fc_status    = shown.status;
   assign fc_rsm_valid = rsm_presented;
@@ -387,6 +401,21 @@ module tb_el_tcp;
     return 0;
   endfunction
 
+  // a FIN without payload on a sequence number that is held already
+  function automatic bit fin_held(int id, int flow, bit dir);
+    frame_t f;
+    f = frames[id];
+    if (f.plen != 0 || !f.flags[EL_TCPF_FIN] || f.flags[EL_TCPF_SYN]) return 0;
+    foreach (held[flow][dir][i]) begin
+      logic [31:0] into;
+      int span;
+      into = f.seq - held[flow][dir][i].seq;
+      span = held[flow][dir][i].plen + int'(frames[held[flow][dir][i].pkt].flags[EL_TCPF_FIN]);
+      if (!into[31] && into < 32'(span)) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
                                      bit conflict, int flow, bit dir);
     entry_t e;
@@ -426,7 +455,7 @@ module tb_el_tcp;
     case (op)
       EL_RSOP_HOLD: begin
         pins[flow]--;
-        if (held[flow][dir].size() >= EL_HELD_MAX) begin
+        if (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir)) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
         end else if (conflicts(id, flow, dir)) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir);
@@ -775,6 +804,11 @@ module tb_el_tcp;
     origin = (ptype == EL_PTYPE_REINJECT) && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN];
     conflict = rec[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT];
 
+    if (status == EL_LKS_FULL && id >= 0 && lookup_error.exists(id)) begin
+      // a lookup error drops the frame under either policy and counts nothing here
+      want_pb(flow, id, 0, 1, 1);
+      return;
+    end
     if (status == EL_LKS_FULL) begin
       if (id >= 0) want_pb(flow, id, 0, 1, cfg_table_full_drop ? 1 : 0);
       if (id >= 0 && cfg_table_full_drop) counts_expected[6]++;
@@ -1272,6 +1306,161 @@ module tb_el_tcp;
     wait_idle();
   endtask
 
+  // ==========================================================================
+  // Refused flows and lookup errors
+  // ==========================================================================
+  function automatic int send_error(int flow, bit dir, logic [31:0] seq, int plen,
+                                    logic [7:0] flags);
+    int id;
+    id = new_frame(flow, dir, 0, seq, plen, flags, 0);
+    lookup_error[id] = 1;
+    queue_packet(id);
+    return id;
+  endfunction
+
+  function automatic bit untracked_seen(int id, int verdict);
+    string s;
+    s = $sformatf("pkt %0d tracked 0 vd 1 verdict %0d", id, verdict);
+    foreach (untracked_pbuf[i]) if (untracked_pbuf[i] == s) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_error();
+    int f;
+    int refused_forward, error_forward, error_drop, refused_drop, error_fin;
+    int table_full_before;
+    f = 7;
+    refused[f] = 1;
+    table_full_before = counts_seen[6];
+    // TABLE_FULL_DROP clear: a refusal is forwarded, an error dropped
+    cfg_table_full_drop = 1'b0;
+    refused_forward = send(f, 0, 1, 10, F_SYN);
+    error_forward = send_error(f, 0, 11, 10, F_ACK);
+    wait_idle();
+    expect_true(untracked_seen(refused_forward, 0), "refusal forwarded with the policy clear");
+    expect_true(untracked_seen(error_forward, 1), "lookup error dropped with the policy clear");
+    expect_true(counts_seen[6] == table_full_before, "no DROP_TABLE_FULL with the policy clear");
+    // TABLE_FULL_DROP set: both dropped, only the refusal counted
+    cfg_table_full_drop = 1'b1;
+    error_drop = send_error(f, 1, 21, 0, F_ACK);
+    refused_drop = send(f, 1, 21, 30, F_ACK);
+    error_fin = send_error(f, 0, 21, 5, F_FIN);
+    wait_idle();
+    expect_true(untracked_seen(error_drop, 1), "lookup error dropped with the policy set");
+    expect_true(untracked_seen(refused_drop, 1), "refusal dropped with the policy set");
+    expect_true(untracked_seen(error_fin, 1), "lookup error of a FIN dropped");
+    expect_true(counts_seen[6] == table_full_before + 1, "DROP_TABLE_FULL for the refusal only");
+    expect_true(seen_ev[f].size() == 0, "no event for a refused flow");
+    cfg_table_full_drop = 1'b0;
+    refused[f] = 0;
+  endtask
+
+  // ==========================================================================
+  // FIN without payload ahead of N
+  // ==========================================================================
+  function automatic logic [31:0] ctx_next(int flow, bit dir);
+    return dir ? ctx_store[flow][EL_CTX_NEXT1_LSB+:32] : ctx_store[flow][EL_CTX_NEXT0_LSB+:32];
+  endfunction
+
+  function automatic int ctx_held(int flow, bit dir);
+    logic [7:0] tcp;
+    tcp = dir ? ctx_store[flow][EL_CTX_TCP1_LSB+:8] : ctx_store[flow][EL_CTX_TCP0_LSB+:8];
+    return int'(tcp[EL_TCPS_HELD_LSB+:4]);
+  endfunction
+
+  function automatic bit ctx_fin(int flow, bit dir);
+    return dir ? ctx_store[flow][EL_CTX_TCP1_LSB+EL_TCPS_FIN] :
+        ctx_store[flow][EL_CTX_TCP0_LSB+EL_TCPS_FIN];
+  endfunction
+
+  function automatic bit ctx_closing(int flow);
+    return ctx_store[flow][EL_CTX_FLAGS_LSB+EL_CTXF_CLOSING];
+  endfunction
+
+  task automatic run_fin();
+    int f;
+    int duplicate;
+    int ends_before;
+    // held, a duplicate refused, released by the gap fill, then the other FIN ends the flow
+    f = 0;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1001, 100, F_ACK));
+    void'(send(f, 0, 1201, 0, F_FIN));
+    wait_idle();
+    expect_true(ctx_held(f, 0) == 1, "held FIN counted once");
+    expect_true(ctx_store[f][EL_CTX_LOWSEQ0_LSB+:32] == 32'd1201, "held FIN is the lowest");
+    expect_true(!ctx_fin(f, 0), "held FIN not applied yet");
+    duplicate = send(f, 0, 1201, 0, F_FIN);
+    wait_idle();
+    expect_true(ctx_held(f, 0) == 1, "refused duplicate FIN leaves one held");
+    expect_true(frames[duplicate].ptype == EL_PTYPE_HOLD_NAK, "duplicate FIN refused");
+    void'(send(f, 0, 1101, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd1202, "released FIN takes one sequence number");
+    expect_true(ctx_held(f, 0) == 0, "nothing held after the FIN");
+    expect_true(ctx_fin(f, 0) && !ctx_closing(f), "FIN applied, flow still open");
+    void'(send(f, 1, 5001, 20, F_FIN));
+    wait_idle();
+    expect_true(ctx_closing(f), "FINs of both directions close the flow");
+
+    // the released FIN is the second one and ends the flow
+    f = 1;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 1, 5001, 0, F_FIN));
+    void'(send(f, 0, 1101, 0, F_FIN));
+    wait_idle();
+    expect_true(!ctx_closing(f), "held FIN does not end the flow");
+    ends_before = counts_flow_end(f);
+    void'(send(f, 0, 1001, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_closing(f), "released FIN ends the flow");
+    expect_true(counts_flow_end(f) == ends_before + 1, "one FLOW_END for the released FIN");
+
+    // a hold timeout skips to the held FIN; the skipped bytes stay dropped
+    f = 2;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1101, 0, F_FIN));
+    wait_idle();
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd1101);
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd1102, "skip passes the FIN");
+    expect_true(ctx_fin(f, 0) && ctx_held(f, 0) == 0, "skipped FIN applied");
+    void'(send(f, 0, 1001, 100, F_ACK));
+    void'(send(f, 1, 5001, 0, F_FIN));
+    wait_idle();
+    expect_true(ctx_closing(f), "flow ends after a skipped FIN");
+
+    // a FIN held behind a held data segment, released in one chain
+    f = 3;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1101, 100, F_ACK));
+    void'(send(f, 0, 1201, 0, F_FIN));
+    void'(send(f, 0, 1150, 0, F_FIN));
+    wait_idle();
+    expect_true(ctx_held(f, 0) == 2, "data and FIN held, FIN inside data refused");
+    void'(send(f, 0, 1001, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd1202 && ctx_held(f, 0) == 0, "chain released through the FIN");
+
+    // a FIN segment whose own FIN meets the held FIN is compared first
+    f = 4;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1101, 0, F_FIN));
+    void'(send(f, 0, 1001, 100, F_FIN));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd1102 && ctx_held(f, 0) == 0, "held FIN released after compare");
+    expect_true(scan_next[f][0] == 32'd1101, "payload before the FIN scanned");
+  endtask
+
+  function automatic int counts_flow_end(int flow);
+    int n;
+    string prefix;
+    n = 0;
+    prefix = $sformatf("type %0d ", EL_EVT_FLOW_END);
+    foreach (seen_ev[flow][i]) if (seen_ev[flow][i].substr(0, prefix.len() - 1) == prefix) n++;
+    return n;
+  endfunction
+
   function automatic int queue_udp(int flow, bit dir, int plen);
     int id;
     id = new_frame(flow, dir, 1, 0, plen, 8'd0, 0);
@@ -1520,6 +1709,8 @@ module tb_el_tcp;
       "cases": run_cases();
       "burst": run_burst();
       "random": run_random(2, 1500);
+      "error": run_error();
+      "fin": run_fin();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
