@@ -175,8 +175,10 @@ failing.
        the slot (specification section 10.3).
    * - el_ftbl error outcome
      - el_ftbl marks a FULL answer caused by a DRAM error with 1 in its slot
-       field (``doc/units/flow_protocol.rst``, section 5), but el_fcache and
-       el_tcp do not use the mark yet. Such a frame therefore still follows
+       field (``doc/units/flow_protocol.rst``, section 5). el_tcp drops a
+       FULL record whose flow field holds 1 under either policy and counts
+       nothing for it (``make test-tcp-error``), but el_fcache does not pass
+       the mark to el_tcp yet. Such a frame therefore still follows
        POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
        is clear, where section 10.3 of the specification drops it.
    * - Refused flows
@@ -221,10 +223,6 @@ failing.
        for 1M flows at one step per 100 cycles), and an entry left idle for
        more than 256 epochs while SWEEP_RATE is 0 is aged up to one timeout
        late. Unit tests run at FLOWS_LOG2 = 16 only; 20 and 24 are linted.
-   * - Registers without reset in reset blocks
-     - Yosys warns that a data register in an asynchronous-reset block has
-       no reset value (el_tcp_park); it holds data only, but the block should
-       be split. el_dfa, el_disp and el_ftbl have none.
    * - File size
      - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments).

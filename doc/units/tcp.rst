@@ -27,7 +27,9 @@ The unit is a three-stage pipeline that accepts one record per cycle:
    (section 4), and precomputes the segment bounds.
 #. The classify stage takes the context from the dispatch stage when the
    record ahead belongs to the same flow, classifies the record and computes
-   the new context.
+   the new context. Its flow is compared with the dispatch stage and with
+   the park table one cycle ahead, as the record is loaded, so that only
+   registered selects lie in front of the classification.
 #. The dispatch stage formats the outputs and pushes them into two-entry
    queues, one per output port. A record is dispatched only when every queue
    it needs has room.
@@ -87,8 +89,10 @@ following table, and the first matching row applies.
 ================================= ===========================================================
 Condition                         Handling
 ================================= ===========================================================
-status FULL                       forward, or drop when TABLE_FULL_DROP (DROP_TABLE_FULL),
-                                  untracked
+status FULL, flow field 1         lookup error: drop whatever TABLE_FULL_DROP says, no
+                                  counter, untracked
+status FULL, flow field 0         refusal: forward, or drop when TABLE_FULL_DROP
+                                  (DROP_TABLE_FULL), untracked
 status ABSENT                     forward, or drop under UNTRACKED policy 2; UNTRACKED
 flow parked by el_tcp             packet or timer waits in the side lane
 hold timeout                      section 6
@@ -112,8 +116,17 @@ empty segment                     forward
 otherwise                         drop (OUT_OF_WINDOW)
 ================================= ===========================================================
 
+A FULL record carries its cause in the flow field: 1 (EL_FTQ_FULL_ERROR)
+when the table lookup met a DRAM error, 0 for a refusal. The error is
+counted in AXI_ERRORS by el_axi_arb, so its frame moves no counter here.
+
 A FIN among the new bytes sets the direction's FIN bit. FINs of both
-directions close the flow. Closing a flow sets CLOSING, sends CLOSE to
+directions close the flow. The FIN takes the sequence number after the
+payload, so a FIN without payload ahead of ``N`` is a future segment of one
+sequence number and is held like any other (section 5.1). Its re-injected
+record is in order when ``N`` reaches ``s``, sets ``N = s + 1`` and the FIN
+bit, and closes the flow when the other direction has its FIN. A hold
+timeout under the skip policy re-injects it in the same way, past the gap. Closing a flow sets CLOSING, sends CLOSE to
 el_fcache, frees the held segments of each direction that holds some, writes
 a FLOW_END event and sends a generation decrement. The frame that closes the
 flow goes to el_pbuf with ``pbuf_end`` set, so that el_pbuf lifts the flow's
@@ -383,8 +396,10 @@ compared segment). Re-injected and refused records hold their own pin.
 
 The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
 of el_fcache (delivery delay, park with pull-back of undelivered records,
-wait-list replay, pin counts), el_rsm (sorted lists of eight, compare by byte
-version, release, skip, refusal), el_pbuf, el_disp and el_evq. A reference
+wait-list replay, pin counts, the cause of a FULL record in its flow
+field), el_rsm (sorted lists of eight, compare by byte
+version, release, skip, refusal of a ninth segment, a conflict or a FIN
+whose sequence number is held), el_pbuf, el_disp and el_evq. A reference
 model of the rules above predicts, per flow, the frames sent to el_pbuf, the
 ranges, the el_rsm commands, the el_fcache operations and the events, and the
 counters and generation counts in total. Independently of the model, the
@@ -409,6 +424,12 @@ test-tcp-cases       own drops and el_act drops (DROPSEQ), overlap across a held
 test-tcp-burst       back-to-back packets of one flow, all ports always ready
 test-tcp-random      two flows, displaced, duplicated and overlapping segments
 test-tcp-random-b    the same with another seed
+test-tcp-error       refused flow and lookup error, each under both values of
+                     TABLE_FULL_DROP: verdicts and DROP_TABLE_FULL
+test-tcp-fin         FIN without payload ahead of ``N``: hold, refused duplicate,
+                     release by the gap fill, release that ends the flow, FIN
+                     held behind a held segment, FIN met by a compared segment,
+                     hold timeout skipping to the FIN
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context
