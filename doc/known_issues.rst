@@ -177,8 +177,12 @@ failing.
      - el_ftbl marks a FULL answer caused by a DRAM error with 1 in its slot
        field (``doc/units/flow_protocol.rst``, section 5). el_tcp drops a
        FULL record whose flow field holds 1 under either policy and counts
-       nothing for it (``make test-tcp-error``), but el_fcache does not pass
-       the mark to el_tcp yet. Such a frame therefore still follows
+       nothing for it (``make test-tcp-error``). el_fcache writes the cause
+       into the delivery command and fails every record of the miss, but the
+       context store still clears the flow field of a refused record on its
+       way out, so ``make test-fcache-error_outcome`` fails (each record's
+       status and create flag agree, its cause reads 0) and el_tcp sees a
+       refusal. Such a frame therefore still follows
        POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
        is clear, where section 10.3 of the specification drops it.
    * - Refused flows

@@ -190,6 +190,12 @@ buckets kept in the miss-entry key RAM. Every record of a refused flow
 therefore has its own lookup, as the specification's table-full and
 untracked policies require: a SYN behind a refused record inserts the flow.
 
+A FULL answer with 1 (``EL_FTQ_FULL_ERROR``) in its slot field reports a
+failed DRAM access instead of a full table. The entry then repeats no
+lookup. It stays refused until its list is empty, and every record that
+waits in it, or joins it before then, is delivered FULL with the error
+cause. The refused entry keeps the cause in the low bit of its slot field.
+
 A miss entry stays attached to its way until its list is empty, and the way
 is replaying while it is attached and not parked. A lookup of the flow in
 that time joins the list, so a newer packet never passes the waiting ones.
@@ -297,7 +303,13 @@ The internal commands are handled in order: deliveries (a bank read into a
 two-entry queue toward el_tcp), installs (fill or copied data written with
 the slot field set, after the victim's context is read when a way is
 replaced), take-back copies and sweep reads. A refused record is delivered
-without a bank access, with a zero context and handle.
+without a bank access and with a zero context. The flow field of a FULL
+record holds its cause (``EL_FCD_CAUSE_LSB`` and ``EL_FCD_CAUSE_W`` in
+``el_fcache_defs.vh``), 0 (``EL_FTQ_FULL_REFUSED``) for a refusal by the
+table or a fingerprint collision on chip and 1 (``EL_FTQ_FULL_ERROR``) for a
+failed DRAM access, and that of an ABSENT record is zero. The pipeline
+writes the cause into the delivery command, but the context store still
+clears the field on its way out (known issues list).
 
 Deliveries of re-injected, refused and compare records from el_rsm leave the
 pipeline into a queue of four entries of their own, and after their bank
@@ -452,6 +464,11 @@ Test                Case
                     record's status and each lookup's create flag are checked
 ``clean_evict``     Ten flows of one set, half never written: updated ways are
                     written back and the others are not
+``error_outcome``   A table error for a SYN with a record behind it, then a SYN
+                    of the same flow, a refusal with a SYN behind it, and an
+                    error for the lookup repeated after a refusal; each
+                    record's status and cause and each lookup's create flag
+                    are checked
 ``line_rate``       One new flow every 8 cycles over 140-cycle table answers
                     and acknowledges (section 12.1)
 ``reset``           Two resets in mid-traffic; on-chip updates are lost and the

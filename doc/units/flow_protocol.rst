@@ -280,11 +280,19 @@ whose signature or slot read, kick-out search read or insert write returned
 an error. Its frame is affected data in the sense of the specification
 (section 10.3) and must be dropped without a drop counter, whatever
 POLICY.TABLE_FULL_DROP says, and it counts no TABLE_FULL and writes no
-TABLE_FULL event. el_fcache treats it as a refusal of the record whose
-lookup was sent and must deliver that record to el_tcp marked as an error,
-and el_tcp must drop it without a counter. Neither unit uses the field yet,
-so such a frame still follows POLICY.TABLE_FULL_DROP at the top level. The request
-kinds, the tag width and the table engine sizes are in ``el_ftbl_defs.vh``.
+TABLE_FULL event. The request kinds, the tag width and the table engine
+sizes are in ``el_ftbl_defs.vh``.
+
+el_fcache passes the cause on to el_tcp. A delivery with status FULL carries
+it in its flow field (``EL_FCD_CAUSE_LSB``, ``EL_FCD_CAUSE_W`` in
+``el_fcache_defs.vh``), 0 (``EL_FTQ_FULL_REFUSED``) for a refusal and 1
+(``EL_FTQ_FULL_ERROR``) for a DRAM error, and the rest of the field is zero.
+A refusal fails only the record whose lookup was sent, as section 2.2 gives.
+An error fails the whole miss: the entry repeats no lookup, and every record
+that waits in it, or joins it before its list is empty, is delivered FULL
+with the error cause. The next record of the flow after that starts a new
+miss. A FULL that el_fcache makes itself for a fingerprint collision on chip
+is a refusal. el_tcp drops an error record without a drop counter.
 
 6. Models
 ---------

@@ -248,11 +248,14 @@ module el_fcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
   else $error("el_fcache_chk: delivery queue overflow");
 
-  // Delivered status and handle
+  // Delivered status and handle: a FULL record carries only its cause
   assert property (@(posedge clk) disable iff (!rst_n)
-      tcp_valid && (tcp_status == EL_LKS_FULL || tcp_status == EL_LKS_ABSENT) |->
-      tcp_flow == {EL_FLOW_W{1'b0}})
+      tcp_valid && (tcp_status == EL_LKS_ABSENT) |-> tcp_flow == {EL_FLOW_W{1'b0}})
   else $error("el_fcache_chk: refused record with a flow handle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcp_valid && (tcp_status == EL_LKS_FULL) |->
+      (tcp_flow >> (EL_FCD_CAUSE_LSB + EL_FCD_CAUSE_W)) == {EL_FLOW_W{1'b0}})
+  else $error("el_fcache_chk: FULL record with a flow handle");
 
   // ==========================================================================
   // Pipeline invariants

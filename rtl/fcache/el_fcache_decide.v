@@ -177,6 +177,18 @@ module el_fcache_decide (
 
   wire victim_take = (|victim_fp_match) && victim_key_equal;
 
+  // Cause of a refusal
+  wire l2_answer_error = (l2_status == EL_LKS_FULL) &&
+      (l2_slot[EL_FCD_CAUSE_LSB+:EL_FCD_CAUSE_W] == EL_FTQ_FULL_ERROR[EL_FCD_CAUSE_W-1:0]);
+  wire tgt_error = (tgt_status == EL_LKS_FULL) &&
+      (tgt_slot[EL_FCD_CAUSE_LSB+:EL_FCD_CAUSE_W] == EL_FTQ_FULL_ERROR[EL_FCD_CAUSE_W-1:0]);
+  reg [EL_FLOW_W-1:0] refused_flow;
+  always @* begin
+    refused_flow = {EL_FLOW_W{1'b0}};
+    refused_flow[EL_FCD_CAUSE_LSB+:EL_FCD_CAUSE_W] = tgt_error ?
+        EL_FTQ_FULL_ERROR[EL_FCD_CAUSE_W-1:0] : EL_FTQ_FULL_REFUSED[EL_FCD_CAUSE_W-1:0];
+  end
+
   // ==========================================================================
   // Records
   // ==========================================================================
@@ -511,9 +523,12 @@ module el_fcache_decide (
       // ----------------------------------------------------------------------
       EL_FCO_REFUSE: begin
         if (tgt_state == EL_FCM_WAIT) begin
-          d_own_we     = 1'b1;
-          d_own_state  = EL_FCM_NOFLOW;
+          d_own_we = 1'b1;
+          d_own_state = EL_FCM_NOFLOW;
           d_own_status = l2_status;
+          d_own_slot = {EL_SLOT_W{1'b0}};
+          d_own_slot[EL_FCD_CAUSE_LSB+:EL_FCD_CAUSE_W] = l2_answer_error ?
+              EL_FTQ_FULL_ERROR[EL_FCD_CAUSE_W-1:0] : EL_FTQ_FULL_REFUSED[EL_FCD_CAUSE_W-1:0];
         end
       end
 
@@ -539,10 +554,11 @@ module el_fcache_decide (
             if (tgt_count == {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) n_attached[tgt_way] = 1'b0;
             d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT);
           end else begin
-            d_cmd_data = deliver_cmd({EL_FLOW_W{1'b0}}, tgt_status);
+            d_cmd_data = deliver_cmd(refused_flow, tgt_status);
             // Only the record whose lookup was refused takes the refusal; the
-            // next record repeats the lookup with its own create flag.
-            if (tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) begin
+            // next record repeats the lookup with its own create flag. After a
+            // DRAM error the entry stays refused until its list is empty.
+            if ((tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) && !tgt_error) begin
               d_own_state = EL_FCM_WAIT;
               d_req = 1'b1;
               d_req_source = EL_FCG_REPEAT;

@@ -121,6 +121,12 @@ localparam integer EL_FCQ_SLOT_LSB = EL_FCQ_SRC_LSB + EL_FC_MISS_W;
 localparam integer EL_FCQ_FP_LSB = EL_FCQ_SLOT_LSB + EL_SLOT_W;
 localparam integer EL_FCQ_W = EL_FCQ_FP_LSB + EL_FC_FP_HI_W;
 
+// Flow field of a FULL delivery toward el_tcp: the cause, EL_FTQ_FULL_REFUSED
+// or EL_FTQ_FULL_ERROR, above it zero. A refused miss entry keeps the cause in
+// the same bits of its slot field.
+localparam integer EL_FCD_CAUSE_LSB = 0;
+localparam integer EL_FCD_CAUSE_W = 1;
+
 // Timer request (sweep to pipeline)
 localparam integer EL_FCR_FLOW_LSB = 0;
 localparam integer EL_FCR_FP_LSB = EL_FCR_FLOW_LSB + EL_FLOW_W;

@@ -218,6 +218,16 @@
       if (owed != age_refused)
         fail($sformatf("%0d refusals never delivered, %0d AGE_LOAD refusals", owed, age_refused));
     end
+    // every error answer fails at least the record whose lookup it answers
+    begin
+      int failed;
+      failed = age_errors;
+      foreach (error_records[flow]) failed += error_records[flow];
+      foreach (error_answers[flow]) begin
+        failed -= error_answers[flow];
+      end
+      if (failed < 0) fail($sformatf("%0d error answers without a failed record", -failed));
+    end
     $display("tb_el_fcache %s: %0d delivered, %0d hits, %0d misses, %0d evictions", case_name,
              delivered, hits_counted, misses_counted, evicts_counted);
     $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
@@ -313,7 +323,10 @@
     handle_pins.delete();
     flow_of_handle.delete();
     refusals_owed.delete();
+    error_answers.delete();
+    error_records.delete();
     age_refused = 0;
+    age_errors = 0;
     chains_open = 0;
     parks_active = 0;
     disp_read_seen = 1'b0;
@@ -414,6 +427,64 @@
                 EL_LKS_HIT, 1'b1, 1'b1, 1'b1);
     if (refuse_checked != 12) fail($sformatf("%0d refusal outcomes checked, 12 expected",
                                              refuse_checked));
+  endtask
+
+  // ==========================================================================
+  // DRAM error answer for a miss with records waiting
+  // ==========================================================================
+  // The outcome, cause and create flag of records sent back to back to one
+  // flow; each list is indexed by the record's serial from first_serial on.
+  task automatic outcome_case(int flow, int first_serial, int forced[$], bit syn[$],
+                              int status[$], int cause[$], bit create[$]);
+    int first;
+    int checked;
+    int lookups_before;
+    bit creates_seen[$];
+    force_answer[flow] = forced;
+    first = delivered_log.size();
+    lookups_before = lookup_creates.exists(flow) ? lookup_creates[flow].size() : 0;
+    foreach (syn[index]) send_packet(flow, syn[index]);
+    wait_delivered();
+    checked = 0;
+    for (int index = first; index < delivered_log.size(); index++) begin
+      int serial;
+      if (delivered_log[index].flow != flow) continue;
+      serial = delivered_log[index].serial - first_serial;
+      if (serial < 0 || serial >= status.size()) continue;
+      if (delivered_log[index].status != status[serial] ||
+          (status[serial] == int'(EL_LKS_FULL) && delivered_log[index].cause != cause[serial]))
+        fail($sformatf("flow %0d: record %0d delivered with status %0d cause %0d, %0d cause %0d expected",
+                       flow, delivered_log[index].serial, delivered_log[index].status,
+                       delivered_log[index].cause, status[serial], cause[serial]));
+      checked++;
+    end
+    if (checked != status.size())
+      fail($sformatf("flow %0d: %0d outcomes checked, %0d sent", flow, checked, status.size()));
+    for (int index = lookups_before; index < lookup_creates[flow].size(); index++)
+      creates_seen.push_back(lookup_creates[flow][index]);
+    if (creates_seen != create)
+      fail($sformatf("flow %0d: %0d table lookups with create flags %p, %p expected", flow,
+                     creates_seen.size(), creates_seen, create));
+    outcome_checked += checked;
+  endtask
+
+  int outcome_checked;
+
+  task automatic error_cases();
+    // a SYN and a record behind it fail on one error answer, with no second lookup
+    outcome_case(1, 0, '{FORCE_ERROR}, '{1'b1, 1'b0}, '{int'(EL_LKS_FULL), int'(EL_LKS_FULL)},
+                 '{EL_FTQ_FULL_ERROR, EL_FTQ_FULL_ERROR}, '{1'b1});
+    // the entry is free afterwards: the next SYN of the flow inserts it
+    outcome_case(1, 2, '{}, '{1'b1, 1'b0}, '{int'(EL_LKS_NEW), int'(EL_LKS_HIT)},
+                 '{0, 0}, '{1'b1});
+    // a refusal with a SYN behind it: the refusal cause, then the SYN inserts
+    outcome_case(2, 0, '{FORCE_FULL}, '{1'b1, 1'b1}, '{int'(EL_LKS_FULL), int'(EL_LKS_NEW)},
+                 '{EL_FTQ_FULL_REFUSED, 0}, '{1'b1, 1'b1});
+    // an error behind a refusal: the refused SYN, then both later records fail
+    outcome_case(3, 0, '{FORCE_FULL, FORCE_ERROR}, '{1'b1, 1'b1, 1'b0}, '{int'(EL_LKS_FULL), int'(EL_LKS_FULL),
+                 int'(EL_LKS_FULL)}, '{EL_FTQ_FULL_REFUSED, EL_FTQ_FULL_ERROR,
+                 EL_FTQ_FULL_ERROR}, '{1'b1, 1'b1});
+    if (outcome_checked != 9) fail($sformatf("%0d outcomes checked, 9 expected", outcome_checked));
   endtask
 
   initial begin : main
@@ -519,6 +590,11 @@
         table_latency = 400;
         packets_total = 600;
       end
+      "error_outcome": begin
+        setup_flows(8, 4);
+        table_latency = 400;
+        packets_total = 600;
+      end
       "clean_evict": begin
         setup_flows(10, 1);
         table_latency = 40;
@@ -553,7 +629,7 @@
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     // first access right after reset ends
-    if (test_name == "refuse_list") begin
+    if (test_name == "refuse_list" || test_name == "error_outcome") begin
       flows_used = 1;
       random_traffic(1);
       flows_used = 8;
@@ -595,6 +671,10 @@
       end
       "refuse_list": begin
         refuse_cases();
+        random_traffic(packets_total);
+      end
+      "error_outcome": begin
+        error_cases();
         random_traffic(packets_total);
       end
       "reset": begin

@@ -459,6 +459,7 @@
     int flow;
     int serial;
     int status;
+    int cause;
   } outcome_t;
 
   outcome_t  delivered_log[$];
@@ -560,6 +561,8 @@
         handle_unpinned(handle, "pseudo");
       end else if (ptype != int'(EL_PTYPE_AGE_LOAD)) begin
         fail("timer record without a flow");
+      end else if (item.status == EL_LKS_FULL && handle == EL_FTQ_FULL_ERROR) begin
+        age_errors++;
       end else begin
         age_refused++;
       end
@@ -573,11 +576,23 @@
 
     if (kind == KIND_PKT)
       delivered_log.push_back('{flow: flow, serial: field(item.record, EL_PKT_SEQ_LSB, 32),
-                                status: int'(item.status)});
+                                status: int'(item.status),
+                                cause: (item.status == EL_LKS_FULL) ? handle : 0});
 
+    // The flow field of a FULL record holds its cause, of an ABSENT record zero
     if (item.status == EL_LKS_FULL || item.status == EL_LKS_ABSENT) begin
       if (kind != KIND_PKT) fail("re-injected record without a flow");
-      if (!refusals_owed.exists(flow) || refusals_owed[flow] == 0)
+      if (item.status == EL_LKS_ABSENT && handle != 0)
+        fail($sformatf("flow %0d: ABSENT record with flow field %0d", flow, handle));
+      if (item.status == EL_LKS_FULL && handle != EL_FTQ_FULL_REFUSED &&
+          handle != EL_FTQ_FULL_ERROR)
+        fail($sformatf("flow %0d: FULL record with flow field %0d", flow, handle));
+      if (item.status == EL_LKS_FULL && handle == EL_FTQ_FULL_ERROR) begin
+        if (!error_answers.exists(flow) || error_answers[flow] == 0)
+          fail($sformatf("flow %0d: record %0d failed without an error answer", flow,
+                         field(item.record, EL_PKT_SEQ_LSB, 32)));
+        error_records[flow] = (error_records.exists(flow) ? error_records[flow] : 0) + 1;
+      end else if (!refusals_owed.exists(flow) || refusals_owed[flow] == 0)
         fail($sformatf("flow %0d: record %0d refused without a refusal of its own lookup", flow,
                        field(item.record, EL_PKT_SEQ_LSB, 32)));
       else refusals_owed[flow]--;

@@ -24,9 +24,18 @@
   bit                  victim_expect[int];
   int                  victim_flow  [int];
   int                  age_refused;
+  int                  age_errors;
   // refusals answered and not yet delivered, and forced refusals
   int                  refusals_owed[int];
   int                  force_full   [int];
+  // answers forced on the next lookups of a flow, error answers given and
+  // records delivered with them
+  localparam int FORCE_NONE = 0;
+  localparam int FORCE_FULL = 1;
+  localparam int FORCE_ERROR = 2;
+  int                  force_answer [int][$];
+  int                  error_answers[int];
+  int                  error_records[int];
   bit                  lookup_creates[int][$];
 
   // flow of a key
@@ -52,6 +61,7 @@
   always @(posedge clk) begin
     answer_t answer;
     int flow;
+    int forced;
     if (rst_n && ftbl_req_valid && ftbl_req_ready) begin
       answer.kind     = ftbl_req_kind;
       answer.tag      = ftbl_req_tag;
@@ -71,7 +81,13 @@
           if (table_onchip.exists(flow) && table_onchip[flow])
             fail($sformatf("flow %0d: lookup while the cache owns the flow", flow));
           lookup_creates[flow].push_back(ftbl_req_create);
-          if (table_live.exists(flow) && table_live[flow]) begin
+          forced = (force_answer.exists(flow) && force_answer[flow].size() > 0) ?
+              force_answer[flow].pop_front() : FORCE_NONE;
+          if (forced == FORCE_ERROR) begin
+            answer.status = EL_LKS_FULL;
+            answer.slot   = EL_SLOT_W'(EL_FTQ_FULL_ERROR);
+            error_answers[flow] = (error_answers.exists(flow) ? error_answers[flow] : 0) + 1;
+          end else if (table_live.exists(flow) && table_live[flow]) begin
             answer.status = EL_LKS_HIT;
             answer.slot   = EL_SLOT_W'(table_slot[flow]);
             answer.ctx    = table_ctx[flow];
@@ -79,7 +95,7 @@
             flow_dirty[flow] = 1'b0;
           end else if (!ftbl_req_create) begin
             answer.status = EL_LKS_ABSENT;
-          end else if ((force_full.exists(flow) && force_full[flow] > 0) ||
+          end else if (forced == FORCE_FULL || (force_full.exists(flow) && force_full[flow] > 0) ||
                        $urandom_range(0, 99) < refuse_percent) begin
             answer.status = EL_LKS_FULL;
             if (force_full.exists(flow) && force_full[flow] > 0) force_full[flow]--;
@@ -101,7 +117,8 @@
             act_accepted[flow] = 0;
             disp_accepted[flow] = 0;
           end
-          if (answer.status == EL_LKS_FULL || answer.status == EL_LKS_ABSENT)
+          if ((answer.status == EL_LKS_FULL && answer.slot == EL_SLOT_W'(EL_FTQ_FULL_REFUSED)) ||
+              answer.status == EL_LKS_ABSENT)
             refusals_owed[flow] = (refusals_owed.exists(flow) ? refusals_owed[flow] : 0) + 1;
         end
         EL_FTQ_WRITE: begin
