@@ -71,8 +71,8 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -45.8 ps, el_fcache -30.3 ps
-       and el_tcp -30.9 ps, and el_dfa is timed with two engines only
+     - not run; before placement el_rsm is -45.8 ps and el_fcache
+       -30.3 ps, and el_dfa is timed with two engines only
        (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis

@@ -115,13 +115,19 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_eth.out_state[19]``
 ``el_rsm``     47,177    12      -45.8       ``u_ctl.cmd_seq[6]`` to
                                              ``u_ctl.u_list.trim_plen[11]``
-``el_tcp``     56,204    0       -30.9       ``cl_flow[3]`` to ``dp_view[167]``
+``el_tcp``     56,560    0       134.5       ``dp_valid`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
-The row of ``el_tcp`` was taken at commit ``9948275``. Its first run, at
-commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and its negative path
-has not been worked on yet. The first run of el_rsm gave 46,810 cells and
+The row of ``el_tcp`` was taken at commit ``1fad907``. Its first run, at
+commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
+``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow
+handle through its compares with the dispatch stage and the park table into
+the new view. Both compares are now made a cycle ahead, as the record is
+loaded into the classify stage (``doc/units/tcp.rst``, section 1). The
+worst path left is the bypass of the dispatch stage's view into the
+classification, a 32-bit equality compare and the el_rsm command fields,
+and the fast corner has 714.4 ps of setup slack. The first run of el_rsm gave 46,810 cells and
 -298.1 ps, and a run at commit ``51e65de`` gave 46,879 cells and -242.7 ps,
 on a path from the stack base through the address adder of the free-list
 refill, the compare with the pending writes and the read grant into the
