@@ -94,7 +94,9 @@ module el_fcache_chk (
     input logic [EL_FC_NODES-1:0]   node_free,
     input logic                     replay_live,
     input logic                     replay_head_kept,
-    input logic                     init_busy
+    input logic                     init_busy,
+    input logic                     lookup_held,
+    input logic                     idle
 );
 
   // ==========================================================================
@@ -326,6 +328,10 @@ module el_fcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) replay_live |-> replay_head_kept)
   else $error("el_fcache_chk: replaying list changed its head in flight");
 
+  // A held lookup closes the el_fkey port and keeps the unit busy
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_held |-> !fkey_ready && !idle)
+  else $error("el_fcache_chk: el_fkey port open or unit idle with a lookup held");
+
   // Every probe is answered
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
@@ -426,5 +432,7 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .replay_live      (u_pipe.l2_valid && (u_pipe.l2_kind == EL_FCO_REPLAY) &&
                        (u_pipe.u_l2.tgt_count != 0)),
     .replay_head_kept (u_pipe.u_own.replay_head_q == u_pipe.u_l2.tgt_head),
-    .init_busy        (init_busy)
+    .init_busy        (init_busy),
+    .lookup_held      (u_issue.held_valid),
+    .idle             (idle)
 );

@@ -86,11 +86,35 @@ module el_fcache_issue (
 );
 
   // ==========================================================================
+  // Held lookup
+  // ==========================================================================
+  // fkey_ready comes from a flop, so the output waits for no credit or issue
+  // pick. A lookup accepted but not issued in its cycle is held here, and the
+  // port stays closed until it issues. Each reason to hold it keeps an
+  // operation, a command or a miss entry busy, so idle stays low meanwhile.
+  reg                    held_valid;
+  reg  [   EL_PKT_W-1:0] held_pkt;
+  reg  [   EL_KEY_W-1:0] held_key;
+  reg  [EL_BUCKET_W-1:0] held_bucket1;
+  reg  [EL_BUCKET_W-1:0] held_bucket2;
+  reg  [    EL_FP_W-1:0] held_fp;
+
+  wire                   fkey_accept = fkey_valid && fkey_ready;
+  wire                   lookup_valid = held_valid || fkey_accept;
+  wire [   EL_PKT_W-1:0] lookup_pkt = held_valid ? held_pkt : fkey_pkt;
+  wire [   EL_KEY_W-1:0] lookup_key = held_valid ? held_key : fkey_key;
+  wire [EL_BUCKET_W-1:0] lookup_bucket1 = held_valid ? held_bucket1 : fkey_bucket1;
+  wire [EL_BUCKET_W-1:0] lookup_bucket2 = held_valid ? held_bucket2 : fkey_bucket2;
+  wire [    EL_FP_W-1:0] lookup_fp = held_valid ? held_fp : fkey_fp;
+
+  assign fkey_ready = enable && !held_valid;
+
+  // ==========================================================================
   // Source requests
   // ==========================================================================
   wire [EL_FTQ_KIND_W-1:0] rsp_kind = rsp_data[EL_FCS_KIND_LSB+:EL_FTQ_KIND_W];
-  wire rsp_needs_ctx = (rsp_kind == EL_FTQ_LOOKUP);
-  wire [3:0] port_is_park;
+  wire                     rsp_needs_ctx = (rsp_kind == EL_FTQ_LOOKUP);
+  wire [              3:0] port_is_park;
   genvar port_index;
   generate
     for (port_index = 0; port_index < 4; port_index = port_index + 1) begin : g_port
@@ -100,9 +124,8 @@ module el_fcache_issue (
 
   // el_rsm records wait for room in their own queue only, never for the
   // command queue, whose drain depends on el_tcp taking packet records
-  reg  [EL_RSM_FC_QUEUE_W-1:0] rsm_flight;
-  wire rsm_room = ({1'b0, rsm_queued} + {1'b0, rsm_flight}) <
-      EL_RSM_FC_QUEUE[EL_RSM_FC_QUEUE_W:0];
+  reg [EL_RSM_FC_QUEUE_W-1:0] rsm_flight;
+  wire rsm_room = ({1'b0, rsm_queued} + {1'b0, rsm_flight}) < EL_RSM_FC_QUEUE[EL_RSM_FC_QUEUE_W:0];
 
   wire want_rsp = rsp_valid && (!rsp_needs_ctx || ctx_room);
   wire want_replay = replay_valid && ctx_room;
@@ -115,7 +138,7 @@ module el_fcache_issue (
   wire want_sweep = sweep_valid && ctx_room;
   wire lookup_ok = ctx_room && lookup_room && node_room;
   wire want_age = age_valid && lookup_ok;
-  wire want_fkey = fkey_valid && lookup_ok;
+  wire want_fkey = lookup_valid && lookup_ok;
 
   // ==========================================================================
   // Priority: responses, replays, retries, re-injection, ports, timers,
@@ -166,7 +189,24 @@ module el_fcache_issue (
   assign probe_ready = pick_probe;
   assign sweep_ready = pick_sweep;
   assign age_ready   = pick_age;
-  assign fkey_ready  = pick_fkey;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= lookup_valid && !pick_fkey;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fkey_accept) begin
+      held_pkt     <= fkey_pkt;
+      held_key     <= fkey_key;
+      held_bucket1 <= fkey_bucket1;
+      held_bucket2 <= fkey_bucket2;
+      held_fp      <= fkey_fp;
+    end
+  end
 
   // ==========================================================================
   // Operation record
@@ -202,7 +242,7 @@ module el_fcache_issue (
     age_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_AGE_LOAD;
   end
 
-  wire fkey_create = fkey_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_SYN] || fkey_pkt[EL_PKT_UDP_LSB];
+  wire fkey_create = lookup_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_SYN] || lookup_pkt[EL_PKT_UDP_LSB];
 
   reg [EL_FCP_W-1:0] op_next;
   always @* begin
@@ -265,12 +305,12 @@ module el_fcache_issue (
       op_next[EL_FCP_FP_LSB+:EL_FP_W] = age_fp;
     end else if (pick_fkey) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = fkey_fp[EL_CACHE_SET_W-1:0];
-      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = fkey_pkt;
-      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = fkey_key;
-      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = fkey_bucket1;
-      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = fkey_bucket2;
-      op_next[EL_FCP_FP_LSB+:EL_FP_W] = fkey_fp;
+      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = lookup_fp[EL_CACHE_SET_W-1:0];
+      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = lookup_pkt;
+      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = lookup_key;
+      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = lookup_bucket1;
+      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = lookup_bucket2;
+      op_next[EL_FCP_FP_LSB+:EL_FP_W] = lookup_fp;
       op_next[EL_FCP_CREATE] = fkey_create;
     end
   end
