@@ -120,8 +120,15 @@ RAM.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Operations are issued in the priority order of the following table. Ports
-are accepted only in the cycle in which their operation is issued, so the
-order of acceptance on the pin and park ports is the order of the pipeline.
+other than el_fkey are accepted only in the cycle in which their operation
+is issued, so the order of acceptance on the pin and park ports is the
+order of the pipeline. ``fkey_ready`` is instead driven from a flop, so
+that it does not wait for the credits and the issue pick. A lookup that is
+accepted in a cycle in which it cannot be issued waits in a holding
+register with the lowest priority, and the port stays closed until it
+issues. Every reason to hold it (an operation of higher priority, a full
+command queue, no free miss entry or list node) keeps the unit busy, so
+``idle`` is low while a lookup is held, as the checker asserts.
 
 ==  ===================  ==================================================
 #   Source               Operation
@@ -515,16 +522,19 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       8,486
+Cycles a lookup waited at the port          227,437       101
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
 With 24 victim entries no lookup waits for a miss entry or for room in the
-command queue. The remaining waits are cycles in which an operation of
-higher priority (a fill, an acknowledge, a replay or a pin) is issued; the
-lookups still leave at the rate they are offered. The 4-entry figures were
-measured with the same test on the design before the victim buffer was
-enlarged, and that run fails the check.
+command queue. A lookup that meets an operation of higher priority (a fill,
+an acknowledge, a replay or a pin) waits in the holding register, and the
+next lookup waits at the port only while one is held. Before the holding
+register was added, the same test counted 8,486 cycles of waiting at the
+port. The lookups leave at the rate they are offered in both designs. The
+4-entry figures were measured with the same test on the design before the
+victim buffer was enlarged and before the holding register was added, and
+that run fails the check.
 
 The tests were run with several seeds each. AXI errors and a probe of every
 owner state are not tested. The unit passes Verilator lint with ``-Wall``.
