@@ -67,7 +67,11 @@ module el_tcp_chk (
     input logic [   EL_PTYPE_W-1:0] dp_ptype,
     input logic                     dp_commands,
     input logic                     command_room,
-    input logic                     command_pop
+    input logic                     command_pop,
+    input logic                     cl_dp_same,
+    input logic [EL_TCP_PARKS-1:0]  park_match,
+    input logic [EL_TCP_PARKS-1:0]  park_valid,
+    input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow
 );
 
   // ==========================================================================
@@ -191,6 +195,16 @@ module el_tcp_chk (
       cl_valid && cl_park_new |-> int'(park_free) > int'(dp_valid && dp_park_new))
   else $error("el_tcp_chk: park started with the table full");
 
+  // Flow compares made a cycle ahead agree with the stages they describe
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cl_valid && dp_valid |-> cl_dp_same == (cl_flow == dp_flow))
+  else $error("el_tcp_chk: early compare of the classify and dispatch flows wrong");
+  for (genvar entry = 0; entry < EL_TCP_PARKS; entry++) begin : g_park_match
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cl_valid |-> park_match[entry] ==
+        (park_valid[entry] && park_flow[entry*EL_FLOW_W+:EL_FLOW_W] == cl_flow))
+    else $error("el_tcp_chk: early park lookup of the classify flow wrong");
+  end
   // One record enters a cycle
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fc_valid && fc_ready && fc_rsm_valid && fc_rsm_ready))
@@ -311,5 +325,9 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .dp_ptype     (dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
     .dp_commands  (dp_c0_valid || dp_c1_valid),
     .command_room (u_out.rsq_in_ready),
-    .command_pop  (u_out.rsq_pop)
+    .command_pop  (u_out.rsq_pop),
+    .cl_dp_same   (cl_dp_same),
+    .park_match   (u_park.look_match),
+    .park_valid   (pin_valid),
+    .park_flow    (pin_flow)
 );
