@@ -3,12 +3,12 @@
 # ============================================================================
 
 RSM_BUILD     := $(BUILD)/rsm
-RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 --no-skip-identical \
+RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 2 --no-skip-identical \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 RSM_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
                  dv/checkers/el_lib_bind.sv dv/checkers/el_rsm_chk.sv
 RSM_SOURCES   := $(wildcard rtl/lib/*.v rtl/rsm/*.v) rtl/include/el_rsm_defs.vh \
-                 rtl/include/el_defs.vh $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv \
+                 rtl/include/el_defs.vh rtl/include/el_tcp_defs.vh $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv \
                  rtl/rsm.f rtl/lib.f mk/rsm.mk
 RSM_RUN       := $(RSM_BUILD)/sim/Vtb_el_rsm +verilator+rand+reset+2
 
@@ -45,6 +45,8 @@ $(eval $(call rsm_test,span,+verilator+seed+33 +mode=8))
 $(eval $(call rsm_test,void,+verilator+seed+34 +mode=9))
 $(eval $(call rsm_test,keep,+verilator+seed+35 +mode=10))
 $(eval $(call rsm_test,keep-random,+verilator+seed+36 +mode=0 +commands=1500 +blocks=61 +flows=8 +keep=50))
+$(eval $(call rsm_test,fin,+verilator+seed+37 +mode=11))
+$(eval $(call rsm_test,axierr,+verilator+seed+38 +mode=12))
 
 # el_tcp and el_rsm together
 RSM_PAIR_SOURCES := $(RSM_SOURCES) $(shell cat rtl/tcp.f) rtl/include/el_tcp_defs.vh \

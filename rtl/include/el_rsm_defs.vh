@@ -19,6 +19,7 @@ localparam integer EL_RSM_MAX_HELD     = 2016;
 localparam integer EL_RSM_POFF_GUESS   = 96;
 localparam integer EL_RSM_PEND_DEPTH   = 16;
 localparam integer EL_RSM_PEND_COUNT_W = 5;
+localparam integer EL_RSM_MARKS        = 4;
 localparam integer EL_RSM_GRANULE_LSB  = 11;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
@@ -67,7 +68,48 @@ localparam integer EL_RSM_ENT_BLOCK_W   = 15;
 localparam integer EL_RSM_ENT_DIR       = 15;
 localparam integer EL_RSM_ENT_LEN_LSB   = 16;
 localparam integer EL_RSM_ENT_VALID     = 28;
+localparam integer EL_RSM_ENT_FIN       = 29;
+
+// Re-injected record of a segment whose block read or write failed: no
+// frame, its sequence span only (aux bit 37 of a REINJECT record without
+// ORIGIN)
+localparam integer EL_RSM_AUX_LOST      = 37;
 localparam integer EL_RSM_ENT_SEQ_LSB   = 32;
+
+// ============================================================================
+// Command sequencer states
+// ============================================================================
+localparam integer EL_RSM_STATE_W = 5;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_IDLE      = 5'd0;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LIST_REQ  = 5'd1;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LIST_RD   = 5'd2;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_EVAL      = 5'd3;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_DECIDE    = 5'd4;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_ALLOC     = 5'd5;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_COPY      = 5'd6;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_VD        = 5'd7;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_NAK       = 5'd8;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_SCAN      = 5'd9;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_PUT       = 5'd10;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LIST_AW   = 5'd11;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LIST_W    = 5'd12;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_PIN       = 5'd13;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_BLK_INIT  = 5'd14;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_BLK       = 5'd15;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_ID        = 5'd16;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_FC        = 5'd17;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_BLK_PUT   = 5'd18;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_UNPIN     = 5'd19;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_SCAN_GO   = 5'd20;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOAD_INIT = 5'd21;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOAD      = 5'd22;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_CMP_NEXT  = 5'd23;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_CMP_WAIT  = 5'd24;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_CMP_END   = 5'd25;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_ANS       = 5'd26;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_VOID      = 5'd27;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_DROP      = 5'd28;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOST_VD   = 5'd29;
 
 /* verilator lint_on UNUSEDPARAM */
 

@@ -131,7 +131,13 @@ module el_rsm (
   wire                          rd_valid;
   wire [      EL_AXI_TAG_W-1:0] rd_tag;
   wire [     EL_AXI_DATA_W-1:0] rd_data;
+  wire                          rd_error;
   wire                          rd_last;
+  wire                          ctl_wq_block;
+  wire [  EL_RSM_GRANULE_W-1:0] mark_granule;
+  wire                          mark_clear;
+  wire                          mark_pending;
+  wire                          mark_hit;
   wire                          pend_empty;
   wire                          port_idle;
   wire                          ctl_idle;
@@ -203,7 +209,13 @@ module el_rsm (
       .rd_valid      (rd_valid),
       .rd_tag        (rd_tag),
       .rd_data       (rd_data),
+      .rd_error      (rd_error),
       .rd_last       (rd_last),
+      .wq_block      (ctl_wq_block),
+      .mark_granule  (mark_granule),
+      .mark_clear    (mark_clear),
+      .mark_pending  (mark_pending),
+      .mark_hit      (mark_hit),
       .cnt_inc       (cnt_inc),
       .idle          (ctl_idle)
   );
@@ -253,6 +265,7 @@ module el_rsm (
       .ctl_wq_ready (ctl_wq_ready),
       .ctl_wq_addr  (ctl_wq_addr),
       .ctl_wq_len   (ctl_wq_len),
+      .ctl_wq_block (ctl_wq_block),
       .ctl_w_valid  (ctl_w_valid),
       .ctl_w_ready  (ctl_w_ready),
       .ctl_w_data   (ctl_w_data),
@@ -274,7 +287,12 @@ module el_rsm (
       .rd_valid     (rd_valid),
       .rd_tag       (rd_tag),
       .rd_data      (rd_data),
+      .rd_error     (rd_error),
       .rd_last      (rd_last),
+      .mark_granule (mark_granule),
+      .mark_clear   (mark_clear),
+      .mark_pending (mark_pending),
+      .mark_hit     (mark_hit),
       .pend_empty   (pend_empty),
       .port_idle    (port_idle),
       .axi_awvalid  (axi_awvalid),
@@ -288,6 +306,7 @@ module el_rsm (
       .axi_wlast    (axi_wlast),
       .axi_bvalid   (axi_bvalid),
       .axi_bready   (axi_bready),
+      .axi_bresp    (axi_bresp),
       .axi_arready  (axi_arready),
       .axi_arvalid  (axi_arvalid),
       .axi_artag    (axi_artag),
@@ -297,15 +316,16 @@ module el_rsm (
       .axi_rready   (axi_rready),
       .axi_rtag     (axi_rtag),
       .axi_rdata    (axi_rdata),
+      .axi_rresp    (axi_rresp),
       .axi_rlast    (axi_rlast)
   );
 
   // ==========================================================================
   // Unused inputs
   // ==========================================================================
-  // Error responses are reported by el_axi_arb, and every write uses one tag.
+  // Every write uses one tag
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{axi_btag, axi_bresp, axi_rresp, evq_ready};
+  wire unused_inputs = ^{axi_btag, evq_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign evq_valid = 1'b0;

@@ -14,6 +14,7 @@ module el_rsm_axi (
     output wire                     ctl_wq_ready,
     input  wire [EL_AXI_ADDR_W-1:0] ctl_wq_addr,
     input  wire [ EL_AXI_LEN_W-1:0] ctl_wq_len,
+    input  wire                     ctl_wq_block,
     input  wire                     ctl_w_valid,
     output wire                     ctl_w_ready,
     input  wire [EL_AXI_DATA_W-1:0] ctl_w_data,
@@ -41,7 +42,14 @@ module el_rsm_axi (
     output wire                     rd_valid,
     output wire [ EL_AXI_TAG_W-1:0] rd_tag,
     output wire [EL_AXI_DATA_W-1:0] rd_data,
+    output wire                     rd_error,
     output wire                     rd_last,
+
+    // blocks with a write not yet answered or answered with an error
+    input  wire [EL_RSM_GRANULE_W-1:0] mark_granule,
+    input  wire                        mark_clear,
+    output wire                        mark_pending,
+    output wire                        mark_hit,
 
     output wire pend_empty,
     output wire port_idle,
@@ -58,6 +66,7 @@ module el_rsm_axi (
     output wire                     axi_wlast,
     input  wire                     axi_bvalid,
     output wire                     axi_bready,
+    input  wire [              1:0] axi_bresp,
     input  wire                     axi_arready,
     output wire                     axi_arvalid,
     output wire [ EL_AXI_TAG_W-1:0] axi_artag,
@@ -67,6 +76,7 @@ module el_rsm_axi (
     output wire                     axi_rready,
     input  wire [ EL_AXI_TAG_W-1:0] axi_rtag,
     input  wire [EL_AXI_DATA_W-1:0] axi_rdata,
+    input  wire [              1:0] axi_rresp,
     input  wire                     axi_rlast
 );
 
@@ -87,12 +97,14 @@ module el_rsm_axi (
   // table is a queue of 2 KiB granules. Every burst stays in one granule.
   reg  [   EL_RSM_GRANULE_W-1:0] pend_granule                        [0:EL_RSM_PEND_DEPTH-1];
   reg  [  EL_RSM_PEND_DEPTH-1:0] pend_valid;
+  reg  [  EL_RSM_PEND_DEPTH-1:0] pend_block;
   reg  [         PEND_IDX_W-1:0] pend_head;
   reg  [         PEND_IDX_W-1:0] pend_tail;
   reg  [EL_RSM_PEND_COUNT_W-1:0] pend_count;
 
   reg  [                    1:0] w_state;
   reg                            w_owner_free;
+  reg                            aw_block_r;
   reg  [       EL_AXI_LEN_W-1:0] w_left;
   reg                            aw_valid_r;
   reg  [      EL_AXI_ADDR_W-1:0] aw_addr_r;
@@ -124,6 +136,7 @@ module el_rsm_axi (
   always @(posedge clk) begin
     if (aw_fire) begin
       pend_granule[pend_tail] <= aw_addr_r[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
+      pend_block[pend_tail]   <= aw_block_r;
     end
   end
 
@@ -172,8 +185,9 @@ module el_rsm_axi (
 
   always @(posedge clk) begin
     if (aw_load) begin
-      aw_addr_r <= aw_pick_addr;
-      aw_len_r  <= aw_pick_free ? free_wq_len : ctl_wq_len;
+      aw_addr_r  <= aw_pick_addr;
+      aw_len_r   <= aw_pick_free ? free_wq_len : ctl_wq_len;
+      aw_block_r <= !aw_pick_free && ctl_wq_block;
     end
   end
 
@@ -255,17 +269,85 @@ module el_rsm_axi (
   assign axi_artag     = ar_tag_r;
 
   // ==========================================================================
+  // Failed block writes
+  // ==========================================================================
+  // A block whose write was answered with an error is marked until it
+  // returns to the free cache, so that its release drops the segment.
+  localparam integer MARKS = EL_RSM_MARKS;
+
+  reg [EL_RSM_GRANULE_W-1:0] mark_table[0:MARKS-1];
+  reg [MARKS-1:0] mark_valid;
+  reg [MARKS-1:0] mark_match;
+  reg [MARKS-1:0] mark_free_pick;
+  reg mark_pend;
+
+  wire [EL_RSM_GRANULE_W-1:0] b_granule = pend_granule[pend_head];
+  wire b_error = b_fire && axi_bresp[1] && pend_block[pend_head];
+
+  integer mark_index;
+  integer mark_slot;
+  always @* begin
+    mark_match = {MARKS{1'b0}};
+    mark_free_pick = {MARKS{1'b0}};
+    for (mark_index = MARKS - 1; mark_index >= 0; mark_index = mark_index - 1) begin
+      mark_match[mark_index] = mark_valid[mark_index] && (mark_table[mark_index] == mark_granule);
+      if (!mark_valid[mark_index]) begin
+        mark_free_pick = {MARKS{1'b0}};
+        mark_free_pick[mark_index] = 1'b1;
+      end
+    end
+    mark_pend = (aw_load && (load_granule == mark_granule)) ||
+        ((w_state == W_ADDR) && (aw_granule == mark_granule));
+    for (mark_slot = 0; mark_slot < EL_RSM_PEND_DEPTH; mark_slot = mark_slot + 1) begin
+      if (pend_valid[mark_slot] && (pend_granule[mark_slot] == mark_granule)) begin
+        mark_pend = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid <= {MARKS{1'b0}};
+    end else begin
+      if (mark_clear) begin
+        mark_valid <= mark_valid & ~mark_match;
+      end
+      if (b_error) begin
+        mark_valid <= (mark_clear ? (mark_valid & ~mark_match) : mark_valid) | mark_free_pick;
+      end
+    end
+  end
+
+  integer write_index;
+  always @(posedge clk) begin
+    for (write_index = 0; write_index < MARKS; write_index = write_index + 1) begin
+      if (b_error && mark_free_pick[write_index]) begin
+        mark_table[write_index] <= b_granule;
+      end
+    end
+  end
+
+  assign mark_pending = mark_pend;
+  assign mark_hit     = |mark_match;
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
   // Every read is issued only with room for its data, so rready stays high
   // and the shared response queue of the arbiter never waits on this unit.
-  assign axi_rready    = 1'b1;
-  assign rd_valid      = axi_rvalid;
-  assign rd_tag        = axi_rtag;
-  assign rd_data       = axi_rdata;
-  assign rd_last       = axi_rlast;
+  assign axi_rready   = 1'b1;
+  assign rd_valid     = axi_rvalid;
+  assign rd_tag       = axi_rtag;
+  assign rd_data      = axi_rdata;
+  assign rd_error     = axi_rresp[1];
 
-  assign pend_empty    = (pend_count == {EL_RSM_PEND_COUNT_W{1'b0}});
-  assign port_idle     = (w_state == W_IDLE) && !ar_valid_r;
+  // SLVERR and DECERR both set bit 1 of a response
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_resp = ^{axi_bresp[0], axi_rresp[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign rd_last    = axi_rlast;
+
+  assign pend_empty = (pend_count == {EL_RSM_PEND_COUNT_W{1'b0}});
+  assign port_idle  = (w_state == W_IDLE) && !ar_valid_r;
 
 endmodule

@@ -19,10 +19,12 @@ module el_rsm_list (
     input wire                          cmd_dir,
     input wire [                  31:0] cmd_seq,
     input wire [          EL_LEN_W-1:0] cmd_plen,
+    input wire                          cmd_fin,
     input wire                          cmd_take,
     input wire                          cmd_all,
     input wire [EL_RSM_ENT_BLOCK_W-1:0] insert_block,
     input wire [          EL_LEN_W-1:0] insert_plen,
+    input wire                          insert_fin,
 
     // hold check
     input  wire                      eval,
@@ -32,8 +34,8 @@ module el_rsm_list (
     output reg  [              31:0] dir_low,
 
     // first overlapping entry that starts after the command's segment
-    output reg                       trim_any,
-    output reg  [      EL_LEN_W-1:0] trim_plen,
+    output reg                trim_any,
+    output reg [EL_LEN_W-1:0] trim_plen,
 
     // overlapping entries, lowest first
     output wire                          ovl_any,
@@ -48,7 +50,9 @@ module el_rsm_list (
     output wire                          rel_any,
     output wire                          rel_last,
     output wire [EL_RSM_ENT_BLOCK_W-1:0] rel_block,
+    output wire [                  31:0] rel_seq,
     output wire [          EL_LEN_W-1:0] rel_plen,
+    output wire                          rel_fin,
     input  wire                          rel_clear,
 
     // record to write back
@@ -71,6 +75,9 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_overlap;
   wire [EL_RSM_ENTRIES-1:0] entry_later;
   wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
+  // A FIN takes the sequence number after the payload
+  wire [              31:0] cmd_stop = cmd_end + {31'd0, cmd_fin};
+  wire                      cmd_bytes = (cmd_plen != {EL_LEN_W{1'b0}});
 
   genvar entry;
   generate
@@ -90,7 +97,9 @@ module el_rsm_list (
       assign entry_same[entry] = word[EL_RSM_ENT_VALID] && (word[EL_RSM_ENT_DIR] == cmd_dir);
       assign entry_before[entry] = word[EL_RSM_ENT_VALID] &&
           ((!word[EL_RSM_ENT_DIR] && cmd_dir) || (entry_same[entry] && seq_after));
-      assign entry_overlap[entry] = entry_same[entry] &&
+      // Only payload bytes overlap; a FIN has no byte to compare
+      assign entry_overlap[entry] = entry_same[entry] && cmd_bytes &&
+          (plen != {EL_LEN_W{1'b0}}) &&
           !end_lead[31] && (end_lead != 32'd0) && !seg_lead[31] && (seg_lead != 32'd0);
       assign entry_later[entry] = entry_overlap[entry] && seq_lead[31];
     end
@@ -110,12 +119,13 @@ module el_rsm_list (
   wire [EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
   wire [31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
   wire [                  31:0] scan_end = scan_seq +
-      {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]};
+      {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]} +
+      {31'd0, scan_word[EL_RSM_ENT_FIN]};
   // Only the sign of a serial difference is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] scan_lead = scan_expect - scan_seq;
   wire [31:0] scan_grow = scan_end - scan_expect;
-  wire [31:0] cover_lead = scan_expect - cmd_end;
+  wire [31:0] cover_lead = scan_expect - cmd_stop;
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_same = scan_word[EL_RSM_ENT_VALID] && (scan_word[EL_RSM_ENT_DIR] == cmd_dir);
   wire scan_reach = scan_same && !scan_lead[31];
@@ -230,7 +240,8 @@ module el_rsm_list (
   // ==========================================================================
   wire [EL_RSM_ENTRY_W-1:0] new_word = {
     cmd_seq,
-    {(EL_RSM_ENT_SEQ_LSB - EL_RSM_ENT_VALID - 1) {1'b0}},
+    {(EL_RSM_ENT_SEQ_LSB - EL_RSM_ENT_FIN - 1) {1'b0}},
+    insert_fin,
     1'b1,
     insert_plen,
     cmd_dir,
@@ -262,11 +273,13 @@ module el_rsm_list (
   // Outputs
   // ==========================================================================
   assign scan_busy = scan_on || scan_start;
-  assign all_held = (cmd_plen != {EL_LEN_W{1'b0}}) && !cover_lead[31];
+  assign all_held = (cmd_bytes || cmd_fin) && !cover_lead[31];
   assign rel_any = |rel_mask;
   assign rel_last = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
   assign rel_block = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
+  assign rel_seq = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];
   assign rel_plen = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_LEN_LSB+:EL_LEN_W];
+  assign rel_fin = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_FIN];
   assign ovl_any = |ovl_mask;
   assign ovl_block = list_record[ovl_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
   assign ovl_seq = list_record[ovl_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];

@@ -4,6 +4,7 @@
 
 `include "el_defs.vh"
 `include "el_tcp_defs.vh"
+`include "el_rsm_defs.vh"
 
 // Testbench models drive at the falling edge with blocking assignments
 /* verilator lint_off BLKSEQ */
@@ -26,6 +27,8 @@ module tb_el_rsm;
   localparam longint BLOCK_BASE = 64'h02_0000_0000;
   localparam longint STACK_BASE = 64'h03_0000_0000;
 
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+
   localparam int MODE_RANDOM = 0;
   localparam int MODE_ORDER = 1;
   localparam int MODE_FULL = 2;
@@ -37,6 +40,8 @@ module tb_el_rsm;
   localparam int MODE_SPAN = 8;
   localparam int MODE_VOID = 9;
   localparam int MODE_KEEP = 10;
+  localparam int MODE_FIN = 11;
+  localparam int MODE_AXIERR = 12;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -241,6 +246,7 @@ module tb_el_rsm;
     bit           [ 3:0] port;
     bit           [31:0] ack;
     byte unsigned        data  [];
+    bit                  lost;
   endclass
 
   localparam int EXP_OP = 0;
@@ -249,6 +255,7 @@ module tb_el_rsm;
   localparam int EXP_ANSWER = 3;
   localparam int EXP_VOID = 4;
   localparam int EXP_KEPT = 5;
+  localparam int EXP_LOST = 6;
 
   class Expect;
     int                 kind;
@@ -346,6 +353,11 @@ module tb_el_rsm;
   int            answers            [        4];
   int            voids = 0;
   int            kept = 0;
+  int            fin_held = 0;
+  int            fin_refused = 0;
+  int            lost_records = 0;
+  int            lost_frees = 0;
+  bit            given_id           [int];
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
@@ -404,9 +416,14 @@ module tb_el_rsm;
     return 8'(mix ^ (mix >> 13) ^ (mix >> 24));
   endfunction
 
+  // Sequence numbers of a segment: payload and FIN
+  function automatic int span_of(Seg s);
+    return s.plen + int'(s.flags[EL_TCPF_FIN]);
+  endfunction
+
   // Frame with stream payload; one payload byte may differ from the stream
   function automatic Seg make_seg(int flow, int dir, bit [31:0] seq, int plen, int poff,
-                                  int corrupt, int flip);
+                                  int corrupt, int flip, int fin = -1);
     Seg s = new;
     s.dir   = dir;
     s.seq   = seq;
@@ -414,6 +431,7 @@ module tb_el_rsm;
     s.poff  = poff;
     s.len   = poff + plen;
     s.flags = 8'($urandom);
+    if (fin >= 0) s.flags[EL_TCPF_FIN] = fin[0];
     s.port  = 4'($urandom);
     s.ack   = $urandom;
     s.data  = new[s.len];
@@ -427,15 +445,16 @@ module tb_el_rsm;
     return s;
   endfunction
 
-  // Overlap with held bytes of the direction: any byte differing, every byte held
+  // Overlap with held bytes of the direction: any payload byte differing,
+  // every sequence number held (a FIN takes the one after the payload)
   function automatic void overlap(int flow, Seg s, output bit differ, output bit all_held);
     differ   = 1'b0;
-    all_held = (s.plen != 0);
-    for (int i = 0; i < s.plen; i++) begin
+    all_held = (span_of(s) != 0);
+    for (int i = 0; i < span_of(s); i++) begin
       bit covered;
       byte unsigned mine;
       covered = 1'b0;
-      mine = s.data[s.poff+i];
+      mine = (i < s.plen) ? s.data[s.poff+i] : 8'd0;
       for (int k = 0; k < held[flow].size(); k++) begin
         Seg h;
         bit [31:0] at;
@@ -443,11 +462,13 @@ module tb_el_rsm;
         byte unsigned theirs;
         h = held[flow][k];
         at = s.seq + 32'(i) - h.seq;
-        if ((h.dir == s.dir) && (at < 32'(h.plen))) begin
+        if ((h.dir == s.dir) && (at < 32'(span_of(h)))) begin
           covered = 1'b1;
-          where = h.poff + int'(at);
-          theirs = h.data[where];
-          if (theirs != mine) differ = 1'b1;
+          if ((i < s.plen) && (at < 32'(h.plen))) begin
+            where = h.poff + int'(at);
+            theirs = h.data[where];
+            if (theirs != mine) differ = 1'b1;
+          end
         end
       end
       if (!covered) all_held = 1'b0;
@@ -484,8 +505,9 @@ module tb_el_rsm;
   // HOLD: the pin passes with the command and is given back with UNPIN
   // With keep (EVASION_FWD) a conflicting segment is stored up to the first later held entry
   function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
-                                   int corrupt = 0, int flip = -1, bit keep = 0);
-    Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip);
+                                   int corrupt = 0, int flip = -1, bit keep = 0, int fin = -1,
+                                   bit lost = 0);
+    Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip, fin);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
     bit all_held;
@@ -499,9 +521,12 @@ module tb_el_rsm;
       expect_answer(EXP_NAK, pkt, flow, dir, differ && (held[flow].size() != 8) &&
                     (s.len <= 2016));
       if (!(differ && (held[flow].size() != 8) && (s.len <= 2016))) exp_counts[1]++;
+      if (s.plen == 0) fin_refused++;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
     end
+    if (s.plen == 0) fin_held++;
+    s.lost = lost;
     begin
       int at = 0;
       foreach (held[flow][i]) begin
@@ -521,7 +546,8 @@ module tb_el_rsm;
         kept++;
         foreach (held[flow][i]) begin
           bit [31:0] lead = held[flow][i].seq - seq;
-          if ((held[flow][i].dir == dir) && !lead[31] && (lead != 0) && (lead < 32'(s.plen))) begin
+          if ((held[flow][i].dir == dir) && (held[flow][i].plen != 0) && !lead[31] &&
+              (lead != 0) && (lead < 32'(s.plen))) begin
             s.plen = int'(lead);
             s.flags[EL_TCPF_FIN] = 1'b0;
             break;
@@ -570,9 +596,9 @@ module tb_el_rsm;
       if (s.dir != dir) begin
         keep.push_back(s);
       end else if ((op != EL_RSOP_RELEASE) || (!stop && !lead[31])) begin
-        bit [31:0] grow = s.seq + s.plen - expect_seq;
+        bit [31:0] grow = s.seq + span_of(s) - expect_seq;
         take.push_back(s);
-        if (!grow[31]) expect_seq = s.seq + s.plen;
+        if (!grow[31]) expect_seq = s.seq + span_of(s);
       end else begin
         stop = 1'b1;
         keep.push_back(s);
@@ -601,7 +627,7 @@ module tb_el_rsm;
     end
     foreach (take[i]) begin
       Expect e = new;
-      e.kind = EXP_REINJECT;
+      e.kind = take[i].lost ? EXP_LOST : EXP_REINJECT;
       e.flow = flow;
       e.seg  = take[i];
       e.aux  = '0;
@@ -609,14 +635,18 @@ module tb_el_rsm;
         e.aux = {3'd0, 1'b1, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
       end
       exp_out.push_back(e);
-      exp_counts[2]++;
-      bytes_released += take[i].len;
+      if (take[i].lost) begin
+        lost_records++;
+      end else begin
+        exp_counts[2]++;
+        bytes_released += take[i].len;
+      end
     end
     expect_op(EL_FCOP_UNPIN, flow);
     if (op == EL_RSOP_SKIP) begin
       foreach (take[i]) begin
-        bit [31:0] grow = take[i].seq + take[i].plen - next_seq[flow][dir];
-        if (!grow[31]) next_seq[flow][dir] = take[i].seq + take[i].plen;
+        bit [31:0] grow = take[i].seq + span_of(take[i]) - next_seq[flow][dir];
+        if (!grow[31]) next_seq[flow][dir] = take[i].seq + span_of(take[i]);
       end
     end
   endfunction
@@ -629,6 +659,7 @@ module tb_el_rsm;
       unit_len[f] = $urandom_range(unit_max, 16);
     end
     in_use = 0;
+    given_id.delete();
     exp_out.delete();
     exp_vd.delete();
     cmd_q.delete();
@@ -692,10 +723,23 @@ module tb_el_rsm;
         // the frame goes on to el_pbuf, which frees it
         pb_free(id);
       end
+    end else if (e.kind == EXP_LOST) begin
+      // no frame: direction, sequence span, the lost mark and the summary
+      bit [EL_PKT_W-1:0] want = '0;
+      want[EL_PKT_DIR_LSB] = e.seg.dir[0];
+      want[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(e.seg.plen);
+      want[EL_PKT_SEQ_LSB+:32] = e.seg.seq;
+      want[EL_PKT_FLAGS_LSB+EL_TCPF_FIN] = e.seg.flags[EL_TCPF_FIN];
+      want[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+      want[EL_PKT_AUX_LSB+:EL_AUX_W] = e.aux;
+      want[EL_PKT_AUX_LSB+EL_RSM_AUX_LOST] = 1'b1;
+      if ((pkt !== want) || (flow != e.flow))
+        fail($sformatf("lost segment record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
     end else if (e.kind == EXP_REINJECT) begin
       bit [EL_PKT_W-1:0] want;
       int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
       byte unsigned data[];
+      given_id.delete(id);
       want = seg_record(e.seg, id);
       want[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
       want[EL_PKT_AUX_LSB+:EL_AUX_W] = e.aux;
@@ -803,11 +847,18 @@ module tb_el_rsm;
           foreach (data[i]) data[i] = wr_bytes[i];
           wr_bytes.delete();
           id_q.push_back(pb_store(data, pbuf_wr_port));
+          given_id[id_q[$]] = 1'b1;
           id_due.push_back(cycle + $urandom_range(5, 1));
         end
       end
       if (pbuf_vd_valid && pbuf_vd_ready) begin
-        if ((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) begin
+        if (((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) &&
+            given_id.exists(int'(pbuf_vd_pkt))) begin
+          // a frame written back for a segment whose block read failed
+          given_id.delete(int'(pbuf_vd_pkt));
+          lost_frees++;
+          pb_free(int'(pbuf_vd_pkt));
+        end else if ((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) begin
           fail($sformatf("free of frame %0d not expected", pbuf_vd_pkt));
         end else begin
           void'(exp_vd.pop_front());
@@ -833,6 +884,7 @@ module tb_el_rsm;
     longint                 addr;
     int                     len;
     longint                 due;
+    bit                     error;
     bit [EL_AXI_DATA_W-1:0] data[16];
   } wr_t;
 
@@ -848,6 +900,13 @@ module tb_el_rsm;
   int                         r_beat = 0;
   bit                         r_taken = 1'b0;
   bit                         b_taken = 1'b0;
+  // Error injection: SLVERR on one beat of the next block read burst, and on
+  // the next block write burst, whose data is then not written
+  int                         read_error_beat = -1;
+  int                         read_fail_at = -1;
+  bit                         write_error_armed = 1'b0;
+  int                         read_errors = 0;
+  int                         write_errors = 0;
 
   always @(posedge clk) begin
     r_taken <= axi_rvalid && axi_rready;
@@ -865,6 +924,9 @@ module tb_el_rsm;
             w_cur.addr = aw_q[0].addr;
             w_cur.len  = aw_q[0].len;
             w_cur.due  = cycle + $urandom_range(b_max, b_min);
+            w_cur.error = write_error_armed && (w_cur.addr >= BLOCK_BASE) &&
+                (w_cur.addr < STACK_BASE);
+            if (w_cur.error) write_error_armed = 1'b0;
             if (w_cur.due < b_last_due) w_cur.due = b_last_due;
             b_last_due = w_cur.due;
             b_q.push_back(w_cur);
@@ -896,10 +958,11 @@ module tb_el_rsm;
       if (axi_bvalid && b_taken) axi_bvalid = 1'b0;
       if (!axi_bvalid && (b_q.size() != 0) && (b_q[0].due <= cycle)) begin
         automatic wr_t w = b_q.pop_front();
-        for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
+        if (!w.error) for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
         axi_bvalid = 1'b1;
         axi_btag   = '0;
-        axi_bresp  = EL_AXI_RESP_OKAY;
+        axi_bresp  = w.error ? RESP_SLVERR : EL_AXI_RESP_OKAY;
+        if (w.error) write_errors++;
       end
 
       // read data, bursts of different tags out of order
@@ -922,6 +985,11 @@ module tb_el_rsm;
             ar_q.delete(at);
             r_active = 1'b1;
             r_beat   = 0;
+            read_fail_at = -1;
+            if ((read_error_beat >= 0) && (r_cur.tag == int'(EL_RSM_TAG_BLOCK))) begin
+              read_fail_at = (read_error_beat > r_cur.len) ? r_cur.len : read_error_beat;
+              read_error_beat = -1;
+            end
           end
         end
         if (r_active && chance(ready_pct + 20)) begin
@@ -931,6 +999,11 @@ module tb_el_rsm;
           axi_rtag   = EL_AXI_TAG_W'(r_cur.tag);
           axi_rresp  = EL_AXI_RESP_OKAY;
           axi_rlast  = (r_beat == r_cur.len);
+          if (r_beat == read_fail_at) begin
+            axi_rdata = {8{$urandom}};
+            axi_rresp = RESP_SLVERR;
+            read_errors++;
+          end
         end
       end
     end
@@ -987,7 +1060,15 @@ module tb_el_rsm;
       int k = $urandom_range(10, 1);
       int plen = chance(60) ? unit_len[flow] : $urandom_range(unit_len[flow], 1);
       int poff = chance(3) ? $urandom_range(1000, 900) : frame_poff();
-      if (chance(8) && (dir_count(flow, dir) != 0)) begin
+      if (chance(6)) begin
+        // FIN without payload: at a unit start, at the end of a held segment or inside one
+        bit [31:0] seq = unit_seq(flow, dir, k);
+        if ((dir_count(flow, dir) != 0) && chance(50)) begin
+          Seg h = held[flow][$urandom_range(held[flow].size()-1)];
+          if (h.dir == dir) seq = h.seq + 32'($urandom_range(span_of(h)));
+        end
+        gen_hold(flow, dir, seq, 0, frame_poff(), 0, -1, 0, 1);
+      end else if (chance(8) && (dir_count(flow, dir) != 0)) begin
         Seg s = held[flow][$urandom_range(held[flow].size()-1)];
         gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct, -1, chance(keep_pct));
       end else if (chance(15)) begin
@@ -1136,6 +1217,30 @@ module tb_el_rsm;
           gen_release(EL_RSOP_RELEASE, f, d, n + 90);
         end
       end
+      MODE_FIN: begin
+        // FINs without payload held, refused when their number is held, released in order
+        for (int f = 14; f <= 15; f++) begin
+          int d = f - 14;
+          bit [31:0] n = next_seq[f][d];
+          gen_hold(f, d, n + 100, 100, 54, 0, -1, 0, 0);
+          gen_hold(f, d, n + 300, 0, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 300, 0, 66, 0, -1, 0, 1);
+          gen_hold(f, d, n + 150, 0, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 200, 100, 54, 0, -1, 0, 0);
+          gen_hold(f, d, n + 250, 50, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 500, 60, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 560, 0, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 20, 0, 54, 0, -1, 0, 1);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 20);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 100);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 500);
+        end
+        // a FIN is one of the eight
+        for (int k = 1; k <= 7; k++) gen_hold(16, 1, unit_seq(16, 1, k + 1), unit_len[16], 54, 0, -1, 0, 0);
+        gen_hold(16, 1, unit_seq(16, 1, 9), 0, 54, 0, -1, 0, 1);
+        gen_hold(16, 1, unit_seq(16, 1, 10), 0, 54, 0, -1, 0, 1);
+        gen_release(EL_RSOP_SKIP, 16, 1, next_seq[16][1]);
+      end
       MODE_SPAN: begin
         for (int f = 9; f <= 10; f++) begin
           bit [31:0] n = next_seq[f][0];
@@ -1162,6 +1267,69 @@ module tb_el_rsm;
     endcase
   endfunction
 
+  // Failed block reads and writes: each affected segment comes back as a
+  // lost record without its frame, and the blocks return to the pool
+  task automatic run_axierr();
+    int f = 17;
+    bit [31:0] n;
+    unit_len[f] = 300;
+    n = next_seq[f][0];
+    // header beat of the first released block fails
+    gen_hold(f, 0, n + 300, 300, 54, 0, -1, 0, 0);
+    gen_hold(f, 0, n + 600, 300, 60, 0, -1, 0, 1);
+    gen_hold(f, 0, n + 900, 0, 54, 0, -1, 0, 1);
+    wait_drained();
+    held[f][0].lost = 1'b1;
+    read_error_beat = 0;
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 300);
+    wait_drained();
+    // a beat inside the frame fails: the frame is written back and freed
+    n = next_seq[f][0] + 1;
+    gen_hold(f, 0, n + 300, 300, 54, 0, -1, 0, 0);
+    gen_hold(f, 0, n + 600, 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    held[f][0].lost = 1'b1;
+    read_error_beat = 4;
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 300);
+    wait_drained();
+    // the last and only segment of a release
+    n = next_seq[f][0];
+    gen_hold(f, 0, n + 300, 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    held[f][0].lost = 1'b1;
+    read_error_beat = 9;
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 300);
+    wait_drained();
+    // a failed block write: released without its bytes
+    n = next_seq[f][1];
+    write_error_armed = 1'b1;
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    gen_hold(f, 1, n + 600, 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    wait_drained();
+    // a failed write of a refused copy and of a freed segment leaves no mark
+    n = next_seq[f][1];
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    write_error_armed = 1'b1;
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0);
+    gen_hold(f, 1, n + 600, 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    wait_drained();
+    n = next_seq[f][1];
+    write_error_armed = 1'b1;
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    wait_drained();
+    gen_release(EL_RSOP_FREE, f, 1, n);
+    wait_drained();
+    for (int k = 1; k <= 4; k++) gen_hold(f, 1, n + 32'(300 * k), 300, 54, 0, -1, 0, 0);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    wait_drained();
+  endtask
+
   // Every block is in the cache or on the DRAM stack exactly once
   task automatic check_blocks();
     int seen[int];
@@ -1182,6 +1350,7 @@ module tb_el_rsm;
     if (free_cells.size() != CELLS)
       fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
     if (in_use != 0) fail("model still holds segments");
+    if (given_id.size() != 0) fail($sformatf("%0d frames written back and never sent", given_id.size()));
   endtask
 
   // ==========================================================================
@@ -1214,7 +1383,9 @@ module tb_el_rsm;
     reset_points.sort();
     start_block();
 
-    if (mode != MODE_RANDOM) begin
+    if (mode == MODE_AXIERR) begin
+      run_axierr();
+    end else if (mode != MODE_RANDOM) begin
       gen_directed();
     end else begin
       for (int i = 0; i < commands; i++) begin
@@ -1247,7 +1418,16 @@ module tb_el_rsm;
              exp_counts[2], cycle);
     $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts",
              answers[0], answers[1], answers[2], answers[3], voids, kept);
+    $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
+             fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
+    if ((mode == MODE_FIN) && ((fin_held != 5) || (fin_refused != 7)))
+      fail($sformatf("%0d FINs held and %0d refused, expected 5 and 7", fin_held, fin_refused));
+    // The block whose write failed holds stale bytes, so its header may or may
+    // not give a frame to write back and free
+    if ((mode == MODE_AXIERR) && ((lost_records != 4) || (lost_frees < 2) || (lost_frees > 3) ||
+                                  (read_errors != 3) || (write_errors != 3)))
+      fail("lost records, frees or injected errors other than 4, 2 or 3, 3 and 3");
     if ((mode == MODE_KEEP) && (kept < 6)) fail($sformatf("%0d kept conflicts, expected 6 or more", kept));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);

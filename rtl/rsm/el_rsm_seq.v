@@ -1,0 +1,282 @@
+// ============================================================================
+// el_rsm_seq.v : reassembly command sequencer
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_rsm_defs.vh"
+
+module el_rsm_seq (
+    input wire clk,
+    input wire rst_n,
+
+    // command
+    input  wire                      tcp_fire,
+    input  wire [     EL_RSOP_W-1:0] tcp_op,
+    input  wire                      tcp_compare,
+    input  wire                      tcp_fresh,
+    input  wire                      cmd_keep,
+    input  wire                      oversize,
+    output reg  [EL_RSM_STATE_W-1:0] state,
+    output reg  [     EL_RSOP_W-1:0] cmd_op,
+    output reg                       cmd_compare,
+    output reg                       conflict,
+    output reg                       stored,
+    output reg                       early,
+    output reg                       list_beat,
+    output reg  [               2:0] cnt_inc,
+
+    // list record
+    input wire list_beat_fire,
+    input wire rd_last,
+    input wire scan_busy,
+    input wire list_full,
+    input wire list_all_held,
+    input wire ovl_any,
+    input wire rel_any,
+    input wire rel_last,
+
+    // copies and compare
+    input wire early_take,
+    input wire copy_fin,
+    input wire load_done,
+    input wire cmp_start,
+    input wire cmp_busy,
+    input wire cmp_differ,
+    input wire blk_done,
+    input wire blk_lost,
+    input wire blk_wrote,
+    input wire id_have,
+
+    // handshakes
+    input wire rq_ready,
+    input wire wq_ready,
+    input wire w_ready,
+    input wire alloc_valid,
+    input wire pool_empty,
+    input wire put_fire,
+    input wire pbuf_vd_ready,
+    input wire fc_ready,
+    input wire fc_op_ready
+);
+
+  // Counter strobes
+  localparam integer CNT_HELD = 0;
+  localparam integer CNT_REFUSED = 1;
+  localparam integer CNT_RELEASED = 2;
+
+  reg  cmd_fresh;
+  reg  refuse;
+
+  wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
+  wire cmd_check = cmd_hold || cmd_compare;
+  wire list_w_fire = (state == EL_RSM_S_LIST_W) && w_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= EL_RSM_S_IDLE;
+      cmd_op      <= EL_RSOP_HOLD;
+      cmd_compare <= 1'b0;
+      cmd_fresh   <= 1'b0;
+      refuse      <= 1'b0;
+      conflict    <= 1'b0;
+      stored      <= 1'b0;
+      early       <= 1'b0;
+      list_beat   <= 1'b0;
+      cnt_inc     <= 3'd0;
+    end else begin
+      cnt_inc <= 3'd0;
+      case (state)
+        EL_RSM_S_IDLE: begin
+          refuse   <= 1'b0;
+          conflict <= 1'b0;
+          stored   <= 1'b0;
+          early    <= 1'b0;
+          if (tcp_fire) begin
+            cmd_op      <= tcp_op;
+            cmd_compare <= tcp_compare;
+            cmd_fresh   <= tcp_fresh;
+            state       <= tcp_fresh ? EL_RSM_S_SCAN_GO : EL_RSM_S_LIST_REQ;
+          end
+        end
+        EL_RSM_S_LIST_REQ: begin
+          list_beat <= 1'b0;
+          early     <= early || early_take;
+          if (rq_ready) begin
+            state <= EL_RSM_S_LIST_RD;
+          end
+        end
+        EL_RSM_S_LIST_RD: begin
+          early <= early || early_take;
+          if (list_beat_fire) begin
+            list_beat <= 1'b1;
+            if (rd_last) begin
+              state <= EL_RSM_S_SCAN_GO;
+            end
+          end
+        end
+        EL_RSM_S_SCAN_GO: begin
+          early <= early || early_take;
+          state <= EL_RSM_S_SCAN;
+        end
+        EL_RSM_S_SCAN: begin
+          early <= early || early_take;
+          if (!scan_busy) begin
+            if (cmd_check) begin
+              state <= EL_RSM_S_EVAL;
+            end else begin
+              state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_PUT : EL_RSM_S_LIST_AW;
+            end
+          end
+        end
+        EL_RSM_S_EVAL: begin
+          state <= EL_RSM_S_DECIDE;
+        end
+        EL_RSM_S_DECIDE: begin
+          if (cmd_compare) begin
+            state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_PIN;
+          end else if (early && (list_full || ovl_any || list_all_held)) begin
+            state <= EL_RSM_S_DROP;
+          end else if (list_full || oversize || (list_all_held && !ovl_any)) begin
+            refuse <= 1'b1;
+            state  <= EL_RSM_S_NAK;
+          end else if (early) begin
+            stored <= 1'b1;
+            state  <= EL_RSM_S_COPY;
+          end else begin
+            state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_ALLOC;
+          end
+        end
+        EL_RSM_S_DROP: begin
+          if (put_fire) begin
+            early <= 1'b0;
+            state <= EL_RSM_S_DECIDE;
+          end
+        end
+        EL_RSM_S_LOAD_INIT: begin
+          state <= EL_RSM_S_LOAD;
+        end
+        EL_RSM_S_LOAD: begin
+          if (load_done) begin
+            state <= EL_RSM_S_CMP_NEXT;
+          end
+        end
+        EL_RSM_S_CMP_NEXT: begin
+          state <= cmp_start ? EL_RSM_S_CMP_WAIT : EL_RSM_S_CMP_END;
+        end
+        EL_RSM_S_CMP_WAIT: begin
+          if (!cmp_busy) begin
+            state <= EL_RSM_S_CMP_NEXT;
+          end
+        end
+        EL_RSM_S_CMP_END: begin
+          conflict <= cmp_differ;
+          if (cmd_compare) begin
+            state <= EL_RSM_S_PIN;
+          end else if ((cmp_differ && !cmd_keep) || list_all_held) begin
+            refuse <= !cmp_differ;
+            state  <= EL_RSM_S_NAK;
+          end else begin
+            state <= EL_RSM_S_ALLOC;
+          end
+        end
+        EL_RSM_S_ALLOC: begin
+          if (alloc_valid) begin
+            stored <= 1'b1;
+            state  <= EL_RSM_S_COPY;
+          end else if (pool_empty) begin
+            refuse <= !conflict;
+            state  <= EL_RSM_S_NAK;
+          end
+        end
+        EL_RSM_S_COPY: begin
+          if (copy_fin) begin
+            state <= EL_RSM_S_VD;
+          end
+        end
+        EL_RSM_S_VD: begin
+          if (pbuf_vd_ready) begin
+            state <= EL_RSM_S_LIST_AW;
+          end
+        end
+        EL_RSM_S_NAK: begin
+          if (fc_ready) begin
+            cnt_inc[CNT_REFUSED] <= refuse;
+            // A record never written is written empty, so a later read finds it valid
+            state <= (cmd_fresh && !stored) ? EL_RSM_S_LIST_AW : EL_RSM_S_UNPIN;
+          end
+        end
+        EL_RSM_S_PUT: begin
+          if (!rel_any) begin
+            state <= EL_RSM_S_LIST_AW;
+          end
+        end
+        EL_RSM_S_LIST_AW: begin
+          list_beat <= 1'b0;
+          if (wq_ready) begin
+            state <= EL_RSM_S_LIST_W;
+          end
+        end
+        EL_RSM_S_LIST_W: begin
+          if (list_w_fire) begin
+            list_beat <= 1'b1;
+            if (list_beat) begin
+              if (cmd_hold) begin
+                cnt_inc[CNT_HELD] <= stored;
+                state <= (stored && conflict) ? EL_RSM_S_NAK : EL_RSM_S_UNPIN;
+              end else if (cmd_op != EL_RSOP_FREE) begin
+                state <= EL_RSM_S_PIN;
+              end else begin
+                state <= EL_RSM_S_IDLE;
+              end
+            end
+          end
+        end
+        EL_RSM_S_PIN: begin
+          if (fc_op_ready) begin
+            state <= cmd_compare ? EL_RSM_S_ANS : (rel_any ? EL_RSM_S_BLK_INIT : EL_RSM_S_VOID);
+          end
+        end
+        EL_RSM_S_ANS, EL_RSM_S_VOID: begin
+          if (fc_ready) begin
+            state <= EL_RSM_S_UNPIN;
+          end
+        end
+        EL_RSM_S_BLK_INIT: begin
+          state <= EL_RSM_S_BLK;
+        end
+        EL_RSM_S_BLK: begin
+          if (blk_done) begin
+            state <= (blk_lost && !blk_wrote) ? EL_RSM_S_FC : EL_RSM_S_ID;
+          end
+        end
+        EL_RSM_S_ID: begin
+          if (id_have) begin
+            state <= blk_lost ? EL_RSM_S_LOST_VD : EL_RSM_S_FC;
+          end
+        end
+        EL_RSM_S_LOST_VD: begin
+          if (pbuf_vd_ready) begin
+            state <= EL_RSM_S_FC;
+          end
+        end
+        EL_RSM_S_FC: begin
+          if (fc_ready) begin
+            cnt_inc[CNT_RELEASED] <= !blk_lost;
+            state <= EL_RSM_S_BLK_PUT;
+          end
+        end
+        EL_RSM_S_BLK_PUT: begin
+          if (put_fire) begin
+            state <= rel_last ? EL_RSM_S_UNPIN : EL_RSM_S_BLK_INIT;
+          end
+        end
+        default: begin
+          if (fc_op_ready) begin
+            state <= EL_RSM_S_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule
