@@ -241,6 +241,16 @@ class el_packet;
     return (flags & SYN) != 0 ? seq + 32'd1 : seq;
   endfunction
 
+  function bit [31:0] payload_end();
+    return payload_seq() + 32'(payload_length);
+  endfunction
+
+  // A FIN takes the sequence number after the payload. SYN and RST segments are
+  // never held, so their FIN takes no place in the held ranges.
+  function bit fin_place();
+    return (flags & (FIN | SYN | RST)) == FIN;
+  endfunction
+
   function byte unsigned payload(int index);
     return frame.data[payload_offset+index];
   endfunction

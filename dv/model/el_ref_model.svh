@@ -172,10 +172,7 @@ class el_ref_model;
       return;
     end
     drop(DROP_RULE);
-    if (!side.drop_valid || distance(first_seq, side.drop_mark) < 0) begin
-      side.drop_valid = 1;
-      side.drop_mark  = first_seq;
-    end
+    mark_drop(side, first_seq);
     if (verdict == 2) flow.blocked = 1;
   endfunction
 
@@ -306,6 +303,7 @@ class el_ref_model;
     record.key  = flow.key;
     events.push_back(record);
     counter[FLOW_DELETE]++;
+    dropped += longint'(flow.held.size());
     flows.delete(flow.key);
     ended[flow.key] = 1;
   endfunction
@@ -316,12 +314,14 @@ class el_ref_model;
     el_direction other     = flow.side[!direction];
     bit   [31:0] start;
     bit   [31:0] finish;
+    bit   [31:0] span;
     int          offset_distance;
 
     // connection start
     if ((packet.flags & el_packet::SYN) != 0) begin
       if (side.known && packet.seq + 32'd1 != side.base &&
           ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
+        dropped += longint'(flow.held.size());
         flow.restart();
         side  = flow.side[direction];
         other = flow.side[!direction];
@@ -344,8 +344,9 @@ class el_ref_model;
       return;
     end
 
-    start  = (packet.flags & el_packet::SYN) != 0 ? packet.seq + 32'd1 : packet.seq;
-    finish = start + 32'(packet.payload_length);
+    start  = packet.payload_seq();
+    finish = packet.payload_end();
+    span   = finish + 32'(packet.fin_place());
 
     // a RST beyond the window never reaches the host (interface specification, 8.4)
     if ((packet.flags & el_packet::RST) != 0 && packet.payload_length == 0 &&
@@ -354,14 +355,16 @@ class el_ref_model;
       return;
     end
 
-    // nothing new to scan
-    if (packet.payload_length == 0) begin
+    offset_distance = distance(start, side.next);
+
+    // nothing new to scan, or a FIN without payload at or behind N
+    if (packet.payload_length == 0 && (!packet.fin_place() || offset_distance < 0)) begin
       forward_ordered(flow.key, packet.frame);
       track_teardown(flow, packet);
       return;
     end
-    offset_distance = distance(start, side.next);
-    if (distance(finish, side.next) <= 0) begin
+
+    if (packet.payload_length > 0 && distance(finish, side.next) <= 0) begin
       if (side.drop_valid && distance(finish, side.drop_mark) > 0) drop(RETRANS);
       else begin
         counter[RETRANS]++;
@@ -370,19 +373,21 @@ class el_ref_model;
       track_teardown(flow, packet);
       return;
     end
+
+    // a FIN without payload ahead of N is held (interface specification, 8.5)
     if (offset_distance > 0) begin
       if (32'(offset_distance) > hold_window) begin
         drop(OUT_OF_WINDOW);
         return;
       end
-      hold(flow, packet, direction, start, finish);
+      hold(flow, packet, direction, start, span);
       return;
     end
     if (offset_distance < 0 && side.drop_valid && distance(finish, side.drop_mark) > 0) begin
       drop(RETRANS);
       return;
     end
-    in_order(flow, packet, direction, start, finish);
+    if (!in_order(flow, packet, direction, start, span)) return;
     track_teardown(flow, packet);
   endfunction
 
@@ -403,16 +408,17 @@ class el_ref_model;
   // Reassembly
   // ==========================================================================
 
-  // Compares bytes of a packet with held bytes; returns 1 on a difference.
-  local function bit conflicts(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
-                               bit [31:0] finish);
+  // Compares payload bytes of a packet from start on with held payload bytes; returns 1
+  // on a difference. A held FIN has no byte to compare.
+  local function bit conflicts(el_flow flow, el_packet packet, bit direction, bit [31:0] start);
     bit [31:0] low;
     bit [31:0] high;
     foreach (flow.held[index]) begin
       el_held entry = flow.held[index];
       if (entry.direction != direction) continue;
       low  = distance(entry.start, start) > 0 ? entry.start : start;
-      high = distance(entry.finish, finish) < 0 ? entry.finish : finish;
+      high = distance(entry.packet.payload_end(), packet.payload_end()) < 0 ?
+             entry.packet.payload_end() : packet.payload_end();
       for (bit [31:0] position = low; distance(position, high) < 0; position++) begin
         if (packet.payload(int'(position - packet.payload_seq())) !=
             entry.packet.payload(int'(position - entry.packet.payload_seq())))
@@ -435,6 +441,14 @@ class el_ref_model;
     events.push_back(record);
   endfunction
 
+  // Keeps the earliest dropped byte of a direction (interface specification, 8.4).
+  local function void mark_drop(el_direction side, bit [31:0] first);
+    if (!side.drop_valid || distance(first, side.drop_mark) < 0) begin
+      side.drop_valid = 1;
+      side.drop_mark  = first;
+    end
+  endfunction
+
   // True when position is covered by a held segment of the direction.
   local function bit is_held(el_flow flow, bit direction, bit [31:0] position);
     foreach (flow.held[index])
@@ -445,14 +459,16 @@ class el_ref_model;
     return 0;
   endfunction
 
+  // The held range of a segment runs to span, one past its FIN when it carries one.
   local function void hold(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
-                           bit [31:0] finish);
+                           bit [31:0] span);
     el_held    entry;
     bit [31:0] position;
     int        place;
-    if (conflicts(flow, packet, direction, start, finish)) begin
+    if (conflicts(flow, packet, direction, start)) begin
       evasion(flow, packet, direction, start);
       if (!evasion_forward) begin
+        mark_drop(flow.side[direction], start);
         dropped++;
         return;
       end
@@ -464,18 +480,18 @@ class el_ref_model;
     entry           = new();
     entry.packet    = packet;
     entry.start     = start;
-    entry.finish    = finish;
+    entry.finish    = span;
     entry.direction = direction;
     position        = start;
-    while (distance(position, finish) < 0) begin
+    while (distance(position, span) < 0) begin
       if (is_held(flow, direction, position)) position++;
       else begin
         entry.kept_start.push_back(position);
-        while (distance(position, finish) < 0 && !is_held(flow, direction, position)) position++;
+        while (distance(position, span) < 0 && !is_held(flow, direction, position)) position++;
         entry.kept_finish.push_back(position);
       end
     end
-    // a segment whose bytes are all held already is refused
+    // a segment whose bytes and FIN are all held already is refused
     if (entry.kept_start.size() == 0) begin
       drop(HOLD_REFUSED);
       return;
@@ -487,27 +503,30 @@ class el_ref_model;
   endfunction
 
   // Scans an in-order range of a frame; held segments reached on the way are released and
-  // scanned in stream order, and leave after the frame that filled their gap.
-  local function void in_order(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
-                               bit [31:0] finish);
+  // scanned in stream order, and leave after the frame that filled their gap. Returns 0
+  // when the frame is dropped for a conflict with held bytes.
+  local function bit in_order(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
+                              bit [31:0] span);
     el_direction   side   = flow.side[direction];
     el_scan_result result = new();
     el_held        released[$];
     el_scan_result released_result[$];
     bit     [31:0] position;
     bit     [31:0] first;
+    bit     [31:0] last;
     int            verdict;
 
-    if (conflicts(flow, packet, direction, side.next, finish)) begin
+    if (conflicts(flow, packet, direction, side.next)) begin
       evasion(flow, packet, direction, start);
       if (!evasion_forward) begin
+        mark_drop(side, start);
         dropped++;
-        return;
+        return 0;
       end
     end
 
     position = side.next;
-    while (distance(position, finish) < 0) begin
+    while (distance(position, span) < 0) begin
       if (is_held(flow, direction, position)) begin
         side.next = position;
         release_held(flow, direction, released, released_result);
@@ -515,9 +534,11 @@ class el_ref_model;
         continue;
       end
       first = position;
-      while (distance(position, finish) < 0 && !is_held(flow, direction, position)) position++;
-      scan(side, packet, int'(first - packet.payload_seq()), int'(position - first),
-           first - side.base, result);
+      while (distance(position, span) < 0 && !is_held(flow, direction, position)) position++;
+      last = distance(position, packet.payload_end()) < 0 ? position : packet.payload_end();
+      if (distance(last, first) > 0)
+        scan(side, packet, int'(first - packet.payload_seq()), int'(last - first),
+             first - side.base, result);
       side.next = position;
     end
     release_held(flow, direction, released, released_result);
@@ -525,6 +546,7 @@ class el_ref_model;
     verdict = finish_frame(flow, packet, direction, result);
     apply(flow, packet, direction, verdict, packet.payload_seq());
     send_released(flow, direction, released, released_result);
+    return 1;
   endfunction
 
   // Released segments leave in stream order after the frame or timeout that released them.
@@ -541,7 +563,11 @@ class el_ref_model;
       if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
       else apply(flow, released[index].packet, direction, verdict, released[index].start);
       track_teardown(flow, released[index].packet);
-      if (!flows.exists(flow.key)) break;
+      // segments released behind the FIN that ended the flow are freed with it
+      if (!flows.exists(flow.key)) begin
+        dropped += longint'(released.size()) - longint'(index) - 1;
+        break;
+      end
     end
   endfunction
 
@@ -564,6 +590,22 @@ class el_ref_model;
     return flows.exists(key) && flows[key].held.size() > 0;
   endfunction
 
+  // Finds the lowest held sequence number of a direction; returns 0 when none is held.
+  local function bit lowest_held(el_flow flow, bit direction, output bit [31:0] lowest);
+    bit found = 0;
+    lowest = 0;
+    foreach (flow.held[index])
+      if (flow.held[index].direction == direction &&
+          (!found || distance(flow.held[index].start, lowest) < 0)) begin
+        lowest = flow.held[index].start;
+        found  = 1;
+      end
+    return found;
+  endfunction
+
+  // A timeout applies to every segment the direction holds: the skip policy releases
+  // them all and restarts the DFA states at each gap it skips, the drop policy drops
+  // them all. One HOLD_TIMEOUT is counted and written per direction.
   function int hold_timeout(string key);
     el_flow        flow;
     el_direction   side;
@@ -571,21 +613,13 @@ class el_ref_model;
     el_scan_result released_result[$];
     el_event       record;
     bit     [31:0] lowest;
-    bit            found;
     int            applied = 0;
     if (!flows.exists(key)) return 0;
     flow = flows[key];
     for (int direction = 0; direction < 2; direction++) begin
       if (!flows.exists(key)) break;
-      side  = flow.side[direction];
-      found = 0;
-      foreach (flow.held[index])
-        if (flow.held[index].direction == 1'(direction) &&
-            (!found || distance(flow.held[index].start, lowest) < 0)) begin
-          lowest = flow.held[index].start;
-          found  = 1;
-        end
-      if (!found) continue;
+      side = flow.side[direction];
+      if (!lowest_held(flow, 1'(direction), lowest)) continue;
       applied++;
       counter[HOLD_TIMEOUT]++;
       // The specification names the event for the skip policy only; the drop policy is
@@ -603,21 +637,19 @@ class el_ref_model;
             flow.held.delete(index);
             dropped++;
           end
-        if (!side.drop_valid || distance(lowest, side.drop_mark) < 0) begin
-          side.drop_valid = 1;
-          side.drop_mark  = lowest;
-        end
+        mark_drop(side, lowest);
         continue;
       end
-      if (!side.drop_valid || distance(side.next, side.drop_mark) < 0) begin
-        side.drop_valid = 1;
-        side.drop_mark  = side.next;
-      end
-      side.next = lowest;
-      foreach (side.state[index]) side.state[index] = 0;
+      mark_drop(side, side.next);
       released.delete();
       released_result.delete();
-      release_held(flow, 1'(direction), released, released_result);
+      while (lowest_held(flow, 1'(direction), lowest)) begin
+        if (distance(lowest, side.next) > 0) begin
+          side.next = lowest;
+          foreach (side.state[index]) side.state[index] = 0;
+        end
+        release_held(flow, 1'(direction), released, released_result);
+      end
       send_released(flow, 1'(direction), released, released_result);
     end
     return applied;
@@ -647,6 +679,7 @@ class el_ref_model;
     int            chosen;
     int            range;
     bit     [31:0] low;
+    bit     [31:0] last;
     bit            moved;
     int            cursor[$];
     do begin
@@ -691,10 +724,13 @@ class el_ref_model;
           cursor[chosen]++;
           continue;
         end
-        scan(side, owner.packet, int'(owner.kept_start[range] - owner.packet.payload_seq()),
-             int'(owner.kept_finish[range] - owner.kept_start[range]),
-             owner.kept_start[range] - side.base,
-             released_result[released.size() - batch.size() + chosen]);
+        // a held FIN takes the place after the payload and has no byte to scan
+        last = distance(owner.kept_finish[range], owner.packet.payload_end()) < 0 ?
+               owner.kept_finish[range] : owner.packet.payload_end();
+        if (distance(last, owner.kept_start[range]) > 0)
+          scan(side, owner.packet, int'(owner.kept_start[range] - owner.packet.payload_seq()),
+               int'(last - owner.kept_start[range]), owner.kept_start[range] - side.base,
+               released_result[released.size() - batch.size() + chosen]);
         cursor[chosen]++;
       end
       foreach (batch[entry])
