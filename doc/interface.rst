@@ -182,6 +182,7 @@ block    14:0      block index
 dir      15        direction
 length   27:16     payload length
 valid    28        entry in use
+fin      29        segment carries a FIN after its payload
 seq      63:32     sequence number of the first payload byte
 ======== ========= =================================================
 

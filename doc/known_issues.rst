@@ -154,9 +154,12 @@ failing.
        rate. Seeds 2, 4, 13 and 15 of the same traffic give 49 percent and
        fail the test's 50 percent floor.
    * - Reassembly store AXI errors
-     - el_rsm does not act on error responses (el_axi_arb reports them to
-       the registers and the event ring), so a failed block read is
-       re-injected with wrong bytes and a failed write is not seen.
+     - el_rsm drops a segment whose block read or block write failed and
+       sends a lost record without a frame in its place
+       (``doc/units/rsm.rst``, section 4.2, ``make test-rsm-axierr``), but
+       el_tcp does not yet take that record. Errors of list reads and
+       writes, compare reads and the free-block stack are not acted on, and
+       only four blocks with failed writes are marked at a time.
    * - Kept conflicting segment
      - Under EVASION_FWD a conflicting segment is stored only up to the first
        later held segment it overlaps, so its bytes beyond that segment are
@@ -228,7 +231,7 @@ failing.
        more than 256 epochs while SWEEP_RATE is 0 is aged up to one timeout
        late. Unit tests run at FLOWS_LOG2 = 16 only; 20 and 24 are linted.
    * - File size
-     - ``el_rsm_ctl.v`` (831 lines) is not yet split. ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
+     - ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
        connections of its submodules and comments).
    * - Specification gaps found by the top-level tests
      - The cases in section 6 of ``doc/verification.rst`` are not decided by

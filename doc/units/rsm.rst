@@ -15,12 +15,23 @@ whole frame, copied from ``el_pbuf`` into one 2 KiB block. Each flow has a
 sorted by sequence number within each direction. Free blocks live on a stack
 in DRAM with a 32-entry cache on chip.
 
-The unit has five parts. ``el_rsm_ctl`` runs one command at a time and holds
-a 32-word data buffer (``el_fifo_sram``) that carries block data in either
-direction. ``el_rsm_cmp`` compares a frame's bytes with held bytes. ``el_rsm_list`` holds the list record of the current command and
-does the insert, the coverage and release scan and the overlap selection. ``el_rsm_free`` owns the free-block
-cache, the stack top and the stack initialization. ``el_rsm_axi`` merges the
-DRAM requests onto the client port and keeps the pending-write table.
+The unit is built from the modules listed in the following table.
+
+================  ===============================================================
+Module            Content
+================  ===============================================================
+``el_rsm_ctl``    command registers, the 32-word data buffer (``el_fifo_sram``)
+                  that carries block data in either direction, request muxes and
+                  the records sent to ``el_fcache``
+``el_rsm_seq``    command sequencer, one command at a time
+``el_rsm_hold``   frame reads from ``el_pbuf`` and block write bursts of a hold
+``el_rsm_rel``    block read bursts and frame writes to ``el_pbuf`` of a release
+``el_rsm_cmp``    compare of a frame's bytes with held bytes
+``el_rsm_list``   list record of the command, insert, coverage and release scan,
+                  overlap selection
+``el_rsm_free``   free-block cache, stack top and stack initialization
+``el_rsm_axi``    DRAM request merge, pending-write table, marks of failed writes
+================  ===============================================================
 
 Commands are processed in arrival order and one at a time, since the hold
 path is off the line-rate path. The block transfers inside a command are
@@ -62,8 +73,10 @@ command, and aux bit 39 is set when the other direction holds segments. When
 the count is zero and bit 39 is clear, the flow holds nothing, so the list
 record is taken as empty without being read and is written whole afterwards,
 whatever the outcome. Otherwise the record is read. The entries of the
-direction are then scanned once to measure how far held bytes cover the
-segment, and the segment is handled as follows, in this order of checks.
+direction are then scanned once to measure how far held sequence numbers
+cover the segment. A FIN counts as one sequence number after the payload,
+both in the segment and in every held entry. The segment is handled as
+follows, in this order of checks.
 
 ==================================================  ============================================
 Condition                                           Handling
@@ -72,7 +85,7 @@ eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counte
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
-every payload byte already held                     refused, HOLD_REFUSED counted
+every sequence number already held                 refused, HOLD_REFUSED counted
 no free block                                       refused, HOLD_REFUSED counted
 otherwise                                           stored, HELD counted
 ==================================================  ============================================
@@ -86,6 +99,12 @@ HOLD_NAK, and ``el_tcp`` enqueues the frame to ``el_pbuf``. The refusal's aux
 field holds the direction's current held count and lowest held sequence
 number, and CONFLICT (bit 37) when the refusal comes from a difference.
 
+A FIN without payload is held like any other segment and takes one of the
+eight entries. It is refused when its sequence number lies inside a held
+segment or on a held FIN. Only payload bytes take part in the overlap
+compare, so a FIN never starts one. The list entry keeps the FIN in its fin
+bit (interface specification, section 3.3).
+
 A HOLD of a frame of up to 2,016 bytes takes its block as soon as the cache
 offers one and copies the frame while its list record is read and scanned,
 so the list read does not add to the time of a HOLD. When the checks then
@@ -98,8 +117,9 @@ says, with a new copy after a compare without difference.
 
 RELEASE carries the lowest held sequence number of the direction given by the
 record's dir bit. The entries of that direction are taken in list order while
-each starts at or before the running end of the released bytes, which begins
-at ``tcp_seq`` and moves to the end of each taken entry that lies further on.
+each starts at or before the running end of the released sequence numbers,
+which begins at ``tcp_seq`` and moves to the end of each taken entry that lies
+further on, its FIN included.
 SKIP takes every entry of the direction. The new list record is written
 first. ``fc_op`` PIN is then sent, and each taken entry
 is read back from DRAM, written into ``el_pbuf``, and re-injected as a
@@ -212,7 +232,36 @@ queue of ``el_axi_arb`` never waits on this unit. The copy from ``el_pbuf``
 issues a word read only when the buffer has room for its response, and a
 block write burst starts only when all its beats are in the buffer.
 
-4.2 Pending-write table
+4.2 Error responses
+~~~~~~~~~~~~~~~~~~~
+
+A block read of a release that returns an error on any beat drops that
+segment. A failed header beat gives no frame length, so no frame is written
+to ``el_pbuf``. After a failure on a later beat the frame is written, and the
+unit frees it with ``pbuf_vd`` once ``el_pbuf`` returns its id. In place of the
+re-injected record the unit sends a lost record without a frame, as listed
+in the following table. RELEASED is not counted for it, and the release
+goes on with the next entry.
+
+================  ==============================================================
+Field             Value
+================  ==============================================================
+dir, seq, plen    from the list entry
+flags             FIN from the list entry, other flags zero
+ptype             REINJECT
+aux               bit 37 (LOST) set, ORIGIN clear; on the last record of the
+                  command also the last flag, count and lowest sequence number
+other fields      zero
+================  ==============================================================
+
+A block write of a hold that returns an error marks the block. ``el_rsm_axi``
+keeps four marks, and the release of a marked block drops the segment in the
+same way, so its stale bytes are never re-injected. A block goes back to the
+free cache only after all its writes are answered, and the put clears its
+mark. A segment refused after its early copy, and FREE, therefore wait for
+the write responses of their blocks.
+
+4.3 Pending-write table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 All writes use one tag, so their responses return in issue order. The table
@@ -252,7 +301,9 @@ initialization. After reset the unit accepts no command until
 
 The following items are not built in this version:
 
-* AXI error responses are not acted on here (``el_axi_arb`` reports them);
+* errors of list reads and writes, compare reads and stack refills and
+  spills are not acted on here (``el_axi_arb`` reports them);
+* a fifth failed block write while four blocks are marked is not marked;
 * no event records: ``el_tcp`` writes the EVASION event;
 * one command at a time;
 * the compare takes the sequence number of a frame's first payload byte from
@@ -307,11 +358,19 @@ Test        Content
             of one direction while the other holds
 ``void``    releases and a SKIP that take nothing, behind a refused hold
 ``keep``    conflicting holds with KEEP before, inside and over held bytes
+``fin``     FINs without payload held, refused inside a held segment, on a
+            held FIN and as the ninth entry, then released in order
+``axierr``  SLVERR on the header beat, a frame beat and the only segment of
+            a release, on the block write of a hold that is released, of a
+            copy that is refused and of a segment that is freed
 ``tcp``     ``el_tcp`` and ``el_rsm`` together (below)
 ==========  ==============================================================
 
 The ``keep-random`` test is the ``random`` test with half of the
-straddling holds marked KEEP and given a changed byte.
+straddling holds marked KEEP and given a changed byte. The random tests give
+the FIN flag to half of the segments and send a FIN without payload in 6
+percent of the holds, at a unit start, at the end of a held segment or
+inside one.
 
 The ``tcp`` test (``dv/unit/rsm/tb_rsm_tcp.sv``) connects the real ``el_tcp``
 and ``el_rsm`` with behavioral models of ``el_fcache`` (context store, park
@@ -329,9 +388,10 @@ to 60 were also run once and passed.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.91 frame bytes per busy cycle
-in each direction, with random compares and refusals among its commands
-(1.70 before the early copy of section 3.1). Frames of about 100 bytes reach
+``rate`` (``make test-rsm-rate``) measures 1.90 frame bytes per busy cycle
+in each direction, with random compares, refusals and FINs without payload
+among its commands (1.91 before those FINs joined the mix, 1.70 before the
+early copy of section 3.1). Frames of about 100 bytes reach
 about 0.5 bytes per cycle, because each command still waits on its own list
 write, and a release on its list read. Formal proofs, coverage and synthesis
 of this unit have not been run.
