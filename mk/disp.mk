@@ -10,7 +10,8 @@ DISP_RTL   := rtl/lib/el_fifo.v rtl/lib/el_rr_arb.v rtl/lib/el_ram_1r1w.v rtl/di
 test-disp-affinity: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+3
 
-$(DISP_BUILD)/Vtb_el_disp: $(DISP_RTL) rtl/include/el_disp_defs.vh dv/unit/disp/tb_el_disp.sv mk/disp.mk
+$(DISP_BUILD)/Vtb_el_disp: $(DISP_RTL) rtl/include/el_disp_defs.vh rtl/include/el_defs.vh \
+                          dv/unit/disp/tb_el_disp.sv mk/disp.mk
 	mkdir -p $(DISP_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wall -j 3 -Irtl/include --Mdir $(DISP_BUILD) \
 	  --timescale 1ns/1ps --top-module tb_el_disp $(DISP_RTL) dv/unit/disp/tb_el_disp.sv

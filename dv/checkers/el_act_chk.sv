@@ -16,6 +16,7 @@ module el_act_chk (
     input logic                      fc_ctx_valid,
     input logic                      fc_ctx_ready,
     input logic [     EL_FLOW_W-1:0] fc_ctx_flow,
+    input logic [    EL_EPOCH_W-1:0] fc_ctx_epoch,
     input logic [ EL_CTX_MASK_W-1:0] fc_ctx_mask,
     input logic [      EL_CTX_W-1:0] fc_ctx_data,
     input logic                      evq_valid,
@@ -44,12 +45,12 @@ module el_act_chk (
       .ready  (pbuf_ready),
       .payload({pbuf_pkt, pbuf_verdict})
   );
-  el_hs_chk #(.WIDTH(EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W)) u_ctx_chk (
+  el_hs_chk #(.WIDTH(EL_FLOW_W + EL_EPOCH_W + EL_CTX_MASK_W + EL_CTX_W)) u_ctx_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (fc_ctx_valid),
       .ready  (fc_ctx_ready),
-      .payload({fc_ctx_flow, fc_ctx_mask, fc_ctx_data})
+      .payload({fc_ctx_flow, fc_ctx_epoch, fc_ctx_mask, fc_ctx_data})
   );
   el_hs_chk #(.WIDTH(EL_EVENT_W)) u_evq_chk (
       .clk    (clk),
@@ -104,6 +105,7 @@ bind el_act el_act_chk u_el_act_chk (
     .fc_ctx_valid(fc_ctx_valid),
     .fc_ctx_ready(fc_ctx_ready),
     .fc_ctx_flow (fc_ctx_flow),
+    .fc_ctx_epoch(fc_ctx_epoch),
     .fc_ctx_mask (fc_ctx_mask),
     .fc_ctx_data (fc_ctx_data),
     .evq_valid   (evq_valid),

@@ -430,6 +430,63 @@ def case_duplicate(case):
         case.close(flow, sent[flow.number])
 
 
+def case_rule_drop(case):
+    """Rule drops in both directions, then retransmissions of the dropped bytes."""
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        client = case.stream(400, [(130, b"evilpayload"), (250, b"evilpayload")])
+        server = case.stream(100, [(40, b"evilpayload")])
+        case.data(flow, 0, client[:100], "segment-1")
+        case.data(flow, 100, client[100:200], "rule-drop")
+        case.data(flow, 0, server, "rule-drop-reply", from_client=False)
+        case.data(flow, 200, client[200:300], "second-rule-drop")
+        # A frame leaves only after the verdicts ahead of it, so the drain
+        # below waits for the drop records too.
+        case.add(flow, flow.tcp(False, "A", flow.server_next + len(server), flow.client_next + 300),
+                 "ack")
+        flows.append((flow, client, server))
+
+    # after the drops are recorded
+    case.phase = 1
+    for flow, client, server in flows:
+        case.data(flow, 100, client[100:200], "retransmission-first-drop")
+        case.data(flow, 0, server, "retransmission-reply-drop", from_client=False)
+        case.data(flow, 300, client[300:], "segment-4")
+        case.close(flow, len(client), len(server))
+
+
+def case_epoch(case):
+    """A rule drop decided for the old connection after the SYN of a new one."""
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        stream = case.stream(100 + length, [(80 + length, b"evilpayload")])
+        case.data(flow, 0, stream[:100], "segment-1")
+        case.data(flow, 100, stream[100:], "rule-drop-old-connection")
+        # The new stream starts a quarter of the sequence space after the
+        # dropped bytes, so a drop mark left from the old connection would
+        # cover its retransmissions.
+        drop_seq = flow.client_next + 100
+        flow.client_isn = (drop_seq + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+        flow.server_isn = case.rng.randrange(1 << 32)
+        flow.client_next = flow.client_isn + 1
+        flow.server_next = flow.server_isn + 1
+        case.handshake(flow)
+        flows.append(flow)
+
+    case.phase = 1
+    for flow in flows:
+        fresh = case.stream(300, [(50, b"attack")])
+        case.data(flow, 0, fresh[:150], "new-connection")
+        case.data(flow, 0, fresh[:150], "retransmission")
+        case.data(flow, 150, fresh[150:], "new-connection")
+        case.close(flow, len(fresh))
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -447,6 +504,8 @@ CASES = {
     "axierr": case_axi_error,
     "evict": case_evict,
     "duplicate": case_duplicate,
+    "ruledrop": case_rule_drop,
+    "epoch": case_epoch,
 }
 
 

@@ -24,10 +24,11 @@ module el_act (
     output wire [ EL_PKT_ID_W-1:0] pbuf_pkt,
     output wire [EL_VERDICT_W-1:0] pbuf_verdict,
 
-    // blocked flag
+    // drop record
     output wire                     fc_ctx_valid,
     input  wire                     fc_ctx_ready,
     output wire [    EL_FLOW_W-1:0] fc_ctx_flow,
+    output wire [   EL_EPOCH_W-1:0] fc_ctx_epoch,
     output wire [EL_CTX_MASK_W-1:0] fc_ctx_mask,
     output wire [     EL_CTX_W-1:0] fc_ctx_data,
 
@@ -406,6 +407,7 @@ module el_act (
       .in_ready(act_res_in_ready),
       .in_data({
         act_old_s2,
+        act_finish_s2[EL_DONE_EPOCH_LSB+:EL_EPOCH_W],
         act_finish_s2[EL_DONE_SEQ_LSB+:32],
         act_finish_s2[EL_DONE_SLOT_LSB+:EL_SLOT_W],
         act_finish_s2[EL_DONE_GEN_LSB+:EL_GEN_W],
@@ -422,7 +424,7 @@ module el_act (
   // ==========================================================================
   // Verdict sequencer
   // ==========================================================================
-  // Per packet: blocked flag first (so later packets of the flow are
+  // Per packet: drop record first (so later packets of the flow are
   // dropped by flow tracking), then the verdict, then up to four reports.
   localparam [1:0] SEQ_CTX = 2'd0;
   localparam [1:0] SEQ_VERDICT = 2'd1;
@@ -438,6 +440,7 @@ module el_act (
   wire [EL_SLOT_W-1:0] res_slot = act_res[ACT_RES_SLOT_LSB+:EL_SLOT_W];
   wire [ACT_ENT_W-1:0] res_entry = act_res[ACT_RES_ENT_LSB+:ACT_ENT_W];
   wire [31:0] res_seq = act_res[ACT_RES_SEQ_LSB+:32];
+  wire [EL_EPOCH_W-1:0] res_epoch = act_res[ACT_RES_EPOCH_LSB+:EL_EPOCH_W];
   wire [ACT_ENT_COUNT_W-1:0] res_count = res_entry[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
   wire [ACT_ENT_SEV_W-1:0] res_sev = res_entry[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
   wire [2:0] res_reports = (res_count > 8'd4) ? 3'd4 : res_count[2:0];
@@ -484,10 +487,11 @@ module el_act (
     end
   end
 
-  // context write
-  // A drop or block records the frame's first scanned sequence number as the
-  // direction's dropped byte, so a retransmission of it is dropped too. The
-  // byte write also clears the other direction's rule-drop bit.
+  // drop record
+  // A drop or block sets the direction's rule-drop bit and offers the frame's
+  // first scanned sequence number as the direction's DROPSEQ. el_fcache sets
+  // the bits without clearing others, keeps an earlier DROPSEQ, and discards
+  // the record when the context has moved to another connection epoch.
   localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
   localparam integer DROP0_BYTE = EL_CTX_DROPSEQ0_LSB / 8;
   localparam integer DROP1_BYTE = EL_CTX_DROPSEQ1_LSB / 8;
@@ -498,6 +502,7 @@ module el_act (
 
   assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_drop;
   assign fc_ctx_flow = res_flow;
+  assign fc_ctx_epoch = res_epoch;
   assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE) |
                        ({{(EL_CTX_MASK_W - 4) {1'b0}}, 4'hF} << act_drop_byte);
   assign fc_ctx_data = ({{(EL_CTX_W - 8) {1'b0}}, act_byte_value} << EL_CTX_ACT_LSB) |

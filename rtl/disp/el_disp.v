@@ -633,6 +633,7 @@ module el_disp (
       .slot_id(trk_slot_id),
       .slot_open(bld_go && bld_first && bld_need_slot),
       .slot_info({
+        bld_epoch,
         bld_rng[EL_RNG_SEQ_LSB+:32],
         bld_rng[EL_RNG_SLOT_LSB+:EL_SLOT_W],
         bld_gen,

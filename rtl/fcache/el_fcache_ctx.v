@@ -37,7 +37,9 @@ module el_fcache_ctx (
     output wire [     EL_CTX_W-1:0] disp_ctx_rdata,
     input  wire                     act_ctx_valid,
     output wire                     act_ctx_ready,
+    input  wire                     act_ctx_record,
     input  wire [    EL_FLOW_W-1:0] act_ctx_flow,
+    input  wire [   EL_EPOCH_W-1:0] act_ctx_epoch,
     input  wire [EL_CTX_MASK_W-1:0] act_ctx_mask,
     input  wire [     EL_CTX_W-1:0] act_ctx_data,
 
@@ -264,9 +266,26 @@ module el_fcache_ctx (
   // write half of a read-modify-write, per bank
   reg [EL_FC_BANKS-1:0] wb_pending;
   reg [EL_FC_BANKS-1:0] wb_install;
+  reg [EL_FC_BANKS-1:0] wb_tcp;
+  reg [EL_FC_BANKS-1:0] wb_record;
   reg [EL_CTX_MASK_W-1:0] wb_mask[0:EL_FC_BANKS-1];
   reg [EL_CTX_W-1:0] wb_data[0:EL_FC_BANKS-1];
+  reg [EL_EPOCH_W-1:0] wb_epoch[0:EL_FC_BANKS-1];
   reg [8:0] wb_addr[0:EL_FC_BANKS-1];
+
+  // bytes each write half applies, after the drop-record rules
+  wire [EL_FC_BANKS*EL_CTX_MASK_W-1:0] bank_apply_mask;
+  wire [EL_FC_BANKS*EL_CTX_W-1:0] bank_apply_data;
+
+  // ==========================================================================
+  // Drop-record fields
+  // ==========================================================================
+  localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
+  localparam integer EPOCH_BYTE = EL_CTX_EPOCH_LSB / 8;
+  localparam [EL_CTX_MASK_W-1:0] ACT_MASK = 64'd1 << ACT_BYTE;
+  localparam [EL_CTX_MASK_W-1:0] EPOCH_MASK = 64'd1 << EPOCH_BYTE;
+  localparam [EL_CTX_MASK_W-1:0] DROP0_MASK = 64'hF << (EL_CTX_DROPSEQ0_LSB / 8);
+  localparam [EL_CTX_MASK_W-1:0] DROP1_MASK = 64'hF << (EL_CTX_DROPSEQ1_LSB / 8);
 
   wire [EL_CTX_W-1:0] source_rdata;
 
@@ -321,7 +340,10 @@ module el_fcache_ctx (
           grant_flow  = tcp_ctx_flow;
           grant_write = 1'b1;
           grant_read  = 1'b1;
-          grant_mask  = tcp_ctx_mask;
+          // A new epoch takes el_tcp's ACT byte too. A drop record of the old
+          // epoch can land after el_tcp read the context and before this
+          // write, and el_tcp writes only the bytes it changed.
+          grant_mask  = tcp_ctx_mask | ((|(tcp_ctx_mask & EPOCH_MASK)) ? ACT_MASK : 64'd0);
           grant_data  = tcp_ctx_data;
         end else if (bank_grant[REQ_DISP]) begin
           grant_flow  = disp_ctx_flow;
@@ -357,10 +379,42 @@ module el_fcache_ctx (
       // RAM port: write half has the port, else the granted read
       wire [EL_CTX_W-1:0] ram_rdata;
       wire [EL_CTX_W-1:0] ram_merge;
+
+      // Drop records: an el_act record of another epoch is discarded, its
+      // action bits are added to the stored ones, and a direction's DROPSEQ
+      // is written only while no drop of that direction is recorded, so the
+      // first mark stays. el_tcp's DROPSEQ bytes yield to a recorded rule
+      // drop as well; el_tcp sets a mark only while it sees none, so this
+      // applies only when a record landed after el_tcp read the context.
+      wire [7:0] old_act = ram_rdata[EL_CTX_ACT_LSB+:8];
+      wire [7:0] new_act = wb_mask[bank_index][ACT_BYTE] ?
+          wb_data[bank_index][EL_CTX_ACT_LSB+:8] : old_act;
+      wire epoch_same = (ram_rdata[EL_CTX_EPOCH_LSB+:EL_EPOCH_W] == wb_epoch[bank_index]);
+      wire marked0 = old_act[EL_CTXA_DROPV0] || ram_rdata[EL_CTX_TCP0_LSB+EL_TCPS_DROPV];
+      wire marked1 = old_act[EL_CTXA_DROPV1] || ram_rdata[EL_CTX_TCP1_LSB+EL_TCPS_DROPV];
+      wire tcp_keep0 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV0];
+      wire tcp_keep1 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV1];
+      wire record_keep0 = wb_record[bank_index] && marked0;
+      wire record_keep1 = wb_record[bank_index] && marked1;
+      wire record_drop = wb_record[bank_index] && !epoch_same;
+      wire [EL_CTX_MASK_W-1:0] apply_mask = record_drop ? {EL_CTX_MASK_W{1'b0}} :
+          (wb_mask[bank_index] & ~((tcp_keep0 || record_keep0) ? DROP0_MASK : 64'd0) &
+           ~((tcp_keep1 || record_keep1) ? DROP1_MASK : 64'd0));
+      reg [EL_CTX_W-1:0] apply_data;
+      always @* begin
+        apply_data = wb_data[bank_index];
+        if (wb_record[bank_index]) begin
+          apply_data[EL_CTX_ACT_LSB+:8] = old_act | wb_data[bank_index][EL_CTX_ACT_LSB+:8];
+        end
+      end
+
+      assign bank_apply_mask[bank_index*EL_CTX_MASK_W+:EL_CTX_MASK_W] = apply_mask;
+      assign bank_apply_data[bank_index*EL_CTX_W+:EL_CTX_W] = apply_data;
+
       genvar byte_index;
       for (byte_index = 0; byte_index < EL_CTX_MASK_W; byte_index = byte_index + 1) begin : g_byte
-        assign ram_merge[byte_index*8+:8] = wb_mask[bank_index][byte_index] ?
-            wb_data[bank_index][byte_index*8+:8] :
+        assign ram_merge[byte_index*8+:8] = apply_mask[byte_index] ?
+            apply_data[byte_index*8+:8] :
             (wb_install[bank_index] ? source_rdata[byte_index*8+:8] :
                                       ram_rdata[byte_index*8+:8]);
       end
@@ -391,17 +445,22 @@ module el_fcache_ctx (
         if (!rst_n) begin
           wb_pending[bank_index] <= 1'b0;
           wb_install[bank_index] <= 1'b0;
+          wb_tcp[bank_index]     <= 1'b0;
+          wb_record[bank_index]  <= 1'b0;
         end else begin
           wb_pending[bank_index] <= (|bank_grant) && grant_write;
           wb_install[bank_index] <= bank_grant[REQ_INT] && int_source_read;
+          wb_tcp[bank_index]     <= bank_grant[REQ_TCP];
+          wb_record[bank_index]  <= bank_grant[REQ_ACT] && act_ctx_record;
         end
       end
 
       always @(posedge clk) begin
         if (|bank_grant) begin
-          wb_mask[bank_index] <= bank_grant[REQ_INT] ? {EL_CTX_MASK_W{1'b0}} : grant_mask;
-          wb_data[bank_index] <= grant_data;
-          wb_addr[bank_index] <= grant_addr;
+          wb_mask[bank_index]  <= bank_grant[REQ_INT] ? {EL_CTX_MASK_W{1'b0}} : grant_mask;
+          wb_data[bank_index]  <= grant_data;
+          wb_epoch[bank_index] <= act_ctx_epoch;
+          wb_addr[bank_index]  <= grant_addr;
         end
       end
     end
@@ -530,8 +589,9 @@ module el_fcache_ctx (
     fill_read_index    <= head_src;
     sweep_flow         <= ib_flow;
     sweep_fp           <= ib_fp;
+    // an untracked delivery carries the cause of a FULL, or zero, as its flow
     if (direct_go) begin
-      out_word <= {head_status, {EL_CTX_W{1'b0}}, {EL_FLOW_W{1'b0}}, head_pkt};
+      out_word <= {head_status, {EL_CTX_W{1'b0}}, head_flow, head_pkt};
     end else if (ib_valid) begin
       out_word <= {ib_status, ib_rdata, ib_flow, ib_pkt};
     end
@@ -547,7 +607,8 @@ module el_fcache_ctx (
   // while el_tcp holds packet records back. Every client write that reaches
   // the bank word of a queued delivery is therefore merged into its copy, so
   // the context el_tcp takes is the bank's at that time; el_tcp covers only
-  // its own writes that are still on their way.
+  // its own writes that are still on their way. The bytes merged are those
+  // the write half applies, after the drop-record rules.
   function automatic [OUT_W-1:0] forward_word;
     input [OUT_W-1:0] word;
     reg [EL_FLOW_W-1:0] flow;
@@ -564,8 +625,9 @@ module el_fcache_ctx (
       if (((status == EL_LKS_HIT) || (status == EL_LKS_NEW)) && wb_pending[bank] &&
           !wb_install[bank] && (wb_addr[bank] == addr)) begin
         for (byte_index = 0; byte_index < EL_CTX_MASK_W; byte_index = byte_index + 1) begin
-          if (wb_mask[bank][byte_index]) begin
-            forward_word[EL_PKT_W+EL_FLOW_W+byte_index*8+:8] = wb_data[bank][byte_index*8+:8];
+          if (bank_apply_mask[bank*EL_CTX_MASK_W+byte_index]) begin
+            forward_word[EL_PKT_W+EL_FLOW_W+byte_index*8+:8] =
+                bank_apply_data[bank*EL_CTX_W+byte_index*8+:8];
           end
         end
       end

@@ -51,7 +51,8 @@ localparam integer ACT_RES_DIR_LSB   = 22;
 localparam integer ACT_RES_GEN_LSB   = 23;
 localparam integer ACT_RES_SLOT_LSB  = 24;
 localparam integer ACT_RES_SEQ_LSB   = 49;
-localparam integer ACT_RES_ENT_LSB   = 81;
+localparam integer ACT_RES_EPOCH_LSB = 81;
+localparam integer ACT_RES_ENT_LSB   = 89;
 localparam integer ACT_RES_W         = ACT_RES_ENT_LSB + ACT_ENT_W;
 
 /* verilator lint_on UNUSEDPARAM */

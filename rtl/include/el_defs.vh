@@ -204,7 +204,8 @@ localparam integer EL_CTXF_CLOSING   = 4;
 localparam integer EL_CTXF_RST       = 5;
 
 // Action byte (el_act): blocked flow, rule drop recorded in DROPSEQ per
-// direction
+// direction. el_fcache sets these bits and never clears them; only an el_tcp
+// write that starts a new connection epoch rewrites the byte.
 localparam integer EL_CTXA_BLOCKED   = 0;
 localparam integer EL_CTXA_DROPV0    = 1;
 localparam integer EL_CTXA_DROPV1    = 2;
@@ -315,7 +316,8 @@ localparam integer EL_DONE_DIR_LSB     = EL_DONE_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_DONE_GEN_LSB     = EL_DONE_DIR_LSB + 1;
 localparam integer EL_DONE_SLOT_LSB    = EL_DONE_GEN_LSB + EL_GEN_W;
 localparam integer EL_DONE_SEQ_LSB     = EL_DONE_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_DONE_W           = EL_DONE_SEQ_LSB + 32;
+localparam integer EL_DONE_EPOCH_LSB   = EL_DONE_SEQ_LSB + 32;
+localparam integer EL_DONE_W           = EL_DONE_EPOCH_LSB + EL_EPOCH_W;
 
 // Action codes
 localparam integer EL_ACTION_W         = 4;

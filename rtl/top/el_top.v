@@ -159,6 +159,7 @@ module el_top #(
   wire                                    act_fc_ctx_valid;
   wire                                    act_fc_ctx_ready;
   wire [                   EL_FLOW_W-1:0] act_fc_ctx_flow;
+  wire [                  EL_EPOCH_W-1:0] act_fc_ctx_epoch;
   wire [               EL_CTX_MASK_W-1:0] act_fc_ctx_mask;
   wire [                    EL_CTX_W-1:0] act_fc_ctx_data;
 
@@ -514,7 +515,9 @@ module el_top #(
       .disp_ctx_rdata   (fc_disp_ctx_rdata),
       .act_ctx_valid    (act_fc_ctx_valid),
       .act_ctx_ready    (act_fc_ctx_ready),
+      .act_ctx_record   (1'b1),
       .act_ctx_flow     (act_fc_ctx_flow),
+      .act_ctx_epoch    (act_fc_ctx_epoch),
       .act_ctx_mask     (act_fc_ctx_mask),
       .act_ctx_data     (act_fc_ctx_data),
       .tcp_op_valid     (tcp_fc_op_valid),
@@ -960,6 +963,7 @@ module el_top #(
       .fc_ctx_valid(act_fc_ctx_valid),
       .fc_ctx_ready(act_fc_ctx_ready),
       .fc_ctx_flow (act_fc_ctx_flow),
+      .fc_ctx_epoch(act_fc_ctx_epoch),
       .fc_ctx_mask (act_fc_ctx_mask),
       .fc_ctx_data (act_fc_ctx_data),
       .evq_valid   (act_evq_valid),

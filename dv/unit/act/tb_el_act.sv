@@ -28,7 +28,7 @@ module tb_el_act;
   logic [69:0]  dfa_match;
   logic         disp_valid;
   logic         disp_ready;
-  logic [80:0]  disp_done;
+  logic [88:0]  disp_done;
   logic         pbuf_valid;
   logic         pbuf_ready;
   logic [10:0]  pbuf_pkt;
@@ -36,6 +36,7 @@ module tb_el_act;
   logic         fc_ctx_valid;
   logic         fc_ctx_ready;
   logic [10:0]  fc_ctx_flow;
+  logic [7:0]   fc_ctx_epoch;
   logic [63:0]  fc_ctx_mask;
   logic [511:0] fc_ctx_data;
   logic         evq_valid;
@@ -68,6 +69,7 @@ module tb_el_act;
       .fc_ctx_valid(fc_ctx_valid),
       .fc_ctx_ready(fc_ctx_ready),
       .fc_ctx_flow (fc_ctx_flow),
+      .fc_ctx_epoch(fc_ctx_epoch),
       .fc_ctx_mask (fc_ctx_mask),
       .fc_ctx_data (fc_ctx_data),
       .evq_valid   (evq_valid),
@@ -98,6 +100,7 @@ module tb_el_act;
     int        gen;
     int        slot;
     logic [31:0] seq;
+    logic [7:0]  epoch;
     report_t   reports[$];
   } packet_t;
 
@@ -107,6 +110,7 @@ module tb_el_act;
   int         expected_block_flows[$];
   logic [63:0]  ctx_masks[$];
   logic [511:0] ctx_datas[$];
+  logic [7:0]   ctx_epochs[$];
   int         errors;
   int         cycle;
   int         verdicts_seen;
@@ -203,6 +207,7 @@ module tb_el_act;
     disp_done[23]    = p.gen[0];
     disp_done[48:24] = 25'(p.slot);
     disp_done[80:49] = p.seq;
+    disp_done[88:81] = p.epoch;
     disp_valid = 1'b1;
     do @(negedge clk); while (!disp_taken && !abort_traffic);
     disp_valid = 1'b0;
@@ -238,6 +243,7 @@ module tb_el_act;
         p.gen  = $urandom_range(0, 1);
         p.slot = $urandom_range(0, (1 << 25) - 1);
         p.seq  = $urandom;
+        p.epoch = 8'($urandom);
         count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
         for (int m = 0; m < count; m++) begin
           report_t r;
@@ -322,6 +328,7 @@ module tb_el_act;
     expected_block_flows.delete();
     ctx_masks.delete();
     ctx_datas.delete();
+    ctx_epochs.delete();
     overflow_expected.delete();
     worst_expected.delete();
     slot_expected.delete();
@@ -353,6 +360,7 @@ module tb_el_act;
       expected_block_flows.push_back(int'(fc_ctx_flow));
       ctx_masks.push_back(fc_ctx_mask);
       ctx_datas.push_back(fc_ctx_data);
+      ctx_epochs.push_back(fc_ctx_epoch);
     end
     if (rst_n && pbuf_valid && pbuf_ready) begin
       packet_t p;
@@ -375,6 +383,7 @@ module tb_el_act;
             logic [511:0] data;
             mask = ctx_masks.pop_front();
             data = ctx_datas.pop_front();
+            if (ctx_epochs.pop_front() !== p.epoch) fail("drop record epoch");
             if (mask != ((64'h1 << 51) | (64'hF << (40 + 4 * p.dir)))) fail("drop write mask");
             if (data[408] !== (worst == 2)) fail("blocked bit");
             if (data[409 + p.dir] !== 1'b1) fail("rule-drop bit");

@@ -191,7 +191,10 @@ module tb_el_fcache;
       .disp_ctx_rdata   (disp_ctx_rdata),
       .act_ctx_valid    (act_ctx_valid),
       .act_ctx_ready    (act_ctx_ready),
+      // the stub counts in the ACT byte, so its writes are plain byte writes
+      .act_ctx_record   (1'b0),
       .act_ctx_flow     (act_ctx_flow),
+      .act_ctx_epoch    ({EL_EPOCH_W{1'b0}}),
       .act_ctx_mask     (act_ctx_mask),
       .act_ctx_data     (act_ctx_data),
       .tcp_op_valid     (tcp_op_valid),
