@@ -78,7 +78,7 @@ el_dfa   start flags           64 x 256   returned to the start row in one cycle
 el_pbuf  ingress beat queue    8 x 149    beats from el_prs in front of the writer
 el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
 el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
-el_act   result queue          4 x 275    finished packets for the verdict sequencer
+el_act   result queue          4 x 283    finished packets for the verdict sequencer
 el_act   group flags           260 x 1    report groups in use; each allocation picks the
                                           lowest clear flag of all 260 in one cycle
 ======== ===================== ========== ===============================================
@@ -94,7 +94,7 @@ el_fcache    owner entries        36 x 110   every lookup compares all fingerpri
                                              and count each cycle, and L2 reads the entry
                                              that its own search picks through the L3
                                              write of the same cycle
-el_fcache    bank write stage     4 x 585    one read-modify-write register per context
+el_fcache    bank write stage     4 x 595    one read-modify-write register per context
                                              bank, all four in use every cycle
 ============ ==================== ========== ============================================
 

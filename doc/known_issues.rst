@@ -110,25 +110,32 @@ failing.
        them in the 256 packet slots, and 11,589 in the free-slot queue alone
        (``doc/synthesis.rst``, section 4.4). A free slot taken from the used
        bits would remove the queue but is not built.
-   * - Rule-drop record per direction
-     - el_act writes the whole action byte, so a rule drop in one direction
-       clears the rule-drop bit of the other direction, and a drop verdict
-       clears an earlier block; a retransmission of the first direction's
-       dropped bytes is then forwarded unscanned. Each rule drop also
-       rewrites its direction's DROPSEQ, so a later drop moves the mark past
-       earlier dropped bytes, where the reference model keeps the earliest
-       mark. Every byte of the 64-byte context is in use, so the bits cannot
-       get bytes of their own. Recording the drop as a nonzero DROPSEQ alone
-       failed ``test-top-cache``, because el_tcp's view merge takes DROPSEQ
-       from a delivered context that can be older than its own view.
-   * - Block written after a new connection
-     - el_act writes the action byte without a connection epoch, so a block
-       or rule drop decided for a frame of the old connection after the SYN
-       of a new one is applied to the new connection. The done record has no
-       epoch field and el_act cannot read the context, so the fix needs the
-       epoch in el_disp's done record and an epoch compare in el_fcache's
-       context write (section 5 of ``doc/units/act.rst``). No test covers
-       the case yet.
+   * - First drop mark per direction
+     - A direction keeps the first drop mark recorded in its context, where
+       the reference model keeps the earliest in sequence order. A drop that
+       el_tcp records (overlap conflict, hold timeout with the drop policy)
+       before the verdict of an earlier frame's rule drop arrives keeps the
+       later mark, and a retransmission of the rule-dropped bytes is then
+       forwarded unscanned. When a rule drop lands after el_tcp read the
+       context and el_tcp then records a drop of its own, the context keeps
+       the rule drop's mark while el_tcp uses its own until its view of the
+       flow leaves its history. Keeping the earlier of two marks needs a
+       32-bit serial compare between the bank read and the bank write of
+       el_fcache, which is not built. No test meets either order.
+   * - SYN queued behind a block
+     - A SYN that starts a new connection while the block verdict of a frame
+       of the old connection is pending waits in el_pbuf behind that frame
+       and is dropped with the later frames (sections 7.2 and 12 of the
+       specification), while the reference model applies the block at once
+       and starts the new connection with that SYN. The block's drop record
+       is discarded for its old epoch, as ``test-top-epoch`` shows for a
+       rule drop, but no top-level test runs the block case.
+   * - Drop-record port mode
+     - The el_fcache unit tests drive el_act's port as plain byte-masked
+       writes, because their stub counts writes in the ACT byte, so they do
+       not exercise the drop-record rules. ``test-act-record`` covers the
+       rules through el_act and el_fcache_ctx, and the top-level tests cover
+       them in el_top, where the mode input is tied high.
    * - Replace-mode load count
      - Saved states carry a two-bit load count per generation slot, so a
        flow that has no job through four replace loads of its slot could

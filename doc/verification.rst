@@ -49,15 +49,20 @@ modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
 all held already is refused, and held segments are released in stream order
-when the gap fills. Scanning steps the uncompressed DFA tables written by
+when the gap fills. A FIN takes the sequence number after its segment's
+payload, so a FIN without payload ahead of ``N`` is held like a one-byte
+segment, and its direction counts as finished when it is released. The drop
+mark of a direction is the first byte of the earliest frame dropped by a
+rule, a block, an overlap conflict or the drop policy of a hold timeout. Scanning steps the uncompressed DFA tables written by
 the rule compiler, so that a fault in the dFA encoding shows as a mismatch.
 Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
 the most severe action, and a block verdict drops every later frame of the flow.
 
 Timed actions enter the model when the test applies them: a hold timeout
-skips the gap (the DFA states restart, the first skipped byte becomes the
-drop mark, the held segments are released) or drops the held segments; aging
+releases every segment its direction holds, skipping each gap on the way
+(the DFA states restart at each, and the first skipped byte becomes the
+drop mark), or drops them all; aging
 deletes every flow; a full table refuses every new flow and writes a
 TABLE_FULL record with bucket ``b1`` per refused frame, computed with the hash
 of the flow-key unit section; a lost read drops its frame. Where the
@@ -183,8 +188,10 @@ top-wrap                24 flows whose client sequence crosses 2^32, patterns
                         overlaps; also against tshark
 top-overlap             40 flows with overlaps, half of them conflicting
 top-loss                32 flows with 4% loss; FINs wait until every held gap
-                        has timed out (skip policy); also against tshark with
-                        the lost gaps skipped
+                        has timed out (skip policy), and a FIN behind a gap
+                        that segments refused for a full list left is held to
+                        the end; also against tshark with the lost gaps
+                        skipped and the eight-segment limit applied
 top-span3-retx          a match over three segments with a retransmission of
                         different bytes between them; the third segment held and
                         overlapped with different bytes before the gap fills
@@ -243,6 +250,14 @@ top-axierr              SLVERR on a flow's signature read and on a held
                         AXI_ERRORS, AXI_ERROR event, frame dropped, traffic goes on
 top-flows20             reorder trace with FLOWS_LOG2 = 20 in its own simulator
 top-flows20-inorder     inorder trace with FLOWS_LOG2 = 20
+top-ruledrop            rule drops in both directions on four flows, a second
+                        drop in the first direction, then retransmissions of
+                        the first dropped bytes of each direction (RETRANS,
+                        dropped)
+top-epoch               a rule drop decided for a 1,500-byte frame after the
+                        SYN of a new connection on the same 5-tuple, then data
+                        and a retransmission of the new connection, both
+                        forwarded
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -268,7 +283,10 @@ ends what leaves (``--gaps end``, held segments freed by a new connection or
 a RST). Flows first seen in a given phase are refused (``--refused-phase``),
 sent unscanned or, with ``--refused-drop``, dropped. A flow aged before a
 given phase restarts its stream offsets and DFA states at its next data
-(``--restart-phase``).
+(``--restart-phase``). With ``--hold-limit`` a flow holds at most that many
+segments ahead of ``N`` until the hold timeout, which is taken to come after
+its last data segment, and bytes that only refused segments carried do not
+leave.
 
 The checker rebuilds each direction from the egress frames in the order they
 left. It requires the expected bytes and no frame ahead of an expected byte,
@@ -353,6 +371,18 @@ frame dropped after a failed flow-table or      no drop counter
 reassembly read
 segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
 whose bytes are all held
+drop mark of a segment dropped for an overlap   its first payload byte, also for an in-order
+conflict                                        segment that starts behind ``N``
+FIN without payload at or behind ``N``          forwarded, never counted RETRANS; one at ``N``
+                                                moves ``N`` past it
+FIN of a segment with payload whose payload     a full retransmission (RETRANS), ``N`` stays
+is all behind ``N``                             before the FIN
+FIN of a segment dropped for an overlap         not seen, the direction is not finished
+conflict
+hold timeout of a direction that holds          every held segment of the direction is released
+segments behind more than one gap               at once, with the DFA states restarted at each
+                                                skipped gap, and one HOLD_TIMEOUT is counted
+HOLD_TIMEOUT count and record                   one per direction that holds segments
 partial retransmission that crosses the drop    dropped as RETRANS, ``N`` unchanged
 mark
 refused flow with several frames                one TABLE_FULL count and record per frame

@@ -27,7 +27,7 @@ head table      2048 x 9     group of each packet id, one-port SRAM
 report pool     260 x 205    owner, count, action and four reports, 1R1W SRAM
 group flags     260 flops    group in use, reset
 action table    128 x 256    rule actions of both generation slots, one-port SRAM
-result queue    4 x 275      finished packets for the verdict sequencer, flops
+result queue    4 x 283      finished packets for the verdict sequencer, flops
 =============== ============ ====================================================
 
 Each match reads its rule's action from the action table (64 rules of 4 bits
@@ -79,41 +79,65 @@ whatever order the engines report them in.
 -------------------
 
 A finished packet goes to a four-entry result queue. For each packet the
-sequencer writes the context first when the verdict is drop or block, then
+sequencer sends a drop record first when the verdict is drop or block, then
 sends the verdict to el_pbuf, then writes up to four MATCH events. The
 fourth event carries the overflow flag when the packet had more than four
 matches. MATCHES counts every match, and DROP_RULE counts every drop or
 block verdict.
 
-The context write sets the action byte and records the frame's first
-scanned sequence number as the DROPSEQ word of its direction, so a
-retransmission of the dropped bytes is dropped too. The action byte holds
-the blocked bit and a rule-drop bit per direction, and it is written whole.
-The weaknesses of this record are listed in ``doc/known_issues.rst``.
+The drop record names the flow and the frame's connection epoch, the action
+bits to set (the direction's rule-drop bit, and the blocked bit for a block)
+and the frame's first scanned sequence number as the DROPSEQ word of its
+direction. el_fcache applies it in the read-modify-write of the context
+bank, with the stored word in hand, by the rules in the following table.
+
+========================================================= ================================
+Stored context                                            Effect of the drop record
+========================================================= ================================
+EPOCH byte differs from the record's epoch                none, the record is discarded
+EPOCH byte equal                                          action bits ORed into ACT
+rule-drop bit or el_tcp's DROPV bit of the direction set  DROPSEQ of the direction kept
+neither bit set                                           DROPSEQ of the direction written
+========================================================= ================================
+
+Action bits are therefore never cleared by a record, so a drop in one
+direction keeps the other direction's rule-drop bit and a drop after a block
+keeps the flow blocked. The first mark of a direction stays, so a
+retransmission of bytes dropped before a later drop of the same direction
+is still dropped (RETRANS). Two rules for el_tcp's writes go with these. An
+el_tcp write that carries the EPOCH byte writes the ACT byte from el_tcp's
+data too, which clears the action bits of the old connection even when a
+record landed after el_tcp read the context. An el_tcp write of a
+direction's DROPSEQ bytes is not applied while that direction's rule-drop bit
+is set after the write. el_tcp sets a mark only while it sees no drop, so
+this rule acts only when a record landed after el_tcp read the context, and
+then the rule drop's mark is kept.
+
+The bytes a write applies, after these rules, are also merged into the
+deliveries still queued in el_fcache, so a delivered context never holds
+action bits or marks that the bank does not. The record port has a mode
+input, which el_top ties high. With the input low the port makes plain
+byte-masked writes, which the el_fcache unit test uses to count writes in
+the ACT byte.
 
 5. Connection epoch
 -------------------
 
-The context write carries no connection epoch. When a SYN starts a new
-connection while a frame of the old one is still being scanned, a drop or
-block decided for that frame is written into the new connection's context.
-The frame's own verdict is right. An exact fix needs two changes outside
-this unit, listed in the following table.
+el_disp keeps each packet's connection epoch, taken from its first range, in
+its slot table with the other done fields (256 x 89 bits), and the done
+record carries it to el_act and on in the drop record. When a SYN starts a
+new connection while a frame of the old one is still being scanned, the
+drop or block decided for that frame is discarded by the epoch compare if
+el_tcp's write of the new epoch is in the bank first, and cleared by that
+write otherwise. The frame's own verdict is unaffected. The epoch is 8 bits,
+so a record would be applied to a connection exactly 256 epochs younger,
+which needs 256 SYNs of one 5-tuple during the scan of one frame.
 
-============================ ====================================================
-Change                       Reason
-============================ ====================================================
-epoch in the done record     el_disp receives the epoch in each range record but
-                             keeps only the done fields in its slot table, so
-                             the table needs 8 more bits (2 Kbit)
-epoch compare on the         only el_fcache reads the context, so its bank
-context port                 read-modify-write must drop an el_act write whose
-                             epoch differs from the stored epoch byte
-============================ ====================================================
-
-A tag in the five spare bits of the action byte, checked by el_tcp, would
-still need the epoch in the done record, and it would wrap after 32 new
-connections of one flow.
+A SYN queued in el_pbuf behind a block verdict is dropped with the other
+later frames (sections 7.2 and 12 of the interface specification), while the
+reference model applies the block at once and starts the new connection with
+that SYN. ``test-top-epoch`` therefore uses a rule drop, whose verdict leaves
+the later frames alone.
 
 6. Verification
 ---------------
@@ -125,8 +149,8 @@ them back to back on one packet, and packet ids are reused after their
 verdicts. Finished packets wait for their done record in larger numbers
 than el_disp allows, so the pool runs short and matches wait at the input.
 Every output sees random back-pressure. The test checks every verdict, the
-context write before each drop or block verdict, every report field, the
-overflow flag and the match count.
+drop record and its epoch before each drop or block verdict, every report
+field, the overflow flag and the match count.
 
 ``make test-act-reset`` runs the same traffic but asserts reset after 600
 verdicts, with more than 100 packets open. The packets open at the reset
@@ -142,3 +166,24 @@ free count equals the number of clear group flags, that an allocation
 takes a clear group and a release a set one, and that the result queue is
 never full when a done record reaches it. A pool without the range check
 fails ``test-act-seeds`` on three of its eight seeds.
+
+``make test-act-record`` runs el_act with el_fcache_ctx and checks every
+context it reads back against the rules of section 4, applied in the order
+the context store grants the writes. Directed cases come first: rule drops
+in both directions with a second drop of the first direction, a drop after a
+block, a block of an old epoch after a new one, and el_tcp's own mark against
+a rule drop in both orders. Then 6,000 drop and block records meet random
+el_tcp writes, a tenth of them with a new epoch, and reads on 16 flows across
+the four banks, and a quarter of the records carry an older epoch. The test
+fails unless stale records, kept marks and el_tcp marks yielding to a rule
+drop all occur. Built with plain writes on the record port, it fails on the
+first directed case.
+
+``make test-top-ruledrop`` sends rule drops in both directions on four flows,
+with a second drop in the first direction, and then retransmissions of the
+first dropped bytes of each direction, which the reference model drops and
+counts in RETRANS. ``make test-top-epoch`` sends, on four flows, a
+1,500-byte frame that ends in a drop rule's pattern followed at once by the
+SYN of a new connection whose sequence numbers lie after the dropped bytes,
+and then data and a retransmission of the new connection, which the
+reference model forwards.

@@ -33,7 +33,9 @@ advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
 The slot counts the packet's jobs in flight. When the last range is in and
-the count is zero, the packet's done record goes to el_act. A frame that
+the count is zero, the packet's done record goes to el_act. The done fields
+(packet id, flow, direction, generation, slot, first sequence number and
+the connection epoch of the first range) wait in a 256 x 89 slot table. A frame that
 overlapped held bytes sends its tail range only after the ranges of the
 re-injected segments and of other flows, so a packet whose range came
 without ``last`` keeps its slot in a table of open packets, looked up by
