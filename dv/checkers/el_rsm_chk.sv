@@ -3,6 +3,11 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_rsm_defs.vh"
+// Only the record aux bits shared with el_tcp are used
+/* verilator lint_off UNUSEDPARAM */
+`include "el_tcp_defs.vh"
+/* verilator lint_on UNUSEDPARAM */
 
 module el_rsm_chk (
     input logic                     clk,
@@ -58,7 +63,10 @@ module el_rsm_chk (
     input logic                     init_start,
     input logic                     init_done,
     input logic [              2:0] cnt_inc,
-    input logic                     idle
+    input logic                     idle,
+    input logic                     put_valid,
+    input logic                     put_ready,
+    input logic                     mark_pending
 );
 
   localparam int MAX_BURST = 16;
@@ -294,6 +302,24 @@ module el_rsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cnt_inc))
   else $error("el_rsm_chk: two counter strobes in one cycle");
 
+  // ==========================================================================
+  // Error responses
+  // ==========================================================================
+  wire fc_lost = (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT) &&
+      fc_pkt[EL_PKT_AUX_LSB+EL_RSM_AUX_LOST] && !fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN];
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_lost |->
+                   (fc_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] == '0) &&
+                   (fc_pkt[EL_PKT_LEN_LSB+:EL_LEN_W] == '0))
+  else $error("el_rsm_chk: lost record with a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_ready && fc_lost |=> !cnt_inc[2])
+  else $error("el_rsm_chk: lost record counted RELEASED");
+
+  // A block goes back to the free cache with every write answered
+  assert property (@(posedge clk) disable iff (!rst_n) put_valid && put_ready |-> !mark_pending)
+  else $error("el_rsm_chk: block returned with a write outstanding");
+
 endmodule
 
 bind el_rsm el_rsm_chk u_el_rsm_chk (
@@ -350,5 +376,8 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .init_start   (init_start),
     .init_done    (init_done),
     .cnt_inc      (cnt_inc),
-    .idle         (idle)
+    .idle         (idle),
+    .put_valid    (put_valid),
+    .put_ready    (put_ready),
+    .mark_pending (mark_pending)
 );
