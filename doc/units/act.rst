@@ -173,11 +173,15 @@ the context store grants the writes. Directed cases come first: rule drops
 in both directions with a second drop of the first direction, a drop after a
 block, a block of an old epoch after a new one, and el_tcp's own mark against
 a rule drop in both orders. Then 6,000 drop and block records meet random
-el_tcp writes, a tenth of them with a new epoch, and reads on 16 flows across
-the four banks, and a quarter of the records carry an older epoch. The test
-fails unless stale records, kept marks and el_tcp marks yielding to a rule
-drop all occur. Built with plain writes on the record port, it fails on the
-first directed case.
+el_tcp writes, a tenth of them with a new epoch, reads and deliveries on 16
+flows across the four banks, and a quarter of the records carry an older
+epoch. Deliveries of both queues wait while el_tcp's ready is low three
+cycles in four, and each must hold, when taken, every write granted up to
+two cycles before. The test fails unless stale records, kept marks and
+el_tcp marks yielding to a rule drop all occur and at least 1,000 reads and
+deliveries are checked. Built with plain writes on the record port, it fails
+on the first directed case, and with the written bytes merged into queued
+deliveries before the record rules, it fails on 671 deliveries.
 
 ``make test-top-ruledrop`` sends rule drops in both directions on four flows,
 with a second drop in the first direction, and then retransmissions of the

@@ -10,7 +10,7 @@
 // Model variables update immediately inside clocked processes.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off SYNCASYNCNET */
-// The delivery, fill, victim and sweep outputs of the store stay open.
+// The fill, victim and sweep outputs of the store stay open.
 /* verilator lint_off PINCONNECTEMPTY */
 // Only the client ports of the context store are driven and checked.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -67,6 +67,21 @@ module tb_el_act_ctx;
   logic [    EL_FLOW_W-1:0] read_flow;
   logic                     read_rvalid;
   logic [     EL_CTX_W-1:0] read_rdata;
+  logic                     cmd_valid;
+  logic                     rsm_cmd_valid;
+  logic [     EL_FCQ_W-1:0] cmd_data;
+  logic [              3:0] cmd_count;
+  logic [EL_RSM_FC_QUEUE_W-1:0] rsm_count;
+  logic                     dlv_valid;
+  logic                     dlv_ready;
+  logic [     EL_PKT_W-1:0] dlv_pkt;
+  logic [    EL_FLOW_W-1:0] dlv_flow;
+  logic [     EL_CTX_W-1:0] dlv_ctx;
+  logic [     EL_LKS_W-1:0] dlv_status;
+  logic                     rsm_dlv_valid;
+  logic                     rsm_dlv_ready;
+  logic [    EL_FLOW_W-1:0] rsm_dlv_flow;
+  logic [     EL_CTX_W-1:0] rsm_dlv_ctx;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -109,11 +124,11 @@ module tb_el_act_ctx;
       .clk               (clk),
       .rst_n             (rst_n),
       .enable            (1'b1),
-      .cmd_valid         (1'b0),
-      .rsm_cmd_valid     (1'b0),
-      .cmd_data          ({EL_FCQ_W{1'b0}}),
-      .cmd_count         (),
-      .rsm_count         (),
+      .cmd_valid         (cmd_valid),
+      .rsm_cmd_valid     (rsm_cmd_valid),
+      .cmd_data          (cmd_data),
+      .cmd_count         (cmd_count),
+      .rsm_count         (rsm_count),
       .tcp_ctx_valid     (tcp_valid),
       .tcp_ctx_ready     (tcp_ready),
       .tcp_ctx_flow      (tcp_flow),
@@ -134,17 +149,17 @@ module tb_el_act_ctx;
       .act_ctx_epoch     (act_epoch),
       .act_ctx_mask      (act_mask),
       .act_ctx_data      (act_data),
-      .tcp_valid         (),
-      .tcp_ready         (1'b1),
-      .tcp_pkt           (),
-      .tcp_flow          (),
-      .tcp_ctx           (),
-      .tcp_status        (),
-      .tcp_rsm_valid     (),
-      .tcp_rsm_ready     (1'b1),
+      .tcp_valid         (dlv_valid),
+      .tcp_ready         (dlv_ready),
+      .tcp_pkt           (dlv_pkt),
+      .tcp_flow          (dlv_flow),
+      .tcp_ctx           (dlv_ctx),
+      .tcp_status        (dlv_status),
+      .tcp_rsm_valid     (rsm_dlv_valid),
+      .tcp_rsm_ready     (rsm_dlv_ready),
       .tcp_rsm_pkt       (),
-      .tcp_rsm_flow      (),
-      .tcp_rsm_ctx       (),
+      .tcp_rsm_flow      (rsm_dlv_flow),
+      .tcp_rsm_ctx       (rsm_dlv_ctx),
       .fill_we           (1'b0),
       .fill_miss         ({EL_FC_MISS_W{1'b0}}),
       .fill_ctx          ({EL_CTX_W{1'b0}}),
@@ -190,6 +205,7 @@ module tb_el_act_ctx;
   int                  marks_kept;
   int                  tcp_marks_kept;
   int                  epoch_clears;
+  int                  deliveries_checked;
 
   task automatic fail(input string what);
     $display("FAIL tb_el_act_ctx: %s (cycle %0d)", what, cycle);
@@ -249,6 +265,17 @@ module tb_el_act_ctx;
   logic                read_pending;
   int                  read_pending_flow;
 
+  // A queued delivery takes every write that reaches the bank while it
+  // waits, so at its take it holds the writes granted up to two cycles
+  // before; a write granted in the cycle before is merged a cycle later.
+  logic [EL_CTX_W-1:0] model_lag[FLOWS];
+
+  task automatic check_delivery(input string port, input int flow, input logic [EL_CTX_W-1:0] ctx);
+    deliveries_checked++;
+    if (ctx !== model_lag[flow])
+      fail($sformatf("flow %0d: %s delivery %h, expected %h", flow, port, ctx, model_lag[flow]));
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -271,6 +298,12 @@ module tb_el_act_ctx;
         read_pending_flow = int'(read_flow);
         read_expected     = model_ctx[int'(read_flow)];
       end
+      if (dlv_valid && dlv_ready) begin
+        if (dlv_status != EL_LKS_HIT) fail("delivery status");
+        check_delivery("command", int'(dlv_flow), dlv_ctx);
+      end
+      if (rsm_dlv_valid && rsm_dlv_ready) check_delivery("el_rsm", int'(rsm_dlv_flow), rsm_dlv_ctx);
+      model_lag = model_ctx;
       if (tcp_valid && tcp_ready) apply_tcp(int'(tcp_flow), tcp_mask, tcp_data);
       if (act_valid && act_ready) begin
         if (records_owed.size() == 0) begin
@@ -455,6 +488,38 @@ module tb_el_act_ctx;
     end
   endtask
 
+  // Deliveries of both queues wait while el_tcp's ready is mostly low, so
+  // writes meet them in the queues. A command is pushed only with room for
+  // it and the one before it.
+  task automatic delivery_traffic();
+    int serial = 0;
+    while (!traffic_done) begin
+      @(negedge clk);
+      cmd_valid     = 1'b0;
+      rsm_cmd_valid = 1'b0;
+      dlv_ready     = ($urandom_range(0, 3) == 0);
+      rsm_dlv_ready = ($urandom_range(0, 3) == 0);
+      if ($urandom_range(0, 2) == 0) begin
+        cmd_data = '0;
+        cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] = EL_FCC_DELIVER;
+        cmd_data[EL_FCQ_FLOW_LSB+:EL_FLOW_W] = EL_FLOW_W'($urandom_range(0, FLOWS - 1));
+        cmd_data[EL_FCQ_STATUS_LSB+:EL_LKS_W] = EL_LKS_HIT;
+        cmd_data[EL_FCQ_PKT_LSB+:32] = 32'(serial);
+        serial++;
+        if ($urandom_range(0, 1) == 0) begin
+          if (int'(cmd_count) < EL_FC_CMDQ - 2) cmd_valid = 1'b1;
+        end else begin
+          if (int'(rsm_count) < EL_RSM_FC_QUEUE - 2) rsm_cmd_valid = 1'b1;
+        end
+      end
+      @(negedge clk);
+      cmd_valid     = 1'b0;
+      rsm_cmd_valid = 1'b0;
+    end
+    dlv_ready     = 1'b1;
+    rsm_dlv_ready = 1'b1;
+  endtask
+
   task automatic act_traffic();
     for (int n = 0; n < OPERATIONS; n++) begin
       int flow = $urandom_range(0, FLOWS - 1);
@@ -474,6 +539,11 @@ module tb_el_act_ctx;
     rst_n      = 1'b0;
     tcp_valid  = 1'b0;
     read_valid = 1'b0;
+    cmd_valid  = 1'b0;
+    rsm_cmd_valid = 1'b0;
+    cmd_data   = '0;
+    dlv_ready  = 1'b1;
+    rsm_dlv_ready = 1'b1;
     dfa_valid  = 1'b0;
     disp_valid = 1'b0;
     ald_valid  = 1'b0;
@@ -506,13 +576,16 @@ module tb_el_act_ctx;
       tcp_traffic();
       read_traffic();
       act_traffic();
+      delivery_traffic();
     join
     for (int flow = 0; flow < FLOWS; flow++) read(flow);
     repeat (4) @(negedge clk);
 
-    $display("tb_el_act_ctx: %0d reads checked, %0d records applied, %0d stale, %0d marks kept, %0d el_tcp marks kept, %0d new epochs",
-             reads_checked, records_applied, records_stale, marks_kept, tcp_marks_kept, epoch_clears);
-    if (records_stale == 0 || marks_kept == 0 || tcp_marks_kept == 0 || reads_checked < 1000)
+    $display("tb_el_act_ctx: %0d reads and %0d deliveries checked, %0d records applied, %0d stale, %0d marks kept, %0d el_tcp marks kept, %0d new epochs",
+             reads_checked, deliveries_checked, records_applied, records_stale, marks_kept,
+             tcp_marks_kept, epoch_clears);
+    if (records_stale == 0 || marks_kept == 0 || tcp_marks_kept == 0 || reads_checked < 1000 ||
+        deliveries_checked < 1000)
       fail("random traffic missed a case");
     if (errors == 0) $display("PASS tb_el_act_ctx");
     else $fatal(1, "tb_el_act_ctx: %0d errors", errors);
