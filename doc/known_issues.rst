@@ -52,6 +52,14 @@ failing.
        leaves during the 46,000-cycle hold phase of the trace, and the first
        filler's 1,446 payload bytes, scanned by two DFAs on one engine at
        about 0.67 bytes per cycle, need about 4,300 cycles more.
+   * - ``test-rsm-tcp-fin-1``
+     - With FINs without payload held ahead of ``N``, more holds are refused
+       for a full list. A compare that el_tcp sent because a frame ran past
+       the lowest held segment is answered after the refusal of that
+       segment, and el_tcp then enqueues the frame with a scan range past
+       its end; 270 stream bytes of one direction are not scanned. Seeds 2
+       to 10 and 42 of the same traffic pass. The el_tcp compare-answer path
+       takes the range end from the current lowest held number.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost

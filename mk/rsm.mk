@@ -69,4 +69,23 @@ endef
 RSM_PAIR_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 
 $(eval $(call rsm_pair_test,tcp,41))
+
+# FINs without payload sent ahead of N in each flow
+# rsm_fin_test(name, seed)
+define rsm_fin_test
+.PHONY: test-rsm-$(1)
+test-rsm-$(1): $(RSM_BUILD)/pair/Vtb_rsm_tcp
+	$(RSM_BUILD)/pair/Vtb_rsm_tcp +verilator+rand+reset+2 +verilator+seed+$(2) +early_fin
+
+TESTS += rsm-$(1)
+endef
+
+RSM_FIN_SEEDS := 1 2 3 4 5 6 7 8 9 10
+
+$(eval $(call rsm_fin_test,tcp-fin,42))
+$(foreach seed,$(RSM_FIN_SEEDS),$(eval $(call rsm_fin_test,tcp-fin-$(seed),$(seed))))
+
+# A compare answer that arrives after the refusal of the segment that made it
+# sends el_tcp a range past the frame (doc/known_issues.rst)
+XFAIL += rsm-tcp-fin-1
 $(foreach seed,$(RSM_PAIR_SEEDS),$(eval $(call rsm_pair_test,tcp-$(seed),$(seed))))

@@ -385,6 +385,13 @@ the start, and a stream byte is expected from the first copy that was not
 refused. The test runs on its committed seed (``test-rsm-tcp``) and on seeds
 1 to 16 (``test-rsm-tcp-1`` to ``test-rsm-tcp-16``), which all pass; seeds 17
 to 60 were also run once and passed.
+With ``+early_fin`` the same traffic first sends a FIN without payload at the
+stream end of direction 0 of both flows, each twice, and of direction 1 of
+flow 0, so that each is held, its copy refused and the FIN released by the
+in-order sweep. The test checks that el_rsm re-injects exactly those three
+FINs. It runs on seed 42 (``test-rsm-tcp-fin``) and on seeds 1 to 10
+(``test-rsm-tcp-fin-1`` to ``test-rsm-tcp-fin-10``). Seed 1 fails and is
+listed in the known issues.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,

@@ -297,6 +297,7 @@ module tb_rsm_tcp;
   // ==========================================================================
   int errors = 0;
   bit trace = 0;
+  bit early_fin = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -885,6 +886,14 @@ module tb_rsm_tcp;
       send(f, 0, -1, 0, F_SYN);
       send(f, 1, -1, 0, F_SYN | F_ACK);
     end
+    // FINs ahead of N, each held and its copy refused, released by the sweep
+    if (early_fin) begin
+      for (int f = 0; f < FLOWS; f++) begin
+        send(f, 0, stream_end[f][0], 0, F_FIN | F_ACK);
+        send(f, 0, stream_end[f][0], 0, F_FIN | F_ACK);
+      end
+      send(0, 1, stream_end[0][1], 0, F_FIN | F_ACK);
+    end
     // a changed copy that overlaps a held segment, so one conflict is always met
     send(0, 0, (segments - 1) * seg_len, seg_len, F_ACK);
     send(0, 0, (segments - 1) * seg_len - seg_len / 2, seg_len, F_ACK, 1);
@@ -974,8 +983,17 @@ module tb_rsm_tcp;
   int rsm_counts[3];
   always @(posedge clk) if (rst_n) for (int i = 0; i < 3; i++) if (rsm_cnt_inc[i]) rsm_counts[i]++;
 
+  // FINs without payload that el_rsm re-injects
+  int fins_released = 0;
+  always @(posedge clk) begin
+    if (rst_n && rf_valid && rf_ready && (rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT) &&
+        (rf_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W] == '0) && rf_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN])
+      fins_released++;
+  end
+
   initial begin
     trace = $test$plusargs("trace");
+    early_fin = $test$plusargs("early_fin");
     void'($value$plusargs("segments=%d", segments));
     void'($value$plusargs("seglen=%d", seg_len));
     void'($value$plusargs("blocks=%d", blocks_cfg));
@@ -990,11 +1008,14 @@ module tb_rsm_tcp;
     traffic();
     wait_quiet();
     check_end();
+    $display("FINs without payload released %0d", fins_released);
     $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, empty releases %0d, kept conflicts %0d, cycles %0d",
              rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, voids, kept,
              cycle);
     if ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0))
       fail("no holds, releases or conflicts exercised");
+    if (early_fin && (fins_released != FLOWS + 1))
+      fail($sformatf("%0d FINs without payload released, expected %0d", fins_released, FLOWS + 1));
     if (errors == 0) $display("PASS: tb_rsm_tcp");
     else $display("FAIL: tb_rsm_tcp (%0d errors)", errors);
     if (errors != 0) $fatal(1);
