@@ -118,6 +118,7 @@ localparam integer EL_PBUF_RL_UNPIN     = EL_PBUF_RL_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_PBUF_RL_FWD       = EL_PBUF_RL_UNPIN + 1;
 localparam integer EL_PBUF_RL_BLOCKED   = EL_PBUF_RL_FWD + 1;
 localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BLOCKED + 1;
+localparam integer EL_PBUF_RL_FLAGS_W   = EL_PBUF_RL_W - EL_PKT_ID_W - EL_FLOW_W;
 
 // Queue depths
 localparam integer EL_PBUF_IN_DEPTH     = 2;

@@ -5,46 +5,50 @@
 `include "el_defs.vh"
 `include "el_pbuf_defs.vh"
 
-module el_pbuf_free (
-    input  wire                       clk,
-    input  wire                       rst_n,
+module el_pbuf_free #(
+    parameter integer CELLS   = EL_CELLS,
+    parameter integer CELL_W  = EL_CELL_W,
+    parameter integer COUNT_W = EL_PBUF_COUNT_W
+) (
+    input  wire               clk,
+    input  wire               rst_n,
     // returned cells
-    input  wire                       egress_valid,
-    output wire                       egress_ready,
-    input  wire [      EL_CELL_W-1:0] egress_cell,
-    input  wire                       walk_valid,
-    output wire                       walk_ready,
-    input  wire [      EL_CELL_W-1:0] walk_cell,
+    input  wire               egress_valid,
+    output wire               egress_ready,
+    input  wire [ CELL_W-1:0] egress_cell,
+    input  wire               walk_valid,
+    output wire               walk_ready,
+    input  wire [ CELL_W-1:0] walk_cell,
     // spare cells for the writers
-    output wire                       prs_spare_valid,
-    output wire [      EL_CELL_W-1:0] prs_spare_cell,
-    input  wire                       prs_spare_take,
-    output wire                       rsm_spare_valid,
-    output wire [      EL_CELL_W-1:0] rsm_spare_cell,
-    input  wire                       rsm_spare_take,
+    output wire               prs_spare_valid,
+    output wire [ CELL_W-1:0] prs_spare_cell,
+    input  wire               prs_spare_take,
+    output wire               rsm_spare_valid,
+    output wire [ CELL_W-1:0] rsm_spare_cell,
+    input  wire               rsm_spare_take,
     // pool size
-    output wire                       push_accept,
-    output wire [EL_PBUF_COUNT_W-1:0] free_cells
+    output wire               push_accept,
+    output wire [COUNT_W-1:0] free_cells
 );
 
   // ==========================================================================
   // State
   // ==========================================================================
-  localparam [EL_PBUF_COUNT_W-1:0] ALL_CELLS = EL_CELLS[EL_PBUF_COUNT_W-1:0];
+  localparam [COUNT_W-1:0] ALL_CELLS = CELLS[COUNT_W-1:0];
 
-  reg [EL_PBUF_COUNT_W-1:0] free_fresh;
-  reg [EL_CELL_W-1:0] free_rd_ptr;
-  reg [EL_CELL_W-1:0] free_wr_ptr;
-  reg [EL_PBUF_COUNT_W-1:0] free_ram_count;
+  reg [COUNT_W-1:0] free_fresh;
+  reg [CELL_W-1:0] free_rd_ptr;
+  reg [CELL_W-1:0] free_wr_ptr;
+  reg [COUNT_W-1:0] free_ram_count;
   reg free_read_s1;
   reg free_read_rsm_s1;
   reg free_prs_valid;
-  reg [EL_CELL_W-1:0] free_prs_cell;
+  reg [CELL_W-1:0] free_prs_cell;
   reg free_rsm_valid;
-  reg [EL_CELL_W-1:0] free_rsm_cell;
+  reg [CELL_W-1:0] free_rsm_cell;
   reg free_turn_rsm;
-  reg [EL_PBUF_COUNT_W-1:0] free_count;
-  wire [EL_CELL_W-1:0] free_ram_rdata;
+  reg [COUNT_W-1:0] free_count;
+  wire [CELL_W-1:0] free_ram_rdata;
 
   // ==========================================================================
   // Fill choice
@@ -54,10 +58,10 @@ module el_pbuf_free (
   wire free_fill = free_prs_need || free_rsm_need;
   wire free_fill_rsm = free_rsm_need && (!free_prs_need || free_turn_rsm);
   wire free_fresh_left = (free_fresh != ALL_CELLS);
-  wire free_ram_left = (free_ram_count != {EL_PBUF_COUNT_W{1'b0}});
+  wire free_ram_left = (free_ram_count != {COUNT_W{1'b0}});
 
   wire free_push_valid = egress_valid || walk_valid;
-  wire [EL_CELL_W-1:0] free_push_cell = egress_valid ? egress_cell : walk_cell;
+  wire [CELL_W-1:0] free_push_cell = egress_valid ? egress_cell : walk_cell;
 
   wire free_from_fresh = free_fill && free_fresh_left;
   wire free_from_ram = free_fill && !free_fresh_left && free_ram_left;
@@ -66,15 +70,14 @@ module el_pbuf_free (
   wire free_push_done = free_write || free_bypass;
 
   wire free_fill_now = free_from_fresh || free_bypass;
-  wire [EL_CELL_W-1:0] free_fill_cell =
-      free_from_fresh ? free_fresh[EL_CELL_W-1:0] : free_push_cell;
+  wire [CELL_W-1:0] free_fill_cell = free_from_fresh ? free_fresh[CELL_W-1:0] : free_push_cell;
 
   // ==========================================================================
   // Cell store
   // ==========================================================================
   el_ram_sp #(
-      .WIDTH(EL_CELL_W),
-      .DEPTH(EL_CELLS)
+      .WIDTH(CELL_W),
+      .DEPTH(CELLS)
   ) u_ram (
       .clk  (clk),
       .en   (free_from_ram || free_write),
@@ -89,16 +92,16 @@ module el_pbuf_free (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_fresh       <= {EL_PBUF_COUNT_W{1'b0}};
-      free_rd_ptr      <= {EL_CELL_W{1'b0}};
-      free_wr_ptr      <= {EL_CELL_W{1'b0}};
-      free_ram_count   <= {EL_PBUF_COUNT_W{1'b0}};
+      free_fresh       <= {COUNT_W{1'b0}};
+      free_rd_ptr      <= {CELL_W{1'b0}};
+      free_wr_ptr      <= {CELL_W{1'b0}};
+      free_ram_count   <= {COUNT_W{1'b0}};
       free_read_s1     <= 1'b0;
       free_read_rsm_s1 <= 1'b0;
       free_prs_valid   <= 1'b0;
-      free_prs_cell    <= {EL_CELL_W{1'b0}};
+      free_prs_cell    <= {CELL_W{1'b0}};
       free_rsm_valid   <= 1'b0;
-      free_rsm_cell    <= {EL_CELL_W{1'b0}};
+      free_rsm_cell    <= {CELL_W{1'b0}};
       free_turn_rsm    <= 1'b0;
       free_count       <= ALL_CELLS;
     end else begin
@@ -145,9 +148,9 @@ module el_pbuf_free (
         free_rsm_valid <= 1'b0;
       end
 
-      free_count <= free_count + {{(EL_PBUF_COUNT_W - 1) {1'b0}}, free_push_done}
-          - {{(EL_PBUF_COUNT_W - 1) {1'b0}}, prs_spare_take}
-          - {{(EL_PBUF_COUNT_W - 1) {1'b0}}, rsm_spare_take};
+      free_count <= free_count + {{(COUNT_W - 1) {1'b0}}, free_push_done}
+          - {{(COUNT_W - 1) {1'b0}}, prs_spare_take}
+          - {{(COUNT_W - 1) {1'b0}}, rsm_spare_take};
     end
   end
 

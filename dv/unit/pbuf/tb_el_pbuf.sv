@@ -5,6 +5,11 @@
 `include "el_defs.vh"
 `include "el_pbuf_defs.vh"
 
+// Formal property checkers, bound here because the unit build lists none
+`include "dv/checkers/el_pbuf_free_chk.sv"
+`include "dv/checkers/el_pbuf_rel_chk.sv"
+`include "dv/checkers/el_pbuf_bind.sv"
+
 // Test processes update the reference in program order within a cycle and
 // share its queues
 /* verilator lint_off BLKSEQ */
