@@ -138,6 +138,12 @@ failing.
        and starts the new connection with that SYN. The block's drop record
        is discarded for its old epoch, as ``test-top-epoch`` shows for a
        rule drop, but no top-level test runs the block case.
+   * - Context bank write timing
+     - The drop-record rules put an 8-bit epoch compare and the DROPSEQ and
+       ACT byte selects between the read data of a context bank and its
+       write data, and between that read data and the merge into queued
+       deliveries. ``make synth-unit UNIT=el_fcache`` has not been run since,
+       so the slack of these paths is not known.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do

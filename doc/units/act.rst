@@ -190,4 +190,7 @@ counts in RETRANS. ``make test-top-epoch`` sends, on four flows, a
 1,500-byte frame that ends in a drop rule's pattern followed at once by the
 SYN of a new connection whose sequence numbers lie after the dropped bytes,
 and then data and a retransmission of the new connection, which the
-reference model forwards.
+reference model forwards. Run on the design before the drop-record rules,
+``test-top-ruledrop`` forwards all eight retransmissions of dropped bytes,
+and ``test-top-epoch`` drops the four retransmissions of the new
+connections for the old connection's mark.
