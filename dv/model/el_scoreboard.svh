@@ -6,6 +6,7 @@ class el_scoreboard;
   el_ref_model model;
   longint      matched;
   longint      received;
+  longint      retired;
   string       slot_of_key [string];
   longint      egress_of   [string];
 
@@ -13,12 +14,25 @@ class el_scoreboard;
     model    = expected_model;
     matched  = 0;
     received = 0;
+    retired  = 0;
   endfunction
 
+  // Every frame the model forwards is queued and counted in its TX_FRAMES, so
+  // the frames still pending are that count less the frames retired here.
   function longint pending();
+    return model.counter[el_ref_model::TX_FRAMES] - retired;
+  endfunction
+
+  function longint pending_walk();
     longint count = longint'(model.unordered.size());
     foreach (model.expected[key]) count += longint'(model.expected[key].frames.size());
     return count;
+  endfunction
+
+  function void check_pending();
+    if (pending() != pending_walk())
+      el_report::error($sformatf("scoreboard: %0d frames pending by count, %0d in the queues",
+                                 pending(), pending_walk()));
   endfunction
 
   // A flow's frames must leave in model order; unordered frames may leave at any time.
@@ -32,6 +46,7 @@ class el_scoreboard;
       head = model.expected[packet.key].frames[0];
       if (head.same(frame)) begin
         void'(model.expected[packet.key].frames.pop_front());
+        retired++;
         matched++;
         count_egress(packet.key);
         return;
@@ -42,6 +57,7 @@ class el_scoreboard;
                            "flow order: %s left ahead of %0d earlier frames of its flow, expected %s",
                            frame.describe(), index, head.describe()));
           model.expected[packet.key].frames.delete(index);
+          retired++;
           return;
         end
       end
@@ -49,6 +65,7 @@ class el_scoreboard;
     foreach (model.unordered[index]) begin
       if (model.unordered[index].same(frame)) begin
         model.unordered.delete(index);
+        retired++;
         matched++;
         count_egress(packet.key);
         return;
@@ -65,6 +82,7 @@ class el_scoreboard;
 
   // One line per flow: the first missing frame and how many follow it.
   function void check_drained();
+    check_pending();
     foreach (model.expected[key])
       if (model.expected[key].frames.size() > 0)
         el_report::error($sformatf("missing egress: %0d frames of a flow from %s",
@@ -76,6 +94,7 @@ class el_scoreboard;
 
   // Frames the model expected but a block reset lost are forgiven.
   function void forget_pending();
+    retired += pending_walk();
     foreach (model.expected[key]) model.expected[key].frames.delete();
     model.unordered.delete();
   endfunction

@@ -65,6 +65,7 @@ module el_tb_top #(
   longint    cycle;
   el_frame   egress_log    [$];
   bit        keep_egress;
+  longint    quiet_longest;
 
   logic clk;
   // the bound checkers read the asynchronous reset inside disable iff
@@ -307,6 +308,7 @@ module el_tb_top #(
       mac.set_rate(125, 12);
     end
     watchdog   = new(clock_bus, cycle_limit, 100000);
+    watchdog.watch(mac, host);
     apb.reset_outputs();
     fork
       mac.run();
@@ -362,9 +364,13 @@ module el_tb_top #(
     scoreboard.check_frame(frame);
   endfunction
 
+  // The drain gives up after idle_limit cycles in which no frame was taken at
+  // ingress and none left at egress. Egress alone is not enough, because held
+  // frames keep it quiet for as long as their gaps stay open.
   task automatic drain_egress(int idle_limit);
     el_frame frame;
     int      idle = 0;
+    longint  sent = mac.frames_sent;
     while (scoreboard.pending() > 0 && idle < idle_limit) begin
       if (host.frames.size() > 0) begin
         frame = host.frames.pop_front();
@@ -374,10 +380,13 @@ module el_tb_top #(
       end else begin
         @(posedge clk);
         idle++;
+        if (mac.frames_sent != sent) idle = 0;
+        sent = mac.frames_sent;
       end
+      if (longint'(idle) > quiet_longest) quiet_longest = longint'(idle);
     end
     if (idle >= idle_limit)
-      el_report::note($sformatf({"egress quiet for %0d cycles with %0d frames expected: ingress ",
+      el_report::note($sformatf({"no progress for %0d cycles with %0d frames expected: ingress ",
                                  "sent %0d frames with %0d queued, s_axis tready %0d, %0d DRAM ",
                                  "transactions open"}, idle, scoreboard.pending(), mac.frames_sent,
                                 mac.queue.size(), ingress.tready, dram.outstanding()));
@@ -689,6 +698,8 @@ module el_tb_top #(
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
     foreach (trace.frames[index])
       if (trace.frames[index].phase > last_phase) last_phase = trace.frames[index].phase;
+    mac.clear_statistics();
+    mac.measuring = 1;
     for (int phase = 0; phase <= last_phase; phase++) begin
       phase_frames.delete();
       foreach (trace.frames[index])
@@ -703,6 +714,9 @@ module el_tb_top #(
       run_action(phase_action("after", phase), phase_frames, lose_first);
     end
     drain_egress(50000);
+    mac.measuring = 0;
+    el_report::note($sformatf("ingress: %0d frames in %0d cycles, s_axis stalled %0d cycles",
+                              mac.frames_sent, mac.cycle - mac.window_start, mac.stall_cycles));
     check_counters();
     check_events();
     dump_results();
@@ -1071,7 +1085,9 @@ module el_tb_top #(
     if (!$value$plusargs("dfas=%d", dfas)) dfas = 2;
     if (!$value$plusargs("window=%d", window)) window = 200000;
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
+    void'($value$plusargs("error_limit=%d", el_report::error_limit));
     el_report::test_name = {"top-", test};
+    quiet_longest = 0;
     read_configuration();
 
     start_components(limit);
@@ -1096,6 +1112,8 @@ module el_tb_top #(
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");
     el_report::check(dram.hazards == 0, $sformatf("%0d reads of unacknowledged writes", dram.hazards));
+    scoreboard.check_pending();
+    el_report::note($sformatf("longest drain stretch without progress: %0d cycles", quiet_longest));
     el_report::finish();
   end
 endmodule
