@@ -18,30 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-overlap``
-     - The run stops at 20 mismatches, all frames that the reference model
-       forwards and the block drops, from five flows. In two of them (frames
-       563 and 802) the frame is a full retransmission in a direction where
-       an earlier segment was dropped for an overlap conflict, of bytes
-       after the dropped ones. For example, in the direction of frame 563
-       (bytes 1,051 to 1,119 from the base), frame 300 (bytes 718 to 746)
-       overlapped a held segment with different bytes and was dropped.
-       Section 8 of the specification drops a retransmission of bytes at or
-       after a byte dropped for an overlap conflict, and the block does so,
-       but the reference model records no drop mark for a conflict drop.
-       Two others (frames 921 and 945) are FIN segments without payload
-       that arrive ahead of ``N``. el_tcp sends them to el_rsm as HOLD,
-       el_rsm refuses them because they carry no payload byte, and the
-       block drops them, while the model forwards every segment without
-       payload at once. The specification does not say how such a FIN is
-       handled. The fifth (frame 930) and the mismatches after the first 20
-       are not analysed.
-   * - ``test-top-loss``
-     - The trace now runs to the end with all 515 frames accepted and the
-       hold timeout applied, but one frame is missing at the end (10
-       errors, one read burst still open when egress goes quiet). Rerun
-       after the open-packet table of el_disp and the early copy of el_rsm
-       with the same 10 errors. Not analysed further.
    * - ``test-top-reserve``
      - Forty flows storing eight 1,500-byte segments each at wire rate.
        el_rsm now stores one segment every 144 cycles, the rate the trace
@@ -52,14 +28,6 @@ failing.
        leaves during the 46,000-cycle hold phase of the trace, and the first
        filler's 1,446 payload bytes, scanned by two DFAs on one engine at
        about 0.67 bytes per cycle, need about 4,300 cycles more.
-   * - ``test-rsm-tcp-fin-1``
-     - With FINs without payload held ahead of ``N``, more holds are refused
-       for a full list. A compare that el_tcp sent because a frame ran past
-       the lowest held segment is answered after the refusal of that
-       segment, and el_tcp then enqueues the frame with a scan range past
-       its end; 270 stream bytes of one direction are not scanned. Seeds 2
-       to 10 and 42 of the same traffic pass. The el_tcp compare-answer path
-       takes the range end from the current lowest held number.
    * - ``test-top-axierr``
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
@@ -138,12 +106,6 @@ failing.
        and starts the new connection with that SYN. The block's drop record
        is discarded for its old epoch, as ``test-top-epoch`` shows for a
        rule drop, but no top-level test runs the block case.
-   * - Context bank write timing
-     - The drop-record rules put an 8-bit epoch compare and the DROPSEQ and
-       ACT byte selects between the read data of a context bank and its
-       write data, and between that read data and the merge into queued
-       deliveries. ``make synth-unit UNIT=el_fcache`` has not been run since,
-       so the slack of these paths is not known.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do
@@ -228,17 +190,18 @@ failing.
        behind them: with one such pair among 24 flows the same test gave
        6.6 cycles per frame.
    * - el_fcache setup slack
-     - ``make synth-unit UNIT=el_fcache`` gives -30.3 ps before placement on
-       one endpoint, the output ``fkey_ready``, from the issue register
-       through the credits and the issue priority chain
-       (``doc/synthesis.rst``, section 4.6). A registered ready, or a pick
-       of the el_fkey lookup a cycle ahead, would remove it; neither is
-       built. A run with the replay and retry valid flags of the credits
-       rebuilt (proved equivalent with Yosys, not kept) moved that path
-       above zero but gave -34.8 ps on the age compare of the sweep, from
-       the registered time to the write data of the hold-timer RAM, so that
-       path has no margin either. No path through the L2 decision is
-       negative.
+     - ``make synth-unit UNIT=el_fcache`` at commit ``83b12ba`` gives
+       -178.7 ps before placement, with -89,879 ps of total negative slack
+       over 512 endpoints, all write data pins of the hold-timer RAM. The
+       path runs from the registered time through the age subtract and
+       compare of the sweep and the select of the first-seen time, and its
+       last gate drives 16 macro rows unbuffered for 531.6 ps of it
+       (``doc/synthesis.rst``, section 4.6). The earlier endpoint, the output
+       ``fkey_ready`` (-30.3 ps at commit ``29491ba``, the best worst slack
+       measured for the unit), now comes from a flop and has 1,075.4 ps.
+       Writing the hold-timer RAM a cycle later from a register would
+       separate the subtracts from the macro fanout; it is not built, and no
+       further run was made. No path outside the hold-timer RAM is negative.
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl
@@ -269,11 +232,11 @@ failing.
        tshark, except in the tests listed in section 4 of
        ``doc/verification.rst``, whose expected bytes depend on a reset, a
        measurement window, the order taken in a hold race, a forged
-       segment, injected errors or a rule change. The comparisons in
-       ``test-top-reorder``, ``test-top-wrap``, ``test-top-loss`` and
-       ``test-top-reserve`` belong to failing tests and have not yet passed.
-       Run by hand on the egress of the failing runs of the first three,
-       tshark's streams show the same missing stream bytes as the model.
+       segment, injected errors or a rule change. The comparison in
+       ``test-top-reserve`` belongs to a failing test and has not yet
+       passed. The comparison applies the eight-segment hold limit only
+       where a test names it (``test-top-loss``), and only for holds that
+       end with one hold timeout after the last data segment.
    * - Hold race resolution
      - The cycle in which the block applies a hold timeout is not seen at
        the ports, so ``test-top-race-edge`` brackets it with gap fillers

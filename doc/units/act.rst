@@ -115,7 +115,15 @@ then the rule drop's mark is kept.
 
 The bytes a write applies, after these rules, are also merged into the
 deliveries still queued in el_fcache, so a delivered context never holds
-action bits or marks that the bank does not. The record port has a mode
+action bits or marks that the bank does not. The rules lie between the read data
+of a bank and its write data and delivery merge. ``make synth-unit
+UNIT=el_fcache_ctx`` (file list ``rtl/fcache_ctx.f``) at commit ``77e1608``
+gives 104,187 cells, 32 macros and 416.3 ps of setup slack at the slow
+corner after synthesis, from the input ``enable``. On the same run the worst
+path from a bank's read data, through the epoch compare into a slot of the
+el_rsm delivery queue, has 661.6 ps. Before the rules the unit had 103,488
+cells and 965.1 ps on its worst path from the bank read data. No placed
+run has been made. The record port has a mode
 input, which el_top ties high. With the input low the port makes plain
 byte-masked writes, which the el_fcache unit test uses to count writes in
 the ACT byte.

@@ -1,0 +1,1 @@
+rtl/fcache/el_fcache_ctx.v
