@@ -47,6 +47,7 @@ $(eval $(call rsm_test,keep,+verilator+seed+35 +mode=10))
 $(eval $(call rsm_test,keep-random,+verilator+seed+36 +mode=0 +commands=1500 +blocks=61 +flows=8 +keep=50))
 $(eval $(call rsm_test,fin,+verilator+seed+37 +mode=11))
 $(eval $(call rsm_test,axierr,+verilator+seed+38 +mode=12))
+$(eval $(call rsm_test,random-err,+verilator+seed+39 +mode=0 +commands=1500 +blocks=61 +flows=8 +rderr=5))
 
 # el_tcp and el_rsm together
 RSM_PAIR_SOURCES := $(RSM_SOURCES) $(shell cat rtl/tcp.f) rtl/include/el_tcp_defs.vh \
@@ -84,8 +85,4 @@ RSM_FIN_SEEDS := 1 2 3 4 5 6 7 8 9 10
 
 $(eval $(call rsm_fin_test,tcp-fin,42))
 $(foreach seed,$(RSM_FIN_SEEDS),$(eval $(call rsm_fin_test,tcp-fin-$(seed),$(seed))))
-
-# A compare answer that arrives after the refusal of the segment that made it
-# sends el_tcp a range past the frame (doc/known_issues.rst)
-XFAIL += rsm-tcp-fin-1
 $(foreach seed,$(RSM_PAIR_SEEDS),$(eval $(call rsm_pair_test,tcp-$(seed),$(seed))))

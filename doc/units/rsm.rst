@@ -85,7 +85,7 @@ eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counte
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
-every sequence number already held                 refused, HOLD_REFUSED counted
+every sequence number already held                  refused, HOLD_REFUSED counted
 no free block                                       refused, HOLD_REFUSED counted
 otherwise                                           stored, HELD counted
 ==================================================  ============================================
@@ -256,7 +256,9 @@ other fields      zero
 
 A block write of a hold that returns an error marks the block. ``el_rsm_axi``
 keeps four marks, and the release of a marked block drops the segment in the
-same way, so its stale bytes are never re-injected. A block goes back to the
+same way, so its stale bytes are never re-injected. An overlap compare skips
+a marked entry, because its bytes are unknown and its release drops it
+anyway. The entry still counts for the coverage check. A block goes back to the
 free cache only after all its writes are answered, and the put clears its
 mark. A segment refused after its early copy, and FREE, therefore wait for
 the write responses of their blocks.
@@ -334,37 +336,40 @@ size, alignment and 4 KiB rule, write-data order, reads that overlap a write
 without response, pin balance, byte counts and idle. The tests are listed in
 the following table and run with ``make test-rsm-<name>``.
 
-==========  ==============================================================
-Test        Content
-==========  ==============================================================
-``order``   three and four segments held out of order, then released
-``full``    list full, a duplicate refused, an oversize frame, SKIP of
-            both sides; refused frames keep their cells
-``pool``    12 blocks: pool empty, FREE, holds again
-``free``    FREE of each direction
-``skip``    SKIP over gaps
-``slowb``   write responses after 300 to 700 cycles, release right after
-            hold, so reads wait on unacknowledged writes
-``random``  1,500 random commands with overlapping and changed copies and
-            compares, 61 blocks, 8 flows
-``small``   1,500 random commands with small frames, 24 flows
-``fast``    full-rate valid and ready
-``reset``   three resets in mid-command, each followed by initialization
-``rate``    DRAM latency 60 cycles, segments up to 1,400 bytes
-``compare`` compares with and without a difference over one and two held
-            segments and at many alignments; holds that overlap, differ or
-            are wholly held
-``span``    release of several overlapping segments by running end, FREE
-            of one direction while the other holds
-``void``    releases and a SKIP that take nothing, behind a refused hold
-``keep``    conflicting holds with KEEP before, inside and over held bytes
-``fin``     FINs without payload held, refused inside a held segment, on a
-            held FIN and as the ninth entry, then released in order
-``axierr``  SLVERR on the header beat, a frame beat and the only segment of
-            a release, on the block write of a hold that is released, of a
-            copy that is refused and of a segment that is freed
-``tcp``     ``el_tcp`` and ``el_rsm`` together (below)
-==========  ==============================================================
+==============  ==============================================================
+Test            Content
+==============  ==============================================================
+``order``       three and four segments held out of order, then released
+``full``        list full, a duplicate refused, an oversize frame, SKIP of
+                both sides; refused frames keep their cells
+``pool``        12 blocks: pool empty, FREE, holds again
+``free``        FREE of each direction
+``skip``        SKIP over gaps
+``slowb``       write responses after 300 to 700 cycles, release right after
+                hold, so reads wait on unacknowledged writes
+``random``      1,500 random commands with overlapping and changed copies and
+                compares, 61 blocks, 8 flows
+``small``       1,500 random commands with small frames, 24 flows
+``fast``        full-rate valid and ready
+``reset``       three resets in mid-command, each followed by initialization
+``rate``        DRAM latency 60 cycles, segments up to 1,400 bytes
+``compare``     compares with and without a difference over one and two held
+                segments and at many alignments; holds that overlap, differ or
+                are wholly held
+``span``        release of several overlapping segments by running end, FREE
+                of one direction while the other holds
+``void``        releases and a SKIP that take nothing, behind a refused hold
+``keep``        conflicting holds with KEEP before, inside and over held bytes
+``fin``         FINs without payload held, refused inside a held segment, on a
+                held FIN and as the ninth entry, then released in order
+``axierr``      SLVERR on the header beat, a frame beat and the only segment of
+                a release, on the block write of a hold that is released, of a
+                copy that is refused, of a segment that is freed and of a
+                segment that a changed copy then overlaps
+``random-err``  the ``random`` test with SLVERR on one beat of 5 percent of
+                the block read bursts of releases
+``tcp``         ``el_tcp`` and ``el_rsm`` together (below)
+==============  ==============================================================
 
 The ``keep-random`` test is the ``random`` test with half of the
 straddling holds marked KEEP and given a changed byte. The random tests give
@@ -390,15 +395,16 @@ stream end of direction 0 of both flows, each twice, and of direction 1 of
 flow 0, so that each is held, its copy refused and the FIN released by the
 in-order sweep. The test checks that el_rsm re-injects exactly those three
 FINs. It runs on seed 42 (``test-rsm-tcp-fin``) and on seeds 1 to 10
-(``test-rsm-tcp-fin-1`` to ``test-rsm-tcp-fin-10``). Seed 1 fails and is
-listed in the known issues.
+(``test-rsm-tcp-fin-1`` to ``test-rsm-tcp-fin-10``), which all pass. Seeds 11
+to 60 were also run once and passed.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.90 frame bytes per busy cycle
+``rate`` (``make test-rsm-rate``) measures 1.88 frame bytes per busy cycle
 in each direction, with random compares, refusals and FINs without payload
-among its commands (1.91 before those FINs joined the mix, 1.70 before the
-early copy of section 3.1). Frames of about 100 bytes reach
+among its commands. It measured 1.91 before those FINs joined the mix and
+each compared entry took a cycle for its mark check, and 1.70 before the
+early copy of section 3.1. Frames of about 100 bytes reach
 about 0.5 bytes per cycle, because each command still waits on its own list
 write, and a release on its list read. Formal proofs, coverage and synthesis
 of this unit have not been run.

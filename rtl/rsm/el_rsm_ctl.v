@@ -150,7 +150,7 @@ module el_rsm_ctl (
   wire list_beat_fire = (state == EL_RSM_S_LIST_RD) && rd_valid && (rd_tag == EL_RSM_TAG_LIST);
   wire list_beat;
   reg [EL_RSM_ENT_BLOCK_W-1:0] cur_block;
-  reg put_armed;
+  wire put_armed;
 
   wire list_full;
   wire list_all_held;
@@ -313,7 +313,8 @@ module el_rsm_ctl (
   };
 
   wire [EL_RSM_ENT_BLOCK_W-1:0] addr_block =
-      ((state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) ? rel_block : cur_block;
+      ((state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) ? rel_block :
+      ((state == EL_RSM_S_CMP_NEXT) ? ovl_block : cur_block);
   // BLOCK_BASE is 4 KiB aligned, so only the granule bits are added
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_base = ^cfg_block_base[EL_RSM_GRANULE_LSB-1:0];
@@ -392,11 +393,14 @@ module el_rsm_ctl (
   // ==========================================================================
   // Overlap compare
   // ==========================================================================
-  wire cmp_start = (state == EL_RSM_S_CMP_NEXT) && ovl_any && !cmp_differ;
+  // A held segment whose block write failed is not compared, since its
+  // release drops it
+  wire cmp_mark = (state == EL_RSM_S_CMP_MARK) && !mark_pending;
+  wire cmp_start = cmp_mark && !mark_hit;
   wire cmp_rq_valid;
   wire [EL_AXI_ADDR_W-1:0] cmp_rq_addr;
   wire [EL_AXI_LEN_W-1:0] cmp_rq_len;
-  assign ovl_clear = (state == EL_RSM_S_CMP_WAIT) && !cmp_busy;
+  assign ovl_clear = ((state == EL_RSM_S_CMP_WAIT) && !cmp_busy) || (cmp_mark && mark_hit);
 
   el_rsm_cmp u_cmp (
       .clk           (clk),
@@ -454,7 +458,6 @@ module el_rsm_ctl (
       .early_take    (early_take),
       .copy_fin      (copy_fin),
       .load_done     (load_done),
-      .cmp_start     (cmp_start),
       .cmp_busy      (cmp_busy),
       .cmp_differ    (cmp_differ),
       .blk_done      (blk_done),
@@ -467,6 +470,9 @@ module el_rsm_ctl (
       .alloc_valid   (alloc_valid),
       .pool_empty    (pool_empty),
       .put_fire      (put_fire),
+      .put_armed     (put_armed),
+      .mark_pending  (mark_pending),
+      .mark_hit      (mark_hit),
       .pbuf_vd_ready (pbuf_vd_ready),
       .fc_ready      (fc_ready),
       .fc_op_ready   (fc_op_ready)
@@ -485,7 +491,8 @@ module el_rsm_ctl (
     end else if (state == EL_RSM_S_BLK_INIT) begin
       cur_block <= rel_block;
     end
-    if ((copy_on && !hdr_pushed) || (state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) begin
+    if ((copy_on && !hdr_pushed) || (state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT) ||
+        (state == EL_RSM_S_CMP_NEXT)) begin
       block_granule <= block_granule_next;
     end
   end
@@ -500,16 +507,7 @@ module el_rsm_ctl (
   assign pbuf_vd_pkt = (state == EL_RSM_S_LOST_VD) ? id_reg : cmd_id;
 
   // A block goes back to the cache only once its writes are answered, so a
-  // late error never marks a block that a later hold reuses. FREE loads the
-  // granule of each block one cycle before its put.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      put_armed <= 1'b0;
-    end else begin
-      put_armed <= (state == EL_RSM_S_PUT) && !put_fire;
-    end
-  end
-
+  // late error never marks a block that a later hold reuses
   assign put_valid = ((state == EL_RSM_S_PUT) && rel_any && put_armed && !mark_pending) ||
       (state == EL_RSM_S_BLK_PUT) || ((state == EL_RSM_S_DROP) && !copy_on && !mark_pending);
   assign put_block = (state == EL_RSM_S_PUT) ? rel_block : cur_block;

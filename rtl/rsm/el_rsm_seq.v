@@ -39,7 +39,6 @@ module el_rsm_seq (
     input wire early_take,
     input wire copy_fin,
     input wire load_done,
-    input wire cmp_start,
     input wire cmp_busy,
     input wire cmp_differ,
     input wire blk_done,
@@ -48,15 +47,18 @@ module el_rsm_seq (
     input wire id_have,
 
     // handshakes
-    input wire rq_ready,
-    input wire wq_ready,
-    input wire w_ready,
-    input wire alloc_valid,
-    input wire pool_empty,
-    input wire put_fire,
-    input wire pbuf_vd_ready,
-    input wire fc_ready,
-    input wire fc_op_ready
+    input  wire rq_ready,
+    input  wire wq_ready,
+    input  wire w_ready,
+    input  wire alloc_valid,
+    input  wire pool_empty,
+    input  wire put_fire,
+    output reg  put_armed,
+    input  wire mark_pending,
+    input  wire mark_hit,
+    input  wire pbuf_vd_ready,
+    input  wire fc_ready,
+    input  wire fc_op_ready
 );
 
   // Counter strobes
@@ -83,8 +85,11 @@ module el_rsm_seq (
       early       <= 1'b0;
       list_beat   <= 1'b0;
       cnt_inc     <= 3'd0;
+      put_armed   <= 1'b0;
     end else begin
-      cnt_inc <= 3'd0;
+      // FREE loads the granule of each block one cycle before its put
+      put_armed <= (state == EL_RSM_S_PUT) && !put_fire;
+      cnt_inc   <= 3'd0;
       case (state)
         EL_RSM_S_IDLE: begin
           refuse   <= 1'b0;
@@ -161,7 +166,12 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_CMP_NEXT: begin
-          state <= cmp_start ? EL_RSM_S_CMP_WAIT : EL_RSM_S_CMP_END;
+          state <= (ovl_any && !cmp_differ) ? EL_RSM_S_CMP_MARK : EL_RSM_S_CMP_END;
+        end
+        EL_RSM_S_CMP_MARK: begin
+          if (!mark_pending) begin
+            state <= mark_hit ? EL_RSM_S_CMP_NEXT : EL_RSM_S_CMP_WAIT;
+          end
         end
         EL_RSM_S_CMP_WAIT: begin
           if (!cmp_busy) begin

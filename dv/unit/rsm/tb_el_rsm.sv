@@ -57,6 +57,7 @@ module tb_el_rsm;
   int resets = 0;
   int corrupt_pct = 20;
   int keep_pct = 0;
+  int read_error_pct = 0;
   longint watchdog = 3000000;
 
   // ==========================================================================
@@ -247,6 +248,7 @@ module tb_el_rsm;
     bit           [31:0] ack;
     byte unsigned        data  [];
     bit                  lost;
+    bit                  write_failed;
   endclass
 
   localparam int EXP_OP = 0;
@@ -358,6 +360,7 @@ module tb_el_rsm;
   int            lost_records = 0;
   int            lost_frees = 0;
   bit            given_id           [int];
+  bit            lost_keys          [bit [32:0]];
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
@@ -464,7 +467,8 @@ module tb_el_rsm;
         at = s.seq + 32'(i) - h.seq;
         if ((h.dir == s.dir) && (at < 32'(span_of(h)))) begin
           covered = 1'b1;
-          if ((i < s.plen) && (at < 32'(h.plen))) begin
+          // a segment whose block write failed is not compared
+          if ((i < s.plen) && (at < 32'(h.plen)) && !h.write_failed) begin
             where = h.poff + int'(at);
             theirs = h.data[where];
             if (theirs != mine) differ = 1'b1;
@@ -527,6 +531,7 @@ module tb_el_rsm;
     end
     if (s.plen == 0) fin_held++;
     s.lost = lost;
+    s.write_failed = lost;
     begin
       int at = 0;
       foreach (held[flow][i]) begin
@@ -660,6 +665,7 @@ module tb_el_rsm;
     end
     in_use = 0;
     given_id.delete();
+    lost_keys.delete();
     exp_out.delete();
     exp_vd.delete();
     cmd_q.delete();
@@ -700,6 +706,20 @@ module tb_el_rsm;
     fc_op_ready = rst_n && chance(ready_pct);
   end
 
+  // Lost record: no frame, the direction, the sequence span, the lost mark and the summary
+  function automatic void check_lost(bit [EL_PKT_W-1:0] pkt, int flow, Expect e);
+    bit [EL_PKT_W-1:0] want = '0;
+    want[EL_PKT_DIR_LSB] = e.seg.dir[0];
+    want[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(e.seg.plen);
+    want[EL_PKT_SEQ_LSB+:32] = e.seg.seq;
+    want[EL_PKT_FLAGS_LSB+EL_TCPF_FIN] = e.seg.flags[EL_TCPF_FIN];
+    want[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+    want[EL_PKT_AUX_LSB+:EL_AUX_W] = e.aux;
+    want[EL_PKT_AUX_LSB+EL_RSM_AUX_LOST] = 1'b1;
+    if ((pkt !== want) || (flow != e.flow))
+      fail($sformatf("lost segment record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
+  endfunction
+
   function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow);
     Expect e;
     bit [2:0] ptype = pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
@@ -724,17 +744,20 @@ module tb_el_rsm;
         pb_free(id);
       end
     end else if (e.kind == EXP_LOST) begin
-      // no frame: direction, sequence span, the lost mark and the summary
-      bit [EL_PKT_W-1:0] want = '0;
-      want[EL_PKT_DIR_LSB] = e.seg.dir[0];
-      want[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(e.seg.plen);
-      want[EL_PKT_SEQ_LSB+:32] = e.seg.seq;
-      want[EL_PKT_FLAGS_LSB+EL_TCPF_FIN] = e.seg.flags[EL_TCPF_FIN];
-      want[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
-      want[EL_PKT_AUX_LSB+:EL_AUX_W] = e.aux;
-      want[EL_PKT_AUX_LSB+EL_RSM_AUX_LOST] = 1'b1;
-      if ((pkt !== want) || (flow != e.flow))
-        fail($sformatf("lost segment record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
+      check_lost(pkt, flow, e);
+    end else if ((e.kind == EXP_REINJECT) && pkt[EL_PKT_AUX_LSB+EL_RSM_AUX_LOST] &&
+                 !pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN]) begin
+      // a random error was injected into this segment's block
+      bit [32:0] key = {e.seg.dir[0], e.seg.seq};
+      if (!lost_keys.exists(key)) begin
+        fail($sformatf("lost record for seq %h without an injected error", e.seg.seq));
+      end else begin
+        lost_keys.delete(key);
+        check_lost(pkt, flow, e);
+        lost_records++;
+        exp_counts[2]--;
+        bytes_released -= e.seg.len;
+      end
     end else if (e.kind == EXP_REINJECT) begin
       bit [EL_PKT_W-1:0] want;
       int id = pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W];
@@ -878,6 +901,7 @@ module tb_el_rsm;
     int     len;
     int     tag;
     longint due;
+    int     fail;
   } ar_t;
 
   typedef struct {
@@ -912,7 +936,7 @@ module tb_el_rsm;
     r_taken <= axi_rvalid && axi_rready;
     b_taken <= axi_bvalid && axi_bready;
     if (rst_n) begin
-      if (axi_awvalid && axi_awready) aw_q.push_back('{axi_awaddr, axi_awlen, axi_awtag, 0});
+      if (axi_awvalid && axi_awready) aw_q.push_back('{axi_awaddr, axi_awlen, axi_awtag, 0, -1});
       if (axi_wvalid && axi_wready) begin
         if (aw_q.size() == 0) begin
           fail("write data without address");
@@ -936,7 +960,18 @@ module tb_el_rsm;
         end
       end
       if (axi_arvalid && axi_arready) begin
-        ar_q.push_back('{axi_araddr, axi_arlen, axi_artag, cycle + $urandom_range(r_max, r_min)});
+        automatic int fail_beat = -1;
+        // Random errors hit only the block reads of a release, whose segment
+        // is known from the header already in memory
+        if ((dut.u_ctl.state == EL_RSM_S_BLK) && (axi_artag == EL_RSM_TAG_BLOCK) &&
+            (read_error_pct != 0) && chance(read_error_pct)) begin
+          automatic longint head = (longint'(axi_araddr) & ~longint'(2047)) >> 5;
+          automatic bit [EL_AXI_DATA_W-1:0] word = mem.exists(head) ? mem[head] : '0;
+          fail_beat = $urandom_range(int'(axi_arlen));
+          lost_keys[{word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]}] = 1'b1;
+        end
+        ar_q.push_back('{axi_araddr, axi_arlen, axi_artag, cycle + $urandom_range(r_max, r_min),
+                         fail_beat});
       end
     end
   end
@@ -989,6 +1024,8 @@ module tb_el_rsm;
             if ((read_error_beat >= 0) && (r_cur.tag == int'(EL_RSM_TAG_BLOCK))) begin
               read_fail_at = (read_error_beat > r_cur.len) ? r_cur.len : read_error_beat;
               read_error_beat = -1;
+            end else begin
+              read_fail_at = r_cur.fail;
             end
           end
         end
@@ -1328,6 +1365,15 @@ module tb_el_rsm;
     wait_drained();
     gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
     wait_drained();
+    // a changed copy over a segment whose write failed is not compared with it
+    n = next_seq[f][1];
+    write_error_armed = 1'b1;
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    wait_drained();
+    gen_hold(f, 1, n + 400, 300, 54, 0, 50, 0, 0);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    wait_drained();
   endtask
 
   // Every block is in the cache or on the DRAM stack exactly once
@@ -1364,6 +1410,7 @@ module tb_el_rsm;
     void'($value$plusargs("flows=%d", flows));
     void'($value$plusargs("unit=%d", unit_max));
     void'($value$plusargs("keep=%d", keep_pct));
+    void'($value$plusargs("rderr=%d", read_error_pct));
     void'($value$plusargs("valid=%d", valid_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("bmin=%d", b_min));
@@ -1423,11 +1470,13 @@ module tb_el_rsm;
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
     if ((mode == MODE_FIN) && ((fin_held != 5) || (fin_refused != 7)))
       fail($sformatf("%0d FINs held and %0d refused, expected 5 and 7", fin_held, fin_refused));
-    // The block whose write failed holds stale bytes, so its header may or may
-    // not give a frame to write back and free
-    if ((mode == MODE_AXIERR) && ((lost_records != 4) || (lost_frees < 2) || (lost_frees > 3) ||
-                                  (read_errors != 3) || (write_errors != 3)))
-      fail("lost records, frees or injected errors other than 4, 2 or 3, 3 and 3");
+    // The blocks whose writes failed hold stale bytes, so their headers may or
+    // may not give a frame to write back and free
+    if ((mode == MODE_AXIERR) && ((lost_records != 5) || (lost_frees < 2) || (lost_frees > 4) ||
+                                  (read_errors != 3) || (write_errors != 4)))
+      fail("lost records, frees or injected errors other than 5, 2 to 4, 3 and 4");
+    if ((read_error_pct != 0) && (lost_records == 0))
+      fail("no segment lost to an injected error");
     if ((mode == MODE_KEEP) && (kept < 6)) fail($sformatf("%0d kept conflicts, expected 6 or more", kept));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
