@@ -103,8 +103,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_track.trk_used[208]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
-``el_fcache``  215,957   190     -30.3       ``u_issue.op_valid`` to output
-                                             ``fkey_ready``
+``el_fcache``  219,349   190     -178.7      ``u_sweep.now_q[0]`` to ``wdata_in[56]``
+                                             of the hold-timer RAM ``u_sweep.u_watch``
 ``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                              ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
@@ -143,7 +143,7 @@ paths are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
-at commit ``29491ba`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+at commit ``83b12ba`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
 input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
@@ -343,6 +343,27 @@ victim keys (6 each), the request queue (7) and the wait-list records (3).
 The request queue of 72 entries still takes 128-deep tiles, and the victim
 RAMs of 24 entries 64-deep ones, so trimming them saved no macro; the
 response queue moved to flops and saved one.
+
+The run at commit ``29491ba`` gave 215,957 cells and one negative endpoint,
+``fkey_ready`` at -30.3 ps, from the issue register through the credits and
+the issue priority chain. ``fkey_ready`` now comes from a flop, and an
+el_fkey lookup that is accepted but not issued in its cycle waits in a
+holding register (``doc/units/fcache.rst``, section 3.2). The run at commit
+``83b12ba`` gave the row in the table, 219,349 cells and 190 macros.
+``fkey_ready`` has 1,075.4 ps of slack, on a path from the tag
+invalidation counter. The worst setup slack is -178.7 ps, with -89,879 ps
+of total negative slack over 512 endpoints, all of them write data pins of
+the hold-timer RAM. The path runs from the registered time through the
+32-bit age subtract and compare of the sweep and the select of the
+first-seen time into the write data. Its last gate drives the same bit of
+16 macro rows (80 fF) unbuffered and takes 531.6 ps of the path, so the
+figure depends on how the flow buffers that net. It is the sweep age
+path that an earlier trial of the credits reached at -34.8 ps. Outside the
+hold-timer RAM no endpoint is negative. The next worst are the output
+``ftbl_age_ready`` at 44.5 ps, from the issue register through the issue
+pick, and the L2 decision at 74.7 ps. The fast corner has 717.0 ps of setup
+slack, and its worst hold slack is -2.3 ps at the write data of the request
+queue RAM.
 
 4.7 el_dfa
 ~~~~~~~~~~
