@@ -300,7 +300,9 @@ The context store has 4 single-port banks selected by ``set[1:0]``, each
 512 words of 512 bits, with a round-robin arbiter among the el_tcp, el_disp
 and el_act ports and the head of the internal command queue. A write is a
 read followed by a write of the merged word in the next cycle, and the bank
-grants nothing in that cycle. A port is ready only in the cycle its request
+grants nothing in that cycle. el_act's drop records and el_tcp's writes of
+the EPOCH byte and of DROPSEQ are merged by the rules of section 4 of
+``doc/units/act.rst``, and queued deliveries take the bytes as merged. A port is ready only in the cycle its request
 is granted, so a write accepted on any port is in the bank before any read
 or delivery that is granted after it. el_disp reads return one cycle after
 their grant, in request order. A granted write also sets the way's dirty
