@@ -32,7 +32,11 @@ failing.
      - A SYN whose signature read returns SLVERR is forwarded instead of
        dropped; after a failed read-back the flow keeps ``N`` at the lost
        segment and holds its FIN. The first part is the el_ftbl error
-       outcome of section 3.
+       outcome of section 3. el_rsm now sends a lost record without a frame
+       for the failed read-back (``doc/units/rsm.rst``, section 4.2), which
+       el_tcp does not take yet; in a run with the el_rsm change the test
+       stops at the el_pbuf checker (el_tcp packet 0 not stored) after the
+       forwarded SYN.
 
 2. Missed or unmeasured targets
 -------------------------------
