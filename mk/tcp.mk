@@ -27,6 +27,7 @@ $(eval $(call tcp_test,burst,7))
 $(eval $(call tcp_test,random,11))
 $(eval $(call tcp_test,error,13))
 $(eval $(call tcp_test,fin,17))
+$(eval $(call tcp_test,refused,19))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

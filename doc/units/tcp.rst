@@ -222,6 +222,13 @@ With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
 ``N`` and the park ends with the held segments untouched. A conflict always
 sets the EVASION flag, writes an EVASION event and counts EVASION.
 
+The held segment that made the compare can be refused after the compare was
+sent, when its HOLD was still queued at el_rsm. Its HOLD_NAK then reaches
+el_tcp first and moves ``L`` up. When the answer finds nothing held, or
+``L`` at or after ``e``, the frame is handled as an in-order segment: bytes
+``[N, e)`` are scanned as its only range, ``N = e``, and the park ends, or
+a plain RELEASE follows when ``e`` equals ``L``.
+
 For the case of ``N = 100``, ``[200,300)`` held and ``[100,400)`` arriving,
 the scanned stream is ``[100,200)`` from the new frame, ``[200,300)`` from
 the held frame, then ``[300,400)`` from the new frame, so every byte is
@@ -301,6 +308,9 @@ last REINJECT, VOID record     RELEASE of the next held segment, or the FREE of
                                both directions when it closes the flow
 other REINJECT                 FREE of both directions when it closes the flow
 compare answer (ORIGIN)        RELEASE from ``L`` when there is no conflict
+                               and ``L`` is at or before the frame's end, or
+                               the FREE of both directions when it closes
+                               the flow
 =============================  ===============================================
 
 Each of these records belongs to a flow in the park table. A release is one
@@ -430,6 +440,9 @@ test-tcp-fin         FIN without payload ahead of ``N``: hold, refused duplicate
                      release by the gap fill, release that ends the flow, FIN
                      held behind a held segment, FIN met by a compared segment,
                      hold timeout skipping to the FIN
+test-tcp-refused     compare answer after the refusal of the held segment that
+                     made it: frame in order as a whole, frame still running
+                     into the next held segment, frame ending at a held FIN
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

@@ -453,6 +453,30 @@ module el_tcp_class (
           dropseq_value = next_seq;
           park_drain    = 1'b1;
           park_touch    = 1'b1;
+        end else if ((held_count == 4'd0) || !end_past_low) begin
+          // The held segment that made the compare was refused after the
+          // compare was sent, so no held byte lies in the frame any more.
+          // The frame completes as an in-order segment.
+          advance    = 1'b1;
+          fin_new    = fin;
+          park_touch = 1'b1;
+          if (own_dropv && drop_far) begin
+            dir_new[EL_TCPV_TCP_LSB+EL_TCPS_DROPV] = 1'b0;
+          end
+          if (r0_start == rec_dend) begin
+            pb_vd_valid = 1'b1;
+          end else begin
+            r0_valid = 1'b1;
+            flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+          end
+          dir_new[EL_TCPV_NEXT_LSB+:32] = rec_fe;
+          if ((held_count != 4'd0) && end_at_low) begin
+            c0_valid = 1'b1;
+            c0_op    = EL_RSOP_RELEASE;
+            c0_seq   = low_seq;
+          end else begin
+            park_drain = 1'b1;
+          end
         end else begin
           r0_valid                                                  = 1'b1;
           r0_start                                                  = next_seq;
@@ -664,6 +688,10 @@ module el_tcp_class (
           c0_valid = 1'b0;
           park_alloc = 1'b0;
         end
+      end
+
+      if (is_origin && close_flow) begin
+        park_drain = 1'b1;
       end
 
       if (is_last) begin

@@ -927,7 +927,6 @@ module tb_el_tcp;
     end
 
     if (origin) begin
-      want_pb(flow, id, 1, conflict && !cfg_evasion_fwd, 1);
       if (conflict) begin
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
@@ -935,9 +934,31 @@ module tb_el_tcp;
         counts_expected[4]++;
       end
       if (conflict && !cfg_evasion_fwd) begin
+        want_pb(flow, id, 1, 1, 1);
         mark_drop(flow, dir, s.next[dir]);
         end_park(flow);
+      end else if (s.count[dir] == 0 || !after(fe, s.low[dir])) begin
+        // the held segment it ran into was refused meanwhile: in order as a whole
+        if (s.next[dir] == dend) want_pb(flow, id, 1, 1, 0);
+        else begin
+          want_pb(flow, id, 1, 0, 0);
+          want_range(flow, id, s.next[dir], dend, s.restart[dir], 1);
+          m[flow].restart[dir] = 0;
+        end
+        m[flow].next[dir] = fe;
+        if (m[flow].dropv[dir] && ((fe - m[flow].drop[dir]) >> 30) == 1) m[flow].dropv[dir] = 0;
+        if (fin) begin
+          m[flow].fin[dir] = 1;
+          if (m[flow].fin[!dir]) begin
+            model_close(flow, dir);
+            end_park(flow);
+            return;
+          end
+        end
+        if (s.count[dir] != 0 && fe == s.low[dir]) want_cmd(flow, EL_RSOP_RELEASE, dir, s.low[dir], 0);
+        else end_park(flow);
       end else begin
+        want_pb(flow, id, 1, 0, 1);
         want_range(flow, id, s.next[dir], s.low[dir], s.restart[dir], 0);
         m[flow].restart[dir] = 0;
         m[flow].next[dir] = s.low[dir];
@@ -1452,6 +1473,59 @@ module tb_el_tcp;
     expect_true(scan_next[f][0] == 32'd1101, "payload before the FIN scanned");
   endtask
 
+  // ==========================================================================
+  // Hold refused while a segment that runs into it is compared
+  // ==========================================================================
+  function automatic bit compare_sent(int flow);
+    foreach (seen_rsm[flow][i]) if (seen_rsm[flow][i].substr(seen_rsm[flow][i].len() - 5,
+        seen_rsm[flow][i].len() - 1) == "cmp 1") return 1;
+    return 0;
+  endfunction
+
+  task automatic run_refused();
+    int f;
+    // the refused segment was the only held byte in the frame
+    f = 3;
+    handshake(f, 32'd99, 32'd0);
+    for (int i = 0; i < EL_HELD_MAX; i++) void'(send(f, 0, 32'(300 + 100 * i), 50, F_ACK));
+    wait_idle();
+    void'(send(f, 0, 200, 50, F_ACK));
+    void'(send(f, 0, 100, 160, F_ACK));
+    wait_idle();
+    expect_true(compare_sent(f), "compare sent before the refusal arrived");
+    expect_true(scan_next[f][0] == 32'd260, "frame scanned whole after the refusal");
+    expect_true(ctx_next(f, 0) == 32'd260 && ctx_held(f, 0) == EL_HELD_MAX,
+                "held list unchanged by the compare");
+    void'(send(f, 0, 260, 40, F_ACK));
+    wait_idle();
+    expect_true(scan_next[f][0] == 32'd350 && ctx_held(f, 0) == EL_HELD_MAX - 1,
+                "gap fill releases the lowest held segment");
+
+    // the frame still runs into the next held segment
+    f = 4;
+    handshake(f, 32'd99, 32'd0);
+    for (int i = 0; i < EL_HELD_MAX; i++) void'(send(f, 0, 32'(300 + 100 * i), 50, F_ACK));
+    wait_idle();
+    void'(send(f, 0, 200, 50, F_ACK));
+    void'(send(f, 0, 100, 250, F_ACK));
+    wait_idle();
+    expect_true(compare_sent(f), "second compare sent before the refusal arrived");
+    expect_true(scan_next[f][0] == 32'd350 && ctx_held(f, 0) == EL_HELD_MAX - 1,
+                "frame scanned to the next held segment and past it");
+
+    // the refused segment and a FIN: the frame ends where the held FIN sits
+    f = 5;
+    handshake(f, 32'd99, 32'd0);
+    for (int i = 0; i < EL_HELD_MAX - 1; i++) void'(send(f, 0, 32'(400 + 100 * i), 50, F_ACK));
+    void'(send(f, 0, 300, 0, F_FIN));
+    wait_idle();
+    void'(send(f, 0, 200, 50, F_ACK));
+    void'(send(f, 0, 100, 200, F_ACK));
+    wait_idle();
+    expect_true(compare_sent(f), "third compare sent before the refusal arrived");
+    expect_true(ctx_next(f, 0) == 32'd301 && ctx_fin(f, 0), "held FIN released after the frame");
+  endtask
+
   function automatic int counts_flow_end(int flow);
     int n;
     string prefix;
@@ -1711,6 +1785,7 @@ module tb_el_tcp;
       "random": run_random(2, 1500);
       "error": run_error();
       "fin": run_fin();
+      "refused": run_refused();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
