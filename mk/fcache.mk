@@ -56,8 +56,5 @@ $(eval $(call fcache_test,clean_evict,+verilator+seed+33 +test=clean_evict))
 # DRAM error answers fail every waiting record, refusals each one, each with its cause
 $(eval $(call fcache_test,error_outcome,+verilator+seed+35 +test=error_outcome))
 
-# The context store still clears the flow field of a refused record
-XFAIL += fcache-error_outcome
-
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))

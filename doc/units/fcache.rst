@@ -317,8 +317,8 @@ record holds its cause (``EL_FCD_CAUSE_LSB`` and ``EL_FCD_CAUSE_W`` in
 ``el_fcache_defs.vh``), 0 (``EL_FTQ_FULL_REFUSED``) for a refusal by the
 table or a fingerprint collision on chip and 1 (``EL_FTQ_FULL_ERROR``) for a
 failed DRAM access, and that of an ABSENT record is zero. The pipeline
-writes the cause into the delivery command, but the context store still
-clears the field on its way out (known issues list).
+writes the cause into the delivery command, and the context store passes
+it on.
 
 Deliveries of re-injected, refused and compare records from el_rsm leave the
 pipeline into a queue of four entries of their own, and after their bank
@@ -439,7 +439,9 @@ valid and ready timing and runs with ``el_fcache_chk`` bound and assertions
 on, from random initial state. In every test the table model expects a
 write-back exactly for a way written since its install or installed NEW,
 compares the context of a way evicted without one with its DRAM copy, and
-expects each refused record to follow a refusal of its own lookup. Its table model follows the protocol
+expects each refused record to follow a refusal of its own lookup. A record
+failed with the error cause must follow an error answer for its flow, and
+every error answer must fail at least one record. Its table model follows the protocol
 specification: it applies requests in arrival order, answers each flow in
 order and lets flows pass each other, and fails on a lookup of a flow the
 cache owns, or on a write-back or delete of a slot the flow does not own. A
@@ -453,7 +455,7 @@ following table and run with ``make test-fcache-<name>``.
 Test                Case
 ==================  ============================================================
 ``random``          3,000 flows over all sets, 20,000 packets, park, close,
-                    refusals, probes and AGE_LOAD
+                    refusals, table errors, probes and AGE_LOAD
 ``hit_under_miss``  Hits of flows of a set while a miss of that set waits
 ``wait_list``       Bursts of one flow on a slow miss while other flows pass
 ``victim``          Nine flows of one set with slow write acknowledges, so

@@ -233,6 +233,15 @@
     $display("  parks %0d, closes %0d, refused %0d, timers %0d, hold %0d, idle %0d", parks_done,
              closes_done, refused_seen, timers_seen, hold_timers, idle_timers);
     $display("  write-backs %0d, evictions without a write-back %0d", writes_seen, clean_drops);
+    begin
+      int answers_failed;
+      int records_failed;
+      answers_failed = 0;
+      records_failed = age_errors;
+      foreach (error_answers[flow]) answers_failed += error_answers[flow];
+      foreach (error_records[flow]) records_failed += error_records[flow];
+      $display("  error answers %0d, records failed %0d", answers_failed, records_failed);
+    end
     if (errors != 0) $fatal(1, "FAIL: tb_el_fcache %s, %0d errors", case_name, errors);
     $display("PASS: tb_el_fcache %s", case_name);
     $finish;
@@ -510,6 +519,7 @@
     latency_fixed  = 1'b0;
     unpin_delay    = 40;
     refuse_percent = 0;
+    error_percent  = 0;
     sweep_rate     = 0;
     packets_total  = 4000;
     cycle          = 0;
@@ -531,6 +541,7 @@
         park_percent   = 1;
         close_percent  = 1;
         refuse_percent = 2;
+        error_percent  = 1;
       end
       "hit_under_miss": begin
         setup_flows(6, 1);

@@ -34,6 +34,7 @@
   localparam int FORCE_FULL = 1;
   localparam int FORCE_ERROR = 2;
   int                  force_answer [int][$];
+  int                  error_percent;
   int                  error_answers[int];
   int                  error_records[int];
   bit                  lookup_creates[int][$];
@@ -83,6 +84,7 @@
           lookup_creates[flow].push_back(ftbl_req_create);
           forced = (force_answer.exists(flow) && force_answer[flow].size() > 0) ?
               force_answer[flow].pop_front() : FORCE_NONE;
+          if (forced == FORCE_NONE && $urandom_range(0, 99) < error_percent) forced = FORCE_ERROR;
           if (forced == FORCE_ERROR) begin
             answer.status = EL_LKS_FULL;
             answer.slot   = EL_SLOT_W'(EL_FTQ_FULL_ERROR);
