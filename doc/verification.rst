@@ -192,6 +192,14 @@ top-loss                32 flows with 4% loss; FINs wait until every held gap
                         that segments refused for a full list left is held to
                         the end; also against tshark with the lost gaps
                         skipped and the eight-segment limit applied
+top-finhold             FINs without payload ahead of ``N``, and one on a
+                        segment with payload, held and released with their
+                        gap, so that the flow ends on the release; a second
+                        FIN on a held one and a FIN inside a held segment
+                        refused; a gap never filled skipped by the hold
+                        timeout with the FIN behind it; also against tshark
+top-finhold-drop        the same with POLICY.HOLD_DROP, so the last flow's
+                        held segment and FIN are dropped
 top-span3-retx          a match over three segments with a retransmission of
                         different bytes between them; the third segment held and
                         overlapped with different bytes before the gap fills
@@ -315,6 +323,8 @@ top-forged              the forged segment and the real bytes sent later at the
                         same sequence numbers differ, a conflicting overlap in
                         effect
 top-axierr              frames are lost to injected read errors
+top-finhold-drop        the drop policy of the hold timeout drops bytes that
+                        tshark follows
 top-swap, top-replace   the rule set changes between generations
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
@@ -341,6 +351,7 @@ block verdict                   top-blocked
 more flows than cache entries   top-cache
 reset under traffic             top-reset
 held segments released          top-reserve, top-reorder, top-span3-retx
+FIN held, released or refused   top-finhold, top-finhold-drop
 conflicting overlap, held       top-span3-retx, top-overlap
 conflicting overlap, in order   top-inorder-conflict
 hold timeout, both orders       top-race, top-race-drop (per-flow notes)

@@ -190,7 +190,7 @@ TB_TIMERS := +tick_div=16 +sweep_rate=1
         test-top-race-drop test-top-teardown test-top-aging test-top-tablefull \
         test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
         test-top-inorder-conflict test-top-rstwindow test-top-race-many test-top-race-edge \
-        test-top-race-edge-drop test-top-duplicate
+        test-top-race-edge-drop test-top-duplicate test-top-finhold test-top-finhold-drop
 
 test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
 	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
@@ -215,7 +215,18 @@ test-top-overlap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
 test-top-loss: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/loss.hex +tick_div=100 +hold_timeout=1500 \
 	  +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT) +dump=$(TB_BUILD)/loss.egress
-	$(TB_TSHARK) $(TB_BUILD)/loss.pcap $(TB_BUILD)/loss.egress $(TB_CASES)/basic.rules --gaps skip
+	$(TB_TSHARK) $(TB_BUILD)/loss.pcap $(TB_BUILD)/loss.egress $(TB_CASES)/basic.rules --gaps skip \
+	  --hold-limit 8
+
+test-top-finhold: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/finhold.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/finhold.hex $(TB_TIMERS) +hold_timeout=1000 \
+	  +after0=hold +compare=$(TB_HOLD_TIMEOUT) +dump=$(TB_BUILD)/finhold.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/finhold.pcap $(TB_BUILD)/finhold.egress $(TB_CASES)/basic.rules \
+	  --gaps skip
+
+test-top-finhold-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/finhold.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/finhold.hex $(TB_TIMERS) +hold_timeout=1000 \
+	  +after0=hold +policy=10 +compare=$(TB_HOLD_TIMEOUT)
 
 test-top-span3-retx: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/span3.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/span3.hex
@@ -331,7 +342,8 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
                 top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
                 top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder \
-                top-race-many top-race-edge top-race-edge-drop top-duplicate
+                top-race-many top-race-edge top-race-edge-drop top-duplicate top-finhold \
+                top-finhold-drop
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
@@ -340,5 +352,6 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
                   top-race-edge top-inorder-conflict top-reorder top-wrap \
-                  top-flows20 top-target2
+                  top-flows20 top-target2 top-overlap top-loss top-finhold \
+                  top-finhold-drop
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -345,6 +345,65 @@ def case_race(case, count=24, calibrate=False):
         case.data(flow, 100, streams[flow.number][100:200], "filler")
 
 
+def case_fin_hold(case):
+    """FINs ahead of N held and released with their gap, refused when held already.
+
+    The last flow's gap is never filled, so its FIN waits for the hold timeout
+    after phase 0.
+    """
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(5)]
+    for flow in flows:
+        case.handshake(flow)
+    streams = [case.stream(300, [(150, b"attack")]), case.stream(300, [(40, b"ab12cd")]),
+               case.stream(300, [(250, b"attack")]), case.stream(200, [(120, b"ab77cd")]),
+               case.stream(300, [(220, b"attack")])]
+    for flow, stream in zip(flows, streams):
+        flow.end = flow.client_next + len(stream)
+        case.data(flow, 0, stream[:100], "segment-1")
+
+    # FIN without payload behind a held segment, the server finished first
+    first = flows[0]
+    case.data(first, 200, streams[0][200:], "held")
+    case.add(first, first.tcp(True, "FA", first.end, first.server_next), "fin-held")
+    case.add(first, first.tcp(False, "FA", first.server_next, first.client_next + 100), "fin-reply")
+    case.data(first, 100, streams[0][100:200], "filler")
+    case.add(first, first.tcp(True, "A", first.end + 1, first.server_next + 1), "last-ack")
+
+    # a second FIN on the held one and a FIN inside a held segment are refused
+    second = flows[1]
+    case.data(second, 200, streams[1][200:], "held")
+    case.add(second, second.tcp(True, "FA", second.end, second.server_next), "fin-held")
+    case.add(second, second.tcp(True, "FA", second.end, second.server_next), "fin-again")
+    case.add(second, second.tcp(True, "FA", second.client_next + 250, second.server_next), "fin-inside-held")
+    case.data(second, 100, streams[1][100:200], "filler")
+    case.add(second, second.tcp(False, "FA", second.server_next, second.end + 1), "fin-ack")
+    case.add(second, second.tcp(True, "A", second.end + 1, second.server_next + 1), "last-ack")
+
+    # FIN on a held segment with payload
+    third = flows[2]
+    case.add(third, third.tcp(True, "FPA", third.client_next + 200, third.server_next, streams[2][200:]),
+             "data-fin-held")
+    case.data(third, 100, streams[2][100:200], "filler")
+    case.add(third, third.tcp(False, "FA", third.server_next, third.end + 1), "fin-ack")
+    case.add(third, third.tcp(True, "A", third.end + 1, third.server_next + 1), "last-ack")
+
+    # FIN alone ahead of N
+    fourth = flows[3]
+    case.add(fourth, fourth.tcp(True, "FA", fourth.end, fourth.server_next), "fin-held")
+    case.data(fourth, 100, streams[3][100:], "filler")
+    case.add(fourth, fourth.tcp(False, "FA", fourth.server_next, fourth.end + 1), "fin-ack")
+    case.add(fourth, fourth.tcp(True, "A", fourth.end + 1, fourth.server_next + 1), "last-ack")
+
+    # gap never filled: the hold timeout releases or drops the segment and the FIN
+    last = flows[4]
+    case.data(last, 200, streams[4][200:], "held")
+    case.add(last, last.tcp(True, "FA", last.end, last.server_next), "fin-held")
+    # tshark reports the gap only when an acknowledgment covers it
+    case.add(last, last.tcp(False, "FA", last.server_next, last.end + 1), "fin-ack")
+    case.phase = 1
+    case.add(last, last.tcp(True, "A", last.end + 1, last.server_next + 1), "last-ack")
+
+
 def case_forged(case):
     """L6: forged segments far ahead, beyond and inside the hold window, then the skip."""
     flow = case.flow()
@@ -487,6 +546,35 @@ def case_epoch(case):
         case.close(flow, len(fresh))
 
 
+def case_block_queue(case):
+    """A drop verdict for a frame queued behind a block verdict, then later frames of the flow."""
+    flows = []
+    for number in range(2):
+        flow = case.flow(ipv6=number == 1)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        client = case.stream(length, [(length - 30, b"shutdown-now")])
+        server = case.stream(100, [(40, b"evilpayload")])
+        case.data(flow, 0, client, "block")
+        case.data(flow, 0, server, "drop-behind-block", from_client=False)
+        flows.append((flow, len(client), len(server)))
+
+    # a long flow keeps the drain going until both verdicts are written
+    other = case.flow()
+    case.handshake(other)
+    sent = 0
+    for _ in range(20):
+        length = payload_size(other, 1500)
+        case.data(other, sent, case.stream(length), "filler")
+        sent += length
+    case.close(other, sent)
+
+    case.phase = 1
+    for flow, client_bytes, server_bytes in flows:
+        case.data(flow, client_bytes, case.stream(100), "after-block")
+        case.data(flow, server_bytes, case.stream(100), "after-block-reply", from_client=False)
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -501,11 +589,13 @@ CASES = {
     "race": case_race,
     "race-edge": lambda case: case_race(case, 48, calibrate=True),
     "forged": case_forged,
+    "finhold": case_fin_hold,
     "axierr": case_axi_error,
     "evict": case_evict,
     "duplicate": case_duplicate,
     "ruledrop": case_rule_drop,
     "epoch": case_epoch,
+    "blockqueue": case_block_queue,
 }
 
 

@@ -10,7 +10,8 @@ name the frame that carried each byte first, and the two must agree. The
 stated policies of the interface specification then decide which bytes leave
 and which are scanned: a skipped gap (--gaps skip), held bytes freed by a new
 connection or a reset (--gaps end), flows refused from a phase on
-(--refused-phase), flows aged before a phase (--restart-phase), and drop and
+(--refused-phase), flows aged before a phase (--restart-phase), segments
+refused because their flow holds all it can (--hold-limit), and drop and
 block rules.
 """
 
@@ -212,6 +213,7 @@ class Direction:
         self.bytes = {}
         self.runs = []
         self.restart = None
+        self.refused = set()
 
 
 class Check:
@@ -277,10 +279,57 @@ class Check:
                     and direction.restart is None and self.flows[frame.flow][0].phase < frame.phase):
                 direction.restart = frame.offset
 
-    def runs_of(self, direction):
+    def refuse_holds(self):
+        """Bytes that only segments refused by the hold limit carried never leave.
+
+        A flow holds at most --hold-limit segments ahead of the next expected
+        byte of their direction, and a segment whose bytes are all held already
+        is refused as well. The hold timeout is taken to come after the flow's
+        last data segment.
+        """
+        for flow, frames in self.flows.items():
+            if flow[0] != "tcp":
+                continue
+            reach = {}
+            held = []
+            kept = {}
+            for frame in frames:
+                _, source, _, _, payload = frame.parsed
+                if frame.offset is None or not payload:
+                    continue
+                low, high = frame.offset, frame.offset + len(payload)
+                next_byte = reach.get(source, 0)
+                if high <= next_byte:
+                    continue
+                if low > next_byte:
+                    mine = [(start, end) for sender, start, end in held if sender == source]
+                    if all(any(start <= offset < end for start, end in mine) for offset in range(low, high)):
+                        continue
+                    if len(held) >= self.args.hold_limit:
+                        continue
+                    held.append((source, low, high))
+                else:
+                    next_byte = high
+                kept.setdefault(source, []).append((low, high))
+                moved = True
+                while moved:
+                    moved = False
+                    for entry in list(held):
+                        if entry[0] == source and entry[1] <= next_byte:
+                            next_byte = max(next_byte, entry[2])
+                            held.remove(entry)
+                            moved = True
+                reach[source] = next_byte
+            for sender in {frame.sender for frame in frames}:
+                direction = self.directions[(flow, sender)]
+                ranges = kept.get(sender, [])
+                direction.refused = {offset for offset in direction.bytes
+                                     if not any(start <= offset < end for start, end in ranges)}
+
+    def runs_of(self, direction, leave_out=()):
         """Maximal runs of covered offsets as (start, end)."""
         runs = []
-        for offset in sorted(direction.bytes):
+        for offset in sorted(set(direction.bytes) - set(leave_out)):
             if runs and runs[-1][1] == offset:
                 runs[-1][1] = offset + 1
             else:
@@ -328,9 +377,10 @@ class Check:
 
     def delivered_runs(self, direction):
         """Runs that leave; under --gaps end only a run from the first byte."""
+        runs = self.runs_of(direction, direction.refused) if direction.refused else direction.runs
         if self.args.gaps == "end":
-            return [run for run in direction.runs[:1] if run[0] == 0]
-        return direction.runs
+            return [run for run in runs[:1] if run[0] == 0]
+        return runs
 
     def scan_pieces(self, direction):
         """Pieces scanned from the start state, as (start, end, base offset)."""
@@ -535,6 +585,8 @@ def main():
     parser.add_argument("--refused-drop", action="store_true", help="refused flows are dropped")
     parser.add_argument("--restart-phase", type=int,
                         help="flows were aged before this phase; their next data restarts the stream")
+    parser.add_argument("--hold-limit", type=int,
+                        help="segments a flow holds; further future segments are refused (HOLD_REFUSED)")
     args = parser.parse_args()
     if shutil.which("tshark") is None:
         sys.exit("FAIL tshark-check: tshark is not installed")
@@ -543,6 +595,8 @@ def main():
 
     check = Check(args)
     check.assign()
+    if args.hold_limit is not None:
+        check.refuse_holds()
     check.compare_tshark()
     check.expected()
     frames = check.egress()
