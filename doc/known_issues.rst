@@ -37,6 +37,19 @@ failing.
        el_tcp does not take yet; in a run with the el_rsm change the test
        stops at the el_pbuf checker (el_tcp packet 0 not stored) after the
        forwarded SYN.
+   * - ``test-top-blockqueue``
+     - On two flows a 1,500-byte frame ends in a block rule's pattern and a
+       reply frame with a drop rule's pattern follows at once, so the reply
+       is scanned before the block verdict exists. The block drops the reply
+       with its own drop verdict, counts it in DROP_RULE, counts its match
+       in MATCHES and writes its MATCH event, where the reference model
+       drops it as a frame of a blocked flow (DROP_BLOCKED) without a scan.
+       MATCHES and DROP_RULE read 4 against 2, DROP_BLOCKED 4 against 6,
+       and the ring holds two MATCH events more. The later frames of both
+       flows are dropped, so the block stays set after the drop. Counting
+       the reply as the specification does needs el_act to know, at its
+       verdict, that an earlier frame of the flow was blocked, which is not
+       built.
 
 2. Missed or unmeasured targets
 -------------------------------

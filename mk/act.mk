@@ -53,7 +53,7 @@ TESTS += act-record
 # ----------------------------------------------------------------------------
 # This file is read before tb.mk, so prerequisites name the top-level build
 # folder directly; recipes expand the tb.mk variables when they run.
-.PHONY: test-top-ruledrop test-top-epoch
+.PHONY: test-top-ruledrop test-top-epoch test-top-blockqueue
 test-top-ruledrop: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
                    $(BUILD)/tb/cases/ruledrop.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ruledrop.hex +after0=drain
@@ -61,4 +61,10 @@ test-top-ruledrop: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
 test-top-epoch: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex $(BUILD)/tb/cases/epoch.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/epoch.hex +after0=drain
 
-TESTS += top-ruledrop top-epoch
+# A frame queued behind a block verdict keeps its own drop verdict and matches
+test-top-blockqueue: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
+                     $(BUILD)/tb/cases/blockqueue.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockqueue.hex +after0=drain
+
+TESTS += top-ruledrop top-epoch top-blockqueue
+XFAIL += top-blockqueue
