@@ -390,6 +390,8 @@ FIN of a segment with payload whose payload     a full retransmission (RETRANS),
 is all behind ``N``                             before the FIN
 FIN of a segment dropped for an overlap         not seen, the direction is not finished
 conflict
+data byte on the sequence number of a held FIN  neither scanned nor compared; the FIN is
+                                                released there and scanning goes on after it
 hold timeout of a direction that holds          every held segment of the direction is released
 segments behind more than one gap               at once, with the DFA states restarted at each
                                                 skipped gap, and one HOLD_TIMEOUT is counted
