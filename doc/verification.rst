@@ -266,6 +266,8 @@ top-epoch               a rule drop decided for a 1,500-byte frame after the
                         SYN of a new connection on the same 5-tuple, then data
                         and a retransmission of the new connection, both
                         forwarded
+top-blockqueue          a drop verdict for a reply frame queued behind a block
+                        verdict, then later frames of the blocked flows
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record

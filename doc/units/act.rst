@@ -202,3 +202,10 @@ reference model forwards. Run on the design before the drop-record rules,
 ``test-top-ruledrop`` forwards all eight retransmissions of dropped bytes,
 and ``test-top-epoch`` drops the four retransmissions of the new
 connections for the old connection's mark.
+
+``make test-top-blockqueue`` sends, on two flows, a 1,500-byte frame that
+ends in a block rule's pattern with a reply frame carrying a drop rule's
+pattern right behind it, and later frames of both directions after the
+verdicts. The later frames are dropped, so a drop after a block leaves the
+flow blocked, but the test fails on the reply's counts and MATCH event, as
+listed in ``doc/known_issues.rst``.
