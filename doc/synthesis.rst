@@ -115,19 +115,21 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_eth.out_state[19]``
 ``el_rsm``     50,410    12      -113.5      ``u_ctl.cmd_pkt[43]`` to
                                              ``u_ctl.u_list.trim_plen[9]``
-``el_tcp``     56,560    0       134.5       ``dp_valid`` to ``dp_c0_seq[11]``
+``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
-The row of ``el_tcp`` was taken at commit ``1fad907``. Its first run, at
+The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at
 commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
 ``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow
 handle through its compares with the dispatch stage and the park table into
 the new view. Both compares are now made a cycle ahead, as the record is
-loaded into the classify stage (``doc/units/tcp.rst``, section 1). The
-worst path left is the bypass of the dispatch stage's view into the
-classification, a 32-bit equality compare and the el_rsm command fields,
-and the fast corner has 714.4 ps of setup slack. The first run of el_rsm gave 46,810 cells and
+loaded into the classify stage (``doc/units/tcp.rst``, section 1), which
+gave 56,560 cells and 134.5 ps at commit ``1fad907``. The compare answer of
+a refused segment then added a branch to the classification, which gave the
+row in the table. The worst path left is the bypass of the dispatch stage's
+view into the classification, a 32-bit equality compare and the el_rsm
+command fields, and the fast corner has 705.2 ps of setup slack. The first run of el_rsm gave 46,810 cells and
 -298.1 ps, and a run at commit ``51e65de`` gave 46,879 cells and -242.7 ps,
 on a path from the stack base through the address adder of the free-list
 refill, the compare with the pending writes and the read grant into the
