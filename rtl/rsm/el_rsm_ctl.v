@@ -1,5 +1,5 @@
 // ============================================================================
-// el_rsm_ctl.v : reassembly command engine and block copies
+// el_rsm_ctl.v : reassembly command datapath, buffer and records
 // ============================================================================
 
 `include "el_defs.vh"
@@ -101,7 +101,6 @@ module el_rsm_ctl (
   localparam integer CW = EL_RSM_BUF_COUNT_W + 1;
   localparam [EL_LEN_W-1:0] MAX_HELD = EL_RSM_MAX_HELD[EL_LEN_W-1:0];
   localparam integer HDR_W = EL_RSM_HDR_W;
-
 
   // ==========================================================================
   // Command

@@ -73,6 +73,9 @@ module el_rsm_seq (
   wire cmd_check = cmd_hold || cmd_compare;
   wire list_w_fire = (state == EL_RSM_S_LIST_W) && w_ready;
 
+  // ==========================================================================
+  // Transitions
+  // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= EL_RSM_S_IDLE;
