@@ -64,7 +64,7 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -113.5 ps and el_fcache
+     - not run; before placement el_rsm is -60.8 ps and el_fcache
        -30.3 ps, and el_dfa is timed with two engines only
        (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``

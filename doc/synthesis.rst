@@ -113,8 +113,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                              ``u_eth.out_state[19]``
-``el_rsm``     50,410    12      -113.5      ``u_ctl.cmd_pkt[43]`` to
-                                             ``u_ctl.u_list.trim_plen[9]``
+``el_rsm``     50,410    12      -60.8       ``u_ctl.cmd_pkt[40]`` to
+                                             ``u_ctl.u_list.trim_plen[10]``
 ``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
@@ -136,11 +136,13 @@ refill, the compare with the pending writes and the read grant into the
 open-block count of the control. The free list now registers the stack
 base at its port and the refill address before the request, which gave
 47,177 cells and -45.8 ps at commit ``f1d5877``, on a path of the segment
-trim instead. The row in the table was taken at commit ``25743d3``, after
-the command engine was split and FINs without payload and error responses
-were added. Its worst path is the same trim, from the command's payload
-length through the overlap test of every entry, the pick of the first later
-entry and the subtraction of its sequence number. Both negative
+trim instead. A run at commit ``25743d3``, after the command engine was
+split and FINs without payload and error responses were added, gave 50,410
+cells and -113.5 ps. The row in the table was taken at commit ``abbc99b``,
+where an overlap compare also skips an entry whose block write failed. Its
+worst path is the same trim in both runs, from the command's payload length
+through the overlap test of every entry, the pick of the first later entry
+and the subtraction of its sequence number. Both negative
 paths are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
