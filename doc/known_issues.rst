@@ -29,10 +29,12 @@ failing.
        filler's 1,446 payload bytes, scanned by two DFAs on one engine at
        about 0.67 bytes per cycle, need about 4,300 cycles more.
    * - ``test-top-axierr``
-     - A SYN whose signature read returns SLVERR is forwarded instead of
-       dropped; after a failed read-back the flow keeps ``N`` at the lost
-       segment and holds its FIN. The first part is the el_ftbl error
-       outcome of section 3. el_rsm now sends a lost record without a frame
+     - The SYN whose signature read returns SLVERR is now dropped, but so
+       are the SYN-ACK, ACK and data segment of its flow, which wait behind
+       the same lookup and take its error (the el_ftbl error outcome of
+       section 3), while the reference model forwards them and lets the
+       SYN-ACK create the flow. After a failed read-back the flow keeps
+       ``N`` at the lost segment and holds its FIN. el_rsm now sends a lost record without a frame
        for the failed read-back (``doc/units/rsm.rst``, section 4.2), which
        el_tcp does not take yet; in a run with the el_rsm change the test
        stops at the el_pbuf checker (el_tcp packet 0 not stored) after the
@@ -187,14 +189,14 @@ failing.
      - el_ftbl marks a FULL answer caused by a DRAM error with 1 in its slot
        field (``doc/units/flow_protocol.rst``, section 5). el_tcp drops a
        FULL record whose flow field holds 1 under either policy and counts
-       nothing for it (``make test-tcp-error``). el_fcache writes the cause
-       into the delivery command and fails every record of the miss, but the
-       context store still clears the flow field of a refused record on its
-       way out, so ``make test-fcache-error_outcome`` fails (each record's
-       status and create flag agree, its cause reads 0) and el_tcp sees a
-       refusal. Such a frame therefore still follows
-       POLICY.TABLE_FULL_DROP and is forwarded uninspected when that policy
-       is clear, where section 10.3 of the specification drops it.
+       nothing for it (``make test-tcp-error``). el_fcache passes the cause
+       in the flow field and fails every record that waits on the failed
+       lookup, not only the one whose lookup was sent
+       (``make test-fcache-error_outcome``). Section 10.3 of the
+       specification drops "the frame or flow whose data was affected" and
+       does not say whether a frame that waited on a failed lookup is
+       affected. The reference model drops only the frame whose lookup
+       failed, so ``test-top-axierr`` fails on the frames behind it.
    * - Refused flows
      - A later frame of a refused flow is refused from the 32 remembered
        bucket pairs without a search (3.56 cycles per frame in
