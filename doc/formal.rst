@@ -20,15 +20,30 @@ The properties are written once, as clocked ``assert property`` statements of
 one expression in the checkers of ``dv/checkers``. The same checker modules
 are bound into the blocks in the unit tests (``el_order_bind.sv`` in the
 ``test-lib-*`` tests, ``el_evq_bind.sv`` in ``test-evq-ring`` and
-``test-evq-axi-err``), so every property also runs as concurrent SVA in
-Verilator. Each checker holds a reference model written from the block's
-documented behaviour, a queue for the FIFOs and the AXI arbiter, a wait count
-for the round-robin arbiter and the ring rules of the event queue.
+``test-evq-axi-err``, ``el_pbuf_bind.sv`` in the ``test-pbuf-*`` tests), so
+every property also runs as concurrent SVA in Verilator. Each checker holds a
+reference model written from the block's documented behaviour, a queue for
+the FIFOs and the AXI arbiter, a wait count for the round-robin arbiter, the
+ring rules of the event queue, a free bit per cell for the packet buffer's
+free list, and the state and per-flow enqueue number of every packet for its
+release engine. Where a harness constrains an input with a rule of the
+surrounding design, the checker asserts the same rule in simulation
+(``ASSUME_INPUTS`` selects the form).
 
-Every proof is unbounded. The engines are ABC ``pdr`` and k-induction with
-``smtbmc`` and Boolector. A run that ends in UNKNOWN, a time-out or an error
-fails like a counterexample. Each run writes ``<block>_<task>.pass`` under
-``$(BUILD)/formal`` only when SymbiYosys reports PASS.
+el_pbuf_free and el_pbuf_rel take their sizes as parameters whose defaults
+come from ``el_defs.vh`` and ``el_pbuf_defs.vh``. el_pbuf_rel moves the
+fields of its records that follow the packet and flow numbers by the width
+difference, which is zero at the defaults. At the default sizes both modules
+elaborate in Yosys (``proc``, ``flatten``, ``opt_clean``) to the same
+netlist, apart from source locations, as with the include file's sizes
+written in.
+
+Every proof but one is unbounded. The engines are ABC ``pdr`` and
+k-induction with ``smtbmc`` and Boolector. The el_pbuf release order is a
+bounded check with ABC ``bmc3`` to the depth given in section 2. A run that
+ends in UNKNOWN, a time-out or an error fails like a counterexample. Each run
+writes ``<block>_<task>.pass`` under ``$(BUILD)/formal`` only when
+SymbiYosys reports PASS.
 
 2. Proofs
 ---------
@@ -47,11 +62,21 @@ Block            Instances                               Engine
                  and 1-bit length
 ``el_evq``       16-record ring, 4-bit event payload and ``smtbmc boolector``,
                  the full time stamp                     k-induction of depth 8
+``el_pbuf_free`` 4 cells (2-bit cell numbers, 3-bit      ``abc pdr``
+                 counts)
+``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``abc bmc3``, bounded,
+                 depths of ``el_pbuf_defs.vh``           depth 22 from reset
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
 every cycle. A word lost, repeated or moved shows as a mismatch once the
 solver gives that word a value different from its neighbours.
+
+The release check is bounded because the unbounded engines did not finish
+(section 6). Its depth of 22 cycles covers reset, the two-cycle clear of the
+flow queue table, and the release of the second packet of a flow, which the
+shortest trace reaches in cycle 20. Every property below holds in every
+trace of up to 22 cycles.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -91,30 +116,64 @@ Event ring          No write lands on a record between RING_TAIL and RING_HEAD,
 Event ring          At most four records are taken and unanswered
 Event ring          The EVENTS_LOST increment counts every record dropped on a
                     full ring, failed, or discarded after a failure
+Free list           A spare cell shown to a writer is free, and the two
+                    spares never show the same cell, so no cell is handed out
+                    twice
+Free list           Every free cell is held exactly once, in the fresh
+                    counter's range, the RAM queue, the RAM read in flight or a
+                    spare register, and no allocated cell is held, so no cell
+                    is lost or duplicated
+Free list           ``free_cells`` equals the number of free cells, and
+                    ``push_accept`` marks the one return taken in a cycle
+Free list           An empty spare is filled within three cycles while at
+                    least two cells are free
+Release engine      A packet is released once, and only with a verdict
+Release engine      A tracked packet leaves only after every packet that
+                    el_tcp enqueued before it on the same flow, with that
+                    flow's number and the unpin flag set
+Release engine      An untracked packet unpins no flow, and a packet is sent
+                    only on a forward verdict
+Release engine      ``busy`` is high while a packet has its verdict and, if
+                    tracked, every earlier packet of its flow has left
 =================== ==========================================================
+
+The fill bound of the free list follows from its fill order. When both
+spares are empty, one is filled first. The other starts a RAM read in the
+next cycle, and the cell reaches its register one cycle later.
 
 3. Assumptions
 --------------
 
 The harnesses constrain only what the surrounding design guarantees. The
-assumptions are listed in the following table.
+assumptions are listed in the following table. The el_pbuf rules are
+asserted in the unit tests by the same checkers.
 
-============== ===============================================================
-Harness        Assumption
-============== ===============================================================
-every one      ``rst_n`` is low in the first cycle
-``el_axi_arb`` Write responses and read beats carry the ID of an existing
-               client port
-``el_evq``     RING_BASE holds its value, RING_TAIL is zero during and just
-               after reset and moves only forward within the records written,
-               and a write response arrives only for a write whose address
-               and data have both been sent
-============== ===============================================================
+================ =============================================================
+Harness          Assumption
+================ =============================================================
+every one        ``rst_n`` is low in the first cycle
+``el_axi_arb``   Write responses and read beats carry the ID of an existing
+                 client port
+``el_evq``       RING_BASE holds its value, RING_TAIL is zero during and just
+                 after reset and moves only forward within the records written,
+                 and a write response arrives only for a write whose address
+                 and data have both been sent
+``el_pbuf_free`` Egress and the drop walker return only allocated cells, never
+                 the same cell in one cycle, and a writer takes a spare only
+                 while it is shown
+``el_pbuf_rel``  el_tcp, el_prs and el_rsm name only packets that no channel
+                 has named since their last release, never one packet in the
+                 same cycle, el_act gives one verdict for a packet that el_tcp
+                 enqueued without one in an earlier cycle, and only a tracked
+                 packet ends its flow (section 3 of ``doc/units/pbuf.rst``)
+================ =============================================================
 
 The ``el_evq`` harness also asserts that the checker's ring model equals the
 issue index, head, outstanding count, discard count and record stage of the
 design. These assertions are proof invariants. They make the ring properties
-inductive and are proved with them.
+inductive and are proved with them. The free list checker reads the fresh
+counter, the RAM pointers, count and write data of el_pbuf_free, and keeps
+its own copy of the RAM contents, to name the cells that the list holds.
 
 4. Checks of the proofs
 -----------------------
@@ -134,37 +193,94 @@ Block            Fault                                        Outcome
 ``el_evq``       ring full one index late                     not proved (the
                                                               induction step
                                                               fails), run fails
+``el_pbuf_free`` RAM read pointer never advances, 4 cells     counterexample
+``el_pbuf_free`` fill bound of the checker set to two cycles  counterexample
+``el_pbuf_rel``  flow queue read without the write of the      counterexample in
+                 previous cycle forwarded                     cycle 16 (the run
+                                                              ends in ERROR, as
+                                                              the trace
+                                                              conversion fails)
+``el_pbuf_rel``  a head release that finds its flow blocked   passes, the fault
+                 treated as the flow's last packet            needs a blocked
+                                                              flow and lies
+                                                              beyond depth 22
 ================ ============================================ =====================
+
+Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
+fault of the release engine stops ``test-pbuf-block`` at the checker's idle
+assertion, and a free list read pointer that stalls after a read stops
+``test-pbuf-reuse`` at the free list assertion.
 
 5. Run time
 -----------
 
-``make formal`` runs the twelve proofs four at a time (``FORMAL_JOBS``). The
-whole target took 48 seconds of wall time on the shared 8-core machine, with
-a load average near 28 from other work. The longest single proof is the RAM
-FIFO at 44 seconds. The proofs and their times are listed in the following
-table.
+``make formal`` runs the fourteen proofs four at a time (``FORMAL_JOBS``),
+the el_pbuf release check first because it is the longest. The whole target
+took 79 seconds of wall time on the shared 8-core machine, with a load
+average near 5 from other work. The proofs and their times are listed in the
+following table.
 
-======================== ============= ======================== =============
-Run                      Seconds       Run                      Seconds
-======================== ============= ======================== =============
-``el_fifo_flop2``        1             ``el_rr_arb_n1``         1
-``el_fifo_flop3``        2             ``el_rr_arb_n3``         1
-``el_fifo_flop4``        4             ``el_rr_arb_n4``         2
-``el_fifo_flop5``        9             ``el_rr_arb_n5``         2
-``el_fifo_sram8``        44            ``el_axi_arb_clients3``  6
-``el_evq_ring``          11            ``el_axi_arb_clients4``  6
-======================== ============= ======================== =============
+========================= ============= ======================== =============
+Run                       Seconds       Run                      Seconds
+========================= ============= ======================== =============
+``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
+``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
+``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
+``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
+``el_fifo_sram8``         7             ``el_axi_arb_clients3``  0
+``el_evq_ring``           2             ``el_axi_arb_clients4``  0
+``el_pbuf_free_cells4``   22            ``el_pbuf_rel_order``    79
+========================= ============= ======================== =============
 
-The ABC ``pdr`` run time of the RAM FIFO varies from run to run. With three
-data bits it took between 31 seconds and ten minutes on the loaded machine,
-and a 12-entry RAM FIFO did not finish in ten minutes, so these sizes are not
-part of the target. Every run has a limit of 900 seconds (``timeout`` in the
-``.sby`` files), and a run that reaches it fails.
+The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
+seconds in an earlier run with a load average near 28. With three data bits
+it took between 31 seconds and ten minutes on the loaded machine, and a
+12-entry RAM FIFO did not finish in ten minutes, so these sizes are not part
+of the target. The ``bmc3`` run time of the release check roughly doubles with
+each cycle of depth beyond 20. Every run has a limit of 900 seconds
+(``timeout`` in the ``.sby`` files), and a run that reaches it fails.
 
 6. Not proved
 -------------
 
-The per-flow release order and the cell free list of ``el_pbuf`` and the
-exclusive ownership of ``el_fcache_own`` have no proof yet. Their invariants
-are covered by simulation only (``doc/known_issues.rst``).
+The properties below have no unbounded proof. They are covered by the bound
+checkers in simulation (``doc/known_issues.rst``).
+
+The release order of el_pbuf_rel was given to ABC ``pdr`` with 4 packet
+numbers and 2 flows, and with 2 packet numbers and 2 flows, and neither run
+finished in 900 seconds. Each ABC ``bmc3`` step beyond 20 cycles takes about
+twice as long as the one before, so the bounded check stops at 22 cycles and
+covers only the first two packets of a flow and no blocked flow
+(section 4).
+
+The free list at 8 cells did not finish in 900 seconds with ABC ``pdr``.
+
+The exclusive ownership of el_fcache_own is not proved, because no reduced
+instance can be read without an RTL change. el_fcache_own has no
+parameters. Its sizes (``EL_FC_OWNERS``, ``EL_FC_MISSES``, ``EL_FC_PARKS``,
+``EL_FC_VICTIMS``, ``EL_FC_NODES``) and widths (``EL_FC_OWNER_W``,
+``EL_FC_MISS_W``, ``EL_FC_VICTIM_W``, ``EL_FC_NODE_W``, ``EL_FC_COUNT_W``,
+``EL_FP_W``, ``EL_CACHE_SET_W``, ``EL_SLOT_W``) come from
+``el_fcache_defs.vh`` and ``el_defs.vh``, and the widths of its
+``free_nodes``, ``free_misses`` and ``free_parks`` outputs are written as
+numbers. The property is also not one of el_fcache_own alone. The module
+stores the owner states that the L3 stage of el_fcache_decide writes, the
+way tags are held in el_fcache_tags, and the owner that a flow gets is
+chosen by the L1 and L2 searches. With el_fcache_own alone these writes are
+free inputs, and at most one owner per flow could only be assumed. A proof
+needs the following changes to the RTL.
+
+#. Parameters for the sizes and widths above in el_fcache_own, with defaults
+   from the include files and the count widths derived from them.
+#. The same parameters in el_fcache and each of its submodules, passed down
+   by name, with the record layouts of ``el_fcache_defs.vh`` (``EL_FCT_*``,
+   ``EL_FCQ_*``, ``EL_FCR_*``, ``EL_FCP_*``) moved by the width differences
+   as in el_pbuf_rel, so that el_fcache can be read with, for example, 2 sets
+   of 2 ways, 2 miss entries, 1 park entry, 2 victim entries, 4 wait-list
+   nodes and 4-bit fingerprints.
+
+The harness would then drive the el_ftbl side by the message rules of
+``doc/units/flow_protocol.rst`` and assert the ownership property of its
+section 6.3. At most one way, holding miss entry or writing victim entry
+holds a fingerprint, and no waiting, holding or refused miss entry holds a
+fingerprint that a way holds.

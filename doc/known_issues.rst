@@ -278,12 +278,16 @@ failing.
    * - Not built yet
      - The full-block synthesis and layout.
    * - Formal proof scope
-     - ``make formal`` proves the FIFOs, the two arbiters and the el_evq
-       ring only (``doc/formal.rst``). The per-flow release order and the
-       cell free list of el_pbuf and the exclusive ownership of
-       el_fcache_own are not proved. el_pbuf_free takes its size from the
-       include file and has no parameters, so a reduced instance cannot be
-       read without an RTL change.
+     - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
+       and the el_pbuf free list at 4 cells (``doc/formal.rst``). The
+       el_pbuf per-flow release order is checked only to a depth of 22
+       cycles with 2 packet numbers and 2 flows, which reaches the first
+       two packets of a flow and no blocked flow. ABC ``pdr`` did not finish
+       it in 900 seconds, nor the free list at 8 cells. The exclusive
+       ownership of el_fcache_own is not proved, because el_fcache_own and
+       el_fcache have no size parameters and the property needs the whole
+       lookup pipeline. The RTL changes needed are listed in section 6 of
+       ``doc/formal.rst``.
    * - Coverage and sign-off run time
      - ``make coverage`` took 68 minutes with three jobs on the loaded
        8-core machine, 45 of them building the simulators, and ``make

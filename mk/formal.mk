@@ -1,12 +1,13 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the shared blocks and the event ring
+# formal.mk : SymbiYosys proofs of shared blocks, event ring and el_pbuf
 # ============================================================================
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  ?= 4
 
-# file:task pairs, each one sby run
-FORMAL_RUNS := el_fifo:flop2 el_fifo:flop3 el_fifo:flop4 el_fifo:flop5 el_fifo:sram8 \
+# file:task pairs, each one sby run, the longest first
+FORMAL_RUNS := el_pbuf_rel:order el_pbuf_free:cells4 \
+               el_fifo:flop2 el_fifo:flop3 el_fifo:flop4 el_fifo:flop5 el_fifo:sram8 \
                el_rr_arb:n1 el_rr_arb:n3 el_rr_arb:n4 el_rr_arb:n5 \
                el_axi_arb:clients3 el_axi_arb:clients4 \
                el_evq:ring
@@ -15,7 +16,15 @@ FORMAL_SOURCES := $(wildcard formal/*.sv formal/*.sby) rtl/lib/el_fifo.v rtl/lib
                   rtl/lib/el_ram_1r1w.v rtl/lib/el_rr_arb.v rtl/lib/el_axi_arb.v rtl/evq/el_evq.v \
                   rtl/include/el_defs.vh dv/checkers/el_fifo_order_chk.sv \
                   dv/checkers/el_rr_arb_chk.sv dv/checkers/el_axi_order_chk.sv \
-                  dv/checkers/el_evq_ring_chk.sv
+                  dv/checkers/el_evq_ring_chk.sv rtl/lib/el_ram_sp.v rtl/pbuf/el_pbuf_free.v \
+                  rtl/pbuf/el_pbuf_rel.v rtl/include/el_pbuf_defs.vh \
+                  dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv
+
+# The pbuf unit test includes the el_pbuf checkers of these proofs
+PBUF_FORMAL_CHECKERS := dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv \
+                        dv/checkers/el_pbuf_bind.sv
+
+$(BUILD)/pbuf/sim/Vtb_el_pbuf $(BUILD)/pbuf/asap7/Vtb_el_pbuf: $(PBUF_FORMAL_CHECKERS)
 
 .PHONY: formal
 formal:

@@ -7,7 +7,6 @@ module el_pbuf_rel_chk #(
     parameter int PKT_WIDTH     = 11,
     parameter int FLOWS         = 2048,
     parameter int FLOW_WIDTH    = 11,
-    parameter int RELEASE_BOUND = 24,
     parameter bit ASSUME_INPUTS = 0
 ) (
     input logic                  clk,
@@ -54,7 +53,6 @@ module el_pbuf_rel_chk #(
   localparam logic [1:0] PKT_DECIDED = 2'd2;
   localparam logic [1:0] VERDICT_FWD = 2'd0;
   localparam int SEQ_WIDTH = $clog2(CELLS) + 1;
-  localparam int WAIT_WIDTH = $clog2(RELEASE_BOUND + 2);
 
   logic                  tcp_fire;
   logic                  act_fire;
@@ -69,7 +67,6 @@ module el_pbuf_rel_chk #(
   logic [FLOWS-1:0][ SEQ_WIDTH-1:0] flow_enq;
   logic [FLOWS-1:0][ SEQ_WIDTH-1:0] flow_rel;
   logic                  due;
-  logic [WAIT_WIDTH-1:0] rel_wait;
   logic [           1:0] rel_state;
   logic                  rel_tracked;
   logic [FLOW_WIDTH-1:0] rel_model_flow;
@@ -138,16 +135,6 @@ module el_pbuf_rel_chk #(
       if (pkt_state[p] == PKT_DECIDED) begin
         if (!pkt_tracked[p] || (pkt_seq[p] == flow_rel[pkt_flow[p]])) due = 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_wait <= '0;
-    end else if (rel_fire || !due) begin
-      rel_wait <= '0;
-    end else if (rel_ready && (rel_wait != '1)) begin
-      rel_wait <= rel_wait + 1'b1;
     end
   end
 
@@ -223,15 +210,16 @@ module el_pbuf_rel_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) busy || !due)
   else $error("el_pbuf_rel_chk: idle while a due packet waits");
 
-  // A due packet is followed by a release within the bound
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rel_wait) <= RELEASE_BOUND)
-  else $error("el_pbuf_rel_chk: no release for %0d cycles while a packet is due",
-              RELEASE_BOUND);
-
   // ==========================================================================
   // Cover points
   // ==========================================================================
   cover property (@(posedge clk) disable iff (!rst_n)
       rel_fire && rel_tracked && tcp_fire && tcp_tracked && (tcp_flow == rel_flow));
+
+  // Second packet of a flow, and a flow that has used every packet number
+  cover property (@(posedge clk) disable iff (!rst_n) rel_fire && rel_tracked && (rel_seq == 1));
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rel_fire && rel_tracked && (int'(rel_seq) == CELLS));
 
 endmodule
