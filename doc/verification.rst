@@ -50,11 +50,13 @@ within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
 all held already is refused, and held segments are released in stream order
 when the gap fills. A FIN takes the sequence number after its segment's
-payload, so a FIN without payload ahead of ``N`` is held like a one-byte
-segment, and its direction counts as finished when it is released. The drop
-mark of a direction is the first byte of the earliest frame dropped by a
-rule, a block, an overlap conflict or the drop policy of a hold timeout. Scanning steps the uncompressed DFA tables written by
-the rule compiler, so that a fault in the dFA encoding shows as a mismatch.
+payload and is classified with it, so a FIN without payload behind ``N`` is a
+full retransmission, and one ahead of ``N`` is held like a one-byte segment
+and finishes its direction when it is released. The drop mark of a
+direction is the first byte of the earliest frame dropped by a rule, a
+block, an overlap conflict or the drop policy of a hold timeout. Scanning
+steps the uncompressed DFA tables written by the rule compiler, so that a
+fault in the dFA encoding shows as a mismatch.
 Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
 the most severe action, and a block verdict drops every later frame of the flow.
@@ -62,10 +64,10 @@ the most severe action, and a block verdict drops every later frame of the flow.
 Timed actions enter the model when the test applies them: a hold timeout
 releases every segment its direction holds, skipping each gap on the way
 (the DFA states restart at each, and the first skipped byte becomes the
-drop mark), or drops them all; aging
-deletes every flow; a full table refuses every new flow and writes a
-TABLE_FULL record with bucket ``b1`` per refused frame, computed with the hash
-of the flow-key unit section; a lost read drops its frame. Where the
+drop mark), or drops them all; aging deletes every flow; a full table
+refuses every new flow and writes a TABLE_FULL record with bucket ``b1`` per
+refused frame, computed with the hash of the flow-key unit section; a lost
+read drops its frame. Where the
 specification is silent the model takes the reading listed in section 6.
 
 The model keeps one expected egress queue per flow and a list of frames without
@@ -386,10 +388,10 @@ segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
 whose bytes are all held
 drop mark of a segment dropped for an overlap   its first payload byte, also for an in-order
 conflict                                        segment that starts behind ``N``
-FIN without payload at or behind ``N``          forwarded, never counted RETRANS; one at ``N``
-                                                moves ``N`` past it
-FIN of a segment with payload whose payload     a full retransmission (RETRANS), ``N`` stays
-is all behind ``N``                             before the FIN
+FIN without payload behind ``N``                a full retransmission of its sequence number
+                                                (RETRANS), so dropped past the drop mark
+FIN of a segment with payload whose payload     a partial retransmission, not counted, and ``N``
+is all behind ``N``                             moves past the FIN
 FIN of a segment dropped for an overlap         not seen, the direction is not finished
 conflict
 data byte on the sequence number of a held FIN  neither scanned nor compared; the FIN is

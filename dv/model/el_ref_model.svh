@@ -313,7 +313,6 @@ class el_ref_model;
     el_direction side      = flow.side[direction];
     el_direction other     = flow.side[!direction];
     bit   [31:0] start;
-    bit   [31:0] finish;
     bit   [31:0] span;
     int          offset_distance;
 
@@ -345,8 +344,7 @@ class el_ref_model;
     end
 
     start  = packet.payload_seq();
-    finish = packet.payload_end();
-    span   = finish + 32'(packet.fin_place());
+    span   = packet.payload_end() + 32'(packet.fin_place());
 
     // a RST beyond the window never reaches the host (interface specification, 8.4)
     if ((packet.flags & el_packet::RST) != 0 && packet.payload_length == 0 &&
@@ -357,15 +355,16 @@ class el_ref_model;
 
     offset_distance = distance(start, side.next);
 
-    // nothing new to scan, or a FIN without payload at or behind N
-    if (packet.payload_length == 0 && (!packet.fin_place() || offset_distance < 0)) begin
+    // nothing new to scan
+    if (packet.payload_length == 0 && !packet.fin_place()) begin
       forward_ordered(flow.key, packet.frame);
       track_teardown(flow, packet);
       return;
     end
 
-    if (packet.payload_length > 0 && distance(finish, side.next) <= 0) begin
-      if (side.drop_valid && distance(finish, side.drop_mark) > 0) drop(RETRANS);
+    // a FIN takes one sequence number after the payload (interface specification, 8.4)
+    if (distance(span, side.next) <= 0) begin
+      if (side.drop_valid && distance(span, side.drop_mark) > 0) drop(RETRANS);
       else begin
         counter[RETRANS]++;
         forward_ordered(flow.key, packet.frame);
@@ -383,7 +382,7 @@ class el_ref_model;
       hold(flow, packet, direction, start, span);
       return;
     end
-    if (offset_distance < 0 && side.drop_valid && distance(finish, side.drop_mark) > 0) begin
+    if (offset_distance < 0 && side.drop_valid && distance(span, side.drop_mark) > 0) begin
       drop(RETRANS);
       return;
     end

@@ -348,10 +348,10 @@ def case_race(case, count=24, calibrate=False):
 def case_fin_hold(case):
     """FINs ahead of N held and released with their gap, refused when held already.
 
-    The last flow's gap is never filled, so its FIN waits for the hold timeout
-    after phase 0.
+    Two flows have a gap that is never filled, so their held segments wait for
+    the hold timeout after phase 0, one of them with its FIN.
     """
-    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(5)]
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(7)]
     for flow in flows:
         case.handshake(flow)
     streams = [case.stream(300, [(150, b"attack")]), case.stream(300, [(40, b"ab12cd")]),
@@ -394,6 +394,27 @@ def case_fin_hold(case):
     case.add(fourth, fourth.tcp(False, "FA", fourth.server_next, fourth.end + 1), "fin-ack")
     case.add(fourth, fourth.tcp(True, "A", fourth.end + 1, fourth.server_next + 1), "last-ack")
 
+    # a FIN sent again after it was taken in order, then on a segment whose payload is old
+    again = flows[5]
+    stream = case.stream(200, [(60, b"ab12cd")])
+    case.data(again, 0, stream[:100], "data")
+    case.add(again, again.tcp(True, "FPA", again.client_next + 100, again.server_next, stream[100:]),
+             "data-fin")
+    case.add(again, again.tcp(True, "FA", again.client_next + 200, again.server_next), "fin-again")
+    case.add(again, again.tcp(True, "FPA", again.client_next + 100, again.server_next, stream[100:]),
+             "data-fin-again")
+    case.add(again, again.tcp(False, "FA", again.server_next, again.client_next + 201), "fin-ack")
+    case.add(again, again.tcp(True, "A", again.client_next + 201, again.server_next + 1), "last-ack")
+
+    # both directions hold a segment when the hold timeout comes
+    both = flows[6]
+    client = case.stream(300, [(210, b"attack")])
+    server = case.stream(300, [(230, b"ab77cd")])
+    case.data(both, 0, client[:100], "data")
+    case.data(both, 200, client[200:], "held")
+    case.data(both, 0, server[:100], "reply", from_client=False)
+    case.data(both, 200, server[200:], "reply-held", from_client=False)
+
     # gap never filled: the hold timeout releases or drops the segment and the FIN
     last = flows[4]
     case.data(last, 200, streams[4][200:], "held")
@@ -402,6 +423,9 @@ def case_fin_hold(case):
     case.add(last, last.tcp(False, "FA", last.server_next, last.end + 1), "fin-ack")
     case.phase = 1
     case.add(last, last.tcp(True, "A", last.end + 1, last.server_next + 1), "last-ack")
+    case.add(both, both.tcp(True, "FA", both.client_next + 300, both.server_next + 300), "fin")
+    case.add(both, both.tcp(False, "FA", both.server_next + 300, both.client_next + 301), "fin-ack")
+    case.add(both, both.tcp(True, "A", both.client_next + 301, both.server_next + 301), "last-ack")
 
 
 def case_forged(case):
