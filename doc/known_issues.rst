@@ -67,7 +67,8 @@ failing.
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_rsm is -60.8 ps and el_fcache
-       -30.3 ps, and el_dfa is timed with two engines only
+       -178.7 ps (-30.3 ps on another path at an earlier commit), and el_dfa
+       is timed with two engines only
        (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
