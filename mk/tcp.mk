@@ -28,6 +28,7 @@ $(eval $(call tcp_test,random,11))
 $(eval $(call tcp_test,error,13))
 $(eval $(call tcp_test,fin,17))
 $(eval $(call tcp_test,refused,19))
+$(eval $(call tcp_test,lost,23))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

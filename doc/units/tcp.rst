@@ -278,6 +278,17 @@ HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
 stored: it sets EVASION, writes the EVASION event, counts EVASION and
 returns its pin, and changes nothing else.
 
+A REINJECT record with aux bit 37 (LOST) and without ORIGIN carries no frame
+either. el_rsm sends it in place of a held segment whose block read or write
+failed, with the segment's sequence number, length and FIN. It is classified
+like the segment it replaces, but nothing is enqueued, scanned or counted,
+and its pin is returned with UNPIN. ``N`` passes over its span, its FIN is
+not applied, no DROPSEQ is set, and the restart bit of the direction is left
+as it is, so the next range continues from the saved DFA state, as the
+reference model does. A later retransmission of the lost bytes is therefore
+forwarded unscanned. As a last record it carries the held summary like any
+other.
+
 5.5 el_rsm command queue and progress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -399,7 +410,8 @@ DROPSEQ, so it is dropped and counted in RETRANS.
 Every record delivered with status HIT or NEW holds one pin, which el_tcp
 disposes of exactly once: a tracked enqueue to el_pbuf (el_pbuf unpins), a
 HOLD (the pin passes to el_rsm), or UNPIN (timers, the first pass of a
-compared segment). Re-injected and refused records hold their own pin.
+compared segment). Re-injected and refused records hold their own pin, and
+the records without a frame (VOID, LOST) return it with UNPIN.
 
 8. Verification
 ---------------
@@ -443,6 +455,9 @@ test-tcp-fin         FIN without payload ahead of ``N``: hold, refused duplicate
 test-tcp-refused     compare answer after the refusal of the held segment that
                      made it: frame in order as a whole, frame still running
                      into the next held segment, frame ending at a held FIN
+test-tcp-lost        released segments lost to block errors: in the middle of a
+                     release, as the last record with a FIN, in a blocked flow
+                     and in a hold-timeout skip
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

@@ -50,6 +50,9 @@ localparam integer EL_TCP_AUX_KEPT = 38;
 localparam integer EL_TCP_AUX_OTHER = 39;
 // el_rsm to el_tcp: release end without a frame (the release took nothing)
 localparam integer EL_TCP_AUX_VOID = 39;
+// el_rsm to el_tcp: released segment lost to a block read or write error,
+// no frame, its sequence span only (REINJECT without ORIGIN)
+localparam integer EL_TCP_AUX_LOST = 37;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)

@@ -103,6 +103,7 @@ module el_tcp_class (
   wire aux_conflict = aux[EL_TCP_AUX_CONFLICT];
   wire aux_origin = aux[EL_TCP_AUX_ORIGIN];
   wire aux_void = aux[EL_TCP_AUX_VOID];
+  wire aux_lost = aux[EL_TCP_AUX_LOST];
   wire aux_kept = aux[EL_TCP_AUX_KEPT];
 
   wire is_pkt = (ptype == EL_PTYPE_PKT);
@@ -111,7 +112,8 @@ module el_tcp_class (
   wire is_hold_tmo = (ptype == EL_PTYPE_HOLD_TMO);
   wire is_idle_tmo = (ptype == EL_PTYPE_IDLE_TMO) || (ptype == EL_PTYPE_AGE_LOAD);
   wire is_void = is_reinject && aux_void;
-  wire is_frame = is_pkt || (is_reinject && !aux_void) || is_nak;
+  wire is_lost = is_reinject && aux_lost && !aux_origin;
+  wire is_frame = is_pkt || (is_reinject && !aux_void && !is_lost) || is_nak;
   wire is_origin = is_reinject && aux_origin;
   wire is_last = is_reinject && aux_last && !aux_origin;
   wire has_flow = (rec_status == EL_LKS_HIT) || (rec_status == EL_LKS_NEW);
@@ -392,7 +394,7 @@ module el_tcp_class (
         pb_vd_valid = 1'b1;
         pb_verdict  = EL_VERDICT_DROP;
         cnt[CNT_DROP_BLOCKED] = 1'b1;
-        set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv;
+        set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv && !is_lost;
         dropseq_value = rec_ds;
         if (is_origin) begin
           park_drain = 1'b1;
@@ -606,11 +608,11 @@ module el_tcp_class (
             op1 = EL_FCOP_UNPIN;
           end else begin
             advance = 1'b1;
-            fin_new = fin;
+            fin_new = fin && !is_lost;
             if (own_dropv && drop_far) begin
               dir_new[EL_TCPV_TCP_LSB+EL_TCPS_DROPV] = 1'b0;
             end
-            if (r0_start == rec_dend) begin
+            if ((r0_start == rec_dend) || is_lost) begin
               pb_vd_valid = 1'b1;
             end else begin
               r0_valid = 1'b1;
@@ -692,6 +694,15 @@ module el_tcp_class (
 
       if (is_origin && close_flow) begin
         park_drain = 1'b1;
+      end
+
+      // A segment lost to a block read or write error passes N over its
+      // span and carries no frame; its pin is returned.
+      if (is_lost) begin
+        pb_valid  = 1'b0;
+        cnt       = 7'd0;
+        op1_valid = 1'b1;
+        op1       = EL_FCOP_UNPIN;
       end
 
       if (is_last) begin

@@ -117,6 +117,7 @@ module tb_el_tcp;
     logic [7:0]  flags;
     int          version;
     int          state;  // 0 live, 1 held, 2 finished
+    bit          lost;   // re-injected without its frame after a block error
     logic [EL_PTYPE_W-1:0] ptype;
     logic [EL_AUX_W-1:0]   aux;
   } frame_t;
@@ -138,7 +139,7 @@ module tb_el_tcp;
       errors++;
     end
     f.flow = flow; f.dir = dir; f.udp = udp; f.seq = seq; f.plen = plen; f.flags = flags;
-    f.version = version; f.state = 0; f.ptype = EL_PTYPE_PKT; f.aux = '0;
+    f.version = version; f.state = 0; f.ptype = EL_PTYPE_PKT; f.aux = '0; f.lost = 0;
     frames[id] = f;
     lookup_error.delete(id);
     return id;
@@ -159,6 +160,16 @@ module tb_el_tcp;
     p[EL_PKT_FLAGS_LSB+:8] = f.flags;
     p[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = f.ptype;
     p[EL_PKT_AUX_LSB+:EL_AUX_W] = f.aux;
+    if (f.lost) begin
+      p = '0;
+      p[EL_PKT_DIR_LSB] = f.dir;
+      p[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(f.plen);
+      p[EL_PKT_SEQ_LSB+:32] = f.seq;
+      p[EL_PKT_FLAGS_LSB+EL_TCPF_FIN] = f.flags[EL_TCPF_FIN];
+      p[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = f.ptype;
+      p[EL_PKT_AUX_LSB+:EL_AUX_W] = f.aux;
+      p[EL_PKT_AUX_LSB+EL_TCP_AUX_LOST] = 1'b1;
+    end
     return p;
   endfunction
 
@@ -384,6 +395,23 @@ module tb_el_tcp;
     int plen;
   } held_t;
   held_t held[FLOWS][2][$];
+  // held segments, by first sequence number, whose block read-back fails
+  bit lose_at[FLOWS][2][logic [31:0]];
+  // stream spans lost that way, so the scan continuity check steps over them
+  logic [31:0] lost_start[FLOWS][2][$];
+  logic [31:0] lost_end[FLOWS][2][$];
+
+  function automatic int release_copy(int flow, bit dir, held_t h);
+    int copy;
+    copy = new_frame(flow, dir, 0, h.seq, h.plen, frames[h.pkt].flags, frames[h.pkt].version);
+    if (lose_at[flow][dir].exists(h.seq)) begin
+      lose_at[flow][dir].delete(h.seq);
+      frames[copy].lost = 1;
+      lost_start[flow][dir].push_back(h.seq);
+      lost_end[flow][dir].push_back(h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN]));
+    end
+    return copy;
+  endfunction
 
   function automatic bit conflicts(int id, int flow, bit dir);
     frame_t f;
@@ -480,8 +508,7 @@ module tb_el_tcp;
             diff = (h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN])) - edge_seq;
             if (diff[31] == 0) edge_seq = h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN]);
             frames[h.pkt].state = 2;
-            copy = new_frame(flow, dir, 0, h.seq, h.plen, frames[h.pkt].flags,
-                             frames[h.pkt].version);
+            copy = release_copy(flow, dir, h);
             rsm_answer(copy, EL_PTYPE_REINJECT, 0, 0, 0, flow, dir);
           end
           mark_last(flow, dir);
@@ -493,8 +520,7 @@ module tb_el_tcp;
           int copy;
           h = held[flow][dir].pop_front();
           frames[h.pkt].state = 2;
-          copy = new_frame(flow, dir, 0, h.seq, h.plen, frames[h.pkt].flags,
-                           frames[h.pkt].version);
+          copy = release_copy(flow, dir, h);
           rsm_answer(copy, EL_PTYPE_REINJECT, 0, 0, 0, flow, dir);
         end
         mark_last(flow, dir);
@@ -638,9 +664,17 @@ module tb_el_tcp;
       $display("ERROR: %s", $sformatf("bytes of a conflicting segment scanned, frame %0d", id));
       errors++;
     end
-    // continuity of the scanned stream
+    // continuity of the scanned stream, stepping over spans lost to block errors
     if (!frames[id].udp && len != 0) begin
       first_seq = frames[id].seq + 32'(frames[id].flags[EL_TCPF_SYN]) + 32'(off - POFF);
+      for (int k = 0; k < lost_start[flow][dir].size(); k++) begin
+        if (scan_started[flow][dir] && lost_start[flow][dir][k] == scan_next[flow][dir]) begin
+          scan_next[flow][dir] = lost_end[flow][dir][k];
+          lost_start[flow][dir].delete(k);
+          lost_end[flow][dir].delete(k);
+          k = -1;
+        end
+      end
       if (scan_started[flow][dir] && !restart && first_seq != scan_next[flow][dir]) begin
         $display("ERROR: %s", $sformatf("scan gap or overlap flow %0d dir %0d: got %0d want %0d", flow, dir, first_seq,
                scan_next[flow][dir]));
@@ -727,6 +761,7 @@ module tb_el_tcp;
 
   function automatic void want_pb(int flow, int id, bit tracked, bit vd, int verdict);
     string s;
+    if (model_lost) return;
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, tracked, vd, vd ? verdict : 0);
     if (tracked && frames[id].ptype == EL_PTYPE_HOLD_NAK) want_refused.push_back(s);
     else if (tracked) want_pbuf[2 * flow + int'(frames[id].dir)].push_back(s);
@@ -738,6 +773,7 @@ module tb_el_tcp;
     frame_t f;
     logic [31:0] soff;
     int off;
+    if (model_lost) return;
     f = frames[id];
     off = POFF + int'(first - (f.seq + 32'(f.flags[EL_TCPF_SYN])));
     soff = f.udp ? 32'd0 : first - m[flow].base[f.dir];
@@ -779,9 +815,34 @@ module tb_el_tcp;
     end
   endfunction
 
+  // A lost record enqueues no frame, scans nothing, applies no FIN and
+  // returns its pin after any close it makes and before its park ends.
+  bit model_lost = 0;
+  bit lost_unpin_pending = 0;
+
+  function automatic void lost_unpin(int flow);
+    if (!lost_unpin_pending) return;
+    lost_unpin_pending = 0;
+    want_fcop(flow, EL_FCOP_UNPIN);
+  endfunction
+
   // One record in the order the unit applies it
   function automatic void model_record(int flow, int id, logic [EL_PKT_W-1:0] rec,
                                        logic [EL_LKS_W-1:0] status, bit from_side);
+    bit saved;
+    bit lost;
+    lost = status == EL_LKS_HIT && rec[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_REINJECT &&
+        rec[EL_PKT_AUX_LSB+EL_TCP_AUX_LOST] && !rec[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN];
+    saved = model_lost;
+    model_lost = lost;
+    if (lost) lost_unpin_pending = 1;
+    model_body(flow, id, rec, status, from_side);
+    if (lost) lost_unpin(flow);
+    model_lost = saved;
+  endfunction
+
+  function automatic void model_body(int flow, int id, logic [EL_PKT_W-1:0] rec,
+                                     logic [EL_LKS_W-1:0] status, bit from_side);
     logic [2:0] ptype;
     bit dir, syn, fin, rst, udp, last, origin, conflict;
     logic [31:0] seq, ds, dend, fe, aux_low;
@@ -881,8 +942,8 @@ module tb_el_tcp;
 
     if (s.blocked && !s.closing) begin
       want_pb(flow, id, 1, 1, 1);
-      counts_expected[5]++;
-      if (!udp && plen != 0) mark_drop(flow, dir, ds);
+      if (!model_lost) counts_expected[5]++;
+      if (!udp && plen != 0 && !model_lost) mark_drop(flow, dir, ds);
       if (origin) end_park(flow);
       if (last) begin
         m[flow].count[dir] = aux_count;
@@ -973,7 +1034,7 @@ module tb_el_tcp;
     if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
     if (s.closing && !syn) begin
       want_pb(flow, id, 1, 1, (cfg_untracked == 2) ? 1 : 0);
-      counts_expected[2]++;
+      if (!model_lost) counts_expected[2]++;
       return;
     end
     if (rst && !syn) begin
@@ -1073,7 +1134,7 @@ module tb_el_tcp;
         m[flow].tail = 0;
         return;
       end
-      if (first == dend) want_pb(flow, id, 1, 1, 0);
+      if (first == dend || model_lost) want_pb(flow, id, 1, 1, 0);
       else begin
         want_pb(flow, id, 1, 0, 0);
         want_range(flow, id, first, dend, restart, 1);
@@ -1082,10 +1143,10 @@ module tb_el_tcp;
       m[flow].next[dir] = fe;
       if (m[flow].dropv[dir] && ((fe - m[flow].drop[dir]) >> 30) == 1) m[flow].dropv[dir] = 0;
       if (last) begin
-        finish_release(flow, dir, fe, aux_count, aux_low, fin, id);
+        finish_release(flow, dir, fe, aux_count, aux_low, fin && !model_lost, id);
         return;
       end
-      if (fin) begin
+      if (fin && !model_lost) begin
         m[flow].fin[dir] = 1;
         if (m[flow].fin[!dir]) begin
           model_close(flow, dir);
@@ -1154,6 +1215,7 @@ module tb_el_tcp;
 
   // deferred records of the flow run first; a new park keeps the flow parked
   function automatic void end_park(int flow);
+    lost_unpin(flow);
     m[flow].park = 2;
     m[flow].tail = 0;
     while (deferred[flow].size() != 0 && m[flow].park == 2) begin
@@ -1526,6 +1588,63 @@ module tb_el_tcp;
     expect_true(ctx_next(f, 0) == 32'd301 && ctx_fin(f, 0), "held FIN released after the frame");
   endtask
 
+  // ==========================================================================
+  // Held segments lost to block errors at release
+  // ==========================================================================
+  task automatic run_lost();
+    int f;
+    int retransmission;
+    // the middle of three released segments is lost
+    f = 6;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    void'(send(f, 0, 300, 100, F_ACK));
+    void'(send(f, 0, 400, 100, F_ACK));
+    wait_idle();
+    lose_at[f][0][32'd300] = 1;
+    void'(send(f, 0, 100, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd500 && ctx_held(f, 0) == 0, "release passes the lost segment");
+    expect_true(scan_next[f][0] == 32'd500, "bytes after the lost segment scanned");
+    retransmission = send(f, 0, 300, 100, F_ACK);
+    wait_idle();
+    expect_true(frames[retransmission].state == 2, "retransmission of lost bytes leaves");
+
+    // the last released segment is lost and carries a FIN that ends nothing
+    f = 7;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 1, 1, 0, F_FIN));
+    void'(send(f, 0, 200, 50, F_FIN));
+    wait_idle();
+    lose_at[f][0][32'd200] = 1;
+    void'(send(f, 0, 100, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd251 && !ctx_fin(f, 0), "lost FIN passed, not applied");
+    expect_true(!ctx_closing(f), "lost FIN does not end the flow");
+
+    // a lost segment of a blocked flow, released by a hold timeout, counts no drop
+    f = 8;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    wait_idle();
+    set_blocked(f);
+    lose_at[f][0][32'd200] = 1;
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd200);
+    wait_idle();
+    expect_true(ctx_held(f, 0) == 0, "blocked flow ends the skip at the lost segment");
+
+    // a hold timeout skips to a lost segment
+    f = 9;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    void'(send(f, 0, 300, 100, F_ACK));
+    wait_idle();
+    lose_at[f][0][32'd200] = 1;
+    queue_timer(f, 0, EL_PTYPE_HOLD_TMO, 32'd200);
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd400 && ctx_held(f, 0) == 0, "skip passes the lost segment");
+  endtask
+
   function automatic int counts_flow_end(int flow);
     int n;
     string prefix;
@@ -1786,6 +1905,7 @@ module tb_el_tcp;
       "error": run_error();
       "fin": run_fin();
       "refused": run_refused();
+      "lost": run_lost();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
