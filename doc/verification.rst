@@ -198,10 +198,12 @@ top-finhold             FINs without payload ahead of ``N``, and one on a
                         segment with payload, held and released with their
                         gap, so that the flow ends on the release; a second
                         FIN on a held one and a FIN inside a held segment
-                        refused; a gap never filled skipped by the hold
-                        timeout with the FIN behind it; also against tshark
-top-finhold-drop        the same with POLICY.HOLD_DROP, so the last flow's
-                        held segment and FIN are dropped
+                        refused; a FIN sent again after it was taken
+                        (RETRANS); a gap never filled skipped by the hold
+                        timeout with the FIN behind it, and one timeout in
+                        each direction of another flow; also against tshark
+top-finhold-drop        the same with POLICY.HOLD_DROP, so the segments and
+                        the FIN held at the timeout are dropped
 top-span3-retx          a match over three segments with a retransmission of
                         different bytes between them; the third segment held and
                         overlapped with different bytes before the gap fills
