@@ -33,12 +33,13 @@ failing.
        are the SYN-ACK, ACK and data segment of its flow, which wait behind
        the same lookup and take its error (the el_ftbl error outcome of
        section 3), while the reference model forwards them and lets the
-       SYN-ACK create the flow. After a failed read-back the flow keeps
-       ``N`` at the lost segment and holds its FIN. el_rsm now sends a lost record without a frame
-       for the failed read-back (``doc/units/rsm.rst``, section 4.2), which
-       el_tcp does not take yet; in a run with the el_rsm change the test
-       stops at the el_pbuf checker (el_tcp packet 0 not stored) after the
-       forwarded SYN.
+       SYN-ACK create the flow. For the failed read-back el_rsm sends a
+       lost record without a frame (``doc/units/rsm.rst``, section 4.2),
+       and el_tcp passes ``N`` over the lost segment
+       (``doc/units/tcp.rst``, section 5.4), so the run now reaches the end
+       of the trace. There the counters and the event ring also differ from
+       the model (three MATCH records more in the ring); these differences
+       are not analysed.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once, so the reply
