@@ -38,7 +38,7 @@ failing.
        and el_tcp passes ``N`` over the lost segment
        (``doc/units/tcp.rst``, section 5.4), so the run now reaches the end
        of the trace. There the counters and the event ring also differ from
-       the model (three MATCH records more in the ring); these differences
+       the model (15 records in the ring against 12); these differences
        are not analysed.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
