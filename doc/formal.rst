@@ -39,8 +39,8 @@ netlist, apart from source locations, as with the include file's sizes
 written in.
 
 Every proof but one is unbounded. The engines are ABC ``pdr`` and
-k-induction with ``smtbmc`` and Boolector. The el_pbuf release order is a
-bounded check with ABC ``bmc3`` to the depth given in section 2. A run that
+k-induction with ``smtbmc`` and Boolector. The el_pbuf release engine is
+checked with ABC ``bmc3`` to the depth given in section 2 only. A run that
 ends in UNKNOWN, a time-out or an error fails like a counterexample. Each run
 writes ``<block>_<task>.pass`` under ``$(BUILD)/formal`` only when
 SymbiYosys reports PASS.

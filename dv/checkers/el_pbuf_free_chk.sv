@@ -47,13 +47,13 @@ module el_pbuf_free_chk #(
   logic                    walk_fire;
   logic                    prs_fire;
   logic                    rsm_fire;
-  logic [   CELLS-1:0]     model_free;
-  logic [MODEL_WIDTH-1:0]  model_count;
-  logic [ CELL_WIDTH-1:0]  shadow      [CELLS];
+  logic [       CELLS-1:0] model_free;
+  logic [ MODEL_WIDTH-1:0] model_count;
+  logic [  CELL_WIDTH-1:0] shadow         [CELLS];
   logic                    inflight_valid;
-  logic [ CELL_WIDTH-1:0]  inflight_cell;
-  logic [   CELLS-1:0]     held_once;
-  logic [   CELLS-1:0]     held_more;
+  logic [  CELL_WIDTH-1:0] inflight_cell;
+  logic [       CELLS-1:0] held_once;
+  logic [       CELLS-1:0] held_more;
   logic [STARVE_WIDTH-1:0] prs_starve;
   logic [STARVE_WIDTH-1:0] rsm_starve;
 
@@ -138,16 +138,14 @@ module el_pbuf_free_chk #(
   // ==========================================================================
   // Only allocated cells return, and a spare is taken only while shown
   if (ASSUME_INPUTS) begin : g_assume
-    assume property (@(posedge clk) disable iff (!rst_n)
-        !egress_valid || !model_free[egress_cell]);
+    assume property (@(posedge clk) disable iff (!rst_n) !egress_valid || !model_free[egress_cell]);
     assume property (@(posedge clk) disable iff (!rst_n) !walk_valid || !model_free[walk_cell]);
     assume property (@(posedge clk) disable iff (!rst_n)
         !(egress_valid && walk_valid) || (egress_cell != walk_cell));
     assume property (@(posedge clk) disable iff (!rst_n) !prs_spare_take || prs_spare_valid);
     assume property (@(posedge clk) disable iff (!rst_n) !rsm_spare_take || rsm_spare_valid);
   end else begin : g_assert
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !egress_valid || !model_free[egress_cell])
+    assert property (@(posedge clk) disable iff (!rst_n) !egress_valid || !model_free[egress_cell])
     else $error("el_pbuf_free_chk: egress returns free cell %0d", egress_cell);
     assert property (@(posedge clk) disable iff (!rst_n) !walk_valid || !model_free[walk_cell])
     else $error("el_pbuf_free_chk: drop walker returns free cell %0d", walk_cell);
@@ -182,8 +180,7 @@ module el_pbuf_free_chk #(
   else $error("el_pbuf_free_chk: return handshakes disagree with push_accept");
 
   // Pool size
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(free_cells) == int'(model_count))
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_cells) == int'(model_count))
   else $error("el_pbuf_free_chk: free_cells %0d, model %0d", free_cells, model_count);
 
   // Every free cell held exactly once, no allocated cell held

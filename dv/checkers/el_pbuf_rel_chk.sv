@@ -54,31 +54,31 @@ module el_pbuf_rel_chk #(
   localparam logic [1:0] VERDICT_FWD = 2'd0;
   localparam int SEQ_WIDTH = $clog2(CELLS) + 1;
 
-  logic                  tcp_fire;
-  logic                  act_fire;
-  logic                  prs_fire;
-  logic                  rsm_fire;
-  logic                  rel_fire;
-  logic [CELLS-1:0][           1:0] pkt_state;
-  logic [CELLS-1:0]                 pkt_tracked;
-  logic [CELLS-1:0][FLOW_WIDTH-1:0] pkt_flow;
-  logic [CELLS-1:0][ SEQ_WIDTH-1:0] pkt_seq;
-  logic [CELLS-1:0][           1:0] pkt_verdict;
-  logic [FLOWS-1:0][ SEQ_WIDTH-1:0] flow_enq;
-  logic [FLOWS-1:0][ SEQ_WIDTH-1:0] flow_rel;
-  logic                  due;
-  logic [           1:0] rel_state;
-  logic                  rel_tracked;
-  logic [FLOW_WIDTH-1:0] rel_model_flow;
-  logic [ SEQ_WIDTH-1:0] rel_seq;
-  logic [ SEQ_WIDTH-1:0] rel_next_seq;
-  logic [           1:0] rel_verdict;
+  logic                                  tcp_fire;
+  logic                                  act_fire;
+  logic                                  prs_fire;
+  logic                                  rsm_fire;
+  logic                                  rel_fire;
+  logic [     CELLS-1:0][           1:0] pkt_state;
+  logic [     CELLS-1:0]                 pkt_tracked;
+  logic [     CELLS-1:0][FLOW_WIDTH-1:0] pkt_flow;
+  logic [     CELLS-1:0][ SEQ_WIDTH-1:0] pkt_seq;
+  logic [     CELLS-1:0][           1:0] pkt_verdict;
+  logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_enq;
+  logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_rel;
+  logic                                  due;
+  logic [           1:0]                 rel_state;
+  logic                                  rel_tracked;
+  logic [FLOW_WIDTH-1:0]                 rel_model_flow;
+  logic [ SEQ_WIDTH-1:0]                 rel_seq;
+  logic [ SEQ_WIDTH-1:0]                 rel_next_seq;
+  logic [           1:0]                 rel_verdict;
 
-  assign tcp_fire = tcp_valid && tcp_ready;
-  assign act_fire = act_valid && act_ready;
-  assign prs_fire = prs_vd_valid && prs_vd_ready;
-  assign rsm_fire = rsm_vd_valid && rsm_vd_ready;
-  assign rel_fire = rel_valid && rel_ready;
+  assign tcp_fire       = tcp_valid && tcp_ready;
+  assign act_fire       = act_valid && act_ready;
+  assign prs_fire       = prs_vd_valid && prs_vd_ready;
+  assign rsm_fire       = rsm_vd_valid && rsm_vd_ready;
+  assign rel_fire       = rel_valid && rel_ready;
 
   assign rel_state      = pkt_state[rel_pkt];
   assign rel_tracked    = pkt_tracked[rel_pkt];
@@ -186,8 +186,7 @@ module el_pbuf_rel_chk #(
   // Properties
   // ==========================================================================
   // Release once, with a verdict
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rel_fire || (rel_state == PKT_DECIDED))
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_fire || (rel_state == PKT_DECIDED))
   else $error("el_pbuf_rel_chk: packet %0d released without a verdict or twice", rel_pkt);
 
   // Tracked packets leave in enqueue order of their flow and unpin it
@@ -197,8 +196,7 @@ module el_pbuf_rel_chk #(
   else $error("el_pbuf_rel_chk: packet %0d of flow %0d leaves out of order", rel_pkt, rel_flow);
 
   // Untracked packets unpin nothing
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(rel_fire && !rel_tracked) || !rel_unpin)
+  assert property (@(posedge clk) disable iff (!rst_n) !(rel_fire && !rel_tracked) || !rel_unpin)
   else $error("el_pbuf_rel_chk: untracked packet %0d unpins a flow", rel_pkt);
 
   // Sent only on a forward verdict
