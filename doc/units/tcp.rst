@@ -116,8 +116,8 @@ empty segment                     forward
 otherwise                         drop (OUT_OF_WINDOW)
 ================================= ===========================================================
 
-A FULL record carries its cause in the flow field: 1 (EL_FTQ_FULL_ERROR)
-when the table lookup met a DRAM error, 0 for a refusal. The error is
+A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
+when the table lookup met a DRAM error and 0 for a refusal. The error is
 counted in AXI_ERRORS by el_axi_arb, so its frame moves no counter here.
 
 A FIN among the new bytes sets the direction's FIN bit. FINs of both
@@ -126,11 +126,13 @@ payload, so a FIN without payload ahead of ``N`` is a future segment of one
 sequence number and is held like any other (section 5.1). Its re-injected
 record is in order when ``N`` reaches ``s``, sets ``N = s + 1`` and the FIN
 bit, and closes the flow when the other direction has its FIN. A hold
-timeout under the skip policy re-injects it in the same way, past the gap. Closing a flow sets CLOSING, sends CLOSE to
-el_fcache, frees the held segments of each direction that holds some, writes
-a FLOW_END event and sends a generation decrement. The frame that closes the
-flow goes to el_pbuf with ``pbuf_end`` set, so that el_pbuf lifts the flow's
-block for the frames queued after it.
+timeout under the skip policy re-injects it in the same way, past the gap.
+
+Closing a flow sets CLOSING, sends CLOSE to el_fcache, frees the held
+segments of each direction that holds some, writes a FLOW_END event and
+sends a generation decrement. The frame that closes the flow goes to el_pbuf
+with ``pbuf_end`` set, so that el_pbuf lifts the flow's block for the frames
+queued after it.
 
 3.1 New flows and connections
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,9 +421,9 @@ the records without a frame (VOID, LOST) return it with UNPIN.
 The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
 of el_fcache (delivery delay, park with pull-back of undelivered records,
 wait-list replay, pin counts, the cause of a FULL record in its flow
-field), el_rsm (sorted lists of eight, compare by byte
-version, release, skip, refusal of a ninth segment, a conflict or a FIN
-whose sequence number is held), el_pbuf, el_disp and el_evq. A reference
+field), el_rsm (sorted lists of eight, compare by byte version, release,
+skip, refusal of a ninth segment, a conflict or a FIN whose sequence number
+is held, a segment lost at release), el_pbuf, el_disp and el_evq. A reference
 model of the rules above predicts, per flow, the frames sent to el_pbuf, the
 ranges, the el_rsm commands, the el_fcache operations and the events, and the
 counters and generation counts in total. Independently of the model, the
