@@ -76,7 +76,11 @@ The release check is bounded because the unbounded engines did not finish
 (section 6). Its depth of 22 cycles covers reset, the two-cycle clear of the
 flow queue table, and the release of the second packet of a flow, which the
 shortest trace reaches in cycle 20. Every property below holds in every
-trace of up to 22 cycles.
+trace of up to 22 cycles. A second task of the same harness (``reach``,
+``REACH`` set) asserts that the second packet of a flow never leaves and
+expects the assertion to fail within 21 cycles. It fails the target when the
+release moves beyond the depth, so that the order property would no longer
+be exercised.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -196,10 +200,7 @@ Block            Fault                                        Outcome
 ``el_pbuf_free`` RAM read pointer never advances, 4 cells     counterexample
 ``el_pbuf_free`` fill bound of the checker set to two cycles  counterexample
 ``el_pbuf_rel``  flow queue read without the write of the      counterexample in
-                 previous cycle forwarded                     cycle 16 (the run
-                                                              ends in ERROR, as
-                                                              the trace
-                                                              conversion fails)
+                 previous cycle forwarded                     cycle 16
 ``el_pbuf_rel``  a head release that finds its flow blocked   passes, the fault
                  treated as the flow's last packet            needs a blocked
                                                               flow and lies
@@ -214,11 +215,11 @@ assertion, and a free list read pointer that stalls after a read stops
 5. Run time
 -----------
 
-``make formal`` runs the fourteen proofs four at a time (``FORMAL_JOBS``),
-the el_pbuf release check first because it is the longest. The whole target
-took 79 seconds of wall time on the shared 8-core machine, with a load
-average near 5 from other work. The proofs and their times are listed in the
-following table.
+``make formal`` starts the fifteen runs four at a time (``FORMAL_JOBS``),
+the two el_pbuf release runs first because they are the longest. The whole
+target took 98 seconds of wall time on the shared 8-core machine, with a
+load average near 8 from other work. The runs and their times are listed in
+the following table.
 
 ========================= ============= ======================== =============
 Run                       Seconds       Run                      Seconds
@@ -226,10 +227,11 @@ Run                       Seconds       Run                      Seconds
 ``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
 ``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
 ``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
-``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
-``el_fifo_sram8``         7             ``el_axi_arb_clients3``  0
-``el_evq_ring``           2             ``el_axi_arb_clients4``  0
-``el_pbuf_free_cells4``   22            ``el_pbuf_rel_order``    79
+``el_fifo_flop5``         1             ``el_rr_arb_n5``         0
+``el_fifo_sram8``         9             ``el_axi_arb_clients3``  1
+``el_evq_ring``           2             ``el_axi_arb_clients4``  1
+``el_pbuf_free_cells4``   27            ``el_pbuf_rel_order``    98
+                                        ``el_pbuf_rel_reach``    62
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
@@ -237,7 +239,9 @@ seconds in an earlier run with a load average near 28. With three data bits
 it took between 31 seconds and ten minutes on the loaded machine, and a
 12-entry RAM FIFO did not finish in ten minutes, so these sizes are not part
 of the target. The ``bmc3`` run time of the release check roughly doubles with
-each cycle of depth beyond 20. Every run has a limit of 900 seconds
+each cycle of depth beyond 20. Its script maps the memories to registers
+(``memory_map``), without which the conversion of a counterexample trace
+fails and the run ends in ERROR. Every run has a limit of 900 seconds
 (``timeout`` in the ``.sby`` files), and a run that reaches it fails.
 
 6. Not proved

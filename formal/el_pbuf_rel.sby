@@ -4,18 +4,24 @@
 
 [tasks]
 order
+reach
 
 [options]
 mode bmc
 timeout 900
-depth 22
+order: depth 22
+reach: depth 21
+reach: expect fail
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -I . -G CELLS=2 -G FLOWS=2 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+order: read_slang -I . -G CELLS=2 -G FLOWS=2 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+reach: read_slang -I . -G CELLS=2 -G FLOWS=2 -G REACH=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
 prep -top el_pbuf_rel_formal
+memory_map
+opt_clean
 
 [files]
 ../rtl/lib/el_fifo.v

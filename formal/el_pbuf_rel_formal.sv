@@ -9,7 +9,8 @@ module el_pbuf_rel_formal #(
     parameter int CELLS      = 4,
     parameter int FLOWS      = 2,
     parameter int PKT_WIDTH  = $clog2(CELLS),
-    parameter int FLOW_WIDTH = $clog2(FLOWS)
+    parameter int FLOW_WIDTH = $clog2(FLOWS),
+    parameter bit REACH      = 0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -115,5 +116,12 @@ module el_pbuf_rel_formal #(
       .rel_fwd       (rel[PKT_WIDTH+FLOW_WIDTH+1]),
       .busy          (busy)
   );
+
+  // The reach task expects this to fail: the second packet of a flow leaves
+  // within the bounded depth, so the order property is exercised there.
+  if (REACH) begin : g_reach
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(u_chk.rel_fire && u_chk.rel_tracked && (u_chk.rel_seq == 1)));
+  end
 
 endmodule
