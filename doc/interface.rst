@@ -596,7 +596,9 @@ An AXI response other than OKAY sets ERR_STATUS.AXI_READ or AXI_WRITE, records
 the client in ERR_ADDR_CLIENT (first error only, until ERR_STATUS is
 cleared), counts AXI_ERRORS, and writes an AXI_ERROR event while the ring is
 reachable. The frame or flow whose data was affected is dropped (flow table
-or reassembly read) or loses the affected update.
+or reassembly read) or loses the affected update. A flow-table read error
+drops the frame whose lookup it answers, and later frames of the flow that
+waited on that lookup look the flow up again.
 
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to
