@@ -18,16 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-reserve``
-     - Forty flows storing eight 1,500-byte segments each at wire rate.
-       el_rsm now stores one segment every 144 cycles, the rate the trace
-       offers (320 HOLD commands in 45,936 cycles), because a HOLD copies
-       the frame while its list record is read (``doc/units/rsm.rst``,
-       section 3.1). The run still ends at the testbench's limit of 50,000
-       cycles without egress, after 584 frames have been accepted. No frame
-       leaves during the 46,000-cycle hold phase of the trace, and the first
-       filler's 1,446 payload bytes, scanned by two DFAs on one engine at
-       about 0.67 bytes per cycle, need about 4,300 cycles more.
    * - ``test-top-axierr``
      - The SYN whose signature read returns SLVERR is now dropped, but so
        are the SYN-ACK, ACK and data segment of its flow, which wait behind
@@ -253,11 +243,10 @@ failing.
        tshark, except in the tests listed in section 4 of
        ``doc/verification.rst``, whose expected bytes depend on a reset, a
        measurement window, the order taken in a hold race, a forged
-       segment, injected errors or a rule change. The comparison in
-       ``test-top-reserve`` belongs to a failing test and has not yet
-       passed. The comparison applies the eight-segment hold limit only
-       where a test names it (``test-top-loss``), and only for holds that
-       end with one hold timeout after the last data segment.
+       segment, injected errors or a rule change. The comparison applies
+       the eight-segment hold limit only where a test names it
+       (``test-top-loss``), and only for holds that end with one hold
+       timeout after the last data segment.
    * - Hold race resolution
      - The cycle in which the block applies a hold timeout is not seen at
        the ports, so ``test-top-race-edge`` brackets it with gap fillers
@@ -270,13 +259,16 @@ failing.
        over IPv6, because the headers alone take 74 bytes, so the small
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
-   * - Scoreboard pending count
-     - The scoreboard counts the pending frames by visiting the queue of
-       every flow in every cycle of the egress drain. This takes about 60%
-       of the CPU time of ``make test-top-cache`` and
-       ``make test-top-evict``, the two longest tests, which bound the
-       time of ``make test``. A count kept up to date by the model would
-       remove it.
+   * - Release throughput
+     - In ``make test-top-reserve`` the held segments of two flows are
+       released at a time, and the eight segments of each flow leave over
+       44,000 to 68,000 cycles, about the time one engine takes to scan
+       them with two DFAs. Meanwhile s_axis takes about two frames of the
+       other flows per pair of releases. The 2,040 frames of the trace, about
+       96,000 cycles of wire time, therefore take 1,180,494 cycles, and
+       s_axis is stalled in 1,075,242 of them. The specification gives no
+       bound on the release time, and the test checks order, content and
+       counters only.
    * - Not built yet
      - The full-block synthesis and layout.
    * - Formal proof scope

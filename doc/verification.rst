@@ -26,17 +26,44 @@ DRAM model        sparse 256-bit memory, latency 60 cycles plus optional jitter,
                   every transaction dropped while rst_n is low, ``$readmemh``
                   images at a given address, burst format and hazard checks
 APB driver        APB4 transfers with a pready timeout and random idle cycles
-watchdog          total cycle limit and a progress limit
+watchdog          total cycle limit, and a progress limit of 100,000 cycles in
+                  which no frame is taken at ingress and none leaves at egress
 port checker      concurrent assertions on el_top ports, bound with ``bind``
 reference model   parser, canonical key, flows, TCP tracking, reassembly, DFA
                   scanning, verdicts, reports, events and counters
 scoreboard        egress frames per flow in model order, unordered frames, event
-                  ring records, counters and the interrupt
+                  ring records, counters and the interrupt, a count of the
+                  frames still expected
 ================= ================================================================
 
 Each output of the testbench components is assigned once per clock cycle,
 because Verilator 5.052 may commit two nonblocking assignments of one time
 step from a suspended task out of program order.
+
+At the end of a trace the testbench drains the egress until every expected
+frame has left. The drain gives up after 50,000 cycles in which no frame was
+taken at ingress and none left at egress, and the frames still expected are
+then reported missing. Egress alone does not show progress, because held
+segments keep it quiet for as long as their gaps stay open. In
+``make test-top-reserve`` no frame leaves during the 46,000 cycles in which
+320 segments are held. Each run reports the longest stretch without progress
+in its drains and, for traces, the ingress cycles in which s_axis was
+stalled. In a run of the 36 top-level tests the longest stretch was 10,275
+cycles (``make test-top-target3``), 5,875 in ``make test-top-reserve`` and
+below 4,000 in every other passing test, and ``make test-top-axierr``, a
+known failure, reached the limit. In a run with the testbench changed to
+hold m_axis tready low (a change not kept), the reserve trace stopped after
+66 frames and the drain ended 50,000 cycles later with the frames reported
+missing, so a real hang is still caught.
+
+The scoreboard counts the frames still expected as the model's TX_FRAMES
+count, which grows with every frame the model queues for egress, less the
+frames it has retired. At every drain and at the end of a run it compares
+that number with a walk of every flow's queue. The walk used to run in every
+cycle of the drain. Both versions ran ``make test-top-cache`` side by side on
+the same design and machine load. The make target took 201 seconds with the
+walk and 56 seconds with the count, of which the simulator took 183 and 36
+seconds.
 
 2. Reference model
 ------------------
@@ -483,6 +510,7 @@ The after run still built the el_rsm unit simulator at ``-O1``. Its build
 was the last to finish, and the other 128 tests were done after 20 minutes.
 Before the changes the longest path of ``make test`` was the top-level
 simulator build followed by ``test-top-cache`` and ``test-top-evict``, which
-took 376 and 337 CPU seconds. About 60% of their time is spent counting the
-pending frames of the scoreboard, which visits the queue of every flow in
-every cycle of the egress drain.
+took 376 and 337 CPU seconds. About 60% of their time was spent counting the
+pending frames of the scoreboard, which visited the queue of every flow in
+every cycle of the egress drain. The scoreboard now keeps a count instead
+(section 1).
