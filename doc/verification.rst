@@ -221,6 +221,9 @@ top-loss                32 flows with 4% loss; FINs wait until every held gap
                         that segments refused for a full list left is held to
                         the end; also against tshark with the lost gaps
                         skipped and the eight-segment limit applied
+top-overlap-full        the overlap trace with another seed, in which a
+                        conflicting segment reaches a flow that holds eight
+                        segments
 top-finhold             FINs without payload ahead of ``N``, and one on a
                         segment with payload, held and released with their
                         gap, so that the flow ends on the release; a second
@@ -415,6 +418,8 @@ frame dropped after a failed flow-table or      no drop counter
 reassembly read
 segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
 whose bytes are all held
+segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
+would be the ninth held one
 drop mark of a segment dropped for an overlap   its first payload byte, also for an in-order
 conflict                                        segment that starts behind ``N``
 FIN without payload behind ``N``                a full retransmission of its sequence number

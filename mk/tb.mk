@@ -177,6 +177,13 @@ $(TB_BUILD)/overlap.hex: dv/traces/gen_traces.py
 	  --matches 3 --span 3 --segment-low 20 --segment-high 200 --reorder 0.15 --displace 4 \
 	  --duplicate 0.03 --overlap 0.15 --conflict 0.5
 
+# seed 41 sends a conflicting segment to a flow that holds eight segments
+$(TB_BUILD)/overlap-full.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/overlap-full --seed 41 --flows 40 --udp 0.1 --bytes 1500 \
+	  $(TB_PATTERNS) --matches 3 --span 3 --segment-low 20 --segment-high 200 --reorder 0.15 \
+	  --displace 4 --duplicate 0.03 --overlap 0.15 --conflict 0.5
+
 $(TB_BUILD)/loss.hex $(TB_BUILD)/loss.pcap &: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
 	$(PYTHON) dv/traces/gen_traces.py --out $(TB_BUILD)/loss --seed 24 --flows 32 --udp 0 \
@@ -190,7 +197,8 @@ TB_TIMERS := +tick_div=16 +sweep_rate=1
         test-top-race-drop test-top-teardown test-top-aging test-top-tablefull \
         test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
         test-top-inorder-conflict test-top-rstwindow test-top-race-many test-top-race-edge \
-        test-top-race-edge-drop test-top-duplicate test-top-finhold test-top-finhold-drop
+        test-top-race-edge-drop test-top-duplicate test-top-finhold test-top-finhold-drop \
+        test-top-overlap-full
 
 test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
 	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
@@ -211,6 +219,9 @@ test-top-wrap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/wrap.hex
 
 test-top-overlap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap.hex
+
+test-top-overlap-full: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap-full.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap-full.hex
 
 test-top-loss: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/loss.hex +tick_div=100 +hold_timeout=1500 \
@@ -343,7 +354,7 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
                 top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder \
                 top-race-many top-race-edge top-race-edge-drop top-duplicate top-finhold \
-                top-finhold-drop
+                top-finhold-drop top-overlap-full
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
