@@ -555,10 +555,10 @@ module el_fcache_decide (
             d_cmd_data = deliver_cmd(l2_handle, tgt_new ? EL_LKS_NEW : EL_LKS_HIT);
           end else begin
             d_cmd_data = deliver_cmd(refused_flow, tgt_status);
-            // Only the record whose lookup was refused takes the refusal; the
-            // next record repeats the lookup with its own create flag. After a
-            // DRAM error the entry stays refused until its list is empty.
-            if ((tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) && !tgt_error) begin
+            // Only the record whose lookup was refused or failed takes the
+            // outcome; the next record repeats the lookup with its own create
+            // flag.
+            if (tgt_count != {{(EL_FC_COUNT_W - 1) {1'b0}}, 1'b1}) begin
               d_own_state = EL_FCM_WAIT;
               d_req = 1'b1;
               d_req_source = EL_FCG_REPEAT;

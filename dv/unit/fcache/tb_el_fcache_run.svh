@@ -218,15 +218,13 @@
       if (owed != age_refused)
         fail($sformatf("%0d refusals never delivered, %0d AGE_LOAD refusals", owed, age_refused));
     end
-    // every error answer fails at least the record whose lookup it answers
+    // every error answer fails exactly the record whose lookup it answers
     begin
-      int failed;
-      failed = age_errors;
-      foreach (error_records[flow]) failed += error_records[flow];
-      foreach (error_answers[flow]) begin
-        failed -= error_answers[flow];
-      end
-      if (failed < 0) fail($sformatf("%0d error answers without a failed record", -failed));
+      int owed;
+      owed = 0;
+      foreach (errors_owed[flow]) owed += errors_owed[flow];
+      if (owed != age_errors)
+        fail($sformatf("%0d error answers never delivered, %0d AGE_LOAD errors", owed, age_errors));
     end
     $display("tb_el_fcache %s: %0d delivered, %0d hits, %0d misses, %0d evictions", case_name,
              delivered, hits_counted, misses_counted, evicts_counted);
@@ -333,6 +331,7 @@
     flow_of_handle.delete();
     refusals_owed.delete();
     error_answers.delete();
+    errors_owed.delete();
     error_records.delete();
     age_refused = 0;
     age_errors = 0;
@@ -480,20 +479,28 @@
   int outcome_checked;
 
   task automatic error_cases();
-    // a SYN and a record behind it fail on one error answer, with no second lookup
-    outcome_case(1, 0, '{FORCE_ERROR}, '{1'b1, 1'b0}, '{int'(EL_LKS_FULL), int'(EL_LKS_FULL)},
-                 '{EL_FTQ_FULL_ERROR, EL_FTQ_FULL_ERROR}, '{1'b1});
+    // an error fails the SYN only; the record behind it looks up again without create
+    outcome_case(1, 0, '{FORCE_ERROR}, '{1'b1, 1'b0}, '{int'(EL_LKS_FULL), int'(EL_LKS_ABSENT)},
+                 '{EL_FTQ_FULL_ERROR, 0}, '{1'b1, 1'b0});
     // the entry is free afterwards: the next SYN of the flow inserts it
     outcome_case(1, 2, '{}, '{1'b1, 1'b0}, '{int'(EL_LKS_NEW), int'(EL_LKS_HIT)},
                  '{0, 0}, '{1'b1});
     // a refusal with a SYN behind it: the refusal cause, then the SYN inserts
     outcome_case(2, 0, '{FORCE_FULL}, '{1'b1, 1'b1}, '{int'(EL_LKS_FULL), int'(EL_LKS_NEW)},
                  '{EL_FTQ_FULL_REFUSED, 0}, '{1'b1, 1'b1});
-    // an error behind a refusal: the refused SYN, then both later records fail
-    outcome_case(3, 0, '{FORCE_FULL, FORCE_ERROR}, '{1'b1, 1'b1, 1'b0}, '{int'(EL_LKS_FULL), int'(EL_LKS_FULL),
-                 int'(EL_LKS_FULL)}, '{EL_FTQ_FULL_REFUSED, EL_FTQ_FULL_ERROR,
-                 EL_FTQ_FULL_ERROR}, '{1'b1, 1'b1});
-    if (outcome_checked != 9) fail($sformatf("%0d outcomes checked, 9 expected", outcome_checked));
+    // an error behind a refusal fails the second SYN only, the third record finds no flow
+    outcome_case(3, 0, '{FORCE_FULL, FORCE_ERROR}, '{1'b1, 1'b1, 1'b0}, '{int'(EL_LKS_FULL),
+                 int'(EL_LKS_FULL), int'(EL_LKS_ABSENT)}, '{EL_FTQ_FULL_REFUSED,
+                 EL_FTQ_FULL_ERROR, 0}, '{1'b1, 1'b1, 1'b0});
+    // an error with a SYN behind it: the second SYN inserts the flow
+    outcome_case(4, 0, '{FORCE_ERROR}, '{1'b1, 1'b1, 1'b0}, '{int'(EL_LKS_FULL),
+                 int'(EL_LKS_NEW), int'(EL_LKS_HIT)}, '{EL_FTQ_FULL_ERROR, 0, 0},
+                 '{1'b1, 1'b1});
+    // two errors in a row, each failing one SYN, then the third SYN inserts
+    outcome_case(5, 0, '{FORCE_ERROR, FORCE_ERROR}, '{1'b1, 1'b1, 1'b1}, '{int'(EL_LKS_FULL),
+                 int'(EL_LKS_FULL), int'(EL_LKS_NEW)}, '{EL_FTQ_FULL_ERROR, EL_FTQ_FULL_ERROR,
+                 0}, '{1'b1, 1'b1, 1'b1});
+    if (outcome_checked != 15) fail($sformatf("%0d outcomes checked, 15 expected", outcome_checked));
   endtask
 
   initial begin : main

@@ -588,9 +588,10 @@
           handle != EL_FTQ_FULL_ERROR)
         fail($sformatf("flow %0d: FULL record with flow field %0d", flow, handle));
       if (item.status == EL_LKS_FULL && handle == EL_FTQ_FULL_ERROR) begin
-        if (!error_answers.exists(flow) || error_answers[flow] == 0)
-          fail($sformatf("flow %0d: record %0d failed without an error answer", flow,
-                         field(item.record, EL_PKT_SEQ_LSB, 32)));
+        if (!errors_owed.exists(flow) || errors_owed[flow] == 0)
+          fail($sformatf("flow %0d: record %0d failed without an error answer of its own lookup",
+                         flow, field(item.record, EL_PKT_SEQ_LSB, 32)));
+        else errors_owed[flow]--;
         error_records[flow] = (error_records.exists(flow) ? error_records[flow] : 0) + 1;
       end else if (!refusals_owed.exists(flow) || refusals_owed[flow] == 0)
         fail($sformatf("flow %0d: record %0d refused without a refusal of its own lookup", flow,

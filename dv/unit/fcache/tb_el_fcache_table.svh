@@ -28,14 +28,15 @@
   // refusals answered and not yet delivered, and forced refusals
   int                  refusals_owed[int];
   int                  force_full   [int];
-  // answers forced on the next lookups of a flow, error answers given and
-  // records delivered with them
+  // answers forced on the next lookups of a flow, error answers given,
+  // those not yet delivered and records delivered with them
   localparam int FORCE_NONE = 0;
   localparam int FORCE_FULL = 1;
   localparam int FORCE_ERROR = 2;
   int                  force_answer [int][$];
   int                  error_percent;
   int                  error_answers[int];
+  int                  errors_owed  [int];
   int                  error_records[int];
   bit                  lookup_creates[int][$];
 
@@ -89,6 +90,7 @@
             answer.status = EL_LKS_FULL;
             answer.slot   = EL_SLOT_W'(EL_FTQ_FULL_ERROR);
             error_answers[flow] = (error_answers.exists(flow) ? error_answers[flow] : 0) + 1;
+            errors_owed[flow] = (errors_owed.exists(flow) ? errors_owed[flow] : 0) + 1;
           end else if (table_live.exists(flow) && table_live[flow]) begin
             answer.status = EL_LKS_HIT;
             answer.slot   = EL_SLOT_W'(table_slot[flow]);
