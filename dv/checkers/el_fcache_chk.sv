@@ -95,6 +95,8 @@ module el_fcache_chk (
     input logic                     replay_live,
     input logic                     replay_head_kept,
     input logic                     init_busy,
+    input logic                     sweep_read,
+    input logic                     sweep_read_pending,
     input logic                     lookup_held,
     input logic                     idle
 );
@@ -332,6 +334,10 @@ module el_fcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lookup_held |-> !fkey_ready && !idle)
   else $error("el_fcache_chk: el_fkey port open or unit idle with a lookup held");
 
+  // A sweep read meets no watch entry whose write is still to come
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_read |-> !sweep_read_pending)
+  else $error("el_fcache_chk: sweep read of a watch entry with a write pending");
+
   // Every probe is answered
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
@@ -433,6 +439,10 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
                        (u_pipe.u_l2.tgt_count != 0)),
     .replay_head_kept (u_pipe.u_own.replay_head_q == u_pipe.u_l2.tgt_head),
     .init_busy        (init_busy),
+    .sweep_read       (u_sweep.read_valid),
+    .sweep_read_pending((u_sweep.eval_valid && (u_sweep.eval_flow == u_sweep.read_flow)) ||
+                        (u_sweep.check_valid && (u_sweep.check_flow == u_sweep.read_flow)) ||
+                        (u_sweep.watch_we && (u_sweep.watch_waddr == u_sweep.read_flow))),
     .lookup_held      (u_issue.held_valid),
     .idle             (idle)
 );

@@ -134,8 +134,7 @@ module el_fcache_sweep (
 
   // The watch word and the context fields are registered once more before
   // the ages are taken, so the RAM read and its row select are not in front
-  // of the 32-bit subtracts. The watch is written back a cycle later, which
-  // no step can meet, as every step reads another entry.
+  // of the 32-bit subtracts.
   reg                     check_valid;
   reg [    EL_FLOW_W-1:0] check_flow;
   reg [EL_FC_FP_HI_W-1:0] check_fp;
@@ -215,17 +214,32 @@ module el_fcache_sweep (
   end
 
   // Watch update: restart on a new lowest held segment, rearm after a timeout
+  reg [WATCH_W-1:0] update_word;
   always @* begin
-    watch_we    = check_valid;
-    watch_waddr = check_flow;
-    watch_wdata = {WATCH_W{1'b0}};
+    update_word = {WATCH_W{1'b0}};
     if (flow_live && holding) begin
-      watch_wdata[WATCH_VALID] = 1'b1;
-      watch_wdata[WATCH_DIR] = hold_dir;
-      watch_wdata[WATCH_LOW_LSB+:32] = hold_low;
-      watch_wdata[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
+      update_word[WATCH_VALID] = 1'b1;
+      update_word[WATCH_DIR] = hold_dir;
+      update_word[WATCH_LOW_LSB+:32] = hold_low;
+      update_word[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
           watch_word[WATCH_SINCE_LSB+:32] : now_q;
     end
+  end
+
+  // The write is registered so that the age compares do not drive the write
+  // data of all the macro rows. It lands three cycles after the entry's read;
+  // no read meets it, as every step reads the next entry (checker).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_we <= 1'b0;
+    end else begin
+      watch_we <= check_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    watch_waddr <= check_flow;
+    watch_wdata <= update_word;
   end
 
   wire [1:0] timer_count;
@@ -244,6 +258,6 @@ module el_fcache_sweep (
       .count    (timer_count)
   );
 
-  assign idle = !init_busy && !eval_valid && !check_valid && (timer_count == 2'd0);
+  assign idle = !init_busy && !eval_valid && !check_valid && !watch_we && (timer_count == 2'd0);
 
 endmodule
