@@ -198,10 +198,11 @@ therefore has its own lookup, as the specification's table-full and
 untracked policies require: a SYN behind a refused record inserts the flow.
 
 A FULL answer with 1 (``EL_FTQ_FULL_ERROR``) in its slot field reports a
-failed DRAM access instead of a full table. The entry then repeats no
-lookup. It stays refused until its list is empty, and every record that
-waits in it, or joins it before then, is delivered FULL with the error
-cause. The refused entry keeps the cause in the low bit of its slot field.
+failed DRAM access instead of a full table. It is handled as a refusal. The
+record whose lookup it answers is delivered FULL with the error cause, and
+the next record of the list repeats the lookup with its own create flag, so
+a SYN-ACK behind a failed SYN can insert the flow. The refused entry keeps
+the cause in the low bit of its slot field until that replay.
 
 A miss entry stays attached to its way until its list is empty, and the way
 is replaying while it is attached and not parked. A lookup of the flow in
@@ -439,9 +440,10 @@ valid and ready timing and runs with ``el_fcache_chk`` bound and assertions
 on, from random initial state. In every test the table model expects a
 write-back exactly for a way written since its install or installed NEW,
 compares the context of a way evicted without one with its DRAM copy, and
-expects each refused record to follow a refusal of its own lookup. A record
-failed with the error cause must follow an error answer for its flow, and
-every error answer must fail at least one record. Its table model follows the protocol
+expects each refused record to follow a refusal of its own lookup. Each
+error answer must fail exactly one record of its flow, and a record failed
+with the error cause must follow an error answer of its own lookup. Its
+table model follows the protocol
 specification: it applies requests in arrival order, answers each flow in
 order and lets flows pass each other, and fails on a lookup of a flow the
 cache owns, or on a write-back or delete of a slot the flow does not own. A
@@ -475,9 +477,10 @@ Test                Case
                     record's status and each lookup's create flag are checked
 ``clean_evict``     Ten flows of one set, half never written: updated ways are
                     written back and the others are not
-``error_outcome``   A table error for a SYN with a record behind it, then a SYN
-                    of the same flow, a refusal with a SYN behind it, and an
-                    error for the lookup repeated after a refusal; each
+``error_outcome``   A table error for a SYN with an untracked record behind it,
+                    then a SYN of the same flow, a refusal with a SYN behind
+                    it, an error for the lookup repeated after a refusal, an
+                    error with a SYN behind it, and two errors in a row; each
                     record's status and cause and each lookup's create flag
                     are checked
 ``line_rate``       One new flow every 8 cycles over 140-cycle table answers

@@ -287,12 +287,12 @@ el_fcache passes the cause on to el_tcp. A delivery with status FULL carries
 it in its flow field (``EL_FCD_CAUSE_LSB``, ``EL_FCD_CAUSE_W`` in
 ``el_fcache_defs.vh``), 0 (``EL_FTQ_FULL_REFUSED``) for a refusal and 1
 (``EL_FTQ_FULL_ERROR``) for a DRAM error, and the rest of the field is zero.
-A refusal fails only the record whose lookup was sent, as section 2.2 gives.
-An error fails the whole miss: the entry repeats no lookup, and every record
-that waits in it, or joins it before its list is empty, is delivered FULL
-with the error cause. The next record of the flow after that starts a new
-miss. A FULL that el_fcache makes itself for a fingerprint collision on chip
-is a refusal. el_tcp drops an error record without a drop counter.
+An error, like a refusal, fails only the record whose lookup was sent, as
+section 2.2 gives. That record is delivered FULL with the error cause, and
+the next record that waits in the entry repeats the lookup with its own
+create flag, as the specification requires in section 10.3. A FULL that
+el_fcache makes itself for a fingerprint collision on chip is a refusal.
+el_tcp drops an error record without a drop counter.
 
 6. Models
 ---------
