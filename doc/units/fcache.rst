@@ -393,6 +393,12 @@ pseudo-packet enters the pipeline with the fingerprint of the swept way and
 is dropped if the way now holds another flow, joins the wait list of a
 parked or replaying way, or is delivered with a pin.
 
+The hold timer of an entry is read with its context, registered, compared,
+and written back from a register three cycles after its read, so that the
+age compares do not drive the write data of the 16 macro rows. No read can
+meet that write, because every step reads the next of the 2,048 entries,
+and ``el_fcache_chk`` asserts it.
+
 10. Counters, idle and reset
 ----------------------------
 
