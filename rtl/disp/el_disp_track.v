@@ -30,12 +30,12 @@ module el_disp_track (
     input  wire [EL_END_W-1:0] end_rec,
 
     // holds released per flow, and job ends per engine
-    output wire                   drop_valid,
-    output wire [  EL_FLOW_W-1:0] drop_flow,
-    output wire                   drop_leave,
+    output wire                         drop_valid,
+    output wire [        EL_FLOW_W-1:0] drop_flow,
+    output wire                         drop_leave,
     output wire [DISP_BIND_EPOCH_W-1:0] drop_epoch,
-    output wire                   job_done,
-    output wire [EL_ENGINE_W-1:0] job_done_engine,
+    output wire                         job_done,
+    output wire [      EL_ENGINE_W-1:0] job_done_engine,
 
     // leave records as they are taken from the engines
     output wire                    leave_valid,
@@ -77,47 +77,24 @@ module el_disp_track (
   // ==========================================================================
   // A slot holds one packet from its first range to its done record. The
   // job count lives in flops so that a job end and new jobs can meet.
-  reg  [ DISP_JOBS_W-1:0] trk_jobs          [0:DISP_SLOTS-1];
+  reg  [ DISP_JOBS_W-1:0] trk_jobs       [0:DISP_SLOTS-1];
   reg  [  DISP_SLOTS-1:0] trk_last;
   reg  [  DISP_SLOTS-1:0] trk_used;
   reg  [  DISP_SLOTS-1:0] trk_ready_bits;
-  reg  [EL_JOB_TAG_W-1:0] trk_init_index;
-  reg                     trk_init_done;
 
-  wire                    trk_free_valid;
-  wire [EL_JOB_TAG_W-1:0] trk_free_id;
-  wire                    trk_free_in_ready;
   wire                    trk_release;
   wire [EL_JOB_TAG_W-1:0] trk_release_id;
-  wire [             8:0] trk_free_fill;
 
-  el_fifo #(
-      .WIDTH(EL_JOB_TAG_W),
-      .DEPTH(DISP_SLOTS)
-  ) u_free_slots (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (!trk_init_done || trk_release),
-      .in_ready (trk_free_in_ready),
-      .in_data  (trk_init_done ? trk_release_id : trk_init_index),
-      .out_valid(trk_free_valid),
-      .out_ready(slot_take),
-      .out_data (trk_free_id),
-      .count    (trk_free_fill)
+  // A released slot can be handed out again three cycles later. Its done
+  // fields have been read by then, and el_act never sees the slot number.
+  el_disp_free u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .used      (trk_used),
+      .slot_valid(slot_valid),
+      .slot_take (slot_take),
+      .slot_id   (slot_id)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_init_index <= {EL_JOB_TAG_W{1'b0}};
-      trk_init_done  <= 1'b0;
-    end else if (!trk_init_done && trk_free_in_ready) begin
-      trk_init_index <= trk_init_index + 1'b1;
-      if (&trk_init_index) trk_init_done <= 1'b1;
-    end
-  end
-
-  assign slot_valid = trk_free_valid && trk_init_done;
-  assign slot_id    = trk_free_id;
 
   // packet information, written at the first range, read at the done
   wire [DISP_INFO_W-1:0] trk_info_rdata;
@@ -146,7 +123,7 @@ module el_disp_track (
   wire [EL_JOB_TAG_W-1:0] rpt_in_tag = end_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
 
   // A job end names its engine through its packet slot, a leave in its tag
-  reg  [ EL_ENGINE_W-1:0] trk_slot_engine                                       [0:DISP_SLOTS-1];
+  reg  [ EL_ENGINE_W-1:0] trk_slot_engine                                    [0:DISP_SLOTS-1];
 
   always @(posedge clk) begin
     if (slot_engine_we) trk_slot_engine[slot_add_id] <= slot_engine;
@@ -155,11 +132,11 @@ module el_disp_track (
   wire [EL_ENGINE_W-1:0] rpt_in_engine = (rpt_in_kind == EL_END_KIND_LEAVE[0]) ?
       rpt_in_tag[EL_ENGINE_W-1:0] : trk_slot_engine[rpt_in_tag];
 
-  wire                            rpt_in_ready;
-  wire                            rpt_valid;
-  wire                            rpt_pop;
+  wire rpt_in_ready;
+  wire rpt_valid;
+  wire rpt_pop;
   wire [EL_ENGINE_W+EL_END_W-1:0] rpt_head;
-  wire [                     1:0] rpt_count;
+  wire [1:0] rpt_count;
 
   el_fifo #(
       .WIDTH(EL_ENGINE_W + EL_END_W),
@@ -180,16 +157,16 @@ module el_disp_track (
 
   wire rpt_leave_in = end_valid && rpt_in_ready && (rpt_in_kind == EL_END_KIND_LEAVE[0]);
 
-  wire [  EL_END_W-1:0] rpt_rec = rpt_head[EL_END_W-1:0];
+  wire [EL_END_W-1:0] rpt_rec = rpt_head[EL_END_W-1:0];
   wire [EL_ENGINE_W-1:0] trk_end_engine = rpt_head[EL_END_W+:EL_ENGINE_W];
 
-  wire                    trk_end_kind = rpt_rec[EL_END_KIND_LSB];
-  wire [   EL_FLOW_W-1:0] trk_end_flow = rpt_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
-  wire                    trk_end_dir = rpt_rec[EL_END_DIR_LSB];
+  wire trk_end_kind = rpt_rec[EL_END_KIND_LSB];
+  wire [EL_FLOW_W-1:0] trk_end_flow = rpt_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
+  wire trk_end_dir = rpt_rec[EL_END_DIR_LSB];
   wire [EL_DFA_IDX_W-1:0] trk_end_dfa = rpt_rec[EL_END_DFA_LSB+:EL_DFA_IDX_W];
-  wire [    EL_GEN_W-1:0] trk_end_gen = rpt_rec[EL_END_GEN_LSB+:EL_GEN_W];
-  wire [  EL_EPOCH_W-1:0] trk_end_epoch = rpt_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
-  wire [  EL_STATE_W-1:0] trk_end_state = rpt_rec[EL_END_STATE_LSB+:EL_STATE_W];
+  wire [EL_GEN_W-1:0] trk_end_gen = rpt_rec[EL_END_GEN_LSB+:EL_GEN_W];
+  wire [EL_EPOCH_W-1:0] trk_end_epoch = rpt_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
+  wire [EL_STATE_W-1:0] trk_end_state = rpt_rec[EL_END_STATE_LSB+:EL_STATE_W];
   wire [EL_JOB_TAG_W-1:0] trk_end_tag = rpt_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
 
   // ==========================================================================
@@ -511,8 +488,7 @@ module el_disp_track (
   end
 
   // release takes the slot, reads its information, and frees it
-  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready) &&
-                          trk_free_in_ready && trk_init_done;
+  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready);
   assign trk_release_id = trk_pick_id;
   assign trk_info_re = trk_release;
 
@@ -578,7 +554,7 @@ module el_disp_track (
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{trk_free_fill, rpt_count, end_rec, trk_end_state, wb_epoch};
+  wire trk_unused = ^{rpt_count, end_rec, trk_end_state, wb_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

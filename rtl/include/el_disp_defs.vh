@@ -21,6 +21,10 @@ localparam integer DISP_RESIDENT_W   = 9;
 // Packets with a range still to come, one per el_tcp park entry
 localparam integer DISP_OPEN         = 2;
 localparam integer DISP_OPEN_W       = 1;
+// Free-slot search in groups of 16 slots
+localparam integer DISP_FREE_GROUP_W     = 4;
+localparam integer DISP_FREE_GROUP_SLOTS = 1 << DISP_FREE_GROUP_W;
+localparam integer DISP_FREE_GROUPS      = DISP_SLOTS >> DISP_FREE_GROUP_W;
 
 // ============================================================================
 // Flow binding: engine, holds (jobs in flight, resident streams) and the

@@ -178,6 +178,26 @@ module tb_el_disp;
     end
   end
 
+  // Free-slot hand-out
+  // Once a slot has been offered after reset, a packet never waits for one
+  // while 18 or more slots are free: at most two sit in the prefetched pair,
+  // so at least two groups of 16 keep the refill going every cycle.
+  bit slot_offered;
+  int slots_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_offered <= 1'b0;
+    end else begin
+      if (dut.trk_slot_valid) slot_offered <= 1'b1;
+      if (slot_offered && dut.dsp_pend_valid && dut.bld_need_slot && !dut.trk_slot_valid) begin
+        slots_waited++;
+        if ($countones(dut.u_track.trk_used) <= 256 - 18)
+          fail($sformatf("packet waited for a slot with %0d slots held", $countones(dut.u_track.trk_used)));
+      end
+    end
+  end
+
   // An engine runs one job of a stream at a time, in the order taken
   function automatic bit queued_behind(input int index);
     for (int m = 0; m < index; m++) begin
@@ -629,6 +649,7 @@ module tb_el_disp;
       if (2 * least < measured_cycles) fail("an engine held no job in more than half of the cycles");
     end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
+    if (slots_waited > 0) $display("slot hand-out: a packet waited %0d cycles with most slots held", slots_waited);
     if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
     else $fatal(1);
     $finish;
