@@ -460,11 +460,15 @@ test-tcp-refused     compare answer after the refusal of the held segment that
 test-tcp-lost        released segments lost to block errors: in the middle of a
                      release, as the last record with a FIN, in a blocked flow
                      and in a hold-timeout skip
+test-tcp-reset       four resets in mid-traffic, two of them while a release holds
+                     a park entry: outputs quiet and the unit idle in reset, a
+                     record taken in the first cycle after it, and new traffic
+                     that agrees with the model
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context
 writes into the records they have queued, as el_fcache does.
 
 Not covered yet: the park admission of section 5.6 with both entries in
-use (it runs only in the top-level tests), the interaction with a real
-el_fcache and el_rsm, and reset in mid-traffic.
+use (it runs only in the top-level tests) and the interaction with a real
+el_fcache (el_rsm is paired with el_tcp in ``make test-rsm-tcp``).

@@ -1645,6 +1645,134 @@ module tb_el_tcp;
     expect_true(ctx_next(f, 0) == 32'd400 && ctx_held(f, 0) == 0, "skip passes the lost segment");
   endtask
 
+  // ==========================================================================
+  // Reset in mid-traffic
+  // ==========================================================================
+  // The flow cache, the reassembly store and the other partners are reset
+  // with the unit, so every stub and the model start again from nothing.
+  function automatic void forget_all();
+    arrivals.delete();
+    priority_q.delete();
+    deliveries.delete();
+    rsm_deliveries.delete();
+    presented = 0;
+    rsm_presented = 0;
+    foreach (frames[id]) frames[id].state = 2;
+    for (int f = 0; f < FLOWS; f++) begin
+      ctx_store[f] = '0;
+      created[f] = 0;
+      refused[f] = 0;
+      parked[f] = 0;
+      pins[f] = 0;
+      wait_list[f].delete();
+      deferred[f].delete();
+      deferred_rec[f].delete();
+      m[f] = '0;
+      evasion_seen[f] = 0;
+      seen_rng[f].delete();
+      want_rng[f].delete();
+      seen_rsm[f].delete();
+      want_rsm[f].delete();
+      seen_op[f].delete();
+      want_op[f].delete();
+      seen_ev[f].delete();
+      want_ev[f].delete();
+      for (int d = 0; d < 2; d++) begin
+        held[f][d].delete();
+        lose_at[f][d].delete();
+        lost_start[f][d].delete();
+        lost_end[f][d].delete();
+        scan_started[f][d] = 0;
+        seen_pbuf[2*f+d].delete();
+        want_pbuf[2*f+d].delete();
+      end
+    end
+    seen_refused.delete();
+    want_refused.delete();
+    untracked_pbuf.delete();
+    untracked_want.delete();
+    pending_last.delete();
+    for (int c = 0; c < 7; c++) begin
+      counts_seen[c] = 0;
+      counts_expected[c] = 0;
+    end
+    gen_live = '{0, 0};
+    gen_expected = '{0, 0};
+    model_lost = 0;
+    lost_unpin_pending = 0;
+  endfunction
+
+  // Each call opens new connections above the sequence numbers of the last
+  // one, so that the scan order check sees a restart move forward.
+  int busy_base = 0;
+
+  task automatic busy_flows(int first, int count);
+    busy_base += 10000;
+    for (int f = first; f < first + count; f++) begin
+      logic [31:0] isn;
+      isn = 32'(busy_base + 1000 * f);
+      handshake(f, isn, isn + 500);
+      void'(send(f, 0, isn + 201, 50, F_ACK));
+      void'(send(f, 0, isn + 301, 50, F_ACK));
+      void'(send(f, 1, isn + 501, 80, F_ACK));
+      void'(send(f, 0, isn + 1, 200, F_ACK));
+      void'(send(f, 0, isn + 251, 50, F_ACK));
+      void'(send(f, 1, isn + 581, 0, F_FIN));
+    end
+  endtask
+
+  task automatic run_reset();
+    int first;
+    bit quiet;
+    int parked_at_reset;
+    parked_at_reset = 0;
+    for (int round = 0; round < 4; round++) begin
+      busy_flows(0, 4);
+      // even rounds reset while a release holds a park entry, odd ones early
+      if (round % 2 == 0) begin
+        for (int wait_cycles = 0; wait_cycles < 400 && dut.u_park.park_valid == '0; wait_cycles++)
+          @(posedge clk);
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+      end else begin
+        repeat ($urandom_range(5, 40)) @(posedge clk);
+      end
+
+      // reset in mid-traffic: no output offers a transfer while it lasts
+      @(negedge clk);
+      expect_true(!idle, "unit busy when reset asserts");
+      if (dut.u_park.park_valid != '0) parked_at_reset++;
+      rst_n = 1'b0;
+      quiet = 1;
+      repeat (4) begin
+        @(negedge clk);
+        quiet &= !pbuf_valid && !disp_valid && !rsm_valid && !evq_valid && !fc_ctx_valid &&
+            !fc_op_valid && idle;
+      end
+      expect_true(quiet, "outputs quiet and unit idle in reset");
+      forget_all();
+
+      // a SYN shown as reset ends is taken in the first cycle after it
+      first = send(5, 0, 32'(77 + round), 0, F_SYN);
+      start_delivery();
+      shown = deliveries.pop_front();
+      presented = 1;
+      rst_n = 1'b1;
+      @(posedge clk);
+      expect_true(fc_valid && fc_ready, "record taken in the first cycle after reset");
+
+      // fresh traffic after the reset agrees with the model
+      void'(send(5, 1, 32'(900 + round), 0, F_SYNACK));
+      void'(send(5, 0, 32'(78 + round), 40, F_ACK));
+      busy_flows(0, 4);
+      wait_idle();
+      expect_true(frames[first].state == 2, "first record after reset finished");
+      if (round != 3) begin
+        final_check();
+      end
+    end
+    expect_true(parked_at_reset != 0, "a reset met a parked flow");
+  endtask
+
   function automatic int counts_flow_end(int flow);
     int n;
     string prefix;
@@ -1906,6 +2034,7 @@ module tb_el_tcp;
       "fin": run_fin();
       "refused": run_refused();
       "lost": run_lost();
+      "reset": run_reset();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
