@@ -3,7 +3,7 @@
 # ============================================================================
 
 TCP_BUILD     := $(BUILD)/tcp
-TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
+TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 2 -Irtl/include \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
 TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v dv/checkers/el_hs_chk.sv \
                  dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
