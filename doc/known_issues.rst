@@ -28,17 +28,18 @@ failing.
        specification names both outcomes and not their order. Seeds 43, 44
        and 45 show the same difference once each, seeds 42 and 46 pass.
    * - ``test-top-axierr``
-     - The SYN whose signature read returns SLVERR is now dropped, but so
-       are the SYN-ACK, ACK and data segment of its flow, which wait behind
-       the same lookup and take its error (the el_ftbl error outcome of
-       section 3), while the reference model forwards them and lets the
-       SYN-ACK create the flow. For the failed read-back el_rsm sends a
-       lost record without a frame (``doc/units/rsm.rst``, section 4.2),
-       and el_tcp passes ``N`` over the lost segment
-       (``doc/units/tcp.rst``, section 5.4), so the run now reaches the end
-       of the trace. There the counters and the event ring also differ from
-       the model (15 records in the ring against 12); these differences
-       are not analysed.
+     - The SYN whose signature read returns SLVERR is dropped, and the
+       SYN-ACK behind it repeats the lookup and creates the flow, so the
+       egress and the counters agree with the reference model. For the
+       failed read-back el_rsm sends a lost record without a frame
+       (``doc/units/rsm.rst``, section 4.2), and el_tcp passes ``N`` over
+       the lost segment (``doc/units/tcp.rst``, section 5.4). The one
+       difference left is in the event ring, which holds 16 records against
+       the model's 12. Both hold one AXI_ERROR record of the flow table
+       (client 0), but after the block read errors of the third phase the
+       ring holds five AXI_ERROR records of the reassembly store (client 1)
+       where the model writes one. Which of the two section 10.3 of the
+       specification asks for is not analysed.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once, so the reply
@@ -191,13 +192,10 @@ failing.
        field (``doc/units/flow_protocol.rst``, section 5). el_tcp drops a
        FULL record whose flow field holds 1 under either policy and counts
        nothing for it (``make test-tcp-error``). el_fcache passes the cause
-       in the flow field and fails every record that waits on the failed
-       lookup, not only the one whose lookup was sent
-       (``make test-fcache-error_outcome``). Section 10.3 of the
-       specification drops "the frame or flow whose data was affected" and
-       does not say whether a frame that waited on a failed lookup is
-       affected. The reference model drops only the frame whose lookup
-       failed, so ``test-top-axierr`` fails on the frames behind it.
+       in the flow field and, as section 10.3 of the specification
+       requires, fails only the record whose lookup was sent, while the
+       next waiting record repeats the lookup
+       (``make test-fcache-error_outcome``).
    * - Refused flows
      - A later frame of a refused flow is refused from the 32 remembered
        bucket pairs without a search (3.56 cycles per frame in
