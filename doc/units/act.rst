@@ -208,4 +208,36 @@ ends in a block rule's pattern with a reply frame carrying a drop rule's
 pattern right behind it, and later frames of both directions after the
 verdicts. The later frames are dropped, so a drop after a block leaves the
 flow blocked, but the test fails on the reply's counts and MATCH event, as
-listed in ``doc/known_issues.rst``.
+listed in ``doc/known_issues.rst``. The reply's stream is scanned beside the
+longer frame's, and its done record reaches el_act about 5,100 cycles before
+the block frame's, so the reply's verdict is given before the block exists.
+
+7. Frames queued behind a block
+-------------------------------
+
+A frame of a blocked flow that el_tcp classified before the block record
+reached the context is scanned and reaches el_act. The specification drops
+it as a frame of a blocked flow, without match reports. el_act alone cannot
+give it that outcome, because its done record can arrive before the done
+record of the block frame, as in ``test-top-blockqueue``. The outcome needs
+the following parts, none of which is built:
+
+* el_disp sends the done records of one flow in the order of their first
+  ranges, so a packet keeps its slot until the earlier packets of its flow
+  have sent theirs.
+* el_act keeps a block entry per flow handle (2,048 entries of valid bit and
+  epoch, one ``fakeram7_2048x39``, indexed and never searched). A flow with a
+  frame in flight is pinned in the cache, so its handle names it for as
+  long as any of its frames can reach el_act. A done record whose entry is
+  valid with the same epoch gets the block verdict, no drop record, no MATCH
+  event and a DROP_BLOCKED count. MATCHES moves from match intake to the
+  verdict, because the frame's matches can arrive before the block frame's
+  done record.
+* el_fcache names every handle it fills, and el_act clears that entry. A
+  flow that ends while blocked and is created again with the same 5-tuple
+  starts at epoch 0 and can take the same cache way, so without the clear
+  its frames would find the old entry. Counting verdicts or cycles gives no
+  bound, because an earlier frame of the flow can wait in el_disp for any
+  time.
+* el_top adds el_act's DROP_BLOCKED increment to those of el_tcp and
+  el_pbuf.
