@@ -224,6 +224,10 @@ top-loss                32 flows with 4% loss; FINs wait until every held gap
 top-overlap-full        the overlap trace with another seed, in which a
                         conflicting segment reaches a flow that holds eight
                         segments
+top-overlap-fwd         the overlap trace with POLICY.EVASION_FWD, so that
+                        conflicting segments are held or scanned and
+                        forwarded with the held bytes winning
+top-loss-drop           the loss trace with POLICY.HOLD_DROP
 top-finhold             FINs without payload ahead of ``N``, and one on a
                         segment with payload, held and released with their
                         gap, so that the flow ends on the release; a second
@@ -359,8 +363,8 @@ top-forged              the forged segment and the real bytes sent later at the
                         same sequence numbers differ, a conflicting overlap in
                         effect
 top-axierr              frames are lost to injected read errors
-top-finhold-drop        the drop policy of the hold timeout drops bytes that
-                        tshark follows
+top-finhold-drop,       the drop policy of the hold timeout drops bytes that
+top-loss-drop           tshark follows
 top-swap, top-replace   the rule set changes between generations
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
@@ -420,6 +424,8 @@ segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
 whose bytes are all held
 segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED
 would be the ninth held one
+future segment that conflicts with held bytes,  held under POLICY.EVASION_FWD, without a kept
+all of them held already                        byte, and released in its place
 drop mark of a segment dropped for an overlap   its first payload byte, also for an in-order
 conflict                                        segment that starts behind ``N``
 FIN without payload behind ``N``                a full retransmission of its sequence number

@@ -198,7 +198,7 @@ TB_TIMERS := +tick_div=16 +sweep_rate=1
         test-top-tablefull-drop test-top-kickout test-top-rstsyn test-top-forged test-top-axierr \
         test-top-inorder-conflict test-top-rstwindow test-top-race-many test-top-race-edge \
         test-top-race-edge-drop test-top-duplicate test-top-finhold test-top-finhold-drop \
-        test-top-overlap-full
+        test-top-overlap-full test-top-loss-drop test-top-overlap-fwd
 
 test-top-target3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUILD)/target3.hex
 	$(TB_TOP) +test=target3 +rules=$(TB_BUILD)/rules_one +dfas=1 +frames=$(TB_BUILD)/target3.hex \
@@ -220,6 +220,9 @@ test-top-wrap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/wrap.hex
 test-top-overlap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap.hex
 
+test-top-overlap-fwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap.hex +policy=20
+
 test-top-overlap-full: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap-full.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap-full.hex
 
@@ -228,6 +231,10 @@ test-top-loss: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
 	  +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT) +dump=$(TB_BUILD)/loss.egress
 	$(TB_TSHARK) $(TB_BUILD)/loss.pcap $(TB_BUILD)/loss.egress $(TB_CASES)/basic.rules --gaps skip \
 	  --hold-limit 8
+
+test-top-loss-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/loss.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/loss.hex +tick_div=100 +hold_timeout=1500 \
+	  +sweep_rate=1 +after0=hold +policy=10 +compare=$(TB_HOLD_TIMEOUT)
 
 test-top-finhold: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/finhold.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/finhold.hex $(TB_TIMERS) +hold_timeout=1000 \
@@ -354,7 +361,7 @@ TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
                 top-axierr top-inorder-conflict top-rstwindow top-flows20 top-flows20-inorder \
                 top-race-many top-race-edge top-race-edge-drop top-duplicate top-finhold \
-                top-finhold-drop top-overlap-full
+                top-finhold-drop top-overlap-full top-loss-drop top-overlap-fwd
 TESTS += $(TB_TOP_TESTS)
 
 # Top-level tests still failing stay known failures.
@@ -364,5 +371,5 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
                   top-race-edge top-inorder-conflict top-reorder top-wrap \
                   top-flows20 top-target2 top-overlap top-loss top-finhold \
-                  top-finhold-drop top-reserve
+                  top-finhold-drop top-reserve top-loss-drop
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

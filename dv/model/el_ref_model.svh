@@ -464,7 +464,9 @@ class el_ref_model;
     el_held    entry;
     bit [31:0] position;
     int        place;
-    if (conflicts(flow, packet, direction, start)) begin
+    bit        conflict;
+    conflict = conflicts(flow, packet, direction, start);
+    if (conflict) begin
       evasion(flow, packet, direction, start);
       if (!evasion_forward) begin
         mark_drop(flow.side[direction], start);
@@ -490,8 +492,9 @@ class el_ref_model;
         entry.kept_finish.push_back(position);
       end
     end
-    // a segment whose bytes and FIN are all held already is refused
-    if (entry.kept_start.size() == 0) begin
+    // A segment whose bytes and FIN are all held already is refused. A conflicting one
+    // is held under EVASION_FWD all the same, because the conflict rule comes first.
+    if (entry.kept_start.size() == 0 && !conflict) begin
       drop(HOLD_REFUSED);
       return;
     end
