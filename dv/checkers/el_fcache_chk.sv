@@ -96,7 +96,13 @@ module el_fcache_chk (
     input logic                     replay_head_kept,
     input logic                     init_busy,
     input logic                     sweep_read,
-    input logic                     sweep_read_pending,
+    input logic [    EL_FLOW_W-1:0] sweep_read_flow,
+    input logic                     sweep_eval_valid,
+    input logic [    EL_FLOW_W-1:0] sweep_eval_flow,
+    input logic                     sweep_check_valid,
+    input logic [    EL_FLOW_W-1:0] sweep_check_flow,
+    input logic                     sweep_write,
+    input logic [    EL_FLOW_W-1:0] sweep_write_flow,
     input logic                     lookup_held,
     input logic                     idle
 );
@@ -335,7 +341,10 @@ module el_fcache_chk (
   else $error("el_fcache_chk: el_fkey port open or unit idle with a lookup held");
 
   // A sweep read meets no watch entry whose write is still to come
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_read |-> !sweep_read_pending)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_read |-> !(sweep_eval_valid && (sweep_eval_flow == sweep_read_flow)) &&
+      !(sweep_check_valid && (sweep_check_flow == sweep_read_flow)) &&
+      !(sweep_write && (sweep_write_flow == sweep_read_flow)))
   else $error("el_fcache_chk: sweep read of a watch entry with a write pending");
 
   // Every probe is answered
@@ -440,9 +449,13 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .replay_head_kept (u_pipe.u_own.replay_head_q == u_pipe.u_l2.tgt_head),
     .init_busy        (init_busy),
     .sweep_read       (u_sweep.read_valid),
-    .sweep_read_pending((u_sweep.eval_valid && (u_sweep.eval_flow == u_sweep.read_flow)) ||
-                        (u_sweep.check_valid && (u_sweep.check_flow == u_sweep.read_flow)) ||
-                        (u_sweep.watch_we && (u_sweep.watch_waddr == u_sweep.read_flow))),
+    .sweep_read_flow  (u_sweep.read_flow),
+    .sweep_eval_valid (u_sweep.eval_valid),
+    .sweep_eval_flow  (u_sweep.eval_flow),
+    .sweep_check_valid(u_sweep.check_valid),
+    .sweep_check_flow (u_sweep.check_flow),
+    .sweep_write      (u_sweep.watch_we),
+    .sweep_write_flow (u_sweep.watch_waddr),
     .lookup_held      (u_issue.held_valid),
     .idle             (idle)
 );
