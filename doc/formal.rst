@@ -64,8 +64,10 @@ Block            Instances                               Engine
                  the full time stamp                     k-induction of depth 8
 ``el_pbuf_free`` 4 cells (2-bit cell numbers, 3-bit      ``abc pdr``
                  counts)
+``el_pbuf_free`` 8 cells                                 ``smtbmc yices``,
+                                                         k-induction of depth 6
 ``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``abc bmc3``, bounded,
-                 depths of ``el_pbuf_defs.vh``           depth 22 from reset
+                 depths of ``el_pbuf_defs.vh``           depth 21 from reset
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
@@ -73,10 +75,10 @@ every cycle. A word lost, repeated or moved shows as a mismatch once the
 solver gives that word a value different from its neighbours.
 
 The release check is bounded because the unbounded engines did not finish
-(section 6). Its depth of 22 cycles covers reset, the two-cycle clear of the
+(section 6). Its depth of 21 cycles covers reset, the two-cycle clear of the
 flow queue table, and the release of the second packet of a flow, which the
-shortest trace reaches in cycle 20. Every property below holds in every
-trace of up to 22 cycles. A second task of the same harness (``reach``,
+shortest trace reaches in its last cycle (cycle 20, counting from 0). Every
+property below holds in every trace of up to 21 cycles. A second task of the same harness (``reach``,
 ``REACH`` set) asserts that the second packet of a flow never leaves and
 expects the assertion to fail within 21 cycles. It fails the target when the
 release moves beyond the depth, so that the order property would no longer
@@ -177,7 +179,12 @@ issue index, head, outstanding count, discard count and record stage of the
 design. These assertions are proof invariants. They make the ring properties
 inductive and are proved with them. The free list checker reads the fresh
 counter, the RAM pointers, count and write data of el_pbuf_free, and keeps
-its own copy of the RAM contents, to name the cells that the list holds.
+its own copy of the RAM contents, to name the cells that the list holds. The
+``el_pbuf_free`` harness asserts as proof invariants that every RAM word in
+the queue equals the checker's copy, that the write pointer is the read
+pointer plus the RAM count, that the read stage and its data agree with the
+checker's, and that ``free_cells`` equals the cells held by place. They make
+the 8-cell proof inductive.
 
 4. Checks of the proofs
 -----------------------
@@ -197,14 +204,18 @@ Block            Fault                                        Outcome
 ``el_evq``       ring full one index late                     not proved (the
                                                               induction step
                                                               fails), run fails
-``el_pbuf_free`` RAM read pointer never advances, 4 cells     counterexample
-``el_pbuf_free`` fill bound of the checker set to two cycles  counterexample
-``el_pbuf_rel``  flow queue read without the write of the      counterexample in
+``el_pbuf_free`` RAM read pointer never advances, 4 and 8     counterexample
+                 cells
+``el_pbuf_free`` fill bound of the checker set to two         counterexample at 4
+                 cycles                                       cells, not proved
+                                                              at 8 cells, run
+                                                              fails
+``el_pbuf_rel``  flow queue read without the write of the     counterexample in
                  previous cycle forwarded                     cycle 16
 ``el_pbuf_rel``  a head release that finds its flow blocked   passes, the fault
                  treated as the flow's last packet            needs a blocked
                                                               flow and lies
-                                                              beyond depth 22
+                                                              beyond depth 21
 ================ ============================================ =====================
 
 Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
@@ -215,10 +226,10 @@ assertion, and a free list read pointer that stalls after a read stops
 5. Run time
 -----------
 
-``make formal`` starts the fifteen runs four at a time (``FORMAL_JOBS``),
+``make formal`` starts the sixteen runs four at a time (``FORMAL_JOBS``),
 the two el_pbuf release runs first because they are the longest. The whole
-target took 98 seconds of wall time on the shared 8-core machine, with a
-load average near 8 from other work. The runs and their times are listed in
+target took 62 seconds of wall time on the shared 8-core machine, with a
+load average near 13 from other work. The runs and their times are listed in
 the following table.
 
 ========================= ============= ======================== =============
@@ -227,11 +238,11 @@ Run                       Seconds       Run                      Seconds
 ``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
 ``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
 ``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
-``el_fifo_flop5``         1             ``el_rr_arb_n5``         0
+``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
 ``el_fifo_sram8``         9             ``el_axi_arb_clients3``  1
-``el_evq_ring``           2             ``el_axi_arb_clients4``  1
-``el_pbuf_free_cells4``   27            ``el_pbuf_rel_order``    98
-                                        ``el_pbuf_rel_reach``    62
+``el_evq_ring``           3             ``el_axi_arb_clients4``  1
+``el_pbuf_free_cells4``   16            ``el_pbuf_rel_order``    56
+``el_pbuf_free_cells8``   12            ``el_pbuf_rel_reach``    61
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
@@ -239,7 +250,9 @@ seconds in an earlier run with a load average near 28. With three data bits
 it took between 31 seconds and ten minutes on the loaded machine, and a
 12-entry RAM FIFO did not finish in ten minutes, so these sizes are not part
 of the target. The ``bmc3`` run time of the release check roughly doubles with
-each cycle of depth beyond 20. Its script maps the memories to registers
+each cycle of depth beyond 20. At depth 22 the check took 98 seconds with a
+load average near 8, and with a load average near 15 the whole target took
+168 seconds, so the depth is kept at 21. Its script maps the memories to registers
 (``memory_map``), without which the conversion of a counterexample trace
 fails and the run ends in ERROR. Every run has a limit of 900 seconds
 (``timeout`` in the ``.sby`` files), and a run that reaches it fails.
@@ -253,11 +266,13 @@ checkers in simulation (``doc/known_issues.rst``).
 The release order of el_pbuf_rel was given to ABC ``pdr`` with 4 packet
 numbers and 2 flows, and with 2 packet numbers and 2 flows, and neither run
 finished in 900 seconds. Each ABC ``bmc3`` step beyond 20 cycles takes about
-twice as long as the one before, so the bounded check stops at 22 cycles and
+twice as long as the one before, so the bounded check stops at 21 cycles and
 covers only the first two packets of a flow and no blocked flow
 (section 4).
 
-The free list at 8 cells did not finish in 900 seconds with ABC ``pdr``.
+The free list at 8 cells did not finish in 900 seconds with ABC ``pdr`` and
+is proved by k-induction with the invariants of section 3. At 16 cells the
+induction step did not finish in ten minutes.
 
 The exclusive ownership of el_fcache_own is not proved, because no reduced
 instance can be read without an RTL change. el_fcache_own has no

@@ -294,11 +294,11 @@ failing.
      - The full-block synthesis and layout.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
-       and the el_pbuf free list at 4 cells (``doc/formal.rst``). The
-       el_pbuf per-flow release order is checked only to a depth of 22
+       and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The
+       el_pbuf per-flow release order is checked only to a depth of 21
        cycles with 2 packet numbers and 2 flows, which reaches the first
        two packets of a flow and no blocked flow. ABC ``pdr`` did not finish
-       it in 900 seconds, nor the free list at 8 cells. The exclusive
+       it in 900 seconds. The exclusive
        ownership of el_fcache_own is not proved, because el_fcache_own and
        el_fcache have no size parameters and the property needs the whole
        lookup pipeline. The RTL changes needed are listed in section 6 of

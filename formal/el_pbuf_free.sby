@@ -9,9 +9,11 @@ cells8
 [options]
 mode prove
 timeout 900
+cells8: depth 6
 
 [engines]
-abc pdr
+cells4: abc pdr
+cells8: smtbmc yices
 
 [script]
 cells4: read_slang -I . -G CELLS=4 --top el_pbuf_free_formal el_ram_sp.v el_pbuf_free.v el_pbuf_free_chk.sv el_pbuf_free_formal.sv

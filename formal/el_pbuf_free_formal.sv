@@ -85,4 +85,37 @@ module el_pbuf_free_formal #(
       .ram_count      (u_dut.free_ram_count)
   );
 
+  // ==========================================================================
+  // Proof invariants
+  // ==========================================================================
+  // The RAM queue holds the checker's copy of each word, and the pointers,
+  // counts and read stage agree with the cells held.
+  logic [CELL_WIDTH-1:0] window_index[CELLS];
+
+  for (genvar k = 0; k < CELLS; k++) begin : g_window
+    logic [CELL_WIDTH-1:0] ram_word;
+    logic [CELL_WIDTH-1:0] shadow_word;
+
+    assign window_index[k] = CELL_WIDTH'(u_dut.free_rd_ptr + k);
+    assign ram_word        = u_dut.u_ram.g_flop.ram_memory[window_index[k]];
+    assign shadow_word     = u_chk.shadow[window_index[k]];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (k >= int'(u_dut.free_ram_count)) || (ram_word == shadow_word));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.free_wr_ptr == CELL_WIDTH'(u_dut.free_rd_ptr + u_dut.free_ram_count));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_dut.free_ram_count) <= CELLS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_dut.free_fresh) <= CELLS);
+  assert property (@(posedge clk) disable iff (!rst_n) u_chk.inflight_valid == u_dut.free_read_s1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_dut.free_read_s1 || (u_dut.free_ram_rdata == u_chk.inflight_cell));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_chk.model_count) == $countones(
+      u_chk.model_free
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_dut.free_count) == CELLS - int'(u_dut.free_fresh) + int'(u_dut.free_ram_count) +
+      int'(u_dut.free_read_s1) + int'(u_dut.free_prs_valid) + int'(u_dut.free_rsm_valid));
+
 endmodule

@@ -9,7 +9,7 @@ reach
 [options]
 mode bmc
 timeout 900
-order: depth 22
+order: depth 21
 reach: depth 21
 reach: expect fail
 
