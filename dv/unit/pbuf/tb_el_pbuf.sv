@@ -5,7 +5,7 @@
 `include "el_defs.vh"
 `include "el_pbuf_defs.vh"
 
-// Formal property checkers, bound here because the unit build lists none
+// Formal property checkers, included here as the unit build does not list them
 `include "dv/checkers/el_pbuf_free_chk.sv"
 `include "dv/checkers/el_pbuf_rel_chk.sv"
 `include "dv/checkers/el_pbuf_bind.sv"
