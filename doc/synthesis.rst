@@ -96,7 +96,7 @@ the slow corner. Cells are standard cells of the mapped netlist.
 =============  ========  ======  ==========  ==========================================
 Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 =============  ========  ======  ==========  ==========================================
-``el_act``     13,760    14      218.8       ``act_group_s2[0]`` to ``act_last_group[6]``
+``el_act``     13,756    14      256.8       ``act_group_s2[0]`` to ``act_last_group[3]``
 ``el_csr``     20,959    5       368.3       Input ``apb_paddr[3]`` to
                                              ``u_counters.rd_data[23]``
 ``el_disp``    67,412    12      214.1       ``u_track.trk_jobs[233]`` to
@@ -160,15 +160,18 @@ array, the unit gave 15,815 cells, 65 macros and -695.9 ps. That path was
 one unbuffered net that drives the write address of all 64
 ``fakeregfile_128x64`` macros of the 397 Kbit entry RAM.
 
-The row in the table comes from commit ``38d96ae``, where the reports sit
-in a pool of 260 groups behind a head table. Its 14 macros are the head
-table in one ``fakeram7_2048x39``, the pool in twelve
-``fakeregfile_128x64`` and the action table in one ``fakeram7_256x256``.
-The worst setup path at the slow corner, 218.8 ps, starts at the stage-2
-group register and runs through the 260-way select of the group flags, the
-owner check and the free-group choice to the forwarded group register. Its
-last net drives the write address of the twelve pool macros without buffers
-(409 ps). Placement buffers such nets, but it was not run for this unit.
+The reports sit in a pool of 260 groups behind a head table. The first run
+of that design, at commit ``38d96ae``, gave 13,760 cells and 218.8 ps. The
+row in the table comes from the RTL of commit ``16dc48b``, which adds the
+connection epoch to the result queue and the drop record, run at commit
+``78dce8f``. Its 14 macros are the head table in one ``fakeram7_2048x39``,
+the pool in twelve ``fakeregfile_128x64`` and the action table in one
+``fakeram7_256x256``. The worst setup path at the slow corner, 256.8 ps,
+starts at the stage-2 group register and runs through the 260-way select of
+the group flags, the owner check and the free-group choice to the forwarded
+group register. Its last net drives the write address of the twelve pool
+macros without buffers (409 ps). Placement buffers such nets, but it was
+not run for this unit.
 The hold figure of -25.0 ps is on the
 unbuffered ``ald_data`` inputs of the action table and is repaired after
 clock tree synthesis.
