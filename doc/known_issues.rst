@@ -117,10 +117,11 @@ failing.
        arbitration and grant paths, which grow with the engine count, are
        not timed at 16 engines.
    * - el_disp size
-     - ``make synth-unit UNIT=el_disp`` gives 67,412 cells, about 40% of
-       them in the 256 packet slots, and 11,589 in the free-slot queue alone
-       (``doc/synthesis.rst``, section 4.4). A free slot taken from the used
-       bits would remove the queue but is not built.
+     - ``make synth-unit UNIT=el_disp`` gives 56,804 cells, about a third
+       of them in the 256 packet slots, most in the per-slot job counts with
+       their add and decrement decoders (``doc/synthesis.rst``, section
+       4.4). The free-slot queue is replaced by a search of the used bits,
+       and the slot count of 256 is not reduced.
    * - First drop mark per direction
      - A direction keeps the first drop mark recorded in its context, where
        the reference model keeps the earliest in sequence order. A drop that
@@ -169,8 +170,14 @@ failing.
        move to a less loaded engine. With heavy and light flows the least
        busy engine holds a job in 51 percent of the cycles of
        ``make test-disp-balance``, a figure bound by the testbench's offered
-       rate. Seeds 2, 4, 13 and 15 of the same traffic give 49 percent and
-       fail the test's 50 percent floor.
+       rate. The figure moves with the seed. Seeds 1 to 24 of the same
+       traffic give 41 to 59 percent, and ten of them (1, 2, 7, 13, 14, 18,
+       20, 21, 23 and 24) fail the test's 50 percent floor. Seeds 2, 4, 13
+       and 15 give 49, 55, 47 and 51 percent. The spread comes from the
+       testbench's random streams, which shift with the cycle in which the
+       first packet slot is offered after reset. With the first slot held
+       back for 256 cycles, as the earlier free-slot queue did, the same
+       seeds give 46 to 58 percent and nine fail.
    * - Reassembly store AXI errors
      - el_rsm drops a segment whose block read or block write failed and
        sends a lost record without a frame in its place

@@ -99,8 +99,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_act``     13,756    14      256.8       ``act_group_s2[0]`` to ``act_last_group[3]``
 ``el_csr``     20,959    5       368.3       Input ``apb_paddr[3]`` to
                                              ``u_counters.rd_data[23]``
-``el_disp``    67,412    12      214.1       ``u_track.trk_jobs[233]`` to
-                                             ``u_track.trk_used[208]``
+``el_disp``    56,804    12      245.8       ``u_track.trk_jobs[1020]`` to
+                                             ``u_track.trk_used[223]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
 ``el_fcache``  219,349   190     -178.7      ``u_sweep.now_q[0]`` to ``wdata_in[56]``
@@ -118,7 +118,7 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
-The row of ``el_disp`` was taken at commit ``5c29046`` (section 4.4).
+The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4).
 The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at
 commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
 ``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow
@@ -244,37 +244,50 @@ corner). Its worst path is the pick of finished packet slots, from a job
 count through the ready bits and the 256-way round-robin pick to the used
 bit of the released slot.
 
-The 67,412 cells contain 10,697 flops and 6,888 buffers. The next table
-divides the rest by the flops whose input logic they form alone, found by
-walking the input cone of every flop in the synthesized netlist. A further 10,141 gates feed more than one of
-these groups and are not counted in it.
+The free-slot queue of that run, 2,048 flops of slot ids in the order of
+release, is now replaced by a search of the used bits of the 256 slots
+(``doc/units/disp.rst``, section 2). A run at commit ``fd52f9f`` gave
+56,804 cells, 12 macros and 245.8 ps of setup slack at the slow corner
+(801.8 ps at the fast corner), with the same worst path as before, from a
+job count through the finished-slot pick to a used bit. The change removed
+10,608 cells, 1,942 of them flops, and the search has 103 flops. Its worst path, 769.2 ps at the slow corner, runs from an engine's
+``dfa_ready`` through the job builder's take of a slot into the prefetched
+pair, and both find-first stages have more slack than that.
+
+The 56,804 cells contain 8,755 flops and 5,819 buffers. The next table
+divides the rest by the flops whose input logic they form alone. The
+input cone of every flop in the synthesized netlist was walked back to
+flops, macro outputs and input ports, and a gate is counted for a group
+when no other group of the table has it in its cone. A further 3,540 gates
+feed more than one of these groups and are not counted in it. This count
+gives the free-slot queue of the previous run 4,455 gates alone, fewer than
+the cells removed, because the queue's 256-way read select fed the slot
+table, the job counts and the job builder and so counts as shared.
 
 ====================================  ======  ===========  ======================================
 Structure                             Flops   Gates alone  Use
 ====================================  ======  ===========  ======================================
-free-slot queue (256 x 8)             2,048   9,541        slot ids in the order they were freed
-job counts, used and last bits        1,536   9,860        one count per packet slot
-slot engine (256 x 4)                 1,024   2,702        engine of a job end's packet slot
-finished-slot pick                    256     795          round-robin pick over 256 ready bits
-engine output registers (16 x 115)    1,840   7,649        one waiting job per engine, with its
+free-slot search                      103     1,373        lowest free slot of each group of 16,
+                                                           and a prefetched pair
+job counts, used and last bits        1,536   10,368       one count per packet slot
+slot engine (256 x 4)                 1,024   2,448        engine of a job end's packet slot
+finished-slot pick                    256     658          round-robin pick over 256 ready bits
+engine output registers (16 x 115)    1,840   6,569        one waiting job per engine, with its
                                                            leave patch
-pending ranges and range intake       1,192   4,337        ranges between the read and the build
-saved states of read ranges           1,232   2,724        context states with their leave
+pending ranges and range intake       1,192   3,788        ranges between the read and the build
+saved states of read ranges           1,232   2,591        context states with their leave
                                                            overrides
 ====================================  ======  ===========  ======================================
 
-The packet slots take about 40% of the cells. A slot holds a packet from
-its first range to its done record and counts the packet's jobs, which end
-in any order on their engine, and the 256 slots bound the packets between
-the dispatcher and el_act. The free-slot queue costs most for its size: its
-2,048 bits do not pass the 2 Kbit limit above which the RAM wrappers use a
-macro, so it is a flop FIFO with a 255-way read select and a write enable
-per bit. Handing out the lowest free slot from the used bits would remove
-it, but it would reuse a slot at once instead of in the order of release,
-so el_act's handling of done records in transit would have to be checked
-first, and this was not done. The engine output registers hold one job per
-engine, so a busy engine never blocks the others, and each compares its
-job with every leave taken.
+The packet slots take about a third of the cells, most of them in the job
+counts. A slot holds a packet from its first range to its done record and
+counts the packet's jobs, which end in any order on their engine, and the
+256 slots bound the packets between the dispatcher and el_act. A slot is
+handed out again as soon as it is free, not in the order of release. Done
+records and match records name a packet by its packet id, so el_act does
+not see the change. The engine output registers hold one job per engine,
+so a busy engine never blocks the others, and each compares its job with
+every leave taken.
 
 4.5 el_ftbl
 ~~~~~~~~~~~

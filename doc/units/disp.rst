@@ -33,7 +33,9 @@ advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
 The slot counts the packet's jobs in flight. When the last range is in and
-the count is zero, the packet's done record goes to el_act. The done fields
+the count is zero, the packet's done record goes to el_act. A slot is free
+while its used bit is clear, and the next free slot is found from the used
+bits by a find-first tree in two registered stages (section 2). The done fields
 (packet id, flow, direction, generation, slot, first sequence number and
 the connection epoch of the first range) wait in a 256 x 89 slot table. A frame that
 overlapped held bytes sends its tail range only after the ranges of the
@@ -44,7 +46,34 @@ only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
 bound in the top-level tests, asserts that a range opening a packet always
 finds a free entry and that no packet is open twice.
 
-2. Saved states
+2. Free slots
+-------------
+
+Two free slots wait in a prefetched pair, so a packet that needs a slot finds
+one in the cycle it reaches the builder. The search runs every cycle. Its
+first stage masks the slots of the pair out of the clear used bits and
+registers the lowest free slot of each group of 16. Its second stage takes
+the lowest group with a free slot and pushes that slot into the pair when
+the pair has room.
+
+A taken slot keeps its used bit clear until the next cycle, which is why the
+pair is masked. The slot pushed in the previous cycle is not yet masked in
+the first stage's registers, so its group is skipped for one cycle and the
+next group's slot is pushed instead. The pair is therefore refilled every
+cycle while two groups hold free slots outside the pair, which is the case
+whenever 18 or more slots are free. Slots are not handed out in the order
+of release. A released slot can be handed out again three cycles after its
+release, when its done fields have been read from the slot table. Done
+records and match records name a packet by its packet id and never by its
+el_disp slot, so the order of reuse is not seen outside el_disp.
+
+The bound checker ``el_disp_free_chk`` asserts that a taken slot is ready
+and free, that the ready slot holds until it is taken, that a pushed slot
+is neither held by a packet nor already in the pair, that the two entries
+of the pair differ, and that an empty pair is refilled within two cycles
+while a slot is free. It is bound in the unit and top-level tests.
+
+3. Saved states
 ---------------
 
 A saved state is used only when the direction's tag byte in the context
@@ -81,7 +110,7 @@ dispatcher relies on el_dfa counting a stream as resident until its leave
 record has been taken, so a job that reaches the engine before the leave
 finds the stream in the table.
 
-3. Residency and pins
+4. Residency and pins
 ---------------------
 
 el_disp mirrors each engine's stream-state table with 16 entries per engine.
@@ -98,7 +127,7 @@ pins the flow in el_fcache. A leave removes it, and the unpin follows the state 
 packet's own pin keeps the flow cached until the first job end has pinned
 it. The mirror must be at least as large as the engine's table.
 
-4. Generations
+5. Generations
 --------------
 
 The DFA count of each generation slot comes from el_csr. A range of a slot
@@ -117,7 +146,7 @@ drain lasts until the slot's idle streams have aged out of the engines,
 about 768 cycles after their last job, and ranges of the slot wait at the
 head of the intake meanwhile.
 
-5. Verification
+6. Verification
 ---------------
 
 ``make test-disp-balance`` sends half the ranges on six heavy flows whose
@@ -147,8 +176,11 @@ per DFA and range and one done record after its last job, and that pins
 match the resident streams at the end. ``make test-disp-affinity-8``,
 ``-12`` and ``-14`` run the same traffic on other seeds.
 
+Every unit test also fails if a packet waits for a slot, after the first
+slot has been offered, while 18 or more slots are free.
+
 ``make test-disp-epochs`` and ``make test-disp-epochs-read`` start a new
-connection on one packet in four. Without the stale-leave rule of section 2,
+connection on one packet in four. Without the stale-leave rule of section 3,
 seed 11 starts a job from the start state after a leave of the older
 connection rewrote the tag byte, and without the wait for writes queued
 behind an unpin, seed 5 starts a job from a state read before its leave was
