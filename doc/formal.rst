@@ -39,8 +39,8 @@ netlist, apart from source locations, as with the include file's sizes
 written in.
 
 Every proof but one is unbounded. The engines are ABC ``pdr`` and
-k-induction with ``smtbmc`` and Boolector. The el_pbuf release engine is
-checked with ABC ``bmc3`` to the depth given in section 2 only. A run that
+k-induction with ``smtbmc`` and Boolector or Yices. The el_pbuf release
+engine is checked with ABC ``bmc3`` to the depths given in section 2 only. A run that
 ends in UNKNOWN, a time-out or an error fails like a counterexample. Each run
 writes ``<block>_<task>.pass`` under ``$(BUILD)/formal`` only when
 SymbiYosys reports PASS.
@@ -68,6 +68,8 @@ Block            Instances                               Engine
                                                          k-induction of depth 6
 ``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``abc bmc3``, bounded,
                  depths of ``el_pbuf_defs.vh``           depth 21 from reset
+``el_pbuf_rel``  4 packet numbers and 2 flows, every     ``abc bmc3``, bounded,
+                 verdict with its enqueue                depth 23 from reset
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
@@ -82,7 +84,10 @@ property below holds in every trace of up to 21 cycles. A second task of the sam
 ``REACH`` set) asserts that the second packet of a flow never leaves and
 expects the assertion to fail within 21 cycles. It fails the target when the
 release moves beyond the depth, so that the order property would no longer
-be exercised.
+be exercised. A third task (``direct``, ``DIRECT`` set) sends every packet
+from el_tcp, tracked and with its verdict, and keeps ``rel_ready`` high.
+Without the wait for el_act, its 23 cycles reach a block verdict, the
+blocked releases after it and the reuse of packet numbers within a flow.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -172,6 +177,9 @@ every one        ``rst_n`` is low in the first cycle
                  same cycle, el_act gives one verdict for a packet that el_tcp
                  enqueued without one in an earlier cycle, and only a tracked
                  packet ends its flow (section 3 of ``doc/units/pbuf.rst``)
+``el_pbuf_rel``  In the ``direct`` task only, el_act, el_prs and el_rsm stay
+                 idle, every el_tcp packet is tracked and carries its
+                 verdict, and ``rel_ready`` is high
 ================ =============================================================
 
 The ``el_evq`` harness also asserts that the checker's ring model equals the
@@ -212,10 +220,10 @@ Block            Fault                                        Outcome
                                                               fails
 ``el_pbuf_rel``  flow queue read without the write of the     counterexample in
                  previous cycle forwarded                     cycle 16
-``el_pbuf_rel``  a head release that finds its flow blocked   passes, the fault
-                 treated as the flow's last packet            needs a blocked
-                                                              flow and lies
-                                                              beyond depth 21
+``el_pbuf_rel``  a head release that finds its flow blocked   passes ``order``,
+                 treated as the flow's last packet            counterexample in
+                                                              cycle 21 of
+                                                              ``direct``
 ================ ============================================ =====================
 
 Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
@@ -226,23 +234,24 @@ assertion, and a free list read pointer that stalls after a read stops
 5. Run time
 -----------
 
-``make formal`` starts the sixteen runs four at a time (``FORMAL_JOBS``),
-the two el_pbuf release runs first because they are the longest. The whole
-target took 62 seconds of wall time on the shared 8-core machine, with a
-load average near 13 from other work. The runs and their times are listed in
-the following table.
+``make formal`` starts the seventeen runs four at a time (``FORMAL_JOBS``),
+the el_pbuf release runs first because they are the longest. The whole
+target took 119 seconds of wall time on the shared 8-core machine, with a
+load average near 16 from other work. The runs and their times are listed
+in the following table.
 
 ========================= ============= ======================== =============
 Run                       Seconds       Run                      Seconds
 ========================= ============= ======================== =============
 ``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
 ``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
-``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
-``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
-``el_fifo_sram8``         9             ``el_axi_arb_clients3``  1
-``el_evq_ring``           3             ``el_axi_arb_clients4``  1
-``el_pbuf_free_cells4``   16            ``el_pbuf_rel_order``    56
-``el_pbuf_free_cells8``   12            ``el_pbuf_rel_reach``    61
+``el_fifo_flop4``         1             ``el_rr_arb_n4``         0
+``el_fifo_flop5``         3             ``el_rr_arb_n5``         0
+``el_fifo_sram8``         53            ``el_axi_arb_clients3``  2
+``el_evq_ring``           8             ``el_axi_arb_clients4``  2
+``el_pbuf_free_cells4``   23            ``el_pbuf_rel_order``    116
+``el_pbuf_free_cells8``   28            ``el_pbuf_rel_reach``    118
+                                        ``el_pbuf_rel_direct``   62
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
@@ -250,9 +259,11 @@ seconds in an earlier run with a load average near 28. With three data bits
 it took between 31 seconds and ten minutes on the loaded machine, and a
 12-entry RAM FIFO did not finish in ten minutes, so these sizes are not part
 of the target. The ``bmc3`` run time of the release check roughly doubles with
-each cycle of depth beyond 20. At depth 22 the check took 98 seconds with a
-load average near 8, and with a load average near 15 the whole target took
-168 seconds, so the depth is kept at 21. Its script maps the memories to registers
+each cycle of depth beyond 20. At depth 22 the ``order`` task took 98
+seconds with a load average near 8, and with a load average near 15 the
+whole target took 168 seconds, so its depth is kept at 21. With a load
+average near 13 and without the ``direct`` task the whole target took 62
+seconds. Its script maps the memories to registers
 (``memory_map``), without which the conversion of a counterexample trace
 fails and the run ends in ERROR. Every run has a limit of 900 seconds
 (``timeout`` in the ``.sby`` files), and a run that reaches it fails.
@@ -267,8 +278,9 @@ The release order of el_pbuf_rel was given to ABC ``pdr`` with 4 packet
 numbers and 2 flows, and with 2 packet numbers and 2 flows, and neither run
 finished in 900 seconds. Each ABC ``bmc3`` step beyond 20 cycles takes about
 twice as long as the one before, so the bounded check stops at 21 cycles and
-covers only the first two packets of a flow and no blocked flow
-(section 4).
+covers only the first two packets of a flow and no blocked flow. The
+``direct`` task reaches blocked flows only with verdicts given at the
+enqueue.
 
 The free list at 8 cells did not finish in 900 seconds with ABC ``pdr`` and
 is proved by k-induction with the invariants of section 3. At 16 cells the

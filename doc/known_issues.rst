@@ -304,8 +304,10 @@ failing.
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The
        el_pbuf per-flow release order is checked only to a depth of 21
        cycles with 2 packet numbers and 2 flows, which reaches the first
-       two packets of a flow and no blocked flow. ABC ``pdr`` did not finish
-       it in 900 seconds. The exclusive
+       two packets of a flow and no blocked flow, and to 23 cycles with 4
+       packet numbers when every verdict comes with its enqueue. ABC
+       ``pdr`` did not finish it in 900 seconds. ``make formal`` took 119
+       seconds with a load average near 16. The exclusive
        ownership of el_fcache_own is not proved, because el_fcache_own and
        el_fcache have no size parameters and the property needs the whole
        lookup pipeline. The RTL changes needed are listed in section 6 of

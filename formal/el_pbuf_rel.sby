@@ -5,12 +5,14 @@
 [tasks]
 order
 reach
+direct
 
 [options]
 mode bmc
 timeout 900
 order: depth 21
 reach: depth 21
+direct: depth 23
 reach: expect fail
 
 [engines]
@@ -18,6 +20,7 @@ abc bmc3
 
 [script]
 order: read_slang -I . -G CELLS=2 -G FLOWS=2 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+direct: read_slang -I . -G CELLS=4 -G FLOWS=2 -G DIRECT=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
 reach: read_slang -I . -G CELLS=2 -G FLOWS=2 -G REACH=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
 prep -top el_pbuf_rel_formal
 memory_map

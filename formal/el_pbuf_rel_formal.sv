@@ -10,7 +10,8 @@ module el_pbuf_rel_formal #(
     parameter int FLOWS      = 2,
     parameter int PKT_WIDTH  = $clog2(CELLS),
     parameter int FLOW_WIDTH = $clog2(FLOWS),
-    parameter bit REACH      = 0
+    parameter bit REACH      = 0,
+    parameter bit DIRECT     = 0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -122,6 +123,17 @@ module el_pbuf_rel_formal #(
   if (REACH) begin : g_reach
     assert property (@(posedge clk) disable iff (!rst_n)
         !(u_chk.rel_fire && u_chk.rel_tracked && (u_chk.rel_seq == 1)));
+  end
+
+  // The direct task gives every packet its verdict with the enqueue and never
+  // stalls the release queue, which brings a blocked flow and the reuse of
+  // packet numbers within its depth.
+  if (DIRECT) begin : g_direct
+    always_comb begin
+      assume (!act_valid && !prs_vd_valid && !rsm_vd_valid);
+      assume (!tcp_valid || (tcp_vd_valid && tcp_tracked));
+      assume (rel_ready);
+    end
   end
 
 endmodule
