@@ -49,10 +49,18 @@ module el_disp_free_chk #(
   else $error("el_disp_free_chk: prefetched slot held by a packet");
 
   // Refill
-  // An empty pair is refilled within two cycles while any slot is free.
+  // An empty pair is refilled within two cycles while any slot is free. It
+  // runs empty only with fewer than 18 slots free: with 18 free, 17 lie
+  // outside the pair, in at least two groups, so a group skipped for the
+  // previous push never stops the refill.
   assert property (@(posedge clk) disable iff (!rst_n)
                    !slot_valid && !(&used) |-> ##[1:2] slot_valid)
   else $error("el_disp_free_chk: free slot not prefetched");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(slot_valid) && !slot_valid |-> $countones(used) > SLOTS - 18)
+  else $error("el_disp_free_chk: prefetched pair ran empty with %0d slots free",
+              SLOTS - $countones(used));
 
 endmodule
 
