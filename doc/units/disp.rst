@@ -70,8 +70,9 @@ el_disp slot, so the order of reuse is not seen outside el_disp.
 The bound checker ``el_disp_free_chk`` asserts that a taken slot is ready
 and free, that the ready slot holds until it is taken, that a pushed slot
 is neither held by a packet nor already in the pair, that the two entries
-of the pair differ, and that an empty pair is refilled within two cycles
-while a slot is free. It is bound in the unit and top-level tests.
+of the pair differ, that an empty pair is refilled within two cycles
+while a slot is free, and that the pair runs empty only while fewer than
+18 slots are free. It is bound in the unit and top-level tests.
 
 3. Saved states
 ---------------
