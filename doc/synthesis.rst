@@ -103,8 +103,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_track.trk_used[223]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
-``el_fcache``  219,349   190     -178.7      ``u_sweep.now_q[0]`` to ``wdata_in[56]``
-                                             of the hold-timer RAM ``u_sweep.u_watch``
+``el_fcache``  219,811   190     -11.9       ``u_issue.op_valid`` to output
+                                             ``ftbl_age_ready``
 ``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                              ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
@@ -147,7 +147,7 @@ paths are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
-at commit ``83b12ba`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+at commit ``dcacdbe`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
 input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
@@ -384,6 +384,22 @@ hold-timer RAM no endpoint is negative. The next worst are the output
 pick, and the L2 decision at 74.7 ps. The fast corner has 717.0 ps of setup
 slack, and its worst hold slack is -2.3 ps at the write data of the request
 queue RAM.
+
+The sweep now writes the hold-timer RAM from a register a cycle later
+(``doc/units/fcache.rst``, section 9). The run at commit ``dcacdbe`` gave
+the row in the table, 219,811 cells and 190 macros. No path of the sweep is
+negative. The write data of the hold-timer RAM has 1,232.4 ps of slack from
+its register, and the worst path from the registered time, through the age
+subtract and compare into the timer queue, has 148.9 ps. The worst setup
+slack is -11.9 ps, and it is also the total negative slack, at one
+endpoint, the output ``ftbl_age_ready``. The path runs from the issue
+register through the issue pick, and an inverter on it drives 16 loads
+(35 fF) unbuffered for 238.8 ps. The same output had 44.5 ps at commit
+``83b12ba``, and el_fcache_issue did not change between the two runs, so
+the difference comes from the mapping of the unit as a whole. The next
+worst endpoints are registers of the L2 decision, from 0.5 ps. The fast
+corner has 713.9 ps of setup slack, and its worst hold slack is still
+-2.3 ps at the write data of the request queue RAM.
 
 4.7 el_dfa
 ~~~~~~~~~~
