@@ -38,12 +38,12 @@ elaborate in Yosys (``proc``, ``flatten``, ``opt_clean``) to the same
 netlist, apart from source locations, as with the include file's sizes
 written in.
 
-Every proof but one is unbounded. The engines are ABC ``pdr`` and
-k-induction with ``smtbmc`` and Boolector or Yices. The el_pbuf release
-engine is checked with ABC ``bmc3`` to the depths given in section 2 only. A run that
-ends in UNKNOWN, a time-out or an error fails like a counterexample. Each run
-writes ``<block>_<task>.pass`` under ``$(BUILD)/formal`` only when
-SymbiYosys reports PASS.
+Every proof is unbounded except the el_pbuf release checks. The engines are
+ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector or Yices. The
+el_pbuf release engine is checked with ABC ``bmc3`` to the depths given in
+section 2 only. A run that ends in UNKNOWN, a time-out or an error fails like
+a counterexample. Each run writes ``<block>_<task>.pass`` under
+``$(BUILD)/formal`` only when SymbiYosys reports PASS.
 
 2. Proofs
 ---------
@@ -80,14 +80,15 @@ The release check is bounded because the unbounded engines did not finish
 (section 6). Its depth of 21 cycles covers reset, the two-cycle clear of the
 flow queue table, and the release of the second packet of a flow, which the
 shortest trace reaches in its last cycle (cycle 20, counting from 0). Every
-property below holds in every trace of up to 21 cycles. A second task of the same harness (``reach``,
-``REACH`` set) asserts that the second packet of a flow never leaves and
-expects the assertion to fail within 21 cycles. It fails the target when the
-release moves beyond the depth, so that the order property would no longer
-be exercised. A third task (``direct``, ``DIRECT`` set) sends every packet
-from el_tcp, tracked and with its verdict, and keeps ``rel_ready`` high.
-Without the wait for el_act, its 23 cycles reach a block verdict, the
-blocked releases after it and the reuse of packet numbers within a flow.
+property below holds in every trace of up to 21 cycles. A second task of the
+same harness (``reach``, ``REACH`` set) asserts that the second packet of a
+flow never leaves and expects the assertion to fail within 21 cycles. It fails
+the target when the release moves beyond the depth, so that the order property
+would no longer be exercised. A third task (``direct``, ``DIRECT`` set) sends
+every packet from el_tcp, tracked and with its verdict, and keeps
+``rel_ready`` high. Without the wait for el_act, its 23 cycles reach a block
+verdict, the blocked releases after it and the reuse of packet numbers within
+a flow.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -271,8 +272,9 @@ fails and the run ends in ERROR. Every run has a limit of 900 seconds
 6. Not proved
 -------------
 
-The properties below have no unbounded proof. They are covered by the bound
-checkers in simulation (``doc/known_issues.rst``).
+The properties below have no unbounded proof at the sizes that matter, or
+none at all. They are covered by the bound checkers in simulation
+(``doc/known_issues.rst``).
 
 The release order of el_pbuf_rel was given to ABC ``pdr`` with 4 packet
 numbers and 2 flows, and with 2 packet numbers and 2 flows, and neither run
@@ -282,9 +284,9 @@ covers only the first two packets of a flow and no blocked flow. The
 ``direct`` task reaches blocked flows only with verdicts given at the
 enqueue.
 
-The free list at 8 cells did not finish in 900 seconds with ABC ``pdr`` and
-is proved by k-induction with the invariants of section 3. At 16 cells the
-induction step did not finish in ten minutes.
+The free list is proved at 4 and 8 cells only. ABC ``pdr`` did not finish 8
+cells in 900 seconds, which k-induction with the invariants of section 3
+proves, and at 16 cells the induction step did not finish in ten minutes.
 
 The exclusive ownership of el_fcache_own is not proved, because no reduced
 instance can be read without an RTL change. el_fcache_own has no
