@@ -171,7 +171,7 @@ The table gives the outcome for each case.
      - Packets waiting on parked flows fill the packet buffer and the re-injection finds no cell.
      - critical
      - Fixed. Ingress starts a frame only with 96 free cells and re-injection with 32, so re-injection always finds cells.
-     - ``test-pbuf-full`` (buffer filled by an egress stall); at the top level ``test-top-reserve`` is a listed known issue
+     - ``test-pbuf-full`` (buffer filled by an egress stall); at the top level ``test-top-reserve`` (forty flows holding eight 1,500-byte segments each)
    * - S5
      - After a hold timeout skips a gap, the missing bytes are later forwarded unscanned.
      - major
