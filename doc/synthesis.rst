@@ -348,7 +348,7 @@ hold-timer RAM, reached from its own read data through the 16-to-1 row
 select and the age subtract, and ``fkey_ready`` from the issue register
 through the credits and the issue pick (-88.5 ps). The sweep now registers
 the watch word before the subtracts, and the credits pick between two
-compares by the operation in L1, which gave the row in the table.
+compares by the operation in L1, which gave the run at commit ``29491ba``.
 
 That run has one negative endpoint, ``fkey_ready`` at -30.3 ps. Its path
 runs from the issue register through the credits and the issue priority
@@ -369,7 +369,7 @@ The run at commit ``29491ba`` gave 215,957 cells and one negative endpoint,
 the issue priority chain. ``fkey_ready`` now comes from a flop, and an
 el_fkey lookup that is accepted but not issued in its cycle waits in a
 holding register (``doc/units/fcache.rst``, section 3.2). The run at commit
-``83b12ba`` gave the row in the table, 219,349 cells and 190 macros.
+``83b12ba`` gave 219,349 cells and 190 macros.
 ``fkey_ready`` has 1,075.4 ps of slack, on a path from the tag
 invalidation counter. The worst setup slack is -178.7 ps, with -89,879 ps
 of total negative slack over 512 endpoints, all of them write data pins of
