@@ -82,8 +82,7 @@ failing.
    * - 600 MHz after placement
      - no negative slack
      - not run; before placement el_rsm is -60.8 ps and el_fcache
-       -178.7 ps (-30.3 ps on another path at an earlier commit), and el_dfa
-       is timed with two engines only
+       -11.9 ps, and el_dfa is timed with two engines only
        (``doc/synthesis.rst``)
      - ``make synth-unit``, ``make pnr``
    * - Full-block synthesis
@@ -229,18 +228,15 @@ failing.
        behind them: with one such pair among 24 flows the same test gave
        6.6 cycles per frame.
    * - el_fcache setup slack
-     - ``make synth-unit UNIT=el_fcache`` at commit ``83b12ba`` gives
-       -178.7 ps before placement, with -89,879 ps of total negative slack
-       over 512 endpoints, all write data pins of the hold-timer RAM. The
-       path runs from the registered time through the age subtract and
-       compare of the sweep and the select of the first-seen time, and its
-       last gate drives 16 macro rows unbuffered for 531.6 ps of it
-       (``doc/synthesis.rst``, section 4.6). The earlier endpoint, the output
-       ``fkey_ready`` (-30.3 ps at commit ``29491ba``, the best worst slack
-       measured for the unit), now comes from a flop and has 1,075.4 ps.
-       Writing the hold-timer RAM a cycle later from a register would
-       separate the subtracts from the macro fanout; it is not built, and no
-       further run was made. No path outside the hold-timer RAM is negative.
+     - ``make synth-unit UNIT=el_fcache`` at commit ``dcacdbe`` gives
+       -11.9 ps before placement at one endpoint, the output
+       ``ftbl_age_ready``, from the issue register through the issue pick,
+       where an inverter drives 16 loads unbuffered for 238.8 ps of the
+       path (``doc/synthesis.rst``, section 4.6). The same output had
+       44.5 ps at commit ``83b12ba`` with the same issue logic. The
+       hold-timer RAM is now written from a register, and the sweep's worst
+       path has 148.9 ps. The L2 decision registers follow with 0.5 ps and
+       more, so the unit has no margin at the slow corner before placement.
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl
