@@ -39,7 +39,7 @@ netlist, apart from source locations, as with the include file's sizes
 written in.
 
 Every proof is unbounded except the el_pbuf release checks. The engines are
-ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector or Yices. The
+ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector. The
 el_pbuf release engine is checked with ABC ``bmc3`` to the depths given in
 section 2 only. A run that ends in UNKNOWN, a time-out or an error fails like
 a counterexample. Each run writes ``<block>_<task>.pass`` under
@@ -64,7 +64,7 @@ Block            Instances                               Engine
                  the full time stamp                     k-induction of depth 8
 ``el_pbuf_free`` 4 cells (2-bit cell numbers, 3-bit      ``abc pdr``
                  counts)
-``el_pbuf_free`` 8 cells                                 ``smtbmc yices``,
+``el_pbuf_free`` 8 cells                                 ``smtbmc boolector``,
                                                          k-induction of depth 6
 ``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``abc bmc3``, bounded,
                  depths of ``el_pbuf_defs.vh``           depth 21 from reset

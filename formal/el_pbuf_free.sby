@@ -13,7 +13,7 @@ cells8: depth 6
 
 [engines]
 cells4: abc pdr
-cells8: smtbmc yices
+cells8: smtbmc boolector
 
 [script]
 cells4: read_slang -I . -G CELLS=4 --top el_pbuf_free_formal el_ram_sp.v el_pbuf_free.v el_pbuf_free_chk.sv el_pbuf_free_formal.sv
