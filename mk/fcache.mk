@@ -53,7 +53,7 @@ $(eval $(call fcache_test,evict_after_update,+verilator+seed+67 +test=evict_afte
 $(eval $(call fcache_test,refuse_list,+verilator+seed+32 +test=refuse_list))
 $(eval $(call fcache_test,clean_evict,+verilator+seed+33 +test=clean_evict))
 
-# DRAM error answers fail every waiting record, refusals each one, each with its cause
+# DRAM error answers and refusals each fail the record whose lookup they answer, with its cause
 $(eval $(call fcache_test,error_outcome,+verilator+seed+35 +test=error_outcome))
 
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
