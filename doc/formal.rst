@@ -237,22 +237,23 @@ assertion, and a free list read pointer that stalls after a read stops
 
 ``make formal`` starts the seventeen runs four at a time (``FORMAL_JOBS``),
 the el_pbuf release runs first because they are the longest. The whole
-target took 119 seconds of wall time on the shared 8-core machine, with a
-load average near 16 from other work. The runs and their times are listed
-in the following table.
+target took 49 seconds of wall time on the shared 8-core machine, with a
+load average near 10 from other work, and 119 seconds with a load average
+near 16. The runs of the first and their times are listed in the following
+table.
 
 ========================= ============= ======================== =============
 Run                       Seconds       Run                      Seconds
 ========================= ============= ======================== =============
 ``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
 ``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
-``el_fifo_flop4``         1             ``el_rr_arb_n4``         0
-``el_fifo_flop5``         3             ``el_rr_arb_n5``         0
-``el_fifo_sram8``         53            ``el_axi_arb_clients3``  2
-``el_evq_ring``           8             ``el_axi_arb_clients4``  2
-``el_pbuf_free_cells4``   23            ``el_pbuf_rel_order``    116
-``el_pbuf_free_cells8``   28            ``el_pbuf_rel_reach``    118
-                                        ``el_pbuf_rel_direct``   62
+``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
+``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
+``el_fifo_sram8``         6             ``el_axi_arb_clients3``  0
+``el_evq_ring``           2             ``el_axi_arb_clients4``  0
+``el_pbuf_free_cells4``   11            ``el_pbuf_rel_order``    44
+``el_pbuf_free_cells8``   10            ``el_pbuf_rel_reach``    48
+                                        ``el_pbuf_rel_direct``   18
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44

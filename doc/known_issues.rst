@@ -302,8 +302,9 @@ failing.
        cycles with 2 packet numbers and 2 flows, which reaches the first
        two packets of a flow and no blocked flow, and to 23 cycles with 4
        packet numbers when every verdict comes with its enqueue. ABC
-       ``pdr`` did not finish it in 900 seconds. ``make formal`` took 119
-       seconds with a load average near 16. The exclusive
+       ``pdr`` did not finish it in 900 seconds. ``make formal`` took 49
+       seconds with a load average near 10 and 119 seconds near 16. The
+       exclusive
        ownership of el_fcache_own is not proved, because el_fcache_own and
        el_fcache have no size parameters and the property needs the whole
        lookup pipeline. The RTL changes needed are listed in section 6 of
