@@ -85,7 +85,8 @@ eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counte
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
-every sequence number already held                  refused, HOLD_REFUSED counted
+every sequence number already held                  refused, HOLD_REFUSED counted, unless
+                                                    a kept conflict (section 7)
 no free block                                       refused, HOLD_REFUSED counted
 otherwise                                           stored, HELD counted
 ==================================================  ============================================
@@ -319,6 +320,15 @@ header. After the list write the unit sends the command's record as
 HOLD_NAK with CONFLICT and KEPT (aux bit 38), from which ``el_tcp`` writes
 the evasion.
 
+A conflicting segment whose sequence numbers are all held already is stored
+in the same way with a payload length of zero and no FIN, both in its entry
+and in its header. The entry takes one of the eight and keeps no byte, so it
+never covers a sequence number or takes part in a compare. It is released in
+list order behind the held segments that cover it, and ``el_tcp`` forwards
+the re-injected frame without scanning it. A kept conflict that finds no free
+block is refused with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
+drops it.
+
 
 8. Verification
 ---------------
@@ -359,7 +369,9 @@ Test            Content
 ``span``        release of several overlapping segments by running end, FREE
                 of one direction while the other holds
 ``void``        releases and a SKIP that take nothing, behind a refused hold
-``keep``        conflicting holds with KEEP before, inside and over held bytes
+``keep``        conflicting holds with KEEP before, inside and over held bytes,
+                two with every sequence number held (kept without a byte) and
+                an equal one with every sequence number held (refused)
 ``fin``         FINs without payload held, refused inside a held segment, on a
                 held FIN and as the ninth entry, then released in order
 ``axierr``      SLVERR on the header beat, a frame beat and the only segment of

@@ -243,8 +243,10 @@ el_rsm answers a hold that it cannot store (full list, empty pool, every byte
 already held) or whose
 bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
 and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
-held count, and enqueues the frame with a drop verdict, or forward under
-EVASION_FWD for a conflict. When the refused segment was the lowest, ``L`` is
+held count, and enqueues the frame with a drop verdict, also under
+EVASION_FWD, because a future segment never leaves ahead of its gap. Under
+EVASION_FWD such a conflict comes only from a kept segment that found no
+free block. When the refused segment was the lowest, ``L`` is
 taken from aux only when the aux count equals the new held count. Otherwise
 holds of the direction are still queued behind the refused one and missing
 from the summary, so ``L`` stays at the refused segment, below every segment
@@ -460,6 +462,9 @@ test-tcp-refused     compare answer after the refusal of the held segment that
 test-tcp-lost        released segments lost to block errors: in the middle of a
                      release, as the last record with a FIN, in a blocked flow
                      and in a hold-timeout skip
+test-tcp-evfwd       EVASION_FWD: a conflicting future segment whose bytes are
+                     all held is kept and leaves after the frames that fill its
+                     gap, and one refused for want of a block is dropped
 test-tcp-reset       four resets in mid-traffic, two of them while a release holds
                      a park entry: outputs quiet and the unit idle in reset, a
                      record taken in the first cycle after it, and new traffic

@@ -124,14 +124,26 @@ module el_rsm_ctl (
   wire [EL_LEN_W-1:0] cmd_plen = cmd_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
   // A kept conflicting segment ends where a later held segment begins, so
   // the held bytes win at release; its FIN, if any, is not kept with it.
+  // One whose bytes are all held keeps none, and its entry only orders the
+  // frame behind the held segments at release.
   wire list_trim_any;
   wire [EL_LEN_W-1:0] list_trim_plen;
+  wire list_all_held;
+  wire store_void = conflict && list_all_held;
   wire store_trim = conflict && list_trim_any;
-  wire [EL_LEN_W-1:0] store_plen = store_trim ? list_trim_plen : cmd_plen;
+  reg [EL_LEN_W-1:0] store_plen;
+  always @* begin
+    store_plen = cmd_plen;
+    if (store_void) begin
+      store_plen = {EL_LEN_W{1'b0}};
+    end else if (store_trim) begin
+      store_plen = list_trim_plen;
+    end
+  end
   reg [7:0] store_flags;
   always @* begin
     store_flags = cmd_pkt[EL_PKT_FLAGS_LSB+:8];
-    if (store_trim) begin
+    if (store_trim || store_void) begin
       store_flags[EL_TCPF_FIN] = 1'b0;
     end
   end
@@ -152,7 +164,6 @@ module el_rsm_ctl (
   wire put_armed;
 
   wire list_full;
-  wire list_all_held;
   wire ovl_any;
   wire [EL_RSM_ENT_BLOCK_W-1:0] ovl_block;
   wire [31:0] ovl_seq;

@@ -185,7 +185,7 @@ module el_rsm_seq (
           conflict <= cmp_differ;
           if (cmd_compare) begin
             state <= EL_RSM_S_PIN;
-          end else if ((cmp_differ && !cmd_keep) || list_all_held) begin
+          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ)) begin
             refuse <= !cmp_differ;
             state  <= EL_RSM_S_NAK;
           end else begin
@@ -197,7 +197,7 @@ module el_rsm_seq (
             stored <= 1'b1;
             state  <= EL_RSM_S_COPY;
           end else if (pool_empty) begin
-            refuse <= !conflict;
+            refuse <= 1'b1;
             state  <= EL_RSM_S_NAK;
           end
         end

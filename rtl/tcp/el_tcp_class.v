@@ -357,7 +357,8 @@ module el_tcp_class (
           ev_offset  = seq;
           ev_dropped = !cfg_evasion_fwd;
           cnt[CNT_EVASION] = 1'b1;
-          pb_verdict = cfg_evasion_fwd ? EL_VERDICT_FWD : EL_VERDICT_DROP;
+          // A future segment never leaves ahead of its gap, so a conflicting
+          // one that el_rsm could not keep is dropped even under EVASION_FWD.
           set_dropseq = !cfg_evasion_fwd && !dropv;
           dropseq_value = seq;
         end

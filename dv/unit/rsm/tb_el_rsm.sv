@@ -355,6 +355,7 @@ module tb_el_rsm;
   int            answers            [        4];
   int            voids = 0;
   int            kept = 0;
+  int            kept_void = 0;
   int            fin_held = 0;
   int            fin_refused = 0;
   int            lost_records = 0;
@@ -520,11 +521,12 @@ module tb_el_rsm;
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
     overlap(flow, s, differ, all_held);
-    if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) || all_held ||
-        (in_use == blocks_cfg)) begin
-      expect_answer(EXP_NAK, pkt, flow, dir, differ && (held[flow].size() != 8) &&
-                    (s.len <= 2016));
-      if (!(differ && (held[flow].size() != 8) && (s.len <= 2016))) exp_counts[1]++;
+    // a kept conflict, all held or not, is refused only for want of a block
+    if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) ||
+        (all_held && !differ) || (in_use == blocks_cfg)) begin
+      bit refused_conflict = differ && (held[flow].size() != 8) && (s.len <= 2016);
+      expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
+      if (!refused_conflict || keep) exp_counts[1]++;
       if (s.plen == 0) fin_refused++;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
@@ -549,7 +551,11 @@ module tb_el_rsm;
         answers[1]--;
         e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = 1'b1;
         kept++;
-        foreach (held[flow][i]) begin
+        if (all_held) begin
+          kept_void++;
+          s.plen = 0;
+          s.flags[EL_TCPF_FIN] = 1'b0;
+        end else foreach (held[flow][i]) begin
           bit [31:0] lead = held[flow][i].seq - seq;
           if ((held[flow][i].dir == dir) && (held[flow][i].plen != 0) && !lead[31] &&
               (lead != 0) && (lead < 32'(s.plen))) begin
@@ -1248,6 +1254,9 @@ module tb_el_rsm;
           gen_hold(f, d, n + 150, 100, 60, 0, 60, 1);
           gen_hold(f, d, n + 280, 100, 70, 0, 5, 1);
           gen_hold(f, d, n + 210, 30, 54, 0, 3, 1);
+          // all held: over two held segments with a difference, and equal
+          gen_hold(f, d, n + 250, 80, 54, 0, 10, 1);
+          gen_hold(f, d, n + 220, 20, 66, 0, -1, 1);
           gen_hold(f, d, n + 120, 40, 54, 0, 35, 1);
           gen_hold(f, d, n + 100, 60, 66, 0, 55, 0);
           gen_hold(f, d, n + 90, 400, 80, 0, 150, 1);
@@ -1463,8 +1472,8 @@ module tb_el_rsm;
              bytes_released, real'(bytes_held + bytes_released) / real'(2 * busy_cycles));
     $display("held %0d, refused %0d, released %0d, cycles %0d", exp_counts[0], exp_counts[1],
              exp_counts[2], cycle);
-    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts",
-             answers[0], answers[1], answers[2], answers[3], voids, kept);
+    $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts (%0d all held)",
+             answers[0], answers[1], answers[2], answers[3], voids, kept, kept_void);
     $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
              fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
@@ -1477,7 +1486,8 @@ module tb_el_rsm;
       fail("lost records, frees or injected errors other than 5, 2 to 4, 3 and 4");
     if ((read_error_pct != 0) && (lost_records == 0))
       fail("no segment lost to an injected error");
-    if ((mode == MODE_KEEP) && (kept < 6)) fail($sformatf("%0d kept conflicts, expected 6 or more", kept));
+    if ((mode == MODE_KEEP) && ((kept < 8) || (kept_void != 4)))
+      fail($sformatf("%0d kept conflicts and %0d all held, expected 8 or more and 4", kept, kept_void));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
     else $display("FAIL: tb_el_rsm mode %0d (%0d errors)", mode, errors);
     if (errors != 0) $fatal(1);

@@ -395,6 +395,8 @@ module tb_el_tcp;
     int plen;
   } held_t;
   held_t held[FLOWS][2][$];
+  // a kept conflict finds no free block
+  bit stub_no_block = 0;
   // held segments, by first sequence number, whose block read-back fails
   bit lose_at[FLOWS][2][logic [31:0]];
   // stream spans lost that way, so the scan continuity check steps over them
@@ -444,8 +446,26 @@ module tb_el_tcp;
     return 0;
   endfunction
 
+  // a future segment whose payload bytes are all held already
+  function automatic bit all_held(int id, int flow, bit dir);
+    frame_t f;
+    f = frames[id];
+    if (f.plen == 0 || f.flags[EL_TCPF_FIN]) return 0;
+    for (int i = 0; i < f.plen; i++) begin
+      bit covered;
+      covered = 0;
+      foreach (held[flow][dir][k]) begin
+        logic [31:0] into;
+        into = f.seq + 32'(i) - held[flow][dir][k].seq;
+        if (!into[31] && into < 32'(held[flow][dir][k].plen)) covered = 1;
+      end
+      if (!covered) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
-                                     bit conflict, int flow, bit dir);
+                                     bit conflict, int flow, bit dir, bit kept = 0);
     entry_t e;
     logic [EL_AUX_W-1:0] aux;
     aux = '0;
@@ -454,6 +474,8 @@ module tb_el_tcp;
     aux[EL_AUX_LAST_LSB] = last;
     aux[EL_TCP_AUX_ORIGIN] = origin;
     aux[EL_TCP_AUX_CONFLICT] = conflict;
+    // KEPT shares its bit with ORIGIN
+    if (kept) aux[EL_TCP_AUX_KEPT] = 1'b1;
     frames[id].ptype = ptype;
     frames[id].aux = aux;
     frames[id].state = 0;
@@ -461,10 +483,10 @@ module tb_el_tcp;
     priority_q.push_back(e);
   endfunction
 
-  function automatic void hold_insert(int id, int flow, bit dir);
+  function automatic void hold_insert(int id, int flow, bit dir, bit no_bytes = 0);
     held_t h;
     int at;
-    h.pkt = id; h.seq = frames[id].seq; h.plen = frames[id].plen;
+    h.pkt = id; h.seq = frames[id].seq; h.plen = no_bytes ? 0 : frames[id].plen;
     at = held[flow][dir].size();
     foreach (held[flow][dir][i]) begin
       logic [31:0] diff;
@@ -485,6 +507,16 @@ module tb_el_tcp;
         pins[flow]--;
         if (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir)) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
+        end else if (conflicts(id, flow, dir) && pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] &&
+                     !stub_no_block) begin
+          // kept under EVASION_FWD with no byte of its own; only all-held ones are sent
+          if (!all_held(id, flow, dir)) begin
+            $display("ERROR: %s", $sformatf("stub keeps only all-held conflicts, frame %0d", id));
+            errors++;
+          end
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir, 1);
+          frames[id].state = 1;
+          hold_insert(id, flow, dir, 1);
         end else if (conflicts(id, flow, dir)) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir);
         end else begin
@@ -923,6 +955,16 @@ module tb_el_tcp;
       return;
     end
 
+    if (ptype == EL_PTYPE_HOLD_NAK && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT]) begin
+      // kept under EVASION_FWD: the held count stands
+      m[flow].evasion = 1;
+      evasion_seen[flow] = 1;
+      want_event(flow, EL_EVT_EVASION, dir, 0, seq);
+      counts_expected[4]++;
+      want_fcop(flow, EL_FCOP_UNPIN);
+      return;
+    end
+
     if (ptype == EL_PTYPE_HOLD_NAK) begin
       if (m[flow].count[dir] != 0) m[flow].count[dir] = m[flow].count[dir] - 1;
       // a summary that misses queued holds keeps the refused segment as lowest
@@ -932,7 +974,8 @@ module tb_el_tcp;
         evasion_seen[flow] = 1;
         want_event(flow, EL_EVT_EVASION, dir, !cfg_evasion_fwd, seq);
         counts_expected[4]++;
-        want_pb(flow, id, 1, 1, cfg_evasion_fwd ? 0 : 1);
+        // a future segment never leaves ahead of its gap
+        want_pb(flow, id, 1, 1, 1);
         if (!cfg_evasion_fwd) mark_drop(flow, dir, seq);
       end else begin
         want_pb(flow, id, 1, 1, 1);
@@ -1589,6 +1632,42 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Conflicting future segments under EVASION_FWD
+  // ==========================================================================
+  task automatic run_evfwd();
+    int f;
+    cfg_evasion_fwd = 1'b1;
+    // all held with a difference: kept, and released behind the held bytes
+    f = 7;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    void'(send(f, 0, 300, 100, F_ACK));
+    wait_idle();
+    void'(send(f, 0, 250, 100, F_ACK, 1));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd100 && ctx_held(f, 0) == 3,
+                "conflicting segment kept while its gap is open");
+    void'(send(f, 0, 100, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd400 && ctx_held(f, 0) == 0,
+                "gap fill releases the kept segment behind the held ones");
+
+    // no block to keep it: dropped, not forwarded ahead of its gap
+    f = 8;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 200, 100, F_ACK));
+    wait_idle();
+    stub_no_block = 1;
+    void'(send(f, 0, 220, 50, F_ACK, 1));
+    wait_idle();
+    stub_no_block = 0;
+    expect_true(ctx_held(f, 0) == 1, "conflicting segment without a block dropped");
+    void'(send(f, 0, 100, 100, F_ACK));
+    wait_idle();
+    expect_true(ctx_next(f, 0) == 32'd300 && ctx_held(f, 0) == 0, "gap fill releases the held segment");
+  endtask
+
+  // ==========================================================================
   // Held segments lost to block errors at release
   // ==========================================================================
   task automatic run_lost();
@@ -2034,6 +2113,7 @@ module tb_el_tcp;
       "fin": run_fin();
       "refused": run_refused();
       "lost": run_lost();
+      "evfwd": run_evfwd();
       "reset": run_reset();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
