@@ -27,15 +27,6 @@ failing.
        case in which the block agrees with it. Section 8.5 of the
        specification names both outcomes and not their order. Seeds 43, 44
        and 45 show the same difference once each, seeds 42 and 46 pass.
-   * - ``test-top-overlap-fwd``
-     - With POLICY.EVASION_FWD set, a future segment whose bytes are all
-       held already and differ from the held ones (frame 300 and six more,
-       one per flow) leaves at once, ahead of the segment that fills its
-       gap, and is counted neither HELD nor RELEASED. Section 8.5 of the
-       specification holds a conflicting future segment under
-       EVASION_FWD, and section 7.4 sends it after the gap is filled. The
-       block writes the EVASION record and counts EVASION as the model
-       does.
    * - ``test-top-axierr``
      - The SYN whose signature read returns SLVERR is dropped, and the
        SYN-ACK behind it repeats the lookup and creates the flow, so the
