@@ -72,16 +72,11 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run; before placement el_rsm is -60.8 ps and el_fcache
-       -11.9 ps, and el_dfa is timed with two engines only
-       (``doc/synthesis.rst``)
-     - ``make synth-unit``, ``make pnr``
-   * - Full-block synthesis
-     - ``make synth`` completes
-     - not completed in four runs: a flat run stopped in ABC, and
-       module-by-module runs killed when the machine ran out of memory
-       (``doc/synthesis.rst``, section 5)
-     - ``make synth``
+     - not run after placement. Before placement the full block at commit
+       ``9fd9138`` has -591.7 ps at the slow corner with 10,699 negative
+       endpoints in ten units (``doc/synthesis.rst``, section 5), and the
+       unit runs give el_rsm -60.8 ps and el_fcache -11.9 ps (section 4)
+     - ``make synth``, ``make synth-unit``, ``make pnr``
    * - Per-landing CI time (lint, test and elab) on a shared machine
      - about 10 minutes
      - 7.2 minutes on a lightly loaded machine, 25.9 minutes beside other
@@ -102,10 +97,9 @@ failing.
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was
        killed while the machine ran out of memory, in ABC after 70 minutes
-       (``doc/synthesis.rst``, section 5). A run with two engines has no
-       negative setup path (421.0 ps, section 4.7), but the bank
-       arbitration and grant paths, which grow with the engine count, are
-       not timed at 16 engines.
+       (``doc/synthesis.rst``, section 6). At full size el_dfa is timed only
+       inside the full-block run of section 5, where its root write
+       broadcast to the 16 engines gives -517.0 ps.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 56,804 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
@@ -285,7 +279,8 @@ failing.
        bound on the release time, and the test checks order, content and
        counters only.
    * - Not built yet
-     - The full-block synthesis and layout.
+     - The layout of the full block, and a second full-block synthesis
+       after the fixes of the first run's paths.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The

@@ -52,7 +52,10 @@ Each run writes a summary of cell count, macro count and the worst setup
 and hold path per corner to
 ``build/syn/reports/asap7/<design>/base/el_summary_<stage>.txt``, and the
 five worst paths per check and corner to ``el_timing_<stage>.rpt`` beside
-it. The stage is ``synth`` or ``final``.
+it. The stage is ``synth`` or ``final``. ``make synth`` also writes
+``el_unit_slack_synth.txt``, which counts the endpoints with negative setup
+slack per unit of ``el_top`` and names the worst path ending in each unit
+(``syn/unit_slack.tcl``).
 
 3. Constraints
 --------------
@@ -438,27 +441,95 @@ arbiters (16 requesters instead of two), the same-word compares between
 engines and the grant back to each engine, so the reduced run does not show
 whether they meet 600 MHz at full size.
 
-5. What was not run
+5. Full block
+-------------
+
+``make synth`` on ``el_top`` at commit ``9fd9138`` completed in 110 minutes
+on four cores, with a peak of about 6 GB. ``syn/config.mk`` keeps the modules
+of ``el_top`` above 20,000 gate equivalents as modules of their own
+(``SYNTH_HIERARCHICAL``), so that ABC maps one module at a time, and
+flattens the rest into their parents. The run gave 3,219,386 standard cells,
+466 macros and 778,030 um2 of cell and macro area. Its setup slack at the
+slow corner is -591.7 ps, with 10,699 endpoints negative and a total
+negative slack of -2,021,654 ps. The fast corner has no negative setup
+path (581.0 ps), and its hold slack is -2.3 ps on macro write data, which
+the flow repairs after clock tree synthesis.
+
+The cells of each unit's kept modules are given in the next table, with
+the RAM wrappers kept inside them. Modules below the keep size (``el_act``,
+``el_evq``, ``el_fkey``, the top modules of ``el_fcache``, ``el_pbuf``,
+``el_rsm`` and ``el_dfa``, and the port logic of ``el_top``) are flattened
+into ``el_top`` and counted in its own row.
+
+==============  ==========  ==================================================
+Unit            Cells       Kept modules
+==============  ==========  ==================================================
+``el_dfa``      2,526,820   16 engines (1,451,986), their patch decodes
+                            (566,253) and ``el_dfa_rmem`` (508,517)
+``el_fcache``   204,749     context store 105,979, ownership 35,543, L2
+                            24,778, pipe 24,222, RAM wrappers 14,211
+``el_ftbl``     139,902     top 49,465, operations 38,997, locks 20,728, kick
+                            13,658, write data 9,801, responses 7,253
+``el_disp``     69,121      top 25,470, tracking 43,651
+``el_tcp``      56,627
+``el_rsm``      37,918      list 19,895, control 9,146, compare 8,877
+``el_pbuf``     35,635      banks 34,541 and RAM wrappers
+``el_prs``      29,805
+``el_csr``      19,935      counters 16,276 and the DMA read buffer
+``el_top``      98,590      flattened modules and port logic
+Total           3,219,852
+==============  ==========  ==================================================
+
+The 16 engines and their patch decodes take 63% of the cells, about 126,000
+per engine, so the cost of the scan path is set by the engine count.
+
+The endpoints with negative setup slack are divided by unit in the next
+table (``el_unit_slack_synth.txt`` of the same run).
+
+==========  ==========  =========  ==================================================
+Unit        Worst (ps)  Endpoints  Worst path (start to end)
+==========  ==========  =========  ==================================================
+el_fcache   -591.7      1,874      ``u_pipe.l3_valid`` to ``u_pipe.u_l2.w_own_we``
+el_disp     -573.3      1,952      ``u_csr.u_dma.cur_gen`` to ``eng_load[59]``
+el_dfa      -517.0      1,467      ``u_rmem.root_we`` to the root macros' write
+                                   enables of all 16 engines
+el_prs      -440.0      829        ``u_csr.u_dma.cur_gen`` to
+                                   ``u_desc_fifo.out_data[100]``
+el_fkey     -380.8      2,581      ``u_csr.u_dma.cur_gen`` to the read enable of the
+                                   key delay RAM
+el_tcp      -284.7      863        ``u_csr.u_dma.cur_gen`` to
+                                   ``u_out.u_fcq.out_data[317]``
+el_pbuf     -231.6      46         ``u_egress.eg_word_index[4]`` to
+                                   ``pbuf_avail[11]``
+el_csr      -214.3      27         ``u_dma.u_read_buffer`` output to
+                                   ``u_dma.dma_bad_read``
+el_rsm      -144.5      289        ``u_ctl.cmd_pkt[40]`` to ``u_ctl.refuse``
+el_ftbl     -101.3      771        ``u_request.out_data[1]`` to
+                                   ``u_lock.kick_bucket_q[0][13]``
+==========  ==========  =========  ==================================================
+
+The unit runs of section 4 give every port a budget of a fifth of the
+period on each side, and most of the new negative paths are chains through
+several units that this budget does not see. The worst of them runs from the
+current generation register of ``el_csr`` through the generation drain into
+el_disp's context read valid, through the port logic of el_fcache's
+context store into its ready, back into el_disp, whose unpin operation
+valid depends on that ready in the same cycle, and through el_fcache's
+port arbitration into the lookup ready of ``el_fkey`` and ``el_prs`` and
+the operation ready of ``el_tcp``. A valid that depends on another port's
+ready in the same cycle is the fault, and the chain is cut in el_disp. The
+root write of ``el_dfa_rmem`` drives the root macros of all 16 engines from
+one flop, which the two-engine run of section 4.7 could not show.
+Inside el_fcache the worst path crosses the kept modules ``el_fcache_pipe``,
+``el_fcache_own`` and ``el_fcache_l2``, which ABC maps apart, so it is
+longer than in the unit run.
+
+6. What was not run
 -------------------
 
-``make synth`` on ``el_top`` has not completed, so no figure is given for
-the whole block. A flat run on two cores at full default size reached the
-ABC mapping step after about 55 minutes and was stopped after 50 minutes in
-it, with Yosys at 8.6 GB and ABC at 3.6 GB. ``syn/config.mk`` now keeps the
-modules of ``el_top`` above 20,000 gate equivalents as modules of their
-own (``SYNTH_HIERARCHICAL``), so that ABC maps one module at a time and
-the report gives cells per unit. Two such runs on two cores were killed
-(signal 9) while the machine ran out of memory under other builds: the
-first after 72 minutes, in the 23rd module mapped by ABC, at a peak of
-5.9 GB, and the second after 31 minutes, before ABC. A third run was still
-in ABC when these figures were taken. The unit rows of section 4 therefore
-stand in for the whole block. The configuration raises the slang loop unroll limit to
-16,384, because the transition-set patch loop of ``el_dfa_patch`` runs 256
-entries by 16 pairs, above the default limit of 4,000. With that limit
-the whole design elaborates in Yosys.
-
 ``make synth-unit UNIT=el_dfa SYN_CORES=1`` has not completed at full
-size, so section 4.7 gives a run at reduced size only. A flat run was stopped after 43 minutes in the
+size, so section 4.7 gives a run at reduced size only, and section 5 gives
+el_dfa at full size inside ``el_top``. A flat run was stopped after 43 minutes in the
 coarse optimization passes, with Yosys at 6.5 GB. A run with
 ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000`` kept
 ``el_dfa``, each of the 16 engines and each engine's patch decode as
@@ -472,4 +543,6 @@ known at full size.
 two violations remained after 14 iterations. It had not finished when these
 figures were taken. No layout result, hold figure after clock tree
 synthesis or gate-level simulation is reported for any unit, and ``make
-pnr`` was never run on ``el_top``.
+pnr`` was never run on ``el_top``. The full-block run of section 5 was made
+once, at commit ``9fd9138``; the fixes of its paths that followed it have
+been timed in unit runs only.

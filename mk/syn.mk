@@ -32,6 +32,8 @@ synth:
 	done
 	$(SYN_FLOW) DESIGN_NAME=el_top synth
 	$(call syn_timing,el_top,synth)
+	$(SYN_FLOW) DESIGN_NAME=el_top RUN_SCRIPT=$(CURDIR)/syn/unit_slack.tcl \
+	    RUN_LOG_NAME_STEM=el_unit_slack run
 
 synth-unit: syn-unit-check
 	$(SYN_FLOW) DESIGN_NAME=$(UNIT) synth
