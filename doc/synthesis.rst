@@ -455,33 +455,43 @@ negative slack of -2,021,654 ps. The fast corner has no negative setup
 path (581.0 ps), and its hold slack is -2.3 ps on macro write data, which
 the flow repairs after clock tree synthesis.
 
-The cells of each unit's kept modules are given in the next table, with
-the RAM wrappers kept inside them. Modules below the keep size (``el_act``,
-``el_evq``, ``el_fkey``, the top modules of ``el_fcache``, ``el_pbuf``,
-``el_rsm`` and ``el_dfa``, and the port logic of ``el_top``) are flattened
-into ``el_top`` and counted in its own row.
+The cells, flops and macros of each unit's kept modules are given in the
+next table, with the RAM wrappers kept inside them. Modules below the keep
+size (``el_act``, ``el_evq``, ``el_fkey``, the top modules of ``el_fcache``,
+``el_pbuf``, ``el_rsm`` and ``el_dfa``, and the port logic of ``el_top``)
+are flattened into ``el_top`` and counted in its row, apart from their
+macros, which keep their unit.
 
-==============  ==========  ==================================================
-Unit            Cells       Kept modules
-==============  ==========  ==================================================
-``el_dfa``      2,526,820   16 engines (1,451,986), their patch decodes
-                            (566,253) and ``el_dfa_rmem`` (508,517)
-``el_fcache``   204,749     context store 105,979, ownership 35,543, L2
-                            24,778, pipe 24,222, RAM wrappers 14,211
-``el_ftbl``     139,902     top 49,465, operations 38,997, locks 20,728, kick
-                            13,658, write data 9,801, responses 7,253
-``el_disp``     69,121      top 25,470, tracking 43,651
-``el_tcp``      56,627
-``el_rsm``      37,918      list 19,895, control 9,146, compare 8,877
-``el_pbuf``     35,635      banks 34,541 and RAM wrappers
-``el_prs``      29,805
-``el_csr``      19,935      counters 16,276 and the DMA read buffer
-``el_top``      98,590      flattened modules and port logic
-Total           3,219,852
-==============  ==========  ==================================================
+==============  ==========  =======  ======  =========================================
+Unit            Cells       Flops    Macros  Kept modules
+==============  ==========  =======  ======  =========================================
+``el_dfa``      2,526,820   253,679  128     16 engines (1,451,986 cells), their patch
+                                             decodes (566,253) and ``el_dfa_rmem``
+                                             (508,517)
+``el_fcache``   204,749     22,986   190     context store 105,979, ownership
+                                             35,543, L2 24,778, pipe 24,222, RAM
+                                             wrappers 14,211
+``el_ftbl``     139,902     15,258   40      top 49,465, operations 38,997, locks
+                                             20,728, kick 13,658, write data 9,801,
+                                             responses 7,253
+``el_disp``     69,121      10,736   12      top 25,470, tracking 43,651
+``el_tcp``      56,627      9,012    0
+``el_rsm``      37,918      2,875    12      list 19,895, control 9,146, compare
+                                             8,877
+``el_pbuf``     35,635      104      52      banks 34,541 and RAM wrappers
+``el_prs``      29,805      5,937    6
+``el_csr``      19,935      2,947    5       counters 16,276 and the DMA read buffer
+``el_act``      741         2        14      pool RAM wrapper
+``el_fkey``     9           0        7       key delay RAM wrapper
+``el_top``      98,590      19,098   0       flattened modules and port logic
+Total           3,219,852   342,634  466
+==============  ==========  =======  ======  =========================================
 
 The 16 engines and their patch decodes take 63% of the cells, about 126,000
-per engine, so the cost of the scan path is set by the engine count.
+per engine, and 74% of the flops, most of them the transition sets and
+start flags that every engine reads in parallel in each cycle
+(``doc/architecture.rst``, flop arrays). The cost of the scan path is set
+by the engine count.
 
 The endpoints with negative setup slack are divided by unit in the next
 table (``el_unit_slack_synth.txt`` of the same run).
