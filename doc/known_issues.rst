@@ -278,6 +278,13 @@ failing.
        s_axis is stalled in 1,075,242 of them. The specification gives no
        bound on the release time, and the test checks order, content and
        counters only.
+   * - Block bit and a late queued frame
+     - A frame classified before a block reaches the context might enter
+       el_pbuf's flow queue only after the block frame has left the queue
+       empty. The queue's block bit would then be cleared already, and a
+       forward verdict for that frame would send it. The case was found by
+       reading el_act and el_pbuf, is not analysed further, and no test
+       reaches it.
    * - Not built yet
      - The layout of the full block, and a second full-block synthesis
        after the fixes of the first run's paths.
