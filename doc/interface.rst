@@ -482,6 +482,12 @@ EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
 EVASION_FWD set, a conflicting future segment is held and a conflicting
 in-order segment is scanned and forwarded, with the held bytes winning in
 both cases.
+The compare comes before the hold limits, so a conflict is never hidden by
+a full list. A conflicting segment that would be the ninth held one, or that
+finds no free block, is handled as a conflict (EVASION event and count, and
+dropped as EVASION) when EVASION_FWD is 0. When EVASION_FWD is 1 it still
+writes the EVASION event and counts EVASION, but it cannot be held, so it is
+dropped as HOLD_REFUSED.
 Released bytes are not kept, so a retransmission of released bytes is
 forwarded unscanned and never compared. An in-order segment that runs into
 the lowest held segment is scanned up to it, its overlap is compared in the
