@@ -286,13 +286,14 @@ module el_dfa_engine #(
   // ==========================================================================
   // One read a cycle: contexts waiting to look up first, then the context
   // whose request is in stage A, then any other context with a head byte.
-  reg                             root_any;
-  reg     [            CTX_W-1:0] root_ctx;
-  reg                             root_valid_s1;
-  reg     [            CTX_W-1:0] root_ctx_s1;
-  reg     [EL_DFA_ROOT_SEL_W-1:0] root_sel_s1;
-  wire    [    EL_IMG_WORD_W-1:0] root_rdata;
-  integer                         root_index;
+  reg                              root_any;
+  reg     [             CTX_W-1:0] root_ctx;
+  reg                              root_valid_s1;
+  reg     [             CTX_W-1:0] root_ctx_s1;
+  reg     [ EL_DFA_ROOT_SEL_W-1:0] root_sel_s1;
+  wire    [     EL_IMG_WORD_W-1:0] root_rdata;
+  wire    [EL_DFA_ROOT_ADDR_W-1:0] root_raddr;
+  integer                          root_index;
 
   always @(*) begin
     root_any = 1'b0;
@@ -314,13 +315,15 @@ module el_dfa_engine #(
     ctx_root_grant = root_any ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << root_ctx) : {CONTEXTS{1'b0}};
   end
 
+  assign root_raddr = ctx_root_addr[root_ctx*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W];
+
   el_ram_1r1w #(
       .WIDTH(EL_IMG_WORD_W),
       .DEPTH(EL_DFA_ROOT_ROWS)
   ) u_root (
       .clk  (clk),
       .re   (root_any),
-      .raddr(ctx_root_addr[root_ctx*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W]),
+      .raddr(root_raddr),
       .rdata(root_rdata),
       .we   (root_we),
       .waddr(root_waddr),
