@@ -18,15 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-overlap-full``
-     - The trace of ``test-top-overlap`` with seed 41. Frame 1062 overlaps
-       a held segment with different bytes while its flow holds eight
-       segments. The block counts HOLD_REFUSED and writes no EVASION
-       record, while the model counts EVASION and writes the record, as it
-       does for a conflicting segment whose bytes are all held already, a
-       case in which the block agrees with it. Section 8.5 of the
-       specification names both outcomes and not their order. Seeds 43, 44
-       and 45 show the same difference once each, seeds 42 and 46 pass.
    * - ``test-top-axierr``
      - The SYN whose signature read returns SLVERR is dropped, and the
        SYN-ACK behind it repeats the lookup and creates the flow, so the

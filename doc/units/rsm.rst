@@ -81,10 +81,12 @@ follows, in this order of checks.
 ==================================================  ============================================
 Condition                                           Handling
 ==================================================  ============================================
-eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counted
+frame above 2,016 bytes                             refused, HOLD_REFUSED counted
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
+eight entries held                                  refused, HOLD_REFUSED counted, except for
+                                                    a conflict without KEEP
 every sequence number already held                  refused, HOLD_REFUSED counted, unless
                                                     a kept conflict (section 7)
 no free block                                       refused, HOLD_REFUSED counted
@@ -329,6 +331,13 @@ the re-injected frame without scanning it. A kept conflict that finds no free
 block is refused with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
 drops it.
 
+The overlap compare comes before the limit of eight entries and before the
+block allocation, so a full list or an empty pool never hides a conflict
+(interface specification, section 8.5). A conflicting segment that would be
+the ninth entry is refused with CONFLICT set. HOLD_REFUSED is counted for it
+only under KEEP, and ``el_tcp`` writes the EVASION event and drops the frame
+in both cases. A frame above 2,016 bytes is still refused before any compare.
+
 
 8. Verification
 ---------------
@@ -350,8 +359,9 @@ the following table and run with ``make test-rsm-<name>``.
 Test            Content
 ==============  ==============================================================
 ``order``       three and four segments held out of order, then released
-``full``        list full, a duplicate refused, an oversize frame, SKIP of
-                both sides; refused frames keep their cells
+``full``        list full, a duplicate refused, ninth entries over held
+                bytes with and without a difference and KEEP, an oversize
+                frame, SKIP of both sides; refused frames keep their cells
 ``pool``        12 blocks: pool empty, FREE, holds again
 ``free``        FREE of each direction
 ``skip``        SKIP over gaps
@@ -412,7 +422,7 @@ to 60 were also run once and passed.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.88 frame bytes per busy cycle
+``rate`` (``make test-rsm-rate``) measures 1.89 frame bytes per busy cycle
 in each direction, with random compares, refusals and FINs without payload
 among its commands. It measured 1.91 before those FINs joined the mix and
 each compared entry took a cycle for its mark check, and 1.70 before the

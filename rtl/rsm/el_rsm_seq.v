@@ -144,7 +144,7 @@ module el_rsm_seq (
             state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_PIN;
           end else if (early && (list_full || ovl_any || list_all_held)) begin
             state <= EL_RSM_S_DROP;
-          end else if (list_full || oversize || (list_all_held && !ovl_any)) begin
+          end else if (oversize || (!ovl_any && (list_full || list_all_held))) begin
             refuse <= 1'b1;
             state  <= EL_RSM_S_NAK;
           end else if (early) begin
@@ -185,8 +185,10 @@ module el_rsm_seq (
           conflict <= cmp_differ;
           if (cmd_compare) begin
             state <= EL_RSM_S_PIN;
-          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ)) begin
-            refuse <= !cmp_differ;
+          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ) || list_full) begin
+            // A full list refuses only after the compare, so the refusal reports a
+            // conflict. HOLD_REFUSED counts it only when it would have been kept.
+            refuse <= !cmp_differ || cmd_keep;
             state  <= EL_RSM_S_NAK;
           end else begin
             state <= EL_RSM_S_ALLOC;
