@@ -74,6 +74,13 @@ failing.
        builds at a load average of 15 to 30 (``doc/verification.rst``,
        section 7)
      - ``.ci/run``
+   * - Scan rate per engine through the whole block, 256-rule set in four
+       DFAs (target 2)
+     - at least 0.75 bytes per cycle
+     - 0.649 bytes per cycle, 184 frames in the 20,000-cycle window. The
+       test fails, and the cause is in section 3 (scan rate margin at the
+       top level)
+     - ``make test-top-target2``
 
 3. Missing features and weaknesses
 ----------------------------------
@@ -130,10 +137,20 @@ failing.
        slot's idle streams age out of the engines (about 768 cycles), and
        ranges of the slot wait at the head of el_disp's intake meanwhile.
    * - Scan rate margin at the top level
-     - ``make test-top-target2`` measures 0.760 bytes per cycle per engine
-       with the 256-rule set in four DFAs, 1.4% above target 2, in a
-       window of 223 frames. A change of the flow setup or of the ingress
-       rate can move the figure below the target.
+     - In the window of ``make test-top-target2`` el_disp's oldest range
+       waits for the job port of its flow's engine in 94% of the cycles,
+       and every later range waits behind it. Two engines account for two
+       thirds of that wait while five others are busy in less than three
+       quarters of the window. el_fcache is not the limit, since a packet
+       lookup waits for room in the command queue toward el_tcp in 98% of
+       the cycles in which it is pending. These shares come from a
+       temporary probe on a copy of that test, which is not in the suite.
+       A flow is bound to the least loaded engine in the cycle its first
+       range is built, so any change of timing moves the figure. Seeds 1 to
+       7 (``TB_SEED``) give 0.604 to 0.711 bytes per cycle per engine. The
+       design without el_fcache's holding register for el_fkey lookups gave
+       0.667 to 0.781 over the same seeds and met the target at seeds 1 and
+       2 only.
    * - Scan rate margin on signature text
      - With the 256-rule set in one DFA on text dense with signature
        strings, the unit measures 0.813 bytes per cycle per engine

@@ -128,7 +128,10 @@ accepted in a cycle in which it cannot be issued waits in a holding
 register with the lowest priority, and the port stays closed until it
 issues. Every reason to hold it (an operation of higher priority, a full
 command queue, no free miss entry or list node) keeps the unit busy, so
-``idle`` is low while a lookup is held, as the checker asserts.
+``idle`` is low while a lookup is held, as the checker asserts. The holding
+register costs no issue cycle. The held lookup issues in the cycle in which
+the port is closed, and the next lookup can be accepted and issued in the
+cycle after.
 
 ==  ===================  ==================================================
 #   Source               Operation
