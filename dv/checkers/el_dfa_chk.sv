@@ -125,29 +125,30 @@ module el_dfa_chk #(
   else $error("el_dfa_chk: idle with payload reads open in %m");
 
   // Root writes in flight, by header slot {generation, DFA}
-  localparam int SLOT_LSB = EL_DFA_ROOT_ADDR_W - EL_DFA_ROOT_SLOT_W;
+  localparam int SLOT_W = $clog2(EL_DFA_HDRS);
+  localparam int SLOT_LSB = EL_DFA_ROOT_ADDR_W - SLOT_W;
   logic [EL_DFA_HDRS-1:0] root_pending;
 
   always_comb begin
     root_pending = '0;
     if (root_we) begin
-      root_pending[root_waddr[SLOT_LSB+:EL_DFA_ROOT_SLOT_W]] = 1'b1;
+      root_pending[root_waddr[SLOT_LSB+:SLOT_W]] = 1'b1;
     end
     for (int group = 0; group < ROOT_GROUPS; group++) begin
       if (root_we_s2[group]) begin
-        root_pending[root_waddr_s2[group*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:EL_DFA_ROOT_SLOT_W]] = 1'b1;
+        root_pending[root_waddr_s2[group*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:SLOT_W]] = 1'b1;
       end
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (root_we_s3[engine]) begin
-        root_pending[root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:EL_DFA_ROOT_SLOT_W]] = 1'b1;
+        root_pending[root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:SLOT_W]] = 1'b1;
       end
     end
   end
 
   // A generation's load completes before a job of it is taken
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_root
-    wire [EL_DFA_ROOT_SLOT_W-1:0] job_slot = {
+    wire [SLOT_W-1:0] job_slot = {
       job[engine*EL_JOB_W+EL_JOB_GEN_LSB+:EL_GEN_W],
       job[engine*EL_JOB_W+EL_JOB_DFA_LSB+:EL_DFA_IDX_W]
     };
@@ -183,30 +184,31 @@ endmodule
 // Engine pipeline and queue
 // ============================================================================
 module el_dfa_engine_chk #(
-    parameter int CONTEXTS = 4
+    parameter int CONTEXTS = 4,
+    parameter int SLOT_W   = $clog2(EL_DFA_HDRS)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          a_valid,
-    input logic                          a_hit,
-    input logic [                   2:0] a_kind,
-    input logic                          rm_valid,
-    input logic                          rm_grant,
-    input logic                          x_valid,
-    input logic                          d_valid,
-    input logic [          CONTEXTS-1:0] ctx_req_valid,
-    input logic [          CONTEXTS-1:0] ctx_req_take,
-    input logic [          CONTEXTS-1:0] ctx_ret,
-    input logic [          CONTEXTS-1:0] ctx_fresh_valid,
-    input logic [          CONTEXTS-1:0] ctx_credit_grant,
-    input logic [          CONTEXTS-1:0] ctx_root_want,
-    input logic [          CONTEXTS-1:0] ctx_root_urgent,
-    input logic [          CONTEXTS-1:0] ctx_root_grant,
-    input logic                          root_any,
-    input logic [EL_DFA_ROOT_SLOT_W-1:0] root_rslot,
-    input logic                          root_we,
-    input logic [EL_DFA_ROOT_SLOT_W-1:0] root_wslot,
-    input logic                          idle
+    input logic                clk,
+    input logic                rst_n,
+    input logic                a_valid,
+    input logic                a_hit,
+    input logic [         2:0] a_kind,
+    input logic                rm_valid,
+    input logic                rm_grant,
+    input logic                x_valid,
+    input logic                d_valid,
+    input logic [CONTEXTS-1:0] ctx_req_valid,
+    input logic [CONTEXTS-1:0] ctx_req_take,
+    input logic [CONTEXTS-1:0] ctx_ret,
+    input logic [CONTEXTS-1:0] ctx_fresh_valid,
+    input logic [CONTEXTS-1:0] ctx_credit_grant,
+    input logic [CONTEXTS-1:0] ctx_root_want,
+    input logic [CONTEXTS-1:0] ctx_root_urgent,
+    input logic [CONTEXTS-1:0] ctx_root_grant,
+    input logic                root_any,
+    input logic [  SLOT_W-1:0] root_rslot,
+    input logic                root_we,
+    input logic [  SLOT_W-1:0] root_wslot,
+    input logic                idle
 );
 
   // A root store read never meets a write of its header slot
@@ -414,9 +416,9 @@ bind el_dfa_engine el_dfa_engine_chk #(
     .ctx_root_urgent (ctx_root_urgent),
     .ctx_root_grant  (ctx_root_grant),
     .root_any        (root_any),
-    .root_rslot      (root_raddr[EL_DFA_ROOT_ADDR_W-1-:EL_DFA_ROOT_SLOT_W]),
+    .root_rslot      (root_raddr[EL_DFA_ROOT_ADDR_W-1-:$clog2(EL_DFA_HDRS)]),
     .root_we         (root_we),
-    .root_wslot      (root_waddr[EL_DFA_ROOT_ADDR_W-1-:EL_DFA_ROOT_SLOT_W]),
+    .root_wslot      (root_waddr[EL_DFA_ROOT_ADDR_W-1-:$clog2(EL_DFA_HDRS)]),
     .idle            (idle)
 );
 
