@@ -68,9 +68,20 @@ entry) are kept in flops for two generations of four DFAs.
 
 The DFA headers of a generation must be loaded before its rule words. A rule
 word whose address lies in the root set of a header of the slot being loaded
-is also written, one cycle later, into that slot of every engine's root
-store. A header for DFA 0 retires the other three headers of its slot, so a
-header left from an earlier image with more DFAs never captures a rule word.
+is also written into that slot of every engine's root store, three cycles
+after the rule-load port takes it. A header for DFA 0 retires the other
+three headers of its slot, so a header left from an earlier image with more
+DFAs never captures a rule word.
+
+The root write leaves the rule memory from a register and passes one
+register per group of four engines (``EL_DFA_ROOT_GROUP``) and one register
+per engine, so that no flop drives the write pins of more than four
+registers or one engine's root store. A generation slot is loaded only while
+no job of it is in flight, and its load completes before a job of it is
+taken, so no root store read sees a write still in these registers. The unit
+checker asserts that no job is taken while a root write of its slot is in
+any of the three registers, and that no root store read meets a write of its
+slot.
 
 3. Jobs and streams
 -------------------
