@@ -77,7 +77,11 @@ module el_disp (
   wire dsp_in_restart = dsp_in[EL_RNG_RESTART_LSB];
   wire [2:0] dsp_in_ndfa = gen_ndfa[dsp_in_gen*3+:3];
   wire dsp_in_read = !dsp_in_restart && (dsp_in_ndfa != 3'd0);
-  wire dsp_in_hold = gen_drain[dsp_in_gen];
+  // The drain is taken from a register, so a range of a slot may still pass
+  // the intake in the first cycle of its drain. gen_busy counts such a range
+  // below, and el_csr sees the slot busy until it has been built.
+  reg [1:0] dsp_drain_s1;
+  wire dsp_in_hold = dsp_drain_s1[dsp_in_gen];
 
   // ==========================================================================
   // Replace loads
@@ -85,18 +89,20 @@ module el_disp (
   // A slot's load count advances when its drain ends, that is when a replace
   // load has overwritten it. Saved states carry the count they were written
   // under, and a state of an older count is not used.
-  reg [1:0] dsp_drain_s1;
+  reg [1:0] dsp_drain_s2;
   reg [DISP_LOAD_W-1:0] dsp_load[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dsp_drain_s1 <= 2'b00;
+      dsp_drain_s2 <= 2'b00;
       dsp_load[0]  <= {DISP_LOAD_W{1'b0}};
       dsp_load[1]  <= {DISP_LOAD_W{1'b0}};
     end else begin
       dsp_drain_s1 <= gen_drain;
-      if (dsp_drain_s1[0] && !gen_drain[0]) dsp_load[0] <= dsp_load[0] + 1'b1;
-      if (dsp_drain_s1[1] && !gen_drain[1]) dsp_load[1] <= dsp_load[1] + 1'b1;
+      dsp_drain_s2 <= dsp_drain_s1;
+      if (dsp_drain_s2[0] && !dsp_drain_s1[0]) dsp_load[0] <= dsp_load[0] + 1'b1;
+      if (dsp_drain_s2[1] && !dsp_drain_s1[1]) dsp_load[1] <= dsp_load[1] + 1'b1;
     end
   end
 
@@ -616,6 +622,36 @@ module el_disp (
   endgenerate
 
   // ==========================================================================
+  // Generation use
+  // ==========================================================================
+  // Ranges of each slot between the intake and the end of their build. The
+  // track counts their jobs from the first build cycle on.
+  reg [DISP_PEND_W-1:0] dsp_gen_pend[0:1];
+  wire [1:0] dsp_gen_queued;
+  wire [1:0] trk_gen_busy;
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < 2; gq = gq + 1) begin : g_queued
+      wire pend_add = dsp_in_pop && (dsp_in_gen == gq);
+      wire pend_sub = dsp_pend_pop && (bld_gen == gq);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dsp_gen_pend[gq] <= {DISP_PEND_W{1'b0}};
+        end else begin
+          dsp_gen_pend[gq] <= dsp_gen_pend[gq] +
+              (pend_add ? {{(DISP_PEND_W - 1) {1'b0}}, 1'b1} : {DISP_PEND_W{1'b0}}) -
+              (pend_sub ? {{(DISP_PEND_W - 1) {1'b0}}, 1'b1} : {DISP_PEND_W{1'b0}});
+        end
+      end
+      assign dsp_gen_queued[gq] = (dsp_gen_pend[gq] != {DISP_PEND_W{1'b0}}) ||
+                                  (dsp_in_valid && (dsp_in_gen == gq) && !dsp_drain_s1[gq]);
+    end
+  endgenerate
+
+  assign gen_busy = trk_gen_busy | dsp_gen_queued;
+
+  // ==========================================================================
   // Completion tracking
   // ==========================================================================
   wire trk_end_ready;
@@ -679,7 +715,7 @@ module el_disp (
       .done_valid(act_valid),
       .done_ready(act_ready),
       .done(act_done),
-      .gen_busy(gen_busy),
+      .gen_busy(trk_gen_busy),
       .busy(trk_busy)
   );
 

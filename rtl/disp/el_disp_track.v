@@ -309,8 +309,9 @@ module el_disp_track (
   // ==========================================================================
   // State write-back and pin requests
   // ==========================================================================
-  // Writes and unpins leave in one queue so that a flow is unpinned only
-  // after its last state write was taken by the cache. A leave waits one
+  // Writes leave in queue order, and each unpin follows its write through
+  // the unpin queue, so that a flow is unpinned only after its last state
+  // write was taken by the cache. A leave waits one
   // cycle in front of the queue for the binding table's answer: a stale
   // leave only unpins, because a newer connection of its flow has ranges
   // dispatched and its state would hide theirs.
@@ -389,9 +390,10 @@ module el_disp_track (
   wire [5:0] wb_tag_byte = wb_dir ? EL_CTX_STAG1_LSB[8:3] : EL_CTX_STAG0_LSB[8:3];
   wire [7:0] wb_tag = {wb_epoch[EL_STAG_EPOCH_W-1:0], wb_gen, 1'b1};
 
-  reg trk_wb_written;
+  // A write enters the port only while its unpin has room behind it
+  wire unp_in_ready;
 
-  assign ctx_valid = trk_wb_valid && !trk_wb_written && !wb_stale;
+  assign ctx_valid = trk_wb_valid && !wb_stale && unp_in_ready;
   assign ctx_flow = wb_flow;
   assign ctx_mask  = ({{(EL_CTX_MASK_W - 2) {1'b0}}, 2'b11} << wb_state_byte) |
                      ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << wb_tag_byte);
@@ -399,26 +401,46 @@ module el_disp_track (
                      ({{(EL_CTX_W - 8) {1'b0}}, wb_tag} << {wb_tag_byte, 3'd0});
 
   wire trk_ctx_fire = ctx_valid && ctx_ready;
-  wire trk_unpin_go = trk_wb_valid && (trk_wb_written || wb_stale || trk_ctx_fire);
+  assign trk_wb_pop = trk_wb_valid && (wb_stale ? unp_in_ready : trk_ctx_fire);
 
   // A context read waits for every taken leave's write, so it returns the
   // leave's state.
-  assign write_wait = (rpt_leaves != 2'd0) || wb_s1_valid ||
-                      (trk_wb_count > {2'd0, trk_wb_written});
+  assign write_wait = (rpt_leaves != 2'd0) || wb_s1_valid || (trk_wb_count != 3'd0);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) trk_wb_written <= 1'b0;
-    else if (trk_wb_pop) trk_wb_written <= 1'b0;
-    else if (trk_ctx_fire) trk_wb_written <= 1'b1;
-  end
+  // ==========================================================================
+  // Unpins
+  // ==========================================================================
+  // The unpin of a leave enters this queue in the cycle its write is taken,
+  // or at once for a stale leave, and reaches the pin port from flops one
+  // cycle later. The pin port's valid therefore never waits on the context
+  // port's ready, and the unpin still follows the write it guards.
+  wire                 unp_valid;
+  wire                 unp_pop;
+  wire [EL_FLOW_W-1:0] unp_flow;
+  wire [          1:0] unp_count;
 
-  // pin requests from job ends and unpins after write-back share the port;
-  // unpins go first so the queue of leaves drains
-  assign op_valid     = trk_unpin_go || trk_need_pin;
-  assign op           = trk_unpin_go ? EL_FCOP_UNPIN : EL_FCOP_PIN;
-  assign op_flow      = trk_unpin_go ? wb_flow : trk_end_flow;
-  assign trk_wb_pop   = trk_unpin_go && op_ready;
-  assign trk_op_ready = op_ready && !trk_unpin_go;
+  el_fifo #(
+      .WIDTH(EL_FLOW_W),
+      .DEPTH(2)
+  ) u_unpins (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trk_wb_pop),
+      .in_ready (unp_in_ready),
+      .in_data  (wb_flow),
+      .out_valid(unp_valid),
+      .out_ready(unp_pop),
+      .out_data (unp_flow),
+      .count    (unp_count)
+  );
+
+  // pin requests from job ends and unpins share the port; unpins go first
+  // so the queue of leaves drains
+  assign op_valid     = unp_valid || trk_need_pin;
+  assign op           = unp_valid ? EL_FCOP_UNPIN : EL_FCOP_PIN;
+  assign op_flow      = unp_valid ? unp_flow : trk_end_flow;
+  assign unp_pop      = unp_valid && op_ready;
+  assign trk_op_ready = op_ready && !unp_valid;
 
   // ==========================================================================
   // Job counts
@@ -549,12 +571,12 @@ module el_disp_track (
     end
   endgenerate
 
-  assign busy = (|trk_used) || rpt_valid || wb_s1_valid || trk_wb_valid || trk_out_valid ||
-                trk_read_s1;
+  assign busy = (|trk_used) || rpt_valid || wb_s1_valid || trk_wb_valid || unp_valid ||
+                trk_out_valid || trk_read_s1;
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{rpt_count, end_rec, trk_end_state, wb_epoch};
+  wire trk_unused = ^{rpt_count, unp_count, end_rec, trk_end_state, wb_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

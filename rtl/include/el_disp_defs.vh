@@ -16,6 +16,7 @@ localparam integer DISP_MIRROR       = 16;
 localparam integer DISP_STREAM_W     = EL_FLOW_W + 1 + EL_DFA_IDX_W;
 localparam integer DISP_MIRROR_ROW_W = DISP_STREAM_W * DISP_MIRROR;
 localparam integer DISP_READS        = 4;
+localparam integer DISP_PEND_W       = 3;
 localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
 // Packets with a range still to come, one per el_tcp park entry
