@@ -43,8 +43,9 @@ re-injected segments and of other flows, so a packet whose range came
 without ``last`` keeps its slot in a table of open packets, looked up by
 packet id. The table has two entries, one per el_tcp park entry, since
 only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
-bound in the top-level tests, asserts that a range opening a packet always
-finds a free entry and that no packet is open twice.
+bound in the unit and top-level tests, asserts that a range opening a packet
+always finds a free entry and that no packet is open twice. Its assertions
+on drains and unpins are listed in sections 4 and 5.
 
 2. Free slots
 -------------
@@ -97,8 +98,8 @@ used.
 The rules below keep every job's start state current:
 
 * No context read is issued while a taken leave has not reached the context
-  port, including a write queued behind an unpin, so a read sees every leave
-  taken before it.
+  port, including a write that waits for room in the unpin queue, so a read
+  sees every leave taken before it.
 * A leave is taken only while no context read is in flight. A leave taken
   while a range waits with its read data overrides that stream's state in
   the stored read data.
@@ -124,23 +125,46 @@ the row read in the previous cycle is its own and was not written in that
 cycle. A record on another engine than
 the one before it, or a record after an add on the same engine, therefore
 waits one cycle. A job end of a stream that is not in the mirror adds it and
-pins the flow in el_fcache. A leave removes it, and the unpin follows the state write. The
-packet's own pin keeps the flow cached until the first job end has pinned
-it. The mirror must be at least as large as the engine's table.
+pins the flow in el_fcache. A leave removes it, and the unpin follows the
+state write. The packet's own pin keeps the flow cached until the first job
+end has pinned it. The mirror must be at least as large as the engine's
+table.
+
+The unpin of a leave enters a two-entry unpin queue in the cycle its state
+write is taken by the context port, or at once for a stale leave, and a
+write is offered only while that queue has room. The pin port takes unpins
+from the queue before pins of job ends. Both come from flops, so the pin
+port's valid never depends on the context port's ready, and one leave a
+cycle still passes. ``el_disp_chk`` keeps the leaves in order and asserts
+that every unpin belongs to the oldest leave not yet unpinned and comes in a
+cycle after that leave's state write was taken.
 
 5. Generations
 --------------
 
 The DFA count of each generation slot comes from el_csr. A range of a slot
-that el_csr is draining waits. ``gen_busy`` reports the slots that have jobs
-in flight or streams resident in an engine; each mirror entry holds the
-generation it was counted under, and a job end that moves a resident stream
-to the other generation moves its count.
+that el_csr is draining waits at the head of the intake. ``gen_busy``
+reports the slots that have jobs in flight or streams resident in an
+engine. Each mirror entry holds the generation it was counted under, and a
+job end that moves a resident stream to the other generation moves its
+count.
+
+el_disp takes the drain from a register, so that its context port does not
+wait on el_csr's generation logic in the same cycle. A range of a slot can
+then still pass the intake in the first cycle of the slot's drain, which is
+also the first cycle in which el_csr may find the slot free. ``gen_busy``
+therefore also reports a slot while a range of it waits at the head of the
+intake and its drain has not been registered, and while ranges of it wait
+between the intake and the end of their build. ``el_disp_chk`` asserts that
+no range is taken and no job built for a draining slot after ``gen_busy``
+has shown it free, and that the slot stays free until its drain ends.
 
 A replace load overwrites a slot whose flows are still live. el_csr drains
 the slot and waits until it is not busy, so every stream of the old image has
 left its engine and its state is written back under the old load count.
-el_disp advances the slot's two-bit load count when the drain ends. A later
+el_disp advances the slot's two-bit load count one cycle after the
+registered drain ends, before the first range released by the end of the
+drain is built. A later
 range of such a flow finds a saved state of an older count, builds its jobs
 without a saved state, and the engines start them from the start state. The
 drain lasts until the slot's idle streams have aged out of the engines,
