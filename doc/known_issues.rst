@@ -152,8 +152,11 @@ failing.
        lookup waits for room in the command queue toward el_tcp in 98% of
        the cycles in which it is pending. These shares come from a
        temporary probe on a copy of that test, which is not in the suite.
-       A flow is bound to the least loaded engine in the cycle its first
-       range is built, so any change of timing moves the figure. Seeds 1 to
+       New bindings spread evenly over the engines, but the load counts
+       jobs and not bytes, and the four jobs of a range go to one engine in
+       turn, so a range behind an engine busy with long ranges holds the
+       intake. A flow is bound in the cycle its first range is built, so
+       any change of timing moves the figure. Seeds 1 to
        7 (``TB_SEED``) give 0.604 to 0.711 bytes per cycle per engine. The
        design without el_fcache's holding register for el_fkey lookups gave
        0.667 to 0.781 over the same seeds and met the target at seeds 1 and
