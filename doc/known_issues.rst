@@ -18,19 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-axierr``
-     - The SYN whose signature read returns SLVERR is dropped, and the
-       SYN-ACK behind it repeats the lookup and creates the flow, so the
-       egress and the counters agree with the reference model. For the
-       failed read-back el_rsm sends a lost record without a frame
-       (``doc/units/rsm.rst``, section 4.2), and el_tcp passes ``N`` over
-       the lost segment (``doc/units/tcp.rst``, section 5.4). The one
-       difference left is in the event ring, which holds 16 records against
-       the model's 12. Both hold one AXI_ERROR record of the flow table
-       (client 0), but after the block read errors of the third phase the
-       ring holds five AXI_ERROR records of the reassembly store (client 1)
-       where the model writes one. Which of the two section 10.3 of the
-       specification asks for is not analysed.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once. el_dfa scans

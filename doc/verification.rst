@@ -418,6 +418,10 @@ HOLD_TIMEOUT record under POLICY.HOLD_DROP      written, with the dropped flag s
 held frames freed by a SYN, a teardown, aging   no drop counter
 or the drop policy
 AXI_ERRORS for a read burst with SLVERR         one per burst or one per beat, both accepted
+AXI_ERROR records for a read burst with SLVERR  the model's one per burst, and up to one more
+                                                per further error beat, because each beat that
+                                                arrives after the waiting record entered the
+                                                ring takes a further record (section 10.3)
 frame dropped after a failed flow-table or      no drop counter
 reassembly read
 segment that conflicts with held bytes and      EVASION, not HOLD_REFUSED

@@ -100,11 +100,36 @@ class el_scoreboard;
   endfunction
 
   // Ring records against the model's events; slots must stay constant per flow.
-  function void check_events(el_event seen[$]);
+  // AXI_ERROR records of one client may repeat up to error_spare times beyond
+  // the model's, because each error that arrives after the waiting record has
+  // entered the ring takes a further record (specification, section 10.3).
+  function void check_events(el_event seen[$], longint error_spare = 0);
     string expected_signatures[$];
     string seen_signatures    [$];
-    foreach (model.events[index]) expected_signatures.push_back(model.events[index].signature());
-    foreach (seen[index]) seen_signatures.push_back(seen[index].signature());
+    int    expected_errors    [string];
+    int    seen_errors        [string];
+    longint spare_used = 0;
+    foreach (model.events[index]) begin
+      expected_signatures.push_back(model.events[index].signature());
+      if (model.events[index].kind == el_event::AXI_ERROR)
+        expected_errors[model.events[index].signature()]++;
+    end
+    foreach (seen[index]) begin
+      if (seen[index].kind == el_event::AXI_ERROR && expected_errors.exists(seen[index].signature())) begin
+        seen_errors[seen[index].signature()]++;
+        if (seen_errors[seen[index].signature()] > expected_errors[seen[index].signature()]) begin
+          spare_used++;
+          continue;
+        end
+      end
+      seen_signatures.push_back(seen[index].signature());
+    end
+    if (spare_used > error_spare)
+      el_report::error($sformatf("event ring holds %0d AXI_ERROR records beyond the model's, at most %0d accepted",
+                                 spare_used, error_spare));
+    else if (spare_used > 0)
+      el_report::note($sformatf("event ring holds %0d further AXI_ERROR records (at most %0d accepted)",
+                                spare_used, error_spare));
     expected_signatures.sort();
     seen_signatures.sort();
     if (expected_signatures.size() != seen_signatures.size())

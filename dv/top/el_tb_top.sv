@@ -454,7 +454,7 @@ module el_tb_top #(
       record.unpack(dram.peek(RING_BASE + 40'(index * 32)));
       seen.push_back(record);
     end
-    scoreboard.check_events(seen);
+    scoreboard.check_events(seen, dram.slverr_beats - dram.slverr_count);
     write_register(REG_RING_TAIL, head);
     write_register(REG_IRQ_STATUS, 32'h1);
     repeat (4) @(posedge clk);
