@@ -26,6 +26,13 @@ test-disp-hot: $(DISP_BUILD)/Vtb_el_disp
 test-disp-replace: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +replace
 
+# A drain of slot 0 from the cycle after the first range is taken. Seed 1
+# takes the range from the intake in the drain's first cycle, which gen_busy
+# must cover although no job of the slot runs yet.
+.PHONY: test-disp-drain-first
+test-disp-drain-first: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+1 +drain_first
+
 # Six heavy flows and 120 light ones: every engine must stay busy
 .PHONY: test-disp-balance
 test-disp-balance: $(DISP_BUILD)/Vtb_el_disp
@@ -47,4 +54,4 @@ test-disp-epochs-read: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +epochs
 
 TESTS += disp-affinity disp-hot disp-replace disp-balance disp-affinity-8 disp-affinity-12 \
-         disp-affinity-14 disp-epochs disp-epochs-read
+         disp-affinity-14 disp-epochs disp-epochs-read disp-drain-first

@@ -556,6 +556,7 @@ module tb_el_disp;
   // busy until every job has ended and every stream has left, and after the
   // load no saved state of the old image may start a job.
   int replaces;
+  bit drained_first;
 
   task automatic replace_load();
     int busy_seen;
@@ -572,6 +573,21 @@ module tb_el_disp;
     for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
     gen_drain = 2'b00;
     replaces++;
+  endtask
+
+  // Slot 0 is drained from the cycle after the first range is taken, when
+  // nothing of the slot runs or is resident yet. The range may pass the
+  // intake in the drain's first cycle and must keep the slot busy until its
+  // jobs have ended (el_disp_chk).
+  task automatic drain_first();
+    wait (tcp_taken);
+    @(negedge clk);
+    gen_drain = 2'b01;
+    do @(negedge clk); while (gen_busy[0]);
+    repeat (30) @(negedge clk);
+    for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
+    gen_drain = 2'b00;
+    drained_first = 1;
   endtask
 
   always @(negedge clk) begin
@@ -622,6 +638,11 @@ module tb_el_disp;
           replace_load();
         end
       join
+    end else if ($test$plusargs("drain_first")) begin
+      fork
+        run();
+        drain_first();
+      join
     end else begin
       run();
     end
@@ -649,6 +670,7 @@ module tb_el_disp;
       if (2 * least < measured_cycles) fail("an engine held no job in more than half of the cycles");
     end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
+    if ($test$plusargs("drain_first") && !drained_first) fail("drain at the first range not done");
     if (slots_waited > 0) $display("slot hand-out: a packet waited %0d cycles with most slots held", slots_waited);
     if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
     else $fatal(1);
