@@ -202,7 +202,16 @@ match the resident streams at the end. ``make test-disp-affinity-8``,
 ``-12`` and ``-14`` run the same traffic on other seeds.
 
 Every unit test also fails if a packet waits for a slot, after the first
-slot has been offered, while 18 or more slots are free.
+slot has been offered, while 18 or more slots are free. ``el_disp_chk`` is
+bound in every unit test. Applied to a copy in which unpins enter their
+queue before their state write is taken, it fails ``make test-disp-affinity``,
+``make test-disp-replace`` and ``make test-disp-epochs``.
+
+``make test-disp-drain-first`` drains slot 0 from the cycle after the first
+range is taken, while no job of the slot runs and no stream is resident.
+With seed 1 the range passes the intake in the drain's first cycle. Without
+the ranges at the intake and in the pending queue in ``gen_busy``, the slot
+reads free in that cycle and ``el_disp_chk`` fails the test.
 
 ``make test-disp-epochs`` and ``make test-disp-epochs-read`` start a new
 connection on one packet in four. Without the stale-leave rule of section 3,
