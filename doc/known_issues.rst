@@ -64,7 +64,7 @@ failing.
    * - Scan rate per engine through the whole block, 256-rule set in four
        DFAs (target 2)
      - at least 0.75 bytes per cycle
-     - 0.649 bytes per cycle, 184 frames in the 20,000-cycle window. The
+     - 0.716 bytes per cycle, 195 frames in the 20,000-cycle window. The
        test fails, and the cause is in section 3 (scan rate margin at the
        top level)
      - ``make test-top-target2``
@@ -138,13 +138,15 @@ failing.
        quarters of the window. el_fcache is not the limit, since a packet
        lookup waits for room in the command queue toward el_tcp in 98% of
        the cycles in which it is pending. These shares come from a
-       temporary probe on a copy of that test, which is not in the suite.
+       temporary probe on a copy of that test at commit ``42d4e0f``
+       (0.649 bytes per cycle), which is not in the suite.
        New bindings spread evenly over the engines, but the load counts
        jobs and not bytes, and the four jobs of a range go to one engine in
        turn, so a range behind an engine busy with long ranges holds the
        intake. A flow is bound in the cycle its first range is built, so
-       any change of timing moves the figure. Seeds 1 to
-       7 (``TB_SEED``) give 0.604 to 0.711 bytes per cycle per engine. The
+       any change of timing moves the figure. At that commit
+       seeds 1 to 7 (``TB_SEED``) give 0.604 to 0.711 bytes per cycle per
+       engine. The
        design without el_fcache's holding register for el_fkey lookups gave
        0.667 to 0.781 over the same seeds and met the target at seeds 1 and
        2 only.
