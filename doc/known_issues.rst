@@ -18,6 +18,14 @@ failing.
 
    * - Test
      - Reason
+   * - ``test-top-target2``
+     - The test passed at commit ``9eeefee`` with 0.760 bytes per cycle per
+       engine and now measures 0.716, below the 0.75 of target 2. The
+       earlier pass was one favourable timing seed: at the same design,
+       seeds 3 to 7 of the testbench's timing missed the target. The cause is
+       in el_disp's intake (section 3, scan rate margin at the top level),
+       and the test stays in the suite as a known failure until el_disp no
+       longer holds its intake behind one engine.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once. el_dfa scans
