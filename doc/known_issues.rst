@@ -21,8 +21,9 @@ failing.
    * - ``test-top-target2``
      - The test passed at commit ``9eeefee`` with 0.760 bytes per cycle per
        engine and now measures 0.716, below the 0.75 of target 2. The
-       earlier pass was one favourable timing seed: at the same design,
-       seeds 3 to 7 of the testbench's timing missed the target. The cause is
+       earlier pass was a favourable timing seed: a later design with
+       el_fcache's holding register removed met the target at timing seeds
+       1 and 2 only of seeds 1 to 7. The cause is
        in el_disp's intake (section 3, scan rate margin at the top level),
        and the test stays in the suite as a known failure until el_disp no
        longer holds its intake behind one engine.
