@@ -91,7 +91,7 @@ requirements' figures.
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
-| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.36 B/cycle (49.7 Gb/s) accepted, s_axis tready low 1,299 cycles, egress, events and counters agree | `make test-top-target3` |
+| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.38 B/cycle (49.8 Gb/s) accepted, s_axis tready low 750 cycles, egress, events and counters agree | `make test-top-target3` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -591.7 ps, 10,699 negative endpoints, 3,219,852 cells and 466 macros (`doc/synthesis.rst`, section 5) | `make synth` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order and the packet-buffer free list (unbounded), and the packet-buffer release order (bounded, depth 21 and 23) | every proof passes | 17 of 17 pass | `make formal` |
