@@ -245,8 +245,9 @@ bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
 and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
 held count, and enqueues the frame with a drop verdict, also under
 EVASION_FWD, because a future segment never leaves ahead of its gap. Under
-EVASION_FWD such a conflict comes only from a kept segment that found no
-free block. When the refused segment was the lowest, ``L`` is
+EVASION_FWD such a conflict comes only from a segment that el_rsm could not
+keep, because it found no free block or would have been the ninth held one.
+When the refused segment was the lowest, ``L`` is
 taken from aux only when the aux count equals the new held count. Otherwise
 holds of the direction are still queued behind the refused one and missing
 from the summary, so ``L`` stays at the refused segment, below every segment
@@ -424,8 +425,8 @@ The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
 of el_fcache (delivery delay, park with pull-back of undelivered records,
 wait-list replay, pin counts, the cause of a FULL record in its flow
 field), el_rsm (sorted lists of eight, compare by byte version, release,
-skip, refusal of a ninth segment, a conflict or a FIN whose sequence number
-is held, a segment lost at release), el_pbuf, el_disp and el_evq. A reference
+skip, refusal of a conflict, of a ninth segment or of a FIN whose sequence
+number is held, in that order, a segment lost at release), el_pbuf, el_disp and el_evq. A reference
 model of the rules above predicts, per flow, the frames sent to el_pbuf, the
 ranges, the el_rsm commands, the el_fcache operations and the events, and the
 counters and generation counts in total. Independently of the model, the
@@ -465,6 +466,9 @@ test-tcp-lost        released segments lost to block errors: in the middle of a
 test-tcp-evfwd       EVASION_FWD: a conflicting future segment whose bytes are
                      all held is kept and leaves after the frames that fill its
                      gap, and one refused for want of a block is dropped
+test-tcp-ninth       a ninth segment over held bytes, with a difference and
+                     without one, under both EVASION_FWD values: the conflict
+                     writes the EVASION event and is dropped
 test-tcp-reset       four resets in mid-traffic, two of them while a release holds
                      a park entry: outputs quiet and the unit idle in reset, a
                      record taken in the first cycle after it, and new traffic

@@ -505,10 +505,12 @@ module tb_el_tcp;
     case (op)
       EL_RSOP_HOLD: begin
         pins[flow]--;
-        if (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir)) begin
+        // the compare comes before the limit of eight, as in el_rsm
+        if (!conflicts(id, flow, dir) &&
+            (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir))) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
         end else if (conflicts(id, flow, dir) && pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] &&
-                     !stub_no_block) begin
+                     !stub_no_block && (held[flow][dir].size() < EL_HELD_MAX)) begin
           // kept under EVASION_FWD with no byte of its own; only all-held ones are sent
           if (!all_held(id, flow, dir)) begin
             $display("ERROR: %s", $sformatf("stub keeps only all-held conflicts, frame %0d", id));
@@ -1668,6 +1670,48 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Ninth held segment under both EVASION_FWD values
+  // ==========================================================================
+  task automatic run_ninth();
+    int f;
+    int ninth;
+    for (int forward = 0; forward < 2; forward++) begin
+      cfg_evasion_fwd = forward[0];
+      // over the last held bytes with a difference: a conflict, dropped
+      f = 9 + 2 * forward;
+      handshake(f, 32'd99, 32'd0);
+      for (int i = 0; i < EL_HELD_MAX; i++) void'(send(f, 0, 32'(300 + 50 * i), 50, F_ACK));
+      wait_idle();
+      ninth = send(f, 0, 680, 60, F_ACK, 1);
+      wait_idle();
+      expect_true((frames[ninth].ptype == EL_PTYPE_HOLD_NAK) &&
+                  frames[ninth].aux[EL_TCP_AUX_CONFLICT] && evasion_seen[f],
+                  "ninth segment with a difference refused as a conflict");
+      expect_true(ctx_held(f, 0) == EL_HELD_MAX, "eight held after the conflict");
+      void'(send(f, 0, 100, 200, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd700 && ctx_held(f, 0) == 0,
+                  "gap fill releases the eight held segments");
+
+      // over held bytes without a difference: refused without a conflict
+      f = 10 + 2 * forward;
+      handshake(f, 32'd99, 32'd0);
+      for (int i = 0; i < EL_HELD_MAX; i++) void'(send(f, 0, 32'(300 + 50 * i), 50, F_ACK));
+      wait_idle();
+      ninth = send(f, 0, 680, 60, F_ACK);
+      wait_idle();
+      expect_true((frames[ninth].ptype == EL_PTYPE_HOLD_NAK) &&
+                  !frames[ninth].aux[EL_TCP_AUX_CONFLICT] && !evasion_seen[f],
+                  "ninth segment without a difference refused");
+      void'(send(f, 0, 100, 200, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd700 && ctx_held(f, 0) == 0,
+                  "gap fill releases the eight held segments");
+    end
+    cfg_evasion_fwd = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Held segments lost to block errors at release
   // ==========================================================================
   task automatic run_lost();
@@ -2114,6 +2158,7 @@ module tb_el_tcp;
       "refused": run_refused();
       "lost": run_lost();
       "evfwd": run_evfwd();
+      "ninth": run_ninth();
       "reset": run_reset();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
