@@ -336,7 +336,10 @@ block allocation, so a full list or an empty pool never hides a conflict
 (interface specification, section 8.5). A conflicting segment that would be
 the ninth entry is refused with CONFLICT set. HOLD_REFUSED is counted for it
 only under KEEP, and ``el_tcp`` writes the EVASION event and drops the frame
-in both cases. A frame above 2,016 bytes is still refused before any compare.
+in both cases. A frame above 2,016 bytes is still refused before any compare,
+with HOLD_REFUSED counted and no CONFLICT. The reference model compares such
+a frame first, so a conflicting future frame of 2,017 to 2,048 bytes would
+count EVASION there and HOLD_REFUSED here. No test sends one.
 
 
 8. Verification
@@ -419,6 +422,12 @@ in-order sweep. The test checks that el_rsm re-injects exactly those three
 FINs. It runs on seed 42 (``test-rsm-tcp-fin``) and on seeds 1 to 10
 (``test-rsm-tcp-fin-1`` to ``test-rsm-tcp-fin-10``), which all pass. Seeds 11
 to 60 were also run once and passed.
+
+At the top level, ``test-top-overlap-full`` sends the overlap trace of
+``test-top-overlap`` with seed 41, in which a conflicting segment meets a
+full list. The same trace with seeds 42 to 46, and all six seeds with
+EVASION_FWD set, were also run once with the top-level testbench and passed.
+They are not in the suite.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
