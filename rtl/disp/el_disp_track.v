@@ -434,13 +434,52 @@ module el_disp_track (
       .count    (unp_count)
   );
 
-  // pin requests from job ends and unpins share the port; unpins go first
-  // so the queue of leaves drains
-  assign op_valid     = unp_valid || trk_need_pin;
-  assign op           = unp_valid ? EL_FCOP_UNPIN : EL_FCOP_PIN;
-  assign op_flow      = unp_valid ? unp_flow : trk_end_flow;
-  assign unp_pop      = unp_valid && op_ready;
-  assign trk_op_ready = op_ready && !unp_valid;
+  // ==========================================================================
+  // Pin port
+  // ==========================================================================
+  // Pin requests from job ends and unpins share one queue in front of the
+  // port, so the port's outputs come from flops. Unpins go first so the
+  // queue of leaves drains.
+  wire                           pin_in_ready;
+  wire                           pin_in_valid = unp_valid || (trk_need_pin && !trk_mirror_full);
+  wire                           pin_in_unpin = unp_valid;
+  wire [          EL_FLOW_W-1:0] pin_in_flow = unp_valid ? unp_flow : trk_end_flow;
+  wire                           pin_out_unpin;
+  wire [          EL_FLOW_W-1:0] pin_out_flow;
+  wire [                    1:0] pin_count;
+  wire                           pin_pop = op_valid && op_ready;
+
+  el_fifo #(
+      .WIDTH(EL_FLOW_W + 1),
+      .DEPTH(2)
+  ) u_pin_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pin_in_valid),
+      .in_ready (pin_in_ready),
+      .in_data  ({pin_in_unpin, pin_in_flow}),
+      .out_valid(op_valid),
+      .out_ready(op_ready),
+      .out_data ({pin_out_unpin, pin_out_flow}),
+      .count    (pin_count)
+  );
+
+  assign op           = pin_out_unpin ? EL_FCOP_UNPIN : EL_FCOP_PIN;
+  assign op_flow      = pin_out_flow;
+  assign unp_pop      = unp_valid && pin_in_ready;
+  assign trk_op_ready = pin_in_ready && !unp_valid;
+
+  // Pins in the queue. A done record waits while one is queued: the pin of
+  // a stream that a packet's job end made resident must reach el_fcache
+  // before the packet's done record can lead to the release of the
+  // packet's own pin.
+  reg [1:0] pin_pins;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pin_pins <= 2'd0;
+    else pin_pins <= pin_pins + {1'b0, pin_in_valid && pin_in_ready && !pin_in_unpin} -
+                                {1'b0, pin_pop && !pin_out_unpin};
+  end
 
   // ==========================================================================
   // Job counts
@@ -510,7 +549,8 @@ module el_disp_track (
   end
 
   // release takes the slot, reads its information, and frees it
-  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready);
+  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready) &&
+                          (pin_pins == 2'd0);
   assign trk_release_id = trk_pick_id;
   assign trk_info_re = trk_release;
 
@@ -572,11 +612,11 @@ module el_disp_track (
   endgenerate
 
   assign busy = (|trk_used) || rpt_valid || wb_s1_valid || trk_wb_valid || unp_valid ||
-                trk_out_valid || trk_read_s1;
+                op_valid || trk_out_valid || trk_read_s1;
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{rpt_count, unp_count, end_rec, trk_end_state, wb_epoch};
+  wire trk_unused = ^{rpt_count, unp_count, pin_count, end_rec, trk_end_state, wb_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
