@@ -295,13 +295,17 @@ every leave taken.
 The full-block run of section 5 found a chain through el_disp that the port
 budgets of the unit runs do not show. The generation drain from el_csr
 decided the context read valid in the same cycle, and the unpin operation
-valid depended on the context port's ready. The unpins now reach the pin
-port from a two-entry queue a cycle after their state write was taken, and
-the drain is registered at the input (``doc/units/disp.rst``, sections 4
-and 5). A run of ``make synth-unit UNIT=el_disp SYN_CORES=1`` at commit
-``ea8ef3c`` gave 56,513 cells, 12 macros and 231.7 ps of setup slack at the
-slow corner (793.8 ps at the fast corner), with the worst path again from a
-job count through the finished-slot pick, to a last bit.
+valid depended on the context port's ready. The unpins now wait in a
+two-entry queue until their state write has been taken, pins and unpins
+reach the pin port from a second two-entry queue, and the drain is
+registered at the input (``doc/units/disp.rst``, sections 4 and 5). A run
+of ``make synth-unit UNIT=el_disp SYN_CORES=1`` at commit ``ea8ef3c``, with
+the unpin queue only, gave 56,513 cells, 12 macros and 231.7 ps of setup
+slack at the slow corner. The run at commit ``ebbf2a3``, with both queues,
+gave 58,485 cells, 12 macros and 170.6 ps at the slow corner (793.4 ps at
+the fast corner). Its worst path runs from a job count through the
+finished-slot pick to a used bit, and the wait of done records for queued
+pins adds one term to that pick's release.
 
 The cut was checked on the mapped netlist of that run with OpenROAD
 ``report_checks -unconstrained`` between ports. It finds no path from
@@ -310,11 +314,10 @@ The cut was checked on the mapped netlist of that run with OpenROAD
 than ``fc_ctx_ready`` to the outputs of the context port, none from
 ``gen_drain`` to ``fc_ctx_valid`` or ``fc_op_valid``, and none from any ready
 or ``gen_drain`` to the engine jobs, the done records, ``gen_busy`` or
-``idle``. Three paths between ports remain. ``fc_op_valid`` arrives 841.4 ps
-into the cycle from the report queue's head through the residency match,
-with no input port in its cone. ``fc_ctx_valid`` depends on
-``dfa_end_valid`` and ``dfa_end`` (arrival 606.3 ps), since a leave offered
-by the engines holds context reads back, and on ``gen_ndfa`` (573.1 ps).
+``idle``. ``fc_op_valid`` leaves a flop and arrives 123.0 ps into the cycle.
+Two kinds of path between ports remain. ``fc_ctx_valid`` depends on
+``dfa_end_valid`` and ``dfa_end`` (arrival 629.3 ps), since a leave offered
+by the engines holds context reads back, and on ``gen_ndfa`` (552.1 ps).
 ``dfa_end_ready`` depends on ``dfa_ready`` (624.3 ps), since a leave is not
 taken in the cycle its stream's job is taken.
 
