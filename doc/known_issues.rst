@@ -95,18 +95,18 @@ failing.
        inside the full-block run of section 5, where its root write
        broadcast to the 16 engines gives -517.0 ps.
    * - el_disp size
-     - ``make synth-unit UNIT=el_disp`` gives 56,513 cells, about a third
+     - ``make synth-unit UNIT=el_disp`` gives 58,485 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
        their add and decrement decoders (``doc/synthesis.rst``, section
        4.4). The free-slot queue is replaced by a search of the used bits,
        and the slot count of 256 is not reduced.
    * - el_disp paths between ports
-     - ``fc_op_valid`` comes from the residency match of the report queue's
-       head and arrives 841.4 ps into the cycle, and ``fc_ctx_valid``
-       depends on the engines' ``dfa_end_valid`` and ``dfa_end`` in the
-       same cycle (``make synth-unit UNIT=el_disp``, ``doc/synthesis.rst``
-       section 4.4). Both feed el_fcache's port logic, and the full-block
-       run has not been repeated since the unpin and drain changes.
+     - ``fc_ctx_valid`` depends on the engines' ``dfa_end_valid`` and
+       ``dfa_end`` in the same cycle and arrives 629.3 ps into the cycle,
+       and ``dfa_end_ready`` depends on ``dfa_ready`` (``make synth-unit
+       UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
+       feeds el_fcache's port logic, and the full-block run has not been
+       repeated since the pin, unpin and drain changes.
    * - First drop mark per direction
      - A direction keeps the first drop mark recorded in its context, where
        the reference model keeps the earliest in sequence order. A drop that
