@@ -411,9 +411,8 @@ module el_disp_track (
   // Unpins
   // ==========================================================================
   // The unpin of a leave enters this queue in the cycle its write is taken,
-  // or at once for a stale leave, and reaches the pin port from flops one
-  // cycle later. The pin port's valid therefore never waits on the context
-  // port's ready, and the unpin still follows the write it guards.
+  // or at once for a stale leave, so the pin port never waits on the
+  // context port's ready, and the unpin still follows the write it guards.
   wire                 unp_valid;
   wire                 unp_pop;
   wire [EL_FLOW_W-1:0] unp_flow;
@@ -473,12 +472,12 @@ module el_disp_track (
   // a stream that a packet's job end made resident must reach el_fcache
   // before the packet's done record can lead to the release of the
   // packet's own pin.
-  reg [1:0] pin_pins;
+  reg [1:0] pin_queued;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pin_pins <= 2'd0;
-    else pin_pins <= pin_pins + {1'b0, pin_in_valid && pin_in_ready && !pin_in_unpin} -
-                                {1'b0, pin_pop && !pin_out_unpin};
+    if (!rst_n) pin_queued <= 2'd0;
+    else pin_queued <= pin_queued + {1'b0, pin_in_valid && pin_in_ready && !pin_in_unpin} -
+                                    {1'b0, pin_pop && !pin_out_unpin};
   end
 
   // ==========================================================================
@@ -550,7 +549,7 @@ module el_disp_track (
 
   // release takes the slot, reads its information, and frees it
   assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready) &&
-                          (pin_pins == 2'd0);
+                          (pin_queued == 2'd0);
   assign trk_release_id = trk_pick_id;
   assign trk_info_re = trk_release;
 
