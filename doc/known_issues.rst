@@ -168,16 +168,16 @@ failing.
      - A flow holds its engine while any of its streams is resident, up to
        about 768 cycles after its last job, so only flows idle that long
        move to a less loaded engine. With heavy and light flows the least
-       busy engine holds a job in 51 percent of the cycles of
+       busy engine holds a job in 52 percent of the cycles of
        ``make test-disp-balance``, a figure bound by the testbench's offered
        rate. The figure moves with the seed. Seeds 1 to 24 of the same
-       traffic give 41 to 59 percent, and ten of them (1, 2, 7, 13, 14, 18,
-       20, 21, 23 and 24) fail the test's 50 percent floor. Seeds 2, 4, 13
-       and 15 give 49, 55, 47 and 51 percent. The spread comes from the
-       testbench's random streams, which shift with the cycle in which the
-       first packet slot is offered after reset. With the first slot held
-       back for 256 cycles, as the earlier free-slot queue did, the same
-       seeds give 46 to 58 percent and nine fail.
+       traffic give 44 to 55 percent, and twelve of them (8, 9, 10, 12, 14,
+       15, 16, 18, 19, 21, 22 and 23) fail the test's 50 percent floor. The
+       spread comes from the testbench's random streams, which shift with
+       the timing of the dispatcher. Before the pin port queue, seeds 1 to
+       24 gave 41 to 59 percent and ten failed, and with the first slot
+       held back for 256 cycles, as the earlier free-slot queue did, they
+       gave 46 to 58 percent and nine failed.
    * - Reassembly store AXI errors
      - el_rsm drops a segment whose block read or block write failed and
        sends a lost record without a frame in its place

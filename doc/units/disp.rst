@@ -180,7 +180,7 @@ head of the intake meanwhile.
 ``make test-disp-balance`` sends half the ranges on six heavy flows whose
 handles a hash would put on one engine and half on 120 light flows. Every
 engine must hold a job in at least half of the cycles after the first 500
-jobs; it measures 51 percent for the least busy engine, where a binding by
+jobs; it measures 52 percent for the least busy engine, where a binding by
 handle hash leaves 15 engines between 15 and 24 percent. The offered rate of
 the testbench, one range at a time, bounds the figure. Every test checks that
 a job goes to the engine on which its flow holds a job or a resident stream,
