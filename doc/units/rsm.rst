@@ -81,11 +81,10 @@ follows, in this order of checks.
 ==================================================  ============================================
 Condition                                           Handling
 ==================================================  ============================================
-frame above 2,016 bytes                             refused, HOLD_REFUSED counted
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
-eight entries held                                  refused, HOLD_REFUSED counted, except for
+eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counted, except for
                                                     a conflict without KEEP
 every sequence number already held                  refused, HOLD_REFUSED counted, unless
                                                     a kept conflict (section 7)
@@ -331,15 +330,14 @@ the re-injected frame without scanning it. A kept conflict that finds no free
 block is refused with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
 drops it.
 
-The overlap compare comes before the limit of eight entries and before the
-block allocation, so a full list or an empty pool never hides a conflict
-(interface specification, section 8.5). A conflicting segment that would be
-the ninth entry is refused with CONFLICT set. HOLD_REFUSED is counted for it
-only under KEEP, and ``el_tcp`` writes the EVASION event and drops the frame
-in both cases. A frame above 2,016 bytes is still refused before any compare,
-with HOLD_REFUSED counted and no CONFLICT. The reference model compares such
-a frame first, so a conflicting future frame of 2,017 to 2,048 bytes would
-count EVASION there and HOLD_REFUSED here. No test sends one.
+The overlap compare comes before the limit of eight entries, the frame
+length limit and the block allocation, so a full list, a long frame or an
+empty pool never hides a conflict (interface specification, section 8.5). A
+conflicting segment that would be the ninth entry or whose frame is above
+2,016 bytes is refused with CONFLICT set. HOLD_REFUSED is counted for it only
+under KEEP, and ``el_tcp`` writes the EVASION event and drops the frame in
+both cases. A frame above 2,048 bytes never reaches the unit. Should one
+arrive, it is refused before the compare, whose frame store holds 2,048 bytes.
 
 
 8. Verification
@@ -364,7 +362,9 @@ Test            Content
 ``order``       three and four segments held out of order, then released
 ``full``        list full, a duplicate refused, ninth entries over held
                 bytes with and without a difference and KEEP, an oversize
-                frame, SKIP of both sides; refused frames keep their cells
+                frame, frames of 2,040 to 2,048 bytes over held bytes with
+                and without a difference, SKIP of both sides; refused frames
+                keep their cells
 ``pool``        12 blocks: pool empty, FREE, holds again
 ``free``        FREE of each direction
 ``skip``        SKIP over gaps

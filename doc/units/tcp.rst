@@ -246,7 +246,8 @@ and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
 held count, and enqueues the frame with a drop verdict, also under
 EVASION_FWD, because a future segment never leaves ahead of its gap. Under
 EVASION_FWD such a conflict comes only from a segment that el_rsm could not
-keep, because it found no free block or would have been the ninth held one.
+keep, because it found no free block, would have been the ninth held one
+or came in a frame above 2,016 bytes.
 When the refused segment was the lowest, ``L`` is
 taken from aux only when the aux count equals the new held count. Otherwise
 holds of the direction are still queued behind the refused one and missing

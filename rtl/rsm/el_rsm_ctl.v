@@ -100,6 +100,7 @@ module el_rsm_ctl (
   localparam integer BW = EL_RSM_BEAT_W;
   localparam integer CW = EL_RSM_BUF_COUNT_W + 1;
   localparam [EL_LEN_W-1:0] MAX_HELD = EL_RSM_MAX_HELD[EL_LEN_W-1:0];
+  localparam [EL_LEN_W-1:0] MAX_FRAME = EL_MAX_FRAME[EL_LEN_W-1:0];
   localparam integer HDR_W = EL_RSM_HDR_W;
 
   // ==========================================================================
@@ -449,6 +450,8 @@ module el_rsm_ctl (
       .tcp_fresh     (tcp_fresh),
       .cmd_keep      (cmd_keep),
       .oversize      (cmd_len > MAX_HELD),
+      // Longer frames never reach the unit, and the compare's frame store holds 2,048 bytes
+      .overlong      (cmd_len > MAX_FRAME),
       .state         (state),
       .cmd_op        (cmd_op),
       .cmd_compare   (cmd_compare),

@@ -16,6 +16,7 @@ module el_rsm_seq (
     input  wire                      tcp_fresh,
     input  wire                      cmd_keep,
     input  wire                      oversize,
+    input  wire                      overlong,
     output reg  [EL_RSM_STATE_W-1:0] state,
     output reg  [     EL_RSOP_W-1:0] cmd_op,
     output reg                       cmd_compare,
@@ -144,7 +145,7 @@ module el_rsm_seq (
             state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_PIN;
           end else if (early && (list_full || ovl_any || list_all_held)) begin
             state <= EL_RSM_S_DROP;
-          end else if (oversize || (!ovl_any && (list_full || list_all_held))) begin
+          end else if (overlong || (!ovl_any && (list_full || oversize || list_all_held))) begin
             refuse <= 1'b1;
             state  <= EL_RSM_S_NAK;
           end else if (early) begin
@@ -185,9 +186,11 @@ module el_rsm_seq (
           conflict <= cmp_differ;
           if (cmd_compare) begin
             state <= EL_RSM_S_PIN;
-          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ) || list_full) begin
-            // A full list refuses only after the compare, so the refusal reports a
-            // conflict. HOLD_REFUSED counts it only when it would have been kept.
+          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ) || list_full ||
+                       oversize) begin
+            // A full list or a frame too long to hold refuses only after the
+            // compare, so the refusal reports a conflict. HOLD_REFUSED counts it
+            // only when it would have been kept.
             refuse <= !cmp_differ || cmd_keep;
             state  <= EL_RSM_S_NAK;
           end else begin

@@ -357,6 +357,7 @@ module tb_el_rsm;
   int            kept = 0;
   int            kept_void = 0;
   int            full_conflicts = 0;
+  int            long_conflicts = 0;
   int            fin_held = 0;
   int            fin_refused = 0;
   int            lost_records = 0;
@@ -522,14 +523,15 @@ module tb_el_rsm;
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
     overlap(flow, s, differ, all_held);
-    // a kept conflict, all held or not, is refused only for want of a block or
-    // as the ninth entry; the compare comes before both
+    // a kept conflict, all held or not, is refused only for want of a block,
+    // as the ninth entry or as a frame above 2,016 bytes; the compare comes first
     if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) ||
         (all_held && !differ) || (in_use == blocks_cfg)) begin
-      bit refused_conflict = differ && (s.len <= 2016);
+      bit refused_conflict = differ && (s.len <= 2048);
       expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
       if (!refused_conflict || keep) exp_counts[1]++;
       if (refused_conflict && (held[flow].size() == 8)) full_conflicts++;
+      if (refused_conflict && (s.len > 2016)) long_conflicts++;
       if (s.plen == 0) fin_refused++;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
@@ -1181,6 +1183,11 @@ module tb_el_rsm;
         gen_hold(2, 1, unit_seq(2, 1, 2) + 100, 200, 66, 0, -1, 1);
         gen_hold(2, 1, unit_seq(2, 1, 12), 200, 54);
         gen_hold(3, 0, unit_seq(3, 0, 1), 100, 1990);
+        // frames of 2,017 to 2,048 bytes over held bytes are compared first
+        gen_hold(3, 1, unit_seq(3, 1, 2), 100, 54);
+        gen_hold(3, 1, unit_seq(3, 1, 2) + 50, 100, 1940, 0, 10, 0);
+        gen_hold(3, 1, unit_seq(3, 1, 2) + 50, 100, 1944, 0, 10, 1);
+        gen_hold(3, 1, unit_seq(3, 1, 2) + 50, 100, 1948);
         gen_release(EL_RSOP_SKIP, 2, 0, next_seq[2][0]);
         gen_hold(2, 1, unit_seq(2, 1, 12), 200, 54);
         gen_release(EL_RSOP_SKIP, 2, 1, next_seq[2][1]);
@@ -1485,8 +1492,9 @@ module tb_el_rsm;
              answers[0], answers[1], answers[2], answers[3], voids, kept, kept_void);
     $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
              fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
-    if ((mode == MODE_FULL) && (full_conflicts != 3))
-      fail($sformatf("%0d conflicts as the ninth entry, expected 3", full_conflicts));
+    if ((mode == MODE_FULL) && ((full_conflicts != 3) || (long_conflicts != 2)))
+      fail($sformatf("%0d conflicts as the ninth entry and %0d above 2,016 bytes, expected 3 and 2",
+                     full_conflicts, long_conflicts));
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
     if ((mode == MODE_FIN) && ((fin_held != 5) || (fin_refused != 7)))
       fail($sformatf("%0d FINs held and %0d refused, expected 5 and 7", fin_held, fin_refused));
