@@ -468,17 +468,6 @@ module el_disp_track (
   assign unp_pop      = unp_valid && pin_in_ready;
   assign trk_op_ready = pin_in_ready && !unp_valid;
 
-  // Pins in the queue. A done record waits while one is queued: the pin of
-  // a stream that a packet's job end made resident must reach el_fcache
-  // before the packet's done record can lead to the release of the
-  // packet's own pin.
-  reg [1:0] pin_queued;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pin_queued <= 2'd0;
-    else pin_queued <= pin_queued + {1'b0, pin_in_valid && pin_in_ready && !pin_in_unpin} -
-                                    {1'b0, pin_pop && !pin_out_unpin};
-  end
 
   // ==========================================================================
   // Job counts
@@ -547,9 +536,15 @@ module el_disp_track (
     end
   end
 
+  // A done record waits until the pin port has passed the operations queued
+  // when its slot was released. The pin of a stream that one of the
+  // packet's job ends made resident must reach el_fcache before the done
+  // record can lead to the release of the packet's own pin.
+  reg  [1:0] trk_out_pins;
+  wire       trk_out_fire = trk_out_valid && (trk_out_pins == 2'd0) && done_ready;
+
   // release takes the slot, reads its information, and frees it
-  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || done_ready) &&
-                          (pin_queued == 2'd0);
+  assign trk_release    = (|trk_ready_bits) && !trk_read_s1 && (!trk_out_valid || trk_out_fire);
   assign trk_release_id = trk_pick_id;
   assign trk_info_re = trk_release;
 
@@ -557,10 +552,13 @@ module el_disp_track (
     if (!rst_n) begin
       trk_read_s1   <= 1'b0;
       trk_out_valid <= 1'b0;
+      trk_out_pins  <= 2'd0;
     end else begin
       trk_read_s1 <= trk_release;
       if (trk_read_s1) trk_out_valid <= 1'b1;
-      else if (done_ready) trk_out_valid <= 1'b0;
+      else if (trk_out_fire) trk_out_valid <= 1'b0;
+      if (trk_release) trk_out_pins <= pin_count - {1'b0, pin_pop};
+      else if (pin_pop && (trk_out_pins != 2'd0)) trk_out_pins <= trk_out_pins - 1'b1;
     end
   end
 
@@ -568,7 +566,7 @@ module el_disp_track (
     if (trk_read_s1) trk_out_info <= trk_info_rdata;
   end
 
-  assign done_valid = trk_out_valid;
+  assign done_valid = trk_out_valid && (trk_out_pins == 2'd0);
   assign done       = trk_out_info[EL_DONE_W-1:0];
 
   // ==========================================================================
@@ -615,7 +613,7 @@ module el_disp_track (
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{rpt_count, unp_count, pin_count, end_rec, trk_end_state, wb_epoch};
+  wire trk_unused = ^{rpt_count, unp_count, end_rec, trk_end_state, wb_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
