@@ -136,9 +136,10 @@ write is offered only while that queue has room. Unpins from that queue and
 pins of job ends enter a two-entry queue in front of the pin port, unpins
 first, so the port's valid, operation and flow come from flops and never
 depend on the context port's ready. The port still passes one pin or
-unpin a cycle. A done record is not released while a pin waits in the port queue,
-so a stream's pin reaches el_fcache before the done record of the packet
-whose job end made the stream resident. ``el_disp_chk`` keeps the leaves in
+unpin a cycle. A done record waits at its output until the pin port has
+passed the operations that were queued when its slot was released, so a
+stream's pin reaches el_fcache before the done record of the packet whose
+job end made the stream resident. ``el_disp_chk`` keeps the leaves in
 order and asserts that every unpin belongs to the oldest leave not yet
 unpinned and comes in a cycle after that leave's state write was taken.
 
