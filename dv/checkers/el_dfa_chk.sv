@@ -9,39 +9,32 @@
 // Top-level ports
 // ============================================================================
 module el_dfa_chk #(
-    parameter int ENGINES     = 16,
-    parameter int ROOT_GROUPS = 4
+    parameter int ENGINES = 16
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [                       ENGINES-1:0] job_valid,
-    input logic [                       ENGINES-1:0] job_ready,
-    input logic [              ENGINES*EL_JOB_W-1:0] job,
-    input logic                                      end_valid,
-    input logic                                      end_ready,
-    input logic [                      EL_END_W-1:0] end_rec,
-    input logic                                      match_valid,
-    input logic                                      match_ready,
-    input logic [                    EL_MATCH_W-1:0] match,
-    input logic                                      pbuf_rd_valid,
-    input logic                                      pbuf_rd_ready,
-    input logic [                     EL_CELL_W-1:0] pbuf_rd_cell,
-    input logic                                      pbuf_rd_word,
-    input logic [                  EL_PRD_TAG_W-1:0] pbuf_rd_tag,
-    input logic                                      pbuf_rsp_valid,
-    input logic [                  EL_PRD_TAG_W-1:0] pbuf_rsp_tag,
-    input logic                                      rld_valid,
-    input logic                                      rld_ready,
-    input logic                                      rld_target,
-    input logic [                EL_RULE_ADDR_W-1:0] rld_addr,
-    input logic [                               4:0] cnt_bytes,
-    input logic                                      idle,
-    input logic                                      root_we,
-    input logic [            EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
-    input logic [                   ROOT_GROUPS-1:0] root_we_s2,
-    input logic [ROOT_GROUPS*EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s2,
-    input logic [                       ENGINES-1:0] root_we_s3,
-    input logic [    ENGINES*EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s3
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [         ENGINES-1:0] job_valid,
+    input logic [         ENGINES-1:0] job_ready,
+    input logic [ENGINES*EL_JOB_W-1:0] job,
+    input logic                        end_valid,
+    input logic                        end_ready,
+    input logic [        EL_END_W-1:0] end_rec,
+    input logic                        match_valid,
+    input logic                        match_ready,
+    input logic [      EL_MATCH_W-1:0] match,
+    input logic                        pbuf_rd_valid,
+    input logic                        pbuf_rd_ready,
+    input logic [       EL_CELL_W-1:0] pbuf_rd_cell,
+    input logic                        pbuf_rd_word,
+    input logic [    EL_PRD_TAG_W-1:0] pbuf_rd_tag,
+    input logic                        pbuf_rsp_valid,
+    input logic [    EL_PRD_TAG_W-1:0] pbuf_rsp_tag,
+    input logic                        rld_valid,
+    input logic                        rld_ready,
+    input logic                        rld_target,
+    input logic [  EL_RULE_ADDR_W-1:0] rld_addr,
+    input logic [                 4:0] cnt_bytes,
+    input logic                        idle
 );
 
   // Handshakes
@@ -124,60 +117,6 @@ module el_dfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> reads_open == 0)
   else $error("el_dfa_chk: idle with payload reads open in %m");
 
-  // Root writes in flight, by header slot {generation, DFA}
-  localparam int SLOT_W = $clog2(EL_DFA_HDRS);
-  localparam int SLOT_LSB = EL_DFA_ROOT_ADDR_W - SLOT_W;
-  logic [EL_DFA_HDRS-1:0] root_pending;
-
-  always_comb begin
-    root_pending = '0;
-    if (root_we) begin
-      root_pending[root_waddr[SLOT_LSB+:SLOT_W]] = 1'b1;
-    end
-    for (int group = 0; group < ROOT_GROUPS; group++) begin
-      if (root_we_s2[group]) begin
-        root_pending[root_waddr_s2[group*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:SLOT_W]] = 1'b1;
-      end
-    end
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      if (root_we_s3[engine]) begin
-        root_pending[root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+SLOT_LSB+:SLOT_W]] = 1'b1;
-      end
-    end
-  end
-
-  // A generation's load completes before a job of it is taken
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_root
-    wire [SLOT_W-1:0] job_slot = {
-      job[engine*EL_JOB_W+EL_JOB_GEN_LSB+:EL_GEN_W],
-      job[engine*EL_JOB_W+EL_JOB_DFA_LSB+:EL_DFA_IDX_W]
-    };
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        job_valid[engine] && job_ready[engine] |-> !root_pending[job_slot])
-    else $error("el_dfa_chk: job of engine %0d taken while its root row is written in %m", engine);
-  end
-
-  // The tree delivers every root write to every engine
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_root_tree
-    localparam int GROUP = engine / EL_DFA_ROOT_GROUP;
-
-    assert property (@(posedge clk) disable iff (!rst_n) root_we |=> root_we_s2[GROUP] ##1 root_we_s3[engine])
-    else $error("el_dfa_chk: root write lost on its way to engine %0d in %m", engine);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        root_we |=> root_waddr_s2[GROUP*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W] == $past(
-        root_waddr
-    ))
-    else $error("el_dfa_chk: root write address changed in group %0d in %m", GROUP);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        root_we |-> ##2 root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W] == $past(
-        root_waddr, 2
-    ))
-    else $error("el_dfa_chk: root write address changed on its way to engine %0d in %m", engine);
-  end
-
 endmodule
 
 // ============================================================================
@@ -187,32 +126,51 @@ module el_dfa_engine_chk #(
     parameter int CONTEXTS = 4,
     parameter int SLOT_W   = $clog2(EL_DFA_HDRS)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                a_valid,
-    input logic                a_hit,
-    input logic [         2:0] a_kind,
-    input logic                rm_valid,
-    input logic                rm_grant,
-    input logic                x_valid,
-    input logic                d_valid,
-    input logic [CONTEXTS-1:0] ctx_req_valid,
-    input logic [CONTEXTS-1:0] ctx_req_take,
-    input logic [CONTEXTS-1:0] ctx_ret,
-    input logic [CONTEXTS-1:0] ctx_fresh_valid,
-    input logic [CONTEXTS-1:0] ctx_credit_grant,
-    input logic [CONTEXTS-1:0] ctx_root_want,
-    input logic [CONTEXTS-1:0] ctx_root_urgent,
-    input logic [CONTEXTS-1:0] ctx_root_grant,
-    input logic                root_any,
-    input logic [  SLOT_W-1:0] root_rslot,
-    input logic                root_we,
-    input logic [  SLOT_W-1:0] root_wslot,
-    input logic                idle
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          job_valid,
+    input logic                          job_ready,
+    input logic [            SLOT_W-1:0] job_slot,
+    input logic                          root_any,
+    input logic [            SLOT_W-1:0] root_rslot,
+    input logic                          root_we,
+    input logic [EL_DFA_ROOT_ADDR_W-1:0] root_waddr,
+    input logic                          root_we_s1,
+    input logic [EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s1,
+    input logic                          a_valid,
+    input logic                          a_hit,
+    input logic [                   2:0] a_kind,
+    input logic                          rm_valid,
+    input logic                          rm_grant,
+    input logic                          x_valid,
+    input logic                          d_valid,
+    input logic [          CONTEXTS-1:0] ctx_req_valid,
+    input logic [          CONTEXTS-1:0] ctx_req_take,
+    input logic [          CONTEXTS-1:0] ctx_ret,
+    input logic [          CONTEXTS-1:0] ctx_fresh_valid,
+    input logic [          CONTEXTS-1:0] ctx_credit_grant,
+    input logic [          CONTEXTS-1:0] ctx_root_want,
+    input logic [          CONTEXTS-1:0] ctx_root_urgent,
+    input logic [          CONTEXTS-1:0] ctx_root_grant,
+    input logic                          idle
 );
 
-  // A root store read never meets a write of its header slot
-  assert property (@(posedge clk) disable iff (!rst_n) root_any && root_we |-> root_rslot != root_wslot)
+  // Root writes: registered once, and never met by a job or read of their slot
+  localparam int SLOT_LSB = EL_DFA_ROOT_ADDR_W - SLOT_W;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_we |=> root_we_s1 && (root_waddr_s1 == $past(
+      root_waddr
+  )))
+  else $error("el_dfa_engine_chk: root write lost in its register in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_ready |-> !(root_we && (root_waddr[SLOT_LSB+:SLOT_W] == job_slot)) &&
+          !(root_we_s1 && (root_waddr_s1[SLOT_LSB+:SLOT_W] == job_slot)))
+  else $error("el_dfa_engine_chk: job taken while its root row is written in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_any && root_we_s1 |-> root_rslot != root_waddr_s1[SLOT_LSB+:SLOT_W])
   else $error("el_dfa_engine_chk: root store read of a slot being written in %m");
 
   // One root store read a cycle, to a context that asks, waiting ones first
@@ -360,8 +318,7 @@ endmodule
 // Binds
 // ============================================================================
 bind el_dfa el_dfa_chk #(
-    .ENGINES    (ENGINES),
-    .ROOT_GROUPS(ROOT_GROUPS)
+    .ENGINES(ENGINES)
 ) u_el_dfa_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -386,13 +343,7 @@ bind el_dfa el_dfa_chk #(
     .rld_target    (rld_target),
     .rld_addr      (rld_addr),
     .cnt_bytes     (cnt_bytes),
-    .idle          (idle),
-    .root_we       (root_we),
-    .root_waddr    (root_waddr),
-    .root_we_s2    (root_we_s2),
-    .root_waddr_s2 (root_waddr_s2),
-    .root_we_s3    (root_we_s3),
-    .root_waddr_s3 (root_waddr_s3)
+    .idle          (idle)
 );
 
 bind el_dfa_engine el_dfa_engine_chk #(
@@ -400,6 +351,15 @@ bind el_dfa_engine el_dfa_engine_chk #(
 ) u_el_dfa_engine_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready),
+    .job_slot        ({job[EL_JOB_GEN_LSB+:EL_GEN_W], job[EL_JOB_DFA_LSB+:EL_DFA_IDX_W]}),
+    .root_any        (root_any),
+    .root_rslot      (root_raddr[EL_DFA_ROOT_ADDR_W-1-:$clog2(EL_DFA_HDRS)]),
+    .root_we         (root_we),
+    .root_waddr      (root_waddr),
+    .root_we_s1      (root_we_s1),
+    .root_waddr_s1   (root_waddr_s1),
     .a_valid         (a_valid),
     .a_hit           (a_hit),
     .a_kind          (a_kind),
@@ -415,10 +375,6 @@ bind el_dfa_engine el_dfa_engine_chk #(
     .ctx_root_want   (ctx_root_want),
     .ctx_root_urgent (ctx_root_urgent),
     .ctx_root_grant  (ctx_root_grant),
-    .root_any        (root_any),
-    .root_rslot      (root_raddr[EL_DFA_ROOT_ADDR_W-1-:$clog2(EL_DFA_HDRS)]),
-    .root_we         (root_we),
-    .root_wslot      (root_waddr[EL_DFA_ROOT_ADDR_W-1-:$clog2(EL_DFA_HDRS)]),
     .idle            (idle)
 );
 

@@ -111,43 +111,6 @@ module el_dfa #(
   assign rld_ready = rmem_rld_ready && dfa_run;
 
   // ==========================================================================
-  // Root store write tree
-  // ==========================================================================
-  // A root write passes a register per group of engines and one per engine,
-  // so that no flop drives the write pins of more than one group or one
-  // engine. It lands two cycles later than the rule load took it, well
-  // before a job of the loaded generation can be accepted (checked in
-  // el_dfa_chk).
-  localparam integer ROOT_GROUPS = (ENGINES + EL_DFA_ROOT_GROUP - 1) / EL_DFA_ROOT_GROUP;
-
-  reg [                   ROOT_GROUPS-1:0] root_we_s2;
-  reg [ROOT_GROUPS*EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s2;
-  reg [     ROOT_GROUPS*EL_IMG_WORD_W-1:0] root_wdata_s2;
-  reg [                       ENGINES-1:0] root_we_s3;
-  reg [    ENGINES*EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s3;
-  reg [         ENGINES*EL_IMG_WORD_W-1:0] root_wdata_s3;
-
-  genvar root_group;
-  generate
-    for (root_group = 0; root_group < ROOT_GROUPS; root_group = root_group + 1) begin : g_root_group
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          root_we_s2[root_group] <= 1'b0;
-        end else begin
-          root_we_s2[root_group] <= root_we;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (root_we) begin
-          root_waddr_s2[root_group*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W] <= root_waddr;
-          root_wdata_s2[root_group*EL_IMG_WORD_W+:EL_IMG_WORD_W]           <= root_wdata;
-        end
-      end
-    end
-  endgenerate
-
-  // ==========================================================================
   // Payload responses
   // ==========================================================================
   reg                    rsp_valid_s1;
@@ -195,26 +158,6 @@ module el_dfa #(
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
-      localparam integer GROUP = engine / EL_DFA_ROOT_GROUP;
-
-      // Root write register of this engine
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          root_we_s3[engine] <= 1'b0;
-        end else begin
-          root_we_s3[engine] <= root_we_s2[GROUP];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (root_we_s2[GROUP]) begin
-          root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W] <=
-              root_waddr_s2[GROUP*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W];
-          root_wdata_s3[engine*EL_IMG_WORD_W+:EL_IMG_WORD_W] <=
-              root_wdata_s2[GROUP*EL_IMG_WORD_W+:EL_IMG_WORD_W];
-        end
-      end
-
       el_dfa_engine #(
           .CONTEXTS(CONTEXTS)
       ) u_engine (
@@ -224,9 +167,9 @@ module el_dfa #(
           .job_ready  (eng_job_ready[engine]),
           .job        (job[engine*EL_JOB_W+:EL_JOB_W]),
           .hdr        (hdr),
-          .root_we    (root_we_s3[engine]),
-          .root_waddr (root_waddr_s3[engine*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W]),
-          .root_wdata (root_wdata_s3[engine*EL_IMG_WORD_W+:EL_IMG_WORD_W]),
+          .root_we    (root_we),
+          .root_waddr (root_waddr),
+          .root_wdata (root_wdata),
           .rm_valid   (rm_valid[engine]),
           .rm_addr    (rm_addr[engine*EL_IMG_ADDR_W+:EL_IMG_ADDR_W]),
           .rm_grant   (rm_grant[engine]),

@@ -317,6 +317,29 @@ module el_dfa_engine #(
 
   assign root_raddr = ctx_root_addr[root_ctx*EL_DFA_ROOT_ADDR_W+:EL_DFA_ROOT_ADDR_W];
 
+  // Root write register
+  // The rule memory's root write reaches every engine, so each engine writes
+  // its root store from a register of its own. It stays inside the engine so
+  // that synthesis cannot merge the copies of all engines into one flop.
+  reg                          root_we_s1;
+  reg [EL_DFA_ROOT_ADDR_W-1:0] root_waddr_s1;
+  reg [     EL_IMG_WORD_W-1:0] root_wdata_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_we_s1 <= 1'b0;
+    end else begin
+      root_we_s1 <= root_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (root_we) begin
+      root_waddr_s1 <= root_waddr;
+      root_wdata_s1 <= root_wdata;
+    end
+  end
+
   el_ram_1r1w #(
       .WIDTH(EL_IMG_WORD_W),
       .DEPTH(EL_DFA_ROOT_ROWS)
@@ -325,9 +348,9 @@ module el_dfa_engine #(
       .re   (root_any),
       .raddr(root_raddr),
       .rdata(root_rdata),
-      .we   (root_we),
-      .waddr(root_waddr),
-      .wdata(root_wdata)
+      .we   (root_we_s1),
+      .waddr(root_waddr_s1),
+      .wdata(root_wdata_s1)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -73,7 +73,6 @@ localparam integer EL_DFA_HDRS           = 2 * EL_DFAS;
 localparam integer EL_DFA_ROOT_ROWS      = EL_DFA_HDRS * EL_IMG_ROOT_WORDS;
 localparam integer EL_DFA_ROOT_ADDR_W    = $clog2(EL_DFA_ROOT_ROWS);
 localparam integer EL_DFA_ROOT_SEL_W     = 5;
-localparam integer EL_DFA_ROOT_GROUP     = 4;
 
 // ============================================================================
 // Packet-buffer read tag {engine, context, slot, skip}
