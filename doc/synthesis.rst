@@ -301,11 +301,12 @@ reach the pin port from a second two-entry queue, and the drain is
 registered at the input (``doc/units/disp.rst``, sections 4 and 5). A run
 of ``make synth-unit UNIT=el_disp SYN_CORES=1`` at commit ``ea8ef3c``, with
 the unpin queue only, gave 56,513 cells, 12 macros and 231.7 ps of setup
-slack at the slow corner. The run at commit ``ebbf2a3``, with both queues,
-gave 58,485 cells, 12 macros and 170.6 ps at the slow corner (793.4 ps at
-the fast corner). Its worst path runs from a job count through the
-finished-slot pick to a used bit, and the wait of done records for queued
-pins adds one term to that pick's release.
+slack at the slow corner. A run at commit ``ebbf2a3``, where every done
+release waited while a pin was queued, gave 58,485 cells and 170.6 ps. The
+run at commit ``159e1be``, where a done record waits at its output for the
+pin operations queued at its release only, gave 57,034 cells, 12 macros and
+185.5 ps at the slow corner (800.4 ps at the fast corner). Its worst path
+runs from a job count through the finished-slot pick to a used bit.
 
 The cut was checked on the mapped netlist of that run with OpenROAD
 ``report_checks -unconstrained`` between ports. It finds no path from
@@ -314,11 +315,11 @@ The cut was checked on the mapped netlist of that run with OpenROAD
 than ``fc_ctx_ready`` to the outputs of the context port, none from
 ``gen_drain`` to ``fc_ctx_valid`` or ``fc_op_valid``, and none from any ready
 or ``gen_drain`` to the engine jobs, the done records, ``gen_busy`` or
-``idle``. ``fc_op_valid`` leaves a flop and arrives 123.0 ps into the cycle.
+``idle``. ``fc_op_valid`` leaves a flop and arrives 117.2 ps into the cycle.
 Two kinds of path between ports remain. ``fc_ctx_valid`` depends on
-``dfa_end_valid`` and ``dfa_end`` (arrival 629.3 ps), since a leave offered
-by the engines holds context reads back, and on ``gen_ndfa`` (552.1 ps).
-``dfa_end_ready`` depends on ``dfa_ready`` (624.3 ps), since a leave is not
+``dfa_end_valid`` and ``dfa_end`` (arrival 629.4 ps), since a leave offered
+by the engines holds context reads back, and on ``gen_ndfa`` (563.2 ps).
+``dfa_end_ready`` depends on ``dfa_ready`` (627.8 ps), since a leave is not
 taken in the cycle its stream's job is taken.
 
 4.5 el_ftbl
