@@ -95,14 +95,14 @@ failing.
        inside the full-block run of section 5, where its root write
        broadcast to the 16 engines gives -517.0 ps.
    * - el_disp size
-     - ``make synth-unit UNIT=el_disp`` gives 58,485 cells, about a third
+     - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
        their add and decrement decoders (``doc/synthesis.rst``, section
        4.4). The free-slot queue is replaced by a search of the used bits,
        and the slot count of 256 is not reduced.
    * - el_disp paths between ports
      - ``fc_ctx_valid`` depends on the engines' ``dfa_end_valid`` and
-       ``dfa_end`` in the same cycle and arrives 629.3 ps into the cycle,
+       ``dfa_end`` in the same cycle and arrives 629.4 ps into the cycle,
        and ``dfa_end_ready`` depends on ``dfa_ready`` (``make synth-unit
        UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
@@ -174,7 +174,7 @@ failing.
        traffic give 44 to 55 percent, and twelve of them (8, 9, 10, 12, 14,
        15, 16, 18, 19, 21, 22 and 23) fail the test's 50 percent floor. The
        spread comes from the testbench's random streams, which shift with
-       the timing of the dispatcher. Before the pin port queue, seeds 1 to
+       the timing of the dispatcher. Before the unpin and pin queues, seeds 1 to
        24 gave 41 to 59 percent and ten failed, and with the first slot
        held back for 256 cycles, as the earlier free-slot queue did, they
        gave 46 to 58 percent and nine failed.
