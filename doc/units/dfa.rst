@@ -68,20 +68,21 @@ entry) are kept in flops for two generations of four DFAs.
 
 The DFA headers of a generation must be loaded before its rule words. A rule
 word whose address lies in the root set of a header of the slot being loaded
-is also written into that slot of every engine's root store, three cycles
+is also written into that slot of every engine's root store, two cycles
 after the rule-load port takes it. A header for DFA 0 retires the other
 three headers of its slot, so a header left from an earlier image with more
 DFAs never captures a rule word.
 
-The root write leaves the rule memory from a register and passes one
-register per group of four engines (``EL_DFA_ROOT_GROUP``) and one register
-per engine, so that no flop drives the write pins of more than four
-registers or one engine's root store. A generation slot is loaded only while
-no job of it is in flight, and its load completes before a job of it is
-taken, so no root store read sees a write still in these registers. The unit
-checker asserts that no job is taken while a root write of its slot is in
-any of the three registers, and that no root store read meets a write of its
-slot.
+The root write leaves the rule memory from a register and is registered
+again inside each engine, so that no flop drives the write pins of more than
+one engine's root store. The engine register is kept inside the engine
+because synthesis merges equal registers of one module into a single flop.
+A generation slot is loaded only while no job of it is in flight, and its
+load completes before a job of it is taken, so no root store read sees a
+write still in these registers. In the unit tests the engine checker
+asserts that no job is taken while a root write of its slot is in either
+register, and that no root store read meets a write of its slot. The
+top-level tests do not bind the el_dfa checkers.
 
 3. Jobs and streams
 -------------------
