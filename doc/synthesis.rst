@@ -471,6 +471,43 @@ arbiters (16 requesters instead of two), the same-word compares between
 engines and the grant back to each engine, so the reduced run does not show
 whether they meet 600 MHz at full size.
 
+The full-block run of section 5 found 1,467 negative endpoints in el_dfa,
+worst -517.0 ps, from the root write register of ``el_dfa_rmem`` to the
+write enables of the root macros of all 16 engines. Each engine now writes
+its root store from a register of its own inside the engine
+(``doc/units/dfa.rst``, section 2). A first version held a register per
+group of four engines and one per engine in ``el_dfa`` itself. Its run with
+four engines, at commit ``d69662f``, showed that Yosys merges equal
+registers of one module, so one flop drove the write enables of every root
+macro again, through an inverter of 526.2 ps (1,014.1 ps of slack at four
+engines). The run at commit ``34202e4``, by the command above with ``-G
+ENGINES=4``, gave the figures in the next table.
+
+===========================  ================  ======  ======
+Module                       Cells             Flops   Macros
+===========================  ================  ======  ======
+engine (each of four)        91,604 to 93,339  15,953  4
+patch decode (each of four)  35,427 to 35,458  0       0
+rule memory and crossbar     131,418           1,799   64
+top level                    2,136             444     0
+whole unit                   644,379           66,055  80
+===========================  ================  ======  ======
+
+The worst setup slack is 424.1 ps at the slow corner, from the job input of
+an engine to its output queue, and 803.9 ps at the fast corner, and no
+setup endpoint is negative. The engine's root write register reaches the
+write enable of its four root macros with 1,396.8 ps of slack at the slow
+corner (1,523.4 ps at the fast corner), through one inverter of 143.5 ps.
+The register of ``el_dfa_rmem`` reaches the engine registers with 1,280.4
+ps. The other broadcasts to the engines were timed in the same netlist. The
+header flops have 828.0 ps of slack on their worst path and the payload
+response register 1,179.6 ps. The 263 flops of the root write register add
+1.7% to an engine's flops. The grant and the read data of the rule memory
+were left as they are, because a register on either would add a cycle to
+the three-stage read of every lookup. A run at 16 engines
+was not made, so the paths that grow with the engine count are still timed
+only in the full-block run of section 5, before this change.
+
 5. Full block
 -------------
 
