@@ -93,7 +93,10 @@ failing.
        killed while the machine ran out of memory, in ABC after 70 minutes
        (``doc/synthesis.rst``, section 6). At full size el_dfa is timed only
        inside the full-block run of section 5, where its root write
-       broadcast to the 16 engines gives -517.0 ps.
+       broadcast to the 16 engines gives -517.0 ps. Each engine now
+       registers the root write itself, which a run with four engines timed
+       at 1,396.8 ps of slack (section 4.7), and the full-block run has not
+       been repeated since.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
