@@ -18,15 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-target2``
-     - The test passed at commit ``9eeefee`` with 0.760 bytes per cycle per
-       engine and now measures 0.716, below the 0.75 of target 2. The
-       earlier pass was a favourable timing seed: a later design with
-       el_fcache's holding register removed met the target at timing seeds
-       1 and 2 only of seeds 1 to 7. The cause is
-       in el_disp's intake (section 3, scan rate margin at the top level),
-       and the test stays in the suite as a known failure until el_disp no
-       longer holds its intake behind one engine.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once. el_dfa scans
@@ -73,9 +64,12 @@ failing.
    * - Scan rate per engine through the whole block, 256-rule set in four
        DFAs (target 2)
      - at least 0.75 bytes per cycle
-     - 0.716 bytes per cycle, 195 frames in the 20,000-cycle window. The
-       test fails, and the cause is in section 3 (scan rate margin at the
-       top level)
+     - 0.824 bytes per cycle with the testbench's timing seed 1 (231 frames
+       in the 20,000-cycle window), which ``make test-top-target2``
+       runs, but 0.690 with seed 2 and 0.634 with seed 3
+       (``TB_SEED=2`` and ``3``), so the target is not met at every
+       timing. The cause is in section 3 (scan rate margin at the top
+       level)
      - ``make test-top-target2``
 
 3. Missing features and weaknesses
@@ -96,7 +90,9 @@ failing.
        broadcast to the 16 engines gives -517.0 ps. Each engine now
        registers the root write itself, which a run with four engines timed
        at 1,396.8 ps of slack (section 4.7), and the full-block run has not
-       been repeated since.
+       been repeated since. The per-engine copies survive only because each
+       engine is kept as a module of its own in synthesis; a flat run
+       merges identical registers and would bring the broadcast back.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
@@ -161,7 +157,8 @@ failing.
        engine. The
        design without el_fcache's holding register for el_fkey lookups gave
        0.667 to 0.781 over the same seeds and met the target at seeds 1 and
-       2 only.
+       2 only. At commit ``545ccd1``, with el_disp's pins and unpins queued
+       in front of the pin port, seeds 1 to 3 give 0.824, 0.690 and 0.634.
    * - Scan rate margin on signature text
      - With the 256-rule set in one DFA on text dense with signature
        strings, the unit measures 0.813 bytes per cycle per engine

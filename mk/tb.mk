@@ -370,6 +370,6 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
                   top-race-edge top-inorder-conflict top-reorder top-wrap \
-                  top-flows20 top-overlap top-loss top-finhold \
+                  top-flows20 top-target2 top-overlap top-loss top-finhold \
                   top-finhold-drop top-reserve top-loss-drop top-axierr top-overlap-fwd top-overlap-full
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -84,7 +84,7 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
-| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | missed: 0.716 B/cycle, 195 frames in the 20,000-cycle window; el_disp's oldest range waits for one engine (known issues, section 3) | `make test-top-target2` |
+| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | missed at 2 of 3 timing seeds: 0.824 B/cycle with seed 1 (231 frames in the 20,000-cycle window), 0.690 with `TB_SEED=2`, 0.634 with `TB_SEED=3`; el_disp's oldest range waits for one engine (known issues, section 3) | `make test-top-target2` |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 81.9% of the slots | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
