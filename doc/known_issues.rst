@@ -58,8 +58,9 @@ failing.
    * - Per-landing CI time (lint, test and elab) on a shared machine
      - about 10 minutes
      - 7.2 minutes on a lightly loaded machine, 25.9 minutes beside other
-       builds at a load average of 15 to 30 (``doc/verification.rst``,
-       section 7)
+       builds at a load average of 15 to 30, and the whole ``.ci/run`` with
+       mutants and proofs in 10.3 minutes beside one synthesis run
+       (``doc/verification.rst``, section 7)
      - ``.ci/run``
    * - Scan rate per engine through the whole block, 256-rule set in four
        DFAs (target 2)

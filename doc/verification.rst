@@ -521,6 +521,12 @@ minutes, beside the tests), ``make mutants-ci`` took 1.7 minutes and
 12 of 12 proofs passed. The ten-minute aim is met on a lightly loaded
 machine and missed when the machine is shared with other builds.
 
+A fourth run, at commit ``545ccd1``, on a clean clone with an empty
+``HOME`` while a full-block synthesis ran on four cores beside it, took
+10.3 minutes in all. It ended with 188 tests passed, 0 failed and 1
+known-issue test failing (``test-top-blockqueue``), 27 faults killed and 3
+proved equivalent, and 17 of 17 proofs passed.
+
 The after run still built the el_rsm unit simulator at ``-O1``. Its build
 was the last to finish, and the other 128 tests were done after 20 minutes.
 Before the changes the longest path of ``make test`` was the top-level
