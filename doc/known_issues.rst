@@ -50,10 +50,12 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run after placement. Before placement the full block at commit
-       ``9fd9138`` has -591.7 ps at the slow corner with 10,699 negative
-       endpoints in ten units (``doc/synthesis.rst``, section 5), and the
-       unit runs give el_rsm -60.8 ps and el_fcache -11.9 ps (section 4)
+     - not run after placement. Before placement the full block has
+       -591.7 ps at the slow corner with 10,699 negative endpoints at
+       commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
+       before the el_disp and el_dfa path fixes (``doc/synthesis.rst``,
+       section 5). The unit runs give el_rsm -60.8 ps and el_fcache
+       -11.9 ps (section 4)
      - ``make synth``, ``make synth-unit``, ``make pnr``
    * - Per-landing CI time (lint, test and elab) on a shared machine
      - about 10 minutes
@@ -303,8 +305,8 @@ failing.
        reading el_act and el_pbuf, is not analysed further, and no test
        reaches it.
    * - Not built yet
-     - The layout of the full block, and a second full-block synthesis
-       after the fixes of the first run's paths.
+     - The layout of the full block, and a full-block synthesis after the
+       el_disp and el_dfa path fixes.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The

@@ -601,6 +601,36 @@ Inside el_fcache the worst path crosses the kept modules ``el_fcache_pipe``,
 ``el_fcache_own`` and ``el_fcache_l2``, which ABC maps apart, so it is
 longer than in the unit run.
 
+A second run at commit ``42d4e0f``, after el_fcache's lookup ready came
+from a flop and el_tcp's compares moved a cycle ahead, but before the
+el_disp and el_dfa changes named above, gave 3,217,030 cells and 466
+macros, -527.2 ps at the slow corner, 7,401 negative endpoints and a total
+negative slack of -1,171,837 ps. el_fkey and el_prs have no negative
+endpoint in it. The next table gives the units that still have one.
+
+==========  ==========  =========  ==================================================
+Unit        Worst (ps)  Endpoints  Worst path (start to end)
+==========  ==========  =========  ==================================================
+el_fcache   -527.2      1,418      ``u_pipe.l3_valid`` to ``u_pipe.u_l2.w_own_fp[12]``
+el_dfa      -517.0      1,468      ``u_rmem.root_we`` to the root macros' write
+                                   enables
+el_disp     -507.2      1,950      ``u_csr.u_dma.cur_gen`` to ``eng_load[11]``
+el_tcp      -293.2      862        ``u_csr.u_dma.cur_gen`` to
+                                   ``u_out.u_fcq.out_data[100]``
+el_pbuf     -246.2      150        ``u_egress.eg_word_index[4]`` to
+                                   ``pbuf_avail[11]``
+el_rsm      -194.4      732        ``u_ctl.u_hold.frame_words[1]`` to
+                                   ``u_ctl.u_rel.blk_open[5]``
+el_csr      -183.2      54         ``u_dma.u_read_buffer`` output to
+                                   ``u_dma.dma_state[1]``
+el_ftbl     -80.0       767        ``u_request.out_data[0]`` to
+                                   ``u_lock.kick_bucket_q[0][13]``
+==========  ==========  =========  ==================================================
+
+The el_disp and el_tcp rows are the chain that el_disp now cuts, and the
+el_dfa row is the broadcast that each engine now registers. Neither fix
+has been through a full-block run.
+
 6. What was not run
 -------------------
 
@@ -620,6 +650,6 @@ known at full size.
 two violations remained after 14 iterations. It had not finished when these
 figures were taken. No layout result, hold figure after clock tree
 synthesis or gate-level simulation is reported for any unit, and ``make
-pnr`` was never run on ``el_top``. The full-block run of section 5 was made
-once, at commit ``9fd9138``; the fixes of its paths that followed it have
-been timed in unit runs only.
+pnr`` was never run on ``el_top``. The full-block runs of section 5 were
+made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and el_dfa fixes
+that followed them have been timed in unit runs only.

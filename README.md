@@ -93,7 +93,7 @@ requirements' figures.
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.38 B/cycle (49.8 Gb/s) accepted, s_axis tready low 750 cycles, egress, events and counters agree | `make test-top-target3` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
-| Worst setup slack before placement, slow corner, whole block | not negative | missed: -591.7 ps, 10,699 negative endpoints, 3,219,852 cells and 466 macros (`doc/synthesis.rst`, section 5) | `make synth` |
+| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first (`doc/synthesis.rst`, section 5) | `make synth` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order and the packet-buffer free list (unbounded), and the packet-buffer release order (bounded, depth 21 and 23) | every proof passes | 17 of 17 pass | `make formal` |
 | RTL line and branch coverage over the 137 required tests, and cover properties | 90% lines and branches, every cover property hit | 99.0% lines, 97.9% branches, 13 of 13 cover properties | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
