@@ -320,7 +320,11 @@ not payload.
 
 A tracked frame gets one verdict: forward, drop, or block. Block drops the
 frame and every later frame of the flow, in both directions, until the flow
-ends. The verdict comes from the first rule of the list below that applies.
+ends. A SYN that starts a new connection (section 8.4) on a blocked flow, or
+behind a block verdict still pending, is dropped and counted DROP_BLOCKED like
+the other frames behind the block. It still starts the new connection, which
+is not blocked, so a retransmission of that SYN is forwarded. The verdict
+comes from the first rule of the list below that applies.
 
 #. The flow is blocked: drop (DROP_BLOCKED).
 #. The flow table refused the flow (section 8.3): forward uninspected, or drop
@@ -473,6 +477,10 @@ A FIN counts as one byte after the segment's payload in these rules, so a FIN
 without payload ahead of ``N`` is held like any future segment and released
 when ``N`` reaches its sequence number. A FIN whose sequence number is held
 already (inside a held segment or on a held FIN) is dropped (HOLD_REFUSED).
+A data byte at or beyond the sequence number of a held FIN conflicts with
+that FIN. A segment that carries such a byte, in order or future, writes an
+EVASION event (its offset field holds the segment's first sequence number),
+counts EVASION and is dropped whatever POLICY.EVASION_FWD says.
 
 Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
@@ -654,6 +662,8 @@ cycle                                          tracking first; otherwise the tim
                                                bytes (dropped)
 SYN and held segments of the old connection    the held segments are freed first
 block verdict and later queued frames          the later frames are dropped
+block verdict and a later SYN of a new         the SYN is dropped (DROP_BLOCKED) and starts
+connection                                     the new connection, which is not blocked
 APB write of a W1C bit and a hardware set      the set wins
 read of a counter's low word and an increment  the snapshot is taken before the increment
 RING_TAIL write and a new record               both take effect; pending count uses both

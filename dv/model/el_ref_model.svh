@@ -315,11 +315,14 @@ class el_ref_model;
     bit   [31:0] start;
     bit   [31:0] span;
     int          offset_distance;
+    bit          behind_block;
 
     // connection start
+    behind_block = 0;
     if ((packet.flags & el_packet::SYN) != 0) begin
       if (side.known && packet.seq + 32'd1 != side.base &&
           ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
+        behind_block = flow.blocked;
         dropped += longint'(flow.held.size());
         flow.restart();
         side  = flow.side[direction];
@@ -340,6 +343,13 @@ class el_ref_model;
       drop(DROP_BLOCKED);
       blocked_scan_slack += longint'(packet.payload_length) * longint'(rules.dfas.size());
       track_teardown(flow, packet);
+      return;
+    end
+
+    // A SYN behind a block is dropped with the old connection, but the new
+    // connection it started is not blocked (interface specification, 7.2).
+    if (behind_block) begin
+      drop(DROP_BLOCKED);
       return;
     end
 
@@ -427,7 +437,20 @@ class el_ref_model;
     return 0;
   endfunction
 
-  local function void evasion(el_flow flow, el_packet packet, bit direction, bit [31:0] start);
+  // True when the packet carries a data byte at or beyond a FIN the direction holds.
+  local function bit crosses_held_fin(el_flow flow, el_packet packet, bit direction);
+    if (packet.payload_length == 0) return 0;
+    foreach (flow.held[index]) begin
+      el_held entry = flow.held[index];
+      if (entry.direction == direction && entry.packet.fin_place() &&
+          distance(packet.payload_end(), entry.packet.payload_end()) > 0)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  local function void evasion(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
+                              bit forced = 0);
     el_event record = new();
     flow.evasion     = 1;
     counter[EVASION]++;
@@ -436,7 +459,7 @@ class el_ref_model;
     record.offset    = start;
     record.port      = packet.frame.port;
     record.key       = flow.key;
-    record.dropped   = !evasion_forward;
+    record.dropped   = forced || !evasion_forward;
     events.push_back(record);
   endfunction
 
@@ -465,6 +488,13 @@ class el_ref_model;
     bit [31:0] position;
     int        place;
     bit        conflict;
+    // data over a held FIN is dropped under either EVASION_FWD (interface specification, 8.5)
+    if (crosses_held_fin(flow, packet, direction)) begin
+      evasion(flow, packet, direction, start, 1);
+      mark_drop(flow.side[direction], start);
+      dropped++;
+      return;
+    end
     conflict = conflicts(flow, packet, direction, start);
     if (conflict) begin
       evasion(flow, packet, direction, start);
@@ -518,6 +548,12 @@ class el_ref_model;
     bit     [31:0] last;
     int            verdict;
 
+    if (crosses_held_fin(flow, packet, direction)) begin
+      evasion(flow, packet, direction, start, 1);
+      mark_drop(side, start);
+      dropped++;
+      return 0;
+    end
     if (conflicts(flow, packet, direction, side.next)) begin
       evasion(flow, packet, direction, start);
       if (!evasion_forward) begin
