@@ -373,3 +373,39 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-flows20 top-target2 top-overlap top-loss top-finhold \
                   top-finhold-drop top-reserve top-loss-drop top-axierr top-overlap-fwd top-overlap-full
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
+
+# ----------------------------------------------------------------------------
+# Evasion and block ordering tests
+# ----------------------------------------------------------------------------
+
+.PHONY: test-top-dropmark test-top-findata test-top-findata-fwd test-top-keepfwd \
+        test-top-synblock test-top-blockburst
+
+test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
+
+test-top-findata: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/findata.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/findata.hex
+
+test-top-findata-fwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/findata.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/findata.hex +policy=20
+
+test-top-keepfwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/keepfwd.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/keepfwd.hex +policy=20
+
+test-top-synblock: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synblock.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synblock.hex +after0=wait20000 \
+	  +after1=wait5000 +dump=$(TB_BUILD)/synblock.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/synblock.pcap $(TB_BUILD)/synblock.egress $(TB_CASES)/basic.rules
+
+# the blocked frames leave nothing at egress, so the last phase waits for their drops
+test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburst.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockburst.hex +line_rate +after1=wait20000 \
+	  +dump=$(TB_BUILD)/blockburst.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/blockburst.pcap $(TB_BUILD)/blockburst.egress \
+	  $(TB_CASES)/basic.rules
+
+TB_EVASION_TESTS := top-dropmark top-findata top-findata-fwd top-keepfwd top-synblock \
+                    top-blockburst
+TESTS += $(TB_EVASION_TESTS)
+XFAIL += top-dropmark top-findata top-findata-fwd top-keepfwd top-synblock top-blockburst

@@ -599,6 +599,272 @@ def case_block_queue(case):
         case.data(flow, server_bytes, case.stream(100), "after-block-reply", from_client=False)
 
 
+def forge(data, low, high):
+    """The bytes with letters from low to high in the other case and digits changed."""
+    forged = bytearray(data)
+    for position in range(low, high):
+        forged[position] ^= 0x20 if chr(forged[position]).isalpha() else 0x01
+    return bytes(forged)
+
+
+def case_drop_mark(case):
+    """Earliest drop mark per direction against the late verdict of a 1,500-byte rule drop.
+
+    Flows 0 and 1 record the overlap conflict (in order, then future) while the
+    rule-drop verdict of an earlier frame is still pending; flows 2 and 3 get
+    the verdict after a later frame passed flow tracking, and the conflict later.
+    Retransmissions of the rule-dropped bytes and of the conflicting range follow.
+    """
+    flows = []
+    for number in range(7):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        stream = case.stream(end + 300, [(end - 20, b"evilpayload"), (end + 120, b"attack")])
+        reply = case.stream(80, [(20, b"ab12cd")])
+        flows.append((flow, end, stream, reply))
+
+    # verdict after the conflict
+    flow, end, stream, reply = flows[0]
+    case.data(flow, 0, stream[:100], "segment-1")
+    case.data(flow, end + 10, stream[end + 10:end + 60], "held")
+    case.data(flow, 100, stream[100:end], "rule-drop")
+    case.data(flow, end, forge(stream, end + 20, end + 22)[end:end + 30], "inorder-conflict")
+    flow, end, stream, reply = flows[1]
+    case.data(flow, 0, stream[:100], "segment-1")
+    case.data(flow, end + 100, stream[end + 100:end + 200], "held")
+    case.data(flow, 100, stream[100:end], "rule-drop")
+    case.data(flow, end + 150, forge(stream, end + 160, end + 162)[end + 150:end + 250],
+              "future-conflict")
+
+    # verdict after a later frame, the conflict after the verdict
+    for flow, end, stream, reply in flows[2:]:
+        case.data(flow, 0, stream[:100], "segment-1")
+        case.data(flow, end + 150, stream[end + 150:end + 250], "held")
+        case.data(flow, 100, stream[100:end], "rule-drop")
+        case.data(flow, end, stream[end:end + 100], "after-rule-drop")
+        case.data(flow, 0, reply, "reply", from_client=False)
+
+    # Flows 4 to 6 see the conflict and the retransmission without a drain,
+    # 15, 35 and 70 spacer frames after the rule-drop frame, with an ACK of
+    # the flow after every spacer. The spacers are non-IP frames, so they
+    # take wire time and no engine time.
+    spacer = case.flow()
+    due = {15: flows[4], 35: flows[5], 70: flows[6]}
+    waiting = list(flows[4:])
+    for index in range(71):
+        frame = Ether(src="02:00:00:00:00:03", dst="02:00:00:00:00:04", type=0x88B5) / \
+            case.stream(1486)
+        case.add(spacer, frame, "spacer")
+        for flow, end, stream, reply in waiting:
+            case.add(flow, flow.tcp(False, "A", flow.server_next + len(reply), flow.client_next + end + 100),
+                     "ack")
+        if index in due:
+            entry = due[index]
+            waiting.remove(entry)
+            flow, end, stream, reply = entry
+            case.data(flow, end + 100, forge(stream, end + 170, end + 172)[end + 100:end + 180],
+                      "inorder-conflict")
+            case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+
+    case.phase = 1
+    flow, end, stream, reply = flows[2]
+    case.data(flow, end + 100, forge(stream, end + 170, end + 172)[end + 100:end + 180],
+              "inorder-conflict")
+    flow, end, stream, reply = flows[3]
+    case.data(flow, end + 200, forge(stream, end + 210, end + 212)[end + 200:end + 300],
+              "future-conflict")
+
+    case.phase = 2
+    flow, end, stream, reply = flows[0]
+    case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+    case.data(flow, end, stream[end:end + 10], "filler")
+    case.data(flow, end, stream[end:end + 30], "retransmission-conflict")
+    case.data(flow, end + 60, stream[end + 60:], "data")
+    case.close(flow, len(stream))
+    flow, end, stream, reply = flows[1]
+    case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+    case.data(flow, end, stream[end:end + 100], "filler")
+    case.data(flow, end + 150, stream[end + 150:end + 200], "retransmission-conflict")
+    case.data(flow, end + 200, stream[end + 200:], "data")
+    case.close(flow, len(stream))
+    flow, end, stream, reply = flows[2]
+    case.data(flow, end + 100, stream[end + 100:end + 150], "filler")
+    case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+    case.data(flow, end + 100, stream[end + 100:end + 180], "retransmission-conflict")
+    case.data(flow, 0, reply, "retransmission-reply", from_client=False)
+    case.data(flow, end + 250, stream[end + 250:], "data")
+    case.close(flow, len(stream), len(reply))
+    flow, end, stream, reply = flows[3]
+    case.data(flow, end + 100, stream[end + 100:end + 150], "filler")
+    case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+    case.data(flow, end + 200, stream[end + 200:end + 250], "retransmission-conflict")
+    case.data(flow, 0, reply, "retransmission-reply", from_client=False)
+    case.data(flow, end + 250, stream[end + 250:], "data")
+    case.close(flow, len(stream), len(reply))
+    for flow, end, stream, reply in flows[4:]:
+        case.data(flow, end + 100, stream[end + 100:end + 150], "filler")
+        case.data(flow, end + 100, stream[end + 100:end + 180], "retransmission-conflict")
+        case.data(flow, end + 250, stream[end + 250:], "data")
+        case.close(flow, len(stream), len(reply))
+
+
+def case_fin_data(case):
+    """Data at or beyond the sequence number of a held FIN, future and in order."""
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    for flow in flows:
+        case.handshake(flow)
+    streams = [case.stream(300, [(150, b"attack")]), case.stream(200, [(120, b"attack")]),
+               case.stream(300, [(140, b"attack")]), case.stream(300, [(200, b"attack")])]
+    for flow, stream in zip(flows, streams):
+        flow.end = flow.client_next + len(stream)
+        case.data(flow, 0, stream[:100], "segment-1")
+    beyond = case.stream(100, [(30, b"ab12cd")])
+
+    # FIN without payload held, data over it and beyond it
+    first = flows[0]
+    case.add(first, first.tcp(True, "FA", first.end, first.server_next), "fin-held")
+    case.data(first, 250, streams[0][250:] + beyond[:50], "future-over-fin")
+    case.data(first, 320, beyond[20:80], "future-beyond-fin")
+    case.data(first, 100, streams[0][100:], "filler")
+
+    # FIN without payload held, an in-order segment runs over it
+    second = flows[1]
+    case.add(second, second.tcp(True, "FA", second.end, second.server_next), "fin-held")
+    case.data(second, 100, streams[1][100:] + beyond[:60], "inorder-over-fin")
+    case.data(second, 100, streams[1][100:], "filler")
+
+    # FIN on a held segment with payload
+    third = flows[2]
+    case.add(third, third.tcp(True, "FPA", third.client_next + 200, third.server_next, streams[2][200:]),
+             "data-fin-held")
+    case.data(third, 280, streams[2][280:] + beyond[:30], "future-over-fin")
+    case.data(third, 100, streams[2][100:] + beyond[:10], "inorder-over-fin")
+    case.data(third, 100, streams[2][100:200], "filler")
+
+    # data up to the held FIN and no further
+    fourth = flows[3]
+    case.add(fourth, fourth.tcp(True, "FA", fourth.end, fourth.server_next), "fin-held")
+    case.data(fourth, 150, streams[3][150:], "held-up-to-fin")
+    case.data(fourth, 100, streams[3][100:200], "filler")
+
+    for flow in flows:
+        case.add(flow, flow.tcp(False, "FA", flow.server_next, flow.end + 1), "fin-ack")
+        case.add(flow, flow.tcp(True, "A", flow.end + 1, flow.server_next + 1), "last-ack")
+
+
+def case_keep_forward(case):
+    """A conflicting future segment past the held one it overlaps, kept under EVASION_FWD."""
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    for flow in flows:
+        case.handshake(flow)
+    for number, flow in enumerate(flows):
+        if number % 2 == 0:
+            # one held segment; the conflict keeps 300 to 450
+            stream = case.stream(500, [(297, b"attack"), (380, b"ab12cd")])
+            forged = bytearray(forge(stream, 290, 300))
+            forged[260:266] = b"ab34cd"
+            case.data(flow, 0, stream[:100], "segment-1")
+            case.data(flow, 200, stream[200:300], "held")
+            case.data(flow, 250, bytes(forged[250:450]), "conflict-beyond")
+        else:
+            # two held segments with a gap between; the conflict keeps 300 to 400 and 500 to 560
+            stream = case.stream(600, [(296, b"ab56cd"), (350, b"ab12cd"), (520, b"attack")])
+            forged = bytearray(forge(stream, 290, 300))
+            forged[262:268] = b"ab34cd"
+            case.data(flow, 0, stream[:100], "segment-1")
+            case.data(flow, 200, stream[200:300], "held")
+            case.data(flow, 400, stream[400:500], "held")
+            case.data(flow, 250, bytes(forged[250:560]), "conflict-beyond")
+        flow.stream = stream
+    for flow in flows:
+        case.data(flow, 100, flow.stream[100:200], "filler")
+        kept = 450 if len(flow.stream) == 500 else 560
+        case.data(flow, kept, flow.stream[kept:], "data")
+        case.close(flow, len(flow.stream))
+
+
+def case_syn_block(case):
+    """A SYN of a new connection behind a block, right behind it and after the verdict."""
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(100), "segment-1")
+        flows.append(flow)
+
+    # flows 0 and 1: the SYN right behind a 1,500-byte block frame
+    for flow in flows[:2]:
+        length = payload_size(flow, 1500)
+        case.data(flow, 100, case.stream(length, [(length - 20, b"shutdown-now")]), "block")
+        flow.client_isn = (flow.client_isn + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+        flow.client_next = flow.client_isn + 1
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-behind-block")
+    # flows 2 and 3: the block verdict first
+    for flow in flows[2:]:
+        case.data(flow, 100, case.stream(200, [(150, b"shutdown-now")]), "block")
+        case.data(flow, 0, case.stream(60), "reply-after-block", from_client=False)
+
+    case.phase = 1
+    for flow in flows[2:]:
+        flow.client_isn = (flow.client_isn + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+        flow.client_next = flow.client_isn + 1
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-after-block")
+
+    case.phase = 2
+    for flow in flows:
+        flow.server_isn = case.rng.randrange(1 << 32)
+        flow.server_next = flow.server_isn + 1
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-retransmission")
+        case.add(flow, flow.tcp(False, "SA", flow.server_isn, flow.client_next), "syn-ack")
+        case.add(flow, flow.tcp(True, "A", flow.client_next, flow.server_next), "ack")
+        fresh = case.stream(300, [(40, b"attack"), (200, b"ab12cd")])
+        case.data(flow, 0, fresh[:150], "new-connection")
+        case.data(flow, 150, fresh[150:], "new-connection")
+        case.data(flow, 0, case.stream(80, [(10, b"ab77cd")]), "new-reply", from_client=False)
+        case.close(flow, len(fresh), 80)
+
+
+def case_block_burst(case):
+    """A block frame with frames of its flow from both directions right behind it."""
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    for flow in flows:
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(100), "segment-1")
+        case.data(flow, 0, case.stream(60), "reply", from_client=False)
+    for number, flow in enumerate(flows):
+        length = payload_size(flow, 1500) if number >= 2 else 90
+        from_client = number != 1
+        block = case.stream(length, [(length - 16, b"shutdown-now")])
+        if from_client:
+            case.data(flow, 100, block, "block")
+            client_sent, server_sent = 100 + length, 60
+        else:
+            case.data(flow, 60, block, "block", from_client=False)
+            client_sent, server_sent = 100, 60 + length
+        case.add(flow, flow.tcp(False, "A", flow.server_next + server_sent, flow.client_next + client_sent),
+                 "ack-behind-block")
+        case.data(flow, server_sent, case.stream(40), "reply-behind-block", from_client=False)
+        case.data(flow, client_sent, case.stream(30), "data-behind-block")
+        case.data(flow, client_sent + 30, case.stream(200, [(50, b"attack")]), "data-behind-block")
+        case.add(flow, flow.tcp(True, "A", flow.client_next + client_sent + 230,
+                                flow.server_next + server_sent + 40), "ack-behind-block")
+        case.data(flow, server_sent + 40, case.stream(500), "reply-behind-block", from_client=False)
+        flow.sent = (client_sent + 230, server_sent + 540)
+    other = case.flow()
+    case.handshake(other)
+    case.data(other, 0, case.stream(200, [(60, b"attack")]), "data")
+
+    case.phase = 1
+    for flow in flows:
+        client_sent, server_sent = flow.sent
+        case.data(flow, client_sent, case.stream(100), "after-block")
+        case.data(flow, server_sent, case.stream(100), "after-block-reply", from_client=False)
+    case.data(other, 200, case.stream(100, [(10, b"ab12cd")]), "data")
+    case.close(other, 300)
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -620,6 +886,11 @@ CASES = {
     "ruledrop": case_rule_drop,
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
+    "dropmark": case_drop_mark,
+    "findata": case_fin_data,
+    "keepfwd": case_keep_forward,
+    "synblock": case_syn_block,
+    "blockburst": case_block_burst,
 }
 
 
