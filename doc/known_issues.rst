@@ -36,6 +36,49 @@ failing.
        signal from el_fcache when a handle takes another flow so that the
        entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
        None of it is built.
+   * - ``test-top-dropmark``
+     - The conflict before the verdict fails on both of its flows. A held
+       segment lies beyond a 1,500-byte frame that a drop rule matches at
+       its end, and a segment right behind that frame conflicts with the
+       held bytes (in order on one flow, future on the other) and is
+       dropped before the rule verdict arrives. The later retransmission of
+       the rule-dropped frame must be dropped (RETRANS), but it is counted
+       RETRANS and forwarded unscanned (TX_FRAMES 326 against 324), so the
+       direction keeps the conflict's later drop mark instead of the
+       earliest. The other order passes on its five flows, after a drain
+       and 9 to 28 spacer frames after the verdict left its mark at egress.
+   * - ``test-top-findata``, ``test-top-findata-fwd``
+     - Data over a held FIN is not flagged under either EVASION_FWD value.
+       Future segments over or beyond a held FIN are held (HELD 8 against
+       5) and sent at the release, and in-order segments over it are
+       scanned and forwarded, with no EVASION count or event (EVASION 0
+       against 5). The gap fillers behind those are then full
+       retransmissions (RETRANS 2 against 0), their matches are lost, and
+       on the flow whose FIN without payload was held the FIN frame never
+       leaves.
+   * - ``test-top-keepfwd``
+     - Under EVASION_FWD a conflicting future segment that reaches past
+       two held segments keeps only its bytes up to the second one. On the
+       two such flows its bytes beyond the second held segment are never
+       scanned or sent, so ``N`` stops there, the next data segment and
+       the FIN are held to the end (HELD 14 against 10) and the match in
+       the lost bytes is missing (MATCHES 8 against 10). The flows with
+       one held segment pass, with the held bytes winning.
+   * - ``test-top-synblock``
+     - A SYN of a new connection sent well after the block verdict is
+       forwarded instead of dropped, and the new connection stays blocked.
+       Its SYN retransmission, handshake and data are all dropped
+       (DROP_BLOCKED 22 against 6, TX_FRAMES 36 against 52), which tshark's
+       streams confirm. The SYN right behind a 1,500-byte block frame is
+       dropped and its connection goes on as specified.
+   * - ``test-top-blockburst``
+     - On the flow blocked from the server direction by a short frame,
+       the frames of both directions sent after the burst behind the block
+       are forwarded (DROP_BLOCKED 30 against 32). On all four flows a
+       frame queued right behind the block is scanned and its match
+       counted and written as a MATCH event (MATCHES 10 against 6), where
+       a frame of a blocked flow is dropped without a verdict of its own.
+       tshark's streams agree with the model.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -109,26 +152,6 @@ failing.
        UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
        repeated since the pin, unpin and drain changes.
-   * - First drop mark per direction
-     - A direction keeps the first drop mark recorded in its context, where
-       the reference model keeps the earliest in sequence order. A drop that
-       el_tcp records (overlap conflict, hold timeout with the drop policy)
-       before the verdict of an earlier frame's rule drop arrives keeps the
-       later mark, and a retransmission of the rule-dropped bytes is then
-       forwarded unscanned. When a rule drop lands after el_tcp read the
-       context and el_tcp then records a drop of its own, the context keeps
-       the rule drop's mark while el_tcp uses its own until its view of the
-       flow leaves its history. Keeping the earlier of two marks needs a
-       32-bit serial compare between the bank read and the bank write of
-       el_fcache, which is not built. No test meets either order.
-   * - SYN queued behind a block
-     - A SYN that starts a new connection while the block verdict of a frame
-       of the old connection is pending waits in el_pbuf behind that frame
-       and is dropped with the later frames (sections 7.2 and 12 of the
-       specification), while the reference model applies the block at once
-       and starts the new connection with that SYN. The block's drop record
-       is discarded for its old epoch, as ``test-top-epoch`` shows for a
-       rule drop, but no top-level test runs the block case.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do
@@ -188,17 +211,6 @@ failing.
        el_tcp does not yet take that record. Errors of list reads and
        writes, compare reads and the free-block stack are not acted on, and
        only four blocks with failed writes are marked at a time.
-   * - Kept conflicting segment
-     - Under EVASION_FWD a conflicting segment is stored only up to the first
-       later held segment it overlaps, so its bytes beyond that segment are
-       not kept, unlike the reference model.
-   * - Data over a held FIN
-     - An in-order segment whose payload covers the sequence number ``s``
-       of a held FIN is scanned up to ``s``, the FIN is released, and the
-       rest of the segment is scanned from ``s + 1``, so its byte at ``s``
-       is neither scanned nor flagged. The specification does not say
-       whether a data byte on a held FIN's sequence number differs from
-       it. No test covers the case.
    * - Rule-generation test timing
      - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
        after the last beat of a 1,400-byte frame and assume that its job has
@@ -297,13 +309,6 @@ failing.
        s_axis is stalled in 1,075,242 of them. The specification gives no
        bound on the release time, and the test checks order, content and
        counters only.
-   * - Block bit and a late queued frame
-     - A frame classified before a block reaches the context might enter
-       el_pbuf's flow queue only after the block frame has left the queue
-       empty. The queue's block bit would then be cleared already, and a
-       forward verdict for that frame would send it. The case was found by
-       reading el_act and el_pbuf, is not analysed further, and no test
-       reaches it.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

@@ -87,6 +87,9 @@ fault in the dFA encoding shows as a mismatch.
 Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
 the most severe action, and a block verdict drops every later frame of the flow.
+A SYN that starts a new connection on a blocked flow is dropped as well, and
+the new connection it starts is not blocked. A data byte at or beyond a held
+FIN is a conflict that drops its segment under either EVASION_FWD value.
 
 Timed actions enter the model when the test applies them: a hold timeout
 releases every segment its direction holds, skipping each gap on the way
@@ -306,6 +309,39 @@ top-epoch               a rule drop decided for a 1,500-byte frame after the
                         forwarded
 top-blockqueue          a drop verdict for a reply frame queued behind a block
                         verdict, then later frames of the blocked flows
+top-dropmark            seven flows at wire rate, each with a 1,500-byte frame
+                        dropped by a rule: on two an overlap conflict at a
+                        later sequence number (in order, then future) is
+                        dropped before the rule verdict arrives; on two the
+                        verdict lands after a later frame passed flow
+                        tracking, and the conflict comes after a drain; on
+                        three the conflict and a retransmission follow 46,
+                        52 and 70 non-IP spacer frames later, with ACKs of
+                        the flow in between; then retransmissions of the
+                        rule-dropped bytes and of the conflicting range
+                        (RETRANS, dropped) and of a reply in the other
+                        direction (RETRANS, forwarded)
+top-findata             data over a held FIN, with and without payload on the
+                        FIN's segment, future and in order (EVASION, dropped),
+                        and data up to a held FIN and no further (held)
+top-findata-fwd         the same with POLICY.EVASION_FWD: the segments over
+                        the FIN are still dropped
+top-keepfwd             POLICY.EVASION_FWD: a conflicting future segment over
+                        a held one and past it, once beyond a gap to a second
+                        held one; after the gap fills the held bytes win (a
+                        pattern only in the forged bytes is not reported, one
+                        across the held and kept bytes is) and matches in the
+                        kept bytes are reported
+top-synblock            a SYN of a new connection right behind a 1,500-byte
+                        block frame and one sent well after the block verdict
+                        (DROP_BLOCKED), then its retransmission, the handshake
+                        and data of the new connection (forwarded, scanned);
+                        also against tshark
+top-blockburst          a block frame, short or 1,500 bytes, from either
+                        direction, with data and ACKs of both directions right
+                        behind it at wire rate, and more later: every frame
+                        behind the block dropped (DROP_BLOCKED); also against
+                        tshark
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -366,6 +402,10 @@ top-axierr              frames are lost to injected read errors
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop           tshark follows
 top-swap, top-replace   the rule set changes between generations
+top-dropmark,           the traces carry conflicting overlaps, and data beyond
+top-findata,            a held FIN that tshark follows but the block drops
+top-findata-fwd,
+top-keepfwd
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
 ======================= =========================================================
@@ -394,6 +434,11 @@ held segments released          top-reserve, top-reorder, top-span3-retx
 FIN held, released or refused   top-finhold, top-finhold-drop
 conflicting overlap, held       top-span3-retx, top-overlap
 conflicting overlap, in order   top-inorder-conflict
+data over a held FIN            top-findata, top-findata-fwd
+conflicting bytes kept          top-keepfwd, top-overlap-fwd
+drop mark, both orders          top-dropmark
+SYN behind a block              top-synblock
+frames right behind a block     top-blockburst, top-blockqueue
 hold timeout, both orders       top-race, top-race-drop (per-flow notes)
 hold timeout at its deadline    top-race-edge, top-race-edge-drop (both orders
                                 required)
@@ -438,8 +483,6 @@ FIN of a segment with payload whose payload     a partial retransmission, not co
 is all behind ``N``                             moves past the FIN
 FIN of a segment dropped for an overlap         not seen, the direction is not finished
 conflict
-data byte on the sequence number of a held FIN  neither scanned nor compared; the FIN is
-                                                released there and scanning goes on after it
 hold timeout of a direction that holds          every held segment of the direction is released
 segments behind more than one gap               at once, with the DFA states restarted at each
                                                 skipped gap, and one HOLD_TIMEOUT is counted

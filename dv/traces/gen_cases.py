@@ -647,11 +647,11 @@ def case_drop_mark(case):
         case.data(flow, 0, reply, "reply", from_client=False)
 
     # Flows 4 to 6 see the conflict and the retransmission without a drain,
-    # 15, 35 and 70 spacer frames after the rule-drop frame, with an ACK of
+    # 46, 52 and 70 spacer frames after the rule-drop frame, with an ACK of
     # the flow after every spacer. The spacers are non-IP frames, so they
     # take wire time and no engine time.
     spacer = case.flow()
-    due = {15: flows[4], 35: flows[5], 70: flows[6]}
+    due = {46: flows[4], 52: flows[5], 70: flows[6]}
     waiting = list(flows[4:])
     for index in range(71):
         frame = Ether(src="02:00:00:00:00:03", dst="02:00:00:00:00:04", type=0x88B5) / \
