@@ -45,8 +45,9 @@ failing.
        the rule-dropped frame must be dropped (RETRANS), but it is counted
        RETRANS and forwarded unscanned (TX_FRAMES 326 against 324), so the
        direction keeps the conflict's later drop mark instead of the
-       earliest. The other order passes on its five flows, after a drain
-       and 9 to 28 spacer frames after the verdict left its mark at egress.
+       earliest. The other order passes on its five flows, where the
+       conflict comes after a drain or 9 to 28 spacer frames after the
+       frame behind the rule-dropped one has left.
    * - ``test-top-findata``, ``test-top-findata-fwd``
      - Data over a held FIN is not flagged under either EVASION_FWD value.
        Future segments over or beyond a held FIN are held (HELD 8 against
@@ -66,11 +67,13 @@ failing.
        one held segment pass, with the held bytes winning.
    * - ``test-top-synblock``
      - A SYN of a new connection sent well after the block verdict is
-       forwarded instead of dropped, and the new connection stays blocked.
-       Its SYN retransmission, handshake and data are all dropped
-       (DROP_BLOCKED 22 against 6, TX_FRAMES 36 against 52), which tshark's
-       streams confirm. The SYN right behind a 1,500-byte block frame is
-       dropped and its connection goes on as specified.
+       dropped, but the new connection stays blocked. Its SYN
+       retransmission, SYN-ACK, ACK, data, reply and both FINs are dropped
+       as well (DROP_BLOCKED 22 against 6, TX_FRAMES 36 against 52), and
+       only the last ACK, sent after the FINs ended the flow, leaves.
+       RETRANS reads 2 against 0. tshark's streams agree with the model.
+       The SYN right behind a 1,500-byte block frame is dropped and its
+       new connection goes on as specified.
    * - ``test-top-blockburst``
      - On the flow blocked from the server direction by a short frame,
        the frames of both directions sent after the burst behind the block
