@@ -53,10 +53,10 @@ failing.
        Future segments over or beyond a held FIN are held (HELD 8 against
        5) and sent at the release, and in-order segments over it are
        scanned and forwarded, with no EVASION count or event (EVASION 0
-       against 5). The gap fillers behind those are then full
-       retransmissions (RETRANS 2 against 0), their matches are lost, and
-       on the flow whose FIN without payload was held the FIN frame never
-       leaves.
+       against 5). Their bytes beyond the FIN are scanned, so a pattern
+       there is reported. The gap fillers behind the in-order ones are then
+       full retransmissions (RETRANS 2 against 0), and on the flow whose
+       FIN without payload was held the FIN frame never leaves.
    * - ``test-top-keepfwd``
      - Under EVASION_FWD a conflicting future segment that reaches past
        two held segments keeps only its bytes up to the second one. On the
