@@ -43,11 +43,11 @@ failing.
        held bytes (in order on one flow, future on the other) and is
        dropped before the rule verdict arrives. The later retransmission of
        the rule-dropped frame must be dropped (RETRANS), but it is counted
-       RETRANS and forwarded unscanned (TX_FRAMES 326 against 324), so the
+       RETRANS and forwarded unscanned (TX_FRAMES 490 against 488), so the
        direction keeps the conflict's later drop mark instead of the
        earliest. The other order passes on its five flows, where the
-       conflict comes after a drain or 9 to 28 spacer frames after the
-       frame behind the rule-dropped one has left.
+       conflict comes after a drain, or three to six 500-byte spacer frames
+       after the frame behind the rule-dropped one has left.
    * - ``test-top-findata``, ``test-top-findata-fwd``
      - Data over a held FIN is not flagged under either EVASION_FWD value.
        Future segments over or beyond a held FIN are held (HELD 8 against

@@ -315,9 +315,10 @@ top-dropmark            seven flows at wire rate, each with a 1,500-byte frame
                         dropped before the rule verdict arrives; on two the
                         verdict lands after a later frame passed flow
                         tracking, and the conflict comes after a drain; on
-                        three the conflict and a retransmission follow 46,
-                        52 and 70 non-IP spacer frames later, with ACKs of
-                        the flow in between; then retransmissions of the
+                        three the conflict and a retransmission follow 94,
+                        100 and 104 non-IP spacer frames of 500 bytes later,
+                        with ACKs of the flow in between, a few spacers
+                        after the verdict; then retransmissions of the
                         rule-dropped bytes and of the conflicting range
                         (RETRANS, dropped) and of a reply in the other
                         direction (RETRANS, forwarded)

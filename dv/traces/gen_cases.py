@@ -647,15 +647,16 @@ def case_drop_mark(case):
         case.data(flow, 0, reply, "reply", from_client=False)
 
     # Flows 4 to 6 see the conflict and the retransmission without a drain,
-    # 46, 52 and 70 spacer frames after the rule-drop frame, with an ACK of
-    # the flow after every spacer. The spacers are non-IP frames, so they
-    # take wire time and no engine time.
+    # 94, 100 and 104 spacer frames after the rule-drop frame, with an ACK of
+    # the flow after every spacer. The spacers are 500-byte non-IP frames, so
+    # they take wire time and no engine time. At wire rate the rule verdicts
+    # land a few spacers earlier.
     spacer = case.flow()
-    due = {46: flows[4], 52: flows[5], 70: flows[6]}
+    due = {94: flows[4], 100: flows[5], 104: flows[6]}
     waiting = list(flows[4:])
-    for index in range(71):
+    for index in range(105):
         frame = Ether(src="02:00:00:00:00:03", dst="02:00:00:00:00:04", type=0x88B5) / \
-            case.stream(1486)
+            case.stream(486)
         case.add(spacer, frame, "spacer")
         for flow, end, stream, reply in waiting:
             case.add(flow, flow.tcp(False, "A", flow.server_next + len(reply), flow.client_next + end + 100),
