@@ -48,6 +48,13 @@ failing.
        earliest. The other order passes on its five flows, where the
        conflict comes after a drain, or three to six 500-byte spacer frames
        after the frame behind the rule-dropped one has left.
+   * - ``test-top-dropmark-hold``
+     - The same fault with a hold timeout under POLICY.HOLD_DROP as the
+       earlier drop. On the two flows whose held segment is dropped by the
+       timeout before the 1,500-byte frame in front of it is dropped by a
+       rule, the later retransmission of that frame is forwarded unscanned
+       (TX_FRAMES 38 against 36). The two flows with the rule verdict
+       before the timeout pass.
    * - ``test-top-findata``, ``test-top-findata-fwd``
      - Data over a held FIN is not flagged under either EVASION_FWD value.
        Future segments over or beyond a held FIN are held (HELD 8 against

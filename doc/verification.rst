@@ -322,6 +322,11 @@ top-dropmark            seven flows at wire rate, each with a 1,500-byte frame
                         rule-dropped bytes and of the conflicting range
                         (RETRANS, dropped) and of a reply in the other
                         direction (RETRANS, forwarded)
+top-dropmark-hold       POLICY.HOLD_DROP: on two flows a held segment is
+                        dropped by the hold timeout before a 1,500-byte frame
+                        in front of it is dropped by a rule, on two the rule
+                        verdict comes first; then a retransmission of the
+                        rule-dropped frame (RETRANS, dropped)
 top-findata             data over a held FIN, with and without payload on the
                         FIN's segment, future and in order (EVASION, dropped),
                         and data up to a held FIN and no further (held)
@@ -401,7 +406,8 @@ top-forged              the forged segment and the real bytes sent later at the
                         effect
 top-axierr              frames are lost to injected read errors
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
-top-loss-drop           tshark follows
+top-loss-drop,          tshark follows
+top-dropmark-hold
 top-swap, top-replace   the rule set changes between generations
 top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
@@ -437,7 +443,7 @@ conflicting overlap, held       top-span3-retx, top-overlap
 conflicting overlap, in order   top-inorder-conflict
 data over a held FIN            top-findata, top-findata-fwd
 conflicting bytes kept          top-keepfwd, top-overlap-fwd
-drop mark, both orders          top-dropmark
+drop mark, both orders          top-dropmark, top-dropmark-hold
 SYN behind a block              top-synblock
 frames right behind a block     top-blockburst, top-blockqueue
 hold timeout, both orders       top-race, top-race-drop (per-flow notes)

@@ -378,11 +378,15 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 # Evasion and block ordering tests
 # ----------------------------------------------------------------------------
 
-.PHONY: test-top-dropmark test-top-findata test-top-findata-fwd test-top-keepfwd \
-        test-top-synblock test-top-blockburst
+.PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
+        test-top-keepfwd test-top-synblock test-top-blockburst
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
+
+test-top-dropmark-hold: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark-hold.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark-hold.hex $(TB_TIMERS) \
+	  +hold_timeout=1000 +policy=10 +after0=hold +after1=drain +compare=$(TB_HOLD_TIMEOUT)
 
 test-top-findata: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/findata.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/findata.hex
@@ -405,7 +409,8 @@ test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburs
 	$(TB_TSHARK) $(TB_BUILD)/cases/blockburst.pcap $(TB_BUILD)/blockburst.egress \
 	  $(TB_CASES)/basic.rules
 
-TB_EVASION_TESTS := top-dropmark top-findata top-findata-fwd top-keepfwd top-synblock \
-                    top-blockburst
+TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
+                    top-synblock top-blockburst
 TESTS += $(TB_EVASION_TESTS)
-XFAIL += top-dropmark top-findata top-findata-fwd top-keepfwd top-synblock top-blockburst
+XFAIL += top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd top-synblock \
+         top-blockburst

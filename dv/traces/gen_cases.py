@@ -866,6 +866,42 @@ def case_block_burst(case):
     case.close(other, 300)
 
 
+def case_drop_mark_hold(case):
+    """Earliest drop mark against a hold timeout under the drop policy, both orders.
+
+    Flows 0 and 1 lose a held segment to the timeout before a 1,500-byte frame
+    behind it is dropped by a rule; flows 2 and 3 get the rule verdict first
+    and the timeout later. Retransmissions of the rule-dropped frame follow.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        stream = case.stream(end + 300, [(end - 20, b"evilpayload"), (end + 260, b"attack")])
+        flows.append((flow, end, stream))
+        case.data(flow, 0, stream[:100], "segment-1")
+    for flow, end, stream in flows[:2]:
+        case.data(flow, end + 50, stream[end + 50:end + 100], "held")
+    for flow, end, stream in flows[2:]:
+        case.data(flow, end + 200, stream[end + 200:end + 250], "held")
+        case.data(flow, 100, stream[100:end], "rule-drop")
+        case.data(flow, end, stream[end:end + 100], "after-rule-drop")
+
+    case.phase = 1
+    for flow, end, stream in flows[:2]:
+        case.data(flow, 100, stream[100:end], "rule-drop")
+        case.data(flow, end, stream[end:end + 50], "after-rule-drop")
+
+    case.phase = 2
+    for flow, end, stream in flows:
+        sent = end + 50 if flow is flows[0][0] or flow is flows[1][0] else end + 100
+        case.data(flow, 100, stream[100:end], "retransmission-rule-drop")
+        case.data(flow, sent, stream[sent:], "data")
+        case.close(flow, len(stream))
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -888,6 +924,7 @@ CASES = {
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
     "dropmark": case_drop_mark,
+    "dropmark-hold": case_drop_mark_hold,
     "findata": case_fin_data,
     "keepfwd": case_keep_forward,
     "synblock": case_syn_block,
