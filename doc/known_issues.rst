@@ -84,10 +84,11 @@ failing.
    * - ``test-top-blockburst``
      - On the flow blocked from the server direction by a short frame,
        the frames of both directions sent after the burst behind the block
-       are forwarded (DROP_BLOCKED 30 against 32). On all four flows a
-       frame queued right behind the block is scanned and its match
-       counted and written as a MATCH event (MATCHES 10 against 6), where
-       a frame of a blocked flow is dropped without a verdict of its own.
+       are forwarded (DROP_BLOCKED 30 against 32). On all four flows a data
+       frame queued behind the block frame, fourth in the burst, is scanned
+       and its match counted and written as a MATCH event (MATCHES 10
+       against 6), where a frame of a blocked flow is dropped without a
+       verdict of its own.
        tshark's streams agree with the model.
 
 2. Missed or unmeasured targets
