@@ -52,7 +52,7 @@ el_ftbl    DRAM cuckoo table, locks, kick-out, aging        lock table
 el_tcp     sequence tracking and classification             pipeline registers, bypass
 el_rsm     held segments, lists, free-block stack           free-block cache
 el_pbuf    packet buffer, release queues, egress            data, link and packet-table SRAMs
-el_disp    jobs, engine affinity, state write-back          slot SRAM, residency mirror
+el_disp    jobs, engine affinity, state write-back          slot SRAM, range queue, mirror
 el_dfa     16 engines of 4 contexts, 64-bank rule memory    rule SRAM, transition-set flops
 el_act     match collection, actions, verdicts              action, head and report-pool SRAMs
 el_evq     event ring writer, interrupt moderation          record stage
@@ -380,6 +380,87 @@ by flow tracking, a state read by the dispatcher and, on misses, a fill and a
 victim read. State write-backs happen when a stream leaves an engine, not
 after every job. The store is banked by set, so these accesses spread over
 its banks.
+
+3.7 Dispatch
+~~~~~~~~~~~~
+
+A range of ``L`` bytes in a generation of ``n`` DFAs costs ``n L`` engine
+bytes, one job per DFA. At the target of 0.75 bytes a cycle an engine spends
+``n L / 0.75`` cycles on it: 1,600 cycles for the 300-byte mean payload of
+the target mix in four DFAs and 7,800 cycles for a 1,460-byte payload. One
+context issues at most once every three cycles, so a single job of 1,460
+bytes runs for at least 4,380 cycles.
+
+el_disp binds a range to its engine at the head of the intake and pushes it
+into a queue of that engine. Each engine has a region of 8 ranges
+(``DISP_QUEUE``) in one register file, and a staging register that holds
+one range with its four start states, reads the flow context for it, and
+presents its jobs. A range waits at the head only while the region of its
+own engine is full, so ranges of other engines pass a busy one. The binding
+table passes one read-modify-write a cycle and a range takes three cycles
+from its request to its push. Ranges arrive at most once every 8 cycles
+(one per minimum frame at 50 Gb/s), 38% of that rate.
+
+A new flow goes to the engine with the fewest bytes bound and not yet
+scanned, so a region fills only with ranges of flows already bound to its
+engine. With scanning at the target the 16 engines take about one range of
+the target mix every 100 cycles with four DFAs, one per engine every 1,600
+cycles, the scan time of the mean range. A region of 8 therefore holds
+about 12,800 cycles of work, and it fills only when the flows bound to one
+engine send 8 ranges more than it has taken. The region is sized to ride
+out the longest range (7,800 cycles) at the mean arrival rate with room
+left for bursts of one flow.
+
+The worst waits of a range are listed in the following table.
+
+============================== =============================================== ===========
+Where                          Bound                                           Cycles
+============================== =============================================== ===========
+intake head, binding           request, read-modify-write, push                3
+intake head, region full       its engine takes the four staged jobs, which    7,800
+                               needs the engine's running jobs to end
+region                         the 8 ranges ahead of it on its own engine      62,400
+staging, context read          ``DISP_READS`` reads in flight ahead of it      about 40
+done record                    the done record of the flow's previous packet   its jobs
+============================== =============================================== ===========
+
+The bound of a full region applies to every range behind it in the intake,
+which is the one case in which an idle engine can wait for a busy one. The
+wait in the region is the work ahead of the range on its own engine and
+follows from binding one flow to one engine.
+
+Engine load is counted in bytes: a bound range adds ``n L`` to its engine
+and every job end subtracts the length of its packet's first range, which a
+256-entry table keeps per packet slot. The tail range of a split packet is
+counted with that same length, so adds and subtracts always match and the
+count never drifts. The count of an engine reaches at most
+``(4 (8 + 1) + 12) x 4,095 = 196,560``, 18 bits.
+
+Done records of one flow leave in the order of the flows' first ranges. The
+binding table keeps the newest packet slot of each flow, and a packet whose
+flow's newest slot is still held waits for that slot's done record. A
+packet waits only for an older one, so the waits cannot form a loop. The
+storage added and removed by these changes is listed in the next table.
+
+============================= ============ =========== ======================================
+Structure                     Size         Kind        Reason
+============================= ============ =========== ======================================
+range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
+slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
+binding table                 +8 b a flow  +2 macros   newest packet slot, 384-bit rows
+staging registers             16 x 171 b   flops       one per engine, replace 16 x 115 b
+region pointers               16 x 10 b    flops       head, tail, count
+engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts
+packet predecessors           256 x 8 b    flops       compared with every released slot
+saved-state buffer            removed      flops       was 4 entries, about 1.2 Kbit
+pending ranges                removed      flops       was 6 x 150 b
+============================= ============ =========== ======================================
+
+Each staging register drives the job port of its own engine and is
+patched by leaves in all four states at once, so it stays in flops. The
+predecessor of each slot is compared with the slot released in the cycle,
+which a RAM port cannot serve. A slot that waits for none holds its own
+number, so the array is 2,048 bits.
 
 4. Ordering and ownership
 -------------------------
