@@ -4,7 +4,7 @@
 
 DISP_BUILD := $(BUILD)/disp
 DISP_RTL   := rtl/lib/el_fifo.v rtl/lib/el_rr_arb.v rtl/lib/el_ram_1r1w.v rtl/disp/el_disp_free.v \
-              rtl/disp/el_disp_track.v rtl/disp/el_disp.v
+              rtl/disp/el_disp_track.v rtl/disp/el_disp_stage.v rtl/disp/el_disp.v
 DISP_CHK   := dv/checkers/el_disp_free_chk.sv dv/checkers/el_disp_chk.sv
 
 .PHONY: test-disp-affinity

@@ -23,6 +23,9 @@ module el_disp_track (
     input  wire [2*DISP_LOAD_W-1:0] gen_load,
     input  wire                     slot_engine_we,
     input  wire [  EL_ENGINE_W-1:0] slot_engine,
+    input  wire [     EL_LEN_W-1:0] slot_len,
+    // newest packet slot of the flow when this packet's range was bound
+    input  wire [ EL_JOB_TAG_W-1:0] slot_pred,
 
     // engine reports
     input  wire                end_valid,
@@ -36,6 +39,7 @@ module el_disp_track (
     output wire [DISP_BIND_EPOCH_W-1:0] drop_epoch,
     output wire                         job_done,
     output wire [      EL_ENGINE_W-1:0] job_done_engine,
+    output wire [         EL_LEN_W-1:0] job_done_len,
 
     // leave records as they are taken from the engines
     output wire                    leave_valid,
@@ -129,6 +133,29 @@ module el_disp_track (
     if (slot_engine_we) trk_slot_engine[slot_add_id] <= slot_engine;
   end
 
+  // length of each packet's first range, subtracted from the engine load
+  // at each job end
+  wire [EL_LEN_W-1:0] trk_len_rdata;
+  reg [EL_JOB_TAG_W-1:0] trk_len_tag_s1;
+  wire [EL_JOB_TAG_W-1:0] trk_head_tag;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_LEN_W),
+      .DEPTH(DISP_SLOTS)
+  ) u_slot_len (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(trk_head_tag),
+      .rdata(trk_len_rdata),
+      .we   (slot_open),
+      .waddr(slot_add_id),
+      .wdata(slot_len)
+  );
+
+  always @(posedge clk) begin
+    trk_len_tag_s1 <= trk_head_tag;
+  end
+
   wire [EL_ENGINE_W-1:0] rpt_in_engine = (rpt_in_kind == EL_END_KIND_LEAVE[0]) ?
       rpt_in_tag[EL_ENGINE_W-1:0] : trk_slot_engine[rpt_in_tag];
 
@@ -168,6 +195,8 @@ module el_disp_track (
   wire [EL_EPOCH_W-1:0] trk_end_epoch = rpt_rec[EL_END_EPOCH_LSB+:EL_EPOCH_W];
   wire [EL_STATE_W-1:0] trk_end_state = rpt_rec[EL_END_STATE_LSB+:EL_STATE_W];
   wire [EL_JOB_TAG_W-1:0] trk_end_tag = rpt_rec[EL_END_TAG_LSB+:EL_JOB_TAG_W];
+  assign trk_head_tag = trk_end_tag;
+  wire trk_len_ok = (trk_len_tag_s1 == trk_end_tag);
 
   // ==========================================================================
   // Residency mirror
@@ -244,7 +273,7 @@ module el_disp_track (
   // the state back and unpins once the write is taken.
   wire trk_op_ready;
   wire trk_wb_ready;
-  wire trk_is_job = rpt_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_JOB[0]);
+  wire trk_is_job = rpt_valid && trk_row_ok && trk_len_ok && (trk_end_kind == EL_END_KIND_JOB[0]);
   wire trk_is_leave = rpt_valid && trk_row_ok && (trk_end_kind == EL_END_KIND_LEAVE[0]);
   wire trk_need_pin = trk_is_job && !trk_resident;
 
@@ -289,6 +318,7 @@ module el_disp_track (
   assign drop_epoch      = trk_end_epoch[DISP_BIND_EPOCH_W-1:0];
   assign job_done        = trk_job_fire;
   assign job_done_engine = trk_end_engine;
+  assign job_done_len    = trk_len_rdata;
 
   assign leave_valid     = rpt_leave_in;
   assign leave_flow      = end_rec[EL_END_FLOW_LSB+:EL_FLOW_W];
@@ -470,9 +500,16 @@ module el_disp_track (
 
 
   // ==========================================================================
-  // Job counts
+  // Job counts and packet order
   // ==========================================================================
+  // A packet waits for its flow's previous packet while that one holds its
+  // slot. A slot that waits for none names itself, and every release
+  // clears the waits on the released slot. A slot still held when the
+  // packet is taken is older, so the waits cannot form a loop. A slot that
+  // has passed to another flow since only adds a wait on an older packet.
   wire trk_dec = trk_job_fire;
+  wire trk_link = trk_used[slot_pred] && !(trk_release && (trk_release_id == slot_pred));
+  reg [EL_JOB_TAG_W-1:0] trk_pred[0:DISP_SLOTS-1];
   integer si;
 
   genvar gs;
@@ -488,7 +525,13 @@ module el_disp_track (
           trk_jobs[gs] <= {DISP_JOBS_W{1'b0}};
           trk_used[gs] <= 1'b0;
           trk_last[gs] <= 1'b0;
+          trk_pred[gs] <= SLOT_ID;
         end else begin
+          if (slot_take && (slot_add_id == SLOT_ID)) begin
+            trk_pred[gs] <= trk_link ? slot_pred : SLOT_ID;
+          end else if (trk_release && (trk_pred[gs] == trk_release_id)) begin
+            trk_pred[gs] <= SLOT_ID;
+          end
           trk_jobs[gs] <= trk_jobs[gs] +
                           (trk_add_here ? {{(DISP_JOBS_W - 3) {1'b0}}, slot_jobs} : {DISP_JOBS_W{1'b0}}) -
                           (trk_dec_here ? {{(DISP_JOBS_W - 1) {1'b0}}, 1'b1} : {DISP_JOBS_W{1'b0}});
@@ -503,7 +546,8 @@ module el_disp_track (
       end
 
       always @(*) begin
-        trk_ready_bits[gs] = trk_used[gs] && trk_last[gs] && (trk_jobs[gs] == {DISP_JOBS_W{1'b0}});
+        trk_ready_bits[gs] = trk_used[gs] && trk_last[gs] && (trk_jobs[gs] == {DISP_JOBS_W{1'b0}}) &&
+                             (trk_pred[gs] == SLOT_ID);
       end
     end
   endgenerate
@@ -511,8 +555,9 @@ module el_disp_track (
   // ==========================================================================
   // Finished packets
   // ==========================================================================
-  // A slot is finished when its last range is in and no job is left. One
-  // finished slot is picked per cycle by a rotating scan of ready bits.
+  // A slot is finished when its last range is in, no job is left and its
+  // flow's previous packet has been released. One finished slot is picked
+  // per cycle by a rotating scan of ready bits.
   wire [ DISP_SLOTS-1:0] trk_pick;
   reg                    trk_out_valid;
   reg                    trk_read_s1;

@@ -16,7 +16,6 @@ localparam integer DISP_MIRROR       = 16;
 localparam integer DISP_STREAM_W     = EL_FLOW_W + 1 + EL_DFA_IDX_W;
 localparam integer DISP_MIRROR_ROW_W = DISP_STREAM_W * DISP_MIRROR;
 localparam integer DISP_READS        = 4;
-localparam integer DISP_PEND_W       = 3;
 localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
 // Packets with a range still to come, one per el_tcp park entry
@@ -32,18 +31,53 @@ localparam integer DISP_FREE_GROUPS      = DISP_SLOTS >> DISP_FREE_GROUP_W;
 // epoch of the flow's newest range
 // ============================================================================
 localparam integer DISP_FLOWS         = 1 << EL_FLOW_W;
-localparam integer DISP_HOLD_W        = 6;
-localparam integer DISP_BIND_EPOCH_W  = EL_STAG_EPOCH_W;
-localparam integer DISP_BIND_HOLD_LSB = 0;
-localparam integer DISP_BIND_ENG_LSB  = DISP_HOLD_W;
-localparam integer DISP_BIND_EPOCH_LSB = DISP_BIND_ENG_LSB + EL_ENGINE_W;
-localparam integer DISP_BIND_W        = DISP_BIND_EPOCH_LSB + DISP_BIND_EPOCH_W;
-// 16 flows a row, so the table fits four 128 x 64 register files
-localparam integer DISP_BIND_SEL_W   = 4;
-localparam integer DISP_BIND_ROW_W   = EL_FLOW_W - DISP_BIND_SEL_W;
-localparam integer DISP_BIND_ROWS    = DISP_FLOWS >> DISP_BIND_SEL_W;
-localparam integer DISP_BIND_WORD_W  = DISP_BIND_W << DISP_BIND_SEL_W;
-localparam integer DISP_ELOAD_W      = 6;
+// A flow holds at most 4 x (8 + 1) queued and staged jobs, 12 in its
+// engine, 2 in the report queue and 8 resident streams, 58 in all.
+localparam integer DISP_HOLD_W          = 7;
+localparam integer DISP_BIND_EPOCH_W    = EL_STAG_EPOCH_W;
+localparam integer DISP_BIND_HOLD_LSB   = 0;
+localparam integer DISP_BIND_ENG_LSB    = DISP_HOLD_W;
+localparam integer DISP_BIND_EPOCH_LSB  = DISP_BIND_ENG_LSB + EL_ENGINE_W;
+localparam integer DISP_BIND_NEWEST_LSB = DISP_BIND_EPOCH_LSB + DISP_BIND_EPOCH_W;
+localparam integer DISP_BIND_W          = DISP_BIND_NEWEST_LSB + EL_JOB_TAG_W;
+// 16 flows a row, so the table fits seven 128 x 64 register files
+localparam integer DISP_BIND_SEL_W      = 4;
+localparam integer DISP_BIND_ROW_W      = EL_FLOW_W - DISP_BIND_SEL_W;
+localparam integer DISP_BIND_ROWS       = DISP_FLOWS >> DISP_BIND_SEL_W;
+localparam integer DISP_BIND_WORD_W     = DISP_BIND_W << DISP_BIND_SEL_W;
+
+// ============================================================================
+// Engine load in bytes bound and not yet scanned
+// ============================================================================
+localparam integer DISP_ELOAD_W      = 18;
+
+// ============================================================================
+// Range queue: one region of DISP_QUEUE ranges per engine
+// ============================================================================
+localparam integer DISP_QUEUE        = 8;
+localparam integer DISP_QUEUE_W      = 3;
+localparam integer DISP_QCOUNT_W     = DISP_QUEUE_W + 1;
+localparam integer DISP_QROWS        = EL_ENGINES * DISP_QUEUE;
+localparam integer DISP_Q_PKT_LSB     = 0;
+localparam integer DISP_Q_FLOW_LSB    = DISP_Q_PKT_LSB + EL_PKT_ID_W;
+localparam integer DISP_Q_DIR_LSB     = DISP_Q_FLOW_LSB + EL_FLOW_W;
+localparam integer DISP_Q_OFF_LSB     = DISP_Q_DIR_LSB + 1;
+localparam integer DISP_Q_LEN_LSB     = DISP_Q_OFF_LSB + EL_OFF_W;
+localparam integer DISP_Q_SOFF_LSB    = DISP_Q_LEN_LSB + EL_LEN_W;
+localparam integer DISP_Q_GEN_LSB     = DISP_Q_SOFF_LSB + 32;
+localparam integer DISP_Q_EPOCH_LSB   = DISP_Q_GEN_LSB + EL_GEN_W;
+localparam integer DISP_Q_RESTART_LSB = DISP_Q_EPOCH_LSB + EL_EPOCH_W;
+localparam integer DISP_Q_TAG_LSB     = DISP_Q_RESTART_LSB + 1;
+localparam integer DISP_Q_NDFA_LSB    = DISP_Q_TAG_LSB + EL_JOB_TAG_W;
+localparam integer DISP_Q_W           = DISP_Q_NDFA_LSB + 3;
+
+// Staging register of one engine
+localparam integer DISP_STG_W     = 3;
+localparam [2:0]   DISP_STG_EMPTY = 3'd0;
+localparam [2:0]   DISP_STG_LOAD  = 3'd1;
+localparam [2:0]   DISP_STG_READ  = 3'd2;
+localparam [2:0]   DISP_STG_WAIT  = 3'd3;
+localparam [2:0]   DISP_STG_READY = 3'd4;
 
 // ============================================================================
 // Saved state in the flow context: entry address and load count
@@ -69,14 +103,6 @@ localparam integer DISP_WB_DFA_LSB   = DISP_WB_GEN_LSB + EL_GEN_W;
 localparam integer DISP_WB_DIR_LSB   = DISP_WB_DFA_LSB + EL_DFA_IDX_W;
 localparam integer DISP_WB_FLOW_LSB  = DISP_WB_DIR_LSB + 1;
 localparam integer DISP_WB_W         = DISP_WB_FLOW_LSB + EL_FLOW_W;
-
-// ============================================================================
-// Range identity of a context read
-// ============================================================================
-localparam integer DISP_RID_FLOW_LSB  = 0;
-localparam integer DISP_RID_GEN_LSB   = EL_FLOW_W;
-localparam integer DISP_RID_EPOCH_LSB = EL_FLOW_W + EL_GEN_W;
-localparam integer DISP_RID_W         = EL_FLOW_W + EL_GEN_W + EL_EPOCH_W;
 
 // ============================================================================
 // Saved states of one direction (ctx read, per pending range)

@@ -139,6 +139,8 @@ module tb_el_disp;
   int           errors;
   int           cycle;
   int           ctx_reads[$];
+  // packets of each flow in the order their first range was taken
+  int           flow_order[int][$];
   int           read_delay;
 
   task automatic fail(input string what);
@@ -169,12 +171,16 @@ module tb_el_disp;
     end
   end
 
-  // The hold count of a flow never wraps: it stays within what the engines
-  // and the builder can hold for one flow, and a drop never finds it zero.
+  // The hold count of a flow never wraps: it stays within what one flow
+  // can hold, four jobs for each of the 8 queued ranges and the staged one,
+  // 12 jobs in the engine model, 2 end records in the report queue and 8
+  // resident streams, and a drop never finds it zero.
+  localparam int HOLD_MAX = 4 * (8 + 1) + 12 + 2 + 8;
+
   always @(posedge clk) begin
     if (rst_n && dut.bind_w_valid) begin
       if (dut.bind_w_drop && dut.bind_old_holds == 0) fail($sformatf("hold drop below zero for flow %0d", dut.bind_w_flow));
-      if (dut.bind_new_holds > 48) fail($sformatf("flow %0d holds %0d", dut.bind_w_flow, dut.bind_new_holds));
+      if (dut.bind_new_holds > HOLD_MAX) fail($sformatf("flow %0d holds %0d", dut.bind_w_flow, dut.bind_new_holds));
     end
   end
 
@@ -190,7 +196,7 @@ module tb_el_disp;
       slot_offered <= 1'b0;
     end else begin
       if (dut.trk_slot_valid) slot_offered <= 1'b1;
-      if (slot_offered && dut.dsp_pend_valid && dut.bld_need_slot && !dut.trk_slot_valid) begin
+      if (slot_offered && dut.dsp_in_valid && dut.bld_need_slot && !dut.trk_slot_valid) begin
         slots_waited++;
         if ($countones(dut.u_track.trk_used) <= 256 - 18)
           fail($sformatf("packet waited for a slot with %0d slots held", $countones(dut.u_track.trk_used)));
@@ -481,6 +487,14 @@ module tb_el_disp;
         if (act_done[23] != 1'b0) fail("done generation");
         if (act_done[80:49] != first_seq[pkt]) fail("done sequence number");
         if (int'(act_done[88:81]) != packet_epoch[pkt]) fail("done epoch");
+        if (!flow_order.exists(int'(act_done[21:11])) || flow_order[int'(act_done[21:11])].size() == 0) begin
+          fail($sformatf("done for packet %0d of flow %0d, which has none open", pkt, act_done[21:11]));
+        end else begin
+          if (flow_order[int'(act_done[21:11])][0] != pkt)
+            fail($sformatf("done for packet %0d of flow %0d before packet %0d", pkt, act_done[21:11],
+                           flow_order[int'(act_done[21:11])][0]));
+          void'(flow_order[int'(act_done[21:11])].pop_front());
+        end
         pkt_jobs_total[pkt] = 0;
         packet_jobs_open.delete(pkt);
       end
@@ -543,6 +557,7 @@ module tb_el_disp;
       packet_epoch[pkt] = epoch_of[flow];
       pkt_jobs_left[pkt] = 0;
       pkt_jobs_total[pkt] = 0;
+      flow_order[flow].push_back(pkt);
       for (int r = 0; r < ranges; r++) begin
         send_range(pkt, flow, dir, 32'(n * 100), ($urandom_range(0, 30) == 0), r == ranges - 1);
       end
@@ -658,8 +673,13 @@ module tb_el_disp;
     if (jobs_seen == 0) fail("no job seen");
     if (balance) begin
       int least;
+      longint total;
       least = measured_cycles;
-      for (int e = 0; e < ENGINES; e++) if (busy_cycles[e] < least) least = busy_cycles[e];
+      total = 0;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (busy_cycles[e] < least) least = busy_cycles[e];
+        total += busy_cycles[e];
+      end
       $display("balance: %0d cycles measured, least busy engine holds a job in %0d (%0d%%)", measured_cycles,
                least, 100 * least / measured_cycles);
       for (int e = 0; e < ENGINES; e++) $write("%0d ", 100 * busy_cycles[e] / measured_cycles);
@@ -668,6 +688,13 @@ module tb_el_disp;
       // With flows bound by a hash of their handle, the heavy flows share
       // engine 0 and the other engines hold a job in 15 to 24% of the cycles.
       if (2 * least < measured_cycles) fail("an engine held no job in more than half of the cycles");
+      // The offered load sets the mean busy share of the engines. Half of
+      // the ranges belong to six flows, each bound to one engine, so the
+      // engines of the heavy flows are busier than the rest. A spread by
+      // load keeps the least busy engine within a quarter of the mean.
+      $display("balance: mean busy share %0d%%, floor %0d%%", 100 * total / (ENGINES * measured_cycles),
+               75 * total / (ENGINES * measured_cycles));
+      if (4 * ENGINES * longint'(least) < 3 * total) fail("least busy engine below three quarters of the mean");
     end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
     if ($test$plusargs("drain_first") && !drained_first) fail("drain at the first range not done");
