@@ -419,22 +419,33 @@ Where                          Bound                                           C
 intake head, binding           request, read-modify-write, push                3
 intake head, region full       its engine takes the four staged jobs, which    7,800
                                needs the engine's running jobs to end
+intake head, new connection    the older connection's ranges on its engine     62,400
+                               have read their saved states
 region                         the 8 ranges ahead of it on its own engine      62,400
 staging, context read          ``DISP_READS`` reads in flight ahead of it      about 40
 done record                    the done record of the flow's previous packet   its jobs
 ============================== =============================================== ===========
 
 The bound of a full region applies to every range behind it in the intake,
-which is the one case in which an idle engine can wait for a busy one. The
-wait in the region is the work ahead of the range on its own engine and
-follows from binding one flow to one engine.
+which is one case in which an idle engine can wait for a busy one. The
+other is the first range of a new connection of a flow that still has
+ranges of its older connection on an engine: it is bound only when that
+engine's region is empty and its staged range has read its states, because
+leaves of the older connection write no state from that binding on. This
+happens only on the reuse of a flow handle by a new connection within about
+768 cycles of the older one's last range. The wait in the region is the work
+ahead of the range on its own engine and follows from binding one flow to
+one engine.
 
 Engine load is counted in bytes: a bound range adds ``n L`` to its engine
 and every job end subtracts the length of its packet's first range, which a
 256-entry table keeps per packet slot. The tail range of a split packet is
 counted with that same length, so adds and subtracts always match and the
 count never drifts. The count of an engine reaches at most
-``(4 (8 + 1) + 12) x 4,095 = 196,560``, 18 bits.
+``(4 (8 + 1) + 12) x 4,095 = 196,560``, 18 bits. The hold count of a flow
+(jobs and resident streams) reaches at most ``4 (8 + 1) + 12 + 2 + 8 = 58``
+with 12 jobs in an engine and 2 end records waiting in el_disp, so it
+grows from 6 to 7 bits.
 
 Done records of one flow leave in the order of the flows' first ranges. The
 binding table keeps the newest packet slot of each flow, and a packet whose
@@ -447,7 +458,7 @@ Structure                     Size         Kind        Reason
 ============================= ============ =========== ======================================
 range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
 slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
-binding table                 +8 b a flow  +2 macros   newest packet slot, 384-bit rows
+binding table                 +9 b a flow  +3 macros   newest slot, hold bit, 400-bit rows
 staging registers             16 x 171 b   flops       one per engine, replace 16 x 115 b
 region pointers               16 x 10 b    flops       head, tail, count
 engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts

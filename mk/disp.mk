@@ -38,6 +38,23 @@ test-disp-drain-first: $(DISP_BUILD)/Vtb_el_disp
 test-disp-balance: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+6 +balance
 
+# Balance on further seeds; seed 19 gives the lowest figure of seeds 1 to 24
+.PHONY: test-disp-balance-9 test-disp-balance-19
+test-disp-balance-9 test-disp-balance-19: test-disp-balance-%: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+$* +balance
+
+# Balance at seeds 1 to 24, one figure a seed
+DISP_BALANCE_SEEDS := $(shell seq 1 24)
+
+.PHONY: test-disp-balance-seeds
+test-disp-balance-seeds: $(DISP_BUILD)/Vtb_el_disp
+	@status=0; for seed in $(DISP_BALANCE_SEEDS); do \
+	  $(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+$$seed +balance \
+	    > $(DISP_BUILD)/balance_seed$$seed.log 2>&1 || status=1; \
+	  echo "balance, seed $$seed: $$(grep -o 'least busy engine.*' $(DISP_BUILD)/balance_seed$$seed.log), \
+	    $$(grep -o '^PASS\|^FAIL' $(DISP_BUILD)/balance_seed$$seed.log | head -1)"; \
+	done; exit $$status
+
 # Affinity traffic on further seeds, which met leaves of an older connection
 .PHONY: test-disp-affinity-8 test-disp-affinity-12 test-disp-affinity-14
 test-disp-affinity-8 test-disp-affinity-12 test-disp-affinity-14: test-disp-affinity-%: $(DISP_BUILD)/Vtb_el_disp
@@ -53,5 +70,5 @@ test-disp-epochs: $(DISP_BUILD)/Vtb_el_disp
 test-disp-epochs-read: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +epochs
 
-TESTS += disp-affinity disp-hot disp-replace disp-balance disp-affinity-8 disp-affinity-12 \
+TESTS += disp-affinity disp-hot disp-replace disp-balance disp-balance-9 disp-balance-19 disp-affinity-8 disp-affinity-12 \
          disp-affinity-14 disp-epochs disp-epochs-read disp-drain-first

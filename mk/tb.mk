@@ -130,9 +130,29 @@ test-top-target1: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_one/actions.hex $(TB_BUI
 	  +window=200000 +limit=2000000
 
 # Target 2 on the 256-rule set in four DFAs, measured after the flow setup
+TB_TARGET2_ARGS := +test=target2 +rules=$(TB_BUILD)/rules_wide4 +dfas=4 \
+                   +frames=$(TB_BUILD)/target.hex +window=20000 +limit=2000000
+
 test-top-target2: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
-	$(TB_TOP) +test=target2 +rules=$(TB_BUILD)/rules_wide4 +dfas=4 \
-	  +frames=$(TB_BUILD)/target.hex +window=20000 +limit=2000000
+	$(TB_TOP) $(TB_TARGET2_ARGS)
+
+# Target 2 at a second timing seed, run in CI beside the first
+.PHONY: test-top-target2-seed5
+test-top-target2-seed5: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
+	$(TB_BUILD)/top/sim +verilator+rand+reset+2 +verilator+seed+5 $(TB_TARGET2_ARGS)
+
+# Target 2 at timing seeds 1 to 8, one figure a seed
+TB_TARGET2_SEEDS := 1 2 3 4 5 6 7 8
+
+.PHONY: test-top-target2-seeds
+test-top-target2-seeds: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_wide4/actions.hex $(TB_BUILD)/target.hex
+	@status=0; for seed in $(TB_TARGET2_SEEDS); do \
+	  $(TB_BUILD)/top/sim +verilator+rand+reset+2 +verilator+seed+$$seed $(TB_TARGET2_ARGS) \
+	    > $(TB_BUILD)/target2_seed$$seed.log 2>&1 || status=1; \
+	  echo "target 2, seed $$seed: $$(grep -o '[0-9.]* bytes per cycle per engine' \
+	    $(TB_BUILD)/target2_seed$$seed.log || echo 'no figure'), \
+	    $$(grep -o '^PASS.*\|^FAIL.*' $(TB_BUILD)/target2_seed$$seed.log | head -1)"; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Reassembly, teardown, aging and table tests
@@ -356,6 +376,7 @@ test-top-flows20-inorder: $(TB_BUILD)/top20/sim $(TB_RULES)
 	  +frames=$(TB_CASES)/inorder.hex +limit=8000000
 
 TB_TOP_TESTS := top-inorder top-span3 top-blocked top-cache top-reset top-target1 top-target2 \
+                top-target2-seed5 \
                 top-target3 top-reserve top-reorder top-wrap top-overlap top-loss \
                 top-span3-retx top-evict top-synreuse top-rstsyn top-race top-race-drop \
                 top-teardown top-aging top-tablefull top-tablefull-drop top-kickout top-forged \
@@ -370,6 +391,6 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-evict top-flows20-inorder top-tablefull-drop top-target1 top-aging top-rstwindow \
                   top-race-edge-drop top-span3-retx top-duplicate top-target3 top-race-many \
                   top-race-edge top-inorder-conflict top-reorder top-wrap \
-                  top-flows20 top-target2 top-overlap top-loss top-finhold \
+                  top-flows20 top-target2 top-target2-seed5 top-overlap top-loss top-finhold \
                   top-finhold-drop top-reserve top-loss-drop top-axierr top-overlap-fwd top-overlap-full
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))

@@ -8,32 +8,45 @@ el_disp: scan-job dispatcher
 1. Design
 ---------
 
-el_disp takes scan ranges from el_tcp in order and makes one job per DFA of
-the range's generation. A flow is bound to one engine while it holds any job
-in flight or any stream resident in that engine's stream-state table, so
-that table is the only live copy of its states. A flow that holds nothing
-goes to the engine with the fewest jobs bound to it. A range whose restart
-bit is clear first reads the flow context for the saved states of its
-direction. Jobs wait in one output register per engine, so a busy engine
-never blocks jobs for the others.
+el_disp takes scan ranges from el_tcp in order, binds each one to an
+engine at the head of its intake and pushes it into a queue of that
+engine. A flow is bound to one engine while it holds any job in flight or
+any stream resident in that engine's stream-state table, so that table is
+the only live copy of its states. A flow that holds nothing goes to the
+engine with the fewest bytes bound and not yet scanned.
 
-A binding table counts the holds of every flow and keeps its engine and the
-low six bits of the epoch of its newest range, 16 flows to a row of a
-128-word register file. A range at the head of the
-pending queue adds its job count and takes the stored engine, or the
-least-loaded one when the count was zero. The track drops one hold for each
-job end of a resident stream and for each leave; a job end that makes its
-stream resident turns its job's hold into the stream's. The table passes one
-read-modify-write a cycle, drops first, and a read in the cycle of a write
-to the same row takes the written row. A job end names its engine through
-the engine recorded for its packet slot, and a LEAVE record carries its
-engine in the tag field. The load of an engine is the number of jobs bound
-to it and not yet ended, and ties go to the first engine after a start that
-advances every cycle.
+Every engine has a region of 8 ranges (``DISP_QUEUE``) in one register file
+of 128 entries and a staging register. A range waits at the head only while
+the region of its own engine is full, so ranges of other engines pass a busy
+one. When a staging register is empty, the oldest range of its region is
+read into it, one region a cycle in turn. A range whose restart bit is clear
+then reads the flow context for the saved states of its direction, and the
+staging register presents one job per DFA of the range's generation, in DFA
+order, on its engine's job port.
+
+A binding table counts the holds of every flow and keeps its engine, the
+low six bits of the epoch of its newest range and its newest packet slot,
+16 flows to a row of a 128-word register file. A range at the head adds its
+job count and takes the stored engine, or the least-loaded one when the
+count was zero. The track drops one hold for each job end of a resident
+stream and for each leave; a job end that makes its stream resident turns
+its job's hold into the stream's. The table passes one read-modify-write a
+cycle, drops first, and a read in the cycle of a write to the same row
+takes the written row, so a range takes three cycles from its request to
+its push. A job end names its engine through the engine recorded for its
+packet slot, and a LEAVE record carries its engine in the tag field.
+
+The load of an engine is the number of bytes bound to it and not yet
+scanned. A pushed range adds its length once per DFA, and every job end
+subtracts the length of its packet's first range, which a 256-entry table
+keeps per packet slot. The tail range of a split packet is counted with the
+first range's length, so the count never drifts. Ties go to the first
+engine after a start that advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
-The slot counts the packet's jobs in flight. When the last range is in and
-the count is zero, the packet's done record goes to el_act. A slot is free
+The slot counts the packet's jobs in flight. When the last range is in, the
+count is zero and the flow's previous packet has sent its done record, the
+packet's done record goes to el_act. A slot is free
 while its used bit is clear, and the next free slot is found from the used
 bits by a find-first tree in two registered stages (section 2). The done fields
 (packet id, flow, direction, generation, slot, first sequence number and
@@ -46,6 +59,20 @@ only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
 bound in the unit and top-level tests, asserts that a range opening a packet
 always finds a free entry and that no packet is open twice. Its assertions
 on drains and unpins are listed in sections 4 and 5.
+
+1.1 Done order
+~~~~~~~~~~~~~~
+
+Done records of one flow leave el_disp in the order in which the flow's
+packets reached the head of the intake, which is the order in which el_tcp
+accepted their frames. A packet is the newest of its flow from its binding
+on. When it is bound, it takes the slot the binding table names as its
+flow's newest as its predecessor, provided that slot is still held, and its
+done record waits until the predecessor has been released. A slot that has
+passed to another flow since only makes the packet wait for an older
+packet of another flow, so waits never form a loop. Done records of
+different flows leave in any order. A packet that waits for its tail range
+holds the done records of its flow's later packets.
 
 2. Free slots
 -------------
@@ -101,13 +128,18 @@ The rules below keep every job's start state current:
   port, including a write that waits for room in the unpin queue, so a read
   sees every leave taken before it.
 * A leave is taken only while no context read is in flight. A leave taken
-  while a range waits with its read data overrides that stream's state in
-  the stored read data.
-* A leave patches the job of its stream waiting in the engine's output
-  register.
+  while a staging register holds a range of its flow and direction with its
+  read data patches that stream's state there, stale or not.
+* The first range of a new connection of a flow is bound only when no range
+  of the flow's older connection is queued or waits for its read, that is
+  when the region of the flow's engine is empty and its staged range has
+  its states. Until then the binding is retried with the row written back
+  unchanged. From the binding on, leaves of the older connection are stale,
+  and a range of that connection that read the context afterwards would start
+  from a state older than the stale leave's.
 
 A leave is taken when it enters the two-entry report queue in front of the
-residency mirror, and the patches above are made in that cycle. The
+residency mirror, and the patch above is made in that cycle. The
 dispatcher relies on el_dfa counting a stream as resident until its leave
 record has been taken, so a job that reaches the engine before the leave
 finds the stream in the table.
@@ -149,27 +181,29 @@ unpinned and comes in a cycle after that leave's state write was taken.
 The DFA count of each generation slot comes from el_csr. A range of a slot
 that el_csr is draining waits at the head of the intake. ``gen_busy``
 reports the slots that have jobs in flight or streams resident in an
-engine. Each mirror entry holds the generation it was counted under, and a
+engine. The jobs of a range count from its push, so ranges in the queues
+and staging registers keep their slot busy. Each mirror entry holds the generation it was counted under, and a
 job end that moves a resident stream to the other generation moves its
 count.
 
 el_disp takes the drain from a register, so that its context port does not
-wait on el_csr's generation logic in the same cycle. A range of a slot can
-then still pass the intake in the first cycle of the slot's drain, which is
-also the first cycle in which el_csr may find the slot free. ``gen_busy``
+wait on el_csr's generation logic in the same cycle. The binding of a range
+of a slot can then still start in the first cycle of the slot's drain,
+which is also the first cycle in which el_csr may find the slot free, and a
+range whose binding has started is pushed under the drain. ``gen_busy``
 therefore also reports a slot while a range of it waits at the head of the
-intake and its drain has not been registered, and while ranges of it wait
-between the intake and the end of their build. ``el_disp_chk`` asserts that
-no range is taken and no job built for a draining slot after ``gen_busy``
-has shown it free, and that the slot stays free until its drain ends.
+intake and its drain has not been registered, and while a range of it is
+being bound. ``el_disp_chk`` asserts that no range is pushed for a draining
+slot after ``gen_busy`` has shown it free, and that the slot stays free
+until its drain ends.
 
 A replace load overwrites a slot whose flows are still live. el_csr drains
 the slot and waits until it is not busy, so every stream of the old image has
 left its engine and its state is written back under the old load count.
 el_disp advances the slot's two-bit load count one cycle after the
 registered drain ends, before the first range released by the end of the
-drain is built. A later
-range of such a flow finds a saved state of an older count, builds its jobs
+drain is bound. A later
+range of such a flow finds a saved state of an older count, presents its jobs
 without a saved state, and the engines start them from the start state. The
 drain lasts until the slot's idle streams have aged out of the engines,
 about 768 cycles after their last job, and ranges of the slot wait at the
@@ -179,13 +213,16 @@ head of the intake meanwhile.
 ---------------
 
 ``make test-disp-balance`` sends half the ranges on six heavy flows whose
-handles a hash would put on one engine and half on 120 light flows. Every
-engine must hold a job in at least half of the cycles after the first 500
-jobs; it measures 52 percent for the least busy engine, where a binding by
-handle hash leaves 15 engines between 15 and 24 percent. The offered rate of
-the testbench, one range at a time, bounds the figure. Every test checks that
-a job goes to the engine on which its flow holds a job or a resident stream,
-and that no flow's hold count drops below zero or passes 48.
+handles a hash would put on one engine and half on 120 light flows. After
+the first 500 jobs every engine must hold a job in at least half of the
+cycles, and the least busy engine in at least three quarters of the mean
+share of the 16 engines, which the offered load sets. Seeds 1 to 24 give
+73 to 83 percent for the least busy engine, against a mean of about 86
+percent, where a binding by handle hash leaves 15 engines between 15 and 24
+percent. Every test checks that a job goes to the engine on which its flow
+holds a job or a resident stream, that no flow's hold count drops below
+zero or passes 58, and that the done records of every flow come in the
+order of its packets.
 
 ``make test-disp-replace`` runs the same traffic and drains slot 0 twice
 while jobs run and streams are resident. The engine models let idle streams
@@ -208,18 +245,22 @@ match the resident streams at the end. ``make test-disp-affinity-8``,
 Every unit test also fails if a packet waits for a slot, after the first
 slot has been offered, while 18 or more slots are free. ``el_disp_chk`` is
 bound in every unit test. Applied to a copy in which unpins enter their
-queue before their state write is taken, it fails ``make test-disp-affinity``,
-``make test-disp-replace`` and ``make test-disp-epochs``.
+queue before their state write is taken, it failed ``make test-disp-affinity``,
+``make test-disp-replace`` and ``make test-disp-epochs`` on the design
+before the range queues. That run has not been repeated since.
 
 ``make test-disp-drain-first`` drains slot 0 from the cycle after the first
 range is taken, while no job of the slot runs and no stream is resident.
-With seed 1 the range passes the intake in the drain's first cycle. Without
-the ranges at the intake and in the pending queue in ``gen_busy``, the slot
-reads free in that cycle and ``el_disp_chk`` fails the test.
+Before the range queues, seed 1 passed the range through the intake in the
+drain's first cycle, and without the range at the intake in ``gen_busy``
+the slot read free in that cycle and ``el_disp_chk`` failed the test.
 
 ``make test-disp-epochs`` and ``make test-disp-epochs-read`` start a new
-connection on one packet in four. Without the stale-leave rule of section 3,
-seed 11 starts a job from the start state after a leave of the older
-connection rewrote the tag byte, and without the wait for writes queued
-behind an unpin, seed 5 starts a job from a state read before its leave was
-written.
+connection on one packet in four. Before the range queues, seed 11 started a
+job from the start state without the stale-leave rule of section 3, after a
+leave of the older connection rewrote the tag byte, and seed 5 started a job
+from a state read before its leave was written without the wait for writes
+queued behind an unpin. With the queues, ``make test-disp-affinity`` starts
+a job from an older state without the retry of a new connection's binding
+(section 3), and a copy whose done records ignore the predecessor fails it
+on the order of a flow's done records.

@@ -26,6 +26,11 @@ module el_disp_chk #(
     input logic [    FLOW_W-1:0] ctx_flow,
     input logic                  unpin_fire,
     input logic [    FLOW_W-1:0] unpin_flow,
+    input logic                  queue_push,
+    input logic                  queue_push_full,
+    input logic                  queue_pop,
+    input logic                  queue_pop_empty,
+    input logic                  queue_pop_busy,
     input logic                  leave_push,
     input logic                  leave_stale,
     input logic [    FLOW_W-1:0] leave_flow
@@ -50,6 +55,18 @@ module el_disp_chk #(
       end
     end
   end
+
+  // Range queue
+  // A range is pushed only into a region with room, and a region is popped
+  // only when it holds a range and its staging register is empty.
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_push_full)
+  else $error("el_disp_chk: range pushed into a full region");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_pop_empty)
+  else $error("el_disp_chk: empty region popped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_pop_busy)
+  else $error("el_disp_chk: region popped into a staging register in use");
 
   // Drained slots
   // el_csr overwrites a draining slot once it reads it not busy. el_disp
@@ -150,6 +167,11 @@ bind el_disp el_disp_chk #(
     .ctx_flow       (fc_ctx_flow),
     .unpin_fire     (fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_UNPIN)),
     .unpin_flow     (fc_op_flow),
+    .queue_push     (que_push),
+    .queue_push_full(que_full[bind_engine]),
+    .queue_pop      (que_pop),
+    .queue_pop_empty(que_count[que_pop_engine] == '0),
+    .queue_pop_busy (!stg_empty[que_pop_engine]),
     .leave_push     (u_track.wb_s1_push),
     .leave_stale    (u_track.wb_s1_stale),
     .leave_flow     (u_track.wb_s1[DISP_WB_FLOW_LSB+:EL_FLOW_W])

@@ -259,13 +259,13 @@ module el_disp (
   wire [EL_JOB_TAG_W-1:0] bind_old_newest = bind_old[DISP_BIND_NEWEST_LSB+:EL_JOB_TAG_W];
   wire [EL_JOB_TAG_W-1:0] bind_new_newest = (!bind_w_drop && bind_w_take) ? bind_w_slot :
                                                                            bind_old_newest;
-  wire [DISP_BIND_W-1:0] bind_new = bind_retry ? bind_old : {
-    bind_new_newest, bind_new_epoch, bind_new_engine, bind_new_holds
-  };
   wire bind_leave_stale = bind_w_valid && bind_w_leave && (bind_old_epoch != bind_w_epoch);
   wire [EL_ENGINE_W-1:0] bind_old_engine = bind_old[DISP_BIND_ENG_LSB+:EL_ENGINE_W];
   wire bind_retry = bind_w_valid && !bind_w_drop && (bind_old_holds != {DISP_HOLD_W{1'b0}}) &&
                     (bind_old_epoch != bind_w_epoch) && !que_settled[bind_old_engine];
+  wire [DISP_BIND_W-1:0] bind_new = bind_retry ? bind_old : {
+    bind_new_newest, bind_new_epoch, bind_new_engine, bind_new_holds
+  };
 
   reg [DISP_BIND_WORD_W-1:0] bind_new_word;
   always @(*) begin

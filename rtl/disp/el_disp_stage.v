@@ -10,9 +10,9 @@ module el_disp_stage (
     input wire rst_n,
 
     // range queue
-    output wire                empty,
-    input  wire                take,
-    input  wire [DISP_Q_W-1:0] entry,
+    output wire                 empty,
+    input  wire                 take,
+    input  wire [ DISP_Q_W-1:0] entry,
     output wire [EL_FLOW_W-1:0] flow,
     // a range is staged and its saved states are not yet in
     output wire                 unread,

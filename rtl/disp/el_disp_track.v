@@ -469,14 +469,14 @@ module el_disp_track (
   // Pin requests from job ends and unpins share one queue in front of the
   // port, so the port's outputs come from flops. Unpins go first so the
   // queue of leaves drains.
-  wire                           pin_in_ready;
-  wire                           pin_in_valid = unp_valid || (trk_need_pin && !trk_mirror_full);
-  wire                           pin_in_unpin = unp_valid;
-  wire [          EL_FLOW_W-1:0] pin_in_flow = unp_valid ? unp_flow : trk_end_flow;
-  wire                           pin_out_unpin;
-  wire [          EL_FLOW_W-1:0] pin_out_flow;
-  wire [                    1:0] pin_count;
-  wire                           pin_pop = op_valid && op_ready;
+  wire                 pin_in_ready;
+  wire                 pin_in_valid = unp_valid || (trk_need_pin && !trk_mirror_full);
+  wire                 pin_in_unpin = unp_valid;
+  wire [EL_FLOW_W-1:0] pin_in_flow = unp_valid ? unp_flow : trk_end_flow;
+  wire                 pin_out_unpin;
+  wire [EL_FLOW_W-1:0] pin_out_flow;
+  wire [          1:0] pin_count;
+  wire                 pin_pop = op_valid && op_ready;
 
   el_fifo #(
       .WIDTH(EL_FLOW_W + 1),
