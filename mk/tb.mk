@@ -373,3 +373,31 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-flows20 top-target2 top-overlap top-loss top-finhold \
                   top-finhold-drop top-reserve top-loss-drop top-axierr top-overlap-fwd top-overlap-full
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
+
+# ----------------------------------------------------------------------------
+# Load tests
+# ----------------------------------------------------------------------------
+
+$(TB_BUILD)/top/sim $(TB_BUILD)/top20/sim: dv/top/el_tb_load.svh
+
+# the reserve trace must finish within 1.25 times its scan bound
+test-top-reserve-rate: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/reserve.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/reserve.hex +line_rate +scan_bound=125
+
+# new flows into a full table at the minimum-frame rate, under either table-full policy
+test-top-flood: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/flood.hex
+	$(TB_BASIC) +test=flood +frames=$(TB_BUILD)/cases/flood.hex +limit=12000000 \
+	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL) +dump=$(TB_BUILD)/flood.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/flood.pcap $(TB_BUILD)/flood.egress $(TB_CASES)/basic.rules \
+	  --phases $(TB_BUILD)/cases/flood.json --refused-phase 1
+
+test-top-flood-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/flood.hex
+	$(TB_BASIC) +test=flood +frames=$(TB_BUILD)/cases/flood.hex +limit=12000000 +policy=2 \
+	  +compare=$(TB_TABLE_FULL),$(TB_DROP_TABLE_FULL) +dump=$(TB_BUILD)/flood-drop.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/flood.pcap $(TB_BUILD)/flood-drop.egress \
+	  $(TB_CASES)/basic.rules --phases $(TB_BUILD)/cases/flood.json --refused-phase 1 \
+	  --refused-drop
+
+.PHONY: test-top-reserve-rate test-top-flood test-top-flood-drop
+TESTS += top-reserve-rate top-flood top-flood-drop
+XFAIL += top-reserve-rate

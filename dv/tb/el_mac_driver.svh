@@ -11,6 +11,7 @@ class el_mac_driver;
   int          stall_percent;
   int unsigned rate_numerator;
   int unsigned rate_denominator;
+  int unsigned overhead;
 
   // statistics
   longint      cycle;
@@ -37,6 +38,7 @@ class el_mac_driver;
     stall_percent    = 0;
     rate_numerator   = 0;
     rate_denominator = 1;
+    overhead         = 0;
     keep_sent        = 1;
     busy             = 0;
     in_frame         = 0;
@@ -55,10 +57,13 @@ class el_mac_driver;
   endfunction
 
   // Paces frames at numerator / denominator bytes per cycle like a wire: a frame starts once the
-  // previous one's time has passed, and at most one minimum frame of idle time is banked.
-  function void set_rate(int unsigned numerator, int unsigned denominator);
+  // previous one's time has passed, and at most one minimum frame of idle time is banked. The
+  // optional overhead adds preamble and gap bytes to every frame's wire time.
+  function void set_rate(int unsigned numerator, int unsigned denominator,
+                         int unsigned gap_bytes = 0);
     rate_numerator   = numerator;
     rate_denominator = denominator;
+    overhead         = gap_bytes;
   endfunction
 
   // A budget of zero stops new frames; a negative budget starts frames freely.
@@ -135,7 +140,7 @@ class el_mac_driver;
           number = 0;
           if (start_budget > 0) start_budget--;
           if (rate_numerator != 0)
-            credit -= longint'(frame.length()) * longint'(rate_denominator);
+            credit -= (longint'(frame.length()) + longint'(overhead)) * longint'(rate_denominator);
         end
         present = frame != null && !(number > 0 && $urandom_range(99) < stall_percent);
       end

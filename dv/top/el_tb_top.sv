@@ -66,6 +66,7 @@ module el_tb_top #(
   el_frame   egress_log    [$];
   bit        keep_egress;
   longint    quiet_longest;
+  longint    egress_last;
 
   logic clk;
   // the bound checkers read the asynchronous reset inside disable iff
@@ -361,6 +362,7 @@ module el_tb_top #(
 
   function automatic void take_frame(el_frame frame);
     if (keep_egress) egress_log.push_back(frame);
+    if (frame.last_cycle > egress_last) egress_last = frame.last_cycle;
     scoreboard.check_frame(frame);
   endfunction
 
@@ -694,6 +696,7 @@ module el_tb_top #(
     static el_frame_file trace = new();
     el_frame phase_frames [$];
     int      last_phase = 0;
+    int      bound_percent;
     bit      lose_first;
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
     foreach (trace.frames[index])
@@ -717,6 +720,8 @@ module el_tb_top #(
     mac.measuring = 0;
     el_report::note($sformatf("ingress: %0d frames in %0d cycles, s_axis stalled %0d cycles",
                               mac.frames_sent, mac.cycle - mac.window_start, mac.stall_cycles));
+    if ($value$plusargs("scan_bound=%d", bound_percent))
+      check_scan_bound(trace.frames, rules.dfas.size(), bound_percent);
     check_counters();
     check_events();
     dump_results();
@@ -1070,6 +1075,7 @@ module el_tb_top #(
 
 
   `include "el_tb_rules.svh"
+  `include "el_tb_load.svh"
 
   initial begin
     string  test;
@@ -1088,6 +1094,7 @@ module el_tb_top #(
     void'($value$plusargs("error_limit=%d", el_report::error_limit));
     el_report::test_name = {"top-", test};
     quiet_longest = 0;
+    egress_last   = 0;
     read_configuration();
 
     start_components(limit);
@@ -1108,6 +1115,7 @@ module el_tb_top #(
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
       "target2": run_target_two(frames_name, window, dfas);
+      "flood":   run_flood(frames_name);
       default:   el_report::error({"unknown test ", test});
     endcase
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");

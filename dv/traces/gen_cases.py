@@ -129,6 +129,36 @@ def case_reserve(case):
         case.close(flow, sent[flow.number])
 
 
+def case_flood(case):
+    """Established flows keep sending while new flows flood a full table, 8 SYNs per data frame."""
+    established = [case.flow(ipv6=number % 4 == 3) for number in range(64)]
+    sent = {}
+    replied = {}
+    for flow in established:
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(200, [(50, b"attack")]))
+        sent[flow.number] = 200
+        replied[flow.number] = 0
+    case.phase = 1
+    sizes = [64] * 7 + [576] * 4 + [1500]
+    for index in range(128):
+        flow = established[case.rng.randrange(len(established))]
+        from_client = index % 5 != 4
+        length = max(1, payload_size(flow, sizes[index % len(sizes)]))
+        plants = [(length // 2 - 3, b"ab12cd")] if index % 7 == 0 and length > 12 else []
+        if from_client:
+            case.data(flow, sent[flow.number], case.stream(length, plants), "established")
+            sent[flow.number] += length
+        else:
+            case.data(flow, replied[flow.number], case.stream(length, plants), "established-reply",
+                      from_client=False)
+            replied[flow.number] += length
+        for _ in range(8):
+            syn = case.flow()
+            frame = syn.tcp(True, "S", syn.client_isn, 0)
+            case.add(syn, Ether(bytes(frame) + bytes(64 - len(frame))), "flood-syn")
+
+
 def case_span3(case):
     """A match over three segments with a retransmission of different bytes between them."""
     for number in range(4):
@@ -601,6 +631,7 @@ def case_block_queue(case):
 
 CASES = {
     "reserve": case_reserve,
+    "flood": case_flood,
     "span3": case_span3,
     "inorder-conflict": case_inorder_conflict,
     "rstwindow": case_rst_window,
