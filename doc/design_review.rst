@@ -39,7 +39,7 @@ The first table covers ordinary operation.
      - A retransmission racing the release of held segments is scanned ahead of them.
      - critical
      - A release parks the flow; packets already past the lookup go to the wait list or to el_tcp's side lane.
-     - ``test-fcache-park``, ``test-tcp-cases``; at the top level ``test-top-reorder`` is a listed known issue
+     - ``test-fcache-park``, ``test-tcp-cases``, ``test-top-reorder``
    * - R4
      - A block verdict arrives while later packets of the flow already hold forward verdicts.
      - major
@@ -96,7 +96,7 @@ The second table covers limits, errors and mode changes.
      - Stream offsets wrap after 4 GiB.
      - minor
      - Offsets reported modulo 2^32.
-     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``; at the top level ``test-top-wrap`` is a listed known issue
+     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``, ``test-top-wrap``
 
 The third table covers budgets.
 
@@ -161,7 +161,7 @@ The table gives the outcome for each case.
      - A segment that runs past a held segment sends its tail unscanned and stalls the flow.
      - critical
      - Fixed. A frame may carry several scan ranges, scanned in stream order between the held bytes; its verdict follows its last range.
-     - ``test-tcp-cases``, ``test-disp-affinity``; at the top level ``test-top-inorder-conflict`` is a listed known issue
+     - ``test-tcp-cases``, ``test-disp-affinity``, ``test-top-inorder-conflict``
    * - S3
      - A job starts from the live set of a context that did not run the stream's latest job, or on an engine that never saw the stream's latest state.
      - critical
@@ -228,3 +228,33 @@ are listed in the following table.
      - minor
      - Fixed. Section 3.3.5 gives the areas and the read rate that rules out sharing.
      - review of ``doc/architecture.rst``
+
+4. Load cases
+-------------
+
+The two cases below were not found by reading the plan. They come from
+top-level load tests, which check the rate at which the block drains a
+burst of releases and refuses new flows. Both are open and listed in the
+known issues.
+
+The table gives each case and its tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R18
+     - Forty flows each hold eight 1,500-byte segments, their gaps are filled close together and line-rate traffic follows. The held segments are released for two flows at a time at about one engine's pace, so the trace takes 8.15 times its scan time and s_axis is stalled in 91% of its cycles.
+     - major
+     - Open. The release rate is to be raised. The trace must end within 1.25 times its scan bound (Verification, section 4.1), which is a listed known failure.
+     - ``test-top-reserve`` (order, content and counters), ``test-top-reserve-rate`` (bound)
+   * - R19
+     - New flows arrive at one 64-byte SYN every 8 cycles into a full table beside established flows. Each refusal searches for about 2,400 cycles, one at a time, so the refusals back up into s_axis and the established flows' frames wait with them.
+     - major
+     - Open. The refusal work is to be bounded. s_axis tready must stay high through the flood, which is a listed known failure under both table-full policies.
+     - ``test-top-flood``, ``test-top-flood-drop``

@@ -37,6 +37,23 @@ failing.
        entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
        None of it is built.
 
+   * - ``test-top-reserve-rate``
+     - The reserve trace ends 1,183,898 cycles after its first beat at
+       testbench seed 1, 8.15 times its scan bound of 145,254 cycles
+       (Verification, section 4.1), where 1.25 times is allowed, and
+       s_axis is stalled in 1,078,899 cycles. The held segments are
+       released at about one engine's pace for two flows at a time
+       (section 3, release throughput).
+   * - ``test-top-flood``, ``test-top-flood-drop``
+     - 64 established flows send while new flows flood the full table with
+       one 64-byte SYN every 8 cycles. With POLICY.TABLE_FULL_DROP the 576
+       frames of the flood phase (512 SYNs) take 1,170,735 cycles at
+       testbench seed 1 instead of about 6,400, and s_axis tready is low in
+       1,167,122 of them, where it must never be low. Each refusal searches
+       for about 2,300 cycles, one search at a time (section 3, refused
+       flows). Egress, counters and the TABLE_FULL records agree with the
+       model, so only the rate fails.
+
 2. Missed or unmeasured targets
 -------------------------------
 
@@ -230,7 +247,8 @@ failing.
        up to 4 x 2^18 cycles later. Two refused flows that share a bucket
        serialize on the bucket locks and hold up the in-order request queue
        behind them: with one such pair among 24 flows the same test gave
-       6.6 cycles per frame.
+       6.6 cycles per frame. A flood of new flows therefore stalls
+       s_axis for every flow (``make test-top-flood``).
    * - el_fcache setup slack
      - ``make synth-unit UNIT=el_fcache`` at commit ``dcacdbe`` gives
        -11.9 ps before placement at one endpoint, the output
@@ -293,10 +311,11 @@ failing.
        44,000 to 68,000 cycles, about the time one engine takes to scan
        them with two DFAs. Meanwhile s_axis takes about two frames of the
        other flows per pair of releases. The 2,040 frames of the trace, about
-       96,000 cycles of wire time, therefore take 1,180,494 cycles, and
-       s_axis is stalled in 1,075,242 of them. The specification gives no
-       bound on the release time, and the test checks order, content and
-       counters only.
+       96,000 cycles of wire time, therefore take 1,184,099 cycles at
+       testbench seed 1, and s_axis is stalled in 1,078,899 of them. The
+       specification gives no bound on the release time. The test checks
+       order, content and counters, and ``make test-top-reserve-rate``
+       checks the trace against its scan bound and fails (section 1).
    * - Block bit and a late queued frame
      - A frame classified before a block reaches the context might enter
        el_pbuf's flow queue only after the block frame has left the queue

@@ -209,6 +209,9 @@ top-reserve             forty flows hold eight 1,500-byte segments each, their
                         gaps filled back to back, 1,200 frames of 40 other flows
                         behind them, all at wire rate: no hang, model and
                         tshark agree
+top-reserve-rate        the reserve trace, which must end within 1.25 times its
+                        scan bound (section 4.1); prints the bound, the
+                        completion and the s_axis stall cycles
 top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
                         consistent overlaps; egress, scan count and matches also
                         against tshark's TCP stream following
@@ -283,6 +286,13 @@ top-tablefull           every free signature entry filled by the testbench; new
                         tshark, refused flows sent and not scanned
 top-tablefull-drop      the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL);
                         against tshark, refused flows neither sent nor scanned
+top-flood               64 established flows, then a full table at FLOWS_LOG2 =
+                        16; 64 frames of the established flows, each followed by
+                        eight 64-byte SYNs of new flows, one every 8 cycles
+                        (section 4.1): s_axis tready low in no cycle of the
+                        flood, every SYN refused and forwarded uninspected with
+                        its TABLE_FULL count and event; also against tshark
+top-flood-drop          the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL)
 top-kickout             table full but for two slots in one bucket; two new flows
                         need paths of two and one moves through each other's
                         buckets: both inserted, FLOW_KICKOUT 3; also against
@@ -352,6 +362,7 @@ except in the tests listed in the following table.
 Test                    Reason for no tshark comparison
 ======================= =========================================================
 top-reset               the frames around the reset are lost by design
+top-reserve-rate        the trace of top-reserve, which compares it
 top-target1,            the run ends with the measurement window, before the
 top-target2,            streams end; the egress is compared with the model only
 top-target3
@@ -369,6 +380,44 @@ top-swap, top-replace   the rule set changes between generations
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
 ======================= =========================================================
+
+4.1 Load figures
+~~~~~~~~~~~~~~~~
+
+Two tests check a rate figure on top of the model comparison. The
+figures come from the trace and the requirements, never from a run.
+
+``make test-top-reserve-rate`` bounds the time a trace may take by the scan
+work it carries. The testbench counts the in-sequence stream bytes of the
+trace from its raw sequence numbers: each TCP direction contributes the bytes
+covered without a hole from its SYN, and each UDP datagram its payload. With
+``B`` the bytes of the whole trace, ``B_f`` those of the flow with the most
+bytes (both directions), ``D`` the DFAs of the rule set, 16 engines and the
+scan target of 0.75 bytes a cycle per engine, the bound in cycles is
+
+.. code-block:: text
+
+    T = max(B * D / (16 * 0.75), B_f * D / 0.75)
+
+The first term spreads the scan work over every engine, and the second scans
+the longest flow on one engine, because every job of a flow goes to one
+engine. The trace must complete within ``1.25 * T`` cycles, counted from the
+first beat taken at s_axis to the last beat sent on m_axis. A trace with a
+hole that later data lies behind has no bound and fails. The wire time of
+the trace is not part of ``T``. The microarchitecture document states no
+release rate, so the bound rests on the scan target of its section 3.3
+alone.
+
+``make test-top-flood`` paces its flood phase like a 50GbE wire: every frame
+takes its length plus 20 bytes of preamble and gap at 10.5 bytes a cycle, so
+the 64-byte SYNs arrive one every 8 cycles, the minimum-frame spacing of the
+requirements (50.4 Gb/s). The established flows open and send their first
+data before the testbench fills every free signature entry of the table, and
+that phase is the warm-up. From the first frame of the flood to the last,
+s_axis tready must be high in every cycle and m_axis is never stalled. Every
+SYN of the flood is refused, and the counters TABLE_FULL and DROP_TABLE_FULL
+and the TABLE_FULL records are compared exactly with the model, one per
+refused frame.
 
 5. Cover points
 ---------------

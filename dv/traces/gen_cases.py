@@ -141,7 +141,7 @@ def case_flood(case):
         replied[flow.number] = 0
     case.phase = 1
     sizes = [64] * 7 + [576] * 4 + [1500]
-    for index in range(128):
+    for index in range(64):
         flow = established[case.rng.randrange(len(established))]
         from_client = index % 5 != 4
         length = max(1, payload_size(flow, sizes[index % len(sizes)]))
