@@ -310,3 +310,33 @@ other fix is proposed and not yet in the design.
      - minor
      - Proposed: keep six bits, or give 416-bit rows. Both fit seven ``fakeregfile_128x64`` tiles of 448 bits, so the three added macros stand.
      - review of the microarchitecture, section 3.7
+
+5. Load cases
+-------------
+
+The two cases below were not found by reading the plan. They come from
+top-level load tests, which check the rate at which the block drains a
+burst of releases and refuses new flows. Both are open and listed in the
+known issues.
+
+The table gives each case and its tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R18
+     - Forty flows each hold eight 1,500-byte segments, their gaps are filled close together and line-rate traffic follows. The held segments are released for two flows at a time at about one engine's pace, so the trace takes 8.15 times its scan time and s_axis is stalled in 91% of its cycles.
+     - major
+     - Open. The release rate is to be raised. The trace must end within 1.25 times its scan bound (Verification, section 4.1), which is a listed known failure.
+     - ``test-top-reserve`` (order, content and counters), ``test-top-reserve-rate`` (bound)
+   * - R19
+     - New flows arrive at one 64-byte SYN every 8 cycles into a full table beside established flows. Each refusal searches for about 2,400 cycles, one at a time, so the refusals back up into s_axis and the established flows' frames wait with them.
+     - major
+     - Open. The refusal work is to be bounded. s_axis tready must stay high through the flood, which is a listed known failure under both table-full policies.
+     - ``test-top-flood``, ``test-top-flood-drop``
