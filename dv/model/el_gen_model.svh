@@ -42,6 +42,7 @@ class el_gen_model extends el_ref_model;
 
   local function void loaded(int slot, el_rule_set set);
     el_event record = new();
+    `EL_COVER(generation(set.dfas.size()))
     slot_rules[slot]  = set;
     current           = slot;
     record.kind       = el_event::RULE_LOADED;

@@ -9,6 +9,10 @@ package el_model_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNDRIVEN */
+  `include "el_cover_hook.svh"
+`ifdef EL_COVERAGE
+  typedef class el_cover;
+`endif
   `include "el_dfa.svh"
   `include "el_rule_set.svh"
   `include "el_packet.svh"
@@ -22,6 +26,12 @@ package el_model_pkg;
   `include "el_ref_model.svh"
   `include "el_scoreboard.svh"
   `include "el_gen_model.svh"
+`ifdef EL_COVERAGE
+  // the generated covergroup code hides its own sample arguments
+  /* verilator lint_off VARHIDDEN */
+  `include "el_cover.svh"
+  /* verilator lint_on VARHIDDEN */
+`endif
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDSIGNAL */

@@ -215,6 +215,12 @@ class el_ref_model;
   endfunction
 
   function void process(el_frame frame);
+    `EL_COVER(frame_begin(this, frame))
+    process_frame(frame);
+    `EL_COVER(frame_end(this))
+  endfunction
+
+  local function void process_frame(el_frame frame);
     el_packet packet = new();
     el_flow   flow;
     counter[RX_FRAMES]++;
@@ -297,6 +303,7 @@ class el_ref_model;
 
   local function void end_flow(el_flow flow, el_packet packet);
     el_event record = new();
+    `EL_COVER(flow_end(flow, packet))
     record.kind      = el_event::FLOW_END;
     record.direction = packet.direction;
     record.port      = packet.frame.port;
@@ -624,6 +631,7 @@ class el_ref_model;
       if (!lowest_held(flow, 1'(direction), lowest)) continue;
       applied++;
       counter[HOLD_TIMEOUT]++;
+      `EL_COVER(hold_timeout(flow, direction, hold_drop))
       // The specification names the event for the skip policy only; the drop policy is
       // taken to write it as well, with the dropped flag set.
       record           = new();

@@ -109,6 +109,7 @@ class el_scoreboard;
     int    expected_errors    [string];
     int    seen_errors        [string];
     longint spare_used = 0;
+    `EL_COVER(ring_records(seen))
     foreach (model.events[index]) begin
       expected_signatures.push_back(model.events[index].signature());
       if (model.events[index].kind == el_event::AXI_ERROR)

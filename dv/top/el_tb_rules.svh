@@ -53,6 +53,7 @@
     void'(dram.load_image({folder, "/image.hex"}, address));
     write_register(REG_RULE_STATUS, 32'h6);
     write_base(REG_RULE_SRC, address);
+    `EL_COVER(rule_load(replace, scoreboard.pending() > 0))
     write_register(REG_RULE_CTRL, {30'h0, replace, 1'b1});
   endtask
 

@@ -281,6 +281,8 @@ module el_tb_top #(
     void'(dram.load_image({folder, "/image.hex"}, RULE_BASE));
     write_base(REG_RULE_SRC, RULE_BASE);
     write_register(REG_RULE_CTRL, 32'h1);
+    `EL_COVER(rule_load(0, 0))
+    `EL_COVER(generation(rules.dfas.size()))
     wait_status(REG_RULE_STATUS, 1, 400, "RULE_STATUS.DONE");
     record.kind = el_event::RULE_LOADED;
     model.events.push_back(record);
@@ -881,6 +883,7 @@ module el_tb_top #(
         foreach (seen[position]) if (seen[position].same(fillers[index])) present = 1;
       end
       timeout_first = !present;
+      `EL_COVER(hold_race(edge_window == 0 || index > 0, timeout_first, model.hold_drop, edge_window > 0))
       if (edge_window == 0 || index > 0) orders[timeout_first]++;
       if (edge_window > 0)
         el_report::note($sformatf("hold race: flow %0d filler sent %0d cycles after its held frame, %s",
@@ -1070,6 +1073,9 @@ module el_tb_top #(
 
 
   `include "el_tb_rules.svh"
+`ifdef EL_COVERAGE
+  `include "el_tb_cover.svh"
+`endif
 
   initial begin
     string  test;
@@ -1110,6 +1116,9 @@ module el_tb_top #(
       "target2": run_target_two(frames_name, window, dfas);
       default:   el_report::error({"unknown test ", test});
     endcase
+`ifdef EL_COVERAGE
+    cover_counters();
+`endif
     el_report::check(dram.protocol_errors == 0, "AXI protocol errors");
     el_report::check(dram.hazards == 0, $sformatf("%0d reads of unacknowledged writes", dram.hazards));
     scoreboard.check_pending();
