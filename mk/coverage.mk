@@ -19,4 +19,4 @@ coverage:
 
 coverage-report:
 	$(PYTHON) scripts/coverage_report.py $(COVERAGE_BUILD)/merged.dat --exclude $(COVERAGE_EXCLUDE) \
-	  --missed $(COVERAGE_BUILD)/missed.txt
+	  --missed $(COVERAGE_BUILD)/missed.txt --holes doc/coverage.rst

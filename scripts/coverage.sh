@@ -9,7 +9,8 @@ build=$(realpath -m "$2")
 jobs=${3:-3}
 # Verilator builds share the machine, so at most three run at a time
 build_jobs=$((jobs < 3 ? jobs : 3))
-verilator="$4 --coverage-line --coverage-user"
+# EL_COVERAGE compiles the test plan covergroups of the testbench
+verilator="$4 --coverage-line --coverage-user +define+EL_COVERAGE"
 root=$PWD
 mkdir -p "$build/dat" "$build/run" "$build/logs"
 rm -f "$build"/dat/*.dat

@@ -2,7 +2,7 @@
 # ============================================================================
 # coverage_report.py : per-unit line, branch and cover point figures
 # ============================================================================
-"""Summarize merged Verilator coverage data per RTL unit against the target."""
+"""Summarize merged Verilator coverage data per RTL unit and test plan bin."""
 
 import argparse
 import fnmatch
@@ -52,6 +52,29 @@ def read_points(path):
                 yield fields, int(match.group(2))
 
 
+def read_holes(path):
+    """Bins listed in the holes table of the coverage document, with reasons."""
+    holes = {}
+    pattern = re.compile(r"^``([A-Za-z0-9_.\[\]]+)``\s+(\S.*)$")
+    name = None
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.rstrip()
+            match = pattern.match(line)
+            if match and match.group(1).count(".") == 2:
+                name = match.group(1)
+                holes[name] = match.group(2)
+            elif name and line.startswith(" ") and line.strip():
+                holes[name] += " " + line.strip()
+            else:
+                name = None
+    return holes
+
+
+def bin_name(fields):
+    return fields.get("h", "").replace("__vlAnonCG_", "")
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -67,15 +90,20 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", help="file for uncovered RTL lines and branches")
+    parser.add_argument("--holes", help="document whose table lists the bins left unhit")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
     lines = defaultdict(int)
     branches = defaultdict(int)
     covers = defaultdict(int)
+    bins = defaultdict(int)
     for fields, count in read_points(args.dat):
         path = fields.get("f", "")
         kind = fields.get("t", "")
+        if fields.get("page", "").startswith("v_covergroup"):
+            bins[bin_name(fields)] += count
+            continue
         if fields.get("page", "").startswith("v_user"):
             covers[(path, int(fields.get("l", 0)), fields.get("n", ""))] += count
             continue
@@ -122,6 +150,29 @@ def main():
     for name in unhit:
         print(f"  not hit: {name}")
 
+    holes = read_holes(args.holes) if args.holes else {}
+    groups = defaultdict(lambda: [0, 0])
+    for name, count in bins.items():
+        groups[name.split(".")[0]][0] += count > 0
+        groups[name.split(".")[0]][1] += 1
+    print(f"{'Covergroup':<22} {'Bins hit':>12}")
+    for group in sorted(groups):
+        print(f"{group:<22} {groups[group][0]:>5} of {groups[group][1]:<5}")
+    print(f"test plan bins: {sum(count > 0 for count in bins.values())} of {len(bins)} hit")
+    unlisted = []
+    for name in sorted(bins):
+        if bins[name] > 0:
+            print(f"  hit     {bins[name]:>9}  {name}")
+        elif name in holes:
+            print(f"  listed  {0:>9}  {name}  ({holes[name]})")
+        else:
+            print(f"  missed  {0:>9}  {name}")
+            unlisted.append(name)
+    for name in sorted(set(holes) - set(bins)):
+        print(f"  listed bin not in the data: {name}")
+    for name in sorted(name for name in holes if bins.get(name, 0) > 0):
+        print(f"  listed bin hit, its line can go: {name}")
+
     if args.missed:
         with open(args.missed, "w", encoding="ascii") as handle:
             handle.write("\n".join(missed) + "\n")
@@ -135,6 +186,9 @@ def main():
         status = 1
     if unhit or not covers:
         print("cover properties not hit")
+        status = 1
+    if unlisted or not bins:
+        print(f"{len(unlisted)} test plan bins missed and not listed as holes")
         status = 1
     return status
 
