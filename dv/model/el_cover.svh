@@ -34,10 +34,10 @@ class el_cover;
   localparam int OTHER_TRANSPORT = 2;
 
   // flow endings
-  localparam int END_FIN          = 0;
-  localparam int END_RST          = 1;
-  localparam int END_RST_HELD     = 2;
-  localparam int END_SYN_RESTART  = 3;
+  localparam int END_FIN         = 0;
+  localparam int END_RST         = 1;
+  localparam int END_RST_HELD    = 2;
+  localparam int END_SYN_RESTART = 3;
 
   // FIN segments
   localparam int FIN_IN_ORDER = 0;
@@ -234,9 +234,9 @@ class el_cover;
 
   covergroup teardown_group with function sample(int cause);
     cause_point: coverpoint cause {
-      bins fin             = {END_FIN};
-      bins rst             = {END_RST};
-      bins rst_with_held   = {END_RST_HELD};
+      bins fin              = {END_FIN};
+      bins rst              = {END_RST};
+      bins rst_with_held    = {END_RST_HELD};
       bins syn_restart_held = {END_SYN_RESTART};
     }
   endgroup
@@ -277,6 +277,8 @@ class el_cover;
       bins rule_loaded  = {RECORD_RULE_LOADED};
       bins axi_error    = {RECORD_AXI_ERROR};
     }
+    // A bin of a bare product stops Verilator 5.052 with an internal fault,
+    // so those values carry + 0.
     flag_point: coverpoint flagged {
       bins match_overflow    = {RECORD_MATCH * 4 + 2, RECORD_MATCH * 4 + 3};
       bins match_dropped     = {RECORD_MATCH * 4 + 1};

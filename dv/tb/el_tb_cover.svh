@@ -10,7 +10,6 @@
   localparam int COVER_THRESHOLD_ONE   = 0;
   localparam int COVER_THRESHOLD_ABOVE = 1;
   localparam int COVER_HOLDOFF         = 2;
-  localparam int COVER_ERROR           = 3;
 
   // client * 2 + write
   covergroup axi_error_group with function sample(int code);
@@ -29,7 +28,6 @@
       bins threshold_one   = {COVER_THRESHOLD_ONE};
       bins threshold_above = {COVER_THRESHOLD_ABOVE};
       bins holdoff         = {COVER_HOLDOFF};
-      bins error           = {COVER_ERROR};
     }
   endgroup
 
@@ -59,13 +57,13 @@
   // Ring records are counted when their write is issued, so a record still in
   // flight counts as pending; an interrupt raised by IRQ_HOLDOFF while a write
   // that reaches IRQ_THRESHOLD is open is counted as a threshold interrupt.
-  bit        [19:0] cover_threshold;
-  bit        [31:0] cover_records;
-  bit        [31:0] cover_tail;
-  bit               cover_error;
-  bit               cover_irq;
-  bit               cover_in_frame;
-  bit        [ 7:0] cover_read_ids [$];
+  bit [19:0] cover_threshold;
+  bit [31:0] cover_records;
+  bit [31:0] cover_tail;
+  bit        cover_error;
+  bit        cover_irq;
+  bit        cover_in_frame;
+  bit [ 7:0] cover_read_ids  [$];
 
   initial begin
     cover_threshold = 20'd1;
@@ -76,17 +74,18 @@
     cover_in_frame  = 0;
   end
 
-  always @(negedge rst_n) reset_cover.sample(ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame);
+  always @(negedge rst_n)
+    reset_cover.sample(ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame);
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     bit [31:0] pending;
     int        position;
     if (rst_n !== 1'b1) begin
-      cover_records = 0;
-      cover_tail    = 0;
-      cover_error   = 0;
-      cover_irq     = 0;
+      cover_records  = 0;
+      cover_tail     = 0;
+      cover_error    = 0;
+      cover_irq      = 0;
       cover_in_frame = 0;
       cover_read_ids.delete();
     end else begin
@@ -124,11 +123,11 @@
         end
       end
 
-      // interrupt moderation
+      // Interrupt moderation. irq also carries IRQ_STATUS.ERROR, so an edge
+      // while an error response is uncleared has no known cause.
       pending = (cover_records - cover_tail) & ((32'd1 << RING_LOG2) - 1);
-      if (irq === 1'b1 && !cover_irq)
-        interrupt_cover.sample(cover_error ? COVER_ERROR :
-                               pending < 32'(cover_threshold) ? COVER_HOLDOFF :
+      if (irq === 1'b1 && !cover_irq && !cover_error)
+        interrupt_cover.sample(pending < 32'(cover_threshold) ? COVER_HOLDOFF :
                                cover_threshold > 20'd1 ? COVER_THRESHOLD_ABOVE : COVER_THRESHOLD_ONE);
       cover_irq = irq === 1'b1;
     end
