@@ -9,25 +9,40 @@ Coverage
 ---------
 
 ``make coverage`` rebuilds the simulator of every required test with
-Verilator ``--coverage-line --coverage-user`` under ``$(BUILD)/coverage/work``
-and runs the tests with their usual arguments and seeds. The required tests
-are the ``TESTS`` of the make fragments less the known failures (``XFAIL``),
-the testbench self-tests (``tb-*``) and the rule compiler test, which hold no
-RTL. Every simulator writes ``coverage.dat`` into its working directory, so
-each test runs in a directory of its own made of links to the repository.
-``verilator_coverage`` merges the files into ``merged.dat`` and writes
-``merged.info``, and ``scripts/coverage_report.py`` counts the points of the
-files under ``rtl/`` per unit.
+Verilator ``--coverage-line --coverage-user`` and the define
+``EL_COVERAGE`` under ``$(BUILD)/coverage/work``, and runs the tests with
+their usual arguments and seeds. The define compiles the covergroups of the
+test plan (section 4.2) and their sampling calls into the testbench, so the
+simulators of ``make test`` carry none of them and keep their run times. The
+required tests are the ``TESTS`` of the make fragments less the known
+failures (``XFAIL``), the testbench self-tests (``tb-*``) and the rule
+compiler test, which hold no RTL. Every simulator writes ``coverage.dat``
+into its working directory, so each test runs in a directory of its own made
+of links to the repository. ``verilator_coverage`` merges the files into
+``merged.dat``, and ``scripts/coverage_report.py`` counts the points of the
+files under ``rtl/`` per unit and lists every covergroup bin with its hit
+count.
 
 A line is a statement line that carries a Verilator line point. A branch is
 one arm of an ``if``, a ``case`` item or a conditional operator, as
 Verilator lists them for the line. A line or branch counts as covered when
-any test reaches it in any instance. The cover points are the SVA ``cover
-property`` statements of the bound checkers, read from the merged data.
+any test reaches it in any instance. The cover properties are the SVA
+``cover property`` statements of the bound checkers, read from the merged
+data. A covergroup bin is named by its covergroup, coverpoint or cross and
+bin (``segment_group.segment_point.new_held``), and counts as hit when any
+test samples it.
+
+Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``, so
+the figures come from the data file alone, and a cross counts every pair of
+its coverpoints' bins. Where the specification rules pairs out, the
+covergroup has one coverpoint whose bins are the allowed combinations
+instead of a cross.
 
 The target fails when a test fails, when no coverage data is written, when
-lines or branches of the RTL as a whole are below 90 percent, or when a cover
-property is never hit. The uncovered lines and branches are written to
+lines or branches of the RTL as a whole are below 90 percent, when a cover
+property is never hit, or when a covergroup bin is never hit and is not
+listed in section 5. A listed bin that is hit is reported, so that its line
+can be removed. The uncovered lines and branches are written to
 ``$(BUILD)/coverage/missed.txt``.
 
 2. Exclusions
@@ -47,8 +62,8 @@ Files                               Reason
 3. Results
 ----------
 
-The figures below were measured with ``make coverage`` on the committed
-tree, over 137 required tests, all of which passed under coverage. Every
+The figures below were measured with ``make coverage`` before the
+covergroups were added, over 137 required tests, all of which passed under coverage. Every
 figure meets the 90 percent target, and all 13 cover properties were hit.
 The figures per unit are given in the following table.
 
@@ -82,6 +97,9 @@ or unused carries no point and is not counted.
 4. Cover points
 ---------------
 
+4.1 Cover properties
+~~~~~~~~~~~~~~~~~~~~
+
 The cover properties are listed in the following table. Their hit counts are
 summed over every instance of the checker.
 
@@ -97,12 +115,224 @@ Checker                 Cover property
 ``el_top_chk``          ingress stall, egress backpressure, interrupt raised
 ======================= ================================================================
 
-The other cover points of the test plan (``doc/verification.rst``, section
-5) are reached by the directed tests named there and are checked by those
-tests. They are not yet cover properties or scoreboard counters, so
-``make coverage`` does not count them.
+4.2 Covergroups
+~~~~~~~~~~~~~~~
 
-5. Run time
+The covergroups of the test plan (Verification, section 5) are
+sampled on what the ports and the reference model see, never on RTL
+signals. Those of ``dv/model/el_cover.svh`` are sampled by the reference
+model for every ingress frame, flow ending, hold timeout and rule
+generation, by the scoreboard for every event record read from the ring,
+and by the testbench for the order each hold race took, every rule load
+and the counters read at the end of a run. Those of ``dv/tb/el_tb_cover.svh``
+watch the ports of el_top. They are listed in the following table.
+
+====================== =============================== ====================================
+Covergroup             Sampled on                      Bins
+====================== =============================== ====================================
+``frame_group``        every frame the model takes     length from 64 bytes to above
+                                                       2,048, VLAN tags by IP version,
+                                                       IPv4 options, one to five IPv6
+                                                       extension headers, TCP, UDP and
+                                                       other transports, frame classes
+``flags_group``        every tracked TCP segment       SYN, SYN-ACK, ACK, FIN-ACK, RST,
+                                                       RST-ACK, and ACK and FIN-ACK
+                                                       with payload
+``segment_group``      every TCP segment of a known    overlap kind (none, consistent,
+                       flow with payload or a FIN      conflicting, full or partial
+                                                       retransmission) by outcome
+                                                       (scanned, held, refused, dropped,
+                                                       forwarded unscanned) by
+                                                       POLICY.EVASION_FWD
+``fin_group``          FIN segments, held FINs         in order, held, refused,
+                       released by a gap filler        released, retransmission
+``stream_group``       every tracked frame             sequence wrap, gap filled, block
+                                                       verdict, one to four matches and
+                                                       more (report overflow), more live
+                                                       flows than cache entries
+``hold_timeout_group`` every direction that times out  POLICY.HOLD_DROP by held segments
+                                                       (one, two to seven, eight)
+``race_group``         every gap filler of a race      order by policy by spread or
+                                                       deadline race
+``teardown_group``     every flow ending and restart   FIN, RST, RST with held segments,
+                                                       SYN restart with held segments
+``counter_group``      counters at the end of a run    cache hits, misses, evictions,
+                                                       kick-outs (one or two, three or
+                                                       more), aged flows, refused flows
+                                                       by POLICY.TABLE_FULL_DROP
+``record_group``       every event ring record         each record type, MATCH with
+                                                       overflow or dropped, EVASION and
+                                                       HOLD_TIMEOUT by their dropped
+                                                       flag, AXI_ERROR by client
+``generation_group``   every rule generation loaded    one to four DFAs
+``load_group``         every RULE_CTRL.START           normal load without frames in
+                                                       flight, normal and replace load
+                                                       with frames in flight
+``axi_error_group``    DRAM responses other than OKAY  client by read or write
+``interrupt_group``    every rising edge of irq        threshold of one, threshold above
+                       without an error pending        one, holdoff
+``read_order_group``   every last read beat            in request order, ahead of an
+                                                       older burst
+``reset_group``        every falling edge of rst_n     idle, under traffic
+====================== =============================== ====================================
+
+The overlap kind is taken from the model's state before the segment: a
+conflict or a consistent overlap with held bytes of the direction first,
+then a segment that lies behind ``N`` (retransmission) or starts behind it
+(partial). The outcome is read from the model's counters around the
+segment. A frame that releases held segments counts as a filled gap.
+
+Some cover points are not visible at the ports or in the counters and are
+therefore sampled as far as they are. The kick-out depth of one insertion
+is not visible, so ``counter_group`` bins the run's FLOW_KICKOUT total. The
+number of busy scan engines is not visible at the ports or in any register,
+so it has no bin, and ``make test-top-target2`` shows it only through
+SCAN_BYTES. A running scan job is not visible either, so ``load_group``
+takes a load with frames the model still expects at egress as a load under
+a running job. The interrupt cause counts ring records from their writes at
+the DRAM port, so a holdoff interrupt raised while a write that reaches
+IRQ_THRESHOLD is in flight counts as a threshold interrupt. A rising edge of
+irq while an error response is not yet cleared is not counted, because irq
+also carries IRQ_STATUS.ERROR.
+
+5. Bins not hit
+---------------
+
+The bins below are not reached by any required test. Each is listed with
+the test that should reach it, none of which is written yet. The list comes
+from the stimuli of the required tests and from the subset run of section
+6, not from a full run, so a full ``make coverage`` may find other bins
+unhit and then fails until a test reaches them or they are listed here.
+
+============================================================ ============================================
+Bin                                                          Reason and test that should reach it
+============================================================ ============================================
+``frame_group.length_point.oversize``                        no top-level frame is above 2,048 bytes,
+                                                             test-top-errors
+``frame_group.network_point.non_ip``                         the traces carry IP only, test-top-encap
+``frame_group.network_point.ipv4_options``                   no trace sets IPv4 options, test-top-encap
+``frame_group.network_point.ipv6_headers``                   no trace carries IPv6 extension headers,
+                                                             test-top-encap
+``frame_group.extensions_point.one``                         no trace carries IPv6 extension headers,
+                                                             test-top-encap
+``frame_group.extensions_point.two_three``                   no trace carries IPv6 extension headers,
+                                                             test-top-encap
+``frame_group.extensions_point.four``                        no trace carries IPv6 extension headers,
+                                                             test-top-encap
+``frame_group.extensions_point.five``                        no trace carries IPv6 extension headers,
+                                                             test-top-encap
+``frame_group.transport_point.other``                        no trace carries ICMP or a fragment,
+                                                             test-top-encap
+``frame_group.class_point.uninspected``                      no trace carries an uninspected frame,
+                                                             test-top-encap
+``frame_group.class_point.error_mac``                        no trace sets the MAC error bit,
+                                                             test-top-errors
+``frame_group.class_point.error_csum``                       no trace has a bad checksum, test-top-errors
+``frame_group.class_point.error_malformed``                  no trace has a truncated header,
+                                                             test-top-errors
+``segment_group.segment_point.conflicting_refused_forward``  the full-list trace runs with
+                                                             POLICY.EVASION_FWD 0 only,
+                                                             test-top-overlap-full-fwd
+``counter_group.kickout_point.one_or_two``                   the kick-out case always moves three flows,
+                                                             test-top-kickout-one
+``record_group.client_point.rule_dma``                       no rule load meets a read error,
+                                                             test-top-ruleerr
+``generation_group.dfas_point.three``                        no test loads three DFAs, test-top-dfa3
+``axi_error_group.client_point.flow_table_write``            errors are injected on reads only,
+                                                             test-top-writeerr
+``axi_error_group.client_point.reassembly_write``            errors are injected on reads only,
+                                                             test-top-writeerr
+``axi_error_group.client_point.ring_write``                  errors are injected on reads only,
+                                                             test-top-ringerr
+``axi_error_group.client_point.rule_dma_read``               errors are injected on reads only,
+                                                             test-top-ruleerr
+``interrupt_group.cause_point.threshold_above``              IRQ_THRESHOLD is 1 in every test,
+                                                             test-top-irq
+``interrupt_group.cause_point.holdoff``                      IRQ_HOLDOFF is never set, test-top-irq
+============================================================ ============================================
+
+The tests named above are to be written as follows.
+
+=========================== ======================================================
+Test                        Stimulus
+=========================== ======================================================
+test-top-encap              IPv4 with options, IPv6 with one to four extension
+                            headers and with five, ICMP, an IPv4 fragment and a
+                            non-IP frame, each tracked or uninspected as
+                            section 7.1 of the specification states
+test-top-errors             MAC error bit, bad IPv4 header and TCP checksums,
+                            truncated headers and a frame above 2,048 bytes, with
+                            POLICY.PARSE_ERR_FWD 0 and 1
+test-top-overlap-full-fwd   the overlap-full trace with POLICY.EVASION_FWD
+test-top-kickout-one        the kick-out case arranged so that one flow moves once
+test-top-ruleerr            SLVERR on a generation image read: RULE_STATUS.ERROR,
+                            no RULE_LOADED record, an AXI_ERROR record of client 3
+test-top-dfa3               a trace scanned by a generation of three DFAs
+test-top-writeerr           SLVERR on a flow-table write and a reassembly write
+test-top-ringerr            SLVERR on an event record write: EVENTS_LOST and
+                            RING_HEAD held on the failed record
+test-top-irq                IRQ_THRESHOLD of 8 with IRQ_HOLDOFF set, so that the
+                            interrupt is raised by each
+=========================== ======================================================
+
+6. Subset run
+-------------
+
+``make coverage`` has not been run whole since the covergroups were added.
+The mechanics were checked on four top-level tests run through the same
+script and report, with the following command and then
+``scripts/coverage_report.py`` on the merged file.
+
+.. code-block:: sh
+
+   scripts/coverage.sh "top-inorder top-reorder top-overlap top-swap" \
+     build/coverage 2 "verilator -MAKEFLAGS OPT_FAST=-O1"
+
+Building the top-level simulator with coverage took about 6.5 minutes at a
+load average near 17, and the four tests passed in 99 to 122 seconds each
+with two jobs. Over these four tests 56 of the 150 bins were
+hit, as given per covergroup in the following table. The groups with no bin
+hit are sampled by tests outside the subset (hold timeouts, races, AXI
+errors).
+
+====================== ==========
+Covergroup             Bins hit
+====================== ==========
+``axi_error_group``    0 of 6
+``counter_group``      3 of 11
+``fin_group``          3 of 5
+``flags_group``        5 of 8
+``frame_group``        20 of 34
+``generation_group``   1 of 4
+``hold_timeout_group`` 0 of 11
+``interrupt_group``    1 of 3
+``load_group``         2 of 3
+``race_group``         0 of 14
+``read_order_group``   2 of 2
+``record_group``       6 of 16
+``reset_group``        1 of 2
+``segment_group``      8 of 18
+``stream_group``       3 of 9
+``teardown_group``     1 of 4
+total                  56 of 150
+====================== ==========
+
+The report listed every bin with its count, named the 23 bins of section 5
+as listed and the other 71 unhit bins as missed, and failed. With every one
+of those 71 bins listed in a copy of this document except
+``teardown_group.cause_point.rst_with_held``, it named that bin alone as
+missed and failed. With all of them listed, it reported no missed bin. In
+each case it also failed on the RTL figures of the subset (90.2 percent of
+lines and 86.8 percent of branches) and on a cover property of the
+el_pbuf checker that these tests do not reach, as it must for four tests. The figures of section 3 were
+not measured again.
+
+The simulator of ``make test``, built without ``EL_COVERAGE``, was rebuilt
+with the sampling calls in place, and ``make test-top-inorder`` passed on it,
+tshark comparison included, with 21 CPU seconds in the simulator. Its run
+time before the change was not measured on the same machine load.
+
+7. Run time
 -----------
 
 The run took 68 minutes of wall time with ``COVERAGE_JOBS`` of 3 on the
@@ -114,10 +344,13 @@ including their tshark comparison. The target does not meet the half hour
 that CI aims at for coverage, formal proofs and mutants together
 (``doc/known_issues.rst``).
 
-6. Not covered
+8. Not covered
 --------------
 
 The known failures of ``XFAIL`` do not contribute, so the reassembly paths
 reached only by the failing top-level traces are counted from the unit tests
 alone. The testbench and the checkers themselves are not measured. Toggle
-and expression coverage are not collected.
+and expression coverage are not collected. Matches across two and three
+segments and the UDP pattern split over two datagrams have no bin, because
+the model does not know where a match begins. They are checked by the
+directed tests named in the test plan.

@@ -329,7 +329,16 @@ failing.
        CI therefore runs ``make mutants-ci`` and ``make formal`` and leaves
        ``make coverage`` out.
    * - Test plan cover points
-     - Apart from the three port checker covers, the cover points of
-       ``doc/verification.rst`` section 5 are reached by directed tests, not
-       by cover properties or scoreboard counters, so ``make coverage``
-       counts only the 13 cover properties of the bound checkers.
+     - The cover points of the Verification document, section 5, are measured
+       by covergroups in the coverage build, but ``make coverage`` has not
+       been run whole since they were added, only four top-level tests
+       (Coverage, section 6). 23 bins are reached by no required test, judged
+       from the stimuli, and are listed in section 5 of the Coverage document
+       with the nine tests that should reach them, none of them written: IPv4
+       options, IPv6 extension headers, other transports, error and
+       uninspected frames, oversize frames, a conflicting overlap refused
+       under POLICY.EVASION_FWD, a single kick-out, three DFAs, AXI write
+       errors, event ring and rule DMA errors, and interrupts raised by
+       IRQ_HOLDOFF or a threshold above one. Matches across segments have no
+       bin. The number of busy scan engines is visible at no port or register
+       and has no bin.

@@ -373,34 +373,61 @@ top-flows20-inorder     table size
 5. Cover points
 ---------------
 
-The cover points below are tracked by the tests and the port checker.
+The cover points below are reached by the tests named with them. In
+``make coverage`` each is measured by a cover property of the port checker,
+a covergroup bin of the testbench or, where it says so, only by the
+directed test. The covergroups, their bins and the bins no test reaches yet
+are listed in the Coverage document, sections 4 and 5.
 
-=============================== ================================================
-Cover point                     Where
-=============================== ================================================
-ingress stall                   port checker ``ingress_stall``
-egress backpressure             port checker ``egress_backpressure``
-interrupt raised                port checker ``interrupt_raised``
-read data out of order          DRAM model ``reordered`` counter
-IPv4, IPv6, one and two tags    trace records, model parser
-match across two segments       top-inorder, tb-model-inorder
-match across three segments     top-span3, tb-model-span3
-UDP pattern split over two      inorder trace (must not match)
+=============================== ================================================ ==========================
+Cover point                     Tests                                            Measured by
+=============================== ================================================ ==========================
+ingress stall                   top-target3, top-reserve                         ``ingress_stall``
+egress backpressure             every top-level test                             ``egress_backpressure``
+interrupt raised                every top-level test with events                 ``interrupt_raised``
+read data out of order          every top-level test                             ``read_order_group``
+frame lengths                   top-target1, top-duplicate, top-reserve          ``frame_group``
+IPv4, IPv6, one and two tags    trace records                                    ``frame_group``
+IPv4 options, IPv6 extension    none yet                                         ``frame_group``
+headers, other transports
+error and uninspected frames    none yet                                         ``frame_group``
+TCP flag combinations           top-teardown, top-rstsyn, top-finhold            ``flags_group``
+match across two segments       top-inorder, tb-model-inorder                    directed test only
+match across three segments     top-span3, tb-model-span3                        directed test only
+UDP pattern split over two      inorder trace (must not match)                   directed test only
 datagrams
-block verdict                   top-blocked
-more flows than cache entries   top-cache
-reset under traffic             top-reset
-held segments released          top-reserve, top-reorder, top-span3-retx
-FIN held, released or refused   top-finhold, top-finhold-drop
-conflicting overlap, held       top-span3-retx, top-overlap
-conflicting overlap, in order   top-inorder-conflict
-hold timeout, both orders       top-race, top-race-drop (per-flow notes)
-hold timeout at its deadline    top-race-edge, top-race-edge-drop (both orders
+block verdict                   top-blocked                                      ``stream_group``
+more flows than cache entries   top-cache, top-target1                           ``stream_group``
+cache hit, miss and eviction    top-cache, top-evict                             ``counter_group``
+reset under traffic             top-reset                                        ``reset_group``
+held segments released          top-reserve, top-reorder, top-span3-retx         ``stream_group``
+overlap kind by outcome by      top-reorder, top-overlap, top-overlap-fwd,       ``segment_group``
+POLICY.EVASION_FWD              top-overlap-full, top-duplicate
+FIN held, released or refused   top-finhold, top-finhold-drop                    ``fin_group``
+conflicting overlap, held       top-span3-retx, top-overlap                      ``segment_group``
+conflicting overlap, in order   top-inorder-conflict                             ``segment_group``
+hold timeout by policy and      top-loss, top-loss-drop, top-race-drop           ``hold_timeout_group``
+held segments
+hold timeout, both orders       top-race, top-race-drop (per-flow notes)         ``race_group``
+hold timeout at its deadline    top-race-edge, top-race-edge-drop (both orders   ``race_group``
                                 required)
-sequence wrap                   top-wrap
-flow aged, refused, relocated   top-aging, top-tablefull, top-kickout
-AXI error response              top-axierr
-=============================== ================================================
+sequence wrap                   top-wrap                                         ``stream_group``
+teardown by FIN and RST         top-teardown, top-rstsyn, top-synreuse           ``teardown_group``
+flow aged                       top-aging                                        ``counter_group``
+table full, both policies       top-tablefull, top-tablefull-drop                ``counter_group``
+kick-out                        top-kickout                                      ``counter_group``
+match report overflow           traces with more than four matches in a frame    ``stream_group``,
+                                                                                 ``record_group``
+every event type                top-overlap, top-loss, top-tablefull,            ``record_group``
+                                top-teardown, top-swap, top-axierr
+DFAs per generation             top-target1, top-inorder, top-target2            ``generation_group``
+normal and replace loads under  top-swap, top-replace                            ``load_group``
+a running job
+AXI error response by client    top-axierr                                       ``axi_error_group``,
+                                                                                 ``record_group``
+interrupt moderation            none yet beyond a threshold of one               ``interrupt_group``
+busy scan engines               top-target2                                      not visible at the ports
+=============================== ================================================ ==========================
 
 6. Readings where the specification is silent
 ---------------------------------------------
