@@ -209,6 +209,8 @@ Bin                                                          Reason and test tha
 ============================================================ ============================================
 ``frame_group.length_point.oversize``                        no top-level frame is above 2,048 bytes,
                                                              test-top-errors
+``frame_group.length_point.jumbo``                           the traces keep frames to 1,518 bytes and
+                                                             tags, test-top-encap
 ``frame_group.network_point.non_ip``                         the traces carry IP only, test-top-encap
 ``frame_group.network_point.ipv4_options``                   no trace sets IPv4 options, test-top-encap
 ``frame_group.network_point.ipv6_headers``                   no trace carries IPv6 extension headers,
@@ -230,6 +232,13 @@ Bin                                                          Reason and test tha
 ``frame_group.class_point.error_csum``                       no trace has a bad checksum, test-top-errors
 ``frame_group.class_point.error_malformed``                  no trace has a truncated header,
                                                              test-top-errors
+``segment_group.segment_point.consistent_held_drop``         the trace generator overlaps a segment only
+                                                             with its own tail, so a held segment rarely
+                                                             meets held bytes, test-top-overlap-kinds
+``segment_group.segment_point.consistent_held_forward``      as above, test-top-overlap-kinds
+``segment_group.segment_point.partial_scanned_drop``         no trace sends a segment that starts behind
+                                                             N and ends beyond it, test-top-overlap-kinds
+``segment_group.segment_point.partial_scanned_forward``      as above, test-top-overlap-kinds
 ``segment_group.segment_point.conflicting_refused_forward``  the full-list trace runs with
                                                              POLICY.EVASION_FWD 0 only,
                                                              test-top-overlap-full-fwd
@@ -237,6 +246,11 @@ Bin                                                          Reason and test tha
                                                              test-top-kickout-one
 ``record_group.client_point.rule_dma``                       no rule load meets a read error,
                                                              test-top-ruleerr
+``stream_group.matches_point.three``                         the six tests of section 6 give at most two
+                                                             matches in a frame, test-top-overflow
+``stream_group.matches_point.four``                          as above, test-top-overflow
+``stream_group.matches_point.overflow``                      as above, test-top-overflow
+``record_group.flag_point.match_overflow``                   as above, test-top-overflow
 ``generation_group.dfas_point.three``                        no test loads three DFAs, test-top-dfa3
 ``axi_error_group.client_point.flow_table_write``            errors are injected on reads only,
                                                              test-top-writeerr
@@ -257,13 +271,19 @@ The tests named above are to be written as follows.
 Test                        Stimulus
 =========================== ======================================================
 test-top-encap              IPv4 with options, IPv6 with one to four extension
-                            headers and with five, ICMP, an IPv4 fragment and a
-                            non-IP frame, each tracked or uninspected as
-                            section 7.1 of the specification states
+                            headers and with five, ICMP, an IPv4 fragment, a
+                            non-IP frame and frames of 1,523 to 2,048 bytes, each
+                            tracked or uninspected as section 7.1 of the
+                            specification states
 test-top-errors             MAC error bit, bad IPv4 header and TCP checksums,
                             truncated headers and a frame above 2,048 bytes, with
                             POLICY.PARSE_ERR_FWD 0 and 1
 test-top-overlap-full-fwd   the overlap-full trace with POLICY.EVASION_FWD
+test-top-overlap-kinds      segments that start behind ``N`` and end beyond it,
+                            and held segments that overlap held bytes with the
+                            same bytes, under both POLICY.EVASION_FWD values
+test-top-overflow           frames with three, four and six matches, so that the
+                            fourth MATCH record carries the overflow flag
 test-top-kickout-one        the kick-out case arranged so that one flow moves once
 test-top-ruleerr            SLVERR on a generation image read: RULE_STATUS.ERROR,
                             no RULE_LOADED record, an AXI_ERROR record of client 3
@@ -317,15 +337,25 @@ Covergroup             Bins hit
 total                  56 of 150
 ====================== ==========
 
-The report listed every bin with its count, named the 23 bins of section 5
-as listed and the other 71 unhit bins as missed, and failed. With every one
-of those 71 bins listed in a copy of this document except
+The report listed every bin with its count, named the 23 bins then listed in
+section 5 as listed and the other 71 unhit bins as missed, and failed. With
+every one of those 71 bins listed in a copy of this document except
 ``teardown_group.cause_point.rst_with_held``, it named that bin alone as
 missed and failed. With all of them listed, it reported no missed bin. In
 each case it also failed on the RTL figures of the subset (90.2 percent of
-lines and 86.8 percent of branches) and on a cover property of the
-el_pbuf checker that these tests do not reach, as it must for four tests. The figures of section 3 were
-not measured again.
+lines and 86.8 percent of branches) and on a cover property of the el_pbuf
+checker that these tests do not reach, as it must for four tests. The
+figures of section 3 were not measured again.
+
+Two more tests, ``top-overlap-fwd`` and ``top-axierr``, were then run with
+the same simulator and merged with the four. They passed in 86 and 66
+seconds and raised the bins hit to 67 of 150. They reached every forward
+policy bin of ``segment_group`` except a held consistent overlap, a partial
+retransmission and a refused conflicting segment, and the AXI_ERROR bins of
+the two read errors. From these six tests and the stimuli of the others,
+nine more bins were judged unreachable and added to section 5: frames of
+1,523 to 2,048 bytes, held consistent overlaps, partial retransmissions, and
+three or more matches in a frame.
 
 The simulator of ``make test``, built without ``EL_COVERAGE``, was rebuilt
 with the sampling calls in place, and ``make test-top-inorder`` passed on it,

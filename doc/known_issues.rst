@@ -331,14 +331,16 @@ failing.
    * - Test plan cover points
      - The cover points of the Verification document, section 5, are measured
        by covergroups in the coverage build, but ``make coverage`` has not
-       been run whole since they were added, only four top-level tests
-       (Coverage, section 6). 23 bins are reached by no required test, judged
-       from the stimuli, and are listed in section 5 of the Coverage document
-       with the nine tests that should reach them, none of them written: IPv4
-       options, IPv6 extension headers, other transports, error and
-       uninspected frames, oversize frames, a conflicting overlap refused
-       under POLICY.EVASION_FWD, a single kick-out, three DFAs, AXI write
-       errors, event ring and rule DMA errors, and interrupts raised by
-       IRQ_HOLDOFF or a threshold above one. Matches across segments have no
-       bin. The number of busy scan engines is visible at no port or register
-       and has no bin.
+       been run whole since they were added, only six top-level tests
+       (Coverage, section 6). 32 bins are reached by no required test, judged
+       from those runs and the stimuli, and are listed in section 5 of the
+       Coverage document with the eleven tests that should reach them, none
+       of them written: IPv4 options, IPv6 extension headers, other
+       transports, error and uninspected frames, frames of 1,523 bytes and
+       more, held consistent overlaps, partial retransmissions, a conflicting
+       overlap refused under POLICY.EVASION_FWD, three or more matches in a
+       frame and the report overflow, a single kick-out, three DFAs, AXI
+       write errors, event ring and rule DMA errors, and interrupts raised by
+       IRQ_HOLDOFF or a threshold above one. A full run may find more.
+       Matches across segments have no bin. The number of busy scan engines
+       is visible at no port or register and has no bin.

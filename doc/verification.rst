@@ -416,7 +416,7 @@ teardown by FIN and RST         top-teardown, top-rstsyn, top-synreuse          
 flow aged                       top-aging                                        ``counter_group``
 table full, both policies       top-tablefull, top-tablefull-drop                ``counter_group``
 kick-out                        top-kickout                                      ``counter_group``
-match report overflow           traces with more than four matches in a frame    ``stream_group``,
+match report overflow           none yet at the top level                        ``stream_group``,
                                                                                  ``record_group``
 every event type                top-overlap, top-loss, top-tablefull,            ``record_group``
                                 top-teardown, top-swap, top-axierr
