@@ -364,7 +364,18 @@ failing.
        CI therefore runs ``make mutants-ci`` and ``make formal`` and leaves
        ``make coverage`` out.
    * - Test plan cover points
-     - Apart from the three port checker covers, the cover points of
-       ``doc/verification.rst`` section 5 are reached by directed tests, not
-       by cover properties or scoreboard counters, so ``make coverage``
-       counts only the 13 cover properties of the bound checkers.
+     - The cover points of the Verification document, section 5, are measured
+       by covergroups in the coverage build, but ``make coverage`` has not
+       been run whole since they were added, only six top-level tests
+       (Coverage, section 6). 32 bins are reached by no required test, judged
+       from those runs and the stimuli, and are listed in section 5 of the
+       Coverage document with the eleven tests that should reach them, none
+       of them written: IPv4 options, IPv6 extension headers, other
+       transports, error and uninspected frames, frames of 1,523 bytes and
+       more, held consistent overlaps, partial retransmissions, a conflicting
+       overlap refused under POLICY.EVASION_FWD, three or more matches in a
+       frame and the report overflow, a single kick-out, three DFAs, AXI
+       write errors, event ring and rule DMA errors, and interrupts raised by
+       IRQ_HOLDOFF or a threshold above one. A full run may find more.
+       Matches across segments have no bin. The number of busy scan engines
+       is visible at no port or register and has no bin.
