@@ -80,6 +80,44 @@ module el_ftbl_chk (
   end
 
   // ==========================================================================
+  // Kick-out engine seats
+  // ==========================================================================
+  int seated;
+
+  always_comb begin
+    seated = 0;
+    for (int op = 0; op < EL_FT_OPS; op++) begin
+      if (el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK) begin
+        seated++;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) seated <= EL_FT_KICK_SEATS)
+  else $error("el_ftbl_chk: %0d inserts hold the kick-out engine", seated);
+
+  // The engine starts only an insert that waits for it, and works for it
+  // until it finishes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_start |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_wait_op] == EL_FT_KICK_WAIT)
+  else $error("el_ftbl_chk: kick-out engine started for an insert that does not wait");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_busy |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_op] == EL_FT_KICK)
+  else $error("el_ftbl_chk: kick-out engine busy for an insert not in its phase");
+
+  // A stopped search has moved nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_finish && el_ftbl.kick_aborted |-> !el_ftbl.kick_found && $past(el_ftbl.kick_searching))
+  else $error("el_ftbl_chk: a search stopped after its moves began");
+
+  // Clearing writes stay within their attempt limit
+  for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_clears
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(el_ftbl.u_ops.op_clears[op]) <= EL_FT_CLEAR_TRIES)
+    else $error("el_ftbl_chk: operation %0d cleared its entry too often", op);
+  end
+
+  // ==========================================================================
   // DRAM responses
   // ==========================================================================
   // Write response for an operation with a write outstanding

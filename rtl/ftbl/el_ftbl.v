@@ -106,7 +106,7 @@ module el_ftbl #(
 
   // Ages come from the time value and bursts are counted by beats.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = tick ^ axi_rlast;
+  wire                unused_inputs = tick ^ axi_rlast;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -155,24 +155,24 @@ module el_ftbl #(
   localparam integer HEAD_SLOT_LSB = HEAD_CREATE_LSB + 1;
   localparam integer HEAD_CTX_LSB = HEAD_SLOT_LSB + EL_SLOT_W;
 
-  wire [EL_FTQ_KIND_W-1:0] head_kind = head_data[0+:EL_FTQ_KIND_W];
-  wire [ EL_FTQ_TAG_W-1:0] head_tag = head_data[EL_FTQ_KIND_W+:EL_FTQ_TAG_W];
-  wire [     EL_KEY_W-1:0] head_key = head_data[HEAD_KEY_LSB+:EL_KEY_W];
-  wire [           BW-1:0] head_bucket1 = head_data[HEAD_B1_LSB+:BW];
-  wire [           BW-1:0] head_bucket2 = head_data[HEAD_B2_LSB+:BW];
-  wire [      EL_FP_W-1:0] head_fp = head_data[HEAD_FP_LSB+:EL_FP_W];
-  wire                     head_create = head_data[HEAD_CREATE_LSB];
-  wire [    EL_SLOT_W-1:0] head_slot = head_data[HEAD_SLOT_LSB+:EL_SLOT_W];
-  wire [     EL_CTX_W-1:0] head_ctx = head_data[HEAD_CTX_LSB+:EL_CTX_W];
-  wire                     head_lookup = head_kind == EL_FTQ_LOOKUP;
-  wire [           BW-1:0] head_lock1 = head_lookup ? head_bucket1 : head_slot[EL_SLOT_W-1:2];
+  wire [    EL_FTQ_KIND_W-1:0] head_kind = head_data[0+:EL_FTQ_KIND_W];
+  wire [     EL_FTQ_TAG_W-1:0] head_tag = head_data[EL_FTQ_KIND_W+:EL_FTQ_TAG_W];
+  wire [         EL_KEY_W-1:0] head_key = head_data[HEAD_KEY_LSB+:EL_KEY_W];
+  wire [               BW-1:0] head_bucket1 = head_data[HEAD_B1_LSB+:BW];
+  wire [               BW-1:0] head_bucket2 = head_data[HEAD_B2_LSB+:BW];
+  wire [          EL_FP_W-1:0] head_fp = head_data[HEAD_FP_LSB+:EL_FP_W];
+  wire                         head_create = head_data[HEAD_CREATE_LSB];
+  wire [        EL_SLOT_W-1:0] head_slot = head_data[HEAD_SLOT_LSB+:EL_SLOT_W];
+  wire [         EL_CTX_W-1:0] head_ctx = head_data[HEAD_CTX_LSB+:EL_CTX_W];
+  wire                         head_lookup = head_kind == EL_FTQ_LOOKUP;
+  wire [               BW-1:0] head_lock1 = head_lookup ? head_bucket1 : head_slot[EL_SLOT_W-1:2];
 
   // ==========================================================================
   // Operation table wires
   // ==========================================================================
-  wire [          OPS-1:0] lock_valid;
-  wire [       OPS*BW-1:0] lock_bucket1;
-  wire [       OPS*BW-1:0] lock_bucket2;
+  wire [              OPS-1:0] lock_valid;
+  wire [           OPS*BW-1:0] lock_bucket1;
+  wire [           OPS*BW-1:0] lock_bucket2;
   wire [OPS*EL_FT_PHASE_W-1:0] op_phase_flat;
   wire [              OPS-1:0] kick_waiting;
   wire                         kick_blocked;
@@ -208,32 +208,34 @@ module el_ftbl #(
     second_bucket = lock_bucket2[op*BW+:BW];
   endfunction
 
-  wire head_busy;
-  wire sweep_lock_busy;
+  wire           head_busy;
+  wire [OPS-1:0] head_hit_ops;
+  wire           head_hit_tree;
+  wire           sweep_lock_busy;
 
   assign head_ready = head_valid && table_ready && alloc_any && !head_busy;
 
   // ==========================================================================
   // Sweep, epochs and probe port
   // ==========================================================================
-  wire [        4:0] age_shift;
-  wire [        7:0] age_now;
-  wire [        7:0] age_limit;
-  wire               sweep_alloc;
-  wire [     BW-1:0] sweep_bucket;
-  wire [        2:0] sweep_from;
-  wire               sweep_active;
-  wire [   OP_W-1:0] sweep_op;
-  wire               sweep_probe_answer;
-  wire               probe_idle;
-  wire               kick_probe_request;
-  wire [EL_FP_W-1:0] kick_probe_fp;
+  wire [          4:0] age_shift;
+  wire [          7:0] age_now;
+  wire [          7:0] age_limit;
+  wire                 sweep_alloc;
+  wire [       BW-1:0] sweep_bucket;
+  wire [          2:0] sweep_from;
+  wire                 sweep_active;
+  wire [     OP_W-1:0] sweep_op;
+  wire                 sweep_probe_answer;
+  wire                 probe_idle;
+  wire                 kick_probe_request;
+  wire [  EL_FP_W-1:0] kick_probe_fp;
   wire [EL_SLOT_W-1:0] kick_probe_slot;
-  wire               kick_probe_taken;
-  wire               kick_probe_answer;
-  wire [   OP_W-1:0] build_op_q;
-  wire               build_done;
-  wire               build_sweep = build_kind == EL_FT_KIND_SWEEP;
+  wire                 kick_probe_taken;
+  wire                 kick_probe_answer;
+  wire [     OP_W-1:0] build_op_q;
+  wire                 build_done;
+  wire                 build_sweep = build_kind == EL_FT_KIND_SWEEP;
 
   el_ftbl_sweep #(
       .FLOWS_LOG2(FLOWS_LOG2)
@@ -278,46 +280,48 @@ module el_ftbl #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [EL_TIME_W-1:0] head_seen_full = head_ctx[EL_CTX_SEEN_LSB+:EL_TIME_W] >> age_shift;
+  wire [   EL_TIME_W-1:0] head_seen_full = head_ctx[EL_CTX_SEEN_LSB+:EL_TIME_W] >> age_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire alloc_valid = head_ready || sweep_alloc;
-  wire [BW-1:0] alloc_bucket1 = head_ready ? head_lock1 : sweep_bucket;
-  wire alloc_pair = head_ready && head_lookup;
+  wire                    alloc_valid = head_ready || sweep_alloc;
+  wire [          BW-1:0] alloc_bucket1 = head_ready ? head_lock1 : sweep_bucket;
+  wire                    alloc_pair = head_ready && head_lookup;
 
   // ==========================================================================
   // Kick-out engine wires
   // ==========================================================================
-  wire                     kick_busy;
-  wire [         OP_W-1:0] kick_op;
-  wire                     kick_finish;
-  wire                     kick_found;
-  wire [    EL_SLOT_W-1:0] kick_slot;
-  wire                     kick_move;
-  wire                     kick_ar_request;
-  wire                     kick_ar_block;
-  wire [             31:0] kick_ar_offset;
-  wire [ EL_AXI_LEN_W-1:0] kick_ar_len;
-  wire                     kick_ar_taken;
-  wire                     kick_aw_request;
-  wire                     kick_aw_block;
-  wire [             31:0] kick_aw_offset;
-  wire [ EL_AXI_LEN_W-1:0] kick_aw_len;
-  wire [   EL_FT_WD_W-1:0] kick_aw_desc;
-  wire [           BW-1:0] kick_aw_bucket;
-  wire                     kick_aw_taken;
-  wire                     kick_beat_block;
-  wire                     kick_beat_root;
-  wire [ EL_FT_NODE_W-1:0] kick_beat_block_index;
-  wire [              1:0] kick_beat_slot_index;
-  wire                     kick_lock_set;
-  wire [ EL_FT_NODE_W-1:0] kick_lock_set_index;
-  wire [           BW-1:0] kick_lock_set_bucket;
-  wire                     kick_lock_clear;
-  wire [ EL_FT_NODE_W-1:0] kick_lock_clear_index;
-  wire                     kick_lock_clear_all;
-  wire [           BW-1:0] kick_lock_query;
-  wire                     kick_lock_busy;
+  wire                    kick_busy;
+  wire                    kick_searching;
+  wire [        OP_W-1:0] kick_op;
+  wire                    kick_finish;
+  wire                    kick_found;
+  wire                    kick_aborted;
+  wire [   EL_SLOT_W-1:0] kick_slot;
+  wire                    kick_move;
+  wire                    kick_ar_request;
+  wire                    kick_ar_block;
+  wire [            31:0] kick_ar_offset;
+  wire [EL_AXI_LEN_W-1:0] kick_ar_len;
+  wire                    kick_ar_taken;
+  wire                    kick_aw_request;
+  wire                    kick_aw_block;
+  wire [            31:0] kick_aw_offset;
+  wire [EL_AXI_LEN_W-1:0] kick_aw_len;
+  wire [  EL_FT_WD_W-1:0] kick_aw_desc;
+  wire [          BW-1:0] kick_aw_bucket;
+  wire                    kick_aw_taken;
+  wire                    kick_beat_block;
+  wire                    kick_beat_root;
+  wire [EL_FT_NODE_W-1:0] kick_beat_block_index;
+  wire [             1:0] kick_beat_slot_index;
+  wire                    kick_lock_set;
+  wire [EL_FT_NODE_W-1:0] kick_lock_set_index;
+  wire [          BW-1:0] kick_lock_set_bucket;
+  wire                    kick_lock_clear;
+  wire [EL_FT_NODE_W-1:0] kick_lock_clear_index;
+  wire                    kick_lock_clear_all;
+  wire [          BW-1:0] kick_lock_query;
+  wire                    kick_lock_busy;
 
   // ==========================================================================
   // Inserts waiting for the kick-out engine
@@ -347,6 +351,8 @@ module el_ftbl #(
       .query_bucket2    (head_bucket2),
       .query_pair       (head_lookup),
       .query_busy       (head_busy),
+      .query_hit_ops    (head_hit_ops),
+      .query_hit_tree   (head_hit_tree),
       .sweep_bucket     (sweep_bucket),
       .sweep_busy       (sweep_lock_busy),
       .kick_set_valid   (kick_lock_set),
@@ -366,15 +372,15 @@ module el_ftbl #(
   // ==========================================================================
   // Address issue and table clear
   // ==========================================================================
-  wire [          OPS-1:0] ar_take;
-  wire [          OPS-1:0] aw_take;
-  wire                     desc_valid;
-  wire                     desc_ready;
-  wire [   EL_FT_WD_W-1:0] desc;
-  wire                     wdata_idle;
-  wire                     clear_active;
-  wire                     change_valid;
-  wire [           BW-1:0] change_bucket;
+  wire [       OPS-1:0] ar_take;
+  wire [       OPS-1:0] aw_take;
+  wire                  desc_valid;
+  wire                  desc_ready;
+  wire [EL_FT_WD_W-1:0] desc;
+  wire                  wdata_idle;
+  wire                  clear_active;
+  wire                  change_valid;
+  wire [        BW-1:0] change_bucket;
 
   el_ftbl_issue #(
       .FLOWS_LOG2(FLOWS_LOG2)
@@ -525,12 +531,12 @@ module el_ftbl #(
   assign r_sig_we   = r_valid_q && (r_sig_beat || r_phase == EL_FT_BLOCK_WAIT || r_root_beat);
   assign r_sig_addr = {r_op_q, r_root_beat ? kick_beat_block_index[0] : (r_sig_beat && r_beat[0])};
 
-  wire       r_hit;
-  wire [1:0] r_hit_entry;
-  wire       r_space;
-  wire [1:0] r_space_entry;
-  wire       r_expired;
-  wire [1:0] r_expired_entry;
+  wire        r_hit;
+  wire [ 1:0] r_hit_entry;
+  wire        r_space;
+  wire [ 1:0] r_space_entry;
+  wire        r_expired;
+  wire [ 1:0] r_expired_entry;
   wire [63:0] r_expired_word;
 
   el_ftbl_match u_match (
@@ -557,6 +563,13 @@ module el_ftbl #(
   // ==========================================================================
   // Kick-out engine
   // ==========================================================================
+  // A request at the head that needs a bucket of an insert waiting for the
+  // engine, or of a search that has not begun its moves, ends that wait or
+  // search, so no request waits behind a search of a full table.
+  wire head_waiting = head_valid && table_ready;
+  wire kick_abort = head_waiting && kick_searching && (head_hit_tree || head_hit_ops[kick_op]);
+  wire kick_write_failed = axi_bvalid && !clear_active && axi_bresp != 2'b00 && axi_btag == kick_op;
+
   el_ftbl_kick #(
       .FLOWS_LOG2(FLOWS_LOG2)
   ) u_kick (
@@ -567,10 +580,13 @@ module el_ftbl #(
       .start_bucket1    (first_bucket(kick_wait_op)),
       .start_bucket2    (second_bucket(kick_wait_op)),
       .busy             (kick_busy),
+      .searching        (kick_searching),
       .kick_op          (kick_op),
+      .abort            (kick_abort),
       .finish_valid     (kick_finish),
       .finish_found     (kick_found),
       .finish_blocked   (kick_blocked),
+      .finish_aborted   (kick_aborted),
       .finish_slot      (kick_slot),
       .move_done        (kick_move),
       .ar_request       (kick_ar_request),
@@ -587,6 +603,7 @@ module el_ftbl #(
       .aw_taken         (kick_aw_taken),
       .writes_done      (kick_writes_done),
       .writes_error     (kick_error),
+      .write_failed     (kick_write_failed),
       .beat_valid       (r_valid_q && r_kick_beat),
       .beat_error       (r_error_q),
       .beat_data        (r_data_q),
@@ -631,7 +648,7 @@ module el_ftbl #(
       .result_valid  (check_result_valid),
       .result_op     (check_result_op),
       .result_refused(check_result_refused),
-      .record_valid  (kick_finish && !kick_found && !kick_blocked && !kick_error),
+      .record_valid  (kick_finish && !kick_found && !kick_blocked && !kick_error && !kick_aborted),
       .record_bucket1(first_bucket(kick_op)),
       .record_bucket2(second_bucket(kick_op)),
       .change_valid  (change_valid),
@@ -694,87 +711,88 @@ module el_ftbl #(
                    || |head_ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
 
   el_ftbl_ops u_ops (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .head_ready         (head_ready),
-      .head_kind          (head_kind),
-      .head_tag           (head_tag),
-      .head_fp            (head_fp),
-      .head_slot          (head_slot),
-      .head_create        (head_create),
-      .head_age           (head_lookup ? age_now : head_seen_full[7:0]),
-      .head_gen           (!head_lookup && head_ctx[EL_CTX_GEN_LSB]),
-      .head_held          (!head_lookup && head_held),
-      .sweep_alloc        (sweep_alloc),
-      .sweep_from         (sweep_from),
-      .sweep_op           (sweep_op),
-      .alloc_op           (alloc_op),
-      .alloc_any          (alloc_any),
-      .lock_bucket1       (lock_bucket1),
-      .lock_bucket2       (lock_bucket2),
-      .ar_take            (ar_take),
-      .aw_take            (aw_take),
-      .axi_bvalid         (axi_bvalid),
-      .axi_btag           (axi_btag),
-      .axi_bresp          (axi_bresp),
-      .clear_active       (clear_active),
-      .r_valid_q          (r_valid_q),
-      .r_error_q          (r_error_q),
-      .r_op_q             (r_op_q),
-      .r_phase            (r_phase),
-      .r_beat             (r_beat),
-      .r_fp               (r_fp),
-      .r_free             (r_free),
-      .r_hit              (r_hit),
-      .r_hit_entry        (r_hit_entry),
-      .r_space            (r_space),
-      .r_space_entry      (r_space_entry),
-      .r_expired          (r_expired),
-      .r_expired_entry    (r_expired_entry),
-      .r_expired_word     (r_expired_word),
-      .r_key_low_equal    (r_key_low_equal),
-      .r_key_high_equal   (r_key_high_equal),
-      .cfg_untracked      (cfg_untracked),
-      .sweep_probe_answer (sweep_probe_answer),
-      .probe_hit          (fc_probe_hit),
-      .sweep_probe_request(sweep_probe_request),
-      .sweep_probe_fp     (sweep_probe_fp),
-      .sweep_probe_slot   (sweep_probe_slot),
-      .sweep_active       (sweep_active),
-      .kick_busy          (kick_busy),
-      .kick_op            (kick_op),
-      .kick_aw_taken      (kick_aw_taken),
-      .kick_finish        (kick_finish),
-      .kick_found         (kick_found),
-      .kick_blocked       (kick_blocked),
-      .kick_slot          (kick_slot),
-      .kick_wait_op       (kick_wait_op),
-      .kick_start         (kick_start),
-      .kick_writes_done   (kick_writes_done),
-      .kick_error         (kick_error),
-      .check_wait_op      (check_wait_op),
-      .check_any          (check_any),
-      .check_take         (check_take),
-      .check_result_valid (check_result_valid),
-      .check_result_op    (check_result_op),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .head_ready          (head_ready),
+      .head_kind           (head_kind),
+      .head_tag            (head_tag),
+      .head_fp             (head_fp),
+      .head_slot           (head_slot),
+      .head_create         (head_create),
+      .head_age            (head_lookup ? age_now : head_seen_full[7:0]),
+      .head_gen            (!head_lookup && head_ctx[EL_CTX_GEN_LSB]),
+      .head_held           (!head_lookup && head_held),
+      .sweep_alloc         (sweep_alloc),
+      .sweep_from          (sweep_from),
+      .sweep_op            (sweep_op),
+      .alloc_op            (alloc_op),
+      .alloc_any           (alloc_any),
+      .lock_bucket1        (lock_bucket1),
+      .lock_bucket2        (lock_bucket2),
+      .ar_take             (ar_take),
+      .aw_take             (aw_take),
+      .axi_bvalid          (axi_bvalid),
+      .axi_btag            (axi_btag),
+      .axi_bresp           (axi_bresp),
+      .clear_active        (clear_active),
+      .r_valid_q           (r_valid_q),
+      .r_error_q           (r_error_q),
+      .r_op_q              (r_op_q),
+      .r_phase             (r_phase),
+      .r_beat              (r_beat),
+      .r_fp                (r_fp),
+      .r_free              (r_free),
+      .r_hit               (r_hit),
+      .r_hit_entry         (r_hit_entry),
+      .r_space             (r_space),
+      .r_space_entry       (r_space_entry),
+      .r_expired           (r_expired),
+      .r_expired_entry     (r_expired_entry),
+      .r_expired_word      (r_expired_word),
+      .r_key_low_equal     (r_key_low_equal),
+      .r_key_high_equal    (r_key_high_equal),
+      .cfg_untracked       (cfg_untracked),
+      .sweep_probe_answer  (sweep_probe_answer),
+      .probe_hit           (fc_probe_hit),
+      .sweep_probe_request (sweep_probe_request),
+      .sweep_probe_fp      (sweep_probe_fp),
+      .sweep_probe_slot    (sweep_probe_slot),
+      .sweep_active        (sweep_active),
+      .kick_busy           (kick_busy),
+      .kick_op             (kick_op),
+      .kick_aw_taken       (kick_aw_taken),
+      .kick_finish         (kick_finish),
+      .kick_found          (kick_found),
+      .kick_blocked        (kick_blocked),
+      .kick_slot           (kick_slot),
+      .kick_wait_op        (kick_wait_op),
+      .kick_start          (kick_start),
+      .kick_writes_done    (kick_writes_done),
+      .kick_error          (kick_error),
+      .head_hit            (head_hit_ops & {OPS{head_waiting}}),
+      .check_wait_op       (check_wait_op),
+      .check_any           (check_any),
+      .check_take          (check_take),
+      .check_result_valid  (check_result_valid),
+      .check_result_op     (check_result_op),
       .check_result_refused(check_result_refused),
-      .build_done         (build_done),
-      .build_op           (build_op_q),
-      .build_request      (build_request),
-      .build_kind         (build_kind),
-      .build_status       (build_status),
-      .build_error        (build_error),
-      .build_tag          (build_tag),
-      .build_slot         (build_slot),
-      .build_fp           (build_fp),
-      .build_gen          (build_gen),
-      .op_phase_flat      (op_phase_flat),
-      .op_kind_flat       (op_kind_flat),
-      .op_slot_flat       (op_slot_flat),
-      .op_fp_flat         (op_fp_flat),
-      .op_age_flat        (op_age_flat),
-      .op_gen_flat        (op_gen_flat),
-      .op_held_flat       (op_held_flat)
+      .build_done          (build_done),
+      .build_op            (build_op_q),
+      .build_request       (build_request),
+      .build_kind          (build_kind),
+      .build_status        (build_status),
+      .build_error         (build_error),
+      .build_tag           (build_tag),
+      .build_slot          (build_slot),
+      .build_fp            (build_fp),
+      .build_gen           (build_gen),
+      .op_phase_flat       (op_phase_flat),
+      .op_kind_flat        (op_kind_flat),
+      .op_slot_flat        (op_slot_flat),
+      .op_fp_flat          (op_fp_flat),
+      .op_age_flat         (op_age_flat),
+      .op_gen_flat         (op_gen_flat),
+      .op_held_flat        (op_held_flat)
   );
 
   // ==========================================================================

@@ -17,30 +17,36 @@ module el_ftbl_kick #(
     input  wire [EL_BUCKET_W-1:0] start_bucket1,
     input  wire [EL_BUCKET_W-1:0] start_bucket2,
     output wire                   busy,
+    output wire                   searching,
     output wire [ EL_FT_OP_W-1:0] kick_op,
+
+    // request at the head that needs a bucket of the search
+    input wire abort,
 
     // outcome
     output wire                 finish_valid,
     output wire                 finish_found,
     output wire                 finish_blocked,
+    output wire                 finish_aborted,
     output wire [EL_SLOT_W-1:0] finish_slot,
     output wire                 move_done,
 
     // DRAM requests under the insert's tag
-    output wire                     ar_request,
-    output wire                     ar_block,
-    output wire [             31:0] ar_offset,
-    output wire [ EL_AXI_LEN_W-1:0] ar_len,
-    input  wire                     ar_taken,
-    output wire                     aw_request,
-    output wire                     aw_block,
-    output wire [             31:0] aw_offset,
-    output wire [ EL_AXI_LEN_W-1:0] aw_len,
-    output wire [   EL_FT_WD_W-1:0] aw_desc,
-    output wire [  EL_BUCKET_W-1:0] aw_bucket,
-    input  wire                     aw_taken,
-    input  wire                     writes_done,
-    input  wire                     writes_error,
+    output wire                    ar_request,
+    output wire                    ar_block,
+    output wire [            31:0] ar_offset,
+    output wire [EL_AXI_LEN_W-1:0] ar_len,
+    input  wire                    ar_taken,
+    output wire                    aw_request,
+    output wire                    aw_block,
+    output wire [            31:0] aw_offset,
+    output wire [EL_AXI_LEN_W-1:0] aw_len,
+    output wire [  EL_FT_WD_W-1:0] aw_desc,
+    output wire [ EL_BUCKET_W-1:0] aw_bucket,
+    input  wire                    aw_taken,
+    input  wire                    writes_done,
+    input  wire                    writes_error,
+    input  wire                    write_failed,
 
     // read data routed to the engine
     input  wire                     beat_valid,
@@ -52,14 +58,14 @@ module el_ftbl_kick #(
     output wire [              1:0] beat_slot_index,
 
     // path locks
-    output wire                   lock_set_valid,
+    output wire                    lock_set_valid,
     output wire [EL_FT_NODE_W-1:0] lock_set_index,
-    output wire [EL_BUCKET_W-1:0] lock_set_bucket,
-    output wire                   lock_clear_valid,
+    output wire [ EL_BUCKET_W-1:0] lock_set_bucket,
+    output wire                    lock_clear_valid,
     output wire [EL_FT_NODE_W-1:0] lock_clear_index,
-    output wire                   lock_clear_all,
-    output wire [EL_BUCKET_W-1:0] lock_query_bucket,
-    input  wire                   lock_query_busy,
+    output wire                    lock_clear_all,
+    output wire [ EL_BUCKET_W-1:0] lock_query_bucket,
+    input  wire                    lock_query_busy,
 
     // probe
     output wire                 probe_request,
@@ -115,23 +121,37 @@ module el_ftbl_kick #(
   // and 1 are the insert's own buckets, locked by the insert. Buckets and
   // depths are flops because every pick compares or reads them; the link
   // records are read only by the moves and sit in a RAM.
-  reg [       STATE_W-1:0] kick_state_q;
-  reg [  EL_FT_OP_W-1:0] kick_op_q;
-  reg                    kick_found_q;
-  reg                    kick_blocked_q;
-  reg [        BW-1:0]   node_bucket_q [0:NODES-1];
-  reg [EL_FT_MOVE_W-1:0] node_depth_q  [0:NODES-1];
-  reg [      NODE_W:0]   node_count_q;
-  reg [    NODE_W-1:0]   read_node_q;
-  reg [    NODE_W-1:0]   expand_q;
-  reg [             1:0] try_q;
-  reg [            63:0] kick_word_q   [0:3];
-  reg [    NODE_W-1:0]   move_node_q;
-  reg [             1:0] move_free_q;
-  reg [             1:0] move_beat_q;
-  reg [     EL_SLOT_W-1:0] finish_slot_q;
+  reg  [          STATE_W-1:0] kick_state_q;
+  reg  [       EL_FT_OP_W-1:0] kick_op_q;
+  reg                          kick_found_q;
+  reg                          kick_blocked_q;
+  reg                          abort_q;
+  reg                          clean_failed_q;
+  reg  [EL_FT_CLEAR_TRY_W-1:0] clean_tries_q;
+  reg  [               BW-1:0] node_bucket_q                       [0:NODES-1];
+  reg  [     EL_FT_MOVE_W-1:0] node_depth_q                        [0:NODES-1];
+  reg  [             NODE_W:0] node_count_q;
+  reg  [           NODE_W-1:0] read_node_q;
+  reg  [           NODE_W-1:0] expand_q;
+  reg  [                  1:0] try_q;
+  reg  [                 63:0] kick_word_q                         [      0:3];
+  reg  [           NODE_W-1:0] move_node_q;
+  reg  [                  1:0] move_free_q;
+  reg  [                  1:0] move_beat_q;
+  reg  [        EL_SLOT_W-1:0] finish_slot_q;
 
-  wire [NODE_W-1:0] new_node = node_count_q[NODE_W-1:0];
+  wire [           NODE_W-1:0] new_node = node_count_q[NODE_W-1:0];
+
+  localparam [31:0] CLEAR_TRIES_WORD = EL_FT_CLEAR_TRIES;
+  localparam [EL_FT_CLEAR_TRY_W-1:0] CLEAR_TRIES = CLEAR_TRIES_WORD[EL_FT_CLEAR_TRY_W-1:0];
+
+  // The search states issue only block reads and probes, so it can stop at
+  // the next state that waits for nothing.
+  wire search_state = kick_state_q == KICK_READ || kick_state_q == KICK_READ_WAIT
+                      || kick_state_q == KICK_LOAD || kick_state_q == KICK_CAPTURE
+                      || kick_state_q == KICK_PICK || kick_state_q == KICK_PROBE
+                      || kick_state_q == KICK_PROBE_WAIT;
+  wire clean_retry = clean_failed_q && clean_tries_q != CLEAR_TRIES;
 
   // ==========================================================================
   // Candidate victim
@@ -221,51 +241,65 @@ module el_ftbl_kick #(
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  wire move_last = node_depth_q[move_node_q] == {{(EL_FT_MOVE_W - 1) {1'b0}}, 1'b1};
-  wire read_root = read_node_q == {NODE_W{1'b0}} || read_node_q == ROOT_SECOND;
+  wire              move_last = node_depth_q[move_node_q] == {{(EL_FT_MOVE_W - 1) {1'b0}}, 1'b1};
+  wire              read_root = read_node_q == {NODE_W{1'b0}} || read_node_q == ROOT_SECOND;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick_state_q <= KICK_IDLE;
-      kick_op_q    <= {EL_FT_OP_W{1'b0}};
-      kick_found_q <= 1'b0;
+      kick_state_q   <= KICK_IDLE;
+      kick_op_q      <= {EL_FT_OP_W{1'b0}};
+      kick_found_q   <= 1'b0;
       kick_blocked_q <= 1'b0;
-      node_count_q <= {(NODE_W + 1) {1'b0}};
-      read_node_q  <= {NODE_W{1'b0}};
-      expand_q     <= {NODE_W{1'b0}};
-      try_q        <= 2'd0;
-      move_node_q  <= {NODE_W{1'b0}};
-      move_free_q  <= 2'd0;
-      move_beat_q  <= 2'd0;
+      abort_q        <= 1'b0;
+      clean_failed_q <= 1'b0;
+      clean_tries_q  <= {EL_FT_CLEAR_TRY_W{1'b0}};
+      node_count_q   <= {(NODE_W + 1) {1'b0}};
+      read_node_q    <= {NODE_W{1'b0}};
+      expand_q       <= {NODE_W{1'b0}};
+      try_q          <= 2'd0;
+      move_node_q    <= {NODE_W{1'b0}};
+      move_free_q    <= 2'd0;
+      move_beat_q    <= 2'd0;
     end else begin
+      // abort request of the head, kept until the search stops
+      if (abort && search_state) begin
+        abort_q <= 1'b1;
+      end
+
       case (kick_state_q)
         KICK_IDLE: begin
+          abort_q <= 1'b0;
           if (start_valid) begin
-            kick_op_q    <= start_op;
-            kick_found_q <= 1'b0;
+            kick_op_q      <= start_op;
+            kick_found_q   <= 1'b0;
             kick_blocked_q <= 1'b0;
-            node_count_q <= NODE_ROOTS;
-            read_node_q  <= {NODE_W{1'b0}};
-            expand_q     <= {NODE_W{1'b0}};
-            kick_state_q <= KICK_READ;
+            clean_tries_q  <= {EL_FT_CLEAR_TRY_W{1'b0}};
+            node_count_q   <= NODE_ROOTS;
+            read_node_q    <= {NODE_W{1'b0}};
+            expand_q       <= {NODE_W{1'b0}};
+            kick_state_q   <= KICK_READ;
           end
         end
 
         // block reads: the two roots first, then each new node
-        KICK_READ: if (ar_taken) kick_state_q <= KICK_READ_WAIT;
+        KICK_READ: begin
+          if (ar_taken) kick_state_q <= KICK_READ_WAIT;
+          else if (abort_q) kick_state_q <= KICK_FINISH;
+        end
         KICK_READ_WAIT: begin
           if (beat_valid) begin
-            if (beat_error) begin
+            if (beat_error || abort_q) begin
               kick_blocked_q <= 1'b0;
-              kick_state_q <= KICK_FINISH;
+              kick_state_q   <= KICK_FINISH;
             end else if (read_root) begin
               read_node_q  <= ROOT_SECOND;
               kick_state_q <= (read_node_q == ROOT_SECOND) ? KICK_LOAD : KICK_READ;
             end else if (beat_space) begin
               kick_blocked_q <= 1'b0;
-              move_node_q  <= read_node_q;
-              move_free_q  <= beat_space_entry;
-              kick_state_q <= KICK_MOVE_LOAD;
+              abort_q        <= 1'b0;
+              move_node_q    <= read_node_q;
+              move_free_q    <= beat_space_entry;
+              kick_state_q   <= KICK_MOVE_LOAD;
             end else begin
               if (try_last) begin
                 try_q        <= 2'd0;
@@ -280,16 +314,18 @@ module el_ftbl_kick #(
         end
 
         // breadth-first expansion of one node
-        KICK_LOAD: kick_state_q <= KICK_CAPTURE;
+        KICK_LOAD: kick_state_q <= abort_q ? KICK_FINISH : KICK_CAPTURE;
         KICK_CAPTURE: begin
           try_q        <= 2'd0;
-          kick_state_q <= KICK_PICK;
+          kick_state_q <= abort_q ? KICK_FINISH : KICK_PICK;
         end
         KICK_PICK: begin
           if (try_locked) begin
             kick_blocked_q <= 1'b1;
           end
-          if (try_usable) begin
+          if (abort_q) begin
+            kick_state_q <= KICK_FINISH;
+          end else if (try_usable) begin
             kick_state_q <= KICK_PROBE;
           end else if (try_last) begin
             try_q        <= 2'd0;
@@ -299,10 +335,15 @@ module el_ftbl_kick #(
             try_q <= try_q + 2'd1;
           end
         end
-        KICK_PROBE: if (probe_taken) kick_state_q <= KICK_PROBE_WAIT;
+        KICK_PROBE: begin
+          if (probe_taken) kick_state_q <= KICK_PROBE_WAIT;
+          else if (abort_q) kick_state_q <= KICK_FINISH;
+        end
         KICK_PROBE_WAIT: begin
           if (probe_answer) begin
-            if (probe_hit) begin
+            if (abort_q) begin
+              kick_state_q <= KICK_FINISH;
+            end else if (probe_hit) begin
               if (try_last) begin
                 try_q        <= 2'd0;
                 expand_q     <= expand_q + 1'b1;
@@ -353,10 +394,22 @@ module el_ftbl_kick #(
         end
 
         // A failed move leaves its target entry cleared, which removes both a
-        // half-written copy and the old copy of the flow moved before it.
-        KICK_CLEAN:     if (aw_taken) kick_state_q <= KICK_CLEAN_ACK;
-        KICK_CLEAN_ACK: if (writes_done) kick_state_q <= KICK_FINISH;
-        default:        kick_state_q <= KICK_IDLE;
+        // half-written copy and the old copy of the flow moved before it. A
+        // clear that fails is written again, up to the attempt limit.
+        KICK_CLEAN: begin
+          if (aw_taken) begin
+            clean_failed_q <= 1'b0;
+            clean_tries_q  <= clean_tries_q + 1'b1;
+            kick_state_q   <= KICK_CLEAN_ACK;
+          end
+        end
+        KICK_CLEAN_ACK: begin
+          if (write_failed) begin
+            clean_failed_q <= 1'b1;
+          end
+          if (writes_done) kick_state_q <= clean_retry ? KICK_CLEAN : KICK_FINISH;
+        end
+        default: kick_state_q <= KICK_IDLE;
       endcase
     end
   end
@@ -409,12 +462,11 @@ module el_ftbl_kick #(
       desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
       desc[EL_FT_WD_LEN_LSB+:4]  = 4'd3;
     end else begin
-      desc[EL_FT_WD_KIND_LSB+:2]       = EL_FT_WRITE_SIG;
-      desc[EL_FT_WD_MODE_LSB+:2]       = (kick_state_q == KICK_CLEAN) ? EL_FT_SIG_CLEAR
-                                                                      : EL_FT_SIG_SET;
-      desc[EL_FT_WD_ENTRY_LSB+:2]      = move_free_q;
-      desc[EL_FT_WD_OP_LSB+:NODE_W]    = move_node_q;
-      desc[EL_FT_WD_VALUE_LSB+:64]     = move_word;
+      desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
+      desc[EL_FT_WD_MODE_LSB+:2] = (kick_state_q == KICK_CLEAN) ? EL_FT_SIG_CLEAR : EL_FT_SIG_SET;
+      desc[EL_FT_WD_ENTRY_LSB+:2] = move_free_q;
+      desc[EL_FT_WD_OP_LSB+:NODE_W] = move_node_q;
+      desc[EL_FT_WD_VALUE_LSB+:64] = move_word;
     end
   end
 
@@ -422,14 +474,20 @@ module el_ftbl_kick #(
 
   assign ar_request = search_read || kick_state_q == KICK_MOVE_READ;
   assign ar_block = search_read;
-  assign ar_offset = search_read ? block_offset(node_bucket_q[read_node_q])
-                                 : slot_offset(source_slot);
+  assign ar_offset = search_read ? block_offset(
+      node_bucket_q[read_node_q]
+  ) : slot_offset(
+      source_slot
+  );
   assign ar_len = search_read ? 8'd0 : 8'd3;
   assign aw_request = kick_state_q == KICK_MOVE_SLOT || kick_state_q == KICK_MOVE_SIG
                       || kick_state_q == KICK_CLEAN;
   assign aw_block = kick_state_q != KICK_MOVE_SLOT;
-  assign aw_offset = (kick_state_q == KICK_MOVE_SLOT) ? slot_offset(target_slot)
-                                                      : block_offset(node_bucket_q[move_node_q]);
+  assign aw_offset = (kick_state_q == KICK_MOVE_SLOT) ? slot_offset(
+      target_slot
+  ) : block_offset(
+      node_bucket_q[move_node_q]
+  );
   assign aw_len = (kick_state_q == KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
   assign aw_desc = desc;
   assign aw_bucket = node_bucket_q[move_node_q];
@@ -441,7 +499,7 @@ module el_ftbl_kick #(
 
   // a bucket is locked when its victim is probed and kept while it is a node
   assign lock_query_bucket = try_bucket;
-  assign lock_set_valid = kick_state_q == KICK_PICK && try_usable;
+  assign lock_set_valid = kick_state_q == KICK_PICK && try_usable && !abort_q;
   assign lock_set_index = new_node;
   assign lock_set_bucket = try_bucket;
   assign lock_clear_valid = kick_state_q == KICK_PROBE_WAIT && probe_answer && probe_hit;
@@ -454,10 +512,12 @@ module el_ftbl_kick #(
 
   assign finish_valid = kick_state_q == KICK_FINISH;
   assign finish_found = kick_found_q;
-  assign finish_blocked = kick_blocked_q;
+  assign finish_blocked = kick_blocked_q && !abort_q;
+  assign finish_aborted = abort_q && !kick_found_q;
   assign finish_slot = finish_slot_q;
   assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error;
   assign busy = kick_state_q != KICK_IDLE;
+  assign searching = search_state;
   assign kick_op = kick_op_q;
 
 endmodule

@@ -25,21 +25,23 @@ module el_ftbl_lock (
     input  wire [EL_BUCKET_W-1:0] query_bucket2,
     input  wire                   query_pair,
     output wire                   query_busy,
+    output wire [  EL_FT_OPS-1:0] query_hit_ops,
+    output wire                   query_hit_tree,
 
     // sweep bucket
     input  wire [EL_BUCKET_W-1:0] sweep_bucket,
     output wire                   sweep_busy,
 
     // kick-out path
-    input  wire                   kick_set_valid,
-    input  wire [ EL_FT_NODE_W-1:0] kick_set_index,
-    input  wire [EL_BUCKET_W-1:0] kick_set_bucket,
-    input  wire                   kick_clear_valid,
-    input  wire [ EL_FT_NODE_W-1:0] kick_clear_index,
-    input  wire                   kick_clear_all,
-    input  wire [EL_BUCKET_W-1:0] kick_query_bucket,
-    input  wire [  EL_FT_OPS-1:0] kick_query_skip,
-    output wire                   kick_query_busy,
+    input  wire                    kick_set_valid,
+    input  wire [EL_FT_NODE_W-1:0] kick_set_index,
+    input  wire [ EL_BUCKET_W-1:0] kick_set_bucket,
+    input  wire                    kick_clear_valid,
+    input  wire [EL_FT_NODE_W-1:0] kick_clear_index,
+    input  wire                    kick_clear_all,
+    input  wire [ EL_BUCKET_W-1:0] kick_query_bucket,
+    input  wire [   EL_FT_OPS-1:0] kick_query_skip,
+    output wire                    kick_query_busy,
 
     // held locks
     output wire [            EL_FT_OPS-1:0] lock_valid,
@@ -107,18 +109,20 @@ module el_ftbl_lock (
   // ==========================================================================
   // Compare
   // ==========================================================================
-  reg query_hit;
-  reg sweep_hit;
-  reg kick_hit;
+  reg                 tree_hit;
+  reg [EL_FT_OPS-1:0] op_hit;
+  reg                 sweep_hit;
+  reg                 kick_hit;
 
   always @(*) begin
-    query_hit = 1'b0;
+    tree_hit  = 1'b0;
+    op_hit    = {EL_FT_OPS{1'b0}};
     sweep_hit = 1'b0;
     kick_hit  = 1'b0;
     for (index = 0; index < EL_FT_KICK_NODES; index = index + 1) begin
       if (kick_valid_q[index]) begin
-        if (kick_bucket_q[index] == query_bucket1) query_hit = 1'b1;
-        if (query_pair && kick_bucket_q[index] == query_bucket2) query_hit = 1'b1;
+        if (kick_bucket_q[index] == query_bucket1) tree_hit = 1'b1;
+        if (query_pair && kick_bucket_q[index] == query_bucket2) tree_hit = 1'b1;
         if (kick_bucket_q[index] == sweep_bucket) sweep_hit = 1'b1;
         if (kick_bucket_q[index] == kick_query_bucket) kick_hit = 1'b1;
       end
@@ -127,11 +131,11 @@ module el_ftbl_lock (
       if (lock_valid_q[index]) begin
         if (lock_first_q[index] == query_bucket1 ||
             (lock_pair_q[index] && lock_second_q[index] == query_bucket1)) begin
-          query_hit = 1'b1;
+          op_hit[index] = 1'b1;
         end
         if (query_pair && (lock_first_q[index] == query_bucket2 ||
             (lock_pair_q[index] && lock_second_q[index] == query_bucket2))) begin
-          query_hit = 1'b1;
+          op_hit[index] = 1'b1;
         end
         if (lock_first_q[index] == sweep_bucket ||
             (lock_pair_q[index] && lock_second_q[index] == sweep_bucket)) begin
@@ -153,7 +157,9 @@ module el_ftbl_lock (
   wire kick_set_hit = set_valid && (set_bucket1 == kick_query_bucket
                                     || (set_pair && set_bucket2 == kick_query_bucket));
 
-  assign query_busy = query_hit;
+  assign query_busy = tree_hit || (|op_hit);
+  assign query_hit_ops = op_hit;
+  assign query_hit_tree = tree_hit;
   assign sweep_busy = sweep_hit;
   assign kick_query_busy = kick_hit || kick_set_hit;
 

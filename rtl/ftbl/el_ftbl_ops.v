@@ -30,12 +30,12 @@ module el_ftbl_ops (
     input wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
     // address issue and write responses
-    input wire [EL_FT_OPS-1:0] ar_take,
-    input wire [EL_FT_OPS-1:0] aw_take,
-    input wire                     axi_bvalid,
-    input wire [ EL_AXI_TAG_W-1:0] axi_btag,
-    input wire [              1:0] axi_bresp,
-    input wire                     clear_active,
+    input wire [   EL_FT_OPS-1:0] ar_take,
+    input wire [   EL_FT_OPS-1:0] aw_take,
+    input wire                    axi_bvalid,
+    input wire [EL_AXI_TAG_W-1:0] axi_btag,
+    input wire [             1:0] axi_bresp,
+    input wire                    clear_active,
 
     // read data and its compare
     input  wire                     r_valid_q,
@@ -76,6 +76,9 @@ module el_ftbl_ops (
     output wire                  kick_start,
     output wire                  kick_writes_done,
     output wire                  kick_error,
+
+    // operations whose buckets the request at the head needs
+    input wire [EL_FT_OPS-1:0] head_hit,
 
     // remembered refusals
     output wire [EL_FT_OP_W-1:0] check_wait_op,
@@ -122,24 +125,27 @@ module el_ftbl_ops (
   // ==========================================================================
   // Operation table
   // ==========================================================================
-  reg     [EL_FT_PHASE_W-1:0] op_phase                                        [0:OPS-1];
-  reg     [              1:0] op_kind                                         [0:OPS-1];
-  reg     [ EL_FTQ_TAG_W-1:0] op_tag                                          [0:OPS-1];
-  reg     [      EL_FP_W-1:0] op_fp                                           [0:OPS-1];
-  reg     [    EL_SLOT_W-1:0] op_slot                                         [0:OPS-1];
-  reg     [              1:0] op_status                                       [0:OPS-1];
-  reg     [              2:0] op_beats                                        [0:OPS-1];
-  reg     [              1:0] op_writes                                       [0:OPS-1];
-  reg                         op_error                                        [0:OPS-1];
-  reg                         op_create                                       [0:OPS-1];
-  reg                         op_found                                        [0:OPS-1];
-  reg                         op_space                                        [0:OPS-1];
-  reg     [              2:0] op_free                                         [0:OPS-1];
-  reg                         op_mismatch                                     [0:OPS-1];
-  reg     [              7:0] op_age                                          [0:OPS-1];
-  reg                         op_gen                                          [0:OPS-1];
-  reg                         op_held                                         [0:OPS-1];
-  reg     [          OPS-1:0] op_retry;
+  reg [    EL_FT_PHASE_W-1:0] op_phase        [0:OPS-1];
+  reg [                  1:0] op_kind         [0:OPS-1];
+  reg [     EL_FTQ_TAG_W-1:0] op_tag          [0:OPS-1];
+  reg [          EL_FP_W-1:0] op_fp           [0:OPS-1];
+  reg [        EL_SLOT_W-1:0] op_slot         [0:OPS-1];
+  reg [                  1:0] op_status       [0:OPS-1];
+  reg [                  2:0] op_beats        [0:OPS-1];
+  reg [                  1:0] op_writes       [0:OPS-1];
+  reg                         op_error        [0:OPS-1];
+  reg                         op_create       [0:OPS-1];
+  reg                         op_found        [0:OPS-1];
+  reg                         op_space        [0:OPS-1];
+  reg [                  2:0] op_free         [0:OPS-1];
+  reg                         op_mismatch     [0:OPS-1];
+  reg [                  7:0] op_age          [0:OPS-1];
+  reg                         op_gen          [0:OPS-1];
+  reg                         op_held         [0:OPS-1];
+  reg [              OPS-1:0] op_retry;
+  reg [EL_FT_CLEAR_TRY_W-1:0] op_clears       [0:OPS-1];
+  reg [   EL_FT_SEARCH_W-1:0] op_searches     [0:OPS-1];
+  reg [              OPS-1:0] op_clear_failed;
 
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
@@ -185,7 +191,7 @@ module el_ftbl_ops (
       for (shift = 1; shift < OPS; shift = shift * 2) begin
         prefix = prefix | (prefix << shift);
       end
-      onehot   = bits & ~(prefix << 1);
+      onehot = bits & ~(prefix << 1);
       first_of = {OP_W + 1{1'b0}};
       first_of[OP_W] = |bits;
       for (bit_index = 0; bit_index < OP_W; bit_index = bit_index + 1) begin
@@ -196,21 +202,55 @@ module el_ftbl_ops (
     end
   endfunction
 
-  reg     [ OPS-1:0] free_next;
-  reg     [ OPS-1:0] kick_waiting;
-  reg     [ OPS-1:0] check_waiting;
-  reg     [  OP_W:0] alloc_pick_q;
-  reg     [  OP_W:0] kick_pick_q;
-  reg     [  OP_W:0] check_pick_q;
-  integer            pick_index;
-  integer            build_index;
+  reg     [OPS-1:0] free_next;
+  reg     [OPS-1:0] kick_waiting;
+  reg     [OPS-1:0] kick_seated;
+  reg     [OPS-1:0] check_waiting;
+  reg     [OPS-1:0] yield_q;
+  reg     [ OP_W:0] alloc_pick_q;
+  reg     [ OP_W:0] kick_pick_q;
+  reg     [ OP_W:0] check_pick_q;
+  integer           pick_index;
+  integer           build_index;
 
   always @(*) begin
     for (pick_index = 0; pick_index < OPS; pick_index = pick_index + 1) begin
       free_next[pick_index] = op_phase[pick_index] == EL_FT_FREE
           && !(alloc_any && alloc_op == pick_index[OP_W-1:0]);
-      kick_waiting[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT && !op_retry[pick_index];
+      kick_waiting[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT && !op_retry[pick_index]
+                                 && !yield_q[pick_index];
+      kick_seated[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT
+                                || op_phase[pick_index] == EL_FT_KICK;
       check_waiting[pick_index] = op_phase[pick_index] == EL_FT_REFUSE_CHECK;
+    end
+  end
+
+  // Seats of the kick-out engine. The count is registered; it can only
+  // overstate the seats in use, because a seat is taken only by a check
+  // result, at most one every three cycles, and that result already shows
+  // in the phases the count was taken from.
+  function automatic [OP_W:0] count_of(input [OPS-1:0] bits);
+    integer position;
+    begin
+      count_of = {OP_W + 1{1'b0}};
+      for (position = 0; position < OPS; position = position + 1) begin
+        count_of = count_of + {{OP_W{1'b0}}, bits[position]};
+      end
+    end
+  endfunction
+
+  localparam [31:0] SEATS_WORD = EL_FT_KICK_SEATS;
+  localparam [OP_W:0] SEATS = SEATS_WORD[OP_W:0];
+
+  reg seats_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seats_full_q <= 1'b0;
+      yield_q      <= {OPS{1'b0}};
+    end else begin
+      seats_full_q <= count_of(kick_seated) >= SEATS;
+      yield_q      <= head_hit;
     end
   end
 
@@ -231,7 +271,7 @@ module el_ftbl_ops (
   assign kick_wait_op  = kick_pick_q[OP_W-1:0];
   assign check_wait_op = check_pick_q[OP_W-1:0];
   assign check_any     = check_pick_q[OP_W];
-  wire   kick_wait_any = kick_pick_q[OP_W];
+  wire kick_wait_any = kick_pick_q[OP_W];
 
   always @(*) begin
     for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
@@ -241,17 +281,23 @@ module el_ftbl_ops (
 
   wire head_lookup = head_kind == EL_FTQ_LOOKUP;
 
-  assign kick_start       = kick_wait_any && !kick_busy;
-  assign kick_writes_done = op_writes[kick_op] == 2'd0;
-  assign kick_error       = op_error[kick_op];
+  localparam [31:0] SEARCHES_WORD = EL_FT_KICK_SEARCHES - 1;
+  localparam [EL_FT_SEARCH_W-1:0] SEARCH_LAST = SEARCHES_WORD[EL_FT_SEARCH_W-1:0];
 
-  assign build_kind   = op_kind[build_op];
-  assign build_status = op_status[build_op];
-  assign build_error  = op_error[build_op];
-  assign build_tag    = op_tag[build_op];
-  assign build_slot   = op_slot[build_op];
-  assign build_fp     = op_fp[build_op];
-  assign build_gen    = op_gen[build_op];
+  // a blocked search that may run again
+  wire kick_again = kick_blocked && op_searches[kick_op] != SEARCH_LAST;
+
+  assign kick_start          = kick_wait_any && !kick_busy;
+  assign kick_writes_done    = op_writes[kick_op] == 2'd0;
+  assign kick_error          = op_error[kick_op];
+
+  assign build_kind          = op_kind[build_op];
+  assign build_status        = op_status[build_op];
+  assign build_error         = op_error[build_op];
+  assign build_tag           = op_tag[build_op];
+  assign build_slot          = op_slot[build_op];
+  assign build_fp            = op_fp[build_op];
+  assign build_gen           = op_gen[build_op];
 
   assign sweep_probe_request = sweep_active && op_phase[sweep_op] == EL_FT_PROBE;
   assign sweep_probe_fp      = op_fp[sweep_op];
@@ -264,29 +310,29 @@ module el_ftbl_ops (
   // updates the operation. A phase changes only at the last beat of a read,
   // so the first stage reads it from the table, and only the beat count of a
   // beat still in the second stage is passed forward.
-  reg                     s2_valid_q;
-  reg  [        OP_W-1:0] s2_op_q;
-  reg                     s2_error_q;
-  reg  [             2:0] s2_beat_q;
-  reg                     s2_sig_q;
-  reg                     s2_slot_q;
-  reg                     s2_block_q;
-  reg                     s2_key_q;
-  reg                     s2_hit_q;
-  reg  [             1:0] s2_hit_entry_q;
-  reg                     s2_space_q;
-  reg  [             1:0] s2_space_entry_q;
-  reg                     s2_expired_q;
-  reg  [             1:0] s2_expired_entry_q;
-  reg  [            63:0] s2_expired_word_q;
-  reg                     s2_key_low_equal_q;
-  reg                     s2_key_high_equal_q;
-  reg  [          BW-1:0] s2_first_q;
-  reg  [          BW-1:0] s2_second_q;
-  reg                     s2_may_create_q;
-  reg  [             1:0] s2_kind_q;
+  reg             s2_valid_q;
+  reg  [OP_W-1:0] s2_op_q;
+  reg             s2_error_q;
+  reg  [     2:0] s2_beat_q;
+  reg             s2_sig_q;
+  reg             s2_slot_q;
+  reg             s2_block_q;
+  reg             s2_key_q;
+  reg             s2_hit_q;
+  reg  [     1:0] s2_hit_entry_q;
+  reg             s2_space_q;
+  reg  [     1:0] s2_space_entry_q;
+  reg             s2_expired_q;
+  reg  [     1:0] s2_expired_entry_q;
+  reg  [    63:0] s2_expired_word_q;
+  reg             s2_key_low_equal_q;
+  reg             s2_key_high_equal_q;
+  reg  [  BW-1:0] s2_first_q;
+  reg  [  BW-1:0] s2_second_q;
+  reg             s2_may_create_q;
+  reg  [     1:0] s2_kind_q;
 
-  wire                    r_beat_forward = s2_valid_q && s2_op_q == r_op_q;
+  wire            r_beat_forward = s2_valid_q && s2_op_q == r_op_q;
 
   assign r_phase = op_phase[r_op_q];
   assign r_beat  = op_beats[r_op_q] + {2'd0, r_beat_forward};
@@ -329,9 +375,9 @@ module el_ftbl_ops (
   end
 
   // an error on this beat or an earlier one of the operation
-  wire          s2_failed = s2_error_q || op_error[s2_op_q];
-  wire          s2_found = op_found[s2_op_q] || s2_hit_q;
-  wire [BW-1:0] s2_bucket = s2_beat_q[0] ? s2_second_q : s2_first_q;
+  wire               s2_failed = s2_error_q || op_error[s2_op_q];
+  wire               s2_found = op_found[s2_op_q] || s2_hit_q;
+  wire    [  BW-1:0] s2_bucket = s2_beat_q[0] ? s2_second_q : s2_first_q;
 
   // ==========================================================================
   // Operation updates
@@ -339,11 +385,17 @@ module el_ftbl_ops (
   wire               b_op_fire = axi_bvalid && !clear_active;
   wire               b_error = axi_bresp != 2'b00;
   wire    [OP_W-1:0] b_op = axi_btag;
-  reg     [     1:0] writes_next                               [0:OPS-1];
-  reg                error_next                                [0:OPS-1];
+  reg     [     1:0] writes_next                                         [0:OPS-1];
+  reg                error_next                                          [0:OPS-1];
   reg     [ OPS-1:0] insert_failed;
+  reg     [ OPS-1:0] clearing;
+  reg     [ OPS-1:0] clear_failed_next;
+  reg     [ OPS-1:0] clear_again;
   integer            count_index;
   integer            update_index;
+
+  localparam [31:0] CLEAR_TRIES_WORD = EL_FT_CLEAR_TRIES;
+  localparam [EL_FT_CLEAR_TRY_W-1:0] CLEAR_TRIES = CLEAR_TRIES_WORD[EL_FT_CLEAR_TRY_W-1:0];
 
   always @(*) begin
     for (count_index = 0; count_index < OPS; count_index = count_index + 1) begin
@@ -356,6 +408,14 @@ module el_ftbl_ops (
           || (r_valid_q && r_error_q && r_op_q == count_index[OP_W-1:0]);
       insert_failed[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
           && op_status[count_index] == EL_LKS_NEW && error_next[count_index];
+
+      // The clearing write is the only write of a failed insert in flight.
+      clearing[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
+          && op_status[count_index] == EL_LKS_FULL && op_phase[count_index] == EL_FT_WRITE_WAIT;
+      clear_failed_next[count_index] = op_clear_failed[count_index]
+          || (clearing[count_index] && b_op_fire && b_error && b_op == count_index[OP_W-1:0]);
+      clear_again[count_index] = clearing[count_index] && clear_failed_next[count_index]
+          && op_clears[count_index] != CLEAR_TRIES;
     end
   end
 
@@ -364,21 +424,28 @@ module el_ftbl_ops (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
-        op_phase[update_index]  <= EL_FT_FREE;
+        op_phase[update_index] <= EL_FT_FREE;
         op_writes[update_index] <= 2'd0;
-        op_error[update_index]  <= 1'b0;
-        op_beats[update_index]  <= 3'd0;
+        op_error[update_index] <= 1'b0;
+        op_beats[update_index] <= 3'd0;
+        op_clears[update_index] <= {EL_FT_CLEAR_TRY_W{1'b0}};
+        op_searches[update_index] <= {EL_FT_SEARCH_W{1'b0}};
       end
-      op_retry <= {OPS{1'b0}};
+      op_retry        <= {OPS{1'b0}};
+      op_clear_failed <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
         op_writes[update_index] <= writes_next[update_index];
-        op_error[update_index]  <= error_next[update_index];
+        op_error[update_index] <= error_next[update_index];
+        op_clear_failed[update_index] <= clear_failed_next[update_index];
         if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
-          // A failed insert clears its entry again before it answers FULL.
-          if (insert_failed[update_index]) begin
-            op_phase[update_index] <= EL_FT_BLOCK_WRITE;
+          // A failed insert clears its entry again before it answers FULL,
+          // and a clear that fails is written again up to the attempt limit.
+          if (insert_failed[update_index] || clear_again[update_index]) begin
+            op_phase[update_index]        <= EL_FT_BLOCK_WRITE;
+            op_clears[update_index]       <= op_clears[update_index] + 1'b1;
+            op_clear_failed[update_index] <= 1'b0;
           end else begin
             op_phase[update_index] <= EL_FT_RESPOND;
           end
@@ -389,6 +456,9 @@ module el_ftbl_ops (
       if (alloc_valid) begin
         op_beats[alloc_op] <= 3'd0;
         op_error[alloc_op] <= 1'b0;
+        op_clears[alloc_op] <= {EL_FT_CLEAR_TRY_W{1'b0}};
+        op_searches[alloc_op] <= {EL_FT_SEARCH_W{1'b0}};
+        op_clear_failed[alloc_op] <= 1'b0;
         op_phase[alloc_op] <= (head_ready && head_lookup) ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
       end
 
@@ -465,12 +535,22 @@ module el_ftbl_ops (
         end
       end
 
-      // remembered refusal, else a search
+      // remembered refusal, else a seat at the engine, else a refusal
       if (check_take) begin
         op_phase[check_wait_op] <= EL_FT_REFUSE_WAIT;
       end
       if (check_result_valid) begin
-        op_phase[check_result_op] <= check_result_refused ? EL_FT_RESPOND : EL_FT_KICK_WAIT;
+        op_phase[check_result_op] <= (check_result_refused || seats_full_q) ? EL_FT_RESPOND
+                                                                            : EL_FT_KICK_WAIT;
+      end
+
+      // An insert that waits for the engine is refused when the request at
+      // the head needs one of its buckets. One that the engine takes in this
+      // cycle stays, and its search is stopped instead.
+      for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+        if (yield_q[update_index] && op_phase[update_index] == EL_FT_KICK_WAIT) begin
+          op_phase[update_index] <= EL_FT_RESPOND;
+        end
       end
 
       // kick-out
@@ -480,8 +560,9 @@ module el_ftbl_ops (
       if (kick_finish) begin
         if (kick_found) begin
           op_phase[kick_op] <= EL_FT_INSERT_SLOT;
-        end else if (kick_blocked) begin
-          op_phase[kick_op] <= EL_FT_KICK_WAIT;
+        end else if (kick_again) begin
+          op_phase[kick_op]    <= EL_FT_KICK_WAIT;
+          op_searches[kick_op] <= op_searches[kick_op] + 1'b1;
         end else begin
           op_phase[kick_op] <= EL_FT_RESPOND;
         end
@@ -494,7 +575,7 @@ module el_ftbl_ops (
       if (build_done) begin
         op_retry <= {OPS{1'b0}};
       end
-      if (kick_finish && !kick_found && kick_blocked && !build_done) begin
+      if (kick_finish && kick_again && !build_done) begin
         op_retry[kick_op] <= 1'b1;
       end
 
@@ -593,16 +674,24 @@ module el_ftbl_ops (
       end
     end
 
-    // remembered refusal
-    if (check_result_valid && check_result_refused) begin
+    // remembered refusal or no free seat
+    if (check_result_valid && (check_result_refused || seats_full_q)) begin
       op_status[check_result_op] <= EL_LKS_FULL;
+    end
+
+    // waiting insert refused for the head
+    for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
+      if (yield_q[update_index] && op_phase[update_index] == EL_FT_KICK_WAIT
+          && !(kick_start && kick_wait_op == update_index[OP_W-1:0])) begin
+        op_status[update_index] <= EL_LKS_FULL;
+      end
     end
 
     // kick-out
     if (kick_finish && kick_found) begin
       op_slot[kick_op]   <= kick_slot;
       op_status[kick_op] <= EL_LKS_NEW;
-    end else if (kick_finish && !kick_blocked) begin
+    end else if (kick_finish && !kick_again) begin
       op_status[kick_op] <= EL_LKS_FULL;
     end
   end

@@ -155,8 +155,7 @@ module el_ftbl_respond #(
   // Answer
   // ==========================================================================
   wire rsp_in_ready;
-  reg age_valid_q;
-  reg event_valid_q;
+  reg  age_valid_q;
 
   // An operation hit by a DRAM error answers as usual, but raises no
   // TABLE_FULL event and counts nothing: the error itself is counted.
@@ -167,8 +166,7 @@ module el_ftbl_respond #(
   wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
   wire delete_aged = build_delete && op_status == SWEEP_AGED;
   assign build_done = build_state_q == BUILD_OUT
-                    && (build_sweep ? (!build_load || !age_valid_q)
-                                    : (rsp_in_ready && (!build_full || !event_valid_q)));
+                    && (build_sweep ? (!build_load || !age_valid_q) : rsp_in_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,30 +261,44 @@ module el_ftbl_respond #(
   assign fc_age_fp      = age_fp_q;
 
   // ==========================================================================
-  // Table-full event
+  // Table-full events
   // ==========================================================================
-  reg [EL_EVENT_W-1:0] event_q;
+  // A refusal never waits for the event port: the records wait in a short
+  // queue, and a refusal that finds it full is counted but writes no record.
+  wire          event_ready;
+  wire          event_out_valid;
+  wire [BW-1:0] event_bucket;
+  wire [   2:0] event_count;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_q <= 1'b0;
-    end else if (build_done && build_full) begin
-      event_valid_q <= 1'b1;
-    end else if (evq_ready) begin
-      event_valid_q <= 1'b0;
-    end
+  el_fifo #(
+      .WIDTH(BW),
+      .DEPTH(EL_FT_EVENTS)
+  ) u_event (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_done && build_full),
+      .in_ready (event_ready),
+      .in_data  (op_bucket),
+      .out_valid(event_out_valid),
+      .out_ready(evq_ready),
+      .out_data (event_bucket),
+      .count    (event_count)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_event_ready = event_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [EL_EVENT_W-1:0] event_record;
+
+  always @(*) begin
+    event_record                    = {EL_EVENT_W{1'b0}};
+    event_record[EL_EV_TYPE_LSB+:8] = EL_EVT_TABLE_FULL;
+    event_record[EL_EV_AUX_LSB+:BW] = event_bucket;
   end
 
-  always @(posedge clk) begin
-    if (build_done && build_full) begin
-      event_q                    <= {EL_EVENT_W{1'b0}};
-      event_q[EL_EV_TYPE_LSB+:8] <= EL_EVT_TABLE_FULL;
-      event_q[EL_EV_AUX_LSB+:BW] <= op_bucket;
-    end
-  end
-
-  assign evq_valid = event_valid_q;
-  assign evq_event = event_q;
+  assign evq_valid = event_out_valid;
+  assign evq_event = event_record;
 
   // ==========================================================================
   // Counters and generation count
@@ -314,6 +326,7 @@ module el_ftbl_respond #(
   assign cnt_inc = cnt_q;
   assign gen_dec_valid = gen_dec_q;
   assign gen_dec_gen = gen_value_q;
-  assign idle = build_state_q == BUILD_IDLE && rsp_count == 2'd0 && !age_valid_q && !event_valid_q;
+  assign idle = build_state_q == BUILD_IDLE && rsp_count == 2'd0 && !age_valid_q
+                && event_count == 3'd0;
 
 endmodule

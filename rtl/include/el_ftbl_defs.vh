@@ -41,6 +41,23 @@ localparam integer EL_FT_KICK_NODES = 32;
 localparam integer EL_FT_NODE_W = 5;
 localparam integer EL_FT_AGE_W = 8;
 
+// Inserts that may hold the kick-out engine, the one it serves included. A
+// further insert with both buckets full is refused at once.
+localparam integer EL_FT_KICK_SEATS = 8;
+
+// Searches of one insert: a search that met a lock held by another operation
+// runs again, up to this number in all, and the insert is refused after it.
+localparam integer EL_FT_KICK_SEARCHES = 3;
+localparam integer EL_FT_SEARCH_W = 2;
+
+// TABLE_FULL records waiting for the event port; a refusal that finds them
+// all taken writes none
+localparam integer EL_FT_EVENTS = 4;
+
+// Attempts of the block write that clears a failed insert or a failed move
+localparam integer EL_FT_CLEAR_TRIES = 4;
+localparam integer EL_FT_CLEAR_TRY_W = 3;
+
 // Remembered failed searches and their lifetime of three to four ticks of
 // 2^18 cycles (about 1.3 to 1.75 ms at 600 MHz)
 localparam integer EL_FT_REFUSALS = 32;
