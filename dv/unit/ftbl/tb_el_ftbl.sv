@@ -275,12 +275,17 @@ module tb_el_ftbl;
     bit                      error;
   } ack_t;
 
-  // SLVERR injection: one burst starting at a chosen word, after a number of
-  // bursts to that word have passed
+  // SLVERR injection: a number of bursts starting at a chosen word, after a
+  // number of bursts to that word have passed; writes take two such rules
   longint read_error_word = -1;
   int     read_error_skip = 0;
+  int     read_error_count = 1;
   longint write_error_word = -1;
   int     write_error_skip = 0;
+  int     write_error_count = 1;
+  longint second_error_word = -1;
+  int     second_error_skip = 0;
+  int     second_error_count = 1;
   int     read_errors = 0;
   int     write_errors = 0;
   int     latency_base = 8;
@@ -288,13 +293,17 @@ module tb_el_ftbl;
   bit     full_speed = 0;
   int     latency_spread = 40;
 
-  function automatic bit inject(input longint word, ref longint target, ref int skip);
+  function automatic bit inject(input longint word, ref longint target, ref int skip, ref int count);
     if (word != target) return 0;
     if (skip > 0) begin
       skip--;
       return 0;
     end
-    target = -1;
+    count--;
+    if (count <= 0) begin
+      target = -1;
+      count  = 1;
+    end
     return 1;
   endfunction
 
@@ -347,7 +356,7 @@ module tb_el_ftbl;
         burst.word = longint'(araddr >> 5);
         burst.beats = int'(arlen) + 1;
         burst.due = cycle + latency_base + longint'($urandom_range(0, latency_spread));
-        burst.error = inject(burst.word, read_error_word, read_error_skip);
+        burst.error = inject(burst.word, read_error_word, read_error_skip, read_error_count);
         if (burst.error) read_errors++;
         reads.push_back(burst);
       end
@@ -357,7 +366,8 @@ module tb_el_ftbl;
         burst.word = longint'(awaddr >> 5);
         burst.beats = int'(awlen) + 1;
         burst.due = 0;
-        burst.error = inject(burst.word, write_error_word, write_error_skip);
+        burst.error = inject(burst.word, write_error_word, write_error_skip, write_error_count)
+                      || inject(burst.word, second_error_word, second_error_skip, second_error_count);
         if (burst.error) write_errors++;
         writes.push_back(burst);
       end
@@ -595,6 +605,7 @@ module tb_el_ftbl;
     logic [EL_BUCKET_W-1:0]   raw_bucket2;
     int                       bucket_a;
     int                       bucket_b;
+    longint                   offered;
   } request_t;
 
   request_t send_queue [$];
@@ -668,6 +679,7 @@ module tb_el_ftbl;
       req_valid <= 1'b0;
     end else begin
       if (req_valid && req_ready) begin
+        if (flood_mode) flood_accepted(send_queue[0]);
         void'(send_queue.pop_front());
         req_valid <= 1'b0;
       end
@@ -690,13 +702,14 @@ module tb_el_ftbl;
   // response checker
   bit hold_responses = 0;
   bit fill_mode = 0;
+  bit flood_mode = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_ready <= 1'b0;
     end else begin
       rsp_ready <= !hold_responses && (full_speed || $urandom_range(0, 3) != 0);
-      if (rsp_valid && rsp_ready && !fill_mode) begin
+      if (rsp_valid && rsp_ready && !fill_mode && !flood_mode) begin
         automatic int found = -1;
         count_responses++;
         for (int index = 0; index < outstanding.size(); index++) begin
@@ -761,6 +774,10 @@ module tb_el_ftbl;
   int count_probe_hit = 0;
   int count_probe_miss = 0;
   int count_events = 0;
+  int count_merged = 0;
+  int events_waiting = 0;
+  bit event_taken = 0;
+  bit event_stall = 0;
   int count_insert_pulses = 0;
   int count_full_pulses = 0;
   int count_delete_pulses = 0;
@@ -785,6 +802,8 @@ module tb_el_ftbl;
       probe_rvalid <= 1'b0;
       age_ready    <= 1'b0;
       evq_ready    <= 1'b0;
+      events_waiting = 0;
+      event_taken    = 0;
     end else begin
       probe_rvalid <= 1'b0;
       probe_ready  <= full_speed || $urandom_range(0, 1) != 0;
@@ -807,7 +826,16 @@ module tb_el_ftbl;
           aged_loads.push_back(match);
         end
       end
-      evq_ready <= full_speed || $urandom_range(0, 1) != 0;
+      // A refusal made while EL_FT_EVENTS records wait for the port writes
+      // none. The count pulse lags its refusal by a cycle, so the record
+      // taken in that cycle is applied after it.
+      if (cnt_inc[2]) begin
+        if (events_waiting == EL_FT_EVENTS) count_merged++;
+        else events_waiting++;
+      end
+      if (event_taken) events_waiting--;
+      event_taken = evq_valid && evq_ready;
+      evq_ready <= !event_stall && (full_speed || $urandom_range(0, 1) != 0);
       if (evq_valid && evq_ready) begin
         count_events++;
         if (evq_event[EL_EV_TYPE_LSB+:8] != EL_EVT_TABLE_FULL) fail("unexpected event type");
@@ -972,6 +1000,7 @@ module tb_el_ftbl;
     count_full_pulses = 0;
     count_delete_pulses = 0;
     count_events = 0;
+    count_merged = 0;
     cfg_untracked = 2'd0;
     request(EL_FTQ_LOOKUP, 0, 1, '0);
     @(negedge clk);
@@ -1165,7 +1194,8 @@ module tb_el_ftbl;
     if (read_errors != read_count || write_errors != write_count)
       fail($sformatf("%s: %0d read and %0d write errors injected, expected %0d and %0d", step,
                      read_errors, write_errors, read_count, write_count));
-    if (read_error_word >= 0 || write_error_word >= 0) fail($sformatf("%s: error never injected", step));
+    if (read_error_word >= 0 || write_error_word >= 0 || second_error_word >= 0)
+      fail($sformatf("%s: error never injected", step));
     check_memory();
   endtask
 
@@ -1280,6 +1310,73 @@ module tb_el_ftbl;
   endtask
 
   // ==========================================================================
+  // Clearing writes that fail as well
+  // ==========================================================================
+  // The slot write of an insert or of a kick-out move fails while its block
+  // write passes, so the block holds an entry without its slot. The clearing
+  // block write then fails too, a number of times in a row: it must be
+  // written again until it passes, up to EL_FT_CLEAR_TRIES attempts.
+  int clear_reads = 0;
+  int clear_writes = 0;
+
+  // Entry of the block in DRAM left by a clear that failed every attempt,
+  // removed here as the sweep would remove it
+  task automatic expect_stale(input int bucket, input int entry, input logic [EL_FP_W-1:0] fp,
+                              input string step);
+    logic [EL_AXI_DATA_W-1:0] block = signature_block(bucket);
+    logic [63:0] word = block[entry*64+:64];
+    if (!word[EL_SIGE_VALID] || word[EL_SIGE_FP_LSB+:EL_FP_W] != fp)
+      fail($sformatf("%s: no stale entry after %0d failed clears", step, EL_FT_CLEAR_TRIES));
+    block[entry*64+:64] = '0;
+    memory[block_word(bucket)] = block;
+  endtask
+
+  task automatic clear_case(input int flow, input int slot, input int bucket, input int failures,
+                            input logic [EL_FP_W-1:0] stale_fp, input string step);
+    write_error_word   = slot_word(slot);
+    second_error_word  = block_word(bucket);
+    second_error_skip  = 1;
+    second_error_count = failures;
+    request_error(EL_FTQ_LOOKUP, flow, 1, '0, EL_LKS_FULL);
+    wait_drained();
+    clear_writes += 1 + failures;
+    if (failures >= EL_FT_CLEAR_TRIES) expect_stale(bucket, slot % 4, stale_fp, step);
+    expect_errors(clear_reads, clear_writes, step);
+  endtask
+
+  task automatic run_clear_retry();
+    int newcomer = 20;
+    int insert_flow = 2;
+    int failures[3] = '{1, EL_FT_CLEAR_TRIES - 1, EL_FT_CLEAR_TRIES};
+
+    // kick-out move into entry 0 of bucket 6, the other bucket of flow 4
+    for (int flow = 4; flow < 12; flow++) begin
+      place_flow(flow, flow < 8 ? 0 : 1, 2 + flow % 6);
+      lookup_on(flow);
+      write_back(flow);
+    end
+    place_flow(newcomer, 0, 1);
+    foreach (failures[index]) begin
+      clear_case(newcomer, 6 * 4, 6, failures[index], flow_fp[4],
+                 $sformatf("kick-out move with %0d failed clears", failures[index]));
+    end
+    if (count_moves != 0) fail("a failed move was counted");
+    request(EL_FTQ_LOOKUP, newcomer, 1, '0);
+    wait_drained();
+    if (flow_state[newcomer] != FLOW_ON) fail("insert refused after the failed moves");
+
+    // insert into entry 0 of the empty bucket 3
+    place_flow(insert_flow, 3, 2);
+    foreach (failures[index]) begin
+      clear_case(insert_flow, 3 * 4, 3, failures[index], flow_fp[insert_flow],
+                 $sformatf("insert with %0d failed clears", failures[index]));
+    end
+    lookup_on(insert_flow);
+    check_memory();
+    if (count_error_full != 6) fail($sformatf("%0d refusals by errors, expected 6", count_error_full));
+  endtask
+
+  // ==========================================================================
   // Fill of a table of 2^FLOWS_LOG2 flows
   // ==========================================================================
   localparam int FILL_BUCKETS = 1 << (FLOWS_LOG2 - 1);
@@ -1375,6 +1472,8 @@ module tb_el_ftbl;
     $display("fill: no TABLE_FULL up to %0d flows; first refusal with %0d of %0d slots used (%0.1f%%), %0d moves",
              FILL_FLOWS, fill_first_refusal, 2 * FILL_FLOWS, 100.0 * fill_first_refusal / (2 * FILL_FLOWS),
              count_moves);
+    $display("fill: %0d searches, %0d stopped for the head, %0d refused with the seats taken, %0d waiting refused for the head, at most %0d inserts with the engine below %0d flows",
+             flood_searches, flood_stopped, flood_seat_refusals, flood_wait_refusals, seated_most, FILL_FLOWS);
     count_new = fill_stored;
     count_full = fill_refused;
     fill_mode = 0;
@@ -1460,10 +1559,13 @@ module tb_el_ftbl;
       flow_bucket2[flow] = flow_bucket1[flow] ^ distance(flow_fp[flow]);
     end
 
-    // first frame of each flow: a full search each
+    // first frame of each flow: a full search each, one at a time, since a
+    // frame that finds every seat of the engine taken is refused unsearched
     start = cycle;
-    for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) request_raw(EL_FTQ_LOOKUP, flow, 1, '0, '0, EL_LKS_FULL);
-    wait_drained();
+    for (int flow = REFUSED_FIRST; flow < FLOWS; flow++) begin
+      request_raw(EL_FTQ_LOOKUP, flow, 1, '0, '0, EL_LKS_FULL);
+      wait_drained();
+    end
     search_cycles = (cycle - start) / flows;
     if (probes_seen() < flows) fail("first frames refused without searches");
 
@@ -1508,6 +1610,256 @@ module tb_el_ftbl;
     lookup_refused(REFUSED_FIRST + 2, 0, "frame before the lifetime");
     wait_cycles(REFUSAL_LIFE);
     lookup_refused(REFUSED_FIRST + 2, 1, "frame after the lifetime");
+  endtask
+
+  // ==========================================================================
+  // Flood of new flows into a full table
+  // ==========================================================================
+  // Every entry of the table is valid and off chip. Present flows are looked
+  // up back to back, one lookup in flight each, first alone and then beside
+  // a new flow every 8 cycles, the minimum-frame interval at 50 Gb/s. The
+  // new flows must all be refused and counted, and the present flows must
+  // keep their lookup rate.
+  localparam int FLOOD_PRESENT = 8;
+  localparam int FLOOD_CYCLES = 40000;
+  localparam int FLOOD_TAG_FIRST = 64;
+  localparam int FLOOD_TAGS = 1024;
+  localparam real FLOOD_RATE_SHARE = 0.9;
+  localparam int FLOOD_LATENCY_LIMIT = 512;
+
+  logic [     EL_KEY_W-1:0] present_key    [FLOOD_PRESENT];
+  logic [      EL_FP_W-1:0] present_fp     [FLOOD_PRESENT];
+  logic [  EL_BUCKET_W-1:0] present_bucket [FLOOD_PRESENT];
+  logic [    EL_SLOT_W-1:0] present_slot   [FLOOD_PRESENT];
+  logic [     EL_CTX_W-1:0] present_ctx    [FLOOD_PRESENT];
+  bit                       present_busy   [FLOOD_PRESENT];
+  longint                   present_offered[FLOOD_PRESENT];
+  longint                   flood_offered  [int];
+
+  int     present_answers = 0;
+  longint present_latency_sum = 0;
+  longint present_latency_max = 0;
+  int     flood_refused = 0;
+  longint flood_latency_sum = 0;
+  longint flood_latency_max = 0;
+  longint flood_last_answer = 0;
+  longint accept_delay_max = 0;
+
+  // how the refusals were made, observed inside the table for the report
+  int flood_searches = 0;
+  int flood_stopped = 0;
+  int flood_seat_refusals = 0;
+  int flood_wait_refusals = 0;
+  int flood_seated = 0;
+  int flood_slow = 0;
+  int flood_in_window = 0;
+  bit flood_window_open = 0;
+  int seated_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((!fill_mode || fill_stored < FILL_FLOWS) && el_ftbl.u_ftbl_chk.seated > seated_most)
+        seated_most = el_ftbl.u_ftbl_chk.seated;
+      if (el_ftbl.kick_start) flood_searches++;
+      if (el_ftbl.kick_finish && el_ftbl.kick_aborted) flood_stopped++;
+      if (el_ftbl.u_ops.check_result_valid && !el_ftbl.u_ops.check_result_refused && el_ftbl.u_ops.seats_full_q)
+        flood_seat_refusals++;
+      if (el_ftbl.u_ops.check_result_valid && !el_ftbl.u_ops.check_result_refused && !el_ftbl.u_ops.seats_full_q)
+        flood_seated++;
+      for (int op = 0; op < EL_FT_OPS; op++) begin
+        if (el_ftbl.u_ops.yield_q[op] && el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT
+            && !(el_ftbl.kick_start && el_ftbl.kick_wait_op == op))
+          flood_wait_refusals++;
+      end
+    end
+  end
+
+  function automatic void flood_accepted(request_t item);
+    if (cycle - item.offered > accept_delay_max) accept_delay_max = cycle - item.offered;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && flood_mode && rsp_valid && rsp_ready) begin
+      automatic int     tag = int'(rsp_tag);
+      automatic longint latency;
+      if (rsp_kind != EL_FTQ_LOOKUP) begin
+        fail("flood: answer to a request never sent");
+      end else if (tag < FLOOD_PRESENT) begin
+        if (!present_busy[tag]) fail($sformatf("flood: present flow %0d answered twice", tag));
+        if (rsp_status != EL_LKS_HIT || rsp_slot != present_slot[tag] || rsp_ctx != present_ctx[tag])
+          fail($sformatf("flood: present flow %0d status %0d slot %0d", tag, rsp_status, rsp_slot));
+        latency = cycle - present_offered[tag];
+        present_latency_sum += latency;
+        if (latency > present_latency_max) present_latency_max = latency;
+        present_answers++;
+        present_busy[tag] = 0;
+      end else if (!flood_offered.exists(tag)) begin
+        fail($sformatf("flood: answer for tag %0d never sent", tag));
+      end else begin
+        if (rsp_status != EL_LKS_FULL || rsp_slot != EL_SLOT_W'(EL_FTQ_FULL_REFUSED))
+          fail($sformatf("flood: new flow status %0d slot %0d, expected a refusal", rsp_status, rsp_slot));
+        latency = cycle - flood_offered[tag];
+        if (latency > FLOOD_LATENCY_LIMIT) flood_slow++;
+        if (flood_window_open) flood_in_window++;
+        flood_latency_sum += latency;
+        if (latency > flood_latency_max) flood_latency_max = latency;
+        flood_offered.delete(tag);
+        flood_refused++;
+        flood_last_answer = cycle;
+      end
+    end
+  end
+
+  function automatic request_t flood_item(input int tag, input logic [EL_KEY_W-1:0] key,
+                                          input logic [EL_FP_W-1:0] fp,
+                                          input logic [EL_BUCKET_W-1:0] bucket);
+    request_t item;
+    item.kind        = EL_FTQ_LOOKUP;
+    item.flow        = tag;
+    item.create      = 1;
+    item.raw         = 1;
+    item.raw_key     = key;
+    item.raw_fp      = fp;
+    item.raw_bucket1 = bucket;
+    item.raw_bucket2 = bucket ^ distance(fp);
+    item.slot        = '0;
+    item.ctx         = '0;
+    item.offered     = cycle;
+    return item;
+  endfunction
+
+  // One measurement window; returns the present lookups answered in it.
+  task automatic flood_window(input bit flood, output int answers, output longint window);
+    string  mode_name = !flood ? "alone" : event_stall ? "flood, event port stalled" : "flood";
+    int     next_tag = 0;
+    int     sent = 0;
+    longint start = cycle;
+    present_answers = 0;
+    present_latency_sum = 0;
+    present_latency_max = 0;
+    flood_refused = 0;
+    flood_latency_sum = 0;
+    flood_latency_max = 0;
+    accept_delay_max = 0;
+    flood_searches = 0;
+    flood_stopped = 0;
+    flood_seat_refusals = 0;
+    flood_wait_refusals = 0;
+    flood_seated = 0;
+    flood_slow = 0;
+    flood_in_window = 0;
+    flood_window_open = 1;
+    for (int step = 0; step < FLOOD_CYCLES; step++) begin
+      if (flood && step % LINE_RATE_CYCLES == 0) begin
+        int tag;
+        logic [EL_FP_W-1:0] fp = {16'($urandom()), 32'($urandom())};
+        // an insert that waits for the engine keeps its tag for long
+        do begin
+          tag = FLOOD_TAG_FIRST + next_tag;
+          next_tag = (next_tag + 1) % FLOOD_TAGS;
+        end while (flood_offered.exists(tag));
+        flood_offered[tag] = cycle;
+        send_queue.push_back(flood_item(tag, fill_key(sent), fp,
+                                        EL_BUCKET_W'($urandom_range(0, FILL_BUCKETS - 1))));
+        sent++;
+      end
+      for (int flow = 0; flow < FLOOD_PRESENT; flow++) begin
+        if (!present_busy[flow]) begin
+          present_busy[flow] = 1;
+          present_offered[flow] = cycle;
+          send_queue.push_back(flood_item(flow, present_key[flow], present_fp[flow], present_bucket[flow]));
+        end
+      end
+      @(posedge clk);
+    end
+    answers = present_answers;
+    window = cycle - start;
+    flood_window_open = 0;
+    while (send_queue.size() != 0 || req_valid || flood_offered.size() != 0) @(posedge clk);
+    for (int flow = 0; flow < FLOOD_PRESENT; flow++) while (present_busy[flow]) @(posedge clk);
+    if (flood) begin
+      if (flood_refused != sent) fail($sformatf("flood: %0d of %0d new flows refused", flood_refused, sent));
+      count_full += flood_refused;
+      // Only an insert that took a seat at the engine may wait longer.
+      if (flood_slow > flood_seated)
+        fail($sformatf("flood: %0d refusals above %0d cycles, %0d inserts took a seat", flood_slow,
+                       FLOOD_LATENCY_LIMIT, flood_seated));
+      $display("flood: %0d new flows refused, %0d in the window (%0.2f cycles per refused frame), latency mean %0d max %0d",
+               flood_refused, flood_in_window, real'(window) / flood_in_window,
+               flood_latency_sum / flood_refused, flood_latency_max);
+      $display("flood: %0d took a seat at the engine, %0d searches, %0d stopped for the head, %0d refused with the seats taken, %0d waiting refused for the head, %0d above %0d cycles",
+               flood_seated, flood_searches, flood_stopped, flood_seat_refusals, flood_wait_refusals, flood_slow,
+               FLOOD_LATENCY_LIMIT);
+    end
+    $display("flood: present lookups (%0s) %0d in %0d cycles (%0.2f cycles each), latency mean %0d max %0d, longest port wait %0d",
+             mode_name, answers, window, real'(window) / answers,
+             present_latency_sum / present_answers, present_latency_max, accept_delay_max);
+  endtask
+
+  task automatic run_flood();
+    int     alone_answers;
+    int     flood_answers;
+    longint window;
+    int     probes;
+    latency_base = 60;
+    latency_spread = 4;
+    ready_percent = 100;
+    full_speed = 1;
+    watchdog_limit = 8 * FLOOD_CYCLES;
+
+    // every entry of every bucket valid, never cached, never held
+    for (int bucket = 0; bucket < FILL_BUCKETS; bucket++) begin
+      logic [EL_AXI_DATA_W-1:0] block;
+      for (int entry = 0; entry < 4; entry++) begin
+        logic [63:0] word = '0;
+        word[EL_SIGE_VALID] = 1'b1;
+        word[EL_SIGE_FP_LSB+:EL_FP_W] = {16'($urandom()), 32'($urandom())};
+        block[entry*64+:64] = word;
+      end
+      memory[block_word(bucket)] = block;
+    end
+
+    // present flows stored in entries of their own buckets
+    for (int flow = 0; flow < FLOOD_PRESENT; flow++) begin
+      logic [EL_AXI_DATA_W-1:0] block;
+      logic [63:0] word = '0;
+      int entry = $urandom_range(0, 3);
+      int slot;
+      present_bucket[flow] = EL_BUCKET_W'(flow * (FILL_BUCKETS / FLOOD_PRESENT) + $urandom_range(8, 1000));
+      present_fp[flow] = {16'($urandom()), 32'($urandom())};
+      present_key[flow] = fill_key(FILL_FLOWS + flow);
+      present_ctx[flow] = random_ctx(0);
+      present_busy[flow] = 0;
+      slot = int'(present_bucket[flow]) * 4 + entry;
+      present_slot[flow] = EL_SLOT_W'(slot);
+      word[EL_SIGE_VALID] = 1'b1;
+      word[EL_SIGE_FP_LSB+:EL_FP_W] = present_fp[flow];
+      block = memory[block_word(int'(present_bucket[flow]))];
+      block[entry*64+:64] = word;
+      memory[block_word(int'(present_bucket[flow]))] = block;
+      memory[slot_word(slot)] = present_key[flow][0+:EL_AXI_DATA_W];
+      memory[slot_word(slot)+1] = {{(512 - EL_KEY_W) {1'b0}}, present_key[flow][EL_AXI_DATA_W+:EL_KEY_W-EL_AXI_DATA_W]};
+      memory[slot_word(slot)+2] = present_ctx[flow][0+:EL_AXI_DATA_W];
+      memory[slot_word(slot)+3] = present_ctx[flow][EL_AXI_DATA_W+:EL_AXI_DATA_W];
+    end
+
+    flood_mode = 1;
+    flood_window(0, alone_answers, window);
+    for (int stalled = 0; stalled < 2; stalled++) begin
+      probes = probes_seen();
+      event_stall = stalled != 0;
+      flood_window(1, flood_answers, window);
+      event_stall = 0;
+      if (probes_seen() == probes) fail("flood: no search ran during the flood");
+      if (real'(flood_answers) < FLOOD_RATE_SHARE * real'(alone_answers))
+        fail($sformatf("flood: %0d present lookups beside the flood, %0d alone", flood_answers, alone_answers));
+      if (present_latency_max > FLOOD_LATENCY_LIMIT)
+        fail($sformatf("flood: a present lookup took %0d cycles", present_latency_max));
+    end
+    flood_mode = 0;
+    full_speed = 0;
+    wait_cycles(100);
+    if (count_merged == 0) fail("flood: no refusal found the event records all waiting");
   endtask
 
   // ==========================================================================
@@ -1586,14 +1938,18 @@ module tb_el_ftbl;
       "kick_free_victims": run_kick(0);
       "reset": run_reset();
       "axi_errors": run_axi_errors();
+      "clear_retry": run_clear_retry();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
       "refused": run_refused();
+      "flood": run_flood();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);
     if (count_insert_pulses != count_new) fail("insert counter differs from NEW answers");
-    if (count_full_pulses != count_full || count_events != count_full) fail("table-full count or events differ");
+    if (count_full_pulses != count_full || count_events + count_merged != count_full)
+      fail($sformatf("table-full count %0d, %0d events and %0d merged for %0d refusals", count_full_pulses,
+                     count_events, count_merged, count_full));
     if (count_delete_pulses != count_delete) fail("delete counter differs from delete answers");
     if (!idle) fail("table not idle at the end");
     if (errors == 0) begin
