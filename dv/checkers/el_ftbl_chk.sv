@@ -16,11 +16,24 @@ module el_ftbl_chk (
   logic lock_conflict;
   logic kick_conflict;
 
+  // An insert waiting for the kick-out engine holds locks that only the sweep
+  // respects, so it may share a bucket with another operation, and so may an
+  // insert that claims its buckets until the others have left them.
+  logic [EL_FT_OPS-1:0] lock_shared;
+
+  always_comb begin
+    for (int op = 0; op < EL_FT_OPS; op++) begin
+      lock_shared[op] = el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT
+                        || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM;
+    end
+  end
+
   always_comb begin
     lock_conflict = 1'b0;
     for (int first = 0; first < EL_FT_OPS; first++) begin
       for (int second = first + 1; second < EL_FT_OPS; second++) begin
-        if (el_ftbl.u_lock.lock_valid_q[first] && el_ftbl.u_lock.lock_valid_q[second]) begin
+        if (el_ftbl.u_lock.lock_valid_q[first] && el_ftbl.u_lock.lock_valid_q[second]
+            && !lock_shared[first] && !lock_shared[second]) begin
           if (el_ftbl.u_lock.lock_first_q[first] == el_ftbl.u_lock.lock_first_q[second]) begin
             lock_conflict = 1'b1;
           end
@@ -87,7 +100,8 @@ module el_ftbl_chk (
   always_comb begin
     seated = 0;
     for (int op = 0; op < EL_FT_OPS; op++) begin
-      if (el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK) begin
+      if (el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM
+          || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK) begin
         seated++;
       end
     end
@@ -96,11 +110,11 @@ module el_ftbl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seated <= EL_FT_KICK_SEATS)
   else $error("el_ftbl_chk: %0d inserts hold the kick-out engine", seated);
 
-  // The engine starts only an insert that waits for it, and works for it
-  // until it finishes
+  // The engine starts only an insert that has claimed its buckets, and works
+  // for it until it finishes
   assert property (@(posedge clk) disable iff (!rst_n)
-      el_ftbl.kick_start |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_wait_op] == EL_FT_KICK_WAIT)
-  else $error("el_ftbl_chk: kick-out engine started for an insert that does not wait");
+      el_ftbl.kick_start |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_wait_op] == EL_FT_KICK_CLAIM)
+  else $error("el_ftbl_chk: kick-out engine started for an insert that has not claimed its buckets");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       el_ftbl.kick_busy |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_op] == EL_FT_KICK)

@@ -296,6 +296,7 @@ module el_ftbl #(
   wire                    kick_finish;
   wire                    kick_found;
   wire                    kick_aborted;
+  wire                    kick_collided;
   wire [   EL_SLOT_W-1:0] kick_slot;
   wire                    kick_move;
   wire                    kick_ar_request;
@@ -337,6 +338,10 @@ module el_ftbl #(
   // ==========================================================================
   // Lock table
   // ==========================================================================
+  wire           claim_busy;
+  wire           claim_valid;
+  wire [OPS-1:0] claim_mask = {{(OPS - 1) {1'b0}}, claim_valid} << kick_wait_op;
+
   el_ftbl_lock u_lock (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -350,9 +355,14 @@ module el_ftbl #(
       .query_bucket1    (head_lock1),
       .query_bucket2    (head_bucket2),
       .query_pair       (head_lookup),
+      .query_skip       (kick_waiting),
       .query_busy       (head_busy),
       .query_hit_ops    (head_hit_ops),
       .query_hit_tree   (head_hit_tree),
+      .claim_bucket1    (first_bucket(kick_wait_op)),
+      .claim_bucket2    (second_bucket(kick_wait_op)),
+      .claim_skip       (kick_waiting | claim_mask),
+      .claim_busy       (claim_busy),
       .sweep_bucket     (sweep_bucket),
       .sweep_busy       (sweep_lock_busy),
       .kick_set_valid   (kick_lock_set),
@@ -587,6 +597,7 @@ module el_ftbl #(
       .finish_found     (kick_found),
       .finish_blocked   (kick_blocked),
       .finish_aborted   (kick_aborted),
+      .finish_collided  (kick_collided),
       .finish_slot      (kick_slot),
       .move_done        (kick_move),
       .ar_request       (kick_ar_request),
@@ -606,6 +617,7 @@ module el_ftbl #(
       .write_failed     (kick_write_failed),
       .beat_valid       (r_valid_q && r_kick_beat),
       .beat_error       (r_error_q),
+      .beat_hit         (r_hit),
       .beat_data        (r_data_q),
       .beat_block       (kick_beat_block),
       .beat_root        (kick_beat_root),
@@ -638,22 +650,23 @@ module el_ftbl #(
   wire            check_result_refused;
 
   el_ftbl_refuse u_refuse (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .check_valid   (check_any),
-      .check_op      (check_wait_op),
-      .check_bucket1 (first_bucket(check_wait_op)),
-      .check_bucket2 (second_bucket(check_wait_op)),
-      .check_take    (check_take),
-      .result_valid  (check_result_valid),
-      .result_op     (check_result_op),
+      .clk(clk),
+      .rst_n(rst_n),
+      .check_valid(check_any),
+      .check_op(check_wait_op),
+      .check_bucket1(first_bucket(check_wait_op)),
+      .check_bucket2(second_bucket(check_wait_op)),
+      .check_take(check_take),
+      .result_valid(check_result_valid),
+      .result_op(check_result_op),
       .result_refused(check_result_refused),
-      .record_valid  (kick_finish && !kick_found && !kick_blocked && !kick_error && !kick_aborted),
+      .record_valid  (kick_finish && !kick_found && !kick_blocked && !kick_error && !kick_aborted
+                      && !kick_collided),
       .record_bucket1(first_bucket(kick_op)),
       .record_bucket2(second_bucket(kick_op)),
-      .change_valid  (change_valid),
-      .change_bucket (change_bucket),
-      .clear         (init_start)
+      .change_valid(change_valid),
+      .change_bucket(change_bucket),
+      .clear(init_start)
   );
 
   // ==========================================================================
@@ -764,12 +777,15 @@ module el_ftbl #(
       .kick_finish         (kick_finish),
       .kick_found          (kick_found),
       .kick_blocked        (kick_blocked),
+      .kick_aborted        (kick_aborted),
+      .kick_collided       (kick_collided),
       .kick_slot           (kick_slot),
       .kick_wait_op        (kick_wait_op),
       .kick_start          (kick_start),
+      .claim_valid         (claim_valid),
+      .claim_blocked       (claim_busy),
       .kick_writes_done    (kick_writes_done),
       .kick_error          (kick_error),
-      .head_hit            (head_hit_ops & {OPS{head_waiting}}),
       .check_wait_op       (check_wait_op),
       .check_any           (check_any),
       .check_take          (check_take),

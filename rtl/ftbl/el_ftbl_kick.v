@@ -28,6 +28,7 @@ module el_ftbl_kick #(
     output wire                 finish_found,
     output wire                 finish_blocked,
     output wire                 finish_aborted,
+    output wire                 finish_collided,
     output wire [EL_SLOT_W-1:0] finish_slot,
     output wire                 move_done,
 
@@ -51,6 +52,7 @@ module el_ftbl_kick #(
     // read data routed to the engine
     input  wire                     beat_valid,
     input  wire                     beat_error,
+    input  wire                     beat_hit,
     input  wire [EL_AXI_DATA_W-1:0] beat_data,
     output wire                     beat_block,
     output wire                     beat_root,
@@ -126,6 +128,7 @@ module el_ftbl_kick #(
   reg                          kick_found_q;
   reg                          kick_blocked_q;
   reg                          abort_q;
+  reg                          collide_q;
   reg                          clean_failed_q;
   reg  [EL_FT_CLEAR_TRY_W-1:0] clean_tries_q;
   reg  [               BW-1:0] node_bucket_q                       [0:NODES-1];
@@ -251,6 +254,7 @@ module el_ftbl_kick #(
       kick_found_q   <= 1'b0;
       kick_blocked_q <= 1'b0;
       abort_q        <= 1'b0;
+      collide_q      <= 1'b0;
       clean_failed_q <= 1'b0;
       clean_tries_q  <= {EL_FT_CLEAR_TRY_W{1'b0}};
       node_count_q   <= {(NODE_W + 1) {1'b0}};
@@ -269,6 +273,7 @@ module el_ftbl_kick #(
       case (kick_state_q)
         KICK_IDLE: begin
           abort_q <= 1'b0;
+          if (start_valid) collide_q <= 1'b0;
           if (start_valid) begin
             kick_op_q      <= start_op;
             kick_found_q   <= 1'b0;
@@ -290,6 +295,12 @@ module el_ftbl_kick #(
           if (beat_valid) begin
             if (beat_error || abort_q) begin
               kick_blocked_q <= 1'b0;
+              kick_state_q   <= KICK_FINISH;
+            end else if (read_root && beat_hit) begin
+              // A flow with the insert's fingerprint was stored in a root
+              // bucket while the insert waited, which makes it a collision.
+              kick_blocked_q <= 1'b0;
+              collide_q      <= 1'b1;
               kick_state_q   <= KICK_FINISH;
             end else if (read_root) begin
               read_node_q  <= ROOT_SECOND;
@@ -513,7 +524,8 @@ module el_ftbl_kick #(
   assign finish_valid = kick_state_q == KICK_FINISH;
   assign finish_found = kick_found_q;
   assign finish_blocked = kick_blocked_q && !abort_q;
-  assign finish_aborted = abort_q && !kick_found_q;
+  assign finish_aborted = abort_q && !kick_found_q && !collide_q;
+  assign finish_collided = collide_q;
   assign finish_slot = finish_slot_q;
   assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error;
   assign busy = kick_state_q != KICK_IDLE;

@@ -24,9 +24,16 @@ module el_ftbl_lock (
     input  wire [EL_BUCKET_W-1:0] query_bucket1,
     input  wire [EL_BUCKET_W-1:0] query_bucket2,
     input  wire                   query_pair,
+    input  wire [  EL_FT_OPS-1:0] query_skip,
     output wire                   query_busy,
     output wire [  EL_FT_OPS-1:0] query_hit_ops,
     output wire                   query_hit_tree,
+
+    // buckets claimed by the insert the engine takes next
+    input  wire [EL_BUCKET_W-1:0] claim_bucket1,
+    input  wire [EL_BUCKET_W-1:0] claim_bucket2,
+    input  wire [  EL_FT_OPS-1:0] claim_skip,
+    output wire                   claim_busy,
 
     // sweep bucket
     input  wire [EL_BUCKET_W-1:0] sweep_bucket,
@@ -113,12 +120,14 @@ module el_ftbl_lock (
   reg [EL_FT_OPS-1:0] op_hit;
   reg                 sweep_hit;
   reg                 kick_hit;
+  reg                 claim_hit;
 
   always @(*) begin
     tree_hit  = 1'b0;
     op_hit    = {EL_FT_OPS{1'b0}};
     sweep_hit = 1'b0;
     kick_hit  = 1'b0;
+    claim_hit = 1'b0;
     for (index = 0; index < EL_FT_KICK_NODES; index = index + 1) begin
       if (kick_valid_q[index]) begin
         if (kick_bucket_q[index] == query_bucket1) tree_hit = 1'b1;
@@ -129,13 +138,19 @@ module el_ftbl_lock (
     end
     for (index = 0; index < EL_FT_OPS; index = index + 1) begin
       if (lock_valid_q[index]) begin
-        if (lock_first_q[index] == query_bucket1 ||
-            (lock_pair_q[index] && lock_second_q[index] == query_bucket1)) begin
+        if (!query_skip[index] && (lock_first_q[index] == query_bucket1 ||
+            (lock_pair_q[index] && lock_second_q[index] == query_bucket1))) begin
           op_hit[index] = 1'b1;
         end
-        if (query_pair && (lock_first_q[index] == query_bucket2 ||
+        if (!query_skip[index] && query_pair && (lock_first_q[index] == query_bucket2 ||
             (lock_pair_q[index] && lock_second_q[index] == query_bucket2))) begin
           op_hit[index] = 1'b1;
+        end
+        if (!claim_skip[index] && (lock_first_q[index] == claim_bucket1
+            || lock_first_q[index] == claim_bucket2
+            || (lock_pair_q[index] && (lock_second_q[index] == claim_bucket1
+                                       || lock_second_q[index] == claim_bucket2)))) begin
+          claim_hit = 1'b1;
         end
         if (lock_first_q[index] == sweep_bucket ||
             (lock_pair_q[index] && lock_second_q[index] == sweep_bucket)) begin
@@ -158,6 +173,7 @@ module el_ftbl_lock (
                                     || (set_pair && set_bucket2 == kick_query_bucket));
 
   assign query_busy = tree_hit || (|op_hit);
+  assign claim_busy = claim_hit;
   assign query_hit_ops = op_hit;
   assign query_hit_tree = tree_hit;
   assign sweep_busy = sweep_hit;

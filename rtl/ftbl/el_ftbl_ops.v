@@ -71,14 +71,15 @@ module el_ftbl_ops (
     input  wire                  kick_finish,
     input  wire                  kick_found,
     input  wire                  kick_blocked,
+    input  wire                  kick_aborted,
+    input  wire                  kick_collided,
     input  wire [ EL_SLOT_W-1:0] kick_slot,
     output wire [EL_FT_OP_W-1:0] kick_wait_op,
     output wire                  kick_start,
+    output wire                  claim_valid,
+    input  wire                  claim_blocked,
     output wire                  kick_writes_done,
     output wire                  kick_error,
-
-    // operations whose buckets the request at the head needs
-    input wire [EL_FT_OPS-1:0] head_hit,
 
     // remembered refusals
     output wire [EL_FT_OP_W-1:0] check_wait_op,
@@ -206,7 +207,6 @@ module el_ftbl_ops (
   reg     [OPS-1:0] kick_waiting;
   reg     [OPS-1:0] kick_seated;
   reg     [OPS-1:0] check_waiting;
-  reg     [OPS-1:0] yield_q;
   reg     [ OP_W:0] alloc_pick_q;
   reg     [ OP_W:0] kick_pick_q;
   reg     [ OP_W:0] check_pick_q;
@@ -217,9 +217,9 @@ module el_ftbl_ops (
     for (pick_index = 0; pick_index < OPS; pick_index = pick_index + 1) begin
       free_next[pick_index] = op_phase[pick_index] == EL_FT_FREE
           && !(alloc_any && alloc_op == pick_index[OP_W-1:0]);
-      kick_waiting[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT && !op_retry[pick_index]
-                                 && !yield_q[pick_index];
+      kick_waiting[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT && !op_retry[pick_index];
       kick_seated[pick_index] = op_phase[pick_index] == EL_FT_KICK_WAIT
+                                || op_phase[pick_index] == EL_FT_KICK_CLAIM
                                 || op_phase[pick_index] == EL_FT_KICK;
       check_waiting[pick_index] = op_phase[pick_index] == EL_FT_REFUSE_CHECK;
     end
@@ -247,10 +247,8 @@ module el_ftbl_ops (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seats_full_q <= 1'b0;
-      yield_q      <= {OPS{1'b0}};
     end else begin
       seats_full_q <= count_of(kick_seated) >= SEATS;
-      yield_q      <= head_hit;
     end
   end
 
@@ -268,10 +266,33 @@ module el_ftbl_ops (
 
   assign alloc_op      = alloc_pick_q[OP_W-1:0];
   assign alloc_any     = alloc_pick_q[OP_W];
-  assign kick_wait_op  = kick_pick_q[OP_W-1:0];
   assign check_wait_op = check_pick_q[OP_W-1:0];
   assign check_any     = check_pick_q[OP_W];
-  wire kick_wait_any = kick_pick_q[OP_W];
+  wire [OP_W-1:0] kick_pick_op = kick_pick_q[OP_W-1:0];
+  wire            kick_wait_any = kick_pick_q[OP_W];
+
+  // An insert waiting for the engine holds no lock that the head request
+  // respects. The one the engine takes next first claims its buckets: it
+  // waits in the claim phase, with locks that everybody respects, until no
+  // other operation holds them, and then its search starts.
+  reg             claim_valid_q;
+  reg  [OP_W-1:0] claim_op_q;
+  wire            claim_start = kick_wait_any && !kick_busy && !claim_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q <= 1'b0;
+      claim_op_q    <= {OP_W{1'b0}};
+    end else if (claim_start) begin
+      claim_valid_q <= 1'b1;
+      claim_op_q    <= kick_pick_op;
+    end else if (kick_start) begin
+      claim_valid_q <= 1'b0;
+    end
+  end
+
+  assign kick_wait_op = claim_op_q;
+  assign claim_valid  = claim_valid_q;
 
   always @(*) begin
     for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
@@ -284,10 +305,12 @@ module el_ftbl_ops (
   localparam [31:0] SEARCHES_WORD = EL_FT_KICK_SEARCHES - 1;
   localparam [EL_FT_SEARCH_W-1:0] SEARCH_LAST = SEARCHES_WORD[EL_FT_SEARCH_W-1:0];
 
-  // a blocked search that may run again
-  wire kick_again = kick_blocked && op_searches[kick_op] != SEARCH_LAST;
+  // A search that met a lock or gave way to the head runs again, up to the
+  // search limit; one that found the insert's fingerprint does not.
+  wire kick_again = (kick_blocked || kick_aborted) && !kick_collided
+                    && op_searches[kick_op] != SEARCH_LAST;
 
-  assign kick_start          = kick_wait_any && !kick_busy;
+  assign kick_start          = claim_valid_q && !claim_blocked && !kick_busy;
   assign kick_writes_done    = op_writes[kick_op] == 2'd0;
   assign kick_error          = op_error[kick_op];
 
@@ -544,16 +567,10 @@ module el_ftbl_ops (
                                                                             : EL_FT_KICK_WAIT;
       end
 
-      // An insert that waits for the engine is refused when the request at
-      // the head needs one of its buckets. One that the engine takes in this
-      // cycle stays, and its search is stopped instead.
-      for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
-        if (yield_q[update_index] && op_phase[update_index] == EL_FT_KICK_WAIT) begin
-          op_phase[update_index] <= EL_FT_RESPOND;
-        end
-      end
-
       // kick-out
+      if (claim_start) begin
+        op_phase[kick_pick_op] <= EL_FT_KICK_CLAIM;
+      end
       if (kick_start) begin
         op_phase[kick_wait_op] <= EL_FT_KICK;
       end
@@ -677,14 +694,6 @@ module el_ftbl_ops (
     // remembered refusal or no free seat
     if (check_result_valid && (check_result_refused || seats_full_q)) begin
       op_status[check_result_op] <= EL_LKS_FULL;
-    end
-
-    // waiting insert refused for the head
-    for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
-      if (yield_q[update_index] && op_phase[update_index] == EL_FT_KICK_WAIT
-          && !(kick_start && kick_wait_op == update_index[OP_W-1:0])) begin
-        op_status[update_index] <= EL_LKS_FULL;
-      end
     end
 
     // kick-out

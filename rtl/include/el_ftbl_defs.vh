@@ -99,6 +99,7 @@ localparam [4:0] EL_FT_KICK_WAIT = 5'd17;
 localparam [4:0] EL_FT_KICK = 5'd18;
 localparam [4:0] EL_FT_REFUSE_CHECK = 5'd19;
 localparam [4:0] EL_FT_REFUSE_WAIT = 5'd20;
+localparam [4:0] EL_FT_KICK_CLAIM = 5'd21;
 
 // ============================================================================
 // Write data descriptors
