@@ -1472,8 +1472,8 @@ module tb_el_ftbl;
     $display("fill: no TABLE_FULL up to %0d flows; first refusal with %0d of %0d slots used (%0.1f%%), %0d moves",
              FILL_FLOWS, fill_first_refusal, 2 * FILL_FLOWS, 100.0 * fill_first_refusal / (2 * FILL_FLOWS),
              count_moves);
-    $display("fill: %0d searches, %0d stopped for the head, %0d refused with the seats taken, %0d waiting refused for the head, at most %0d inserts with the engine below %0d flows",
-             flood_searches, flood_stopped, flood_seat_refusals, flood_wait_refusals, seated_most, FILL_FLOWS);
+    $display("fill: %0d searches, %0d stopped for the head, %0d refused with the seats taken, at most %0d inserts with the engine below %0d flows",
+             flood_searches, flood_stopped, flood_seat_refusals, seated_most, FILL_FLOWS);
     count_new = fill_stored;
     count_full = fill_refused;
     fill_mode = 0;
@@ -1649,9 +1649,9 @@ module tb_el_ftbl;
   int flood_searches = 0;
   int flood_stopped = 0;
   int flood_seat_refusals = 0;
-  int flood_wait_refusals = 0;
   int flood_seated = 0;
   int flood_slow = 0;
+  longint flood_quick_sum = 0;
   int flood_in_window = 0;
   bit flood_window_open = 0;
   int seated_most = 0;
@@ -1666,11 +1666,6 @@ module tb_el_ftbl;
         flood_seat_refusals++;
       if (el_ftbl.u_ops.check_result_valid && !el_ftbl.u_ops.check_result_refused && !el_ftbl.u_ops.seats_full_q)
         flood_seated++;
-      for (int op = 0; op < EL_FT_OPS; op++) begin
-        if (el_ftbl.u_ops.yield_q[op] && el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT
-            && !(el_ftbl.kick_start && el_ftbl.kick_wait_op == op))
-          flood_wait_refusals++;
-      end
     end
   end
 
@@ -1700,6 +1695,7 @@ module tb_el_ftbl;
           fail($sformatf("flood: new flow status %0d slot %0d, expected a refusal", rsp_status, rsp_slot));
         latency = cycle - flood_offered[tag];
         if (latency > FLOOD_LATENCY_LIMIT) flood_slow++;
+        else flood_quick_sum += latency;
         if (flood_window_open) flood_in_window++;
         flood_latency_sum += latency;
         if (latency > flood_latency_max) flood_latency_max = latency;
@@ -1744,9 +1740,9 @@ module tb_el_ftbl;
     flood_searches = 0;
     flood_stopped = 0;
     flood_seat_refusals = 0;
-    flood_wait_refusals = 0;
     flood_seated = 0;
     flood_slow = 0;
+    flood_quick_sum = 0;
     flood_in_window = 0;
     flood_window_open = 1;
     for (int step = 0; step < FLOOD_CYCLES; step++) begin
@@ -1784,12 +1780,12 @@ module tb_el_ftbl;
       if (flood_slow > flood_seated)
         fail($sformatf("flood: %0d refusals above %0d cycles, %0d inserts took a seat", flood_slow,
                        FLOOD_LATENCY_LIMIT, flood_seated));
-      $display("flood: %0d new flows refused, %0d in the window (%0.2f cycles per refused frame), latency mean %0d max %0d",
+      $display("flood: %0d new flows refused, %0d in the window (%0.2f cycles per refused frame), latency mean %0d max %0d, mean %0.1f without a seat",
                flood_refused, flood_in_window, real'(window) / flood_in_window,
-               flood_latency_sum / flood_refused, flood_latency_max);
-      $display("flood: %0d took a seat at the engine, %0d searches, %0d stopped for the head, %0d refused with the seats taken, %0d waiting refused for the head, %0d above %0d cycles",
-               flood_seated, flood_searches, flood_stopped, flood_seat_refusals, flood_wait_refusals, flood_slow,
-               FLOOD_LATENCY_LIMIT);
+               flood_latency_sum / flood_refused, flood_latency_max,
+               real'(flood_quick_sum) / (flood_refused - flood_slow));
+      $display("flood: %0d took a seat at the engine, %0d searches, %0d stopped for the head, %0d refused with the seats taken, %0d above %0d cycles",
+               flood_seated, flood_searches, flood_stopped, flood_seat_refusals, flood_slow, FLOOD_LATENCY_LIMIT);
     end
     $display("flood: present lookups (%0s) %0d in %0d cycles (%0.2f cycles each), latency mean %0d max %0d, longest port wait %0d",
              mode_name, answers, window, real'(window) / answers,
