@@ -105,7 +105,7 @@ most 1.5 Kbit.
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use
 ============ ==================== ========== ============================================
-el_ftbl      operation table      32 x 117   every phase is compared in every cycle by
+el_ftbl      operation table      32 x 124   every phase is compared in every cycle by
                                              the read, write, answer, refusal and
                                              kick-out picks, and the fields of up to six
                                              operations are read and several written in

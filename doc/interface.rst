@@ -407,6 +407,33 @@ write-back, a delete, aging or a kick-out move), and between 3 x 2^18 and
 4 x 2^18 cycles after its search. A path that opens elsewhere in the table
 is therefore used at the latest after that time.
 
+The work of a refusal is bounded by the following rules, so that new flows
+arriving at the minimum-frame rate into a full table cost one lookup each
+and never hold up other requests.
+
+* At most eight new flows hold the kick-out engine at a time, the one being
+  searched for included. A new flow whose two buckets are full and whose
+  pair is not remembered is refused without a search when all eight are
+  taken.
+* Requests are accepted in arrival order, each once the buckets it needs are
+  free. A new flow that waits for the engine does not hold its buckets
+  against later requests. Its search reads them again when it starts, and
+  refuses the flow when a flow with the same fingerprint was stored there
+  meanwhile. When the oldest request waiting needs a bucket of a search that
+  has not begun to move flows (the new flow's buckets and the buckets the
+  search has reached), the search gives way: it ends after its current block
+  read or probe.
+* A search that gave way, or that skipped a victim only because another
+  request held its bucket, runs again once a request has been answered. A
+  flow is searched for at most three times, and a third search that ends
+  either way refuses it.
+
+These refusals count TABLE_FULL, write the TABLE_FULL event and follow
+POLICY.TABLE_FULL_DROP like a refusal without a path, and they are not
+remembered. Up to four TABLE_FULL records wait for the event ring without
+delaying any answer. A refusal made while four wait writes no record, and
+TABLE_FULL still counts it.
+
 8.4 Sequence tracking
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -221,16 +221,24 @@ failing.
        next waiting record repeats the lookup
        (``make test-fcache-error_outcome``).
    * - Refused flows
-     - A later frame of a refused flow is refused from the 32 remembered
-       bucket pairs without a search (3.56 cycles per frame in
-       ``make test-ftbl-refused``), but the first frame of each new flow
-       into a full table still searches for about 2,480 cycles, one search
-       at a time. A path that opens deeper in the tree, or through a victim
+     - A new flow into a full table costs one lookup when the eight seats
+       of the kick-out engine are taken, and no request waits behind a
+       search (``make test-ftbl-flood``). The seat bound also refuses new
+       flows for which a path exists: at the insert rate of
+       ``make test-ftbl-kick-fill`` the first refusal comes at 57.9% to
+       60.1% of the slots (seeds 1, 7 and 2), where unbounded waiting
+       reached 81.9%. A seated insert in a full table can wait about 55,000
+       cycles for its answer, holding an operation and a miss entry of
+       el_fcache. A path that opens deeper in the tree, or through a victim
        that left the cache clean, is used only when the pair is forgotten,
        up to 4 x 2^18 cycles later. Two refused flows that share a bucket
-       serialize on the bucket locks and hold up the in-order request queue
-       behind them: with one such pair among 24 flows the same test gave
-       6.6 cycles per frame.
+       serialize their lookups on the bucket lock, which was not measured
+       with the seat bound. The claim phase of an insert that waits for the
+       engine is not in the Murphi models. The
+       reference model and the top-level scoreboard expect a TABLE_FULL
+       record for every refusal, while the specification (section 8.3) lets
+       a refusal write none when four records wait, so a top-level flood
+       test can see fewer records than the model.
    * - el_fcache setup slack
      - ``make synth-unit UNIT=el_fcache`` at commit ``dcacdbe`` gives
        -11.9 ps before placement at one endpoint, the output
@@ -251,9 +259,13 @@ failing.
        entries still take 128-deep and 64-deep register-file tiles, so the
        trimming saved cells but no macro.
    * - el_ftbl double faults
-     - When the block write that clears a failed insert or a failed
-       kick-out move fails as well, a stale entry stays until the sweep
-       ages it.
+     - The block write that clears a failed insert or a failed kick-out
+       move is written again when it fails, up to four attempts
+       (``make test-ftbl-clear-retry``). When all four fail, a valid entry
+       stays whose slot write failed: a stale copy of a moved flow, or an
+       entry that refuses its own flow as a fingerprint collision. It is
+       exposed until the sweep ages it, within 191 epochs of the age it
+       carries (el_ftbl unit document, section 5).
    * - el_ftbl sweep pace
      - The forced sweep pace keeps ages from wrapping only while the sweep
        can step fast enough (an IDLE_TIMEOUT above about 100 million cycles
@@ -261,7 +273,7 @@ failing.
        more than 256 epochs while SWEEP_RATE is 0 is aged up to one timeout
        late. Unit tests run at FLOWS_LOG2 = 16 only; 20 and 24 are linted.
    * - File size
-     - ``el_ftbl.v`` holds 221 lines of logic (729 with ports, named
+     - ``el_ftbl.v`` holds about 233 lines of logic (821 with ports, named
        connections of its submodules and comments).
    * - Specification gaps found by the top-level tests
      - The cases in section 6 of ``doc/verification.rst`` are not decided by

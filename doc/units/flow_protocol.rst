@@ -106,6 +106,8 @@ the table and is served after the write-back.
 el_fcache sends lookups, write-backs and deletes on one request channel, and
 el_ftbl accepts them strictly in arrival order. The request at the head waits
 until every bucket it needs is unlocked and then locks them all in one step.
+The locks of an insert that waits for the kick-out engine do not count, as
+section 3.2 describes.
 A lookup locks both buckets of the flow. A write-back or a delete locks the
 bucket of its slot. Locks are released only after the last write response of
 the operation has returned, and the response to el_fcache is sent before the
@@ -134,7 +136,13 @@ delete       read the slot's signature block and write it with the entry
 A lookup that may not create the flow (a TCP packet without SYN under
 POLICY.UNTRACKED 1 or 2) answers ABSENT. An insert finding both buckets full
 waits for the kick-out engine while keeping its locks. When the engine finds
-no path, the answer is FULL and the event TABLE_FULL is written.
+no path, the answer is FULL and the event TABLE_FULL is written. The insert
+is also answered FULL without a search when eight inserts already hold the
+engine. While it waits, its locks are left out of the head's compare, and a
+search that has not begun to move flows gives way when the request at the
+head needs one of its buckets. The head therefore never waits behind a
+search of a full table. The rules are those of the specification (section
+8.3), and el_fcache treats every such FULL answer as a refusal.
 
 3.2 Kick-out engine
 ~~~~~~~~~~~~~~~~~~~
@@ -145,7 +153,12 @@ current bucket, locks the victim's other bucket, reads that bucket's
 signature block and then probes el_fcache for the victim. A victim whose
 other bucket is locked, whose held bit is set or that the probe reports on
 chip is skipped. The engine never waits for a lock, so it cannot deadlock
-with the operations that wait for it. Once a bucket with a free slot is found
+with the operations that wait for it, and the operations never wait for it
+longer than one block read or probe, because a search gives way to the head
+request. An insert waiting for the engine holds its buckets only against
+the sweep. Before its search it claims them, waits until the operations on
+them have answered, and reads their blocks again, so a flow stored,
+updated or deleted there meanwhile is kept. Once a bucket with a free slot is found
 the flows are moved backwards from the free slot: each move reads the
 victim's slot, writes it to its new slot and writes the new bucket's
 signature block, and the entry left behind is overwritten by the next move

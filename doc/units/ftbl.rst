@@ -16,6 +16,10 @@ of an operation carries the slot index as its AXI tag. A request is accepted
 in arrival order once its buckets are unlocked and a slot is free. The bucket
 locks are held in a table of flops next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
+At most eight inserts hold the kick-out engine, inserts that wait for it
+hold no bucket against other requests, and a search gives way to the oldest
+request, so a new flow into a full table costs one lookup and never holds up
+other requests.
 
 The unit is split into eleven modules, listed in the following table.
 
@@ -98,8 +102,10 @@ the slot is written with the key and a zero context (4 beats), the block is
 written with the new entry (valid, age of now, generation 0, fingerprint),
 and NEW is answered after both write responses. When both buckets are full
 the pair of buckets is checked against the remembered refusals (section
-4.1). A remembered pair is answered FULL at once, and otherwise the
-operation waits for the kick-out engine with its locks held.
+4.1). A remembered pair is answered FULL at once. Otherwise the operation
+takes a seat at the kick-out engine and waits for it with its locks held,
+or is answered FULL at once when all eight seats
+(``EL_FT_KICK_SEATS``) are taken (section 4.2).
 
 Read data passes two register stages. The first routes the beat to the key
 compare, the signature copies and the kick-out engine, and compares the
@@ -124,7 +130,10 @@ their write responses.
 The head of the request queue is accepted only when none of its buckets is
 held by an operation or by the kick-out path, so requests that share a bucket
 are served in arrival order and requests on other buckets pass freely once
-accepted. An operation releases its locks in the cycle its response enters
+accepted. The locks of an insert that waits for the kick-out engine are
+left out of the head's compare, and a search that has not begun its moves
+gives way to the head (section 4.2), so the head waits for the engine at
+most one block read or probe and an answer. The sweep respects every lock. An operation releases its locks in the cycle its response enters
 the response queue, which is after its last write response. The sweep
 allocates an operation slot of its own and locks one bucket.
 
@@ -148,6 +157,8 @@ kick-out move               the move's target entry is cleared again and the
                             insert is answered FULL (section 4)
 insert slot or block write  the new entry is cleared by a second block write,
                             then FULL
+clearing block write        written again, up to four attempts in all
+                            (``EL_FT_CLEAR_TRIES``), then the answer as above
 write-back block read       the context is written, the block is not, so the
                             age, generation and held bit keep their old values
 write-back write            the update is lost, the acknowledge is sent
@@ -163,14 +174,22 @@ carries 0, so that el_fcache and el_tcp can drop the frame as the
 specification requires (section 10.3) instead of applying
 POLICY.TABLE_FULL_DROP. The flow-protocol section (section 5) states what
 the two units must do with it. A refused flow is looked up again with its
-next frame. If the clearing
-write after a failed insert or move fails as well, a stale entry remains
-until the sweep ages it.
+next frame.
+
+The clearing write of a failed insert or move is the only write of its
+operation in flight, so an error response while it is outstanding marks the
+clear itself, and the write is issued again under the same locks. The slot
+write of an insert or move can fail while its block write passes, which
+leaves a valid entry whose slot holds no key or a partial copy. Only when
+all four attempts of the clear fail does that entry stay, until the sweep
+ages it: a stale copy of a moved flow, or an entry that refuses its own flow
+as a fingerprint collision.
 
 4. Kick-out engine
 ------------------
 
-The engine takes the lowest operation that waits for it and searches a
+The engine takes the lowest operation that waits for it, once that
+operation has claimed its buckets (section 4.2), and searches a
 breadth-first tree of at most 32 buckets, rooted at the insert's two buckets
 and at most eight moves deep. It reads the two root blocks, then expands the
 tree's buckets in the order they were added. For each entry of the expanded
@@ -187,8 +206,9 @@ the first node with a free entry, which gives the shortest path, or fails
 when every node has been expanded. A failed search that skipped a victim
 only for a lock held by another operation is not a refusal. The insert waits
 again and is not taken by the engine until some operation has answered and
-released its locks, and then searches again. Only a failed search that met
-no such lock answers FULL with a TABLE_FULL event.
+released its locks, and then searches again, at most three searches in all
+(``EL_FT_KICK_SEARCHES``). A failed search that met no such lock, and a
+third search that met one or gave way, answer FULL with a TABLE_FULL event.
 
 The moves run backwards from the free entry along the parent links. Each
 move reads the victim's slot, writes it to its new slot and writes the new
@@ -199,7 +219,7 @@ first victim's entry in the root bucket. Every bucket of the path is written
 once, from the copy read during the search. A failed move rewrites its target
 block from that copy with the target entry cleared, which removes both a
 half-written copy of its own victim and the old copy of the flow moved just
-before it. The tree locks are released when the engine finishes. Each
+before it. A clear that fails is written again, as in section 3.4. The tree locks are released when the engine finishes. Each
 completed move counts FLOW_KICKOUT.
 
 4.1 Remembered refusals
@@ -228,6 +248,49 @@ of a lookup. The price is that a path opened deeper in the tree, or by a
 victim that left the cache clean, is found only after the entry ages out,
 and until then frames of the flow are refused although a search would
 succeed.
+
+4.2 Seats and giving way
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A search of a full table expands all 32 nodes and takes about 2,500 cycles
+at a DRAM latency of 60 cycles, and new flows can arrive every 8 cycles. A
+bound on the seats, locks that waiting inserts do not hold and searches that
+give way keep such searches from holding up the table.
+
+An insert that passed the refusal check takes a seat at the engine only
+when fewer than eight operations are waiting for the engine or being served
+by it. The count is registered from the phases and can only overstate the
+seats in use. Without a seat the insert is answered FULL at once, so the
+operations and locks held for the engine stay bounded and every further new
+flow costs a lookup. Eight seats cover the inserts that wait for the engine
+at once while a table fills at the rate of ``make test-ftbl-kick-fill``,
+where at most four were seen below F flows at seeds 7, 1 and 2.
+
+An insert in the waiting phase holds locks that only the sweep respects:
+the head's compare leaves them out, as the engine's victim compare already
+does. The insert that the engine takes next moves to a claim phase, whose
+locks everybody respects, and stays there until no other operation holds
+either of its buckets, which lasts until those operations have answered. Its
+search then starts, and the root reads replace its copies of the two blocks.
+A flow with its fingerprint found in a root block was stored there while it
+waited, so the insert is answered FULL as a collision, without a further
+search.
+
+The lock compare of the head request also gives the operations whose locks
+it hits and whether it hits the search tree. When the head hits a bucket of
+the insert being searched for, or a node of its tree, while the engine is in
+a search state, the engine records the request and gives way at the next
+state that waits for nothing: after the block read or the probe in flight,
+or at once between them. Its tree locks are released, and the insert returns
+to the waiting phase like a search that met a lock. A search that has begun
+its moves never gives way. In ``make test-ftbl-kick-fill`` a search gave way
+up to three times before the first refusal.
+
+Refusals without a seat, collisions and third searches count TABLE_FULL and
+raise the event like any other, and none is remembered. The
+event records wait in a queue of four (``EL_FT_EVENTS``) beside the answer,
+so an answer never waits for the event port, and a refusal that finds the
+queue full writes no record.
 
 5. Aging sweep
 --------------
@@ -293,18 +356,54 @@ room for.
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
 every signature entry of a FLOWS_LOG2 16 table, refuses one flow in each of
-24 bucket pairs by a full search, and then sends 100 further frames of each
-flow with one lookup in flight per flow, as el_fcache sends them, at a DRAM
-latency of 60 to 64 cycles. The results are given in the following table.
+24 bucket pairs by a full search, one flow at a time, and then sends 100
+further frames of each flow with one lookup in flight per flow, as el_fcache
+sends them, at a DRAM latency of 60 to 64 cycles. The results are given in
+the following table.
 
 =======================================  ============  ==========================
 Figure                                   Required      Measured
 =======================================  ============  ==========================
 Cycles per later frame of a refused      at most 8     3.56
 flow
-Cycles per first search of a full table  not stated    2,483
+Cycles per first frame of a flow, with   not stated    2,563
+a full search, from request to answer
 Searches for the 2,400 later frames      none          none
 =======================================  ============  ==========================
+
+A new flow into a full table costs the same lookup when it finds the eight
+seats of the kick-out engine taken. ``make test-ftbl-flood`` fills every
+signature entry of a FLOWS_LOG2 16 table and stores eight present flows in
+entries of their own buckets. The present flows are looked up back to back,
+one lookup in flight each, for 40,000 cycles alone, then beside a new flow
+every 8 cycles, and again with the event port never ready. The DRAM latency
+is 60 to 64 cycles. The results are given in the following table, each the
+worst of testbench seeds 7, 1 and 2 over both flood windows.
+
+=======================================  ============  ==========================
+Figure                                   Required      Measured
+=======================================  ============  ==========================
+New flows refused and counted            all 5,000     all 5,000 in each window
+Refusals answered inside the window      not stated    4,972 of 5,000 (8.05
+                                                       cycles per refused frame),
+                                                       the rest in flight at its
+                                                       end
+Refusal latency without a seat, mean     not stated    87.4 cycles
+Refusals above 512 cycles                seated        every one a seated insert
+                                         inserts only  (18 to 22 per window)
+Present lookups beside the flood, share  at least 90%  97.0% (seed 7, event port
+of those made alone                                    stalled)
+Longest present lookup beside the flood  at most 512   316 cycles (seed 2),
+                                                       182 to 186 alone
+Longest wait at the request port         not stated    141 cycles (seed 2),
+                                                       8 alone
+=======================================  ============  ==========================
+
+A seated insert searches up to three times, behind up to seven others, so
+its answer took up to about 55,000 cycles. It holds one operation and one
+miss entry of el_fcache meanwhile. The longest waits at the request port
+come from a head that meets a search and waits for the block read in flight
+and the answer, or for a claim.
 
 8. Verification
 ---------------
@@ -315,10 +414,13 @@ tag and applies random backpressure on every channel, a model of el_fcache
 that follows the flow protocol and answers probes from its own state, and a
 reference table updated in request order. ``el_axi_chk`` watches the DRAM
 port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
-entries hold one bucket, locks are held exactly while an operation is
-active, write responses and read data belong to a waiting operation, nothing
-is accepted before the clear ends, one probe at a time, and the handshakes of
-the response, probe, age and event ports. The tests are listed in the
+entries hold one bucket, apart from inserts that wait for the engine or
+claim their buckets, locks are held exactly while an operation is active,
+at most eight inserts hold the engine, the engine serves only an insert that
+has claimed its buckets, a search that gave way has moved nothing, clearing
+writes stay within four attempts, write responses and read data belong to a
+waiting operation, nothing is accepted before the clear ends, one probe at a
+time, and the handshakes of the response, probe, age and event ports. The tests are listed in the
 following table and run with ``make test-ftbl-<name>``.
 
 ==========================  ======================================================
@@ -358,12 +460,26 @@ Test                        Coverage
                             the first refusal: no TABLE_FULL up to F flows,
                             every stored flow once in one of its buckets with
                             its key, fill at the first refusal printed
-``refused``                 later frames of refused flows answered FULL without a
-                            search, at most 8 cycles per frame on average
-                            (section 7), a search again after a write-back into
-                            a root bucket, an insert after a delete in a root
-                            bucket, and a search again after the lifetime of a
-                            remembered pair
+``refused``                 first frames searched one at a time, later frames of
+                            refused flows answered FULL without a search, at
+                            most 8 cycles per frame on average (section 7), a
+                            search again after a write-back into a root bucket,
+                            an insert after a delete in a root bucket, and a
+                            search again after the lifetime of a remembered pair
+``flood``                   a new flow every 8 cycles into a full table beside
+                            back-to-back lookups of eight present flows, with
+                            and without a stalled event port: every new flow
+                            refused and counted, present lookups at 90% or more
+                            of their rate alone and none above 512 cycles, only
+                            seated inserts above 512 cycles, searches run,
+                            event records against a queue of four with some
+                            refusals writing none (section 7)
+``clear-retry``             slot write of a kick-out move and of an insert
+                            failing while its block write passes, with the
+                            clearing write failing 1, 3 and 4 times: the entry
+                            is gone after 1 and 3, the stale entry of section
+                            3.4 stays after 4, answers carry the error mark,
+                            and the flows are served again
 ``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
                             a bucket unvisited for far longer than 256 epochs:
                             the idle flow is aged 101 to 165 epochs after its
@@ -373,17 +489,24 @@ Test                        Coverage
 
 The kick-out engine was measured with ``make test-ftbl-kick-fill`` at
 FLOWS_LOG2 16 (F = 65,536 flows in 131,072 slots) with the probe reporting
-every flow off chip. The results are given in the following table.
+every flow off chip, and at seeds 1 and 2 as well. The results are given in
+the following table, with the lowest of the three seeds.
 
 =====================================  ============  ==========================
 Figure                                 Required      Measured
 =====================================  ============  ==========================
-TABLE_FULL refusals up to F flows      none          none
-Slots used at the first refusal        not stated    107,405 of 131,072 (81.9%)
+TABLE_FULL refusals up to F flows      none          none at seeds 7, 1 and 2
+Slots used at the first refusal        not stated    75,939 of 131,072 (57.9%,
+                                                     seed 1)
+Inserts holding the engine at once     not stated    4
+below F flows
 =====================================  ============  ==========================
 
-The run made 6,107 moves. With a tree of 16 buckets the first refusal came
-at 77.0%, so the tree size, not the eight-move depth, bounds the fill.
+The test keeps 24 inserts in flight at a DRAM latency of 4 to 12 cycles,
+several times the minimum-frame rate, and at each seed the first refusal
+came when all eight seats were taken. Before the seats were bounded the
+first refusal came at 81.9% with 6,107 moves, and with a tree of 16 buckets
+at 77.0%, so the tree size, not the eight-move depth, bounds the search.
 
 ``make lint-flows`` lints the whole design with Verilator at FLOWS_LOG2 16, 20
 and 24. Not run: formal proofs, random traffic with error responses, and
