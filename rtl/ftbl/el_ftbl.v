@@ -573,9 +573,9 @@ module el_ftbl #(
   // ==========================================================================
   // Kick-out engine
   // ==========================================================================
-  // A request at the head that needs a bucket of an insert waiting for the
-  // engine, or of a search that has not begun its moves, ends that wait or
-  // search, so no request waits behind a search of a full table.
+  // A request at the head that needs a bucket of a search that has not begun
+  // its moves makes the search give way, so no request waits behind a search
+  // of a full table.
   wire head_waiting = head_valid && table_ready;
   wire kick_abort = head_waiting && kick_searching && (head_hit_tree || head_hit_ops[kick_op]);
   wire kick_write_failed = axi_bvalid && !clear_active && axi_bresp != 2'b00 && axi_btag == kick_op;

@@ -225,10 +225,9 @@ module el_ftbl_ops (
     end
   end
 
-  // Seats of the kick-out engine. The count is registered; it can only
-  // overstate the seats in use, because a seat is taken only by a check
-  // result, at most one every three cycles, and that result already shows
-  // in the phases the count was taken from.
+  // Seats of the kick-out engine. The registered count can only overstate
+  // the seats in use, because a seat is taken only by a check result, at
+  // most one every three cycles, which already shows in the phases counted.
   function automatic [OP_W:0] count_of(input [OPS-1:0] bits);
     integer position;
     begin
@@ -306,7 +305,7 @@ module el_ftbl_ops (
   localparam [EL_FT_SEARCH_W-1:0] SEARCH_LAST = SEARCHES_WORD[EL_FT_SEARCH_W-1:0];
 
   // A search that met a lock or gave way to the head runs again, up to the
-  // search limit; one that found the insert's fingerprint does not.
+  // search limit. One that found the insert's fingerprint does not.
   wire kick_again = (kick_blocked || kick_aborted) && !kick_collided
                     && op_searches[kick_op] != SEARCH_LAST;
 

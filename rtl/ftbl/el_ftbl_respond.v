@@ -263,7 +263,7 @@ module el_ftbl_respond #(
   // ==========================================================================
   // Table-full events
   // ==========================================================================
-  // A refusal never waits for the event port: the records wait in a short
+  // A refusal never waits for the event port. The records wait in a short
   // queue, and a refusal that finds it full is counted but writes no record.
   wire          event_ready;
   wire          event_out_valid;

@@ -45,13 +45,13 @@ localparam integer EL_FT_AGE_W = 8;
 // further insert with both buckets full is refused at once.
 localparam integer EL_FT_KICK_SEATS = 8;
 
-// Searches of one insert: a search that met a lock held by another operation
-// runs again, up to this number in all, and the insert is refused after it.
+// Searches of one insert. A search that met a lock held by another operation,
+// or gave way to the head, runs again up to this number in all.
 localparam integer EL_FT_KICK_SEARCHES = 3;
 localparam integer EL_FT_SEARCH_W = 2;
 
-// TABLE_FULL records waiting for the event port; a refusal that finds them
-// all taken writes none
+// TABLE_FULL records waiting for the event port, beyond which a refusal
+// writes none
 localparam integer EL_FT_EVENTS = 4;
 
 // Attempts of the block write that clears a failed insert or a failed move
