@@ -86,8 +86,9 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup | at least 0.75 B/cycle | missed at 2 of 3 timing seeds: 0.824 B/cycle with seed 1 (231 frames in the 20,000-cycle window), 0.690 with `TB_SEED=2`, 0.634 with `TB_SEED=3`; el_disp's oldest range waits for one engine (known issues, section 3) | `make test-top-target2` |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none; first refusal at 81.9% of the slots | `make test-ftbl-kick-fill` |
+| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
+| A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 87.4 cycles mean without a seat; present lookups at 97.0% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
