@@ -129,6 +129,8 @@ module el_ftbl_kick #(
   reg                          kick_blocked_q;
   reg                          abort_q;
   reg                          collide_q;
+  reg                          root_space_q;
+  reg  [                  1:0] root_entry_q;
   reg                          clean_failed_q;
   reg  [EL_FT_CLEAR_TRY_W-1:0] clean_tries_q;
   reg  [               BW-1:0] node_bucket_q                       [0:NODES-1];
@@ -255,6 +257,8 @@ module el_ftbl_kick #(
       kick_blocked_q <= 1'b0;
       abort_q        <= 1'b0;
       collide_q      <= 1'b0;
+      root_space_q   <= 1'b0;
+      root_entry_q   <= 2'd0;
       clean_failed_q <= 1'b0;
       clean_tries_q  <= {EL_FT_CLEAR_TRY_W{1'b0}};
       node_count_q   <= {(NODE_W + 1) {1'b0}};
@@ -302,7 +306,16 @@ module el_ftbl_kick #(
               kick_blocked_q <= 1'b0;
               collide_q      <= 1'b1;
               kick_state_q   <= KICK_FINISH;
+            end else if (read_root && read_node_q == ROOT_SECOND && (root_space_q || beat_space)) begin
+              // An entry freed in a root bucket while the insert waited takes
+              // the new flow without a move, the first bucket's before the
+              // second's.
+              kick_blocked_q <= 1'b0;
+              kick_found_q   <= 1'b1;
+              kick_state_q   <= KICK_FINISH;
             end else if (read_root) begin
+              root_space_q <= beat_space;
+              root_entry_q <= beat_space_entry;
               read_node_q  <= ROOT_SECOND;
               kick_state_q <= (read_node_q == ROOT_SECOND) ? KICK_LOAD : KICK_READ;
             end else if (beat_space) begin
@@ -435,6 +448,10 @@ module el_ftbl_kick #(
     end
     if (kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error && move_last) begin
       finish_slot_q <= {node_bucket_q[move_parent], move_entry};
+    end
+    if (kick_state_q == KICK_READ_WAIT && read_root && read_node_q == ROOT_SECOND) begin
+      finish_slot_q <= root_space_q ? {node_bucket_q[0], root_entry_q}
+                                    : {node_bucket_q[ROOT_SECOND], beat_space_entry};
     end
     if (kick_state_q == KICK_IDLE && start_valid) begin
       node_bucket_q[0] <= start_bucket1;

@@ -722,7 +722,10 @@ module tb_el_ftbl;
           fail($sformatf("unexpected response kind %0d tag %0d", rsp_kind, rsp_tag));
         end else begin
           automatic request_t item = outstanding[found];
+          // An insert that waits for the kick-out engine holds its buckets
+          // against no later request, which may therefore answer first.
           for (int index = 0; index < found; index++) begin
+            if (outstanding[index].kick) continue;
             if (outstanding[index].bucket_a == item.bucket_a || outstanding[index].bucket_a == item.bucket_b
                 || outstanding[index].bucket_b == item.bucket_a || outstanding[index].bucket_b == item.bucket_b) begin
               fail($sformatf("response for flow %0d overtook an earlier request on its buckets", item.flow));
@@ -1151,6 +1154,39 @@ module tb_el_ftbl;
     check_memory();
   endtask
 
+
+  // An insert waits for the engine while another insert searches a full
+  // table. A delete in the waiting insert's bucket passes it and frees an
+  // entry, which the waiting insert takes without a move when its search
+  // starts. The first insert's tree never reaches buckets 2 and 3.
+  task automatic run_kick_freed_root();
+    int searching = 32;
+    int waiting = 33;
+    int freed = 8;
+    int others[8] = '{4, 5, 4, 5, 6, 7, 4, 5};
+    for (int flow = 0; flow < 32; flow++) begin
+      int bucket = flow / 4;
+      int other;
+      if (bucket == 2 || bucket == 3) other = bucket ^ 1;
+      else other = others[bucket] == bucket ? bucket ^ 2 : others[bucket];
+      place_flow(flow, bucket, other);
+      lookup_on(flow);
+      if (flow_slot[flow] >> 2 != bucket) fail($sformatf("flow %0d not in bucket %0d", flow, bucket));
+    end
+    for (int flow = 0; flow < 32; flow++) if (flow != freed) write_back(flow);
+    place_flow(searching, 0, 1);
+    place_flow(waiting, 2, 3);
+    request(EL_FTQ_LOOKUP, searching, 1, '0);
+    request(EL_FTQ_LOOKUP, waiting, 1, '0);
+    flow_state[freed] = FLOW_OFF;
+    request(EL_FTQ_DELETE, freed, 0, '0);
+    wait_drained();
+    if (flow_state[searching] != FLOW_OFF) fail("insert into a full table was not refused");
+    if (flow_state[waiting] != FLOW_ON) fail("waiting insert refused although a root entry was freed");
+    else if (flow_slot[waiting] != flow_slot[freed]) fail("waiting insert not in the freed entry");
+    if (count_moves != 0) fail("a move was made for an insert with a free root entry");
+    check_memory();
+  endtask
 
   // ==========================================================================
   // AXI error responses
@@ -1932,6 +1968,7 @@ module tb_el_ftbl;
       "kick_cached_victim": run_kick(7);
       "kick_all_cached": run_kick(8);
       "kick_free_victims": run_kick(0);
+      "kick_freed_root": run_kick_freed_root();
       "reset": run_reset();
       "axi_errors": run_axi_errors();
       "clear_retry": run_clear_retry();
