@@ -417,9 +417,10 @@ and never hold up other requests.
   taken.
 * Requests are accepted in arrival order, each once the buckets it needs are
   free. A new flow that waits for the engine does not hold its buckets
-  against later requests. Its search reads them again when it starts, and
+  against later requests. Its search reads them again when it starts,
   refuses the flow when a flow with the same fingerprint was stored there
-  meanwhile. When the oldest request waiting needs a bucket of a search that
+  meanwhile, and stores it without a move in an entry freed there meanwhile
+  (the first bucket's lowest free entry before the second's). When the oldest request waiting needs a bucket of a search that
   has not begun to move flows (the new flow's buckets and the buckets the
   search has reached), the search gives way: it ends after its current block
   read or probe.

@@ -129,8 +129,8 @@ their write responses.
 
 The head of the request queue is accepted only when none of its buckets is
 held by an operation or by the kick-out path, so requests that share a bucket
-are served in arrival order and requests on other buckets pass freely once
-accepted. The locks of an insert that waits for the kick-out engine are
+are served in arrival order, apart from an insert that waits for the
+kick-out engine, and requests on other buckets pass freely once accepted. The locks of an insert that waits for the kick-out engine are
 left out of the head's compare, and a search that has not begun its moves
 gives way to the head (section 4.2), so the head waits for the engine at
 most one block read or probe and an answer. The sweep respects every lock. An operation releases its locks in the cycle its response enters
@@ -274,7 +274,9 @@ either of its buckets, which lasts until those operations have answered. Its
 search then starts, and the root reads replace its copies of the two blocks.
 A flow with its fingerprint found in a root block was stored there while it
 waited, so the insert is answered FULL as a collision, without a further
-search.
+search. Otherwise an entry freed in a root bucket while it waited takes the
+new flow without a move, the lowest free entry of the first bucket before
+that of the second.
 
 The lock compare of the head request also gives the operations whose locks
 it hits and whether it hits the search tree. When the head hits a bucket of
@@ -443,6 +445,10 @@ Test                        Coverage
                             chip makes room
 ``kick-all-cached``         an insert whose victims are all cached is refused
 ``kick-free-victims``       an insert into two full buckets relocates one flow
+``kick-freed-root``         an insert waits while another searches a full table,
+                            a delete in the waiting insert's bucket passes it,
+                            and the waiting insert takes the freed entry without
+                            a move
 ``reset``                   reset in mid-traffic with the DRAM model dropping
                             its transactions, a request waiting from the first
                             cycle after reset and refused until the clear ends,
