@@ -155,15 +155,15 @@ other bucket is locked, whose held bit is set or that the probe reports on
 chip is skipped. The engine never waits for a lock, so it cannot deadlock
 with the operations that wait for it, and the operations never wait for it
 longer than one block read or probe, because a search gives way to the head
-request. An insert waiting for the engine holds its buckets only against
-the sweep. Before its search it claims them, waits until the operations on
-them have answered, and reads their blocks again, so a flow stored,
-updated or deleted there meanwhile is kept. Once a bucket with a free slot is found
-the flows are moved backwards from the free slot: each move reads the
-victim's slot, writes it to its new slot and writes the new bucket's
-signature block, and the entry left behind is overwritten by the next move
-or by the new flow. Every flow can be found at every step. The locks of the
-path are released when the insert completes.
+request. An insert waiting for the engine holds its buckets only against the
+sweep. Before its search it claims them, waits until the operations on them
+have answered, and reads their blocks again, so a flow stored, updated or
+deleted there meanwhile is kept. Once a bucket with a free slot is found the
+flows are moved backwards from the free slot: each move reads the victim's
+slot, writes it to its new slot and writes the new bucket's signature block,
+and the entry left behind is overwritten by the next move or by the new flow.
+Every flow can be found at every step. The locks of the path are released
+when the insert completes.
 
 3.3 Aging sweep
 ~~~~~~~~~~~~~~~

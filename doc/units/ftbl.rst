@@ -129,13 +129,15 @@ their write responses.
 
 The head of the request queue is accepted only when none of its buckets is
 held by an operation or by the kick-out path, so requests that share a bucket
-are served in arrival order, apart from an insert that waits for the
-kick-out engine, and requests on other buckets pass freely once accepted. The locks of an insert that waits for the kick-out engine are
-left out of the head's compare, and a search that has not begun its moves
-gives way to the head (section 4.2), so the head waits for the engine at
-most one block read or probe and an answer. The sweep respects every lock. An operation releases its locks in the cycle its response enters
-the response queue, which is after its last write response. The sweep
-allocates an operation slot of its own and locks one bucket.
+are served in arrival order, apart from an insert that waits for the kick-out
+engine, and requests on other buckets pass freely once accepted. The locks of
+an insert that waits for the kick-out engine are left out of the head's
+compare, and a search that has not begun its moves gives way to the head
+(section 4.2), so the head waits for the engine at most one block read or
+probe and an answer. The sweep respects every lock. An operation releases its
+locks in the cycle its response enters the response queue, which is after its
+last write response. The sweep allocates an operation slot of its own and
+locks one bucket.
 
 3.4 Error responses
 ~~~~~~~~~~~~~~~~~~~
@@ -188,39 +190,41 @@ as a fingerprint collision.
 4. Kick-out engine
 ------------------
 
-The engine takes the lowest operation that waits for it, once that
-operation has claimed its buckets (section 4.2), and searches a
-breadth-first tree of at most 32 buckets, rooted at the insert's two buckets
-and at most eight moves deep. It reads the two root blocks, then expands the
-tree's buckets in the order they were added. For each entry of the expanded
-bucket, in entry order, the victim is usable when it is valid, its held bit
-is clear, its other bucket (``b ^ d(fp)``) is not yet in the tree and is not
-locked, and the tree has room. The buckets of an insert that waits for the
-engine do not count as locked, because that insert reads its blocks again
-when its own search starts. Those reads also replace the insert's own
-copies of its two blocks, from which it writes its new entry, so a flow
-that another search moved into one of its buckets meanwhile is kept. The engine then locks the other bucket and
-probes el_fcache. A victim on chip is skipped and its lock dropped. Otherwise
-the other bucket becomes a node and its block is read. The search ends at
-the first node with a free entry, which gives the shortest path, or fails
-when every node has been expanded. A failed search that skipped a victim
-only for a lock held by another operation is not a refusal. The insert waits
-again and is not taken by the engine until some operation has answered and
-released its locks, and then searches again, at most three searches in all
-(``EL_FT_KICK_SEARCHES``). A failed search that met no such lock, and a
-third search that met one or gave way, answer FULL with a TABLE_FULL event.
+The engine takes the lowest operation that waits for it, once that operation
+has claimed its buckets (section 4.2), and searches a breadth-first tree of
+at most 32 buckets, rooted at the insert's two buckets and at most eight
+moves deep. It reads the two root blocks, then expands the tree's buckets in
+the order they were added. For each entry of the expanded bucket, in entry
+order, the victim is usable when it is valid, its held bit is clear, its
+other bucket (``b ^ d(fp)``) is not yet in the tree and is not locked, and
+the tree has room. The buckets of an insert that waits for the engine do not
+count as locked, because that insert reads its blocks again when its own
+search starts. Those reads also replace the insert's own copies of its two
+blocks, from which it writes its new entry, so a flow that another search
+moved into one of its buckets meanwhile is kept. The engine then locks the
+other bucket and probes el_fcache. A victim on chip is skipped and its lock
+dropped. Otherwise the other bucket becomes a node and its block is read. The
+search ends at the first node with a free entry, which gives the shortest
+path, or fails when every node has been expanded. A failed search that
+skipped a victim only for a lock held by another operation is not a refusal.
+The insert waits again and is not taken by the engine until some operation
+has answered and released its locks, and then searches again, at most three
+searches in all (``EL_FT_KICK_SEARCHES``). A failed search that met no such
+lock, and a third search that met one or gave way, answer FULL with a
+TABLE_FULL event.
 
-The moves run backwards from the free entry along the parent links. Each
-move reads the victim's slot, writes it to its new slot and writes the new
+The moves run backwards from the free entry along the parent links. Each move
+reads the victim's slot, writes it to its new slot and writes the new
 bucket's block with the victim's entry, and waits for both write responses
-before the next move, so every flow is findable at every step. The entry
-left behind is overwritten by the next move, and the new flow takes the
-first victim's entry in the root bucket. Every bucket of the path is written
-once, from the copy read during the search. A failed move rewrites its target
-block from that copy with the target entry cleared, which removes both a
+before the next move, so every flow is findable at every step. The entry left
+behind is overwritten by the next move, and the new flow takes the first
+victim's entry in the root bucket. Every bucket of the path is written once,
+from the copy read during the search. A failed move rewrites its target block
+from that copy with the target entry cleared, which removes both a
 half-written copy of its own victim and the old copy of the flow moved just
-before it. A clear that fails is written again, as in section 3.4. The tree locks are released when the engine finishes. Each
-completed move counts FLOW_KICKOUT.
+before it. A clear that fails is written again, as in section 3.4. The tree
+locks are released when the engine finishes. Each completed move counts
+FLOW_KICKOUT.
 
 4.1 Remembered refusals
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,14 +420,15 @@ tag and applies random backpressure on every channel, a model of el_fcache
 that follows the flow protocol and answers probes from its own state, and a
 reference table updated in request order. ``el_axi_chk`` watches the DRAM
 port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
-entries hold one bucket, apart from inserts that wait for the engine or
-claim their buckets, locks are held exactly while an operation is active,
-at most eight inserts hold the engine, the engine serves only an insert that
-has claimed its buckets, a search that gave way has moved nothing, clearing
+entries hold one bucket, apart from inserts that wait for the engine or claim
+their buckets, locks are held exactly while an operation is active, at most
+eight inserts hold the engine, the engine serves only an insert that has
+claimed its buckets, a search that gave way has moved nothing, clearing
 writes stay within four attempts, write responses and read data belong to a
 waiting operation, nothing is accepted before the clear ends, one probe at a
-time, and the handshakes of the response, probe, age and event ports. The tests are listed in the
-following table and run with ``make test-ftbl-<name>``.
+time, and the handshakes of the response, probe, age and event ports. The
+tests are listed in the following table and run with ``make
+test-ftbl-<name>``.
 
 ==========================  ======================================================
 Test                        Coverage
