@@ -16,11 +16,24 @@ module el_ftbl_chk (
   logic lock_conflict;
   logic kick_conflict;
 
+  // An insert waiting for the kick-out engine holds locks that only the sweep
+  // respects, so it may share a bucket with another operation, and so may an
+  // insert that claims its buckets until the others have left them.
+  logic [EL_FT_OPS-1:0] lock_shared;
+
+  always_comb begin
+    for (int op = 0; op < EL_FT_OPS; op++) begin
+      lock_shared[op] = el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT
+                        || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM;
+    end
+  end
+
   always_comb begin
     lock_conflict = 1'b0;
     for (int first = 0; first < EL_FT_OPS; first++) begin
       for (int second = first + 1; second < EL_FT_OPS; second++) begin
-        if (el_ftbl.u_lock.lock_valid_q[first] && el_ftbl.u_lock.lock_valid_q[second]) begin
+        if (el_ftbl.u_lock.lock_valid_q[first] && el_ftbl.u_lock.lock_valid_q[second]
+            && !lock_shared[first] && !lock_shared[second]) begin
           if (el_ftbl.u_lock.lock_first_q[first] == el_ftbl.u_lock.lock_first_q[second]) begin
             lock_conflict = 1'b1;
           end
@@ -77,6 +90,45 @@ module el_ftbl_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         el_ftbl.u_lock.lock_valid_q[op] == (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE))
     else $error("el_ftbl_chk: lock of operation %0d out of step with its phase", op);
+  end
+
+  // ==========================================================================
+  // Kick-out engine seats
+  // ==========================================================================
+  int seated;
+
+  always_comb begin
+    seated = 0;
+    for (int op = 0; op < EL_FT_OPS; op++) begin
+      if (el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM
+          || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK) begin
+        seated++;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) seated <= EL_FT_KICK_SEATS)
+  else $error("el_ftbl_chk: %0d inserts hold the kick-out engine", seated);
+
+  // The engine starts only an insert that has claimed its buckets, and works
+  // for it until it finishes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_start |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_wait_op] == EL_FT_KICK_CLAIM)
+  else $error("el_ftbl_chk: kick-out engine started for an insert that has not claimed its buckets");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_busy |-> el_ftbl.u_ops.op_phase[el_ftbl.kick_op] == EL_FT_KICK)
+  else $error("el_ftbl_chk: kick-out engine busy for an insert not in its phase");
+
+  // A stopped search has moved nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.kick_finish && el_ftbl.kick_aborted |-> !el_ftbl.kick_found && $past(el_ftbl.kick_searching))
+  else $error("el_ftbl_chk: a search stopped after its moves began");
+
+  // Clearing writes stay within their attempt limit
+  for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_clears
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(el_ftbl.u_ops.op_clears[op]) <= EL_FT_CLEAR_TRIES)
+    else $error("el_ftbl_chk: operation %0d cleared its entry too often", op);
   end
 
   // ==========================================================================
