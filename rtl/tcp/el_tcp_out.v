@@ -262,6 +262,36 @@ module el_tcp_out (
   assign pbuf_verdict  = pbq_out[EL_VERDICT_W-1:0];
   assign pbuf_end      = pbq_out[EL_VERDICT_W+2];
 
+  // Range gate
+  // A frame must reach el_pbuf no later than its first range reaches
+  // el_disp, because el_act may give its verdict soon after. A record that
+  // came with ranges marks its range entry and leaves a credit when it
+  // leaves, and a marked range entry waits for a credit.
+  wire pbq_ranged_out;
+  wire pbq_ranged_valid;
+  wire [CNT_W-1:0] pbq_ranged_count;
+  wire dsq_marked_valid;
+  wire [CNT_W-1:0] dsq_marked_count;
+  wire pbq_flag_ready;
+  wire dsq_flag_ready;
+  reg [CNT_W-1:0] pbq_credits;
+  wire pbq_pop = pbq_out_valid && pbuf_ready;
+
+  el_fifo #(
+      .WIDTH(1),
+      .DEPTH(EL_TCP_QUEUE)
+  ) u_pbq_ranged (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push && pb_valid),
+      .in_ready (pbq_flag_ready),
+      .in_data  (need_ds),
+      .out_valid(pbq_ranged_valid),
+      .out_ready(pbq_pop),
+      .out_data (pbq_ranged_out),
+      .count    (pbq_ranged_count)
+  );
+
   // scan ranges, two per entry
   wire [DSQ_W-1:0] dsq_out;
   wire dsq_out_valid;
@@ -270,7 +300,9 @@ module el_tcp_out (
   wire dsq_has0 = dsq_out[DSQ_W-1];
   wire dsq_has1 = dsq_out[DSQ_W-2];
   wire dsq_on1 = dsq_second || !dsq_has0;
-  wire dsq_pop = dsq_out_valid && disp_ready && (dsq_on1 || !dsq_has1);
+  wire dsq_marked_out;
+  wire dsq_gate_open = !dsq_marked_out || (pbq_credits != {CNT_W{1'b0}});
+  wire dsq_pop = dsq_out_valid && dsq_gate_open && disp_ready && (dsq_on1 || !dsq_has1);
   el_fifo #(
       .WIDTH(DSQ_W),
       .DEPTH(EL_TCP_QUEUE)
@@ -290,12 +322,43 @@ module el_tcp_out (
       dsq_second <= 1'b0;
     end else if (dsq_pop) begin
       dsq_second <= 1'b0;
-    end else if (dsq_out_valid && disp_ready && !dsq_on1) begin
+    end else if (dsq_out_valid && dsq_gate_open && disp_ready && !dsq_on1) begin
       dsq_second <= 1'b1;
     end
   end
-  assign disp_valid = dsq_out_valid;
+  el_fifo #(
+      .WIDTH(1),
+      .DEPTH(EL_TCP_QUEUE)
+  ) u_dsq_marked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push && need_ds),
+      .in_ready (dsq_flag_ready),
+      .in_data  (pb_valid),
+      .out_valid(dsq_marked_valid),
+      .out_ready(dsq_pop),
+      .out_data (dsq_marked_out),
+      .count    (dsq_marked_count)
+  );
+
+  wire pbq_credit_add = pbq_pop && pbq_ranged_out;
+  wire pbq_credit_use = dsq_pop && dsq_marked_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pbq_credits <= {CNT_W{1'b0}};
+    else
+      pbq_credits <= pbq_credits + {{(CNT_W - 1) {1'b0}}, pbq_credit_add} -
+                        {{(CNT_W - 1) {1'b0}}, pbq_credit_use};
+  end
+
+  assign disp_valid = dsq_out_valid && dsq_gate_open;
   assign disp_rng   = dsq_on1 ? dsq_out[0+:EL_RNG_W] : dsq_out[EL_RNG_W+:EL_RNG_W];
+
+  // flag queues move with their record queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire gate_unused = ^{pbq_ranged_valid, pbq_ranged_count, pbq_flag_ready, dsq_marked_valid,
+                       dsq_marked_count, dsq_flag_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reassembly commands, the second one frees the other direction
   reg [EL_PKT_W-1:0] command_pkt;
