@@ -459,7 +459,7 @@ Structure                     Size         Kind        Reason
 range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
 slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
 binding table                 +9 b a flow  +3 macros   newest slot, hold bit, 400-bit rows
-staging registers             16 x 171 b   flops       one per engine, replace 16 x 115 b
+staging registers             16 x 172 b   flops       one per engine, replace 16 x 115 b
 region pointers               16 x 10 b    flops       head, tail, count
 engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts
 packet predecessors           256 x 8 b    flops       compared with every released slot

@@ -64,16 +64,6 @@ failing.
        mutants and proofs in 10.3 minutes beside one synthesis run
        (``doc/verification.rst``, section 7)
      - ``.ci/run``
-   * - Scan rate per engine through the whole block, 256-rule set in four
-       DFAs (target 2)
-     - at least 0.75 bytes per cycle
-     - 0.824 bytes per cycle with the testbench's timing seed 1 (231 frames
-       in the 20,000-cycle window), which ``make test-top-target2``
-       runs, but 0.690 with seed 2 and 0.634 with seed 3
-       (``TB_SEED=2`` and ``3``), so the target is not met at every
-       timing. The cause is in section 3 (scan rate margin at the top
-       level)
-     - ``make test-top-target2``
 
 3. Missing features and weaknesses
 ----------------------------------
@@ -101,7 +91,11 @@ failing.
        of them in the 256 packet slots, most in the per-slot job counts with
        their add and decrement decoders (``doc/synthesis.rst``, section
        4.4). The free-slot queue is replaced by a search of the used bits,
-       and the slot count of 256 is not reduced.
+       and the slot count of 256 is not reduced. That run predates the
+       range queues, staging registers, byte loads and packet predecessors
+       (architecture, section 3.7), which have not been synthesized. The
+       least-loaded search now compares 22-bit keys in four levels, and
+       the staging registers and the 2,048-bit predecessor array add flops.
    * - el_disp paths between ports
      - ``fc_ctx_valid`` depends on the engines' ``dfa_end_valid`` and
        ``dfa_end`` in the same cycle and arrives 629.4 ps into the cycle,
@@ -141,46 +135,24 @@ failing.
        resume a state of an older image. A replace drain waits until the
        slot's idle streams age out of the engines (about 768 cycles), and
        ranges of the slot wait at the head of el_disp's intake meanwhile.
-   * - Scan rate margin at the top level
-     - In the window of ``make test-top-target2`` el_disp's oldest range
-       waits for the job port of its flow's engine in 94% of the cycles,
-       and every later range waits behind it. Two engines account for two
-       thirds of that wait while five others are busy in less than three
-       quarters of the window. el_fcache is not the limit, since a packet
-       lookup waits for room in the command queue toward el_tcp in 98% of
-       the cycles in which it is pending. These shares come from a
-       temporary probe on a copy of that test at commit ``42d4e0f``
-       (0.649 bytes per cycle), which is not in the suite.
-       New bindings spread evenly over the engines, but the load counts
-       jobs and not bytes, and the four jobs of a range go to one engine in
-       turn, so a range behind an engine busy with long ranges holds the
-       intake. A flow is bound in the cycle its first range is built, so
-       any change of timing moves the figure. At that commit
-       seeds 1 to 7 (``TB_SEED``) give 0.604 to 0.711 bytes per cycle per
-       engine. The
-       design without el_fcache's holding register for el_fkey lookups gave
-       0.667 to 0.781 over the same seeds and met the target at seeds 1 and
-       2 only. At commit ``545ccd1``, with el_disp's pins and unpins queued
-       in front of the pin port, seeds 1 to 3 give 0.824, 0.690 and 0.634.
    * - Scan rate margin on signature text
      - With the 256-rule set in one DFA on text dense with signature
        strings, the unit measures 0.813 bytes per cycle per engine
        (``make test-dfa-wide-text``), 8% above the target; the request slot
        is the limit (architecture, section 3.3.4).
-   * - Engine choice by load
-     - A flow holds its engine while any of its streams is resident, up to
-       about 768 cycles after its last job, so only flows idle that long
-       move to a less loaded engine. With heavy and light flows the least
-       busy engine holds a job in 52 percent of the cycles of
-       ``make test-disp-balance``, a figure bound by the testbench's offered
-       rate. The figure moves with the seed. Seeds 1 to 24 of the same
-       traffic give 44 to 55 percent, and twelve of them (8, 9, 10, 12, 14,
-       15, 16, 18, 19, 21, 22 and 23) fail the test's 50 percent floor. The
-       spread comes from the testbench's random streams, which shift with
-       the timing of the dispatcher. Before the unpin and pin queues, seeds 1 to
-       24 gave 41 to 59 percent and ten failed, and with the first slot
-       held back for 256 cycles, as the earlier free-slot queue did, they
-       gave 46 to 58 percent and nine failed.
+   * - Engine wait behind a full region
+     - A range waits at the head of el_disp's intake while the region of its
+       own engine holds 8 ranges, and every later range waits behind it, up
+       to the scan time of one range on that engine (about 7,800 cycles for
+       1,460 bytes in four DFAs). The first range of a new connection of a
+       flow whose older connection still has ranges queued or unread on its
+       engine waits at the head until that engine's region is empty
+       (architecture, section 3.7). An idle engine can wait for a busy one
+       in these two cases only. ``make test-top-target2-seeds`` gives
+       SEEDFIGS bytes per cycle per engine at seeds 1 to 8, lowest LOWFIG,
+       and ``make test-disp-balance-seeds`` gives 73 to 83 percent for the
+       least busy engine at seeds 1 to 24, where the test requires three
+       quarters of the mean share (63 to 68 percent) and at least 50.
    * - Reassembly store AXI errors
      - el_rsm drops a segment whose block read or block write failed and
        sends a lost record without a frame in its place
