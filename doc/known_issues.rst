@@ -21,21 +21,19 @@ failing.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once. el_dfa scans
-       the reply's stream beside the longer frame's, so el_act receives the
-       reply's done record about 5,100 cycles before the block frame's done
-       record and before its first match. The reply gets its own drop
-       verdict, is counted in DROP_RULE, its match in MATCHES, and its MATCH
-       event is written first, where the reference model drops it as a frame
-       of a blocked flow (DROP_BLOCKED) without a scan. MATCHES and
-       DROP_RULE read 4 against 2, DROP_BLOCKED 4 against 6, and the ring
-       holds two MATCH events more. The later frames of both flows are
-       dropped, so the block stays set after the drop. No table in el_act
-       can help while the later frame's verdict comes first. The fix needs
-       el_disp to send the done records of one flow in order, a block entry
-       per flow handle in el_act with MATCHES counted at the verdict, a
-       signal from el_fcache when a handle takes another flow so that the
-       entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
-       None of it is built.
+       the reply's stream beside the longer frame's, so the reply's match
+       can reach el_act before the block frame's. el_disp
+       holds the reply's done record until the block frame's has been sent
+       (``doc/units/disp.rst``, section 1.1), but el_act has no block entry
+       for the flow and gives the reply its own drop verdict. It is counted
+       in DROP_RULE, its match in MATCHES, and its MATCH event is written,
+       where the reference model drops it as a frame of a blocked flow
+       (DROP_BLOCKED) without a scan. MATCHES and DROP_RULE read 4 against
+       2, DROP_BLOCKED 4 against 6, and the ring holds two MATCH events
+       more. The fix still needs a block entry per flow handle in el_act
+       with MATCHES counted at the verdict, a signal from el_fcache when a
+       handle takes another flow so that the entry is cleared, and a
+       DROP_BLOCKED increment from el_act in el_top. None of these is built.
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -149,10 +147,17 @@ failing.
        engine waits at the head until that engine's region is empty
        (architecture, section 3.7). An idle engine can wait for a busy one
        in these two cases only. ``make test-top-target2-seeds`` gives
-       SEEDFIGS bytes per cycle per engine at seeds 1 to 8, lowest LOWFIG,
+       0.916, 0.918, 0.916, 0.913, 0.917, 0.916, 0.917 and 0.915 bytes per cycle per engine at seeds 1 to 8, lowest 0.913,
        and ``make test-disp-balance-seeds`` gives 73 to 83 percent for the
        least busy engine at seeds 1 to 24, where the test requires three
        quarters of the mean share (63 to 68 percent) and at least 50.
+   * - Done records held across flows
+     - A packet waits for the done record of the slot that the binding
+       table names as its flow's newest, if that slot is still held. When
+       the slot has passed to a packet of another flow since, the packet
+       waits for that older packet too (``doc/units/disp.rst``, section
+       1.1). The wait delays a verdict but cannot form a loop. No test
+       measures how often it happens.
    * - Reassembly store AXI errors
      - el_rsm drops a segment whose block read or block write failed and
        sends a lost record without a frame in its place
