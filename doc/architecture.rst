@@ -449,7 +449,7 @@ count never drifts. The count of an engine reaches at most
 with 12 jobs in an engine and 2 end records waiting in el_disp, so it
 grows from 6 to 7 bits.
 
-Done records of one flow leave in the order of the flows' first ranges. The
+Done records of one flow leave in the order of their first ranges. The
 binding table keeps the newest packet slot of each flow, and a packet whose
 flow's newest slot is still held waits for that slot's done record. A
 packet waits only for an older one, so the waits cannot form a loop. The
