@@ -435,7 +435,9 @@ leaves of the older connection write no state from that binding on. This
 happens only on the reuse of a flow handle by a new connection within about
 768 cycles of the older one's last range. The wait in the region is the work
 ahead of the range on its own engine and follows from binding one flow to
-one engine.
+one engine. With these queues ``make test-top-target2-seeds`` measures 0.913
+to 0.918 bytes per cycle per engine at testbench seeds 1 to 8 (lowest at
+seed 4).
 
 Engine load is counted in bytes: a bound range adds ``n L`` to its engine
 and every job end subtracts the length of its packet's first range, which a
@@ -447,7 +449,7 @@ count never drifts. The count of an engine reaches at most
 with 12 jobs in an engine and 2 end records waiting in el_disp, so it
 grows from 6 to 7 bits.
 
-Done records of one flow leave in the order of the flows' first ranges. The
+Done records of one flow leave in the order of their first ranges. The
 binding table keeps the newest packet slot of each flow, and a packet whose
 flow's newest slot is still held waits for that slot's done record. A
 packet waits only for an older one, so the waits cannot form a loop. The
@@ -459,7 +461,7 @@ Structure                     Size         Kind        Reason
 range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
 slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
 binding table                 +9 b a flow  +3 macros   newest slot, hold bit, 400-bit rows
-staging registers             16 x 171 b   flops       one per engine, replace 16 x 115 b
+staging registers             16 x 172 b   flops       one per engine, replace 16 x 115 b
 region pointers               16 x 10 b    flops       head, tail, count
 engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts
 packet predecessors           256 x 8 b    flops       compared with every released slot
@@ -491,7 +493,9 @@ following:
   being released, so its flow handle is valid wherever it is used.
 * el_dfa reports a job's end only after all its matches, and el_disp reports
   a packet done only after all its jobs' ends, so el_act has every match of
-  a packet before it gives the verdict.
+  a packet before it gives the verdict. el_disp sends the done records of
+  one flow in the order in which el_tcp handed over their frames' first
+  ranges.
 * A stream counts as resident in its engine until its leave record has been
   taken by el_disp. el_disp takes a leave only while no context read is in
   flight, and patches the start state of every job it still holds for that
