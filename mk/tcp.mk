@@ -5,7 +5,8 @@
 TCP_BUILD     := $(BUILD)/tcp
 TCP_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 2 -Irtl/include \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique
-TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v dv/checkers/el_hs_chk.sv \
+TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v \
+                 rtl/lib/el_ram_1r1w.v dv/checkers/el_hs_chk.sv \
                  dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
 
 $(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh rtl/include/el_ftbl_defs.vh mk/tcp.mk

@@ -138,7 +138,7 @@ bind el_disp el_disp_chk #(
     .range_need_open(bld_need_open),
     .open_free      (opn_free),
     .open_valid     (opn_valid),
-    .open_pkt       ({opn_pkt[1], opn_pkt[0]}),
+    .open_pkt       ({<<EL_PKT_ID_W{opn_pkt}}),
     .gen_drain      (gen_drain),
     .gen_busy       (gen_busy),
     .range_pop      (dsp_in_pop),

@@ -71,7 +71,9 @@ module el_tcp_chk (
     input logic                     cl_dp_same,
     input logic [EL_TCP_PARKS-1:0]  park_match,
     input logic [EL_TCP_PARKS-1:0]  park_valid,
-    input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow
+    input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow,
+    input logic [EL_TCP_PARKS-1:0]  pin_valid,
+    input logic [EL_TCP_PARK_W:0]   divert_count
 );
 
   // ==========================================================================
@@ -234,10 +236,21 @@ module el_tcp_chk (
       disp_valid |-> disp_rng[EL_RNG_LEN_LSB+:EL_LEN_W] <= EL_LEN_W'(EL_MAX_FRAME))
   else $error("el_tcp_chk: range longer than a frame");
 
-  // Diverted records always find room in the side lane within a bounded time
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dp_valid && dp_divert && !side_room |-> ##[1:64] side_room)
-  else $error("el_tcp_chk: side lane stays full");
+  // At most EL_TCP_DIVERTS entries divert records, each at most three, so a
+  // diverted record always finds room in the side lane and the views pinned
+  // in the history leave room for the recent writes
+  assert property (@(posedge clk) disable iff (!rst_n) int'(divert_count) <= EL_TCP_DIVERTS)
+  else $error("el_tcp_chk: more park entries divert records than the lane is sized for");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dp_valid && dp_divert |-> side_room)
+  else $error("el_tcp_chk: side lane full for a diverted record");
+
+  for (genvar entry = 0; entry < EL_TCP_PARKS; entry++) begin : g_divert_pin
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dp_valid && dp_divert && park_valid[entry] &&
+        park_flow[entry*EL_FLOW_W+:EL_FLOW_W] == dp_flow |-> pin_valid[entry])
+    else $error("el_tcp_chk: record diverted for an entry that is not pinned");
+  end
 
   // A park change in dispatch holds back the next record of the same flow
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,6 +341,8 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .command_pop  (u_out.rsq_pop),
     .cl_dp_same   (cl_dp_same),
     .park_match   (u_park.look_match),
-    .park_valid   (pin_valid),
-    .park_flow    (pin_flow)
+    .park_valid   (u_park.park_valid),
+    .park_flow    (park_flow),
+    .pin_valid    (pin_valid),
+    .divert_count (divert_count)
 );

@@ -25,7 +25,7 @@ module el_fcache_credit (
     input wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set,
     input wire [                            7:0] free_nodes,
     input wire [                            5:0] free_misses,
-    input wire [                            2:0] free_parks,
+    input wire [         EL_FC_PARK_COUNT_W-1:0] free_parks,
 
     // head of the response queue
     input  wire [  EL_FTQ_TAG_W-1:0] rsp_tag,
@@ -95,8 +95,9 @@ module el_fcache_credit (
   wire lookup_room_no_l1 = free_misses > {3'd0, lookups_later};
   wire node_room_l1 = free_nodes > ({5'd0, pushers_later} + 8'd1);
   wire node_room_no_l1 = free_nodes > {5'd0, pushers_later};
-  wire park_room_l1 = free_parks > (parks_later + 3'd1);
-  wire park_room_no_l1 = free_parks > parks_later;
+  wire [EL_FC_PARK_COUNT_W-1:0] parks_later_wide = {{(EL_FC_PARK_COUNT_W - 3) {1'b0}}, parks_later};
+  wire park_room_l1 = free_parks > (parks_later_wide + 1'b1);
+  wire park_room_no_l1 = free_parks > parks_later_wide;
 
   assign lookup_room = l1_lookup ? lookup_room_l1 : lookup_room_no_l1;
   assign node_room   = l1_pusher ? node_room_l1 : node_room_no_l1;

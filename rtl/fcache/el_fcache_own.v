@@ -104,7 +104,7 @@ module el_fcache_own (
     output wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set,
     output reg  [                            7:0] free_nodes,
     output reg  [                            5:0] free_misses,
-    output reg  [                            2:0] free_parks
+    output reg  [         EL_FC_PARK_COUNT_W-1:0] free_parks
 );
 
   // ==========================================================================
@@ -225,17 +225,17 @@ module el_fcache_own (
   // cycle's count; the credit stage counts the lookups and parks that left L3
   // in that cycle as still in flight.
   reg     [5:0] free_miss_count;
-  reg     [2:0] free_park_count;
+  reg     [EL_FC_PARK_COUNT_W-1:0] free_park_count;
   integer       count_index;
   always @* begin
     free_miss_count = 6'd0;
-    free_park_count = 3'd0;
+    free_park_count = {EL_FC_PARK_COUNT_W{1'b0}};
     for (count_index = 0; count_index < EL_FC_OWNERS; count_index = count_index + 1) begin
       if (own_state[count_index] == EL_FCM_FREE) begin
         if (count_index < EL_FC_MISSES) begin
           if (!miss_lent[count_index]) free_miss_count = free_miss_count + 6'd1;
         end else begin
-          free_park_count = free_park_count + 3'd1;
+          free_park_count = free_park_count + 1'b1;
         end
       end
     end
@@ -244,7 +244,7 @@ module el_fcache_own (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_misses <= EL_FC_MISSES[5:0];
-      free_parks  <= EL_FC_PARKS[2:0];
+      free_parks  <= EL_FC_PARKS[EL_FC_PARK_COUNT_W-1:0];
     end else begin
       free_misses <= free_miss_count;
       free_parks  <= free_park_count;

@@ -209,7 +209,7 @@ module el_fcache_pipe (
   wire [EL_FC_VICTIMS-1:0] victim_fp_equal;
   wire [7:0] free_nodes;
   wire [5:0] free_misses;
-  wire [2:0] free_parks;
+  wire [EL_FC_PARK_COUNT_W-1:0] free_parks;
 
   // a victim freed while a fill was deciding in L2 is seen again one cycle late
   reg lent_clear_late;

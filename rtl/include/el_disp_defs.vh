@@ -7,6 +7,8 @@
 
 /* verilator lint_off UNUSEDPARAM */
 
+`include "el_tcp_defs.vh"
+
 // ============================================================================
 // Sizes
 // ============================================================================
@@ -20,8 +22,8 @@ localparam integer DISP_PEND_W       = 3;
 localparam integer DISP_LEAVES       = 4;
 localparam integer DISP_RESIDENT_W   = 9;
 // Packets with a range still to come, one per el_tcp park entry
-localparam integer DISP_OPEN         = 2;
-localparam integer DISP_OPEN_W       = 1;
+localparam integer DISP_OPEN         = EL_TCP_PARKS;
+localparam integer DISP_OPEN_W       = EL_TCP_PARK_W;
 // Free-slot search in groups of 16 slots
 localparam integer DISP_FREE_GROUP_W     = 4;
 localparam integer DISP_FREE_GROUP_SLOTS = 1 << DISP_FREE_GROUP_W;

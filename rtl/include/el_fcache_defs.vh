@@ -15,7 +15,9 @@ localparam integer EL_FC_SETS = 512;
 localparam integer EL_FC_WAYS = 4;
 localparam integer EL_FC_WAY_W = 2;
 localparam integer EL_FC_MISSES = 32;
-localparam integer EL_FC_PARKS = 4;
+// Park entries: one per el_tcp park entry and two for lists still replaying
+localparam integer EL_FC_PARKS = 30;
+localparam integer EL_FC_PARK_COUNT_W = 5;
 localparam integer EL_FC_OWNERS = EL_FC_MISSES + EL_FC_PARKS;
 localparam integer EL_FC_OWNER_W = 6;
 localparam integer EL_FC_MISS_W = 5;

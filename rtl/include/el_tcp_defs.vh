@@ -10,18 +10,25 @@
 // ============================================================================
 localparam integer EL_TCP_HIST = 5;
 localparam integer EL_TCP_HIST_W = 3;
-localparam integer EL_TCP_PARKS = 2;
-localparam integer EL_TCP_PARK_W = 1;
+localparam integer EL_TCP_PARKS = 28;
+localparam integer EL_TCP_PARK_W = 5;
+// Tail of a compared segment: fin, frame end, data end, data start, payload
+// offset, packet id
+localparam integer EL_TCP_TAIL_W = 1 + 32 + 32 + 2 * EL_OFF_W + EL_PKT_ID_W;
 localparam integer EL_TCP_SIDE = 8;
 localparam integer EL_TCP_SIDE_W = 3;
 localparam integer EL_TCP_QUEUE = 2;
 
-// el_rsm command queue: entries kept for records from el_rsm, two per park
-// entry, and the rest shared by the packet records in the stages
-localparam integer EL_TCP_COMMANDS = 6;
-localparam integer EL_TCP_COMMANDS_W = 3;
+// Park entries whose flow has packet, timer or side-lane records in the
+// stages or the lane; their views are kept in the history
+localparam integer EL_TCP_DIVERTS = 2;
+
+// el_rsm command queue: two entries kept per park entry for the commands of
+// records from el_rsm, and the rest shared by packet records
 localparam integer EL_TCP_RESERVE = 2 * EL_TCP_PARKS;
-localparam integer EL_TCP_SHARED = EL_TCP_COMMANDS - EL_TCP_RESERVE;
+localparam integer EL_TCP_SHARED = 8;
+localparam integer EL_TCP_COMMANDS = EL_TCP_RESERVE + EL_TCP_SHARED;
+localparam integer EL_TCP_COMMANDS_W = 7;
 
 // ============================================================================
 // Context bits owned by el_tcp beyond the shared ones
@@ -46,6 +53,9 @@ localparam integer EL_TCP_AUX_COMPARE = 37;
 localparam integer EL_TCP_AUX_KEEP = 38;
 // el_rsm to el_tcp: refusal record of a conflicting segment that was kept
 localparam integer EL_TCP_AUX_KEPT = 38;
+// el_tcp to el_rsm: RELEASE that re-injects at most EL_RSM_RELEASE_MAX
+// segments, so that the releases of parked flows take turns
+localparam integer EL_TCP_AUX_PACE = 36;
 // el_tcp to el_rsm: the other direction holds segments
 localparam integer EL_TCP_AUX_OTHER = 39;
 // el_rsm to el_tcp: release end without a frame (the release took nothing)

@@ -200,6 +200,7 @@ module el_rsm_ctl (
       .cmd_fin     (cmd_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN]),
       .cmd_take    (!cmd_check),
       .cmd_all     ((cmd_op == EL_RSOP_SKIP) || (cmd_op == EL_RSOP_FREE)),
+      .cmd_pace    ((cmd_op == EL_RSOP_RELEASE) && cmd_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_PACE]),
       .insert_block(cur_block),
       .insert_plen (store_plen),
       .insert_fin  (store_flags[EL_TCPF_FIN]),

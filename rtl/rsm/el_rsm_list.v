@@ -22,6 +22,7 @@ module el_rsm_list (
     input wire                          cmd_fin,
     input wire                          cmd_take,
     input wire                          cmd_all,
+    input wire                          cmd_pace,
     input wire [EL_RSM_ENT_BLOCK_W-1:0] insert_block,
     input wire [          EL_LEN_W-1:0] insert_plen,
     input wire                          insert_fin,
@@ -129,7 +130,9 @@ module el_rsm_list (
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_same = scan_word[EL_RSM_ENT_VALID] && (scan_word[EL_RSM_ENT_DIR] == cmd_dir);
   wire scan_reach = scan_same && !scan_lead[31];
-  wire scan_take = scan_same && cmd_take && (cmd_all || !scan_lead[31]);
+  reg [EL_RSM_ENTRY_IDX_W:0] take_count;
+  wire take_room = (take_count < EL_RSM_RELEASE_MAX[EL_RSM_ENTRY_IDX_W:0]);
+  wire scan_take = scan_same && cmd_take && (cmd_all || (!scan_lead[31] && (!cmd_pace || take_room)));
   wire scan_keep = scan_word[EL_RSM_ENT_VALID] && !scan_take;
 
   // Lowest marked entry
@@ -155,6 +158,7 @@ module el_rsm_list (
       scan_on     <= 1'b0;
       scan_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      take_count  <= {(EL_RSM_ENTRY_IDX_W + 1) {1'b0}};
       rel_mask    <= {EL_RSM_ENTRIES{1'b0}};
       ovl_mask    <= {EL_RSM_ENTRIES{1'b0}};
       before_mask <= {EL_RSM_ENTRIES{1'b0}};
@@ -169,6 +173,7 @@ module el_rsm_list (
       trim_any    <= |entry_later;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
+      take_count <= {(EL_RSM_ENTRY_IDX_W + 1) {1'b0}};
       scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       keep_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};
       rel_mask   <= {EL_RSM_ENTRIES{1'b0}};
@@ -182,6 +187,7 @@ module el_rsm_list (
       end
       if (scan_take) begin
         rel_mask[scan_index] <= 1'b1;
+        take_count <= take_count + 1'b1;
       end else if (scan_same) begin
         dir_count <= dir_count + 1'b1;
         if (dir_count == {EL_AUX_COUNT_W{1'b0}}) begin

@@ -123,6 +123,13 @@ module el_tcp (
   // from the delivered context, which el_act writes through its own port.
   // Action bits delivered from an older connection epoch are not taken,
   // because the SYN of the newer view has cleared them.
+  function automatic from_rsm;
+    input [EL_PTYPE_W-1:0] ptype;
+    begin
+      from_rsm = (ptype == EL_PTYPE_REINJECT) || (ptype == EL_PTYPE_HOLD_NAK);
+    end
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [EL_TCPV_W-1:0] merge_view;
     input [EL_TCPV_W-1:0] newer;
@@ -175,7 +182,7 @@ module el_tcp (
   reg [EL_LKS_W-1:0] dp_status;
   reg [EL_TCPV_W-1:0] dp_view;
   reg [EL_TCPV_W-1:0] dp_old_view;
-  reg [31:0] dp_ds;
+  reg [EL_OFF_W-1:0] dp_ds;
   reg [31:0] dp_dend;
   reg [31:0] dp_fe;
   reg dp_divert;
@@ -242,7 +249,7 @@ module el_tcp (
 
   // Input stops from a park start until el_fcache has taken its PARK, so that
   // each park diverts at most three records (input and classify stages and
-  // the record on offer) and two parks fit in the side lane.
+  // the record on offer).
   reg [EL_TCP_PARK_W:0] park_wait;
   wire park_queued = dp_live && dp_park_new;
   wire park_taken = fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_PARK);
@@ -257,11 +264,11 @@ module el_tcp (
     end
   end
 
-  // A packet, timer or side-lane record enters only while the el_rsm command
-  // queue has room for one command entry of every record in the stages,
-  // itself included, beside the entries kept for records from el_rsm. The
-  // dispatch stage then never waits for that queue, which drains only while
-  // el_rsm is idle, and records from el_rsm always move on.
+  // A packet, timer or side-lane record enters only while the shared entries
+  // of the el_rsm command queue have room for one command entry of every
+  // record in the stages, itself included. The dispatch stage then never
+  // waits for that queue, which drains only while el_rsm is idle, and
+  // records from el_rsm always move on.
   wire [EL_TCP_COMMANDS_W-1:0] commands_queued;
   wire [EL_TCP_COMMANDS_W:0] command_claim = {1'b0, commands_queued} +
       {{EL_TCP_COMMANDS_W{1'b0}}, in_valid} + {{EL_TCP_COMMANDS_W{1'b0}}, cl_valid} +
@@ -272,8 +279,13 @@ module el_tcp (
   // park table has a free entry for it beside the entries claimed by such
   // records in the stages. A record that needs an entry then always finds
   // one and never waits in the stages, which records from el_rsm must pass
-  // to end the parks that hold the table.
+  // to end the parks that hold the table. Such a record, and one of a flow
+  // that holds an entry, also enters only while fewer than EL_TCP_DIVERTS
+  // entries divert records, claims included, which bounds the side lane and
+  // the views pinned in the history.
   wire [EL_TCP_PARK_W:0] park_free;
+  wire [EL_TCP_PARK_W:0] divert_count;
+  wire fc_parked;
   wire check_hit;
   wire [7:0] check_held;
   reg in_claim;
@@ -292,7 +304,9 @@ module el_tcp (
       !fc_pkt[EL_PKT_UDP_LSB] && fc_held_any) || ((fc_ptype == EL_PTYPE_HOLD_TMO) && !cfg_hold_drop);
   wire [EL_TCP_PARK_W:0] park_claims = {{EL_TCP_PARK_W{1'b0}}, in_claim} +
       {{EL_TCP_PARK_W{1'b0}}, cl_claim} + {{EL_TCP_PARK_W{1'b0}}, dp_claim};
-  wire park_admit = !fc_may_park || (park_free > park_claims);
+  wire [EL_TCP_PARK_W+1:0] divert_claims = {1'b0, divert_count} + {1'b0, park_claims};
+  wire park_admit = (!fc_may_park || (park_free > park_claims)) &&
+      (!(fc_may_park || fc_parked) || (divert_claims < EL_TCP_DIVERTS[EL_TCP_PARK_W+1:0]));
 
   // input priority: side lane, records from el_rsm, new records
   wire side_go = side_valid && admit;
@@ -361,7 +375,7 @@ module el_tcp (
   wire [31:0] in_full_length = in_data_length + {31'd0, in_flags[EL_TCPF_FIN]};
 
   wire [EL_TCP_PARKS-1:0] pin_valid;
-  wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow;
+  wire [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow;
   wire hist_write;
 
   el_tcp_hist u_hist (
@@ -377,7 +391,7 @@ module el_tcp (
       .write_flow (dp_flow),
       .write_view (dp_view),
       .pin_valid  (pin_valid),
-      .pin_flow   (pin_flow)
+      .pin_flow   (park_flow)
   );
 
   // ==========================================================================
@@ -562,7 +576,7 @@ module el_tcp (
       dp_status        <= cl_status;
       dp_view          <= class_view;
       dp_old_view      <= cl_view_now;
-      dp_ds            <= cl_ds;
+      dp_ds            <= cl_ds[EL_OFF_W-1:0];
       dp_dend          <= cl_dend;
       dp_fe            <= cl_fe;
       dp_divert        <= class_divert;
@@ -612,6 +626,10 @@ module el_tcp (
   // ==========================================================================
   // Park table and side lane
   // ==========================================================================
+  // packet, timer and side-lane records in the stages
+  wire in_lane = in_valid && !from_rsm(in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire cl_lane = cl_valid && !from_rsm(cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire dp_lane = dp_valid && !from_rsm(dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
   wire                 park_empty;
   wire                 unpark_valid;
   wire                 unpark_ready;
@@ -656,11 +674,15 @@ module el_tcp (
       .side_status      (side_status),
       .busy_valid       ({dp_valid && !dp_divert, cl_valid, in_valid}),
       .busy_flow        ({dp_flow, cl_flow, in_flow}),
+      .lane_valid       ({dp_lane, cl_lane, in_lane}),
+      .offer_flow       (fc_flow),
+      .offer_parked     (fc_parked),
       .unpark_valid     (unpark_valid),
       .unpark_ready     (unpark_ready),
       .unpark_flow      (unpark_flow),
+      .entry_flow       (park_flow),
       .pin_valid        (pin_valid),
-      .pin_flow         (pin_flow),
+      .divert_count     (divert_count),
       .empty            (park_empty)
   );
 
@@ -682,7 +704,7 @@ module el_tcp (
       .rec_view       (dp_view),
       .rec_old_view   (dp_old_view),
       .rec_has_view   (dp_has_view),
-      .rec_ds         (dp_ds[EL_OFF_W-1:0]),
+      .rec_ds         (dp_ds),
       .pb_valid       (dp_pb_valid),
       .pb_tracked     (dp_pb_tracked),
       .pb_vd_valid    (dp_pb_vd_valid),

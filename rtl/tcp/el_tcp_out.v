@@ -315,11 +315,18 @@ module el_tcp_out (
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = command_low;
     command_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = command_count;
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = c0_compare;
+    command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_PACE] = (c0_op == EL_RSOP_RELEASE) && !c0_compare;
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = c0_keep && (c0_op == EL_RSOP_HOLD);
     command_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (command_other != {EL_AUX_COUNT_W{1'b0}});
   end
 
-  wire [RSQ_W-1:0] rsq_out;
+  // Each entry records whether a packet, timer or side-lane record made it,
+  // so that only those entries count against the shared part of the queue
+  wire [EL_PTYPE_W-1:0] rec_ptype = rec_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+  wire rec_shared = (rec_ptype != EL_PTYPE_REINJECT) && (rec_ptype != EL_PTYPE_HOLD_NAK);
+  wire [RSQ_W:0] rsq_entry;
+  wire [RSQ_W-1:0] rsq_out = rsq_entry[RSQ_W-1:0];
+  wire rsq_out_shared = rsq_entry[RSQ_W];
   wire rsq_out_valid;
   wire [EL_TCP_COMMANDS_W-1:0] rsq_count;
   reg rsq_second;
@@ -327,18 +334,18 @@ module el_tcp_out (
   wire rsq_has1 = rsq_out[RSQ_W-2];
   wire rsq_on1 = rsq_second || !rsq_has0;
   wire rsq_pop = rsq_out_valid && rsm_ready && (rsq_on1 || !rsq_has1);
-  el_fifo #(
-      .WIDTH(RSQ_W),
+  el_fifo_sram #(
+      .WIDTH(RSQ_W + 1),
       .DEPTH(EL_TCP_COMMANDS)
   ) u_rsq (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (push && need_rs),
       .in_ready (rsq_in_ready),
-      .in_data  ({c0_valid, c1_valid, c0_op, command_pkt, rec_flow, slot, c0_seq}),
+      .in_data  ({rec_shared, c0_valid, c1_valid, c0_op, command_pkt, rec_flow, slot, c0_seq}),
       .out_valid(rsq_out_valid),
       .out_ready(rsq_pop),
-      .out_data (rsq_out),
+      .out_data (rsq_entry),
       .count    (rsq_count)
   );
   always @(posedge clk or negedge rst_n) begin
@@ -433,7 +440,20 @@ module el_tcp_out (
       .count    (evq_count)
   );
 
-  assign commands_queued = rsq_count;
+  // Shared entries in use
+  reg [EL_TCP_COMMANDS_W-1:0] shared_count;
+  wire shared_push = push && need_rs && rec_shared;
+  wire shared_pop = rsq_pop && rsq_out_shared;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_count <= {EL_TCP_COMMANDS_W{1'b0}};
+    end else begin
+      shared_count <= shared_count + {{(EL_TCP_COMMANDS_W - 1) {1'b0}}, shared_push} -
+          {{(EL_TCP_COMMANDS_W - 1) {1'b0}}, shared_pop};
+    end
+  end
+
+  assign commands_queued = shared_count;
   assign empty = (pbq_count == {CNT_W{1'b0}}) && (dsq_count == {CNT_W{1'b0}}) &&
       (rsq_count == {EL_TCP_COMMANDS_W{1'b0}}) && (fcq_count == {CNT_W{1'b0}}) &&
       (evq_count == {CNT_W{1'b0}});

@@ -32,7 +32,7 @@ module el_tcp_park (
     input wire                   update_drain,
     input wire [EL_PKT_ID_W-1:0] update_pkt,
     input wire [   EL_OFF_W-1:0] update_poff,
-    input wire [           31:0] update_ds,
+    input wire [   EL_OFF_W-1:0] update_ds,
     input wire [           31:0] update_dend,
     input wire [           31:0] update_fe,
     input wire                   update_fin,
@@ -51,18 +51,24 @@ module el_tcp_park (
     output wire [ EL_PKT_W-1:0] side_pkt,
     output wire [ EL_LKS_W-1:0] side_status,
 
-    // flows in the pipeline
+    // flows in the pipeline, and those of packet, timer and side-lane records
     input wire [            2:0] busy_valid,
     input wire [3*EL_FLOW_W-1:0] busy_flow,
+    input wire [            2:0] lane_valid,
+
+    // flow of the record on offer from el_fcache
+    input  wire [EL_FLOW_W-1:0] offer_flow,
+    output reg                  offer_parked,
 
     // end of park
     output wire                 unpark_valid,
     input  wire                 unpark_ready,
     output wire [EL_FLOW_W-1:0] unpark_flow,
 
-    // pins and status
+    // entries, entries that may divert records, and status
+    output wire [EL_TCP_PARKS*EL_FLOW_W-1:0] entry_flow,
     output wire [          EL_TCP_PARKS-1:0] pin_valid,
-    output wire [EL_TCP_PARKS*EL_FLOW_W-1:0] pin_flow,
+    output reg  [           EL_TCP_PARK_W:0] divert_count,
     output wire                              empty
 );
 
@@ -73,12 +79,6 @@ module el_tcp_park (
   reg     [EL_TCP_PARKS-1:0] park_parked;
   reg     [EL_TCP_PARKS-1:0] park_tail;
   reg     [   EL_FLOW_W-1:0] park_flow   [0:EL_TCP_PARKS-1];
-  reg     [ EL_PKT_ID_W-1:0] park_pkt    [0:EL_TCP_PARKS-1];
-  reg     [    EL_OFF_W-1:0] park_poff   [0:EL_TCP_PARKS-1];
-  reg     [            31:0] park_ds     [0:EL_TCP_PARKS-1];
-  reg     [            31:0] park_dend   [0:EL_TCP_PARKS-1];
-  reg     [            31:0] park_fe     [0:EL_TCP_PARKS-1];
-  reg     [EL_TCP_PARKS-1:0] park_fin;
 
   // ==========================================================================
   // Side lane (kept compact, oldest first)
@@ -96,28 +96,19 @@ module el_tcp_park (
   // the table as the next edge leaves it, so that the flow compare stays off
   // the path from the classify stage into the new view.
   reg     [EL_TCP_PARKS-1:0] look_match;
+  wire    [ EL_TCP_TAIL_W-1:0] look_tail;
   integer                    look_index;
   always @* begin
     look_state      = EL_TCP_PARK_NONE;
     look_tail_valid = 1'b0;
-    look_tail_pkt   = {EL_PKT_ID_W{1'b0}};
-    look_tail_poff  = {EL_OFF_W{1'b0}};
-    look_tail_ds    = {EL_OFF_W{1'b0}};
-    look_tail_dend  = 32'd0;
-    look_tail_fe    = 32'd0;
-    look_tail_fin   = 1'b0;
     for (look_index = 0; look_index < EL_TCP_PARKS; look_index = look_index + 1) begin
       if (look_match[look_index]) begin
         look_state      = park_parked[look_index] ? EL_TCP_PARK_PARKED : EL_TCP_PARK_DRAINING;
         look_tail_valid = park_tail[look_index];
-        look_tail_pkt   = park_pkt[look_index];
-        look_tail_poff  = park_poff[look_index];
-        look_tail_ds    = park_ds[look_index][EL_OFF_W-1:0];
-        look_tail_dend  = park_dend[look_index];
-        look_tail_fe    = park_fe[look_index];
-        look_tail_fin   = park_fin[look_index];
       end
     end
+    {look_tail_fin, look_tail_fe, look_tail_dend, look_tail_ds, look_tail_poff, look_tail_pkt} =
+        look_tail_valid ? look_tail : {EL_TCP_TAIL_W{1'b0}};
   end
 
   // Free entries
@@ -297,7 +288,7 @@ module el_tcp_park (
       park_valid  <= valid_next;
       park_parked <= parked_next;
       park_tail   <= tail_next;
-      look_match  <= look_load ? match_load : match_keep;
+      look_match  <= look_match_next;
     end
   end
 
@@ -305,16 +296,64 @@ module el_tcp_park (
   always @(posedge clk) begin
     if (update_any) begin
       park_flow[update_target] <= update_flow;
-      if (update_tail_set) begin
-        park_pkt[update_target]  <= update_pkt;
-        park_poff[update_target] <= update_poff;
-        park_ds[update_target]   <= update_ds;
-        park_dend[update_target] <= update_dend;
-        park_fe[update_target]   <= update_fe;
-        park_fin[update_target]  <= update_fin;
+    end
+  end
+
+  // ==========================================================================
+  // Tails
+  // ==========================================================================
+  // The tails sit in a RAM read every cycle at the entry that the lookup
+  // registers, so the data arrives with the match. A tail written at the
+  // same edge is taken from the bypass register, because the read returns
+  // the old word.
+  wire [EL_TCP_PARKS-1:0] look_match_next = look_load ? match_load : match_keep;
+  reg [EL_TCP_PARK_W-1:0] tail_read_index;
+  integer tail_scan;
+  always @* begin
+    tail_read_index = {EL_TCP_PARK_W{1'b0}};
+    for (tail_scan = 0; tail_scan < EL_TCP_PARKS; tail_scan = tail_scan + 1) begin
+      if (look_match_next[tail_scan]) begin
+        tail_read_index = tail_scan[EL_TCP_PARK_W-1:0];
       end
     end
   end
+
+  wire tail_write = update_any && update_tail_set;
+  wire [EL_TCP_TAIL_W-1:0] tail_write_data = {
+    update_fin, update_fe, update_dend, update_ds, update_poff, update_pkt
+  };
+  wire [EL_TCP_TAIL_W-1:0] tail_read_data;
+  reg tail_bypass;
+  reg [EL_TCP_TAIL_W-1:0] tail_bypass_data;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_TCP_TAIL_W),
+      .DEPTH(EL_TCP_PARKS)
+  ) u_tail_ram (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(tail_read_index),
+      .rdata(tail_read_data),
+      .we   (tail_write),
+      .waddr(update_target),
+      .wdata(tail_write_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_bypass <= 1'b0;
+    end else begin
+      tail_bypass <= tail_write && (update_target == tail_read_index);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tail_write) begin
+      tail_bypass_data <= tail_write_data;
+    end
+  end
+
+  assign look_tail = tail_bypass ? tail_bypass_data : tail_read_data;
 
   // ==========================================================================
   // Side lane update
@@ -368,13 +407,49 @@ module el_tcp_park (
   end
 
   // ==========================================================================
-  // Pins and status
+  // Diverting entries
+  // ==========================================================================
+  // An entry diverts records while packet, timer or side-lane records of its
+  // flow are in the stages or the lane. Only such entries keep their flow's
+  // view pinned in the history, and the admission rule bounds their count, so
+  // the lane and the history stay sized for two parks.
+  reg [EL_TCP_PARKS-1:0] divert_open;
+  integer divert_index;
+  integer divert_side;
+  always @* begin
+    divert_count = {(EL_TCP_PARK_W + 1) {1'b0}};
+    for (divert_index = 0; divert_index < EL_TCP_PARKS; divert_index = divert_index + 1) begin
+      divert_open[divert_index] = park_valid[divert_index] &&
+          flow_busy(park_flow[divert_index], lane_valid, busy_flow);
+      for (divert_side = 0; divert_side < EL_TCP_SIDE; divert_side = divert_side + 1) begin
+        if (park_valid[divert_index] && side_used[divert_side] &&
+            side_flows[divert_side] == park_flow[divert_index]) begin
+          divert_open[divert_index] = 1'b1;
+        end
+      end
+      divert_count = divert_count + {{EL_TCP_PARK_W{1'b0}}, divert_open[divert_index]};
+    end
+  end
+
+  // Record on offer of a flow with an entry
+  integer offer_index;
+  always @* begin
+    offer_parked = 1'b0;
+    for (offer_index = 0; offer_index < EL_TCP_PARKS; offer_index = offer_index + 1) begin
+      if (park_valid[offer_index] && park_flow[offer_index] == offer_flow) begin
+        offer_parked = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entries and status
   // ==========================================================================
   genvar pin_index;
   generate
     for (pin_index = 0; pin_index < EL_TCP_PARKS; pin_index = pin_index + 1) begin : g_pin
-      assign pin_valid[pin_index] = park_valid[pin_index];
-      assign pin_flow[pin_index*EL_FLOW_W+:EL_FLOW_W] = park_flow[pin_index];
+      assign entry_flow[pin_index*EL_FLOW_W+:EL_FLOW_W] = park_flow[pin_index];
+      assign pin_valid[pin_index] = divert_open[pin_index];
     end
   endgenerate
 
