@@ -89,7 +89,7 @@ following table.
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use
 ============ ==================== ========== ============================================
-el_fcache    owner entries        36 x 110   every lookup compares all fingerprints in L1
+el_fcache    owner entries        62 x 110   every lookup compares all fingerprints in L1
                                              and L2, the issue stage reads every state
                                              and count each cycle, and L2 reads the entry
                                              that its own search picks through the L3
@@ -133,7 +133,6 @@ el_tcp       view history         5 x 379    every record compares its flow with
 el_tcp       side lane            8 x 180    every cycle compares all eight flows with
                                              the parked flows, and the entries shift as
                                              one leaves
-el_tcp       command queue        6 x 239    commands toward el_rsm
 ============ ==================== ========== ============================================
 
 3. Budgets
@@ -380,6 +379,67 @@ by flow tracking, a state read by the dispatcher and, on misses, a fill and a
 victim read. State write-backs happen when a stream leaves an engine, not
 after every job. The store is banked by set, so these accesses spread over
 its banks.
+
+3.7 Release of held segments
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A released flow is scanned on one engine, and each of its DFA streams takes
+one context there. A context issues at most once every three cycles, so a
+flow scanned with two DFAs takes at most 0.67 byte scans a cycle, where a
+byte scan is one byte through one DFA, and an engine runs at its full rate
+only with two such flows. el_disp builds jobs in range order, and a range
+waits at its intake while its engine's window of four jobs is full.
+Segments of one flow that reach el_disp back to back therefore hold up the
+ranges of every other flow. The release path is sized so that many flows
+release at once and their segments reach el_disp interleaved. el_tcp parks
+up to 28 flows, and every RELEASE it sends without a compare carries the
+pace bit, so el_rsm re-injects one segment for it. The next RELEASE of the
+flow joins the command queue behind those of the other parked flows.
+
+The rate that each stage of the release path allows is given in the
+following table for 1,448-byte segments and two DFAs.
+
+====================== ================================================ ==================
+Stage                  Limit                                            Byte scans a cycle
+====================== ================================================ ==================
+el_rsm read-back       one command at a time, about 270 cycles for a    10.7
+                       paced RELEASE (list read of about 65 cycles,
+                       block read-back of about 180 cycles through the
+                       32-word buffer at 60 cycles of DRAM latency)
+el_tcp park table      28 flows releasing, 0.67 each                    18.7
+el_fcache park entries 30, one per el_tcp entry and two for lists       18.7
+                       still replaying
+el_tcp command queue   56 entries kept for records from el_rsm, two     no limit
+                       per park entry
+el_disp open packets   28, one per park entry                           no limit
+re-injection port      one record per segment, taken ahead of new       no limit
+                       records
+engines                16 at the target of 0.75 bytes a cycle           12
+====================== ================================================ ==================
+
+The number of park entries is set by the engines: 18 flows at 0.67 byte
+scans a cycle fill the target of 12, and the rest covers engines that hold
+a single released flow. The el_fcache owner index of six bits allows 32 miss
+entries and at most 32 park entries. The block read-back time is the mean
+measured by a probe on the trace of ``make test-top-reserve``. el_rsm is
+therefore the narrowest stage of the release path, below the engines, and
+the intake of el_disp is not sized by this budget. The packet buffer holds
+about 87 frames of 1,500 bytes, which also bounds the released frames that
+wait for their scan.
+
+For a trace the release bound is the longer of two times. The first is its
+scan work spread over 16 engines at the target rate, ``D * B / (16 * 0.75)``
+for ``B`` payload bytes and ``D`` DFAs. The second is the serial scan of its
+longest flow, ``3 * L`` for ``L`` payload bytes in one direction, because a
+context takes a byte at most every three cycles and the DFAs of a flow run
+side by side. The trace of ``make test-top-reserve`` carries 871,520 payload
+bytes with two DFAs, and its longest flow carries 17,188 bytes (the held
+flows carry 13,014 each), so the bound is ``max(145,253, 51,564)`` =
+145,253 cycles, and 1.25 times the bound is 181,566 cycles. Its 320 held
+segments take about 46,000 cycles to arrive at 50 Gb/s and give no scan work
+until their gaps are filled, so the rest of the trace must be scanned at
+about 13 byte scans a cycle to meet that limit. The measured figure is
+listed under release throughput in the known issues.
 
 4. Ordering and ownership
 -------------------------

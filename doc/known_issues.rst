@@ -288,15 +288,21 @@ failing.
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
    * - Release throughput
-     - In ``make test-top-reserve`` the held segments of two flows are
-       released at a time, and the eight segments of each flow leave over
-       44,000 to 68,000 cycles, about the time one engine takes to scan
-       them with two DFAs. Meanwhile s_axis takes about two frames of the
-       other flows per pair of releases. The 2,040 frames of the trace, about
-       96,000 cycles of wire time, therefore take 1,180,494 cycles, and
-       s_axis is stalled in 1,075,242 of them. The specification gives no
-       bound on the release time, and the test checks order, content and
-       counters only.
+     - ``make test-top-reserve`` completes in 270,814 cycles with s_axis
+       stalled in 165,404 of them (testbench seed 1, SEEDS_PENDING), against
+       the release bound of 145,253 cycles and the limit of 1.25 times the
+       bound, 181,566 cycles (Elster-DPI microarchitecture, section 3.7).
+       With two park entries it took 1,184,099 cycles. el_tcp now parks 28
+       flows and el_rsm re-injects one segment per paced RELEASE, so the
+       releases of parked flows interleave. With 16 park entries and two
+       segments per RELEASE the trace took 288,115 cycles, and with 28
+       entries and two segments 278,549. The remaining limit lies in
+       el_disp: a probe run of the trace found the range port from el_tcp
+       stalled in about 98% of the cycles after the gaps were filled, while
+       the range at the head of el_disp waited for the job window of its
+       engine and other engines had room. el_rsm's read-back, about 10.7
+       byte scans a cycle with two DFAs, is the next limit. The test checks
+       order, content and counters only.
    * - Block bit and a late queued frame
      - A frame classified before a block reaches the context might enter
        el_pbuf's flow queue only after the block frame has left the queue

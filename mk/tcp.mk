@@ -9,7 +9,8 @@ TCP_SOURCES   := $(shell cat rtl/tcp.f) rtl/lib/el_fifo.v rtl/lib/el_fifo_sram.v
                  rtl/lib/el_ram_1r1w.v dv/checkers/el_hs_chk.sv \
                  dv/checkers/el_tcp_chk.sv dv/unit/tcp/tb_el_tcp.sv
 
-$(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh rtl/include/el_ftbl_defs.vh mk/tcp.mk
+$(TCP_BUILD)/Vtb_el_tcp: $(TCP_SOURCES) rtl/include/el_tcp_defs.vh rtl/include/el_ftbl_defs.vh \
+                        rtl/include/el_rsm_defs.vh mk/tcp.mk
 	mkdir -p $(TCP_BUILD)
 	$(TCP_VERILATOR) --Mdir $(TCP_BUILD) --top-module tb_el_tcp $(TCP_SOURCES)
 
@@ -33,6 +34,7 @@ $(eval $(call tcp_test,lost,23))
 $(eval $(call tcp_test,evfwd,31))
 $(eval $(call tcp_test,ninth,37))
 $(eval $(call tcp_test,reset,29))
+$(eval $(call tcp_test,release,41))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

@@ -41,7 +41,7 @@ the connection epoch of the first range) wait in a 256 x 89 slot table. A frame 
 overlapped held bytes sends its tail range only after the ranges of the
 re-injected segments and of other flows, so a packet whose range came
 without ``last`` keeps its slot in a table of open packets, looked up by
-packet id. The table has two entries, one per el_tcp park entry, since
+packet id. The table has 28 entries, one per el_tcp park entry, since
 only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
 bound in the unit and top-level tests, asserts that a range opening a packet
 always finds a free entry and that no packet is open twice. Its assertions

@@ -177,7 +177,7 @@ free.
 4.2 Owners
 ~~~~~~~~~~
 
-The 32 miss entries and 4 park entries own the wait lists. Their states are
+The 32 miss entries and 30 park entries own the wait lists. Their states are
 listed in the following table.
 
 =========  ===================================================================
@@ -439,7 +439,8 @@ done.
   only make the kick-out skip it.
 * Take-back. The taken-back context is copied into the fill RAM, so the
   victim entry is reused independently of the install.
-* Park entries. Four park entries cover the two flows el_tcp parks at once.
+* Park entries. 30 park entries cover the 28 flows el_tcp parks at once and
+  two lists that still replay after their UNPARK.
 
 12. Verification
 ----------------

@@ -121,7 +121,9 @@ RELEASE carries the lowest held sequence number of the direction given by the
 record's dir bit. The entries of that direction are taken in list order while
 each starts at or before the running end of the released sequence numbers,
 which begins at ``tcp_seq`` and moves to the end of each taken entry that lies
-further on, its FIN included.
+further on, its FIN included. A RELEASE with the pace bit (aux bit 36) takes
+only the first such entry (``EL_RSM_RELEASE_MAX`` is 1), and the entries it
+leaves are kept and counted in the summary of its record.
 SKIP takes every entry of the direction. The new list record is written
 first. ``fc_op`` PIN is then sent, and each taken entry
 is read back from DRAM, written into ``el_pbuf``, and re-injected as a

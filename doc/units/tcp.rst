@@ -47,7 +47,7 @@ Module         Function
 el_tcp         pipeline registers, context merge, stage control
 el_tcp_class   classification and new context (combinational)
 el_tcp_hist    five most recent context views by flow handle
-el_tcp_park    parked flows, tail of a compared segment, side lane of 8 records
+el_tcp_park    28 parked flows, tails of compared segments, side lane of 8 records
 el_tcp_out     range, command, event and context-write formatting, output queues
 ============== ===================================================================
 
@@ -181,7 +181,8 @@ the delivered slot, so a handle reused by another flow is never merged, and
 never for a NEW record. The ACT byte is the OR of both, and DROPSEQ comes from
 the delivered context unless the view holds an own drop. The merge is correct
 when el_fcache delivers no context older than the last three writes of el_tcp
-(two history entries may be held by parked flows). A record can wait long in
+(two history entries may be held by the diverting park entries of section
+5.4). A record can wait long in
 el_fcache while el_tcp holds packet records back (section 5.5), so el_fcache
 merges every context write that reaches the bank into the records it has
 queued, and only writes still on their way from el_tcp are missing.
@@ -204,11 +205,14 @@ tell a flow that holds nothing. The direction's held count is incremented and
 
 An in-order packet that ends exactly at ``L`` is scanned and enqueued as
 usual, and the flow is parked: PARK to el_fcache, RELEASE with ``seq = L`` to
-el_rsm. el_rsm re-injects the held segments that start at or before the
-running end of the released bytes, in order. Each is processed as an in-order
-segment. The last one carries the new held summary: if ``N`` has then reached
-the new ``L``, a further RELEASE is sent and the flow stays parked, otherwise
-the park ends.
+el_rsm. Every RELEASE without COMPARE carries the pace bit (aux bit 36), so
+el_rsm re-injects only the lowest held segment. Without the bit it would
+re-inject every held segment that starts at or before the running end of
+the released bytes. Each is processed as an in-order segment. The last one carries the new held summary:
+if ``N`` has then reached the new ``L``, a further RELEASE is sent and the flow
+stays parked, otherwise the park ends. The further RELEASE joins the command
+queue behind those of the other parked flows, so parked flows take turns at
+el_rsm and their ranges reach el_disp interleaved.
 
 An in-order packet that runs past ``L`` has bytes that overlap held ones.
 First-received bytes win, so it is first sent to el_rsm with RELEASE and the
@@ -259,22 +263,32 @@ lane for the same flow.
 5.4 Park and side lane
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The park table holds two flows. A flow is PARKED from the record that starts a
-release until its last re-injected record, then DRAINING until the side lane
-holds no record of it, and then UNPARK is sent. Packets and timers of a parked
-flow that el_fcache delivered before it took the PARK, and those delivered
-while the flow drains, wait in the side lane of eight records. The lane
-replays them one at a time per flow, ahead of new input, and a replayed record
-may start a new release without an UNPARK in between. Re-injected and refused
-records are never held back. A record that may start a park is taken from
-el_fcache only while a park entry is free for it (section 5.6), so a release,
-a compare or a skip always finds an entry.
+The park table holds 28 flows (EL_TCP_PARKS), so that enough releases run at
+once to keep the engines busy (Elster-DPI microarchitecture, section 3.7).
+The flows and states are flops, compared in every cycle, and the tail of a
+compared segment (section 5.2) sits in a 28 x 98 RAM read at the entry that
+the lookup registers. A flow is PARKED from the record that
+starts a release until its last re-injected record, then DRAINING until the
+side lane holds no record of it, and then UNPARK is sent. Packets and timers
+of a parked flow that el_fcache delivered before it took the PARK wait in the
+side lane of eight records. The lane replays them one at a time per flow,
+ahead of new input, and a replayed record may start a new release without an
+UNPARK in between. Re-injected and refused records are never held back. A
+record that may start a park is taken from el_fcache only while a park entry
+is free for it (section 5.6), so a release, a compare or a skip always finds
+an entry.
 
 From the cycle a record that starts a park reaches the dispatch stage until
 el_fcache has taken its PARK, el_tcp takes no new record from el_fcache. A park
 then diverts at most three records (the input and classify stages and the
-record on offer), so two parks fit in the lane of eight. The bound checker
-flags a lane that stays full.
+record on offer). An entry is diverting while a packet, timer or side-lane
+record of its flow is in the stages or in the lane. Side-lane records carry no
+context and take their flow's view from the history, so the history keeps
+the views of diverting entries only. Section 5.6 keeps the diverting entries
+at two (EL_TCP_DIVERTS), so at most six records wait in the lane of eight and
+three history entries stay free for recent writes, whatever the number of
+park entries. The bound checker asserts the count, that a diverted record
+always finds room in the lane and that its entry is diverting.
 
 A REINJECT record with aux bit 39 (VOID) carries no frame. It ends a release
 that took nothing: the held summary is taken from it as from a last record,
@@ -306,14 +320,17 @@ command queue toward el_rsm is full. Three rules give this.
 #. Records from el_rsm have a queue of four entries in el_fcache and a port
    of their own into el_tcp, which takes them ahead of new records. They
    never wait behind packet records.
-#. The command queue has six entries. Each entry holds the commands of one
-   record, a command and the FREE of the other direction. Four entries are
-   kept for commands made by records from el_rsm.
+#. The command queue has 64 entries in an SRAM FIFO. Each entry holds the
+   commands of one record, a command and the FREE of the other direction,
+   and a bit that tells whether a record from el_rsm made it. 56 entries
+   (EL_TCP_RESERVE, two per park entry) are kept for commands made by
+   records from el_rsm, and the other eight (EL_TCP_SHARED) are shared.
 #. A packet, timer or side-lane record enters the input stage only while the
-   queued entries and the records in the three stages, with the new one,
-   come to at most the other two. Every queued entry and every record in
-   the stages is counted, which is more than the rule needs. Packet records
-   therefore enter at most two in three cycles, well above the frame rate.
+   queued entries made by such records and the records in the three stages,
+   with the new one, come to at most eight. Every record in the stages is
+   counted, which is more than the rule needs. Entries made by records from
+   el_rsm are not counted, so packets keep entering while chained releases
+   wait in the queue for el_rsm.
 
 Records from el_rsm make commands as listed in the following table. A
 refused hold and a kept-conflict notice make none.
@@ -338,14 +355,14 @@ the command of its last record. A close sets both held counts to zero, so a
 later record of the same command finds nothing to free. The entries that an
 ended release leaves in the queue are ahead of the first command of the next
 release on the same park entry, and that command is taken before any of its
-records exist. With two park entries, records from el_rsm never need more
-than four entries.
+records exist. With 28 park entries, records from el_rsm never need more
+than 56 entries.
 
 Each wait in the loop between the three units then ends:
 
 #. The dispatch stage never waits for the command queue. A packet record
-   finds one of the two shared entries and a record from el_rsm one of the
-   four kept entries. The bound checker asserts both limits and that
+   finds one of the eight shared entries and a record from el_rsm one of the
+   56 kept entries. The bound checker asserts both limits and that
    dispatch never finds the queue full.
 #. The other output queues drain into el_pbuf, el_disp, the context and
    operation ports of el_fcache and el_evq, none of which waits for el_tcp
@@ -374,8 +391,14 @@ so it always finds a free entry. The bound checker asserts that the records
 of this kind in the stages never outnumber the free entries and that a park
 is started only by one of them.
 
-The rule adds one wait: a record at the el_fcache port waits until a park
-entry ends. This wait ends for the following reasons.
+Such a record, and a record from el_fcache whose flow holds a park entry (the
+record on offer when el_fcache took the PARK), is also taken only while the
+diverting entries and the records of the first kind in the stages come to
+fewer than two. Every packet or timer record that can make an entry diverting
+is taken this way, so no more than two entries divert records (section 5.4).
+
+The rules add one wait: a record at the el_fcache port waits until a park
+entry ends or stops diverting. This wait ends for the following reasons.
 
 #. The record waits outside the stages, so the stages keep moving as in
    section 5.5.
@@ -385,9 +408,12 @@ entry ends. This wait ends for the following reasons.
 #. A draining entry ends once its side-lane records have been replayed,
    which the lane does ahead of both ports, and el_fcache has taken the
    UNPARK, which it does without waiting for el_tcp.
+#. An entry stops diverting once its records have left the stages and been
+   replayed from the lane. The records in the stages move by section 5.5,
+   and the lane replays its records once their park drains.
 
 A packet of a flow that holds segments therefore waits at the port only
-while both entries are in use.
+while all 28 entries are in use or two entries divert records.
 
 6. Timers
 ---------
@@ -474,11 +500,17 @@ test-tcp-reset       four resets in mid-traffic, two of them while a release hol
                      a park entry: outputs quiet and the unit idle in reset, a
                      record taken in the first cycle after it, and new traffic
                      that agrees with the model
+test-tcp-release     40 flows hold five to eight segments and their gaps are
+                     filled back to back while the el_rsm stub takes commands
+                     slowly: paced releases, a full park table with records
+                     waiting at the port, and next segments right behind the
+                     last fillers diverted into the side lane; the test fails
+                     unless all three occur
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context
 writes into the records they have queued, as el_fcache does.
 
-Not covered yet: the park admission of section 5.6 with both entries in
-use (it runs only in the top-level tests) and the interaction with a real
-el_fcache (el_rsm is paired with el_tcp in ``make test-rsm-tcp``).
+The el_rsm stub honours the pace bit as el_rsm does. Not covered yet: the
+interaction with a real el_fcache (el_rsm is paired with el_tcp in ``make
+test-rsm-tcp``).

@@ -224,9 +224,9 @@ module el_fcache_own (
   // Free entries are counted into registers, so the issue credits see last
   // cycle's count; the credit stage counts the lookups and parks that left L3
   // in that cycle as still in flight.
-  reg     [5:0] free_miss_count;
+  reg     [                   5:0] free_miss_count;
   reg     [EL_FC_PARK_COUNT_W-1:0] free_park_count;
-  integer       count_index;
+  integer                          count_index;
   always @* begin
     free_miss_count = 6'd0;
     free_park_count = {EL_FC_PARK_COUNT_W{1'b0}};

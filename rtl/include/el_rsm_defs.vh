@@ -62,7 +62,7 @@ localparam integer EL_RSM_HDR_W         = 112;
 localparam integer EL_RSM_ENTRIES       = 8;
 localparam integer EL_RSM_ENTRY_IDX_W   = 3;
 // Segments a RELEASE with the pace bit re-injects at most
-localparam integer EL_RSM_RELEASE_MAX   = 2;
+localparam integer EL_RSM_RELEASE_MAX   = 1;
 localparam integer EL_RSM_ENTRY_W       = 64;
 localparam integer EL_RSM_LIST_W        = EL_RSM_ENTRIES * EL_RSM_ENTRY_W;
 localparam integer EL_RSM_ENT_BLOCK_LSB = 0;

@@ -627,9 +627,9 @@ module el_tcp (
   // Park table and side lane
   // ==========================================================================
   // packet, timer and side-lane records in the stages
-  wire in_lane = in_valid && !from_rsm(in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
-  wire cl_lane = cl_valid && !from_rsm(cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
-  wire dp_lane = dp_valid && !from_rsm(dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire                 in_lane = in_valid && !from_rsm(in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire                 cl_lane = cl_valid && !from_rsm(cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire                 dp_lane = dp_valid && !from_rsm(dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
   wire                 park_empty;
   wire                 unpark_valid;
   wire                 unpark_ready;

@@ -75,19 +75,19 @@ module el_tcp_park (
   // ==========================================================================
   // Park table
   // ==========================================================================
-  reg     [EL_TCP_PARKS-1:0] park_valid;
-  reg     [EL_TCP_PARKS-1:0] park_parked;
-  reg     [EL_TCP_PARKS-1:0] park_tail;
-  reg     [   EL_FLOW_W-1:0] park_flow   [0:EL_TCP_PARKS-1];
+  reg     [ EL_TCP_PARKS-1:0] park_valid;
+  reg     [ EL_TCP_PARKS-1:0] park_parked;
+  reg     [ EL_TCP_PARKS-1:0] park_tail;
+  reg     [    EL_FLOW_W-1:0] park_flow   [0:EL_TCP_PARKS-1];
 
   // ==========================================================================
   // Side lane (kept compact, oldest first)
   // ==========================================================================
-  reg     [ EL_TCP_SIDE-1:0] side_used;
-  reg     [   EL_FLOW_W-1:0] side_flows  [ 0:EL_TCP_SIDE-1];
-  reg     [    EL_PKT_W-1:0] side_pkts   [ 0:EL_TCP_SIDE-1];
-  reg     [    EL_LKS_W-1:0] side_states [ 0:EL_TCP_SIDE-1];
-  reg     [ EL_TCP_SIDE_W:0] side_count;
+  reg     [  EL_TCP_SIDE-1:0] side_used;
+  reg     [    EL_FLOW_W-1:0] side_flows  [ 0:EL_TCP_SIDE-1];
+  reg     [     EL_PKT_W-1:0] side_pkts   [ 0:EL_TCP_SIDE-1];
+  reg     [     EL_LKS_W-1:0] side_states [ 0:EL_TCP_SIDE-1];
+  reg     [  EL_TCP_SIDE_W:0] side_count;
 
   // ==========================================================================
   // Lookup
@@ -95,9 +95,9 @@ module el_tcp_park (
   // The entry of the classify stage's flow is found a cycle ahead, against
   // the table as the next edge leaves it, so that the flow compare stays off
   // the path from the classify stage into the new view.
-  reg     [EL_TCP_PARKS-1:0] look_match;
-  wire    [ EL_TCP_TAIL_W-1:0] look_tail;
-  integer                    look_index;
+  reg     [ EL_TCP_PARKS-1:0] look_match;
+  wire    [EL_TCP_TAIL_W-1:0] look_tail;
+  integer                     look_index;
   always @* begin
     look_state      = EL_TCP_PARK_NONE;
     look_tail_valid = 1'b0;

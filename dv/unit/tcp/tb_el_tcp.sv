@@ -20,13 +20,14 @@
 `include "el_defs.vh"
 `include "el_ftbl_defs.vh"
 `include "el_tcp_defs.vh"
+`include "el_rsm_defs.vh"
 
 module tb_el_tcp;
 
   // ==========================================================================
   // Sizes and settings
   // ==========================================================================
-  localparam int FLOWS = 16;
+  localparam int FLOWS = 40;
   localparam int WATCHDOG = 400000;
   localparam int DELIVERY_DELAY = 3;
   localparam int DELIVERY_DEPTH = 4;
@@ -38,6 +39,8 @@ module tb_el_tcp;
   int errors = 0;
   int checks = 0;
   int ready_percent = 70;
+  // el_rsm takes commands slowly, so that parks pile up
+  bit rsm_slow = 0;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -531,14 +534,18 @@ module tb_el_tcp;
           rsm_answer(id, EL_PTYPE_REINJECT, 0, 1, conflicts(id, flow, dir), flow, dir);
         end else begin
           logic [31:0] edge_seq;
+          int taken;
           edge_seq = seq;
-          while (held[flow][dir].size() != 0) begin
+          taken = 0;
+          while (held[flow][dir].size() != 0 &&
+                 !(pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_PACE] && taken == EL_RSM_RELEASE_MAX)) begin
             logic [31:0] diff;
             held_t h;
             int copy;
             diff = held[flow][dir][0].seq - edge_seq;
             if (diff != 0 && diff[31] == 0) break;
             h = held[flow][dir].pop_front();
+            taken++;
             diff = (h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN])) - edge_seq;
             if (diff[31] == 0) edge_seq = h.seq + 32'(h.plen) + 32'(frames[h.pkt].flags[EL_TCPF_FIN]);
             frames[h.pkt].state = 2;
@@ -579,7 +586,7 @@ module tb_el_tcp;
   endfunction
 
   always @(posedge clk) begin
-    rsm_ready <= ($urandom_range(99) < ready_percent);
+    rsm_ready <= ($urandom_range(199) < (rsm_slow ? 1 : 2 * ready_percent));
     if (rst_n && rsm_valid && rsm_ready) begin
       observe_rsm(int'(rsm_flow), rsm_op, rsm_pkt, rsm_seq);
       rsm_command(rsm_op, rsm_pkt, int'(rsm_flow), rsm_seq);
@@ -2006,6 +2013,59 @@ module tb_el_tcp;
     ready_percent = 70;
   endtask
 
+  // Many flows hold segments and their gaps are filled back to back, more
+  // than the park table holds, while el_rsm takes commands slowly. Some of
+  // the last fillers have the next segment of their flow right behind them,
+  // which the park diverts into the side lane.
+  task automatic run_release(int flows_used);
+    logic [31:0] isn[FLOWS];
+    int held_count[FLOWS];
+    int fill_len[FLOWS];
+    int seg_len;
+    for (int f = 0; f < flows_used; f++) begin
+      isn[f] = $urandom();
+      handshake(f, isn[f], $urandom());
+    end
+    wait_idle();
+    seg_len = 200;
+    for (int f = 0; f < flows_used; f++) begin
+      held_count[f] = $urandom_range(5, 8);
+      fill_len[f] = $urandom_range(1, 300);
+      for (int k = 0; k < held_count[f]; k++) begin
+        void'(send(f, 0, isn[f] + 1 + 32'(fill_len[f]) + 32'(k * seg_len), seg_len, F_ACK));
+      end
+    end
+    wait_idle();
+    rsm_slow = 1;
+    for (int f = 0; f < flows_used; f++) begin
+      void'(send(f, 0, isn[f] + 1, fill_len[f], F_ACK));
+      if (f >= flows_used - 6 && $urandom_range(1) == 0) begin
+        void'(send(f, 0, isn[f] + 1 + 32'(fill_len[f]) + 32'(held_count[f] * seg_len), 100,
+                   F_ACK));
+      end
+    end
+    repeat (8000) @(posedge clk);
+    rsm_slow = 0;
+    wait_idle();
+    $display("release: park table full in %0d cycles, %0d records diverted, %0d paced releases",
+             release_full_cycles, release_diverted, release_paced);
+    checks++;
+    if (release_full_cycles == 0 || release_diverted == 0 || release_paced == 0) begin
+      $display("ERROR: release test missed a full park table, a diversion or a paced release");
+      errors++;
+    end
+  endtask
+
+  int release_full_cycles = 0;
+  int release_diverted = 0;
+  int release_paced = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.park_free == '0) release_full_cycles++;
+    if (rst_n && dut.dispatch && dut.dp_divert) release_diverted++;
+    if (rst_n && rsm_valid && rsm_ready && rsm_op == EL_RSOP_RELEASE &&
+        rsm_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_PACE]) release_paced++;
+  end
+
   task automatic run_random(int flows_used, int segments);
     logic [31:0] isn[FLOWS][2];
     logic [31:0] sent[FLOWS][2];
@@ -2153,6 +2213,7 @@ module tb_el_tcp;
       "cases": run_cases();
       "burst": run_burst();
       "random": run_random(2, 1500);
+      "release": run_release(FLOWS);
       "error": run_error();
       "fin": run_fin();
       "refused": run_refused();
