@@ -277,6 +277,8 @@ module el_tcp_park (
     end
   end
 
+  wire [EL_TCP_PARKS-1:0] look_match_next = look_load ? match_load : match_keep;
+
   // Table control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,7 +308,6 @@ module el_tcp_park (
   // registers, so the data arrives with the match. A tail written at the
   // same edge is taken from the bypass register, because the read returns
   // the old word.
-  wire [EL_TCP_PARKS-1:0] look_match_next = look_load ? match_load : match_keep;
   reg [EL_TCP_PARK_W-1:0] tail_read_index;
   integer tail_scan;
   always @* begin
