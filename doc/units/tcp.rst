@@ -267,9 +267,9 @@ The park table holds 28 flows (EL_TCP_PARKS), so that enough releases run at
 once to keep the engines busy (Elster-DPI microarchitecture, section 3.7).
 The flows and states are flops, compared in every cycle, and the tail of a
 compared segment (section 5.2) sits in a 28 x 98 RAM read at the entry that
-the lookup registers. A flow is PARKED from the record that
-starts a release until its last re-injected record, then DRAINING until the
-side lane holds no record of it, and then UNPARK is sent. Packets and timers
+the lookup registers. A flow is PARKED from the record that starts a release
+until its last re-injected record, then DRAINING until the side lane holds
+no record of it, and then UNPARK is sent. Packets and timers
 of a parked flow that el_fcache delivered before it took the PARK wait in the
 side lane of eight records. The lane replays them one at a time per flow,
 ahead of new input, and a replayed record may start a new release without an
@@ -285,7 +285,7 @@ record on offer). An entry is diverting while a packet, timer or side-lane
 record of its flow is in the stages or in the lane. Side-lane records carry no
 context and take their flow's view from the history, so the history keeps
 the views of diverting entries only. Section 5.6 keeps the diverting entries
-at two (EL_TCP_DIVERTS), so at most six records wait in the lane of eight and
+at two at most (EL_TCP_DIVERTS), so at most six records wait in the lane of eight and
 three history entries stay free for recent writes, whatever the number of
 park entries. The bound checker asserts the count, that a diverted record
 always finds room in the lane and that its entry is diverting.
