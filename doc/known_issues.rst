@@ -288,21 +288,24 @@ failing.
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
    * - Release throughput
-     - ``make test-top-reserve`` completes in 270,814 cycles with s_axis
-       stalled in 165,404 of them (testbench seed 1, SEEDS_PENDING), against
-       the release bound of 145,253 cycles and the limit of 1.25 times the
+     - ``make test-top-reserve`` completes in 291,774 cycles at its slowest
+       testbench seed, with s_axis stalled in 186,202 of them, against the
+       release bound of 145,253 cycles and the limit of 1.25 times the
        bound, 181,566 cycles (Elster-DPI microarchitecture, section 3.7).
-       With two park entries it took 1,184,099 cycles. el_tcp now parks 28
-       flows and el_rsm re-injects one segment per paced RELEASE, so the
-       releases of parked flows interleave. With 16 park entries and two
-       segments per RELEASE the trace took 288,115 cycles, and with 28
-       entries and two segments 278,549. The remaining limit lies in
-       el_disp: a probe run of the trace found the range port from el_tcp
+       Seeds 1, 2 and 3 take 270,814, 275,644 and 291,774 cycles, with
+       165,404, 170,033 and 186,202 stall cycles. With two park entries the
+       trace took 1,184,099 cycles at seed 1. el_tcp now parks 28 flows and
+       el_rsm re-injects one segment per paced RELEASE, so the releases of
+       parked flows interleave. At seed 1, 16 park entries with two segments
+       per RELEASE took 288,115 cycles, and 28 entries with two segments
+       278,549. The remaining limit lies in el_disp. A probe run of the
+       trace with two segments per RELEASE found the range port from el_tcp
        stalled in about 98% of the cycles after the gaps were filled, while
        the range at the head of el_disp waited for the job window of its
-       engine and other engines had room. el_rsm's read-back, about 10.7
-       byte scans a cycle with two DFAs, is the next limit. The test checks
-       order, content and counters only.
+       engine and on average only about one engine had a job waiting at its
+       window. el_rsm's read-back, about 10.7 byte scans a cycle with two
+       DFAs, is the next limit. The test checks order, content and counters
+       only.
    * - Block bit and a late queued frame
      - A frame classified before a block reaches the context might enter
        el_pbuf's flow queue only after the block frame has left the queue
