@@ -317,16 +317,25 @@ failing.
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
    * - Release throughput
-     - In ``make test-top-reserve`` the held segments of two flows are
-       released at a time, and the eight segments of each flow leave over
-       44,000 to 68,000 cycles, about the time one engine takes to scan
-       them with two DFAs. Meanwhile s_axis takes about two frames of the
-       other flows per pair of releases. The 2,040 frames of the trace, about
-       96,000 cycles of wire time, therefore take 1,184,099 cycles at
-       testbench seed 1, and s_axis is stalled in 1,078,899 of them. The
-       specification gives no bound on the release time. The test checks
-       order, content and counters, and ``make test-top-reserve-rate``
-       checks the trace against its scan bound and fails (section 1).
+     - ``make test-top-reserve`` completes in 291,774 cycles at its slowest
+       testbench seed, with s_axis stalled in 186,202 of them, against the
+       release bound of 145,253 cycles and the limit of 1.25 times the
+       bound, 181,566 cycles (Elster-DPI microarchitecture, section 3.8).
+       Seeds 1, 2 and 3 take 270,814, 275,644 and 291,774 cycles, with
+       165,404, 170,033 and 186,202 stall cycles. With two park entries the
+       trace took 1,184,099 cycles at seed 1. el_tcp now parks 28 flows and
+       el_rsm re-injects one segment per paced RELEASE, so the releases of
+       parked flows interleave. At seed 1, 16 park entries with two segments
+       per RELEASE took 288,115 cycles, and 28 entries with two segments
+       278,549. The remaining limit lay in el_disp's earlier intake. A probe run of the
+       trace with two segments per RELEASE found the range port from el_tcp
+       stalled in about 98% of the cycles after the gaps were filled, while
+       the range at the head of el_disp waited for the job window of its
+       engine and on average only about one engine had a job waiting at its
+       window. el_rsm's read-back, about 10.7 byte scans a cycle with two
+       DFAs, is the next limit. The figure was measured before el_disp's range
+       queues were merged, and ``make test-top-reserve-rate`` checks it
+       (section 1).
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.
