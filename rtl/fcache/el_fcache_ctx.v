@@ -263,8 +263,10 @@ module el_fcache_ctx (
   wire [EL_FC_BANKS-1:0] bank_act_grant;
   wire [EL_FC_BANKS*EL_CTX_W-1:0] bank_rdata;
 
-  // write half of a read-modify-write, per bank
+  // write half of a read-modify-write, per bank, and the compare cycle
+  // that a write of a drop mark spends between its read and its write
   reg [EL_FC_BANKS-1:0] wb_pending;
+  reg [EL_FC_BANKS-1:0] wb_hold;
   reg [EL_FC_BANKS-1:0] wb_install;
   reg [EL_FC_BANKS-1:0] wb_tcp;
   reg [EL_FC_BANKS-1:0] wb_record;
@@ -286,6 +288,7 @@ module el_fcache_ctx (
   localparam [EL_CTX_MASK_W-1:0] EPOCH_MASK = 64'd1 << EPOCH_BYTE;
   localparam [EL_CTX_MASK_W-1:0] DROP0_MASK = 64'hF << (EL_CTX_DROPSEQ0_LSB / 8);
   localparam [EL_CTX_MASK_W-1:0] DROP1_MASK = 64'hF << (EL_CTX_DROPSEQ1_LSB / 8);
+  localparam [EL_CTX_MASK_W-1:0] DROP_MASK = DROP0_MASK | DROP1_MASK;
 
   wire [EL_CTX_W-1:0] source_rdata;
 
@@ -303,7 +306,7 @@ module el_fcache_ctx (
       assign bank_req[REQ_ACT]  = enable && act_ctx_valid && (act_bank == bank_index);
       assign bank_req[REQ_INT]  = int_bank_req && (int_bank == bank_index);
 
-      wire bank_free = !wb_pending[bank_index];
+      wire bank_free = !wb_pending[bank_index] && !wb_hold[bank_index];
       wire [3:0] bank_arb_grant;
 
       el_rr_arb #(
@@ -366,6 +369,11 @@ module el_fcache_ctx (
 
       wire [8:0] grant_addr = {grant_flow[EL_FLOW_W-1:4], grant_flow[1:0]};
 
+      // A drop record, and an el_tcp write of a DROPSEQ word, is compared with
+      // the stored mark in a cycle of its own before its write half.
+      wire grant_compare = bank_grant[REQ_ACT] ? act_ctx_record :
+          (bank_grant[REQ_TCP] && (|(tcp_ctx_mask & DROP_MASK)));
+
       // A client write marks the way dirty and an install sets the flag of
       // its source; the flag is written only where the bank word is written.
       reg [EL_FC_BANK_WORDS-1:0] dirty_bits;
@@ -380,22 +388,60 @@ module el_fcache_ctx (
       wire [EL_CTX_W-1:0] ram_rdata;
       wire [EL_CTX_W-1:0] ram_merge;
 
+      // Mark compare
+      // The new DROPSEQ of each direction is compared with the stored one
+      // in serial arithmetic. The 32-bit compare does not fit between the
+      // bank read and the merge, so the halves are compared in the hold
+      // cycle from the held read data and joined in the write half.
+      reg [1:0] cmp_borrow;
+      reg [1:0] cmp_sign;
+      reg [1:0] cmp_equal;
+      reg [1:0] cmp_half;
+      wire [1:0] mark_before;
+
+      genvar dir_index;
+      for (dir_index = 0; dir_index < 2; dir_index = dir_index + 1) begin : g_dir
+        localparam integer SEQ_LSB = (dir_index == 0) ? EL_CTX_DROPSEQ0_LSB : EL_CTX_DROPSEQ1_LSB;
+        wire [31:0] new_seq = wb_data[bank_index][SEQ_LSB+:32];
+        wire [31:0] old_seq = ram_rdata[SEQ_LSB+:32];
+        // only the sign of the high difference is used
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [15:0] high_diff = new_seq[31:16] - old_seq[31:16];
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        always @(posedge clk) begin
+          if (wb_hold[bank_index]) begin
+            cmp_borrow[dir_index] <= (new_seq[15:0] < old_seq[15:0]);
+            cmp_sign[dir_index]   <= high_diff[15];
+            cmp_equal[dir_index]  <= (new_seq[31:16] == old_seq[31:16]);
+            cmp_half[dir_index]   <= (new_seq[31:16] == {~old_seq[31], old_seq[30:16]});
+          end
+        end
+
+        // a borrow from the low half turns a high difference of 0 negative
+        // and one of 0x8000 positive
+        assign mark_before[dir_index] = cmp_borrow[dir_index] ?
+            (cmp_equal[dir_index] || (cmp_sign[dir_index] && !cmp_half[dir_index])) :
+            cmp_sign[dir_index];
+      end
+
       // Drop records: an el_act record of another epoch is discarded, its
       // action bits are added to the stored ones, and a direction's DROPSEQ
-      // is written only while no drop of that direction is recorded, so the
-      // first mark stays. el_tcp's DROPSEQ bytes yield to a recorded rule
-      // drop as well; el_tcp sets a mark only while it sees none, so this
-      // applies only when a record landed after el_tcp read the context.
+      // is written while no drop of that direction is recorded or when it
+      // lies before the recorded mark, so the earliest mark stays. el_tcp's
+      // DROPSEQ bytes yield to a recorded rule drop by the same compare;
+      // el_tcp sets a mark only while it sees none, so this applies only
+      // when a record landed after el_tcp read the context.
       wire [7:0] old_act = ram_rdata[EL_CTX_ACT_LSB+:8];
       wire [7:0] new_act = wb_mask[bank_index][ACT_BYTE] ?
           wb_data[bank_index][EL_CTX_ACT_LSB+:8] : old_act;
       wire epoch_same = (ram_rdata[EL_CTX_EPOCH_LSB+:EL_EPOCH_W] == wb_epoch[bank_index]);
       wire marked0 = old_act[EL_CTXA_DROPV0] || ram_rdata[EL_CTX_TCP0_LSB+EL_TCPS_DROPV];
       wire marked1 = old_act[EL_CTXA_DROPV1] || ram_rdata[EL_CTX_TCP1_LSB+EL_TCPS_DROPV];
-      wire tcp_keep0 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV0];
-      wire tcp_keep1 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV1];
-      wire record_keep0 = wb_record[bank_index] && marked0;
-      wire record_keep1 = wb_record[bank_index] && marked1;
+      wire tcp_keep0 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV0] && !mark_before[0];
+      wire tcp_keep1 = wb_tcp[bank_index] && new_act[EL_CTXA_DROPV1] && !mark_before[1];
+      wire record_keep0 = wb_record[bank_index] && marked0 && !mark_before[0];
+      wire record_keep1 = wb_record[bank_index] && marked1 && !mark_before[1];
       wire record_drop = wb_record[bank_index] && !epoch_same;
       wire [EL_CTX_MASK_W-1:0] apply_mask = record_drop ? {EL_CTX_MASK_W{1'b0}} :
           (wb_mask[bank_index] & ~((tcp_keep0 || record_keep0) ? DROP0_MASK : 64'd0) &
@@ -444,11 +490,16 @@ module el_fcache_ctx (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wb_pending[bank_index] <= 1'b0;
+          wb_hold[bank_index]    <= 1'b0;
           wb_install[bank_index] <= 1'b0;
           wb_tcp[bank_index]     <= 1'b0;
           wb_record[bank_index]  <= 1'b0;
+        end else if (wb_hold[bank_index]) begin
+          wb_pending[bank_index] <= 1'b1;
+          wb_hold[bank_index]    <= 1'b0;
         end else begin
-          wb_pending[bank_index] <= (|bank_grant) && grant_write;
+          wb_pending[bank_index] <= (|bank_grant) && grant_write && !grant_compare;
+          wb_hold[bank_index]    <= (|bank_grant) && grant_compare;
           wb_install[bank_index] <= bank_grant[REQ_INT] && int_source_read;
           wb_tcp[bank_index]     <= bank_grant[REQ_TCP];
           wb_record[bank_index]  <= bank_grant[REQ_ACT] && act_ctx_record;
@@ -707,6 +758,6 @@ module el_fcache_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle = !cmdq_valid && !rsmq_valid && !ib_valid && !out_valid && !rsm_out_valid &&
-      !out_push && !rsm_out_push && !(|wb_pending);
+      !out_push && !rsm_out_push && !(|wb_pending) && !(|wb_hold);
 
 endmodule

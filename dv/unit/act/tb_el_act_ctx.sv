@@ -203,7 +203,9 @@ module tb_el_act_ctx;
   int                  records_applied;
   int                  records_stale;
   int                  marks_kept;
+  int                  marks_earlier;
   int                  tcp_marks_kept;
+  int                  tcp_marks_earlier;
   int                  epoch_clears;
   int                  deliveries_checked;
 
@@ -221,6 +223,16 @@ module tb_el_act_ctx;
     return ctx[EL_CTX_ACT_LSB+EL_CTXA_DROPV0] || ctx[EL_CTX_TCP0_LSB+EL_TCPS_DROPV];
   endfunction
 
+  function automatic logic [31:0] drop_seq(input logic [EL_CTX_W-1:0] ctx, input int dir);
+    return ctx[((dir != 0) ? EL_CTX_DROPSEQ1_LSB : EL_CTX_DROPSEQ0_LSB)+:32];
+  endfunction
+
+  // serial arithmetic, modulo 2^32
+  function automatic bit seq_before(input logic [31:0] value, input logic [31:0] mark);
+    logic [31:0] difference = value - mark;
+    return difference[31];
+  endfunction
+
   function automatic void apply_record(input record_t r);
     logic [EL_CTX_W-1:0] ctx = model_ctx[r.flow];
     if (ctx[EL_CTX_EPOCH_LSB+:8] != r.epoch) begin
@@ -228,9 +240,10 @@ module tb_el_act_ctx;
       return;
     end
     records_applied++;
-    if (marked(ctx, r.dir)) begin
+    if (marked(ctx, r.dir) && !seq_before(r.seq, drop_seq(ctx, r.dir))) begin
       marks_kept++;
     end else begin
+      if (marked(ctx, r.dir)) marks_earlier++;
       ctx[((r.dir != 0) ? EL_CTX_DROPSEQ1_LSB : EL_CTX_DROPSEQ0_LSB)+:32] = r.seq;
     end
     ctx[EL_CTX_ACT_LSB+((r.dir != 0) ? EL_CTXA_DROPV1 : EL_CTXA_DROPV0)] = 1'b1;
@@ -250,8 +263,12 @@ module tb_el_act_ctx;
     for (int dir = 0; dir < 2; dir++) begin
       if (act_after[(dir != 0) ? EL_CTXA_DROPV1 : EL_CTXA_DROPV0] &&
           (mask & drop_bytes(dir)) != 64'd0) begin
-        tcp_marks_kept++;
-        mask = mask & ~drop_bytes(dir);
+        if (seq_before(drop_seq(data, dir), drop_seq(ctx, dir))) begin
+          tcp_marks_earlier++;
+        end else begin
+          tcp_marks_kept++;
+          mask = mask & ~drop_bytes(dir);
+        end
       end
     end
     for (int b = 0; b < EL_CTX_MASK_W; b++) if (mask[b]) ctx[b*8+:8] = data[b*8+:8];
@@ -269,6 +286,12 @@ module tb_el_act_ctx;
   // waits, so at its take it holds the writes granted up to two cycles
   // before; a write granted in the cycle before is merged a cycle later.
   logic [EL_CTX_W-1:0] model_lag[FLOWS];
+  logic                late_tcp_valid;
+  int                  late_tcp_flow;
+  logic [63:0]         late_tcp_mask;
+  logic [EL_CTX_W-1:0] late_tcp_data;
+  logic                late_record_valid;
+  record_t             late_record;
 
   task automatic check_delivery(input string port, input int flow, input logic [EL_CTX_W-1:0] ctx);
     deliveries_checked++;
@@ -304,15 +327,30 @@ module tb_el_act_ctx;
       end
       if (rsm_dlv_valid && rsm_dlv_ready) check_delivery("el_rsm", int'(rsm_dlv_flow), rsm_dlv_ctx);
       model_lag = model_ctx;
-      if (tcp_valid && tcp_ready) apply_tcp(int'(tcp_flow), tcp_mask, tcp_data);
+      // A write that carries a drop mark spends a compare cycle before its
+      // write half, so it reaches the queued deliveries a cycle later.
+      if (late_tcp_valid) apply_tcp(late_tcp_flow, late_tcp_mask, late_tcp_data);
+      if (late_record_valid) apply_record(late_record);
+      late_tcp_valid    = 1'b0;
+      late_record_valid = 1'b0;
+      if (tcp_valid && tcp_ready) begin
+        if ((tcp_mask & (drop_bytes(0) | drop_bytes(1))) != 64'd0) begin
+          late_tcp_valid = 1'b1;
+          late_tcp_flow  = int'(tcp_flow);
+          late_tcp_mask  = tcp_mask;
+          late_tcp_data  = tcp_data;
+        end else begin
+          apply_tcp(int'(tcp_flow), tcp_mask, tcp_data);
+        end
+      end
       if (act_valid && act_ready) begin
         if (records_owed.size() == 0) begin
           fail("drop record without a drop verdict");
         end else begin
-          record_t r;
-          r = records_owed.pop_front();
-          if (int'(act_flow) != r.flow) fail($sformatf("record for flow %0d, expected %0d", act_flow, r.flow));
-          apply_record(r);
+          late_record = records_owed.pop_front();
+          late_record_valid = 1'b1;
+          if (int'(act_flow) != late_record.flow)
+            fail($sformatf("record for flow %0d, expected %0d", act_flow, late_record.flow));
         end
       end
     end
@@ -458,6 +496,54 @@ module tb_el_act_ctx;
     tcp_write(4, drop_bytes(1), data);
     repeat (4) @(negedge clk);
     expect_field(4, EL_CTX_DROPSEQ1_LSB, 32, 32'h0B00, "DROPSEQ1 after a late el_tcp mark");
+
+    // el_tcp's mark first, then the verdict of an earlier frame's rule drop:
+    // the earlier mark replaces it, and a later rule drop leaves it
+    new_connection(5, 8'd2);
+    data = '0;
+    data[EL_CTX_TCP0_LSB+EL_TCPS_DROPV] = 1'b1;
+    data[EL_CTX_DROPSEQ0_LSB+:32] = 32'h0002_0000;
+    tcp_write(5, (64'h1 << (EL_CTX_TCP0_LSB / 8)) | drop_bytes(0), data);
+    verdict(5, 0, 1'b0, 32'h0001_F000, 8'd2);
+    settle();
+    expect_field(5, EL_CTX_DROPSEQ0_LSB, 32, 32'h0001_F000,
+                 "DROPSEQ0 after an earlier rule drop behind el_tcp's mark");
+    verdict(5, 0, 1'b0, 32'h0001_F800, 8'd2);
+    settle();
+    expect_field(5, EL_CTX_DROPSEQ0_LSB, 32, 32'h0001_F000, "DROPSEQ0 after a later rule drop");
+
+    // a rule drop lands after el_tcp read the context: an earlier el_tcp
+    // mark is written over it, a later one is not
+    new_connection(6, 8'd3);
+    verdict(6, 1, 1'b0, 32'h0000_5000, 8'd3);
+    settle();
+    data = '0;
+    data[EL_CTX_TCP1_LSB+EL_TCPS_DROPV] = 1'b1;
+    data[EL_CTX_DROPSEQ1_LSB+:32] = 32'h0000_4800;
+    tcp_write(6, (64'h1 << (EL_CTX_TCP1_LSB / 8)) | drop_bytes(1), data);
+    repeat (4) @(negedge clk);
+    expect_field(6, EL_CTX_DROPSEQ1_LSB, 32, 32'h0000_4800, "DROPSEQ1 after an earlier el_tcp mark");
+    data[EL_CTX_DROPSEQ1_LSB+:32] = 32'h0000_4C00;
+    tcp_write(6, drop_bytes(1), data);
+    repeat (4) @(negedge clk);
+    expect_field(6, EL_CTX_DROPSEQ1_LSB, 32, 32'h0000_4800, "DROPSEQ1 after a later el_tcp mark");
+
+    // the compare is serial across the wrap and at a half-range high difference
+    new_connection(7, 8'd4);
+    verdict(7, 0, 1'b0, 32'hFFFF_FF00, 8'd4);
+    verdict(7, 0, 1'b0, 32'h0000_0100, 8'd4);
+    settle();
+    expect_field(7, EL_CTX_DROPSEQ0_LSB, 32, 32'hFFFF_FF00, "DROPSEQ0 kept across the wrap");
+    verdict(7, 0, 1'b0, 32'hFFFF_FE00, 8'd4);
+    settle();
+    expect_field(7, EL_CTX_DROPSEQ0_LSB, 32, 32'hFFFF_FE00, "DROPSEQ0 earlier before the wrap");
+    verdict(7, 1, 1'b0, 32'h8000_0010, 8'd4);
+    verdict(7, 1, 1'b0, 32'h0000_0005, 8'd4);
+    settle();
+    expect_field(7, EL_CTX_DROPSEQ1_LSB, 32, 32'h8000_0010, "DROPSEQ1 at a half-range distance");
+    verdict(7, 1, 1'b0, 32'h0000_0020, 8'd4);
+    settle();
+    expect_field(7, EL_CTX_DROPSEQ1_LSB, 32, 32'h0000_0020, "DROPSEQ1 just under half a range");
   endtask
 
   // ==========================================================================
@@ -549,8 +635,12 @@ module tb_el_act_ctx;
     ald_valid  = 1'b0;
     ald_data   = '0;
     read_pending = 1'b0;
+    late_tcp_valid = 1'b0;
+    late_record_valid = 1'b0;
     packet_id  = 0;
     cycle      = 0;
+    marks_earlier = 0;
+    tcp_marks_earlier = 0;
     errors     = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -581,11 +671,11 @@ module tb_el_act_ctx;
     for (int flow = 0; flow < FLOWS; flow++) read(flow);
     repeat (4) @(negedge clk);
 
-    $display("tb_el_act_ctx: %0d reads and %0d deliveries checked, %0d records applied, %0d stale, %0d marks kept, %0d el_tcp marks kept, %0d new epochs",
+    $display("tb_el_act_ctx: %0d reads and %0d deliveries checked, %0d records applied, %0d stale, %0d marks kept, %0d earlier, %0d el_tcp marks kept, %0d earlier, %0d new epochs",
              reads_checked, deliveries_checked, records_applied, records_stale, marks_kept,
-             tcp_marks_kept, epoch_clears);
-    if (records_stale == 0 || marks_kept == 0 || tcp_marks_kept == 0 || reads_checked < 1000 ||
-        deliveries_checked < 1000)
+             marks_earlier, tcp_marks_kept, tcp_marks_earlier, epoch_clears);
+    if (records_stale == 0 || marks_kept == 0 || marks_earlier == 0 || tcp_marks_kept == 0 ||
+        tcp_marks_earlier == 0 || reads_checked < 1000 || deliveries_checked < 1000)
       fail("random traffic missed a case");
     if (errors == 0) $display("PASS tb_el_act_ctx");
     else $fatal(1, "tb_el_act_ctx: %0d errors", errors);
