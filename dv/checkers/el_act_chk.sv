@@ -32,7 +32,12 @@ module el_act_chk (
     input logic [ACT_POOL_IDX_W-1:0] free_group,
     input logic [ACT_POOL_IDX_W-1:0] group_now,
     input logic                      result_push,
-    input logic                      result_room
+    input logic                      result_room,
+    input logic                      block_set,
+    input logic [     EL_FLOW_W-1:0] block_flow,
+    input logic                      install_valid,
+    input logic [     EL_FLOW_W-1:0] install_flow,
+    input logic [    ACT_OWED_W-1:0] owed
 );
 
   // ==========================================================================
@@ -88,6 +93,19 @@ module el_act_chk (
   assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_room)
   else $error("el_act_chk: result queue overflow");
 
+  // ==========================================================================
+  // Block entries and match count
+  // ==========================================================================
+  // A blocked flow is pinned while its frames are on their way, so el_fcache
+  // never fills its handle in the cycle its entry is set.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_set && install_valid |-> (block_flow != install_flow))
+  else $error("el_act_chk: handle %0d filled as its block entry is set", block_flow);
+
+  // The matches owed to MATCHES never come near the width of their count
+  assert property (@(posedge clk) disable iff (!rst_n) !owed[ACT_OWED_W-1])
+  else $error("el_act_chk: %0d matches owed", owed);
+
   // Known outputs
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({pbuf_valid, fc_ctx_valid, evq_valid, dfa_ready, disp_ready, idle}))
@@ -121,5 +139,10 @@ bind el_act el_act_chk u_el_act_chk (
     .free_group  (act_free_group),
     .group_now   (act_group_now),
     .result_push (act_is_done_s2),
-    .result_room (act_res_in_ready)
+    .result_room (act_res_in_ready),
+    .block_set   (act_block_set_s2),
+    .block_flow  (act_flow_s2),
+    .install_valid(fc_install_valid),
+    .install_flow(fc_install_flow),
+    .owed        (act_owed)
 );

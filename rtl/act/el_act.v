@@ -37,6 +37,10 @@ module el_act (
     input  wire                  evq_ready,
     output wire [EL_EVENT_W-1:0] evq_event,
 
+    // flow handles filled by el_fcache
+    input wire                 fc_install_valid,
+    input wire [EL_FLOW_W-1:0] fc_install_flow,
+
     // action table load
     input  wire                 ald_valid,
     output wire                 ald_ready,
@@ -44,7 +48,7 @@ module el_act (
     input  wire [          5:0] ald_addr,
     input  wire [EL_WORD_W-1:0] ald_data,
 
-    output wire [1:0] cnt_inc,
+    output wire [3:0] cnt_inc,
     output wire       idle
 );
 
@@ -58,6 +62,7 @@ module el_act (
   localparam integer POOL_LAST_INDEX = ACT_POOL - 1;
   localparam [ACT_POOL_IDX_W-1:0] POOL_LAST = POOL_LAST_INDEX[ACT_POOL_IDX_W-1:0];
   localparam [ACT_POOL_IDX_W:0] POOL_COUNT = ACT_POOL[ACT_POOL_IDX_W:0];
+  localparam [ACT_ENT_COUNT_W-1:0] REPORT_COUNT = REPORTS[ACT_ENT_COUNT_W-1:0];
 
   // ==========================================================================
   // Input selection
@@ -235,12 +240,71 @@ module el_act (
   end
 
   // ==========================================================================
+  // Block entries
+  // ==========================================================================
+  // A block verdict marks its flow handle with the frame's epoch, and a later
+  // done record of that handle and epoch is dropped as blocked. el_disp sends
+  // the done records of one flow in order, and a flow stays cached while any
+  // of its frames is on its way, so the handle names the flow until el_fcache
+  // fills it again, which clears the entry.
+  reg  [ACT_HANDLES-1:0] act_block_valid;
+  wire [ EL_EPOCH_W-1:0] act_block_rdata;
+  reg  [ EL_EPOCH_W-1:0] act_block_epoch_s2;
+  wire                   act_block_set_s2;
+  wire [  EL_FLOW_W-1:0] act_flow_s2 = act_finish_s2[EL_DONE_FLOW_LSB+:EL_FLOW_W];
+  wire [ EL_EPOCH_W-1:0] act_epoch_s2 = act_finish_s2[EL_DONE_EPOCH_LSB+:EL_EPOCH_W];
+  reg  [            1:0] act_set_valid;
+  reg  [  EL_FLOW_W-1:0] act_set_flow0;
+  reg  [ EL_EPOCH_W-1:0] act_set_epoch0;
+  reg  [  EL_FLOW_W-1:0] act_set_flow1;
+  reg  [ EL_EPOCH_W-1:0] act_set_epoch1;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_EPOCH_W),
+      .DEPTH(ACT_HANDLES)
+  ) u_block_ram (
+      .clk  (clk),
+      .re   (act_take_done),
+      .raddr(disp_done[EL_DONE_FLOW_LSB+:EL_FLOW_W]),
+      .rdata(act_block_rdata),
+      .we   (act_block_set_s2),
+      .waddr(act_flow_s2),
+      .wdata(act_epoch_s2)
+  );
+
+  always @(posedge clk) begin
+    if (act_valid_s1) act_block_epoch_s2 <= act_block_rdata;
+    act_set_flow0  <= act_flow_s2;
+    act_set_epoch0 <= act_epoch_s2;
+    act_set_flow1  <= act_set_flow0;
+    act_set_epoch1 <= act_set_epoch0;
+  end
+
+  // An entry written in the two cycles before a done record reaches stage 2
+  // is not in its read data and is taken from the set registers instead.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_block_valid <= {ACT_HANDLES{1'b0}};
+      act_set_valid   <= 2'b00;
+    end else begin
+      if (fc_install_valid) act_block_valid[fc_install_flow] <= 1'b0;
+      if (act_block_set_s2) act_block_valid[act_flow_s2] <= 1'b1;
+      act_set_valid <= {act_set_valid[0], act_block_set_s2};
+    end
+  end
+
+  wire act_set_hit0 = act_set_valid[0] && (act_set_flow0 == act_flow_s2);
+  wire act_set_hit1 = act_set_valid[1] && (act_set_flow1 == act_flow_s2);
+  wire [EL_EPOCH_W-1:0] act_entry_epoch_s2 = act_set_hit0 ? act_set_epoch0 :
+                                             act_set_hit1 ? act_set_epoch1 : act_block_epoch_s2;
+
+  // ==========================================================================
   // Stage 2: group state with forwarding
   // ==========================================================================
   // Group in-use flags and the free group with the lowest index
-  reg     [      ACT_POOL-1:0] act_used;
-  reg     [ACT_POOL_IDX_W-1:0] act_free_group;
-  integer                      free_index;
+  reg [ACT_POOL-1:0] act_used;
+  reg [ACT_POOL_IDX_W-1:0] act_free_group;
+  integer free_index;
 
   always @(*) begin
     act_free_group = POOL_LAST;
@@ -261,6 +325,8 @@ module el_act (
 
   assign act_is_match_s2 = act_valid_s2 && !act_done_s2;
   wire act_is_done_s2 = act_valid_s2 && act_done_s2;
+  wire act_blocked_s2 = act_is_done_s2 && act_block_valid[act_flow_s2] &&
+                        (act_entry_epoch_s2 == act_epoch_s2);
   wire act_alloc_s2 = act_is_match_s2 && !act_owned;
   wire act_free_s2 = act_is_done_s2 && act_owned;
   wire [ACT_POOL_IDX_W-1:0] act_target_s2 = act_alloc_s2 ? act_free_group : act_group_now;
@@ -280,6 +346,7 @@ module el_act (
   wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old :
                                                                 act_count_old + 1'b1;
   wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s2 > act_sev_old) ? act_sev_s2 : act_sev_old;
+  assign act_block_set_s2 = act_is_done_s2 && !act_blocked_s2 && (act_sev_old == ACT_SEV_BLOCK);
 
   // The offsets of one frame lie within 2,048 bytes of each other, so their
   // low 12 bits order them in serial arithmetic.
@@ -407,6 +474,7 @@ module el_act (
       .in_ready(act_res_in_ready),
       .in_data({
         act_old_s2,
+        act_blocked_s2,
         act_finish_s2[EL_DONE_EPOCH_LSB+:EL_EPOCH_W],
         act_finish_s2[EL_DONE_SEQ_LSB+:32],
         act_finish_s2[EL_DONE_SLOT_LSB+:EL_SLOT_W],
@@ -443,9 +511,11 @@ module el_act (
   wire [EL_EPOCH_W-1:0] res_epoch = act_res[ACT_RES_EPOCH_LSB+:EL_EPOCH_W];
   wire [ACT_ENT_COUNT_W-1:0] res_count = res_entry[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
   wire [ACT_ENT_SEV_W-1:0] res_sev = res_entry[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
-  wire [2:0] res_reports = (res_count > 8'd4) ? 3'd4 : res_count[2:0];
+  wire res_blocked = act_res[ACT_RES_BLOCKED];
+  wire res_more = (res_count > REPORT_COUNT);
+  wire [2:0] res_reports = res_blocked ? 3'd0 : res_more ? 3'd4 : res_count[2:0];
   wire res_block = (res_sev == ACT_SEV_BLOCK);
-  wire res_drop = (res_sev != ACT_SEV_REPORT);
+  wire res_drop = !res_blocked && (res_sev != ACT_SEV_REPORT);
   wire [ACT_REP_W-1:0] res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:
                                            ACT_REP_W];
 
@@ -511,7 +581,7 @@ module el_act (
   // verdict
   assign pbuf_valid = act_res_valid && (act_seq == SEQ_VERDICT);
   assign pbuf_pkt = res_pkt;
-  assign pbuf_verdict = res_block ? EL_VERDICT_BLOCK :
+  assign pbuf_verdict = res_blocked ? EL_VERDICT_DROP : res_block ? EL_VERDICT_BLOCK :
                         (res_sev == ACT_SEV_DROP) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
 
   // reports
@@ -521,7 +591,7 @@ module el_act (
     act_report = {EL_EVENT_W{1'b0}};
     act_report[EL_EV_TYPE_LSB+:8] = EL_EVT_MATCH;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DIR] = res_dir;
-    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) && (res_count > 8'd4);
+    act_report[EL_EV_FLAGS_LSB+EL_EVF_OVERFLOW] = (act_report_index == 3'd3) && res_more;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_GEN] = res_gen;
     act_report[EL_EV_FLAGS_LSB+EL_EVF_DROPPED] = (res_sev != ACT_SEV_REPORT);
     act_report[EL_EV_RULE_LSB+:EL_RULE_W] = res_rep[ACT_REP_RULE_LSB+:EL_RULE_W];
@@ -536,10 +606,27 @@ module el_act (
   // ==========================================================================
   // Counters and idle
   // ==========================================================================
-  assign cnt_inc[0] = act_take_match;
-  assign cnt_inc[1] = act_verdict_fire && (res_sev != ACT_SEV_REPORT);
+  // MATCHES
+  // A frame's matches are counted at its verdict, unless it is dropped as
+  // blocked, and the sum leaves at up to three a cycle. Matches enter at one
+  // a cycle, so the amount owed stays below one frame's count plus the
+  // matches of the frames in the unit.
+  reg [ACT_OWED_W-1:0] act_owed;
+  wire [1:0] act_owed_out = (act_owed > 3) ? 2'd3 : act_owed[1:0];
+  wire [ACT_OWED_W-1:0] act_owed_add = (act_verdict_fire && !res_blocked) ?
+                                       {{(ACT_OWED_W - ACT_ENT_COUNT_W) {1'b0}}, res_count} :
+                                       {ACT_OWED_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_owed <= {ACT_OWED_W{1'b0}};
+    else act_owed <= act_owed - {{(ACT_OWED_W - 2) {1'b0}}, act_owed_out} + act_owed_add;
+  end
+
+  assign cnt_inc[1:0] = act_owed_out;
+  assign cnt_inc[2] = act_verdict_fire && !res_blocked && (res_sev != ACT_SEV_REPORT);
+  assign cnt_inc[3] = act_verdict_fire && res_blocked;
   assign idle = !act_valid_s1 && !act_valid_s2 && !act_head_pending && !act_res_valid &&
-                !dfa_valid && !disp_valid;
+                !dfa_valid && !disp_valid && (act_owed == {ACT_OWED_W{1'b0}});
 
   // stage fields not used by every record kind
   /* verilator lint_off UNUSEDSIGNAL */

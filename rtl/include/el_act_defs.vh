@@ -19,10 +19,10 @@ localparam integer ACT_REP_W         = 46;
 // Report group: one packet's count, severity and first four reports
 // ============================================================================
 localparam integer ACT_ENT_COUNT_LSB = 0;
-localparam integer ACT_ENT_COUNT_W   = 8;
-localparam integer ACT_ENT_SEV_LSB   = 8;
+localparam integer ACT_ENT_COUNT_W   = 16;
+localparam integer ACT_ENT_SEV_LSB   = 16;
 localparam integer ACT_ENT_SEV_W     = 2;
-localparam integer ACT_ENT_REP_LSB   = 10;
+localparam integer ACT_ENT_REP_LSB   = 18;
 localparam integer ACT_ENT_W         = ACT_ENT_REP_LSB + 4 * ACT_REP_W;
 
 // Severity: most severe action wins
@@ -52,8 +52,17 @@ localparam integer ACT_RES_GEN_LSB   = 23;
 localparam integer ACT_RES_SLOT_LSB  = 24;
 localparam integer ACT_RES_SEQ_LSB   = 49;
 localparam integer ACT_RES_EPOCH_LSB = 81;
-localparam integer ACT_RES_ENT_LSB   = 89;
+localparam integer ACT_RES_BLOCKED   = 89;
+localparam integer ACT_RES_ENT_LSB   = 90;
 localparam integer ACT_RES_W         = ACT_RES_ENT_LSB + ACT_ENT_W;
+
+// ============================================================================
+// Block entries and match counting
+// ============================================================================
+// One entry of valid bit and epoch per flow handle. Matches are counted at
+// the verdict and leave toward MATCHES at up to three a cycle.
+localparam integer ACT_HANDLES       = 1 << EL_FLOW_W;
+localparam integer ACT_OWED_W        = 20;
 
 /* verilator lint_on UNUSEDPARAM */
 

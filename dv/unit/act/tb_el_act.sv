@@ -47,8 +47,10 @@ module tb_el_act;
   logic         ald_gen;
   logic [5:0]   ald_addr;
   logic [255:0] ald_data;
-  logic [1:0]   cnt_inc;
+  logic [3:0]   cnt_inc;
   logic         idle;
+  logic         install_valid;
+  logic [10:0]  install_flow;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -75,6 +77,8 @@ module tb_el_act;
       .evq_valid   (evq_valid),
       .evq_ready   (evq_ready),
       .evq_event   (evq_event),
+      .fc_install_valid(install_valid),
+      .fc_install_flow(install_flow),
       .ald_valid   (ald_valid),
       .ald_ready   (ald_ready),
       .ald_gen     (ald_gen),
@@ -116,6 +120,15 @@ module tb_el_act;
   int         verdicts_seen;
   int         matches_counted;
   int         matches_sent;
+  int         matches_expected;
+  int         drops_counted;
+  int         drops_expected;
+  int         blocked_counted;
+  int         blocked_expected;
+  // block entry of each flow: set by a block verdict, matched by epoch
+  bit         block_valid[16];
+  logic [7:0] block_epoch[16];
+  logic [7:0] flow_epoch[16];
   int         open_now;
   int         open_peak;
   bit         abort_traffic;
@@ -243,7 +256,10 @@ module tb_el_act;
         p.gen  = $urandom_range(0, 1);
         p.slot = $urandom_range(0, (1 << 25) - 1);
         p.seq  = $urandom;
-        p.epoch = 8'($urandom);
+        // a flow's connection epoch moves on now and then, so block entries
+        // meet frames of their own and of other epochs
+        if ($urandom_range(0, 3) == 0) flow_epoch[p.flow] = flow_epoch[p.flow] + 8'd1;
+        p.epoch = flow_epoch[p.flow];
         count  = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 9);
         for (int m = 0; m < count; m++) begin
           report_t r;
@@ -337,6 +353,12 @@ module tb_el_act;
     verdicts_seen = 0;
     matches_counted = 0;
     matches_sent = 0;
+    matches_expected = 0;
+    drops_counted = 0;
+    drops_expected = 0;
+    blocked_counted = 0;
+    blocked_expected = 0;
+    foreach (block_valid[f]) block_valid[f] = 1'b0;
     open_peak = 0;
     abort_traffic = 1'b0;
     load_actions();
@@ -354,7 +376,12 @@ module tb_el_act;
       $display("FAIL tb_el_act: watchdog verdicts=%0d open=%0d sent=%0d idle=%0d dv=%0d dr=%0d pv=%0d", verdicts_seen, expected_verdicts.size(), matches_sent, idle, disp_valid, disp_ready, dfa_valid);
       $fatal(1);
     end
-    if (rst_n && cnt_inc[0]) matches_counted++;
+    if (rst_n) begin
+      matches_counted += int'(cnt_inc[1:0]);
+      drops_counted   += int'(cnt_inc[2]);
+      blocked_counted += int'(cnt_inc[3]);
+    end
+    if (rst_n && install_valid) block_valid[int'(install_flow)] = 1'b0;
     if (rst_n && evq_valid && evq_ready) check_report();
     if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
       expected_block_flows.push_back(int'(fc_ctx_flow));
@@ -369,12 +396,30 @@ module tb_el_act;
       if (expected_verdicts.size() == 0) begin
         fail("verdict without a packet");
       end else begin
+        bit blocked;
         p = expected_verdicts.pop_front();
         free_ids.push_back(p.pkt);
         worst = 0;
         foreach (p.reports[i]) if (severity(p.gen, p.reports[i].rule) > worst) worst = severity(p.gen, p.reports[i].rule);
         if (int'(pbuf_pkt) != p.pkt) fail($sformatf("verdict for packet %0d, expected %0d", pbuf_pkt, p.pkt));
-        if (int'(pbuf_verdict) != worst) fail($sformatf("verdict %0d, expected %0d", pbuf_verdict, worst));
+        // a frame behind a block of its flow and epoch is dropped without
+        // a drop record, reports or counted matches
+        blocked = block_valid[p.flow] && (block_epoch[p.flow] == p.epoch);
+        if (blocked) begin
+          blocked_seen++;
+          blocked_expected++;
+          if (int'(pbuf_verdict) != 1) fail($sformatf("blocked frame verdict %0d", pbuf_verdict));
+          p.reports.delete();
+          worst = 0;
+        end else begin
+          if (int'(pbuf_verdict) != worst) fail($sformatf("verdict %0d, expected %0d", pbuf_verdict, worst));
+          matches_expected += p.reports.size();
+          if (worst != 0) drops_expected++;
+          if (worst == 2) begin
+            block_valid[p.flow] = 1'b1;
+            block_epoch[p.flow] = p.epoch;
+          end
+        end
         if (worst != 0) begin
           if (expected_block_flows.size() == 0 || expected_block_flows.pop_front() != p.flow) begin
             fail("drop verdict without a prior context write");
@@ -418,6 +463,94 @@ module tb_el_act;
   int slot_expected[$];
   int reports_expected[$];
   int report_in_packet;
+  int blocked_seen;
+
+  task automatic check_counters();
+    if (matches_counted != matches_expected)
+      fail($sformatf("MATCHES %0d, expected %0d", matches_counted, matches_expected));
+    if (drops_counted != drops_expected)
+      fail($sformatf("DROP_RULE %0d, expected %0d", drops_counted, drops_expected));
+    if (blocked_counted != blocked_expected)
+      fail($sformatf("DROP_BLOCKED %0d, expected %0d", blocked_counted, blocked_expected));
+  endtask
+
+  // ==========================================================================
+  // Directed: block entries
+  // ==========================================================================
+  // Flow 9 carries no random traffic. Its done records come in order, a
+  // block first, then frames of the same epoch right behind it at distances
+  // of one to three cycles, a frame of the next epoch, and after el_fcache
+  // fills the handle again a frame of the old epoch, which is not blocked.
+  function automatic packet_t directed_packet(input logic [7:0] epoch, input int rule, input int count);
+    packet_t p;
+    p.pkt   = free_ids.pop_front();
+    p.flow  = 9;
+    p.dir   = 0;
+    p.gen   = 0;
+    p.slot  = 9;
+    p.seq   = 32'h100 * (p.pkt + 1);
+    p.epoch = epoch;
+    for (int m = 0; m < count; m++) begin
+      report_t r;
+      r.rule   = rule;
+      r.dfa    = m % 4;
+      r.offset = 32'h40 + 32'(m);
+      p.reports.push_back(r);
+    end
+    return p;
+  endfunction
+
+  task automatic directed_run(input packet_t batch[$], input int gap);
+    foreach (batch[i]) begin
+      foreach (batch[i].reports[m]) send_match(batch[i].pkt, batch[i], batch[i].reports[m]);
+    end
+    // the last group allocation leaves the pipeline first, so the done
+    // records can follow each other in consecutive cycles
+    repeat (4) @(negedge clk);
+    foreach (batch[i]) begin
+      expected_verdicts.push_back(batch[i]);
+      send_done(batch[i]);
+      repeat (gap) @(negedge clk);
+    end
+    wait (expected_verdicts.size() == 0 && idle);
+    @(negedge clk);
+  endtask
+
+  task automatic directed_blocks();
+    int block_rule;
+    int drop_rule;
+    int report_rule;
+    packet_t batch[$];
+    free_ids.delete();
+    for (int id = 0; id < 2048; id++) free_ids.push_back(id);
+    block_rule  = -1;
+    drop_rule   = -1;
+    report_rule = -1;
+    for (int r = 0; r < 4096; r++) begin
+      if (block_rule < 0 && actions[0][r] == 4'd2) block_rule = r;
+      if (drop_rule < 0 && actions[0][r] == 4'd1) drop_rule = r;
+      if (report_rule < 0 && actions[0][r] == 4'd0) report_rule = r;
+    end
+    for (int gap = 0; gap < 3; gap++) begin
+      batch.delete();
+      batch.push_back(directed_packet(8'(3 + gap), block_rule, 1));
+      batch.push_back(directed_packet(8'(3 + gap), drop_rule, 6));
+      batch.push_back(directed_packet(8'(3 + gap), report_rule, 2));
+      batch.push_back(directed_packet(8'(4 + gap), report_rule, 1));
+      batch.push_back(directed_packet(8'(3 + gap), report_rule, 0));
+      directed_run(batch, gap);
+    end
+    @(negedge clk);
+    install_valid = 1'b1;
+    install_flow  = 11'd9;
+    @(negedge clk);
+    install_valid = 1'b0;
+    batch.delete();
+    batch.push_back(directed_packet(8'd5, drop_rule, 3));
+    directed_run(batch, 0);
+    check_counters();
+    if (blocked_seen != 9) fail($sformatf("%0d directed frames blocked, expected 9", blocked_seen));
+  endtask
 
   task automatic check_report();
       report_t r;
@@ -459,21 +592,33 @@ module tb_el_act;
     ald_valid  = 1'b0;
     cycle      = 0;
     abort_traffic = 1'b0;
+    install_valid = 1'b0;
+    install_flow  = '0;
+    blocked_seen  = 0;
+    matches_expected = 0;
+    drops_expected = 0;
+    blocked_expected = 0;
+    foreach (flow_epoch[f]) flow_epoch[f] = 8'($urandom);
+    foreach (block_valid[f]) block_valid[f] = 1'b0;
     reset_mid = $test$plusargs("reset_mid");
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     load_actions();
+    directed_blocks();
+    verdicts_seen = 0;
     if (reset_mid) reset_in_traffic();
     run_packets();
     wait (expected_verdicts.size() == 0 && idle);
     repeat (20) @(posedge clk);
     if (verdicts_seen != PACKETS) fail($sformatf("%0d verdicts for %0d packets", verdicts_seen, PACKETS));
     if (expected_reports.size() != 0) fail($sformatf("%0d reports missing", expected_reports.size()));
-    if (matches_counted != matches_sent) fail("match counter");
+    check_counters();
+    if (blocked_seen < 50) fail($sformatf("only %0d frames behind a block", blocked_seen));
     if (open_peak < 200) fail($sformatf("only %0d packets open at once", open_peak));
     if (errors == 0)
-      $display("PASS tb_el_act: %0d packets, %0d matches, %0d open at most%s", PACKETS,
-               matches_sent, open_peak, reset_mid ? " after a reset in traffic" : "");
+      $display("PASS tb_el_act: %0d packets, %0d matches, %0d counted, %0d frames blocked, %0d open at most%s",
+               PACKETS, matches_sent, matches_expected, blocked_seen, open_peak,
+               reset_mid ? " after a reset in traffic" : "");
     else $fatal(1);
     $finish;
   end

@@ -54,7 +54,7 @@ module tb_el_act_ctx;
   logic                     ald_valid;
   logic                     ald_ready;
   logic [    EL_WORD_W-1:0] ald_data;
-  logic [              1:0] act_cnt;
+  logic [              3:0] act_cnt;
   logic                     act_idle;
 
   logic                     tcp_valid;
@@ -111,6 +111,8 @@ module tb_el_act_ctx;
       .evq_valid   (evq_valid),
       .evq_ready   (1'b1),
       .evq_event   (evq_event),
+      .fc_install_valid(1'b0),
+      .fc_install_flow({EL_FLOW_W{1'b0}}),
       .ald_valid   (ald_valid),
       .ald_ready   (ald_ready),
       .ald_gen     (1'b0),
@@ -392,6 +394,9 @@ module tb_el_act_ctx;
   // One match of a drop or block rule and the packet's done record; the
   // record is owed once the done record is taken.
   int packet_id;
+  bit         block_valid[FLOWS];
+  logic [7:0] block_epoch[FLOWS];
+  int         frames_blocked;
 
   task automatic verdict(input int flow, input int dir, input bit block, input logic [31:0] seq,
                          input logic [7:0] epoch);
@@ -412,7 +417,16 @@ module tb_el_act_ctx;
     disp_done[EL_DONE_SEQ_LSB+:32] = seq;
     disp_done[EL_DONE_EPOCH_LSB+:EL_EPOCH_W] = epoch;
     r = '{flow: flow, dir: dir, block: block, seq: seq, epoch: epoch};
-    records_owed.push_back(r);
+    // a frame behind a block of its flow and epoch gets no drop record
+    if (block_valid[flow] && block_epoch[flow] == epoch) begin
+      frames_blocked++;
+    end else begin
+      records_owed.push_back(r);
+      if (block) begin
+        block_valid[flow] = 1'b1;
+        block_epoch[flow] = epoch;
+      end
+    end
     disp_valid = 1'b1;
     do @(negedge clk); while (!disp_taken);
     disp_valid = 1'b0;
@@ -463,12 +477,15 @@ module tb_el_act_ctx;
     expect_field(1, EL_CTX_DROPSEQ0_LSB, 32, 32'h1000, "DROPSEQ0 after a second drop");
     expect_field(1, EL_CTX_DROPSEQ1_LSB, 32, 32'h5000, "DROPSEQ1");
 
-    // a drop after a block leaves the flow blocked
+    // a block after a drop keeps the drop bit, and a frame behind the block
+    // adds nothing
     new_connection(2, 8'd9);
-    verdict(2, 0, 1'b1, 32'h3000, 8'd9);
     verdict(2, 1, 1'b0, 32'h7000, 8'd9);
+    verdict(2, 0, 1'b1, 32'h3000, 8'd9);
+    verdict(2, 0, 1'b0, 32'h2000, 8'd9);
     settle();
-    expect_field(2, EL_CTX_ACT_LSB, 8, 32'h7, "action byte after a block and a drop");
+    expect_field(2, EL_CTX_ACT_LSB, 8, 32'h7, "action byte after a drop and a block");
+    expect_field(2, EL_CTX_DROPSEQ0_LSB, 32, 32'h3000, "DROPSEQ0 of the block");
 
     // a record of the old connection after a new epoch is discarded
     new_connection(3, 8'd4);
@@ -638,6 +655,8 @@ module tb_el_act_ctx;
     late_tcp_valid = 1'b0;
     late_record_valid = 1'b0;
     packet_id  = 0;
+    frames_blocked = 0;
+    foreach (block_valid[f]) block_valid[f] = 1'b0;
     cycle      = 0;
     marks_earlier = 0;
     tcp_marks_earlier = 0;
@@ -674,6 +693,7 @@ module tb_el_act_ctx;
     $display("tb_el_act_ctx: %0d reads and %0d deliveries checked, %0d records applied, %0d stale, %0d marks kept, %0d earlier, %0d el_tcp marks kept, %0d earlier, %0d new epochs",
              reads_checked, deliveries_checked, records_applied, records_stale, marks_kept,
              marks_earlier, tcp_marks_kept, tcp_marks_earlier, epoch_clears);
+    $display("tb_el_act_ctx: %0d frames dropped behind a block", frames_blocked);
     if (records_stale == 0 || marks_kept == 0 || marks_earlier == 0 || tcp_marks_kept == 0 ||
         tcp_marks_earlier == 0 || reads_checked < 1000 || deliveries_checked < 1000)
       fail("random traffic missed a case");
