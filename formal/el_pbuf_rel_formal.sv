@@ -30,6 +30,8 @@ module el_pbuf_rel_formal #(
     input logic [           1:0] prs_vd_verdict,
     input logic                  rsm_vd_valid,
     input logic [ PKT_WIDTH-1:0] rsm_vd_pkt,
+    input logic                  fill_valid,
+    input logic [FLOW_WIDTH-1:0] fill_flow,
     input logic                  rel_ready
 );
 
@@ -75,6 +77,8 @@ module el_pbuf_rel_formal #(
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .fill_valid    (fill_valid),
+      .fill_flow     (fill_flow),
       .rel_valid     (rel_valid),
       .rel_ready     (rel_ready),
       .rel           (rel),
@@ -109,6 +113,8 @@ module el_pbuf_rel_formal #(
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .fill_valid    (fill_valid),
+      .fill_flow     (fill_flow),
       .rel_valid     (rel_valid),
       .rel_ready     (rel_ready),
       .rel_pkt       (rel[EL_PBUF_RL_PKT_LSB+:PKT_WIDTH]),

@@ -46,3 +46,5 @@ $(eval $(call pbuf_test,block,+verilator+seed+13 +mode=2 +frames=3000 +flows=2 +
 $(eval $(call pbuf_test,reset,+verilator+seed+14 +mode=0 +frames=600 +reset_at=3000))
 $(eval $(call pbuf_test,fast,+verilator+seed+15 +mode=0 +frames=1500 +valid=100 +ready=100))
 $(eval $(call pbuf_test,reuse,+verilator+seed+17 +mode=3 +frames=6000))
+# Frames enqueued only after their flow's block frame has left the queue
+$(eval $(call pbuf_test,late,+verilator+seed+18 +mode=4 +frames=1500 +flows=1))

@@ -35,8 +35,8 @@ module el_act_chk (
     input logic                      result_room,
     input logic                      block_set,
     input logic [     EL_FLOW_W-1:0] block_flow,
-    input logic                      install_valid,
-    input logic [     EL_FLOW_W-1:0] install_flow,
+    input logic                      fill_valid,
+    input logic [     EL_FLOW_W-1:0] fill_flow,
     input logic [    ACT_OWED_W-1:0] owed
 );
 
@@ -99,7 +99,7 @@ module el_act_chk (
   // A blocked flow is pinned while its frames are on their way, so el_fcache
   // never fills its handle in the cycle its entry is set.
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_set && install_valid |-> (block_flow != install_flow))
+      block_set && fill_valid |-> (block_flow != fill_flow))
   else $error("el_act_chk: handle %0d filled as its block entry is set", block_flow);
 
   // The matches owed to MATCHES never come near the width of their count
@@ -142,7 +142,7 @@ bind el_act el_act_chk u_el_act_chk (
     .result_room (act_res_in_ready),
     .block_set   (act_block_set_s2),
     .block_flow  (act_flow_s2),
-    .install_valid(fc_install_valid),
-    .install_flow(fc_install_flow),
+    .fill_valid  (fill_valid),
+    .fill_flow   (fill_flow),
     .owed        (act_owed)
 );

@@ -59,6 +59,8 @@ bind el_pbuf_rel el_pbuf_rel_chk #(
     .rsm_vd_valid  (rsm_vd_valid),
     .rsm_vd_ready  (rsm_vd_ready),
     .rsm_vd_pkt    (rsm_vd_pkt),
+    .fill_valid    (fill_valid),
+    .fill_flow     (fill_flow),
     .rel_valid     (rel_valid),
     .rel_ready     (rel_ready),
     .rel_pkt       (rel[PKT_ID_W-1:0]),

@@ -32,6 +32,9 @@ module el_pbuf_rel_chk #(
     input logic                  rsm_vd_valid,
     input logic                  rsm_vd_ready,
     input logic [ PKT_WIDTH-1:0] rsm_vd_pkt,
+    // handle fills
+    input logic                  fill_valid,
+    input logic [FLOW_WIDTH-1:0] fill_flow,
     // release decisions
     input logic                  rel_valid,
     input logic                  rel_ready,
@@ -159,6 +162,9 @@ module el_pbuf_rel_chk #(
         !(tcp_fire && rsm_fire) || (tcp_pkt != rsm_vd_pkt));
     assume property (@(posedge clk) disable iff (!rst_n)
         !(prs_fire && rsm_fire) || (prs_vd_pkt != rsm_vd_pkt));
+    assume property (@(posedge clk) disable iff (!rst_n)
+        !fill_valid || ((flow_enq[fill_flow] == flow_rel[fill_flow]) &&
+                           !(tcp_fire && tcp_tracked && (tcp_flow == fill_flow))));
   end else begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n)
         !tcp_fire || (pkt_state[tcp_pkt] == PKT_FREE))
@@ -180,6 +186,12 @@ module el_pbuf_rel_chk #(
         !(tcp_fire && rsm_fire) || (tcp_pkt != rsm_vd_pkt));
     assert property (@(posedge clk) disable iff (!rst_n)
         !(prs_fire && rsm_fire) || (prs_vd_pkt != rsm_vd_pkt));
+    // A handle is filled only after every frame of its old flow has left,
+    // which the block kept past an empty queue relies on
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fill_valid || ((flow_enq[fill_flow] == flow_rel[fill_flow]) &&
+                           !(tcp_fire && tcp_tracked && (tcp_flow == fill_flow))))
+    else $error("el_pbuf_rel_chk: handle %0d filled with frames of its flow queued", fill_flow);
   end
 
   // ==========================================================================

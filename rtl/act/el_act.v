@@ -38,8 +38,8 @@ module el_act (
     output wire [EL_EVENT_W-1:0] evq_event,
 
     // flow handles filled by el_fcache
-    input wire                 fc_install_valid,
-    input wire [EL_FLOW_W-1:0] fc_install_flow,
+    input wire                 fill_valid,
+    input wire [EL_FLOW_W-1:0] fill_flow,
 
     // action table load
     input  wire                 ald_valid,
@@ -287,7 +287,7 @@ module el_act (
       act_block_valid <= {ACT_HANDLES{1'b0}};
       act_set_valid   <= 2'b00;
     end else begin
-      if (fc_install_valid) act_block_valid[fc_install_flow] <= 1'b0;
+      if (fill_valid) act_block_valid[fill_flow] <= 1'b0;
       if (act_block_set_s2) act_block_valid[act_flow_s2] <= 1'b1;
       act_set_valid <= {act_set_valid[0], act_block_set_s2};
     end

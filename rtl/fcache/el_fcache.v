@@ -122,6 +122,10 @@ module el_fcache (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [EL_TIME_W-1:0] now,
 
+    // handle filled with a flow, for the block state of el_act and el_pbuf
+    output wire                 install_valid,
+    output wire [EL_FLOW_W-1:0] install_flow,
+
     output wire [2:0] cnt_inc,
     output wire       idle
 );
@@ -386,6 +390,8 @@ module el_fcache (
       .sweep_flow        (sweep_read_flow),
       .sweep_fp          (sweep_read_fp),
       .sweep_ctx         (sweep_read_ctx),
+      .install_valid     (install_valid),
+      .install_flow      (install_flow),
       .copy_busy         (copy_busy),
       .idle              (ctx_idle)
   );

@@ -82,6 +82,10 @@ module el_fcache_ctx (
     output reg  [EL_FC_FP_HI_W-1:0] sweep_fp,
     output wire [     EL_CTX_W-1:0] sweep_ctx,
 
+    // handle filled with a flow
+    output reg                  install_valid,
+    output reg  [EL_FLOW_W-1:0] install_flow,
+
     output wire copy_busy,
     output wire idle
 );
@@ -595,6 +599,7 @@ module el_fcache_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ib_valid           <= 1'b0;
+      install_valid      <= 1'b0;
       ib_rsm             <= 1'b0;
       ib_evict_data      <= 1'b0;
       disp_ctx_rvalid    <= 1'b0;
@@ -606,6 +611,7 @@ module el_fcache_ctx (
       rsm_out_push       <= 1'b0;
     end else begin
       ib_valid           <= int_granted;
+      install_valid      <= main_granted && int_source_read;
       ib_rsm             <= int_granted && int_rsm;
       ib_evict_data      <= main_granted && head_evict_now;
       disp_ctx_rvalid    <= disp_ctx_valid && disp_ctx_ready && !disp_ctx_write;
@@ -633,6 +639,7 @@ module el_fcache_ctx (
       ib_fp            <= head_fp;
       source_victim_s1 <= source_from_victim;
     end
+    install_flow       <= head_flow;
     victim_ready_index <= ib_victim;
     victim_ready_dirty <= ib_dirty;
     if (main_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];

@@ -78,6 +78,10 @@ module el_pbuf (
     output wire [   EL_CELL_W-1:0] dfa_rsp_next,
     output wire [EL_PRD_TAG_W-1:0] dfa_rsp_tag,
 
+    // flow handles filled by el_fcache
+    input wire                 fill_valid,
+    input wire [EL_FLOW_W-1:0] fill_flow,
+
     // pin releases to el_fcache
     output wire                 fc_unpin_valid,
     input  wire                 fc_unpin_ready,
@@ -422,6 +426,8 @@ module el_pbuf (
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .fill_valid    (fill_valid),
+      .fill_flow     (fill_flow),
       .rel_valid     (rel_valid),
       .rel_ready     (rel_ready),
       .rel           (rel),

@@ -36,6 +36,9 @@ module el_pbuf_rel #(
     input  wire                                          rsm_vd_valid,
     output wire                                          rsm_vd_ready,
     input  wire [                          PKT_ID_W-1:0] rsm_vd_pkt,
+    // flow handles filled by el_fcache
+    input  wire                                          fill_valid,
+    input  wire [                            FLOW_W-1:0] fill_flow,
     // release decisions
     output wire                                          rel_valid,
     input  wire                                          rel_ready,
@@ -258,19 +261,38 @@ module el_pbuf_rel #(
   wire rel_fq_write_s1 = rel_enq_s1 || rel_head_s1;
   reg [FQ_W-1:0] rel_fq_wdata_s1;
 
-  // The frame that ends its flow takes the block and then lifts it, so the
-  // frames after the end are not dropped for the closed flow's block.
+  // Block kept past an empty queue
+  // A frame that el_tcp classified before the block reached the context can
+  // enter the queue after the block frame has left it, so a queue that
+  // empties while blocked leaves its flow's kept bit set, and the next frame
+  // to enter an empty queue takes the block from it. A flow end lifts it, and
+  // so does el_fcache filling the handle with another flow, which happens
+  // only after every frame of the old flow has been released.
+  reg [FLOWS-1:0] rel_kept;
+  wire rel_kept_s1 = rel_kept[rel_flow_s1];
+  wire rel_block_after_s1 = (rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK)) && !rel_end_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_kept <= {FLOWS{1'b0}};
+    end else begin
+      if (fill_valid) rel_kept[fill_flow] <= 1'b0;
+      if (rel_head_s1 && rel_last_s1) rel_kept[rel_flow_s1] <= rel_block_after_s1;
+    end
+  end
+
+  // The frame that ends its flow, or starts a new connection on it, takes
+  // the block and then lifts it, so the frames after it are not dropped for
+  // the old connection's block.
   always @(*) begin
     if (rel_head_s1) begin
       if (rel_last_s1) begin
         rel_fq_wdata_s1 = {FQ_W{1'b0}};
       end else begin
-        rel_fq_wdata_s1 = {
-          1'b1, (rel_blocked_s1 || (rel_verdict_s1 == EL_VERDICT_BLOCK)) && !rel_end_s1, rel_tail_s1
-        };
+        rel_fq_wdata_s1 = {1'b1, rel_block_after_s1, rel_tail_s1};
       end
     end else begin
-      rel_fq_wdata_s1 = {1'b1, rel_blocked_s1 && !rel_empty_s1, rel_pkt_s1};
+      rel_fq_wdata_s1 = {1'b1, rel_empty_s1 ? rel_kept_s1 : rel_blocked_s1, rel_pkt_s1};
     end
   end
 

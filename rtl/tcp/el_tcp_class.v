@@ -177,6 +177,10 @@ module el_tcp_class (
   wire drop_far = (rel_drop_end[31:30] == 2'b01);
   wire empty_segment = (rec_fe == seq);
 
+  // A SYN that starts a new connection leaves a blocked connection behind
+  wire syn_restart = is_pkt && !udp && syn && !rst && flow_valid && (rec_status != EL_LKS_NEW) &&
+      dir_seen && (rec_ds != next_seq);
+
   // ==========================================================================
   // Decision
   // ==========================================================================
@@ -387,7 +391,7 @@ module el_tcp_class (
           end
         end
         again = !blocked && (aux_count != 4'd0) && !again_rel[31];
-      end else if (blocked && !flow_closing) begin
+      end else if (blocked && !flow_closing && !syn_restart) begin
         // --------------------------------------------------------------------
         // Blocked flow: dropped, still ended by RST or FINs
         // --------------------------------------------------------------------
@@ -563,7 +567,16 @@ module el_tcp_class (
           fin_new = fin;
           r0_start = rec_ds;
           r0_restart = 1'b1;
-          if (rec_dend != rec_ds) begin
+          if (blocked && !flow_closing) begin
+            // The SYN itself is dropped like every frame of the blocked
+            // connection. Its payload is not scanned and is marked dropped
+            // in the new connection, so a retransmission of it is dropped.
+            pb_vd_valid = 1'b1;
+            pb_verdict = EL_VERDICT_DROP;
+            cnt[CNT_DROP_BLOCKED] = 1'b1;
+            set_dropseq = (rec_dend != rec_ds);
+            dropseq_value = rec_ds;
+          end else if (rec_dend != rec_ds) begin
             r0_valid = 1'b1;
             flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
           end else begin

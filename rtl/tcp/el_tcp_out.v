@@ -235,8 +235,10 @@ module el_tcp_out (
   wire fcq_push_record = push && need_fc;
   assign unpark_ready = fcq_in_ready && !fcq_push_record;
 
-  // packet buffer, with the frame that ends its flow marked
-  wire pb_end = ev_valid && (ev_type == EL_EVT_FLOW_END);
+  // packet buffer, with the frame that ends its flow or starts a new
+  // connection on it marked, which lifts a block in el_pbuf
+  wire pb_end = (ev_valid && (ev_type == EL_EVT_FLOW_END)) ||
+      (rec_has_view && (epoch != rec_old_view[EL_TCPV_EPOCH_LSB+:EL_EPOCH_W]));
   wire [PBQ_W-1:0] pbq_out;
   wire pbq_out_valid;
   wire [CNT_W-1:0] pbq_count;

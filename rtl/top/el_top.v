@@ -361,6 +361,10 @@ module el_top #(
   wire                                    ftbl_gen_dec_valid;
   wire [                    EL_GEN_W-1:0] ftbl_gen_dec_gen;
 
+  // handle fills, for the block state of el_act and el_pbuf
+  wire                                    fc_fill_valid;
+  wire [                   EL_FLOW_W-1:0] fc_fill_flow;
+
   // counters and idle
   wire [                             5:0] prs_cnt_inc;
   wire [                    EL_LEN_W-1:0] prs_cnt_bytes;
@@ -370,7 +374,7 @@ module el_top #(
   wire [                             4:0] ftbl_cnt_inc;
   wire [                             6:0] tcp_cnt_inc;
   wire [                             2:0] rsm_cnt_inc;
-  wire [                             1:0] act_cnt_inc;
+  wire [                             3:0] act_cnt_inc;
   wire [                             1:0] evq_cnt_inc;
   wire [                             4:0] dfa_cnt_bytes;
   wire [                  EL_CNT_N*2-1:0] top_cnt_add;
@@ -570,6 +574,8 @@ module el_top #(
       .cfg_sweep_rate   (cfg_sweep_rate),
       .tick             (csr_tick),
       .now              (csr_now),
+      .install_valid    (fc_fill_valid),
+      .install_flow     (fc_fill_flow),
       .cnt_inc          (fc_cnt_inc),
       .idle             (fc_idle)
   );
@@ -855,6 +861,8 @@ module el_top #(
       .dfa_rsp_data  (pbuf_dfa_rd_data),
       .dfa_rsp_next  (pbuf_dfa_rd_next),
       .dfa_rsp_tag   (pbuf_dfa_rd_tag),
+      .fill_valid    (fc_fill_valid),
+      .fill_flow     (fc_fill_flow),
       .fc_unpin_valid(pbuf_fc_unpin_valid),
       .fc_unpin_ready(pbuf_fc_unpin_ready),
       .fc_unpin_flow (pbuf_fc_unpin_flow),
@@ -969,6 +977,8 @@ module el_top #(
       .evq_valid   (act_evq_valid),
       .evq_ready   (act_evq_ready),
       .evq_event   (act_evq_event),
+      .fill_valid  (fc_fill_valid),
+      .fill_flow   (fc_fill_flow),
       .ald_valid   (csr_act_ald_valid),
       .ald_ready   (csr_act_ald_ready),
       .ald_gen     (csr_act_ald_gen),
@@ -1161,13 +1171,17 @@ module el_top #(
   // ==========================================================================
   // Each counter takes up to three per cycle; the byte counters add their
   // own amounts inside el_csr.
-  function [1:0] top_cnt2;
+  function [1:0] top_cnt3;
     input a;
     input b;
+    input c;
     begin
-      top_cnt2 = {1'b0, a} + {1'b0, b};
+      top_cnt3 = {1'b0, a} + {1'b0, b} + {1'b0, c};
     end
   endfunction
+
+  // frames of a blocked flow dropped by el_tcp, el_pbuf and el_act
+  wire [1:0] top_drop_blocked = top_cnt3(tcp_cnt_inc[5], pbuf_cnt_inc[1], act_cnt_inc[3]);
 
   assign top_cnt_add[EL_CNT_RX_FRAMES*2+:2]       = {1'b0, prs_cnt_inc[0]};
   assign top_cnt_add[EL_CNT_RX_BYTES*2+:2]        = 2'd0;
@@ -1193,9 +1207,9 @@ module el_top #(
   assign top_cnt_add[EL_CNT_HOLD_REFUSED*2+:2]    = {1'b0, rsm_cnt_inc[1]};
   assign top_cnt_add[EL_CNT_HOLD_TIMEOUT*2+:2]    = {1'b0, tcp_cnt_inc[3]};
   assign top_cnt_add[EL_CNT_EVASION*2+:2]         = {1'b0, tcp_cnt_inc[4]};
-  assign top_cnt_add[EL_CNT_MATCHES*2+:2]         = {1'b0, act_cnt_inc[0]};
-  assign top_cnt_add[EL_CNT_DROP_RULE*2+:2]       = {1'b0, act_cnt_inc[1]};
-  assign top_cnt_add[EL_CNT_DROP_BLOCKED*2+:2]    = top_cnt2(tcp_cnt_inc[5], pbuf_cnt_inc[1]);
+  assign top_cnt_add[EL_CNT_MATCHES*2+:2]         = act_cnt_inc[1:0];
+  assign top_cnt_add[EL_CNT_DROP_RULE*2+:2]       = {1'b0, act_cnt_inc[2]};
+  assign top_cnt_add[EL_CNT_DROP_BLOCKED*2+:2]    = top_drop_blocked;
   assign top_cnt_add[EL_CNT_EVENTS_LOST*2+:2]     = evq_cnt_inc;
   assign top_cnt_add[EL_CNT_AXI_ERRORS*2+:2]      = {1'b0, axi_err_valid};
   assign top_cnt_add[EL_CNT_SCAN_BYTES*2+:2]      = 2'd0;

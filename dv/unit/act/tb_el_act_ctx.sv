@@ -111,8 +111,8 @@ module tb_el_act_ctx;
       .evq_valid   (evq_valid),
       .evq_ready   (1'b1),
       .evq_event   (evq_event),
-      .fc_install_valid(1'b0),
-      .fc_install_flow({EL_FLOW_W{1'b0}}),
+      .fill_valid  (1'b0),
+      .fill_flow   ({EL_FLOW_W{1'b0}}),
       .ald_valid   (ald_valid),
       .ald_ready   (ald_ready),
       .ald_gen     (1'b0),
@@ -180,6 +180,8 @@ module tb_el_act_ctx;
       .sweep_flow        (),
       .sweep_fp          (),
       .sweep_ctx         (),
+      .install_valid     (),
+      .install_flow      (),
       .copy_busy         (),
       .idle              ()
   );

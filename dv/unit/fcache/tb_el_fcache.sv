@@ -118,6 +118,8 @@ module tb_el_fcache;
   logic                     tick;
   logic [    EL_TIME_W-1:0] now;
   logic [              2:0] cnt_inc;
+  logic                     install_valid;
+  logic [    EL_FLOW_W-1:0] install_flow;
   logic                     idle;
 
   logic                     ftbl_req_valid;
@@ -247,6 +249,8 @@ module tb_el_fcache;
       .cfg_sweep_rate   (cfg_sweep_rate),
       .tick             (tick),
       .now              (now),
+      .install_valid    (install_valid),
+      .install_flow     (install_flow),
       .cnt_inc          (cnt_inc),
       .idle             (idle)
   );

@@ -65,6 +65,7 @@ module tb_el_pbuf;
     int slot;
     bit vd_now;
     bit ends;
+    bit late;
     logic [1:0] verdict;
     bit read_first;
     bit vd_sent;
@@ -159,6 +160,8 @@ module tb_el_pbuf;
   logic                      fc_unpin_valid;
   logic                      fc_unpin_ready;
   logic [     EL_FLOW_W-1:0] fc_unpin_flow;
+  logic                      install_valid;
+  logic [     EL_FLOW_W-1:0] install_flow;
   logic                      m_axis_tvalid;
   logic                      m_axis_tready;
   logic [EL_AXIS_DATA_W-1:0] m_axis_tdata;
@@ -225,6 +228,8 @@ module tb_el_pbuf;
       .dfa_rsp_data  (rsp_data[0]),
       .dfa_rsp_next  (rsp_next[0]),
       .dfa_rsp_tag   (rsp_tag[0]),
+      .fill_valid    (install_valid),
+      .fill_flow     (install_flow),
       .fc_unpin_valid(fc_unpin_valid),
       .fc_unpin_ready(fc_unpin_ready),
       .fc_unpin_flow (fc_unpin_flow),
@@ -276,6 +281,9 @@ module tb_el_pbuf;
   int block_verdicts;
   int blocked_with_fwd;
   int end_lifts;
+  int late_drops;
+  int install_clears;
+  int late_round;
   int forgets;
   int ingress_waits;
   int stall_cycles;
@@ -329,6 +337,19 @@ module tb_el_pbuf;
       frame.fate    = FATE_PRS;
       frame.verdict = EL_VERDICT_DROP;
       prs_vd_pool.push_back(frame);
+    end else if (mode == 4) begin
+      // Rounds of five frames of one flow: a block, then frames with and
+      // without verdicts at the enqueue that el_tcp offers only after the
+      // block frame has left, a frame that ends the flow in every other
+      // round, and a frame after it.
+      frame.fate    = FATE_TCP;
+      frame.tracked = 1'b1;
+      frame.vd_now  = (late_round % 5 != 0) && (late_round % 5 != 2);
+      frame.verdict = (late_round % 5 == 0) ? EL_VERDICT_BLOCK : EL_VERDICT_FWD;
+      frame.read_first = 1'b0;
+      frame.ends    = (late_round % 5 == 3) && ((late_round / 5) % 2 == 0);
+      late_round++;
+      tcp_queue.push_back(frame);
     end else if (mode != 1 && !frame.from_rsm && pick < 12) begin
       frame.fate    = FATE_PRS;
       frame.verdict = ($urandom_range(0, 99) < 70) ? EL_VERDICT_FWD : EL_VERDICT_DROP;
@@ -505,6 +526,7 @@ module tb_el_pbuf;
       if (tcp_valid && tcp_ready) begin
         last_progress = cycle;
         if (tcp_frame.tracked) begin
+          tcp_frame.late = blocked[tcp_frame.slot] && (model_queue[tcp_frame.slot].size() == 0);
           model_queue[tcp_frame.slot].push_back(tcp_frame);
           tracked_count++;
         end
@@ -536,8 +558,16 @@ module tb_el_pbuf;
           tcp_frame = tcp_queue.pop_front();
           if (tcp_frame.tracked) begin
             tcp_frame.slot = pick_slot();
-            if (tcp_frame.slot < 0) tcp_frame.tracked = 1'b0;
+            // the directed rounds wait for their paused flow instead
+            if (tcp_frame.slot < 0 && mode == 4) begin
+              tcp_queue.push_front(tcp_frame);
+              tcp_frame = null;
+            end else if (tcp_frame.slot < 0) begin
+              tcp_frame.tracked = 1'b0;
+            end
           end
+        end
+        if (tcp_frame != null) begin
           if (!tcp_frame.tracked && tcp_frame.verdict == EL_VERDICT_BLOCK)
             tcp_frame.verdict = EL_VERDICT_DROP;
           tcp_valid    <= 1'b1;
@@ -721,7 +751,9 @@ module tb_el_pbuf;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_unpin_ready <= 1'b0;
+      install_valid  <= 1'b0;
     end else begin
+      install_valid <= 1'b0;
       if (fc_unpin_valid && fc_unpin_ready) begin
         int slot;
         pb_frame frame;
@@ -740,6 +772,7 @@ module tb_el_pbuf;
         end else if (frame.verdict == EL_VERDICT_FWD) begin
           expected_drop_blocked++;
           blocked_with_fwd++;
+          if (frame.late) late_drops++;
         end
         if (frame.verdict == EL_VERDICT_BLOCK) blocked[slot] = 1'b1;
         // The frame that ends its flow lifts the block for the frames after it
@@ -747,9 +780,16 @@ module tb_el_pbuf;
           if (blocked[slot] && model_queue[slot].size() != 0) end_lifts++;
           blocked[slot] = 1'b0;
         end
+        // A block outlives the empty queue. Half the time el_fcache fills
+        // the handle with another flow, which lifts it.
         if (model_queue[slot].size() == 0) begin
-          blocked[slot] = 1'b0;
-          paused[slot]  = 1'b0;
+          if (blocked[slot] && $urandom_range(0, 1) == 0) begin
+            install_valid <= 1'b1;
+            install_flow  <= 11'(flow_ids[slot]);
+            blocked[slot] = 1'b0;
+            install_clears++;
+          end
+          paused[slot] = 1'b0;
         end
         resolve(frame);
         match_order(3'(slot));
@@ -899,6 +939,9 @@ module tb_el_pbuf;
     block_verdicts        = 0;
     blocked_with_fwd      = 0;
     end_lifts             = 0;
+    late_drops            = 0;
+    install_clears        = 0;
+    late_round            = 0;
     forgets               = 0;
     ingress_waits         = 0;
     stall_cycles          = 0;
@@ -979,11 +1022,16 @@ module tb_el_pbuf;
     if (mode == 2 && blocked_with_fwd == 0) fail("no forward verdict was dropped by a block");
     if (mode == 2 && end_lifts == 0) fail("no flow end lifted a block ahead of queued frames");
     if (mode == 3 && forgets == 0) fail("no remembered next cell was rewritten");
+    if ((mode == 2 || mode == 4) && late_drops == 0)
+      fail("no frame entered an empty queue behind a block");
+    if ((mode == 2 || mode == 4) && install_clears == 0) fail("no handle fill lifted a block");
+    if (mode == 4 && seen_tx == 0) fail("no frame forwarded after a lifted block");
     if (ready_percent == 100 && egress_gaps != 0)
       fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
-        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d blocks lifted by a flow end, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
-        mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, end_lifts,
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d behind a block that had left, %0d blocks lifted by a flow end, %0d by a handle fill, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
+        mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, late_drops,
+        end_lifts, install_clears,
         stall_cycles,
         min_avail, reads_done, forgets, ingress_waits, max_read_latency, cycle);
     $finish;
