@@ -334,6 +334,15 @@ ends. The verdict comes from the first rule of the list below that applies.
    the rules that matched in them applies: block, then drop, then forward.
    Report-only rules and no match forward the frame.
 
+A block takes effect for every frame of the flow that follows the block frame
+in flow order, whether it arrived before or after the block verdict, and
+such a frame has no match reports. A SYN that starts a new connection (section
+8.4) on a flow whose old connection is blocked, or whose block verdict is still
+pending ahead of it, is dropped and counted DROP_BLOCKED like every frame
+behind the block. It still starts the new connection in flow tracking, so the
+new connection is not blocked and a retransmission of that SYN is forwarded.
+Payload carried by that SYN is dropped with it and is not scanned.
+
 7.3 Match reports
 ~~~~~~~~~~~~~~~~~
 
@@ -653,7 +662,11 @@ cycle                                          tracking first; otherwise the tim
                                                and the segment is a retransmission of skipped
                                                bytes (dropped)
 SYN and held segments of the old connection    the held segments are freed first
-block verdict and later queued frames          the later frames are dropped
+block verdict and later frames of the flow     the later frames are dropped (DROP_BLOCKED),
+                                               also those accepted before the verdict
+block verdict and a SYN of a new connection    the SYN is dropped (DROP_BLOCKED) and starts
+behind it                                      the new connection, whose later frames are
+                                               not blocked
 APB write of a W1C bit and a hardware set      the set wins
 read of a counter's low word and an increment  the snapshot is taken before the increment
 RING_TAIL write and a new record               both take effect; pending count uses both

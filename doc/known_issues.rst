@@ -109,26 +109,20 @@ failing.
        UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
        repeated since the pin, unpin and drain changes.
-   * - First drop mark per direction
-     - A direction keeps the first drop mark recorded in its context, where
-       the reference model keeps the earliest in sequence order. A drop that
-       el_tcp records (overlap conflict, hold timeout with the drop policy)
-       before the verdict of an earlier frame's rule drop arrives keeps the
-       later mark, and a retransmission of the rule-dropped bytes is then
-       forwarded unscanned. When a rule drop lands after el_tcp read the
-       context and el_tcp then records a drop of its own, the context keeps
-       the rule drop's mark while el_tcp uses its own until its view of the
-       flow leaves its history. Keeping the earlier of two marks needs a
-       32-bit serial compare between the bank read and the bank write of
-       el_fcache, which is not built. No test meets either order.
-   * - SYN queued behind a block
-     - A SYN that starts a new connection while the block verdict of a frame
-       of the old connection is pending waits in el_pbuf behind that frame
-       and is dropped with the later frames (sections 7.2 and 12 of the
-       specification), while the reference model applies the block at once
-       and starts the new connection with that SYN. The block's drop record
-       is discarded for its old epoch, as ``test-top-epoch`` shows for a
-       rule drop, but no top-level test runs the block case.
+   * - Drop marks in el_tcp's history
+     - The context keeps the earliest drop mark of each direction
+       (``doc/units/act.rst``, section 4), but el_tcp merges the views it
+       wrote into its history over the delivered context and takes a
+       direction's DROPSEQ from its own view while its own DROPV bit is set
+       there. When el_tcp records a drop of its own before the verdict of an
+       earlier frame's rule drop arrives, or after a rule drop landed behind
+       its read of the context, el_tcp therefore compares retransmissions
+       with its own, later mark for as long as the flow stays in its history
+       (five entries, kept by every write of the flow), and a
+       retransmission of rule-dropped bytes between the two marks is
+       forwarded. Taking the earlier of the two words in el_tcp's view merge
+       needs a 32-bit serial compare in its input and classify stages, which
+       is not built. No top-level test meets the case.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do
@@ -297,13 +291,16 @@ failing.
        s_axis is stalled in 1,075,242 of them. The specification gives no
        bound on the release time, and the test checks order, content and
        counters only.
-   * - Block bit and a late queued frame
-     - A frame classified before a block reaches the context might enter
-       el_pbuf's flow queue only after the block frame has left the queue
-       empty. The queue's block bit would then be cleared already, and a
-       forward verdict for that frame would send it. The case was found by
-       reading el_act and el_pbuf, is not analysed further, and no test
-       reaches it.
+   * - Match count per frame
+     - el_act counts a frame's matches in a 16-bit field that saturates, and
+       adds the field to MATCHES at the verdict, so a frame with more than
+       65,535 matches is counted as 65,535. A rule set that matches many
+       rules at every offset of a 2,048-byte frame can reach that number.
+   * - Block state and mark compare not synthesized
+     - The block entries of el_act (2,048 valid flops and a 2,048 x 8 SRAM),
+       the kept block bits of el_pbuf (2,048 flops read through a
+       2,048-to-1 select in release stage 1) and the mark compare of
+       el_fcache_ctx have not been synthesized or timed.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

@@ -24,10 +24,12 @@ The storage is listed in the following table.
 Table           Size         Use
 =============== ============ ====================================================
 head table      2048 x 9     group of each packet id, one-port SRAM
-report pool     260 x 205    owner, count, action and four reports, 1R1W SRAM
+report pool     260 x 213    owner, count, action and four reports, 1R1W SRAM
 group flags     260 flops    group in use, reset
 action table    128 x 256    rule actions of both generation slots, one-port SRAM
-result queue    4 x 283      finished packets for the verdict sequencer, flops
+block epochs    2048 x 8     epoch of each flow handle's block, 1R1W SRAM
+block flags     2048 flops   block entry valid per flow handle, reset
+result queue    4 x 292      finished packets for the verdict sequencer, flops
 =============== ============ ====================================================
 
 Each match reads its rule's action from the action table (64 rules of 4 bits
@@ -82,48 +84,73 @@ A finished packet goes to a four-entry result queue. For each packet the
 sequencer sends a drop record first when the verdict is drop or block, then
 sends the verdict to el_pbuf, then writes up to four MATCH events. The
 fourth event carries the overflow flag when the packet had more than four
-matches. MATCHES counts every match, and DROP_RULE counts every drop or
-block verdict.
+matches. DROP_RULE counts every drop or block verdict. A packet of a blocked
+flow (section 7) sends no drop record and no event, gets a drop verdict and
+counts DROP_BLOCKED.
+
+MATCHES is counted at the verdict, because the matches of a frame behind a
+block can arrive before the block frame's done record. The group keeps a
+16-bit match count, which saturates at 65,535 matches per frame. The count
+of every packet that is not blocked is added to an amount owed, and up to
+three of it leave toward MATCHES in each cycle. Matches enter at one a cycle
+at most, so the amount stays below one frame's count plus the matches of the
+packets in the unit, and the unit is idle only when it is zero.
 
 The drop record names the flow and the frame's connection epoch, the action
 bits to set (the direction's rule-drop bit, and the blocked bit for a block)
 and the frame's first scanned sequence number as the DROPSEQ word of its
 direction. el_fcache applies it in the read-modify-write of the context
 bank, with the stored word in hand, by the rules in the following table.
+"Before" is the serial order of sequence numbers, modulo 2^32.
 
-========================================================= ================================
-Stored context                                            Effect of the drop record
-========================================================= ================================
-EPOCH byte differs from the record's epoch                none, the record is discarded
-EPOCH byte equal                                          action bits ORed into ACT
-rule-drop bit or el_tcp's DROPV bit of the direction set  DROPSEQ of the direction kept
-neither bit set                                           DROPSEQ of the direction written
-========================================================= ================================
+=========================================================== ================================
+Stored context                                              Effect of the drop record
+=========================================================== ================================
+EPOCH byte differs from the record's epoch                  none, the record is discarded
+EPOCH byte equal                                            action bits ORed into ACT
+rule-drop bit or el_tcp's DROPV bit of the direction set,   DROPSEQ of the direction kept
+record's sequence number not before the stored DROPSEQ
+rule-drop bit or el_tcp's DROPV bit of the direction set,   DROPSEQ of the direction written
+record's sequence number before the stored DROPSEQ
+neither bit set                                             DROPSEQ of the direction written
+=========================================================== ================================
 
 Action bits are therefore never cleared by a record, so a drop in one
-direction keeps the other direction's rule-drop bit and a drop after a block
-keeps the flow blocked. The first mark of a direction stays, so a
-retransmission of bytes dropped before a later drop of the same direction
-is still dropped (RETRANS). Two rules for el_tcp's writes go with these. An
+direction keeps the other direction's rule-drop bit and a block after a drop
+keeps the drop bit. The earliest mark of a direction stays, whatever order
+the drops arrive in, so a retransmission of any dropped byte is dropped
+(RETRANS). This covers el_tcp's own drop (an overlap conflict or a hold
+timeout with the drop policy) recorded before the verdict of an earlier
+frame's rule drop arrives. Two rules for el_tcp's writes go with these. An
 el_tcp write that carries the EPOCH byte writes the ACT byte from el_tcp's
 data too, which clears the action bits of the old connection even when a
 record landed after el_tcp read the context. An el_tcp write of a
 direction's DROPSEQ bytes is not applied while that direction's rule-drop bit
-is set after the write. el_tcp sets a mark only while it sees no drop, so
-this rule acts only when a record landed after el_tcp read the context, and
-then the rule drop's mark is kept.
+is set after the write, unless its sequence number lies before the stored
+DROPSEQ. el_tcp sets a mark only while it sees no drop, so this rule acts
+only when a record landed after el_tcp read the context, and then the
+earlier of the two marks is kept.
+
+A 32-bit serial compare does not fit between the bank read data and the
+merge at 600 MHz, so a drop record, and an el_tcp write that carries DROPSEQ
+bytes, holds its bank for one cycle between the read and the write half. In
+that cycle each direction's 16-bit halves are compared from the held read
+data (the borrow of the low half, the sign of the high difference and
+whether the high difference is 0 or 0x8000), and the write half joins them
+in a few gates. Other writes keep the read-then-write of two cycles.
 
 The bytes a write applies, after these rules, are also merged into the
 deliveries still queued in el_fcache, so a delivered context never holds
 action bits or marks that the bank does not. The rules lie between the read data
 of a bank and its write data and delivery merge. ``make synth-unit
-UNIT=el_fcache_ctx`` (file list ``rtl/fcache_ctx.f``) at commit ``77e1608``
-gives 104,187 cells, 32 macros and 416.3 ps of setup slack at the slow
-corner after synthesis, from the input ``enable``. On the same run the worst
-path from a bank's read data, through the epoch compare into a slot of the
-el_rsm delivery queue, has 661.6 ps. Before the rules the unit had 103,488
-cells and 965.1 ps on its worst path from the bank read data. No placed
-run has been made. The record port has a mode
+UNIT=el_fcache_ctx`` (file list ``rtl/fcache_ctx.f``) at commit ``77e1608``,
+before the mark compare, gives 104,187 cells, 32 macros and 416.3 ps of
+setup slack at the slow corner after synthesis, from the input ``enable``.
+On the same run the worst path from a bank's read data, through the epoch
+compare into a slot of the el_rsm delivery queue, has 661.6 ps. Before the
+rules the unit had 103,488 cells and 965.1 ps on its worst path from the
+bank read data. The unit has not been synthesized with the compare, and no
+placed run has been made. The record port has a mode
 input, which el_top ties high. With the input low the port makes plain
 byte-masked writes, which the el_fcache unit test uses to count writes in
 the ACT byte.
@@ -141,11 +168,14 @@ write otherwise. The frame's own verdict is unaffected. The epoch is 8 bits,
 so a record would be applied to a connection exactly 256 epochs younger,
 which needs 256 SYNs of one 5-tuple during the scan of one frame.
 
-A SYN queued in el_pbuf behind a block verdict is dropped with the other
-later frames (sections 7.2 and 12 of the interface specification), while the
-reference model applies the block at once and starts the new connection with
-that SYN. ``test-top-epoch`` therefore uses a rule drop, whose verdict leaves
-the later frames alone.
+A SYN that starts a new connection behind a block is dropped and counted
+DROP_BLOCKED, and still starts the new connection (sections 7.2 and 12 of the
+interface specification). When the block reached the context first, el_tcp
+drops the SYN itself and starts the connection, which clears the ACT byte.
+When the SYN was classified first, it waits in el_pbuf behind the block
+frame, whose block drops it, and el_tcp marks it as the end of its flow's old
+connection, so el_pbuf lifts the block for the frames after it. The block
+entry here holds the old epoch and leaves the new connection's frames alone.
 
 6. Verification
 ---------------
@@ -156,9 +186,17 @@ at once, as many as el_disp has slots, their matches interleave, half of
 them back to back on one packet, and packet ids are reused after their
 verdicts. Finished packets wait for their done record in larger numbers
 than el_disp allows, so the pool runs short and matches wait at the input.
-Every output sees random back-pressure. The test checks every verdict, the
-drop record and its epoch before each drop or block verdict, every report
-field, the overflow flag and the match count.
+Every output sees random back-pressure. Each flow's epoch moves on with one
+packet in four, so block entries meet packets of their own and of other
+epochs, and the model keeps an entry per flow, applied in done-record order.
+The test checks every verdict, the drop record and its epoch before each
+drop or block verdict, every report field, the overflow flag, and MATCHES,
+DROP_RULE and DROP_BLOCKED. It fails unless at least 50 packets are blocked.
+A directed part runs first on a flow of its own: a block, then packets of
+the same epoch whose done records follow at one, two and three cycles, a
+packet of the next epoch and a packet without matches, and after a handle
+fill a packet of the old epoch, which is not blocked. With either set
+register disabled the directed part fails.
 
 ``make test-act-reset`` runs the same traffic but asserts reset after 600
 verdicts, with more than 100 packets open. The packets open at the reset
@@ -178,18 +216,22 @@ fails ``test-act-seeds`` on three of its eight seeds.
 ``make test-act-record`` runs el_act with el_fcache_ctx and checks every
 context it reads back against the rules of section 4, applied in the order
 the context store grants the writes. Directed cases come first: rule drops
-in both directions with a second drop of the first direction, a drop after a
-block, a block of an old epoch after a new one, and el_tcp's own mark against
-a rule drop in both orders. Then 6,000 drop and block records meet random
-el_tcp writes, a tenth of them with a new epoch, reads and deliveries on 16
-flows across the four banks, and a quarter of the records carry an older
-epoch. Deliveries of both queues wait while el_tcp's ready is low three
-cycles in four, and each must hold, when taken, every write granted up to
-two cycles before. The test fails unless stale records, kept marks and
-el_tcp marks yielding to a rule drop all occur and at least 1,000 reads and
-deliveries are checked. Built with plain writes on the record port, it fails
-on the first directed case, and with the written bytes merged into queued
-deliveries before the record rules, it fails on 671 deliveries.
+in both directions with a second drop of the first direction, a block after
+a drop with a frame behind the block, a block of an old epoch after a new
+one, and el_tcp's own mark against a rule drop in both orders. The earliest
+mark is checked in both orders named in section 4: el_tcp's mark recorded
+before the record of an earlier frame's rule drop, which replaces it, and a
+rule drop that lands before el_tcp's write of an earlier and then a later
+mark. Marks across the 2^32 wrap and at a high-half distance of 0x8000 with
+and without a borrow close the directed part. Then 6,000 drop and block
+records meet random el_tcp writes, a tenth of them with a new epoch, reads
+and deliveries on 16 flows across the four banks, and a quarter of the
+records carry an older epoch. Deliveries of both queues wait while el_tcp's
+ready is low three cycles in four, and each must hold, when taken, every
+write granted up to two cycles before, or three for a write with a mark
+compare. The test fails unless stale records, kept and earlier marks of
+records and of el_tcp writes all occur and at least 1,000 reads and
+deliveries are checked.
 
 ``make test-top-ruledrop`` sends rule drops in both directions on four flows,
 with a second drop in the first direction, and then retransmissions of the
@@ -206,38 +248,41 @@ connections for the old connection's mark.
 ``make test-top-blockqueue`` sends, on two flows, a 1,500-byte frame that
 ends in a block rule's pattern with a reply frame carrying a drop rule's
 pattern right behind it, and later frames of both directions after the
-verdicts. The later frames are dropped, so a drop after a block leaves the
-flow blocked, but the test fails on the reply's counts and MATCH event, as
-listed in ``doc/known_issues.rst``. The reply's stream is scanned beside the
-longer frame's, and its done record reaches el_act about 5,100 cycles before
-the block frame's, so the reply's verdict is given before the block exists.
+verdicts. The reply's stream is scanned beside the longer frame's, and its
+done record reaches el_act about 5,100 cycles before the block frame's. The
+block entry of section 7 drops the reply as blocked once el_disp sends the
+done records of one flow in order. Until then the test fails on the reply's
+counts and MATCH event, as listed in ``doc/known_issues.rst``.
 
 7. Frames queued behind a block
 -------------------------------
 
 A frame of a blocked flow that el_tcp classified before the block record
 reached the context is scanned and reaches el_act. The specification drops
-it as a frame of a blocked flow, without match reports. el_act alone cannot
-give it that outcome, because its done record can arrive before the done
-record of the block frame, as in ``test-top-blockqueue``. The outcome needs
-the following parts, none of which is built:
+it as a frame of a blocked flow, without match reports. el_act gives it that
+outcome with a block entry per flow handle (valid flag in flops, epoch in a
+2048 x 8 SRAM, indexed and never searched):
 
 * el_disp sends the done records of one flow in the order of their first
-  ranges, so a packet keeps its slot until the earlier packets of its flow
-  have sent theirs.
-* el_act keeps a block entry per flow handle (2,048 entries of valid bit and
-  epoch, one ``fakeram7_2048x39``, indexed and never searched). A flow with a
-  frame in flight is pinned in the cache, so its handle names it for as
-  long as any of its frames can reach el_act. A done record whose entry is
-  valid with the same epoch gets the block verdict, no drop record, no MATCH
-  event and a DROP_BLOCKED count. MATCHES moves from match intake to the
-  verdict, because the frame's matches can arrive before the block frame's
-  done record.
-* el_fcache names every handle it fills, and el_act clears that entry. A
+  ranges, so the done record of a frame behind a block reaches el_act after
+  the block frame's.
+* A done record reads its handle's epoch in stage 0 and is checked in stage
+  2. A done record that owns a block verdict there, and is not blocked
+  itself, sets the entry with its epoch. The epochs set in the two cycles
+  before a done record reaches stage 2 are not in its read data and come
+  from two set registers. A done record whose entry is valid with its own
+  epoch is blocked.
+* A flow with a frame in flight is pinned in el_fcache from its lookup to
+  its release by el_pbuf, which follows its verdict, so the handle names the
+  flow for as long as any of its done records can reach el_act. el_fcache
+  reports every handle it fills (``install_valid`` and ``install_flow``,
+  wired to ``fill_valid`` and ``fill_flow``), and the entry is cleared. A
   flow that ends while blocked and is created again with the same 5-tuple
-  starts at epoch 0 and can take the same cache way, so without the clear
-  its frames would find the old entry. Counting verdicts or cycles gives no
-  bound, because an earlier frame of the flow can wait in el_disp for any
-  time.
+  starts at epoch 0 and can take the same way, so without the clear its
+  frames would find the old entry. ``el_act_chk`` asserts that a fill never
+  names the handle whose entry is set in the same cycle.
 * el_top adds el_act's DROP_BLOCKED increment to those of el_tcp and
   el_pbuf.
+
+``test-top-blockqueue`` needs el_disp's done records of one flow in order as
+well and stays in the failing list until that part is merged.

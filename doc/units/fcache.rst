@@ -306,7 +306,11 @@ and el_act ports and the head of the internal command queue. A write is a
 read followed by a write of the merged word in the next cycle, and the bank
 grants nothing in that cycle. el_act's drop records and el_tcp's writes of
 the EPOCH byte and of DROPSEQ are merged by the rules of section 4 of
-``doc/units/act.rst``, and queued deliveries take the bytes as merged. A port is ready only in the cycle its request
+``doc/units/act.rst``, and queued deliveries take the bytes as merged. A
+drop record, and an el_tcp write that carries DROPSEQ bytes, compares its
+sequence numbers with the stored DROPSEQ words in a hold cycle between the
+read and the write half, so that the earliest mark of each direction stays,
+and its bank grants nothing in either cycle. A port is ready only in the cycle its request
 is granted, so a write accepted on any port is in the bank before any read
 or delivery that is granted after it. el_disp reads return one cycle after
 their grant, in request order. A granted write also sets the way's dirty
@@ -315,7 +319,10 @@ flag (section 5).
 The internal commands are handled in order: deliveries (a bank read into a
 two-entry queue toward el_tcp), installs (fill or copied data written with
 the slot field set, after the victim's context is read when a way is
-replaced), take-back copies and sweep reads. A refused record is delivered
+replaced), take-back copies and sweep reads. Every install names its handle
+on ``install_valid`` and ``install_flow`` one cycle after its write half is
+granted, ahead of any delivery of the new flow, and el_act and el_pbuf clear
+the block state they keep for that handle. A refused record is delivered
 without a bank access and with a zero context. The flow field of a FULL
 record holds its cause (``EL_FCD_CAUSE_LSB`` and ``EL_FCD_CAUSE_W`` in
 ``el_fcache_defs.vh``), 0 (``EL_FTQ_FULL_REFUSED``) for a refusal by the

@@ -48,6 +48,7 @@ link table         2048 x 11     next cell of each cell, one-port SRAM
 free list          2048 x 11     returned cells, circular queue in one-port SRAM
 frame information  2048 x 16     length and port by packet id, one-port SRAM
 flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1R1W
+kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
 packet state       2048 x 17     flow, verdict, verdict known, tracked, head, flow end, 1R1W
 ================== ============= ======================================================
@@ -95,12 +96,18 @@ of cycles and no table is searched.
 
 A head release drops the packet when the flow's blocked bit is set and
 counts DROP_BLOCKED when its own verdict was forward. A block verdict sets
-the bit and drops the packet. The bit clears when the queue becomes empty,
-and after the head release of the packet that ends its flow (``tcp_end``,
-sent by el_tcp with the frame whose RST or FIN closes the flow). A block
-lasts until the flow ends, so the frames queued behind the closing frame
-(the last ACK, or a SYN that opens the flow again) are released by their own
-verdicts.
+the bit and drops the packet. The bit clears after the head release of the
+packet that ends its flow's connection (``tcp_end``, sent by el_tcp with the
+frame whose RST or FIN closes the flow and with the SYN that starts a new
+connection). That packet is still dropped by the block, and the frames queued
+behind it (the last ACK, or the frames of the new connection) are released
+by their own verdicts.
+
+A queue that empties while its flow is blocked keeps the block in the
+flow's kept bit, and a packet that enters an empty queue takes its blocked
+bit from it. The kept bit is cleared by the head release of a ``tcp_end``
+packet and when el_fcache fills the handle with a flow (``fill_valid`` and
+``fill_flow``). The reasons are given in section 3.1.
 Every tracked packet that leaves, sent or dropped, sends one unpin of its
 flow. Untracked packets leave as soon as their verdict is known.
 
@@ -119,6 +126,36 @@ therefore complete its transfer to el_pbuf no later than it hands the
 packet's first range to el_disp. A forward verdict from el_act or el_prs
 sends the frame, and drop, block and free return its cells. Block on an
 untracked packet acts as drop.
+
+3.1 Frames that arrive after the block frame has left
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+el_tcp classifies a frame with the context it was delivered, and a frame
+classified before the block record reached the context can reach el_pbuf
+long after. Records wait in el_tcp's input, classify and dispatch stages and
+side lane, and the dispatch stage waits for room in its scan range queue
+while el_disp's intake waits for an engine, which can take thousands of
+cycles. The block frame's own scan, verdict and head release do not wait for
+that queue, so such a frame can enter its flow's queue after the block frame
+has left it empty. Were the blocked bit cleared with the empty queue, the
+frame would be sent on a forward verdict, which the specification forbids
+(section 7.2). The kept bit closes the case for every such frame: a frame
+without new bytes carries el_tcp's forward verdict and is dropped here with
+a DROP_BLOCKED count, and a scanned frame gets a drop verdict from el_act's
+block entry, which counts it. Frames that el_tcp classifies after the block
+reached the context get el_tcp's drop verdict.
+
+The kept bit must not outlive the flow. A flow end and a new connection lift
+it with ``tcp_end``. A blocked flow that is evicted keeps the blocked bit in
+its context, and another flow can then take its handle. A handle is filled
+only after the pins of its old flow have drained, and every tracked frame
+holds a pin from its lookup to its release here, so at the fill no frame of
+the old flow is queued or on its way, and the fill clears the bit before the
+new flow's first enqueue, whose delivery follows the fill in el_fcache's
+command queue. ``el_pbuf_rel_chk`` asserts that a fill never names a flow
+with a tracked packet queued or enqueued in the same cycle.
+``make test-pbuf-late`` drives the case (section 7), and with the kept bit
+ignored it fails at the first frame sent behind a block.
 
 4. Egress and drops
 -------------------
@@ -211,7 +248,9 @@ frames every 4 cycles needs 0.75 operations per cycle.
 re-injection side, enqueues and verdicts in random order across and within
 flows, payload and block-copy reads that walk the chains, and random
 back-pressure on every output. Its reference keeps each flow's queue and
-blocked bit, updated at each unpin and lifted by a flow end, and checks that every forwarded frame
+blocked bit, updated at each unpin, lifted by a flow end and kept when the
+queue empties. When a blocked queue empties the test fills the handle half
+of the time, which lifts the block. It checks that every forwarded frame
 leaves intact on its port and in its flow's order, that no other frame
 leaves, that every read returns the right bytes and next cells, that each
 tracked packet is unpinned once, the counters, and that all 2,048 cells are
@@ -229,12 +268,20 @@ test-pbuf-full         700 large forwarded frames, egress stalled for 30,000
                        cycles, ingress must be held back by the full buffer
 test-pbuf-block        3,000 frames on 2 flows with 25% block verdicts, forward
                        verdicts behind a block must be dropped, and a flow
-                       end must lift a block ahead of queued frames
+                       end must lift a block ahead of queued frames, a frame
+                       must enter an empty queue behind a block, and a handle
+                       fill must lift a block
 test-pbuf-reset        reset after 3,000 cycles of traffic, then 600 frames
 test-pbuf-fast         1,500 frames without idle cycles on any channel
 test-pbuf-reuse        6,000 frames with rare block-copy reads, so that the
                        cell remembered by that read port is freed and taken
                        again, which must happen at least once
+test-pbuf-late         1,500 frames on one flow in rounds of five: a block, a
+                       frame with el_tcp's forward verdict and one with a
+                       forward verdict from el_act, both held back from the
+                       block verdict until the block frame has left the
+                       queue, a frame that ends the flow in every other
+                       round, and one after it
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

@@ -878,7 +878,7 @@ module tb_el_tcp;
   function automatic void model_body(int flow, int id, logic [EL_PKT_W-1:0] rec,
                                      logic [EL_LKS_W-1:0] status, bit from_side);
     logic [2:0] ptype;
-    bit dir, syn, fin, rst, udp, last, origin, conflict;
+    bit dir, syn, fin, rst, udp, last, origin, conflict, syn_restart;
     logic [31:0] seq, ds, dend, fe, aux_low;
     int plen, aux_count;
     model_t s;
@@ -985,7 +985,10 @@ module tb_el_tcp;
       return;
     end
 
-    if (s.blocked && !s.closing) begin
+    // a SYN that starts a new connection leaves the blocked one behind
+    syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
+        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.next[dir]);
+    if (s.blocked && !s.closing && !syn_restart) begin
       want_pb(flow, id, 1, 1, 1);
       if (!model_lost) counts_expected[5]++;
       if (!udp && plen != 0 && !model_lost) mark_drop(flow, dir, ds);
@@ -1127,7 +1130,12 @@ module tb_el_tcp;
       m[flow].dropv[dir] = 0;
       m[flow].fin[dir] = 0;
       m[flow].restart[dir] = 1;
-      if (dend != ds) begin
+      if (s.blocked && !s.closing && syn_restart) begin
+        // dropped like every frame of the blocked connection, payload unscanned
+        want_pb(flow, id, 1, 1, 1);
+        counts_expected[5]++;
+        if (dend != ds) mark_drop(flow, dir, ds);
+      end else if (dend != ds) begin
         want_pb(flow, id, 1, 0, 0);
         want_range(flow, id, ds, dend, 1, 1);
         m[flow].restart[dir] = 0;
@@ -1416,6 +1424,25 @@ module tb_el_tcp;
     void'(send(f, 0, 6001, 20, F_ACK));
     wait_idle();
     expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "new connection unblocked");
+
+    // A SYN of a new connection on a blocked flow is dropped (DROP_BLOCKED)
+    // and starts the connection, whose retransmitted SYN and data go on.
+    set_blocked(f);
+    void'(send(f, 0, 6021, 10, F_ACK));
+    void'(send(f, 0, 9000, 0, F_SYN));
+    wait_idle();
+    expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN on a blocked flow unblocks");
+    void'(send(f, 0, 9000, 0, F_SYN));
+    void'(send(f, 1, 9500, 0, F_SYNACK));
+    void'(send(f, 0, 9001, 20, F_ACK));
+    wait_idle();
+    // the same with payload on the SYN, which is not scanned
+    set_blocked(f);
+    void'(send(f, 0, 12000, 8, F_SYN));
+    void'(send(f, 1, 12500, 0, F_SYNACK));
+    void'(send(f, 0, 12009, 20, F_ACK));
+    wait_idle();
+    expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN with payload unblocks");
 
     // table full, forward then drop
     f = 7;
