@@ -23,19 +23,14 @@ failing.
        reply frame with a drop rule's pattern follows at once. el_dfa scans
        the reply's stream beside the longer frame's, so el_act receives the
        reply's done record about 5,100 cycles before the block frame's done
-       record and before its first match. The reply gets its own drop
-       verdict, is counted in DROP_RULE, its match in MATCHES, and its MATCH
-       event is written first, where the reference model drops it as a frame
-       of a blocked flow (DROP_BLOCKED) without a scan. MATCHES and
-       DROP_RULE read 4 against 2, DROP_BLOCKED 4 against 6, and the ring
-       holds two MATCH events more. The later frames of both flows are
-       dropped, so the block stays set after the drop. No table in el_act
-       can help while the later frame's verdict comes first. The fix needs
-       el_disp to send the done records of one flow in order, a block entry
-       per flow handle in el_act with MATCHES counted at the verdict, a
-       signal from el_fcache when a handle takes another flow so that the
-       entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
-       None of it is built.
+       record. el_act's block entry per flow handle, MATCHES counted at the
+       verdict, the handle fills from el_fcache and el_act's DROP_BLOCKED
+       increment are built (``doc/units/act.rst``, section 7), but they drop
+       the reply as blocked only once el_disp sends the done records of one
+       flow in order, which is not merged yet. The reply therefore still
+       gets its own drop verdict: DROP_RULE reads 4 against 2, DROP_BLOCKED
+       4 against 6, and the ring holds two MATCH events more than the
+       model wrote.
 
 2. Missed or unmeasured targets
 -------------------------------

@@ -61,7 +61,7 @@ test-top-ruledrop: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
 test-top-epoch: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex $(BUILD)/tb/cases/epoch.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/epoch.hex +after0=drain
 
-# A frame queued behind a block verdict keeps its own drop verdict and matches
+# Fails until el_disp sends the done records of one flow in order
 test-top-blockqueue: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
                      $(BUILD)/tb/cases/blockqueue.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockqueue.hex +after0=drain
