@@ -106,18 +106,19 @@ failing.
        repeated since the pin, unpin and drain changes.
    * - Drop marks in el_tcp's history
      - The context keeps the earliest drop mark of each direction
-       (``doc/units/act.rst``, section 4), but el_tcp merges the views it
-       wrote into its history over the delivered context and takes a
-       direction's DROPSEQ from its own view while its own DROPV bit is set
-       there. When el_tcp records a drop of its own before the verdict of an
-       earlier frame's rule drop arrives, or after a rule drop landed behind
-       its read of the context, el_tcp therefore compares retransmissions
-       with its own, later mark for as long as the flow stays in its history
-       (five entries, kept by every write of the flow), and a
-       retransmission of rule-dropped bytes between the two marks is
-       forwarded. Taking the earlier of the two words in el_tcp's view merge
-       needs a 32-bit serial compare in its input and classify stages, which
-       is not built. No top-level test meets the case.
+       (``doc/units/act.rst``, section 4). el_tcp merges the views it wrote
+       into its history over each delivered context and takes a direction's
+       DROPSEQ from the delivered context whenever that direction holds a
+       rule drop there, else from its own view while it holds a mark of its
+       own. The delivered word is the earliest of the marks that have
+       reached the bank, so one case is left: el_tcp records a mark of its
+       own, its write waits in its queue toward el_fcache, and meanwhile the
+       rule drop of a later frame (scanned after el_tcp's decision) lands
+       in the context. A delivery read in that window gives el_tcp the later
+       rule mark until its own write lands, and a retransmission of bytes
+       between the two marks in that time would be forwarded. Closing it
+       needs a 32-bit serial compare in el_tcp's input and classify stages,
+       which is not built. No test reaches the window.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do

@@ -129,7 +129,10 @@ direction's DROPSEQ bytes is not applied while that direction's rule-drop bit
 is set after the write, unless its sequence number lies before the stored
 DROPSEQ. el_tcp sets a mark only while it sees no drop, so this rule acts
 only when a record landed after el_tcp read the context, and then the
-earlier of the two marks is kept.
+earlier of the two marks is kept. el_tcp in turn takes a direction's
+DROPSEQ from the delivered context whenever that direction holds a rule
+drop there, and not from the view of its own it keeps in its history, so
+it uses the earliest mark as soon as a delivery carries it.
 
 A 32-bit serial compare does not fit between the bank read data and the
 merge at 600 MHz, so a drop record, and an el_tcp write that carries DROPSEQ

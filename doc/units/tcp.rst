@@ -98,7 +98,9 @@ flow parked by el_tcp             packet or timer waits in the side lane
 hold timeout                      section 6
 idle timeout, aged flow           close when ``now - SEEN >= IDLE_TIMEOUT``, else discard
 refused hold (HOLD_NAK)           section 5.3
-flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set
+flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set; a SYN that starts a
+                                  new connection is dropped the same way and starts it,
+                                  its payload unscanned and marked dropped
 UDP                               whole payload scanned with restart, empty datagram forwarded
 compare answer                    section 5.2
 closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
@@ -179,7 +181,10 @@ this order: the record in dispatch, then the history of the five most recent
 views, then the delivered context. A view is used only when its slot equals
 the delivered slot, so a handle reused by another flow is never merged, and
 never for a NEW record. The ACT byte is the OR of both, and DROPSEQ comes from
-the delivered context unless the view holds an own drop. The merge is correct
+the delivered context unless the view holds an own drop and the delivered
+context holds no rule drop of that direction. el_fcache keeps the earliest
+mark of a direction in the context, so a delivered rule drop carries it. The
+merge is correct
 when el_fcache delivers no context older than the last three writes of el_tcp
 (two history entries may be held by parked flows). A record can wait long in
 el_fcache while el_tcp holds packet records back (section 5.5), so el_fcache

@@ -122,21 +122,27 @@ module el_tcp (
   // Own fields from the newer view; action bits, slot and foreign drop marks
   // from the delivered context, which el_act writes through its own port.
   // Action bits delivered from an older connection epoch are not taken,
-  // because the SYN of the newer view has cleared them.
+  // because the SYN of the newer view has cleared them. A delivered
+  // direction with a rule drop holds the earliest mark that reached the
+  // context, which el_fcache keeps, so its DROPSEQ replaces an own mark.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [EL_TCPV_W-1:0] merge_view;
     input [EL_TCPV_W-1:0] newer;
     input [EL_TCPV_W-1:0] delivered;
+    reg same_epoch;
     begin
       merge_view = newer;
-      if (newer[EL_TCPV_EPOCH_LSB+:8] == delivered[EL_TCPV_EPOCH_LSB+:8]) begin
+      same_epoch = (newer[EL_TCPV_EPOCH_LSB+:8] == delivered[EL_TCPV_EPOCH_LSB+:8]);
+      if (same_epoch) begin
         merge_view[EL_TCPV_ACT_LSB+:8] = newer[EL_TCPV_ACT_LSB+:8] | delivered[EL_TCPV_ACT_LSB+:8];
       end
       merge_view[EL_TCPV_SLOT_LSB+:32] = delivered[EL_TCPV_SLOT_LSB+:32];
-      if (!newer[EL_TCPV_TCP_LSB+EL_TCPS_DROPV]) begin
+      if (!newer[EL_TCPV_TCP_LSB+EL_TCPS_DROPV] ||
+          (same_epoch && delivered[EL_TCPV_ACT_LSB+EL_TCP_CTXA_DROPV0])) begin
         merge_view[EL_TCPV_DROP_LSB+:32] = delivered[EL_TCPV_DROP_LSB+:32];
       end
-      if (!newer[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_DROPV]) begin
+      if (!newer[EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_DROPV] ||
+          (same_epoch && delivered[EL_TCPV_ACT_LSB+EL_TCP_CTXA_DROPV1])) begin
         merge_view[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32] =
             delivered[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32];
       end

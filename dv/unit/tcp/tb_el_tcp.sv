@@ -1967,6 +1967,23 @@ module tb_el_tcp;
     wait_idle();
     expect_true(counts_seen[0] >= 5, "case 1 retransmissions counted");
 
+    // An own mark of el_tcp, then the earlier mark of a rule drop recorded
+    // in the context while the flow is still in el_tcp's history: a
+    // retransmission between the two marks is dropped.
+    f = 15;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 100, 100, F_ACK));
+    void'(send(f, 0, 300, 100, F_ACK));
+    void'(send(f, 0, 200, 200, F_ACK, 1));
+    wait_idle();
+    expect_true(ctx_store[f][EL_CTX_TCP0_LSB+EL_TCPS_DROPV] &&
+                (ctx_store[f][EL_CTX_DROPSEQ0_LSB+:32] == 32'd200), "own mark at 200");
+    ctx_store[f][EL_CTX_DROPSEQ0_LSB+:32] = 32'd100;
+    ctx_store[f][EL_CTX_ACT_LSB+EL_TCP_CTXA_DROPV0] = 1'b1;
+    m[f].drop[0] = 32'd100;
+    void'(send(f, 0, 150, 50, F_ACK));
+    wait_idle();
+
     // 2: expected 100, [200,300) held, [100,400) arrives, then [400,500) held released
     f = 10;
     handshake(f, 32'd99, 32'd0);
