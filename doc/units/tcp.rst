@@ -449,11 +449,14 @@ Test                 Content
 test-tcp-directed    handshake, in order, full and partial retransmission, future
                      within and beyond the window, gap fill, wrap across 2^32,
                      FIN both sides, SYN reuse (closing and established with held
-                     segments), RST in and out of window, UDP, blocked flow, table
-                     full, untracked TCP
-test-tcp-cases       own drops and el_act drops (DROPSEQ), overlap across a held
-                     segment with and without conflict, hold timeout with skip and
-                     drop, late retransmission of skipped bytes, idle timeout
+                     segments), RST in and out of window, UDP, blocked flow, SYN
+                     of a new connection on a blocked flow with and without
+                     payload, table full, untracked TCP
+test-tcp-cases       own drops and el_act drops (DROPSEQ), an earlier el_act drop
+                     recorded over an own mark while the flow is in the history,
+                     overlap across a held segment with and without conflict, hold
+                     timeout with skip and drop, late retransmission of skipped
+                     bytes, idle timeout
 test-tcp-burst       back-to-back packets of one flow, all ports always ready
 test-tcp-random      two flows, displaced, duplicated and overlapping segments
 test-tcp-random-b    the same with another seed
