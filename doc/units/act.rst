@@ -27,7 +27,7 @@ head table      2048 x 9     group of each packet id, one-port SRAM
 report pool     260 x 213    owner, count, action and four reports, 1R1W SRAM
 group flags     260 flops    group in use, reset
 action table    128 x 256    rule actions of both generation slots, one-port SRAM
-block epochs    2048 x 8     epoch of each flow handle's block, 1R1W SRAM
+block epochs    2048 x 8     epoch of each flow handle's block, one-port SRAM
 block flags     2048 flops   block entry valid per flow handle, reset
 result queue    4 x 292      finished packets for the verdict sequencer, flops
 =============== ============ ====================================================
@@ -264,17 +264,19 @@ A frame of a blocked flow that el_tcp classified before the block record
 reached the context is scanned and reaches el_act. The specification drops
 it as a frame of a blocked flow, without match reports. el_act gives it that
 outcome with a block entry per flow handle (valid flag in flops, epoch in a
-2048 x 8 SRAM, indexed and never searched):
+2048 x 8 one-port SRAM, indexed and never searched):
 
 * el_disp sends the done records of one flow in the order of their first
   ranges, so the done record of a frame behind a block reaches el_act after
   the block frame's.
 * A done record reads its handle's epoch in stage 0 and is checked in stage
   2. A done record that owns a block verdict there, and is not blocked
-  itself, sets the entry with its epoch. The epochs set in the two cycles
-  before a done record reaches stage 2 are not in its read data and come
-  from two set registers. A done record whose entry is valid with its own
-  epoch is blocked.
+  itself, sets the entry with its epoch. The epoch is written from a set
+  register in the next cycle, in which no done record is taken, so the RAM
+  needs one port. The epochs set in the two cycles before a done record
+  reaches stage 2 are not in its read data and come from the two set
+  registers. A done record whose entry is valid with its own epoch is
+  blocked.
 * A flow with a frame in flight is pinned in el_fcache from its lookup to
   its release by el_pbuf, which follows its verdict, so the handle names the
   flow for as long as any of its done records can reach el_act. el_fcache

@@ -73,6 +73,7 @@ module el_act (
   // match in stages 1 and 2, and nothing is taken in the cycle a head
   // pointer is written.
   wire act_res_room;
+  wire act_block_writing;
   reg act_load_turn;
   reg act_head_pending;
   reg [ACT_POOL_IDX_W:0] act_pool_free;
@@ -83,8 +84,10 @@ module el_act (
   wire act_pool_room = (act_pool_free > act_pool_claims);
   wire act_stall_load = ald_valid && act_load_turn;
   wire act_take_match = dfa_valid && !act_stall_load && act_pool_room && !act_head_pending;
+  // A done record also waits while a block entry is written, which has the
+  // port of the block epoch RAM.
   wire act_take_done = disp_valid && (!dfa_valid || !act_pool_room) && act_res_room &&
-                       !act_head_pending;
+                       !act_head_pending && !act_block_writing;
   wire act_take = act_take_match || act_take_done;
 
   assign dfa_ready  = act_take_match;
@@ -259,17 +262,19 @@ module el_act (
   reg  [  EL_FLOW_W-1:0] act_set_flow1;
   reg  [ EL_EPOCH_W-1:0] act_set_epoch1;
 
-  el_ram_1r1w #(
+  // An entry set in stage 2 is written from the set registers a cycle later.
+  assign act_block_writing = act_set_valid[0];
+
+  el_ram_sp #(
       .WIDTH(EL_EPOCH_W),
       .DEPTH(ACT_HANDLES)
   ) u_block_ram (
       .clk  (clk),
-      .re   (act_take_done),
-      .raddr(disp_done[EL_DONE_FLOW_LSB+:EL_FLOW_W]),
-      .rdata(act_block_rdata),
-      .we   (act_block_set_s2),
-      .waddr(act_flow_s2),
-      .wdata(act_epoch_s2)
+      .en   (act_take_done || act_block_writing),
+      .we   (act_block_writing),
+      .addr (act_block_writing ? act_set_flow0 : disp_done[EL_DONE_FLOW_LSB+:EL_FLOW_W]),
+      .wdata(act_set_epoch0),
+      .rdata(act_block_rdata)
   );
 
   always @(posedge clk) begin
@@ -280,8 +285,8 @@ module el_act (
     act_set_epoch1 <= act_set_epoch0;
   end
 
-  // An entry written in the two cycles before a done record reaches stage 2
-  // is not in its read data and is taken from the set registers instead.
+  // An entry set in the two cycles before a done record reaches stage 2 is
+  // not in its read data and is taken from the set registers instead.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_block_valid <= {ACT_HANDLES{1'b0}};
