@@ -292,11 +292,11 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
-   * - Block state and mark compare not synthesized
-     - The block entries of el_act (2,048 valid flops and a 2,048 x 8 SRAM),
-       the kept block bits of el_pbuf (2,048 flops read through a
+   * - Kept blocks and mark compare not synthesized
+     - The kept block bits of el_pbuf (2,048 flops read through a
        2,048-to-1 select in release stage 1) and the mark compare of
-       el_fcache_ctx have not been synthesized or timed.
+       el_fcache_ctx have not been synthesized or timed. el_act with its
+       block entries has (``doc/units/act.rst``, section 7).
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

@@ -289,5 +289,12 @@ outcome with a block entry per flow handle (valid flag in flops, epoch in a
 * el_top adds el_act's DROP_BLOCKED increment to those of el_tcp and
   el_pbuf.
 
+``make synth-unit UNIT=el_act`` at commit ``c1d0246`` gives 25,667 cells,
+15 macros and 177.3 ps of setup slack at the slow corner after synthesis,
+on the pool path from ``act_group_s2`` to ``act_last_group``. The unit had
+13,756 cells and 14 macros before the block entries. Most of the growth is
+the 2,048 valid flags with their decoder and read select. No placed run has
+been made.
+
 ``test-top-blockqueue`` needs el_disp's done records of one flow in order as
 well and stays in the failing list until that part is merged.
