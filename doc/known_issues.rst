@@ -292,11 +292,13 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
-   * - Kept blocks and mark compare not synthesized
-     - The kept block bits of el_pbuf (2,048 flops read through a
-       2,048-to-1 select in release stage 1) and the mark compare of
-       el_fcache_ctx have not been synthesized or timed. el_act with its
-       block entries has (``doc/units/act.rst``, section 7).
+   * - Mark compare not synthesized
+     - The mark compare of el_fcache_ctx, with its hold cycle, has not been
+       synthesized or timed. el_act with its block entries and el_pbuf with
+       its kept block bits have (``doc/units/act.rst``, section 7, and
+       ``doc/units/pbuf.rst``, section 3.1), before placement only. The
+       kept bits cost el_pbuf about 16,000 cells of flops, decoder and read
+       select, which a 2,048 x 1 two-port SRAM tile would save.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

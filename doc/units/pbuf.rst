@@ -157,6 +157,13 @@ with a tracked packet queued or enqueued in the same cycle.
 ``make test-pbuf-late`` drives the case (section 7), and with the kept bit
 ignored it fails at the first frame sent behind a block.
 
+``make synth-unit UNIT=el_pbuf`` at commit ``c1d0246`` gives 77,386 cells,
+52 macros and 252.9 ps of setup slack at the slow corner after synthesis,
+on the existing path from the packet table's bank select to the follow-up
+queue. The kept bits with their decoder and read select account for most of
+the 16,299 cells added since the run of the synthesis notes. No placed run
+has been made.
+
 4. Egress and drops
 -------------------
 
