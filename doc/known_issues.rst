@@ -298,7 +298,7 @@ failing.
        its kept block bits have (``doc/units/act.rst``, section 7, and
        ``doc/units/pbuf.rst``, section 3.1), before placement only. The
        kept bits cost el_pbuf about 16,000 cells of flops, decoder and read
-       select, which a 2,048 x 1 two-port SRAM tile would save.
+       select.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

@@ -161,7 +161,7 @@ ignored it fails at the first frame sent behind a block.
 52 macros and 252.9 ps of setup slack at the slow corner after synthesis,
 on the existing path from the packet table's bank select to the follow-up
 queue. The kept bits with their decoder and read select account for most of
-the 16,299 cells added since the run of the synthesis notes. No placed run
+the 16,299 cells added since the run listed in the synthesis document. No placed run
 has been made.
 
 4. Egress and drops
