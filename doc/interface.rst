@@ -335,13 +335,13 @@ ends. The verdict comes from the first rule of the list below that applies.
    Report-only rules and no match forward the frame.
 
 A block takes effect for every frame of the flow that follows the block frame
-in flow order, whether it arrived before or after the block verdict, and
-such a frame has no match reports. A SYN that starts a new connection (section
+in flow order, whether that frame arrived before or after the block verdict,
+and such a frame has no match reports. A SYN that starts a new connection (section
 8.4) on a flow whose old connection is blocked, or whose block verdict is still
 pending ahead of it, is dropped and counted DROP_BLOCKED like every frame
 behind the block. It still starts the new connection in flow tracking, so the
 new connection is not blocked and a retransmission of that SYN is forwarded.
-Payload carried by that SYN is dropped with it and is not scanned.
+Payload carried by that SYN is dropped with it.
 
 7.3 Match reports
 ~~~~~~~~~~~~~~~~~

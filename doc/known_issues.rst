@@ -287,6 +287,15 @@ failing.
        s_axis is stalled in 1,075,242 of them. The specification gives no
        bound on the release time, and the test checks order, content and
        counters only.
+   * - SYN with payload behind a pending block
+     - A SYN that starts a new connection and carries payload is dropped
+       behind a block in both orders, but only when the block reached the
+       context first does el_tcp leave its payload unscanned. When the SYN
+       was classified while the block verdict was pending, its payload is
+       scanned in the new connection and its matches are counted and
+       reported before el_pbuf drops it. The specification leaves the
+       scanning of such a payload open, and no test sends one at the top
+       level.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than
