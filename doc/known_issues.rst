@@ -301,13 +301,6 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
-   * - Mark compare not synthesized
-     - The mark compare of el_fcache_ctx, with its hold cycle, has not been
-       synthesized or timed. el_act with its block entries and el_pbuf with
-       its kept block bits have (``doc/units/act.rst``, section 7, and
-       ``doc/units/pbuf.rst``, section 3.1), before placement only. The
-       kept bits cost el_pbuf about 16,000 cells of flops, decoder and read
-       select.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

@@ -152,8 +152,10 @@ setup slack at the slow corner after synthesis, from the input ``enable``.
 On the same run the worst path from a bank's read data, through the epoch
 compare into a slot of the el_rsm delivery queue, has 661.6 ps. Before the
 rules the unit had 103,488 cells and 965.1 ps on its worst path from the
-bank read data. The unit has not been synthesized with the compare, and no
-placed run has been made. The record port has a mode
+bank read data. With the compare, the same target at commit ``9dd123d``
+gives 104,435 cells, 32 macros and 403.8 ps, again from the input
+``enable``, so no path through the compare is worse. No placed run has been
+made. The record port has a mode
 input, which el_top ties high. With the input low the port makes plain
 byte-masked writes, which the el_fcache unit test uses to count writes in
 the ACT byte.
