@@ -21,19 +21,16 @@ failing.
    * - ``test-top-blockqueue``
      - On two flows a 1,500-byte frame ends in a block rule's pattern and a
        reply frame with a drop rule's pattern follows at once. el_dfa scans
-       the reply's stream beside the longer frame's, so the reply's match
-       can reach el_act before the block frame's. el_disp
-       holds the reply's done record until the block frame's has been sent
-       (``doc/units/disp.rst``, section 1.1), but el_act has no block entry
-       for the flow and gives the reply its own drop verdict. It is counted
-       in DROP_RULE, its match in MATCHES, and its MATCH event is written,
-       where the reference model drops it as a frame of a blocked flow
-       (DROP_BLOCKED) without a scan. MATCHES and DROP_RULE read 4 against
-       2, DROP_BLOCKED 4 against 6, and the ring holds two MATCH events
-       more. The fix still needs a block entry per flow handle in el_act
-       with MATCHES counted at the verdict, a signal from el_fcache when a
-       handle takes another flow so that the entry is cleared, and a
-       DROP_BLOCKED increment from el_act in el_top. None of these is built.
+       the reply's stream beside the longer frame's, so el_act receives the
+       reply's done record about 5,100 cycles before the block frame's done
+       record. el_act's block entry per flow handle, MATCHES counted at the
+       verdict, the handle fills from el_fcache and el_act's DROP_BLOCKED
+       increment are built (``doc/units/act.rst``, section 7), but they drop
+       the reply as blocked only once el_disp sends the done records of one
+       flow in order, which is not merged yet. The reply therefore still
+       gets its own drop verdict: DROP_RULE reads 4 against 2, DROP_BLOCKED
+       4 against 6, and the ring holds two MATCH events more than the
+       model wrote.
    * - ``test-top-dropmark``
      - The conflict before the verdict fails on both of its flows. A held
        segment lies beyond a 1,500-byte frame that a drop rule matches at
@@ -172,6 +169,21 @@ failing.
        UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
        repeated since the pin, unpin and drain changes.
+   * - Drop marks in el_tcp's history
+     - The context keeps the earliest drop mark of each direction
+       (``doc/units/act.rst``, section 4). el_tcp merges the views it wrote
+       into its history over each delivered context and takes a direction's
+       DROPSEQ from the delivered context whenever that direction holds a
+       rule drop there, else from its own view while it holds a mark of its
+       own. The delivered word is the earliest of the marks that have
+       reached the bank, so one case is left: el_tcp records a mark of its
+       own, its write waits in its queue toward el_fcache, and meanwhile the
+       rule drop of a later frame (scanned after el_tcp's decision) lands
+       in the context. A delivery read in that window gives el_tcp the later
+       rule mark until its own write lands, and a retransmission of bytes
+       between the two marks in that time would be forwarded. Closing it
+       needs a 32-bit serial compare in el_tcp's input and classify stages,
+       which is not built. No test reaches the window.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do
@@ -336,6 +348,20 @@ failing.
        DFAs, is the next limit. The figure was measured before el_disp's range
        queues were merged, and ``make test-top-reserve-rate`` checks it
        (section 1).
+   * - SYN with payload behind a pending block
+     - A SYN that starts a new connection and carries payload is dropped
+       behind a block in both orders, but only when the block reached the
+       context first does el_tcp leave its payload unscanned. When the SYN
+       was classified while the block verdict was pending, its payload is
+       scanned in the new connection and its matches are counted and
+       reported before el_pbuf drops it. The specification leaves the
+       scanning of such a payload open, and no test sends one at the top
+       level.
+   * - Match count per frame
+     - el_act counts a frame's matches in a 16-bit field that saturates, and
+       adds the field to MATCHES at the verdict, so a frame with more than
+       65,535 matches is counted as 65,535. A rule set that matches many
+       rules at every offset of a 2,048-byte frame can reach that number.
    * - Not built yet
      - The layout of the full block, and a full-block synthesis after the
        el_disp and el_dfa path fixes.

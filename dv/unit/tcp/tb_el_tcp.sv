@@ -885,7 +885,7 @@ module tb_el_tcp;
   function automatic void model_body(int flow, int id, logic [EL_PKT_W-1:0] rec,
                                      logic [EL_LKS_W-1:0] status, bit from_side);
     logic [2:0] ptype;
-    bit dir, syn, fin, rst, udp, last, origin, conflict;
+    bit dir, syn, fin, rst, udp, last, origin, conflict, syn_restart;
     logic [31:0] seq, ds, dend, fe, aux_low;
     int plen, aux_count;
     model_t s;
@@ -992,7 +992,10 @@ module tb_el_tcp;
       return;
     end
 
-    if (s.blocked && !s.closing) begin
+    // a SYN that starts a new connection leaves the blocked one behind
+    syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
+        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.next[dir]);
+    if (s.blocked && !s.closing && !syn_restart) begin
       want_pb(flow, id, 1, 1, 1);
       if (!model_lost) counts_expected[5]++;
       if (!udp && plen != 0 && !model_lost) mark_drop(flow, dir, ds);
@@ -1134,7 +1137,12 @@ module tb_el_tcp;
       m[flow].dropv[dir] = 0;
       m[flow].fin[dir] = 0;
       m[flow].restart[dir] = 1;
-      if (dend != ds) begin
+      if (s.blocked && !s.closing && syn_restart) begin
+        // dropped like every frame of the blocked connection, payload unscanned
+        want_pb(flow, id, 1, 1, 1);
+        counts_expected[5]++;
+        if (dend != ds) mark_drop(flow, dir, ds);
+      end else if (dend != ds) begin
         want_pb(flow, id, 1, 0, 0);
         want_range(flow, id, ds, dend, 1, 1);
         m[flow].restart[dir] = 0;
@@ -1423,6 +1431,25 @@ module tb_el_tcp;
     void'(send(f, 0, 6001, 20, F_ACK));
     wait_idle();
     expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "new connection unblocked");
+
+    // A SYN of a new connection on a blocked flow is dropped (DROP_BLOCKED)
+    // and starts the connection, whose retransmitted SYN and data go on.
+    set_blocked(f);
+    void'(send(f, 0, 6021, 10, F_ACK));
+    void'(send(f, 0, 9000, 0, F_SYN));
+    wait_idle();
+    expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN on a blocked flow unblocks");
+    void'(send(f, 0, 9000, 0, F_SYN));
+    void'(send(f, 1, 9500, 0, F_SYNACK));
+    void'(send(f, 0, 9001, 20, F_ACK));
+    wait_idle();
+    // the same with payload on the SYN, which is not scanned
+    set_blocked(f);
+    void'(send(f, 0, 12000, 8, F_SYN));
+    void'(send(f, 1, 12500, 0, F_SYNACK));
+    void'(send(f, 0, 12009, 20, F_ACK));
+    wait_idle();
+    expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN with payload unblocks");
 
     // table full, forward then drop
     f = 7;
@@ -1946,6 +1973,23 @@ module tb_el_tcp;
     void'(send(f, 1, 51, 100, F_ACK));
     wait_idle();
     expect_true(counts_seen[0] >= 5, "case 1 retransmissions counted");
+
+    // An own mark of el_tcp, then the earlier mark of a rule drop recorded
+    // in the context while the flow is still in el_tcp's history: a
+    // retransmission between the two marks is dropped.
+    f = 15;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 100, 100, F_ACK));
+    void'(send(f, 0, 300, 100, F_ACK));
+    void'(send(f, 0, 200, 200, F_ACK, 1));
+    wait_idle();
+    expect_true(ctx_store[f][EL_CTX_TCP0_LSB+EL_TCPS_DROPV] &&
+                (ctx_store[f][EL_CTX_DROPSEQ0_LSB+:32] == 32'd200), "own mark at 200");
+    ctx_store[f][EL_CTX_DROPSEQ0_LSB+:32] = 32'd100;
+    ctx_store[f][EL_CTX_ACT_LSB+EL_TCP_CTXA_DROPV0] = 1'b1;
+    m[f].drop[0] = 32'd100;
+    void'(send(f, 0, 150, 50, F_ACK));
+    wait_idle();
 
     // 2: expected 100, [200,300) held, [100,400) arrives, then [400,500) held released
     f = 10;
