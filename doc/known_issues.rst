@@ -41,14 +41,15 @@ failing.
      - The reserve trace ends 1,183,898 cycles after its first beat at
        testbench seed 1, 8.15 times its scan bound of 145,254 cycles
        (Verification, section 4.1), where 1.25 times is allowed, and
-       s_axis is stalled in 1,078,899 cycles. The held segments are
+       s_axis is stalled in 1,078,899 cycles. Seeds 2 and 3 give
+       1,181,651 and 1,181,347 cycles (8.13 times). The held segments are
        released at about one engine's pace for two flows at a time
        (section 3, release throughput).
    * - ``test-top-flood``, ``test-top-flood-drop``
      - 64 established flows send while new flows flood the full table with
        one 64-byte SYN every 8 cycles. With POLICY.TABLE_FULL_DROP the 576
        frames of the flood phase (512 SYNs) take 1,170,735 cycles at
-       testbench seed 1 instead of about 6,400, and s_axis tready is low in
+       testbench seed 1 instead of about 6,300, and s_axis tready is low in
        1,167,122 of them, where it must never be low. Each refusal searches
        for about 2,300 cycles, one search at a time (section 3, refused
        flows). Egress, counters and the TABLE_FULL records agree with the

@@ -403,10 +403,12 @@ The first term spreads the scan work over every engine, and the second scans
 the longest flow on one engine, because every job of a flow goes to one
 engine. The trace must complete within ``1.25 * T`` cycles, counted from the
 first beat taken at s_axis to the last beat sent on m_axis. A trace with a
-hole that later data lies behind has no bound and fails. The wire time of
-the trace is not part of ``T``. The microarchitecture document states no
-release rate, so the bound rests on the scan target of its section 3.3
-alone.
+hole that later data lies behind has no bound and fails, and ``B * D`` must
+equal the model's SCAN_BYTES. The wire time of the trace is not part of
+``T``. The microarchitecture document states no release rate, so the bound
+rests on the scan target of its section 3.3 alone. For the reserve trace
+``B`` is 871,520 bytes, ``B_f`` 17,188 and ``D`` 2, so ``T`` is 145,254
+cycles and the limit 181,568, while the wire time is about 96,000 cycles.
 
 ``make test-top-flood`` paces its flood phase like a 50GbE wire: every frame
 takes its length plus 20 bytes of preamble and gap at 10.5 bytes a cycle, so
