@@ -47,11 +47,11 @@ failing.
        (section 3, release throughput).
    * - ``test-top-flood``, ``test-top-flood-drop``
      - 64 established flows send while new flows flood the full table with
-       one 64-byte SYN every 8 cycles. With POLICY.TABLE_FULL_DROP the 576
-       frames of the flood phase (512 SYNs) take 1,170,735 cycles at
+       one 64-byte SYN every 8 cycles. Under either table-full policy the
+       576 frames of the flood phase (512 SYNs) take 1,170,735 cycles at
        testbench seed 1 instead of about 6,300, and s_axis tready is low in
        1,167,122 of them, where it must never be low. Seed 2 gives
-       1,170,824 and 1,167,211 under both policies. Each refusal searches
+       1,170,824 and 1,167,211. Each refusal searches
        for about 2,300 cycles, one search at a time (section 3, refused
        flows). Egress, counters and the TABLE_FULL records agree with the
        model, so only the rate fails.
