@@ -474,6 +474,13 @@ without payload ahead of ``N`` is held like any future segment and released
 when ``N`` reaches its sequence number. A FIN whose sequence number is held
 already (inside a held segment or on a held FIN) is dropped (HOLD_REFUSED).
 
+A payload byte at or beyond the sequence number of a held FIN of the same
+direction conflicts with that FIN. A segment with such a byte, in order or
+future, writes an EVASION event (its offset field holds the segment's first
+sequence number), counts EVASION and is dropped as EVASION under both values
+of POLICY.EVASION_FWD, because the held FIN leaves no held byte that could
+win. A FIN without payload beyond a held FIN is no conflict.
+
 Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
 the held ones. A difference sets the flow's evasion flag, writes an EVASION

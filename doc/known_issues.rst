@@ -192,13 +192,6 @@ failing.
      - Under EVASION_FWD a conflicting segment is stored only up to the first
        later held segment it overlaps, so its bytes beyond that segment are
        not kept, unlike the reference model.
-   * - Data over a held FIN
-     - An in-order segment whose payload covers the sequence number ``s``
-       of a held FIN is scanned up to ``s``, the FIN is released, and the
-       rest of the segment is scanned from ``s + 1``, so its byte at ``s``
-       is neither scanned nor flagged. The specification does not say
-       whether a data byte on a held FIN's sequence number differs from
-       it. No test covers the case.
    * - Rule-generation test timing
      - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
        after the last beat of a 1,400-byte frame and assume that its job has

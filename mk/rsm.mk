@@ -46,6 +46,7 @@ $(eval $(call rsm_test,void,+verilator+seed+34 +mode=9))
 $(eval $(call rsm_test,keep,+verilator+seed+35 +mode=10))
 $(eval $(call rsm_test,keep-random,+verilator+seed+36 +mode=0 +commands=1500 +blocks=61 +flows=8 +keep=50))
 $(eval $(call rsm_test,fin,+verilator+seed+37 +mode=11))
+$(eval $(call rsm_test,findata,+verilator+seed+40 +mode=13))
 $(eval $(call rsm_test,axierr,+verilator+seed+38 +mode=12))
 $(eval $(call rsm_test,random-err,+verilator+seed+39 +mode=0 +commands=1500 +blocks=61 +flows=8 +rderr=5))
 

@@ -81,6 +81,9 @@ follows, in this order of checks.
 ==================================================  ============================================
 Condition                                           Handling
 ==================================================  ============================================
+a payload byte at or beyond a held FIN's number     refused with CONFLICT and FIN_CONFLICT (aux
+                                                    bit 36) without a compare, also under KEEP;
+                                                    HOLD_REFUSED is not counted
 bytes overlap held bytes of the direction           overlap compare (section 3.3); a difference
                                                     refuses the hold with CONFLICT set, and
                                                     HOLD_REFUSED is not counted
@@ -104,8 +107,14 @@ number, and CONFLICT (bit 37) when the refusal comes from a difference.
 A FIN without payload is held like any other segment and takes one of the
 eight entries. It is refused when its sequence number lies inside a held
 segment or on a held FIN. Only payload bytes take part in the overlap
-compare, so a FIN never starts one. The list entry keeps the FIN in its fin
-bit (interface specification, section 3.3).
+compare. The list entry keeps the FIN in its fin bit (interface
+specification, section 3.3). A segment with a payload byte at or beyond the
+number of a held FIN conflicts with it (interface specification, section
+8.5). The list evaluation finds it for every entry at once, from the same
+difference of sequence numbers as the overlap check, and the unit then
+refuses a HOLD, or answers a compare, with CONFLICT and FIN_CONFLICT set and
+no byte compare, so ``el_tcp`` drops the frame whatever EVASION_FWD says.
+A FIN without payload beyond a held FIN is held as usual.
 
 A HOLD of a frame of up to 2,016 bytes takes its block as soon as the cache
 offers one and copies the frame while its list record is read and scanned,
@@ -150,8 +159,9 @@ the first entry that differs.
 
 A RELEASE with COMPARE changes nothing in the list. It answers with PIN, the
 command's packet record with ptype REINJECT, ORIGIN (aux bit 38) set, CONFLICT
-(aux bit 37) set when any byte differs and the direction's held summary, and
-then UNPIN. The frame's cells are left in ``el_pbuf``.
+(aux bit 37) set when any byte differs or a payload byte lies at or beyond a
+held FIN, FIN_CONFLICT (aux bit 36) in the latter case, and the direction's
+held summary, and then UNPIN. The frame's cells are left in ``el_pbuf``.
 
 3.4 Re-injected record
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -387,6 +397,10 @@ Test            Content
                 an equal one with every sequence number held (refused)
 ``fin``         FINs without payload held, refused inside a held segment, on a
                 held FIN and as the ninth entry, then released in order
+``findata``     payload over a held FIN: holds with and without KEEP over it,
+                at it and beyond it, a frame of 2,040 bytes and a ninth entry
+                beyond it, compares ending at it and past it, data and FINs
+                held up to it
 ``axierr``      SLVERR on the header beat, a frame beat and the only segment of
                 a release, on the block write of a hold that is released, of a
                 copy that is refused, of a segment that is freed and of a
@@ -398,9 +412,9 @@ Test            Content
 
 The ``keep-random`` test is the ``random`` test with half of the
 straddling holds marked KEEP and given a changed byte. The random tests give
-the FIN flag to half of the segments and send a FIN without payload in 6
-percent of the holds, at a unit start, at the end of a held segment or
-inside one.
+the FIN flag to 10 percent of the segments (``+fin=``) and send a FIN without
+payload in 6 percent of the holds, at a unit start, at the end of a held
+segment or inside one, so later payload often meets a held FIN.
 
 The ``tcp`` test (``dv/unit/rsm/tb_rsm_tcp.sv``) connects the real ``el_tcp``
 and ``el_rsm`` with behavioral models of ``el_fcache`` (context store, park

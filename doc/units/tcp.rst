@@ -221,8 +221,11 @@ and a plain RELEASE from ``L`` follows. Its tail, ``[N', e)`` where ``N'`` is
 ``N`` after the last re-injected segment, is emitted as the second range of
 the same frame with ``last`` when the last re-injected segment is processed.
 With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
-``N`` and the park ends with the held segments untouched. A conflict always
-sets the EVASION flag, writes an EVASION event and counts EVASION.
+``N`` and the park ends with the held segments untouched. The same happens
+under EVASION_FWD when the answer also carries aux bit 36 (FIN_CONFLICT),
+which el_rsm sets when a payload byte of the frame lies at or beyond a held
+FIN, since no held byte could win there. A conflict always sets the EVASION
+flag, writes an EVASION event and counts EVASION.
 
 The held segment that made the compare can be refused after the compare was
 sent, when its HOLD was still queued at el_rsm. Its HOLD_NAK then reaches
@@ -247,7 +250,10 @@ held count, and enqueues the frame with a drop verdict, also under
 EVASION_FWD, because a future segment never leaves ahead of its gap. Under
 EVASION_FWD such a conflict comes only from a segment that el_rsm could not
 keep, because it found no free block, would have been the ninth held one
-or came in a frame above 2,016 bytes.
+or came in a frame above 2,016 bytes, or from payload over a held FIN
+(FIN_CONFLICT, aux bit 36). The EVASION event's dropped flag and DROPSEQ
+follow the conflicts that are dropped as EVASION: those without EVASION_FWD
+and those with FIN_CONFLICT.
 When the refused segment was the lowest, ``L`` is
 taken from aux only when the aux count equals the new held count. Otherwise
 holds of the direction are still queued behind the refused one and missing
@@ -426,8 +432,9 @@ The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
 of el_fcache (delivery delay, park with pull-back of undelivered records,
 wait-list replay, pin counts, the cause of a FULL record in its flow
 field), el_rsm (sorted lists of eight, compare by byte version, release,
-skip, refusal of a conflict, of a ninth segment or of a FIN whose sequence
-number is held, in that order, a segment lost at release), el_pbuf, el_disp and el_evq. A reference
+skip, refusal of payload over a held FIN, of a conflict, of a ninth segment
+or of a FIN whose sequence number is held, in that order, a segment lost at
+release), el_pbuf, el_disp and el_evq. A reference
 model of the rules above predicts, per flow, the frames sent to el_pbuf, the
 ranges, the el_rsm commands, the el_fcache operations and the events, and the
 counters and generation counts in total. Independently of the model, the
@@ -470,6 +477,11 @@ test-tcp-evfwd       EVASION_FWD: a conflicting future segment whose bytes are
 test-tcp-ninth       a ninth segment over held bytes, with a difference and
                      without one, under both EVASION_FWD values: the conflict
                      writes the EVASION event and is dropped
+test-tcp-findata     payload over a held FIN under both EVASION_FWD values:
+                     future and in-order segments over and beyond a FIN
+                     without payload, and over the FIN of a held segment,
+                     dropped with the EVASION event; data before the FIN held
+                     and released; a FIN beyond a held FIN held
 test-tcp-reset       four resets in mid-traffic, two of them while a release holds
                      a park entry: outputs quiet and the unit idle in reset, a
                      record taken in the first cycle after it, and new traffic

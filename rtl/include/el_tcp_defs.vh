@@ -53,6 +53,9 @@ localparam integer EL_TCP_AUX_VOID = 39;
 // el_rsm to el_tcp: released segment lost to a block read or write error,
 // no frame, its sequence span only (REINJECT without ORIGIN)
 localparam integer EL_TCP_AUX_LOST = 37;
+// el_rsm to el_tcp: refusal or compare answer whose conflict is a payload byte
+// at or beyond a held FIN, dropped whatever EVASION_FWD says
+localparam integer EL_TCP_AUX_FIN_CONFLICT = 36;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)

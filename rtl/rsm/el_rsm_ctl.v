@@ -130,6 +130,7 @@ module el_rsm_ctl (
   wire list_trim_any;
   wire [EL_LEN_W-1:0] list_trim_plen;
   wire list_all_held;
+  wire list_fin_conflict;
   wire store_void = conflict && list_all_held;
   wire store_trim = conflict && list_trim_any;
   reg [EL_LEN_W-1:0] store_plen;
@@ -206,6 +207,7 @@ module el_rsm_ctl (
       .eval        (state == EL_RSM_S_EVAL),
       .full        (list_full),
       .all_held    (list_all_held),
+      .fin_conflict(list_fin_conflict),
       .dir_count   (list_count),
       .dir_low     (list_low),
       .trim_any    (list_trim_any),
@@ -442,53 +444,54 @@ module el_rsm_ctl (
   // Command sequence
   // ==========================================================================
   el_rsm_seq u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tcp_fire      (tcp_fire),
-      .tcp_op        (tcp_op),
-      .tcp_compare   (tcp_compare),
-      .tcp_fresh     (tcp_fresh),
-      .cmd_keep      (cmd_keep),
-      .oversize      (cmd_len > MAX_HELD),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tcp_fire         (tcp_fire),
+      .tcp_op           (tcp_op),
+      .tcp_compare      (tcp_compare),
+      .tcp_fresh        (tcp_fresh),
+      .cmd_keep         (cmd_keep),
+      .oversize         (cmd_len > MAX_HELD),
       // Longer frames never reach the unit, and the compare's frame store holds 2,048 bytes
-      .overlong      (cmd_len > MAX_FRAME),
-      .state         (state),
-      .cmd_op        (cmd_op),
-      .cmd_compare   (cmd_compare),
-      .conflict      (conflict),
-      .stored        (stored),
-      .early         (early),
-      .list_beat     (list_beat),
-      .cnt_inc       (cnt_inc),
-      .list_beat_fire(list_beat_fire),
-      .rd_last       (rd_last),
-      .scan_busy     (scan_busy),
-      .list_full     (list_full),
-      .list_all_held (list_all_held),
-      .ovl_any       (ovl_any),
-      .rel_any       (rel_any),
-      .rel_last      (rel_last),
-      .early_take    (early_take),
-      .copy_fin      (copy_fin),
-      .load_done     (load_done),
-      .cmp_busy      (cmp_busy),
-      .cmp_differ    (cmp_differ),
-      .blk_done      (blk_done),
-      .blk_lost      (blk_lost),
-      .blk_wrote     (blk_wrote),
-      .id_have       (id_have),
-      .rq_ready      (rq_ready),
-      .wq_ready      (wq_ready),
-      .w_ready       (w_ready),
-      .alloc_valid   (alloc_valid),
-      .pool_empty    (pool_empty),
-      .put_fire      (put_fire),
-      .put_armed     (put_armed),
-      .mark_pending  (mark_pending),
-      .mark_hit      (mark_hit),
-      .pbuf_vd_ready (pbuf_vd_ready),
-      .fc_ready      (fc_ready),
-      .fc_op_ready   (fc_op_ready)
+      .overlong         (cmd_len > MAX_FRAME),
+      .state            (state),
+      .cmd_op           (cmd_op),
+      .cmd_compare      (cmd_compare),
+      .conflict         (conflict),
+      .stored           (stored),
+      .early            (early),
+      .list_beat        (list_beat),
+      .cnt_inc          (cnt_inc),
+      .list_beat_fire   (list_beat_fire),
+      .rd_last          (rd_last),
+      .scan_busy        (scan_busy),
+      .list_full        (list_full),
+      .list_all_held    (list_all_held),
+      .list_fin_conflict(list_fin_conflict),
+      .ovl_any          (ovl_any),
+      .rel_any          (rel_any),
+      .rel_last         (rel_last),
+      .early_take       (early_take),
+      .copy_fin         (copy_fin),
+      .load_done        (load_done),
+      .cmp_busy         (cmp_busy),
+      .cmp_differ       (cmp_differ),
+      .blk_done         (blk_done),
+      .blk_lost         (blk_lost),
+      .blk_wrote        (blk_wrote),
+      .id_have          (id_have),
+      .rq_ready         (rq_ready),
+      .wq_ready         (wq_ready),
+      .w_ready          (w_ready),
+      .alloc_valid      (alloc_valid),
+      .pool_empty       (pool_empty),
+      .put_fire         (put_fire),
+      .put_armed        (put_armed),
+      .mark_pending     (mark_pending),
+      .mark_hit         (mark_hit),
+      .pbuf_vd_ready    (pbuf_vd_ready),
+      .fc_ready         (fc_ready),
+      .fc_op_ready      (fc_op_ready)
   );
 
   always @(posedge clk) begin
@@ -560,6 +563,7 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == EL_RSM_S_ANS);
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = (state == EL_RSM_S_ANS) || stored;
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = conflict && list_fin_conflict;
     end else if (state == EL_RSM_S_VOID) begin
       fc_pkt[EL_PKT_DIR_LSB] = cmd_dir;
       fc_pkt[EL_PKT_SEQ_LSB+:32] = cmd_seq;

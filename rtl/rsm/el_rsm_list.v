@@ -32,6 +32,7 @@ module el_rsm_list (
     output wire                      all_held,
     output reg  [EL_AUX_COUNT_W-1:0] dir_count,
     output reg  [              31:0] dir_low,
+    output reg                       fin_conflict,
 
     // first overlapping entry that starts after the command's segment
     output reg                trim_any,
@@ -74,6 +75,7 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_before;
   wire [EL_RSM_ENTRIES-1:0] entry_overlap;
   wire [EL_RSM_ENTRIES-1:0] entry_later;
+  wire [EL_RSM_ENTRIES-1:0] entry_past_fin;
   wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
   // A FIN takes the sequence number after the payload
   wire [              31:0] cmd_stop = cmd_end + {31'd0, cmd_fin};
@@ -102,6 +104,9 @@ module el_rsm_list (
           (plen != {EL_LEN_W{1'b0}}) &&
           !end_lead[31] && (end_lead != 32'd0) && !seg_lead[31] && (seg_lead != 32'd0);
       assign entry_later[entry] = entry_overlap[entry] && seq_lead[31];
+      // A payload byte at or beyond a held FIN's number conflicts with it
+      assign entry_past_fin[entry] = entry_same[entry] && word[EL_RSM_ENT_FIN] && cmd_bytes &&
+          !end_lead[31] && (end_lead > {{(32 - EL_LEN_W) {1'b0}}, plen});
     end
   endgenerate
 
@@ -152,21 +157,23 @@ module el_rsm_list (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_on     <= 1'b0;
-      scan_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
-      keep_index  <= {EL_RSM_ENTRY_IDX_W{1'b0}};
-      rel_mask    <= {EL_RSM_ENTRIES{1'b0}};
-      ovl_mask    <= {EL_RSM_ENTRIES{1'b0}};
-      before_mask <= {EL_RSM_ENTRIES{1'b0}};
-      full        <= 1'b0;
-      trim_any    <= 1'b0;
-      dir_count   <= {EL_AUX_COUNT_W{1'b0}};
-      dir_low     <= 32'd0;
+      scan_on      <= 1'b0;
+      scan_index   <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      keep_index   <= {EL_RSM_ENTRY_IDX_W{1'b0}};
+      rel_mask     <= {EL_RSM_ENTRIES{1'b0}};
+      ovl_mask     <= {EL_RSM_ENTRIES{1'b0}};
+      before_mask  <= {EL_RSM_ENTRIES{1'b0}};
+      full         <= 1'b0;
+      trim_any     <= 1'b0;
+      fin_conflict <= 1'b0;
+      dir_count    <= {EL_AUX_COUNT_W{1'b0}};
+      dir_low      <= 32'd0;
     end else if (eval) begin
-      before_mask <= entry_before;
-      ovl_mask    <= entry_overlap;
-      full        <= &entry_valid;
-      trim_any    <= |entry_later;
+      before_mask  <= entry_before;
+      ovl_mask     <= entry_overlap;
+      full         <= &entry_valid;
+      trim_any     <= |entry_later;
+      fin_conflict <= |entry_past_fin;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
       scan_index <= {EL_RSM_ENTRY_IDX_W{1'b0}};

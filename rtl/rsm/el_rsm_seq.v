@@ -32,6 +32,7 @@ module el_rsm_seq (
     input wire scan_busy,
     input wire list_full,
     input wire list_all_held,
+    input wire list_fin_conflict,
     input wire ovl_any,
     input wire rel_any,
     input wire rel_last,
@@ -141,10 +142,17 @@ module el_rsm_seq (
           state <= EL_RSM_S_DECIDE;
         end
         EL_RSM_S_DECIDE: begin
-          if (cmd_compare) begin
+          // Data over a held FIN conflicts without a compare and is never kept
+          if (cmd_compare && list_fin_conflict) begin
+            conflict <= 1'b1;
+            state    <= EL_RSM_S_PIN;
+          end else if (cmd_compare) begin
             state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_PIN;
-          end else if (early && (list_full || ovl_any || list_all_held)) begin
+          end else if (early && (list_full || ovl_any || list_all_held || list_fin_conflict)) begin
             state <= EL_RSM_S_DROP;
+          end else if (!overlong && list_fin_conflict) begin
+            conflict <= 1'b1;
+            state    <= EL_RSM_S_NAK;
           end else if (overlong || (!ovl_any && (list_full || oversize || list_all_held))) begin
             refuse <= 1'b1;
             state  <= EL_RSM_S_NAK;

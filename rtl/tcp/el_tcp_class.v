@@ -105,6 +105,8 @@ module el_tcp_class (
   wire aux_void = aux[EL_TCP_AUX_VOID];
   wire aux_lost = aux[EL_TCP_AUX_LOST];
   wire aux_kept = aux[EL_TCP_AUX_KEPT];
+  // A conflict with a held FIN is dropped under either EVASION_FWD value
+  wire conflict_drop = aux_conflict && (!cfg_evasion_fwd || aux[EL_TCP_AUX_FIN_CONFLICT]);
 
   wire is_pkt = (ptype == EL_PTYPE_PKT);
   wire is_reinject = (ptype == EL_PTYPE_REINJECT);
@@ -355,11 +357,11 @@ module el_tcp_class (
           ev_valid   = 1'b1;
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
-          ev_dropped = !cfg_evasion_fwd;
+          ev_dropped = conflict_drop;
           cnt[CNT_EVASION] = 1'b1;
           // A future segment never leaves ahead of its gap, so a conflicting
           // one that el_rsm could not keep is dropped even under EVASION_FWD.
-          set_dropseq = !cfg_evasion_fwd && !dropv;
+          set_dropseq = conflict_drop && !dropv;
           dropseq_value = seq;
         end
       end else if (is_void) begin
@@ -446,10 +448,10 @@ module el_tcp_class (
           ev_valid   = 1'b1;
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
-          ev_dropped = !cfg_evasion_fwd;
+          ev_dropped = conflict_drop;
           cnt[CNT_EVASION] = 1'b1;
         end
-        if (aux_conflict && !cfg_evasion_fwd) begin
+        if (conflict_drop) begin
           pb_vd_valid   = 1'b1;
           pb_verdict    = EL_VERDICT_DROP;
           set_dropseq   = !dropv;

@@ -42,6 +42,7 @@ module tb_el_rsm;
   localparam int MODE_KEEP = 10;
   localparam int MODE_FIN = 11;
   localparam int MODE_AXIERR = 12;
+  localparam int MODE_FINDATA = 13;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -58,6 +59,7 @@ module tb_el_rsm;
   int corrupt_pct = 20;
   int keep_pct = 0;
   int read_error_pct = 0;
+  int fin_pct = 10;
   longint watchdog = 3000000;
 
   // ==========================================================================
@@ -360,6 +362,7 @@ module tb_el_rsm;
   int            long_conflicts = 0;
   int            fin_held = 0;
   int            fin_refused = 0;
+  int            fin_conflicts = 0;
   int            lost_records = 0;
   int            lost_frees = 0;
   bit            given_id           [int];
@@ -437,7 +440,7 @@ module tb_el_rsm;
     s.poff  = poff;
     s.len   = poff + plen;
     s.flags = 8'($urandom);
-    if (fin >= 0) s.flags[EL_TCPF_FIN] = fin[0];
+    s.flags[EL_TCPF_FIN] = (fin >= 0) ? fin[0] : 1'b0;
     s.port  = 4'($urandom);
     s.ack   = $urandom;
     s.data  = new[s.len];
@@ -452,10 +455,19 @@ module tb_el_rsm;
   endfunction
 
   // Overlap with held bytes of the direction: any payload byte differing,
-  // every sequence number held (a FIN takes the one after the payload)
-  function automatic void overlap(int flow, Seg s, output bit differ, output bit all_held);
+  // every sequence number held (a FIN takes the one after the payload), and
+  // a payload byte at or beyond the number of a held FIN
+  function automatic void overlap(int flow, Seg s, output bit differ, output bit all_held,
+                                  output bit past_fin);
     differ   = 1'b0;
+    past_fin = 1'b0;
     all_held = (span_of(s) != 0);
+    foreach (held[flow][k]) begin
+      Seg h = held[flow][k];
+      bit [31:0] beyond = s.seq + 32'(s.plen) - (h.seq + 32'(h.plen));
+      if ((h.dir == s.dir) && h.flags[EL_TCPF_FIN] && (s.plen != 0) && !beyond[31] && (beyond != 0))
+        past_fin = 1'b1;
+    end
     for (int i = 0; i < span_of(s); i++) begin
       bit covered;
       byte unsigned mine;
@@ -493,7 +505,7 @@ module tb_el_rsm;
 
   // Answer record: the command's record with a new type and the summary
   function automatic void expect_answer(int kind, bit [EL_PKT_W-1:0] pkt, int flow, int dir,
-                                        bit conflict);
+                                        bit conflict, bit past_fin = 0);
     Expect e = new;
     e.kind = kind;
     e.flow = flow;
@@ -505,6 +517,7 @@ module tb_el_rsm;
     e.pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, dir));
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
+    e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = past_fin;
     exp_out.push_back(e);
     answers[(kind == EXP_ANSWER) ? 2 + conflict : conflict]++;
   endfunction
@@ -518,11 +531,19 @@ module tb_el_rsm;
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
     bit all_held;
+    bit past_fin;
     int id = pb_store(s.data, s.port);
     pkt = command_record(s, id, flow);
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
-    overlap(flow, s, differ, all_held);
+    overlap(flow, s, differ, all_held, past_fin);
+    // data over a held FIN is refused as a conflict ahead of every other check
+    if (past_fin && (s.len <= 2048)) begin
+      expect_answer(EXP_NAK, pkt, flow, dir, 1'b1, 1'b1);
+      fin_conflicts++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     // a kept conflict, all held or not, is refused only for want of a block,
     // as the ninth entry or as a frame above 2,016 bytes; the compare comes first
     if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) ||
@@ -586,13 +607,15 @@ module tb_el_rsm;
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
     bit all_held;
+    bit past_fin;
     int id = pb_store(s.data, s.port);
     pkt = command_record(s, id, flow);
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] = 1'b1;
     push_cmd(EL_RSOP_RELEASE, pkt, flow, dir_low(flow, dir));
-    overlap(flow, s, differ, all_held);
+    overlap(flow, s, differ, all_held, past_fin);
     expect_op(EL_FCOP_PIN, flow);
-    expect_answer(EXP_ANSWER, pkt, flow, dir, differ);
+    expect_answer(EXP_ANSWER, pkt, flow, dir, differ || past_fin, past_fin);
+    if (past_fin) fin_conflicts++;
     expect_op(EL_FCOP_UNPIN, flow);
   endfunction
 
@@ -1118,15 +1141,16 @@ module tb_el_rsm;
         gen_hold(flow, dir, seq, 0, frame_poff(), 0, -1, 0, 1);
       end else if (chance(8) && (dir_count(flow, dir) != 0)) begin
         Seg s = held[flow][$urandom_range(held[flow].size()-1)];
-        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct, -1, chance(keep_pct));
+        gen_hold(flow, s.dir, s.seq, s.plen, frame_poff(), corrupt_pct, -1, chance(keep_pct),
+                 chance(fin_pct));
       end else if (chance(15)) begin
         // straddles a unit boundary, so it may overlap held bytes
         bit [31:0] seq = unit_seq(flow, dir, k) + 32'($urandom_range(unit_len[flow] - 1));
         bit keep = chance(keep_pct);
         gen_hold(flow, dir, seq, plen, frame_poff(), corrupt_pct,
-                 keep ? $urandom_range(plen - 1) : -1, keep);
+                 keep ? $urandom_range(plen - 1) : -1, keep, chance(fin_pct));
       end else begin
-        gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff, corrupt_pct);
+        gen_hold(flow, dir, unit_seq(flow, dir, k), plen, poff, corrupt_pct, -1, 0, chance(fin_pct));
       end
     end else if (pick < 62) begin
       if (dir_count(flow, dir) != 0) begin
@@ -1284,14 +1308,15 @@ module tb_el_rsm;
         for (int f = 14; f <= 15; f++) begin
           int d = f - 14;
           bit [31:0] n = next_seq[f][d];
+          // held ahead of the FIN at n + 300, whose later payload would conflict with it
+          gen_hold(f, d, n + 500, 60, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 560, 0, 54, 0, -1, 0, 1);
           gen_hold(f, d, n + 100, 100, 54, 0, -1, 0, 0);
           gen_hold(f, d, n + 300, 0, 54, 0, -1, 0, 1);
           gen_hold(f, d, n + 300, 0, 66, 0, -1, 0, 1);
           gen_hold(f, d, n + 150, 0, 54, 0, -1, 0, 1);
           gen_hold(f, d, n + 200, 100, 54, 0, -1, 0, 0);
           gen_hold(f, d, n + 250, 50, 54, 0, -1, 0, 1);
-          gen_hold(f, d, n + 500, 60, 54, 0, -1, 0, 1);
-          gen_hold(f, d, n + 560, 0, 54, 0, -1, 0, 1);
           gen_hold(f, d, n + 20, 0, 54, 0, -1, 0, 1);
           gen_release(EL_RSOP_RELEASE, f, d, n + 20);
           gen_release(EL_RSOP_RELEASE, f, d, n + 100);
@@ -1302,6 +1327,37 @@ module tb_el_rsm;
         gen_hold(16, 1, unit_seq(16, 1, 9), 0, 54, 0, -1, 0, 1);
         gen_hold(16, 1, unit_seq(16, 1, 10), 0, 54, 0, -1, 0, 1);
         gen_release(EL_RSOP_SKIP, 16, 1, next_seq[16][1]);
+      end
+      MODE_FINDATA: begin
+        // payload bytes at or beyond a held FIN: refused as conflicts with or
+        // without KEEP, ahead of the list and length limits; answered as
+        // conflicts to compares; FINs and data up to the FIN are still held
+        for (int f = 18; f <= 19; f++) begin
+          int d = f - 18;
+          bit [31:0] n = next_seq[f][d];
+          gen_hold(f, d, n + 300, 0, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 250, 100, 54, 0, -1, 0, 0);
+          gen_hold(f, d, n + 250, 100, 60, 0, -1, 1, 0);
+          gen_hold(f, d, n + 300, 40, 66, 0, -1, 1, 1);
+          gen_hold(f, d, n + 400, 50, 54, 0, -1, 0, 0);
+          gen_hold(f, d, n + 299, 1, 54, 0, -1, 1, 0);
+          gen_hold(f, d, n + 200, 100, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 500, 0, 54, 0, -1, 0, 1);
+          gen_hold(f, d, n + 100, 60, 54, 0, -1, 0, 0);
+          gen_hold(f, d, n + 140, 60, 70, 0, 10, 0, 0);
+          gen_hold(f, d, n + 150, 200, 1840, 0, -1, 0, 0);
+          gen_compare(f, d, n, 300);
+          gen_compare(f, d, n, 301);
+          gen_compare(f, d, n - 5, 410, 0, 20);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 100);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 500);
+        end
+        // a ninth segment past a held FIN and a FIN with payload held last
+        for (int k = 1; k <= 7; k++) gen_hold(20, 0, unit_seq(20, 0, k + 1), unit_len[20], 54, 0, -1, 0, 0);
+        gen_hold(20, 0, unit_seq(20, 0, 9), unit_len[20], 54, 0, -1, 0, 1);
+        gen_hold(20, 0, unit_seq(20, 0, 9) + 10, unit_len[20], 54, 0, -1, 1, 0);
+        gen_hold(20, 0, unit_seq(20, 0, 12), unit_len[20], 54, 0, -1, 0, 0);
+        gen_release(EL_RSOP_SKIP, 20, 0, next_seq[20][0]);
       end
       MODE_SPAN: begin
         for (int f = 9; f <= 10; f++) begin
@@ -1436,6 +1492,7 @@ module tb_el_rsm;
     void'($value$plusargs("unit=%d", unit_max));
     void'($value$plusargs("keep=%d", keep_pct));
     void'($value$plusargs("rderr=%d", read_error_pct));
+    void'($value$plusargs("fin=%d", fin_pct));
     void'($value$plusargs("valid=%d", valid_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("bmin=%d", b_min));
@@ -1490,12 +1547,15 @@ module tb_el_rsm;
              exp_counts[2], cycle);
     $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts (%0d all held)",
              answers[0], answers[1], answers[2], answers[3], voids, kept, kept_void);
+    $display("conflicts with a held FIN %0d", fin_conflicts);
     $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
              fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
     if ((mode == MODE_FULL) && ((full_conflicts != 3) || (long_conflicts != 2)))
       fail($sformatf("%0d conflicts as the ninth entry and %0d above 2,016 bytes, expected 3 and 2",
                      full_conflicts, long_conflicts));
     if ((mode == MODE_VOID) && (voids != 3)) fail($sformatf("%0d empty releases, expected 3", voids));
+    if ((mode == MODE_FINDATA) && (fin_conflicts != 16))
+      fail($sformatf("%0d conflicts with a held FIN, expected 16", fin_conflicts));
     if ((mode == MODE_FIN) && ((fin_held != 5) || (fin_refused != 7)))
       fail($sformatf("%0d FINs held and %0d refused, expected 5 and 7", fin_held, fin_refused));
     // The blocks whose writes failed hold stale bytes, so their headers may or

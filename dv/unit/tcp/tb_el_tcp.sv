@@ -446,6 +446,23 @@ module tb_el_tcp;
     return 0;
   endfunction
 
+  // a payload byte at or beyond the number of a held FIN
+  function automatic bit past_fin(int id, int flow, bit dir);
+    frame_t f;
+    f = frames[id];
+    if (f.plen == 0) return 0;
+    foreach (held[flow][dir][i]) begin
+      logic [31:0] beyond;
+      held_t h;
+      h = held[flow][dir][i];
+      beyond = (f.seq + 32'(f.plen)) - (h.seq + 32'(h.plen));
+      if (frames[h.pkt].flags[EL_TCPF_FIN] && (h.plen == frames[h.pkt].plen) && !beyond[31] &&
+          (beyond != 0))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // a future segment whose payload bytes are all held already
   function automatic bit all_held(int id, int flow, bit dir);
     frame_t f;
@@ -465,7 +482,8 @@ module tb_el_tcp;
   endfunction
 
   function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
-                                     bit conflict, int flow, bit dir, bit kept = 0);
+                                     bit conflict, int flow, bit dir, bit kept = 0,
+                                     bit fin_conflict = 0);
     entry_t e;
     logic [EL_AUX_W-1:0] aux;
     aux = '0;
@@ -474,6 +492,8 @@ module tb_el_tcp;
     aux[EL_AUX_LAST_LSB] = last;
     aux[EL_TCP_AUX_ORIGIN] = origin;
     aux[EL_TCP_AUX_CONFLICT] = conflict;
+    // FIN_CONFLICT shares its bit with LAST, which refusals and answers never carry
+    if (fin_conflict) aux[EL_TCP_AUX_FIN_CONFLICT] = 1'b1;
     // KEPT shares its bit with ORIGIN
     if (kept) aux[EL_TCP_AUX_KEPT] = 1'b1;
     frames[id].ptype = ptype;
@@ -505,8 +525,10 @@ module tb_el_tcp;
     case (op)
       EL_RSOP_HOLD: begin
         pins[flow]--;
-        // the compare comes before the limit of eight, as in el_rsm
-        if (!conflicts(id, flow, dir) &&
+        // data over a held FIN comes first, then the compare, then the limit of eight
+        if (past_fin(id, flow, dir)) begin
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir, 0, 1);
+        end else if (!conflicts(id, flow, dir) &&
             (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir))) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
         end else if (conflicts(id, flow, dir) && pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] &&
@@ -528,7 +550,9 @@ module tb_el_tcp;
       end
       EL_RSOP_RELEASE: begin
         if (pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]) begin
-          rsm_answer(id, EL_PTYPE_REINJECT, 0, 1, conflicts(id, flow, dir), flow, dir);
+          rsm_answer(id, EL_PTYPE_REINJECT, 0, 1,
+                     conflicts(id, flow, dir) || past_fin(id, flow, dir), flow, dir, 0,
+                     past_fin(id, flow, dir));
         end else begin
           logic [31:0] edge_seq;
           edge_seq = seq;
@@ -878,7 +902,7 @@ module tb_el_tcp;
   function automatic void model_body(int flow, int id, logic [EL_PKT_W-1:0] rec,
                                      logic [EL_LKS_W-1:0] status, bit from_side);
     logic [2:0] ptype;
-    bit dir, syn, fin, rst, udp, last, origin, conflict;
+    bit dir, syn, fin, rst, udp, last, origin, conflict, conflict_drop;
     logic [31:0] seq, ds, dend, fe, aux_low;
     int plen, aux_count;
     model_t s;
@@ -898,6 +922,8 @@ module tb_el_tcp;
     last = (ptype == EL_PTYPE_REINJECT) && rec[EL_PKT_AUX_LSB+EL_AUX_LAST_LSB];
     origin = (ptype == EL_PTYPE_REINJECT) && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN];
     conflict = rec[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT];
+    // a conflict with a held FIN is dropped under either EVASION_FWD value
+    conflict_drop = conflict && (!cfg_evasion_fwd || rec[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT]);
 
     if (status == EL_LKS_FULL && id >= 0 && lookup_error.exists(id)) begin
       // a lookup error drops the frame under either policy and counts nothing here
@@ -974,11 +1000,11 @@ module tb_el_tcp;
       if (conflict) begin
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
-        want_event(flow, EL_EVT_EVASION, dir, !cfg_evasion_fwd, seq);
+        want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
         counts_expected[4]++;
         // a future segment never leaves ahead of its gap
         want_pb(flow, id, 1, 1, 1);
-        if (!cfg_evasion_fwd) mark_drop(flow, dir, seq);
+        if (conflict_drop) mark_drop(flow, dir, seq);
       end else begin
         want_pb(flow, id, 1, 1, 1);
       end
@@ -1036,10 +1062,10 @@ module tb_el_tcp;
       if (conflict) begin
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
-        want_event(flow, EL_EVT_EVASION, dir, !cfg_evasion_fwd, seq);
+        want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
         counts_expected[4]++;
       end
-      if (conflict && !cfg_evasion_fwd) begin
+      if (conflict_drop) begin
         want_pb(flow, id, 1, 1, 1);
         mark_drop(flow, dir, s.next[dir]);
         end_park(flow);
@@ -1712,6 +1738,68 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Payload over a held FIN under both EVASION_FWD values
+  // ==========================================================================
+  task automatic run_findata();
+    int f;
+    int id;
+    for (int forward = 0; forward < 2; forward++) begin
+      cfg_evasion_fwd = forward[0];
+      // future segments over and beyond the held FIN, then an in-order one
+      f = 1 + 3 * forward;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 300, 0, F_FIN));
+      wait_idle();
+      id = send(f, 0, 250, 100, F_ACK);
+      wait_idle();
+      expect_true((frames[id].ptype == EL_PTYPE_HOLD_NAK) && frames[id].aux[EL_TCP_AUX_CONFLICT] &&
+                  frames[id].aux[EL_TCP_AUX_FIN_CONFLICT] && evasion_seen[f],
+                  "future segment over a held FIN refused as a conflict");
+      expect_true(ctx_held(f, 0) == 1, "held FIN kept after the conflict");
+      void'(send(f, 0, 400, 50, F_ACK));
+      void'(send(f, 0, 100, 250, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd100 && scan_next[f][0] != 32'd350,
+                  "in-order segment over the held FIN dropped unscanned");
+      expect_true(ctx_held(f, 0) == 1 && !ctx_fin(f, 0), "FIN still held");
+      void'(send(f, 0, 100, 200, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd301 && ctx_fin(f, 0) && ctx_held(f, 0) == 0,
+                  "data up to the FIN releases it");
+
+      // a FIN with payload held: the FIN's own number conflicts, data before it does not
+      f = 2 + 3 * forward;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 200, 100, F_FIN));
+      wait_idle();
+      void'(send(f, 0, 300, 20, F_ACK));
+      void'(send(f, 0, 150, 100, F_ACK));
+      wait_idle();
+      expect_true(ctx_held(f, 0) == 2, "data before the FIN held beside it");
+      void'(send(f, 0, 100, 201, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd100 && ctx_held(f, 0) == 2,
+                  "in-order segment one byte over the FIN dropped");
+      void'(send(f, 0, 100, 50, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd301 && ctx_fin(f, 0) && ctx_held(f, 0) == 0,
+                  "gap fill releases the data and the FIN");
+
+      // a FIN without payload beyond the held FIN is no conflict
+      f = 3 + 3 * forward;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 300, 0, F_FIN));
+      void'(send(f, 0, 350, 0, F_FIN));
+      wait_idle();
+      expect_true(ctx_held(f, 0) == 2 && !evasion_seen[f], "two FINs held without a conflict");
+      void'(send(f, 0, 100, 200, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd301 && ctx_held(f, 0) == 1, "first FIN released");
+    end
+    cfg_evasion_fwd = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Held segments lost to block errors at release
   // ==========================================================================
   task automatic run_lost();
@@ -2159,6 +2247,7 @@ module tb_el_tcp;
       "lost": run_lost();
       "evfwd": run_evfwd();
       "ninth": run_ninth();
+      "findata": run_findata();
       "reset": run_reset();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
