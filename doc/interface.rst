@@ -624,6 +624,24 @@ the cycle of the error response, and each is counted in EVENTS_LOST. The
 next record is written at RING_HEAD. Software therefore never reads a record
 whose write failed.
 
+The reassembly store handles its errors as follows. A segment is listed
+only after the writes of its block are answered, so a failed block write
+drops the frame of its hold and the block returns to the pool. A failed
+block read of a release drops that held segment, which is neither scanned
+nor forwarded, and the expected sequence number passes over it. A list
+record read is tried up to four times. When every try fails, the command
+loses its effect and the record in DRAM is left as it was: a hold drops its
+frame, a compare drops its frame, a release or skip takes nothing and
+reports no segment held in its direction, and a FREE frees nothing. A read
+error of held bytes during a compare drops the frame that was compared. A
+failed refill read of the free-block stack is tried again, and a hold that
+meanwhile finds no block on chip is refused (HOLD_REFUSED). A stack write
+that fails four times is given up, and its eight blocks leave the pool. A
+failed initialization write ends the pool below the first failed burst,
+which covers 128 blocks. A frame dropped for a DRAM error is counted in no
+drop counter, as for a flow-table read error, and AXI_ERRORS counts the
+error.
+
 A rule load that receives a read error in its header or body ends with
 RULE_STATUS.ERROR and writes no RULE_LOADED record. The current generation
 does not change. The slot that was being loaded holds no generation

@@ -181,17 +181,38 @@ failing.
        24 gave 41 to 59 percent and ten failed, and with the first slot
        held back for 256 cycles, as the earlier free-slot queue did, they
        gave 46 to 58 percent and nine failed.
-   * - Reassembly store AXI errors
-     - el_rsm drops a segment whose block read or block write failed and
-       sends a lost record without a frame in its place
-       (``doc/units/rsm.rst``, section 4.2, ``make test-rsm-axierr``), but
-       el_tcp does not yet take that record. Errors of list reads and
-       writes, compare reads and the free-block stack are not acted on, and
-       only four blocks with failed writes are marked at a time.
+   * - Reassembly store list writes
+     - el_rsm does not act on an error response to the write of a segment
+       list record. The record in DRAM is then the old one, or its two
+       beats come from two versions, so a held segment can be missing from
+       the list, with its block lost to the pool, or listed twice and
+       released twice, which puts its block on the free stack twice. The fix
+       needs each command to wait for its list write response and to write
+       the record again, at the cost of one DRAM write latency per command.
+       No test injects a list write error.
+   * - Reassembly store pool after errors
+     - A list record that stays unreadable through four reads leaves the
+       blocks it lists out of use, and they leave the pool for good when a
+       later hold of a flow that holds nothing writes the record afresh. A
+       stack spill beat whose write fails four times takes its eight blocks
+       out of the pool, and a failed initialization burst ends the pool
+       below it (specification section 10.3). A refill read that keeps
+       failing is tried again at once, so a DRAM location that always fails
+       gives an AXI error about every refill latency while holds are
+       refused. The pool shrinks only under repeated errors, and no block is
+       ever handed out twice.
    * - Kept conflicting segment
      - Under EVASION_FWD a conflicting segment is stored only up to the first
        later held segment it overlaps, so its bytes beyond that segment are
-       not kept, unlike the reference model.
+       not kept, unlike the specification (section 8.5) and the reference
+       model. The frame is still forwarded whole at release, so those bytes
+       reach the host unscanned and the stream bytes scanned later come from
+       another copy. Keeping them needs the scan of one re-injected frame to
+       be split into ranges around the held segments inside it, with the
+       frame forwarded once after its last range. el_rsm can list each kept
+       range, but el_tcp can only hold one further range per park (the tail
+       of a compared frame), and the change belongs to its park and release
+       logic. Not built.
    * - Rule-generation test timing
      - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
        after the last beat of a 1,400-byte frame and assume that its job has

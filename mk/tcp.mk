@@ -32,6 +32,7 @@ $(eval $(call tcp_test,lost,23))
 $(eval $(call tcp_test,evfwd,31))
 $(eval $(call tcp_test,ninth,37))
 $(eval $(call tcp_test,findata,41))
+$(eval $(call tcp_test,cmperr,43))
 $(eval $(call tcp_test,reset,29))
 
 .PHONY: test-tcp-random-b

@@ -247,13 +247,47 @@ block write burst starts only when all its beats are in the buffer.
 4.2 Error responses
 ~~~~~~~~~~~~~~~~~~~
 
-A block read of a release that returns an error on any beat drops that
-segment. A failed header beat gives no frame length, so no frame is written
-to ``el_pbuf``. After a failure on a later beat the frame is written, and the
-unit frees it with ``pbuf_vd`` once ``el_pbuf`` returns its id. In place of the
-re-injected record the unit sends a lost record without a frame, as listed
-in the following table. RELEASED is not counted for it, and the release
-goes on with the next entry.
+``el_axi_arb`` records and counts every error response. The unit limits
+the damage of each one to the command that met it, as listed in the
+following table (interface specification, section 10.3). None of these
+outcomes counts HOLD_REFUSED or RELEASED.
+
+=====================  ==================================================================
+Access                 Handling
+=====================  ==================================================================
+block write of a hold  the hold waits for the write responses of its block before it
+                       frees the frame's cells; a failed one puts the block back and
+                       refuses the hold, with CONFLICT when the segment was a kept
+                       conflict
+block read of a        the segment is dropped and a lost record takes its place
+release                (below)
+list read              tried again up to three times; after the fourth failure the
+                       record is neither used nor written back, a hold is refused, a
+                       compare is answered with FAILED (aux bit 36), a release or skip
+                       ends with a VOID record that reports nothing held, and FREE ends
+compare read           the compare stops; a hold is refused, a compare is answered with
+                       FAILED; a failed header beat ends the entry without data reads
+stack refill read      the beat stays on the stack and is read again; the pool counts
+                       as empty until a refill succeeds, so an allocation is refused
+                       instead of waiting
+stack spill write      the top moves only after the response; the beat is written
+                       again up to three times, then given up with its eight blocks
+initialization write   the stack ends below the first failed burst of 16 beats
+list write             not acted on (section 7)
+=====================  ==================================================================
+
+A refusal for an error carries the held summary of the command when the
+list record could not be read, and ``el_tcp`` drops the frame as it drops any
+refused hold. A compare answer with FAILED and without CONFLICT makes
+``el_tcp`` drop the frame without an EVASION event and without a drop mark,
+so a retransmission of its bytes is tracked as usual.
+
+A failed header beat of a release gives no frame length, so no frame is
+written to ``el_pbuf``. After a failure on a later beat the frame is written,
+and the unit frees it with ``pbuf_vd`` once ``el_pbuf`` returns its id. In
+place of the re-injected record the unit sends a lost record without a
+frame, as listed in the following table. The release goes on with the next
+entry.
 
 ================  ==============================================================
 Field             Value
@@ -266,14 +300,14 @@ aux               bit 37 (LOST) set, ORIGIN clear; on the last record of the
 other fields      zero
 ================  ==============================================================
 
-A block write of a hold that returns an error marks the block. ``el_rsm_axi``
-keeps four marks, and the release of a marked block drops the segment in the
-same way, so its stale bytes are never re-injected. An overlap compare skips
-a marked entry, because its bytes are unknown and its release drops it
-anyway. The entry still counts for the coverage check. A block goes back to the
-free cache only after all its writes are answered, and the put clears its
-mark. A segment refused after its early copy, and FREE, therefore wait for
-the write responses of their blocks.
+A failed block write sets a mark on the block in ``el_rsm_axi``, which the
+put of the block clears. A hold is the only command that writes a block, and
+it puts a failed block back before it ends, so at most one mark is in use,
+which ``el_rsm_chk`` asserts. The table keeps four marks. The compare and the
+release still treat a marked entry as unreadable, although no listed block
+can carry a mark. A block goes back to the free cache only after all its
+writes are answered, and a segment refused after its early copy, and FREE,
+wait for the write responses of their blocks.
 
 4.3 Pending-write table
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,9 +349,11 @@ initialization. After reset the unit accepts no command until
 
 The following items are not built in this version:
 
-* errors of list reads and writes, compare reads and stack refills and
-  spills are not acted on here (``el_axi_arb`` reports them);
-* a fifth failed block write while four blocks are marked is not marked;
+* a failed list write is not acted on, so the record in DRAM can be stale
+  or mixed from two versions (known issues);
+* a list record that cannot be read in four tries leaves its blocks listed,
+  and they leave the pool if a later hold of a flow that holds nothing
+  writes the record afresh;
 * no event records: ``el_tcp`` writes the EVASION event;
 * one command at a time;
 * the compare takes the sequence number of a frame's first payload byte from
@@ -402,11 +438,18 @@ Test            Content
                 beyond it, compares ending at it and past it, data and FINs
                 held up to it
 ``axierr``      SLVERR on the header beat, a frame beat and the only segment of
-                a release, on the block write of a hold that is released, of a
-                copy that is refused, of a segment that is freed and of a
-                segment that a changed copy then overlaps
+                a release, on the block write of a hold, of a copy that is
+                refused and of a kept conflict, on three and on four list
+                reads of a hold, a compare, a release, a skip and a FREE, on
+                the header and a word of compare reads of a hold and of a
+                compare, on the first stack refill, and on a spill written
+                once and four times (its blocks then missing from the pool)
 ``random-err``  the ``random`` test with SLVERR on one beat of 5 percent of
-                the block read bursts of releases
+                the block read bursts of releases, of 5 percent of the list
+                reads (at most three in a row) and on 10 percent of the spill
+                writes (at most three in a row)
+``initerr``     the ``random`` test with 400 blocks and the third
+                initialization burst failed, so the pool holds 256
 ``tcp``         ``el_tcp`` and ``el_rsm`` together (below)
 ==============  ==============================================================
 
@@ -445,11 +488,15 @@ They are not in the suite.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.89 frame bytes per busy cycle
+``rate`` (``make test-rsm-rate``) measures 1.56 frame bytes per busy cycle
 in each direction, with random compares, refusals and FINs without payload
-among its commands. It measured 1.91 before those FINs joined the mix and
-each compared entry took a cycle for its mark check, and 1.70 before the
-early copy of section 3.1. Frames of about 100 bytes reach
+among its commands. It measured 1.89 before a hold waited for the write
+responses of its block and before the share of segments with a FIN fell
+from half to 10 percent, which makes fewer holds conflict with a held FIN.
+The two changes were not measured apart. It measured 1.91 before FINs
+without payload joined the mix and each compared entry took a cycle for its
+mark check, and 1.70 before the early copy of section 3.1. Frames of about
+100 bytes reach
 about 0.5 bytes per cycle, because each command still waits on its own list
 write, and a release on its list read. Formal proofs, coverage and synthesis
 of this unit have not been run.

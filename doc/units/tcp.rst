@@ -225,7 +225,11 @@ With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
 under EVASION_FWD when the answer also carries aux bit 36 (FIN_CONFLICT),
 which el_rsm sets when a payload byte of the frame lies at or beyond a held
 FIN, since no held byte could win there. A conflict always sets the EVASION
-flag, writes an EVASION event and counts EVASION.
+flag, writes an EVASION event and counts EVASION. An answer with aux bit 36
+(FAILED) and without CONFLICT comes from a compare that could not read the
+held bytes or the list: the frame is dropped and the park ends, without an
+event, a count or DROPSEQ, so a retransmission of its bytes is tracked as
+usual.
 
 The held segment that made the compare can be refused after the compare was
 sent, when its HOLD was still queued at el_rsm. Its HOLD_NAK then reaches
@@ -482,6 +486,9 @@ test-tcp-findata     payload over a held FIN under both EVASION_FWD values:
                      without payload, and over the FIN of a held segment,
                      dropped with the EVASION event; data before the FIN held
                      and released; a FIN beyond a held FIN held
+test-tcp-cmperr      a compare answered as FAILED under both EVASION_FWD values:
+                     the frame dropped without an event, its retransmission
+                     scanned and the held segment released
 test-tcp-reset       four resets in mid-traffic, two of them while a release holds
                      a park entry: outputs quiet and the unit idle in reset, a
                      record taken in the first cycle after it, and new traffic

@@ -66,7 +66,8 @@ module el_rsm_chk (
     input logic                     idle,
     input logic                     put_valid,
     input logic                     put_ready,
-    input logic                     mark_pending
+    input logic                     mark_pending,
+    input logic [EL_RSM_MARKS-1:0]  mark_valid
 );
 
   localparam int MAX_BURST = 16;
@@ -320,6 +321,11 @@ module el_rsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) put_valid && put_ready |-> !mark_pending)
   else $error("el_rsm_chk: block returned with a write outstanding");
 
+  // A hold returns a block whose write failed before it ends, and only the
+  // hold's own block is written, so one mark is ever in use
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(mark_valid) <= 1)
+  else $error("el_rsm_chk: more than one block marked");
+
 endmodule
 
 bind el_rsm el_rsm_chk u_el_rsm_chk (
@@ -379,5 +385,6 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .idle         (idle),
     .put_valid    (put_valid),
     .put_ready    (put_ready),
-    .mark_pending (mark_pending)
+    .mark_pending (mark_pending),
+    .mark_valid   (u_axi.mark_valid)
 );

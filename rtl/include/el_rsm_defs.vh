@@ -20,6 +20,8 @@ localparam integer EL_RSM_POFF_GUESS   = 96;
 localparam integer EL_RSM_PEND_DEPTH   = 16;
 localparam integer EL_RSM_PEND_COUNT_W = 5;
 localparam integer EL_RSM_MARKS        = 4;
+// Reads of a list record and writes of a stack beat, tries after the first
+localparam [1:0]   EL_RSM_RETRIES      = 2'd3;
 localparam integer EL_RSM_GRANULE_LSB  = 11;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
@@ -111,6 +113,7 @@ localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_VOID      = 5'd27;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_DROP      = 5'd28;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOST_VD   = 5'd29;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_CMP_MARK  = 5'd30;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_WACK      = 5'd31;
 
 /* verilator lint_on UNUSEDPARAM */
 

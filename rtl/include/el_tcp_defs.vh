@@ -56,6 +56,9 @@ localparam integer EL_TCP_AUX_LOST = 37;
 // el_rsm to el_tcp: refusal or compare answer whose conflict is a payload byte
 // at or beyond a held FIN, dropped whatever EVASION_FWD says
 localparam integer EL_TCP_AUX_FIN_CONFLICT = 36;
+// el_rsm to el_tcp: compare answer without CONFLICT whose list or held bytes
+// could not be read, so the frame is dropped
+localparam integer EL_TCP_AUX_FAILED = 36;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)

@@ -139,6 +139,8 @@ module el_rsm (
   wire                          mark_pending;
   wire                          mark_hit;
   wire                          pend_empty;
+  wire                          free_b_valid;
+  wire                          free_b_error;
   wire                          port_idle;
   wire                          ctl_idle;
   wire                          free_idle;
@@ -251,6 +253,9 @@ module el_rsm (
       .rd_valid      (rd_valid),
       .rd_tag        (rd_tag),
       .rd_data       (rd_data),
+      .rd_error      (rd_error),
+      .b_valid       (free_b_valid),
+      .b_error       (free_b_error),
       .pend_empty    (pend_empty),
       .idle          (free_idle)
   );
@@ -293,6 +298,8 @@ module el_rsm (
       .mark_clear   (mark_clear),
       .mark_pending (mark_pending),
       .mark_hit     (mark_hit),
+      .free_b_valid (free_b_valid),
+      .free_b_error (free_b_error),
       .pend_empty   (pend_empty),
       .port_idle    (port_idle),
       .axi_awvalid  (axi_awvalid),

@@ -51,6 +51,10 @@ module el_rsm_axi (
     output wire                        mark_pending,
     output wire                        mark_hit,
 
+    // write responses of the free-block stack
+    output wire free_b_valid,
+    output wire free_b_error,
+
     output wire pend_empty,
     output wire port_idle,
 
@@ -98,6 +102,7 @@ module el_rsm_axi (
   reg  [   EL_RSM_GRANULE_W-1:0] pend_granule                        [0:EL_RSM_PEND_DEPTH-1];
   reg  [  EL_RSM_PEND_DEPTH-1:0] pend_valid;
   reg  [  EL_RSM_PEND_DEPTH-1:0] pend_block;
+  reg  [  EL_RSM_PEND_DEPTH-1:0] pend_free;
   reg  [         PEND_IDX_W-1:0] pend_head;
   reg  [         PEND_IDX_W-1:0] pend_tail;
   reg  [EL_RSM_PEND_COUNT_W-1:0] pend_count;
@@ -137,6 +142,7 @@ module el_rsm_axi (
     if (aw_fire) begin
       pend_granule[pend_tail] <= aw_addr_r[EL_AXI_ADDR_W-1:EL_RSM_GRANULE_LSB];
       pend_block[pend_tail]   <= aw_block_r;
+      pend_free[pend_tail]    <= w_owner_free;
     end
   end
 
@@ -346,6 +352,9 @@ module el_rsm_axi (
   wire unused_resp = ^{axi_bresp[0], axi_rresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
   assign rd_last    = axi_rlast;
+
+  assign free_b_valid = b_fire && pend_free[pend_head];
+  assign free_b_error = free_b_valid && axi_bresp[1];
 
   assign pend_empty = (pend_count == {EL_RSM_PEND_COUNT_W{1'b0}});
   assign port_idle  = (w_state == W_IDLE) && !ar_valid_r;

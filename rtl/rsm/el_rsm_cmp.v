@@ -28,6 +28,7 @@ module el_rsm_cmp (
     input  wire [          EL_LEN_W-1:0] ent_plen,
     output wire                          busy,
     output reg                           differ,
+    output reg                           failed,
 
     // DRAM reads of the held block
     output wire                     rq_valid,
@@ -36,7 +37,8 @@ module el_rsm_cmp (
     output wire [ EL_AXI_LEN_W-1:0] rq_len,
     input  wire                     rd_valid,
     input  wire [ EL_AXI_TAG_W-1:0] rd_tag,
-    input  wire [EL_AXI_DATA_W-1:0] rd_data
+    input  wire [EL_AXI_DATA_W-1:0] rd_data,
+    input  wire                     rd_error
 );
 
   // ==========================================================================
@@ -193,8 +195,9 @@ module el_rsm_cmp (
           end
         end
         C_HDR_WAIT: begin
+          // A failed header gives no payload offset, so no word is read
           if (hdr_beat) begin
-            state <= C_CALC;
+            state <= rd_error ? C_IDLE : C_CALC;
           end
         end
         C_CALC: begin
@@ -282,6 +285,17 @@ module el_rsm_cmp (
       differ <= 1'b0;
     end else if (cmp_valid && (|byte_differ)) begin
       differ <= 1'b1;
+    end
+  end
+
+  // Read errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed <= 1'b0;
+    end else if (load_start) begin
+      failed <= 1'b0;
+    end else if ((hdr_beat || run_beat) && rd_error) begin
+      failed <= 1'b1;
     end
   end
 

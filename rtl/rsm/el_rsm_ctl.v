@@ -116,6 +116,8 @@ module el_rsm_ctl (
   wire conflict;
   wire stored;
   wire early;
+  wire list_lost;
+  wire failed;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
   wire cmd_keep = cmd_hold && cmd_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP];
@@ -186,6 +188,7 @@ module el_rsm_ctl (
 
   wire cmp_busy;
   wire cmp_differ;
+  wire cmp_failed;
   wire ovl_clear;
 
   el_rsm_list u_list (
@@ -194,7 +197,7 @@ module el_rsm_ctl (
       .load_valid  (list_beat_fire),
       .load_beat   (list_beat),
       .load_data   (rd_data),
-      .clear       (tcp_fire && tcp_fresh),
+      .clear       ((tcp_fire && tcp_fresh) || (scan_start && list_lost)),
       .cmd_dir     (cmd_dir),
       .cmd_seq     (cmd_seq),
       .cmd_plen    (cmd_plen),
@@ -431,13 +434,15 @@ module el_rsm_ctl (
       .ent_plen      (ovl_plen),
       .busy          (cmp_busy),
       .differ        (cmp_differ),
+      .failed        (cmp_failed),
       .rq_valid      (cmp_rq_valid),
       .rq_ready      (rq_ready),
       .rq_addr       (cmp_rq_addr),
       .rq_len        (cmp_rq_len),
       .rd_valid      (rd_valid),
       .rd_tag        (rd_tag),
-      .rd_data       (rd_data)
+      .rd_data       (rd_data),
+      .rd_error      (rd_error)
   );
 
   // ==========================================================================
@@ -460,9 +465,12 @@ module el_rsm_ctl (
       .conflict         (conflict),
       .stored           (stored),
       .early            (early),
+      .list_lost        (list_lost),
+      .failed           (failed),
       .list_beat        (list_beat),
       .cnt_inc          (cnt_inc),
       .list_beat_fire   (list_beat_fire),
+      .rd_error         (rd_error),
       .rd_last          (rd_last),
       .scan_busy        (scan_busy),
       .list_full        (list_full),
@@ -476,6 +484,7 @@ module el_rsm_ctl (
       .load_done        (load_done),
       .cmp_busy         (cmp_busy),
       .cmp_differ       (cmp_differ),
+      .cmp_failed       (cmp_failed),
       .blk_done         (blk_done),
       .blk_lost         (blk_lost),
       .blk_wrote        (blk_wrote),
@@ -558,12 +567,18 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = (state == EL_RSM_S_NAK) ? EL_PTYPE_HOLD_NAK :
           EL_PTYPE_REINJECT;
       fc_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {EL_AUX_W{1'b0}};
-      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_low;
-      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
+      // A record that could not be read gives back the summary of the command
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_lost ?
+          cmd_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] : list_low;
+      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_lost ?
+          cmd_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] : list_count;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == EL_RSM_S_ANS);
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = (state == EL_RSM_S_ANS) || stored;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = conflict && list_fin_conflict;
+      if ((state == EL_RSM_S_ANS) && failed) begin
+        fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
+      end
     end else if (state == EL_RSM_S_VOID) begin
       fc_pkt[EL_PKT_DIR_LSB] = cmd_dir;
       fc_pkt[EL_PKT_SEQ_LSB+:32] = cmd_seq;

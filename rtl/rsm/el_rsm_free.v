@@ -40,6 +40,11 @@ module el_rsm_free (
     input  wire                     rd_valid,
     input  wire [ EL_AXI_TAG_W-1:0] rd_tag,
     input  wire [EL_AXI_DATA_W-1:0] rd_data,
+    input  wire                     rd_error,
+
+    // stack write responses
+    input wire b_valid,
+    input wire b_error,
 
     input  wire pend_empty,
     output wire idle
@@ -59,6 +64,7 @@ module el_rsm_free (
   localparam [3:0] F_SPILL_POP = 4'd8;
   localparam [3:0] F_SPILL_REQ = 4'd9;
   localparam [3:0] F_SPILL_DATA = 4'd10;
+  localparam [3:0] F_SPILL_RESP = 4'd11;
 
   localparam integer BEAT_INDEX_W = EL_BLOCK_W - 2;
   localparam integer LANE_W = 3;
@@ -67,6 +73,9 @@ module el_rsm_free (
   localparam [EL_RSM_CACHE_CNT_W-1:0] REFILL_MARK = EL_RSM_REFILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
   localparam [EL_RSM_CACHE_CNT_W-1:0] SPILL_MARK = EL_RSM_SPILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
   localparam [BEAT_INDEX_W-1:0] BURST_BEATS = EL_RSM_BURST[BEAT_INDEX_W-1:0];
+  // Blocks covered by one initialization burst of 16 beats
+  localparam integer BURST_BLOCKS_LOG2 = 7;
+  localparam integer CUT_W = BEAT_INDEX_W + BURST_BLOCKS_LOG2;
 
   reg [3:0] free_state;
   reg [EL_RSM_ENT_BLOCK_W-1:0] cache_block[0:EL_RSM_CACHE-1];
@@ -78,6 +87,12 @@ module el_rsm_free (
   reg [LANE_W-1:0] lane;
   reg [LANE_W-1:0] refill_last_lane;
   reg [EL_AXI_DATA_W-1:0] stack_beat;
+  reg [EL_BLOCK_W-1:0] refill_top;
+  reg refill_failed;
+  reg [1:0] spill_tries;
+  reg [BEAT_INDEX_W-1:0] init_resp;
+  reg init_failed;
+  reg [CUT_W-1:0] init_cut;
 
   // ==========================================================================
   // Cache operations, one per cycle
@@ -114,8 +129,11 @@ module el_rsm_free (
 
   assign alloc_valid = !cache_empty;
   assign alloc_block = cache_block[cache_top_index];
-  assign put_ready   = !do_alloc && !cache_full;
-  assign pool_empty  = cache_empty && (stack_top == {EL_BLOCK_W{1'b0}}) && (free_state == F_IDLE);
+  assign put_ready = !do_alloc && !cache_full;
+  // After a failed refill the stack beat is tried again, and the pool counts
+  // as empty meanwhile so that an allocation is refused instead of waiting.
+  assign pool_empty = cache_empty &&
+      (((stack_top == {EL_BLOCK_W{1'b0}}) && (free_state == F_IDLE)) || refill_failed);
 
   // ==========================================================================
   // Stack transfers
@@ -127,6 +145,11 @@ module el_rsm_free (
   wire refill_due = (cache_count < REFILL_MARK) && (stack_top != {EL_BLOCK_W{1'b0}});
   wire spill_due = (cache_count > SPILL_MARK) && (stack_top[LANE_W-1:0] == {LANE_W{1'b0}});
   wire w_fire = w_valid && w_ready;
+  wire refill_beat = (free_state == F_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK);
+  wire [CUT_W-1:0] blocks_wide = {{(CUT_W - EL_BLOCK_W) {1'b0}}, cfg_blocks};
+  // Initialization stops the stack below the first burst whose write failed
+  wire [EL_BLOCK_W-1:0] init_top = (init_failed && (init_cut < blocks_wide)) ?
+      init_cut[EL_BLOCK_W-1:0] : cfg_blocks;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,12 +162,30 @@ module el_rsm_free (
       burst_left       <= {EL_AXI_LEN_W{1'b0}};
       lane             <= {LANE_W{1'b0}};
       refill_last_lane <= {LANE_W{1'b0}};
+      refill_top       <= {EL_BLOCK_W{1'b0}};
+      refill_failed    <= 1'b0;
+      spill_tries      <= 2'd0;
+      init_resp        <= {BEAT_INDEX_W{1'b0}};
+      init_failed      <= 1'b0;
+      init_cut         <= {CUT_W{1'b0}};
     end else begin
       init_done <= 1'b0;
+      if ((free_state == F_INIT_REQ) || (free_state == F_INIT_DATA) ||
+          (free_state == F_INIT_DRAIN)) begin
+        if (b_valid) begin
+          init_resp <= init_resp + 1'b1;
+        end
+        if (b_error && !init_failed) begin
+          init_failed <= 1'b1;
+          init_cut    <= {init_resp, {BURST_BLOCKS_LOG2{1'b0}}};
+        end
+      end
       case (free_state)
         F_OFF: begin
           if (init_start) begin
             free_state <= F_INIT_REQ;
+            init_resp <= {BEAT_INDEX_W{1'b0}};
+            init_failed <= 1'b0;
             init_beat <= {BEAT_INDEX_W{1'b0}};
             init_beats <= cfg_blocks[EL_BLOCK_W-1:LANE_W] +
                 {{(BEAT_INDEX_W - 1) {1'b0}}, (cfg_blocks[LANE_W-1:0] != {LANE_W{1'b0}})};
@@ -172,12 +213,13 @@ module el_rsm_free (
             free_state <= F_IDLE;
             init_done  <= 1'b1;
             ready      <= 1'b1;
-            stack_top  <= cfg_blocks;
+            stack_top  <= init_top;
           end
         end
         F_IDLE: begin
           if (refill_due) begin
             free_state <= F_REFILL_REQ;
+            refill_top <= stack_top;
             refill_last_lane <= top_last[LANE_W-1:0];
           end else if (spill_due) begin
             free_state <= F_SPILL_POP;
@@ -191,9 +233,15 @@ module el_rsm_free (
           end
         end
         F_REFILL_WAIT: begin
-          if (rd_valid && (rd_tag == EL_RSM_TAG_STACK)) begin
-            free_state <= F_REFILL_PUSH;
-            lane <= {LANE_W{1'b0}};
+          // A failed beat leaves its entries on the stack
+          if (refill_beat && rd_error) begin
+            free_state    <= F_IDLE;
+            stack_top     <= refill_top;
+            refill_failed <= 1'b1;
+          end else if (refill_beat) begin
+            free_state    <= F_REFILL_PUSH;
+            refill_failed <= 1'b0;
+            lane          <= {LANE_W{1'b0}};
           end
         end
         F_REFILL_PUSH: begin
@@ -217,10 +265,24 @@ module el_rsm_free (
             free_state <= F_SPILL_DATA;
           end
         end
-        default: begin
+        F_SPILL_DATA: begin
           if (w_fire) begin
-            free_state <= F_IDLE;
-            stack_top  <= stack_top + EL_RSM_STACK_LANES[EL_BLOCK_W-1:0];
+            free_state <= F_SPILL_RESP;
+          end
+        end
+        default: begin
+          // The top moves only once the beat is written. A beat that fails
+          // four times is given up and its eight blocks leave the pool,
+          // because a stack entry that may be stale must never be refilled.
+          if (b_valid && b_error && (spill_tries != EL_RSM_RETRIES)) begin
+            free_state  <= F_SPILL_REQ;
+            spill_tries <= spill_tries + 1'b1;
+          end else if (b_valid) begin
+            free_state  <= F_IDLE;
+            spill_tries <= 2'd0;
+            if (!b_error) begin
+              stack_top <= stack_top + EL_RSM_STACK_LANES[EL_BLOCK_W-1:0];
+            end
           end
         end
       endcase
@@ -229,7 +291,7 @@ module el_rsm_free (
 
   // Refill and spill beat
   always @(posedge clk) begin
-    if ((free_state == F_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK)) begin
+    if (refill_beat && !rd_error) begin
       stack_beat <= rd_data;
     end else if (do_spill) begin
       stack_beat[lane*STACK_ENTRY_W+:STACK_ENTRY_W] <= {

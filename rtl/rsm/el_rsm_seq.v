@@ -23,11 +23,14 @@ module el_rsm_seq (
     output reg                       conflict,
     output reg                       stored,
     output reg                       early,
+    output reg                       list_lost,
+    output reg                       failed,
     output reg                       list_beat,
     output reg  [               2:0] cnt_inc,
 
     // list record
     input wire list_beat_fire,
+    input wire rd_error,
     input wire rd_last,
     input wire scan_busy,
     input wire list_full,
@@ -43,6 +46,7 @@ module el_rsm_seq (
     input wire load_done,
     input wire cmp_busy,
     input wire cmp_differ,
+    input wire cmp_failed,
     input wire blk_done,
     input wire blk_lost,
     input wire blk_wrote,
@@ -68,8 +72,11 @@ module el_rsm_seq (
   localparam integer CNT_REFUSED = 1;
   localparam integer CNT_RELEASED = 2;
 
-  reg  cmd_fresh;
-  reg  refuse;
+  reg cmd_fresh;
+  reg refuse;
+  reg list_error;
+  reg [1:0] list_tries;
+  reg write_failed;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
   wire cmd_check = cmd_hold || cmd_compare;
@@ -80,17 +87,22 @@ module el_rsm_seq (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= EL_RSM_S_IDLE;
-      cmd_op      <= EL_RSOP_HOLD;
-      cmd_compare <= 1'b0;
-      cmd_fresh   <= 1'b0;
-      refuse      <= 1'b0;
-      conflict    <= 1'b0;
-      stored      <= 1'b0;
-      early       <= 1'b0;
-      list_beat   <= 1'b0;
-      cnt_inc     <= 3'd0;
-      put_armed   <= 1'b0;
+      state        <= EL_RSM_S_IDLE;
+      cmd_op       <= EL_RSOP_HOLD;
+      cmd_compare  <= 1'b0;
+      cmd_fresh    <= 1'b0;
+      refuse       <= 1'b0;
+      conflict     <= 1'b0;
+      stored       <= 1'b0;
+      early        <= 1'b0;
+      list_lost    <= 1'b0;
+      failed       <= 1'b0;
+      list_error   <= 1'b0;
+      list_tries   <= 2'd0;
+      write_failed <= 1'b0;
+      list_beat    <= 1'b0;
+      cnt_inc      <= 3'd0;
+      put_armed    <= 1'b0;
     end else begin
       // FREE loads the granule of each block one cycle before its put
       put_armed <= (state == EL_RSM_S_PUT) && !put_fire;
@@ -101,6 +113,11 @@ module el_rsm_seq (
           conflict <= 1'b0;
           stored   <= 1'b0;
           early    <= 1'b0;
+          list_lost <= 1'b0;
+          failed <= 1'b0;
+          list_error <= 1'b0;
+          list_tries <= 2'd0;
+          write_failed <= 1'b0;
           if (tcp_fire) begin
             cmd_op      <= tcp_op;
             cmd_compare <= tcp_compare;
@@ -117,10 +134,21 @@ module el_rsm_seq (
         end
         EL_RSM_S_LIST_RD: begin
           early <= early || early_take;
+          // A failed read is tried again. Once the tries are used up the
+          // record is taken as lost: it is neither used nor written back.
           if (list_beat_fire) begin
             list_beat <= 1'b1;
-            if (rd_last) begin
-              state <= EL_RSM_S_SCAN_GO;
+            if (rd_error) begin
+              list_error <= 1'b1;
+            end
+            if (rd_last && (list_error || rd_error) && (list_tries != EL_RSM_RETRIES)) begin
+              list_tries <= list_tries + 1'b1;
+              list_error <= 1'b0;
+              state      <= EL_RSM_S_LIST_REQ;
+            end else if (rd_last) begin
+              list_lost <= list_error || rd_error;
+              failed    <= list_error || rd_error;
+              state     <= EL_RSM_S_SCAN_GO;
             end
           end
         end
@@ -133,6 +161,8 @@ module el_rsm_seq (
           if (!scan_busy) begin
             if (cmd_check) begin
               state <= EL_RSM_S_EVAL;
+            end else if (list_lost) begin
+              state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_IDLE : EL_RSM_S_PIN;
             end else begin
               state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_PUT : EL_RSM_S_LIST_AW;
             end
@@ -143,13 +173,17 @@ module el_rsm_seq (
         end
         EL_RSM_S_DECIDE: begin
           // Data over a held FIN conflicts without a compare and is never kept
-          if (cmd_compare && list_fin_conflict) begin
-            conflict <= 1'b1;
+          if (cmd_compare && (list_lost || list_fin_conflict)) begin
+            conflict <= !list_lost;
             state    <= EL_RSM_S_PIN;
           end else if (cmd_compare) begin
             state <= ovl_any ? EL_RSM_S_LOAD_INIT : EL_RSM_S_PIN;
-          end else if (early && (list_full || ovl_any || list_all_held || list_fin_conflict)) begin
+          end else if (early && (list_full || ovl_any || list_all_held || list_fin_conflict ||
+                                 list_lost)) begin
             state <= EL_RSM_S_DROP;
+          end else if (write_failed || list_lost) begin
+            // The frame is dropped; AXI_ERRORS counts the cause
+            state <= EL_RSM_S_NAK;
           end else if (!overlong && list_fin_conflict) begin
             conflict <= 1'b1;
             state    <= EL_RSM_S_NAK;
@@ -178,7 +212,7 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_CMP_NEXT: begin
-          state <= (ovl_any && !cmp_differ) ? EL_RSM_S_CMP_MARK : EL_RSM_S_CMP_END;
+          state <= (ovl_any && !cmp_differ && !cmp_failed) ? EL_RSM_S_CMP_MARK : EL_RSM_S_CMP_END;
         end
         EL_RSM_S_CMP_MARK: begin
           if (!mark_pending) begin
@@ -191,9 +225,13 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_CMP_END: begin
-          conflict <= cmp_differ;
+          // Held bytes that could not be read decide nothing
+          conflict <= cmp_differ && !cmp_failed;
+          failed   <= cmp_failed;
           if (cmd_compare) begin
             state <= EL_RSM_S_PIN;
+          end else if (cmp_failed) begin
+            state <= EL_RSM_S_NAK;
           end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ) || list_full ||
                        oversize) begin
             // A full list or a frame too long to hold refuses only after the
@@ -216,6 +254,17 @@ module el_rsm_seq (
         end
         EL_RSM_S_COPY: begin
           if (copy_fin) begin
+            state <= EL_RSM_S_WACK;
+          end
+        end
+        EL_RSM_S_WACK: begin
+          // The segment is listed only after its block writes are answered.
+          // A failed one puts the block back and drops the frame.
+          if (!mark_pending && mark_hit) begin
+            write_failed <= 1'b1;
+            stored       <= 1'b0;
+            state        <= EL_RSM_S_DROP;
+          end else if (!mark_pending) begin
             state <= EL_RSM_S_VD;
           end
         end

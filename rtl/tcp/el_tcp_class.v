@@ -107,6 +107,8 @@ module el_tcp_class (
   wire aux_kept = aux[EL_TCP_AUX_KEPT];
   // A conflict with a held FIN is dropped under either EVASION_FWD value
   wire conflict_drop = aux_conflict && (!cfg_evasion_fwd || aux[EL_TCP_AUX_FIN_CONFLICT]);
+  // A compare that could not read the held bytes drops the frame as an error
+  wire compare_failed = !aux_conflict && aux[EL_TCP_AUX_FAILED];
 
   wire is_pkt = (ptype == EL_PTYPE_PKT);
   wire is_reinject = (ptype == EL_PTYPE_REINJECT);
@@ -451,10 +453,10 @@ module el_tcp_class (
           ev_dropped = conflict_drop;
           cnt[CNT_EVASION] = 1'b1;
         end
-        if (conflict_drop) begin
+        if (conflict_drop || compare_failed) begin
           pb_vd_valid   = 1'b1;
           pb_verdict    = EL_VERDICT_DROP;
-          set_dropseq   = !dropv;
+          set_dropseq   = conflict_drop && !dropv;
           dropseq_value = next_seq;
           park_drain    = 1'b1;
           park_touch    = 1'b1;

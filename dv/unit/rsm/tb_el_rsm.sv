@@ -60,6 +60,9 @@ module tb_el_rsm;
   int keep_pct = 0;
   int read_error_pct = 0;
   int fin_pct = 10;
+  int list_error_pct = 0;
+  int spill_error_pct = 0;
+  int init_fail_burst = -1;
   longint watchdog = 3000000;
 
   // ==========================================================================
@@ -250,7 +253,6 @@ module tb_el_rsm;
     bit           [31:0] ack;
     byte unsigned        data  [];
     bit                  lost;
-    bit                  write_failed;
   endclass
 
   localparam int EXP_OP = 0;
@@ -260,6 +262,11 @@ module tb_el_rsm;
   localparam int EXP_VOID = 4;
   localparam int EXP_KEPT = 5;
   localparam int EXP_LOST = 6;
+
+  // Hold outcomes forced by an injected error
+  localparam int FAIL_NONE = 0;
+  localparam int FAIL_READ = 1;
+  localparam int FAIL_WRITE = 2;
 
   class Expect;
     int                 kind;
@@ -363,6 +370,8 @@ module tb_el_rsm;
   int            fin_held = 0;
   int            fin_refused = 0;
   int            fin_conflicts = 0;
+  int            failed_commands = 0;
+  int            pool_lost = 0;
   int            lost_records = 0;
   int            lost_frees = 0;
   bit            given_id           [int];
@@ -370,6 +379,17 @@ module tb_el_rsm;
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
   Cmd            cmd_q              [        $];
+
+  // Blocks the pool holds: all, or those below the first initialization
+  // burst whose write failed, less the blocks of stack beats given up
+  function automatic int usable_blocks();
+    if ((init_fail_burst >= 0) && (128 * init_fail_burst < blocks_cfg)) return 128 * init_fail_burst;
+    return blocks_cfg;
+  endfunction
+
+  function automatic int pool_size();
+    return usable_blocks() - pool_lost;
+  endfunction
 
   function automatic bit [EL_SLOT_W-1:0] slot_of(int flow);
     return EL_SLOT_W'(flow * 37 + 5);
@@ -482,8 +502,7 @@ module tb_el_rsm;
         at = s.seq + 32'(i) - h.seq;
         if ((h.dir == s.dir) && (at < 32'(span_of(h)))) begin
           covered = 1'b1;
-          // a segment whose block write failed is not compared
-          if ((i < s.plen) && (at < 32'(h.plen)) && !h.write_failed) begin
+          if ((i < s.plen) && (at < 32'(h.plen))) begin
             where = h.poff + int'(at);
             theirs = h.data[where];
             if (theirs != mine) differ = 1'b1;
@@ -505,7 +524,7 @@ module tb_el_rsm;
 
   // Answer record: the command's record with a new type and the summary
   function automatic void expect_answer(int kind, bit [EL_PKT_W-1:0] pkt, int flow, int dir,
-                                        bit conflict, bit past_fin = 0);
+                                        bit conflict, bit past_fin = 0, bit failed = 0);
     Expect e = new;
     e.kind = kind;
     e.flow = flow;
@@ -518,6 +537,7 @@ module tb_el_rsm;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = past_fin;
+    if (failed) e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
     exp_out.push_back(e);
     answers[(kind == EXP_ANSWER) ? 2 + conflict : conflict]++;
   endfunction
@@ -526,7 +546,7 @@ module tb_el_rsm;
   // With keep (EVASION_FWD) a conflicting segment is stored up to the first later held entry
   function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
                                    int corrupt = 0, int flip = -1, bit keep = 0, int fin = -1,
-                                   bit lost = 0);
+                                   int fails = FAIL_NONE);
     Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip, fin);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
@@ -537,6 +557,13 @@ module tb_el_rsm;
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
     overlap(flow, s, differ, all_held, past_fin);
+    // a list record or held bytes that cannot be read drop the frame uncounted
+    if (fails == FAIL_READ) begin
+      expect_answer(EXP_NAK, pkt, flow, dir, 1'b0);
+      failed_commands++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     // data over a held FIN is refused as a conflict ahead of every other check
     if (past_fin && (s.len <= 2048)) begin
       expect_answer(EXP_NAK, pkt, flow, dir, 1'b1, 1'b1);
@@ -547,7 +574,7 @@ module tb_el_rsm;
     // a kept conflict, all held or not, is refused only for want of a block,
     // as the ninth entry or as a frame above 2,016 bytes; the compare comes first
     if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) ||
-        (all_held && !differ) || (in_use == blocks_cfg)) begin
+        (all_held && !differ) || (in_use == pool_size())) begin
       bit refused_conflict = differ && (s.len <= 2048);
       expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
       if (!refused_conflict || keep) exp_counts[1]++;
@@ -557,9 +584,14 @@ module tb_el_rsm;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
     end
+    // a failed block write puts the block back and drops the frame uncounted
+    if (fails == FAIL_WRITE) begin
+      expect_answer(EXP_NAK, pkt, flow, dir, differ);
+      failed_commands++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     if (s.plen == 0) fin_held++;
-    s.lost = lost;
-    s.write_failed = lost;
     begin
       int at = 0;
       foreach (held[flow][i]) begin
@@ -602,7 +634,7 @@ module tb_el_rsm;
 
   // RELEASE with COMPARE: an in-order frame from first to end that runs into held bytes
   function automatic void gen_compare(int flow, int dir, bit [31:0] first, int plen,
-                                      int corrupt = 0, int flip = -1);
+                                      int corrupt = 0, int flip = -1, bit fails = 0);
     Seg s = make_seg(flow, dir, first, plen, frame_poff(), corrupt, flip);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
@@ -614,13 +646,21 @@ module tb_el_rsm;
     push_cmd(EL_RSOP_RELEASE, pkt, flow, dir_low(flow, dir));
     overlap(flow, s, differ, all_held, past_fin);
     expect_op(EL_FCOP_PIN, flow);
+    if (fails) begin
+      // answered as failed, without a conflict
+      expect_answer(EXP_ANSWER, pkt, flow, dir, 1'b0, 1'b0, 1'b1);
+      failed_commands++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     expect_answer(EXP_ANSWER, pkt, flow, dir, differ || past_fin, past_fin);
     if (past_fin) fin_conflicts++;
     expect_op(EL_FCOP_UNPIN, flow);
   endfunction
 
   // RELEASE, SKIP and FREE of one direction
-  function automatic void gen_release(bit [EL_RSOP_W-1:0] op, int flow, int dir, bit [31:0] seq);
+  function automatic void gen_release(bit [EL_RSOP_W-1:0] op, int flow, int dir, bit [31:0] seq,
+                                      bit fails = 0);
     Seg take[$];
     Seg keep[$];
     bit [31:0] expect_seq = seq;
@@ -629,6 +669,26 @@ module tb_el_rsm;
     pkt[EL_PKT_DIR_LSB] = dir[0];
     pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'($urandom);
     push_cmd(op, pkt, flow, seq);
+    if (fails) begin
+      // the list cannot be read: FREE does nothing, a release takes nothing
+      // and reports nothing held, and the record in DRAM stays as it was
+      failed_commands++;
+      if (op == EL_RSOP_FREE) return;
+      expect_op(EL_FCOP_PIN, flow);
+      begin
+        Expect e = new;
+        e.kind = EXP_VOID;
+        e.flow = flow;
+        e.pkt = '0;
+        e.pkt[EL_PKT_DIR_LSB] = dir[0];
+        e.pkt[EL_PKT_SEQ_LSB+:32] = seq;
+        e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+        e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'd0, 32'd0};
+        exp_out.push_back(e);
+      end
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     foreach (held[flow][i]) begin
       Seg s = held[flow][i];
       bit [31:0] lead = expect_seq - s.seq;
@@ -965,6 +1025,22 @@ module tb_el_rsm;
   bit                         write_error_armed = 1'b0;
   int                         read_errors = 0;
   int                         write_errors = 0;
+  // Armed errors by kind: list reads, compare reads (skipping some first),
+  // stack refills and stack writes after initialization, and one
+  // initialization burst
+  int                         write_error_skip = 0;
+  int                         list_fail_count = 0;
+  int                         cmp_fail_count = 0;
+  int                         cmp_fail_skip = 0;
+  int                         stack_fail_count = 0;
+  int                         spill_fail_count = 0;
+  int                         list_fail_run = 0;
+  int                         spill_fail_run = 0;
+  int                         init_bursts = 0;
+  int                         spill_errors = 0;
+  int                         list_errors = 0;
+  bit                         init_seen = 1'b0;
+  always @(posedge clk) if (init_done) init_seen <= 1'b1;
 
   always @(posedge clk) begin
     r_taken <= axi_rvalid && axi_rready;
@@ -984,7 +1060,26 @@ module tb_el_rsm;
             w_cur.due  = cycle + $urandom_range(b_max, b_min);
             w_cur.error = write_error_armed && (w_cur.addr >= BLOCK_BASE) &&
                 (w_cur.addr < STACK_BASE);
+            if (w_cur.error && (write_error_skip > 0)) begin
+              w_cur.error = 1'b0;
+              write_error_skip--;
+            end
             if (w_cur.error) write_error_armed = 1'b0;
+            if ((w_cur.addr >= STACK_BASE) && !init_seen) begin
+              if (init_bursts == init_fail_burst) w_cur.error = 1'b1;
+              init_bursts++;
+            end else if (w_cur.addr >= STACK_BASE) begin
+              if (spill_fail_count > 0) begin
+                w_cur.error = 1'b1;
+                spill_fail_count--;
+              end else if ((spill_error_pct != 0) && (spill_fail_run < 3) && chance(spill_error_pct)) begin
+                w_cur.error = 1'b1;
+                spill_fail_run++;
+              end else begin
+                spill_fail_run = 0;
+              end
+              if (w_cur.error) spill_errors++;
+            end
             if (w_cur.due < b_last_due) w_cur.due = b_last_due;
             b_last_due = w_cur.due;
             b_q.push_back(w_cur);
@@ -1003,6 +1098,29 @@ module tb_el_rsm;
           automatic bit [EL_AXI_DATA_W-1:0] word = mem.exists(head) ? mem[head] : '0;
           fail_beat = $urandom_range(int'(axi_arlen));
           lost_keys[{word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]}] = 1'b1;
+        end else if ((axi_artag == EL_RSM_TAG_LIST) && (list_fail_count > 0)) begin
+          fail_beat = $urandom_range(int'(axi_arlen));
+          list_fail_count--;
+        end else if ((axi_artag == EL_RSM_TAG_LIST) && (list_error_pct != 0)) begin
+          // at most three failures in a row, which the retries absorb
+          if ((list_fail_run < 3) && chance(list_error_pct)) begin
+            fail_beat = $urandom_range(int'(axi_arlen));
+            list_fail_run++;
+            list_errors++;
+          end else begin
+            list_fail_run = 0;
+          end
+        end else if ((axi_artag == EL_RSM_TAG_BLOCK) && (dut.u_ctl.state == EL_RSM_S_CMP_WAIT) &&
+                     (cmp_fail_count > 0)) begin
+          if (cmp_fail_skip > 0) begin
+            cmp_fail_skip--;
+          end else begin
+            fail_beat = $urandom_range(int'(axi_arlen));
+            cmp_fail_count--;
+          end
+        end else if ((axi_artag == EL_RSM_TAG_STACK) && (stack_fail_count > 0)) begin
+          fail_beat = 0;
+          stack_fail_count--;
         end
         ar_q.push_back('{axi_araddr, axi_arlen, axi_artag, cycle + $urandom_range(r_max, r_min),
                          fail_beat});
@@ -1027,7 +1145,9 @@ module tb_el_rsm;
       if (axi_bvalid && b_taken) axi_bvalid = 1'b0;
       if (!axi_bvalid && (b_q.size() != 0) && (b_q[0].due <= cycle)) begin
         automatic wr_t w = b_q.pop_front();
+        // a failed write leaves stale data, here random
         if (!w.error) for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
+        else for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = {8{$urandom}};
         axi_bvalid = 1'b1;
         axi_btag   = '0;
         axi_bresp  = w.error ? RESP_SLVERR : EL_AXI_RESP_OKAY;
@@ -1385,11 +1505,16 @@ module tb_el_rsm;
     endcase
   endfunction
 
-  // Failed block reads and writes: each affected segment comes back as a
-  // lost record without its frame, and the blocks return to the pool
+  // Failed block reads come back as lost records without their frames. A
+  // failed block write, a list record that cannot be read in four tries and
+  // held bytes that cannot be read drop the frame of the command. Failed stack
+  // refills and stack writes are tried again, and a stack beat whose write
+  // fails four times leaves the pool with its eight blocks.
   task automatic run_axierr();
     int f = 17;
     bit [31:0] n;
+    // a refill of the empty cache fails once after initialization
+    repeat (1000) @(negedge clk);
     unit_len[f] = 300;
     n = next_seq[f][0];
     // header beat of the first released block fails
@@ -1418,48 +1543,111 @@ module tb_el_rsm;
     read_error_beat = 9;
     gen_release(EL_RSOP_RELEASE, f, 0, n + 300);
     wait_drained();
-    // a failed block write: released without its bytes
+    // a failed block write drops the hold, and the release takes nothing
     n = next_seq[f][1];
     write_error_armed = 1'b1;
-    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, FAIL_WRITE);
     gen_hold(f, 1, n + 600, 300, 54, 0, -1, 0, 0);
     wait_drained();
     gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    gen_release(EL_RSOP_SKIP, f, 1, n);
     wait_drained();
-    // a failed write of a refused copy and of a freed segment leaves no mark
+    // a failed write of a refused copy leaves no mark
     n = next_seq[f][1];
     gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0);
     wait_drained();
     write_error_armed = 1'b1;
     gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0);
-    gen_hold(f, 1, n + 600, 300, 54, 0, -1, 0, 0);
+    gen_hold(f, 1, n + 900, 300, 54, 0, -1, 0, 0);
     wait_drained();
     gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
     wait_drained();
+    // a kept conflict whose write fails is refused as a conflict; the write
+    // of its early copy, which the compare discards, is let through
     n = next_seq[f][1];
+    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0);
+    wait_drained();
     write_error_armed = 1'b1;
-    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    write_error_skip = 1;
+    gen_hold(f, 1, n + 400, 300, 54, 0, 50, 1, 0, FAIL_WRITE);
     wait_drained();
-    gen_release(EL_RSOP_FREE, f, 1, n);
+    gen_release(EL_RSOP_SKIP, f, 1, n);
     wait_drained();
-    for (int k = 1; k <= 4; k++) gen_hold(f, 1, n + 32'(300 * k), 300, 54, 0, -1, 0, 0);
+
+    // list reads: three failures are absorbed by the retries
+    f = 21;
+    n = next_seq[f][0];
+    gen_hold(f, 0, n + 100, 100, 54, 0, -1, 0, 0);
+    gen_hold(f, 1, next_seq[f][1] + 100, 100, 54, 0, -1, 0, 0);
     wait_drained();
-    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    list_fail_count = 3;
+    gen_hold(f, 0, n + 300, 100, 54, 0, -1, 0, 0);
     wait_drained();
-    // a changed copy over a segment whose write failed is not compared with it
-    n = next_seq[f][1];
-    write_error_armed = 1'b1;
-    gen_hold(f, 1, n + 300, 300, 54, 0, -1, 0, 0, 1'b1);
+    // four failures: a hold, a compare, a release, a skip and a FREE lose their
+    // effect, and the record read later is the one written before
+    list_fail_count = 4;
+    gen_hold(f, 0, n + 500, 100, 54, 0, -1, 0, 0, FAIL_READ);
     wait_drained();
-    gen_hold(f, 1, n + 400, 300, 54, 0, 50, 0, 0);
+    list_fail_count = 4;
+    gen_compare(f, 0, n, 150, 0, -1, 1'b1);
     wait_drained();
-    gen_release(EL_RSOP_RELEASE, f, 1, n + 300);
+    list_fail_count = 4;
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 100, 1'b1);
     wait_drained();
+    list_fail_count = 4;
+    gen_release(EL_RSOP_SKIP, f, 1, next_seq[f][1], 1'b1);
+    wait_drained();
+    list_fail_count = 4;
+    gen_release(EL_RSOP_FREE, f, 0, n, 1'b1);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 100);
+    gen_release(EL_RSOP_SKIP, f, 1, next_seq[f][1]);
+    wait_drained();
+
+    // compare reads: the header, then a word, of a hold and of a compare
+    f = 22;
+    n = next_seq[f][0];
+    gen_hold(f, 0, n + 100, 200, 54, 0, -1, 0, 0);
+    gen_hold(f, 0, n + 400, 200, 54, 0, -1, 0, 0);
+    wait_drained();
+    cmp_fail_count = 1;
+    gen_hold(f, 0, n + 250, 100, 54, 0, -1, 0, 0, FAIL_READ);
+    wait_drained();
+    cmp_fail_count = 1;
+    cmp_fail_skip = 1;
+    gen_hold(f, 0, n + 350, 100, 54, 0, 10, 0, 0, FAIL_READ);
+    wait_drained();
+    cmp_fail_count = 1;
+    gen_compare(f, 0, n, 450, 0, 300, 1'b1);
+    wait_drained();
+    cmp_fail_count = 1;
+    cmp_fail_skip = 2;
+    gen_compare(f, 0, n, 450, 0, 300, 1'b1);
+    wait_drained();
+    gen_compare(f, 0, n, 450);
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 100);
+    wait_drained();
+
+    // stack writes: a spill fails once, then four times and is given up
+    for (int round = 0; round < 2; round++) begin
+      spill_fail_count = (round == 0) ? 1 : 4;
+      for (int g = 24; g < 28; g++) begin
+        unit_len[g] = 200;
+        for (int k = 1; k <= 7; k++) gen_hold(g, 0, unit_seq(g, 0, k + 1), 200, 54, 0, -1, 0, 0);
+      end
+      wait_drained();
+      for (int g = 24; g < 28; g++) gen_release(EL_RSOP_SKIP, g, 0, next_seq[g][0]);
+      wait_drained();
+      repeat (400) @(negedge clk);
+      if (spill_fail_count != 0) fail("no spill met the armed write errors");
+      if (round == 1) pool_lost += 8;
+    end
   endtask
 
   // Every block is in the cache or on the DRAM stack exactly once
   task automatic check_blocks();
     int seen[int];
+    int missing = 0;
     int cache = int'(dut.u_free.cache_count);
     int top = int'(dut.u_free.stack_top);
     for (int i = 0; i < cache; i++) seen[int'(dut.u_free.cache_block[i])]++;
@@ -1468,12 +1656,14 @@ module tb_el_rsm;
       bit [EL_AXI_DATA_W-1:0] word = mem.exists(beat) ? mem[beat] : '1;
       seen[int'(word[(k%8)*32+:32])]++;
     end
-    if (cache + top != blocks_cfg)
-      fail($sformatf("%0d blocks free of %0d", cache + top, blocks_cfg));
-    for (int b = 0; b < blocks_cfg; b++) begin
-      if (!seen.exists(b) || (seen[b] != 1))
-        fail($sformatf("block %0d free %0d times", b, seen.exists(b) ? seen[b] : 0));
+    if (cache + top != pool_size())
+      fail($sformatf("%0d blocks free of %0d", cache + top, pool_size()));
+    for (int b = 0; b < usable_blocks(); b++) begin
+      if (!seen.exists(b)) missing++;
+      else if (seen[b] != 1) fail($sformatf("block %0d free %0d times", b, seen[b]));
     end
+    foreach (seen[b]) if (b >= usable_blocks()) fail($sformatf("block %0d above the pool", b));
+    if (missing != pool_lost) fail($sformatf("%0d blocks missing, expected %0d", missing, pool_lost));
     if (free_cells.size() != CELLS)
       fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
     if (in_use != 0) fail("model still holds segments");
@@ -1493,6 +1683,9 @@ module tb_el_rsm;
     void'($value$plusargs("keep=%d", keep_pct));
     void'($value$plusargs("rderr=%d", read_error_pct));
     void'($value$plusargs("fin=%d", fin_pct));
+    void'($value$plusargs("lerr=%d", list_error_pct));
+    void'($value$plusargs("sperr=%d", spill_error_pct));
+    void'($value$plusargs("initerr=%d", init_fail_burst));
     void'($value$plusargs("valid=%d", valid_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("bmin=%d", b_min));
@@ -1505,6 +1698,7 @@ module tb_el_rsm;
       b_min = 300;
       b_max = 700;
     end
+    if (mode == MODE_AXIERR) stack_fail_count = 1;
 
     pb_reset();
     model_reset();
@@ -1547,7 +1741,10 @@ module tb_el_rsm;
              exp_counts[2], cycle);
     $display("refusals %0d and %0d with conflict, compares %0d and %0d with conflict, %0d empty releases, %0d kept conflicts (%0d all held)",
              answers[0], answers[1], answers[2], answers[3], voids, kept, kept_void);
-    $display("conflicts with a held FIN %0d", fin_conflicts);
+    $display("conflicts with a held FIN %0d, commands failed by errors %0d, blocks left out %0d",
+             fin_conflicts, failed_commands, pool_lost);
+    $display("injected random list read errors %0d, stack write errors %0d", list_errors,
+             spill_errors);
     $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
              fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
     if ((mode == MODE_FULL) && ((full_conflicts != 3) || (long_conflicts != 2)))
@@ -1560,11 +1757,15 @@ module tb_el_rsm;
       fail($sformatf("%0d FINs held and %0d refused, expected 5 and 7", fin_held, fin_refused));
     // The blocks whose writes failed hold stale bytes, so their headers may or
     // may not give a frame to write back and free
-    if ((mode == MODE_AXIERR) && ((lost_records != 5) || (lost_frees < 2) || (lost_frees > 4) ||
-                                  (read_errors != 3) || (write_errors != 4)))
-      fail("lost records, frees or injected errors other than 5, 2 to 4, 3 and 4");
+    if ((mode == MODE_AXIERR) && ((lost_records != 3) || (lost_frees != 2) ||
+                                  (failed_commands != 11) || (read_errors != 31) ||
+                                  (write_errors != 8) || (spill_errors != 5)))
+      fail("lost records, frees, failed commands or injected errors other than 3, 2, 11, 31, 8 and 5");
     if ((read_error_pct != 0) && (lost_records == 0))
       fail("no segment lost to an injected error");
+    if ((list_error_pct != 0) && (list_errors == 0)) fail("no list read error injected");
+    if ((spill_error_pct != 0) && (spill_errors == 0)) fail("no stack write error injected");
+    if ((init_fail_burst >= 0) && (write_errors != 1)) fail("no initialization write error injected");
     if ((mode == MODE_KEEP) && ((kept < 8) || (kept_void != 4)))
       fail($sformatf("%0d kept conflicts and %0d all held, expected 8 or more and 4", kept, kept_void));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);

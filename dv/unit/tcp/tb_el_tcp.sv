@@ -397,6 +397,8 @@ module tb_el_tcp;
   held_t held[FLOWS][2][$];
   // a kept conflict finds no free block
   bit stub_no_block = 0;
+  // the next compare cannot read the list or the held bytes
+  bit stub_compare_fails = 0;
   // held segments, by first sequence number, whose block read-back fails
   bit lose_at[FLOWS][2][logic [31:0]];
   // stream spans lost that way, so the scan continuity check steps over them
@@ -483,7 +485,7 @@ module tb_el_tcp;
 
   function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
                                      bit conflict, int flow, bit dir, bit kept = 0,
-                                     bit fin_conflict = 0);
+                                     bit fin_conflict = 0, bit failed = 0);
     entry_t e;
     logic [EL_AUX_W-1:0] aux;
     aux = '0;
@@ -494,6 +496,7 @@ module tb_el_tcp;
     aux[EL_TCP_AUX_CONFLICT] = conflict;
     // FIN_CONFLICT shares its bit with LAST, which refusals and answers never carry
     if (fin_conflict) aux[EL_TCP_AUX_FIN_CONFLICT] = 1'b1;
+    if (failed) aux[EL_TCP_AUX_FAILED] = 1'b1;
     // KEPT shares its bit with ORIGIN
     if (kept) aux[EL_TCP_AUX_KEPT] = 1'b1;
     frames[id].ptype = ptype;
@@ -549,7 +552,10 @@ module tb_el_tcp;
         end
       end
       EL_RSOP_RELEASE: begin
-        if (pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]) begin
+        if (pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE] && stub_compare_fails) begin
+          stub_compare_fails = 0;
+          rsm_answer(id, EL_PTYPE_REINJECT, 0, 1, 0, flow, dir, 0, 0, 1);
+        end else if (pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]) begin
           rsm_answer(id, EL_PTYPE_REINJECT, 0, 1,
                      conflicts(id, flow, dir) || past_fin(id, flow, dir), flow, dir, 0,
                      past_fin(id, flow, dir));
@@ -1065,7 +1071,11 @@ module tb_el_tcp;
         want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
         counts_expected[4]++;
       end
-      if (conflict_drop) begin
+      if (!conflict && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED]) begin
+        // held bytes unreadable: dropped as an error, no drop mark
+        want_pb(flow, id, 1, 1, 1);
+        end_park(flow);
+      end else if (conflict_drop) begin
         want_pb(flow, id, 1, 1, 1);
         mark_drop(flow, dir, s.next[dir]);
         end_park(flow);
@@ -1800,6 +1810,30 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Compare answered as failed by a DRAM read error
+  // ==========================================================================
+  task automatic run_cmperr();
+    int f;
+    for (int forward = 0; forward < 2; forward++) begin
+      cfg_evasion_fwd = forward[0];
+      f = 1 + forward;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 200, 100, F_ACK));
+      wait_idle();
+      stub_compare_fails = 1;
+      void'(send(f, 0, 100, 150, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd100 && ctx_held(f, 0) == 1 && !evasion_seen[f],
+                  "frame of a failed compare dropped without an evasion");
+      void'(send(f, 0, 100, 150, F_ACK));
+      wait_idle();
+      expect_true(ctx_next(f, 0) == 32'd300 && ctx_held(f, 0) == 0,
+                  "its retransmission scanned and the held segment released");
+    end
+    cfg_evasion_fwd = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Held segments lost to block errors at release
   // ==========================================================================
   task automatic run_lost();
@@ -2248,6 +2282,7 @@ module tb_el_tcp;
       "evfwd": run_evfwd();
       "ninth": run_ninth();
       "findata": run_findata();
+      "cmperr": run_cmperr();
       "reset": run_reset();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
