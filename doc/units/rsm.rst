@@ -484,7 +484,12 @@ At the top level, ``test-top-overlap-full`` sends the overlap trace of
 ``test-top-overlap`` with seed 41, in which a conflicting segment meets a
 full list. The same trace with seeds 42 to 46, and all six seeds with
 EVASION_FWD set, were also run once with the top-level testbench and passed.
-They are not in the suite.
+They are not in the suite. With the unit's handling of payload over a held
+FIN and of error responses in place, ``test-top-overlap``,
+``test-top-overlap-fwd``, ``test-top-overlap-full``, ``test-top-finhold``,
+``test-top-finhold-drop``, ``test-top-axierr``, ``test-top-loss`` and
+``test-top-reorder`` pass. None of them injects a list, compare or stack
+error.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
