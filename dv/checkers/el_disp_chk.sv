@@ -5,7 +5,14 @@
 module el_disp_chk #(
     parameter integer OPEN   = 2,
     parameter integer PKT_W  = 11,
-    parameter integer FLOW_W = 11
+    parameter integer FLOW_W = 11,
+    parameter integer ENGINES = 16,
+    parameter integer ENGINE_W = 4,
+    parameter integer TAG_W  = 8,
+    parameter integer JOB_W  = 115,
+    parameter integer TAG_LSB = 107,
+    parameter integer LOAD_W = 18,
+    parameter integer LEN_W  = 12
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -33,7 +40,18 @@ module el_disp_chk #(
     input logic                  queue_pop_busy,
     input logic                  leave_push,
     input logic                  leave_stale,
-    input logic [    FLOW_W-1:0] leave_flow
+    input logic [    FLOW_W-1:0] leave_flow,
+    input logic [       ENGINES-1:0] job_take,
+    input logic [ENGINES*JOB_W-1:0] jobs,
+    input logic                      end_take,
+    input logic                      end_job,
+    input logic [         TAG_W-1:0] end_tag,
+    input logic [      ENGINE_W-1:0] end_engine,
+    input logic                      load_sub,
+    input logic [      ENGINE_W-1:0] load_sub_engine,
+    input logic [         LEN_W-1:0] load_sub_len,
+    input logic [ENGINES*LOAD_W-1:0] engine_load,
+    input logic                      idle
 );
 
   // Open entries
@@ -96,6 +114,41 @@ module el_disp_chk #(
     else $error("el_disp_chk: slot %0d busy again under its drain", slot);
   end
 
+  // Job ends and engine loads
+  // A job end names its engine through its packet slot, which every range's
+  // push rewrites. The named engine must hold a job of that slot, and an
+  // engine's load must cover every length subtracted from it, so that no
+  // load wraps and no stream is added to another engine's mirror.
+  int unsigned taken[2**TAG_W][ENGINES];
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 2 ** TAG_W; slot++) begin
+        for (int engine = 0; engine < ENGINES; engine++) taken[slot][engine] = 0;
+      end
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (job_take[engine]) taken[jobs[engine*JOB_W+TAG_LSB+:TAG_W]][engine]++;
+      end
+      if (end_take && end_job) begin
+        assert (taken[end_tag][end_engine] != 0)
+        else $error("el_disp_chk: job end of slot %0d names engine %0d, which took no job of it",
+                    end_tag, end_engine);
+        if (taken[end_tag][end_engine] != 0) taken[end_tag][end_engine]--;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_sub |-> engine_load[load_sub_engine*LOAD_W+:LOAD_W] >= LOAD_W'(load_sub_len))
+  else $error("el_disp_chk: load of engine %0d below the length of a job end", load_sub_engine);
+
+  // Every job's length has been subtracted once the unit is idle
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> engine_load == '0)
+  else $error("el_disp_chk: engine load left while idle");
+
   // Unpins
   // Every leave ends in one unpin, in leave order. The unpin of a leave with
   // a state write reaches the pin port in a cycle after that write was taken.
@@ -146,7 +199,14 @@ endmodule
 bind el_disp el_disp_chk #(
     .OPEN  (DISP_OPEN),
     .PKT_W (EL_PKT_ID_W),
-    .FLOW_W(EL_FLOW_W)
+    .FLOW_W  (EL_FLOW_W),
+    .ENGINES (EL_ENGINES),
+    .ENGINE_W(EL_ENGINE_W),
+    .TAG_W   (EL_JOB_TAG_W),
+    .JOB_W   (EL_JOB_W),
+    .TAG_LSB (EL_JOB_TAG_LSB),
+    .LOAD_W  (DISP_ELOAD_W),
+    .LEN_W   (EL_LEN_W)
 ) u_el_disp_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -174,5 +234,33 @@ bind el_disp el_disp_chk #(
     .queue_pop_busy (!stg_empty[que_pop_engine]),
     .leave_push     (u_track.wb_s1_push),
     .leave_stale    (u_track.wb_s1_stale),
-    .leave_flow     (u_track.wb_s1[DISP_WB_FLOW_LSB+:EL_FLOW_W])
+    .leave_flow     (u_track.wb_s1[DISP_WB_FLOW_LSB+:EL_FLOW_W]),
+    .job_take       (dfa_valid & dfa_ready),
+    .jobs           (dfa_job),
+    .end_take       (u_track.end_valid && u_track.end_ready),
+    .end_job        (u_track.rpt_in_kind != EL_END_KIND_LEAVE[0]),
+    .end_tag        (u_track.rpt_in_tag),
+    .end_engine     (u_track.rpt_in_engine),
+    .load_sub       (trk_job_done),
+    .load_sub_engine(trk_job_done_engine),
+    .load_sub_len   (trk_job_done_len),
+    .engine_load    ({
+        eng_load[15],
+        eng_load[14],
+        eng_load[13],
+        eng_load[12],
+        eng_load[11],
+        eng_load[10],
+        eng_load[9],
+        eng_load[8],
+        eng_load[7],
+        eng_load[6],
+        eng_load[5],
+        eng_load[4],
+        eng_load[3],
+        eng_load[2],
+        eng_load[1],
+        eng_load[0]
+    }),
+    .idle           (idle)
 );
