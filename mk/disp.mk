@@ -70,5 +70,17 @@ test-disp-epochs: $(DISP_BUILD)/Vtb_el_disp
 test-disp-epochs-read: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+5 +epochs
 
+# Split packets whose flow holds nothing between head and tail, so the
+# tail may be bound to another engine than the head
+.PHONY: test-disp-split-idle
+test-disp-split-idle: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+7 +split_idle
+
+# A reset while jobs run and flows hold engines, then traffic on the same handles
+.PHONY: test-disp-reset
+test-disp-reset: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+8 +reset_mid
+
 TESTS += disp-affinity disp-hot disp-replace disp-balance disp-balance-9 disp-balance-19 disp-affinity-8 disp-affinity-12 \
-         disp-affinity-14 disp-epochs disp-epochs-read disp-drain-first
+         disp-affinity-14 disp-epochs disp-epochs-read disp-drain-first \
+         disp-split-idle disp-reset

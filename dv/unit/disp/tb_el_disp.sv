@@ -24,6 +24,10 @@ module tb_el_disp;
   localparam int PACKETS   = 1500;
   localparam int TABLE     = 3;
   localparam int WATCHDOG  = 300000;
+  // binding table row layout: 16 flows of 25 bits, hold count in the low 7
+  localparam int BIND_W    = 25;
+  localparam int HOLD_W    = 7;
+  localparam int SPLITS    = 24;
 
   // ==========================================================================
   // Signals
@@ -161,6 +165,10 @@ module tb_el_disp;
   bit balance;
   // Epochs mode: a new connection on one packet in four
   bit epochs;
+  // Split mode: idle streams age out of the engines
+  bit split_idle;
+  // Reset mode: the stimulus stops for a reset in mid-traffic
+  bit abort;
   int busy_cycles[ENGINES];
   int measured_cycles;
 
@@ -176,6 +184,12 @@ module tb_el_disp;
   // 12 jobs in the engine model, 2 end records in the report queue and 8
   // resident streams, and a drop never finds it zero.
   localparam int HOLD_MAX = 4 * (8 + 1) + 12 + 2 + 8;
+
+  function automatic int holds_of(input int flow);
+    logic [BIND_W*16-1:0] row;
+    row = dut.u_bind.g_flop.ram_memory[flow / 16];
+    return int'(row[(flow % 16)*BIND_W+:HOLD_W]);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && dut.bind_w_valid) begin
@@ -333,7 +347,7 @@ module tb_el_disp;
         end
       end
       // a draining slot's idle streams leave, as the engines age them out
-      if (gen_drain[0]) begin
+      if (gen_drain[0] || split_idle) begin
         for (int e = 0; e < ENGINES; e++) begin
           for (int k = 0; k < resident[e].size(); k++) begin
             bit busy_stream;
@@ -525,7 +539,7 @@ module tb_el_disp;
     tcp_rng[113:89] = 25'(flow + 1000);
     tcp_rng[145:114] = soff + 32'h1000;
     tcp_valid = 1'b1;
-    do @(negedge clk); while (!tcp_taken);
+    do @(negedge clk); while (!tcp_taken && !abort);
     tcp_valid = 1'b0;
   endtask
 
@@ -544,7 +558,8 @@ module tb_el_disp;
       end
       dir  = $urandom_range(0, 1);
       pkt  = n % 2048;
-      while (packet_jobs_open.exists(pkt)) @(posedge clk);
+      while (packet_jobs_open.exists(pkt) && !abort) @(posedge clk);
+      if (abort) return;
       if ($urandom_range(0, epochs ? 3 : 60) == 0) begin
         epoch_of[flow] = (epoch_of[flow] + 1) % 64;
         restart_due[flow][0] = 1'b1;
@@ -562,6 +577,122 @@ module tb_el_disp;
         send_range(pkt, flow, dir, 32'(n * 100), ($urandom_range(0, 30) == 0), r == ranges - 1);
       end
     end
+  endtask
+
+  // ==========================================================================
+  // Split packets across an idle flow
+  // ==========================================================================
+  // The head range of a packet runs, its jobs end and the flow's streams age
+  // out, so the flow holds nothing before the tail range comes. The tail is
+  // then bound to the least-loaded engine, which may differ from the head's.
+  // Light packets of other flows run meanwhile, so the loads differ.
+  int split_moved;
+
+  function automatic bit flow_idle(input int flow);
+    foreach (running[i]) if (running[i].flow == flow) return 0;
+    for (int e = 0; e < ENGINES; e++) if (holds_on(flow, e)) return 0;
+    foreach (end_queue[i]) if (int'(end_queue[i][11:1]) == flow) return 0;
+    return 1;
+  endfunction
+
+  task automatic send_light(input int pkt, input int flow);
+    packet_jobs_open[pkt] = 1;
+    pkt_ranges[pkt] = 1;
+    first_seq[pkt] = 32'(pkt * 100) + 32'h1000;
+    packet_epoch[pkt] = epoch_of[flow];
+    pkt_jobs_left[pkt] = 0;
+    pkt_jobs_total[pkt] = 0;
+    flow_order[flow].push_back(pkt);
+    send_range(pkt, flow, 0, 32'(pkt * 100), 1'b0, 1'b1);
+  endtask
+
+  task automatic split_packets();
+    for (int i = 0; i < SPLITS; i++) begin
+      int flow;
+      int pkt;
+      int head_engine;
+      int tail_engine;
+      int waited;
+      flow = 300 + i % 6;
+      pkt = 1000 + i;
+      packet_jobs_open[pkt] = 1;
+      pkt_ranges[pkt] = 2;
+      first_seq[pkt] = 32'(pkt * 100) + 32'h1000;
+      packet_epoch[pkt] = epoch_of[flow];
+      pkt_jobs_left[pkt] = 0;
+      pkt_jobs_total[pkt] = 0;
+      flow_order[flow].push_back(pkt);
+      send_range(pkt, flow, i % 2, 32'(pkt * 100), 1'b0, 1'b0);
+      wait (pkt_jobs_total[pkt] == 4);
+      head_engine = split_engine[pkt];
+      waited = 0;
+      while (!flow_idle(flow) || holds_of(flow) != 0) begin
+        if (waited % 50 == 0) send_light(1100 + (i * 40 + waited / 50) % 900, 400 + $urandom_range(0, 40));
+        @(posedge clk);
+        waited++;
+      end
+      // the flow holds nothing while its packet is open
+      if (holds_of(flow) != 0) fail($sformatf("flow %0d still holds %0d", flow, holds_of(flow)));
+      send_range(pkt, flow, i % 2, 32'(pkt * 100 + 100), 1'b0, 1'b1);
+      wait (pkt_jobs_total[pkt] == 8);
+      tail_engine = split_engine[pkt];
+      if (tail_engine != head_engine) split_moved++;
+    end
+  endtask
+
+  // engine of the newest job of each packet
+  int split_engine[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (dfa_valid[e] && dfa_ready[e]) split_engine[int'(dfa_job[e*JOB_W+:11])] = e;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reset in mid-traffic
+  // ==========================================================================
+  // The stimulus stops while jobs run and flows hold their engines, the unit
+  // and the models are reset, and the traffic starts again on the same flow
+  // handles. A row of the binding table left from before the reset would
+  // keep a hold that the end-of-test check of every flow's count finds.
+  int held_at_reset;
+
+  task automatic reset_mid();
+    wait (jobs_seen > 300 && running.size() > 4);
+    @(negedge clk);
+    abort = 1'b1;
+    held_at_reset = 0;
+    for (int f = 0; f < FLOWS; f++) if (holds_of(f) != 0) held_at_reset++;
+    rst_n = 1'b0;
+    tcp_valid = 1'b0;
+    @(negedge clk);
+    running.delete();
+    end_queue.delete();
+    end_engine_queue.delete();
+    ctx_reads.delete();
+    for (int e = 0; e < ENGINES; e++) begin
+      resident[e].delete();
+      leaving[e].delete();
+      eng_jobs[e] = 0;
+    end
+    for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
+    packet_jobs_open.delete();
+    pkt_jobs_left.delete();
+    pkt_jobs_total.delete();
+    flow_order.delete();
+    for (int f = 0; f < 2048; f++) begin
+      ctx[f] = '0;
+      pins[f] = 0;
+      restart_due[f][0] = 1'b0;
+      restart_due[f][1] = 1'b0;
+    end
+    for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
+    repeat (5) @(negedge clk);
+    abort = 1'b0;
+    rst_n = 1'b1;
   endtask
 
   // ==========================================================================
@@ -628,6 +759,9 @@ module tb_el_disp;
     hot = $test$plusargs("hot");
     balance = $test$plusargs("balance");
     epochs = $test$plusargs("epochs");
+    split_idle = $test$plusargs("split_idle");
+    abort = 1'b0;
+    split_moved = 0;
     measured_cycles = 0;
     for (int e = 0; e < ENGINES; e++) busy_cycles[e] = 0;
     for (int f = 0; f < 2048; f++) begin
@@ -653,6 +787,14 @@ module tb_el_disp;
           replace_load();
         end
       join
+    end else if ($test$plusargs("reset_mid")) begin
+      fork
+        run();
+        reset_mid();
+      join
+      run();
+    end else if (split_idle) begin
+      split_packets();
     end else if ($test$plusargs("drain_first")) begin
       fork
         run();
@@ -669,6 +811,22 @@ module tb_el_disp;
       streams = 0;
       for (int e = 0; e < ENGINES; e++) foreach (resident[e][i]) if (resident[e][i] / 8 == f) streams++;
       if (pins[f] != streams) fail($sformatf("flow %0d holds %0d pins for %0d resident streams", f, pins[f], streams));
+    end
+    // With no job in flight, a flow holds exactly its resident streams
+    for (int f = 0; f < 2048; f++) begin
+      int streams;
+      streams = 0;
+      for (int e = 0; e < ENGINES; e++) begin
+        foreach (resident[e][i]) if (resident[e][i] / 8 == f) streams++;
+        foreach (leaving[e][i]) if (leaving[e][i] / 8 == f) streams++;
+      end
+      if (holds_of(f) != streams) fail($sformatf("flow %0d holds %0d for %0d resident streams", f, holds_of(f), streams));
+    end
+    if (gen_busy != 2'b00 && !gen_drain[0]) begin
+      int streams;
+      streams = 0;
+      for (int e = 0; e < ENGINES; e++) streams += resident[e].size();
+      if (streams == 0) fail("generation slot busy with no stream resident");
     end
     if (jobs_seen == 0) fail("no job seen");
     if (balance) begin
@@ -698,8 +856,16 @@ module tb_el_disp;
     end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
     if ($test$plusargs("drain_first") && !drained_first) fail("drain at the first range not done");
+    if (split_idle) begin
+      $display("split packets: %0d of %0d tails bound to another engine than their head", split_moved, SPLITS);
+      if (split_moved == 0) fail("no tail was bound to another engine than its head");
+    end
+    if ($test$plusargs("reset_mid")) begin
+      $display("reset: %0d flows held an engine at the reset", held_at_reset);
+      if (held_at_reset == 0) fail("no flow held an engine at the reset");
+    end
     if (slots_waited > 0) $display("slot hand-out: a packet waited %0d cycles with most slots held", slots_waited);
-    if (errors == 0) $display("PASS tb_el_disp: %0d packets, %0d jobs, %0d done records", PACKETS, jobs_seen, dones_seen);
+    if (errors == 0) $display("PASS tb_el_disp: %0d jobs, %0d done records", jobs_seen, dones_seen);
     else $fatal(1);
     $finish;
   end
