@@ -62,8 +62,8 @@ el_csr     registers, counters, timers, rule DMA            counter flops, read 
 The sections of each unit are in ``doc/units/``.
 
 A flop array above 2 Kbit is allowed only where an SRAM port cannot serve
-its accesses, and each one is listed with its reason. el_pbuf, el_act and
-el_disp keep none. The arrays above 2 Kbit of el_dfa, and the largest
+its accesses, and each one is listed with its reason. el_pbuf and el_act
+keep none. The arrays above 2 Kbit of el_dfa and el_disp, and the largest
 arrays of el_pbuf and el_act, are listed in the following table. Every
 indexed table of these four units is an SRAM.
 
@@ -75,6 +75,9 @@ el_dfa   transition sets       64 x 2048  every context looks up any entry of it
                                           once, which no SRAM port can serve
 el_dfa   start flags           64 x 256   returned to the start row in one cycle, all
                                           256 entries at once
+el_disp  staging registers     16 x 172   each drives its own engine's job port every
+                                          cycle, and a leave patches the start state of
+                                          a staged range in the cycle it is taken
 el_pbuf  ingress beat queue    8 x 149    beats from el_prs in front of the writer
 el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
 el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
@@ -387,9 +390,11 @@ its banks.
 A range of ``L`` bytes in a generation of ``n`` DFAs costs ``n L`` engine
 bytes, one job per DFA. At the target of 0.75 bytes a cycle an engine spends
 ``n L / 0.75`` cycles on it: 1,600 cycles for the 300-byte mean payload of
-the target mix in four DFAs and 7,800 cycles for a 1,460-byte payload. One
-context issues at most once every three cycles, so a single job of 1,460
-bytes runs for at least 4,380 cycles.
+the target mix in four DFAs, 7,800 cycles for a 1,460-byte payload and
+10,635 cycles for the longest range, the 1,994-byte payload of a 2,048-byte
+frame over IPv4 and TCP without options. One context issues at most once
+every three cycles, so a single job of 1,460 bytes runs for at least 4,380
+cycles.
 
 el_disp binds a range to its engine at the head of the intake and pushes it
 into a queue of that engine. Each engine has a region of 8 ranges
@@ -408,8 +413,11 @@ the target mix every 100 cycles with four DFAs, one per engine every 1,600
 cycles, the scan time of the mean range. A region of 8 therefore holds
 about 12,800 cycles of work, and it fills only when the flows bound to one
 engine send 8 ranges more than it has taken. The region is sized to ride
-out the longest range (7,800 cycles) at the mean arrival rate with room
-left for bursts of one flow.
+out a range of 1,460 bytes (7,800 cycles) at the mean arrival rate with room
+left for bursts of one flow. A flow that sends more ranges than its
+engine's region and staging register hold, faster than the engine scans
+them, still fills the region, and the intake then waits for that engine
+(known issues).
 
 The worst waits of a range are listed in the following table.
 
@@ -417,17 +425,19 @@ The worst waits of a range are listed in the following table.
 Where                          Bound                                           Cycles
 ============================== =============================================== ===========
 intake head, binding           request, read-modify-write, push                3
-intake head, region full       its engine takes the four staged jobs, which    7,800
+intake head, region full       its engine takes the four staged jobs, which    10,635
                                needs the engine's running jobs to end
-intake head, new connection    the older connection's ranges on its engine     62,400
+intake, behind a full region   k ranges ahead of it bound to that engine       k x 10,635
+intake head, new connection    the older connection's ranges on its engine     85,080
                                have read their saved states
-region                         the 8 ranges ahead of it on its own engine      62,400
+region                         the 8 ranges ahead of it on its own engine      85,080
 staging, context read          ``DISP_READS`` reads in flight ahead of it      about 40
 done record                    the done record of the flow's previous packet   its jobs
 ============================== =============================================== ===========
 
 The bound of a full region applies to every range behind it in the intake,
-which is one case in which an idle engine can wait for a busy one. The
+and a range with k ranges of that engine ahead of it waits for all of
+them. This is one case in which an idle engine can wait for a busy one. The
 other is the first range of a new connection of a flow that still has
 ranges of its older connection on an engine: it is bound only when that
 engine's region is empty and its staged range has read its states, because
@@ -442,12 +452,19 @@ seed 4).
 Engine load is counted in bytes: a bound range adds ``n L`` to its engine
 and every job end subtracts the length of its packet's first range, which a
 256-entry table keeps per packet slot. The tail range of a split packet is
-counted with that same length, so adds and subtracts always match and the
-count never drifts. The count of an engine reaches at most
+counted with that same length. Every push writes the range's engine into
+its packet slot, because a tail can be bound to another engine than its
+head once the flow holds nothing between them, and no job of the slot is in
+flight at that push. Adds and subtracts of each range then reach the same
+engine, and the count never drifts. The count of an engine reaches at most
 ``(4 (8 + 1) + 12) x 4,095 = 196,560``, 18 bits. The hold count of a flow
-(jobs and resident streams) reaches at most ``4 (8 + 1) + 12 + 2 + 8 = 58``
-with 12 jobs in an engine and 2 end records waiting in el_disp, so it
-grows from 6 to 7 bits.
+(jobs and resident streams) reaches at most
+``4 (1 + 8 + 1) + 12 + 2 + 8 = 62`` with a range being bound at the head,
+12 jobs in an engine and 2 end records waiting in el_disp. Six bits would
+hold it, and 7 bits are kept for margin. A flow's entry is 25 bits (hold
+count 7, engine 4, epoch 6, newest slot 8), so a row of 16 flows is 400
+bits in seven 64-bit register-file tiles. After reset the table is cleared
+one row a cycle before the intake binds a range.
 
 Done records of one flow leave in the order of their first ranges. The
 binding table keeps the newest packet slot of each flow, and a packet whose
@@ -461,7 +478,8 @@ Structure                     Size         Kind        Reason
 range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
 slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
 binding table                 +9 b a flow  +3 macros   newest slot, hold bit, 400-bit rows
-staging registers             16 x 172 b   flops       one per engine, replace 16 x 115 b
+staging registers             16 x 172 b   flops       one per engine, replace 16 x 115 b,
+                                                       listed in section 2
 region pointers               16 x 10 b    flops       head, tail, count
 engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts
 packet predecessors           256 x 8 b    flops       compared with every released slot

@@ -243,8 +243,9 @@ section and sections 6, 7 and 9 of the specification. The cases use the
 1,460-byte segment every 148 cycles.
 
 The cases worked through the plan are listed in the following table. A row
-whose fix reads "none needed" is a case that the plan handles, and every
-other fix is proposed and not yet in the design.
+whose fix reads "none needed" is a case that the plan handles. The other
+rows give what was built, or state that the fix is not built and where the
+case is listed.
 
 .. list-table::
    :header-rows: 1
@@ -258,12 +259,12 @@ other fix is proposed and not yet in the design.
    * - D1
      - One flow sends a 64 KiB window as 45 segments of 1,460 bytes back to back while fifteen light flows send 64-byte frames bound to other engines. Its engine holds 11 ranges (four jobs running, four in the window, one range staged and eight in the region) and finishes one every 7,800 cycles. The 12th range reaches the head at about cycle 1,630 and waits there, and the 45th is pushed only about 34 x 7,800 = 265,200 cycles after the burst began. Every light range behind the burst waits about 258,500 cycles, s_axis stops, and fifteen engines stay idle while their work is offered and the packet buffer still has 872 free cells above its 96-cell reserve (the burst takes 1,080 of the 2,048). The engines average about 0.05 bytes a cycle over that time against the 0.75 of the target. The wait table gives 7,800 cycles behind a full region, which holds only for the range at the head.
      - major
-     - Proposed: keep the ranges of all engines in one store with a linked list per engine, one entry for each of the 256 packet slots and two open packets plus a spare tail entry per engine (274 entries of 108 bits in six ``fakeregfile_128x64`` instead of two), so that the intake waits only when packet slots or buffer cells run out, which stop s_axis in any case. The hold count then reaches 4 x 258 + 22 = 1,054 (11 bits, 480-bit binding rows and one more macro) and the engine load (4 x 258 + 12) x 4,095 (23 bits). A flow held above its engine's rate (about 0.19 payload bytes a cycle in four DFAs) still slows the whole block to that rate once the packet buffer is full. Only the two-byte-stride engines of later work lift this, and it belongs in the known issues. The wait table must give k times the range time for a range behind k ranges of a full region.
-     - no test covers it yet
+     - Not built. The linked store proposed (one entry per packet slot, so that the intake waits only when packet slots or buffer cells run out) is listed with the figures of this row in the known issues, section 2 ("Single-flow burst holds the intake"). The wait table of the microarchitecture, section 3.7, now gives k x 10,635 cycles for a range behind k ranges of a full region.
+     - no test covers it
    * - D2
      - The wait budget takes 1,460 bytes as the longest range, but frames up to 2,048 bytes are tracked (specification, section 7.1), whose payload reaches 1,994 bytes over IPv4 and TCP without options. Such a range takes 4 x 1,994 / 0.75 = 10,635 cycles, so a range waits up to 10,635 cycles at the head behind a full region and up to 8 x 10,635 = 85,080 cycles in its region or for the binding of a new connection, against the 7,800 and 62,400 of the table.
      - minor
-     - Proposed: give 10,635 and 85,080 cycles in the wait table. The 18-bit engine load already allows ranges of 4,095 bytes.
+     - Built in the documents: the wait table of the microarchitecture, section 3.7, gives 10,635 cycles at the head behind a full region and 85,080 cycles in a region and for the binding of a new connection, and the known issues use 10,635. The 18-bit engine load already allows ranges of 4,095 bytes.
      - review of the microarchitecture, section 3.7
    * - D3
      - After a rule swap, all flows end up bound to one engine. A flow of the replaced generation holds nothing once the drain has ended, so each first range after the load picks the engine with the least load.
@@ -278,13 +279,13 @@ other fix is proposed and not yet in the design.
    * - D5
      - Slot 0 is replaced while flows of slot 1 carry traffic. The first range of slot 0 to reach the head waits there for the whole drain: until every range of slot 0 queued on any engine has been scanned (up to 11 x 7,800 = 85,800 cycles on one engine), its streams have aged out (768 cycles) and the image has been loaded (at least 8,192 cycles for a 256 KiB image). Every range of slot 1 behind it waits up to about 95,000 cycles, s_axis stops and the engines run dry. Section 6.2 of the specification and the known issues mention only the ranges of the drained slot.
      - minor
-     - Proposed: push a range of a draining slot into its engine's region with a mark that keeps it out of ``gen_busy`` and out of staging until the slot's load count has advanced, so that only the later ranges of that one engine wait. Without this change, the stall of every slot must be stated in section 6.2 of the specification and in the known issues.
-     - no test covers it yet
+     - Not built. The stall of both slots is stated in section 6.2 of the specification and listed in the known issues, section 2 ("Replace drain holds every slot"), at about 126,000 cycles with 1,994-byte ranges (11 x 10,635 cycles of queued ranges, 768 for the streams to age out and 8,192 for the load). The marked push proposed here is named there as the fix.
+     - no test measures the stall
    * - D6
      - Flow F shares engine A with busy flows, and its reverse direction is idle. F sends ``[100,400)`` while ``[200,300)`` is held. The compare answer sends the head range ``[100,200)`` without ``last`` to A, and the plain RELEASE follows. An open packet is no hold, so once the head's jobs have ended and F's streams have left (evicted by the other flows' streams, or after 768 idle cycles), F holds nothing. The re-injected ``[200,300)``, or the tail alone after a VOID answer, is then bound to the least-loaded engine B, and the tail ``[300,400)`` goes to B as well. Its four job ends name engine A through the packet slot. A loses 400 bytes of load that it never had and wraps when nearly idle, after which it is never picked, and B keeps 400 bytes for good. The job ends also add F's streams to A's mirror and pin F, and no leave from A ever removes them, so F stays pinned and bound and its generation slot stays busy. The next load into that slot then waits forever, and in replace mode the drain never ends and the intake stops.
      - critical
-     - Proposed: write the engine into the packet slot when each range of the packet is bound. This is safe because a flow moves only when it holds nothing, so no job of the slot is in flight then. Alternatively, count an open packet as a hold of its flow. The tail's binding must add only what its own job ends will subtract (nothing for a zero-length tail without jobs). ``el_disp_chk`` should assert that every job end names the engine that took the job.
-     - no test covers it yet (it needs the flow's holds to reach zero between the two ranges of one packet)
+     - None needed in the RTL. The design as built already writes the engine into the packet slot at every push of a range with jobs, the tail's included, so the tail's job ends name the tail's engine. The tail adds the first range's length once per DFA to its own engine and each of its job ends subtracts that length from the same engine. A range without jobs adds nothing. The el_disp unit section, section 1, states the rule and why no running job is renamed, and ``el_disp_chk`` now asserts that every job end names an engine holding a job of its slot, that no job end subtracts more than its engine's load, and that every load is zero while the unit is idle.
+     - ``test-disp-split-idle`` drives the flow's hold count to zero between head and tail (23 of 24 tails move at seed 7). A copy that writes the slot's engine only at the first range, as this row assumed, passes ``test-disp-affinity`` and fails ``test-disp-split-idle`` on the job-end assertion.
    * - D7
      - Packets of the two directions of one flow, and a split packet followed by its re-injected segments, send their done records.
      - none
@@ -293,20 +294,20 @@ other fix is proposed and not yet in the design.
    * - D8
      - A flow's engine changes while ranges of the flow are queued.
      - none
-     - None needed except for D6. A range adds its jobs to the hold count at the head, so a flow with a range queued, staged or running cannot be bound elsewhere, and the first range of a new connection waits until the region of the old engine is empty and its staged range has its states.
+     - None needed. The tail of a split packet is the one range that can go to another engine once its flow holds nothing, and D6 gives how its slot follows it. A range adds its jobs to the hold count at the head, so a flow with a range queued, staged or running cannot be bound elsewhere, and the first range of a new connection waits until the region of the old engine is empty and its staged range has its states.
      - ``test-disp-affinity``, ``test-disp-epochs``
    * - D9
      - A reset in mid-traffic. Region pointers, loads, predecessors and staging valid bits are flops under reset. The binding table is a register file whose rows (hold count, engine, newest slot and hold bit) are read before they are written, and the plan does not say that it is cleared. A stale row would keep a reused flow handle bound with a hold count that never returns to zero, and could make its first packet wait for a slot that no packet holds. Section 5.1 of the specification forbids relying on RAM content after reset.
      - minor
-     - Proposed: state in the el_disp unit section that the binding table is cleared one row a cycle (128 cycles) before the intake takes a range after reset.
-     - ``test-top-reset`` resets in mid-traffic, but it is not known to reuse a handle whose row held a count, so no test is known to cover the stale row
+     - None needed in the RTL. The design as built clears the table one row a cycle for 128 cycles after reset and requests no binding before the last row is written. The el_disp unit section, section 1.2, now states it.
+     - ``test-disp-reset`` resets after 300 jobs while 23 flows hold an engine and reuses their handles, and every unit test checks each flow's hold count against its resident streams at the end. A copy without the clear fails it on those checks.
    * - D10
      - The staging registers grow to 16 x 171 = 2,736 bits of flops, above the 2 Kbit limit. Section 2 of the microarchitecture still states that el_disp keeps no flop array above 2 Kbit and lists none. The other additions stay within the limit: packet predecessors 2,048 bits, region pointers 160 and engine loads 288. In all, the change adds about 1,200 bits of flops (3,296 added, about 2,100 removed) and seven register-file macros.
      - minor
-     - Proposed: list the staging registers in the table of section 2 with their reason (each drives its own engine's job port every cycle, and a leave patches their states in the cycle it is taken), or cut each below 128 bits.
+     - Built in the documents: the staging registers (16 x 172 bits, the 171 of this row plus the three-bit state) are listed in the flop-array table of the microarchitecture, section 2, with that reason, and section 2 no longer states that el_disp keeps no such array.
      - review of the microarchitecture, sections 2 and 3.7
    * - D11
      - The hold count of a flow reaches at most 58, which fits in six bits, yet the plan widens it to seven bits. Its 400-bit binding rows (25 bits a flow) match six-bit counts, while seven-bit counts give 416-bit rows.
      - minor
-     - Proposed: keep six bits, or give 416-bit rows. Both fit seven ``fakeregfile_128x64`` tiles of 448 bits, so the three added macros stand.
-     - review of the microarchitecture, section 3.7
+     - Kept at seven bits. The count reaches 62, not 58, because the range being bound at the head adds its four jobs too, so six bits would leave a margin of one. A flow's entry is 25 bits with seven-bit counts (4 engine, 6 epoch and 8 newest-slot bits), which gives the 400-bit rows, in seven ``fakeregfile_128x64`` tiles. The microarchitecture, section 3.7, and the include file give these figures.
+     - review of the microarchitecture, section 3.7, and every el_disp unit test fails on a count above 62

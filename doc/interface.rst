@@ -286,6 +286,13 @@ flight, then overwrites it. Every flow of the replaced generation moves to
 the new one at its next job, with its DFA states restarted from the start
 state.
 
+While the DMA waits in replace mode, the scan of both generation slots
+pauses once a frame of the replaced generation reaches the dispatcher.
+Frames of flows of the other slot wait behind it until the image has been
+loaded, up to about 126,000 cycles (210 microseconds) with four DFAs and
+2,048-byte frames. Frames are still taken into the packet buffer meanwhile,
+and s_axis is held back once it is full.
+
 7. Frame processing
 -------------------
 

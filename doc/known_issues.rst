@@ -141,8 +141,8 @@ failing.
    * - Engine wait behind a full region
      - A range waits at the head of el_disp's intake while the region of its
        own engine holds 8 ranges, and every later range waits behind it, up
-       to the scan time of one range on that engine (about 7,800 cycles for
-       1,460 bytes in four DFAs). The first range of a new connection of a
+       to the scan time of one range on that engine (10,635 cycles for the
+       longest range of 1,994 bytes in four DFAs). The first range of a new connection of a
        flow whose older connection still has ranges queued or unread on its
        engine waits at the head until that engine's region is empty
        (architecture, section 3.7). An idle engine can wait for a busy one
@@ -151,6 +151,33 @@ failing.
        and ``make test-disp-balance-seeds`` gives 73 to 83 percent for the
        least busy engine at seeds 1 to 24, where the test requires three
        quarters of the mean share (63 to 68 percent) and at least 50.
+   * - Single-flow burst holds the intake
+     - A flow that sends ranges faster than its engine scans them fills
+       that engine's region, and the range at the head then holds every
+       later range of every flow. One flow sending a 64 KiB window as 45
+       segments of 1,460 bytes back to back in four DFAs, among fifteen
+       light flows, holds the intake for about 258,500 cycles. s_axis stops,
+       fifteen engines stay idle with work offered, and the engines average
+       about 0.05 bytes a cycle over that time against the 0.75 of the
+       target, while the packet buffer still has 872 free cells above its
+       reserve (design review, section 4). The proposed fix keeps the ranges
+       of all engines in one linked store of one entry per packet slot, so
+       the intake waits only when slots or buffer cells run out. It is not
+       built, and no test covers the case.
+   * - Replace drain holds every slot
+     - A range of a slot that is being drained for a replace load waits at
+       the head of el_disp's intake, and every range of the other slot waits
+       behind it until the drain ends and the image is loaded: until the
+       ranges of the drained slot queued on any engine have been scanned
+       (up to 11 ranges on one engine, 11 x 10,635 cycles at 1,994 bytes in
+       four DFAs), their streams have aged out (about 768 cycles) and the
+       image has been loaded (at least 8,192 cycles for 256 KiB), about
+       126,000 cycles in all. s_axis stops once the buffers fill, and the
+       engines run dry. The specification states the stall (section 6.2).
+       The proposed fix pushes a range of a draining slot into its engine's
+       region with a mark that keeps it out of the slot's busy count and out
+       of staging until the slot's load count has advanced. It is not built,
+       and no test measures the stall.
    * - Done records held across flows
      - A packet waits for the done record of the slot that the binding
        table names as its flow's newest, if that slot is still held. When

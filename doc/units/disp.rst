@@ -36,12 +36,26 @@ takes the written row, so a range takes three cycles from its request to
 its push. A job end names its engine through the engine recorded for its
 packet slot, and a LEAVE record carries its engine in the tag field.
 
+Every push of a range writes its engine into its packet slot, the tail
+range of a split packet included. The tail can be bound to another engine
+than the head: a packet that waits for its tail is no hold, so once the
+head's jobs have ended and the flow's streams have left, the flow holds
+nothing and its tail goes to the least-loaded engine. No job of the slot is
+in flight at that push, because a job holds its flow from the binding of
+its range until its end, and a job end that makes its stream resident
+hands the hold to the stream. The rewrite therefore never renames a job
+that is running, and the job ends of each range name the engine that took
+that range's jobs.
+
 The load of an engine is the number of bytes bound to it and not yet
 scanned. A pushed range adds its length once per DFA, and every job end
 subtracts the length of its packet's first range, which a 256-entry table
-keeps per packet slot. The tail range of a split packet is counted with the
-first range's length, so the count never drifts. Ties go to the first
-engine after a start that advances every cycle.
+keeps per packet slot. The tail range of a split packet adds the first
+range's length once per DFA to the engine it is bound to, and each of its
+own job ends subtracts that length from the same engine, so the count never
+drifts, whichever engine the head went to. A range of a generation without
+DFAs adds nothing and has no job end. Ties go to the first engine after a
+start that advances every cycle.
 
 A packet holds one of 256 slots from its first range until its done record.
 The slot counts the packet's jobs in flight. When the last range is in, the
@@ -73,6 +87,18 @@ passed to another flow since only makes the packet wait for an older
 packet of another flow, so waits never form a loop. Done records of
 different flows leave in any order. A packet that waits for its tail range
 holds the done records of its flow's later packets.
+
+1.2 Reset
+~~~~~~~~~
+
+A row of the binding table is read before it is written, and a stale row
+would keep a reused flow handle bound with a hold count that never returns
+to zero. After reset the table is therefore cleared one row a cycle, 128
+cycles in all, and the intake requests no binding until the last row has
+been written (``bind_init_done``). The engine loads, region pointers,
+packet predecessors, job counts and staging states are flops under reset.
+The other register files (range queue, slot table, slot lengths and
+mirror keys) are read only at entries written since reset.
 
 2. Free slots
 -------------
@@ -221,8 +247,10 @@ share of the 16 engines, which the offered load sets. Seeds 1 to 24 give
 percent, where a binding by handle hash leaves 15 engines between 15 and 24
 percent. Every test checks that a job goes to the engine on which its flow
 holds a job or a resident stream, that no flow's hold count drops below
-zero or passes 58, and that the done records of every flow come in the
-order of its packets.
+zero or passes 62, and that the done records of every flow come in the
+order of its packets. At the end of every test, with no job in flight,
+each flow's hold count must equal the number of its streams resident in
+the engine models.
 
 ``make test-disp-replace`` runs the same traffic and drains slot 0 twice
 while jobs run and streams are resident. The engine models let idle streams
@@ -248,6 +276,25 @@ bound in every unit test. Applied to a copy in which unpins enter their
 queue before their state write is taken, it failed ``make test-disp-affinity``,
 ``make test-disp-replace`` and ``make test-disp-epochs`` on the design
 before the range queues. That run has not been repeated since.
+
+``make test-disp-split-idle`` sends 24 packets in two ranges each. After
+the head range, light packets of other flows run while the packet's flow
+has its jobs end and its streams age out of the engine models, and the
+tail range is sent only once the flow's hold count in the binding table
+reads zero. The test requires at least one tail to be bound to another
+engine than its head (23 of 24 at seed 7). ``el_disp_chk`` asserts that
+every job end names an engine that has taken a job of its packet slot and
+not yet reported it, that no job end subtracts more than its engine's load,
+and that every engine's load is zero while the unit is idle. A copy that
+writes the slot's engine only at the first range passes
+``make test-disp-affinity`` and fails ``make test-disp-split-idle`` on the
+job-end assertion.
+
+``make test-disp-reset`` resets the unit and the models after 300 jobs,
+while jobs run and 23 of the 24 flows hold an engine, and then sends the
+traffic again on the same flow handles. A copy that skips the clear of
+section 1.2 fails it on the hold-count checks, with the register files
+initialized to zero so that only the rows left by the reset differ.
 
 ``make test-disp-drain-first`` drains slot 0 from the cycle after the first
 range is taken, while no job of the slot runs and no stream is resident.

@@ -31,8 +31,9 @@ localparam integer DISP_FREE_GROUPS      = DISP_SLOTS >> DISP_FREE_GROUP_W;
 // epoch of the flow's newest range
 // ============================================================================
 localparam integer DISP_FLOWS         = 1 << EL_FLOW_W;
-// A flow holds at most 4 x (8 + 1) queued and staged jobs, 12 in its
-// engine, 2 in the report queue and 8 resident streams, 58 in all.
+// A flow holds at most 4 x (1 + 8 + 1) jobs being bound, queued and
+// staged, 12 in its engine, 2 in the report queue and 8 resident streams,
+// 62 in all. The seventh bit is margin.
 localparam integer DISP_HOLD_W          = 7;
 localparam integer DISP_BIND_EPOCH_W    = EL_STAG_EPOCH_W;
 localparam integer DISP_BIND_HOLD_LSB   = 0;

@@ -180,10 +180,11 @@ module tb_el_disp;
   end
 
   // The hold count of a flow never wraps: it stays within what one flow
-  // can hold, four jobs for each of the 8 queued ranges and the staged one,
-  // 12 jobs in the engine model, 2 end records in the report queue and 8
-  // resident streams, and a drop never finds it zero.
-  localparam int HOLD_MAX = 4 * (8 + 1) + 12 + 2 + 8;
+  // can hold, four jobs for the range being bound at the head, each of the
+  // 8 queued ranges and the staged one, 12 jobs in the engine model, 2 end
+  // records in the report queue and 8 resident streams, and a drop never
+  // finds it zero.
+  localparam int HOLD_MAX = 4 * (1 + 8 + 1) + 12 + 2 + 8;
 
   function automatic int holds_of(input int flow);
     logic [BIND_W*16-1:0] row;
