@@ -304,10 +304,10 @@ case is listed.
    * - D10
      - The staging registers grow to 16 x 171 = 2,736 bits of flops, above the 2 Kbit limit. Section 2 of the microarchitecture still states that el_disp keeps no flop array above 2 Kbit and lists none. The other additions stay within the limit: packet predecessors 2,048 bits, region pointers 160 and engine loads 288. In all, the change adds about 1,200 bits of flops (3,296 added, about 2,100 removed) and seven register-file macros.
      - minor
-     - Built in the documents: the staging registers (16 x 172 bits, the 171 of this row plus the three-bit state) are listed in the flop-array table of the microarchitecture, section 2, with that reason, and section 2 no longer states that el_disp keeps no such array.
+     - Built in the documents: the staging registers (16 x 172 bits as built: 99-bit range, four 16-bit states, 4 valid bits, 2-bit DFA index and 3-bit state) are listed in the flop-array table of the microarchitecture, section 2, with that reason, and section 2 no longer states that el_disp keeps no such array.
      - review of the microarchitecture, sections 2 and 3.7
    * - D11
      - The hold count of a flow reaches at most 58, which fits in six bits, yet the plan widens it to seven bits. Its 400-bit binding rows (25 bits a flow) match six-bit counts, while seven-bit counts give 416-bit rows.
      - minor
-     - Kept at seven bits. The count reaches 62, not 58, because the range being bound at the head adds its four jobs too, so six bits would leave a margin of one. A flow's entry is 25 bits with seven-bit counts (4 engine, 6 epoch and 8 newest-slot bits), which gives the 400-bit rows, in seven ``fakeregfile_128x64`` tiles. The microarchitecture, section 3.7, and the include file give these figures.
+     - Kept at seven bits. The count reaches 62, not 58, because the range being bound at the head adds its four jobs too, so six bits would leave a margin of one. A flow's entry is 25 bits with seven-bit counts (4 engine, 6 epoch and 8 newest-slot bits), which gives the 400-bit rows, in seven ``fakeregfile_128x64`` tiles. The microarchitecture, section 3.7, gives these figures.
      - review of the microarchitecture, section 3.7, and every el_disp unit test fails on a count above 62
