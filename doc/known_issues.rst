@@ -18,47 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-blockqueue``
-     - On two flows a 1,500-byte frame ends in a block rule's pattern and a
-       reply frame with a drop rule's pattern follows at once. el_dfa scans
-       the reply's stream beside the longer frame's, so el_act receives the
-       reply's done record about 5,100 cycles before the block frame's done
-       record. el_act's block entry per flow handle, MATCHES counted at the
-       verdict, the handle fills from el_fcache and el_act's DROP_BLOCKED
-       increment are built (``doc/units/act.rst``, section 7), but they drop
-       the reply as blocked only once el_disp sends the done records of one
-       flow in order, which is not merged yet. The reply therefore still
-       gets its own drop verdict: DROP_RULE reads 4 against 2, DROP_BLOCKED
-       4 against 6, and the ring holds two MATCH events more than the
-       model wrote.
-   * - ``test-top-dropmark``
-     - The conflict before the verdict fails on both of its flows. A held
-       segment lies beyond a 1,500-byte frame that a drop rule matches at
-       its end, and a segment right behind that frame conflicts with the
-       held bytes (in order on one flow, future on the other) and is
-       dropped before the rule verdict arrives. The later retransmission of
-       the rule-dropped frame must be dropped (RETRANS), but it is counted
-       RETRANS and forwarded unscanned (TX_FRAMES 490 against 488), so the
-       direction keeps the conflict's later drop mark instead of the
-       earliest. The other order passes on its five flows, where the
-       conflict comes after a drain, or three to six 500-byte spacer frames
-       after the frame behind the rule-dropped one has left.
-   * - ``test-top-dropmark-hold``
-     - The same fault with a hold timeout under POLICY.HOLD_DROP as the
-       earlier drop. On the two flows whose held segment is dropped by the
-       timeout before the 1,500-byte frame in front of it is dropped by a
-       rule, the later retransmission of that frame is forwarded unscanned
-       (TX_FRAMES 38 against 36). The two flows with the rule verdict
-       before the timeout pass.
-   * - ``test-top-findata``, ``test-top-findata-fwd``
-     - Data over a held FIN is not flagged under either EVASION_FWD value.
-       Future segments over or beyond a held FIN are held (HELD 8 against
-       5) and sent at the release, and in-order segments over it are
-       scanned and forwarded, with no EVASION count or event (EVASION 0
-       against 5). Their bytes beyond the FIN are scanned, so a pattern
-       there is reported. The gap fillers behind the in-order ones are then
-       full retransmissions (RETRANS 2 against 0), and on the flow whose
-       FIN without payload was held the FIN frame never leaves.
    * - ``test-top-keepfwd``
      - Under EVASION_FWD a conflicting future segment that reaches past
        two held segments keeps only its bytes up to the second one. On the
@@ -68,24 +27,11 @@ failing.
        the lost bytes is missing (MATCHES 8 against 10). The flows with
        one held segment pass, with the held bytes winning.
    * - ``test-top-synblock``
-     - A SYN of a new connection sent well after the block verdict is
-       dropped, but the new connection stays blocked. Its SYN
-       retransmission, SYN-ACK, ACK, data, reply and both FINs are dropped
-       as well (DROP_BLOCKED 22 against 6, TX_FRAMES 36 against 52), and
-       only the last ACK, sent after the FINs ended the flow, leaves.
-       RETRANS reads 2 against 0. tshark's streams agree with the model.
-       The SYN right behind a 1,500-byte block frame is dropped and its
-       new connection goes on as specified.
-   * - ``test-top-blockburst``
-     - On the flow blocked from the server direction by a short frame,
-       the frames of both directions sent after the burst behind the block
-       are forwarded (DROP_BLOCKED 30 against 32). On all four flows a data
-       frame queued behind the block frame, fourth in the burst, is scanned
-       and its match counted and written as a MATCH event (MATCHES 10
-       against 6), where a frame of a blocked flow is dropped without a
-       verdict of its own.
-       tshark's streams agree with the model.
-
+     - The SYN of a new connection is dropped behind the block in both
+       orders and the new connection is forwarded and scanned, in agreement
+       with the model and tshark, but RETRANS reads 4 against 0, one frame
+       of each of the four flows. Which frame the block counts is not yet
+       found.
    * - ``test-top-reserve-rate``
      - The reserve trace ends 1,183,898 cycles after its first beat at
        testbench seed 1, 8.15 times its scan bound of 145,254 cycles

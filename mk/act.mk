@@ -67,4 +67,3 @@ test-top-blockqueue: $(BUILD)/tb/top/sim $(BUILD)/tb/rules_basic/actions.hex \
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockqueue.hex +after0=drain
 
 TESTS += top-ruledrop top-epoch top-blockqueue
-XFAIL += top-blockqueue
