@@ -48,6 +48,18 @@ export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 endif
 
+# Every el_dfa engine registers the root write on its own. Yosys merges
+# equal registers inside one module, so each engine is kept as a module of
+# its own in every mode, flat runs included, and the check in syn.mk fails
+# if the copies are merged anyway. The frontend names a module per instance.
+EL_DFA_ENGINES          = $(or $(patsubst ENGINES=%,%,$(filter ENGINES=%,$(SYNTH_SLANG_ARGS))),16)
+EL_DFA_SCOPE            = $(if $(filter el_top,$(DESIGN_NAME)),el_top.u_dfa,el_dfa)
+ifneq ($(filter el_top el_dfa,$(DESIGN_NAME)),)
+export EL_DFA_ENGINES
+export SYNTH_KEEP_MODULES = $(foreach engine,$(shell seq 0 $$(($(EL_DFA_ENGINES) - 1))), \
+                              el_dfa_engine$$$(EL_DFA_SCOPE).g_engine[$(engine)].u_engine)
+endif
+
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------

@@ -12,27 +12,120 @@ set clk_period      1667
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
 # ----------------------------------------------------------------------------
-# Port budgets
+# Budget classes
 # ----------------------------------------------------------------------------
-# Every port faces a register of a neighbouring unit or of the SoC, which
-# may spend a fifth of the period on its side of the port. The minimum
-# values are a fast-corner clock-to-output at inputs and a receiving flop's
-# hold time at outputs, so hold is checked at every port.
-set input_delay_max   [expr {0.2 * $clk_period}]
-set input_delay_min   25
-set output_delay_max  [expr {0.2 * $clk_period}]
-set output_delay_min  -15
+# The budget of a port is the time the logic on the other side of it takes
+# in the whole block, at the slow corner (maximum) and at the fast corner
+# (minimum). A class names that other side:
+#   soc    a port of el_top, where the SoC spends a fifth of the period
+#   reg    a flop of the neighbour, at most a gate or two from the port
+#   logic  an arbiter, select, compare or adder of the neighbour
+# The minimum input delay is a fast-corner clock-to-output, and the minimum
+# output delay asks the data to hold 15 ps for the receiving flop.
+array set el_budget {
+  soc,in,max    333.4
+  soc,out,max   333.4
+  reg,in,max    120
+  reg,out,max   120
+  logic,in,max  630
+  logic,out,max 630
+  in,min        25
+  out,min       -15
+}
 
-# Reset is excluded: it reaches every flop unbuffered until placement, and
-# its release is timed from the reset synchronizer inside el_top
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne $reset_port_name} {
-    lappend data_inputs $port
+# ----------------------------------------------------------------------------
+# Port classes per design
+# ----------------------------------------------------------------------------
+# Each entry is a class and the ports that take it. A port of a unit that no
+# entry names takes the reg class.
+array set el_port_class {
+  el_evq,in {
+    logic {axi_awready axi_wready}
+  }
+  el_evq,out {
+    logic {axi_awvalid axi_awtag axi_awaddr axi_awlen axi_wvalid axi_wdata
+           axi_wlast ring_head cnt_inc idle}
+  }
+  el_fkey,in {
+  }
+  el_fkey,out {
+    logic {fc_valid fc_pkt fc_key fc_bucket1 fc_bucket2 fc_fp idle}
+  }
+  el_csr,in {
+    soc   {apb_psel apb_penable apb_pwrite apb_paddr apb_pwdata apb_pstrb
+           apb_pprot}
+    logic {evq_ready axi_arready dfa_rld_ready act_ald_ready gen_busy
+           cnt_add unit_idle}
+  }
+  el_csr,out {
+    soc   {apb_pready apb_prdata apb_pslverr irq}
+    logic {axi_arvalid axi_artag axi_araddr axi_arlen evq_valid evq_event
+           cfg_* tick now init_start cur_gen gen_ndfa}
+  }
+  el_prs,in {
+    soc   {s_axis_tvalid s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser}
+    logic {pbuf_ready}
+  }
+  el_prs,out {
+    soc   {s_axis_tready}
+    logic {pbuf_valid pbuf_data pbuf_keep pbuf_last pbuf_port cnt_inc
+           cnt_bytes idle}
+  }
+  el_act,in {
+    logic {evq_ready}
+  }
+  el_act,out {
+    logic {evq_valid evq_event cnt_inc idle}
   }
 }
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# Class of a port from its bus name; a list entry may be a glob pattern
+proc el_port_class_of {name class_list default} {
+  regsub {\[[0-9]+\]$} $name {} base
+  set found $default
+  foreach {class names} $class_list {
+    foreach pattern $names {
+      if {[string match $pattern $base]} {
+        set found $class
+      }
+    }
+  }
+  return $found
+}
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# Reset is excluded: it reaches every flop unbuffered until placement, and
+# its release is timed from the reset synchronizer inside el_top
+set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "el_top"}]
+set default_class [expr {$design_name eq "el_top" ? "soc" : "reg"}]
+
+foreach direction {in out} {
+  if {$direction eq "in"} {
+    set all_ports [all_inputs -no_clocks]
+  } else {
+    set all_ports [all_outputs]
+  }
+
+  set class_list {}
+  if {[info exists el_port_class($design_name,$direction)]} {
+    set class_list $el_port_class($design_name,$direction)
+  }
+  foreach port $all_ports {
+    set name [get_full_name $port]
+    if {$name eq $reset_port_name} {
+      continue
+    }
+    set class [el_port_class_of $name $class_list $default_class]
+    set max $el_budget($class,$direction,max)
+    set min $el_budget($direction,min)
+    if {$direction eq "in"} {
+      set_input_delay -max $max -clock clk $port
+      set_input_delay -min $min -clock clk $port
+    } else {
+      set_output_delay -max $max -clock clk $port
+      set_output_delay -min $min -clock clk $port
+    }
+  }
+}
