@@ -48,7 +48,7 @@ synth-unit: syn-unit-check
 	$(call syn_timing,$(UNIT),synth)
 
 # The whole block needs far more memory than the machine has
-# (doc/synthesis.rst, section 7), so el_top is refused unless forced
+# (Synthesis and timing, section 6.1), so el_top is refused unless forced
 PNR_DESIGN  = $(or $(UNIT),el_top)
 
 pnr:

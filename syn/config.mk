@@ -88,7 +88,14 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
+# el_evq has about 1,800 port bits on 3,500 cells. At 40% its pins took
+# 58% of the edge tracks and the router still had 1,156 violations after
+# its first pass, so its die is sized for the pins instead
+ifeq ($(DESIGN_NAME),el_evq)
+export CORE_UTILIZATION ?= 10
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60

@@ -101,6 +101,20 @@ proc el_port_class_of {name class_list default} {
 set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "el_top"}]
 set default_class [expr {$design_name eq "el_top" ? "soc" : "reg"}]
 
+# The flop on the far side hangs on the same clock tree as the flops of
+# this design, so port delays count from the clock at one of its own flops.
+# Before the clock tree the arrival there is zero, as at the port; after it
+# the tree's insertion delay is added at both ends, so a port-to-flop path
+# does not get hold buffers for a skew that the whole block does not have.
+set reference {}
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+}
+
 foreach direction {in out} {
   if {$direction eq "in"} {
     set all_ports [all_inputs -no_clocks]
@@ -121,11 +135,11 @@ foreach direction {in out} {
     set max $el_budget($class,$direction,max)
     set min $el_budget($direction,min)
     if {$direction eq "in"} {
-      set_input_delay -max $max -clock clk $port
-      set_input_delay -min $min -clock clk $port
+      set_input_delay -max $max -clock clk {*}$reference $port
+      set_input_delay -min $min -clock clk {*}$reference $port
     } else {
-      set_output_delay -max $max -clock clk $port
-      set_output_delay -min $min -clock clk $port
+      set_output_delay -max $max -clock clk {*}$reference $port
+      set_output_delay -min $min -clock clk {*}$reference $port
     }
   }
 }

@@ -15,24 +15,24 @@ module tb_el_evq_reset;
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
-  reg          clk;
-  reg          rst_n;
-  reg  [  4:0] src_valid;
-  wire [  4:0] src_ready;
-  wire         axi_awvalid;
-  wire [  4:0] axi_awtag;
-  wire [ 39:0] axi_awaddr;
-  wire [  7:0] axi_awlen;
-  wire         axi_wvalid;
-  wire [255:0] axi_wdata;
-  wire         axi_wlast;
-  wire         axi_bready;
-  wire [ 19:0] ring_head;
-  wire         irq_set;
-  wire [  1:0] cnt_inc;
-  wire         idle;
-  integer      cycle;
-  integer      errors;
+  reg             clk;
+  reg             rst_n;
+  reg     [  4:0] src_valid;
+  wire    [  4:0] src_ready;
+  wire            axi_awvalid;
+  wire    [  4:0] axi_awtag;
+  wire    [ 39:0] axi_awaddr;
+  wire    [  7:0] axi_awlen;
+  wire            axi_wvalid;
+  wire    [255:0] axi_wdata;
+  wire            axi_wlast;
+  wire            axi_bready;
+  wire    [ 19:0] ring_head;
+  wire            irq_set;
+  wire    [  1:0] cnt_inc;
+  wire            idle;
+  integer         cycle;
+  integer         errors;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
