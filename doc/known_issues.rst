@@ -93,9 +93,14 @@ failing.
        broadcast to the 16 engines gives -517.0 ps. Each engine now
        registers the root write itself, which a run with four engines timed
        at 1,396.8 ps of slack (section 4.7), and the full-block run has not
-       been repeated since. The per-engine copies survive only because each
-       engine is kept as a module of its own in synthesis; a flat run
-       merges identical registers and would bring the broadcast back.
+       been repeated since. The per-engine copies survive only while each
+       engine is a module of its own, because Yosys merges equal registers
+       inside one module. The synthesis configuration now keeps every
+       engine module by name in flat and hierarchical runs, and ``make
+       synth`` and ``make synth-unit UNIT=el_dfa`` fail if any engine's
+       root macros are driven by a flop outside that engine
+       (``doc/synthesis.rst``, section 4.7).
+       That check has not yet run on a synthesized el_dfa or el_top.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with

@@ -33,19 +33,28 @@ flow is written under ``build/syn``.
 ----------
 
 The targets are listed in the table below. They run outside CI and use at
-most ``SYN_CORES`` threads (4 by default). ``FLOW_HOME`` must point to the
+most ``SYN_CORES`` threads (2 by default). ``FLOW_HOME`` must point to the
 stock flow.
 
 =====================================  ===========================================
 Target                                 Action
 =====================================  ===========================================
-``make synth``                         Synthesize ``el_top`` and time it at both
-                                       corners
+``make synth``                         Synthesize ``el_top``, check the root
+                                       write flops of the el_dfa engines and
+                                       time it at both corners
 ``make synth-unit UNIT=el_act``        Synthesize one unit and time it at both
                                        corners
 ``make pnr UNIT=el_evq``               Synthesize, place, route and finish one
-                                       unit, then time it at both corners with
-                                       extracted parasitics
+                                       unit, time it at both corners with
+                                       extracted parasitics and check the
+                                       result
+``make pnr``                           The same for ``el_top``, which is refused
+                                       unless ``PNR_TOP=1`` is set (section 6.1)
+``make test-gl-evq``                   Run the el_evq unit test on the routed
+                                       netlist in Verilator
+``make test-gl-evq-reset``             Start the routed el_evq netlist from
+                                       unknown flops in Icarus and check its
+                                       control outputs through reset
 =====================================  ===========================================
 
 Each run writes a summary of cell count, macro count and the worst setup
@@ -57,29 +66,103 @@ it. The stage is ``synth`` or ``final``. ``make synth`` also writes
 slack per unit of ``el_top`` and names the worst path ending in each unit
 (``syn/unit_slack.tcl``).
 
+``make pnr`` ends with ``syn/pnr_report.tcl``, which reads the routed
+database and its extracted parasitics and writes ``el_pnr.txt`` beside the
+summary. It gives the worst setup and hold slack and their total negative
+slack at both corners, the router's violation count after its last
+iteration, the cell, macro, core and die areas, the utilization of the core
+by cells and macros (fill cells left out), and the run time and peak memory
+of the flow's stages from their logs. It fails if any file or figure is
+missing, if the router's report and log disagree on the count, or if a
+corner has no timed path.
+
 3. Constraints
 --------------
 
-One clock ``clk`` of 1,667 ps (600 MHz) drives every flop. The port delays
-are given in the table below.
+One clock ``clk`` of 1,667 ps (600 MHz) drives every flop. Every input
+except ``clk`` and ``rst_n`` has a maximum and a minimum input delay, and
+every output a maximum and a minimum output delay. The maximum delay of a
+port is the time that the logic on its far side takes at the slow corner
+inside the whole block, so that a unit run sees at each port the budget
+that the unit has inside ``el_top``. The ports fall into the three classes
+of the next table, by what lies on their far side.
 
-============================  ==========  ========================================
-Constraint                    Value (ps)  Ports
-============================  ==========  ========================================
-Clock period                  1,667       ``clk``
-Input delay, maximum          333.4       All inputs except ``clk`` and ``rst_n``
-Input delay, minimum          25          All inputs except ``clk`` and ``rst_n``
-Output delay, maximum         333.4       All outputs
-Output delay, minimum         -15         All outputs
-============================  ==========  ========================================
+=====  ==========  ===========  ==================================================
+Class  Input (ps)  Output (ps)  Far side of the port
+=====  ==========  ===========  ==================================================
+soc    333.4       333.4        The SoC, at a port of ``el_top``
+reg    120         120          A flop of the neighbouring unit, at most a gate
+                                or two from the port
+logic  630         630          An arbiter, select, compare, adder or ready of
+                                the neighbouring unit or of the port logic in
+                                ``el_top``
+=====  ==========  ===========  ==================================================
 
-Every port of a unit faces a register in a neighbouring unit, and every
-port of ``el_top`` faces one in the SoC. The neighbour may spend a fifth of
-the period on its side of the port, so the maximum delays are 20% of the
-period. The minimum input delay is below the 34 ps clock-to-output of a
-lightly loaded ASAP7 flop at the fast corner, and the minimum output delay of
--15 ps asks the data to hold 15 ps past the edge for the receiving flop.
-Hold is therefore checked at every port.
+The class values come from the figures of sections 4.4 and 5. A registered
+unit output arrives 117.2 ps into the cycle at the slow corner
+(``fc_op_valid`` of el_disp), which is rounded to 120 ps and also given to
+an output that the neighbour registers, for its setup time and wire. An
+output behind logic of its unit arrives at up to 629.4 ps (``fc_ctx_valid``
+of el_disp, behind the engine reports), rounded to 630 ps. A port of
+``el_top`` keeps the fifth of the period that the SoC spends on its side.
+The whole-block runs of section 5 show which ports carry such logic. In the
+first run the chain through el_fcache's lookup ready reached el_fkey and
+el_prs, and in the second run, after that ready came from a flop, neither
+unit had a negative endpoint, so ``fc_ready`` of el_fkey is in the reg
+class. Each port is classed from the RTL on its far side in the neighbour
+or in the port logic of ``el_top``. The arrival at every unit pin of the
+whole-block netlist was not extracted, because el_evq, el_fkey and the top
+module of el_csr are flattened into ``el_top`` in those runs and have no
+pins there.
+
+Every port of ``el_top`` is in the soc class. The unit ports outside the reg
+class are listed in the next table, and every other unit port is in the reg
+class.
+
+=========  =========  =====  ==================================================
+Unit       Direction  Class  Ports
+=========  =========  =====  ==================================================
+el_evq     input      logic  ``axi_awready``, ``axi_wready`` (grant of the AXI
+                             arbiter)
+el_evq     output     logic  ``axi_aw*`` and ``axi_w*`` (arbiter request and
+                             select), ``ring_head`` (register read select),
+                             ``cnt_inc`` (counter adders), ``idle``
+el_fkey    output     logic  ``fc_*`` (issue pick of el_fcache), ``idle``
+el_csr     input      soc    ``apb_*``
+el_csr     input      logic  ``evq_ready``, ``axi_arready``, ``dfa_rld_ready``,
+                             ``act_ald_ready``, ``gen_busy``, ``cnt_add``,
+                             ``unit_idle``
+el_csr     output     soc    ``apb_pready``, ``apb_prdata``, ``apb_pslverr``,
+                             ``irq``
+el_csr     output     logic  ``axi_ar*``, ``evq_valid``, ``evq_event``,
+                             ``cfg_*``, ``tick``, ``now``, ``init_start``,
+                             ``cur_gen``, ``gen_ndfa``
+el_prs     input      soc    ``s_axis_*``
+el_prs     input      logic  ``pbuf_ready``
+el_prs     output     soc    ``s_axis_tready``
+el_prs     output     logic  ``pbuf_valid``, ``pbuf_data``, ``pbuf_keep``,
+                             ``pbuf_last``, ``pbuf_port``, ``cnt_inc``,
+                             ``cnt_bytes``, ``idle``
+el_act     input      logic  ``evq_ready``
+el_act     output     logic  ``evq_valid``, ``evq_event``, ``cnt_inc``, ``idle``
+=========  =========  =====  ==================================================
+
+The minimum input delay is 25 ps, below the 34 ps clock-to-output of a
+lightly loaded ASAP7 flop at the fast corner, and the minimum output delay
+of -15 ps asks the data to hold 15 ps past the edge for the receiving flop.
+Both apply to every port, so hold is checked at every port.
+
+Every port delay counts from the clock at the first flop of the design by
+name (``-reference_pin``), not from the clock port. Before the clock tree
+the two are the same. After it, the flop on the far side of a port hangs on
+the same tree as the flops of the unit, so its clock comes the insertion
+delay late as well. Counted from the clock port, a path from an input to a
+flop lost that delay in its hold check. The first layout of el_evq found
+hold slack of -64.5 ps at flops loaded from inputs, and the flow's hold
+repair stopped at its buffer limit after 1,163 buffers. Counted from a flop
+of the unit, the same placement has 18.9 ps of hold slack at the fast
+corner before repair, and the skew between the reference flop and the
+others (up to 84 ps in el_evq) is the error of the estimate.
 
 ``rst_n`` has no port delay. Before placement the reset nets reach every
 flop unbuffered, so the synthesis report times data pins only and turns
@@ -87,7 +170,9 @@ recovery and removal checks off. After layout these checks are on, and the
 release of reset inside ``el_top`` is timed from the reset synchronizer.
 Before placement the clock is ideal and wires have no load, so the setup
 figures of section 4 are estimates and the hold figures are only
-indicative, because the flow repairs hold after clock tree synthesis.
+indicative, because the flow repairs hold after clock tree synthesis. The
+unit figures of section 4 were taken with a fifth of the period at every
+port, before these classes.
 
 4. Results
 ----------
@@ -508,6 +593,23 @@ the three-stage read of every lookup. A run at 16 engines
 was not made, so the paths that grow with the engine count are still timed
 only in the full-block run of section 5, before this change.
 
+The copies exist only while every engine stays a module of its own,
+because Yosys merges equal registers inside one module. A Yosys run of
+el_dfa with two engines, through ``proc``, ``flatten`` and ``opt_merge``,
+left one driver for ``root_we_s1`` of both engines, and one per engine when
+the engine modules were kept. ``syn/config.mk`` therefore names every engine
+module in ``SYNTH_KEEP_MODULES`` for ``el_top`` and for el_dfa on its own
+(the engine count follows ``-G ENGINES``), so the engines are kept in flat
+and hierarchical runs alike, whatever their size. ``make synth`` and ``make
+synth-unit UNIT=el_dfa`` then run ``syn/dfa_root_check.tcl`` on the mapped
+netlist. It walks back from the write enable of every root macro through
+combinational cells to the flops that drive it, and fails unless it finds
+the root macros of every engine and each engine's macros are driven by
+flops of that engine only. On two small netlists written for the purpose,
+one with a flop per engine and one with the flops merged, it passed the
+first and failed the second. It has not yet run on a synthesized el_dfa or
+``el_top``.
+
 5. Full block
 -------------
 
@@ -631,7 +733,33 @@ The el_disp and el_tcp rows are the chain that el_disp now cuts, and the
 el_dfa row is the broadcast that each engine now registers. Neither fix
 has been through a full-block run.
 
-6. What was not run
+6. Layout
+---------
+
+6.1 Whole block
+~~~~~~~~~~~~~~~
+
+The whole block cannot be placed and routed on the project's machines,
+which have 24 GiB of memory shared between users, and ``make pnr`` refuses
+``el_top`` for that reason. The estimate in the next table scales the flow's
+own figures on ASAP7 to the 3,219,386 cells and 466 macros of section 5,
+linearly, which is the most favourable assumption for the router.
+
+====================================  ====================  =================
+Flow figure                           Scaled to el_top      Limit
+====================================  ====================  =================
+60,000 cells take 18 GB               966 GB                24 GiB (25.8 GB)
+20,000 cells take 9 GB, 60,000 take   729 GB                24 GiB (25.8 GB)
+18 GB (a line through both)
+About 30,000 cells route in an hour   107 hours of routing  A few hours
+====================================  ====================  =================
+
+Memory alone is 28 to 37 times the machine, so the run was not started.
+The block is laid out unit by unit instead, at full size, with the port
+budgets of section 3. el_dfa, at about two million cells, cannot be laid
+out whole either, and its engine would have to be laid out on its own.
+
+7. What was not run
 -------------------
 
 ``make synth-unit UNIT=el_dfa SYN_CORES=1`` has not completed at full

@@ -100,5 +100,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# Units have wide ports, so pins sit one track apart to fit the die edge
-export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+# Pins sit two tracks apart. At one track the router of el_evq kept two
+# spacing violations between the clock pin and its neighbours on M5
+export PLACE_PINS_ARGS  ?= -min_distance 2 -min_distance_in_tracks
