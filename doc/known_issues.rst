@@ -50,7 +50,11 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run after placement. Before placement the full block has
+     - el_evq is routed with no negative slack and no router violation
+       at either corner (``make pnr UNIT=el_evq``, ``doc/synthesis.rst``,
+       section 6.2). The other units and the whole block are not laid
+       out, and the whole block cannot be on a 24 GiB machine (section
+       6.1). Before placement the full block has
        -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
        before the el_disp and el_dfa path fixes (``doc/synthesis.rst``,
@@ -310,8 +314,19 @@ failing.
        reading el_act and el_pbuf, is not analysed further, and no test
        reaches it.
    * - Not built yet
-     - The layout of the full block, and a full-block synthesis after the
-       el_disp and el_dfa path fixes.
+     - A layout of every unit but el_evq, and a full-block synthesis after
+       the el_disp and el_dfa path fixes. The whole block, about 3.2
+       million cells, would need 730 to 970 GB in the flow and is laid out
+       unit by unit instead (``doc/synthesis.rst``, section 6.1).
+   * - Unit port budgets
+     - The port delays of a unit run come from three classes set by the
+       logic on the far side of each port, with values taken from measured
+       port arrivals of el_disp and the budget of ``el_top``
+       (``doc/synthesis.rst``, section 3). The arrival at each unit pin of
+       the whole-block netlist was not extracted, because el_evq, el_fkey
+       and the top module of el_csr are flattened into ``el_top`` there, so
+       a port whose far side is slower than its class is not caught by a
+       unit run.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The

@@ -759,6 +759,91 @@ The block is laid out unit by unit instead, at full size, with the port
 budgets of section 3. el_dfa, at about two million cells, cannot be laid
 out whole either, and its engine would have to be laid out on its own.
 
+6.2 Units
+~~~~~~~~~
+
+``make pnr UNIT=<unit>`` lays a unit out at full size, with two threads
+(``SYN_CORES=2``) and the port budgets of section 3. Pins are placed on M4
+and M5, two tracks apart. el_evq has about 1,800 port bits on 3,549 cells,
+so its core is sized at 10% utilization (a die of 70.8 um), and the other
+units use 40%. The next table gives the routed figures of ``el_pnr.txt``.
+Cells include the tap, buffer and clock tree cells added by the flow but
+not the fill cells, and utilization is the cell and macro area over the
+core area.
+
+==================================  ============
+Figure                              ``el_evq``
+==================================  ============
+Commit                              ``45e7cba``
+Setup slack, slow corner (ps)       449.5
+Hold slack, slow corner (ps)        39.9
+Setup slack, fast corner (ps)       726.7
+Hold slack, fast corner (ps)        28.6
+Router violations                   0
+Unrouted nets                       0
+Standard cells                      5,814
+Cell area (um2)                     585.1
+Core area (um2)                     4,433.1
+Die area (um2)                      5,012.4
+Utilization (%)                     13.2
+Run time of the stages (min)        30.0
+Peak memory (MB)                    3,661
+==================================  ============
+
+No total negative slack remains at either corner. The worst setup path at
+the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
+to the record discard count, and the worst hold path at the fast corner
+from ``cfg_irq_holdoff[0]`` to the holdoff counter. Routing took four
+passes of the detailed router (1,130, 112, 44 and 0 violations), and
+detailed routing was the stage with the peak memory. The whole run took 31
+minutes on a machine at a load average of 16 to 18.
+
+Two earlier runs of el_evq did not finish. The first, at 40% utilization
+with pins one track apart and port delays counted from the clock port,
+stopped in clock tree synthesis, where the hold repair of the inputs
+reached the flow's buffer limit (section 3). The second, at 10% with pins
+one track apart, was stopped in detailed routing with two spacing
+violations left after five passes, both between the ``clk`` pin and a
+neighbouring event pin on M5 at the top edge of the die.
+
+``make pnr UNIT=el_fkey`` was started after el_evq, and el_csr and el_prs
+were to follow it. Their state is given in section 7.
+
+6.3 Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-gl-evq`` builds the el_evq unit test in Verilator with the
+routed netlist (``6_final.v``) and the platform's cell models of
+``verilog/stdcell``, with unknown values made random
+(``--x-initial unique``), and runs it at the seeds of ``test-evq-ring`` and
+``test-evq-axi-err``. The unit's ring checker is bound to parameters of the
+RTL module and is left out. Both runs pass, with the figures below.
+
+=====================  ==============================  ============================
+Seed                   Routed netlist                  RTL (``make test-evq-*``)
+=====================  ==============================  ============================
+11                     91 records checked, 509 lost    76 records checked, 524 lost
+12 with ``+errors``    111 checked, 454 lost, 35 lost  131 checked, 431 lost, 38
+                       by 14 error responses           lost by 11 error responses
+=====================  ==============================  ============================
+
+The counts differ because the testbench draws its stimulus in several
+processes from one random stream, and the two builds run those processes
+in another order. The netlist itself behaves as the RTL. A copy of the
+testbench that drives the RTL and the routed netlist side by side from the
+same stimulus found no difference at any output in any cycle at both seeds
+(the ready, valid, ``irq_set``, ``idle``, ``ring_head`` and ``cnt_inc``
+outputs, and the address and data while their valid is set).
+
+``make test-gl-evq-reset`` starts the routed netlist in Icarus Verilog with
+the same cell models, where every flop begins unknown. It holds reset for
+four cycles and runs eight more with every valid low, and checks at each
+cycle that the 33 bits of the control outputs (the five readies,
+``axi_awvalid``, ``axi_wvalid``, ``axi_wlast``, ``axi_bready``,
+``ring_head``, ``irq_set``, ``cnt_inc`` and ``idle``) are known, and that
+the unit is idle at ring head 0 afterwards. It passes. The address and data
+outputs stay unknown, as their flops have no reset.
+
 7. What was not run
 -------------------
 
@@ -774,10 +859,12 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-``make pnr UNIT=el_evq`` placed the unit and reached detailed routing, where
-two violations remained after 14 iterations. It had not finished when these
-figures were taken. No layout result, hold figure after clock tree
-synthesis or gate-level simulation is reported for any unit, and ``make
-pnr`` was never run on ``el_top``. The full-block runs of section 5 were
-made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and el_dfa fixes
-that followed them have been timed in unit runs only.
+Of the units, only el_evq has been laid out (section 6.2). ``make pnr
+UNIT=el_fkey`` was still running when these figures were taken, and el_csr,
+el_prs and el_act were not started. el_disp, el_tcp, el_ftbl, el_rsm,
+el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
+too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
+figures of section 4 were taken with a fifth of the period at every port
+and were not repeated with the budgets of section 3. The full-block runs of
+section 5 were made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and
+el_dfa fixes that followed them have been timed in unit runs only.
