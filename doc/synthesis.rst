@@ -807,7 +807,12 @@ violations left after five passes, both between the ``clk`` pin and a
 neighbouring event pin on M5 at the top edge of the die.
 
 ``make pnr UNIT=el_fkey`` was started after el_evq, and el_csr and el_prs
-were to follow it. Their state is given in section 7.
+were to follow it. el_fkey (16,069 cells after synthesis, a die of
+104.8 um) found no setup violation after clock tree synthesis or after
+global routing. The flow inserted 524 hold buffers on the write data of the
+key delay macros after clock tree synthesis and 18 more after global
+routing, and detailed routing was running when these figures were taken.
+el_csr and el_prs were not started.
 
 6.3 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -833,7 +838,10 @@ in another order. The netlist itself behaves as the RTL. A copy of the
 testbench that drives the RTL and the routed netlist side by side from the
 same stimulus found no difference at any output in any cycle at both seeds
 (the ready, valid, ``irq_set``, ``idle``, ``ring_head`` and ``cnt_inc``
-outputs, and the address and data while their valid is set).
+outputs, and the address and data while their valid is set). With the
+netlist's interrupt threshold raised by one, the same comparison reported
+differences from cycle 48 on. That copy of the testbench was a one-off
+check and is not part of the project.
 
 ``make test-gl-evq-reset`` starts the routed netlist in Icarus Verilog with
 the same cell models, where every flop begins unknown. It holds reset for
