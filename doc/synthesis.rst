@@ -811,8 +811,10 @@ were to follow it. el_fkey (16,069 cells after synthesis, a die of
 104.8 um) found no setup violation after clock tree synthesis or after
 global routing. The flow inserted 524 hold buffers on the write data of the
 key delay macros after clock tree synthesis and 18 more after global
-routing, and detailed routing was running when these figures were taken.
-el_csr and el_prs were not started.
+routing. Its detailed router was stopped in its first pass, at 80% of the
+die with 2,192 violations after 13 minutes, when the router held 6.6 GB
+and the shared machine had 3 GB left beside the full-block synthesis, so
+el_fkey has no routed figures. el_csr and el_prs were not started.
 
 6.3 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -868,8 +870,8 @@ out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
 Of the units, only el_evq has been laid out (section 6.2). ``make pnr
-UNIT=el_fkey`` was still running when these figures were taken, and el_csr,
-el_prs and el_act were not started. el_disp, el_tcp, el_ftbl, el_rsm,
+UNIT=el_fkey`` was stopped in detailed routing for lack of memory, and
+el_csr, el_prs and el_act were not started. el_disp, el_tcp, el_ftbl, el_rsm,
 el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
 too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
 figures of section 4 were taken with a fifth of the period at every port

@@ -102,7 +102,7 @@ requirements' figures.
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.38 B/cycle (49.8 Gb/s) accepted, s_axis tready low 750 cycles, egress, events and counters agree | `make test-top-target3` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first (`doc/synthesis.rst`, section 5) | `make synth` |
-| Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey, el_csr and el_prs not finished, other units not run (`doc/synthesis.rst`, section 6.2) | `make pnr UNIT=el_evq` |
+| Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey stopped in detailed routing for lack of memory, el_csr and el_prs not started, other units not run (`doc/synthesis.rst`, section 6.2) | `make pnr UNIT=el_evq` |
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (`doc/synthesis.rst`, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops) | `make test-gl-evq`, `make test-gl-evq-reset` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order and the packet-buffer free list (unbounded), and the packet-buffer release order (bounded, depth 21 and 23) | every proof passes | 17 of 17 pass | `make formal` |
