@@ -315,7 +315,9 @@ failing.
        reaches it.
    * - Not built yet
      - A layout of every unit but el_evq, and a full-block synthesis after
-       the el_disp and el_dfa path fixes. The whole block, about 3.2
+       the el_disp and el_dfa path fixes. The layout of el_fkey was
+       stopped in detailed routing when the shared machine ran short of
+       memory. The whole block, about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
        unit by unit instead (``doc/synthesis.rst``, section 6.1).
    * - Unit port budgets

@@ -755,6 +755,9 @@ About 30,000 cells route in an hour   107 hours of routing  A few hours
 ====================================  ====================  =================
 
 Memory alone is 28 to 37 times the machine, so the run was not started.
+The unit runs of section 6.2 agree with these figures: el_evq, 5,814 cells
+after layout, peaked at 3.7 GB, and the router of el_fkey held 6.6 GB in
+its first pass at 16,069 cells.
 The block is laid out unit by unit instead, at full size, with the port
 budgets of section 3. el_dfa, at about two million cells, cannot be laid
 out whole either, and its engine would have to be laid out on its own.
