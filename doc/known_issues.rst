@@ -64,7 +64,11 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - not run after placement. Before placement the full block has
+     - el_evq is routed with no negative slack and no router violation
+       at either corner (``make pnr UNIT=el_evq``, ``doc/synthesis.rst``,
+       section 6.2). The other units and the whole block are not laid
+       out, and the whole block cannot be on a 24 GiB machine (section
+       6.1). Before placement the full block has
        -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
        before the el_disp and el_dfa path fixes (``doc/synthesis.rst``,
@@ -97,9 +101,14 @@ failing.
        broadcast to the 16 engines gives -517.0 ps. Each engine now
        registers the root write itself, which a run with four engines timed
        at 1,396.8 ps of slack (section 4.7), and the full-block run has not
-       been repeated since. The per-engine copies survive only because each
-       engine is kept as a module of its own in synthesis; a flat run
-       merges identical registers and would bring the broadcast back.
+       been repeated since. The per-engine copies survive only while each
+       engine is a module of its own, because Yosys merges equal registers
+       inside one module. The synthesis configuration now keeps every
+       engine module by name in flat and hierarchical runs, and ``make
+       synth`` and ``make synth-unit UNIT=el_dfa`` fail if any engine's
+       root macros are driven by a flop outside that engine
+       (``doc/synthesis.rst``, section 4.7).
+       That check has not yet run on a synthesized el_dfa or el_top.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
@@ -363,8 +372,21 @@ failing.
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
    * - Not built yet
-     - The layout of the full block, and a full-block synthesis after the
-       el_disp and el_dfa path fixes.
+     - A layout of every unit but el_evq, and a full-block synthesis after
+       the el_disp and el_dfa path fixes. The layout of el_fkey was
+       stopped in detailed routing when the shared machine ran short of
+       memory. The whole block, about 3.2
+       million cells, would need 730 to 970 GB in the flow and is laid out
+       unit by unit instead (``doc/synthesis.rst``, section 6.1).
+   * - Unit port budgets
+     - The port delays of a unit run come from three classes set by the
+       logic on the far side of each port, with values taken from measured
+       port arrivals of el_disp and the budget of ``el_top``
+       (``doc/synthesis.rst``, section 3). The arrival at each unit pin of
+       the whole-block netlist was not extracted, because el_evq, el_fkey
+       and the top module of el_csr are flattened into ``el_top`` there, so
+       a port whose far side is slower than its class is not caught by a
+       unit run.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The

@@ -48,6 +48,18 @@ export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 endif
 
+# Every el_dfa engine registers the root write on its own. Yosys merges
+# equal registers inside one module, so each engine is kept as a module of
+# its own in every mode, flat runs included, and the check in syn.mk fails
+# if the copies are merged anyway. The frontend names a module per instance.
+EL_DFA_ENGINES          = $(or $(patsubst ENGINES=%,%,$(filter ENGINES=%,$(SYNTH_SLANG_ARGS))),16)
+EL_DFA_SCOPE            = $(if $(filter el_top,$(DESIGN_NAME)),el_top.u_dfa,el_dfa)
+ifneq ($(filter el_top el_dfa,$(DESIGN_NAME)),)
+export EL_DFA_ENGINES
+export SYNTH_KEEP_MODULES = $(foreach engine,$(shell seq 0 $$(($(EL_DFA_ENGINES) - 1))), \
+                              el_dfa_engine$$$(EL_DFA_SCOPE).g_engine[$(engine)].u_engine)
+endif
+
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
@@ -76,10 +88,18 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
+# el_evq has about 1,800 port bits on 3,500 cells. At 40% its pins took
+# 58% of the edge tracks and the router still had 1,156 violations after
+# its first pass, so its die is sized for the pins instead
+ifeq ($(DESIGN_NAME),el_evq)
+export CORE_UTILIZATION ?= 10
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# Units have wide ports, so pins sit one track apart to fit the die edge
-export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+# Pins sit two tracks apart. At one track the router of el_evq kept two
+# spacing violations between the clock pin and its neighbours on M5
+export PLACE_PINS_ARGS  ?= -min_distance 2 -min_distance_in_tracks
