@@ -347,7 +347,8 @@ class el_ref_model;
     end
 
     // A SYN behind a block is dropped with the old connection, but the new
-    // connection it started is not blocked (interface specification, 7.2).
+    // connection it started is not blocked (interface specification, 7.2). Its
+    // payload is never scanned and N stays on it for the SYN's retransmission.
     if (behind_block) begin
       drop(DROP_BLOCKED);
       return;
@@ -528,6 +529,12 @@ class el_ref_model;
       drop(HOLD_REFUSED);
       return;
     end
+    // A conflicting segment is held only with one kept range, so one whose kept bytes
+    // lie on both sides of a held segment is refused like a ninth one.
+    if (conflict && entry.kept_start.size() > 1) begin
+      drop(HOLD_REFUSED);
+      return;
+    end
     place = 0;
     while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
     flow.held.insert(place, entry);
@@ -705,74 +712,101 @@ class el_ref_model;
     return keys.size();
   endfunction
 
-  // Releases held segments that start at or before the expected number, scans their kept
-  // bytes in stream order and advances the expected number past them.
+  // First held segment of a direction that starts at or before the expected number;
+  // -1 when there is none.
+  local function int releasable(el_flow flow, bit direction);
+    foreach (flow.held[index])
+      if (flow.held[index].direction == direction &&
+          distance(flow.held[index].start, flow.side[direction].next) <= 0)
+        return index;
+    return -1;
+  endfunction
+
+  // Releases held segments that start at or before the expected number and scans their
+  // kept bytes in stream order. The lowest kept range is scanned one at a time and N
+  // moves past it before the next is chosen, because a kept segment can start with a
+  // held one and still reach past a later held segment that is released only then.
+  // The released segments leave in the order of their first kept byte.
   local function void release_held(el_flow flow, bit direction, ref el_held released[$],
-                              ref el_scan_result released_result[$]);
-    el_direction   side = flow.side[direction];
+                                   ref el_scan_result released_result[$]);
+    el_direction   side  = flow.side[direction];
+    bit     [31:0] entry_next = side.next;
     el_held        batch[$];
+    el_scan_result batch_result[$];
+    int            cursor[$];
+    int            order[$];
     el_held        owner;
     el_scan_result fresh;
     int            index;
     int            chosen;
     int            range;
+    int            place;
     bit     [31:0] low;
     bit     [31:0] last;
-    bit            moved;
-    int            cursor[$];
-    do begin
-      moved = 0;
-      index = 0;
-      batch.delete();
-      while (index < flow.held.size()) begin
-        if (flow.held[index].direction == direction &&
-            distance(flow.held[index].start, side.next) <= 0) begin
-          batch.push_back(flow.held[index]);
-          flow.held.delete(index);
-          moved = 1;
-        end else begin
-          index++;
-        end
+    forever begin
+      // release what N has reached
+      index = releasable(flow, direction);
+      while (index >= 0) begin
+        fresh = new();
+        batch.push_back(flow.held[index]);
+        batch_result.push_back(fresh);
+        cursor.push_back(0);
+        flow.held.delete(index);
+        index = releasable(flow, direction);
       end
 
-      // kept ranges of the batch, lowest first
-      cursor.delete();
-      foreach (batch[entry]) begin
-        fresh = new();
-        cursor.push_back(0);
-        released.push_back(batch[entry]);
-        released_result.push_back(fresh);
-      end
-      forever begin
-        chosen = -1;
+      // lowest kept range not yet scanned
+      chosen = -1;
+      foreach (batch[entry])
+        if (cursor[entry] < batch[entry].kept_start.size() &&
+            (chosen < 0 || distance(batch[entry].kept_start[cursor[entry]], low) < 0)) begin
+          chosen = entry;
+          low    = batch[entry].kept_start[cursor[entry]];
+        end
+
+      // every kept range scanned: N passes the released segments and their FINs
+      if (chosen < 0) begin
         foreach (batch[entry])
-          if (cursor[entry] < batch[entry].kept_start.size() &&
-              (chosen < 0 || distance(batch[entry].kept_start[cursor[entry]], low) < 0)) begin
-            chosen = entry;
-            low    = batch[entry].kept_start[cursor[entry]];
-          end
-        if (chosen < 0) break;
-        owner = batch[chosen];
-        range = cursor[chosen];
-        if (lose_next_release && range == 0) begin
-          owner.lost        = 1;
-          lose_next_release = 0;
-        end
-        if (owner.lost) begin
-          cursor[chosen]++;
-          continue;
-        end
+          if (distance(batch[entry].finish, side.next) > 0) side.next = batch[entry].finish;
+        if (releasable(flow, direction) < 0) break;
+        continue;
+      end
+
+      owner = batch[chosen];
+      range = cursor[chosen];
+      cursor[chosen]++;
+      if (lose_next_release && range == 0) begin
+        owner.lost        = 1;
+        lose_next_release = 0;
+      end
+      if (!owner.lost) begin
         // a held FIN takes the place after the payload and has no byte to scan
         last = distance(owner.kept_finish[range], owner.packet.payload_end()) < 0 ?
                owner.kept_finish[range] : owner.packet.payload_end();
         if (distance(last, owner.kept_start[range]) > 0)
           scan(side, owner.packet, int'(owner.kept_start[range] - owner.packet.payload_seq()),
                int'(last - owner.kept_start[range]), owner.kept_start[range] - side.base,
-               released_result[released.size() - batch.size() + chosen]);
-        cursor[chosen]++;
+               batch_result[chosen]);
       end
-      foreach (batch[entry])
-        if (distance(batch[entry].finish, side.next) > 0) side.next = batch[entry].finish;
-    end while (moved);
+      if (distance(owner.kept_finish[range], side.next) > 0) side.next = owner.kept_finish[range];
+    end
+
+    // sending order: first kept byte, or the start of a segment that keeps none
+    foreach (batch[entry]) begin
+      place = 0;
+      while (place < order.size() &&
+             distance(first_kept(batch[order[place]]), entry_next) <=
+             distance(first_kept(batch[entry]), entry_next))
+        place++;
+      order.insert(place, entry);
+    end
+    foreach (order[position]) begin
+      released.push_back(batch[order[position]]);
+      released_result.push_back(batch_result[order[position]]);
+    end
+  endfunction
+
+  local function bit [31:0] first_kept(el_held entry);
+    return entry.kept_start.size() > 0 ? entry.kept_start[0] : entry.start;
   endfunction
 endclass
