@@ -103,18 +103,39 @@ class el_scoreboard;
   // AXI_ERROR records of one client may repeat up to error_spare times beyond
   // the model's, because each error that arrives after the waiting record has
   // entered the ring takes a further record (specification, section 10.3).
+  // A refusal made while four TABLE_FULL records wait writes none (section 8.3),
+  // so the ring may hold fewer of them than the model, but every one must match
+  // a refusal, and the first four refusals always find room.
   function void check_events(el_event seen[$], longint error_spare = 0);
     string expected_signatures[$];
     string seen_signatures    [$];
     int    expected_errors    [string];
     int    seen_errors        [string];
+    int    expected_refusals  [string];
     longint spare_used = 0;
+    longint refusals   = 0;
+    longint written    = 0;
     foreach (model.events[index]) begin
+      if (model.events[index].kind == el_event::TABLE_FULL) begin
+        expected_refusals[model.events[index].signature()]++;
+        refusals++;
+        continue;
+      end
       expected_signatures.push_back(model.events[index].signature());
       if (model.events[index].kind == el_event::AXI_ERROR)
         expected_errors[model.events[index].signature()]++;
     end
     foreach (seen[index]) begin
+      if (seen[index].kind == el_event::TABLE_FULL) begin
+        written++;
+        if (expected_refusals.exists(seen[index].signature()) &&
+            expected_refusals[seen[index].signature()] > 0)
+          expected_refusals[seen[index].signature()]--;
+        else
+          el_report::error($sformatf("TABLE_FULL record '%s' matches no refusal of the model",
+                                     seen[index].signature()));
+        continue;
+      end
       if (seen[index].kind == el_event::AXI_ERROR && expected_errors.exists(seen[index].signature())) begin
         seen_errors[seen[index].signature()]++;
         if (seen_errors[seen[index].signature()] > expected_errors[seen[index].signature()]) begin
@@ -124,6 +145,12 @@ class el_scoreboard;
       end
       seen_signatures.push_back(seen[index].signature());
     end
+    if (written < (refusals < 4 ? refusals : 4))
+      el_report::error($sformatf("event ring holds %0d TABLE_FULL records for %0d refusals",
+                                 written, refusals));
+    else if (written < refusals)
+      el_report::note($sformatf("event ring holds %0d TABLE_FULL records for %0d refusals",
+                                written, refusals));
     if (spare_used > error_spare)
       el_report::error($sformatf("event ring holds %0d AXI_ERROR records beyond the model's, at most %0d accepted",
                                  spare_used, error_spare));
