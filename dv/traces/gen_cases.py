@@ -756,34 +756,56 @@ def case_fin_data(case):
 
 
 def case_keep_forward(case):
-    """A conflicting future segment past the held one it overlaps, kept under EVASION_FWD."""
-    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    """Conflicting future segments over held ones under EVASION_FWD, kept or refused.
+
+    A conflict is held only when its kept bytes form one range. Flows 0 and 1
+    keep the bytes past one held segment; flows 2 and 3 reach past a second
+    held segment beyond a gap, and flows 4 and 5 past two more, so both are
+    refused (HOLD_REFUSED) and the gaps are filled later. Flows 6 and 7 start
+    with a held segment and keep only the bytes past the one behind it, so
+    the release scans the later held segment ahead of the kept bytes.
+    """
+    plans = []
+    # one held segment; the conflict keeps 300 to 450
+    for _ in range(2):
+        stream = case.stream(500, [(297, b"attack"), (380, b"ab12cd")])
+        forged = bytearray(forge(stream, 290, 300))
+        forged[260:266] = b"ab34cd"
+        plans.append((stream, [(200, 300)], (250, 450, forged), [(100, 200), (450, 500)]))
+    # kept bytes on both sides of the held 400 to 500
+    for _ in range(2):
+        stream = case.stream(600, [(296, b"ab56cd"), (350, b"ab12cd"), (520, b"attack")])
+        forged = bytearray(forge(stream, 290, 300))
+        forged[262:268] = b"ab34cd"
+        plans.append((stream, [(200, 300), (400, 500)], (250, 560, forged),
+                      [(100, 200), (300, 400), (500, 600)]))
+    # kept bytes between and beyond the held 350 to 400 and 450 to 500
+    for _ in range(2):
+        stream = case.stream(600, [(296, b"ab56cd"), (420, b"ab12cd"), (520, b"attack")])
+        forged = bytearray(forge(stream, 290, 300))
+        forged[262:268] = b"ab34cd"
+        plans.append((stream, [(200, 300), (350, 400), (450, 500)], (250, 560, forged),
+                      [(100, 200), (300, 350), (400, 450), (500, 600)]))
+    # the conflict starts with the held 200 to 300 and keeps only 400 to 450
+    for _ in range(2):
+        stream = case.stream(500, [(397, b"ab12cd"), (470, b"attack")])
+        forged = bytearray(forge(stream, 210, 220))
+        forged[240:246] = b"ab34cd"
+        plans.append((stream, [(200, 300), (300, 400)], (200, 450, forged), [(100, 200), (450, 500)]))
+
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(len(plans))]
     for flow in flows:
         case.handshake(flow)
-    for number, flow in enumerate(flows):
-        if number % 2 == 0:
-            # one held segment; the conflict keeps 300 to 450
-            stream = case.stream(500, [(297, b"attack"), (380, b"ab12cd")])
-            forged = bytearray(forge(stream, 290, 300))
-            forged[260:266] = b"ab34cd"
-            case.data(flow, 0, stream[:100], "segment-1")
-            case.data(flow, 200, stream[200:300], "held")
-            case.data(flow, 250, bytes(forged[250:450]), "conflict-beyond")
-        else:
-            # two held segments with a gap between; the conflict keeps 300 to 400 and 500 to 560
-            stream = case.stream(600, [(296, b"ab56cd"), (350, b"ab12cd"), (520, b"attack")])
-            forged = bytearray(forge(stream, 290, 300))
-            forged[262:268] = b"ab34cd"
-            case.data(flow, 0, stream[:100], "segment-1")
-            case.data(flow, 200, stream[200:300], "held")
-            case.data(flow, 400, stream[400:500], "held")
-            case.data(flow, 250, bytes(forged[250:560]), "conflict-beyond")
-        flow.stream = stream
-    for flow in flows:
-        case.data(flow, 100, flow.stream[100:200], "filler")
-        kept = 450 if len(flow.stream) == 500 else 560
-        case.data(flow, kept, flow.stream[kept:], "data")
-        case.close(flow, len(flow.stream))
+    for flow, (stream, held, conflict, _) in zip(flows, plans):
+        case.data(flow, 0, stream[:100], "segment-1")
+        for low, high in held:
+            case.data(flow, low, stream[low:high], "held")
+        low, high, forged = conflict
+        case.data(flow, low, bytes(forged[low:high]), "conflict-beyond")
+    for flow, (stream, _, _, rest) in zip(flows, plans):
+        for low, high in rest:
+            case.data(flow, low, stream[low:high], "filler" if low == 100 else "data")
+        case.close(flow, len(stream))
 
 
 def case_syn_block(case):
