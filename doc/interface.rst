@@ -323,7 +323,9 @@ frame and every later frame of the flow, in both directions, until the flow
 ends. A SYN that starts a new connection (section 8.4) on a blocked flow, or
 behind a block verdict still pending, is dropped and counted DROP_BLOCKED like
 the other frames behind the block. It still starts the new connection, which
-is not blocked, so a retransmission of that SYN is forwarded. The verdict
+is not blocked, so a retransmission of that SYN is forwarded. Payload carried
+by that SYN is dropped with it and never scanned, so the new connection still
+expects that payload, and a retransmission of the SYN scans it. The verdict
 comes from the first rule of the list below that applies.
 
 #. The flow is blocked: drop (DROP_BLOCKED).
@@ -489,10 +491,13 @@ event (its offset field holds the segment's first sequence number), counts
 EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
 EVASION_FWD set, a conflicting future segment is held and a conflicting
 in-order segment is scanned and forwarded, with the held bytes winning in
-both cases.
+both cases. A conflicting future segment is held only when the bytes it keeps
+form one contiguous range, that is, when no held segment lies between two of
+its kept bytes.
 The compare comes before the hold limits, so a conflict is never hidden by
-a full list. A conflicting segment that would be the ninth held one, or that
-finds no free block, is handled as a conflict (EVASION event and count, and
+a full list. A conflicting segment that would be the ninth held one, that
+finds no free block, or whose kept bytes would lie on both sides of a held
+segment, is handled as a conflict (EVASION event and count, and
 dropped as EVASION) when EVASION_FWD is 0. When EVASION_FWD is 1 it still
 writes the EVASION event and counts EVASION, but it cannot be held, so it is
 dropped as HOLD_REFUSED.
@@ -504,7 +509,10 @@ further range of the same frame.
 
 When ``N`` reaches the lowest held segment, the held segments that are now in
 order are released: each is read back, scanned and sent in sequence order
-before any later frame of the flow, and counted RELEASED. A held segment is
+before any later frame of the flow, and counted RELEASED. Their bytes are
+scanned in sequence order. A segment that keeps only part of its bytes takes
+the place of its first kept byte in that order, for its scan and its egress
+alike, even when it starts on an earlier held segment. A held segment is
 never forwarded before its gap is filled, unless the hold timeout applies.
 
 8.6 Flow context
