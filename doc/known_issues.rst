@@ -65,13 +65,17 @@ failing.
        full retransmissions (RETRANS 2 against 0), and on the flow whose
        FIN without payload was held the FIN frame never leaves.
    * - ``test-top-keepfwd``
-     - Under EVASION_FWD a conflicting future segment that reaches past
-       two held segments keeps only its bytes up to the second one. On the
-       two such flows its bytes beyond the second held segment are never
-       scanned or sent, so ``N`` stops there, the next data segment and
-       the FIN are held to the end (HELD 14 against 10) and the match in
-       the lost bytes is missing (MATCHES 8 against 10). The flows with
-       one held segment pass, with the held bytes winning.
+     - Under EVASION_FWD a conflicting future segment whose kept bytes would
+       lie on both sides of a held segment is held, where it must be
+       refused (HOLD_REFUSED 0 against 4, HELD 28 against 20). On those
+       four flows the conflicting frame leaves at the release and the later
+       gap fillers are counted RETRANS (4 against 0). On the two flows whose
+       conflict starts on a held segment and keeps only the bytes past the
+       next one, that next segment is released and sent, but the conflicting
+       frame never leaves. ``N`` stops at its kept bytes, the data and FIN
+       behind them stay held to the end of the run, and their matches are
+       missing (MATCHES 16 against 20). The flows with one held segment
+       pass, with the held bytes winning.
    * - ``test-top-synblock``
      - A SYN of a new connection sent well after the block verdict is
        dropped, but the new connection stays blocked. Its SYN

@@ -75,8 +75,11 @@ base, the four DFA states and the drop mark. It classifies TCP segments with
 modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
-all held already is refused, and held segments are released in stream order
-when the gap fills. A FIN takes the sequence number after its segment's
+all held already is refused, and so is a conflicting one whose kept bytes
+would lie on both sides of a held segment. Held segments are released when
+the gap fills, and their kept ranges are scanned one at a time, lowest
+first, with ``N`` moved past each range before the next is chosen. The
+released frames leave in the order of their first kept byte. A FIN takes the sequence number after its segment's
 payload and is classified with it, so a FIN without payload behind ``N`` is a
 full retransmission, and one ahead of ``N`` is held like a one-byte segment
 and finishes its direction when it is released. The drop mark of a
@@ -87,8 +90,8 @@ fault in the dFA encoding shows as a mismatch.
 Matches are sorted by stream offset, DFA index and rule id. The first four
 become MATCH events and the fourth carries the overflow flag. The verdict is
 the most severe action, and a block verdict drops every later frame of the flow.
-A SYN that starts a new connection on a blocked flow is dropped as well, and
-the new connection it starts is not blocked. A data byte at or beyond a held
+A SYN that starts a new connection on a blocked flow is dropped as well, with
+its payload unscanned, and the new connection it starts is not blocked. A data byte at or beyond a held
 FIN is a conflict that drops its segment under either EVASION_FWD value.
 
 Timed actions enter the model when the test applies them: a hold timeout
@@ -97,7 +100,10 @@ releases every segment its direction holds, skipping each gap on the way
 drop mark), or drops them all; aging deletes every flow; a full table
 refuses every new flow and writes a TABLE_FULL record with bucket ``b1`` per
 refused frame, computed with the hash of the flow-key unit section; a lost
-read drops its frame. Where the
+read drops its frame. Because a refusal made while four TABLE_FULL records
+wait writes none, the scoreboard accepts fewer TABLE_FULL records than
+refusals, at least four when there were four or more, and each record
+written must match a refusal of the model. Where the
 specification is silent the model takes the reading listed in section 6.
 
 The model keeps one expected egress queue per flow and a list of frames without
@@ -333,11 +339,14 @@ top-findata             data over a held FIN, with and without payload on the
 top-findata-fwd         the same with POLICY.EVASION_FWD: the segments over
                         the FIN are still dropped
 top-keepfwd             POLICY.EVASION_FWD: a conflicting future segment over
-                        a held one and past it, once beyond a gap to a second
-                        held one; after the gap fills the held bytes win (a
-                        pattern only in the forged bytes is not reported, one
-                        across the held and kept bytes is) and matches in the
-                        kept bytes are reported
+                        a held one and past it is held, and after the gap
+                        fills the held bytes win (a pattern only in the
+                        forged bytes is not reported, one across the held and
+                        kept bytes is); one that reaches past one or two
+                        later held segments is refused (EVASION,
+                        HOLD_REFUSED); one that starts on a held segment and
+                        keeps only the bytes past the next is scanned and
+                        sent after that next one
 top-synblock            a SYN of a new connection right behind a 1,500-byte
                         block frame and one sent well after the block verdict
                         (DROP_BLOCKED), then its retransmission, the handshake
