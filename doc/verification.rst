@@ -75,14 +75,15 @@ base, the four DFA states and the drop mark. It classifies TCP segments with
 modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
-all held already is refused, and so is a conflicting one whose kept bytes
-would lie on both sides of a held segment. Held segments are released when
-the gap fills, and their kept ranges are scanned one at a time, lowest
+all held already is refused, and under EVASION_FWD so is a conflicting one
+whose kept bytes would lie on both sides of a held segment. Held segments are
+released when the gap fills, and their kept ranges are scanned one at a time, lowest
 first, with ``N`` moved past each range before the next is chosen. The
-released frames leave in the order of their first kept byte. A FIN takes the sequence number after its segment's
-payload and is classified with it, so a FIN without payload behind ``N`` is a
-full retransmission, and one ahead of ``N`` is held like a one-byte segment
-and finishes its direction when it is released. The drop mark of a
+released frames leave in the order of their first kept byte. A FIN takes the
+sequence number after its segment's payload and is classified with it, so a
+FIN without payload behind ``N`` is a full retransmission, and one ahead of
+``N`` is held like a one-byte segment and finishes its direction when it is
+released. The drop mark of a
 direction is the first byte of the earliest frame dropped by a rule, a
 block, an overlap conflict or the drop policy of a hold timeout. Scanning
 steps the uncompressed DFA tables written by the rule compiler, so that a
