@@ -363,13 +363,14 @@ failing.
        (section 1).
    * - SYN with payload behind a pending block
      - A SYN that starts a new connection and carries payload is dropped
-       behind a block in both orders, but only when the block reached the
-       context first does el_tcp leave its payload unscanned. When the SYN
-       was classified while the block verdict was pending, its payload is
+       behind a block in both orders, and the specification (section 7.2)
+       says that its payload is never scanned. el_tcp leaves it unscanned
+       only when the block reached the context first. When the SYN was
+       classified while the block verdict was pending, its payload is
        scanned in the new connection and its matches are counted and
-       reported before el_pbuf drops it. The specification leaves the
-       scanning of such a payload open, and no test sends one at the top
-       level.
+       reported before el_pbuf drops it, so MATCHES and the MATCH events can
+       exceed the reference model's. No byte leaves unscanned. No top-level
+       test sends such a SYN.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than
