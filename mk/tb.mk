@@ -373,3 +373,69 @@ TB_TOP_PASSING := top-inorder top-span3 top-blocked top-cache top-reset top-synr
                   top-flows20 top-target2 top-overlap top-loss top-finhold \
                   top-finhold-drop top-reserve top-loss-drop top-axierr top-overlap-fwd top-overlap-full
 XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
+
+# ----------------------------------------------------------------------------
+# Coverage closure tests
+# ----------------------------------------------------------------------------
+
+$(TB_BUILD)/rules_three/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
+	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_three --dfas 3 $<
+
+.PHONY: test-top-encap test-top-errors test-top-errors-fwd test-top-overflow test-top-dfa3 \
+        test-top-overlap-full-fwd test-top-overlap-kinds test-top-overlap-kinds-fwd
+
+test-top-encap: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/encap.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/encap.hex
+
+test-top-errors: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/errors.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/errors.hex
+
+test-top-errors-fwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/errors.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/errors.hex +policy=1
+
+test-top-overflow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/overflow.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/overflow.hex
+
+test-top-dfa3: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_three/actions.hex
+	$(TB_TOP) +test=trace +rules=$(TB_BUILD)/rules_three +dfas=3 +frames=$(TB_CASES)/span3.hex
+
+test-top-overlap-full-fwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/overlap-full.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/overlap-full.hex +policy=20
+
+test-top-overlap-kinds: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/overlapkinds.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/overlapkinds.hex
+
+test-top-overlap-kinds-fwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/overlapkinds.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/overlapkinds.hex +policy=20
+
+TB_CLOSURE_TESTS := top-encap top-errors top-errors-fwd top-overflow top-dfa3 top-overlap-full-fwd \
+                    top-overlap-kinds top-overlap-kinds-fwd
+TESTS += $(TB_CLOSURE_TESTS)
+TB_CLOSURE_PASSING :=
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),$(TB_CLOSURE_TESTS))
+
+$(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
+	$(PYTHON) dv/rulec/rulec.py --out $(TB_BUILD)/rules_high --dfas 2 --base 4096 --gen 1 $<
+
+.PHONY: test-top-irq test-top-ringerr test-top-ruleerr test-top-kickout-one
+
+# IRQ_HOLDOFF of 1,000 ticks is 16,000 cycles at TICK_DIV 16
+test-top-irq: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex +tick_div=16 +irq_threshold=8 \
+	  +irq_holdoff=1000 +before0=irq-wait +after1=irq-low +after2=irq-high +after3=irq-holdoff
+
+test-top-ringerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ringerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ringerr.hex +before1=ringerr +after1=ringlost
+
+test-top-ruleerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/rules_high/actions.hex \
+    $(TB_BUILD)/cases/ruleerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ruleerr.hex +rules_b=$(TB_BUILD)/rules_high \
+	  +after0=ruleerr
+
+test-top-kickout-one: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick +kick_once \
+	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT)
+
+TB_CLOSURE_TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
+TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-ringerr top-ruleerr top-kickout-one)

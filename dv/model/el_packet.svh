@@ -66,6 +66,7 @@ class el_packet;
     int l4_length;
     int header_length;
     int next_header;
+    int extensions;
     int sum;
     int pseudo;
     frame          = input_frame;
@@ -140,8 +141,10 @@ class el_packet;
       destination = address(position + 24, 16);
       next_header = byte_at(position + 6);
       l4          = position + 40;
+      extensions  = 0;
       while (next_header == 0 || next_header == 43 || next_header == 60) begin
-        if (l4 + 8 > position + 40 + l4_length) begin
+        extensions++;
+        if (l4_length < 8 || extensions > 4) begin
           kind = ERROR_MALFORMED;
           return;
         end

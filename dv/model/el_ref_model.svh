@@ -228,11 +228,15 @@ class el_ref_model;
     packet.parse(frame);
     case (packet.kind)
       el_packet::ERROR_MAC, el_packet::ERROR_CSUM, el_packet::ERROR_MALFORMED: begin
-        if (parse_error_forward) begin
+        el_frame forwarded = frame.copy();
+        // the packet buffer keeps 2,048 bytes, so a longer frame is dropped under either policy
+        if (parse_error_forward && !(packet.kind == el_packet::ERROR_MALFORMED && frame.length() > 2048)) begin
           counter[packet.kind == el_packet::ERROR_MAC ? DROP_MAC_ERR :
                   packet.kind == el_packet::ERROR_CSUM ? DROP_CSUM : DROP_MALFORMED]++;
           counter[UNINSPECTED]++;
-          forward_free(frame);
+          // m_axis_tuser bit 4 is always zero
+          forwarded.error = 0;
+          forward_free(forwarded);
         end else begin
           drop(packet.kind == el_packet::ERROR_MAC ? DROP_MAC_ERR :
                packet.kind == el_packet::ERROR_CSUM ? DROP_CSUM : DROP_MALFORMED);

@@ -51,17 +51,8 @@ class el_scoreboard;
         count_egress(packet.key);
         return;
       end
-      foreach (model.expected[packet.key].frames[index]) begin
-        if (model.expected[packet.key].frames[index].same(frame)) begin
-          el_report::error($sformatf(
-                           "flow order: %s left ahead of %0d earlier frames of its flow, expected %s",
-                           frame.describe(), index, head.describe()));
-          model.expected[packet.key].frames.delete(index);
-          retired++;
-          return;
-        end
-      end
     end
+    // a forwarded error frame may carry the same bytes as a later frame of its flow
     foreach (model.unordered[index]) begin
       if (model.unordered[index].same(frame)) begin
         model.unordered.delete(index);
@@ -69,6 +60,18 @@ class el_scoreboard;
         matched++;
         count_egress(packet.key);
         return;
+      end
+    end
+    if (packet.key != "" && model.expected.exists(packet.key)) begin
+      foreach (model.expected[packet.key].frames[index]) begin
+        if (model.expected[packet.key].frames[index].same(frame)) begin
+          el_report::error($sformatf(
+                           "flow order: %s left ahead of %0d earlier frames of its flow, expected %s",
+                           frame.describe(), index, model.expected[packet.key].frames[0].describe()));
+          model.expected[packet.key].frames.delete(index);
+          retired++;
+          return;
+        end
       end
     end
     el_report::error($sformatf("unexpected egress %s (dropped, duplicated or altered)",

@@ -29,6 +29,7 @@ module el_tb_top #(
   localparam bit [11:0] REG_RING_HEAD     = 12'h07C;
   localparam bit [11:0] REG_RING_TAIL     = 12'h080;
   localparam bit [11:0] REG_IRQ_THRESHOLD = 12'h084;
+  localparam bit [11:0] REG_IRQ_HOLDOFF   = 12'h088;
   localparam bit [11:0] REG_IRQ_STATUS    = 12'h08C;
   localparam bit [11:0] REG_IRQ_MASK      = 12'h090;
   localparam bit [11:0] REG_RULE_SRC      = 12'h0A0;
@@ -61,6 +62,8 @@ module el_tb_top #(
   bit [31:0] idle_timeout;
   bit [31:0] tick_div;
   bit [31:0] sweep_rate;
+  bit [31:0] irq_threshold;
+  bit [31:0] irq_holdoff;
   int        compare_extra [$];
   longint    cycle;
   el_frame   egress_log    [$];
@@ -233,7 +236,8 @@ module el_tb_top #(
     write_register(REG_BLOCKS, blocks);
     write_base(REG_RING_BASE, RING_BASE);
     write_register(REG_RING_SIZE, RING_LOG2);
-    write_register(REG_IRQ_THRESHOLD, 1);
+    write_register(REG_IRQ_THRESHOLD, irq_threshold);
+    write_register(REG_IRQ_HOLDOFF, irq_holdoff);
     write_register(REG_IRQ_MASK, 32'h3);
     write_register(REG_POLICY, policy);
     write_register(REG_HOLD_WINDOW, hold_window);
@@ -261,6 +265,8 @@ module el_tb_top #(
     if (!$value$plusargs("idle_timeout=%d", idle_timeout)) idle_timeout = 32'h0010_0000;
     if (!$value$plusargs("tick_div=%d", tick_div)) tick_div = 32'h258;
     if (!$value$plusargs("sweep_rate=%d", sweep_rate)) sweep_rate = 32'h100;
+    if (!$value$plusargs("irq_threshold=%d", irq_threshold)) irq_threshold = 32'h1;
+    if (!$value$plusargs("irq_holdoff=%d", irq_holdoff)) irq_holdoff = 32'h10;
     keep_egress = $test$plusargs("dump=");
     // extra counters compared exactly, as a list of counter indexes
     if ($value$plusargs("compare=%s", compare_text)) begin
@@ -594,23 +600,33 @@ module el_tb_top #(
     while (spare == x1 || spare == x2 || spare == y1 || spare == y2) spare = (spare + 1) % BUCKETS;
     el_report::check(x1 != y1 && x1 != y2 && x2 != y1 && x2 != y2,
                      "kick-out case: the two flows share a bucket");
-    targets[x1] = y1;
-    targets[x2] = y2;
-    targets[y1] = spare;
-    targets[y2] = spare;
-    keep[spare] = 2;
-    // the first flow moves two entries, the second one
-    model.counter[el_ref_model::FLOW_KICKOUT] += 3;
+    if ($test$plusargs("kick_once")) begin
+      // the first flow moves one entry to the spare slot, the second finds a free slot
+      targets[x1] = spare;
+      targets[x2] = spare;
+      keep[spare] = 1;
+      keep[y1]    = 1;
+      model.counter[el_ref_model::FLOW_KICKOUT] += 1;
+    end else begin
+      targets[x1] = y1;
+      targets[x2] = y2;
+      targets[y1] = spare;
+      targets[y2] = spare;
+      keep[spare] = 2;
+      // the first flow moves two entries, the second one
+      model.counter[el_ref_model::FLOW_KICKOUT] += 3;
+    end
     el_report::note($sformatf("kick-out case: buckets %0d/%0d and %0d/%0d, free slots in %0d",
                               x1, x2, y1, y2, spare));
     fill_table(targets, keep);
   endtask
 
-  task automatic check_error_registers(int client);
+  task automatic check_error_registers(int client, bit write = 0);
     bit [31:0] value;
     longint    errors;
     read_register(REG_ERR_STATUS, value);
-    el_report::check(value[1:0] == 2'b01, $sformatf("ERR_STATUS %h, expected AXI_READ", value));
+    el_report::check(value[1:0] == (write ? 2'b10 : 2'b01),
+                     $sformatf("ERR_STATUS %h, expected %s", value, write ? "AXI_WRITE" : "AXI_READ"));
     read_register(REG_ERR_CLIENT, value);
     el_report::check(value[2:0] == 3'(client), $sformatf("ERR_ADDR_CLIENT %0d, expected %0d", value,
                                                           client));
@@ -625,6 +641,88 @@ module el_tb_top #(
                                dram.slverr_count, dram.slverr_beats));
     write_register(REG_ERR_STATUS, 32'h3);
     write_register(REG_IRQ_STATUS, 32'h2);
+  endtask
+
+  // ==========================================================================
+  // Error responses on rule loads and ring writes, interrupt moderation
+  // ==========================================================================
+
+  // A second generation image whose header read fails; the current generation stays.
+  task automatic fail_rule_load();
+    string     folder;
+    bit [31:0] previous;
+    bit [31:0] status;
+    if (!$value$plusargs("rules_b=%s", folder)) el_report::error("+rules_b missing");
+    read_register(REG_RULE_STATUS, previous);
+    void'(dram.load_image({folder, "/image.hex"}, RULE_BASE + 40'h10_0000));
+    dram.inject_error(RULE_BASE + 40'h10_0000, RULE_BASE + 40'h10_0000 + 31, 0, 1);
+    write_register(REG_RULE_STATUS, 32'h6);
+    write_base(REG_RULE_SRC, RULE_BASE + 40'h10_0000);
+    `EL_COVER(rule_load(0, 0))
+    write_register(REG_RULE_CTRL, 32'h1);
+    wait_status(REG_RULE_STATUS, 2, 400, "RULE_STATUS.ERROR");
+    read_register(REG_RULE_STATUS, status);
+    el_report::check(!status[1] && !status[0], $sformatf("RULE_STATUS %h after a failed load", status));
+    el_report::check(status[4] == previous[4] && status[9:8] == previous[9:8],
+                     $sformatf("RULE_STATUS %h after a failed load, %h previous", status, previous));
+    model.axi_error(3);
+    check_error_registers(3);
+  endtask
+
+  // The failed record and those accepted up to the error response are lost and
+  // counted; they are the first records of the phase, written in offset order.
+  bit [31:0] ring_failed;
+  int        ring_before;
+
+  task automatic check_ring_error();
+    bit [31:0] head;
+    longint    lost;
+    int        written;
+    read_counter(27, lost);
+    read_register(REG_RING_HEAD, head);
+    written = model.events.size() - ring_before;
+    el_report::check(lost >= 1 && lost <= longint'(written),
+                     $sformatf("EVENTS_LOST %0d after a failed ring write, %0d records due", lost, written));
+    el_report::check(head == ring_failed + 32'(written) - 32'(lost),
+                     $sformatf("RING_HEAD %0d, expected %0d records after %0d with %0d lost", head,
+                               written, ring_failed, lost));
+    repeat (int'(lost)) model.events.delete(ring_before);
+    check_error_registers(2, 1);
+  endtask
+
+  // irq-low and irq-high expect IRQ_STATUS.EVENT now; irq-wait and irq-holdoff
+  // expect it within IRQ_HOLDOFF ticks, irq-holdoff low at first. irq-high and
+  // irq-wait then service the ring.
+  task automatic check_interrupt(string action);
+    bit [31:0] status;
+    bit [31:0] head;
+    longint    start;
+    longint    span;
+    read_register(REG_IRQ_STATUS, status);
+    el_report::check(status[31:1] == '0, $sformatf("%s: IRQ_STATUS %h, only EVENT expected", action, status));
+    if (action == "irq-low" || action == "irq-holdoff")
+      el_report::check(!status[0], $sformatf("%s: IRQ_STATUS.EVENT set early", action));
+    if (action == "irq-high")
+      el_report::check(status[0] && irq === 1'b1, "irq-high: IRQ_STATUS.EVENT clear at IRQ_THRESHOLD");
+    if (action == "irq-holdoff" || action == "irq-wait") begin
+      start = cycle;
+      span  = (longint'(irq_holdoff) + 1) * longint'(tick_div) + 200;
+      while (!status[0] && cycle - start < span) begin
+        repeat (20) @(posedge clk);
+        read_register(REG_IRQ_STATUS, status);
+      end
+      watchdog.kick();
+      read_register(REG_RING_HEAD, head);
+      el_report::check(status[0] && irq === 1'b1,
+                       $sformatf("%s: IRQ_STATUS.EVENT clear %0d cycles on, RING_HEAD %0d", action,
+                                 cycle - start, head));
+    end
+    if (action == "irq-low" || action == "irq-holdoff") return;
+    read_register(REG_RING_HEAD, head);
+    write_register(REG_RING_TAIL, head);
+    write_register(REG_IRQ_STATUS, 32'h1);
+    repeat (4) @(posedge clk);
+    el_report::check(irq === 1'b0, $sformatf("%s: irq high after the ring was serviced", action));
   endtask
 
   task automatic run_action(string action, el_frame next_frames[$], ref bit lose_first);
@@ -684,6 +782,20 @@ module el_tb_top #(
     end else if (action == "error0" || action == "error1") begin
       drain_egress(50000);
       check_error_registers(action == "error0" ? 0 : 1);
+    end else if (action == "ruleerr") begin
+      drain_egress(50000);
+      fail_rule_load();
+    end else if (action == "ringerr") begin
+      drain_egress(50000);
+      read_register(REG_RING_HEAD, ring_failed);
+      dram.inject_error(RING_BASE + 40'(ring_failed) * 32, RING_BASE + 40'(ring_failed) * 32 + 31, 1, 1);
+      ring_before = model.events.size();
+    end else if (action == "ringlost") begin
+      drain_egress(50000);
+      check_ring_error();
+    end else if (action.substr(0, 2) == "irq") begin
+      drain_egress(50000);
+      check_interrupt(action);
     end else if ($sscanf(action, "wait%d", pause) == 1) begin
       repeat (pause) @(posedge clk);
       watchdog.kick();

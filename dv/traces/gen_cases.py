@@ -13,7 +13,9 @@ from types import SimpleNamespace
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from gen_traces import MAGIC, MASK32, Flow, filler, frame_words  # noqa: E402
-from scapy.all import Ether, wrpcap  # noqa: E402
+from scapy.all import (ARP, ICMP, IP, TCP, Ether, ICMPv6EchoRequest, IPOption, IPv6,  # noqa: E402
+                       IPv6ExtHdrDestOpt, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop,
+                       IPv6ExtHdrRouting, Raw, wrpcap)
 
 
 # ============================================================================
@@ -36,8 +38,8 @@ class Case:
         flow.server_next = flow.server_isn + 1
         return flow
 
-    def add(self, flow, frame, kind):
-        self.frames.append((flow, frame, kind, self.phase))
+    def add(self, flow, frame, kind, error=0):
+        self.frames.append((flow, frame, kind, self.phase, error))
 
     def handshake(self, flow):
         self.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn")
@@ -69,14 +71,16 @@ class Case:
         packets = []
         words = []
         records = []
-        for index, (flow, frame, kind, phase) in enumerate(self.frames):
+        for index, (flow, frame, kind, phase, error) in enumerate(self.frames):
             data = bytes(frame)
             if len(data) < 60:
                 data += bytes(60 - len(data))
                 frame = Ether(data)
+            if isinstance(frame, bytes):
+                frame = Ether(data)
             frame.time = index * 1e-6
             packets.append(frame)
-            words.extend(frame_words(data, 0, 0, flow.number, index, phase))
+            words.extend(frame_words(data, 0, error, flow.number, index, phase))
             records.append({"index": index, "flow": flow.number, "kind": kind, "phase": phase,
                             "length": len(data)})
         words.append(MAGIC << 96)
@@ -599,6 +603,232 @@ def case_block_queue(case):
         case.data(flow, server_bytes, case.stream(100), "after-block-reply", from_client=False)
 
 
+# ============================================================================
+# Encapsulations, parse errors, match reports and overlaps
+# ============================================================================
+
+def shaped(frame, options=None, extensions=()):
+    """The same TCP segment with IPv4 options or IPv6 extension headers."""
+    segment = frame[TCP].copy()
+    segment.chksum = None
+    if IP in frame:
+        network = IP(src=frame[IP].src, dst=frame[IP].dst, options=options or [])
+    else:
+        network = IPv6(src=frame[IPv6].src, dst=frame[IPv6].dst)
+        for header in extensions:
+            network = network / header()
+    return Ether(src=frame[Ether].src, dst=frame[Ether].dst) / network / segment
+
+
+def shape_flow(flow, **shape):
+    """Every later frame of the flow is built with the given shape."""
+    plain = flow.tcp
+    flow.tcp = lambda *args, **kwargs: shaped(plain(*args, **kwargs), **shape)
+
+
+def exchange(case, flow, length, plants, segment):
+    """Handshake, in-order data of the given segment size, both closes."""
+    case.handshake(flow)
+    stream = case.stream(length, plants)
+    for offset in range(0, length, segment):
+        case.data(flow, offset, stream[offset:offset + segment])
+    case.close(flow, length)
+
+
+def case_encap(case):
+    """IPv4 options, IPv6 extension headers, uninspected classes and jumbo frames."""
+    plants = [(40, b"attack"), (197, b"ab12cd")]
+    flow = case.flow()
+    shape_flow(flow, options=[IPOption(b"\x01\x01\x01\x00")])
+    exchange(case, flow, 400, plants, 100)
+    flow = case.flow()
+    shape_flow(flow, options=[IPOption(b"\x01" * 15 + b"\x00"), IPOption(b"\x01" * 20)])
+    exchange(case, flow, 400, plants, 150)
+    chains = [
+        [IPv6ExtHdrHopByHop],
+        [IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt],
+        [IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrDestOpt],
+        [IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt, IPv6ExtHdrRouting, IPv6ExtHdrDestOpt],
+    ]
+    for chain in chains:
+        flow = case.flow(ipv6=True)
+        shape_flow(flow, extensions=chain)
+        exchange(case, flow, 400, plants, 120)
+
+    # a fifth extension header makes the frame malformed
+    flow = case.flow(ipv6=True)
+    shape_flow(flow, extensions=chains[3] + [IPv6ExtHdrDestOpt])
+    case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "five-headers")
+    case.data(flow, 0, case.stream(100, [(10, b"attack")]), "five-headers")
+
+    # uninspected frames, patterns inside stay unscanned
+    other = case.flow()
+    ether = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
+    body = case.stream(300, [(20, b"attack"), (150, b"ab12cd")])
+    case.add(other, ether / IP(src="10.1.1.1", dst="192.168.1.1") / ICMP() / Raw(body[:64]), "icmp")
+    case.add(other, ether / IPv6(src="2001:db8::1", dst="2001:db8::2") / ICMPv6EchoRequest(data=body[:80]),
+             "icmpv6")
+    case.add(other, ether / IP(src="10.1.1.2", dst="192.168.1.2", flags="MF", id=7) /
+             TCP(sport=4000, dport=80, flags="PA") / Raw(body[:200]), "fragment-first")
+    case.add(other, ether / IP(src="10.1.1.2", dst="192.168.1.2", frag=26, id=7, proto=6) /
+             Raw(body[200:]), "fragment-last")
+    case.add(other, ether / IPv6(src="2001:db8::3", dst="2001:db8::4") / IPv6ExtHdrFragment(m=1, id=9) /
+             TCP(sport=4001, dport=80, flags="PA") / Raw(body[:200]), "fragment-ipv6")
+    case.add(other, ether / IP(src="10.1.1.3", dst="192.168.1.3", proto=47) / Raw(body[:100]),
+             "protocol-47")
+    case.add(other, Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=0x88B5) /
+             Raw(body), "non-ip")
+    case.add(other, Ether(src="02:00:00:00:00:01", dst="ff:ff:ff:ff:ff:ff") / ARP(), "arp")
+
+    # frames of 1,523 to 2,048 bytes on tracked flows
+    for ipv6 in (False, True):
+        flow = case.flow(ipv6=ipv6)
+        case.handshake(flow)
+        sizes = [payload_size(flow, size) for size in (1523, 1800, 2048, 2048)]
+        stream = case.stream(sum(sizes), [(sizes[0] - 3, b"attack"), (sizes[0] + sizes[1] + 900, b"ab12cd"),
+                                          (sum(sizes) - 10, b"attack")])
+        offset = 0
+        for size in sizes:
+            case.data(flow, offset, stream[offset:offset + size], "jumbo")
+            offset += size
+        case.close(flow, offset)
+
+
+def corrupt(frame, position, mask=0x01):
+    data = bytearray(bytes(frame))
+    data[position] ^= mask
+    return bytes(data)
+
+
+def case_errors(case):
+    """Error frames between the good copies of the same segments, dropped or forwarded."""
+    for number in range(3):
+        ipv6 = number == 1
+        flow = case.flow(ipv6=ipv6, udp=number == 2)
+        if number == 2:
+            stream = case.stream(300, [(30, b"attack"), (200, b"ab12cd")])
+            good = flow.udp_datagram(True, stream)
+            case.add(flow, corrupt(good, len(bytes(good)) - 20), "udp-checksum")
+            case.add(flow, good, "datagram", error=1)
+            case.add(flow, bytes(good)[:len(bytes(good)) - 30], "udp-truncated")
+            case.add(flow, good, "datagram")
+            continue
+        case.handshake(flow)
+        size = 120
+        stream = case.stream(6 * size, [(size + 30, b"attack"), (3 * size + 50, b"ab12cd"),
+                                         (5 * size - 2, b"attack")])
+        segments = [flow.tcp(True, "PA", flow.client_next + offset, flow.server_next,
+                             stream[offset:offset + size]) for offset in range(0, 6 * size, size)]
+        length = len(bytes(segments[0]))
+        case.add(flow, segments[0], "mac-error", error=1)
+        case.add(flow, segments[0], "data")
+        case.add(flow, corrupt(segments[1], length - 40), "tcp-checksum")
+        case.add(flow, segments[1], "data")
+        if not ipv6:
+            case.add(flow, corrupt(segments[2], 24), "ip-checksum")
+        case.add(flow, bytes(segments[2])[:length - 30], "truncated")
+        case.add(flow, segments[2], "data")
+        case.add(flow, corrupt(segments[3], 14, 0x50), "bad-version")
+        case.add(flow, segments[3], "data", error=1)
+        case.add(flow, segments[3], "data")
+        big = flow.tcp(True, "PA", flow.client_next + 4 * size, flow.server_next,
+                       stream[4 * size:] + case.stream(2100, []))
+        case.add(flow, big, "oversize")
+        case.add(flow, segments[4], "data")
+        case.add(flow, segments[5], "data")
+        case.close(flow, 6 * size)
+
+
+def case_overflow(case):
+    """Frames with three, four, five and six matches; the fourth report flags the rest."""
+    for number in range(3):
+        flow = case.flow(ipv6=number == 1, udp=number == 2)
+        counts = [3, 4, 5, 6, 1, 2]
+        if number == 2:
+            for count in counts:
+                plants = [(20 + 40 * index, b"attack" if index % 2 else b"ab%02dcd" % index)
+                          for index in range(count)]
+                case.add(flow, flow.udp_datagram(number % 2 == 0, case.stream(300, plants)), "datagram")
+            continue
+        case.handshake(flow)
+        offset = 0
+        for count in counts:
+            plants = [(10 + 35 * index, b"attack" if index % 3 else b"ab%02dcd" % (index * 7))
+                      for index in range(count)]
+            case.data(flow, offset, case.stream(250, plants), "matches")
+            offset += 250
+        case.close(flow, offset)
+
+
+def case_overlap_kinds(case):
+    """Segments across N and held segments over held bytes, all with the same bytes."""
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        stream = case.stream(1000, [(196, b"attack"), (440, b"ab12cd"), (598, b"ab34cd"),
+                                    (880, b"attack")])
+        case.data(flow, 0, stream[:200], "segment-1")
+        case.data(flow, 120, stream[120:300], "partial")
+        case.data(flow, 500, stream[500:700], "held")
+        case.data(flow, 600, stream[600:800], "held-over-held")
+        case.data(flow, 520, stream[520:560], "held-inside-held")
+        case.data(flow, 300, stream[300:350], "filler-part")
+        case.data(flow, 330, stream[330:520], "partial-to-held")
+        case.data(flow, 790, stream[790:1000], "partial-after-release")
+        case.close(flow, len(stream))
+
+
+def matches_segment(case, count, length=250):
+    plants = [(10 + 35 * index, b"attack" if index % 2 else b"ab%02dcd" % index) for index in range(count)]
+    return case.stream(length, plants)
+
+
+def case_irq(case):
+    """Four records, four more to reach IRQ_THRESHOLD 8, then one left to IRQ_HOLDOFF."""
+    flow = case.flow()
+    case.handshake(flow)
+    case.phase = 1
+    case.data(flow, 0, matches_segment(case, 4), "four-matches")
+    case.phase = 2
+    case.data(flow, 250, matches_segment(case, 4), "four-matches")
+    case.phase = 3
+    case.data(flow, 500, matches_segment(case, 1), "one-match")
+    case.close(flow, 750)
+
+
+def case_ring_error(case):
+    """A frame of four MATCH records whose first ring write fails, then more records."""
+    flows = [case.flow(), case.flow(ipv6=True)]
+    for flow in flows:
+        case.handshake(flow)
+        case.data(flow, 0, matches_segment(case, 1), "one-match")
+    case.phase = 1
+    case.data(flows[0], 250, matches_segment(case, 4), "four-matches")
+    case.phase = 2
+    for flow in flows:
+        case.data(flow, 500 if flow is flows[0] else 250, matches_segment(case, 2), "two-matches")
+    case.close(flows[0], 750)
+    case.close(flows[1], 500)
+
+
+def case_rule_error(case):
+    """Flows scanned before and after a rule load that fails, by the first generation."""
+    flows = [case.flow(ipv6=number == 1, udp=number == 2) for number in range(3)]
+    for flow in flows[:2]:
+        case.handshake(flow)
+        case.data(flow, 0, matches_segment(case, 2), "data")
+    case.add(flows[2], flows[2].udp_datagram(True, matches_segment(case, 2)), "datagram")
+    case.phase = 1
+    late = case.flow()
+    case.handshake(late)
+    case.data(late, 0, matches_segment(case, 3), "data")
+    for flow in flows[:2]:
+        case.data(flow, 250, matches_segment(case, 3), "data")
+        case.close(flow, 500)
+    case.add(flows[2], flows[2].udp_datagram(False, matches_segment(case, 1)), "datagram")
+    case.close(late, 250)
+
+
 CASES = {
     "reserve": case_reserve,
     "span3": case_span3,
@@ -620,6 +850,13 @@ CASES = {
     "ruledrop": case_rule_drop,
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
+    "encap": case_encap,
+    "errors": case_errors,
+    "overflow": case_overflow,
+    "overlapkinds": case_overlap_kinds,
+    "irq": case_irq,
+    "ringerr": case_ring_error,
+    "ruleerr": case_rule_error,
 }
 
 
