@@ -439,3 +439,14 @@ test-top-kickout-one: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.
 TB_CLOSURE_TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
 TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-ringerr top-ruleerr top-kickout-one)
+
+# flow-table write error on a new flow's insert, then a reassembly write error on a held segment
+.PHONY: test-top-writeerr test-top-writeerr-block
+test-top-writeerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before1=sigwerr +after1=werror0
+
+test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before2=blockwerr +after3=werror1
+
+TESTS += top-writeerr top-writeerr-block
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)

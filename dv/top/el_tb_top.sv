@@ -782,6 +782,20 @@ module el_tb_top #(
     end else if (action == "error0" || action == "error1") begin
       drain_egress(50000);
       check_error_registers(action == "error0" ? 0 : 1);
+    end else if (action == "sigwerr") begin
+      // the next flow-table write fails; the flow stays in the flow cache, so no frame changes
+      drain_egress(50000);
+      dram.inject_error(SIG_BASE, LIST_BASE - 1, 1, 1);
+      model.axi_error(0);
+    end else if (action == "blockwerr") begin
+      // the held segment's store fails, so it is dropped when its gap is filled
+      drain_egress(50000);
+      dram.inject_error(block_base, block_base + 40'(blocks) * 2048 - 1, 1, 1);
+      model.axi_error(1);
+      model.lose_next_release = 1;
+    end else if (action == "werror0" || action == "werror1") begin
+      drain_egress(50000);
+      check_error_registers(action == "werror0" ? 0 : 1, 1);
     end else if (action == "ruleerr") begin
       drain_egress(50000);
       fail_rule_load();
