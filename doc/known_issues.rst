@@ -36,6 +36,21 @@ failing.
        signal from el_fcache when a handle takes another flow so that the
        entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
        None of it is built.
+   * - ``test-top-irq``
+     - With IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks of 16 cycles, the
+       RULE_LOADED record written by the load before CTRL.ENABLE never
+       raises IRQ_STATUS.EVENT. RING_HEAD reads 1 with RING_TAIL at its reset value 0, and EVENT
+       is still clear 16,232 cycles after the enable, where the
+       specification (section 10.2) sets it IRQ_HOLDOFF ticks after the
+       first record written below the threshold. Records written after the
+       enable raise it by the holdoff and by the threshold as specified.
+   * - ``test-top-writeerr``
+     - SLVERR on the flow-table write of a new flow's insert (the SYN of a
+       fresh IPv4 flow) sets AXI_WRITE, client 0, AXI_ERRORS and the
+       AXI_ERROR record as specified, but the SYN never leaves m_axis while
+       the SYN-ACK, ACK and data of the flow do. The specification (section
+       10.3) drops a frame only for a failed read and has a write lose its
+       update, so the SYN is expected at egress.
 
 2. Missed or unmeasured targets
 -------------------------------

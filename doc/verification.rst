@@ -306,6 +306,43 @@ top-epoch               a rule drop decided for a 1,500-byte frame after the
                         forwarded
 top-blockqueue          a drop verdict for a reply frame queued behind a block
                         verdict, then later frames of the blocked flows
+top-encap               IPv4 with options, IPv6 with one to four extension
+                        headers and with five (malformed), ICMP, IPv4 and IPv6
+                        fragments, protocol 47, non-IP and ARP frames with
+                        patterns left unscanned, and tracked frames of 1,523 to
+                        2,048 bytes
+top-errors              MAC error bit, bad IPv4 header, TCP and UDP checksums,
+                        truncated headers, a bad IP version and a 2,100-byte
+                        frame, each ahead of the good copy of its segment
+top-errors-fwd          as top-errors with POLICY.PARSE_ERR_FWD: error frames
+                        leave uninspected with tuser bit 4 zero, the oversize
+                        frame is still dropped
+top-overflow            TCP and UDP frames with one to six matches, so that the
+                        fourth MATCH record carries the overflow flag
+top-dfa3                span3 trace scanned by the basic rules in three DFAs
+top-overlap-full-fwd    overlap-full trace with POLICY.EVASION_FWD
+top-overlap-kinds       segments that start behind ``N`` and end beyond it, held
+                        segments over and inside held bytes with the same bytes,
+                        then the gaps filled
+top-overlap-kinds-fwd   as top-overlap-kinds with POLICY.EVASION_FWD
+top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: the pending
+                        RULE_LOADED record raises EVENT by the holdoff, four
+                        records leave it clear, eight raise it at once, one
+                        raises it by the holdoff and not before
+top-ringerr             SLVERR on the first record of a frame with four MATCH
+                        records: EVENTS_LOST, RING_HEAD on the failed record,
+                        the later records in place, AXI_WRITE of client 2 and
+                        no AXI_ERROR record
+top-ruleerr             SLVERR on the header read of a second generation image:
+                        RULE_STATUS.ERROR, CURRENT and VALID unchanged, no
+                        RULE_LOADED record, an AXI_ERROR record of client 3,
+                        and later flows scanned by the first generation
+top-kickout-one         the kick-out case with one entry moved for the first
+                        flow and a free slot for the second (FLOW_KICKOUT 1)
+top-writeerr            SLVERR on the flow-table write of a new flow's insert:
+                        AXI_WRITE of client 0 and every frame forwarded
+top-writeerr-block      SLVERR on the store of a held segment: AXI_WRITE of
+                        client 1, and the segment dropped when its gap is filled
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -475,6 +512,15 @@ partial retransmission that crosses the drop    dropped as RETRANS, ``N`` unchan
 mark
 refused flow with several frames                one TABLE_FULL count and record per frame
 flow aged out                                   no event
+record written before CTRL.ENABLE while the     raises IRQ_STATUS.EVENT IRQ_HOLDOFF ticks later,
+count is below IRQ_THRESHOLD                    at the latest that long after the enable
+failed flow-table write of a new flow's insert  the frame is forwarded and the flow goes on
+                                                from the flow cache
+failed store of a held segment                  the segment is dropped when its gap is filled,
+                                                as after a failed read-back
+records lost to a failed ring write             the first records of the frame, in offset order
+failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
+                                                VALID unchanged
 =============================================== ===============================================
 
 7. Continuous integration
