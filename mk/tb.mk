@@ -413,7 +413,7 @@ TB_CLOSURE_TESTS := top-encap top-errors top-errors-fwd top-overflow top-dfa3 to
 TESTS += $(TB_CLOSURE_TESTS)
 TB_CLOSURE_PASSING := top-encap top-errors top-errors-fwd top-overflow top-dfa3 top-overlap-full-fwd \
                       top-overlap-kinds top-overlap-kinds-fwd top-ringerr top-ruleerr top-kickout-one \
-                      top-writeerr-block
+                      top-writeerr-block top-irq
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),$(TB_CLOSURE_TESTS))
 
 $(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
@@ -421,10 +421,17 @@ $(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/
 
 .PHONY: test-top-irq test-top-ringerr test-top-ruleerr test-top-kickout-one
 
-# IRQ_HOLDOFF of 1,000 ticks is 16,000 cycles at TICK_DIV 16
+# IRQ_HOLDOFF of 1,000 ticks is 16,000 cycles at TICK_DIV 16; test-top-irq-enable
+# also expects the interrupt for the record of the load before CTRL.ENABLE
+TB_IRQ := +tick_div=16 +irq_threshold=8 +irq_holdoff=1000 +after1=irq-low +after2=irq-high \
+          +after3=irq-holdoff
+
+.PHONY: test-top-irq-enable
 test-top-irq: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex +tick_div=16 +irq_threshold=8 \
-	  +irq_holdoff=1000 +before0=irq-wait +after1=irq-low +after2=irq-high +after3=irq-holdoff
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-service
+
+test-top-irq-enable: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-wait
 
 test-top-ringerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ringerr.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ringerr.hex +before1=ringerr +after1=ringlost
@@ -438,9 +445,10 @@ test-top-kickout-one: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick +kick_once \
 	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT)
 
-TB_CLOSURE_TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
-TESTS += top-irq top-ringerr top-ruleerr top-kickout-one
-XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-ringerr top-ruleerr top-kickout-one)
+TB_CLOSURE_TESTS += top-irq top-irq-enable top-ringerr top-ruleerr top-kickout-one
+TESTS += top-irq top-irq-enable top-ringerr top-ruleerr top-kickout-one
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-irq-enable top-ringerr top-ruleerr \
+                                              top-kickout-one)
 
 # flow-table write error on a new flow's insert, then a reassembly write error on a held segment
 .PHONY: test-top-writeerr test-top-writeerr-block

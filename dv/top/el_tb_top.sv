@@ -691,8 +691,9 @@ module el_tb_top #(
   endtask
 
   // irq-low and irq-high expect IRQ_STATUS.EVENT now; irq-wait and irq-holdoff
-  // expect it within IRQ_HOLDOFF ticks, irq-holdoff low at first. irq-high and
-  // irq-wait then service the ring.
+  // expect it within IRQ_HOLDOFF ticks, irq-holdoff low at first. irq-service
+  // waits as long and expects nothing. irq-high, irq-wait and irq-service then
+  // service the ring.
   task automatic check_interrupt(string action);
     bit [31:0] status;
     bit [31:0] head;
@@ -704,7 +705,7 @@ module el_tb_top #(
       el_report::check(!status[0], $sformatf("%s: IRQ_STATUS.EVENT set early", action));
     if (action == "irq-high")
       el_report::check(status[0] && irq === 1'b1, "irq-high: IRQ_STATUS.EVENT clear at IRQ_THRESHOLD");
-    if (action == "irq-holdoff" || action == "irq-wait") begin
+    if (action == "irq-holdoff" || action == "irq-wait" || action == "irq-service") begin
       start = cycle;
       span  = (longint'(irq_holdoff) + 1) * longint'(tick_div) + 200;
       while (!status[0] && cycle - start < span) begin
@@ -713,7 +714,8 @@ module el_tb_top #(
       end
       watchdog.kick();
       read_register(REG_RING_HEAD, head);
-      el_report::check(status[0] && irq === 1'b1,
+      if (action != "irq-service")
+        el_report::check(status[0] && irq === 1'b1,
                        $sformatf("%s: IRQ_STATUS.EVENT clear %0d cycles on, RING_HEAD %0d", action,
                                  cycle - start, head));
     end
