@@ -199,100 +199,50 @@ also carries IRQ_STATUS.ERROR.
 ---------------
 
 The bins below are not reached by any required test. Each is listed with
-the test that should reach it, none of which is written yet. The list comes
-from the stimuli of the required tests and from the subset run of section
-6, not from a full run, so a full ``make coverage`` may find other bins
-unhit and then fails until a test reaches them or they are listed here.
+the test that should reach it. The list comes from the stimuli of the
+required tests, from the subset run of section 6 and from a coverage run of
+the tests named below, not from a full run, so a full ``make coverage`` may
+find other bins unhit and then fails until a test reaches them or they are
+listed here.
 
 ============================================================ ============================================
 Bin                                                          Reason and test that should reach it
 ============================================================ ============================================
-``frame_group.length_point.oversize``                        no top-level frame is above 2,048 bytes,
-                                                             test-top-errors
-``frame_group.length_point.jumbo``                           the traces keep frames to 1,518 bytes and
-                                                             tags, test-top-encap
-``frame_group.network_point.non_ip``                         the traces carry IP only, test-top-encap
-``frame_group.network_point.ipv4_options``                   no trace sets IPv4 options, test-top-encap
-``frame_group.network_point.ipv6_headers``                   no trace carries IPv6 extension headers,
-                                                             test-top-encap
-``frame_group.extensions_point.one``                         no trace carries IPv6 extension headers,
-                                                             test-top-encap
-``frame_group.extensions_point.two_three``                   no trace carries IPv6 extension headers,
-                                                             test-top-encap
-``frame_group.extensions_point.four``                        no trace carries IPv6 extension headers,
-                                                             test-top-encap
-``frame_group.extensions_point.five``                        no trace carries IPv6 extension headers,
-                                                             test-top-encap
-``frame_group.transport_point.other``                        no trace carries ICMP or a fragment,
-                                                             test-top-encap
-``frame_group.class_point.uninspected``                      no trace carries an uninspected frame,
-                                                             test-top-encap
-``frame_group.class_point.error_mac``                        no trace sets the MAC error bit,
-                                                             test-top-errors
-``frame_group.class_point.error_csum``                       no trace has a bad checksum, test-top-errors
-``frame_group.class_point.error_malformed``                  no trace has a truncated header,
-                                                             test-top-errors
-``segment_group.segment_point.consistent_held_drop``         the trace generator overlaps a segment only
-                                                             with its own tail, so a held segment rarely
-                                                             meets held bytes, test-top-overlap-kinds
-``segment_group.segment_point.consistent_held_forward``      as above, test-top-overlap-kinds
-``segment_group.segment_point.partial_scanned_drop``         no trace sends a segment that starts behind
-                                                             N and ends beyond it, test-top-overlap-kinds
-``segment_group.segment_point.partial_scanned_forward``      as above, test-top-overlap-kinds
-``segment_group.segment_point.conflicting_refused_forward``  the full-list trace runs with
-                                                             POLICY.EVASION_FWD 0 only,
-                                                             test-top-overlap-full-fwd
-``counter_group.kickout_point.one_or_two``                   the kick-out case always moves three flows,
-                                                             test-top-kickout-one
-``record_group.client_point.rule_dma``                       no rule load meets a read error,
-                                                             test-top-ruleerr
-``stream_group.matches_point.three``                         the six tests of section 6 give at most two
-                                                             matches in a frame, test-top-overflow
-``stream_group.matches_point.four``                          as above, test-top-overflow
-``stream_group.matches_point.overflow``                      as above, test-top-overflow
-``record_group.flag_point.match_overflow``                   as above, test-top-overflow
-``generation_group.dfas_point.three``                        no test loads three DFAs, test-top-dfa3
-``axi_error_group.client_point.flow_table_write``            errors are injected on reads only,
-                                                             test-top-writeerr
-``axi_error_group.client_point.reassembly_write``            errors are injected on reads only,
-                                                             test-top-writeerr
-``axi_error_group.client_point.ring_write``                  errors are injected on reads only,
-                                                             test-top-ringerr
-``axi_error_group.client_point.rule_dma_read``               errors are injected on reads only,
-                                                             test-top-ruleerr
-``interrupt_group.cause_point.threshold_above``              IRQ_THRESHOLD is 1 in every test,
-                                                             test-top-irq
-``interrupt_group.cause_point.holdoff``                      IRQ_HOLDOFF is never set, test-top-irq
+``segment_group.segment_point.conflicting_refused_forward``  test-top-overlap-full-fwd runs the
+                                                             full-list trace with POLICY.EVASION_FWD
+                                                             and passes, but its conflicting segment
+                                                             did not reach this bin under coverage
+``axi_error_group.client_point.flow_table_write``            test-top-writeerr injects the error but
+                                                             fails (known issue), so the bin was not
+                                                             measured
 ============================================================ ============================================
 
-The tests named above are to be written as follows.
+The coverage build of ``scripts/coverage.sh`` was run on the closure tests
+with two jobs. Every bin formerly listed here and now removed was hit by at
+least one of them. The following table gives the tests and the bins each
+was written for.
 
 =========================== ======================================================
-Test                        Stimulus
+Test                        Bins reached
 =========================== ======================================================
-test-top-encap              IPv4 with options, IPv6 with one to four extension
-                            headers and with five, ICMP, an IPv4 fragment, a
-                            non-IP frame and frames of 1,523 to 2,048 bytes, each
-                            tracked or uninspected as section 7.1 of the
-                            specification states
-test-top-errors             MAC error bit, bad IPv4 header and TCP checksums,
-                            truncated headers and a frame above 2,048 bytes, with
-                            POLICY.PARSE_ERR_FWD 0 and 1
-test-top-overlap-full-fwd   the overlap-full trace with POLICY.EVASION_FWD
-test-top-overlap-kinds      segments that start behind ``N`` and end beyond it,
-                            and held segments that overlap held bytes with the
-                            same bytes, under both POLICY.EVASION_FWD values
-test-top-overflow           frames with three, four and six matches, so that the
-                            fourth MATCH record carries the overflow flag
-test-top-kickout-one        the kick-out case arranged so that one flow moves once
-test-top-ruleerr            SLVERR on a generation image read: RULE_STATUS.ERROR,
-                            no RULE_LOADED record, an AXI_ERROR record of client 3
-test-top-dfa3               a trace scanned by a generation of three DFAs
-test-top-writeerr           SLVERR on a flow-table write and a reassembly write
-test-top-ringerr            SLVERR on an event record write: EVENTS_LOST and
-                            RING_HEAD held on the failed record
-test-top-irq                IRQ_THRESHOLD of 8 with IRQ_HOLDOFF set, so that the
-                            interrupt is raised by each
+test-top-encap              frame lengths of 1,523 to 2,048 bytes, non-IP, IPv4
+                            options, IPv6 extension headers (one, two or three,
+                            four, five), other transport, uninspected
+test-top-errors             frame above 2,048 bytes, MAC error, checksum error,
+                            malformed
+test-top-errors-fwd         the same with POLICY.PARSE_ERR_FWD
+test-top-overlap-kinds      consistent held and partial scanned segments with
+                            POLICY.EVASION_FWD 0
+test-top-overlap-kinds-fwd  the same with POLICY.EVASION_FWD 1
+test-top-overflow           three, four and more matches in a frame, MATCH
+                            overflow flag
+test-top-kickout-one        one or two kick-outs
+test-top-ruleerr            AXI_ERROR record of the rule DMA, rule DMA read error
+test-top-dfa3               a generation of three DFAs
+test-top-writeerr-block     reassembly write error
+test-top-ringerr            ring write error
+test-top-irq                interrupt above IRQ_THRESHOLD 1, interrupt by
+                            IRQ_HOLDOFF
 =========================== ======================================================
 
 6. Subset run

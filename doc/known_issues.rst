@@ -36,7 +36,7 @@ failing.
        signal from el_fcache when a handle takes another flow so that the
        entry is cleared, and a DROP_BLOCKED increment from el_act in el_top.
        None of it is built.
-   * - ``test-top-irq``
+   * - ``test-top-irq-enable``
      - With IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks of 16 cycles, the
        RULE_LOADED record written by the load before CTRL.ENABLE never
        raises IRQ_STATUS.EVENT. RING_HEAD reads 1 with RING_TAIL at its reset value 0, and EVENT

@@ -325,10 +325,12 @@ top-overlap-kinds       segments that start behind ``N`` and end beyond it, held
                         segments over and inside held bytes with the same bytes,
                         then the gaps filled
 top-overlap-kinds-fwd   as top-overlap-kinds with POLICY.EVASION_FWD
-top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: the pending
-                        RULE_LOADED record raises EVENT by the holdoff, four
-                        records leave it clear, eight raise it at once, one
-                        raises it by the holdoff and not before
+top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: after the
+                        ring is serviced, four records leave EVENT clear, eight
+                        raise it at once, one raises it by the holdoff and not
+                        before
+top-irq-enable          as top-irq, and the RULE_LOADED record of the load
+                        before CTRL.ENABLE raises EVENT by the holdoff
 top-ringerr             SLVERR on the first record of a frame with four MATCH
                         records: EVENTS_LOST, RING_HEAD on the failed record,
                         the later records in place, AXI_WRITE of client 2 and
