@@ -67,15 +67,6 @@ failing.
        the FIN are held to the end (HELD 14 against 10) and the match in
        the lost bytes is missing (MATCHES 8 against 10). The flows with
        one held segment pass, with the held bytes winning.
-   * - ``test-top-synblock``
-     - A SYN of a new connection sent well after the block verdict is
-       dropped, but the new connection stays blocked. Its SYN
-       retransmission, SYN-ACK, ACK, data, reply and both FINs are dropped
-       as well (DROP_BLOCKED 22 against 6, TX_FRAMES 36 against 52), and
-       only the last ACK, sent after the FINs ended the flow, leaves.
-       RETRANS reads 2 against 0. tshark's streams agree with the model.
-       The SYN right behind a 1,500-byte block frame is dropped and its
-       new connection goes on as specified.
    * - ``test-top-blockburst``
      - On the flow blocked from the server direction by a short frame,
        the frames of both directions sent after the burst behind the block

@@ -350,9 +350,9 @@ top-keepfwd             POLICY.EVASION_FWD: a conflicting future segment over
                         kept bytes are reported
 top-synblock            a SYN of a new connection right behind a 1,500-byte
                         block frame and one sent well after the block verdict
-                        (DROP_BLOCKED), then its retransmission, the handshake
-                        and data of the new connection (forwarded, scanned);
-                        also against tshark
+                        (DROP_BLOCKED), then its retransmission (forwarded,
+                        not RETRANS), the handshake and data of the new
+                        connection (forwarded, scanned); also against tshark
 top-blockburst          a block frame, short or 1,500 bytes, from either
                         direction, with data and ACKs of both directions right
                         behind it at wire rate, and more later: every frame

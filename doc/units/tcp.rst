@@ -107,7 +107,7 @@ closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNT
 RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
                                   ``s < N``: forward; else drop (OUT_OF_WINDOW)
 new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
-empty segment                     forward
+no payload and no FIN             forward uncounted (pure ACK, retransmitted SYN)
 ``e <= N``                        full retransmission: forward unscanned (RETRANS), or drop
                                   when it covers a byte at or after DROPSEQ (RETRANS);
                                   a released copy that is fully covered is dropped, uncounted
@@ -488,7 +488,8 @@ test-tcp-directed    handshake, in order, full and partial retransmission, futur
                      FIN both sides, SYN reuse (closing and established with held
                      segments), RST in and out of window, UDP, blocked flow, SYN
                      of a new connection on a blocked flow with and without
-                     payload, table full, untracked TCP
+                     payload, its retransmitted SYN and SYN-ACK forwarded without
+                     RETRANS, table full, untracked TCP
 test-tcp-cases       own drops and el_act drops (DROPSEQ), an earlier el_act drop
                      recorded over an own mark while the flow is in the history,
                      overlap across a held segment with and without conflict, hold

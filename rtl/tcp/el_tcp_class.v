@@ -179,7 +179,8 @@ module el_tcp_class (
   wire covers_drop = dropv && !rel_drop_end[31] && (rel_drop_end != 32'd0);
   wire front_covers_drop = dropv && !rel_next_drop[31] && (rel_next_drop != 32'd0);
   wire drop_far = (rel_drop_end[31:30] == 2'b01);
-  wire empty_segment = (rec_fe == seq);
+  // A retransmitted SYN carries no byte, so it is forwarded uncounted like a pure ACK
+  wire no_bytes = (plen == {EL_LEN_W{1'b0}}) && !fin;
 
   // A SYN that starts a new connection leaves a blocked connection behind
   wire syn_restart = is_pkt && !udp && syn && !rst && flow_valid && (rec_status != EL_LKS_NEW) &&
@@ -586,8 +587,8 @@ module el_tcp_class (
           end else begin
             pb_vd_valid = 1'b1;
           end
-        end else if (empty_segment) begin
-          // pure acknowledgment
+        end else if (no_bytes) begin
+          // pure acknowledgment or retransmitted SYN
           pb_vd_valid = 1'b1;
         end else if (!end_after) begin
           // full retransmission

@@ -1191,7 +1191,8 @@ module tb_el_tcp;
       end
       return;
     end
-    if (fe == seq) begin
+    // no payload and no FIN: a pure ACK or a retransmitted SYN, never RETRANS
+    if (plen == 0 && !fin) begin
       want_pb(flow, id, 1, 1, 0);
       if (last) finish_release(flow, dir, s.next[dir], aux_count, aux_low, 0, id);
       return;
@@ -1380,8 +1381,16 @@ module tb_el_tcp;
   // ==========================================================================
   // Directed sequences
   // ==========================================================================
+  function automatic bit forwarded(int id, int flow, bit dir);
+    string s;
+    s = $sformatf("pkt %0d tracked 1 vd 1 verdict %0d", id, EL_VERDICT_FWD);
+    foreach (seen_pbuf[2*flow+int'(dir)][i]) if (seen_pbuf[2*flow+int'(dir)][i] == s) return 1;
+    return 0;
+  endfunction
+
   task automatic run_directed();
     int f;
+    int retrans_before, syn_again, synack_again;
     logic [31:0] a;
     // handshake and in order, both directions
     f = 0;
@@ -1475,10 +1484,15 @@ module tb_el_tcp;
     void'(send(f, 0, 9000, 0, F_SYN));
     wait_idle();
     expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN on a blocked flow unblocks");
-    void'(send(f, 0, 9000, 0, F_SYN));
+    retrans_before = counts_seen[0];
+    syn_again = send(f, 0, 9000, 0, F_SYN);
     void'(send(f, 1, 9500, 0, F_SYNACK));
+    synack_again = send(f, 1, 9500, 0, F_SYNACK);
     void'(send(f, 0, 9001, 20, F_ACK));
     wait_idle();
+    expect_true(forwarded(syn_again, f, 0) && forwarded(synack_again, f, 1),
+                "retransmitted SYN and SYN-ACK forwarded");
+    expect_true(counts_seen[0] == retrans_before, "retransmitted SYN and SYN-ACK not RETRANS");
     // the same with payload on the SYN, which is not scanned
     set_blocked(f);
     void'(send(f, 0, 12000, 8, F_SYN));
