@@ -143,15 +143,16 @@ A NEW record (or a context without VALID) initializes the flow: VALID, the
 current generation (increment pulse) and epoch 0. A SYN sets ``N`` and the
 stream base of its direction to ``s + 1``. A first non-SYN segment of a
 direction (untracked policy 0, or data before the SYN-ACK) sets both to ``s``.
-A SYN whose ``s + 1`` differs from ``N`` on a direction already seen starts a
-new connection: the held segments of both directions are freed (FREE), both
+A SYN whose ``s + 1`` differs from the stream base on a direction already
+seen starts a new connection: the held segments of both directions are freed (FREE), both
 directions are reset, the epoch advances and the flow takes the current
 generation (decrement of the old one and increment of the new one when they
 differ). The SYN also clears the action byte (blocked flag and rule-drop
 marks), which belongs to the old connection, and action bits delivered with
 the older epoch are not merged into the new view. On a closing flow the SYN
-also sends REOPEN and an increment. A SYN with ``s + 1 == N`` is a
-retransmission.
+also sends REOPEN and an increment. A SYN with ``s + 1`` equal to the base
+is a retransmission and changes nothing, even after data has moved ``N``
+past the base.
 
 3.2 Scan ranges
 ~~~~~~~~~~~~~~~
@@ -486,10 +487,11 @@ Test                 Content
 test-tcp-directed    handshake, in order, full and partial retransmission, future
                      within and beyond the window, gap fill, wrap across 2^32,
                      FIN both sides, SYN reuse (closing and established with held
-                     segments), RST in and out of window, UDP, blocked flow, SYN
-                     of a new connection on a blocked flow with and without
-                     payload, its retransmitted SYN and SYN-ACK forwarded without
-                     RETRANS, table full, untracked TCP
+                     segments), a SYN retransmitted after data, a new ISN at
+                     ``N``, RST in and out of window, UDP, blocked flow, SYN of a
+                     new connection on a blocked flow with and without payload,
+                     its retransmitted SYN and SYN-ACK forwarded without RETRANS,
+                     table full, untracked TCP
 test-tcp-cases       own drops and el_act drops (DROPSEQ), an earlier el_act drop
                      recorded over an own mark while the flow is in the history,
                      overlap across a held segment with and without conflict, hold

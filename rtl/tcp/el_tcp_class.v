@@ -130,6 +130,7 @@ module el_tcp_class (
   wire [EL_TCPV_DIR_W-1:0] other_view = dir ? rec_view[0+:EL_TCPV_DIR_W] :
       rec_view[EL_TCPV_DIR_W+:EL_TCPV_DIR_W];
   wire [31:0] next_seq = dir_view[EL_TCPV_NEXT_LSB+:32];
+  wire [31:0] base_seq = dir_view[EL_TCPV_BASE_LSB+:32];
   wire [31:0] low_seq = dir_view[EL_TCPV_LOW_LSB+:32];
   wire [31:0] drop_seq = dir_view[EL_TCPV_DROP_LSB+:32];
   wire [7:0] tcp_byte = dir_view[EL_TCPV_TCP_LSB+:8];
@@ -182,9 +183,12 @@ module el_tcp_class (
   // A retransmitted SYN carries no byte, so it is forwarded uncounted like a pure ACK
   wire no_bytes = (plen == {EL_LEN_W{1'b0}}) && !fin;
 
+  // A SYN at the direction's base is a retransmission even after N has moved on
+  wire syn_new_isn = (rec_ds != base_seq);
+
   // A SYN that starts a new connection leaves a blocked connection behind
   wire syn_restart = is_pkt && !udp && syn && !rst && flow_valid && (rec_status != EL_LKS_NEW) &&
-      dir_seen && (rec_ds != next_seq);
+      dir_seen && syn_new_isn;
 
   // ==========================================================================
   // Decision
@@ -529,7 +533,7 @@ module el_tcp_class (
             cnt[CNT_OOW] = 1'b1;
           end
         end else if (!flow_valid || (rec_status == EL_LKS_NEW) || !dir_seen ||
-                     (syn && is_pkt && (rec_ds != next_seq))) begin
+                     (syn && is_pkt && syn_new_isn)) begin
           // new flow, new direction or new connection
           if (!flow_valid || (rec_status == EL_LKS_NEW)) begin
             flag_new = 8'd0;

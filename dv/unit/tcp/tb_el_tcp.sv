@@ -1026,7 +1026,7 @@ module tb_el_tcp;
 
     // a SYN that starts a new connection leaves the blocked one behind
     syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
-        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.next[dir]);
+        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]);
     if (s.blocked && !s.closing && !syn_restart) begin
       want_pb(flow, id, 1, 1, 1);
       if (!model_lost) counts_expected[5]++;
@@ -1143,7 +1143,7 @@ module tb_el_tcp;
       return;
     end
     if (!s.valid || status == EL_LKS_NEW || !s.seen[dir] ||
-        (syn && ptype == EL_PTYPE_PKT && ds != s.next[dir])) begin
+        (syn && ptype == EL_PTYPE_PKT && ds != s.base[dir])) begin
       if (!s.valid || status == EL_LKS_NEW) begin
         m[flow] = '0;
         m[flow].valid = 1;
@@ -1391,6 +1391,7 @@ module tb_el_tcp;
   task automatic run_directed();
     int f;
     int retrans_before, syn_again, synack_again;
+    logic [7:0] epoch_before;
     logic [31:0] a;
     // handshake and in order, both directions
     f = 0;
@@ -1448,9 +1449,23 @@ module tb_el_tcp;
     handshake(f, 32'd300, 32'd400);
     void'(send(f, 0, 301, 10, F_ACK));
     void'(send(f, 0, 331, 10, F_ACK));
+    // a SYN retransmitted after data changes nothing
+    wait_idle();
+    epoch_before = ctx_store[f][EL_CTX_EPOCH_LSB+:8];
+    syn_again = send(f, 0, 300, 0, F_SYN);
+    wait_idle();
+    expect_true(forwarded(syn_again, f, 0) && ctx_next(f, 0) == 32'd311 && ctx_held(f, 0) == 1 &&
+                ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before,
+                "SYN retransmitted after data keeps the connection");
     void'(send(f, 0, 3000, 0, F_SYN));
     void'(send(f, 0, 3001, 20, F_ACK));
     wait_idle();
+    // a SYN whose new ISN lands on N starts a new connection
+    epoch_before = ctx_store[f][EL_CTX_EPOCH_LSB+:8];
+    void'(send(f, 0, 3020, 0, F_SYN));
+    wait_idle();
+    expect_true(ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before + 8'd1 &&
+                ctx_store[f][EL_CTX_BASE0_LSB+:32] == 32'd3021, "SYN with a new ISN at N restarts");
 
     // UDP datagrams
     f = 5;
