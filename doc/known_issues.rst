@@ -402,6 +402,13 @@ failing.
        reported before el_pbuf drops it. The specification leaves the
        scanning of such a payload open, and no test sends one at the top
        level.
+   * - SYN-ACK with a new ISN
+     - The reference model starts no new connection on a SYN that carries
+       ACK once the other direction is known, whatever its sequence number.
+       The specification (section 8.4) and el_tcp start one on every SYN
+       whose sequence number differs from the one that set the base. No
+       test sends such a SYN-ACK, so the difference has not been seen in a
+       run.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than
