@@ -30,12 +30,6 @@ failing.
        behind them stay held to the end of the run, and their matches are
        missing (MATCHES 16 against 20). The flows with one held segment
        pass, with the held bytes winning.
-   * - ``test-top-synblock``
-     - The SYN of a new connection is dropped behind the block in both
-       orders and the new connection is forwarded and scanned, in agreement
-       with the model and tshark, but RETRANS reads 4 against 0, one frame
-       of each of the four flows. Which frame the block counts is not yet
-       found.
    * - ``test-top-reserve-rate``
      - The reserve trace ends 1,183,898 cycles after its first beat at
        testbench seed 1, 8.15 times its scan bound of 145,254 cycles
@@ -386,6 +380,13 @@ failing.
        reported before el_pbuf drops it, so MATCHES and the MATCH events can
        exceed the reference model's. No byte leaves unscanned. No top-level
        test sends such a SYN.
+   * - SYN-ACK with a new ISN
+     - The reference model starts no new connection on a SYN that carries
+       ACK once the other direction is known, whatever its sequence number.
+       The specification (section 8.4) and el_tcp start one on every SYN
+       whose sequence number differs from the one that set the base. No
+       test sends such a SYN-ACK, so the difference has not been seen in a
+       run.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than
