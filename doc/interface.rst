@@ -495,6 +495,13 @@ finds no free block, is handled as a conflict (EVASION event and count, and
 dropped as EVASION) when EVASION_FWD is 0. When EVASION_FWD is 1 it still
 writes the EVASION event and counts EVASION, but it cannot be held, so it is
 dropped as HOLD_REFUSED.
+Under EVASION_FWD a conflicting future segment is held only when the bytes it
+keeps form one range, that is, when it reaches past no later held segment (a
+held segment that starts after the segment's first byte and ends before its
+last byte). A conflicting segment that reaches past one is handled like the
+ninth: it writes the EVASION event, counts EVASION and is dropped as
+HOLD_REFUSED. With EVASION_FWD 0 it is dropped as EVASION like every other
+conflicting segment.
 Released bytes are not kept, so a retransmission of released bytes is
 forwarded unscanned and never compared. An in-order segment that runs into
 the lowest held segment is scanned up to it, its overlap is compared in the

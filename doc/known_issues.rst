@@ -189,7 +189,10 @@ failing.
        released twice, which puts its block on the free stack twice. The fix
        needs each command to wait for its list write response and to write
        the record again, at the cost of one DRAM write latency per command.
-       No test injects a list write error.
+       The error itself is reported like every AXI error, with
+       ERR_STATUS.AXI_WRITE, AXI_ERRORS and an AXI_ERROR event (interface
+       specification, section 10.3), so software can see that held segments
+       may be wrong. No test injects a list write error.
    * - Reassembly store pool after errors
      - A list record that stays unreadable through four reads leaves the
        blocks it lists out of use, and they leave the pool for good when a
@@ -201,18 +204,6 @@ failing.
        gives an AXI error about every refill latency while holds are
        refused. The pool shrinks only under repeated errors, and no block is
        ever handed out twice.
-   * - Kept conflicting segment
-     - Under EVASION_FWD a conflicting segment is stored only up to the first
-       later held segment it overlaps, so its bytes beyond that segment are
-       not kept, unlike the specification (section 8.5) and the reference
-       model. The frame is still forwarded whole at release, so those bytes
-       reach the host unscanned and the stream bytes scanned later come from
-       another copy. Keeping them needs the scan of one re-injected frame to
-       be split into ranges around the held segments inside it, with the
-       frame forwarded once after its last range. el_rsm can list each kept
-       range, but el_tcp can only hold one further range per park (the tail
-       of a compared frame), and the change belongs to its park and release
-       logic. Not built.
    * - Rule-generation test timing
      - ``test-top-swap`` and ``test-top-replace`` start a load 200 cycles
        after the last beat of a 1,400-byte frame and assume that its job has

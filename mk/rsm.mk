@@ -49,6 +49,7 @@ $(eval $(call rsm_test,fin,+verilator+seed+37 +mode=11))
 $(eval $(call rsm_test,findata,+verilator+seed+40 +mode=13))
 $(eval $(call rsm_test,axierr,+verilator+seed+38 +mode=12))
 $(eval $(call rsm_test,random-err,+verilator+seed+39 +mode=0 +commands=1500 +blocks=61 +flows=8 +rderr=5 +lerr=5 +sperr=10))
+$(eval $(call rsm_test,split,+verilator+seed+43 +mode=14))
 $(eval $(call rsm_test,initerr,+verilator+seed+41 +mode=0 +commands=800 +blocks=400 +flows=16 +initerr=2))
 
 # el_tcp and el_rsm together

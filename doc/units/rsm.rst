@@ -303,11 +303,12 @@ other fields      zero
 A failed block write sets a mark on the block in ``el_rsm_axi``, which the
 put of the block clears. A hold is the only command that writes a block, and
 it puts a failed block back before it ends, so at most one mark is in use,
-which ``el_rsm_chk`` asserts. The table keeps four marks. The compare and the
-release still treat a marked entry as unreadable, although no listed block
-can carry a mark. A block goes back to the free cache only after all its
-writes are answered, and a segment refused after its early copy, and FREE,
-wait for the write responses of their blocks.
+which ``el_rsm_chk`` asserts. The table keeps four marks. A segment is listed
+only after its block writes are answered without error, so no listed block
+carries a mark, and the compare and the release do not look the marks up. A
+block goes back to the free cache only after all its writes are answered, and
+a segment refused after its early copy, and FREE, wait for the write
+responses of their blocks.
 
 4.3 Pending-write table
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,20 +362,24 @@ The following items are not built in this version:
 
 With POLICY.EVASION_FWD set, ``el_tcp`` marks every HOLD with aux bit 38
 (KEEP). A conflicting segment is then stored, ending where the first later
-held segment that it overlaps begins, so the held bytes win at release. Its
-bytes beyond that segment are not kept, and its FIN is cleared in the
-header. After the list write the unit sends the command's record as
-HOLD_NAK with CONFLICT and KEPT (aux bit 38), from which ``el_tcp`` writes
-the evasion.
+held segment that it overlaps begins, so the held bytes win at release, and
+its FIN is cleared in the header. A conflicting segment that reaches past a
+later held segment (one that ends before the segment does) would keep bytes
+on both sides of it, which its single entry cannot describe, so it is refused
+after the compare with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
+writes the EVASION event and drops it. ``el_rsm_list`` finds such an entry at
+EVAL, from the same end difference as the held-FIN check. After the list
+write the unit sends the command's record as HOLD_NAK with CONFLICT and KEPT
+(aux bit 38), from which ``el_tcp`` writes the evasion.
 
-A conflicting segment whose sequence numbers are all held already is stored
-in the same way with a payload length of zero and no FIN, both in its entry
-and in its header. The entry takes one of the eight and keeps no byte, so it
-never covers a sequence number or takes part in a compare. It is released in
-list order behind the held segments that cover it, and ``el_tcp`` forwards
-the re-injected frame without scanning it. A kept conflict that finds no free
-block is refused with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
-drops it.
+A conflicting segment whose sequence numbers are all held already, and which
+reaches past no later held segment, is stored in the same way with a payload
+length of zero and no FIN, both in its entry and in its header. The entry
+takes one of the eight and keeps no byte, so it never covers a sequence
+number or takes part in a compare. It is released in list order behind the
+held segments that cover it, and ``el_tcp`` forwards the re-injected frame
+without scanning it. A kept conflict that finds no free block is refused with
+CONFLICT set and HOLD_REFUSED counted, and ``el_tcp`` drops it.
 
 The overlap compare comes before the limit of eight entries, the frame
 length limit and the block allocation, so a full list, a long frame or an
@@ -431,6 +436,10 @@ Test            Content
 ``keep``        conflicting holds with KEEP before, inside and over held bytes,
                 two with every sequence number held (kept without a byte) and
                 an equal one with every sequence number held (refused)
+``split``       conflicting holds with KEEP over held [200,300) and [400,500):
+                one reaching to 560 and one from 150 to 350 refused, ones
+                starting inside a held segment kept whole, and an equal hold
+                over a later held segment held whole
 ``fin``         FINs without payload held, refused inside a held segment, on a
                 held FIN and as the ninth entry, then released in order
 ``findata``     payload over a held FIN: holds with and without KEEP over it,
@@ -489,19 +498,24 @@ FIN and of error responses in place, ``test-top-overlap``,
 ``test-top-overlap-fwd``, ``test-top-overlap-full``, ``test-top-finhold``,
 ``test-top-finhold-drop``, ``test-top-axierr``, ``test-top-loss`` and
 ``test-top-reorder`` pass. None of them injects a list, compare or stack
-error.
+error. With conflicting segments that reach past a later held segment
+refused, ``test-top-overlap-fwd``, ``test-top-overlap-full`` and
+``test-top-finhold`` were run again and pass. The other top-level tests were
+not run again.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.56 frame bytes per busy cycle
-in each direction, with random compares, refusals and FINs without payload
-among its commands. It measured 1.89 before a hold waited for the write
-responses of its block and before the share of segments with a FIN fell
-from half to 10 percent, which makes fewer holds conflict with a held FIN.
-The two changes were not measured apart. It measured 1.91 before FINs
-without payload joined the mix and each compared entry took a cycle for its
-mark check, and 1.70 before the early copy of section 3.1. Frames of about
-100 bytes reach
-about 0.5 bytes per cycle, because each command still waits on its own list
-write, and a release on its list read. Formal proofs, coverage and synthesis
-of this unit have not been run.
+``rate`` (``make test-rsm-rate``) measures 1.72 frame bytes per busy cycle in
+each direction at its seed 31, with random compares, refusals and FINs
+without payload among its commands. The same run at seeds 1, 2 and 3 measures
+1.58, 1.10 and 1.25, so the lowest figure is 1.10. The earlier figures were
+measured at seed 31 only. It measured 1.56 while each compared entry took a
+cycle for its mark check. It measured 1.89 before a hold waited for the write
+responses of its block and before the share of segments with a FIN fell from
+half to 10 percent, which makes fewer holds conflict with a held FIN. The two
+changes were not measured apart. It measured 1.91 before FINs without payload
+joined the mix and the mark check was added, and 1.70 before the early copy
+of section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
+because each command still waits on its own list write, and a release on its
+list read. Formal proofs, coverage and synthesis of this unit have not been
+run.

@@ -112,7 +112,6 @@ localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_ANS       = 5'd26;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_VOID      = 5'd27;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_DROP      = 5'd28;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOST_VD   = 5'd29;
-localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_CMP_MARK  = 5'd30;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_WACK      = 5'd31;
 
 /* verilator lint_on UNUSEDPARAM */

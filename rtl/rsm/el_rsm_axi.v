@@ -278,7 +278,7 @@ module el_rsm_axi (
   // Failed block writes
   // ==========================================================================
   // A block whose write was answered with an error is marked until it
-  // returns to the free cache, so that its release drops the segment.
+  // returns to the free cache, so that its hold drops the segment.
   localparam integer MARKS = EL_RSM_MARKS;
 
   reg [EL_RSM_GRANULE_W-1:0] mark_table[0:MARKS-1];

@@ -128,9 +128,11 @@ module el_rsm_ctl (
   // A kept conflicting segment ends where a later held segment begins, so
   // the held bytes win at release; its FIN, if any, is not kept with it.
   // One whose bytes are all held keeps none, and its entry only orders the
-  // frame behind the held segments at release.
+  // frame behind the held segments at release. One that reaches past a later
+  // held segment is refused, because its bytes beyond it could not be kept.
   wire list_trim_any;
   wire [EL_LEN_W-1:0] list_trim_plen;
+  wire list_split;
   wire list_all_held;
   wire list_fin_conflict;
   wire store_void = conflict && list_all_held;
@@ -215,6 +217,7 @@ module el_rsm_ctl (
       .dir_low     (list_low),
       .trim_any    (list_trim_any),
       .trim_plen   (list_trim_plen),
+      .split_any   (list_split),
       .ovl_any     (ovl_any),
       .ovl_block   (ovl_block),
       .ovl_seq     (ovl_seq),
@@ -329,8 +332,7 @@ module el_rsm_ctl (
   };
 
   wire [EL_RSM_ENT_BLOCK_W-1:0] addr_block =
-      ((state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) ? rel_block :
-      ((state == EL_RSM_S_CMP_NEXT) ? ovl_block : cur_block);
+      ((state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) ? rel_block : cur_block;
   // BLOCK_BASE is 4 KiB aligned, so only the granule bits are added
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_base = ^cfg_block_base[EL_RSM_GRANULE_LSB-1:0];
@@ -347,9 +349,9 @@ module el_rsm_ctl (
   wire blk_done;
   wire blk_error;
   wire blk_wrote;
-  // A failed write marks the block before its release reads it, since the
-  // read waits for the write's response
-  wire blk_lost = blk_error || mark_hit;
+  // A listed block has had its writes answered without error, so only the
+  // release read itself can lose it
+  wire blk_lost = blk_error;
   wire id_clear = ((state == EL_RSM_S_FC) && fc_ready) ||
       ((state == EL_RSM_S_LOST_VD) && pbuf_vd_ready);
   wire blk_in_valid;
@@ -409,14 +411,11 @@ module el_rsm_ctl (
   // ==========================================================================
   // Overlap compare
   // ==========================================================================
-  // A held segment whose block write failed is not compared, since its
-  // release drops it
-  wire cmp_mark = (state == EL_RSM_S_CMP_MARK) && !mark_pending;
-  wire cmp_start = cmp_mark && !mark_hit;
+  wire cmp_start = (state == EL_RSM_S_CMP_NEXT) && ovl_any && !cmp_differ && !cmp_failed;
   wire cmp_rq_valid;
   wire [EL_AXI_ADDR_W-1:0] cmp_rq_addr;
   wire [EL_AXI_LEN_W-1:0] cmp_rq_len;
-  assign ovl_clear = ((state == EL_RSM_S_CMP_WAIT) && !cmp_busy) || (cmp_mark && mark_hit);
+  assign ovl_clear = (state == EL_RSM_S_CMP_WAIT) && !cmp_busy;
 
   el_rsm_cmp u_cmp (
       .clk           (clk),
@@ -476,6 +475,7 @@ module el_rsm_ctl (
       .list_full        (list_full),
       .list_all_held    (list_all_held),
       .list_fin_conflict(list_fin_conflict),
+      .list_split       (list_split),
       .ovl_any          (ovl_any),
       .rel_any          (rel_any),
       .rel_last         (rel_last),
@@ -516,8 +516,7 @@ module el_rsm_ctl (
     end else if (state == EL_RSM_S_BLK_INIT) begin
       cur_block <= rel_block;
     end
-    if ((copy_on && !hdr_pushed) || (state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT) ||
-        (state == EL_RSM_S_CMP_NEXT)) begin
+    if ((copy_on && !hdr_pushed) || (state == EL_RSM_S_BLK_INIT) || (state == EL_RSM_S_PUT)) begin
       block_granule <= block_granule_next;
     end
   end

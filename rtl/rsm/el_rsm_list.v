@@ -37,6 +37,7 @@ module el_rsm_list (
     // first overlapping entry that starts after the command's segment
     output reg                trim_any,
     output reg [EL_LEN_W-1:0] trim_plen,
+    output reg                split_any,
 
     // overlapping entries, lowest first
     output wire                          ovl_any,
@@ -75,6 +76,7 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_before;
   wire [EL_RSM_ENTRIES-1:0] entry_overlap;
   wire [EL_RSM_ENTRIES-1:0] entry_later;
+  wire [EL_RSM_ENTRIES-1:0] entry_inside;
   wire [EL_RSM_ENTRIES-1:0] entry_past_fin;
   wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
   // A FIN takes the sequence number after the payload
@@ -104,6 +106,9 @@ module el_rsm_list (
           (plen != {EL_LEN_W{1'b0}}) &&
           !end_lead[31] && (end_lead != 32'd0) && !seg_lead[31] && (seg_lead != 32'd0);
       assign entry_later[entry] = entry_overlap[entry] && seq_lead[31];
+      // A later entry that ends before the command leaves bytes on both sides
+      assign entry_inside[entry] = entry_later[entry] &&
+          (end_lead > {{(32 - EL_LEN_W) {1'b0}}, plen});
       // A payload byte at or beyond a held FIN's number conflicts with it
       assign entry_past_fin[entry] = entry_same[entry] && word[EL_RSM_ENT_FIN] && cmd_bytes &&
           !end_lead[31] && (end_lead > {{(32 - EL_LEN_W) {1'b0}}, plen});
@@ -165,6 +170,7 @@ module el_rsm_list (
       before_mask  <= {EL_RSM_ENTRIES{1'b0}};
       full         <= 1'b0;
       trim_any     <= 1'b0;
+      split_any    <= 1'b0;
       fin_conflict <= 1'b0;
       dir_count    <= {EL_AUX_COUNT_W{1'b0}};
       dir_low      <= 32'd0;
@@ -173,6 +179,7 @@ module el_rsm_list (
       ovl_mask     <= entry_overlap;
       full         <= &entry_valid;
       trim_any     <= |entry_later;
+      split_any    <= |entry_inside;
       fin_conflict <= |entry_past_fin;
     end else if (scan_start) begin
       scan_on    <= 1'b1;

@@ -36,6 +36,7 @@ module el_rsm_seq (
     input wire list_full,
     input wire list_all_held,
     input wire list_fin_conflict,
+    input wire list_split,
     input wire ovl_any,
     input wire rel_any,
     input wire rel_last,
@@ -212,12 +213,7 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_CMP_NEXT: begin
-          state <= (ovl_any && !cmp_differ && !cmp_failed) ? EL_RSM_S_CMP_MARK : EL_RSM_S_CMP_END;
-        end
-        EL_RSM_S_CMP_MARK: begin
-          if (!mark_pending) begin
-            state <= mark_hit ? EL_RSM_S_CMP_NEXT : EL_RSM_S_CMP_WAIT;
-          end
+          state <= (ovl_any && !cmp_differ && !cmp_failed) ? EL_RSM_S_CMP_WAIT : EL_RSM_S_CMP_END;
         end
         EL_RSM_S_CMP_WAIT: begin
           if (!cmp_busy) begin
@@ -232,11 +228,12 @@ module el_rsm_seq (
             state <= EL_RSM_S_PIN;
           end else if (cmp_failed) begin
             state <= EL_RSM_S_NAK;
-          end else if ((cmp_differ && !cmd_keep) || (list_all_held && !cmp_differ) || list_full ||
-                       oversize) begin
-            // A full list or a frame too long to hold refuses only after the
-            // compare, so the refusal reports a conflict. HOLD_REFUSED counts it
-            // only when it would have been kept.
+          end else if ((cmp_differ && (!cmd_keep || list_split)) || (list_all_held && !cmp_differ) ||
+                       list_full || oversize) begin
+            // A full list, a frame too long to hold or a conflict that reaches
+            // past a later held segment refuses only after the compare, so the
+            // refusal reports a conflict. HOLD_REFUSED counts it only when it
+            // would have been kept.
             refuse <= !cmp_differ || cmd_keep;
             state  <= EL_RSM_S_NAK;
           end else begin

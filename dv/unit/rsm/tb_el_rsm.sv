@@ -43,6 +43,7 @@ module tb_el_rsm;
   localparam int MODE_FIN = 11;
   localparam int MODE_AXIERR = 12;
   localparam int MODE_FINDATA = 13;
+  localparam int MODE_SPLIT = 14;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -370,6 +371,7 @@ module tb_el_rsm;
   int            fin_held = 0;
   int            fin_refused = 0;
   int            fin_conflicts = 0;
+  int            split_conflicts = 0;
   int            failed_commands = 0;
   int            pool_lost = 0;
   int            lost_records = 0;
@@ -543,7 +545,8 @@ module tb_el_rsm;
   endfunction
 
   // HOLD: the pin passes with the command and is given back with UNPIN
-  // With keep (EVASION_FWD) a conflicting segment is stored up to the first later held entry
+  // With keep (EVASION_FWD) a conflicting segment is stored up to the first later held entry,
+  // and refused when it reaches past a later held entry
   function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
                                    int corrupt = 0, int flip = -1, bit keep = 0, int fin = -1,
                                    int fails = FAIL_NONE);
@@ -552,11 +555,19 @@ module tb_el_rsm;
     bit differ;
     bit all_held;
     bit past_fin;
+    bit split = 1'b0;
     int id = pb_store(s.data, s.port);
     pkt = command_record(s, id, flow);
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
     overlap(flow, s, differ, all_held, past_fin);
+    foreach (held[flow][i]) begin
+      bit [31:0] lead = held[flow][i].seq - seq;
+      bit [31:0] beyond = seq + 32'(s.plen) - (held[flow][i].seq + 32'(held[flow][i].plen));
+      if ((held[flow][i].dir == dir) && (held[flow][i].plen != 0) && !lead[31] && (lead != 0) &&
+          (lead < 32'(s.plen)) && !beyond[31] && (beyond != 0))
+        split = 1'b1;
+    end
     // a list record or held bytes that cannot be read drop the frame uncounted
     if (fails == FAIL_READ) begin
       expect_answer(EXP_NAK, pkt, flow, dir, 1'b0);
@@ -573,11 +584,12 @@ module tb_el_rsm;
     end
     // a kept conflict, all held or not, is refused only for want of a block,
     // as the ninth entry or as a frame above 2,016 bytes; the compare comes first
-    if ((held[flow].size() == 8) || (s.len > 2016) || (differ && !keep) ||
+    if ((held[flow].size() == 8) || (s.len > 2016) || (differ && (!keep || split)) ||
         (all_held && !differ) || (in_use == pool_size())) begin
       bit refused_conflict = differ && (s.len <= 2048);
       expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
       if (!refused_conflict || keep) exp_counts[1]++;
+      if (refused_conflict && keep && split) split_conflicts++;
       if (refused_conflict && (held[flow].size() == 8)) full_conflicts++;
       if (refused_conflict && (s.len > 2016)) long_conflicts++;
       if (s.plen == 0) fin_refused++;
@@ -1419,8 +1431,11 @@ module tb_el_rsm;
           gen_hold(f, d, n + 220, 20, 66, 0, -1, 1);
           gen_hold(f, d, n + 120, 40, 54, 0, 35, 1);
           gen_hold(f, d, n + 100, 60, 66, 0, 55, 0);
+          // reaches past held segments, so it is refused and the first
+          // release takes nothing
           gen_hold(f, d, n + 90, 400, 80, 0, 150, 1);
           gen_release(EL_RSOP_RELEASE, f, d, n + 90);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 120);
         end
       end
       MODE_FIN: begin
@@ -1447,6 +1462,26 @@ module tb_el_rsm;
         gen_hold(16, 1, unit_seq(16, 1, 9), 0, 54, 0, -1, 0, 1);
         gen_hold(16, 1, unit_seq(16, 1, 10), 0, 54, 0, -1, 0, 1);
         gen_release(EL_RSOP_SKIP, 16, 1, next_seq[16][1]);
+      end
+      MODE_SPLIT: begin
+        // conflicting holds under EVASION_FWD that reach past a later held
+        // segment are refused, those starting inside held bytes are kept, and
+        // an equal one over a later held segment is held whole
+        for (int f = 22; f <= 23; f++) begin
+          int d = f - 22;
+          bit [31:0] n = next_seq[f][d];
+          gen_hold(f, d, n + 200, 100, 54);
+          gen_hold(f, d, n + 400, 100, 54);
+          gen_hold(f, d, n + 250, 310, 60, 0, 10, 1);
+          gen_hold(f, d, n + 150, 200, 66, 0, 80, 1);
+          gen_hold(f, d, n + 250, 100, 60, 0, 10, 1);
+          gen_hold(f, d, n + 450, 110, 70, 0, 20, 1);
+          gen_hold(f, d, n + 600, 100, 54);
+          gen_hold(f, d, n + 580, 140, 66, 0, -1, 1);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 200);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 400);
+          gen_release(EL_RSOP_RELEASE, f, d, n + 580);
+        end
       end
       MODE_FINDATA: begin
         // payload bytes at or beyond a held FIN: refused as conflicts with or
@@ -1766,6 +1801,9 @@ module tb_el_rsm;
     if ((list_error_pct != 0) && (list_errors == 0)) fail("no list read error injected");
     if ((spill_error_pct != 0) && (spill_errors == 0)) fail("no stack write error injected");
     if ((init_fail_burst >= 0) && (write_errors != 1)) fail("no initialization write error injected");
+    if ((mode == MODE_SPLIT) && ((split_conflicts != 4) || (kept != 4)))
+      fail($sformatf("%0d conflicts refused past a held segment and %0d kept, expected 4 and 4",
+                     split_conflicts, kept));
     if ((mode == MODE_KEEP) && ((kept < 8) || (kept_void != 4)))
       fail($sformatf("%0d kept conflicts and %0d all held, expected 8 or more and 4", kept, kept_void));
     if (errors == 0) $display("PASS: tb_el_rsm mode %0d", mode);
