@@ -404,8 +404,9 @@ of every re-injected frame, every freed packet id, pin order, the counter
 strobes, and at the end that every block is on the stack or in the cache
 exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
 size, alignment and 4 KiB rule, write-data order, reads that overlap a write
-without response, pin balance, byte counts and idle. The tests are listed in
-the following table and run with ``make test-rsm-<name>``.
+without response, pin balance, byte counts, idle, and that no kept
+conflicting segment reaches past a later held segment. The tests are listed
+in the following table and run with ``make test-rsm-<name>``.
 
 ==============  ==============================================================
 Test            Content
@@ -504,18 +505,20 @@ refused, ``test-top-overlap-fwd``, ``test-top-overlap-full`` and
 not run again.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
-pending check removed. With a DRAM latency of 60 cycles and full readiness,
-``rate`` (``make test-rsm-rate``) measures 1.72 frame bytes per busy cycle in
-each direction at its seed 31, with random compares, refusals and FINs
-without payload among its commands. The same run at seeds 1, 2 and 3 measures
-1.58, 1.10 and 1.25, so the lowest figure is 1.10. The earlier figures were
-measured at seed 31 only. It measured 1.56 while each compared entry took a
-cycle for its mark check. It measured 1.89 before a hold waited for the write
-responses of its block and before the share of segments with a FIN fell from
-half to 10 percent, which makes fewer holds conflict with a held FIN. The two
-changes were not measured apart. It measured 1.91 before FINs without payload
-joined the mix and the mark check was added, and 1.70 before the early copy
-of section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
+pending check removed, and the kept-conflict assertion by running ``split``
+with the refusal of a segment that reaches past a later held segment removed.
+With a DRAM latency of 60 cycles and full readiness, ``rate`` (``make
+test-rsm-rate``) measures 1.72 frame bytes per busy cycle in each direction
+at its seed 31, with random compares, refusals and FINs without payload among
+its commands. The same run at seeds 1, 2 and 3 measures 1.58, 1.10 and 1.25,
+so the lowest figure is 1.10. The earlier figures were measured at seed 31
+only. It measured 1.56 while each compared entry took a cycle for its mark
+check. It measured 1.89 before a hold waited for the write responses of its
+block and before the share of segments with a FIN fell from half to 10
+percent, which makes fewer holds conflict with a held FIN. The two changes
+were not measured apart. It measured 1.91 before FINs without payload joined
+the mix and the mark check was added, and 1.70 before the early copy of
+section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
 because each command still waits on its own list write, and a release on its
 list read. Formal proofs, coverage and synthesis of this unit have not been
 run.

@@ -67,7 +67,8 @@ module el_rsm_chk (
     input logic                     put_valid,
     input logic                     put_ready,
     input logic                     mark_pending,
-    input logic [EL_RSM_MARKS-1:0]  mark_valid
+    input logic [EL_RSM_MARKS-1:0]  mark_valid,
+    input logic                     list_split
 );
 
   localparam int MAX_BURST = 16;
@@ -326,6 +327,17 @@ module el_rsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $countones(mark_valid) <= 1)
   else $error("el_rsm_chk: more than one block marked");
 
+  // ==========================================================================
+  // Kept conflicts
+  // ==========================================================================
+  // A kept conflicting segment keeps one range, so it never reaches past a
+  // later held segment
+  wire fc_kept_conflict = (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) &&
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] && fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT];
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_kept_conflict |-> !list_split)
+  else $error("el_rsm_chk: conflicting segment kept past a later held segment");
+
 endmodule
 
 bind el_rsm el_rsm_chk u_el_rsm_chk (
@@ -386,5 +398,6 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .put_valid    (put_valid),
     .put_ready    (put_ready),
     .mark_pending (mark_pending),
-    .mark_valid   (u_axi.mark_valid)
+    .mark_valid   (u_axi.mark_valid),
+    .list_split   (u_ctl.list_split)
 );
