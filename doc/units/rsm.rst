@@ -507,18 +507,18 @@ not run again.
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
 with the refusal of a segment that reaches past a later held segment removed.
-With a DRAM latency of 60 cycles and full readiness, ``rate`` (``make
-test-rsm-rate``) measures 1.72 frame bytes per busy cycle in each direction
-at its seed 31, with random compares, refusals and FINs without payload among
-its commands. The same run at seeds 1, 2 and 3 measures 1.58, 1.10 and 1.25,
-so the lowest figure is 1.10. The earlier figures were measured at seed 31
-only. It measured 1.56 while each compared entry took a cycle for its mark
-check. It measured 1.89 before a hold waited for the write responses of its
-block and before the share of segments with a FIN fell from half to 10
-percent, which makes fewer holds conflict with a held FIN. The two changes
-were not measured apart. It measured 1.91 before FINs without payload joined
-the mix and the mark check was added, and 1.70 before the early copy of
-section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
+With a DRAM latency of 60 cycles and full readiness, ``rate``
+(``make test-rsm-rate``) measures 1.72 frame bytes per busy cycle in each
+direction at its seed 31, with random compares, refusals and FINs without
+payload among its commands. The same run at seeds 1, 2 and 3 measures 1.58,
+1.10 and 1.25, so the lowest figure is 1.10. The earlier figures were
+measured at seed 31 only. It measured 1.56 while each compared entry took a
+cycle for its mark check. It measured 1.89 before a hold waited for the write
+responses of its block and before the share of segments with a FIN fell from
+half to 10 percent, which makes fewer holds conflict with a held FIN. The two
+changes were not measured apart. It measured 1.91 before FINs without payload
+joined the mix and the mark check was added, and 1.70 before the early copy
+of section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
 because each command still waits on its own list write, and a release on its
 list read. Formal proofs, coverage and synthesis of this unit have not been
 run.
