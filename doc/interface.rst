@@ -542,13 +542,10 @@ event (its offset field holds the segment's first sequence number), counts
 EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
 EVASION_FWD set, a conflicting future segment is held and a conflicting
 in-order segment is scanned and forwarded, with the held bytes winning in
-both cases. A conflicting future segment is held only when the bytes it keeps
-form one contiguous range, that is, when no held segment lies between two of
-its kept bytes.
+both cases.
 The compare comes before the hold limits, so a conflict is never hidden by
-a full list. A conflicting segment that would be the ninth held one, that
-finds no free block, or whose kept bytes would lie on both sides of a held
-segment, is handled as a conflict (EVASION event and count, and
+a full list. A conflicting segment that would be the ninth held one, or that
+finds no free block, is handled as a conflict (EVASION event and count, and
 dropped as EVASION) when EVASION_FWD is 0. When EVASION_FWD is 1 it still
 writes the EVASION event and counts EVASION, but it cannot be held, so it is
 dropped as HOLD_REFUSED.

@@ -355,9 +355,8 @@ top-keepfwd             POLICY.EVASION_FWD: a conflicting future segment over
                         forged bytes is not reported, one across the held and
                         kept bytes is); one that reaches past one or two
                         later held segments is refused (EVASION,
-                        HOLD_REFUSED); one that starts on a held segment and
-                        keeps only the bytes past the next is scanned and
-                        sent after that next one
+                        HOLD_REFUSED), also when it starts on a held
+                        segment and keeps only the bytes past the next one
 top-synblock            a SYN of a new connection right behind a 1,500-byte
                         block frame and one sent well after the block verdict
                         (DROP_BLOCKED), then its retransmission (forwarded,

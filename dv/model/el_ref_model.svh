@@ -540,9 +540,9 @@ class el_ref_model;
       drop(HOLD_REFUSED);
       return;
     end
-    // A conflicting segment is held only with one kept range, so one whose kept bytes
-    // lie on both sides of a held segment is refused like a ninth one.
-    if (conflict && entry.kept_start.size() > 1) begin
+    // A conflicting segment that reaches past a later held segment is refused like a
+    // ninth one (interface specification, 8.5).
+    if (conflict && reaches_past_held(flow, direction, start, span)) begin
       drop(HOLD_REFUSED);
       return;
     end
@@ -550,6 +550,23 @@ class el_ref_model;
     while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
     flow.held.insert(place, entry);
     counter[HELD]++;
+  endfunction
+
+  // A held segment of the direction that starts after the first byte of [start, span)
+  // and ends before its last byte.
+  local function bit reaches_past_held(el_flow flow, bit direction, bit [31:0] start,
+                                       bit [31:0] span);
+    bit [31:0] first;
+    bit [31:0] last;
+    foreach (flow.held[index]) begin
+      if (flow.held[index].direction != direction) continue;
+      first = flow.held[index].kept_start.size() != 0 ? flow.held[index].kept_start[0] :
+          flow.held[index].start;
+      last = flow.held[index].kept_finish.size() != 0 ? flow.held[index].kept_finish[$] :
+          flow.held[index].finish;
+      if (distance(first, start) > 0 && distance(last, span) < 0) return 1;
+    end
+    return 0;
   endfunction
 
   // Scans an in-order range of a frame; held segments reached on the way are released and
