@@ -31,13 +31,13 @@ failing.
        missing (MATCHES 16 against 20). The flows with one held segment
        pass, with the held bytes winning.
    * - ``test-top-reserve-rate``
-     - The reserve trace ends 1,183,898 cycles after its first beat at
-       testbench seed 1, 8.15 times its scan bound of 145,254 cycles
+     - The reserve trace ends 281,684 cycles after its first beat at
+       testbench seed 1, 1.93 times its scan bound of 145,254 cycles
        (Verification, section 4.1), where 1.25 times is allowed, and
-       s_axis is stalled in 1,078,899 cycles. Seeds 2 and 3 give
-       1,181,651 and 1,181,347 cycles (8.13 times). The held segments are
-       released at about one engine's pace for two flows at a time
-       (section 3, release throughput).
+       s_axis is stalled in 181,140 cycles. With two park entries in el_tcp
+       and the earlier el_disp intake it took 1,183,898 cycles (8.15
+       times). el_rsm's read-back of about 10.7 byte scans a cycle is the
+       next limit (section 3, release throughput).
    * - ``test-top-flood``, ``test-top-flood-drop``
      - 64 established flows send while new flows flood the full table with
        one 64-byte SYN every 8 cycles. Under either table-full policy the
