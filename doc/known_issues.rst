@@ -18,18 +18,6 @@ failing.
 
    * - Test
      - Reason
-   * - ``test-top-keepfwd``
-     - Under EVASION_FWD a conflicting future segment whose kept bytes would
-       lie on both sides of a held segment is held, where it must be
-       refused (HOLD_REFUSED 0 against 4, HELD 28 against 20). On those
-       four flows the conflicting frame leaves at the release and the later
-       gap fillers are counted RETRANS (4 against 0). On the two flows whose
-       conflict starts on a held segment and keeps only the bytes past the
-       next one, that next segment is released and sent, but the conflicting
-       frame never leaves. ``N`` stops at its kept bytes, the data and FIN
-       behind them stay held to the end of the run, and their matches are
-       missing (MATCHES 16 against 20). The flows with one held segment
-       pass, with the held bytes winning.
    * - ``test-top-reserve-rate``
      - The reserve trace ends 281,684 cycles after its first beat at
        testbench seed 1, 1.93 times its scan bound of 145,254 cycles

@@ -433,7 +433,6 @@ test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburs
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
                     top-synblock top-blockburst
 TESTS += $(TB_EVASION_TESTS)
-XFAIL += top-keepfwd
 
 # ----------------------------------------------------------------------------
 # Load tests
