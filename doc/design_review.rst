@@ -317,8 +317,8 @@ case is listed.
 
 The two cases below were not found by reading the plan. They come from
 top-level load tests, which check the rate at which the block drains a
-burst of releases and refuses new flows. Both are open and listed in the
-known issues.
+burst of releases and refuses new flows. The release case is still open
+and listed in the known issues.
 
 The table gives each case and its tests.
 
