@@ -26,16 +26,6 @@ failing.
        and the earlier el_disp intake it took 1,183,898 cycles (8.15
        times). el_rsm's read-back of about 10.7 byte scans a cycle is the
        next limit (section 3, release throughput).
-   * - ``test-top-flood``, ``test-top-flood-drop``
-     - 64 established flows send while new flows flood the full table with
-       one 64-byte SYN every 8 cycles. Under either table-full policy the
-       576 frames of the flood phase (512 SYNs) take 1,170,735 cycles at
-       testbench seed 1 instead of about 6,300, and s_axis tready is low in
-       1,167,122 of them, where it must never be low. Seed 2 gives
-       1,170,824 and 1,167,211. Each refusal searches
-       for about 2,300 cycles, one search at a time (section 3, refused
-       flows). Egress, counters and the TABLE_FULL records agree with the
-       model, so only the rate fails.
    * - ``test-top-irq-enable``
      - With IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks of 16 cycles, the
        RULE_LOADED record written by the load before CTRL.ENABLE never
@@ -264,11 +254,12 @@ failing.
        up to 4 x 2^18 cycles later. Two refused flows that share a bucket
        serialize their lookups on the bucket lock, which was not measured
        with the seat bound. The claim phase of an insert that waits for the
-       engine is not in the Murphi models. The
-       reference model and the top-level scoreboard expect a TABLE_FULL
-       record for every refusal, while the specification (section 8.3) lets
-       a refusal write none when four records wait, so a top-level flood
-       test can see fewer records than the model.
+       engine is not in the Murphi models. At the top level
+       ``make test-top-flood`` and ``make test-top-flood-drop`` keep s_axis
+       ready through a flood of 512 new flows at one SYN every 8 cycles
+       into a full table at FLOWS_LOG2 = 16, and the scoreboard accepts
+       fewer TABLE_FULL records than refusals, as section 8.3 of the
+       specification allows.
    * - el_fcache setup slack
      - ``make synth-unit UNIT=el_fcache`` at commit ``dcacdbe`` gives
        -11.9 ps before placement at one endpoint, the output

@@ -460,7 +460,7 @@ test-top-flood-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/flood.hex
 
 .PHONY: test-top-reserve-rate test-top-flood test-top-flood-drop
 TESTS += top-reserve-rate top-flood top-flood-drop
-XFAIL += top-reserve-rate top-flood top-flood-drop
+XFAIL += top-reserve-rate
 
 # Coverage closure tests
 # ----------------------------------------------------------------------------

@@ -97,6 +97,7 @@ requirements' figures.
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
 | A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 87.4 cycles mean without a seat; present lookups at 97.0% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
+| New flows into a full table at FLOWS_LOG2 = 16, one 64-byte SYN every 8 cycles beside established flows, 50 Gb/s in all, both table-full policies | no s_axis backpressure, every refusal counted by its policy, output agrees with the model | met: s_axis tready low in 0 of 6,269 cycles for 512 new flows and 64 established frames; egress, events and counters agree | `make test-top-flood`, `make test-top-flood-drop` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
