@@ -192,6 +192,7 @@ module el_ftbl #(
   wire [                  1:0] build_kind;
   wire [         EL_LKS_W-1:0] build_status;
   wire                         build_error;
+  wire                         build_read_error;
   wire [     EL_FTQ_TAG_W-1:0] build_tag;
   wire [        EL_SLOT_W-1:0] build_slot;
   wire [          EL_FP_W-1:0] build_fp;
@@ -685,6 +686,7 @@ module el_ftbl #(
       .op_kind       (build_kind),
       .op_status     (build_status),
       .op_error      (build_error),
+      .op_read_error (build_read_error),
       .op_tag        (build_tag),
       .op_slot       (build_slot),
       .op_fp         (build_fp),
@@ -798,6 +800,7 @@ module el_ftbl #(
       .build_kind          (build_kind),
       .build_status        (build_status),
       .build_error         (build_error),
+      .build_read_error    (build_read_error),
       .build_tag           (build_tag),
       .build_slot          (build_slot),
       .build_fp            (build_fp),

@@ -96,6 +96,7 @@ module el_ftbl_ops (
     output wire [             1:0] build_kind,
     output wire [    EL_LKS_W-1:0] build_status,
     output wire                    build_error,
+    output wire                    build_read_error,
     output wire [EL_FTQ_TAG_W-1:0] build_tag,
     output wire [   EL_SLOT_W-1:0] build_slot,
     output wire [     EL_FP_W-1:0] build_fp,
@@ -145,6 +146,8 @@ module el_ftbl_ops (
   reg                         op_held         [0:OPS-1];
   reg [              OPS-1:0] op_retry;
   reg [EL_FT_CLEAR_TRY_W-1:0] op_clears       [0:OPS-1];
+  reg [EL_FT_CLEAR_TRY_W-1:0] op_inserts      [0:OPS-1];
+  reg [              OPS-1:0] op_read_failed;
   reg [   EL_FT_SEARCH_W-1:0] op_searches     [0:OPS-1];
   reg [              OPS-1:0] op_clear_failed;
 
@@ -316,6 +319,7 @@ module el_ftbl_ops (
   assign build_kind          = op_kind[build_op];
   assign build_status        = op_status[build_op];
   assign build_error         = op_error[build_op];
+  assign build_read_error    = op_read_failed[build_op];
   assign build_tag           = op_tag[build_op];
   assign build_slot          = op_slot[build_op];
   assign build_fp            = op_fp[build_op];
@@ -410,6 +414,8 @@ module el_ftbl_ops (
   reg     [     1:0] writes_next                                         [0:OPS-1];
   reg                error_next                                          [0:OPS-1];
   reg     [ OPS-1:0] insert_failed;
+  reg     [ OPS-1:0] insert_again;
+  reg     [ OPS-1:0] read_failed_next;
   reg     [ OPS-1:0] clearing;
   reg     [ OPS-1:0] clear_failed_next;
   reg     [ OPS-1:0] clear_again;
@@ -418,6 +424,8 @@ module el_ftbl_ops (
 
   localparam [31:0] CLEAR_TRIES_WORD = EL_FT_CLEAR_TRIES;
   localparam [EL_FT_CLEAR_TRY_W-1:0] CLEAR_TRIES = CLEAR_TRIES_WORD[EL_FT_CLEAR_TRY_W-1:0];
+  localparam [31:0] INSERT_LAST_WORD = EL_FT_INSERT_TRIES - 1;
+  localparam [EL_FT_CLEAR_TRY_W-1:0] INSERT_LAST = INSERT_LAST_WORD[EL_FT_CLEAR_TRY_W-1:0];
 
   always @(*) begin
     for (count_index = 0; count_index < OPS; count_index = count_index + 1) begin
@@ -428,8 +436,11 @@ module el_ftbl_ops (
       error_next[count_index] = op_error[count_index]
           || (b_op_fire && b_error && b_op == count_index[OP_W-1:0])
           || (r_valid_q && r_error_q && r_op_q == count_index[OP_W-1:0]);
+      read_failed_next[count_index] = op_read_failed[count_index]
+          || (r_valid_q && r_error_q && r_op_q == count_index[OP_W-1:0]);
       insert_failed[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
           && op_status[count_index] == EL_LKS_NEW && error_next[count_index];
+      insert_again[count_index] = insert_failed[count_index] && op_inserts[count_index] != INSERT_LAST;
 
       // The clearing write is the only write of a failed insert in flight.
       clearing[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
@@ -451,20 +462,29 @@ module el_ftbl_ops (
         op_error[update_index] <= 1'b0;
         op_beats[update_index] <= 3'd0;
         op_clears[update_index] <= {EL_FT_CLEAR_TRY_W{1'b0}};
+        op_inserts[update_index] <= {EL_FT_CLEAR_TRY_W{1'b0}};
         op_searches[update_index] <= {EL_FT_SEARCH_W{1'b0}};
       end
       op_retry        <= {OPS{1'b0}};
       op_clear_failed <= {OPS{1'b0}};
+      op_read_failed  <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
         op_writes[update_index] <= writes_next[update_index];
         op_error[update_index] <= error_next[update_index];
         op_clear_failed[update_index] <= clear_failed_next[update_index];
+        op_read_failed[update_index] <= read_failed_next[update_index];
         if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
-          // A failed insert clears its entry again before it answers FULL,
-          // and a clear that fails is written again up to the attempt limit.
-          if (insert_failed[update_index] || clear_again[update_index]) begin
+          // A failed insert writes its slot and block again, because a write
+          // error must not cost the frame. After the last attempt the entry
+          // is cleared before FULL is answered, and a clear that fails is
+          // written again up to its own attempt limit.
+          if (insert_again[update_index]) begin
+            op_phase[update_index]   <= EL_FT_INSERT_SLOT;
+            op_inserts[update_index] <= op_inserts[update_index] + 1'b1;
+            op_error[update_index]   <= 1'b0;
+          end else if (insert_failed[update_index] || clear_again[update_index]) begin
             op_phase[update_index]        <= EL_FT_BLOCK_WRITE;
             op_clears[update_index]       <= op_clears[update_index] + 1'b1;
             op_clear_failed[update_index] <= 1'b0;
@@ -479,8 +499,10 @@ module el_ftbl_ops (
         op_beats[alloc_op] <= 3'd0;
         op_error[alloc_op] <= 1'b0;
         op_clears[alloc_op] <= {EL_FT_CLEAR_TRY_W{1'b0}};
+        op_inserts[alloc_op] <= {EL_FT_CLEAR_TRY_W{1'b0}};
         op_searches[alloc_op] <= {EL_FT_SEARCH_W{1'b0}};
         op_clear_failed[alloc_op] <= 1'b0;
+        op_read_failed[alloc_op] <= 1'b0;
         op_phase[alloc_op] <= (head_ready && head_lookup) ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
       end
 
@@ -606,7 +628,7 @@ module el_ftbl_ops (
     // failed insert
     for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
       if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0
-          && insert_failed[update_index]) begin
+          && insert_failed[update_index] && !insert_again[update_index]) begin
         op_status[update_index] <= EL_LKS_FULL;
       end
     end

@@ -20,6 +20,7 @@ module el_ftbl_respond #(
     input wire [             1:0] op_kind,
     input wire [    EL_LKS_W-1:0] op_status,
     input wire                    op_error,
+    input wire                    op_read_error,
     input wire [EL_FTQ_TAG_W-1:0] op_tag,
     input wire [   EL_SLOT_W-1:0] op_slot,
     input wire [     EL_FP_W-1:0] op_fp,
@@ -158,9 +159,11 @@ module el_ftbl_respond #(
   reg  age_valid_q;
 
   // An operation hit by a DRAM error answers as usual, but raises no
-  // TABLE_FULL event and counts nothing: the error itself is counted.
+  // TABLE_FULL event and counts nothing: the error itself is counted. An
+  // insert refused only for failed writes keeps its frame, so it is counted
+  // and reported as a full table.
   wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
-  wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_error;
+  wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_read_error;
   wire build_load = build_sweep && op_status == SWEEP_LOAD && !op_error;
   wire build_delete = op_kind == EL_FT_KIND_DELETE;
   wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
@@ -199,7 +202,7 @@ module el_ftbl_respond #(
   wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
   wire rsp_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL;
   wire [EL_SLOT_W-1:0] rsp_slot = !rsp_full ? op_slot
-                                : op_error ? EL_FTQ_FULL_ERROR[EL_SLOT_W-1:0]
+                                : op_read_error ? EL_FTQ_FULL_ERROR[EL_SLOT_W-1:0]
                                            : EL_FTQ_FULL_REFUSED[EL_SLOT_W-1:0];
   wire [RSP_W-1:0] rsp_data;
   wire [1:0] rsp_count;

@@ -58,6 +58,9 @@ localparam integer EL_FT_EVENTS = 4;
 localparam integer EL_FT_CLEAR_TRIES = 4;
 localparam integer EL_FT_CLEAR_TRY_W = 3;
 
+// Attempts of an insert's slot and block writes before the flow is refused
+localparam integer EL_FT_INSERT_TRIES = 4;
+
 // Remembered failed searches and their lifetime of three to four ticks of
 // 2^18 cycles (about 1.3 to 1.75 ms at 600 MHz)
 localparam integer EL_FT_REFUSALS = 32;

@@ -1200,9 +1200,11 @@ module tb_el_ftbl;
   endfunction
 
   // A request whose answer is given by the caller: the reference table is
-  // left alone, since an error loses the update.
+  // left alone, since an error loses the update. Only a read error marks a
+  // FULL answer with the error cause.
   task automatic request_error(input logic [EL_FTQ_KIND_W-1:0] kind, input int flow, input bit create,
-                               input logic [EL_CTX_W-1:0] ctx, input logic [EL_LKS_W-1:0] status);
+                               input logic [EL_CTX_W-1:0] ctx, input logic [EL_LKS_W-1:0] status,
+                               input bit read_error = 1);
     request_t item;
     item.kind = kind;
     item.flow = flow;
@@ -1211,7 +1213,7 @@ module tb_el_ftbl;
     item.order = order_next++;
     item.status = status;
     item.kick = 0;
-    item.error = 1;
+    item.error = read_error;
     item.raw = 0;
     item.slot = flow_slot[flow];
     if (kind == EL_FTQ_LOOKUP) begin
@@ -1279,17 +1281,13 @@ module tb_el_ftbl;
     wait_drained();
     expect_errors(3, 0, "signature read of an insert");
 
-    // insert writes: the entry is cleared again and the flow is refused
+    // insert writes: written again, so the flow is inserted
     write_error_word = slot_word(4 * 4);
-    request_error(EL_FTQ_LOOKUP, c, 1, '0, EL_LKS_FULL);
-    wait_drained();
+    lookup_on(c);
     expect_errors(3, 1, "slot write of an insert");
     write_error_word = block_word(5);
-    request_error(EL_FTQ_LOOKUP, d, 1, '0, EL_LKS_FULL);
-    wait_drained();
-    expect_errors(3, 2, "signature write of an insert");
-    lookup_on(c);
     lookup_on(d);
+    expect_errors(3, 2, "signature write of an insert");
 
     // write-back and delete
     flow_state[c] = FLOW_OFF;
@@ -1330,11 +1328,11 @@ module tb_el_ftbl;
     wait_drained();
     expect_errors(6, 4, "block read of the kick-out search");
     write_error_word = block_word(2 + 4 % 6);
-    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
+    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL, 0);
     wait_drained();
     expect_errors(6, 5, "block write of a kick-out move");
     write_error_word = slot_word(4 * (2 + 4 % 6));
-    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
+    request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL, 0);
     wait_drained();
     expect_errors(6, 6, "slot write of a kick-out move");
     if (count_moves != 0) fail("a failed move was counted");
@@ -1342,7 +1340,8 @@ module tb_el_ftbl;
     wait_drained();
     if (flow_state[newcomer] != FLOW_ON) fail("insert refused after the errors");
     check_memory();
-    if (count_error_full != 8) fail($sformatf("%0d refusals by errors, expected 8", count_error_full));
+    if (count_error_full != 4) fail($sformatf("%0d refusals by errors, expected 4", count_error_full));
+    if (count_full != 2) fail($sformatf("%0d refusals after failed moves, expected 2", count_full));
   endtask
 
   // ==========================================================================
@@ -1367,15 +1366,19 @@ module tb_el_ftbl;
     memory[block_word(bucket)] = block;
   endtask
 
-  task automatic clear_case(input int flow, input int slot, input int bucket, input int failures,
-                            input logic [EL_FP_W-1:0] stale_fp, input string step);
+  // An insert is written EL_FT_INSERT_TRIES times before its clear, a move
+  // once.
+  task automatic clear_case(input int flow, input int slot, input int bucket, input int tries,
+                            input int failures, input logic [EL_FP_W-1:0] stale_fp,
+                            input string step);
     write_error_word   = slot_word(slot);
+    write_error_count  = tries;
     second_error_word  = block_word(bucket);
-    second_error_skip  = 1;
+    second_error_skip  = tries;
     second_error_count = failures;
-    request_error(EL_FTQ_LOOKUP, flow, 1, '0, EL_LKS_FULL);
+    request_error(EL_FTQ_LOOKUP, flow, 1, '0, EL_LKS_FULL, 0);
     wait_drained();
-    clear_writes += 1 + failures;
+    clear_writes += tries + failures;
     if (failures >= EL_FT_CLEAR_TRIES) expect_stale(bucket, slot % 4, stale_fp, step);
     expect_errors(clear_reads, clear_writes, step);
   endtask
@@ -1393,7 +1396,7 @@ module tb_el_ftbl;
     end
     place_flow(newcomer, 0, 1);
     foreach (failures[index]) begin
-      clear_case(newcomer, 6 * 4, 6, failures[index], flow_fp[4],
+      clear_case(newcomer, 6 * 4, 6, 1, failures[index], flow_fp[4],
                  $sformatf("kick-out move with %0d failed clears", failures[index]));
     end
     if (count_moves != 0) fail("a failed move was counted");
@@ -1404,12 +1407,46 @@ module tb_el_ftbl;
     // insert into entry 0 of the empty bucket 3
     place_flow(insert_flow, 3, 2);
     foreach (failures[index]) begin
-      clear_case(insert_flow, 3 * 4, 3, failures[index], flow_fp[insert_flow],
+      clear_case(insert_flow, 3 * 4, 3, EL_FT_INSERT_TRIES, failures[index], flow_fp[insert_flow],
                  $sformatf("insert with %0d failed clears", failures[index]));
     end
     lookup_on(insert_flow);
     check_memory();
-    if (count_error_full != 6) fail($sformatf("%0d refusals by errors, expected 6", count_error_full));
+    if (count_error_full != 0) fail($sformatf("%0d refusals by errors, expected none", count_error_full));
+    if (count_full != 6) fail($sformatf("%0d refusals after failed writes, expected 6", count_full));
+  endtask
+
+  // ==========================================================================
+  // Insert writes that fail fewer times than the attempt limit
+  // ==========================================================================
+  // Every failure of the slot or the block write of an insert is written
+  // again, so the flow is inserted with its frame and DRAM holds it.
+  int write_errors_expected = 0;
+
+  task automatic insert_write_case(input int flow, input longint word, input int failures,
+                                   input string step);
+    write_error_word  = word;
+    write_error_count = failures;
+    lookup_on(flow);
+    if (flow_state[flow] != FLOW_ON) fail($sformatf("%s: flow not inserted", step));
+    write_back(flow);
+    expect_errors(0, write_errors_expected + failures, step);
+    write_errors_expected += failures;
+  endtask
+
+  task automatic run_insert_retry();
+    for (int failures = 1; failures < EL_FT_INSERT_TRIES; failures++) begin
+      place_flow(2 * failures, 2 * failures, 2 * failures + 1);
+      insert_write_case(2 * failures, slot_word(8 * failures), failures,
+                        $sformatf("slot write failed %0d times", failures));
+      place_flow(2 * failures + 1, 2 * failures + 1, 2 * failures);
+      insert_write_case(2 * failures + 1, block_word(2 * failures + 1), failures,
+                        $sformatf("block write failed %0d times", failures));
+    end
+    check_memory();
+    if (count_full != 0 || count_error_full != 0)
+      fail($sformatf("%0d refusals and %0d error answers for inserts that passed", count_full,
+                     count_error_full));
   endtask
 
   // ==========================================================================
@@ -1972,6 +2009,7 @@ module tb_el_ftbl;
       "reset": run_reset();
       "axi_errors": run_axi_errors();
       "clear_retry": run_clear_retry();
+      "insert_retry": run_insert_retry();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
       "refused": run_refused();
