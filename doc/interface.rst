@@ -673,6 +673,14 @@ or reassembly read) or loses the affected update. A flow-table read error
 drops the frame whose lookup it answers, and later frames of the flow that
 waited on that lookup look the flow up again.
 
+A failed flow-table write of a new flow's entry is written again, up to
+four attempts in all, so one error costs neither the frame nor the flow.
+When all four attempts fail, or when a write of a kick-out move fails, the
+entry is cleared and the flow is refused as in section 8.3: TABLE_FULL is
+counted, the TABLE_FULL event is written and the frame follows
+POLICY.TABLE_FULL_DROP. A write error therefore never drops a frame without
+a drop counter.
+
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to
 enter the ring shares one further record, which names the first client. An

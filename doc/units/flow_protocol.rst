@@ -289,8 +289,9 @@ el_fcache accepts every response without waiting for another request, and
 answers a probe within a bounded time whatever el_ftbl does.
 
 A FULL answer whose slot field is 1 (``EL_FTQ_FULL_ERROR``) is a lookup
-whose signature or slot read, kick-out search read or insert write returned
-an error. Its frame is affected data in the sense of the specification
+whose signature or slot read or kick-out search read returned an error. An
+insert whose writes failed is written again, and one refused after its
+last attempt is answered with 0 like any other refusal. Its frame is affected data in the sense of the specification
 (section 10.3) and must be dropped without a drop counter, whatever
 POLICY.TABLE_FULL_DROP says, and it counts no TABLE_FULL and writes no
 TABLE_FULL event. The request kinds, the tag width and the table engine

@@ -146,8 +146,9 @@ A read or write response other than OKAY marks the operation whose tag it
 carries. The error is reported by ``el_axi_arb``, so ERR_STATUS,
 ERR_ADDR_CLIENT, AXI_ERRORS and the AXI_ERROR event are raised by el_top and
 not here. The operation then ends as listed in the following table, always
-with its response and the release of its locks, and never with a TABLE_FULL
-event or a count of its own.
+with its response and the release of its locks. Only an insert refused after
+failed writes counts TABLE_FULL and writes its event, because its frame is
+kept (specification section 10.3).
 
 ==========================  ==================================================
 Failed access               Outcome
@@ -156,9 +157,12 @@ lookup signature read       FULL, the frame is refused and nothing is written
 lookup slot read            FULL
 kick-out search read        the search ends, FULL, nothing was moved
 kick-out move               the move's target entry is cleared again and the
-                            insert is answered FULL (section 4)
-insert slot or block write  the new entry is cleared by a second block write,
-                            then FULL
+                            insert is answered FULL as a refusal (section 4)
+insert slot or block write  both writes are issued again, up to four attempts
+                            in all (``EL_FT_INSERT_TRIES``), and the insert
+                            is answered NEW once they pass. After the fourth
+                            failure the new entry is cleared by a block
+                            write, then FULL as a refusal
 clearing block write        written again, up to four attempts in all
                             (``EL_FT_CLEAR_TRIES``), then the answer as above
 write-back block read       the context is written, the block is not, so the
@@ -170,13 +174,18 @@ sweep block or key read     the entry is left for the next pass
 sweep block write           FLOW_AGED is not counted, the next pass retries
 ==========================  ==================================================
 
-Every FULL answer of a lookup that met an error carries 1
+Every FULL answer of a lookup that met a read error carries 1
 (``EL_FTQ_FULL_ERROR``) in its slot field, and every other FULL answer
 carries 0, so that el_fcache and el_tcp can drop the frame as the
 specification requires (section 10.3) instead of applying
-POLICY.TABLE_FULL_DROP. The flow-protocol section (section 5) states what
-the two units must do with it. A refused flow is looked up again with its
-next frame.
+POLICY.TABLE_FULL_DROP. A FULL after failed writes alone carries 0, so its
+frame follows POLICY.TABLE_FULL_DROP and is never dropped uncounted. The
+flow-protocol section (section 5) states what the two units must do with
+it. A refused flow is looked up again with its next frame.
+
+An insert is written again only after both of its writes are answered, and
+it keeps its locks and its slot meanwhile, so no other operation sees the
+entry between attempts.
 
 The clearing write of a failed insert or move is the only write of its
 operation in flight, so an error response while it is outstanding marks the
@@ -464,9 +473,11 @@ Test                        Coverage
                             write-back, on the block read and write of a
                             delete, on a kick-out search read and on the block
                             and slot writes of a kick-out move: answers, the
-                            error mark of every FULL answer, DRAM contents,
-                            counters and events checked, then the flows are
-                            served again
+                            error mark of the four FULL answers after reads,
+                            the inserts answered NEW after one failed write,
+                            the failed moves counted as refusals, DRAM
+                            contents, counters and events checked, then the
+                            flows are served again
 ``kick-fill``               new flows into an empty table of FLOWS_LOG2 16 until
                             the first refusal: no TABLE_FULL up to F flows,
                             every stored flow once in one of its buckets with
@@ -485,12 +496,16 @@ Test                        Coverage
                             seated inserts above 512 cycles, searches run,
                             event records against a queue of four with some
                             refusals writing none (section 7)
-``clear-retry``             slot write of a kick-out move and of an insert
-                            failing while its block write passes, with the
-                            clearing write failing 1, 3 and 4 times: the entry
-                            is gone after 1 and 3, the stale entry of section
-                            3.4 stays after 4, answers carry the error mark,
+``clear-retry``             slot write of a kick-out move failing once and of
+                            an insert failing four times while its block write
+                            passes, with the clearing write failing 1, 3 and 4
+                            times: the entry is gone after 1 and 3, the stale
+                            entry of section 3.4 stays after 4, answers are
+                            refusals counted with TABLE_FULL and its event,
                             and the flows are served again
+``insert-retry``            slot or block write of an insert failing 1, 2 and 3
+                            times: the flow is answered NEW, no FULL, and DRAM
+                            holds the flow after its write-back
 ``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
                             a bucket unvisited for far longer than 256 epochs:
                             the idle flow is aged 101 to 165 epochs after its
