@@ -62,13 +62,14 @@ failing.
        specification (section 10.2) sets it IRQ_HOLDOFF ticks after the
        first record written below the threshold. Records written after the
        enable raise it by the holdoff and by the threshold as specified.
-   * - ``test-top-writeerr``
-     - SLVERR on the flow-table write of a new flow's insert (the SYN of a
-       fresh IPv4 flow) sets AXI_WRITE, client 0, AXI_ERRORS and the
-       AXI_ERROR record as specified, but the SYN never leaves m_axis while
-       the SYN-ACK, ACK and data of the flow do. The specification (section
-       10.3) drops a frame only for a failed read and has a write lose its
-       update, so the SYN is expected at egress.
+   * - ``test-top-writeerr-block``
+     - SLVERR on the store of a held segment of an IPv6 flow sets the error
+       registers as specified, but the client FIN of that flow, which
+       follows the segment that fills the gap, never leaves m_axis, while
+       the FIN-ACK and last ACK behind it do. The FLOW_END record of
+       direction 1 is missing and one fewer frame is forwarded than the
+       model expects. Only the reassembly store is given the error, so no
+       flow-table access fails in this test.
 
 2. Missed or unmeasured targets
 -------------------------------
