@@ -40,8 +40,15 @@ failing.
        follows the segment that fills the gap, never leaves m_axis, while
        the FIN-ACK and last ACK behind it do. The FLOW_END record of
        direction 1 is missing and one fewer frame is forwarded than the
-       model expects. Only the reassembly store is given the error, so no
-       flow-table access fails in this test.
+       model expects. The test and the model take the reading of section 6
+       of the verification document, in which the held segment is dropped
+       when its gap is filled and the expected sequence number passes over
+       it. Section 10.3 of the specification now drops the frame of a hold
+       whose block write fails at once, so the segment is never held, its
+       bytes stay a gap, and the FIN behind it waits for a retransmission
+       or the hold timeout, which the trace does not send or wait for. The
+       test's reading is to be brought to section 10.3 and the outcome
+       checked again.
 
 2. Missed or unmeasured targets
 -------------------------------
