@@ -212,9 +212,9 @@ Bin                                                          Reason and test tha
                                                              full-list trace with POLICY.EVASION_FWD
                                                              and passes, but its conflicting segment
                                                              did not reach this bin under coverage
-``axi_error_group.client_point.flow_table_write``            test-top-writeerr injects the error but
-                                                             fails (known issue), so the bin was not
-                                                             measured
+``axi_error_group.client_point.flow_table_write``            test-top-writeerr injects the error and
+                                                             passes, but the bin was not measured
+                                                             under coverage
 ============================================================ ============================================
 
 The coverage build of ``scripts/coverage.sh`` was run on the closure tests
