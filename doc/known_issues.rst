@@ -365,6 +365,11 @@ failing.
        whose sequence number differs from the one that set the base. No
        test sends such a SYN-ACK, so the difference has not been seen in a
        run.
+   * - Mutant m15
+     - The line of mutant m15 in el_disp.v was removed when the intake was
+       rebuilt around per-engine range queues. ``make mutants-ci`` reports
+       the row as gone and does not count it, and the next draw of
+       ``make mutants-draw`` drops it from the table.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than

@@ -109,9 +109,9 @@ requirements' figures.
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (`doc/synthesis.rst`, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops) | `make test-gl-evq`, `make test-gl-evq-reset` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order and the packet-buffer free list (unbounded), and the packet-buffer release order (bounded, depth 21 and 23) | every proof passes | 17 of 17 pass | `make formal` |
-| RTL line and branch coverage over the 137 required tests, and cover properties | 90% lines and branches, every cover property hit | 99.0% lines, 97.9% branches, 13 of 13 cover properties | `make coverage` |
+| RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | 99.0% lines, 97.9% branches, 13 of 13 cover properties before this release's changes; the covergroups were run on subsets only, and two plan bins are listed in `doc/coverage.rst`, section 5 | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
-| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent, none waived | `make mutants-ci` |
+| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent, none waived; m15's line was removed by the el_disp intake change and is reported gone | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
 `doc/known_issues.rst`.
