@@ -78,8 +78,10 @@ failing.
      - about 10 minutes
      - 7.2 minutes on a lightly loaded machine, 25.9 minutes beside other
        builds at a load average of 15 to 30, and the whole ``.ci/run`` with
-       mutants and proofs in 10.3 minutes beside one synthesis run
-       (``doc/verification.rst``, section 7)
+       mutants and proofs in 10.3 minutes beside one synthesis run at an
+       earlier commit, and 27 minutes with 230 tests beside a full-block
+       synthesis at a load average of 11 to 14 (``doc/verification.rst``,
+       section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

@@ -706,6 +706,15 @@ minutes, beside the tests), ``make mutants-ci`` took 1.7 minutes and
 12 of 12 proofs passed. The ten-minute aim is met on a lightly loaded
 machine and missed when the machine is shared with other builds.
 
+A fourth run, after the per-engine range queues of el_disp, the wider
+release path and the coverage closure tests, ran on a clean clone with an
+empty ``HOME`` beside one full-block synthesis at a load average of 11 to
+14. Lint, elab and test ended about 17 minutes after the start, with 227
+tests passed, 0 failed and 3 known-issue tests failing. ``make
+mutants-ci`` then took about 6 minutes (26 killed, 3 proved equivalent, one
+row gone) and ``make formal`` passed 17 of 17 proofs. The whole run took
+27 minutes.
+
 A fourth run, at commit ``545ccd1``, on a clean clone with an empty
 ``HOME`` while a full-block synthesis ran on four cores beside it, took
 10.3 minutes in all. It ended with 188 tests passed, 0 failed and 1
