@@ -19,6 +19,7 @@ clients4: read_slang -G CLIENTS=4 -G ORDER_DEPTH=2 --top el_axi_arb_formal el_fi
 prep -top el_axi_arb_formal
 
 [files]
+../rtl/include/el_defs.vh
 ../rtl/lib/el_fifo.v
 ../rtl/lib/el_rr_arb.v
 ../rtl/lib/el_axi_arb.v

@@ -25,6 +25,7 @@ sram8: read_slang -G DEPTH=8 -G SRAM=1 -G WIDTH=1 --top el_fifo_formal el_fifo.v
 prep -top el_fifo_formal
 
 [files]
+../rtl/include/el_defs.vh
 ../rtl/lib/el_fifo.v
 ../rtl/lib/el_fifo_sram.v
 ../rtl/lib/el_ram_1r1w.v

@@ -3,7 +3,7 @@
 # ============================================================================
 
 LIB_BUILD     := $(BUILD)/lib
-LIB_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 \
+LIB_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 4 -Irtl/include \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique --no-skip-identical
 LIB_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 LIB_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_axi_chk.sv \
@@ -13,7 +13,8 @@ LIB_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers
 LIB_ASAP7     := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
 LIB_RAM_TB    := tb_el_ram_sp_lane.sv tb_el_ram_1r1w_lane.sv tb_el_ram.sv
 LIB_AXI_TB    := tb_el_axi_client.sv tb_el_axi_memory.sv tb_el_axi_arb.sv
-LIB_SOURCES   := $(wildcard rtl/lib/*.v rtl/lib/asap7/*.v dv/checkers/*.sv dv/unit/lib/*.sv)
+LIB_SOURCES   := $(wildcard rtl/lib/*.v rtl/lib/asap7/*.v dv/checkers/*.sv dv/unit/lib/*.sv) \
+                 rtl/include/el_defs.vh
 
 # lib_test(name, top, testbench files, extra verilator arguments)
 define lib_test

@@ -10,7 +10,8 @@ el_csr: registers and rule DMA
 
 el_csr is the APB4 slave. Every transfer takes one wait state: the access
 cycle registers the read data and the next cycle completes. The register
-map is generated from ``sw/el_regs.csv``. Writes merge the enabled bytes
+map is generated from ``sw/el_regs.csv``, and the state encodings and DMA
+sizes of the unit are in ``el_csr_defs.vh``. Writes merge the enabled bytes
 into the current value and mask the bits the register does not hold.
 
 It also holds the tick divider and the tick counter, the initialization

@@ -81,7 +81,9 @@ A lane with seed ``s`` and lane constant ``L`` computes the following, with
 #. ``E = fin(D, t, 7, 22)``.
 #. ``lane(s, L) = fin(E, ~t, 13, 26)``.
 
-The node constants are listed in the following table.
+The node constants are listed in the following table. They are
+``EL_FK_NODE0`` to ``EL_FK_NODE7`` in ``el_fkey_defs.vh``, which also holds
+the lane constants and the pipeline sizes.
 
 ======  ============  ======  ============
 Name    Value         Name    Value

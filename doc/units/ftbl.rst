@@ -40,6 +40,9 @@ Module                 Content
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need
 =====================  ========================================================
 
+The sizes, request and response layouts, phases and the state encodings of
+the kick-out engine and the smaller sequencers are in ``el_ftbl_defs.vh``.
+
 Storage above 2 Kbit is in ``el_ram_1r1w`` wrappers: the keys of the
 operations (twice, one copy for the key compare and one for the insert data),
 the write-back contexts, the signature blocks read by the operations, the

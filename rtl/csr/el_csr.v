@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_csr_defs.vh"
 `include "el_regs.vh"
 
 module el_csr (
@@ -249,37 +250,33 @@ module el_csr (
   // ==========================================================================
   // Initialization and ingress
   // ==========================================================================
-  localparam [1:0] INIT_OFF = 2'd0;
-  localparam [1:0] INIT_BUSY = 2'd1;
-  localparam [1:0] INIT_DONE = 2'd2;
-
   reg  [1:0] csr_init_state;
   reg        csr_ftbl_done;
   reg        csr_rsm_done;
   wire       csr_enable = reg_ctrl[EL_FLD_CTRL_ENABLE];
   wire       csr_quiesce = reg_ctrl[EL_FLD_CTRL_QUIESCE];
-  wire       csr_ready = (csr_init_state == INIT_DONE);
+  wire       csr_ready = (csr_init_state == EL_CSR_INIT_DONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_init_state <= INIT_OFF;
+      csr_init_state <= EL_CSR_INIT_OFF;
       csr_ftbl_done  <= 1'b0;
       csr_rsm_done   <= 1'b0;
       init_start     <= 1'b0;
     end else begin
       init_start <= 1'b0;
       case (csr_init_state)
-        INIT_OFF: begin
+        EL_CSR_INIT_OFF: begin
           if (csr_enable) begin
-            csr_init_state <= INIT_BUSY;
+            csr_init_state <= EL_CSR_INIT_BUSY;
             init_start     <= 1'b1;
           end
         end
-        INIT_BUSY: begin
+        EL_CSR_INIT_BUSY: begin
           if (ftbl_init_done) csr_ftbl_done <= 1'b1;
           if (rsm_init_done) csr_rsm_done <= 1'b1;
           if ((csr_ftbl_done || ftbl_init_done) && (csr_rsm_done || rsm_init_done)) begin
-            csr_init_state <= INIT_DONE;
+            csr_init_state <= EL_CSR_INIT_DONE;
           end
         end
         default: begin
@@ -534,7 +531,7 @@ module el_csr (
       EL_REG_ID: csr_rvalue = EL_RST_ID;
       EL_REG_VERSION: csr_rvalue = EL_RST_VERSION;
       EL_REG_CTRL: csr_rvalue = {30'd0, reg_ctrl};
-      EL_REG_STATUS: csr_rvalue = {29'd0, csr_init_state == INIT_BUSY, csr_idle, csr_ready};
+      EL_REG_STATUS: csr_rvalue = {29'd0, csr_init_state == EL_CSR_INIT_BUSY, csr_idle, csr_ready};
       EL_REG_POLICY: csr_rvalue = {26'd0, reg_policy};
       EL_REG_HASH_SEED_LO: csr_rvalue = reg_seed_lo;
       EL_REG_HASH_SEED_HI: csr_rvalue = reg_seed_hi;

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_csr_defs.vh"
 `include "el_img_defs.vh"
 
 module el_csr_dma (
@@ -52,19 +53,9 @@ module el_csr_dma (
 );
 
   // ==========================================================================
-  // States
+  // Sizes and state
   // ==========================================================================
-  localparam [2:0] DMA_IDLE = 3'd0;
-  localparam [2:0] DMA_HEADER = 3'd1;
-  localparam [2:0] DMA_CHECK = 3'd2;
-  localparam [2:0] DMA_WAIT = 3'd3;
-  localparam [2:0] DMA_BODY = 3'd4;
-  localparam [2:0] DMA_FINISH = 3'd5;
-
-  localparam integer BURST_MAX = 16;
-  localparam integer BUFFER = 32;
-  localparam integer COUNT_W = 16;
-  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam integer COUNT_W = EL_CSR_DMA_COUNT_W;
 
   reg [2:0] dma_state;
   reg [EL_AXI_ADDR_W-1:0] dma_next_addr;
@@ -89,11 +80,11 @@ module el_csr_dma (
   // Burst requests
   // ==========================================================================
   wire [7:0] dma_to_boundary = 8'd128 - {1'b0, dma_next_addr[11:5]};
-  wire [COUNT_W-1:0] dma_len_req = (dma_to_request < BURST_MAX[COUNT_W-1:0]) ?
-                                   dma_to_request : BURST_MAX[COUNT_W-1:0];
+  wire [COUNT_W-1:0] dma_len_req = (dma_to_request < EL_CSR_DMA_BURST[COUNT_W-1:0]) ?
+                                   dma_to_request : EL_CSR_DMA_BURST[COUNT_W-1:0];
   wire [COUNT_W-1:0] dma_len_fit = (dma_len_req > {8'd0, dma_to_boundary}) ?
                                    {8'd0, dma_to_boundary} : dma_len_req;
-  wire dma_fetching = (dma_state == DMA_HEADER) || (dma_state == DMA_BODY);
+  wire dma_fetching = (dma_state == EL_CSR_DMA_HEADER) || (dma_state == EL_CSR_DMA_BODY);
   wire dma_can_ask = dma_fetching && (dma_to_request != {COUNT_W{1'b0}}) &&
                      ({9'd0, dma_credit} >= dma_len_fit);
   wire dma_ar_fire = axi_arvalid && axi_arready;
@@ -114,13 +105,13 @@ module el_csr_dma (
 
   el_fifo_sram #(
       .WIDTH(EL_WORD_W + 1),
-      .DEPTH(BUFFER)
+      .DEPTH(EL_CSR_DMA_BUFFER)
   ) u_read_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (axi_rvalid),
       .in_ready (dma_buf_in_ready),
-      .in_data  ({axi_rresp != RESP_OKAY, axi_rdata}),
+      .in_data  ({axi_rresp != EL_AXI_RESP_OKAY, axi_rdata}),
       .out_valid(dma_buf_valid),
       .out_ready(dma_buf_ready),
       .out_data (dma_buf_data),
@@ -128,7 +119,6 @@ module el_csr_dma (
   );
 
   assign axi_rready = dma_buf_in_ready;
-
 
   // ==========================================================================
   // Word routing
@@ -141,7 +131,7 @@ module el_csr_dma (
   wire dma_is_action = !dma_is_hdr && (dma_word_index < ({13'd0, dma_dfas} + {9'd0, dma_actions}));
   wire [COUNT_W-1:0] dma_action_index = dma_word_index - {13'd0, dma_dfas};
   wire [COUNT_W-1:0] dma_rule_index = dma_word_index - {13'd0, dma_dfas} - {9'd0, dma_actions};
-  wire dma_body_word = (dma_state == DMA_BODY) && dma_buf_valid;
+  wire dma_body_word = (dma_state == EL_CSR_DMA_BODY) && dma_buf_valid;
 
   assign dfa_rld_valid  = dma_body_word && !dma_is_action;
   assign dfa_rld_target = dma_is_hdr ? EL_RLD_TGT_HDR[0] : EL_RLD_TGT_RULE[0];
@@ -161,7 +151,7 @@ module el_csr_dma (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire dma_body_pop = dma_body_word && (dma_is_action ? act_ald_ready : dfa_rld_ready);
-  wire dma_header_pop = (dma_state == DMA_HEADER) && dma_buf_valid;
+  wire dma_header_pop = (dma_state == EL_CSR_DMA_HEADER) && dma_buf_valid;
 
   assign dma_buf_ready = dma_body_pop || dma_header_pop;
 
@@ -198,8 +188,8 @@ module el_csr_dma (
   // wait until its last word is written.
   reg dma_replacing;
 
-  assign gen_drain = ((dma_state == DMA_WAIT && replace && !dma_first) ||
-                      (dma_state == DMA_BODY && dma_replacing)) ?
+  assign gen_drain = ((dma_state == EL_CSR_DMA_WAIT && replace && !dma_first) ||
+                      (dma_state == EL_CSR_DMA_BODY && dma_replacing)) ?
                      (2'b01 << dma_other) : 2'b00;
 
   // ==========================================================================
@@ -209,12 +199,12 @@ module el_csr_dma (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_state         <= DMA_IDLE;
+      dma_state         <= EL_CSR_DMA_IDLE;
       dma_next_addr     <= {EL_AXI_ADDR_W{1'b0}};
       dma_to_request    <= {COUNT_W{1'b0}};
       dma_to_consume    <= {COUNT_W{1'b0}};
       dma_word_index    <= {COUNT_W{1'b0}};
-      dma_credit        <= BUFFER[6:0];
+      dma_credit        <= EL_CSR_DMA_BUFFER[6:0];
       dma_bad_read      <= 1'b0;
       dma_dfas          <= 3'd0;
       dma_base          <= {EL_RULE_ADDR_W{1'b0}};
@@ -243,61 +233,61 @@ module el_csr_dma (
       end
 
       case (dma_state)
-        DMA_IDLE: begin
+        EL_CSR_DMA_IDLE: begin
           if (start) begin
-            dma_state      <= DMA_HEADER;
+            dma_state      <= EL_CSR_DMA_HEADER;
             dma_next_addr  <= {src[EL_AXI_ADDR_W-1:5], 5'd0};
             dma_to_request <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
             dma_bad_read   <= 1'b0;
           end
         end
 
-        DMA_HEADER: begin
+        EL_CSR_DMA_HEADER: begin
           if (dma_header_pop) begin
             dma_dfas    <= hdr_dfas;
             dma_base    <= hdr_base;
             dma_words   <= {1'b0, hdr_words};
             dma_actions <= hdr_actions;
-            dma_state   <= hdr_good ? DMA_CHECK : DMA_FINISH;
+            dma_state   <= hdr_good ? EL_CSR_DMA_CHECK : EL_CSR_DMA_FINISH;
             dma_bad_read <= !hdr_good;
           end
         end
 
-        DMA_CHECK: begin
+        EL_CSR_DMA_CHECK: begin
           if (dma_overlap) begin
-            dma_state    <= DMA_FINISH;
+            dma_state    <= EL_CSR_DMA_FINISH;
             dma_bad_read <= 1'b1;
           end else begin
-            dma_state <= DMA_WAIT;
+            dma_state <= EL_CSR_DMA_WAIT;
           end
         end
 
-        DMA_WAIT: begin
+        EL_CSR_DMA_WAIT: begin
           if (dma_target_ready) begin
             dma_slot              <= dma_target;
             dma_replacing         <= !dma_first && !dma_other_free;
             gen_valid[dma_target] <= 1'b0;
-            dma_state             <= DMA_BODY;
+            dma_state             <= EL_CSR_DMA_BODY;
             dma_to_request        <= dma_body_words;
             dma_to_consume        <= dma_body_words;
             dma_word_index        <= {COUNT_W{1'b0}};
           end
         end
 
-        DMA_BODY: begin
+        EL_CSR_DMA_BODY: begin
           if (dma_body_pop) begin
             dma_word_index <= dma_word_index + 1'b1;
             dma_to_consume <= dma_to_consume - 1'b1;
             if (dma_word_bad) dma_bad_read <= 1'b1;
-            if (dma_to_consume == {{(COUNT_W - 1) {1'b0}}, 1'b1}) dma_state <= DMA_FINISH;
+            if (dma_to_consume == {{(COUNT_W - 1) {1'b0}}, 1'b1}) dma_state <= EL_CSR_DMA_FINISH;
           end
         end
 
         default: begin
           // finish: the read stream is drained before the next load
           if (dma_to_request == {COUNT_W{1'b0}} && !dma_buf_valid &&
-              dma_credit == BUFFER[6:0]) begin
-            dma_state <= DMA_IDLE;
+              dma_credit == EL_CSR_DMA_BUFFER[6:0]) begin
+            dma_state <= EL_CSR_DMA_IDLE;
             if (dma_bad_read) begin
               error_set <= 1'b1;
             end else begin
@@ -314,6 +304,6 @@ module el_csr_dma (
     end
   end
 
-  assign busy = (dma_state != DMA_IDLE);
+  assign busy = (dma_state != EL_CSR_DMA_IDLE);
 
 endmodule

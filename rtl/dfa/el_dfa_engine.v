@@ -56,8 +56,6 @@ module el_dfa_engine #(
 );
 
   localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
-  localparam integer PAIRS_W = EL_IMG_WORD_PAIRS * EL_IMG_PAIR_W;
-  localparam integer INLINE_W = EL_IMG_ENT_INLINE_PAIRS * EL_IMG_PAIR_W;
 
   // ==========================================================================
   // Context wiring
@@ -118,7 +116,7 @@ module el_dfa_engine #(
   reg     [               EL_DFA_KIND_W-1:0] d_kind;
   reg     [               EL_IMG_ADDR_W-1:0] d_addr;
   reg     [               EL_IMG_WORD_W-1:0] d_data;
-  reg     [                     PAIRS_W-1:0] d_pairs;
+  reg     [              EL_DFA_PAIRS_W-1:0] d_pairs;
   reg     [           EL_IMG_WORD_PAIRS-1:0] d_mask;
   reg                                        d_skip;
   reg     [         EL_IMG_FULL_BLOCK_W-1:0] d_block;
@@ -233,19 +231,21 @@ module el_dfa_engine #(
   // The entries left are a multiple of 32, so the block is 256 less that
   wire [EL_IMG_FULL_BLOCK_W-1:0] x_full_block = {EL_IMG_FULL_BLOCK_W{1'b0}} -
       x_left[EL_IMG_CHAR_W-1:EL_IMG_CHAR_W-EL_IMG_FULL_BLOCK_W];
-  reg [PAIRS_W-1:0] x_pairs;
+  reg [EL_DFA_PAIRS_W-1:0] x_pairs;
   reg [EL_IMG_WORD_PAIRS-1:0] x_mask;
   integer x_slot;
 
   always @(*) begin
     x_mask = {EL_IMG_WORD_PAIRS{1'b0}};
     if (x_kind == EL_DFA_KIND_ENTRY) begin
-      x_pairs = {{(PAIRS_W - INLINE_W) {1'b0}}, x_data[EL_IMG_ENT_INLINE_LSB+:INLINE_W]};
+      x_pairs = {
+        {(EL_DFA_PAIRS_W - EL_DFA_INLINE_W) {1'b0}}, x_data[EL_IMG_ENT_INLINE_LSB+:EL_DFA_INLINE_W]
+      };
       for (x_slot = 0; x_slot < EL_IMG_ENT_INLINE_PAIRS; x_slot = x_slot + 1) begin
         x_mask[x_slot] = !x_skip && !x_full && (x_entry_pairs > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);
       end
     end else begin
-      x_pairs = x_data[PAIRS_W-1:0];
+      x_pairs = x_data[EL_DFA_PAIRS_W-1:0];
       if ((x_kind == EL_DFA_KIND_MORE) || (x_kind == EL_DFA_KIND_RESLIST)) begin
         for (x_slot = 0; x_slot < EL_IMG_WORD_PAIRS; x_slot = x_slot + 1) begin
           x_mask[x_slot] = (x_left > x_slot[EL_IMG_PAIR_COUNT_W-1:0]);

@@ -38,7 +38,6 @@ module el_dfa_outq #(
 
   localparam integer COUNT_W = $clog2(DEPTH + 1);
   localparam [COUNT_W-1:0] COUNT_DEPTH = DEPTH[COUNT_W-1:0];
-  localparam [3:0] ENTRY_LAST = 4'd15;
 
   // ==========================================================================
   // Queue
@@ -122,7 +121,7 @@ module el_dfa_outq #(
   reg ser_end_sent;
 
   wire [EL_IMG_MATCH_W-1:0] ser_match_entry = head_data[ser_entry*EL_IMG_MATCH_W+:EL_IMG_MATCH_W];
-  wire ser_match_last = ser_match_entry[EL_IMG_MATCH_LAST] || (ser_entry == ENTRY_LAST);
+  wire ser_match_last = ser_match_entry[EL_IMG_MATCH_LAST] || (ser_entry == EL_DFA_MATCH_ENTRY_LAST);
   wire ser_end_now = head_has_end && !ser_end_sent;
 
   assign queue_pop = (match_take && ser_match_last) ||

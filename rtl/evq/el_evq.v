@@ -56,27 +56,17 @@ module el_evq (
 );
 
   // ==========================================================================
-  // Sizes
-  // ==========================================================================
-  localparam integer SOURCES = 5;
-  localparam integer INDEX_W = 20;
-  localparam integer OUTSTANDING = 4;
-  localparam integer OUTSTANDING_W = 3;
-  localparam integer RING_LOG2_MIN = 4;
-  localparam integer RING_LOG2_MAX = 20;
-
-  // ==========================================================================
   // Source arbitration
   // ==========================================================================
-  wire [   SOURCES-1:0] evq_req;
-  wire [   SOURCES-1:0] evq_grant;
-  wire                  evq_take;
-  reg  [EL_EVENT_W-1:0] evq_pick;
+  wire [EL_EVQ_SOURCES-1:0] evq_req;
+  wire [EL_EVQ_SOURCES-1:0] evq_grant;
+  wire                      evq_take;
+  reg  [    EL_EVENT_W-1:0] evq_pick;
 
   assign evq_req = {csr_valid, rsm_valid, ftbl_valid, tcp_valid, act_valid};
 
   el_rr_arb #(
-      .N(SOURCES)
+      .N(EL_EVQ_SOURCES)
   ) u_source_arb (
       .clk   (clk),
       .rst_n (rst_n),
@@ -104,21 +94,22 @@ module el_evq (
   // ==========================================================================
   // Ring pointers
   // ==========================================================================
-  reg  [      INDEX_W-1:0] evq_head;
-  reg  [      INDEX_W-1:0] evq_issue;
-  reg  [OUTSTANDING_W-1:0] evq_inflight;
-  reg  [OUTSTANDING_W-1:0] evq_discard;
-  reg                      evq_rewind;
-  wire [      INDEX_W-1:0] evq_size_mask;
-  wire [              4:0] evq_size_log2;
-  wire [      INDEX_W-1:0] evq_issue_next;
-  wire                     evq_full;
-  wire [      INDEX_W-1:0] evq_pending;
+  reg  [      EL_EVQ_INDEX_W-1:0] evq_head;
+  reg  [      EL_EVQ_INDEX_W-1:0] evq_issue;
+  reg  [EL_EVQ_OUTSTANDING_W-1:0] evq_inflight;
+  reg  [EL_EVQ_OUTSTANDING_W-1:0] evq_discard;
+  reg                             evq_rewind;
+  wire [      EL_EVQ_INDEX_W-1:0] evq_size_mask;
+  wire [                     4:0] evq_size_log2;
+  wire [      EL_EVQ_INDEX_W-1:0] evq_issue_next;
+  wire                            evq_full;
+  wire [      EL_EVQ_INDEX_W-1:0] evq_pending;
 
-  assign evq_size_log2  = (cfg_ring_size_log2 < RING_LOG2_MIN[4:0]) ? RING_LOG2_MIN[4:0] :
-                          (cfg_ring_size_log2 > RING_LOG2_MAX[4:0]) ? RING_LOG2_MAX[4:0] :
-                          cfg_ring_size_log2;
-  assign evq_size_mask = ~({INDEX_W{1'b1}} << evq_size_log2);
+  assign evq_size_log2  = (cfg_ring_size_log2 < EL_EVQ_RING_LOG2_MIN[4:0]) ?
+                          EL_EVQ_RING_LOG2_MIN[4:0] :
+                          (cfg_ring_size_log2 > EL_EVQ_RING_LOG2_MAX[4:0]) ?
+                          EL_EVQ_RING_LOG2_MAX[4:0] : cfg_ring_size_log2;
+  assign evq_size_mask = ~({EL_EVQ_INDEX_W{1'b1}} << evq_size_log2);
   assign evq_issue_next = (evq_issue + 1'b1) & evq_size_mask;
   assign evq_full = (evq_issue_next == (cfg_ring_tail & evq_size_mask));
   assign evq_pending = (evq_head - cfg_ring_tail) & evq_size_mask;
@@ -138,7 +129,7 @@ module el_evq (
   wire evq_aw_fire = axi_awvalid && axi_awready;
   wire evq_w_fire = axi_wvalid && axi_wready;
   wire evq_rec_done = evq_rec_valid && (evq_aw_done || evq_aw_fire) && (evq_w_done || evq_w_fire);
-  wire evq_room = (evq_inflight < OUTSTANDING[OUTSTANDING_W-1:0]) || axi_bvalid;
+  wire evq_room = (evq_inflight < EL_EVQ_OUTSTANDING[EL_EVQ_OUTSTANDING_W-1:0]) || axi_bvalid;
   wire evq_stage_free = !evq_rec_valid || evq_rec_done;
 
   assign evq_take = (|evq_req) && (evq_full || (evq_stage_free && evq_room));
@@ -148,7 +139,7 @@ module el_evq (
       evq_rec_valid <= 1'b0;
       evq_aw_done   <= 1'b0;
       evq_w_done    <= 1'b0;
-      evq_issue     <= {INDEX_W{1'b0}};
+      evq_issue     <= {EL_EVQ_INDEX_W{1'b0}};
       evq_lost      <= 1'b0;
     end else begin
       evq_lost <= evq_take && evq_full;
@@ -171,7 +162,8 @@ module el_evq (
     if (evq_take && !evq_full) begin
       evq_rec_data <= evq_pick;
       evq_rec_data[EL_EV_TIME_LSB+:EL_TIME_W] <= now;
-      evq_rec_addr <= cfg_ring_base + {{(EL_AXI_ADDR_W - INDEX_W - 5) {1'b0}}, evq_issue, 5'd0};
+      evq_rec_addr <= cfg_ring_base +
+          {{(EL_AXI_ADDR_W - EL_EVQ_INDEX_W - 5) {1'b0}}, evq_issue, 5'd0};
     end
   end
 
@@ -191,15 +183,16 @@ module el_evq (
   // response: their responses are discarded, the head stays on the failed
   // record and the next record is written there. The arbiter reports the
   // error itself.
-  wire                     evq_b_fire = axi_bvalid && axi_bready;
-  wire                     evq_b_error = evq_b_fire && axi_bresp[1];
-  wire                     evq_b_drop = evq_b_fire && (evq_discard != {OUTSTANDING_W{1'b0}});
-  wire                     evq_advance = evq_b_fire && !evq_b_drop && !evq_b_error;
-  wire [OUTSTANDING_W-1:0] evq_inflight_next;
+  wire evq_b_fire = axi_bvalid && axi_bready;
+  wire evq_b_error = evq_b_fire && axi_bresp[1];
+  wire evq_b_drop = evq_b_fire && (evq_discard != {EL_EVQ_OUTSTANDING_W{1'b0}});
+  wire evq_advance = evq_b_fire && !evq_b_drop && !evq_b_error;
+  wire [EL_EVQ_OUTSTANDING_W-1:0] evq_inflight_next;
 
   assign axi_bready = 1'b1;
-  assign evq_inflight_next = evq_inflight + {{(OUTSTANDING_W - 1) {1'b0}}, evq_take && !evq_full} -
-      {{(OUTSTANDING_W - 1) {1'b0}}, evq_b_fire};
+  assign evq_inflight_next = evq_inflight +
+      {{(EL_EVQ_OUTSTANDING_W - 1) {1'b0}}, evq_take && !evq_full} -
+      {{(EL_EVQ_OUTSTANDING_W - 1) {1'b0}}, evq_b_fire};
 
   always @(*) begin
     evq_rewind = evq_b_error && !evq_b_drop;
@@ -212,9 +205,9 @@ module el_evq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evq_head     <= {INDEX_W{1'b0}};
-      evq_inflight <= {OUTSTANDING_W{1'b0}};
-      evq_discard  <= {OUTSTANDING_W{1'b0}};
+      evq_head     <= {EL_EVQ_INDEX_W{1'b0}};
+      evq_inflight <= {EL_EVQ_OUTSTANDING_W{1'b0}};
+      evq_discard  <= {EL_EVQ_OUTSTANDING_W{1'b0}};
       evq_dropped  <= 1'b0;
     end else begin
       if (evq_advance) evq_head <= (evq_head + 1'b1) & evq_size_mask;
@@ -232,7 +225,7 @@ module el_evq (
   reg  [15:0] evq_hold_count;
   reg         evq_hold_fire;
   wire        evq_over = (cfg_irq_threshold != 20'd0) && (evq_pending >= cfg_irq_threshold);
-  wire        evq_empty = (evq_pending == {INDEX_W{1'b0}});
+  wire        evq_empty = (evq_pending == {EL_EVQ_INDEX_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,9 +250,9 @@ module el_evq (
     end
   end
 
-  assign irq_set   = evq_over || evq_hold_fire;
+  assign irq_set = evq_over || evq_hold_fire;
   assign ring_head = evq_head;
-  assign cnt_inc   = {1'b0, evq_lost} + {1'b0, evq_dropped};
-  assign idle      = !evq_rec_valid && (evq_inflight == {OUTSTANDING_W{1'b0}}) && !(|evq_req);
+  assign cnt_inc = {1'b0, evq_lost} + {1'b0, evq_dropped};
+  assign idle = !evq_rec_valid && (evq_inflight == {EL_EVQ_OUTSTANDING_W{1'b0}}) && !(|evq_req);
 
 endmodule

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_fkey_defs.vh"
 
 module el_fkey #(
     parameter integer FLOWS_LOG2 = 20
@@ -32,23 +33,11 @@ module el_fkey #(
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam integer HASH_STAGES = 6;
-  localparam integer STAGES = HASH_STAGES + 3;
-  localparam integer END_W = 144;
-  localparam integer CHUNKS = 4;
-  localparam integer CHUNK_W = END_W / CHUNKS;
-  localparam integer REC_W = EL_PKT_PTYPE_LSB;
+  localparam integer STAGES = EL_FK_STAGES;
   localparam [EL_BUCKET_W-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
   localparam [EL_BUCKET_W-1:0] BUCKET_ONE = 1;
-  localparam [31:0] LANE_BUCKET = 32'h00000000;
-  localparam [31:0] LANE_PRINT_LOW = 32'h71374491;
-  localparam [31:0] LANE_PRINT_HIGH = 32'hB5C0FBCF;
-  localparam integer DELAY_W = EL_KEY_W + REC_W;
-  localparam integer DELAY_DEPTH = 8;
-  localparam integer DELAY_INDEX_W = 3;
-  localparam integer DELAY_LAG = HASH_STAGES - 1;
-  localparam [DELAY_INDEX_W-1:0] DELAY_WRITE_START = DELAY_LAG[DELAY_INDEX_W-1:0];
-  localparam [DELAY_INDEX_W-1:0] DELAY_STEP = 1;
+  localparam [EL_FK_DELAY_INDEX_W-1:0] DELAY_WRITE_START = EL_FK_DELAY_LAG[EL_FK_DELAY_INDEX_W-1:0];
+  localparam [EL_FK_DELAY_INDEX_W-1:0] DELAY_STEP = 1;
 
   // ==========================================================================
   // Stage valids
@@ -69,24 +58,28 @@ module el_fkey #(
   // ==========================================================================
   // End comparison
   // ==========================================================================
-  wire [END_W-1:0] key_src_end = {prs_desc[EL_PRS_SADDR_LSB+:128], prs_desc[EL_PRS_SPORT_LSB+:16]};
-  wire [END_W-1:0] key_dst_end = {prs_desc[EL_PRS_DADDR_LSB+:128], prs_desc[EL_PRS_DPORT_LSB+:16]};
+  wire [EL_FK_END_W-1:0] key_src_end = {
+    prs_desc[EL_PRS_SADDR_LSB+:128], prs_desc[EL_PRS_SPORT_LSB+:16]
+  };
+  wire [EL_FK_END_W-1:0] key_dst_end = {
+    prs_desc[EL_PRS_DADDR_LSB+:128], prs_desc[EL_PRS_DPORT_LSB+:16]
+  };
 
   reg [EL_PRS_DESC_W-1:0] key_desc_s1;
-  reg [CHUNKS-1:0] key_greater_s1;
-  reg [CHUNKS-1:1] key_equal_s1;
+  reg [EL_FK_CHUNKS-1:0] key_greater_s1;
+  reg [EL_FK_CHUNKS-1:1] key_equal_s1;
   integer chunk;
 
   always @(posedge clk) begin
     if (key_advance) begin
       key_desc_s1 <= prs_desc;
-      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-        key_greater_s1[chunk] <= key_src_end[chunk*CHUNK_W+:CHUNK_W] >
-            key_dst_end[chunk*CHUNK_W+:CHUNK_W];
+      for (chunk = 0; chunk < EL_FK_CHUNKS; chunk = chunk + 1) begin
+        key_greater_s1[chunk] <= key_src_end[chunk*EL_FK_CHUNK_W+:EL_FK_CHUNK_W] >
+            key_dst_end[chunk*EL_FK_CHUNK_W+:EL_FK_CHUNK_W];
       end
-      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-        key_equal_s1[chunk] <= key_src_end[chunk*CHUNK_W+:CHUNK_W] ==
-            key_dst_end[chunk*CHUNK_W+:CHUNK_W];
+      for (chunk = 1; chunk < EL_FK_CHUNKS; chunk = chunk + 1) begin
+        key_equal_s1[chunk] <= key_src_end[chunk*EL_FK_CHUNK_W+:EL_FK_CHUNK_W] ==
+            key_dst_end[chunk*EL_FK_CHUNK_W+:EL_FK_CHUNK_W];
       end
     end
   end
@@ -107,7 +100,7 @@ module el_fkey #(
   wire key_udp = key_desc_s1[EL_PRS_UDP_LSB];
 
   reg [EL_KEY_W-1:0] key_canonical;
-  reg [REC_W-1:0] key_record;
+  reg [EL_FK_REC_W-1:0] key_record;
 
   always @(*) begin
     key_canonical = {EL_KEY_W{1'b0}};
@@ -118,7 +111,7 @@ module el_fkey #(
     key_canonical[EL_KEY_PROTO_LSB+:EL_KEY_PROTO_W] = key_udp ? EL_PROTO_UDP : EL_PROTO_TCP;
     key_canonical[EL_KEY_V6_LSB] = key_desc_s1[EL_PRS_V6_LSB];
 
-    key_record = {REC_W{1'b0}};
+    key_record = {EL_FK_REC_W{1'b0}};
     key_record[EL_PKT_ID_LSB+:EL_PKT_ID_W] = key_desc_s1[EL_PRS_PKT_ID_LSB+:EL_PKT_ID_W];
     key_record[EL_PKT_LEN_LSB+:EL_LEN_W] = key_desc_s1[EL_PRS_LEN_LSB+:EL_LEN_W];
     key_record[EL_PKT_PORT_LSB+:EL_PORT_W] = key_desc_s1[EL_PRS_PORT_LSB+:EL_PORT_W];
@@ -135,7 +128,7 @@ module el_fkey #(
   // Key stage
   // ==========================================================================
   reg [EL_KEY_W-1:0] key_key_s2;
-  reg [REC_W-1:0] key_record_s2;
+  reg [EL_FK_REC_W-1:0] key_record_s2;
 
   always @(posedge clk) begin
     if (key_advance) begin
@@ -148,15 +141,16 @@ module el_fkey #(
   // Key and record delay RAM
   // ==========================================================================
   // Both indexes step on every advance, bubbles included, so the read index
-  // trails the write by DELAY_LAG and the entry leaves the RAM with its hash.
-  reg [DELAY_INDEX_W-1:0] key_write_index;
-  reg [DELAY_INDEX_W-1:0] key_read_index;
-  wire [DELAY_W-1:0] key_delay_out;
+  // trails the write by EL_FK_DELAY_LAG and the entry leaves the RAM with
+  // its hash.
+  reg [EL_FK_DELAY_INDEX_W-1:0] key_write_index;
+  reg [EL_FK_DELAY_INDEX_W-1:0] key_read_index;
+  wire [EL_FK_DELAY_W-1:0] key_delay_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_write_index <= DELAY_WRITE_START;
-      key_read_index  <= {DELAY_INDEX_W{1'b0}};
+      key_read_index  <= {EL_FK_DELAY_INDEX_W{1'b0}};
     end else if (key_advance) begin
       key_write_index <= key_write_index + DELAY_STEP;
       key_read_index  <= key_read_index + DELAY_STEP;
@@ -164,11 +158,11 @@ module el_fkey #(
   end
 
   el_ram_1r1w #(
-      .WIDTH(DELAY_W),
-      .DEPTH(DELAY_DEPTH)
+      .WIDTH(EL_FK_DELAY_W),
+      .DEPTH(EL_FK_DELAY_DEPTH)
   ) u_delay (
       .clk  (clk),
-      .re   (key_advance && key_valid_q[HASH_STAGES]),
+      .re   (key_advance && key_valid_q[EL_FK_HASH_STAGES]),
       .raddr(key_read_index),
       .rdata(key_delay_out),
       .we   (key_advance && key_valid_q[1]),
@@ -188,7 +182,7 @@ module el_fkey #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fkey_lane #(
-      .LANE_CONST(LANE_BUCKET)
+      .LANE_CONST(EL_FK_LANE_BUCKET)
   ) u_lane_bucket (
       .clk    (clk),
       .advance(key_advance),
@@ -198,7 +192,7 @@ module el_fkey #(
   );
 
   el_fkey_lane #(
-      .LANE_CONST(LANE_PRINT_LOW)
+      .LANE_CONST(EL_FK_LANE_PRINT_LOW)
   ) u_lane_print_low (
       .clk    (clk),
       .advance(key_advance),
@@ -208,7 +202,7 @@ module el_fkey #(
   );
 
   el_fkey_lane #(
-      .LANE_CONST(LANE_PRINT_HIGH)
+      .LANE_CONST(EL_FK_LANE_PRINT_HIGH)
   ) u_lane_print_high (
       .clk    (clk),
       .advance(key_advance),
@@ -228,15 +222,15 @@ module el_fkey #(
       key_step_raw;
 
   reg [EL_KEY_W-1:0] key_key_out;
-  reg [REC_W-1:0] key_record_out;
+  reg [EL_FK_REC_W-1:0] key_record_out;
   reg [EL_BUCKET_W-1:0] key_bucket1_out;
   reg [EL_BUCKET_W-1:0] key_bucket2_out;
   reg [EL_FP_W-1:0] key_print_out;
 
   always @(posedge clk) begin
     if (key_advance) begin
-      key_key_out     <= key_delay_out[REC_W+:EL_KEY_W];
-      key_record_out  <= key_delay_out[REC_W-1:0];
+      key_key_out     <= key_delay_out[EL_FK_REC_W+:EL_KEY_W];
+      key_record_out  <= key_delay_out[EL_FK_REC_W-1:0];
       key_bucket1_out <= key_bucket1;
       key_bucket2_out <= key_bucket1 ^ key_step;
       key_print_out   <= key_print;

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "el_defs.vh"
+`include "el_fkey_defs.vh"
 
 module el_fkey_lane #(
     parameter [31:0] LANE_CONST = 32'h00000000
@@ -13,21 +14,6 @@ module el_fkey_lane #(
     input  wire [        31:0] seed,
     output wire [        31:0] hash
 );
-
-  localparam integer KEY_WORDS = 10;
-  localparam integer KEY_PAD = KEY_WORDS * 32 - EL_KEY_W;
-
-  // ==========================================================================
-  // Node constants
-  // ==========================================================================
-  localparam [31:0] NODE0 = 32'h6A09E667;
-  localparam [31:0] NODE1 = 32'hBB67AE85;
-  localparam [31:0] NODE2 = 32'h3C6EF372;
-  localparam [31:0] NODE3 = 32'hA54FF53A;
-  localparam [31:0] NODE4 = 32'h510E527F;
-  localparam [31:0] NODE5 = 32'h9B05688C;
-  localparam [31:0] NODE6 = 32'h1F83D9AB;
-  localparam [31:0] NODE7 = 32'h5BE0CD19;
 
   // ==========================================================================
   // Mixing functions
@@ -59,7 +45,7 @@ module el_fkey_lane #(
     end
   endfunction
 
-  wire [KEY_WORDS*32-1:0] lane_words = {{KEY_PAD{1'b0}}, in_key};
+  wire [EL_FK_KEY_WORDS*32-1:0] lane_words = {{EL_FK_KEY_PAD{1'b0}}, in_key};
   wire [31:0] lane_seed = seed ^ LANE_CONST;
 
   // ==========================================================================
@@ -74,17 +60,17 @@ module el_fkey_lane #(
 
   always @(posedge clk) begin
     if (advance) begin
-      lane_level1_s1[0] <= mix(lane_words[0*32+:32], lane_words[1*32+:32], lane_seed ^ NODE0);
-      lane_level1_s1[1] <= mix(lane_words[2*32+:32], lane_words[3*32+:32], lane_seed ^ NODE1);
-      lane_level1_s1[2] <= mix(lane_words[4*32+:32], lane_words[5*32+:32], lane_seed ^ NODE2);
-      lane_level1_s1[3] <= mix(lane_words[6*32+:32], lane_words[7*32+:32], lane_seed ^ NODE3);
-      lane_level1_s1[4] <= mix(lane_words[8*32+:32], lane_words[9*32+:32], lane_seed ^ NODE4);
+      lane_level1_s1[0] <= mix(lane_words[0*32+:32], lane_words[1*32+:32], lane_seed ^ EL_FK_NODE0);
+      lane_level1_s1[1] <= mix(lane_words[2*32+:32], lane_words[3*32+:32], lane_seed ^ EL_FK_NODE1);
+      lane_level1_s1[2] <= mix(lane_words[4*32+:32], lane_words[5*32+:32], lane_seed ^ EL_FK_NODE2);
+      lane_level1_s1[3] <= mix(lane_words[6*32+:32], lane_words[7*32+:32], lane_seed ^ EL_FK_NODE3);
+      lane_level1_s1[4] <= mix(lane_words[8*32+:32], lane_words[9*32+:32], lane_seed ^ EL_FK_NODE4);
 
-      lane_level2_s2[0] <= mix(lane_level1_s1[0], lane_level1_s1[1], lane_seed ^ NODE5);
-      lane_level2_s2[1] <= mix(lane_level1_s1[2], lane_level1_s1[3], lane_seed ^ NODE6);
+      lane_level2_s2[0] <= mix(lane_level1_s1[0], lane_level1_s1[1], lane_seed ^ EL_FK_NODE5);
+      lane_level2_s2[1] <= mix(lane_level1_s1[2], lane_level1_s1[3], lane_seed ^ EL_FK_NODE6);
       lane_level2_s2[2] <= lane_level1_s1[4];
 
-      lane_level3_s3[0] <= mix(lane_level2_s2[0], lane_level2_s2[1], lane_seed ^ NODE7);
+      lane_level3_s3[0] <= mix(lane_level2_s2[0], lane_level2_s2[1], lane_seed ^ EL_FK_NODE7);
       lane_level3_s3[1] <= lane_level2_s2[2];
 
       lane_level4_s4 <= mix(lane_level3_s3[0], lane_level3_s3[1], lane_seed);

@@ -102,7 +102,6 @@ module el_ftbl #(
   localparam integer OPS = EL_FT_OPS;
   localparam integer OP_W = EL_FT_OP_W;
   localparam integer BW = EL_BUCKET_W;
-  localparam integer KEY_HIGH_W = EL_KEY_W - EL_AXI_DATA_W;
 
   // Ages come from the time value and bursts are counted by beats.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,23 +146,15 @@ module el_ftbl #(
       .count(head_count)
   );
 
-  localparam integer HEAD_KEY_LSB = EL_FTQ_KIND_W + EL_FTQ_TAG_W;
-  localparam integer HEAD_B1_LSB = HEAD_KEY_LSB + EL_KEY_W;
-  localparam integer HEAD_B2_LSB = HEAD_B1_LSB + BW;
-  localparam integer HEAD_FP_LSB = HEAD_B2_LSB + BW;
-  localparam integer HEAD_CREATE_LSB = HEAD_FP_LSB + EL_FP_W;
-  localparam integer HEAD_SLOT_LSB = HEAD_CREATE_LSB + 1;
-  localparam integer HEAD_CTX_LSB = HEAD_SLOT_LSB + EL_SLOT_W;
-
   wire [    EL_FTQ_KIND_W-1:0] head_kind = head_data[0+:EL_FTQ_KIND_W];
   wire [     EL_FTQ_TAG_W-1:0] head_tag = head_data[EL_FTQ_KIND_W+:EL_FTQ_TAG_W];
-  wire [         EL_KEY_W-1:0] head_key = head_data[HEAD_KEY_LSB+:EL_KEY_W];
-  wire [               BW-1:0] head_bucket1 = head_data[HEAD_B1_LSB+:BW];
-  wire [               BW-1:0] head_bucket2 = head_data[HEAD_B2_LSB+:BW];
-  wire [          EL_FP_W-1:0] head_fp = head_data[HEAD_FP_LSB+:EL_FP_W];
-  wire                         head_create = head_data[HEAD_CREATE_LSB];
-  wire [        EL_SLOT_W-1:0] head_slot = head_data[HEAD_SLOT_LSB+:EL_SLOT_W];
-  wire [         EL_CTX_W-1:0] head_ctx = head_data[HEAD_CTX_LSB+:EL_CTX_W];
+  wire [         EL_KEY_W-1:0] head_key = head_data[EL_FTQ_KEY_LSB+:EL_KEY_W];
+  wire [               BW-1:0] head_bucket1 = head_data[EL_FTQ_B1_LSB+:BW];
+  wire [               BW-1:0] head_bucket2 = head_data[EL_FTQ_B2_LSB+:BW];
+  wire [          EL_FP_W-1:0] head_fp = head_data[EL_FTQ_FP_LSB+:EL_FP_W];
+  wire                         head_create = head_data[EL_FTQ_CREATE_LSB];
+  wire [        EL_SLOT_W-1:0] head_slot = head_data[EL_FTQ_SLOT_LSB+:EL_SLOT_W];
+  wire [         EL_CTX_W-1:0] head_ctx = head_data[EL_FTQ_CTX_LSB+:EL_CTX_W];
   wire                         head_lookup = head_kind == EL_FTQ_LOOKUP;
   wire [               BW-1:0] head_lock1 = head_lookup ? head_bucket1 : head_slot[EL_SLOT_W-1:2];
 
@@ -566,7 +557,7 @@ module el_ftbl #(
   );
 
   wire r_key_low_equal = r_data_q == r_key[0+:EL_AXI_DATA_W];
-  wire r_key_high_equal = r_data_q[0+:KEY_HIGH_W] == r_key[EL_AXI_DATA_W+:KEY_HIGH_W];
+  wire r_key_high_equal = r_data_q[0+:EL_FT_KEY_HIGH_W] == r_key[EL_AXI_DATA_W+:EL_FT_KEY_HIGH_W];
 
   wire r_low_we = r_valid_q && ((r_slot_beat && r_beat == 3'd2) || (r_key_beat && r_beat == 3'd0));
   wire r_high_we = r_valid_q && ((r_slot_beat && r_beat == 3'd3) || (r_key_beat && r_beat == 3'd1));

@@ -79,7 +79,7 @@ module el_ftbl_kick #(
 );
 
   // ==========================================================================
-  // Sizes and states
+  // Sizes
   // ==========================================================================
   localparam integer BW = EL_BUCKET_W;
   localparam integer NODES = EL_FT_KICK_NODES;
@@ -90,30 +90,9 @@ module el_ftbl_kick #(
   localparam [31:0] NODES_WORD = EL_FT_KICK_NODES;
   localparam [EL_FT_MOVE_W-1:0] MOVES = MOVES_WORD[EL_FT_MOVE_W-1:0];
   localparam [NODE_W:0] NODE_LIMIT = NODES_WORD[NODE_W:0];
-  localparam [NODE_W:0] NODE_ROOTS = 2;
-  localparam [NODE_W-1:0] ROOT_SECOND = 1;
-
-  localparam integer STATE_W = 5;
-  localparam [STATE_W-1:0] KICK_IDLE = 5'd0;
-  localparam [STATE_W-1:0] KICK_READ = 5'd1;
-  localparam [STATE_W-1:0] KICK_READ_WAIT = 5'd2;
-  localparam [STATE_W-1:0] KICK_LOAD = 5'd3;
-  localparam [STATE_W-1:0] KICK_CAPTURE = 5'd4;
-  localparam [STATE_W-1:0] KICK_PICK = 5'd5;
-  localparam [STATE_W-1:0] KICK_PROBE = 5'd6;
-  localparam [STATE_W-1:0] KICK_PROBE_WAIT = 5'd7;
-  localparam [STATE_W-1:0] KICK_MOVE_LOAD = 5'd8;
-  localparam [STATE_W-1:0] KICK_MOVE_READ = 5'd9;
-  localparam [STATE_W-1:0] KICK_MOVE_WAIT = 5'd10;
-  localparam [STATE_W-1:0] KICK_MOVE_SLOT = 5'd11;
-  localparam [STATE_W-1:0] KICK_MOVE_SIG = 5'd12;
-  localparam [STATE_W-1:0] KICK_MOVE_ACK = 5'd13;
-  localparam [STATE_W-1:0] KICK_CLEAN = 5'd14;
-  localparam [STATE_W-1:0] KICK_CLEAN_ACK = 5'd15;
-  localparam [STATE_W-1:0] KICK_FINISH = 5'd16;
-
-  // victim record of a node: parent node, entry in the parent, signature word
-  localparam integer LINK_W = NODE_W + 2 + 64;
+  localparam [31:0] ROOTS_WORD = EL_FT_KICK_ROOTS;
+  localparam [NODE_W:0] NODE_ROOTS = ROOTS_WORD[NODE_W:0];
+  localparam [NODE_W-1:0] ROOT_SECOND = ROOTS_WORD[NODE_W-1:0] - 1'b1;
 
   // ==========================================================================
   // Search tree
@@ -123,39 +102,39 @@ module el_ftbl_kick #(
   // and 1 are the insert's own buckets, locked by the insert. Buckets and
   // depths are flops because every pick compares or reads them; the link
   // records are read only by the moves and sit in a RAM.
-  reg  [          STATE_W-1:0] kick_state_q;
-  reg  [       EL_FT_OP_W-1:0] kick_op_q;
-  reg                          kick_found_q;
-  reg                          kick_blocked_q;
-  reg                          abort_q;
-  reg                          collide_q;
-  reg                          root_space_q;
-  reg  [                  1:0] root_entry_q;
-  reg                          clean_failed_q;
-  reg  [EL_FT_CLEAR_TRY_W-1:0] clean_tries_q;
-  reg  [               BW-1:0] node_bucket_q                       [0:NODES-1];
-  reg  [     EL_FT_MOVE_W-1:0] node_depth_q                        [0:NODES-1];
-  reg  [             NODE_W:0] node_count_q;
-  reg  [           NODE_W-1:0] read_node_q;
-  reg  [           NODE_W-1:0] expand_q;
-  reg  [                  1:0] try_q;
-  reg  [                 63:0] kick_word_q                         [      0:3];
-  reg  [           NODE_W-1:0] move_node_q;
-  reg  [                  1:0] move_free_q;
-  reg  [                  1:0] move_beat_q;
-  reg  [        EL_SLOT_W-1:0] finish_slot_q;
+  reg  [EL_FT_KICK_STATE_W-1:0] kick_state_q;
+  reg  [        EL_FT_OP_W-1:0] kick_op_q;
+  reg                           kick_found_q;
+  reg                           kick_blocked_q;
+  reg                           abort_q;
+  reg                           collide_q;
+  reg                           root_space_q;
+  reg  [                   1:0] root_entry_q;
+  reg                           clean_failed_q;
+  reg  [ EL_FT_CLEAR_TRY_W-1:0] clean_tries_q;
+  reg  [                BW-1:0] node_bucket_q                       [0:NODES-1];
+  reg  [      EL_FT_MOVE_W-1:0] node_depth_q                        [0:NODES-1];
+  reg  [              NODE_W:0] node_count_q;
+  reg  [            NODE_W-1:0] read_node_q;
+  reg  [            NODE_W-1:0] expand_q;
+  reg  [                   1:0] try_q;
+  reg  [                  63:0] kick_word_q                         [      0:3];
+  reg  [            NODE_W-1:0] move_node_q;
+  reg  [                   1:0] move_free_q;
+  reg  [                   1:0] move_beat_q;
+  reg  [         EL_SLOT_W-1:0] finish_slot_q;
 
-  wire [           NODE_W-1:0] new_node = node_count_q[NODE_W-1:0];
+  wire [            NODE_W-1:0] new_node = node_count_q[NODE_W-1:0];
 
   localparam [31:0] CLEAR_TRIES_WORD = EL_FT_CLEAR_TRIES;
   localparam [EL_FT_CLEAR_TRY_W-1:0] CLEAR_TRIES = CLEAR_TRIES_WORD[EL_FT_CLEAR_TRY_W-1:0];
 
   // The search states issue only block reads and probes, so it can stop at
   // the next state that waits for nothing.
-  wire search_state = kick_state_q == KICK_READ || kick_state_q == KICK_READ_WAIT
-                      || kick_state_q == KICK_LOAD || kick_state_q == KICK_CAPTURE
-                      || kick_state_q == KICK_PICK || kick_state_q == KICK_PROBE
-                      || kick_state_q == KICK_PROBE_WAIT;
+  wire search_state = kick_state_q == EL_FT_KICK_READ || kick_state_q == EL_FT_KICK_READ_WAIT
+                      || kick_state_q == EL_FT_KICK_LOAD || kick_state_q == EL_FT_KICK_CAPTURE
+                      || kick_state_q == EL_FT_KICK_PICK || kick_state_q == EL_FT_KICK_PROBE
+                      || kick_state_q == EL_FT_KICK_PROBE_WAIT;
   wire clean_retry = clean_failed_q && clean_tries_q != CLEAR_TRIES;
 
   // ==========================================================================
@@ -213,10 +192,10 @@ module el_ftbl_kick #(
       .DEPTH(NODES)
   ) u_block (
       .clk  (clk),
-      .re   (kick_state_q == KICK_LOAD),
+      .re   (kick_state_q == EL_FT_KICK_LOAD),
       .raddr(expand_q),
       .rdata(expand_block),
-      .we   (kick_state_q == KICK_READ_WAIT && beat_valid),
+      .we   (kick_state_q == EL_FT_KICK_READ_WAIT && beat_valid),
       .waddr(read_node_q),
       .wdata(beat_data)
   );
@@ -224,17 +203,17 @@ module el_ftbl_kick #(
   // ==========================================================================
   // Link records of the nodes
   // ==========================================================================
-  wire [LINK_W-1:0] move_link;
+  wire [EL_FT_LINK_W-1:0] move_link;
 
   el_ram_1r1w #(
-      .WIDTH(LINK_W),
+      .WIDTH(EL_FT_LINK_W),
       .DEPTH(NODES)
   ) u_link (
       .clk  (clk),
-      .re   (kick_state_q == KICK_MOVE_LOAD),
+      .re   (kick_state_q == EL_FT_KICK_MOVE_LOAD),
       .raddr(move_node_q),
       .rdata(move_link),
-      .we   (kick_state_q == KICK_PROBE_WAIT && probe_answer && !probe_hit),
+      .we   (kick_state_q == EL_FT_KICK_PROBE_WAIT && probe_answer && !probe_hit),
       .waddr(new_node),
       .wdata({try_word, try_q, expand_q})
   );
@@ -251,7 +230,7 @@ module el_ftbl_kick #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick_state_q   <= KICK_IDLE;
+      kick_state_q   <= EL_FT_KICK_IDLE;
       kick_op_q      <= {EL_FT_OP_W{1'b0}};
       kick_found_q   <= 1'b0;
       kick_blocked_q <= 1'b0;
@@ -275,7 +254,7 @@ module el_ftbl_kick #(
       end
 
       case (kick_state_q)
-        KICK_IDLE: begin
+        EL_FT_KICK_IDLE: begin
           abort_q <= 1'b0;
           if (start_valid) collide_q <= 1'b0;
           if (start_valid) begin
@@ -286,133 +265,134 @@ module el_ftbl_kick #(
             node_count_q   <= NODE_ROOTS;
             read_node_q    <= {NODE_W{1'b0}};
             expand_q       <= {NODE_W{1'b0}};
-            kick_state_q   <= KICK_READ;
+            kick_state_q   <= EL_FT_KICK_READ;
           end
         end
 
         // block reads: the two roots first, then each new node
-        KICK_READ: begin
-          if (ar_taken) kick_state_q <= KICK_READ_WAIT;
-          else if (abort_q) kick_state_q <= KICK_FINISH;
+        EL_FT_KICK_READ: begin
+          if (ar_taken) kick_state_q <= EL_FT_KICK_READ_WAIT;
+          else if (abort_q) kick_state_q <= EL_FT_KICK_FINISH;
         end
-        KICK_READ_WAIT: begin
+        EL_FT_KICK_READ_WAIT: begin
           if (beat_valid) begin
             if (beat_error || abort_q) begin
               kick_blocked_q <= 1'b0;
-              kick_state_q   <= KICK_FINISH;
+              kick_state_q   <= EL_FT_KICK_FINISH;
             end else if (read_root && beat_hit) begin
               // A flow with the insert's fingerprint was stored in a root
               // bucket while the insert waited, which makes it a collision.
               kick_blocked_q <= 1'b0;
               collide_q      <= 1'b1;
-              kick_state_q   <= KICK_FINISH;
+              kick_state_q   <= EL_FT_KICK_FINISH;
             end else if (read_root && read_node_q == ROOT_SECOND && (root_space_q || beat_space)) begin
               // An entry freed in a root bucket while the insert waited takes
               // the new flow without a move, the first bucket's before the
               // second's.
               kick_blocked_q <= 1'b0;
               kick_found_q   <= 1'b1;
-              kick_state_q   <= KICK_FINISH;
+              kick_state_q   <= EL_FT_KICK_FINISH;
             end else if (read_root) begin
               root_space_q <= beat_space;
               root_entry_q <= beat_space_entry;
               read_node_q  <= ROOT_SECOND;
-              kick_state_q <= (read_node_q == ROOT_SECOND) ? KICK_LOAD : KICK_READ;
+              kick_state_q <= (read_node_q == ROOT_SECOND) ? EL_FT_KICK_LOAD : EL_FT_KICK_READ;
             end else if (beat_space) begin
               kick_blocked_q <= 1'b0;
               abort_q        <= 1'b0;
               move_node_q    <= read_node_q;
               move_free_q    <= beat_space_entry;
-              kick_state_q   <= KICK_MOVE_LOAD;
+              kick_state_q   <= EL_FT_KICK_MOVE_LOAD;
             end else begin
               if (try_last) begin
                 try_q        <= 2'd0;
-                kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
+                kick_state_q <= expand_last ? EL_FT_KICK_FINISH : EL_FT_KICK_LOAD;
                 expand_q     <= expand_q + 1'b1;
               end else begin
                 try_q        <= try_q + 2'd1;
-                kick_state_q <= KICK_PICK;
+                kick_state_q <= EL_FT_KICK_PICK;
               end
             end
           end
         end
 
         // breadth-first expansion of one node
-        KICK_LOAD: kick_state_q <= abort_q ? KICK_FINISH : KICK_CAPTURE;
-        KICK_CAPTURE: begin
+        EL_FT_KICK_LOAD: kick_state_q <= abort_q ? EL_FT_KICK_FINISH : EL_FT_KICK_CAPTURE;
+        EL_FT_KICK_CAPTURE: begin
           try_q        <= 2'd0;
-          kick_state_q <= abort_q ? KICK_FINISH : KICK_PICK;
+          kick_state_q <= abort_q ? EL_FT_KICK_FINISH : EL_FT_KICK_PICK;
         end
-        KICK_PICK: begin
+        EL_FT_KICK_PICK: begin
           if (try_locked) begin
             kick_blocked_q <= 1'b1;
           end
           if (abort_q) begin
-            kick_state_q <= KICK_FINISH;
+            kick_state_q <= EL_FT_KICK_FINISH;
           end else if (try_usable) begin
-            kick_state_q <= KICK_PROBE;
+            kick_state_q <= EL_FT_KICK_PROBE;
           end else if (try_last) begin
             try_q        <= 2'd0;
             expand_q     <= expand_q + 1'b1;
-            kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
+            kick_state_q <= expand_last ? EL_FT_KICK_FINISH : EL_FT_KICK_LOAD;
           end else begin
             try_q <= try_q + 2'd1;
           end
         end
-        KICK_PROBE: begin
-          if (probe_taken) kick_state_q <= KICK_PROBE_WAIT;
-          else if (abort_q) kick_state_q <= KICK_FINISH;
+        EL_FT_KICK_PROBE: begin
+          if (probe_taken) kick_state_q <= EL_FT_KICK_PROBE_WAIT;
+          else if (abort_q) kick_state_q <= EL_FT_KICK_FINISH;
         end
-        KICK_PROBE_WAIT: begin
+        EL_FT_KICK_PROBE_WAIT: begin
           if (probe_answer) begin
             if (abort_q) begin
-              kick_state_q <= KICK_FINISH;
+              kick_state_q <= EL_FT_KICK_FINISH;
             end else if (probe_hit) begin
               if (try_last) begin
                 try_q        <= 2'd0;
                 expand_q     <= expand_q + 1'b1;
-                kick_state_q <= expand_last ? KICK_FINISH : KICK_LOAD;
+                kick_state_q <= expand_last ? EL_FT_KICK_FINISH : EL_FT_KICK_LOAD;
               end else begin
                 try_q        <= try_q + 2'd1;
-                kick_state_q <= KICK_PICK;
+                kick_state_q <= EL_FT_KICK_PICK;
               end
             end else begin
               node_count_q <= node_count_q + 1'b1;
               read_node_q  <= new_node;
-              kick_state_q <= KICK_READ;
+              kick_state_q <= EL_FT_KICK_READ;
             end
           end
         end
 
         // moves backwards from the free entry
-        KICK_MOVE_LOAD: kick_state_q <= KICK_MOVE_READ;
-        KICK_MOVE_READ: begin
+        EL_FT_KICK_MOVE_LOAD: kick_state_q <= EL_FT_KICK_MOVE_READ;
+        EL_FT_KICK_MOVE_READ: begin
           if (ar_taken) begin
             move_beat_q  <= 2'd0;
-            kick_state_q <= KICK_MOVE_WAIT;
+            kick_state_q <= EL_FT_KICK_MOVE_WAIT;
           end
         end
-        KICK_MOVE_WAIT: begin
+        EL_FT_KICK_MOVE_WAIT: begin
           if (beat_valid) begin
             move_beat_q <= move_beat_q + 2'd1;
             if (move_beat_q == 2'd3) begin
-              kick_state_q <= (writes_error || beat_error) ? KICK_CLEAN : KICK_MOVE_SLOT;
+              kick_state_q <= (writes_error || beat_error) ? EL_FT_KICK_CLEAN
+                                                           : EL_FT_KICK_MOVE_SLOT;
             end
           end
         end
-        KICK_MOVE_SLOT: if (aw_taken) kick_state_q <= KICK_MOVE_SIG;
-        KICK_MOVE_SIG:  if (aw_taken) kick_state_q <= KICK_MOVE_ACK;
-        KICK_MOVE_ACK: begin
+        EL_FT_KICK_MOVE_SLOT: if (aw_taken) kick_state_q <= EL_FT_KICK_MOVE_SIG;
+        EL_FT_KICK_MOVE_SIG:  if (aw_taken) kick_state_q <= EL_FT_KICK_MOVE_ACK;
+        EL_FT_KICK_MOVE_ACK: begin
           if (writes_done) begin
             if (writes_error) begin
-              kick_state_q <= KICK_CLEAN;
+              kick_state_q <= EL_FT_KICK_CLEAN;
             end else if (move_last) begin
               kick_found_q <= 1'b1;
-              kick_state_q <= KICK_FINISH;
+              kick_state_q <= EL_FT_KICK_FINISH;
             end else begin
               move_free_q  <= move_entry;
               move_node_q  <= move_parent;
-              kick_state_q <= KICK_MOVE_LOAD;
+              kick_state_q <= EL_FT_KICK_MOVE_LOAD;
             end
           end
         end
@@ -420,46 +400,46 @@ module el_ftbl_kick #(
         // A failed move leaves its target entry cleared, which removes both a
         // half-written copy and the old copy of the flow moved before it. A
         // clear that fails is written again, up to the attempt limit.
-        KICK_CLEAN: begin
+        EL_FT_KICK_CLEAN: begin
           if (aw_taken) begin
             clean_failed_q <= 1'b0;
             clean_tries_q  <= clean_tries_q + 1'b1;
-            kick_state_q   <= KICK_CLEAN_ACK;
+            kick_state_q   <= EL_FT_KICK_CLEAN_ACK;
           end
         end
-        KICK_CLEAN_ACK: begin
+        EL_FT_KICK_CLEAN_ACK: begin
           if (write_failed) begin
             clean_failed_q <= 1'b1;
           end
-          if (writes_done) kick_state_q <= clean_retry ? KICK_CLEAN : KICK_FINISH;
+          if (writes_done) kick_state_q <= clean_retry ? EL_FT_KICK_CLEAN : EL_FT_KICK_FINISH;
         end
-        default: kick_state_q <= KICK_IDLE;
+        default: kick_state_q <= EL_FT_KICK_IDLE;
       endcase
     end
   end
 
   // tree nodes and the blocks and slot in use
   always @(posedge clk) begin
-    if (kick_state_q == KICK_CAPTURE) begin
+    if (kick_state_q == EL_FT_KICK_CAPTURE) begin
       kick_word_q[0] <= expand_block[0+:64];
       kick_word_q[1] <= expand_block[64+:64];
       kick_word_q[2] <= expand_block[128+:64];
       kick_word_q[3] <= expand_block[192+:64];
     end
-    if (kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error && move_last) begin
+    if (kick_state_q == EL_FT_KICK_MOVE_ACK && writes_done && !writes_error && move_last) begin
       finish_slot_q <= {node_bucket_q[move_parent], move_entry};
     end
-    if (kick_state_q == KICK_READ_WAIT && read_root && read_node_q == ROOT_SECOND) begin
+    if (kick_state_q == EL_FT_KICK_READ_WAIT && read_root && read_node_q == ROOT_SECOND) begin
       finish_slot_q <= root_space_q ? {node_bucket_q[0], root_entry_q}
                                     : {node_bucket_q[ROOT_SECOND], beat_space_entry};
     end
-    if (kick_state_q == KICK_IDLE && start_valid) begin
+    if (kick_state_q == EL_FT_KICK_IDLE && start_valid) begin
       node_bucket_q[0] <= start_bucket1;
       node_bucket_q[1] <= start_bucket2;
       node_depth_q[0]  <= {EL_FT_MOVE_W{1'b0}};
       node_depth_q[1]  <= {EL_FT_MOVE_W{1'b0}};
     end
-    if (kick_state_q == KICK_PROBE_WAIT && probe_answer && !probe_hit) begin
+    if (kick_state_q == EL_FT_KICK_PROBE_WAIT && probe_answer && !probe_hit) begin
       node_bucket_q[new_node] <= try_bucket;
       node_depth_q[new_node]  <= node_depth_q[expand_q] + 1'b1;
     end
@@ -486,21 +466,22 @@ module el_ftbl_kick #(
   always @(*) begin
     desc = {EL_FT_WD_W{1'b0}};
     desc[EL_FT_WD_KICK_LSB] = 1'b1;
-    if (kick_state_q == KICK_MOVE_SLOT) begin
+    if (kick_state_q == EL_FT_KICK_MOVE_SLOT) begin
       desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
       desc[EL_FT_WD_LEN_LSB+:4]  = 4'd3;
     end else begin
       desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
-      desc[EL_FT_WD_MODE_LSB+:2] = (kick_state_q == KICK_CLEAN) ? EL_FT_SIG_CLEAR : EL_FT_SIG_SET;
+      desc[EL_FT_WD_MODE_LSB+:2] = (kick_state_q == EL_FT_KICK_CLEAN) ? EL_FT_SIG_CLEAR
+                                                                      : EL_FT_SIG_SET;
       desc[EL_FT_WD_ENTRY_LSB+:2] = move_free_q;
       desc[EL_FT_WD_OP_LSB+:NODE_W] = move_node_q;
       desc[EL_FT_WD_VALUE_LSB+:64] = move_word;
     end
   end
 
-  wire search_read = kick_state_q == KICK_READ;
+  wire search_read = kick_state_q == EL_FT_KICK_READ;
 
-  assign ar_request = search_read || kick_state_q == KICK_MOVE_READ;
+  assign ar_request = search_read || kick_state_q == EL_FT_KICK_MOVE_READ;
   assign ar_block = search_read;
   assign ar_offset = search_read ? block_offset(
       node_bucket_q[read_node_q]
@@ -508,44 +489,44 @@ module el_ftbl_kick #(
       source_slot
   );
   assign ar_len = search_read ? 8'd0 : 8'd3;
-  assign aw_request = kick_state_q == KICK_MOVE_SLOT || kick_state_q == KICK_MOVE_SIG
-                      || kick_state_q == KICK_CLEAN;
-  assign aw_block = kick_state_q != KICK_MOVE_SLOT;
-  assign aw_offset = (kick_state_q == KICK_MOVE_SLOT) ? slot_offset(
+  assign aw_request = kick_state_q == EL_FT_KICK_MOVE_SLOT || kick_state_q == EL_FT_KICK_MOVE_SIG
+                      || kick_state_q == EL_FT_KICK_CLEAN;
+  assign aw_block = kick_state_q != EL_FT_KICK_MOVE_SLOT;
+  assign aw_offset = (kick_state_q == EL_FT_KICK_MOVE_SLOT) ? slot_offset(
       target_slot
   ) : block_offset(
       node_bucket_q[move_node_q]
   );
-  assign aw_len = (kick_state_q == KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
+  assign aw_len = (kick_state_q == EL_FT_KICK_MOVE_SLOT) ? 8'd3 : 8'd0;
   assign aw_desc = desc;
   assign aw_bucket = node_bucket_q[move_node_q];
 
-  assign beat_block = kick_state_q == KICK_READ_WAIT;
-  assign beat_root = kick_state_q == KICK_READ_WAIT && read_root;
+  assign beat_block = kick_state_q == EL_FT_KICK_READ_WAIT;
+  assign beat_root = kick_state_q == EL_FT_KICK_READ_WAIT && read_root;
   assign beat_block_index = read_node_q;
   assign beat_slot_index = move_beat_q;
 
   // a bucket is locked when its victim is probed and kept while it is a node
   assign lock_query_bucket = try_bucket;
-  assign lock_set_valid = kick_state_q == KICK_PICK && try_usable && !abort_q;
+  assign lock_set_valid = kick_state_q == EL_FT_KICK_PICK && try_usable && !abort_q;
   assign lock_set_index = new_node;
   assign lock_set_bucket = try_bucket;
-  assign lock_clear_valid = kick_state_q == KICK_PROBE_WAIT && probe_answer && probe_hit;
+  assign lock_clear_valid = kick_state_q == EL_FT_KICK_PROBE_WAIT && probe_answer && probe_hit;
   assign lock_clear_index = new_node;
-  assign lock_clear_all = kick_state_q == KICK_FINISH;
+  assign lock_clear_all = kick_state_q == EL_FT_KICK_FINISH;
 
-  assign probe_request = kick_state_q == KICK_PROBE;
+  assign probe_request = kick_state_q == EL_FT_KICK_PROBE;
   assign probe_fp = try_fp;
   assign probe_slot = try_slot;
 
-  assign finish_valid = kick_state_q == KICK_FINISH;
+  assign finish_valid = kick_state_q == EL_FT_KICK_FINISH;
   assign finish_found = kick_found_q;
   assign finish_blocked = kick_blocked_q && !abort_q;
   assign finish_aborted = abort_q && !kick_found_q && !collide_q;
   assign finish_collided = collide_q;
   assign finish_slot = finish_slot_q;
-  assign move_done = kick_state_q == KICK_MOVE_ACK && writes_done && !writes_error;
-  assign busy = kick_state_q != KICK_IDLE;
+  assign move_done = kick_state_q == EL_FT_KICK_MOVE_ACK && writes_done && !writes_error;
+  assign busy = kick_state_q != EL_FT_KICK_IDLE;
   assign searching = search_state;
   assign kick_op = kick_op_q;
 

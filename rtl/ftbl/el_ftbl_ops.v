@@ -119,11 +119,6 @@ module el_ftbl_ops (
   localparam integer OP_W = EL_FT_OP_W;
   localparam integer BW = EL_BUCKET_W;
 
-  // sweep outcomes
-  localparam [1:0] SWEEP_NONE = 2'd0;
-  localparam [1:0] SWEEP_AGED = 2'd1;
-  localparam [1:0] SWEEP_LOAD = 2'd2;
-
   // ==========================================================================
   // Operation table
   // ==========================================================================
@@ -150,7 +145,6 @@ module el_ftbl_ops (
   reg [              OPS-1:0] op_read_failed;
   reg [   EL_FT_SEARCH_W-1:0] op_searches     [0:OPS-1];
   reg [              OPS-1:0] op_clear_failed;
-
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
     first_bucket = lock_bucket1[op*BW+:BW];
@@ -639,10 +633,10 @@ module el_ftbl_ops (
       op_found[alloc_op]    <= 1'b0;
       op_space[alloc_op]    <= 1'b0;
       op_mismatch[alloc_op] <= 1'b0;
-      op_status[alloc_op]   <= SWEEP_NONE;
+      op_status[alloc_op]   <= EL_FT_SWEEP_NONE;
       if (head_ready) begin
         // A delete by aging is counted like a flow aged off-chip.
-        if (head_kind == EL_FTQ_DELETE && head_create) op_status[alloc_op] <= SWEEP_AGED;
+        if (head_kind == EL_FTQ_DELETE && head_create) op_status[alloc_op] <= EL_FT_SWEEP_AGED;
         op_tag[alloc_op]    <= head_tag;
         op_fp[alloc_op]     <= head_fp;
         op_slot[alloc_op]   <= head_slot;
@@ -699,7 +693,7 @@ module el_ftbl_ops (
         op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD];
       end
       if (s2_key_q && s2_beat_q == 3'd1 && s2_failed) begin
-        op_status[s2_op_q] <= SWEEP_NONE;
+        op_status[s2_op_q] <= EL_FT_SWEEP_NONE;
       end
     end
 
@@ -708,7 +702,7 @@ module el_ftbl_ops (
       if (probe_hit && op_slot[sweep_op][1:0] != 2'd3) begin
         op_free[sweep_op] <= {1'b0, op_slot[sweep_op][1:0]} + 3'd1;
       end else if (!probe_hit) begin
-        op_status[sweep_op] <= op_held[sweep_op] ? SWEEP_LOAD : SWEEP_AGED;
+        op_status[sweep_op] <= op_held[sweep_op] ? EL_FT_SWEEP_LOAD : EL_FT_SWEEP_AGED;
       end
     end
 

@@ -33,17 +33,13 @@ module el_ftbl_refuse (
 );
 
   // ==========================================================================
-  // Sizes and states
+  // Sizes
   // ==========================================================================
   localparam integer ENTRIES = EL_FT_REFUSALS;
   localparam integer ENTRY_W = EL_FT_REFUSAL_W;
   localparam integer BW = EL_BUCKET_W;
   localparam integer TICK_W = EL_FT_REFUSE_TICK_LOG2;
   localparam [EL_FT_REFUSE_AGE_W-1:0] AGE_LAST = {EL_FT_REFUSE_AGE_W{1'b1}};
-
-  localparam [1:0] CHECK_IDLE = 2'd0;
-  localparam [1:0] CHECK_COMPARE = 2'd1;
-  localparam [1:0] CHECK_RESULT = 2'd2;
 
   // ==========================================================================
   // Entries
@@ -75,7 +71,7 @@ module el_ftbl_refuse (
   reg  [           ENTRIES-1:0] record_same;
   integer                       index;
 
-  assign check_take = check_state_q == CHECK_IDLE && check_valid;
+  assign check_take = check_state_q == EL_FT_CHECK_IDLE && check_valid;
 
   always @(*) begin
     for (index = 0; index < ENTRIES; index = index + 1) begin
@@ -90,16 +86,16 @@ module el_ftbl_refuse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_state_q <= CHECK_IDLE;
+      check_state_q <= EL_FT_CHECK_IDLE;
       check_hit_q   <= 1'b0;
     end else begin
       case (check_state_q)
-        CHECK_IDLE: if (check_valid) check_state_q <= CHECK_COMPARE;
-        CHECK_COMPARE: begin
+        EL_FT_CHECK_IDLE: if (check_valid) check_state_q <= EL_FT_CHECK_COMPARE;
+        EL_FT_CHECK_COMPARE: begin
           check_hit_q   <= |compare_hit;
-          check_state_q <= CHECK_RESULT;
+          check_state_q <= EL_FT_CHECK_RESULT;
         end
-        default: check_state_q <= CHECK_IDLE;
+        default: check_state_q <= EL_FT_CHECK_IDLE;
       endcase
     end
   end
@@ -112,7 +108,7 @@ module el_ftbl_refuse (
     end
   end
 
-  assign result_valid   = check_state_q == CHECK_RESULT;
+  assign result_valid   = check_state_q == EL_FT_CHECK_RESULT;
   assign result_op      = check_op_q;
   assign result_refused = check_hit_q;
 

@@ -67,17 +67,8 @@ module el_ftbl_respond #(
   localparam integer OPS = EL_FT_OPS;
   localparam integer OP_W = EL_FT_OP_W;
   localparam integer BW = EL_BUCKET_W;
-  localparam integer KEY_HIGH_W = EL_KEY_W - EL_AXI_DATA_W;
-  localparam integer RSP_W = EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_LKS_W + EL_SLOT_W + EL_CTX_W;
   localparam [BW-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
   localparam [BW-1:0] BUCKET_ONE = 1;
-
-  localparam [1:0] SWEEP_AGED = 2'd1;
-  localparam [1:0] SWEEP_LOAD = 2'd2;
-
-  localparam [1:0] BUILD_IDLE = 2'd0;
-  localparam [1:0] BUILD_READ = 2'd1;
-  localparam [1:0] BUILD_OUT = 2'd2;
 
   // ==========================================================================
   // Selection
@@ -87,7 +78,7 @@ module el_ftbl_respond #(
   wire [ OPS-1:0] build_grant;
   wire            build_any;
   wire [OP_W-1:0] build_pick;
-  wire            build_accept = build_state_q == BUILD_IDLE && build_any;
+  wire            build_accept = build_state_q == EL_FT_BUILD_IDLE && build_any;
 
   // Requests are registered, and the operation answered in the last cycle
   // is still in them.
@@ -164,27 +155,27 @@ module el_ftbl_respond #(
   // and reported as a full table.
   wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
   wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_read_error;
-  wire build_load = build_sweep && op_status == SWEEP_LOAD && !op_error;
+  wire build_load = build_sweep && op_status == EL_FT_SWEEP_LOAD && !op_error;
   wire build_delete = op_kind == EL_FT_KIND_DELETE;
-  wire build_aged = build_sweep && op_status == SWEEP_AGED && !op_error;
-  wire delete_aged = build_delete && op_status == SWEEP_AGED;
-  assign build_done = build_state_q == BUILD_OUT
+  wire build_aged = build_sweep && op_status == EL_FT_SWEEP_AGED && !op_error;
+  wire delete_aged = build_delete && op_status == EL_FT_SWEEP_AGED;
+  assign build_done = build_state_q == EL_FT_BUILD_OUT
                     && (build_sweep ? (!build_load || !age_valid_q) : rsp_in_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_state_q <= BUILD_IDLE;
+      build_state_q <= EL_FT_BUILD_IDLE;
       build_op_q    <= {OP_W{1'b0}};
     end else begin
       case (build_state_q)
-        BUILD_IDLE: begin
+        EL_FT_BUILD_IDLE: begin
           if (build_accept) begin
             build_op_q    <= build_pick;
-            build_state_q <= BUILD_READ;
+            build_state_q <= EL_FT_BUILD_READ;
           end
         end
-        BUILD_READ: build_state_q <= BUILD_OUT;
-        default: if (build_done) build_state_q <= BUILD_IDLE;
+        EL_FT_BUILD_READ: build_state_q <= EL_FT_BUILD_OUT;
+        default: if (build_done) build_state_q <= EL_FT_BUILD_IDLE;
       endcase
     end
   end
@@ -204,11 +195,11 @@ module el_ftbl_respond #(
   wire [EL_SLOT_W-1:0] rsp_slot = !rsp_full ? op_slot
                                 : op_read_error ? EL_FTQ_FULL_ERROR[EL_SLOT_W-1:0]
                                            : EL_FTQ_FULL_REFUSED[EL_SLOT_W-1:0];
-  wire [RSP_W-1:0] rsp_data;
+  wire [EL_FT_RSP_W-1:0] rsp_data;
   wire [1:0] rsp_count;
 
   el_fifo #(
-      .WIDTH(RSP_W),
+      .WIDTH(EL_FT_RSP_W),
       .DEPTH(2)
   ) u_response (
       .clk      (clk),
@@ -250,7 +241,7 @@ module el_ftbl_respond #(
 
   always @(posedge clk) begin
     if (build_done && build_load) begin
-      age_key_q     <= {read_high[0+:KEY_HIGH_W], read_low};
+      age_key_q     <= {read_high[0+:EL_FT_KEY_HIGH_W], read_low};
       age_bucket1_q <= op_bucket;
       age_bucket2_q <= op_bucket ^ distance;
       age_fp_q      <= op_fp;
@@ -329,7 +320,7 @@ module el_ftbl_respond #(
   assign cnt_inc = cnt_q;
   assign gen_dec_valid = gen_dec_q;
   assign gen_dec_gen = gen_value_q;
-  assign idle = build_state_q == BUILD_IDLE && rsp_count == 2'd0 && !age_valid_q
+  assign idle = build_state_q == EL_FT_BUILD_IDLE && rsp_count == 2'd0 && !age_valid_q
                 && event_count == 3'd0;
 
 endmodule

@@ -66,9 +66,6 @@ module el_ftbl_sweep #(
   localparam [BW-1:0] BUCKET_ONE = 1;
   localparam integer PACE_SHIFT = FLOWS_LOG2 - 1 - EL_FT_PASS_EPOCHS_LOG2;
 
-  localparam [1:0] SWEEP_AGED = 2'd1;
-  localparam [1:0] SWEEP_LOAD = 2'd2;
-
   // ==========================================================================
   // Aging epochs
   // ==========================================================================
@@ -134,8 +131,8 @@ module el_ftbl_sweep #(
   reg  [     2:0] sweep_from_q;
 
   wire sweep_on = table_ready && cfg_sweep_rate != 16'd0;
-  wire done_resume = (done_status == SWEEP_AGED || done_status == SWEEP_LOAD) && !done_error
-                     && done_entry != 2'd3;
+  wire done_resume = (done_status == EL_FT_SWEEP_AGED || done_status == EL_FT_SWEEP_LOAD)
+                     && !done_error && done_entry != 2'd3;
 
   assign sweep_alloc = sweep_on && (sweep_due_q || sweep_behind) && !sweep_active_q && alloc_any
                        && !head_ready && !lock_busy;
@@ -192,15 +189,11 @@ module el_ftbl_sweep #(
   // ==========================================================================
   // Probe port
   // ==========================================================================
-  localparam [1:0] PROBE_IDLE = 2'd0;
-  localparam [1:0] PROBE_SEND = 2'd1;
-  localparam [1:0] PROBE_WAIT = 2'd2;
-
   reg  [          1:0] probe_state_q;
   reg                  probe_kick_q;
   reg  [  EL_FP_W-1:0] probe_fp_q;
   reg  [EL_SLOT_W-1:0] probe_slot_q;
-  wire                 probe_start = probe_state_q == PROBE_IDLE
+  wire                 probe_start = probe_state_q == EL_FT_PROBE_IDLE
                                      && (kick_probe_request || sweep_probe_request);
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,22 +213,22 @@ module el_ftbl_sweep #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe_state_q <= PROBE_IDLE;
+      probe_state_q <= EL_FT_PROBE_IDLE;
     end else begin
       case (probe_state_q)
-        PROBE_IDLE: if (probe_start) probe_state_q <= PROBE_SEND;
-        PROBE_SEND: if (fc_probe_ready) probe_state_q <= PROBE_WAIT;
-        default:    if (fc_probe_rvalid) probe_state_q <= PROBE_IDLE;
+        EL_FT_PROBE_IDLE: if (probe_start) probe_state_q <= EL_FT_PROBE_SEND;
+        EL_FT_PROBE_SEND: if (fc_probe_ready) probe_state_q <= EL_FT_PROBE_WAIT;
+        default:          if (fc_probe_rvalid) probe_state_q <= EL_FT_PROBE_IDLE;
       endcase
     end
   end
 
-  assign kick_probe_taken   = probe_state_q == PROBE_IDLE && kick_probe_request;
-  assign sweep_probe_answer = probe_state_q == PROBE_WAIT && fc_probe_rvalid && !probe_kick_q;
-  assign kick_probe_answer  = probe_state_q == PROBE_WAIT && fc_probe_rvalid && probe_kick_q;
-  assign probe_idle         = probe_state_q == PROBE_IDLE;
+  assign kick_probe_taken   = probe_state_q == EL_FT_PROBE_IDLE && kick_probe_request;
+  assign sweep_probe_answer = probe_state_q == EL_FT_PROBE_WAIT && fc_probe_rvalid && !probe_kick_q;
+  assign kick_probe_answer  = probe_state_q == EL_FT_PROBE_WAIT && fc_probe_rvalid && probe_kick_q;
+  assign probe_idle         = probe_state_q == EL_FT_PROBE_IDLE;
 
-  assign fc_probe_valid = probe_state_q == PROBE_SEND;
+  assign fc_probe_valid = probe_state_q == EL_FT_PROBE_SEND;
   assign fc_probe_fp    = probe_fp_q;
   assign fc_probe_slot  = probe_slot_q;
 

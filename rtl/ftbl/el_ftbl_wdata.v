@@ -69,10 +69,6 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Engine state
   // ==========================================================================
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_LOAD = 2'd1;
-  localparam [1:0] STATE_SEND = 2'd2;
-
   reg  [              1:0] wd_state_q;
   reg  [              1:0] wd_kind;
   reg  [              1:0] wd_mode;
@@ -86,7 +82,7 @@ module el_ftbl_wdata (
   wire                     wd_last = wd_beat_q == wd_len;
   wire                     wd_take = wd_valid_q && axi_wready;
 
-  assign queue_ready = wd_state_q == STATE_IDLE;
+  assign queue_ready = wd_state_q == EL_FT_WD_IDLE;
 
   // ==========================================================================
   // Data memories
@@ -176,7 +172,7 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Beat data
   // ==========================================================================
-  wire [              3:0] form_beat = (wd_state_q == STATE_LOAD) ? 4'd0 : wd_beat_q + 4'd1;
+  wire [              3:0] form_beat = (wd_state_q == EL_FT_WD_LOAD) ? 4'd0 : wd_beat_q + 4'd1;
 
   reg  [EL_AXI_DATA_W-1:0] beat_data;
   reg  [             63:0] old_entry;
@@ -222,7 +218,7 @@ module el_ftbl_wdata (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wd_state_q <= STATE_IDLE;
+      wd_state_q <= EL_FT_WD_IDLE;
       wd_beat_q  <= 4'd0;
       wd_valid_q <= 1'b0;
       wd_kind    <= EL_FT_WRITE_ZERO;
@@ -233,7 +229,7 @@ module el_ftbl_wdata (
       wd_kick    <= 1'b0;
     end else begin
       case (wd_state_q)
-        STATE_IDLE: begin
+        EL_FT_WD_IDLE: begin
           if (queue_valid) begin
             wd_kind    <= queue_desc[EL_FT_WD_KIND_LSB+:2];
             wd_mode    <= queue_desc[EL_FT_WD_MODE_LSB+:2];
@@ -242,18 +238,18 @@ module el_ftbl_wdata (
             wd_value   <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
             wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
             wd_beat_q  <= 4'd0;
-            wd_state_q <= STATE_LOAD;
+            wd_state_q <= EL_FT_WD_LOAD;
           end
         end
-        STATE_LOAD: begin
+        EL_FT_WD_LOAD: begin
           wd_valid_q <= 1'b1;
-          wd_state_q <= STATE_SEND;
+          wd_state_q <= EL_FT_WD_SEND;
         end
         default: begin
           if (wd_take) begin
             if (wd_last) begin
               wd_valid_q <= 1'b0;
-              wd_state_q <= STATE_IDLE;
+              wd_state_q <= EL_FT_WD_IDLE;
             end else begin
               wd_beat_q <= wd_beat_q + 4'd1;
             end
@@ -266,7 +262,7 @@ module el_ftbl_wdata (
   // Read data holds until the next read, so every beat of a descriptor is
   // formed from the one read made when it was taken.
   always @(posedge clk) begin
-    if (wd_state_q == STATE_LOAD || (wd_take && !wd_last)) begin
+    if (wd_state_q == EL_FT_WD_LOAD || (wd_take && !wd_last)) begin
       wd_data_q <= beat_data;
     end
   end
@@ -274,6 +270,6 @@ module el_ftbl_wdata (
   assign axi_wvalid = wd_valid_q;
   assign axi_wdata  = wd_data_q;
   assign axi_wlast  = wd_beat_q == wd_len;
-  assign idle       = wd_state_q == STATE_IDLE && queue_count == 3'd0;
+  assign idle       = wd_state_q == EL_FT_WD_IDLE && queue_count == 3'd0;
 
 endmodule

@@ -362,6 +362,29 @@ localparam integer EL_EVF_GEN          = 2;
 localparam integer EL_EVF_DROPPED      = 3;
 
 // ============================================================================
+// Event ring writer
+// ============================================================================
+localparam integer EL_EVQ_SOURCES       = 5;
+localparam integer EL_EVQ_INDEX_W       = 20;
+localparam integer EL_EVQ_OUTSTANDING   = 4;
+localparam integer EL_EVQ_OUTSTANDING_W = 3;
+localparam integer EL_EVQ_RING_LOG2_MIN = 4;
+localparam integer EL_EVQ_RING_LOG2_MAX = 20;
+
+// ============================================================================
+// Shared blocks
+// ============================================================================
+// Storage above this size is an SRAM macro behind the RAM wrappers
+localparam integer EL_RAM_FLOP_MAX_BITS = 2048;
+localparam integer EL_RAM_REGFILE_WIDTH = 64;
+
+// Read stages between an SRAM FIFO's array and its output
+localparam integer EL_FIFO_SRAM_STAGES = 3;
+
+// Register slice depth on every channel of the AXI arbiter
+localparam integer EL_AXI_SLICE_DEPTH = 2;
+
+// ============================================================================
 // Timers
 // ============================================================================
 localparam integer EL_TIME_W           = 32;

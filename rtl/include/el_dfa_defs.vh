@@ -114,4 +114,14 @@ localparam integer EL_DFA_Q_INFO_LSB     = EL_IMG_WORD_W;
 localparam integer EL_DFA_Q_MATCH        = EL_DFA_Q_INFO_LSB + EL_DFA_MINFO_W;
 localparam integer EL_DFA_Q_W            = EL_DFA_Q_MATCH + 1;
 
+// Last entry of a match-list word
+localparam [3:0] EL_DFA_MATCH_ENTRY_LAST = 4'd15;
+
+// ============================================================================
+// Patch pairs
+// ============================================================================
+// Pairs of a full record word and the pairs inline in an indirection entry
+localparam integer EL_DFA_PAIRS_W        = EL_IMG_WORD_PAIRS * EL_IMG_PAIR_W;
+localparam integer EL_DFA_INLINE_W       = EL_IMG_ENT_INLINE_PAIRS * EL_IMG_PAIR_W;
+
 `endif

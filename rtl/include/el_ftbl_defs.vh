@@ -30,6 +30,21 @@ localparam integer EL_FTQ_FULL_ERROR = 1;
 // EL_BUCKET_W, EL_FP_W, EL_SLOT_W, EL_CTX_W and EL_LKS_W.
 localparam integer EL_FTQ_W = EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_KEY_W + 2 * EL_BUCKET_W + EL_FP_W + 1 + EL_SLOT_W + EL_CTX_W;
 
+// Request fields above kind and tag
+localparam integer EL_FTQ_KEY_LSB = EL_FTQ_KIND_W + EL_FTQ_TAG_W;
+localparam integer EL_FTQ_B1_LSB = EL_FTQ_KEY_LSB + EL_KEY_W;
+localparam integer EL_FTQ_B2_LSB = EL_FTQ_B1_LSB + EL_BUCKET_W;
+localparam integer EL_FTQ_FP_LSB = EL_FTQ_B2_LSB + EL_BUCKET_W;
+localparam integer EL_FTQ_CREATE_LSB = EL_FTQ_FP_LSB + EL_FP_W;
+localparam integer EL_FTQ_SLOT_LSB = EL_FTQ_CREATE_LSB + 1;
+localparam integer EL_FTQ_CTX_LSB = EL_FTQ_SLOT_LSB + EL_SLOT_W;
+
+// Response: kind, tag, status, slot and context
+localparam integer EL_FT_RSP_W = EL_FTQ_KIND_W + EL_FTQ_TAG_W + EL_LKS_W + EL_SLOT_W + EL_CTX_W;
+
+// Key bits beyond the first slot beat
+localparam integer EL_FT_KEY_HIGH_W = EL_KEY_W - EL_AXI_DATA_W;
+
 // ============================================================================
 // Table engine sizes
 // ============================================================================
@@ -40,6 +55,13 @@ localparam integer EL_FT_MOVE_W = 4;
 localparam integer EL_FT_KICK_NODES = 32;
 localparam integer EL_FT_NODE_W = 5;
 localparam integer EL_FT_AGE_W = 8;
+
+// The insert's own two buckets are the roots of the kick-out search tree
+localparam integer EL_FT_KICK_ROOTS = 2;
+
+// Victim record of a search node: parent node, entry in the parent,
+// signature word
+localparam integer EL_FT_LINK_W = EL_FT_NODE_W + 2 + 64;
 
 // Inserts that may hold the kick-out engine, the one it serves included. A
 // further insert with both buckets full is refused at once.
@@ -130,6 +152,58 @@ localparam integer EL_FT_WD_W = EL_FT_WD_KICK_LSB + 1;
 // Clear bursts
 // ============================================================================
 localparam integer EL_FT_CLEAR_BEATS = 16;
+
+// ============================================================================
+// Sweep outcomes
+// ============================================================================
+localparam [1:0] EL_FT_SWEEP_NONE = 2'd0;
+localparam [1:0] EL_FT_SWEEP_AGED = 2'd1;
+localparam [1:0] EL_FT_SWEEP_LOAD = 2'd2;
+
+// ============================================================================
+// Kick-out engine states
+// ============================================================================
+localparam integer EL_FT_KICK_STATE_W = 5;
+localparam [4:0] EL_FT_KICK_IDLE = 5'd0;
+localparam [4:0] EL_FT_KICK_READ = 5'd1;
+localparam [4:0] EL_FT_KICK_READ_WAIT = 5'd2;
+localparam [4:0] EL_FT_KICK_LOAD = 5'd3;
+localparam [4:0] EL_FT_KICK_CAPTURE = 5'd4;
+localparam [4:0] EL_FT_KICK_PICK = 5'd5;
+localparam [4:0] EL_FT_KICK_PROBE = 5'd6;
+localparam [4:0] EL_FT_KICK_PROBE_WAIT = 5'd7;
+localparam [4:0] EL_FT_KICK_MOVE_LOAD = 5'd8;
+localparam [4:0] EL_FT_KICK_MOVE_READ = 5'd9;
+localparam [4:0] EL_FT_KICK_MOVE_WAIT = 5'd10;
+localparam [4:0] EL_FT_KICK_MOVE_SLOT = 5'd11;
+localparam [4:0] EL_FT_KICK_MOVE_SIG = 5'd12;
+localparam [4:0] EL_FT_KICK_MOVE_ACK = 5'd13;
+localparam [4:0] EL_FT_KICK_CLEAN = 5'd14;
+localparam [4:0] EL_FT_KICK_CLEAN_ACK = 5'd15;
+localparam [4:0] EL_FT_KICK_FINISH = 5'd16;
+
+// ============================================================================
+// Small engine states
+// ============================================================================
+// refusal check
+localparam [1:0] EL_FT_CHECK_IDLE = 2'd0;
+localparam [1:0] EL_FT_CHECK_COMPARE = 2'd1;
+localparam [1:0] EL_FT_CHECK_RESULT = 2'd2;
+
+// response build
+localparam [1:0] EL_FT_BUILD_IDLE = 2'd0;
+localparam [1:0] EL_FT_BUILD_READ = 2'd1;
+localparam [1:0] EL_FT_BUILD_OUT = 2'd2;
+
+// sweep probe port
+localparam [1:0] EL_FT_PROBE_IDLE = 2'd0;
+localparam [1:0] EL_FT_PROBE_SEND = 2'd1;
+localparam [1:0] EL_FT_PROBE_WAIT = 2'd2;
+
+// write data engine
+localparam [1:0] EL_FT_WD_IDLE = 2'd0;
+localparam [1:0] EL_FT_WD_LOAD = 2'd1;
+localparam [1:0] EL_FT_WD_SEND = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */
 

@@ -27,6 +27,20 @@ localparam integer EL_PRS_CNT_W = 6;
 // Offsets at or above this are past the parsed part of a frame
 localparam [11:0] EL_PRS_OFF_BEYOND = 12'h800;
 
+// Ingress beat (data, keep, last, port) and the verdict of a dropped frame
+localparam integer EL_PRS_INGRESS_W = EL_AXIS_DATA_W + EL_AXIS_KEEP_W + 1 + EL_PORT_W;
+localparam integer EL_PRS_VD_W = EL_PKT_ID_W + EL_VERDICT_W;
+localparam integer EL_PRS_FRAMES_COUNT_W = $clog2(EL_PRS_FRAMES + 1);
+
+// Header windows of the L3 and L4 stages, addresses of both ends
+localparam integer EL_PRS_L3_W = EL_PRS_L3_BYTES * 8;
+localparam integer EL_PRS_L3_LAST = EL_PRS_L3_BYTES - 1;
+localparam integer EL_PRS_L4_W = EL_PRS_L4_BYTES * 8;
+localparam integer EL_PRS_ADDR_W = EL_PRS_ADDR_BYTES * 8;
+
+// 16-bit words of one beat summed by the checksum stage
+localparam integer EL_PRS_CSUM_WORDS = EL_AXIS_KEEP_W / 2;
+
 // ============================================================================
 // Protocol numbers
 // ============================================================================
@@ -38,6 +52,12 @@ localparam [7:0] EL_PRS_NH_HOP = 8'd0;
 localparam [7:0] EL_PRS_NH_ROUTE = 8'd43;
 localparam [7:0] EL_PRS_NH_FRAG = 8'd44;
 localparam [7:0] EL_PRS_NH_DEST = 8'd60;
+
+// L3 offset after zero, one and two VLAN tags, and the fixed IPv6 header
+localparam [4:0] EL_PRS_L3OFF_NONE = 5'd14;
+localparam [4:0] EL_PRS_L3OFF_ONE = 5'd18;
+localparam [4:0] EL_PRS_L3OFF_TWO = 5'd22;
+localparam [11:0] EL_PRS_IP6_FIXED = 12'd40;
 
 // ============================================================================
 // Beat bus (one ingress beat and its position)
@@ -104,6 +124,9 @@ localparam integer EL_PRS_RS_WHY_LSB = EL_PRS_RS_KIND_LSB + EL_PRS_KIND_W;
 localparam integer EL_PRS_RS_POFF_LSB = EL_PRS_RS_WHY_LSB + EL_PRS_WHY_W;
 localparam integer EL_PRS_RS_PLEN_LSB = EL_PRS_RS_POFF_LSB + EL_OFF_W;
 localparam integer EL_PRS_RS_W = EL_PRS_RS_PLEN_LSB + EL_LEN_W;
+
+// Classification held beside the checksum result
+localparam integer EL_PRS_HOLD_W = EL_PRS_KIND_W + EL_PRS_WHY_W + 2 + EL_OFF_W + EL_LEN_W;
 
 // ============================================================================
 // Counter strobes

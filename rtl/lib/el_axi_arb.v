@@ -2,6 +2,8 @@
 // el_axi_arb.v : AXI4 client merge onto one master port
 // ============================================================================
 
+`include "el_defs.vh"
+
 module el_axi_arb #(
     parameter integer CLIENTS      = 4,
     parameter integer ADDR_WIDTH   = 40,
@@ -90,31 +92,28 @@ module el_axi_arb #(
   localparam integer WRITE_WIDTH = DATA_WIDTH + 1;
   localparam integer RESPONSE_WIDTH = ID_WIDTH + 2;
   localparam integer READ_WIDTH = ID_WIDTH + DATA_WIDTH + 2 + 1;
-  localparam integer SLICE_DEPTH = 2;
   localparam integer ORDER_COUNT_WIDTH = $clog2(ORDER_DEPTH + 1);
-  localparam [2:0] AXI_SIZE_32_BYTES = 3'd5;
-  localparam [1:0] AXI_BURST_INCR = 2'b01;
 
   // Occupancy, unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(SLICE_DEPTH+1)-1:0] axi_aw_slice_count;
+  wire [$clog2(EL_AXI_SLICE_DEPTH+1)-1:0] axi_aw_slice_count;
   wire [$clog2(ORDER_DEPTH+1)-1:0] axi_order_count;
-  wire [$clog2(SLICE_DEPTH+1)-1:0] axi_w_slice_count;
-  wire [$clog2(SLICE_DEPTH+1)-1:0] axi_ar_slice_count;
-  wire [$clog2(SLICE_DEPTH+1)-1:0] axi_b_slice_count;
-  wire [$clog2(SLICE_DEPTH+1)-1:0] axi_r_slice_count;
+  wire [$clog2(EL_AXI_SLICE_DEPTH+1)-1:0] axi_w_slice_count;
+  wire [$clog2(EL_AXI_SLICE_DEPTH+1)-1:0] axi_ar_slice_count;
+  wire [$clog2(EL_AXI_SLICE_DEPTH+1)-1:0] axi_b_slice_count;
+  wire [$clog2(EL_AXI_SLICE_DEPTH+1)-1:0] axi_r_slice_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Write address arbitration
   // ==========================================================================
-  wire [              CLIENTS-1:0] axi_aw_grant;
-  wire                             axi_aw_slice_ready;
-  wire                             axi_order_ready;
-  wire                             axi_aw_open = axi_aw_slice_ready && axi_order_ready;
-  wire                             axi_aw_take = (|(axi_aw_grant & c_awvalid)) && axi_aw_open;
-  reg  [         CLIENT_WIDTH-1:0] axi_aw_client;
-  reg  [        ADDRESS_WIDTH-1:0] axi_aw_payload;
+  wire [CLIENTS-1:0] axi_aw_grant;
+  wire axi_aw_slice_ready;
+  wire axi_order_ready;
+  wire axi_aw_open = axi_aw_slice_ready && axi_order_ready;
+  wire axi_aw_take = (|(axi_aw_grant & c_awvalid)) && axi_aw_open;
+  reg [CLIENT_WIDTH-1:0] axi_aw_client;
+  reg [ADDRESS_WIDTH-1:0] axi_aw_payload;
 
   el_rr_arb #(
       .N(CLIENTS)
@@ -152,7 +151,7 @@ module el_axi_arb #(
 
   el_fifo #(
       .WIDTH(ADDRESS_WIDTH),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(EL_AXI_SLICE_DEPTH)
   ) u_aw_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -167,8 +166,8 @@ module el_axi_arb #(
 
   assign m_awvalid = axi_aw_out_valid;
   assign {m_awid, m_awaddr, m_awlen} = axi_aw_out_payload;
-  assign m_awsize = AXI_SIZE_32_BYTES;
-  assign m_awburst = AXI_BURST_INCR;
+  assign m_awsize = EL_AXI_SIZE_32B;
+  assign m_awburst = EL_AXI_BURST_INCR;
 
   // ==========================================================================
   // Write data order
@@ -227,7 +226,7 @@ module el_axi_arb #(
 
   el_fifo #(
       .WIDTH(WRITE_WIDTH),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(EL_AXI_SLICE_DEPTH)
   ) u_w_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -300,7 +299,7 @@ module el_axi_arb #(
 
   el_fifo #(
       .WIDTH(ADDRESS_WIDTH),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(EL_AXI_SLICE_DEPTH)
   ) u_ar_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -315,8 +314,8 @@ module el_axi_arb #(
 
   assign m_arvalid = axi_ar_out_valid;
   assign {m_arid, m_araddr, m_arlen} = axi_ar_out_payload;
-  assign m_arsize = AXI_SIZE_32_BYTES;
-  assign m_arburst = AXI_BURST_INCR;
+  assign m_arsize = EL_AXI_SIZE_32B;
+  assign m_arburst = EL_AXI_BURST_INCR;
 
   // ==========================================================================
   // Write response routing
@@ -329,7 +328,7 @@ module el_axi_arb #(
 
   el_fifo #(
       .WIDTH(RESPONSE_WIDTH),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(EL_AXI_SLICE_DEPTH)
   ) u_b_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -365,7 +364,7 @@ module el_axi_arb #(
 
   el_fifo #(
       .WIDTH(READ_WIDTH),
-      .DEPTH(SLICE_DEPTH)
+      .DEPTH(EL_AXI_SLICE_DEPTH)
   ) u_r_slice (
       .clk      (clk),
       .rst_n    (rst_n),

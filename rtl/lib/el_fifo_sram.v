@@ -2,6 +2,8 @@
 // el_fifo_sram.v : RAM-backed FIFO with registered show-ahead output
 // ============================================================================
 
+`include "el_defs.vh"
+
 module el_fifo_sram #(
     parameter integer WIDTH = 64,
     parameter integer DEPTH = 64
@@ -22,12 +24,11 @@ module el_fifo_sram #(
   // ==========================================================================
   localparam integer POINTER_WIDTH = $clog2(DEPTH);
   localparam integer COUNT_WIDTH = $clog2(DEPTH + 1);
-  localparam integer STAGE_DEPTH = 3;
-  localparam integer STAGE_COUNT_WIDTH = $clog2(STAGE_DEPTH + 1);
+  localparam integer STAGE_COUNT_WIDTH = $clog2(EL_FIFO_SRAM_STAGES + 1);
   localparam integer DEPTH_LAST = DEPTH - 1;
   localparam [POINTER_WIDTH-1:0] POINTER_LAST = DEPTH_LAST[POINTER_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_FULL = DEPTH[COUNT_WIDTH-1:0];
-  localparam [STAGE_COUNT_WIDTH-1:0] STAGE_LIMIT = STAGE_DEPTH[STAGE_COUNT_WIDTH-1:0];
+  localparam [STAGE_COUNT_WIDTH-1:0] STAGE_LIMIT = EL_FIFO_SRAM_STAGES[STAGE_COUNT_WIDTH-1:0];
 
   // ==========================================================================
   // State
@@ -113,7 +114,7 @@ module el_fifo_sram #(
 
   el_fifo #(
       .WIDTH(WIDTH),
-      .DEPTH(STAGE_DEPTH)
+      .DEPTH(EL_FIFO_SRAM_STAGES)
   ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),

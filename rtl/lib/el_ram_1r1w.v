@@ -2,6 +2,8 @@
 // el_ram_1r1w.v : one-read one-write RAM wrapper
 // ============================================================================
 
+`include "el_defs.vh"
+
 module el_ram_1r1w #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 256
@@ -17,8 +19,7 @@ module el_ram_1r1w #(
 
   localparam integer ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 `ifdef EL_ASAP7
-  localparam integer FLOP_MAX_BITS = 2048;
-  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = (WIDTH * DEPTH > EL_RAM_FLOP_MAX_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif
@@ -48,7 +49,7 @@ module el_ram_1r1w #(
       // ======================================================================
       // Macro selection
       // ======================================================================
-      localparam integer MACRO_WIDTH = 64;
+      localparam integer MACRO_WIDTH = EL_RAM_REGFILE_WIDTH;
       localparam integer MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
       localparam integer MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
       localparam integer DEPTH_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;

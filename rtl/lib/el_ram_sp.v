@@ -2,6 +2,8 @@
 // el_ram_sp.v : one-port RAM wrapper
 // ============================================================================
 
+`include "el_defs.vh"
+
 module el_ram_sp #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 256
@@ -16,8 +18,7 @@ module el_ram_sp #(
 
   localparam integer ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 `ifdef EL_ASAP7
-  localparam integer FLOP_MAX_BITS = 2048;
-  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = (WIDTH * DEPTH > EL_RAM_FLOP_MAX_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif

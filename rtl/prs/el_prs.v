@@ -46,9 +46,6 @@ module el_prs (
     output wire                    idle
 );
 
-  localparam integer BEAT_W = EL_AXIS_DATA_W + EL_AXIS_KEEP_W + 1 + EL_PORT_W;
-  localparam integer VERDICT_W = EL_PKT_ID_W + EL_VERDICT_W;
-  localparam integer COUNT_W = $clog2(EL_PRS_FRAMES + 1);
   localparam [EL_PRS_FRAMES_W-1:0] FRAMES_LIMIT = EL_PRS_FRAMES[EL_PRS_FRAMES_W-1:0];
 
   // ==========================================================================
@@ -96,11 +93,11 @@ module el_prs (
   // ==========================================================================
   // Beats to the packet buffer
   // ==========================================================================
-  wire [BEAT_W-1:0] prs_beat_out;
-  wire [       1:0] prs_beat_count;
+  wire [EL_PRS_INGRESS_W-1:0] prs_beat_out;
+  wire [                 1:0] prs_beat_count;
 
   el_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(EL_PRS_INGRESS_W),
       .DEPTH(2)
   ) u_beat_fifo (
       .clk      (clk),
@@ -267,22 +264,22 @@ module el_prs (
   // ==========================================================================
   // Frame queues
   // ==========================================================================
-  wire                   rec_valid;
-  wire [EL_PRS_FR_W-1:0] rec_data;
-  wire                   res_valid;
-  wire [EL_PRS_RS_W-1:0] res_data;
-  wire                   id_valid;
-  wire [EL_PKT_ID_W-1:0] id_data;
+  wire                             rec_valid;
+  wire [          EL_PRS_FR_W-1:0] rec_data;
+  wire                             res_valid;
+  wire [          EL_PRS_RS_W-1:0] res_data;
+  wire                             id_valid;
+  wire [          EL_PKT_ID_W-1:0] id_data;
 
   // The frame limit keeps these queues from filling; the bound checker
   // asserts it on their input ready and count.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   rec_in_ready;
-  wire [    COUNT_W-1:0] rec_count;
-  wire                   res_in_ready;
-  wire [    COUNT_W-1:0] res_count;
-  wire                   id_in_ready;
-  wire [    COUNT_W-1:0] id_count;
+  wire                             rec_in_ready;
+  wire [EL_PRS_FRAMES_COUNT_W-1:0] rec_count;
+  wire                             res_in_ready;
+  wire [EL_PRS_FRAMES_COUNT_W-1:0] res_count;
+  wire                             id_in_ready;
+  wire [EL_PRS_FRAMES_COUNT_W-1:0] id_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo_sram #(
@@ -369,7 +366,7 @@ module el_prs (
 
   wire [1:0] desc_count;
   wire [1:0] verdict_count;
-  wire [VERDICT_W-1:0] verdict_out;
+  wire [EL_PRS_VD_W-1:0] verdict_out;
 
   el_fifo #(
       .WIDTH(EL_PRS_DESC_W),
@@ -387,7 +384,7 @@ module el_prs (
   );
 
   el_fifo #(
-      .WIDTH(VERDICT_W),
+      .WIDTH(EL_PRS_VD_W),
       .DEPTH(2)
   ) u_verdict_fifo (
       .clk      (clk),

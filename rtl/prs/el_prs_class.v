@@ -22,8 +22,6 @@ module el_prs_class (
     output wire [  EL_PRS_RS_W-1:0] out_result
 );
 
-  localparam integer HOLD_W = EL_PRS_KIND_W + EL_PRS_WHY_W + 2 + EL_OFF_W + EL_LEN_W;
-
   // ==========================================================================
   // Inputs
   // ==========================================================================
@@ -134,10 +132,10 @@ module el_prs_class (
     end
   end
 
-  wire [EL_LEN_W-1:0] cl_payload_len = cl_body_end_s1 - cl_payload_off_s1;
+  wire [     EL_LEN_W-1:0] cl_payload_len = cl_body_end_s1 - cl_payload_off_s1;
 
-  reg  [  HOLD_W-1:0] cl_hold_s2;
-  reg                 cl_valid_s2;
+  reg  [EL_PRS_HOLD_W-1:0] cl_hold_s2;
+  reg                      cl_valid_s2;
 
   always @(posedge clk) begin
     if (cl_valid_s1) begin
@@ -150,9 +148,9 @@ module el_prs_class (
   // ==========================================================================
   // Alignment with the checksum pipeline
   // ==========================================================================
-  reg     [HOLD_W-1:0] cl_hold_delay [0:EL_PRS_CLASS_DELAY-1];
-  reg                  cl_valid_delay[0:EL_PRS_CLASS_DELAY-1];
-  integer              step;
+  reg     [EL_PRS_HOLD_W-1:0] cl_hold_delay [0:EL_PRS_CLASS_DELAY-1];
+  reg                         cl_valid_delay[0:EL_PRS_CLASS_DELAY-1];
+  integer                     step;
 
   always @(posedge clk) begin
     cl_hold_delay[0] <= cl_hold_s2;
@@ -181,7 +179,7 @@ module el_prs_class (
   // ==========================================================================
   // Final outcome
   // ==========================================================================
-  wire [HOLD_W-1:0] cl_hold = cl_hold_delay[EL_PRS_CLASS_DELAY-1];
+  wire [EL_PRS_HOLD_W-1:0] cl_hold = cl_hold_delay[EL_PRS_CLASS_DELAY-1];
   wire [EL_PRS_KIND_W-1:0] cl_hold_kind = cl_hold[0+:EL_PRS_KIND_W];
   wire [EL_PRS_WHY_W-1:0] cl_hold_why = cl_hold[EL_PRS_KIND_W+:EL_PRS_WHY_W];
   wire cl_hold_need_ip = cl_hold[EL_PRS_KIND_W+EL_PRS_WHY_W];

@@ -27,8 +27,6 @@ module el_prs_csum (
     output wire                      out_l4_ok
 );
 
-  localparam integer WORDS = EL_AXIS_KEEP_W / 2;
-
   // ==========================================================================
   // Lane masks
   // ==========================================================================
@@ -88,12 +86,12 @@ module el_prs_csum (
   // ==========================================================================
   // Masked words, first adder level
   // ==========================================================================
-  reg [15:0] cs_word_ip[0:WORDS-1];
-  reg [15:0] cs_word_l4[0:WORDS-1];
+  reg [15:0] cs_word_ip[0:EL_PRS_CSUM_WORDS-1];
+  reg [15:0] cs_word_l4[0:EL_PRS_CSUM_WORDS-1];
   integer word;
 
   always @(*) begin
-    for (word = 0; word < WORDS; word = word + 1) begin
+    for (word = 0; word < EL_PRS_CSUM_WORDS; word = word + 1) begin
       cs_word_ip[word] = {
         cs_mask_ip_s0[2*word] ? cs_data_s0[(2*word)*8+:8] : 8'd0,
         cs_mask_ip_s0[2*word+1] ? cs_data_s0[(2*word+1)*8+:8] : 8'd0

@@ -19,9 +19,6 @@ module el_prs_eth (
 );
 
   localparam [EL_PRS_INDEX_W-1:0] INDEX_MAX = {EL_PRS_INDEX_W{1'b1}};
-  localparam [EL_PRS_L3OFF_W-1:0] L3OFF_NONE = 5'd14;
-  localparam [EL_PRS_L3OFF_W-1:0] L3OFF_ONE = 5'd18;
-  localparam [EL_PRS_L3OFF_W-1:0] L3OFF_TWO = 5'd22;
   localparam [EL_LEN_W-1:0] LEN_MAX = {EL_LEN_W{1'b1}};
 
   // ==========================================================================
@@ -94,7 +91,7 @@ module el_prs_eth (
     eth_done    = eth_first ? 1'b0 : eth_done_q;
     eth_ip4     = eth_first ? 1'b0 : eth_ip4_q;
     eth_ip6     = eth_first ? 1'b0 : eth_ip6_q;
-    eth_l3off   = eth_first ? L3OFF_NONE : eth_l3off_q;
+    eth_l3off   = eth_first ? EL_PRS_L3OFF_NONE : eth_l3off_q;
     eth_type    = eth_type0;
     eth_resolve = 1'b0;
 
@@ -107,10 +104,10 @@ module el_prs_eth (
     end else if (eth_index == 8'd1 && eth_tagged_q && !eth_done_q) begin
       eth_resolve = 1'b1;
       if (!eth_tag1) begin
-        eth_l3off = L3OFF_ONE;
+        eth_l3off = EL_PRS_L3OFF_ONE;
         eth_type  = eth_type1;
       end else begin
-        eth_l3off = L3OFF_TWO;
+        eth_l3off = EL_PRS_L3OFF_TWO;
         // A third tag is left as non-IP
         eth_type  = eth_tag2 ? eth_type0 : eth_type2;
       end
@@ -129,7 +126,7 @@ module el_prs_eth (
       eth_done_q   <= 1'b0;
       eth_ip4_q    <= 1'b0;
       eth_ip6_q    <= 1'b0;
-      eth_l3off_q  <= L3OFF_NONE;
+      eth_l3off_q  <= EL_PRS_L3OFF_NONE;
     end else if (in_valid) begin
       eth_tagged_q <= eth_tagged;
       eth_done_q   <= eth_done;

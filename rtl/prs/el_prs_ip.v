@@ -16,10 +16,6 @@ module el_prs_ip (
     output wire [EL_PRS_ST_W-1:0] out_state
 );
 
-  localparam integer HDR_W = EL_PRS_L3_BYTES * 8;
-  localparam integer LAST_BYTE = EL_PRS_L3_BYTES - 1;
-  localparam [EL_PRS_HOFF_W-1:0] IP6_FIXED = 12'd40;
-
   // ==========================================================================
   // Inputs
   // ==========================================================================
@@ -45,15 +41,15 @@ module el_prs_ip (
   wire    [ EL_PRS_INDEX_W-1:0] ip_distance = ip_index - {7'd0, ip_l3off[4]};
   wire    [                4:0] ip_start_lane = {1'b0, ip_l3off[3:0]};
 
-  reg     [          HDR_W-1:0] ip_hdr_q;
+  reg     [    EL_PRS_L3_W-1:0] ip_hdr_q;
   reg                           ip_seen_first_q;
   reg                           ip_seen_last_q;
-  reg     [          HDR_W-1:0] ip_hdr;
+  reg     [    EL_PRS_L3_W-1:0] ip_hdr;
   reg     [EL_PRS_L3_BYTES-1:0] ip_capture;
   integer                       hbyte;
 
   always @(*) begin
-    ip_hdr = ip_first ? {HDR_W{1'b0}} : ip_hdr_q;
+    ip_hdr = ip_first ? {EL_PRS_L3_W{1'b0}} : ip_hdr_q;
     for (hbyte = 0; hbyte < EL_PRS_L3_BYTES; hbyte = hbyte + 1) begin
       if (ip_start_lane + hbyte[4:0] >= 5'd16) begin
         ip_capture[hbyte] = ip_active && (ip_distance == 8'd1);
@@ -67,7 +63,7 @@ module el_prs_ip (
   end
 
   wire ip_seen_first = (!ip_first && ip_seen_first_q) || ip_capture[0];
-  wire ip_seen_last = (!ip_first && ip_seen_last_q) || ip_capture[LAST_BYTE];
+  wire ip_seen_last = (!ip_first && ip_seen_last_q) || ip_capture[EL_PRS_L3_LAST];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,7 +107,7 @@ module el_prs_ip (
 
   wire ip_nxt_valid = ip_active && ip_seen_last;
   wire [EL_PRS_HOFF_W-1:0] ip_nxt_off =
-      !ip_nxt_valid ? EL_PRS_OFF_BEYOND : ip_is4 ? ip_v4_end : ip_l3off_wide + IP6_FIXED;
+      !ip_nxt_valid ? EL_PRS_OFF_BEYOND : ip_is4 ? ip_v4_end : ip_l3off_wide + EL_PRS_IP6_FIXED;
   wire [7:0] ip_nxt_type = ip_is4 ? ip_proto : ip_next6;
 
   // ==========================================================================

@@ -27,9 +27,6 @@ module el_prs_l4 (
     output wire [   EL_PRS_FR_W-1:0] out_record
 );
 
-  localparam integer L4_W = EL_PRS_L4_BYTES * 8;
-  localparam integer ADDR_W = EL_PRS_ADDR_BYTES * 8;
-
   // ==========================================================================
   // Inputs
   // ==========================================================================
@@ -75,11 +72,11 @@ module el_prs_l4 (
   wire    [               5:0] l4_start_lane = {2'd0, l4_nxt_off[3:0]};
   wire    [               5:0] l4_start_lane_ip = {2'd0, l4_l3off[3:0]};
 
-  reg     [          L4_W-1:0] l4_header_q;
-  reg     [        ADDR_W-1:0] l4_addr_q;
+  reg     [   EL_PRS_L4_W-1:0] l4_header_q;
+  reg     [ EL_PRS_ADDR_W-1:0] l4_addr_q;
   reg     [     EL_PORT_W-1:0] l4_port_q;
-  reg     [          L4_W-1:0] l4_header;
-  reg     [        ADDR_W-1:0] l4_addr;
+  reg     [   EL_PRS_L4_W-1:0] l4_header;
+  reg     [ EL_PRS_ADDR_W-1:0] l4_addr;
   integer                      hbyte;
 
   // Beat of a header byte, counted from the header's first beat
@@ -92,14 +89,14 @@ module el_prs_l4 (
   endfunction
 
   always @(*) begin
-    l4_header = l4_first ? {L4_W{1'b0}} : l4_header_q;
+    l4_header = l4_first ? {EL_PRS_L4_W{1'b0}} : l4_header_q;
     for (hbyte = 0; hbyte < EL_PRS_L4_BYTES; hbyte = hbyte + 1) begin
       if (l4_present && (l4_distance == beat_hop(l4_start_lane + hbyte[5:0]))) begin
         l4_header[hbyte*8+:8] = l4_rotated[hbyte*8+:8];
       end
     end
 
-    l4_addr = l4_first ? {ADDR_W{1'b0}} : l4_addr_q;
+    l4_addr = l4_first ? {EL_PRS_ADDR_W{1'b0}} : l4_addr_q;
     for (hbyte = 0; hbyte < EL_PRS_ADDR_BYTES; hbyte = hbyte + 1) begin
       if (l4_ip && (l4_distance_ip == beat_hop(
               l4_start_lane_ip + hbyte[5:0] + EL_PRS_ADDR_FIRST[5:0]
