@@ -203,18 +203,20 @@ gives the record.
 4. Registers
 ------------
 
-The register map is generated with the C header ``sw/el_regs.h`` from
-``sw/el_regs.csv`` by ``sw/gen_regs.py``. Access types are RO (read only),
-RW (read and write), W1C (write one to clear) and W1S (write one to set,
-reads zero). Every register resets to the value listed. The table below is
-the generated register list.
+The register map and the event record types are generated, with the C
+header ``sw/el_regs.h``, from ``sw/el_regs.csv`` and ``sw/el_events.csv`` by
+``sw/gen_regs.py`` (``make regs``). Access types are RO (read only), RW (read
+and write), W1C (write one to clear) and W1S (write one to set, reads zero).
+Every register resets to the value listed. Bits that no field covers read as
+zero and are ignored when written. VERSION reads 1.0 (MAJOR 1, MINOR 0) for
+the register map given here. The table below is the generated register list.
 
 .. include:: registers.inc.rst
 
 The counters are 64 bits wide at offsets ``0x100 + 8n``. Reading the low word
 captures the high word, and the next read of the high word returns the
-captured value. Counters wrap and are not cleared by reads. They are listed
-with their meaning in section 11.
+captured value. Counters wrap and are not cleared by reads. Section 11 gives
+the rules that tie the drop counters together.
 
 5. Initialization and reset
 ---------------------------
@@ -644,8 +646,7 @@ client in the aux field. The port field is zero in MATCH records.
 =========== ========== =============================================================
 Field       Bits       Contents
 =========== ========== =============================================================
-type        7:0        1 MATCH, 2 EVASION, 3 HOLD_TIMEOUT, 4 TABLE_FULL, 5 FLOW_END,
-                       6 RULE_LOADED, 7 AXI_ERROR
+type        7:0        record type, listed with its value in section 4
 flags       15:8       bit 8 direction, bit 9 overflow, bit 10 generation slot,
                        bit 11 the frame was dropped
 rule        31:16      rule id (MATCH)

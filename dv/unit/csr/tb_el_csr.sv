@@ -329,7 +329,7 @@ module tb_el_csr;
   // ==========================================================================
   task automatic check_reset_values();
     expect_reg(12'h000, 32'h454C5354);
-    expect_reg(12'h004, 32'h00010000);
+    expect_reg(12'h004, 32'h01000000);
     expect_reg(12'h008, 32'h0);
     expect_reg(12'h00C, 32'h0);
     expect_reg(12'h014, 32'h9E3779B9);
