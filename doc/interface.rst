@@ -660,12 +660,27 @@ port        163:160    ingress port of the frame
 10.2 Interrupt
 ~~~~~~~~~~~~~~
 
-IRQ_STATUS.EVENT is set when the number of records between RING_TAIL and
-RING_HEAD reaches IRQ_THRESHOLD, or IRQ_HOLDOFF ticks after the first record
-written while the count was below it. IRQ_STATUS.ERROR is set with any bit of
-ERR_STATUS. irq is high while any IRQ_STATUS bit is set with its IRQ_MASK bit.
-A write of one to an IRQ_STATUS bit clears it, and a set condition in the same
-cycle wins. A full ring drops new events and counts EVENTS_LOST.
+The pending count is the number of records between RING_TAIL and RING_HEAD.
+IRQ_STATUS.EVENT is set while the pending count is at least IRQ_THRESHOLD,
+unless IRQ_THRESHOLD is 0. While records are pending below the threshold (or
+at all when IRQ_THRESHOLD is 0), a holdoff timer runs. It starts when records
+come to wait below the threshold, sets IRQ_STATUS.EVENT at the IRQ_HOLDOFF-th
+tick after its start (the first tick when IRQ_HOLDOFF is 0), and then starts
+again, so records left unread set EVENT again every IRQ_HOLDOFF ticks after
+software clears it. The timer stops when the ring empties or the pending
+count reaches the threshold.
+
+The timer does not depend on how the records came to wait. A record written
+before CTRL.ENABLE (the RULE_LOADED record of a load made before the enable,
+for example), the first record written into an empty ring, and records left
+unread by a RING_TAIL write all start it in the same way as records written
+later. The event ring, its counts and the interrupt work the same before and
+after CTRL.ENABLE.
+
+IRQ_STATUS.ERROR is set with any bit of ERR_STATUS. irq is high while any
+IRQ_STATUS bit is set with its IRQ_MASK bit. A write of one to an IRQ_STATUS
+bit clears it, and a set condition in the same cycle wins. A full ring drops
+new events and counts EVENTS_LOST.
 
 10.3 Errors
 ~~~~~~~~~~~

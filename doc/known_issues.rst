@@ -26,14 +26,6 @@ failing.
        and the earlier el_disp intake it took 1,183,898 cycles (8.15
        times). el_rsm's read-back of about 10.7 byte scans a cycle is the
        next limit (section 3, release throughput).
-   * - ``test-top-irq-enable``
-     - With IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks of 16 cycles, the
-       RULE_LOADED record written by the load before CTRL.ENABLE never
-       raises IRQ_STATUS.EVENT. RING_HEAD reads 1 with RING_TAIL at its reset value 0, and EVENT
-       is still clear 16,232 cycles after the enable, where the
-       specification (section 10.2) sets it IRQ_HOLDOFF ticks after the
-       first record written below the threshold. Records written after the
-       enable raise it by the holdoff and by the threshold as specified.
    * - ``test-top-writeerr-block``
      - SLVERR on the store of a held segment of an IPv6 flow sets the error
        registers as specified, but the client FIN of that flow, which

@@ -391,7 +391,8 @@ top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: after the
                         raise it at once, one raises it by the holdoff and not
                         before
 top-irq-enable          as top-irq, and the RULE_LOADED record of the load
-                        before CTRL.ENABLE raises EVENT by the holdoff
+                        before CTRL.ENABLE, alone in the ring, raises EVENT by
+                        the holdoff (interface specification, section 10.2)
 top-ringerr             SLVERR on the first record of a frame with four MATCH
                         records: EVENTS_LOST, RING_HEAD on the failed record,
                         the later records in place, AXI_WRITE of client 2 and
@@ -624,8 +625,6 @@ partial retransmission that crosses the drop    dropped as RETRANS, ``N`` unchan
 mark
 refused flow with several frames                one TABLE_FULL count and record per frame
 flow aged out                                   no event
-record written before CTRL.ENABLE while the     raises IRQ_STATUS.EVENT IRQ_HOLDOFF ticks later,
-count is below IRQ_THRESHOLD                    at the latest that long after the enable
 failed flow-table write of a new flow's insert  the frame is forwarded and the flow goes on
                                                 from the flow cache
 failed store of a held segment                  the segment is dropped when its gap is filled,

@@ -500,7 +500,7 @@ TB_CLOSURE_TESTS := top-encap top-errors top-errors-fwd top-overflow top-dfa3 to
 TESTS += $(TB_CLOSURE_TESTS)
 TB_CLOSURE_PASSING := top-encap top-errors top-errors-fwd top-overflow top-dfa3 top-overlap-full-fwd \
                       top-overlap-kinds top-overlap-kinds-fwd top-ringerr top-ruleerr top-kickout-one \
-                      top-writeerr top-irq
+                      top-writeerr top-irq top-irq-enable
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),$(TB_CLOSURE_TESTS))
 
 $(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)

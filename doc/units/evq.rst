@@ -11,7 +11,8 @@ el_evq: event ring
 el_evq takes event records from el_act, el_tcp, el_ftbl, el_rsm and el_csr
 round-robin, one per cycle. It stamps the record's time field with the tick
 count and writes it as a one-beat burst to ``RING_BASE + 32 * index``. Up to
-four writes are outstanding. All writes use one AXI tag, so their responses
+four writes are outstanding (``EL_EVQ_OUTSTANDING``, with the other sizes of
+the unit in ``el_defs.vh``). All writes use one AXI tag, so their responses
 return in order and RING_HEAD advances by one per OKAY response.
 
 An error response keeps RING_HEAD on the failed record and moves the issue
@@ -32,9 +33,13 @@ taken while the ring is full is dropped and counted in EVENTS_LOST.
 The pending count is ``RING_HEAD - RING_TAIL`` modulo the ring size. The
 interrupt condition ``irq_set`` is true while the pending count is at least
 IRQ_THRESHOLD (when the threshold is not zero), and for one cycle when the
-holdoff timer expires. The timer starts at the first record written while
-the count is below the threshold, counts IRQ_HOLDOFF ticks, and stops when
-the ring empties or the threshold is reached.
+holdoff timer expires. The timer is loaded with IRQ_HOLDOFF in the first
+cycle in which records are pending below the threshold and the timer is
+stopped. It does not look at what put the records there, so a record written
+before CTRL.ENABLE, the first record into an empty ring and records left by a
+RING_TAIL write all start it. It counts down one per tick, raises ``irq_set``
+at its last tick, and is loaded again in the next cycle while records remain.
+It stops when the ring empties or the threshold is reached.
 
 3. Verification
 ---------------
@@ -55,4 +60,6 @@ records taken, the drop count against the ring occupancy, and that the
 threshold condition raises the interrupt. With ``+errors`` the DRAM model
 leaves the position of a failed write unchanged, and its model of the ring
 loses the failed record and every record taken up to its response, so a head
-that moves past a failed record shows as a record that differs.
+that moves past a failed record shows as a record that differs. The unit
+tests do not check the holdoff timer. ``make test-top-irq`` and ``make
+test-top-irq-enable`` check it at the top level (Verification, section 4).

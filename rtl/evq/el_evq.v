@@ -227,6 +227,10 @@ module el_evq (
   wire        evq_over = (cfg_irq_threshold != 20'd0) && (evq_pending >= cfg_irq_threshold);
   wire        evq_empty = (evq_pending == {EL_EVQ_INDEX_W{1'b0}});
 
+  // The holdoff runs whenever records wait below the threshold, whatever
+  // left them there: a write before CTRL.ENABLE, the first record into an
+  // empty ring, or a RING_TAIL write that leaves some unread. It starts
+  // again when it expires, so an unread record raises EVENT once per holdoff.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evq_hold_run   <= 1'b0;
@@ -236,10 +240,10 @@ module el_evq (
       evq_hold_fire <= 1'b0;
       if (evq_empty || evq_over) begin
         evq_hold_run <= 1'b0;
-      end else if (!evq_hold_run && evq_advance) begin
+      end else if (!evq_hold_run) begin
         evq_hold_run   <= 1'b1;
         evq_hold_count <= cfg_irq_holdoff;
-      end else if (evq_hold_run && tick) begin
+      end else if (tick) begin
         if (evq_hold_count <= 16'd1) begin
           evq_hold_run  <= 1'b0;
           evq_hold_fire <= 1'b1;
