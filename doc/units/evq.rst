@@ -63,3 +63,5 @@ loses the failed record and every record taken up to its response, so a head
 that moves past a failed record shows as a record that differs. The unit
 tests do not check the holdoff timer. ``make test-top-irq`` and ``make
 test-top-irq-enable`` check it at the top level (Verification, section 4).
+No test clears EVENT while records stay unread, so the restart of the timer
+after it expires is not exercised.
