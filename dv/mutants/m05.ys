@@ -29,7 +29,7 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten -make_assert gold gate miter
-read_verilog -formal -sv eq_reset.sv
+read_verilog -formal -sv gold/dv/mutants/eq_reset.sv
 hierarchy -top eq_reset
 proc
 flatten
