@@ -110,15 +110,13 @@ def summary(folder, commit, *ids):
     notes = {row["id"]: row["note"] for row in read_rows(git("show", f"{commit}:{TABLE}"))}
     found = {}
     for ident, (result, target, evidence) in results(folder, ids).items():
-        waived = result in ("survived", "timeout") and notes[ident].startswith("waived")
-        found.setdefault("waived" if waived else result, []).append(ident)
+        result = "waived" if result in ("survived", "timeout") and notes[ident].startswith("waived") else result
+        found.setdefault(result, []).append(ident)
         print(f"{ident:5} {result:9} {target:28} {evidence.strip()}")
-    names = ["killed", "proved", "survived", "timeout", "not-run", "waived", "gone", "no-build"]
+    names = ["killed", "proved", "waived", "gone", "no-build", "survived", "timeout", "not-run"]
     print("mutants: " + ", ".join(f"{len(found.get(name, []))} {name}" for name in names))
-    print("".join(f"{name}: {' '.join(found[name])}\n" for name in names[2:] if name in found), end="")
-    failed = [ident for name in found if name not in ("killed", "proved", "waived", "gone", "no-build")
-              for ident in found[name]]
-    return 1 if failed or len(found.get("waived", [])) > 2 else 0
+    print("".join(f"{name}: {' '.join(found[name])}\n" for name in found if name not in names[:2]), end="")
+    return 1 if set(found) - set(names[:5]) or len(found.get("waived", [])) > 2 else 0
 
 
 def record(folder, *ids):
@@ -132,7 +130,7 @@ def record(folder, *ids):
 
 
 # ----------------------------------------------------------------------------
-# Draw: slots dealt over the units by weight, classes alternated, lines shuffled
+# Draw: slots dealt over the units by weight, classes alternated, lines by shuf
 # ----------------------------------------------------------------------------
 def candidates(unit, group, taken):
     for name in sorted(git("ls-files", f"rtl/{unit}/").split()):
@@ -142,33 +140,27 @@ def candidates(unit, group, taken):
                 for klass, operator, pattern, replace in OPERATORS if code.strip() and not SKIP.search(code) else []:
                     new = re.sub(pattern, replace, code, count=1)
                     if klass == group and new != code and (name, raw.strip()) not in taken:
-                        yield "\t".join([name, str(number), operator, raw.strip(), (new + raw[len(code):]).strip()])
+                        yield "\t".join([name, str(number), raw.strip(), (new + raw[len(code):]).strip(), operator])
 
 
 def draw(count, weights, tests):
-    deck = [unit for item in weights.split() for unit in [item.split("=")[0]] * int((item + "=1").split("=")[1])]
-    slots = sorted(deck[index % len(deck)] for index in range(int(count)))
+    deck = [name for item in weights.split() for name in [item.split("=")[0]] * int((item + "=1").split("=")[1])]
     table = read_rows(Path(TABLE).read_text())
-    taken = {(row["file"], row["old"]) for row in table}
-    added, seed = [], Path("dv/mutants/seed").read_bytes()
+    taken, added = {(row["file"], row["old"]) for row in table}, []
     first = max([int(row["id"][1:]) for row in table] + [0]) + 1
-    for unit, group in sorted({(unit, ("control", "data")[index % 2]) for index, unit in enumerate(slots)}):
-        need = sum(name == unit and ("control", "data")[index % 2] == group for index, name in enumerate(slots))
-        source = Path(f"build/mutants/random-{unit}-{group}")
-        source.parent.mkdir(parents=True, exist_ok=True)
-        source.write_bytes(hashlib.shake_256(seed + f"{unit}:{group}".encode()).digest(1 << 20))
-        lines = "".join(line + "\n" for line in candidates(unit, group, taken))
-        for line in subprocess.run(["shuf", f"--random-source={source}"], input=lines, capture_output=True,
-                                   text=True, check=True).stdout.splitlines():
-            name, number, operator, old, new = line.split("\t")
-            if need and (name, old) not in taken:
-                target = " ".join(f"test-{test}" for test in tests.split() if test.startswith(f"{unit}-"))
-                added.append(dict(zip(COLUMNS, [f"m{first + len(added):02d}", name, number, old, new,
-                                                operator, group, target or "none", "not run", ""])))
-                taken.add((name, old))
-                need -= 1
-        if need:
-            sys.exit(f"rtl/{unit}: {need} {group} rows short of candidates")
+    source = Path("build/mutants/random")
+    source.parent.mkdir(parents=True, exist_ok=True)
+    for index, unit in enumerate(sorted(deck[index % len(deck)] for index in range(int(count)))):
+        group = ("control", "data")[index % 2]
+        source.write_bytes(hashlib.shake_256(Path("dv/mutants/seed").read_bytes() + b"%d" % index).digest(1 << 16))
+        pool = "".join(line + "\n" for line in candidates(unit, group, taken))
+        pick = subprocess.run(["shuf", "-n", "1", f"--random-source={source}"], input=pool, capture_output=True,
+                              text=True, check=True).stdout.strip("\n").split("\t")
+        if len(pick) < 5:
+            sys.exit(f"rtl/{unit}: no {group} line left to draw")
+        target = " ".join(f"test-{test}" for test in tests.split() if test.startswith(f"{unit}-")) or "none"
+        added.append(dict(zip(COLUMNS, [f"m{first + index:02d}", *pick, group, target, "not run", ""])))
+        taken.add((pick[0], pick[2]))
     with open(TABLE, "a") as handle:
         handle.write(format_rows(added))
     print(f"{TABLE}: {len(added)} rows added")
