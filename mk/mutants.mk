@@ -75,7 +75,8 @@ $(MUTANT_DIR)/%.result: $(MUTANT_DIR)/%.proof
 	if grep -qx gone $(MUTANT_DIR)/$*.line; then echo gone; \
 	elif grep -qx proved $<; then echo proved; \
 	elif ! grep -qx passed $$base; then echo "not-run $$base $$(cat $$base)"; \
-	else scripts/mutant_tests.sh $(MUTANT_DIR)/$* $(call mutant_tests,$*); fi > $@.part
+	else scripts/mutant_tests.sh $(MUTANT_DIR)/$* $(call mutant_tests,$*) | sed 's/^passed$$/survived/'; \
+	fi > $@.part
 	if grep -q '^killed' $@.part; then rm -rf $(MUTANT_DIR)/$*; fi
 	mv $@.part $@
 

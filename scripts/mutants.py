@@ -2,8 +2,6 @@
 # ============================================================================
 # mutants.py : mutant table, line lookup and draw
 # ============================================================================
-"""usage: mutants.py rows | apply COMMIT ID TREE | summary DIR COMMIT ID... |
-          record DIR ID... | draw N "UNIT[=WEIGHT]..." "TESTS" """
 import csv
 import hashlib
 import io
@@ -44,7 +42,7 @@ def git(*args):
 
 
 # ----------------------------------------------------------------------------
-# Table
+# Table, row lines and results
 # ----------------------------------------------------------------------------
 def read_rows(text):
     body = [line[3:] for line in text.split(".. csv-table::", 1)[1].splitlines()
@@ -64,14 +62,10 @@ def format_rows(rows):
 
 
 def results(folder, ids):
-    # Stamp text is the result, the target that decided it and its evidence
-    text = {ident: re.sub("^passed", "survived", Path(folder, f"{ident}.result").read_text()) for ident in ids}
-    return {ident: (text[ident].split(None, 2) + ["", ""])[:3] for ident in ids}
+    # A stamp holds the result, the target that decided it and its evidence
+    return {ident: (Path(folder, f"{ident}.result").read_text().split(None, 2) + ["", ""])[:3] for ident in ids}
 
 
-# ----------------------------------------------------------------------------
-# Row line at a commit and the mutant copy
-# ----------------------------------------------------------------------------
 def locate(row, commit):
     # The line number holds at the commit that last wrote the row, and git
     # blame carries it forward; a line that blame loses is found by its text
@@ -96,9 +90,6 @@ def apply(commit, ident, tree):
     print(f"{row['file']}:{number}" if number else "gone")
 
 
-# ----------------------------------------------------------------------------
-# Make rows, summary and record
-# ----------------------------------------------------------------------------
 def rows():
     table = read_rows(sys.stdin.read())
     print("MUTANT_ROWS :=", " ".join(row["id"] for row in table))
