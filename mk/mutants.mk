@@ -9,7 +9,7 @@ MUTANT_SCRIPTS := scripts/mutants.py scripts/mutant_tests.sh
 MUTANT_COMMIT   = $$(cat $(MUTANT_DIR)/head)
 MUTANT_IDS     ?=
 MUTANT_JOBS    ?= 4
-export MUTANT_TIMEOUT       ?= 600
+export MUTANT_TIMEOUT       ?= 900
 export MUTANT_BUILD_TIMEOUT ?= 1800
 
 .PHONY: mutants mutants-ci mutants-record mutants-draw mutants-head
