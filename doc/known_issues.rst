@@ -370,8 +370,9 @@ failing.
    * - Mutant m15
      - The line of mutant m15 in el_disp.v was removed when the intake was
        rebuilt around per-engine range queues. ``make mutants-ci`` reports
-       the row as gone and does not count it, and the next draw of
-       ``make mutants-draw`` drops it from the table.
+       the row as gone and does not count it. The draw only adds rows, so
+       the row stays in the table and 29 rows are counted until ``make
+       mutants-draw`` adds new ones.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than

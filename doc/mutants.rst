@@ -9,114 +9,143 @@ Mutation Check
 ---------
 
 The mutation check measures whether the unit tests notice small faults in the
-RTL. Thirty lines of the units' RTL are drawn once with GNU ``shuf``, half in
-control logic and half in the datapath, and each line is given one fault from a
-fixed list of operators. The faults are deliberate test bugs. They are applied
-only to copies of the repository in ``build/mutants/<id>/`` and are never a
-switch, parameter or mode of the product. The rows are kept in
-``dv/mutants/table.rst``, which is committed before any of its rows is run.
+RTL. Each row of ``dv/mutants/table.rst`` names one line of the committed RTL,
+its old text, the new text of one fault and the unit test targets that must
+catch it. The faults are deliberate test bugs. They are applied only to copies
+of the repository under ``build/mutants/``, which ``git archive`` writes from
+the commit under test, and are never a switch, parameter or mode of the
+product. Rows are drawn with GNU ``shuf`` and committed before any of them is
+run. A row leaves the table only if it does not build or its line is gone, and
+later draws only add rows.
 
-The draw reads the committed RTL under ``rtl/``. The top level, the include
-files and the ASAP7 macro models are left out. A line is a candidate when it
-holds logic after comments are removed, and when at least one operator changes
-it. Declarations without an assignment, port connections, ``case`` and loop
-headers and the reset condition itself are never candidates. ``shuf`` reads its
-random source from a stream expanded with SHAKE-256 from the committed file
-``dv/mutants/seed``, so the draw can be repeated. The operator of each row is
-picked from the operators that apply to its line by a hash of the seed, the
-file and the line number.
-
-A line is control logic when it is an ``if`` condition, an assignment inside a
-reset branch, or an assignment to a signal whose name marks it as state, a
-handshake, an enable, a counter, a pointer or a decision (state, valid, ready,
-count, ptr, grant, done, hit, and similar). Every other line is datapath. The
-split is made by name, so a few rows land in the datapath half although they
-drive control (m19 ``scan_on`` and m29 ``fifo_read_index``).
-
-The operators are listed in the following table.
-
-================== ==============================================================
-Operator           Fault
-================== ==============================================================
-invert-condition   the condition of an ``if`` is negated
-eq-to-ne           the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
-compare-bound      ``<`` and ``<=`` are exchanged, or ``>`` and ``>=``
-plus-to-minus      the first binary ``+`` becomes ``-``, or ``-`` becomes ``+``
-drop-term          the last operand of a ``&&`` or ``||`` is removed
-swap-bit           the first ``1'b0`` becomes ``1'b1``, or the reverse
-off-by-one         the first sized constant is incremented (decremented at its
-                   maximum)
-stuck-handshake    a valid or ready assignment is tied to ``1'b1``
-drop-reset         an assignment of a reset branch is removed
-================== ==============================================================
-
-Zero padding at the head of a concatenation (``{7'd0, x}``) is not mutated.
+Make runs the check. Every row is one make target with a stamp file, so rows
+run in parallel under ``make -j`` and a second run at the same commit repeats
+only the rows that did not finish. Two small scripts do the rest:
+``scripts/mutants.py`` reads and extends the table and changes the row's line
+in its copy, and ``scripts/mutant_tests.sh`` runs the row's existing make test
+targets in that copy.
 
 2. Running
 ----------
 
-``make mutants`` runs every row and writes the results into the table.
-``make mutants-ci`` runs the same rows and leaves the table alone, and
-``make mutants-record`` writes the results of the last run into the table.
-Every run takes the committed tree (``git archive`` of ``HEAD``) and never
-touches the working tree.
+The make targets are listed in the following table.
 
-The line of a row is first mapped through ``git diff`` from the commit that
-last changed the table to ``HEAD``, and is then compared with the old text
-without regard to spacing. When the mapped line does not hold the old text, the
-text is searched in the whole file and must occur exactly once. Otherwise the
-row is gone. A recorded run writes the line numbers it used back into the
-table.
+======================== ========================================================
+Target                   Action
+======================== ========================================================
+``make mutants-ci``      every row of the table in ``MUTANT_JOBS`` parallel make
+                         jobs (4 by default), then the summary
+``make -j N mutants``    the rows named in ``MUTANT_IDS``, or every row
+``make mutants-record``  results and line numbers of the last run written into
+                         the table
+``make mutants-draw``    ``N`` new rows spread over ``UNITS``, appended to the
+                         table (section 3)
+======================== ========================================================
 
-A row that has a proof script ``dv/mutants/<id>.ys`` is proved first. The
-unmutated and mutated RTL are copied to ``build/eqy/<id>/gold`` and
-``build/eqy/<id>/gate``, and the script is run there by Yosys. A script that
-ends in ``equiv_status -assert`` proves the row when Yosys exits without an
-error. A script that writes ``miter.aig`` proves the row when ABC's ``dprove``
-reports the networks equivalent. A proved row is not simulated, and a row whose
-proof fails is simulated like any other.
+The commit under test is ``HEAD``, and its table decides which rows run, so a
+row that is not committed is never run. Each row passes through three stages,
+each of which leaves a file in ``build/mutants/``:
 
-Every other row is copied to ``build/mutants/<id>/``, its line is replaced, and
-its unit test targets run one after another until one fails, starting with the
-target that killed it last time. The test binaries are built before each target
-runs. Each target also runs once on an unmutated copy in
-``build/mutants/base/``, and a row counts only when the targets it ran pass
-there. At most four mutants run at a time, and the unmutated targets run in two
-further jobs. The rows and units that took longest in the last run start first.
-A waived row passes whatever its tests do, so ``make mutants-ci`` does not run
-it. The possible results are given in the following table.
+1. ``<id>.line``: the tree is copied to ``build/mutants/<id>/`` and the row's
+   line is replaced there. A row whose new text is empty has its line blanked.
+2. ``<id>.proof``: a row with a proof script ``dv/mutants/<id>.ys`` is run by
+   Yosys in ``build/mutants/<id>.eq/``, where ``gold`` is the unmutated copy
+   and ``gate`` the row's copy. A script that ends in ``equiv_status
+   -assert`` proves the row when Yosys exits without an error. A script that
+   writes ``miter.aig`` proves the row when ABC's ``dprove`` reports the
+   networks equivalent. A failed proof, and one that Yosys or ABC does not
+   finish in 10 minutes, does not prove the row, which is then simulated.
+3. ``<id>.result``: the row's test targets run in its copy, one after
+   another, until one fails. The prerequisites of each target (simulator and
+   input files) are built before it runs, so that a build failure is never a
+   kill. The first line of the output that holds ``FAIL``, ``%Error`` or
+   ``%Fatal`` ends the run and kills the row, and so does a non-zero exit
+   status. The cycle watchdogs of the testbenches print FAIL, so a watchdog
+   is a kill.
+
+The line of a row is found at the commit under test as follows. The row's
+line number holds at the commit that last wrote the row in the table, and
+``git blame`` from that commit carries it to the commit under test when the
+line itself is unchanged. Otherwise the old text is searched in the whole file
+without regard to spacing, and must occur exactly once. A row whose line is
+found neither way is gone.
+
+Before the rows of a unit are judged, every test target of that unit that a
+row names runs once on an unmutated copy in ``build/mutants/base/`` (stamp
+``base-<unit>.result``). A kill counts only when these targets pass there.
+Targets listed in ``XFAIL`` are left out of every row. The possible results
+are given in the following table.
 
 =========== ===================================================================
 Result      Meaning
 =========== ===================================================================
-killed      a target failed: non-zero exit status, or a FAIL line, a failed
-            assertion or a watchdog message in its output
-survived    every target passed
+killed      a target failed, as in stage 3
 proved      the proof script showed the mutant equivalent to the original
-timeout     a target ran past ten times its unmutated time plus two minutes,
-            which is not a kill
-no-build    the copy did not build, which is not a kill
+survived    every target passed
+waived      survived, with a note starting with ``waived:`` and a reason
+timeout     a target ran past ``MUTANT_TIMEOUT`` (900 s), which is not a kill
+no-build    a prerequisite did not build within ``MUTANT_BUILD_TIMEOUT``
+            (1,800 s), which is not a kill
 gone        the line is no longer in the file, or its text is ambiguous
-not run     a target of the row fails or is missing on the unmutated tree
+not-run     a target of the unit fails on the unmutated copy, or the row
+            names no target
 =========== ===================================================================
 
-A FAIL line counts even at exit status 0, because some testbenches end with
-``$finish`` after printing FAIL, and a target is stopped at its first such
-line. The run prints the summary ``mutants: N
-killed, N survived, N proved, N waived``, where survived counts the time-outs
-and the survivors that are not waived. A waiver is a note starting with
-``waived:`` and a reason. A survivor may also stand in section 3 of the known
-issues list, which is read from the committed tree. The run exits non-zero when
-a survivor is neither waived nor listed there, or when more than two rows are
-waived. ``make mutants`` also fails when a row could not be judged, while
-``make mutants-ci`` leaves such rows out.
+The run prints one line a row and the summary ``mutants: N killed, N proved,
+N waived, N gone, N no-build, N survived, N timeout, N not-run``. Gone and
+no-build rows are not counted. The run fails when a row survived, timed out
+or was not run, or when more than two rows are waived. A copy whose row was
+killed is removed, and the other copies are kept for inspection.
 
-``make mutants-draw`` removes the rows that are gone at ``HEAD`` or whose last
-result was no-build or gone, and draws replacements of the same half from
-``HEAD``. The new rows are committed before they are run. Rows are never
-removed for any other reason, and ids are not reused.
+3. Draw
+-------
 
-3. Equivalence Proofs
+``make mutants-draw N=30 UNITS="tcp=3 rsm=2 fcache=2 lib"`` appends N rows.
+Each unit takes a number of the N slots in proportion to its weight (1 when
+none is given), the slots being dealt from the list of units in turn. The
+slots are sorted by unit and given the control and data classes alternately,
+so half of the rows are control faults and half data faults, and the two
+classes of a unit differ by at most one row. For each slot the candidates are every pair of a
+line of ``rtl/<unit>/*.v`` at ``HEAD`` and an operator of the slot's class that
+changes it. ``shuf -n 1`` picks one candidate, reading its random source from
+a stream expanded with SHAKE-256 from the committed file ``dv/mutants/seed``
+and the slot number, so the draw can be repeated. Lines already in the table
+are never drawn again, and ids continue from the highest in the table. The
+targets of a new row are the unit's test targets outside ``XFAIL``, all
+``test-lib-*`` targets for a row in ``rtl/lib``. The table is then committed
+before any run.
+
+Comments are removed before a line is matched. Module, port and parameter
+headers, ``for`` headers, lines with two statements, the reset condition,
+system tasks and preprocessor lines are never candidates. The operators are
+listed in the following table.
+
+================== ======= =======================================================
+Operator           Class   Fault
+================== ======= =======================================================
+invert-condition   control the condition of an ``if`` is negated
+eq-to-ne           control the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
+compare-bound      control the first ``<`` becomes ``<=``, or ``>`` becomes ``>=``
+drop-term          control the last operand of a ``&&`` or ``||`` chain is removed
+                           where it is a plain signal
+stuck-handshake    control a valid or ready assignment is tied to ``1'b1``
+plus-to-minus      data    the first binary ``+`` becomes ``-``, or ``-`` becomes
+                           ``+``, outside replication counts
+and-to-or          data    the first binary ``&`` becomes ``|``, or the reverse
+swap-bit           data    the first ``1'b0`` becomes ``1'b1``, or the reverse,
+                           unless it follows a brace
+off-by-one         data    the first sized decimal constant of two or more bits
+                           is incremented, modulo its width
+================== ======= =======================================================
+
+Rows m01 to m38 were drawn before the class was taken from the operator. Their
+class was set by the line (an ``if`` condition, an assignment in a reset
+branch or to a signal named as state, handshake, counter or pointer is
+control), and their operators include ``drop-reset``, which removed an
+assignment of a reset branch. Their operator and class columns are kept as
+drawn.
+
+4. Equivalence Proofs
 ---------------------
 
 Four rows survived every run of their unit tests. Three are proved
@@ -140,13 +169,15 @@ equal state and equal inputs give equal next state and outputs, so they hold
 for every reachable state. The m05 mutant differs in a register's reset value,
 so its proof starts from reset. Both copies start with every other register at
 zero, the mutant's ``init_beat`` starts at any value, and reset is asserted in
-the first cycle and free afterwards. ABC's ``dprove`` proves the miter output
-constant by signal correspondence and induction, which holds for every depth.
+the first cycle and free afterwards (``dv/mutants/eq_reset.sv``). ABC's
+``dprove`` proves the miter output constant by signal correspondence and
+induction, which holds for every depth.
 
 Each proof was checked against a mutant that is not equivalent. ``flag_new =
 8'h80`` for m16, a compare against 15 for m33, and m05 with the second clear of
 ``init_beat`` also removed all fail, the last one at the second cycle after
-reset.
+reset. The m16 check was repeated in the copies of the make flow, where
+Yosys exits with status 1.
 
 Row m04 sat in the 1,300-line top module of el_ftbl, so its proof took
 the whole unit with its RAMs. At ``6525aff`` the ``equiv_*`` flow found
@@ -156,27 +187,30 @@ latches, 1.36 million AND gates) took seven minutes to build. ABC found no
 difference in the first 16 cycles from reset but had not finished the proof
 after ten minutes. The row was waived with that reason. The split of
 el_ftbl renamed its signal, so the line is gone and the row has left the
-table (section 5). No row is waived now.
+table (section 6). No row is waived now.
 
-4. Results
+5. Results
 ----------
 
 The table below holds the results of ``make mutants-ci`` at commit
-``e64ad45``, run by ``.ci/run`` on a clean clone. Every unit test target that
-a row ran passed on the unmutated tree, so every row took part.
+``95a3e18``, written into it by ``make mutants-record``. Every unit test
+target that a row names passed on the unmutated copy, so every row was judged.
+The run printed ``mutants: 26 killed, 3 proved, 0 waived, 1 gone, 0 no-build,
+0 survived, 0 timeout, 0 not-run`` and exited with status 0. Of the 30 rows,
+26 are killed, 3 are proved equivalent and m15 is gone (section 6). No row
+survives and none is waived. The same rows were killed and proved at
+``e64ad45``. Row m30 is now killed by ``test-tcp-cases``, which comes before
+``test-tcp-random`` in its target list.
+
+The run took 73.6 minutes of wall time with ``MUTANT_JOBS=2`` on the shared
+8-core machine, beside a synthesis and a layout at a load average of 17 to 34.
+ccache had been installed shortly before, so most builds compiled in full. The
+unit simulator builds took most of the time, and each el_rsm build took about
+13 minutes under that load.
 
 .. include:: ../dv/mutants/table.rst
 
-Of the 30 rows, 27 are killed and 3 are proved equivalent. No row survives
-and none is waived. The run printed ``mutants: 27 killed, 0 survived, 3
-proved, 0 waived`` and exited with status 0.
-
-The whole ``.ci/run`` at ``e64ad45``, lint, elaboration, the 144 tests and
-the mutants, took 25 minutes 18 seconds of wall time on 8 cores. The
-longest rows were the three simulated rsm rows, at about eight minutes
-each, most of it the build of their testbench.
-
-5. Removed Rows
+6. Removed Rows
 ---------------
 
 Eight rows left the table, and each was replaced by a new draw of the same
@@ -201,11 +235,13 @@ drawn for m14 at ``443d52a`` and committed before its first run. Rows m37
 were drawn for m04 and m32 at ``33e522d`` and committed before their first
 run, which killed both. The splits of el_fcache and el_ftbl moved the
 unchanged lines of m08, m35 and m17 into new files, and their rows now name
-those files. Row m16 kept
-its place because its line is now found through the diff, although its text
-occurs three times in the file.
+those files.
 
-6. Testbench Findings
+The draw no longer removes rows. Row m15 lost its line when the el_disp
+intake was rebuilt around per-engine range queues, and it stays in the table
+as gone, so 29 rows are counted until a new draw adds rows.
+
+7. Testbench Findings
 ---------------------
 
 The first run counted only the exit status. The rsm, prs and fcache
@@ -215,5 +251,5 @@ a FAIL line as a failure, and stops a target at its first such line. The fcache
 tests park, sweep and victim printed FAIL on the unmutated tree at the commit
 before ``fb72014`` and passed at ``fb72014``.
 
-Rows m06 and m15 survived the first run and are now killed by tests added
+Rows m06 and m15 survived the first run and were then killed by tests added
 since (a stage-valid assertion in reset for prs, and ``test-disp-hot``).
