@@ -101,18 +101,18 @@ killed is removed, and the other copies are kept for inspection.
 -------
 
 ``make mutants-draw N=30 UNITS="tcp=3 rsm=2 fcache=2 lib"`` appends N rows.
-Each unit takes a number of the N slots in proportion to its weight (1 when
-none is given), the slots being dealt from the list of units in turn. The
-slots are sorted by unit and given the control and data classes alternately,
-so half of the rows are control faults and half data faults, and the two
-classes of a unit differ by at most one row. For each slot the candidates are every pair of a
-line of ``rtl/<unit>/*.v`` at ``HEAD`` and an operator of the slot's class that
-changes it. ``shuf -n 1`` picks one candidate, reading its random source from
-a stream expanded with SHAKE-256 from the committed file ``dv/mutants/seed``
-and the slot number, so the draw can be repeated. Lines already in the table
-are never drawn again, and ids continue from the highest in the table. The
-targets of a new row are the unit's test targets outside ``XFAIL``, all
-``test-lib-*`` targets for a row in ``rtl/lib``. The table is then committed
+The N slots are dealt in turn from the list of units, in which each unit
+stands as often as its weight (1 when none is given). The slots are sorted by
+unit and given the control and data classes alternately, so half of the rows
+are control faults and half data faults, and the two classes of a unit differ
+by at most one row. For each slot the candidates are every pair of a line of
+``rtl/<unit>/*.v`` at ``HEAD`` and an operator of the slot's class that changes
+it. ``shuf -n 1`` picks one candidate, reading its random source from a stream
+expanded with SHAKE-256 from the committed file ``dv/mutants/seed`` and the
+slot number, so the draw can be repeated. Lines already in the table are never
+drawn again, and ids continue from the highest in the table. The targets of a
+new row are the unit's test targets outside ``XFAIL``, and every
+``test-lib-*`` target for a row in ``rtl/lib``. The table is then committed
 before any run.
 
 Comments are removed before a line is matched. Module, port and parameter
