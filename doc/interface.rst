@@ -705,8 +705,27 @@ record read is tried up to four times. When every try fails, the command
 loses its effect and the record in DRAM is left as it was: a hold drops its
 frame, a compare drops its frame, a release or skip takes nothing and
 reports no segment held in its direction, and a FREE frees nothing. A read
-error of held bytes during a compare drops the frame that was compared. A
-failed refill read of the free-block stack is tried again, and a hold that
+error of held bytes during a compare drops the frame that was compared.
+
+Every command that changes a segment list writes the whole record and waits
+for its write response before it goes on. A failed list write is written
+again, up to four attempts in all, so one error costs only time. The command
+takes effect only after an OKAY response: a hold then frees the frame's
+cells and counts HELD, a release or skip re-injects its segments, and a FREE
+returns its blocks to the pool. When all four attempts fail, the record in
+DRAM is undefined and the command loses its effect as for a list read
+error: a hold drops its frame, a release or skip takes nothing and reports
+no segment held in its direction, and a FREE frees nothing. The blocks that
+the record may still list, the block of the hold among them, leave the pool
+until the next initialization, so a block is never handed out twice. The
+store keeps the slot of such a record, up to four slots. Every later command
+of that flow is then handled as if the record could not be read, without
+reading it, until a hold of the flow that holds nothing writes the record
+afresh and receives an OKAY response. A record whose four writes fail while
+four slots are kept is not kept, and a later command of its flow reads it
+as usual.
+
+A failed refill read of the free-block stack is tried again, and a hold that
 meanwhile finds no block on chip is refused (HOLD_REFUSED). A stack write
 that fails four times is given up, and its eight blocks leave the pool. A
 failed initialization write ends the pool below the first failed burst,
