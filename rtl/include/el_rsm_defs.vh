@@ -20,8 +20,11 @@ localparam integer EL_RSM_POFF_GUESS   = 96;
 localparam integer EL_RSM_PEND_DEPTH   = 16;
 localparam integer EL_RSM_PEND_COUNT_W = 5;
 localparam integer EL_RSM_MARKS        = 4;
-// Reads of a list record and writes of a stack beat, tries after the first
+// Reads and writes of a list record and writes of a stack beat, tries after
+// the first
 localparam [1:0]   EL_RSM_RETRIES      = 2'd3;
+// Slots whose list record could not be written
+localparam integer EL_RSM_STALE_SLOTS  = 4;
 localparam integer EL_RSM_GRANULE_LSB  = 11;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
@@ -30,12 +33,24 @@ localparam integer EL_RSM_FC_QUEUE     = 4;
 localparam integer EL_RSM_FC_QUEUE_W   = 3;
 
 // Free-block cache: refill below the low mark, spill above the high mark
-localparam integer EL_RSM_CACHE        = 32;
-localparam integer EL_RSM_CACHE_IDX_W  = 5;
-localparam integer EL_RSM_CACHE_CNT_W  = 6;
-localparam integer EL_RSM_REFILL_MARK  = 8;
-localparam integer EL_RSM_SPILL_MARK   = 24;
-localparam integer EL_RSM_STACK_LANES  = 8;
+localparam integer EL_RSM_CACHE            = 32;
+localparam integer EL_RSM_CACHE_IDX_W      = 5;
+localparam integer EL_RSM_CACHE_CNT_W      = 6;
+localparam integer EL_RSM_REFILL_MARK      = 8;
+localparam integer EL_RSM_SPILL_MARK       = 24;
+localparam integer EL_RSM_STACK_LANES      = 8;
+localparam integer EL_RSM_STACK_LANE_W     = 3;
+localparam integer EL_RSM_STACK_ENTRY_W    = 32;
+// Blocks covered by one initialization burst of 16 beats
+localparam integer EL_RSM_INIT_BLOCKS_LOG2 = 7;
+
+// Compare frame store: 64 words of 32 bytes
+localparam integer EL_RSM_FRAME_IDX_W  = 6;
+
+// Counter strobes (cnt_inc)
+localparam integer EL_RSM_CNT_HELD     = 0;
+localparam integer EL_RSM_CNT_REFUSED  = 1;
+localparam integer EL_RSM_CNT_RELEASED = 2;
 
 // ============================================================================
 // DRAM read tags
@@ -114,7 +129,43 @@ localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_ANS       = 5'd26;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_VOID      = 5'd27;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_DROP      = 5'd28;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LOST_VD   = 5'd29;
+localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_LIST_B    = 5'd30;
 localparam [EL_RSM_STATE_W-1:0] EL_RSM_S_WACK      = 5'd31;
+
+// ============================================================================
+// Free-block cache states
+// ============================================================================
+localparam integer EL_RSM_FREE_STATE_W = 4;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_OFF         = 4'd0;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_INIT_REQ    = 4'd1;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_INIT_DATA   = 4'd2;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_INIT_DRAIN  = 4'd3;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_IDLE        = 4'd4;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_REFILL_REQ  = 4'd5;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_REFILL_WAIT = 4'd6;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_REFILL_PUSH = 4'd7;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_SPILL_POP   = 4'd8;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_SPILL_REQ   = 4'd9;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_SPILL_DATA  = 4'd10;
+localparam [EL_RSM_FREE_STATE_W-1:0] EL_RSM_FREE_SPILL_RESP  = 4'd11;
+
+// ============================================================================
+// Compare states
+// ============================================================================
+localparam integer EL_RSM_CMP_STATE_W = 3;
+localparam [EL_RSM_CMP_STATE_W-1:0] EL_RSM_CMP_IDLE     = 3'd0;
+localparam [EL_RSM_CMP_STATE_W-1:0] EL_RSM_CMP_HDR_REQ  = 3'd1;
+localparam [EL_RSM_CMP_STATE_W-1:0] EL_RSM_CMP_HDR_WAIT = 3'd2;
+localparam [EL_RSM_CMP_STATE_W-1:0] EL_RSM_CMP_CALC     = 3'd3;
+localparam [EL_RSM_CMP_STATE_W-1:0] EL_RSM_CMP_RUN      = 3'd4;
+
+// ============================================================================
+// DRAM write channel states
+// ============================================================================
+localparam integer EL_RSM_WR_STATE_W = 2;
+localparam [EL_RSM_WR_STATE_W-1:0] EL_RSM_WR_IDLE = 2'd0;
+localparam [EL_RSM_WR_STATE_W-1:0] EL_RSM_WR_ADDR = 2'd1;
+localparam [EL_RSM_WR_STATE_W-1:0] EL_RSM_WR_DATA = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */
 

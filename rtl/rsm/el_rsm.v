@@ -141,6 +141,8 @@ module el_rsm (
   wire                          pend_empty;
   wire                          free_b_valid;
   wire                          free_b_error;
+  wire                          list_b_valid;
+  wire                          list_b_error;
   wire                          port_idle;
   wire                          ctl_idle;
   wire                          free_idle;
@@ -218,6 +220,8 @@ module el_rsm (
       .mark_clear    (mark_clear),
       .mark_pending  (mark_pending),
       .mark_hit      (mark_hit),
+      .list_b_valid  (list_b_valid),
+      .list_b_error  (list_b_error),
       .cnt_inc       (cnt_inc),
       .idle          (ctl_idle)
   );
@@ -300,6 +304,8 @@ module el_rsm (
       .mark_hit     (mark_hit),
       .free_b_valid (free_b_valid),
       .free_b_error (free_b_error),
+      .list_b_valid (list_b_valid),
+      .list_b_error (list_b_error),
       .pend_empty   (pend_empty),
       .port_idle    (port_idle),
       .axi_awvalid  (axi_awvalid),

@@ -51,9 +51,11 @@ module el_rsm_axi (
     output wire                        mark_pending,
     output wire                        mark_hit,
 
-    // write responses of the free-block stack
+    // write responses of the free-block stack and of list records
     output wire free_b_valid,
     output wire free_b_error,
+    output wire list_b_valid,
+    output wire list_b_error,
 
     output wire pend_empty,
     output wire port_idle,
@@ -84,13 +86,6 @@ module el_rsm_axi (
     input  wire                     axi_rlast
 );
 
-  // ==========================================================================
-  // States
-  // ==========================================================================
-  localparam [1:0] W_IDLE = 2'd0;
-  localparam [1:0] W_ADDR = 2'd1;
-  localparam [1:0] W_DATA = 2'd2;
-
   localparam integer PEND_IDX_W = EL_RSM_PEND_COUNT_W - 1;
   localparam [EL_RSM_PEND_COUNT_W-1:0] PEND_FULL = EL_RSM_PEND_DEPTH[EL_RSM_PEND_COUNT_W-1:0];
 
@@ -107,7 +102,7 @@ module el_rsm_axi (
   reg  [         PEND_IDX_W-1:0] pend_tail;
   reg  [EL_RSM_PEND_COUNT_W-1:0] pend_count;
 
-  reg  [                    1:0] w_state;
+  reg  [  EL_RSM_WR_STATE_W-1:0] w_state;
   reg                            w_owner_free;
   reg                            aw_block_r;
   reg  [       EL_AXI_LEN_W-1:0] w_left;
@@ -149,7 +144,7 @@ module el_rsm_axi (
   // ==========================================================================
   // Write address and data
   // ==========================================================================
-  wire                     aw_load = (w_state == W_IDLE) && (pend_count != PEND_FULL) &&
+  wire                     aw_load = (w_state == EL_RSM_WR_IDLE) && (pend_count != PEND_FULL) &&
       (free_wq_valid || ctl_wq_valid);
   wire aw_pick_free = free_wq_valid;
   wire [EL_AXI_ADDR_W-1:0] aw_pick_addr = aw_pick_free ? free_wq_addr : ctl_wq_addr;
@@ -157,22 +152,22 @@ module el_rsm_axi (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_state      <= W_IDLE;
+      w_state      <= EL_RSM_WR_IDLE;
       w_owner_free <= 1'b0;
       w_left       <= {EL_AXI_LEN_W{1'b0}};
       aw_valid_r   <= 1'b0;
     end else begin
       case (w_state)
-        W_IDLE: begin
+        EL_RSM_WR_IDLE: begin
           if (aw_load) begin
-            w_state      <= W_ADDR;
+            w_state      <= EL_RSM_WR_ADDR;
             w_owner_free <= aw_pick_free;
             aw_valid_r   <= 1'b1;
           end
         end
-        W_ADDR: begin
+        EL_RSM_WR_ADDR: begin
           if (aw_fire) begin
-            w_state    <= W_DATA;
+            w_state    <= EL_RSM_WR_DATA;
             w_left     <= aw_len_r;
             aw_valid_r <= 1'b0;
           end
@@ -181,7 +176,7 @@ module el_rsm_axi (
           if (w_fire) begin
             w_left <= w_left - 1'b1;
             if (w_left == {EL_AXI_LEN_W{1'b0}}) begin
-              w_state <= W_IDLE;
+              w_state <= EL_RSM_WR_IDLE;
             end
           end
         end
@@ -205,7 +200,7 @@ module el_rsm_axi (
   assign axi_awaddr    = aw_addr_r;
   assign axi_awlen     = aw_len_r;
 
-  wire w_open = (w_state == W_DATA);
+  wire w_open = (w_state == EL_RSM_WR_DATA);
   assign axi_wvalid   = w_open && (w_owner_free ? free_w_valid : ctl_w_valid);
   assign axi_wdata    = w_owner_free ? free_w_data : ctl_w_data;
   assign axi_wlast    = (w_left == {EL_AXI_LEN_W{1'b0}});
@@ -226,9 +221,9 @@ module el_rsm_axi (
   integer pend_index;
   always @* begin
     free_hit = (aw_load && (load_granule == free_granule)) ||
-        ((w_state == W_ADDR) && (aw_granule == free_granule));
+        ((w_state == EL_RSM_WR_ADDR) && (aw_granule == free_granule));
     ctl_hit = (aw_load && (load_granule == ctl_granule)) ||
-        ((w_state == W_ADDR) && (aw_granule == ctl_granule));
+        ((w_state == EL_RSM_WR_ADDR) && (aw_granule == ctl_granule));
     for (pend_index = 0; pend_index < EL_RSM_PEND_DEPTH; pend_index = pend_index + 1) begin
       if (pend_valid[pend_index] && (pend_granule[pend_index] == free_granule)) begin
         free_hit = 1'b1;
@@ -303,7 +298,7 @@ module el_rsm_axi (
       end
     end
     mark_pend = (aw_load && (load_granule == mark_granule)) ||
-        ((w_state == W_ADDR) && (aw_granule == mark_granule));
+        ((w_state == EL_RSM_WR_ADDR) && (aw_granule == mark_granule));
     for (mark_slot = 0; mark_slot < EL_RSM_PEND_DEPTH; mark_slot = mark_slot + 1) begin
       if (pend_valid[mark_slot] && (pend_granule[mark_slot] == mark_granule)) begin
         mark_pend = 1'b1;
@@ -355,8 +350,10 @@ module el_rsm_axi (
 
   assign free_b_valid = b_fire && pend_free[pend_head];
   assign free_b_error = free_b_valid && axi_bresp[1];
+  assign list_b_valid = b_fire && !pend_free[pend_head] && !pend_block[pend_head];
+  assign list_b_error = list_b_valid && axi_bresp[1];
 
   assign pend_empty = (pend_count == {EL_RSM_PEND_COUNT_W{1'b0}});
-  assign port_idle  = (w_state == W_IDLE) && !ar_valid_r;
+  assign port_idle  = (w_state == EL_RSM_WR_IDLE) && !ar_valid_r;
 
 endmodule

@@ -41,31 +41,22 @@ module el_rsm_cmp (
     input  wire                     rd_error
 );
 
-  // ==========================================================================
-  // States
-  // ==========================================================================
-  localparam [2:0] C_IDLE = 3'd0;
-  localparam [2:0] C_HDR_REQ = 3'd1;
-  localparam [2:0] C_HDR_WAIT = 3'd2;
-  localparam [2:0] C_CALC = 3'd3;
-  localparam [2:0] C_RUN = 3'd4;
-
-  localparam integer WIDX_W = 6;
+  localparam integer WIDX_W = EL_RSM_FRAME_IDX_W;
   localparam integer BYTE_W = EL_RSM_GRANULE_LSB;
   localparam [WIDX_W:0] BURST_WORDS = EL_RSM_BURST[WIDX_W:0];
   localparam [BYTE_W-1:0] HDR_BYTES = EL_WORD_BYTES[BYTE_W-1:0];
 
-  reg  [          2:0] state;
+  reg [EL_RSM_CMP_STATE_W-1:0] state;
 
   // ==========================================================================
   // Frame store: even and odd words, so two neighbours read in one cycle
   // ==========================================================================
-  reg  [   WIDX_W-1:0] load_index;
-  wire [   WIDX_W-1:0] read_word;
-  wire                 read_valid;
+  reg [WIDX_W-1:0] load_index;
+  wire [WIDX_W-1:0] read_word;
+  wire read_valid;
   // Words j and j + 1: the even one is the later when j is odd
-  wire [   WIDX_W-2:0] even_addr = read_word[WIDX_W-1:1] + {{(WIDX_W - 2) {1'b0}}, read_word[0]};
-  wire [   WIDX_W-2:0] odd_addr = read_word[WIDX_W-1:1];
+  wire [WIDX_W-2:0] even_addr = read_word[WIDX_W-1:1] + {{(WIDX_W - 2) {1'b0}}, read_word[0]};
+  wire [WIDX_W-2:0] odd_addr = read_word[WIDX_W-1:1];
   wire [EL_WORD_W-1:0] even_data;
   wire [EL_WORD_W-1:0] odd_data;
 
@@ -135,7 +126,7 @@ module el_rsm_cmp (
   wire unused_base = ^cfg_block_base[EL_RSM_GRANULE_LSB-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire hdr_beat = (state == C_HDR_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
+  wire hdr_beat = (state == EL_RSM_CMP_HDR_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
   wire [EL_OFF_W-1:0] held_poff = rd_data[EL_RSM_HDR_POFF_LSB+:EL_OFF_W];
   wire [BYTE_W-1:0] held_at = HDR_BYTES + held_poff + held_skip;
   wire [BYTE_W-1:0] frame_at = seg_poff + frame_skip;
@@ -152,7 +143,7 @@ module el_rsm_cmp (
       held_first <= held_at;
       shift      <= held_at - frame_at;
     end
-    if (state == C_CALC) begin
+    if (state == EL_RSM_CMP_CALC) begin
       held_last <= held_first + common_len - 1'b1;
     end
   end
@@ -166,44 +157,44 @@ module el_rsm_cmp (
   wire [WIDX_W:0] end_word = {1'b0, held_last[BYTE_W-1:5]} + 1'b1;
   wire [WIDX_W:0] req_rest = end_word - req_word;
   wire [WIDX_W:0] req_len = (req_rest > BURST_WORDS) ? BURST_WORDS : req_rest;
-  wire run_req = (state == C_RUN) && (req_word != end_word);
-  wire run_beat = (state == C_RUN) && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
+  wire run_req = (state == EL_RSM_CMP_RUN) && (req_word != end_word);
+  wire run_beat = (state == EL_RSM_CMP_RUN) && rd_valid && (rd_tag == EL_RSM_TAG_BLOCK);
 
   wire [EL_AXI_ADDR_W-1:0] block_addr = {block_granule, {EL_RSM_GRANULE_LSB{1'b0}}};
-  wire [WIDX_W-1:0] addr_word = (state == C_RUN) ? req_word[WIDX_W-1:0] : {WIDX_W{1'b0}};
+  wire [WIDX_W-1:0] addr_word = (state == EL_RSM_CMP_RUN) ? req_word[WIDX_W-1:0] : {WIDX_W{1'b0}};
 
-  assign rq_valid = (state == C_HDR_REQ) || run_req;
+  assign rq_valid = (state == EL_RSM_CMP_HDR_REQ) || run_req;
   assign rq_addr = block_addr | {{(EL_AXI_ADDR_W - WIDX_W - 5) {1'b0}}, addr_word, 5'd0};
-  assign rq_len   = (state == C_RUN) ? {{(EL_AXI_LEN_W - WIDX_W - 1) {1'b0}}, req_len - 1'b1} :
+  assign rq_len   = (state == EL_RSM_CMP_RUN) ? {{(EL_AXI_LEN_W - WIDX_W - 1) {1'b0}}, req_len - 1'b1} :
       {EL_AXI_LEN_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= C_IDLE;
+      state    <= EL_RSM_CMP_IDLE;
       req_word <= {(WIDX_W + 1) {1'b0}};
       rcv_word <= {(WIDX_W + 1) {1'b0}};
     end else begin
       case (state)
-        C_IDLE: begin
+        EL_RSM_CMP_IDLE: begin
           if (start) begin
-            state <= C_HDR_REQ;
+            state <= EL_RSM_CMP_HDR_REQ;
           end
         end
-        C_HDR_REQ: begin
+        EL_RSM_CMP_HDR_REQ: begin
           if (rq_ready) begin
-            state <= C_HDR_WAIT;
+            state <= EL_RSM_CMP_HDR_WAIT;
           end
         end
-        C_HDR_WAIT: begin
+        EL_RSM_CMP_HDR_WAIT: begin
           // A failed header gives no payload offset, so no word is read
           if (hdr_beat) begin
-            state <= rd_error ? C_IDLE : C_CALC;
+            state <= rd_error ? EL_RSM_CMP_IDLE : EL_RSM_CMP_CALC;
           end
         end
-        C_CALC: begin
+        EL_RSM_CMP_CALC: begin
           req_word <= first_word;
           rcv_word <= first_word;
-          state    <= C_RUN;
+          state    <= EL_RSM_CMP_RUN;
         end
         default: begin
           if (run_req && rq_ready) begin
@@ -212,7 +203,7 @@ module el_rsm_cmp (
           if (run_beat) begin
             rcv_word <= rcv_word + 1'b1;
             if (rcv_word + 1'b1 == end_word) begin
-              state <= C_IDLE;
+              state <= EL_RSM_CMP_IDLE;
             end
           end
         end
@@ -299,6 +290,6 @@ module el_rsm_cmp (
     end
   end
 
-  assign busy = (state != C_IDLE) || start || cmp_valid;
+  assign busy = (state != EL_RSM_CMP_IDLE) || start || cmp_valid;
 
 endmodule

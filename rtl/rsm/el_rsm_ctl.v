@@ -93,6 +93,10 @@ module el_rsm_ctl (
     input  wire                        mark_pending,
     input  wire                        mark_hit,
 
+    // list write responses
+    input wire list_b_valid,
+    input wire list_b_error,
+
     output wire [2:0] cnt_inc,
     output wire       idle
 );
@@ -160,6 +164,57 @@ module el_rsm_ctl (
   wire tcp_fresh = (tcp_op == EL_RSOP_HOLD) && (tcp_count == {EL_AUX_COUNT_W{1'b0}}) &&
       !tcp_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER];
   wire tcp_fire = tcp_valid && tcp_ready;
+
+  // ==========================================================================
+  // Slots of records whose writes all failed
+  // ==========================================================================
+  // Such a record is undefined in DRAM and is never read again. A hold of a
+  // flow that holds nothing writes it afresh, and its OKAY frees the entry.
+  localparam integer STALE = EL_RSM_STALE_SLOTS;
+
+  reg [EL_SLOT_W-1:0] stale_slot[0:STALE-1];
+  reg [STALE-1:0] stale_valid;
+  reg [STALE-1:0] stale_tcp_match;
+  reg [STALE-1:0] stale_cmd_match;
+  reg [STALE-1:0] stale_pick;
+  reg [EL_SLOT_W-1:0] cmd_slot;
+  wire list_given_up;
+  wire list_written = (state == EL_RSM_S_LIST_B) && list_b_valid && !list_b_error;
+
+  integer stale_index;
+  always @* begin
+    stale_pick = {STALE{1'b0}};
+    for (stale_index = STALE - 1; stale_index >= 0; stale_index = stale_index - 1) begin
+      stale_tcp_match[stale_index] = stale_valid[stale_index] && (stale_slot[stale_index] == tcp_slot);
+      stale_cmd_match[stale_index] = stale_valid[stale_index] && (stale_slot[stale_index] == cmd_slot);
+      if (!stale_valid[stale_index]) begin
+        stale_pick = {STALE{1'b0}};
+        stale_pick[stale_index] = 1'b1;
+      end
+    end
+  end
+
+  wire tcp_stale = |stale_tcp_match;
+  wire stale_add = list_given_up && !(|stale_cmd_match);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_valid <= {STALE{1'b0}};
+    end else if (list_written) begin
+      stale_valid <= stale_valid & ~stale_cmd_match;
+    end else if (stale_add) begin
+      stale_valid <= stale_valid | stale_pick;
+    end
+  end
+
+  integer stale_write;
+  always @(posedge clk) begin
+    for (stale_write = 0; stale_write < STALE; stale_write = stale_write + 1) begin
+      if (stale_add && stale_pick[stale_write]) begin
+        stale_slot[stale_write] <= cmd_slot;
+      end
+    end
+  end
 
   // ==========================================================================
   // Segment list
@@ -455,6 +510,7 @@ module el_rsm_ctl (
       .tcp_op           (tcp_op),
       .tcp_compare      (tcp_compare),
       .tcp_fresh        (tcp_fresh),
+      .tcp_stale        (tcp_stale),
       .cmd_keep         (cmd_keep),
       .oversize         (cmd_len > MAX_HELD),
       // Longer frames never reach the unit, and the compare's frame store holds 2,048 bytes
@@ -468,6 +524,7 @@ module el_rsm_ctl (
       .list_lost        (list_lost),
       .failed           (failed),
       .list_beat        (list_beat),
+      .list_given_up    (list_given_up),
       .cnt_inc          (cnt_inc),
       .list_beat_fire   (list_beat_fire),
       .rd_error         (rd_error),
@@ -493,6 +550,8 @@ module el_rsm_ctl (
       .rq_ready         (rq_ready),
       .wq_ready         (wq_ready),
       .w_ready          (w_ready),
+      .list_b_valid     (list_b_valid),
+      .list_b_error     (list_b_error),
       .alloc_valid      (alloc_valid),
       .pool_empty       (pool_empty),
       .put_fire         (put_fire),
@@ -510,6 +569,7 @@ module el_rsm_ctl (
       cmd_flow  <= tcp_flow;
       // A compare measures the frame's own bytes
       cmd_seq   <= tcp_compare ? tcp_pkt[EL_PKT_SEQ_LSB+:32] : tcp_seq;
+      cmd_slot  <= tcp_slot;
       list_addr <= cfg_list_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 6) {1'b0}}, tcp_slot, 6'd0};
     end
     if (((state == EL_RSM_S_ALLOC) && alloc_valid) || early_take) begin
@@ -585,8 +645,11 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_VOID] = 1'b1;
       fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LAST_LSB] = 1'b1;
-      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
-      fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_low;
+      // A record that could not be read or written reports nothing held
+      if (!list_lost) begin
+        fc_pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = list_count;
+        fc_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = list_low;
+      end
     end else if (blk_lost) begin
       fc_pkt[EL_PKT_DIR_LSB] = cmd_dir;
       fc_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W] = rel_plen;

@@ -50,34 +50,16 @@ module el_rsm_free (
     output wire idle
 );
 
-  // ==========================================================================
-  // States
-  // ==========================================================================
-  localparam [3:0] F_OFF = 4'd0;
-  localparam [3:0] F_INIT_REQ = 4'd1;
-  localparam [3:0] F_INIT_DATA = 4'd2;
-  localparam [3:0] F_INIT_DRAIN = 4'd3;
-  localparam [3:0] F_IDLE = 4'd4;
-  localparam [3:0] F_REFILL_REQ = 4'd5;
-  localparam [3:0] F_REFILL_WAIT = 4'd6;
-  localparam [3:0] F_REFILL_PUSH = 4'd7;
-  localparam [3:0] F_SPILL_POP = 4'd8;
-  localparam [3:0] F_SPILL_REQ = 4'd9;
-  localparam [3:0] F_SPILL_DATA = 4'd10;
-  localparam [3:0] F_SPILL_RESP = 4'd11;
-
   localparam integer BEAT_INDEX_W = EL_BLOCK_W - 2;
-  localparam integer LANE_W = 3;
-  localparam integer STACK_ENTRY_W = 32;
+  localparam integer LANE_W = EL_RSM_STACK_LANE_W;
+  localparam integer STACK_ENTRY_W = EL_RSM_STACK_ENTRY_W;
   localparam [EL_RSM_CACHE_CNT_W-1:0] CACHE_FULL = EL_RSM_CACHE[EL_RSM_CACHE_CNT_W-1:0];
   localparam [EL_RSM_CACHE_CNT_W-1:0] REFILL_MARK = EL_RSM_REFILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
   localparam [EL_RSM_CACHE_CNT_W-1:0] SPILL_MARK = EL_RSM_SPILL_MARK[EL_RSM_CACHE_CNT_W-1:0];
   localparam [BEAT_INDEX_W-1:0] BURST_BEATS = EL_RSM_BURST[BEAT_INDEX_W-1:0];
-  // Blocks covered by one initialization burst of 16 beats
-  localparam integer BURST_BLOCKS_LOG2 = 7;
-  localparam integer CUT_W = BEAT_INDEX_W + BURST_BLOCKS_LOG2;
+  localparam integer CUT_W = BEAT_INDEX_W + EL_RSM_INIT_BLOCKS_LOG2;
 
-  reg [3:0] free_state;
+  reg [EL_RSM_FREE_STATE_W-1:0] free_state;
   reg [EL_RSM_ENT_BLOCK_W-1:0] cache_block[0:EL_RSM_CACHE-1];
   reg [EL_RSM_CACHE_CNT_W-1:0] cache_count;
   reg [EL_BLOCK_W-1:0] stack_top;
@@ -104,8 +86,8 @@ module el_rsm_free (
 
   wire do_alloc = alloc_ready && !cache_empty;
   wire do_put = put_valid && !do_alloc && !cache_full;
-  wire do_refill = (free_state == F_REFILL_PUSH) && !do_alloc && !put_valid && !cache_full;
-  wire do_spill = (free_state == F_SPILL_POP) && !do_alloc && !put_valid && !cache_empty;
+  wire do_refill = (free_state == EL_RSM_FREE_REFILL_PUSH) && !do_alloc && !put_valid && !cache_full;
+  wire do_spill = (free_state == EL_RSM_FREE_SPILL_POP) && !do_alloc && !put_valid && !cache_empty;
   wire cache_push = do_put || do_refill;
   wire cache_pop = do_alloc || do_spill;
 
@@ -133,7 +115,7 @@ module el_rsm_free (
   // After a failed refill the stack beat is tried again, and the pool counts
   // as empty meanwhile so that an allocation is refused instead of waiting.
   assign pool_empty = cache_empty &&
-      (((stack_top == {EL_BLOCK_W{1'b0}}) && (free_state == F_IDLE)) || refill_failed);
+      (((stack_top == {EL_BLOCK_W{1'b0}}) && (free_state == EL_RSM_FREE_IDLE)) || refill_failed);
 
   // ==========================================================================
   // Stack transfers
@@ -145,7 +127,7 @@ module el_rsm_free (
   wire refill_due = (cache_count < REFILL_MARK) && (stack_top != {EL_BLOCK_W{1'b0}});
   wire spill_due = (cache_count > SPILL_MARK) && (stack_top[LANE_W-1:0] == {LANE_W{1'b0}});
   wire w_fire = w_valid && w_ready;
-  wire refill_beat = (free_state == F_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK);
+  wire refill_beat = (free_state == EL_RSM_FREE_REFILL_WAIT) && rd_valid && (rd_tag == EL_RSM_TAG_STACK);
   wire [CUT_W-1:0] blocks_wide = {{(CUT_W - EL_BLOCK_W) {1'b0}}, cfg_blocks};
   // Initialization stops the stack below the first burst whose write failed
   wire [EL_BLOCK_W-1:0] init_top = (init_failed && (init_cut < blocks_wide)) ?
@@ -153,7 +135,7 @@ module el_rsm_free (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_state       <= F_OFF;
+      free_state       <= EL_RSM_FREE_OFF;
       init_done        <= 1'b0;
       ready            <= 1'b0;
       stack_top        <= {EL_BLOCK_W{1'b0}};
@@ -170,20 +152,20 @@ module el_rsm_free (
       init_cut         <= {CUT_W{1'b0}};
     end else begin
       init_done <= 1'b0;
-      if ((free_state == F_INIT_REQ) || (free_state == F_INIT_DATA) ||
-          (free_state == F_INIT_DRAIN)) begin
+      if ((free_state == EL_RSM_FREE_INIT_REQ) || (free_state == EL_RSM_FREE_INIT_DATA) ||
+          (free_state == EL_RSM_FREE_INIT_DRAIN)) begin
         if (b_valid) begin
           init_resp <= init_resp + 1'b1;
         end
         if (b_error && !init_failed) begin
           init_failed <= 1'b1;
-          init_cut    <= {init_resp, {BURST_BLOCKS_LOG2{1'b0}}};
+          init_cut    <= {init_resp, {EL_RSM_INIT_BLOCKS_LOG2{1'b0}}};
         end
       end
       case (free_state)
-        F_OFF: begin
+        EL_RSM_FREE_OFF: begin
           if (init_start) begin
-            free_state <= F_INIT_REQ;
+            free_state <= EL_RSM_FREE_INIT_REQ;
             init_resp <= {BEAT_INDEX_W{1'b0}};
             init_failed <= 1'b0;
             init_beat <= {BEAT_INDEX_W{1'b0}};
@@ -191,83 +173,83 @@ module el_rsm_free (
                 {{(BEAT_INDEX_W - 1) {1'b0}}, (cfg_blocks[LANE_W-1:0] != {LANE_W{1'b0}})};
           end
         end
-        F_INIT_REQ: begin
+        EL_RSM_FREE_INIT_REQ: begin
           if (init_beat == init_beats) begin
-            free_state <= F_INIT_DRAIN;
+            free_state <= EL_RSM_FREE_INIT_DRAIN;
           end else if (wq_ready) begin
-            free_state <= F_INIT_DATA;
+            free_state <= EL_RSM_FREE_INIT_DATA;
             burst_left <= init_burst - 1'b1;
           end
         end
-        F_INIT_DATA: begin
+        EL_RSM_FREE_INIT_DATA: begin
           if (w_fire) begin
             init_beat  <= init_beat + 1'b1;
             burst_left <= burst_left - 1'b1;
             if (burst_left == {EL_AXI_LEN_W{1'b0}}) begin
-              free_state <= F_INIT_REQ;
+              free_state <= EL_RSM_FREE_INIT_REQ;
             end
           end
         end
-        F_INIT_DRAIN: begin
+        EL_RSM_FREE_INIT_DRAIN: begin
           if (pend_empty) begin
-            free_state <= F_IDLE;
+            free_state <= EL_RSM_FREE_IDLE;
             init_done  <= 1'b1;
             ready      <= 1'b1;
             stack_top  <= init_top;
           end
         end
-        F_IDLE: begin
+        EL_RSM_FREE_IDLE: begin
           if (refill_due) begin
-            free_state <= F_REFILL_REQ;
+            free_state <= EL_RSM_FREE_REFILL_REQ;
             refill_top <= stack_top;
             refill_last_lane <= top_last[LANE_W-1:0];
           end else if (spill_due) begin
-            free_state <= F_SPILL_POP;
+            free_state <= EL_RSM_FREE_SPILL_POP;
             lane <= {LANE_W{1'b0}};
           end
         end
-        F_REFILL_REQ: begin
+        EL_RSM_FREE_REFILL_REQ: begin
           if (rq_ready) begin
-            free_state <= F_REFILL_WAIT;
+            free_state <= EL_RSM_FREE_REFILL_WAIT;
             stack_top  <= {top_last[EL_BLOCK_W-1:LANE_W], {LANE_W{1'b0}}};
           end
         end
-        F_REFILL_WAIT: begin
+        EL_RSM_FREE_REFILL_WAIT: begin
           // A failed beat leaves its entries on the stack
           if (refill_beat && rd_error) begin
-            free_state    <= F_IDLE;
+            free_state    <= EL_RSM_FREE_IDLE;
             stack_top     <= refill_top;
             refill_failed <= 1'b1;
           end else if (refill_beat) begin
-            free_state    <= F_REFILL_PUSH;
+            free_state    <= EL_RSM_FREE_REFILL_PUSH;
             refill_failed <= 1'b0;
             lane          <= {LANE_W{1'b0}};
           end
         end
-        F_REFILL_PUSH: begin
+        EL_RSM_FREE_REFILL_PUSH: begin
           if (do_refill) begin
             lane <= lane + 1'b1;
             if (lane == refill_last_lane) begin
-              free_state <= F_IDLE;
+              free_state <= EL_RSM_FREE_IDLE;
             end
           end
         end
-        F_SPILL_POP: begin
+        EL_RSM_FREE_SPILL_POP: begin
           if (do_spill) begin
             lane <= lane + 1'b1;
             if (lane == {LANE_W{1'b1}}) begin
-              free_state <= F_SPILL_REQ;
+              free_state <= EL_RSM_FREE_SPILL_REQ;
             end
           end
         end
-        F_SPILL_REQ: begin
+        EL_RSM_FREE_SPILL_REQ: begin
           if (wq_ready) begin
-            free_state <= F_SPILL_DATA;
+            free_state <= EL_RSM_FREE_SPILL_DATA;
           end
         end
-        F_SPILL_DATA: begin
+        EL_RSM_FREE_SPILL_DATA: begin
           if (w_fire) begin
-            free_state <= F_SPILL_RESP;
+            free_state <= EL_RSM_FREE_SPILL_RESP;
           end
         end
         default: begin
@@ -275,10 +257,10 @@ module el_rsm_free (
           // four times is given up and its eight blocks leave the pool,
           // because a stack entry that may be stale must never be refilled.
           if (b_valid && b_error && (spill_tries != EL_RSM_RETRIES)) begin
-            free_state  <= F_SPILL_REQ;
+            free_state  <= EL_RSM_FREE_SPILL_REQ;
             spill_tries <= spill_tries + 1'b1;
           end else if (b_valid) begin
-            free_state  <= F_IDLE;
+            free_state  <= EL_RSM_FREE_IDLE;
             spill_tries <= 2'd0;
             if (!b_error) begin
               stack_top <= stack_top + EL_RSM_STACK_LANES[EL_BLOCK_W-1:0];
@@ -323,15 +305,15 @@ module el_rsm_free (
         {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, top_last[EL_BLOCK_W-1:LANE_W], 5'd0};
   end
 
-  wire init_req = (free_state == F_INIT_REQ) && (init_beat != init_beats);
-  assign wq_valid = init_req || (free_state == F_SPILL_REQ);
+  wire init_req = (free_state == EL_RSM_FREE_INIT_REQ) && (init_beat != init_beats);
+  assign wq_valid = init_req || (free_state == EL_RSM_FREE_SPILL_REQ);
   assign wq_addr  = init_req ? init_addr : spill_addr;
   assign wq_len   = init_req ? (init_burst - 1'b1) : {EL_AXI_LEN_W{1'b0}};
-  assign w_valid  = (free_state == F_INIT_DATA) || (free_state == F_SPILL_DATA);
+  assign w_valid  = (free_state == EL_RSM_FREE_INIT_DATA) || (free_state == EL_RSM_FREE_SPILL_DATA);
 
   integer lane_index;
   always @* begin
-    if (free_state == F_INIT_DATA) begin
+    if (free_state == EL_RSM_FREE_INIT_DATA) begin
       for (lane_index = 0; lane_index < EL_RSM_STACK_LANES; lane_index = lane_index + 1) begin
         w_data[lane_index*STACK_ENTRY_W+:STACK_ENTRY_W] = {
           {(STACK_ENTRY_W - BEAT_INDEX_W - LANE_W) {1'b0}}, init_beat, lane_index[LANE_W-1:0]
@@ -342,9 +324,9 @@ module el_rsm_free (
     end
   end
 
-  assign rq_valid = (free_state == F_REFILL_REQ);
+  assign rq_valid = (free_state == EL_RSM_FREE_REFILL_REQ);
   assign rq_addr = refill_addr;
 
-  assign idle = ((free_state == F_IDLE) && !refill_due && !spill_due) || (free_state == F_OFF);
+  assign idle = ((free_state == EL_RSM_FREE_IDLE) && !refill_due && !spill_due) || (free_state == EL_RSM_FREE_OFF);
 
 endmodule

@@ -14,6 +14,7 @@ module el_rsm_seq (
     input  wire [     EL_RSOP_W-1:0] tcp_op,
     input  wire                      tcp_compare,
     input  wire                      tcp_fresh,
+    input  wire                      tcp_stale,
     input  wire                      cmd_keep,
     input  wire                      oversize,
     input  wire                      overlong,
@@ -26,6 +27,7 @@ module el_rsm_seq (
     output reg                       list_lost,
     output reg                       failed,
     output reg                       list_beat,
+    output wire                      list_given_up,
     output reg  [               2:0] cnt_inc,
 
     // list record
@@ -57,6 +59,8 @@ module el_rsm_seq (
     input  wire rq_ready,
     input  wire wq_ready,
     input  wire w_ready,
+    input  wire list_b_valid,
+    input  wire list_b_error,
     input  wire alloc_valid,
     input  wire pool_empty,
     input  wire put_fire,
@@ -68,73 +72,64 @@ module el_rsm_seq (
     input  wire fc_op_ready
 );
 
-  // Counter strobes
-  localparam integer CNT_HELD = 0;
-  localparam integer CNT_REFUSED = 1;
-  localparam integer CNT_RELEASED = 2;
-
   reg cmd_fresh;
   reg refuse;
   reg list_error;
   reg [1:0] list_tries;
+  reg [1:0] write_tries;
   reg write_failed;
 
   wire cmd_hold = (cmd_op == EL_RSOP_HOLD);
   wire cmd_check = cmd_hold || cmd_compare;
   wire list_w_fire = (state == EL_RSM_S_LIST_W) && w_ready;
 
+  assign list_given_up = (state == EL_RSM_S_LIST_B) && list_b_valid && list_b_error &&
+      (write_tries == EL_RSM_RETRIES);
+
   // ==========================================================================
   // Transitions
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= EL_RSM_S_IDLE;
-      cmd_op       <= EL_RSOP_HOLD;
-      cmd_compare  <= 1'b0;
-      cmd_fresh    <= 1'b0;
-      refuse       <= 1'b0;
-      conflict     <= 1'b0;
-      stored       <= 1'b0;
-      early        <= 1'b0;
-      list_lost    <= 1'b0;
-      failed       <= 1'b0;
-      list_error   <= 1'b0;
-      list_tries   <= 2'd0;
-      write_failed <= 1'b0;
-      list_beat    <= 1'b0;
-      cnt_inc      <= 3'd0;
-      put_armed    <= 1'b0;
+      state <= EL_RSM_S_IDLE;
+      cmd_op <= EL_RSOP_HOLD;
+      cmd_compare <= 1'b0;
+      cmd_fresh <= 1'b0;
+      list_beat <= 1'b0;
+      cnt_inc <= 3'd0;
+      put_armed <= 1'b0;
+      // Command flags
+      {refuse, conflict, stored, early, list_lost, failed, list_error, write_failed} <= 8'd0;
+      {list_tries, write_tries} <= 4'd0;
     end else begin
       // FREE loads the granule of each block one cycle before its put
       put_armed <= (state == EL_RSM_S_PUT) && !put_fire;
       cnt_inc   <= 3'd0;
+      // Early copy of a hold
+      early     <= early || early_take;
       case (state)
         EL_RSM_S_IDLE: begin
-          refuse   <= 1'b0;
-          conflict <= 1'b0;
-          stored   <= 1'b0;
-          early    <= 1'b0;
-          list_lost <= 1'b0;
-          failed <= 1'b0;
-          list_error <= 1'b0;
-          list_tries <= 2'd0;
-          write_failed <= 1'b0;
+          // Command flags
+          {refuse, conflict, stored, early, list_lost, failed, list_error, write_failed} <= 8'd0;
+          {list_tries, write_tries} <= 4'd0;
           if (tcp_fire) begin
             cmd_op      <= tcp_op;
             cmd_compare <= tcp_compare;
             cmd_fresh   <= tcp_fresh;
-            state       <= tcp_fresh ? EL_RSM_S_SCAN_GO : EL_RSM_S_LIST_REQ;
+            // A record whose writes all failed is never read again, so the
+            // command ends as after four failed reads
+            list_lost   <= !tcp_fresh && tcp_stale;
+            failed      <= !tcp_fresh && tcp_stale;
+            state       <= (tcp_fresh || tcp_stale) ? EL_RSM_S_SCAN_GO : EL_RSM_S_LIST_REQ;
           end
         end
         EL_RSM_S_LIST_REQ: begin
           list_beat <= 1'b0;
-          early     <= early || early_take;
           if (rq_ready) begin
             state <= EL_RSM_S_LIST_RD;
           end
         end
         EL_RSM_S_LIST_RD: begin
-          early <= early || early_take;
           // A failed read is tried again. Once the tries are used up the
           // record is taken as lost: it is neither used nor written back.
           if (list_beat_fire) begin
@@ -154,18 +149,16 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_SCAN_GO: begin
-          early <= early || early_take;
           state <= EL_RSM_S_SCAN;
         end
         EL_RSM_S_SCAN: begin
-          early <= early || early_take;
           if (!scan_busy) begin
             if (cmd_check) begin
               state <= EL_RSM_S_EVAL;
             end else if (list_lost) begin
               state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_IDLE : EL_RSM_S_PIN;
             end else begin
-              state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_PUT : EL_RSM_S_LIST_AW;
+              state <= EL_RSM_S_LIST_AW;
             end
           end
         end
@@ -262,24 +255,24 @@ module el_rsm_seq (
             stored       <= 1'b0;
             state        <= EL_RSM_S_DROP;
           end else if (!mark_pending) begin
-            state <= EL_RSM_S_VD;
+            state <= EL_RSM_S_LIST_AW;
           end
         end
         EL_RSM_S_VD: begin
           if (pbuf_vd_ready) begin
-            state <= EL_RSM_S_LIST_AW;
+            state <= conflict ? EL_RSM_S_NAK : EL_RSM_S_UNPIN;
           end
         end
         EL_RSM_S_NAK: begin
           if (fc_ready) begin
-            cnt_inc[CNT_REFUSED] <= refuse;
+            cnt_inc[EL_RSM_CNT_REFUSED] <= refuse;
             // A record never written is written empty, so a later read finds it valid
-            state <= (cmd_fresh && !stored) ? EL_RSM_S_LIST_AW : EL_RSM_S_UNPIN;
+            state <= (cmd_fresh && !stored && !list_lost) ? EL_RSM_S_LIST_AW : EL_RSM_S_UNPIN;
           end
         end
         EL_RSM_S_PUT: begin
           if (!rel_any) begin
-            state <= EL_RSM_S_LIST_AW;
+            state <= EL_RSM_S_IDLE;
           end
         end
         EL_RSM_S_LIST_AW: begin
@@ -292,20 +285,39 @@ module el_rsm_seq (
           if (list_w_fire) begin
             list_beat <= 1'b1;
             if (list_beat) begin
-              if (cmd_hold) begin
-                cnt_inc[CNT_HELD] <= stored;
-                state <= (stored && conflict) ? EL_RSM_S_NAK : EL_RSM_S_UNPIN;
-              end else if (cmd_op != EL_RSOP_FREE) begin
-                state <= EL_RSM_S_PIN;
-              end else begin
-                state <= EL_RSM_S_IDLE;
-              end
+              state <= EL_RSM_S_LIST_B;
+            end
+          end
+        end
+        EL_RSM_S_LIST_B: begin
+          // The command takes effect only once its record is written. A
+          // failed write is repeated; after the last attempt the record in
+          // DRAM is undefined, so the blocks it may list stay out of the pool.
+          if (list_b_valid && list_b_error && (write_tries != EL_RSM_RETRIES)) begin
+            write_tries <= write_tries + 1'b1;
+            state       <= EL_RSM_S_LIST_AW;
+          end else if (list_b_valid && list_b_error) begin
+            list_lost <= 1'b1;
+            failed    <= 1'b1;
+            stored    <= 1'b0;
+            if (cmd_hold) begin
+              state <= stored ? EL_RSM_S_NAK : EL_RSM_S_UNPIN;
+            end else begin
+              state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_IDLE : EL_RSM_S_PIN;
+            end
+          end else if (list_b_valid) begin
+            cnt_inc[EL_RSM_CNT_HELD] <= cmd_hold && stored;
+            if (cmd_hold) begin
+              state <= stored ? EL_RSM_S_VD : EL_RSM_S_UNPIN;
+            end else begin
+              state <= (cmd_op == EL_RSOP_FREE) ? EL_RSM_S_PUT : EL_RSM_S_PIN;
             end
           end
         end
         EL_RSM_S_PIN: begin
           if (fc_op_ready) begin
-            state <= cmd_compare ? EL_RSM_S_ANS : (rel_any ? EL_RSM_S_BLK_INIT : EL_RSM_S_VOID);
+            state <= cmd_compare ? EL_RSM_S_ANS :
+                ((rel_any && !list_lost) ? EL_RSM_S_BLK_INIT : EL_RSM_S_VOID);
           end
         end
         EL_RSM_S_ANS, EL_RSM_S_VOID: begin
@@ -333,7 +345,7 @@ module el_rsm_seq (
         end
         EL_RSM_S_FC: begin
           if (fc_ready) begin
-            cnt_inc[CNT_RELEASED] <= !blk_lost;
+            cnt_inc[EL_RSM_CNT_RELEASED] <= !blk_lost;
             state <= EL_RSM_S_BLK_PUT;
           end
         end

@@ -44,6 +44,7 @@ module tb_el_rsm;
   localparam int MODE_AXIERR = 12;
   localparam int MODE_FINDATA = 13;
   localparam int MODE_SPLIT = 14;
+  localparam int MODE_LISTWR = 15;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -62,6 +63,7 @@ module tb_el_rsm;
   int read_error_pct = 0;
   int fin_pct = 10;
   int list_error_pct = 0;
+  int list_write_error_pct = 0;
   int spill_error_pct = 0;
   int init_fail_burst = -1;
   longint watchdog = 3000000;
@@ -268,6 +270,8 @@ module tb_el_rsm;
   localparam int FAIL_NONE = 0;
   localparam int FAIL_READ = 1;
   localparam int FAIL_WRITE = 2;
+  // every attempt of the list record write fails
+  localparam int FAIL_LIST_WRITE = 3;
 
   class Expect;
     int                 kind;
@@ -355,6 +359,11 @@ module tb_el_rsm;
   // Reference model
   // ==========================================================================
   Seg            held               [MAX_FLOWS] [$];
+  // A flow whose list record could not be written: the unit no longer
+  // reads it, and el_tcp still counts the segments it held then
+  bit            stale              [MAX_FLOWS];
+  int            ghost_count        [MAX_FLOWS] [2];
+  bit     [31:0] ghost_low          [MAX_FLOWS] [2];
   bit     [31:0] next_seq           [MAX_FLOWS] [2];
   int            unit_len           [MAX_FLOWS];
   int            in_use;
@@ -373,6 +382,7 @@ module tb_el_rsm;
   int            fin_conflicts = 0;
   int            split_conflicts = 0;
   int            failed_commands = 0;
+  int            stale_commands = 0;
   int            pool_lost = 0;
   int            lost_records = 0;
   int            lost_frees = 0;
@@ -521,7 +531,61 @@ module tb_el_rsm;
     pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = dir_low(flow, s.dir);
     pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, s.dir));
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (dir_count(flow, 1 - s.dir) != 0);
+    if (stale[flow]) begin
+      pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = ghost_low[flow][s.dir];
+      pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(ghost_count[flow][s.dir]);
+      pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_OTHER] = (ghost_count[flow][1-s.dir] != 0);
+    end
     return pkt;
+  endfunction
+
+  // el_tcp still counts segments of a stale flow, so its commands read no record
+  function automatic bit stale_read(int flow);
+    return stale[flow] && ((ghost_count[flow][0] != 0) || (ghost_count[flow][1] != 0));
+  endfunction
+
+  // A record that cannot be written is undefined in DRAM: every block it
+  // lists, and the block of a failed hold, leaves the pool
+  function automatic void give_up_record(int flow, bit hold_block);
+    for (int d = 0; d < 2; d++) begin
+      ghost_count[flow][d] = dir_count(flow, d);
+      ghost_low[flow][d] = dir_low(flow, d);
+    end
+    pool_lost += held[flow].size() + int'(hold_block);
+    in_use -= held[flow].size();
+    held[flow].delete();
+    stale[flow] = 1'b1;
+    failed_commands++;
+  endfunction
+
+  // Refusal or answer of a command that reads no record: the command's own summary
+  function automatic void expect_unread(int kind, bit [EL_PKT_W-1:0] pkt, int flow,
+                                        bit conflict = 0);
+    Expect e = new;
+    e.kind = kind;
+    e.flow = flow;
+    e.pkt = pkt;
+    e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = (kind == EXP_NAK) ? EL_PTYPE_HOLD_NAK :
+        EL_PTYPE_REINJECT;
+    e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = '0;
+    e.pkt[EL_PKT_AUX_LSB+:36] = pkt[EL_PKT_AUX_LSB+:36];
+    e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
+    e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
+    if (kind == EXP_ANSWER) e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
+    exp_out.push_back(e);
+  endfunction
+
+  // Release end without a frame: nothing held after an error
+  function automatic void expect_void_error(int flow, int dir, bit [31:0] seq);
+    Expect e = new;
+    e.kind = EXP_VOID;
+    e.flow = flow;
+    e.pkt = '0;
+    e.pkt[EL_PKT_DIR_LSB] = dir[0];
+    e.pkt[EL_PKT_SEQ_LSB+:32] = seq;
+    e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
+    e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'd0, 32'd0};
+    exp_out.push_back(e);
   endfunction
 
   // Answer record: the command's record with a new type and the summary
@@ -560,6 +624,15 @@ module tb_el_rsm;
     pkt = command_record(s, id, flow);
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
     push_cmd(EL_RSOP_HOLD, pkt, flow, seq);
+    // a stale record is not read: the frame is dropped uncounted
+    if (stale_read(flow)) begin
+      expect_unread(EXP_NAK, pkt, flow);
+      stale_commands++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
+    // a hold of a flow that holds nothing writes the record afresh
+    if (fails != FAIL_LIST_WRITE) stale[flow] = 1'b0;
     overlap(flow, s, differ, all_held, past_fin);
     foreach (held[flow][i]) begin
       bit [31:0] lead = held[flow][i].seq - seq;
@@ -594,6 +667,7 @@ module tb_el_rsm;
       if (refused_conflict && (s.len > 2016)) long_conflicts++;
       if (s.plen == 0) fin_refused++;
       expect_op(EL_FCOP_UNPIN, flow);
+      if (fails == FAIL_LIST_WRITE) give_up_record(flow, 1'b0);
       return;
     end
     // a failed block write puts the block back and drops the frame uncounted
@@ -601,6 +675,14 @@ module tb_el_rsm;
       expect_answer(EXP_NAK, pkt, flow, dir, differ);
       failed_commands++;
       expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
+    // every write of the list record fails: the frame is dropped uncounted,
+    // with CONFLICT for a kept conflict
+    if (fails == FAIL_LIST_WRITE) begin
+      expect_unread(EXP_NAK, pkt, flow, differ);
+      expect_op(EL_FCOP_UNPIN, flow);
+      give_up_record(flow, 1'b1);
       return;
     end
     if (s.plen == 0) fin_held++;
@@ -658,6 +740,12 @@ module tb_el_rsm;
     push_cmd(EL_RSOP_RELEASE, pkt, flow, dir_low(flow, dir));
     overlap(flow, s, differ, all_held, past_fin);
     expect_op(EL_FCOP_PIN, flow);
+    if (stale_read(flow)) begin
+      expect_unread(EXP_ANSWER, pkt, flow);
+      stale_commands++;
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
     if (fails) begin
       // answered as failed, without a conflict
       expect_answer(EXP_ANSWER, pkt, flow, dir, 1'b0, 1'b0, 1'b1);
@@ -672,7 +760,7 @@ module tb_el_rsm;
 
   // RELEASE, SKIP and FREE of one direction
   function automatic void gen_release(bit [EL_RSOP_W-1:0] op, int flow, int dir, bit [31:0] seq,
-                                      bit fails = 0);
+                                      int fails = FAIL_NONE);
     Seg take[$];
     Seg keep[$];
     bit [31:0] expect_seq = seq;
@@ -681,7 +769,21 @@ module tb_el_rsm;
     pkt[EL_PKT_DIR_LSB] = dir[0];
     pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'($urandom);
     push_cmd(op, pkt, flow, seq);
-    if (fails) begin
+    // a stale record is not read, and a record that cannot be written is
+    // given up: FREE does nothing, a release takes nothing and reports
+    // nothing held, and el_tcp then counts nothing in the direction
+    if (stale_read(flow) || (fails == FAIL_LIST_WRITE)) begin
+      if (stale_read(flow)) stale_commands++;
+      else give_up_record(flow, 1'b0);
+      ghost_count[flow][dir] = 0;
+      ghost_low[flow][dir] = 32'd0;
+      if (op == EL_RSOP_FREE) return;
+      expect_op(EL_FCOP_PIN, flow);
+      expect_void_error(flow, dir, seq);
+      expect_op(EL_FCOP_UNPIN, flow);
+      return;
+    end
+    if (fails != FAIL_NONE) begin
       // the list cannot be read: FREE does nothing, a release takes nothing
       // and reports nothing held, and the record in DRAM stays as it was
       failed_commands++;
@@ -765,6 +867,8 @@ module tb_el_rsm;
   function automatic void model_reset();
     for (int f = 0; f < MAX_FLOWS; f++) begin
       held[f].delete();
+      stale[f] = 1'b0;
+      ghost_count[f] = '{0, 0};
       next_seq[f][0] = $urandom;
       next_seq[f][1] = (f % 3 == 0) ? 32'hFFFF_F000 : $urandom;
       unit_len[f] = $urandom_range(unit_max, 16);
@@ -1051,6 +1155,10 @@ module tb_el_rsm;
   int                         init_bursts = 0;
   int                         spill_errors = 0;
   int                         list_errors = 0;
+  // List record writes: armed failures, and random ones at most three in a row
+  int                         list_write_fail_count = 0;
+  int                         list_write_fail_run = 0;
+  int                         list_write_errors = 0;
   bit                         init_seen = 1'b0;
   always @(posedge clk) if (init_done) init_seen <= 1'b1;
 
@@ -1077,6 +1185,19 @@ module tb_el_rsm;
               write_error_skip--;
             end
             if (w_cur.error) write_error_armed = 1'b0;
+            if ((w_cur.addr >= LIST_BASE) && (w_cur.addr < BLOCK_BASE)) begin
+              if (list_write_fail_count > 0) begin
+                w_cur.error = 1'b1;
+                list_write_fail_count--;
+              end else if ((list_write_error_pct != 0) && (list_write_fail_run < 3) &&
+                           chance(list_write_error_pct)) begin
+                w_cur.error = 1'b1;
+                list_write_fail_run++;
+              end else begin
+                list_write_fail_run = 0;
+              end
+              if (w_cur.error) list_write_errors++;
+            end
             if ((w_cur.addr >= STACK_BASE) && !init_seen) begin
               if (init_bursts == init_fail_burst) w_cur.error = 1'b1;
               init_bursts++;
@@ -1679,6 +1800,114 @@ module tb_el_rsm;
     end
   endtask
 
+  // List record writes: up to three failures are absorbed by the writes
+  // again. When all four fail, the command loses its effect, the blocks the
+  // record may list leave the pool, and later commands of the flow read no
+  // record until a hold of a flow that holds nothing writes it afresh.
+  task automatic list_write_fails(int count);
+    wait_drained();
+    list_write_fail_count = count;
+  endtask
+
+  task automatic run_listwr();
+    int f;
+    bit [31:0] n;
+    bit [31:0] m;
+
+    // single and repeated errors on the writes of each command
+    f = 30;
+    unit_len[f] = 300;
+    n = next_seq[f][0];
+    m = next_seq[f][1];
+    list_write_fails(1);
+    gen_hold(f, 0, n + 300, 300, 54);
+    list_write_fails(3);
+    gen_hold(f, 0, n + 600, 300, 60);
+    list_write_fails(2);
+    gen_hold(f, 1, m + 100, 300, 54);
+    list_write_fails(1);
+    gen_hold(f, 1, m + 700, 300, 54);
+    list_write_fails(1);
+    gen_release(EL_RSOP_RELEASE, f, 0, n + 300);
+    list_write_fails(3);
+    gen_release(EL_RSOP_SKIP, f, 1, m);
+    n = next_seq[f][0];
+    gen_hold(f, 0, n + 300, 300, 54);
+    gen_hold(f, 0, n + 900, 300, 54);
+    list_write_fails(2);
+    gen_release(EL_RSOP_FREE, f, 0, n);
+    // a refused hold of a flow that holds nothing writes an empty record
+    list_write_fails(3);
+    gen_hold(f, 1, next_seq[f][1] + 100, 100, 1990);
+    wait_drained();
+
+    // four stale records at once: a hold, a release, a skip and a FREE whose
+    // writes all fail, each flow holding segments of both directions
+    for (int g = 31; g <= 34; g++) begin
+      n = next_seq[g][0];
+      m = next_seq[g][1];
+      gen_hold(g, 0, n + 100, 100, 54);
+      gen_hold(g, 0, n + 400, 100, 54);
+      gen_hold(g, 1, m + 100, 100, 54);
+    end
+    list_write_fails(4);
+    gen_hold(31, 0, next_seq[31][0] + 250, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    list_write_fails(4);
+    gen_release(EL_RSOP_RELEASE, 32, 0, next_seq[32][0] + 100, FAIL_LIST_WRITE);
+    list_write_fails(4);
+    gen_release(EL_RSOP_SKIP, 33, 1, next_seq[33][1], FAIL_LIST_WRITE);
+    list_write_fails(4);
+    gen_release(EL_RSOP_FREE, 34, 0, next_seq[34][0], FAIL_LIST_WRITE);
+    wait_drained();
+    // their later commands read nothing and lose their effect
+    for (int g = 31; g <= 34; g++) begin
+      n = next_seq[g][0];
+      m = next_seq[g][1];
+      gen_hold(g, 0, n + 700, 100, 54);
+      gen_hold(g, 1, m + 700, 100, 54);
+      gen_compare(g, 0, n, 150);
+      gen_compare(g, 1, m, 150);
+      gen_release(EL_RSOP_RELEASE, g, 0, n + 100);
+      gen_release(EL_RSOP_FREE, g, 1, m);
+    end
+    wait_drained();
+    // a hold of a flow that holds nothing writes the record afresh, after
+    // which the flow holds and releases as usual
+    for (int g = 31; g <= 34; g++) begin
+      n = next_seq[g][0];
+      m = next_seq[g][1];
+      gen_hold(g, 1, m + 500, 100, 54);
+      gen_hold(g, 1, m + 200, 100, 66);
+      gen_hold(g, 0, n + 300, 100, 54);
+      gen_release(EL_RSOP_RELEASE, g, 1, m + 200);
+    end
+    wait_drained();
+
+    // a hold of a flow that holds nothing, the empty record of a refused
+    // one, and a kept conflict, each with every write failed
+    f = 35;
+    n = next_seq[f][0];
+    list_write_fails(4);
+    gen_hold(f, 0, n + 100, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    gen_hold(f, 0, n + 300, 100, 54);
+    gen_hold(f, 0, n + 200, 100, 54);
+    f = 36;
+    n = next_seq[f][1];
+    list_write_fails(4);
+    gen_hold(f, 1, n + 100, 100, 1990, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    gen_hold(f, 1, n + 100, 100, 54);
+    f = 37;
+    n = next_seq[f][0];
+    gen_hold(f, 0, n + 200, 100, 54);
+    list_write_fails(4);
+    gen_hold(f, 0, n + 150, 100, 60, 0, 60, 1, -1, FAIL_LIST_WRITE);
+    wait_drained();
+    gen_release(EL_RSOP_RELEASE, 35, 0, next_seq[35][0] + 200);
+    gen_release(EL_RSOP_RELEASE, 37, 0, next_seq[37][0] + 200);
+    gen_hold(37, 0, next_seq[37][0] + 100, 100, 54);
+    gen_release(EL_RSOP_RELEASE, 37, 0, next_seq[37][0] + 100);
+  endtask
+
   // Every block is in the cache or on the DRAM stack exactly once
   task automatic check_blocks();
     int seen[int];
@@ -1719,6 +1948,7 @@ module tb_el_rsm;
     void'($value$plusargs("rderr=%d", read_error_pct));
     void'($value$plusargs("fin=%d", fin_pct));
     void'($value$plusargs("lerr=%d", list_error_pct));
+    void'($value$plusargs("lwerr=%d", list_write_error_pct));
     void'($value$plusargs("sperr=%d", spill_error_pct));
     void'($value$plusargs("initerr=%d", init_fail_burst));
     void'($value$plusargs("valid=%d", valid_pct));
@@ -1743,6 +1973,8 @@ module tb_el_rsm;
 
     if (mode == MODE_AXIERR) begin
       run_axierr();
+    end else if (mode == MODE_LISTWR) begin
+      run_listwr();
     end else if (mode != MODE_RANDOM) begin
       gen_directed();
     end else begin
@@ -1780,6 +2012,8 @@ module tb_el_rsm;
              fin_conflicts, failed_commands, pool_lost);
     $display("injected random list read errors %0d, stack write errors %0d", list_errors,
              spill_errors);
+    $display("list write errors %0d, commands on stale records %0d", list_write_errors,
+             stale_commands);
     $display("FIN holds %0d held and %0d refused, %0d lost records, %0d lost frames freed, %0d read and %0d write errors",
              fin_held, fin_refused, lost_records, lost_frees, read_errors, write_errors);
     if ((mode == MODE_FULL) && ((full_conflicts != 3) || (long_conflicts != 2)))
@@ -1800,6 +2034,13 @@ module tb_el_rsm;
       fail("no segment lost to an injected error");
     if ((list_error_pct != 0) && (list_errors == 0)) fail("no list read error injected");
     if ((spill_error_pct != 0) && (spill_errors == 0)) fail("no stack write error injected");
+    if ((list_write_error_pct != 0) && (list_write_errors == 0))
+      fail("no list write error injected");
+    if ((mode == MODE_LISTWR) && ((list_write_errors != 44) || (failed_commands != 7) ||
+                                  (stale_commands != 24) || (pool_lost != 16)))
+      fail($sformatf({"list write errors %0d, failed commands %0d, stale commands %0d, ",
+                      "blocks left out %0d, expected 44, 7, 24 and 16"},
+                     list_write_errors, failed_commands, stale_commands, pool_lost));
     if ((init_fail_burst >= 0) && (write_errors != 1)) fail("no initialization write error injected");
     if ((mode == MODE_SPLIT) && ((split_conflicts != 4) || (kept != 4)))
       fail($sformatf("%0d conflicts refused past a held segment and %0d kept, expected 4 and 4",
