@@ -207,21 +207,24 @@ failing.
        1.1). The wait delays a verdict but cannot form a loop. No test
        measures how often it happens.
    * - Reassembly store list writes
-     - el_rsm does not act on an error response to the write of a segment
-       list record. The record in DRAM is then the old one, or its two
-       beats come from two versions, so a held segment can be missing from
-       the list, with its block lost to the pool, or listed twice and
-       released twice, which puts its block on the free stack twice. The fix
-       needs each command to wait for its list write response and to write
-       the record again, at the cost of one DRAM write latency per command.
-       The error itself is reported like every AXI error, with
-       ERR_STATUS.AXI_WRITE, AXI_ERRORS and an AXI_ERROR event (interface
-       specification, section 10.3), so software can see that held segments
-       may be wrong. No test injects a list write error.
+     - el_rsm writes a segment list record up to four times and keeps the
+       slot of a record whose four writes all fail in a table of four stale
+       slots, so that its undefined content is never read (interface
+       specification, section 10.3). A fifth such record while four slots
+       are kept is not entered. The next command of its flow then reads the
+       record, which may be the old one, the new one, two beats of different
+       versions or undefined, so a held segment can be missing, listed twice
+       and released twice, or a block of another flow can be listed. This
+       needs persistent write errors on five list records before any of
+       them is written afresh. ERR_STATUS.AXI_WRITE, AXI_ERRORS and the
+       AXI_ERROR event report each error, and no test reaches the case.
    * - Reassembly store pool after errors
      - A list record that stays unreadable through four reads leaves the
        blocks it lists out of use, and they leave the pool for good when a
        later hold of a flow that holds nothing writes the record afresh. A
+       list record whose four writes fail takes the blocks it may list, and
+       the block of a failed hold, out of the pool until the next
+       initialization (``test-rsm-listwr``). A
        stack spill beat whose write fails four times takes its eight blocks
        out of the pool, and a failed initialization burst ends the pool
        below it (specification section 10.3). A refill read that keeps

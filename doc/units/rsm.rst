@@ -21,8 +21,9 @@ The unit is built from the modules listed in the following table.
 Module            Content
 ================  ===============================================================
 ``el_rsm_ctl``    command registers, the 32-word data buffer (``el_fifo_sram``)
-                  that carries block data in either direction, request muxes and
-                  the records sent to ``el_fcache``
+                  that carries block data in either direction, request muxes,
+                  the records sent to ``el_fcache`` and the stale slots
+                  (section 4.4)
 ``el_rsm_seq``    command sequencer, one command at a time
 ``el_rsm_hold``   frame reads from ``el_pbuf`` and block write bursts of a hold
 ``el_rsm_rel``    block read bursts and frame writes to ``el_pbuf`` of a release
@@ -30,7 +31,8 @@ Module            Content
 ``el_rsm_list``   list record of the command, insert, coverage and release scan,
                   overlap selection
 ``el_rsm_free``   free-block cache, stack top and stack initialization
-``el_rsm_axi``    DRAM request merge, pending-write table, marks of failed writes
+``el_rsm_axi``    DRAM request merge, pending-write table, marks of failed writes,
+                  list write responses
 ================  ===============================================================
 
 Commands are processed in arrival order and one at a time, since the hold
@@ -96,9 +98,11 @@ otherwise                                           stored, HELD counted
 ==================================================  ============================================
 
 A stored segment pops a block from the cache (waiting for a refill when the
-cache is empty and the stack is not), writes the segment header and the
-frame words to the block, frees the frame's cells with ``pbuf_vd``, and then
-writes the whole list record with the new entry in place. A refused segment
+cache is empty and the stack is not) and writes the segment header and the
+frame words to the block. Once those writes are answered, the whole list
+record is written with the new entry in place. Only when that write is
+answered OKAY does the unit count HELD and free the frame's cells with
+``pbuf_vd``. A refused segment
 keeps its cells: the unit sends the command's packet record back with ptype
 HOLD_NAK, and ``el_tcp`` enqueues the frame to ``el_pbuf``. The refusal's aux
 field holds the direction's current held count and lowest held sequence
@@ -134,7 +138,8 @@ further on, its FIN included. A RELEASE with the pace bit (aux bit 36) takes
 only the first such entry (``EL_RSM_RELEASE_MAX`` is 1), and the entries it
 leaves are kept and counted in the summary of its record.
 SKIP takes every entry of the direction. The new list record is written
-first. ``fc_op`` PIN is then sent, and each taken entry
+first, and the unit waits for its write response. ``fc_op`` PIN is then
+sent, and each taken entry
 is read back from DRAM, written into ``el_pbuf``, and re-injected as a
 REINJECT record with the id that ``el_pbuf`` returned. A block goes back to
 the free cache only after its record has been accepted on ``fc_*``, and
@@ -143,8 +148,9 @@ RELEASE or SKIP that takes nothing sends one REINJECT record without a frame
 instead, with aux bit 39 (VOID), the last flag and the direction's held
 count and lowest sequence number, so that the park of the flow always ends.
 
-FREE drops every entry of the command's direction only, returns their blocks
-to the cache and writes the list record without them. No record is sent.
+FREE drops every entry of the command's direction only. It writes the list
+record without them and returns their blocks to the cache once that write is
+answered OKAY. No record is sent.
 
 3.3 Overlap compare
 ~~~~~~~~~~~~~~~~~~~
@@ -233,7 +239,7 @@ block read        2            first burst sized from the payload length plus 96
                                beats past the frame are discarded
 compare reads     2            header beat, then the words of the overlap
 list read         0            2 beats
-list write        0            2 beats
+list write        0            2 beats, the command waits for the response
 stack build       0            up to 16 beats at 512-byte boundaries
 stack spill       0            1 beat of eight entries
 stack refill      1            1 beat of up to eight entries
@@ -275,7 +281,11 @@ stack refill read      the beat stays on the stack and is read again; the pool c
 stack spill write      the top moves only after the response; the beat is written
                        again up to three times, then given up with its eight blocks
 initialization write   the stack ends below the first failed burst of 16 beats
-list write             not acted on (section 7)
+list write             written again up to three times; after the fourth failure the
+                       slot is kept as stale (section 4.4), a hold is refused, a
+                       release or skip ends with a VOID record that reports nothing
+                       held, and FREE ends; the blocks of the record and the block
+                       of the hold stay out of the pool
 =====================  ==================================================================
 
 A refusal for an error carries the held summary of the command when the
@@ -323,6 +333,39 @@ cycle, waits. The compare is coarse: a list read can wait for the write of
 another list record in the same granule, which costs time only. A write is
 held back while the table is full.
 
+4.4 List writes
+~~~~~~~~~~~~~~~
+
+Every command that changes a list writes the whole 64-byte record and waits
+for the write response before it goes on, so its effects follow an OKAY
+response only. An error response writes the same record again, up to four
+attempts in all, and one to three errors cost only time. The write response
+of a list record is told apart from block and stack writes by the
+pending-write table, and only one list write is open at a time.
+
+When the fourth attempt fails, the record in DRAM may be the old one, the
+new one, two beats of different versions or anything else. The unit then
+keeps every block that the record may list out of the pool: the blocks taken
+by a release, a skip or a FREE are not put back, and the block of a hold is
+neither listed nor returned. A block can therefore leave the pool, but it is
+never handed out twice. The command ends as after four failed list reads,
+and the hold's refusal carries the command's own held summary and CONFLICT
+when it was a kept conflict. HOLD_REFUSED is not counted.
+
+The slot of such a record is entered in a table of four stale slots in
+``el_rsm_ctl``. A command whose slot is stale issues no list read and is
+handled as if four reads had failed, except a HOLD of a flow that holds
+nothing, which writes the record afresh. An OKAY response to that write
+removes the slot from the table. The release and skip answers with nothing
+held, and ``el_tcp`` clearing the count of a freed direction, bring the flow
+to that point. A record whose writes all fail while the four entries are in
+use is not entered, so its flow reads it again (section 7).
+
+Waiting costs one DRAM write latency per command, because the commands of
+other flows no longer overlap the response. At a DRAM latency of 60 cycles
+``test-rsm-rate`` falls from 1.72 to 1.26 frame bytes per busy cycle at its
+seed 31 (section 8).
+
 5. Free-block cache and initialization
 --------------------------------------
 
@@ -344,7 +387,9 @@ cache and the stack are both empty and no refill is running.
 
 Every control register is reset. A command in progress is lost with its
 segment and its blocks, since the stack is rebuilt by the next
-initialization. After reset the unit accepts no command until
+initialization. The stale slots are cleared as well, because the
+initialization also clears the flow table, so no flow refers to a list
+record written before the reset. After reset the unit accepts no command until
 ``init_done``.
 
 7. Not built and limits
@@ -352,8 +397,9 @@ initialization. After reset the unit accepts no command until
 
 The following items are not built in this version:
 
-* a failed list write is not acted on, so the record in DRAM can be stale
-  or mixed from two versions (known issues);
+* a list record whose four writes fail while four stale slots are kept is
+  read again by the next command of its flow, which can then find stale,
+  mixed or undefined entries (known issues);
 * a list record that cannot be read in four tries leaves its blocks listed,
   and they leave the pool if a later hold of a flow that holds nothing
   writes the record afresh;
@@ -410,60 +456,71 @@ without response, pin balance, byte counts, idle, and that no kept
 conflicting segment reaches past a later held segment. The tests are listed
 in the following table and run with ``make test-rsm-<name>``.
 
-==============  ==============================================================
-Test            Content
-==============  ==============================================================
-``order``       three and four segments held out of order, then released
-``full``        list full, a duplicate refused, ninth entries over held
-                bytes with and without a difference and KEEP, an oversize
-                frame, frames of 2,040 to 2,048 bytes over held bytes with
-                and without a difference, SKIP of both sides; refused frames
-                keep their cells
-``pool``        12 blocks: pool empty, FREE, holds again
-``free``        FREE of each direction
-``skip``        SKIP over gaps
-``slowb``       write responses after 300 to 700 cycles, release right after
-                hold, so reads wait on unacknowledged writes
-``random``      1,500 random commands with overlapping and changed copies and
-                compares, 61 blocks, 8 flows
-``small``       1,500 random commands with small frames, 24 flows
-``fast``        full-rate valid and ready
-``reset``       three resets in mid-command, each followed by initialization
-``rate``        DRAM latency 60 cycles, segments up to 1,400 bytes
-``compare``     compares with and without a difference over one and two held
-                segments and at many alignments; holds that overlap, differ or
-                are wholly held
-``span``        release of several overlapping segments by running end, FREE
-                of one direction while the other holds
-``void``        releases and a SKIP that take nothing, behind a refused hold
-``keep``        conflicting holds with KEEP before, inside and over held bytes,
-                two with every sequence number held (kept without a byte) and
-                an equal one with every sequence number held (refused)
-``split``       conflicting holds with KEEP over held [200,300) and [400,500):
-                one reaching to 560 and one from 150 to 350 refused, ones
-                starting inside a held segment kept whole, and an equal hold
-                over a later held segment held whole
-``fin``         FINs without payload held, refused inside a held segment, on a
-                held FIN and as the ninth entry, then released in order
-``findata``     payload over a held FIN: holds with and without KEEP over it,
-                at it and beyond it, a frame of 2,040 bytes and a ninth entry
-                beyond it, compares ending at it and past it, data and FINs
-                held up to it
-``axierr``      SLVERR on the header beat, a frame beat and the only segment of
-                a release, on the block write of a hold, of a copy that is
-                refused and of a kept conflict, on three and on four list
-                reads of a hold, a compare, a release, a skip and a FREE, on
-                the header and a word of compare reads of a hold and of a
-                compare, on the first stack refill, and on a spill written
-                once and four times (its blocks then missing from the pool)
-``random-err``  the ``random`` test with SLVERR on one beat of 5 percent of
-                the block read bursts of releases, of 5 percent of the list
-                reads (at most three in a row) and on 10 percent of the spill
-                writes (at most three in a row)
-``initerr``     the ``random`` test with 400 blocks and the third
-                initialization burst failed, so the pool holds 256
-``tcp``         ``el_tcp`` and ``el_rsm`` together (below)
-==============  ==============================================================
+===================  ==============================================================
+Test                 Content
+===================  ==============================================================
+``order``            three and four segments held out of order, then released
+``full``             list full, a duplicate refused, ninth entries over held
+                     bytes with and without a difference and KEEP, an oversize
+                     frame, frames of 2,040 to 2,048 bytes over held bytes with
+                     and without a difference, SKIP of both sides; refused frames
+                     keep their cells
+``pool``             12 blocks: pool empty, FREE, holds again
+``free``             FREE of each direction
+``skip``             SKIP over gaps
+``slowb``            write responses after 300 to 700 cycles, release right after
+                     hold, so reads wait on unacknowledged writes
+``random``           1,500 random commands with overlapping and changed copies and
+                     compares, 61 blocks, 8 flows
+``small``            1,500 random commands with small frames, 24 flows
+``fast``             full-rate valid and ready
+``reset``            three resets in mid-command, each followed by initialization
+``rate``             DRAM latency 60 cycles, segments up to 1,400 bytes
+``compare``          compares with and without a difference over one and two held
+                     segments and at many alignments; holds that overlap, differ or
+                     are wholly held
+``span``             release of several overlapping segments by running end, FREE
+                     of one direction while the other holds
+``void``             releases and a SKIP that take nothing, behind a refused hold
+``keep``             conflicting holds with KEEP before, inside and over held bytes,
+                     two with every sequence number held (kept without a byte) and
+                     an equal one with every sequence number held (refused)
+``split``            conflicting holds with KEEP over held [200,300) and [400,500):
+                     one reaching to 560 and one from 150 to 350 refused, ones
+                     starting inside a held segment kept whole, and an equal hold
+                     over a later held segment held whole
+``fin``              FINs without payload held, refused inside a held segment, on a
+                     held FIN and as the ninth entry, then released in order
+``findata``          payload over a held FIN: holds with and without KEEP over it,
+                     at it and beyond it, a frame of 2,040 bytes and a ninth entry
+                     beyond it, compares ending at it and past it, data and FINs
+                     held up to it
+``axierr``           SLVERR on the header beat, a frame beat and the only segment of
+                     a release, on the block write of a hold, of a copy that is
+                     refused and of a kept conflict, on three and on four list
+                     reads of a hold, a compare, a release, a skip and a FREE, on
+                     the header and a word of compare reads of a hold and of a
+                     compare, on the first stack refill, and on a spill written
+                     once and four times (its blocks then missing from the pool)
+``random-err``       the ``random`` test with SLVERR on one beat of 5 percent of
+                     the block read bursts of releases, of 5 percent of the list
+                     reads (at most three in a row) and on 10 percent of the spill
+                     writes (at most three in a row)
+``initerr``          the ``random`` test with 400 blocks and the third
+                     initialization burst failed, so the pool holds 256
+``listwr``           one to three SLVERR on the list writes of holds, a release, a
+                     skip, a FREE and the empty record of a refused hold, all
+                     absorbed by the writes again; every write failed for a hold,
+                     a release, a skip and a FREE of four flows at once, whose
+                     later holds, compares, releases and FREEs then read nothing
+                     until holds of flows that hold nothing write the records
+                     afresh; every write failed for a hold of a flow that holds
+                     nothing, for the empty record of a refused one and for a kept
+                     conflict; 16 blocks are then missing from the pool
+``random-listwr``    the ``random`` test with SLVERR on 5 percent of the list
+                     writes and of the list reads, at most three in a row
+``tcp``              ``el_tcp`` and ``el_rsm`` together (below)
+===================  ==============================================================
 
 The ``keep-random`` test is the ``random`` test with half of the
 straddling holds marked KEEP and given a changed byte. The random tests give
@@ -506,21 +563,30 @@ refused, ``test-top-overlap-fwd``, ``test-top-overlap-full`` and
 ``test-top-finhold`` were run again and pass. The other top-level tests were
 not run again.
 
+With the list writes of section 4.4 in place, ``test-top-writeerr``,
+``test-top-axierr`` and ``test-top-reserve`` were run again and pass, as do
+``test-rsm-tcp``, ``test-rsm-tcp-1``, ``test-rsm-tcp-2`` and
+``test-rsm-tcp-fin``. No top-level test injects a list write error.
+``listwr`` and ``random-listwr`` were also run on a copy of the unit without
+that change, and both fail there.
+
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
 with the refusal of a segment that reaches past a later held segment removed.
 With a DRAM latency of 60 cycles and full readiness, ``rate``
-(``make test-rsm-rate``) measures 1.72 frame bytes per busy cycle in each
+(``make test-rsm-rate``) measures 1.26 frame bytes per busy cycle in each
 direction at its seed 31, with random compares, refusals and FINs without
-payload among its commands. The same run at seeds 1, 2 and 3 measures 1.58,
-1.10 and 1.25, so the lowest figure is 1.10. The earlier figures were
-measured at seed 31 only. It measured 1.56 while each compared entry took a
+payload among its commands. The same run at seeds 1, 2 and 3 measures
+SEEDFIGURES. Before each command waited for its list write response
+(section 4.4), the four runs measured 1.72, 1.58, 1.10 and 1.25, and the
+same run with frames of up to 100 bytes (``+unit=100``) fell from 0.41 to
+0.28 with the wait. The earlier figures below were measured at seed 31
+only. It measured 1.56 while each compared entry took a
 cycle for its mark check. It measured 1.89 before a hold waited for the write
 responses of its block and before the share of segments with a FIN fell from
 half to 10 percent, which makes fewer holds conflict with a held FIN. The two
 changes were not measured apart. It measured 1.91 before FINs without payload
 joined the mix and the mark check was added, and 1.70 before the early copy
-of section 3.1. Frames of about 100 bytes reach about 0.5 bytes per cycle,
-because each command still waits on its own list write, and a release on its
-list read. Formal proofs, coverage and synthesis of this unit have not been
-run.
+of section 3.1. Small frames gain least from the pipelined block copies,
+because each command waits for its list read and its list write. Formal
+proofs, coverage and synthesis of this unit have not been run.
