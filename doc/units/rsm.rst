@@ -577,12 +577,12 @@ With a DRAM latency of 60 cycles and full readiness, ``rate``
 (``make test-rsm-rate``) measures 1.26 frame bytes per busy cycle in each
 direction at its seed 31, with random compares, refusals and FINs without
 payload among its commands. The same run at seeds 1, 2 and 3 measures
-SEEDFIGURES. Before each command waited for its list write response
-(section 4.4), the four runs measured 1.72, 1.58, 1.10 and 1.25, and the
-same run with frames of up to 100 bytes (``+unit=100``) fell from 0.41 to
-0.28 with the wait. The earlier figures below were measured at seed 31
-only. It measured 1.56 while each compared entry took a
-cycle for its mark check. It measured 1.89 before a hold waited for the write
+1.28, 0.99 and 1.01, so the lowest figure is 0.99. Before each command
+waited for its list write response (section 4.4), the four runs measured
+1.72, 1.58, 1.10 and 1.25, and the same run at seed 31 with frames of up to
+100 bytes (``+unit=100``) fell from 0.41 to 0.28 with the wait. The earlier
+figures below were measured at seed 31 only. It measured 1.56 while each
+compared entry took a cycle for its mark check. It measured 1.89 before a hold waited for the write
 responses of its block and before the share of segments with a FIN fell from
 half to 10 percent, which makes fewer holds conflict with a held FIN. The two
 changes were not measured apart. It measured 1.91 before FINs without payload
