@@ -565,8 +565,10 @@ not run again.
 
 With the list writes of section 4.4 in place, ``test-top-writeerr``,
 ``test-top-axierr`` and ``test-top-reserve`` were run again and pass, as do
-``test-rsm-tcp``, ``test-rsm-tcp-1``, ``test-rsm-tcp-2`` and
-``test-rsm-tcp-fin``. No top-level test injects a list write error.
+``test-rsm-tcp``, ``test-rsm-tcp-1`` to ``test-rsm-tcp-6``,
+``test-rsm-tcp-fin``, ``test-rsm-tcp-fin-1`` and ``test-rsm-tcp-fin-2``. The
+other seeds of the pair and the other top-level tests were not run again.
+No top-level test injects a list write error.
 ``listwr`` and ``random-listwr`` were also run on a copy of the unit without
 that change, and both fail there.
 
