@@ -92,6 +92,7 @@ module el_csr (
     output wire [EL_GEN_W-1:0] cur_gen,
     output wire [         5:0] gen_ndfa,
     output wire [         1:0] gen_drain,
+    output wire [         1:0] gen_live,
     input  wire [         1:0] gen_busy,
     input  wire                tcp_gen_inc_valid,
     input  wire [EL_GEN_W-1:0] tcp_gen_inc_gen,
@@ -360,6 +361,8 @@ module el_csr (
     end
   endgenerate
 
+  assign gen_live = {csr_gen_flows[1] != 32'd0, csr_gen_flows[0] != 32'd0};
+
   // ==========================================================================
   // Rule DMA
   // ==========================================================================
@@ -394,7 +397,7 @@ module el_csr (
       .gen_ndfa      (dma_gen_ndfa),
       .gen_drain     (gen_drain),
       .gen_busy      (gen_busy),
-      .gen_live      ({csr_gen_flows[1] != 32'd0, csr_gen_flows[0] != 32'd0}),
+      .gen_live      (gen_live),
       .axi_arvalid   (axi_arvalid),
       .axi_arready   (axi_arready),
       .axi_artag     (axi_artag),

@@ -46,6 +46,7 @@ module el_disp (
     // generations
     input  wire [5:0] gen_ndfa,
     input  wire [1:0] gen_drain,
+    input  wire [1:0] gen_live,
     output wire [1:0] gen_busy,
     output wire       idle
 );
@@ -91,27 +92,55 @@ module el_disp (
   wire dsp_in_hold = dsp_drain_s1[bld_gen];
 
   // ==========================================================================
-  // Replace loads
+  // Image numbers
   // ==========================================================================
-  // A slot's load count advances when its drain ends, that is when a replace
-  // load has overwritten it. Saved states carry the count they were written
-  // under, and a state of an older count is not used.
+  // Each slot numbers its images, and a saved state is used only under the
+  // number it was written with. The number changes when a replace drain
+  // ends. A number under which the slot was busy since it last held no live
+  // flow may still sit in the context of an idle flow, so it is never taken
+  // again until then. The next number is searched one step a cycle, and the
+  // slot reads busy until the search holds a free number, so a replace load
+  // waits when all numbers are in use.
   reg [1:0] dsp_drain_s2;
-  reg [DISP_LOAD_W-1:0] dsp_load[0:1];
+  reg [DISP_IMAGE_W-1:0] dsp_image[0:1];
+  reg [DISP_IMAGES-1:0] dsp_used[0:1];
+  reg [DISP_IMAGE_W-1:0] dsp_next[0:1];
+  wire [1:0] dsp_next_free;
+  wire [1:0] trk_gen_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dsp_drain_s1 <= 2'b00;
       dsp_drain_s2 <= 2'b00;
-      dsp_load[0]  <= {DISP_LOAD_W{1'b0}};
-      dsp_load[1]  <= {DISP_LOAD_W{1'b0}};
     end else begin
       dsp_drain_s1 <= gen_drain;
       dsp_drain_s2 <= dsp_drain_s1;
-      if (dsp_drain_s2[0] && !dsp_drain_s1[0]) dsp_load[0] <= dsp_load[0] + 1'b1;
-      if (dsp_drain_s2[1] && !dsp_drain_s1[1]) dsp_load[1] <= dsp_load[1] + 1'b1;
     end
   end
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_image
+      wire [DISP_IMAGES-1:0] current = {{(DISP_IMAGES - 1) {1'b0}}, 1'b1} << dsp_image[gi];
+      wire [DISP_IMAGES-1:0] free = ~dsp_used[gi] & ~current;
+      wire drain_end = dsp_drain_s2[gi] && !dsp_drain_s1[gi];
+
+      assign dsp_next_free[gi] = free[dsp_next[gi]];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dsp_image[gi] <= {DISP_IMAGE_W{1'b0}};
+          dsp_next[gi]  <= {{(DISP_IMAGE_W - 1) {1'b0}}, 1'b1};
+          dsp_used[gi]  <= {DISP_IMAGES{1'b0}};
+        end else begin
+          if (drain_end && dsp_next_free[gi]) dsp_image[gi] <= dsp_next[gi];
+          if (!dsp_next_free[gi]) dsp_next[gi] <= dsp_next[gi] + 1'b1;
+          dsp_used[gi] <= (gen_live[gi] ? dsp_used[gi] : {DISP_IMAGES{1'b0}}) |
+                          (trk_gen_busy[gi] ? current : {DISP_IMAGES{1'b0}});
+        end
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Open packets
@@ -338,11 +367,9 @@ module el_disp (
   // The least-loaded engine is found by a tree of four compare levels and
   // registered; ties go to the first engine after a start that advances
   // every cycle.
-  localparam integer LEAST_KEY_W = DISP_ELOAD_W + EL_ENGINE_W;
-
   reg [DISP_ELOAD_W-1:0] eng_load[0:EL_ENGINES-1];
   reg [EL_ENGINE_W-1:0] eng_rotate;
-  reg [LEAST_KEY_W-1:0] least_key[0:2*EL_ENGINES-2];
+  reg [DISP_LEAST_KEY_W-1:0] least_key[0:2*EL_ENGINES-2];
   reg [EL_ENGINE_W-1:0] least_index[0:2*EL_ENGINES-2];
   reg [DISP_ELOAD_W-1:0] bld_bytes;
   wire [DISP_ELOAD_W-1:0] bld_len_ext = {{(DISP_ELOAD_W - EL_LEN_W) {1'b0}}, bld_len};
@@ -606,7 +633,7 @@ module el_disp (
           .read_issue      (dsp_rd_fire && rd_grant[ge]),
           .read_return     (fc_ctx_rvalid && (dsp_info_engine == ge)),
           .read_saved      (dsp_saved),
-          .gen_load        ({dsp_load[1], dsp_load[0]}),
+          .gen_image       ({dsp_image[1], dsp_image[0]}),
           .leave_valid     (trk_leave_valid),
           .leave_flow      (trk_leave_flow),
           .leave_dir       (trk_leave_dir),
@@ -633,7 +660,6 @@ module el_disp (
   // track counts its jobs from the push on. A range whose binding started
   // before its slot's drain was registered is pushed under the drain.
   wire [1:0] dsp_gen_queued;
-  wire [1:0] trk_gen_busy;
 
   genvar gg;
   generate
@@ -643,7 +669,7 @@ module el_disp (
     end
   endgenerate
 
-  assign gen_busy = trk_gen_busy | dsp_gen_queued;
+  assign gen_busy = trk_gen_busy | dsp_gen_queued | ~dsp_next_free;
 
   // ==========================================================================
   // Completion tracking
@@ -676,7 +702,7 @@ module el_disp (
       .slot_add_id(bld_tag),
       .slot_add(bld_go),
       .slot_gen(bld_gen),
-      .gen_load({dsp_load[1], dsp_load[0]}),
+      .gen_image({dsp_image[1], dsp_image[0]}),
       .slot_engine_we(bld_go && !bld_no_jobs),
       .slot_engine(bind_engine),
       .slot_len(bld_range_len),

@@ -18,10 +18,6 @@ module el_disp_free (
     output wire [EL_JOB_TAG_W-1:0] slot_id
 );
 
-  localparam integer GROUP_NODES = 2 * DISP_FREE_GROUP_SLOTS - 1;
-  localparam integer TOP_NODES = 2 * DISP_FREE_GROUPS - 1;
-  localparam integer GROUP_ID_W = EL_JOB_TAG_W - DISP_FREE_GROUP_W;
-
   // ==========================================================================
   // Prefetched pair
   // ==========================================================================
@@ -35,7 +31,7 @@ module el_disp_free (
   wire [EL_JOB_TAG_W-1:0] free_pick;
 
   reg                     free_last_valid;
-  reg  [  GROUP_ID_W-1:0] free_last_group;
+  reg  [  DISP_FREE_GROUP_ID_W-1:0] free_last_group;
 
   // ==========================================================================
   // Stage 1: first free slot of each group of 16
@@ -54,8 +50,8 @@ module el_disp_free (
   genvar gg;
   generate
     for (gg = 0; gg < DISP_FREE_GROUPS; gg = gg + 1) begin : g_group
-      reg [GROUP_NODES-1:0] free_node_any;
-      reg [DISP_FREE_GROUP_W-1:0] free_node_first[0:GROUP_NODES-1];
+      reg [DISP_FREE_GROUP_NODES-1:0] free_node_any;
+      reg [DISP_FREE_GROUP_W-1:0] free_node_first[0:DISP_FREE_GROUP_NODES-1];
       integer n;
 
       // find-first tree, lower half wins
@@ -88,15 +84,15 @@ module el_disp_free (
   // Stage 1 did not yet see the slot pushed in the previous cycle, so that
   // slot's whole group sits out one cycle. The next group is taken instead,
   // and a refill every cycle continues while two groups hold free slots.
-  reg     [   TOP_NODES-1:0] free_top_any;
-  reg     [EL_JOB_TAG_W-1:0] free_top_id  [0:TOP_NODES-1];
+  reg     [   DISP_FREE_TOP_NODES-1:0] free_top_any;
+  reg     [EL_JOB_TAG_W-1:0] free_top_id  [0:DISP_FREE_TOP_NODES-1];
   integer                    t;
 
   always @(*) begin
     for (t = 0; t < DISP_FREE_GROUPS; t = t + 1) begin
       free_top_any[DISP_FREE_GROUPS-1+t] = free_any_s1[t] &&
-          !(free_last_valid && (free_last_group == t[GROUP_ID_W-1:0]));
-      free_top_id[DISP_FREE_GROUPS-1+t] = {t[GROUP_ID_W-1:0], free_first_s1[t]};
+          !(free_last_valid && (free_last_group == t[DISP_FREE_GROUP_ID_W-1:0]));
+      free_top_id[DISP_FREE_GROUPS-1+t] = {t[DISP_FREE_GROUP_ID_W-1:0], free_first_s1[t]};
     end
     for (t = DISP_FREE_GROUPS - 2; t >= 0; t = t - 1) begin
       free_top_any[t] = free_top_any[2*t+1] || free_top_any[2*t+2];

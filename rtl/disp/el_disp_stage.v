@@ -22,7 +22,7 @@ module el_disp_stage (
     input  wire                      read_issue,
     input  wire                      read_return,
     input  wire [2*DISP_SAVED_W-1:0] read_saved,
-    input  wire [ 2*DISP_LOAD_W-1:0] gen_load,
+    input  wire [2*DISP_IMAGE_W-1:0] gen_image,
 
     // leave records as they are taken
     input wire                    leave_valid,
@@ -68,26 +68,26 @@ module el_disp_stage (
   // ==========================================================================
   // Saved states from the context
   // ==========================================================================
-  // A saved state is used when the direction's tag byte names the range's
-  // generation slot and epoch and the state carries the slot's load count.
+  // The saved states of a direction are used only when its tag byte names
+  // the range's generation slot and the slot's current image number. Every
+  // range runs a job on each DFA of its generation, so once a leave has
+  // written the current number, each other stream of the direction has
+  // either written its state under it too or is still in the engine, which
+  // then starts the job from its own table.
   wire [DISP_SAVED_W-1:0] read_dir_saved = stg_dir ? read_saved[DISP_SAVED_W+:DISP_SAVED_W] :
                                                      read_saved[0+:DISP_SAVED_W];
   wire [7:0] read_tag = read_dir_saved[4*EL_STATE_W+:8];
-  wire [DISP_LOAD_W-1:0] read_load = gen_load[stg_gen*DISP_LOAD_W+:DISP_LOAD_W];
+  wire [DISP_IMAGE_W-1:0] read_image = gen_image[stg_gen*DISP_IMAGE_W+:DISP_IMAGE_W];
   wire read_tag_ok = read_tag[EL_STAG_VALID] && (read_tag[EL_STAG_GEN] == stg_gen[0]) &&
-                     (read_tag[EL_STAG_EPOCH_LSB+:EL_STAG_EPOCH_W] ==
-                      stg_epoch[EL_STAG_EPOCH_W-1:0]);
+                     (read_tag[EL_STAG_IMAGE_LSB+:EL_STAG_IMAGE_W] == read_image);
   reg [4*EL_STATE_W-1:0] read_states;
-  reg [3:0] read_svalid;
   integer d;
 
   always @(*) begin
     for (d = 0; d < 4; d = d + 1) begin
       read_states[d*EL_STATE_W+:EL_STATE_W] = {
-        {DISP_LOAD_W{1'b0}}, read_dir_saved[d*EL_STATE_W+:DISP_LOAD_LSB]
+        {(EL_STATE_W - DISP_ADDR_W) {1'b0}}, read_dir_saved[d*EL_STATE_W+:DISP_ADDR_W]
       };
-      read_svalid[d] = read_tag_ok &&
-          (read_dir_saved[d*EL_STATE_W+DISP_LOAD_LSB+:DISP_LOAD_W] == read_load);
     end
   end
 
@@ -134,7 +134,7 @@ module el_disp_stage (
     end
     if ((stg_state == DISP_STG_WAIT) && read_return) begin
       stg_states <= read_states;
-      stg_svalid <= read_svalid;
+      stg_svalid <= {4{read_tag_ok}};
     end
     if (leave_hit) begin
       stg_states[leave_dfa*EL_STATE_W+:EL_STATE_W] <= leave_ok ? leave_state : {EL_STATE_W{1'b0}};

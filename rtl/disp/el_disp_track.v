@@ -20,7 +20,7 @@ module el_disp_track (
     input  wire [ EL_JOB_TAG_W-1:0] slot_add_id,
     input  wire                     slot_add,
     input  wire [     EL_GEN_W-1:0] slot_gen,
-    input  wire [2*DISP_LOAD_W-1:0] gen_load,
+    input  wire [2*DISP_IMAGE_W-1:0] gen_image,
     input  wire                     slot_engine_we,
     input  wire [  EL_ENGINE_W-1:0] slot_engine,
     input  wire [     EL_LEN_W-1:0] slot_len,
@@ -351,9 +351,9 @@ module el_disp_track (
   wire [2:0] trk_wb_count;
   wire trk_wb_in_ready;
 
-  // The load count is taken when the leave is taken: a leave of a draining
-  // slot belongs to the image being replaced.
-  wire [DISP_LOAD_W-1:0] trk_end_load = gen_load[trk_end_gen*DISP_LOAD_W+:DISP_LOAD_W];
+  // The image number is taken when the leave is taken: a leave of a
+  // draining slot belongs to the image being replaced.
+  wire [DISP_IMAGE_W-1:0] trk_end_image = gen_image[trk_end_gen*DISP_IMAGE_W+:DISP_IMAGE_W];
 
   reg wb_s1_valid;
   reg wb_s1_new;
@@ -383,9 +383,8 @@ module el_disp_track (
         trk_end_dir,
         trk_end_dfa,
         trk_end_gen,
-        trk_end_epoch,
-        trk_end_load,
-        trk_end_state[DISP_LOAD_LSB-1:0]
+        trk_end_image,
+        trk_end_state[DISP_ADDR_W-1:0]
       };
     end
     if (wb_s1_new) wb_s1_skip <= leave_stale;
@@ -411,14 +410,16 @@ module el_disp_track (
   wire wb_dir = trk_wb[DISP_WB_DIR_LSB];
   wire [EL_DFA_IDX_W-1:0] wb_dfa = trk_wb[DISP_WB_DFA_LSB+:EL_DFA_IDX_W];
   wire [EL_GEN_W-1:0] wb_gen = trk_wb[DISP_WB_GEN_LSB+:EL_GEN_W];
-  wire [EL_EPOCH_W-1:0] wb_epoch = trk_wb[DISP_WB_EPOCH_LSB+:EL_EPOCH_W];
-  wire [EL_STATE_W-1:0] wb_state = trk_wb[DISP_WB_STATE_LSB+:EL_STATE_W];
+  wire [DISP_IMAGE_W-1:0] wb_image = trk_wb[DISP_WB_IMAGE_LSB+:DISP_IMAGE_W];
+  wire [EL_STATE_W-1:0] wb_state = {
+    {(EL_STATE_W - DISP_ADDR_W) {1'b0}}, trk_wb[DISP_WB_STATE_LSB+:DISP_ADDR_W]
+  };
 
   // state bytes of the stream and the direction's tag byte
   wire [5:0] wb_state_byte = (wb_dir ? EL_CTX_STATES1_LSB[8:3] : EL_CTX_STATES0_LSB[8:3]) +
                              {3'd0, wb_dfa, 1'b0};
   wire [5:0] wb_tag_byte = wb_dir ? EL_CTX_STAG1_LSB[8:3] : EL_CTX_STAG0_LSB[8:3];
-  wire [7:0] wb_tag = {wb_epoch[EL_STAG_EPOCH_W-1:0], wb_gen, 1'b1};
+  wire [7:0] wb_tag = {wb_image, wb_gen, 1'b1};
 
   // A write enters the port only while its unpin has room behind it
   wire unp_in_ready;
@@ -619,8 +620,8 @@ module el_disp_track (
   // ==========================================================================
   // A slot is busy while it has jobs in flight or streams resident in an
   // engine, so a replace load starts only after every state of the old image
-  // has been written back with the old load count.
-  reg [15:0] trk_gen_jobs[0:1];
+  // has been written back under the old image number.
+  reg [DISP_GEN_JOBS_W-1:0] trk_gen_jobs[0:1];
   reg [DISP_RESIDENT_W-1:0] trk_gen_resident[0:1];
   wire trk_add_stream = trk_job_fire && !trk_resident;
   wire trk_move_stream = trk_job_fire && trk_resident && (trk_hit_gen != trk_end_gen[0]);
@@ -630,11 +631,13 @@ module el_disp_track (
     for (gg = 0; gg < 2; gg = gg + 1) begin : g_gen
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          trk_gen_jobs[gg] <= 16'd0;
+          trk_gen_jobs[gg] <= {DISP_GEN_JOBS_W{1'b0}};
         end else begin
           trk_gen_jobs[gg] <= trk_gen_jobs[gg] +
-                              ((slot_add && slot_gen == gg) ? {13'd0, slot_jobs} : 16'd0) -
-                              ((trk_dec && trk_end_gen == gg) ? 16'd1 : 16'd0);
+              ((slot_add && slot_gen == gg) ? {{(DISP_GEN_JOBS_W - 3) {1'b0}}, slot_jobs} :
+                                              {DISP_GEN_JOBS_W{1'b0}}) -
+              ((trk_dec && trk_end_gen == gg) ? {{(DISP_GEN_JOBS_W - 1) {1'b0}}, 1'b1} :
+                                                {DISP_GEN_JOBS_W{1'b0}});
         end
       end
       always @(posedge clk or negedge rst_n) begin
@@ -649,7 +652,7 @@ module el_disp_track (
         end
       end
 
-      assign gen_busy[gg] = (trk_gen_jobs[gg] != 16'd0) || (trk_gen_resident[gg] != {DISP_RESIDENT_W{1'b0}});
+      assign gen_busy[gg] = (trk_gen_jobs[gg] != {DISP_GEN_JOBS_W{1'b0}}) || (trk_gen_resident[gg] != {DISP_RESIDENT_W{1'b0}});
     end
   endgenerate
 
@@ -658,7 +661,7 @@ module el_disp_track (
 
   // counts kept for their full width only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire trk_unused = ^{rpt_count, unp_count, end_rec, trk_end_state, wb_epoch};
+  wire trk_unused = ^{rpt_count, unp_count, end_rec, trk_end_state, trk_end_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -210,11 +210,11 @@ localparam integer EL_CTXA_BLOCKED   = 0;
 localparam integer EL_CTXA_DROPV0    = 1;
 localparam integer EL_CTXA_DROPV1    = 2;
 
-// Saved-state tag byte (el_disp): valid, generation slot, epoch[5:0]
+// Saved-state tag byte (el_disp): valid, generation slot, image number
 localparam integer EL_STAG_VALID     = 0;
 localparam integer EL_STAG_GEN       = 1;
-localparam integer EL_STAG_EPOCH_LSB = 2;
-localparam integer EL_STAG_EPOCH_W   = 6;
+localparam integer EL_STAG_IMAGE_LSB = 2;
+localparam integer EL_STAG_IMAGE_W   = 6;
 
 localparam integer EL_GEN_W          = 1;
 localparam integer EL_EPOCH_W        = 8;

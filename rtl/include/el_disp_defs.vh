@@ -27,6 +27,11 @@ localparam integer DISP_OPEN_W       = EL_TCP_PARK_W;
 localparam integer DISP_FREE_GROUP_W     = 4;
 localparam integer DISP_FREE_GROUP_SLOTS = 1 << DISP_FREE_GROUP_W;
 localparam integer DISP_FREE_GROUPS      = DISP_SLOTS >> DISP_FREE_GROUP_W;
+localparam integer DISP_FREE_GROUP_NODES = 2 * DISP_FREE_GROUP_SLOTS - 1;
+localparam integer DISP_FREE_TOP_NODES   = 2 * DISP_FREE_GROUPS - 1;
+localparam integer DISP_FREE_GROUP_ID_W  = EL_JOB_TAG_W - DISP_FREE_GROUP_W;
+// jobs in flight per generation slot
+localparam integer DISP_GEN_JOBS_W       = 16;
 
 // ============================================================================
 // Flow binding: engine, holds (jobs in flight, resident streams) and the
@@ -37,7 +42,7 @@ localparam integer DISP_FLOWS         = 1 << EL_FLOW_W;
 // staged, 12 in its engine, 2 in the report queue and 8 resident streams,
 // 62 in all. The seventh bit is margin.
 localparam integer DISP_HOLD_W          = 7;
-localparam integer DISP_BIND_EPOCH_W    = EL_STAG_EPOCH_W;
+localparam integer DISP_BIND_EPOCH_W    = 6;
 localparam integer DISP_BIND_HOLD_LSB   = 0;
 localparam integer DISP_BIND_ENG_LSB    = DISP_HOLD_W;
 localparam integer DISP_BIND_EPOCH_LSB  = DISP_BIND_ENG_LSB + EL_ENGINE_W;
@@ -53,6 +58,8 @@ localparam integer DISP_BIND_WORD_W     = DISP_BIND_W << DISP_BIND_SEL_W;
 // Engine load in bytes bound and not yet scanned
 // ============================================================================
 localparam integer DISP_ELOAD_W      = 18;
+// least-loaded search key: load, then engine offset from the rotating start
+localparam integer DISP_LEAST_KEY_W  = DISP_ELOAD_W + EL_ENGINE_W;
 
 // ============================================================================
 // Range queue: one region of DISP_QUEUE ranges per engine
@@ -83,12 +90,13 @@ localparam [2:0]   DISP_STG_WAIT  = 3'd3;
 localparam [2:0]   DISP_STG_READY = 3'd4;
 
 // ============================================================================
-// Saved state in the flow context: entry address and load count
+// Saved states in the flow context: entry address and image number
 // ============================================================================
-// The engines use the low EL_IMG_STATE_W bits. The top bits hold the count
-// of replace loads of the state's generation slot when it was saved.
-localparam integer DISP_LOAD_W       = 2;
-localparam integer DISP_LOAD_LSB     = EL_STATE_W - DISP_LOAD_W;
+// A saved state holds the 14-bit entry address, zero-extended. The tag byte
+// of its direction holds the image number of its generation slot.
+localparam integer DISP_ADDR_W       = 14;
+localparam integer DISP_IMAGE_W      = EL_STAG_IMAGE_W;
+localparam integer DISP_IMAGES       = 1 << DISP_IMAGE_W;
 
 // ============================================================================
 // Packet information (the done record)
@@ -100,8 +108,8 @@ localparam integer DISP_INFO_GEN_LSB = EL_DONE_GEN_LSB;
 // State write-back record
 // ============================================================================
 localparam integer DISP_WB_STATE_LSB = 0;
-localparam integer DISP_WB_EPOCH_LSB = DISP_WB_STATE_LSB + EL_STATE_W;
-localparam integer DISP_WB_GEN_LSB   = DISP_WB_EPOCH_LSB + EL_EPOCH_W;
+localparam integer DISP_WB_IMAGE_LSB = DISP_WB_STATE_LSB + DISP_ADDR_W;
+localparam integer DISP_WB_GEN_LSB   = DISP_WB_IMAGE_LSB + DISP_IMAGE_W;
 localparam integer DISP_WB_DFA_LSB   = DISP_WB_GEN_LSB + EL_GEN_W;
 localparam integer DISP_WB_DIR_LSB   = DISP_WB_DFA_LSB + EL_DFA_IDX_W;
 localparam integer DISP_WB_FLOW_LSB  = DISP_WB_DIR_LSB + 1;

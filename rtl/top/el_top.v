@@ -353,6 +353,7 @@ module el_top #(
   wire [                    EL_GEN_W-1:0] csr_cur_gen;
   wire [                             5:0] csr_gen_ndfa;
   wire [                             1:0] csr_gen_drain;
+  wire [                             1:0] csr_gen_live;
   wire [                             1:0] disp_gen_busy;
   wire                                    tcp_gen_inc_valid;
   wire [                    EL_GEN_W-1:0] tcp_gen_inc_gen;
@@ -909,6 +910,7 @@ module el_top #(
       .act_done     (disp_act_done),
       .gen_ndfa     (csr_gen_ndfa),
       .gen_drain    (csr_gen_drain),
+      .gen_live     (csr_gen_live),
       .gen_busy     (disp_gen_busy),
       .idle         (disp_idle)
   );
@@ -1133,6 +1135,7 @@ module el_top #(
       .cur_gen            (csr_cur_gen),
       .gen_ndfa           (csr_gen_ndfa),
       .gen_drain          (csr_gen_drain),
+      .gen_live           (csr_gen_live),
       .gen_busy           (disp_gen_busy),
       .tcp_gen_inc_valid  (tcp_gen_inc_valid),
       .tcp_gen_inc_gen    (tcp_gen_inc_gen),

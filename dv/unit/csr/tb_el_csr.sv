@@ -160,6 +160,7 @@ module tb_el_csr;
       .cur_gen            (cur_gen),
       .gen_ndfa           (gen_ndfa),
       .gen_drain          (gen_drain),
+      .gen_live           (),
       .gen_busy           (2'b00),
       .tcp_gen_inc_valid  (1'b0),
       .tcp_gen_inc_gen    (1'b0),
