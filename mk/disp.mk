@@ -84,3 +84,17 @@ test-disp-reset: $(DISP_BUILD)/Vtb_el_disp
 TESTS += disp-affinity disp-hot disp-replace disp-balance disp-balance-9 disp-balance-19 disp-affinity-8 disp-affinity-12 \
          disp-affinity-14 disp-epochs disp-epochs-read disp-drain-first \
          disp-split-idle disp-reset
+
+# A flow idle through eight replace loads of its slot, with other flows
+# running under every image, must start its next jobs from the start state
+.PHONY: test-disp-replace-idle
+test-disp-replace-idle: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+9 +idle_loads
+
+# Traffic under all 64 image numbers of slot 0 while its flows stay live:
+# the next replace waits until the slot holds no flow
+.PHONY: test-disp-replace-full
+test-disp-replace-full: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+10 +image_numbers
+
+TESTS += disp-replace-idle disp-replace-full

@@ -60,6 +60,7 @@ module tb_el_disp;
   logic [88:0]              act_done;
   logic [5:0]               gen_ndfa;
   logic [1:0]               gen_drain;
+  logic [1:0]               gen_live;
   logic [1:0]               gen_busy;
   logic                     idle;
 
@@ -95,6 +96,7 @@ module tb_el_disp;
       .act_done     (act_done),
       .gen_ndfa     (gen_ndfa),
       .gen_drain    (gen_drain),
+      .gen_live     (gen_live),
       .gen_busy     (gen_busy),
       .idle         (idle)
   );
@@ -146,6 +148,11 @@ module tb_el_disp;
   // packets of each flow in the order their first range was taken
   int           flow_order[int][$];
   int           read_delay;
+  // replace loads passed by a flow that stays idle
+  localparam int IDLE_FLOW  = 500;
+  localparam int IDLE_LOADS = 8;
+  int           idle_checked;
+  bit           idle_after;
 
   task automatic fail(input string what);
     if (errors < 10) $display("FAIL tb_el_disp: %s (cycle %0d)", what, cycle);
@@ -332,6 +339,7 @@ module tb_el_disp;
           if (j[89]) begin
             if (j[90]) fail("restart job with a saved state");
           end else if (!is_resident) begin
+            if (idle_after && r.flow == IDLE_FLOW) idle_checked++;
             if (latest_known[key] && latest_epoch[key] == r.epoch) begin
               if (!j[90] || j[106:91] != latest[key]) begin
                 fail($sformatf("stream %0d started from %h/%0d, latest %h", key, j[106:91], j[90], latest[key]));
@@ -749,6 +757,137 @@ module tb_el_disp;
   end
 
   // ==========================================================================
+  // Idle flow through replace loads
+  // ==========================================================================
+  // One flow sends in both directions, its streams leave under the first
+  // image, and it then stays idle while slot 0 is drained eight times, with
+  // other flows running under every image. Its next jobs must start from the
+  // start state: the latest states known to the model are cleared at each
+  // load, so a saved state of an older image fails the engine model.
+
+  task automatic send_packet(input int pkt, input int flow, input int dir);
+    packet_jobs_open[pkt] = 1;
+    pkt_ranges[pkt] = 1;
+    first_seq[pkt] = 32'(pkt * 100) + 32'h1000;
+    packet_epoch[pkt] = epoch_of[flow];
+    pkt_jobs_left[pkt] = 0;
+    pkt_jobs_total[pkt] = 0;
+    flow_order[flow].push_back(pkt);
+    send_range(pkt, flow, dir, 32'(pkt * 100), 1'b0, 1'b1);
+  endtask
+
+  // other flows of slot 0 run under the current image
+  task automatic image_traffic(inout int pkt);
+    for (int n = 0; n < 12; n++) begin
+      send_packet(pkt, 600 + n % 6, n / 6);
+      pkt = (pkt + 1) % 2048;
+    end
+    wait (packet_jobs_open.size() == 0);
+  endtask
+
+  task automatic drain_slot();
+    @(negedge clk);
+    gen_drain = 2'b01;
+    do @(negedge clk); while (gen_busy[0]);
+    repeat (30) @(negedge clk);
+    for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
+    gen_drain = 2'b00;
+    replaces++;
+  endtask
+
+  task automatic replace_idle();
+    int pkt;
+    pkt = 0;
+    for (int n = 0; n < 4; n++) begin
+      send_packet(pkt, IDLE_FLOW, n % 2);
+      pkt++;
+    end
+    wait (packet_jobs_open.size() == 0);
+    for (int load = 0; load < IDLE_LOADS; load++) begin
+      image_traffic(pkt);
+      drain_slot();
+    end
+    idle_after = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      send_packet(pkt, IDLE_FLOW, n);
+      pkt++;
+    end
+    image_traffic(pkt);
+  endtask
+
+  // ==========================================================================
+  // Image numbers in use
+  // ==========================================================================
+  // Slot 0 is drained after traffic under every one of its 64 image numbers
+  // while its flows stay live. The last drain must keep the slot busy after
+  // every stream has left, until the slot holds no live flow. The flows then
+  // start new connections, and later drains go on as before.
+  localparam int IMAGE_NUMBERS = 64;
+  int full_held;
+
+  function automatic int streams_in_engines();
+    int streams;
+    streams = 0;
+    for (int e = 0; e < ENGINES; e++) streams += resident[e].size() + leaving[e].size();
+    return streams;
+  endfunction
+
+  task automatic replace_full();
+    int pkt;
+    int waited;
+    pkt = 0;
+    for (int load = 1; load < IMAGE_NUMBERS; load++) begin
+      image_traffic(pkt);
+      drain_slot();
+    end
+    image_traffic(pkt);
+
+    // every number has been used since the slot last held no flow
+    @(negedge clk);
+    gen_drain = 2'b01;
+    waited = 0;
+    while (running.size() != 0 || end_queue.size() != 0 || end_valid || streams_in_engines() != 0 ||
+           waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    full_held = 0;
+    repeat (500) begin
+      @(negedge clk);
+      if (gen_busy[0]) full_held++;
+    end
+    if (full_held != 500) fail($sformatf("slot read free in %0d cycles with every image number in use",
+                                         500 - full_held));
+
+    // the slot holds no live flow for a cycle: its flows have ended
+    gen_live = 2'b10;
+    @(negedge clk);
+    gen_live = 2'b11;
+    for (int f = 0; f < 2048; f++) begin
+      epoch_of[f] = (epoch_of[f] + 1) % 64;
+      restart_due[f][0] = 1'b1;
+      restart_due[f][1] = 1'b1;
+    end
+    waited = 0;
+    while (gen_busy[0] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (gen_busy[0]) fail("slot still busy after its flows ended");
+    repeat (30) @(negedge clk);
+    for (int k = 0; k < 2048 * 8; k++) latest_known[k] = 0;
+    gen_drain = 2'b00;
+    replaces++;
+
+    for (int load = 0; load < 4; load++) begin
+      image_traffic(pkt);
+      image_traffic(pkt);
+      drain_slot();
+    end
+    image_traffic(pkt);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -756,12 +895,15 @@ module tb_el_disp;
     tcp_valid = 1'b0;
     gen_ndfa  = 6'b011_100;
     gen_drain = 2'b00;
+    gen_live  = 2'b11;
     cycle     = 0;
     hot = $test$plusargs("hot");
     balance = $test$plusargs("balance");
     epochs = $test$plusargs("epochs");
     split_idle = $test$plusargs("split_idle");
     abort = 1'b0;
+    idle_after = 1'b0;
+    idle_checked = 0;
     split_moved = 0;
     measured_cycles = 0;
     for (int e = 0; e < ENGINES; e++) busy_cycles[e] = 0;
@@ -796,6 +938,10 @@ module tb_el_disp;
       run();
     end else if (split_idle) begin
       split_packets();
+    end else if ($test$plusargs("idle_loads")) begin
+      replace_idle();
+    end else if ($test$plusargs("image_numbers")) begin
+      replace_full();
     end else if ($test$plusargs("drain_first")) begin
       fork
         run();
@@ -857,6 +1003,15 @@ module tb_el_disp;
     end
     if ($test$plusargs("replace") && replaces != 2) fail($sformatf("%0d replace loads done", replaces));
     if ($test$plusargs("drain_first") && !drained_first) fail("drain at the first range not done");
+    if ($test$plusargs("idle_loads")) begin
+      $display("idle flow: %0d replace loads, %0d jobs checked after them", replaces, idle_checked);
+      if (replaces != IDLE_LOADS) fail($sformatf("%0d replace loads done", replaces));
+      if (idle_checked != 8) fail($sformatf("%0d jobs of the idle flow checked, expected 8", idle_checked));
+    end
+    if ($test$plusargs("image_numbers")) begin
+      $display("image numbers: %0d replace loads, last held busy for %0d cycles", replaces, full_held);
+      if (replaces != IMAGE_NUMBERS + 4) fail($sformatf("%0d replace loads done", replaces));
+    end
     if (split_idle) begin
       $display("split packets: %0d of %0d tails bound to another engine than their head", split_moved, SPLITS);
       if (split_moved == 0) fail("no tail was bound to another engine than its head");
