@@ -547,3 +547,24 @@ test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axier
 
 TESTS += top-writeerr top-writeerr-block
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)
+
+# ----------------------------------------------------------------------------
+# Replace loads past an idle flow
+# ----------------------------------------------------------------------------
+
+$(TB_BUILD)/top/sim: dv/top/el_tb_reload.svh
+
+$(TB_BUILD)/reload_p0.hex: dv/traces/gen_reload.py dv/traces/gen_swap.py
+	@mkdir -p $(TB_BUILD)
+	$(PYTHON) dv/traces/gen_reload.py --seed 23 --out $(TB_BUILD)/reload
+
+# Set C over set A nine times, each after a replace of set B's slot; one flow
+# stays idle through the last eight
+.PHONY: test-top-reload
+test-top-reload: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_gen_a/actions.hex \
+                 $(TB_BUILD)/rules_gen_b/actions.hex $(TB_BUILD)/rules_gen_c/actions.hex \
+                 $(TB_BUILD)/reload_p0.hex
+	$(TB_GEN_TOP) +test=reload +rules_c=$(TB_BUILD)/rules_gen_c +frames=$(TB_BUILD)/reload \
+	  +limit=4000000
+
+TESTS += top-reload

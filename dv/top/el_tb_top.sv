@@ -1206,6 +1206,7 @@ module el_tb_top #(
 
 
   `include "el_tb_rules.svh"
+  `include "el_tb_reload.svh"
   `include "el_tb_load.svh"
 `ifdef EL_COVERAGE
   `include "el_tb_cover.svh"
@@ -1248,6 +1249,7 @@ module el_tb_top #(
       "race":    run_hold_race(frames_name);
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
+      "reload":  run_reload(frames_name, dfas);
       "target2": run_target_two(frames_name, window, dfas);
       "flood":   run_flood(frames_name);
       default:   el_report::error({"unknown test ", test});
