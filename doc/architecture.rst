@@ -338,15 +338,15 @@ A generation slot counts as busy while any of its jobs is in flight or any
 of its streams is resident in an engine's stream-state table. A load into a
 slot waits until it is not busy, in replace mode too, so no engine holds a
 state or a live set of the old image when the new one is written, and every
-such state has been written back to its flow context. el_disp keeps a load
-count of two bits per slot, advanced when a replace drain ends, and writes
-it into the top two bits of each saved state (the engines use the low 14).
-A saved state whose count differs from its slot's is not used, so a flow of
-the replaced generation starts from the start state at its next job. The
-count wraps after four replace loads of one slot, so a flow that sees no
-job through four replaces of its slot could resume an old state; this is
-listed as a limit. A replace drain lasts until the idle streams of the slot
-have aged out of the engines, about 768 cycles after their last job.
+such state has been written back to its flow context. el_disp gives each
+slot a new image number of six bits when a replace drain ends and writes the
+number into the tag byte of every saved state. States under another number
+are not used, so a flow of the replaced generation starts from the start
+state at its next job. A number is given again only after the slot has held
+no live flow, so no idle flow can meet its old number, and a replace waits
+while all 64 numbers are in use. A replace drain lasts until the idle
+streams of the slot have aged out of the engines, about 768 cycles after
+their last job.
 
 3.4 DRAM
 ~~~~~~~~

@@ -80,8 +80,8 @@ The second table covers limits, errors and mode changes.
    * - R9
      - Replace mode overwrites a generation under a running job.
      - critical
-     - Generation, load count and epoch on jobs and saved states; drain before the load; replaced streams restart.
-     - ``test-csr-regs`` (load refused on overlap), ``test-disp-replace``, ``test-top-replace`` (a replace under a running job with a SYN reuse)
+     - Generation, image number and epoch on jobs and saved states; drain before the load; replaced streams restart.
+     - ``test-csr-regs`` (load refused on overlap), ``test-disp-replace``, ``test-top-replace`` (a replace under a running job with a SYN reuse), ``test-top-reload``
    * - R10
      - A reset in mid-burst pairs old write beats with new addresses, and the rest of a frame is parsed as a new one.
      - critical
@@ -206,8 +206,8 @@ are listed in the following table.
    * - T1
      - A replace load overwrites the slot of a live flow whose stream is resident in an engine; the next job starts from the live set or a saved state of the old image, and the set mixes entries of two images.
      - major
-     - Fixed. A slot stays busy while any of its streams is resident, so a load waits until every old state is written back; saved states carry a two-bit load count per slot, and a state of an older count is not used. The count wraps after four replaces of one slot (``doc/known_issues.rst``).
-     - ``test-disp-replace``
+     - Fixed. A slot stays busy while any of its streams is resident, so a load waits until every old state is written back. The tag byte of saved states holds the slot's image number, and a state of another number is not used. A number is given again only after the slot has held no live flow, so a flow idle through any number of replaces restarts; a replace waits while all 64 numbers are used.
+     - ``test-disp-replace``, ``test-disp-replace-idle``, ``test-disp-replace-full``, ``test-top-reload``
    * - T2
      - The image format section still described reserved header bits, predecessor-only pairs and a root-set load on resume, so a model written from it applies a ROOT entry's pairs to a deep predecessor's set.
      - major
@@ -274,7 +274,7 @@ case is listed.
    * - D4
      - A replace drain of slot 0 starts while ranges of slot 0 are queued in regions and staging registers.
      - none
-     - None needed. Jobs count from the push, so the slot stays busy until those ranges have been scanned with the old image and their streams have left with states saved under the old load count. The count advances before the first range released by the drain is bound, and that range ignores the older states.
+     - None needed. Jobs count from the push, so the slot stays busy until those ranges have been scanned with the old image and their streams have left with states saved under the old image number. The number changes before the first range released by the drain is bound, and that range ignores the older states.
      - ``test-disp-replace``, ``test-top-replace``
    * - D5
      - Slot 0 is replaced while flows of slot 1 carry traffic. The first range of slot 0 to reach the head waits there for the whole drain: until every range of slot 0 queued on any engine has been scanned (up to 11 x 7,800 = 85,800 cycles on one engine), its streams have aged out (768 cycles) and the image has been loaded (at least 8,192 cycles for a 256 KiB image). Every range of slot 1 behind it waits up to about 95,000 cycles, s_axis stops and the engines run dry. Section 6.2 of the specification and the known issues mention only the ranges of the drained slot.

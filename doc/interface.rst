@@ -286,6 +286,18 @@ flight, then overwrites it. Every flow of the replaced generation moves to
 the new one at its next job, with its DFA states restarted from the start
 state.
 
+The restart holds however many replace loads of its slot a flow has been
+idle through. Each slot has 64 image numbers, and a replace load gives the
+slot a new one. DFA states saved in a flow context are resumed only under
+the image number they were saved with. A number under which a job of the
+slot ran is not given again until the slot has held no live flow
+(GEN_FLOWS of the slot reads zero), so no state of an earlier image is ever
+resumed. When all 64 numbers have been used in this way, a replace load
+into the slot waits (RULE_STATUS.BUSY stays 1), as a normal load does,
+until the slot holds no live flow. This can first happen at the 64th
+replace load of a slot, when jobs of the slot ran under every earlier image
+and at least one flow of the slot stayed live throughout.
+
 While the DMA waits in replace mode, the scan of both generation slots
 pauses once a frame of the replaced generation reaches the dispatcher.
 Frames of flows of the other slot wait behind it until the image has been

@@ -148,12 +148,13 @@ failing.
        not exercise the drop-record rules. ``test-act-record`` covers the
        rules through el_act and el_fcache_ctx, and the top-level tests cover
        them in el_top, where the mode input is tied high.
-   * - Replace-mode load count
-     - Saved states carry a two-bit load count per generation slot, so a
-       flow that has no job through four replace loads of its slot could
-       resume a state of an older image. A replace drain waits until the
-       slot's idle streams age out of the engines (about 768 cycles), and
-       ranges of the slot wait at the head of el_disp's intake meanwhile.
+   * - Replace loads with every image number used
+     - A slot has 64 image numbers, and a number is given again only after
+       the slot has held no live flow (specification section 6.2). Once all
+       64 have been used, a replace load into the slot waits until the
+       slot's flows have ended, which one long-lived flow can delay without
+       bound. ``test-disp-replace-full`` checks the wait in the unit, and no
+       test measures how soon a deployment reaches it.
    * - Scan rate margin on signature text
      - With the 256-rule set in one DFA on text dense with signature
        strings, the unit measures 0.813 bytes per cycle per engine
@@ -197,7 +198,7 @@ failing.
        engines run dry. The specification states the stall (section 6.2).
        The proposed fix pushes a range of a draining slot into its engine's
        region with a mark that keeps it out of the slot's busy count and out
-       of staging until the slot's load count has advanced. It is not built,
+       of staging until the slot's image number has changed. It is not built,
        and no test measures the stall.
    * - Done records held across flows
      - A packet waits for the done record of the slot that the binding

@@ -207,6 +207,13 @@ top-replace             sets A and B resident with flows; set C replaces A
                         replace must not match); the new connection's generation
                         is read from GEN_FLOWS; a SYN after the replace on a moved
                         flow takes C
+top-reload              B into the free slot and C over A in replace mode, then C
+                        over its own slot eight more times, each after a replace
+                        of B's slot; a flow that sent under C stays idle through
+                        the eight loads and its last frames continue pattern
+                        heads, which must not match; another flow splits a
+                        pattern across a 3,000-cycle pause before every load,
+                        which must match from the saved state
 top-target3             one DFA, 4,096 flows, the 7:4:1 mix with exactly 5% of
                         the data segments displaced by one to four places within
                         their flow (two displaced segments of a flow at least
@@ -467,7 +474,8 @@ top-axierr              frames are lost to injected read errors
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold
-top-swap, top-replace   the rule set changes between generations
+top-swap, top-replace,  the rule set changes between generations
+top-reload
 top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
 top-findata-fwd,

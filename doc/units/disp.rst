@@ -96,7 +96,8 @@ would keep a reused flow handle bound with a hold count that never returns
 to zero. After reset the table is therefore cleared one row a cycle, 128
 cycles in all, and the intake requests no binding until the last row has
 been written (``bind_init_done``). The engine loads, region pointers,
-packet predecessors, job counts and staging states are flops under reset.
+packet predecessors, job counts, staging states and image numbers with
+their used bits are flops under reset.
 The other register files (range queue, slot table, slot lengths and
 mirror keys) are read only at entries written since reset.
 
@@ -131,22 +132,40 @@ while a slot is free, and that the pair runs empty only while fewer than
 3. Saved states
 ---------------
 
-A saved state is used only when the direction's tag byte in the context
-(valid, generation slot, epoch bits 5:0) matches the job and the load count
-in the state's top two bits equals the current load count of its generation
-slot. When a stream leaves an engine, el_disp writes its state bytes, with
-the slot's load count at the time the leave is taken, and the tag byte with
-one masked write and then unpins the flow.
+A saved state is the 14-bit entry address, zero-extended to 16 bits. The
+tag byte of each direction holds a valid bit, the generation slot and the
+slot's image number (section 5.1), laid out as in the following table.
 
-The tag byte serves the four streams of a direction. A leave whose epoch
-differs from the epoch of its flow's newest range in the binding table is
-stale, and its flow is unpinned without a write. Its connection has ended,
-and its tag byte would otherwise hide the states that streams of the newer
-connection have already written. The first range of each direction of a new
-connection carries the restart bit (el_tcp), so every stream of that
-direction runs a job of the new epoch before any state of it is read, and a
-state word left from the older connection under the newer tag byte is never
-used.
+===== ========================================================
+Bits  Field
+===== ========================================================
+0     valid
+1     generation slot
+7:2   image number of the slot when the states were written
+===== ========================================================
+
+The states of a direction are used only when its tag byte is valid and
+holds the range's generation slot and the slot's current image number.
+When a stream leaves an engine, el_disp writes its state bytes and the tag
+byte, with the image number in force when the leave is taken, in one masked
+write and then unpins the flow.
+
+One tag byte serves the four streams of a direction, because every range
+runs one job on each DFA of its generation. Once a leave has written the
+current image number, every other stream of the generation's DFAs has run a
+job under that image too. It has then either written its state under the
+same number, or it is still held by the engine, which starts the next job
+from its stream-state table and not from the saved state. A state word of a
+DFA that the current image does not have is never read.
+
+A leave whose epoch differs from the epoch of its flow's newest range in
+the binding table is stale, and its flow is unpinned without a write. Its
+connection has ended, and its write would replace a state that a stream of
+the newer connection may have written already. The first range of each
+direction of a new connection carries the restart bit (el_tcp), so every
+stream of that direction runs a job of the new epoch before any state of it
+is read, and a state word left from the older connection is never used. The
+tag byte therefore holds no epoch.
 
 The rules below keep every job's start state current:
 
@@ -225,15 +244,50 @@ until its drain ends.
 
 A replace load overwrites a slot whose flows are still live. el_csr drains
 the slot and waits until it is not busy, so every stream of the old image has
-left its engine and its state is written back under the old load count.
-el_disp advances the slot's two-bit load count one cycle after the
-registered drain ends, before the first range released by the end of the
-drain is bound. A later
-range of such a flow finds a saved state of an older count, presents its jobs
-without a saved state, and the engines start them from the start state. The
-drain lasts until the slot's idle streams have aged out of the engines,
-about 768 cycles after their last job, and ranges of the slot wait at the
-head of the intake meanwhile.
+left its engine and its state is written back under the old image number.
+el_disp gives the slot its next image number one cycle after the registered
+drain ends, before the first range released by the end of the drain is
+bound. A later range of such a flow finds a tag byte of an older number,
+presents its jobs without a saved state, and the engines start them from
+the start state. The drain lasts until the slot's idle streams have aged out
+of the engines, about 768 cycles after their last job, and ranges of the
+slot wait at the head of the intake meanwhile.
+
+5.1 Image numbers
+~~~~~~~~~~~~~~~~~
+
+Each slot has 64 image numbers and a used bit per number. The number in
+force is marked used in every cycle in which the slot is busy, so every
+number under which a state can have been written is marked. All used bits
+of a slot are cleared while el_csr reports that the slot holds no live flow
+(``gen_live``). The states left in the contexts of ended flows are never
+read, because a flow that is created again starts each direction with the
+restart bit. This is the condition under which el_csr loads a slot without
+replace mode, and it assumes that no range of an ended flow is still on its
+way to el_disp once the slot's flow count reads zero.
+
+A search register holds the next number. While it holds a used number or
+the number in force, it steps to the following number, one a cycle. The
+slot reads busy in ``gen_busy`` while the search holds no free number, so
+el_csr cannot overwrite the slot before one is ready, and the end of the
+drain takes the number that the search holds. The slot also reads busy for
+a few cycles after each change of number, while the search steps past the
+new one. When every number is used, the slot stays busy and a replace load
+waits until the slot holds no live flow (interface specification, section
+6.2). A number is therefore never given again while a context of a live
+flow can hold it, however long the flow has been idle.
+
+The ports that carry the generation state are listed in the following
+table.
+
+============= ===== =====================================================
+Port          Dir   Meaning
+============= ===== =====================================================
+``gen_ndfa``  in    DFA count of each slot, three bits a slot
+``gen_drain`` in    the slot is drained for a replace load
+``gen_live``  in    the slot holds a live flow (el_csr flow counts)
+``gen_busy``  out   the slot has work in el_disp or no free image number
+============= ===== =====================================================
 
 6. Verification
 ---------------
@@ -257,6 +311,31 @@ while jobs run and streams are resident. The engine models let idle streams
 of a draining slot leave. It checks that the slot stays busy until no job
 runs, no stream is resident and no record waits, and that after each load no
 job starts from a state saved before it.
+
+``make test-disp-replace-idle`` sends on one flow in both directions, lets
+its streams leave under the first image and then drains slot 0 eight times
+while the flow stays idle and six other flows run under every image. The
+flow's next eight jobs, one per DFA and direction, must start without a
+saved state. With the two-bit load count that the image number replaced,
+the saved states of the first image came back after the eighth drain and
+the test failed on them.
+
+``make test-disp-replace-full`` runs traffic under all 64 image numbers of
+slot 0 while ``gen_live`` stays high. The 64th drain must keep the slot busy
+for 500 cycles after every stream has left, and one cycle of ``gen_live``
+low must free it. The flows then start new connections, and four more
+drains follow. With the two-bit load count the slot read free at once.
+
+``make test-top-reload`` loads set C nine times over the slot of set A in
+replace mode, each time after a replace of the other slot. One flow sends
+under the first of them, ending on the heads of two patterns, and stays
+idle through the other eight. Its last frames must match nothing across the
+loads. Another flow splits a pattern across a pause of 3,000 cycles before
+every load, so its state is read back from the context under each image and
+must match. Egress, events and counters are compared with the reference
+model. With the two-bit load count, the idle flow resumed the states of
+the first image after the eighth load and reported two matches (rules 30
+and 32) that the model does not make.
 
 ``make test-disp-affinity`` runs the unit against engine models with
 three-entry stream tables that evict a random stream without a job taken,
