@@ -100,7 +100,7 @@ requirements' figures.
 | New flows into a full table at FLOWS_LOG2 = 16, one 64-byte SYN every 8 cycles beside established flows, 50 Gb/s in all, both table-full policies | no s_axis backpressure, every refusal counted by its policy, output agrees with the model | met: s_axis tready low in 0 of 6,269 cycles for 512 new flows and 64 established frames; egress, events and counters agree | `make test-top-flood`, `make test-top-flood-drop` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
-| Rule-set loads in mid-traffic, normal and replace mode, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace` |
+| Rule-set loads in mid-traffic, normal and replace mode, and nine replace loads of one slot past an idle flow, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace`, `make test-top-reload` |
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.40 B/cycle (49.9 Gb/s) accepted, s_axis tready low 291 cycles, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 281,684 cycles, 1.93 times the bound of 145,254 cycles, s_axis stalled 181,140 cycles (seed 1; was 8.15 times before the release path was widened) | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
