@@ -12,7 +12,9 @@ module el_disp_chk #(
     parameter integer JOB_W    = 115,
     parameter integer TAG_LSB  = 107,
     parameter integer LOAD_W   = 18,
-    parameter integer LEN_W    = 12
+    parameter integer LEN_W    = 12,
+    parameter integer IMAGE_W  = 6,
+    parameter integer TAG_BYTE = 54
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -51,6 +53,11 @@ module el_disp_chk #(
     input logic [      ENGINE_W-1:0] load_sub_engine,
     input logic [         LEN_W-1:0] load_sub_len,
     input logic [ENGINES*LOAD_W-1:0] engine_load,
+    input logic [              63:0] ctx_mask,
+    input logic [             511:0] ctx_data,
+    input logic [               1:0] gen_live,
+    input logic                      write_wait,
+    input logic [     2*IMAGE_W-1:0] image,
     input logic                      idle
 );
 
@@ -149,6 +156,45 @@ module el_disp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> engine_load == '0)
   else $error("el_disp_chk: engine load left while idle");
 
+  // Image numbers
+  // A state written under an image number of its slot may stay in the
+  // context of an idle flow for as long as the flow lives, so the slot must
+  // not take that number again before it has held no live flow. The numbers
+  // are collected from the tag bytes of the state writes, and a slot's set
+  // is emptied only while no taken leave still waits for its write.
+  logic [2**IMAGE_W-1:0] written_under[2];
+  logic [IMAGE_W-1:0]    image_before [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        written_under[slot] <= '0;
+        image_before[slot]  <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        logic [2**IMAGE_W-1:0] numbers;
+        numbers = (!gen_live[slot] && !write_wait) ? '0 : written_under[slot];
+        for (int direction = 0; direction < 2; direction++) begin
+          logic [7:0] tag;
+          tag = ctx_data[(TAG_BYTE+direction)*8+:8];
+          if (ctx_fire && ctx_write && ctx_mask[TAG_BYTE+direction] && tag[0] && (tag[1] == slot[0]))
+            numbers[tag[7:2]] = 1'b1;
+        end
+        written_under[slot] <= numbers;
+        image_before[slot]  <= image[slot*IMAGE_W+:IMAGE_W];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_image
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     image[slot*IMAGE_W+:IMAGE_W] != image_before[slot] |->
+                     !written_under[slot][image[slot*IMAGE_W+:IMAGE_W]])
+    else $error("el_disp_chk: slot %0d took image number %0d again while a live flow may hold it",
+                slot, image[slot*IMAGE_W+:IMAGE_W]);
+  end
+
   // Unpins
   // Every leave ends in one unpin, in leave order. The unpin of a leave with
   // a state write reaches the pin port in a cycle after that write was taken.
@@ -206,7 +252,9 @@ bind el_disp el_disp_chk #(
     .JOB_W   (EL_JOB_W),
     .TAG_LSB (EL_JOB_TAG_LSB),
     .LOAD_W  (DISP_ELOAD_W),
-    .LEN_W   (EL_LEN_W)
+    .LEN_W   (EL_LEN_W),
+    .IMAGE_W (DISP_IMAGE_W),
+    .TAG_BYTE(EL_CTX_STAG0_LSB / 8)
 ) u_el_disp_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -262,5 +310,10 @@ bind el_disp el_disp_chk #(
         eng_load[1],
         eng_load[0]
     }),
+    .ctx_mask        (fc_ctx_mask),
+    .ctx_data        (fc_ctx_data),
+    .gen_live        (gen_live),
+    .write_wait      (trk_write_wait),
+    .image           ({dsp_image[1], dsp_image[0]}),
     .idle            (idle)
 );
