@@ -326,6 +326,12 @@ for 500 cycles after every stream has left, and one cycle of ``gen_live``
 low must free it. The flows then start new connections, and four more
 drains follow. With the two-bit load count the slot read free at once.
 
+``el_disp_chk`` collects the image numbers from the tag bytes of the state
+writes and asserts that a slot never takes a number again that a state was
+written under since the slot last held no live flow and had no write
+pending. A copy whose number wraps after four values, as the load count
+did, fails this assertion in ``make test-disp-replace-idle``.
+
 ``make test-top-reload`` loads set C nine times over the slot of set A in
 replace mode, each time after a replace of the other slot. One flow sends
 under the first of them, ending on the heads of two patterns, and stays
