@@ -539,19 +539,26 @@ the intake of el_disp is not sized by this budget. The packet buffer holds
 about 87 frames of 1,500 bytes, which also bounds the released frames that
 wait for their scan.
 
-For a trace the release bound is the longer of two times. The first is its
-scan work spread over 16 engines at the target rate, ``D * B / (16 * 0.75)``
-for ``B`` payload bytes and ``D`` DFAs. The second is the serial scan of its
-longest flow, ``3 * L`` for ``L`` payload bytes in one direction, because a
-context takes a byte at most every three cycles and the DFAs of a flow run
-side by side. The trace of ``make test-top-reserve`` carries 871,520 payload
-bytes with two DFAs, and its longest flow carries 17,188 bytes (the held
-flows carry 13,014 each), so the bound is ``max(145,253, 51,564)`` =
-145,253 cycles, and 1.25 times the bound is 181,566 cycles. Its 320 held
-segments take about 46,000 cycles to arrive at 50 Gb/s and give no scan work
-until their gaps are filled, so the rest of the trace must be scanned at
-about 13 byte scans a cycle to meet that limit. The measured figure is
-listed under release throughput in the known issues.
+For a trace the release bound ``T`` is the longer of two times, both at the
+scan target of 0.75 byte scans a cycle per engine. The first spreads the
+scan work of the trace over the 16 engines. The second scans the flow with
+the most bytes on its one engine, because every job of a flow goes to one
+engine. With ``B`` the in-sequence payload bytes of the trace, ``B_f`` those
+of its longest flow in both directions and ``D`` the DFAs of the rule set,
+each term rounded up to a whole cycle, the bound is
+
+.. code-block:: text
+
+    T = max(B * D / (16 * 0.75), B_f * D / 0.75)
+
+The trace of ``make test-top-reserve`` carries 871,520 payload bytes with
+two DFAs, and its longest flow carries 17,188 bytes (the held flows carry
+13,014 each), so ``T = max(145,254, 45,835)`` = 145,254 cycles, and 1.25
+times the bound is 181,567 cycles. Its 320 held segments take about 46,000
+cycles to arrive at 50 Gb/s and give no scan work until their gaps are
+filled, so the rest of the trace must be scanned at about 13 byte scans a
+cycle to meet that limit. The measured figure is listed under release
+throughput in the known issues.
 
 4. Ordering and ownership
 -------------------------

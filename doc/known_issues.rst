@@ -21,11 +21,11 @@ failing.
    * - ``test-top-reserve-rate``
      - The reserve trace ends 281,684 cycles after its first beat at
        testbench seed 1, 1.93 times its scan bound of 145,254 cycles
-       (Verification, section 4.1), where 1.25 times is allowed, and
-       s_axis is stalled in 181,140 cycles. With two park entries in el_tcp
-       and the earlier el_disp intake it took 1,183,898 cycles (8.15
-       times). el_rsm's read-back of about 10.7 byte scans a cycle is the
-       next limit (section 3, release throughput).
+       (Elster-DPI microarchitecture, section 3.8), where 1.25 times is
+       allowed, and s_axis is stalled in 181,140 cycles. With two park
+       entries in el_tcp and the earlier el_disp intake it took 1,183,898
+       cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
+       cycle is the next limit (section 3, release throughput).
    * - ``test-top-writeerr-block``
      - SLVERR on the store of a held segment of an IPv6 flow sets the error
        registers as specified, but the client FIN of that flow, which
@@ -325,8 +325,8 @@ failing.
    * - Release throughput
      - ``make test-top-reserve`` completes in 291,774 cycles at its slowest
        testbench seed, with s_axis stalled in 186,202 of them, against the
-       release bound of 145,253 cycles and the limit of 1.25 times the
-       bound, 181,566 cycles (Elster-DPI microarchitecture, section 3.8).
+       release bound of 145,254 cycles and the limit of 1.25 times the
+       bound, 181,567 cycles (Elster-DPI microarchitecture, section 3.8).
        Seeds 1, 2 and 3 take 270,814, 275,644 and 291,774 cycles, with
        165,404, 170,033 and 186,202 stall cycles. With two park entries the
        trace took 1,184,099 cycles at seed 1. el_tcp now parks 28 flows and

@@ -484,27 +484,17 @@ Two tests check a rate figure on top of the model comparison. The
 figures come from the trace and the requirements, never from a run.
 
 ``make test-top-reserve-rate`` bounds the time a trace may take by the scan
-work it carries. The testbench counts the in-sequence stream bytes of the
-trace from its raw sequence numbers: each TCP direction contributes the bytes
-covered without a hole from its SYN, and each UDP datagram its payload. With
-``B`` the bytes of the whole trace, ``B_f`` those of the flow with the most
-bytes (both directions), ``D`` the DFAs of the rule set, 16 engines and the
-scan target of 0.75 bytes a cycle per engine, the bound in cycles is
-
-.. code-block:: text
-
-    T = max(B * D / (16 * 0.75), B_f * D / 0.75)
-
-The first term spreads the scan work over every engine, and the second scans
-the longest flow on one engine, because every job of a flow goes to one
-engine. The trace must complete within ``1.25 * T`` cycles, counted from the
-first beat taken at s_axis to the last beat sent on m_axis. A trace with a
-hole that later data lies behind has no bound and fails, and ``B * D`` must
-equal the model's SCAN_BYTES. The wire time of the trace is not part of
-``T``. The microarchitecture document states no release rate, so the bound
-rests on the scan target of its section 3.3 alone. For the reserve trace
-``B`` is 871,520 bytes, ``B_f`` 17,188 and ``D`` 2, so ``T`` is 145,254
-cycles and the limit 181,568, while the wire time is about 96,000 cycles.
+work it carries, with the release bound ``T`` of the microarchitecture,
+section 3.8. The testbench counts the in-sequence stream bytes of the trace
+from its raw sequence numbers: each TCP direction contributes the bytes
+covered without a hole from its SYN, and each UDP datagram its payload. The
+trace must complete within ``1.25 * T`` cycles, counted from the first beat
+taken at s_axis to the last beat sent on m_axis. A trace with a hole that
+later data lies behind has no bound and fails, and ``B * D`` must equal the
+model's SCAN_BYTES. The wire time of the trace is not part of ``T``, and for
+the reserve trace it is about 96,000 cycles. The microarchitecture document
+states no release rate, so the bound rests on the scan target of its
+section 3.3 alone.
 
 ``make test-top-flood`` paces its flood phase like a 50GbE wire: every frame
 takes its length plus 20 bytes of preamble and gap at 10.5 bytes a cycle, so
