@@ -39,7 +39,7 @@ The first table covers ordinary operation.
      - A retransmission racing the release of held segments is scanned ahead of them.
      - critical
      - A release parks the flow; packets already past the lookup go to the wait list or to el_tcp's side lane.
-     - ``test-fcache-park``, ``test-tcp-cases``; at the top level ``test-top-reorder`` is a listed known issue
+     - ``test-fcache-park``, ``test-tcp-cases``, ``test-top-reorder``
    * - R4
      - A block verdict arrives while later packets of the flow already hold forward verdicts.
      - major
@@ -96,7 +96,7 @@ The second table covers limits, errors and mode changes.
      - Stream offsets wrap after 4 GiB.
      - minor
      - Offsets reported modulo 2^32.
-     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``; at the top level ``test-top-wrap`` is a listed known issue
+     - ``test-act-verdict`` (offsets across the wrap), ``test-tcp-random``, ``test-top-wrap``
 
 The third table covers budgets.
 
@@ -155,13 +155,13 @@ The table gives the outcome for each case.
    * - S1
      - A frame dropped by a rule reaches the host when TCP retransmits it, because the copy is a full retransmission and is forwarded unscanned. Same after an overlap-conflict drop.
      - critical
-     - Fixed. The first dropped sequence number is kept per direction (el_tcp for its own drops, el_act for rule drops) and a retransmission at or after it is dropped (interface 8.4). A rule drop in one direction can clear the other direction's record (known issue).
-     - ``test-tcp-cases``, ``test-act-verdict``
+     - Fixed. The first dropped sequence number is kept per direction (el_tcp for its own drops, el_act for rule drops) and a retransmission at or after it is dropped (interface 8.4). A drop record never clears the action bits of the other direction (el_act unit document, section 4). The order of two drops in one direction is case U1.
+     - ``test-tcp-cases``, ``test-act-verdict``, ``test-top-ruledrop``
    * - S2
      - A segment that runs past a held segment sends its tail unscanned and stalls the flow.
      - critical
      - Fixed. A frame may carry several scan ranges, scanned in stream order between the held bytes; its verdict follows its last range.
-     - ``test-tcp-cases``, ``test-disp-affinity``; at the top level ``test-top-inorder-conflict`` is a listed known issue
+     - ``test-tcp-cases``, ``test-disp-affinity``, ``test-top-inorder-conflict``
    * - S3
      - A job starts from the live set of a context that did not run the stream's latest job, or on an engine that never saw the stream's latest state.
      - critical
@@ -259,7 +259,7 @@ case is listed.
    * - D1
      - One flow sends a 64 KiB window as 45 segments of 1,460 bytes back to back while fifteen light flows send 64-byte frames bound to other engines. Its engine holds 11 ranges (four jobs running, four in the window, one range staged and eight in the region) and finishes one every 7,800 cycles. The 12th range reaches the head at about cycle 1,630 and waits there, and the 45th is pushed only about 34 x 7,800 = 265,200 cycles after the burst began. Every light range behind the burst waits about 258,500 cycles, s_axis stops, and fifteen engines stay idle while their work is offered and the packet buffer still has 872 free cells above its 96-cell reserve (the burst takes 1,080 of the 2,048). The engines average about 0.05 bytes a cycle over that time against the 0.75 of the target. The wait table gives 7,800 cycles behind a full region, which holds only for the range at the head.
      - major
-     - Not built. The linked store proposed (one entry per packet slot, so that the intake waits only when packet slots or buffer cells run out) is listed with the figures of this row in the known issues, section 2 ("Single-flow burst holds the intake"). The wait table of the microarchitecture, section 3.7, now gives k x 10,635 cycles for a range behind k ranges of a full region.
+     - Not built. The linked store proposed (one entry per packet slot, so that the intake waits only when packet slots or buffer cells run out) is listed with the figures of this row in the known issues, section 3 ("Single-flow burst holds the intake"). The wait table of the microarchitecture, section 3.7, now gives k x 10,635 cycles for a range behind k ranges of a full region.
      - no test covers it
    * - D2
      - The wait budget takes 1,460 bytes as the longest range, but frames up to 2,048 bytes are tracked (specification, section 7.1), whose payload reaches 1,994 bytes over IPv4 and TCP without options. Such a range takes 4 x 1,994 / 0.75 = 10,635 cycles, so a range waits up to 10,635 cycles at the head behind a full region and up to 8 x 10,635 = 85,080 cycles in its region or for the binding of a new connection, against the 7,800 and 62,400 of the table.
@@ -279,7 +279,7 @@ case is listed.
    * - D5
      - Slot 0 is replaced while flows of slot 1 carry traffic. The first range of slot 0 to reach the head waits there for the whole drain: until every range of slot 0 queued on any engine has been scanned (up to 11 x 7,800 = 85,800 cycles on one engine), its streams have aged out (768 cycles) and the image has been loaded (at least 8,192 cycles for a 256 KiB image). Every range of slot 1 behind it waits up to about 95,000 cycles, s_axis stops and the engines run dry. Section 6.2 of the specification and the known issues mention only the ranges of the drained slot.
      - minor
-     - Not built. The stall of both slots is stated in section 6.2 of the specification and listed in the known issues, section 2 ("Replace drain holds every slot"), at about 126,000 cycles with 1,994-byte ranges (11 x 10,635 cycles of queued ranges, 768 for the streams to age out and 8,192 for the load). The marked push proposed here is named there as the fix.
+     - Not built. The stall of both slots is stated in section 6.2 of the specification and listed in the known issues, section 3 ("Replace drain holds every slot"), at about 126,000 cycles with 1,994-byte ranges (11 x 10,635 cycles of queued ranges, 768 for the streams to age out and 8,192 for the load). The marked push proposed here is named there as the fix.
      - no test measures the stall
    * - D6
      - Flow F shares engine A with busy flows, and its reverse direction is idle. F sends ``[100,400)`` while ``[200,300)`` is held. The compare answer sends the head range ``[100,200)`` without ``last`` to A, and the plain RELEASE follows. An open packet is no hold, so once the head's jobs have ended and F's streams have left (evicted by the other flows' streams, or after 768 idle cycles), F holds nothing. The re-injected ``[200,300)``, or the tail alone after a VOID answer, is then bound to the least-loaded engine B, and the tail ``[300,400)`` goes to B as well. Its four job ends name engine A through the packet slot. A loses 400 bytes of load that it never had and wraps when nearly idle, after which it is never picked, and B keeps 400 bytes for good. The job ends also add F's streams to A's mirror and pin F, and no leave from A ever removes them, so F stays pinned and bound and its generation slot stays busy. The next load into that slot then waits forever, and in replace mode the drain never ends and the intake stops.
@@ -341,3 +341,54 @@ The table gives each case and its tests.
      - major
      - Fixed. The kick-out engine has eight seats, a new flow that finds them taken is refused at once, waiting inserts hold no bucket the head respects, and a search gives way to the head (specification, section 8.3). s_axis tready stays high through the flood under both policies.
      - ``test-top-flood``, ``test-top-flood-drop``
+
+6. Unscanned-byte cases
+-----------------------
+
+The cases below were found by top-level tests and by reading the units
+while the paths by which a byte could leave unscanned, or a frame could
+leave behind a block, were closed. They were not found by reading the plan.
+The release of many held flows and a flood of new flows into a full table
+are cases R18 and R19 of section 5.
+
+The table gives each case, what was built and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U1
+     - el_tcp records a drop of its own (an overlap conflict, or a hold timeout under POLICY.HOLD_DROP) at a later byte of a direction before the rule-drop verdict of an earlier frame of that direction lands in the context. The direction kept the first mark recorded, the later one, so a retransmission of the rule-dropped bytes was forwarded unscanned.
+     - critical
+     - Fixed. The context keeps the earliest mark of each direction whatever order the drops arrive in, compared between the bank read and write (el_act unit document, section 4). One window in el_tcp's history view is left and listed in the known issues ("Drop marks in el_tcp's history").
+     - ``test-act-record``, ``test-top-dropmark``, ``test-top-dropmark-hold``
+   * - U2
+     - Data over a held FIN. Future segments over or beyond the FIN were held and sent at the release, and in-order segments over it were scanned and forwarded, without an EVASION count. Bytes after the end of the stream reached the host, and a FIN held without payload never left.
+     - major
+     - Fixed. A payload byte at or beyond a held FIN of its direction is a conflict, and its segment is dropped with the EVASION event under both values of POLICY.EVASION_FWD (specification, section 8.5).
+     - ``test-rsm-findata``, ``test-tcp-findata``, ``test-top-findata``, ``test-top-findata-fwd``
+   * - U3
+     - Under POLICY.EVASION_FWD a conflicting future segment that reaches past two held segments kept only its bytes up to the second one. Its later bytes were never scanned or sent, ``N`` stopped there, and the flow's next data and FIN were held until the hold timeout.
+     - major
+     - Fixed. A conflicting segment is held only when the bytes it keeps form one range. One that reaches past a later held segment writes the EVASION event and is refused as HOLD_REFUSED (specification, section 8.5), and el_rsm_chk asserts that no kept conflicting segment reaches past a later held one.
+     - ``test-rsm-split``, ``test-top-keepfwd``
+   * - U4
+     - A frame classified before a block reaches the context enters el_pbuf's flow queue after the block frame has left the queue empty. The queue's block bit was cleared with the empty queue, so a forward verdict sent the frame. Frames right behind a block frame were scanned and reported, and on a flow blocked by a short frame the frames after the burst were forwarded.
+     - critical
+     - Fixed. el_pbuf keeps the block bit of a flow handle past an empty queue until a flow end, a new connection or a handle fill (el_pbuf unit document, section 3.1), and el_act keeps a block entry per flow handle and counts MATCHES at the verdict (el_act unit document, sections 4 and 7).
+     - ``test-pbuf-late`` (fails with the kept bit ignored), ``test-top-blockburst``, ``test-top-blockqueue``
+   * - U5
+     - A SYN that starts a new connection while the block verdict of the old connection is pending waits in el_pbuf behind the block frame. It was dropped with the later frames, and the new connection stayed blocked, so its handshake, data and FINs were dropped too.
+     - major
+     - Fixed. The SYN is dropped as DROP_BLOCKED and starts a new connection that is not blocked, and the block's drop record is discarded for its old epoch (specification, sections 7.2 and 12). The payload of such a SYN can still be scanned in one order, which is listed in the known issues ("SYN with payload behind a pending block").
+     - ``test-top-synblock``, ``test-top-epoch``
+   * - U6
+     - The block write that clears a failed flow-table insert or a failed kick-out move fails as well. A valid entry stays whose slot write failed: a stale copy of a moved flow, or an entry that refuses its own flow as a fingerprint collision.
+     - major
+     - Partly fixed. The clearing write is tried again, up to four attempts. After four failures the entry stays until the sweep ages it, within 191 epochs of its age (el_ftbl unit document, section 5), and the case is listed in the known issues ("el_ftbl double faults").
+     - ``test-ftbl-clear-retry``
