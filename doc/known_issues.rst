@@ -26,21 +26,6 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-top-writeerr-block``
-     - SLVERR on the store of a held segment of an IPv6 flow sets the error
-       registers as specified, but the client FIN of that flow, which
-       follows the segment that fills the gap, never leaves m_axis, while
-       the FIN-ACK and last ACK behind it do. The FLOW_END record of
-       direction 1 is missing and one fewer frame is forwarded than the
-       model expects. The test and the model take the reading of section 6
-       of the verification document, in which the held segment is dropped
-       when its gap is filled and the expected sequence number passes over
-       it. Section 10.3 of the specification now drops the frame of a hold
-       whose block write fails at once, so the segment is never held, its
-       bytes stay a gap, and the FIN behind it waits for a retransmission
-       or the hold timeout, which the trace does not send or wait for. The
-       test's reading is to be brought to section 10.3 and the outcome
-       checked again.
 
 2. Missed or unmeasured targets
 -------------------------------

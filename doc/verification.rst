@@ -405,8 +405,11 @@ top-kickout-one         the kick-out case with one entry moved for the first
                         flow and a free slot for the second (FLOW_KICKOUT 1)
 top-writeerr            SLVERR on the flow-table write of a new flow's insert:
                         AXI_WRITE of client 0 and every frame forwarded
-top-writeerr-block      SLVERR on the store of a held segment: AXI_WRITE of
-                        client 1, and the segment dropped when its gap is filled
+top-writeerr-block      SLVERR on the block write of a held segment: AXI_WRITE
+                        of client 1, the frame dropped at once and not counted
+                        HELD, a later segment held behind its gap, then a
+                        retransmission that fills the gap and releases it, and
+                        the FINs and FLOW_END of the flow
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -464,7 +467,8 @@ top-race-edge-drop
 top-forged              the forged segment and the real bytes sent later at the
                         same sequence numbers differ, a conflicting overlap in
                         effect
-top-axierr              frames are lost to injected read errors
+top-axierr,             frames are lost to injected read or write errors
+top-writeerr-block
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold
@@ -617,8 +621,8 @@ refused flow with several frames                one TABLE_FULL count and record 
 flow aged out                                   no event
 failed flow-table write of a new flow's insert  the frame is forwarded and the flow goes on
                                                 from the flow cache
-failed store of a held segment                  the segment is dropped when its gap is filled,
-                                                as after a failed read-back
+hold whose block write fails                    not counted HELD, because its segment never
+                                                enters the list
 records lost to a failed ring write             the first records of the frame, in offset order
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged

@@ -500,7 +500,7 @@ TB_CLOSURE_TESTS := top-encap top-errors top-errors-fwd top-overflow top-dfa3 to
 TESTS += $(TB_CLOSURE_TESTS)
 TB_CLOSURE_PASSING := top-encap top-errors top-errors-fwd top-overflow top-dfa3 top-overlap-full-fwd \
                       top-overlap-kinds top-overlap-kinds-fwd top-ringerr top-ruleerr top-kickout-one \
-                      top-writeerr top-irq top-irq-enable
+                      top-writeerr top-writeerr-block top-irq top-irq-enable
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),$(TB_CLOSURE_TESTS))
 
 $(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
@@ -542,8 +542,9 @@ XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-irq-enable top-ringerr t
 test-top-writeerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before1=sigwerr +after1=werror0
 
-test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before2=blockwerr +after3=werror1
+# the failed hold leaves a gap, which a retransmission fills before the flow closes
+test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/writeerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/writeerr.hex +before1=blockwerr +after1=werror1
 
 TESTS += top-writeerr top-writeerr-block
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)

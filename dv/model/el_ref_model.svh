@@ -51,6 +51,8 @@ class el_ref_model;
   int           flows_log2;
   // the next released held segment is lost to a reassembly read error
   bit           lose_next_release;
+  // the next hold is lost to a failed block write and never listed
+  bit           lose_next_hold;
 
   el_rule_set   rules;
   el_flow       flows        [string];
@@ -81,6 +83,7 @@ class el_ref_model;
     hash_seed_high      = 32'h7F4A_7C15;
     flows_log2          = 16;
     lose_next_release   = 0;
+    lose_next_hold      = 0;
     dropped             = 0;
     blocked_scan_slack  = 0;
     foreach (counter[index]) counter[index] = 0;
@@ -544,6 +547,13 @@ class el_ref_model;
     // ninth one (interface specification, 8.5).
     if (conflict && reaches_past_held(flow, direction, start, span)) begin
       drop(HOLD_REFUSED);
+      return;
+    end
+    // A failed block write drops the frame before it is listed, without a drop counter,
+    // and its bytes stay a gap (interface specification, section 10.3).
+    if (lose_next_hold) begin
+      lose_next_hold = 0;
+      dropped++;
       return;
     end
     place = 0;

@@ -792,11 +792,11 @@ module el_tb_top #(
       dram.inject_error(SIG_BASE, LIST_BASE - 1, 1, 1);
       model.axi_error(0);
     end else if (action == "blockwerr") begin
-      // the held segment's store fails, so it is dropped when its gap is filled
+      // the next hold's block write fails, so its frame is dropped and never listed
       drain_egress(50000);
       dram.inject_error(block_base, block_base + 40'(blocks) * 2048 - 1, 1, 1);
       model.axi_error(1);
-      model.lose_next_release = 1;
+      model.lose_next_hold = 1;
     end else if (action == "werror0" || action == "werror1") begin
       drain_egress(50000);
       check_error_registers(action == "werror0" ? 0 : 1, 1);

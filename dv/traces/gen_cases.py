@@ -505,6 +505,29 @@ def case_axi_error(case):
     case.close(held, 300)
 
 
+def case_write_error(case):
+    """A held segment's block write fails; a retransmission fills its gap and releases the next."""
+    others = [case.flow(ipv6=number == 1) for number in range(2)]
+    for flow in others:
+        case.handshake(flow)
+        case.data(flow, 0, filler(case.rng, 100), "data")
+    case.phase = 1
+    held = case.flow(ipv6=True)
+    case.handshake(held)
+    stream = case.stream(400, [(240, b"attack"), (297, b"ab12cd")])
+    case.data(held, 0, stream[:100], "segment-1")
+    case.data(held, 200, stream[200:300], "lost-hold")
+    case.phase = 2
+    case.data(held, 300, stream[300:], "held")
+    case.data(held, 100, stream[100:200], "filler")
+    case.data(held, 200, stream[200:300], "retransmission")
+    case.phase = 3
+    for flow in others:
+        case.data(flow, 100, case.stream(100, [(30, b"attack")]), "data")
+        case.close(flow, 200)
+    case.close(held, 400)
+
+
 def case_evict(case):
     """Flows revisited in clusters while more flows than cache entries miss."""
     flows = [case.flow(ipv6=number % 4 == 0) for number in range(2200)]
@@ -1201,6 +1224,7 @@ CASES = {
     "forged": case_forged,
     "finhold": case_fin_hold,
     "axierr": case_axi_error,
+    "writeerr": case_write_error,
     "evict": case_evict,
     "duplicate": case_duplicate,
     "ruledrop": case_rule_drop,
