@@ -26,6 +26,17 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-top-writeerr-list``
+     - el_rsm does not yet write a failed segment list record again
+       (specification, section 10.3). With SLVERR armed for four attempts
+       of the list write of a hold, one attempt is made and three injected
+       errors are never taken. After one SLVERR on the list write of a
+       release, the flow's segment at 600 leaves ahead of its segment at
+       400, which never leaves with the filler behind it. The sixteen flows
+       that hold segments afterwards lose frames, a frame leaves altered or
+       twice, and a MATCH record carries offset 1,481,459,820, which
+       points to blocks handed out twice. TX_FRAMES reads 297 against 336
+       and RETRANS 12 against 0. The fix in el_rsm is not merged yet.
 
 2. Missed or unmeasured targets
 -------------------------------

@@ -410,6 +410,17 @@ top-writeerr-block      SLVERR on the block write of a held segment: AXI_WRITE
                         HELD, a later segment held behind its gap, then a
                         retransmission that fills the gap and releases it, and
                         the FINs and FLOW_END of the flow
+top-writeerr-list       eight flows hold two segments each; SLVERR on every
+                        attempt of the list write of a third segment's hold
+                        (frame dropped, not counted HELD), on the first
+                        attempt of a release's list write (written again,
+                        nothing lost) and on every attempt of another
+                        release's (its segments never sent, the direction
+                        holds nothing); later holds of those flows write the
+                        record afresh, retransmissions complete the flows,
+                        and sixteen flows then hold and release 64 segments
+                        through the pool; AXI_WRITE of client 1, AXI_ERRORS
+                        equal to the error responses, no frame duplicated
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -417,10 +428,16 @@ may carry a phase in header bits 31:24. ``+before<p>`` and ``+after<p>`` name
 an action that runs before or after the frames of phase ``p``: drain the
 egress, wait for the hold timeouts the model predicts (``hold``) or for the
 aging of every flow (``age``), fill the table (``fill``), arrange the
-kick-out case (``kick``), or inject a read error on a signature block or the
-block pool (``sigerr``, ``blockerr``) and check the error registers. The wait
-for a timer ends when the block's counter reaches the model's value, so only
-the time, not the count, comes from the block.
+kick-out case (``kick``), inject a read error on a signature block or the
+block pool (``sigerr``, ``blockerr``), inject a write error on the flow table,
+the block pool or the list record of the next frame's flow (``sigwerr``,
+``blockwerr``, ``listwerr``, and ``listwerr4`` for all four attempts), or
+check the error registers. The list record is found by the flow's
+fingerprint in the signature entries of its two buckets. A write error is
+checked only once every injected error has been answered and counted in
+AXI_ERRORS, or 50,000 cycles after the last frame was taken, which fails.
+The wait for a timer ends when the block's counter reaches the model's
+value, so only the time, not the count, comes from the block.
 
 The tshark comparison (``dv/traces/tshark_check.py``) follows every TCP
 connection of the ingress pcap with ``tshark -z follow,tcp,raw``. A 5-tuple
@@ -468,7 +485,8 @@ top-forged              the forged segment and the real bytes sent later at the
                         same sequence numbers differ, a conflicting overlap in
                         effect
 top-axierr,             frames are lost to injected read or write errors
-top-writeerr-block
+top-writeerr-block,
+top-writeerr-list
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold
@@ -624,6 +642,8 @@ failed flow-table write of a new flow's insert  the frame is forwarded and the f
 hold whose block write fails                    not counted HELD, because its segment never
                                                 enters the list
 records lost to a failed ring write             the first records of the frame, in offset order
+AXI_ERROR records of a list write that fails    one to four, because the attempts can meet a
+on several attempts                             waiting record and share one (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
 =============================================== ===============================================

@@ -546,5 +546,12 @@ test-top-writeerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
 test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/writeerr.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/writeerr.hex +before1=blockwerr +after1=werror1
 
-TESTS += top-writeerr top-writeerr-block
-XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)
+# list record writes fail on every attempt for a hold and for a release, and once for another
+# release, while eight flows hold segments; sixteen flows then hold and release through the pool
+.PHONY: test-top-writeerr-list
+test-top-writeerr-list: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/listerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/listerr.hex +before1=listwerr4 \
+	  +after1=werror1 +before2=listwerr +after2=werror1 +before3=listwerr4 +after3=werror1
+
+TESTS += top-writeerr top-writeerr-block top-writeerr-list
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block top-writeerr-list)

@@ -53,6 +53,11 @@ class el_ref_model;
   bit           lose_next_release;
   // the next hold is lost to a failed block write and never listed
   bit           lose_next_hold;
+  // Segment list records after four failed writes (interface specification, 10.3):
+  // the next list write of an armed flow fails every attempt, and the record of a
+  // kept flow is treated as unreadable until a hold of the flow writes it afresh.
+  bit           list_armed   [string];
+  bit           list_kept    [string];
 
   el_rule_set   rules;
   el_flow       flows        [string];
@@ -217,6 +222,15 @@ class el_ref_model;
     counter[AXI_ERRORS]++;
   endfunction
 
+  // The next list record write of the frame's flow fails on every attempt. Fewer
+  // failures are written again and change nothing.
+  function void fail_list_writes(el_frame frame, int attempts);
+    el_packet packet = new();
+    if (attempts < 4) return;
+    packet.parse(frame);
+    list_armed[packet.key] = 1;
+  endfunction
+
   function void process(el_frame frame);
     `EL_COVER(frame_begin(this, frame))
     process_frame(frame);
@@ -320,6 +334,8 @@ class el_ref_model;
     dropped += longint'(flow.held.size());
     flows.delete(flow.key);
     ended[flow.key] = 1;
+    list_armed.delete(flow.key);
+    list_kept.delete(flow.key);
   endfunction
 
   local function void process_tcp(el_flow flow, el_packet packet);
@@ -338,6 +354,11 @@ class el_ref_model;
           ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
         behind_block = flow.blocked;
         dropped += longint'(flow.held.size());
+        // the FREE of the old connection's segments is a list write
+        if (flow.held.size() > 0 && list_armed.exists(flow.key)) begin
+          list_armed.delete(flow.key);
+          list_kept[flow.key] = 1;
+        end
         flow.restart();
         side  = flow.side[direction];
         other = flow.side[!direction];
@@ -496,6 +517,16 @@ class el_ref_model;
     return 0;
   endfunction
 
+  // True when [start, span) covers a byte held in the direction.
+  local function bit overlaps_held(el_flow flow, bit direction, bit [31:0] start, bit [31:0] span);
+    foreach (flow.held[index])
+      if (flow.held[index].direction == direction &&
+          distance(flow.held[index].start, span) < 0 &&
+          distance(flow.held[index].finish, start) > 0)
+        return 1;
+    return 0;
+  endfunction
+
   // The held range of a segment runs to span, one past its FIN when it carries one.
   local function void hold(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
                            bit [31:0] span);
@@ -503,6 +534,15 @@ class el_ref_model;
     bit [31:0] position;
     int        place;
     bit        conflict;
+    // A kept list record cannot be read, so the hold drops its frame, unless the flow
+    // holds nothing and the hold writes the record afresh (interface specification, 10.3).
+    if (list_kept.exists(flow.key)) begin
+      if (flow.held.size() > 0) begin
+        dropped++;
+        return;
+      end
+      list_kept.delete(flow.key);
+    end
     // data over a held FIN is dropped under either EVASION_FWD (interface specification, 8.5)
     if (crosses_held_fin(flow, packet, direction)) begin
       evasion(flow, packet, direction, start, 1);
@@ -556,6 +596,12 @@ class el_ref_model;
       dropped++;
       return;
     end
+    if (list_armed.exists(flow.key)) begin
+      list_armed.delete(flow.key);
+      list_kept[flow.key] = 1;
+      dropped++;
+      return;
+    end
     place = 0;
     while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
     flow.held.insert(place, entry);
@@ -596,6 +642,11 @@ class el_ref_model;
     if (crosses_held_fin(flow, packet, direction)) begin
       evasion(flow, packet, direction, start, 1);
       mark_drop(side, start);
+      dropped++;
+      return 0;
+    end
+    // the compare of a kept list record fails and drops the frame (interface specification, 10.3)
+    if (list_kept.exists(flow.key) && overlaps_held(flow, direction, side.next, span)) begin
       dropped++;
       return 0;
     end
@@ -703,6 +754,8 @@ class el_ref_model;
       if (!flows.exists(key)) break;
       side = flow.side[direction];
       if (!lowest_held(flow, 1'(direction), lowest)) continue;
+      if (list_armed.exists(key) || list_kept.exists(key))
+        el_report::error("model: a hold timeout after failed list writes is not modelled");
       applied++;
       counter[HOLD_TIMEOUT]++;
       `EL_COVER(hold_timeout(flow, direction, hold_drop))
@@ -746,6 +799,8 @@ class el_ref_model;
     foreach (keys[index]) begin
       dropped += longint'(flows[keys[index]].held.size());
       flows.delete(keys[index]);
+      list_armed.delete(keys[index]);
+      list_kept.delete(keys[index]);
       counter[FLOW_AGED]++;
     end
     return keys.size();
@@ -782,6 +837,22 @@ class el_ref_model;
     int            place;
     bit     [31:0] low;
     bit     [31:0] last;
+
+    // A release whose list write fails four times, or whose kept record cannot be read,
+    // takes nothing, and the direction holds nothing afterwards (interface specification,
+    // 10.3). Its segments are never scanned or sent.
+    if (releasable(flow, direction) >= 0 &&
+        (list_armed.exists(flow.key) || list_kept.exists(flow.key))) begin
+      list_armed.delete(flow.key);
+      list_kept[flow.key] = 1;
+      for (int entry = flow.held.size() - 1; entry >= 0; entry--)
+        if (flow.held[entry].direction == direction) begin
+          flow.held.delete(entry);
+          dropped++;
+        end
+      return;
+    end
+
     forever begin
       // release what N has reached
       index = releasable(flow, direction);

@@ -137,6 +137,13 @@ class el_dram_model;
     errors.push_back(entry);
   endfunction
 
+  // injected errors not yet answered
+  function int errors_armed();
+    int count = 0;
+    foreach (errors[position]) count += errors[position].count;
+    return count;
+  endfunction
+
   function int outstanding();
     return aw_queue.size() + b_pending.size() + r_pending.size() + (b_current != null) +
         (r_current != null);

@@ -70,6 +70,8 @@ module el_tb_top #(
   bit        keep_egress;
   longint    quiet_longest;
   longint    egress_last;
+  // AXI_ERROR records the model does not write but the ring may hold
+  longint    error_records_spare;
 
   logic clk;
   // the bound checkers read the asynchronous reset inside disable iff
@@ -464,7 +466,7 @@ module el_tb_top #(
       record.unpack(dram.peek(RING_BASE + 40'(index * 32)));
       seen.push_back(record);
     end
-    scoreboard.check_events(seen, dram.slverr_beats - dram.slverr_count);
+    scoreboard.check_events(seen, dram.slverr_beats - dram.slverr_count + error_records_spare);
     write_register(REG_RING_TAIL, head);
     write_register(REG_IRQ_STATUS, 32'h1);
     repeat (4) @(posedge clk);
@@ -575,6 +577,25 @@ module el_tb_top #(
     el_report::check(fingerprint != 48'h0 || one != two, "hash of a flow key");
   endfunction
 
+  // Slot of a stored flow, found by its fingerprint in the signature entries of
+  // its two buckets (interface specification, section 3.2); -1 when not stored.
+  function automatic int stored_slot(el_frame frame);
+    el_packet  packet = new();
+    bit [22:0] buckets [2];
+    bit [47:0] fingerprint;
+    bit [63:0] entry;
+    packet.parse(frame);
+    el_flow_hash::buckets(packet.key_bits(), model.hash_seed_low, model.hash_seed_high, FLOWS_LOG2,
+                          buckets[0], buckets[1], fingerprint);
+    foreach (buckets[choice])
+      for (int index = 0; index < 4; index++) begin
+        entry = signature_entry(int'(buckets[choice]), index);
+        if ((entry & 64'h8000_FFFF_FFFF_FFFF) == {16'h8000, fingerprint})
+          return int'(buckets[choice]) * 4 + index;
+      end
+    return -1;
+  endfunction
+
   // L1: the first two new flows of the phase each need a kick-out through the
   // other's buckets to reach the only bucket with free slots.
   task automatic arrange_kickout(el_frame frames[$]);
@@ -643,6 +664,28 @@ module el_tb_top #(
                                dram.slverr_count, dram.slverr_beats));
     write_register(REG_ERR_STATUS, 32'h3);
     write_register(REG_IRQ_STATUS, 32'h2);
+  endtask
+
+  // A write whose command needs no frame to leave, such as a hold, can still
+  // wait for its response when the drain ends, and a failed list write is
+  // written again, so the check waits until every injected error has been
+  // answered and counted in AXI_ERRORS.
+  task automatic wait_write_error(int limit_cycles);
+    bit [31:0] value;
+    longint    errors;
+    longint    start;
+    mac.wait_idle();
+    start = cycle;
+    do begin
+      repeat (50) @(posedge clk);
+      watchdog.kick();
+      read_register(REG_ERR_STATUS, value);
+      read_counter(el_ref_model::AXI_ERRORS, errors);
+    end while (((value & 32'h3) == 0 || dram.errors_armed() > 0 || errors < dram.slverr_count) &&
+               cycle - start < longint'(limit_cycles));
+    el_report::check(dram.errors_armed() == 0,
+                     $sformatf("%0d injected write errors not taken %0d cycles after the last frame",
+                               dram.errors_armed(), cycle - start));
   endtask
 
   // ==========================================================================
@@ -737,6 +780,7 @@ module el_tb_top #(
     int     first;
     int     second;
     int     pause;
+    int     attempts;
     if (action == "") return;
     if (action == "drain") begin
       drain_egress(50000);
@@ -797,8 +841,26 @@ module el_tb_top #(
       dram.inject_error(block_base, block_base + 40'(blocks) * 2048 - 1, 1, 1);
       model.axi_error(1);
       model.lose_next_hold = 1;
+    end else if (action == "listwerr" || action == "listwerr4") begin
+      // the next write of the list record of the next frame's flow fails once, or
+      // on all four attempts
+      drain_egress(50000);
+      attempts = action == "listwerr4" ? 4 : 1;
+      first = stored_slot(next_frames[0]);
+      el_report::check(first >= 0, "list error: the flow is not in the table");
+      if (first >= 0) begin
+        dram.inject_error(LIST_BASE + 40'(first) * 64, LIST_BASE + 40'(first) * 64 + 63, 1,
+                          attempts);
+        el_report::note($sformatf("%0d write errors on the list record of slot %0d", attempts,
+                                  first));
+      end
+      model.axi_error(1);
+      model.fail_list_writes(next_frames[0], attempts);
+      // errors that meet a waiting AXI_ERROR record share a further one (section 10.3)
+      error_records_spare += longint'(attempts) - 1;
     end else if (action == "werror0" || action == "werror1") begin
       drain_egress(50000);
+      wait_write_error(50000);
       check_error_registers(action == "werror0" ? 0 : 1, 1);
     end else if (action == "ruleerr") begin
       drain_egress(50000);
@@ -1227,8 +1289,9 @@ module el_tb_top #(
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     void'($value$plusargs("error_limit=%d", el_report::error_limit));
     el_report::test_name = {"top-", test};
-    quiet_longest = 0;
-    egress_last   = 0;
+    quiet_longest       = 0;
+    egress_last         = 0;
+    error_records_spare = 0;
     read_configuration();
 
     start_components(limit);

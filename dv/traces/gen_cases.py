@@ -528,6 +528,74 @@ def case_write_error(case):
     case.close(held, 400)
 
 
+def case_list_error(case):
+    """List record writes fail while eight flows hold two segments each.
+
+    Four writes fail on a hold of the first flow (phase 1), one on a release
+    of the second (phase 2) and four on a release of the third (phase 3).
+    Phase 4 fills every gap, retransmits what the failed commands lost and
+    closes the flows, and phase 5 runs sixteen new flows that hold four
+    segments each through the pool.
+    """
+    flows = [case.flow(ipv6=number % 2 == 1) for number in range(8)]
+    streams = {}
+    for flow in flows:
+        case.handshake(flow)
+        stream = case.stream(800, [(197, b"attack"), (396, b"ab12cd"), (650, b"attack")])
+        streams[flow.number] = stream
+        case.data(flow, 0, stream[:100], "segment-1")
+        case.data(flow, 200, stream[200:300], "held")
+        case.data(flow, 400, stream[400:500], "held")
+    first, second, third = flows[0], flows[1], flows[2]
+
+    case.phase = 1
+    case.data(first, 300, streams[first.number][300:400], "hold-on-error")
+    case.phase = 2
+    stream = streams[second.number]
+    case.data(second, 100, stream[100:200], "release-on-error")
+    case.data(second, 600, stream[600:700], "held")
+    case.data(second, 300, stream[300:400], "filler")
+    case.data(second, 500, stream[500:600], "filler")
+    case.phase = 3
+    case.data(third, 100, streams[third.number][100:200], "release-on-error")
+
+    case.phase = 4
+    for flow in flows:
+        stream = streams[flow.number]
+        if flow is first:
+            case.data(flow, 100, stream[100:200], "filler")
+            case.data(flow, 500, stream[500:800], "held")
+            case.data(flow, 200, stream[200:500], "retransmission")
+        elif flow is second:
+            case.data(flow, 700, stream[700:800], "data")
+        elif flow is third:
+            case.data(flow, 300, stream[300:400], "held")
+            case.data(flow, 500, stream[500:800], "held")
+            case.data(flow, 200, stream[200:300], "retransmission")
+            case.data(flow, 400, stream[400:500], "retransmission")
+        else:
+            case.data(flow, 100, stream[100:200], "filler")
+            case.data(flow, 300, stream[300:400], "filler")
+            case.data(flow, 500, stream[500:800], "data")
+        case.close(flow, 800)
+
+    case.phase = 5
+    later = [case.flow(ipv6=number % 3 == 0) for number in range(16)]
+    for flow in later:
+        case.handshake(flow)
+    for flow in later:
+        stream = case.stream(900, [(97, b"ab34cd"), (545, b"attack")])
+        streams[flow.number] = stream
+        case.data(flow, 0, stream[:100], "segment-1")
+        for offset in (200, 400, 600, 800):
+            case.data(flow, offset, stream[offset:offset + 100], "held")
+    for flow in later:
+        stream = streams[flow.number]
+        for offset in (100, 300, 500, 700):
+            case.data(flow, offset, stream[offset:offset + 100], "filler")
+        case.close(flow, 900)
+
+
 def case_evict(case):
     """Flows revisited in clusters while more flows than cache entries miss."""
     flows = [case.flow(ipv6=number % 4 == 0) for number in range(2200)]
@@ -1225,6 +1293,7 @@ CASES = {
     "finhold": case_fin_hold,
     "axierr": case_axi_error,
     "writeerr": case_write_error,
+    "listerr": case_list_error,
     "evict": case_evict,
     "duplicate": case_duplicate,
     "ruledrop": case_rule_drop,
