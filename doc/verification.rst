@@ -642,8 +642,9 @@ failed flow-table write of a new flow's insert  the frame is forwarded and the f
 hold whose block write fails                    not counted HELD, because its segment never
                                                 enters the list
 records lost to a failed ring write             the first records of the frame, in offset order
-AXI_ERROR records of a list write that fails    one to four, because the attempts can meet a
-on several attempts                             waiting record and share one (section 10.3)
+AXI_ERROR records of a list write that fails    two to four, because the later attempts can
+on all four attempts                            meet a waiting record and share one further
+                                                record (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
 =============================================== ===============================================

@@ -854,10 +854,12 @@ module el_tb_top #(
         el_report::note($sformatf("%0d write errors on the list record of slot %0d", attempts,
                                   first));
       end
+      // Errors that meet a waiting AXI_ERROR record share one further record
+      // (section 10.3), so several attempts write two records at least.
       model.axi_error(1);
+      if (attempts > 1) model.axi_error(1);
       model.fail_list_writes(next_frames[0], attempts);
-      // errors that meet a waiting AXI_ERROR record share a further one (section 10.3)
-      error_records_spare += longint'(attempts) - 1;
+      error_records_spare += longint'(attempts) - (attempts > 1 ? 2 : 1);
     end else if (action == "werror0" || action == "werror1") begin
       drain_egress(50000);
       wait_write_error(50000);
