@@ -383,7 +383,7 @@ The table gives each case, what was built and the tests that cover it.
      - Fixed. el_pbuf keeps the block bit of a flow handle past an empty queue until a flow end, a new connection or a handle fill (el_pbuf unit document, section 3.1), and el_act keeps a block entry per flow handle and counts MATCHES at the verdict (el_act unit document, sections 4 and 7).
      - ``test-pbuf-late`` (fails with the kept bit ignored), ``test-top-blockburst``, ``test-top-blockqueue``
    * - U5
-     - A SYN that starts a new connection while the block verdict of the old connection is pending waits in el_pbuf behind the block frame. It was dropped with the later frames, and the new connection stayed blocked, so its handshake, data and FINs were dropped too.
+     - A SYN of a new connection arrives on a blocked flow, or while the block verdict of the old connection is still pending and the SYN waits in el_pbuf behind the block frame. The block held for the new connection too, so the SYN's retransmission, the handshake, the data and the FINs of the new connection were dropped as DROP_BLOCKED.
      - major
      - Fixed. The SYN is dropped as DROP_BLOCKED and starts a new connection that is not blocked, and the block's drop record is discarded for its old epoch (specification, sections 7.2 and 12). The payload of such a SYN can still be scanned in one order, which is listed in the known issues ("SYN with payload behind a pending block").
      - ``test-top-synblock``, ``test-top-epoch``
