@@ -36,9 +36,8 @@ failing.
        that hold segments afterwards lose frames, a frame leaves altered or
        twice, and a MATCH record carries offset 1,481,459,820, which
        points to blocks handed out twice. TX_FRAMES reads 297 against 336
-       and RETRANS 12 against 0. With the el_rsm list write retry of commit
-       ``5e05fab``, which is not merged yet, the test passes at testbench
-       seeds 1, 2 and 3.
+       and RETRANS 12 against 0. With the el_rsm list write retry, which
+       is not merged yet, the test passes at testbench seeds 1, 2 and 3.
 
 2. Missed or unmeasured targets
 -------------------------------
