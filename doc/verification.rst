@@ -412,8 +412,22 @@ top-kickout-one         the kick-out case with one entry moved for the first
                         flow and a free slot for the second (FLOW_KICKOUT 1)
 top-writeerr            SLVERR on the flow-table write of a new flow's insert:
                         AXI_WRITE of client 0 and every frame forwarded
-top-writeerr-block      SLVERR on the store of a held segment: AXI_WRITE of
-                        client 1, and the segment dropped when its gap is filled
+top-writeerr-block      SLVERR on the block write of a held segment: AXI_WRITE
+                        of client 1, the frame dropped at once and not counted
+                        HELD, a later segment held behind its gap, then a
+                        retransmission that fills the gap and releases it, and
+                        the FINs and FLOW_END of the flow
+top-writeerr-list       eight flows hold two segments each; SLVERR on every
+                        attempt of the list write of a third segment's hold
+                        (frame dropped, not counted HELD), on the first
+                        attempt of a release's list write (written again,
+                        nothing lost) and on every attempt of another
+                        release's (its segments never sent, the direction
+                        holds nothing); later holds of those flows write the
+                        record afresh, retransmissions complete the flows,
+                        and sixteen flows then hold and release 64 segments
+                        through the pool; AXI_WRITE of client 1, AXI_ERRORS
+                        equal to the error responses, no frame duplicated
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -421,10 +435,16 @@ may carry a phase in header bits 31:24. ``+before<p>`` and ``+after<p>`` name
 an action that runs before or after the frames of phase ``p``: drain the
 egress, wait for the hold timeouts the model predicts (``hold``) or for the
 aging of every flow (``age``), fill the table (``fill``), arrange the
-kick-out case (``kick``), or inject a read error on a signature block or the
-block pool (``sigerr``, ``blockerr``) and check the error registers. The wait
-for a timer ends when the block's counter reaches the model's value, so only
-the time, not the count, comes from the block.
+kick-out case (``kick``), inject a read error on a signature block or the
+block pool (``sigerr``, ``blockerr``), inject a write error on the flow table,
+the block pool or the list record of the next frame's flow (``sigwerr``,
+``blockwerr``, ``listwerr``, and ``listwerr4`` for all four attempts), or
+check the error registers. The list record is found by the flow's
+fingerprint in the signature entries of its two buckets. A write error is
+checked only once every injected error has been answered and counted in
+AXI_ERRORS, or 50,000 cycles after the last frame was taken, which fails.
+The wait for a timer ends when the block's counter reaches the model's
+value, so only the time, not the count, comes from the block.
 
 The tshark comparison (``dv/traces/tshark_check.py``) follows every TCP
 connection of the ingress pcap with ``tshark -z follow,tcp,raw``. A 5-tuple
@@ -471,7 +491,9 @@ top-race-edge-drop
 top-forged              the forged segment and the real bytes sent later at the
                         same sequence numbers differ, a conflicting overlap in
                         effect
-top-axierr              frames are lost to injected read errors
+top-axierr,             frames are lost to injected read or write errors
+top-writeerr-block,
+top-writeerr-list
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold
@@ -492,27 +514,17 @@ Two tests check a rate figure on top of the model comparison. The
 figures come from the trace and the requirements, never from a run.
 
 ``make test-top-reserve-rate`` bounds the time a trace may take by the scan
-work it carries. The testbench counts the in-sequence stream bytes of the
-trace from its raw sequence numbers: each TCP direction contributes the bytes
-covered without a hole from its SYN, and each UDP datagram its payload. With
-``B`` the bytes of the whole trace, ``B_f`` those of the flow with the most
-bytes (both directions), ``D`` the DFAs of the rule set, 16 engines and the
-scan target of 0.75 bytes a cycle per engine, the bound in cycles is
-
-.. code-block:: text
-
-    T = max(B * D / (16 * 0.75), B_f * D / 0.75)
-
-The first term spreads the scan work over every engine, and the second scans
-the longest flow on one engine, because every job of a flow goes to one
-engine. The trace must complete within ``1.25 * T`` cycles, counted from the
-first beat taken at s_axis to the last beat sent on m_axis. A trace with a
-hole that later data lies behind has no bound and fails, and ``B * D`` must
-equal the model's SCAN_BYTES. The wire time of the trace is not part of
-``T``. The microarchitecture document states no release rate, so the bound
-rests on the scan target of its section 3.3 alone. For the reserve trace
-``B`` is 871,520 bytes, ``B_f`` 17,188 and ``D`` 2, so ``T`` is 145,254
-cycles and the limit 181,568, while the wire time is about 96,000 cycles.
+work it carries, with the release bound ``T`` of the microarchitecture,
+section 3.8. The testbench counts the in-sequence stream bytes of the trace
+from its raw sequence numbers: each TCP direction contributes the bytes
+covered without a hole from its SYN, and each UDP datagram its payload. The
+trace must complete within ``1.25 * T`` cycles, counted from the first beat
+taken at s_axis to the last beat sent on m_axis. A trace with a hole that
+later data lies behind has no bound and fails, and ``B * D`` must equal the
+model's SCAN_BYTES. The wire time of the trace is not part of ``T``, and for
+the reserve trace it is about 96,000 cycles. The microarchitecture document
+states no release rate, so the bound rests on the scan target of its
+section 3.3 alone.
 
 ``make test-top-flood`` paces its flood phase like a 50GbE wire: every frame
 takes its length plus 20 bytes of preamble and gap at 10.5 bytes a cycle, so
@@ -635,9 +647,12 @@ refused flow with several frames                one TABLE_FULL count and record 
 flow aged out                                   no event
 failed flow-table write of a new flow's insert  the frame is forwarded and the flow goes on
                                                 from the flow cache
-failed store of a held segment                  the segment is dropped when its gap is filled,
-                                                as after a failed read-back
+hold whose block write fails                    not counted HELD, because its segment never
+                                                enters the list
 records lost to a failed ring write             the first records of the frame, in offset order
+AXI_ERROR records of a list write that fails    two to four, because the later attempts can
+on all four attempts                            meet a waiting record and share one further
+                                                record (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
 =============================================== ===============================================

@@ -500,7 +500,8 @@ TB_CLOSURE_TESTS := top-encap top-errors top-errors-fwd top-overflow top-dfa3 to
 TESTS += $(TB_CLOSURE_TESTS)
 TB_CLOSURE_PASSING := top-encap top-errors top-errors-fwd top-overflow top-dfa3 top-overlap-full-fwd \
                       top-overlap-kinds top-overlap-kinds-fwd top-ringerr top-ruleerr top-kickout-one \
-                      top-writeerr top-irq top-irq-enable
+                      top-writeerr top-writeerr-block top-writeerr-list top-irq \
+                      top-irq-enable
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),$(TB_CLOSURE_TESTS))
 
 $(TB_BUILD)/rules_high/actions.hex: $(TB_CASES)/basic.rules $(wildcard dv/rulec/*.py)
@@ -542,11 +543,19 @@ XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-irq-enable top-ringerr t
 test-top-writeerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before1=sigwerr +after1=werror0
 
-test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
-	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/axierr.hex +before2=blockwerr +after3=werror1
+# the failed hold leaves a gap, which a retransmission fills before the flow closes
+test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/writeerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/writeerr.hex +before1=blockwerr +after1=werror1
 
-TESTS += top-writeerr top-writeerr-block
-XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)
+# list record writes fail on every attempt for a hold and for a release, and once for another
+# release, while eight flows hold segments; sixteen flows then hold and release through the pool
+.PHONY: test-top-writeerr-list
+test-top-writeerr-list: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/listerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/listerr.hex +before1=listwerr4 \
+	  +after1=werror1 +before2=listwerr +after2=werror1 +before3=listwerr4 +after3=werror1
+
+TESTS += top-writeerr top-writeerr-block top-writeerr-list
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block top-writeerr-list)
 
 # ----------------------------------------------------------------------------
 # Replace loads past an idle flow
