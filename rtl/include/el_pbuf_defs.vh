@@ -16,6 +16,19 @@ localparam integer EL_PBUF_CELL_CNT_W   = 6;
 localparam integer EL_PBUF_COUNT_W      = 12;
 localparam integer EL_PBUF_BEAT_BYTES_W = 5;
 
+// Byte counts of a full beat, half a word and a full word
+localparam [4:0]   EL_PBUF_BEAT_FULL    = 5'd16;
+localparam [5:0]   EL_PBUF_WORD_HALF    = 6'd16;
+localparam [5:0]   EL_PBUF_WORD_FULL    = 6'd32;
+
+// Last word index of the largest frame
+localparam integer EL_PBUF_LAST_WORD_INDEX = EL_PBUF_FRAME_WORDS - 1;
+localparam [5:0]   EL_PBUF_LAST_WORD    = EL_PBUF_LAST_WORD_INDEX[5:0];
+
+// Cell counts compared by the drop walker
+localparam [5:0]   EL_PBUF_ONE_CELL     = 6'd1;
+localparam [5:0]   EL_PBUF_TWO_CELLS    = 6'd2;
+
 // Admission thresholds in unreserved cells. Ingress keeps 64 cells back so
 // that re-injection and a same-cycle re-injection admission always fit.
 localparam [11:0]  EL_PBUF_ADMIT_PRS    = 12'd96;
@@ -35,6 +48,9 @@ localparam integer EL_PBUF_REQ_DFA      = 3;
 localparam integer EL_PBUF_REQ_RSM_RD   = 4;
 localparam integer EL_PBUF_REQ_WALK     = 5;
 
+// Link port requesters after egress and ingress
+localparam integer EL_PBUF_LINK_RR_REQS = EL_PBUF_REQS - 2;
+
 // Requesters that access data words, and the two writers
 localparam [5:0]   EL_PBUF_REQ_DATA     = 6'b011111;
 localparam [5:0]   EL_PBUF_REQ_WRITERS  = 6'b000110;
@@ -42,6 +58,8 @@ localparam [5:0]   EL_PBUF_REQ_WRITERS  = 6'b000110;
 // A read that has waited this many cycles goes ahead of all but egress
 localparam integer EL_PBUF_READ_AGE     = 8;
 localparam integer EL_PBUF_AGE_W        = 4;
+localparam [3:0]   EL_PBUF_AGE_LIMIT    = EL_PBUF_READ_AGE[3:0];
+localparam [3:0]   EL_PBUF_AGE_STEP     = 4'd1;
 
 // ============================================================================
 // Writer input word
@@ -130,6 +148,12 @@ localparam integer EL_PBUF_REL_DEPTH    = 8;
 localparam integer EL_PBUF_JOB_DEPTH    = 4;
 localparam integer EL_PBUF_OUT_WORDS    = 4;
 
+// Queue count widths
+localparam integer EL_PBUF_IN_COUNT_W   = $clog2(EL_PBUF_IN_DEPTH + 1);
+localparam integer EL_PBUF_PRS_COUNT_W  = $clog2(EL_PBUF_PRS_DEPTH + 1);
+localparam integer EL_PBUF_JOB_COUNT_W  = $clog2(EL_PBUF_JOB_DEPTH + 1);
+localparam integer EL_PBUF_OUT_COUNT_W  = $clog2(EL_PBUF_OUT_WORDS + 1);
+
 // ============================================================================
 // Egress and drop jobs
 // ============================================================================
@@ -146,5 +170,14 @@ localparam integer EL_PBUF_EW_LAST_LSB  = EL_PBUF_EW_BYTES_LSB + EL_BYTES_W;
 localparam integer EL_PBUF_EW_PORT_LSB  = EL_PBUF_EW_LAST_LSB + 1;
 localparam integer EL_PBUF_EW_LEN_LSB   = EL_PBUF_EW_PORT_LSB + EL_PORT_W;
 localparam integer EL_PBUF_EW_W         = EL_PBUF_EW_LEN_LSB + EL_LEN_W;
+
+// ============================================================================
+// Drop walker states
+// ============================================================================
+localparam integer EL_PBUF_WALK_W       = 2;
+localparam [1:0]   EL_PBUF_WALK_IDLE    = 2'd0;
+localparam [1:0]   EL_PBUF_WALK_READ    = 2'd1;
+localparam [1:0]   EL_PBUF_WALK_LINK    = 2'd2;
+localparam [1:0]   EL_PBUF_WALK_FREE    = 2'd3;
 
 `endif

@@ -101,23 +101,20 @@ module el_pbuf (
     output wire                idle
 );
 
-  localparam integer IN_COUNT_W  = $clog2(EL_PBUF_IN_DEPTH + 1);
-  localparam integer PRS_COUNT_W = $clog2(EL_PBUF_PRS_DEPTH + 1);
-
   // ==========================================================================
   // Ingress beats and re-injection words
   // ==========================================================================
-  wire                    prs_beat_valid;
-  wire                    prs_beat_ready;
-  wire [EL_PBUF_BT_W-1:0] prs_beat;
-  wire [ PRS_COUNT_W-1:0] prs_beat_count;
-  wire                    prs_word_valid;
-  wire                    prs_word_ready;
-  wire [   EL_WORD_W-1:0] prs_word_data;
-  wire [  EL_BYTES_W-1:0] prs_word_bytes;
-  wire                    prs_word_last;
-  wire [   EL_PORT_W-1:0] prs_word_port;
-  wire                    prs_pack_busy;
+  wire                           prs_beat_valid;
+  wire                           prs_beat_ready;
+  wire [       EL_PBUF_BT_W-1:0] prs_beat;
+  wire [EL_PBUF_PRS_COUNT_W-1:0] prs_beat_count;
+  wire                           prs_word_valid;
+  wire                           prs_word_ready;
+  wire [          EL_WORD_W-1:0] prs_word_data;
+  wire [         EL_BYTES_W-1:0] prs_word_bytes;
+  wire                           prs_word_last;
+  wire [          EL_PORT_W-1:0] prs_word_port;
+  wire                           prs_pack_busy;
 
   el_fifo #(
       .WIDTH(EL_PBUF_BT_W),
@@ -152,10 +149,10 @@ module el_pbuf (
       .busy      (prs_pack_busy)
   );
 
-  wire                    rsm_word_valid;
-  wire                    rsm_word_ready;
-  wire [EL_PBUF_WD_W-1:0] rsm_word;
-  wire [  IN_COUNT_W-1:0] rsm_word_count;
+  wire                          rsm_word_valid;
+  wire                          rsm_word_ready;
+  wire [      EL_PBUF_WD_W-1:0] rsm_word;
+  wire [EL_PBUF_IN_COUNT_W-1:0] rsm_word_count;
 
   el_fifo #(
       .WIDTH(EL_PBUF_WD_W),
@@ -559,6 +556,7 @@ module el_pbuf (
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&
       !rsm_wr_busy && !dfa_port_busy && !rsm_port_busy && !rel_busy && !dispatch_busy &&
-      !egress_busy && !walk_busy && (prs_beat_count == {PRS_COUNT_W{1'b0}}) && (rsm_word_count == 0);
+      !egress_busy && !walk_busy && (prs_beat_count == {EL_PBUF_PRS_COUNT_W{1'b0}}) &&
+      (rsm_word_count == 0);
 
 endmodule

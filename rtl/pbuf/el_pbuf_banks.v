@@ -34,25 +34,23 @@ module el_pbuf_banks (
   // ingress, so that egress and ingress keep the line rate and a read waits
   // a bounded time. The others take turns. A request that needs both the
   // link port and a data bank is granted only with both in the same cycle.
-  localparam integer LINK_RR_REQS = EL_PBUF_REQS - 2;
-
   wire [EL_PBUF_REQS-1:0] link_req = req_valid & req_link_use;
-  wire                    link_first = link_req[EL_PBUF_REQ_EGRESS];
+  wire link_first = link_req[EL_PBUF_REQ_EGRESS];
   wire [EL_PBUF_REQS-1:0] link_aged_req = link_req & req_aged & {EL_PBUF_REQS{!link_first}};
   wire [EL_PBUF_REQS-1:0] link_aged = link_aged_req & (~link_aged_req + 1'b1);
-  wire                    link_aged_any = |link_aged_req;
-  wire                    link_second = link_req[EL_PBUF_REQ_PRS] && !link_first && !link_aged_any;
-  wire                    link_turns = !link_first && !link_aged_any && !link_second;
-  wire [LINK_RR_REQS-1:0] link_rr_grant;
+  wire link_aged_any = |link_aged_req;
+  wire link_second = link_req[EL_PBUF_REQ_PRS] && !link_first && !link_aged_any;
+  wire link_turns = !link_first && !link_aged_any && !link_second;
+  wire [EL_PBUF_LINK_RR_REQS-1:0] link_rr_grant;
   wire [EL_PBUF_REQS-1:0] link_sel = {link_rr_grant, link_second, link_first} | link_aged;
-  wire                    link_go;
+  wire link_go;
 
   el_rr_arb #(
-      .N(LINK_RR_REQS)
+      .N(EL_PBUF_LINK_RR_REQS)
   ) u_link_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (link_req[EL_PBUF_REQS-1:2] & {LINK_RR_REQS{link_turns}}),
+      .req   (link_req[EL_PBUF_REQS-1:2] & {EL_PBUF_LINK_RR_REQS{link_turns}}),
       .grant (link_rr_grant),
       .accept(link_go)
   );

@@ -33,14 +33,12 @@ module el_pbuf_dispatch (
     output wire                    busy
 );
 
-  localparam integer JOB_COUNT_W = $clog2(EL_PBUF_JOB_DEPTH + 1);
-
   // ==========================================================================
   // Frame information port: finishes first, then release reads
   // ==========================================================================
-  wire [JOB_COUNT_W-1:0] disp_egress_count;
-  wire [JOB_COUNT_W-1:0] disp_walk_count;
-  wire [JOB_COUNT_W-1:0] disp_unpin_count;
+  wire [EL_PBUF_JOB_COUNT_W-1:0] disp_egress_count;
+  wire [EL_PBUF_JOB_COUNT_W-1:0] disp_walk_count;
+  wire [EL_PBUF_JOB_COUNT_W-1:0] disp_unpin_count;
   wire disp_egress_in_ready;
   wire disp_walk_in_ready;
   wire disp_unpin_in_ready;
@@ -48,12 +46,12 @@ module el_pbuf_dispatch (
   reg [EL_PBUF_RL_W-1:0] disp_rel_s1;
 
   wire disp_room = disp_egress_in_ready && disp_walk_in_ready && disp_unpin_in_ready &&
-      ({1'b0, disp_egress_count} + {{JOB_COUNT_W{1'b0}}, disp_valid_s1} <
-      EL_PBUF_JOB_DEPTH[JOB_COUNT_W:0]) &&
-      ({1'b0, disp_walk_count} + {{JOB_COUNT_W{1'b0}}, disp_valid_s1} <
-      EL_PBUF_JOB_DEPTH[JOB_COUNT_W:0]) &&
-      ({1'b0, disp_unpin_count} + {{JOB_COUNT_W{1'b0}}, disp_valid_s1} <
-      EL_PBUF_JOB_DEPTH[JOB_COUNT_W:0]);
+      ({1'b0, disp_egress_count} + {{EL_PBUF_JOB_COUNT_W{1'b0}}, disp_valid_s1} <
+      EL_PBUF_JOB_DEPTH[EL_PBUF_JOB_COUNT_W:0]) &&
+      ({1'b0, disp_walk_count} + {{EL_PBUF_JOB_COUNT_W{1'b0}}, disp_valid_s1} <
+      EL_PBUF_JOB_DEPTH[EL_PBUF_JOB_COUNT_W:0]) &&
+      ({1'b0, disp_unpin_count} + {{EL_PBUF_JOB_COUNT_W{1'b0}}, disp_valid_s1} <
+      EL_PBUF_JOB_DEPTH[EL_PBUF_JOB_COUNT_W:0]);
   wire disp_write = prs_fin_valid || rsm_fin_valid;
   wire disp_read = rel_valid && !disp_write && disp_room;
   wire [EL_PBUF_FN_W-1:0] disp_fin = prs_fin_valid ? prs_fin_frame : rsm_fin_frame;

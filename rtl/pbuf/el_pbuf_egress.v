@@ -40,9 +40,6 @@ module el_pbuf_egress (
   // ==========================================================================
   // Read issue state
   // ==========================================================================
-  localparam integer BUF_COUNT_W = $clog2(EL_PBUF_OUT_WORDS + 1);
-  localparam integer FREE_COUNT_W = $clog2(EL_PBUF_IN_DEPTH + 1);
-
   reg eg_active;
   reg [EL_CELL_W-1:0] eg_cell;
   reg [EL_CELL_W-1:0] eg_next;
@@ -52,8 +49,8 @@ module el_pbuf_egress (
   reg [EL_LEN_W-1:0] eg_len;
   reg [EL_PORT_W-1:0] eg_port;
 
-  wire [BUF_COUNT_W-1:0] eg_buf_count;
-  wire [FREE_COUNT_W-1:0] eg_free_count;
+  wire [EL_PBUF_OUT_COUNT_W-1:0] eg_buf_count;
+  wire [EL_PBUF_IN_COUNT_W-1:0] eg_free_count;
   wire eg_free_in_ready;
 
   reg eg_valid_s1;
@@ -77,10 +74,10 @@ module el_pbuf_egress (
       (eg_word_final[EL_PBUF_WORD_IDX_W-1:1] != eg_word_index[EL_PBUF_WORD_IDX_W-1:1]);
   wire eg_buf_in_ready;
   wire eg_credit = eg_buf_in_ready &&
-      (({1'b0, eg_buf_count} + {{BUF_COUNT_W{1'b0}}, eg_valid_s1}) <
-      EL_PBUF_OUT_WORDS[BUF_COUNT_W:0]);
+      (({1'b0, eg_buf_count} + {{EL_PBUF_OUT_COUNT_W{1'b0}}, eg_valid_s1}) <
+      EL_PBUF_OUT_WORDS[EL_PBUF_OUT_COUNT_W:0]);
   wire eg_issue_ok = eg_active && eg_credit && (!eg_cell_switch || eg_next_valid) &&
-      (!eg_frees_cell || (eg_free_count < EL_PBUF_IN_DEPTH[FREE_COUNT_W-1:0] &&
+      (!eg_frees_cell || (eg_free_count < EL_PBUF_IN_DEPTH[EL_PBUF_IN_COUNT_W-1:0] &&
       eg_free_in_ready));
   wire eg_issue = eg_issue_ok && req_grant;
   wire [EL_CELL_W-1:0] eg_issue_cell = eg_cell_switch ? eg_next : eg_cell;
@@ -89,7 +86,7 @@ module el_pbuf_egress (
   // Bytes of the issued word
   wire [4:0] eg_tail_bytes = eg_len[4:0];
   wire [EL_BYTES_W-1:0] eg_word_bytes =
-      (eg_final && (eg_tail_bytes != 5'd0)) ? {1'b0, eg_tail_bytes} : 6'd32;
+      (eg_final && (eg_tail_bytes != 5'd0)) ? {1'b0, eg_tail_bytes} : EL_PBUF_WORD_FULL;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,9 +196,10 @@ module el_pbuf_egress (
 
   wire [EL_BYTES_W-1:0] eg_head_bytes = eg_word[EL_PBUF_EW_BYTES_LSB+:EL_BYTES_W];
   wire eg_head_last = eg_word[EL_PBUF_EW_LAST_LSB];
-  wire eg_two_beats = (eg_head_bytes > 6'd16);
-  wire [EL_PBUF_BEAT_BYTES_W-1:0] eg_beat_bytes = eg_half ? (eg_head_bytes[4:0] - 5'd16) :
-      (eg_two_beats ? 5'd16 : eg_head_bytes[4:0]);
+  wire eg_two_beats = (eg_head_bytes > EL_PBUF_WORD_HALF);
+  wire [EL_PBUF_BEAT_BYTES_W-1:0] eg_beat_bytes =
+      eg_half ? (eg_head_bytes[4:0] - EL_PBUF_BEAT_FULL) :
+      (eg_two_beats ? EL_PBUF_BEAT_FULL : eg_head_bytes[4:0]);
   wire eg_beat_last = eg_head_last && (eg_half || !eg_two_beats);
   wire eg_out_free = !eg_out_valid || m_axis_tready;
   wire eg_beat_load = eg_word_valid && eg_out_free;

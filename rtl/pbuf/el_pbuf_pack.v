@@ -51,7 +51,7 @@ module el_pbuf_pack (
   wire pack_out_free = !pack_out_valid || word_ready;
   wire pack_emit = pack_low_valid || beat_last;
   wire pack_accept = beat_valid && (!pack_emit || pack_out_free);
-  wire [    EL_BYTES_W-1:0] pack_bytes = (pack_low_valid ? 6'd16 : 6'd0) +
+  wire [    EL_BYTES_W-1:0] pack_bytes = (pack_low_valid ? EL_PBUF_WORD_HALF : {EL_BYTES_W{1'b0}}) +
       {{(EL_BYTES_W - EL_PBUF_BEAT_BYTES_W) {1'b0}}, pack_beat_bytes};
 
   always @(posedge clk or negedge rst_n) begin

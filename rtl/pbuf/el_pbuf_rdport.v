@@ -54,9 +54,6 @@ module el_pbuf_rdport (
   // ==========================================================================
   // Wait of the head request
   // ==========================================================================
-  localparam [EL_PBUF_AGE_W-1:0] AGE_LIMIT = EL_PBUF_READ_AGE[EL_PBUF_AGE_W-1:0];
-  localparam [EL_PBUF_AGE_W-1:0] AGE_STEP = 1;
-
   reg [EL_PBUF_AGE_W-1:0] rd_age;
 
   always @(posedge clk or negedge rst_n) begin
@@ -64,8 +61,8 @@ module el_pbuf_rdport (
       rd_age <= {EL_PBUF_AGE_W{1'b0}};
     end else if (!req_valid || req_grant) begin
       rd_age <= {EL_PBUF_AGE_W{1'b0}};
-    end else if (rd_age != AGE_LIMIT) begin
-      rd_age <= rd_age + AGE_STEP;
+    end else if (rd_age != EL_PBUF_AGE_LIMIT) begin
+      rd_age <= rd_age + EL_PBUF_AGE_STEP;
     end
   end
 
@@ -140,7 +137,7 @@ module el_pbuf_rdport (
   assign req_cell     = rd_head_cell;
   assign req_word     = rd_head[EL_PBUF_RQ_WORD_LSB];
   assign req_link_use = !rd_hit;
-  assign req_aged     = req_valid && (rd_age == AGE_LIMIT);
+  assign req_aged     = req_valid && (rd_age == EL_PBUF_AGE_LIMIT);
   assign rsp_valid    = rd_rsp_valid;
   assign rsp_data     = rd_rsp_data;
   assign rsp_next     = rd_rsp_next;

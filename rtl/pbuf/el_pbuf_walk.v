@@ -22,15 +22,7 @@ module el_pbuf_walk (
     output wire                 busy
 );
 
-  // ==========================================================================
-  // States
-  // ==========================================================================
-  localparam [1:0] WALK_IDLE = 2'd0;
-  localparam [1:0] WALK_READ = 2'd1;
-  localparam [1:0] WALK_LINK = 2'd2;
-  localparam [1:0] WALK_FREE = 2'd3;
-
-  reg [1:0] walk_state;
+  reg [EL_PBUF_WALK_W-1:0] walk_state;
   reg [EL_CELL_W-1:0] walk_cell;
   reg [EL_CELL_W-1:0] walk_next;
   reg [EL_PBUF_CELL_CNT_W-1:0] walk_left;
@@ -38,43 +30,43 @@ module el_pbuf_walk (
   // Cells of the frame: ceil(len / 64)
   wire [EL_PBUF_CELL_CNT_W-1:0] walk_cells = job_len[EL_LEN_W-1:6] +
       {{(EL_PBUF_CELL_CNT_W - 1) {1'b0}}, (job_len[5:0] != 6'd0)};
-  wire walk_last = (walk_left == {{(EL_PBUF_CELL_CNT_W - 1) {1'b0}}, 1'b1});
-  wire walk_start = (walk_state == WALK_IDLE) && job_valid;
+  wire walk_last = (walk_left == EL_PBUF_ONE_CELL);
+  wire walk_start = (walk_state == EL_PBUF_WALK_IDLE) && job_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_state <= WALK_IDLE;
+      walk_state <= EL_PBUF_WALK_IDLE;
       walk_cell  <= {EL_CELL_W{1'b0}};
       walk_next  <= {EL_CELL_W{1'b0}};
       walk_left  <= {EL_PBUF_CELL_CNT_W{1'b0}};
     end else begin
       case (walk_state)
-        WALK_IDLE: begin
+        EL_PBUF_WALK_IDLE: begin
           if (job_valid) begin
             walk_cell  <= job_cell;
             walk_left  <= walk_cells;
-            walk_state <= (walk_cells == 6'd1) ? WALK_FREE : WALK_READ;
+            walk_state <= (walk_cells == EL_PBUF_ONE_CELL) ? EL_PBUF_WALK_FREE : EL_PBUF_WALK_READ;
           end
         end
-        WALK_READ: begin
+        EL_PBUF_WALK_READ: begin
           if (req_grant) begin
-            walk_state <= WALK_LINK;
+            walk_state <= EL_PBUF_WALK_LINK;
           end
         end
-        WALK_LINK: begin
+        EL_PBUF_WALK_LINK: begin
           walk_next  <= link_rdata;
-          walk_state <= WALK_FREE;
+          walk_state <= EL_PBUF_WALK_FREE;
         end
         default: begin
           if (free_ready) begin
             walk_cell <= walk_next;
             walk_left <= walk_left - 1'b1;
             if (walk_last) begin
-              walk_state <= WALK_IDLE;
-            end else if (walk_left == 6'd2) begin
-              walk_state <= WALK_FREE;
+              walk_state <= EL_PBUF_WALK_IDLE;
+            end else if (walk_left == EL_PBUF_TWO_CELLS) begin
+              walk_state <= EL_PBUF_WALK_FREE;
             end else begin
-              walk_state <= WALK_READ;
+              walk_state <= EL_PBUF_WALK_READ;
             end
           end
         end
@@ -83,10 +75,10 @@ module el_pbuf_walk (
   end
 
   assign job_ready  = walk_start;
-  assign req_valid  = (walk_state == WALK_READ);
+  assign req_valid  = (walk_state == EL_PBUF_WALK_READ);
   assign req_cell   = walk_cell;
-  assign free_valid = (walk_state == WALK_FREE);
+  assign free_valid = (walk_state == EL_PBUF_WALK_FREE);
   assign free_cell  = walk_cell;
-  assign busy       = (walk_state != WALK_IDLE);
+  assign busy       = (walk_state != EL_PBUF_WALK_IDLE);
 
 endmodule

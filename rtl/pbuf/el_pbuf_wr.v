@@ -45,9 +45,6 @@ module el_pbuf_wr (
   // ==========================================================================
   // State
   // ==========================================================================
-  localparam integer WORD_FINAL_INDEX = EL_PBUF_FRAME_WORDS - 1;
-  localparam [EL_PBUF_WORD_IDX_W-1:0] WORD_FINAL = WORD_FINAL_INDEX[EL_PBUF_WORD_IDX_W-1:0];
-
   reg wr_in_frame;
   reg wr_discard;
   reg [EL_CELL_W-1:0] wr_head;
@@ -78,7 +75,7 @@ module el_pbuf_wr (
   // ==========================================================================
   wire wr_first = !wr_in_frame;
   wire wr_odd = wr_word_index[0];
-  wire wr_final = word_last || (wr_word_index == WORD_FINAL);
+  wire wr_final = word_last || (wr_word_index == EL_PBUF_LAST_WORD);
   wire wr_need_next = wr_odd && !wr_final;
   wire wr_req_free = !wr_req_valid || req_grant;
   wire wr_end_grant = wr_req_valid && req_grant && wr_req_end;
@@ -119,7 +116,7 @@ module el_pbuf_wr (
       wr_cells      <= {EL_PBUF_CELL_CNT_W{1'b0}};
     end else if (wr_store) begin
       wr_in_frame   <= !word_last;
-      wr_discard    <= !word_last && (wr_word_index == WORD_FINAL);
+      wr_discard    <= !word_last && (wr_word_index == EL_PBUF_LAST_WORD);
       wr_word_index <= word_last ? {EL_PBUF_WORD_IDX_W{1'b0}} : wr_word_index + 1'b1;
       wr_len        <= wr_len_next;
       wr_cells      <= wr_cells_next;
