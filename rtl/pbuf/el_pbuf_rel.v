@@ -9,7 +9,10 @@ module el_pbuf_rel #(
     parameter integer CELLS    = EL_CELLS,
     parameter integer PKT_ID_W = EL_PKT_ID_W,
     parameter integer FLOWS    = EL_FLOWS_CACHED,
-    parameter integer FLOW_W   = EL_FLOW_W
+    parameter integer FLOW_W   = EL_FLOW_W,
+    parameter integer IN_DEPTH  = EL_PBUF_IN_DEPTH,
+    parameter integer FB_DEPTH  = EL_PBUF_FB_DEPTH,
+    parameter integer REL_DEPTH = EL_PBUF_REL_DEPTH
 ) (
     input  wire                                          clk,
     input  wire                                          rst_n,
@@ -79,9 +82,9 @@ module el_pbuf_rel #(
 
   localparam integer RL_W = EL_PBUF_RL_W + ID_SHIFT;
 
-  localparam integer IN_COUNT_W = $clog2(EL_PBUF_IN_DEPTH + 1);
-  localparam integer FB_COUNT_W = $clog2(EL_PBUF_FB_DEPTH + 1);
-  localparam integer REL_COUNT_W = $clog2(EL_PBUF_REL_DEPTH + 1);
+  localparam integer IN_COUNT_W = $clog2(IN_DEPTH + 1);
+  localparam integer FB_COUNT_W = $clog2(FB_DEPTH + 1);
+  localparam integer REL_COUNT_W = $clog2(REL_DEPTH + 1);
   localparam integer FLOW_LAST_INDEX = FLOWS - 1;
   localparam [FLOW_W-1:0] FLOW_LAST = FLOW_LAST_INDEX[FLOW_W-1:0];
 
@@ -127,7 +130,7 @@ module el_pbuf_rel #(
 
   el_fifo #(
       .WIDTH(OP_W),
-      .DEPTH(EL_PBUF_IN_DEPTH)
+      .DEPTH(IN_DEPTH)
   ) u_tcp (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,7 +147,7 @@ module el_pbuf_rel #(
 
   el_fifo #(
       .WIDTH(OP_W),
-      .DEPTH(EL_PBUF_IN_DEPTH)
+      .DEPTH(IN_DEPTH)
   ) u_act (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -159,7 +162,7 @@ module el_pbuf_rel #(
 
   el_fifo #(
       .WIDTH(OP_W),
-      .DEPTH(EL_PBUF_IN_DEPTH)
+      .DEPTH(IN_DEPTH)
   ) u_prs (
       .clk(clk),
       .rst_n(rst_n),
@@ -174,7 +177,7 @@ module el_pbuf_rel #(
 
   el_fifo #(
       .WIDTH(OP_W),
-      .DEPTH(EL_PBUF_IN_DEPTH)
+      .DEPTH(IN_DEPTH)
   ) u_rsm (
       .clk(clk),
       .rst_n(rst_n),
@@ -214,7 +217,7 @@ module el_pbuf_rel #(
   wire [ REL_COUNT_W+1:0] rel_pending = {2'b00, rel_count} +
       {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s1} + {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s2} +
       {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s3} + {{(REL_COUNT_W + 1) {1'b0}}, rel_valid_s4};
-  wire rel_credit = rel_init_done && rel_in_ready && (rel_pending < EL_PBUF_REL_DEPTH[REL_COUNT_W+1:0]);
+  wire rel_credit = rel_init_done && rel_in_ready && (rel_pending < REL_DEPTH[REL_COUNT_W+1:0]);
   wire rel_fb_idle = !fb_valid && (fb_count == {FB_COUNT_W{1'b0}});
   wire rel_new_ok = rel_credit && rel_fb_idle && fb_in_ready;
 
@@ -547,7 +550,7 @@ module el_pbuf_rel #(
   // ==========================================================================
   el_fifo #(
       .WIDTH(OP_W),
-      .DEPTH(EL_PBUF_FB_DEPTH)
+      .DEPTH(FB_DEPTH)
   ) u_fb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -562,7 +565,7 @@ module el_pbuf_rel #(
 
   el_fifo #(
       .WIDTH(RL_W),
-      .DEPTH(EL_PBUF_REL_DEPTH)
+      .DEPTH(REL_DEPTH)
   ) u_rel (
       .clk      (clk),
       .rst_n    (rst_n),
