@@ -262,6 +262,7 @@ module tb_el_pbuf;
   pb_frame egress_order[FLOW_SLOTS][$];
   bit blocked[FLOW_SLOTS];
   bit paused[FLOW_SLOTS];
+  bit [$clog2(FLOW_SLOTS)-1:0] install_slot;
   int live_id[int];
 
   int cycle;
@@ -503,6 +504,10 @@ module tb_el_pbuf;
   pb_frame act_frame;
   pb_frame prs_vd_frame;
   pb_frame rsm_vd_frame;
+
+  function automatic bit tcp_presents(int slot);
+    return (tcp_frame != null) && tcp_frame.tracked && (tcp_frame.slot == slot);
+  endfunction
 
   function automatic int pick_slot();
     int free_slots[$];
@@ -754,6 +759,7 @@ module tb_el_pbuf;
       install_valid  <= 1'b0;
     end else begin
       install_valid <= 1'b0;
+      if (install_valid) paused[install_slot] = 1'b0;
       if (fc_unpin_valid && fc_unpin_ready) begin
         int slot;
         pb_frame frame;
@@ -781,15 +787,20 @@ module tb_el_pbuf;
           blocked[slot] = 1'b0;
         end
         // A block outlives the empty queue. Half the time el_fcache fills
-        // the handle with another flow, which lifts it.
+        // the handle with another flow, which lifts it. As in el_fcache, no
+        // frame of the flow may be on its way from el_tcp at the fill, and
+        // none is presented in the cycle of the fill.
         if (model_queue[slot].size() == 0) begin
-          if (blocked[slot] && $urandom_range(0, 1) == 0) begin
+          if (blocked[slot] && !tcp_presents(slot) && $urandom_range(0, 1) == 0) begin
             install_valid <= 1'b1;
             install_flow  <= 11'(flow_ids[slot]);
+            install_slot = $bits(install_slot)'(slot);
             blocked[slot] = 1'b0;
+            paused[slot]  = 1'b1;
             install_clears++;
+          end else begin
+            paused[slot] = 1'b0;
           end
-          paused[slot] = 1'b0;
         end
         resolve(frame);
         match_order(3'(slot));
