@@ -67,5 +67,6 @@ bind el_pbuf_rel el_pbuf_rel_chk #(
     .rel_flow      (rel[PKT_ID_W+:FLOW_W]),
     .rel_unpin     (rel[PKT_ID_W+FLOW_W]),
     .rel_fwd       (rel[PKT_ID_W+FLOW_W+1]),
+    .rel_blocked   (rel[PKT_ID_W+FLOW_W+2]),
     .busy          (busy)
 );

@@ -42,6 +42,7 @@ module el_pbuf_rel_chk #(
     input logic [FLOW_WIDTH-1:0] rel_flow,
     input logic                  rel_unpin,
     input logic                  rel_fwd,
+    input logic                  rel_blocked,
     input logic                  busy
 );
 
@@ -50,11 +51,14 @@ module el_pbuf_rel_chk #(
   // ==========================================================================
   // A packet is free, queued by el_tcp without a verdict, or decided. Each
   // tracked packet takes the next enqueue number of its flow, and the flow's
-  // release number names the packet that must leave next.
+  // release number names the packet that must leave next. A flow is blocked
+  // from the release of a block verdict until the release of a flow end or
+  // a fill of its handle, whether or not packets are queued.
   localparam logic [1:0] PKT_FREE = 2'd0;
   localparam logic [1:0] PKT_QUEUED = 2'd1;
   localparam logic [1:0] PKT_DECIDED = 2'd2;
   localparam logic [1:0] VERDICT_FWD = 2'd0;
+  localparam logic [1:0] VERDICT_BLOCK = 2'd2;
   localparam int SEQ_WIDTH = $clog2(CELLS) + 1;
 
   logic                                  tcp_fire;
@@ -67,6 +71,8 @@ module el_pbuf_rel_chk #(
   logic [     CELLS-1:0][FLOW_WIDTH-1:0] pkt_flow;
   logic [     CELLS-1:0][ SEQ_WIDTH-1:0] pkt_seq;
   logic [     CELLS-1:0][           1:0] pkt_verdict;
+  logic [     CELLS-1:0]                 pkt_end;
+  logic [     FLOWS-1:0]                 flow_blocked;
   logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_enq;
   logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_rel;
   logic                                  due;
@@ -76,6 +82,9 @@ module el_pbuf_rel_chk #(
   logic [ SEQ_WIDTH-1:0]                 rel_seq;
   logic [ SEQ_WIDTH-1:0]                 rel_next_seq;
   logic [           1:0]                 rel_verdict;
+  logic                                  rel_end;
+  logic                                  rel_was_blocked;
+  logic                                  rel_send;
 
   assign tcp_fire       = tcp_valid && tcp_ready;
   assign act_fire       = act_valid && act_ready;
@@ -89,6 +98,11 @@ module el_pbuf_rel_chk #(
   assign rel_seq        = pkt_seq[rel_pkt];
   assign rel_next_seq   = flow_rel[rel_model_flow];
   assign rel_verdict    = pkt_verdict[rel_pkt];
+  assign rel_end        = pkt_end[rel_pkt];
+
+  // Expected outcome of the packet that leaves
+  assign rel_was_blocked = rel_tracked && flow_blocked[rel_model_flow];
+  assign rel_send = (rel_verdict == VERDICT_FWD) && !rel_was_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +110,7 @@ module el_pbuf_rel_chk #(
       for (int f = 0; f < FLOWS; f++) begin
         flow_enq[f] <= '0;
         flow_rel[f] <= '0;
+        flow_blocked[f] <= 1'b0;
       end
     end else begin
       if (tcp_fire) begin
@@ -105,9 +120,14 @@ module el_pbuf_rel_chk #(
       if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
       if (prs_fire) pkt_state[prs_vd_pkt] <= PKT_DECIDED;
       if (rsm_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      if (fill_valid) flow_blocked[fill_flow] <= 1'b0;
       if (rel_fire) begin
         pkt_state[rel_pkt] <= PKT_FREE;
-        if (rel_tracked) flow_rel[rel_model_flow] <= rel_next_seq + 1'b1;
+        if (rel_tracked) begin
+          flow_rel[rel_model_flow] <= rel_next_seq + 1'b1;
+          flow_blocked[rel_model_flow] <=
+              (rel_was_blocked || (rel_verdict == VERDICT_BLOCK)) && !rel_end;
+        end
       end
     end
   end
@@ -118,14 +138,17 @@ module el_pbuf_rel_chk #(
       pkt_flow[tcp_pkt]    <= tcp_flow;
       pkt_seq[tcp_pkt]     <= flow_enq[tcp_flow];
       pkt_verdict[tcp_pkt] <= tcp_verdict;
+      pkt_end[tcp_pkt]     <= tcp_end;
     end
     if (act_fire) pkt_verdict[act_pkt] <= act_verdict;
     if (prs_fire) begin
       pkt_tracked[prs_vd_pkt] <= 1'b0;
+      pkt_end[prs_vd_pkt]     <= 1'b0;
       pkt_verdict[prs_vd_pkt] <= prs_vd_verdict;
     end
     if (rsm_fire) begin
       pkt_tracked[rsm_vd_pkt] <= 1'b0;
+      pkt_end[rsm_vd_pkt]     <= 1'b0;
       pkt_verdict[rsm_vd_pkt] <= 2'd3;
     end
   end
@@ -216,6 +239,17 @@ module el_pbuf_rel_chk #(
       !(rel_fire && rel_fwd) || (rel_verdict == VERDICT_FWD))
   else $error("el_pbuf_rel_chk: packet %0d sent without a forward verdict", rel_pkt);
 
+  // Never sent while its flow is blocked, and sent on every other forward
+  // verdict
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_fire || (rel_fwd == rel_send))
+  else $error("el_pbuf_rel_chk: packet %0d of flow %0d sent %0d, blocked %0d", rel_pkt,
+              rel_model_flow, rel_fwd, rel_was_blocked);
+
+  // Blocked drop flagged only on a forward verdict that the block overrides
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rel_fire || (rel_blocked == (rel_was_blocked && (rel_verdict == VERDICT_FWD))))
+  else $error("el_pbuf_rel_chk: packet %0d blocked drop flag %0d wrong", rel_pkt, rel_blocked);
+
   // Idle only with no due packet left
   assert property (@(posedge clk) disable iff (!rst_n) busy || !due)
   else $error("el_pbuf_rel_chk: idle while a due packet waits");
@@ -231,5 +265,11 @@ module el_pbuf_rel_chk #(
 
   cover property (@(posedge clk) disable iff (!rst_n)
       rel_fire && rel_tracked && (int'(rel_seq) == CELLS));
+
+  // Forward verdict dropped by a block, and a flow end that lifts one
+  cover property (@(posedge clk) disable iff (!rst_n) rel_fire && rel_blocked);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rel_fire && rel_was_blocked && rel_end);
 
 endmodule
