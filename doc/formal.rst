@@ -25,10 +25,10 @@ every property also runs as concurrent SVA in Verilator. Each checker holds a
 reference model written from the block's documented behaviour, a queue for
 the FIFOs and the AXI arbiter, a wait count for the round-robin arbiter, the
 ring rules of the event queue, a free bit per cell for the packet buffer's
-free list, and the state and per-flow enqueue number of every packet for its
-release engine. Where a harness constrains an input with a rule of the
-surrounding design, the checker asserts the same rule in simulation
-(``ASSUME_INPUTS`` selects the form).
+free list, and the state and per-flow enqueue number of every packet and the
+block state of every flow for its release engine. Where a harness constrains
+an input with a rule of the surrounding design, the checker asserts the same
+rule in simulation (``ASSUME_INPUTS`` selects the form).
 
 el_pbuf_free and el_pbuf_rel take their sizes as parameters whose defaults
 come from ``el_defs.vh`` and ``el_pbuf_defs.vh``. el_pbuf_rel moves the
@@ -38,12 +38,13 @@ elaborate in Yosys (``proc``, ``flatten``, ``opt_clean``) to the same
 netlist, apart from source locations, as with the include file's sizes
 written in.
 
-Every proof is unbounded except the el_pbuf release checks. The engines are
-ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector. The
-el_pbuf release engine is checked with ABC ``bmc3`` to the depths given in
-section 2 only. A run that ends in UNKNOWN, a time-out or an error fails like
-a counterexample. Each run writes ``<block>_<task>.pass`` under
-``$(BUILD)/formal`` only when SymbiYosys reports PASS.
+Every proof is unbounded. The engines are ABC ``pdr`` and k-induction with
+``smtbmc`` and Boolector. Beside its proof, the el_pbuf release engine has a
+cover run from reset (``smtbmc`` with Yices) that shows its properties are
+exercised (section 2). A run that ends in UNKNOWN, a time-out or an error
+fails like a counterexample, and so does a cover run with a cover point not
+reached. Each run writes ``<block>_<task>.pass`` under ``$(BUILD)/formal``
+only when SymbiYosys reports PASS.
 
 2. Proofs
 ---------
@@ -66,29 +67,30 @@ Block            Instances                               Engine
                  counts)
 ``el_pbuf_free`` 8 cells                                 ``smtbmc boolector``,
                                                          k-induction of depth 6
-``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``abc bmc3``, bounded,
-                 depths of ``el_pbuf_defs.vh``           depth 21 from reset
-``el_pbuf_rel``  4 packet numbers and 2 flows, every     ``abc bmc3``, bounded,
-                 verdict with its enqueue                depth 23 from reset
+``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``smtbmc boolector``,
+                 depths of ``el_pbuf_defs.vh``           k-induction of depth 4
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
 every cycle. A word lost, repeated or moved shows as a mismatch once the
 solver gives that word a value different from its neighbours.
 
-The release check is bounded because the unbounded engines did not finish
-(section 6). Its depth of 21 cycles covers reset, the two-cycle clear of the
-flow queue table, and the release of the second packet of a flow, which the
-shortest trace reaches in its last cycle (cycle 20, counting from 0). Every
-property below holds in every trace of up to 21 cycles. A second task of the
-same harness (``reach``, ``REACH`` set) asserts that the second packet of a
-flow never leaves and expects the assertion to fail within 21 cycles. It fails
-the target when the release moves beyond the depth, so that the order property
-would no longer be exercised. A third task (``direct``, ``DIRECT`` set) sends
-every packet from el_tcp, tracked and with its verdict, and keeps
-``rel_ready`` high. Without the wait for el_act, its 23 cycles reach a block
-verdict, the blocked releases after it and the reuse of packet numbers within
-a flow.
+The release proof (``prove``) covers every trace from reset of the
+2-packet, 2-flow instance. Packet numbers are reused, so the sequence of
+packets, block verdicts, flow ends and handle fills of a flow has no bound,
+but at most two packets are held at a time. The ``cover`` task of the same
+harness (``DIRECT`` and ``COVERS`` set) shows that the properties are
+exercised. It sends every packet from el_tcp, tracked and with its verdict,
+keeps ``rel_ready`` high, and must reach within 30 cycles every cover point
+of the checker and three of the harness. The checker's cover points are the
+second and the third packet of a flow leaving, a release beside an enqueue
+of the same flow, a forward verdict dropped by a block, and a blocked flow
+ended. The harness adds a forward verdict dropped in a flow that took its
+block from the kept bit on entering an empty queue, and a forward verdict
+sent after a block lifted by a flow end, and after one lifted by a handle
+fill. The last of them is reached in cycle 28. These constraints only narrow
+the inputs of the ``prove`` task, so every cover trace is also a trace of
+the proof.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -145,6 +147,13 @@ Release engine      A tracked packet leaves only after every packet that
                     flow's number and the unpin flag set
 Release engine      An untracked packet unpins no flow, and a packet is sent
                     only on a forward verdict
+Release engine      A flow is blocked from the release of its block verdict
+                    until the release of a packet that ends it or a fill of
+                    its handle, whether or not packets are queued. A tracked
+                    packet of a blocked flow is never sent, every other
+                    packet with a forward verdict is sent, and the
+                    blocked-drop flag marks exactly the forward verdicts
+                    that a block overrides
 Release engine      ``busy`` is high while a packet has its verdict and, if
                     tracked, every earlier packet of its flow has left
 =================== ==========================================================
@@ -177,8 +186,11 @@ every one        ``rst_n`` is low in the first cycle
                  has named since their last release, never one packet in the
                  same cycle, el_act gives one verdict for a packet that el_tcp
                  enqueued without one in an earlier cycle, and only a tracked
-                 packet ends its flow (section 3 of ``doc/units/pbuf.rst``)
-``el_pbuf_rel``  In the ``direct`` task only, el_act, el_prs and el_rsm stay
+                 packet ends its flow (section 3 of ``doc/units/pbuf.rst``).
+                 A handle is filled only while no tracked packet of its flow
+                 is held and not in the cycle of an enqueue of that flow
+                 (section 3.1 of ``doc/units/pbuf.rst``)
+``el_pbuf_rel``  In the ``cover`` task only, el_act, el_prs and el_rsm stay
                  idle, every el_tcp packet is tracked and carries its
                  verdict, and ``rel_ready`` is high
 ================ =============================================================
@@ -194,6 +206,37 @@ the queue equals the checker's copy, that the write pointer is the read
 pointer plus the RAM count, that the read stage and its data agree with the
 checker's, and that ``free_cells`` equals the cells held by place. They make
 the 8-cell proof inductive.
+
+The ``el_pbuf_rel`` harness (``INVARIANTS`` set) reads every entry of the
+four input queues, the follow-up queue and the release queue, the four
+pipeline stages, the flow queue, next-packet and packet state tables and the
+kept bits, and asserts as proof invariants that they agree with the
+checker's model. The invariants are listed below.
+
+#. Every held packet has exactly the operations that its state allows (an
+   enqueue, an el_act verdict, an el_prs or el_rsm verdict, a head release
+   or a release record), each with the model's flow, verdict and flow end,
+   and a free packet has none.
+#. The enqueues and the head releases of a flow pass the queues and stages
+   in flow order, and an el_act verdict follows its enqueue.
+#. A flow queue entry is busy exactly while a packet of the flow has passed
+   stage 1 as an enqueue and not as a head release. Its tail is the last
+   such packet. Its blocked bit, and the kept bit while the queue is empty,
+   equal the model's block state carried through the packets whose head
+   release has passed stage 1.
+#. The next-packet entry of such a packet names its successor once that has
+   passed stage 1. The packet state entry of a tracked packet past stage 4
+   holds its flow and flow end, its head bit is set exactly when no
+   predecessor is held before the release queue, and while it is not the
+   head its verdict bit and verdict give the verdict applied.
+#. The stage registers (head found, successor, block seen, packet read)
+   agree with the same places, and the table entries read for stages 1 and 4
+   equal the tables.
+#. The release queue and the follow-up queue never overflow, and at most
+   five follow-ups are outstanding.
+
+They make the release properties inductive at depth 4 and are proved with
+them. At depth 1 the induction step fails.
 
 4. Checks of the proofs
 -----------------------
@@ -219,13 +262,40 @@ Block            Fault                                        Outcome
                  cycles                                       cells, not proved
                                                               at 8 cells, run
                                                               fails
-``el_pbuf_rel``  flow queue read without the write of the     counterexample in
-                 previous cycle forwarded                     cycle 16
-``el_pbuf_rel``  a head release that finds its flow blocked   passes ``order``,
+``el_pbuf_rel``  flow queue read without the write of the     not proved,
+                 previous cycle forwarded                     counterexample in
+                                                              cycle 16
+``el_pbuf_rel``  packet state read without the write of the   not proved,
+                 previous cycle forwarded                     counterexample in
+                                                              cycle 11
+``el_pbuf_rel``  a head release that finds its flow blocked   not proved,
                  treated as the flow's last packet            counterexample in
-                                                              cycle 21 of
-                                                              ``direct``
+                                                              cycle 21 (direct)
+``el_pbuf_rel``  a block verdict does not set the block       not proved,
+                                                              counterexample in
+                                                              cycle 20 (direct)
+``el_pbuf_rel``  a flow end does not lift the block           not proved,
+                                                              counterexample in
+                                                              cycle 20 (direct)
+``el_pbuf_rel``  an enqueue into an empty queue does not      not proved,
+                 take the kept bit                            counterexample in
+                                                              cycle 21 (direct)
+``el_pbuf_rel``  a handle fill does not clear the kept bit    not proved,
+                                                              counterexample in
+                                                              cycle 28 (direct)
 ================ ============================================ =====================
+
+For each el_pbuf_rel fault the ``prove`` task ends in UNKNOWN because its
+induction step fails, so the run fails. The counterexample comes from a
+bounded ABC ``bmc3`` run of the same harness without the invariants on the
+faulty copy, with the constraints of the ``cover`` task (section 3) where the
+table says ``direct``, 2 packet numbers and 2 flows (4 packet numbers for the
+blocked head release), and it breaks a property of section 2. The four block
+faults break the rule that a tracked packet of a blocked flow is never sent
+and every other forward verdict is sent, and the forwarding faults release a
+packet twice or without its verdict. The blocked head release loses the
+packets queued behind it, so the engine goes idle while one of them is due.
+With 2 packet numbers its bounded run found no counterexample in 24 cycles.
 
 Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
 fault of the release engine stops ``test-pbuf-block`` at the checker's idle
@@ -235,40 +305,36 @@ assertion, and a free list read pointer that stalls after a read stops
 5. Run time
 -----------
 
-``make formal`` starts the seventeen runs four at a time (``FORMAL_JOBS``),
-the el_pbuf release runs first because they are the longest. The whole
-target took 49 seconds of wall time on the shared 8-core machine, with a
-load average near 10 from other work, and 119 seconds with a load average
-near 16. The runs of the first and their times are listed in the following
-table.
+``make formal`` starts the sixteen runs four at a time (``FORMAL_JOBS``),
+the el_pbuf runs first because they are the longest. The whole target took
+361 seconds of wall time on the shared 8-core machine, with a load average
+between 26 and 30 from other work. The runs and their times are listed in the
+following table.
 
 ========================= ============= ======================== =============
 Run                       Seconds       Run                      Seconds
 ========================= ============= ======================== =============
-``el_fifo_flop2``         0             ``el_rr_arb_n1``         0
-``el_fifo_flop3``         0             ``el_rr_arb_n3``         0
-``el_fifo_flop4``         0             ``el_rr_arb_n4``         0
-``el_fifo_flop5``         0             ``el_rr_arb_n5``         0
-``el_fifo_sram8``         6             ``el_axi_arb_clients3``  0
-``el_evq_ring``           2             ``el_axi_arb_clients4``  0
-``el_pbuf_free_cells4``   11            ``el_pbuf_rel_order``    44
-``el_pbuf_free_cells8``   10            ``el_pbuf_rel_reach``    48
-                                        ``el_pbuf_rel_direct``   18
+``el_fifo_flop2``         1             ``el_rr_arb_n1``         3
+``el_fifo_flop3``         5             ``el_rr_arb_n3``         3
+``el_fifo_flop4``         7             ``el_rr_arb_n4``         2
+``el_fifo_flop5``         13            ``el_rr_arb_n5``         4
+``el_fifo_sram8``         200           ``el_axi_arb_clients3``  17
+``el_evq_ring``           23            ``el_axi_arb_clients4``  19
+``el_pbuf_free_cells4``   180           ``el_pbuf_rel_prove``    148
+``el_pbuf_free_cells8``   213           ``el_pbuf_rel_cover``    137
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
-seconds in an earlier run with a load average near 28. With three data bits
-it took between 31 seconds and ten minutes on the loaded machine, and a
-12-entry RAM FIFO did not finish in ten minutes, so these sizes are not part
-of the target. The ``bmc3`` run time of the release check roughly doubles with
-each cycle of depth beyond 20. At depth 22 the ``order`` task took 98
-seconds with a load average near 8, and with a load average near 15 the
-whole target took 168 seconds, so its depth is kept at 21. With a load
-average near 13 and without the ``direct`` task the whole target took 62
-seconds. Its script maps the memories to registers
-(``memory_map``), without which the conversion of a counterexample trace
-fails and the run ends in ERROR. Every run has a limit of 900 seconds
-(``timeout`` in the ``.sby`` files), and a run that reaches it fails.
+seconds in an earlier run with a load average near 28. With three data bits it
+took between 31 seconds and ten minutes on the loaded machine, and a 12-entry
+RAM FIFO did not finish in ten minutes, so these sizes are not part of the
+target. The el_pbuf release script maps the memories to registers
+(``memory_map``), without which the conversion of a counterexample trace fails
+and the run ends in ERROR. With Yices instead of Boolector the ``prove`` task
+took 40 seconds alone with a load average near 20 and 354 seconds beside three
+other runs with a load average near 27, against 148 seconds with Boolector in
+the run above. Every run has a limit of 900 seconds (``timeout`` in the
+``.sby`` files), and a run that reaches it fails.
 
 6. Not proved
 -------------
@@ -277,13 +343,21 @@ The properties below have no unbounded proof at the sizes that matter, or
 none at all. They are covered by the bound checkers in simulation
 (``doc/known_issues.rst``).
 
-The release order of el_pbuf_rel was given to ABC ``pdr`` with 4 packet
-numbers and 2 flows, and with 2 packet numbers and 2 flows, and neither run
-finished in 900 seconds. Each ABC ``bmc3`` step beyond 20 cycles takes about
-twice as long as the one before, so the bounded check stops at 21 cycles and
-covers only the first two packets of a flow and no blocked flow. The
-``direct`` task reaches blocked flows only with verdicts given at the
-enqueue.
+The release order and block rules of el_pbuf_rel are proved with 2 packet
+numbers, so in the proof no flow holds more than two packets at a time. With 4
+packet numbers and 2 flows, and with 4 and 4, the induction step of depth 4
+did not finish in 19 minutes with Yices, nor in 11 minutes with Boolector at 4
+and 2. With the constraints of the ``cover`` task as well, the 4-packet
+induction step did not finish in 20 minutes with Boolector. Without the
+invariants of section 3, ABC ``pdr`` did not finish the 2-packet instance in
+25 minutes, also with the follow-up queue cut to 5 entries and the release
+queue to 2 or 4, and with the invariants it had not finished after 8 minutes
+when it was stopped. Queues of more than two packets of one flow are checked
+only in simulation. The bounded check of 4 packet numbers to 23 cycles with
+every verdict given at the enqueue (``direct``) was taken out of
+``make formal``, because with the block state in the checker's model its ABC
+``bmc3`` run had not finished after eight minutes on the loaded machine, and
+``smtbmc`` with Boolector took about a minute per cycle beyond cycle 17.
 
 The free list is proved at 4 and 8 cells only. ABC ``pdr`` did not finish 8
 cells in 900 seconds, which k-induction with the invariants of section 3

@@ -396,13 +396,13 @@ failing.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The
-       el_pbuf per-flow release order is checked only to a depth of 21
-       cycles with 2 packet numbers and 2 flows, which reaches the first
-       two packets of a flow and no blocked flow, and to 23 cycles with 4
-       packet numbers when every verdict comes with its enqueue. ABC
-       ``pdr`` did not finish it in 900 seconds. ``make formal`` took 49
-       seconds with a load average near 10 and 119 seconds near 16. The
-       exclusive
+       el_pbuf per-flow release order and block rules are proved unbounded
+       with 2 packet numbers and 2 flows only, so no flow holds more than
+       two packets in the proof. Longer queues of one flow are checked only
+       in simulation, because the 4-packet induction step did not finish in
+       19 minutes and the bounded 4-packet check took too long for the
+       target once the checker modelled the block. ``make formal`` took 361
+       seconds with a load average near 28 from other work. The exclusive
        ownership of el_fcache_own is not proved, because el_fcache_own and
        el_fcache have no size parameters and the property needs the whole
        lookup pipeline. The RTL changes needed are listed in section 6 of
