@@ -297,10 +297,12 @@ packet twice or without its verdict. The blocked head release loses the
 packets queued behind it, so the engine goes idle while one of them is due.
 With 2 packet numbers its bounded run found no counterexample in 24 cycles.
 
-Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
+Four el_pbuf faults were also run in the pbuf unit test. The blocked-flow
 fault of the release engine stops ``test-pbuf-block`` at the checker's idle
 assertion, and a free list read pointer that stalls after a read stops
-``test-pbuf-reuse`` at the free list assertion.
+``test-pbuf-reuse`` at the free list assertion. The flow-end and handle-fill
+faults of the table above each stop ``test-pbuf-block`` and
+``test-pbuf-late`` at the checker's blocked-drop flag assertion.
 
 5. Run time
 -----------
