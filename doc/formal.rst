@@ -68,7 +68,7 @@ Block            Instances                               Engine
 ``el_pbuf_free`` 8 cells                                 ``smtbmc boolector``,
                                                          k-induction of depth 6
 ``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``smtbmc boolector``,
-                 depths of ``el_pbuf_defs.vh``           k-induction of depth 4
+                 depths of ``el_pbuf_defs.vh``           k-induction of depth 2
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
@@ -235,8 +235,9 @@ checker's model. The invariants are listed below.
 #. The release queue and the follow-up queue never overflow, and at most
    five follow-ups are outstanding.
 
-They make the release properties inductive at depth 4 and are proved with
-them. At depth 1 the induction step fails.
+They make the release properties inductive and are proved with them. The
+induction step of depth 2 shows that all of them hold in any cycle that
+follows one in which they held.
 
 4. Checks of the proofs
 -----------------------

@@ -8,7 +8,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 cover: mode cover
 cover: depth 30
 timeout 900

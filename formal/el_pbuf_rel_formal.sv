@@ -255,7 +255,7 @@ module el_pbuf_rel_formal #(
   `EL_PBUF_FIFO_VIEW(relq, u_dut.u_rel, REL_DEPTH, REL_WIDTH)
 
   logic [    FQ_BUSY:0] fq_memory  [FLOWS];
-  logic [ PKT_WIDTH-1:0] next_memory[CELLS];
+  logic [PKT_WIDTH-1:0] next_memory[CELLS];
   logic [     PT_END:0] pt_memory  [CELLS];
 
   for (genvar f = 0; f < FLOWS; f++) begin : g_fq_memory
@@ -269,8 +269,9 @@ module el_pbuf_rel_formal #(
   logic [         3:0] stage_valid;
   logic [OP_WIDTH-1:0] stage_op    [4];
 
-  assign stage_valid = {u_dut.rel_valid_s4, u_dut.rel_valid_s3, u_dut.rel_valid_s2,
-                        u_dut.rel_valid_s1};
+  assign stage_valid = {
+    u_dut.rel_valid_s4, u_dut.rel_valid_s3, u_dut.rel_valid_s2, u_dut.rel_valid_s1
+  };
   assign stage_op[0] = u_dut.rel_op_s1;
   assign stage_op[1] = u_dut.rel_op_s2;
   assign stage_op[2] = u_dut.rel_op_s3;
@@ -279,19 +280,19 @@ module el_pbuf_rel_formal #(
   // ==========================================================================
   // Operations of each packet
   // ==========================================================================
-  logic [ RANK_W-1:0] enq_rank     [CELLS];
-  logic [ RANK_W-1:0] act_rank     [CELLS];
-  logic [ RANK_W-1:0] rel_rank     [CELLS];
-  logic [        4:0] enq_count    [CELLS];
-  logic [        4:0] act_count    [CELLS];
-  logic [        4:0] direct_count [CELLS];
-  logic [        4:0] head_count   [CELLS];
-  logic [        4:0] rec_count    [CELLS];
-  logic [OP_WIDTH-1:0] enq_op      [CELLS];
-  logic [OP_WIDTH-1:0] act_op      [CELLS];
-  logic [OP_WIDTH-1:0] direct_op   [CELLS];
-  logic [OP_WIDTH-1:0] head_op     [CELLS];
-  logic [REL_WIDTH-1:0] rec        [CELLS];
+  logic [   RANK_W-1:0] enq_rank    [CELLS];
+  logic [   RANK_W-1:0] act_rank    [CELLS];
+  logic [   RANK_W-1:0] rel_rank    [CELLS];
+  logic [          4:0] enq_count   [CELLS];
+  logic [          4:0] act_count   [CELLS];
+  logic [          4:0] direct_count[CELLS];
+  logic [          4:0] head_count  [CELLS];
+  logic [          4:0] rec_count   [CELLS];
+  logic [ OP_WIDTH-1:0] enq_op      [CELLS];
+  logic [ OP_WIDTH-1:0] act_op      [CELLS];
+  logic [ OP_WIDTH-1:0] direct_op   [CELLS];
+  logic [ OP_WIDTH-1:0] head_op     [CELLS];
+  logic [REL_WIDTH-1:0] rec         [CELLS];
   logic                 kinds_ok;
 
   function automatic logic [1:0] op_kind(logic [OP_WIDTH-1:0] op);
@@ -325,13 +326,13 @@ module el_pbuf_rel_formal #(
       if (tcpq_valid[slot]) begin
         enq_count[op_pkt(tcpq_data[slot])] += 1;
         enq_rank[op_pkt(tcpq_data[slot])] = RANK_QUEUE - RANK_W'(slot);
-        enq_op[op_pkt(tcpq_data[slot])] = tcpq_data[slot];
+        enq_op[op_pkt(tcpq_data[slot])]   = tcpq_data[slot];
         if (op_kind(tcpq_data[slot]) != EL_PBUF_OP_ENQ) kinds_ok = 1'b0;
       end
       if (actq_valid[slot]) begin
         act_count[op_pkt(actq_data[slot])] += 1;
         act_rank[op_pkt(actq_data[slot])] = RANK_QUEUE - RANK_W'(slot);
-        act_op[op_pkt(actq_data[slot])] = actq_data[slot];
+        act_op[op_pkt(actq_data[slot])]   = actq_data[slot];
         if (op_kind(actq_data[slot]) != EL_PBUF_OP_ACT) kinds_ok = 1'b0;
       end
       if (prsq_valid[slot]) begin
@@ -350,7 +351,7 @@ module el_pbuf_rel_formal #(
       if (fbq_valid[slot]) begin
         head_count[op_pkt(fbq_data[slot])] += 1;
         rel_rank[op_pkt(fbq_data[slot])] = RANK_QUEUE - RANK_W'(slot);
-        head_op[op_pkt(fbq_data[slot])] = fbq_data[slot];
+        head_op[op_pkt(fbq_data[slot])]  = fbq_data[slot];
         if (op_kind(fbq_data[slot]) != EL_PBUF_OP_HEAD) kinds_ok = 1'b0;
       end
     end
@@ -358,16 +359,16 @@ module el_pbuf_rel_formal #(
     // Pipeline stages
     for (int stage = 0; stage < 4; stage++) begin
       if (stage_valid[stage]) begin
-        case (op_kind(stage_op[stage]))
+        case (stage_op[stage][OP_KIND+:2])
           EL_PBUF_OP_ENQ: begin
             enq_count[op_pkt(stage_op[stage])] += 1;
             enq_rank[op_pkt(stage_op[stage])] = RANK_S1 + RANK_W'(stage);
-            enq_op[op_pkt(stage_op[stage])] = stage_op[stage];
+            enq_op[op_pkt(stage_op[stage])]   = stage_op[stage];
           end
           EL_PBUF_OP_ACT: begin
             act_count[op_pkt(stage_op[stage])] += 1;
             act_rank[op_pkt(stage_op[stage])] = RANK_S1 + RANK_W'(stage);
-            act_op[op_pkt(stage_op[stage])] = stage_op[stage];
+            act_op[op_pkt(stage_op[stage])]   = stage_op[stage];
           end
           EL_PBUF_OP_DIRECT: begin
             direct_count[op_pkt(stage_op[stage])] += 1;
@@ -376,7 +377,7 @@ module el_pbuf_rel_formal #(
           default: begin
             head_count[op_pkt(stage_op[stage])] += 1;
             rel_rank[op_pkt(stage_op[stage])] = RANK_S1 + RANK_W'(stage);
-            head_op[op_pkt(stage_op[stage])] = stage_op[stage];
+            head_op[op_pkt(stage_op[stage])]  = stage_op[stage];
           end
         endcase
       end
@@ -473,17 +474,17 @@ module el_pbuf_rel_formal #(
       end
     end
     for (int f = 0; f < FLOWS; f++) begin
-      blocked_out[f]   = u_chk.flow_blocked[f];
-      flow_busy[f]     = 1'b0;
-      flow_tail[f]     = '0;
+      blocked_out[f] = u_chk.flow_blocked[f];
+      flow_busy[f]   = 1'b0;
+      flow_tail[f]   = '0;
       for (int o = 0; o < CELLS; o++) begin
         for (int q = 0; q < CELLS; q++) begin
           if (live[q] && tracked[q] && (int'(flow[q]) == f) && (int'(offset[q]) == o)) begin
             if (rel_rank[q] > RANK_S1)
               blocked_out[f] = block_step(blocked_out[f], verdict[q], ends[q]);
             if (listed[q]) begin
-              flow_busy[f]     = 1'b1;
-              flow_tail[f]     = PKT_WIDTH'(q);
+              flow_busy[f] = 1'b1;
+              flow_tail[f] = PKT_WIDTH'(q);
             end
           end
         end
@@ -511,10 +512,12 @@ module el_pbuf_rel_formal #(
         u_dut.rel_init_done || (stage_valid == '0));
 
     // Queue bounds of the issue rules
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(u_dut.rel_count) + $countones(stage_valid) <= REL_DEPTH);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(u_dut.fb_count) + $countones(stage_valid) <= 5);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(u_dut.rel_count) + $countones(
+        stage_valid
+    ) <= REL_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(u_dut.fb_count) + $countones(
+        stage_valid
+    ) <= 5);
     assert property (@(posedge clk) disable iff (!rst_n) kinds_ok);
 
     for (genvar f = 0; f < FLOWS; f++) begin : g_flow
@@ -654,9 +657,11 @@ module el_pbuf_rel_formal #(
 
       if (stage == 1) begin : g_s1
         // The flow queue entry read for stage 1 is the current one
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(valid && ((op_kind(op) == EL_PBUF_OP_HEAD) ||
-                        ((op_kind(op) == EL_PBUF_OP_ENQ) && op[OP_TRK]))) ||
+        assert property (@(posedge clk) disable iff (!rst_n) !(valid && ((op_kind(
+            op
+        ) == EL_PBUF_OP_HEAD) || ((op_kind(
+            op
+        ) == EL_PBUF_OP_ENQ) && op[OP_TRK]))) ||
             (u_dut.rel_fq_s1 == fq_memory[op[PKT_WIDTH+:FLOW_WIDTH]]));
       end else begin : g_later
         logic is_head;
@@ -669,9 +674,9 @@ module el_pbuf_rel_formal #(
           assign fwd = u_dut.rel_fwd_s2;
           assign dropb = u_dut.rel_dropb_s2;
           assign has_next = u_dut.rel_succ_s2;
-          assert property (@(posedge clk) disable iff (!rst_n)
-              !(valid && (op_kind(op) == EL_PBUF_OP_HEAD) && has_next) ||
-              (u_dut.rel_next_rdata == succ[pkt]));
+          assert property (@(posedge clk) disable iff (!rst_n) !(valid && (op_kind(
+              op
+          ) == EL_PBUF_OP_HEAD) && has_next) || (u_dut.rel_next_rdata == succ[pkt]));
         end else if (stage == 3) begin : g_s3
           assign is_head = u_dut.rel_is_head_s3;
           assign fwd = u_dut.rel_fwd_s3;
@@ -679,7 +684,9 @@ module el_pbuf_rel_formal #(
           assign has_next = u_dut.rel_succ_s3;
           assert property (@(posedge clk) disable iff (!rst_n)
               !valid || (u_dut.rel_pt_pkt_s3 ==
-              (((op_kind(op) == EL_PBUF_OP_HEAD) && has_next) ? succ[pkt] : pkt)));
+              (((op_kind(
+              op
+          ) == EL_PBUF_OP_HEAD) && has_next) ? succ[pkt] : pkt)));
         end else begin : g_s4
           assign is_head = u_dut.rel_is_head_s4;
           assign fwd = u_dut.rel_fwd_s4;
@@ -687,25 +694,32 @@ module el_pbuf_rel_formal #(
           assign has_next = u_dut.rel_succ_s4;
           assert property (@(posedge clk) disable iff (!rst_n)
               !valid || (u_dut.rel_pt_pkt_s4 ==
-              (((op_kind(op) == EL_PBUF_OP_HEAD) && has_next) ? succ[pkt] : pkt)));
+              (((op_kind(
+              op
+          ) == EL_PBUF_OP_HEAD) && has_next) ? succ[pkt] : pkt)));
           // The packet state entry read for stage 4 is the current one
-          assert property (@(posedge clk) disable iff (!rst_n)
-              !(valid && ((op_kind(op) == EL_PBUF_OP_ACT) ||
-                          ((op_kind(op) == EL_PBUF_OP_HEAD) && has_next))) ||
+          assert property (@(posedge clk) disable iff (!rst_n) !(valid && ((op_kind(
+              op
+          ) == EL_PBUF_OP_ACT) || ((op_kind(
+              op
+          ) == EL_PBUF_OP_HEAD) && has_next))) ||
               (u_dut.rel_pt_s4 == pt_memory[u_dut.rel_pt_pkt_s4]));
         end
 
         // Head found on enqueue, successor and block seen on release
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(valid && (op_kind(op) == EL_PBUF_OP_ENQ) && op[OP_TRK]) ||
+        assert property (@(posedge clk) disable iff (!rst_n) !(valid && (op_kind(
+            op
+        ) == EL_PBUF_OP_ENQ) && op[OP_TRK]) ||
             (is_head == !(has_pred[pkt] && (rel_rank[pred[pkt]] <= rank))));
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(valid && (op_kind(op) == EL_PBUF_OP_HEAD)) ||
+        assert property (@(posedge clk) disable iff (!rst_n) !(valid && (op_kind(
+            op
+        ) == EL_PBUF_OP_HEAD)) ||
             ((has_next == (has_succ[pkt] && (enq_rank[succ[pkt]] > rank))) &&
              (fwd == ((verdict[pkt] == EL_VERDICT_FWD) && !blocked_before[pkt])) &&
              (dropb == ((verdict[pkt] == EL_VERDICT_FWD) && blocked_before[pkt]))));
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(valid && (op_kind(op) != EL_PBUF_OP_HEAD)) || !has_next);
+        assert property (@(posedge clk) disable iff (!rst_n) !(valid && (op_kind(
+            op
+        ) != EL_PBUF_OP_HEAD)) || !has_next);
       end
     end
   end

@@ -86,23 +86,23 @@ module el_pbuf_rel_chk #(
   logic                                  rel_was_blocked;
   logic                                  rel_send;
 
-  assign tcp_fire       = tcp_valid && tcp_ready;
-  assign act_fire       = act_valid && act_ready;
-  assign prs_fire       = prs_vd_valid && prs_vd_ready;
-  assign rsm_fire       = rsm_vd_valid && rsm_vd_ready;
-  assign rel_fire       = rel_valid && rel_ready;
+  assign tcp_fire        = tcp_valid && tcp_ready;
+  assign act_fire        = act_valid && act_ready;
+  assign prs_fire        = prs_vd_valid && prs_vd_ready;
+  assign rsm_fire        = rsm_vd_valid && rsm_vd_ready;
+  assign rel_fire        = rel_valid && rel_ready;
 
-  assign rel_state      = pkt_state[rel_pkt];
-  assign rel_tracked    = pkt_tracked[rel_pkt];
-  assign rel_model_flow = pkt_flow[rel_pkt];
-  assign rel_seq        = pkt_seq[rel_pkt];
-  assign rel_next_seq   = flow_rel[rel_model_flow];
-  assign rel_verdict    = pkt_verdict[rel_pkt];
-  assign rel_end        = pkt_end[rel_pkt];
+  assign rel_state       = pkt_state[rel_pkt];
+  assign rel_tracked     = pkt_tracked[rel_pkt];
+  assign rel_model_flow  = pkt_flow[rel_pkt];
+  assign rel_seq         = pkt_seq[rel_pkt];
+  assign rel_next_seq    = flow_rel[rel_model_flow];
+  assign rel_verdict     = pkt_verdict[rel_pkt];
+  assign rel_end         = pkt_end[rel_pkt];
 
   // Expected outcome of the packet that leaves
   assign rel_was_blocked = rel_tracked && flow_blocked[rel_model_flow];
-  assign rel_send = (rel_verdict == VERDICT_FWD) && !rel_was_blocked;
+  assign rel_send        = (rel_verdict == VERDICT_FWD) && !rel_was_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,8 +242,14 @@ module el_pbuf_rel_chk #(
   // Never sent while its flow is blocked, and sent on every other forward
   // verdict
   assert property (@(posedge clk) disable iff (!rst_n) !rel_fire || (rel_fwd == rel_send))
-  else $error("el_pbuf_rel_chk: packet %0d of flow %0d sent %0d, blocked %0d", rel_pkt,
-              rel_model_flow, rel_fwd, rel_was_blocked);
+  else
+    $error(
+        "el_pbuf_rel_chk: packet %0d of flow %0d sent %0d, blocked %0d",
+        rel_pkt,
+        rel_model_flow,
+        rel_fwd,
+        rel_was_blocked
+    );
 
   // Blocked drop flagged only on a forward verdict that the block overrides
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,7 +275,6 @@ module el_pbuf_rel_chk #(
   // Forward verdict dropped by a block, and a flow end that lifts one
   cover property (@(posedge clk) disable iff (!rst_n) rel_fire && rel_blocked);
 
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rel_fire && rel_was_blocked && rel_end);
+  cover property (@(posedge clk) disable iff (!rst_n) rel_fire && rel_was_blocked && rel_end);
 
 endmodule
