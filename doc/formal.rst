@@ -39,8 +39,9 @@ netlist, apart from source locations, as with the include file's sizes
 written in.
 
 Every proof is unbounded. The engines are ABC ``pdr`` and k-induction with
-``smtbmc`` and Boolector. Beside its proof, the el_pbuf release engine has a
-cover run from reset (``smtbmc`` with Yices) that shows its properties are
+``smtbmc`` and Boolector or Bitwuzla. Beside its proofs, the el_pbuf release
+engine has a cover run from reset (``smtbmc`` with Yices) that shows its
+properties are
 exercised (section 2). A run that ends in UNKNOWN, a time-out or an error
 fails like a counterexample, and so does a cover run with a cover point not
 reached. Each run writes ``<block>_<task>.pass`` under ``$(BUILD)/formal``
@@ -67,7 +68,7 @@ Block            Instances                               Engine
                  counts)
 ``el_pbuf_free`` 8 cells                                 ``smtbmc boolector``,
                                                          k-induction of depth 6
-``el_pbuf_rel``  2 packet numbers and 2 flows, queue     ``smtbmc boolector``,
+``el_pbuf_rel``  2 and 4 packet numbers, 2 flows, queue   ``smtbmc bitwuzla``,
                  depths of ``el_pbuf_defs.vh``           k-induction of depth 2
 ================ ======================================= ==============================
 
@@ -75,10 +76,10 @@ One data bit is enough for the RAM FIFO because the data is chosen freely in
 every cycle. A word lost, repeated or moved shows as a mismatch once the
 solver gives that word a value different from its neighbours.
 
-The release proof (``prove``) covers every trace from reset of the
-2-packet, 2-flow instance. Packet numbers are reused, so the sequence of
-packets, block verdicts, flow ends and handle fills of a flow has no bound,
-but at most two packets are held at a time. The ``cover`` task of the same
+The release proofs (``prove`` with 2 packet numbers, ``prove4`` with 4) cover
+every trace from reset of their instance. Packet numbers are reused, so the
+sequence of packets, block verdicts, flow ends and handle fills of a flow has
+no bound, but at most four packets are held at a time. The ``cover`` task of the same
 harness (``DIRECT`` and ``COVERS`` set) shows that the properties are
 exercised. It sends every packet from el_tcp, tracked and with its verdict,
 keeps ``rel_ready`` high, and must reach within 30 cycles every cover point
@@ -90,7 +91,7 @@ block from the kept bit on entering an empty queue, and a forward verdict
 sent after a block lifted by a flow end, and after one lifted by a handle
 fill. The last of them is reached in cycle 28. These constraints only narrow
 the inputs of the ``prove`` task, so every cover trace is also a trace of
-the proof.
+that proof.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -286,17 +287,18 @@ Block            Fault                                        Outcome
                                                               cycle 28 (direct)
 ================ ============================================ =====================
 
-For each el_pbuf_rel fault the ``prove`` task ends in UNKNOWN because its
-induction step fails, so the run fails. The counterexample comes from a
-bounded ABC ``bmc3`` run of the same harness without the invariants on the
-faulty copy, with the constraints of the ``cover`` task (section 3) where the
-table says ``direct``, 2 packet numbers and 2 flows (4 packet numbers for the
-blocked head release), and it breaks a property of section 2. The four block
-faults break the rule that a tracked packet of a blocked flow is never sent
-and every other forward verdict is sent, and the forwarding faults release a
-packet twice or without its verdict. The blocked head release loses the
-packets queued behind it, so the engine goes idle while one of them is due.
-With 2 packet numbers its bounded run found no counterexample in 24 cycles.
+For each el_pbuf_rel fault the ``prove`` and ``prove4`` tasks end in UNKNOWN
+because their induction step fails, so the runs fail. The counterexample comes
+from a bounded ABC ``bmc3`` run of the same harness without the invariants on
+the faulty copy, with the constraints of the ``cover`` task (section 3) where
+the table says ``direct``, 2 packet numbers and 2 flows (4 packet numbers for
+the blocked head release), and it breaks a property of section 2. The four
+block faults break the rule that a tracked packet of a blocked flow is never
+sent and every other forward verdict is sent, and the forwarding faults
+release a packet twice or without its verdict. The blocked head release loses
+the packets queued behind it, so the engine goes idle while one of them is
+due. With 2 packet numbers its bounded run found no counterexample in 24
+cycles.
 
 Four el_pbuf faults were also run in the pbuf unit test. The blocked-flow
 fault of the release engine stops ``test-pbuf-block`` at the checker's idle
@@ -308,23 +310,24 @@ faults of the table above each stop ``test-pbuf-block`` and
 5. Run time
 -----------
 
-``make formal`` starts the sixteen runs four at a time (``FORMAL_JOBS``),
+``make formal`` starts the seventeen runs four at a time (``FORMAL_JOBS``),
 the el_pbuf runs first because they are the longest. The whole target took
-361 seconds of wall time on the shared 8-core machine, with a load average
-between 26 and 30 from other work. The runs and their times are listed in the
+220 seconds of wall time on the shared 8-core machine, with a load average
+near 16 from other work. The runs and their times are listed in the
 following table.
 
 ========================= ============= ======================== =============
 Run                       Seconds       Run                      Seconds
 ========================= ============= ======================== =============
-``el_fifo_flop2``         1             ``el_rr_arb_n1``         3
-``el_fifo_flop3``         5             ``el_rr_arb_n3``         3
-``el_fifo_flop4``         7             ``el_rr_arb_n4``         2
-``el_fifo_flop5``         13            ``el_rr_arb_n5``         4
-``el_fifo_sram8``         200           ``el_axi_arb_clients3``  17
-``el_evq_ring``           23            ``el_axi_arb_clients4``  19
-``el_pbuf_free_cells4``   180           ``el_pbuf_rel_prove``    148
-``el_pbuf_free_cells8``   213           ``el_pbuf_rel_cover``    137
+``el_fifo_flop2``         1             ``el_rr_arb_n1``         1
+``el_fifo_flop3``         1             ``el_rr_arb_n3``         2
+``el_fifo_flop4``         1             ``el_rr_arb_n4``         1
+``el_fifo_flop5``         6             ``el_rr_arb_n5``         1
+``el_fifo_sram8``         140           ``el_axi_arb_clients3``  12
+``el_evq_ring``           16            ``el_axi_arb_clients4``  11
+``el_pbuf_free_cells4``   93            ``el_pbuf_rel_prove4``   218
+``el_pbuf_free_cells8``   80            ``el_pbuf_rel_prove``    32
+                                        ``el_pbuf_rel_cover``    56
 ========================= ============= ======================== =============
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
@@ -333,11 +336,11 @@ took between 31 seconds and ten minutes on the loaded machine, and a 12-entry
 RAM FIFO did not finish in ten minutes, so these sizes are not part of the
 target. The el_pbuf release script maps the memories to registers
 (``memory_map``), without which the conversion of a counterexample trace fails
-and the run ends in ERROR. With Yices instead of Boolector the ``prove`` task
-took 40 seconds alone with a load average near 20 and 354 seconds beside three
-other runs with a load average near 27, against 148 seconds with Boolector in
-the run above. Every run has a limit of 900 seconds (``timeout`` in the
-``.sby`` files), and a run that reaches it fails.
+and the run ends in ERROR. The ``prove4`` task took 131 seconds of processor
+time in a separate run. With Boolector instead of Bitwuzla the ``prove``
+task took about twice as long, and the cover task took about four times as
+long with Bitwuzla as with Yices. Every run has a limit of 900 seconds
+(``timeout`` in the ``.sby`` files), and a run that reaches it fails.
 
 6. Not proved
 -------------
@@ -346,21 +349,21 @@ The properties below have no unbounded proof at the sizes that matter, or
 none at all. They are covered by the bound checkers in simulation
 (``doc/known_issues.rst``).
 
-The release order and block rules of el_pbuf_rel are proved with 2 packet
-numbers, so in the proof no flow holds more than two packets at a time. With 4
-packet numbers and 2 flows, and with 4 and 4, the induction step of depth 4
-did not finish in 19 minutes with Yices, nor in 11 minutes with Boolector at 4
-and 2. With the constraints of the ``cover`` task as well, the 4-packet
-induction step did not finish in 20 minutes with Boolector. Without the
-invariants of section 3, ABC ``pdr`` did not finish the 2-packet instance in
-25 minutes, also with the follow-up queue cut to 5 entries and the release
-queue to 2 or 4, and with the invariants it had not finished after 8 minutes
-when it was stopped. Queues of more than two packets of one flow are checked
-only in simulation. The bounded check of 4 packet numbers to 23 cycles with
-every verdict given at the enqueue (``direct``) was taken out of
+The release order and block rules of el_pbuf_rel are proved with at most 4
+packet numbers, so in the proofs no flow holds more than four packets at a
+time, and with 2 flows in ``make formal``. The proof with 4 packet numbers and
+4 flows passed outside the target in 604 seconds of wall time and 244 seconds
+of processor time with a load average near 20, which is too long for the
+target. Boolector did not finish the 4-packet induction step in 19 minutes,
+nor Yices in 11 minutes, and at depth 4 Yices did not finish it in 19 minutes.
+Without the invariants of section 3, ABC ``pdr`` did not finish the 2-packet
+instance in 25 minutes, also with the follow-up queue cut to 5 entries and the
+release queue to 2 or 4. Queues of more than four packets of one flow are
+checked only in simulation. The bounded check of 4 packet numbers to 23 cycles
+with every verdict given at the enqueue (``direct``) was taken out of
 ``make formal``, because with the block state in the checker's model its ABC
 ``bmc3`` run had not finished after eight minutes on the loaded machine, and
-``smtbmc`` with Boolector took about a minute per cycle beyond cycle 17.
+the unbounded ``prove4`` task covers it.
 
 The free list is proved at 4 and 8 cells only. ABC ``pdr`` did not finish 8
 cells in 900 seconds, which k-induction with the invariants of section 3

@@ -397,13 +397,12 @@ failing.
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
        and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The
        el_pbuf per-flow release order and block rules are proved unbounded
-       with 2 packet numbers and 2 flows only, so no flow holds more than
-       two packets in the proof. Longer queues of one flow are checked only
-       in simulation, because the 4-packet induction step did not finish in
-       19 minutes and the bounded 4-packet check took too long for the
-       target once the checker modelled the block. ``make formal`` took 361
-       seconds with a load average near 28 from other work. The exclusive
-       ownership of el_fcache_own is not proved, because el_fcache_own and
+       with at most 4 packet numbers and 2 flows, so no flow holds more than
+       four packets in the proof, and longer queues of one flow are checked
+       only in simulation. The proof with 4 flows took 10 minutes and is not
+       part of the target. ``make formal`` took 220 seconds with a load
+       average near 16 from other work. The exclusive ownership of
+       el_fcache_own is not proved, because el_fcache_own and
        el_fcache have no size parameters and the property needs the whole
        lookup pipeline. The RTL changes needed are listed in section 6 of
        ``doc/formal.rst``.

@@ -6,7 +6,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  ?= 4
 
 # file:task pairs, each one sby run, the longest first
-FORMAL_RUNS := el_pbuf_rel:cover el_pbuf_rel:prove el_pbuf_free:cells4 el_pbuf_free:cells8 \
+FORMAL_RUNS := el_pbuf_rel:prove4 el_pbuf_rel:cover el_pbuf_rel:prove el_pbuf_free:cells4 \
+               el_pbuf_free:cells8 \
                el_fifo:flop2 el_fifo:flop3 el_fifo:flop4 el_fifo:flop5 el_fifo:sram8 \
                el_rr_arb:n1 el_rr_arb:n3 el_rr_arb:n4 el_rr_arb:n5 \
                el_axi_arb:clients3 el_axi_arb:clients4 \
