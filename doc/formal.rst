@@ -41,11 +41,10 @@ written in.
 Every proof is unbounded. The engines are ABC ``pdr`` and k-induction with
 ``smtbmc`` and Boolector or Bitwuzla. Beside its proofs, the el_pbuf release
 engine has a cover run from reset (``smtbmc`` with Yices) that shows its
-properties are
-exercised (section 2). A run that ends in UNKNOWN, a time-out or an error
-fails like a counterexample, and so does a cover run with a cover point not
-reached. Each run writes ``<block>_<task>.pass`` under ``$(BUILD)/formal``
-only when SymbiYosys reports PASS.
+properties are exercised (section 2). A run that ends in UNKNOWN, a time-out
+or an error fails like a counterexample, and so does a cover run with a cover
+point not reached. Each run writes ``<block>_<task>.pass`` under
+``$(BUILD)/formal`` only when SymbiYosys reports PASS.
 
 2. Proofs
 ---------
@@ -68,7 +67,7 @@ Block            Instances                               Engine
                  counts)
 ``el_pbuf_free`` 8 cells                                 ``smtbmc boolector``,
                                                          k-induction of depth 6
-``el_pbuf_rel``  2 and 4 packet numbers, 2 flows, queue   ``smtbmc bitwuzla``,
+``el_pbuf_rel``  2 and 4 packet numbers, 2 flows, queue  ``smtbmc bitwuzla``,
                  depths of ``el_pbuf_defs.vh``           k-induction of depth 2
 ================ ======================================= ==============================
 
@@ -79,19 +78,18 @@ solver gives that word a value different from its neighbours.
 The release proofs (``prove`` with 2 packet numbers, ``prove4`` with 4) cover
 every trace from reset of their instance. Packet numbers are reused, so the
 sequence of packets, block verdicts, flow ends and handle fills of a flow has
-no bound, but at most four packets are held at a time. The ``cover`` task of the same
-harness (``DIRECT`` and ``COVERS`` set) shows that the properties are
+no bound, but at most four packets are held at a time. The ``cover`` task of
+the same harness (``DIRECT`` and ``COVERS`` set) shows that the properties are
 exercised. It sends every packet from el_tcp, tracked and with its verdict,
-keeps ``rel_ready`` high, and must reach within 30 cycles every cover point
-of the checker and three of the harness. The checker's cover points are the
-second and the third packet of a flow leaving, a release beside an enqueue
-of the same flow, a forward verdict dropped by a block, and a blocked flow
-ended. The harness adds a forward verdict dropped in a flow that took its
-block from the kept bit on entering an empty queue, and a forward verdict
-sent after a block lifted by a flow end, and after one lifted by a handle
-fill. The last of them is reached in cycle 28. These constraints only narrow
-the inputs of the ``prove`` task, so every cover trace is also a trace of
-that proof.
+keeps ``rel_ready`` high, and must reach within 30 cycles every cover point of
+the checker and three of the harness. The checker's cover points are the
+second and the third packet of a flow leaving, a release beside an enqueue of
+the same flow, a forward verdict dropped by a block, and a blocked flow ended.
+The harness adds a forward verdict dropped in a flow that took its block from
+the kept bit on entering an empty queue, and a forward verdict sent after a
+block lifted by a flow end, and after one lifted by a handle fill. The last of
+them is reached in cycle 28. These constraints only narrow the inputs of the
+``prove`` task, so every cover trace is also a trace of that proof.
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
