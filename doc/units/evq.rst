@@ -44,24 +44,54 @@ It stops when the ring empties or the threshold is reached.
 3. Verification
 ---------------
 
-The tests are listed in the following table.
+The tests are listed in the following table. The ``test-evq-irq`` runs are
+named by their testbench seed.
 
 =====================  ======================================================
 Test                   Case
 =====================  ======================================================
 ``test-evq-ring``      Records from all sources, full ring, back-pressure
 ``test-evq-axi-err``   The same with one write response in 12 answered SLVERR
+``test-evq-irq-21``    IRQ_THRESHOLD 5, IRQ_HOLDOFF 4, TICK_DIV 3
+``test-evq-irq-22``    IRQ_THRESHOLD 0, IRQ_HOLDOFF 2, TICK_DIV 1
+``test-evq-irq-23``    IRQ_THRESHOLD 12, IRQ_HOLDOFF 0, TICK_DIV 5
+``test-evq-irq-24``    IRQ_THRESHOLD 3, IRQ_HOLDOFF 7, TICK_DIV 2, with SLVERR
+``test-evq-irq-25``    IRQ_THRESHOLD 9, IRQ_HOLDOFF 1, TICK_DIV 1
+``test-evq-irq-26``    IRQ_THRESHOLD 0, IRQ_HOLDOFF 2, TICK_DIV 2
 =====================  ======================================================
 
 ``make test-evq-ring`` sends 600 random records from all five sources into
 a 16-record ring read slowly by a software model, with random AXI
 back-pressure and response delays. It checks every record read against the
-records taken, the drop count against the ring occupancy, and that the
-threshold condition raises the interrupt. With ``+errors`` the DRAM model
-leaves the position of a failed write unchanged, and its model of the ring
-loses the failed record and every record taken up to its response, so a head
-that moves past a failed record shows as a record that differs. The unit
-tests do not check the holdoff timer. ``make test-top-irq`` and ``make
-test-top-irq-enable`` check it at the top level (Verification, section 4).
-No test clears EVENT while records stay unread, so the restart of the timer
-after it expires is not exercised.
+records taken, and the drop count against the ring occupancy. With
+``+errors`` the DRAM model leaves the position of a failed write unchanged,
+and its model of the ring loses the failed record and every record taken up
+to its response, so a head that moves past a failed record shows as a record
+that differs.
+
+Every run also checks ``irq_set`` in every cycle against a model of the
+interrupt rule of the interface specification (section 10.2), written from
+that section and fed with RING_HEAD, RING_TAIL and the tick. ``irq_set``
+must be high once the pending count has held at IRQ_THRESHOLD or above for
+two cycles. Below the threshold, a holdoff expiry is accepted from the
+IRQ_HOLDOFF-th tick counted from the start cycle up to one cycle after the
+IRQ_HOLDOFF-th tick counted from two cycles after it, because the
+specification leaves open whether a tick in the start cycle counts and
+``irq_set`` may follow the count by one cycle. Any other ``irq_set`` below
+the threshold fails, as does a holdoff that passes without one.
+
+The ``test-evq-irq`` runs send 1,500 records, tick every TICK_DIV cycles and
+stop the sources now and then, so the ring empties. Their software model
+answers EVENT after 0 to 40 cycles, clears it and then reads none, some or
+all of the pending records, and now and then moves RING_TAIL over several
+records without an interrupt. Two expiries of one run of the timer must
+then lie exactly IRQ_HOLDOFF ticks apart, which checks the restart after a
+clear with records left unread. A run fails if the timer never started
+again, EVENT was never cleared with records left, or the timer never
+started from an empty ring or (IRQ_THRESHOLD above 1) by a RING_TAIL write
+below the threshold. el_evq has no enable input, so a record written
+before CTRL.ENABLE is the first record into an empty ring here.
+``make test-top-irq-enable`` covers the enable and ``make
+test-top-irq-rearm`` the restart at the top level (Verification, section 4).
+At TICK_DIV 1 the restart is one tick late (Known issues, section 1), so
+``test-evq-irq-22`` and ``test-evq-irq-25`` fail.
