@@ -77,7 +77,8 @@ TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
 
 TB_TOP_RTL     := rtl/el_top.f $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh)
 
-$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL) $(TB_TOP_CHECKERS)
+$(TB_BUILD)/top/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(wildcard dv/top/*.svh) $(TB_TOP_RTL) \
+    $(TB_TOP_CHECKERS)
 	mkdir -p $(TB_BUILD)/top
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $(TB_BUILD)/top -o sim \
 	  -f rtl/el_top.f $(TB_TOP_SOURCES)
@@ -360,7 +361,7 @@ test-top-axierr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axierr.hex
 
 # FLOWS_LOG2 = 20 needs its own simulator; the sparse DRAM model holds only
 # the words written, so the 16 MiB signature clear stays small.
-$(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(TB_TOP_RTL) \
+$(TB_BUILD)/top20/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(wildcard dv/top/*.svh) $(TB_TOP_RTL) \
     $(TB_TOP_CHECKERS)
 	mkdir -p $(TB_BUILD)/top20
 	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top -GFLOWS_LOG2=20 --Mdir $(TB_BUILD)/top20 -o sim \
@@ -520,6 +521,43 @@ test-top-irq: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
 test-top-irq-enable: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-wait
 
+# EVENT cleared with four and then one record left unread comes back every holdoff
+TB_IRQ_REARM := +test=trace +frames=$(TB_BUILD)/cases/irq.hex +tick_div=16 +irq_threshold=8 \
+                +irq_holdoff=1000 +before0=irq-service +after1=irq-rearm +after2=irq-high \
+                +after3=irq-rearm
+
+.PHONY: test-top-irq-rearm
+test-top-irq-rearm: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
+	$(TB_BASIC) $(TB_IRQ_REARM)
+
+# top-level tests on the planted el_evq faults of evq.mk; the threshold fault
+# is left to test-top-irq, as test-top-irq-rearm keeps the count below it
+TB_EVQ_FAULT_restart   := irq-rearm
+TB_EVQ_FAULT_threshold := irq
+TB_EVQ_FAULT_early     := irq-rearm
+TB_EVQ_ARGS_irq-rearm  := $(TB_IRQ_REARM)
+TB_EVQ_ARGS_irq        := +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-service
+
+define tb_evq_fault
+$(TB_BUILD)/top_fault_$(1)/sim: $(EVQ_BUILD)/fault_$(1)/el_evq.v $(TB_SOURCES) $(TB_MODEL) \
+    dv/top/el_tb_top.sv $(wildcard dv/top/*.svh) $(TB_TOP_RTL) $(TB_TOP_CHECKERS)
+	mkdir -p $$(@D)
+	sed -e "s#-f rtl/evq.f#$$<#" rtl/el_top.f > $$(@D)/el_top.f
+	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $$(@D) -o sim -f $$(@D)/el_top.f \
+	  $(TB_TOP_SOURCES)
+
+.PHONY: evq-fault-top-$(1)
+evq-fault-top-$(1): $(TB_BUILD)/top_fault_$(1)/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
+	! $$< $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic $(TB_EVQ_ARGS_$(TB_EVQ_FAULT_$(1))) \
+	  > $$(<D)/top-$(TB_EVQ_FAULT_$(1)).txt
+	grep -m 3 "^ERROR\\|^FAIL" $$(<D)/top-$(TB_EVQ_FAULT_$(1)).txt
+endef
+
+$(foreach fault,$(EVQ_FAULTS),$(eval $(call tb_evq_fault,$(fault))))
+
+.PHONY: evq-faults
+evq-faults: $(addprefix evq-fault-,$(EVQ_FAULTS)) $(addprefix evq-fault-top-,$(EVQ_FAULTS))
+
 test-top-ringerr: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ringerr.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ringerr.hex +before1=ringerr +after1=ringlost
 
@@ -532,8 +570,8 @@ test-top-kickout-one: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/kickout.
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/kickout.hex +before0=kick +kick_once \
 	  +compare=$(TB_FLOW_INSERT),$(TB_FLOW_KICKOUT)
 
-TB_CLOSURE_TESTS += top-irq top-irq-enable top-ringerr top-ruleerr top-kickout-one
-TESTS += top-irq top-irq-enable top-ringerr top-ruleerr top-kickout-one
+TB_CLOSURE_TESTS += top-irq top-irq-enable top-irq-rearm top-ringerr top-ruleerr top-kickout-one
+TESTS += top-irq top-irq-enable top-irq-rearm top-ringerr top-ruleerr top-kickout-one
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-irq top-irq-enable top-ringerr top-ruleerr \
                                               top-kickout-one)
 

@@ -811,6 +811,9 @@ module el_tb_top #(
     end else if (action == "ringlost") begin
       drain_egress(50000);
       check_ring_error();
+    end else if (action == "irq-rearm") begin
+      drain_egress(50000);
+      check_rearm();
     end else if (action.substr(0, 2) == "irq") begin
       drain_egress(50000);
       check_interrupt(action);
@@ -1207,6 +1210,7 @@ module el_tb_top #(
 
   `include "el_tb_rules.svh"
   `include "el_tb_load.svh"
+  `include "el_tb_irq.svh"
 `ifdef EL_COVERAGE
   `include "el_tb_cover.svh"
 `endif
