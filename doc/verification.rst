@@ -393,6 +393,11 @@ top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: after the
 top-irq-enable          as top-irq, and the RULE_LOADED record of the load
                         before CTRL.ENABLE, alone in the ring, raises EVENT by
                         the holdoff (interface specification, section 10.2)
+top-irq-rearm           as top-irq, then the records of the last phase are left
+                        unread and EVENT is cleared after each rise: it must
+                        come back IRQ_HOLDOFF times TICK_DIV cycles (within 2)
+                        after the previous rise and not before, three times,
+                        with irq watched in every cycle
 top-ringerr             SLVERR on the first record of a frame with four MATCH
                         records: EVENTS_LOST, RING_HEAD on the failed record,
                         the later records in place, AXI_WRITE of client 2 and
@@ -476,6 +481,24 @@ top-keepfwd
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
 ======================= =========================================================
+
+The interrupt checks of el_evq were run on planted faults, each one line
+changed in a copy of ``el_evq.v`` under ``build/`` and never in ``rtl/``
+(``make evq-fault-<name>`` for the unit runs named by seed in ``mk/evq.mk``,
+``make evq-fault-top-<name>`` for top-irq-rearm). Every run named in the
+following table failed on its own checks.
+
+=========== ============================ ============================ ============================
+Fault       Change                       evq-irq unit runs            top-irq-rearm
+=========== ============================ ============================ ============================
+restart     timer loaded with 0xFFFF at  21, 23, 24, 26: holdoff      EVENT not raised again
+            an expiry instead of stopped passed without ``irq_set``   within 16,232 cycles
+threshold   pending count ``>``          21, 23, 24: pending count at irq-high finds EVENT clear
+            IRQ_THRESHOLD, not ``>=``    the threshold, no            at IRQ_THRESHOLD
+                                         ``irq_set``
+early       expiry at a count of 2, not  21, 24, 26: ``irq_set``      EVENT raised again after
+            1 (one tick early)           before the holdoff           15,984 cycles, not 16,000
+=========== ============================ ============================ ============================
 
 4.1 Load figures
 ~~~~~~~~~~~~~~~~

@@ -56,7 +56,7 @@ XFAIL += evq-irq-22 evq-irq-25
 # ----------------------------------------------------------------------------
 # Each fault is one line changed in a copy of el_evq.v under build/, never in
 # rtl/. The unit tests of its EVQ_FAULT_SEEDS must fail on it with a message of
-# their own checks, and so must one top-level test (evq-fault-top-* in tb.mk).
+# their own checks, and so must test-top-irq-rearm (evq-fault-top-* in tb.mk).
 EVQ_FAULTS          := restart threshold early
 EVQ_FAULT_restart   := s/evq_hold_run  <= 1'b0;/evq_hold_count <= 16'hFFFF;/
 EVQ_FAULT_threshold := s/(evq_pending >= cfg_irq_threshold)/(evq_pending > cfg_irq_threshold)/

@@ -521,23 +521,16 @@ test-top-irq: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
 test-top-irq-enable: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-wait
 
-# EVENT cleared with four and then one record left unread comes back every holdoff
+# as test-top-irq, and EVENT cleared with the last records left unread comes back every holdoff
 TB_IRQ_REARM := +test=trace +frames=$(TB_BUILD)/cases/irq.hex +tick_div=16 +irq_threshold=8 \
-                +irq_holdoff=1000 +before0=irq-service +after1=irq-rearm +after2=irq-high \
+                +irq_holdoff=1000 +before0=irq-service +after1=irq-low +after2=irq-high \
                 +after3=irq-rearm
 
 .PHONY: test-top-irq-rearm
 test-top-irq-rearm: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
 	$(TB_BASIC) $(TB_IRQ_REARM)
 
-# top-level tests on the planted el_evq faults of evq.mk; the threshold fault
-# is left to test-top-irq, as test-top-irq-rearm keeps the count below it
-TB_EVQ_FAULT_restart   := irq-rearm
-TB_EVQ_FAULT_threshold := irq
-TB_EVQ_FAULT_early     := irq-rearm
-TB_EVQ_ARGS_irq-rearm  := $(TB_IRQ_REARM)
-TB_EVQ_ARGS_irq        := +test=trace +frames=$(TB_BUILD)/cases/irq.hex $(TB_IRQ) +before0=irq-service
-
+# test-top-irq-rearm on the planted el_evq faults of evq.mk
 define tb_evq_fault
 $(TB_BUILD)/top_fault_$(1)/sim: $(EVQ_BUILD)/fault_$(1)/el_evq.v $(TB_SOURCES) $(TB_MODEL) \
     dv/top/el_tb_top.sv $(wildcard dv/top/*.svh) $(TB_TOP_RTL) $(TB_TOP_CHECKERS)
@@ -548,9 +541,8 @@ $(TB_BUILD)/top_fault_$(1)/sim: $(EVQ_BUILD)/fault_$(1)/el_evq.v $(TB_SOURCES) $
 
 .PHONY: evq-fault-top-$(1)
 evq-fault-top-$(1): $(TB_BUILD)/top_fault_$(1)/sim $(TB_RULES) $(TB_BUILD)/cases/irq.hex
-	! $$< $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic $(TB_EVQ_ARGS_$(TB_EVQ_FAULT_$(1))) \
-	  > $$(<D)/top-$(TB_EVQ_FAULT_$(1)).txt
-	grep -m 3 "^ERROR\\|^FAIL" $$(<D)/top-$(TB_EVQ_FAULT_$(1)).txt
+	! $$< $(TB_RUN_FLAGS) +rules=$(TB_BUILD)/rules_basic $(TB_IRQ_REARM) > $$(<D)/irq-rearm.txt
+	grep -m 3 "^ERROR\\|^FAIL" $$(<D)/irq-rearm.txt
 endef
 
 $(foreach fault,$(EVQ_FAULTS),$(eval $(call tb_evq_fault,$(fault))))
