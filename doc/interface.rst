@@ -327,13 +327,7 @@ not payload.
 
 A tracked frame gets one verdict: forward, drop, or block. Block drops the
 frame and every later frame of the flow, in both directions, until the flow
-ends. A SYN that starts a new connection (section 8.4) on a blocked flow, or
-behind a block verdict still pending, is dropped and counted DROP_BLOCKED like
-the other frames behind the block. It still starts the new connection, which
-is not blocked, so a retransmission of that SYN is forwarded. Payload carried
-by that SYN is dropped with it and never scanned, so the new connection still
-expects that payload, and a retransmission of the SYN scans it. The verdict
-comes from the first rule of the list below that applies.
+ends. The verdict comes from the first rule of the list below that applies.
 
 #. The flow is blocked: drop (DROP_BLOCKED).
 #. The flow table refused the flow (section 8.3): forward uninspected, or drop
@@ -349,12 +343,22 @@ comes from the first rule of the list below that applies.
 
 A block takes effect for every frame of the flow that follows the block frame
 in flow order, whether that frame arrived before or after the block verdict,
-and such a frame has no match reports. A SYN that starts a new connection (section
-8.4) on a flow whose old connection is blocked, or whose block verdict is still
-pending ahead of it, is dropped and counted DROP_BLOCKED like every frame
-behind the block. It still starts the new connection in flow tracking, so the
-new connection is not blocked and a retransmission of that SYN is forwarded.
-Payload carried by that SYN is dropped with it.
+and such a frame has no match reports. A SYN that starts a new connection
+(section 8.4) on a flow whose old connection is blocked, or whose block verdict
+is still pending ahead of it, is dropped and counted DROP_BLOCKED like every
+frame behind the block, and it has no match reports. It still starts the new
+connection in flow tracking, so the new connection is not blocked and a
+retransmission of that SYN without payload is forwarded.
+
+Payload carried by that SYN belongs to the new connection's stream and is
+marked dropped there (section 8.4). ``N`` passes it, and a later segment that
+carries any of its bytes again, the retransmitted SYN included, is dropped and
+counted RETRANS. The outcome is the same whether or not the block verdict was
+known when the SYN arrived. Flow tracking cannot see a pending verdict, so it
+cannot leave the payload for a retransmission to scan, and a retransmission
+forwarded unscanned would carry bytes that never had a verdict of their own.
+When the verdict was pending, the payload may have been scanned before the
+SYN was dropped, and SCAN_BYTES then counts it.
 
 7.3 Match reports
 ~~~~~~~~~~~~~~~~~
@@ -489,7 +493,12 @@ segment.
 A SYN with any other sequence number on a flow that is established or
 closing starts a new connection: the held segments are freed, the context is
 reset, the connection epoch advances and the flow takes the current
-generation. A RST with a sequence number
+generation. The exception is a SYN that carries ACK on a flow that is not
+closing and whose other direction has been seen (a SYN-ACK with a new ISN).
+It starts nothing and moves no sequence number. Without payload or FIN it is
+forwarded like a pure ACK, and otherwise it is dropped and counted
+OUT_OF_WINDOW. A block belongs to its connection, so a forged SYN-ACK must not
+be able to start a new one and clear the block. A RST with a sequence number
 inside ``[N, N + W]`` of its direction, or a FIN seen from both directions,
 ends the flow. The flow's frames still queued leave in order, its held
 segments are freed, it is deleted from the table, and a FLOW_END event is
@@ -500,8 +509,9 @@ a blind reset far ahead never reaches the host, and one before ``N`` is
 forwarded like a pure ACK.
 
 A retransmission of bytes at or after a byte that the block dropped (by a
-rule, a block, an overlap conflict or a hold timeout with the drop policy) is
-dropped, not forwarded unscanned, and counted RETRANS. A UDP datagram is
+rule, a block, an overlap conflict, a hold timeout with the drop policy or a
+SYN dropped behind a block) is dropped, not forwarded unscanned, and counted
+RETRANS. A UDP datagram is
 scanned by itself from the start state, its stream offsets start at 0, and it
 has no sequence number.
 
