@@ -327,10 +327,16 @@ class el_ref_model;
     bit   [31:0] span;
     int          offset_distance;
     bit          behind_block;
+    bit          stray_syn;
 
     // connection start
     behind_block = 0;
+    stray_syn    = 0;
     if ((packet.flags & el_packet::SYN) != 0) begin
+      // A SYN-ACK with a new ISN once both directions are known starts nothing
+      // (interface specification, 8.4).
+      stray_syn = side.known && packet.seq + 32'd1 != side.base &&
+                  (packet.flags & el_packet::ACK) != 0 && other.known;
       if (side.known && packet.seq + 32'd1 != side.base &&
           ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
         behind_block = flow.blocked;
@@ -358,10 +364,27 @@ class el_ref_model;
     end
 
     // A SYN behind a block is dropped with the old connection, but the new
-    // connection it started is not blocked (interface specification, 7.2). Its
-    // payload is never scanned and N stays on it for the SYN's retransmission.
+    // connection it started is not blocked (interface specification, 7.2).
+    // Its payload has no match reports and is marked dropped in the new
+    // connection, so N passes it and a retransmission of it is dropped. The
+    // block may have scanned it when the verdict was still on its way.
     if (behind_block) begin
       drop(DROP_BLOCKED);
+      if (packet.payload_length != 0) begin
+        mark_drop(side, packet.payload_seq());
+        side.next = packet.payload_end();
+        blocked_scan_slack += longint'(packet.payload_length) * longint'(rules.dfas.size());
+      end
+      return;
+    end
+
+    // a stray SYN-ACK carries no stream bytes (interface specification, 8.4)
+    if (stray_syn) begin
+      if (packet.payload_length == 0 && (packet.flags & el_packet::FIN) == 0) begin
+        forward_ordered(flow.key, packet.frame);
+      end else begin
+        drop(OUT_OF_WINDOW);
+      end
       return;
     end
 
