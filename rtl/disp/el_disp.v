@@ -663,6 +663,7 @@ module el_disp (
       .slot_id(trk_slot_id),
       .slot_open(bld_go && bld_need_slot),
       .slot_info({
+        dsp_in[EL_RNG_START_LSB],
         bld_epoch,
         dsp_in[EL_RNG_SEQ_LSB+:32],
         dsp_in[EL_RNG_SLOT_LSB+:EL_SLOT_W],

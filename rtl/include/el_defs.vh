@@ -262,7 +262,9 @@ localparam integer EL_RNG_RESTART_LSB  = EL_RNG_EPOCH_LSB + EL_EPOCH_W;
 localparam integer EL_RNG_LAST_LSB     = EL_RNG_RESTART_LSB + 1;
 localparam integer EL_RNG_SLOT_LSB     = EL_RNG_LAST_LSB + 1;
 localparam integer EL_RNG_SEQ_LSB      = EL_RNG_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_RNG_W            = EL_RNG_SEQ_LSB + 32;
+// Payload of a SYN that starts a new connection on an open flow
+localparam integer EL_RNG_START_LSB    = EL_RNG_SEQ_LSB + 32;
+localparam integer EL_RNG_W            = EL_RNG_START_LSB + 1;
 
 localparam integer EL_ENGINES          = 16;
 localparam integer EL_ENGINE_W         = 4;
@@ -317,7 +319,8 @@ localparam integer EL_DONE_GEN_LSB     = EL_DONE_DIR_LSB + 1;
 localparam integer EL_DONE_SLOT_LSB    = EL_DONE_GEN_LSB + EL_GEN_W;
 localparam integer EL_DONE_SEQ_LSB     = EL_DONE_SLOT_LSB + EL_SLOT_W;
 localparam integer EL_DONE_EPOCH_LSB   = EL_DONE_SEQ_LSB + 32;
-localparam integer EL_DONE_W           = EL_DONE_EPOCH_LSB + EL_EPOCH_W;
+localparam integer EL_DONE_START_LSB   = EL_DONE_EPOCH_LSB + EL_EPOCH_W;
+localparam integer EL_DONE_W           = EL_DONE_START_LSB + 1;
 
 // Action codes
 localparam integer EL_ACTION_W         = 4;
