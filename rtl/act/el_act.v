@@ -53,18 +53,6 @@ module el_act (
 );
 
   // ==========================================================================
-  // Sizes
-  // ==========================================================================
-  localparam integer PACKETS = 1 << EL_PKT_ID_W;
-  localparam integer ACTION_WORDS = 128;
-  localparam integer RESULTS = 4;
-  localparam integer REPORTS = EL_MAX_REPORTS;
-  localparam integer POOL_LAST_INDEX = ACT_POOL - 1;
-  localparam [ACT_POOL_IDX_W-1:0] POOL_LAST = POOL_LAST_INDEX[ACT_POOL_IDX_W-1:0];
-  localparam [ACT_POOL_IDX_W:0] POOL_COUNT = ACT_POOL[ACT_POOL_IDX_W:0];
-  localparam [ACT_ENT_COUNT_W-1:0] REPORT_COUNT = REPORTS[ACT_ENT_COUNT_W-1:0];
-
-  // ==========================================================================
   // Input selection
   // ==========================================================================
   // Matches go first: every match of a packet was accepted before its done
@@ -112,7 +100,7 @@ module el_act (
 
   el_ram_sp #(
       .WIDTH(EL_WORD_W),
-      .DEPTH(ACTION_WORDS)
+      .DEPTH(ACT_ACTION_WORDS)
   ) u_action_ram (
       .clk  (clk),
       .en   (act_take_match || ald_valid),
@@ -134,7 +122,7 @@ module el_act (
 
   el_ram_sp #(
       .WIDTH(ACT_POOL_IDX_W),
-      .DEPTH(PACKETS)
+      .DEPTH(ACT_PACKETS)
   ) u_head_ram (
       .clk  (clk),
       .en   (act_take || act_head_pending),
@@ -179,7 +167,7 @@ module el_act (
   // any index, also one beyond the pool.
   wire act_alloc_hit_s1 = act_alloc_last && (act_alloc_last_pkt == act_pkt_s1);
   wire [ACT_POOL_IDX_W-1:0] act_group_s1 = act_alloc_hit_s1 ? act_alloc_last_group : act_head_rdata;
-  wire act_range_s1 = (act_group_s1 <= POOL_LAST);
+  wire act_range_s1 = (act_group_s1 <= ACT_POOL_LAST);
 
   wire [ACT_POOL_W-1:0] act_pool_rdata;
   wire act_pool_we;
@@ -312,7 +300,7 @@ module el_act (
   integer free_index;
 
   always @(*) begin
-    act_free_group = POOL_LAST;
+    act_free_group = ACT_POOL_LAST;
     for (free_index = ACT_POOL - 1; free_index >= 0; free_index = free_index - 1) begin
       if (!act_used[free_index]) act_free_group = free_index[ACT_POOL_IDX_W-1:0];
     end
@@ -332,6 +320,11 @@ module el_act (
   wire act_is_done_s2 = act_valid_s2 && act_done_s2;
   wire act_blocked_s2 = act_is_done_s2 && act_block_valid[act_flow_s2] &&
                         (act_entry_epoch_s2 == act_epoch_s2);
+  // The SYN that starts the next connection while the block verdict was on
+  // its way is dropped behind the block as well
+  wire act_behind_s2 = act_is_done_s2 && act_finish_s2[EL_DONE_START_LSB] &&
+                       act_block_valid[act_flow_s2] &&
+                       (act_entry_epoch_s2 + 1'b1 == act_epoch_s2);
   wire act_alloc_s2 = act_is_match_s2 && !act_owned;
   wire act_free_s2 = act_is_done_s2 && act_owned;
   wire [ACT_POOL_IDX_W-1:0] act_target_s2 = act_alloc_s2 ? act_free_group : act_group_now;
@@ -351,7 +344,8 @@ module el_act (
   wire [ACT_ENT_COUNT_W-1:0] act_count_new = (&act_count_old) ? act_count_old :
                                                                 act_count_old + 1'b1;
   wire [ACT_ENT_SEV_W-1:0] act_sev_new = (act_sev_s2 > act_sev_old) ? act_sev_s2 : act_sev_old;
-  assign act_block_set_s2 = act_is_done_s2 && !act_blocked_s2 && (act_sev_old == ACT_SEV_BLOCK);
+  assign act_block_set_s2 = act_is_done_s2 && !act_blocked_s2 && !act_behind_s2 &&
+                            (act_sev_old == ACT_SEV_BLOCK);
 
   // The offsets of one frame lie within 2,048 bytes of each other, so their
   // low 12 bits order them in serial arithmetic.
@@ -370,13 +364,13 @@ module el_act (
 
   // A report sorts before a stored one when its offset is earlier (serial
   // arithmetic) or equal with a lower DFA index and rule id.
-  reg [REPORTS-1:0] act_before;
-  reg [ACT_REP_W-1:0] act_rep_old[0:REPORTS-1];
-  reg [ACT_REP_W-1:0] act_rep_new[0:REPORTS-1];
+  reg [ACT_REPORTS-1:0] act_before;
+  reg [ACT_REP_W-1:0] act_rep_old[0:ACT_REPORTS-1];
+  reg [ACT_REP_W-1:0] act_rep_new[0:ACT_REPORTS-1];
   integer ri;
 
   always @(*) begin
-    for (ri = 0; ri < REPORTS; ri = ri + 1) begin
+    for (ri = 0; ri < ACT_REPORTS; ri = ri + 1) begin
       act_rep_old[ri] = act_old_s2[ACT_ENT_REP_LSB+ri*ACT_REP_W+:ACT_REP_W];
       if (ri >= act_count_old) begin
         act_before[ri] = 1'b1;
@@ -395,7 +389,7 @@ module el_act (
     end
     // the list stays sorted, so the new report lands at the first slot it
     // sorts before and the rest shift up
-    for (ri = 0; ri < REPORTS; ri = ri + 1) begin
+    for (ri = 0; ri < ACT_REPORTS; ri = ri + 1) begin
       if (!act_before[ri]) act_rep_new[ri] = act_rep_old[ri];
       else if (ri == 0 || !act_before[ri-1]) act_rep_new[ri] = act_new_rep;
       else act_rep_new[ri] = act_rep_old[ri-1];
@@ -422,7 +416,7 @@ module el_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_used         <= {ACT_POOL{1'b0}};
-      act_pool_free    <= POOL_COUNT;
+      act_pool_free    <= ACT_POOL_COUNT;
       act_head_pending <= 1'b0;
       act_alloc_last   <= 1'b0;
       act_last_valid   <= 1'b0;
@@ -471,7 +465,7 @@ module el_act (
 
   el_fifo #(
       .WIDTH(ACT_RES_W),
-      .DEPTH(RESULTS)
+      .DEPTH(ACT_RESULTS)
   ) u_results (
       .clk(clk),
       .rst_n(rst_n),
@@ -479,6 +473,7 @@ module el_act (
       .in_ready(act_res_in_ready),
       .in_data({
         act_old_s2,
+        act_behind_s2,
         act_blocked_s2,
         act_finish_s2[EL_DONE_EPOCH_LSB+:EL_EPOCH_W],
         act_finish_s2[EL_DONE_SEQ_LSB+:32],
@@ -499,10 +494,6 @@ module el_act (
   // ==========================================================================
   // Per packet: drop record first (so later packets of the flow are
   // dropped by flow tracking), then the verdict, then up to four reports.
-  localparam [1:0] SEQ_CTX = 2'd0;
-  localparam [1:0] SEQ_VERDICT = 2'd1;
-  localparam [1:0] SEQ_REPORT = 2'd2;
-
   reg [1:0] act_seq;
   reg [2:0] act_report_index;
 
@@ -517,10 +508,12 @@ module el_act (
   wire [ACT_ENT_COUNT_W-1:0] res_count = res_entry[ACT_ENT_COUNT_LSB+:ACT_ENT_COUNT_W];
   wire [ACT_ENT_SEV_W-1:0] res_sev = res_entry[ACT_ENT_SEV_LSB+:ACT_ENT_SEV_W];
   wire res_blocked = act_res[ACT_RES_BLOCKED];
-  wire res_more = (res_count > REPORT_COUNT);
-  wire [2:0] res_reports = res_blocked ? 3'd0 : res_more ? 3'd4 : res_count[2:0];
-  wire res_block = (res_sev == ACT_SEV_BLOCK);
-  wire res_drop = !res_blocked && (res_sev != ACT_SEV_REPORT);
+  wire res_behind = act_res[ACT_RES_BEHIND];
+  wire res_silent = res_blocked || res_behind;
+  wire res_more = (res_count > ACT_REPORT_COUNT);
+  wire [2:0] res_reports = res_silent ? 3'd0 : res_more ? 3'd4 : res_count[2:0];
+  wire res_block = (res_sev == ACT_SEV_BLOCK) && !res_behind;
+  wire res_drop = !res_blocked && (res_behind || (res_sev != ACT_SEV_REPORT));
   wire [ACT_REP_W-1:0] res_rep = res_entry[ACT_ENT_REP_LSB+act_report_index[1:0]*ACT_REP_W+:
                                            ACT_REP_W];
 
@@ -530,28 +523,28 @@ module el_act (
   wire act_last_report = (act_report_index + 1'b1 >= res_reports);
 
   assign act_res_pop = act_res_valid &&
-                       ((act_seq == SEQ_VERDICT && act_verdict_fire && res_reports == 3'd0) ||
-                        (act_seq == SEQ_REPORT && act_report_fire && act_last_report));
+                       ((act_seq == ACT_SEQ_VERDICT && act_verdict_fire && res_reports == 3'd0) ||
+                        (act_seq == ACT_SEQ_REPORT && act_report_fire && act_last_report));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_seq          <= SEQ_CTX;
+      act_seq          <= ACT_SEQ_CTX;
       act_report_index <= 3'd0;
     end else if (act_res_valid) begin
       case (act_seq)
-        SEQ_CTX: begin
-          if (!res_drop || act_ctx_fire) act_seq <= SEQ_VERDICT;
+        ACT_SEQ_CTX: begin
+          if (!res_drop || act_ctx_fire) act_seq <= ACT_SEQ_VERDICT;
         end
-        SEQ_VERDICT: begin
+        ACT_SEQ_VERDICT: begin
           if (act_verdict_fire) begin
-            act_seq          <= (res_reports == 3'd0) ? SEQ_CTX : SEQ_REPORT;
+            act_seq          <= (res_reports == 3'd0) ? ACT_SEQ_CTX : ACT_SEQ_REPORT;
             act_report_index <= 3'd0;
           end
         end
         default: begin
           if (act_report_fire) begin
             if (act_last_report) begin
-              act_seq          <= SEQ_CTX;
+              act_seq          <= ACT_SEQ_CTX;
               act_report_index <= 3'd0;
             end else begin
               act_report_index <= act_report_index + 1'b1;
@@ -566,27 +559,26 @@ module el_act (
   // A drop or block sets the direction's rule-drop bit and offers the frame's
   // first scanned sequence number as the direction's DROPSEQ. el_fcache sets
   // the bits without clearing others, keeps an earlier DROPSEQ, and discards
-  // the record when the context has moved to another connection epoch.
-  localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
-  localparam integer DROP0_BYTE = EL_CTX_DROPSEQ0_LSB / 8;
-  localparam integer DROP1_BYTE = EL_CTX_DROPSEQ1_LSB / 8;
+  // the record when the context has moved to another connection epoch. A SYN
+  // dropped behind a block marks its payload in its own connection the same
+  // way, without the blocked bit, so a retransmission of it is dropped.
 
   wire [7:0] act_byte_value = ({7'd0, res_block} << EL_CTXA_BLOCKED) |
                               ({7'd0, 1'b1} << (res_dir ? EL_CTXA_DROPV1 : EL_CTXA_DROPV0));
-  wire [5:0] act_drop_byte = res_dir ? DROP1_BYTE[5:0] : DROP0_BYTE[5:0];
+  wire [5:0] act_drop_byte = res_dir ? ACT_DROP1_BYTE[5:0] : ACT_DROP0_BYTE[5:0];
 
-  assign fc_ctx_valid = act_res_valid && (act_seq == SEQ_CTX) && res_drop;
+  assign fc_ctx_valid = act_res_valid && (act_seq == ACT_SEQ_CTX) && res_drop;
   assign fc_ctx_flow = res_flow;
   assign fc_ctx_epoch = res_epoch;
-  assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_BYTE) |
+  assign fc_ctx_mask = ({{(EL_CTX_MASK_W - 1) {1'b0}}, 1'b1} << ACT_CTX_BYTE) |
                        ({{(EL_CTX_MASK_W - 4) {1'b0}}, 4'hF} << act_drop_byte);
   assign fc_ctx_data = ({{(EL_CTX_W - 8) {1'b0}}, act_byte_value} << EL_CTX_ACT_LSB) |
                        ({{(EL_CTX_W - 32) {1'b0}}, res_seq} << {act_drop_byte, 3'd0});
 
   // verdict
-  assign pbuf_valid = act_res_valid && (act_seq == SEQ_VERDICT);
+  assign pbuf_valid = act_res_valid && (act_seq == ACT_SEQ_VERDICT);
   assign pbuf_pkt = res_pkt;
-  assign pbuf_verdict = res_blocked ? EL_VERDICT_DROP : res_block ? EL_VERDICT_BLOCK :
+  assign pbuf_verdict = res_silent ? EL_VERDICT_DROP : res_block ? EL_VERDICT_BLOCK :
                         (res_sev == ACT_SEV_DROP) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
 
   // reports
@@ -605,7 +597,7 @@ module el_act (
     act_report[EL_EV_AUX_LSB+:2] = res_rep[ACT_REP_DFA_LSB+:2];
   end
 
-  assign evq_valid = act_res_valid && (act_seq == SEQ_REPORT);
+  assign evq_valid = act_res_valid && (act_seq == ACT_SEQ_REPORT);
   assign evq_event = act_report;
 
   // ==========================================================================
@@ -618,7 +610,7 @@ module el_act (
   // matches of the frames in the unit.
   reg [ACT_OWED_W-1:0] act_owed;
   wire [1:0] act_owed_out = (act_owed > 3) ? 2'd3 : act_owed[1:0];
-  wire [ACT_OWED_W-1:0] act_owed_add = (act_verdict_fire && !res_blocked) ?
+  wire [ACT_OWED_W-1:0] act_owed_add = (act_verdict_fire && !res_silent) ?
                                        {{(ACT_OWED_W - ACT_ENT_COUNT_W) {1'b0}}, res_count} :
                                        {ACT_OWED_W{1'b0}};
 
@@ -628,8 +620,8 @@ module el_act (
   end
 
   assign cnt_inc[1:0] = act_owed_out;
-  assign cnt_inc[2] = act_verdict_fire && !res_blocked && (res_sev != ACT_SEV_REPORT);
-  assign cnt_inc[3] = act_verdict_fire && res_blocked;
+  assign cnt_inc[2] = act_verdict_fire && !res_silent && (res_sev != ACT_SEV_REPORT);
+  assign cnt_inc[3] = act_verdict_fire && res_silent;
   assign idle = !act_valid_s1 && !act_valid_s2 && !act_head_pending && !act_res_valid &&
                 !dfa_valid && !disp_valid && (act_owed == {ACT_OWED_W{1'b0}});
 

@@ -53,7 +53,8 @@ localparam integer ACT_RES_SLOT_LSB  = 24;
 localparam integer ACT_RES_SEQ_LSB   = 49;
 localparam integer ACT_RES_EPOCH_LSB = 81;
 localparam integer ACT_RES_BLOCKED   = 89;
-localparam integer ACT_RES_ENT_LSB   = 90;
+localparam integer ACT_RES_BEHIND    = 90;
+localparam integer ACT_RES_ENT_LSB   = 91;
 localparam integer ACT_RES_W         = ACT_RES_ENT_LSB + ACT_ENT_W;
 
 // ============================================================================
@@ -63,6 +64,31 @@ localparam integer ACT_RES_W         = ACT_RES_ENT_LSB + ACT_ENT_W;
 // the verdict and leave toward MATCHES at up to three a cycle.
 localparam integer ACT_HANDLES       = 1 << EL_FLOW_W;
 localparam integer ACT_OWED_W        = 20;
+
+// ============================================================================
+// Tables and queues
+// ============================================================================
+localparam integer ACT_PACKETS       = 1 << EL_PKT_ID_W;
+localparam integer ACT_ACTION_WORDS  = 128;
+localparam integer ACT_RESULTS       = 4;
+localparam integer ACT_REPORTS       = EL_MAX_REPORTS;
+localparam [ACT_POOL_IDX_W-1:0] ACT_POOL_LAST = ACT_POOL[ACT_POOL_IDX_W-1:0] - 1'b1;
+localparam [ACT_POOL_IDX_W:0]   ACT_POOL_COUNT = ACT_POOL[ACT_POOL_IDX_W:0];
+localparam [ACT_ENT_COUNT_W-1:0] ACT_REPORT_COUNT = ACT_REPORTS[ACT_ENT_COUNT_W-1:0];
+
+// ============================================================================
+// Verdict sequencer states
+// ============================================================================
+localparam [1:0]   ACT_SEQ_CTX       = 2'd0;
+localparam [1:0]   ACT_SEQ_VERDICT   = 2'd1;
+localparam [1:0]   ACT_SEQ_REPORT    = 2'd2;
+
+// ============================================================================
+// Context bytes of the drop record
+// ============================================================================
+localparam integer ACT_CTX_BYTE      = EL_CTX_ACT_LSB / 8;
+localparam integer ACT_DROP0_BYTE    = EL_CTX_DROPSEQ0_LSB / 8;
+localparam integer ACT_DROP1_BYTE    = EL_CTX_DROPSEQ1_LSB / 8;
 
 /* verilator lint_on UNUSEDPARAM */
 

@@ -10,6 +10,7 @@
 // ============================================================================
 localparam integer EL_TCP_HIST = 5;
 localparam integer EL_TCP_HIST_W = 3;
+localparam [EL_TCP_HIST_W-1:0] EL_TCP_HIST_LAST = EL_TCP_HIST[EL_TCP_HIST_W-1:0] - 1'b1;
 localparam integer EL_TCP_PARKS = 28;
 localparam integer EL_TCP_PARK_W = 5;
 // Tail of a compared segment: fin, frame end, data end, data start, payload
@@ -18,6 +19,7 @@ localparam integer EL_TCP_TAIL_W = 1 + 32 + 32 + 2 * EL_OFF_W + EL_PKT_ID_W;
 localparam integer EL_TCP_SIDE = 8;
 localparam integer EL_TCP_SIDE_W = 3;
 localparam integer EL_TCP_QUEUE = 2;
+localparam integer EL_TCP_QUEUE_CNT_W = $clog2(EL_TCP_QUEUE + 1);
 
 // Park entries whose flow has packet, timer or side-lane records in the
 // stages or the lane; their views are kept in the history
@@ -90,6 +92,26 @@ localparam integer EL_TCPV_W = 368;
 // Context bytes el_tcp writes (all but STATES, STAG and SLOT). It changes the
 // ACT byte only to clear it when a SYN starts a new connection.
 localparam [63:0] EL_TCP_OWNED_MASK = 64'h0F3F_FFFF_0000_FFFF;
+
+// ============================================================================
+// Output queue entries: packet buffer, scan ranges, el_rsm commands, context
+// writes and operations
+// ============================================================================
+localparam integer EL_TCP_PBQ_W = EL_PKT_ID_W + EL_FLOW_W + 3 + EL_VERDICT_W;
+localparam integer EL_TCP_DSQ_W = 2 + 2 * EL_RNG_W;
+localparam integer EL_TCP_RSQ_W = 2 + EL_RSOP_W + EL_PKT_W + EL_FLOW_W + EL_SLOT_W + 32;
+localparam integer EL_TCP_FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 * EL_FCOP_W;
+
+// ============================================================================
+// Counter strobes (cnt_inc bits)
+// ============================================================================
+localparam integer EL_TCP_CNT_RETRANS = 0;
+localparam integer EL_TCP_CNT_OOW = 1;
+localparam integer EL_TCP_CNT_UNTRACKED = 2;
+localparam integer EL_TCP_CNT_HOLD_TIMEOUT = 3;
+localparam integer EL_TCP_CNT_EVASION = 4;
+localparam integer EL_TCP_CNT_DROP_BLOCKED = 5;
+localparam integer EL_TCP_CNT_DROP_TABLE_FULL = 6;
 
 // ============================================================================
 // Park table states

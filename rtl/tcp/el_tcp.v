@@ -208,6 +208,7 @@ module el_tcp (
   reg [EL_LEN_W-1:0] dp_r0_end;
   reg dp_r0_restart;
   reg dp_r0_last;
+  reg dp_r0_connect;
   reg dp_r1_valid;
   reg [31:0] dp_r1_start;
   reg [EL_LEN_W-1:0] dp_r1_end;
@@ -373,6 +374,43 @@ module el_tcp (
       in_source, in_side ? in_source : in_fc_view
   ) : in_fc_view;
 
+  // Own mark against a delivered rule drop
+  // A rule drop that landed while an own mark of the history view was still
+  // on its way to the context can be the later one. The earlier of the two
+  // is kept. The serial compare is split: 16-bit halves here, joined in the
+  // classify stage, because a 32-bit compare after the history select does
+  // not fit in the cycle.
+  wire in_hist_only = in_from_hist && !in_from_dp && !in_side &&
+      (hist_view[EL_TCPV_EPOCH_LSB+:8] == in_fc_view[EL_TCPV_EPOCH_LSB+:8]);
+  reg [1:0] in_mark_pick;
+  reg [1:0] in_mark_borrow;
+  reg [1:0] in_mark_sign;
+  reg [1:0] in_mark_equal;
+  reg [1:0] in_mark_half;
+  reg [63:0] in_mark_own;
+  integer mark_dir;
+  always @* begin
+    for (mark_dir = 0; mark_dir < 2; mark_dir = mark_dir + 1) begin : mark_halves
+      reg [31:0] own_seq;
+      reg [31:0] rule_seq;
+      // only the sign of the high difference is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [15:0] high_diff;
+      /* verilator lint_on UNUSEDSIGNAL */
+      own_seq = hist_view[mark_dir*EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32];
+      rule_seq = in_fc_view[mark_dir*EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32];
+      high_diff = own_seq[31:16] - rule_seq[31:16];
+      in_mark_pick[mark_dir] = in_hist_only &&
+          hist_view[mark_dir*EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_DROPV] &&
+          in_fc_view[EL_TCPV_ACT_LSB+EL_TCP_CTXA_DROPV0+mark_dir];
+      in_mark_borrow[mark_dir] = (own_seq[15:0] < rule_seq[15:0]);
+      in_mark_sign[mark_dir] = high_diff[15];
+      in_mark_equal[mark_dir] = (own_seq[31:16] == rule_seq[31:16]);
+      in_mark_half[mark_dir] = (own_seq[31:16] == {~rule_seq[31], rule_seq[30:16]});
+      in_mark_own[mark_dir*32+:32] = own_seq;
+    end
+  end
+
   wire [7:0] in_flags = in_pkt[EL_PKT_FLAGS_LSB+:8];
   wire [31:0] in_seq = in_pkt[EL_PKT_SEQ_LSB+:32];
   wire [EL_LEN_W-1:0] in_plen = in_pkt[EL_PKT_PLEN_LSB+:EL_LEN_W];
@@ -403,8 +441,28 @@ module el_tcp (
   // ==========================================================================
   // Classify stage
   // ==========================================================================
+  reg [1:0] cl_mark_pick;
+  reg [1:0] cl_mark_borrow;
+  reg [1:0] cl_mark_sign;
+  reg [1:0] cl_mark_equal;
+  reg [1:0] cl_mark_half;
+  reg [63:0] cl_mark_own;
+
+  // a borrow from the low half turns a high difference of 0 negative and
+  // one of 0x8000 positive
+  wire [1:0] cl_own_before = (cl_mark_borrow & (cl_mark_equal | (cl_mark_sign & ~cl_mark_half))) |
+      (~cl_mark_borrow & cl_mark_sign);
+  wire [1:0] cl_take_own = cl_mark_pick & cl_own_before;
+  reg [EL_TCPV_W-1:0] cl_view_marked;
+  always @* begin
+    cl_view_marked = cl_view;
+    if (cl_take_own[0]) cl_view_marked[EL_TCPV_DROP_LSB+:32] = cl_mark_own[0+:32];
+    if (cl_take_own[1]) cl_view_marked[EL_TCPV_DIR_W+EL_TCPV_DROP_LSB+:32] = cl_mark_own[32+:32];
+  end
+
   wire cl_from_dp = dp_forward_ok && cl_dp_same && (cl_status != EL_LKS_NEW);
-  wire [EL_TCPV_W-1:0] cl_view_now = cl_from_dp ? merge_view(dp_view, cl_view) : cl_view;
+  wire [EL_TCPV_W-1:0] cl_view_now = cl_from_dp ? merge_view(dp_view, cl_view_marked) :
+      cl_view_marked;
 
   // The flow compare between the classify and dispatch stages is made a
   // cycle ahead, against the record that each stage holds after the edge, so
@@ -414,16 +472,22 @@ module el_tcp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cl_valid   <= 1'b0;
-      cl_claim   <= 1'b0;
-      cl_dp_same <= 1'b0;
+      cl_valid     <= 1'b0;
+      cl_claim     <= 1'b0;
+      cl_dp_same   <= 1'b0;
+      cl_mark_pick <= 2'b00;
     end else if (in_move) begin
-      cl_valid   <= 1'b1;
-      cl_claim   <= in_claim;
-      cl_dp_same <= dp_advance ? in_same_cl : in_same_dp;
+      cl_valid     <= 1'b1;
+      cl_claim     <= in_claim;
+      cl_dp_same   <= dp_advance ? in_same_cl : in_same_dp;
+      cl_mark_pick <= in_mark_pick;
     end else if (cl_move) begin
-      cl_valid <= 1'b0;
-      cl_claim <= 1'b0;
+      cl_valid     <= 1'b0;
+      cl_claim     <= 1'b0;
+      cl_mark_pick <= 2'b00;
+    end else if (cl_valid) begin
+      // the held view already carries the earlier mark
+      cl_mark_pick <= 2'b00;
     end
   end
 
@@ -438,6 +502,11 @@ module el_tcp (
       cl_ds     <= in_seq + in_syn;
       cl_dend   <= in_seq + in_data_length;
       cl_fe     <= in_seq + in_full_length;
+      cl_mark_borrow <= in_mark_borrow;
+      cl_mark_sign   <= in_mark_sign;
+      cl_mark_equal  <= in_mark_equal;
+      cl_mark_half   <= in_mark_half;
+      cl_mark_own    <= in_mark_own;
     end else if (cl_valid) begin
       cl_view <= cl_view_now;
     end
@@ -467,6 +536,7 @@ module el_tcp (
   wire [    EL_LEN_W-1:0] class_r0_end;
   wire                    class_r0_restart;
   wire                    class_r0_last;
+  wire                    class_r0_connect;
   wire                    class_r1_valid;
   wire [            31:0] class_r1_start;
   wire [    EL_LEN_W-1:0] class_r1_end;
@@ -527,6 +597,7 @@ module el_tcp (
       .r0_end             (class_r0_end),
       .r0_restart         (class_r0_restart),
       .r0_last            (class_r0_last),
+      .r0_connect         (class_r0_connect),
       .r1_valid           (class_r1_valid),
       .r1_start           (class_r1_start),
       .r1_end             (class_r1_end),
@@ -602,6 +673,7 @@ module el_tcp (
       dp_r0_end        <= class_r0_end;
       dp_r0_restart    <= class_r0_restart;
       dp_r0_last       <= class_r0_last;
+      dp_r0_connect    <= class_r0_connect;
       dp_r1_valid      <= class_r1_valid;
       dp_r1_start      <= class_r1_start;
       dp_r1_end        <= class_r1_end;
@@ -720,6 +792,7 @@ module el_tcp (
       .r0_end         (dp_r0_end),
       .r0_restart     (dp_r0_restart),
       .r0_last        (dp_r0_last),
+      .r0_connect     (dp_r0_connect),
       .r1_valid       (dp_r1_valid),
       .r1_start       (dp_r1_start),
       .r1_end         (dp_r1_end),

@@ -47,6 +47,7 @@ module el_tcp_class (
     output reg [    EL_LEN_W-1:0] r0_end,
     output reg                    r0_restart,
     output reg                    r0_last,
+    output reg                    r0_connect,
     output reg                    r1_valid,
     output reg [            31:0] r1_start,
     output reg [    EL_LEN_W-1:0] r1_end,
@@ -74,17 +75,6 @@ module el_tcp_class (
 );
 
   // ==========================================================================
-  // Counter strobes
-  // ==========================================================================
-  localparam integer CNT_RETRANS = 0;
-  localparam integer CNT_OOW = 1;
-  localparam integer CNT_UNTRACKED = 2;
-  localparam integer CNT_HOLD_TIMEOUT = 3;
-  localparam integer CNT_EVASION = 4;
-  localparam integer CNT_DROP_BLOCKED = 5;
-  localparam integer CNT_DROP_TABLE_FULL = 6;
-
-  // ==========================================================================
   // Record fields
   // ==========================================================================
   wire [EL_PTYPE_W-1:0] ptype = rec_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
@@ -97,6 +87,7 @@ module el_tcp_class (
   wire syn = tflags[EL_TCPF_SYN];
   wire fin = tflags[EL_TCPF_FIN];
   wire rst = tflags[EL_TCPF_RST];
+  wire ack = tflags[EL_TCPF_ACK];
   wire [31:0] aux_low = aux[EL_AUX_LOWSEQ_LSB+:32];
   wire [EL_AUX_COUNT_W-1:0] aux_count = aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W];
   wire aux_last = aux[EL_AUX_LAST_LSB];
@@ -137,6 +128,7 @@ module el_tcp_class (
   wire [3:0] held_count = tcp_byte[EL_TCPS_HELD_LSB+:4];
   wire [3:0] other_count = other_view[EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:4];
   wire dir_seen = tcp_byte[EL_TCPS_SEEN];
+  wire other_seen = other_view[EL_TCPV_TCP_LSB+EL_TCPS_SEEN];
   wire own_dropv = tcp_byte[EL_TCPS_DROPV];
   wire [7:0] flag_byte = rec_view[EL_TCPV_FLAGS_LSB+:8];
   wire [7:0] act_byte = rec_view[EL_TCPV_ACT_LSB+:8];
@@ -186,9 +178,13 @@ module el_tcp_class (
   // A SYN at the direction's base is a retransmission even after N has moved on
   wire syn_new_isn = (rec_ds != base_seq);
 
+  // A SYN-ACK with a new ISN on an open flow whose other direction is known
+  // starts nothing, so a forged one cannot clear a block
+  wire syn_stray = ack && other_seen && !flow_closing;
+
   // A SYN that starts a new connection leaves a blocked connection behind
   wire syn_restart = is_pkt && !udp && syn && !rst && flow_valid && (rec_status != EL_LKS_NEW) &&
-      dir_seen && syn_new_isn;
+      dir_seen && syn_new_isn && !syn_stray;
 
   // ==========================================================================
   // Decision
@@ -223,6 +219,7 @@ module el_tcp_class (
     r0_end          = rec_dend[EL_LEN_W-1:0];
     r0_restart      = restart_pending || udp;
     r0_last         = 1'b1;
+    r0_connect      = 1'b0;
     r1_valid        = 1'b0;
     r1_start        = next_seq;
     r1_end          = park_tail_dend[EL_LEN_W-1:0];
@@ -277,10 +274,10 @@ module el_tcp_class (
         pb_verdict = EL_VERDICT_DROP;
       end else if (rec_status == EL_LKS_FULL) begin
         pb_verdict = cfg_table_full_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-        cnt[CNT_DROP_TABLE_FULL] = is_frame && cfg_table_full_drop;
+        cnt[EL_TCP_CNT_DROP_TABLE_FULL] = is_frame && cfg_table_full_drop;
       end else begin
         pb_verdict = (cfg_untracked == 2'd2) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-        cnt[CNT_UNTRACKED] = is_frame;
+        cnt[EL_TCP_CNT_UNTRACKED] = is_frame;
       end
     end else if ((is_pkt || is_hold_tmo || is_idle_tmo) && (rec_side ?
         (park_state == EL_TCP_PARK_PARKED) : (park_state != EL_TCP_PARK_NONE))) begin
@@ -301,7 +298,7 @@ module el_tcp_class (
           ev_valid  = 1'b1;
           ev_type   = EL_EVT_HOLD_TMO;
           ev_offset = next_seq;
-          cnt[CNT_HOLD_TIMEOUT] = 1'b1;
+          cnt[EL_TCP_CNT_HOLD_TIMEOUT] = 1'b1;
           c0_valid  = 1'b1;
           c0_seq    = next_seq;
           if (cfg_hold_drop) begin
@@ -348,7 +345,7 @@ module el_tcp_class (
         ev_valid = 1'b1;
         ev_type = EL_EVT_EVASION;
         ev_offset = seq;
-        cnt[CNT_EVASION] = 1'b1;
+        cnt[EL_TCP_CNT_EVASION] = 1'b1;
       end else if (is_nak) begin
         // --------------------------------------------------------------------
         // Hold refused or conflicting
@@ -369,7 +366,7 @@ module el_tcp_class (
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
           ev_dropped = conflict_drop;
-          cnt[CNT_EVASION] = 1'b1;
+          cnt[EL_TCP_CNT_EVASION] = 1'b1;
           // A future segment never leaves ahead of its gap, so a conflicting
           // one that el_rsm could not keep is dropped even under EVASION_FWD.
           set_dropseq = conflict_drop && !dropv;
@@ -407,7 +404,7 @@ module el_tcp_class (
         pb_valid    = 1'b1;
         pb_vd_valid = 1'b1;
         pb_verdict  = EL_VERDICT_DROP;
-        cnt[CNT_DROP_BLOCKED] = 1'b1;
+        cnt[EL_TCP_CNT_DROP_BLOCKED] = 1'b1;
         set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv && !is_lost;
         dropseq_value = rec_ds;
         if (is_origin) begin
@@ -460,7 +457,7 @@ module el_tcp_class (
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
           ev_dropped = conflict_drop;
-          cnt[CNT_EVASION] = 1'b1;
+          cnt[EL_TCP_CNT_EVASION] = 1'b1;
         end
         if (conflict_drop || compare_failed) begin
           pb_vd_valid   = 1'b1;
@@ -519,7 +516,7 @@ module el_tcp_class (
           // untracked policy after teardown
           pb_vd_valid = 1'b1;
           pb_verdict = (cfg_untracked == 2'd2) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-          cnt[CNT_UNTRACKED] = 1'b1;
+          cnt[EL_TCP_CNT_UNTRACKED] = 1'b1;
         end else if (rst && !syn) begin
           // reset
           pb_vd_valid = 1'b1;
@@ -530,7 +527,15 @@ module el_tcp_class (
             op0 = EL_FCOP_CLOSE;
           end else if (!rel_start[31]) begin
             pb_verdict   = EL_VERDICT_DROP;
-            cnt[CNT_OOW] = 1'b1;
+            cnt[EL_TCP_CNT_OOW] = 1'b1;
+          end
+        end else if (syn && is_pkt && syn_new_isn && syn_stray && flow_valid &&
+                     (rec_status != EL_LKS_NEW) && dir_seen) begin
+          // stray SYN-ACK: forwarded without bytes, else out of window
+          pb_vd_valid = 1'b1;
+          if (!no_bytes) begin
+            pb_verdict   = EL_VERDICT_DROP;
+            cnt[EL_TCP_CNT_OOW] = 1'b1;
           end
         end else if (!flow_valid || (rec_status == EL_LKS_NEW) || !dir_seen ||
                      (syn && is_pkt && syn_new_isn)) begin
@@ -582,11 +587,14 @@ module el_tcp_class (
             // in the new connection, so a retransmission of it is dropped.
             pb_vd_valid = 1'b1;
             pb_verdict = EL_VERDICT_DROP;
-            cnt[CNT_DROP_BLOCKED] = 1'b1;
+            cnt[EL_TCP_CNT_DROP_BLOCKED] = 1'b1;
             set_dropseq = (rec_dend != rec_ds);
             dropseq_value = rec_ds;
           end else if (rec_dend != rec_ds) begin
+            // el_act drops it as blocked when a block of the old connection
+            // is still on its way, which flow tracking cannot see yet
             r0_valid = 1'b1;
+            r0_connect = flow_valid && (rec_status != EL_LKS_NEW) && dir_seen && !flow_closing;
             flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
           end else begin
             pb_vd_valid = 1'b1;
@@ -601,7 +609,7 @@ module el_tcp_class (
             pb_verdict = EL_VERDICT_DROP;
           end else begin
             pb_verdict = covers_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-            cnt[CNT_RETRANS] = 1'b1;
+            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
           end
         end else if (!start_after || is_reinject) begin
           // in order, partial retransmission or skipped gap
@@ -615,7 +623,7 @@ module el_tcp_class (
           if (rel_start[31] && front_covers_drop && is_pkt) begin
             pb_vd_valid = 1'b1;
             pb_verdict = EL_VERDICT_DROP;
-            cnt[CNT_RETRANS] = 1'b1;
+            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
           end else if (is_pkt && (held_count != 4'd0) && end_past_low) begin
             // runs past the lowest held segment: compare first
             pb_valid = 1'b0;
@@ -667,7 +675,7 @@ module el_tcp_class (
           // out of window
           pb_vd_valid  = 1'b1;
           pb_verdict   = EL_VERDICT_DROP;
-          cnt[CNT_OOW] = 1'b1;
+          cnt[EL_TCP_CNT_OOW] = 1'b1;
         end
 
         // release end: summary, tail of the compared segment, next release

@@ -36,7 +36,6 @@ module el_tcp_hist (
   reg [    EL_FLOW_W-1:0] hist_flow    [0:EL_TCP_HIST-1];
   reg [    EL_TCPV_W-1:0] hist_view    [0:EL_TCP_HIST-1];
   reg [EL_TCP_HIST_W-1:0] hist_pointer;
-  localparam [EL_TCP_HIST_W-1:0] HIST_LAST = EL_TCP_HIST[EL_TCP_HIST_W-1:0] - 1'b1;
 
   // ==========================================================================
   // Lookup
@@ -102,7 +101,7 @@ module el_tcp_hist (
         hist_victim = hist_candidate;
         hist_victim_found = 1'b1;
       end
-      hist_candidate = (hist_candidate == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} :
+      hist_candidate = (hist_candidate == EL_TCP_HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} :
           hist_candidate + 1'b1;
     end
   end
@@ -136,7 +135,7 @@ module el_tcp_hist (
         hist_valid[hist_same_index] <= 1'b0;
       end
       hist_valid[hist_write_index] <= 1'b1;
-      hist_pointer <= (hist_victim == HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} : hist_victim + 1'b1;
+      hist_pointer <= (hist_victim == EL_TCP_HIST_LAST) ? {EL_TCP_HIST_W{1'b0}} : hist_victim + 1'b1;
     end
   end
 

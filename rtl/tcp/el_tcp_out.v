@@ -27,6 +27,7 @@ module el_tcp_out (
     input  wire [    EL_LEN_W-1:0] r0_end,
     input  wire                    r0_restart,
     input  wire                    r0_last,
+    input  wire                    r0_connect,
     input  wire                    r1_valid,
     input  wire [            31:0] r1_start,
     input  wire [    EL_LEN_W-1:0] r1_end,
@@ -102,15 +103,6 @@ module el_tcp_out (
 );
 
   // ==========================================================================
-  // Entry widths
-  // ==========================================================================
-  localparam integer PBQ_W = EL_PKT_ID_W + EL_FLOW_W + 3 + EL_VERDICT_W;
-  localparam integer DSQ_W = 2 + 2 * EL_RNG_W;
-  localparam integer RSQ_W = 2 + EL_RSOP_W + EL_PKT_W + EL_FLOW_W + EL_SLOT_W + 32;
-  localparam integer FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 * EL_FCOP_W;
-  localparam integer CNT_W = $clog2(EL_TCP_QUEUE + 1);
-
-  // ==========================================================================
   // Record fields
   // ==========================================================================
   wire dir = rec_pkt[EL_PKT_DIR_LSB];
@@ -151,6 +143,7 @@ module el_tcp_out (
     range0[EL_RNG_LAST_LSB] = r0_last;
     range0[EL_RNG_SLOT_LSB+:EL_SLOT_W] = slot;
     range0[EL_RNG_SEQ_LSB+:32] = r0_start;
+    range0[EL_RNG_START_LSB] = r0_connect;
 
     range1 = range0;
     range1[EL_RNG_PKT_LSB+:EL_PKT_ID_W] = r1_pkt;
@@ -160,6 +153,7 @@ module el_tcp_out (
     range1[EL_RNG_SEQ_LSB+:32] = r1_start;
     range1[EL_RNG_RESTART_LSB] = 1'b0;
     range1[EL_RNG_LAST_LSB] = 1'b1;
+    range1[EL_RNG_START_LSB] = 1'b0;
   end
 
   // ==========================================================================
@@ -239,11 +233,11 @@ module el_tcp_out (
   // connection on it marked, which lifts a block in el_pbuf
   wire pb_end = (ev_valid && (ev_type == EL_EVT_FLOW_END)) ||
       (rec_has_view && (epoch != rec_old_view[EL_TCPV_EPOCH_LSB+:EL_EPOCH_W]));
-  wire [PBQ_W-1:0] pbq_out;
+  wire [EL_TCP_PBQ_W-1:0] pbq_out;
   wire pbq_out_valid;
-  wire [CNT_W-1:0] pbq_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] pbq_count;
   el_fifo #(
-      .WIDTH(PBQ_W),
+      .WIDTH(EL_TCP_PBQ_W),
       .DEPTH(EL_TCP_QUEUE)
   ) u_pbq (
       .clk      (clk),
@@ -257,8 +251,8 @@ module el_tcp_out (
       .count    (pbq_count)
   );
   assign pbuf_valid    = pbq_out_valid;
-  assign pbuf_pkt      = pbq_out[PBQ_W-1-:EL_PKT_ID_W];
-  assign pbuf_flow     = pbq_out[PBQ_W-1-EL_PKT_ID_W-:EL_FLOW_W];
+  assign pbuf_pkt      = pbq_out[EL_TCP_PBQ_W-1-:EL_PKT_ID_W];
+  assign pbuf_flow     = pbq_out[EL_TCP_PBQ_W-1-EL_PKT_ID_W-:EL_FLOW_W];
   assign pbuf_tracked  = pbq_out[EL_VERDICT_W+1];
   assign pbuf_vd_valid = pbq_out[EL_VERDICT_W];
   assign pbuf_verdict  = pbq_out[EL_VERDICT_W-1:0];
@@ -271,12 +265,12 @@ module el_tcp_out (
   // leaves, and a marked range entry waits for a credit.
   wire pbq_ranged_out;
   wire pbq_ranged_valid;
-  wire [CNT_W-1:0] pbq_ranged_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] pbq_ranged_count;
   wire dsq_marked_valid;
-  wire [CNT_W-1:0] dsq_marked_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] dsq_marked_count;
   wire pbq_flag_ready;
   wire dsq_flag_ready;
-  reg [CNT_W-1:0] pbq_credits;
+  reg [EL_TCP_QUEUE_CNT_W-1:0] pbq_credits;
   wire pbq_pop = pbq_out_valid && pbuf_ready;
 
   el_fifo #(
@@ -295,18 +289,18 @@ module el_tcp_out (
   );
 
   // scan ranges, two per entry
-  wire [DSQ_W-1:0] dsq_out;
+  wire [EL_TCP_DSQ_W-1:0] dsq_out;
   wire dsq_out_valid;
-  wire [CNT_W-1:0] dsq_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] dsq_count;
   reg dsq_second;
-  wire dsq_has0 = dsq_out[DSQ_W-1];
-  wire dsq_has1 = dsq_out[DSQ_W-2];
+  wire dsq_has0 = dsq_out[EL_TCP_DSQ_W-1];
+  wire dsq_has1 = dsq_out[EL_TCP_DSQ_W-2];
   wire dsq_on1 = dsq_second || !dsq_has0;
   wire dsq_marked_out;
-  wire dsq_gate_open = !dsq_marked_out || (pbq_credits != {CNT_W{1'b0}});
+  wire dsq_gate_open = !dsq_marked_out || (pbq_credits != {EL_TCP_QUEUE_CNT_W{1'b0}});
   wire dsq_pop = dsq_out_valid && dsq_gate_open && disp_ready && (dsq_on1 || !dsq_has1);
   el_fifo #(
-      .WIDTH(DSQ_W),
+      .WIDTH(EL_TCP_DSQ_W),
       .DEPTH(EL_TCP_QUEUE)
   ) u_dsq (
       .clk      (clk),
@@ -347,10 +341,10 @@ module el_tcp_out (
   wire pbq_credit_use = dsq_pop && dsq_marked_out;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pbq_credits <= {CNT_W{1'b0}};
+    if (!rst_n) pbq_credits <= {EL_TCP_QUEUE_CNT_W{1'b0}};
     else
-      pbq_credits <= pbq_credits + {{(CNT_W - 1) {1'b0}}, pbq_credit_add} -
-                        {{(CNT_W - 1) {1'b0}}, pbq_credit_use};
+      pbq_credits <= pbq_credits + {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_add} -
+                        {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_use};
   end
 
   assign disp_valid = dsq_out_valid && dsq_gate_open;
@@ -389,18 +383,18 @@ module el_tcp_out (
   // so that only those entries count against the shared part of the queue
   wire [EL_PTYPE_W-1:0] rec_ptype = rec_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
   wire rec_shared = (rec_ptype != EL_PTYPE_REINJECT) && (rec_ptype != EL_PTYPE_HOLD_NAK);
-  wire [RSQ_W:0] rsq_entry;
-  wire [RSQ_W-1:0] rsq_out = rsq_entry[RSQ_W-1:0];
-  wire rsq_out_shared = rsq_entry[RSQ_W];
+  wire [EL_TCP_RSQ_W:0] rsq_entry;
+  wire [EL_TCP_RSQ_W-1:0] rsq_out = rsq_entry[EL_TCP_RSQ_W-1:0];
+  wire rsq_out_shared = rsq_entry[EL_TCP_RSQ_W];
   wire rsq_out_valid;
   wire [EL_TCP_COMMANDS_W-1:0] rsq_count;
   reg rsq_second;
-  wire rsq_has0 = rsq_out[RSQ_W-1];
-  wire rsq_has1 = rsq_out[RSQ_W-2];
+  wire rsq_has0 = rsq_out[EL_TCP_RSQ_W-1];
+  wire rsq_has1 = rsq_out[EL_TCP_RSQ_W-2];
   wire rsq_on1 = rsq_second || !rsq_has0;
   wire rsq_pop = rsq_out_valid && rsm_ready && (rsq_on1 || !rsq_has1);
   el_fifo_sram #(
-      .WIDTH(RSQ_W + 1),
+      .WIDTH(EL_TCP_RSQ_W + 1),
       .DEPTH(EL_TCP_COMMANDS)
   ) u_rsq (
       .clk      (clk),
@@ -430,24 +424,24 @@ module el_tcp_out (
     rsq_other_pkt[EL_PKT_DIR_LSB] = !rsq_pkt[EL_PKT_DIR_LSB];
   end
   assign rsm_valid = rsq_out_valid;
-  assign rsm_op    = rsq_on1 ? EL_RSOP_FREE : rsq_out[RSQ_W-3-:EL_RSOP_W];
+  assign rsm_op    = rsq_on1 ? EL_RSOP_FREE : rsq_out[EL_TCP_RSQ_W-3-:EL_RSOP_W];
   assign rsm_pkt   = rsq_on1 ? rsq_other_pkt : rsq_pkt;
   assign rsm_flow  = rsq_out[EL_SLOT_W+32+:EL_FLOW_W];
   assign rsm_slot  = rsq_out[32+:EL_SLOT_W];
   assign rsm_seq   = rsq_out[0+:32];
 
   // context writes then operations, in order
-  wire [FCQ_W-1:0] fcq_in = fcq_push_record ?
+  wire [EL_TCP_FCQ_W-1:0] fcq_in = fcq_push_record ?
       {ctx_write, op0_valid, op1_valid, rec_flow, ctx_mask, ctx_new, op0, op1} :
       {1'b0, 1'b1, 1'b0, unpark_flow, {EL_CTX_MASK_W{1'b0}}, {EL_CTX_W{1'b0}}, EL_FCOP_UNPARK,
        EL_FCOP_UNPARK};
-  wire [FCQ_W-1:0] fcq_out;
+  wire [EL_TCP_FCQ_W-1:0] fcq_out;
   wire fcq_out_valid;
-  wire [CNT_W-1:0] fcq_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] fcq_count;
   reg [1:0] fcq_phase;
-  wire fcq_has_ctx = fcq_out[FCQ_W-1];
-  wire fcq_has_op0 = fcq_out[FCQ_W-2];
-  wire fcq_has_op1 = fcq_out[FCQ_W-3];
+  wire fcq_has_ctx = fcq_out[EL_TCP_FCQ_W-1];
+  wire fcq_has_op0 = fcq_out[EL_TCP_FCQ_W-2];
+  wire fcq_has_op1 = fcq_out[EL_TCP_FCQ_W-3];
   wire fcq_at_ctx = (fcq_phase == 2'd0) && fcq_has_ctx;
   wire fcq_at_op0 = !fcq_at_ctx && (fcq_phase != 2'd2) && fcq_has_op0;
   wire fcq_at_op1 = !fcq_at_ctx && !fcq_at_op0 && fcq_has_op1;
@@ -456,7 +450,7 @@ module el_tcp_out (
   wire fcq_pop = fcq_out_valid && ((fcq_ctx_done && !fcq_has_op0 && !fcq_has_op1) ||
       (fcq_op_done && (fcq_at_op1 || !fcq_has_op1)));
   el_fifo #(
-      .WIDTH(FCQ_W),
+      .WIDTH(EL_TCP_FCQ_W),
       .DEPTH(EL_TCP_QUEUE)
   ) u_fcq (
       .clk      (clk),
@@ -481,7 +475,7 @@ module el_tcp_out (
     end
   end
   assign fc_ctx_valid = fcq_out_valid && fcq_at_ctx;
-  assign fc_ctx_flow  = fcq_out[FCQ_W-4-:EL_FLOW_W];
+  assign fc_ctx_flow  = fcq_out[EL_TCP_FCQ_W-4-:EL_FLOW_W];
   assign fc_ctx_mask  = fcq_out[2*EL_FCOP_W+EL_CTX_W+:EL_CTX_MASK_W];
   assign fc_ctx_data  = fcq_out[2*EL_FCOP_W+:EL_CTX_W];
   assign fc_op_valid  = fcq_out_valid && (fcq_at_op0 || fcq_at_op1);
@@ -489,7 +483,7 @@ module el_tcp_out (
   assign fc_op_flow   = fc_ctx_flow;
 
   // events
-  wire [CNT_W-1:0] evq_count;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] evq_count;
   el_fifo #(
       .WIDTH(EL_EVENT_W),
       .DEPTH(EL_TCP_QUEUE)
@@ -519,8 +513,8 @@ module el_tcp_out (
   end
 
   assign commands_queued = shared_count;
-  assign empty = (pbq_count == {CNT_W{1'b0}}) && (dsq_count == {CNT_W{1'b0}}) &&
-      (rsq_count == {EL_TCP_COMMANDS_W{1'b0}}) && (fcq_count == {CNT_W{1'b0}}) &&
-      (evq_count == {CNT_W{1'b0}});
+  assign empty = (pbq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) && (dsq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) &&
+      (rsq_count == {EL_TCP_COMMANDS_W{1'b0}}) && (fcq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) &&
+      (evq_count == {EL_TCP_QUEUE_CNT_W{1'b0}});
 
 endmodule
