@@ -28,7 +28,7 @@ module tb_el_act;
   logic [69:0]  dfa_match;
   logic         disp_valid;
   logic         disp_ready;
-  logic [88:0]  disp_done;
+  logic [89:0]  disp_done;
   logic         pbuf_valid;
   logic         pbuf_ready;
   logic [10:0]  pbuf_pkt;
@@ -105,6 +105,7 @@ module tb_el_act;
     int        slot;
     logic [31:0] seq;
     logic [7:0]  epoch;
+    bit          start;
     report_t   reports[$];
   } packet_t;
 
@@ -221,6 +222,7 @@ module tb_el_act;
     disp_done[48:24] = 25'(p.slot);
     disp_done[80:49] = p.seq;
     disp_done[88:81] = p.epoch;
+    disp_done[89]    = p.start;
     disp_valid = 1'b1;
     do @(negedge clk); while (!disp_taken && !abort_traffic);
     disp_valid = 1'b0;
@@ -397,6 +399,7 @@ module tb_el_act;
         fail("verdict without a packet");
       end else begin
         bit blocked;
+        bit behind;
         p = expected_verdicts.pop_front();
         free_ids.push_back(p.pkt);
         worst = 0;
@@ -405,12 +408,29 @@ module tb_el_act;
         // a frame behind a block of its flow and epoch is dropped without
         // a drop record, reports or counted matches
         blocked = block_valid[p.flow] && (block_epoch[p.flow] == p.epoch);
-        if (blocked) begin
+        // the SYN of the next connection behind the block marks its payload
+        behind = p.start && block_valid[p.flow] && (block_epoch[p.flow] + 8'd1 == p.epoch);
+        if (blocked || behind) begin
           blocked_seen++;
           blocked_expected++;
           if (int'(pbuf_verdict) != 1) fail($sformatf("blocked frame verdict %0d", pbuf_verdict));
           p.reports.delete();
           worst = 0;
+          if (behind) begin
+            if (expected_block_flows.size() == 0 || expected_block_flows.pop_front() != p.flow) begin
+              fail("SYN behind a block without a drop record");
+            end else begin
+              logic [63:0] mask;
+              logic [511:0] data;
+              mask = ctx_masks.pop_front();
+              data = ctx_datas.pop_front();
+              if (ctx_epochs.pop_front() !== p.epoch) fail("SYN drop record epoch");
+              if (mask != ((64'h1 << 51) | (64'hF << (40 + 4 * p.dir)))) fail("SYN drop record mask");
+              if (data[408] !== 1'b0) fail("SYN drop record sets the blocked bit");
+              if (data[409 + p.dir] !== 1'b1) fail("SYN drop record rule-drop bit");
+              if (data[320 + 32 * p.dir +: 32] !== p.seq) fail("SYN drop record sequence number");
+            end
+          end
         end else begin
           if (int'(pbuf_verdict) != worst) fail($sformatf("verdict %0d, expected %0d", pbuf_verdict, worst));
           matches_expected += p.reports.size();
@@ -540,6 +560,17 @@ module tb_el_act;
       batch.push_back(directed_packet(8'(3 + gap), report_rule, 0));
       directed_run(batch, gap);
     end
+    // SYN of the next connection behind a block: dropped, its payload
+    // marked without the blocked bit, even with a block match of its own; a
+    // later frame of that connection and a SYN two epochs on are not blocked
+    batch.delete();
+    batch.push_back(directed_packet(8'd7, block_rule, 1));
+    batch.push_back(directed_packet(8'd8, block_rule, 2));
+    batch[1].start = 1'b1;
+    batch.push_back(directed_packet(8'd8, report_rule, 1));
+    batch.push_back(directed_packet(8'd10, report_rule, 1));
+    batch[3].start = 1'b1;
+    directed_run(batch, 1);
     @(negedge clk);
     install_valid = 1'b1;
     install_flow  = 11'd9;
@@ -549,7 +580,7 @@ module tb_el_act;
     batch.push_back(directed_packet(8'd5, drop_rule, 3));
     directed_run(batch, 0);
     check_counters();
-    if (blocked_seen != 9) fail($sformatf("%0d directed frames blocked, expected 9", blocked_seen));
+    if (blocked_seen != 10) fail($sformatf("%0d directed frames blocked, expected 10", blocked_seen));
   endtask
 
   task automatic check_report();

@@ -338,24 +338,49 @@ module tb_el_tcp;
     for (int b = 0; b < 64; b++) if (mask[b]) d.ctx[b*8+:8] = data[b*8+:8];
   endfunction
 
+  // Context writes taken from el_tcp reach the store after write_delay
+  // cycles, as they wait in el_fcache's port and bank arbitration. Deliveries
+  // read meanwhile miss them.
+  typedef struct {
+    int due;
+    int flow;
+    logic [EL_CTX_MASK_W-1:0] mask;
+    logic [EL_CTX_W-1:0] data;
+  } write_t;
+  int write_delay = 0;
+  write_t writes_on_way[$];
+
+  function automatic void store_write(int flow, logic [EL_CTX_MASK_W-1:0] mask,
+                                      logic [EL_CTX_W-1:0] data);
+    for (int b = 0; b < 64; b++) begin
+      if (mask[b]) ctx_store[flow][b*8+:8] = data[b*8+:8];
+    end
+    // queued deliveries follow the store, as in el_fcache
+    foreach (deliveries[i]) forward_write(deliveries[i], flow, mask, data);
+    foreach (rsm_deliveries[i]) forward_write(rsm_deliveries[i], flow, mask, data);
+    forward_write(shown, flow, mask, data);
+    forward_write(rsm_shown, flow, mask, data);
+  endfunction
+
   // context writes and operations
   always @(posedge clk) begin
     fc_ctx_ready <= ($urandom_range(99) < ready_percent);
     // The flow cache takes operations at once: the side lane relies on a prompt park.
     fc_op_ready  <= 1'b1;
+    while (writes_on_way.size() != 0 && writes_on_way[0].due <= cycle) begin
+      store_write(writes_on_way[0].flow, writes_on_way[0].mask, writes_on_way[0].data);
+      void'(writes_on_way.pop_front());
+    end
     if (rst_n && fc_ctx_valid && fc_ctx_ready) begin
       if ((fc_ctx_mask & ~EL_TCP_OWNED_MASK) != '0) begin
         $display("ERROR: %s", $sformatf("context write outside el_tcp bytes: %h", fc_ctx_mask));
         errors++;
       end
-      for (int b = 0; b < 64; b++) begin
-        if (fc_ctx_mask[b]) ctx_store[int'(fc_ctx_flow)][b*8+:8] = fc_ctx_data[b*8+:8];
+      if (write_delay == 0 && writes_on_way.size() == 0) begin
+        store_write(int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
+      end else begin
+        writes_on_way.push_back('{cycle + write_delay, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data});
       end
-      // queued deliveries follow the store, as in el_fcache
-      foreach (deliveries[i]) forward_write(deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
-      foreach (rsm_deliveries[i]) forward_write(rsm_deliveries[i], int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
-      forward_write(shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
-      forward_write(rsm_shown, int'(fc_ctx_flow), fc_ctx_mask, fc_ctx_data);
     end
     if (rst_n && fc_op_valid && fc_op_ready) begin
       observe_op(int'(fc_op_flow), fc_op);
@@ -716,8 +741,8 @@ module tb_el_tcp;
     soff = r[EL_RNG_SOFF_LSB+:32];
     restart = r[EL_RNG_RESTART_LSB];
     last = r[EL_RNG_LAST_LSB];
-    seen_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d",
-                                       id, off, len, soff, restart, last));
+    seen_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d start %0d",
+                                       id, off, len, soff, restart, last, r[EL_RNG_START_LSB]));
     if (r[EL_RNG_SLOT_LSB+:EL_SLOT_W] != EL_SLOT_W'(flow + 100)) begin
       $display("ERROR: %s", $sformatf("range slot wrong for flow %0d", flow));
       errors++;
@@ -840,7 +865,7 @@ module tb_el_tcp;
   endfunction
 
   function automatic void want_range(int flow, int id, logic [31:0] first, logic [31:0] stop,
-                                     bit restart, bit last);
+                                     bit restart, bit last, bit start = 0);
     frame_t f;
     logic [31:0] soff;
     int off;
@@ -848,9 +873,9 @@ module tb_el_tcp;
     f = frames[id];
     off = POFF + int'(first - (f.seq + 32'(f.flags[EL_TCPF_SYN])));
     soff = f.udp ? 32'd0 : first - m[flow].base[f.dir];
-    want_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d",
+    want_rng[flow].push_back($sformatf("pkt %0d off %0d len %0d soff %0d restart %0d last %0d start %0d",
                                        id, f.udp ? POFF : off, int'(stop - first), soff,
-                                       restart, last));
+                                       restart, last, start));
   endfunction
 
   function automatic void want_cmd(int flow, logic [EL_RSOP_W-1:0] op, bit dir, logic [31:0] seq, bit cmp);
@@ -915,7 +940,7 @@ module tb_el_tcp;
   function automatic void model_body(int flow, int id, logic [EL_PKT_W-1:0] rec,
                                      logic [EL_LKS_W-1:0] status, bit from_side);
     logic [2:0] ptype;
-    bit dir, syn, fin, rst, udp, last, origin, conflict, syn_restart, conflict_drop;
+    bit dir, syn, fin, rst, udp, last, origin, conflict, syn_restart, conflict_drop, syn_stray;
     logic [31:0] seq, ds, dend, fe, aux_low;
     int plen, aux_count;
     model_t s;
@@ -927,6 +952,8 @@ module tb_el_tcp;
     rst = rec[EL_PKT_FLAGS_LSB+EL_TCPF_RST];
     seq = rec[EL_PKT_SEQ_LSB+:32];
     plen = int'(rec[EL_PKT_PLEN_LSB+:EL_LEN_W]);
+    // a SYN-ACK with a new ISN on an open flow whose other side is known starts nothing
+    syn_stray = rec[EL_PKT_FLAGS_LSB+EL_TCPF_ACK] && m[flow].seen[!dir] && !m[flow].closing;
     ds = seq + 32'(syn);
     dend = ds + 32'(plen);
     fe = dend + 32'(fin);
@@ -1026,7 +1053,7 @@ module tb_el_tcp;
 
     // a SYN that starts a new connection leaves the blocked one behind
     syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
-        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]);
+        (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]) && !syn_stray;
     if (s.blocked && !s.closing && !syn_restart) begin
       want_pb(flow, id, 1, 1, 1);
       if (!model_lost) counts_expected[5]++;
@@ -1142,6 +1169,16 @@ module tb_el_tcp;
       end
       return;
     end
+    if (syn && ptype == EL_PTYPE_PKT && ds != s.base[dir] && syn_stray && s.valid &&
+        status != EL_LKS_NEW && s.seen[dir]) begin
+      if (plen == 0 && !fin) begin
+        want_pb(flow, id, 1, 1, 0);
+      end else begin
+        want_pb(flow, id, 1, 1, 1);
+        counts_expected[1]++;
+      end
+      return;
+    end
     if (!s.valid || status == EL_LKS_NEW || !s.seen[dir] ||
         (syn && ptype == EL_PTYPE_PKT && ds != s.base[dir])) begin
       if (!s.valid || status == EL_LKS_NEW) begin
@@ -1180,7 +1217,8 @@ module tb_el_tcp;
         if (dend != ds) mark_drop(flow, dir, ds);
       end else if (dend != ds) begin
         want_pb(flow, id, 1, 0, 0);
-        want_range(flow, id, ds, dend, 1, 1);
+        want_range(flow, id, ds, dend, 1, 1,
+                   s.valid && status != EL_LKS_NEW && s.seen[dir] && !s.closing);
         m[flow].restart[dir] = 0;
       end else begin
         want_pb(flow, id, 1, 1, 0);
@@ -1360,7 +1398,8 @@ module tb_el_tcp;
     while (quiet < 40) begin
       @(posedge clk);
       if (idle && arrivals.size() == 0 && priority_q.size() == 0 && deliveries.size() == 0 &&
-          rsm_deliveries.size() == 0 && !presented && !rsm_presented) quiet++;
+          rsm_deliveries.size() == 0 && !presented && !rsm_presented &&
+          writes_on_way.size() == 0) quiet++;
       else quiet = 0;
     end
   endtask
@@ -1515,6 +1554,25 @@ module tb_el_tcp;
     void'(send(f, 0, 12009, 20, F_ACK));
     wait_idle();
     expect_true(!ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED], "SYN with payload unblocks");
+
+    // A SYN-ACK with a new ISN once both directions are known starts nothing:
+    // without payload it is forwarded, with payload dropped (OUT_OF_WINDOW),
+    // and on a blocked flow it is dropped and the block stays.
+    epoch_before = ctx_store[f][EL_CTX_EPOCH_LSB+:8];
+    synack_again = send(f, 1, 30000, 0, F_SYNACK);
+    void'(send(f, 1, 30000, 12, F_SYNACK));
+    void'(send(f, 0, 12029, 10, F_ACK));
+    wait_idle();
+    expect_true(forwarded(synack_again, f, 1) && ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before &&
+                ctx_next(f, 0) == 32'd12039 && ctx_next(f, 1) == 32'd12501,
+                "SYN-ACK with a new ISN starts no connection");
+    set_blocked(f);
+    void'(send(f, 1, 31000, 0, F_SYNACK));
+    void'(send(f, 0, 12039, 10, F_ACK));
+    wait_idle();
+    expect_true(ctx_store[f][EL_CTX_ACT_LSB+EL_CTXA_BLOCKED] &&
+                ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before,
+                "SYN-ACK with a new ISN leaves the block");
 
     // table full, forward then drop
     f = 7;
@@ -2195,6 +2253,52 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Own mark still on its way while a later rule mark lands
+  // ==========================================================================
+  // The hold timeout under the drop policy marks 300. Its context write
+  // reaches the store 400 cycles late, while in-order frames carry N to 500
+  // and the rule drop of the frame at 400 lands in the store. The
+  // retransmission of [300,350) is delivered with the rule mark only, and
+  // must be dropped for the earlier own mark that el_tcp keeps in its
+  // history. Flow 17 repeats it in direction 1 with a mark across 2^32.
+  task automatic run_marks();
+    int f;
+    int retrans_id;
+    logic [31:0] b;
+    for (int round = 0; round < 2; round++) begin
+      bit d;
+      f = 16 + round;
+      d = round[0];
+      b = (round == 0) ? 32'd100 : 32'hFFFF_FF00;
+      handshake(f, round == 0 ? 32'd99 : 32'd7, round == 0 ? 32'd0 : b - 1);
+      if (round == 1) void'(send(f, 0, 8, 10, F_ACK));
+      void'(send(f, d, b, 100, F_ACK));
+      void'(send(f, d, b + 200, 100, F_ACK));
+      wait_idle();
+      write_delay = 400;
+      cfg_hold_drop = 1'b1;
+      queue_timer(f, d, EL_PTYPE_HOLD_TMO, b + 200);
+      void'(send(f, d, b + 100, 100, F_ACK));
+      void'(send(f, d, b + 200, 100, F_ACK));
+      void'(send(f, d, b + 300, 100, F_ACK));
+      repeat (120) @(posedge clk);
+      expect_true(writes_on_way.size() != 0, "own mark still on its way");
+      expect_true(!ctx_store[f][(d ? EL_CTX_TCP1_LSB : EL_CTX_TCP0_LSB)+EL_TCPS_DROPV],
+                  "own mark not yet in the store");
+      // the rule drop of the frame at b + 300, as el_fcache records it
+      ctx_store[f][(d ? EL_CTX_DROPSEQ1_LSB : EL_CTX_DROPSEQ0_LSB)+:32] = b + 300;
+      ctx_store[f][EL_CTX_ACT_LSB+(d ? EL_TCP_CTXA_DROPV1 : EL_TCP_CTXA_DROPV0)] = 1'b1;
+      retrans_id = send(f, d, b + 200, 50, F_ACK);
+      repeat (60) @(posedge clk);
+      expect_true(writes_on_way.size() != 0, "retransmission classified inside the window");
+      write_delay = 0;
+      wait_idle();
+      cfg_hold_drop = 1'b0;
+      expect_true(!forwarded(retrans_id, f, d), "retransmission between the marks dropped");
+    end
+  endtask
+
+  // ==========================================================================
   // Back-to-back packets of one flow, then random traffic
   // ==========================================================================
   task automatic run_burst();
@@ -2406,6 +2510,7 @@ module tb_el_tcp;
     case (test_name)
       "directed": run_directed();
       "cases": run_cases();
+      "marks": run_marks();
       "burst": run_burst();
       "random": run_random(2, 1500);
       "release": run_release(FLOWS);
