@@ -400,7 +400,8 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 # ----------------------------------------------------------------------------
 
 .PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
-        test-top-keepfwd test-top-synblock test-top-blockburst
+        test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
+        test-top-synackisn
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
@@ -423,6 +424,14 @@ test-top-synblock: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synblock.he
 	  +after1=wait5000 +dump=$(TB_BUILD)/synblock.egress
 	$(TB_TSHARK) $(TB_BUILD)/cases/synblock.pcap $(TB_BUILD)/synblock.egress $(TB_CASES)/basic.rules
 
+# The SYN is classified before the block verdict ahead of it. Nothing of
+# the first phase leaves, so the second waits for the verdicts instead of a drain.
+test-top-synpending: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synpending.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synpending.hex +after0=wait20000
+
+test-top-synackisn: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/synackisn.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/synackisn.hex +after0=drain
+
 # the blocked frames leave nothing at egress, so the last phase waits for their drops
 test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburst.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockburst.hex +line_rate +after1=wait20000 \
@@ -431,7 +440,7 @@ test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburs
 	  $(TB_CASES)/basic.rules
 
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
-                    top-synblock top-blockburst
+                    top-synblock top-blockburst top-synpending top-synackisn
 TESTS += $(TB_EVASION_TESTS)
 
 # ----------------------------------------------------------------------------

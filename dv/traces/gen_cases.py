@@ -883,6 +883,81 @@ def case_syn_block(case):
         case.close(flow, len(fresh), 80)
 
 
+
+def case_syn_pending(case):
+    """A SYN with payload starts a new connection while the block verdict ahead of it is pending.
+
+    The SYN follows a 1,500-byte block frame at once and carries a report
+    rule's pattern. After the verdicts, the SYN is sent again with other
+    bytes and then without payload, the handshake completes, and the client
+    sends the SYN's bytes again as data before the rest of its stream.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(100), "segment-1")
+        length = payload_size(flow, 1500)
+        case.data(flow, 100, case.stream(length, [(length - 20, b"shutdown-now")]), "block")
+        flow.client_isn = (flow.client_isn + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+        flow.client_next = flow.client_isn + 1
+        first = case.stream(120, [(30, b"attack")])
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0, first), "syn-data-behind-block")
+        flows.append((flow, first))
+
+    case.phase = 1
+    for flow, first in flows:
+        other = case.stream(120, [(60, b"ab12cd")])
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0, other), "syn-retransmission-other-bytes")
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-retransmission")
+        flow.server_isn = case.rng.randrange(1 << 32)
+        flow.server_next = flow.server_isn + 1
+        case.add(flow, flow.tcp(False, "SA", flow.server_isn, flow.client_next), "syn-ack")
+        case.add(flow, flow.tcp(True, "A", flow.client_next, flow.server_next), "ack")
+        case.data(flow, 0, first, "syn-bytes-as-data")
+        fresh = case.stream(200, [(50, b"attack")])
+        case.data(flow, 120, fresh, "new-connection")
+        case.data(flow, 0, case.stream(80, [(10, b"ab77cd")]), "new-reply", from_client=False)
+        case.close(flow, 320, 80)
+
+
+def case_syn_ack_isn(case):
+    """SYN-ACKs with a new ISN on established flows, blocked and open.
+
+    Flows 0 and 1 are blocked first; a SYN-ACK with a new ISN from the server
+    must not lift the block, so the frames after it stay dropped. Flows 2 and 3
+    are open and get the forged SYN-ACK between two segments that share a
+    report pattern, with one more SYN-ACK with payload that is dropped.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(100), "segment-1")
+        case.data(flow, 0, case.stream(60), "reply", from_client=False)
+        flows.append(flow)
+    for flow in flows[:2]:
+        case.data(flow, 100, case.stream(200, [(150, b"shutdown-now")]), "block")
+    stream = {}
+    for flow in flows[2:]:
+        stream[flow.number] = case.stream(200, [(96, b"attack")])
+        case.data(flow, 100, stream[flow.number][:100], "segment-2")
+
+    case.phase = 1
+    for flow in flows:
+        forged = (flow.server_isn + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+        case.add(flow, flow.tcp(False, "SA", forged, flow.client_next + 100), "forged-syn-ack")
+        case.add(flow, flow.tcp(False, "SA", forged, flow.client_next + 100, case.stream(40)),
+                 "forged-syn-ack-data")
+    for flow in flows[:2]:
+        case.data(flow, 300, case.stream(100, [(20, b"attack")]), "after-block")
+        case.data(flow, 60, case.stream(50), "reply-after-block", from_client=False)
+        case.close(flow, 400, 110)
+    for flow in flows[2:]:
+        case.data(flow, 200, stream[flow.number][100:], "segment-3")
+        case.data(flow, 60, case.stream(50, [(5, b"ab12cd")]), "reply", from_client=False)
+        case.close(flow, 300, 110)
+
 def case_block_burst(case):
     """A block frame with frames of its flow from both directions right behind it."""
     flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
@@ -1211,6 +1286,8 @@ CASES = {
     "findata": case_fin_data,
     "keepfwd": case_keep_forward,
     "synblock": case_syn_block,
+    "synpending": case_syn_pending,
+    "synackisn": case_syn_ack_isn,
     "blockburst": case_block_burst,
     "encap": case_encap,
     "errors": case_errors,
