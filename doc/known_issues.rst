@@ -127,21 +127,6 @@ failing.
        UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
        repeated since the pin, unpin and drain changes.
-   * - Drop marks in el_tcp's history
-     - The context keeps the earliest drop mark of each direction
-       (``doc/units/act.rst``, section 4). el_tcp merges the views it wrote
-       into its history over each delivered context and takes a direction's
-       DROPSEQ from the delivered context whenever that direction holds a
-       rule drop there, else from its own view while it holds a mark of its
-       own. The delivered word is the earliest of the marks that have
-       reached the bank, so one case is left: el_tcp records a mark of its
-       own, its write waits in its queue toward el_fcache, and meanwhile the
-       rule drop of a later frame (scanned after el_tcp's decision) lands
-       in the context. A delivery read in that window gives el_tcp the later
-       rule mark until its own write lands, and a retransmission of bytes
-       between the two marks in that time would be forwarded. Closing it
-       needs a 32-bit serial compare in el_tcp's input and classify stages,
-       which is not built. No test reaches the window.
    * - Drop-record port mode
      - The el_fcache unit tests drive el_act's port as plain byte-masked
        writes, because their stub counts writes in the ACT byte, so they do
@@ -350,23 +335,32 @@ failing.
        DFAs, is the next limit. The figure was measured before el_disp's range
        queues were merged, and ``make test-top-reserve-rate`` checks it
        (section 1).
-   * - SYN with payload behind a pending block
-     - A SYN that starts a new connection and carries payload is dropped
-       behind a block in both orders, and the specification (section 7.2)
-       says that its payload is never scanned. el_tcp leaves it unscanned
-       only when the block reached the context first. When the SYN was
-       classified while the block verdict was pending, its payload is
-       scanned in the new connection and its matches are counted and
-       reported before el_pbuf drops it, so MATCHES and the MATCH events can
-       exceed the reference model's. No byte leaves unscanned. No top-level
-       test sends such a SYN.
-   * - SYN-ACK with a new ISN
-     - The reference model starts no new connection on a SYN that carries
-       ACK once the other direction is known, whatever its sequence number.
-       The specification (section 8.4) and el_tcp start one on every SYN
-       whose sequence number differs from the one that set the base. No
-       test sends such a SYN-ACK, so the difference has not been seen in a
-       run.
+   * - Drop record before the epoch write
+     - A drop record of el_act carries the connection epoch of its frame,
+       and el_fcache discards a record whose epoch differs from the
+       context's (``doc/units/act.rst``, section 4). For the first frames of
+       a new connection, the SYN dropped behind a block included, the record
+       is applied only if el_tcp's write of the new epoch reached the bank
+       before it. That write leaves el_tcp when the SYN is dispatched, ahead
+       of the SYN's range, and the record follows the scan of the range.
+       ``test-top-epoch`` and ``test-top-synpending`` pass, but nothing in
+       el_fcache enforces the order. A record that lost the race would leave
+       its bytes unmarked, and a retransmission of them would be forwarded
+       unscanned.
+   * - Retransmission ahead of a drop verdict
+     - A drop mark reaches the context with the drop record, just before the
+       frame's verdict. A retransmission of the frame's bytes that flow
+       tracking classifies before then finds no mark and is forwarded
+       unscanned as a full retransmission, although section 8.4 of the
+       specification drops it. The reference model applies every verdict at
+       once, so it expects the drop. For rule drops this is read from the
+       RTL and not run. For the payload of a SYN dropped behind a block it
+       was seen: ``test-top-synpending`` first ran its second phase after a
+       drain, which does not wait for frames that are dropped, and its
+       retransmissions of the SYN's bytes were then forwarded. The test now waits 20,000 cycles for the
+       verdicts, as ``test-top-synblock`` does. No test covers the window,
+       and closing it needs flow tracking to hold retransmissions of bytes
+       whose verdict is still open.
    * - Mutant m15
      - The line of mutant m15 in el_disp.v was removed when the intake was
        rebuilt around per-engine range queues. ``make mutants-ci`` reports

@@ -362,6 +362,17 @@ top-synblock            a SYN of a new connection right behind a 1,500-byte
                         (DROP_BLOCKED), then its retransmission (forwarded,
                         not RETRANS), the handshake and data of the new
                         connection (forwarded, scanned); also against tshark
+top-synpending          a SYN with payload of a new connection right behind a
+                        1,500-byte block frame, classified before the block
+                        verdict: dropped (DROP_BLOCKED) without a MATCH record,
+                        then the SYN again with other bytes and the SYN's bytes
+                        as data, both dropped (RETRANS), and the handshake and
+                        data of the new connection (forwarded, scanned)
+top-synackisn           a SYN-ACK with a new ISN, without and with payload, on
+                        two blocked flows (dropped, the block stays) and on two
+                        open flows between two segments that share a report
+                        pattern (forwarded, and dropped as OUT_OF_WINDOW with
+                        payload; the match across it is reported)
 top-blockburst          a block frame, short or 1,500 bytes, from either
                         direction, with data and ACKs of both directions right
                         behind it at wire rate, and more later: every frame
@@ -472,6 +483,9 @@ top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
 top-findata-fwd,
 top-keepfwd
+top-synpending,         the SYN's bytes are sent again with other bytes, and a
+top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
+                        block drops
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
 ======================= =========================================================

@@ -29,7 +29,7 @@ group flags     260 flops    group in use, reset
 action table    128 x 256    rule actions of both generation slots, one-port SRAM
 block epochs    2048 x 8     epoch of each flow handle's block, one-port SRAM
 block flags     2048 flops   block entry valid per flow handle, reset
-result queue    4 x 292      finished packets for the verdict sequencer, flops
+result queue    4 x 293      finished packets for the verdict sequencer, flops
 =============== ============ ====================================================
 
 Each match reads its rule's action from the action table (64 rules of 4 bits
@@ -86,7 +86,9 @@ sends the verdict to el_pbuf, then writes up to four MATCH events. The
 fourth event carries the overflow flag when the packet had more than four
 matches. DROP_RULE counts every drop or block verdict. A packet of a blocked
 flow (section 7) sends no drop record and no event, gets a drop verdict and
-counts DROP_BLOCKED.
+counts DROP_BLOCKED. A SYN dropped behind a block (section 7) sends no event
+and counts DROP_BLOCKED, and its drop record carries the rule-drop bit of
+its direction without the blocked bit.
 
 MATCHES is counted at the verdict, because the matches of a frame behind a
 block can arrive before the block frame's done record. The group keeps a
@@ -164,7 +166,7 @@ the ACT byte.
 -------------------
 
 el_disp keeps each packet's connection epoch, taken from its first range, in
-its slot table with the other done fields (256 x 89 bits), and the done
+its slot table with the other done fields (256 x 90 bits), and the done
 record carries it to el_act and on in the drop record. When a SYN starts a
 new connection while a frame of the old one is still being scanned, the
 drop or block decided for that frame is discarded by the epoch compare if
@@ -176,11 +178,15 @@ which needs 256 SYNs of one 5-tuple during the scan of one frame.
 A SYN that starts a new connection behind a block is dropped and counted
 DROP_BLOCKED, and still starts the new connection (sections 7.2 and 12 of the
 interface specification). When the block reached the context first, el_tcp
-drops the SYN itself and starts the connection, which clears the ACT byte.
-When the SYN was classified first, it waits in el_pbuf behind the block
-frame, whose block drops it, and el_tcp marks it as the end of its flow's old
-connection, so el_pbuf lifts the block for the frames after it. The block
-entry here holds the old epoch and leaves the new connection's frames alone.
+drops the SYN itself, starts the connection, which clears the ACT byte, and
+marks the SYN's payload dropped. When the SYN was classified first, it waits
+in el_pbuf behind the block frame, whose block drops it, and el_tcp marks it
+as the end of its flow's old connection, so el_pbuf lifts the block for the
+frames after it. A SYN with payload has been scanned in the new connection
+then, and its done record reaches this unit after the block frame's. The
+block entry holds the old epoch, so the SYN is told apart by its START bit
+and gets the outcome of section 7. Every other frame of the new connection
+is left alone.
 
 6. Verification
 ---------------
@@ -201,7 +207,11 @@ A directed part runs first on a flow of its own: a block, then packets of
 the same epoch whose done records follow at one, two and three cycles, a
 packet of the next epoch and a packet without matches, and after a handle
 fill a packet of the old epoch, which is not blocked. With either set
-register disabled the directed part fails.
+register disabled the directed part fails. Before the fill, a block is
+followed by a done record with the START bit one epoch later that matches a
+block rule itself. It must be dropped as blocked, with a drop record of its
+own epoch that sets the rule-drop bit and not the blocked bit, and the frame
+of that epoch behind it and a START frame two epochs on are not blocked.
 
 ``make test-act-reset`` runs the same traffic but asserts reset after 600
 verdicts, with more than 100 packets open. The packets open at the reset
@@ -288,6 +298,17 @@ outcome with a block entry per flow handle (valid flag in flops, epoch in a
   starts at epoch 0 and can take the same way, so without the clear its
   frames would find the old entry. ``el_act_chk`` asserts that a fill never
   names the handle whose entry is set in the same cycle.
+* A done record with the START bit (the payload of a SYN that started a new
+  connection on an open flow) whose entry is valid with the epoch just
+  before its own is the SYN behind the block. It gets a drop verdict, no
+  match event and no MATCHES, counts DROP_BLOCKED, and sends a drop record
+  with its own epoch that sets its direction's rule-drop bit and offers its
+  first scanned sequence number as DROPSEQ. The new connection's ``N`` has
+  passed the payload in el_tcp, so the mark makes a retransmission of those
+  bytes a dropped retransmission, as when el_tcp drops the SYN itself. The
+  SYN does not set the entry, even when its own bytes match a block rule.
+  el_tcp sets START only on a flow that is not closing, because a flow that
+  ended lifts the block in el_pbuf before its next SYN.
 * el_top adds el_act's DROP_BLOCKED increment to those of el_tcp and
   el_pbuf.
 
@@ -299,4 +320,14 @@ the 2,048 valid flags with their decoder and read select. No placed run has
 been made.
 
 ``test-top-blockqueue`` needs el_disp's done records of one flow in order as
-well and stays in the failing list until that part is merged.
+well, and so does the START rule above.
+
+``make test-top-synpending`` sends, on four flows, a SYN with 120 bytes of
+payload that carry a report rule's pattern right behind a 1,500-byte block
+frame, so flow tracking starts the new connection before the block verdict.
+After the verdicts it sends the SYN again with other bytes, the SYN without
+payload, the handshake, the SYN's bytes again as data and the rest of the
+stream. The reference model drops the SYN (DROP_BLOCKED) without a MATCH
+event and drops both copies of its bytes as retransmissions (RETRANS). Run
+before the START rule, the SYN's match was reported and both copies were
+forwarded unscanned.

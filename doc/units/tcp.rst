@@ -24,7 +24,8 @@ The unit is a three-stage pipeline that accepts one record per cycle:
    priority (section 5.5).
 #. The merge stage replaces the delivered context by the newest view that
    el_tcp itself wrote, when a write of the same flow may still be in flight
-   (section 4), and precomputes the segment bounds.
+   (section 4), precomputes the segment bounds and compares the halves of an
+   own drop mark with a delivered rule drop.
 #. The classify stage takes the context from the dispatch stage when the
    record ahead belongs to the same flow, classifies the record and computes
    the new context. Its flow is compared with the dispatch stage and with
@@ -100,12 +101,14 @@ idle timeout, aged flow           close when ``now - SEEN >= IDLE_TIMEOUT``, els
 refused hold (HOLD_NAK)           section 5.3
 flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set; a SYN that starts a
                                   new connection is dropped the same way and starts it,
-                                  its payload unscanned and marked dropped
+                                  its payload unscanned and marked dropped, ``N`` past it
 UDP                               whole payload scanned with restart, empty datagram forwarded
 compare answer                    section 5.2
 closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
 RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
                                   ``s < N``: forward; else drop (OUT_OF_WINDOW)
+SYN-ACK with a new ISN, other     forward when it has no payload or FIN, else drop
+direction seen, flow not closing  (OUT_OF_WINDOW); nothing else changes
 new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
 no payload and no FIN             forward uncounted (pure ACK, retransmitted SYN)
 ``e <= N``                        full retransmission: forward unscanned (RETRANS), or drop
@@ -154,13 +157,28 @@ also sends REOPEN and an increment. A SYN with ``s + 1`` equal to the base
 is a retransmission and changes nothing, even after data has moved ``N``
 past the base.
 
+A SYN that carries ACK starts no connection while the other direction has
+been seen and the flow is not closing. The blocked flag belongs to the
+connection, so a forged SYN-ACK that started one would lift a block. Such a
+SYN is forwarded when it carries neither payload nor FIN and is otherwise
+dropped as OUT_OF_WINDOW, and the context keeps its sequence state.
+
+The payload of a SYN that starts a new connection on a flow that is not
+closing goes to el_disp with the range's START bit (EL_RNG_START_LSB), which
+el_disp returns in the done record. A block verdict of the old connection can
+still be on its way when the SYN is classified, and el_act then drops the SYN
+as blocked and marks its payload dropped (``doc/units/act.rst``, section 7),
+so the outcome equals that of a SYN that finds the block in the context.
+
 3.2 Scan ranges
 ~~~~~~~~~~~~~~~
 
 A range carries the payload offset of its first byte, its length, the stream
 offset ``first - base`` (zero for UDP), generation, epoch, slot and the
 restart bit. Restart is set on every UDP range and on the first range of a
-direction after its start, a skipped gap or a new connection. The flag byte
+direction after its start, a skipped gap or a new connection. The START bit
+marks the payload of a SYN that starts a new connection on an open flow
+(section 3.1). The flag byte
 keeps one restart-pending bit per direction for this (bits 6 and 7). A frame
 has one range unless it overlapped held bytes (section 5.2), in which case it
 has two, and ``last`` is set on the final one only. A zero-length range with
@@ -181,11 +199,20 @@ The merge stage therefore takes el_tcp's own fields from the newest view in
 this order: the record in dispatch, then the history of the five most recent
 views, then the delivered context. A view is used only when its slot equals
 the delivered slot, so a handle reused by another flow is never merged, and
-never for a NEW record. The ACT byte is the OR of both, and DROPSEQ comes from
-the delivered context unless the view holds an own drop and the delivered
-context holds no rule drop of that direction. el_fcache keeps the earliest
-mark of a direction in the context, so a delivered rule drop carries it. The
-merge is correct
+never for a NEW record. The ACT byte is the OR of both. DROPSEQ comes from
+the delivered context unless the view holds an own drop. When the view holds
+an own drop and the delivered context a rule drop of the same direction and
+epoch, the earlier of the two marks is taken. el_fcache keeps the earliest
+mark of a direction in the context, but an own mark whose write is still on
+its way is missing there, while the rule drop of a later frame may already
+have landed. A 32-bit serial compare behind the history select does not fit
+in the cycle, so the merge stage compares the 16-bit halves of the history
+view's mark and the delivered one (the borrow of the low half, the sign of
+the high difference and whether that difference is 0 or 0x8000) and the
+classify stage joins them in a few gates before it selects the mark. A view
+from the dispatch stage is two records old at most, and no frame classified
+after it has a verdict yet, so its merge takes a delivered rule drop without
+a compare. The merge is correct
 when el_fcache delivers no context older than the last three writes of el_tcp
 (two history entries may be held by the diverting park entries of section
 5.4). A record can wait long in
@@ -491,12 +518,19 @@ test-tcp-directed    handshake, in order, full and partial retransmission, futur
                      ``N``, RST in and out of window, UDP, blocked flow, SYN of a
                      new connection on a blocked flow with and without payload,
                      its retransmitted SYN and SYN-ACK forwarded without RETRANS,
-                     table full, untracked TCP
+                     a SYN-ACK with a new ISN without and with payload on an open
+                     and on a blocked flow, table full, untracked TCP
 test-tcp-cases       own drops and el_act drops (DROPSEQ), an earlier el_act drop
                      recorded over an own mark while the flow is in the history,
                      overlap across a held segment with and without conflict, hold
                      timeout with skip and drop, late retransmission of skipped
                      bytes, idle timeout
+test-tcp-marks       an own mark (hold timeout, drop policy) whose context write
+                     reaches the store 400 cycles late, while in-order frames pass
+                     it and a later rule mark lands in the store: the
+                     retransmission between the two marks, delivered with the
+                     rule mark only, is dropped, in direction 0 and in direction
+                     1 across 2^32; with the compare removed both are forwarded
 test-tcp-burst       back-to-back packets of one flow, all ports always ready
 test-tcp-random      two flows, displaced, duplicated and overlapping segments
 test-tcp-random-b    the same with another seed
@@ -539,7 +573,9 @@ test-tcp-release     40 flows hold five to eight segments and their gaps are
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context
-writes into the records they have queued, as el_fcache does.
+writes into the records they have queued, as el_fcache does. For
+``test-tcp-marks`` the stub applies the writes it takes a fixed number of
+cycles late, as el_fcache's port and bank arbitration can.
 
 The el_rsm stub honours the pace bit as el_rsm does. Not covered yet: the
 interaction with a real el_fcache (el_rsm is paired with el_tcp in ``make
