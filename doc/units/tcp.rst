@@ -161,7 +161,10 @@ A SYN that carries ACK starts no connection while the other direction has
 been seen and the flow is not closing. The blocked flag belongs to the
 connection, so a forged SYN-ACK that started one would lift a block. Such a
 SYN is forwarded when it carries neither payload nor FIN and is otherwise
-dropped as OUT_OF_WINDOW, and the context keeps its sequence state.
+dropped as OUT_OF_WINDOW, and the context keeps its sequence state. ``make
+test-top-synackisn`` sends such SYN-ACKs on blocked and open flows. Run on the
+design before this rule, it forwarded the later frames of the blocked flows
+and the SYN-ACK with payload.
 
 The payload of a SYN that starts a new connection on a flow that is not
 closing goes to el_disp with the range's START bit (EL_RNG_START_LSB), which
