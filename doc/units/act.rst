@@ -316,8 +316,9 @@ outcome with a block entry per flow handle (valid flag in flops, epoch in a
 15 macros and 177.3 ps of setup slack at the slow corner after synthesis,
 on the pool path from ``act_group_s2`` to ``act_last_group``. The unit had
 13,756 cells and 14 macros before the block entries. Most of the growth is
-the 2,048 valid flags with their decoder and read select. No placed run has
-been made.
+the 2,048 valid flags with their decoder and read select. With the START
+rule, the same target at commit ``364ebf6`` gives 25,823 cells, 15 macros
+and 167.8 ps on the same pool path. No placed run has been made.
 
 ``test-top-blockqueue`` needs el_disp's done records of one flow in order as
 well, and so does the START rule above.
