@@ -217,9 +217,9 @@ from the dispatch stage is two records old at most, and no frame classified
 after it has a verdict yet, so its merge takes a delivered rule drop without
 a compare. ``make synth-unit UNIT=el_tcp`` at commit ``364ebf6`` gives 65,500
 cells and 33.9 ps of setup slack at the slow corner after synthesis, on a path
-from ``dp_flow`` to the park table's ``tail_bypass``. The design before the
-compare gave 64,967 cells and 104.2 ps, from the park lookup to
-``dp_r1_end``. No placed run has been made. The merge is correct
+from ``dp_flow`` to the park table's ``tail_bypass``. Before the compare, the
+START bit and the SYN-ACK rule, commit ``efe4cb6`` gave 64,967 cells and
+104.2 ps, from the park lookup to ``dp_r1_end``. No placed run has been made. The merge is correct
 when el_fcache delivers no context older than the last three writes of el_tcp
 (two history entries may be held by the diverting park entries of section
 5.4). A record can wait long in
