@@ -203,18 +203,20 @@ gives the record.
 4. Registers
 ------------
 
-The register map is generated with the C header ``sw/el_regs.h`` from
-``sw/el_regs.csv`` by ``sw/gen_regs.py``. Access types are RO (read only),
-RW (read and write), W1C (write one to clear) and W1S (write one to set,
-reads zero). Every register resets to the value listed. The table below is
-the generated register list.
+The register map and the event record types are generated, with the C
+header ``sw/el_regs.h``, from ``sw/el_regs.csv`` and ``sw/el_events.csv`` by
+``sw/gen_regs.py`` (``make regs``). Access types are RO (read only), RW (read
+and write), W1C (write one to clear) and W1S (write one to set, reads zero).
+Every register resets to the value listed. Bits that no field covers read as
+zero and are ignored when written. VERSION reads 1.0 (MAJOR 1, MINOR 0) for
+the register map given here. The table below is the generated register list.
 
 .. include:: registers.inc.rst
 
 The counters are 64 bits wide at offsets ``0x100 + 8n``. Reading the low word
 captures the high word, and the next read of the high word returns the
-captured value. Counters wrap and are not cleared by reads. They are listed
-with their meaning in section 11.
+captured value. Counters wrap and are not cleared by reads. Section 11 gives
+the rules that tie the drop counters together.
 
 5. Initialization and reset
 ---------------------------
@@ -654,8 +656,7 @@ client in the aux field. The port field is zero in MATCH records.
 =========== ========== =============================================================
 Field       Bits       Contents
 =========== ========== =============================================================
-type        7:0        1 MATCH, 2 EVASION, 3 HOLD_TIMEOUT, 4 TABLE_FULL, 5 FLOW_END,
-                       6 RULE_LOADED, 7 AXI_ERROR
+type        7:0        record type, listed with its value in section 4
 flags       15:8       bit 8 direction, bit 9 overflow, bit 10 generation slot,
                        bit 11 the frame was dropped
 rule        31:16      rule id (MATCH)
@@ -669,12 +670,27 @@ port        163:160    ingress port of the frame
 10.2 Interrupt
 ~~~~~~~~~~~~~~
 
-IRQ_STATUS.EVENT is set when the number of records between RING_TAIL and
-RING_HEAD reaches IRQ_THRESHOLD, or IRQ_HOLDOFF ticks after the first record
-written while the count was below it. IRQ_STATUS.ERROR is set with any bit of
-ERR_STATUS. irq is high while any IRQ_STATUS bit is set with its IRQ_MASK bit.
-A write of one to an IRQ_STATUS bit clears it, and a set condition in the same
-cycle wins. A full ring drops new events and counts EVENTS_LOST.
+The pending count is the number of records between RING_TAIL and RING_HEAD.
+IRQ_STATUS.EVENT is set while the pending count is at least IRQ_THRESHOLD,
+unless IRQ_THRESHOLD is 0. While records are pending below the threshold (or
+at all when IRQ_THRESHOLD is 0), a holdoff timer runs. It starts when records
+come to wait below the threshold, sets IRQ_STATUS.EVENT at the IRQ_HOLDOFF-th
+tick after its start (the first tick when IRQ_HOLDOFF is 0), and then starts
+again, so records left unread set EVENT again every IRQ_HOLDOFF ticks after
+software clears it. The timer stops when the ring empties or the pending
+count reaches the threshold.
+
+The timer does not depend on how the records came to wait. A record written
+before CTRL.ENABLE (the RULE_LOADED record of a load made before the enable,
+for example), the first record written into an empty ring, and records left
+unread by a RING_TAIL write all start it in the same way as records written
+later. The event ring, its counts and the interrupt work the same before and
+after CTRL.ENABLE.
+
+IRQ_STATUS.ERROR is set with any bit of ERR_STATUS. irq is high while any
+IRQ_STATUS bit is set with its IRQ_MASK bit. A write of one to an IRQ_STATUS
+bit clears it, and a set condition in the same cycle wins. A full ring drops
+new events and counts EVENTS_LOST.
 
 10.3 Errors
 ~~~~~~~~~~~
