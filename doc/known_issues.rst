@@ -349,10 +349,10 @@ failing.
        RTL and not run. For the payload of a SYN dropped behind a block it
        was seen: ``test-top-synpending`` first ran its second phase after a
        drain, which does not wait for frames that are dropped, and its
-       retransmissions of the SYN's bytes were then forwarded. The test now waits 20,000 cycles for the
-       verdicts, as ``test-top-synblock`` does. No test covers the window,
-       and closing it needs flow tracking to hold retransmissions of bytes
-       whose verdict is still open.
+       retransmissions of the SYN's bytes were then forwarded. The test now
+       waits 20,000 cycles for the verdicts, as ``test-top-synblock`` does.
+       No test covers the window, and closing it needs flow tracking to hold
+       retransmissions of bytes whose verdict is still open.
    * - Mutant m15
      - The line of mutant m15 in el_disp.v was removed when the intake was
        rebuilt around per-engine range queues. ``make mutants-ci`` reports
