@@ -7,7 +7,24 @@
 `include "el_fcache_defs.vh"
 `include "el_rsm_defs.vh"
 
-module el_fcache (
+module el_fcache #(
+    parameter integer MISSES   = EL_FC_MISSES,
+    parameter integer PARKS    = EL_FC_PARKS,
+    parameter integer OWNERS   = EL_FC_OWNERS,
+    parameter integer VICTIMS  = EL_FC_VICTIMS,
+    parameter integer NODES    = EL_FC_NODES,
+    parameter integer OWNER_W  = EL_FC_OWNER_W,
+    parameter integer MISS_W   = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer NODE_W   = EL_FC_NODE_W,
+    parameter integer COUNT_W  = EL_FC_COUNT_W,
+    parameter integer WAYS     = EL_FC_WAYS,
+    parameter integer WAY_W    = EL_FC_WAY_W,
+    parameter integer SET_W    = EL_CACHE_SET_W,
+    parameter integer FP_W     = EL_FP_W,
+    parameter integer SLOT_W   = EL_SLOT_W,
+    parameter integer FLOW_W   = SET_W + WAY_W
+) (
     input wire clk,
     input wire rst_n,
 
@@ -18,39 +35,39 @@ module el_fcache (
     input  wire [   EL_KEY_W-1:0] fkey_key,
     input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
     input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
-    input  wire [    EL_FP_W-1:0] fkey_fp,
+    input  wire [       FP_W-1:0] fkey_fp,
 
     // re-injection from el_rsm
-    input  wire                 rsm_valid,
-    output wire                 rsm_ready,
-    input  wire [ EL_PKT_W-1:0] rsm_pkt,
-    input  wire [EL_FLOW_W-1:0] rsm_flow,
+    input  wire                rsm_valid,
+    output wire                rsm_ready,
+    input  wire [EL_PKT_W-1:0] rsm_pkt,
+    input  wire [  FLOW_W-1:0] rsm_flow,
 
     // delivery to el_tcp
-    output wire                 tcp_valid,
-    input  wire                 tcp_ready,
-    output wire [ EL_PKT_W-1:0] tcp_pkt,
-    output wire [EL_FLOW_W-1:0] tcp_flow,
-    output wire [ EL_CTX_W-1:0] tcp_ctx,
-    output wire [ EL_LKS_W-1:0] tcp_status,
+    output wire                tcp_valid,
+    input  wire                tcp_ready,
+    output wire [EL_PKT_W-1:0] tcp_pkt,
+    output wire [  FLOW_W-1:0] tcp_flow,
+    output wire [EL_CTX_W-1:0] tcp_ctx,
+    output wire [EL_LKS_W-1:0] tcp_status,
 
     // delivery of el_rsm records to el_tcp
-    output wire                 tcp_rsm_valid,
-    input  wire                 tcp_rsm_ready,
-    output wire [ EL_PKT_W-1:0] tcp_rsm_pkt,
-    output wire [EL_FLOW_W-1:0] tcp_rsm_flow,
-    output wire [ EL_CTX_W-1:0] tcp_rsm_ctx,
+    output wire                tcp_rsm_valid,
+    input  wire                tcp_rsm_ready,
+    output wire [EL_PKT_W-1:0] tcp_rsm_pkt,
+    output wire [  FLOW_W-1:0] tcp_rsm_flow,
+    output wire [EL_CTX_W-1:0] tcp_rsm_ctx,
 
     // context ports
     input  wire                     tcp_ctx_valid,
     output wire                     tcp_ctx_ready,
-    input  wire [    EL_FLOW_W-1:0] tcp_ctx_flow,
+    input  wire [       FLOW_W-1:0] tcp_ctx_flow,
     input  wire [EL_CTX_MASK_W-1:0] tcp_ctx_mask,
     input  wire [     EL_CTX_W-1:0] tcp_ctx_data,
     input  wire                     disp_ctx_valid,
     output wire                     disp_ctx_ready,
     input  wire                     disp_ctx_write,
-    input  wire [    EL_FLOW_W-1:0] disp_ctx_flow,
+    input  wire [       FLOW_W-1:0] disp_ctx_flow,
     input  wire [EL_CTX_MASK_W-1:0] disp_ctx_mask,
     input  wire [     EL_CTX_W-1:0] disp_ctx_data,
     output wire                     disp_ctx_rvalid,
@@ -58,7 +75,7 @@ module el_fcache (
     input  wire                     act_ctx_valid,
     output wire                     act_ctx_ready,
     input  wire                     act_ctx_record,
-    input  wire [    EL_FLOW_W-1:0] act_ctx_flow,
+    input  wire [       FLOW_W-1:0] act_ctx_flow,
     input  wire [   EL_EPOCH_W-1:0] act_ctx_epoch,
     input  wire [EL_CTX_MASK_W-1:0] act_ctx_mask,
     input  wire [     EL_CTX_W-1:0] act_ctx_data,
@@ -67,18 +84,18 @@ module el_fcache (
     input  wire                 tcp_op_valid,
     output wire                 tcp_op_ready,
     input  wire [EL_FCOP_W-1:0] tcp_op,
-    input  wire [EL_FLOW_W-1:0] tcp_op_flow,
+    input  wire [   FLOW_W-1:0] tcp_op_flow,
     input  wire                 disp_op_valid,
     output wire                 disp_op_ready,
     input  wire [EL_FCOP_W-1:0] disp_op,
-    input  wire [EL_FLOW_W-1:0] disp_op_flow,
+    input  wire [   FLOW_W-1:0] disp_op_flow,
     input  wire                 rsm_op_valid,
     output wire                 rsm_op_ready,
     input  wire [EL_FCOP_W-1:0] rsm_op,
-    input  wire [EL_FLOW_W-1:0] rsm_op_flow,
+    input  wire [   FLOW_W-1:0] rsm_op_flow,
     input  wire                 pbuf_unpin_valid,
     output wire                 pbuf_unpin_ready,
-    input  wire [EL_FLOW_W-1:0] pbuf_unpin_flow,
+    input  wire [   FLOW_W-1:0] pbuf_unpin_flow,
 
     // flow table requests and responses
     output wire                     ftbl_req_valid,
@@ -88,21 +105,21 @@ module el_fcache (
     output wire [     EL_KEY_W-1:0] ftbl_req_key,
     output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket1,
     output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket2,
-    output wire [      EL_FP_W-1:0] ftbl_req_fp,
+    output wire [         FP_W-1:0] ftbl_req_fp,
     output wire                     ftbl_req_create,
-    output wire [    EL_SLOT_W-1:0] ftbl_req_slot,
+    output wire [       SLOT_W-1:0] ftbl_req_slot,
     output wire [     EL_CTX_W-1:0] ftbl_req_ctx,
     input  wire                     ftbl_rsp_valid,
     output wire                     ftbl_rsp_ready,
     input  wire [EL_FTQ_KIND_W-1:0] ftbl_rsp_kind,
     input  wire [ EL_FTQ_TAG_W-1:0] ftbl_rsp_tag,
     input  wire [     EL_LKS_W-1:0] ftbl_rsp_status,
-    input  wire [    EL_SLOT_W-1:0] ftbl_rsp_slot,
+    input  wire [       SLOT_W-1:0] ftbl_rsp_slot,
     input  wire [     EL_CTX_W-1:0] ftbl_rsp_ctx,
     input  wire                     ftbl_probe_valid,
     output wire                     ftbl_probe_ready,
-    input  wire [      EL_FP_W-1:0] ftbl_probe_fp,
-    input  wire [    EL_SLOT_W-1:0] ftbl_probe_slot,
+    input  wire [         FP_W-1:0] ftbl_probe_fp,
+    input  wire [       SLOT_W-1:0] ftbl_probe_slot,
     output wire                     ftbl_probe_rvalid,
     output wire                     ftbl_probe_hit,
     input  wire                     ftbl_age_valid,
@@ -110,7 +127,7 @@ module el_fcache (
     input  wire [     EL_KEY_W-1:0] ftbl_age_key,
     input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket1,
     input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket2,
-    input  wire [      EL_FP_W-1:0] ftbl_age_fp,
+    input  wire [         FP_W-1:0] ftbl_age_fp,
 
     // configuration and time
     input wire [EL_TIME_W-1:0] cfg_hold_timeout,
@@ -123,12 +140,39 @@ module el_fcache (
     input wire [EL_TIME_W-1:0] now,
 
     // handle filled with a flow, for the block state of el_act and el_pbuf
-    output wire                 install_valid,
-    output wire [EL_FLOW_W-1:0] install_flow,
+    output wire              install_valid,
+    output wire [FLOW_W-1:0] install_flow,
 
     output wire [2:0] cnt_inc,
     output wire       idle
 );
+
+  // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer FP_HI_W = FP_W - SET_W;
+  localparam integer FTQ_DEPTH = MISSES + VICTIMS + EL_FC_DELETES;
+  localparam integer FTQ_COUNT_W = $clog2(FTQ_DEPTH + 1);
+
+  // Fields move by the width difference from the include file
+  localparam integer WAY_SHIFT = WAY_W - EL_FC_WAY_W;
+  localparam integer SET_SHIFT = SET_W - EL_CACHE_SET_W;
+  localparam integer FP_SHIFT = FP_W - EL_FP_W;
+  localparam integer FP_HI_SHIFT = FP_HI_W - EL_FC_FP_HI_W;
+  localparam integer SLOT_SHIFT = SLOT_W - EL_SLOT_W;
+  localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
+  localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
+  localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+  localparam integer MISS_SHIFT = MISS_W - EL_FC_MISS_W;
+
+  localparam integer FCQ_PKT_LSB = EL_FCQ_PKT_LSB + FLOW_SHIFT;
+  localparam integer FCQ_W        = EL_FCQ_W + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT + FP_HI_SHIFT;
+  localparam integer FCR_W = EL_FCR_W + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCP_W        = EL_FCP_W + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + FP_SHIFT;
+  localparam integer FCF_CREATE = EL_FCF_CREATE + FP_SHIFT;
+  localparam integer FCF_SLOT_LSB = EL_FCF_SLOT_LSB + FP_SHIFT;
+  localparam integer FCF_W = EL_FCF_W + FP_SHIFT + SLOT_SHIFT;
+  localparam integer FCS_W = EL_FCS_W + SLOT_SHIFT;
 
   // ==========================================================================
   // Table responses: fill data is stored as the response is accepted
@@ -136,15 +180,15 @@ module el_fcache (
   wire rspq_in_ready;
   wire rspq_valid;
   wire rspq_ready;
-  wire [EL_FCS_W-1:0] rspq_head;
+  wire [FCS_W-1:0] rspq_head;
   // A full response queue leaves the answers in el_ftbl's operation slots
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EL_FC_RSPQ_COUNT_W-1:0] rspq_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [EL_FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
+  wire [FCS_W-1:0] rsp_word = {ftbl_rsp_slot, ftbl_rsp_status, ftbl_rsp_tag, ftbl_rsp_kind};
   wire copy_busy;
   wire ack_local;
-  wire [EL_FCS_W-1:0] ack_word;
+  wire [FCS_W-1:0] ack_word;
   wire rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
@@ -154,7 +198,7 @@ module el_fcache (
   assign ftbl_rsp_ready = rspq_in_ready && !copy_busy && !ack_local;
 
   el_fifo #(
-      .WIDTH(EL_FCS_W),
+      .WIDTH(FCS_W),
       .DEPTH(EL_FC_RSPQ)
   ) u_rspq (
       .clk      (clk),
@@ -171,35 +215,43 @@ module el_fcache (
   // ==========================================================================
   // Issue
   // ==========================================================================
-  wire                      init_busy;
-  wire                      lookup_room;
-  wire                      node_room;
-  wire                      park_room;
-  wire [               3:0] cmd_count;
-  wire [ EL_RSM_FC_QUEUE_W-1:0] rsm_count;
-  wire                      rsm_cmd_valid;
-  wire [EL_CACHE_SET_W-1:0] rsp_set;
-  wire                      replay_valid;
-  wire [ EL_FC_OWNER_W-1:0] replay_owner;
-  wire [EL_CACHE_SET_W-1:0] replay_set;
-  wire                      retry_valid;
-  wire [ EL_FC_OWNER_W-1:0] retry_owner;
-  wire [EL_CACHE_SET_W-1:0] retry_set;
-  wire                      timer_valid;
-  wire                      timer_ready;
-  wire [      EL_FCR_W-1:0] timer_data;
-  wire                      step_valid;
-  wire                      step_ready;
-  wire [     EL_FLOW_W-1:0] step_flow;
-  wire                      l1_valid;
-  wire [      EL_FCP_W-1:0] l1_op;
-  wire [               3:0] port_ready;
+  wire                         init_busy;
+  wire                         lookup_room;
+  wire                         node_room;
+  wire                         park_room;
+  wire [                  3:0] cmd_count;
+  wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count;
+  wire                         rsm_cmd_valid;
+  wire [            SET_W-1:0] rsp_set;
+  wire                         replay_valid;
+  wire [          OWNER_W-1:0] replay_owner;
+  wire [            SET_W-1:0] replay_set;
+  wire                         retry_valid;
+  wire [          OWNER_W-1:0] retry_owner;
+  wire [            SET_W-1:0] retry_set;
+  wire                         timer_valid;
+  wire                         timer_ready;
+  wire [            FCR_W-1:0] timer_data;
+  wire                         step_valid;
+  wire                         step_ready;
+  wire [           FLOW_W-1:0] step_flow;
+  wire                         l1_valid;
+  wire [            FCP_W-1:0] l1_op;
+  wire [                  3:0] port_ready;
 
   // every operation in L1 to L3 and the command register may push a command
-  wire [               2:0] ops_in_flight;
-  wire                      ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  wire [                  2:0] ops_in_flight;
+  wire                         ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
 
-  el_fcache_issue u_issue (
+  el_fcache_issue #(
+      .OWNER_W (OWNER_W),
+      .VICTIM_W(VICTIM_W),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_issue (
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (!init_busy),
@@ -262,21 +314,38 @@ module el_fcache (
   // ==========================================================================
   // Lookup pipeline
   // ==========================================================================
-  wire                      pipe_cmd_valid;
-  wire [      EL_FCQ_W-1:0] cmd_data;
-  wire                      req_valid;
-  wire [      EL_FCF_W-1:0] req_data;
-  wire                      victim_ready_valid;
-  wire [EL_FC_VICTIM_W-1:0] victim_ready_index;
-  wire                      victim_ready_dirty;
-  wire                      victim_lent_clear;
-  wire [EL_FC_VICTIM_W-1:0] victim_lent_index;
-  wire                      fill_read;
-  wire [  EL_FC_MISS_W-1:0] fill_read_index;
-  wire [ EL_FC_VICTIMS-1:0] victim_data_ready;
-  wire                      pipe_idle;
+  wire                pipe_cmd_valid;
+  wire [   FCQ_W-1:0] cmd_data;
+  wire                req_valid;
+  wire [   FCF_W-1:0] req_data;
+  wire                victim_ready_valid;
+  wire [VICTIM_W-1:0] victim_ready_index;
+  wire                victim_ready_dirty;
+  wire                victim_lent_clear;
+  wire [VICTIM_W-1:0] victim_lent_index;
+  wire                fill_read;
+  wire [  MISS_W-1:0] fill_read_index;
+  wire [ VICTIMS-1:0] victim_data_ready;
+  wire                pipe_idle;
 
-  el_fcache_pipe u_pipe (
+  el_fcache_pipe #(
+      .MISSES  (MISSES),
+      .PARKS   (PARKS),
+      .OWNERS  (OWNERS),
+      .VICTIMS (VICTIMS),
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .COUNT_W (COUNT_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_pipe (
       .clk               (clk),
       .rst_n             (rst_n),
       .l1_valid          (l1_valid),
@@ -313,7 +382,7 @@ module el_fcache (
   );
 
   // Records from el_rsm go to a queue of their own
-  wire [EL_PTYPE_W-1:0] cmd_ptype = cmd_data[EL_FCQ_PKT_LSB+EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
+  wire [EL_PTYPE_W-1:0] cmd_ptype = cmd_data[FCQ_PKT_LSB+EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
   wire cmd_from_rsm = (cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_DELIVER) &&
       ((cmd_ptype == EL_PTYPE_REINJECT) || (cmd_ptype == EL_PTYPE_HOLD_NAK));
   wire cmd_valid = pipe_cmd_valid && !cmd_from_rsm;
@@ -322,17 +391,27 @@ module el_fcache (
   // ==========================================================================
   // Context store
   // ==========================================================================
-  wire                      wb_read;
-  wire [EL_FC_VICTIM_W-1:0] wb_victim;
-  wire                      wb_grant;
-  wire [      EL_CTX_W-1:0] wb_ctx;
-  wire                      sweep_read_valid;
-  wire [     EL_FLOW_W-1:0] sweep_read_flow;
-  wire [ EL_FC_FP_HI_W-1:0] sweep_read_fp;
-  wire [      EL_CTX_W-1:0] sweep_read_ctx;
-  wire                      ctx_idle;
+  wire                wb_read;
+  wire [VICTIM_W-1:0] wb_victim;
+  wire                wb_grant;
+  wire [EL_CTX_W-1:0] wb_ctx;
+  wire                sweep_read_valid;
+  wire [  FLOW_W-1:0] sweep_read_flow;
+  wire [ FP_HI_W-1:0] sweep_read_fp;
+  wire [EL_CTX_W-1:0] sweep_read_ctx;
+  wire                ctx_idle;
 
-  el_fcache_ctx u_ctx (
+  el_fcache_ctx #(
+      .MISSES  (MISSES),
+      .VICTIMS (VICTIMS),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_ctx (
       .clk               (clk),
       .rst_n             (rst_n),
       .enable            (!init_busy),
@@ -373,7 +452,7 @@ module el_fcache (
       .tcp_rsm_flow      (tcp_rsm_flow),
       .tcp_rsm_ctx       (tcp_rsm_ctx),
       .fill_we           (fill_we),
-      .fill_miss         (ftbl_rsp_tag[EL_FC_MISS_W-1:0]),
+      .fill_miss         (ftbl_rsp_tag[MISS_W-1:0]),
       .fill_ctx          (ftbl_rsp_ctx),
       .fill_read         (fill_read),
       .fill_read_index   (fill_read_index),
@@ -401,7 +480,12 @@ module el_fcache (
   // ==========================================================================
   wire sweep_idle;
 
-  el_fcache_sweep u_sweep (
+  el_fcache_sweep #(
+      .WAY_W (WAY_W),
+      .SET_W (SET_W),
+      .FP_W  (FP_W),
+      .FLOW_W(FLOW_W)
+  ) u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_hold_timeout(cfg_hold_timeout),
@@ -425,16 +509,16 @@ module el_fcache (
   // Table requests, in pipeline order
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                reqq_in_ready;
-  wire [EL_FC_FTQ_COUNT_W-1:0] reqq_count;
+  wire                   reqq_in_ready;
+  wire [FTQ_COUNT_W-1:0] reqq_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                reqq_valid;
-  wire                reqq_pop;
-  wire [EL_FCF_W-1:0] reqq_head;
+  wire                   reqq_valid;
+  wire                   reqq_pop;
+  wire [      FCF_W-1:0] reqq_head;
 
   el_fifo_sram #(
-      .WIDTH(EL_FCF_W),
-      .DEPTH(EL_FC_FTQ)
+      .WIDTH(FCF_W),
+      .DEPTH(FTQ_DEPTH)
   ) u_reqq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -451,21 +535,21 @@ module el_fcache (
   // A clean victim is not written: its acknowledge enters the response queue
   // at once, in the place of the table's.
   reg                      send_valid;
-  reg  [     EL_FCF_W-1:0] send_word;
+  reg  [        FCF_W-1:0] send_word;
   reg  [     EL_CTX_W-1:0] send_ctx;
   reg                      send_fetch;
-  reg  [EL_FC_VICTIMS-1:0] victim_dirty;
+  reg  [      VICTIMS-1:0] victim_dirty;
 
   wire [EL_FTQ_KIND_W-1:0] head_kind = reqq_head[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
   wire                     head_write = head_kind == EL_FTQ_WRITE;
-  assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:EL_FC_VICTIM_W];
+  assign wb_victim = reqq_head[EL_FCF_TAG_LSB+:VICTIM_W];
   // the send register takes the next request in the cycle its own is accepted
   wire send_free = !send_fetch && (!send_valid || ftbl_req_ready);
   wire head_victim_ready = send_free && reqq_valid && head_write && victim_data_ready[wb_victim];
   assign wb_read = head_victim_ready && victim_dirty[wb_victim];
   assign ack_local = head_victim_ready && !victim_dirty[wb_victim] && rspq_in_ready;
   assign ack_word = {
-    {EL_SLOT_W{1'b0}}, EL_LKS_HIT, reqq_head[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W], EL_FTQ_WRITE
+    {SLOT_W{1'b0}}, EL_LKS_HIT, reqq_head[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W], EL_FTQ_WRITE
   };
   assign reqq_pop = send_free && reqq_valid && (!head_write || (wb_read && wb_grant) || ack_local);
 
@@ -498,9 +582,9 @@ module el_fcache (
   assign ftbl_req_key = send_word[EL_FCF_KEY_LSB+:EL_KEY_W];
   assign ftbl_req_bucket1 = send_word[EL_FCF_B1_LSB+:EL_BUCKET_W];
   assign ftbl_req_bucket2 = send_word[EL_FCF_B2_LSB+:EL_BUCKET_W];
-  assign ftbl_req_fp = send_word[EL_FCF_FP_LSB+:EL_FP_W];
-  assign ftbl_req_create = send_word[EL_FCF_CREATE];
-  assign ftbl_req_slot = send_word[EL_FCF_SLOT_LSB+:EL_SLOT_W];
+  assign ftbl_req_fp = send_word[EL_FCF_FP_LSB+:FP_W];
+  assign ftbl_req_create = send_word[FCF_CREATE];
+  assign ftbl_req_slot = send_word[FCF_SLOT_LSB+:SLOT_W];
   assign ftbl_req_ctx = send_ctx;
 
   assign idle = pipe_idle && ctx_idle && sweep_idle && !reqq_valid && !send_valid &&

@@ -6,55 +6,87 @@
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
-module el_fcache_credit (
+module el_fcache_credit #(
+    parameter integer MISSES = EL_FC_MISSES,
+    parameter integer PARKS = EL_FC_PARKS,
+    parameter integer OWNERS = EL_FC_OWNERS,
+    parameter integer NODES = EL_FC_NODES,
+    parameter integer OWNER_W = EL_FC_OWNER_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer WAY_W = EL_FC_WAY_W,
+    parameter integer SET_W = EL_CACHE_SET_W,
+    parameter integer FP_W = EL_FP_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer FLOW_W = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer PARK_COUNT_W = $clog2(PARKS + 1),
+    parameter integer MISS_COUNT_W = $clog2(MISSES + 1),
+    parameter integer NODE_COUNT_W = $clog2(NODES + 1),
+    parameter integer FCP_W        = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W)
+) (
     input wire clk,
     input wire rst_n,
 
     // operations in L1 to L3 and the command register
-    input wire                l1_valid,
-    input wire [EL_FCP_W-1:0] l1_op,
-    input wire                l2_valid,
-    input wire [EL_FCP_W-1:0] l2_op,
-    input wire                l3_valid,
-    input wire [EL_FCP_W-1:0] l3_op,
-    input wire                cmd_valid,
+    input wire             l1_valid,
+    input wire [FCP_W-1:0] l1_op,
+    input wire             l2_valid,
+    input wire [FCP_W-1:0] l2_op,
+    input wire             l3_valid,
+    input wire [FCP_W-1:0] l3_op,
+    input wire             cmd_valid,
 
     // owner state
-    input wire [               EL_FC_OWNERS-1:0] own_held_due,
-    input wire [               EL_FC_OWNERS-1:0] own_replay,
-    input wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set,
-    input wire [                            7:0] free_nodes,
-    input wire [                            5:0] free_misses,
-    input wire [         EL_FC_PARK_COUNT_W-1:0] free_parks,
+    input wire [      OWNERS-1:0] own_held_due,
+    input wire [      OWNERS-1:0] own_replay,
+    input wire [OWNERS*SET_W-1:0] own_set,
+    input wire [NODE_COUNT_W-1:0] free_nodes,
+    input wire [MISS_COUNT_W-1:0] free_misses,
+    input wire [PARK_COUNT_W-1:0] free_parks,
 
     // head of the response queue
-    input  wire [  EL_FTQ_TAG_W-1:0] rsp_tag,
-    input  wire [ EL_FTQ_KIND_W-1:0] rsp_kind,
-    output wire [EL_CACHE_SET_W-1:0] rsp_set,
+    input wire [EL_FTQ_TAG_W-1:0] rsp_tag,
+    input wire [EL_FTQ_KIND_W-1:0] rsp_kind,
+    output wire [SET_W-1:0] rsp_set,
 
     // issue support
-    output wire                      lookup_room,
-    output wire                      node_room,
-    output wire                      park_room,
-    output wire                      replay_valid,
-    output wire [ EL_FC_OWNER_W-1:0] replay_owner,
-    output wire [EL_CACHE_SET_W-1:0] replay_set,
-    output wire                      retry_valid,
-    output wire [ EL_FC_OWNER_W-1:0] retry_owner,
-    output wire [EL_CACHE_SET_W-1:0] retry_set,
-    output wire [               2:0] ops_in_flight
+    output wire               lookup_room,
+    output wire               node_room,
+    output wire               park_room,
+    output wire               replay_valid,
+    output wire [OWNER_W-1:0] replay_owner,
+    output wire [  SET_W-1:0] replay_set,
+    output wire               retry_valid,
+    output wire [OWNER_W-1:0] retry_owner,
+    output wire [  SET_W-1:0] retry_set,
+    output wire [        2:0] ops_in_flight
 );
+
+  // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer MISS_ROOM_W = (MISS_COUNT_W > 3) ? MISS_COUNT_W : 3;
+  localparam integer NODE_ROOM_W = (NODE_COUNT_W > 3) ? NODE_COUNT_W : 3;
+  localparam integer PARK_ROOM_W = (PARK_COUNT_W > 3) ? PARK_COUNT_W : 3;
+
+  // Fields move by the width difference from the include file
+  localparam integer WAY_SHIFT = WAY_W - EL_FC_WAY_W;
+  localparam integer SET_SHIFT = SET_W - EL_CACHE_SET_W;
+  localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
+
+  localparam integer FCP_OWNER_LSB = EL_FCP_OWNER_LSB + SET_SHIFT + WAY_SHIFT;
+  localparam integer FCP_PORTOP_LSB = EL_FCP_PORTOP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
 
   // only the kind, owner and port operation of each stage are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [EL_FCP_W-1:0] unused_ops = l1_op ^ l2_op ^ l3_op;
+  wire [FCP_W-1:0] unused_ops = l1_op ^ l2_op ^ l3_op;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
   wire [EL_FCO_W-1:0] l3_kind = l3_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [EL_FC_OWNER_W-1:0] l3_owner = l3_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
+  wire [OWNER_W-1:0] l2_owner = l2_op[FCP_OWNER_LSB+:OWNER_W];
+  wire [OWNER_W-1:0] l3_owner = l3_op[FCP_OWNER_LSB+:OWNER_W];
+  wire [EL_FCOP_W-1:0] l2_portop = l2_op[FCP_PORTOP_LSB+:EL_FCOP_W];
 
   // ==========================================================================
   // Credits
@@ -66,10 +98,10 @@ module el_fcache_credit (
   wire l2_pusher = l2_valid && ((l2_kind == EL_FCO_LOOKUP) || (l2_kind == EL_FCO_TIMER));
   wire l3_pusher = l3_valid && ((l3_kind == EL_FCO_LOOKUP) || (l3_kind == EL_FCO_TIMER));
   wire l1_park = l1_valid && (l1_kind == EL_FCO_PORT) &&
-      (l1_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
+      (l1_op[FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
   wire l2_park = l2_valid && (l2_kind == EL_FCO_PORT) && (l2_portop == EL_FCOP_PARK);
   wire l3_park = l3_valid && (l3_kind == EL_FCO_PORT) &&
-      (l3_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
+      (l3_op[FCP_PORTOP_LSB+:EL_FCOP_W] == EL_FCOP_PARK);
 
   // lookups and parks that left L3 in the last cycle, not yet in the counts
   reg l4_lookup;
@@ -91,28 +123,31 @@ module el_fcache_credit (
   wire [2:0] parks_later = {2'd0, l2_park} + {2'd0, l3_park} + {2'd0, l4_park};
 
   // one lookup beyond those in flight must still find a free entry and node
-  wire lookup_room_l1 = free_misses > ({3'd0, lookups_later} + 6'd1);
-  wire lookup_room_no_l1 = free_misses > {3'd0, lookups_later};
-  wire node_room_l1 = free_nodes > ({5'd0, pushers_later} + 8'd1);
-  wire node_room_no_l1 = free_nodes > {5'd0, pushers_later};
-  wire [EL_FC_PARK_COUNT_W-1:0] parks_later_wide = {{(EL_FC_PARK_COUNT_W - 3) {1'b0}}, parks_later};
-  wire park_room_l1 = free_parks > (parks_later_wide + 1'b1);
-  wire park_room_no_l1 = free_parks > parks_later_wide;
+  wire [MISS_ROOM_W-1:0] misses_wide = free_misses;
+  wire [MISS_ROOM_W-1:0] lookups_later_wide = {{(MISS_ROOM_W - 3) {1'b0}}, lookups_later};
+  wire lookup_room_l1 = misses_wide > (lookups_later_wide + 1'b1);
+  wire lookup_room_no_l1 = misses_wide > lookups_later_wide;
+  wire [NODE_ROOM_W-1:0] nodes_wide = free_nodes;
+  wire [NODE_ROOM_W-1:0] pushers_later_wide = {{(NODE_ROOM_W - 3) {1'b0}}, pushers_later};
+  wire node_room_l1 = nodes_wide > (pushers_later_wide + 1'b1);
+  wire node_room_no_l1 = nodes_wide > pushers_later_wide;
+  wire [PARK_ROOM_W-1:0] parks_wide = free_parks;
+  wire [PARK_ROOM_W-1:0] parks_later_wide = {{(PARK_ROOM_W - 3) {1'b0}}, parks_later};
+  wire park_room_l1 = parks_wide > (parks_later_wide + 1'b1);
+  wire park_room_no_l1 = parks_wide > parks_later_wide;
 
   assign lookup_room = l1_lookup ? lookup_room_l1 : lookup_room_no_l1;
   assign node_room   = l1_pusher ? node_room_l1 : node_room_no_l1;
   assign park_room   = l1_park ? park_room_l1 : park_room_no_l1;
 
   // one replay or retry per owner in flight
-  wire [EL_FC_OWNERS-1:0] owner_in_flight;
+  wire [OWNERS-1:0] owner_in_flight;
   genvar flight_index;
   generate
-    for (
-        flight_index = 0; flight_index < EL_FC_OWNERS; flight_index = flight_index + 1
-    ) begin : g_flight
+    for (flight_index = 0; flight_index < OWNERS; flight_index = flight_index + 1) begin : g_flight
       assign owner_in_flight[flight_index] =
           (l1_valid && ((l1_kind == EL_FCO_REPLAY) || (l1_kind == EL_FCO_RETRY)) &&
-           (l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] == flight_index)) ||
+           (l1_op[FCP_OWNER_LSB+:OWNER_W] == flight_index)) ||
           (l2_valid && ((l2_kind == EL_FCO_REPLAY) || (l2_kind == EL_FCO_RETRY)) &&
            (l2_owner == flight_index)) ||
           (l3_valid && ((l3_kind == EL_FCO_REPLAY) || (l3_kind == EL_FCO_RETRY)) &&
@@ -120,31 +155,31 @@ module el_fcache_credit (
     end
   endgenerate
 
-  wire [EL_FC_OWNERS-1:0] replay_ready = own_replay & ~owner_in_flight;
-  wire [EL_FC_OWNERS-1:0] retry_ready = own_held_due & ~owner_in_flight;
+  wire [OWNERS-1:0] replay_ready = own_replay & ~owner_in_flight;
+  wire [OWNERS-1:0] retry_ready = own_held_due & ~owner_in_flight;
 
-  reg [EL_FC_OWNER_W-1:0] replay_pick;
-  reg [EL_FC_OWNER_W-1:0] retry_pick;
+  reg [OWNER_W-1:0] replay_pick;
+  reg [OWNER_W-1:0] retry_pick;
   integer pick_index;
   always @* begin
-    replay_pick = {EL_FC_OWNER_W{1'b0}};
-    retry_pick  = {EL_FC_OWNER_W{1'b0}};
-    for (pick_index = EL_FC_OWNERS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (replay_ready[pick_index]) replay_pick = pick_index[EL_FC_OWNER_W-1:0];
-      if (retry_ready[pick_index]) retry_pick = pick_index[EL_FC_OWNER_W-1:0];
+    replay_pick = {OWNER_W{1'b0}};
+    retry_pick  = {OWNER_W{1'b0}};
+    for (pick_index = OWNERS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (replay_ready[pick_index]) replay_pick = pick_index[OWNER_W-1:0];
+      if (retry_ready[pick_index]) retry_pick = pick_index[OWNER_W-1:0];
     end
   end
 
   assign replay_valid = |replay_ready;
   assign replay_owner = replay_pick;
-  assign replay_set = own_set[replay_pick*EL_CACHE_SET_W+:EL_CACHE_SET_W];
+  assign replay_set = own_set[replay_pick*SET_W+:SET_W];
   assign retry_valid = |retry_ready;
   assign retry_owner = retry_pick;
-  assign retry_set = own_set[retry_pick*EL_CACHE_SET_W+:EL_CACHE_SET_W];
+  assign retry_set = own_set[retry_pick*SET_W+:SET_W];
 
   assign rsp_set = (rsp_kind == EL_FTQ_LOOKUP) ?
-      own_set[rsp_tag[EL_FC_OWNER_W-1:0]*EL_CACHE_SET_W+:EL_CACHE_SET_W] :
-      (rsp_kind == EL_FTQ_DELETE) ? rsp_tag[EL_FLOW_W-1:EL_FC_WAY_W] : {EL_CACHE_SET_W{1'b0}};
+      own_set[rsp_tag[OWNER_W-1:0]*SET_W+:SET_W] :
+      (rsp_kind == EL_FTQ_DELETE) ? rsp_tag[FLOW_W-1:WAY_W] : {SET_W{1'b0}};
 
   assign ops_in_flight = {2'd0, l1_valid} + {2'd0, l2_valid} + {2'd0, l3_valid} + {2'd0, cmd_valid};
 

@@ -7,7 +7,20 @@
 `include "el_fcache_defs.vh"
 `include "el_rsm_defs.vh"
 
-module el_fcache_ctx (
+module el_fcache_ctx #(
+    parameter integer MISSES = EL_FC_MISSES,
+    parameter integer VICTIMS = EL_FC_VICTIMS,
+    parameter integer MISS_W = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer WAY_W = EL_FC_WAY_W,
+    parameter integer SET_W = EL_CACHE_SET_W,
+    parameter integer FP_W = EL_FP_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer FLOW_W = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer FP_HI_W = FP_W - SET_W,
+    parameter integer FCQ_W    = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W)
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,20 +30,20 @@ module el_fcache_ctx (
     // commands from the pipeline, records from el_rsm apart
     input  wire                         cmd_valid,
     input  wire                         rsm_cmd_valid,
-    input  wire [         EL_FCQ_W-1:0] cmd_data,
+    input  wire [            FCQ_W-1:0] cmd_data,
     output wire [                  3:0] cmd_count,
     output wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count,
 
     // client ports
     input  wire                     tcp_ctx_valid,
     output wire                     tcp_ctx_ready,
-    input  wire [    EL_FLOW_W-1:0] tcp_ctx_flow,
+    input  wire [       FLOW_W-1:0] tcp_ctx_flow,
     input  wire [EL_CTX_MASK_W-1:0] tcp_ctx_mask,
     input  wire [     EL_CTX_W-1:0] tcp_ctx_data,
     input  wire                     disp_ctx_valid,
     output wire                     disp_ctx_ready,
     input  wire                     disp_ctx_write,
-    input  wire [    EL_FLOW_W-1:0] disp_ctx_flow,
+    input  wire [       FLOW_W-1:0] disp_ctx_flow,
     input  wire [EL_CTX_MASK_W-1:0] disp_ctx_mask,
     input  wire [     EL_CTX_W-1:0] disp_ctx_data,
     output reg                      disp_ctx_rvalid,
@@ -38,77 +51,113 @@ module el_fcache_ctx (
     input  wire                     act_ctx_valid,
     output wire                     act_ctx_ready,
     input  wire                     act_ctx_record,
-    input  wire [    EL_FLOW_W-1:0] act_ctx_flow,
+    input  wire [       FLOW_W-1:0] act_ctx_flow,
     input  wire [   EL_EPOCH_W-1:0] act_ctx_epoch,
     input  wire [EL_CTX_MASK_W-1:0] act_ctx_mask,
     input  wire [     EL_CTX_W-1:0] act_ctx_data,
 
     // delivery to el_tcp
-    output wire                 tcp_valid,
-    input  wire                 tcp_ready,
-    output wire [ EL_PKT_W-1:0] tcp_pkt,
-    output wire [EL_FLOW_W-1:0] tcp_flow,
-    output wire [ EL_CTX_W-1:0] tcp_ctx,
-    output wire [ EL_LKS_W-1:0] tcp_status,
+    output wire                tcp_valid,
+    input  wire                tcp_ready,
+    output wire [EL_PKT_W-1:0] tcp_pkt,
+    output wire [  FLOW_W-1:0] tcp_flow,
+    output wire [EL_CTX_W-1:0] tcp_ctx,
+    output wire [EL_LKS_W-1:0] tcp_status,
 
     // delivery of el_rsm records to el_tcp
-    output wire                 tcp_rsm_valid,
-    input  wire                 tcp_rsm_ready,
-    output wire [ EL_PKT_W-1:0] tcp_rsm_pkt,
-    output wire [EL_FLOW_W-1:0] tcp_rsm_flow,
-    output wire [ EL_CTX_W-1:0] tcp_rsm_ctx,
+    output wire                tcp_rsm_valid,
+    input  wire                tcp_rsm_ready,
+    output wire [EL_PKT_W-1:0] tcp_rsm_pkt,
+    output wire [  FLOW_W-1:0] tcp_rsm_flow,
+    output wire [EL_CTX_W-1:0] tcp_rsm_ctx,
 
     // fill data from the table
-    input  wire                    fill_we,
-    input  wire [EL_FC_MISS_W-1:0] fill_miss,
-    input  wire [    EL_CTX_W-1:0] fill_ctx,
-    output reg                     fill_read,
-    output reg  [EL_FC_MISS_W-1:0] fill_read_index,
+    input  wire                fill_we,
+    input  wire [  MISS_W-1:0] fill_miss,
+    input  wire [EL_CTX_W-1:0] fill_ctx,
+    output reg                 fill_read,
+    output reg  [  MISS_W-1:0] fill_read_index,
 
     // victim data for write-backs
-    input  wire                      wb_read,
-    input  wire [EL_FC_VICTIM_W-1:0] wb_victim,
-    output wire                      wb_grant,
-    output wire [      EL_CTX_W-1:0] wb_ctx,
-    output reg                       victim_ready_valid,
-    output reg  [EL_FC_VICTIM_W-1:0] victim_ready_index,
-    output reg                       victim_ready_dirty,
-    output reg                       victim_lent_clear,
-    output reg  [EL_FC_VICTIM_W-1:0] victim_lent_index,
+    input  wire                wb_read,
+    input  wire [VICTIM_W-1:0] wb_victim,
+    output wire                wb_grant,
+    output wire [EL_CTX_W-1:0] wb_ctx,
+    output reg                 victim_ready_valid,
+    output reg  [VICTIM_W-1:0] victim_ready_index,
+    output reg                 victim_ready_dirty,
+    output reg                 victim_lent_clear,
+    output reg  [VICTIM_W-1:0] victim_lent_index,
 
     // resident sweep reads
-    output reg                      sweep_valid,
-    output reg  [    EL_FLOW_W-1:0] sweep_flow,
-    output reg  [EL_FC_FP_HI_W-1:0] sweep_fp,
-    output wire [     EL_CTX_W-1:0] sweep_ctx,
+    output reg                 sweep_valid,
+    output reg  [  FLOW_W-1:0] sweep_flow,
+    output reg  [ FP_HI_W-1:0] sweep_fp,
+    output wire [EL_CTX_W-1:0] sweep_ctx,
 
     // handle filled with a flow
-    output reg                  install_valid,
-    output reg  [EL_FLOW_W-1:0] install_flow,
+    output reg              install_valid,
+    output reg [FLOW_W-1:0] install_flow,
 
     output wire copy_busy,
     output wire idle
 );
 
   // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer BANK_ADDR_W = FLOW_W - EL_FC_BANK_W;
+  localparam integer BANK_WORDS = 1 << BANK_ADDR_W;
+
+  // Fields move by the width difference from the include file
+  localparam integer SLOT_SHIFT = SLOT_W - EL_SLOT_W;
+  localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
+  localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+  localparam integer MISS_SHIFT = MISS_W - EL_FC_MISS_W;
+
+  localparam integer FCQ_STATUS_LSB = EL_FCQ_STATUS_LSB + FLOW_SHIFT;
+  localparam integer FCQ_PKT_LSB = EL_FCQ_PKT_LSB + FLOW_SHIFT;
+  localparam integer FCQ_EVICT = EL_FCQ_EVICT + FLOW_SHIFT;
+  localparam integer FCQ_VICTIM_LSB = EL_FCQ_VICTIM_LSB + FLOW_SHIFT;
+  localparam integer FCQ_FROM_VICT = EL_FCQ_FROM_VICT + FLOW_SHIFT + VICTIM_SHIFT;
+  localparam integer FCQ_SRC_LSB = EL_FCQ_SRC_LSB + FLOW_SHIFT + VICTIM_SHIFT;
+  localparam integer FCQ_SLOT_LSB = EL_FCQ_SLOT_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT;
+  localparam integer FCQ_FP_LSB     = EL_FCQ_FP_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT;
+
+  // ==========================================================================
+  // Bank and bank word of a flow handle
+  // ==========================================================================
+  // The bank is the low set bits, the word the other set bits and the way.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [EL_FC_BANK_W-1:0] bank_of(input [FLOW_W-1:0] flow);
+    bank_of = flow[WAY_W+:EL_FC_BANK_W];
+  endfunction
+
+  function automatic [BANK_ADDR_W-1:0] bank_addr_of(input [FLOW_W-1:0] flow);
+    reg [FLOW_W-1:0] joined;
+    begin
+      joined = ((flow >> (WAY_W + EL_FC_BANK_W)) << WAY_W) |
+          {{(FLOW_W - WAY_W) {1'b0}}, flow[WAY_W-1:0]};
+      bank_addr_of = joined[BANK_ADDR_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
   // Command queue
   // ==========================================================================
-  localparam integer REQ_TCP = 0;
-  localparam integer REQ_DISP = 1;
-  localparam integer REQ_ACT = 2;
-  localparam integer REQ_INT = 3;
-  localparam integer OUT_W = EL_PKT_W + EL_FLOW_W + EL_CTX_W + EL_LKS_W;
+  localparam integer OUT_W = EL_PKT_W + FLOW_W + EL_CTX_W + EL_LKS_W;
 
-  wire                cmdq_valid;
-  wire                cmdq_pop;
-  wire [EL_FCQ_W-1:0] cmdq_head;
+  wire             cmdq_valid;
+  wire             cmdq_pop;
+  wire [FCQ_W-1:0] cmdq_head;
   // the pipeline issues only with room for three commands ahead of its own
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                cmdq_in_ready;
+  wire             cmdq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo #(
-      .WIDTH(EL_FCQ_W),
+      .WIDTH(FCQ_W),
       .DEPTH(EL_FC_CMDQ)
   ) u_cmdq (
       .clk      (clk),
@@ -122,30 +171,30 @@ module el_fcache_ctx (
       .count    (cmd_count)
   );
 
-  wire [      EL_FCC_W-1:0] head_kind = cmdq_head[EL_FCQ_KIND_LSB+:EL_FCC_W];
-  wire [     EL_FLOW_W-1:0] head_flow = cmdq_head[EL_FCQ_FLOW_LSB+:EL_FLOW_W];
-  wire [      EL_LKS_W-1:0] head_status = cmdq_head[EL_FCQ_STATUS_LSB+:EL_LKS_W];
-  wire [      EL_PKT_W-1:0] head_pkt = cmdq_head[EL_FCQ_PKT_LSB+:EL_PKT_W];
-  wire                      head_evict = cmdq_head[EL_FCQ_EVICT];
-  wire [EL_FC_VICTIM_W-1:0] head_victim = cmdq_head[EL_FCQ_VICTIM_LSB+:EL_FC_VICTIM_W];
-  wire                      head_from_victim = cmdq_head[EL_FCQ_FROM_VICT];
-  wire [  EL_FC_MISS_W-1:0] head_src = cmdq_head[EL_FCQ_SRC_LSB+:EL_FC_MISS_W];
-  wire [     EL_SLOT_W-1:0] head_slot = cmdq_head[EL_FCQ_SLOT_LSB+:EL_SLOT_W];
-  wire [ EL_FC_FP_HI_W-1:0] head_fp = cmdq_head[EL_FCQ_FP_LSB+:EL_FC_FP_HI_W];
+  wire [EL_FCC_W-1:0] head_kind = cmdq_head[EL_FCQ_KIND_LSB+:EL_FCC_W];
+  wire [  FLOW_W-1:0] head_flow = cmdq_head[EL_FCQ_FLOW_LSB+:FLOW_W];
+  wire [EL_LKS_W-1:0] head_status = cmdq_head[FCQ_STATUS_LSB+:EL_LKS_W];
+  wire [EL_PKT_W-1:0] head_pkt = cmdq_head[FCQ_PKT_LSB+:EL_PKT_W];
+  wire                head_evict = cmdq_head[FCQ_EVICT];
+  wire [VICTIM_W-1:0] head_victim = cmdq_head[FCQ_VICTIM_LSB+:VICTIM_W];
+  wire                head_from_victim = cmdq_head[FCQ_FROM_VICT];
+  wire [  MISS_W-1:0] head_src = cmdq_head[FCQ_SRC_LSB+:MISS_W];
+  wire [  SLOT_W-1:0] head_slot = cmdq_head[FCQ_SLOT_LSB+:SLOT_W];
+  wire [ FP_HI_W-1:0] head_fp = cmdq_head[FCQ_FP_LSB+:FP_HI_W];
 
   // ==========================================================================
   // Queue of el_rsm records
   // ==========================================================================
   // Records from el_rsm pass the packet records on a queue and delivery port
   // of their own, so el_tcp can take them while it holds packet records back.
-  localparam integer RSM_W = EL_FLOW_W + EL_PKT_W;
+  localparam integer RSM_W = FLOW_W + EL_PKT_W;
 
-  wire                 rsmq_valid;
-  wire                 rsmq_pop;
-  wire [    RSM_W-1:0] rsmq_head;
+  wire             rsmq_valid;
+  wire             rsmq_pop;
+  wire [RSM_W-1:0] rsmq_head;
   // el_fcache_issue issues a record only with room for it here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 rsmq_in_ready;
+  wire             rsmq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo #(
@@ -156,49 +205,49 @@ module el_fcache_ctx (
       .rst_n    (rst_n),
       .in_valid (rsm_cmd_valid),
       .in_ready (rsmq_in_ready),
-      .in_data  ({cmd_data[EL_FCQ_FLOW_LSB+:EL_FLOW_W], cmd_data[EL_FCQ_PKT_LSB+:EL_PKT_W]}),
+      .in_data  ({cmd_data[EL_FCQ_FLOW_LSB+:FLOW_W], cmd_data[FCQ_PKT_LSB+:EL_PKT_W]}),
       .out_valid(rsmq_valid),
       .out_ready(rsmq_pop),
       .out_data (rsmq_head),
       .count    (rsm_count)
   );
 
-  wire [EL_FLOW_W-1:0] rsmq_flow = rsmq_head[EL_PKT_W+:EL_FLOW_W];
-  wire [ EL_PKT_W-1:0] rsmq_pkt = rsmq_head[0+:EL_PKT_W];
+  wire [  FLOW_W-1:0] rsmq_flow = rsmq_head[EL_PKT_W+:FLOW_W];
+  wire [EL_PKT_W-1:0] rsmq_pkt = rsmq_head[0+:EL_PKT_W];
 
   // ==========================================================================
   // Delivery queues toward el_tcp (section below the banks)
   // ==========================================================================
-  reg                       out_push;
-  reg  [         OUT_W-1:0] out_word;
+  reg                 out_push;
+  reg  [   OUT_W-1:0] out_word;
   // deliveries start only with room in this queue
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      out_in_ready;
+  wire                out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      out_valid;
-  wire [         OUT_W-1:0] out_head;
-  wire [               1:0] out_count;
+  wire                out_valid;
+  wire [   OUT_W-1:0] out_head;
+  wire [         1:0] out_count;
 
   assign tcp_valid  = out_valid;
   assign tcp_pkt    = out_head[0+:EL_PKT_W];
-  assign tcp_flow   = out_head[EL_PKT_W+:EL_FLOW_W];
-  assign tcp_ctx    = out_head[EL_PKT_W+EL_FLOW_W+:EL_CTX_W];
-  assign tcp_status = out_head[EL_PKT_W+EL_FLOW_W+EL_CTX_W+:EL_LKS_W];
+  assign tcp_flow   = out_head[EL_PKT_W+:FLOW_W];
+  assign tcp_ctx    = out_head[EL_PKT_W+FLOW_W+:EL_CTX_W];
+  assign tcp_status = out_head[EL_PKT_W+FLOW_W+EL_CTX_W+:EL_LKS_W];
 
-  reg                       rsm_out_push;
-  reg  [         OUT_W-1:0] rsm_out_word;
+  reg              rsm_out_push;
+  reg  [OUT_W-1:0] rsm_out_word;
   // el_rsm records are read only with room in their queue
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      rsm_out_in_ready;
-  wire [         OUT_W-1:0] rsm_out_head;
+  wire             rsm_out_in_ready;
+  wire [OUT_W-1:0] rsm_out_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      rsm_out_valid;
-  wire [               1:0] rsm_out_count;
+  wire             rsm_out_valid;
+  wire [      1:0] rsm_out_count;
 
   assign tcp_rsm_valid = rsm_out_valid;
   assign tcp_rsm_pkt   = rsm_out_head[0+:EL_PKT_W];
-  assign tcp_rsm_flow  = rsm_out_head[EL_PKT_W+:EL_FLOW_W];
-  assign tcp_rsm_ctx   = rsm_out_head[EL_PKT_W+EL_FLOW_W+:EL_CTX_W];
+  assign tcp_rsm_flow  = rsm_out_head[EL_PKT_W+:FLOW_W];
+  assign tcp_rsm_ctx   = rsm_out_head[EL_PKT_W+FLOW_W+:EL_CTX_W];
 
   // ==========================================================================
   // Internal requester
@@ -206,12 +255,12 @@ module el_fcache_ctx (
   reg ib_valid;
   reg [EL_FCC_W-1:0] ib_kind;
   reg [EL_FC_BANK_W-1:0] ib_bank;
-  reg [EL_FLOW_W-1:0] ib_flow;
+  reg [FLOW_W-1:0] ib_flow;
   reg [EL_LKS_W-1:0] ib_status;
   reg [EL_PKT_W-1:0] ib_pkt;
-  reg [EL_FC_VICTIM_W-1:0] ib_victim;
-  reg [EL_SLOT_W-1:0] ib_slot;
-  reg [EL_FC_FP_HI_W-1:0] ib_fp;
+  reg [VICTIM_W-1:0] ib_victim;
+  reg [SLOT_W-1:0] ib_slot;
+  reg [FP_HI_W-1:0] ib_fp;
   reg ib_rsm;
 
   // evict half of an install done, install half next
@@ -232,8 +281,8 @@ module el_fcache_ctx (
   wire int_main = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
       ((head_kind != EL_FCC_DELIVER) || out_room);
   wire int_bank_req = int_rsm || int_main;
-  wire [EL_FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : head_flow;
-  wire [EL_FC_BANK_W-1:0] int_bank = int_flow[2+:EL_FC_BANK_W];
+  wire [FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : head_flow;
+  wire [EL_FC_BANK_W-1:0] int_bank = bank_of(int_flow);
   wire int_source_read = !int_rsm && (head_kind == EL_FCC_INSTALL) && !head_evict_now;
 
   wire [EL_FC_BANKS-1:0] bank_int_grant;
@@ -258,9 +307,9 @@ module el_fcache_ctx (
   // ==========================================================================
   // Banks
   // ==========================================================================
-  wire [EL_FC_BANK_W-1:0] tcp_bank = tcp_ctx_flow[2+:EL_FC_BANK_W];
-  wire [EL_FC_BANK_W-1:0] disp_bank = disp_ctx_flow[2+:EL_FC_BANK_W];
-  wire [EL_FC_BANK_W-1:0] act_bank = act_ctx_flow[2+:EL_FC_BANK_W];
+  wire [EL_FC_BANK_W-1:0] tcp_bank = bank_of(tcp_ctx_flow);
+  wire [EL_FC_BANK_W-1:0] disp_bank = bank_of(disp_ctx_flow);
+  wire [EL_FC_BANK_W-1:0] act_bank = bank_of(act_ctx_flow);
 
   wire [EL_FC_BANKS-1:0] bank_tcp_grant;
   wire [EL_FC_BANKS-1:0] bank_disp_grant;
@@ -277,7 +326,7 @@ module el_fcache_ctx (
   reg [EL_CTX_MASK_W-1:0] wb_mask[0:EL_FC_BANKS-1];
   reg [EL_CTX_W-1:0] wb_data[0:EL_FC_BANKS-1];
   reg [EL_EPOCH_W-1:0] wb_epoch[0:EL_FC_BANKS-1];
-  reg [8:0] wb_addr[0:EL_FC_BANKS-1];
+  reg [BANK_ADDR_W-1:0] wb_addr[0:EL_FC_BANKS-1];
 
   // bytes each write half applies, after the drop-record rules
   wire [EL_FC_BANKS*EL_CTX_MASK_W-1:0] bank_apply_mask;
@@ -286,18 +335,11 @@ module el_fcache_ctx (
   // ==========================================================================
   // Drop-record fields
   // ==========================================================================
-  localparam integer ACT_BYTE = EL_CTX_ACT_LSB / 8;
-  localparam integer EPOCH_BYTE = EL_CTX_EPOCH_LSB / 8;
-  localparam [EL_CTX_MASK_W-1:0] ACT_MASK = 64'd1 << ACT_BYTE;
-  localparam [EL_CTX_MASK_W-1:0] EPOCH_MASK = 64'd1 << EPOCH_BYTE;
-  localparam [EL_CTX_MASK_W-1:0] DROP0_MASK = 64'hF << (EL_CTX_DROPSEQ0_LSB / 8);
-  localparam [EL_CTX_MASK_W-1:0] DROP1_MASK = 64'hF << (EL_CTX_DROPSEQ1_LSB / 8);
-  localparam [EL_CTX_MASK_W-1:0] DROP_MASK = DROP0_MASK | DROP1_MASK;
 
   wire [EL_CTX_W-1:0] source_rdata;
 
   // dirty flag of every way, read by the evict half of an install
-  wire                   install_dirty = head_from_victim || (head_status == EL_LKS_NEW);
+  wire install_dirty = head_from_victim || (head_status == EL_LKS_NEW);
   wire [EL_FC_BANKS-1:0] bank_dirty;
 
   genvar bank_index;
@@ -305,10 +347,10 @@ module el_fcache_ctx (
     for (bank_index = 0; bank_index < EL_FC_BANKS; bank_index = bank_index + 1) begin : g_bank
       wire [3:0] bank_req;
       wire [3:0] bank_grant;
-      assign bank_req[REQ_TCP]  = enable && tcp_ctx_valid && (tcp_bank == bank_index);
-      assign bank_req[REQ_DISP] = enable && disp_ctx_valid && (disp_bank == bank_index);
-      assign bank_req[REQ_ACT]  = enable && act_ctx_valid && (act_bank == bank_index);
-      assign bank_req[REQ_INT]  = int_bank_req && (int_bank == bank_index);
+      assign bank_req[EL_FC_REQ_TCP]  = enable && tcp_ctx_valid && (tcp_bank == bank_index);
+      assign bank_req[EL_FC_REQ_DISP] = enable && disp_ctx_valid && (disp_bank == bank_index);
+      assign bank_req[EL_FC_REQ_ACT]  = enable && act_ctx_valid && (act_bank == bank_index);
+      assign bank_req[EL_FC_REQ_INT]  = int_bank_req && (int_bank == bank_index);
 
       wire bank_free = !wb_pending[bank_index] && !wb_hold[bank_index];
       wire [3:0] bank_arb_grant;
@@ -324,14 +366,14 @@ module el_fcache_ctx (
       );
 
       assign bank_grant = bank_free ? bank_arb_grant : 4'd0;
-      assign bank_tcp_grant[bank_index] = bank_grant[REQ_TCP];
-      assign bank_disp_grant[bank_index] = bank_grant[REQ_DISP];
-      assign bank_act_grant[bank_index] = bank_grant[REQ_ACT];
-      assign bank_int_grant[bank_index] = bank_grant[REQ_INT];
+      assign bank_tcp_grant[bank_index] = bank_grant[EL_FC_REQ_TCP];
+      assign bank_disp_grant[bank_index] = bank_grant[EL_FC_REQ_DISP];
+      assign bank_act_grant[bank_index] = bank_grant[EL_FC_REQ_ACT];
+      assign bank_int_grant[bank_index] = bank_grant[EL_FC_REQ_INT];
 
       // Granted request; its bank bits are this bank
       /* verilator lint_off UNUSEDSIGNAL */
-      reg [EL_FLOW_W-1:0] grant_flow;
+      reg [FLOW_W-1:0] grant_flow;
       /* verilator lint_on UNUSEDSIGNAL */
       reg grant_write;
       reg grant_read;
@@ -343,47 +385,47 @@ module el_fcache_ctx (
         grant_read  = 1'b0;
         grant_mask  = {EL_CTX_MASK_W{1'b1}};
         grant_data  = {EL_CTX_W{1'b0}};
-        if (bank_grant[REQ_TCP]) begin
-          grant_flow  = tcp_ctx_flow;
+        if (bank_grant[EL_FC_REQ_TCP]) begin
+          grant_flow = tcp_ctx_flow;
           grant_write = 1'b1;
-          grant_read  = 1'b1;
+          grant_read = 1'b1;
           // A new epoch takes el_tcp's ACT byte too. A drop record of the old
           // epoch can land after el_tcp read the context and before this
           // write, and el_tcp writes only the bytes it changed.
-          grant_mask  = tcp_ctx_mask | ((|(tcp_ctx_mask & EPOCH_MASK)) ? ACT_MASK : 64'd0);
-          grant_data  = tcp_ctx_data;
-        end else if (bank_grant[REQ_DISP]) begin
+          grant_mask  = tcp_ctx_mask | ((|(tcp_ctx_mask & EL_FC_EPOCH_MASK)) ? EL_FC_ACT_MASK : 64'd0);
+          grant_data = tcp_ctx_data;
+        end else if (bank_grant[EL_FC_REQ_DISP]) begin
           grant_flow  = disp_ctx_flow;
           grant_write = disp_ctx_write;
           grant_read  = 1'b1;
           grant_mask  = disp_ctx_mask;
           grant_data  = disp_ctx_data;
-        end else if (bank_grant[REQ_ACT]) begin
+        end else if (bank_grant[EL_FC_REQ_ACT]) begin
           grant_flow  = act_ctx_flow;
           grant_write = 1'b1;
           grant_read  = 1'b1;
           grant_mask  = act_ctx_mask;
           grant_data  = act_ctx_data;
-        end else if (bank_grant[REQ_INT]) begin
+        end else if (bank_grant[EL_FC_REQ_INT]) begin
           grant_flow  = int_flow;
           grant_write = int_source_read;
           grant_read  = !int_source_read;
         end
       end
 
-      wire [8:0] grant_addr = {grant_flow[EL_FLOW_W-1:4], grant_flow[1:0]};
+      wire [BANK_ADDR_W-1:0] grant_addr = bank_addr_of(grant_flow);
 
       // A drop record, and an el_tcp write of a DROPSEQ word, is compared with
       // the stored mark in a cycle of its own before its write half.
-      wire grant_compare = bank_grant[REQ_ACT] ? act_ctx_record :
-          (bank_grant[REQ_TCP] && (|(tcp_ctx_mask & DROP_MASK)));
+      wire grant_compare = bank_grant[EL_FC_REQ_ACT] ? act_ctx_record :
+          (bank_grant[EL_FC_REQ_TCP] && (|(tcp_ctx_mask & EL_FC_DROP_MASK)));
 
       // A client write marks the way dirty and an install sets the flag of
       // its source; the flag is written only where the bank word is written.
-      reg [EL_FC_BANK_WORDS-1:0] dirty_bits;
+      reg [BANK_WORDS-1:0] dirty_bits;
       always @(posedge clk) begin
         if ((|bank_grant) && grant_write) begin
-          dirty_bits[grant_addr] <= bank_grant[REQ_INT] ? install_dirty : 1'b1;
+          dirty_bits[grant_addr] <= bank_grant[EL_FC_REQ_INT] ? install_dirty : 1'b1;
         end
       end
       assign bank_dirty[bank_index] = dirty_bits[grant_addr];
@@ -437,7 +479,7 @@ module el_fcache_ctx (
       // el_tcp sets a mark only while it sees none, so this applies only
       // when a record landed after el_tcp read the context.
       wire [7:0] old_act = ram_rdata[EL_CTX_ACT_LSB+:8];
-      wire [7:0] new_act = wb_mask[bank_index][ACT_BYTE] ?
+      wire [7:0] new_act = wb_mask[bank_index][EL_FC_ACT_BYTE] ?
           wb_data[bank_index][EL_CTX_ACT_LSB+:8] : old_act;
       wire epoch_same = (ram_rdata[EL_CTX_EPOCH_LSB+:EL_EPOCH_W] == wb_epoch[bank_index]);
       wire marked0 = old_act[EL_CTXA_DROPV0] || ram_rdata[EL_CTX_TCP0_LSB+EL_TCPS_DROPV];
@@ -448,8 +490,8 @@ module el_fcache_ctx (
       wire record_keep1 = wb_record[bank_index] && marked1 && !mark_before[1];
       wire record_drop = wb_record[bank_index] && !epoch_same;
       wire [EL_CTX_MASK_W-1:0] apply_mask = record_drop ? {EL_CTX_MASK_W{1'b0}} :
-          (wb_mask[bank_index] & ~((tcp_keep0 || record_keep0) ? DROP0_MASK : 64'd0) &
-           ~((tcp_keep1 || record_keep1) ? DROP1_MASK : 64'd0));
+          (wb_mask[bank_index] & ~((tcp_keep0 || record_keep0) ? EL_FC_DROP0_MASK : 64'd0) &
+           ~((tcp_keep1 || record_keep1) ? EL_FC_DROP1_MASK : 64'd0));
       reg [EL_CTX_W-1:0] apply_data;
       always @* begin
         apply_data = wb_data[bank_index];
@@ -473,13 +515,13 @@ module el_fcache_ctx (
       always @* begin
         ram_wdata = ram_merge;
         if (wb_install[bank_index]) begin
-          ram_wdata[EL_CTX_SLOT_LSB+:EL_SLOT_W] = ib_slot;
+          ram_wdata[EL_CTX_SLOT_LSB+:SLOT_W] = ib_slot;
         end
       end
 
       el_ram_sp #(
           .WIDTH(EL_CTX_W),
-          .DEPTH(EL_FC_BANK_WORDS)
+          .DEPTH(BANK_WORDS)
       ) u_ram (
           .clk  (clk),
           .en   (wb_pending[bank_index] || (grant_read && |bank_grant)),
@@ -504,15 +546,15 @@ module el_fcache_ctx (
         end else begin
           wb_pending[bank_index] <= (|bank_grant) && grant_write && !grant_compare;
           wb_hold[bank_index]    <= (|bank_grant) && grant_compare;
-          wb_install[bank_index] <= bank_grant[REQ_INT] && int_source_read;
-          wb_tcp[bank_index]     <= bank_grant[REQ_TCP];
-          wb_record[bank_index]  <= bank_grant[REQ_ACT] && act_ctx_record;
+          wb_install[bank_index] <= bank_grant[EL_FC_REQ_INT] && int_source_read;
+          wb_tcp[bank_index]     <= bank_grant[EL_FC_REQ_TCP];
+          wb_record[bank_index]  <= bank_grant[EL_FC_REQ_ACT] && act_ctx_record;
         end
       end
 
       always @(posedge clk) begin
         if (|bank_grant) begin
-          wb_mask[bank_index]  <= bank_grant[REQ_INT] ? {EL_CTX_MASK_W{1'b0}} : grant_mask;
+          wb_mask[bank_index]  <= bank_grant[EL_FC_REQ_INT] ? {EL_CTX_MASK_W{1'b0}} : grant_mask;
           wb_data[bank_index]  <= grant_data;
           wb_epoch[bank_index] <= act_ctx_epoch;
           wb_addr[bank_index]  <= grant_addr;
@@ -530,7 +572,7 @@ module el_fcache_ctx (
   // ==========================================================================
   wire source_from_victim = head_from_victim;
   wire victim_read_int = (main_granted && int_source_read && source_from_victim) || head_copy;
-  reg [EL_FC_MISS_W-1:0] copy_miss;
+  reg [MISS_W-1:0] copy_miss;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -549,7 +591,7 @@ module el_fcache_ctx (
 
   el_ram_1r1w #(
       .WIDTH(EL_CTX_W),
-      .DEPTH(EL_FC_MISSES)
+      .DEPTH(MISSES)
   ) u_fill_ram (
       .clk  (clk),
       .re   (int_granted && int_source_read && !source_from_victim),
@@ -567,12 +609,11 @@ module el_fcache_ctx (
 
   el_ram_1r1w #(
       .WIDTH(EL_CTX_W),
-      .DEPTH(EL_FC_VICTIMS)
+      .DEPTH(VICTIMS)
   ) u_victim_ram (
       .clk(clk),
       .re(victim_read_int || wb_read),
-      .raddr(victim_read_int ? (head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0]) :
-                               wb_victim),
+      .raddr(victim_read_int ? (head_copy ? head_victim : head_src[VICTIM_W-1:0]) : wb_victim),
       .rdata(victim_rdata),
       .we(ib_evict_data),
       .waddr(ib_victim),
@@ -643,10 +684,10 @@ module el_fcache_ctx (
     victim_ready_index <= ib_victim;
     victim_ready_dirty <= ib_dirty;
     if (main_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];
-    victim_lent_index  <= head_copy ? head_victim : head_src[EL_FC_VICTIM_W-1:0];
-    fill_read_index    <= head_src;
-    sweep_flow         <= ib_flow;
-    sweep_fp           <= ib_fp;
+    victim_lent_index <= head_copy ? head_victim : head_src[VICTIM_W-1:0];
+    fill_read_index   <= head_src;
+    sweep_flow        <= ib_flow;
+    sweep_fp          <= ib_fp;
     // an untracked delivery carries the cause of a FULL, or zero, as its flow
     if (direct_go) begin
       out_word <= {head_status, {EL_CTX_W{1'b0}}, head_flow, head_pkt};
@@ -669,22 +710,22 @@ module el_fcache_ctx (
   // the write half applies, after the drop-record rules.
   function automatic [OUT_W-1:0] forward_word;
     input [OUT_W-1:0] word;
-    reg [EL_FLOW_W-1:0] flow;
+    reg [FLOW_W-1:0] flow;
     reg [EL_LKS_W-1:0] status;
     reg [EL_FC_BANK_W-1:0] bank;
-    reg [8:0] addr;
+    reg [BANK_ADDR_W-1:0] addr;
     integer byte_index;
     begin
       forward_word = word;
-      flow = word[EL_PKT_W+:EL_FLOW_W];
-      status = word[EL_PKT_W+EL_FLOW_W+EL_CTX_W+:EL_LKS_W];
-      bank = flow[2+:EL_FC_BANK_W];
-      addr = {flow[EL_FLOW_W-1:4], flow[1:0]};
+      flow = word[EL_PKT_W+:FLOW_W];
+      status = word[EL_PKT_W+FLOW_W+EL_CTX_W+:EL_LKS_W];
+      bank = bank_of(flow);
+      addr = bank_addr_of(flow);
       if (((status == EL_LKS_HIT) || (status == EL_LKS_NEW)) && wb_pending[bank] &&
           !wb_install[bank] && (wb_addr[bank] == addr)) begin
         for (byte_index = 0; byte_index < EL_CTX_MASK_W; byte_index = byte_index + 1) begin
           if (bank_apply_mask[bank*EL_CTX_MASK_W+byte_index]) begin
-            forward_word[EL_PKT_W+EL_FLOW_W+byte_index*8+:8] =
+            forward_word[EL_PKT_W+FLOW_W+byte_index*8+:8] =
                 bank_apply_data[bank*EL_CTX_W+byte_index*8+:8];
           end
         end
@@ -693,19 +734,19 @@ module el_fcache_ctx (
   endfunction
 
   // queue 0: command queue deliveries, queue 1: el_rsm records
-  wire [      1:0] queue_push = {rsm_out_push, out_push};
+  wire [        1:0] queue_push = {rsm_out_push, out_push};
   wire [2*OUT_W-1:0] queue_word = {rsm_out_word, out_word};
-  wire [      1:0] queue_pop = {tcp_rsm_valid && tcp_rsm_ready, tcp_valid && tcp_ready};
-  wire [      1:0] queue_valid;
-  wire [      1:0] queue_in_ready;
-  wire [      3:0] queue_count;
+  wire [        1:0] queue_pop = {tcp_rsm_valid && tcp_rsm_ready, tcp_valid && tcp_ready};
+  wire [        1:0] queue_valid;
+  wire [        1:0] queue_in_ready;
+  wire [        3:0] queue_count;
   wire [2*OUT_W-1:0] queue_head;
 
   genvar queue_index;
   generate
     for (queue_index = 0; queue_index < 2; queue_index = queue_index + 1) begin : g_queue
       reg  [      1:0] slot_valid;
-      reg  [OUT_W-1:0] slot_word     [0:1];
+      reg  [OUT_W-1:0] slot_word                                                       [0:1];
       wire             push = queue_push[queue_index];
       wire             pop = queue_pop[queue_index];
       wire [OUT_W-1:0] forward_in = forward_word(queue_word[queue_index*OUT_W+:OUT_W]);

@@ -7,7 +7,19 @@
 `include "el_fcache_defs.vh"
 `include "el_rsm_defs.vh"
 
-module el_fcache_issue (
+module el_fcache_issue #(
+    parameter integer OWNER_W = EL_FC_OWNER_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer WAY_W = EL_FC_WAY_W,
+    parameter integer SET_W = EL_CACHE_SET_W,
+    parameter integer FP_W = EL_FP_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer FLOW_W = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer FCR_W = EL_FCR_W + (FLOW_W - EL_FLOW_W) + ((FP_W - SET_W) - EL_FC_FP_HI_W),
+    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer FCS_W = EL_FCS_W + (SLOT_W - EL_SLOT_W)
+) (
     input wire clk,
     input wire rst_n,
 
@@ -19,27 +31,27 @@ module el_fcache_issue (
     input wire park_room,
 
     // table responses
-    input  wire                      rsp_valid,
-    output wire                      rsp_ready,
+    input  wire             rsp_valid,
+    output wire             rsp_ready,
     // tag bits above the owner index are used by delete acknowledges only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      EL_FCS_W-1:0] rsp_data,
+    input  wire [FCS_W-1:0] rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [EL_CACHE_SET_W-1:0] rsp_set,
+    input  wire [SET_W-1:0] rsp_set,
 
     // replay and retry candidates
-    input wire                      replay_valid,
-    input wire [ EL_FC_OWNER_W-1:0] replay_owner,
-    input wire [EL_CACHE_SET_W-1:0] replay_set,
-    input wire                      retry_valid,
-    input wire [ EL_FC_OWNER_W-1:0] retry_owner,
-    input wire [EL_CACHE_SET_W-1:0] retry_set,
+    input wire               replay_valid,
+    input wire [OWNER_W-1:0] replay_owner,
+    input wire [  SET_W-1:0] replay_set,
+    input wire               retry_valid,
+    input wire [OWNER_W-1:0] retry_owner,
+    input wire [  SET_W-1:0] retry_set,
 
     // re-injection, with the queue it lands in
     input  wire                         rsm_valid,
     output wire                         rsm_ready,
     input  wire [         EL_PKT_W-1:0] rsm_pkt,
-    input  wire [        EL_FLOW_W-1:0] rsm_flow,
+    input  wire [           FLOW_W-1:0] rsm_flow,
     input  wire [EL_RSM_FC_QUEUE_W-1:0] rsm_queued,
     input  wire                         rsm_landed,
 
@@ -47,23 +59,23 @@ module el_fcache_issue (
     input  wire [            3:0] port_valid,
     output wire [            3:0] port_ready,
     input  wire [4*EL_FCOP_W-1:0] port_op,
-    input  wire [4*EL_FLOW_W-1:0] port_flow,
+    input  wire [   4*FLOW_W-1:0] port_flow,
 
     // timer pseudo-packets
-    input  wire                timer_valid,
-    output wire                timer_ready,
-    input  wire [EL_FCR_W-1:0] timer_data,
+    input  wire             timer_valid,
+    output wire             timer_ready,
+    input  wire [FCR_W-1:0] timer_data,
 
     // probe
-    input  wire                 probe_valid,
-    output wire                 probe_ready,
-    input  wire [  EL_FP_W-1:0] probe_fp,
-    input  wire [EL_SLOT_W-1:0] probe_slot,
+    input  wire              probe_valid,
+    output wire              probe_ready,
+    input  wire [  FP_W-1:0] probe_fp,
+    input  wire [SLOT_W-1:0] probe_slot,
 
     // resident sweep step
-    input  wire                 sweep_valid,
-    output wire                 sweep_ready,
-    input  wire [EL_FLOW_W-1:0] sweep_flow,
+    input  wire              sweep_valid,
+    output wire              sweep_ready,
+    input  wire [FLOW_W-1:0] sweep_flow,
 
     // lookups: AGE_LOAD from the table, packets from el_fkey
     input  wire                   age_valid,
@@ -71,19 +83,50 @@ module el_fcache_issue (
     input  wire [   EL_KEY_W-1:0] age_key,
     input  wire [EL_BUCKET_W-1:0] age_bucket1,
     input  wire [EL_BUCKET_W-1:0] age_bucket2,
-    input  wire [    EL_FP_W-1:0] age_fp,
+    input  wire [       FP_W-1:0] age_fp,
     input  wire                   fkey_valid,
     output wire                   fkey_ready,
     input  wire [   EL_PKT_W-1:0] fkey_pkt,
     input  wire [   EL_KEY_W-1:0] fkey_key,
     input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
     input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
-    input  wire [    EL_FP_W-1:0] fkey_fp,
+    input  wire [       FP_W-1:0] fkey_fp,
 
     // issued operation
-    output reg                op_valid,
-    output reg [EL_FCP_W-1:0] op
+    output reg             op_valid,
+    output reg [FCP_W-1:0] op
 );
+
+  // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer FP_HI_W = FP_W - SET_W;
+
+  // Fields move by the width difference from the include file
+  localparam integer WAY_SHIFT = WAY_W - EL_FC_WAY_W;
+  localparam integer SET_SHIFT = SET_W - EL_CACHE_SET_W;
+  localparam integer FP_HI_SHIFT = FP_HI_W - EL_FC_FP_HI_W;
+  localparam integer SLOT_SHIFT = SLOT_W - EL_SLOT_W;
+  localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
+  localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
+  localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+
+  localparam integer FCR_FP_LSB = EL_FCR_FP_LSB + FLOW_SHIFT;
+  localparam integer FCR_PTYPE_LSB = EL_FCR_PTYPE_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCR_DIR_LSB = EL_FCR_DIR_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCR_AUX_LSB = EL_FCR_AUX_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCP_WAY_LSB = EL_FCP_WAY_LSB + SET_SHIFT;
+  localparam integer FCP_OWNER_LSB = EL_FCP_OWNER_LSB + SET_SHIFT + WAY_SHIFT;
+  localparam integer FCP_PORTOP_LSB = EL_FCP_PORTOP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
+  localparam integer FCP_STATUS_LSB = EL_FCP_STATUS_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
+  localparam integer FCP_SLOT_LSB = EL_FCP_SLOT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
+  localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT;
+  localparam integer FCP_CREATE     = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_PKT_LSB    = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_KEY_LSB    = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB     = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B2_LSB     = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
 
   // ==========================================================================
   // Held lookup
@@ -97,7 +140,7 @@ module el_fcache_issue (
   reg  [   EL_KEY_W-1:0] held_key;
   reg  [EL_BUCKET_W-1:0] held_bucket1;
   reg  [EL_BUCKET_W-1:0] held_bucket2;
-  reg  [    EL_FP_W-1:0] held_fp;
+  reg  [       FP_W-1:0] held_fp;
 
   wire                   fkey_accept = fkey_valid && fkey_ready;
   wire                   lookup_valid = held_valid || fkey_accept;
@@ -105,7 +148,7 @@ module el_fcache_issue (
   wire [   EL_KEY_W-1:0] lookup_key = held_valid ? held_key : fkey_key;
   wire [EL_BUCKET_W-1:0] lookup_bucket1 = held_valid ? held_bucket1 : fkey_bucket1;
   wire [EL_BUCKET_W-1:0] lookup_bucket2 = held_valid ? held_bucket2 : fkey_bucket2;
-  wire [    EL_FP_W-1:0] lookup_fp = held_valid ? held_fp : fkey_fp;
+  wire [       FP_W-1:0] lookup_fp = held_valid ? held_fp : fkey_fp;
 
   assign fkey_ready = enable && !held_valid;
 
@@ -212,48 +255,48 @@ module el_fcache_issue (
   // Operation record
   // ==========================================================================
   reg [EL_FCOP_W-1:0] port_op_pick;
-  reg [EL_FLOW_W-1:0] port_flow_pick;
+  reg [FLOW_W-1:0] port_flow_pick;
   integer grant_index;
   always @* begin
     port_op_pick   = {EL_FCOP_W{1'b0}};
-    port_flow_pick = {EL_FLOW_W{1'b0}};
+    port_flow_pick = {FLOW_W{1'b0}};
     for (grant_index = 0; grant_index < 4; grant_index = grant_index + 1) begin
       if (port_grant[grant_index]) begin
         port_op_pick   = port_op[grant_index*EL_FCOP_W+:EL_FCOP_W];
-        port_flow_pick = port_flow[grant_index*EL_FLOW_W+:EL_FLOW_W];
+        port_flow_pick = port_flow[grant_index*FLOW_W+:FLOW_W];
       end
     end
   end
 
-  wire [EL_FC_OWNER_W-1:0] rsp_tag = rsp_data[EL_FCS_TAG_LSB+:EL_FC_OWNER_W];
+  wire [OWNER_W-1:0] rsp_tag = rsp_data[EL_FCS_TAG_LSB+:OWNER_W];
   wire [EL_LKS_W-1:0] rsp_status = rsp_data[EL_FCS_STATUS_LSB+:EL_LKS_W];
   wire rsp_refused = (rsp_status == EL_LKS_FULL) || (rsp_status == EL_LKS_ABSENT);
-  wire [EL_FLOW_W-1:0] timer_flow = timer_data[EL_FCR_FLOW_LSB+:EL_FLOW_W];
+  wire [FLOW_W-1:0] timer_flow = timer_data[EL_FCR_FLOW_LSB+:FLOW_W];
 
   // pseudo-packet records
   reg [EL_PKT_W-1:0] timer_pkt;
   reg [EL_PKT_W-1:0] age_pkt;
   always @* begin
     timer_pkt = {EL_PKT_W{1'b0}};
-    timer_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = timer_data[EL_FCR_PTYPE_LSB+:EL_PTYPE_W];
-    timer_pkt[EL_PKT_DIR_LSB] = timer_data[EL_FCR_DIR_LSB];
-    timer_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = timer_data[EL_FCR_AUX_LSB+:EL_AUX_W];
+    timer_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = timer_data[FCR_PTYPE_LSB+:EL_PTYPE_W];
+    timer_pkt[EL_PKT_DIR_LSB] = timer_data[FCR_DIR_LSB];
+    timer_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = timer_data[FCR_AUX_LSB+:EL_AUX_W];
     age_pkt = {EL_PKT_W{1'b0}};
     age_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_AGE_LOAD;
   end
 
   wire fkey_create = lookup_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_SYN] || lookup_pkt[EL_PKT_UDP_LSB];
 
-  reg [EL_FCP_W-1:0] op_next;
+  reg [FCP_W-1:0] op_next;
   always @* begin
-    op_next = {EL_FCP_W{1'b0}};
+    op_next = {FCP_W{1'b0}};
     if (pick_rsp) begin
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = rsp_set;
-      op_next[EL_FCP_STATUS_LSB+:EL_LKS_W] = rsp_status;
-      op_next[EL_FCP_SLOT_LSB+:EL_SLOT_W] = rsp_data[EL_FCS_SLOT_LSB+:EL_SLOT_W];
-      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = rsp_tag[EL_FC_OWNER_W-1:0];
-      op_next[EL_FCP_VICTIM_LSB+:EL_FC_VICTIM_W] = rsp_tag[EL_FC_VICTIM_W-1:0];
-      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = rsp_tag[EL_FC_WAY_W-1:0];
+      op_next[EL_FCP_SET_LSB+:SET_W] = rsp_set;
+      op_next[FCP_STATUS_LSB+:EL_LKS_W] = rsp_status;
+      op_next[FCP_SLOT_LSB+:SLOT_W] = rsp_data[EL_FCS_SLOT_LSB+:SLOT_W];
+      op_next[FCP_OWNER_LSB+:OWNER_W] = rsp_tag[OWNER_W-1:0];
+      op_next[FCP_VICTIM_LSB+:VICTIM_W] = rsp_tag[VICTIM_W-1:0];
+      op_next[FCP_WAY_LSB+:WAY_W] = rsp_tag[WAY_W-1:0];
       if (rsp_kind == EL_FTQ_LOOKUP) begin
         op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = rsp_refused ? EL_FCO_REFUSE : EL_FCO_FILL;
       end else if (rsp_kind == EL_FTQ_WRITE) begin
@@ -263,55 +306,54 @@ module el_fcache_issue (
       end
     end else if (pick_replay) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_REPLAY;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = replay_set;
-      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = replay_owner;
+      op_next[EL_FCP_SET_LSB+:SET_W] = replay_set;
+      op_next[FCP_OWNER_LSB+:OWNER_W] = replay_owner;
     end else if (pick_retry) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_RETRY;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = retry_set;
-      op_next[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W] = retry_owner;
+      op_next[EL_FCP_SET_LSB+:SET_W] = retry_set;
+      op_next[FCP_OWNER_LSB+:OWNER_W] = retry_owner;
     end else if (pick_rsm) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_REINJECT;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = rsm_flow[EL_FLOW_W-1:EL_FC_WAY_W];
-      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = rsm_flow[EL_FC_WAY_W-1:0];
-      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = rsm_pkt;
+      op_next[EL_FCP_SET_LSB+:SET_W] = rsm_flow[FLOW_W-1:WAY_W];
+      op_next[FCP_WAY_LSB+:WAY_W] = rsm_flow[WAY_W-1:0];
+      op_next[FCP_PKT_LSB+:EL_PKT_W] = rsm_pkt;
     end else if (pick_port) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_PORT;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = port_flow_pick[EL_FLOW_W-1:EL_FC_WAY_W];
-      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = port_flow_pick[EL_FC_WAY_W-1:0];
-      op_next[EL_FCP_PORTOP_LSB+:EL_FCOP_W] = port_op_pick;
+      op_next[EL_FCP_SET_LSB+:SET_W] = port_flow_pick[FLOW_W-1:WAY_W];
+      op_next[FCP_WAY_LSB+:WAY_W] = port_flow_pick[WAY_W-1:0];
+      op_next[FCP_PORTOP_LSB+:EL_FCOP_W] = port_op_pick;
     end else if (pick_timer) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_TIMER;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = timer_flow[EL_FLOW_W-1:EL_FC_WAY_W];
-      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = timer_flow[EL_FC_WAY_W-1:0];
-      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = timer_pkt;
-      op_next[EL_FCP_FP_LSB+EL_CACHE_SET_W+:EL_FC_FP_HI_W] =
-          timer_data[EL_FCR_FP_LSB+:EL_FC_FP_HI_W];
+      op_next[EL_FCP_SET_LSB+:SET_W] = timer_flow[FLOW_W-1:WAY_W];
+      op_next[FCP_WAY_LSB+:WAY_W] = timer_flow[WAY_W-1:0];
+      op_next[FCP_PKT_LSB+:EL_PKT_W] = timer_pkt;
+      op_next[FCP_FP_LSB+SET_W+:FP_HI_W] = timer_data[FCR_FP_LSB+:FP_HI_W];
     end else if (pick_probe) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_PROBE;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = probe_fp[EL_CACHE_SET_W-1:0];
-      op_next[EL_FCP_FP_LSB+:EL_FP_W] = probe_fp;
-      op_next[EL_FCP_SLOT_LSB+:EL_SLOT_W] = probe_slot;
+      op_next[EL_FCP_SET_LSB+:SET_W] = probe_fp[SET_W-1:0];
+      op_next[FCP_FP_LSB+:FP_W] = probe_fp;
+      op_next[FCP_SLOT_LSB+:SLOT_W] = probe_slot;
     end else if (pick_sweep) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_SWEEP;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = sweep_flow[EL_FLOW_W-1:EL_FC_WAY_W];
-      op_next[EL_FCP_WAY_LSB+:EL_FC_WAY_W] = sweep_flow[EL_FC_WAY_W-1:0];
+      op_next[EL_FCP_SET_LSB+:SET_W] = sweep_flow[FLOW_W-1:WAY_W];
+      op_next[FCP_WAY_LSB+:WAY_W] = sweep_flow[WAY_W-1:0];
     end else if (pick_age) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = age_fp[EL_CACHE_SET_W-1:0];
-      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = age_pkt;
-      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = age_key;
-      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = age_bucket1;
-      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = age_bucket2;
-      op_next[EL_FCP_FP_LSB+:EL_FP_W] = age_fp;
+      op_next[EL_FCP_SET_LSB+:SET_W] = age_fp[SET_W-1:0];
+      op_next[FCP_PKT_LSB+:EL_PKT_W] = age_pkt;
+      op_next[FCP_KEY_LSB+:EL_KEY_W] = age_key;
+      op_next[FCP_B1_LSB+:EL_BUCKET_W] = age_bucket1;
+      op_next[FCP_B2_LSB+:EL_BUCKET_W] = age_bucket2;
+      op_next[FCP_FP_LSB+:FP_W] = age_fp;
     end else if (pick_fkey) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
-      op_next[EL_FCP_SET_LSB+:EL_CACHE_SET_W] = lookup_fp[EL_CACHE_SET_W-1:0];
-      op_next[EL_FCP_PKT_LSB+:EL_PKT_W] = lookup_pkt;
-      op_next[EL_FCP_KEY_LSB+:EL_KEY_W] = lookup_key;
-      op_next[EL_FCP_B1_LSB+:EL_BUCKET_W] = lookup_bucket1;
-      op_next[EL_FCP_B2_LSB+:EL_BUCKET_W] = lookup_bucket2;
-      op_next[EL_FCP_FP_LSB+:EL_FP_W] = lookup_fp;
-      op_next[EL_FCP_CREATE] = fkey_create;
+      op_next[EL_FCP_SET_LSB+:SET_W] = lookup_fp[SET_W-1:0];
+      op_next[FCP_PKT_LSB+:EL_PKT_W] = lookup_pkt;
+      op_next[FCP_KEY_LSB+:EL_KEY_W] = lookup_key;
+      op_next[FCP_B1_LSB+:EL_BUCKET_W] = lookup_bucket1;
+      op_next[FCP_B2_LSB+:EL_BUCKET_W] = lookup_bucket2;
+      op_next[FCP_FP_LSB+:FP_W] = lookup_fp;
+      op_next[FCP_CREATE] = fkey_create;
     end
   end
 

@@ -6,47 +6,55 @@
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
-module el_fcache_keys (
+module el_fcache_keys #(
+    parameter integer MISSES   = EL_FC_MISSES,
+    parameter integer VICTIMS  = EL_FC_VICTIMS,
+    parameter integer MISS_W   = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer SLOT_W   = EL_SLOT_W,
+    // derived, never set by an instance
+    parameter integer VKEY_W   = EL_KEY_W + SLOT_W
+) (
     input wire clk,
     input wire rst_n,
 
     // reads in L1
-    input wire                     l1_valid,
-    input wire                     l1_lookup,
-    input wire [ EL_FC_MISS_W-1:0] l1_owner,
-    input wire [ EL_FC_MISSES-1:0] l1_miss_match,
-    input wire [EL_FC_VICTIMS-1:0] l1_victim_match,
+    input wire               l1_valid,
+    input wire               l1_lookup,
+    input wire [ MISS_W-1:0] l1_owner,
+    input wire [ MISSES-1:0] l1_miss_match,
+    input wire [VICTIMS-1:0] l1_victim_match,
 
     // compares in L2
-    input  wire [      EL_KEY_W-1:0] l2_key,
-    input  wire [  EL_FC_MISS_W-1:0] l2_owner,
-    input  wire [  EL_FC_MISS_W-1:0] miss_match_index,
-    input  wire [EL_FC_VICTIM_W-1:0] victim_match_index,
-    output wire                      miss_key_equal,
-    output wire                      victim_key_equal,
-    output wire [     EL_SLOT_W-1:0] victim_slot,
-    output wire [  EL_FC_MKEY_W-1:0] owner_mkey,
+    input  wire [    EL_KEY_W-1:0] l2_key,
+    input  wire [      MISS_W-1:0] l2_owner,
+    input  wire [      MISS_W-1:0] miss_match_index,
+    input  wire [    VICTIM_W-1:0] victim_match_index,
+    output wire                    miss_key_equal,
+    output wire                    victim_key_equal,
+    output wire [      SLOT_W-1:0] victim_slot,
+    output wire [EL_FC_MKEY_W-1:0] owner_mkey,
 
     // writes in L3
-    input wire                      mkey_we,
-    input wire [  EL_FC_MISS_W-1:0] mkey_index,
-    input wire [  EL_FC_MKEY_W-1:0] mkey_data,
-    input wire                      vkey_we,
-    input wire [EL_FC_VICTIM_W-1:0] vkey_index,
-    input wire [  EL_FC_VKEY_W-1:0] vkey_data
+    input wire                    mkey_we,
+    input wire [      MISS_W-1:0] mkey_index,
+    input wire [EL_FC_MKEY_W-1:0] mkey_data,
+    input wire                    vkey_we,
+    input wire [    VICTIM_W-1:0] vkey_index,
+    input wire [      VKEY_W-1:0] vkey_data
 );
 
   // ==========================================================================
   // Miss-entry keys: read in L1, written in L3
   // ==========================================================================
-  reg [EL_FC_MISS_W-1:0] l1_mkey_index;
+  reg [MISS_W-1:0] l1_mkey_index;
   integer match_index;
   always @* begin
     l1_mkey_index = l1_owner;
     if (l1_lookup) begin
-      l1_mkey_index = {EL_FC_MISS_W{1'b0}};
-      for (match_index = EL_FC_MISSES - 1; match_index >= 0; match_index = match_index - 1) begin
-        if (l1_miss_match[match_index]) l1_mkey_index = match_index[EL_FC_MISS_W-1:0];
+      l1_mkey_index = {MISS_W{1'b0}};
+      for (match_index = MISSES - 1; match_index >= 0; match_index = match_index - 1) begin
+        if (l1_miss_match[match_index]) l1_mkey_index = match_index[MISS_W-1:0];
       end
     end
   end
@@ -55,7 +63,7 @@ module el_fcache_keys (
 
   el_ram_1r1w #(
       .WIDTH(EL_FC_MKEY_W),
-      .DEPTH(EL_FC_MISSES)
+      .DEPTH(MISSES)
   ) u_mkey (
       .clk  (clk),
       .re   (l1_valid),
@@ -67,9 +75,9 @@ module el_fcache_keys (
   );
 
   reg                    l2_mkey_valid;
-  reg [EL_FC_MISS_W-1:0] l2_mkey_index;
+  reg [      MISS_W-1:0] l2_mkey_index;
   reg                    prev_mkey_valid;
-  reg [EL_FC_MISS_W-1:0] prev_mkey_index;
+  reg [      MISS_W-1:0] prev_mkey_index;
   reg [EL_FC_MKEY_W-1:0] prev_mkey;
 
   always @(posedge clk or negedge rst_n) begin
@@ -109,25 +117,25 @@ module el_fcache_keys (
   // ==========================================================================
   // Victim keys and slots: read in L1, written in L3 as the victim is taken
   // ==========================================================================
-  reg [EL_FC_VICTIM_W-1:0] l1_vkey_index;
+  reg [VICTIM_W-1:0] l1_vkey_index;
   integer victim_scan;
   always @* begin
-    l1_vkey_index = {EL_FC_VICTIM_W{1'b0}};
-    for (victim_scan = EL_FC_VICTIMS - 1; victim_scan >= 0; victim_scan = victim_scan - 1) begin
-      if (l1_victim_match[victim_scan]) l1_vkey_index = victim_scan[EL_FC_VICTIM_W-1:0];
+    l1_vkey_index = {VICTIM_W{1'b0}};
+    for (victim_scan = VICTIMS - 1; victim_scan >= 0; victim_scan = victim_scan - 1) begin
+      if (l1_victim_match[victim_scan]) l1_vkey_index = victim_scan[VICTIM_W-1:0];
     end
   end
 
-  wire [  EL_FC_VKEY_W-1:0] vkey_rdata;
-  reg                       l2_vkey_valid;
-  reg  [EL_FC_VICTIM_W-1:0] l2_vkey_index;
-  reg                       prev_vkey_valid;
-  reg  [EL_FC_VICTIM_W-1:0] prev_vkey_index;
-  reg  [  EL_FC_VKEY_W-1:0] prev_vkey;
+  wire [  VKEY_W-1:0] vkey_rdata;
+  reg                 l2_vkey_valid;
+  reg  [VICTIM_W-1:0] l2_vkey_index;
+  reg                 prev_vkey_valid;
+  reg  [VICTIM_W-1:0] prev_vkey_index;
+  reg  [  VKEY_W-1:0] prev_vkey;
 
   el_ram_1r1w #(
-      .WIDTH(EL_FC_VKEY_W),
-      .DEPTH(EL_FC_VICTIMS)
+      .WIDTH(VKEY_W),
+      .DEPTH(VICTIMS)
   ) u_vkey (
       .clk  (clk),
       .re   (l1_valid && l1_lookup),
@@ -167,7 +175,7 @@ module el_fcache_keys (
   assign victim_key_equal = victim_l3_hit ? victim_l3_equal :
       victim_prev_hit ? victim_prev_equal : (victim_read_hit && victim_read_equal);
 
-  assign victim_slot = victim_l3_hit ? vkey_data[EL_KEY_W+:EL_SLOT_W] :
-      victim_prev_hit ? prev_vkey[EL_KEY_W+:EL_SLOT_W] : vkey_rdata[EL_KEY_W+:EL_SLOT_W];
+  assign victim_slot = victim_l3_hit ? vkey_data[EL_KEY_W+:SLOT_W] :
+      victim_prev_hit ? prev_vkey[EL_KEY_W+:SLOT_W] : vkey_rdata[EL_KEY_W+:SLOT_W];
 
 endmodule

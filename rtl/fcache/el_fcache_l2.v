@@ -6,138 +6,187 @@
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
-module el_fcache_l2 (
+module el_fcache_l2 #(
+    parameter integer MISSES = EL_FC_MISSES,
+    parameter integer OWNERS = EL_FC_OWNERS,
+    parameter integer VICTIMS = EL_FC_VICTIMS,
+    parameter integer NODES = EL_FC_NODES,
+    parameter integer OWNER_W = EL_FC_OWNER_W,
+    parameter integer MISS_W = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer NODE_W = EL_FC_NODE_W,
+    parameter integer COUNT_W = EL_FC_COUNT_W,
+    parameter integer WAYS = EL_FC_WAYS,
+    parameter integer WAY_W = EL_FC_WAY_W,
+    parameter integer SET_W = EL_CACHE_SET_W,
+    parameter integer FP_W = EL_FP_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer FLOW_W = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer FP_HI_W = FP_W - SET_W,
+    parameter integer FCQ_W      = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
+    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
+) (
     input wire clk,
 
     // operation in L2 and its set
-    input wire                           l2_valid,
-    input wire [           EL_FCP_W-1:0] l2_op,
-    input wire [        EL_FC_SET_W-1:0] tag_view,
-    input wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view,
-    input wire [         EL_FC_WAYS-1:0] way_key_equal,
-    input wire [         EL_FC_WAYS-1:0] way_fp_equal,
+    input wire                     l2_valid,
+    input wire [        FCP_W-1:0] l2_op,
+    input wire [   SET_WORD_W-1:0] tag_view,
+    input wire [WAYS*EL_KEY_W-1:0] key_view,
+    input wire [         WAYS-1:0] way_key_equal,
+    input wire [         WAYS-1:0] way_fp_equal,
 
     // owner, victim and node views
-    input wire [      EL_FC_OWNERS*EL_FCM_W-1:0] view_state,
-    input wire [       EL_FC_OWNERS*EL_FP_W-1:0] view_fp,
-    input wire [   EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way,
-    input wire [     EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot,
-    input wire [      EL_FC_OWNERS*EL_LKS_W-1:0] view_status,
-    input wire [               EL_FC_OWNERS-1:0] view_new,
-    input wire [               EL_FC_OWNERS-1:0] view_vv,
-    input wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim,
-    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head,
-    input wire [  EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail,
-    input wire [ EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count,
-    input wire [               EL_FC_NODE_W-1:0] replay_next,
-    input wire                                   replay_next_create,
-    input wire [             EL_FC_DELETE_W-1:0] delete_view,
-    input wire [               EL_FC_OWNERS-1:0] owner_fp_equal,
-    input wire [               EL_FC_MISSES-1:0] miss_lent_view,
-    input wire [            EL_FC_VICTIMS*2-1:0] vview_state,
-    input wire [              EL_FC_VICTIMS-1:0] victim_fp_equal,
-    input wire [              EL_FC_VICTIMS-1:0] vview_lent,
-    input wire [                EL_FC_NODES-1:0] node_free_view,
+    input wire [OWNERS*EL_FCM_W-1:0] view_state,
+    input wire [    OWNERS*FP_W-1:0] view_fp,
+    input wire [   OWNERS*WAY_W-1:0] view_way,
+    input wire [  OWNERS*SLOT_W-1:0] view_slot,
+    input wire [OWNERS*EL_LKS_W-1:0] view_status,
+    input wire [         OWNERS-1:0] view_new,
+    input wire [         OWNERS-1:0] view_vv,
+    input wire [OWNERS*VICTIM_W-1:0] view_victim,
+    input wire [  OWNERS*NODE_W-1:0] view_head,
+    input wire [  OWNERS*NODE_W-1:0] view_tail,
+    input wire [ OWNERS*COUNT_W-1:0] view_count,
+    input wire [         NODE_W-1:0] replay_next,
+    input wire                       replay_next_create,
+    input wire [ EL_FC_DELETE_W-1:0] delete_view,
+    input wire [         OWNERS-1:0] owner_fp_equal,
+    input wire [         MISSES-1:0] miss_lent_view,
+    input wire [      VICTIMS*2-1:0] vview_state,
+    input wire [        VICTIMS-1:0] victim_fp_equal,
+    input wire [        VICTIMS-1:0] vview_lent,
+    input wire [          NODES-1:0] node_free_view,
 
     // miss-entry and victim keys
-    output wire [  EL_FC_MISS_W-1:0] miss_match_index,
-    output wire [EL_FC_VICTIM_W-1:0] victim_match_index,
-    input  wire                      miss_key_equal,
-    input  wire                      victim_key_equal,
-    input  wire [     EL_SLOT_W-1:0] victim_slot,
-    input  wire [  EL_FC_MKEY_W-1:0] owner_mkey,
+    output wire [      MISS_W-1:0] miss_match_index,
+    output wire [    VICTIM_W-1:0] victim_match_index,
+    input  wire                    miss_key_equal,
+    input  wire                    victim_key_equal,
+    input  wire [      SLOT_W-1:0] victim_slot,
+    input  wire [EL_FC_MKEY_W-1:0] owner_mkey,
 
     // L3 write record
-    output reg                      w_tag_we,
-    output reg [   EL_FC_SET_W-1:0] w_tag,
-    output reg                      w_key_we,
-    output reg [   EL_FC_WAY_W-1:0] w_key_way,
-    output reg [      EL_KEY_W-1:0] w_key,
-    output reg                      w_own_we,
-    output reg [ EL_FC_OWNER_W-1:0] w_own,
-    output reg [      EL_FCM_W-1:0] w_own_state,
-    output reg [       EL_FP_W-1:0] w_own_fp,
-    output reg [   EL_FC_WAY_W-1:0] w_own_way,
-    output reg [     EL_SLOT_W-1:0] w_own_slot,
-    output reg [      EL_LKS_W-1:0] w_own_status,
-    output reg                      w_own_new,
-    output reg                      w_own_vv,
-    output reg [EL_FC_VICTIM_W-1:0] w_own_victim,
-    output reg [  EL_FC_NODE_W-1:0] w_own_head,
-    output reg [  EL_FC_NODE_W-1:0] w_own_tail,
-    output reg [ EL_FC_COUNT_W-1:0] w_own_count,
-    output reg                      w_own_due,
-    output reg                      w_own_list,
-    output reg                      w_mkey_we,
-    output reg                      w_vic_we,
-    output reg [EL_FC_VICTIM_W-1:0] w_vic,
-    output reg [               1:0] w_vic_state,
-    output reg [       EL_FP_W-1:0] w_vic_fp,
-    output reg [     EL_SLOT_W-1:0] w_vic_slot,
-    output reg [      EL_KEY_W-1:0] w_vic_key,
-    output reg                      w_vic_lend,
-    output reg                      w_push,
-    output reg [  EL_FC_NODE_W-1:0] w_push_node,
-    output reg                      w_push_create,
-    output reg                      w_link,
-    output reg [  EL_FC_NODE_W-1:0] w_link_node,
-    output reg                      w_pop,
-    output reg [  EL_FC_NODE_W-1:0] w_pop_node,
-    output reg                      w_cmd,
-    output reg [      EL_FCQ_W-1:0] w_cmd_data,
-    output reg                      w_cmd_pool,
-    output reg                      w_req,
-    output reg [      EL_FCG_W-1:0] w_req_source,
-    output reg                      w_req_create,
-    output reg [ EL_FC_FP_HI_W-1:0] w_req_fp_hi,
-    output reg [     EL_SLOT_W-1:0] w_req_slot,
-    output reg                      w_probe,
-    output reg                      w_probe_hit,
-    output reg [               2:0] w_cnt,
-    output reg                      w_due_set,
-    output reg                      w_due_victim,
-    output reg                      w_del_inc,
-    output reg                      w_del_dec,
-    output reg [ 2*EL_BUCKET_W-1:0] w_req_buckets
+    output reg                     w_tag_we,
+    output reg [   SET_WORD_W-1:0] w_tag,
+    output reg                     w_key_we,
+    output reg [        WAY_W-1:0] w_key_way,
+    output reg [     EL_KEY_W-1:0] w_key,
+    output reg                     w_own_we,
+    output reg [      OWNER_W-1:0] w_own,
+    output reg [     EL_FCM_W-1:0] w_own_state,
+    output reg [         FP_W-1:0] w_own_fp,
+    output reg [        WAY_W-1:0] w_own_way,
+    output reg [       SLOT_W-1:0] w_own_slot,
+    output reg [     EL_LKS_W-1:0] w_own_status,
+    output reg                     w_own_new,
+    output reg                     w_own_vv,
+    output reg [     VICTIM_W-1:0] w_own_victim,
+    output reg [       NODE_W-1:0] w_own_head,
+    output reg [       NODE_W-1:0] w_own_tail,
+    output reg [      COUNT_W-1:0] w_own_count,
+    output reg                     w_own_due,
+    output reg                     w_own_list,
+    output reg                     w_mkey_we,
+    output reg                     w_vic_we,
+    output reg [     VICTIM_W-1:0] w_vic,
+    output reg [              1:0] w_vic_state,
+    output reg [         FP_W-1:0] w_vic_fp,
+    output reg [       SLOT_W-1:0] w_vic_slot,
+    output reg [     EL_KEY_W-1:0] w_vic_key,
+    output reg                     w_vic_lend,
+    output reg                     w_push,
+    output reg [       NODE_W-1:0] w_push_node,
+    output reg                     w_push_create,
+    output reg                     w_link,
+    output reg [       NODE_W-1:0] w_link_node,
+    output reg                     w_pop,
+    output reg [       NODE_W-1:0] w_pop_node,
+    output reg                     w_cmd,
+    output reg [        FCQ_W-1:0] w_cmd_data,
+    output reg                     w_cmd_pool,
+    output reg                     w_req,
+    output reg [     EL_FCG_W-1:0] w_req_source,
+    output reg                     w_req_create,
+    output reg [      FP_HI_W-1:0] w_req_fp_hi,
+    output reg [       SLOT_W-1:0] w_req_slot,
+    output reg                     w_probe,
+    output reg                     w_probe_hit,
+    output reg [              2:0] w_cnt,
+    output reg                     w_due_set,
+    output reg                     w_due_victim,
+    output reg                     w_del_inc,
+    output reg                     w_del_dec,
+    output reg [2*EL_BUCKET_W-1:0] w_req_buckets
 );
 
-  wire [                EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [             EL_FC_WAY_W-1:0] l2_way = l2_op[EL_FCP_WAY_LSB+:EL_FC_WAY_W];
-  wire [           EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [               EL_FCOP_W-1:0] l2_portop = l2_op[EL_FCP_PORTOP_LSB+:EL_FCOP_W];
+  // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer LIST_W = EL_FCM_W + 2 * NODE_W + COUNT_W;
+
+  // Fields move by the width difference from the include file
+  localparam integer WAY_SHIFT = WAY_W - EL_FC_WAY_W;
+  localparam integer SET_SHIFT = SET_W - EL_CACHE_SET_W;
+  localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
+
+  localparam integer FCP_WAY_LSB = EL_FCP_WAY_LSB + SET_SHIFT;
+  localparam integer FCP_OWNER_LSB = EL_FCP_OWNER_LSB + SET_SHIFT + WAY_SHIFT;
+  localparam integer FCP_PORTOP_LSB = EL_FCP_PORTOP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
+
+  wire [         EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [            WAY_W-1:0] l2_way = l2_op[FCP_WAY_LSB+:WAY_W];
+  wire [          OWNER_W-1:0] l2_owner = l2_op[FCP_OWNER_LSB+:OWNER_W];
+  wire [        EL_FCOP_W-1:0] l2_portop = l2_op[FCP_PORTOP_LSB+:EL_FCOP_W];
 
   // ==========================================================================
   // Search of ways, owners, victims and nodes
   // ==========================================================================
-  wire [              EL_FC_WAYS-1:0] way_valid;
-  wire [              EL_FC_WAYS-1:0] way_parked;
-  wire [              EL_FC_WAYS-1:0] way_closing;
-  wire [              EL_FC_WAYS-1:0] way_deleting;
-  wire [              EL_FC_WAYS-1:0] way_attached;
-  wire [              EL_FC_WAYS-1:0] way_aged;
-  wire [EL_FC_WAYS*EL_FC_OWNER_W-1:0] way_owner;
-  wire [EL_FC_WAYS*EL_FC_FP_HI_W-1:0] way_fp;
-  wire [    EL_FC_WAYS*EL_SLOT_W-1:0] way_slot;
-  wire [ EL_FC_WAYS*EL_FC_PINS_W-1:0] way_pins;
-  wire [            2*EL_FC_WAYS-1:0] way_ranks;
-  wire [              EL_FC_WAYS-1:0] hit_vector;
-  wire                                way_collision;
-  wire [             EL_FC_WAY_W-1:0] hit_way;
-  wire [             EL_FC_WAY_W-1:0] free_way;
-  wire                                free_way_found;
-  wire [             EL_FC_WAY_W-1:0] evict_way;
-  wire                                evict_found;
-  wire [            EL_FC_MISSES-1:0] miss_match;
-  wire [            EL_FC_MISS_W-1:0] free_miss;
-  wire [           EL_FC_OWNER_W-1:0] free_park;
-  wire                                owner_fp_hit;
-  wire [           EL_FC_VICTIMS-1:0] victim_fp_match;
-  wire [          EL_FC_VICTIM_W-1:0] free_victim;
-  wire                                free_victim_found;
-  wire                                victim_probe_hit;
-  wire [            EL_FC_NODE_W-1:0] free_node;
+  wire [             WAYS-1:0] way_valid;
+  wire [             WAYS-1:0] way_parked;
+  wire [             WAYS-1:0] way_closing;
+  wire [             WAYS-1:0] way_deleting;
+  wire [             WAYS-1:0] way_attached;
+  wire [             WAYS-1:0] way_aged;
+  wire [     WAYS*OWNER_W-1:0] way_owner;
+  wire [     WAYS*FP_HI_W-1:0] way_fp;
+  wire [      WAYS*SLOT_W-1:0] way_slot;
+  wire [WAYS*EL_FC_PINS_W-1:0] way_pins;
+  wire [           2*WAYS-1:0] way_ranks;
+  wire [             WAYS-1:0] hit_vector;
+  wire                         way_collision;
+  wire [            WAY_W-1:0] hit_way;
+  wire [            WAY_W-1:0] free_way;
+  wire                         free_way_found;
+  wire [            WAY_W-1:0] evict_way;
+  wire                         evict_found;
+  wire [           MISSES-1:0] miss_match;
+  wire [           MISS_W-1:0] free_miss;
+  wire [          OWNER_W-1:0] free_park;
+  wire                         owner_fp_hit;
+  wire [          VICTIMS-1:0] victim_fp_match;
+  wire [         VICTIM_W-1:0] free_victim;
+  wire                         free_victim_found;
+  wire                         victim_probe_hit;
+  wire [           NODE_W-1:0] free_node;
 
-  el_fcache_search u_search (
+  el_fcache_search #(
+      .MISSES  (MISSES),
+      .OWNERS  (OWNERS),
+      .VICTIMS (VICTIMS),
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W)
+  ) u_search (
       .tag_view          (tag_view),
       .way_key_equal     (way_key_equal),
       .way_fp_equal      (way_fp_equal),
@@ -185,10 +234,10 @@ module el_fcache_l2 (
   // The owner a lookup joins is known only after the key compares, so it
   // selects just the list fields; every other field comes from the owner
   // the operation names, which is known early.
-  reg  [EL_FC_OWNER_W-1:0] target;
-  reg  [EL_FC_OWNER_W-1:0] list_target;
-  wire [EL_FC_OWNER_W-1:0] way_owner_l2 = way_owner[l2_way*EL_FC_OWNER_W+:EL_FC_OWNER_W];
-  wire [EL_FC_OWNER_W-1:0] way_owner_hit = way_owner[hit_way*EL_FC_OWNER_W+:EL_FC_OWNER_W];
+  reg  [OWNER_W-1:0] target;
+  reg  [OWNER_W-1:0] list_target;
+  wire [OWNER_W-1:0] way_owner_l2 = way_owner[l2_way*OWNER_W+:OWNER_W];
+  wire [OWNER_W-1:0] way_owner_hit = way_owner[hit_way*OWNER_W+:OWNER_W];
 
   always @* begin
     case (l2_kind)
@@ -209,103 +258,117 @@ module el_fcache_l2 (
 
   // List fields of every owner that a lookup can join, chosen once the key
   // compares are known
-  function automatic [EL_FC_LIST_W-1:0] list_fields(input [EL_FC_OWNER_W-1:0] owner);
+  function automatic [LIST_W-1:0] list_fields(input [OWNER_W-1:0] owner);
     list_fields = {
       view_state[owner*EL_FCM_W+:EL_FCM_W],
-      view_head[owner*EL_FC_NODE_W+:EL_FC_NODE_W],
-      view_tail[owner*EL_FC_NODE_W+:EL_FC_NODE_W],
-      view_count[owner*EL_FC_COUNT_W+:EL_FC_COUNT_W]
+      view_head[owner*NODE_W+:NODE_W],
+      view_tail[owner*NODE_W+:NODE_W],
+      view_count[owner*COUNT_W+:COUNT_W]
     };
   endfunction
 
-  reg [EL_FC_LIST_W-1:0] way_list[0:EL_FC_WAYS-1];
+  reg [LIST_W-1:0] way_list[0:WAYS-1];
   integer list_way;
   always @* begin
-    for (list_way = 0; list_way < EL_FC_WAYS; list_way = list_way + 1) begin
-      way_list[list_way] = list_fields(way_owner[list_way*EL_FC_OWNER_W+:EL_FC_OWNER_W]);
+    for (list_way = 0; list_way < WAYS; list_way = list_way + 1) begin
+      way_list[list_way] = list_fields(way_owner[list_way*OWNER_W+:OWNER_W]);
     end
   end
 
-  wire [EL_FC_LIST_W-1:0] miss_list = list_fields({1'b0, miss_match_index});
-  wire [EL_FC_LIST_W-1:0] target_list = list_fields(target);
+  wire [LIST_W-1:0] miss_list = list_fields({1'b0, miss_match_index});
+  wire [LIST_W-1:0] target_list = list_fields(target);
   wire lookup_hit = (l2_kind == EL_FCO_LOOKUP) && (|hit_vector);
   wire lookup_miss = (l2_kind == EL_FCO_LOOKUP) && (|miss_match);
-  wire [EL_FC_LIST_W-1:0] joined_list = lookup_hit ? way_list[hit_way] :
+  wire [LIST_W-1:0] joined_list = lookup_hit ? way_list[hit_way] :
       lookup_miss ? miss_list : target_list;
 
   wire [EL_FCM_W-1:0] list_state;
-  wire [EL_FC_NODE_W-1:0] list_head;
-  wire [EL_FC_NODE_W-1:0] list_tail;
-  wire [EL_FC_COUNT_W-1:0] list_count;
+  wire [NODE_W-1:0] list_head;
+  wire [NODE_W-1:0] list_tail;
+  wire [COUNT_W-1:0] list_count;
   assign {list_state, list_head, list_tail, list_count} = joined_list;
 
-  wire [      EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
-  wire [       EL_FP_W-1:0] tgt_fp = view_fp[target*EL_FP_W+:EL_FP_W];
-  wire [   EL_FC_WAY_W-1:0] tgt_way = view_way[target*EL_FC_WAY_W+:EL_FC_WAY_W];
-  wire [     EL_SLOT_W-1:0] tgt_slot = view_slot[target*EL_SLOT_W+:EL_SLOT_W];
-  wire [      EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
-  wire                      tgt_new = view_new[target];
-  wire                      tgt_vv = view_vv[target];
-  wire [EL_FC_VICTIM_W-1:0] tgt_victim = view_victim[target*EL_FC_VICTIM_W+:EL_FC_VICTIM_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_head = view_head[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [  EL_FC_NODE_W-1:0] tgt_tail = view_tail[target*EL_FC_NODE_W+:EL_FC_NODE_W];
-  wire [ EL_FC_COUNT_W-1:0] tgt_count = view_count[target*EL_FC_COUNT_W+:EL_FC_COUNT_W];
+  wire [  EL_FCM_W-1:0] tgt_state = view_state[target*EL_FCM_W+:EL_FCM_W];
+  wire [      FP_W-1:0] tgt_fp = view_fp[target*FP_W+:FP_W];
+  wire [     WAY_W-1:0] tgt_way = view_way[target*WAY_W+:WAY_W];
+  wire [    SLOT_W-1:0] tgt_slot = view_slot[target*SLOT_W+:SLOT_W];
+  wire [  EL_LKS_W-1:0] tgt_status = view_status[target*EL_LKS_W+:EL_LKS_W];
+  wire                  tgt_new = view_new[target];
+  wire                  tgt_vv = view_vv[target];
+  wire [  VICTIM_W-1:0] tgt_victim = view_victim[target*VICTIM_W+:VICTIM_W];
+  wire [    NODE_W-1:0] tgt_head = view_head[target*NODE_W+:NODE_W];
+  wire [    NODE_W-1:0] tgt_tail = view_tail[target*NODE_W+:NODE_W];
+  wire [   COUNT_W-1:0] tgt_count = view_count[target*COUNT_W+:COUNT_W];
 
   // ==========================================================================
   // Decision
   // ==========================================================================
-  wire                      d_tag_we;
-  wire [   EL_FC_SET_W-1:0] d_tag;
-  wire                      d_key_we;
-  wire [   EL_FC_WAY_W-1:0] d_key_way;
-  wire [      EL_KEY_W-1:0] d_key;
-  wire                      d_own_we;
-  wire [ EL_FC_OWNER_W-1:0] d_own;
-  wire [      EL_FCM_W-1:0] d_own_state;
-  wire [       EL_FP_W-1:0] d_own_fp;
-  wire [   EL_FC_WAY_W-1:0] d_own_way;
-  wire [     EL_SLOT_W-1:0] d_own_slot;
-  wire [      EL_LKS_W-1:0] d_own_status;
-  wire                      d_own_new;
-  wire                      d_own_vv;
-  wire [EL_FC_VICTIM_W-1:0] d_own_victim;
-  wire [  EL_FC_NODE_W-1:0] d_own_head;
-  wire [  EL_FC_NODE_W-1:0] d_own_tail;
-  wire [ EL_FC_COUNT_W-1:0] d_own_count;
-  wire                      d_own_due;
-  wire                      d_own_list;
-  wire                      d_mkey_we;
-  wire                      d_vic_we;
-  wire [EL_FC_VICTIM_W-1:0] d_vic;
-  wire [               1:0] d_vic_state;
-  wire [       EL_FP_W-1:0] d_vic_fp;
-  wire [     EL_SLOT_W-1:0] d_vic_slot;
-  wire [      EL_KEY_W-1:0] d_vic_key;
-  wire                      d_vic_lend;
-  wire                      d_push;
-  wire [  EL_FC_NODE_W-1:0] d_push_node;
-  wire                      d_push_create;
-  wire                      d_link;
-  wire [  EL_FC_NODE_W-1:0] d_link_node;
-  wire                      d_pop;
-  wire [  EL_FC_NODE_W-1:0] d_pop_node;
-  wire                      d_cmd;
-  wire [      EL_FCQ_W-1:0] d_cmd_data;
-  wire                      d_cmd_pool;
-  wire                      d_req;
-  wire [      EL_FCG_W-1:0] d_req_source;
-  wire                      d_req_create;
-  wire [ EL_FC_FP_HI_W-1:0] d_req_fp_hi;
-  wire [     EL_SLOT_W-1:0] d_req_slot;
-  wire                      d_probe;
-  wire                      d_probe_hit;
-  wire [               2:0] d_cnt;
-  wire                      d_due_set;
-  wire                      d_due_victim;
-  wire                      d_del_inc;
-  wire                      d_del_dec;
+  wire                  d_tag_we;
+  wire [SET_WORD_W-1:0] d_tag;
+  wire                  d_key_we;
+  wire [     WAY_W-1:0] d_key_way;
+  wire [  EL_KEY_W-1:0] d_key;
+  wire                  d_own_we;
+  wire [   OWNER_W-1:0] d_own;
+  wire [  EL_FCM_W-1:0] d_own_state;
+  wire [      FP_W-1:0] d_own_fp;
+  wire [     WAY_W-1:0] d_own_way;
+  wire [    SLOT_W-1:0] d_own_slot;
+  wire [  EL_LKS_W-1:0] d_own_status;
+  wire                  d_own_new;
+  wire                  d_own_vv;
+  wire [  VICTIM_W-1:0] d_own_victim;
+  wire [    NODE_W-1:0] d_own_head;
+  wire [    NODE_W-1:0] d_own_tail;
+  wire [   COUNT_W-1:0] d_own_count;
+  wire                  d_own_due;
+  wire                  d_own_list;
+  wire                  d_mkey_we;
+  wire                  d_vic_we;
+  wire [  VICTIM_W-1:0] d_vic;
+  wire [           1:0] d_vic_state;
+  wire [      FP_W-1:0] d_vic_fp;
+  wire [    SLOT_W-1:0] d_vic_slot;
+  wire [  EL_KEY_W-1:0] d_vic_key;
+  wire                  d_vic_lend;
+  wire                  d_push;
+  wire [    NODE_W-1:0] d_push_node;
+  wire                  d_push_create;
+  wire                  d_link;
+  wire [    NODE_W-1:0] d_link_node;
+  wire                  d_pop;
+  wire [    NODE_W-1:0] d_pop_node;
+  wire                  d_cmd;
+  wire [     FCQ_W-1:0] d_cmd_data;
+  wire                  d_cmd_pool;
+  wire                  d_req;
+  wire [  EL_FCG_W-1:0] d_req_source;
+  wire                  d_req_create;
+  wire [   FP_HI_W-1:0] d_req_fp_hi;
+  wire [    SLOT_W-1:0] d_req_slot;
+  wire                  d_probe;
+  wire                  d_probe_hit;
+  wire [           2:0] d_cnt;
+  wire                  d_due_set;
+  wire                  d_due_victim;
+  wire                  d_del_inc;
+  wire                  d_del_dec;
 
-  el_fcache_decide u_decide (
+  el_fcache_decide #(
+      .MISSES  (MISSES),
+      .VICTIMS (VICTIMS),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .COUNT_W (COUNT_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_decide (
       .l2_valid          (l2_valid),
       .l2_op             (l2_op),
       .way_valid         (way_valid),

@@ -6,45 +6,66 @@
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
-module el_fcache_pipe (
+module el_fcache_pipe #(
+    parameter integer MISSES = EL_FC_MISSES,
+    parameter integer PARKS = EL_FC_PARKS,
+    parameter integer OWNERS = EL_FC_OWNERS,
+    parameter integer VICTIMS = EL_FC_VICTIMS,
+    parameter integer NODES = EL_FC_NODES,
+    parameter integer OWNER_W = EL_FC_OWNER_W,
+    parameter integer MISS_W = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer NODE_W = EL_FC_NODE_W,
+    parameter integer COUNT_W = EL_FC_COUNT_W,
+    parameter integer WAYS = EL_FC_WAYS,
+    parameter integer WAY_W = EL_FC_WAY_W,
+    parameter integer SET_W = EL_CACHE_SET_W,
+    parameter integer FP_W = EL_FP_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer FLOW_W = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer FCQ_W    = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + ((FP_W - SET_W) - EL_FC_FP_HI_W),
+    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W)
+) (
     input wire clk,
     input wire rst_n,
 
     // issued operation (L1)
-    input wire                l1_valid,
-    input wire [EL_FCP_W-1:0] l1_op,
+    input wire             l1_valid,
+    input wire [FCP_W-1:0] l1_op,
 
     // issue support
-    output wire                      init_busy,
-    output wire                      lookup_room,
-    output wire                      node_room,
-    output wire                      park_room,
-    input  wire [  EL_FTQ_TAG_W-1:0] rsp_tag,
-    input  wire [ EL_FTQ_KIND_W-1:0] rsp_kind,
-    output wire [EL_CACHE_SET_W-1:0] rsp_set,
-    output wire                      replay_valid,
-    output wire [ EL_FC_OWNER_W-1:0] replay_owner,
-    output wire [EL_CACHE_SET_W-1:0] replay_set,
-    output wire                      retry_valid,
-    output wire [ EL_FC_OWNER_W-1:0] retry_owner,
-    output wire [EL_CACHE_SET_W-1:0] retry_set,
+    output wire                     init_busy,
+    output wire                     lookup_room,
+    output wire                     node_room,
+    output wire                     park_room,
+    input  wire [ EL_FTQ_TAG_W-1:0] rsp_tag,
+    input  wire [EL_FTQ_KIND_W-1:0] rsp_kind,
+    output wire [        SET_W-1:0] rsp_set,
+    output wire                     replay_valid,
+    output wire [      OWNER_W-1:0] replay_owner,
+    output wire [        SET_W-1:0] replay_set,
+    output wire                     retry_valid,
+    output wire [      OWNER_W-1:0] retry_owner,
+    output wire [        SET_W-1:0] retry_set,
 
     // context commands
-    output wire                cmd_valid,
-    output wire [EL_FCQ_W-1:0] cmd_data,
+    output wire             cmd_valid,
+    output wire [FCQ_W-1:0] cmd_data,
 
     // table requests
-    output wire                req_valid,
-    output wire [EL_FCF_W-1:0] req_data,
+    output wire             req_valid,
+    output wire [FCF_W-1:0] req_data,
 
     // victim buffer events from the context store
-    input  wire                      victim_ready_valid,
-    input  wire [EL_FC_VICTIM_W-1:0] victim_ready_index,
-    input  wire                      victim_lent_clear,
-    input  wire [EL_FC_VICTIM_W-1:0] victim_lent_index,
-    output wire [ EL_FC_VICTIMS-1:0] victim_data_ready,
-    input  wire                      fill_read,
-    input  wire [  EL_FC_MISS_W-1:0] fill_read_index,
+    input  wire                victim_ready_valid,
+    input  wire [VICTIM_W-1:0] victim_ready_index,
+    input  wire                victim_lent_clear,
+    input  wire [VICTIM_W-1:0] victim_lent_index,
+    output wire [ VICTIMS-1:0] victim_data_ready,
+    input  wire                fill_read,
+    input  wire [  MISS_W-1:0] fill_read_index,
 
     // probe answer
     output wire probe_rvalid,
@@ -55,27 +76,55 @@ module el_fcache_pipe (
     output wire       idle
 );
 
+  // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer FP_HI_W = FP_W - SET_W;
+  localparam integer PARK_COUNT_W = $clog2(PARKS + 1);
+  localparam integer MISS_COUNT_W = $clog2(MISSES + 1);
+  localparam integer NODE_COUNT_W = $clog2(NODES + 1);
+
+  // Fields move by the width difference from the include file
+  localparam integer WAY_SHIFT = WAY_W - EL_FC_WAY_W;
+  localparam integer SET_SHIFT = SET_W - EL_CACHE_SET_W;
+  localparam integer FP_HI_SHIFT = FP_HI_W - EL_FC_FP_HI_W;
+  localparam integer SLOT_SHIFT = SLOT_W - EL_SLOT_W;
+  localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
+  localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
+  localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+
+  localparam integer FCT_W = EL_FCT_W + OWNER_SHIFT + FP_HI_SHIFT + SLOT_SHIFT;
+  localparam integer FCQ_FROM_VICT = EL_FCQ_FROM_VICT + FLOW_SHIFT + VICTIM_SHIFT;
+  localparam integer FCQ_SRC_LSB = EL_FCQ_SRC_LSB + FLOW_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_OWNER_LSB = EL_FCP_OWNER_LSB + SET_SHIFT + WAY_SHIFT;
+  localparam integer FCP_KEY_LSB   = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB    = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B2_LSB    = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_FP_LSB    = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer RANK_LSB = WAYS * FCT_W;
+  localparam integer SET_WORD_W = RANK_LSB + 2 * WAYS;
+
 
   // ==========================================================================
   // Stage registers
   // ==========================================================================
-  reg                       l2_valid;
-  reg  [      EL_FCP_W-1:0] l2_op;
-  reg                       l3_valid;
+  reg                 l2_valid;
+  reg  [   FCP_W-1:0] l2_op;
+  reg                 l3_valid;
   // L3 uses the set, owner, key and record of the operation only
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [      EL_FCP_W-1:0] l3_op;
+  reg  [   FCP_W-1:0] l3_op;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [      EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [EL_CACHE_SET_W-1:0] l1_set = l1_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [      EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
-  wire [EL_CACHE_SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [ EL_FC_OWNER_W-1:0] l2_owner = l2_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W];
-  wire [EL_CACHE_SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:EL_CACHE_SET_W];
-  wire [      EL_KEY_W-1:0] l2_key = l2_op[EL_FCP_KEY_LSB+:EL_KEY_W];
-  wire [       EL_FP_W-1:0] l2_fp = l2_op[EL_FCP_FP_LSB+:EL_FP_W];
-  wire [      EL_KEY_W-1:0] l3_key_op = l3_op[EL_FCP_KEY_LSB+:EL_KEY_W];
+  wire [EL_FCO_W-1:0] l1_kind = l1_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [   SET_W-1:0] l1_set = l1_op[EL_FCP_SET_LSB+:SET_W];
+  wire [EL_FCO_W-1:0] l2_kind = l2_op[EL_FCP_KIND_LSB+:EL_FCO_W];
+  wire [   SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:SET_W];
+  wire [ OWNER_W-1:0] l2_owner = l2_op[FCP_OWNER_LSB+:OWNER_W];
+  wire [   SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:SET_W];
+  wire [EL_KEY_W-1:0] l2_key = l2_op[FCP_KEY_LSB+:EL_KEY_W];
+  wire [    FP_W-1:0] l2_fp = l2_op[FCP_FP_LSB+:FP_W];
+  wire [EL_KEY_W-1:0] l3_key_op = l3_op[FCP_KEY_LSB+:EL_KEY_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,68 +144,75 @@ module el_fcache_pipe (
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  wire                           w_tag_we;
-  wire [        EL_FC_SET_W-1:0] w_tag;
-  wire                           w_key_we;
-  wire [        EL_FC_WAY_W-1:0] w_key_way;
-  wire [           EL_KEY_W-1:0] w_key;
-  wire                           w_own_we;
-  wire [      EL_FC_OWNER_W-1:0] w_own;
-  wire [           EL_FCM_W-1:0] w_own_state;
-  wire [            EL_FP_W-1:0] w_own_fp;
-  wire [        EL_FC_WAY_W-1:0] w_own_way;
-  wire [          EL_SLOT_W-1:0] w_own_slot;
-  wire [           EL_LKS_W-1:0] w_own_status;
-  wire                           w_own_new;
-  wire                           w_own_vv;
-  wire [     EL_FC_VICTIM_W-1:0] w_own_victim;
-  wire [       EL_FC_NODE_W-1:0] w_own_head;
-  wire [       EL_FC_NODE_W-1:0] w_own_tail;
-  wire [      EL_FC_COUNT_W-1:0] w_own_count;
-  wire                           w_own_due;
-  wire                           w_own_list;
-  wire                           w_mkey_we;
-  wire                           w_vic_we;
-  wire [     EL_FC_VICTIM_W-1:0] w_vic;
-  wire [                    1:0] w_vic_state;
-  wire [            EL_FP_W-1:0] w_vic_fp;
-  wire [          EL_SLOT_W-1:0] w_vic_slot;
-  wire [           EL_KEY_W-1:0] w_vic_key;
-  wire                           w_vic_lend;
-  wire                           w_push;
-  wire [       EL_FC_NODE_W-1:0] w_push_node;
-  wire                           w_push_create;
-  wire                           w_link;
-  wire [       EL_FC_NODE_W-1:0] w_link_node;
-  wire                           w_pop;
-  wire [       EL_FC_NODE_W-1:0] w_pop_node;
-  wire                           w_cmd;
-  wire [           EL_FCQ_W-1:0] w_cmd_data;
-  wire                           w_cmd_pool;
-  wire                           w_req;
-  wire [           EL_FCG_W-1:0] w_req_source;
-  wire                           w_req_create;
-  wire [      EL_FC_FP_HI_W-1:0] w_req_fp_hi;
-  wire [          EL_SLOT_W-1:0] w_req_slot;
-  wire [      2*EL_BUCKET_W-1:0] w_req_buckets;
-  wire                           w_probe;
-  wire                           w_probe_hit;
-  wire [                    2:0] w_cnt;
-  wire                           w_due_set;
-  wire                           w_due_victim;
-  wire                           w_del_inc;
-  wire                           w_del_dec;
+  wire                     w_tag_we;
+  wire [   SET_WORD_W-1:0] w_tag;
+  wire                     w_key_we;
+  wire [        WAY_W-1:0] w_key_way;
+  wire [     EL_KEY_W-1:0] w_key;
+  wire                     w_own_we;
+  wire [      OWNER_W-1:0] w_own;
+  wire [     EL_FCM_W-1:0] w_own_state;
+  wire [         FP_W-1:0] w_own_fp;
+  wire [        WAY_W-1:0] w_own_way;
+  wire [       SLOT_W-1:0] w_own_slot;
+  wire [     EL_LKS_W-1:0] w_own_status;
+  wire                     w_own_new;
+  wire                     w_own_vv;
+  wire [     VICTIM_W-1:0] w_own_victim;
+  wire [       NODE_W-1:0] w_own_head;
+  wire [       NODE_W-1:0] w_own_tail;
+  wire [      COUNT_W-1:0] w_own_count;
+  wire                     w_own_due;
+  wire                     w_own_list;
+  wire                     w_mkey_we;
+  wire                     w_vic_we;
+  wire [     VICTIM_W-1:0] w_vic;
+  wire [              1:0] w_vic_state;
+  wire [         FP_W-1:0] w_vic_fp;
+  wire [       SLOT_W-1:0] w_vic_slot;
+  wire [     EL_KEY_W-1:0] w_vic_key;
+  wire                     w_vic_lend;
+  wire                     w_push;
+  wire [       NODE_W-1:0] w_push_node;
+  wire                     w_push_create;
+  wire                     w_link;
+  wire [       NODE_W-1:0] w_link_node;
+  wire                     w_pop;
+  wire [       NODE_W-1:0] w_pop_node;
+  wire                     w_cmd;
+  wire [        FCQ_W-1:0] w_cmd_data;
+  wire                     w_cmd_pool;
+  wire                     w_req;
+  wire [     EL_FCG_W-1:0] w_req_source;
+  wire                     w_req_create;
+  wire [      FP_HI_W-1:0] w_req_fp_hi;
+  wire [       SLOT_W-1:0] w_req_slot;
+  wire [2*EL_BUCKET_W-1:0] w_req_buckets;
+  wire                     w_probe;
+  wire                     w_probe_hit;
+  wire [              2:0] w_cnt;
+  wire                     w_due_set;
+  wire                     w_due_victim;
+  wire                     w_del_inc;
+  wire                     w_del_dec;
 
 
   // ==========================================================================
   // Tag and key RAMs with their L2 views
   // ==========================================================================
-  wire [        EL_FC_SET_W-1:0] tag_view;
-  wire [EL_FC_WAYS*EL_KEY_W-1:0] key_view_flat;
-  wire [         EL_FC_WAYS-1:0] way_key_equal;
-  wire [         EL_FC_WAYS-1:0] way_fp_equal;
+  wire [   SET_WORD_W-1:0] tag_view;
+  wire [WAYS*EL_KEY_W-1:0] key_view_flat;
+  wire [         WAYS-1:0] way_key_equal;
+  wire [         WAYS-1:0] way_fp_equal;
 
-  el_fcache_tags u_tags (
+  el_fcache_tags #(
+      .OWNER_W(OWNER_W),
+      .WAYS   (WAYS),
+      .WAY_W  (WAY_W),
+      .SET_W  (SET_W),
+      .FP_W   (FP_W),
+      .SLOT_W (SLOT_W)
+  ) u_tags (
       .clk          (clk),
       .rst_n        (rst_n),
       .init_busy    (init_busy),
@@ -164,7 +220,7 @@ module el_fcache_pipe (
       .l1_set       (l1_set),
       .l2_set       (l2_set),
       .l2_key       (l2_key),
-      .l2_fp_hi     (l2_fp[EL_FP_W-1:EL_CACHE_SET_W]),
+      .l2_fp_hi     (l2_fp[FP_W-1:SET_W]),
       .l3_valid     (l3_valid),
       .l3_set       (l3_set),
       .w_tag_we     (w_tag_we),
@@ -181,35 +237,35 @@ module el_fcache_pipe (
   // ==========================================================================
   // Owner, victim and node storage with its L2 views
   // ==========================================================================
-  wire [EL_FC_OWNERS*EL_FCM_W-1:0] view_state;
-  wire [EL_FC_OWNERS*EL_FP_W-1:0] view_fp;
-  wire [EL_FC_OWNERS*EL_FC_WAY_W-1:0] view_way;
-  wire [EL_FC_OWNERS*EL_SLOT_W-1:0] view_slot;
-  wire [EL_FC_OWNERS*EL_LKS_W-1:0] view_status;
-  wire [EL_FC_OWNERS-1:0] view_new;
-  wire [EL_FC_OWNERS-1:0] view_vv;
-  wire [EL_FC_OWNERS*EL_FC_VICTIM_W-1:0] view_victim;
-  wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_head;
-  wire [EL_FC_OWNERS*EL_FC_NODE_W-1:0] view_tail;
-  wire [EL_FC_OWNERS*EL_FC_COUNT_W-1:0] view_count;
-  wire [EL_FC_VICTIMS*2-1:0] vview_state;
-  wire [EL_FC_VICTIMS-1:0] vview_lent;
-  wire [EL_FC_NODES-1:0] node_free_view;
-  wire [EL_FC_NODE_W-1:0] replay_next;
+  wire [OWNERS*EL_FCM_W-1:0] view_state;
+  wire [OWNERS*FP_W-1:0] view_fp;
+  wire [OWNERS*WAY_W-1:0] view_way;
+  wire [OWNERS*SLOT_W-1:0] view_slot;
+  wire [OWNERS*EL_LKS_W-1:0] view_status;
+  wire [OWNERS-1:0] view_new;
+  wire [OWNERS-1:0] view_vv;
+  wire [OWNERS*VICTIM_W-1:0] view_victim;
+  wire [OWNERS*NODE_W-1:0] view_head;
+  wire [OWNERS*NODE_W-1:0] view_tail;
+  wire [OWNERS*COUNT_W-1:0] view_count;
+  wire [VICTIMS*2-1:0] vview_state;
+  wire [VICTIMS-1:0] vview_lent;
+  wire [NODES-1:0] node_free_view;
+  wire [NODE_W-1:0] replay_next;
   wire replay_next_create;
   wire [EL_FC_DELETE_W-1:0] delete_view;
-  wire [EL_FC_MISSES-1:0] miss_lent_view;
-  wire [EL_FC_OWNERS-1:0] own_busy;
-  wire [EL_FC_OWNERS-1:0] own_held_due;
-  wire [EL_FC_OWNERS-1:0] own_replay;
-  wire [EL_FC_OWNERS*EL_CACHE_SET_W-1:0] own_set;
-  wire [EL_FC_MISSES-1:0] own_fp_match_l1;
-  wire [EL_FC_VICTIMS-1:0] victim_fp_match_l1;
-  wire [EL_FC_OWNERS-1:0] owner_fp_equal;
-  wire [EL_FC_VICTIMS-1:0] victim_fp_equal;
-  wire [7:0] free_nodes;
-  wire [5:0] free_misses;
-  wire [EL_FC_PARK_COUNT_W-1:0] free_parks;
+  wire [MISSES-1:0] miss_lent_view;
+  wire [OWNERS-1:0] own_busy;
+  wire [OWNERS-1:0] own_held_due;
+  wire [OWNERS-1:0] own_replay;
+  wire [OWNERS*SET_W-1:0] own_set;
+  wire [MISSES-1:0] own_fp_match_l1;
+  wire [VICTIMS-1:0] victim_fp_match_l1;
+  wire [OWNERS-1:0] owner_fp_equal;
+  wire [VICTIMS-1:0] victim_fp_equal;
+  wire [NODE_COUNT_W-1:0] free_nodes;
+  wire [MISS_COUNT_W-1:0] free_misses;
+  wire [PARK_COUNT_W-1:0] free_parks;
 
   // a victim freed while a fill was deciding in L2 is seen again one cycle late
   reg lent_clear_late;
@@ -220,7 +276,22 @@ module el_fcache_pipe (
 
   wire retry_take_l1 = l1_valid && (l1_kind == EL_FCO_RETRY);
 
-  el_fcache_own u_own (
+  el_fcache_own #(
+      .MISSES  (MISSES),
+      .PARKS   (PARKS),
+      .OWNERS  (OWNERS),
+      .VICTIMS (VICTIMS),
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .COUNT_W (COUNT_W),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W)
+  ) u_own (
       .clk(clk),
       .rst_n(rst_n),
       .we(l3_valid && w_own_we),
@@ -242,7 +313,7 @@ module el_fcache_pipe (
       .due_set_index(l3_set),
       .due_all((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late),
       .retry_taken(retry_take_l1),
-      .retry_taken_index(l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W]),
+      .retry_taken_index(l1_op[FCP_OWNER_LSB+:OWNER_W]),
       .vic_we(l3_valid && w_vic_we),
       .vic_index(w_vic),
       .vic_state(w_vic_state),
@@ -260,15 +331,15 @@ module el_fcache_pipe (
       .link_node(w_link_node),
       .pop(l3_valid && w_pop),
       .pop_node(w_pop_node),
-      .miss_lend         (l3_valid && w_cmd && !w_cmd_data[EL_FCQ_FROM_VICT] &&
+      .miss_lend         (l3_valid && w_cmd && !w_cmd_data[FCQ_FROM_VICT] &&
                           (w_cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_INSTALL)),
-      .miss_lend_index(w_cmd_data[EL_FCQ_SRC_LSB+:EL_FC_MISS_W]),
+      .miss_lend_index(w_cmd_data[FCQ_SRC_LSB+:MISS_W]),
       .fill_read(fill_read),
       .fill_read_index(fill_read_index),
       .miss_lent_view(miss_lent_view),
       .del_inc(l3_valid && w_del_inc),
       .del_dec(l3_valid && w_del_dec),
-      .l1_fp(l1_op[EL_FCP_FP_LSB+:EL_FP_W]),
+      .l1_fp(l1_op[FCP_FP_LSB+:FP_W]),
       .l1_fp_match(own_fp_match_l1),
       .l1_victim_match(victim_fp_match_l1),
       .l2_fp(l2_fp),
@@ -288,7 +359,7 @@ module el_fcache_pipe (
       .vview_state(vview_state),
       .vview_lent(vview_lent),
       .node_free_view(node_free_view),
-      .l1_owner(l1_op[EL_FCP_OWNER_LSB+:EL_FC_OWNER_W]),
+      .l1_owner(l1_op[FCP_OWNER_LSB+:OWNER_W]),
       .replay_next(replay_next),
       .replay_next_create(replay_next_create),
       .delete_view(delete_view),
@@ -307,25 +378,31 @@ module el_fcache_pipe (
   // ==========================================================================
   wire l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
   wire [EL_FC_MKEY_W-1:0] l3_mkey = {
-    l3_op[EL_FCP_B2_LSB+:EL_BUCKET_W], l3_op[EL_FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
+    l3_op[FCP_B2_LSB+:EL_BUCKET_W], l3_op[FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
   };
   wire miss_key_equal;
   wire victim_key_equal;
-  wire [EL_SLOT_W-1:0] victim_slot;
+  wire [SLOT_W-1:0] victim_slot;
   wire [EL_FC_MKEY_W-1:0] owner_mkey;
-  wire [EL_FC_MISS_W-1:0] miss_match_index;
-  wire [EL_FC_VICTIM_W-1:0] victim_match_index;
+  wire [MISS_W-1:0] miss_match_index;
+  wire [VICTIM_W-1:0] victim_match_index;
 
-  el_fcache_keys u_keys (
+  el_fcache_keys #(
+      .MISSES  (MISSES),
+      .VICTIMS (VICTIMS),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .SLOT_W  (SLOT_W)
+  ) u_keys (
       .clk               (clk),
       .rst_n             (rst_n),
       .l1_valid          (l1_valid),
       .l1_lookup         (l1_kind == EL_FCO_LOOKUP),
-      .l1_owner          (l1_op[EL_FCP_OWNER_LSB+:EL_FC_MISS_W]),
+      .l1_owner          (l1_op[FCP_OWNER_LSB+:MISS_W]),
       .l1_miss_match     (own_fp_match_l1),
       .l1_victim_match   (victim_fp_match_l1),
       .l2_key            (l2_key),
-      .l2_owner          (l2_owner[EL_FC_MISS_W-1:0]),
+      .l2_owner          (l2_owner[MISS_W-1:0]),
       .miss_match_index  (miss_match_index),
       .victim_match_index(victim_match_index),
       .miss_key_equal    (miss_key_equal),
@@ -333,7 +410,7 @@ module el_fcache_pipe (
       .victim_slot       (victim_slot),
       .owner_mkey        (owner_mkey),
       .mkey_we           (l3_valid && w_mkey_we),
-      .mkey_index        (w_own[EL_FC_MISS_W-1:0]),
+      .mkey_index        (w_own[MISS_W-1:0]),
       .mkey_data         (l3_mkey),
       .vkey_we           (l3_vkey_we),
       .vkey_index        (w_vic),
@@ -343,7 +420,23 @@ module el_fcache_pipe (
   // ==========================================================================
   // L2 search, owner targets and decision
   // ==========================================================================
-  el_fcache_l2 u_l2 (
+  el_fcache_l2 #(
+      .MISSES  (MISSES),
+      .OWNERS  (OWNERS),
+      .VICTIMS (VICTIMS),
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .COUNT_W (COUNT_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_l2 (
       .clk               (clk),
       .l2_valid          (l2_valid),
       .l2_op             (l2_op),
@@ -433,11 +526,22 @@ module el_fcache_pipe (
   // ==========================================================================
   // L3 records toward the queues
   // ==========================================================================
-  el_fcache_records u_records (
+  el_fcache_records #(
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .MISS_W  (MISS_W),
+      .VICTIM_W(VICTIM_W),
+      .NODE_W  (NODE_W),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_records (
       .clk          (clk),
       .rst_n        (rst_n),
       .replay_read  (l2_valid && (l2_kind == EL_FCO_REPLAY)),
-      .replay_head  (view_head[l2_owner*EL_FC_NODE_W+:EL_FC_NODE_W]),
+      .replay_head  (view_head[l2_owner*NODE_W+:NODE_W]),
       .l3_valid     (l3_valid),
       .l3_op        (l3_op),
       .w_push       (w_push),
@@ -472,7 +576,19 @@ module el_fcache_pipe (
   // ==========================================================================
   // Issue support
   // ==========================================================================
-  el_fcache_credit u_credit (
+  el_fcache_credit #(
+      .MISSES  (MISSES),
+      .PARKS   (PARKS),
+      .OWNERS  (OWNERS),
+      .NODES   (NODES),
+      .OWNER_W (OWNER_W),
+      .VICTIM_W(VICTIM_W),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
+  ) u_credit (
       .clk          (clk),
       .rst_n        (rst_n),
       .l1_valid     (l1_valid),
@@ -504,7 +620,7 @@ module el_fcache_pipe (
   );
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
-      (vview_state == {(2 * EL_FC_VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&
+      (vview_state == {(2 * VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&
       !cmd_valid && !req_valid;
 
 endmodule

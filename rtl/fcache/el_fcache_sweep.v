@@ -6,7 +6,15 @@
 `include "el_ftbl_defs.vh"
 `include "el_fcache_defs.vh"
 
-module el_fcache_sweep (
+module el_fcache_sweep #(
+    parameter integer WAY_W   = EL_FC_WAY_W,
+    parameter integer SET_W   = EL_CACHE_SET_W,
+    parameter integer FP_W    = EL_FP_W,
+    parameter integer FLOW_W  = SET_W + WAY_W,
+    // derived, never set by an instance
+    parameter integer FP_HI_W = FP_W - SET_W,
+    parameter integer FCR_W   = EL_FCR_W + (FLOW_W - EL_FLOW_W) + (FP_HI_W - EL_FC_FP_HI_W)
+) (
     input wire clk,
     input wire rst_n,
 
@@ -16,45 +24,54 @@ module el_fcache_sweep (
     input wire [EL_TIME_W-1:0] now,
 
     // sweep steps into the pipeline
-    output reg                  step_valid,
-    input  wire                 step_ready,
-    output reg  [EL_FLOW_W-1:0] step_flow,
+    output reg               step_valid,
+    input  wire              step_ready,
+    output reg  [FLOW_W-1:0] step_flow,
 
     // context read back by the context store
-    input wire                     read_valid,
-    input wire [    EL_FLOW_W-1:0] read_flow,
-    input wire [EL_FC_FP_HI_W-1:0] read_fp,
+    input wire                read_valid,
+    input wire [  FLOW_W-1:0] read_flow,
+    input wire [ FP_HI_W-1:0] read_fp,
     // the sweep reads the flag, TCP, lowest held and last-seen fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [     EL_CTX_W-1:0] read_ctx,
+    input wire [EL_CTX_W-1:0] read_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // timer pseudo-packets
-    output wire                timer_valid,
-    input  wire                timer_ready,
-    output wire [EL_FCR_W-1:0] timer_data,
+    output wire             timer_valid,
+    input  wire             timer_ready,
+    output wire [FCR_W-1:0] timer_data,
 
     output wire idle
 );
 
   // ==========================================================================
+  // Sizes and record layouts at the instance widths
+  // ==========================================================================
+  localparam integer FLOWS = 1 << FLOW_W;
+
+  // Fields move by the width difference from the include file
+  localparam integer FP_HI_SHIFT = FP_HI_W - EL_FC_FP_HI_W;
+  localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
+
+  localparam integer FCR_FP_LSB = EL_FCR_FP_LSB + FLOW_SHIFT;
+  localparam integer FCR_PTYPE_LSB = EL_FCR_PTYPE_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCR_DIR_LSB = EL_FCR_DIR_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+  localparam integer FCR_AUX_LSB = EL_FCR_AUX_LSB + FLOW_SHIFT + FP_HI_SHIFT;
+
+  // ==========================================================================
   // Watch word: hold timer of one entry
   // ==========================================================================
-  localparam integer WATCH_VALID = 0;
-  localparam integer WATCH_DIR = 1;
-  localparam integer WATCH_LOW_LSB = 2;
-  localparam integer WATCH_SINCE_LSB = 34;
-  localparam integer WATCH_W = 66;
 
   // ==========================================================================
   // Watch invalidation after reset
   // ==========================================================================
-  reg [EL_FLOW_W:0] init_count;
-  wire init_busy = !init_count[EL_FLOW_W];
+  reg [FLOW_W:0] init_count;
+  wire init_busy = !init_count[FLOW_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_count <= {(EL_FLOW_W + 1) {1'b0}};
+      init_count <= {(FLOW_W + 1) {1'b0}};
     end else if (init_busy) begin
       init_count <= init_count + 1'b1;
     end
@@ -68,7 +85,7 @@ module el_fcache_sweep (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_valid <= 1'b0;
-      step_flow  <= {EL_FLOW_W{1'b0}};
+      step_flow  <= {FLOW_W{1'b0}};
       step_wait  <= 16'd0;
     end else if (step_valid) begin
       if (step_ready) begin
@@ -85,32 +102,32 @@ module el_fcache_sweep (
   // ==========================================================================
   // Watch read
   // ==========================================================================
-  wire [      WATCH_W-1:0] watch_rdata;
-  reg                      eval_valid;
-  reg  [    EL_FLOW_W-1:0] eval_flow;
-  reg  [EL_FC_FP_HI_W-1:0] eval_fp;
-  reg  [              7:0] eval_flags;
-  reg  [              3:0] eval_held0;
-  reg  [              3:0] eval_held1;
-  reg  [             31:0] eval_low0;
-  reg  [             31:0] eval_low1;
-  reg  [             31:0] eval_seen;
+  wire [EL_FCH_W-1:0] watch_rdata;
+  reg                 eval_valid;
+  reg  [  FLOW_W-1:0] eval_flow;
+  reg  [ FP_HI_W-1:0] eval_fp;
+  reg  [         7:0] eval_flags;
+  reg  [         3:0] eval_held0;
+  reg  [         3:0] eval_held1;
+  reg  [        31:0] eval_low0;
+  reg  [        31:0] eval_low1;
+  reg  [        31:0] eval_seen;
 
-  reg                      watch_we;
-  reg  [    EL_FLOW_W-1:0] watch_waddr;
-  reg  [      WATCH_W-1:0] watch_wdata;
+  reg                 watch_we;
+  reg  [  FLOW_W-1:0] watch_waddr;
+  reg  [EL_FCH_W-1:0] watch_wdata;
 
   el_ram_1r1w #(
-      .WIDTH(WATCH_W),
-      .DEPTH(EL_FLOWS_CACHED)
+      .WIDTH(EL_FCH_W),
+      .DEPTH(FLOWS)
   ) u_watch (
       .clk  (clk),
       .re   (read_valid),
       .raddr(read_flow),
       .rdata(watch_rdata),
       .we   (init_busy || watch_we),
-      .waddr(init_busy ? init_count[EL_FLOW_W-1:0] : watch_waddr),
-      .wdata(init_busy ? {WATCH_W{1'b0}} : watch_wdata)
+      .waddr(init_busy ? init_count[FLOW_W-1:0] : watch_waddr),
+      .wdata(init_busy ? {EL_FCH_W{1'b0}} : watch_wdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -135,16 +152,16 @@ module el_fcache_sweep (
   // The watch word and the context fields are registered once more before
   // the ages are taken, so the RAM read and its row select are not in front
   // of the 32-bit subtracts.
-  reg                     check_valid;
-  reg [    EL_FLOW_W-1:0] check_flow;
-  reg [EL_FC_FP_HI_W-1:0] check_fp;
-  reg [              7:0] check_flags;
-  reg [              3:0] check_held0;
-  reg [              3:0] check_held1;
-  reg [             31:0] check_low0;
-  reg [             31:0] check_low1;
-  reg [             31:0] check_seen;
-  reg [      WATCH_W-1:0] watch_word;
+  reg                check_valid;
+  reg [  FLOW_W-1:0] check_flow;
+  reg [ FP_HI_W-1:0] check_fp;
+  reg [         7:0] check_flags;
+  reg [         3:0] check_held0;
+  reg [         3:0] check_held1;
+  reg [        31:0] check_low0;
+  reg [        31:0] check_low1;
+  reg [        31:0] check_seen;
+  reg [EL_FCH_W-1:0] watch_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,39 +207,39 @@ module el_fcache_sweep (
   wire [3:0] hold_count = hold_dir ? held1 : held0;
   wire [31:0] idle_age = now_q - check_seen;
   wire idle_due = flow_live && (idle_age >= idle_timeout_q);
-  wire watch_same = watch_word[WATCH_VALID] && (watch_word[WATCH_DIR] == hold_dir) &&
-      (watch_word[WATCH_LOW_LSB+:32] == hold_low);
-  wire [31:0] hold_age = now_q - watch_word[WATCH_SINCE_LSB+:32];
+  wire watch_same = watch_word[EL_FCH_VALID] && (watch_word[EL_FCH_DIR] == hold_dir) &&
+      (watch_word[EL_FCH_LOW_LSB+:32] == hold_low);
+  wire [31:0] hold_age = now_q - watch_word[EL_FCH_SINCE_LSB+:32];
   wire hold_due = flow_live && holding && watch_same && (hold_age >= hold_timeout_q);
 
   wire timer_in_ready;
   wire emit = check_valid && (idle_due || hold_due) && timer_in_ready;
 
-  reg [EL_FCR_W-1:0] timer_word;
+  reg [FCR_W-1:0] timer_word;
   always @* begin
-    timer_word = {EL_FCR_W{1'b0}};
-    timer_word[EL_FCR_FLOW_LSB+:EL_FLOW_W] = check_flow;
-    timer_word[EL_FCR_FP_LSB+:EL_FC_FP_HI_W] = check_fp;
+    timer_word = {FCR_W{1'b0}};
+    timer_word[EL_FCR_FLOW_LSB+:FLOW_W] = check_flow;
+    timer_word[FCR_FP_LSB+:FP_HI_W] = check_fp;
     if (idle_due) begin
-      timer_word[EL_FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_IDLE_TMO;
+      timer_word[FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_IDLE_TMO;
     end else begin
-      timer_word[EL_FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_TMO;
-      timer_word[EL_FCR_DIR_LSB] = hold_dir;
-      timer_word[EL_FCR_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = hold_low;
-      timer_word[EL_FCR_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = hold_count;
+      timer_word[FCR_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_TMO;
+      timer_word[FCR_DIR_LSB] = hold_dir;
+      timer_word[FCR_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = hold_low;
+      timer_word[FCR_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = hold_count;
     end
   end
 
   // Watch update: restart on a new lowest held segment, rearm after a timeout
-  reg [WATCH_W-1:0] update_word;
+  reg [EL_FCH_W-1:0] update_word;
   always @* begin
-    update_word = {WATCH_W{1'b0}};
+    update_word = {EL_FCH_W{1'b0}};
     if (flow_live && holding) begin
-      update_word[WATCH_VALID] = 1'b1;
-      update_word[WATCH_DIR] = hold_dir;
-      update_word[WATCH_LOW_LSB+:32] = hold_low;
-      update_word[WATCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
-          watch_word[WATCH_SINCE_LSB+:32] : now_q;
+      update_word[EL_FCH_VALID] = 1'b1;
+      update_word[EL_FCH_DIR] = hold_dir;
+      update_word[EL_FCH_LOW_LSB+:32] = hold_low;
+      update_word[EL_FCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
+          watch_word[EL_FCH_SINCE_LSB+:32] : now_q;
     end
   end
 
@@ -244,7 +261,7 @@ module el_fcache_sweep (
 
   wire [1:0] timer_count;
   el_fifo #(
-      .WIDTH(EL_FCR_W),
+      .WIDTH(FCR_W),
       .DEPTH(2)
   ) u_timer (
       .clk      (clk),

@@ -177,6 +177,28 @@ localparam [1:0] EL_FCG_REPEAT = 2'd1;
 localparam [1:0] EL_FCG_WRITE = 2'd2;
 localparam [1:0] EL_FCG_DELETE = 2'd3;
 
+// Context-store bank requesters
+localparam integer EL_FC_REQ_TCP = 0;
+localparam integer EL_FC_REQ_DISP = 1;
+localparam integer EL_FC_REQ_ACT = 2;
+localparam integer EL_FC_REQ_INT = 3;
+
+// Context bytes with merge rules of their own
+localparam integer EL_FC_ACT_BYTE = EL_CTX_ACT_LSB / 8;
+localparam integer EL_FC_EPOCH_BYTE = EL_CTX_EPOCH_LSB / 8;
+localparam [EL_CTX_MASK_W-1:0] EL_FC_ACT_MASK = 64'd1 << EL_FC_ACT_BYTE;
+localparam [EL_CTX_MASK_W-1:0] EL_FC_EPOCH_MASK = 64'd1 << EL_FC_EPOCH_BYTE;
+localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP0_MASK = 64'hF << (EL_CTX_DROPSEQ0_LSB / 8);
+localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP1_MASK = 64'hF << (EL_CTX_DROPSEQ1_LSB / 8);
+localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP_MASK = EL_FC_DROP0_MASK | EL_FC_DROP1_MASK;
+
+// Hold timer word: valid, direction, lowest held sequence, first seen
+localparam integer EL_FCH_VALID = 0;
+localparam integer EL_FCH_DIR = 1;
+localparam integer EL_FCH_LOW_LSB = 2;
+localparam integer EL_FCH_SINCE_LSB = 34;
+localparam integer EL_FCH_W = 66;
+
 // Table response record (response queue)
 localparam integer EL_FCS_KIND_LSB = 0;
 localparam integer EL_FCS_TAG_LSB = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;
