@@ -23,19 +23,22 @@ module el_fcache #(
     parameter integer SET_W    = EL_CACHE_SET_W,
     parameter integer FP_W     = EL_FP_W,
     parameter integer SLOT_W   = EL_SLOT_W,
+    parameter integer KEY_W    = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
+    parameter integer DELETES  = EL_FC_DELETES,
     parameter integer FLOW_W   = SET_W + WAY_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // lookups from el_fkey
-    input  wire                   fkey_valid,
-    output wire                   fkey_ready,
-    input  wire [   EL_PKT_W-1:0] fkey_pkt,
-    input  wire [   EL_KEY_W-1:0] fkey_key,
-    input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
-    input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
-    input  wire [       FP_W-1:0] fkey_fp,
+    input  wire                fkey_valid,
+    output wire                fkey_ready,
+    input  wire [EL_PKT_W-1:0] fkey_pkt,
+    input  wire [   KEY_W-1:0] fkey_key,
+    input  wire [BUCKET_W-1:0] fkey_bucket1,
+    input  wire [BUCKET_W-1:0] fkey_bucket2,
+    input  wire [    FP_W-1:0] fkey_fp,
 
     // re-injection from el_rsm
     input  wire                rsm_valid,
@@ -102,9 +105,9 @@ module el_fcache #(
     input  wire                     ftbl_req_ready,
     output wire [EL_FTQ_KIND_W-1:0] ftbl_req_kind,
     output wire [ EL_FTQ_TAG_W-1:0] ftbl_req_tag,
-    output wire [     EL_KEY_W-1:0] ftbl_req_key,
-    output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket1,
-    output wire [  EL_BUCKET_W-1:0] ftbl_req_bucket2,
+    output wire [        KEY_W-1:0] ftbl_req_key,
+    output wire [     BUCKET_W-1:0] ftbl_req_bucket1,
+    output wire [     BUCKET_W-1:0] ftbl_req_bucket2,
     output wire [         FP_W-1:0] ftbl_req_fp,
     output wire                     ftbl_req_create,
     output wire [       SLOT_W-1:0] ftbl_req_slot,
@@ -124,9 +127,9 @@ module el_fcache #(
     output wire                     ftbl_probe_hit,
     input  wire                     ftbl_age_valid,
     output wire                     ftbl_age_ready,
-    input  wire [     EL_KEY_W-1:0] ftbl_age_key,
-    input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket1,
-    input  wire [  EL_BUCKET_W-1:0] ftbl_age_bucket2,
+    input  wire [        KEY_W-1:0] ftbl_age_key,
+    input  wire [     BUCKET_W-1:0] ftbl_age_bucket1,
+    input  wire [     BUCKET_W-1:0] ftbl_age_bucket2,
     input  wire [         FP_W-1:0] ftbl_age_fp,
 
     // configuration and time
@@ -151,7 +154,7 @@ module el_fcache #(
   // Sizes and record layouts at the instance widths
   // ==========================================================================
   localparam integer FP_HI_W = FP_W - SET_W;
-  localparam integer FTQ_DEPTH = MISSES + VICTIMS + EL_FC_DELETES;
+  localparam integer FTQ_DEPTH = MISSES + VICTIMS + DELETES;
   localparam integer FTQ_COUNT_W = $clog2(FTQ_DEPTH + 1);
 
   // Fields move by the width difference from the include file
@@ -164,15 +167,20 @@ module el_fcache #(
   localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
   localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
   localparam integer MISS_SHIFT = MISS_W - EL_FC_MISS_W;
+  localparam integer KEY_SHIFT = KEY_W - EL_KEY_W;
+  localparam integer BUCKET_SHIFT = BUCKET_W - EL_BUCKET_W;
 
   localparam integer FCQ_PKT_LSB = EL_FCQ_PKT_LSB + FLOW_SHIFT;
   localparam integer FCQ_W        = EL_FCQ_W + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT + FP_HI_SHIFT;
   localparam integer FCR_W = EL_FCR_W + FLOW_SHIFT + FP_HI_SHIFT;
-  localparam integer FCP_W        = EL_FCP_W + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + FP_SHIFT;
-  localparam integer FCF_CREATE = EL_FCF_CREATE + FP_SHIFT;
-  localparam integer FCF_SLOT_LSB = EL_FCF_SLOT_LSB + FP_SHIFT;
-  localparam integer FCF_W = EL_FCF_W + FP_SHIFT + SLOT_SHIFT;
+  localparam integer FCP_W        = EL_FCP_W + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCF_CREATE = EL_FCF_CREATE + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCF_SLOT_LSB = EL_FCF_SLOT_LSB + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCF_W = EL_FCF_W + FP_SHIFT + SLOT_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCS_W = EL_FCS_W + SLOT_SHIFT;
+  localparam integer FCF_B1_LSB = EL_FCF_B1_LSB + KEY_SHIFT;
+  localparam integer FCF_B2_LSB = EL_FCF_B2_LSB + KEY_SHIFT + BUCKET_SHIFT;
+  localparam integer FCF_FP_LSB = EL_FCF_FP_LSB + KEY_SHIFT + 2 * BUCKET_SHIFT;
 
   // ==========================================================================
   // Table responses: fill data is stored as the response is accepted
@@ -250,6 +258,8 @@ module el_fcache #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
       .FLOW_W  (FLOW_W)
   ) u_issue (
       .clk         (clk),
@@ -344,6 +354,9 @@ module el_fcache #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
+      .DELETES (DELETES),
       .FLOW_W  (FLOW_W)
   ) u_pipe (
       .clk               (clk),
@@ -579,10 +592,10 @@ module el_fcache #(
   assign ftbl_req_valid = send_valid;
   assign ftbl_req_kind = send_word[EL_FCF_KIND_LSB+:EL_FTQ_KIND_W];
   assign ftbl_req_tag = send_word[EL_FCF_TAG_LSB+:EL_FTQ_TAG_W];
-  assign ftbl_req_key = send_word[EL_FCF_KEY_LSB+:EL_KEY_W];
-  assign ftbl_req_bucket1 = send_word[EL_FCF_B1_LSB+:EL_BUCKET_W];
-  assign ftbl_req_bucket2 = send_word[EL_FCF_B2_LSB+:EL_BUCKET_W];
-  assign ftbl_req_fp = send_word[EL_FCF_FP_LSB+:FP_W];
+  assign ftbl_req_key = send_word[EL_FCF_KEY_LSB+:KEY_W];
+  assign ftbl_req_bucket1 = send_word[FCF_B1_LSB+:BUCKET_W];
+  assign ftbl_req_bucket2 = send_word[FCF_B2_LSB+:BUCKET_W];
+  assign ftbl_req_fp = send_word[FCF_FP_LSB+:FP_W];
   assign ftbl_req_create = send_word[FCF_CREATE];
   assign ftbl_req_slot = send_word[FCF_SLOT_LSB+:SLOT_W];
   assign ftbl_req_ctx = send_ctx;

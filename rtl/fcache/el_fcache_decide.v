@@ -19,11 +19,15 @@ module el_fcache_decide #(
     parameter integer SET_W = EL_CACHE_SET_W,
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
+    parameter integer DELETES = EL_FC_DELETES,
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
+    parameter integer DELETE_W = $clog2(DELETES + 1),
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer FCQ_W      = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
-    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
     parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
 ) (
     // operation in L2
@@ -42,35 +46,35 @@ module el_fcache_decide #(
     input wire [      WAYS*SLOT_W-1:0] way_slot,
     input wire [WAYS*EL_FC_PINS_W-1:0] way_pins,
     input wire [           2*WAYS-1:0] way_ranks,
-    input wire [    WAYS*EL_KEY_W-1:0] key_view,
+    input wire [       WAYS*KEY_W-1:0] key_view,
 
     // miss-entry and victim keys
-    input wire                miss_key_equal,
-    input wire                victim_key_equal,
-    input wire [  SLOT_W-1:0] victim_slot,
-    input wire [EL_KEY_W-1:0] owner_key,
+    input wire              miss_key_equal,
+    input wire              victim_key_equal,
+    input wire [SLOT_W-1:0] victim_slot,
+    input wire [ KEY_W-1:0] owner_key,
 
     // owner the operation names and owner whose list it joins
-    input wire [       OWNER_W-1:0] target,
-    input wire [      EL_FCM_W-1:0] tgt_state,
-    input wire [          FP_W-1:0] tgt_fp,
-    input wire [         WAY_W-1:0] tgt_way,
-    input wire [        SLOT_W-1:0] tgt_slot,
-    input wire [      EL_LKS_W-1:0] tgt_status,
-    input wire                      tgt_new,
-    input wire                      tgt_vv,
-    input wire [      VICTIM_W-1:0] tgt_victim,
-    input wire [        NODE_W-1:0] tgt_head,
-    input wire [        NODE_W-1:0] tgt_tail,
-    input wire [       COUNT_W-1:0] tgt_count,
-    input wire [        NODE_W-1:0] tgt_next,
-    input wire                      tgt_next_create,
-    input wire [       OWNER_W-1:0] list_target,
-    input wire [      EL_FCM_W-1:0] list_state,
-    input wire [        NODE_W-1:0] list_head,
-    input wire [        NODE_W-1:0] list_tail,
-    input wire [       COUNT_W-1:0] list_count,
-    input wire [EL_FC_DELETE_W-1:0] delete_view,
+    input wire [ OWNER_W-1:0] target,
+    input wire [EL_FCM_W-1:0] tgt_state,
+    input wire [    FP_W-1:0] tgt_fp,
+    input wire [   WAY_W-1:0] tgt_way,
+    input wire [  SLOT_W-1:0] tgt_slot,
+    input wire [EL_LKS_W-1:0] tgt_status,
+    input wire                tgt_new,
+    input wire                tgt_vv,
+    input wire [VICTIM_W-1:0] tgt_victim,
+    input wire [  NODE_W-1:0] tgt_head,
+    input wire [  NODE_W-1:0] tgt_tail,
+    input wire [ COUNT_W-1:0] tgt_count,
+    input wire [  NODE_W-1:0] tgt_next,
+    input wire                tgt_next_create,
+    input wire [ OWNER_W-1:0] list_target,
+    input wire [EL_FCM_W-1:0] list_state,
+    input wire [  NODE_W-1:0] list_head,
+    input wire [  NODE_W-1:0] list_tail,
+    input wire [ COUNT_W-1:0] list_count,
+    input wire [DELETE_W-1:0] delete_view,
 
     // search results
     input wire [    WAYS-1:0] hit_vector,
@@ -96,7 +100,7 @@ module el_fcache_decide #(
     output reg [SET_WORD_W-1:0] d_tag,
     output reg                  d_key_we,
     output reg [     WAY_W-1:0] d_key_way,
-    output reg [  EL_KEY_W-1:0] d_key,
+    output reg [     KEY_W-1:0] d_key,
     output reg                  d_own_we,
     output reg [   OWNER_W-1:0] d_own,
     output reg [  EL_FCM_W-1:0] d_own_state,
@@ -118,7 +122,7 @@ module el_fcache_decide #(
     output reg [           1:0] d_vic_state,
     output reg [      FP_W-1:0] d_vic_fp,
     output reg [    SLOT_W-1:0] d_vic_slot,
-    output reg [  EL_KEY_W-1:0] d_vic_key,
+    output reg [     KEY_W-1:0] d_vic_key,
     output reg                  d_vic_lend,
     output reg                  d_push,
     output reg [    NODE_W-1:0] d_push_node,
@@ -156,6 +160,8 @@ module el_fcache_decide #(
   localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
   localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
   localparam integer MISS_SHIFT = MISS_W - EL_FC_MISS_W;
+  localparam integer KEY_SHIFT = KEY_W - EL_KEY_W;
+  localparam integer BUCKET_SHIFT = BUCKET_W - EL_BUCKET_W;
 
   localparam integer FCT_W = EL_FCT_W + OWNER_SHIFT + FP_HI_SHIFT + SLOT_SHIFT;
   localparam integer FCQ_STATUS_LSB = EL_FCQ_STATUS_LSB + FLOW_SHIFT;
@@ -172,7 +178,7 @@ module el_fcache_decide #(
   localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT;
   localparam integer FCP_CREATE     = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
   localparam integer FCP_KEY_LSB    = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer RANK_LSB = WAYS * FCT_W;
 
   // ==========================================================================
@@ -185,7 +191,7 @@ module el_fcache_decide #(
   wire [EL_LKS_W-1:0] l2_status = l2_op[FCP_STATUS_LSB+:EL_LKS_W];
   wire [SLOT_W-1:0] l2_slot = l2_op[FCP_SLOT_LSB+:SLOT_W];
   wire [VICTIM_W-1:0] l2_victim = l2_op[FCP_VICTIM_LSB+:VICTIM_W];
-  wire [EL_KEY_W-1:0] l2_key = l2_op[FCP_KEY_LSB+:EL_KEY_W];
+  wire [KEY_W-1:0] l2_key = l2_op[FCP_KEY_LSB+:KEY_W];
   wire [FP_W-1:0] l2_fp = l2_op[FCP_FP_LSB+:FP_W];
   wire [FP_HI_W-1:0] l2_fp_hi = l2_fp[FP_W-1:SET_W];
   // the record itself joins the command or the wait list in L3
@@ -564,7 +570,7 @@ module el_fcache_decide #(
               d_vic_state = EL_FCV_WRITING;
               d_vic_fp = {fp_of(install_way), l2_set};
               d_vic_slot = slot_of(install_way);
-              d_vic_key = key_view[install_way*EL_KEY_W+:EL_KEY_W];
+              d_vic_key = key_view[install_way*KEY_W+:KEY_W];
               d_req = 1'b1;
               d_req_source = EL_FCG_WRITE;
             end
@@ -737,7 +743,7 @@ module el_fcache_decide #(
     // A closing way without pins or waiting packets is deleted
     delete_ok = ((l2_kind == EL_FCO_PORT) || (l2_kind == EL_FCO_SWEEP)) && n_valid[l2_way] &&
         n_closing[l2_way] && !n_deleting[l2_way] && !n_attached[l2_way] && !n_parked[l2_way] &&
-        (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) && (delete_view < EL_FC_DELETES[EL_FC_DELETE_W-1:0]);
+        (n_pins[l2_way] == {EL_FC_PINS_W{1'b0}}) && (delete_view < DELETES[DELETE_W-1:0]);
     if (delete_ok) begin
       d_tag_we = 1'b1;
       n_deleting[l2_way] = 1'b1;

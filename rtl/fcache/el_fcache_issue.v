@@ -14,10 +14,12 @@ module el_fcache_issue #(
     parameter integer SET_W = EL_CACHE_SET_W,
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
     parameter integer FCR_W = EL_FCR_W + (FLOW_W - EL_FLOW_W) + ((FP_W - SET_W) - EL_FC_FP_HI_W),
-    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
     parameter integer FCS_W = EL_FCS_W + (SLOT_W - EL_SLOT_W)
 ) (
     input wire clk,
@@ -78,19 +80,19 @@ module el_fcache_issue #(
     input  wire [FLOW_W-1:0] sweep_flow,
 
     // lookups: AGE_LOAD from the table, packets from el_fkey
-    input  wire                   age_valid,
-    output wire                   age_ready,
-    input  wire [   EL_KEY_W-1:0] age_key,
-    input  wire [EL_BUCKET_W-1:0] age_bucket1,
-    input  wire [EL_BUCKET_W-1:0] age_bucket2,
-    input  wire [       FP_W-1:0] age_fp,
-    input  wire                   fkey_valid,
-    output wire                   fkey_ready,
-    input  wire [   EL_PKT_W-1:0] fkey_pkt,
-    input  wire [   EL_KEY_W-1:0] fkey_key,
-    input  wire [EL_BUCKET_W-1:0] fkey_bucket1,
-    input  wire [EL_BUCKET_W-1:0] fkey_bucket2,
-    input  wire [       FP_W-1:0] fkey_fp,
+    input  wire                age_valid,
+    output wire                age_ready,
+    input  wire [   KEY_W-1:0] age_key,
+    input  wire [BUCKET_W-1:0] age_bucket1,
+    input  wire [BUCKET_W-1:0] age_bucket2,
+    input  wire [    FP_W-1:0] age_fp,
+    input  wire                fkey_valid,
+    output wire                fkey_ready,
+    input  wire [EL_PKT_W-1:0] fkey_pkt,
+    input  wire [   KEY_W-1:0] fkey_key,
+    input  wire [BUCKET_W-1:0] fkey_bucket1,
+    input  wire [BUCKET_W-1:0] fkey_bucket2,
+    input  wire [    FP_W-1:0] fkey_fp,
 
     // issued operation
     output reg             op_valid,
@@ -110,6 +112,8 @@ module el_fcache_issue #(
   localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
   localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
   localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+  localparam integer KEY_SHIFT = KEY_W - EL_KEY_W;
+  localparam integer BUCKET_SHIFT = BUCKET_W - EL_BUCKET_W;
 
   localparam integer FCR_FP_LSB = EL_FCR_FP_LSB + FLOW_SHIFT;
   localparam integer FCR_PTYPE_LSB = EL_FCR_PTYPE_LSB + FLOW_SHIFT + FP_HI_SHIFT;
@@ -124,9 +128,9 @@ module el_fcache_issue #(
   localparam integer FCP_CREATE     = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
   localparam integer FCP_PKT_LSB    = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
   localparam integer FCP_KEY_LSB    = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B1_LSB     = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B2_LSB     = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB     = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT;
+  localparam integer FCP_B2_LSB     = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + BUCKET_SHIFT;
+  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
 
   // ==========================================================================
   // Held lookup
@@ -135,20 +139,20 @@ module el_fcache_issue #(
   // pick. A lookup accepted but not issued in its cycle is held here, and the
   // port stays closed until it issues. Each reason to hold it keeps an
   // operation, a command or a miss entry busy, so idle stays low meanwhile.
-  reg                    held_valid;
-  reg  [   EL_PKT_W-1:0] held_pkt;
-  reg  [   EL_KEY_W-1:0] held_key;
-  reg  [EL_BUCKET_W-1:0] held_bucket1;
-  reg  [EL_BUCKET_W-1:0] held_bucket2;
-  reg  [       FP_W-1:0] held_fp;
+  reg                 held_valid;
+  reg  [EL_PKT_W-1:0] held_pkt;
+  reg  [   KEY_W-1:0] held_key;
+  reg  [BUCKET_W-1:0] held_bucket1;
+  reg  [BUCKET_W-1:0] held_bucket2;
+  reg  [    FP_W-1:0] held_fp;
 
-  wire                   fkey_accept = fkey_valid && fkey_ready;
-  wire                   lookup_valid = held_valid || fkey_accept;
-  wire [   EL_PKT_W-1:0] lookup_pkt = held_valid ? held_pkt : fkey_pkt;
-  wire [   EL_KEY_W-1:0] lookup_key = held_valid ? held_key : fkey_key;
-  wire [EL_BUCKET_W-1:0] lookup_bucket1 = held_valid ? held_bucket1 : fkey_bucket1;
-  wire [EL_BUCKET_W-1:0] lookup_bucket2 = held_valid ? held_bucket2 : fkey_bucket2;
-  wire [       FP_W-1:0] lookup_fp = held_valid ? held_fp : fkey_fp;
+  wire                fkey_accept = fkey_valid && fkey_ready;
+  wire                lookup_valid = held_valid || fkey_accept;
+  wire [EL_PKT_W-1:0] lookup_pkt = held_valid ? held_pkt : fkey_pkt;
+  wire [   KEY_W-1:0] lookup_key = held_valid ? held_key : fkey_key;
+  wire [BUCKET_W-1:0] lookup_bucket1 = held_valid ? held_bucket1 : fkey_bucket1;
+  wire [BUCKET_W-1:0] lookup_bucket2 = held_valid ? held_bucket2 : fkey_bucket2;
+  wire [    FP_W-1:0] lookup_fp = held_valid ? held_fp : fkey_fp;
 
   assign fkey_ready = enable && !held_valid;
 
@@ -341,17 +345,17 @@ module el_fcache_issue #(
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
       op_next[EL_FCP_SET_LSB+:SET_W] = age_fp[SET_W-1:0];
       op_next[FCP_PKT_LSB+:EL_PKT_W] = age_pkt;
-      op_next[FCP_KEY_LSB+:EL_KEY_W] = age_key;
-      op_next[FCP_B1_LSB+:EL_BUCKET_W] = age_bucket1;
-      op_next[FCP_B2_LSB+:EL_BUCKET_W] = age_bucket2;
+      op_next[FCP_KEY_LSB+:KEY_W] = age_key;
+      op_next[FCP_B1_LSB+:BUCKET_W] = age_bucket1;
+      op_next[FCP_B2_LSB+:BUCKET_W] = age_bucket2;
       op_next[FCP_FP_LSB+:FP_W] = age_fp;
     end else if (pick_fkey) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
       op_next[EL_FCP_SET_LSB+:SET_W] = lookup_fp[SET_W-1:0];
       op_next[FCP_PKT_LSB+:EL_PKT_W] = lookup_pkt;
-      op_next[FCP_KEY_LSB+:EL_KEY_W] = lookup_key;
-      op_next[FCP_B1_LSB+:EL_BUCKET_W] = lookup_bucket1;
-      op_next[FCP_B2_LSB+:EL_BUCKET_W] = lookup_bucket2;
+      op_next[FCP_KEY_LSB+:KEY_W] = lookup_key;
+      op_next[FCP_B1_LSB+:BUCKET_W] = lookup_bucket1;
+      op_next[FCP_B2_LSB+:BUCKET_W] = lookup_bucket2;
       op_next[FCP_FP_LSB+:FP_W] = lookup_fp;
       op_next[FCP_CREATE] = fkey_create;
     end

@@ -7,13 +7,16 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_keys #(
-    parameter integer MISSES   = EL_FC_MISSES,
-    parameter integer VICTIMS  = EL_FC_VICTIMS,
-    parameter integer MISS_W   = EL_FC_MISS_W,
+    parameter integer MISSES = EL_FC_MISSES,
+    parameter integer VICTIMS = EL_FC_VICTIMS,
+    parameter integer MISS_W = EL_FC_MISS_W,
     parameter integer VICTIM_W = EL_FC_VICTIM_W,
-    parameter integer SLOT_W   = EL_SLOT_W,
+    parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
     // derived, never set by an instance
-    parameter integer VKEY_W   = EL_KEY_W + SLOT_W
+    parameter integer MKEY_W = KEY_W + 2 * BUCKET_W,
+    parameter integer VKEY_W = KEY_W + SLOT_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,22 +29,22 @@ module el_fcache_keys #(
     input wire [VICTIMS-1:0] l1_victim_match,
 
     // compares in L2
-    input  wire [    EL_KEY_W-1:0] l2_key,
-    input  wire [      MISS_W-1:0] l2_owner,
-    input  wire [      MISS_W-1:0] miss_match_index,
-    input  wire [    VICTIM_W-1:0] victim_match_index,
-    output wire                    miss_key_equal,
-    output wire                    victim_key_equal,
-    output wire [      SLOT_W-1:0] victim_slot,
-    output wire [EL_FC_MKEY_W-1:0] owner_mkey,
+    input  wire [   KEY_W-1:0] l2_key,
+    input  wire [  MISS_W-1:0] l2_owner,
+    input  wire [  MISS_W-1:0] miss_match_index,
+    input  wire [VICTIM_W-1:0] victim_match_index,
+    output wire                miss_key_equal,
+    output wire                victim_key_equal,
+    output wire [  SLOT_W-1:0] victim_slot,
+    output wire [  MKEY_W-1:0] owner_mkey,
 
     // writes in L3
-    input wire                    mkey_we,
-    input wire [      MISS_W-1:0] mkey_index,
-    input wire [EL_FC_MKEY_W-1:0] mkey_data,
-    input wire                    vkey_we,
-    input wire [    VICTIM_W-1:0] vkey_index,
-    input wire [      VKEY_W-1:0] vkey_data
+    input wire                mkey_we,
+    input wire [  MISS_W-1:0] mkey_index,
+    input wire [  MKEY_W-1:0] mkey_data,
+    input wire                vkey_we,
+    input wire [VICTIM_W-1:0] vkey_index,
+    input wire [  VKEY_W-1:0] vkey_data
 );
 
   // ==========================================================================
@@ -59,10 +62,10 @@ module el_fcache_keys #(
     end
   end
 
-  wire [EL_FC_MKEY_W-1:0] mkey_rdata;
+  wire [MKEY_W-1:0] mkey_rdata;
 
   el_ram_1r1w #(
-      .WIDTH(EL_FC_MKEY_W),
+      .WIDTH(MKEY_W),
       .DEPTH(MISSES)
   ) u_mkey (
       .clk  (clk),
@@ -74,11 +77,11 @@ module el_fcache_keys #(
       .wdata(mkey_data)
   );
 
-  reg                    l2_mkey_valid;
-  reg [      MISS_W-1:0] l2_mkey_index;
-  reg                    prev_mkey_valid;
-  reg [      MISS_W-1:0] prev_mkey_index;
-  reg [EL_FC_MKEY_W-1:0] prev_mkey;
+  reg              l2_mkey_valid;
+  reg [MISS_W-1:0] l2_mkey_index;
+  reg              prev_mkey_valid;
+  reg [MISS_W-1:0] prev_mkey_index;
+  reg [MKEY_W-1:0] prev_mkey;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,9 +106,9 @@ module el_fcache_keys #(
   wire miss_l3_hit = mkey_we && (mkey_index == miss_match_index);
   wire miss_prev_hit = prev_mkey_valid && (prev_mkey_index == miss_match_index);
   wire miss_read_hit = l2_mkey_valid && (l2_mkey_index == miss_match_index);
-  wire miss_l3_equal = mkey_data[EL_KEY_W-1:0] == l2_key;
-  wire miss_prev_equal = prev_mkey[EL_KEY_W-1:0] == l2_key;
-  wire miss_read_equal = mkey_rdata[EL_KEY_W-1:0] == l2_key;
+  wire miss_l3_equal = mkey_data[KEY_W-1:0] == l2_key;
+  wire miss_prev_equal = prev_mkey[KEY_W-1:0] == l2_key;
+  wire miss_read_equal = mkey_rdata[KEY_W-1:0] == l2_key;
 
   assign miss_key_equal = miss_l3_hit ? miss_l3_equal :
       miss_prev_hit ? miss_prev_equal : (miss_read_hit && miss_read_equal);
@@ -168,14 +171,14 @@ module el_fcache_keys #(
   wire victim_l3_hit = vkey_we && (vkey_index == victim_match_index);
   wire victim_prev_hit = prev_vkey_valid && (prev_vkey_index == victim_match_index);
   wire victim_read_hit = l2_vkey_valid && (l2_vkey_index == victim_match_index);
-  wire victim_l3_equal = vkey_data[EL_KEY_W-1:0] == l2_key;
-  wire victim_prev_equal = prev_vkey[EL_KEY_W-1:0] == l2_key;
-  wire victim_read_equal = vkey_rdata[EL_KEY_W-1:0] == l2_key;
+  wire victim_l3_equal = vkey_data[KEY_W-1:0] == l2_key;
+  wire victim_prev_equal = prev_vkey[KEY_W-1:0] == l2_key;
+  wire victim_read_equal = vkey_rdata[KEY_W-1:0] == l2_key;
 
   assign victim_key_equal = victim_l3_hit ? victim_l3_equal :
       victim_prev_hit ? victim_prev_equal : (victim_read_hit && victim_read_equal);
 
-  assign victim_slot = victim_l3_hit ? vkey_data[EL_KEY_W+:SLOT_W] :
-      victim_prev_hit ? prev_vkey[EL_KEY_W+:SLOT_W] : vkey_rdata[EL_KEY_W+:SLOT_W];
+  assign victim_slot = victim_l3_hit ? vkey_data[KEY_W+:SLOT_W] :
+      victim_prev_hit ? prev_vkey[KEY_W+:SLOT_W] : vkey_rdata[KEY_W+:SLOT_W];
 
 endmodule

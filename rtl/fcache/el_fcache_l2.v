@@ -21,22 +21,27 @@ module el_fcache_l2 #(
     parameter integer SET_W = EL_CACHE_SET_W,
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
+    parameter integer DELETES = EL_FC_DELETES,
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
+    parameter integer DELETE_W = $clog2(DELETES + 1),
+    parameter integer MKEY_W = KEY_W + 2 * BUCKET_W,
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer FCQ_W      = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
-    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
+    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
     parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
 ) (
     input wire clk,
 
     // operation in L2 and its set
-    input wire                     l2_valid,
-    input wire [        FCP_W-1:0] l2_op,
-    input wire [   SET_WORD_W-1:0] tag_view,
-    input wire [WAYS*EL_KEY_W-1:0] key_view,
-    input wire [         WAYS-1:0] way_key_equal,
-    input wire [         WAYS-1:0] way_fp_equal,
+    input wire                  l2_valid,
+    input wire [     FCP_W-1:0] l2_op,
+    input wire [SET_WORD_W-1:0] tag_view,
+    input wire [WAYS*KEY_W-1:0] key_view,
+    input wire [      WAYS-1:0] way_key_equal,
+    input wire [      WAYS-1:0] way_fp_equal,
 
     // owner, victim and node views
     input wire [OWNERS*EL_FCM_W-1:0] view_state,
@@ -52,7 +57,7 @@ module el_fcache_l2 #(
     input wire [ OWNERS*COUNT_W-1:0] view_count,
     input wire [         NODE_W-1:0] replay_next,
     input wire                       replay_next_create,
-    input wire [ EL_FC_DELETE_W-1:0] delete_view,
+    input wire [       DELETE_W-1:0] delete_view,
     input wire [         OWNERS-1:0] owner_fp_equal,
     input wire [         MISSES-1:0] miss_lent_view,
     input wire [      VICTIMS*2-1:0] vview_state,
@@ -61,65 +66,65 @@ module el_fcache_l2 #(
     input wire [          NODES-1:0] node_free_view,
 
     // miss-entry and victim keys
-    output wire [      MISS_W-1:0] miss_match_index,
-    output wire [    VICTIM_W-1:0] victim_match_index,
-    input  wire                    miss_key_equal,
-    input  wire                    victim_key_equal,
-    input  wire [      SLOT_W-1:0] victim_slot,
-    input  wire [EL_FC_MKEY_W-1:0] owner_mkey,
+    output wire [  MISS_W-1:0] miss_match_index,
+    output wire [VICTIM_W-1:0] victim_match_index,
+    input  wire                miss_key_equal,
+    input  wire                victim_key_equal,
+    input  wire [  SLOT_W-1:0] victim_slot,
+    input  wire [  MKEY_W-1:0] owner_mkey,
 
     // L3 write record
-    output reg                     w_tag_we,
-    output reg [   SET_WORD_W-1:0] w_tag,
-    output reg                     w_key_we,
-    output reg [        WAY_W-1:0] w_key_way,
-    output reg [     EL_KEY_W-1:0] w_key,
-    output reg                     w_own_we,
-    output reg [      OWNER_W-1:0] w_own,
-    output reg [     EL_FCM_W-1:0] w_own_state,
-    output reg [         FP_W-1:0] w_own_fp,
-    output reg [        WAY_W-1:0] w_own_way,
-    output reg [       SLOT_W-1:0] w_own_slot,
-    output reg [     EL_LKS_W-1:0] w_own_status,
-    output reg                     w_own_new,
-    output reg                     w_own_vv,
-    output reg [     VICTIM_W-1:0] w_own_victim,
-    output reg [       NODE_W-1:0] w_own_head,
-    output reg [       NODE_W-1:0] w_own_tail,
-    output reg [      COUNT_W-1:0] w_own_count,
-    output reg                     w_own_due,
-    output reg                     w_own_list,
-    output reg                     w_mkey_we,
-    output reg                     w_vic_we,
-    output reg [     VICTIM_W-1:0] w_vic,
-    output reg [              1:0] w_vic_state,
-    output reg [         FP_W-1:0] w_vic_fp,
-    output reg [       SLOT_W-1:0] w_vic_slot,
-    output reg [     EL_KEY_W-1:0] w_vic_key,
-    output reg                     w_vic_lend,
-    output reg                     w_push,
-    output reg [       NODE_W-1:0] w_push_node,
-    output reg                     w_push_create,
-    output reg                     w_link,
-    output reg [       NODE_W-1:0] w_link_node,
-    output reg                     w_pop,
-    output reg [       NODE_W-1:0] w_pop_node,
-    output reg                     w_cmd,
-    output reg [        FCQ_W-1:0] w_cmd_data,
-    output reg                     w_cmd_pool,
-    output reg                     w_req,
-    output reg [     EL_FCG_W-1:0] w_req_source,
-    output reg                     w_req_create,
-    output reg [      FP_HI_W-1:0] w_req_fp_hi,
-    output reg [       SLOT_W-1:0] w_req_slot,
-    output reg                     w_probe,
-    output reg                     w_probe_hit,
-    output reg [              2:0] w_cnt,
-    output reg                     w_due_set,
-    output reg                     w_due_victim,
-    output reg                     w_del_inc,
-    output reg                     w_del_dec,
-    output reg [2*EL_BUCKET_W-1:0] w_req_buckets
+    output reg                  w_tag_we,
+    output reg [SET_WORD_W-1:0] w_tag,
+    output reg                  w_key_we,
+    output reg [     WAY_W-1:0] w_key_way,
+    output reg [     KEY_W-1:0] w_key,
+    output reg                  w_own_we,
+    output reg [   OWNER_W-1:0] w_own,
+    output reg [  EL_FCM_W-1:0] w_own_state,
+    output reg [      FP_W-1:0] w_own_fp,
+    output reg [     WAY_W-1:0] w_own_way,
+    output reg [    SLOT_W-1:0] w_own_slot,
+    output reg [  EL_LKS_W-1:0] w_own_status,
+    output reg                  w_own_new,
+    output reg                  w_own_vv,
+    output reg [  VICTIM_W-1:0] w_own_victim,
+    output reg [    NODE_W-1:0] w_own_head,
+    output reg [    NODE_W-1:0] w_own_tail,
+    output reg [   COUNT_W-1:0] w_own_count,
+    output reg                  w_own_due,
+    output reg                  w_own_list,
+    output reg                  w_mkey_we,
+    output reg                  w_vic_we,
+    output reg [  VICTIM_W-1:0] w_vic,
+    output reg [           1:0] w_vic_state,
+    output reg [      FP_W-1:0] w_vic_fp,
+    output reg [    SLOT_W-1:0] w_vic_slot,
+    output reg [     KEY_W-1:0] w_vic_key,
+    output reg                  w_vic_lend,
+    output reg                  w_push,
+    output reg [    NODE_W-1:0] w_push_node,
+    output reg                  w_push_create,
+    output reg                  w_link,
+    output reg [    NODE_W-1:0] w_link_node,
+    output reg                  w_pop,
+    output reg [    NODE_W-1:0] w_pop_node,
+    output reg                  w_cmd,
+    output reg [     FCQ_W-1:0] w_cmd_data,
+    output reg                  w_cmd_pool,
+    output reg                  w_req,
+    output reg [  EL_FCG_W-1:0] w_req_source,
+    output reg                  w_req_create,
+    output reg [   FP_HI_W-1:0] w_req_fp_hi,
+    output reg [    SLOT_W-1:0] w_req_slot,
+    output reg                  w_probe,
+    output reg                  w_probe_hit,
+    output reg [           2:0] w_cnt,
+    output reg                  w_due_set,
+    output reg                  w_due_victim,
+    output reg                  w_del_inc,
+    output reg                  w_del_dec,
+    output reg [2*BUCKET_W-1:0] w_req_buckets
 );
 
   // ==========================================================================
@@ -307,7 +312,7 @@ module el_fcache_l2 #(
   wire [SET_WORD_W-1:0] d_tag;
   wire                  d_key_we;
   wire [     WAY_W-1:0] d_key_way;
-  wire [  EL_KEY_W-1:0] d_key;
+  wire [     KEY_W-1:0] d_key;
   wire                  d_own_we;
   wire [   OWNER_W-1:0] d_own;
   wire [  EL_FCM_W-1:0] d_own_state;
@@ -329,7 +334,7 @@ module el_fcache_l2 #(
   wire [           1:0] d_vic_state;
   wire [      FP_W-1:0] d_vic_fp;
   wire [    SLOT_W-1:0] d_vic_slot;
-  wire [  EL_KEY_W-1:0] d_vic_key;
+  wire [     KEY_W-1:0] d_vic_key;
   wire                  d_vic_lend;
   wire                  d_push;
   wire [    NODE_W-1:0] d_push_node;
@@ -367,6 +372,9 @@ module el_fcache_l2 #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
+      .DELETES (DELETES),
       .FLOW_W  (FLOW_W)
   ) u_decide (
       .l2_valid          (l2_valid),
@@ -386,7 +394,7 @@ module el_fcache_l2 #(
       .miss_key_equal    (miss_key_equal),
       .victim_key_equal  (victim_key_equal),
       .victim_slot       (victim_slot),
-      .owner_key         (owner_mkey[EL_KEY_W-1:0]),
+      .owner_key         (owner_mkey[KEY_W-1:0]),
       .target            (target),
       .tgt_state         (tgt_state),
       .tgt_fp            (tgt_fp),
@@ -530,7 +538,7 @@ module el_fcache_l2 #(
     w_due_victim <= d_due_victim;
     w_del_inc <= d_del_inc;
     w_del_dec <= d_del_dec;
-    w_req_buckets <= owner_mkey[EL_KEY_W+:2*EL_BUCKET_W];
+    w_req_buckets <= owner_mkey[KEY_W+:2*BUCKET_W];
   end
 
 endmodule

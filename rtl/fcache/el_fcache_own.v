@@ -21,7 +21,9 @@ module el_fcache_own #(
     parameter integer SET_W        = EL_CACHE_SET_W,
     parameter integer FP_W         = EL_FP_W,
     parameter integer SLOT_W       = EL_SLOT_W,
+    parameter integer DELETES      = EL_FC_DELETES,
     // derived, never set by an instance
+    parameter integer DELETE_W     = $clog2(DELETES + 1),
     parameter integer PARK_COUNT_W = $clog2(PARKS + 1),
     parameter integer MISS_COUNT_W = $clog2(MISSES + 1),
     parameter integer NODE_COUNT_W = $clog2(NODES + 1)
@@ -114,7 +116,7 @@ module el_fcache_own #(
     output wire [          NODES-1:0] node_free_view,
     output wire [         NODE_W-1:0] replay_next,
     output wire                       replay_next_create,
-    output wire [ EL_FC_DELETE_W-1:0] delete_view,
+    output wire [       DELETE_W-1:0] delete_view,
 
     // issue support
     output wire [      OWNERS-1:0] own_busy,
@@ -381,17 +383,17 @@ module el_fcache_own #(
   // ==========================================================================
   // Outstanding deletes
   // ==========================================================================
-  reg [EL_FC_DELETE_W-1:0] delete_count;
+  reg [DELETE_W-1:0] delete_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delete_count <= {EL_FC_DELETE_W{1'b0}};
+      delete_count <= {DELETE_W{1'b0}};
     end else begin
       delete_count <= delete_view;
     end
   end
 
-  assign delete_view = delete_count + {{(EL_FC_DELETE_W - 1) {1'b0}}, del_inc} -
-      {{(EL_FC_DELETE_W - 1) {1'b0}}, del_dec};
+  assign delete_view = delete_count + {{(DELETE_W - 1) {1'b0}}, del_inc} -
+      {{(DELETE_W - 1) {1'b0}}, del_dec};
 
 endmodule

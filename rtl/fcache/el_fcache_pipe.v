@@ -22,11 +22,14 @@ module el_fcache_pipe #(
     parameter integer SET_W = EL_CACHE_SET_W,
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
+    parameter integer DELETES = EL_FC_DELETES,
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
     parameter integer FCQ_W    = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + ((FP_W - SET_W) - EL_FC_FP_HI_W),
-    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W),
-    parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W)
+    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
+    parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -92,18 +95,21 @@ module el_fcache_pipe #(
   localparam integer FLOW_SHIFT = FLOW_W - EL_FLOW_W;
   localparam integer OWNER_SHIFT = OWNER_W - EL_FC_OWNER_W;
   localparam integer VICTIM_SHIFT = VICTIM_W - EL_FC_VICTIM_W;
+  localparam integer KEY_SHIFT = KEY_W - EL_KEY_W;
+  localparam integer BUCKET_SHIFT = BUCKET_W - EL_BUCKET_W;
 
   localparam integer FCT_W = EL_FCT_W + OWNER_SHIFT + FP_HI_SHIFT + SLOT_SHIFT;
   localparam integer FCQ_FROM_VICT = EL_FCQ_FROM_VICT + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCQ_SRC_LSB = EL_FCQ_SRC_LSB + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCP_OWNER_LSB = EL_FCP_OWNER_LSB + SET_SHIFT + WAY_SHIFT;
   localparam integer FCP_KEY_LSB   = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B1_LSB    = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B2_LSB    = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_FP_LSB    = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB    = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT;
+  localparam integer FCP_B2_LSB    = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + BUCKET_SHIFT;
+  localparam integer FCP_FP_LSB    = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer RANK_LSB = WAYS * FCT_W;
   localparam integer SET_WORD_W = RANK_LSB + 2 * WAYS;
-
+  localparam integer DELETE_W = $clog2(DELETES + 1);
+  localparam integer MKEY_W = KEY_W + 2 * BUCKET_W;
 
   // ==========================================================================
   // Stage registers
@@ -122,9 +128,9 @@ module el_fcache_pipe #(
   wire [   SET_W-1:0] l2_set = l2_op[EL_FCP_SET_LSB+:SET_W];
   wire [ OWNER_W-1:0] l2_owner = l2_op[FCP_OWNER_LSB+:OWNER_W];
   wire [   SET_W-1:0] l3_set = l3_op[EL_FCP_SET_LSB+:SET_W];
-  wire [EL_KEY_W-1:0] l2_key = l2_op[FCP_KEY_LSB+:EL_KEY_W];
+  wire [   KEY_W-1:0] l2_key = l2_op[FCP_KEY_LSB+:KEY_W];
   wire [    FP_W-1:0] l2_fp = l2_op[FCP_FP_LSB+:FP_W];
-  wire [EL_KEY_W-1:0] l3_key_op = l3_op[FCP_KEY_LSB+:EL_KEY_W];
+  wire [   KEY_W-1:0] l3_key_op = l3_op[FCP_KEY_LSB+:KEY_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,66 +150,66 @@ module el_fcache_pipe #(
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  wire                     w_tag_we;
-  wire [   SET_WORD_W-1:0] w_tag;
-  wire                     w_key_we;
-  wire [        WAY_W-1:0] w_key_way;
-  wire [     EL_KEY_W-1:0] w_key;
-  wire                     w_own_we;
-  wire [      OWNER_W-1:0] w_own;
-  wire [     EL_FCM_W-1:0] w_own_state;
-  wire [         FP_W-1:0] w_own_fp;
-  wire [        WAY_W-1:0] w_own_way;
-  wire [       SLOT_W-1:0] w_own_slot;
-  wire [     EL_LKS_W-1:0] w_own_status;
-  wire                     w_own_new;
-  wire                     w_own_vv;
-  wire [     VICTIM_W-1:0] w_own_victim;
-  wire [       NODE_W-1:0] w_own_head;
-  wire [       NODE_W-1:0] w_own_tail;
-  wire [      COUNT_W-1:0] w_own_count;
-  wire                     w_own_due;
-  wire                     w_own_list;
-  wire                     w_mkey_we;
-  wire                     w_vic_we;
-  wire [     VICTIM_W-1:0] w_vic;
-  wire [              1:0] w_vic_state;
-  wire [         FP_W-1:0] w_vic_fp;
-  wire [       SLOT_W-1:0] w_vic_slot;
-  wire [     EL_KEY_W-1:0] w_vic_key;
-  wire                     w_vic_lend;
-  wire                     w_push;
-  wire [       NODE_W-1:0] w_push_node;
-  wire                     w_push_create;
-  wire                     w_link;
-  wire [       NODE_W-1:0] w_link_node;
-  wire                     w_pop;
-  wire [       NODE_W-1:0] w_pop_node;
-  wire                     w_cmd;
-  wire [        FCQ_W-1:0] w_cmd_data;
-  wire                     w_cmd_pool;
-  wire                     w_req;
-  wire [     EL_FCG_W-1:0] w_req_source;
-  wire                     w_req_create;
-  wire [      FP_HI_W-1:0] w_req_fp_hi;
-  wire [       SLOT_W-1:0] w_req_slot;
-  wire [2*EL_BUCKET_W-1:0] w_req_buckets;
-  wire                     w_probe;
-  wire                     w_probe_hit;
-  wire [              2:0] w_cnt;
-  wire                     w_due_set;
-  wire                     w_due_victim;
-  wire                     w_del_inc;
-  wire                     w_del_dec;
+  wire                  w_tag_we;
+  wire [SET_WORD_W-1:0] w_tag;
+  wire                  w_key_we;
+  wire [     WAY_W-1:0] w_key_way;
+  wire [     KEY_W-1:0] w_key;
+  wire                  w_own_we;
+  wire [   OWNER_W-1:0] w_own;
+  wire [  EL_FCM_W-1:0] w_own_state;
+  wire [      FP_W-1:0] w_own_fp;
+  wire [     WAY_W-1:0] w_own_way;
+  wire [    SLOT_W-1:0] w_own_slot;
+  wire [  EL_LKS_W-1:0] w_own_status;
+  wire                  w_own_new;
+  wire                  w_own_vv;
+  wire [  VICTIM_W-1:0] w_own_victim;
+  wire [    NODE_W-1:0] w_own_head;
+  wire [    NODE_W-1:0] w_own_tail;
+  wire [   COUNT_W-1:0] w_own_count;
+  wire                  w_own_due;
+  wire                  w_own_list;
+  wire                  w_mkey_we;
+  wire                  w_vic_we;
+  wire [  VICTIM_W-1:0] w_vic;
+  wire [           1:0] w_vic_state;
+  wire [      FP_W-1:0] w_vic_fp;
+  wire [    SLOT_W-1:0] w_vic_slot;
+  wire [     KEY_W-1:0] w_vic_key;
+  wire                  w_vic_lend;
+  wire                  w_push;
+  wire [    NODE_W-1:0] w_push_node;
+  wire                  w_push_create;
+  wire                  w_link;
+  wire [    NODE_W-1:0] w_link_node;
+  wire                  w_pop;
+  wire [    NODE_W-1:0] w_pop_node;
+  wire                  w_cmd;
+  wire [     FCQ_W-1:0] w_cmd_data;
+  wire                  w_cmd_pool;
+  wire                  w_req;
+  wire [  EL_FCG_W-1:0] w_req_source;
+  wire                  w_req_create;
+  wire [   FP_HI_W-1:0] w_req_fp_hi;
+  wire [    SLOT_W-1:0] w_req_slot;
+  wire [2*BUCKET_W-1:0] w_req_buckets;
+  wire                  w_probe;
+  wire                  w_probe_hit;
+  wire [           2:0] w_cnt;
+  wire                  w_due_set;
+  wire                  w_due_victim;
+  wire                  w_del_inc;
+  wire                  w_del_dec;
 
 
   // ==========================================================================
   // Tag and key RAMs with their L2 views
   // ==========================================================================
-  wire [   SET_WORD_W-1:0] tag_view;
-  wire [WAYS*EL_KEY_W-1:0] key_view_flat;
-  wire [         WAYS-1:0] way_key_equal;
-  wire [         WAYS-1:0] way_fp_equal;
+  wire [SET_WORD_W-1:0] tag_view;
+  wire [WAYS*KEY_W-1:0] key_view_flat;
+  wire [      WAYS-1:0] way_key_equal;
+  wire [      WAYS-1:0] way_fp_equal;
 
   el_fcache_tags #(
       .OWNER_W(OWNER_W),
@@ -211,7 +217,8 @@ module el_fcache_pipe #(
       .WAY_W  (WAY_W),
       .SET_W  (SET_W),
       .FP_W   (FP_W),
-      .SLOT_W (SLOT_W)
+      .SLOT_W (SLOT_W),
+      .KEY_W  (KEY_W)
   ) u_tags (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -253,7 +260,7 @@ module el_fcache_pipe #(
   wire [NODES-1:0] node_free_view;
   wire [NODE_W-1:0] replay_next;
   wire replay_next_create;
-  wire [EL_FC_DELETE_W-1:0] delete_view;
+  wire [DELETE_W-1:0] delete_view;
   wire [MISSES-1:0] miss_lent_view;
   wire [OWNERS-1:0] own_busy;
   wire [OWNERS-1:0] own_held_due;
@@ -290,7 +297,8 @@ module el_fcache_pipe #(
       .WAY_W   (WAY_W),
       .SET_W   (SET_W),
       .FP_W    (FP_W),
-      .SLOT_W  (SLOT_W)
+      .SLOT_W  (SLOT_W),
+      .DELETES (DELETES)
   ) u_own (
       .clk(clk),
       .rst_n(rst_n),
@@ -377,13 +385,11 @@ module el_fcache_pipe #(
   // Miss-entry and victim keys
   // ==========================================================================
   wire l3_vkey_we = l3_valid && w_vic_we && (w_vic_state == EL_FCV_WRITING);
-  wire [EL_FC_MKEY_W-1:0] l3_mkey = {
-    l3_op[FCP_B2_LSB+:EL_BUCKET_W], l3_op[FCP_B1_LSB+:EL_BUCKET_W], l3_key_op
-  };
+  wire [MKEY_W-1:0] l3_mkey = {l3_op[FCP_B2_LSB+:BUCKET_W], l3_op[FCP_B1_LSB+:BUCKET_W], l3_key_op};
   wire miss_key_equal;
   wire victim_key_equal;
   wire [SLOT_W-1:0] victim_slot;
-  wire [EL_FC_MKEY_W-1:0] owner_mkey;
+  wire [MKEY_W-1:0] owner_mkey;
   wire [MISS_W-1:0] miss_match_index;
   wire [VICTIM_W-1:0] victim_match_index;
 
@@ -392,7 +398,9 @@ module el_fcache_pipe #(
       .VICTIMS (VICTIMS),
       .MISS_W  (MISS_W),
       .VICTIM_W(VICTIM_W),
-      .SLOT_W  (SLOT_W)
+      .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W)
   ) u_keys (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -435,6 +443,9 @@ module el_fcache_pipe #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
+      .DELETES (DELETES),
       .FLOW_W  (FLOW_W)
   ) u_l2 (
       .clk               (clk),
@@ -536,6 +547,8 @@ module el_fcache_pipe #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
       .FLOW_W  (FLOW_W)
   ) u_records (
       .clk          (clk),
@@ -587,6 +600,8 @@ module el_fcache_pipe #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
       .FLOW_W  (FLOW_W)
   ) u_credit (
       .clk          (clk),
@@ -620,7 +635,7 @@ module el_fcache_pipe #(
   );
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
-      (vview_state == {(2 * VICTIMS) {1'b0}}) && (delete_view == {EL_FC_DELETE_W{1'b0}}) &&
+      (vview_state == {(2 * VICTIMS) {1'b0}}) && (delete_view == {DELETE_W{1'b0}}) &&
       !cmd_valid && !req_valid;
 
 endmodule

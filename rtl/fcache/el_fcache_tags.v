@@ -13,6 +13,7 @@ module el_fcache_tags #(
     parameter integer SET_W = EL_CACHE_SET_W,
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
+    parameter integer KEY_W = EL_KEY_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
@@ -23,15 +24,15 @@ module el_fcache_tags #(
     output wire init_busy,
 
     // reads in L1, views in L2
-    input  wire                     l1_valid,
-    input  wire [        SET_W-1:0] l1_set,
-    input  wire [        SET_W-1:0] l2_set,
-    input  wire [     EL_KEY_W-1:0] l2_key,
-    input  wire [      FP_HI_W-1:0] l2_fp_hi,
-    output wire [   SET_WORD_W-1:0] tag_view,
-    output wire [WAYS*EL_KEY_W-1:0] key_view,
-    output reg  [         WAYS-1:0] way_key_equal,
-    output reg  [         WAYS-1:0] way_fp_equal,
+    input  wire                  l1_valid,
+    input  wire [     SET_W-1:0] l1_set,
+    input  wire [     SET_W-1:0] l2_set,
+    input  wire [     KEY_W-1:0] l2_key,
+    input  wire [   FP_HI_W-1:0] l2_fp_hi,
+    output wire [SET_WORD_W-1:0] tag_view,
+    output wire [WAYS*KEY_W-1:0] key_view,
+    output reg  [      WAYS-1:0] way_key_equal,
+    output reg  [      WAYS-1:0] way_fp_equal,
 
     // writes in L3
     input wire                  l3_valid,
@@ -40,7 +41,7 @@ module el_fcache_tags #(
     input wire [SET_WORD_W-1:0] w_tag,
     input wire                  w_key_we,
     input wire [     WAY_W-1:0] w_key_way,
-    input wire [  EL_KEY_W-1:0] w_key
+    input wire [     KEY_W-1:0] w_key
 );
 
   // ==========================================================================
@@ -117,18 +118,18 @@ module el_fcache_tags #(
       .wdata(init_busy ? init_word : w_tag)
   );
 
-  wire [WAYS*EL_KEY_W-1:0] key_rdata;
+  wire [WAYS*KEY_W-1:0] key_rdata;
   genvar key_index;
   generate
     for (key_index = 0; key_index < WAYS; key_index = key_index + 1) begin : g_key
       el_ram_1r1w #(
-          .WIDTH(EL_KEY_W),
+          .WIDTH(KEY_W),
           .DEPTH(SETS)
       ) u_key (
           .clk  (clk),
           .re   (l1_valid),
           .raddr(l1_set),
-          .rdata(key_rdata[key_index*EL_KEY_W+:EL_KEY_W]),
+          .rdata(key_rdata[key_index*KEY_W+:KEY_W]),
           .we   (l3_valid && w_key_we && (w_key_way == key_index)),
           .waddr(key_waddr),
           .wdata(w_key)
@@ -141,7 +142,7 @@ module el_fcache_tags #(
   reg [SET_WORD_W-1:0] fwd_tag;
   reg                  fwd_key_valid;
   reg [     WAY_W-1:0] fwd_key_way;
-  reg [  EL_KEY_W-1:0] fwd_key;
+  reg [     KEY_W-1:0] fwd_key;
   reg                  l3_same_set;
 
   always @(posedge clk or negedge rst_n) begin
@@ -169,13 +170,13 @@ module el_fcache_tags #(
   wire l3_key_same = l3_valid && w_key_we && l3_same_set;
   assign tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
 
-  reg [EL_KEY_W-1:0] key_way_view[0:WAYS-1];
+  reg [KEY_W-1:0] key_way_view[0:WAYS-1];
   genvar key_view_index;
   generate
     for (
         key_view_index = 0; key_view_index < WAYS; key_view_index = key_view_index + 1
     ) begin : g_key_view
-      assign key_view[key_view_index*EL_KEY_W+:EL_KEY_W] = key_way_view[key_view_index];
+      assign key_view[key_view_index*KEY_W+:KEY_W] = key_way_view[key_view_index];
     end
   endgenerate
 
@@ -193,8 +194,8 @@ module el_fcache_tags #(
         key_way_view[view_index]  = fwd_key;
         way_key_equal[view_index] = fwd_key_equal;
       end else begin
-        key_way_view[view_index]  = key_rdata[view_index*EL_KEY_W+:EL_KEY_W];
-        way_key_equal[view_index] = key_rdata[view_index*EL_KEY_W+:EL_KEY_W] == l2_key;
+        key_way_view[view_index]  = key_rdata[view_index*KEY_W+:KEY_W];
+        way_key_equal[view_index] = key_rdata[view_index*KEY_W+:KEY_W] == l2_key;
       end
       if (l3_tag_same) begin
         way_fp_equal[view_index] = w_tag[view_index*FCT_W+FCT_FP_LSB+:FP_HI_W] == l2_fp_hi;
