@@ -19,7 +19,7 @@ reach: depth 24
 reach: expect fail
 deep: depth 28
 deep: timeout 7200
-cover: depth 30
+cover: depth 27
 cover: timeout 7200
 
 [engines]

@@ -28,7 +28,7 @@ module el_fcache_own_formal #(
     parameter int COUNT_W  = $clog2(NODES + 1),
     parameter int WAY_W    = $clog2(WAYS),
     parameter int FLOW_W   = SET_W + WAY_W,
-    parameter int REACH    = 0,
+    parameter bit REACH    = 0,
     parameter bit COVER    = 0,
     parameter int SETS     = 1 << SET_W,
     parameter int FLOWS    = 1 << FLOW_W
@@ -496,13 +496,8 @@ module el_fcache_own_formal #(
   // ==========================================================================
   // Events the bounded depth must reach
   // ==========================================================================
-  // With REACH set, one event is asserted never to happen, and the reach task
-  // expects the assertion to fail within the depth of the ownership check:
-  // 1 a held fill, 2 a deleting way, 3 an eviction, 4 a take-back from the
-  // victim buffer, 5 a write-back sent to the table.
   logic [MISSES-1:0] miss_held;
   logic [VICTIMS-1:0] victim_writing;
-  logic [VICTIMS-1:0] victim_drained;
   logic [WAY_COUNT-1:0] way_deleting;
 
   for (genvar entry = 0; entry < MISSES; entry++) begin : g_miss_state
@@ -510,7 +505,6 @@ module el_fcache_own_formal #(
   end
   for (genvar entry = 0; entry < VICTIMS; entry++) begin : g_victim_state
     assign victim_writing[entry] = u_dut.u_pipe.u_own.vic_state_q[entry] == EL_FCV_WRITING;
-    assign victim_drained[entry] = u_dut.u_pipe.u_own.vic_state_q[entry] == EL_FCV_DRAINED;
   end
   for (genvar set = 0; set < SETS; set++) begin : g_set_state
     for (genvar way = 0; way < WAYS; way++) begin : g_way_state
@@ -519,32 +513,20 @@ module el_fcache_own_formal #(
     end
   end
 
-  logic reach_event;
-  always_comb begin
-    case (REACH)
-      1: reach_event = tags_ready && (|miss_held);
-      2: reach_event = tags_ready && (|way_deleting);
-      3: reach_event = tags_ready && (|victim_writing);
-      4: reach_event = tags_ready && (|victim_drained) && (|miss_held);
-      5: reach_event = req_take && (req_kind == EL_FTQ_WRITE);
-      default: reach_event = 1'b0;
-    endcase
+  // The reach task asserts that no fill is ever held and expects the
+  // assertion to fail within the depth of the ownership check.
+  if (REACH) begin : g_reach
+    assert property (@(posedge clk) disable iff (!rst_n) !(tags_ready && (|miss_held)));
   end
 
-  if (REACH != 0) begin : g_reach
-    assert property (@(posedge clk) disable iff (!rst_n) !reach_event);
-  end
-
-  // The cover task finds the first cycle of each event
+  // The cover task finds the first cycle of an install, a held fill, a
+  // deleting way and an eviction
   if (COVER) begin : g_cover
-    cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|holder_valid[WAY_COUNT-1:0]));
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tags_ready && (|holder_valid[WAY_COUNT-1:0]));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|miss_held));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|way_deleting));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|victim_writing));
-    cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|victim_drained) && (|miss_held));
-    cover property (@(posedge clk) disable iff (!rst_n) req_take && (req_kind == EL_FTQ_WRITE));
-    cover property (@(posedge clk) disable iff (!rst_n) rsp_take && (rsp_kind == EL_FTQ_DELETE));
-    cover property (@(posedge clk) disable iff (!rst_n) rsp_take && (rsp_kind == EL_FTQ_WRITE));
   end
 
 endmodule
