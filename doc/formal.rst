@@ -38,10 +38,17 @@ elaborate in Yosys (``proc``, ``flatten``, ``opt_clean``) to the same
 netlist, apart from source locations, as with the include file's sizes
 written in.
 
-Every proof is unbounded except the el_pbuf release checks. The engines are
-ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector. The
-el_pbuf release engine is checked with ABC ``bmc3`` to the depths given in
-section 2 only. A run that ends in UNKNOWN, a time-out or an error fails like
+el_fcache and its blocks take their sizes and widths as parameters in the
+same way (doc/units/fcache.rst, section 1). At the defaults the fcache unit
+tests ``random``, ``victim``, ``park``, ``close``, ``refuse_list``,
+``error_outcome``, ``reset``, ``sweep`` and ``line_rate`` print the same
+counts and figures as before the change. Their netlists were not compared.
+
+Every proof is unbounded except the el_pbuf release checks and the
+el_fcache ownership check. The engines are ABC ``pdr`` and k-induction with
+``smtbmc`` and Boolector. The el_pbuf release engine and the el_fcache
+ownership are checked with ABC ``bmc3`` to the depths given in section 2
+only. A run that ends in UNKNOWN, a time-out or an error fails like
 a counterexample. Each run writes ``<block>_<task>.pass`` under
 ``$(BUILD)/formal`` only when SymbiYosys reports PASS.
 
@@ -70,6 +77,12 @@ Block            Instances                               Engine
                  depths of ``el_pbuf_defs.vh``           depth 21 from reset
 ``el_pbuf_rel``  4 packet numbers and 2 flows, every     ``abc bmc3``, bounded,
                  verdict with its enqueue                depth 23 from reset
+``el_fcache``    4 sets of 2 ways (lookups in 2 of        ``abc bmc3``, bounded,
+                 them), 3 miss entries, 1 park entry, 2  depth 24 from reset
+                 victim entries, 4 wait-list nodes, 2
+                 deletes, 4-bit fingerprints, 2-bit
+                 slots, 6-bit keys, context store cut
+                 out
 ================ ======================================= ==============================
 
 One data bit is enough for the RAM FIFO because the data is chosen freely in
@@ -89,6 +102,36 @@ every packet from el_tcp, tracked and with its verdict, and keeps
 ``rel_ready`` high. Without the wait for el_act, its 23 cycles reach a block
 verdict, the blocked releases after it and the reuse of packet numbers within
 a flow.
+
+The ownership check reads el_fcache whole, with the sizes set by its
+parameters (doc/units/fcache.rst, section 1). The context store is cut out.
+Its outputs toward the lookup pipeline and el_tcp, and its data RAMs with
+them, are free in every cycle, so the check holds whatever the context
+store answers, and the bank data paths stay out of the solver. The tag RAM,
+key RAMs, miss, park and victim entries, wait lists, issue, credits and
+table request and response queues are those of the design. The harness
+plays el_fkey, el_tcp and el_ftbl by the rules of section 3 and asserts the
+ownership property of the flow-context ownership specification (section
+6.3) on the tag set words held in the tag RAM, the miss entries and the
+victim entries, from the cycle after the tag invalidation that follows each
+reset.
+
+The ownership check is bounded because the unbounded engine did not finish
+(section 6). Its depth of 24 cycles covers reset, the four-cycle tag
+invalidation, three lookups that miss in one set, their table answers
+(HIT, NEW, FULL or ABSENT in any order), the installs with the replay of
+each wait list, refusals with the delivery of the refused record, and a
+fill held because both ways of its set are attached, which the shortest
+trace reaches in cycle 22. It does not reach an eviction, whose shortest
+trace needs 27 cycles (the victim entry is written in cycle 26), nor a
+delete, whose way is first deleting in cycle 25, so the victim buffer,
+take-back, write-back and delete paths are not checked by ``make formal``.
+The cycles were found with the ``cover`` task of the same harness
+(``smtbmc yices``, outside ``make formal``). A second task (``reach``,
+``REACH`` 1) asserts that no fill is ever held and expects the assertion to
+fail within 24 cycles, so that the target fails when the held fill moves
+beyond the depth. A third task (``deep``, ``smtbmc yices``, outside ``make
+formal``) checks 28 cycles and so reaches the first eviction (section 5).
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -147,6 +190,13 @@ Release engine      An untracked packet unpins no flow, and a packet is sent
                     only on a forward verdict
 Release engine      ``busy`` is high while a packet has its verdict and, if
                     tracked, every earlier packet of its flow has left
+Flow cache          At most one live way (valid and not deleting), holding
+                    miss entry or writing victim entry holds a fingerprint
+Flow cache          No waiting, holding or refused miss entry holds the
+                    fingerprint of a live way
+Flow cache          No lookup, write-back or delete names a miss entry,
+                    victim entry or handle whose last request of that kind
+                    is unanswered
 =================== ==========================================================
 
 The fill bound of the free list follows from its fill order. When both
@@ -158,7 +208,9 @@ next cycle, and the cell reaches its register one cycle later.
 
 The harnesses constrain only what the surrounding design guarantees. The
 assumptions are listed in the following table. The el_pbuf rules are
-asserted in the unit tests by the same checkers.
+asserted in the unit tests by the same checkers. The el_fcache rules are
+those of the flow-context ownership specification (sections 3 and 5) and of
+the el_tcp pin discipline, and no unit test asserts them.
 
 ================ =============================================================
 Harness          Assumption
@@ -181,6 +233,20 @@ every one        ``rst_n`` is low in the first cycle
 ``el_pbuf_rel``  In the ``direct`` task only, el_act, el_prs and el_rsm stay
                  idle, every el_tcp packet is tracked and carries its
                  verdict, and ``rel_ready`` is high
+``el_fcache``    el_fkey and el_ftbl name flows of sets 0 and 1 only. A key
+                 is the fingerprint and two free bits, so two flows can
+                 share a fingerprint, and a packet record carries only its
+                 SYN and UDP flags
+``el_fcache``    Every channel holds its transfer until it is taken, and the
+                 timeouts and SWEEP_RATE hold their values
+``el_fcache``    el_tcp holds one pin per HIT or NEW delivery it takes. It
+                 unpins, writes, parks, closes, ages or reopens only a handle
+                 on which it holds a pin, unparks only a handle it parked,
+                 reopens only a handle it closed, and sends no PIN
+``el_fcache``    el_ftbl answers only a request it has taken and not yet
+                 answered, once, in any order, FULL with a slot of 0 or 1,
+                 ABSENT with slot 0, and acknowledges with HIT
+``el_fcache``    el_rsm, el_disp, el_act and el_pbuf stay idle
 ================ =============================================================
 
 The ``el_evq`` harness also asserts that the checker's ring model equals the
@@ -225,9 +291,18 @@ Block            Fault                                        Outcome
                  treated as the flow's last packet            counterexample in
                                                               cycle 21 of
                                                               ``direct``
+``el_fcache``    a lookup of a flow that waits in a miss      counterexample in
+                 entry takes another miss entry (``WAIT``     cycle 20 (a miss
+                 left out of the miss-entry match in          entry on a live way)
+                 el_fcache_search)
+``el_fcache``    the L3 tag write not forwarded to the        counterexample in
+                 operation in L1 (el_fcache_tags)             cycle 22 (a miss
+                                                              entry on a live way)
 ================ ============================================ =====================
 
-Two el_pbuf faults were also run in the pbuf unit test. The blocked-flow
+The el_fcache faults were run with the ``bmc`` task on copies of the RTL
+outside the repository tree. Two el_pbuf faults were also run in the pbuf
+unit test. The blocked-flow
 fault of the release engine stops ``test-pbuf-block`` at the checker's idle
 assertion, and a free list read pointer that stalls after a read stops
 ``test-pbuf-reuse`` at the free list assertion.
@@ -235,9 +310,10 @@ assertion, and a free list read pointer that stalls after a read stops
 5. Run time
 -----------
 
-``make formal`` starts the seventeen runs four at a time (``FORMAL_JOBS``),
-the el_pbuf release runs first because they are the longest. The whole
-target took 49 seconds of wall time on the shared 8-core machine, with a
+``make formal`` starts the nineteen runs four at a time (``FORMAL_JOBS``),
+the el_fcache ownership runs and then the el_pbuf release runs first
+because they are the longest. Before the el_fcache runs were added, the
+whole target took 49 seconds of wall time on the shared 8-core machine, with a
 load average near 10 from other work, and 119 seconds with a load average
 near 16. The runs of the first and their times are listed in the following
 table.
@@ -270,6 +346,17 @@ seconds. Its script maps the memories to registers
 fails and the run ends in ERROR. Every run has a limit of 900 seconds
 (``timeout`` in the ``.sby`` files), and a run that reaches it fails.
 
+The el_fcache ownership runs were timed with ``make formal
+FORMAL_RUNS="el_fcache_own:bmc el_fcache_own:reach el_fifo:flop2"``, with
+a load average near 22, which took 331 seconds of wall time. The ``bmc``
+task took 329 seconds (89 seconds of processor time) and the ``reach``
+task 235 seconds (60 seconds of processor time), its assertion failing in
+cycle 22 as expected. The ABC ``bmc3`` step time of the ownership check
+grows by 1.3 to 2 times per cycle beyond 20 (45, 61 and 77 seconds of wall
+time for cycles 21 to 23 in an earlier run with a load average near 28),
+so 28 cycles would take well over the limit. The ``smtbmc yices`` engine of
+the ``deep`` and ``cover`` tasks grows more slowly at these depths.
+
 6. Not proved
 -------------
 
@@ -289,32 +376,25 @@ The free list is proved at 4 and 8 cells only. ABC ``pdr`` did not finish 8
 cells in 900 seconds, which k-induction with the invariants of section 3
 proves, and at 16 cells the induction step did not finish in ten minutes.
 
-The exclusive ownership of el_fcache_own is not proved, because no reduced
-instance can be read without an RTL change. el_fcache_own has no
-parameters. Its sizes (``EL_FC_OWNERS``, ``EL_FC_MISSES``, ``EL_FC_PARKS``,
-``EL_FC_VICTIMS``, ``EL_FC_NODES``) and widths (``EL_FC_OWNER_W``,
-``EL_FC_MISS_W``, ``EL_FC_VICTIM_W``, ``EL_FC_NODE_W``, ``EL_FC_COUNT_W``,
-``EL_FP_W``, ``EL_CACHE_SET_W``, ``EL_SLOT_W``) come from
-``el_fcache_defs.vh`` and ``el_defs.vh``, and the widths of its
-``free_nodes``, ``free_misses`` and ``free_parks`` outputs are written as
-numbers. The property is also not one of el_fcache_own alone. The module
-stores the owner states that the L3 stage of el_fcache_decide writes, the
-way tags are held in el_fcache_tags, and the owner that a flow gets is
-chosen by the L1 and L2 searches. With el_fcache_own alone these writes are
-free inputs, and at most one owner per flow could only be assumed. A proof
-needs the following changes to the RTL.
+The exclusive ownership of el_fcache has no unbounded proof. ABC ``pdr``
+was given the ownership check with 2 miss entries and had not finished
+after 25 minutes of wall time (650 seconds of its own time, at frame 24)
+on the loaded machine, when it was stopped. k-induction was not tried,
+because an induction step from any state needs invariants that tie every
+operation in L1 to L3, the forwarding registers, the holding register and
+the request and response queues to the owner, victim and tag state, and
+these have not been written. Each ABC ``bmc3`` step beyond 22 cycles takes
+about 1.5 to 2 times as long as the one before, so ``make formal`` stops
+at 24 cycles. The check there reaches installs, refusals and held fills
+but no eviction, take-back, write-back or delete (section 2), and these
+paths are checked only by the ``deep`` task outside ``make formal``, to the
+depth given in section 5, and in simulation by the unit tests of
+``doc/units/fcache.rst``. The check also leaves out the context store,
+el_rsm re-injection and the el_disp, el_act and el_pbuf ports, uses only
+two of the four sets for flows, and checks 2 ways, 3 miss entries and 2
+victim entries only.
 
-#. Parameters for the sizes and widths above in el_fcache_own, with defaults
-   from the include files and the count widths derived from them.
-#. The same parameters in el_fcache and each of its submodules, passed down
-   by name, with the record layouts of ``el_fcache_defs.vh`` (``EL_FCT_*``,
-   ``EL_FCQ_*``, ``EL_FCR_*``, ``EL_FCP_*``) moved by the width differences
-   as in el_pbuf_rel, so that el_fcache can be read with, for example, 2 sets
-   of 2 ways, 2 miss entries, 1 park entry, 2 victim entries, 4 wait-list
-   nodes and 4-bit fingerprints.
-
-The harness would then drive the el_ftbl side by the message rules of
-``doc/units/flow_protocol.rst`` and assert the ownership property of its
-section 6.3. At most one way, holding miss entry or writing victim entry
-holds a fingerprint, and no waiting, holding or refused miss entry holds a
-fingerprint that a way holds.
+The three ownership properties are written in the harness only, as
+clocked assertions on the internal state of a reduced instance. They are
+not part of a checker in ``dv/checkers`` and do not run as concurrent SVA in
+the Verilator unit tests.

@@ -402,11 +402,14 @@ failing.
        packet numbers when every verdict comes with its enqueue. ABC
        ``pdr`` did not finish it in 900 seconds. ``make formal`` took 49
        seconds with a load average near 10 and 119 seconds near 16. The
-       exclusive
-       ownership of el_fcache_own is not proved, because el_fcache_own and
-       el_fcache have no size parameters and the property needs the whole
-       lookup pipeline. The RTL changes needed are listed in section 6 of
-       ``doc/formal.rst``.
+       exclusive ownership of el_fcache is checked by ``make formal`` only
+       to a depth of 24 cycles, on 2 ways per set, 3 miss entries and 2
+       victim entries with the context store cut out, which reaches
+       installs, refusals and held fills but no eviction, take-back,
+       write-back or delete. The ``deep`` task outside ``make formal``
+       checks 28 cycles, which reaches the first eviction. ABC ``pdr`` did
+       not finish the check, and its properties do not run in the Verilator
+       unit tests (``doc/formal.rst``, section 6).
    * - Coverage and sign-off run time
      - ``make coverage`` took 68 minutes with three jobs on the loaded
        8-core machine, 45 of them building the simulators, and ``make

@@ -1,12 +1,13 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of shared blocks, event ring and el_pbuf
+# formal.mk : SymbiYosys proofs of shared blocks, event ring, el_pbuf, el_fcache
 # ============================================================================
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  ?= 4
 
 # file:task pairs, each one sby run, the longest first
-FORMAL_RUNS := el_pbuf_rel:order el_pbuf_rel:reach el_pbuf_rel:direct el_pbuf_free:cells4 \
+FORMAL_RUNS := el_fcache_own:bmc el_fcache_own:reach \
+               el_pbuf_rel:order el_pbuf_rel:reach el_pbuf_rel:direct el_pbuf_free:cells4 \
                el_pbuf_free:cells8 \
                el_fifo:flop2 el_fifo:flop3 el_fifo:flop4 el_fifo:flop5 el_fifo:sram8 \
                el_rr_arb:n1 el_rr_arb:n3 el_rr_arb:n4 el_rr_arb:n5 \
@@ -19,7 +20,9 @@ FORMAL_SOURCES := $(wildcard formal/*.sv formal/*.sby) rtl/lib/el_fifo.v rtl/lib
                   dv/checkers/el_rr_arb_chk.sv dv/checkers/el_axi_order_chk.sv \
                   dv/checkers/el_evq_ring_chk.sv rtl/lib/el_ram_sp.v rtl/pbuf/el_pbuf_free.v \
                   rtl/pbuf/el_pbuf_rel.v rtl/include/el_pbuf_defs.vh \
-                  dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv
+                  dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv \
+                  $(wildcard rtl/fcache/*.v) rtl/include/el_fcache_defs.vh \
+                  rtl/include/el_ftbl_defs.vh rtl/include/el_rsm_defs.vh
 
 # The pbuf unit test includes the el_pbuf checkers of these proofs
 PBUF_FORMAL_CHECKERS := dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv \

@@ -59,6 +59,43 @@ Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
 =====================  ===========================  ========================
 
+The sizes and widths are parameters of el_fcache and of every block that
+uses them, passed down by name. Their defaults come from ``el_defs.vh`` and
+``el_fcache_defs.vh`` and give the unit described here. Only the formal
+harness sets other values (Formal Proofs, section 2). The parameters are
+listed in the following table.
+
+=============  ======================  ==========================================
+Parameter      Default                 Meaning
+=============  ======================  ==========================================
+``MISSES``     ``EL_FC_MISSES`` (32)   Miss entries
+``PARKS``      ``EL_FC_PARKS`` (30)    Park entries
+``OWNERS``     ``EL_FC_OWNERS`` (62)   Miss and park entries together
+``VICTIMS``    ``EL_FC_VICTIMS`` (24)  Victim entries
+``NODES``      ``EL_FC_NODES`` (128)   Wait-list nodes
+``DELETES``    ``EL_FC_DELETES`` (16)  Deletes outstanding at most
+``WAYS``       ``EL_FC_WAYS`` (4)      Ways per set, at most 4
+``SET_W``      ``EL_CACHE_SET_W`` (9)  Set index width, at least 2
+``FP_W``       ``EL_FP_W`` (48)        Fingerprint width
+``SLOT_W``     ``EL_SLOT_W`` (25)      DRAM slot width
+``KEY_W``      ``EL_KEY_W``            Canonical key width
+``BUCKET_W``   ``EL_BUCKET_W`` (23)    Bucket width
+``OWNER_W``    ``EL_FC_OWNER_W`` (6)   Owner index width
+``MISS_W``     ``EL_FC_MISS_W`` (5)    Miss entry index width
+``VICTIM_W``   ``EL_FC_VICTIM_W`` (5)  Victim entry index width
+``NODE_W``     ``EL_FC_NODE_W`` (7)    Node index width
+``COUNT_W``    ``EL_FC_COUNT_W`` (8)   List length width
+``WAY_W``      ``EL_FC_WAY_W`` (2)     Way index width
+``FLOW_W``     ``SET_W + WAY_W``       Flow handle width
+=============  ======================  ==========================================
+
+The free-entry, park and delete count widths are derived from the sizes.
+The fields of the tag way word, the operation, command, timer, table
+request and response records that follow a narrowed field move down by the
+width difference, which is zero at the defaults. The context store keeps
+four banks selected by the low set bits, so ``SET_W`` must be at least 2, and
+the 2-bit recency rank limits ``WAYS`` to 4.
+
 2. Ports
 --------
 
@@ -546,7 +583,7 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       101
+Cycles a lookup waited at the port          227,437       110
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
@@ -561,7 +598,10 @@ victim buffer was enlarged and before the holding register was added, and
 that run fails the check.
 
 The tests were run with several seeds each. AXI errors and a probe of every
-owner state are not tested. The unit passes Verilator lint with ``-Wall``.
-Its cells, macros and setup slack before placement are given in the
-synthesis section of the documentation (``make synth-unit
-UNIT=el_fcache``).
+owner state are not tested. The exclusive ownership of a flow context is
+also checked formally on a reduced instance, to a bounded depth that
+reaches installs, refusals and held fills in ``make formal`` and the first
+eviction outside it (Formal Proofs, sections 2 and 6). The unit passes
+Verilator lint with ``-Wall``. Its cells, macros and setup slack before
+placement are given in the synthesis section of the documentation (``make
+synth-unit UNIT=el_fcache``).
