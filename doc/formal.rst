@@ -104,7 +104,12 @@ verdict, the blocked releases after it and the reuse of packet numbers within
 a flow.
 
 The ownership check reads el_fcache whole, with the sizes set by its
-parameters (doc/units/fcache.rst, section 1). The context store is cut out.
+parameters (doc/units/fcache.rst, section 1). The context store has four
+banks selected by the low set bits, so the instance has four sets, and the
+lookups name two of them. It has 3 miss entries because with 2 a third flow
+of a set waits for a free miss entry until the first wait list has drained,
+and the cover run with 2 miss entries found no eviction in the first 29
+cycles. The context store is cut out.
 Its outputs toward the lookup pipeline and el_tcp, and its data RAMs with
 them, are free in every cycle, so the check holds whatever the context
 store answers, and the bank data paths stay out of the solver. The tag RAM,
@@ -244,8 +249,10 @@ every one        ``rst_n`` is low in the first cycle
                  on which it holds a pin, unparks only a handle it parked,
                  reopens only a handle it closed, and sends no PIN
 ``el_fcache``    el_ftbl answers only a request it has taken and not yet
-                 answered, once, in any order, FULL with a slot of 0 or 1,
-                 ABSENT with slot 0, and acknowledges with HIT
+                 answered, once, in any order (which includes every order
+                 that its bucket locks allow), FULL with a slot of 0 or 1,
+                 ABSENT with slot 0, and acknowledges with HIT. Probes and
+                 AGE_LOAD pseudo-packets come at any time
 ``el_fcache``    el_rsm, el_disp, el_act and el_pbuf stay idle
 ================ =============================================================
 
