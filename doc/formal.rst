@@ -124,15 +124,14 @@ reset.
 The ownership check is bounded because the unbounded engine did not finish
 (section 6). Its depth of 24 cycles covers reset, the four-cycle tag
 invalidation, three lookups that miss in one set, their table answers
-(HIT, NEW, FULL or ABSENT in any order), the installs with the replay of
-each wait list, refusals with the delivery of the refused record, and a
-fill held because both ways of its set are attached, which the shortest
-trace reaches in cycle 22. It does not reach an eviction, whose shortest
-trace needs 27 cycles (the victim entry is written in cycle 26), nor a
-delete, whose way is first deleting in cycle 25, so the victim buffer,
-take-back, write-back and delete paths are not checked by ``make formal``.
-The cycles were found with the ``cover`` task of the same harness
-(``smtbmc yices``, outside ``make formal``). A second task (``reach``,
+(HIT, NEW, FULL or ABSENT in any order), the first installs and refusals
+(cycle 20) and a fill held because both ways of its set are attached
+(cycle 22). It does not reach a delete, whose way is first deleting in
+cycle 25, nor an eviction, whose victim entry is first written in cycle
+26, so the victim buffer, take-back, write-back and delete paths are not
+checked by ``make formal``. These cycles are the first in which the
+``cover`` task of the same harness (``smtbmc yices``, depth 27, outside
+``make formal``) reaches each event, counting from 0. A second task (``reach``,
 ``REACH`` 1) asserts that no fill is ever held and expects the assertion to
 fail within 24 cycles, so that the target fails when the held fill moves
 beyond the depth. A third task (``deep``, ``smtbmc yices``, outside ``make

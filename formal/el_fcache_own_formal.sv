@@ -519,11 +519,18 @@ module el_fcache_own_formal #(
     assert property (@(posedge clk) disable iff (!rst_n) !(tags_ready && (|miss_held)));
   end
 
-  // The cover task finds the first cycle of an install, a held fill, a
-  // deleting way and an eviction
+  // The cover task finds the first cycle of an install, a refusal, a held
+  // fill, a deleting way and an eviction
   if (COVER) begin : g_cover
+    logic [MISSES-1:0] miss_refused;
+
+    for (genvar entry = 0; entry < MISSES; entry++) begin : g_refused
+      assign miss_refused[entry] = u_dut.u_pipe.u_own.own_state[entry] == EL_FCM_NOFLOW;
+    end
+
     cover property (@(posedge clk) disable iff (!rst_n)
         tags_ready && (|holder_valid[WAY_COUNT-1:0]));
+    cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|miss_refused));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|miss_held));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|way_deleting));
     cover property (@(posedge clk) disable iff (!rst_n) tags_ready && (|victim_writing));
