@@ -77,10 +77,10 @@ Block            Instances                               Engine
                  depths of ``el_pbuf_defs.vh``           depth 21 from reset
 ``el_pbuf_rel``  4 packet numbers and 2 flows, every     ``abc bmc3``, bounded,
                  verdict with its enqueue                depth 23 from reset
-``el_fcache``    4 sets of 2 ways (lookups in 2 of        ``abc bmc3``, bounded,
-                 them), 3 miss entries, 1 park entry, 2  depth 24 from reset
-                 victim entries, 4 wait-list nodes, 2
-                 deletes, 4-bit fingerprints, 2-bit
+``el_fcache``    4 sets of 2 ways (lookups in 2 of       ``abc bmc3``, bounded,
+                 them), 3 miss entries, 1 park entry,    depth 24 from reset
+                 2 victim entries, 4 wait-list nodes,
+                 2 deletes, 4-bit fingerprints, 2-bit
                  slots, 6-bit keys, context store cut
                  out
 ================ ======================================= ==============================
@@ -109,33 +109,32 @@ banks selected by the low set bits, so the instance has four sets, and the
 lookups name two of them. It has 3 miss entries because with 2 a third flow
 of a set waits for a free miss entry until the first wait list has drained,
 and the cover run with 2 miss entries found no eviction in the first 29
-cycles. The context store is cut out.
-Its outputs toward the lookup pipeline and el_tcp, and its data RAMs with
-them, are free in every cycle, so the check holds whatever the context
-store answers, and the bank data paths stay out of the solver. The tag RAM,
-key RAMs, miss, park and victim entries, wait lists, issue, credits and
-table request and response queues are those of the design. The harness
-plays el_fkey, el_tcp and el_ftbl by the rules of section 3 and asserts the
-ownership property of the flow-context ownership specification (section
-6.3) on the tag set words held in the tag RAM, the miss entries and the
-victim entries, from the cycle after the tag invalidation that follows each
-reset.
+cycles. The context store is cut out. Its outputs toward the lookup pipeline
+and el_tcp, and its data RAMs with them, are free in every cycle, so the
+check holds whatever the context store answers, and the bank data paths stay
+out of the solver. The tag RAM, key RAMs, miss, park and victim entries,
+wait lists, issue, credits and table request and response queues are those
+of the design. The harness plays el_fkey, el_tcp and el_ftbl by the rules of
+section 3 and asserts the ownership property of the flow-context ownership
+specification (section 6.3) on the tag set words held in the tag RAM, the
+miss entries and the victim entries, from the cycle after the tag
+invalidation that follows each reset.
 
 The ownership check is bounded because the unbounded engine did not finish
 (section 6). Its depth of 24 cycles covers reset, the four-cycle tag
-invalidation, three lookups that miss in one set, their table answers
-(HIT, NEW, FULL or ABSENT in any order), the first installs and refusals
-(cycle 20) and a fill held because both ways of its set are attached
-(cycle 22). It does not reach a delete, whose way is first deleting in
-cycle 25, nor an eviction, whose victim entry is first written in cycle
-26, so the victim buffer, take-back, write-back and delete paths are not
-checked by ``make formal``. These cycles are the first in which the
-``cover`` task of the same harness (``smtbmc yices``, depth 27, outside
-``make formal``) reaches each event, counting from 0. A second task (``reach``,
-``REACH`` 1) asserts that no fill is ever held and expects the assertion to
-fail within 24 cycles, so that the target fails when the held fill moves
-beyond the depth. A third task (``deep``, ``smtbmc yices``, outside ``make
-formal``) checks 28 cycles and so reaches the first eviction (section 5).
+invalidation, three lookups that miss in one set, their table answers (HIT,
+NEW, FULL or ABSENT in any order), the first installs and refusals (cycle
+20) and a fill held because both ways of its set are attached (cycle 22). It
+does not reach a delete, whose way is first deleting in cycle 25, nor an
+eviction, whose victim entry is first written in cycle 26, so the victim
+buffer, take-back, write-back and delete paths are not checked by ``make
+formal``. These cycles are the first in which the ``cover`` task of the same
+harness (``smtbmc yices``, depth 27, outside ``make formal``) reaches each
+event, counting from 0. A second task (``reach``, ``REACH`` 1) asserts that
+no fill is ever held and expects the assertion to fail within 24 cycles, so
+that the target fails when the held fill moves beyond the depth. A third
+task (``deep``, ``smtbmc yices``, outside ``make formal``) checks 28 cycles
+and so reaches the first eviction (section 5).
 
 The properties are given in the next table. A FIFO property covers both FIFOs
 unless the table says otherwise.
@@ -308,10 +307,10 @@ Block            Fault                                        Outcome
 
 The el_fcache faults were run with the ``bmc`` task on copies of the RTL
 outside the repository tree. Two el_pbuf faults were also run in the pbuf
-unit test. The blocked-flow
-fault of the release engine stops ``test-pbuf-block`` at the checker's idle
-assertion, and a free list read pointer that stalls after a read stops
-``test-pbuf-reuse`` at the free list assertion.
+unit test. The blocked-flow fault of the release engine stops
+``test-pbuf-block`` at the checker's idle assertion, and a free list read
+pointer that stalls after a read stops ``test-pbuf-reuse`` at the free list
+assertion.
 
 5. Run time
 -----------
