@@ -171,9 +171,11 @@ module el_fcache #(
   localparam integer BUCKET_SHIFT = BUCKET_W - EL_BUCKET_W;
 
   localparam integer FCQ_PKT_LSB = EL_FCQ_PKT_LSB + FLOW_SHIFT;
-  localparam integer FCQ_W        = EL_FCQ_W + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT + FP_HI_SHIFT;
+  localparam integer FCQ_W = EL_FCQ_W + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT +
+      FP_HI_SHIFT;
   localparam integer FCR_W = EL_FCR_W + FLOW_SHIFT + FP_HI_SHIFT;
-  localparam integer FCP_W        = EL_FCP_W + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCP_W = EL_FCP_W + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_CREATE = EL_FCF_CREATE + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_SLOT_LSB = EL_FCF_SLOT_LSB + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_W = EL_FCF_W + FP_SHIFT + SLOT_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;

@@ -24,7 +24,9 @@ module el_fcache_credit #(
     parameter integer PARK_COUNT_W = $clog2(PARKS + 1),
     parameter integer MISS_COUNT_W = $clog2(MISSES + 1),
     parameter integer NODE_COUNT_W = $clog2(NODES + 1),
-    parameter integer FCP_W        = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
+    parameter integer FCP_W = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) +
+        (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
 ) (
     input wire clk,
     input wire rst_n,

@@ -19,7 +19,8 @@ module el_fcache_ctx #(
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
-    parameter integer FCQ_W    = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W)
+    parameter integer FCQ_W = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -122,7 +123,8 @@ module el_fcache_ctx #(
   localparam integer FCQ_FROM_VICT = EL_FCQ_FROM_VICT + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCQ_SRC_LSB = EL_FCQ_SRC_LSB + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCQ_SLOT_LSB = EL_FCQ_SLOT_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT;
-  localparam integer FCQ_FP_LSB     = EL_FCQ_FP_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT;
+  localparam integer FCQ_FP_LSB = EL_FCQ_FP_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT +
+      SLOT_SHIFT;
 
   // ==========================================================================
   // Bank and bank word of a flow handle

@@ -26,9 +26,13 @@ module el_fcache_decide #(
     // derived, never set by an instance
     parameter integer DELETE_W = $clog2(DELETES + 1),
     parameter integer FP_HI_W = FP_W - SET_W,
-    parameter integer FCQ_W      = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
-    parameter integer FCP_W      = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
-    parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
+    parameter integer FCQ_W = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
+    parameter integer FCP_W = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) +
+        (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
+    parameter integer SET_WORD_W = WAYS * (EL_FCT_W + 2 + (OWNER_W - EL_FC_OWNER_W) +
+        (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))
 ) (
     // operation in L2
     input wire             l2_valid,
@@ -170,15 +174,20 @@ module el_fcache_decide #(
   localparam integer FCQ_FROM_VICT = EL_FCQ_FROM_VICT + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCQ_SRC_LSB = EL_FCQ_SRC_LSB + FLOW_SHIFT + VICTIM_SHIFT;
   localparam integer FCQ_SLOT_LSB = EL_FCQ_SLOT_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT;
-  localparam integer FCQ_FP_LSB     = EL_FCQ_FP_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT + SLOT_SHIFT;
+  localparam integer FCQ_FP_LSB = EL_FCQ_FP_LSB + FLOW_SHIFT + VICTIM_SHIFT + MISS_SHIFT +
+      SLOT_SHIFT;
   localparam integer FCP_WAY_LSB = EL_FCP_WAY_LSB + SET_SHIFT;
   localparam integer FCP_PORTOP_LSB = EL_FCP_PORTOP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
   localparam integer FCP_STATUS_LSB = EL_FCP_STATUS_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
   localparam integer FCP_SLOT_LSB = EL_FCP_SLOT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
-  localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT;
-  localparam integer FCP_CREATE     = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_KEY_LSB    = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT;
+  localparam integer FCP_CREATE = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT;
+  localparam integer FCP_KEY_LSB = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_FP_LSB = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer RANK_LSB = WAYS * FCT_W;
 
   // ==========================================================================

@@ -19,7 +19,9 @@ module el_fcache_issue #(
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
     parameter integer FCR_W = EL_FCR_W + (FLOW_W - EL_FLOW_W) + ((FP_W - SET_W) - EL_FC_FP_HI_W),
-    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
+    parameter integer FCP_W = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) +
+        (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
     parameter integer FCS_W = EL_FCS_W + (SLOT_W - EL_SLOT_W)
 ) (
     input wire clk,
@@ -124,13 +126,20 @@ module el_fcache_issue #(
   localparam integer FCP_PORTOP_LSB = EL_FCP_PORTOP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
   localparam integer FCP_STATUS_LSB = EL_FCP_STATUS_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
   localparam integer FCP_SLOT_LSB = EL_FCP_SLOT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT;
-  localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT;
-  localparam integer FCP_CREATE     = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_PKT_LSB    = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_KEY_LSB    = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B1_LSB     = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT;
-  localparam integer FCP_B2_LSB     = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + BUCKET_SHIFT;
-  localparam integer FCP_FP_LSB     = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCP_VICTIM_LSB = EL_FCP_VICTIM_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT;
+  localparam integer FCP_CREATE = EL_FCP_CREATE + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT;
+  localparam integer FCP_PKT_LSB = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_KEY_LSB = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT;
+  localparam integer FCP_B2_LSB = EL_FCP_B2_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT + BUCKET_SHIFT;
+  localparam integer FCP_FP_LSB = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
 
   // ==========================================================================
   // Held lookup

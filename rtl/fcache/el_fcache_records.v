@@ -21,9 +21,13 @@ module el_fcache_records #(
     parameter integer FLOW_W = SET_W + WAY_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
-    parameter integer FCQ_W    = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) + (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
-    parameter integer FCP_W    = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) + (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) + (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
-    parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
+    parameter integer FCQ_W = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (MISS_W - EL_FC_MISS_W) + (SLOT_W - EL_SLOT_W) + (FP_HI_W - EL_FC_FP_HI_W),
+    parameter integer FCP_W = EL_FCP_W + (SET_W - EL_CACHE_SET_W) + (WAY_W - EL_FC_WAY_W) +
+        (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) +
+        (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
+    parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W) +
+        (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -85,10 +89,14 @@ module el_fcache_records #(
 
   localparam integer FCQ_PKT_LSB = EL_FCQ_PKT_LSB + FLOW_SHIFT;
   localparam integer FCP_WAY_LSB = EL_FCP_WAY_LSB + SET_SHIFT;
-  localparam integer FCP_PKT_LSB  = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_KEY_LSB  = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT;
-  localparam integer FCP_B1_LSB   = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT;
-  localparam integer FCP_FP_LSB   = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT + VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
+  localparam integer FCP_PKT_LSB = EL_FCP_PKT_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_KEY_LSB = EL_FCP_KEY_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT +
+      SLOT_SHIFT + VICTIM_SHIFT;
+  localparam integer FCP_B1_LSB = EL_FCP_B1_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT;
+  localparam integer FCP_FP_LSB = EL_FCP_FP_LSB + SET_SHIFT + WAY_SHIFT + OWNER_SHIFT + SLOT_SHIFT +
+      VICTIM_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_CREATE = EL_FCF_CREATE + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_AGED = EL_FCF_AGED + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;
   localparam integer FCF_SLOT_LSB = EL_FCF_SLOT_LSB + FP_SHIFT + KEY_SHIFT + 2 * BUCKET_SHIFT;

@@ -22,7 +22,8 @@ module el_fcache_search #(
     parameter integer SLOT_W = EL_SLOT_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
-    parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
+    parameter integer SET_WORD_W = WAYS * (EL_FCT_W + 2 + (OWNER_W - EL_FC_OWNER_W) +
+        (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))
 ) (
     // tag view and compares of the operation in L2
     input wire [SET_WORD_W-1:0] tag_view,

@@ -16,7 +16,8 @@ module el_fcache_tags #(
     parameter integer KEY_W = EL_KEY_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
-    parameter integer SET_WORD_W = (WAYS * (EL_FCT_W + (OWNER_W - EL_FC_OWNER_W) + (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))) + 2 * WAYS
+    parameter integer SET_WORD_W = WAYS * (EL_FCT_W + 2 + (OWNER_W - EL_FC_OWNER_W) +
+        (FP_HI_W - EL_FC_FP_HI_W) + (SLOT_W - EL_SLOT_W))
 ) (
     input wire clk,
     input wire rst_n,
