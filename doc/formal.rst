@@ -381,23 +381,24 @@ The free list is proved at 4 and 8 cells only. ABC ``pdr`` did not finish 8
 cells in 900 seconds, which k-induction with the invariants of section 3
 proves, and at 16 cells the induction step did not finish in ten minutes.
 
-The exclusive ownership of el_fcache has no unbounded proof. ABC ``pdr``
-was given the ownership check with 2 miss entries and had not finished
-after 25 minutes of wall time (650 seconds of its own time, at frame 24)
-on the loaded machine, when it was stopped. k-induction was not tried,
-because an induction step from any state needs invariants that tie every
-operation in L1 to L3, the forwarding registers, the holding register and
-the request and response queues to the owner, victim and tag state, and
-these have not been written. Each ABC ``bmc3`` step beyond 22 cycles takes
-about 1.5 to 2 times as long as the one before, so ``make formal`` stops
-at 24 cycles. The check there reaches installs, refusals and held fills
-but no eviction, take-back, write-back or delete (section 2), and these
-paths are checked only by the ``deep`` task outside ``make formal``, to the
-depth given in section 5, and in simulation by the unit tests of
-``doc/units/fcache.rst``. The check also leaves out the context store,
-el_rsm re-injection and the el_disp, el_act and el_pbuf ports, uses only
-two of the four sets for flows, and checks 2 ways, 3 miss entries and 2
-victim entries only.
+The exclusive ownership of el_fcache has no unbounded proof. ABC ``pdr`` was
+given the ownership check with 2 miss entries and had not finished after 25
+minutes of wall time on the loaded machine, at frame 24, when it was
+stopped. k-induction was not tried, because an induction step from any state
+needs invariants that tie every operation in L1 to L3, the forwarding
+registers, the holding register and the request and response queues to the
+owner, victim and tag state, and these have not been written. Each ABC
+``bmc3`` step beyond 22 cycles takes about 1.5 to 2 times as long as the one
+before, so ``make formal`` stops at 24 cycles. The check there reaches
+installs, refusals and held fills but no delete or eviction (section 2). The
+``deep`` task outside ``make formal`` reaches the first delete and the first
+eviction (section 5). A take-back from the victim buffer, a write-back and
+the acknowledges of write-backs and deletes were not reached in the first 27
+cycles by a cover run, so no depth is claimed for them, and they are checked
+only in simulation, by the unit tests of ``doc/units/fcache.rst``. The check
+also leaves out the context store, el_rsm re-injection and the el_disp,
+el_act and el_pbuf ports, uses only two of the four sets for flows, and
+checks 2 ways, 3 miss entries and 2 victim entries only.
 
 The three ownership properties are written in the harness only, as
 clocked assertions on the internal state of a reduced instance. They are
