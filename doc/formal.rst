@@ -392,13 +392,14 @@ owner, victim and tag state, and these have not been written. Each ABC
 before, so ``make formal`` stops at 24 cycles. The check there reaches
 installs, refusals and held fills but no delete or eviction (section 2). The
 ``deep`` task outside ``make formal`` reaches the first delete and the first
-eviction (section 5). A take-back from the victim buffer, a write-back and
-the acknowledges of write-backs and deletes were not reached in the first 27
-cycles by a cover run, so no depth is claimed for them, and they are checked
-only in simulation, by the unit tests of ``doc/units/fcache.rst``. The check
-also leaves out the context store, el_rsm re-injection and the el_disp,
-el_act and el_pbuf ports, uses only two of the four sets for flows, and
-checks 2 ways, 3 miss entries and 2 victim entries only.
+eviction (section 5). A take-back from the victim buffer, a write-back sent
+to el_ftbl and a delete acknowledge were not reached in the first 27 cycles
+by a cover run, and a write-back acknowledge needs a write-back first, so no
+depth is claimed for them. They are checked only in simulation, by the unit
+tests of ``doc/units/fcache.rst``. The check also leaves out the context
+store, el_rsm re-injection and the el_disp, el_act and el_pbuf ports, uses
+only two of the four sets for flows, and checks 2 ways, 3 miss entries and 2
+victim entries only.
 
 The three ownership properties are written in the harness only, as
 clocked assertions on the internal state of a reduced instance. They are
