@@ -352,15 +352,22 @@ fails and the run ends in ERROR. Every run has a limit of 900 seconds
 (``timeout`` in the ``.sby`` files), and a run that reaches it fails.
 
 The el_fcache ownership runs were timed with ``make formal
-FORMAL_RUNS="el_fcache_own:bmc el_fcache_own:reach el_fifo:flop2"``, with
-a load average near 22, which took 331 seconds of wall time. The ``bmc``
-task took 329 seconds (89 seconds of processor time) and the ``reach``
-task 235 seconds (60 seconds of processor time), its assertion failing in
-cycle 22 as expected. The ABC ``bmc3`` step time of the ownership check
-grows by 1.3 to 2 times per cycle beyond 20 (45, 61 and 77 seconds of wall
-time for cycles 21 to 23 in an earlier run with a load average near 28),
-so 28 cycles would take well over the limit. The ``smtbmc yices`` engine of
-the ``deep`` and ``cover`` tasks grows more slowly at these depths.
+FORMAL_RUNS="el_fcache_own:bmc el_fcache_own:reach el_fifo:flop2"``, which
+took 214 seconds of wall time with a load average near 20 and 331 seconds in
+an earlier run near 22. In the first the ``bmc`` task took 211 seconds (81
+seconds of processor time) and the ``reach`` task 151 seconds (55 seconds of
+processor time), its assertion failing in cycle 22 as expected. The ABC
+``bmc3`` step time of the ownership check grows by 1.3 to 2 times per cycle
+beyond 20 (45, 61 and 77 seconds of wall time for cycles 21 to 23 in a run
+with a load average near 28), so 28 cycles would take well over the limit.
+The ``smtbmc yices`` engine of the ``deep`` and ``cover`` tasks grows more
+slowly at these depths. The ``cover`` task took 631 seconds of wall time
+(304 seconds of processor time) with a load average near 22. The ``deep``
+task passed all 28 cycles in 2,852 seconds of wall time (1,428 seconds of
+processor time) with a load average between 20 and 28. It was run before the
+``reach`` and ``cover`` tasks were cut down to one event each and before the
+long layout expressions of the RTL were wrapped, and neither change touches
+the ownership assertions, the harness rules or the logic of the design.
 
 6. Not proved
 -------------

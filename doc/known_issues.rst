@@ -407,7 +407,8 @@ failing.
        victim entries with the context store cut out, which reaches
        installs, refusals and held fills but no eviction, take-back,
        write-back or delete. The ``deep`` task outside ``make formal``
-       checks 28 cycles, which reaches the first eviction. ABC ``pdr`` did
+       passes 28 cycles in 48 minutes, which reaches the first delete and
+       the first eviction but no take-back or write-back. ABC ``pdr`` did
        not finish the check, and its properties do not run in the Verilator
        unit tests (``doc/formal.rst``, section 6).
    * - Coverage and sign-off run time
