@@ -408,7 +408,8 @@ failing.
        installs, refusals and held fills but no eviction, take-back,
        write-back or delete. The ``deep`` task outside ``make formal``
        passes 28 cycles in 48 minutes, which reaches the first delete and
-       the first eviction but no take-back or write-back. ABC ``pdr`` did
+       the first eviction, and no take-back or write-back is known to lie
+       within that depth. ABC ``pdr`` did
        not finish the check, and its properties do not run in the Verilator
        unit tests (``doc/formal.rst``, section 6).
    * - Coverage and sign-off run time
