@@ -386,12 +386,16 @@ failing.
        with at most 4 packet numbers and 2 flows, so no flow holds more than
        four packets in the proof, and longer queues of one flow are checked
        only in simulation. The proof with 4 flows took 10 minutes and is not
-       part of the target. ``make formal`` took 220 seconds with a load
-       average near 16 from other work. The exclusive ownership of
-       el_fcache_own is not proved, because el_fcache_own and
-       el_fcache have no size parameters and the property needs the whole
-       lookup pipeline. The RTL changes needed are listed in section 6 of
-       ``doc/formal.rst``.
+       part of the target. The exclusive ownership of el_fcache is checked
+       by ``make formal`` only to a depth of 24 cycles, on 2 ways per set, 3
+       miss entries and 2 victim entries with the context store cut out,
+       which reaches installs, refusals and held fills but no eviction,
+       take-back, write-back or delete. The ``deep`` task outside ``make
+       formal`` passes 28 cycles in 48 minutes, which reaches the first
+       delete and the first eviction, and no take-back or write-back is
+       known to lie within that depth. ABC ``pdr`` did not finish the check,
+       and its properties do not run in the Verilator unit tests
+       (``doc/formal.rst``, section 6).
    * - Coverage and sign-off run time
      - ``make coverage`` took 68 minutes with three jobs on the loaded
        8-core machine, 45 of them building the simulators, and ``make
