@@ -48,9 +48,6 @@ $(foreach seed,$(EVQ_IRQ_SEEDS),$(eval $(call evq_irq_test,$(seed))))
 
 TESTS += $(addprefix evq-irq-,$(EVQ_IRQ_SEEDS))
 
-# at TICK_DIV 1 the restart misses the tick after an expiry (known issues)
-XFAIL += evq-irq-22 evq-irq-25
-
 # ----------------------------------------------------------------------------
 # Planted faults for the interrupt checks
 # ----------------------------------------------------------------------------
@@ -58,7 +55,7 @@ XFAIL += evq-irq-22 evq-irq-25
 # rtl/. The unit tests of its EVQ_FAULT_SEEDS must fail on it with a message of
 # their own checks, and so must test-top-irq-rearm (evq-fault-top-* in tb.mk).
 EVQ_FAULTS          := restart threshold early
-EVQ_FAULT_restart   := s/evq_hold_run  <= 1'b0;/evq_hold_count <= 16'hFFFF;/
+EVQ_FAULT_restart   := /evq_hold_fire  <= 1'b1;/{n;s/cfg_irq_holdoff;/16'hFFFF;/}
 EVQ_FAULT_threshold := s/(evq_pending >= cfg_irq_threshold)/(evq_pending > cfg_irq_threshold)/
 EVQ_FAULT_early     := s/(evq_hold_count <= 16'd1)/(evq_hold_count <= 16'd2)/
 # threshold 0 of seed 26 disables the compare, and a holdoff of 0 or 1 tick

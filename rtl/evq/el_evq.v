@@ -229,8 +229,10 @@ module el_evq (
 
   // The holdoff runs whenever records wait below the threshold, whatever
   // left them there: a write before CTRL.ENABLE, the first record into an
-  // empty ring, or a RING_TAIL write that leaves some unread. It starts
-  // again when it expires, so an unread record raises EVENT once per holdoff.
+  // empty ring, or a RING_TAIL write that leaves some unread. The count is
+  // loaded again at the expiring tick itself and keeps running, so the tick
+  // of the next cycle already counts and the period is IRQ_HOLDOFF ticks even
+  // when every cycle is a tick.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evq_hold_run   <= 1'b0;
@@ -245,8 +247,8 @@ module el_evq (
         evq_hold_count <= cfg_irq_holdoff;
       end else if (tick) begin
         if (evq_hold_count <= 16'd1) begin
-          evq_hold_run  <= 1'b0;
-          evq_hold_fire <= 1'b1;
+          evq_hold_fire  <= 1'b1;
+          evq_hold_count <= cfg_irq_holdoff;
         end else begin
           evq_hold_count <= evq_hold_count - 1'b1;
         end
