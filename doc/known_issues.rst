@@ -26,16 +26,6 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-evq-irq-22``, ``test-evq-irq-25``
-     - At TICK_DIV 1 (every cycle a tick) with records left unread, el_evq
-       raises ``irq_set`` every IRQ_HOLDOFF + 1 ticks instead of every
-       IRQ_HOLDOFF ticks (interface specification, section 10.2). With
-       IRQ_HOLDOFF 2 and one record unread, ``irq_set`` is high every
-       third cycle where every second is expected. The timer is loaded again
-       in the cycle after an expiry and does not count the tick of that
-       cycle. At TICK_DIV 2 or more no tick falls in that cycle, so the
-       other ``test-evq-irq`` runs and ``test-top-irq-rearm`` (TICK_DIV 16)
-       pass. The RTL is to be brought to section 10.2.
 
 2. Missed or unmeasured targets
 -------------------------------

@@ -522,7 +522,7 @@ following table failed on its own checks.
 Fault       Change                       evq-irq unit runs            top-irq-rearm
 =========== ============================ ============================ ============================
 restart     timer loaded with 0xFFFF at  21, 23, 24, 26: holdoff      EVENT not raised again
-            an expiry instead of stopped passed without ``irq_set``   within 16,232 cycles
+            an expiry, not IRQ_HOLDOFF   passed without ``irq_set``   within 16,232 cycles
 threshold   pending count ``>``          21, 23, 24: pending count at irq-high finds EVENT clear
             IRQ_THRESHOLD, not ``>=``    the threshold, no            at IRQ_THRESHOLD
                                          ``irq_set``

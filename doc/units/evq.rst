@@ -35,11 +35,18 @@ interrupt condition ``irq_set`` is true while the pending count is at least
 IRQ_THRESHOLD (when the threshold is not zero), and for one cycle when the
 holdoff timer expires. The timer is loaded with IRQ_HOLDOFF in the first
 cycle in which records are pending below the threshold and the timer is
-stopped. It does not look at what put the records there, so a record written
-before CTRL.ENABLE, the first record into an empty ring and records left by a
-RING_TAIL write all start it. It counts down one per tick, raises ``irq_set``
-at its last tick, and is loaded again in the next cycle while records remain.
-It stops when the ring empties or the threshold is reached.
+stopped, and a tick in that cycle is not counted. It does not look at what
+put the records there, so a record written before CTRL.ENABLE, the first
+record into an empty ring and records left by a RING_TAIL write all start it.
+
+The timer counts down one per tick and expires at the IRQ_HOLDOFF-th tick
+(the first tick when IRQ_HOLDOFF is 0). ``irq_set`` is high for one cycle,
+in the cycle after the expiring tick. The timer is loaded with IRQ_HOLDOFF
+again at that tick and keeps running, so the tick of the next cycle already
+counts. Records left unread therefore raise ``irq_set`` every IRQ_HOLDOFF
+ticks at every TICK_DIV, and in every cycle when IRQ_HOLDOFF is 0 or 1 and
+every cycle is a tick. The timer stops when the ring empties or the
+threshold is reached.
 
 3. Verification
 ---------------
@@ -93,5 +100,3 @@ below the threshold. el_evq has no enable input, so a record written
 before CTRL.ENABLE is the first record into an empty ring here.
 ``make test-top-irq-enable`` covers the enable and ``make
 test-top-irq-rearm`` the restart at the top level (Verification, section 4).
-At TICK_DIV 1 the restart is one tick late (Known issues, section 1), so
-``test-evq-irq-22`` and ``test-evq-irq-25`` fail.
