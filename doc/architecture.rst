@@ -420,7 +420,7 @@ them, still fills the region, and the intake then waits for that engine
 
 The worst waits of a range are listed in the following table.
 
-============================== =============================================== ====
+============================== =============================================== ===========
 Where                          Bound                                           Cycles
 ============================== =============================================== ===========
 intake head, binding           request, read-modify-write, push                3

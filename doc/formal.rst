@@ -362,7 +362,7 @@ Block            Fault                                        Outcome
 ``el_fcache``    the L3 tag write not forwarded to the        counterexample in
                  operation in L1 (el_fcache_tags)             cycle 22 (a miss
                                                               entry on a live way)
-================ ============================================ ==============
+================ ============================================ =====================
 
 The el_fcache faults were run with the ``bmc`` task on copies of the RTL
 outside the repository tree.
