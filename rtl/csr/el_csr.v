@@ -99,6 +99,7 @@ module el_csr (
     input  wire [EL_GEN_W-1:0] tcp_gen_inc_gen,
     input  wire                tcp_gen_dec_valid,
     input  wire [EL_GEN_W-1:0] tcp_gen_dec_gen,
+    input  wire [         1:0] tcp_gen_queued,
     input  wire                ftbl_gen_dec_valid,
     input  wire [EL_GEN_W-1:0] ftbl_gen_dec_gen,
 
@@ -358,7 +359,10 @@ module el_csr (
     end
   endgenerate
 
-  assign gen_live = {csr_gen_flows[1] != 32'd0, csr_gen_flows[0] != 32'd0};
+  // A flow leaves the count when el_tcp queues its last record, and its
+  // last range can still wait in el_tcp_out. The slot stays live until that
+  // range has gone to el_disp, which then reports it in gen_busy.
+  assign gen_live = {csr_gen_flows[1] != 32'd0, csr_gen_flows[0] != 32'd0} | tcp_gen_queued;
 
   // ==========================================================================
   // Rule DMA

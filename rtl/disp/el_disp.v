@@ -85,6 +85,24 @@ module el_disp (
   wire [2:0] bld_ndfa = gen_ndfa[bld_gen*3+:3];
   wire bld_no_jobs = (bld_ndfa == 3'd0);
 
+  // ranges held per slot
+  reg [1:0] dsp_in_gen_count[0:1];
+  wire [1:0] dsp_in_held;
+  wire [EL_GEN_W-1:0] dsp_take_gen = tcp_rng[EL_RNG_GEN_LSB+:EL_GEN_W];
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < 2; gh = gh + 1) begin : g_held
+      wire take = tcp_valid && tcp_ready && (dsp_take_gen == gh);
+      wire leave = dsp_in_pop && (bld_gen == gh);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dsp_in_gen_count[gh] <= 2'd0;
+        else dsp_in_gen_count[gh] <= dsp_in_gen_count[gh] + {1'b0, take} - {1'b0, leave};
+      end
+      assign dsp_in_held[gh] = (dsp_in_gen_count[gh] != 2'd0);
+    end
+  endgenerate
+
   // The drain is taken from a register, so a range of a slot may still be
   // bound in the first cycle of its drain. gen_busy counts such a range
   // below, and el_csr sees the slot busy until its jobs have ended.
@@ -135,7 +153,8 @@ module el_disp (
         end else begin
           if (drain_end && dsp_next_free[gi]) dsp_image[gi] <= dsp_next[gi];
           if (!dsp_next_free[gi]) dsp_next[gi] <= dsp_next[gi] + 1'b1;
-          dsp_used[gi] <= (gen_live[gi] ? dsp_used[gi] : {DISP_IMAGES{1'b0}}) |
+          dsp_used[gi] <= ((gen_live[gi] || dsp_in_held[gi]) ? dsp_used[gi] :
+                           {DISP_IMAGES{1'b0}}) |
                           (trk_gen_busy[gi] ? current : {DISP_IMAGES{1'b0}});
         end
       end
@@ -656,16 +675,20 @@ module el_disp (
   // ==========================================================================
   // Generation use
   // ==========================================================================
-  // A range at the head counts for its slot until it is pushed, and the
-  // track counts its jobs from the push on. A range whose binding started
-  // before its slot's drain was registered is pushed under the drain.
+  // Every range in the intake counts for its slot until it is pushed, and
+  // the track counts its jobs from the push on. The count takes over from
+  // el_tcp_out's own in the cycle the range is taken, so a normal load never
+  // sees the slot idle between the two. Under a replace drain the ranges of
+  // the slot wait and are scanned with the new image, except one whose
+  // binding started before the drain was registered, which is pushed under
+  // the drain.
   wire [1:0] dsp_gen_queued;
 
   genvar gg;
   generate
     for (gg = 0; gg < 2; gg = gg + 1) begin : g_queued
-      assign dsp_gen_queued[gg] = dsp_in_valid && (bld_gen == gg) &&
-                                  (!dsp_drain_s1[gg] || bind_pending || bind_valid);
+      assign dsp_gen_queued[gg] = (dsp_in_held[gg] && !dsp_drain_s1[gg]) ||
+                                  (dsp_in_valid && (bld_gen == gg) && (bind_pending || bind_valid));
     end
   endgenerate
 

@@ -86,6 +86,7 @@ module el_tcp (
     output wire [EL_GEN_W-1:0] gen_inc_gen,
     output wire                gen_dec_valid,
     output wire [EL_GEN_W-1:0] gen_dec_gen,
+    output wire [         1:0] gen_queued,
     output wire [         6:0] cnt_inc,
     output wire                idle
 );
@@ -849,6 +850,7 @@ module el_tcp (
       .evq_ready      (evq_ready),
       .evq_event      (evq_event),
       .commands_queued(commands_queued),
+      .gen_queued     (gen_queued),
       .empty          (out_empty)
   );
 

@@ -99,6 +99,7 @@ module el_tcp_out (
     output wire [EL_EVENT_W-1:0] evq_event,
 
     output wire [EL_TCP_COMMANDS_W-1:0] commands_queued,
+    output wire [                  1:0] gen_queued,
     output wire                         empty
 );
 
@@ -346,6 +347,29 @@ module el_tcp_out (
       pbq_credits <= pbq_credits + {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_add} -
                         {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_use};
   end
+
+  // Ranges queued per generation slot
+  // A flow leaves its slot's live count when its last record is pushed here,
+  // so the slot is kept in use until every queued range of it has been taken
+  // by el_disp. Both ranges of an entry carry the same slot.
+  wire [EL_GEN_W-1:0] dsq_out_gen = dsq_out[EL_RNG_W+EL_RNG_GEN_LSB+:EL_GEN_W];
+  reg [EL_TCP_QUEUE_CNT_W-1:0] dsq_gen_count[0:1];
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < 2; gq = gq + 1) begin : g_gen_queued
+      wire gen_push = push && need_ds && (gen == gq);
+      wire gen_pop = dsq_pop && (dsq_out_gen == gq);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dsq_gen_count[gq] <= {EL_TCP_QUEUE_CNT_W{1'b0}};
+        else
+          dsq_gen_count[gq] <= dsq_gen_count[gq] +
+                               {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, gen_push} -
+                               {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, gen_pop};
+      end
+      assign gen_queued[gq] = (dsq_gen_count[gq] != {EL_TCP_QUEUE_CNT_W{1'b0}});
+    end
+  endgenerate
 
   assign disp_valid = dsq_out_valid && dsq_gate_open;
   assign disp_rng   = dsq_on1 ? dsq_out[0+:EL_RNG_W] : dsq_out[EL_RNG_W+:EL_RNG_W];

@@ -359,6 +359,7 @@ module el_top #(
   wire [                    EL_GEN_W-1:0] tcp_gen_inc_gen;
   wire                                    tcp_gen_dec_valid;
   wire [                    EL_GEN_W-1:0] tcp_gen_dec_gen;
+  wire [                             1:0] tcp_gen_queued;
   wire                                    ftbl_gen_dec_valid;
   wire [                    EL_GEN_W-1:0] ftbl_gen_dec_gen;
 
@@ -721,6 +722,7 @@ module el_top #(
       .gen_inc_gen        (tcp_gen_inc_gen),
       .gen_dec_valid      (tcp_gen_dec_valid),
       .gen_dec_gen        (tcp_gen_dec_gen),
+      .gen_queued         (tcp_gen_queued),
       .cnt_inc            (tcp_cnt_inc),
       .idle               (tcp_idle)
   );
@@ -1141,6 +1143,7 @@ module el_top #(
       .tcp_gen_inc_gen    (tcp_gen_inc_gen),
       .tcp_gen_dec_valid  (tcp_gen_dec_valid),
       .tcp_gen_dec_gen    (tcp_gen_dec_gen),
+      .tcp_gen_queued     (tcp_gen_queued),
       .ftbl_gen_dec_valid (ftbl_gen_dec_valid),
       .ftbl_gen_dec_gen   (ftbl_gen_dec_gen),
       .cnt_add            (top_cnt_add),

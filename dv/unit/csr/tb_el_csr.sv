@@ -166,6 +166,7 @@ module tb_el_csr;
       .tcp_gen_inc_gen    (1'b0),
       .tcp_gen_dec_valid  (1'b0),
       .tcp_gen_dec_gen    (1'b0),
+      .tcp_gen_queued     (2'b00),
       .ftbl_gen_dec_valid (1'b0),
       .ftbl_gen_dec_gen   (1'b0),
       .cnt_add            (cnt_add),

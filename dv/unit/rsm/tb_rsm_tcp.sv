@@ -94,6 +94,7 @@ module tb_rsm_tcp;
   logic [   EL_EVENT_W-1:0] tcp_evq_event;
   logic                     gen_inc_valid;
   logic [     EL_GEN_W-1:0] gen_inc_gen;
+  logic [              1:0] tcp_gen_queued;
   logic                     gen_dec_valid;
   logic [     EL_GEN_W-1:0] gen_dec_gen;
   logic [              6:0] tcp_cnt_inc;
@@ -156,6 +157,7 @@ module tb_rsm_tcp;
       .gen_inc_gen        (gen_inc_gen),
       .gen_dec_valid      (gen_dec_valid),
       .gen_dec_gen        (gen_dec_gen),
+      .gen_queued         (tcp_gen_queued),
       .cnt_inc            (tcp_cnt_inc),
       .idle               (tcp_idle)
   );

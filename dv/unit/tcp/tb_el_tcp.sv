@@ -103,6 +103,7 @@ module tb_el_tcp;
   logic [     EL_GEN_W-1:0] gen_inc_gen;
   logic                     gen_dec_valid;
   logic [     EL_GEN_W-1:0] gen_dec_gen;
+  logic [              1:0] gen_queued;
   logic [              6:0] cnt_inc;
   logic                     idle;
 
@@ -664,6 +665,11 @@ module tb_el_tcp;
     end
     if (rst_n && disp_valid && disp_ready) begin
       observe_range(disp_rng);
+      if (!gen_queued[disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W]]) begin
+        $display("ERROR: range of slot %0d handed over while gen_queued is %b",
+                 disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W], gen_queued);
+        errors++;
+      end
     end
     if (rst_n && evq_valid && evq_ready) begin
       observe_event(evq_event);
