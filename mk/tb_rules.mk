@@ -61,3 +61,23 @@ test-top-replace: $(TB_BUILD)/top/sim $(TB_GEN_SETS) $(TB_BUILD)/rules_gen_c/act
 
 TESTS += top-swap top-replace
 
+
+# ----------------------------------------------------------------------------
+# Normal load into a slot whose last range is still queued
+# ----------------------------------------------------------------------------
+
+$(TB_BUILD)/top/sim: dv/top/el_tb_drain.svh
+
+$(TB_BUILD)/drain_p0.hex: dv/traces/gen_drain.py dv/traces/gen_swap.py
+	@mkdir -p $(TB_BUILD)
+	$(PYTHON) dv/traces/gen_drain.py --seed 24 --out $(TB_BUILD)/drain
+
+# A flow of set A ends behind a burst that holds the range intake, and set C
+# is started into A's slot once GEN_FLOWS of the slot reads zero
+.PHONY: test-top-drain
+test-top-drain: $(TB_BUILD)/top/sim $(TB_GEN_SETS) $(TB_BUILD)/rules_gen_c_high/actions.hex \
+                $(TB_BUILD)/drain_p0.hex
+	$(TB_GEN_TOP) +test=drain +rules_c=$(TB_BUILD)/rules_gen_c_high +frames=$(TB_BUILD)/drain \
+	  +limit=4000000
+
+TESTS += top-drain

@@ -1274,6 +1274,7 @@ module el_tb_top #(
 
   `include "el_tb_rules.svh"
   `include "el_tb_reload.svh"
+  `include "el_tb_drain.svh"
   `include "el_tb_load.svh"
   `include "el_tb_irq.svh"
 `ifdef EL_COVERAGE
@@ -1319,6 +1320,7 @@ module el_tb_top #(
       "swap":    run_swap(frames_name, dfas);
       "replace": run_replace(frames_name, dfas);
       "reload":  run_reload(frames_name, dfas);
+      "drain":   run_drain(frames_name, dfas);
       "target2": run_target_two(frames_name, window, dfas);
       "flood":   run_flood(frames_name);
       default:   el_report::error({"unknown test ", test});
