@@ -267,9 +267,11 @@ completes. STATUS.IDLE is then 1. Clearing CTRL.QUIESCE opens ingress again.
 A rule set is loaded as a generation image (section 9.4) by the rule-image
 DMA. Software writes RULE_SRC and sets RULE_CTRL.START. The block has two
 generation slots. The DMA picks the slot that holds no loaded generation, or
-the slot that is loaded but no longer in use. When neither is free, the load
-waits (RULE_STATUS.BUSY stays 1) until the older generation is freed, unless
-RULE_CTRL.REPLACE is set. The image's rule words must not overlap the rule
+the slot that is loaded but no longer in use (section 6.2). When neither is
+free, the load waits (RULE_STATUS.BUSY stays 1) until the older generation
+is freed, unless RULE_CTRL.REPLACE is set. A load may be started as soon as
+GEN_FLOWS of the older slot reads zero, because the wait covers the scan of
+the ended flows' last bytes. The image's rule words must not overlap the rule
 words of the generation still in use, or the load ends with
 RULE_STATUS.ERROR. A bad magic number or version also ends with ERROR. At the
 end of a good load the slot becomes RULE_STATUS.CURRENT, RULE_STATUS.DONE is
@@ -280,8 +282,14 @@ ignored.
 ~~~~~~~
 
 A flow takes the current generation when it is created or restarted by a
-SYN. Existing flows keep their generation until they end. A generation is
-free when no live flow holds it and no scan job of it is in flight.
+SYN. Existing flows keep their generation until they end. GEN_FLOWS of a
+slot counts its live flows. A flow leaves the count when flow tracking
+ends it or the aging sweep removes it, and the scan of its last frames can
+still be pending at that point. A generation is free when no live
+flow holds it and no scan range of it is left anywhere in the block, either
+queued ahead of the dispatcher, waiting in it, or in an engine. Every byte
+of a flow is therefore scanned with its own generation's DFAs, even when
+GEN_FLOWS has read zero long before its last range reaches an engine.
 
 In replace mode the DMA waits until no job of the generation in use is in
 flight, then overwrites it. Every flow of the replaced generation moves to
@@ -293,8 +301,8 @@ idle through. Each slot has 64 image numbers, and a replace load gives the
 slot a new one. DFA states saved in a flow context are resumed only under
 the image number they were saved with. A number under which a job of the
 slot ran is not given again until the slot has held no live flow
-(GEN_FLOWS of the slot reads zero), so no state of an earlier image is ever
-resumed. When all 64 numbers have been used in this way, a replace load
+(GEN_FLOWS of the slot reads zero) and no range of it has waited ahead of
+the engines, so no state of an earlier image is ever resumed. When all 64 numbers have been used in this way, a replace load
 into the slot waits (RULE_STATUS.BUSY stays 1), as a normal load does,
 until the slot holds no live flow. This can first happen at the 64th
 replace load of a slot, when jobs of the slot ran under every earlier image

@@ -18,7 +18,9 @@ It also holds the tick divider and the tick counter, the initialization
 sequence (ENABLE starts the signature clear in el_ftbl and the stack build
 in el_rsm, and READY follows when both report done), the quiesce control,
 the error and interrupt status, and the live-flow count of each generation
-slot.
+slot. A slot is live for the rule DMA and for el_disp (``gen_live``) while
+its count is not zero or el_tcp reports a range of it still queued for
+el_disp (``tcp_gen_queued``). GEN_FLOWS reads the count alone.
 
 ERR_STATUS, ERR_ADDR_CLIENT and the AXI_ERROR record are driven by the error
 report of el_axi_arb, and AXI_ERRORS is counted at the top level. The client
@@ -42,9 +44,9 @@ the carry in flight, so the pair read is exact.
 A load reads the generation header, checks its magic number, version, DFA
 count, base alignment, size and action count, and refuses a rule-word range
 that overlaps the current generation. It then waits for a free slot: an
-empty slot, or the other slot once no flow and no job uses it, or in replace
-mode once the other slot's jobs have drained (gen_drain holds its ranges
-meanwhile). The body is read in bursts of up to 16 beats, never across
+empty slot, or the other slot once it is neither live nor busy in el_disp
+(interface specification, section 6.2), or in replace mode once the other
+slot's jobs have drained (gen_drain holds its ranges meanwhile). The body is read in bursts of up to 16 beats, never across
 4 KiB, with a 32-word buffer and credits so that no more data is requested
 than the buffer holds. DFA header words go to el_dfa, action words to
 el_act and rule words to el_dfa at base plus offset. At the end the slot

@@ -225,8 +225,11 @@ unpinned and comes in a cycle after that leave's state write was taken.
 
 The DFA count of each generation slot comes from el_csr. A range of a slot
 that el_csr is draining waits at the head of the intake. ``gen_busy``
-reports the slots that have jobs in flight or streams resident in an
-engine. The jobs of a range count from its push, so ranges in the queues
+reports the slots that have a range in the intake, jobs in flight or
+streams resident in an engine. The intake keeps a count of its ranges per
+slot, which rises in the cycle in which el_tcp_out's own count of the range
+falls, so el_csr never sees a slot idle while a range of it moves between
+the two. The jobs of a range count from its push, so ranges in the queues
 and staging registers keep their slot busy. Each mirror entry holds the generation it was counted under, and a
 job end that moves a resident stream to the other generation moves its
 count.
@@ -260,11 +263,13 @@ Each slot has 64 image numbers and a used bit per number. The number in
 force is marked used in every cycle in which the slot is busy, so every
 number under which a state can have been written is marked. All used bits
 of a slot are cleared while el_csr reports that the slot holds no live flow
-(``gen_live``). The states left in the contexts of ended flows are never
-read, because a flow that is created again starts each direction with the
-restart bit. This is the condition under which el_csr loads a slot without
-replace mode, and it assumes that no range of an ended flow is still on its
-way to el_disp once the slot's flow count reads zero.
+and no queued range (``gen_live``) and the intake holds no range of the
+slot. A range of an ended flow can still read its saved states until it has
+been pushed, and no drain can end while a pushed range of the slot is in
+the queues, so the number it reads is never given to a new image before it
+is scanned. The states left in the contexts of ended flows are never read
+after that, because a flow that is created again starts each direction
+with the restart bit.
 
 A search register holds the next number. While it holds a used number or
 the number in force, it steps to the following number, one a cycle. The
@@ -285,7 +290,7 @@ Port          Dir   Meaning
 ============= ===== =====================================================
 ``gen_ndfa``  in    DFA count of each slot, three bits a slot
 ``gen_drain`` in    the slot is drained for a replace load
-``gen_live``  in    the slot holds a live flow (el_csr flow counts)
+``gen_live``  in    the slot holds a live flow or a range in el_tcp_out
 ``gen_busy``  out   the slot has work in el_disp or no free image number
 ============= ===== =====================================================
 

@@ -73,6 +73,7 @@ evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
 cfg_idle_timeout     in    IDLE_TIMEOUT register, for the idle re-check
 cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
+gen_queued[1:0]      out   a range of the slot is queued in el_tcp_out
 cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW, UNTRACKED, HOLD_TIMEOUT,
                            EVASION, DROP_BLOCKED, DROP_TABLE_FULL (pulses)
 idle                 out   no record in the pipeline, queues, park table or lane
@@ -186,6 +187,14 @@ keeps one restart-pending bit per direction for this (bits 6 and 7). A frame
 has one range unless it overlapped held bytes (section 5.2), in which case it
 has two, and ``last`` is set on the final one only. A zero-length range with
 ``last`` closes a frame whose tail was fully covered by held bytes.
+
+The generation decrement of a closing flow is sent when its record is
+queued, while its last ranges can still wait in el_tcp_out behind a held
+dispatcher intake. el_tcp_out therefore counts its queued ranges per
+generation slot and reports each slot with a range queued in
+``gen_queued``, and el_csr treats such a slot as live (interface
+specification, section 6.2). The count falls in the cycle in which
+el_disp takes the last range of the entry.
 
 4. Context writes and bypass
 ----------------------------
