@@ -28,3 +28,11 @@ test-csr-axi-err: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
 	  +image=$(CSR_BUILD)/rules/image.hex
 
 TESTS += csr-axi-err
+
+# a normal load into a slot waits while el_tcp reports a range of it queued
+.PHONY: test-csr-queued
+test-csr-queued: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
+	$(CSR_BUILD)/Vtb_el_csr +verilator+rand+reset+2 +verilator+seed+11 +queued \
+	  +image=$(CSR_BUILD)/rules/image.hex
+
+TESTS += csr-queued

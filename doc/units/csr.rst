@@ -72,3 +72,8 @@ the ring writes no record, and loads with a read error in a rule word, in the
 generation header and in a DFA header of a second generation end with ERROR,
 no RULE_LOADED record and no change of the current generation, while the
 same loads without the error succeed and deliver every word.
+
+``make test-csr-queued`` fills both slots and starts a third load while
+``tcp_gen_queued`` reports a range of the older slot and no flow is counted.
+The load must still be BUSY after 3,000 cycles with the current slot
+unchanged, and must go into the older slot once the range is reported gone.

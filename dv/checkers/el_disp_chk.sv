@@ -28,6 +28,8 @@ module el_disp_chk #(
     input logic [               1:0] gen_busy,
     input logic                      range_pop,
     input logic                      range_gen,
+    input logic                      range_take,
+    input logic                      range_take_gen,
     input logic                      build_jobs,
     input logic                      build_gen,
     input logic                      ctx_fire,
@@ -119,6 +121,26 @@ module el_disp_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      gen_drain[slot] && free_seen[slot] |-> !gen_busy[slot])
     else $error("el_disp_chk: slot %0d busy again under its drain", slot);
+  end
+
+  // Ranges held for a normal load
+  // A slot is free for a normal load once el_csr counts no live flow in it,
+  // which can happen while a range of an ended flow is still in the intake.
+  // Outside a drain, every range held there must keep its slot busy.
+  logic [1:0] held_count[2];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_held
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_count[slot] <= 2'd0;
+      else
+        held_count[slot] <= held_count[slot] + 2'(range_take && (range_take_gen == slot)) -
+                            2'(range_pop && (range_gen == slot));
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (held_count[slot] != 2'd0) && !gen_drain[slot] && !$past(gen_drain[slot])
+                     |-> gen_busy[slot])
+    else $error("el_disp_chk: slot %0d reads idle with a range of it in the intake", slot);
   end
 
   // Job ends and engine loads
@@ -268,6 +290,8 @@ bind el_disp el_disp_chk #(
     .gen_busy        (gen_busy),
     .range_pop       (dsp_in_pop),
     .range_gen       (bld_gen[0]),
+    .range_take      (tcp_valid && tcp_ready),
+    .range_take_gen  (tcp_rng[EL_RNG_GEN_LSB]),
     .build_jobs      (que_push),
     .build_gen       (bld_gen[0]),
     .ctx_fire        (fc_ctx_valid && fc_ctx_ready),

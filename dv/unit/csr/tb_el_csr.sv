@@ -76,6 +76,7 @@ module tb_el_csr;
   logic [1:0]   gen_valid;
   logic [5:0]   gen_ndfa;
   logic [1:0]   gen_drain;
+  logic [1:0]   tcp_queued;
   logic [CNT_N*2-1:0] cnt_add;
   logic [11:0]  rx_bytes;
   logic [9:0]   unit_idle;
@@ -166,7 +167,7 @@ module tb_el_csr;
       .tcp_gen_inc_gen    (1'b0),
       .tcp_gen_dec_valid  (1'b0),
       .tcp_gen_dec_gen    (1'b0),
-      .tcp_gen_queued     (2'b00),
+      .tcp_gen_queued     (tcp_queued),
       .ftbl_gen_dec_valid (1'b0),
       .ftbl_gen_dec_gen   (1'b0),
       .cnt_add            (cnt_add),
@@ -616,6 +617,44 @@ module tb_el_csr;
   endtask
 
   // ==========================================================================
+  // Normal load behind a queued range
+  // ==========================================================================
+  // Two loads fill both slots, and a third one goes to the older slot while
+  // el_tcp still reports a range of it queued. No flow is counted in either
+  // slot, so only the queued range keeps the load waiting.
+  task automatic check_queued_load();
+    logic [31:0]  status;
+    logic [255:0] header;
+    int           base;
+    $readmemh(image_file, image);
+    header = image[0];
+    base   = int'(image[0][77:64]);
+    write_reg(12'h0A0, IMAGE_ADDR[31:0]);
+    write_reg(12'h0A4, 32'(IMAGE_ADDR[39:32]));
+    load_and_wait(status);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("first load status %08h", status));
+    image[0][77:64] = 14'(base + 4096);
+    load_and_wait(status);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("second load status %08h", status));
+    if (dut.gen_valid !== 2'b11 || cur_gen !== 1'b1) fail("slots after the second load");
+
+    image[0]   = header;
+    tcp_queued = 2'b01;
+    write_reg(12'h0AC, 32'h6);
+    write_reg(12'h0A8, 32'h1);
+    repeat (3000) @(posedge clk);
+    read_reg(12'h0AC, status);
+    if (status[0] !== 1'b1 || status[1] !== 1'b0)
+      fail($sformatf("load with a queued range of its slot: status %08h, expected BUSY", status));
+    if (cur_gen !== 1'b1) fail("current slot changed while a range of the old slot was queued");
+
+    tcp_queued = 2'b00;
+    do read_reg(12'h0AC, status); while (status[0]);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("third load status %08h", status));
+    if (cur_gen !== 1'b0) fail("third load did not go into the freed slot");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -638,6 +677,7 @@ module tb_el_csr;
     cnt_add       = '0;
     rx_bytes      = '0;
     unit_idle     = '0;
+    tcp_queued    = 2'b00;
     cycle         = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -649,6 +689,12 @@ module tb_el_csr;
     if ($test$plusargs("axi_errors")) begin
       check_axi_errors();
       if (errors == 0) $display("PASS tb_el_csr: AXI error responses and rule loads with read errors");
+      else $fatal(1);
+      $finish;
+    end
+    if ($test$plusargs("queued")) begin
+      check_queued_load();
+      if (errors == 0) $display("PASS tb_el_csr: normal load waits for a queued range of its slot");
       else $fatal(1);
       $finish;
     end
