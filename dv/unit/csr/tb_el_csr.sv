@@ -629,6 +629,7 @@ module tb_el_csr;
     $readmemh(image_file, image);
     header = image[0];
     base   = int'(image[0][77:64]);
+    image_words = 1 + int'(image[0][42:40]) + int'(image[0][102:96]) + int'(image[0][94:80]);
     write_reg(12'h0A0, IMAGE_ADDR[31:0]);
     write_reg(12'h0A4, 32'(IMAGE_ADDR[39:32]));
     load_and_wait(status);
@@ -642,7 +643,7 @@ module tb_el_csr;
     tcp_queued = 2'b01;
     write_reg(12'h0AC, 32'h6);
     write_reg(12'h0A8, 32'h1);
-    repeat (3000) @(posedge clk);
+    repeat (30000) @(posedge clk);
     read_reg(12'h0AC, status);
     if (status[0] !== 1'b1 || status[1] !== 1'b0)
       fail($sformatf("load with a queued range of its slot: status %08h, expected BUSY", status));
