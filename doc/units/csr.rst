@@ -75,5 +75,7 @@ same loads without the error succeed and deliver every word.
 
 ``make test-csr-queued`` fills both slots and starts a third load while
 ``tcp_gen_queued`` reports a range of the older slot and no flow is counted.
-The load must still be BUSY after 30,000 cycles, far longer than a load takes, with the current slot
-unchanged, and must go into the older slot once the range is reported gone.
+The load must still be BUSY after 30,000 cycles, far longer than a load
+takes, with the current slot unchanged, and must go into the older slot once
+the range is reported gone. A copy of el_csr whose ``gen_live`` ignores
+``tcp_gen_queued`` fails it.
