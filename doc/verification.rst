@@ -220,7 +220,9 @@ top-drain               a flow of set A ends right behind 45 segments of 1,460
                         slot reads zero; the load must wait until the last range
                         has been scanned with A (A's match is in the ring when
                         DONE is read), and every match is checked against the
-                        model
+                        model; without the queued-range counts of el_tcp_out
+                        and el_disp, C loads while the range waits and A's
+                        match is missing
 top-target3             one DFA, 4,096 flows, the 7:4:1 mix with exactly 5% of
                         the data segments displaced by one to four places within
                         their flow (two displaced segments of a flow at least
