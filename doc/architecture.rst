@@ -334,8 +334,9 @@ the stream) keeps its set and flags. Every other start sets the flags. The
 stream-state table of an engine is used only when generation and epoch equal
 the job's.
 
-A generation slot counts as busy while any of its jobs is in flight or any
-of its streams is resident in an engine's stream-state table. A load into a
+A generation slot counts as busy while any of its ranges waits in el_tcp's
+output queue or el_disp's intake, any of its jobs is in flight, or any of
+its streams is resident in an engine's stream-state table. A load into a
 slot waits until it is not busy, in replace mode too, so no engine holds a
 state or a live set of the old image when the new one is written, and every
 such state has been written back to its flow context. el_disp gives each
@@ -343,7 +344,7 @@ slot a new image number of six bits when a replace drain ends and writes the
 number into the tag byte of every saved state. States under another number
 are not used, so a flow of the replaced generation starts from the start
 state at its next job. A number is given again only after the slot has held
-no live flow, so no idle flow can meet its old number, and a replace waits
+no live flow and no queued range, so no idle flow can meet its old number, and a replace waits
 while all 64 numbers are in use. A replace drain lasts until the idle
 streams of the slot have aged out of the engines, about 768 cycles after
 their last job.
