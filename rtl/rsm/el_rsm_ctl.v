@@ -196,6 +196,9 @@ module el_rsm_ctl (
 
   wire tcp_stale = |stale_tcp_match;
   wire stale_add = list_given_up && !(|stale_cmd_match);
+  // With every entry in use a record of another slot could not be kept, so
+  // its hold is refused before it writes and its other writes are repeated
+  wire stale_no_room = (&stale_valid) && !(|stale_cmd_match);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,9 +342,10 @@ module el_rsm_ctl (
   wire early_state = (state == EL_RSM_S_LIST_REQ) || (state == EL_RSM_S_LIST_RD) || (state == EL_RSM_S_SCAN_GO) ||
       (state == EL_RSM_S_SCAN);
   wire early_take = early_state && cmd_hold && !early && !copy_on && alloc_valid &&
-      (cmd_len <= MAX_HELD);
-  wire copy_start = ((state == EL_RSM_S_ALLOC) && alloc_valid) || early_take;
-  wire copy_init = (state == EL_RSM_S_ALLOC) || (state == EL_RSM_S_LOAD_INIT) || early_take;
+      (cmd_len <= MAX_HELD) && !stale_no_room;
+  wire alloc_on = (state == EL_RSM_S_ALLOC) && !stale_no_room;
+  wire copy_start = (alloc_on && alloc_valid) || early_take;
+  wire copy_init = alloc_on || (state == EL_RSM_S_LOAD_INIT) || early_take;
   wire load_on = (state == EL_RSM_S_LOAD);
 
   el_rsm_hold u_hold (
@@ -511,6 +515,7 @@ module el_rsm_ctl (
       .tcp_compare      (tcp_compare),
       .tcp_fresh        (tcp_fresh),
       .tcp_stale        (tcp_stale),
+      .stale_no_room    (stale_no_room),
       .cmd_keep         (cmd_keep),
       .oversize         (cmd_len > MAX_HELD),
       // Longer frames never reach the unit, and the compare's frame store holds 2,048 bytes
@@ -572,7 +577,7 @@ module el_rsm_ctl (
       cmd_slot  <= tcp_slot;
       list_addr <= cfg_list_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 6) {1'b0}}, tcp_slot, 6'd0};
     end
-    if (((state == EL_RSM_S_ALLOC) && alloc_valid) || early_take) begin
+    if ((alloc_on && alloc_valid) || early_take) begin
       cur_block <= alloc_block;
     end else if (state == EL_RSM_S_BLK_INIT) begin
       cur_block <= rel_block;
@@ -586,7 +591,7 @@ module el_rsm_ctl (
   // Outputs
   // ==========================================================================
   assign tcp_ready = (state == EL_RSM_S_IDLE) && store_ready;
-  assign alloc_ready = (state == EL_RSM_S_ALLOC) || early_take;
+  assign alloc_ready = alloc_on || early_take;
 
   assign pbuf_vd_valid = (state == EL_RSM_S_VD) || (state == EL_RSM_S_LOST_VD);
   assign pbuf_vd_pkt = (state == EL_RSM_S_LOST_VD) ? id_reg : cmd_id;

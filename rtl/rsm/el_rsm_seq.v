@@ -15,6 +15,7 @@ module el_rsm_seq (
     input  wire                      tcp_compare,
     input  wire                      tcp_fresh,
     input  wire                      tcp_stale,
+    input  wire                      stale_no_room,
     input  wire                      cmd_keep,
     input  wire                      oversize,
     input  wire                      overlong,
@@ -84,7 +85,7 @@ module el_rsm_seq (
   wire list_w_fire = (state == EL_RSM_S_LIST_W) && w_ready;
 
   assign list_given_up = (state == EL_RSM_S_LIST_B) && list_b_valid && list_b_error &&
-      (write_tries == EL_RSM_RETRIES);
+      (write_tries == EL_RSM_RETRIES) && !stale_no_room;
 
   // ==========================================================================
   // Transitions
@@ -234,7 +235,12 @@ module el_rsm_seq (
           end
         end
         EL_RSM_S_ALLOC: begin
-          if (alloc_valid) begin
+          // A record that could not be kept is not written, so the hold is
+          // refused as for an empty pool
+          if (stale_no_room) begin
+            refuse <= 1'b1;
+            state  <= EL_RSM_S_NAK;
+          end else if (alloc_valid) begin
             stored <= 1'b1;
             state  <= EL_RSM_S_COPY;
           end else if (pool_empty) begin
@@ -266,8 +272,11 @@ module el_rsm_seq (
         EL_RSM_S_NAK: begin
           if (fc_ready) begin
             cnt_inc[EL_RSM_CNT_REFUSED] <= refuse;
-            // A record never written is written empty, so a later read finds it valid
-            state <= (cmd_fresh && !stored && !list_lost) ? EL_RSM_S_LIST_AW : EL_RSM_S_UNPIN;
+            // A record never written is written empty, so a later read finds
+            // it valid. Without a stale slot it stays unwritten, and the flow
+            // still holds nothing, so its next hold does not read it either.
+            state <= (cmd_fresh && !stored && !list_lost && !stale_no_room) ? EL_RSM_S_LIST_AW :
+                EL_RSM_S_UNPIN;
           end
         end
         EL_RSM_S_PUT: begin
@@ -293,8 +302,10 @@ module el_rsm_seq (
           // The command takes effect only once its record is written. A
           // failed write is repeated; after the last attempt the record in
           // DRAM is undefined, so the blocks it may list stay out of the pool.
-          if (list_b_valid && list_b_error && (write_tries != EL_RSM_RETRIES)) begin
-            write_tries <= write_tries + 1'b1;
+          // A record whose slot could not be kept is written until a write
+          // succeeds, because a later read of it could list a block twice.
+          if (list_b_valid && list_b_error && ((write_tries != EL_RSM_RETRIES) || stale_no_room)) begin
+            write_tries <= write_tries + {1'b0, (write_tries != EL_RSM_RETRIES)};
             state       <= EL_RSM_S_LIST_AW;
           end else if (list_b_valid && list_b_error) begin
             list_lost <= 1'b1;
