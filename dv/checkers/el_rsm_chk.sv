@@ -68,7 +68,21 @@ module el_rsm_chk (
     input logic                     put_ready,
     input logic                     mark_pending,
     input logic [EL_RSM_MARKS-1:0]  mark_valid,
-    input logic                     list_split
+    input logic                     list_split,
+    input logic [  EL_BLOCK_W-1:0]  cfg_blocks,
+    input logic                     alloc_valid,
+    input logic                     alloc_ready,
+    input logic [EL_RSM_ENT_BLOCK_W-1:0] alloc_block,
+    input logic [EL_RSM_ENT_BLOCK_W-1:0] put_block,
+    input logic [EL_RSM_STATE_W-1:0] state,
+    input logic [    EL_RSOP_W-1:0] cmd_op,
+    input logic                     cmd_fresh,
+    input logic                     list_b_valid,
+    input logic                     list_b_error,
+    input logic                     list_given_up,
+    input logic [EL_RSM_STALE_SLOTS-1:0] stale_valid,
+    input logic [EL_RSM_STALE_SLOTS-1:0] stale_cmd_match,
+    input logic [EL_RSM_STALE_SLOTS*EL_SLOT_W-1:0] stale_slots
 );
 
   localparam int MAX_BURST = 16;
@@ -338,6 +352,77 @@ module el_rsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_kept_conflict |-> !list_split)
   else $error("el_rsm_chk: conflicting segment kept past a later held segment");
 
+  // ==========================================================================
+  // Stale slots
+  // ==========================================================================
+  localparam int STALE = EL_RSM_STALE_SLOTS;
+
+  wire stale_kept = |stale_cmd_match;
+  wire stale_full = &stale_valid;
+  wire fresh_written = (state == EL_RSM_S_LIST_B) && list_b_valid && !list_b_error &&
+      (cmd_op == EL_RSOP_HOLD) && cmd_fresh;
+
+  // The record of a kept slot is undefined, so it is never read
+  assert property (@(posedge clk) disable iff (!rst_n) (state == EL_RSM_S_LIST_REQ) |-> !stale_kept)
+  else $error("el_rsm_chk: list record of a stale slot read");
+
+  // A record is given up only when its slot is kept or can be entered
+  assert property (@(posedge clk) disable iff (!rst_n) list_given_up |-> stale_kept || !stale_full)
+  else $error("el_rsm_chk: list record given up with no stale slot free");
+
+  // Only a hold of a flow that holds nothing writes a kept slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == EL_RSM_S_LIST_AW) && stale_kept |-> (cmd_op == EL_RSOP_HOLD) && cmd_fresh)
+  else $error("el_rsm_chk: stale slot written by a command that reads it");
+
+  for (genvar i = 0; i < STALE; i++) begin : g_stale
+    // An entry clears only on an OKAY write of a hold of a flow that holds nothing
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stale_valid[i] && !(fresh_written && stale_cmd_match[i]) |=> stale_valid[i])
+    else $error("el_rsm_chk: stale slot %0d cleared without a fresh record", i);
+
+    // An entry is set only when a record is given up
+    assert property (@(posedge clk) disable iff (!rst_n) !stale_valid[i] && !list_given_up |=> !stale_valid[i])
+    else $error("el_rsm_chk: stale slot %0d set without a given-up record", i);
+
+    for (genvar j = i + 1; j < STALE; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n) stale_valid[i] && stale_valid[j] |->
+                       (stale_slots[i*EL_SLOT_W+:EL_SLOT_W] != stale_slots[j*EL_SLOT_W+:EL_SLOT_W]))
+      else $error("el_rsm_chk: slot kept twice in stale entries %0d and %0d", i, j);
+    end
+  end
+
+  // ==========================================================================
+  // Free blocks
+  // ==========================================================================
+  // Blocks in the free cache or on the stack. Initialization frees every
+  // block; a block given up with a stack beat or a stale record stays out of
+  // use but is never taken again, so it may stay in the map.
+  bit free_blocks[int];
+
+  // The map is checked and updated in one process, in program order
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_blocks.delete();
+    end else begin
+      if (init_done) begin
+        for (int b = 0; b < int'(cfg_blocks); b++) free_blocks[b] = 1'b1;
+      end
+      if (alloc_valid && alloc_ready) begin
+        assert (free_blocks.exists(int'(alloc_block)))
+        else $error("el_rsm_chk: block %0d handed out while in use", alloc_block);
+        free_blocks.delete(int'(alloc_block));
+      end
+      if (put_valid && put_ready) begin
+        assert (!free_blocks.exists(int'(put_block)))
+        else $error("el_rsm_chk: block %0d returned while free", put_block);
+        free_blocks[int'(put_block)] = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
 endmodule
 
 bind el_rsm el_rsm_chk u_el_rsm_chk (
@@ -399,5 +484,19 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .put_ready    (put_ready),
     .mark_pending (mark_pending),
     .mark_valid   (u_axi.mark_valid),
-    .list_split   (u_ctl.list_split)
+    .list_split   (u_ctl.list_split),
+    .cfg_blocks   (cfg_blocks),
+    .alloc_valid  (alloc_valid),
+    .alloc_ready  (alloc_ready),
+    .alloc_block  (alloc_block),
+    .put_block    (put_block),
+    .state        (u_ctl.state),
+    .cmd_op       (u_ctl.cmd_op),
+    .cmd_fresh    (u_ctl.u_seq.cmd_fresh),
+    .list_b_valid (u_ctl.list_b_valid),
+    .list_b_error (u_ctl.list_b_error),
+    .list_given_up(u_ctl.list_given_up),
+    .stale_valid  (u_ctl.stale_valid),
+    .stale_cmd_match(u_ctl.stale_cmd_match),
+    .stale_slots  ({u_ctl.stale_slot[3], u_ctl.stale_slot[2], u_ctl.stale_slot[1], u_ctl.stale_slot[0]})
 );
