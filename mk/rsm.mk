@@ -52,6 +52,7 @@ $(eval $(call rsm_test,random-err,+verilator+seed+39 +mode=0 +commands=1500 +blo
 $(eval $(call rsm_test,split,+verilator+seed+43 +mode=14))
 $(eval $(call rsm_test,initerr,+verilator+seed+41 +mode=0 +commands=800 +blocks=400 +flows=16 +initerr=2))
 $(eval $(call rsm_test,listwr,+verilator+seed+44 +mode=15))
+$(eval $(call rsm_test,stale,+verilator+seed+46 +mode=16 +blocks=128))
 $(eval $(call rsm_test,random-listwr,+verilator+seed+45 +mode=0 +commands=1500 +blocks=61 +flows=8 +lwerr=5 +lerr=5))
 
 # el_tcp and el_rsm together

@@ -45,6 +45,7 @@ module tb_el_rsm;
   localparam int MODE_FINDATA = 13;
   localparam int MODE_SPLIT = 14;
   localparam int MODE_LISTWR = 15;
+  localparam int MODE_STALE = 16;
 
   int mode = MODE_RANDOM;
   int commands = 400;
@@ -384,6 +385,8 @@ module tb_el_rsm;
   int            failed_commands = 0;
   int            stale_commands = 0;
   int            pool_lost = 0;
+  int            unkept_holds = 0;
+  int            repeated_writes = 0;
   int            lost_records = 0;
   int            lost_frees = 0;
   bit            given_id           [int];
@@ -544,9 +547,22 @@ module tb_el_rsm;
     return stale[flow] && ((ghost_count[flow][0] != 0) || (ghost_count[flow][1] != 0));
   endfunction
 
+  function automatic int stale_count();
+    int n = 0;
+    foreach (stale[f]) n += int'(stale[f]);
+    return n;
+  endfunction
+
+  // Every stale slot is in use by other flows, so a record of this flow that
+  // could not be written could not be kept
+  function automatic bit no_room(int flow);
+    return (stale_count() >= EL_RSM_STALE_SLOTS) && !stale[flow];
+  endfunction
+
   // A record that cannot be written is undefined in DRAM: every block it
   // lists, and the block of a failed hold, leaves the pool
   function automatic void give_up_record(int flow, bit hold_block);
+    if (no_room(flow)) fail($sformatf("model gives up the record of flow %0d without a slot", flow));
     for (int d = 0; d < 2; d++) begin
       ghost_count[flow][d] = dir_count(flow, d);
       ghost_low[flow][d] = dir_low(flow, d);
@@ -620,6 +636,7 @@ module tb_el_rsm;
     bit all_held;
     bit past_fin;
     bit split = 1'b0;
+    bit unkept;
     int id = pb_store(s.data, s.port);
     pkt = command_record(s, id, flow);
     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] = keep;
@@ -631,6 +648,10 @@ module tb_el_rsm;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
     end
+    // with every stale slot taken by other flows the hold is refused as for
+    // an empty pool and writes no record, so no write of it can fail
+    unkept = no_room(flow);
+    if (unkept && (fails == FAIL_LIST_WRITE)) fails = FAIL_NONE;
     // a hold of a flow that holds nothing writes the record afresh
     if (fails != FAIL_LIST_WRITE) stale[flow] = 1'b0;
     overlap(flow, s, differ, all_held, past_fin);
@@ -658,7 +679,7 @@ module tb_el_rsm;
     // a kept conflict, all held or not, is refused only for want of a block,
     // as the ninth entry or as a frame above 2,016 bytes; the compare comes first
     if ((held[flow].size() == 8) || (s.len > 2016) || (differ && (!keep || split)) ||
-        (all_held && !differ) || (in_use == pool_size())) begin
+        (all_held && !differ) || (in_use == pool_size()) || unkept) begin
       bit refused_conflict = differ && (s.len <= 2048);
       expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
       if (!refused_conflict || keep) exp_counts[1]++;
@@ -666,6 +687,9 @@ module tb_el_rsm;
       if (refused_conflict && (held[flow].size() == 8)) full_conflicts++;
       if (refused_conflict && (s.len > 2016)) long_conflicts++;
       if (s.plen == 0) fin_refused++;
+      if (unkept && (held[flow].size() < 8) && (s.len <= 2016) && !(differ && (!keep || split)) &&
+          !(all_held && !differ))
+        unkept_holds++;
       expect_op(EL_FCOP_UNPIN, flow);
       if (fails == FAIL_LIST_WRITE) give_up_record(flow, 1'b0);
       return;
@@ -769,6 +793,11 @@ module tb_el_rsm;
     pkt[EL_PKT_DIR_LSB] = dir[0];
     pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'($urandom);
     push_cmd(op, pkt, flow, seq);
+    // a record that could not be kept is written until a write succeeds
+    if ((fails == FAIL_LIST_WRITE) && no_room(flow)) begin
+      fails = FAIL_NONE;
+      repeated_writes++;
+    end
     // a stale record is not read, and a record that cannot be written is
     // given up: FREE does nothing, a release takes nothing and reports
     // nothing held, and el_tcp then counts nothing in the direction
@@ -1278,8 +1307,12 @@ module tb_el_rsm;
       if (axi_bvalid && b_taken) axi_bvalid = 1'b0;
       if (!axi_bvalid && (b_q.size() != 0) && (b_q[0].due <= cycle)) begin
         automatic wr_t w = b_q.pop_front();
-        // a failed write leaves stale data, here random
+        // a failed write leaves stale data, here random; in the stale test
+        // a failed list write lands its second beat only, so the record
+        // mixes two versions and can list one block twice
         if (!w.error) for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = w.data[i];
+        else if ((mode == MODE_STALE) && (w.addr >= LIST_BASE) && (w.addr < BLOCK_BASE))
+          mem[(w.addr>>5)+1] = w.data[1];
         else for (int i = 0; i <= w.len; i++) mem[(w.addr>>5)+i] = {8{$urandom}};
         axi_bvalid = 1'b1;
         axi_btag   = '0;
@@ -1908,6 +1941,82 @@ module tb_el_rsm;
     gen_release(EL_RSOP_RELEASE, 37, 0, next_seq[37][0] + 100);
   endtask
 
+  // Five and more records whose writes fail four times before any is
+  // written afresh. Four fill the stale slots. From then on a hold of
+  // another flow is refused before it writes, and a release, a skip or a
+  // FREE of another flow writes its record until a write succeeds, so no
+  // record is read after its writes failed and no block is listed twice.
+  task automatic run_stale();
+    bit [31:0] n;
+    bit [31:0] m;
+
+    // twelve flows hold four segments of direction 0 and one of direction 1
+    for (int g = 40; g <= 51; g++) begin
+      n = next_seq[g][0];
+      m = next_seq[g][1];
+      for (int k = 2; k <= 5; k++) gen_hold(g, 0, n + 32'(100 * k), 100, 54);
+      gen_hold(g, 1, m + 100, 100, 54);
+    end
+
+    // four holds in front of the held segments fill the stale slots
+    for (int g = 40; g <= 43; g++) begin
+      list_write_fails(4);
+      gen_hold(g, 0, next_seq[g][0] + 100, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    end
+
+    // holds of other flows are refused and leave their armed errors unused
+    list_write_fails(4);
+    gen_hold(44, 0, next_seq[44][0] + 100, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    list_write_fails(4);
+    gen_hold(52, 0, next_seq[52][0] + 100, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    list_write_fails(4);
+    gen_hold(53, 1, next_seq[53][1] + 300, 100, 1990, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    wait_drained();
+    list_write_fail_count = 0;
+    gen_hold(45, 0, next_seq[45][0] + 550, 100, 54, 0, 10, 1);
+
+    // a release, a skip and a FREE of other flows write until a write succeeds
+    list_write_fails(5);
+    gen_release(EL_RSOP_RELEASE, 47, 0, next_seq[47][0] + 200, FAIL_LIST_WRITE);
+    list_write_fails(6);
+    gen_release(EL_RSOP_SKIP, 48, 1, next_seq[48][1], FAIL_LIST_WRITE);
+    list_write_fails(8);
+    gen_release(EL_RSOP_FREE, 49, 0, next_seq[49][0], FAIL_LIST_WRITE);
+    wait_drained();
+
+    // later commands of those flows read records that were written
+    gen_release(EL_RSOP_RELEASE, 44, 0, next_seq[44][0] + 200);
+    gen_release(EL_RSOP_SKIP, 44, 1, next_seq[44][1]);
+    gen_compare(45, 0, next_seq[45][0] + 150, 200);
+    gen_hold(47, 0, next_seq[47][0] + 300, 100, 54);
+    gen_release(EL_RSOP_FREE, 47, 1, next_seq[47][1]);
+    gen_release(EL_RSOP_RELEASE, 48, 0, next_seq[48][0] + 200);
+    gen_release(EL_RSOP_SKIP, 49, 1, next_seq[49][1]);
+    wait_drained();
+
+    // the stale flows drop their counts, and holds of them write afresh
+    for (int g = 40; g <= 43; g++) begin
+      gen_compare(g, 0, next_seq[g][0] + 150, 200);
+      gen_release(EL_RSOP_FREE, g, 0, next_seq[g][0]);
+      gen_release(EL_RSOP_FREE, g, 1, next_seq[g][1]);
+      gen_hold(g, 1, next_seq[g][1] + 400, 100, 54);
+    end
+    wait_drained();
+    if (stale_count() != 0) fail($sformatf("%0d stale flows left in the model", stale_count()));
+
+    // holds of other flows are stored again, and a record given up is kept
+    gen_hold(44, 0, next_seq[44][0] + 300, 100, 54);
+    gen_hold(52, 0, next_seq[52][0] + 100, 100, 54);
+    gen_hold(45, 0, next_seq[45][0] + 550, 100, 54, 0, 10, 1);
+    list_write_fails(4);
+    gen_hold(50, 0, next_seq[50][0] + 100, 100, 54, 0, -1, 0, -1, FAIL_LIST_WRITE);
+    wait_drained();
+    gen_release(EL_RSOP_FREE, 50, 0, next_seq[50][0]);
+    gen_release(EL_RSOP_FREE, 50, 1, next_seq[50][1]);
+    gen_hold(50, 0, next_seq[50][0] + 200, 100, 54);
+    gen_release(EL_RSOP_RELEASE, 50, 0, next_seq[50][0] + 200);
+  endtask
+
   // Every block is in the cache or on the DRAM stack exactly once
   task automatic check_blocks();
     int seen[int];
@@ -1975,6 +2084,8 @@ module tb_el_rsm;
       run_axierr();
     end else if (mode == MODE_LISTWR) begin
       run_listwr();
+    end else if (mode == MODE_STALE) begin
+      run_stale();
     end else if (mode != MODE_RANDOM) begin
       gen_directed();
     end else begin
@@ -2042,6 +2153,14 @@ module tb_el_rsm;
                       "blocks left out %0d, expected 44, 7, 24 and 16"},
                      list_write_errors, failed_commands, stale_commands, pool_lost));
     if ((init_fail_burst >= 0) && (write_errors != 1)) fail("no initialization write error injected");
+    if ((mode == MODE_STALE) && ((list_write_errors != 39) || (failed_commands != 5) ||
+                                 (pool_lost != 30) || (unkept_holds != 4) ||
+                                 (repeated_writes != 3) || (kept != 1)))
+      fail($sformatf({"list write errors %0d, failed commands %0d, blocks left out %0d, ",
+                      "holds refused for a stale slot %0d, records written past four failures %0d, ",
+                      "kept conflicts %0d, expected 39, 5, 30, 4, 3 and 1"},
+                     list_write_errors, failed_commands, pool_lost, unkept_holds, repeated_writes,
+                     kept));
     if ((mode == MODE_SPLIT) && ((split_conflicts != 4) || (kept != 4)))
       fail($sformatf("%0d conflicts refused past a held segment and %0d kept, expected 4 and 4",
                      split_conflicts, kept));
