@@ -745,13 +745,18 @@ DRAM is undefined and the command loses its effect as for a list read
 error: a hold drops its frame, a release or skip takes nothing and reports
 no segment held in its direction, and a FREE frees nothing. The blocks that
 the record may still list, the block of the hold among them, leave the pool
-until the next initialization, so a block is never handed out twice. The
-store keeps the slot of such a record, up to four slots. Every later command
-of that flow is then handled as if the record could not be read, without
-reading it, until a hold of the flow that holds nothing writes the record
-afresh and receives an OKAY response. A record whose four writes fail while
-four slots are kept is not kept, and a later command of its flow reads it
-as usual.
+until the next initialization. The store keeps the slot of such a record, up
+to four slots. Every later command of that flow is then handled as if the
+record could not be read, without reading it, until a hold of the flow that
+holds nothing writes the record afresh and receives an OKAY response.
+
+While four slots are kept, the record of any other flow is never given up.
+A hold of such a flow is refused as when no block is free, and is dropped as
+HOLD_REFUSED. A release, skip or FREE of such a flow writes its record again
+until a write is answered OKAY, so it waits for as long as the write errors
+last, and commands behind it wait as well. No command therefore reads a
+record whose writes failed, a block is never handed out twice, and a held
+segment is never released twice.
 
 A failed refill read of the free-block stack is tried again, and a hold that
 meanwhile finds no block on chip is refused (HOLD_REFUSED). A stack write

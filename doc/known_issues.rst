@@ -188,14 +188,16 @@ failing.
      - el_rsm writes a segment list record up to four times and keeps the
        slot of a record whose four writes all fail in a table of four stale
        slots, so that its undefined content is never read (interface
-       specification, section 10.3). A fifth such record while four slots
-       are kept is not entered. The next command of its flow then reads the
-       record, which may be the old one, the new one, two beats of different
-       versions or undefined, so a held segment can be missing, listed twice
-       and released twice, or a block of another flow can be listed. This
-       needs persistent write errors on five list records before any of
-       them is written afresh. ERR_STATUS.AXI_WRITE, AXI_ERRORS and the
-       AXI_ERROR event report each error, and no test reaches the case.
+       specification, section 10.3). While the four slots are kept, holds
+       of every other flow are refused and counted in HOLD_REFUSED, and a
+       release, skip or FREE of another flow writes its record until a write
+       succeeds. A slot is freed only by a later hold of its own flow while
+       that flow holds nothing, so after persistent write errors on four
+       records, holding can stay off for other flows until the next
+       initialization, and a fifth record whose writes always fail stops
+       el_rsm on that command. No block is handed out twice in either case
+       (``test-rsm-stale``). ERR_STATUS.AXI_WRITE, AXI_ERRORS and the
+       AXI_ERROR event report each error.
    * - Reassembly store pool after errors
      - A list record that stays unreadable through four reads leaves the
        blocks it lists out of use, and they leave the pool for good when a

@@ -93,7 +93,7 @@ eight entries held, or frame above 2,016 bytes      refused, HOLD_REFUSED counte
                                                     a conflict without KEEP
 every sequence number already held                  refused, HOLD_REFUSED counted, unless
                                                     a kept conflict (section 7)
-no free block                                       refused, HOLD_REFUSED counted
+no free block, or no stale slot left (section 4.4)  refused, HOLD_REFUSED counted
 otherwise                                           stored, HELD counted
 ==================================================  ============================================
 
@@ -285,7 +285,8 @@ list write             written again up to three times; after the fourth failure
                        slot is kept as stale (section 4.4), a hold is refused, a
                        release or skip ends with a VOID record that reports nothing
                        held, and FREE ends; the blocks of the record and the block
-                       of the hold stay out of the pool
+                       of the hold stay out of the pool; while every stale slot is
+                       taken by other flows, written again until a write succeeds
 =====================  ==================================================================
 
 A refusal for an error carries the held summary of the command when the
@@ -358,8 +359,22 @@ handled as if four reads had failed, except a HOLD of a flow that holds
 nothing, which writes the record afresh. An OKAY response to that write
 removes the slot from the table. The release and skip answers with nothing
 held, and ``el_tcp`` clearing the count of a freed direction, bring the flow
-to that point. A record whose writes all fail while the four entries are in
-use is not entered, so its flow reads it again (section 7).
+to that point.
+
+While the four entries hold other slots, a record given up could not be
+entered, and a later command of its flow would read two versions or worse,
+which can list a block twice. The unit therefore never gives up such a
+record. A HOLD of another flow is refused at its block allocation as when
+the pool is empty, after any overlap compare, so HOLD_REFUSED is counted and
+a kept conflict carries CONFLICT. Its early copy is not started, and the
+empty record of a refused hold of a flow that holds nothing is not written.
+That flow still holds nothing, so its next hold does not read the record
+either. A RELEASE, SKIP or FREE of another flow cannot be refused without
+losing held segments, so it writes its record again until a write is
+answered OKAY. Each failure is counted by ``el_axi_arb``, and a record whose
+writes always fail keeps the unit on that command until the next reset. A
+record is thus given up only when its slot is, or can be, in the table, and
+no block is handed out twice or returned twice.
 
 Waiting costs one DRAM write latency per command, because the commands of
 other flows no longer overlap the response. At a DRAM latency of 60 cycles
@@ -397,9 +412,9 @@ record written before the reset. After reset the unit accepts no command until
 
 The following items are not built in this version:
 
-* a list record whose four writes fail while four stale slots are kept is
-  read again by the next command of its flow, which can then find stale,
-  mixed or undefined entries (known issues);
+* while four stale slots are kept, holds of other flows are refused, and a
+  release, skip or FREE of another flow whose list writes always fail stops
+  the unit (known issues);
 * a list record that cannot be read in four tries leaves its blocks listed,
   and they leave the pool if a later hold of a flow that holds nothing
   writes the record afresh;
@@ -453,7 +468,13 @@ strobes, and at the end that every block is on the stack or in the cache
 exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
 size, alignment and 4 KiB rule, write-data order, reads that overlap a write
 without response, pin balance, byte counts, idle, and that no kept
-conflicting segment reaches past a later held segment. The tests are listed
+conflicting segment reaches past a later held segment. For the stale slots it
+checks that no list record of a kept slot is read or written except by a
+hold of a flow that holds nothing, that a record is given up only when its
+slot is kept or an entry is free, that an entry is set only by a record given
+up and cleared only by an OKAY write of such a hold, and that no slot is kept
+twice. It keeps a map of the free blocks and checks that no block is handed
+out while in use and none is returned while free. The tests are listed
 in the following table and run with ``make test-rsm-<name>``.
 
 ===================  ==============================================================
@@ -519,6 +540,16 @@ Test                 Content
                      conflict; 16 blocks are then missing from the pool
 ``random-listwr``    the ``random`` test with SLVERR on 5 percent of the list
                      writes and of the list reads, at most three in a row
+``stale``            every list write failed for holds of four flows, which fill
+                     the stale slots, then for holds of other flows (one that
+                     holds nothing and one with an oversize frame among them),
+                     which are refused without a list write, and for a release,
+                     a skip and a FREE of other flows, written after five, six
+                     and eight failures; later commands of those flows, a hold
+                     and a kept conflict refused while the slots are full, fresh
+                     holds that free them, and one more record given up and
+                     kept. A failed list write lands its second beat only, so a
+                     record read after it would list a block twice
 ``tcp``              ``el_tcp`` and ``el_rsm`` together (below)
 ===================  ==============================================================
 
