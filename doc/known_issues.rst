@@ -198,6 +198,14 @@ failing.
        el_rsm on that command. No block is handed out twice in either case
        (``test-rsm-stale``). ERR_STATUS.AXI_WRITE, AXI_ERRORS and the
        AXI_ERROR event report each error.
+   * - Reassembly store initialization error at another seed
+     - ``test-rsm-initerr`` passes at its committed seed. Run once at
+       testbench seed 1001 with the same arguments, the pool ends with all
+       400 blocks although the testbench fails the third initialization
+       burst, where section 10.3 of the specification ends the pool at 256
+       blocks. Whether the error response reached el_rsm_free, and so
+       whether the fault lies in the unit or in the testbench's DRAM model,
+       has not been found yet.
    * - Reassembly store pool after errors
      - A list record that stays unreadable through four reads leaves the
        blocks it lists out of use, and they leave the pool for good when a

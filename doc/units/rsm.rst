@@ -603,6 +603,19 @@ No top-level test injects a list write error.
 ``listwr`` and ``random-listwr`` were also run on a copy of the unit without
 that change, and both fail there.
 
+With holds refused and list writes repeated while every stale slot is taken
+(section 4.4), every ``test-rsm-*`` unit test passes on its committed seed,
+``stale`` among them, and ``rate`` still measures 1.26. The unit tests were
+also run once at testbench seed 1001, where all pass except ``initerr``,
+whose pool holds all 400 blocks although the third initialization burst was
+failed (known issues). ``test-rsm-tcp``, ``test-rsm-tcp-1`` to
+``test-rsm-tcp-16``, ``test-rsm-tcp-fin`` and ``test-rsm-tcp-fin-1`` to
+``test-rsm-tcp-fin-10`` pass, as do ``test-top-writeerr``,
+``test-top-writeerr-list``, ``test-top-writeerr-block`` and
+``test-top-axierr``. ``stale`` has not been run on a copy of the unit without
+the change, because a build of the unit testbench takes about half an hour
+on a loaded machine.
+
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
 with the refusal of a segment that reaches past a later held segment removed.
