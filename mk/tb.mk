@@ -402,7 +402,7 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 
 .PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
         test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
-        test-top-synackisn
+        test-top-synackisn test-top-retxdrop test-top-retxdrop-partial
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
@@ -440,8 +440,17 @@ test-top-blockburst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockburs
 	$(TB_TSHARK) $(TB_BUILD)/cases/blockburst.pcap $(TB_BUILD)/blockburst.egress \
 	  $(TB_CASES)/basic.rules
 
+# A retransmission follows each rule-dropped frame at once and is
+# classified before the drop mark reaches the context.
+test-top-retxdrop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop.hex +after0=wait20000
+
+test-top-retxdrop-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop-partial.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial.hex +after0=wait20000
+
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
-                    top-synblock top-blockburst top-synpending top-synackisn
+                    top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
+                    top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)
 
 # ----------------------------------------------------------------------------

@@ -665,6 +665,43 @@ def case_rule_drop(case):
         case.close(flow, len(client), len(server))
 
 
+def case_retx_drop(case, partial=False):
+    """Rule drops in both directions, each followed at once by a retransmission of its bytes.
+
+    The retransmission follows the dropped frame within a few cycles, so flow
+    tracking classifies it before the drop mark reaches the context. With
+    partial set it also carries new bytes past the dropped frame, and the
+    direction ends with a reset in the window.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        client = case.stream(100 + length + 60, [(80 + length, b"evilpayload")])
+        server = case.stream(60 + 400 + 60, [(60 + 380, b"evilpayload")])
+        case.data(flow, 0, client[:100], "segment-1")
+        case.data(flow, 0, server[:60], "reply-1", from_client=False)
+        case.data(flow, 100, client[100:100 + length], "rule-drop")
+        if partial:
+            case.data(flow, 100 + length - 40, client[100 + length - 40:], "partial-retransmission")
+        else:
+            case.data(flow, 100, client[100:100 + length], "retransmission")
+        case.data(flow, 60, server[60:460], "rule-drop-reply", from_client=False)
+        if partial:
+            case.data(flow, 400, server[400:], "partial-retransmission-reply", from_client=False)
+        else:
+            case.data(flow, 60, server[60:460], "retransmission-reply", from_client=False)
+        flows.append((flow, length))
+
+    case.phase = 1
+    for flow, length in flows:
+        if partial:
+            case.add(flow, flow.tcp(True, "R", flow.client_next + 100 + length + 60, 0), "reset")
+        else:
+            case.close(flow, 100 + length, 460)
+
+
 def case_epoch(case):
     """A rule drop decided for the old connection after the SYN of a new one."""
     flows = []
@@ -1372,6 +1409,8 @@ CASES = {
     "evict": case_evict,
     "duplicate": case_duplicate,
     "ruledrop": case_rule_drop,
+    "retxdrop": case_retx_drop,
+    "retxdrop-partial": lambda case: case_retx_drop(case, partial=True),
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
     "dropmark": case_drop_mark,
