@@ -60,6 +60,12 @@ localparam [1:0]   EL_VERDICT_DROP = 2'd1;
 localparam [1:0]   EL_VERDICT_BLOCK = 2'd2;
 localparam [1:0]   EL_VERDICT_FREE = 2'd3;
 
+// Retransmitted bytes of a frame forwarded by flow tracking
+localparam integer EL_RETX_W       = 2;
+localparam [1:0]   EL_RETX_NONE    = 2'd0;
+localparam [1:0]   EL_RETX_FULL    = 2'd1;
+localparam [1:0]   EL_RETX_PARTIAL = 2'd2;
+
 // ============================================================================
 // Flow identity
 // ============================================================================

@@ -138,6 +138,15 @@ localparam integer EL_PBUF_RL_BLOCKED   = EL_PBUF_RL_FWD + 1;
 localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BLOCKED + 1;
 localparam integer EL_PBUF_RL_FLAGS_W   = EL_PBUF_RL_W - EL_PKT_ID_W - EL_FLOW_W;
 
+// Retransmission entry by packet id, and drop bits by flow handle
+localparam integer EL_PBUF_RX_RETX_LSB  = 0;
+localparam integer EL_PBUF_RX_DIR       = EL_PBUF_RX_RETX_LSB + EL_RETX_W;
+localparam integer EL_PBUF_RX_SCAN      = EL_PBUF_RX_DIR + 1;
+localparam integer EL_PBUF_RX_END       = EL_PBUF_RX_SCAN + 1;
+localparam integer EL_PBUF_RX_W         = EL_PBUF_RX_END + 1;
+localparam integer EL_PBUF_RD_W         = 2;
+localparam integer EL_PBUF_FILL_DEPTH   = 3;
+
 // Queue depths
 localparam integer EL_PBUF_IN_DEPTH     = 2;
 // Ingress beats wait here while egress holds the writer's bank or link port,

@@ -34,6 +34,8 @@ module el_pbuf (
     input  wire                    tcp_vd_valid,
     input  wire [EL_VERDICT_W-1:0] tcp_verdict,
     input  wire                    tcp_end,
+    input  wire                    tcp_dir,
+    input  wire [   EL_RETX_W-1:0] tcp_retx,
 
     // el_act verdicts
     input  wire                    act_valid,
@@ -96,7 +98,7 @@ module el_pbuf (
     output wire [    EL_TUSER_W-1:0] m_axis_tuser,
 
     // counters and status
-    output wire [         1:0] cnt_inc,
+    output wire [         2:0] cnt_inc,
     output wire [EL_LEN_W-1:0] cnt_bytes,
     output wire                idle
 );
@@ -399,6 +401,7 @@ module el_pbuf (
   wire                    walk_job_ready;
   wire [EL_PBUF_DJ_W-1:0] walk_job;
   wire                    drop_blocked;
+  wire                    drop_retrans;
   wire                    dispatch_busy;
 
   el_pbuf_rel u_rel (
@@ -443,6 +446,11 @@ module el_pbuf (
       .rel_valid    (rel_valid),
       .rel_ready    (rel_ready),
       .rel          (rel),
+      .tcp_fire     (tcp_valid && tcp_ready),
+      .tcp_pkt      (tcp_pkt),
+      .tcp_entry    ({tcp_end, !tcp_vd_valid, tcp_dir, tcp_retx}),
+      .fill_valid   (fill_valid),
+      .fill_flow    (fill_flow),
       .egress_valid (egress_job_valid),
       .egress_ready (egress_job_ready),
       .egress_job   (egress_job),
@@ -453,6 +461,7 @@ module el_pbuf (
       .unpin_ready  (fc_unpin_ready),
       .unpin_flow   (fc_unpin_flow),
       .drop_blocked (drop_blocked),
+      .drop_retrans (drop_retrans),
       .busy         (dispatch_busy)
   );
 
@@ -551,7 +560,7 @@ module el_pbuf (
   // ==========================================================================
   // Counters and idle
   // ==========================================================================
-  assign cnt_inc = {drop_blocked, tx_frame};
+  assign cnt_inc = {drop_retrans, drop_blocked, tx_frame};
   assign cnt_bytes = tx_bytes;
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&

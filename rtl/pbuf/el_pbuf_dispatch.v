@@ -19,6 +19,12 @@ module el_pbuf_dispatch (
     input  wire                    rel_valid,
     output wire                    rel_ready,
     input  wire [EL_PBUF_RL_W-1:0] rel,
+    // retransmission entries from el_tcp and flow handle fills
+    input  wire                    tcp_fire,
+    input  wire [ EL_PKT_ID_W-1:0] tcp_pkt,
+    input  wire [EL_PBUF_RX_W-1:0] tcp_entry,
+    input  wire                    fill_valid,
+    input  wire [   EL_FLOW_W-1:0] fill_flow,
     // jobs and unpins
     output wire                    egress_valid,
     input  wire                    egress_ready,
@@ -30,6 +36,7 @@ module el_pbuf_dispatch (
     input  wire                    unpin_ready,
     output wire [   EL_FLOW_W-1:0] unpin_flow,
     output wire                    drop_blocked,
+    output wire                    drop_retrans,
     output wire                    busy
 );
 
@@ -53,7 +60,9 @@ module el_pbuf_dispatch (
       ({1'b0, disp_unpin_count} + {{EL_PBUF_JOB_COUNT_W{1'b0}}, disp_valid_s1} <
       EL_PBUF_JOB_DEPTH[EL_PBUF_JOB_COUNT_W:0]);
   wire disp_write = prs_fin_valid || rsm_fin_valid;
-  wire disp_read = rel_valid && !disp_write && disp_room;
+  wire disp_fill_waiting;
+  wire disp_ready_init;
+  wire disp_read = rel_valid && !disp_write && disp_room && !disp_fill_waiting && disp_ready_init;
   wire [EL_PBUF_FN_W-1:0] disp_fin = prs_fin_valid ? prs_fin_frame : rsm_fin_frame;
   wire [EL_PBUF_FI_W-1:0] disp_info_s1;
 
@@ -83,6 +92,132 @@ module el_pbuf_dispatch (
   end
 
   // ==========================================================================
+  // Retransmissions behind a rule drop
+  // ==========================================================================
+  // A retransmission that flow tracking classified before the drop mark of
+  // its direction reached the context is forwarded there. Frames of a flow
+  // arrive here in flow order, so a rule drop of the same direction that
+  // came earlier is known, and the retransmission is dropped.
+  wire [EL_PBUF_RX_W-1:0] disp_entry_s1;
+
+  el_ram_1r1w #(
+      .WIDTH(EL_PBUF_RX_W),
+      .DEPTH(EL_CELLS)
+  ) u_retx (
+      .clk  (clk),
+      .re   (disp_read),
+      .raddr(rel[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]),
+      .rdata(disp_entry_s1),
+      .we   (tcp_fire),
+      .waddr(tcp_pkt),
+      .wdata(tcp_entry)
+  );
+
+  // Drop bits by flow handle and direction
+  // A fill waits in a queue for a cycle without a release write, and
+  // releases stop while it waits. The handle's old flow has no frame left
+  // here, and the new flow's first frame follows the fill by far more.
+  wire                          disp_fill_valid;
+  wire [         EL_FLOW_W-1:0] disp_fill_flow;
+  wire [$clog2(EL_PBUF_FILL_DEPTH+1)-1:0] disp_fill_count;
+  wire                          disp_fill_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          disp_fill_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  el_fifo #(
+      .WIDTH(EL_FLOW_W),
+      .DEPTH(EL_PBUF_FILL_DEPTH)
+  ) u_fill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_valid && disp_init_done),
+      .in_ready (disp_fill_in_ready),
+      .in_data  (fill_flow),
+      .out_valid(disp_fill_valid),
+      .out_ready(disp_fill_pop),
+      .out_data (disp_fill_flow),
+      .count    (disp_fill_count)
+  );
+
+  // Fills before the end of the clear need no write
+  assign disp_fill_waiting = disp_fill_valid;
+
+  reg                     disp_init_done;
+  reg [    EL_FLOW_W-1:0] disp_init_flow;
+  wire [EL_PBUF_RD_W-1:0] disp_drops_rdata;
+  reg                     disp_drops_last_valid;
+  reg [    EL_FLOW_W-1:0] disp_drops_last_flow;
+  reg [ EL_PBUF_RD_W-1:0] disp_drops_last_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_init_done <= 1'b0;
+      disp_init_flow <= {EL_FLOW_W{1'b0}};
+    end else if (!disp_init_done) begin
+      disp_init_flow <= disp_init_flow + 1'b1;
+      disp_init_done <= (disp_init_flow == EL_FLOWS_CACHED[EL_FLOW_W-1:0] - 1'b1);
+    end
+  end
+
+  assign disp_ready_init = disp_init_done;
+
+  wire [EL_FLOW_W-1:0] disp_flow_s1 = disp_rel_s1[EL_PBUF_RL_FLOW_LSB+:EL_FLOW_W];
+  wire disp_tracked_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_UNPIN];
+  wire [EL_PBUF_RD_W-1:0] disp_drops_s1 =
+      (disp_drops_last_valid && (disp_drops_last_flow == disp_flow_s1)) ? disp_drops_last_data :
+      disp_drops_rdata;
+  wire disp_dir_s1 = disp_entry_s1[EL_PBUF_RX_DIR];
+  wire [EL_RETX_W-1:0] disp_retx_s1 = disp_entry_s1[EL_PBUF_RX_RETX_LSB+:EL_RETX_W];
+  wire disp_dir_dropped_s1 = disp_dir_s1 ? disp_drops_s1[1] : disp_drops_s1[0];
+  wire disp_retx_drop_s1 = disp_tracked_s1 && disp_rel_s1[EL_PBUF_RL_FWD] &&
+      (disp_retx_s1 != EL_RETX_NONE) && disp_dir_dropped_s1;
+
+  // A drop verdict from el_act marks the direction. A frame that ends the
+  // flow or starts a new connection clears both marks first, and its own
+  // drop then marks the new connection, whose stream holds a dropped SYN's
+  // payload.
+  wire disp_rule_drop_s1 = disp_entry_s1[EL_PBUF_RX_SCAN] && !disp_rel_s1[EL_PBUF_RL_FWD] &&
+      !disp_rel_s1[EL_PBUF_RL_BLOCKED];
+  wire [EL_PBUF_RD_W-1:0] disp_drops_kept_s1 =
+      disp_entry_s1[EL_PBUF_RX_END] ? {EL_PBUF_RD_W{1'b0}} : disp_drops_s1;
+  wire [EL_PBUF_RD_W-1:0] disp_drops_new_s1 = disp_drops_kept_s1 |
+      ({EL_PBUF_RD_W{disp_rule_drop_s1}} & {disp_dir_s1, !disp_dir_s1});
+
+  assign disp_fill_pop = disp_fill_valid && disp_init_done && !disp_tracked_s1;
+
+  wire disp_drops_we = !disp_init_done || disp_tracked_s1 || disp_fill_pop;
+  wire [EL_FLOW_W-1:0] disp_drops_waddr = !disp_init_done ? disp_init_flow :
+      disp_tracked_s1 ? disp_flow_s1 : disp_fill_flow;
+  wire [EL_PBUF_RD_W-1:0] disp_drops_wdata = (disp_init_done && disp_tracked_s1) ?
+      disp_drops_new_s1 : {EL_PBUF_RD_W{1'b0}};
+
+  el_ram_1r1w #(
+      .WIDTH(EL_PBUF_RD_W),
+      .DEPTH(EL_FLOWS_CACHED)
+  ) u_drops (
+      .clk  (clk),
+      .re   (disp_read),
+      .raddr(rel[EL_PBUF_RL_FLOW_LSB+:EL_FLOW_W]),
+      .rdata(disp_drops_rdata),
+      .we   (disp_drops_we),
+      .waddr(disp_drops_waddr),
+      .wdata(disp_drops_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_drops_last_valid <= 1'b0;
+      disp_drops_last_flow  <= {EL_FLOW_W{1'b0}};
+      disp_drops_last_data  <= {EL_PBUF_RD_W{1'b0}};
+    end else begin
+      disp_drops_last_valid <= disp_drops_we;
+      disp_drops_last_flow  <= disp_drops_waddr;
+      disp_drops_last_data  <= disp_drops_wdata;
+    end
+  end
+
+  // ==========================================================================
   // Job and unpin queues
   // ==========================================================================
   wire [EL_PBUF_JB_W-1:0] disp_job_s1 = {
@@ -90,7 +225,7 @@ module el_pbuf_dispatch (
     disp_info_s1[EL_PBUF_FI_LEN_LSB+:EL_LEN_W],
     disp_rel_s1[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]
   };
-  wire disp_fwd_s1 = disp_rel_s1[EL_PBUF_RL_FWD];
+  wire disp_fwd_s1 = disp_rel_s1[EL_PBUF_RL_FWD] && !disp_retx_drop_s1;
 
   el_fifo #(
       .WIDTH(EL_PBUF_JB_W),
@@ -141,7 +276,8 @@ module el_pbuf_dispatch (
   assign rsm_fin_ready = !prs_fin_valid;
   assign rel_ready = disp_read;
   assign drop_blocked = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED];
-  assign busy          = disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
+  assign drop_retrans = disp_retx_drop_s1 && (disp_retx_s1 == EL_RETX_PARTIAL);
+  assign busy          = !disp_init_done || (disp_fill_count != 0) || disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);
 
 endmodule

@@ -42,6 +42,7 @@ module el_tcp_class (
     output reg                    pb_tracked,
     output reg                    pb_vd_valid,
     output reg [EL_VERDICT_W-1:0] pb_verdict,
+    output reg [   EL_RETX_W-1:0] pb_retx,
     output reg                    r0_valid,
     output reg [            31:0] r0_start,
     output reg [    EL_LEN_W-1:0] r0_end,
@@ -214,6 +215,7 @@ module el_tcp_class (
     pb_tracked      = 1'b1;
     pb_vd_valid     = 1'b0;
     pb_verdict      = EL_VERDICT_FWD;
+    pb_retx         = EL_RETX_NONE;
     r0_valid        = 1'b0;
     r0_start        = next_seq;
     r0_end          = rec_dend[EL_LEN_W-1:0];
@@ -610,6 +612,10 @@ module el_tcp_class (
           end else begin
             pb_verdict = covers_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
             cnt[EL_TCP_CNT_RETRANS] = 1'b1;
+            // A drop mark on its way to the context is not seen here, so
+            // el_pbuf drops the frame when a rule drop of the direction
+            // left ahead of it
+            if (!dropv) pb_retx = EL_RETX_FULL;
           end
         end else if (!start_after || is_reinject) begin
           // in order, partial retransmission or skipped gap
@@ -640,6 +646,7 @@ module el_tcp_class (
           end else begin
             advance = 1'b1;
             fin_new = fin && !is_lost;
+            if (rel_start[31] && is_pkt && !dropv) pb_retx = EL_RETX_PARTIAL;
             if (own_dropv && drop_far) begin
               dir_new[EL_TCPV_TCP_LSB+EL_TCPS_DROPV] = 1'b0;
             end

@@ -227,6 +227,8 @@ module el_top #(
   wire                                    tcp_pbuf_vd_valid;
   wire [                EL_VERDICT_W-1:0] tcp_pbuf_verdict;
   wire                                    tcp_pbuf_end;
+  wire                                    tcp_pbuf_dir;
+  wire [                   EL_RETX_W-1:0] tcp_pbuf_retx;
   wire                                    tcp_disp_valid;
   wire                                    tcp_disp_ready;
   wire [                    EL_RNG_W-1:0] tcp_disp_rng;
@@ -369,7 +371,7 @@ module el_top #(
   // counters and idle
   wire [                             5:0] prs_cnt_inc;
   wire [                    EL_LEN_W-1:0] prs_cnt_bytes;
-  wire [                             1:0] pbuf_cnt_inc;
+  wire [                             2:0] pbuf_cnt_inc;
   wire [                    EL_LEN_W-1:0] pbuf_cnt_bytes;
   wire [                             2:0] fc_cnt_inc;
   wire [                             4:0] ftbl_cnt_inc;
@@ -695,6 +697,8 @@ module el_top #(
       .pbuf_vd_valid      (tcp_pbuf_vd_valid),
       .pbuf_verdict       (tcp_pbuf_verdict),
       .pbuf_end           (tcp_pbuf_end),
+      .pbuf_dir           (tcp_pbuf_dir),
+      .pbuf_retx          (tcp_pbuf_retx),
       .disp_valid         (tcp_disp_valid),
       .disp_ready         (tcp_disp_ready),
       .disp_rng           (tcp_disp_rng),
@@ -829,6 +833,8 @@ module el_top #(
       .tcp_vd_valid  (tcp_pbuf_vd_valid),
       .tcp_verdict   (tcp_pbuf_verdict),
       .tcp_end       (tcp_pbuf_end),
+      .tcp_dir       (tcp_pbuf_dir),
+      .tcp_retx      (tcp_pbuf_retx),
       .act_valid     (act_pbuf_valid),
       .act_ready     (act_pbuf_ready),
       .act_pkt       (act_pbuf_pkt),
@@ -1203,7 +1209,7 @@ module el_top #(
   assign top_cnt_add[EL_CNT_TABLE_FULL*2+:2]      = {1'b0, ftbl_cnt_inc[2]};
   assign top_cnt_add[EL_CNT_FLOW_DELETE*2+:2]     = {1'b0, ftbl_cnt_inc[3]};
   assign top_cnt_add[EL_CNT_FLOW_AGED*2+:2]       = {1'b0, ftbl_cnt_inc[4]};
-  assign top_cnt_add[EL_CNT_RETRANS*2+:2]         = {1'b0, tcp_cnt_inc[0]};
+  assign top_cnt_add[EL_CNT_RETRANS*2+:2]         = top_cnt3(tcp_cnt_inc[0], pbuf_cnt_inc[2], 1'b0);
   assign top_cnt_add[EL_CNT_OUT_OF_WINDOW*2+:2]   = {1'b0, tcp_cnt_inc[1]};
   assign top_cnt_add[EL_CNT_UNTRACKED*2+:2]       = {1'b0, tcp_cnt_inc[2]};
   assign top_cnt_add[EL_CNT_HELD*2+:2]            = {1'b0, rsm_cnt_inc[0]};

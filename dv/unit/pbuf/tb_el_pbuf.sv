@@ -168,7 +168,7 @@ module tb_el_pbuf;
   logic [EL_AXIS_KEEP_W-1:0] m_axis_tkeep;
   logic                      m_axis_tlast;
   logic [    EL_TUSER_W-1:0] m_axis_tuser;
-  logic [               1:0] cnt_inc;
+  logic [               2:0] cnt_inc;
   logic [      EL_LEN_W-1:0] cnt_bytes;
   logic                      idle;
 
@@ -195,6 +195,8 @@ module tb_el_pbuf;
       .tcp_vd_valid  (tcp_vd_valid),
       .tcp_verdict   (tcp_verdict),
       .tcp_end       (tcp_end),
+      .tcp_dir       (1'b0),
+      .tcp_retx      (EL_RETX_NONE),
       .act_valid     (act_valid),
       .act_ready     (act_ready),
       .act_pkt       (act_pkt),
