@@ -885,6 +885,8 @@ module tb_el_pbuf;
         counted_tx_bytes += longint'(cnt_bytes);
       end
       if (cnt_inc[1]) counted_drop_blocked++;
+      // no frame is marked as a retransmission here
+      if (cnt_inc[2]) fail("RETRANS counted without a retransmission");
       if (u_dut.link_write && u_dut.u_rsm_rd.rd_known &&
           u_dut.link_write_cell == u_dut.u_rsm_rd.rd_known_cell)
         forgets++;

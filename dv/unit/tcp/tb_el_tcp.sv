@@ -77,6 +77,8 @@ module tb_el_tcp;
   logic                     pbuf_vd_valid;
   logic [ EL_VERDICT_W-1:0] pbuf_verdict;
   logic                     pbuf_end;
+  logic                     pbuf_dir;
+  logic [    EL_RETX_W-1:0] pbuf_retx;
   logic                     disp_valid;
   logic                     disp_ready;
   logic [     EL_RNG_W-1:0] disp_rng;
@@ -713,6 +715,16 @@ module tb_el_tcp;
       errors++;
     end else begin
       frames[id].state = 2;
+      if (pbuf_dir != 1'(frames[id].dir)) begin
+        $display("ERROR: pbuf record of packet %0d in direction %0d, sent in %0d", id, pbuf_dir,
+                 frames[id].dir);
+        errors++;
+      end
+    end
+    // A retransmission is marked only when flow tracking forwards or scans it
+    if (pbuf_retx != EL_RETX_NONE && pbuf_vd_valid && pbuf_verdict != EL_VERDICT_FWD) begin
+      $display("ERROR: packet %0d marked as a retransmission with verdict %0d", id, pbuf_verdict);
+      errors++;
     end
     if (pbuf_tracked) begin
       if (frames[id].ptype == EL_PTYPE_HOLD_NAK) seen_refused.push_back(s);
