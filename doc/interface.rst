@@ -348,7 +348,8 @@ ends. The verdict comes from the first rule of the list below that applies.
    when POLICY.TABLE_FULL_DROP is 1 (DROP_TABLE_FULL).
 #. The frame is held (section 8.5): no verdict until it is released.
 #. The frame carries no new in-order byte (pure ACK, full retransmission,
-   empty UDP datagram): forward. A full retransmission is counted RETRANS.
+   empty UDP datagram): forward. A full retransmission is counted RETRANS,
+   and one of dropped bytes is dropped (section 8.4).
 #. The frame conflicts with held bytes (section 8.5): drop, unless
    POLICY.EVASION_FWD is 1.
 #. Otherwise the frame's new bytes are scanned, and the most severe action of
@@ -525,9 +526,19 @@ forwarded like a pure ACK.
 A retransmission of bytes at or after a byte that the block dropped (by a
 rule, a block, an overlap conflict, a hold timeout with the drop policy or a
 SYN dropped behind a block) is dropped, not forwarded unscanned, and counted
-RETRANS. A UDP datagram is
-scanned by itself from the start state, its stream offsets start at 0, and it
-has no sequence number.
+RETRANS once. This holds also when the retransmission arrives before the
+verdict of the frame that dropped those bytes. Flow tracking then cannot see
+the drop, and the retransmission is dropped when it leaves, after that frame
+in flow order. In that window the rule is kept per direction and not per
+byte: a full or partial retransmission that arrives before any drop of its
+direction is known to flow tracking, and that leaves after a frame of the
+same direction whose bytes were scanned and that was then dropped, is
+dropped and counted RETRANS, even when all its bytes lie before the dropped
+ones. The receiver already holds such bytes. This state ends with the
+connection (a flow end or a SYN that starts a new connection).
+
+A UDP datagram is scanned by itself from the start state, its stream offsets
+start at 0, and it has no sequence number.
 
 A blocked flow still ends on RST or FINs and writes FLOW_END. Frames that
 arrive after the flow ends meet the flow while it is closing and otherwise

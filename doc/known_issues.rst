@@ -340,18 +340,27 @@ failing.
        unscanned.
    * - Retransmission ahead of a drop verdict
      - A drop mark reaches the context with the drop record, just before the
-       frame's verdict. A retransmission of the frame's bytes that flow
-       tracking classifies before then finds no mark and is forwarded
-       unscanned as a full retransmission, although section 8.4 of the
-       specification drops it. The reference model applies every verdict at
-       once, so it expects the drop. For rule drops this is read from the
-       RTL and not run. For the payload of a SYN dropped behind a block it
-       was seen: ``test-top-synpending`` first ran its second phase after a
-       drain, which does not wait for frames that are dropped, and its
-       retransmissions of the SYN's bytes were then forwarded. The test now
-       waits 20,000 cycles for the verdicts, as ``test-top-synblock`` does.
-       No test covers the window, and closing it needs flow tracking to hold
-       retransmissions of bytes whose verdict is still open.
+       frame's verdict. A retransmission that flow tracking classifies
+       before then is marked, and el_pbuf drops it when a scanned frame of
+       its direction was dropped ahead of it (``doc/units/pbuf.rst``,
+       section 3.2). ``test-top-retxdrop`` covers full retransmissions in
+       both directions and passes, and before the change it forwarded all
+       eight. A partial retransmission in that window still has its new
+       bytes scanned and ``N`` moved past them before el_pbuf drops it,
+       where section 8.4 of the specification drops it unscanned.
+       ``test-top-retxdrop-partial`` fails on RETRANS before the change and
+       on SCAN_BYTES after it, by 960 (60 new bytes of each of the eight
+       partial retransmissions, for two DFAs), and is listed as a known
+       failure. Closing it needs flow tracking to hold the partial
+       retransmission until the verdicts ahead of it are known.
+   * - Retransmission drop state in el_pbuf
+     - The retransmission table (2,048 x 5) and the drop bits (2,048 x 2)
+       of el_pbuf's release dispatch are 1R1W RAMs that map to 16
+       register-file macros each at the default sizes, because the
+       register-file macro is 128 words deep. Packing them into the packet
+       state and flow queue entries of ``el_pbuf_rel`` would cost no macro,
+       but changes the module whose release order is proved, and was not
+       done. No synthesis was run after the change.
    * - Mutant m15
      - The line of mutant m15 in el_disp.v was removed when the intake was
        rebuilt around per-engine range queues. ``make mutants-ci`` reports

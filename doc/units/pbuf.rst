@@ -51,6 +51,9 @@ flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1
 kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
 packet state       2048 x 17     flow, verdict, verdict known, tracked, head, flow end, 1R1W
+retransmissions    2048 x 5      retransmission kind, direction, scanned, flow end by
+                                 packet id, 1R1W
+drop bits          2048 x 2      scanned frame dropped, per direction by flow handle, 1R1W
 ================== ============= ======================================================
 
 2. Writing frames
@@ -163,6 +166,49 @@ on the existing path from the packet table's bank select to the follow-up
 queue. The kept bits with their decoder and read select account for most of
 the 16,299 cells added since the run listed in the synthesis document. No placed run
 has been made.
+
+3.2 Retransmissions behind a drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+el_tcp drops a retransmission of dropped bytes once the drop mark of its
+direction is in the context. A drop mark arrives with el_act's drop record,
+just before the frame's verdict, so a retransmission that el_tcp classifies
+earlier is forwarded by it (a full retransmission) or scanned for its new
+bytes (a partial one). el_tcp marks such a frame on ``tcp_retx`` (full or
+partial) when the context shows no drop in its direction, and sends every
+frame's direction on ``tcp_dir``. Frames of a flow reach the release dispatch
+in flow order, so the verdict of every frame ahead of a retransmission is
+known there.
+
+The dispatch stage keeps two drop bits per flow handle, one per direction,
+in a 1R1W RAM that it reads beside the frame information table. The
+retransmission table holds the mark, the direction, whether the frame was
+enqueued without a verdict (its verdict comes from el_act) and ``tcp_end``,
+by packet id, written at the enqueue. At each tracked release the rules below
+apply in order.
+
+#. A forwarded frame with a retransmission mark whose direction's drop bit
+   is set is dropped. A partial one is counted RETRANS here, because el_tcp
+   counted only the full ones.
+#. ``tcp_end`` clears both bits, since the connection ends or a new one
+   starts.
+#. A frame with a verdict from el_act that is not forward sets the bit of
+   its direction. This includes a SYN dropped behind a pending block, whose
+   payload belongs to the new connection.
+
+The last write is forwarded to the read of the next cycle. A handle fill
+clears both bits. Fills wait in a queue of three, and releases pause while
+one waits, so it is written in the next cycle without a release write. A
+fill comes only after every frame of the handle's old flow has left, and by
+then the old flow's drop records are in its context. The drop bits are
+cleared during the 2,048 cycles after reset, as the flow queue table is.
+This state is outside ``el_pbuf_rel``, so the release order proof is
+unchanged. At the default sizes each of the two tables maps to 16
+register-file macros, a cost listed in the known issues.
+
+``make test-top-retxdrop`` sends, on four flows, a rule drop in each
+direction with a full retransmission right behind it. Before this change
+all eight retransmissions were forwarded.
 
 4. Egress and drops
 -------------------

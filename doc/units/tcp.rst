@@ -66,7 +66,8 @@ fc_rsm_*             in    records from el_rsm, queued apart by el_fcache
                            (valid/ready, status HIT)
 fc_ctx_*             out   byte-masked context writes (valid/ready)
 fc_op_*              out   PARK, UNPARK, CLOSE, AGE, REOPEN, UNPIN (valid/ready)
-pbuf_*               out   finished frames (valid/ready)
+pbuf_*               out   finished frames (valid/ready), with ``pbuf_dir`` and
+                           ``pbuf_retx`` (section 3)
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
 evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
@@ -120,6 +121,15 @@ no payload and no FIN             forward uncounted (pure ACK, retransmitted SYN
 ``N < s <= N + W``                held (section 5.1)
 otherwise                         drop (OUT_OF_WINDOW)
 ================================= ===========================================================
+
+A full retransmission that is forwarded and a partial one that is scanned
+carry ``pbuf_retx`` (EL_RETX_FULL or EL_RETX_PARTIAL) when their direction
+shows no drop mark (DROPV of el_tcp or el_act). A drop mark may then still
+be on its way with a drop record, and el_pbuf drops such a frame when a
+scanned frame of its direction was dropped ahead of it (el_pbuf, section
+3.2). ``pbuf_dir`` gives every frame's direction. The two fields travel in a
+queue of their own in el_tcp, pushed and popped with the packet-buffer
+queue.
 
 A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
 when the table lookup met a DRAM error and 0 for a refusal. The error is
