@@ -80,6 +80,8 @@ module tb_rsm_tcp;
   logic                     pbuf_vd_valid;
   logic [ EL_VERDICT_W-1:0] pbuf_verdict;
   logic                     pbuf_end;
+  logic                     pbuf_dir;
+  logic [    EL_RETX_W-1:0] pbuf_retx;
   logic                     disp_valid;
   logic                     disp_ready = 1'b0;
   logic [     EL_RNG_W-1:0] disp_rng;
@@ -130,6 +132,8 @@ module tb_rsm_tcp;
       .pbuf_vd_valid      (pbuf_vd_valid),
       .pbuf_verdict       (pbuf_verdict),
       .pbuf_end           (pbuf_end),
+      .pbuf_dir           (pbuf_dir),
+      .pbuf_retx          (pbuf_retx),
       .disp_valid         (disp_valid),
       .disp_ready         (disp_ready),
       .disp_rng           (disp_rng),
