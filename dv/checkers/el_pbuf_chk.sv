@@ -67,6 +67,8 @@ module el_pbuf_chk (
     input logic         rsm_aged,
     input logic         head_op_s1,
     input logic         head_empty_s1,
+    input logic         fill_push,
+    input logic         fill_room,
     input logic         link_write,
     input logic [ 10:0] link_write_cell,
     input logic [ 10:0] link_wdata,
@@ -258,6 +260,10 @@ module el_pbuf_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !m_axis_payload[149])
   else $error("el_pbuf_chk: egress error bit set");
+
+  // A handle fill always finds room in the dispatch stage's fill queue
+  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_room)
+  else $error("el_pbuf_chk: handle fill lost at the drop bits");
 
   assert property (@(posedge clk) disable iff (!rst_n) head_op_s1 |-> !head_empty_s1)
   else $error("el_pbuf_chk: released head of an empty flow queue");
@@ -453,6 +459,8 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .rsm_aged      (bank_req_aged[4]),
     .head_op_s1    (u_rel.rel_head_s1),
     .head_empty_s1 (u_rel.rel_empty_s1),
+    .fill_push     (u_dispatch.u_fill.in_valid),
+    .fill_room     (u_dispatch.u_fill.in_ready),
     .link_write    (u_banks.link_write),
     .link_write_cell(u_banks.link_write_cell),
     .link_wdata    (u_banks.link_wdata),
