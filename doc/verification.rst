@@ -380,6 +380,13 @@ top-synackisn           a SYN-ACK with a new ISN, without and with payload, on
                         open flows between two segments that share a report
                         pattern (forwarded, and dropped as OUT_OF_WINDOW with
                         payload; the match across it is reported)
+top-retxdrop            a rule drop in each direction on four flows, each with a
+                        full retransmission of its bytes right behind it,
+                        classified before the drop mark lands (RETRANS,
+                        dropped)
+top-retxdrop-partial    the same with partial retransmissions that carry 60
+                        new bytes, then a reset in the window (RETRANS,
+                        dropped unscanned); known failure on SCAN_BYTES
 top-blockburst          a block frame, short or 1,500 bytes, from either
                         direction, with data and ACKs of both directions right
                         behind it at wire rate, and more later: every frame
