@@ -337,7 +337,11 @@ failing.
        ``test-top-epoch`` and ``test-top-synpending`` pass, but nothing in
        el_fcache enforces the order. A record that lost the race would leave
        its bytes unmarked, and a retransmission of them would be forwarded
-       unscanned.
+       unscanned. The drop bits of el_pbuf (next row) still drop it while
+       the flow keeps its handle, but not after an eviction and a new fill
+       of the handle. In el_tcp the range queue waits only for the frame's
+       packet-buffer record, not for the context write, so the write can
+       still be queued when the range leaves.
    * - Retransmission ahead of a drop verdict
      - A drop mark reaches the context with the drop record, just before the
        frame's verdict. A retransmission that flow tracking classifies

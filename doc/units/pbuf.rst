@@ -200,7 +200,9 @@ The last write is forwarded to the read of the next cycle. A handle fill
 clears both bits. Fills wait in a queue of three, and releases pause while
 one waits, so it is written in the next cycle without a release write. A
 fill comes only after every frame of the handle's old flow has left, and by
-then the old flow's drop records are in its context. The drop bits are
+then the old flow's drop records have reached its context, where a
+retransmission finds the mark (a record lost to the epoch race listed in
+the known issues is the exception). The drop bits are
 cleared during the 2,048 cycles after reset, as the flow queue table is.
 This state is outside ``el_pbuf_rel``, so the release order proof is
 unchanged. At the default sizes each of the two tables maps to 16
