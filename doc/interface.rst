@@ -560,7 +560,8 @@ A future segment is held: the whole frame moves to a block of the
 reassembly store and enters the flow's sorted list (section 3.3), and
 HELD is counted. A flow holds at most eight segments. A segment that would be
 the ninth, that finds no free block, or whose bytes are all held already, is
-dropped (HOLD_REFUSED).
+dropped (HOLD_REFUSED). So is a segment that meets a full table of list
+records lost to write errors (section 10.3).
 
 A FIN counts as one byte after the segment's payload in these rules, so a FIN
 without payload ahead of ``N`` is held like any future segment and released

@@ -26,6 +26,12 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-top-retxdrop-partial``
+     - Eight partial retransmissions that flow tracking classifies before
+       the rule-drop verdict of the frame they repeat are dropped and
+       counted RETRANS as the model expects, but their new bytes were
+       scanned first, so SCAN_BYTES reads 960 above the model (section 3,
+       retransmission ahead of a drop verdict).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -357,6 +363,10 @@ failing.
        partial retransmissions, for two DFAs), and is listed as a known
        failure. Closing it needs flow tracking to hold the partial
        retransmission until the verdicts ahead of it are known.
+       Section 8.4 also drops a marked retransmission whose bytes all lie
+       before the dropped frame's bytes, which the receiver already has.
+       The reference model forwards such a copy, and no test sends one, so
+       the difference has not been seen in a run.
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 5) and the drop bits (2,048 x 2)
        of el_pbuf's release dispatch are 1R1W RAMs that map to 16
