@@ -774,6 +774,11 @@ Cells include the tap, buffer and clock tree cells added by the flow but
 not the fill cells, and utilization is the cell and macro area over the
 core area.
 
+The el_evq figures were taken at commit ``45e7cba``. The holdoff timer of
+el_evq has changed since (interface specification, section 10.2), and the
+unit has not been laid out again, so they and the gate-level runs of
+section 6.3 describe the earlier RTL.
+
 ==================================  ============
 Figure                              ``el_evq``
 ==================================  ============
@@ -881,3 +886,14 @@ figures of section 4 were taken with a fifth of the period at every port
 and were not repeated with the budgets of section 3. The full-block runs of
 section 5 were made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and
 el_dfa fixes that followed them have been timed in unit runs only.
+
+Two later ``make synth`` runs of the whole block did not complete. The
+first was stopped in ABC after about three hours. The second, at commit
+``efe4cb6`` with ``SYN_CORES=4``, ran beside simulations and a unit layout
+at a load average of 12 to 34 and was stopped after 3 hours 17 minutes,
+still in the technology mapping of Yosys's ``synth`` pass with 6.2 GB,
+before ABC. The first full-block run took 110 minutes on four cores of a
+less loaded machine. A whole-block run therefore needs the machine to
+itself, and no whole-block figure exists after commit ``42d4e0f``. The
+root-write check of section 4.7 has not run on a whole-block netlist for
+the same reason.
