@@ -104,11 +104,11 @@ requirements' figures.
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.40 B/cycle (49.9 Gb/s) accepted, s_axis tready low 291 cycles, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 281,684 cycles, 1.93 times the bound of 145,254 cycles, s_axis stalled 181,140 cycles (seed 1; was 8.15 times before the release path was widened) | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
-| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first (`doc/synthesis.rst`, section 5) | `make synth` |
+| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; two later runs were stopped before ABC on a loaded machine, so no figure exists for the current RTL (`doc/synthesis.rst`, sections 5 and 7) | `make synth` |
 | Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey stopped in detailed routing for lack of memory, el_csr and el_prs not started, other units not run (`doc/synthesis.rst`, section 6.2) | `make pnr UNIT=el_evq` |
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (`doc/synthesis.rst`, section 6.1) | `make pnr` |
-| Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops) | `make test-gl-evq`, `make test-gl-evq-reset` |
-| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded) | every proof passes | 17 of 17 pass | `make formal` |
+| Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `45e7cba`, before the holdoff change of el_evq | `make test-gl-evq`, `make test-gl-evq-reset` |
+| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 19 of 19 runs pass; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (`doc/formal.rst`, section 6) | `make formal` |
 | RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | 99.0% lines, 97.9% branches, 13 of 13 cover properties before this release's changes; the covergroups were run on subsets only, and two plan bins are listed in `doc/coverage.rst`, section 5 | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
 | Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent, none waived; m15's line was removed by the el_disp intake change and is reported gone | `make mutants-ci` |
