@@ -45,6 +45,7 @@ class el_cover;
   localparam int FIN_REFUSED  = 2;
   localparam int FIN_RELEASED = 3;
   localparam int FIN_RETRANS  = 4;
+  localparam int FIN_CROSSED  = 5;
 
   // rule loads
   localparam int LOAD_IDLE            = 0;
@@ -73,6 +74,7 @@ class el_cover;
   bit       existed;
   int       held_before;
   int       held_fins_before;
+  bit       crosses_fin;
   longint   counter_before [el_ref_model::COUNTERS];
   longint   dropped_before;
   int       events_before;
@@ -176,11 +178,13 @@ class el_cover;
 
   covergroup fin_group with function sample(int outcome);
     fin_point: coverpoint outcome {
-      bins in_order       = {FIN_IN_ORDER};
-      bins held           = {FIN_HELD};
-      bins refused        = {FIN_REFUSED};
-      bins released       = {FIN_RELEASED};
-      bins retransmission = {FIN_RETRANS};
+      bins in_order        = {FIN_IN_ORDER};
+      bins held            = {FIN_HELD};
+      bins refused         = {FIN_REFUSED};
+      bins released        = {FIN_RELEASED};
+      bins retransmission  = {FIN_RETRANS};
+      bins crossed_drop    = {FIN_CROSSED};
+      bins crossed_forward = {FORWARD_POLICY + FIN_CROSSED};
     }
   endgroup
 
@@ -390,6 +394,18 @@ class el_cover;
     return count;
   endfunction
 
+  // A payload byte at or beyond a FIN held in the segment's direction
+  static function bit crosses_held_fin(el_flow flow, el_packet segment);
+    if (segment.payload_length == 0) return 0;
+    foreach (flow.held[index]) begin
+      el_held entry = flow.held[index];
+      if (entry.direction == segment.direction && entry.packet.fin_place() &&
+          distance(segment.payload_end(), entry.packet.payload_end()) > 0)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // Overlap of a TCP segment with the held bytes of its direction, or with
   // the bytes behind the expected sequence number.
   static function int overlap_of(el_flow flow, el_packet segment);
@@ -443,6 +459,7 @@ class el_cover;
     self.existed          = model.flows.exists(self.packet.key);
     self.held_before      = 0;
     self.held_fins_before = 0;
+    self.crosses_fin      = 0;
     if (self.packet.kind != el_packet::TRACKED_TCP) return;
     flags = self.packet.flags & 8'h17;
     self.flags_group.sample(int'(flags), self.packet.payload_length > 0 ? int'(flags) : -1);
@@ -450,6 +467,7 @@ class el_cover;
     flow                  = model.flows[self.packet.key];
     self.held_before      = flow.held.size();
     self.held_fins_before = held_fins(flow);
+    self.crosses_fin      = crosses_held_fin(flow, self.packet);
     if (self.packet.payload_length > 0 || self.packet.fin_place())
       self.overlap = overlap_of(flow, self.packet);
   endfunction
@@ -500,6 +518,8 @@ class el_cover;
       self.fin_group.sample(outcome == HELD ? FIN_HELD : outcome == REFUSED ? FIN_REFUSED :
                             outcome == FORWARDED ? FIN_RETRANS : FIN_IN_ORDER);
     if (self.held_fins_before > fins_after && released) self.fin_group.sample(FIN_RELEASED);
+    if (self.crosses_fin)
+      self.fin_group.sample((model.evasion_forward ? FORWARD_POLICY : 0) + FIN_CROSSED);
 
     // a SYN that restarted a flow holding segments
     restarted = (self.packet.flags & el_packet::SYN) != 0 && self.existed && self.held_before > 0 &&
