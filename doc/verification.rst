@@ -522,8 +522,8 @@ refused frame.
 
 The cover points below are reached by the tests named with them. In
 ``make coverage`` each is measured by a cover property of the port checker,
-a covergroup bin of the testbench or, where it says so, only by the
-directed test. The covergroups, their bins and the bins no test reaches yet
+a covergroup bin of the testbench or, where it says so, by a count that a
+unit testbench requires or only by the directed test. The covergroups, their bins and the bins no test reaches yet
 are listed in the Coverage document, sections 4 and 5.
 
 =============================== ================================================ ==========================
@@ -535,9 +535,9 @@ interrupt raised                every top-level test with events                
 read data out of order          every top-level test                             ``read_order_group``
 frame lengths                   top-target1, top-duplicate, top-reserve          ``frame_group``
 IPv4, IPv6, one and two tags    trace records                                    ``frame_group``
-IPv4 options, IPv6 extension    none yet                                         ``frame_group``
+IPv4 options, IPv6 extension    top-encap                                        ``frame_group``
 headers, other transports
-error and uninspected frames    none yet                                         ``frame_group``
+error and uninspected frames    top-errors, top-errors-fwd, top-encap            ``frame_group``
 TCP flag combinations           top-teardown, top-rstsyn, top-finhold            ``flags_group``
 match across two segments       top-inorder, tb-model-inorder                    directed test only
 match across three segments     top-span3, tb-model-span3                        directed test only
@@ -546,10 +546,14 @@ datagrams
 block verdict                   top-blocked                                      ``stream_group``
 more flows than cache entries   top-cache, top-target1                           ``stream_group``
 cache hit, miss and eviction    top-cache, top-evict                             ``counter_group``
+victim buffer take-back         fcache-victim                                    count in the el_fcache
+                                                                                 testbench
 reset under traffic             top-reset                                        ``reset_group``
 held segments released          top-reserve, top-reorder, top-span3-retx         ``stream_group``
 overlap kind by outcome by      top-reorder, top-overlap, top-overlap-fwd,       ``segment_group``
-POLICY.EVASION_FWD              top-overlap-full, top-duplicate
+POLICY.EVASION_FWD              top-overlap-full, top-duplicate,
+                                top-overlap-kinds, top-overlap-kinds-fwd,
+                                top-keepfwd
 FIN held, released or refused   top-finhold, top-finhold-drop                    ``fin_group``
 conflicting overlap, held       top-span3-retx, top-overlap                      ``segment_group``
 conflicting overlap, in order   top-inorder-conflict                             ``segment_group``
@@ -567,17 +571,18 @@ sequence wrap                   top-wrap                                        
 teardown by FIN and RST         top-teardown, top-rstsyn, top-synreuse           ``teardown_group``
 flow aged                       top-aging                                        ``counter_group``
 table full, both policies       top-tablefull, top-tablefull-drop                ``counter_group``
-kick-out                        top-kickout                                      ``counter_group``
-match report overflow           none yet at the top level                        ``stream_group``,
+kick-out                        top-kickout, top-kickout-one                     ``counter_group``
+match report overflow           top-overflow                                     ``stream_group``,
                                                                                  ``record_group``
 every event type                top-overlap, top-loss, top-tablefull,            ``record_group``
                                 top-teardown, top-swap, top-axierr
-DFAs per generation             top-target1, top-inorder, top-target2            ``generation_group``
+DFAs per generation             top-target1, top-inorder, top-target2,           ``generation_group``
+                                top-dfa3
 normal and replace loads under  top-swap, top-replace                            ``load_group``
 a running job
-AXI error response by client    top-axierr                                       ``axi_error_group``,
-                                                                                 ``record_group``
-interrupt moderation            none yet beyond a threshold of one               ``interrupt_group``
+AXI error response by client    top-axierr, top-writeerr, top-ringerr,           ``axi_error_group``,
+                                top-ruleerr                                      ``record_group``
+interrupt moderation            top-irq, top-irq-enable                          ``interrupt_group``
 busy scan engines               top-target2                                      not visible at the ports
 =============================== ================================================ ==========================
 
