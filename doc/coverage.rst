@@ -145,7 +145,9 @@ Covergroup             Sampled on                      Bins
                                                        forwarded unscanned) by
                                                        POLICY.EVASION_FWD
 ``fin_group``          FIN segments, held FINs         in order, held, refused,
-                       released by a gap filler        released, retransmission
+                       released by a gap filler,       released, retransmission, data
+                       segments over a held FIN        over a held FIN by
+                                                       POLICY.EVASION_FWD
 ``stream_group``       every tracked frame             sequence wrap, gap filled, block
                                                        verdict, one to four matches and
                                                        more (report overflow), more live
@@ -180,20 +182,26 @@ The overlap kind is taken from the model's state before the segment: a
 conflict or a consistent overlap with held bytes of the direction first,
 then a segment that lies behind ``N`` (retransmission) or starts behind it
 (partial). The outcome is read from the model's counters around the
-segment. A frame that releases held segments counts as a filled gap.
+segment. A frame that releases held segments counts as a filled gap. A
+segment with a payload byte at or beyond a FIN that the model holds in its
+direction is binned as data over a held FIN.
 
 Some cover points are not visible at the ports or in the counters and are
 therefore sampled as far as they are. The kick-out depth of one insertion
 is not visible, so ``counter_group`` bins the run's FLOW_KICKOUT total. The
 number of busy scan engines is not visible at the ports or in any register,
 so it has no bin, and ``make test-top-target2`` shows it only through
-SCAN_BYTES. A running scan job is not visible either, so ``load_group``
-takes a load with frames the model still expects at egress as a load under
-a running job. The interrupt cause counts ring records from their writes at
-the DRAM port, so a holdoff interrupt raised while a write that reaches
-IRQ_THRESHOLD is in flight counts as a threshold interrupt. A rising edge of
-irq while an error response is not yet cleared is not counted, because irq
-also carries IRQ_STATUS.ERROR.
+SCAN_BYTES. A lookup that takes a context back from the victim buffer counts
+as a cache miss and differs from other misses at the ports only by the DRAM
+read it saves, so it has no bin either. The el_fcache testbench counts
+take-backs, and ``make test-fcache-victim`` fails when there are none. A
+running scan job is not visible either, so ``load_group`` takes a load with
+frames the model still expects at egress as a load under a running job. The
+interrupt cause counts ring records from their writes at the DRAM port, so
+a holdoff interrupt raised while a write that reaches IRQ_THRESHOLD is in
+flight counts as a threshold interrupt. A rising edge of irq while an error
+response is not yet cleared is not counted, because irq also carries
+IRQ_STATUS.ERROR.
 
 5. Bins not hit
 ---------------
