@@ -547,3 +547,11 @@ test-top-writeerr-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/axier
 
 TESTS += top-writeerr top-writeerr-block
 XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr top-writeerr-block)
+
+# a reassembly write error on a held segment whose flow is reset before its gap fills
+.PHONY: test-top-writeerr-rst
+test-top-writeerr-rst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/werrrst.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/werrrst.hex +before1=blockwerr +after2=werror1
+
+TESTS += top-writeerr-rst
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr-rst)

@@ -1184,6 +1184,24 @@ def case_rule_error(case):
     case.close(late, 250)
 
 
+def case_write_error_reset(case):
+    """A held segment whose block write fails, then a RST before its gap fills."""
+    others = [case.flow(ipv6=number == 1) for number in range(2)]
+    for flow in others:
+        case.handshake(flow)
+        case.data(flow, 0, filler(case.rng, 100), "data")
+    case.phase = 1
+    held = case.flow(ipv6=True)
+    case.handshake(held)
+    case.data(held, 0, filler(case.rng, 100), "segment-1")
+    case.data(held, 200, filler(case.rng, 100), "held")
+    case.phase = 2
+    case.add(held, held.tcp(True, "R", held.client_next + 100, 0), "rst")
+    for flow in others:
+        case.data(flow, 100, case.stream(100, [(30, b"attack")]), "data")
+        case.close(flow, 200)
+
+
 CASES = {
     "reserve": case_reserve,
     "flood": case_flood,
@@ -1219,6 +1237,7 @@ CASES = {
     "irq": case_irq,
     "ringerr": case_ring_error,
     "ruleerr": case_rule_error,
+    "werrrst": case_write_error_reset,
 }
 
 
