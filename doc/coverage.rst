@@ -62,37 +62,58 @@ Files                               Reason
 3. Results
 ----------
 
-The figures below were measured with ``make coverage`` before the
-covergroups were added, over 137 required tests, all of which passed under coverage. Every
-figure meets the 90 percent target, and all 13 cover properties were hit.
-The figures per unit are given in the following table.
+The figures below were measured with ``make coverage COVERAGE_JOBS=2`` on
+the simulators built at commit ``8b1905e``, which holds every covergroup bin
+of section 4.2. The run did not end whole within the time given to it.
+It was stopped when 151 tests had ended and two more were running, and
+the remaining tests were run through
+``scripts/coverage.sh`` into the same build directory, closure tests first,
+and the two sets of data files were merged (section 6). 205 of the 222
+required tests passed under coverage and contribute. ``test-pbuf-block``
+and ``test-pbuf-late`` failed under coverage in both parts, each on the
+assertion of ``el_pbuf_rel_chk`` that a handle fill never names a flow with
+a packet queued, so they wrote no data. The following 15 tests had not
+ended when the figures were taken and do not contribute: ``top-target3``,
+``top-evict``, ``top-forged``, ``top-inorder-conflict``, ``top-rstwindow``,
+``top-flows20``, ``top-flows20-inorder``, ``top-race-many``,
+``top-duplicate``, ``top-overlap-full``, ``top-dropmark``, ``top-synblock``,
+``top-blockburst``, ``top-flood`` and ``top-flood-drop``. The target
+therefore still fails, on the two pbuf tests, on three cover properties
+and on one unlisted bin.
+
+Lines and branches of the RTL as a whole meet the 90 percent target. 18
+of the 21 cover properties were hit. The three that were not
+(``el_pbuf_free_chk.sv`` lines 203 and 206, ``el_pbuf_rel_chk.sv`` line
+232) belong to checkers bound in the el_pbuf unit test, whose two failing
+tests wrote no data. 150 of the 152 covergroup bins were hit. The figures
+per unit are given in the following table.
 
 ========== ==================== ========= ==================== =========
 Unit       Lines covered        Percent   Branches covered     Percent
 ========== ==================== ========= ==================== =========
-el_act     133 of 134           99.3      70 of 72             97.2
-el_csr     311 of 314           99.0      91 of 96             94.8
-el_dfa     685 of 685           100.0     227 of 228           99.6
-el_disp    262 of 262           100.0     147 of 148           99.3
-el_evq     66 of 67             98.5      25 of 26             96.2
-el_fcache  1,108 of 1,114       99.5      323 of 326           99.1
-el_fkey    73 of 73             100.0     22 of 22             100.0
-el_ftbl    858 of 865           99.2      349 of 360           96.9
-lib        122 of 127           96.1      59 of 60             98.3
-el_pbuf    465 of 465           100.0     160 of 160           100.0
+el_act     156 of 157           99.4      92 of 94             97.9
+el_csr     314 of 314           100.0     93 of 96             96.9
+el_dfa     695 of 695           100.0     231 of 232           99.6
+el_disp    340 of 340           100.0     185 of 186           99.5
+el_evq     68 of 69             98.6      25 of 26             96.2
+el_fcache  1,217 of 1,223       99.5      373 of 376           99.2
+el_fkey    77 of 77             100.0     24 of 24             100.0
+el_ftbl    1,017 of 1,027       99.0      394 of 408           96.6
+lib        127 of 127           100.0     60 of 60             100.0
+el_pbuf    477 of 477           100.0     167 of 168           99.4
 el_prs     444 of 444           100.0     152 of 154           98.7
-el_rsm     606 of 606           100.0     312 of 318           98.1
-el_tcp     793 of 828           95.8      221 of 234           94.4
+el_rsm     786 of 786           100.0     371 of 374           99.2
+el_tcp     904 of 926           97.6      253 of 262           96.6
 el_top     3 of 3               100.0     0 of 0               \-
-total      5,929 of 5,987       99.0      2,158 of 2,204       97.9
+total      6,625 of 6,665       99.4      2,420 of 2,460       98.4
 ========== ==================== ========= ==================== =========
 
 Most of the uncovered points are error and corner paths that no required
-test reaches. Examples are the error report of ``el_axi_arb`` (no required
-test drives an error response through it, and ``test-top-axierr`` is a known
-failure), the ring size clamp of ``el_evq`` for RING_SIZE_LOG2 outside 4 to
-20, and 46 lines and branches of ``el_tcp_class``. Logic that Verilator removes as constant
-or unused carries no point and is not counted.
+test reaches, such as the ring size clamp of ``el_evq`` for RING_SIZE_LOG2
+outside 4 to 20, and 22 lines and 9 branches of ``el_tcp``. Logic that
+Verilator removes as constant or unused carries no point and is not
+counted. The uncovered lines and branches are listed in
+``$(BUILD)/coverage/missed.txt`` by ``make coverage-report``.
 
 4. Cover points
 ---------------
@@ -206,131 +227,91 @@ IRQ_STATUS.ERROR.
 5. Bins not hit
 ---------------
 
-The bins below are not reached by any required test. Each is listed with
-the test that should reach it. The list comes from the stimuli of the
-required tests, from the subset run of section 6 and from a coverage run of
-the tests named below, not from a full run, so a full ``make coverage`` may
-find other bins unhit and then fails until a test reaches them or they are
-listed here.
+The bins below are reached by no required test. Each is listed with its
+reason.
 
 ============================================================ ============================================
-Bin                                                          Reason and test that should reach it
+Bin                                                          Reason
 ============================================================ ============================================
-``segment_group.segment_point.conflicting_refused_forward``  test-top-overlap-full-fwd runs the
-                                                             full-list trace with POLICY.EVASION_FWD
-                                                             and passes, but its conflicting segment
-                                                             did not reach this bin under coverage
-``axi_error_group.client_point.flow_table_write``            test-top-writeerr injects the error and
-                                                             passes, but the bin was not measured
-                                                             under coverage
+``axi_error_group.client_point.reassembly_write``            reached only by ``test-top-writeerr-block``
+                                                             and ``test-top-writeerr-rst``, both known
+                                                             failures because the model does not yet
+                                                             follow section 10.3 of the specification
+                                                             (Known issues, section 1)
 ============================================================ ============================================
 
-The coverage build of ``scripts/coverage.sh`` was run on the closure tests
-with two jobs. Every bin formerly listed here and now removed was hit by at
-least one of them. The following table gives the tests and the bins each
-was written for.
+One more bin, ``reset_group.traffic_point.under_traffic``, was not hit,
+although ``test-top-reset`` lowers rst_n while the MAC is inside a frame.
+It is not listed, so ``make coverage`` fails on it until it is hit. The
+reset checks of the test passed, so the sampling in ``el_tb_cover.svh`` is
+suspected. In reset m_axis_tvalid is low, and the clock process clears the
+in-frame flag in the time step in which rst_n falls, which may come before
+the sample on the falling edge. The sampling was not changed or rerun.
 
-=========================== ======================================================
-Test                        Bins reached
-=========================== ======================================================
-test-top-encap              frame lengths of 1,523 to 2,048 bytes, non-IP, IPv4
-                            options, IPv6 extension headers (one, two or three,
-                            four, five), other transport, uninspected
-test-top-errors             frame above 2,048 bytes, MAC error, checksum error,
-                            malformed
-test-top-errors-fwd         the same with POLICY.PARSE_ERR_FWD
-test-top-overlap-kinds      consistent held and partial scanned segments with
-                            POLICY.EVASION_FWD 0
-test-top-overlap-kinds-fwd  the same with POLICY.EVASION_FWD 1
-test-top-overflow           three, four and more matches in a frame, MATCH
-                            overflow flag
-test-top-kickout-one        one or two kick-outs
-test-top-ruleerr            AXI_ERROR record of the rule DMA, rule DMA read error
-test-top-dfa3               a generation of three DFAs
-test-top-writeerr-block     reassembly write error
-test-top-ringerr            ring write error
-test-top-irq                interrupt above IRQ_THRESHOLD 1, interrupt by
-                            IRQ_HOLDOFF
-=========================== ======================================================
+The two bins formerly listed here were hit: a conflicting segment refused
+under POLICY.EVASION_FWD (``conflicting_refused_forward``, by
+``test-top-keepfwd``) and a flow-table write error
+(``flow_table_write``, by ``test-top-writeerr``). Their lines were
+removed. Every bin of the closure tests given below was hit, except the
+reassembly write error of ``test-top-writeerr-block``, which is a known
+failure and does not run under coverage. The following table gives the
+closure tests and the bins each was written for.
 
-6. Subset run
--------------
+============================ ======================================================
+Test                         Bins reached
+============================ ======================================================
+test-top-encap               frame lengths of 1,523 to 2,048 bytes, non-IP, IPv4
+                             options, IPv6 extension headers (one, two or three,
+                             four, five), other transport, uninspected
+test-top-errors              frame above 2,048 bytes, MAC error, checksum error,
+                             malformed
+test-top-errors-fwd          the same with POLICY.PARSE_ERR_FWD
+test-top-overlap-kinds       consistent held and partial scanned segments with
+                             POLICY.EVASION_FWD 0
+test-top-overlap-kinds-fwd   the same with POLICY.EVASION_FWD 1
+test-top-overflow            three, four and more matches in a frame, MATCH
+                             overflow flag
+test-top-kickout-one         one or two kick-outs
+test-top-ruleerr             AXI_ERROR record of the rule DMA, rule DMA read error
+test-top-dfa3                a generation of three DFAs
+test-top-ringerr             ring write error
+test-top-irq                 interrupt above IRQ_THRESHOLD 1, interrupt by
+                             IRQ_HOLDOFF
+test-top-writeerr            flow-table write error
+test-top-writeerr-block      reassembly write error (known failure)
+test-top-writeerr-rst        reassembly write error (known failure)
+============================ ======================================================
 
-``make coverage`` has not been run whole since the covergroups were added.
-The mechanics were checked on four top-level tests run through the same
-script and report, with the following command and then
-``scripts/coverage_report.py`` on the merged file.
+6. Merging a partial run
+------------------------
+
+``scripts/coverage.sh`` takes the list of tests as its first argument and
+deletes the data files of its build directory before it runs them, so the
+data of an earlier run is copied away first. The simulators are up to date
+and are not built again. The run of section 3 was stopped after 151 tests,
+its data files were copied to ``build/coverage-part1``, and the remaining
+tests were run and merged as follows.
 
 .. code-block:: sh
 
-   scripts/coverage.sh "top-inorder top-reorder top-overlap top-swap" \
-     build/coverage 2 "verilator -MAKEFLAGS OPT_FAST=-O1"
-
-Building the top-level simulator with coverage took about 6.5 minutes at a
-load average near 17, and the four tests passed in 99 to 122 seconds each
-with two jobs. Over these four tests 56 of the 150 bins were
-hit, as given per covergroup in the following table. The groups with no bin
-hit are sampled by tests outside the subset (hold timeouts, races, AXI
-errors).
-
-====================== ==========
-Covergroup             Bins hit
-====================== ==========
-``axi_error_group``    0 of 6
-``counter_group``      3 of 11
-``fin_group``          3 of 5
-``flags_group``        5 of 8
-``frame_group``        20 of 34
-``generation_group``   1 of 4
-``hold_timeout_group`` 0 of 11
-``interrupt_group``    1 of 3
-``load_group``         2 of 3
-``race_group``         0 of 14
-``read_order_group``   2 of 2
-``record_group``       6 of 16
-``reset_group``        1 of 2
-``segment_group``      8 of 18
-``stream_group``       3 of 9
-``teardown_group``     1 of 4
-total                  56 of 150
-====================== ==========
-
-The report listed every bin with its count, named the 23 bins then listed in
-section 5 as listed and the other 71 unhit bins as missed, and failed. With
-every one of those 71 bins listed in a copy of this document except
-``teardown_group.cause_point.rst_with_held``, it named that bin alone as
-missed and failed. With all of them listed, it reported no missed bin. In
-each case it also failed on the RTL figures of the subset (90.2 percent of
-lines and 86.8 percent of branches) and on a cover property of the el_pbuf
-checker that these tests do not reach, as it must for four tests. The
-figures of section 3 were not measured again.
-
-Two more tests, ``top-overlap-fwd`` and ``top-axierr``, were then run with
-the same simulator and merged with the four. They passed in 86 and 66
-seconds and raised the bins hit to 67 of 150. They reached every forward
-policy bin of ``segment_group`` except a held consistent overlap, a partial
-retransmission and a refused conflicting segment, and the AXI_ERROR bins of
-the two read errors. From these six tests and the stimuli of the others,
-nine more bins were judged unreachable and added to section 5: frames of
-1,523 to 2,048 bytes, held consistent overlaps, partial retransmissions, and
-three or more matches in a frame.
-
-The simulator of ``make test``, built without ``EL_COVERAGE``, was rebuilt
-with the sampling calls in place, and ``make test-top-inorder`` passed on it,
-tshark comparison included, with 21 CPU seconds in the simulator. Its run
-time before the change was not measured on the same machine load.
+   scripts/coverage.sh "<remaining tests>" build/coverage 2 \
+     "verilator -MAKEFLAGS OPT_FAST=-O1"
+   verilator_coverage --write merged.dat build/coverage-part1/*.dat \
+     build/coverage/dat/*.dat
+   build/venv/bin/python scripts/coverage_report.py merged.dat \
+     --exclude scripts/coverage_exclusions.txt --holes doc/coverage.rst
 
 7. Run time
 -----------
 
-The run took 68 minutes of wall time with ``COVERAGE_JOBS`` of 3 on the
-shared 8-core machine, with a load average between 15 and 33 from other
-work. The simulator builds took about 45 minutes, most of it the C++
-compile of the two top-level simulators. The longest tests were
-``test-top-cache`` at 20 minutes and ``test-top-evict`` at 18 minutes,
-including their tshark comparison. The target does not meet the half hour
-that CI aims at for coverage, formal proofs and mutants together
-(``doc/known_issues.rst``).
+Building the 84 simulators and inputs with two jobs took 41 minutes of wall
+time on the shared 8-core machine, at a load average between 10 and 25
+from other work. The first 151 tests then took 27 minutes with two jobs,
+``test-top-cache`` and ``test-top-target1`` among them at about 10 minutes
+each. The second part ran 56 tests in 27 minutes. An earlier run with
+three jobs took 68 minutes, 45 of them building. The target does not meet
+the half hour that CI aims at for coverage, formal proofs and mutants
+together (``doc/known_issues.rst``).
 
 8. Not covered
 --------------

@@ -411,24 +411,25 @@ failing.
        ``doc/formal.rst``.
    * - Coverage and sign-off run time
      - ``make coverage`` took 68 minutes with three jobs on the loaded
-       8-core machine, 45 of them building the simulators, and ``make
-       formal`` took 48 seconds. With ``make mutants-ci`` at about 25
-       minutes, the three targets miss the half hour that CI aims at.
-       CI therefore runs ``make mutants-ci`` and ``make formal`` and leaves
-       ``make coverage`` out.
+       8-core machine, 45 of them building the simulators. With two jobs
+       the build took 41 minutes and 151 tests the next 27, and the run
+       was stopped and finished in a second part (Coverage, sections 3
+       and 7). ``make formal`` took 48 seconds. With ``make mutants-ci``
+       at about 25 minutes, the three targets miss the half hour that CI
+       aims at. CI therefore runs ``make mutants-ci`` and ``make formal``
+       and leaves ``make coverage`` out.
    * - Test plan cover points
-     - The cover points of the Verification document, section 5, are measured
-       by covergroups in the coverage build, but ``make coverage`` has not
-       been run whole since they were added, only six top-level tests
-       (Coverage, section 6). 32 bins are reached by no required test, judged
-       from those runs and the stimuli, and are listed in section 5 of the
-       Coverage document with the eleven tests that should reach them, none
-       of them written: IPv4 options, IPv6 extension headers, other
-       transports, error and uninspected frames, frames of 1,523 bytes and
-       more, held consistent overlaps, partial retransmissions, a conflicting
-       overlap refused under POLICY.EVASION_FWD, three or more matches in a
-       frame and the report overflow, a single kick-out, three DFAs, AXI
-       write errors, event ring and rule DMA errors, and interrupts raised by
-       IRQ_HOLDOFF or a threshold above one. A full run may find more.
-       Matches across segments have no bin. The number of busy scan engines
-       is visible at no port or register and has no bin.
+     - ``make coverage`` was run on 222 required tests with the covergroups
+       in place, in two parts merged, and 15 long top-level tests had not
+       ended when the figures were taken (Coverage, section 3). It fails.
+       ``test-pbuf-block`` and ``test-pbuf-late`` fail under coverage on
+       the handle fill assertion of ``el_pbuf_rel_chk``, three cover
+       properties of the el_pbuf checkers are not hit, and 150 of the 152
+       bins are hit. The reassembly write error is reached only by the
+       known failures ``test-top-writeerr-block`` and
+       ``test-top-writeerr-rst`` and is listed in section 5 of the Coverage
+       document. Reset under traffic is not hit although
+       ``test-top-reset`` drives it, and the sampling of the bin is
+       suspected. Matches across segments have no bin. The number of busy
+       scan engines and victim buffer take-backs are not visible at the
+       ports and have no bin.
