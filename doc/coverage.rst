@@ -134,6 +134,12 @@ Checker                 Cover property
 ``el_evq_ring_chk``     record dropped on a full ring, failed write, discarded
                         response, four records unanswered
 ``el_top_chk``          ingress stall, egress backpressure, interrupt raised
+``el_pbuf_chk``         aged read of the scan path granted, aged block-copy read
+                        granted
+``el_pbuf_free_chk``    parser and reassembly cells taken in one cycle, every cell
+                        fresh with an empty free RAM at an egress, free RAM full
+``el_pbuf_rel_chk``     release and enqueue of one flow in one cycle, second
+                        packet of a flow, every packet number of a flow used
 ======================= ================================================================
 
 4.2 Covergroups
