@@ -63,6 +63,7 @@
   bit        cover_error;
   bit        cover_irq;
   bit        cover_in_frame;
+  bit        cover_traffic;
   bit [ 7:0] cover_read_ids  [$];
 
   initial begin
@@ -72,10 +73,15 @@
     cover_error     = 0;
     cover_irq       = 0;
     cover_in_frame  = 0;
+    cover_traffic   = 0;
   end
 
+  // The clock process can clear the in-frame flag in the time step in which
+  // rst_n falls, and m_axis_tvalid is low in reset, so the traffic seen at
+  // the last clock edge out of reset is kept apart and counted as well.
   always @(negedge rst_n)
-    reset_cover.sample(ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame);
+    reset_cover.sample(ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame ||
+                       cover_traffic);
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
@@ -98,6 +104,7 @@
 
       // ingress frames
       if (ingress.tvalid && ingress.tready) cover_in_frame = !ingress.tlast;
+      cover_traffic = ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame;
 
       // ring writes and error responses
       if (memory_bus.awvalid && memory_bus.awready && memory_bus.awid[7:5] == 3'd2)
