@@ -78,14 +78,16 @@ ended when the figures were taken and do not contribute: ``top-target3``,
 ``top-flows20``, ``top-flows20-inorder``, ``top-race-many``,
 ``top-duplicate``, ``top-overlap-full``, ``top-dropmark``, ``top-synblock``,
 ``top-blockburst``, ``top-flood`` and ``top-flood-drop``. The target
-therefore still fails, on the two pbuf tests, on three cover properties
-and on one unlisted bin.
+therefore still fails, on the two pbuf tests and on three cover
+properties.
 
 Lines and branches of the RTL as a whole meet the 90 percent target. 18
 of the 21 cover properties were hit. The three that were not
 (``el_pbuf_free_chk.sv`` lines 203 and 206, ``el_pbuf_rel_chk.sv`` line
 232) belong to checkers bound in the el_pbuf unit test, whose two failing
-tests wrote no data. 150 of the 152 covergroup bins were hit. The figures
+tests wrote no data. 150 of the 152 covergroup bins were hit in the run,
+and the reset under traffic after the sampling fix of section 5, so that
+only the bin listed there is left. The figures
 per unit are given in the following table.
 
 ========== ==================== ========= ==================== =========
@@ -246,13 +248,14 @@ Bin                                                          Reason
                                                              (Known issues, section 1)
 ============================================================ ============================================
 
-One more bin, ``reset_group.traffic_point.under_traffic``, was not hit,
+The bin ``reset_group.traffic_point.under_traffic`` was not hit in the run,
 although ``test-top-reset`` lowers rst_n while the MAC is inside a frame.
-It is not listed, so ``make coverage`` fails on it until it is hit. The
-reset checks of the test passed, so the sampling in ``el_tb_cover.svh`` is
-suspected. In reset m_axis_tvalid is low, and the clock process clears the
-in-frame flag in the time step in which rst_n falls, which may come before
-the sample on the falling edge. The sampling was not changed or rerun.
+In reset m_axis_tvalid is low, and the clock process of ``el_tb_cover.svh``
+cleared the in-frame flag in the time step in which rst_n fell, ahead of
+the sample on the falling edge. The sample now also counts the traffic seen
+at the last clock edge out of reset. The top-level simulator was rebuilt
+with the fix at commit ``c33d19e``, and ``test-top-reset`` passed under
+coverage and hit the bin, merged with the data of section 3.
 
 The two bins formerly listed here were hit: a conflicting segment refused
 under POLICY.EVASION_FWD (``conflicting_refused_forward``, by

@@ -424,12 +424,12 @@ failing.
        ended when the figures were taken (Coverage, section 3). It fails.
        ``test-pbuf-block`` and ``test-pbuf-late`` fail under coverage on
        the handle fill assertion of ``el_pbuf_rel_chk``, three cover
-       properties of the el_pbuf checkers are not hit, and 150 of the 152
+       properties of the el_pbuf checkers are not hit, and 151 of the 152
        bins are hit. The reassembly write error is reached only by the
        known failures ``test-top-writeerr-block`` and
        ``test-top-writeerr-rst`` and is listed in section 5 of the Coverage
-       document. Reset under traffic is not hit although
-       ``test-top-reset`` drives it, and the sampling of the bin is
-       suspected. Matches across segments have no bin. The number of busy
+       document. Reset under traffic was hit only after a sampling fix,
+       with ``test-top-reset`` rerun alone. Matches across segments have no
+       bin. The number of busy
        scan engines and victim buffer take-backs are not visible at the
        ports and have no bin.
