@@ -87,8 +87,8 @@ of the 21 cover properties were hit. The three that were not
 232) belong to checkers bound in the el_pbuf unit test, whose two failing
 tests wrote no data. 150 of the 152 covergroup bins were hit in the run,
 and the reset under traffic after the sampling fix of section 5, so that
-only the bin listed there is left. The figures
-per unit are given in the following table.
+only the bin listed there is left. The figures per unit are given in the
+following table.
 
 ========== ==================== ========= ==================== =========
 Unit       Lines covered        Percent   Branches covered     Percent
