@@ -627,3 +627,11 @@ test-top-reload: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_gen_a/actions.hex \
 	  +limit=4000000
 
 TESTS += top-reload
+
+# a reassembly write error on a held segment whose flow is reset before its gap fills
+.PHONY: test-top-writeerr-rst
+test-top-writeerr-rst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/werrrst.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/werrrst.hex +before1=blockwerr +after2=werror1
+
+TESTS += top-writeerr-rst
+XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr-rst)
