@@ -242,10 +242,11 @@ reason.
 Bin                                                          Reason
 ============================================================ ============================================
 ``axi_error_group.client_point.reassembly_write``            reached only by ``test-top-writeerr-block``
-                                                             and ``test-top-writeerr-rst``, both known
-                                                             failures because the model does not yet
-                                                             follow section 10.3 of the specification
-                                                             (Known issues, section 1)
+                                                             and ``test-top-writeerr-rst``, which were
+                                                             known failures in the run of section 3 and
+                                                             pass since the model follows section 10.3
+                                                             of the specification; not yet measured
+                                                             under coverage
 ============================================================ ============================================
 
 The bin ``reset_group.traffic_point.under_traffic`` was not hit in the run,
@@ -262,8 +263,8 @@ under POLICY.EVASION_FWD (``conflicting_refused_forward``, by
 ``test-top-keepfwd``) and a flow-table write error
 (``flow_table_write``, by ``test-top-writeerr``). Their lines were
 removed. Every bin of the closure tests given below was hit, except the
-reassembly write error of ``test-top-writeerr-block``, which is a known
-failure and does not run under coverage. The following table gives the
+reassembly write error of ``test-top-writeerr-block``, which was a known
+failure at that run and did not run under coverage. The following table gives the
 closure tests and the bins each was written for.
 
 ============================ ======================================================
@@ -287,8 +288,8 @@ test-top-ringerr             ring write error
 test-top-irq                 interrupt above IRQ_THRESHOLD 1, interrupt by
                              IRQ_HOLDOFF
 test-top-writeerr            flow-table write error
-test-top-writeerr-block      reassembly write error (known failure)
-test-top-writeerr-rst        reassembly write error (known failure)
+test-top-writeerr-block      reassembly write error
+test-top-writeerr-rst        reassembly write error
 ============================ ======================================================
 
 6. Merging a partial run

@@ -32,15 +32,6 @@ failing.
        counted RETRANS as the model expects, but their new bytes were
        scanned first, so SCAN_BYTES reads 960 above the model (section 3,
        retransmission ahead of a drop verdict).
-   * - ``test-top-writeerr-rst``
-     - SLVERR on the store of a held segment, then a RST of the flow before
-       its gap fills, so that neither reading releases the segment. The
-       error registers and the records agree with the model, but HELD reads
-       0 where the model counts 1. The model still holds the segment as in
-       the reading of ``test-top-writeerr-block``, and under section 10.3
-       of the specification the segment is never listed. Section 8.5 does
-       not say whether such a hold counts HELD. The test is to be checked
-       again once the model follows section 10.3.
 
 2. Missed or unmeasured targets
 -------------------------------

@@ -634,4 +634,3 @@ test-top-writeerr-rst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/werrrst
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/werrrst.hex +before1=blockwerr +after2=werror1
 
 TESTS += top-writeerr-rst
-XFAIL += $(filter-out $(TB_CLOSURE_PASSING),top-writeerr-rst)
