@@ -3,7 +3,7 @@
 # ============================================================================
 
 RSM_BUILD     := $(BUILD)/rsm
-RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 2 --no-skip-identical \
+RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -Wno-IMPURE -j 2 --no-skip-identical \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 RSM_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
                  dv/checkers/el_lib_bind.sv dv/checkers/el_rsm_chk.sv
@@ -12,12 +12,14 @@ RSM_SOURCES   := $(wildcard rtl/lib/*.v rtl/rsm/*.v) rtl/include/el_rsm_defs.vh 
                  rtl/rsm.f rtl/lib.f mk/rsm.mk
 RSM_RUN       := $(RSM_BUILD)/sim/Vtb_el_rsm +verilator+rand+reset+2
 
-# The testbench's main process becomes one C++ function of 7.5 MB, which gcc
-# takes over nine CPU minutes to compile at -O1. It is built at -O0 instead,
-# in under a minute, and the tests still run in a few seconds each.
+# Verilator inlines every task and function into its caller, which made the
+# testbench's main process one C++ function of 53 MB. The testbench's
+# functions are kept as functions (no_inline_task), and IMPURE is waived:
+# they read and write model state of the testbench module, which only
+# clocked processes read, so no scheduling depends on it.
 $(RSM_BUILD)/sim/Vtb_el_rsm: $(RSM_SOURCES)
 	mkdir -p $(RSM_BUILD)/sim
-	$(RSM_VERILATOR) -MAKEFLAGS OPT_FAST=-O0 --Mdir $(RSM_BUILD)/sim --top-module tb_el_rsm -f rtl/lib.f -f rtl/rsm.f \
+	$(RSM_VERILATOR) --Mdir $(RSM_BUILD)/sim --top-module tb_el_rsm -f rtl/lib.f -f rtl/rsm.f \
 	    $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv
 
 # rsm_test(name, run arguments)

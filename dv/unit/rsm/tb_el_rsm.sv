@@ -229,6 +229,7 @@ module tb_el_rsm;
   int errors = 0;
 
   function automatic void fail(string text);
+    /*verilator no_inline_task*/
     errors++;
     $display("ERROR @%0d: %s", cycle, text);
     if (errors > 10) begin
@@ -238,6 +239,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic bit chance(int percent);
+    /*verilator no_inline_task*/
     return $urandom_range(99) < percent;
   endfunction
 
@@ -302,6 +304,7 @@ module tb_el_rsm;
   int                 free_cells[    $];
 
   function automatic void pb_reset();
+    /*verilator no_inline_task*/
     free_cells.delete();
     for (int i = 0; i < CELLS; i++) begin
       cell_used[i] = 1'b0;
@@ -310,6 +313,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic int pb_store(byte unsigned data[], bit [3:0] port);
+    /*verilator no_inline_task*/
     int cells = (data.size() + 63) / 64;
     int chain[$];
     if (cells > free_cells.size()) begin
@@ -336,6 +340,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void pb_read(int id, output byte unsigned data[]);
+    /*verilator no_inline_task*/
     int at_cell = id;
     data = new[frame_len[id]];
     foreach (data[i]) begin
@@ -345,6 +350,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void pb_free(int id);
+    /*verilator no_inline_task*/
     int at_cell = id;
     int cells = (frame_len[id] + 63) / 64;
     for (int c = 0; c < cells; c++) begin
@@ -398,19 +404,23 @@ module tb_el_rsm;
   // Blocks the pool holds: all, or those below the first initialization
   // burst whose write failed, less the blocks of stack beats given up
   function automatic int usable_blocks();
+    /*verilator no_inline_task*/
     if ((init_fail_burst >= 0) && (128 * init_fail_burst < blocks_cfg)) return 128 * init_fail_burst;
     return blocks_cfg;
   endfunction
 
   function automatic int pool_size();
+    /*verilator no_inline_task*/
     return usable_blocks() - pool_lost;
   endfunction
 
   function automatic bit [EL_SLOT_W-1:0] slot_of(int flow);
+    /*verilator no_inline_task*/
     return EL_SLOT_W'(flow * 37 + 5);
   endfunction
 
   function automatic int dir_count(int flow, int dir);
+    /*verilator no_inline_task*/
     int n = 0;
     foreach (held[flow][i]) if (held[flow][i].dir == dir) n++;
     return n;
@@ -418,11 +428,13 @@ module tb_el_rsm;
 
   // Held entries of one direction in sequence order (kept sorted on insert)
   function automatic bit [31:0] dir_low(int flow, int dir);
+    /*verilator no_inline_task*/
     foreach (held[flow][i]) if (held[flow][i].dir == dir) return held[flow][i].seq;
     return 32'd0;
   endfunction
 
   function automatic bit [EL_PKT_W-1:0] seg_record(Seg s, int id);
+    /*verilator no_inline_task*/
     bit [EL_PKT_W-1:0] pkt = '0;
     pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] = EL_PKT_ID_W'(id);
     pkt[EL_PKT_LEN_LSB+:EL_LEN_W] = EL_LEN_W'(s.len);
@@ -438,6 +450,7 @@ module tb_el_rsm;
 
   function automatic void push_cmd(bit [EL_RSOP_W-1:0] op, bit [EL_PKT_W-1:0] pkt, int flow,
                                    bit [31:0] seq);
+    /*verilator no_inline_task*/
     Cmd c = new;
     c.op   = op;
     c.pkt  = pkt;
@@ -447,6 +460,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void expect_op(bit [EL_FCOP_W-1:0] op, int flow);
+    /*verilator no_inline_task*/
     Expect e = new;
     e.kind = EXP_OP;
     e.op   = op;
@@ -456,18 +470,21 @@ module tb_el_rsm;
 
   // Stream bytes of a direction, so that copies of the same bytes agree
   function automatic byte unsigned stream_byte(int flow, int dir, bit [31:0] seq);
+    /*verilator no_inline_task*/
     bit [31:0] mix = (seq * 32'h9E37_79B1) ^ (32'(flow) << 20) ^ (32'(dir) << 28);
     return 8'(mix ^ (mix >> 13) ^ (mix >> 24));
   endfunction
 
   // Sequence numbers of a segment: payload and FIN
   function automatic int span_of(Seg s);
+    /*verilator no_inline_task*/
     return s.plen + int'(s.flags[EL_TCPF_FIN]);
   endfunction
 
   // Frame with stream payload; one payload byte may differ from the stream
   function automatic Seg make_seg(int flow, int dir, bit [31:0] seq, int plen, int poff,
                                   int corrupt, int flip, int fin = -1);
+    /*verilator no_inline_task*/
     Seg s = new;
     s.dir   = dir;
     s.seq   = seq;
@@ -494,6 +511,7 @@ module tb_el_rsm;
   // a payload byte at or beyond the number of a held FIN
   function automatic void overlap(int flow, Seg s, output bit differ, output bit all_held,
                                   output bit past_fin);
+    /*verilator no_inline_task*/
     differ   = 1'b0;
     past_fin = 1'b0;
     all_held = (span_of(s) != 0);
@@ -530,6 +548,7 @@ module tb_el_rsm;
 
   // Command record with the summary el_tcp sends
   function automatic bit [EL_PKT_W-1:0] command_record(Seg s, int id, int flow);
+    /*verilator no_inline_task*/
     bit [EL_PKT_W-1:0] pkt = seg_record(s, id);
     pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32] = dir_low(flow, s.dir);
     pkt[EL_PKT_AUX_LSB+EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = EL_AUX_COUNT_W'(dir_count(flow, s.dir));
@@ -544,10 +563,12 @@ module tb_el_rsm;
 
   // el_tcp still counts segments of a stale flow, so its commands read no record
   function automatic bit stale_read(int flow);
+    /*verilator no_inline_task*/
     return stale[flow] && ((ghost_count[flow][0] != 0) || (ghost_count[flow][1] != 0));
   endfunction
 
   function automatic int stale_count();
+    /*verilator no_inline_task*/
     int n = 0;
     foreach (stale[f]) n += int'(stale[f]);
     return n;
@@ -556,12 +577,14 @@ module tb_el_rsm;
   // Every stale slot is in use by other flows, so a record of this flow that
   // could not be written could not be kept
   function automatic bit no_room(int flow);
+    /*verilator no_inline_task*/
     return (stale_count() >= EL_RSM_STALE_SLOTS) && !stale[flow];
   endfunction
 
   // A record that cannot be written is undefined in DRAM: every block it
   // lists, and the block of a failed hold, leaves the pool
   function automatic void give_up_record(int flow, bit hold_block);
+    /*verilator no_inline_task*/
     if (no_room(flow)) fail($sformatf("model gives up the record of flow %0d without a slot", flow));
     for (int d = 0; d < 2; d++) begin
       ghost_count[flow][d] = dir_count(flow, d);
@@ -577,6 +600,7 @@ module tb_el_rsm;
   // Refusal or answer of a command that reads no record: the command's own summary
   function automatic void expect_unread(int kind, bit [EL_PKT_W-1:0] pkt, int flow,
                                         bit conflict = 0);
+    /*verilator no_inline_task*/
     Expect e = new;
     e.kind = kind;
     e.flow = flow;
@@ -593,6 +617,7 @@ module tb_el_rsm;
 
   // Release end without a frame: nothing held after an error
   function automatic void expect_void_error(int flow, int dir, bit [31:0] seq);
+    /*verilator no_inline_task*/
     Expect e = new;
     e.kind = EXP_VOID;
     e.flow = flow;
@@ -607,6 +632,7 @@ module tb_el_rsm;
   // Answer record: the command's record with a new type and the summary
   function automatic void expect_answer(int kind, bit [EL_PKT_W-1:0] pkt, int flow, int dir,
                                         bit conflict, bit past_fin = 0, bit failed = 0);
+    /*verilator no_inline_task*/
     Expect e = new;
     e.kind = kind;
     e.flow = flow;
@@ -630,6 +656,7 @@ module tb_el_rsm;
   function automatic void gen_hold(int flow, int dir, bit [31:0] seq, int plen, int poff,
                                    int corrupt = 0, int flip = -1, bit keep = 0, int fin = -1,
                                    int fails = FAIL_NONE);
+    /*verilator no_inline_task*/
     Seg s = make_seg(flow, dir, seq, plen, poff, corrupt, flip, fin);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
@@ -753,6 +780,7 @@ module tb_el_rsm;
   // RELEASE with COMPARE: an in-order frame from first to end that runs into held bytes
   function automatic void gen_compare(int flow, int dir, bit [31:0] first, int plen,
                                       int corrupt = 0, int flip = -1, bit fails = 0);
+    /*verilator no_inline_task*/
     Seg s = make_seg(flow, dir, first, plen, frame_poff(), corrupt, flip);
     bit [EL_PKT_W-1:0] pkt;
     bit differ;
@@ -785,6 +813,7 @@ module tb_el_rsm;
   // RELEASE, SKIP and FREE of one direction
   function automatic void gen_release(bit [EL_RSOP_W-1:0] op, int flow, int dir, bit [31:0] seq,
                                       int fails = FAIL_NONE);
+    /*verilator no_inline_task*/
     Seg take[$];
     Seg keep[$];
     bit [31:0] expect_seq = seq;
@@ -894,6 +923,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void model_reset();
+    /*verilator no_inline_task*/
     for (int f = 0; f < MAX_FLOWS; f++) begin
       held[f].delete();
       stale[f] = 1'b0;
@@ -947,6 +977,7 @@ module tb_el_rsm;
 
   // Lost record: no frame, the direction, the sequence span, the lost mark and the summary
   function automatic void check_lost(bit [EL_PKT_W-1:0] pkt, int flow, Expect e);
+    /*verilator no_inline_task*/
     bit [EL_PKT_W-1:0] want = '0;
     want[EL_PKT_DIR_LSB] = e.seg.dir[0];
     want[EL_PKT_PLEN_LSB+:EL_LEN_W] = EL_LEN_W'(e.seg.plen);
@@ -960,6 +991,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow);
+    /*verilator no_inline_task*/
     Expect e;
     bit [2:0] ptype = pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
     if (exp_out.size() == 0) begin
@@ -1029,6 +1061,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void check_op(bit [EL_FCOP_W-1:0] op, int flow);
+    /*verilator no_inline_task*/
     Expect e;
     if ((exp_out.size() == 0) || (exp_out[0].kind != EXP_OP)) begin
       fail($sformatf("unexpected pin operation %0d", op));
@@ -1396,20 +1429,24 @@ module tb_el_rsm;
   endtask
 
   function automatic bit [31:0] unit_seq(int flow, int dir, int k);
+    /*verilator no_inline_task*/
     return next_seq[flow][dir] + 32'(k * unit_len[flow]);
   endfunction
 
   function automatic int frame_poff();
+    /*verilator no_inline_task*/
     return $urandom_range(120, 14);
   endfunction
 
   function automatic bit has_seq(int flow, int dir, bit [31:0] seq);
+    /*verilator no_inline_task*/
     foreach (held[flow][i]) if ((held[flow][i].dir == dir) && (held[flow][i].seq == seq)) return 1;
     return 0;
   endfunction
 
   // One random command chosen from the model state
   function automatic void gen_random();
+    /*verilator no_inline_task*/
     int flow = $urandom_range(flows - 1);
     int dir = $urandom_range(1);
     int pick = $urandom_range(99);
@@ -1459,6 +1496,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void gen_free_all();
+    /*verilator no_inline_task*/
     for (int f = 0; f < MAX_FLOWS; f++) begin
       for (int d = 0; d < 2; d++) begin
         if (dir_count(f, d) != 0) gen_release(EL_RSOP_FREE, f, d, next_seq[f][d]);
@@ -1467,6 +1505,7 @@ module tb_el_rsm;
   endfunction
 
   function automatic void gen_directed();
+    /*verilator no_inline_task*/
     case (mode)
       MODE_ORDER: begin
         unit_len[0] = 1000;
