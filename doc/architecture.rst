@@ -492,7 +492,7 @@ patched by leaves in all four states at once, so it stays in flops. The
 predecessor of each slot is compared with the slot released in the cycle,
 which a RAM port cannot serve. A slot that waits for none holds its own
 number, so the array is 2,048 bits.
-=======
+
 3.8 Release of held segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
