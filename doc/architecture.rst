@@ -561,6 +561,126 @@ filled, so the rest of the trace must be scanned at about 13 byte scans a
 cycle to meet that limit. The measured figure is listed under release
 throughput in the known issues.
 
+3.9 Area
+~~~~~~~~
+
+The area budget of a unit is the cell area that synthesis may give it,
+macros included. It is the sum of the outlines of the macros that its
+RAMs map to, the area of its flops and an allowance for its logic. Every figure is worked
+from the storage that this document, the unit sections and the include
+files give, not from a synthesis run. Buffers that placement, clock tree
+synthesis and hold repair add are outside the budget.
+
+The macros that the units use are listed in the following table. Their
+areas are the outlines of the SIZE lines in the platform's LEF views.
+
+====================== ============= ==========
+Macro                  Outline (um)  Area (um2)
+====================== ============= ==========
+``fakeram7_256x256``   33.25 x 84.0     2,793.0
+``fakeram7_2048x39``   20.33 x 166.6    3,387.0
+``fakeregfile_128x64`` 8.36 x 33.6        280.9
+``fakeregfile_64x64``  8.36 x 28.0        234.1
+====================== ============= ==========
+
+Every RAM above 2 Kbit maps to macros by the rules of the RAM wrappers
+(shared building blocks, section 5.2), and an ``el_fifo_sram`` counts as a
+1R1W RAM of its depth. The RAMs of each unit are listed in the following
+table, where a copy is one wrapper instance. el_evq and the port logic of
+el_top have none.
+
+========= ===================== ============ ====== ====================== ======
+Unit      RAM                   Words x bits Copies Macro                  Macros
+========= ===================== ============ ====== ====================== ======
+el_prs    record queue          8 x 378           1 ``fakeregfile_64x64``       6
+el_fkey   key and record delay  8 x 421           1 ``fakeregfile_64x64``       7
+el_fcache tag set words         512 x 360         1 ``fakeregfile_128x64``     24
+el_fcache keys                  512 x 297         4 ``fakeregfile_128x64``     80
+el_fcache context banks         512 x 512         4 ``fakeram7_256x256``       16
+el_fcache miss-entry keys       32 x 343          1 ``fakeregfile_64x64``       6
+el_fcache fill data             32 x 512          1 ``fakeregfile_64x64``       8
+el_fcache victim keys and slots 24 x 322          1 ``fakeregfile_64x64``       6
+el_fcache victim data           24 x 512          1 ``fakeregfile_64x64``       8
+el_fcache wait-list records     128 x 167         1 ``fakeregfile_128x64``      3
+el_fcache hold timers           2,048 x 66        1 ``fakeregfile_128x64``     32
+el_fcache table request queue   72 x 430          1 ``fakeregfile_128x64``      7
+el_ftbl   operation keys        32 x 297          2 ``fakeregfile_64x64``      10
+el_ftbl   write-back contexts   32 x 256          2 ``fakeregfile_64x64``       8
+el_ftbl   signature blocks      64 x 256          1 ``fakeregfile_64x64``       4
+el_ftbl   response contexts     32 x 256          2 ``fakeregfile_64x64``       8
+el_ftbl   kick-out blocks       32 x 256          2 ``fakeregfile_64x64``       8
+el_ftbl   kick-out links        32 x 71           1 ``fakeregfile_64x64``       2
+el_tcp    command queue         64 x 240          1 ``fakeregfile_64x64``       4
+el_tcp    park tails            28 x 98           1 ``fakeregfile_64x64``       2
+el_rsm    data buffer           32 x 256          1 ``fakeregfile_64x64``       4
+el_rsm    frame store           32 x 256          2 ``fakeregfile_64x64``       8
+el_pbuf   data banks            256 x 256        16 ``fakeram7_256x256``       16
+el_pbuf   link table            2,048 x 11        1 ``fakeram7_2048x39``        1
+el_pbuf   free list             2,048 x 11        1 ``fakeram7_2048x39``        1
+el_pbuf   frame information     2,048 x 16        1 ``fakeram7_2048x39``        1
+el_pbuf   next packet           2,048 x 11        1 ``fakeram7_2048x39``        1
+el_pbuf   flow queues           2,048 x 13        1 ``fakeregfile_128x64``     16
+el_pbuf   packet state          2,048 x 17        1 ``fakeregfile_128x64``     16
+el_pbuf   retransmissions       2,048 x 5         1 ``fakeregfile_128x64``     16
+el_pbuf   drop bits             2,048 x 2         1 ``fakeregfile_128x64``     16
+el_disp   binding table         128 x 400         1 ``fakeregfile_128x64``      7
+el_disp   range queue           128 x 99          1 ``fakeregfile_128x64``      2
+el_disp   slot table            256 x 90          1 ``fakeregfile_128x64``      4
+el_disp   slot lengths          256 x 12          1 ``fakeregfile_128x64``      2
+el_disp   stream keys           16 x 224          1 ``fakeregfile_64x64``       4
+el_dfa    rule memory           256 x 256        64 ``fakeram7_256x256``       64
+el_dfa    root stores           64 x 256         16 ``fakeregfile_64x64``      64
+el_act    action table          128 x 256         1 ``fakeram7_256x256``        1
+el_act    head table            2,048 x 9         1 ``fakeram7_2048x39``        1
+el_act    block epochs          2,048 x 8         1 ``fakeram7_2048x39``        1
+el_act    report pool           260 x 213         1 ``fakeregfile_128x64``     12
+el_csr    DMA read buffer       32 x 257          1 ``fakeregfile_64x64``       5
+========= ===================== ============ ====== ====================== ======
+
+A flop is counted at the area of ``DFFHQNx1_ASAP7_75t_R``, 1.08 x 0.27 um
+or 0.2916 um2. The flop bits of a unit are its flop arrays from section 2
+and its unit section, each flop FIFO at its depth times its record width,
+and each pipeline stage at the widths of the records it holds. Arrays and
+FIFOs make up about 86% of the block's flop bits, and the pipeline stages
+the rest. The bits of each unit are rounded to hundreds. A flop with
+asynchronous reset is ``DFFASRHQNx1_ASAP7_75t_R`` of 0.379 um2, and the
+logic allowance covers the difference for the control state.
+
+The logic allowance is three times the flop area for a control unit and
+twice the flop area for a datapath unit. A control unit compares, picks
+and forwards on most of its flops in every cycle, while most flops of a
+datapath unit hold bytes that pass through muxes, adders and hash or
+checksum trees of a few levels. el_prs, el_fkey, el_pbuf and el_dfa are the
+datapath units. The other units are control units, and so is the port
+logic of el_top, which is the AXI arbiter and the reset synchronizer.
+
+The budget of each unit and of the block is given in the following table.
+
+========= ====== =========== ========= ========== =========== ============
+Unit      Macros Macro (um2) Flop bits Flop (um2) Logic (um2) Budget (um2)
+========= ====== =========== ========= ========== =========== ============
+el_prs         6       1,404     5,100      1,487       2,974        5,865
+el_fkey        7       1,639     3,000        875       1,750        4,264
+el_fcache    190      92,253    24,500      7,144      21,433      120,830
+el_ftbl       40       9,363    12,300      3,587      10,760       23,710
+el_tcp         6       1,404     9,700      2,829       8,486       12,719
+el_rsm        12       2,809     3,300        962       2,887        6,658
+el_pbuf       84      76,213     7,400      2,158       4,316       82,687
+el_disp       19       5,150    11,500      3,353      10,060       18,563
+el_dfa       128     193,733   239,800     69,926     139,851      403,510
+el_act        15      12,938     4,700      1,371       4,112       18,421
+el_evq         0           0       400        117         350          467
+el_csr         5       1,170     3,900      1,137       3,412        5,719
+el_top         0           0     1,300        379       1,137        1,516
+Block        512     398,076   326,900     95,325     211,528      704,929
+========= ====== =========== ========= ========== =========== ============
+
+Macros are 56% of the block budget and flops 14%. el_dfa takes 57% of the
+block, and its transition sets and start flags hold 147,456 flop bits,
+43,000 um2. The four 1R1W tables of el_pbuf hold 2 to 17 bits an entry and
+take 64 register-file macros, 17,977 um2, because the register-file macro
+is 128 words deep. The cost of two of them is listed in the known issues.
+
 4. Ordering and ownership
 -------------------------
 
