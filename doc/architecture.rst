@@ -81,7 +81,7 @@ el_disp  staging registers     16 x 172   each drives its own engine's job port 
 el_pbuf  ingress beat queue    8 x 149    beats from el_prs in front of the writer
 el_pbuf  egress word buffer    4 x 279    words between bank reads and m_axis
 el_pbuf  re-injection queue    2 x 267    words from el_rsm in front of the writer
-el_act   result queue          4 x 283    finished packets for the verdict sequencer
+el_act   result queue          4 x 293    finished packets for the verdict sequencer
 el_act   group flags           260 x 1    report groups in use; each allocation picks the
                                           lowest clear flag of all 260 in one cycle
 ======== ===================== ========== ===============================================
@@ -501,7 +501,7 @@ one context there. A context issues at most once every three cycles, so a
 flow scanned with two DFAs takes at most 0.67 byte scans a cycle, where a
 byte scan is one byte through one DFA, and an engine runs at its full rate
 only with two such flows. el_disp builds jobs in range order, and a range
-waits at its intake while its engine's window of four jobs is full.
+waits at its intake while the region of its engine holds eight ranges.
 Segments of one flow that reach el_disp back to back therefore hold up the
 ranges of every other flow. The release path is sized so that many flows
 release at once and their segments reach el_disp interleaved. el_tcp parks

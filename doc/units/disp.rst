@@ -64,7 +64,7 @@ packet's done record goes to el_act. A slot is free
 while its used bit is clear, and the next free slot is found from the used
 bits by a find-first tree in two registered stages (section 2). The done fields
 (packet id, flow, direction, generation, slot, first sequence number and
-the connection epoch of the first range) wait in a 256 x 89 slot table. A frame that
+the connection epoch of the first range) wait in a 256 x 90 slot table. A frame that
 overlapped held bytes sends its tail range only after the ranges of the
 re-injected segments and of other flows, so a packet whose range came
 without ``last`` keeps its slot in a table of open packets, looked up by

@@ -46,7 +46,7 @@ Kbit is an ``el_ram_sp`` or ``el_ram_1r1w``. The owner entries are flops
 =====================  ===========================  ========================
 Array                  Size                         Wrapper
 =====================  ===========================  ========================
-Tag set words          512 x 356 bits               ``el_ram_1r1w``
+Tag set words          512 x 360 bits               ``el_ram_1r1w``
 Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
 Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
