@@ -121,6 +121,7 @@ module el_pbuf_dispatch (
   wire [         EL_FLOW_W-1:0] disp_fill_flow;
   wire [$clog2(EL_PBUF_FILL_DEPTH+1)-1:0] disp_fill_count;
   wire                          disp_fill_pop;
+  reg                           disp_init_done;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                          disp_fill_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -143,7 +144,6 @@ module el_pbuf_dispatch (
   // Fills before the end of the clear need no write
   assign disp_fill_waiting = disp_fill_valid;
 
-  reg                     disp_init_done;
   reg [    EL_FLOW_W-1:0] disp_init_flow;
   wire [EL_PBUF_RD_W-1:0] disp_drops_rdata;
   reg                     disp_drops_last_valid;
