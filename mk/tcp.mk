@@ -26,6 +26,7 @@ endef
 $(eval $(call tcp_test,directed,3))
 $(eval $(call tcp_test,cases,5))
 $(eval $(call tcp_test,marks,47))
+$(eval $(call tcp_test,epoch,53))
 $(eval $(call tcp_test,burst,7))
 $(eval $(call tcp_test,random,11))
 $(eval $(call tcp_test,error,13))

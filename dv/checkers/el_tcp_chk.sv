@@ -73,7 +73,11 @@ module el_tcp_chk (
     input logic [EL_TCP_PARKS-1:0]  park_valid,
     input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow,
     input logic [EL_TCP_PARKS-1:0]  pin_valid,
-    input logic [EL_TCP_PARK_W:0]   divert_count
+    input logic [EL_TCP_PARK_W:0]   divert_count,
+    input logic                     out_push,
+    input logic                     out_ctx_write,
+    input logic                     out_ranges,
+    input logic                     range_pop
 );
 
   // ==========================================================================
@@ -179,6 +183,39 @@ module el_tcp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       packet_entries + $countones(packet_stages) <= EL_TCP_SHARED)
   else $error("el_tcp_chk: packet records claim more than the shared entries");
+
+  // ==========================================================================
+  // Context writes ahead of ranges
+  // ==========================================================================
+  // Each queued range entry keeps the count of context writes queued at or
+  // before it. A range handed to el_disp while one of those writes has not
+  // been granted could be scanned and dropped before its epoch is stored.
+  longint unsigned writes_queued;
+  longint unsigned writes_granted;
+  longint unsigned range_owed[$];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_queued  <= 0;
+      writes_granted <= 0;
+      range_owed.delete();
+    end else begin
+      if (out_push && out_ctx_write) writes_queued <= writes_queued + 1;
+      if (fc_ctx_valid && fc_ctx_ready) writes_granted <= writes_granted + 1;
+      if (range_pop && range_owed.size() != 0) void'(range_owed.pop_front());
+      if (out_push && out_ranges)
+        range_owed.push_back(writes_queued + longint'(out_ctx_write));
+    end
+  end
+
+  logic range_early;
+  always_comb begin
+    range_early = 1'b0;
+    if (disp_valid && disp_ready)
+      range_early = (range_owed.size() == 0) || (range_owed[0] > writes_granted);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !range_early)
+  else $error("el_tcp_chk: range handed over before the context write queued ahead of it");
 
   // ==========================================================================
   // Park entries
@@ -344,5 +381,9 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .park_valid   (u_park.park_valid),
     .park_flow    (park_flow),
     .pin_valid    (pin_valid),
-    .divert_count (divert_count)
+    .divert_count (divert_count),
+    .out_push     (u_out.push),
+    .out_ctx_write(u_out.ctx_write),
+    .out_ranges   (u_out.need_ds),
+    .range_pop    (u_out.dsq_pop)
 );

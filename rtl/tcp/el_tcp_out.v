@@ -298,7 +298,9 @@ module el_tcp_out (
   wire dsq_has1 = dsq_out[EL_TCP_DSQ_W-2];
   wire dsq_on1 = dsq_second || !dsq_has0;
   wire dsq_marked_out;
-  wire dsq_gate_open = !dsq_marked_out || (pbq_credits != {EL_TCP_QUEUE_CNT_W{1'b0}});
+  wire dsq_writes_done;
+  wire dsq_gate_open = (!dsq_marked_out || (pbq_credits != {EL_TCP_QUEUE_CNT_W{1'b0}})) &&
+      dsq_writes_done;
   wire dsq_pop = dsq_out_valid && dsq_gate_open && disp_ready && (dsq_on1 || !dsq_has1);
   el_fifo #(
       .WIDTH(EL_TCP_DSQ_W),
@@ -347,6 +349,58 @@ module el_tcp_out (
       pbq_credits <= pbq_credits + {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_add} -
                         {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, pbq_credit_use};
   end
+
+  // Write gate
+  // el_fcache discards a drop record whose epoch differs from the stored
+  // one, so the context write that carries a new epoch must be in the bank
+  // before the drop record of any range of that epoch. A range entry
+  // therefore keeps the number of context writes queued at or before it,
+  // and leaves only once all of them have been granted. A grant on the
+  // context port puts the write in the bank ahead of every later access.
+  wire fcq_ctx_push = push && ctx_write;
+  wire fcq_ctx_grant = fc_ctx_valid && fc_ctx_ready;
+  reg [EL_TCP_QUEUE_CNT_W-1:0] ctx_open;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] ctx_open_next = ctx_open +
+      {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, fcq_ctx_push} -
+      {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, fcq_ctx_grant};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctx_open <= {EL_TCP_QUEUE_CNT_W{1'b0}};
+    else ctx_open <= ctx_open_next;
+  end
+
+  // writes still owed per range entry, head first
+  reg [EL_TCP_QUEUE_CNT_W-1:0] range_writes[0:EL_TCP_QUEUE-1];
+  wire dsq_push = push && need_ds;
+  wire [EL_TCP_QUEUE_CNT_W-1:0] dsq_push_index = dsq_count -
+      {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, dsq_pop};
+
+  genvar ri;
+  generate
+    for (ri = 0; ri < EL_TCP_QUEUE; ri = ri + 1) begin : g_range_writes
+      localparam [EL_TCP_QUEUE_CNT_W-1:0] ENTRY = ri;
+      wire [EL_TCP_QUEUE_CNT_W-1:0] shifted;
+      if (ri + 1 < EL_TCP_QUEUE) begin : g_shift
+        assign shifted = dsq_pop ? range_writes[ri+1] : range_writes[ri];
+      end else begin : g_last
+        assign shifted = dsq_pop ? {EL_TCP_QUEUE_CNT_W{1'b0}} : range_writes[ri];
+      end
+      wire shifted_owed = (shifted != {EL_TCP_QUEUE_CNT_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          range_writes[ri] <= {EL_TCP_QUEUE_CNT_W{1'b0}};
+        end else if (dsq_push && (dsq_push_index == ENTRY)) begin
+          range_writes[ri] <= ctx_open_next;
+        end else begin
+          range_writes[ri] <= shifted -
+              {{(EL_TCP_QUEUE_CNT_W - 1) {1'b0}}, shifted_owed && fcq_ctx_grant};
+        end
+      end
+    end
+  endgenerate
+
+  assign dsq_writes_done = (range_writes[0] == {EL_TCP_QUEUE_CNT_W{1'b0}});
 
   // Ranges queued per generation slot
   // A flow leaves its slot's live count when its last record is pushed here,

@@ -365,9 +365,13 @@ module tb_el_tcp;
     forward_write(rsm_shown, flow, mask, data);
   endfunction
 
+  // The context port can be held back, as el_fcache's bank arbitration and
+  // the operations queued ahead of a write in el_tcp can hold it.
+  bit ctx_hold = 0;
+
   // context writes and operations
   always @(posedge clk) begin
-    fc_ctx_ready <= ($urandom_range(99) < ready_percent);
+    fc_ctx_ready <= !ctx_hold && ($urandom_range(99) < ready_percent);
     // The flow cache takes operations at once: the side lane relies on a prompt park.
     fc_op_ready  <= 1'b1;
     while (writes_on_way.size() != 0 && writes_on_way[0].due <= cycle) begin
@@ -667,6 +671,7 @@ module tb_el_tcp;
     end
     if (rst_n && disp_valid && disp_ready) begin
       observe_range(disp_rng);
+      act_take_range(disp_rng);
       if (!gen_queued[disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W]]) begin
         $display("ERROR: range of slot %0d handed over while gen_queued is %b",
                  disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W], gen_queued);
@@ -680,6 +685,75 @@ module tb_el_tcp;
       for (int c = 0; c < 7; c++) if (cnt_inc[c]) counts_seen[c]++;
       if (gen_inc_valid) gen_live[gen_inc_gen]++;
       if (gen_dec_valid) gen_live[gen_dec_gen]--;
+    end
+  end
+
+  // ==========================================================================
+  // Drop-record stub
+  // ==========================================================================
+  // For act_flow, every range with bytes is scanned and dropped: a drop
+  // record with the range's epoch and first sequence number reaches the
+  // store act_delay cycles after el_disp took the range, and is applied by
+  // el_fcache's rules (epoch compare, earliest mark kept). The model takes
+  // the mark as the specification requires, whatever the store did.
+  typedef struct {
+    int due;
+    int flow;
+    bit dir;
+    logic [7:0] epoch;
+    logic [31:0] seq;
+  } drop_record_t;
+  int act_flow = -1;
+  int act_delay = 8;
+  int act_applied = 0;
+  int act_discarded = 0;
+  drop_record_t act_pending[$];
+
+  function automatic void act_take_range(logic [EL_RNG_W-1:0] r);
+    drop_record_t d;
+    if (int'(r[EL_RNG_FLOW_LSB+:EL_FLOW_W]) != act_flow) return;
+    if (r[EL_RNG_LEN_LSB+:EL_LEN_W] == '0) return;
+    d.due = cycle + act_delay;
+    d.flow = act_flow;
+    d.dir = r[EL_RNG_DIR_LSB];
+    d.epoch = 8'(r[EL_RNG_EPOCH_LSB+:EL_EPOCH_W]);
+    d.seq = r[EL_RNG_SEQ_LSB+:32];
+    act_pending.push_back(d);
+  endfunction
+
+  function automatic void act_apply(drop_record_t d);
+    logic [EL_CTX_MASK_W-1:0] mask;
+    logic [EL_CTX_W-1:0] data;
+    logic [31:0] stored_seq;
+    int seq_lsb;
+    int rule_bit;
+    bit marked;
+    mark_drop(d.flow, d.dir, d.seq);
+    if (ctx_store[d.flow][EL_CTX_EPOCH_LSB+:8] != d.epoch) begin
+      act_discarded++;
+      return;
+    end
+    act_applied++;
+    seq_lsb = d.dir ? EL_CTX_DROPSEQ1_LSB : EL_CTX_DROPSEQ0_LSB;
+    rule_bit = d.dir ? EL_TCP_CTXA_DROPV1 : EL_TCP_CTXA_DROPV0;
+    stored_seq = ctx_store[d.flow][seq_lsb+:32];
+    marked = ctx_store[d.flow][EL_CTX_ACT_LSB+rule_bit] ||
+        ctx_store[d.flow][(d.dir ? EL_CTX_TCP1_LSB : EL_CTX_TCP0_LSB)+EL_TCPS_DROPV];
+    mask = '0;
+    data = ctx_store[d.flow];
+    mask[EL_CTX_ACT_LSB/8] = 1'b1;
+    data[EL_CTX_ACT_LSB+rule_bit] = 1'b1;
+    if (!marked || after(stored_seq, d.seq)) begin
+      for (int b = 0; b < 4; b++) mask[seq_lsb/8+b] = 1'b1;
+      data[seq_lsb+:32] = d.seq;
+    end
+    store_write(d.flow, mask, data);
+  endfunction
+
+  always @(posedge clk) begin
+    while (act_pending.size() != 0 && act_pending[0].due <= cycle) begin
+      act_apply(act_pending[0]);
+      void'(act_pending.pop_front());
     end
   end
 
@@ -1417,7 +1491,7 @@ module tb_el_tcp;
       @(posedge clk);
       if (idle && arrivals.size() == 0 && priority_q.size() == 0 && deliveries.size() == 0 &&
           rsm_deliveries.size() == 0 && !presented && !rsm_presented &&
-          writes_on_way.size() == 0) quiet++;
+          writes_on_way.size() == 0 && act_pending.size() == 0) quiet++;
       else quiet = 0;
     end
   endtask
@@ -2317,6 +2391,52 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Drop record of a new connection against its epoch write
+  // ==========================================================================
+  // A SYN starts a new connection while the context port is held for 300
+  // cycles. The first range of the new epoch, the SYN's payload in round 0
+  // and the frame right behind a SYN without payload in round 1, is
+  // scanned and dropped at once. Its drop record must find the new epoch
+  // in the store, so the retransmission of the dropped bytes is dropped.
+  task automatic run_epoch();
+    int f;
+    int retrans_id;
+    int applied_before;
+    logic [7:0] epoch_before;
+    for (int round = 0; round < 2; round++) begin
+      f = 18 + round;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 32'd100, 100, F_ACK));
+      void'(send(f, 1, 32'd1, 50, F_ACK));
+      wait_idle();
+      epoch_before = ctx_store[f][EL_CTX_EPOCH_LSB+:8];
+      applied_before = act_applied;
+      ready_percent = 100;
+      act_flow = f;
+      ctx_hold = 1;
+      if (round == 0) begin
+        void'(send(f, 0, 32'd5000, 100, F_SYN));
+      end else begin
+        void'(send(f, 0, 32'd5000, 0, F_SYN));
+        void'(send(f, 0, 32'd5001, 100, F_ACK));
+      end
+      repeat (300) @(posedge clk);
+      expect_true(ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before,
+                  "new epoch still held at the context port");
+      ctx_hold = 0;
+      wait_idle();
+      act_flow = -1;
+      expect_true(ctx_store[f][EL_CTX_EPOCH_LSB+:8] == epoch_before + 8'd1, "new epoch stored");
+      expect_true(act_applied == applied_before + 1, "drop record applied in the new epoch");
+      expect_true(act_discarded == 0, "no drop record discarded");
+      retrans_id = send(f, 0, 32'd5001, 100, F_ACK);
+      wait_idle();
+      expect_true(!forwarded(retrans_id, f, 0), "retransmission of the dropped bytes dropped");
+      ready_percent = 70;
+    end
+  endtask
+
+  // ==========================================================================
   // Back-to-back packets of one flow, then random traffic
   // ==========================================================================
   task automatic run_burst();
@@ -2529,6 +2649,7 @@ module tb_el_tcp;
       "directed": run_directed();
       "cases": run_cases();
       "marks": run_marks();
+      "epoch": run_epoch();
       "burst": run_burst();
       "random": run_random(2, 1500);
       "release": run_release(FLOWS);
