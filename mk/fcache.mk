@@ -9,15 +9,16 @@ FCACHE_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -j 3 --no-skip
 FCACHE_SOURCES   := $(wildcard rtl/lib/*.v rtl/fcache/*.v dv/unit/fcache/*) \
                     rtl/include/el_fcache_defs.vh rtl/include/el_ftbl_defs.vh \
                     rtl/include/el_defs.vh dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
-                    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv rtl/fcache.f \
-                    rtl/lib.f mk/fcache.mk
+                    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv \
+                    dv/checkers/el_fcache_epoch_chk.sv rtl/fcache.f rtl/lib.f mk/fcache.mk
 FCACHE_RUN       := $(FCACHE_BUILD)/sim/Vtb_el_fcache +verilator+rand+reset+2
 
 $(FCACHE_BUILD)/sim/Vtb_el_fcache: $(FCACHE_SOURCES)
 	mkdir -p $(FCACHE_BUILD)/sim
 	$(FCACHE_VERILATOR) --Mdir $(FCACHE_BUILD)/sim --top-module tb_el_fcache -f rtl/lib.f \
 	    -f rtl/fcache.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
-	    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv dv/unit/fcache/tb_el_fcache.sv
+	    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv dv/checkers/el_fcache_epoch_chk.sv \
+	    dv/unit/fcache/tb_el_fcache.sv
 
 # fcache_test(name, run arguments)
 define fcache_test
