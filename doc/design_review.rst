@@ -392,3 +392,8 @@ The table gives each case, what was built and the tests that cover it.
      - major
      - Partly fixed. The clearing write is tried again, up to four attempts. After four failures the entry stays until the sweep ages it, within 191 epochs of its age (el_ftbl unit document, section 5), and the case is listed in the known issues ("el_ftbl double faults").
      - ``test-ftbl-clear-retry``
+   * - U7
+     - A SYN starts a new connection while el_tcp's context write of the new epoch waits in its queue, behind an operation or a busy bank, and the SYN's payload, or the next frame of the new connection, is scanned and dropped at once. The drop record reaches the bank ahead of the write, is discarded for the old epoch there, and a retransmission of the dropped bytes is forwarded unscanned. The range queue waited only for the frame's packet-buffer record.
+     - critical
+     - Fixed. A range leaves el_tcp only after every context write queued at or before its record has been granted on el_fcache's context port, and a grant puts the write in the bank ahead of every later access (el_tcp unit document, section 4.1). el_tcp_chk asserts the order at the port, and el_fcache_epoch_chk asserts that no drop record finds the epoch before its own in the bank.
+     - ``test-tcp-epoch`` (both records discarded and both retransmissions forwarded without the wait), ``test-top-epoch``, ``test-top-synpending``, ``test-top-retxdrop``

@@ -332,22 +332,6 @@ failing.
        DFAs, is the next limit. The figure was measured before el_disp's range
        queues were merged, and ``make test-top-reserve-rate`` checks it
        (section 1).
-   * - Drop record before the epoch write
-     - A drop record of el_act carries the connection epoch of its frame,
-       and el_fcache discards a record whose epoch differs from the
-       context's (``doc/units/act.rst``, section 4). For the first frames of
-       a new connection, the SYN dropped behind a block included, the record
-       is applied only if el_tcp's write of the new epoch reached the bank
-       before it. That write leaves el_tcp when the SYN is dispatched, ahead
-       of the SYN's range, and the record follows the scan of the range.
-       ``test-top-epoch`` and ``test-top-synpending`` pass, but nothing in
-       el_fcache enforces the order. A record that lost the race would leave
-       its bytes unmarked, and a retransmission of them would be forwarded
-       unscanned. The drop bits of el_pbuf (next row) still drop it while
-       the flow keeps its handle, but not after an eviction and a new fill
-       of the handle. In el_tcp the range queue waits only for the frame's
-       packet-buffer record, not for the context write, so the write can
-       still be queued when the range leaves.
    * - Retransmission ahead of a drop verdict
      - A drop mark reaches the context with the drop record, just before the
        frame's verdict. A retransmission that flow tracking classifies

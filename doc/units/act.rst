@@ -171,7 +171,10 @@ record carries it to el_act and on in the drop record. When a SYN starts a
 new connection while a frame of the old one is still being scanned, the
 drop or block decided for that frame is discarded by the epoch compare if
 el_tcp's write of the new epoch is in the bank first, and cleared by that
-write otherwise. The frame's own verdict is unaffected. The epoch is 8 bits,
+write otherwise. The frame's own verdict is unaffected. A drop record of the
+new connection always finds its epoch in the bank, because el_tcp hands a
+range to el_disp only after the context write that carries the range's
+epoch has been granted (el_tcp unit document, section 4.1). The epoch is 8 bits,
 so a record would be applied to a connection exactly 256 epochs younger,
 which needs 256 SYNs of one 5-tuple during the scan of one frame.
 

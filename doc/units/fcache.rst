@@ -597,6 +597,13 @@ port. The lookups leave at the rate they are offered in both designs. The
 victim buffer was enlarged and before the holding register was added, and
 that run fails the check.
 
+The checker ``el_fcache_epoch_chk`` is bound to the context store in the
+unit and top-level builds. It asserts that no drop record finds in the bank
+the epoch just before its own, which would mean that the record overtook
+el_tcp's write of its epoch (el_tcp unit document, section 4.1). The unit
+testbench ties the record mode low, so the assertion is exercised only at
+the top level.
+
 The tests were run with several seeds each. AXI errors and a probe of every
 owner state are not tested. The exclusive ownership of a flow context is
 also checked formally on a reduced instance, to a bounded depth that

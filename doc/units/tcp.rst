@@ -246,6 +246,48 @@ el_fcache while el_tcp holds packet records back (section 5.5), so el_fcache
 merges every context write that reaches the bank into the records it has
 queued, and only writes still on their way from el_tcp are missing.
 
+4.1 Write order ahead of ranges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A drop record of el_act carries the connection epoch of its frame, and
+el_fcache discards a record whose epoch differs from the stored one
+(el_act unit document, section 4). A range is therefore handed to el_disp
+only after every context write that el_tcp_out queued at or before the
+range's record has been granted on el_fcache's context port. That includes
+the write of a SYN that starts a new connection, with its epoch, its cleared
+ACT byte and its DROPSEQ state. el_fcache raises a port's ready only in the
+cycle in which a bank takes the request, and the bank takes nothing else
+until the read-modify-write is done. The drop record is sent after the
+range has been scanned, so it always reads the word that holds the write.
+The chain is shown in the following table.
+
+====  ==========================================  ==================================
+Step  Event                                       Ordered after the step above by
+====  ==========================================  ==================================
+1     record dispatched, write and range queued   one dispatch pushes both queues
+2     context write granted, bank word written    write queue order
+3     range taken by el_disp                      range waits for its writes (below)
+4     frame scanned, drop record sent by el_act   scan of the range
+5     drop record granted, epoch compared         bank grants one request at a time
+====  ==========================================  ==================================
+
+Each of the two range queue entries keeps the number of context writes it
+still waits for. The count is set at the push to the writes then waiting in
+the write queue, its own included, and each grant on the context port
+lowers every count that is not zero. Writes are granted in queue order, so
+an entry whose count is zero has seen every write ahead of it granted. The
+counts are registered, so a range leaves no earlier than the cycle after
+its write's grant and ``fc_ctx_ready`` does not reach ``disp_valid``. The
+dispatch stage already waits for room in the same write queue, so the
+wait adds no dependency between the units that the stages did not have
+(section 5.5). The bound checker asserts that no range is taken before the
+writes queued ahead of it have been granted.
+
+The other design considered held in el_fcache a drop record whose epoch is
+one ahead of the stored one until the write lands. It needs a record buffer
+and a replay path in the context store. The wait in el_tcp costs two 2-bit
+counts and a third for the writes in the queue.
+
 5. Held segments and release
 ----------------------------
 
@@ -557,6 +599,13 @@ test-tcp-marks       an own mark (hold timeout, drop policy) whose context write
                      retransmission between the two marks, delivered with the
                      rule mark only, is dropped, in direction 0 and in direction
                      1 across 2^32; with the compare removed both are forwarded
+test-tcp-epoch       a SYN of a new connection while the context port is held
+                     for 300 cycles, with the SYN's payload, and in a second
+                     round the frame behind a SYN without payload, scanned
+                     and dropped at once: the drop record finds the new epoch
+                     and the retransmission of the dropped bytes is dropped;
+                     before the wait of section 4.1 both records were
+                     discarded and both retransmissions forwarded
 test-tcp-burst       back-to-back packets of one flow, all ports always ready
 test-tcp-random      two flows, displaced, duplicated and overlapping segments
 test-tcp-random-b    the same with another seed
@@ -601,7 +650,10 @@ test-tcp-release     40 flows hold five to eight segments and their gaps are
 The stubs deliver records from el_rsm on their own port and merge context
 writes into the records they have queued, as el_fcache does. For
 ``test-tcp-marks`` the stub applies the writes it takes a fixed number of
-cycles late, as el_fcache's port and bank arbitration can.
+cycles late, as el_fcache's port and bank arbitration can. For
+``test-tcp-epoch`` a stub of el_act turns every range of the test's flow
+into a drop record eight cycles after el_disp takes it, and applies it to
+the store by the rules of el_fcache, the epoch compare included.
 
 The el_rsm stub honours the pace bit as el_rsm does. Not covered yet: the
 interaction with a real el_fcache (el_rsm is paired with el_tcp in ``make
