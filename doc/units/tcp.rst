@@ -288,6 +288,18 @@ one ahead of the stored one until the write lands. It needs a record buffer
 and a replay path in the context store. The wait in el_tcp costs two 2-bit
 counts and a third for the writes in the queue.
 
+A range now waits a cycle or two longer in el_tcp. The throughput targets
+were measured at testbench timing seeds, without the wait (commit
+``19ecc0a``) and with it, as given in the following table.
+
+========================================  ====  ======  =======  ======
+Make target                               Seed  Target  Without  With
+========================================  ====  ======  =======  ======
+``test-top-target3``, B/cycle             1     9.375   10.039   10.049
+``test-top-target2``, B/cycle per engine  1     0.75    0.9127   0.9127
+``test-top-target2``, B/cycle per engine  5     0.75    0.9156   0.9205
+========================================  ====  ======  =======  ======
+
 5. Held segments and release
 ----------------------------
 
