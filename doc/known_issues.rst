@@ -332,6 +332,15 @@ failing.
        DFAs, is the next limit. The figure was measured before el_disp's range
        queues were merged, and ``make test-top-reserve-rate`` checks it
        (section 1).
+   * - Epoch order at the top level
+     - el_tcp hands a range to el_disp only after the context writes
+       queued ahead of it have been granted (el_tcp unit document, section
+       4.1). ``test-tcp-epoch`` holds the context port long enough for a
+       drop record to overtake the write, and fails without the wait. No
+       top-level test delays the write that long. Without the wait,
+       ``test-top-epoch``, ``test-top-synpending`` and ``test-top-retxdrop``
+       pass with ``el_fcache_epoch_chk`` bound and silent, so the checker
+       has not been seen to fire at the top level.
    * - Retransmission ahead of a drop verdict
      - A drop mark reaches the context with the drop record, just before the
        frame's verdict. A retransmission that flow tracking classifies
