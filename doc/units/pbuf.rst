@@ -201,8 +201,10 @@ clears both bits. Fills wait in a queue of three, and releases pause while
 one waits, so it is written in the next cycle without a release write. A
 fill comes only after every frame of the handle's old flow has left, and by
 then the old flow's drop records have reached its context, where a
-retransmission finds the mark (a record lost to the epoch race listed in
-the known issues is the exception). The drop bits are
+retransmission finds the mark. el_tcp lets a range leave only after the
+context writes queued ahead of it (el_tcp unit document, section 4.1), so
+the record of a new connection never reaches the bank before its epoch. The
+drop bits are
 cleared during the 2,048 cycles after reset, as the flow queue table is.
 This state is outside ``el_pbuf_rel``, so the release order proof is
 unchanged. At the default sizes each of the two tables maps to 16
