@@ -19,10 +19,10 @@ failing.
    * - Test
      - Reason
    * - ``test-top-reserve-rate``
-     - The reserve trace ends 281,684 cycles after its first beat at
-       testbench seed 1, 1.93 times its scan bound of 145,254 cycles
+     - The reserve trace ends 278,838 cycles after its first beat at
+       testbench seed 1, 1.91 times its scan bound of 145,254 cycles
        (Elster-DPI microarchitecture, section 3.8), where 1.25 times is
-       allowed, and s_axis is stalled in 181,140 cycles. With two park
+       allowed, and s_axis is stalled in 182,492 cycles. With two park
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
