@@ -403,7 +403,7 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 
 .PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
         test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
-        test-top-synackisn test-top-retxdrop test-top-retxdrop-partial
+        test-top-synackisn test-top-retxdrop test-top-retxdrop-partial test-top-retxdrop-old
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
@@ -449,9 +449,14 @@ test-top-retxdrop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop.he
 test-top-retxdrop-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop-partial.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial.hex +after0=wait20000
 
+# The copies of forwarded bytes behind the pending verdict are dropped, and the
+# same copies sent after the wait are forwarded.
+test-top-retxdrop-old: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop-old.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-old.hex +after0=wait20000
+
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
                     top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
-                    top-retxdrop-partial
+                    top-retxdrop-partial top-retxdrop-old
 # A partial retransmission ahead of a drop verdict is still scanned
 XFAIL += top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)

@@ -73,6 +73,10 @@ class el_ref_model;
   // section 12: later queued frames are dropped), so SCAN_BYTES may exceed the
   // model's count by up to this amount.
   longint       blocked_scan_slack;
+  // Trace phase of the frame in process. A drop verdict is taken to be known to
+  // flow tracking from the next phase on, because a test that sends a retransmission
+  // behind a pending verdict waits for the verdicts before its next phase.
+  int           phase;
 
 
   function new(el_rule_set rule_set);
@@ -91,6 +95,7 @@ class el_ref_model;
     lose_next_hold      = 0;
     dropped             = 0;
     blocked_scan_slack  = 0;
+    phase               = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
 
@@ -180,7 +185,7 @@ class el_ref_model;
       return;
     end
     drop(DROP_RULE);
-    mark_drop(side, first_seq);
+    mark_drop(side, first_seq, 1);
     if (verdict == 2) flow.blocked = 1;
   endfunction
 
@@ -242,6 +247,7 @@ class el_ref_model;
     el_flow   flow;
     counter[RX_FRAMES]++;
     counter[RX_BYTES] += longint'(frame.length());
+    phase = frame.phase;
     packet.parse(frame);
     case (packet.kind)
       el_packet::ERROR_MAC, el_packet::ERROR_CSUM, el_packet::ERROR_MALFORMED: begin
@@ -431,9 +437,12 @@ class el_ref_model;
       return;
     end
 
-    // a FIN takes one sequence number after the payload (interface specification, 8.4)
+    // A FIN takes one sequence number after the payload. A copy behind a pending drop
+    // verdict of its direction is dropped even when all its bytes lie before the
+    // dropped ones (interface specification, 8.4).
     if (distance(span, side.next) <= 0) begin
-      if (side.drop_valid && distance(span, side.drop_mark) > 0) drop(RETRANS);
+      if ((side.drop_valid && distance(span, side.drop_mark) > 0) || verdict_pending(side))
+        drop(RETRANS);
       else begin
         counter[RETRANS]++;
         forward_ordered(flow.key, packet.frame);
@@ -523,11 +532,25 @@ class el_ref_model;
   endfunction
 
   // Keeps the earliest dropped byte of a direction (interface specification, 8.4).
-  local function void mark_drop(el_direction side, bit [31:0] first);
+  // A verdict drop is one of a scanned frame; flow tracking learns of it only with
+  // its drop record, while it decides every other drop itself.
+  local function void mark_drop(el_direction side, bit [31:0] first, bit verdict = 0);
     if (!side.drop_valid || distance(first, side.drop_mark) < 0) begin
       side.drop_valid = 1;
       side.drop_mark  = first;
     end
+    if (!verdict) begin
+      side.tracking_drop = 1;
+    end else if (!side.verdict_drop) begin
+      side.verdict_drop  = 1;
+      side.verdict_phase = phase;
+    end
+  endfunction
+
+  // A scanned frame of the direction was dropped ahead of the frame in process, and
+  // no drop of the direction is known to flow tracking yet.
+  local function bit verdict_pending(el_direction side);
+    return side.verdict_drop && !side.tracking_drop && side.verdict_phase == phase;
   endfunction
 
   // True when position is covered by a held segment of the direction.

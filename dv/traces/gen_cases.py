@@ -702,6 +702,36 @@ def case_retx_drop(case, partial=False):
             case.close(flow, 100 + length, 460)
 
 
+def case_retx_drop_old(case):
+    """Rule drops in both directions, each followed at once by a copy of the frame before it.
+
+    The copy repeats bytes that were forwarded and lie before the dropped ones.
+    It is classified before the drop mark reaches the context, so it leaves
+    behind the dropped frame and is dropped. After the verdicts the same copy
+    is forwarded.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        client = case.stream(100 + length, [(80 + length, b"evilpayload")])
+        server = case.stream(60 + 400, [(60 + 380, b"evilpayload")])
+        case.data(flow, 0, client[:100], "segment-1")
+        case.data(flow, 0, server[:60], "reply-1", from_client=False)
+        case.data(flow, 100, client[100:], "rule-drop")
+        case.data(flow, 0, client[:100], "old-retransmission")
+        case.data(flow, 60, server[60:], "rule-drop-reply", from_client=False)
+        case.data(flow, 0, server[:60], "old-retransmission-reply", from_client=False)
+        flows.append((flow, client, server))
+
+    case.phase = 1
+    for flow, client, server in flows:
+        case.data(flow, 0, client[:100], "old-retransmission-after-verdict")
+        case.data(flow, 0, server[:60], "old-retransmission-reply-after-verdict", from_client=False)
+        case.close(flow, len(client), len(server))
+
+
 def case_epoch(case):
     """A rule drop decided for the old connection after the SYN of a new one."""
     flows = []
@@ -1429,6 +1459,7 @@ CASES = {
     "ruledrop": case_rule_drop,
     "retxdrop": case_retx_drop,
     "retxdrop-partial": lambda case: case_retx_drop(case, partial=True),
+    "retxdrop-old": case_retx_drop_old,
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
     "dropmark": case_drop_mark,
