@@ -356,10 +356,6 @@ failing.
        partial retransmissions, for two DFAs), and is listed as a known
        failure. Closing it needs flow tracking to hold the partial
        retransmission until the verdicts ahead of it are known.
-       Section 8.4 also drops a marked retransmission whose bytes all lie
-       before the dropped frame's bytes, which the receiver already has.
-       The reference model forwards such a copy, and no test sends one, so
-       the difference has not been seen in a run.
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 5) and the drop bits (2,048 x 2)
        of el_pbuf's release dispatch are 1R1W RAMs that map to 16

@@ -396,6 +396,12 @@ top-retxdrop            a rule drop in each direction on four flows, each with a
 top-retxdrop-partial    the same with partial retransmissions that carry 60
                         new bytes, then a reset in the window (RETRANS,
                         dropped unscanned); known failure on SCAN_BYTES
+top-retxdrop-old        a rule drop in each direction on four flows, each with a
+                        copy of the forwarded frame before it right behind it,
+                        classified before the drop mark lands (RETRANS,
+                        dropped although its bytes lie before the dropped
+                        ones); after a wait the same copies again (RETRANS,
+                        forwarded)
 top-blockburst          a block frame, short or 1,500 bytes, from either
                         direction, with data and ACKs of both directions right
                         behind it at wire rate, and more later: every frame
@@ -701,6 +707,12 @@ segments behind more than one gap               at once, with the DFA states res
 HOLD_TIMEOUT count and record                   one per direction that holds segments
 partial retransmission that crosses the drop    dropped as RETRANS, ``N`` unchanged
 mark
+time at which a drop verdict of a scanned       from the next phase of the test's trace on, so
+frame is known to flow tracking                 a test that sends a retransmission behind such
+                                                a verdict waits before its next phase, and
+                                                sends no such copy late in a phase
+drops known to flow tracking at once            overlap conflicts, data over a held FIN, hold
+                                                timeouts and a SYN dropped behind a block
 refused flow with several frames                one TABLE_FULL count and record per frame
 flow aged out                                   no event
 failed flow-table write of a new flow's insert  the frame is forwarded and the flow goes on
