@@ -532,8 +532,8 @@ class el_ref_model;
   endfunction
 
   // Keeps the earliest dropped byte of a direction (interface specification, 8.4).
-  // A verdict drop is one of a scanned frame; flow tracking learns of it only with
-  // its drop record, while it decides every other drop itself.
+  // A verdict drop is the drop of a scanned frame. Flow tracking learns of it only
+  // with its drop record, and it decides every other drop itself.
   local function void mark_drop(el_direction side, bit [31:0] first, bit verdict = 0);
     if (!side.drop_valid || distance(first, side.drop_mark) < 0) begin
       side.drop_valid = 1;
