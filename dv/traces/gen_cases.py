@@ -707,8 +707,9 @@ def case_retx_drop_old(case):
 
     The copy repeats bytes that were forwarded and lie before the dropped ones.
     It is classified before the drop mark reaches the context, so it leaves
-    behind the dropped frame and is dropped. After the verdicts the same copy
-    is forwarded.
+    behind the dropped frame and is dropped. After the verdicts the copy is
+    sent again and forwarded. Each copy acknowledges more of the other
+    direction than the one before, so that the frames differ at egress.
     """
     flows = []
     for number in range(4):
@@ -720,15 +721,19 @@ def case_retx_drop_old(case):
         case.data(flow, 0, client[:100], "segment-1")
         case.data(flow, 0, server[:60], "reply-1", from_client=False)
         case.data(flow, 100, client[100:], "rule-drop")
-        case.data(flow, 0, client[:100], "old-retransmission")
+        case.add(flow, flow.tcp(True, "PA", flow.client_next, flow.server_next + 60, client[:100]),
+                 "old-retransmission")
         case.data(flow, 60, server[60:], "rule-drop-reply", from_client=False)
-        case.data(flow, 0, server[:60], "old-retransmission-reply", from_client=False)
+        case.add(flow, flow.tcp(False, "PA", flow.server_next, flow.client_next + 100, server[:60]),
+                 "old-retransmission-reply")
         flows.append((flow, client, server))
 
     case.phase = 1
     for flow, client, server in flows:
-        case.data(flow, 0, client[:100], "old-retransmission-after-verdict")
-        case.data(flow, 0, server[:60], "old-retransmission-reply-after-verdict", from_client=False)
+        case.add(flow, flow.tcp(True, "PA", flow.client_next, flow.server_next + len(server),
+                                client[:100]), "old-retransmission-after-verdict")
+        case.add(flow, flow.tcp(False, "PA", flow.server_next, flow.client_next + len(client),
+                                server[:60]), "old-retransmission-reply-after-verdict")
         case.close(flow, len(client), len(server))
 
 
