@@ -397,11 +397,11 @@ top-retxdrop-partial    the same with partial retransmissions that carry 60
                         new bytes, then a reset in the window (RETRANS,
                         dropped unscanned); known failure on SCAN_BYTES
 top-retxdrop-old        a rule drop in each direction on four flows, each with a
-                        copy of the forwarded frame before it right behind it,
-                        classified before the drop mark lands (RETRANS,
-                        dropped although its bytes lie before the dropped
-                        ones); after a wait the same copies again (RETRANS,
-                        forwarded)
+                        full retransmission of the forwarded frame before it
+                        right behind it, classified before the drop mark lands
+                        (RETRANS, dropped although its bytes lie before the
+                        dropped ones); after a wait the same bytes again
+                        (RETRANS, forwarded)
 top-blockburst          a block frame, short or 1,500 bytes, from either
                         direction, with data and ACKs of both directions right
                         behind it at wire rate, and more later: every frame
