@@ -697,8 +697,8 @@ drop mark of a segment dropped for an overlap   its first payload byte, also for
 conflict                                        segment that starts behind ``N``
 FIN without payload behind ``N``                a full retransmission of its sequence number
                                                 (RETRANS), so dropped past the drop mark
-FIN of a segment with payload whose payload     a partial retransmission, not counted, and ``N``
-is all behind ``N``                             moves past the FIN
+FIN of a segment with payload whose payload     a partial retransmission, not counted, and
+is all behind ``N``                             ``N`` moves past the FIN
 FIN of a segment dropped for an overlap         not seen, the direction is not finished
 conflict
 hold timeout of a direction that holds          every held segment of the direction is released
