@@ -138,6 +138,13 @@ off-by-one         data    the first sized decimal constant of two or more bits
                            is incremented, modulo its width
 ================== ======= =======================================================
 
+Rows m39 to m68 were drawn at ``35172ed`` with ``UNITS="disp=5 dfa=5 rsm=4
+tcp=4 ftbl=4 fcache=4 act=4"``, weighted toward the units that changed most
+since the first draw, which gave 15 control and 15 data rows. The seed file
+was changed from ``elster-dpi mutants draw 1`` to ``elster-dpi mutants draw
+2`` before that draw, so its slots do not reuse the random streams of the
+first draw.
+
 Rows m01 to m38 were drawn before the class was taken from the operator. Their
 class was set by the line (an ``if`` condition, an assignment in a reset
 branch or to a signal named as state, handshake, counter or pointer is
@@ -148,10 +155,10 @@ drawn.
 4. Equivalence Proofs
 ---------------------
 
-Four rows survived every run of their unit tests. Three are proved
-equivalent, as listed in the following table, and the fourth (m04) was
-waived until its line left the table. Each proof takes the smallest module
-that holds the line.
+Six rows survived every run of their unit tests. Four are proved
+equivalent, as listed in the following table, m04 was waived until its line
+left the table, and m67 survives (section 5). Each proof takes the smallest
+module that holds the line.
 
 ===== ================ ===================================== ======================
 Row   Module           Method                                Result
@@ -161,6 +168,8 @@ m05   el_rsm_free      miter of both copies, reset in the    proved, unbounded
 m16   el_tcp_class     ``equiv_make``, ``equiv_simple``,     proved, every state
                        ``equiv_induct``
 m33   el_rsm_free      ``equiv_make``, ``equiv_simple``,     proved, every state
+                       ``equiv_induct``
+m61   el_rsm_free      ``equiv_make``, ``equiv_simple``,     proved, every state
                        ``equiv_induct``
 ===== ================ ===================================== ======================
 
@@ -173,8 +182,15 @@ the first cycle and free afterwards (``dv/mutants/eq_reset.sv``). ABC's
 ``dprove`` proves the miter output constant by signal correspondence and
 induction, which holds for every depth.
 
+Row m61 widens the compare that chooses the stack top after a failed
+initialization from ``init_cut < blocks_wide`` to ``<=``. The two differ only
+when ``init_cut`` equals ``blocks_wide``, and there both arms of the choice
+give ``cfg_blocks``, because ``blocks_wide`` is ``cfg_blocks`` extended with
+zeros.
+
 Each proof was checked against a mutant that is not equivalent. ``flag_new =
-8'h80`` for m16, a compare against 15 for m33, and m05 with the second clear of
+8'h80`` for m16, a compare against 15 for m33, ``init_cut != blocks_wide``
+for m61 (20 unproven ``$equiv`` cells), and m05 with the second clear of
 ``init_beat`` also removed all fail, the last one at the second cycle after
 reset. The m16 check was repeated in the copies of the make flow, where
 Yosys exits with status 1.
@@ -193,27 +209,41 @@ table (section 6). No row is waived now.
 ----------
 
 The table below holds the results of ``make mutants-ci`` at commit
-``95a3e18``, written into it by ``make mutants-record``. Every unit test
+``e70cb83``, written into it by ``make mutants-record``. Every unit test
 target that a row names passed on the unmutated copy, so every row was judged.
-The run printed ``mutants: 26 killed, 3 proved, 0 waived, 1 gone, 0 no-build,
-0 survived, 0 timeout, 0 not-run`` and exited with status 0. Of the 30 rows,
-26 are killed, 3 are proved equivalent and m15 is gone (section 6). No row
-survives and none is waived. The same rows were killed and proved at
-``e64ad45``. Row m30 is now killed by ``test-tcp-cases``, which comes before
-``test-tcp-random`` in its target list.
+The run printed ``mutants: 54 killed, 4 proved, 0 waived, 1 gone, 0 no-build,
+1 survived, 0 timeout, 0 not-run`` and exited with status 2, because m67
+survived. Of the 60 rows, 54 are killed, 4 are proved equivalent, m15 is gone
+(section 6) and m67 survives. None is waived.
 
-The run took 73.6 minutes of wall time with ``MUTANT_JOBS=2`` on the shared
-8-core machine, beside a synthesis and a layout at a load average of 17 to 34.
-ccache had been installed shortly before, so most builds compiled in full. The
-unit simulator builds took most of the time, and each el_rsm build took about
-13 minutes under that load.
+Row m67 inverts ``flow_gen != cur_gen`` in the SYN reuse branch of
+el_tcp_class. The el_tcp testbench model already expects a reused open flow to
+move from its old rule-set generation to the current one, but every el_tcp
+unit test holds ``cur_gen`` at 0, so no test reaches the branch with two
+generations. The row needs an el_tcp test that changes ``cur_gen`` between a
+flow's handshake and a SYN with a new ISN on the same open flow, and it is
+listed in the known issues until then.
+
+Rows m39 to m68 were first run at ``35172ed`` with the same results, apart
+from m51, which did not build and left the table (section 6), and m61, whose
+proof script was written after that run found it surviving. Row m69 was drawn
+after that run. Each row's target list now begins with the test that killed it
+in its last run, so a killed row runs one test. The other targets still run
+once on the unmutated copy.
+
+The run took 26.0 minutes of wall time with ``MUTANT_JOBS=2`` on the shared
+8-core machine, beside a synthesis and a layout at a load average of 9 to 19.
+At most 14.4 GB of the machine's 23 GB were in use during the run, counting
+the synthesis and layout. The unit simulator builds of the 60 copies took most
+of the time. Fifteen rows are killed by a testbench watchdog, which ends a run
+that stops making progress.
 
 .. include:: ../dv/mutants/table.rst
 
 6. Removed Rows
 ---------------
 
-Eight rows left the table, and each was replaced by a new draw of the same
+Nine rows left the table, and each was replaced by a new draw of the same
 half before it was run. They are listed in the following table.
 
 ===== ================================ ========== =================================
@@ -227,6 +257,7 @@ m34   rtl/rsm/el_rsm_axi.v:228         no-build   ctl_hit unused (lint)
 m14   rtl/rsm/el_rsm_ctl.v:494         gone       the el_rsm rework removed drop_dup
 m04   rtl/ftbl/el_ftbl.v:708           gone       the el_ftbl split renamed r_hit_entry
 m32   rtl/ftbl/el_ftbl.v:727           gone       the el_ftbl split renamed r_expired
+m51   rtl/disp/el_disp_track.v:590     no-build   done_ready unused (lint)
 ===== ================================ ========== =================================
 
 Row m36 (``rtl/tcp/el_tcp_park.v``, an inverted ``if`` in the side pick) was
@@ -237,9 +268,12 @@ run, which killed both. The splits of el_fcache and el_ftbl moved the
 unchanged lines of m08, m35 and m17 into new files, and their rows now name
 those files.
 
+Row m69 (control, ``rtl/disp/el_disp_track.v``) was drawn for m51 and
+committed with its removal at ``9286325``, before its first run.
+
 The draw no longer removes rows. Row m15 lost its line when the el_disp
 intake was rebuilt around per-engine range queues, and it stays in the table
-as gone, so 29 rows are counted until a new draw adds rows.
+as gone, so 59 of the 60 rows are counted.
 
 7. Testbench Findings
 ---------------------

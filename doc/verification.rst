@@ -809,3 +809,10 @@ took 376 and 337 CPU seconds. About 60% of their time was spent counting the
 pending frames of the scoreboard, which visited the queue of every flow in
 every cycle of the egress drain. The scoreboard now keeps a count instead
 (section 1).
+
+The mutant table holds 60 rows since its second draw (Mutation Check,
+section 5). ``make mutants-ci`` ran them in 26.0 minutes with
+``MUTANT_JOBS=2`` beside a synthesis and a layout at a load average of 9 to
+19. ``.ci/run`` keeps the default of four jobs. With the tests at about 30
+minutes and the proofs at about 5, the whole run adds up to about an hour on
+the shared machine, which misses the half hour that CI aims at.
