@@ -222,7 +222,10 @@ move from its old rule-set generation to the current one, but every el_tcp
 unit test holds ``cur_gen`` at 0, so no test reaches the branch with two
 generations. The row needs an el_tcp test that changes ``cur_gen`` between a
 flow's handshake and a SYN with a new ISN on the same open flow, and it is
-listed in the known issues until then.
+listed in the known issues until then. Such a sequence was tried on copies of
+the el_tcp testbench outside the repository. It passed on the unmutated RTL,
+and on m67 it ended with one live flow in generation 0 and none in
+generation 1, where the model expects none and one.
 
 Rows m39 to m68 were first run at ``35172ed`` with the same results, apart
 from m51, which did not build and left the table (section 6), and m61, whose
