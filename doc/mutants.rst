@@ -138,9 +138,10 @@ off-by-one         data    the first sized decimal constant of two or more bits
                            is incremented, modulo its width
 ================== ======= =======================================================
 
-Rows m39 to m68 were drawn at ``35172ed`` with ``UNITS="disp=5 dfa=5 rsm=4
-tcp=4 ftbl=4 fcache=4 act=4"``, weighted toward the units that changed most
-since the first draw, which gave 15 control and 15 data rows. The seed file
+Rows m39 to m68 were drawn from the RTL of ``19ecc0a`` with ``UNITS="disp=5
+dfa=5 rsm=4 tcp=4 ftbl=4 fcache=4 act=4"``, weighted toward the units that
+changed most since the first draw, and committed at ``35172ed``. The draw gave
+15 control and 15 data rows. The seed file
 was changed from ``elster-dpi mutants draw 1`` to ``elster-dpi mutants draw
 2`` before that draw, so its slots do not reuse the random streams of the
 first draw.
