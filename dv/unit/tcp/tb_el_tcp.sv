@@ -2592,6 +2592,18 @@ module tb_el_tcp;
     return out;
   endfunction
 
+  // SYN that reopens an open flow after a generation change
+  task automatic run_gen();
+    int f;
+    f = 3;
+    handshake(f, 32'd1000, 32'd5000);
+    void'(send(f, 0, 1001, 100, F_ACK));
+    wait_idle();
+    cur_gen = 1'b1;
+    void'(send(f, 0, 32'd90000, 0, F_SYN));
+    wait_idle();
+  endtask
+
   task automatic final_check();
     for (int f = 0; f < FLOWS; f++) begin
       compare_lists("pbuf", f, seen_pbuf[2*f], want_pbuf[2*f]);
@@ -2662,6 +2674,7 @@ module tb_el_tcp;
       "findata": run_findata();
       "cmperr": run_cmperr();
       "reset": run_reset();
+      "gen": run_gen();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
