@@ -369,15 +369,6 @@ failing.
        rebuilt around per-engine range queues. ``make mutants-ci`` reports
        the row as gone and does not count it. The draw only adds rows, so
        the row stays in the table, and 59 of the table's 60 rows are counted.
-   * - Mutant m67 survives
-     - Row m67 inverts the generation check of a SYN that reuses an open
-       flow in el_tcp_class.v, so the flow keeps counting against its old
-       rule-set generation. Every el_tcp unit test holds ``cur_gen`` at 0,
-       so none reaches the branch, and ``make mutants-ci`` fails on the row.
-       It needs an el_tcp test that changes ``cur_gen`` between a flow's
-       first SYN and a SYN with a new ISN on the same open flow, where the
-       testbench model already expects the old generation's live count to
-       fall by one and the new one's to rise by one.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than

@@ -156,10 +156,10 @@ drawn.
 4. Equivalence Proofs
 ---------------------
 
-Six rows survived every run of their unit tests. Four are proved
-equivalent, as listed in the following table, m04 was waived until its line
-left the table, and m67 survives (section 5). Each proof takes the smallest
-module that holds the line.
+Five rows survived every run of their unit tests. Four are proved
+equivalent, as listed in the following table, and m04 was waived until its
+line left the table. Each proof takes the smallest module that holds the
+line.
 
 ===== ================ ===================================== ======================
 Row   Module           Method                                Result
@@ -214,19 +214,19 @@ The table below holds the results of ``make mutants-ci`` at commit
 target that a row names passed on the unmutated copy, so every row was judged.
 The run printed ``mutants: 54 killed, 4 proved, 0 waived, 1 gone, 0 no-build,
 1 survived, 0 timeout, 0 not-run`` and exited with status 2, because m67
-survived. Of the 60 rows, 54 are killed, 4 are proved equivalent, m15 is gone
-(section 6) and m67 survives. None is waived.
+survived.
 
 Row m67 inverts ``flow_gen != cur_gen`` in the SYN reuse branch of
 el_tcp_class. The el_tcp testbench model already expects a reused open flow to
-move from its old rule-set generation to the current one, but every el_tcp
-unit test holds ``cur_gen`` at 0, so no test reaches the branch with two
-generations. The row needs an el_tcp test that changes ``cur_gen`` between a
-flow's handshake and a SYN with a new ISN on the same open flow, and it is
-listed in the known issues until then. Such a sequence was tried on copies of
-the el_tcp testbench outside the repository. It passed on the unmutated RTL,
-and on m67 it ended with one live flow in generation 0 and none in
-generation 1, where the model expects none and one.
+move from its old rule-set generation to the current one, but no el_tcp unit
+test changed ``cur_gen``, so none reached the branch with two generations.
+``make test-tcp-gen`` opens a flow, sends data, moves ``cur_gen`` to 1 and
+sends a SYN with a new ISN on the open flow, and the model expects the live
+count of generation 0 to fall to zero and that of generation 1 to rise to
+one. It passes on the unmutated RTL, and ``make mutants MUTANT_IDS=m67``
+then killed the row (``FAIL tb_el_tcp gen: 2 errors``). Of the 60 rows, 55
+are killed, 4 are proved equivalent and m15 is gone (section 6). None is
+waived.
 
 Rows m39 to m68 were first run at ``35172ed`` with the same results, apart
 from m51, which did not build and left the table (section 6), and m61, whose
@@ -289,5 +289,6 @@ a FAIL line as a failure, and stops a target at its first such line. The fcache
 tests park, sweep and victim printed FAIL on the unmutated tree at the commit
 before ``fb72014`` and passed at ``fb72014``.
 
-Rows m06 and m15 survived the first run and were then killed by tests added
-since (a stage-valid assertion in reset for prs, and ``test-disp-hot``).
+Rows m06, m15 and m67 survived their first run and were then killed by
+tests added since (a stage-valid assertion in reset for prs,
+``test-disp-hot`` and ``test-tcp-gen``).

@@ -657,6 +657,9 @@ test-tcp-release     40 flows hold five to eight segments and their gaps are
                      waiting at the port, and next segments right behind the
                      last fillers diverted into the side lane; the test fails
                      unless all three occur
+test-tcp-gen         an open flow with data is reopened by a SYN with a new ISN
+                     after ``cur_gen`` moves to 1: the flow leaves generation 0
+                     and counts in generation 1
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context
