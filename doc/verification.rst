@@ -757,10 +757,12 @@ Option   C++ compile (s)    test-top-target1 (s)
 -O2      234                38
 ======== ================== =====================
 
-The el_rsm unit simulator is built at ``-O0`` instead. The main process of
-its testbench becomes one C++ function of 7.5 MB, which took gcc over nine
-CPU minutes at ``-O1``. At ``-O0`` the build takes 57 CPU seconds, and its
-longest tests take about 2 seconds instead of 0.4.
+Verilator inlines every task and function into its caller. The el_rsm unit
+testbench grew until its main process became one C++ function of 53 MB,
+which gcc had not compiled after 35 minutes and 9.6 GB. Its functions are
+now marked ``no_inline_task``, with the IMPURE warning waived in
+``mk/rsm.mk`` because only clocked processes read the model state they
+write, and the simulator builds at ``-O1`` in about half a minute.
 
 ``make elab`` keeps its flow. read_slang flattens the design while it
 elaborates, and its process passes take most of the 213 CPU seconds.
@@ -787,32 +789,6 @@ mutants                      ``make mutants-ci``  18.9     11.7
 whole run with installation  ``.ci/run``          85.2     37.7
 ============================ ==================== ======== ========
 
-A third run, at commit ``51e65de`` with the el_rsm simulator at ``-O0``
-and ``make formal`` added after the mutants, ran on a clean clone with an
-empty ``HOME`` (so with an empty ccache) while the machine carried only
-three synthesis processes. It took 9.6 minutes in all. Lint, elab and test
-ended 7.2 minutes after the virtual environment was built (elab after 5.2
-minutes, beside the tests), ``make mutants-ci`` took 1.7 minutes and
-``make formal`` about one. It ended with 153 tests passed, 0 failed and
-4 known-issue tests failing, 27 faults killed and 3 proved equivalent, and
-12 of 12 proofs passed. The ten-minute aim is met on a lightly loaded
-machine and missed when the machine is shared with other builds.
-
-A fourth run, after the per-engine range queues of el_disp, the wider
-release path and the coverage closure tests, ran on a clean clone with an
-empty ``HOME`` beside one full-block synthesis at a load average of 11 to
-14. Lint, elab and test ended about 17 minutes after the start, with 227
-tests passed, 0 failed and 3 known-issue tests failing. ``make
-mutants-ci`` then took about 6 minutes (26 killed, 3 proved equivalent, one
-row gone) and ``make formal`` passed 17 of 17 proofs. The whole run took
-27 minutes.
-
-A fourth run, at commit ``545ccd1``, on a clean clone with an empty
-``HOME`` while a full-block synthesis ran on four cores beside it, took
-10.3 minutes in all. It ended with 188 tests passed, 0 failed and 1
-known-issue test failing (``test-top-blockqueue``), 27 faults killed and 3
-proved equivalent, and 17 of 17 proofs passed.
-
 The after run still built the el_rsm unit simulator at ``-O1``. Its build
 was the last to finish, and the other 128 tests were done after 20 minutes.
 Before the changes the longest path of ``make test`` was the top-level
@@ -821,6 +797,28 @@ took 376 and 337 CPU seconds. About 60% of their time was spent counting the
 pending frames of the scoreboard, which visited the queue of every flow in
 every cycle of the egress drain. The scoreboard now keeps a count instead
 (section 1).
+
+Later runs on a clean clone with an empty ``HOME`` are given in the
+following table, with what shared the 8-core machine during each run. The
+minutes include the installation of the packages.
+
+=========== ======================= ============================== ======== ========
+Commit      Shared with             Tests, mutants, proofs         Test     Whole
+                                                                   (min)    (min)
+=========== ======================= ============================== ======== ========
+``51e65de`` three synthesis         153 passed, 4 known failures,  7.2      9.6
+            processes               27 killed, 3 proved, 12 of 12
+``545ccd1`` a full-block synthesis  188 passed, 1 known failure,   not      10.3
+            on four cores           27 killed, 3 proved, 17 of 17  taken
+``efe4cb6`` a full-block synthesis, 227 passed, 3 known failures,  17       27
+            load 11 to 14           26 killed, 3 proved, 17 of 17
+``5db2ea0`` a full-block synthesis, 251 passed, 2 known failures,  about 40 56
+            a unit layout and unit  26 killed, 3 proved, 19 of 19
+            tests, load 11 to 18
+=========== ======================= ============================== ======== ========
+
+The ten-minute aim is met on a lightly loaded machine and missed when the
+machine is shared with other builds.
 
 The mutant table holds 60 rows since its second draw (Mutation Check,
 section 5). ``make mutants-ci`` ran them in 26.0 minutes with
