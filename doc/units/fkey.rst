@@ -35,21 +35,21 @@ and DIR is 1 when the packet's source is the hi end of the key.
 
 The ports are listed in the following table.
 
-==================  ===  ======  =============================================
-Signal              Dir  Width   Description
-==================  ===  ======  =============================================
-``clk``, ``rst_n``  in   1       clock and asynchronous reset
-``prs_valid/ready`` --   1       descriptor handshake
-``prs_desc``        in   412     parser descriptor, fields ``EL_PRS_*``
-``fc_valid/ready``  --   1       record handshake
-``fc_pkt``          out  167     flow-path record, fields ``EL_PKT_*``
-``fc_key``          out  297     canonical key, fields ``EL_KEY_*``
-``fc_bucket1``      out  23      first bucket, below 2^(FLOWS_LOG2-1)
-``fc_bucket2``      out  23      second bucket, below 2^(FLOWS_LOG2-1)
-``fc_fp``           out  48      fingerprint
-``cfg_hash_seed``   in   64      HASH_SEED_HI in bits 63:32, HASH_SEED_LO in 31:0
-``idle``            out  1       pipeline empty
-==================  ===  ======  =============================================
+===================  ===  ======  =============================================
+Signal               Dir  Width   Description
+===================  ===  ======  =============================================
+``clk``, ``rst_n``   in   1       clock and asynchronous reset
+``prs_valid/ready``  --   1       descriptor handshake
+``prs_desc``         in   412     parser descriptor, fields ``EL_PRS_*``
+``fc_valid/ready``   --   1       record handshake
+``fc_pkt``           out  167     flow-path record, fields ``EL_PKT_*``
+``fc_key``           out  297     canonical key, fields ``EL_KEY_*``
+``fc_bucket1``       out  23      first bucket, below 2^(FLOWS_LOG2-1)
+``fc_bucket2``       out  23      second bucket, below 2^(FLOWS_LOG2-1)
+``fc_fp``            out  48      fingerprint
+``cfg_hash_seed``    in   64      HASH_SEED_HI in bits 63:32, HASH_SEED_LO in 31:0
+``idle``             out  1       pipeline empty
+===================  ===  ======  =============================================
 
 3. Canonical key
 ----------------

@@ -451,12 +451,12 @@ ABSENT, which is the same event for the pipeline as FULL.
 
 The decisions below were made while writing the models. Each row gives the
 counterexample that rumur found with the rule removed, and the directed test
-that repeats it: a make target of the el_ftbl testbench (``test-ftbl-*``) or
-a test of the el_fcache testbench (``fcache_*``).
+that repeats it, a make target of the el_ftbl testbench (``test-ftbl-*``) or
+of the el_fcache testbench (``test-fcache-*``).
 
-==  ==========================================  ==========================================  ====================================
+==  ==========================================  ==========================================  ========================================
 #   Rule                                        Counterexample without it                   Directed test
-==  ==========================================  ==========================================  ====================================
+==  ==========================================  ==========================================  ========================================
 1   Locks are held until the last write         A closed flow's delete releases its lock    ``test-ftbl-delete-then-lookup``
     response                                    early; a SYN's lookup reads the slot
                                                 before the delete lands and finds the dead
@@ -471,29 +471,29 @@ a test of the el_fcache testbench (``fcache_*``).
 5   The kick-out engine probes each victim      The engine moves a flow whose fill is held  ``test-ftbl-kick-cached-victim``
                                                 in a miss entry; the cache owns a slot
                                                 that now belongs to the new flow
-6   UNPARK waits until the packet pins drain    A packet still on its way to el_tcp is      ``fcache_unpark_in_flight``
+6   UNPARK waits until the packet pins drain    A packet still on its way to el_tcp is      ``test-fcache-unpark_in_flight``
                                                 overtaken by the replayed wait list
-7   Returned packets go to a return list        A returned packet is queued behind a        ``fcache_park_return_order``
+7   Returned packets go to a return list        A returned packet is queued behind a        ``test-fcache-park_return_order``
     replayed first                              newer packet that looked the flow up while
                                                 it was parked
-8   L3 writes are forwarded to L1               A lookup read in the cycle of a fill's      ``fcache_fill_lookup_same_cycle``
+8   L3 writes are forwarded to L1               A lookup read in the cycle of a fill's      ``test-fcache-fill_lookup_same_cycle``
                                                 write misses the installed way and
                                                 allocates a second miss entry
-9   L3 writes are forwarded to L2               A lookup or fill right behind a fill        ``fcache_fill_lookup_back_to_back``
+9   L3 writes are forwarded to L2               A lookup or fill right behind a fill        ``test-fcache-fill_lookup_back_to_back``
                                                 decides on the state before it and finds
                                                 a miss entry that has moved on
-10  The way stays replaying until the wait      A lookup hit overtakes the packets still    ``fcache_hit_during_replay``
+10  The way stays replaying until the wait      A lookup hit overtakes the packets still    ``test-fcache-hit_during_replay``
     list is empty                               in the wait list
-11  Lookups enter L1 only with a free miss      Two lookups in flight find one free miss    ``fcache_miss_entries_exhausted``
+11  Lookups enter L1 only with a free miss      Two lookups in flight find one free miss    ``test-fcache-miss_entries_exhausted``
     entry credit                                entry (run with one miss entry)
-12  A granted write of any client sets the     Found while the model was written: an       ``fcache_evict_after_update``,
-    dirty flag                                  update by el_tcp left the way clean, and    ``fcache_clean_evict``
+12  A granted write of any client sets the      Found while the model was written: an       ``test-fcache-evict_after_update``,
+    dirty flag                                  update by el_tcp left the way clean, and    ``test-fcache-clean_evict``
                                                 its eviction dropped the update. With a
                                                 write of el_act not setting the flag, the
                                                 way is evicted clean, its write-back is
                                                 acknowledged on chip and DRAM keeps the
                                                 old context
-==  ==========================================  ==========================================  ====================================
+==  ==========================================  ==========================================  ========================================
 
 Two choices turned out not to be needed for correctness. Taking a context
 back from the victim buffer saves a DRAM round trip but is safe to omit,

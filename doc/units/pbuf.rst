@@ -131,7 +131,7 @@ sends the frame, and drop, block and free return its cells. Block on an
 untracked packet acts as drop.
 
 3.1 Frames that arrive after the block frame has left
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 el_tcp classifies a frame with the context it was delivered, and a frame
 classified before the block record reached the context can reach el_pbuf
