@@ -685,7 +685,7 @@ is 128 words deep. The cost of two of them is listed in the known issues.
 -------------------------
 
 The ownership protocol of flow contexts is described with its Murphi models
-in ``doc/units/flow_protocol.rst``. The rules that cross units are the
+in the flow-context ownership protocol document. The rules that cross units are the
 following:
 
 * A flow context has one owner at a time: its DRAM slot, a miss entry, a

@@ -321,13 +321,14 @@ from other work. The first 151 tests then took 27 minutes with two jobs,
 each. The second part ran 56 tests in 27 minutes. An earlier run with
 three jobs took 68 minutes, 45 of them building. The target does not meet
 the half hour that CI aims at for coverage, formal proofs and mutants
-together (``doc/known_issues.rst``).
+together (Known issues, section 3).
 
 8. Not covered
 --------------
 
-The known failures of ``XFAIL`` do not contribute, so the reassembly paths
-reached only by the failing top-level traces are counted from the unit tests
+The known failures of ``XFAIL`` do not contribute. In the run of section 3
+they included ``test-top-writeerr-block``, so the reassembly write error
+paths that only the top-level traces reach were counted from the unit tests
 alone. The testbench and the checkers themselves are not measured. Toggle
 and expression coverage are not collected. Matches across two and three
 segments and the UDP pattern split over two datagrams have no bin, because

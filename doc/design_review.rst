@@ -12,7 +12,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
 show. Each row gives the failing case, its severity, the fix now in the
 design and the test or run that covers it. Tests are make targets; a case
-that no test covers says so and is listed in ``doc/known_issues.rst``.
+that no test covers says so and is listed in the known issues.
 
 The first table covers ordinary operation.
 
@@ -190,7 +190,7 @@ The scan path was changed so that the 256-signature rule set meets the
 second target: states store their predecessor or start-relative list, each
 context has start flags beside its set, and each engine has a root store of
 the start rows. A reviewer who had no part in the change read the
-requirements, the scanning budget of ``doc/architecture.rst`` (section 3.3)
+requirements, the scanning budget of the microarchitecture (section 3.3)
 and the change, and worked cases through them. The findings and their fixes
 are listed in the following table.
 
@@ -227,7 +227,7 @@ are listed in the following table.
      - The plan gave no area for the root stores and did not show why each engine needs its own.
      - minor
      - Fixed. Section 3.3.5 gives the areas and the read rate that rules out sharing.
-     - review of ``doc/architecture.rst``
+     - review of the microarchitecture, section 3.3.5
 
 4. Dispatcher intake review
 ---------------------------

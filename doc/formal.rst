@@ -39,7 +39,7 @@ netlist, apart from source locations, as with the include file's sizes
 written in.
 
 el_fcache and its blocks take their sizes and widths as parameters in the
-same way (doc/units/fcache.rst, section 1). At the defaults the fcache unit
+same way (el_fcache unit document, section 1). At the defaults the fcache unit
 tests ``random``, ``victim``, ``park``, ``close``, ``refuse_list``,
 ``error_outcome``, ``reset``, ``sweep`` and ``line_rate`` print the same
 counts and figures as before the change. Their netlists were not compared.
@@ -106,7 +106,7 @@ them is reached in cycle 28. These constraints only narrow the inputs of the
 ``prove`` task, so every cover trace is also a trace of that proof.
 
 The ownership check reads el_fcache whole, with the sizes set by its
-parameters (doc/units/fcache.rst, section 1). The context store has four
+parameters (el_fcache unit document, section 1). The context store has four
 banks selected by the low set bits, so the instance has four sets, and the
 lookups name two of them. It has 3 miss entries because with 2 a third flow
 of a set waits for a free miss entry until the first wait list has drained,
@@ -241,10 +241,10 @@ every one        ``rst_n`` is low in the first cycle
                  has named since their last release, never one packet in the
                  same cycle, el_act gives one verdict for a packet that el_tcp
                  enqueued without one in an earlier cycle, and only a tracked
-                 packet ends its flow (section 3 of ``doc/units/pbuf.rst``).
+                 packet ends its flow (el_pbuf unit document, section 3).
                  A handle is filled only while no tracked packet of its flow
                  is held and not in the cycle of an enqueue of that flow
-                 (section 3.1 of ``doc/units/pbuf.rst``)
+                 (el_pbuf unit document, section 3.1)
 ``el_pbuf_rel``  In the ``cover`` task only, el_act, el_prs and el_rsm stay
                  idle, every el_tcp packet is tracked and carries its
                  verdict, and ``rel_ready`` is high
@@ -425,8 +425,8 @@ the ownership assertions, the harness rules or the logic of the design.
 -------------
 
 The properties below have no unbounded proof at the sizes that matter, or
-none at all. They are covered by the bound checkers in simulation
-(``doc/known_issues.rst``).
+none at all. They are covered by the bound checkers in simulation and
+listed in the known issues.
 
 The release order and block rules of el_pbuf_rel are proved with at most 4
 packet numbers, so in the proofs no flow holds more than four packets at a
@@ -462,8 +462,8 @@ installs, refusals and held fills but no delete or eviction (section 2). The
 eviction (section 5). A take-back from the victim buffer, a write-back sent
 to el_ftbl and a delete acknowledge were not reached in the first 27 cycles
 by a cover run, and a write-back acknowledge needs a write-back first, so no
-depth is claimed for them. They are checked only in simulation, by the unit
-tests of ``doc/units/fcache.rst``. The check also leaves out the context
+depth is claimed for them. They are checked only in simulation, by the
+el_fcache unit tests. The check also leaves out the context
 store, el_rsm re-injection and the el_disp, el_act and el_pbuf ports, uses
 only two of the four sets for flows, and checks 2 ways, 3 miss entries and 2
 victim entries only.

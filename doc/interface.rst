@@ -430,7 +430,7 @@ ipv6        296        1 for IPv6
 ~~~~~~~~~~
 
 The bucket hash, the 48-bit fingerprint and the second bucket are defined in
-the flow-key section of the unit documents (doc/units/fkey.rst), with
+the flow key unit document (el_fkey), section 4, with
 HASH_SEED_LO seeding the bucket hash and HASH_SEED_HI the fingerprint.
 
 8.3 Flow creation and refusal
@@ -652,7 +652,8 @@ A rule matches at stream offset ``e`` when some run of stream bytes ending at
 byte ``e`` matches its regular expression, and for a rule anchored with ``^``
 that run starts at stream offset 0 (for UDP, at the first byte of the
 datagram). Each rule reports each such offset once. The regular-expression
-subset and the compiler are described in doc/units/image_format.rst.
+subset and the compiler are described in the rule image format document,
+section 8.
 
 9.2 Match record
 ~~~~~~~~~~~~~~~~
@@ -669,9 +670,8 @@ Other values act as report.
 9.4 Generation image
 ~~~~~~~~~~~~~~~~~~~~
 
-The generation image is defined in the rule image format section
-(``doc/units/image_format.rst``), section 7, and the records it holds in
-sections 1 to 4 of that section. Its DFA headers come before its rule
+The generation image is defined in the rule image format document,
+section 7, and the records it holds in sections 1 to 4 of that document. Its DFA headers come before its rule
 words, and a load must write them to the engines in that order.
 
 10. Events and interrupt

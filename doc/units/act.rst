@@ -268,9 +268,9 @@ ends in a block rule's pattern with a reply frame carrying a drop rule's
 pattern right behind it, and later frames of both directions after the
 verdicts. The reply's stream is scanned beside the longer frame's, and its
 done record reaches el_act about 5,100 cycles before the block frame's. The
-block entry of section 7 drops the reply as blocked once el_disp sends the
-done records of one flow in order. Until then the test fails on the reply's
-counts and MATCH event, as listed in ``doc/known_issues.rst``.
+block entry of section 7 drops the reply as blocked, because el_disp sends
+the done records of one flow in order. Before el_disp kept that order, the
+test failed on the reply's counts and MATCH event.
 
 7. Frames queued behind a block
 -------------------------------

@@ -342,8 +342,8 @@ The context store has 4 single-port banks selected by ``set[1:0]``, each
 and el_act ports and the head of the internal command queue. A write is a
 read followed by a write of the merged word in the next cycle, and the bank
 grants nothing in that cycle. el_act's drop records and el_tcp's writes of
-the EPOCH byte and of DROPSEQ are merged by the rules of section 4 of
-``doc/units/act.rst``, and queued deliveries take the bytes as merged. A
+the EPOCH byte and of DROPSEQ are merged by the rules of the el_act unit
+document, section 4, and queued deliveries take the bytes as merged. A
 drop record, and an el_tcp write that carries DROPSEQ bytes, compares its
 sequence numbers with the stored DROPSEQ words in a hold cycle between the
 read and the write half, so that the earliest mark of each direction stays,

@@ -341,6 +341,6 @@ Test                  Coverage
 The ``el_axi_chk`` rules on read overlap, 4 KiB pages and early write data
 were checked to fire by running the ``axi_arb`` test with a client that
 breaks each rule. The order of the FIFOs, the round-robin arbiter and the
-AXI arbiter is proved by ``make formal`` (``doc/formal.rst``). Error
+AXI arbiter is proved by ``make formal`` (Formal Proofs, section 2). Error
 responses through the AXI arbiter and synthesis of the lib blocks on their
 own have not been run.

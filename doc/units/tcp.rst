@@ -181,7 +181,7 @@ The payload of a SYN that starts a new connection on a flow that is not
 closing goes to el_disp with the range's START bit (EL_RNG_START_LSB), which
 el_disp returns in the done record. A block verdict of the old connection can
 still be on its way when the SYN is classified, and el_act then drops the SYN
-as blocked and marks its payload dropped (``doc/units/act.rst``, section 7),
+as blocked and marks its payload dropped (el_act unit document, section 7),
 so the outcome equals that of a SYN that finds the block in the context.
 
 3.2 Scan ranges
