@@ -71,7 +71,7 @@ indexed table of these four units is an SRAM.
 Unit     Array                 Bits       Use
 ======== ===================== ========== ===============================================
 el_dfa   transition sets       64 x 2048  every context looks up any entry of its set
-                                          every cycle and patches up to 16 entries at
+                                          every cycle and patches up to 32 entries at
                                           once, which no SRAM port can serve
 el_dfa   start flags           64 x 256   returned to the start row in one cycle, all
                                           256 entries at once

@@ -613,8 +613,7 @@ failed (known issues). ``test-rsm-tcp``, ``test-rsm-tcp-1`` to
 ``test-rsm-tcp-fin-10`` pass, as do ``test-top-writeerr``,
 ``test-top-writeerr-list``, ``test-top-writeerr-block`` and
 ``test-top-axierr``. ``stale`` has not been run on a copy of the unit without
-the change, because a build of the unit testbench takes about half an hour
-on a loaded machine.
+the change.
 
 The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
@@ -635,4 +634,6 @@ changes were not measured apart. It measured 1.91 before FINs without payload
 joined the mix and the mark check was added, and 1.70 before the early copy
 of section 3.1. Small frames gain least from the pipelined block copies,
 because each command waits for its list read and its list write. Formal
-proofs, coverage and synthesis of this unit have not been run.
+proofs of this unit have not been run. Its line and branch coverage is given
+in the Coverage document, section 3, and its synthesis before placement in
+Synthesis and timing, section 4.
