@@ -671,8 +671,9 @@ Other values act as report.
 ~~~~~~~~~~~~~~~~~~~~
 
 The generation image is defined in the rule image format document,
-section 7, and the records it holds in sections 1 to 4 of that document. Its DFA headers come before its rule
-words, and a load must write them to the engines in that order.
+section 7, and the records it holds in sections 1 to 4 of that document.
+Its DFA headers come before its rule words, and a load must write them to
+the engines in that order.
 
 10. Events and interrupt
 ------------------------
