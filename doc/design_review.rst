@@ -365,8 +365,8 @@ The table gives each case, what was built and the tests that cover it.
    * - U1
      - el_tcp records a drop of its own (an overlap conflict, or a hold timeout under POLICY.HOLD_DROP) at a later byte of a direction before the rule-drop verdict of an earlier frame of that direction lands in the context. The direction kept the first mark recorded, the later one, so a retransmission of the rule-dropped bytes was forwarded unscanned.
      - critical
-     - Fixed. The context keeps the earliest mark of each direction whatever order the drops arrive in, compared between the bank read and write (el_act unit document, section 4). One window in el_tcp's history view is left and listed in the known issues ("Drop marks in el_tcp's history").
-     - ``test-act-record``, ``test-top-dropmark``, ``test-top-dropmark-hold``
+     - Fixed. The context keeps the earliest mark of each direction whatever order the drops arrive in, compared between the bank read and write (el_act unit document, section 4). An own mark whose write is still on its way while the rule drop of a later frame has landed is compared with that drop in el_tcp's merge stage, and the earlier mark is taken (el_tcp unit document, section 4).
+     - ``test-act-record``, ``test-tcp-marks``, ``test-top-dropmark``, ``test-top-dropmark-hold``
    * - U2
      - Data over a held FIN. Future segments over or beyond the FIN were held and sent at the release, and in-order segments over it were scanned and forwarded, without an EVASION count. Bytes after the end of the stream reached the host, and a FIN held without payload never left.
      - major
@@ -385,8 +385,8 @@ The table gives each case, what was built and the tests that cover it.
    * - U5
      - A SYN of a new connection arrives on a blocked flow, or while the block verdict of the old connection is still pending and the SYN waits in el_pbuf behind the block frame. The block held for the new connection too, so the SYN's retransmission, the handshake, the data and the FINs of the new connection were dropped as DROP_BLOCKED.
      - major
-     - Fixed. The SYN is dropped as DROP_BLOCKED and starts a new connection that is not blocked, and the block's drop record is discarded for its old epoch (specification, sections 7.2 and 12). The payload of such a SYN can still be scanned in one order, which is listed in the known issues ("SYN with payload behind a pending block").
-     - ``test-top-synblock``, ``test-top-epoch``
+     - Fixed. The SYN is dropped as DROP_BLOCKED and starts a new connection that is not blocked, and the block's drop record is discarded for its old epoch (specification, sections 7.2 and 12). A SYN classified while the block verdict is still pending carries the START bit, and el_act drops it as blocked, without a match event or MATCHES, and marks its bytes dropped (el_act unit document, section 7).
+     - ``test-top-synblock``, ``test-top-epoch``, ``test-act-verdict`` (START directed case), ``test-top-synpending``
    * - U6
      - The block write that clears a failed flow-table insert or a failed kick-out move fails as well. A valid entry stays whose slot write failed: a stale copy of a moved flow, or an entry that refuses its own flow as a fingerprint collision.
      - major
