@@ -47,13 +47,13 @@ failing.
    * - 600 MHz after placement
      - no negative slack
      - el_evq is routed with no negative slack and no router violation
-       at either corner (``make pnr UNIT=el_evq``, ``doc/synthesis.rst``,
+       at either corner (``make pnr UNIT=el_evq``, Synthesis and timing,
        section 6.2). The other units and the whole block are not laid
        out, and the whole block cannot be on a 24 GiB machine (section
        6.1). Before placement the full block has
        -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
-       before the el_disp and el_dfa path fixes (``doc/synthesis.rst``,
+       before the el_disp and el_dfa path fixes (Synthesis and timing,
        section 5). The unit runs give el_rsm -60.8 ps and el_fcache
        -11.9 ps (section 4)
      - ``make synth``, ``make synth-unit``, ``make pnr``
@@ -63,7 +63,7 @@ failing.
        builds at a load average of 15 to 30, and the whole ``.ci/run`` with
        mutants and proofs in 10.3 minutes beside one synthesis run at an
        earlier commit, and 27 minutes with 230 tests beside a full-block
-       synthesis at a load average of 11 to 14 (``doc/verification.rst``,
+       synthesis at a load average of 11 to 14 (Verification,
        section 7)
      - ``.ci/run``
 
@@ -80,7 +80,7 @@ failing.
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was
        killed while the machine ran out of memory, in ABC after 70 minutes
-       (``doc/synthesis.rst``, section 6). At full size el_dfa is timed only
+       (Synthesis and timing, section 6). At full size el_dfa is timed only
        inside the full-block run of section 5, where its root write
        broadcast to the 16 engines gives -517.0 ps. Each engine now
        registers the root write itself, which a run with four engines timed
@@ -91,12 +91,12 @@ failing.
        engine module by name in flat and hierarchical runs, and ``make
        synth`` and ``make synth-unit UNIT=el_dfa`` fail if any engine's
        root macros are driven by a flop outside that engine
-       (``doc/synthesis.rst``, section 4.7).
+       (Synthesis and timing, section 4.7).
        That check has not yet run on a synthesized el_dfa or el_top.
    * - el_disp size
      - ``make synth-unit UNIT=el_disp`` gives 57,034 cells, about a third
        of them in the 256 packet slots, most in the per-slot job counts with
-       their add and decrement decoders (``doc/synthesis.rst``, section
+       their add and decrement decoders (Synthesis and timing, section
        4.4). The free-slot queue is replaced by a search of the used bits,
        and the slot count of 256 is not reduced. That run predates the
        range queues, staging registers, byte loads and packet predecessors
@@ -107,7 +107,7 @@ failing.
      - ``fc_ctx_valid`` depends on the engines' ``dfa_end_valid`` and
        ``dfa_end`` in the same cycle and arrives 629.4 ps into the cycle,
        and ``dfa_end_ready`` depends on ``dfa_ready`` (``make synth-unit
-       UNIT=el_disp``, ``doc/synthesis.rst`` section 4.4). The context valid
+       UNIT=el_disp``, Synthesis and timing section 4.4). The context valid
        feeds el_fcache's port logic, and the full-block run has not been
        repeated since the pin, unpin and drain changes.
    * - Drop-record port mode
@@ -172,7 +172,7 @@ failing.
      - A packet waits for the done record of the slot that the binding
        table names as its flow's newest, if that slot is still held. When
        the slot has passed to a packet of another flow since, the packet
-       waits for that older packet too (``doc/units/disp.rst``, section
+       waits for that older packet too (the el_disp unit document, section
        1.1). The wait delays a verdict but cannot form a loop. No test
        measures how often it happens.
    * - Reassembly store list writes
@@ -225,7 +225,7 @@ failing.
        the slot (specification section 10.3).
    * - el_ftbl error outcome
      - el_ftbl marks a FULL answer caused by a DRAM error with 1 in its slot
-       field (``doc/units/flow_protocol.rst``, section 5). el_tcp drops a
+       field (the flow-context ownership protocol document, section 5). el_tcp drops a
        FULL record whose flow field holds 1 under either policy and counts
        nothing for it (``make test-tcp-error``). el_fcache passes the cause
        in the flow field and, as section 10.3 of the specification
@@ -257,7 +257,7 @@ failing.
        -11.9 ps before placement at one endpoint, the output
        ``ftbl_age_ready``, from the issue register through the issue pick,
        where an inverter drives 16 loads unbuffered for 238.8 ps of the
-       path (``doc/synthesis.rst``, section 4.6). The same output had
+       path (Synthesis and timing, section 4.6). The same output had
        44.5 ps at commit ``83b12ba`` with the same issue logic. The
        hold-timer RAM is now written from a register, and the sweep's worst
        path has 148.9 ps. The L2 decision registers follow with 0.5 ps and
@@ -289,12 +289,12 @@ failing.
      - ``el_ftbl.v`` holds about 233 lines of logic (821 with ports, named
        connections of its submodules and comments).
    * - Specification gaps found by the top-level tests
-     - The cases in section 6 of ``doc/verification.rst`` are not decided by
+     - The cases in section 6 of the Verification document are not decided by
        the specification; the model takes the reading listed there.
    * - tshark comparison
      - Every top-level trace without conflicting overlaps is compared with
        tshark, except in the tests listed in section 4 of
-       ``doc/verification.rst``, whose expected bytes depend on a reset, a
+       the Verification document, whose expected bytes depend on a reset, a
        measurement window, the order taken in a hold race, a forged
        segment, injected errors or a rule change. The comparison applies
        the eight-segment hold limit only where a test names it
@@ -313,25 +313,20 @@ failing.
        frames of IPv6 flows are 75 bytes long (2,847 of the 9,335 small
        frames of the target 3 trace).
    * - Release throughput
-     - ``make test-top-reserve`` completes in 291,774 cycles at its slowest
-       testbench seed, with s_axis stalled in 186,202 of them, against the
-       release bound of 145,254 cycles and the limit of 1.25 times the
-       bound, 181,567 cycles (Elster-DPI microarchitecture, section 3.8).
-       Seeds 1, 2 and 3 take 270,814, 275,644 and 291,774 cycles, with
-       165,404, 170,033 and 186,202 stall cycles. With two park entries the
-       trace took 1,184,099 cycles at seed 1. el_tcp now parks 28 flows and
-       el_rsm re-injects one segment per paced RELEASE, so the releases of
-       parked flows interleave. At seed 1, 16 park entries with two segments
-       per RELEASE took 288,115 cycles, and 28 entries with two segments
-       278,549. The remaining limit lay in el_disp's earlier intake. A probe run of the
-       trace with two segments per RELEASE found the range port from el_tcp
-       stalled in about 98% of the cycles after the gaps were filled, while
-       the range at the head of el_disp waited for the job window of its
-       engine and on average only about one engine had a job waiting at its
-       window. el_rsm's read-back, about 10.7 byte scans a cycle with two
-       DFAs, is the next limit. The figure was measured before el_disp's range
-       queues were merged, and ``make test-top-reserve-rate`` checks it
-       (section 1).
+     - ``make test-top-reserve-rate`` ends 278,838 cycles after the first
+       beat at testbench seed 1 at commit ``5db2ea0``, with s_axis stalled
+       in 182,492 of them, against the release bound of 145,254 cycles and
+       the limit of 1.25 times the bound, 181,567 cycles (Elster-DPI
+       microarchitecture, section 3.8). With two park entries the trace
+       took 1,184,099 cycles. el_tcp now parks 28 flows and el_rsm
+       re-injects one segment per paced RELEASE, so the releases of parked
+       flows interleave. Before el_disp's range queues were merged, seeds 1,
+       2 and 3 took 270,814, 275,644 and 291,774 cycles, and a probe run
+       found the range port from el_tcp stalled in about 98% of the cycles
+       after the gaps were filled while the range at the head of el_disp
+       waited for its engine. el_rsm's read-back, about 10.7 byte scans a
+       cycle with two DFAs, is the next limit. Seeds 2 and 3 were not
+       measured after the range queues.
    * - Epoch order at the top level
      - el_tcp hands a range to el_disp only after the context writes
        queued ahead of it have been granted (el_tcp unit document, section
@@ -345,7 +340,7 @@ failing.
      - A drop mark reaches the context with the drop record, just before the
        frame's verdict. A retransmission that flow tracking classifies
        before then is marked, and el_pbuf drops it when a scanned frame of
-       its direction was dropped ahead of it (``doc/units/pbuf.rst``,
+       its direction was dropped ahead of it (the el_pbuf unit document,
        section 3.2). ``test-top-retxdrop`` covers full retransmissions in
        both directions and passes, and before the change it forwarded all
        eight. A partial retransmission in that window still has its new
@@ -380,19 +375,19 @@ failing.
        stopped in detailed routing when the shared machine ran short of
        memory. The whole block, about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
-       unit by unit instead (``doc/synthesis.rst``, section 6.1).
+       unit by unit instead (Synthesis and timing, section 6.1).
    * - Unit port budgets
      - The port delays of a unit run come from three classes set by the
        logic on the far side of each port, with values taken from measured
        port arrivals of el_disp and the budget of ``el_top``
-       (``doc/synthesis.rst``, section 3). The arrival at each unit pin of
+       (Synthesis and timing, section 3). The arrival at each unit pin of
        the whole-block netlist was not extracted, because el_evq, el_fkey
        and the top module of el_csr are flattened into ``el_top`` there, so
        a port whose far side is slower than its class is not caught by a
        unit run.
    * - Formal proof scope
      - ``make formal`` proves the FIFOs, the two arbiters, the el_evq ring
-       and the el_pbuf free list at 4 and 8 cells (``doc/formal.rst``). The
+       and the el_pbuf free list at 4 and 8 cells (Formal Proofs). The
        el_pbuf per-flow release order and block rules are proved unbounded
        with at most 4 packet numbers and 2 flows, so no flow holds more than
        four packets in the proof, and longer queues of one flow are checked
@@ -406,7 +401,7 @@ failing.
        delete and the first eviction, and no take-back or write-back is
        known to lie within that depth. ABC ``pdr`` did not finish the check,
        and its properties do not run in the Verilator unit tests
-       (``doc/formal.rst``, section 6).
+       (Formal Proofs, section 6).
    * - Coverage and sign-off run time
      - ``make coverage`` took 68 minutes with three jobs on the loaded
        8-core machine, 45 of them building the simulators. With two jobs
@@ -420,13 +415,14 @@ failing.
      - ``make coverage`` was run on 222 required tests with the covergroups
        in place, in two parts merged, and 15 long top-level tests had not
        ended when the figures were taken (Coverage, section 3). It fails.
-       ``test-pbuf-block`` and ``test-pbuf-late`` fail under coverage on
-       the handle fill assertion of ``el_pbuf_rel_chk``, three cover
-       properties of the el_pbuf checkers are not hit, and 151 of the 152
-       bins are hit. The reassembly write error is reached only by the
-       known failures ``test-top-writeerr-block`` and
-       ``test-top-writeerr-rst`` and is listed in section 5 of the Coverage
-       document. Reset under traffic was hit only after a sampling fix,
+       ``test-pbuf-block`` and ``test-pbuf-late`` failed under coverage on
+       the handle fill assertion of ``el_pbuf_rel_chk``, from a race in the
+       el_pbuf unit testbench that has been fixed since and was not rerun
+       under coverage, three cover properties of the el_pbuf checkers were
+       not hit, and 151 of the 152 bins were hit. The reassembly write error
+       is reached only by ``test-top-writeerr-block`` and
+       ``test-top-writeerr-rst``, which were known failures at that run and
+       pass now, and is listed in section 5 of the Coverage document. Reset under traffic was hit only after a sampling fix,
        with ``test-top-reset`` rerun alone. Matches across segments have no
        bin. The number of busy
        scan engines and victim buffer take-backs are not visible at the

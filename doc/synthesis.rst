@@ -212,7 +212,7 @@ commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
 ``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow
 handle through its compares with the dispatch stage and the park table into
 the new view. Both compares are now made a cycle ahead, as the record is
-loaded into the classify stage (``doc/units/tcp.rst``, section 1), which
+loaded into the classify stage (the el_tcp unit document, section 1), which
 gave 56,560 cells and 134.5 ps at commit ``1fad907``. The compare answer of
 a refused segment then added a branch to the classification, which gave the
 row in the table. The worst path left is the bypass of the dispatch stage's
@@ -231,7 +231,7 @@ where an overlap compare also skips an entry whose block write failed. Its
 worst path is the same trim in both runs, from the command's payload length
 through the overlap test of every entry, the pick of the first later entry
 and the subtraction of its sequence number. Both negative
-paths are listed in ``doc/known_issues.rst``. The row of ``el_ftbl`` was
+paths are listed in the known issues. The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
@@ -334,7 +334,7 @@ bit of the released slot.
 
 The free-slot queue of that run, 2,048 flops of slot ids in the order of
 release, is now replaced by a search of the used bits of the 256 slots
-(``doc/units/disp.rst``, section 2). A run at commit ``fd52f9f`` gave
+(the el_disp unit document, section 2). A run at commit ``fd52f9f`` gave
 56,804 cells, 12 macros and 245.8 ps of setup slack at the slow corner
 (801.8 ps at the fast corner), with the same worst path as before, from a
 job count through the finished-slot pick to a used bit. The change removed
@@ -383,7 +383,7 @@ decided the context read valid in the same cycle, and the unpin operation
 valid depended on the context port's ready. The unpins now wait in a
 two-entry queue until their state write has been taken, pins and unpins
 reach the pin port from a second two-entry queue, and the drain is
-registered at the input (``doc/units/disp.rst``, sections 4 and 5). A run
+registered at the input (the el_disp unit document, sections 4 and 5). A run
 of ``make synth-unit UNIT=el_disp SYN_CORES=1`` at commit ``ea8ef3c``, with
 the unpin queue only, gave 56,513 cells, 12 macros and 231.7 ps of setup
 slack at the slow corner. A run at commit ``ebbf2a3``, where every done
@@ -486,7 +486,7 @@ The run at commit ``29491ba`` gave 215,957 cells and one negative endpoint,
 ``fkey_ready`` at -30.3 ps, from the issue register through the credits and
 the issue priority chain. ``fkey_ready`` now comes from a flop, and an
 el_fkey lookup that is accepted but not issued in its cycle waits in a
-holding register (``doc/units/fcache.rst``, section 3.2). The run at commit
+holding register (the el_fcache unit document, section 3.2). The run at commit
 ``83b12ba`` gave 219,349 cells and 190 macros.
 ``fkey_ready`` has 1,075.4 ps of slack, on a path from the tag
 invalidation counter. The worst setup slack is -178.7 ps, with -89,879 ps
@@ -504,7 +504,7 @@ slack, and its worst hold slack is -2.3 ps at the write data of the request
 queue RAM.
 
 The sweep now writes the hold-timer RAM from a register a cycle later
-(``doc/units/fcache.rst``, section 9). The run at commit ``dcacdbe`` gave
+(the el_fcache unit document, section 9). The run at commit ``dcacdbe`` gave
 the row in the table, 219,811 cells and 190 macros. No path of the sweep is
 negative. The write data of the hold-timer RAM has 1,232.4 ps of slack from
 its register, and the worst path from the registered time, through the age
@@ -560,7 +560,7 @@ The full-block run of section 5 found 1,467 negative endpoints in el_dfa,
 worst -517.0 ps, from the root write register of ``el_dfa_rmem`` to the
 write enables of the root macros of all 16 engines. Each engine now writes
 its root store from a register of its own inside the engine
-(``doc/units/dfa.rst``, section 2). A first version held a register per
+(the el_dfa unit document, section 2). A first version held a register per
 group of four engines and one per engine in ``el_dfa`` itself. Its run with
 four engines, at commit ``d69662f``, showed that Yosys merges equal
 registers of one module, so one flop drove the write enables of every root
@@ -659,7 +659,7 @@ Total           3,219,852   342,634  466
 The 16 engines and their patch decodes take 63% of the cells, about 126,000
 per engine, and 74% of the flops, most of them the transition sets and
 start flags that every engine reads in parallel in each cycle
-(``doc/architecture.rst``, flop arrays). The cost of the scan path is set
+(the microarchitecture, flop arrays). The cost of the scan path is set
 by the engine count.
 
 The endpoints with negative setup slack are divided by unit in the next

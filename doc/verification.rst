@@ -50,8 +50,8 @@ segments keep it quiet for as long as their gaps stay open. In
 in its drains and, for traces, the ingress cycles in which s_axis was
 stalled. In a run of the 36 top-level tests the longest stretch was 10,275
 cycles (``make test-top-target3``), 5,875 in ``make test-top-reserve`` and
-below 4,000 in every other passing test, and ``make test-top-axierr``, a
-known failure, reached the limit. In a run with the testbench changed to
+below 4,000 in every other passing test, and ``make test-top-axierr``, then
+a known failure, reached the limit. In a run with the testbench changed to
 hold m_axis tready low (a change not kept), the reserve trace stopped after
 66 frames and the drain ended 50,000 cycles later with the frames reported
 missing, so a real hang is still caught.
@@ -159,7 +159,7 @@ gives the commands.
 --------
 
 The tests are listed in the following table. A test that fails is listed in
-``doc/known_issues.rst`` and in ``XFAIL`` of its make fragment.
+the known issues and in ``XFAIL`` of its make fragment.
 
 ======================= =========================================================
 Test                    Stimulus and check
@@ -237,7 +237,8 @@ top-reserve             forty flows hold eight 1,500-byte segments each, their
                         tshark agree
 top-reserve-rate        the reserve trace, which must end within 1.25 times its
                         scan bound (section 4.1); prints the bound, the
-                        completion and the s_axis stall cycles
+                        completion and the s_axis stall cycles; known failure
+                        at 1.91 times the bound
 top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
                         consistent overlaps; egress, scan count and matches also
                         against tshark's TCP stream following
@@ -466,6 +467,11 @@ top-writeerr-list       eight flows hold two segments each; SLVERR on every
                         and sixteen flows then hold and release 64 segments
                         through the pool; AXI_WRITE of client 1, AXI_ERRORS
                         equal to the error responses, no frame duplicated
+top-writeerr-rst        two flows exchange data; a third holds a segment whose
+                        block write fails with SLVERR (AXI_WRITE of client 1,
+                        frame dropped, not counted HELD), then a RST in its
+                        window ends the flow before the gap fills, and the two
+                        other flows send a signature and close with FINs
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -531,7 +537,8 @@ top-forged              the forged segment and the real bytes sent later at the
                         effect
 top-axierr,             frames are lost to injected read or write errors
 top-writeerr-block,
-top-writeerr-list
+top-writeerr-list,
+top-writeerr-rst
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold
