@@ -62,7 +62,7 @@ synthesizes, places and routes one unit at full size with the stock
 OpenROAD flow on ASAP7 and prints its routed figures. The whole block, about
 3.2 million cells, needs far more memory than the flow has on a 24 GiB
 machine, so it is laid out unit by unit, and `make pnr` without a unit
-refuses to start (`doc/synthesis.rst`, section 6). `make test-gl-evq` and
+refuses to start (Synthesis and timing, section 6). `make test-gl-evq` and
 `make test-gl-evq-reset` simulate the routed el_evq netlist.
 
 The rule compiler is `dv/rulec/rulec.py` (Python standard library only). The
@@ -104,12 +104,12 @@ requirements' figures.
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.2 Gb/s) accepted, s_axis tready low 7,972 cycles, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 278,838 cycles, 1.91 times the bound of 145,254 cycles, s_axis stalled 182,492 cycles (seed 1; was 8.15 times before the release path was widened) | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
-| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; two later runs were stopped before ABC on a loaded machine, so no figure exists for the current RTL (`doc/synthesis.rst`, sections 5 and 7) | `make synth` |
-| Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey stopped in detailed routing for lack of memory, el_csr and el_prs not started, other units not run (`doc/synthesis.rst`, section 6.2) | `make pnr UNIT=el_evq` |
-| Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (`doc/synthesis.rst`, section 6.1) | `make pnr` |
+| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; two later runs were stopped before ABC on a loaded machine, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
+| Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey stopped in detailed routing for lack of memory, el_csr and el_prs not started, other units not run (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq` |
+| Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (Synthesis and timing, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `45e7cba`, before the holdoff change of el_evq | `make test-gl-evq`, `make test-gl-evq-reset` |
-| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 19 of 19 runs pass; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (`doc/formal.rst`, section 6) | `make formal` |
-| RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | 99.0% lines, 97.9% branches, 13 of 13 cover properties before this release's changes; the covergroups were run on subsets only, and two plan bins are listed in `doc/coverage.rst`, section 5 | `make coverage` |
+| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 19 of 19 runs pass; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
+| RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,625 of 6,665) and 98.4% branches (2,420 of 2,460) over 205 of the 222 required tests at commit `8b1905e`; 18 of 21 cover properties and 151 of 152 plan bins hit, one bin listed (Coverage, sections 3 and 5); 15 long top-level tests had not ended and two el_pbuf tests failed under coverage on a testbench race since fixed, so the target failed and has not been rerun | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
 | Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 55 killed, 4 proved equivalent, none waived; m15's line is gone. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
 
