@@ -63,8 +63,10 @@ failing.
        builds at a load average of 15 to 30, and the whole ``.ci/run`` with
        mutants and proofs in 10.3 minutes beside one synthesis run at an
        earlier commit, and 27 minutes with 230 tests beside a full-block
-       synthesis at a load average of 11 to 14 (Verification,
-       section 7)
+       synthesis at a load average of 11 to 14. At commit ``c9b3ef0``, with
+       255 tests and 60 mutant rows beside a full-block synthesis and a unit
+       layout at a load average of 7 to 12, lint, elab and test took 28
+       minutes and the whole run 45 (Verification, section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

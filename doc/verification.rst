@@ -822,6 +822,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``5db2ea0`` a full-block synthesis, 251 passed, 2 known failures,  about 40 56
             a unit layout and unit  26 killed, 3 proved, 19 of 19
             tests, load 11 to 18
+``c9b3ef0`` a full-block synthesis  253 passed, 2 known failures,  28       45
+            and a unit layout, load 55 killed, 4 proved, 19 of 19
+            7 to 12
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the
@@ -830,6 +833,6 @@ machine is shared with other builds.
 The mutant table holds 60 rows since its second draw (Mutation Check,
 section 5). ``make mutants-ci`` ran them in 26.0 minutes with
 ``MUTANT_JOBS=2`` beside a synthesis and a layout at a load average of 9 to
-19. ``.ci/run`` keeps the default of four jobs. With the tests at about 30
-minutes and the proofs at about 5, the whole run adds up to about an hour on
-the shared machine, which misses the half hour that CI aims at.
+19, and in 15 minutes with the default of four jobs in the run at
+``c9b3ef0``, where ``make formal`` took 2.5 minutes. That run took 45
+minutes in all, which misses the half hour that CI aims at.
