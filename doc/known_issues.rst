@@ -48,8 +48,10 @@ failing.
      - no negative slack
      - el_evq is routed with no negative slack and no router violation
        at either corner (``make pnr UNIT=el_evq``, Synthesis and timing,
-       section 6.2). The other units and the whole block are not laid
-       out, and the whole block cannot be on a 24 GiB machine (section
+       section 6.2). el_fkey is routed with no router violation and meets
+       setup at both corners, and misses hold at the fast corner by 1.7 ps
+       at a key delay macro's write data (``make pnr UNIT=el_fkey``). The
+       other units and the whole block are not laid out, and the whole block cannot be on a 24 GiB machine (section
        6.1). Before placement the full block has
        -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
@@ -372,10 +374,9 @@ failing.
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
    * - Not built yet
-     - A layout of every unit but el_evq, and a full-block synthesis after
-       the el_disp and el_dfa path fixes. The layout of el_fkey was
-       stopped in detailed routing when the shared machine ran short of
-       memory. The whole block, about 3.2
+     - A layout of every unit but el_evq and el_fkey, and a full-block
+       synthesis after the el_disp and el_dfa path fixes. The whole block,
+       about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
        unit by unit instead (Synthesis and timing, section 6.1).
    * - Unit port budgets

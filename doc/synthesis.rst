@@ -777,29 +777,31 @@ core area.
 The el_evq figures were taken at commit ``45e7cba``. The holdoff timer of
 el_evq has changed since (interface specification, section 10.2), and the
 unit has not been laid out again, so they and the gate-level runs of
-section 6.3 describe the earlier RTL.
+section 6.3 describe the earlier RTL. el_fkey has not changed since its
+run at commit ``19ecc0a``.
 
-==================================  ============
-Figure                              ``el_evq``
-==================================  ============
-Commit                              ``45e7cba``
-Setup slack, slow corner (ps)       449.5
-Hold slack, slow corner (ps)        39.9
-Setup slack, fast corner (ps)       726.7
-Hold slack, fast corner (ps)        28.6
-Router violations                   0
-Unrouted nets                       0
-Standard cells                      5,814
-Cell area (um2)                     585.1
-Core area (um2)                     4,433.1
-Die area (um2)                      5,012.4
-Utilization (%)                     13.2
-Run time of the stages (min)        30.0
-Peak memory (MB)                    3,661
-==================================  ============
+==================================  ============  ============
+Figure                              ``el_evq``    ``el_fkey``
+==================================  ============  ============
+Commit                              ``45e7cba``   ``19ecc0a``
+Setup slack, slow corner (ps)       449.5         316.0
+Hold slack, slow corner (ps)        39.9          37.8
+Setup slack, fast corner (ps)       726.7         895.3
+Hold slack, fast corner (ps)        28.6          -1.7
+Router violations                   0             0
+Unrouted nets                       0             0
+Standard cells                      5,814         19,112
+Cell area (um2)                     585.1         2,657.7
+Macro area (um2)                    0             1,638.6
+Core area (um2)                     4,433.1       10,115.3
+Die area (um2)                      5,012.4       10,979.9
+Utilization (%)                     13.2          42.5
+Run time of the stages (min)        30.0          163.7
+Peak memory (MB)                    3,661         6,999
+==================================  ============  ============
 
-No total negative slack remains at either corner. The worst setup path at
-the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
+el_evq has no total negative slack left at either corner. Its worst setup
+path at the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
 to the record discard count, and the worst hold path at the fast corner
 from ``cfg_irq_holdoff[0]`` to the holdoff counter. Routing took four
 passes of the detailed router (1,130, 112, 44 and 0 violations), and
@@ -814,15 +816,24 @@ one track apart, was stopped in detailed routing with two spacing
 violations left after five passes, both between the ``clk`` pin and a
 neighbouring event pin on M5 at the top edge of the die.
 
-``make pnr UNIT=el_fkey`` was started after el_evq, and el_csr and el_prs
-were to follow it. el_fkey (16,069 cells after synthesis, a die of
-104.8 um) found no setup violation after clock tree synthesis or after
-global routing. The flow inserted 524 hold buffers on the write data of the
-key delay macros after clock tree synthesis and 18 more after global
-routing. Its detailed router was stopped in its first pass, at 80% of the
-die with 2,192 violations after 13 minutes, when the router held 6.6 GB
-and the shared machine had 3 GB left beside the full-block synthesis, so
-el_fkey has no routed figures. el_csr and el_prs were not started.
+el_fkey (16,069 cells after synthesis, a die of 104.8 um) meets setup at
+both corners and hold at the slow corner, with no router violation and no
+unrouted net. The worst setup path at the slow corner runs from the input
+``cfg_hash_seed`` (reg class) into the fourth level of the fingerprint
+reduction. The flow inserted 524 hold buffers on the write data of the key
+delay macros after clock tree synthesis and 18 more after global routing,
+and still two endpoints miss hold at the fast corner after routing: the
+write data of a key delay macro from ``key_record_s2`` misses by 1.7 ps and
+another by 0.2 ps (total -1.9 ps). The macro's 50 ps hold time and 21 ps of
+clock skew toward it leave no margin once the routed parasitics replace the
+estimates with which the hold buffers were sized. ``syn/config.mk`` now
+asks the hold repair for 20 ps beyond zero (``HOLD_SLACK_MARGIN``), which
+the el_fkey run predates, and the unit has not been laid out again with
+it. The detailed router took five passes (4,143, 409, 164, 1 and 0
+violations) in 126 minutes, with a peak of 7.0 GB. The whole run took 166
+minutes beside a full-block synthesis, simulations and mutant runs at a
+load average of 5 to 18. An earlier run was stopped in the first pass of
+the detailed router when the shared machine ran short of memory.
 
 6.3 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -877,9 +888,9 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-Of the units, only el_evq has been laid out (section 6.2). ``make pnr
-UNIT=el_fkey`` was stopped in detailed routing for lack of memory, and
-el_csr, el_prs and el_act were not started. el_disp, el_tcp, el_ftbl, el_rsm,
+Of the units, el_evq and el_fkey have been laid out (section 6.2), and
+el_fkey misses hold at the fast corner by 1.7 ps. el_csr, el_prs and el_act
+have not been laid out. el_disp, el_tcp, el_ftbl, el_rsm,
 el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
 too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
 figures of section 4 were taken with a fifth of the period at every port

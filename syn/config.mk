@@ -100,6 +100,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# Hold repair aims 20 ps past zero, because repair to zero left el_fkey at
+# -1.7 ps on a macro's write data at the fast corner after routing
+export HOLD_SLACK_MARGIN ?= 20
+
 # Pins sit two tracks apart. At one track the router of el_evq kept two
 # spacing violations between the clock pin and its neighbours on M5
 export PLACE_PINS_ARGS  ?= -min_distance 2 -min_distance_in_tracks
