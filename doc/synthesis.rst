@@ -898,13 +898,21 @@ and were not repeated with the budgets of section 3. The full-block runs of
 section 5 were made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and
 el_dfa fixes that followed them have been timed in unit runs only.
 
-Two later ``make synth`` runs of the whole block did not complete. The
+Three later ``make synth`` runs of the whole block did not complete. The
 first was stopped in ABC after about three hours. The second, at commit
 ``efe4cb6`` with ``SYN_CORES=4``, ran beside simulations and a unit layout
 at a load average of 12 to 34 and was stopped after 3 hours 17 minutes,
 still in the technology mapping of Yosys's ``synth`` pass with 6.2 GB,
-before ABC. The first full-block run took 110 minutes on four cores of a
-less loaded machine. A whole-block run therefore needs the machine to
+before ABC. A third, at commit ``e2271c1`` with ``SYN_CORES=4``, ran
+beside simulations, mutant runs and the el_fkey layout at a load average of
+3 to 18. The frontend took 22 minutes and Yosys's ``synth`` passes about 2
+hours 10 minutes, and ABC then mapped the kept modules one at a time on one
+core: ``el_act``, the counters of el_csr and the first el_dfa engine in
+about 25 minutes, the engine alone about 10. With more than 50 kept
+modules, 16 of them engines, ABC would have needed several more hours, and
+the run was stopped after 2 hours 58 minutes in the fourth module, at a
+peak of 6.7 GB. The first full-block run took 110 minutes on four cores of
+a less loaded machine. A whole-block run therefore needs the machine to
 itself, and no whole-block figure exists after commit ``42d4e0f``. The
 root-write check of section 4.7 has not run on a whole-block netlist for
 the same reason.

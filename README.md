@@ -104,7 +104,7 @@ requirements' figures.
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.2 Gb/s) accepted, s_axis tready low 7,972 cycles, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 278,838 cycles, 1.91 times the bound of 145,254 cycles, s_axis stalled 182,492 cycles (seed 1; was 8.15 times before the release path was widened) | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
-| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; two later runs were stopped before ABC on a loaded machine, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
+| Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; three later runs on the shared machine were stopped, the last after 2 hours 58 minutes in the fourth of more than 50 modules that ABC maps one at a time, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
 | Routed unit at full size, setup and hold slack at the slow (WC) and fast (BC) corners, router violations | no negative slack, no violation | missed. el_evq: setup 449.5 ps WC and 726.7 ps BC, hold 39.9 ps WC and 28.6 ps BC, 0 violations, 5,814 cells, 585.1 um2 of cells in a 4,433.1 um2 core (13.2%), 30.0 minutes, 3,661 MB peak; el_fkey: setup 316.0 ps WC and 895.3 ps BC, hold 37.8 ps WC and missed at BC by 1.7 ps on a key delay macro's write data, 0 violations, 19,112 cells, 42.5% of a 10,115.3 um2 core, 163.7 minutes, 6,999 MB peak; other units not laid out (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq`, `make pnr UNIT=el_fkey` |
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (Synthesis and timing, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `45e7cba`, before the holdoff change of el_evq | `make test-gl-evq`, `make test-gl-evq-reset` |
