@@ -800,6 +800,13 @@ Run time of the stages (min)        30.0          163.7
 Peak memory (MB)                    3,661         6,999
 ==================================  ============  ============
 
+Against the area budgets of the microarchitecture (section 3.9), el_fkey
+takes 4,296.3 um2 of cells and macros for a budget of 4,264 um2, 0.8% over,
+and el_evq 585.1 um2 for 467 um2, 25% over. The routed cell area includes
+the tap, hold buffer and clock tree cells, which the budget does not
+count separately. No other unit has an area after synthesis or layout at
+the current RTL.
+
 el_evq has no total negative slack left at either corner. Its worst setup
 path at the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
 to the record discard count, and the worst hold path at the fast corner
