@@ -141,7 +141,9 @@ failing.
        engine waits at the head until that engine's region is empty
        (architecture, section 3.7). An idle engine can wait for a busy one
        in these two cases only. ``make test-top-target2-seeds`` gives
-       0.916, 0.918, 0.916, 0.913, 0.917, 0.916, 0.917 and 0.915 bytes per cycle per engine at seeds 1 to 8, lowest 0.913,
+       0.913, 0.919, 0.918, 0.915, 0.921, 0.916, 0.916 and 0.919 bytes
+       per cycle per engine at seeds 1 to 8 at commit ``c9b3ef0``, lowest
+       0.913,
        and ``make test-disp-balance-seeds`` gives 73 to 83 percent for the
        least busy engine at seeds 1 to 24, where the test requires three
        quarters of the mean share (63 to 68 percent) and at least 50.

@@ -92,7 +92,7 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
-| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 4), 0.913 to 0.918 over the eight seeds; at the current design 0.913 at seed 1 and 0.921 at seed 5 | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
+| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0` | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
