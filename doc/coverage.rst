@@ -62,33 +62,19 @@ Files                               Reason
 3. Results
 ----------
 
-The figures below were measured with ``make coverage COVERAGE_JOBS=2`` on
-the simulators built at commit ``8b1905e``, which holds every covergroup bin
-of section 4.2. The run did not end whole within the time given to it.
-It was stopped when 151 tests had ended and two more were running, and
-the remaining tests were run through
-``scripts/coverage.sh`` into the same build directory, closure tests first,
-and the two sets of data files were merged (section 6). 205 of the 222
-required tests passed under coverage and contribute. ``test-pbuf-block``
-and ``test-pbuf-late`` failed under coverage in both parts, each on the
-assertion of ``el_pbuf_rel_chk`` that a handle fill never names a flow with
-a packet queued, so they wrote no data. The following 15 tests had not
-ended when the figures were taken and do not contribute: ``top-target3``,
-``top-evict``, ``top-forged``, ``top-inorder-conflict``, ``top-rstwindow``,
-``top-flows20``, ``top-flows20-inorder``, ``top-race-many``,
-``top-duplicate``, ``top-overlap-full``, ``top-dropmark``, ``top-synblock``,
-``top-blockburst``, ``top-flood`` and ``top-flood-drop``. The target
-therefore still fails, on the two pbuf tests and on three cover
-properties.
+The figures below were measured with ``make coverage COVERAGE_JOBS=3`` at
+commit ``c2f0084``, in one run of 67 minutes on the 8-core machine beside a
+unit layout and other simulations. All 247 required tests passed under
+coverage and contribute. The target fails on three cover properties only.
 
-Lines and branches of the RTL as a whole meet the 90 percent target. 18
-of the 21 cover properties were hit. The three that were not
-(``el_pbuf_free_chk.sv`` lines 203 and 206, ``el_pbuf_rel_chk.sv`` line
-232) belong to checkers bound in the el_pbuf unit test, whose two failing
-tests wrote no data. 150 of the 152 covergroup bins were hit in the run,
-and the reset under traffic after the sampling fix of section 5, so that
-only the bin listed there is left. The figures per unit are given in the
-following table.
+Lines and branches of the RTL as a whole meet the 90 percent target, and
+all 152 covergroup bins of the test plan were hit. 20 of the 23 cover
+properties were hit. The three that were not belong to the el_pbuf
+checkers: ``el_pbuf_free_chk.sv`` lines 203 and 206 (every cell fresh with
+the free-list RAM empty at an egress beat, and the free-list RAM holding
+every cell) and ``el_pbuf_rel_chk.sv`` line 272 (a flow that has used every
+packet number). No el_pbuf unit test drives the buffer to those states. The
+figures per unit are given in the following table.
 
 ========== ==================== ========= ==================== =========
 Unit       Lines covered        Percent   Branches covered     Percent
@@ -96,19 +82,25 @@ Unit       Lines covered        Percent   Branches covered     Percent
 el_act     156 of 157           99.4      92 of 94             97.9
 el_csr     314 of 314           100.0     93 of 96             96.9
 el_dfa     695 of 695           100.0     231 of 232           99.6
-el_disp    340 of 340           100.0     185 of 186           99.5
+el_disp    350 of 350           100.0     190 of 190           100.0
 el_evq     68 of 69             98.6      25 of 26             96.2
-el_fcache  1,217 of 1,223       99.5      373 of 376           99.2
+el_fcache  1,215 of 1,221       99.5      373 of 376           99.2
 el_fkey    77 of 77             100.0     24 of 24             100.0
 el_ftbl    1,017 of 1,027       99.0      394 of 408           96.6
 lib        127 of 127           100.0     60 of 60             100.0
-el_pbuf    477 of 477           100.0     167 of 168           99.4
+el_pbuf    501 of 501           100.0     184 of 184           100.0
 el_prs     444 of 444           100.0     152 of 154           98.7
-el_rsm     786 of 786           100.0     371 of 374           99.2
-el_tcp     904 of 926           97.6      253 of 262           96.6
+el_rsm     809 of 809           100.0     389 of 394           98.7
+el_tcp     969 of 991           97.8      271 of 280           96.8
 el_top     3 of 3               100.0     0 of 0               \-
-total      6,625 of 6,665       99.4      2,420 of 2,460       98.4
+total      6,745 of 6,785       99.4      2,478 of 2,518       98.4
 ========== ==================== ========= ==================== =========
+
+The previous run, at commit ``8b1905e`` with two jobs, did not end whole
+and was finished in a second part (section 6). 205 of its 222 required
+tests contributed, ``test-pbuf-block`` and ``test-pbuf-late`` failed under
+coverage from a testbench race that has been fixed since, and 150 of the
+152 bins were hit.
 
 Most of the uncovered points are error and corner paths that no required
 test reaches, such as the ring size clamp of ``el_evq`` for RING_SIZE_LOG2
@@ -235,37 +227,27 @@ IRQ_STATUS.ERROR.
 5. Bins not hit
 ---------------
 
-The bins below are reached by no required test. Each is listed with its
-reason.
+Every bin of the test plan was hit in the run of section 3, so no bin is
+listed here. A bin that no required test reaches is listed in this section
+with its reason, and ``make coverage`` fails on any other bin not hit.
 
-============================================================ ============================================
-Bin                                                          Reason
-============================================================ ============================================
-``axi_error_group.client_point.reassembly_write``            reached only by ``test-top-writeerr-block``
-                                                             and ``test-top-writeerr-rst``, which were
-                                                             known failures in the run of section 3 and
-                                                             pass since the model follows section 10.3
-                                                             of the specification; not yet measured
-                                                             under coverage
-============================================================ ============================================
-
-The bin ``reset_group.traffic_point.under_traffic`` was not hit in the run,
-although ``test-top-reset`` lowers rst_n while the MAC is inside a frame.
-In reset m_axis_tvalid is low, and the clock process of ``el_tb_cover.svh``
-cleared the in-frame flag in the time step in which rst_n fell, ahead of
-the sample on the falling edge. The sample now also counts the traffic seen
-at the last clock edge out of reset. The top-level simulator was rebuilt
-with the fix at commit ``c33d19e``, and ``test-top-reset`` passed under
-coverage and hit the bin, merged with the data of section 3.
+In the run at commit ``8b1905e`` the bin
+``reset_group.traffic_point.under_traffic`` was not hit, although
+``test-top-reset`` lowers rst_n while the MAC is inside a frame. In reset
+m_axis_tvalid is low, and the clock process of ``el_tb_cover.svh`` cleared
+the in-frame flag in the time step in which rst_n fell, ahead of the sample
+on the falling edge. The sample now also counts the traffic seen at the
+last clock edge out of reset, and the bin was hit in the run of section 3.
 
 The two bins formerly listed here were hit: a conflicting segment refused
 under POLICY.EVASION_FWD (``conflicting_refused_forward``, by
 ``test-top-keepfwd``) and a flow-table write error
 (``flow_table_write``, by ``test-top-writeerr``). Their lines were
-removed. Every bin of the closure tests given below was hit, except the
-reassembly write error of ``test-top-writeerr-block``, which was a known
-failure at that run and did not run under coverage. The following table gives the
-closure tests and the bins each was written for.
+removed, and so was the reassembly write error
+(``reassembly_write``), hit in the run of section 3 by
+``test-top-writeerr-block`` and ``test-top-writeerr-rst``. Every bin of the
+closure tests given below was hit. The following table gives the closure
+tests and the bins each was written for.
 
 ============================ ======================================================
 Test                         Bins reached

@@ -408,27 +408,20 @@ failing.
        and its properties do not run in the Verilator unit tests
        (Formal Proofs, section 6).
    * - Coverage and sign-off run time
-     - ``make coverage`` took 68 minutes with three jobs on the loaded
-       8-core machine, 45 of them building the simulators. With two jobs
-       the build took 41 minutes and 151 tests the next 27, and the run
-       was stopped and finished in a second part (Coverage, sections 3
-       and 7). ``make formal`` took 48 seconds. With ``make mutants-ci``
-       at about 25 minutes, the three targets miss the half hour that CI
-       aims at. CI therefore runs ``make mutants-ci`` and ``make formal``
+     - ``make coverage`` took 67 minutes with three jobs at commit
+       ``c2f0084`` on the shared 8-core machine (Coverage, section 3).
+       ``make mutants-ci`` took 15 minutes and ``make formal`` 2.5 in the
+       CI run at commit ``c9b3ef0``. The three targets miss the half hour
+       that CI aims at, so CI runs ``make mutants-ci`` and ``make formal``
        and leaves ``make coverage`` out.
    * - Test plan cover points
-     - ``make coverage`` was run on 222 required tests with the covergroups
-       in place, in two parts merged, and 15 long top-level tests had not
-       ended when the figures were taken (Coverage, section 3). It fails.
-       ``test-pbuf-block`` and ``test-pbuf-late`` failed under coverage on
-       the handle fill assertion of ``el_pbuf_rel_chk``, from a race in the
-       el_pbuf unit testbench that has been fixed since and was not rerun
-       under coverage, three cover properties of the el_pbuf checkers were
-       not hit, and 151 of the 152 bins were hit. The reassembly write error
-       is reached only by ``test-top-writeerr-block`` and
-       ``test-top-writeerr-rst``, which were known failures at that run and
-       pass now, and is listed in section 5 of the Coverage document. Reset under traffic was hit only after a sampling fix,
-       with ``test-top-reset`` rerun alone. Matches across segments have no
-       bin. The number of busy
-       scan engines and victim buffer take-backs are not visible at the
-       ports and have no bin.
+     - ``make coverage`` at commit ``c2f0084`` ran all 247 required tests,
+       which passed and contribute, with 99.4% of lines, 98.4% of branches
+       and all 152 bins of the test plan hit (Coverage, section 3). It
+       fails because 3 of the 23 cover properties are not hit, all in the
+       el_pbuf checkers: every cell fresh with the free-list RAM empty at an
+       egress beat, the free-list RAM holding every cell, and a flow that has
+       used every packet number. No el_pbuf unit test drives the buffer to
+       those states. Matches across segments have no bin. The number of
+       busy scan engines and victim buffer take-backs are not visible at
+       the ports and have no bin.

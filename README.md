@@ -109,7 +109,7 @@ requirements' figures.
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (Synthesis and timing, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `45e7cba`, before the holdoff change of el_evq | `make test-gl-evq`, `make test-gl-evq-reset` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 19 of 19 runs pass; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
-| RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,625 of 6,665) and 98.4% branches (2,420 of 2,460) over 205 of the 222 required tests at commit `8b1905e`; 18 of 21 cover properties and 151 of 152 plan bins hit, one bin listed (Coverage, sections 3 and 5); 15 long top-level tests had not ended and two el_pbuf tests failed under coverage on a testbench race since fixed, so the target failed and has not been rerun | `make coverage` |
+| RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,745 of 6,785) and 98.4% branches (2,478 of 2,518) over all 247 required tests at commit `c2f0084`, 152 of 152 plan bins hit; missed on 3 of 23 cover properties of the el_pbuf checkers (Coverage, section 3) | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
 | Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 55 killed, 4 proved equivalent, none waived; m15's line is gone. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
 
