@@ -493,6 +493,107 @@ predecessor of each slot is compared with the slot released in the cycle,
 which a RAM port cannot serve. A slot that waits for none holds its own
 number, so the array is 2,048 bits.
 
+3.7.1 Linked range store
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The regions of 8 ranges are replaced by one linked store that holds the
+queued ranges of all engines. The store has one entry for each of the 256
+packet slots and one for each of the 28 open packets, 284 entries in all.
+The first range of a packet is kept in the entry of its slot, and the tail
+range of a split packet in the entry of its open packet. Every range that
+reaches the head of the intake already owns a slot or an open packet, so a
+push always finds its entry free and the store is never full. The intake
+waits only while no packet slot or open packet is free, or, further up,
+while the packet buffer has no free cells. An open packet is handed out
+again only when its tail range has also left the store.
+
+Each engine keeps the ranges bound to it in a list with a head, a tail
+and a count. A push writes the range into its entry and the entry's number
+into the next pointer of the engine's tail, and moves the tail. A pop reads
+the range at the engine's head into its staging register when that is
+empty, and reads the head's next pointer in the same cycle. The storage is
+listed in the following table.
+
+=================== ============= ============== ==========================================
+Structure           Size          Kind           Use
+=================== ============= ============== ==========================================
+range entries       284 x 99 b    6 macros       written at the push, read at the pop
+next pointers       284 x 9 b     3 macros       written at the push, read at the pop
+list pointers       16 x 28 b     flops          head 9, tail 9, count 9, follow 1
+open entries busy   28 x 1 b      flops          tail range in the store
+engine loads        16 x 23 b     flops          replace 16 x 18 b
+binding table       +4 b a flow   +1 macro       11-bit hold count, 464-bit rows
+=================== ============= ============== ==========================================
+
+The 128 x 99 b range queue and the 16 x 10 b region pointers are removed.
+The next pointers take 2,556 bits, above the 2 Kbit allowed in flops, so
+both arrays are 1R1W register files behind the RAM wrapper.
+
+A push and a pop happen in the same cycle for different engines without
+conflict, because the push writes only the entry of its range and the
+pointer of its engine's tail, while the pop reads the head of another list.
+The read of a next pointer returns in the following cycle and is written
+into the head register, so an engine that has popped is not offered for a
+pop in that cycle (follow bit). An engine pops at most every other cycle,
+against the thousands of cycles that its staging register spends on one
+range. A pop from a list of one entry leaves the list empty and discards
+the returned pointer. When a push and a pop meet on the same list of one
+entry, the pushed entry becomes the head at once, because the pointer that
+the pop reads is being written in that cycle. The pop arbiter picks among
+engines with a staging register empty, a count above zero and no follow
+pending, and nothing searches the store. The paths are a 16:1 multiplexer
+of head registers into the read address and of tail registers into the
+write address, as in the region design.
+
+A flow stays bound to one engine while it holds a job, a queued range or a
+resident stream, and its ranges join that engine's list in the order of the
+intake, so every list is in the order of each of its flows. A flow moves to
+another engine only when it holds nothing, that is when none of its ranges
+is in the store. The engine load still counts the bytes bound and not yet
+scanned, from the push to the job end. With the store a flow can hold up to
+``4 (1 + 284 + 1) + 12 + 2 + 8 = 1,166`` jobs and streams, so the hold
+count takes 11 bits, and an engine's load reaches
+``(4 (284 + 1) + 12) x 4,095 = 4,717,440`` bytes, 23 bits.
+
+A range waits in the store for the ranges ahead of it on its own engine,
+``k x 10,635`` cycles with ``k`` ranges ahead at the longest range in four
+DFAs, and it holds up nothing behind it in the intake. Two waits at the
+head of the intake remain. The first range of a new connection of a flow
+whose older connection still holds its engine is bound only once that
+engine's list is empty and its staged range has read its states, as in
+section 3.7, and a range of a slot under a replace drain waits until the
+drain ends (known issues). On reset the list pointers, counts, follow bits
+and open-entry bits are cleared as flops. The two arrays are read only at
+the head of a non-empty list and at the next pointer of a list of two or
+more, which are entries written since reset. During a replace drain the
+ranges of the drained slot that are already in a list stay there and keep
+the slot busy through the job count taken at their push, so the drain ends
+only after they have been scanned under the old image.
+
+The cases below are worked through the store.
+
+=========================== ================================================================
+Case                        Behaviour with the linked store
+=========================== ================================================================
+one heavy flow, fifteen     The heavy flow's 45 ranges of 1,460 bytes join its engine's list
+light flows                 in 45 entries and take 45 slots. Its engine load rises by
+                            4 x 1,460 at each push, so the light flows bind to the other
+                            15 engines, whose lists stay short. The intake never waits, and
+                            the heavy engine takes 45 x 7,800 = 351,000 cycles at the
+                            target rate to empty its list.
+all flows on one engine     Every range joins the one list, up to its 284 entries. The
+after a rule swap           intake waits only once all 256 slots are held by packets
+                            waiting for their done records. A flow that holds nothing goes
+                            to the least-loaded engine and passes the queued ranges.
+replace drain with ranges   Queued ranges of the drained slot stay in their lists and keep
+queued for the old image    the slot busy. They are scanned under the old image, their
+                            streams leave, and the drain ends. New ranges of the slot wait
+                            at the head of the intake until the number changes.
+range for an engine with a  The range is pushed at the tail in one cycle and waits there for
+long list                   the ranges ahead. The intake takes the next range three cycles
+                            later for any engine. New flows avoid the engine by its load.
+=========================== ================================================================
+
 3.8 Release of held segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
