@@ -14,7 +14,11 @@ module el_disp_chk #(
     parameter integer LOAD_W   = 18,
     parameter integer LEN_W    = 12,
     parameter integer IMAGE_W  = 6,
-    parameter integer TAG_BYTE = 54
+    parameter integer TAG_BYTE = 54,
+    parameter integer STORE    = 284,
+    parameter integer STORE_W  = 9,
+    parameter integer COUNT_W  = 9,
+    parameter integer RANGE_W  = 99
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -38,10 +42,18 @@ module el_disp_chk #(
     input logic                      unpin_fire,
     input logic [        FLOW_W-1:0] unpin_flow,
     input logic                      queue_push,
-    input logic                      queue_push_full,
+    input logic [      ENGINE_W-1:0] queue_push_engine,
+    input logic [       STORE_W-1:0] queue_push_entry,
+    input logic [       RANGE_W-1:0] queue_push_range,
     input logic                      queue_pop,
-    input logic                      queue_pop_empty,
+    input logic [      ENGINE_W-1:0] queue_pop_engine,
     input logic                      queue_pop_busy,
+    input logic [       RANGE_W-1:0] queue_pop_range,
+    input logic [ENGINES*STORE_W-1:0] list_head,
+    input logic [ENGINES*STORE_W-1:0] list_tail,
+    input logic [ENGINES*COUNT_W-1:0] list_count,
+    input logic                      list_follow,
+    input logic [      ENGINE_W-1:0] list_follow_engine,
     input logic                      leave_push,
     input logic                      leave_stale,
     input logic [        FLOW_W-1:0] leave_flow,
@@ -65,7 +77,8 @@ module el_disp_chk #(
 
   // Open entries
   // el_tcp leaves at most one frame open per park entry, so a range that
-  // opens a packet always finds a free entry and never waits for one.
+  // opens a packet always finds an entry with no packet open. It can still
+  // wait while the tail range of that entry's previous packet is in the store.
   assert property (@(posedge clk) disable iff (!rst_n)
                    range_valid && range_first && range_need_open |-> open_free)
   else $error("el_disp_chk: open-packet table full for a range without last");
@@ -83,17 +96,76 @@ module el_disp_chk #(
     end
   end
 
-  // Range queue
-  // A range is pushed only into a region with room, and a region is popped
-  // only when it holds a range and its staging register is empty.
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_push_full)
-  else $error("el_disp_chk: range pushed into a full region");
+  // Linked range store
+  // A shadow list per engine follows every push and pop. An entry is pushed
+  // only while it is in no list, a pop takes the oldest entry of its list
+  // and returns the range pushed into it, and each engine's head, tail and
+  // count agree with its shadow list. The head of a list that has just been
+  // popped is compared once its next pointer has returned.
+  logic [STORE_W-1:0] shadow[ENGINES][$];
+  int               owner[STORE];
+  logic [RANGE_W-1:0] pushed[STORE];
+  logic             pop_check;
+  logic [RANGE_W-1:0] pop_expect;
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_pop_empty)
-  else $error("el_disp_chk: empty region popped");
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int engine = 0; engine < ENGINES; engine++) shadow[engine].delete();
+      for (int entry = 0; entry < STORE; entry++) owner[entry] = -1;
+      pop_check = 1'b0;
+    end else begin
+      if (pop_check) begin
+        assert (queue_pop_range == pop_expect)
+        else $error("el_disp_chk: popped range differs from the range pushed into its entry");
+      end
+      pop_check = 1'b0;
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_pop_busy)
-  else $error("el_disp_chk: region popped into a staging register in use");
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        int size;
+        size = shadow[engine].size();
+        assert (int'(list_count[engine*COUNT_W+:COUNT_W]) == size)
+        else $error("el_disp_chk: list %0d counts %0d, %0d entries linked", engine,
+                    list_count[engine*COUNT_W+:COUNT_W], size);
+        if (size != 0) begin
+          assert (list_tail[engine*STORE_W+:STORE_W] == shadow[engine][size-1])
+          else $error("el_disp_chk: list %0d tail %0d, last entry %0d", engine,
+                      list_tail[engine*STORE_W+:STORE_W], shadow[engine][size-1]);
+          assert ((list_follow && (int'(list_follow_engine) == engine)) ||
+                  list_head[engine*STORE_W+:STORE_W] == shadow[engine][0])
+          else $error("el_disp_chk: list %0d head %0d, first entry %0d", engine,
+                      list_head[engine*STORE_W+:STORE_W], shadow[engine][0]);
+        end
+      end
+
+      if (queue_pop) begin
+        assert (shadow[queue_pop_engine].size() != 0)
+        else $error("el_disp_chk: empty list %0d popped", queue_pop_engine);
+        assert (!queue_pop_busy)
+        else $error("el_disp_chk: list %0d popped into a staging register in use",
+                    queue_pop_engine);
+        assert (!(list_follow && (list_follow_engine == queue_pop_engine)))
+        else $error("el_disp_chk: list %0d popped before its head returned", queue_pop_engine);
+        if (shadow[queue_pop_engine].size() != 0) begin
+          logic [STORE_W-1:0] entry;
+          entry = shadow[queue_pop_engine].pop_front();
+          owner[entry] = -1;
+          pop_check = 1'b1;
+          pop_expect = pushed[entry];
+        end
+      end
+
+      if (queue_push) begin
+        assert (int'(queue_push_entry) < STORE && owner[queue_push_entry] == -1)
+        else $error("el_disp_chk: entry %0d pushed onto list %0d while linked in list %0d",
+                    queue_push_entry, queue_push_engine, owner[queue_push_entry]);
+        owner[queue_push_entry]  = int'(queue_push_engine);
+        pushed[queue_push_entry] = queue_push_range;
+        shadow[queue_push_engine].push_back(queue_push_entry);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 
   // Drained slots
   // el_csr overwrites a draining slot once it reads it not busy. el_disp
@@ -276,14 +348,18 @@ bind el_disp el_disp_chk #(
     .LOAD_W  (DISP_ELOAD_W),
     .LEN_W   (EL_LEN_W),
     .IMAGE_W (DISP_IMAGE_W),
-    .TAG_BYTE(EL_CTX_STAG0_LSB / 8)
+    .TAG_BYTE(EL_CTX_STAG0_LSB / 8),
+    .STORE   (DISP_STORE),
+    .STORE_W (DISP_STORE_W),
+    .COUNT_W (DISP_SCOUNT_W),
+    .RANGE_W (DISP_Q_W)
 ) u_el_disp_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .range_valid     (dsp_in_valid),
     .range_first     (1'b1),
     .range_need_open (bld_need_open),
-    .open_free       (opn_free),
+    .open_free       (!(&opn_valid)),
     .open_valid      (opn_valid),
     .open_pkt        ({<<EL_PKT_ID_W{opn_pkt}}),
     .gen_drain       (gen_drain),
@@ -299,11 +375,19 @@ bind el_disp el_disp_chk #(
     .ctx_flow        (fc_ctx_flow),
     .unpin_fire      (fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_UNPIN)),
     .unpin_flow      (fc_op_flow),
-    .queue_push      (que_push),
-    .queue_push_full (que_full[bind_engine]),
-    .queue_pop       (que_pop),
-    .queue_pop_empty (que_count[que_pop_engine] == '0),
-    .queue_pop_busy  (!stg_empty[que_pop_engine]),
+    .queue_push        (que_push),
+    .queue_push_engine (bind_engine),
+    .queue_push_entry  (lst_push_entry),
+    .queue_push_range  (que_entry),
+    .queue_pop         (que_pop),
+    .queue_pop_engine  (que_pop_engine),
+    .queue_pop_busy    (!stg_empty[que_pop_engine]),
+    .queue_pop_range   (que_rdata),
+    .list_head         ({<<DISP_STORE_W{lst_head}}),
+    .list_tail         ({<<DISP_STORE_W{lst_tail}}),
+    .list_count        ({<<DISP_SCOUNT_W{lst_count}}),
+    .list_follow       (lst_follow),
+    .list_follow_engine(lst_follow_engine),
     .leave_push      (u_track.wb_s1_push),
     .leave_stale     (u_track.wb_s1_stale),
     .leave_flow      (u_track.wb_s1[DISP_WB_FLOW_LSB+:EL_FLOW_W]),

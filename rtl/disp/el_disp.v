@@ -179,6 +179,7 @@ module el_disp (
   reg [EL_LEN_W-1:0] opn_hit_len;
   reg opn_free;
   reg [DISP_OPEN_W-1:0] opn_free_index;
+  reg [DISP_OPEN-1:0] opn_busy;
 
   integer oi;
   always @(*) begin
@@ -195,7 +196,7 @@ module el_disp (
         opn_hit_slot  = opn_slot[oi];
         opn_hit_len   = opn_len[oi];
       end
-      if (!opn_valid[oi]) begin
+      if (!opn_valid[oi] && !opn_busy[oi]) begin
         opn_free       = 1'b1;
         opn_free_index = oi[DISP_OPEN_W-1:0];
       end
@@ -214,14 +215,12 @@ module el_disp (
   reg bind_valid;
   reg [EL_ENGINE_W-1:0] bind_engine;
   reg [EL_JOB_TAG_W-1:0] bind_newest;
-  wire [EL_ENGINES-1:0] que_full;
   wire [EL_ENGINES-1:0] que_settled;
 
-  // A bound range is pushed once its engine's region has room. The slot
-  // pair and the open table change only here, so the slot seen at the
-  // binding is the one taken.
-  wire bld_go = dsp_in_valid && bind_valid && bld_slot_ok &&
-                (bld_no_jobs || !que_full[bind_engine]);
+  // A bound range is pushed at once, since its entry in the store belongs
+  // to its packet slot or open packet. The slot pair and the open table
+  // change only here, so the slot seen at the binding is the one taken.
+  wire bld_go = dsp_in_valid && bind_valid && bld_slot_ok;
   assign dsp_in_pop = bld_go;
 
   always @(posedge clk or negedge rst_n) begin
@@ -258,7 +257,7 @@ module el_disp (
   // one has its saved states: from its binding on, leaves of the older
   // connection write nothing, and a range of it that still had to read the
   // context would start from an older state. The binding is retried, with
-  // the row written back unchanged, until the engine's region is empty and
+  // the row written back unchanged, until the engine's list is empty and
   // its staged range has been read.
   wire trk_drop_valid;
   wire [EL_FLOW_W-1:0] trk_drop_flow;
@@ -448,14 +447,17 @@ module el_disp (
   end
 
   // ==========================================================================
-  // Range queue
+  // Linked range store
   // ==========================================================================
-  // One region of DISP_QUEUE ranges per engine in one register file. A
-  // region is popped into its engine's staging register when that is empty,
-  // one region a cycle in turn.
-  reg [DISP_QUEUE_W-1:0] que_head[0:EL_ENGINES-1];
-  reg [DISP_QUEUE_W-1:0] que_tail[0:EL_ENGINES-1];
-  reg [DISP_QCOUNT_W-1:0] que_count[0:EL_ENGINES-1];
+  // The queued ranges of all engines share one store, one list per engine.
+  // The first range of a packet takes the entry of its slot and a tail range
+  // the entry of its open packet, so a push never finds its entry in use. A
+  // list whose staging register is empty is popped, one list a cycle in turn.
+  reg [DISP_STORE_W-1:0] lst_head[0:EL_ENGINES-1];
+  reg [DISP_STORE_W-1:0] lst_tail[0:EL_ENGINES-1];
+  reg [DISP_SCOUNT_W-1:0] lst_count[0:EL_ENGINES-1];
+  reg lst_follow;
+  reg [EL_ENGINE_W-1:0] lst_follow_engine;
   wire [EL_ENGINES-1:0] stg_empty;
   wire [EL_ENGINES-1:0] stg_unread;
   wire [EL_ENGINES-1:0] que_pop_req;
@@ -464,7 +466,16 @@ module el_disp (
   wire que_push = bld_go && !bld_no_jobs;
   wire que_pop = |que_pop_req;
   wire [DISP_Q_W-1:0] que_rdata;
+  wire [DISP_STORE_W-1:0] lst_next_rdata;
   integer qe;
+
+  // entries of open packets follow the 256 slot entries
+  wire [DISP_STORE_W-1:0] lst_push_entry = opn_hit ?
+      {1'b1, {(DISP_STORE_W - DISP_OPEN_W - 1) {1'b0}}, opn_hit_index} : {1'b0, trk_slot_id};
+  wire [DISP_SCOUNT_W-1:0] lst_push_count = lst_count[bind_engine];
+  wire [DISP_STORE_W-1:0] lst_pop_entry = lst_head[que_pop_engine];
+  wire [DISP_SCOUNT_W-1:0] lst_pop_count = lst_count[que_pop_engine];
+  wire lst_link = que_push && (lst_push_count != {DISP_SCOUNT_W{1'b0}});
 
   wire [DISP_Q_W-1:0] que_entry = {
     bld_ndfa,
@@ -497,40 +508,85 @@ module el_disp (
     end
   end
 
+  // range entries
   el_ram_1r1w #(
       .WIDTH(DISP_Q_W),
-      .DEPTH(DISP_QROWS)
-  ) u_queue (
+      .DEPTH(DISP_STORE)
+  ) u_store (
       .clk  (clk),
       .re   (que_pop),
-      .raddr({que_pop_engine, que_head[que_pop_engine]}),
+      .raddr(lst_pop_entry),
       .rdata(que_rdata),
       .we   (que_push),
-      .waddr({bind_engine, que_tail[bind_engine]}),
+      .waddr(lst_push_entry),
       .wdata(que_entry)
   );
 
+  // next pointers
+  el_ram_1r1w #(
+      .WIDTH(DISP_STORE_W),
+      .DEPTH(DISP_STORE)
+  ) u_next (
+      .clk  (clk),
+      .re   (que_pop),
+      .raddr(lst_pop_entry),
+      .rdata(lst_next_rdata),
+      .we   (lst_link),
+      .waddr(lst_tail[bind_engine]),
+      .wdata(lst_push_entry)
+  );
+
+  // The next pointer of a popped head returns one cycle later. A list of
+  // one entry is empty after its pop and ignores it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lst_follow        <= 1'b0;
+      lst_follow_engine <= {EL_ENGINE_W{1'b0}};
+    end else begin
+      lst_follow        <= que_pop && (lst_pop_count > {{(DISP_SCOUNT_W - 1) {1'b0}}, 1'b1});
+      lst_follow_engine <= que_pop_engine;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opn_busy <= {DISP_OPEN{1'b0}};
+    end else begin
+      if (que_push && opn_hit) opn_busy[opn_hit_index] <= 1'b1;
+      if (que_pop && lst_pop_entry[DISP_STORE_W-1]) opn_busy[lst_pop_entry[DISP_OPEN_W-1:0]] <= 1'b0;
+    end
+  end
+
   genvar gq;
   generate
-    for (gq = 0; gq < EL_ENGINES; gq = gq + 1) begin : g_queue
+    for (gq = 0; gq < EL_ENGINES; gq = gq + 1) begin : g_list
       wire push_here = que_push && (bind_engine == gq);
       wire pop_here = que_pop_grant[gq];
+      wire follow_here = lst_follow && (lst_follow_engine == gq);
+      wire empty = (lst_count[gq] == {DISP_SCOUNT_W{1'b0}});
+      wire single = (lst_count[gq] == {{(DISP_SCOUNT_W - 1) {1'b0}}, 1'b1});
 
-      assign que_pop_req[gq] = (que_count[gq] != {DISP_QCOUNT_W{1'b0}}) && stg_empty[gq];
-      assign que_full[gq] = (que_count[gq] == DISP_QUEUE[DISP_QCOUNT_W-1:0]);
-      assign que_settled[gq] = (que_count[gq] == {DISP_QCOUNT_W{1'b0}}) && !stg_unread[gq];
+      assign que_pop_req[gq] = !empty && stg_empty[gq] && !follow_here;
+      assign que_settled[gq] = empty && !stg_unread[gq];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          que_head[gq]  <= {DISP_QUEUE_W{1'b0}};
-          que_tail[gq]  <= {DISP_QUEUE_W{1'b0}};
-          que_count[gq] <= {DISP_QCOUNT_W{1'b0}};
+          lst_head[gq]  <= {DISP_STORE_W{1'b0}};
+          lst_tail[gq]  <= {DISP_STORE_W{1'b0}};
+          lst_count[gq] <= {DISP_SCOUNT_W{1'b0}};
         end else begin
-          if (push_here) que_tail[gq] <= que_tail[gq] + 1'b1;
-          if (pop_here) que_head[gq] <= que_head[gq] + 1'b1;
-          que_count[gq] <= que_count[gq] +
-              (push_here ? {{(DISP_QCOUNT_W - 1) {1'b0}}, 1'b1} : {DISP_QCOUNT_W{1'b0}}) -
-              (pop_here ? {{(DISP_QCOUNT_W - 1) {1'b0}}, 1'b1} : {DISP_QCOUNT_W{1'b0}});
+          if (push_here) lst_tail[gq] <= lst_push_entry;
+
+          // head
+          // A push that meets the pop of a single entry becomes the head
+          // at once, because the next pointer read by the pop is written
+          // in this cycle.
+          if (follow_here) lst_head[gq] <= lst_next_rdata;
+          else if (push_here && (empty || (pop_here && single))) lst_head[gq] <= lst_push_entry;
+
+          lst_count[gq] <= lst_count[gq] +
+              (push_here ? {{(DISP_SCOUNT_W - 1) {1'b0}}, 1'b1} : {DISP_SCOUNT_W{1'b0}}) -
+              (pop_here ? {{(DISP_SCOUNT_W - 1) {1'b0}}, 1'b1} : {DISP_SCOUNT_W{1'b0}});
         end
       end
     end
@@ -777,7 +833,7 @@ module el_disp (
   always @(*) begin
     dsp_queued = 1'b0;
     for (qi = 0; qi < EL_ENGINES; qi = qi + 1) begin
-      if (que_count[qi] != {DISP_QCOUNT_W{1'b0}}) dsp_queued = 1'b1;
+      if (lst_count[qi] != {DISP_SCOUNT_W{1'b0}}) dsp_queued = 1'b1;
     end
   end
 

@@ -38,17 +38,17 @@ localparam integer DISP_GEN_JOBS_W       = 16;
 // epoch of the flow's newest range
 // ============================================================================
 localparam integer DISP_FLOWS         = 1 << EL_FLOW_W;
-// A flow holds at most 4 x (1 + 8 + 1) jobs being bound, queued and
+// A flow holds at most 4 x (1 + 284 + 1) jobs being bound, queued and
 // staged, 12 in its engine, 2 in the report queue and 8 resident streams,
-// 62 in all. The seventh bit is margin.
-localparam integer DISP_HOLD_W          = 7;
+// 1,166 in all.
+localparam integer DISP_HOLD_W          = 11;
 localparam integer DISP_BIND_EPOCH_W    = 6;
 localparam integer DISP_BIND_HOLD_LSB   = 0;
 localparam integer DISP_BIND_ENG_LSB    = DISP_HOLD_W;
 localparam integer DISP_BIND_EPOCH_LSB  = DISP_BIND_ENG_LSB + EL_ENGINE_W;
 localparam integer DISP_BIND_NEWEST_LSB = DISP_BIND_EPOCH_LSB + DISP_BIND_EPOCH_W;
 localparam integer DISP_BIND_W          = DISP_BIND_NEWEST_LSB + EL_JOB_TAG_W;
-// 16 flows a row, so the table fits seven 128 x 64 register files
+// 16 flows a row, so the table fits eight 128 x 64 register files
 localparam integer DISP_BIND_SEL_W      = 4;
 localparam integer DISP_BIND_ROW_W      = EL_FLOW_W - DISP_BIND_SEL_W;
 localparam integer DISP_BIND_ROWS       = DISP_FLOWS >> DISP_BIND_SEL_W;
@@ -57,17 +57,20 @@ localparam integer DISP_BIND_WORD_W     = DISP_BIND_W << DISP_BIND_SEL_W;
 // ============================================================================
 // Engine load in bytes bound and not yet scanned
 // ============================================================================
-localparam integer DISP_ELOAD_W      = 18;
+// (4 x (284 + 1) + 12) x 4,095 bytes at most
+localparam integer DISP_ELOAD_W      = 23;
 // least-loaded search key: load, then engine offset from the rotating start
 localparam integer DISP_LEAST_KEY_W  = DISP_ELOAD_W + EL_ENGINE_W;
 
 // ============================================================================
-// Range queue: one region of DISP_QUEUE ranges per engine
+// Linked range store: one entry per packet slot for the first range of a
+// packet and one per open packet for its tail range
 // ============================================================================
-localparam integer DISP_QUEUE        = 8;
-localparam integer DISP_QUEUE_W      = 3;
-localparam integer DISP_QCOUNT_W     = DISP_QUEUE_W + 1;
-localparam integer DISP_QROWS        = EL_ENGINES * DISP_QUEUE;
+localparam integer DISP_STORE        = DISP_SLOTS + DISP_OPEN;
+localparam integer DISP_STORE_W      = 9;
+localparam integer DISP_SCOUNT_W     = 9;
+
+// range entry fields
 localparam integer DISP_Q_PKT_LSB     = 0;
 localparam integer DISP_Q_FLOW_LSB    = DISP_Q_PKT_LSB + EL_PKT_ID_W;
 localparam integer DISP_Q_DIR_LSB     = DISP_Q_FLOW_LSB + EL_FLOW_W;

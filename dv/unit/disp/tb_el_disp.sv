@@ -25,8 +25,9 @@ module tb_el_disp;
   localparam int TABLE     = 3;
   localparam int WATCHDOG  = 300000;
   // binding table row layout: 16 flows of 25 bits, hold count in the low 7
-  localparam int BIND_W    = 25;
-  localparam int HOLD_W    = 7;
+  localparam int BIND_W    = 29;
+  localparam int HOLD_W    = 11;
+  localparam int STORE     = 256 + 28;
   localparam int SPLITS    = 24;
 
   // ==========================================================================
@@ -187,11 +188,11 @@ module tb_el_disp;
   end
 
   // The hold count of a flow never wraps: it stays within what one flow
-  // can hold, four jobs for the range being bound at the head, each of the
-  // 8 queued ranges and the staged one, 12 jobs in the engine model, 2 end
+  // can hold, four jobs for the range being bound at the head, each range
+  // in the store and the staged one, 12 jobs in the engine model, 2 end
   // records in the report queue and 8 resident streams, and a drop never
   // finds it zero.
-  localparam int HOLD_MAX = 4 * (1 + 8 + 1) + 12 + 2 + 8;
+  localparam int HOLD_MAX = 4 * (1 + STORE + 1) + 12 + 2 + 8;
 
   function automatic int holds_of(input int flow);
     logic [BIND_W*16-1:0] row;
