@@ -98,3 +98,11 @@ test-disp-replace-full: $(DISP_BUILD)/Vtb_el_disp
 	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+10 +image_numbers
 
 TESTS += disp-replace-idle disp-replace-full
+
+# One flow sends 45 ranges of 1,460 bytes back to back among fifteen light
+# flows: the light flows must be scanned at their offered rate meanwhile
+.PHONY: test-disp-burst
+test-disp-burst: $(DISP_BUILD)/Vtb_el_disp
+	$(DISP_BUILD)/Vtb_el_disp +verilator+rand+reset+2 +verilator+seed+12 +burst
+
+TESTS += disp-burst

@@ -506,10 +506,16 @@ module el_disp_track (
   // A packet waits for its flow's previous packet while that one holds its
   // slot. A slot that waits for none names itself, and every release
   // clears the waits on the released slot. A slot still held when the
-  // packet is taken is older, so the waits cannot form a loop. A slot that
-  // has passed to another flow since only adds a wait on an older packet.
+  // packet is taken is older, so the waits cannot form a loop.
+  // The slot named as the flow's newest may have passed to another flow
+  // since, whose packet can wait behind a long engine list. Each slot keeps
+  // the low bits of its flow handle, and a packet waits only on a slot whose
+  // bits match its own; a false match only adds a wait on an older packet.
   wire trk_dec = trk_job_fire;
-  wire trk_link = trk_used[slot_pred] && !(trk_release && (trk_release_id == slot_pred));
+  wire [DISP_OWNER_W-1:0] trk_take_owner = slot_info[EL_DONE_FLOW_LSB+:DISP_OWNER_W];
+  reg [DISP_OWNER_W-1:0] trk_owner[0:DISP_SLOTS-1];
+  wire trk_link = trk_used[slot_pred] && (trk_owner[slot_pred] == trk_take_owner) &&
+                  !(trk_release && (trk_release_id == slot_pred));
   reg [EL_JOB_TAG_W-1:0] trk_pred[0:DISP_SLOTS-1];
   integer si;
 
@@ -527,9 +533,11 @@ module el_disp_track (
           trk_used[gs] <= 1'b0;
           trk_last[gs] <= 1'b0;
           trk_pred[gs] <= SLOT_ID;
+          trk_owner[gs] <= {DISP_OWNER_W{1'b0}};
         end else begin
           if (slot_take && (slot_add_id == SLOT_ID)) begin
             trk_pred[gs] <= trk_link ? slot_pred : SLOT_ID;
+            trk_owner[gs] <= trk_take_owner;
           end else if (trk_release && (trk_pred[gs] == trk_release_id)) begin
             trk_pred[gs] <= SLOT_ID;
           end

@@ -30,6 +30,8 @@ localparam integer DISP_FREE_GROUPS      = DISP_SLOTS >> DISP_FREE_GROUP_W;
 localparam integer DISP_FREE_GROUP_NODES = 2 * DISP_FREE_GROUP_SLOTS - 1;
 localparam integer DISP_FREE_TOP_NODES   = 2 * DISP_FREE_GROUPS - 1;
 localparam integer DISP_FREE_GROUP_ID_W  = EL_JOB_TAG_W - DISP_FREE_GROUP_W;
+// low flow-handle bits kept per slot to check a packet's predecessor
+localparam integer DISP_OWNER_W          = 7;
 // jobs in flight per generation slot
 localparam integer DISP_GEN_JOBS_W       = 16;
 

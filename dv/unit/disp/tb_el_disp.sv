@@ -24,7 +24,9 @@ module tb_el_disp;
   localparam int PACKETS   = 1500;
   localparam int TABLE     = 3;
   localparam int WATCHDOG  = 300000;
-  // binding table row layout: 16 flows of 25 bits, hold count in the low 7
+  // the single-flow burst scans 45 ranges of 1,460 bytes in four DFAs on one engine
+  localparam int BURST_WATCHDOG = 600000;
+  // binding table row layout: 16 flows of 29 bits, hold count in the low 11
   localparam int BIND_W    = 29;
   localparam int HOLD_W    = 11;
   localparam int STORE     = 256 + 28;
@@ -116,6 +118,7 @@ module tb_el_disp;
     int          engine;
     int          due;
     logic [15:0] end_state;
+    int          len;
   } job_t;
 
   logic [511:0] ctx[2048];
@@ -320,7 +323,14 @@ module tb_el_disp;
           r.epoch = int'(j[88:81]);
           r.tag   = int'(j[114:107]);
           r.engine = e;
-          r.due   = cycle + $urandom_range(2, 40);
+          r.len   = int'(j[47:36]);
+          if (burst) begin
+            // one byte a cycle, the jobs of an engine one after another
+            r.due = ((eng_free[e] > cycle) ? eng_free[e] : cycle) + r.len;
+            eng_free[e] = r.due;
+          end else begin
+            r.due = cycle + $urandom_range(2, 40);
+          end
           r.end_state = 16'($urandom_range(1, 16383));
           key = r.flow * 8 + r.dir * 4 + r.dfa;
           jobs_seen++;
@@ -357,7 +367,9 @@ module tb_el_disp;
         end
       end
       // a draining slot's idle streams leave, as the engines age them out
-      if (gen_drain[0] || split_idle) begin
+      // Under the burst a stream leaves once idle for its engine's age
+      // limit, as the engines age their tables.
+      if (gen_drain[0] || split_idle || burst) begin
         for (int e = 0; e < ENGINES; e++) begin
           for (int k = 0; k < resident[e].size(); k++) begin
             bit busy_stream;
@@ -368,7 +380,8 @@ module tb_el_disp;
             foreach (running[m]) begin
               if (running[m].engine == e && running[m].flow * 8 + running[m].dir * 4 + running[m].dfa == victim) busy_stream = 1;
             end
-            if (!busy_stream && $urandom_range(0, 7) == 0) begin
+            if (!busy_stream && (burst ? (cycle - last_end[victim] > BURST_AGE) :
+                                         ($urandom_range(0, 7) == 0))) begin
               rec = '0;
               rec[0] = 1'b1;
               rec[11:1] = 11'(victim / 8);
@@ -437,7 +450,10 @@ module tb_el_disp;
             end
             resident[e].push_back(key);
           end
+          if (burst && r.flow != BURST_HEAVY_FLOW && cycle >= burst_start && cycle < burst_end)
+            light_scanned += r.len;
           latest[key] = r.end_state;
+          last_end[key] = cycle;
           latest_known[key] = 1;
           latest_epoch[key] = r.epoch;
           rec = '0;
@@ -539,7 +555,7 @@ module tb_el_disp;
     tcp_rng[21:11]  = 11'(flow);
     tcp_rng[22]     = 1'(dir);
     tcp_rng[33:23]  = 11'd54;
-    tcp_rng[45:34]  = 12'd100;
+    tcp_rng[45:34]  = 12'(range_len);
     tcp_rng[77:46]  = soff;
     tcp_rng[78]     = 1'b0;
     tcp_rng[86:79]  = 8'(epoch_of[flow]);
@@ -758,6 +774,76 @@ module tb_el_disp;
   end
 
   // ==========================================================================
+  // Single-flow burst
+  // ==========================================================================
+  // Fifteen light flows send ranges of 300 bytes, one every 160 cycles in
+  // turn, and one heavy flow sends 45 ranges of 1,460 bytes back to back
+  // after the first 16 light ones. The engine models scan one byte a cycle,
+  // so the heavy flow's engine is busy for about 263,000 cycles. The light
+  // ranges offered over 100,000 cycles from the burst on must be scanned in
+  // that window, less what can still be in flight at its end.
+  localparam int BURST_HEAVY_FLOW   = 290;
+  localparam int BURST_LIGHT_FLOW   = 300;
+  localparam int BURST_LIGHT_FLOWS  = 15;
+  localparam int BURST_HEAVY_RANGES = 45;
+  localparam int BURST_HEAVY_LEN    = 1460;
+  localparam int BURST_LIGHT_LEN    = 300;
+  localparam int BURST_LIGHT_RANGES = 640;
+  localparam int BURST_GAP          = 160;
+  localparam int BURST_DFAS         = 4;
+  bit     burst;
+  int     range_len;
+  int     eng_free[ENGINES];
+  int     burst_start;
+  int     burst_end;
+  int     burst_offered;
+  int     burst_waits;
+  longint light_scanned;
+  int     last_end[2048*8];
+  localparam int BURST_AGE = 768;
+
+  task automatic send_sized(input int pkt, input int flow, input int len, input logic [31:0] soff);
+    packet_jobs_open[pkt] = 1;
+    pkt_ranges[pkt] = 1;
+    first_seq[pkt] = soff + 32'h1000;
+    packet_epoch[pkt] = epoch_of[flow];
+    pkt_jobs_left[pkt] = 0;
+    pkt_jobs_total[pkt] = 0;
+    flow_order[flow].push_back(pkt);
+    range_len = len;
+    send_range(pkt, flow, 0, soff, 1'b0, 1'b1);
+  endtask
+
+  task automatic single_flow_burst();
+    int start;
+    int pkt;
+    start = cycle;
+    pkt = 0;
+    burst_start = 1 << 30;
+    burst_end = start + BURST_LIGHT_RANGES * BURST_GAP;
+    for (int k = 0; k < BURST_LIGHT_RANGES; k++) begin
+      while (cycle < start + k * BURST_GAP) @(negedge clk);
+      if (cycle >= burst_start && start + k * BURST_GAP < burst_end) burst_offered++;
+      send_sized(pkt, BURST_LIGHT_FLOW + k % BURST_LIGHT_FLOWS, BURST_LIGHT_LEN, 32'(k * BURST_LIGHT_LEN));
+      pkt++;
+      if (k == BURST_LIGHT_FLOWS) begin
+        burst_start = cycle;
+        burst_end = burst_start + 100000;
+        for (int h = 0; h < BURST_HEAVY_RANGES; h++) begin
+          send_sized(pkt, BURST_HEAVY_FLOW, BURST_HEAVY_LEN, 32'(h * BURST_HEAVY_LEN));
+          pkt++;
+        end
+      end
+    end
+    range_len = 100;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && burst && tcp_valid && !tcp_ready && cycle >= burst_start && cycle < burst_end)
+      burst_waits++;
+  end
+
+  // ==========================================================================
   // Idle flow through replace loads
   // ==========================================================================
   // One flow sends in both directions, its streams leave under the first
@@ -902,6 +988,13 @@ module tb_el_disp;
     balance = $test$plusargs("balance");
     epochs = $test$plusargs("epochs");
     split_idle = $test$plusargs("split_idle");
+    burst = $test$plusargs("burst");
+    range_len = 100;
+    burst_offered = 0;
+    burst_waits = 0;
+    light_scanned = 0;
+    burst_start = 1 << 30;
+    burst_end = 1 << 30;
     abort = 1'b0;
     idle_after = 1'b0;
     idle_checked = 0;
@@ -918,6 +1011,7 @@ module tb_el_disp;
     for (int e = 0; e < ENGINES; e++) begin
       stall_left[e] = 0;
       eng_jobs[e] = 0;
+      eng_free[e] = 0;
     end
     for (int k = 0; k < 256; k++) expected_jobs[k] = 0;
     repeat (5) @(posedge clk);
@@ -939,6 +1033,8 @@ module tb_el_disp;
       run();
     end else if (split_idle) begin
       split_packets();
+    end else if (burst) begin
+      single_flow_burst();
     end else if ($test$plusargs("idle_loads")) begin
       replace_idle();
     end else if ($test$plusargs("image_numbers")) begin
@@ -1021,6 +1117,18 @@ module tb_el_disp;
       $display("reset: %0d flows held an engine at the reset", held_at_reset);
       if (held_at_reset == 0) fail("no flow held an engine at the reset");
     end
+    if (burst) begin
+      longint offered_bytes;
+      longint floor_bytes;
+      // Each light engine can have one range scanning and one staged when
+      // the window closes, so that much may still be unscanned.
+      offered_bytes = longint'(burst_offered) * BURST_LIGHT_LEN * BURST_DFAS;
+      floor_bytes = offered_bytes - 2 * BURST_LIGHT_FLOWS * BURST_LIGHT_LEN * BURST_DFAS;
+      $display("burst: %0d light ranges offered in %0d cycles, %0d of %0d bytes scanned (floor %0d), intake waited %0d cycles",
+               burst_offered, burst_end - burst_start, light_scanned, offered_bytes, floor_bytes, burst_waits);
+      if (burst_offered < 600) fail("burst window holds too few light ranges");
+      if (light_scanned < floor_bytes) fail("light flows not scanned at their offered rate during the burst");
+    end
     if (slots_waited > 0) $display("slot hand-out: a packet waited %0d cycles with most slots held", slots_waited);
     if (errors == 0) $display("PASS tb_el_disp: %0d jobs, %0d done records", jobs_seen, dones_seen);
     else $fatal(1);
@@ -1029,7 +1137,7 @@ module tb_el_disp;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > (burst ? BURST_WATCHDOG : WATCHDOG)) begin
       $display("FAIL tb_el_disp: watchdog, %0d packets open, run=%0d endq=%0d ev=%0d er=%0d dv=%h tv=%0d tr=%0d av=%0d mirror_full=%0d opv=%0d", packet_jobs_open.size(), running.size(), end_queue.size(), end_valid, end_ready, dfa_valid, tcp_valid, tcp_ready, act_valid, dut.u_track.trk_mirror_full, fc_op_valid);
       $fatal(1);
     end
