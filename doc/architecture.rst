@@ -397,27 +397,21 @@ every three cycles, so a single job of 1,460 bytes runs for at least 4,380
 cycles.
 
 el_disp binds a range to its engine at the head of the intake and pushes it
-into a queue of that engine. Each engine has a region of 8 ranges
-(``DISP_QUEUE``) in one register file, and a staging register that holds
-one range with its four start states, reads the flow context for it, and
-presents its jobs. A range waits at the head only while the region of its
-own engine is full, so ranges of other engines pass a busy one. The binding
-table passes one read-modify-write a cycle and a range takes three cycles
-from its request to its push. Ranges arrive at most once every 8 cycles
-(one per minimum frame at 50 Gb/s), 38% of that rate.
+onto that engine's list in the linked range store (section 3.7.1). Each
+engine also has a staging register that holds one range with its four start
+states, reads the flow context for it, and presents its jobs. The push never
+waits for the engine, so ranges of other engines pass a busy one. The
+binding table passes one read-modify-write a cycle and a range takes three
+cycles from its request to its push. Ranges arrive at most once every 8
+cycles (one per minimum frame at 50 Gb/s), 38% of that rate.
 
 A new flow goes to the engine with the fewest bytes bound and not yet
-scanned, so a region fills only with ranges of flows already bound to its
+scanned, so a list grows only with ranges of flows already bound to its
 engine. With scanning at the target the 16 engines take about one range of
 the target mix every 100 cycles with four DFAs, one per engine every 1,600
-cycles, the scan time of the mean range. A region of 8 therefore holds
-about 12,800 cycles of work, and it fills only when the flows bound to one
-engine send 8 ranges more than it has taken. The region is sized to ride
-out a range of 1,460 bytes (7,800 cycles) at the mean arrival rate with room
-left for bursts of one flow. A flow that sends more ranges than its
-engine's region and staging register hold, faster than the engine scans
-them, still fills the region, and the intake then waits for that engine
-(known issues).
+cycles, the scan time of the mean range. A flow that sends ranges faster
+than its engine scans them lengthens that engine's list and delays only its
+own ranges and those of other flows bound to the same engine.
 
 The worst waits of a range are listed in the following table.
 
@@ -425,29 +419,25 @@ The worst waits of a range are listed in the following table.
 Where                          Bound                                           Cycles
 ============================== =============================================== ===========
 intake head, binding           request, read-modify-write, push                3
-intake head, region full       its engine takes the four staged jobs, which    10,635
-                               needs the engine's running jobs to end
-intake, behind a full region   k ranges ahead of it bound to that engine       k x 10,635
-intake head, new connection    the older connection's ranges on its engine     85,080
-                               have read their saved states
-region                         the 8 ranges ahead of it on its own engine      85,080
+intake head, new connection    the older connection's ranges on its engine     k x 10,635
+                               have read their saved states, k ranges listed
+intake head, no free slot      256 packets wait for their done records         unbounded
+list                           the k ranges ahead of it on its own engine      k x 10,635
 staging, context read          ``DISP_READS`` reads in flight ahead of it      about 40
 done record                    the done record of the flow's previous packet   its jobs
 ============================== =============================================== ===========
 
-The bound of a full region applies to every range behind it in the intake,
-and a range with k ranges of that engine ahead of it waits for all of
-them. This is one case in which an idle engine can wait for a busy one. The
-other is the first range of a new connection of a flow that still has
-ranges of its older connection on an engine: it is bound only when that
-engine's region is empty and its staged range has read its states, because
-leaves of the older connection write no state from that binding on. This
-happens only on the reuse of a flow handle by a new connection within about
-768 cycles of the older one's last range. The wait in the region is the work
+An idle engine can still wait for a busy one in two cases. The first range
+of a new connection of a flow that still has ranges of its older connection
+on an engine is bound only when that engine's list is empty and its staged
+range has read its states, because leaves of the older connection write no
+state from that binding on. This happens only on the reuse of a flow handle
+by a new connection within about 768 cycles of the older one's last range.
+The other is a pool of packet slots held by packets that wait for a busy
+engine: 256 slots cover more than the packet buffer can hold in frames of
+the target mix, so the buffer runs out first. The wait in a list is the work
 ahead of the range on its own engine and follows from binding one flow to
-one engine. With these queues ``make test-top-target2-seeds`` measures 0.913
-to 0.918 bytes per cycle per engine at testbench seeds 1 to 8 (lowest at
-seed 4).
+one engine.
 
 Engine load is counted in bytes: a bound range adds ``n L`` to its engine
 and every job end subtracts the length of its packet's first range, which a
@@ -456,33 +446,32 @@ counted with that same length. Every push writes the range's engine into
 its packet slot, because a tail can be bound to another engine than its
 head once the flow holds nothing between them, and no job of the slot is in
 flight at that push. Adds and subtracts of each range then reach the same
-engine, and the count never drifts. The count of an engine reaches at most
-``(4 (8 + 1) + 12) x 4,095 = 196,560``, 18 bits. The hold count of a flow
-(jobs and resident streams) reaches at most
-``4 (1 + 8 + 1) + 12 + 2 + 8 = 62`` with a range being bound at the head,
-12 jobs in an engine and 2 end records waiting in el_disp. Six bits would
-hold it, and 7 bits are kept for margin. A flow's entry is 25 bits (hold
-count 7, engine 4, epoch 6, newest slot 8), so a row of 16 flows is 400
-bits in seven 64-bit register-file tiles. After reset the table is cleared
-one row a cycle before the intake binds a range.
+engine, and the count never drifts. The bounds of the engine load and of a
+flow's hold count are given in section 3.7.1. After reset the binding table
+is cleared one row a cycle before the intake binds a range.
 
 Done records of one flow leave in the order of their first ranges. The
 binding table keeps the newest packet slot of each flow, and a packet whose
-flow's newest slot is still held waits for that slot's done record. A
-packet waits only for an older one, so the waits cannot form a loop. The
-storage added and removed by these changes is listed in the next table.
+flow's newest slot is still held by a packet of the same flow waits for that
+slot's done record. Each slot keeps the low seven bits of its flow handle
+for this check, because a slot that has passed to a packet of another flow
+could otherwise make the packet wait behind another engine's list. A false
+match of seven bits only adds a wait on an older packet, so the waits
+cannot form a loop. The storage added and removed by these changes is listed
+in the next table.
 
 ============================= ============ =========== ======================================
 Structure                     Size         Kind        Reason
 ============================= ============ =========== ======================================
-range queue                   128 x 99 b   2 macros    16 regions of 8 ranges
+linked range store            section      macros and  one entry per packet slot and open
+                              3.7.1        flops       packet, one list per engine
 slot lengths                  256 x 12 b   2 macros    length subtracted at each job end
-binding table                 +9 b a flow  +3 macros   newest slot, hold bit, 400-bit rows
+binding table                 +13 b a flow +4 macros   newest slot, 11-bit holds, 464-bit rows
 staging registers             16 x 172 b   flops       one per engine, replace 16 x 115 b,
                                                        listed in section 2
-region pointers               16 x 10 b    flops       head, tail, count
-engine loads                  16 x 18 b    flops       replace 16 x 6 b job counts
+engine loads                  16 x 23 b    flops       replace 16 x 6 b job counts
 packet predecessors           256 x 8 b    flops       compared with every released slot
+slot flow bits                256 x 7 b    flops       predecessor held by the same flow
 saved-state buffer            removed      flops       was 4 entries, about 1.2 Kbit
 pending ranges                removed      flops       was 6 x 150 b
 ============================= ============ =========== ======================================
@@ -491,13 +480,15 @@ Each staging register drives the job port of its own engine and is
 patched by leaves in all four states at once, so it stays in flops. The
 predecessor of each slot is compared with the slot released in the cycle,
 which a RAM port cannot serve. A slot that waits for none holds its own
-number, so the array is 2,048 bits.
+number, so the array is 2,048 bits. The flow bits of the slot named by a
+binding are read in the cycle of the push, so they stay in flops too
+(1,792 bits).
 
 3.7.1 Linked range store
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The regions of 8 ranges are replaced by one linked store that holds the
-queued ranges of all engines. The store has one entry for each of the 256
+The queued ranges of all engines are held in one linked store. The store
+has one entry for each of the 256
 packet slots and one for each of the 28 open packets, 284 entries in all.
 The first range of a packet is kept in the entry of its slot, and the tail
 range of a split packet in the entry of its open packet. Every range that
@@ -505,7 +496,9 @@ reaches the head of the intake already owns a slot or an open packet, so a
 push always finds its entry free and the store is never full. The intake
 waits only while no packet slot or open packet is free, or, further up,
 while the packet buffer has no free cells. An open packet is handed out
-again only when its tail range has also left the store.
+again only when its tail range has also left the store, so a frame that
+opens a packet also waits while the tail ranges of all 28 open packets are
+still listed.
 
 Each engine keeps the ranges bound to it in a list with a head, a tail
 and a count. A push writes the range into its entry and the entry's number
@@ -519,14 +512,13 @@ Structure           Size          Kind           Use
 =================== ============= ============== ==========================================
 range entries       284 x 99 b    6 macros       written at the push, read at the pop
 next pointers       284 x 9 b     3 macros       written at the push, read at the pop
-list pointers       16 x 28 b     flops          head 9, tail 9, count 9, follow 1
+list pointers       16 x 27 b     flops          head 9, tail 9, count 9
+pointer return      5 b           flops          engine whose next pointer returns
 open entries busy   28 x 1 b      flops          tail range in the store
-engine loads        16 x 23 b     flops          replace 16 x 18 b
-binding table       +4 b a flow   +1 macro       11-bit hold count, 464-bit rows
 =================== ============= ============== ==========================================
 
-The 128 x 99 b range queue and the 16 x 10 b region pointers are removed.
-The next pointers take 2,556 bits, above the 2 Kbit allowed in flops, so
+The store takes the place of a 128 x 99 b range queue of 16 regions of 8
+ranges and their 16 x 10 b pointers. The next pointers take 2,556 bits, above the 2 Kbit allowed in flops, so
 both arrays are 1R1W register files behind the RAM wrapper.
 
 A push and a pop happen in the same cycle for different engines without
@@ -534,7 +526,7 @@ conflict, because the push writes only the entry of its range and the
 pointer of its engine's tail, while the pop reads the head of another list.
 The read of a next pointer returns in the following cycle and is written
 into the head register, so an engine that has popped is not offered for a
-pop in that cycle (follow bit). An engine pops at most every other cycle,
+pop in that cycle. An engine pops at most every other cycle,
 against the thousands of cycles that its staging register spends on one
 range. A pop from a list of one entry leaves the list empty and discards
 the returned pointer. When a push and a pop meet on the same list of one
@@ -543,7 +535,7 @@ the pop reads is being written in that cycle. The pop arbiter picks among
 engines with a staging register empty, a count above zero and no follow
 pending, and nothing searches the store. The paths are a 16:1 multiplexer
 of head registers into the read address and of tail registers into the
-write address, as in the region design.
+write address.
 
 A flow stays bound to one engine while it holds a job, a queued range or a
 resident stream, and its ranges join that engine's list in the order of the
@@ -552,7 +544,8 @@ another engine only when it holds nothing, that is when none of its ranges
 is in the store. The engine load still counts the bytes bound and not yet
 scanned, from the push to the job end. With the store a flow can hold up to
 ``4 (1 + 284 + 1) + 12 + 2 + 8 = 1,166`` jobs and streams, so the hold
-count takes 11 bits, and an engine's load reaches
+count takes 11 bits (a flow's entry is 29 bits, a row of 16 flows 464
+bits in eight 64-bit tiles), and an engine's load reaches
 ``(4 (284 + 1) + 12) x 4,095 = 4,717,440`` bytes, 23 bits.
 
 A range waits in the store for the ranges ahead of it on its own engine,
@@ -562,8 +555,8 @@ head of the intake remain. The first range of a new connection of a flow
 whose older connection still holds its engine is bound only once that
 engine's list is empty and its staged range has read its states, as in
 section 3.7, and a range of a slot under a replace drain waits until the
-drain ends (known issues). On reset the list pointers, counts, follow bits
-and open-entry bits are cleared as flops. The two arrays are read only at
+drain ends (known issues). On reset the list pointers, counts, the pointer
+return and the open-entry bits are cleared as flops. The two arrays are read only at
 the head of a non-empty list and at the next pointer of a list of two or
 more, which are entries written since reset. During a replace drain the
 ranges of the drained slot that are already in a list stay there and keep
@@ -580,7 +573,8 @@ light flows                 in 45 entries and take 45 slots. Its engine load ris
                             4 x 1,460 at each push, so the light flows bind to the other
                             15 engines, whose lists stay short. The intake never waits, and
                             the heavy engine takes 45 x 7,800 = 351,000 cycles at the
-                            target rate to empty its list.
+                            target rate to empty its list. ``make test-disp-burst``
+                            runs this case.
 all flows on one engine     Every range joins the one list, up to its 284 entries. The
 after a rule swap           intake waits only once all 256 slots are held by packets
                             waiting for their done records. A flow that holds nothing goes
