@@ -9,17 +9,20 @@ el_disp: scan-job dispatcher
 ---------
 
 el_disp takes scan ranges from el_tcp in order, binds each one to an
-engine at the head of its intake and pushes it into a queue of that
+engine at the head of its intake and pushes it onto a list of that
 engine. A flow is bound to one engine while it holds any job in flight or
 any stream resident in that engine's stream-state table, so that table is
 the only live copy of its states. A flow that holds nothing goes to the
 engine with the fewest bytes bound and not yet scanned.
 
-Every engine has a region of 8 ranges (``DISP_QUEUE``) in one register file
-of 128 entries and a staging register. A range waits at the head only while
-the region of its own engine is full, so ranges of other engines pass a busy
-one. When a staging register is empty, the oldest range of its region is
-read into it, one region a cycle in turn. A range whose restart bit is clear
+The queued ranges of all engines share one linked store of 284 entries,
+one for each of the 256 packet slots and one for each of the 28 open
+packets, with a list per engine. The first range of a packet is kept in the
+entry of its slot and the tail range of a split packet in the entry of its
+open packet, so a push always finds its entry free and never waits for its
+engine. When a staging register is empty, the head of its engine's list is
+read into it, one list a cycle in turn, and the head's next pointer returns
+in the following cycle. A range whose restart bit is clear
 then reads the flow context for the saved states of its direction, and the
 staging register presents one job per DFA of the range's generation, in DFA
 order, on its engine's job port.
@@ -71,7 +74,9 @@ without ``last`` keeps its slot in a table of open packets, looked up by
 packet id. The table has 28 entries, one per el_tcp park entry, since
 only a parked frame leaves a range open. The bound checker ``el_disp_chk``,
 bound in the unit and top-level tests, asserts that a range opening a packet
-always finds a free entry and that no packet is open twice. Its assertions
+always finds an entry with no packet open and that no packet is open twice.
+An entry is handed out again only once the tail range of its previous
+packet has left the store. Its assertions
 on drains and unpins are listed in sections 4 and 5.
 
 1.1 Done order
@@ -82,9 +87,14 @@ packets reached the head of the intake, which is the order in which el_tcp
 accepted their frames. A packet is the newest of its flow from its binding
 on. When it is bound, it takes the slot the binding table names as its
 flow's newest as its predecessor, provided that slot is still held, and its
-done record waits until the predecessor has been released. A slot that has
-passed to another flow since only makes the packet wait for an older
-packet of another flow, so waits never form a loop. Done records of
+done record waits until the predecessor has been released. Each slot keeps
+the low seven bits of its flow handle, and the predecessor counts only while
+its bits match those of the packet's flow. A slot that has passed to
+another flow since is therefore skipped, except on a match of the seven
+bits, which only makes the packet wait for an older packet of another flow,
+so waits never form a loop. Without the check, a light flow whose newest
+slot had passed to a packet of a heavy flow waited behind the heavy flow's
+engine, and its later packets held slots until none was left. Done records of
 different flows leave in any order. A packet that waits for its tail range
 holds the done records of its flow's later packets.
 
@@ -95,10 +105,11 @@ A row of the binding table is read before it is written, and a stale row
 would keep a reused flow handle bound with a hold count that never returns
 to zero. After reset the table is therefore cleared one row a cycle, 128
 cycles in all, and the intake requests no binding until the last row has
-been written (``bind_init_done``). The engine loads, region pointers,
+been written (``bind_init_done``). The engine loads, list heads, tails
+and counts, open-entry bits, slot flow bits,
 packet predecessors, job counts, staging states and image numbers with
 their used bits are flops under reset.
-The other register files (range queue, slot table, slot lengths and
+The other register files (range store, next pointers, slot table, slot lengths and
 mirror keys) are read only at entries written since reset.
 
 2. Free slots
@@ -177,7 +188,7 @@ The rules below keep every job's start state current:
   read data patches that stream's state there, stale or not.
 * The first range of a new connection of a flow is bound only when no range
   of the flow's older connection is queued or waits for its read, that is
-  when the region of the flow's engine is empty and its staged range has
+  when the list of the flow's engine is empty and its staged range has
   its states. Until then the binding is retried with the row written back
   unchanged. From the binding on, leaves of the older connection are stale,
   and a range of that connection that read the context afterwards would start
@@ -306,10 +317,34 @@ share of the 16 engines, which the offered load sets. Seeds 1 to 24 give
 percent, where a binding by handle hash leaves 15 engines between 15 and 24
 percent. Every test checks that a job goes to the engine on which its flow
 holds a job or a resident stream, that no flow's hold count drops below
-zero or passes 62, and that the done records of every flow come in the
+zero or passes 1,166, and that the done records of every flow come in the
 order of its packets. At the end of every test, with no job in flight,
 each flow's hold count must equal the number of its streams resident in
 the engine models.
+
+``make test-disp-burst`` sends ranges of 300 bytes on fifteen light flows,
+one every 160 cycles in turn, and after the first 16 of them 45 ranges of
+1,460 bytes back to back on one heavy flow, all in four DFAs. The engine
+models scan one byte a cycle, one job after another, and let a stream leave
+after 768 idle cycles. The light ranges offered in the 100,000 cycles from
+the burst on must be scanned within that window, less two ranges per light
+flow that can still be in the engines when it closes. At seed 12, 624 light
+ranges are offered (748,800 engine bytes against a floor of 712,800),
+750,000 bytes are scanned, and the intake refuses a range in 44 cycles of
+the window. The heavy flow's engine scans its 262,800 bytes meanwhile. The
+same test run against the eight-range regions scanned 6,000 bytes, with the
+intake refusing ranges in 99,937 cycles, and with the store but without the
+slot flow bits of section 1.1 it scanned 546,600 bytes, because packet slots
+ran out.
+
+``el_disp_chk`` follows every list in a shadow copy. It asserts that an
+entry is pushed only while it is in no list, that a pop takes the oldest
+entry of its list into an empty staging register and returns the range
+written at its push, that no list is popped before its head has returned,
+and that each engine's head, tail and count agree with the copy in every
+cycle. With no range in the unit every list is then empty, so no entry is
+lost. A copy in which a push that meets the pop of a single entry does not
+become the head fails ``make test-disp-affinity`` on the head check.
 
 ``make test-disp-replace`` runs the same traffic and drains slot 0 twice
 while jobs run and streams are resident. The engine models let idle streams
