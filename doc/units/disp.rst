@@ -334,8 +334,8 @@ ranges are offered (748,800 engine bytes against a floor of 712,800),
 the window. The heavy flow's engine scans its 262,800 bytes meanwhile. The
 same test run against the eight-range regions scanned 6,000 bytes, with the
 intake refusing ranges in 99,937 cycles, and with the store but without the
-slot flow bits of section 1.1 it scanned 546,600 bytes, because packet slots
-ran out.
+slot flow bits of section 1.1 it scanned 561,000 bytes, with the intake
+refusing ranges in 26,591 cycles because packet slots ran out.
 
 ``el_disp_chk`` follows every list in a shadow copy. It asserts that an
 entry is pushed only while it is in no list, that a pop takes the oldest
