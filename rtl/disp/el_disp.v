@@ -553,7 +553,8 @@ module el_disp (
       opn_busy <= {DISP_OPEN{1'b0}};
     end else begin
       if (que_push && opn_hit) opn_busy[opn_hit_index] <= 1'b1;
-      if (que_pop && lst_pop_entry[DISP_STORE_W-1]) opn_busy[lst_pop_entry[DISP_OPEN_W-1:0]] <= 1'b0;
+      if (que_pop && lst_pop_entry[DISP_STORE_W-1])
+        opn_busy[lst_pop_entry[DISP_OPEN_W-1:0]] <= 1'b0;
     end
   end
 

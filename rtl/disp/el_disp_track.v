@@ -533,11 +533,9 @@ module el_disp_track (
           trk_used[gs] <= 1'b0;
           trk_last[gs] <= 1'b0;
           trk_pred[gs] <= SLOT_ID;
-          trk_owner[gs] <= {DISP_OWNER_W{1'b0}};
         end else begin
           if (slot_take && (slot_add_id == SLOT_ID)) begin
             trk_pred[gs] <= trk_link ? slot_pred : SLOT_ID;
-            trk_owner[gs] <= trk_take_owner;
           end else if (trk_release && (trk_pred[gs] == trk_release_id)) begin
             trk_pred[gs] <= SLOT_ID;
           end
@@ -552,6 +550,11 @@ module el_disp_track (
             if (slot_last) trk_last[gs] <= 1'b1;
           end
         end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) trk_owner[gs] <= {DISP_OWNER_W{1'b0}};
+        else if (slot_take && (slot_add_id == SLOT_ID)) trk_owner[gs] <= trk_take_owner;
       end
 
       always @(*) begin
