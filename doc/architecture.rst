@@ -439,6 +439,11 @@ the target mix, so the buffer runs out first. The wait in a list is the work
 ahead of the range on its own engine and follows from binding one flow to
 one engine.
 
+With the store, ``make test-top-target2`` measures 0.919 bytes per cycle
+per engine at testbench seed 1, and ``make test-top-target3`` accepts 10.05
+bytes a cycle (48.2 Gb/s) with s_axis tready low in 8,105 of the 200,000
+cycles. The other seeds of target 2 have not been run with the store.
+
 Engine load is counted in bytes: a bound range adds ``n L`` to its engine
 and every job end subtracts the length of its packet's first range, which a
 256-entry table keeps per packet slot. The tail range of a split packet is
