@@ -737,6 +737,12 @@ el_act    report pool           260 x 213         1 ``fakeregfile_128x64``     1
 el_csr    DMA read buffer       32 x 257          1 ``fakeregfile_64x64``       5
 ========= ===================== ============ ====== ====================== ======
 
+The el_disp rows above and the el_disp budget below were derived for the
+per-engine regions. The linked range store of section 3.7.1 replaces the
+region queue with its own RAMs of range data and next pointers and widens
+the binding rows to 464 bits, one more tile, and the el_disp budget has not
+been derived again for it.
+
 A flop is counted at the area of ``DFFHQNx1_ASAP7_75t_R``, 1.08 x 0.27 um
 or 0.2916 um2. The flop bits of a unit are its flop arrays from section 2
 and its unit section, each flop FIFO at its depth times its record width,

@@ -259,8 +259,8 @@ case is listed.
    * - D1
      - One flow sends a 64 KiB window as 45 segments of 1,460 bytes back to back while fifteen light flows send 64-byte frames bound to other engines. Its engine holds 11 ranges (four jobs running, four in the window, one range staged and eight in the region) and finishes one every 7,800 cycles. The 12th range reaches the head at about cycle 1,630 and waits there, and the 45th is pushed only about 34 x 7,800 = 265,200 cycles after the burst began. Every light range behind the burst waits about 258,500 cycles, s_axis stops, and fifteen engines stay idle while their work is offered and the packet buffer still has 872 free cells above its 96-cell reserve (the burst takes 1,080 of the 2,048). The engines average about 0.05 bytes a cycle over that time against the 0.75 of the target. The wait table gives 7,800 cycles behind a full region, which holds only for the range at the head.
      - major
-     - Not built. The linked store proposed (one entry per packet slot, so that the intake waits only when packet slots or buffer cells run out) is listed with the figures of this row in the known issues, section 3 ("Single-flow burst holds the intake"). The wait table of the microarchitecture, section 3.7, now gives k x 10,635 cycles for a range behind k ranges of a full region.
-     - no test covers it
+     - Fixed. The ranges of all engines sit in one linked store of one entry per packet slot and one per open packet, with a list per engine, so a range waits only for the ranges ahead of it on its own engine (microarchitecture, section 3.7). Each slot also keeps seven bits of its flow handle, so a light flow no longer waits on a slot that the heavy flow has reused.
+     - ``test-disp-burst`` (15 light flows of 300 bytes and 45 ranges of 1,460 bytes in four DFAs: 750,000 of the 748,800 light bytes offered in the window are scanned, where the regions scanned 6,000 and the store without the flow bits 561,000)
    * - D2
      - The wait budget takes 1,460 bytes as the longest range, but frames up to 2,048 bytes are tracked (specification, section 7.1), whose payload reaches 1,994 bytes over IPv4 and TCP without options. Such a range takes 4 x 1,994 / 0.75 = 10,635 cycles, so a range waits up to 10,635 cycles at the head behind a full region and up to 8 x 10,635 = 85,080 cycles in its region or for the binding of a new connection, against the 7,800 and 62,400 of the table.
      - minor
@@ -309,8 +309,8 @@ case is listed.
    * - D11
      - The hold count of a flow reaches at most 58, which fits in six bits, yet the plan widens it to seven bits. Its 400-bit binding rows (25 bits a flow) match six-bit counts, while seven-bit counts give 416-bit rows.
      - minor
-     - Kept at seven bits. The count reaches 62, not 58, because the range being bound at the head adds its four jobs too, so six bits would leave a margin of one. A flow's entry is 25 bits with seven-bit counts (4 engine, 6 epoch and 8 newest-slot bits), which gives the 400-bit rows, in seven ``fakeregfile_128x64`` tiles. The microarchitecture, section 3.7, gives these figures.
-     - review of the microarchitecture, section 3.7, and every el_disp unit test fails on a count above 62
+     - Kept at seven bits while the regions bounded a flow's ranges, since the count reaches 62, not 58, because the range being bound at the head adds its four jobs too. With the linked store a flow can hold up to 1,166 jobs and streams, so the count now takes 11 bits, a flow's entry 29 bits and a row of 16 flows 464 bits in eight tiles (microarchitecture, section 3.7.1).
+     - review of the microarchitecture, section 3.7.1, and every el_disp unit test checks each flow's hold count against its resident streams at the end
 
 5. Load cases
 -------------

@@ -132,34 +132,23 @@ failing.
        strings, the unit measures 0.813 bytes per cycle per engine
        (``make test-dfa-wide-text``), 8% above the target; the request slot
        is the limit (architecture, section 3.3.4).
-   * - Engine wait behind a full region
-     - A range waits at the head of el_disp's intake while the region of its
-       own engine holds 8 ranges, and every later range waits behind it, up
-       to the scan time of one range on that engine (10,635 cycles for the
-       longest range of 1,994 bytes in four DFAs). The first range of a new connection of a
-       flow whose older connection still has ranges queued or unread on its
-       engine waits at the head until that engine's region is empty
-       (architecture, section 3.7). An idle engine can wait for a busy one
-       in these two cases only. ``make test-top-target2-seeds`` gives
-       0.913, 0.919, 0.918, 0.915, 0.921, 0.916, 0.916 and 0.919 bytes
-       per cycle per engine at seeds 1 to 8 at commit ``c9b3ef0``, lowest
-       0.913,
-       and ``make test-disp-balance-seeds`` gives 73 to 83 percent for the
-       least busy engine at seeds 1 to 24, where the test requires three
-       quarters of the mean share (63 to 68 percent) and at least 50.
-   * - Single-flow burst holds the intake
-     - A flow that sends ranges faster than its engine scans them fills
-       that engine's region, and the range at the head then holds every
-       later range of every flow. One flow sending a 64 KiB window as 45
-       segments of 1,460 bytes back to back in four DFAs, among fifteen
-       light flows, holds the intake for about 258,500 cycles. s_axis stops,
-       fifteen engines stay idle with work offered, and the engines average
-       about 0.05 bytes a cycle over that time against the 0.75 of the
-       target, while the packet buffer still has 872 free cells above its
-       reserve (design review, section 4). The proposed fix keeps the ranges
-       of all engines in one linked store of one entry per packet slot, so
-       the intake waits only when slots or buffer cells run out. It is not
-       built, and no test covers the case.
+   * - Engine wait at the intake head
+     - el_disp keeps the ranges of all engines in one linked store, so a
+       range waits only for the ranges ahead of it on its own engine
+       (architecture, section 3.7), and ``make test-disp-burst`` checks
+       that one flow with 45 ranges of 1,460 bytes no longer holds fifteen
+       light flows. An idle engine can still wait for a busy one in three
+       cases. The first range of a new connection on a reused flow handle
+       waits at the head until its engine's list is empty. A frame that
+       opens a packet waits while the tail ranges of all 28 open packets
+       are listed. Packets that wait for busy engines can hold all 256
+       packet slots. ``make test-top-target2-seeds`` gave 0.913 to 0.921
+       bytes per cycle per engine at seeds 1 to 8 at commit ``c9b3ef0``,
+       before the store, and ``make test-disp-balance-seeds`` 73 to 83
+       percent for the least busy engine at seeds 1 to 24 before it. With
+       the store only seed 1 of target 2 has been run on its branch (0.919)
+       besides the seeds of CI, and the single-flow burst has no top-level
+       test.
    * - Replace drain holds every slot
      - A range of a slot that is being drained for a replace load waits at
        the head of el_disp's intake, and every range of the other slot waits
@@ -176,11 +165,12 @@ failing.
        and no test measures the stall.
    * - Done records held across flows
      - A packet waits for the done record of the slot that the binding
-       table names as its flow's newest, if that slot is still held. When
-       the slot has passed to a packet of another flow since, the packet
-       waits for that older packet too (the el_disp unit document, section
-       1.1). The wait delays a verdict but cannot form a loop. No test
-       measures how often it happens.
+       table names as its flow's newest, if that slot is still held and
+       its seven stored bits of the flow handle match. A slot that has
+       passed to a packet of another flow whose handle matches in those
+       bits makes the packet wait for that older packet too (the el_disp
+       unit document, section 1.1). The wait delays a verdict but cannot
+       form a loop. No test measures how often it happens.
    * - Reassembly store list writes
      - el_rsm writes a segment list record up to four times and keeps the
        slot of a record whose four writes all fail in a table of four stale

@@ -215,8 +215,8 @@ top-reload              B into the free slot and C over A in replace mode, then 
                         pattern across a 3,000-cycle pause before every load,
                         which must match from the saved state
 top-drain               a flow of set A ends right behind 45 segments of 1,460
-                        bytes of a set B flow, which hold the range intake; set
-                        C is started into A's slot as soon as GEN_FLOWS of the
+                        bytes of a set B flow, which fill the set B flow's
+                        engine list; set C is started into A's slot as soon as GEN_FLOWS of the
                         slot reads zero; the load must wait until the last range
                         has been scanned with A (A's match is in the ring when
                         DONE is read), and every match is checked against the
