@@ -334,7 +334,7 @@ The table gives each case and its tests.
    * - R18
      - Forty flows each hold eight 1,500-byte segments, their gaps are filled close together and line-rate traffic follows. The held segments are released for two flows at a time at about one engine's pace, so the trace takes 8.15 times its scan time and s_axis is stalled in 91% of its cycles.
      - major
-     - Partly fixed. el_tcp parks 28 flows and each plain RELEASE re-injects one segment, so the releases of many flows interleave (microarchitecture, section 3.8). The trace now ends at 1.91 times its scan bound, still above the 1.25 times required, and el_rsm's read-back is the next limit. Listed in the known issues.
+     - Partly fixed. el_tcp parks 28 flows and each plain RELEASE re-injects one segment, so the releases of many flows interleave (microarchitecture, section 3.8). The trace now ends at 2.11 times its scan bound (1.91 times before the linked range store of el_disp), still above the 1.25 times required, and el_rsm's read-back is the next limit. Listed in the known issues.
      - ``test-top-reserve`` (order, content and counters), ``test-top-reserve-rate`` (bound)
    * - R19
      - New flows arrive at one 64-byte SYN every 8 cycles into a full table beside established flows. Each refusal searches for about 2,400 cycles, one at a time, so the refusals back up into s_axis and the established flows' frames wait with them.

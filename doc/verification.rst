@@ -238,7 +238,7 @@ top-reserve             forty flows hold eight 1,500-byte segments each, their
 top-reserve-rate        the reserve trace, which must end within 1.25 times its
                         scan bound (section 4.1); prints the bound, the
                         completion and the s_axis stall cycles; known failure
-                        at 1.91 times the bound
+                        at 2.11 times the bound
 top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
                         consistent overlaps; egress, scan count and matches also
                         against tshark's TCP stream following
