@@ -359,11 +359,13 @@ failing.
        state and flow queue entries of ``el_pbuf_rel`` would cost no macro,
        but changes the module whose release order is proved, and was not
        done. No synthesis was run after the change.
-   * - Mutant m15
+   * - Mutants m15 and m48
      - The line of mutant m15 in el_disp.v was removed when the intake was
-       rebuilt around per-engine range queues. ``make mutants-ci`` reports
-       the row as gone and does not count it. The draw only adds rows, so
-       the row stays in the table, and 59 of the table's 60 rows are counted.
+       rebuilt around per-engine range queues, and that of m48 when the
+       queues gave way to the linked range store. ``make mutants-ci``
+       reports both rows as gone and does not count them. The draw only
+       adds rows, so they stay in the table, and 58 of its 60 rows are
+       counted.
    * - Match count per frame
      - el_act counts a frame's matches in a 16-bit field that saturates, and
        adds the field to MATCHES at the verdict, so a frame with more than

@@ -825,6 +825,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``c9b3ef0`` a full-block synthesis  253 passed, 2 known failures,  28       45
             and a unit layout, load 55 killed, 4 proved, 19 of 19
             7 to 12
+``cb698fe`` other unit tests        254 passed, 2 known failures,  21       36
+                                    54 killed, 4 proved, 2 gone,
+                                    19 of 19
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the
