@@ -209,7 +209,9 @@ header ``sw/el_regs.h``, from ``sw/el_regs.csv`` and ``sw/el_events.csv`` by
 and write), W1C (write one to clear) and W1S (write one to set, reads zero).
 Every register resets to the value listed. Bits that no field covers read as
 zero and are ignored when written. VERSION reads 1.0 (MAJOR 1, MINOR 0) for
-the register map given here. The table below is the generated register list.
+the register map given here. A POLICY change applies to frames whose flow
+lookup completes after the write. The table below is the generated register
+list.
 
 .. include:: registers.inc.rst
 
@@ -225,8 +227,12 @@ the rules that tie the drop counters together.
 ~~~~~~~~~
 
 While rst_n is low, s_axis_tready and m_axis_tvalid are low, no AXI request
-is issued, and the APB port answers transfers with pready and reads of zero.
-No RAM content is relied on after reset.
+is issued, and the APB port holds pready low, so a transfer started in reset
+completes after reset ends. No RAM content is relied on after reset.
+
+rst_n must be asserted synchronously to clk while the MAC, the host or the
+APB master is active, because s_axis_tready, m_axis_tvalid and the AXI valid
+outputs fall with it at once. It may be released at any time.
 
 The MAC and the host are not reset with the block. Their view is as follows:
 
@@ -340,9 +346,14 @@ Uninspected frames are forwarded and counted (UNINSPECTED). Error frames are
 dropped and counted by reason, unless POLICY.PARSE_ERR_FWD is set, in which
 case they are forwarded uninspected (and counted by reason and as
 UNINSPECTED). A frame above 2,048 bytes is always dropped (DROP_MALFORMED),
-because the packet buffer keeps at most 2,048 bytes of a frame. A UDP checksum of zero over IPv4 means no checksum. The payload
-of a tracked frame is given by the IP length fields, so Ethernet padding is
-not payload.
+because the packet buffer keeps at most 2,048 bytes of a frame. A UDP
+checksum of zero over IPv4 means no checksum. A checksum is good when the
+one's complement sum over the covered bytes, the checksum field included, is
+0xFFFF. Over IPv6 with a routing header that has segments left, the
+destination address of the key and of the transport pseudo-header is the
+final destination (RFC 8200, section 8.1). The payload of a tracked frame is
+given by the IP length fields, and for UDP by the UDP length, so Ethernet
+padding is not payload.
 
 7.2 Verdicts
 ~~~~~~~~~~~~
@@ -400,7 +411,8 @@ them, which is sequence order for each direction: a held frame leaves after
 the frames that fill the gap before it. Frames of both directions of a flow
 share this order. Uninspected, error-forwarded and refused frames have no
 flow order and leave as soon as they are stored. No frame is duplicated, and
-a frame is lost only by a counted drop.
+a frame is lost only by a counted drop or as a held frame freed without a
+count (section 11).
 
 8. Flow tracking
 ----------------
@@ -410,7 +422,9 @@ a frame is lost only by a counted drop.
 
 A flow is named by its canonical key. Its two ends are (source address,
 source port) and (destination address, destination port). IPv4 addresses are
-zero-extended to 128 bits. The end that is lower, comparing the address and
+zero-extended to 128 bits. Over IPv6 with a routing header that has segments
+left, the destination address is the final destination (section 7.1). The end
+that is lower, comparing the address and
 then the port as unsigned numbers, is the lo end. The key is laid out as in
 the following table. A frame whose source is the hi end has direction 1,
 otherwise 0.
@@ -441,8 +455,11 @@ creates the flow. A TCP frame without SYN of an unknown flow follows
 POLICY.UNTRACKED: 0 creates the flow from this frame (its sequence number is
 taken as the next expected), 1 forwards it uninspected, 2 drops it; both
 count UNTRACKED. A new flow is inserted into a free slot of ``b1`` or ``b2``.
-When both buckets are full, the kick-out engine relocates flows along a path
-of at most eight moves. When no path exists, or when a stored flow in either
+When both buckets are full, the kick-out engine searches a breadth-first
+tree of at most 32 buckets rooted at the flow's two buckets and moves flows
+along the shortest path it finds. A flow held in the flow cache or with held
+segments is never moved. When the search finds no free entry, or when a
+stored flow in either
 bucket has the same fingerprint and a different key, the flow is refused
 (TABLE_FULL, event TABLE_FULL) and its frames follow POLICY.TABLE_FULL_DROP.
 A refused flow is looked up again with each later frame.
@@ -504,14 +521,14 @@ Condition                Handling
 ``s > N + W``            out of window: dropped (OUT_OF_WINDOW)
 ======================== ===================================================
 
-SYN and FIN each take one sequence number after the segment's payload. A
+A SYN takes the sequence number before the segment's payload and a FIN the
+one after it. A
 segment without payload, SYN or FIN (a pure ACK) is forwarded and is never
 counted as a retransmission. A SYN whose sequence number equals the one that
 set the direction's base (minus one) is a retransmitted SYN and changes
 nothing. The first SYN seen in the reverse direction (usually the SYN-ACK)
-sets that direction's ``N`` and base. A direction that has seen no SYN, in a
-flow created without one, takes ``N`` and its base from its first data
-segment.
+sets that direction's ``N`` and base. A direction that has seen no SYN takes
+``N`` and its base from its first data segment.
 
 A SYN with any other sequence number on a flow that is established or
 closing starts a new connection: the held segments are freed, the context is
@@ -550,8 +567,9 @@ start at 0, and it has no sequence number.
 
 A blocked flow still ends on RST or FINs and writes FLOW_END. Frames that
 arrive after the flow ends meet the flow while it is closing and otherwise
-the untracked policy, so their classification depends on timing. The frames
-that can arrive then carry no new payload and are forwarded either way.
+the untracked policy, so their classification depends on timing. A frame
+without SYN that meets a closing flow follows POLICY.UNTRACKED and counts
+UNTRACKED, and creates no flow.
 
 8.5 Held segments
 ~~~~~~~~~~~~~~~~~
@@ -559,8 +577,9 @@ that can arrive then carry no new payload and are forwarded either way.
 A future segment is held: the whole frame moves to a block of the
 reassembly store and enters the flow's sorted list (section 3.3), and
 HELD is counted. A flow holds at most eight segments. A segment that would be
-the ninth, that finds no free block, or whose bytes are all held already, is
-dropped (HOLD_REFUSED). So is a segment that meets a full table of list
+the ninth, that finds no free block, whose bytes are all held already, or
+that comes in a frame above 2,016 bytes, is dropped (HOLD_REFUSED). So is a
+segment that meets a full table of list
 records lost to write errors (section 10.3).
 
 A FIN counts as one byte after the segment's payload in these rules, so a FIN
@@ -630,7 +649,9 @@ for HOLD_TIMEOUT ticks without release meets the hold policy: by default the
 gap is skipped (the held segments are released, the DFA states of the
 direction restart from the start state, the skipped bytes are never scanned
 or forwarded later, and a HOLD_TIMEOUT event is written); with
-POLICY.HOLD_DROP the held segments are dropped. A flow without a frame for
+POLICY.HOLD_DROP the held segments are dropped and ``N`` stays, so the gap
+and the dropped bytes are taken when they arrive in order. A flow without a
+frame for
 IDLE_TIMEOUT ticks is aged out: it is deleted from the table (FLOW_AGED)
 after its held segments are freed. A timeout and a frame of the same flow are
 applied in one order, and a timeout whose condition no longer holds when it
@@ -650,8 +671,9 @@ generation change start from the DFA's start state.
 
 A rule matches at stream offset ``e`` when some run of stream bytes ending at
 byte ``e`` matches its regular expression, and for a rule anchored with ``^``
-that run starts at stream offset 0 (for UDP, at the first byte of the
-datagram). Each rule reports each such offset once. The regular-expression
+that run starts at stream offset 0 or at the first byte after a restart (a
+skipped gap or a generation change), and for UDP at the first byte of the
+datagram. Each rule reports each such offset once. The regular-expression
 subset and the compiler are described in the rule image format document,
 section 8.
 
@@ -684,7 +706,9 @@ the engines in that order.
 Every event is one 32-byte record, laid out as in the following table.
 Unused fields are zero. A RULE_LOADED record carries only its type and
 the generation slot flag. An AXI_ERROR record carries its type and the
-client in the aux field. The port field is zero in MATCH records.
+client in the aux field. The port field is the ingress port in EVASION and
+FLOW_END records and zero in the others. The slot field is zero in TABLE_FULL
+records.
 
 =========== ========== =============================================================
 Field       Bits       Contents
@@ -697,7 +721,7 @@ slot        63:32      slot index of the flow
 offset      95:64      stream offset (MATCH), sequence number (EVASION, HOLD_TIMEOUT)
 time        127:96     tick count when the record was written
 aux         159:128    MATCH: DFA index; TABLE_FULL: bucket b1; AXI_ERROR: client
-port        163:160    ingress port of the frame
+port        163:160    ingress port of the frame (EVASION, FLOW_END)
 =========== ========== =============================================================
 
 10.2 Interrupt
@@ -735,6 +759,9 @@ reachable. The frame or flow whose data was affected is dropped (flow table
 or reassembly read) or loses the affected update. A flow-table read error
 drops the frame whose lookup it answers, and later frames of the flow that
 waited on that lookup look the flow up again.
+
+After a failed write of the signature clear the table is undefined, and
+software must reset the block and initialize it again.
 
 A failed flow-table write of a new flow's entry is written again, up to
 four attempts in all, so one error costs neither the frame nor the flow.
@@ -814,7 +841,8 @@ DROP_BLOCKED, OUT_OF_WINDOW, HOLD_REFUSED, EVASION (when dropped), UNTRACKED
 (when dropped) or RETRANS (when dropped). RX_FRAMES counts every frame
 accepted on s_axis, error frames included. Beats discarded after reset are
 not a frame and count only RESET_DISCARD. A zero UDP checksum over IPv6 is an
-error.
+error. Held frames freed by a new connection, a teardown, aging or
+POLICY.HOLD_DROP are counted by no drop counter.
 
 12. Ordering where requests meet
 --------------------------------
