@@ -36,3 +36,11 @@ test-csr-queued: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
 	  +image=$(CSR_BUILD)/rules/image.hex
 
 TESTS += csr-queued
+
+# generation headers whose action or rule count breaks the image format
+.PHONY: test-csr-header
+test-csr-header: $(CSR_BUILD)/Vtb_el_csr $(CSR_BUILD)/rules/image.hex
+	$(CSR_BUILD)/Vtb_el_csr +verilator+rand+reset+2 +verilator+seed+12 +header_checks \
+	  +image=$(CSR_BUILD)/rules/image.hex
+
+TESTS += csr-header

@@ -41,9 +41,12 @@ the carry in flight, so the pair read is exact.
 3. Rule DMA
 -----------
 
-A load reads the generation header, checks its magic number, version, DFA
-count, base alignment, size and action count, and refuses a rule-word range
-that overlaps the current generation. It then waits for a free slot: an
+A load reads the generation header and checks its magic number, version,
+DFA count, base alignment and size. The rule count must lie between 1 and
+4,096, and the action count must equal the rule count plus 63, shifted right
+by six (the ceiling of rules over 64). The load then refuses a rule-word
+range that overlaps the current generation. A refused header ends the load
+with ERROR before any word reaches el_dfa or el_act. It then waits for a free slot: an
 empty slot, or the other slot once it is neither live nor busy in el_disp
 (interface specification, section 6.2), or in replace mode once the other
 slot's jobs have drained (gen_drain holds its ranges meanwhile). The body is read in bursts of up to 16 beats, never across
@@ -72,6 +75,14 @@ the ring writes no record, and loads with a read error in a rule word, in the
 generation header and in a DFA header of a second generation end with ERROR,
 no RULE_LOADED record and no change of the current generation, while the
 same loads without the error succeed and deliver every word.
+
+``make test-csr-header`` starts loads whose generation header carries an
+action count one above and one below the ceiling of rules over 64, a rule
+count that needs one more action word than the header gives, no rules, and
+4,097 rules, with no slot in use and with both slots in use. Each must end
+with ERROR, with no word written to el_dfa or el_act, no RULE_LOADED record
+and the slots unchanged. The compiler image, and the same image with the
+largest rule count its action words hold, must load.
 
 ``make test-csr-queued`` fills both slots and starts a third load while
 ``tcp_gen_queued`` reports a range of the older slot and no flow is counted.

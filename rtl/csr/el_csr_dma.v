@@ -56,6 +56,7 @@ module el_csr_dma (
   // Sizes and state
   // ==========================================================================
   localparam integer COUNT_W = EL_CSR_DMA_COUNT_W;
+  localparam integer RULE_SHIFT = $clog2(EL_IMG_WORD_ACTIONS);
 
   reg [2:0] dma_state;
   reg [EL_AXI_ADDR_W-1:0] dma_next_addr;
@@ -162,12 +163,22 @@ module el_csr_dma (
   wire [13:0] hdr_base = dma_word[EL_IMG_GEN_BASE_LSB+:EL_IMG_GEN_BASE_W];
   wire [14:0] hdr_words = dma_word[EL_IMG_GEN_WORDS_LSB+:EL_IMG_GEN_WORDS_W];
   wire [6:0] hdr_actions = dma_word[EL_IMG_GEN_ACTIONS_LSB+:EL_IMG_GEN_ACTIONS_W];
+  wire [12:0] hdr_rules = dma_word[EL_IMG_GEN_RULES_LSB+:EL_IMG_GEN_RULES_W];
+
+  // action words: ceil(rules / 64)
+  wire [13:0] hdr_rules_up = {1'b0, hdr_rules} + (EL_IMG_WORD_ACTIONS[13:0] - 14'd1);
+  wire [7:0] hdr_actions_need = hdr_rules_up[13:RULE_SHIFT];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hdr_unused = ^hdr_rules_up[RULE_SHIFT-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire hdr_good = (dma_word[EL_IMG_GEN_MAGIC_LSB+:EL_IMG_GEN_MAGIC_W] == EL_IMG_MAGIC) &&
                   (dma_word[EL_IMG_GEN_VERSION_LSB+:EL_IMG_GEN_VERSION_W] == EL_IMG_VERSION) &&
-                  (hdr_dfas != 3'd0) && (hdr_dfas <= 3'd4) &&
+                  (hdr_dfas != 3'd0) && (hdr_dfas <= EL_IMG_DFAS_MAX[2:0]) &&
                   (hdr_base[5:0] == 6'd0) && (hdr_words != 15'd0) &&
-                  ({1'b0, hdr_base} + hdr_words <= 15'd16384) &&
-                  (hdr_actions <= 7'd64) && !dma_word_bad;
+                  ({1'b0, hdr_base} + hdr_words <= EL_IMG_WORDS[14:0]) &&
+                  (hdr_rules != 13'd0) && (hdr_rules <= EL_IMG_RULES_MAX[12:0]) &&
+                  ({1'b0, hdr_actions} == hdr_actions_need) && !dma_word_bad;
 
   // The slot other than the current one is free when it holds nothing or
   // nothing uses it any more.

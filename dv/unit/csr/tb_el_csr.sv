@@ -284,6 +284,8 @@ module tb_el_csr;
   logic [255:0] rule_seen[int];
   logic [255:0] header_seen[int];
   logic [255:0] action_seen[int];
+  int           rule_writes;
+  int           action_writes;
 
   // The arbiter of the block reports a read error one cycle after its beat.
   always @(posedge clk) begin
@@ -313,10 +315,14 @@ module tb_el_csr;
     ald_ready <= ($urandom_range(0, 3) != 0);
     evq_ready <= ($urandom_range(0, 1) != 0);
     if (rst_n && rld_valid && rld_ready) begin
+      rule_writes++;
       if (rld_target) header_seen[{rld_gen, rld_dfa}] = rld_data;
       else rule_seen[rld_addr] = rld_data;
     end
-    if (rst_n && ald_valid && ald_ready) action_seen[{ald_gen, ald_addr}] = ald_data;
+    if (rst_n && ald_valid && ald_ready) begin
+      action_writes++;
+      action_seen[{ald_gen, ald_addr}] = ald_data;
+    end
   end
 
   always @(posedge clk) begin
@@ -617,6 +623,108 @@ module tb_el_csr;
   endtask
 
   // ==========================================================================
+  // Generation header fields
+  // ==========================================================================
+  // A load whose header breaks the image format ends with ERROR before any
+  // word reaches el_dfa or el_act.
+  task automatic refused_load(input logic [255:0] header, input string what);
+    logic [31:0] status;
+    logic [1:0]  slots;
+    logic        current;
+    int          first;
+    int          rules_before;
+    int          actions_before;
+    image[0]       = header;
+    slots          = dut.gen_valid;
+    current        = cur_gen;
+    first          = event_type.size();
+    rules_before   = rule_writes;
+    actions_before = action_writes;
+    load_and_wait(status);
+    if (status[2] !== 1'b1 || status[1] !== 1'b0) fail($sformatf("%s: status %08h, expected ERROR", what, status));
+    if (rule_writes != rules_before || action_writes != actions_before)
+      fail($sformatf("%s: %0d rule and %0d action writes", what, rule_writes - rules_before,
+                     action_writes - actions_before));
+    if (dut.gen_valid !== slots || cur_gen !== current) fail($sformatf("%s: slots changed", what));
+    if (events_of(first, EL_EVT_RULE_LOADED) != 0) fail($sformatf("%s: RULE_LOADED written", what));
+  endtask
+
+  task automatic accepted_load(input logic [255:0] header, input string what);
+    logic [31:0] status;
+    int          first;
+    int          dfas;
+    int          actions;
+    int          base;
+    int          words;
+    image[0] = header;
+    dfas     = int'(header[42:40]);
+    base     = int'(header[77:64]);
+    words    = int'(header[94:80]);
+    actions  = int'(header[102:96]);
+    first    = event_type.size();
+    load_and_wait(status);
+    if (status[1] !== 1'b1 || status[2] !== 1'b0) fail($sformatf("%s: status %08h, expected DONE", what, status));
+    if (events_of(first, EL_EVT_RULE_LOADED) != 1) fail($sformatf("%s: no RULE_LOADED", what));
+    for (int a = 0; a < actions; a++) begin
+      if (action_seen[{cur_gen, 6'(a)}] !== image[1 + dfas + a]) fail($sformatf("%s: action word %0d", what, a));
+    end
+    for (int w = 0; w < words; w++) begin
+      if (rule_seen[base + w] !== image[1 + dfas + actions + w]) fail($sformatf("%s: rule word %0d", what, w));
+    end
+  endtask
+
+  task automatic check_header_fields();
+    logic [255:0] good;
+    logic [255:0] bad;
+    int           rules;
+    int           actions;
+    int           base;
+    $readmemh(image_file, image);
+    good    = image[0];
+    rules   = int'(good[60:48]);
+    actions = int'(good[102:96]);
+    base    = int'(good[77:64]);
+    image_words = 1 + int'(good[42:40]) + actions + int'(good[94:80]);
+    if (rules < 1 || actions != (rules + 63) / 64) fail("compiler image header");
+    write_reg(12'h0A0, IMAGE_ADDR[31:0]);
+    write_reg(12'h0A4, 32'(IMAGE_ADDR[39:32]));
+
+    // action count one above and one below ceil(rules / 64), no slot in use
+    bad = good;
+    bad[102:96] = 7'(actions + 1);
+    refused_load(bad, "action count raised by one");
+    bad[102:96] = 7'(actions - 1);
+    refused_load(bad, "action count lowered by one");
+
+    // rule count that needs another action word, and out of range
+    bad = good;
+    bad[60:48] = 13'(actions * 64 + 1);
+    refused_load(bad, "rule count beyond the action words");
+    bad[60:48] = 13'd0;
+    bad[102:96] = 7'd0;
+    refused_load(bad, "no rules");
+    bad[60:48] = 13'd4097;
+    bad[102:96] = 7'd65;
+    refused_load(bad, "4,097 rules");
+
+    // the image as compiled, and with the largest rule count of its words
+    accepted_load(good, "compiler image");
+    bad = good;
+    bad[77:64] = 14'(base + 4096);
+    bad[60:48] = 13'(actions * 64);
+    accepted_load(bad, "largest rule count for the action words");
+
+    // with both slots in use, a wrong count into the older slot is refused
+    bad = good;
+    bad[102:96] = 7'(actions + 1);
+    refused_load(bad, "action count raised by one, both slots in use");
+    bad = good;
+    bad[60:48] = 13'(actions * 64 + 1);
+    bad[102:96] = 7'(actions + 2);
+    refused_load(bad, "action count raised by one with a larger rule count");
+  endtask
+
+  // ==========================================================================
   // Normal load behind a queued range
   // ==========================================================================
   // Two loads fill both slots, and a third one goes to the older slot while
@@ -679,6 +787,8 @@ module tb_el_csr;
     rx_bytes      = '0;
     unit_idle     = '0;
     tcp_queued    = 2'b00;
+    rule_writes   = 0;
+    action_writes = 0;
     cycle         = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -690,6 +800,12 @@ module tb_el_csr;
     if ($test$plusargs("axi_errors")) begin
       check_axi_errors();
       if (errors == 0) $display("PASS tb_el_csr: AXI error responses and rule loads with read errors");
+      else $fatal(1);
+      $finish;
+    end
+    if ($test$plusargs("header_checks")) begin
+      check_header_fields();
+      if (errors == 0) $display("PASS tb_el_csr: rule loads with wrong header fields refused");
       else $fatal(1);
       $finish;
     end
