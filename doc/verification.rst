@@ -472,6 +472,56 @@ top-writeerr-rst        two flows exchange data; a third holds a segment whose
                         frame dropped, not counted HELD), then a RST in its
                         window ends the flow before the gap fills, and the two
                         other flows send a signature and close with FINs
+top-dfa3-roundrobin     24 literal rules in three DFAs; 48 connections, then
+                        eight rounds of in-order 1,460-byte segments round
+                        robin as fast as s_axis takes them: every segment
+                        scanned and sent; known failure (engines deadlock)
+top-dfa3-mix            the same rules; 75 connections of random sizes with
+                        reordering, duplicates and overlaps at wire rate under
+                        POLICY.EVASION_FWD; known failure (engines deadlock)
+top-sidelane-a          twelve flows each hold eight 50-byte segments, then
+                        every filler back to back at DRAM latency 60 to 76:
+                        every held segment released and sent; known failure
+top-sidelane-b          forty flows hold eight 1,460-byte segments, the forty
+                        fillers together, then 100 in-order segments of the
+                        last flow at wire rate; known failure
+top-sidelane-c          24 connections, twelve at a time, reordered, with
+                        duplicates that carry a changed byte; known failure
+top-covered             two to four held 100-byte segments, then an in-order
+                        segment that ends inside or beyond them: every held
+                        segment sent in order; also against tshark; known
+                        failure (covered segments lost)
+top-rstdata             RST and RST-ACK at ``N`` with 20 bytes holding a report
+                        or a drop rule's string, and a FIN beside them: bytes
+                        scanned, MATCH records, the verdict, FLOW_END; known
+                        failure (RST payload unscanned)
+top-active-block        a blocked UDP flow, an open UDP flow and a blocked TCP
+                        flow each send every 210 cycles against an IDLE_TIMEOUT
+                        of 2,000 cycles: no flow aged (FLOW_AGED, FLOW_INSERT
+                        exact), every later frame of a blocked flow dropped;
+                        known failure (flows aged while they send)
+top-ipv6-route          IPv6 frames with a segment routing header (segments left
+                        1 and 2) or a type 2 routing header, checksum over the
+                        final destination (tracked, scanned, both directions
+                        meet) or over the header's destination (DROP_CSUM);
+                        known failure
+top-hold-sweep0         one held segment never filled, SWEEP_RATE 0, TICK_DIV
+                        4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within 4 timeouts and
+                        4,096 cycles of the held frame; known failure
+top-quiesce-sweep1      CTRL.QUIESCE with nothing in flight at SWEEP_RATE 1:
+                        STATUS.IDLE set and read 1 in 300 reads in a row, then
+                        ingress opened again; known failure
+top-quiesce-sweep256    the same at SWEEP_RATE 256; known failure
+top-rulecount           a second image whose header action count is one too
+                        many: RULE_STATUS.ERROR, no RULE_LOADED record, the
+                        first generation stays; known failure
+top-missrate            2,048 minimum frames of flows whose contexts were
+                        evicted, then 2,048 SYNs of new flows, paced like a
+                        50 Gb/s wire at DRAM latency 60: s_axis tready never
+                        low; known failure
+top-blockwindow         a segment and a RST 50 bytes beyond ``N + W`` right
+                        behind a block frame, and again after the verdict: all
+                        DROP_BLOCKED; known failure (OUT_OF_WINDOW)
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -482,8 +532,10 @@ aging of every flow (``age``), fill the table (``fill``), arrange the
 kick-out case (``kick``), inject a read error on a signature block or the
 block pool (``sigerr``, ``blockerr``), inject a write error on the flow table,
 the block pool or the list record of the next frame's flow (``sigwerr``,
-``blockwerr``, ``listwerr``, and ``listwerr4`` for all four attempts), or
-check the error registers. The list record is found by the flow's
+``blockwerr``, ``listwerr``, and ``listwerr4`` for all four attempts),
+check the error registers, wait for the hold timeouts within their bound
+(``hold-bound``), quiesce the block (``quiesce``) or load an image with a
+wrong action count (``rulecount``). The list record is found by the flow's
 fingerprint in the signature entries of its two buckets. A write error is
 checked only once every injected error has been answered and counted in
 AXI_ERRORS, or 50,000 cycles after the last frame was taken, which fails.
@@ -732,6 +784,10 @@ on all four attempts                            meet a waiting record and share 
                                                 record (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
+delay of a hold timeout after its HOLD_TIMEOUT  at most four timeouts and 4,096 cycles
+ticks have passed
+routing header of another type with segments    the IPv6 header's destination names the flow
+left                                            and the checksum
 =============================================== ===============================================
 
 7. Continuous integration

@@ -640,3 +640,88 @@ test-top-writeerr-rst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/werrrst
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/werrrst.hex +before1=blockwerr +after2=werror1
 
 TESTS += top-writeerr-rst
+
+# ----------------------------------------------------------------------------
+# Stream tables, side lane, timers, quiesce and parser
+# ----------------------------------------------------------------------------
+
+$(TB_BUILD)/rules_literal3/actions.hex: dv/tests/cases/rules/literal24.rules $(wildcard dv/rulec/*.py)
+	$(PYTHON) dv/rulec/rulec.py --dfas 3 --out $(TB_BUILD)/rules_literal3 $<
+
+TB_LITERAL3 := $(TB_TOP) +rules=$(TB_BUILD)/rules_literal3 +dfas=3
+
+$(TB_BUILD)/dfa3mix.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/dfa3mix --seed 31 --flows 75 --udp 0.1 --bytes 12000 \
+	  --segment-low 200 --segment-high 1460 --patterns alphanet charmlog foxhole hotelbell julepcup \
+	  limacode novelend papalock romeofile tangobell uniformed --matches 4 --span 2 --reorder 0.05 \
+	  --displace 4 --duplicate 0.02 --overlap 0.03 --conflict 0.3 --reply 0.2
+
+.PHONY: test-top-dfa3-roundrobin test-top-dfa3-mix test-top-sidelane-a test-top-sidelane-b \
+        test-top-sidelane-c test-top-covered test-top-rstdata test-top-active-block \
+        test-top-ipv6-route test-top-hold-sweep0 test-top-quiesce-sweep1 \
+        test-top-quiesce-sweep256 test-top-rulecount test-top-missrate test-top-blockwindow
+
+# 48 connections in three DFAs, 1,460-byte segments round robin as fast as s_axis takes them
+test-top-dfa3-roundrobin: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_literal3/actions.hex \
+    $(TB_BUILD)/cases/roundrobin.hex
+	$(TB_LITERAL3) +test=trace +frames=$(TB_BUILD)/cases/roundrobin.hex +back_to_back
+
+test-top-dfa3-mix: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_literal3/actions.hex $(TB_BUILD)/dfa3mix.hex
+	$(TB_LITERAL3) +test=trace +frames=$(TB_BUILD)/dfa3mix.hex +line_rate +policy=20
+
+# held segments released while deliveries of a parked flow are still on their way
+test-top-sidelane-a: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/sidelane-a.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/sidelane-a.hex +latency=60 +jitter=16 \
+	  +back_to_back
+
+test-top-sidelane-b: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/sidelane-b.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/sidelane-b.hex +line_rate
+
+test-top-sidelane-c: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/sidelane-c.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/sidelane-c.hex +line_rate
+
+# in-order segments that cover one or more held segments
+test-top-covered: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/covered.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/covered.hex +dump=$(TB_BUILD)/covered.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/covered.pcap $(TB_BUILD)/covered.egress $(TB_CASES)/basic.rules
+
+test-top-rstdata: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/rstdata.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/rstdata.hex
+
+# every flow sends a frame each 210 cycles against an IDLE_TIMEOUT of 2,000 cycles
+test-top-active-block: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/activeblock.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/activeblock.hex +tick_div=10 \
+	  +idle_timeout=200 +sweep_rate=1 +spacing=70 +compare=$(TB_FLOW_INSERT),$(TB_FLOW_AGED)
+
+test-top-ipv6-route: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ipv6route.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ipv6route.hex +compare=$(TB_FLOW_INSERT)
+
+test-top-hold-sweep0: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdone.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/holdone.hex +sweep_rate=0 +tick_div=4 \
+	  +hold_timeout=100 +after0=hold-bound +compare=$(TB_HOLD_TIMEOUT)
+
+test-top-quiesce-sweep1: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/quiesce.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/quiesce.hex +sweep_rate=1 +after0=quiesce
+
+test-top-quiesce-sweep256: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/quiesce.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/quiesce.hex +sweep_rate=256 +after0=quiesce
+
+test-top-rulecount: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/rules_high/actions.hex \
+    $(TB_BUILD)/cases/ruleerr.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/ruleerr.hex +rules_b=$(TB_BUILD)/rules_high \
+	  +after0=rulecount
+
+# a flow miss with every minimum frame at 50 Gb/s, known flows and then new ones
+test-top-missrate: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/missrate.hex
+	$(TB_BASIC) +test=flood +frames=$(TB_BUILD)/cases/missrate.hex +no_fill +wire_rate \
+	  +limit=8000000 +compare=$(TB_FLOW_INSERT)
+
+test-top-blockwindow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockwindow.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockwindow.hex +line_rate +after0=wait20000
+
+TB_PORT_TESTS := top-dfa3-roundrobin top-dfa3-mix top-sidelane-a top-sidelane-b top-sidelane-c \
+                 top-covered top-rstdata top-active-block top-ipv6-route top-hold-sweep0 \
+                 top-quiesce-sweep1 top-quiesce-sweep256 top-rulecount top-missrate \
+                 top-blockwindow
+TESTS += $(TB_PORT_TESTS)

@@ -67,6 +67,8 @@ class el_packet;
     int header_length;
     int next_header;
     int extensions;
+    int header_start;
+    int header_kind;
     int sum;
     int pseudo;
     frame          = input_frame;
@@ -148,6 +150,8 @@ class el_packet;
           kind = ERROR_MALFORMED;
           return;
         end
+        header_start  = l4;
+        header_kind   = next_header;
         header_length = (byte_at(l4 + 1) + 1) * 8;
         next_header   = byte_at(l4);
         l4 += header_length;
@@ -155,6 +159,15 @@ class el_packet;
         if (l4_length < 0) begin
           kind = ERROR_MALFORMED;
           return;
+        end
+
+        // In transit the final destination is the routing header's last address, the
+        // first entry of a segment list, and it names the flow and the checksum (RFC 8200,
+        // section 8.1).
+        if (header_kind == 43 && byte_at(header_start + 3) != 0 && header_length >= 24) begin
+          if (byte_at(header_start + 2) == 0 || byte_at(header_start + 2) == 2)
+            destination = address(header_start + header_length - 16, 16);
+          else if (byte_at(header_start + 2) == 4) destination = address(header_start + 8, 16);
         end
       end
       if (next_header == 44) return;

@@ -353,6 +353,7 @@ class el_ref_model;
     int          offset_distance;
     bit          behind_block;
     bit          stray_syn;
+    bit   [31:0] arrival_next;
 
     // connection start
     behind_block = 0;
@@ -464,16 +465,20 @@ class el_ref_model;
       drop(RETRANS);
       return;
     end
+    // a RST is judged against N before its own bytes moved it (interface specification, 8.4)
+    arrival_next = side.next;
     if (!in_order(flow, packet, direction, start, span)) return;
-    track_teardown(flow, packet);
+    track_teardown(flow, packet, 1, arrival_next);
   endfunction
 
-  local function void track_teardown(el_flow flow, el_packet packet);
+  local function void track_teardown(el_flow flow, el_packet packet, bit use_arrival = 0,
+                                     bit [31:0] arrival_next = 0);
     el_direction side = flow.side[packet.direction];
+    bit   [31:0] next = use_arrival ? arrival_next : side.next;
     if (!flows.exists(flow.key)) return;
     if ((packet.flags & el_packet::RST) != 0 && side.known &&
-        distance(packet.seq, side.next) >= 0 &&
-        32'(distance(packet.seq, side.next)) <= hold_window) begin
+        distance(packet.seq, next) >= 0 &&
+        32'(distance(packet.seq, next)) <= hold_window) begin
       end_flow(flow, packet);
       return;
     end

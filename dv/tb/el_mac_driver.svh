@@ -12,6 +12,8 @@ class el_mac_driver;
   int unsigned rate_numerator;
   int unsigned rate_denominator;
   int unsigned overhead;
+  // cycles from one frame start to the next, at least
+  int unsigned spacing;
 
   // statistics
   longint      cycle;
@@ -30,6 +32,7 @@ class el_mac_driver;
   bit          in_frame;
   int          start_budget;
   longint      credit;
+  longint      last_start;
 
   function new(virtual el_axis_if bus);
     this.vif         = bus;
@@ -39,6 +42,8 @@ class el_mac_driver;
     rate_numerator   = 0;
     rate_denominator = 1;
     overhead         = 0;
+    spacing          = 0;
+    last_start       = 0;
     keep_sent        = 1;
     busy             = 0;
     in_frame         = 0;
@@ -135,9 +140,11 @@ class el_mac_driver;
       if (!present) begin
         if (frame == null && gap > 0) gap--;
         else if (frame == null && queue.size() > 0 && start_budget != 0 &&
-                 (rate_numerator == 0 || credit >= 0)) begin
-          frame  = queue.pop_front();
-          number = 0;
+                 (rate_numerator == 0 || credit >= 0) &&
+                 (spacing == 0 || cycle - last_start >= longint'(spacing))) begin
+          frame      = queue.pop_front();
+          number     = 0;
+          last_start = cycle;
           if (start_budget > 0) start_budget--;
           if (rate_numerator != 0)
             credit -= (longint'(frame.length()) + longint'(overhead)) * longint'(rate_denominator);

@@ -143,13 +143,17 @@
     end
     mac.wait_idle();
     drain_egress(50000);
-    fill_table(targets, keep);
-    model.refuse_new = 1;
+    if (!$test$plusargs("no_fill")) begin
+      fill_table(targets, keep);
+      model.refuse_new = 1;
+    end
 
-    // flood at the line rate, egress never stalled
+    // Flood at the line rate, egress never stalled. With +wire_rate a 64-byte
+    // frame takes the 8.06 cycles of a 50 Gb/s wire instead of 8.
     mac.gap_percent   = 0;
     mac.stall_percent = 0;
-    mac.set_rate(21, 2, 20);
+    if ($test$plusargs("wire_rate")) mac.set_rate(125, 12, 20);
+    else mac.set_rate(21, 2, 20);
     host.ready_percent = 100;
     foreach (flood[index]) begin
       packet = new();

@@ -318,6 +318,9 @@ module el_tb_top #(
       mac.gap_percent = 0;
       mac.set_rate(125, 12);
     end
+    // ingress as fast as s_axis takes it, or one frame start every so many cycles
+    if ($test$plusargs("back_to_back")) mac.gap_percent = 0;
+    if ($value$plusargs("spacing=%d", mac.spacing)) mac.gap_percent = 0;
     watchdog   = new(clock_bus, cycle_limit, 100000);
     watchdog.watch(mac, host);
     apb.reset_outputs();
@@ -714,6 +717,84 @@ module el_tb_top #(
     check_error_registers(3);
   endtask
 
+  // A second generation image whose action count is one above ceil(rules / 64)
+  // (rule image format, section 7) is rejected and the current generation stays.
+  task automatic reject_action_count();
+    string          folder;
+    bit      [31:0] previous;
+    bit      [31:0] status;
+    logic   [255:0] header;
+    if (!$value$plusargs("rules_b=%s", folder)) el_report::error("+rules_b missing");
+    read_register(REG_RULE_STATUS, previous);
+    void'(dram.load_image({folder, "/image.hex"}, RULE_BASE + 40'h10_0000));
+    header = dram.peek(RULE_BASE + 40'h10_0000);
+    header[102:96] = header[102:96] + 7'd1;
+    dram.poke(RULE_BASE + 40'h10_0000, header);
+    write_register(REG_RULE_STATUS, 32'h6);
+    write_base(REG_RULE_SRC, RULE_BASE + 40'h10_0000);
+    write_register(REG_RULE_CTRL, 32'h1);
+    wait_status(REG_RULE_STATUS, 2, 400, "RULE_STATUS.ERROR after an image with one action word too many");
+    read_register(REG_RULE_STATUS, status);
+    el_report::check(!status[1] && !status[0],
+                     $sformatf("RULE_STATUS %h after an image with a wrong action count", status));
+    el_report::check(status[4] == previous[4] && status[9:8] == previous[9:8],
+                     $sformatf("RULE_STATUS %h after a rejected image, %h previous", status, previous));
+    write_register(REG_RULE_STATUS, 32'h6);
+  endtask
+
+  // The specification gives no bound on how late a hold timeout may be applied,
+  // so the test allows four timeouts and 4,096 cycles after the last held frame.
+  task automatic check_hold_bound();
+    longint held_cycle = 0;
+    longint bound;
+    longint value;
+    longint target;
+    foreach (model.flows[key])
+      foreach (model.flows[key].held[index])
+        if (model.flows[key].held[index].packet.frame.last_cycle > held_cycle)
+          held_cycle = model.flows[key].held[index].packet.frame.last_cycle;
+    held_cycle += cycle - mac.cycle;
+    while (model.hold_timeout_all() > 0);
+    target = model.counter[el_ref_model::HOLD_TIMEOUT];
+    el_report::check(target > 0, "hold bound: the model holds nothing");
+    bound = 4 * longint'(hold_timeout) * longint'(tick_div) + 4096;
+    do begin
+      repeat (100) @(posedge clk);
+      watchdog.kick();
+      read_counter(el_ref_model::HOLD_TIMEOUT, value);
+    end while (value < target && cycle - held_cycle < bound);
+    el_report::check(value == target,
+                     $sformatf("hold bound: HOLD_TIMEOUT %0d, model %0d, %0d cycles after the held frame (bound %0d)",
+                               value, target, cycle - held_cycle, bound));
+    if (value == target)
+      el_report::note($sformatf("hold bound: HOLD_TIMEOUT within %0d cycles of the held frame",
+                                cycle - held_cycle));
+    drain_egress(50000);
+  endtask
+
+  // CTRL.QUIESCE with nothing in flight: STATUS.IDLE must come and stay for
+  // 300 reads in a row (interface specification, section 5.3).
+  task automatic check_quiesce();
+    localparam bit [31:0] STATUS_IDLE = 32'h2;
+    bit [31:0] value;
+    int        polls = 0;
+    int        idle  = 0;
+    write_register(REG_CTRL, 32'h3);
+    do begin
+      read_register(REG_STATUS, value);
+      polls++;
+    end while ((value & STATUS_IDLE) == 0 && polls < 2000);
+    el_report::check((value & STATUS_IDLE) != 0, $sformatf("quiesce: STATUS.IDLE clear in %0d reads", polls));
+    for (int read = 0; read < 300; read++) begin
+      read_register(REG_STATUS, value);
+      if ((value & STATUS_IDLE) != 0) idle++;
+    end
+    watchdog.kick();
+    el_report::check(idle == 300, $sformatf("quiesce: STATUS.IDLE read 1 in %0d of 300 reads", idle));
+    if (idle == 300) el_report::note($sformatf("quiesce: STATUS.IDLE set after %0d reads and held", polls));
+    write_register(REG_CTRL, 32'h1);
+  endtask
+
   // The failed record and those accepted up to the error response are lost and
   // counted; they are the first records of the phase, written in offset order.
   bit [31:0] ring_failed;
@@ -867,6 +948,16 @@ module el_tb_top #(
     end else if (action == "ruleerr") begin
       drain_egress(50000);
       fail_rule_load();
+    end else if (action == "rulecount") begin
+      drain_egress(50000);
+      reject_action_count();
+    end else if (action == "hold-bound") begin
+      drain_egress(50000);
+      check_hold_bound();
+    end else if (action == "quiesce") begin
+      mac.wait_idle();
+      drain_egress(50000);
+      check_quiesce();
     end else if (action == "ringerr") begin
       drain_egress(50000);
       read_register(REG_RING_HEAD, ring_failed);

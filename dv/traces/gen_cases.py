@@ -13,9 +13,9 @@ from types import SimpleNamespace
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from gen_traces import MAGIC, MASK32, Flow, filler, frame_words  # noqa: E402
-from scapy.all import (ARP, ICMP, IP, TCP, Ether, ICMPv6EchoRequest, IPOption, IPv6,  # noqa: E402
+from scapy.all import (ARP, ICMP, IP, TCP, UDP, Ether, ICMPv6EchoRequest, IPOption, IPv6,  # noqa: E402
                        IPv6ExtHdrDestOpt, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop,
-                       IPv6ExtHdrRouting, Raw, wrpcap)
+                       IPv6ExtHdrRouting, IPv6ExtHdrSegmentRouting, Raw, wrpcap)
 
 
 # ============================================================================
@@ -1440,7 +1440,293 @@ def case_write_error_reset(case):
         case.close(flow, 200)
 
 
+# ============================================================================
+# Stream-table, side-lane, timer and parser cases
+# ============================================================================
+
+LITERALS = [b"alphanet", b"bravotown", b"charmlog", b"deltabase", b"echofarm", b"foxhole",
+            b"golfcart", b"hotelbell", b"indigoes", b"julepcup", b"kilobarn", b"limacode",
+            b"mikehorn", b"novelend", b"oscarfang", b"papalock", b"quebecan", b"romeofile",
+            b"sierranet", b"tangobell", b"uniformed", b"victorbad", b"whiskeyoff", b"xrayshut"]
+
+
+def case_round_robin(case):
+    """Forty-eight connections, then in-order 1,460-byte segments round robin."""
+    flows = [case.flow(ipv6=number % 3 == 2) for number in range(48)]
+    for flow in flows:
+        case.handshake(flow)
+    rounds = 8
+    for round_number in range(rounds):
+        for flow in flows:
+            plants = []
+            if case.rng.random() < 0.4:
+                plants.append((case.rng.randrange(1, 1440), case.rng.choice(LITERALS[:20])))
+            case.data(flow, round_number * 1460, case.stream(1460, plants), "round-robin")
+    for flow in flows:
+        case.close(flow, rounds * 1460)
+
+
+def case_side_lane_a(case):
+    """Eight held segments in each of twelve flows, then every filler, flow after flow."""
+    flows = [case.flow(ipv6=number % 2 == 1) for number in range(12)]
+    streams = {}
+    for flow in flows:
+        case.handshake(flow)
+        stream = case.stream(900, [(120, b"attack"), (455, b"ab12cd")])
+        streams[flow.number] = stream
+        case.data(flow, 0, stream[:10], "in-order")
+    for flow in flows:
+        stream = streams[flow.number]
+        for offset in range(100, 900, 100):
+            case.data(flow, offset, stream[offset:offset + 50], "held")
+    for flow in flows:
+        stream = streams[flow.number]
+        case.data(flow, 10, stream[10:100], "filler")
+        for offset in range(150, 900, 100):
+            case.data(flow, offset, stream[offset:offset + 50], "filler")
+    for flow in flows:
+        case.close(flow, 900)
+
+
+def case_side_lane_b(case):
+    """Forty flows hold eight 1,460-byte segments; gaps filled together; the last flow goes on."""
+    flows = [case.flow(ipv6=number % 2 == 1) for number in range(40)]
+    streams = {}
+    for flow in flows:
+        case.handshake(flow)
+    for flow in flows:
+        streams[flow.number] = case.stream(109 * 1460, [(1457, b"attack"), (5 * 1460 - 2, b"ab12cd")])
+    for index in range(1, 9):
+        for flow in flows:
+            stream = streams[flow.number]
+            case.data(flow, index * 1460, stream[index * 1460:(index + 1) * 1460], "held")
+    for flow in flows:
+        case.data(flow, 0, streams[flow.number][:1460], "filler")
+    last = flows[-1]
+    for index in range(9, 109):
+        case.data(last, index * 1460, streams[last.number][index * 1460:(index + 1) * 1460],
+                  "in-order")
+    for flow in flows:
+        case.close(flow, (109 if flow is last else 9) * 1460)
+
+
+def case_side_lane_c(case):
+    """Twenty-four connections, twelve at a time, reordered, with changed duplicates."""
+    for group in range(2):
+        flows = [case.flow(ipv6=number % 2 == 1) for number in range(12)]
+        pending = []
+        for flow in flows:
+            case.handshake(flow)
+            stream = case.stream(6000, [(700, b"attack"), (3100, b"ab12cd")])
+            cuts = []
+            position = 0
+            while position < len(stream):
+                end = min(len(stream), position + case.rng.randint(200, 900))
+                cuts.append((position, end))
+                position = end
+            segments = []
+            for low, high in cuts:
+                segments.append((low, stream[low:high], "data"))
+                if case.rng.random() < 0.15:
+                    changed = bytearray(stream[low:high])
+                    changed[case.rng.randrange(len(changed))] ^= 0x20
+                    segments.append((low, bytes(changed), "duplicate-changed"))
+            for index in range(len(segments) - 1):
+                if case.rng.random() < 0.15:
+                    other = min(len(segments) - 1, index + case.rng.randint(1, 4))
+                    segments[index], segments[other] = segments[other], segments[index]
+            pending.append((flow, segments, len(stream)))
+        queues = [list(segments) for _, segments, _ in pending]
+        while any(queues):
+            choice = case.rng.choice([index for index, queue in enumerate(queues) if queue])
+            offset, payload, kind = queues[choice].pop(0)
+            case.data(pending[choice][0], offset, payload, kind)
+        for flow, _, length in pending:
+            case.close(flow, length)
+
+
+def case_covered(case):
+    """Two to four held segments, then an in-order segment that covers some or all of them."""
+    for held in range(2, 5):
+        for end in range(150, 300 + 100 * held, 50):
+            flow = case.flow(ipv6=end % 100 == 0)
+            case.handshake(flow)
+            length = 200 + 100 * held
+            stream = case.stream(length, [(140, b"attack"), (length - 60, b"ab12cd")])
+            case.data(flow, 0, stream[:100], "in-order")
+            for index in range(held):
+                low = 200 + 100 * index
+                case.data(flow, low, stream[low:low + 100], "held")
+            case.data(flow, 100, stream[100:min(end, length)], "covering")
+            if end < length:
+                case.data(flow, end, stream[end:], "rest")
+            case.close(flow, length)
+
+
+def case_rst_data(case):
+    """RST segments at N carrying a report or a drop rule's string; a FIN beside them."""
+    kinds = [("R", b"attack"), ("RA", b"attack"), ("R", b"evilpayload"), ("FA", b"attack")]
+    for number, (flags, pattern) in enumerate(kinds * 2):
+        flow = case.flow(ipv6=number >= len(kinds))
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(100), "in-order")
+        payload = case.stream(20, [(3, pattern)])
+        frame = flow.tcp(True, flags, flow.client_next + 100, flow.server_next, payload)
+        case.add(flow, frame, "rst-data" if "R" in flags else "fin-data")
+        if flags == "FA":
+            case.add(flow, flow.tcp(False, "FA", flow.server_next, flow.client_next + 121),
+                     "fin-ack")
+            case.add(flow, flow.tcp(True, "A", flow.client_next + 121, flow.server_next + 1),
+                     "last-ack")
+
+
+def case_active_block(case):
+    """A blocked UDP flow, an open UDP flow and a blocked TCP flow, all sending steadily."""
+    blocked = case.flow(udp=True)
+    plain = case.flow(udp=True, ipv6=True)
+    tcp = case.flow()
+    case.handshake(tcp)
+    case.add(blocked, blocked.udp_datagram(True, case.stream(24, [(4, b"shutdown-now")])), "block")
+    case.add(plain, plain.udp_datagram(True, case.stream(24)), "udp")
+    case.data(tcp, 0, case.stream(24, [(6, b"shutdown-now")]), "block")
+    for index in range(1, 140):
+        case.add(blocked, blocked.udp_datagram(True, case.stream(24)), "after-block")
+        case.add(plain, plain.udp_datagram(True, case.stream(24)), "udp")
+        case.data(tcp, 24 * index, case.stream(24), "after-block")
+
+
+def routed(frame, kind, hop, final, checksum_final=True):
+    """The frame with a routing header towards final, sent to hop, and its checksum."""
+    upper = frame[TCP] if TCP in frame else frame[UDP]
+    upper = upper.copy()
+    upper.chksum = None
+    if kind == "srh1":
+        header = IPv6ExtHdrSegmentRouting(addresses=[final, hop], segleft=1, lastentry=1)
+    elif kind == "srh2":
+        header = IPv6ExtHdrSegmentRouting(addresses=[final, "2001:db8:ffff::2", hop], segleft=2,
+                                          lastentry=2)
+    else:
+        header = IPv6ExtHdrRouting(type=2, addresses=[final], segleft=1)
+    source = frame[IPv6].src
+    built = Ether(bytes(Ether(src=frame[Ether].src, dst=frame[Ether].dst) /
+                        IPv6(src=source, dst=hop) / header / upper))
+    if not checksum_final:
+        plain = Ether(bytes(Ether(src=frame[Ether].src, dst=frame[Ether].dst) / IPv6(src=source, dst=hop) / upper))
+        wrong = plain[TCP].chksum if TCP in plain else plain[UDP].chksum
+        if TCP in built:
+            built[TCP].chksum = wrong
+        else:
+            built[UDP].chksum = wrong
+        built = Ether(bytes(built))
+    return built
+
+
+def case_ipv6_routing(case):
+    """Segment routing and type 2 routing headers; checksums over the final or the first hop."""
+    for kind in ("srh1", "srh2", "type2"):
+        for checksum_final in (True, False):
+            flow = case.flow(ipv6=True)
+            datagram = case.flow(ipv6=True, udp=True)
+            hop = "2001:db8:eeee::%x" % (flow.number + 1)
+            send = flow.tcp
+            label = "" if checksum_final else "-first-hop-checksum"
+
+            def client(*args, **kwargs):
+                return routed(send(True, *args, **kwargs), kind, hop, flow.server, checksum_final)
+
+            stream = case.stream(330, [(10, b"attack"), (150, b"ab12cd"), (290, b"ab34cd")])
+            case.add(flow, client("S", flow.client_isn, 0, stream[:30]), "syn-data" + label)
+            if checksum_final:
+                case.add(flow, send(False, "SA", flow.server_isn, flow.client_next + 30), "syn-ack")
+                case.add(flow, client("A", flow.client_next + 30, flow.server_next), "ack")
+            for offset in (30, 130, 230):
+                case.add(flow, client("PA", flow.client_next + offset, flow.server_next,
+                                      stream[offset:offset + 100]), "data" + label)
+            if checksum_final:
+                case.data(flow, 0, case.stream(40, [(5, b"attack")]), "reply", from_client=False)
+            frame = datagram.udp_datagram(True, case.stream(60, [(20, b"attack")]))
+            case.add(datagram, routed(frame, kind, hop, datagram.server, checksum_final),
+                     "udp" + label)
+
+
+def case_hold_one(case):
+    """One held segment whose gap is never filled."""
+    flow = case.flow()
+    case.handshake(flow)
+    stream = case.stream(300, [(220, b"attack")])
+    case.data(flow, 0, stream[:100], "in-order")
+    case.data(flow, 200, stream[200:], "held")
+
+
+def case_quiesce(case):
+    """Flows before and after a quiesce with nothing in flight."""
+    flows = [case.flow(ipv6=number % 2 == 1, udp=number == 3) for number in range(4)]
+    for flow in flows:
+        if flow.udp:
+            case.add(flow, flow.udp_datagram(True, case.stream(80, [(10, b"attack")])), "udp")
+        else:
+            case.handshake(flow)
+            case.data(flow, 0, case.stream(200, [(50, b"attack")]), "data")
+    case.phase = 1
+    for flow in flows:
+        if flow.udp:
+            case.add(flow, flow.udp_datagram(True, case.stream(80, [(30, b"ab12cd")])), "udp")
+        else:
+            case.data(flow, 200, case.stream(100, [(20, b"ab12cd")]), "data")
+            case.close(flow, 300)
+
+
+def case_miss_rate(case):
+    """Known flows whose contexts were evicted, then new flows, all in minimum frames."""
+    known = [case.flow() for _ in range(2048)]
+    others = [case.flow() for _ in range(4096)]
+    for flow in known + others:
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn")
+    case.phase = 1
+    for flow in known:
+        case.add(flow, flow.tcp(True, "A", flow.client_next, 0), "ack-evicted")
+    for _ in range(2048):
+        flow = case.flow()
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-new")
+
+
+def case_block_window(case):
+    """A frame beyond the window right behind a block, and the same after the verdict."""
+    window = 0x100000
+    flows = [case.flow(ipv6=number % 2 == 1) for number in range(4)]
+    for flow in flows:
+        case.handshake(flow)
+    for number, flow in enumerate(flows):
+        case.data(flow, 0, case.stream(1200, [(600, b"shutdown-now")]), "block")
+        beyond = flow.client_next + 1200 + window + 50
+        if number % 2 == 0:
+            case.add(flow, flow.tcp(True, "PA", beyond, flow.server_next, case.stream(40)),
+                     "beyond-window")
+        else:
+            case.add(flow, flow.tcp(True, "R", beyond, 0), "rst-beyond-window")
+    case.phase = 1
+    for number, flow in enumerate(flows):
+        beyond = flow.client_next + 1200 + window + 90
+        if number % 2 == 0:
+            case.add(flow, flow.tcp(True, "PA", beyond, flow.server_next, case.stream(40)),
+                     "beyond-window-late")
+        else:
+            case.add(flow, flow.tcp(True, "R", beyond, 0), "rst-beyond-window-late")
+
+
 CASES = {
+    "roundrobin": case_round_robin,
+    "sidelane-a": case_side_lane_a,
+    "sidelane-b": case_side_lane_b,
+    "sidelane-c": case_side_lane_c,
+    "covered": case_covered,
+    "rstdata": case_rst_data,
+    "activeblock": case_active_block,
+    "ipv6route": case_ipv6_routing,
+    "holdone": case_hold_one,
+    "quiesce": case_quiesce,
+    "missrate": case_miss_rate,
+    "blockwindow": case_block_window,
     "reserve": case_reserve,
     "flood": case_flood,
     "span3": case_span3,
