@@ -484,9 +484,10 @@ top-sidelane-a          twelve flows each hold eight 50-byte segments, then
                         every held segment released and sent; known failure
 top-sidelane-b          forty flows hold eight 1,460-byte segments, the forty
                         fillers together, then 100 in-order segments of the
-                        last flow at wire rate; known failure
-top-sidelane-c          24 connections, twelve at a time, reordered, with
-                        duplicates that carry a changed byte; known failure
+                        last flow back to back; known failure
+top-sidelane-c          24 connections, twelve at a time, with short segments
+                        reordered and duplicates that carry a changed byte,
+                        sent in bursts of one flow back to back; known failure
 top-covered             two to four held 100-byte segments, then an in-order
                         segment that ends inside or beyond them: every held
                         segment sent in order; also against tshark; known

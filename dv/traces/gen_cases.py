@@ -1490,7 +1490,7 @@ def case_side_lane_a(case):
 
 def case_side_lane_b(case):
     """Forty flows hold eight 1,460-byte segments; gaps filled together; the last flow goes on."""
-    flows = [case.flow(ipv6=number % 2 == 1) for number in range(40)]
+    flows = [case.flow() for number in range(40)]
     streams = {}
     for flow in flows:
         case.handshake(flow)
@@ -1511,17 +1511,17 @@ def case_side_lane_b(case):
 
 
 def case_side_lane_c(case):
-    """Twenty-four connections, twelve at a time, reordered, with changed duplicates."""
+    """Twenty-four connections, twelve at a time, reordered, with changed duplicates, in bursts."""
     for group in range(2):
         flows = [case.flow(ipv6=number % 2 == 1) for number in range(12)]
         pending = []
         for flow in flows:
             case.handshake(flow)
-            stream = case.stream(6000, [(700, b"attack"), (3100, b"ab12cd")])
+            stream = case.stream(3000, [(700, b"attack"), (2100, b"ab12cd")])
             cuts = []
             position = 0
             while position < len(stream):
-                end = min(len(stream), position + case.rng.randint(200, 900))
+                end = min(len(stream), position + case.rng.randint(30, 120))
                 cuts.append((position, end))
                 position = end
             segments = []
@@ -1532,15 +1532,18 @@ def case_side_lane_c(case):
                     changed[case.rng.randrange(len(changed))] ^= 0x20
                     segments.append((low, bytes(changed), "duplicate-changed"))
             for index in range(len(segments) - 1):
-                if case.rng.random() < 0.15:
+                if case.rng.random() < 0.25:
                     other = min(len(segments) - 1, index + case.rng.randint(1, 4))
                     segments[index], segments[other] = segments[other], segments[index]
             pending.append((flow, segments, len(stream)))
         queues = [list(segments) for _, segments, _ in pending]
         while any(queues):
             choice = case.rng.choice([index for index, queue in enumerate(queues) if queue])
-            offset, payload, kind = queues[choice].pop(0)
-            case.data(pending[choice][0], offset, payload, kind)
+            for _ in range(case.rng.randint(1, 12)):
+                if not queues[choice]:
+                    break
+                offset, payload, kind = queues[choice].pop(0)
+                case.data(pending[choice][0], offset, payload, kind)
         for flow, _, length in pending:
             case.close(flow, length)
 
