@@ -40,7 +40,8 @@ failing.
        stays low, no frame leaves and no DRAM transaction is open. The
        scan engines deadlock with their stream tables full.
    * - ``test-top-dfa3-mix``
-     - The same scan-engine deadlock in a random mix of 75 connections.
+     - In a random mix of 75 connections a few flows stop and their last
+       43 frames never leave, while ingress goes on.
    * - ``test-top-sidelane-a``
      - The block stops after 185 frames while held segments are released:
        s_axis tready stays low, no frame leaves and no DRAM transaction is

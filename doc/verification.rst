@@ -476,9 +476,10 @@ top-dfa3-roundrobin     24 literal rules in three DFAs; 48 connections, then
                         eight rounds of in-order 1,460-byte segments round
                         robin as fast as s_axis takes them: every segment
                         scanned and sent; known failure (engines deadlock)
-top-dfa3-mix            the same rules; 75 connections of random sizes with
-                        reordering, duplicates and overlaps at wire rate under
-                        POLICY.EVASION_FWD; known failure (engines deadlock)
+top-dfa3-mix            the same rules; 75 connections of 700- to 1,460-byte
+                        segments with some reordering and duplicates, back to
+                        back under POLICY.EVASION_FWD: every segment scanned
+                        and sent; known failure (flows stop)
 top-sidelane-a          twelve flows each hold eight 50-byte segments, then
                         every filler back to back at DRAM latency 60 to 76:
                         every held segment released and sent; known failure

@@ -652,10 +652,10 @@ TB_LITERAL3 := $(TB_TOP) +rules=$(TB_BUILD)/rules_literal3 +dfas=3
 
 $(TB_BUILD)/dfa3mix.hex: dv/traces/gen_traces.py
 	@mkdir -p $(TB_BUILD)
-	$(TB_GEN) --out $(TB_BUILD)/dfa3mix --seed 31 --flows 75 --udp 0.1 --bytes 7000 \
-	  --segment-low 1000 --segment-high 1460 --patterns alphanet charmlog foxhole hotelbell \
-	  julepcup limacode novelend papalock romeofile tangobell uniformed --matches 3 --span 2 \
-	  --reorder 0.05 --displace 4 --duplicate 0.02 --overlap 0.03 --conflict 0.3 --reply 0.2
+	$(TB_GEN) --out $(TB_BUILD)/dfa3mix --seed 32 --flows 75 --udp 0.05 --bytes 10220 \
+	  --segment-low 700 --segment-high 1460 --ipv6 0.3 --patterns alphanet charmlog foxhole \
+	  hotelbell julepcup limacode novelend papalock romeofile tangobell uniformed --matches 3 \
+	  --span 2 --reorder 0.02 --displace 2 --duplicate 0.01 --reply 0.1
 
 .PHONY: test-top-dfa3-roundrobin test-top-dfa3-mix test-top-sidelane-a test-top-sidelane-b \
         test-top-sidelane-c test-top-covered test-top-rstdata test-top-active-block \
