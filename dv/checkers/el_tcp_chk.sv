@@ -63,7 +63,8 @@ module el_tcp_chk (
     input logic                     cl_claim,
     input logic                     dp_claim,
     input logic                     cl_park_new,
-    input logic                     dp_park_new,
+    input logic                     cl_move,
+    input logic                     dp_advance,
     input logic [   EL_PTYPE_W-1:0] dp_ptype,
     input logic                     dp_commands,
     input logic                     command_room,
@@ -74,6 +75,9 @@ module el_tcp_chk (
     input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow,
     input logic [EL_TCP_PARKS-1:0]  pin_valid,
     input logic [EL_TCP_PARK_W:0]   divert_count,
+    input logic [EL_TCP_SIDE_W:0]   lane_count,
+    input logic                     side_go,
+    input logic                     out_room,
     input logic                     out_push,
     input logic                     out_ctx_write,
     input logic                     out_ranges,
@@ -230,6 +234,12 @@ module el_tcp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cl_valid && cl_park_new |-> cl_claim)
   else $error("el_tcp_chk: park started by a record without a claim");
 
+  logic dp_park_new;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dp_park_new <= 1'b0;
+    else if (dp_advance) dp_park_new <= cl_move && cl_park_new;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       cl_valid && cl_park_new |-> int'(park_free) > int'(dp_valid && dp_park_new))
   else $error("el_tcp_chk: park started with the table full");
@@ -281,6 +291,18 @@ module el_tcp_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) dp_valid && dp_divert |-> side_room)
   else $error("el_tcp_chk: side lane full for a diverted record");
+
+  // The lane and the packet, timer and side-lane records in the stages never
+  // exceed the lane, whatever number of records el_fcache decided before a
+  // PARK, so a record from el_rsm waits only for a lane replay, a park
+  // hazard or the output queues, never for room in the lane.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(lane_count) + $countones(packet_stages) <= EL_TCP_SIDE)
+  else $error("el_tcp_chk: side lane and stages hold more records than the lane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_rsm_valid && !fc_rsm_ready |-> side_go || hazard || (dp_valid && !out_room))
+  else $error("el_tcp_chk: record from el_rsm held back by the side lane");
 
   for (genvar entry = 0; entry < EL_TCP_PARKS; entry++) begin : g_divert_pin
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,7 +393,8 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .cl_claim     (cl_claim),
     .dp_claim     (dp_claim),
     .cl_park_new  (class_park_alloc && (park_state == EL_TCP_PARK_NONE)),
-    .dp_park_new  (dp_park_new),
+    .cl_move      (cl_move),
+    .dp_advance   (dp_advance),
     .dp_ptype     (dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
     .dp_commands  (dp_c0_valid || dp_c1_valid),
     .command_room (u_out.rsq_in_ready),
@@ -382,6 +405,9 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .park_flow    (park_flow),
     .pin_valid    (pin_valid),
     .divert_count (divert_count),
+    .lane_count   (lane_count),
+    .side_go      (side_go),
+    .out_room     (out_room),
     .out_push     (u_out.push),
     .out_ctx_write(u_out.ctx_write),
     .out_ranges   (u_out.need_ds),

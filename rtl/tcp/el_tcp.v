@@ -197,7 +197,6 @@ module el_tcp (
   reg dp_divert;
   reg dp_has_view;
   reg dp_park_touch;
-  reg dp_park_new;
   reg dp_park_alloc;
   reg dp_park_tail_set;
   reg dp_park_drain;
@@ -258,22 +257,19 @@ module el_tcp (
   wire in_move = in_valid && (!cl_valid || cl_move);
   wire in_load = !in_valid || in_move;
 
-  // Input stops from a park start until el_fcache has taken its PARK, so that
-  // each park diverts at most three records (input and classify stages and
-  // the record on offer).
-  reg [EL_TCP_PARK_W:0] park_wait;
-  wire park_queued = dp_live && dp_park_new;
-  wire park_taken = fc_op_valid && fc_op_ready && (fc_op == EL_FCOP_PARK);
-  wire park_hold = (dp_valid && dp_park_new) || (park_wait != {(EL_TCP_PARK_W + 1) {1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_wait <= {(EL_TCP_PARK_W + 1) {1'b0}};
-    end else begin
-      park_wait <= park_wait + {{EL_TCP_PARK_W{1'b0}}, park_queued} -
-          {{EL_TCP_PARK_W{1'b0}}, park_taken};
-    end
-  end
+  // A record from el_fcache enters only while the side lane has an entry for
+  // it and for every packet, timer and side-lane record in the stages. A
+  // diverted record then always finds room, so the dispatch stage never
+  // waits for the lane and the re-injected records that end the parks keep
+  // entering, however many records el_fcache decided before a PARK.
+  wire [EL_TCP_SIDE_W:0] lane_count;
+  wire in_lane = in_valid && !from_rsm(in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire cl_lane = cl_valid && !from_rsm(cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire dp_lane = dp_valid && !from_rsm(dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
+  wire [EL_TCP_SIDE_W+1:0] lane_claim = {1'b0, lane_count} +
+      {{(EL_TCP_SIDE_W + 1) {1'b0}}, in_lane} + {{(EL_TCP_SIDE_W + 1) {1'b0}}, cl_lane} +
+      {{(EL_TCP_SIDE_W + 1) {1'b0}}, dp_lane};
+  wire lane_admit = lane_claim < EL_TCP_SIDE[EL_TCP_SIDE_W+1:0];
 
   // A packet, timer or side-lane record enters only while the shared entries
   // of the el_rsm command queue have room for one command entry of every
@@ -321,10 +317,10 @@ module el_tcp (
 
   // input priority: side lane, records from el_rsm, new records
   wire side_go = side_valid && admit;
-  wire fc_go = fc_valid && !side_valid && !fc_rsm_valid && !park_hold && admit && park_admit;
+  wire fc_go = fc_valid && !side_valid && !fc_rsm_valid && lane_admit && admit && park_admit;
   wire side_take = in_load && side_go;
   assign fc_rsm_ready = in_load && !side_go;
-  assign fc_ready = in_load && !side_valid && !fc_rsm_valid && !park_hold && admit && park_admit;
+  assign fc_ready = in_load && !side_valid && !fc_rsm_valid && lane_admit && admit && park_admit;
 
   // ==========================================================================
   // Input stage
@@ -665,7 +661,6 @@ module el_tcp (
       dp_divert        <= class_divert;
       dp_has_view      <= class_has_view;
       dp_park_touch    <= class_park_touch;
-      dp_park_new      <= class_park_alloc && (park_state == EL_TCP_PARK_NONE);
       dp_park_alloc    <= class_park_alloc;
       dp_park_tail_set <= class_park_tail_set;
       dp_park_drain    <= class_park_drain;
@@ -711,10 +706,6 @@ module el_tcp (
   // ==========================================================================
   // Park table and side lane
   // ==========================================================================
-  // packet, timer and side-lane records in the stages
-  wire                 in_lane = in_valid && !from_rsm(in_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
-  wire                 cl_lane = cl_valid && !from_rsm(cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
-  wire                 dp_lane = dp_valid && !from_rsm(dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]);
   wire                 park_empty;
   wire                 unpark_valid;
   wire                 unpark_ready;
@@ -752,6 +743,7 @@ module el_tcp (
       .push_pkt         (dp_pkt),
       .push_status      (dp_status),
       .push_room        (side_room),
+      .lane_count       (lane_count),
       .side_valid       (side_valid),
       .side_take        (side_take),
       .side_flow        (side_flow),

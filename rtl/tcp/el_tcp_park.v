@@ -43,6 +43,7 @@ module el_tcp_park (
     input  wire [ EL_PKT_W-1:0] push_pkt,
     input  wire [ EL_LKS_W-1:0] push_status,
     output wire                 push_room,
+    output wire [EL_TCP_SIDE_W:0] lane_count,
 
     // side lane exit
     output wire                 side_valid,
@@ -172,6 +173,7 @@ module el_tcp_park (
   assign side_pkt    = side_pkts[side_pick];
   assign side_status = side_states[side_pick];
   assign push_room   = (side_count != EL_TCP_SIDE[EL_TCP_SIDE_W:0]);
+  assign lane_count  = side_count;
 
   // ==========================================================================
   // End of park

@@ -41,6 +41,12 @@ module tb_el_tcp;
   int ready_percent = 70;
   // el_rsm takes commands slowly, so that parks pile up
   bit rsm_slow = 0;
+  // delivery timing of the flow-cache stub
+  int delivery_delay = DELIVERY_DELAY;
+  int delivery_depth = DELIVERY_DEPTH;
+  // PARK leaves the records already decided in the delivery queue, as
+  // el_fcache does with lookups that passed its L2 stage before the PARK
+  bit park_keeps_decided = 0;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -251,7 +257,7 @@ module tb_el_tcp;
     pins[d.e.flow]++;
     d.ctx = ctx_store[d.e.flow];
     d.handle = EL_FLOW_W'(d.e.flow);
-    d.e.ready_at = cycle + DELIVERY_DELAY;
+    d.e.ready_at = cycle + delivery_delay;
     rsm_deliveries.push_back(d);
   endtask
 
@@ -280,7 +286,7 @@ module tb_el_tcp;
       if (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) pins[e.flow]++;
       d.ctx = (d.status == EL_LKS_HIT || d.status == EL_LKS_NEW) ? ctx_store[e.flow] : '0;
       d.handle = delivered_flow(e, d.status);
-      d.e.ready_at = cycle + DELIVERY_DELAY;
+      d.e.ready_at = cycle + delivery_delay;
       deliveries.push_back(d);
     end
   endtask
@@ -306,8 +312,8 @@ module tb_el_tcp;
         rsm_presented <= 0;
         observe_input(rsm_shown);
       end
-      if ($urandom_range(99) < 85 && deliveries.size() < DELIVERY_DEPTH) start_delivery();
-      if ($urandom_range(99) < 85 && rsm_deliveries.size() < DELIVERY_DEPTH &&
+      if ($urandom_range(99) < 85 && deliveries.size() < delivery_depth) start_delivery();
+      if ($urandom_range(99) < 85 && rsm_deliveries.size() < delivery_depth &&
           priority_q.size() != 0)
         start_rsm_delivery();
     end
@@ -399,14 +405,14 @@ module tb_el_tcp;
           keep.delete();
           parked[int'(fc_op_flow)] = 1;
           // deliveries past the lookup but not shown go back to the wait list
-          foreach (deliveries[i]) begin
+          if (!park_keeps_decided) foreach (deliveries[i]) begin
             if (deliveries[i].e.flow == int'(fc_op_flow) && !deliveries[i].e.from_rsm) begin
               keep.push_back(deliveries[i].e);
               pins[int'(fc_op_flow)]--;
             end
           end
-          deliveries = deliveries.find(x) with (!(x.e.flow == int'(fc_op_flow) &&
-              !x.e.from_rsm));
+          if (!park_keeps_decided) deliveries = deliveries.find(x) with (
+              !(x.e.flow == int'(fc_op_flow) && !x.e.from_rsm));
           for (int i = keep.size() - 1; i >= 0; i--) wait_list[int'(fc_op_flow)].push_front(keep[i]);
         end
         EL_FCOP_UNPARK: begin
@@ -2604,6 +2610,61 @@ module tb_el_tcp;
     wait_idle();
   endtask
 
+  // Records that el_fcache decided before a PARK reach el_tcp after it, far
+  // more than the side lane holds, while the re-injected record that ends
+  // the park is still on its way. First one flow, then three parked flows
+  // whose records are interleaved with those of an open flow.
+  int lane_full_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_park.side_count == (EL_TCP_SIDE_W + 1)'(EL_TCP_SIDE)) lane_full_cycles++;
+  end
+
+  task automatic run_sidelane();
+    logic [31:0] isn[4];
+    int diverted;
+    for (int k = 0; k < 4; k++) begin
+      isn[k] = 32'(1000 + 100000 * k);
+      handshake(20 + k, isn[k], 32'(5000 + 100000 * k));
+    end
+    for (int k = 0; k < 3; k++) begin
+      void'(send(20 + k, 0, isn[k] + 101, 100, F_ACK));
+      void'(send(20 + k, 0, isn[k] + 201, 100, F_ACK));
+    end
+    wait_idle();
+    delivery_delay = 60;
+    delivery_depth = 32;
+    park_keeps_decided = 1;
+
+    // one flow, 24 segments behind its filler
+    diverted = release_diverted;
+    void'(send(20, 0, isn[0] + 1, 100, F_ACK));
+    for (int i = 0; i < 24; i++) void'(send(20, 0, isn[0] + 301 + 32'(50 * i), 50, F_ACK));
+    wait_idle();
+    expect_true(release_diverted - diverted > EL_TCP_SIDE,
+                $sformatf("one park diverts more records than the lane holds (%0d)",
+                          release_diverted - diverted));
+
+    // three parks at once beside an open flow
+    diverted = release_diverted;
+    for (int k = 1; k < 3; k++) void'(send(20 + k, 0, isn[k] + 1, 100, F_ACK));
+    for (int i = 0; i < 10; i++) begin
+      for (int k = 1; k < 4; k++) begin
+        void'(send(20 + k, 0, isn[k] + ((k == 3) ? 32'd1 : 32'd301) + 32'(40 * i), 40, F_ACK));
+      end
+      void'(send(20, 0, isn[0] + 1501 + 32'(40 * i), 40, F_ACK));
+    end
+    wait_idle();
+    expect_true(release_diverted - diverted > EL_TCP_SIDE,
+                $sformatf("two parks divert more records than the lane holds (%0d)",
+                          release_diverted - diverted));
+    expect_true(lane_full_cycles != 0, "side lane full");
+    $display("sidelane: lane full in %0d cycles, %0d records diverted in all", lane_full_cycles,
+             release_diverted);
+    delivery_delay = DELIVERY_DELAY;
+    delivery_depth = DELIVERY_DEPTH;
+    park_keeps_decided = 0;
+  endtask
+
   task automatic final_check();
     for (int f = 0; f < FLOWS; f++) begin
       compare_lists("pbuf", f, seen_pbuf[2*f], want_pbuf[2*f]);
@@ -2675,6 +2736,7 @@ module tb_el_tcp;
       "cmperr": run_cmperr();
       "reset": run_reset();
       "gen": run_gen();
+      "sidelane": run_sidelane();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
