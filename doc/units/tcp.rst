@@ -401,17 +401,43 @@ record that may start a park is taken from el_fcache only while a park entry
 is free for it (section 5.6), so a release, a compare or a skip always finds
 an entry.
 
-From the cycle a record that starts a park reaches the dispatch stage until
-el_fcache has taken its PARK, el_tcp takes no new record from el_fcache. A park
-then diverts at most three records (the input and classify stages and the
-record on offer). An entry is diverting while a packet, timer or side-lane
-record of its flow is in the stages or in the lane. Side-lane records carry no
-context and take their flow's view from the history, so the history keeps
-the views of diverting entries only. Section 5.6 keeps the diverting entries
-at two at most (EL_TCP_DIVERTS), so at most six records wait in the lane of eight and
-three history entries stay free for recent writes, whatever the number of
-park entries. The bound checker asserts the count, that a diverted record
-always finds room in the lane and that its entry is diverting.
+el_fcache delivers every record that it decided before it took the PARK,
+and any number of them can still wait in its command and delivery queues,
+so the records that one park diverts have no bound of their own. The lane
+is therefore bounded at the el_fcache port. A record from el_fcache is taken
+only while the records in the lane and the packet, timer and side-lane
+records in the three stages, the new one included, come to at most eight
+(EL_TCP_SIDE). Only those records can be diverted, and a side-lane record
+leaves the lane when it enters the stages, so a diverted record always finds
+room and the dispatch stage never waits for the lane. Records from el_rsm are
+not counted, so the re-injected records that end the parks keep entering
+while later packets wait at the port. The wait ends because the lane holds
+records of park entries only, which end by section 5.6, and the lane replays
+them ahead of both ports.
+
+The other way to bound the lane is for el_fcache to hold back, or return to
+the wait list, the records of a flow whose PARK it has taken. Those records
+are pinned and queued among records of other flows, and a returned record
+would have to go to the head of the wait list, ahead of the lookups that
+joined it after the PARK, while the list is pushed at its tail. The wait at
+the port keeps every flow in order without a change to el_fcache: records
+are taken in delivery order, a diverted record joins the lane behind the
+earlier records of its flow, the lane replays a flow's records oldest first
+once its park drains, and UNPARK is sent only after the last of them, ahead
+of the wait list that el_fcache then replays. The port waits whatever the
+flow of the record on offer, and only while the lane holds five records or
+more.
+
+An entry is diverting while a packet, timer or side-lane record of its flow
+is in the stages or in the lane. Side-lane records carry no context and take
+their flow's view from the history, so the history keeps the views of
+diverting entries only. Section 5.6 keeps the diverting entries at two at
+most (EL_TCP_DIVERTS), so three history entries stay free for recent writes,
+whatever the number of park entries and of diverted records. The bound
+checker asserts the lane bound, the count of diverting entries, that a
+diverted record finds room in the lane and its entry is diverting, and that a
+record from el_rsm waits only for a lane replay, a park hazard (section 1) or
+the output queues.
 
 A REINJECT record with aux bit 39 (VOID) carries no frame. It ends a release
 that took nothing: the held summary is taken from it as from a last record,
@@ -572,7 +598,8 @@ the records without a frame (VOID, LOST) return it with UNPIN.
 ---------------
 
 The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
-of el_fcache (delivery delay, park with pull-back of undelivered records,
+of el_fcache (delivery delay, park with pull-back of undelivered records or,
+in ``test-tcp-sidelane``, without it,
 wait-list replay, pin counts, the cause of a FULL record in its flow
 field), el_rsm (sorted lists of eight, compare by byte version, release,
 skip, refusal of payload over a held FIN, of a conflict, of a ninth segment
@@ -660,6 +687,12 @@ test-tcp-release     40 flows hold five to eight segments and their gaps are
 test-tcp-gen         an open flow with data is reopened by a SYN with a new ISN
                      after ``cur_gen`` moves to 1: the flow leaves generation 0
                      and counts in generation 1
+test-tcp-sidelane    records decided before a PARK are delivered after it, 60
+                     cycles late, as are the re-injected records: 24 segments
+                     behind one flow's filler, then two parks beside an open
+                     flow with 10 segments each; the test fails unless each
+                     phase diverts more records than the lane holds and the
+                     lane fills
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

@@ -38,11 +38,11 @@ module el_tcp_park (
     input wire                   update_fin,
 
     // side lane entry
-    input  wire                 push_valid,
-    input  wire [EL_FLOW_W-1:0] push_flow,
-    input  wire [ EL_PKT_W-1:0] push_pkt,
-    input  wire [ EL_LKS_W-1:0] push_status,
-    output wire                 push_room,
+    input  wire                   push_valid,
+    input  wire [  EL_FLOW_W-1:0] push_flow,
+    input  wire [   EL_PKT_W-1:0] push_pkt,
+    input  wire [   EL_LKS_W-1:0] push_status,
+    output wire                   push_room,
     output wire [EL_TCP_SIDE_W:0] lane_count,
 
     // side lane exit
