@@ -43,3 +43,10 @@ $(PRS_BUILD)/fkey_asap7/Vtb_el_fkey: $(FKEY_RTL) $(FKEY_CHECKERS) $(wildcard rtl
 	  $(FKEY_RTL) $(FKEY_CHECKERS) dv/unit/fkey/tb_el_fkey.sv
 
 TESTS += prs-parse fkey-hash fkey-hash-asap7
+
+# IPv6 routing headers: final destination in the key and the pseudo-header
+.PHONY: test-prs-route
+test-prs-route: $(PRS_BUILD)/parse/Vtb_el_prs
+	$(PRS_BUILD)/parse/Vtb_el_prs $(PRS_RUN_ARGS) +route
+
+TESTS += prs-route

@@ -37,11 +37,29 @@ so the next stage sees the beat and the offset together.
 Both checksums are sums of big-endian 16-bit words. Every header starts at an
 even offset, so each beat holds eight words at fixed lanes. ``el_prs_csum``
 masks the lanes of each beat that fall inside the IPv4 header, and the lanes
-that fall inside the TCP or UDP bytes or the source and destination addresses
-of the pseudo-header. It reduces the eight words in three adder levels,
-accumulates the frame in a 27-bit register and adds the pseudo-header length
-and protocol at the end. Two end-around folds give the 16-bit sum. A good
-checksum folds to 0xFFFF.
+that fall inside the TCP or UDP bytes or the source address of the
+pseudo-header. It reduces the eight words in three adder levels and
+accumulates the frame in a 27-bit register. The destination address of the
+pseudo-header is taken at the last beat from the frame record, reduced in its
+own three adder levels and added with the pseudo-header length and protocol.
+Two end-around folds give the 16-bit sum. A good checksum folds to 0xFFFF.
+
+The destination of an IPv6 frame is its final destination (RFC 8200,
+section 8.1), which is used both in the pseudo-header and in the descriptor,
+so the two directions of a routed flow meet in one key. Behind a routing
+header with segments left above 0, it is the first address of the header,
+at header offset 8. That address is segment list [0] of a segment routing
+header (type 4) and the home address of a type 2 header. The extension
+stage that skips a routing header reads its type and segments left, which
+arrive one beat later when the header starts in lane 14, and passes the
+address offset down the state bus. ``el_prs_l4`` then captures the 16 bytes
+as they pass, like the addresses of the IP header. When several routing
+headers have segments left, the last one gives the final destination,
+because the packet visits the route of each header in turn. A routing header
+with segments left 0 is skipped, and the IPv6 destination stays. Other
+routing types cannot be read (type 0 is deprecated, and type 3 carries
+compressed addresses), so a frame with one of them and segments left above
+0 is an error frame, as RFC 8200 section 4.4 has the next node discard it.
 
 At the last beat ``el_prs_l4`` writes the descriptor fields into a RAM queue.
 ``el_prs_class`` and ``el_prs_csum`` finish six cycles later and write the
@@ -104,8 +122,10 @@ following list that applies gives the class and the counted reason.
    header, the version is not 6, or the frame ends before the payload length.
    Error, malformed.
 #. IPv4 with a bad header checksum: error, checksum.
-#. IPv6 extension headers run past the IP payload, or a fifth hop-by-hop,
-   routing or destination-options header follows four: error, malformed.
+#. IPv6 extension headers run past the IP payload, a fifth hop-by-hop,
+   routing or destination-options header follows four, or a routing header
+   with segments left above 0 has a type other than 2 or 4 or is shorter
+   than 24 bytes: error, malformed.
 #. Fragment or other protocol: uninspected.
 #. TCP: the IP payload is shorter than 20 bytes, the data offset is below 5 or
    the header runs past the IP payload. UDP: the IP payload is shorter than 8
@@ -129,6 +149,7 @@ verdict.
 -------------
 
 Addresses are big-endian numbers, IPv4 addresses zero-extended to 128 bits.
+``DADDR`` of an IPv6 frame is its final destination (section 1).
 Ports, sequence and acknowledgment numbers are the header values. ``FLAGS``
 is TCP header byte 13 (FIN in bit 0). ``SEQ``, ``ACK`` and ``FLAGS`` are zero
 for UDP. ``POFF`` is the frame offset of the first payload byte and ``PLEN``
@@ -201,4 +222,18 @@ full rate with no ingress stall, a burst under random backpressure on all
 three outputs with random packet id delays, quiesce at a frame boundary, the
 discard after reset while ingress is closed, and a reset in mid-traffic. The
 bound checker ``el_prs_chk`` asserts the handshakes, the closed ingress, the
-frame limit, the queue bounds and the counter strobes.
+frame limit, the queue bounds and the counter strobes, and that only IPv6
+frames take a routing-header outcome.
+
+``make test-prs-route`` runs the same testbench with routing headers. The
+frame builder writes segment routing headers with segments left 1 and 2,
+type 2 headers, headers with segments left 0, and types 0, 1, 3 and 253, and
+computes the TCP or UDP checksum over the final destination that it chose
+itself. The reference parser takes the final destination from the frame
+bytes. Every readable case is sent over TCP and UDP behind zero to two tags
+and zero to two hop-by-hop headers of random length, so the header and its
+address cross every lane and beat boundary. The test then sends the routed
+frames with the checksum over the IPv6 destination, which must be checksum
+errors, the unreadable types and a short type 4 header with segments left,
+which must be malformed, two routing headers in one frame, a routed
+fragment, and 2,000 random frames with routing headers under both policies.

@@ -30,7 +30,9 @@ module el_prs_chk (
     input logic [       EL_OFF_W-1:0] fkey_payload_offset,
     input logic [       EL_LEN_W-1:0] fkey_payload_length,
     input logic [       EL_LEN_W-1:0] fkey_length,
-    input logic [   EL_PRS_CNT_W-1:0] cnt_inc
+    input logic [   EL_PRS_CNT_W-1:0] cnt_inc,
+    input logic                       l4_valid,
+    input logic [    EL_PRS_ST_W-1:0] l4_state
 );
 
   // Reset holds ingress closed
@@ -93,6 +95,12 @@ module el_prs_chk (
        cnt_inc[EL_PRS_CNT_UNINSP]) |-> cnt_inc[EL_PRS_CNT_RX])
   else $error("el_prs_chk: reason counted without a frame");
 
+  // Only an IPv6 frame takes a final destination from a routing header
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l4_valid && (l4_state[EL_PRS_ST_RT_VALID] || l4_state[EL_PRS_ST_RT_BAD]) |->
+      l4_state[EL_PRS_ST_L2_DONE] && l4_state[EL_PRS_ST_IP6])
+  else $error("el_prs_chk: routing header outcome on a frame that is not IPv6");
+
 endmodule
 
 bind el_prs el_prs_chk u_el_prs_chk (
@@ -120,7 +128,9 @@ bind el_prs el_prs_chk u_el_prs_chk (
     .fkey_payload_offset(fkey_desc[EL_PRS_POFF_LSB+:EL_OFF_W]),
     .fkey_payload_length(fkey_desc[EL_PRS_PLEN_LSB+:EL_LEN_W]),
     .fkey_length        (fkey_desc[EL_PRS_LEN_LSB+:EL_LEN_W]),
-    .cnt_inc            (cnt_inc)
+    .cnt_inc            (cnt_inc),
+    .l4_valid           (l4_valid),
+    .l4_state           (l4_state)
 );
 
 bind el_prs el_hs_chk #(

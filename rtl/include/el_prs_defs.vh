@@ -53,6 +53,12 @@ localparam [7:0] EL_PRS_NH_ROUTE = 8'd43;
 localparam [7:0] EL_PRS_NH_FRAG = 8'd44;
 localparam [7:0] EL_PRS_NH_DEST = 8'd60;
 
+// Routing types whose final destination is read, and where it sits
+localparam [7:0] EL_PRS_RT_TYPE_MIP6 = 8'd2;
+localparam [7:0] EL_PRS_RT_TYPE_SRH = 8'd4;
+localparam [7:0] EL_PRS_RT_UNITS_MIN = 8'd2;
+localparam [11:0] EL_PRS_RT_ADDR_OFF = 12'd8;
+
 // L3 offset after zero, one and two VLAN tags, and the fixed IPv6 header
 localparam [4:0] EL_PRS_L3OFF_NONE = 5'd14;
 localparam [4:0] EL_PRS_L3OFF_ONE = 5'd18;
@@ -87,7 +93,10 @@ localparam integer EL_PRS_ST_L3END_LSB = EL_PRS_ST_V4END_LSB + EL_PRS_HOFF_W;
 localparam integer EL_PRS_ST_NXT_VALID = EL_PRS_ST_L3END_LSB + EL_PRS_L3END_W;
 localparam integer EL_PRS_ST_NXTOFF_LSB = EL_PRS_ST_NXT_VALID + 1;
 localparam integer EL_PRS_ST_NXTTYP_LSB = EL_PRS_ST_NXTOFF_LSB + EL_PRS_HOFF_W;
-localparam integer EL_PRS_ST_W = EL_PRS_ST_NXTTYP_LSB + 8;
+localparam integer EL_PRS_ST_RT_VALID = EL_PRS_ST_NXTTYP_LSB + 8;
+localparam integer EL_PRS_ST_RTOFF_LSB = EL_PRS_ST_RT_VALID + 1;
+localparam integer EL_PRS_ST_RT_BAD = EL_PRS_ST_RTOFF_LSB + EL_PRS_HOFF_W;
+localparam integer EL_PRS_ST_W = EL_PRS_ST_RT_BAD + 1;
 
 // ============================================================================
 // Frame record (L4 stage to descriptor FIFO)

@@ -236,6 +236,7 @@ module el_prs (
       .in_nxt_off(l4_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W]),
       .in_body_end(l4_body_end),
       .in_proto(l4_state[EL_PRS_ST_NXTTYP_LSB+:8]),
+      .in_daddr(l4_record[EL_PRS_FR_DADDR_LSB+:128]),
       .out_valid(cs_valid),
       .out_ip_ok(cs_ip_ok),
       .out_l4_ok(cs_l4_ok)

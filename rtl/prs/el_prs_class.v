@@ -78,7 +78,8 @@ module el_prs_class (
       cl_chain_bad_s1 <= (cl_is6 && ((cl_nxt_type == EL_PRS_NH_HOP) ||
                                      (cl_nxt_type == EL_PRS_NH_ROUTE) ||
                                      (cl_nxt_type == EL_PRS_NH_DEST))) ||
-          !in_state[EL_PRS_ST_NXT_VALID] || (cl_nxt_wide > cl_l3_end);
+          !in_state[EL_PRS_ST_NXT_VALID] || (cl_nxt_wide > cl_l3_end) ||
+          in_state[EL_PRS_ST_RT_BAD];
       cl_tcp_s1 <= cl_tcp;
       cl_udp_s1 <= cl_udp;
       cl_l4_bad_s1 <= cl_tcp ? ((cl_doff < 4'd5) || (cl_tcp_end > cl_l3_end)) :

@@ -22,6 +22,7 @@ module el_prs_csum (
     input  wire [ EL_PRS_HOFF_W-1:0] in_nxt_off,
     input  wire [EL_PRS_L3END_W-1:0] in_body_end,
     input  wire [               7:0] in_proto,
+    input  wire [             127:0] in_daddr,
     output wire                      out_valid,
     output wire                      out_ip_ok,
     output wire                      out_l4_ok
@@ -54,9 +55,12 @@ module el_prs_csum (
     end
   endfunction
 
+  // The lanes give the source address only. The destination enters the
+  // pseudo-header as the value from the frame record, because behind a
+  // routing header it is the final destination and not the header's.
   wire [EL_PRS_L3END_W-1:0] cs_l3off = {12'd0, in_l3off};
   wire [EL_PRS_L3END_W-1:0] cs_addr_from = cs_l3off + (in_ip4 ? 17'd12 : 17'd8);
-  wire [EL_PRS_L3END_W-1:0] cs_addr_to = cs_l3off + (in_ip4 ? 17'd20 : 17'd40);
+  wire [EL_PRS_L3END_W-1:0] cs_addr_to = cs_l3off + (in_ip4 ? 17'd16 : 17'd24);
   wire [EL_AXIS_KEEP_W-1:0] cs_span_ip = lane_span(cs_l3off, {5'd0, in_v4_end}, in_index);
   wire [EL_AXIS_KEEP_W-1:0] cs_span_body = lane_span({5'd0, in_nxt_off}, in_body_end, in_index);
   wire [EL_AXIS_KEEP_W-1:0] cs_span_addr = lane_span(cs_addr_from, cs_addr_to, in_index);
@@ -69,6 +73,7 @@ module el_prs_csum (
   reg  [EL_AXIS_KEEP_W-1:0] cs_mask_l4_s0;
   reg  [              15:0] cs_length_s0;
   reg  [               7:0] cs_proto_s0;
+  reg  [             127:0] cs_daddr_s0;
 
   always @(posedge clk) begin
     if (in_valid) begin
@@ -80,6 +85,7 @@ module el_prs_csum (
                         (in_ip ? cs_span_addr : {EL_AXIS_KEEP_W{1'b0}})) & in_keep;
       cs_length_s0 <= in_body_end[15:0] - {4'd0, in_nxt_off};
       cs_proto_s0 <= in_proto;
+      cs_daddr_s0 <= in_daddr;
     end
   end
 
@@ -110,6 +116,7 @@ module el_prs_csum (
   reg [16:0] cs_l4_s1     [0:3];
   reg [15:0] cs_length_s1;
   reg [ 7:0] cs_proto_s1;
+  reg [16:0] cs_dst_s1    [0:3];
 
   always @(posedge clk) begin
     if (cs_valid_s0) begin
@@ -125,6 +132,10 @@ module el_prs_csum (
       cs_l4_s1[3]  <= {1'b0, cs_word_l4[6]} + {1'b0, cs_word_l4[7]};
       cs_length_s1 <= cs_length_s0;
       cs_proto_s1  <= cs_proto_s0;
+      cs_dst_s1[0] <= {1'b0, cs_daddr_s0[0*16+:16]} + {1'b0, cs_daddr_s0[1*16+:16]};
+      cs_dst_s1[1] <= {1'b0, cs_daddr_s0[2*16+:16]} + {1'b0, cs_daddr_s0[3*16+:16]};
+      cs_dst_s1[2] <= {1'b0, cs_daddr_s0[4*16+:16]} + {1'b0, cs_daddr_s0[5*16+:16]};
+      cs_dst_s1[3] <= {1'b0, cs_daddr_s0[6*16+:16]} + {1'b0, cs_daddr_s0[7*16+:16]};
     end
   end
 
@@ -137,6 +148,7 @@ module el_prs_csum (
   reg [17:0] cs_ip_s2     [0:1];
   reg [17:0] cs_l4_s2     [0:1];
   reg [16:0] cs_pseudo_s2;
+  reg [17:0] cs_dst_s2    [0:1];
 
   always @(posedge clk) begin
     if (cs_valid_s1) begin
@@ -147,6 +159,8 @@ module el_prs_csum (
       cs_l4_s2[0]  <= {1'b0, cs_l4_s1[0]} + {1'b0, cs_l4_s1[1]};
       cs_l4_s2[1]  <= {1'b0, cs_l4_s1[2]} + {1'b0, cs_l4_s1[3]};
       cs_pseudo_s2 <= {1'b0, cs_length_s1} + {9'd0, cs_proto_s1};
+      cs_dst_s2[0] <= {1'b0, cs_dst_s1[0]} + {1'b0, cs_dst_s1[1]};
+      cs_dst_s2[1] <= {1'b0, cs_dst_s1[2]} + {1'b0, cs_dst_s1[3]};
     end
   end
 
@@ -156,6 +170,7 @@ module el_prs_csum (
   reg [18:0] cs_ip_s3;
   reg [18:0] cs_l4_s3;
   reg [16:0] cs_pseudo_s3;
+  reg [18:0] cs_dst_s3;
 
   always @(posedge clk) begin
     if (cs_valid_s2) begin
@@ -164,6 +179,7 @@ module el_prs_csum (
       cs_ip_s3     <= {1'b0, cs_ip_s2[0]} + {1'b0, cs_ip_s2[1]};
       cs_l4_s3     <= {1'b0, cs_l4_s2[0]} + {1'b0, cs_l4_s2[1]};
       cs_pseudo_s3 <= cs_pseudo_s2;
+      cs_dst_s3    <= {1'b0, cs_dst_s2[0]} + {1'b0, cs_dst_s2[1]};
     end
   end
 
@@ -173,13 +189,13 @@ module el_prs_csum (
   reg                    cs_done_s4;
   reg [EL_PRS_ACC_W-1:0] cs_ip_s4;
   reg [EL_PRS_ACC_W-1:0] cs_l4_s4;
-  reg [            16:0] cs_pseudo_s4;
+  reg [            19:0] cs_pseudo_s4;
 
   always @(posedge clk) begin
     if (cs_valid_s3) begin
       cs_ip_s4     <= (cs_first_s3 ? {EL_PRS_ACC_W{1'b0}} : cs_ip_s4) + {8'd0, cs_ip_s3};
       cs_l4_s4     <= (cs_first_s3 ? {EL_PRS_ACC_W{1'b0}} : cs_l4_s4) + {8'd0, cs_l4_s3};
-      cs_pseudo_s4 <= cs_pseudo_s3;
+      cs_pseudo_s4 <= {3'd0, cs_pseudo_s3} + {1'b0, cs_dst_s3};
     end
   end
 
@@ -188,7 +204,7 @@ module el_prs_csum (
   // ==========================================================================
   reg        cs_done_s5;
   reg [17:0] cs_ip_s5;
-  reg [17:0] cs_l4_s5;
+  reg [19:0] cs_l4_s5;
   reg        cs_done_s6;
   reg [16:0] cs_ip_s6;
   reg [16:0] cs_l4_s6;
@@ -196,12 +212,11 @@ module el_prs_csum (
   always @(posedge clk) begin
     if (cs_done_s4) begin
       cs_ip_s5 <= {2'd0, cs_ip_s4[15:0]} + {7'd0, cs_ip_s4[EL_PRS_ACC_W-1:16]};
-      cs_l4_s5 <= {2'd0, cs_l4_s4[15:0]} + {7'd0, cs_l4_s4[EL_PRS_ACC_W-1:16]} +
-          {1'b0, cs_pseudo_s4};
+      cs_l4_s5 <= {4'd0, cs_l4_s4[15:0]} + {9'd0, cs_l4_s4[EL_PRS_ACC_W-1:16]} + cs_pseudo_s4;
     end
     if (cs_done_s5) begin
       cs_ip_s6 <= {1'b0, cs_ip_s5[15:0]} + {15'd0, cs_ip_s5[17:16]};
-      cs_l4_s6 <= {1'b0, cs_l4_s5[15:0]} + {15'd0, cs_l4_s5[17:16]};
+      cs_l4_s6 <= {1'b0, cs_l4_s5[15:0]} + {13'd0, cs_l4_s5[19:16]};
     end
   end
 

@@ -45,6 +45,9 @@ module el_prs_l4 (
   wire [EL_PRS_HOFF_W-1:0] l4_nxt_off = in_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W];
   wire [7:0] l4_nxt_type = in_state[EL_PRS_ST_NXTTYP_LSB+:8];
 
+  wire l4_rt_valid = in_state[EL_PRS_ST_RT_VALID];
+  wire [EL_PRS_HOFF_W-1:0] l4_rt_off = in_state[EL_PRS_ST_RTOFF_LSB+:EL_PRS_HOFF_W];
+
   wire l4_udp = (l4_nxt_type == EL_PROTO_UDP);
   wire l4_tcp = (l4_nxt_type == EL_PROTO_TCP);
   wire l4_present = l4_nxt_valid && (l4_tcp || l4_udp) && !l4_nxt_off[EL_PRS_HOFF_W-1];
@@ -54,6 +57,7 @@ module el_prs_l4 (
   // ==========================================================================
   wire [EL_AXIS_DATA_W-1:0] l4_rotated;
   wire [EL_AXIS_DATA_W-1:0] l4_rotated_ip;
+  wire [EL_AXIS_DATA_W-1:0] l4_rotated_rt;
 
   el_prs_rot u_rot_l4 (
       .in_data (l4_data),
@@ -67,14 +71,25 @@ module el_prs_l4 (
       .out_data(l4_rotated_ip)
   );
 
+  el_prs_rot u_rot_rt (
+      .in_data (l4_data),
+      .quad    (l4_rt_off[3:2]),
+      .out_data(l4_rotated_rt)
+  );
+
   wire    [EL_PRS_INDEX_W-1:0] l4_distance = l4_index - {1'b0, l4_nxt_off[10:4]};
   wire    [EL_PRS_INDEX_W-1:0] l4_distance_ip = l4_index - {7'd0, l4_l3off[4]};
   wire    [               5:0] l4_start_lane = {2'd0, l4_nxt_off[3:0]};
   wire    [               5:0] l4_start_lane_ip = {2'd0, l4_l3off[3:0]};
+  wire    [EL_PRS_INDEX_W-1:0] l4_distance_rt = l4_index - {1'b0, l4_rt_off[10:4]};
+  wire    [               5:0] l4_start_lane_rt = {2'd0, l4_rt_off[3:0]};
+  wire                         l4_rt_take = l4_rt_valid && !l4_rt_off[EL_PRS_HOFF_W-1];
 
   reg     [   EL_PRS_L4_W-1:0] l4_header_q;
   reg     [ EL_PRS_ADDR_W-1:0] l4_addr_q;
   reg     [     EL_PORT_W-1:0] l4_port_q;
+  reg     [             127:0] l4_final_q;
+  reg     [             127:0] l4_final;
   reg     [   EL_PRS_L4_W-1:0] l4_header;
   reg     [ EL_PRS_ADDR_W-1:0] l4_addr;
   integer                      hbyte;
@@ -104,6 +119,14 @@ module el_prs_l4 (
         l4_addr[hbyte*8+:8] = l4_rotated_ip[((hbyte+EL_PRS_ADDR_FIRST)%16)*8+:8];
       end
     end
+
+    // final destination of a routing header, in header byte order
+    l4_final = l4_first ? 128'd0 : l4_final_q;
+    for (hbyte = 0; hbyte < 16; hbyte = hbyte + 1) begin
+      if (l4_rt_take && (l4_distance_rt == beat_hop(l4_start_lane_rt + hbyte[5:0]))) begin
+        l4_final[hbyte*8+:8] = l4_rotated_rt[hbyte*8+:8];
+      end
+    end
   end
 
   wire [EL_PORT_W-1:0] l4_port = l4_first ? l4_beat_port : l4_port_q;
@@ -112,6 +135,7 @@ module el_prs_l4 (
     if (in_valid) begin
       l4_header_q <= l4_header;
       l4_addr_q   <= l4_addr;
+      l4_final_q  <= l4_final;
       l4_port_q   <= l4_port;
     end
   end
@@ -150,7 +174,7 @@ module el_prs_l4 (
     if (l4_is6) begin
       for (abyte = 0; abyte < 16; abyte = abyte + 1) begin
         l4_saddr[(15-abyte)*8+:8] = l4_addr[abyte*8+:8];
-        l4_daddr[(15-abyte)*8+:8] = l4_addr[(abyte+16)*8+:8];
+        l4_daddr[(15-abyte)*8+:8] = l4_rt_valid ? l4_final[abyte*8+:8] : l4_addr[(abyte+16)*8+:8];
       end
     end else begin
       for (abyte = 0; abyte < 4; abyte = abyte + 1) begin

@@ -471,6 +471,127 @@ module tb_el_prs;
   endtask
 
   // ==========================================================================
+  // Routing headers
+  // ==========================================================================
+  // One frame behind hop-by-hop headers of random length, which moves the
+  // routing header and its addresses over every lane and beat boundary.
+  task automatic send_route(int tags, int leading, int types[$], int lefts[$], l4_kind_t l4,
+                            bit header_destination, int payload, bit fragment = 0);
+    prs_builder builder = new();
+    builder.tags = tags;
+    builder.l3   = L3_IPV6;
+    repeat (leading) builder.ext_types.push_back(0);
+    foreach (types[index]) begin
+      builder.ext_types.push_back(43);
+      builder.route_type.push_back(types[index]);
+      builder.route_left.push_back(lefts[index]);
+    end
+    builder.l4 = l4;
+    builder.fragment = fragment;
+    builder.payload = payload;
+    builder.tcp_options = 4 * $urandom_range(0, 3);
+    builder.csum_header_destination = header_destination;
+    send(builder.build());
+  endtask
+
+  task automatic route_set();
+    int kinds[6] = '{4, 4, 2, 4, 2, 0};
+    int lefts[6] = '{1, 2, 1, 0, 0, 0};
+    int bad_kinds[4] = '{0, 3, 253, 1};
+    int before_flow;
+    int before_csum;
+    int before_malformed;
+
+    // readable routing headers and segments left 0, TCP and UDP, checksum
+    // over the final destination: every frame is tracked
+    before_flow = outcome_total[OUT_FLOW];
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int leading = 0; leading <= 2; leading++) begin
+        for (int variant = 0; variant < 6; variant++) begin
+          for (int l4 = 0; l4 < 2; l4++) begin
+            repeat (2) begin
+              send_route(tags, leading, '{kinds[variant]}, '{lefts[variant]}, l4_kind_t'(l4), 0,
+                         ($urandom_range(3) == 0) ? $urandom_range(200, 1400) : $urandom_range(0, 80));
+            end
+          end
+        end
+      end
+    end
+    if (outcome_total[OUT_FLOW] - before_flow != 3 * 3 * 6 * 2 * 2)
+      fail($sformatf("%0d of %0d routed frames tracked", outcome_total[OUT_FLOW] - before_flow,
+                     3 * 3 * 6 * 2 * 2));
+
+    // the same with the checksum over the IPv6 destination: a checksum error
+    // whenever segments are left
+    before_csum = reason_total[WHY_CHECKSUM];
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int leading = 0; leading <= 2; leading++) begin
+        for (int variant = 0; variant < 3; variant++) begin
+          for (int l4 = 0; l4 < 2; l4++) begin
+            send_route(tags, leading, '{kinds[variant]}, '{lefts[variant]}, l4_kind_t'(l4), 1,
+                       $urandom_range(0, 300));
+          end
+        end
+      end
+    end
+    if (reason_total[WHY_CHECKSUM] - before_csum != 3 * 3 * 3 * 2)
+      fail("routed frames with the checksum over the IPv6 destination not all checksum errors");
+
+    // types not read, and a header too short for an address, with segments left
+    before_malformed = reason_total[WHY_MALFORMED];
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        for (int l4 = 0; l4 < 2; l4++) begin
+          send_route(tags, $urandom_range(0, 2), '{bad_kinds[variant]}, '{$urandom_range(1, 3)},
+                     l4_kind_t'(l4), 0, $urandom_range(0, 80));
+          send_route(tags, $urandom_range(0, 2), '{bad_kinds[variant]}, '{0}, l4_kind_t'(l4), 0,
+                     $urandom_range(0, 80));
+        end
+      end
+      for (int l4 = 0; l4 < 2; l4++) begin
+        prs_builder builder = new();
+        builder.tags = tags;
+        builder.l3 = L3_IPV6;
+        builder.ext_types = '{43};
+        builder.route_type = '{4};
+        builder.route_left = '{1};
+        builder.route_short = 1;
+        builder.l4 = l4_kind_t'(l4);
+        builder.payload = $urandom_range(0, 80);
+        send(builder.build());
+      end
+    end
+    if (reason_total[WHY_MALFORMED] - before_malformed != 3 * (4 * 2 + 2))
+      fail("routing headers that cannot be read not all malformed");
+
+    // two routing headers, and a routed fragment
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int l4 = 0; l4 < 2; l4++) begin
+        send_route(tags, 0, '{4, 2}, '{1, 1}, l4_kind_t'(l4), 0, $urandom_range(0, 80));
+        send_route(tags, 1, '{4, 4}, '{2, 0}, l4_kind_t'(l4), 0, $urandom_range(0, 80));
+        send_route(tags, 0, '{0, 4}, '{0, 1}, l4_kind_t'(l4), 0, $urandom_range(0, 80));
+        send_route(tags, 0, '{2, 4}, '{1, 2}, l4_kind_t'(l4), 1, $urandom_range(0, 80));
+        send_route(tags, 0, '{4}, '{1}, l4_kind_t'(l4), 0, $urandom_range(0, 80), 1);
+      end
+    end
+  endtask
+
+  function automatic prs_builder random_route_builder();
+    prs_builder builder = random_builder(1);
+    int kinds[6] = '{4, 4, 2, 0, 3, 4};
+    if (builder.l3 != L3_IPV6 || $urandom_range(1) == 0) return builder;
+    if (builder.ext_types.size() == 0) builder.ext_types.push_back(43);
+    foreach (builder.ext_types[index]) begin
+      if (builder.ext_types[index] == 43) begin
+        builder.route_type.push_back(kinds[$urandom_range(5)]);
+        builder.route_left.push_back(($urandom_range(3) == 0) ? 0 : $urandom_range(1, 3));
+      end
+    end
+    builder.csum_header_destination = ($urandom_range(7) == 0);
+    return builder;
+  endfunction
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -531,6 +652,30 @@ module tb_el_prs;
     drain("reset discard");
     if (seen_count[EL_PRS_CNT_DISCARD] != 1) fail("RESET_DISCARD not counted once");
     clear_expectations();
+
+    if ($test$plusargs("route")) begin
+      gap_percent = 20;
+      pbuf_percent = 70;
+      fkey_percent = 60;
+      verdict_percent = 60;
+      id_delay_max = 12;
+      route_set();
+      drain("routing headers");
+      clear_expectations();
+      for (int policy = 0; policy < 2; policy++) begin
+        cfg_parse_err_fwd <= policy[0];
+        @(posedge clk);
+        repeat (1000) send(random_route_builder().build());
+        drain($sformatf("random routing headers, policy %0d", policy));
+        clear_expectations();
+      end
+      if (errors == 0) $display("PASS tb_el_prs: routing headers");
+      else begin
+        $display("FAIL tb_el_prs: %0d errors", errors);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     // ------------------------------------------------------------------
     // Header combinations, drop policy, random readies

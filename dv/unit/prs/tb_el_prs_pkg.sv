@@ -97,6 +97,8 @@ package tb_el_prs_pkg;
       int ext_count;
       int pseudo;
       int udp_length;
+      bit final_set;
+      bit [127:0] final_destination;
       total = data.size();
       outcome = OUT_UNINSPECTED;
       reason = WHY_NONE;
@@ -173,10 +175,24 @@ package tb_el_prs_pkg;
         next = l3 + 40;
         next_type = int'(data[l3+6]);
         ext_count = 0;
+        final_set = 0;
+        final_destination = '0;
         while (next_type == 0 || next_type == 43 || next_type == 60) begin
           if (ext_count == EXT_LIMIT || next + 8 > l3_end) begin
             classify(OUT_ERROR, WHY_MALFORMED);
             return;
+          end
+          // RFC 8200 section 8.1: behind a routing header with segments left
+          // the pseudo-header holds the final destination, the first address
+          // of a type 2 or type 4 header. Other types are not read.
+          if (next_type == 43 && data[next+3] != 0) begin
+            if ((data[next+2] == 2 || data[next+2] == 4) && data[next+1] >= 2) begin
+              final_set = 1;
+              final_destination = address(next + 8, 16);
+            end else begin
+              classify(OUT_ERROR, WHY_MALFORMED);
+              return;
+            end
           end
           header = (int'(data[next+1]) + 1) * 8;
           next_type = int'(data[next]);
@@ -187,6 +203,7 @@ package tb_el_prs_pkg;
             return;
           end
         end
+        if (final_set) daddr = final_destination;
         if (next_type == 44) return;
       end else begin
         return;
@@ -286,6 +303,13 @@ package tb_el_prs_pkg;
     bit             udp_zero;
     bad_t           bad;
     bit       [7:0] tcp_flags;
+    // Routing headers in order of the 43 entries of ext_types; an entry
+    // without a type here is written as type 0 with segments left 0.
+    int             route_type  [$];
+    int             route_left  [$];
+    bit             route_short;
+    // checksum over the IPv6 destination instead of the final destination
+    bit             csum_header_destination;
 
     function new();
       tags        = 0;
@@ -299,6 +323,48 @@ package tb_el_prs_pkg;
       udp_zero    = 0;
       bad         = BAD_NONE;
       tcp_flags   = 8'h18;
+      route_short = 0;
+      csum_header_destination = 0;
+    endfunction
+
+    // One routing header. Its final destination is returned when the
+    // segments left are above 0 and the type is 2 or 4.
+    local function bit put_route(ref byte unsigned data[$], input bit [7:0] next_type, input int kind,
+                                 input int left, input int l3_start,
+                                 output bit [127:0] destination);
+      int count;
+      int start;
+      bit [127:0] address;
+      count = (kind == 4) ? left + 1 + $urandom_range(0, 1) : (kind == 2) ? 1 :
+          $urandom_range(1, 3);
+      if (route_short) count = 0;
+      data.push_back(next_type);
+      data.push_back(8'(2 * count));
+      data.push_back(8'(kind));
+      data.push_back(8'(left));
+      if (kind == 4) begin
+        data.push_back(8'(count > 0 ? count - 1 : 0));
+        data.push_back(8'h00);
+        put16(data, $urandom);
+      end else begin
+        put16(data, 0);
+        put16(data, 0);
+      end
+      start = data.size();
+      destination = '0;
+      for (int entry = 0; entry < count; entry++) begin
+        address = '0;
+        for (int index = 0; index < 16; index++) begin
+          address = (address << 8) | 128'($urandom_range(255));
+          data.push_back(address[7:0]);
+        end
+        if (entry == 0) destination = address;
+        // the active segment of a segment routing header is the IPv6 destination
+        if (kind == 4 && entry == left) begin
+          for (int index = 0; index < 16; index++) data[l3_start+24+index] = data[start+16*entry+index];
+        end
+      end
+      return (left != 0) && (kind == 2 || kind == 4) && !route_short;
     endfunction
 
     local function void put16(ref byte unsigned data[$], input int value);
@@ -336,6 +402,10 @@ package tb_el_prs_pkg;
       int                 value;
       int                 proto;
       int                 cut;
+      int                 route_index;
+      bit                 final_set;
+      bit         [127:0] final_destination;
+      bit         [127:0] route_destination;
 
       put_random(data, 12);
       for (int tag = 0; tag < tags; tag++) begin
@@ -370,13 +440,25 @@ package tb_el_prs_pkg;
         data.push_back(next_type);
         data.push_back(8'd64);
         put_random(data, 32);
+        route_index = 0;
+        final_set = 0;
+        final_destination = '0;
         foreach (ext_types[index]) begin
           int length_units = $urandom_range(0, 2);
           next_type = 8'((index + 1 < ext_types.size()) ? ext_types[index+1] :
               (fragment ? 44 : proto));
-          data.push_back(next_type);
-          data.push_back(8'(length_units));
-          repeat ((length_units + 1) * 8 - 2) data.push_back(8'h00);
+          if (ext_types[index] == 43 && route_index < route_type.size()) begin
+            if (put_route(data, next_type, route_type[route_index], route_left[route_index],
+                          l3_start, route_destination)) begin
+              final_set = 1;
+              final_destination = route_destination;
+            end
+            route_index++;
+          end else begin
+            data.push_back(next_type);
+            data.push_back(8'(length_units));
+            repeat ((length_units + 1) * 8 - 2) data.push_back(8'h00);
+          end
         end
         if (fragment) begin
           data.push_back(8'(proto));
@@ -429,8 +511,14 @@ package tb_el_prs_pkg;
         data[l3_start+5] = 8'(value);
       end
       if (csum_at >= 0 && !(l4 == L4_UDP && udp_zero && l3 == L3_IPV4)) begin
-        if (l3 == L3_IPV4) pseudo = sum_range(data, l3_start + 12, 8);
-        else pseudo = sum_range(data, l3_start + 8, 32);
+        if (l3 == L3_IPV4) begin
+          pseudo = sum_range(data, l3_start + 12, 8);
+        end else if (final_set && !csum_header_destination) begin
+          pseudo = sum_range(data, l3_start + 8, 16);
+          for (int index = 0; index < 8; index++) pseudo += int'(final_destination[index*16+:16]);
+        end else begin
+          pseudo = sum_range(data, l3_start + 8, 32);
+        end
         if (l4 == L4_UDP) begin
           value = (bad == BAD_UDP_LEN) ? l4_length : 8 + payload;
           pseudo += proto + value;
