@@ -44,10 +44,11 @@ tests ``random``, ``victim``, ``park``, ``close``, ``refuse_list``,
 ``error_outcome``, ``reset``, ``sweep`` and ``line_rate`` print the same
 counts and figures as before the change. Their netlists were not compared.
 
-Every proof is unbounded except the el_fcache ownership check. The engines
-are ABC ``pdr`` and k-induction with ``smtbmc`` and Boolector or Bitwuzla,
-and the el_fcache ownership is checked with ABC ``bmc3`` to the depth given
-in section 2 only. Beside its proofs, the el_pbuf release engine has a cover
+Every proof is unbounded except the el_fcache ownership check and the
+el_pbuf release bound. The engines are ABC ``pdr`` and k-induction with
+``smtbmc`` and Boolector or Bitwuzla. The el_fcache ownership is checked with
+ABC ``bmc3``, and the release bound with ``smtbmc`` and Bitwuzla, to the
+depths given in section 2 only. Beside its proofs, the el_pbuf release engine has a cover
 run from reset (``smtbmc`` with Yices) that shows its properties are
 exercised (section 2). A run that ends in UNKNOWN, a time-out or an error
 fails like a counterexample, and so does a cover run with a cover point not
@@ -77,6 +78,9 @@ Block            Instances                               Engine
                                                          k-induction of depth 6
 ``el_pbuf_rel``  2 and 4 packet numbers, 2 flows, queue  ``smtbmc bitwuzla``,
                  depths of ``el_pbuf_defs.vh``           k-induction of depth 2
+``el_pbuf_rel``  release bound, 2 packet numbers, 2      ``smtbmc bitwuzla``,
+                 flows, queue depths of                  bounded, depth 20 from
+                 ``el_pbuf_defs.vh``                     reset
 ``el_fcache``    4 sets of 2 ways (lookups in 2 of       ``abc bmc3``, bounded,
                  them), 3 miss entries, 1 park entry,    depth 24 from reset
                  2 victim entries, 4 wait-list nodes,
@@ -202,6 +206,11 @@ Release engine      A flow is blocked from the release of its block verdict
                     that a block overrides
 Release engine      ``busy`` is high while a packet has its verdict and, if
                     tracked, every earlier packet of its flow has left
+Release engine      While a packet is due (its verdict known and, if tracked,
+                    every earlier packet of its flow gone), a release is
+                    offered within 9 counted cycles. A cycle counts unless
+                    a release is offered, or the pipeline takes an el_tcp or
+                    el_act operation
 Flow cache          At most one live way (valid and not deleting), holding
                     miss entry or writing victim entry holds a fingerprint
 Flow cache          No waiting, holding or refused miss entry holds the
@@ -214,6 +223,22 @@ Flow cache          No lookup, write-back or delete names a miss entry,
 The fill bound of the free list follows from its fill order. When both
 spares are empty, one is filled first. The other starts a RAM read in the
 next cycle, and the cell reaches its register one cycle later.
+
+The release bound follows from the release path. The pipeline takes one
+operation per cycle, and while no release is offered the release queue is
+empty, so its credit never holds the pipeline back. An operation of the
+follow-up queue, el_prs or el_rsm always ends in a release, which is offered
+five cycles after the operation is taken. The longest path is an el_tcp
+enqueue with its verdict, or an el_act verdict, for a packet at the head of
+its flow. It is taken in a cycle that does not count, passes the four stages,
+waits one cycle in the follow-up queue, passes the four stages again as a
+head release and reaches the release queue, which offers it in the next
+cycle, so 9 cycles count. el_tcp and el_act operations go first at the
+pipeline input and their rate is set outside the block, so the cycles in
+which the pipeline takes one are not counted. The unit tests reach 9 counted
+cycles. With those cycles counted, ``test-pbuf-block`` and
+``test-pbuf-late`` reach 23 cycles without a release while el_tcp keeps the
+pipeline busy with enqueues that release nothing.
 
 3. Assumptions
 --------------
@@ -355,6 +380,8 @@ Block            Fault                                        Outcome
 ``el_pbuf_rel``  a handle fill does not clear the kept bit    not proved,
                                                               counterexample in
                                                               cycle 28 (direct)
+``el_pbuf_rel``  release bound of the checker lowered to 8   counterexample in
+                 (``progress`` task)                          cycle 15
 ``el_fcache``    a lookup of a flow that waits in a miss      counterexample in
                  entry takes another miss entry (``WAIT``     cycle 20 (a miss
                  left out of the miss-entry match in          entry on a live way)
@@ -365,12 +392,15 @@ Block            Fault                                        Outcome
 ================ ============================================ =====================
 
 The el_fcache faults were run with the ``bmc`` task on copies of the RTL
-outside the repository tree.
+outside the repository tree. The release bound was also run in the pbuf unit
+tests on two copies. Lowered to 8 it stops ``test-pbuf-random`` and
+``test-pbuf-block`` after 9 counted cycles, and with the follow-up queue held
+while stage 2, 3 or 4 is busy it stops ``test-pbuf-random`` after 10.
 
 5. Run time
 -----------
 
-``make formal`` starts the nineteen runs four at a time (``FORMAL_JOBS``),
+``make formal`` starts the twenty runs four at a time (``FORMAL_JOBS``),
 the el_fcache ownership and el_pbuf release runs first because they are the
 longest. Before the el_fcache runs were added, the whole target took 220
 seconds of wall time on the shared 8-core machine, with a load average near
@@ -390,6 +420,11 @@ Run                       Seconds       Run                      Seconds
 ``el_pbuf_free_cells8``   80            ``el_pbuf_rel_prove``    32
                                         ``el_pbuf_rel_cover``    56
 ========================= ============= ======================== =============
+
+The ``el_pbuf_rel_progress`` run, added later, took 43 seconds of wall time
+(27 seconds of processor time) with the ``prove`` task and an elaboration of
+the whole design beside it. Each step beyond 15 cycles takes about 1.5 times
+as long as the one before.
 
 The ABC ``pdr`` run time of the RAM FIFO varies from run to run. It took 44
 seconds in an earlier run with a load average near 28. With three data bits it
@@ -427,6 +462,19 @@ the ownership assertions, the harness rules or the logic of the design.
 The properties below have no unbounded proof at the sizes that matter, or
 none at all. They are covered by the bound checkers in simulation and
 listed in the known issues.
+
+The release bound of el_pbuf_rel is not part of the ``prove`` and ``prove4``
+tasks, which leave it out (``BOUND`` 0). Their induction step starts from
+any state that meets the invariants of section 3, and the count does not
+advance in cycles that the pipeline gives to el_tcp or el_act, so the step
+can start with the count at its limit and a release still several cycles
+away. No invariant ties the count to the operations in flight, and the step
+failed at depth 2 and at depth 11. The bound is therefore checked from reset
+to 20 cycles with 2 packet numbers (``progress``), which covers reset, the
+two-cycle clear of the flow queue table and the longest path, whose ninth
+counted cycle falls in cycle 15, and in every ``test-pbuf-*`` unit test at
+full size. No top-level test binds ``el_pbuf_rel_chk``. A wait behind el_tcp
+and el_act operations has no bound at the block's ports (section 2).
 
 The release order and block rules of el_pbuf_rel are proved with at most 4
 packet numbers, so in the proofs no flow holds more than four packets at a

@@ -393,7 +393,12 @@ failing.
        with at most 4 packet numbers and 2 flows, so no flow holds more than
        four packets in the proof, and longer queues of one flow are checked
        only in simulation. The proof with 4 flows took 10 minutes and is not
-       part of the target. The exclusive ownership of el_fcache is checked
+       part of the target. The el_pbuf release bound (a release offered
+       within 9 counted cycles of a packet becoming due) is checked formally
+       only to 20 cycles from reset with 2 packet numbers, and cycles in
+       which the release pipeline takes el_tcp or el_act operations are not
+       counted, so a wait behind them (23 cycles in ``test-pbuf-block``) has
+       no bound. The exclusive ownership of el_fcache is checked
        by ``make formal`` only to a depth of 24 cycles, on 2 ways per set, 3
        miss entries and 2 victim entries with the context store cut out,
        which reaches installs, refusals and held fills but no eviction,

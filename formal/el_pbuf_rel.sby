@@ -6,6 +6,7 @@
 prove
 prove4
 cover
+progress
 
 [options]
 prove: mode prove
@@ -14,17 +15,21 @@ prove4: mode prove
 prove4: depth 2
 cover: mode cover
 cover: depth 30
+progress: mode bmc
+progress: depth 20
 timeout 900
 
 [engines]
 prove: smtbmc bitwuzla
 prove4: smtbmc bitwuzla
 cover: smtbmc yices
+progress: smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . -G CELLS=2 -G FLOWS=2 -G INVARIANTS=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
-prove4: read_slang -I . -G CELLS=4 -G FLOWS=2 -G INVARIANTS=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
-cover: read_slang -I . -G CELLS=2 -G FLOWS=2 -G DIRECT=1 -G COVERS=1 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+prove: read_slang -I . -G CELLS=2 -G FLOWS=2 -G INVARIANTS=1 -G BOUND=0 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+prove4: read_slang -I . -G CELLS=4 -G FLOWS=2 -G INVARIANTS=1 -G BOUND=0 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+progress: read_slang -I . -G CELLS=2 -G FLOWS=2 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
+cover: read_slang -I . -G CELLS=2 -G FLOWS=2 -G DIRECT=1 -G COVERS=1 -G BOUND=0 --top el_pbuf_rel_formal el_fifo.v el_ram_sp.v el_ram_1r1w.v el_pbuf_rel.v el_pbuf_rel_chk.sv el_pbuf_rel_formal.sv
 prep -top el_pbuf_rel_formal
 memory_map
 opt_clean

@@ -51,7 +51,8 @@ module el_pbuf_rel_formal #(
     parameter int REL_DEPTH  = 8,
     parameter bit INVARIANTS = 0,
     parameter bit COVERS     = 0,
-    parameter bit DIRECT     = 0
+    parameter bit DIRECT     = 0,
+    parameter int BOUND      = 9
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -133,6 +134,7 @@ module el_pbuf_rel_formal #(
       .PKT_WIDTH    (PKT_WIDTH),
       .FLOWS        (FLOWS),
       .FLOW_WIDTH   (FLOW_WIDTH),
+      .RELEASE_BOUND(BOUND),
       .ASSUME_INPUTS(1'b1)
   ) u_chk (
       .clk           (clk),
@@ -165,7 +167,9 @@ module el_pbuf_rel_formal #(
       .rel_unpin     (rel[PKT_WIDTH+FLOW_WIDTH]),
       .rel_fwd       (rel[PKT_WIDTH+FLOW_WIDTH+1]),
       .rel_blocked   (rel[PKT_WIDTH+FLOW_WIDTH+2]),
-      .busy          (busy)
+      .busy          (busy),
+      .tcp_issue     (u_dut.tcp_pop),
+      .act_issue     (u_dut.act_pop)
   );
 
   // The cover task gives every packet its verdict with the enqueue and never

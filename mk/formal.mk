@@ -7,6 +7,7 @@ FORMAL_JOBS  ?= 4
 
 # file:task pairs, each one sby run, the longest first
 FORMAL_RUNS := el_fcache_own:bmc el_pbuf_rel:prove4 el_fcache_own:reach el_pbuf_rel:cover \
+               el_pbuf_rel:progress \
                el_pbuf_rel:prove el_pbuf_free:cells4 \
                el_pbuf_free:cells8 \
                el_fifo:flop2 el_fifo:flop3 el_fifo:flop4 el_fifo:flop5 el_fifo:sram8 \

@@ -7,6 +7,7 @@ module el_pbuf_rel_chk #(
     parameter int PKT_WIDTH     = 11,
     parameter int FLOWS         = 2048,
     parameter int FLOW_WIDTH    = 11,
+    parameter int RELEASE_BOUND = 9,
     parameter bit ASSUME_INPUTS = 0
 ) (
     input logic                  clk,
@@ -43,7 +44,10 @@ module el_pbuf_rel_chk #(
     input logic                  rel_unpin,
     input logic                  rel_fwd,
     input logic                  rel_blocked,
-    input logic                  busy
+    input logic                  busy,
+    // el_tcp and el_act operations taken by the release pipeline
+    input logic                  tcp_issue,
+    input logic                  act_issue
 );
 
   // ==========================================================================
@@ -60,6 +64,7 @@ module el_pbuf_rel_chk #(
   localparam logic [1:0] VERDICT_FWD = 2'd0;
   localparam logic [1:0] VERDICT_BLOCK = 2'd2;
   localparam int SEQ_WIDTH = $clog2(CELLS) + 1;
+  localparam int WAIT_WIDTH = $clog2(RELEASE_BOUND + 2);
 
   logic                                  tcp_fire;
   logic                                  act_fire;
@@ -85,6 +90,7 @@ module el_pbuf_rel_chk #(
   logic                                  rel_end;
   logic                                  rel_was_blocked;
   logic                                  rel_send;
+  logic [WAIT_WIDTH-1:0]                 rel_wait;
 
   assign tcp_fire        = tcp_valid && tcp_ready;
   assign act_fire        = act_valid && act_ready;
@@ -161,6 +167,21 @@ module el_pbuf_rel_chk #(
       if (pkt_state[p] == PKT_DECIDED) begin
         if (!pkt_tracked[p] || (pkt_seq[p] == flow_rel[pkt_flow[p]])) due = 1'b1;
       end
+    end
+  end
+
+  // Release wait
+  // A cycle counts while a packet is due and no release is offered. A release
+  // that the egress refuses stops the count, and so does a cycle in which the
+  // pipeline takes an el_tcp or el_act operation, because those go first and
+  // their rate is set outside the block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_wait <= '0;
+    end else if (rel_fire || !due) begin
+      rel_wait <= '0;
+    end else if (!rel_valid && !tcp_issue && !act_issue && (rel_wait != '1)) begin
+      rel_wait <= rel_wait + 1'b1;
     end
   end
 
@@ -259,6 +280,15 @@ module el_pbuf_rel_chk #(
   // Idle only with no due packet left
   assert property (@(posedge clk) disable iff (!rst_n) busy || !due)
   else $error("el_pbuf_rel_chk: idle while a due packet waits");
+
+  // A due packet is followed by a release within the bound. The longest
+  // path is a verdict for a head packet: four stages, the follow-up queue
+  // and four stages again, 9 counted cycles before its release is offered.
+  // The induction proofs set the bound to 0, which leaves the check out.
+  if (RELEASE_BOUND > 0) begin : g_bound
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rel_wait) <= RELEASE_BOUND)
+    else $error("el_pbuf_rel_chk: no release for %0d cycles while a packet is due", rel_wait);
+  end
 
   // ==========================================================================
   // Cover points
