@@ -256,6 +256,7 @@ module el_fcache_own_formal #(
       .cfg_hold_timeout(cfg_hold_timeout),
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),
+      .quiesce         (1'b0),
       .tick            (1'b0),
       .now             (now),
       .install_valid   (install_valid),

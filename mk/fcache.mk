@@ -57,5 +57,10 @@ $(eval $(call fcache_test,clean_evict,+verilator+seed+33 +test=clean_evict))
 # DRAM error answers and refusals each fail the record whose lookup they answer, with its cause
 $(eval $(call fcache_test,error_outcome,+verilator+seed+35 +test=error_outcome))
 
+# Hold timeouts whatever the aging pace, and a quiesce of the resident sweep
+$(eval $(call fcache_test,hold_rate0,+verilator+seed+36 +test=hold_rate0))
+$(eval $(call fcache_test,hold_rate256,+verilator+seed+37 +test=hold_rate256))
+$(eval $(call fcache_test,quiesce,+verilator+seed+38 +test=quiesce))
+
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))

@@ -136,6 +136,7 @@ module el_fcache #(
     input wire [EL_TIME_W-1:0] cfg_hold_timeout,
     input wire [EL_TIME_W-1:0] cfg_idle_timeout,
     input wire [         15:0] cfg_sweep_rate,
+    input wire                 quiesce,
     // timers compare against now, so the tick strobe itself is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                 tick,
@@ -507,6 +508,7 @@ module el_fcache #(
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),
       .now             (now),
+      .quiesce         (quiesce),
       .step_valid      (step_valid),
       .step_ready      (step_ready),
       .step_flow       (step_flow),

@@ -22,6 +22,7 @@ module el_fcache_sweep #(
     input wire [EL_TIME_W-1:0] cfg_idle_timeout,
     input wire [         15:0] cfg_sweep_rate,
     input wire [EL_TIME_W-1:0] now,
+    input wire                 quiesce,
 
     // sweep steps into the pipeline
     output reg               step_valid,
@@ -80,7 +81,23 @@ module el_fcache_sweep #(
   // ==========================================================================
   // Step generator
   // ==========================================================================
+  // The hold timers set the slowest pace, so SWEEP_RATE 0 or a large value
+  // still visits every entry at EL_FC_HOLD_PACE. A quiesce holds the cursor
+  // and lets an offered step issue.
+  reg [15:0] step_pace;
   reg [15:0] step_wait;
+  reg        aging_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pace <= EL_FC_HOLD_PACE;
+      aging_on  <= 1'b0;
+    end else begin
+      step_pace <= ((cfg_sweep_rate != 16'd0) && (cfg_sweep_rate < EL_FC_HOLD_PACE)) ?
+          cfg_sweep_rate : EL_FC_HOLD_PACE;
+      aging_on <= cfg_sweep_rate != 16'd0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,8 +110,8 @@ module el_fcache_sweep #(
         step_flow  <= step_flow + 1'b1;
         step_wait  <= 16'd0;
       end
-    end else if (!init_busy && (cfg_sweep_rate != 16'd0)) begin
-      if (step_wait >= cfg_sweep_rate) step_valid <= 1'b1;
+    end else if (!init_busy && !quiesce) begin
+      if (step_wait >= step_pace) step_valid <= 1'b1;
       else step_wait <= step_wait + 16'd1;
     end
   end
@@ -206,7 +223,7 @@ module el_fcache_sweep #(
   wire [31:0] hold_low = hold_dir ? check_low1 : check_low0;
   wire [3:0] hold_count = hold_dir ? held1 : held0;
   wire [31:0] idle_age = now_q - check_seen;
-  wire idle_due = flow_live && (idle_age >= idle_timeout_q);
+  wire idle_due = aging_on && flow_live && (idle_age >= idle_timeout_q);
   wire watch_same = watch_word[EL_FCH_VALID] && (watch_word[EL_FCH_DIR] == hold_dir) &&
       (watch_word[EL_FCH_LOW_LSB+:32] == hold_low);
   wire [31:0] hold_age = now_q - watch_word[EL_FCH_SINCE_LSB+:32];
@@ -275,6 +292,7 @@ module el_fcache_sweep #(
       .count    (timer_count)
   );
 
-  assign idle = !init_busy && !eval_valid && !check_valid && !watch_we && (timer_count == 2'd0);
+  assign idle = !init_busy && !step_valid && !eval_valid && !check_valid && !watch_we &&
+      (timer_count == 2'd0);
 
 endmodule

@@ -15,6 +15,7 @@ module el_ftbl_sweep #(
     input wire [         15:0] cfg_sweep_rate,
     input wire [EL_TIME_W-1:0] now,
     input wire                 table_ready,
+    input wire                 quiesce,
 
     // aging epochs
     output wire [4:0] age_shift,
@@ -130,7 +131,9 @@ module el_ftbl_sweep #(
   reg  [EL_FT_OP_W-1:0] sweep_op_q;
   reg  [     2:0] sweep_from_q;
 
-  wire sweep_on = table_ready && cfg_sweep_rate != 16'd0;
+  // A quiesce allocates no further step and keeps the bucket and entry, so
+  // the step in flight completes and the next resumes after it.
+  wire sweep_on = table_ready && cfg_sweep_rate != 16'd0 && !quiesce;
   wire done_resume = (done_status == EL_FT_SWEEP_AGED || done_status == EL_FT_SWEEP_LOAD)
                      && !done_error && done_entry != 2'd3;
 

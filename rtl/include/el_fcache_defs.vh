@@ -199,6 +199,10 @@ localparam integer EL_FCH_LOW_LSB = 2;
 localparam integer EL_FCH_SINCE_LSB = 34;
 localparam integer EL_FCH_W = 66;
 
+// Resident sweep: cycles a step waits while SWEEP_RATE is 0 or larger, so a
+// step every 8 cycles and a pass of 2,048 entries in 16,384
+localparam [15:0] EL_FC_HOLD_PACE = 16'd6;
+
 // Table response record (response queue)
 localparam integer EL_FCS_KIND_LSB = 0;
 localparam integer EL_FCS_TAG_LSB = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;

@@ -322,6 +322,7 @@ module el_top #(
 
   // configuration
   wire                                    cfg_ingress_open;
+  wire                                    top_quiesce;
   wire                                    cfg_parse_err_fwd;
   wire                                    cfg_table_full_drop;
   wire [                             1:0] cfg_untracked;
@@ -576,6 +577,7 @@ module el_top #(
       .cfg_hold_timeout (cfg_hold_timeout),
       .cfg_idle_timeout (cfg_idle_timeout),
       .cfg_sweep_rate   (cfg_sweep_rate),
+      .quiesce          (top_quiesce),
       .tick             (csr_tick),
       .now              (csr_now),
       .install_valid    (fc_fill_valid),
@@ -654,6 +656,7 @@ module el_top #(
       .cfg_untracked   (cfg_untracked),
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),
+      .quiesce         (top_quiesce),
       .tick            (csr_tick),
       .now             (csr_now),
       .init_start      (csr_init_start),
@@ -1067,6 +1070,10 @@ module el_top #(
     pbuf_idle,
     prs_idle & fkey_idle
   };
+
+  // Ingress is closed before READY and while CTRL.QUIESCE is set. The aging
+  // sweeps and the hold timers start no new step in either case.
+  assign top_quiesce = !cfg_ingress_open;
 
   el_csr u_csr (
       .clk                (clk),

@@ -40,6 +40,12 @@ module tb_el_fcache;
   int unpin_delay;
   int refuse_percent;
   int sweep_rate;
+  bit held_contexts;
+  // hold start and first hold timeout of each flow that holds a segment
+  int hold_start_cycle[int];
+  int hold_start_now[int];
+  int hold_first_cycle[int];
+  int hold_first_now[int];
   int reset_at;
   int errors;
   int cycle;
@@ -115,6 +121,7 @@ module tb_el_fcache;
   logic [    EL_TIME_W-1:0] cfg_hold_timeout;
   logic [    EL_TIME_W-1:0] cfg_idle_timeout;
   logic [             15:0] cfg_sweep_rate;
+  logic                     quiesce;
   logic                     tick;
   logic [    EL_TIME_W-1:0] now;
   logic [              2:0] cnt_inc;
@@ -247,6 +254,7 @@ module tb_el_fcache;
       .cfg_hold_timeout (cfg_hold_timeout),
       .cfg_idle_timeout (cfg_idle_timeout),
       .cfg_sweep_rate   (cfg_sweep_rate),
+      .quiesce          (quiesce),
       .tick             (tick),
       .now              (now),
       .install_valid    (install_valid),

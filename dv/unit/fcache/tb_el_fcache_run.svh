@@ -18,6 +18,10 @@
       if (flow < 0 || flow % 2 != 1) fail("hold timeout for a flow without held segments");
       else if (field(item.record, EL_PKT_AUX_LSB + EL_AUX_LOWSEQ_LSB, 32) != flow * 1000 + 7)
         fail($sformatf("flow %0d: hold timeout with a wrong lowest sequence", flow));
+      else if (!hold_first_cycle.exists(flow)) begin
+        hold_first_cycle[flow] = cycle;
+        hold_first_now[flow]   = int'(now);
+      end
     end else begin
       idle_timers++;
     end
@@ -178,6 +182,126 @@
   end
 
   // ==========================================================================
+  // Hold timeouts at the stated pace
+  // ==========================================================================
+  // A pass of the resident sweep over the 2,048 entries takes at most 16,384
+  // cycles whatever SWEEP_RATE is, and a hold timeout is raised at most two
+  // passes and one tick after it falls due. Issue, delivery and the stub's
+  // inbox may add HOLD_MARGIN cycles.
+  localparam int HOLD_PASS_CYCLES = 16384;
+  localparam int TICK_CYCLES = 4;
+  localparam int HOLD_MARGIN = 200;
+  localparam int HOLD_LATE = 2 * HOLD_PASS_CYCLES + TICK_CYCLES + HOLD_MARGIN;
+
+  function automatic int hold_deadline(int flow);
+    return hold_start_cycle[flow] + int'(cfg_hold_timeout) * TICK_CYCLES + HOLD_LATE;
+  endfunction
+
+  // Waits until every holding flow has had its first hold timeout or has
+  // passed its deadline. Timers alone leave long gaps between deliveries, so
+  // the wait keeps the watchdog quiet and bounds itself.
+  task automatic hold_wait();
+    int last_deadline;
+    bit waiting;
+    last_deadline = 0;
+    foreach (hold_start_cycle[flow])
+      if (hold_deadline(flow) > last_deadline) last_deadline = hold_deadline(flow);
+    do begin
+      @(negedge clk);
+      last_progress = cycle;
+      waiting = 1'b0;
+      foreach (hold_start_cycle[flow]) if (!hold_first_cycle.exists(flow)) waiting = 1'b1;
+    end while (waiting && cycle <= last_deadline);
+  endtask
+
+  task automatic hold_check();
+    int late;
+    int latest;
+    latest = 0;
+    if (hold_start_cycle.size() == 0) fail("no flow held a segment");
+    foreach (hold_start_cycle[flow]) begin
+      if (!hold_first_cycle.exists(flow)) begin
+        fail($sformatf("flow %0d: no hold timeout %0d cycles after the hold began", flow,
+                       cycle - hold_start_cycle[flow]));
+        continue;
+      end
+      if (hold_first_now[flow] - hold_start_now[flow] < int'(cfg_hold_timeout))
+        fail($sformatf("flow %0d: hold timeout after %0d ticks, HOLD_TIMEOUT is %0d", flow,
+                       hold_first_now[flow] - hold_start_now[flow], cfg_hold_timeout));
+      late = hold_first_cycle[flow] - hold_start_cycle[flow] - int'(cfg_hold_timeout) * TICK_CYCLES;
+      if (late > latest) latest = late;
+      if (hold_first_cycle[flow] > hold_deadline(flow))
+        fail($sformatf("flow %0d: hold timeout %0d cycles late, at most %0d allowed", flow, late,
+                       HOLD_LATE));
+    end
+    $display("hold timeouts: %0d flows, SWEEP_RATE %0d, latest %0d cycles after it fell due",
+             hold_start_cycle.size(), cfg_sweep_rate, latest);
+  endtask
+
+  // ==========================================================================
+  // Quiesce of the resident sweep
+  // ==========================================================================
+  // Once drained under quiesce the unit must stay idle, with no sweep step,
+  // no context read for the sweep and no timer record, and the cursor must
+  // hold. After the quiesce clears, the sweep resumes at the entry where it
+  // stopped and the hold timeouts that fell due meanwhile are raised.
+  localparam int QUIESCE_HOLD = 20000;
+
+  task automatic quiesce_run();
+    int stop_flow;
+    int timers_before;
+    int holds_before;
+    int reads;
+    int steps;
+    int busy;
+    int resume_wait;
+    random_traffic(packets_total);
+    wait_delivered();
+    repeat (20000) begin
+      @(negedge clk);
+      last_progress = cycle;
+    end
+    if (hold_timers == 0) fail("no hold timeout before the quiesce");
+    drain();
+    stop_flow     = int'(u_dut.u_sweep.step_flow);
+    timers_before = timers_seen;
+    holds_before  = hold_timers;
+    reads = 0;
+    steps = 0;
+    busy  = 0;
+    repeat (QUIESCE_HOLD) begin
+      @(negedge clk);
+      last_progress = cycle;
+      if (u_dut.u_sweep.read_valid) reads++;
+      if (u_dut.u_sweep.step_valid) steps++;
+      if (!idle) busy++;
+    end
+    if (reads != 0 || steps != 0 || busy != 0)
+      fail($sformatf("%0d sweep reads, %0d step cycles and %0d busy cycles while quiesced", reads,
+                     steps, busy));
+    if (timers_seen != timers_before) fail("timer record delivered while quiesced");
+    if (int'(u_dut.u_sweep.step_flow) != stop_flow) fail("sweep cursor moved while quiesced");
+
+    quiesce = 1'b0;
+    resume_wait = 0;
+    while (!(u_dut.u_sweep.step_valid && u_dut.u_sweep.step_ready) && resume_wait < 100) begin
+      @(posedge clk);
+      resume_wait++;
+    end
+    if (resume_wait >= 100) fail("sweep did not resume after the quiesce");
+    else if (int'(u_dut.u_sweep.step_flow) != stop_flow)
+      fail($sformatf("sweep resumed at entry %0d, stopped at entry %0d", u_dut.u_sweep.step_flow,
+                     stop_flow));
+    repeat (2 * HOLD_PASS_CYCLES) begin
+      @(negedge clk);
+      last_progress = cycle;
+      if (hold_timers > holds_before) break;
+    end
+    if (hold_timers == holds_before) fail("no hold timeout after the quiesce");
+    $display("quiesce: stopped at entry %0d, resumed after %0d cycles", stop_flow, resume_wait);
+  endtask
+
+  // ==========================================================================
   // Drain and end checks
   // ==========================================================================
   function automatic int packets_left();
@@ -197,6 +321,7 @@
   task automatic drain();
     int quiet;
     quiet = 0;
+    quiesce = 1'b1;
     while (quiet < 200) begin
       @(negedge clk);
       if (packets_left() == 0 && pins_held() == 0 && chains_open == 0 && idle &&
@@ -540,6 +665,8 @@
     cfg_hold_timeout = 32'd200;
     cfg_idle_timeout = 32'd100000;
     cfg_sweep_rate = 16'd0;
+    quiesce        = 1'b0;
+    held_contexts  = 1'b0;
 
     case (test_name)
       "random": begin
@@ -634,10 +761,27 @@
       end
       "sweep": begin
         setup_flows(40, 10);
+        held_contexts  = 1'b1;
         packets_total  = 600;
         cfg_sweep_rate = 16'd4;
         cfg_idle_timeout = 32'd6000;
         cfg_hold_timeout = 32'd300;
+      end
+      "hold_rate0", "hold_rate256": begin
+        setup_flows(16, 8);
+        held_contexts    = 1'b1;
+        packets_total    = 400;
+        cfg_hold_timeout = 32'd300;
+        cfg_sweep_rate   = (test_name == "hold_rate0") ? 16'd0 : 16'd256;
+        // SWEEP_RATE 0 stops aging, so no idle timeout may come at all
+        cfg_idle_timeout = (test_name == "hold_rate0") ? 32'd2000 : 32'd1000000;
+      end
+      "quiesce": begin
+        setup_flows(16, 8);
+        held_contexts    = 1'b1;
+        packets_total    = 400;
+        cfg_hold_timeout = 32'd300;
+        cfg_sweep_rate   = 16'd4;
       end
       default: begin
         $fatal(1, "FAIL: tb_el_fcache, unknown test %s", case_name);
@@ -708,6 +852,15 @@
         join
       end
       "line_rate": line_rate_run();
+      "hold_rate0", "hold_rate256": begin
+        random_traffic(packets_total);
+        wait_delivered();
+        hold_wait();
+        hold_check();
+        if (test_name == "hold_rate0" && idle_timers != 0)
+          fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
+      end
+      "quiesce": quiesce_run();
       "sweep": begin
         random_traffic(packets_total);
         wait_delivered();
@@ -770,6 +923,7 @@
         require("hold timeout", hold_timers);
         require("idle timeout", idle_timers);
       end
+      "hold_rate0", "hold_rate256", "quiesce": require("hold timeout", hold_timers);
       "random": begin
         require("eviction", evicts_counted);
         require("probe answered", probes_answered);

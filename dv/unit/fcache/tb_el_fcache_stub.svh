@@ -270,7 +270,7 @@
     tcp_ctx_mask  = 64'h0000_0000_0000_000F;
     tcp_ctx_data  = '0;
     tcp_ctx_data[31:0] = 32'(value);
-    if (test_name == "sweep") begin
+    if (held_contexts) begin
       // flow valid, odd flows hold a segment in direction 0, last seen now
       tcp_ctx_mask = 64'h0F05_000F_0000_000F;
       tcp_ctx_data[EL_CTX_LOWSEQ0_LSB+:32] = 32'(flow * 1000 + 7);
@@ -280,6 +280,10 @@
     end
     do @(negedge clk); while (!tcp_ctx_taken && !in_reset);
     tcp_ctx_valid = 1'b0;
+    if (held_contexts && flow % 2 == 1 && !in_reset && !hold_start_cycle.exists(flow)) begin
+      hold_start_cycle[flow] = cycle;
+      hold_start_now[flow]   = int'(now);
+    end
     if (!in_reset) tcp_accepted[flow] = value;
     flow_written(flow);
   endtask

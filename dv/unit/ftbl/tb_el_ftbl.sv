@@ -45,6 +45,7 @@ module tb_el_ftbl;
   logic [              1:0] cfg_untracked;
   logic [    EL_TIME_W-1:0] cfg_idle_timeout;
   logic [             15:0] cfg_sweep_rate;
+  logic                     quiesce;
   logic [    EL_TIME_W-1:0] now;
   logic                     init_start;
   logic                     init_done;
@@ -186,6 +187,7 @@ module tb_el_ftbl;
       .cfg_untracked   (cfg_untracked),
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),
+      .quiesce         (quiesce),
       .tick            (1'b0),
       .now             (now),
       .init_start      (init_start),
@@ -1979,6 +1981,78 @@ module tb_el_ftbl;
   endtask
 
   // ==========================================================================
+  // Quiesce of the sweep
+  // ==========================================================================
+  // The sweep runs over the first buckets and is quiesced before it reaches
+  // the idle flow's bucket. The step in flight must finish within
+  // QUIESCE_SETTLE cycles, after which the unit stays idle with no DRAM read
+  // and the cursor holds, although the flow has expired meanwhile. Once the
+  // quiesce clears, the sweep resumes at the bucket and entry where it
+  // stopped and ages the flow.
+  localparam int QUIESCE_SETTLE = 2000;
+  localparam int QUIESCE_HOLD = 20000;
+  localparam int QUIESCE_BUCKET = 12;
+
+  task automatic run_quiesce();
+    int flow = 0;
+    int settle = 0;
+    int quiet_reads = 0;
+    int steps = 0;
+    int busy = 0;
+    int resume_wait = 0;
+    logic [EL_BUCKET_W-1:0] stop_bucket;
+    logic [2:0] stop_from;
+    place_flow(flow, QUIESCE_BUCKET, QUIESCE_BUCKET + 1);
+    lookup_on(flow);
+    write_back(flow);
+    cfg_sweep_rate = 16'd4;
+    while (el_ftbl.u_sweep.sweep_bucket_q < 5) @(posedge clk);
+    @(negedge clk);
+    quiesce = 1'b1;
+
+    while ((el_ftbl.u_sweep.sweep_active_q || !idle) && settle < QUIESCE_SETTLE) begin
+      @(posedge clk);
+      settle++;
+    end
+    if (settle >= QUIESCE_SETTLE) fail("sweep step not finished after the quiesce");
+    stop_bucket = el_ftbl.u_sweep.sweep_bucket_q;
+    stop_from = el_ftbl.u_sweep.sweep_from_q;
+    now = now + 150;
+    for (int step = 0; step < QUIESCE_HOLD; step++) begin
+      @(posedge clk);
+      if (arvalid) quiet_reads++;
+      if (el_ftbl.u_sweep.sweep_alloc) steps++;
+      if (!idle) busy++;
+    end
+    if (quiet_reads != 0 || steps != 0 || busy != 0)
+      fail($sformatf("%0d sweep steps, %0d DRAM read cycles and %0d busy cycles while quiesced",
+                     steps, quiet_reads, busy));
+    if (count_aged_pulses != 0) fail("flow aged while quiesced");
+    if (el_ftbl.u_sweep.sweep_bucket_q != stop_bucket || el_ftbl.u_sweep.sweep_from_q != stop_from)
+      fail("sweep cursor moved while quiesced");
+
+    @(negedge clk);
+    quiesce = 1'b0;
+    while (!el_ftbl.u_sweep.sweep_alloc && resume_wait < QUIESCE_SETTLE) begin
+      @(posedge clk);
+      resume_wait++;
+    end
+    if (resume_wait >= QUIESCE_SETTLE) fail("sweep did not resume after the quiesce");
+    else if (el_ftbl.u_sweep.sweep_bucket != stop_bucket || el_ftbl.u_sweep.sweep_from != stop_from)
+      fail($sformatf("sweep resumed at bucket %0d entry %0d, stopped at bucket %0d entry %0d",
+                     el_ftbl.u_sweep.sweep_bucket, el_ftbl.u_sweep.sweep_from, stop_bucket, stop_from));
+    while (el_ftbl.u_sweep.sweep_bucket_q <= QUIESCE_BUCKET + 1) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
+    cfg_sweep_rate = 16'd0;
+    wait_cycles(50);
+    if (count_aged_pulses != 1) fail($sformatf("%0d flows aged after the quiesce, expected 1", count_aged_pulses));
+    $display("quiesce: step finished %0d cycles after the quiesce, resumed at bucket %0d after %0d cycles",
+             settle, stop_bucket, resume_wait);
+    table_valid[flow_slot[flow]] = 0;
+    check_memory();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -1986,6 +2060,7 @@ module tb_el_ftbl;
     cfg_untracked = 2'd0;
     cfg_idle_timeout = 32'd100;
     cfg_sweep_rate = 16'd0;
+    quiesce = 1'b0;
     now = 32'd0;
     init_start = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -2012,6 +2087,7 @@ module tb_el_ftbl;
       "insert_retry": run_insert_retry();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
+      "quiesce": run_quiesce();
       "refused": run_refused();
       "flood": run_flood();
       default: fail({"unknown test ", test_name});
