@@ -428,17 +428,40 @@ written into the fill RAM at that time.
 9. Resident sweep
 -----------------
 
-The sweep issues one step every SWEEP_RATE cycles (0 stops it) over the
-2,048 entries. A valid way that is not closing or deleting has its context
-read, and a hold timer per entry, kept in a RAM, records the direction and
-lowest held sequence with the time it was first seen. An IDLE_TMO
-pseudo-packet is emitted when ``now`` minus the last-seen field reaches
-IDLE_TIMEOUT. Otherwise a HOLD_TMO pseudo-packet, with the direction, the
-lowest held sequence and the held count in its aux field, is emitted when
-the same lowest held segment has been seen for HOLD_TIMEOUT ticks. The
-pseudo-packet enters the pipeline with the fingerprint of the swept way and
-is dropped if the way now holds another flow, joins the wait list of a
-parked or replaying way, or is delivered with a pin.
+9.1 Pace
+~~~~~~~~
+
+The sweep visits the 2,048 entries in turn, and its steps take the eighth
+issue priority (section 3.2). A step is offered 8 cycles after the previous
+one was taken (``EL_FC_HOLD_PACE`` of 6 wait cycles in
+``el_fcache_defs.vh``). A SWEEP_RATE of 1 to 5 shortens this to
+SWEEP_RATE + 2 cycles, and any other value, 0 included, leaves it at 8. A
+pass therefore takes 16,384 cycles when every step issues at once. A step
+waits to issue only while operations of higher priority take every cycle or
+the command queue is full because el_tcp holds deliveries back.
+
+9.2 Timers
+~~~~~~~~~~
+
+A valid way that is not closing or deleting has its context read, and a
+hold timer per entry, kept in a RAM, records the direction and lowest held
+sequence with the time it was first seen. While SWEEP_RATE is not 0, an
+IDLE_TMO pseudo-packet is emitted when ``now`` minus the last-seen field
+reaches IDLE_TIMEOUT. Otherwise a HOLD_TMO pseudo-packet, with the
+direction, the lowest held sequence and the held count in its aux field, is
+emitted when the same lowest held segment has been seen for HOLD_TIMEOUT
+ticks, and the timer restarts. The pseudo-packet enters the pipeline with
+the fingerprint of the swept way and is dropped if the way now holds
+another flow, joins the wait list of a parked or replaying way, or is
+delivered with a pin.
+
+A hold timer starts at the first visit after its segment became the lowest
+held one, so a HOLD_TMO is never early. It is emitted at most two passes and
+one tick after it falls due, one pass for the start and one for the visit
+that finds it due, which is 32,768 cycles and one tick when every step
+issues at once. Only flows on chip are watched. The timer of a flow evicted
+with held segments starts again when the flow returns, and el_ftbl's aging
+sweep loads such a flow once it is idle (el_ftbl unit document, section 5).
 
 The hold timer of an entry is read with its context, registered, compared,
 and written back from a register three cycles after its read, so that the
@@ -446,14 +469,24 @@ age compares do not drive the write data of the 16 macro rows. No read can
 meet that write, because every step reads the next of the 2,048 entries,
 and ``el_fcache_chk`` asserts it.
 
+9.3 Quiesce
+~~~~~~~~~~~
+
+While the ``quiesce`` input is high the sweep offers no new step. A step
+already offered still issues, and its read, compare and timer record
+complete. The cursor and the wait count are kept, and the sweep continues
+with the next entry when ``quiesce`` falls, so a timeout that fell due
+meanwhile is emitted at the first visit. ``el_top`` drives ``quiesce`` high
+while ingress is closed, that is before READY and while CTRL.QUIESCE is set.
+
 10. Counters, idle and reset
 ----------------------------
 
 ``cnt_inc[0]`` (CACHE_HIT) counts lookups that find their way,
 ``cnt_inc[1]`` (CACHE_MISS) all other lookups, and ``cnt_inc[2]``
 (CACHE_EVICT) installs that replace a valid way. ``idle`` is high when no
-operation, owner, victim entry, delete, command or table request is
-pending. After reset the tag set words and the hold timers are written to
+operation, owner, victim entry, delete, command, table request, sweep step
+or timer record is pending. After reset the tag set words and the hold timers are written to
 invalid in 512 and 2,048 cycles, and no port is accepted until the tags are
 done.
 
@@ -525,6 +558,14 @@ Test                Case
 ``miss_entries``    All miss entries busy: lookups stall (rule 11, run with 32
                     entries)
 ``sweep``           Hold and idle timeouts of resident flows
+``hold_rate0``      Hold timeouts of eight flows with SWEEP_RATE 0, each no
+                    earlier than HOLD_TIMEOUT and at most two passes, one tick
+                    and 200 cycles later (section 9.2), and no idle timeout
+``hold_rate256``    The same with SWEEP_RATE 256
+``quiesce``         Sweep quiesced after hold timeouts: the unit stays idle
+                    for 20,000 cycles with no step, sweep read or timer
+                    record, then resumes at the entry where it stopped and
+                    emits the timeouts that fell due
 ``refuse_list``     Four records of an unknown flow behind one lookup: an
                     untracked record then a SYN, a table-full SYN then an
                     untracked record and a SYN, and two table-full SYNs; each
@@ -583,16 +624,17 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       110
+Cycles a lookup waited at the port          227,437       1,090
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
-With 24 victim entries no lookup waits for a miss entry or for room in the
-command queue. A lookup that meets an operation of higher priority (a fill,
-an acknowledge, a replay or a pin) waits in the holding register, and the
-next lookup waits at the port only while one is held. Before the holding
-register was added, the same test counted 8,486 cycles of waiting at the
-port. The lookups leave at the rate they are offered in both designs. The
+With 24 victim entries no lookup waits for a miss entry, and lookups waited
+7 cycles in all for room in the command queue, which the sweep's reads
+share. A lookup that meets an operation of higher priority (a fill, an
+acknowledge, a replay, a pin or a sweep step) waits in the holding register,
+and the next lookup waits at the port only while one is held. Before the
+holding register was added, the same test counted 8,486 cycles of waiting at
+the port. The lookups leave at the rate they are offered in both designs. The
 4-entry figures were measured with the same test on the design before the
 victim buffer was enlarged and before the holding register was added, and
 that run fails the check.

@@ -75,6 +75,7 @@ Port                     Dir  Width         Meaning
 ``cfg_untracked``        in   2             POLICY.UNTRACKED
 ``cfg_idle_timeout``     in   32            IDLE_TIMEOUT in ticks
 ``cfg_sweep_rate``       in   16            cycles between sweep steps, 0 stops the sweep
+``quiesce``              in   1             no new sweep step (ingress closed)
 ``tick``                 in   1             unused, ages come from ``now``
 ``now``                  in   32            current time in ticks
 ``init_start``           in   1             pulse: clear the signature array
@@ -345,6 +346,15 @@ SWEEP_RATE of 0 stops the sweep, and an entry that was idle for more than
 256 epochs while it was stopped can look young and is then aged up to one
 timeout late.
 
+While ``quiesce`` is high the sweep allocates no step. The step in flight
+completes with its reads, probe, write or AGE_LOAD, and the bucket and
+resume entry are kept, so the sweep goes on from there when ``quiesce``
+falls. ``el_top`` drives it high while ingress is closed, before READY and
+while CTRL.QUIESCE is set, so ``idle`` stays high once the table has
+drained. The epochs keep counting meanwhile, and after a long quiesce the
+pass steps without waiting for SWEEP_RATE until it has caught up, as after a
+SWEEP_RATE of 0.
+
 6. Table clear
 --------------
 
@@ -514,6 +524,12 @@ Test                        Coverage
                             the idle flow is aged 101 to 165 epochs after its
                             write-back and its bucket is never unvisited for
                             more than 65 epochs
+``quiesce``                 sweep quiesced before the bucket of an idle flow:
+                            the step in flight finishes, then for 20,000
+                            cycles no step, no DRAM read and ``idle`` high
+                            while the flow expires, and after the quiesce the
+                            sweep resumes at its bucket and entry and ages the
+                            flow
 ==========================  ======================================================
 
 The kick-out engine was measured with ``make test-ftbl-kick-fill`` at
