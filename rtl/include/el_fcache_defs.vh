@@ -199,8 +199,8 @@ localparam integer EL_FCH_LOW_LSB = 2;
 localparam integer EL_FCH_SINCE_LSB = 34;
 localparam integer EL_FCH_W = 66;
 
-// Resident sweep: cycles a step waits while SWEEP_RATE is 0 or larger, so a
-// step every 8 cycles and a pass of 2,048 entries in 16,384
+// Resident sweep wait before a step while SWEEP_RATE is 0 or at least 6,
+// which gives a step every 8 cycles and a pass in 16,384
 localparam [15:0] EL_FC_HOLD_PACE = 16'd6;
 
 // Table response record (response queue)
