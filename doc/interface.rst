@@ -262,7 +262,11 @@ other than on the next initialization, which needs a block reset.
 
 Setting CTRL.QUIESCE stops ingress at the next frame boundary. Frames already
 accepted are processed and sent or dropped, and every DRAM transaction
-completes. STATUS.IDLE is then 1. Clearing CTRL.QUIESCE opens ingress again.
+completes. STATUS.IDLE is then 1. While CTRL.QUIESCE is set, the aging sweep
+and the hold timers start no new work, so STATUS.IDLE stays 1 once it is set,
+and held segments stay held. Clearing CTRL.QUIESCE opens ingress again, and
+the sweep and the timers resume where they stopped, so a hold timeout that
+fell due meanwhile is applied then.
 
 6. Rule generations
 -------------------
@@ -351,7 +355,10 @@ checksum of zero over IPv4 means no checksum. A checksum is good when the
 one's complement sum over the covered bytes, the checksum field included, is
 0xFFFF. Over IPv6 with a routing header that has segments left, the
 destination address of the key and of the transport pseudo-header is the
-final destination (RFC 8200, section 8.1). The payload of a tracked frame is
+final destination (RFC 8200, section 8.1). It is the first address of the
+last routing header with segments left above 0 (segment list [0] of type 4,
+the home address of type 2). A frame whose routing header of another type, or
+shorter than 24 bytes, has segments left above 0 is malformed. The payload of a tracked frame is
 given by the IP length fields, and for UDP by the UDP length, so Ethernet
 padding is not payload.
 
@@ -656,6 +663,13 @@ IDLE_TIMEOUT ticks is aged out: it is deleted from the table (FLOW_AGED)
 after its held segments are freed. A timeout and a frame of the same flow are
 applied in one order, and a timeout whose condition no longer holds when it
 is applied has no effect.
+
+Hold timeouts do not depend on SWEEP_RATE. For a flow that stays in the
+on-chip flow cache, the hold policy is applied no earlier than HOLD_TIMEOUT
+ticks after the segment became the lowest held one, and at most 32,768 clock
+cycles and one tick later unless egress backpressure holds the block. The
+hold timer of a flow that leaves the cache starts again when the flow
+returns.
 
 9. Scanning
 -----------

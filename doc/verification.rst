@@ -508,8 +508,10 @@ top-ipv6-route          IPv6 frames with a segment routing header (segments left
                         meet) or over the header's destination (DROP_CSUM);
                         known failure
 top-hold-sweep0         one held segment never filled, SWEEP_RATE 0, TICK_DIV
-                        4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within 4 timeouts and
-                        4,096 cycles of the held frame; known failure
+                        4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within the bound of
+                        specification section 8.7 plus 1,024 cycles from the
+                        held frame's last beat
+top-hold-sweep256       the same at SWEEP_RATE 256
 top-quiesce-sweep1      CTRL.QUIESCE with nothing in flight at SWEEP_RATE 1:
                         STATUS.IDLE set and read 1 in 300 reads in a row, then
                         ingress opened again; known failure
@@ -786,10 +788,6 @@ on all four attempts                            meet a waiting record and share 
                                                 record (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
-delay of a hold timeout after its HOLD_TIMEOUT  at most four timeouts and 4,096 cycles
-ticks have passed
-routing header of another type with segments    the IPv6 header's destination names the flow
-left                                            and the checksum
 =============================================== ===============================================
 
 7. Continuous integration

@@ -659,7 +659,7 @@ $(TB_BUILD)/dfa3mix.hex: dv/traces/gen_traces.py
 
 .PHONY: test-top-dfa3-roundrobin test-top-dfa3-mix test-top-sidelane-a test-top-sidelane-b \
         test-top-sidelane-c test-top-covered test-top-rstdata test-top-active-block \
-        test-top-ipv6-route test-top-hold-sweep0 test-top-quiesce-sweep1 \
+        test-top-ipv6-route test-top-hold-sweep0 test-top-hold-sweep256 test-top-quiesce-sweep1 \
         test-top-quiesce-sweep256 test-top-rulecount test-top-missrate test-top-blockwindow
 
 # 48 connections in three DFAs, 1,460-byte segments round robin as fast as s_axis takes them
@@ -701,6 +701,10 @@ test-top-hold-sweep0: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdone.
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/holdone.hex +sweep_rate=0 +tick_div=4 \
 	  +hold_timeout=100 +after0=hold-bound +compare=$(TB_HOLD_TIMEOUT)
 
+test-top-hold-sweep256: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdone.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/holdone.hex +sweep_rate=256 +tick_div=4 \
+	  +hold_timeout=100 +after0=hold-bound +compare=$(TB_HOLD_TIMEOUT)
+
 test-top-quiesce-sweep1: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/quiesce.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/quiesce.hex +sweep_rate=1 +after0=quiesce
 
@@ -721,7 +725,7 @@ test-top-blockwindow: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockwin
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/blockwindow.hex +line_rate +after0=wait20000
 
 TB_PORT_TESTS := top-dfa3-roundrobin top-dfa3-mix top-sidelane-a top-sidelane-b top-sidelane-c \
-                 top-covered top-rstdata top-active-block top-ipv6-route top-hold-sweep0 \
+                 top-covered top-rstdata top-active-block top-ipv6-route top-hold-sweep0 top-hold-sweep256 \
                  top-quiesce-sweep1 top-quiesce-sweep256 top-rulecount top-missrate \
                  top-blockwindow
 TESTS += $(TB_PORT_TESTS)

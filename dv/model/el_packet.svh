@@ -161,13 +161,17 @@ class el_packet;
           return;
         end
 
-        // In transit the final destination is the routing header's last address, the
-        // first entry of a segment list, and it names the flow and the checksum (RFC 8200,
-        // section 8.1).
-        if (header_kind == 43 && byte_at(header_start + 3) != 0 && header_length >= 24) begin
-          if (byte_at(header_start + 2) == 0 || byte_at(header_start + 2) == 2)
-            destination = address(header_start + header_length - 16, 16);
-          else if (byte_at(header_start + 2) == 4) destination = address(header_start + 8, 16);
+        // In transit the final destination is the first address of a type 2 or type 4
+        // routing header with segments left, and it names the flow and the checksum
+        // (RFC 8200, section 8.1). Other types, or a short header, with segments left
+        // make the frame malformed (specification, section 7.1).
+        if (header_kind == 43 && byte_at(header_start + 3) != 0) begin
+          if (header_length < 24 ||
+              (byte_at(header_start + 2) != 2 && byte_at(header_start + 2) != 4)) begin
+            kind = ERROR_MALFORMED;
+            return;
+          end
+          destination = address(header_start + 8, 16);
         end
       end
       if (next_header == 44) return;

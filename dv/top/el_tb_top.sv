@@ -742,8 +742,9 @@ module el_tb_top #(
     write_register(REG_RULE_STATUS, 32'h6);
   endtask
 
-  // The specification gives no bound on how late a hold timeout may be applied,
-  // so the test allows four timeouts and 4,096 cycles after the last held frame.
+  // A hold timeout comes at most 32,768 cycles and one tick after it falls due
+  // (specification, section 8.7). The bound counts from the held frame's last
+  // beat and allows 1,024 cycles more for the frame to reach the store.
   task automatic check_hold_bound();
     longint held_cycle = 0;
     longint bound;
@@ -757,7 +758,7 @@ module el_tb_top #(
     while (model.hold_timeout_all() > 0);
     target = model.counter[el_ref_model::HOLD_TIMEOUT];
     el_report::check(target > 0, "hold bound: the model holds nothing");
-    bound = 4 * longint'(hold_timeout) * longint'(tick_div) + 4096;
+    bound = longint'(hold_timeout + 1) * longint'(tick_div) + 32768 + 1024;
     do begin
       repeat (100) @(posedge clk);
       watchdog.kick();
