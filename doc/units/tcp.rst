@@ -551,7 +551,11 @@ DROPSEQ is set to ``N``, the first skipped byte. el_rsm re-injects all held
 segments. A re-injected segment that starts after ``N`` skips the gap to it.
 Both policies count HOLD_TIMEOUT and write a HOLD_TIMEOUT event with ``N`` as
 offset. An idle timeout or an aged-flow load ends the flow when
-``now - SEEN >= IDLE_TIMEOUT``. It sends AGE instead of CLOSE and writes no
+``now - SEEN >= IDLE_TIMEOUT``. Every packet record of a tracked flow sets
+SEEN to ``now``, whichever row of section 3 handles it: TCP, UDP, blocked,
+closing or diverted and replayed from the side lane. Re-injected, refused
+and compare-answer records leave SEEN alone, because the packet that they
+carry set it when it arrived. It sends AGE instead of CLOSE and writes no
 FLOW_END event, so that the table counts the flow as FLOW_AGED. Every timer
 record ends with UNPIN.
 
@@ -660,6 +664,9 @@ test-tcp-release     40 flows hold five to eight segments and their gaps are
 test-tcp-gen         an open flow with data is reopened by a SYN with a new ISN
                      after ``cur_gen`` moves to 1: the flow leaves generation 0
                      and counts in generation 1
+test-tcp-aging       a UDP flow, a blocked TCP flow and a blocked UDP flow with a
+                     frame every half idle timeout are not aged by an idle
+                     timeout, and all three are aged a whole timeout later
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

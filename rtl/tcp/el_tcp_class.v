@@ -409,6 +409,9 @@ module el_tcp_class (
         cnt[EL_TCP_CNT_DROP_BLOCKED] = 1'b1;
         set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv && !is_lost;
         dropseq_value = rec_ds;
+        if (is_pkt) begin
+          view_new[EL_TCPV_SEEN_LSB+:32] = now;
+        end
         if (is_origin) begin
           park_drain = 1'b1;
           park_touch = 1'b1;
@@ -440,6 +443,7 @@ module el_tcp_class (
           view_new[EL_TCPV_EPOCH_LSB+:8] = 8'd0;
           gen_inc = 1'b1;
         end
+        view_new[EL_TCPV_SEEN_LSB+:32] = now;
         pb_valid = 1'b1;
         if (plen == {EL_LEN_W{1'b0}}) begin
           pb_vd_valid = 1'b1;

@@ -1143,6 +1143,9 @@ module tb_el_tcp;
       return;
     end
 
+    // every frame of the flow refreshes its last-seen time
+    if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
+
     // a SYN that starts a new connection leaves the blocked one behind
     syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
         (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]) && !syn_stray;
@@ -1183,6 +1186,7 @@ module tb_el_tcp;
         m[flow].valid = 1;
         m[flow].udp = 1;
         m[flow].gen = int'(cur_gen);
+        m[flow].seen_time = now;
         gen_expected[cur_gen]++;
       end
       if (plen == 0) want_pb(flow, id, 1, 1, 0);
@@ -1241,7 +1245,6 @@ module tb_el_tcp;
     end
 
     // TCP segments
-    if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
     if (s.closing && !syn) begin
       want_pb(flow, id, 1, 1, (cfg_untracked == 2) ? 1 : 0);
       if (!model_lost) counts_expected[2]++;
@@ -2557,6 +2560,40 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Last-seen time of UDP and blocked flows
+  // ==========================================================================
+  // A UDP flow, a blocked TCP flow and a blocked UDP flow each get a frame
+  // every half idle timeout for one and a half timeouts. The idle timeout
+  // that follows finds each of them active, and one a whole timeout later
+  // ages all three.
+  task automatic run_aging();
+    handshake(1, 32'd100, 32'd200);
+    void'(send(1, 0, 101, 10, F_ACK));
+    void'(queue_udp(2, 0, 20));
+    wait_idle();
+    set_blocked(1);
+    set_blocked(2);
+    void'(queue_udp(0, 0, 20));
+    wait_idle();
+    for (int round = 0; round < 3; round++) begin
+      now = now + cfg_idle_timeout / 2;
+      void'(queue_udp(0, 1, 20));
+      void'(send(1, 0, 111 + 10 * round, 10, F_ACK));
+      void'(queue_udp(2, 1, 20));
+      wait_idle();
+    end
+    for (int f = 0; f < 3; f++) queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+    for (int f = 0; f < 3; f++)
+      expect_true(!ctx_closing(f), $sformatf("flow %0d with recent frames not aged", f));
+    now = now + cfg_idle_timeout + 1;
+    for (int f = 0; f < 3; f++) queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+    for (int f = 0; f < 3; f++)
+      expect_true(ctx_closing(f), $sformatf("flow %0d idle for the timeout aged", f));
+  endtask
+
+  // ==========================================================================
   // Final comparison
   // ==========================================================================
   function automatic void compare_lists(string what, int flow, string got[$], string want[$]);
@@ -2675,6 +2712,7 @@ module tb_el_tcp;
       "cmperr": run_cmperr();
       "reset": run_reset();
       "gen": run_gen();
+      "aging": run_aging();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
