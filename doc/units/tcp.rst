@@ -107,8 +107,9 @@ flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set; a SYN that s
 UDP                               whole payload scanned with restart, empty datagram forwarded
 compare answer                    section 5.2
 closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
-RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
-                                  ``s < N``: forward; else drop (OUT_OF_WINDOW)
+RST, ``s >= N`` or direction      ``s`` in ``[N, N+W]`` or direction unseen: close, after
+unseen                            scanning the payload of one at ``s = N``, else forward;
+                                  beyond ``N+W``: drop (OUT_OF_WINDOW)
 SYN-ACK with a new ISN, other     forward when it has no payload or FIN, else drop
 direction seen, flow not closing  (OUT_OF_WINDOW); nothing else changes
 new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
@@ -143,6 +144,15 @@ sequence number and is held like any other (section 5.1). Its re-injected
 record is in order when ``N`` reaches ``s``, sets ``N = s + 1`` and the FIN
 bit, and closes the flow when the other direction has its FIN. A hold
 timeout under the skip policy re-injects it in the same way, past the gap.
+
+A RST carries data like any other segment. One at ``N`` has its payload
+scanned as an in-order range and waits for the verdict of the rules, and
+the flow is closed in the same record, as a FIN that closes it is. A RST
+before ``N`` of a known direction changes no state of its own and takes the
+rows below it, so it is forwarded as a pure ACK, counted as a
+retransmission or scanned from ``N`` as a partial segment, and it does not
+end the flow. A RST ahead of ``N`` inside the window has no in-order byte,
+so it ends the flow and is forwarded unscanned.
 
 Closing a flow sets CLOSING, sends CLOSE to el_fcache, frees the held
 segments of each direction that holds some, writes a FLOW_END event and
@@ -667,6 +677,10 @@ test-tcp-gen         an open flow with data is reopened by a SYN with a new ISN
 test-tcp-aging       a UDP flow, a blocked TCP flow and a blocked UDP flow with a
                      frame every half idle timeout are not aged by an idle
                      timeout, and all three are aged a whole timeout later
+test-tcp-rstdata     RST payload at ``N`` scanned before the flow ends, a partial
+                     RST before ``N`` scanned from ``N`` and a full one counted
+                     RETRANS without an end, RST ahead of ``N`` in and beyond
+                     the window
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

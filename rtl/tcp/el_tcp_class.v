@@ -167,6 +167,7 @@ module el_tcp_class (
   wire start_after = !rel_start[31] && (rel_start != 32'd0);
   wire start_in_window = start_after && (rel_start <= cfg_hold_window);
   wire rst_in_window = !rel_start[31] && (rel_start <= cfg_hold_window);
+  wire rst_unseen = !dir_seen || !flow_valid || (rec_status == EL_LKS_NEW);
   wire end_after = !rel_end[31] && (rel_end != 32'd0);
   wire end_past_low = !rel_low[31] && (rel_low != 32'd0);
   wire end_at_low = (rel_low == 32'd0);
@@ -523,16 +524,25 @@ module el_tcp_class (
           pb_vd_valid = 1'b1;
           pb_verdict = (cfg_untracked == 2'd2) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
           cnt[EL_TCP_CNT_UNTRACKED] = 1'b1;
-        end else if (rst && !syn) begin
-          // reset
-          pb_vd_valid = 1'b1;
-          if (!dir_seen || !flow_valid || (rec_status == EL_LKS_NEW) || rst_in_window) begin
+        end else if (rst && !syn && (rst_unseen || !rel_start[31])) begin
+          // Reset at or ahead of N. One before N of a known direction falls
+          // through to the rows below, so its bytes are tracked like data.
+          if (rst_unseen || rst_in_window) begin
             close_flow = flow_valid && (rec_status != EL_LKS_NEW);
             flag_new[EL_CTXF_RST] = 1'b1;
             op0_valid = close_flow;
             op0 = EL_FCOP_CLOSE;
-          end else if (!rel_start[31]) begin
-            pb_verdict   = EL_VERDICT_DROP;
+            if (!rst_unseen && (rel_start == 32'd0) && (rec_dend != next_seq)) begin
+              // payload at N: scanned and given the verdict of the rules first
+              r0_valid = 1'b1;
+              dir_new[EL_TCPV_NEXT_LSB+:32] = rec_fe;
+              flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+            end else begin
+              pb_vd_valid = 1'b1;
+            end
+          end else begin
+            pb_vd_valid = 1'b1;
+            pb_verdict = EL_VERDICT_DROP;
             cnt[EL_TCP_CNT_OOW] = 1'b1;
           end
         end else if (syn && is_pkt && syn_new_isn && syn_stray && flow_valid &&

@@ -1250,14 +1250,24 @@ module tb_el_tcp;
       if (!model_lost) counts_expected[2]++;
       return;
     end
-    if (rst && !syn) begin
+    // A RST at or ahead of N ends the flow after its in-order bytes are
+    // scanned; one before N of a known direction is tracked like data.
+    if (rst && !syn && (!s.seen[dir] || !s.valid || status == EL_LKS_NEW ||
+                        !after(s.next[dir], seq))) begin
       logic [31:0] rel;
+      bit unseen;
       rel = seq - s.next[dir];
-      if (!s.seen[dir] || !s.valid || status == EL_LKS_NEW || (!rel[31] && rel <= WINDOW)) begin
-        want_pb(flow, id, 1, 1, 0);
+      unseen = !s.seen[dir] || !s.valid || status == EL_LKS_NEW;
+      if (unseen || rel <= WINDOW) begin
+        if (!unseen && rel == 0 && plen != 0) begin
+          want_pb(flow, id, 1, 0, 0);
+          want_range(flow, id, s.next[dir], dend, s.restart[dir], 1);
+          m[flow].restart[dir] = 0;
+          m[flow].next[dir] = fe;
+        end else begin
+          want_pb(flow, id, 1, 1, 0);
+        end
         if (s.valid && status != EL_LKS_NEW) model_close(flow, dir);
-      end else if (rel[31]) begin
-        want_pb(flow, id, 1, 1, 0);
       end else begin
         want_pb(flow, id, 1, 1, 1);
         counts_expected[1]++;
@@ -2594,6 +2604,37 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Payload of a RST
+  // ==========================================================================
+  task automatic run_rstdata();
+    // at N: scanned with the verdict of the rules, then the flow ends
+    handshake(0, 32'd1000, 32'd5000);
+    void'(send(0, 0, 1001, 100, F_ACK));
+    void'(send(0, 0, 1101, 20, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(0) && scan_next[0][0] == 32'd1121, "RST payload at N scanned");
+
+    // before N: a partial one is scanned from N and a full one is a
+    // retransmission, and neither ends the flow
+    handshake(1, 32'd1000, 32'd5000);
+    void'(send(1, 0, 1001, 100, F_ACK));
+    void'(send(1, 0, 1091, 30, F_RST));
+    void'(send(1, 0, 1001, 50, F_RST));
+    wait_idle();
+    expect_true(!ctx_closing(1) && scan_next[1][0] == 32'd1121, "partial RST payload scanned");
+    void'(send(1, 1, 5001, 10, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(1) && scan_next[1][1] == 32'd5011, "RST payload of direction 1");
+
+    // ahead of N inside the window ends the flow, beyond it is dropped
+    handshake(2, 32'd1000, 32'd5000);
+    void'(send(2, 0, 1001 + 2 * WINDOW, 20, F_RST));
+    void'(send(2, 0, 1051, 20, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(2), "RST ahead of N ends the flow");
+  endtask
+
+  // ==========================================================================
   // Final comparison
   // ==========================================================================
   function automatic void compare_lists(string what, int flow, string got[$], string want[$]);
@@ -2713,6 +2754,7 @@ module tb_el_tcp;
       "reset": run_reset();
       "gen": run_gen();
       "aging": run_aging();
+      "rstdata": run_rstdata();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
