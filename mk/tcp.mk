@@ -42,6 +42,7 @@ $(eval $(call tcp_test,release,41))
 $(eval $(call tcp_test,gen,59))
 $(eval $(call tcp_test,aging,61))
 $(eval $(call tcp_test,rstdata,67))
+$(eval $(call tcp_test,covered,71))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

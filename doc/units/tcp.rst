@@ -347,6 +347,13 @@ EVASION_FWD, the answer is scanned from ``N`` to ``L`` (not last), enqueued,
 and a plain RELEASE from ``L`` follows. Its tail, ``[N', e)`` where ``N'`` is
 ``N`` after the last re-injected segment, is emitted as the second range of
 the same frame with ``last`` when the last re-injected segment is processed.
+The paced release re-injects one held segment at a time, so the tail waits
+while the summary of a last record still shows a held segment that starts
+before the tail's end (``L' < e``). When ``L'`` lies beyond ``N'``, the
+bytes ``[N', L')`` of the compared frame fill the gap as a range without
+``last`` and ``N`` moves to ``L'``. In both cases a RELEASE from ``L'``
+follows and the park keeps the tail. A VOID record treats the tail in the
+same way.
 With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
 ``N`` and the park ends with the held segments untouched. The same happens
 under EVASION_FWD when the answer also carries aux bit 36 (FIN_CONFLICT),
@@ -368,7 +375,9 @@ a plain RELEASE follows when ``e`` equals ``L``.
 For the case of ``N = 100``, ``[200,300)`` held and ``[100,400)`` arriving,
 the scanned stream is ``[100,200)`` from the new frame, ``[200,300)`` from
 the held frame, then ``[300,400)`` from the new frame, so every byte is
-scanned once, in order, from its first copy.
+scanned once, in order, from its first copy. With ``[350,400)`` also held,
+``[300,350)`` comes from the new frame, ``[350,400)`` from the held one,
+and the new frame ends with an empty range.
 
 5.3 Refused holds
 ~~~~~~~~~~~~~~~~~
@@ -681,6 +690,10 @@ test-tcp-rstdata     RST payload at ``N`` scanned before the flow ends, a partia
                      RST before ``N`` scanned from ``N`` and a full one counted
                      RETRANS without an end, RST ahead of ``N`` in and beyond
                      the window
+test-tcp-covered     compared segments that cover two to four held segments whole
+                     or in part, with and without gaps between them: every held
+                     segment re-injected, scanned and sent, the gaps scanned
+                     from the new frame
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

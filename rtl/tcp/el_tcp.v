@@ -216,6 +216,7 @@ module el_tcp (
   reg dp_r1_valid;
   reg [31:0] dp_r1_start;
   reg [EL_LEN_W-1:0] dp_r1_end;
+  reg dp_r1_last;
   reg [EL_PKT_ID_W-1:0] dp_r1_pkt;
   reg [EL_OFF_W-1:0] dp_r1_poff;
   reg [EL_OFF_W-1:0] dp_r1_ds;
@@ -545,6 +546,7 @@ module el_tcp (
   wire                    class_r1_valid;
   wire [            31:0] class_r1_start;
   wire [    EL_LEN_W-1:0] class_r1_end;
+  wire                    class_r1_last;
   wire                    class_c0_valid;
   wire [   EL_RSOP_W-1:0] class_c0_op;
   wire [            31:0] class_c0_seq;
@@ -557,6 +559,7 @@ module el_tcp (
   wire [   EL_FCOP_W-1:0] class_op1;
   wire                    class_park_alloc;
   wire                    class_park_tail_set;
+  wire                    class_park_tail_keep;
   wire                    class_park_drain;
   wire                    class_ev_valid;
   wire [             7:0] class_ev_type;
@@ -607,6 +610,7 @@ module el_tcp (
       .r1_valid           (class_r1_valid),
       .r1_start           (class_r1_start),
       .r1_end             (class_r1_end),
+      .r1_last            (class_r1_last),
       .c0_valid           (class_c0_valid),
       .c0_op              (class_c0_op),
       .c0_seq             (class_c0_seq),
@@ -619,6 +623,7 @@ module el_tcp (
       .op1                (class_op1),
       .park_alloc         (class_park_alloc),
       .park_tail_set      (class_park_tail_set),
+      .park_tail_keep     (class_park_tail_keep),
       .park_drain         (class_park_drain),
       .ev_valid           (class_ev_valid),
       .ev_type            (class_ev_type),
@@ -669,7 +674,7 @@ module el_tcp (
       dp_park_alloc    <= class_park_alloc;
       dp_park_tail_set <= class_park_tail_set;
       dp_park_drain    <= class_park_drain;
-      dp_last          <= cl_last;
+      dp_last          <= cl_last && !class_park_tail_keep;
       dp_pb_valid      <= class_pb_valid;
       dp_pb_tracked    <= class_pb_tracked;
       dp_pb_vd_valid   <= class_pb_vd_valid;
@@ -684,6 +689,7 @@ module el_tcp (
       dp_r1_valid      <= class_r1_valid;
       dp_r1_start      <= class_r1_start;
       dp_r1_end        <= class_r1_end;
+      dp_r1_last       <= class_r1_last;
       dp_r1_pkt        <= park_tail_pkt;
       dp_r1_poff       <= park_tail_poff;
       dp_r1_ds         <= park_tail_ds;
@@ -803,6 +809,7 @@ module el_tcp (
       .r1_valid       (dp_r1_valid),
       .r1_start       (dp_r1_start),
       .r1_end         (dp_r1_end),
+      .r1_last        (dp_r1_last),
       .r1_pkt         (dp_r1_pkt),
       .r1_poff        (dp_r1_poff),
       .r1_ds          (dp_r1_ds),

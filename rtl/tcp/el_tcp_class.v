@@ -52,6 +52,7 @@ module el_tcp_class (
     output reg                    r1_valid,
     output reg [            31:0] r1_start,
     output reg [    EL_LEN_W-1:0] r1_end,
+    output reg                    r1_last,
     output reg                    c0_valid,
     output reg [   EL_RSOP_W-1:0] c0_op,
     output reg [            31:0] c0_seq,
@@ -64,6 +65,7 @@ module el_tcp_class (
     output reg [   EL_FCOP_W-1:0] op1,
     output reg                    park_alloc,
     output reg                    park_tail_set,
+    output reg                    park_tail_keep,
     output reg                    park_drain,
     output reg                    ev_valid,
     output reg [             7:0] ev_type,
@@ -164,6 +166,14 @@ module el_tcp_class (
   wire [31:0] again_tail = park_tail_fe - aux_low;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A held segment that starts before the end of a compared segment's tail
+  // is released first. The tail then fills the gap up to that segment, if
+  // there is one, and the rest of it waits for the next release end.
+  wire tail_wait = park_tail_valid && (aux_count != 4'd0) && !again_tail[31] &&
+      (again_tail != 32'd0);
+  wire gap_after_next = again_next[31];
+  wire gap_after_end = again_end[31];
+
   wire start_after = !rel_start[31] && (rel_start != 32'd0);
   wire start_in_window = start_after && (rel_start <= cfg_hold_window);
   wire rst_in_window = !rel_start[31] && (rel_start <= cfg_hold_window);
@@ -226,6 +236,7 @@ module el_tcp_class (
     r1_valid        = 1'b0;
     r1_start        = next_seq;
     r1_end          = park_tail_dend[EL_LEN_W-1:0];
+    r1_last         = 1'b1;
     c0_valid        = 1'b0;
     c0_op           = EL_RSOP_HOLD;
     c0_seq          = seq;
@@ -238,6 +249,7 @@ module el_tcp_class (
     op1             = EL_FCOP_UNPIN;
     park_alloc      = 1'b0;
     park_tail_set   = 1'b0;
+    park_tail_keep  = 1'b0;
     park_drain      = 1'b0;
     ev_valid        = 1'b0;
     ev_type         = EL_EVT_FLOW_END;
@@ -384,7 +396,18 @@ module el_tcp_class (
         count_new = aux_count;
         dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
         again_rel = again_next;
-        if (park_tail_valid) begin
+        if (tail_wait && !blocked) begin
+          park_tail_keep = 1'b1;
+          again_rel = 32'd0;
+          if (gap_after_next) begin
+            r1_valid = 1'b1;
+            r1_start = next_seq;
+            r1_end = aux_low[EL_LEN_W-1:0];
+            r1_last = 1'b0;
+            dir_new[EL_TCPV_NEXT_LSB+:32] = aux_low;
+            flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+          end
+        end else if (park_tail_valid) begin
           r1_valid = 1'b1;
           r1_start = park_tail_dend;
           if (!blocked && !tail_vs_next[31] && (tail_vs_next != 32'd0)) begin
@@ -704,7 +727,18 @@ module el_tcp_class (
           count_new = aux_count;
           dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
           next_after = advance ? rec_fe : next_seq;
-          if (park_tail_valid) begin
+          if (tail_wait) begin
+            park_tail_keep = 1'b1;
+            again_rel = 32'd0;
+            if (advance ? gap_after_end : gap_after_next) begin
+              r1_valid = 1'b1;
+              r1_start = next_after;
+              r1_end = aux_low[EL_LEN_W-1:0];
+              r1_last = 1'b0;
+              dir_new[EL_TCPV_NEXT_LSB+:32] = aux_low;
+              flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+            end
+          end else if (park_tail_valid) begin
             r1_valid = 1'b1;
             r1_start = next_after;
             if (advance ? (!tail_vs_end[31] && tail_vs_end != 32'd0) :

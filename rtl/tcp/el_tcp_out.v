@@ -31,6 +31,7 @@ module el_tcp_out (
     input  wire                    r1_valid,
     input  wire [            31:0] r1_start,
     input  wire [    EL_LEN_W-1:0] r1_end,
+    input  wire                    r1_last,
     input  wire [ EL_PKT_ID_W-1:0] r1_pkt,
     input  wire [    EL_OFF_W-1:0] r1_poff,
     input  wire [    EL_OFF_W-1:0] r1_ds,
@@ -153,7 +154,7 @@ module el_tcp_out (
     range1[EL_RNG_SOFF_LSB+:32] = r1_offset;
     range1[EL_RNG_SEQ_LSB+:32] = r1_start;
     range1[EL_RNG_RESTART_LSB] = 1'b0;
-    range1[EL_RNG_LAST_LSB] = 1'b1;
+    range1[EL_RNG_LAST_LSB] = r1_last;
     range1[EL_RNG_START_LSB] = 1'b0;
   end
 

@@ -1427,16 +1427,25 @@ module tb_el_tcp;
       f_ds = f.seq + 32'(f.flags[EL_TCPF_SYN]);
       f_dend = f_ds + 32'(f.plen);
       f_fe = f_dend + 32'(f.flags[EL_TCPF_FIN]);
-      if (after(f_fe, next_after)) begin
+      if (aux_count != 0 && after(f_fe, aux_low)) begin
+        // A held segment starts before the tail's end, so the tail fills
+        // the gap up to it, if any, and the rest waits for the next release.
+        if (after(aux_low, next_after)) begin
+          want_range(flow, m[flow].tail_pkt, next_after, aux_low, 0, 0);
+          next_after = aux_low;
+          m[flow].next[dir] = aux_low;
+        end
+      end else if (after(f_fe, next_after)) begin
         want_range(flow, m[flow].tail_pkt, next_after,
                    after(f_dend, next_after) ? f_dend : next_after, 0, 1);
         next_after = f_fe;
         fin_any = fin_any || f.flags[EL_TCPF_FIN];
         m[flow].next[dir] = f_fe;
+        m[flow].tail = 0;
       end else begin
         want_range(flow, m[flow].tail_pkt, f_dend, f_dend, 0, 1);
+        m[flow].tail = 0;
       end
-      m[flow].tail = 0;
     end
     if (fin_any) begin
       m[flow].fin[dir] = 1;
@@ -2635,6 +2644,38 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Held segments covered by a compared segment
+  // ==========================================================================
+  // N is at 100 and each flow holds segments that an in-order segment with
+  // the same bytes covers: two adjacent ones, two with a gap that only the
+  // new segment fills, four with the last running past its end, and three
+  // with gaps that end before the new segment does.
+  task automatic run_covered();
+    for (int f = 0; f < 4; f++) handshake(f, 32'd99, 32'd0);
+    void'(send(0, 0, 200, 100, F_ACK));
+    void'(send(0, 0, 300, 100, F_ACK));
+    void'(send(0, 0, 100, 300, F_ACK));
+    void'(send(1, 0, 200, 100, F_ACK));
+    void'(send(1, 0, 350, 50, F_ACK));
+    void'(send(1, 0, 100, 300, F_ACK));
+    void'(send(2, 0, 200, 100, F_ACK));
+    void'(send(2, 0, 300, 100, F_ACK));
+    void'(send(2, 0, 400, 100, F_ACK));
+    void'(send(2, 0, 500, 50, F_ACK));
+    void'(send(2, 0, 100, 420, F_ACK));
+    void'(send(3, 0, 150, 100, F_ACK));
+    void'(send(3, 0, 300, 50, F_ACK));
+    void'(send(3, 0, 400, 50, F_ACK));
+    void'(send(3, 0, 100, 500, F_ACK));
+    wait_idle();
+    expect_true(scan_next[0][0] == 32'd400, "two adjacent held segments scanned");
+    expect_true(scan_next[1][0] == 32'd400, "gap between held segments scanned");
+    expect_true(scan_next[2][0] == 32'd550, "four held segments scanned");
+    expect_true(scan_next[3][0] == 32'd600, "held segments inside the new one scanned");
+    for (int f = 0; f < 4; f++) expect_true(ctx_held(f, 0) == 0, $sformatf("flow %0d holds none", f));
+  endtask
+
+  // ==========================================================================
   // Final comparison
   // ==========================================================================
   function automatic void compare_lists(string what, int flow, string got[$], string want[$]);
@@ -2755,6 +2796,7 @@ module tb_el_tcp;
       "gen": run_gen();
       "aging": run_aging();
       "rstdata": run_rstdata();
+      "covered": run_covered();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
