@@ -350,9 +350,12 @@ failing.
        on SCAN_BYTES after it, by 960 (60 new bytes of each of the eight
        partial retransmissions, for two DFAs), and is listed as a known
        failure. Closing it needs flow tracking to hold the partial
-       retransmission until the verdicts ahead of it are known.
+       retransmission until the verdicts ahead of it are known. el_tcp
+       cannot see when that is: it needs a report of finished verdicts per
+       flow direction from el_act or el_pbuf, and a wait of the flow in the
+       park table that such a report ends, which changes the architecture.
    * - Retransmission drop state in el_pbuf
-     - The retransmission table (2,048 x 5) and the drop bits (2,048 x 2)
+     - The retransmission table (2,048 x 6) and the drop bits (2,048 x 2)
        of el_pbuf's release dispatch are 1R1W RAMs that map to 16
        register-file macros each at the default sizes, because the
        register-file macro is 128 words deep. Packing them into the packet

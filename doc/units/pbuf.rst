@@ -51,7 +51,7 @@ flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1
 kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
 packet state       2048 x 17     flow, verdict, verdict known, tracked, head, flow end, 1R1W
-retransmissions    2048 x 5      retransmission kind, direction, scanned, flow end by
+retransmissions    2048 x 6      retransmission or drop code, direction, scanned, flow end by
                                  packet id, 1R1W
 drop bits          2048 x 2      scanned frame dropped, per direction by flow handle, 1R1W
 ================== ============= ======================================================
@@ -188,8 +188,10 @@ by packet id, written at the enqueue. At each tracked release the rules below
 apply in order.
 
 #. A forwarded frame with a retransmission mark whose direction's drop bit
-   is set is dropped. A partial one is counted RETRANS here, because el_tcp
-   counted only the full ones.
+   is set is dropped. A partial one is counted RETRANS here only when it is
+   dropped.
+#. A frame with a drop code of el_tcp is dropped and counted as the code
+   says, and a forwarded full retransmission is counted RETRANS (section 3.3).
 #. ``tcp_end`` clears both bits, since the connection ends or a new one
    starts.
 #. A frame with a verdict from el_act that is not forward sets the bit of
@@ -213,6 +215,31 @@ register-file macros, a cost listed in the known issues.
 ``make test-top-retxdrop`` sends, on four flows, a rule drop in each
 direction with a full retransmission right behind it. Before this change
 all eight retransmissions were forwarded.
+
+3.3 Drops of flow tracking behind a block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+el_tcp decides some drops itself, before the block verdict of a frame ahead
+can be known. Such a frame must count DROP_BLOCKED when a block went ahead
+of it, and its own drop counter otherwise. el_tcp therefore enqueues it with
+a forward verdict and a code on ``tcp_retx``, and the release decides. Behind
+a block the head release drops the frame and counts DROP_BLOCKED as for any
+forward verdict. Otherwise the dispatch stage applies the code, as listed in
+the following table.
+
+=============  =====  ============================================  ========================
+Code           Value  Frame                                         Outcome
+=============  =====  ============================================  ========================
+EL_RETX_FULL   1      full retransmission, no drop mark in view     forwarded or dropped by
+                                                                    the drop bit, RETRANS
+EL_RETX_OOW    3      out of window, RST beyond ``N + W``, stray    dropped, OUT_OF_WINDOW
+                      SYN-ACK with payload
+EL_RETX_COUNT  4      full retransmission before the drop mark      forwarded, RETRANS
+EL_RETX_DROP   5      retransmission of dropped bytes               dropped, RETRANS
+=============  =====  ============================================  ========================
+
+OUT_OF_WINDOW is bit 3 of ``cnt_inc`` and RETRANS bit 2, so el_tcp counts
+neither for tracked frames.
 
 4. Egress and drops
 -------------------
@@ -313,7 +340,12 @@ leaves, that every read returns the right bytes and next cells, that each
 tracked packet is unpinned once, the counters, and that all 2,048 cells are
 free and the unit idle at the end. A block verdict pauses new enqueues of
 its flow until the queue drains, so that the blocked outcome is exact. One
-tracked enqueue in 20 ends its flow (one in 10 in ``test-pbuf-block``). The bound checker keeps a copy of the
+tracked enqueue in 20 ends its flow (one in 10 in ``test-pbuf-block``).
+Half the drops that el_tcp enqueues with their verdict carry the
+out-of-window code instead, and the reference counts each as DROP_BLOCKED
+or OUT_OF_WINDOW by its flow's blocked bit at the unpin.
+``test-pbuf-block`` and ``test-pbuf-late`` fail unless such a drop meets a
+block. The bound checker keeps a copy of the
 link table and checks that the next cell remembered by each read port
 always equals it. The tests are listed in the following table.
 
@@ -338,7 +370,8 @@ test-pbuf-late         1,500 frames on one flow in rounds of five: a block, a
                        forward verdict from el_act, both held back from the
                        block verdict until the block frame has left the
                        queue, a frame that ends the flow in every other
-                       round, and one after it
+                       round and an out-of-window drop of el_tcp in the
+                       others, and one after it
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

@@ -75,8 +75,9 @@ cfg_idle_timeout     in    IDLE_TIMEOUT register, for the idle re-check
 cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
 gen_queued[1:0]      out   a range of the slot is queued in el_tcp_out
-cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW, UNTRACKED, HOLD_TIMEOUT,
-                           EVASION, DROP_BLOCKED, DROP_TABLE_FULL (pulses)
+cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW (both unused, section 3),
+                           UNTRACKED, HOLD_TIMEOUT, EVASION, DROP_BLOCKED,
+                           DROP_TABLE_FULL (pulses)
 idle                 out   no record in the pipeline, queues, park table or lane
 ==================== ===== ==================================================
 
@@ -132,6 +133,14 @@ scanned frame of its direction was dropped ahead of it (el_pbuf, section
 3.2). ``pbuf_dir`` gives every frame's direction. The two fields travel in a
 queue of their own in el_tcp, pushed and popped with the packet-buffer
 queue.
+
+A block verdict of a frame ahead can also be on its way, and a frame behind
+it must count DROP_BLOCKED and no other drop counter. The rows of the table
+above that drop a tracked frame as OUT_OF_WINDOW or RETRANS, or count a
+forwarded one RETRANS, therefore give a forward verdict and a code in
+``pbuf_retx`` (EL_RETX_OOW, EL_RETX_DROP, EL_RETX_COUNT or EL_RETX_FULL),
+and el_pbuf applies it and counts (el_pbuf, section 3.3). el_tcp pulses
+neither counter on ``cnt_inc``.
 
 A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
 when the table lookup met a DRAM error and 0 for a refusal. The error is

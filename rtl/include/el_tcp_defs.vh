@@ -105,8 +105,8 @@ localparam integer EL_TCP_FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 *
 // ============================================================================
 // Counter strobes (cnt_inc bits)
 // ============================================================================
-localparam integer EL_TCP_CNT_RETRANS = 0;
-localparam integer EL_TCP_CNT_OOW = 1;
+// Bits 0 (RETRANS) and 1 (OUT_OF_WINDOW) stay 0, because el_pbuf counts the
+// frames that flow tracking hands it with a code in pbuf_retx.
 localparam integer EL_TCP_CNT_UNTRACKED = 2;
 localparam integer EL_TCP_CNT_HOLD_TIMEOUT = 3;
 localparam integer EL_TCP_CNT_EVASION = 4;

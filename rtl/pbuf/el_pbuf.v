@@ -98,7 +98,7 @@ module el_pbuf (
     output wire [    EL_TUSER_W-1:0] m_axis_tuser,
 
     // counters and status
-    output wire [         2:0] cnt_inc,
+    output wire [         3:0] cnt_inc,
     output wire [EL_LEN_W-1:0] cnt_bytes,
     output wire                idle
 );
@@ -402,6 +402,7 @@ module el_pbuf (
   wire [EL_PBUF_DJ_W-1:0] walk_job;
   wire                    drop_blocked;
   wire                    drop_retrans;
+  wire                    drop_window;
   wire                    dispatch_busy;
 
   el_pbuf_rel u_rel (
@@ -462,6 +463,7 @@ module el_pbuf (
       .unpin_flow   (fc_unpin_flow),
       .drop_blocked (drop_blocked),
       .drop_retrans (drop_retrans),
+      .drop_window  (drop_window),
       .busy         (dispatch_busy)
   );
 
@@ -560,7 +562,7 @@ module el_pbuf (
   // ==========================================================================
   // Counters and idle
   // ==========================================================================
-  assign cnt_inc = {drop_retrans, drop_blocked, tx_frame};
+  assign cnt_inc = {drop_window, drop_retrans, drop_blocked, tx_frame};
   assign cnt_bytes = tx_bytes;
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&

@@ -37,6 +37,7 @@ module el_pbuf_dispatch (
     output wire [   EL_FLOW_W-1:0] unpin_flow,
     output wire                    drop_blocked,
     output wire                    drop_retrans,
+    output wire                    drop_window,
     output wire                    busy
 );
 
@@ -170,8 +171,19 @@ module el_pbuf_dispatch (
   wire disp_dir_s1 = disp_entry_s1[EL_PBUF_RX_DIR];
   wire [EL_RETX_W-1:0] disp_retx_s1 = disp_entry_s1[EL_PBUF_RX_RETX_LSB+:EL_RETX_W];
   wire disp_dir_dropped_s1 = disp_dir_s1 ? disp_drops_s1[1] : disp_drops_s1[0];
-  wire disp_retx_drop_s1 = disp_tracked_s1 && disp_rel_s1[EL_PBUF_RL_FWD] &&
-      (disp_retx_s1 != EL_RETX_NONE) && disp_dir_dropped_s1;
+  wire disp_marked_s1 = (disp_retx_s1 == EL_RETX_FULL) || (disp_retx_s1 == EL_RETX_PARTIAL);
+  wire disp_settle_s1 = disp_tracked_s1 && disp_rel_s1[EL_PBUF_RL_FWD];
+  wire disp_retx_drop_s1 = disp_settle_s1 && disp_marked_s1 && disp_dir_dropped_s1;
+
+  // Drops of flow tracking behind a possible block
+  // el_tcp gives these frames a forward verdict and its drop in the code, so
+  // el_pbuf_rel turns them into DROP_BLOCKED when a block went ahead, and
+  // only the others are dropped and counted here.
+  wire disp_code_drop_s1 = disp_settle_s1 &&
+      ((disp_retx_s1 == EL_RETX_OOW) || (disp_retx_s1 == EL_RETX_DROP));
+  wire disp_code_retrans_s1 = disp_settle_s1 &&
+      ((disp_retx_s1 == EL_RETX_FULL) || (disp_retx_s1 == EL_RETX_COUNT) ||
+      (disp_retx_s1 == EL_RETX_DROP));
 
   // A drop verdict from el_act marks the direction. A frame that ends the
   // flow or starts a new connection clears both marks first, and its own
@@ -225,7 +237,7 @@ module el_pbuf_dispatch (
     disp_info_s1[EL_PBUF_FI_LEN_LSB+:EL_LEN_W],
     disp_rel_s1[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]
   };
-  wire disp_fwd_s1 = disp_rel_s1[EL_PBUF_RL_FWD] && !disp_retx_drop_s1;
+  wire disp_fwd_s1 = disp_rel_s1[EL_PBUF_RL_FWD] && !disp_retx_drop_s1 && !disp_code_drop_s1;
 
   el_fifo #(
       .WIDTH(EL_PBUF_JB_W),
@@ -276,7 +288,9 @@ module el_pbuf_dispatch (
   assign rsm_fin_ready = !prs_fin_valid;
   assign rel_ready = disp_read;
   assign drop_blocked = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED];
-  assign drop_retrans = disp_retx_drop_s1 && (disp_retx_s1 == EL_RETX_PARTIAL);
+  assign drop_retrans = disp_code_retrans_s1 ||
+      (disp_retx_drop_s1 && (disp_retx_s1 == EL_RETX_PARTIAL));
+  assign drop_window = disp_settle_s1 && (disp_retx_s1 == EL_RETX_OOW);
   assign busy          = !disp_init_done || (disp_fill_count != 0) || disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);
 

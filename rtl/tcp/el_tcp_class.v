@@ -201,6 +201,11 @@ module el_tcp_class (
   // ==========================================================================
   // Decision
   // ==========================================================================
+  // A block verdict of a frame ahead can still be pending, so a frame dropped
+  // here as OUT_OF_WINDOW or RETRANS, and a retransmission that RETRANS
+  // counts, leaves with a forward verdict and its code in pb_retx. el_pbuf
+  // drops it or forwards it and counts it, or counts DROP_BLOCKED when the
+  // flow is blocked by then.
   reg [EL_TCPV_DIR_W-1:0] dir_new;
   reg [EL_TCPV_DIR_W-1:0] other_new;
   reg [7:0] flag_new;
@@ -565,16 +570,14 @@ module el_tcp_class (
             end
           end else begin
             pb_vd_valid = 1'b1;
-            pb_verdict = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_OOW] = 1'b1;
+            pb_retx = EL_RETX_OOW;
           end
         end else if (syn && is_pkt && syn_new_isn && syn_stray && flow_valid &&
                      (rec_status != EL_LKS_NEW) && dir_seen) begin
           // stray SYN-ACK: forwarded without bytes, else out of window
           pb_vd_valid = 1'b1;
           if (!no_bytes) begin
-            pb_verdict   = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_OOW] = 1'b1;
+            pb_retx = EL_RETX_OOW;
           end
         end else if (!flow_valid || (rec_status == EL_LKS_NEW) || !dir_seen ||
                      (syn && is_pkt && syn_new_isn)) begin
@@ -647,12 +650,10 @@ module el_tcp_class (
           if (is_reinject) begin
             pb_verdict = EL_VERDICT_DROP;
           end else begin
-            pb_verdict = covers_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
             // A drop mark on its way to the context is not seen here, so
             // el_pbuf drops the frame when a rule drop of the direction
             // left ahead of it
-            if (!dropv) pb_retx = EL_RETX_FULL;
+            pb_retx = covers_drop ? EL_RETX_DROP : dropv ? EL_RETX_COUNT : EL_RETX_FULL;
           end
         end else if (!start_after || is_reinject) begin
           // in order, partial retransmission or skipped gap
@@ -665,8 +666,7 @@ module el_tcp_class (
           end
           if (rel_start[31] && front_covers_drop && is_pkt) begin
             pb_vd_valid = 1'b1;
-            pb_verdict = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
+            pb_retx = EL_RETX_DROP;
           end else if (is_pkt && (held_count != 4'd0) && end_past_low) begin
             // runs past the lowest held segment: compare first
             pb_valid = 1'b0;
@@ -717,9 +717,8 @@ module el_tcp_class (
           end
         end else begin
           // out of window
-          pb_vd_valid  = 1'b1;
-          pb_verdict   = EL_VERDICT_DROP;
-          cnt[EL_TCP_CNT_OOW] = 1'b1;
+          pb_vd_valid = 1'b1;
+          pb_retx = EL_RETX_OOW;
         end
 
         // release end: summary, tail of the compared segment, next release

@@ -372,7 +372,7 @@ module el_top #(
   // counters and idle
   wire [                             5:0] prs_cnt_inc;
   wire [                    EL_LEN_W-1:0] prs_cnt_bytes;
-  wire [                             2:0] pbuf_cnt_inc;
+  wire [                             3:0] pbuf_cnt_inc;
   wire [                    EL_LEN_W-1:0] pbuf_cnt_bytes;
   wire [                             2:0] fc_cnt_inc;
   wire [                             4:0] ftbl_cnt_inc;
@@ -1213,7 +1213,7 @@ module el_top #(
   assign top_cnt_add[EL_CNT_FLOW_DELETE*2+:2]     = {1'b0, ftbl_cnt_inc[3]};
   assign top_cnt_add[EL_CNT_FLOW_AGED*2+:2]       = {1'b0, ftbl_cnt_inc[4]};
   assign top_cnt_add[EL_CNT_RETRANS*2+:2]         = top_cnt3(tcp_cnt_inc[0], pbuf_cnt_inc[2], 1'b0);
-  assign top_cnt_add[EL_CNT_OUT_OF_WINDOW*2+:2]   = {1'b0, tcp_cnt_inc[1]};
+  assign top_cnt_add[EL_CNT_OUT_OF_WINDOW*2+:2]   = top_cnt3(tcp_cnt_inc[1], pbuf_cnt_inc[3], 1'b0);
   assign top_cnt_add[EL_CNT_UNTRACKED*2+:2]       = {1'b0, tcp_cnt_inc[2]};
   assign top_cnt_add[EL_CNT_HELD*2+:2]            = {1'b0, rsm_cnt_inc[0]};
   assign top_cnt_add[EL_CNT_HOLD_REFUSED*2+:2]    = {1'b0, rsm_cnt_inc[1]};

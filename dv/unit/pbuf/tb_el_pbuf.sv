@@ -66,6 +66,7 @@ module tb_el_pbuf;
     bit vd_now;
     bit ends;
     bit late;
+    bit window_drop;
     logic [1:0] verdict;
     bit read_first;
     bit vd_sent;
@@ -133,6 +134,7 @@ module tb_el_pbuf;
   logic                      tcp_vd_valid;
   logic [  EL_VERDICT_W-1:0] tcp_verdict;
   logic                      tcp_end;
+  logic [     EL_RETX_W-1:0] tcp_retx;
   logic                      act_valid;
   logic                      act_ready;
   logic [   EL_PKT_ID_W-1:0] act_pkt;
@@ -168,7 +170,7 @@ module tb_el_pbuf;
   logic [EL_AXIS_KEEP_W-1:0] m_axis_tkeep;
   logic                      m_axis_tlast;
   logic [    EL_TUSER_W-1:0] m_axis_tuser;
-  logic [               2:0] cnt_inc;
+  logic [               3:0] cnt_inc;
   logic [      EL_LEN_W-1:0] cnt_bytes;
   logic                      idle;
 
@@ -196,7 +198,7 @@ module tb_el_pbuf;
       .tcp_verdict   (tcp_verdict),
       .tcp_end       (tcp_end),
       .tcp_dir       (1'b0),
-      .tcp_retx      (EL_RETX_NONE),
+      .tcp_retx      (tcp_retx),
       .act_valid     (act_valid),
       .act_ready     (act_ready),
       .act_pkt       (act_pkt),
@@ -275,6 +277,9 @@ module tb_el_pbuf;
   int expected_tx;
   int seen_tx;
   int expected_drop_blocked;
+  int expected_window;
+  int counted_window;
+  int window_blocked;
   int counted_tx;
   int counted_drop_blocked;
   longint counted_tx_bytes;
@@ -351,6 +356,8 @@ module tb_el_pbuf;
       frame.verdict = (late_round % 5 == 0) ? EL_VERDICT_BLOCK : EL_VERDICT_FWD;
       frame.read_first = 1'b0;
       frame.ends    = (late_round % 5 == 3) && ((late_round / 5) % 2 == 0);
+      frame.window_drop = (late_round % 5 == 3) && ((late_round / 5) % 2 == 1);
+      if (frame.window_drop) frame.verdict = EL_VERDICT_DROP;
       late_round++;
       tcp_queue.push_back(frame);
     end else if (mode != 1 && !frame.from_rsm && pick < 12) begin
@@ -369,6 +376,9 @@ module tb_el_pbuf;
           (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) : draw_verdict(1'b1);
       frame.read_first = !frame.vd_now && ($urandom_range(0, 99) < 40);
       frame.ends = ($urandom_range(0, 99) < ((mode == 2) ? 10 : 5));
+      // half the drops of el_tcp are out of window and settled here
+      frame.window_drop = frame.tracked && frame.vd_now && (frame.verdict == EL_VERDICT_DROP) &&
+          !frame.ends && ($urandom_range(0, 1) == 0);
       tcp_queue.push_back(frame);
     end
   endfunction
@@ -521,6 +531,7 @@ module tb_el_pbuf;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcp_valid    <= 1'b0;
+      tcp_retx     <= EL_RETX_NONE;
       act_valid    <= 1'b0;
       prs_vd_valid <= 1'b0;
       rsm_vd_valid <= 1'b0;
@@ -571,6 +582,7 @@ module tb_el_pbuf;
               tcp_frame = null;
             end else if (tcp_frame.slot < 0) begin
               tcp_frame.tracked = 1'b0;
+              tcp_frame.window_drop = 1'b0;
             end
           end
         end
@@ -582,7 +594,9 @@ module tb_el_pbuf;
           tcp_flow     <= tcp_frame.tracked ? 11'(flow_ids[tcp_frame.slot]) : 11'($urandom);
           tcp_tracked  <= tcp_frame.tracked;
           tcp_vd_valid <= tcp_frame.vd_now;
-          tcp_verdict  <= tcp_frame.vd_now ? tcp_frame.verdict : 2'($urandom);
+          tcp_verdict  <= tcp_frame.window_drop ? EL_VERDICT_FWD :
+              tcp_frame.vd_now ? tcp_frame.verdict : 2'($urandom);
+          tcp_retx     <= tcp_frame.window_drop ? EL_RETX_OOW : EL_RETX_NONE;
           tcp_end      <= tcp_frame.tracked && tcp_frame.ends;
         end
       end
@@ -774,7 +788,13 @@ module tb_el_pbuf;
         if (!frame.vd_sent)
           fail($sformatf(
                "frame %0d of flow %0d left before its verdict", frame.serial, fc_unpin_flow));
-        if (frame.verdict == EL_VERDICT_FWD && !blocked[slot]) begin
+        // an out-of-window drop of el_tcp counts DROP_BLOCKED behind a block
+        if (frame.window_drop && blocked[slot]) begin
+          expected_drop_blocked++;
+          window_blocked++;
+        end else if (frame.window_drop) begin
+          expected_window++;
+        end else if (frame.verdict == EL_VERDICT_FWD && !blocked[slot]) begin
           fwd_order[slot].push_back(frame);
           expected_tx++;
         end else if (frame.verdict == EL_VERDICT_FWD) begin
@@ -885,6 +905,7 @@ module tb_el_pbuf;
         counted_tx_bytes += longint'(cnt_bytes);
       end
       if (cnt_inc[1]) counted_drop_blocked++;
+      if (cnt_inc[3]) counted_window++;
       // no frame is marked as a retransmission here
       if (cnt_inc[2]) fail("RETRANS counted without a retransmission");
       if (u_dut.link_write && u_dut.u_rsm_rd.rd_known &&
@@ -945,6 +966,9 @@ module tb_el_pbuf;
     expected_tx           = 0;
     seen_tx               = 0;
     expected_drop_blocked = 0;
+    expected_window       = 0;
+    counted_window        = 0;
+    window_blocked        = 0;
     counted_tx            = 0;
     counted_drop_blocked  = 0;
     counted_tx_bytes      = 0;
@@ -1024,6 +1048,10 @@ module tb_el_pbuf;
     if (counted_drop_blocked != expected_drop_blocked)
       fail($sformatf(
            "DROP_BLOCKED counted %0d, expected %0d", counted_drop_blocked, expected_drop_blocked));
+    if (counted_window != expected_window)
+      fail($sformatf("OUT_OF_WINDOW counted %0d, expected %0d", counted_window, expected_window));
+    if ((mode == 2 || mode == 4) && window_blocked == 0)
+      fail("no out-of-window drop of el_tcp behind a block");
     if (unpins != tracked_count)
       fail($sformatf("%0d unpins for %0d tracked", unpins, tracked_count));
     for (int slot = 0; slot < FLOW_SLOTS; slot++) begin

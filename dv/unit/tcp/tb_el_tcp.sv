@@ -786,9 +786,17 @@ module tb_el_tcp;
   function automatic void observe_pbuf();
     int id;
     string s;
+    logic [EL_VERDICT_W-1:0] verdict;
     id = int'(pbuf_pkt);
+    // el_pbuf settles the code of a frame that no block went ahead of
+    verdict = pbuf_verdict;
+    if (pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FWD) begin
+      if (pbuf_retx == EL_RETX_OOW) counts_seen[1]++;
+      if (pbuf_retx inside {EL_RETX_FULL, EL_RETX_COUNT, EL_RETX_DROP}) counts_seen[0]++;
+      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP}) verdict = EL_VERDICT_DROP;
+    end
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, pbuf_tracked, pbuf_vd_valid,
-                  pbuf_vd_valid ? pbuf_verdict : 2'd0);
+                  pbuf_vd_valid ? verdict : 2'd0);
     if (!frames.exists(id) || frames[id].state != 0) begin
       $display("ERROR: %s", $sformatf("pbuf record for a frame that is not live: %0d state %0d",
                                       id, frames.exists(id) ? frames[id].state : -1));
