@@ -75,8 +75,9 @@ cfg_idle_timeout     in    IDLE_TIMEOUT register, for the idle re-check
 cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
 gen_queued[1:0]      out   a range of the slot is queued in el_tcp_out
-cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW, UNTRACKED, HOLD_TIMEOUT,
-                           EVASION, DROP_BLOCKED, DROP_TABLE_FULL (pulses)
+cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW (both unused, section 3),
+                           UNTRACKED, HOLD_TIMEOUT, EVASION, DROP_BLOCKED,
+                           DROP_TABLE_FULL (pulses)
 idle                 out   no record in the pipeline, queues, park table or lane
 ==================== ===== ==================================================
 
@@ -107,8 +108,9 @@ flow blocked (ACT byte)           drop (DROP_BLOCKED), DROPSEQ set; a SYN that s
 UDP                               whole payload scanned with restart, empty datagram forwarded
 compare answer                    section 5.2
 closing flow, no SYN              forward, or drop under UNTRACKED policy 2; UNTRACKED
-RST                               ``s`` in ``[N, N+W]`` or direction unseen: close and forward;
-                                  ``s < N``: forward; else drop (OUT_OF_WINDOW)
+RST, ``s >= N`` or direction      ``s`` in ``[N, N+W]`` or direction unseen: close, after
+unseen                            scanning the payload of one at ``s = N``, else forward;
+                                  beyond ``N+W``: drop (OUT_OF_WINDOW)
 SYN-ACK with a new ISN, other     forward when it has no payload or FIN, else drop
 direction seen, flow not closing  (OUT_OF_WINDOW); nothing else changes
 new flow, new direction, new ISN  initialize (section 3.1), data scanned with restart
@@ -132,6 +134,14 @@ scanned frame of its direction was dropped ahead of it (el_pbuf, section
 queue of their own in el_tcp, pushed and popped with the packet-buffer
 queue.
 
+A block verdict of a frame ahead can also be on its way, and a frame behind
+it must count DROP_BLOCKED and no other drop counter. The rows of the table
+above that drop a tracked frame as OUT_OF_WINDOW or RETRANS, or count a
+forwarded one RETRANS, therefore give a forward verdict and a code in
+``pbuf_retx`` (EL_RETX_OOW, EL_RETX_DROP, EL_RETX_COUNT or EL_RETX_FULL),
+and el_pbuf applies it and counts (el_pbuf, section 3.3). el_tcp pulses
+neither counter on ``cnt_inc``.
+
 A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
 when the table lookup met a DRAM error and 0 for a refusal. The error is
 counted in AXI_ERRORS by el_axi_arb, so its frame moves no counter here.
@@ -143,6 +153,15 @@ sequence number and is held like any other (section 5.1). Its re-injected
 record is in order when ``N`` reaches ``s``, sets ``N = s + 1`` and the FIN
 bit, and closes the flow when the other direction has its FIN. A hold
 timeout under the skip policy re-injects it in the same way, past the gap.
+
+A RST carries data like any other segment. One at ``N`` has its payload
+scanned as an in-order range and waits for the verdict of the rules, and
+the flow is closed in the same record, as a FIN that closes it is. A RST
+before ``N`` of a known direction changes no state of its own and takes the
+rows below it, so it is forwarded as a pure ACK, counted as a
+retransmission or scanned from ``N`` as a partial segment, and it does not
+end the flow. A RST ahead of ``N`` inside the window has no in-order byte,
+so it ends the flow and is forwarded unscanned.
 
 Closing a flow sets CLOSING, sends CLOSE to el_fcache, frees the held
 segments of each direction that holds some, writes a FLOW_END event and
@@ -337,6 +356,13 @@ EVASION_FWD, the answer is scanned from ``N`` to ``L`` (not last), enqueued,
 and a plain RELEASE from ``L`` follows. Its tail, ``[N', e)`` where ``N'`` is
 ``N`` after the last re-injected segment, is emitted as the second range of
 the same frame with ``last`` when the last re-injected segment is processed.
+The paced release re-injects one held segment at a time, so the tail waits
+while the summary of a last record still shows a held segment that starts
+before the tail's end (``L' < e``). When ``L'`` lies beyond ``N'``, the
+bytes ``[N', L')`` of the compared frame fill the gap as a range without
+``last`` and ``N`` moves to ``L'``. In both cases a RELEASE from ``L'``
+follows and the park keeps the tail. A VOID record treats the tail in the
+same way.
 With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
 ``N`` and the park ends with the held segments untouched. The same happens
 under EVASION_FWD when the answer also carries aux bit 36 (FIN_CONFLICT),
@@ -358,7 +384,9 @@ a plain RELEASE follows when ``e`` equals ``L``.
 For the case of ``N = 100``, ``[200,300)`` held and ``[100,400)`` arriving,
 the scanned stream is ``[100,200)`` from the new frame, ``[200,300)`` from
 the held frame, then ``[300,400)`` from the new frame, so every byte is
-scanned once, in order, from its first copy.
+scanned once, in order, from its first copy. With ``[350,400)`` also held,
+``[300,350)`` comes from the new frame, ``[350,400)`` from the held one,
+and the new frame ends with an empty range.
 
 5.3 Refused holds
 ~~~~~~~~~~~~~~~~~
@@ -577,7 +605,11 @@ DROPSEQ is set to ``N``, the first skipped byte. el_rsm re-injects all held
 segments. A re-injected segment that starts after ``N`` skips the gap to it.
 Both policies count HOLD_TIMEOUT and write a HOLD_TIMEOUT event with ``N`` as
 offset. An idle timeout or an aged-flow load ends the flow when
-``now - SEEN >= IDLE_TIMEOUT``. It sends AGE instead of CLOSE and writes no
+``now - SEEN >= IDLE_TIMEOUT``. Every packet record of a tracked flow sets
+SEEN to ``now``, whichever row of section 3 handles it: TCP, UDP, blocked,
+closing or diverted and replayed from the side lane. Re-injected, refused
+and compare-answer records leave SEEN alone, because the packet that they
+carry set it when it arrived. It sends AGE instead of CLOSE and writes no
 FLOW_END event, so that the table counts the flow as FLOW_AGED. Every timer
 record ends with UNPIN.
 
@@ -693,6 +725,17 @@ test-tcp-sidelane    records decided before a PARK are delivered after it, 60
                      flow with 10 segments each; the test fails unless each
                      phase diverts more records than the lane holds and the
                      lane fills
+test-tcp-aging       a UDP flow, a blocked TCP flow and a blocked UDP flow with a
+                     frame every half idle timeout are not aged by an idle
+                     timeout, and all three are aged a whole timeout later
+test-tcp-rstdata     RST payload at ``N`` scanned before the flow ends, a partial
+                     RST before ``N`` scanned from ``N`` and a full one counted
+                     RETRANS without an end, RST ahead of ``N`` in and beyond
+                     the window
+test-tcp-covered     compared segments that cover two to four held segments whole
+                     or in part, with and without gaps between them: every held
+                     segment re-injected, scanned and sent, the gaps scanned
+                     from the new frame
 ==================== ===========================================================
 
 The stubs deliver records from el_rsm on their own port and merge context

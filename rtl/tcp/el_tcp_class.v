@@ -52,6 +52,7 @@ module el_tcp_class (
     output reg                    r1_valid,
     output reg [            31:0] r1_start,
     output reg [    EL_LEN_W-1:0] r1_end,
+    output reg                    r1_last,
     output reg                    c0_valid,
     output reg [   EL_RSOP_W-1:0] c0_op,
     output reg [            31:0] c0_seq,
@@ -64,6 +65,7 @@ module el_tcp_class (
     output reg [   EL_FCOP_W-1:0] op1,
     output reg                    park_alloc,
     output reg                    park_tail_set,
+    output reg                    park_tail_keep,
     output reg                    park_drain,
     output reg                    ev_valid,
     output reg [             7:0] ev_type,
@@ -164,9 +166,18 @@ module el_tcp_class (
   wire [31:0] again_tail = park_tail_fe - aux_low;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A held segment that starts before the end of a compared segment's tail
+  // is released first. The tail then fills the gap up to that segment, if
+  // there is one, and the rest of it waits for the next release end.
+  wire tail_wait = park_tail_valid && (aux_count != 4'd0) && !again_tail[31] &&
+      (again_tail != 32'd0);
+  wire gap_after_next = again_next[31];
+  wire gap_after_end = again_end[31];
+
   wire start_after = !rel_start[31] && (rel_start != 32'd0);
   wire start_in_window = start_after && (rel_start <= cfg_hold_window);
   wire rst_in_window = !rel_start[31] && (rel_start <= cfg_hold_window);
+  wire rst_unseen = !dir_seen || !flow_valid || (rec_status == EL_LKS_NEW);
   wire end_after = !rel_end[31] && (rel_end != 32'd0);
   wire end_past_low = !rel_low[31] && (rel_low != 32'd0);
   wire end_at_low = (rel_low == 32'd0);
@@ -190,6 +201,11 @@ module el_tcp_class (
   // ==========================================================================
   // Decision
   // ==========================================================================
+  // A block verdict of a frame ahead can still be pending, so a frame dropped
+  // here as OUT_OF_WINDOW or RETRANS, and a retransmission that RETRANS
+  // counts, leaves with a forward verdict and its code in pb_retx. el_pbuf
+  // drops it or forwards it and counts it, or counts DROP_BLOCKED when the
+  // flow is blocked by then.
   reg [EL_TCPV_DIR_W-1:0] dir_new;
   reg [EL_TCPV_DIR_W-1:0] other_new;
   reg [7:0] flag_new;
@@ -225,6 +241,7 @@ module el_tcp_class (
     r1_valid        = 1'b0;
     r1_start        = next_seq;
     r1_end          = park_tail_dend[EL_LEN_W-1:0];
+    r1_last         = 1'b1;
     c0_valid        = 1'b0;
     c0_op           = EL_RSOP_HOLD;
     c0_seq          = seq;
@@ -237,6 +254,7 @@ module el_tcp_class (
     op1             = EL_FCOP_UNPIN;
     park_alloc      = 1'b0;
     park_tail_set   = 1'b0;
+    park_tail_keep  = 1'b0;
     park_drain      = 1'b0;
     ev_valid        = 1'b0;
     ev_type         = EL_EVT_FLOW_END;
@@ -383,7 +401,18 @@ module el_tcp_class (
         count_new = aux_count;
         dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
         again_rel = again_next;
-        if (park_tail_valid) begin
+        if (tail_wait && !blocked) begin
+          park_tail_keep = 1'b1;
+          again_rel = 32'd0;
+          if (gap_after_next) begin
+            r1_valid = 1'b1;
+            r1_start = next_seq;
+            r1_end = aux_low[EL_LEN_W-1:0];
+            r1_last = 1'b0;
+            dir_new[EL_TCPV_NEXT_LSB+:32] = aux_low;
+            flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+          end
+        end else if (park_tail_valid) begin
           r1_valid = 1'b1;
           r1_start = park_tail_dend;
           if (!blocked && !tail_vs_next[31] && (tail_vs_next != 32'd0)) begin
@@ -409,6 +438,9 @@ module el_tcp_class (
         cnt[EL_TCP_CNT_DROP_BLOCKED] = 1'b1;
         set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv && !is_lost;
         dropseq_value = rec_ds;
+        if (is_pkt) begin
+          view_new[EL_TCPV_SEEN_LSB+:32] = now;
+        end
         if (is_origin) begin
           park_drain = 1'b1;
           park_touch = 1'b1;
@@ -440,6 +472,7 @@ module el_tcp_class (
           view_new[EL_TCPV_EPOCH_LSB+:8] = 8'd0;
           gen_inc = 1'b1;
         end
+        view_new[EL_TCPV_SEEN_LSB+:32] = now;
         pb_valid = 1'b1;
         if (plen == {EL_LEN_W{1'b0}}) begin
           pb_vd_valid = 1'b1;
@@ -519,25 +552,32 @@ module el_tcp_class (
           pb_vd_valid = 1'b1;
           pb_verdict = (cfg_untracked == 2'd2) ? EL_VERDICT_DROP : EL_VERDICT_FWD;
           cnt[EL_TCP_CNT_UNTRACKED] = 1'b1;
-        end else if (rst && !syn) begin
-          // reset
-          pb_vd_valid = 1'b1;
-          if (!dir_seen || !flow_valid || (rec_status == EL_LKS_NEW) || rst_in_window) begin
+        end else if (rst && !syn && (rst_unseen || !rel_start[31])) begin
+          // Reset at or ahead of N. One before N of a known direction falls
+          // through to the rows below, so its bytes are tracked like data.
+          if (rst_unseen || rst_in_window) begin
             close_flow = flow_valid && (rec_status != EL_LKS_NEW);
             flag_new[EL_CTXF_RST] = 1'b1;
             op0_valid = close_flow;
             op0 = EL_FCOP_CLOSE;
-          end else if (!rel_start[31]) begin
-            pb_verdict   = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_OOW] = 1'b1;
+            if (!rst_unseen && (rel_start == 32'd0) && (rec_dend != next_seq)) begin
+              // payload at N: scanned and given the verdict of the rules first
+              r0_valid = 1'b1;
+              dir_new[EL_TCPV_NEXT_LSB+:32] = rec_fe;
+              flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+            end else begin
+              pb_vd_valid = 1'b1;
+            end
+          end else begin
+            pb_vd_valid = 1'b1;
+            pb_retx = EL_RETX_OOW;
           end
         end else if (syn && is_pkt && syn_new_isn && syn_stray && flow_valid &&
                      (rec_status != EL_LKS_NEW) && dir_seen) begin
           // stray SYN-ACK: forwarded without bytes, else out of window
           pb_vd_valid = 1'b1;
           if (!no_bytes) begin
-            pb_verdict   = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_OOW] = 1'b1;
+            pb_retx = EL_RETX_OOW;
           end
         end else if (!flow_valid || (rec_status == EL_LKS_NEW) || !dir_seen ||
                      (syn && is_pkt && syn_new_isn)) begin
@@ -610,12 +650,10 @@ module el_tcp_class (
           if (is_reinject) begin
             pb_verdict = EL_VERDICT_DROP;
           end else begin
-            pb_verdict = covers_drop ? EL_VERDICT_DROP : EL_VERDICT_FWD;
-            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
             // A drop mark on its way to the context is not seen here, so
             // el_pbuf drops the frame when a rule drop of the direction
             // left ahead of it
-            if (!dropv) pb_retx = EL_RETX_FULL;
+            pb_retx = covers_drop ? EL_RETX_DROP : dropv ? EL_RETX_COUNT : EL_RETX_FULL;
           end
         end else if (!start_after || is_reinject) begin
           // in order, partial retransmission or skipped gap
@@ -628,8 +666,7 @@ module el_tcp_class (
           end
           if (rel_start[31] && front_covers_drop && is_pkt) begin
             pb_vd_valid = 1'b1;
-            pb_verdict = EL_VERDICT_DROP;
-            cnt[EL_TCP_CNT_RETRANS] = 1'b1;
+            pb_retx = EL_RETX_DROP;
           end else if (is_pkt && (held_count != 4'd0) && end_past_low) begin
             // runs past the lowest held segment: compare first
             pb_valid = 1'b0;
@@ -680,9 +717,8 @@ module el_tcp_class (
           end
         end else begin
           // out of window
-          pb_vd_valid  = 1'b1;
-          pb_verdict   = EL_VERDICT_DROP;
-          cnt[EL_TCP_CNT_OOW] = 1'b1;
+          pb_vd_valid = 1'b1;
+          pb_retx = EL_RETX_OOW;
         end
 
         // release end: summary, tail of the compared segment, next release
@@ -690,7 +726,18 @@ module el_tcp_class (
           count_new = aux_count;
           dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
           next_after = advance ? rec_fe : next_seq;
-          if (park_tail_valid) begin
+          if (tail_wait) begin
+            park_tail_keep = 1'b1;
+            again_rel = 32'd0;
+            if (advance ? gap_after_end : gap_after_next) begin
+              r1_valid = 1'b1;
+              r1_start = next_after;
+              r1_end = aux_low[EL_LEN_W-1:0];
+              r1_last = 1'b0;
+              dir_new[EL_TCPV_NEXT_LSB+:32] = aux_low;
+              flag_new[dir?EL_TCP_CTXF_RESTART1 : EL_TCP_CTXF_RESTART0] = 1'b0;
+            end
+          end else if (park_tail_valid) begin
             r1_valid = 1'b1;
             r1_start = next_after;
             if (advance ? (!tail_vs_end[31] && tail_vs_end != 32'd0) :

@@ -792,9 +792,17 @@ module tb_el_tcp;
   function automatic void observe_pbuf();
     int id;
     string s;
+    logic [EL_VERDICT_W-1:0] verdict;
     id = int'(pbuf_pkt);
+    // el_pbuf settles the code of a frame that no block went ahead of
+    verdict = pbuf_verdict;
+    if (pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FWD) begin
+      if (pbuf_retx == EL_RETX_OOW) counts_seen[1]++;
+      if (pbuf_retx inside {EL_RETX_FULL, EL_RETX_COUNT, EL_RETX_DROP}) counts_seen[0]++;
+      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP}) verdict = EL_VERDICT_DROP;
+    end
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, pbuf_tracked, pbuf_vd_valid,
-                  pbuf_vd_valid ? pbuf_verdict : 2'd0);
+                  pbuf_vd_valid ? verdict : 2'd0);
     if (!frames.exists(id) || frames[id].state != 0) begin
       $display("ERROR: %s", $sformatf("pbuf record for a frame that is not live: %0d state %0d",
                                       id, frames.exists(id) ? frames[id].state : -1));
@@ -1149,6 +1157,9 @@ module tb_el_tcp;
       return;
     end
 
+    // every frame of the flow refreshes its last-seen time
+    if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
+
     // a SYN that starts a new connection leaves the blocked one behind
     syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
         (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]) && !syn_stray;
@@ -1189,6 +1200,7 @@ module tb_el_tcp;
         m[flow].valid = 1;
         m[flow].udp = 1;
         m[flow].gen = int'(cur_gen);
+        m[flow].seen_time = now;
         gen_expected[cur_gen]++;
       end
       if (plen == 0) want_pb(flow, id, 1, 1, 0);
@@ -1247,20 +1259,29 @@ module tb_el_tcp;
     end
 
     // TCP segments
-    if (ptype == EL_PTYPE_PKT) m[flow].seen_time = now;
     if (s.closing && !syn) begin
       want_pb(flow, id, 1, 1, (cfg_untracked == 2) ? 1 : 0);
       if (!model_lost) counts_expected[2]++;
       return;
     end
-    if (rst && !syn) begin
+    // A RST at or ahead of N ends the flow after its in-order bytes are
+    // scanned; one before N of a known direction is tracked like data.
+    if (rst && !syn && (!s.seen[dir] || !s.valid || status == EL_LKS_NEW ||
+                        !after(s.next[dir], seq))) begin
       logic [31:0] rel;
+      bit unseen;
       rel = seq - s.next[dir];
-      if (!s.seen[dir] || !s.valid || status == EL_LKS_NEW || (!rel[31] && rel <= WINDOW)) begin
-        want_pb(flow, id, 1, 1, 0);
+      unseen = !s.seen[dir] || !s.valid || status == EL_LKS_NEW;
+      if (unseen || rel <= WINDOW) begin
+        if (!unseen && rel == 0 && plen != 0) begin
+          want_pb(flow, id, 1, 0, 0);
+          want_range(flow, id, s.next[dir], dend, s.restart[dir], 1);
+          m[flow].restart[dir] = 0;
+          m[flow].next[dir] = fe;
+        end else begin
+          want_pb(flow, id, 1, 1, 0);
+        end
         if (s.valid && status != EL_LKS_NEW) model_close(flow, dir);
-      end else if (rel[31]) begin
-        want_pb(flow, id, 1, 1, 0);
       end else begin
         want_pb(flow, id, 1, 1, 1);
         counts_expected[1]++;
@@ -1420,16 +1441,25 @@ module tb_el_tcp;
       f_ds = f.seq + 32'(f.flags[EL_TCPF_SYN]);
       f_dend = f_ds + 32'(f.plen);
       f_fe = f_dend + 32'(f.flags[EL_TCPF_FIN]);
-      if (after(f_fe, next_after)) begin
+      if (aux_count != 0 && after(f_fe, aux_low)) begin
+        // A held segment starts before the tail's end, so the tail fills
+        // the gap up to it, if any, and the rest waits for the next release.
+        if (after(aux_low, next_after)) begin
+          want_range(flow, m[flow].tail_pkt, next_after, aux_low, 0, 0);
+          next_after = aux_low;
+          m[flow].next[dir] = aux_low;
+        end
+      end else if (after(f_fe, next_after)) begin
         want_range(flow, m[flow].tail_pkt, next_after,
                    after(f_dend, next_after) ? f_dend : next_after, 0, 1);
         next_after = f_fe;
         fin_any = fin_any || f.flags[EL_TCPF_FIN];
         m[flow].next[dir] = f_fe;
+        m[flow].tail = 0;
       end else begin
         want_range(flow, m[flow].tail_pkt, f_dend, f_dend, 0, 1);
+        m[flow].tail = 0;
       end
-      m[flow].tail = 0;
     end
     if (fin_any) begin
       m[flow].fin[dir] = 1;
@@ -2563,6 +2593,103 @@ module tb_el_tcp;
   endtask
 
   // ==========================================================================
+  // Last-seen time of UDP and blocked flows
+  // ==========================================================================
+  // A UDP flow, a blocked TCP flow and a blocked UDP flow each get a frame
+  // every half idle timeout for one and a half timeouts. The idle timeout
+  // that follows finds each of them active, and one a whole timeout later
+  // ages all three.
+  task automatic run_aging();
+    handshake(1, 32'd100, 32'd200);
+    void'(send(1, 0, 101, 10, F_ACK));
+    void'(queue_udp(2, 0, 20));
+    wait_idle();
+    set_blocked(1);
+    set_blocked(2);
+    void'(queue_udp(0, 0, 20));
+    wait_idle();
+    for (int round = 0; round < 3; round++) begin
+      now = now + cfg_idle_timeout / 2;
+      void'(queue_udp(0, 1, 20));
+      void'(send(1, 0, 111 + 10 * round, 10, F_ACK));
+      void'(queue_udp(2, 1, 20));
+      wait_idle();
+    end
+    for (int f = 0; f < 3; f++) queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+    for (int f = 0; f < 3; f++)
+      expect_true(!ctx_closing(f), $sformatf("flow %0d with recent frames not aged", f));
+    now = now + cfg_idle_timeout + 1;
+    for (int f = 0; f < 3; f++) queue_timer(f, 0, EL_PTYPE_IDLE_TMO, 32'd0);
+    wait_idle();
+    for (int f = 0; f < 3; f++)
+      expect_true(ctx_closing(f), $sformatf("flow %0d idle for the timeout aged", f));
+  endtask
+
+  // ==========================================================================
+  // Payload of a RST
+  // ==========================================================================
+  task automatic run_rstdata();
+    // at N: scanned with the verdict of the rules, then the flow ends
+    handshake(0, 32'd1000, 32'd5000);
+    void'(send(0, 0, 1001, 100, F_ACK));
+    void'(send(0, 0, 1101, 20, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(0) && scan_next[0][0] == 32'd1121, "RST payload at N scanned");
+
+    // before N: a partial one is scanned from N and a full one is a
+    // retransmission, and neither ends the flow
+    handshake(1, 32'd1000, 32'd5000);
+    void'(send(1, 0, 1001, 100, F_ACK));
+    void'(send(1, 0, 1091, 30, F_RST));
+    void'(send(1, 0, 1001, 50, F_RST));
+    wait_idle();
+    expect_true(!ctx_closing(1) && scan_next[1][0] == 32'd1121, "partial RST payload scanned");
+    void'(send(1, 1, 5001, 10, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(1) && scan_next[1][1] == 32'd5011, "RST payload of direction 1");
+
+    // ahead of N inside the window ends the flow, beyond it is dropped
+    handshake(2, 32'd1000, 32'd5000);
+    void'(send(2, 0, 1001 + 2 * WINDOW, 20, F_RST));
+    void'(send(2, 0, 1051, 20, F_RST));
+    wait_idle();
+    expect_true(ctx_closing(2), "RST ahead of N ends the flow");
+  endtask
+
+  // ==========================================================================
+  // Held segments covered by a compared segment
+  // ==========================================================================
+  // N is at 100 and each flow holds segments that an in-order segment with
+  // the same bytes covers: two adjacent ones, two with a gap that only the
+  // new segment fills, four with the last running past its end, and three
+  // with gaps that end before the new segment does.
+  task automatic run_covered();
+    for (int f = 0; f < 4; f++) handshake(f, 32'd99, 32'd0);
+    void'(send(0, 0, 200, 100, F_ACK));
+    void'(send(0, 0, 300, 100, F_ACK));
+    void'(send(0, 0, 100, 300, F_ACK));
+    void'(send(1, 0, 200, 100, F_ACK));
+    void'(send(1, 0, 350, 50, F_ACK));
+    void'(send(1, 0, 100, 300, F_ACK));
+    void'(send(2, 0, 200, 100, F_ACK));
+    void'(send(2, 0, 300, 100, F_ACK));
+    void'(send(2, 0, 400, 100, F_ACK));
+    void'(send(2, 0, 500, 50, F_ACK));
+    void'(send(2, 0, 100, 420, F_ACK));
+    void'(send(3, 0, 150, 100, F_ACK));
+    void'(send(3, 0, 300, 50, F_ACK));
+    void'(send(3, 0, 400, 50, F_ACK));
+    void'(send(3, 0, 100, 500, F_ACK));
+    wait_idle();
+    expect_true(scan_next[0][0] == 32'd400, "two adjacent held segments scanned");
+    expect_true(scan_next[1][0] == 32'd400, "gap between held segments scanned");
+    expect_true(scan_next[2][0] == 32'd550, "four held segments scanned");
+    expect_true(scan_next[3][0] == 32'd600, "held segments inside the new one scanned");
+    for (int f = 0; f < 4; f++) expect_true(ctx_held(f, 0) == 0, $sformatf("flow %0d holds none", f));
+  endtask
+
+  // ==========================================================================
   // Final comparison
   // ==========================================================================
   function automatic void compare_lists(string what, int flow, string got[$], string want[$]);
@@ -2737,6 +2864,9 @@ module tb_el_tcp;
       "reset": run_reset();
       "gen": run_gen();
       "sidelane": run_sidelane();
+      "aging": run_aging();
+      "rstdata": run_rstdata();
+      "covered": run_covered();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
