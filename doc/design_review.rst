@@ -397,3 +397,96 @@ The table gives each case, what was built and the tests that cover it.
      - critical
      - Fixed. A range leaves el_tcp only after every context write queued at or before its record has been granted on el_fcache's context port, and a grant puts the write in the bank ahead of every later access (el_tcp unit document, section 4.1). el_tcp_chk asserts the order at the port, and el_fcache_epoch_chk asserts that no drop record finds the epoch before its own in the bank.
      - ``test-tcp-epoch`` (both records discarded and both retransmissions forwarded without the wait), ``test-top-epoch``, ``test-top-synpending``, ``test-top-retxdrop``
+
+7. Faults found at the ports
+----------------------------
+
+The cases below were found by driving legal input at the ports of el_top at
+FLOWS_LOG2 = 16 and 20 and comparing the outcome with the specification.
+Each row names the unit test that fails without the fix and the top-level
+test that reproduces the input at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - Three or four DFAs per flow and many flows on one engine. The window, the job on the port and three contexts pin all eight stream-table entries, the lowest done context waits for a victim that cannot appear, and the other done contexts, whose streams are in the table, are never tried. The engine stops for good and s_axis with it.
+     - critical
+     - Fixed. Every done context with its own entry or a free one may finish, picked round robin, and a victim leaves for any done context without an entry (el_dfa unit document). el_dfa_chk asserts progress of a done context or a waiting job.
+     - ``test-dfa-pinned``, ``test-dfa-pinned1``, ``test-top-dfa3-roundrobin``, ``test-top-dfa3-mix``
+   * - P2
+     - Records of a flow that el_fcache delivered before it took the flow's PARK reach el_tcp after it and are diverted into the side lane of eight entries without bound. With the lane full the dispatch stage waits, and the el_rsm record that would end the park cannot enter.
+     - critical
+     - Fixed. el_tcp takes a record from el_fcache only while the lane and the records in its three stages leave room for it, so a diverted record always finds a lane entry and the re-injection port always drains (el_tcp unit document, section 5.4). el_tcp_chk asserts the bound.
+     - ``test-tcp-sidelane``, ``test-top-sidelane-a``, ``test-top-sidelane-b``, ``test-top-sidelane-c``
+   * - P3
+     - An in-order segment covers two or more held segments. The paced release re-injects only the lowest, the tail of the compared frame then moves ``N`` past the others, and their re-injected copies are dropped as covered without a count.
+     - critical
+     - Fixed. The tail waits until the release chain has passed every held segment that starts before its end, and the bytes between held segments are scanned from the compared frame (el_tcp unit document).
+     - ``test-tcp-covered``, ``test-top-covered``
+   * - P4
+     - A RST at ``N`` with payload is forwarded and ends the flow without a scan range, so its bytes leave unscanned.
+     - critical
+     - Fixed. The in-order bytes of a RST are scanned, the frame takes the rules' verdict, and the flow is closed in the same record.
+     - ``test-tcp-rstdata``, ``test-top-rstdata``
+   * - P5
+     - The last-seen time is refreshed only for TCP segments of unblocked flows, so UDP flows and blocked flows are aged out while they send, and a blocked flow's later frames are forwarded after it is created again.
+     - major
+     - Fixed. Every packet record of a tracked flow refreshes the last-seen time.
+     - ``test-tcp-aging``, ``test-top-active-block``
+   * - P6
+     - An IPv6 frame with a routing header that has segments left is checked and keyed with the header's destination, so its transport checksum fails and the two directions of the flow would not meet.
+     - major
+     - Fixed. The parser takes the final destination from the last type 2 or type 4 routing header with segments left for both the pseudo-header and the key, and other types with segments left are malformed (specification, section 7.1).
+     - ``test-prs-route``, ``test-top-ipv6-route``
+   * - P7
+     - Hold timeouts are found only by the resident sweep, which steps every SWEEP_RATE cycles, so a timeout is late by up to two passes and never comes at SWEEP_RATE 0.
+     - major
+     - Fixed. The resident sweep steps at a fixed pace whatever SWEEP_RATE is, and the specification states the bound (section 8.7). Idle timeouts still follow SWEEP_RATE.
+     - ``test-fcache-hold_rate0``, ``test-fcache-hold_rate256``, ``test-top-hold-sweep0``, ``test-top-hold-sweep256``
+   * - P8
+     - The aging sweeps keep issuing reads and timer records after CTRL.QUIESCE, so STATUS.IDLE is 1 only between sweep steps.
+     - minor
+     - Fixed. Both sweeps start no new step while ingress is closed, finish the step in flight, and resume where they stopped (specification, section 5.3).
+     - ``test-fcache-quiesce``, ``test-ftbl-quiesce``, ``test-top-quiesce-sweep1``, ``test-top-quiesce-sweep256``
+   * - P9
+     - One cache miss per minimum frame at 60 cycles of DRAM latency, every miss evicting a dirty context. The miss entries are held far beyond the two dependent reads of the budget, and s_axis is held back.
+     - major
+     - MISS9FIX
+     - ``test-fcache-line_table``, ``test-top-missrate``
+   * - P10
+     - The rule DMA accepts a header whose action count does not match its rule count, and every rule word lands one word off.
+     - major
+     - Fixed. The rule count must be 1 to 4,096 and the action count exactly ceil(rules / 64), or the load ends with RULE_STATUS.ERROR.
+     - ``test-csr-header``, ``test-top-rulecount``
+   * - P11
+     - A frame beyond the window, or a RST far ahead, right behind a block frame whose verdict is pending is dropped as OUT_OF_WINDOW, where every later frame of a blocked flow counts DROP_BLOCKED.
+     - minor
+     - Fixed. el_tcp hands OUT_OF_WINDOW and RETRANS frames to el_pbuf with a forward verdict and a code, and el_pbuf drops them as DROP_BLOCKED behind a block and otherwise counts their own counter (el_pbuf unit document).
+     - ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockwindow``
+   * - P12
+     - A partial retransmission that flow tracking classifies before the drop verdict of the frame it repeats has its new bytes scanned before el_pbuf drops it.
+     - minor
+     - Not fixed. Flow tracking would need a report of finished verdicts per flow direction and a wait that the report ends, which changes the architecture. Listed in the known issues.
+     - ``test-top-retxdrop-partial`` (known failure)
+   * - P13
+     - The reset port has no input delay in any constraint, and recovery and removal checks are off, so the release of the reset is timed in no run.
+     - major
+     - Fixed. rst_n has minimum and maximum input delays in every unit and whole-block constraint, and recovery and removal are checked after placement (Synthesis and timing).
+     - ``make pnr UNIT=el_evq``
+   * - P14
+     - ``make pnr`` passes a layout with negative hold slack, router violations or unrouted nets.
+     - major
+     - Fixed. The report step fails on negative setup or hold slack at either corner, on any router violation, on any unrouted net and on any figure it cannot read.
+     - ``make pnr UNIT=el_evq``
+   * - P15
+     - el_pbuf's release checker holds while the release engine sits busy with a due packet for ever, so a stalled release is caught only by a test's time limit.
+     - minor
+     - Fixed. el_pbuf_rel_chk asserts a release within 9 counted cycles of a due packet, derived from the release path, and a bounded proof checks it to depth 20 (Formal Proofs).
+     - ``test-pbuf-random``, ``test-pbuf-block``, ``make formal`` (``el_pbuf_rel`` progress task)
