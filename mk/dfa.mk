@@ -50,6 +50,11 @@ endef
 $(eval $(call dfa_test,basic,+mode=basic +payload=mixed +seed=1 +packets=5))
 # Text payloads rich in matches, more streams per engine than table entries
 $(eval $(call dfa_test,text,+mode=basic +payload=text +seed=2 +flows=6 +packets=4 +gen1=0))
+# One engine with more streams than table entries, short jobs of the flows
+# in turn, so that the window, the port and the contexts pin every entry
+DFA_PINNED := +mode=basic +payload=text +engines=1 +gen1=0 +length=64
+$(eval $(call dfa_test,pinned,$(DFA_PINNED) +seed=21 +flows=3 +dfas=3 +packets=60))
+$(eval $(call dfa_test,pinned1,$(DFA_PINNED) +seed=31 +flows=9 +dfas=1 +packets=40))
 # Four DFAs of one flow on one engine, back-to-back packets
 $(eval $(call dfa_test,o1,+mode=basic +payload=text +seed=3 +engines=1 +flows=1 +packets=60 +resume=0 +epoch=0 +gen1=0 +ready=90))
 # Sixteen engines with four ready streams each, random payload

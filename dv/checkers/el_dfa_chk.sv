@@ -315,6 +315,90 @@ module el_dfa_outq_chk #(
 endmodule
 
 // ============================================================================
+// Scheduler progress
+// ============================================================================
+module el_dfa_sched_chk #(
+    parameter int CONTEXTS = 4,
+    parameter int WINDOW   = 4,
+    parameter int TABLE    = 8,
+    parameter int TABLE_W  = 3
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               job_valid,
+    input logic                               job_ready,
+    input logic [CONTEXTS*EL_DFA_PHASE_W-1:0] ctx_phase,
+    input logic [               CONTEXTS-1:0] start_valid,
+    input logic                               rec_room,
+    input logic                               rec_push,
+    input logic [          EL_IMG_WORD_W-1:0] rec_data,
+    input logic                               leave_done,
+    input logic                               fin_go,
+    input logic                               evict_go,
+    input logic [                TABLE_W-1:0] fin_entry,
+    input logic [                TABLE_W-1:0] evict_entry
+);
+
+  // The window and the port pin at most WINDOW + 1 entries once no context
+  // scans, so one more entry is always unpinned and can be freed
+  localparam int STALL_BOUND = 1;
+
+  initial begin
+    assert (TABLE >= WINDOW + 2)
+    else $error("el_dfa_sched_chk: %0d table entries for a window of %0d in %m", TABLE, WINDOW);
+  end
+
+  // Settled: no context scans, the record queue has room and no LEAVE waits
+  // for the end port
+  logic [CONTEXTS-1:0] ctx_done;
+  logic [CONTEXTS-1:0] ctx_running;
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_phase
+    assign ctx_done[index] = ctx_phase[index*EL_DFA_PHASE_W+:EL_DFA_PHASE_W] == EL_DFA_PHASE_DONE;
+    assign ctx_running[index] =
+        (ctx_phase[index*EL_DFA_PHASE_W+:EL_DFA_PHASE_W] == EL_DFA_PHASE_LOAD) ||
+        (ctx_phase[index*EL_DFA_PHASE_W+:EL_DFA_PHASE_W] == EL_DFA_PHASE_SCAN);
+  end
+
+  int leaves_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaves_open <= 0;
+    end else begin
+      leaves_open <= leaves_open + int'(rec_push && rec_data[EL_DFA_REC_HAS_LEAVE]) -
+          int'(leave_done);
+    end
+  end
+
+  wire settled = (ctx_running == '0) && rec_room && (leaves_open == 0);
+  wire waiting = (ctx_done != '0) || (job_valid && !job_ready);
+  wire progress = rec_push || (start_valid != '0);
+
+  // Settled cycles with work waiting and no record or start since the last one
+  int  stall_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count <= 0;
+    end else if (progress) begin
+      stall_count <= 0;
+    end else if (settled && waiting) begin
+      stall_count <= stall_count + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stall_count <= STALL_BOUND)
+  else $error("el_dfa_sched_chk: done contexts and the job port stalled with the table full in %m");
+
+  // A finish and a LEAVE in one record name two entries
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_go && evict_go |-> fin_entry != evict_entry)
+  else $error("el_dfa_sched_chk: finish into the leaving entry in %m");
+
+endmodule
+
+// ============================================================================
 // Binds
 // ============================================================================
 bind el_dfa el_dfa_chk #(
@@ -410,4 +494,26 @@ bind el_dfa_outq el_dfa_outq_chk #(
     .queue_in_ready(queue_in_ready),
     .queue_reserved(queue_reserved),
     .queue_count   (queue_count)
+);
+
+bind el_dfa_sched el_dfa_sched_chk #(
+    .CONTEXTS(CONTEXTS),
+    .WINDOW  (WINDOW),
+    .TABLE   (TABLE),
+    .TABLE_W (TABLE_W)
+) u_el_dfa_sched_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (job_valid),
+    .job_ready  (job_ready),
+    .ctx_phase  (ctx_phase),
+    .start_valid(start_valid),
+    .rec_room   (rec_room),
+    .rec_push   (rec_push),
+    .rec_data   (rec_data),
+    .leave_done (leave_done),
+    .fin_go     (fin_go),
+    .evict_go   (evict_go),
+    .fin_entry  (fin_entry_sel),
+    .evict_entry(evict_entry)
 );

@@ -316,19 +316,69 @@ EL_DFA_HDRS
   end
 
   // ==========================================================================
-  // Finish: one done context per cycle
+  // Finish: any done context with its own entry or a free one
   // ==========================================================================
-  reg                 fin_any;
-  reg     [CTX_W-1:0] fin_ctx;
-  integer             fin_pick;
+  // Every done context is tried, because the first may wait for a victim
+  // that only the finish of another one can unpin.
+  reg     [   TABLE-1:0] fin_row        [0:CONTEXTS-1];
+  reg     [CONTEXTS-1:0] fin_own;
+  reg                    fin_free;
+  reg     [ TABLE_W-1:0] fin_free_entry;
+  integer                fin_source;
+  integer                fin_entry;
 
   always @(*) begin
-    fin_any = 1'b0;
-    fin_ctx = {CTX_W{1'b0}};
-    for (fin_pick = CONTEXTS - 1; fin_pick >= 0; fin_pick = fin_pick - 1) begin
-      if (ctx_done[fin_pick]) begin
-        fin_any = 1'b1;
-        fin_ctx = fin_pick[CTX_W-1:0];
+    fin_free       = 1'b0;
+    fin_free_entry = {TABLE_W{1'b0}};
+    for (fin_entry = TABLE - 1; fin_entry >= 0; fin_entry = fin_entry - 1) begin
+      if (!tab_used[fin_entry]) begin
+        fin_free       = 1'b1;
+        fin_free_entry = fin_entry[TABLE_W-1:0];
+      end
+    end
+    for (fin_source = 0; fin_source < CONTEXTS; fin_source = fin_source + 1) begin
+      for (fin_entry = 0; fin_entry < TABLE; fin_entry = fin_entry + 1) begin
+        fin_row[fin_source][fin_entry] = tab_used[fin_entry] &&
+            (tab_key[fin_entry] == ctx_key[fin_source]);
+      end
+      fin_own[fin_source] = |fin_row[fin_source];
+    end
+  end
+
+  wire [CONTEXTS-1:0] fin_ready = ctx_done & (fin_own | {CONTEXTS{fin_free}});
+  wire [CONTEXTS-1:0] fin_grant;
+
+  el_rr_arb #(
+      .N(CONTEXTS)
+  ) u_fin_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (fin_ready),
+      .grant (fin_grant),
+      .accept(rec_room)
+  );
+
+  // Granted context and its entry
+  reg                   fin_hit;
+  reg     [  TABLE-1:0] fin_hit_row;
+  reg     [TABLE_W-1:0] fin_hit_entry;
+  reg     [  CTX_W-1:0] fin_ctx;
+  integer               fin_pick;
+
+  always @(*) begin
+    fin_ctx     = {CTX_W{1'b0}};
+    fin_hit_row = {TABLE{1'b0}};
+    for (fin_pick = 0; fin_pick < CONTEXTS; fin_pick = fin_pick + 1) begin
+      if (fin_grant[fin_pick]) begin
+        fin_ctx     = fin_pick[CTX_W-1:0];
+        fin_hit_row = fin_row[fin_pick];
+      end
+    end
+    fin_hit       = |fin_hit_row;
+    fin_hit_entry = {TABLE_W{1'b0}};
+    for (fin_entry = 0; fin_entry < TABLE; fin_entry = fin_entry + 1) begin
+      if (fin_hit_row[fin_entry]) begin
+        fin_hit_entry = fin_entry[TABLE_W-1:0];
       end
     end
   end
@@ -337,53 +387,40 @@ EL_DFA_HDRS
   wire    [ EL_DFA_KEY_W-1:0] fin_key = ctx_key[fin_ctx];
   wire    [EL_IMG_ADDR_W-1:0] fin_state = ctx_state[fin_ctx*EL_IMG_ADDR_W+:EL_IMG_ADDR_W];
 
-  reg                         fin_hit;
-  reg     [      TABLE_W-1:0] fin_hit_entry;
-  reg                         fin_free;
-  reg     [      TABLE_W-1:0] fin_free_entry;
+  // Victims: live and unpinned entries
   reg                         vic_any;
   reg     [      TABLE_W-1:0] vic_entry;
   reg                         vic_old;
   reg     [      TABLE_W-1:0] vic_old_entry;
-  integer                     fin_entry;
+  integer                     vic_index;
 
   always @(*) begin
-    fin_hit        = 1'b0;
-    fin_hit_entry  = {TABLE_W{1'b0}};
-    fin_free       = 1'b0;
-    fin_free_entry = {TABLE_W{1'b0}};
-    vic_any        = 1'b0;
-    vic_entry      = {TABLE_W{1'b0}};
-    vic_old        = 1'b0;
-    vic_old_entry  = {TABLE_W{1'b0}};
-    for (fin_entry = TABLE - 1; fin_entry >= 0; fin_entry = fin_entry - 1) begin
-      if (tab_used[fin_entry] && (tab_key[fin_entry] == fin_key)) begin
-        fin_hit       = 1'b1;
-        fin_hit_entry = fin_entry[TABLE_W-1:0];
-      end
-      if (!tab_used[fin_entry]) begin
-        fin_free       = 1'b1;
-        fin_free_entry = fin_entry[TABLE_W-1:0];
-      end
-      if (tab_used[fin_entry] && tab_live[fin_entry] && !tab_pinned[fin_entry]) begin
+    vic_any       = 1'b0;
+    vic_entry     = {TABLE_W{1'b0}};
+    vic_old       = 1'b0;
+    vic_old_entry = {TABLE_W{1'b0}};
+    for (vic_index = TABLE - 1; vic_index >= 0; vic_index = vic_index - 1) begin
+      if (tab_used[vic_index] && tab_live[vic_index] && !tab_pinned[vic_index]) begin
         vic_any   = 1'b1;
-        vic_entry = fin_entry[TABLE_W-1:0];
-        if (tab_age[fin_entry] == AGE_OLD) begin
+        vic_entry = vic_index[TABLE_W-1:0];
+        if (tab_age[vic_index] == AGE_OLD) begin
           vic_old       = 1'b1;
-          vic_old_entry = fin_entry[TABLE_W-1:0];
+          vic_old_entry = vic_index[TABLE_W-1:0];
         end
       end
     end
   end
 
-  // A finish needs a hit or a free entry; without one a victim leaves first
-  wire fin_go = fin_any && rec_room && (fin_hit || fin_free);
-  wire evict_need = fin_any && !fin_hit && !fin_free && vic_any;
-  wire evict_go = rec_room && !fin_go && (evict_need || vic_old);
+  // A victim leaves for any done context without an entry, also in the cycle
+  // of another finish. A finishing context pins its own entry, so the two
+  // never meet on one entry and share one record.
+  wire fin_go = (|fin_grant) && rec_room;
+  wire evict_need = (|(ctx_done & ~fin_own)) && !fin_free && vic_any;
+  wire evict_go = rec_room && (evict_need || vic_old);
   wire [TABLE_W-1:0] evict_entry = vic_old ? vic_old_entry : vic_entry;
   wire [TABLE_W-1:0] fin_entry_sel = fin_hit ? fin_hit_entry : fin_free_entry;
 
-  assign finish = fin_go ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << fin_ctx) : {CONTEXTS{1'b0}};
+  assign finish = fin_go ? fin_grant : {CONTEXTS{1'b0}};
 
   // ==========================================================================
   // Records

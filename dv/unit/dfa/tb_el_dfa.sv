@@ -106,6 +106,7 @@ module tb_el_dfa;
   int              gen1_percent;
   int              measure_start;
   int              measure_cycles;
+  int              length_limit;
   real             target_rate;
   bit              gen_loaded       [    2];
   int              gen_dfas         [    2];
@@ -356,6 +357,7 @@ module tb_el_dfa;
         4, 5: length = $urandom_range(65, 400);
         default: length = $urandom_range(400, 1460);
       endcase
+      if (length > length_limit) length = $urandom_range(length_limit);
     end
     offset = (mode == "perf") ? 54 : $urandom_range(300);
     frame  = offset + length + $urandom_range(16);
@@ -897,6 +899,7 @@ module tb_el_dfa;
     if (!$value$plusargs("epoch=%d", epoch_percent)) epoch_percent = 3;
     if (!$value$plusargs("gen1=%d", gen1_percent)) gen1_percent = 30;
     if (!$value$plusargs("measure=%d", measure_cycles)) measure_cycles = 0;
+    if (!$value$plusargs("length=%d", length_limit)) length_limit = 1460;
     target_rate = 0.75;
     trace = $test$plusargs("trace");
     if ($test$plusargs("samples")) begin
