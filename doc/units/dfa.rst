@@ -81,8 +81,7 @@ A generation slot is loaded only while no job of it is in flight, and its
 load completes before a job of it is taken, so no root store read sees a
 write still in these registers. In the unit tests the engine checker
 asserts that no job is taken while a root write of its slot is in either
-register, and that no root store read meets a write of its slot. The
-top-level tests do not bind the el_dfa checkers.
+register, and that no root store read meets a write of its slot.
 
 3. Jobs and streams
 -------------------
@@ -116,6 +115,29 @@ been accepted on the record port. A job of that stream that arrives in the
 meantime starts from the leaving state. el_disp must therefore give a job a
 saved state that includes every LEAVE record of the stream it accepted
 before presenting the job.
+
+A context that has ended its job is finished when the output queue has room
+for its record. Its end state goes into the stream's own entry or, without
+one, into a free entry. Every done context that has either is eligible in
+the same cycle, and a round-robin arbiter picks one. While a done context
+has neither, a live entry whose stream is not pinned leaves as a victim (one
+idle for three age ticks first). A victim can leave in the cycle of another
+context's finish, and its LEAVE record then follows that END record in the
+same queue entry. The victim's entry is released in the cycle after its
+LEAVE record has been accepted, unless its stream has been pinned again.
+
+The table cannot fill with pinned streams. A done context that has its own
+entry can finish, and one without an entry pins nothing. Once no context
+loads or scans, only the window and the job on the port pin entries, which
+is at most five of the eight. Each of the other entries is free, a victim,
+or leaving, and a leaving entry is released once its LEAVE record has been
+accepted. So whenever no context loads or scans, the queue has room and no
+LEAVE record waits for the end port, a context finishes, a victim leaves or
+a job starts in that cycle or in the next such cycle. The argument counts
+streams, so it holds for any number of DFAs per flow, and it needs
+``EL_DFA_TABLE`` to be at least ``EL_DFA_WINDOW`` + 2. While contexts still
+load or scan, they can pin the remaining entries, and a done context without
+an entry then waits until one of them is done.
 
 4. Payload and outputs
 ----------------------
@@ -186,6 +208,8 @@ Test               Traffic                                                      
 dfa-basic          16 engines, mixed payload, two generations, saved starts, epochs        pass
 dfa-text           text payload, 24 streams per engine (more than the table holds)        pass
 dfa-o1             four DFAs of one flow on one engine, 60 back-to-back packets           pass
+dfa-pinned         one engine, three flows in three DFAs, jobs of up to 64 bytes          pass
+dfa-pinned1        one engine, nine flows in one DFA, jobs of up to 64 bytes              pass
 dfa-wide-mixed     256 rules in 4 DFAs and in 1 DFA, two generations, saved starts        pass
 dfa-perf           ``basic.rules`` in 4 DFAs, random payload                              0.935 B/cycle
 dfa-perf-text      ``basic.rules`` in 4 DFAs, text payload                                0.881 B/cycle
@@ -195,6 +219,14 @@ dfa-wide-text      ``throughput.rules`` in 1 DFA, text with rule samples        
 dfa-wide4          ``throughput.rules`` in 4 DFAs of 64 rules, random payload             0.942 B/cycle
 dfa-wide4-text     ``throughput.rules`` in 4 DFAs of 64 rules, text with rule samples     0.862 B/cycle
 ================== ====================================================================== ==================
+
+The two pinned tests give the flows' packets in turn, so that the window,
+the job port and the contexts hold nine different streams, one more than the
+table. The scheduler checker counts the cycles in which no context loads or
+scans, the output queue has room, no LEAVE record is open, and a context is
+done or a job waits on the port. It fails when two such cycles pass without
+a record or a job start in between, and it checks the table size against the
+window.
 
 Each test runs as ``make test-<name>``, and every throughput test fails
 below 0.75 bytes per cycle. The next table shows how each change moved the
