@@ -87,8 +87,20 @@ module el_dfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rld_valid && rld_target |-> rld_ready)
   else $error("el_dfa_chk: header write refused in %m");
 
-  // Nothing accepted in reset, nothing offered by an idle unit
-  assert property (@(posedge clk) !rst_n |-> (job_ready == '0) && !rld_ready)
+  // Nothing accepted in reset, nothing offered by an idle unit. A flop keeps
+  // its random start value in simulation until the first reset edge or the
+  // first clock in reset reaches it, so the reset check starts after that.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) reset_seen && !rst_n |-> (job_ready == '0) && !rld_ready)
   else $error("el_dfa_chk: port ready in reset in %m");
 
   assert property (@(posedge clk) disable iff (!rst_n)
