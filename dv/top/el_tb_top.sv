@@ -758,7 +758,7 @@ module el_tb_top #(
     while (model.hold_timeout_all() > 0);
     target = model.counter[el_ref_model::HOLD_TIMEOUT];
     el_report::check(target > 0, "hold bound: the model holds nothing");
-    bound = longint'(hold_timeout + 1) * longint'(tick_div) + 32768 + 1024;
+    bound = (longint'(hold_timeout) + 1) * longint'(tick_div) + 32768 + 1024;
     do begin
       repeat (100) @(posedge clk);
       watchdog.kick();
