@@ -35,51 +35,10 @@ failing.
        counted RETRANS as the model expects, but their new bytes were
        scanned first, so SCAN_BYTES reads 960 above the model (section 3,
        retransmission ahead of a drop verdict).
-   * - ``test-top-dfa3-roundrobin``
-     - With three DFAs the block stops after 397 frames: s_axis tready
-       stays low, no frame leaves and no DRAM transaction is open. The
-       scan engines deadlock with their stream tables full.
-   * - ``test-top-dfa3-mix``
-     - In a random mix of 75 connections a few flows stop and their last
-       43 frames never leave, while ingress goes on.
-   * - ``test-top-sidelane-a``
-     - The block stops after 185 frames while held segments are released:
-       s_axis tready stays low, no frame leaves and no DRAM transaction is
-       open. Deliveries of a parked flow overflow the el_tcp side lane.
-   * - ``test-top-sidelane-b``
-     - The same side-lane overflow behind forty flows that each hold eight
-       segments.
-   * - ``test-top-sidelane-c``
-     - The same side-lane overflow with reordered segments and changed
-       duplicates sent in bursts of one flow.
-   * - ``test-top-covered``
-     - A held segment after the lowest that an in-order segment covers
-       whole is never sent and is counted as released.
-   * - ``test-top-rstdata``
-     - The payload of a RST in the window is forwarded without a scan, so
-       its matches and drop verdict are missing.
-   * - ``test-top-active-block``
-     - UDP and blocked flows are aged out IDLE_TIMEOUT after they were
-       created although they send, so a block stops holding.
-   * - ``test-top-ipv6-route``
-     - The checksum and the key of an IPv6 frame with a routing header use
-       the header's destination instead of the final one, so good frames
-       are dropped as DROP_CSUM.
-   * - ``test-top-hold-sweep0``
-     - At SWEEP_RATE 0 no hold timeout is ever applied.
-   * - ``test-top-quiesce-sweep1``, ``test-top-quiesce-sweep256``
-     - The aging sweeps go on after CTRL.QUIESCE, so STATUS.IDLE is clear
-       in some or all reads.
-   * - ``test-top-rulecount``
-     - An image whose action count is one too many is loaded and reported
-       DONE instead of ERROR.
    * - ``test-top-missrate``
      - At one flow miss per minimum frame and DRAM latency 60, s_axis
        tready goes low because the miss entries are held far beyond two
        dependent reads.
-   * - ``test-top-blockwindow``
-     - A frame beyond the window right behind a block frame counts
-       OUT_OF_WINDOW instead of DROP_BLOCKED.
 
 2. Missed or unmeasured targets
 -------------------------------

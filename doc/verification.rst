@@ -475,38 +475,34 @@ top-writeerr-rst        two flows exchange data; a third holds a segment whose
 top-dfa3-roundrobin     24 literal rules in three DFAs; 48 connections, then
                         eight rounds of in-order 1,460-byte segments round
                         robin as fast as s_axis takes them: every segment
-                        scanned and sent; known failure (engines deadlock)
+                        scanned and sent
 top-dfa3-mix            the same rules; 75 connections of 700- to 1,460-byte
                         segments with some reordering and duplicates, back to
                         back under POLICY.EVASION_FWD: every segment scanned
-                        and sent; known failure (flows stop)
+                        and sent
 top-sidelane-a          twelve flows each hold eight 50-byte segments, then
                         every filler back to back at DRAM latency 60 to 76:
-                        every held segment released and sent; known failure
+                        every held segment released and sent
 top-sidelane-b          forty flows hold eight 1,460-byte segments, the forty
                         fillers together, then 100 in-order segments of the
-                        last flow back to back; known failure
+                        last flow back to back
 top-sidelane-c          24 connections, twelve at a time, with short segments
                         reordered and duplicates that carry a changed byte,
-                        sent in bursts of one flow back to back; known failure
+                        sent in bursts of one flow back to back
 top-covered             two to four held 100-byte segments, then an in-order
                         segment that ends inside or beyond them: every held
-                        segment sent in order; also against tshark; known
-                        failure (covered segments lost)
+                        segment sent in order; also against tshark
 top-rstdata             RST and RST-ACK at ``N`` with 20 bytes holding a report
                         or a drop rule's string, and a FIN beside them: bytes
-                        scanned, MATCH records, the verdict, FLOW_END; known
-                        failure (RST payload unscanned)
+                        scanned, MATCH records, the verdict, FLOW_END
 top-active-block        a blocked UDP flow, an open UDP flow and a blocked TCP
                         flow each send every 210 cycles against an IDLE_TIMEOUT
                         of 2,000 cycles: no flow aged (FLOW_AGED, FLOW_INSERT
-                        exact), every later frame of a blocked flow dropped;
-                        known failure (flows aged while they send)
+                        exact), every later frame of a blocked flow dropped
 top-ipv6-route          IPv6 frames with a segment routing header (segments left
                         1 and 2) or a type 2 routing header, checksum over the
                         final destination (tracked, scanned, both directions
-                        meet) or over the header's destination (DROP_CSUM);
-                        known failure
+                        meet) or over the header's destination (DROP_CSUM)
 top-hold-sweep0         one held segment never filled, SWEEP_RATE 0, TICK_DIV
                         4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within the bound of
                         specification section 8.7 plus 1,024 cycles from the
@@ -514,18 +510,18 @@ top-hold-sweep0         one held segment never filled, SWEEP_RATE 0, TICK_DIV
 top-hold-sweep256       the same at SWEEP_RATE 256
 top-quiesce-sweep1      CTRL.QUIESCE with nothing in flight at SWEEP_RATE 1:
                         STATUS.IDLE set and read 1 in 300 reads in a row, then
-                        ingress opened again; known failure
-top-quiesce-sweep256    the same at SWEEP_RATE 256; known failure
+                        ingress opened again
+top-quiesce-sweep256    the same at SWEEP_RATE 256
 top-rulecount           a second image whose header action count is one too
                         many: RULE_STATUS.ERROR, no RULE_LOADED record, the
-                        first generation stays; known failure
+                        first generation stays
 top-missrate            2,048 minimum frames of flows whose contexts were
                         evicted, then 2,048 SYNs of new flows, paced like a
                         50 Gb/s wire at DRAM latency 60: s_axis tready never
                         low; known failure
 top-blockwindow         a segment and a RST 50 bytes beyond ``N + W`` right
                         behind a block frame, and again after the verdict: all
-                        DROP_BLOCKED; known failure (OUT_OF_WINDOW)
+                        DROP_BLOCKED
 ======================= =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record

@@ -730,26 +730,6 @@ TB_PORT_TESTS := top-dfa3-roundrobin top-dfa3-mix top-sidelane-a top-sidelane-b 
                  top-blockwindow
 TESTS += $(TB_PORT_TESTS)
 
-# Known failures until the RTL mends are merged
-# scan engines deadlock with every stream-table entry pinned
-XFAIL += top-dfa3-roundrobin top-dfa3-mix
-# el_tcp side lane overflows behind a parked flow and ingress stops
-XFAIL += top-sidelane-a top-sidelane-b top-sidelane-c
-# held segments covered by an in-order segment are never sent
-XFAIL += top-covered
-# the payload of a RST is forwarded unscanned
-XFAIL += top-rstdata
-# UDP and blocked flows are aged out while they send
-XFAIL += top-active-block
-# checksum and key of IPv6 frames with a routing header use the first hop
-XFAIL += top-ipv6-route
-# hold timeouts come only from the aging sweep and stop at SWEEP_RATE 0
-XFAIL += top-hold-sweep0
-# the aging sweeps go on after a quiesce and clear STATUS.IDLE
-XFAIL += top-quiesce-sweep1 top-quiesce-sweep256
-# the rule DMA accepts an image with a wrong action count
-XFAIL += top-rulecount
-# miss entries held far beyond two reads stall s_axis at one miss per minimum frame
+# Known failure: miss entries and flow-table operations held beyond two reads
+# stall s_axis at one miss per minimum frame
 XFAIL += top-missrate
-# a frame beyond the window behind a pending block counts OUT_OF_WINDOW
-XFAIL += top-blockwindow
