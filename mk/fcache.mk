@@ -59,3 +59,26 @@ $(eval $(call fcache_test,error_outcome,+verilator+seed+35 +test=error_outcome))
 
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))
+
+# ============================================================================
+# Flow cache over the flow table and a DRAM of fixed latency
+# ============================================================================
+
+FCACHE_FTBL_SOURCES := $(FCACHE_SOURCES) $(wildcard rtl/ftbl/*.v) rtl/ftbl.f \
+                       dv/checkers/el_ftbl_chk.sv
+FCACHE_FTBL_RUN     := $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl +verilator+rand+reset+2
+
+$(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl: $(FCACHE_FTBL_SOURCES)
+	mkdir -p $(FCACHE_BUILD)/ftbl
+	$(FCACHE_VERILATOR) --Mdir $(FCACHE_BUILD)/ftbl --top-module tb_el_fcache_ftbl -f rtl/lib.f \
+	    -f rtl/fcache.f -f rtl/ftbl.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+	    dv/checkers/el_lib_bind.sv dv/checkers/el_fcache_chk.sv dv/checkers/el_ftbl_chk.sv \
+	    dv/unit/fcache/tb_el_fcache_ftbl.sv
+
+# Evicted known flows, then new flows, one per minimum frame over a 60-cycle
+# DRAM, every miss evicting a written context
+.PHONY: test-fcache-line_table
+test-fcache-line_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
+	$(FCACHE_FTBL_RUN) +verilator+seed+36 +test=line_table
+
+TESTS += fcache-line_table
