@@ -378,6 +378,7 @@ module el_ftbl #(
   wire [       OPS-1:0] aw_take;
   wire                  desc_valid;
   wire                  desc_ready;
+  wire                  desc_room;
   wire [EL_FT_WD_W-1:0] desc;
   wire                  wdata_idle;
   wire                  clear_active;
@@ -417,6 +418,7 @@ module el_ftbl #(
       .change_bucket  (change_bucket),
       .desc_valid     (desc_valid),
       .desc_ready     (desc_ready),
+      .desc_room      (desc_room),
       .desc           (desc),
       .wdata_idle     (wdata_idle),
       .init_start     (init_start),
@@ -454,6 +456,7 @@ module el_ftbl #(
       .rst_n          (rst_n),
       .desc_valid     (desc_valid),
       .desc_ready     (desc_ready),
+      .desc_room      (desc_room),
       .desc           (desc),
       .key_we         (head_ready && head_lookup),
       .key_addr       (alloc_op),

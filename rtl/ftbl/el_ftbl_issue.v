@@ -48,6 +48,7 @@ module el_ftbl_issue #(
     // write data descriptors
     output wire                  desc_valid,
     input  wire                  desc_ready,
+    input  wire                  desc_room,
     output wire [EL_FT_WD_W-1:0] desc,
     input  wire                  wdata_idle,
 
@@ -286,11 +287,11 @@ module el_ftbl_issue #(
   end
 
   // Write data may follow its address only after the arbiter took it, so the
-  // descriptor enters the data queue at the handshake and a new address is
-  // loaded only into an empty register. As for reads, the picked source
-  // waits one cycle in the pick register, where its base is added.
-  wire aw_free = !aw_valid_q;
-  wire aw_move = aw_pick_valid_q && aw_free && desc_ready;
+  // descriptor enters the data queue at the handshake. A new address is
+  // loaded into the register as the old one is taken, when the queue has
+  // room for both descriptors. As for reads, the picked source waits one
+  // cycle in the pick register, where its base is added.
+  wire aw_move = aw_pick_valid_q && (aw_valid_q ? axi_awready && desc_room : desc_ready);
   wire aw_pick_free = !aw_pick_valid_q || aw_move;
   wire clear_issue = clear_active_q && !clear_all_issued && aw_pick_free;
 

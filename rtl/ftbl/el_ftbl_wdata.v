@@ -12,6 +12,7 @@ module el_ftbl_wdata (
     // descriptors in write-address order
     input  wire                  desc_valid,
     output wire                  desc_ready,
+    output wire                  desc_room,
     input  wire [EL_FT_WD_W-1:0] desc,
 
     // operation data written at accept
@@ -69,7 +70,7 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Engine state
   // ==========================================================================
-  reg  [              1:0] wd_state_q;
+  reg                      wd_active_q;
   reg  [              1:0] wd_kind;
   reg  [              1:0] wd_mode;
   reg  [              1:0] wd_entry;
@@ -80,9 +81,9 @@ module el_ftbl_wdata (
   reg  [EL_AXI_DATA_W-1:0] wd_data_q;
   reg                      wd_valid_q;
   wire                     wd_last = wd_beat_q == wd_len;
-  wire                     wd_take = wd_valid_q && axi_wready;
+  wire                     wd_form = wd_active_q && (!wd_valid_q || axi_wready);
 
-  assign queue_ready = wd_state_q == EL_FT_WD_IDLE;
+  assign queue_ready = !wd_active_q || (wd_form && wd_last);
 
   // ==========================================================================
   // Data memories
@@ -172,7 +173,7 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Beat data
   // ==========================================================================
-  wire [              3:0] form_beat = (wd_state_q == EL_FT_WD_LOAD) ? 4'd0 : wd_beat_q + 4'd1;
+  wire [              3:0] form_beat = wd_beat_q;
 
   reg  [EL_AXI_DATA_W-1:0] beat_data;
   reg  [             63:0] old_entry;
@@ -216,60 +217,59 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Sequencer
   // ==========================================================================
+  // The next descriptor is taken, and its data read, in the cycle in which
+  // the last beat of the current one is formed, so bursts follow each other
+  // without a gap. The read data holds until the next read, so every beat of
+  // a descriptor is formed from the one read made when it was taken.
+  reg wd_last_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wd_state_q <= EL_FT_WD_IDLE;
-      wd_beat_q  <= 4'd0;
-      wd_valid_q <= 1'b0;
-      wd_kind    <= EL_FT_WRITE_ZERO;
-      wd_mode    <= EL_FT_SIG_CLEAR;
-      wd_entry   <= 2'd0;
-      wd_len     <= 4'd0;
-      wd_value   <= 64'd0;
-      wd_kick    <= 1'b0;
+      wd_active_q <= 1'b0;
+      wd_beat_q   <= 4'd0;
+      wd_valid_q  <= 1'b0;
+      wd_last_q   <= 1'b0;
+      wd_kind     <= EL_FT_WRITE_ZERO;
+      wd_mode     <= EL_FT_SIG_CLEAR;
+      wd_entry    <= 2'd0;
+      wd_len      <= 4'd0;
+      wd_value    <= 64'd0;
+      wd_kick     <= 1'b0;
     end else begin
-      case (wd_state_q)
-        EL_FT_WD_IDLE: begin
-          if (queue_valid) begin
-            wd_kind    <= queue_desc[EL_FT_WD_KIND_LSB+:2];
-            wd_mode    <= queue_desc[EL_FT_WD_MODE_LSB+:2];
-            wd_entry   <= queue_desc[EL_FT_WD_ENTRY_LSB+:2];
-            wd_len     <= queue_desc[EL_FT_WD_LEN_LSB+:4];
-            wd_value   <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
-            wd_kick    <= queue_desc[EL_FT_WD_KICK_LSB];
-            wd_beat_q  <= 4'd0;
-            wd_state_q <= EL_FT_WD_LOAD;
-          end
-        end
-        EL_FT_WD_LOAD: begin
-          wd_valid_q <= 1'b1;
-          wd_state_q <= EL_FT_WD_SEND;
-        end
-        default: begin
-          if (wd_take) begin
-            if (wd_last) begin
-              wd_valid_q <= 1'b0;
-              wd_state_q <= EL_FT_WD_IDLE;
-            end else begin
-              wd_beat_q <= wd_beat_q + 4'd1;
-            end
-          end
-        end
-      endcase
+      // beat formed or taken
+      if (wd_form) begin
+        wd_valid_q <= 1'b1;
+        wd_last_q  <= wd_last;
+        wd_beat_q  <= wd_beat_q + 4'd1;
+        if (wd_last) wd_active_q <= 1'b0;
+      end else if (axi_wready) begin
+        wd_valid_q <= 1'b0;
+      end
+
+      // next descriptor
+      if (read_enable) begin
+        wd_kind     <= queue_desc[EL_FT_WD_KIND_LSB+:2];
+        wd_mode     <= queue_desc[EL_FT_WD_MODE_LSB+:2];
+        wd_entry    <= queue_desc[EL_FT_WD_ENTRY_LSB+:2];
+        wd_len      <= queue_desc[EL_FT_WD_LEN_LSB+:4];
+        wd_value    <= queue_desc[EL_FT_WD_VALUE_LSB+:64];
+        wd_kick     <= queue_desc[EL_FT_WD_KICK_LSB];
+        wd_beat_q   <= 4'd0;
+        wd_active_q <= 1'b1;
+      end
     end
   end
 
-  // Read data holds until the next read, so every beat of a descriptor is
-  // formed from the one read made when it was taken.
   always @(posedge clk) begin
-    if (wd_state_q == EL_FT_WD_LOAD || (wd_take && !wd_last)) begin
+    if (wd_form) begin
       wd_data_q <= beat_data;
     end
   end
 
   assign axi_wvalid = wd_valid_q;
   assign axi_wdata  = wd_data_q;
-  assign axi_wlast  = wd_beat_q == wd_len;
-  assign idle       = wd_state_q == EL_FT_WD_IDLE && queue_count == 3'd0;
+  assign axi_wlast  = wd_last_q;
+  assign desc_room  = queue_count < 3'd3;
+  assign idle       = !wd_active_q && !wd_valid_q && queue_count == 3'd0;
 
 endmodule

@@ -200,11 +200,6 @@ localparam [1:0] EL_FT_PROBE_IDLE = 2'd0;
 localparam [1:0] EL_FT_PROBE_SEND = 2'd1;
 localparam [1:0] EL_FT_PROBE_WAIT = 2'd2;
 
-// write data engine
-localparam [1:0] EL_FT_WD_IDLE = 2'd0;
-localparam [1:0] EL_FT_WD_LOAD = 2'd1;
-localparam [1:0] EL_FT_WD_SEND = 2'd2;
-
 /* verilator lint_on UNUSEDPARAM */
 
 `endif

@@ -562,6 +562,7 @@ module tb_el_fcache_ftbl;
   longint operations_busy;
   longint victims_busy;
   longint busy_cycles;
+  longint phase_busy[32];
   bit     measuring;
 
   always @(posedge clk) begin
@@ -572,8 +573,10 @@ module tb_el_fcache_ftbl;
       for (int victim = 0; victim < EL_FC_VICTIMS; victim++)
         if (u_fcache.u_pipe.vview_state[victim*2+:2] != EL_FCV_FREE) victims_busy++;
       for (int operation = 0; operation < EL_FT_OPS; operation++)
-        if (u_ftbl.u_ops.op_phase_flat[operation*EL_FT_PHASE_W+:EL_FT_PHASE_W] != EL_FT_FREE)
+        if (u_ftbl.u_ops.op_phase_flat[operation*EL_FT_PHASE_W+:EL_FT_PHASE_W] != EL_FT_FREE) begin
           operations_busy++;
+          phase_busy[u_ftbl.u_ops.op_phase_flat[operation*EL_FT_PHASE_W+:EL_FT_PHASE_W]]++;
+        end
     end
   end
 
@@ -600,6 +603,7 @@ module tb_el_fcache_ftbl;
     operations_busy = 0;
     victims_busy = 0;
     busy_cycles = 0;
+    foreach (phase_busy[phase]) phase_busy[phase] = 0;
     measuring = 1'b1;
     send_flows(first, PHASE_FLOWS, FRAME_CENTICYCLES, expect_new != 0);
     measuring = 1'b0;
@@ -610,6 +614,13 @@ module tb_el_fcache_ftbl;
     $display("  average busy: miss entries %0.1f, victim entries %0.1f, table operations %0.1f",
              real'(misses_busy) / real'(busy_cycles), real'(victims_busy) / real'(busy_cycles),
              real'(operations_busy) / real'(busy_cycles));
+    begin
+      string line = "  table operations by phase:";
+      foreach (phase_busy[phase])
+        if (phase_busy[phase] != 0)
+          line = {line, $sformatf(" %0d:%0.1f", phase, real'(phase_busy[phase]) / real'(busy_cycles))};
+      $display("%s", line);
+    end
     $display("  write beats per frame %0.2f", real'(write_beats - writes_before) / PHASE_FLOWS);
     if (delivered_new - new_before != expect_new || delivered_hit - hit_before != expect_hit)
       fail($sformatf("%s: %0d NEW and %0d HIT delivered, %0d and %0d expected", name,
