@@ -29,6 +29,17 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-fcache-line_table``
+     - At a DRAM latency of 60 cycles el_fcache over el_ftbl takes 9.40
+       cycles per evicted known flow and 9.81 per new flow where one per
+       8.06 cycles is offered, with about 31 of el_ftbl's 32 operations
+       busy (el_ftbl, section 7). Every such miss holds operations for four
+       DRAM latencies, two for the lookup and two for the write-back of the
+       evicted context (a block read before the block write), which at one
+       miss per 8.06 cycles needs about 33 operations. A write-back that
+       writes only its own signature entry, without the block read, would
+       need a write strobe from el_axi_arb. At a latency of 5 cycles both
+       phases run at 8.06 cycles.
    * - ``test-top-retxdrop-partial``
      - Eight partial retransmissions that flow tracking classifies before
        the rule-drop verdict of the frame they repeat are dropped and

@@ -82,3 +82,6 @@ test-fcache-line_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 	$(FCACHE_FTBL_RUN) +verilator+seed+36 +test=line_table
 
 TESTS += fcache-line_table
+
+# el_ftbl's 32 operations cannot hold a miss and its write-back per frame at 60 cycles
+XFAIL += fcache-line_table

@@ -539,6 +539,8 @@ Test                Case
                     are checked
 ``line_rate``       One new flow every 8 cycles over 140-cycle table answers
                     and acknowledges (section 12.1)
+``line_table``      Evicted known flows and then new flows, one per 8.06
+                    cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
 ``reset``           Two resets in mid-traffic; on-chip updates are lost and the
                     table keeps its slots, and a lookup waits at the port from
                     the first cycle after reset
@@ -612,3 +614,27 @@ eviction outside it (Formal Proofs, sections 2 and 6). The unit passes
 Verilator lint with ``-Wall``. Its cells, macros and setup slack before
 placement are given in the synthesis section of the documentation (``make
 synth-unit UNIT=el_fcache``).
+
+12.2 Line rate over the flow table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``line_rate`` answers every request after a fixed time, however many are
+outstanding, so it leaves out the limits of el_ftbl. There a write-back
+holds one of the 32 operations for a block read and its writes, as long as
+a lookup does, and a new flow that evicts a written context brings 8 write
+beats in 4 bursts. At the top level both limits apply.
+
+``line_table`` therefore connects el_fcache to el_ftbl (FLOWS_LOG2 16)
+and a DRAM model that answers every read and write burst 60 cycles after
+its address or last beat and moves one beat per cycle on each data
+channel. A stub el_tcp writes a counter into every delivered context,
+checks the counter of every delivered context against the writes before,
+and unpins. 6,144 new flows fill all 2,048 ways, 4 per set, and evict the
+first 2,048. Then those 2,048 flows return, each a HIT fill that evicts a
+written NEW flow, and 2,048 new flows follow, each evicting a returned
+flow. Lookups are offered one every 8.06 cycles, the rate of 64-byte frames
+on a 50 Gb/s wire, and the test fails when a phase needs more than 8.06
+cycles per lookup from the first offer to the last acceptance. It prints
+the mean busy miss entries, victim entries and el_ftbl operations, and the
+operations in each phase (el_ftbl section 7 gives the figures). It fails at
+60 cycles for both phases and is listed in the known issues.

@@ -363,13 +363,45 @@ phases of the previous cycle. An issued address updates its operation
 through a one-hot take. The picked source waits one cycle in a pick
 register, where the array base is added to its offset by a carry-select
 adder of 8-bit blocks, and then enters the address register of the port.
-The free operation, the insert for the kick-out engine and the insert for
-the refusal check are picked one cycle ahead. The write data sequencer
-takes one cycle to load the data of a burst and then sends a beat per
-cycle. The response builder answers one operation every three cycles. A
-lookup miss needs 6 read beats, an insert 5 write beats and a write-back 1
-read and 3 write beats, which the budget of one miss per 8 cycles leaves
-room for.
+A write address enters that register in the cycle in which the previous
+one is taken, while the descriptor queue of the write data has room for
+both, so one write address can leave every cycle. The free operation, the
+insert for the kick-out engine and the insert for the refusal check are
+picked one cycle ahead. The write data sequencer takes the next descriptor,
+and reads its data, in the cycle in which it forms the last beat of the
+current burst, so bursts leave back to back at one beat per cycle. The
+response builder answers one operation every three cycles.
+
+A lookup miss needs 6 read beats, an insert 5 write beats and a write-back
+1 read and 3 write beats. A new flow that evicts a written context
+therefore brings 8 write beats in 4 bursts, which fills the write channel
+at one new flow per 8 cycles. The operations are the tighter limit. A
+write-back holds its operation for a block read and then for its writes,
+two dependent DRAM accesses like a lookup, so a miss that evicts a written
+context holds operations for four DRAM latencies, about 260 cycles at a
+latency of 60. At one miss per 8.06 cycles that needs about 33 operations,
+more than the 32 that exist.
+
+``make test-fcache-line_table`` measures this with el_fcache, el_ftbl and a
+DRAM of fixed latency (flow-context cache, section 12.2). Its results are
+given in the following table, for 2,048 evicted known flows and then 2,048
+new flows, one per 8.06 cycles, each evicting a written context.
+
+=======================================  ============  ============  ==========
+Figure                                   Required      60 cycles     5 cycles
+=======================================  ============  ============  ==========
+Cycles per known flow                    at most 8.06  9.40          8.06
+Cycles per new flow                      at most 8.06  9.81          8.06
+Operations busy, known flows, mean       not stated    30.9          8.0
+Operations busy, new flows, mean         not stated    30.7          7.9
+=======================================  ============  ============  ==========
+
+At 60 cycles nearly all 32 operations are busy and nearly all of that time
+is spent waiting for DRAM (signature, slot and block reads, and write
+responses, each about 7 operations on average). Each figure was 9.57 and
+17.99 before the write path was changed, and the new flows needed 15.77
+cycles even at a latency of 5, because every burst then cost two idle
+cycles of the sequencer and every write address two cycles.
 
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills

@@ -287,10 +287,9 @@ module el_ftbl_issue #(
   end
 
   // Write data may follow its address only after the arbiter took it, so the
-  // descriptor enters the data queue at the handshake. A new address is
-  // loaded into the register as the old one is taken, when the queue has
-  // room for both descriptors. As for reads, the picked source waits one
-  // cycle in the pick register, where its base is added.
+  // descriptor enters the data queue at the handshake. A new address enters
+  // as the old one is taken if the queue has room for both. As for reads,
+  // the picked source waits one cycle in the pick register for its base.
   wire aw_move = aw_pick_valid_q && (aw_valid_q ? axi_awready && desc_room : desc_ready);
   wire aw_pick_free = !aw_pick_valid_q || aw_move;
   wire clear_issue = clear_active_q && !clear_all_issued && aw_pick_free;

@@ -173,7 +173,6 @@ module el_ftbl_wdata (
   // ==========================================================================
   // Beat data
   // ==========================================================================
-  wire [              3:0] form_beat = wd_beat_q;
 
   reg  [EL_AXI_DATA_W-1:0] beat_data;
   reg  [             63:0] old_entry;
@@ -198,14 +197,14 @@ module el_ftbl_wdata (
     case (wd_kind)
       EL_FT_WRITE_KEY: begin
         if (wd_kick) begin
-          beat_data = kick_slot_q[form_beat[1:0]];
-        end else if (form_beat == 4'd0) begin
+          beat_data = kick_slot_q[wd_beat_q[1:0]];
+        end else if (wd_beat_q == 4'd0) begin
           beat_data = key_word[0+:EL_AXI_DATA_W];
-        end else if (form_beat == 4'd1) begin
+        end else if (wd_beat_q == 4'd1) begin
           beat_data[0+:EL_KEY_W-EL_AXI_DATA_W] = key_word[EL_AXI_DATA_W+:EL_KEY_W-EL_AXI_DATA_W];
         end
       end
-      EL_FT_WRITE_CTX: beat_data = (form_beat == 4'd0) ? ctx_low : ctx_high;
+      EL_FT_WRITE_CTX: beat_data = (wd_beat_q == 4'd0) ? ctx_low : ctx_high;
       EL_FT_WRITE_SIG: begin
         beat_data = base_block;
         beat_data[wd_entry*64+:64] = new_entry;
