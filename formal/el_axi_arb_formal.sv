@@ -79,6 +79,18 @@ module el_axi_arb_formal #(
   always_ff @(posedge clk) formal_started <= 1'b1;
   always_comb if (!formal_started) assume (!rst_n);
 
+  // Each strobe is the parity of its beat, so the master side shows whether
+  // it left with its own beat.
+  logic [CLIENTS*DATA_WIDTH/8-1:0] c_wstrb;
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_strobe
+    assign c_wstrb[client*DATA_WIDTH/8+:DATA_WIDTH/8] = {
+      (DATA_WIDTH / 8) {^c_wdata[client*DATA_WIDTH+:DATA_WIDTH]}
+    };
+  end
+
+  always_comb if (rst_n && m_wvalid) assert (m_wstrb == {(DATA_WIDTH / 8) {^m_wdata}});
+
   // Responses carry the ID of a client port
   always_comb assume (int'(m_bid[ID_WIDTH-1:TAG_WIDTH]) < CLIENTS);
   always_comb assume (int'(m_rid[ID_WIDTH-1:TAG_WIDTH]) < CLIENTS);
@@ -102,6 +114,7 @@ module el_axi_arb_formal #(
       .c_wvalid  (c_wvalid),
       .c_wready  (c_wready),
       .c_wdata   (c_wdata),
+      .c_wstrb   (c_wstrb),
       .c_wlast   (c_wlast),
       .c_bvalid  (c_bvalid),
       .c_bready  (c_bready),

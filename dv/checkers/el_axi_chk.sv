@@ -7,7 +7,9 @@ module el_axi_chk #(
     parameter int ADDR_WIDTH = 40,
     parameter int DATA_WIDTH = 256,
     parameter int CLIENT_LSB = 5,
-    parameter int BEAT_BYTES = 32
+    parameter int BEAT_BYTES = 32,
+    // client allowed partial strobes on one-beat writes, -1 for any write
+    parameter int STROBE_CLIENT = 0
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -108,6 +110,7 @@ module el_axi_chk #(
   // Bookkeeping
   // ==========================================================================
   int     write_lengths     [  $];
+  int     write_clients     [  $];
   int     write_beat;
   range_t write_ranges      [IDS] [$];
   int     write_outstanding [IDS];
@@ -116,6 +119,7 @@ module el_axi_chk #(
 
   logic   w_expected_last;
   logic   w_has_address;
+  logic   w_strobe_allowed;
   logic   b_expected;
   logic   r_expected;
   logic   r_expected_last;
@@ -136,6 +140,9 @@ module el_axi_chk #(
     w_has_address = (write_lengths.size() != 0) || (awvalid && awready);
     w_expected_last = (write_lengths.size() != 0) ? (write_beat == write_lengths[0]) :
         (awlen == 8'd0);
+    w_strobe_allowed = (STROBE_CLIENT < 0) || ((write_lengths.size() != 0) ?
+        (write_lengths[0] == 0 && write_clients[0] == STROBE_CLIENT) :
+        (awlen == 8'd0 && client_of(awid) == STROBE_CLIENT));
     b_expected = write_outstanding[bid] != 0;
     r_expected = read_lengths[rid].size() != 0;
     r_expected_last = r_expected && (read_beat[rid] == read_lengths[rid][0]);
@@ -159,6 +166,7 @@ module el_axi_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_lengths.delete();
+      write_clients.delete();
       write_beat = 0;
       for (int id = 0; id < IDS; id++) begin
         write_ranges[id].delete();
@@ -169,6 +177,7 @@ module el_axi_chk #(
     end else begin
       if (awvalid && awready) begin
         write_lengths.push_back(int'(awlen));
+        write_clients.push_back(client_of(awid));
         write_ranges[awid].push_back('{client_of(awid), longint'(awaddr), burst_last(awaddr, awlen)
                                      });
         write_outstanding[awid]++;
@@ -176,6 +185,7 @@ module el_axi_chk #(
       if (wvalid && wready) begin
         if (wlast) begin
           void'(write_lengths.pop_front());
+          void'(write_clients.pop_front());
           write_beat = 0;
         end else begin
           write_beat++;
@@ -221,8 +231,11 @@ module el_axi_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && w_has_address |-> wlast == w_expected_last)
   else $error("el_axi_chk: WLAST not on beat awlen+1 in %m");
 
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
-  else $error("el_axi_chk: partial write strobes in %m");
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb != '0)
+  else $error("el_axi_chk: write beat without a strobe in %m");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb || w_strobe_allowed)
+  else $error("el_axi_chk: partial write strobes outside a one-beat write of the flow table in %m");
 
   // ==========================================================================
   // Response rules

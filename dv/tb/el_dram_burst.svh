@@ -12,4 +12,5 @@ class el_dram_burst;
   bit     [  1:0] response;
   int             sent;
   logic   [255:0] data     [$];
+  logic   [ 31:0] strobe   [$];
 endclass

@@ -41,6 +41,7 @@ class el_dram_model;
   local el_dram_burst aw_queue        [$];
   local logic [255:0] w_data          [$];
   local logic         w_last          [$];
+  local logic [ 31:0] w_strobe        [$];
   local el_dram_burst b_pending       [$];
   local el_dram_burst r_pending       [$];
   local el_dram_burst b_current;
@@ -227,6 +228,7 @@ class el_dram_model;
     aw_queue.delete();
     w_data.delete();
     w_last.delete();
+    w_strobe.delete();
     b_pending.delete();
     r_pending.delete();
     b_current = null;
@@ -241,6 +243,7 @@ class el_dram_model;
     while (aw_queue.size() > 0 && w_data.size() > 0) begin
       burst = aw_queue[0];
       burst.data.push_back(w_data.pop_front());
+      burst.strobe.push_back(w_strobe.pop_front());
       if (w_last.pop_front() != (burst.data.size() == burst.beats))
         protocol_error($sformatf("wlast misplaced in burst id %h at beat %0d of %0d", burst.id,
                                  burst.data.size(), burst.beats));
@@ -270,8 +273,14 @@ class el_dram_model;
   endfunction
 
   local function void commit_write(el_dram_burst burst);
+    logic [255:0] word;
     if (burst.response == OKAY)
-      foreach (burst.data[beat]) memory[64'(burst.address>>5)+64'(beat)] = burst.data[beat];
+      foreach (burst.data[beat]) begin
+        word = peek(burst.address + 40'(32 * beat));
+        for (int lane = 0; lane < 32; lane++)
+          if (burst.strobe[beat][lane]) word[lane*8+:8] = burst.data[beat][lane*8+:8];
+        memory[64'(burst.address>>5)+64'(beat)] = word;
+      end
   endfunction
 
   // ==========================================================================
@@ -338,8 +347,8 @@ class el_dram_model;
 
       // write data
       if (vif.wvalid && vif.wready) begin
-        if (vif.wstrb !== '1) protocol_error($sformatf("partial write strobe %h", vif.wstrb));
         w_data.push_back(vif.wdata);
+        w_strobe.push_back(vif.wstrb);
         w_last.push_back(vif.wlast);
         write_beats++;
       end

@@ -106,9 +106,9 @@ module el_top_chk (
                    {1'b0, m_axi_araddr[11:0]} + ({5'b0, m_axi_arlen} + 13'd1) * 13'd32 <= 13'h1000)
   else $error("ar burst format");
 
-  full_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1)
-  else $error("partial write strobe");
+  some_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != '0)
+  else $error("write beat without a strobe");
 
   // ==========================================================================
   // Coverage

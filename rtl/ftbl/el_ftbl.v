@@ -58,6 +58,7 @@ module el_ftbl #(
     output wire                     axi_wvalid,
     input  wire                     axi_wready,
     output wire [EL_AXI_DATA_W-1:0] axi_wdata,
+    output wire [EL_AXI_STRB_W-1:0] axi_wstrb,
     output wire                     axi_wlast,
     input  wire                     axi_bvalid,
     output wire                     axi_bready,
@@ -475,6 +476,7 @@ module el_ftbl #(
       .axi_wvalid     (axi_wvalid),
       .axi_wready     (axi_wready),
       .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
       .axi_wlast      (axi_wlast),
       .idle           (wdata_idle)
   );

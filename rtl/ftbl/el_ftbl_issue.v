@@ -372,12 +372,12 @@ module el_ftbl_issue #(
         aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       default: begin
-        // write-back update, or a clear by a delete, the sweep or a failed insert
+        // write-back entry, or a clear by a delete, the sweep or a failed insert
         aw_block = 1'b1;
         aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_SIG;
-        aw_desc[EL_FT_WD_MODE_LSB+:2] = (aw_kind == EL_FT_KIND_WRITE) ? EL_FT_SIG_UPDATE
+        aw_desc[EL_FT_WD_MODE_LSB+:2] = (aw_kind == EL_FT_KIND_WRITE) ? EL_FT_SIG_ENTRY
                                                                       : EL_FT_SIG_CLEAR;
       end
     endcase

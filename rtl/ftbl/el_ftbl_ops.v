@@ -497,7 +497,13 @@ module el_ftbl_ops (
         op_searches[alloc_op] <= {EL_FT_SEARCH_W{1'b0}};
         op_clear_failed[alloc_op] <= 1'b0;
         op_read_failed[alloc_op] <= 1'b0;
-        op_phase[alloc_op] <= (head_ready && head_lookup) ? EL_FT_SIG_FIRST : EL_FT_BLOCK_READ;
+        if (head_ready && head_lookup) begin
+          op_phase[alloc_op] <= EL_FT_SIG_FIRST;
+        end else if (head_ready && head_kind == EL_FTQ_WRITE) begin
+          op_phase[alloc_op] <= EL_FT_CTX_WRITE;
+        end else begin
+          op_phase[alloc_op] <= EL_FT_BLOCK_READ;
+        end
       end
 
       // addresses issued
@@ -542,11 +548,8 @@ module el_ftbl_ops (
           op_phase[s2_op_q] <= EL_FT_RESPOND;
         end
         if (s2_block_q) begin
-          // A block that failed to read is never written back, so a
-          // write-back keeps only its context write.
-          if (s2_kind_q == EL_FT_KIND_WRITE) begin
-            op_phase[s2_op_q] <= EL_FT_CTX_WRITE;
-          end else if (s2_failed) begin
+          // A block that failed to read is never written back.
+          if (s2_failed) begin
             op_phase[s2_op_q] <= EL_FT_RESPOND;
           end else if (s2_kind_q == EL_FT_KIND_DELETE) begin
             op_phase[s2_op_q] <= EL_FT_BLOCK_WRITE;

@@ -78,29 +78,35 @@ module el_ftbl_respond #(
   wire [ OPS-1:0] build_grant;
   wire            build_any;
   wire [OP_W-1:0] build_pick;
-  wire            build_accept = build_state_q == EL_FT_BUILD_IDLE && build_any;
-
-  // Requests are registered, and the operation answered in the last cycle
-  // is still in them.
   wire            build_done;
+  wire            build_accept = (build_state_q == EL_FT_BUILD_IDLE || build_done) && build_any;
+
+  // Requests are registered, so the operation answered in the last cycle is
+  // still in them, and so is the one being built. The next answer is picked
+  // in the cycle in which the current one leaves.
   reg  [ OPS-1:0] request_q;
   reg             answered_q;
-  wire [ OPS-1:0] answered_mask = {{(OPS - 1) {1'b0}}, answered_q} << build_op_q;
+  reg  [OP_W-1:0] answered_op_q;
+  wire            building = build_state_q != EL_FT_BUILD_IDLE;
+  wire [ OPS-1:0] answered_mask = {{(OPS - 1) {1'b0}}, answered_q} << answered_op_q;
+  wire [ OPS-1:0] building_mask = {{(OPS - 1) {1'b0}}, building} << build_op_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_q  <= {OPS{1'b0}};
-      answered_q <= 1'b0;
+      request_q     <= {OPS{1'b0}};
+      answered_q    <= 1'b0;
+      answered_op_q <= {OP_W{1'b0}};
     end else begin
-      request_q  <= request;
-      answered_q <= build_done;
+      request_q     <= request;
+      answered_q    <= build_done;
+      answered_op_q <= build_op_q;
     end
   end
 
   el_ftbl_pick u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request_q & ~answered_mask),
+      .request(request_q & ~answered_mask & ~building_mask),
       .accept (build_accept),
       .any    (build_any),
       .grant  (build_grant),
@@ -175,7 +181,14 @@ module el_ftbl_respond #(
           end
         end
         EL_FT_BUILD_READ: build_state_q <= EL_FT_BUILD_OUT;
-        default: if (build_done) build_state_q <= EL_FT_BUILD_IDLE;
+        default: begin
+          if (build_accept) begin
+            build_op_q    <= build_pick;
+            build_state_q <= EL_FT_BUILD_READ;
+          end else if (build_done) begin
+            build_state_q <= EL_FT_BUILD_IDLE;
+          end
+        end
       endcase
     end
   end

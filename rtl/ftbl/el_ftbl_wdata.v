@@ -39,6 +39,7 @@ module el_ftbl_wdata (
     output wire                     axi_wvalid,
     input  wire                     axi_wready,
     output wire [EL_AXI_DATA_W-1:0] axi_wdata,
+    output wire [  EL_AXI_STRB_W-1:0] axi_wstrb,
     output wire                     axi_wlast,
 
     output wire idle
@@ -79,6 +80,7 @@ module el_ftbl_wdata (
   reg                      wd_kick;
   reg  [              3:0] wd_beat_q;
   reg  [EL_AXI_DATA_W-1:0] wd_data_q;
+  reg  [EL_AXI_STRB_W-1:0] wd_strobe_q;
   reg                      wd_valid_q;
   wire                     wd_last = wd_beat_q == wd_len;
   wire                     wd_form = wd_active_q && (!wd_valid_q || axi_wready);
@@ -175,25 +177,16 @@ module el_ftbl_wdata (
   // ==========================================================================
 
   reg  [EL_AXI_DATA_W-1:0] beat_data;
-  reg  [             63:0] old_entry;
+  reg  [EL_AXI_STRB_W-1:0] beat_strobe;
   reg  [             63:0] new_entry;
 
   wire [EL_AXI_DATA_W-1:0] base_block = wd_kick ? kick_block : sig_block;
 
   always @(*) begin
-    old_entry = base_block[wd_entry*64+:64];
-    case (wd_mode)
-      EL_FT_SIG_SET: new_entry = wd_value;
-      EL_FT_SIG_UPDATE: begin
-        new_entry = old_entry;
-        new_entry[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = wd_value[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W];
-        new_entry[EL_SIGE_GEN_LSB] = wd_value[EL_SIGE_GEN_LSB];
-        new_entry[EL_SIGE_HELD] = wd_value[EL_SIGE_HELD];
-      end
-      default: new_entry = 64'd0;
-    endcase
+    new_entry = (wd_mode == EL_FT_SIG_CLEAR) ? 64'd0 : wd_value;
 
-    beat_data = {EL_AXI_DATA_W{1'b0}};
+    beat_data   = {EL_AXI_DATA_W{1'b0}};
+    beat_strobe = {EL_AXI_STRB_W{1'b1}};
     case (wd_kind)
       EL_FT_WRITE_KEY: begin
         if (wd_kick) begin
@@ -206,8 +199,16 @@ module el_ftbl_wdata (
       end
       EL_FT_WRITE_CTX: beat_data = (wd_beat_q == 4'd0) ? ctx_low : ctx_high;
       EL_FT_WRITE_SIG: begin
-        beat_data = base_block;
-        beat_data[wd_entry*64+:64] = new_entry;
+        // A write-back writes its own entry alone under its byte strobe, so
+        // it needs no copy of the block.
+        if (wd_mode == EL_FT_SIG_ENTRY) begin
+          beat_data[wd_entry*64+:64] = new_entry;
+          beat_strobe = {EL_AXI_STRB_W{1'b0}};
+          beat_strobe[wd_entry*8+:8] = 8'hff;
+        end else begin
+          beat_data = base_block;
+          beat_data[wd_entry*64+:64] = new_entry;
+        end
       end
       default: beat_data = {EL_AXI_DATA_W{1'b0}};
     endcase
@@ -261,12 +262,14 @@ module el_ftbl_wdata (
 
   always @(posedge clk) begin
     if (wd_form) begin
-      wd_data_q <= beat_data;
+      wd_data_q   <= beat_data;
+      wd_strobe_q <= beat_strobe;
     end
   end
 
   assign axi_wvalid = wd_valid_q;
   assign axi_wdata  = wd_data_q;
+  assign axi_wstrb  = wd_strobe_q;
   assign axi_wlast  = wd_last_q;
   assign desc_room  = queue_count < 3'd3;
   assign idle       = !wd_active_q && !wd_valid_q && queue_count == 3'd0;

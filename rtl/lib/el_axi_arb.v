@@ -25,6 +25,7 @@ module el_axi_arb #(
     input  wire [               CLIENTS-1:0] c_wvalid,
     output wire [               CLIENTS-1:0] c_wready,
     input  wire [    CLIENTS*DATA_WIDTH-1:0] c_wdata,
+    input  wire [  CLIENTS*DATA_WIDTH/8-1:0] c_wstrb,
     input  wire [               CLIENTS-1:0] c_wlast,
     // Client write response
     output wire [               CLIENTS-1:0] c_bvalid,
@@ -89,7 +90,8 @@ module el_axi_arb #(
   // ==========================================================================
   localparam integer ID_WIDTH = CLIENT_WIDTH + TAG_WIDTH;
   localparam integer ADDRESS_WIDTH = ID_WIDTH + ADDR_WIDTH + LEN_WIDTH;
-  localparam integer WRITE_WIDTH = DATA_WIDTH + 1;
+  localparam integer STRB_WIDTH = DATA_WIDTH / 8;
+  localparam integer WRITE_WIDTH = DATA_WIDTH + STRB_WIDTH + 1;
   localparam integer RESPONSE_WIDTH = ID_WIDTH + 2;
   localparam integer READ_WIDTH = ID_WIDTH + DATA_WIDTH + 2 + 1;
   localparam integer ORDER_COUNT_WIDTH = $clog2(ORDER_DEPTH + 1);
@@ -213,7 +215,11 @@ module el_axi_arb #(
     axi_w_payload = {WRITE_WIDTH{1'b0}};
     for (w_index = 0; w_index < CLIENTS; w_index = w_index + 1) begin
       if (axi_w_select[w_index]) begin
-        axi_w_payload = {c_wdata[w_index*DATA_WIDTH+:DATA_WIDTH], c_wlast[w_index]};
+        axi_w_payload = {
+          c_wdata[w_index*DATA_WIDTH+:DATA_WIDTH],
+          c_wstrb[w_index*STRB_WIDTH+:STRB_WIDTH],
+          c_wlast[w_index]
+        };
       end
     end
   end
@@ -255,8 +261,7 @@ module el_axi_arb #(
 
   assign axi_w_release = (axi_aw_ahead != {ORDER_COUNT_WIDTH{1'b0}});
   assign m_wvalid = axi_w_out_valid && axi_w_release;
-  assign {m_wdata, m_wlast} = axi_w_out_payload;
-  assign m_wstrb = {(DATA_WIDTH / 8) {1'b1}};
+  assign {m_wdata, m_wstrb, m_wlast} = axi_w_out_payload;
 
   // ==========================================================================
   // Read address arbitration

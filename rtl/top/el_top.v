@@ -404,6 +404,7 @@ module el_top #(
   wire [              EL_AXI_CLIENTS-1:0] axi_wvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_wready;
   wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0] axi_wdata;
+  wire [EL_AXI_CLIENTS*EL_AXI_STRB_W-1:0] axi_wstrb;
   wire [              EL_AXI_CLIENTS-1:0] axi_wlast;
   wire [              EL_AXI_CLIENTS-1:0] axi_bvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_bready;
@@ -630,6 +631,7 @@ module el_top #(
       .axi_wvalid      (axi_wvalid[EL_AXI_CLIENT_FTBL]),
       .axi_wready      (axi_wready[EL_AXI_CLIENT_FTBL]),
       .axi_wdata       (axi_wdata[EL_AXI_CLIENT_FTBL*EL_AXI_DATA_W+:EL_AXI_DATA_W]),
+      .axi_wstrb       (axi_wstrb[EL_AXI_CLIENT_FTBL*EL_AXI_STRB_W+:EL_AXI_STRB_W]),
       .axi_wlast       (axi_wlast[EL_AXI_CLIENT_FTBL]),
       .axi_bvalid      (axi_bvalid[EL_AXI_CLIENT_FTBL]),
       .axi_bready      (axi_bready[EL_AXI_CLIENT_FTBL]),
@@ -1169,6 +1171,11 @@ module el_top #(
   assign axi_wlast[EL_AXI_CLIENT_DMA]                               = 1'b0;
   assign axi_bready[EL_AXI_CLIENT_DMA]                              = 1'b1;
 
+  // full strobes of the clients other than the flow table
+  assign axi_wstrb[EL_AXI_CLIENT_RSM*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
+  assign axi_wstrb[EL_AXI_CLIENT_EVQ*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
+  assign axi_wstrb[EL_AXI_CLIENT_DMA*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
+
   // responses of channels that a write-only or read-only client never uses
   /* verilator lint_off UNUSEDSIGNAL */
   wire top_unused_axi = ^{axi_btag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W],
@@ -1244,6 +1251,7 @@ module el_top #(
       .c_wvalid  (axi_wvalid),
       .c_wready  (axi_wready),
       .c_wdata   (axi_wdata),
+      .c_wstrb   (axi_wstrb),
       .c_wlast   (axi_wlast),
       .c_bvalid  (axi_bvalid),
       .c_bready  (axi_bready),

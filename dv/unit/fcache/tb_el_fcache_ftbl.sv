@@ -120,6 +120,7 @@ module tb_el_fcache_ftbl;
   logic                      wvalid;
   logic                      wready;
   logic [ EL_AXI_DATA_W-1:0] wdata;
+  logic [ EL_AXI_STRB_W-1:0] wstrb;
   logic                      wlast;
   logic                      bvalid;
   logic                      bready;
@@ -291,6 +292,7 @@ module tb_el_fcache_ftbl;
       .axi_wvalid      (wvalid),
       .axi_wready      (wready),
       .axi_wdata       (wdata),
+      .axi_wstrb       (wstrb),
       .axi_wlast       (wlast),
       .axi_bvalid      (bvalid),
       .axi_bready      (bready),
@@ -375,7 +377,14 @@ module tb_el_fcache_ftbl;
         write_queue.push_back(burst);
       end
       if (wvalid && wready) begin
-        memory[write_queue[0].addr+EL_AXI_ADDR_W'(32*write_beat)] = wdata;
+        begin
+          automatic logic [EL_AXI_ADDR_W-1:0] word_addr = write_queue[0].addr
+                                                          + EL_AXI_ADDR_W'(32 * write_beat);
+          automatic logic [EL_AXI_DATA_W-1:0] merged = memory_word(word_addr);
+          for (int lane = 0; lane < EL_AXI_STRB_W; lane++)
+            if (wstrb[lane]) merged[lane*8+:8] = wdata[lane*8+:8];
+          memory[word_addr] = merged;
+        end
         write_beats++;
         if (write_beat + 1 == write_queue[0].beats) begin
           if (!wlast) fail("wlast missing at the end of a write burst");

@@ -102,6 +102,7 @@ module tb_el_ftbl;
   logic                     wvalid;
   logic                     wready;
   logic [EL_AXI_DATA_W-1:0] wdata;
+  logic [EL_AXI_STRB_W-1:0] wstrb;
   logic                     wlast;
   logic                     bvalid;
   logic                     bready;
@@ -162,6 +163,7 @@ module tb_el_ftbl;
       .axi_wvalid      (wvalid),
       .axi_wready      (wready),
       .axi_wdata       (wdata),
+      .axi_wstrb       (wstrb),
       .axi_wlast       (wlast),
       .axi_bvalid      (bvalid),
       .axi_bready      (bready),
@@ -212,7 +214,7 @@ module tb_el_ftbl;
       .wvalid (wvalid),
       .wready (wready),
       .wdata  (wdata),
-      .wstrb  ({32{1'b1}}),
+      .wstrb  (wstrb),
       .wlast  (wlast),
       .bvalid (bvalid),
       .bready (bready),
@@ -379,7 +381,12 @@ module tb_el_ftbl;
         if (writes.size() == 0) begin
           fail("write data without an address");
         end else begin
-          if (!writes[0].error) memory[writes[0].word+write_beat] = wdata;
+          if (!writes[0].error) begin
+            automatic logic [EL_AXI_DATA_W-1:0] merged = memory_word(writes[0].word + write_beat);
+            for (int lane = 0; lane < EL_AXI_STRB_W; lane++)
+              if (wstrb[lane]) merged[lane*8+:8] = wdata[lane*8+:8];
+            memory[writes[0].word+write_beat] = merged;
+          end
           if ((write_beat + 1 == writes[0].beats) != wlast) fail("write last flag misplaced");
           if (write_beat + 1 == writes[0].beats) begin
             ack_t ack;
@@ -1297,21 +1304,21 @@ module tb_el_ftbl;
     expect_errors(3, 3, "context write of a write-back");
     flow_state[d] = FLOW_OFF;
     ctx = random_ctx(0);
-    read_error_word = block_word(5);
+    write_error_word = block_word(5);
     request_error(EL_FTQ_WRITE, d, 0, ctx, EL_LKS_HIT);
     table_ctx[flow_slot[d]] = ctx;
     wait_drained();
-    expect_errors(4, 3, "block read of a write-back");
+    expect_errors(3, 4, "block write of a write-back");
     read_error_word = block_word(3);
     request_error(EL_FTQ_DELETE, b, 0, '0, EL_LKS_HIT);
     wait_drained();
-    expect_errors(5, 3, "block read of a delete");
+    expect_errors(4, 4, "block read of a delete");
     lookup_on(b);
     write_back(b);
     write_error_word = block_word(3);
     request_error(EL_FTQ_DELETE, b, 0, '0, EL_LKS_HIT);
     wait_drained();
-    expect_errors(5, 4, "block write of a delete");
+    expect_errors(4, 5, "block write of a delete");
     lookup_on(b);
     write_back(b);
 
@@ -1326,15 +1333,15 @@ module tb_el_ftbl;
     read_error_skip = 1;
     request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL);
     wait_drained();
-    expect_errors(6, 4, "block read of the kick-out search");
+    expect_errors(5, 5, "block read of the kick-out search");
     write_error_word = block_word(2 + 4 % 6);
     request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL, 0);
     wait_drained();
-    expect_errors(6, 5, "block write of a kick-out move");
+    expect_errors(5, 6, "block write of a kick-out move");
     write_error_word = slot_word(4 * (2 + 4 % 6));
     request_error(EL_FTQ_LOOKUP, newcomer, 1, '0, EL_LKS_FULL, 0);
     wait_drained();
-    expect_errors(6, 6, "slot write of a kick-out move");
+    expect_errors(5, 7, "slot write of a kick-out move");
     if (count_moves != 0) fail("a failed move was counted");
     request(EL_FTQ_LOOKUP, newcomer, 1, '0);
     wait_drained();

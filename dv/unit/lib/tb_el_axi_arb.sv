@@ -30,6 +30,7 @@ module tb_el_axi_arb
   logic [               CLIENTS-1:0] c_wvalid;
   logic [               CLIENTS-1:0] c_wready;
   logic [CLIENTS*AXI_DATA_WIDTH-1:0] c_wdata;
+  logic [CLIENTS*AXI_DATA_WIDTH/8-1:0] c_wstrb;
   logic [               CLIENTS-1:0] c_wlast;
   logic [               CLIENTS-1:0] c_bvalid;
   logic [               CLIENTS-1:0] c_bready;
@@ -104,6 +105,7 @@ module tb_el_axi_arb
       .c_wvalid  (c_wvalid),
       .c_wready  (c_wready),
       .c_wdata   (c_wdata),
+      .c_wstrb   (c_wstrb),
       .c_wlast   (c_wlast),
       .c_bvalid  (c_bvalid),
       .c_bready  (c_bready),
@@ -154,7 +156,23 @@ module tb_el_axi_arb
       .m_rlast   (m_rlast)
   );
 
-  el_axi_chk u_axi_chk (
+  // Strobes are a function of the data, so the master side shows whether
+  // each strobe left with its own beat.
+  function automatic logic [AXI_DATA_WIDTH/8-1:0] strobe_of(input logic [AXI_DATA_WIDTH-1:0] data);
+    return data[AXI_DATA_WIDTH/8-1:0] ^ data[AXI_DATA_WIDTH-1-:AXI_DATA_WIDTH/8] | 1;
+  endfunction
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_strobe
+    assign c_wstrb[client*AXI_DATA_WIDTH/8+:AXI_DATA_WIDTH/8] =
+        strobe_of(c_wdata[client*AXI_DATA_WIDTH+:AXI_DATA_WIDTH]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_wvalid |-> m_wstrb == strobe_of(m_wdata))
+  else $fatal(1, "FAIL axi_arb: write strobe not carried with its beat");
+
+  el_axi_chk #(
+      .STROBE_CLIENT(-1)
+  ) u_axi_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .awvalid(m_awvalid),
