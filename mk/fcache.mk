@@ -76,12 +76,16 @@ $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl: $(FCACHE_FTBL_SOURCES)
 	    dv/unit/fcache/tb_el_fcache_ftbl.sv
 
 # Evicted known flows, then new flows, one per minimum frame over a 60-cycle
-# DRAM, every miss evicting a written context
+# DRAM, every miss evicting a written context. The keys, and so the bucket
+# collisions that hold the request queue, differ with the seed.
 .PHONY: test-fcache-line_table
 test-fcache-line_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 	$(FCACHE_FTBL_RUN) +verilator+seed+36 +test=line_table
+	$(FCACHE_FTBL_RUN) +verilator+seed+1 +test=line_table
+	$(FCACHE_FTBL_RUN) +verilator+seed+7 +test=line_table
 
 TESTS += fcache-line_table
 
-# el_ftbl's 32 operations cannot hold a miss and its write-back per frame at 60 cycles
+# New flows need 8 write beats per frame, so the write channel runs at 99%
+# and a backlog left by a bucket collision outlasts el_ftbl's 32 operations
 XFAIL += fcache-line_table

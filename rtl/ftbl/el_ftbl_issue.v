@@ -27,19 +27,19 @@ module el_ftbl_issue #(
     output wire [EL_FT_OPS-1:0] aw_take,
 
     // kick-out engine requests
-    input  wire [   EL_FT_OP_W-1:0] kick_op,
-    input  wire                     kick_ar_request,
-    input  wire                     kick_ar_block,
-    input  wire [             31:0] kick_ar_offset,
-    input  wire [ EL_AXI_LEN_W-1:0] kick_ar_len,
-    output wire                     kick_ar_taken,
-    input  wire                     kick_aw_request,
-    input  wire                     kick_aw_block,
-    input  wire [             31:0] kick_aw_offset,
-    input  wire [ EL_AXI_LEN_W-1:0] kick_aw_len,
-    input  wire [   EL_FT_WD_W-1:0] kick_aw_desc,
-    input  wire [      EL_BUCKET_W-1:0] kick_aw_bucket,
-    output wire                     kick_aw_taken,
+    input  wire [  EL_FT_OP_W-1:0] kick_op,
+    input  wire                    kick_ar_request,
+    input  wire                    kick_ar_block,
+    input  wire [            31:0] kick_ar_offset,
+    input  wire [EL_AXI_LEN_W-1:0] kick_ar_len,
+    output wire                    kick_ar_taken,
+    input  wire                    kick_aw_request,
+    input  wire                    kick_aw_block,
+    input  wire [            31:0] kick_aw_offset,
+    input  wire [EL_AXI_LEN_W-1:0] kick_aw_len,
+    input  wire [  EL_FT_WD_W-1:0] kick_aw_desc,
+    input  wire [ EL_BUCKET_W-1:0] kick_aw_bucket,
+    output wire                    kick_aw_taken,
 
     // signature block written other than by an insert
     output wire                   change_valid,
@@ -120,14 +120,14 @@ module el_ftbl_issue #(
   // select per block instead of one full adder per bit.
   function automatic [EL_AXI_ADDR_W-1:0] base_plus(input [EL_AXI_ADDR_W-1:0] base,
                                                    input [31:0] offset);
-    integer block;
-    reg     carry;
-    reg [7:0] base_part;
-    reg [7:0] offset_part;
-    reg [8:0] sum_without;
+    integer       block;
+    reg           carry;
+    reg     [7:0] base_part;
+    reg     [7:0] offset_part;
+    reg     [8:0] sum_without;
     // The low bit of the padded sum only carries the one in.
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [9:0] sum_with;
+    reg     [9:0] sum_with;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       base_plus = {EL_AXI_ADDR_W{1'b0}};
@@ -163,11 +163,10 @@ module el_ftbl_issue #(
 
   always @(*) begin
     for (ar_index = 0; ar_index < OPS; ar_index = ar_index + 1) begin
-      ar_request[ar_index] = phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_FIRST
-                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND
-                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_SLOT_READ
-                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_BLOCK_READ
-                          || phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ;
+      ar_request[ar_index] = phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_FIRST ||
+          phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND || phase_of(ar_index[OP_W-1:0]) ==
+          EL_FT_SLOT_READ || phase_of(ar_index[OP_W-1:0]) == EL_FT_BLOCK_READ ||
+          phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ;
     end
   end
 
@@ -206,15 +205,22 @@ module el_ftbl_issue #(
       .index  (ar_op)
   );
 
-  wire [          PW-1:0] ar_phase = phase_of(ar_op);
-  wire                    ar_op_slot = ar_phase == EL_FT_SLOT_READ || ar_phase == EL_FT_KEY_READ;
-  wire [          BW-1:0] ar_bucket = (ar_phase == EL_FT_SIG_SECOND) ? second_bucket(ar_op)
-                                                                     : first_bucket(ar_op);
-  wire                    ar_block = kick_ar_request ? kick_ar_block : !ar_op_slot;
-  wire [            31:0] ar_offset = kick_ar_request ? kick_ar_offset :
-                                        ar_op_slot ? slot_offset(slot_of(ar_op)) : block_offset(ar_bucket);
-  wire [EL_AXI_ADDR_W-1:0] ar_addr = base_plus(ar_pick_block_q ? cfg_sig_base : cfg_slot_base,
-                                              ar_pick_offset_q);
+  wire [PW-1:0] ar_phase = phase_of(ar_op);
+  wire ar_op_slot = ar_phase == EL_FT_SLOT_READ || ar_phase == EL_FT_KEY_READ;
+  wire [BW-1:0] ar_bucket = (ar_phase == EL_FT_SIG_SECOND) ? second_bucket(
+      ar_op
+  ) : first_bucket(
+      ar_op
+  );
+  wire ar_block = kick_ar_request ? kick_ar_block : !ar_op_slot;
+  wire [31:0] ar_offset = kick_ar_request ? kick_ar_offset : ar_op_slot ? slot_offset(
+      slot_of(ar_op)
+  ) : block_offset(
+      ar_bucket
+  );
+  wire [EL_AXI_ADDR_W-1:0] ar_addr = base_plus(
+      ar_pick_block_q ? cfg_sig_base : cfg_slot_base, ar_pick_offset_q
+  );
   wire [ EL_AXI_LEN_W-1:0] ar_len = kick_ar_request ? kick_ar_len :
                                     (ar_phase == EL_FT_SLOT_READ) ? 8'd3 :
                                     (ar_phase == EL_FT_KEY_READ) ? 8'd1 : 8'd0;
@@ -260,6 +266,7 @@ module el_ftbl_issue #(
   // Write address issue
   // ==========================================================================
   reg     [          OPS-1:0] aw_request;
+  reg     [          OPS-1:0] aw_first;
   wire    [          OPS-1:0] aw_grant;
   reg                         aw_valid_q;
   reg     [ EL_AXI_TAG_W-1:0] aw_tag_q;
@@ -279,10 +286,12 @@ module el_ftbl_issue #(
 
   always @(*) begin
     for (aw_index = 0; aw_index < OPS; aw_index = aw_index + 1) begin
-      aw_request[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SLOT
-                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG
-                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE
-                          || phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE;
+      aw_request[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SLOT ||
+          phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG || phase_of(aw_index[OP_W-1:0]) ==
+          EL_FT_CTX_WRITE || phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE;
+      aw_first[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG ||
+          phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE ||
+          phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE;
     end
   end
 
@@ -290,9 +299,9 @@ module el_ftbl_issue #(
   // descriptor enters the data queue at the handshake. A new address enters
   // as the old one is taken if the queue has room for both. As for reads,
   // the picked source waits one cycle in the pick register for its base.
-  wire aw_move = aw_pick_valid_q && (aw_valid_q ? axi_awready && desc_room : desc_ready);
-  wire aw_pick_free = !aw_pick_valid_q || aw_move;
-  wire clear_issue = clear_active_q && !clear_all_issued && aw_pick_free;
+  wire            aw_move = aw_pick_valid_q && (aw_valid_q ? axi_awready && desc_room : desc_ready);
+  wire            aw_pick_free = !aw_pick_valid_q || aw_move;
+  wire            clear_issue = clear_active_q && !clear_all_issued && aw_pick_free;
 
   wire [OP_W-1:0] aw_op;
   wire            aw_any;
@@ -301,15 +310,23 @@ module el_ftbl_issue #(
   assign kick_aw_taken = aw_pick_free && kick_aw_request;
   assign aw_take       = aw_grant & {OPS{aw_load}};
 
-  reg [OPS-1:0] aw_request_q;
-  reg [OPS-1:0] aw_take_q;
+  // Write-backs and the last write of an operation go ahead of the slot
+  // write of an insert. The write channel runs nearly full with new flows,
+  // and this order frees the operations closest to their end first.
+  reg  [OPS-1:0] aw_request_q;
+  reg  [OPS-1:0] aw_first_q;
+  reg  [OPS-1:0] aw_take_q;
+  wire [OPS-1:0] aw_open = aw_request_q & ~aw_take_q;
+  wire [OPS-1:0] aw_open_first = aw_open & aw_first_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_request_q <= {OPS{1'b0}};
+      aw_first_q  <= {OPS{1'b0}};
       aw_take_q    <= {OPS{1'b0}};
     end else begin
       aw_request_q <= aw_request;
+      aw_first_q  <= aw_first;
       aw_take_q    <= aw_take;
     end
   end
@@ -317,7 +334,7 @@ module el_ftbl_issue #(
   el_ftbl_pick u_aw_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(aw_request_q & ~aw_take_q),
+      .request((|aw_open_first) ? aw_open_first : aw_open),
       .accept (aw_load),
       .any    (aw_any),
       .grant  (aw_grant),
@@ -325,15 +342,15 @@ module el_ftbl_issue #(
   );
 
   // signature block of the written entry
-  wire [       PW-1:0] aw_phase = phase_of(aw_op);
-  wire [EL_SLOT_W-1:0] aw_slot = slot_of(aw_op);
-  wire [       BW-1:0] aw_bucket = aw_slot[EL_SLOT_W-1:2];
-  wire [          1:0] aw_kind = op_kind[aw_op*2+:2];
-  reg  [         31:0] aw_offset;
-  reg                  aw_block;
-  reg  [ EL_AXI_LEN_W-1:0] aw_len;
-  reg  [   EL_FT_WD_W-1:0] aw_desc;
-  reg  [             63:0] new_entry;
+  wire [          PW-1:0] aw_phase = phase_of(aw_op);
+  wire [   EL_SLOT_W-1:0] aw_slot = slot_of(aw_op);
+  wire [          BW-1:0] aw_bucket = aw_slot[EL_SLOT_W-1:2];
+  wire [             1:0] aw_kind = op_kind[aw_op*2+:2];
+  reg  [            31:0] aw_offset;
+  reg                     aw_block;
+  reg  [EL_AXI_LEN_W-1:0] aw_len;
+  reg  [  EL_FT_WD_W-1:0] aw_desc;
+  reg  [            63:0] new_entry;
 
   always @(*) begin
     new_entry = 64'd0;
@@ -395,8 +412,9 @@ module el_ftbl_issue #(
   };
   wire [31:0] clear_offset = {{(32 - CLEAR_W) {1'b0}}, clear_issued_q} << 9;
 
-  wire [EL_AXI_ADDR_W-1:0] aw_addr = base_plus(aw_pick_block_q ? cfg_sig_base : cfg_slot_base,
-                                               aw_pick_offset_q);
+  wire [EL_AXI_ADDR_W-1:0] aw_addr = base_plus(
+      aw_pick_block_q ? cfg_sig_base : cfg_slot_base, aw_pick_offset_q
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -30,7 +30,7 @@ module el_ftbl_wdata (
 
     // kick-out path blocks and the slot being moved
     input wire                     kick_block_we,
-    input wire [   EL_FT_NODE_W-1:0] kick_block_addr,
+    input wire [ EL_FT_NODE_W-1:0] kick_block_addr,
     input wire                     kick_slot_we,
     input wire [              1:0] kick_slot_index,
     input wire [EL_AXI_DATA_W-1:0] kick_data,
@@ -39,7 +39,7 @@ module el_ftbl_wdata (
     output wire                     axi_wvalid,
     input  wire                     axi_wready,
     output wire [EL_AXI_DATA_W-1:0] axi_wdata,
-    output wire [  EL_AXI_STRB_W-1:0] axi_wstrb,
+    output wire [EL_AXI_STRB_W-1:0] axi_wstrb,
     output wire                     axi_wlast,
 
     output wire idle
@@ -183,7 +183,7 @@ module el_ftbl_wdata (
   wire [EL_AXI_DATA_W-1:0] base_block = wd_kick ? kick_block : sig_block;
 
   always @(*) begin
-    new_entry = (wd_mode == EL_FT_SIG_CLEAR) ? 64'd0 : wd_value;
+    new_entry   = (wd_mode == EL_FT_SIG_CLEAR) ? 64'd0 : wd_value;
 
     beat_data   = {EL_AXI_DATA_W{1'b0}};
     beat_strobe = {EL_AXI_STRB_W{1'b1}};

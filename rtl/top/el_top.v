@@ -1172,9 +1172,9 @@ module el_top #(
   assign axi_bready[EL_AXI_CLIENT_DMA]                              = 1'b1;
 
   // full strobes of the clients other than the flow table
-  assign axi_wstrb[EL_AXI_CLIENT_RSM*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
-  assign axi_wstrb[EL_AXI_CLIENT_EVQ*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
-  assign axi_wstrb[EL_AXI_CLIENT_DMA*EL_AXI_STRB_W+:EL_AXI_STRB_W] = {EL_AXI_STRB_W{1'b1}};
+  assign axi_wstrb[EL_AXI_CLIENT_RSM*EL_AXI_STRB_W+:EL_AXI_STRB_W]  = {EL_AXI_STRB_W{1'b1}};
+  assign axi_wstrb[EL_AXI_CLIENT_EVQ*EL_AXI_STRB_W+:EL_AXI_STRB_W]  = {EL_AXI_STRB_W{1'b1}};
+  assign axi_wstrb[EL_AXI_CLIENT_DMA*EL_AXI_STRB_W+:EL_AXI_STRB_W]  = {EL_AXI_STRB_W{1'b1}};
 
   // responses of channels that a write-only or read-only client never uses
   /* verilator lint_off UNUSEDSIGNAL */
