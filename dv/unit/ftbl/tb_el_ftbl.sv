@@ -1056,6 +1056,94 @@ module tb_el_ftbl;
     if (count_aged_pulses != count_aged_delete) fail("aged counter differs from aged deletes");
   endtask
 
+  // A write-back writes its own signature entry alone under a byte strobe,
+  // so it reads nothing and ends one write round trip after it is accepted,
+  // while the other entries of its block keep their values.
+  bit                     strobe_watch = 0;
+  int                     strobe_reads;
+  int                     strobe_partial;
+  logic [EL_AXI_STRB_W-1:0] strobe_seen;
+
+  always @(posedge clk) begin
+    if (strobe_watch && rst_n) begin
+      if (arvalid && arready) strobe_reads++;
+      if (wvalid && wready && wstrb != '1) begin
+        strobe_partial++;
+        strobe_seen = wstrb;
+      end
+    end
+  end
+
+  function automatic logic [7:0] epoch_of(input logic [31:0] time_value);
+    int top = 0;
+    int shift;
+    for (int bit_index = 0; bit_index < 32; bit_index++) if (cfg_idle_timeout[bit_index]) top = bit_index;
+    shift = (top >= 7) ? top - 6 : 0;
+    return 8'(time_value >> shift);
+  endfunction
+
+  task automatic run_writeback_strobe();
+    latency_base   = 60;
+    latency_spread = 0;
+    ready_percent  = 100;
+    for (int flow = 0; flow < 4; flow++) begin
+      place_flow(flow, 2, 3 + flow);
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) fail($sformatf("flow %0d not inserted", flow));
+    end
+    for (int round = 0; round < 8; round++) begin
+      int flow = (round * 3) % 4;
+      int slot = table_find(flow);
+      int entry = slot % 4;
+      longint start;
+      logic [EL_AXI_DATA_W-1:0] block_before;
+      logic [EL_AXI_DATA_W-1:0] block_after;
+      logic [EL_CTX_W-1:0] ctx;
+      logic [63:0] expected = '0;
+      if (slot < 0 || slot / 4 != 2) begin
+        fail($sformatf("flow %0d not in bucket 2", flow));
+        continue;
+      end
+      now = now + 32'(37 + 11 * round);
+      ctx = random_ctx(round[0]);
+      ctx[EL_CTX_GEN_LSB] = round[1];
+      expected[EL_SIGE_VALID] = 1'b1;
+      expected[EL_SIGE_HELD] = round[0];
+      expected[EL_SIGE_GEN_LSB] = round[1];
+      expected[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = epoch_of(now);
+      expected[EL_SIGE_FP_LSB+:EL_FP_W] = flow_fp[flow];
+      block_before = signature_block(2);
+      strobe_reads = 0;
+      strobe_partial = 0;
+      strobe_seen = '0;
+      strobe_watch = 1;
+      start = cycle;
+      flow_state[flow] = FLOW_OFF;
+      request(EL_FTQ_WRITE, flow, 0, ctx);
+      wait_drained();
+      strobe_watch = 0;
+      block_after = signature_block(2);
+      if (strobe_reads != 0) fail($sformatf("write-back %0d read DRAM %0d times", round, strobe_reads));
+      if (cycle - start > longint'(latency_base))
+        fail($sformatf("write-back %0d took %0d cycles, a read takes %0d", round, cycle - start, latency_base));
+      if (strobe_partial != 1 || strobe_seen != EL_AXI_STRB_W'(64'hff << (8 * entry)))
+        fail($sformatf("write-back %0d: %0d partial beats, strobe %h for entry %0d", round, strobe_partial,
+                       strobe_seen, entry));
+      for (int other = 0; other < 4; other++) begin
+        if (other == entry && block_after[other*64+:64] != expected)
+          fail($sformatf("write-back %0d: entry %h, expected %h", round, block_after[other*64+:64], expected));
+        if (other != entry && block_after[other*64+:64] != block_before[other*64+:64])
+          fail($sformatf("write-back %0d changed entry %0d", round, other));
+      end
+      request(EL_FTQ_LOOKUP, flow, 0, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) fail($sformatf("flow %0d lost block_after its write-back", flow));
+    end
+    check_memory_now();
+    $display("writeback_strobe: 8 write-backs, no reads, one strobed entry each");
+  endtask
+
   // Murphi counterexample: a delete may not pass the write-back before it
   task automatic run_writeback_delete_order();
     cfg_untracked = 2'd1;
@@ -1674,8 +1762,16 @@ module tb_el_ftbl;
     $display("refused: first frame %0d cycles per search, later frames %0.2f cycles each (%0d frames of %0d flows)",
              search_cycles, real'(frame_cycles) / (flows * REFUSED_FRAMES), flows * REFUSED_FRAMES, flows);
 
-    // a write-back into a root bucket lets the next frame search again
-    request_raw(EL_FTQ_WRITE, REFUSED_FIRST, 0, {flow_bucket2[REFUSED_FIRST], 2'd1}, random_ctx(0), EL_LKS_HIT);
+    // a write-back into a root bucket lets the next frame search again; it
+    // carries the fingerprint of the fill flow that owns the entry, as the
+    // write-back of that flow would
+    begin
+      logic [EL_AXI_DATA_W-1:0] owner_block = memory[block_word(int'(flow_bucket2[REFUSED_FIRST]))];
+      request_raw(EL_FTQ_WRITE, REFUSED_FIRST, 0, {flow_bucket2[REFUSED_FIRST], 2'd1}, random_ctx(0),
+                  EL_LKS_HIT);
+      send_queue[$].raw    = 1;
+      send_queue[$].raw_fp = owner_block[64+EL_SIGE_FP_LSB+:EL_FP_W];
+    end
     wait_drained();
     lookup_refused(REFUSED_FIRST, 1, "frame after a write-back into its bucket");
     lookup_refused(REFUSED_FIRST, 0, "second frame after a write-back into its bucket");
@@ -2008,6 +2104,7 @@ module tb_el_ftbl;
       end
       "delete_then_lookup": run_delete_then_lookup();
       "writeback_delete_order": run_writeback_delete_order();
+      "writeback_strobe": run_writeback_strobe();
       "sweep": run_sweep();
       "kick_cached_victim": run_kick(7);
       "kick_all_cached": run_kick(8);
