@@ -30,16 +30,15 @@ failing.
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
    * - ``test-fcache-line_table``
-     - At a DRAM latency of 60 cycles el_fcache over el_ftbl takes 9.40
-       cycles per evicted known flow and 9.81 per new flow where one per
-       8.06 cycles is offered, with about 31 of el_ftbl's 32 operations
-       busy (el_ftbl, section 7). Every such miss holds operations for four
-       DRAM latencies, two for the lookup and two for the write-back of the
-       evicted context (a block read before the block write), which at one
-       miss per 8.06 cycles needs about 33 operations. A write-back that
-       writes only its own signature entry, without the block read, would
-       need a write strobe from el_axi_arb. At a latency of 5 cycles both
-       phases run at 8.06 cycles.
+     - At a DRAM latency of 60 cycles el_fcache over el_ftbl sustains one
+       evicted known flow per 8.06 cycles at seeds 36, 1 and 7, but new
+       flows take 8.18 and 8.09 cycles at seeds 1 and 7 (8.06 at seed 36).
+       A new flow that evicts a written context needs 8 write beats, so the
+       write channel is 99% busy, and the backlog left while a bucket
+       collision holds the request queue fills el_ftbl's 32 operations
+       (el_ftbl, section 7). Writing only the key at an insert, with
+       el_fcache installing a NEW flow dirty so that its first write-back
+       writes the context, would leave 6 beats.
    * - ``test-top-retxdrop-partial``
      - Eight partial retransmissions that flow tracking classifies before
        the rule-drop verdict of the frame they repeat are dropped and

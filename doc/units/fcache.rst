@@ -620,9 +620,9 @@ synth-unit UNIT=el_fcache``).
 
 ``line_rate`` answers every request after a fixed time, however many are
 outstanding, so it leaves out the limits of el_ftbl. There a write-back
-holds one of the 32 operations for a block read and its writes, as long as
-a lookup does, and a new flow that evicts a written context brings 8 write
-beats in 4 bursts. At the top level both limits apply.
+holds one of the 32 operations for its writes, and a new flow that evicts a
+written context brings 8 write beats in 4 bursts. At the top level both
+limits apply.
 
 ``line_table`` therefore connects el_fcache to el_ftbl (FLOWS_LOG2 16)
 and a DRAM model that answers every read and write burst 60 cycles after
@@ -636,5 +636,6 @@ flow. Lookups are offered one every 8.06 cycles, the rate of 64-byte frames
 on a 50 Gb/s wire, and the test fails when a phase needs more than 8.06
 cycles per lookup from the first offer to the last acceptance. It prints
 the mean busy miss entries, victim entries and el_ftbl operations, and the
-operations in each phase (el_ftbl section 7 gives the figures). It fails at
-60 cycles for both phases and is listed in the known issues.
+operations in each phase (el_ftbl section 7 gives the figures). It runs at
+seeds 36, 1 and 7. The known flows pass at each seed, the new flows fail at
+seeds 1 and 7, and the test is listed in the known issues.

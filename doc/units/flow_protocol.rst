@@ -126,9 +126,9 @@ lookup       read both signature blocks (two 1-beat reads in parallel); on
 insert       a lookup without a match that may create the flow: write the
              slot (key and zero context, 4 beats) and the signature block
              (1 beat) and answer NEW after both write responses
-write-back   read the slot's signature block, write the context half (2
-             beats) and the block with the entry's age, generation and held
-             bit updated
+write-back   write the context half (2 beats) and the slot's own signature
+             entry (valid, fingerprint, age, generation and held bit) under
+             a byte strobe, without reading the block
 delete       read the slot's signature block and write it with the entry
              invalid
 ===========  ===============================================================

@@ -120,12 +120,24 @@ second stage is passed forward to the next beat of the same operation.
 3.2 Write-back and delete
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write-back locks the bucket of its slot and reads its signature block, then
-writes the context half (2 beats) and the block with the entry's age taken
-from the context's last-seen time, its generation slot from the context, and
-the held bit set when either direction counts held segments. A delete reads
-the block and writes it with the entry cleared. Both are acknowledged after
-their write responses.
+A write-back locks the bucket of its slot and reads nothing. It writes the
+context half (2 beats) and then its own signature entry alone, one beat
+whose byte strobe covers the entry's 8 bytes: valid, the request's
+fingerprint, the age taken from the context's last-seen time, the
+generation slot from the context, and the held bit set when either
+direction counts held segments. A delete reads the block and writes it with
+the entry cleared. Both are acknowledged after their write responses.
+
+The entry can be written whole without reading it because el_fcache owns
+it while the flow is on chip or in a victim entry: the entry holds the
+flow's fingerprint and stays in place, since the kick-out engine never moves
+a cached victim and the sweep deletes only after a probe (flow-protocol
+section, rules 3 to 5). Every other writer of the block (insert, delete,
+sweep step, kick-out move, clear) writes it whole from a copy that it read
+under the bucket's lock, and the write-back holds that lock from its
+acceptance to its last write response, so no such copy can hold the entry's
+old value and be written over it. Only the write-backs of el_ftbl, and no
+other writes on the DRAM port, carry partial strobes.
 
 3.3 Locks and order
 ~~~~~~~~~~~~~~~~~~~
@@ -168,9 +180,10 @@ insert slot or block write  both writes are issued again, up to four attempts
                             write, then FULL as a refusal
 clearing block write        written again, up to four attempts in all
                             (``EL_FT_CLEAR_TRIES``), then the answer as above
-write-back block read       the context is written, the block is not, so the
-                            age, generation and held bit keep their old values
-write-back write            the update is lost, the acknowledge is sent
+write-back context write    the context update is lost, the entry is written,
+                            the acknowledge is sent
+write-back entry write      the age, generation and held bit keep their old
+                            values, the acknowledge is sent
 delete block read or write  the flow stays in the table, the acknowledge is
                             sent, FLOW_DELETE is not counted
 sweep block or key read     the entry is left for the next pass
@@ -372,36 +385,43 @@ and reads its data, in the cycle in which it forms the last beat of the
 current burst, so bursts leave back to back at one beat per cycle. The
 response builder answers one operation every three cycles.
 
+The response builder picks the next answer in the cycle in which the
+current one leaves, so it answers one operation every two cycles. Write
+addresses of write-backs and the last write of every operation are picked
+ahead of the slot write of an insert, which frees first the operations
+closest to their end while the write channel is full.
+
 A lookup miss needs 6 read beats, an insert 5 write beats and a write-back
-1 read and 3 write beats. A new flow that evicts a written context
+3 write beats and no read. A new flow that evicts a written context
 therefore brings 8 write beats in 4 bursts, which fills the write channel
-at one new flow per 8 cycles. The operations are the tighter limit. A
-write-back holds its operation for a block read and then for its writes,
-two dependent DRAM accesses like a lookup, so a miss that evicts a written
-context holds operations for four DRAM latencies, about 260 cycles at a
-latency of 60. At one miss per 8.06 cycles that needs about 33 operations,
-more than the 32 that exist.
+at one new flow per 8 cycles. A miss that evicts a written context holds
+operations for three DRAM latencies, two for the lookup and one for the
+write-back, about 200 cycles at a latency of 60 and about 25 operations at
+one miss per 8.06 cycles. The write queueing adds the rest. At 8 beats per
+8.06 cycles the write channel is 99% busy, so a backlog left when a bucket
+collision holds the head of the request queue drains very slowly and
+occupies the remaining operations.
 
 ``make test-fcache-line_table`` measures this with el_fcache, el_ftbl and a
-DRAM of fixed latency (flow-context cache, section 12.2). Its results are
+DRAM of fixed latency (flow-context cache, section 12.2) at testbench seeds
+36, 1 and 7, whose keys give different bucket collisions. Its results are
 given in the following table, for 2,048 evicted known flows and then 2,048
 new flows, one per 8.06 cycles, each evicting a written context.
 
-=======================================  ============  ============  ==========
-Figure                                   Required      60 cycles     5 cycles
-=======================================  ============  ============  ==========
-Cycles per known flow                    at most 8.06  9.40          8.06
-Cycles per new flow                      at most 8.06  9.81          8.06
-Operations busy, known flows, mean       not stated    30.9          8.0
-Operations busy, new flows, mean         not stated    30.7          7.9
-=======================================  ============  ============  ==========
+=======================================  ============  ==================  ==========
+Figure                                   Required      60 cycles, seeds    5 cycles,
+                                                       36, 1, 7            seed 36
+=======================================  ============  ==================  ==========
+Cycles per known flow                    at most 8.06  8.06, 8.06, 8.06    8.06
+Cycles per new flow                      at most 8.06  8.06, 8.18, 8.09    8.06
+Operations busy, known flows, mean       not stated    27.0, 27.0, 27.0    not taken
+Operations busy, new flows, mean         not stated    30.3, 30.2, 29.8    not taken
+=======================================  ============  ==================  ==========
 
-At 60 cycles nearly all 32 operations are busy and nearly all of that time
-is spent waiting for DRAM (signature, slot and block reads, and write
-responses, each about 7 operations on average). Each figure was 9.57 and
-17.99 before the write path was changed, and the new flows needed 15.77
-cycles even at a latency of 5, because every burst then cost two idle
-cycles of the sequencer and every write address two cycles.
+Known flows need 3 write beats per frame and keep about 5 operations
+free. New flows fill the write channel, and at seeds 1 and 7 the head of
+the request queue waited on a bucket lock for about 900 and 550 cycles in
+all, and for a free operation in 65% and 50% of the cycles.
 
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
@@ -487,6 +507,11 @@ Test                        Coverage
 ``writeback-delete-order``  a lookup behind a write-back returns the written
                             context, and a delete behind a write-back removes
                             the flow
+``writeback-strobe``        eight write-backs into one bucket at a read
+                            latency of 60: no read, done within one read
+                            latency, one beat with the strobe of its own
+                            entry, the entry as the context gives it and the
+                            other three entries unchanged
 ``sweep``                   idle flow aged out, cached flow and a flow whose
                             answer is held back kept, flow with held segments
                             loaded through the age port, generation count
@@ -504,7 +529,7 @@ Test                        Coverage
                             then random traffic and a DRAM check
 ``axi-errors``              SLVERR on the signature and slot reads of lookups
                             and inserts, on the slot and block writes of an
-                            insert, on the context write and block read of a
+                            insert, on the context and entry writes of a
                             write-back, on the block read and write of a
                             delete, on a kick-out search read and on the block
                             and slot writes of a kick-out move: answers, the

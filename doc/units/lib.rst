@@ -186,8 +186,9 @@ never given to synthesis.
 ``el_axi_arb`` merges ``CLIENTS`` AXI4 masters onto the ``m_axi`` port. The
 transaction ID is ``{client[2:0], tag[4:0]}``, where the client is the index
 of the client port and the tag is the client's own. Every burst is INCR with
-32-byte beats and full write strobes, so the client ports carry no size,
-burst or strobe.
+32-byte beats, so the client ports carry no size or burst. The write strobe
+of each beat travels with its data, and every client but the flow table
+ties its strobe to all ones.
 
 Write and read addresses are granted round-robin between the clients, one
 per cycle on each channel. A granted write address also enters a write order
@@ -235,6 +236,7 @@ Port                                  Direction  Description
 ``c_wvalid[C-1:0]``                   in         Write data valid
 ``c_wready[C-1:0]``                   out        Write data ready
 ``c_wdata[C*256-1:0]``                in         Write data
+``c_wstrb[C*32-1:0]``                 in         Write byte strobes
 ``c_wlast[C-1:0]``                    in         Last write beat
 ``c_bvalid[C-1:0]``                   out        Write response valid
 ``c_bready[C-1:0]``                   in         Write response ready
@@ -260,8 +262,7 @@ Port                                  Direction  Description
 
 The master ports carry the ``el_top`` signals of the same name with the
 ``m_axi_`` prefix shortened to ``m_``. ``m_awsize`` and ``m_arsize`` are
-always 5, ``m_awburst`` and ``m_arburst`` always INCR, and ``m_wstrb`` is
-all ones.
+always 5, and ``m_awburst`` and ``m_arburst`` always INCR.
 
 6.3 Client rules
 ~~~~~~~~~~~~~~~~
@@ -289,8 +290,10 @@ Checker            Properties
                    ``DEPTH`` and equal to pushes minus pops, and for
                    ``el_fifo`` a valid output whenever count is not zero
 ``el_axi_chk``     Handshake rules on all five channels, INCR bursts of
-                   32-byte beats, no burst across 4 KiB, full strobes, no
-                   write data ahead of its address, WLAST on beat
+                   32-byte beats, no burst across 4 KiB, no beat without a
+                   strobe, partial strobes only on one-beat writes of client
+                   ``STROBE_CLIENT`` (0, the flow table; -1 allows them on
+                   every write), no write data ahead of its address, WLAST on beat
                    ``awlen + 1``, no response without an outstanding
                    transaction of its ID, RLAST on beat ``arlen + 1``, and
                    no read by a client that overlaps a write of the same
