@@ -414,8 +414,8 @@ Figure                                   Required      60 cycles, seeds    5 cyc
 =======================================  ============  ==================  ==========
 Cycles per known flow                    at most 8.06  8.06, 8.06, 8.06    8.06
 Cycles per new flow                      at most 8.06  8.06, 8.18, 8.09    8.06
-Operations busy, known flows, mean       not stated    27.0, 27.0, 27.0    not taken
-Operations busy, new flows, mean         not stated    30.3, 30.2, 29.8    not taken
+Operations busy, known flows, mean       not stated    27.0, 27.0, 27.0    6.4
+Operations busy, new flows, mean         not stated    30.3, 30.2, 29.8    7.1
 =======================================  ============  ==================  ==========
 
 Known flows need 3 write beats per frame and keep about 5 operations

@@ -159,7 +159,9 @@ module tb_el_axi_arb
   // Strobes are a function of the data, so the master side shows whether
   // each strobe left with its own beat.
   function automatic logic [AXI_DATA_WIDTH/8-1:0] strobe_of(input logic [AXI_DATA_WIDTH-1:0] data);
-    return data[AXI_DATA_WIDTH/8-1:0] ^ data[AXI_DATA_WIDTH-1-:AXI_DATA_WIDTH/8] | 1;
+    logic [AXI_DATA_WIDTH/8-1:0] folded = '0;
+    for (int part = 0; part < 8; part++) folded ^= data[part*AXI_DATA_WIDTH/8+:AXI_DATA_WIDTH/8];
+    return folded | 1;
   endfunction
 
   for (genvar client = 0; client < CLIENTS; client++) begin : g_strobe
