@@ -488,8 +488,9 @@ entries hold one bucket, apart from inserts that wait for the engine or claim
 their buckets, locks are held exactly while an operation is active, at most
 eight inserts hold the engine, the engine serves only an insert that has
 claimed its buckets, a search that gave way has moved nothing, clearing
-writes stay within four attempts, write responses and read data belong to a
-waiting operation, nothing is accepted before the clear ends, one probe at a
+writes stay within four attempts, a partial write strobe covers exactly one
+signature entry of a one-beat write, write responses and read data belong to
+a waiting operation, nothing is accepted before the clear ends, one probe at a
 time, and the handshakes of the response, probe, age and event ports. The
 tests are listed in the following table and run with ``make
 test-ftbl-<name>``.

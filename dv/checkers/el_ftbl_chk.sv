@@ -139,6 +139,12 @@ module el_ftbl_chk (
       el_ftbl.axi_bvalid && !el_ftbl.clear_active |-> el_ftbl.u_ops.op_writes[el_ftbl.axi_btag] != 2'd0)
   else $error("el_ftbl_chk: write response without an outstanding write");
 
+  // A partial strobe covers exactly one signature entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.axi_wvalid && el_ftbl.axi_wstrb != '1 |-> el_ftbl.axi_wlast
+          && el_ftbl.axi_wstrb inside {32'h0000_00ff, 32'h0000_ff00, 32'h00ff_0000, 32'hff00_0000})
+  else $error("el_ftbl_chk: partial write strobe other than one signature entry");
+
   // Read data for an operation that waits for it
   assert property (@(posedge clk) disable iff (!rst_n)
       el_ftbl.r_valid_q |-> (el_ftbl.r_sig_beat || el_ftbl.r_slot_beat || (el_ftbl.r_phase == EL_FT_BLOCK_WAIT)
