@@ -134,8 +134,8 @@ localparam [1:0] EL_FT_WRITE_CTX = 2'd1;
 localparam [1:0] EL_FT_WRITE_SIG = 2'd2;
 localparam [1:0] EL_FT_WRITE_ZERO = 2'd3;
 
-// The entry mode writes one entry under its byte strobe (write-back); the
-// others write the whole block from the operation's copy.
+// A write-back writes its entry alone under a byte strobe. The other modes
+// write the whole block from the operation's copy.
 localparam [1:0] EL_FT_SIG_SET = 2'd0;
 localparam [1:0] EL_FT_SIG_ENTRY = 2'd1;
 localparam [1:0] EL_FT_SIG_CLEAR = 2'd2;
