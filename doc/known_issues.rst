@@ -84,9 +84,10 @@ failing.
      - An image whose action count is one too many is loaded and reported
        DONE instead of ERROR.
    * - ``test-top-missrate``
-     - At one flow miss per minimum frame and DRAM latency 60, s_axis
-       tready goes low because the miss entries are held far beyond two
-       dependent reads.
+     - At one flow miss per minimum frame and DRAM latency 60, the 4,096
+       frames take 36,431 cycles (8.89 a frame where 8.06 are offered)
+       and s_axis tready is low in 12,300 of them. The new flows fill the
+       write channel with 8 beats each, as in ``test-fcache-line_table``.
    * - ``test-top-blockwindow``
      - A frame beyond the window right behind a block frame counts
        OUT_OF_WINDOW instead of DROP_BLOCKED.
