@@ -29,6 +29,16 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-fcache-line_table``
+     - At a DRAM latency of 60 cycles el_fcache over el_ftbl sustains one
+       evicted known flow per 8.06 cycles at seeds 36, 1 and 7, but new
+       flows take 8.18 and 8.09 cycles at seeds 1 and 7 (8.06 at seed 36).
+       A new flow that evicts a written context needs 8 write beats, so the
+       write channel is 99% busy, and the backlog left while a bucket
+       collision holds the request queue fills el_ftbl's 32 operations
+       (el_ftbl, section 7). Writing only the key at an insert, with
+       el_fcache installing a NEW flow dirty so that its first write-back
+       writes the context, would leave 6 beats.
    * - ``test-top-retxdrop-partial``
      - Eight partial retransmissions that flow tracking classifies before
        the rule-drop verdict of the frame they repeat are dropped and
@@ -36,9 +46,10 @@ failing.
        scanned first, so SCAN_BYTES reads 960 above the model (section 3,
        retransmission ahead of a drop verdict).
    * - ``test-top-missrate``
-     - At one flow miss per minimum frame and DRAM latency 60, s_axis
-       tready goes low because the miss entries are held far beyond two
-       dependent reads.
+     - At one flow miss per minimum frame and DRAM latency 60, the 4,096
+       frames take 36,431 cycles (8.89 a frame where 8.06 are offered)
+       and s_axis tready is low in 12,300 of them. The new flows fill the
+       write channel with 8 beats each, as in ``test-fcache-line_table``.
 
 2. Missed or unmeasured targets
 -------------------------------

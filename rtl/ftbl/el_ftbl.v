@@ -58,6 +58,7 @@ module el_ftbl #(
     output wire                     axi_wvalid,
     input  wire                     axi_wready,
     output wire [EL_AXI_DATA_W-1:0] axi_wdata,
+    output wire [EL_AXI_STRB_W-1:0] axi_wstrb,
     output wire                     axi_wlast,
     input  wire                     axi_bvalid,
     output wire                     axi_bready,
@@ -380,6 +381,7 @@ module el_ftbl #(
   wire [       OPS-1:0] aw_take;
   wire                  desc_valid;
   wire                  desc_ready;
+  wire                  desc_room;
   wire [EL_FT_WD_W-1:0] desc;
   wire                  wdata_idle;
   wire                  clear_active;
@@ -419,6 +421,7 @@ module el_ftbl #(
       .change_bucket  (change_bucket),
       .desc_valid     (desc_valid),
       .desc_ready     (desc_ready),
+      .desc_room      (desc_room),
       .desc           (desc),
       .wdata_idle     (wdata_idle),
       .init_start     (init_start),
@@ -456,6 +459,7 @@ module el_ftbl #(
       .rst_n          (rst_n),
       .desc_valid     (desc_valid),
       .desc_ready     (desc_ready),
+      .desc_room      (desc_room),
       .desc           (desc),
       .key_we         (head_ready && head_lookup),
       .key_addr       (alloc_op),
@@ -474,6 +478,7 @@ module el_ftbl #(
       .axi_wvalid     (axi_wvalid),
       .axi_wready     (axi_wready),
       .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
       .axi_wlast      (axi_wlast),
       .idle           (wdata_idle)
   );

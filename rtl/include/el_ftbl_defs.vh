@@ -134,8 +134,10 @@ localparam [1:0] EL_FT_WRITE_CTX = 2'd1;
 localparam [1:0] EL_FT_WRITE_SIG = 2'd2;
 localparam [1:0] EL_FT_WRITE_ZERO = 2'd3;
 
+// A write-back writes its entry alone under a byte strobe. The other modes
+// write the whole block from the operation's copy.
 localparam [1:0] EL_FT_SIG_SET = 2'd0;
-localparam [1:0] EL_FT_SIG_UPDATE = 2'd1;
+localparam [1:0] EL_FT_SIG_ENTRY = 2'd1;
 localparam [1:0] EL_FT_SIG_CLEAR = 2'd2;
 
 localparam integer EL_FT_WD_OP_LSB = 0;
@@ -199,11 +201,6 @@ localparam [1:0] EL_FT_BUILD_OUT = 2'd2;
 localparam [1:0] EL_FT_PROBE_IDLE = 2'd0;
 localparam [1:0] EL_FT_PROBE_SEND = 2'd1;
 localparam [1:0] EL_FT_PROBE_WAIT = 2'd2;
-
-// write data engine
-localparam [1:0] EL_FT_WD_IDLE = 2'd0;
-localparam [1:0] EL_FT_WD_LOAD = 2'd1;
-localparam [1:0] EL_FT_WD_SEND = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */
 
