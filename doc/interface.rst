@@ -72,8 +72,11 @@ of one flow leave in the order given in section 7.4.
 2.3 DRAM port
 ~~~~~~~~~~~~~
 
-Every burst is INCR with 32-byte beats (awsize and arsize 5) and full write
-strobes, and no burst crosses a 4 KiB boundary. The ID names the client in
+Every burst is INCR with 32-byte beats (awsize and arsize 5), and no burst
+crosses a 4 KiB boundary. Every write beat has full strobes except the
+signature-entry write of a flow-table write-back (client 0). That write is
+one beat whose strobe covers exactly one 8-byte entry, bytes 8i to 8i+7 of
+the bucket's signature block, and the memory must keep the other bytes. The ID names the client in
 bits 7:5, as shown below, and the client's own tag in bits 4:0. Read data of
 different IDs may return in any order. Read data and write responses of one
 ID return in request order.
