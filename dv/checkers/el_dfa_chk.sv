@@ -68,11 +68,16 @@ module el_dfa_chk #(
       .payload({pbuf_rd_cell, pbuf_rd_word, pbuf_rd_tag})
   );
 
-  // Job ports: each engine's offer held until taken
+  // Job ports: each engine's offer held until taken. A leave of the job's
+  // own stream may patch the start state and its valid bit of a staged job
+  // while it is offered (el_disp unit document), so only those bits may move.
+  localparam logic [EL_JOB_W-1:0] JOB_PATCH =
+      (EL_JOB_W'({EL_STATE_W{1'b1}}) << EL_JOB_STATE_LSB) | (EL_JOB_W'(1) << EL_JOB_SVALID_LSB);
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_job
     assert property (@(posedge clk) disable iff (!rst_n)
         job_valid[engine] && !job_ready[engine] |=> job_valid[engine] && $stable(
-        job[engine*EL_JOB_W+:EL_JOB_W]
+        job[engine*EL_JOB_W+:EL_JOB_W] & ~JOB_PATCH
     ))
     else $error("el_dfa_chk: job of engine %0d changed while stalled in %m", engine);
   end
