@@ -20,8 +20,15 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 #   soc    a port of el_top, where the SoC spends a fifth of the period
 #   reg    a flop of the neighbour, at most a gate or two from the port
 #   logic  an arbiter, select, compare or adder of the neighbour
+#   reset  the reset synchronizer of el_top and its buffer tree
 # The minimum input delay is a fast-corner clock-to-output, and the minimum
 # output delay asks the data to hold 15 ps for the receiving flop.
+#
+# A unit's rst_n leaves the synchronizer's flop (120 ps, as a reg output) and
+# crosses a tree to 24,983 reset flops, five levels of BUFx4 at fanout eight:
+# 240 ps at the slow corner before wire, and as much again is allowed for the
+# wire across the block. Its minimum adds one buffer at the fast corner
+# (21 ps), the least that stands between that flop and any unit.
 array set el_budget {
   soc,in,max    333.4
   soc,out,max   333.4
@@ -29,8 +36,10 @@ array set el_budget {
   reg,out,max   120
   logic,in,max  630
   logic,out,max 630
+  reset,in,max  600
   in,min        25
   out,min       -15
+  reset,in,min  45
 }
 
 # ----------------------------------------------------------------------------
@@ -96,8 +105,8 @@ proc el_port_class_of {name class_list default} {
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
-# Reset is excluded: it reaches every flop unbuffered until placement, and
-# its release is timed from the reset synchronizer inside el_top
+# rst_n of el_top comes from the SoC and takes the soc class. In a unit it
+# is the release of the synchronizer inside el_top, in the reset class.
 set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "el_top"}]
 set default_class [expr {$design_name eq "el_top" ? "soc" : "reg"}]
 
@@ -128,12 +137,13 @@ foreach direction {in out} {
   }
   foreach port $all_ports {
     set name [get_full_name $port]
-    if {$name eq $reset_port_name} {
-      continue
-    }
     set class [el_port_class_of $name $class_list $default_class]
-    set max $el_budget($class,$direction,max)
     set min $el_budget($direction,min)
+    if {$name eq $reset_port_name && $design_name ne "el_top"} {
+      set class reset
+      set min $el_budget(reset,in,min)
+    }
+    set max $el_budget($class,$direction,max)
     if {$direction eq "in"} {
       set_input_delay -max $max -clock clk {*}$reference $port
       set_input_delay -min $min -clock clk {*}$reference $port

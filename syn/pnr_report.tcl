@@ -4,10 +4,16 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# Every figure must be found, or the run fails with the reason
+# A figure that cannot be read stops the run at once. A figure that misses
+# its limit is listed, and the run fails after the table is written.
 proc el_fail {message} {
   puts stderr "pnr_report: $message"
   exit 1
+}
+
+set misses {}
+proc el_miss {message} {
+  lappend ::misses $message
 }
 
 foreach name {6_final.odb 6_final.sdc 6_final.spef} {
@@ -19,13 +25,14 @@ foreach name {6_final.odb 6_final.sdc 6_final.spef} {
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set block [ord::get_db_block]
+set sta_recovery_removal_checks_enabled 1
 
 # ----------------------------------------------------------------------------
 # Slack per corner
 # ----------------------------------------------------------------------------
 set corners $::env(CORNERS)
-if {[llength $corners] != 2} {
-  el_fail "expected two corners, found '$corners'"
+if {[lsort $corners] ne {BC WC}} {
+  el_fail "expected the corners WC and BC, found '$corners'"
 }
 
 foreach corner $corners {
@@ -41,6 +48,31 @@ foreach corner $corners {
     }
     set worst($corner,$delay) $slack
     set tns($corner,$delay) [total_negative_slack -corner $corner -$delay]
+    if {$slack < 0.0} {
+      set check [expr {$delay eq "max" ? "setup" : "hold"}]
+      el_miss [format "%s slack %.1f ps at corner %s" $check $slack $corner]
+    }
+  }
+}
+
+# Recovery and removal of the reset flops from rst_n. These paths are part
+# of the setup and hold figures above, and a unit without them is not timed
+# at its reset port.
+foreach corner $corners {
+  foreach {delay role} {max recovery min removal} {
+    set slack {}
+    foreach path_end [find_timing_paths -from [get_ports rst_n] -path_delay $delay \
+                        -corner $corner -group_path_count 100 -endpoint_path_count 1 \
+                        -sort_by_slack] {
+      if {[$path_end check_role] eq $role} {
+        set slack [sta::time_sta_ui [$path_end slack]]
+        break
+      }
+    }
+    if {![string is double -strict $slack]} {
+      el_fail "no $role check from rst_n at corner $corner"
+    }
+    set worst($corner,$role) $slack
   }
 }
 
@@ -70,6 +102,21 @@ set drc_listed [regexp -all -line {violation type} [read $drc_file]]
 close $drc_file
 if {$drc_listed != $drc_count} {
   el_fail "$drc_name lists $drc_listed violations, the router log $drc_count"
+}
+if {$drc_count > 0} {
+  el_miss "$drc_count router violations"
+}
+
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if {![$net isSpecial] && [$net getITermCount] + [$net getBTermCount] > 1 &&
+      [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+if {$unrouted > 0} {
+  el_miss "$unrouted unrouted nets"
 }
 
 # ----------------------------------------------------------------------------
@@ -135,8 +182,11 @@ foreach corner $corners {
   lappend rows [list "$corner setup TNS (ps)" [format %.1f $tns($corner,max)]]
   lappend rows [list "$corner hold slack (ps)" [format %.1f $worst($corner,min)]]
   lappend rows [list "$corner hold TNS (ps)" [format %.1f $tns($corner,min)]]
+  lappend rows [list "$corner recovery slack (ps)" [format %.1f $worst($corner,recovery)]]
+  lappend rows [list "$corner removal slack (ps)" [format %.1f $worst($corner,removal)]]
 }
 lappend rows [list "Router DRC violations" $drc_count]
+lappend rows [list "Unrouted nets" $unrouted]
 lappend rows [list "Standard cells" $cell_count]
 lappend rows [list "Macros" $macro_count]
 lappend rows [list "Cell area (um2)" [format %.1f $cell_area]]
@@ -147,12 +197,22 @@ lappend rows [list "Utilization (%)" [format %.1f $utilization]]
 lappend rows [list "Run time (min)" [format %.1f [expr {$run_seconds / 60.0}]]]
 lappend rows [list "Peak memory (MB)" [expr {$peak_kb / 1024}]]
 
+lappend rows [list "Result" [expr {[llength $misses] == 0 ? "pass" : "fail"}]]
+
 set table_name $::env(REPORTS_DIR)/el_pnr.txt
 set table [open $table_name w]
 puts $table "$::env(DESIGN_NAME) after routing"
 foreach row $rows {
-  puts $table [format "  %-24s %12s" {*}$row]
+  puts $table [format "  %-26s %12s" {*}$row]
+}
+foreach message $misses {
+  puts $table "  missed: $message"
 }
 close $table
 puts [exec cat $table_name]
+
+if {[llength $misses] > 0} {
+  puts stderr "pnr_report: $::env(DESIGN_NAME) fails sign-off ([join $misses {, }])"
+  exit 1
+}
 exit 0

@@ -16,9 +16,12 @@ if {$::env(EL_STAGE) eq "final"} {
   }
 } else {
   load_design 1_synth.odb 1_synth.sdc
-  # Resets fan out unbuffered until placement, so only data pins are timed
-  set sta_recovery_removal_checks_enabled 0
 }
+
+# Until placement a reset net driven by a cell reaches every flop without
+# buffers, as top_rst_n does in el_top, so the figures below time data pins
+# only. After placement recovery and removal count like setup and hold.
+set sta_recovery_removal_checks_enabled [expr {$::env(EL_STAGE) eq "final"}]
 
 set report_name $::env(REPORTS_DIR)/el_timing_$::env(EL_STAGE).rpt
 set summary_name $::env(REPORTS_DIR)/el_summary_$::env(EL_STAGE).txt
@@ -41,28 +44,6 @@ puts $summary "design   $::env(DESIGN_NAME)"
 puts $summary "stage    $::env(EL_STAGE)"
 puts $summary "cells    $cell_count"
 puts $summary "macros   $macro_count"
-
-# ----------------------------------------------------------------------------
-# Router result
-# ----------------------------------------------------------------------------
-if {$::env(EL_STAGE) eq "final"} {
-  set drc_name $::env(REPORTS_DIR)/5_route_drc.rpt
-  set drc_count 0
-  if {[file exists $drc_name]} {
-    set drc_file [open $drc_name r]
-    set drc_count [regexp -all -line {violation type} [read $drc_file]]
-    close $drc_file
-  }
-  set unrouted 0
-  foreach net [[ord::get_db_block] getNets] {
-    if {![$net isSpecial] && [$net getITermCount] + [$net getBTermCount] > 1 &&
-        [$net getWire] eq "NULL"} {
-      incr unrouted
-    }
-  }
-  puts $summary "drc      $drc_count"
-  puts $summary "unrouted $unrouted"
-}
 
 # ----------------------------------------------------------------------------
 # Worst paths per corner
@@ -93,6 +74,35 @@ foreach corner $::env(CORNERS) {
     close $report
     report_checks -path_delay $delay -corner $corner -group_path_count 5 \
       -fields {fanout cap slew} -digits 1 >> $report_name
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Reset release per corner
+# ----------------------------------------------------------------------------
+# Recovery and removal from the rst_n port, which has no driver cell, so the
+# check is meaningful before placement too. In a unit it covers every reset
+# flop, in el_top the synchronizer only.
+set sta_recovery_removal_checks_enabled 1
+foreach corner $::env(CORNERS) {
+  foreach {delay role check} {max recovery recov min removal remov} {
+    set path_ends {}
+    foreach path_end [find_timing_paths -from [get_ports rst_n] -path_delay $delay \
+                        -corner $corner -group_path_count 100 -endpoint_path_count 1 \
+                        -sort_by_slack] {
+      if {[$path_end check_role] eq $role} {
+        lappend path_ends $path_end
+      }
+    }
+    if {[llength $path_ends] == 0} {
+      puts $summary [format "%-3s %-6s none" $corner $check]
+      continue
+    }
+    set worst [lindex $path_ends 0]
+    lassign [path_points $worst] start end
+    set slack [format "%.1f" [sta::time_sta_ui [$worst slack]]]
+    puts $summary [format "%-3s %-6s slack %8s ps  from %s  to %s" \
+                     $corner $check $slack $start $end]
   }
 }
 
