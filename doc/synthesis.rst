@@ -57,8 +57,9 @@ Target                                 Action
                                        control outputs through reset
 =====================================  ===========================================
 
-Each run writes a summary of cell count, macro count and the worst setup
-and hold path per corner to
+Each run writes a summary of cell count, macro count, the worst setup and
+hold path per corner and the worst recovery and removal path from ``rst_n``
+per corner to
 ``build/syn/reports/asap7/<design>/base/el_summary_<stage>.txt``, and the
 five worst paths per check and corner to ``el_timing_<stage>.rpt`` beside
 it. The stage is ``synth`` or ``final``. ``make synth`` also writes
@@ -69,23 +70,45 @@ slack per unit of ``el_top`` and names the worst path ending in each unit
 ``make pnr`` ends with ``syn/pnr_report.tcl``, which reads the routed
 database and its extracted parasitics and writes ``el_pnr.txt`` beside the
 summary. It gives the worst setup and hold slack and their total negative
-slack at both corners, the router's violation count after its last
-iteration, the cell, macro, core and die areas, the utilization of the core
-by cells and macros (fill cells left out), and the run time and peak memory
-of the flow's stages from their logs. It fails if any file or figure is
-missing, if the router's report and log disagree on the count, or if a
-corner has no timed path.
+slack at both corners, the worst recovery and removal slack from ``rst_n``,
+the router's violation count after its last iteration, the number of
+unrouted nets, the cell, macro, core and die areas, the utilization of the
+core by cells and macros (fill cells left out), the run time and peak
+memory of the flow's stages from their logs, and the result. The setup and
+hold figures include the recovery and removal checks.
+
+The sign-off rules of the next table decide the result. A miss is listed
+under the table, and the target then exits with an error. A figure that
+cannot be read stops the report at once with the reason, before the table
+is written.
+
+=========================================  ==================================
+Rule                                       Fails when
+=========================================  ==================================
+Setup and hold at the WC and BC corners    Any worst slack is below 0
+Router violations                          The count after the last
+                                           iteration is above 0
+Routing                                    A signal net of two or more pins
+                                           has no wire
+Reset port                                 ``rst_n`` has no recovery or no
+                                           removal check at a corner
+Figures                                    A result file, the router log or
+                                           DRC report, a timed path, a slack,
+                                           an area or a stage time is
+                                           missing, or the DRC report and the
+                                           router log disagree
+=========================================  ==================================
 
 3. Constraints
 --------------
 
 One clock ``clk`` of 1,667 ps (600 MHz) drives every flop. Every input
-except ``clk`` and ``rst_n`` has a maximum and a minimum input delay, and
-every output a maximum and a minimum output delay. The maximum delay of a
-port is the time that the logic on its far side takes at the slow corner
-inside the whole block, so that a unit run sees at each port the budget
-that the unit has inside ``el_top``. The ports fall into the three classes
-of the next table, by what lies on their far side.
+except ``clk`` has a maximum and a minimum input delay, and every output a
+maximum and a minimum output delay. The maximum delay of a port is the time
+that the logic on its far side takes at the slow corner inside the whole
+block, so that a unit run sees at each port the budget that the unit has
+inside ``el_top``. The ports fall into the four classes of the next table,
+by what lies on their far side.
 
 =====  ==========  ===========  ==================================================
 Class  Input (ps)  Output (ps)  Far side of the port
@@ -96,6 +119,8 @@ reg    120         120          A flop of the neighbouring unit, at most a gate
 logic  630         630          An arbiter, select, compare, adder or ready of
                                 the neighbouring unit or of the port logic in
                                 ``el_top``
+reset  600         none         The reset synchronizer of ``el_top`` and its
+                                buffer tree, at ``rst_n`` of a unit
 =====  ==========  ===========  ==================================================
 
 The class values come from the figures of sections 4.4 and 5. A registered
@@ -150,7 +175,8 @@ el_act     output     logic  ``evq_valid``, ``evq_event``, ``cnt_inc``, ``idle``
 The minimum input delay is 25 ps, below the 34 ps clock-to-output of a
 lightly loaded ASAP7 flop at the fast corner, and the minimum output delay
 of -15 ps asks the data to hold 15 ps past the edge for the receiving flop.
-Both apply to every port, so hold is checked at every port.
+Both apply to every port except ``rst_n`` of a unit, so hold is checked at
+every port.
 
 Every port delay counts from the clock at the first flop of the design by
 name (``-reference_pin``), not from the clock port. Before the clock tree
@@ -164,15 +190,55 @@ of the unit, the same placement has 18.9 ps of hold slack at the fast
 corner before repair, and the skew between the reference flop and the
 others (up to 84 ps in el_evq) is the error of the estimate.
 
-``rst_n`` has no port delay. Before placement the reset nets reach every
-flop unbuffered, so the synthesis report times data pins only and turns
-recovery and removal checks off. After layout these checks are on, and the
-release of reset inside ``el_top`` is timed from the reset synchronizer.
 Before placement the clock is ideal and wires have no load, so the setup
 figures of section 4 are estimates and the hold figures are only
 indicative, because the flow repairs hold after clock tree synthesis. The
 unit figures of section 4 were taken with a fifth of the period at every
 port, before these classes.
+
+3.1 Reset
+~~~~~~~~~
+
+``rst_n`` of ``el_top`` is an SoC port in the soc class. It clears the two
+flops of the reset synchronizer and gates ``s_axis_tready``,
+``m_axis_tvalid`` and the three AXI valids of the master port. The
+synchronizer's second flop drives ``top_rst_n``, the asynchronous reset of
+the 24,983 reset flops of the units, and its release reaches a unit at the
+unit's ``rst_n`` port. That port is in the reset class. Its maximum of
+600 ps is the 120 ps of a registered output, 240 ps for a tree of five
+levels of ``BUFx4`` at fanout eight at the slow corner, and as much again
+for the wire across the block. Its minimum of 45 ps adds one buffer at the
+fast corner (21 ps) to the 25 ps of the other inputs, because at least one
+buffer stands between the synchronizer's flop and any unit. In a unit run
+the unit's own tree is built by the flow and timed.
+
+Recovery and removal checks are on after placement, where they count in
+the setup and hold figures of every run. Before placement a reset net
+driven by a cell reaches all its flops without buffers, which gives the
+``top_rst_n`` net of ``el_top`` a load of nearly 25,000 pins, so the setup
+and hold figures of a synthesis run time data pins only. The ``rst_n``
+port itself has no driver cell, so its recovery and removal checks are
+reported before placement as well, on their own lines of the summary. The
+next table gives where each reset path is timed.
+
+==================================================  ===============================  =====================================
+Path                                                Checked in                       Check
+==================================================  ===============================  =====================================
+``rst_n`` of ``el_top`` to the synchronizer         ``make synth``                   Recovery and removal, before
+                                                                                     placement
+``rst_n`` of ``el_top`` to ``s_axis_tready``,       ``make synth``                   Setup and hold of a data path, before
+``m_axis_tvalid`` and the AXI valids                                                 placement
+Release of ``top_rst_n`` to the flops of a unit     ``make synth-unit`` and          Recovery and removal from the unit's
+                                                    ``make pnr UNIT=<unit>``         ``rst_n``, before placement and
+                                                                                     after routing
+Release of ``top_rst_n`` across ``el_top``          No run                           None, as ``el_top`` is not laid out
+                                                                                     (section 6.1)
+==================================================  ===============================  =====================================
+
+The release of ``top_rst_n`` is therefore timed after routing only in the
+units that have been laid out (section 6.2), each against the reset class,
+and the top-level tree that the class stands for is not built.
+``make synth`` has not been run since ``rst_n`` was constrained.
 
 4. Results
 ----------

@@ -5,6 +5,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 load_design 1_synth.odb 1_synth.sdc
+
+# top_rst_n reaches its flops without buffers before placement, so only
+# data pins are counted. The release is timed in the unit layouts.
 set sta_recovery_removal_checks_enabled 0
 
 set report_name $::env(REPORTS_DIR)/el_unit_slack_synth.txt
