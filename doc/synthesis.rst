@@ -821,8 +821,8 @@ About 30,000 cells route in an hour   107 hours of routing  A few hours
 ====================================  ====================  =================
 
 Memory alone is 28 to 37 times the machine, so the run was not started.
-The unit runs of section 6.2 agree with these figures: el_evq, 5,814 cells
-after layout, peaked at 3.7 GB, and the router of el_fkey held 6.6 GB in
+The unit runs of section 6.2 agree with these figures: el_evq, 5,798 cells
+after layout, peaked at 4.1 GB, and the router of el_fkey held 6.6 GB in
 its first pass at 16,069 cells.
 The block is laid out unit by unit instead, at full size, with the port
 budgets of section 3. el_dfa, at about two million cells, cannot be laid
@@ -832,7 +832,7 @@ out whole either, and its engine would have to be laid out on its own.
 ~~~~~~~~~
 
 ``make pnr UNIT=<unit>`` lays a unit out at full size, with two threads
-(``SYN_CORES=2``) and the port budgets of section 3. Pins are placed on M4
+by default (``SYN_CORES=2``) and the port budgets of section 3. Pins are placed on M4
 and M5, two tracks apart. el_evq has about 1,800 port bits on 3,549 cells,
 so its core is sized at 10% utilization (a die of 70.8 um), and the other
 units use 40%. The next table gives the routed figures of ``el_pnr.txt``.
@@ -840,46 +840,58 @@ Cells include the tap, buffer and clock tree cells added by the flow but
 not the fill cells, and utilization is the cell and macro area over the
 core area.
 
-The el_evq figures were taken at commit ``45e7cba``. The holdoff timer of
-el_evq has changed since (interface specification, section 10.2), and the
-unit has not been laid out again, so they and the gate-level runs of
-section 6.3 describe the earlier RTL. el_fkey has not changed since its
-run at commit ``19ecc0a``.
+The el_evq figures were taken at commit ``3580610`` with four threads,
+with the reset class of section 3 and the sign-off rules of section 2, on
+the current RTL of the unit, and ``make pnr UNIT=el_evq`` passes. el_fkey
+has not changed since its run at commit ``19ecc0a``, which predates both.
+Its ``rst_n`` had no port delay then, so its recovery and removal figures
+are not known, and its hold slack at the fast corner fails the current
+rules.
 
 ==================================  ============  ============
 Figure                              ``el_evq``    ``el_fkey``
 ==================================  ============  ============
-Commit                              ``45e7cba``   ``19ecc0a``
-Setup slack, slow corner (ps)       449.5         316.0
-Hold slack, slow corner (ps)        39.9          37.8
-Setup slack, fast corner (ps)       726.7         895.3
-Hold slack, fast corner (ps)        28.6          -1.7
+Commit                              ``3580610``   ``19ecc0a``
+Setup slack, slow corner (ps)       430.0         316.0
+Hold slack, slow corner (ps)        41.9          37.8
+Setup slack, fast corner (ps)       715.6         895.3
+Hold slack, fast corner (ps)        28.9          -1.7
+Recovery slack, slow corner (ps)    829.0         not timed
+Removal slack, slow corner (ps)     49.5          not timed
+Recovery slack, fast corner (ps)    943.3         not timed
+Removal slack, fast corner (ps)     36.9          not timed
 Router violations                   0             0
 Unrouted nets                       0             0
-Standard cells                      5,814         19,112
-Cell area (um2)                     585.1         2,657.7
+Standard cells                      5,798         19,112
+Cell area (um2)                     583.2         2,657.7
 Macro area (um2)                    0             1,638.6
-Core area (um2)                     4,433.1       10,115.3
-Die area (um2)                      5,012.4       10,979.9
+Core area (um2)                     4,422.4       10,115.3
+Die area (um2)                      4,993.8       10,979.9
 Utilization (%)                     13.2          42.5
-Run time of the stages (min)        30.0          163.7
-Peak memory (MB)                    3,661         6,999
+Run time of the stages (min)        32.3          163.7
+Peak memory (MB)                    4,075         6,999
+``make pnr``                        passes        fails (hold)
 ==================================  ============  ============
 
 Against the area budgets of the microarchitecture (section 3.9), el_fkey
 takes 4,296.3 um2 of cells and macros for a budget of 4,264 um2, 0.8% over,
-and el_evq 585.1 um2 for 467 um2, 25% over. The routed cell area includes
+and el_evq 583.2 um2 for 467 um2, 25% over. The routed cell area includes
 the tap, hold buffer and clock tree cells, which the budget does not
 count separately. No other unit has an area after synthesis or layout at
 the current RTL.
 
 el_evq has no total negative slack left at either corner. Its worst setup
-path at the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
-to the record discard count, and the worst hold path at the fast corner
-from ``cfg_irq_holdoff[0]`` to the holdoff counter. Routing took four
-passes of the detailed router (1,130, 112, 44 and 0 violations), and
-detailed routing was the stage with the peak memory. The whole run took 31
-minutes on a machine at a load average of 16 to 18.
+path at the slow corner runs from the input ``axi_wready`` (logic class,
+630 ps) to the AXI write data register, and the worst hold path at the fast
+corner from ``cfg_irq_holdoff[4]`` to the holdoff counter. The worst
+recovery path ends at a set pin of the source arbiter's mask and the worst
+removal path at a clear pin of the holdoff counter, both behind the reset
+tree that the flow built from ``rst_n``. Before placement, with the port
+driving every reset flop without buffers, the removal slack at the slow
+corner was 2.2 ps. The detailed router took six passes (1,320, 110, 37, 1,
+1 and 0 violations) in 25.5 minutes, and detailed routing was the stage
+with the peak memory. The whole run took 33 minutes on a machine at a load
+average of about 18.
 
 Two earlier runs of el_evq did not finish. The first, at 40% utilization
 with pins one track apart and port delays counted from the clock port,
@@ -916,7 +928,8 @@ routed netlist (``6_final.v``) and the platform's cell models of
 ``verilog/stdcell``, with unknown values made random
 (``--x-initial unique``), and runs it at the seeds of ``test-evq-ring`` and
 ``test-evq-axi-err``. The unit's ring checker is bound to parameters of the
-RTL module and is left out. Both runs pass, with the figures below.
+RTL module and is left out. Both runs pass on the netlist of commit
+``3580610``, with the figures below.
 
 =====================  ==============================  ============================
 Seed                   Routed netlist                  RTL (``make test-evq-*``)
@@ -961,8 +974,10 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-Of the units, el_evq and el_fkey have been laid out (section 6.2), and
-el_fkey misses hold at the fast corner by 1.7 ps. el_csr, el_prs and el_act
+Of the units, el_evq and el_fkey have been laid out (section 6.2). el_evq
+passes ``make pnr``. el_fkey misses hold at the fast corner by 1.7 ps and
+has not been laid out again since ``rst_n`` was constrained and the hold
+margin was set. el_csr, el_prs and el_act
 have not been laid out. el_disp, el_tcp, el_ftbl, el_rsm,
 el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
 too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit

@@ -104,7 +104,7 @@ if {$drc_listed != $drc_count} {
   el_fail "$drc_name lists $drc_listed violations, the router log $drc_count"
 }
 if {$drc_count > 0} {
-  el_miss "$drc_count router violations"
+  el_miss "router violations: $drc_count"
 }
 
 # A signal net with two or more pins and no wire is unrouted
@@ -116,7 +116,7 @@ foreach net [$block getNets] {
   }
 }
 if {$unrouted > 0} {
-  el_miss "$unrouted unrouted nets"
+  el_miss "unrouted nets: $unrouted"
 }
 
 # ----------------------------------------------------------------------------
