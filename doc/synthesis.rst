@@ -57,8 +57,9 @@ Target                                 Action
                                        control outputs through reset
 =====================================  ===========================================
 
-Each run writes a summary of cell count, macro count and the worst setup
-and hold path per corner to
+Each run writes a summary of cell count, macro count, the worst setup and
+hold path per corner and the worst recovery and removal path from ``rst_n``
+per corner to
 ``build/syn/reports/asap7/<design>/base/el_summary_<stage>.txt``, and the
 five worst paths per check and corner to ``el_timing_<stage>.rpt`` beside
 it. The stage is ``synth`` or ``final``. ``make synth`` also writes
@@ -69,23 +70,45 @@ slack per unit of ``el_top`` and names the worst path ending in each unit
 ``make pnr`` ends with ``syn/pnr_report.tcl``, which reads the routed
 database and its extracted parasitics and writes ``el_pnr.txt`` beside the
 summary. It gives the worst setup and hold slack and their total negative
-slack at both corners, the router's violation count after its last
-iteration, the cell, macro, core and die areas, the utilization of the core
-by cells and macros (fill cells left out), and the run time and peak memory
-of the flow's stages from their logs. It fails if any file or figure is
-missing, if the router's report and log disagree on the count, or if a
-corner has no timed path.
+slack at both corners, the worst recovery and removal slack from ``rst_n``,
+the router's violation count after its last iteration, the number of
+unrouted nets, the cell, macro, core and die areas, the utilization of the
+core by cells and macros (fill cells left out), the run time and peak
+memory of the flow's stages from their logs, and the result. The setup and
+hold figures include the recovery and removal checks.
+
+The sign-off rules of the next table decide the result. A miss is listed
+under the table, and the target then exits with an error. A figure that
+cannot be read stops the report at once with the reason, before the table
+is written.
+
+=========================================  ==================================
+Rule                                       Fails when
+=========================================  ==================================
+Setup and hold at the WC and BC corners    Any worst slack is below 0
+Router violations                          The count after the last
+                                           iteration is above 0
+Routing                                    A signal net of two or more pins
+                                           has no wire
+Reset port                                 ``rst_n`` has no recovery or no
+                                           removal check at a corner
+Figures                                    A result file, the router log or
+                                           DRC report, a timed path, a slack,
+                                           an area or a stage time is
+                                           missing, or the DRC report and the
+                                           router log disagree
+=========================================  ==================================
 
 3. Constraints
 --------------
 
 One clock ``clk`` of 1,667 ps (600 MHz) drives every flop. Every input
-except ``clk`` and ``rst_n`` has a maximum and a minimum input delay, and
-every output a maximum and a minimum output delay. The maximum delay of a
-port is the time that the logic on its far side takes at the slow corner
-inside the whole block, so that a unit run sees at each port the budget
-that the unit has inside ``el_top``. The ports fall into the three classes
-of the next table, by what lies on their far side.
+except ``clk`` has a maximum and a minimum input delay, and every output a
+maximum and a minimum output delay. The maximum delay of a port is the time
+that the logic on its far side takes at the slow corner inside the whole
+block, so that a unit run sees at each port the budget that the unit has
+inside ``el_top``. The ports fall into the four classes of the next table,
+by what lies on their far side.
 
 =====  ==========  ===========  ==================================================
 Class  Input (ps)  Output (ps)  Far side of the port
@@ -96,6 +119,8 @@ reg    120         120          A flop of the neighbouring unit, at most a gate
 logic  630         630          An arbiter, select, compare, adder or ready of
                                 the neighbouring unit or of the port logic in
                                 ``el_top``
+reset  600         none         The reset synchronizer of ``el_top`` and its
+                                buffer tree, at ``rst_n`` of a unit
 =====  ==========  ===========  ==================================================
 
 The class values come from the figures of sections 4.4 and 5. A registered
@@ -150,7 +175,8 @@ el_act     output     logic  ``evq_valid``, ``evq_event``, ``cnt_inc``, ``idle``
 The minimum input delay is 25 ps, below the 34 ps clock-to-output of a
 lightly loaded ASAP7 flop at the fast corner, and the minimum output delay
 of -15 ps asks the data to hold 15 ps past the edge for the receiving flop.
-Both apply to every port, so hold is checked at every port.
+Both apply to every port except ``rst_n`` of a unit, so hold is checked at
+every port.
 
 Every port delay counts from the clock at the first flop of the design by
 name (``-reference_pin``), not from the clock port. Before the clock tree
@@ -164,15 +190,55 @@ of the unit, the same placement has 18.9 ps of hold slack at the fast
 corner before repair, and the skew between the reference flop and the
 others (up to 84 ps in el_evq) is the error of the estimate.
 
-``rst_n`` has no port delay. Before placement the reset nets reach every
-flop unbuffered, so the synthesis report times data pins only and turns
-recovery and removal checks off. After layout these checks are on, and the
-release of reset inside ``el_top`` is timed from the reset synchronizer.
 Before placement the clock is ideal and wires have no load, so the setup
 figures of section 4 are estimates and the hold figures are only
 indicative, because the flow repairs hold after clock tree synthesis. The
 unit figures of section 4 were taken with a fifth of the period at every
 port, before these classes.
+
+3.1 Reset
+~~~~~~~~~
+
+``rst_n`` of ``el_top`` is an SoC port in the soc class. It clears the two
+flops of the reset synchronizer and gates ``s_axis_tready``,
+``m_axis_tvalid`` and the three AXI valids of the master port. The
+synchronizer's second flop drives ``top_rst_n``, the asynchronous reset of
+the 24,983 reset flops of the units, and its release reaches a unit at the
+unit's ``rst_n`` port. That port is in the reset class. Its maximum of
+600 ps is the 120 ps of a registered output, 240 ps for a tree of five
+levels of ``BUFx4`` at fanout eight at the slow corner, and as much again
+for the wire across the block. Its minimum of 45 ps adds one buffer at the
+fast corner (21 ps) to the 25 ps of the other inputs, because at least one
+buffer stands between the synchronizer's flop and any unit. In a unit run
+the unit's own tree is built by the flow and timed.
+
+Recovery and removal checks are on after placement, where they count in
+the setup and hold figures of every run. Before placement a reset net
+driven by a cell reaches all its flops without buffers, which gives the
+``top_rst_n`` net of ``el_top`` a load of nearly 25,000 pins, so the setup
+and hold figures of a synthesis run time data pins only. The ``rst_n``
+port itself has no driver cell, so its recovery and removal checks are
+reported before placement as well, on their own lines of the summary. The
+next table gives where each reset path is timed.
+
+==================================================  ===============================  =====================================
+Path                                                Checked in                       Check
+==================================================  ===============================  =====================================
+``rst_n`` of ``el_top`` to the synchronizer         ``make synth``                   Recovery and removal, before
+                                                                                     placement
+``rst_n`` of ``el_top`` to ``s_axis_tready``,       ``make synth``                   Setup and hold of a data path, before
+``m_axis_tvalid`` and the AXI valids                                                 placement
+Release of ``top_rst_n`` to the flops of a unit     ``make synth-unit`` and          Recovery and removal from the unit's
+                                                    ``make pnr UNIT=<unit>``         ``rst_n``, before placement and
+                                                                                     after routing
+Release of ``top_rst_n`` across ``el_top``          No run                           None, as ``el_top`` is not laid out
+                                                                                     (section 6.1)
+==================================================  ===============================  =====================================
+
+The release of ``top_rst_n`` is therefore timed after routing only in the
+units that have been laid out (section 6.2), each against the reset class,
+and the top-level tree that the class stands for is not built.
+``make synth`` has not been run since ``rst_n`` was constrained.
 
 4. Results
 ----------
@@ -755,8 +821,8 @@ About 30,000 cells route in an hour   107 hours of routing  A few hours
 ====================================  ====================  =================
 
 Memory alone is 28 to 37 times the machine, so the run was not started.
-The unit runs of section 6.2 agree with these figures: el_evq, 5,814 cells
-after layout, peaked at 3.7 GB, and the router of el_fkey held 6.6 GB in
+The unit runs of section 6.2 agree with these figures: el_evq, 5,798 cells
+after layout, peaked at 4.1 GB, and the router of el_fkey held 6.6 GB in
 its first pass at 16,069 cells.
 The block is laid out unit by unit instead, at full size, with the port
 budgets of section 3. el_dfa, at about two million cells, cannot be laid
@@ -766,7 +832,7 @@ out whole either, and its engine would have to be laid out on its own.
 ~~~~~~~~~
 
 ``make pnr UNIT=<unit>`` lays a unit out at full size, with two threads
-(``SYN_CORES=2``) and the port budgets of section 3. Pins are placed on M4
+by default (``SYN_CORES=2``) and the port budgets of section 3. Pins are placed on M4
 and M5, two tracks apart. el_evq has about 1,800 port bits on 3,549 cells,
 so its core is sized at 10% utilization (a die of 70.8 um), and the other
 units use 40%. The next table gives the routed figures of ``el_pnr.txt``.
@@ -774,46 +840,58 @@ Cells include the tap, buffer and clock tree cells added by the flow but
 not the fill cells, and utilization is the cell and macro area over the
 core area.
 
-The el_evq figures were taken at commit ``45e7cba``. The holdoff timer of
-el_evq has changed since (interface specification, section 10.2), and the
-unit has not been laid out again, so they and the gate-level runs of
-section 6.3 describe the earlier RTL. el_fkey has not changed since its
-run at commit ``19ecc0a``.
+The el_evq figures were taken at commit ``3580610`` with four threads,
+with the reset class of section 3 and the sign-off rules of section 2, on
+the current RTL of the unit, and ``make pnr UNIT=el_evq`` passes. el_fkey
+has not changed since its run at commit ``19ecc0a``, which predates both.
+Its ``rst_n`` had no port delay then, so its recovery and removal figures
+are not known, and its hold slack at the fast corner fails the current
+rules.
 
 ==================================  ============  ============
 Figure                              ``el_evq``    ``el_fkey``
 ==================================  ============  ============
-Commit                              ``45e7cba``   ``19ecc0a``
-Setup slack, slow corner (ps)       449.5         316.0
-Hold slack, slow corner (ps)        39.9          37.8
-Setup slack, fast corner (ps)       726.7         895.3
-Hold slack, fast corner (ps)        28.6          -1.7
+Commit                              ``3580610``   ``19ecc0a``
+Setup slack, slow corner (ps)       430.0         316.0
+Hold slack, slow corner (ps)        41.9          37.8
+Setup slack, fast corner (ps)       715.6         895.3
+Hold slack, fast corner (ps)        28.9          -1.7
+Recovery slack, slow corner (ps)    829.0         not timed
+Removal slack, slow corner (ps)     49.5          not timed
+Recovery slack, fast corner (ps)    943.3         not timed
+Removal slack, fast corner (ps)     36.9          not timed
 Router violations                   0             0
 Unrouted nets                       0             0
-Standard cells                      5,814         19,112
-Cell area (um2)                     585.1         2,657.7
+Standard cells                      5,798         19,112
+Cell area (um2)                     583.2         2,657.7
 Macro area (um2)                    0             1,638.6
-Core area (um2)                     4,433.1       10,115.3
-Die area (um2)                      5,012.4       10,979.9
+Core area (um2)                     4,422.4       10,115.3
+Die area (um2)                      4,993.8       10,979.9
 Utilization (%)                     13.2          42.5
-Run time of the stages (min)        30.0          163.7
-Peak memory (MB)                    3,661         6,999
+Run time of the stages (min)        32.3          163.7
+Peak memory (MB)                    4,075         6,999
+``make pnr``                        passes        fails (hold)
 ==================================  ============  ============
 
 Against the area budgets of the microarchitecture (section 3.9), el_fkey
 takes 4,296.3 um2 of cells and macros for a budget of 4,264 um2, 0.8% over,
-and el_evq 585.1 um2 for 467 um2, 25% over. The routed cell area includes
+and el_evq 583.2 um2 for 467 um2, 25% over. The routed cell area includes
 the tap, hold buffer and clock tree cells, which the budget does not
 count separately. No other unit has an area after synthesis or layout at
 the current RTL.
 
 el_evq has no total negative slack left at either corner. Its worst setup
-path at the slow corner runs from the input ``axi_wready`` (logic class, 630 ps)
-to the record discard count, and the worst hold path at the fast corner
-from ``cfg_irq_holdoff[0]`` to the holdoff counter. Routing took four
-passes of the detailed router (1,130, 112, 44 and 0 violations), and
-detailed routing was the stage with the peak memory. The whole run took 31
-minutes on a machine at a load average of 16 to 18.
+path at the slow corner runs from the input ``axi_wready`` (logic class,
+630 ps) to the AXI write data register, and the worst hold path at the fast
+corner from ``cfg_irq_holdoff[4]`` to the holdoff counter. The worst
+recovery path ends at a set pin of the source arbiter's mask and the worst
+removal path at a clear pin of the holdoff counter, both behind the reset
+tree that the flow built from ``rst_n``. Before placement, with the port
+driving every reset flop without buffers, the removal slack at the slow
+corner was 2.2 ps. The detailed router took six passes (1,320, 110, 37, 1,
+1 and 0 violations) in 25.5 minutes, and detailed routing was the stage
+with the peak memory. The whole run took 33 minutes on a machine at a load
+average of about 18.
 
 Two earlier runs of el_evq did not finish. The first, at 40% utilization
 with pins one track apart and port delays counted from the clock port,
@@ -850,7 +928,8 @@ routed netlist (``6_final.v``) and the platform's cell models of
 ``verilog/stdcell``, with unknown values made random
 (``--x-initial unique``), and runs it at the seeds of ``test-evq-ring`` and
 ``test-evq-axi-err``. The unit's ring checker is bound to parameters of the
-RTL module and is left out. Both runs pass, with the figures below.
+RTL module and is left out. Both runs pass on the netlist of commit
+``3580610``, with the figures below.
 
 =====================  ==============================  ============================
 Seed                   Routed netlist                  RTL (``make test-evq-*``)
@@ -895,8 +974,10 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-Of the units, el_evq and el_fkey have been laid out (section 6.2), and
-el_fkey misses hold at the fast corner by 1.7 ps. el_csr, el_prs and el_act
+Of the units, el_evq and el_fkey have been laid out (section 6.2). el_evq
+passes ``make pnr``. el_fkey misses hold at the fast corner by 1.7 ps and
+has not been laid out again since ``rst_n`` was constrained and the hold
+margin was set. el_csr, el_prs and el_act
 have not been laid out. el_disp, el_tcp, el_ftbl, el_rsm,
 el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
 too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
