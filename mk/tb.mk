@@ -71,7 +71,9 @@ TESTS += $(addprefix tb-model-,$(TB_MODEL_TESTS))
 # Bound checkers that run at the top level as well
 TB_TOP_CHECKERS := dv/checkers/el_top_bind.vlt dv/checkers/el_hs_chk.sv dv/checkers/el_pbuf_chk.sv \
                    dv/checkers/el_disp_chk.sv dv/checkers/el_disp_free_chk.sv \
-                   dv/checkers/el_fcache_epoch_chk.sv
+                   dv/checkers/el_fcache_epoch_chk.sv dv/checkers/el_dfa_chk.sv \
+                   dv/checkers/el_pbuf_free_chk.sv dv/checkers/el_pbuf_rel_chk.sv \
+                   dv/checkers/el_pbuf_bind.sv
 TB_TOP_SOURCES := $(TB_IF) $(TB_PKG) dv/model/el_model_pkg.sv dv/tb/el_top_chk.sv \
                   dv/top/el_tb_top.sv $(TB_TOP_CHECKERS)
 TB_GEN         := $(PYTHON) dv/traces/gen_traces.py --no-pcap
