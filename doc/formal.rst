@@ -473,7 +473,7 @@ failed at depth 2 and at depth 11. The bound is therefore checked from reset
 to 20 cycles with 2 packet numbers (``progress``), which covers reset, the
 two-cycle clear of the flow queue table and the longest path, whose ninth
 counted cycle falls in cycle 15, and in every ``test-pbuf-*`` unit test at
-full size. No top-level test binds ``el_pbuf_rel_chk``. A wait behind el_tcp
+full size and in every top-level test. A wait behind el_tcp
 and el_act operations has no bound at the block's ports (section 2).
 
 The release order and block rules of el_pbuf_rel are proved with at most 4

@@ -81,7 +81,8 @@ A generation slot is loaded only while no job of it is in flight, and its
 load completes before a job of it is taken, so no root store read sees a
 write still in these registers. In the unit tests the engine checker
 asserts that no job is taken while a root write of its slot is in either
-register, and that no root store read meets a write of its slot.
+register, and that no root store read meets a write of its slot. The same
+checkers are bound in the top-level tests.
 
 3. Jobs and streams
 -------------------
