@@ -318,9 +318,10 @@ failing.
      - The cycle in which the block applies a hold timeout is not seen at
        the ports, so ``test-top-race-edge`` brackets it with gap fillers
        170 cycles apart instead of aiming at one cycle. Its calibration
-       flow saw the timeout applied 23,769 cycles after the held frame for a
-       timeout of 16,000 cycles (1,000 ticks of 16 cycles). The
-       specification gives no bound on that delay.
+       flow saw the timeout applied 22,664 cycles after the held frame for a
+       timeout of 16,000 cycles (1,000 ticks of 16 cycles), within the bound
+       of section 8.7 of the specification, which leaves a window of about
+       32,768 cycles in which the timeout may fall.
    * - IPv6 minimum frames
      - The target 1 and target 3 traces cannot make a 64-byte TCP frame
        over IPv6, because the headers alone take 74 bytes, so the small
@@ -389,6 +390,40 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
+   * - Hold timer of an evicted flow
+     - The hold timers are kept for the flows in the on-chip flow cache. A
+       flow that leaves the cache while it holds segments starts its hold
+       timer again when it returns (specification, section 8.7), so a flow
+       evicted again and again can hold its segments far longer than
+       HOLD_TIMEOUT. No test measures how often a flow with held segments
+       is evicted.
+   * - Drops behind a pending block
+     - A frame that flow tracking drops for an overlap conflict (EVASION)
+       or refuses to hold (HOLD_REFUSED) right behind a block frame whose
+       verdict is still pending counts EVASION or HOLD_REFUSED, where
+       section 12 of the specification counts every later frame of a
+       blocked flow as DROP_BLOCKED. OUT_OF_WINDOW and RETRANS drops are
+       counted by el_pbuf after the verdict and follow the rule
+       (``test-top-blockwindow``). No test covers the two other counters.
+   * - RST with payload ahead of ``N``
+     - A RST inside ``(N, N + W]`` ends the flow and is forwarded, and its
+       payload, which holds no in-order byte, is neither held nor scanned.
+       Section 8.4 of the specification says both that such a RST ends the
+       flow and that bytes of a RST are tracked like any data, and the
+       reference model holds the segment instead. No test sends such a
+       segment.
+   * - Side-lane admission
+     - el_tcp takes a record from el_fcache only while its side lane and
+       the records in its three stages leave room (el_tcp unit document,
+       section 5.4). It counts every record in the stages, so a record of
+       an unrelated flow can wait while the lane holds five or more
+       records. No test measured a throughput loss from it.
+   * - Stream-table bookkeeping in el_dfa
+     - While a LEAVE record waits for the end port, another victim can
+       leave the stream table each cycle, and the per-entry count of
+       pending LEAVE records is two bits wide with no check that it cannot
+       overflow. The scheduler checker bounds the progress of an engine as
+       a whole, not of each context.
    * - Not built yet
      - A layout of every unit but el_evq and el_fkey, and a full-block
        synthesis after the el_disp and el_dfa path fixes. The whole block,
