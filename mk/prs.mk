@@ -50,3 +50,10 @@ test-prs-route: $(PRS_BUILD)/parse/Vtb_el_prs
 	$(PRS_BUILD)/parse/Vtb_el_prs $(PRS_RUN_ARGS) +route
 
 TESTS += prs-route
+
+# IPv4 protocols 0, 43 and 60 are not walked as extension headers
+.PHONY: test-prs-v4-ext
+test-prs-v4-ext: $(PRS_BUILD)/parse/Vtb_el_prs
+	$(PRS_BUILD)/parse/Vtb_el_prs $(PRS_RUN_ARGS) +v4ext
+
+TESTS += prs-v4-ext

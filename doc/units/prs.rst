@@ -29,6 +29,9 @@ Stage              Work
 ``el_prs_class``   frame class, payload offset and length
 =================  ==========================================================
 
+The extension stages act only on IPv6 frames. An IPv4 protocol of 0, 43 or
+60 passes them unchanged, and the frame is uninspected.
+
 A header stage decides where the next header starts no later than the beat
 that holds that header's first byte, because the length field of every header
 lies before the end of the header. The decision is registered with the beat,

@@ -21,14 +21,16 @@ module el_prs_ext (
   // ==========================================================================
   wire ext_first = in_beat[EL_PRS_BT_FIRST];
   wire [EL_PRS_INDEX_W-1:0] ext_index = in_beat[EL_PRS_BT_INDEX_LSB+:EL_PRS_INDEX_W];
+  wire ext_ip6 = in_state[EL_PRS_ST_IP6];
   wire ext_nxt_valid = in_state[EL_PRS_ST_NXT_VALID];
   wire [EL_PRS_HOFF_W-1:0] ext_nxt_off = in_state[EL_PRS_ST_NXTOFF_LSB+:EL_PRS_HOFF_W];
   wire [7:0] ext_nxt_type = in_state[EL_PRS_ST_NXTTYP_LSB+:8];
 
+  // IPv4 protocols 0, 43 and 60 share the numbers but are not walked
   wire ext_skippable = (ext_nxt_type == EL_PRS_NH_HOP) ||
                        (ext_nxt_type == EL_PRS_NH_ROUTE) ||
                        (ext_nxt_type == EL_PRS_NH_DEST);
-  wire ext_here = ext_nxt_valid && ext_skippable && !ext_nxt_off[EL_PRS_HOFF_W-1] &&
+  wire ext_here = ext_nxt_valid && ext_ip6 && ext_skippable && !ext_nxt_off[EL_PRS_HOFF_W-1] &&
                   (ext_index == {1'b0, ext_nxt_off[10:4]});
 
   // ==========================================================================
@@ -59,7 +61,7 @@ module el_prs_ext (
   // ==========================================================================
   // Routing type and segments left (header bytes 2 and 3) of a header that
   // starts in lane 14 arrive with the next beat.
-  wire ext_route = ext_nxt_valid && in_state[EL_PRS_ST_IP6] &&
+  wire ext_route = ext_nxt_valid && ext_ip6 &&
                    (ext_nxt_type == EL_PRS_NH_ROUTE) && !ext_nxt_off[EL_PRS_HOFF_W-1];
   wire [EL_PRS_INDEX_W-1:0] ext_rt_index = {1'b0, ext_nxt_off[10:4]} +
                                            {{(EL_PRS_INDEX_W - 1) {1'b0}}, &ext_nxt_off[3:2]};

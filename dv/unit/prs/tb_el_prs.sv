@@ -592,6 +592,60 @@ module tb_el_prs;
   endfunction
 
   // ==========================================================================
+  // IPv4 protocols with IPv6 extension header numbers
+  // ==========================================================================
+  // Behind the IPv4 header sit bytes that read as extension headers and a
+  // good TCP or UDP header. The IPv6 twin of each frame must be tracked and
+  // the IPv4 frame must not.
+  task automatic v4_ext_set();
+    int ext_sets[5][$];
+    int options[4] = '{0, 4, 12, 40};
+    int before_uninspected;
+    int before_flow;
+    int v4_total = 0;
+    int v6_total = 0;
+    ext_sets[0] = '{0};
+    ext_sets[1] = '{43};
+    ext_sets[2] = '{60};
+    ext_sets[3] = '{0, 60};
+    ext_sets[4] = '{60, 43, 0};
+    before_uninspected = outcome_total[OUT_UNINSPECTED];
+    before_flow = outcome_total[OUT_FLOW];
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int variant = 0; variant < 5; variant++) begin
+        for (int l4 = 0; l4 < 2; l4++) begin
+          for (int l3 = L3_IPV4; l3 <= L3_IPV6; l3++) begin
+            prs_builder builder = new();
+            prs_frame frame;
+            builder.tags = tags;
+            builder.l3 = l3_kind_t'(l3);
+            builder.v4_ext = (l3 == L3_IPV4);
+            builder.v4_options = options[$urandom_range(3)];
+            builder.ext_types = ext_sets[variant];
+            if (variant == 1 && tags == 1) begin
+              builder.route_type = '{2};
+              builder.route_left = '{1};
+            end
+            builder.l4 = l4_kind_t'(l4);
+            builder.tcp_options = 4 * $urandom_range(0, 3);
+            builder.payload = $urandom_range(0, 120);
+            frame = builder.build();
+            if (l3 == L3_IPV4) v4_total++;
+            else v6_total++;
+            send(frame);
+          end
+        end
+      end
+    end
+    if (outcome_total[OUT_UNINSPECTED] - before_uninspected != v4_total)
+      fail($sformatf("%0d of %0d IPv4 frames expected uninspected",
+                     outcome_total[OUT_UNINSPECTED] - before_uninspected, v4_total));
+    if (outcome_total[OUT_FLOW] - before_flow != v6_total)
+      fail($sformatf("%0d of %0d IPv6 twins expected tracked", outcome_total[OUT_FLOW] - before_flow,
+                     v6_total));
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -670,6 +724,27 @@ module tb_el_prs;
         clear_expectations();
       end
       if (errors == 0) $display("PASS tb_el_prs: routing headers");
+      else begin
+        $display("FAIL tb_el_prs: %0d errors", errors);
+        $fatal(1);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("v4ext")) begin
+      gap_percent = 20;
+      pbuf_percent = 70;
+      fkey_percent = 60;
+      verdict_percent = 60;
+      id_delay_max = 12;
+      for (int policy = 0; policy < 2; policy++) begin
+        cfg_parse_err_fwd <= policy[0];
+        @(posedge clk);
+        repeat (2) v4_ext_set();
+        drain($sformatf("IPv4 protocols 0, 43 and 60, policy %0d", policy));
+        clear_expectations();
+      end
+      if (errors == 0) $display("PASS tb_el_prs: IPv4 protocols 0, 43 and 60");
       else begin
         $display("FAIL tb_el_prs: %0d errors", errors);
         $fatal(1);

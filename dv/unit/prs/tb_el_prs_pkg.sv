@@ -310,6 +310,8 @@ package tb_el_prs_pkg;
     bit             route_short;
     // checksum over the IPv6 destination instead of the final destination
     bit             csum_header_destination;
+    // IPv4 with ext_types written after the header, the first as protocol
+    bit             v4_ext;
 
     function new();
       tags        = 0;
@@ -325,6 +327,7 @@ package tb_el_prs_pkg;
       tcp_flags   = 8'h18;
       route_short = 0;
       csum_header_destination = 0;
+      v4_ext      = 0;
     endfunction
 
     // One routing header. Its final destination is returned when the
@@ -367,6 +370,33 @@ package tb_el_prs_pkg;
       return (left != 0) && (kind == 2 || kind == 4) && !route_short;
     endfunction
 
+    // Extension headers of ext_types, the last followed by last_type
+    local function void put_ext(ref byte unsigned data[$], input int l3_start,
+                                input bit [7:0] last_type, output bit final_set,
+                                output bit [127:0] final_destination);
+      int route_index = 0;
+      bit [7:0] next_type;
+      bit [127:0] route_destination;
+      final_set = 0;
+      final_destination = '0;
+      foreach (ext_types[index]) begin
+        int length_units = $urandom_range(0, 2);
+        next_type = (index + 1 < ext_types.size()) ? 8'(ext_types[index+1]) : last_type;
+        if (ext_types[index] == 43 && route_index < route_type.size()) begin
+          if (put_route(data, next_type, route_type[route_index], route_left[route_index],
+                        l3_start, route_destination)) begin
+            final_set = 1;
+            final_destination = route_destination;
+          end
+          route_index++;
+        end else begin
+          data.push_back(next_type);
+          data.push_back(8'(length_units));
+          repeat ((length_units + 1) * 8 - 2) data.push_back(8'h00);
+        end
+      end
+    endfunction
+
     local function void put16(ref byte unsigned data[$], input int value);
       data.push_back(8'(value >> 8));
       data.push_back(8'(value));
@@ -402,11 +432,11 @@ package tb_el_prs_pkg;
       int                 value;
       int                 proto;
       int                 cut;
-      int                 route_index;
       bit                 final_set;
       bit         [127:0] final_destination;
-      bit         [127:0] route_destination;
 
+      final_set = 0;
+      final_destination = '0;
       put_random(data, 12);
       for (int tag = 0; tag < tags; tag++) begin
         put16(data, ($urandom_range(1) == 0) ? 'h8100 : 'h88A8);
@@ -428,10 +458,11 @@ package tb_el_prs_pkg;
         put16(data, fragment ? (($urandom_range(1) == 0) ? 'h2000 : 'h0000 | $urandom_range(
               1, 'h1FFF)) : 'h4000);
         data.push_back(8'd64);
-        data.push_back(8'(proto));
+        data.push_back(8'((v4_ext && ext_types.size() > 0) ? ext_types[0] : proto));
         put16(data, 0);
         put_random(data, 8);
         repeat (v4_options) data.push_back(8'h01);
+        if (v4_ext) put_ext(data, l3_start, 8'(proto), final_set, final_destination);
       end else if (l3 == L3_IPV6) begin
         data.push_back(8'h60);
         put_random(data, 3);
@@ -440,26 +471,7 @@ package tb_el_prs_pkg;
         data.push_back(next_type);
         data.push_back(8'd64);
         put_random(data, 32);
-        route_index = 0;
-        final_set = 0;
-        final_destination = '0;
-        foreach (ext_types[index]) begin
-          int length_units = $urandom_range(0, 2);
-          next_type = 8'((index + 1 < ext_types.size()) ? ext_types[index+1] :
-              (fragment ? 44 : proto));
-          if (ext_types[index] == 43 && route_index < route_type.size()) begin
-            if (put_route(data, next_type, route_type[route_index], route_left[route_index],
-                          l3_start, route_destination)) begin
-              final_set = 1;
-              final_destination = route_destination;
-            end
-            route_index++;
-          end else begin
-            data.push_back(next_type);
-            data.push_back(8'(length_units));
-            repeat ((length_units + 1) * 8 - 2) data.push_back(8'h00);
-          end
-        end
+        put_ext(data, l3_start, fragment ? 8'd44 : 8'(proto), final_set, final_destination);
         if (fragment) begin
           data.push_back(8'(proto));
           data.push_back(8'h00);
