@@ -490,3 +490,8 @@ test that reproduces the input at the ports.
      - minor
      - Fixed. el_pbuf_rel_chk asserts a release within 9 counted cycles of a due packet, derived from the release path, and a bounded proof checks it to depth 20 (Formal Proofs).
      - ``test-pbuf-random``, ``test-pbuf-block``, ``make formal`` (``el_pbuf_rel`` progress task)
+   * - P16
+     - An IPv4 frame with protocol 0, 43 or 60 is walked as if it carried IPv6 extension headers, so a frame whose payload looks like an extension header and a TCP or UDP header could be tracked, where every IPv4 protocol but 6 and 17 is uninspected.
+     - minor
+     - Fixed. The extension-header walk runs only for IPv6 frames.
+     - ``test-prs-v4-ext``
