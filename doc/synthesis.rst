@@ -840,45 +840,46 @@ Cells include the tap, buffer and clock tree cells added by the flow but
 not the fill cells, and utilization is the cell and macro area over the
 core area.
 
-The el_evq figures were taken at commit ``3580610`` with four threads,
-with the reset class of section 3 and the sign-off rules of section 2, on
-the current RTL of the unit, and ``make pnr UNIT=el_evq`` passes. el_fkey
-has not changed since its run at commit ``19ecc0a``, which predates both.
+The el_evq figures were taken at commit ``3580610`` and the el_csr
+figures at commit ``c80d66f``, both with four threads, with the reset class
+of section 3 and the sign-off rules of section 2, on the current RTL of
+each unit. ``make pnr`` passes for both. el_fkey has not changed since its
+run at commit ``19ecc0a``, which predates the reset class and the rules.
 Its ``rst_n`` had no port delay then, so its recovery and removal figures
 are not known, and its hold slack at the fast corner fails the current
 rules.
 
-==================================  ============  ============
-Figure                              ``el_evq``    ``el_fkey``
-==================================  ============  ============
-Commit                              ``3580610``   ``19ecc0a``
-Setup slack, slow corner (ps)       430.0         316.0
-Hold slack, slow corner (ps)        41.9          37.8
-Setup slack, fast corner (ps)       715.6         895.3
-Hold slack, fast corner (ps)        28.9          -1.7
-Recovery slack, slow corner (ps)    829.0         not timed
-Removal slack, slow corner (ps)     49.5          not timed
-Recovery slack, fast corner (ps)    943.3         not timed
-Removal slack, fast corner (ps)     36.9          not timed
-Router violations                   0             0
-Unrouted nets                       0             0
-Standard cells                      5,798         19,112
-Cell area (um2)                     583.2         2,657.7
-Macro area (um2)                    0             1,638.6
-Core area (um2)                     4,422.4       10,115.3
-Die area (um2)                      4,993.8       10,979.9
-Utilization (%)                     13.2          42.5
-Run time of the stages (min)        32.3          163.7
-Peak memory (MB)                    4,075         6,999
-``make pnr``                        passes        fails (hold)
-==================================  ============  ============
+==================================  ============  ============  ============
+Figure                              ``el_evq``    ``el_csr``    ``el_fkey``
+==================================  ============  ============  ============
+Commit                              ``3580610``   ``c80d66f``   ``19ecc0a``
+Setup slack, slow corner (ps)       430.0         31.2          316.0
+Hold slack, slow corner (ps)        41.9          44.2          37.8
+Setup slack, fast corner (ps)       715.6         578.7         895.3
+Hold slack, fast corner (ps)        28.9          14.4          -1.7
+Recovery slack, slow corner (ps)    829.0         598.1         not timed
+Removal slack, slow corner (ps)     49.5          127.3         not timed
+Recovery slack, fast corner (ps)    943.3         813.6         not timed
+Removal slack, fast corner (ps)     36.9          79.3          not timed
+Router violations                   0             0             0
+Unrouted nets                       0             0             0
+Standard cells                      5,798         29,211        19,112
+Cell area (um2)                     583.2         3,625.7       2,657.7
+Macro area (um2)                    0             1,170.4       1,638.6
+Core area (um2)                     4,422.4       10,660.1      10,115.3
+Die area (um2)                      4,993.8       11,544.0      10,979.9
+Utilization (%)                     13.2          45.0          42.5
+Run time of the stages (min)        32.3          95.3          163.7
+Peak memory (MB)                    4,075         9,865         6,999
+``make pnr``                        passes        passes        fails (hold)
+==================================  ============  ============  ============
 
 Against the area budgets of the microarchitecture (section 3.9), el_fkey
 takes 4,296.3 um2 of cells and macros for a budget of 4,264 um2, 0.8% over,
 and el_evq 583.2 um2 for 467 um2, 25% over. The routed cell area includes
 the tap, hold buffer and clock tree cells, which the budget does not
-count separately. No other unit has an area after synthesis or layout at
-the current RTL.
+count separately. el_csr takes 4,796.1 um2 for a budget of 5,719 um2,
+16% under.
 
 el_evq has no total negative slack left at either corner. Its worst setup
 path at the slow corner runs from the input ``axi_wready`` (logic class,
@@ -900,6 +901,17 @@ reached the flow's buffer limit (section 3). The second, at 10% with pins
 one track apart, was stopped in detailed routing with two spacing
 violations left after five passes, both between the ``clk`` pin and a
 neighbouring event pin on M5 at the top edge of the die.
+
+el_csr (21,343 cells after synthesis, a die of 107.4 um) has its worst
+setup path at the slow corner from the input ``cnt_add`` (logic class,
+630 ps) into a low counter word, with 31.2 ps to spare. Its worst hold path
+at the fast corner runs from the read buffer's ready flop to the write
+enable of one of its ``fakeregfile_64x64`` macros. The flow inserted 1,766
+hold buffers after clock tree synthesis and 604 after global routing. The
+worst recovery and removal paths end at the counters. The detailed router
+took eight passes (7,380, 841, 609, 30, 9, 5, 5 and 0 violations) in 62
+minutes, with a peak of 9.9 GB. The whole run took 97 minutes on a machine
+at a load average of about 16.
 
 el_fkey (16,069 cells after synthesis, a die of 104.8 um) meets setup at
 both corners and hold at the slow corner, with no router violation and no
@@ -974,11 +986,11 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-Of the units, el_evq and el_fkey have been laid out (section 6.2). el_evq
-passes ``make pnr``. el_fkey misses hold at the fast corner by 1.7 ps and
-has not been laid out again since ``rst_n`` was constrained and the hold
-margin was set. el_csr, el_prs and el_act
-have not been laid out. el_disp, el_tcp, el_ftbl, el_rsm,
+Of the units, el_evq, el_csr and el_fkey have been laid out (section
+6.2). el_evq and el_csr pass ``make pnr``. el_fkey misses hold at the
+fast corner by 1.7 ps and has not been laid out again since ``rst_n`` was
+constrained and the hold margin was set. el_prs and el_act have not been
+laid out. el_disp, el_tcp, el_ftbl, el_rsm,
 el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
 too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
 figures of section 4 were taken with a fifth of the period at every port
