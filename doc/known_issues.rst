@@ -64,14 +64,16 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - el_evq is routed with no negative slack and no router violation
-       at either corner (``make pnr UNIT=el_evq``, Synthesis and timing,
-       section 6.2). el_fkey is routed with no router violation and meets
-       setup at both corners, and misses hold at the fast corner by 1.7 ps
-       at a key delay macro's write data (``make pnr UNIT=el_fkey``). The
-       other units and the whole block are not laid out, and the whole block cannot be on a 24 GiB machine (section
-       6.1). Before placement the full block has
-       -591.7 ps at the slow corner with 10,699 negative endpoints at
+     - el_evq and el_csr are routed at the current RTL with ``rst_n``
+       timed, and ``make pnr`` passes for both: no negative setup, hold,
+       recovery or removal slack at either corner, no router violation and
+       no unrouted net (Synthesis and timing, section 6.2). el_fkey was
+       laid out before ``rst_n`` was timed, and its hold slack of -1.7 ps
+       at the fast corner fails the current rules. el_prs, el_tcp, el_pbuf,
+       el_fcache, el_ftbl, el_dfa and the AXI arbiter changed after their
+       last timing runs and are not laid out, and the whole block cannot be
+       on a 24 GiB machine (section 6.1). Before placement the full block
+       has -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
        before the el_disp and el_dfa path fixes (Synthesis and timing,
        section 5). The unit runs give el_rsm -60.8 ps and el_fcache
