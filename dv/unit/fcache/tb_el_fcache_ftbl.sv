@@ -151,6 +151,7 @@ module tb_el_fcache_ftbl;
   el_fcache u_fcache (
       .clk              (clk),
       .rst_n            (rst_n),
+      .quiesce          (1'b0),
       .fkey_valid       (fkey_valid),
       .fkey_ready       (fkey_ready),
       .fkey_pkt         (fkey_pkt),
@@ -254,6 +255,7 @@ module tb_el_fcache_ftbl;
   ) u_ftbl (
       .clk             (clk),
       .rst_n           (rst_n),
+      .quiesce         (1'b0),
       .fc_req_valid    (req_valid),
       .fc_req_ready    (req_ready),
       .fc_req_kind     (req_kind),
