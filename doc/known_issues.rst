@@ -31,8 +31,8 @@ failing.
        cycle is the next limit (section 3, release throughput).
    * - ``test-fcache-line_table``
      - At a DRAM latency of 60 cycles el_fcache over el_ftbl sustains one
-       evicted known flow per 8.06 cycles at seeds 36, 1 and 7, but new
-       flows take 8.18 and 8.09 cycles at seeds 1 and 7 (8.06 at seed 36).
+       evicted known flow per 8.06 cycles, but new flows take 8.17 cycles
+       at seed 1 (8.06 at seed 36), and the test stops there before seed 7.
        A new flow that evicts a written context needs 8 write beats, so the
        write channel is 99% busy, and the backlog left while a bucket
        collision holds the request queue fills el_ftbl's 32 operations

@@ -146,12 +146,16 @@ module tb_el_fcache_ftbl;
   logic [      EL_GEN_W-1:0] gen_dec_gen;
   logic [               4:0] ft_cnt_inc;
   logic                      ft_idle;
+
+  // The hold-timer sweep steps whatever SWEEP_RATE is, so the units go idle
+  // only while quiesced.
+  logic                      quiesce = 1'b0;
   logic [     EL_TIME_W-1:0] now;
 
   el_fcache u_fcache (
       .clk              (clk),
       .rst_n            (rst_n),
-      .quiesce          (1'b0),
+      .quiesce          (quiesce),
       .fkey_valid       (fkey_valid),
       .fkey_ready       (fkey_ready),
       .fkey_pkt         (fkey_pkt),
@@ -255,7 +259,7 @@ module tb_el_fcache_ftbl;
   ) u_ftbl (
       .clk             (clk),
       .rst_n           (rst_n),
-      .quiesce         (1'b0),
+      .quiesce         (quiesce),
       .fc_req_valid    (req_valid),
       .fc_req_ready    (req_ready),
       .fc_req_kind     (req_kind),
@@ -593,13 +597,15 @@ module tb_el_fcache_ftbl;
 
   task automatic wait_quiet();
     int quiet;
-    quiet = 0;
+    quiet   = 0;
+    quiesce = 1'b1;
     while (quiet < 300) begin
       @(negedge clk);
       if (fc_idle && ft_idle && write_queue_tcp.size() == 0 && !tcp_ctx_valid && !pbuf_unpin_valid)
         quiet++;
       else quiet = 0;
     end
+    quiesce = 1'b0;
   endtask
 
   task automatic measure(string name, int first, int expect_new, int expect_hit);

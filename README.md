@@ -94,7 +94,7 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; with the store 0.919 at seed 1 and 0.918 at seed 5, the other seeds not yet run | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency, over a table model that answers every request in 140 cycles (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 (unit) | at most 8.06 cycles a frame | missed: evicted known flows 8.06 at every seed; new flows 8.06, 8.18 and 8.09 | `make test-fcache-line_table` |
+| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | missed: evicted known flows 8.06 at seeds 36 and 1; new flows 8.06 at seed 36 and 8.17 at seed 1, where the test stops | `make test-fcache-line_table` |
 | One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | missed: 36,431 cycles for the 4,096 frames (8.89 a frame), s_axis tready low in 12,300 cycles | `make test-top-missrate` |
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
