@@ -19,10 +19,10 @@ failing.
    * - Test
      - Reason
    * - ``test-top-reserve-rate``
-     - The reserve trace ends 307,331 cycles after its first beat at
-       testbench seed 1, 2.11 times its scan bound of 145,254 cycles
+     - The reserve trace ends 312,958 cycles after its first beat at
+       testbench seed 1, 2.15 times its scan bound of 145,254 cycles
        (Elster-DPI microarchitecture, section 3.8), where 1.25 times is
-       allowed, and s_axis is stalled in 162,282 cycles. Before the linked
+       allowed, and s_axis is stalled in 166,398 cycles. Before the linked
        range store of el_disp it ended after 278,838 cycles at commit
        ``c9b3ef0`` (1.91 times), the best figure so far, and why the store
        lengthens it has not been analysed. With two park
@@ -332,7 +332,7 @@ failing.
    * - Release throughput
      - ``make test-top-reserve-rate`` ends 278,838 cycles after the first
        beat at testbench seed 1 at commit ``5db2ea0``, with s_axis stalled
-       in 182,492 of them (307,331 with the linked range store, section 1),
+       in 182,492 of them (312,958 at the current design, section 1),
        against the release bound of 145,254 cycles and
        the limit of 1.25 times the bound, 181,567 cycles (Elster-DPI
        microarchitecture, section 3.8). With two park entries the trace
