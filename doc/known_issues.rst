@@ -88,7 +88,9 @@ failing.
        synthesis at a load average of 11 to 14. At commit ``c9b3ef0``, with
        255 tests and 60 mutant rows beside a full-block synthesis and a unit
        layout at a load average of 7 to 12, lint, elab and test took 28
-       minutes and the whole run 45 (Verification, section 7)
+       minutes and the whole run 45, and at commit ``1d2c3d6``, with 287
+       tests beside two unit layouts at a load average of 14 to 21, 28 and
+       44 (Verification, section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

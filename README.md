@@ -111,10 +111,10 @@ requirements' figures.
 | Routed unit at full size, setup and hold slack (recovery and removal included) at the slow (WC) and fast (BC) corners, router violations, unrouted nets | no negative slack, no violation, every net routed | missed for el_fkey. el_evq passes: setup 430.0 ps WC and 715.6 ps BC, hold 41.9 ps WC and 28.9 ps BC, recovery from `rst_n` 829.0 ps WC and 943.3 ps BC, removal 49.5 ps WC and 36.9 ps BC, 0 violations, 0 unrouted nets, 5,798 cells, 583.2 um2 of cells in a 4,422.4 um2 core (13.2%), 32.3 minutes, 4,075 MB peak, at commit `3580610`. el_fkey fails: hold missed at BC by 1.7 ps on a key delay macro's write data, setup 316.0 ps WC and 895.3 ps BC, hold 37.8 ps WC, 0 violations, 19,112 cells, 42.5% of a 10,115.3 um2 core, 163.7 minutes, 6,999 MB peak, at commit `19ecc0a` before `rst_n` was timed. el_csr passes: setup 31.2 ps WC and 578.7 ps BC, hold 44.2 ps WC and 14.4 ps BC, recovery 598.1 ps WC and 813.6 ps BC, removal 127.3 ps WC and 79.3 ps BC, 0 violations, 0 unrouted nets, 29,211 cells and 5 macros, 4,796.1 um2 in a 10,660.1 um2 core (45.0%), 95.3 minutes, 9,865 MB peak, at commit `c80d66f`. Other units not laid out (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq`, `make pnr UNIT=el_csr`, `make pnr UNIT=el_fkey` |
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (Synthesis and timing, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `3580610` | `make test-gl-evq`, `make test-gl-evq-reset` |
-| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 19 of 19 runs pass; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
+| Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 20 of 20 runs pass, with the el_pbuf release bound checked from reset to 20 cycles; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
 | RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,745 of 6,785) and 98.4% branches (2,478 of 2,518) over all 247 required tests at commit `c2f0084`, 152 of 152 plan bins hit; missed on 3 of 23 cover properties of the el_pbuf checkers (Coverage, section 3) | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
-| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 54 killed, 4 proved equivalent, none waived at commit `cb698fe`; the lines of m15 and m48 are gone with the el_disp queues they sat in. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
+| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 54 killed, 4 proved equivalent, none waived at commits `cb698fe` and `1d2c3d6`; the lines of m15 and m48 are gone with the el_disp queues they sat in. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
 `doc/known_issues.rst`.
