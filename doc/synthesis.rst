@@ -932,6 +932,11 @@ minutes beside a full-block synthesis, simulations and mutant runs at a
 load average of 5 to 18. An earlier run was stopped in the first pass of
 the detailed router when the shared machine ran short of memory.
 
+A run of ``make pnr UNIT=el_prs`` at commit ``7252b83``, with three
+threads, reached the first pass of the detailed router after 69 minutes and
+was stopped there, at 90% of that pass with 4,456 violations, so el_prs has
+no routed figure at the current RTL.
+
 6.3 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
