@@ -64,14 +64,13 @@ failing.
      - Make target
    * - 600 MHz after placement
      - no negative slack
-     - el_evq and el_csr are routed at the current RTL with ``rst_n``
-       timed, and ``make pnr`` passes for both: no negative setup, hold,
-       recovery or removal slack at either corner, no router violation and
-       no unrouted net (Synthesis and timing, section 6.2). el_fkey was
-       laid out before ``rst_n`` was timed, and its hold slack of -1.7 ps
-       at the fast corner fails the current rules. el_prs, el_tcp, el_pbuf,
-       el_fcache, el_ftbl, el_dfa and the AXI arbiter changed after their
-       last timing runs and are not laid out, and the whole block cannot be
+     - el_evq, el_csr, el_fkey and el_prs are routed at the current RTL
+       with ``rst_n`` timed, and ``make pnr`` passes for all four: no
+       negative setup, hold, recovery or removal slack at either corner, no
+       router violation and no unrouted net (Synthesis and timing, section
+       6.2). el_tcp, el_pbuf, el_fcache, el_ftbl, el_dfa and the AXI
+       arbiter changed after their last timing runs and are not laid out,
+       el_act, el_disp and el_rsm have never been, and the whole block cannot be
        on a 24 GiB machine (section 6.1). Before placement the full block
        has -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
@@ -429,7 +428,7 @@ failing.
        overflow. The scheduler checker bounds the progress of an engine as
        a whole, not of each context.
    * - Not built yet
-     - A layout of every unit but el_evq and el_fkey, and a full-block
+     - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, and a full-block
        synthesis after the el_disp and el_dfa path fixes. The whole block,
        about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out

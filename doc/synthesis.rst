@@ -822,8 +822,8 @@ About 30,000 cells route in an hour   107 hours of routing  A few hours
 
 Memory alone is 28 to 37 times the machine, so the run was not started.
 The unit runs of section 6.2 agree with these figures: el_evq, 5,798 cells
-after layout, peaked at 4.1 GB, and the router of el_fkey held 6.6 GB in
-its first pass at 16,069 cells.
+after layout, peaked at 4.1 GB, el_fkey at 19,729 cells at 7.5 GB and
+el_prs at 35,584 cells at 12.1 GB.
 The block is laid out unit by unit instead, at full size, with the port
 budgets of section 3. el_dfa, at about two million cells, cannot be laid
 out whole either, and its engine would have to be laid out on its own.
@@ -841,45 +841,46 @@ not the fill cells, and utilization is the cell and macro area over the
 core area.
 
 The el_evq figures were taken at commit ``3580610`` and the el_csr
-figures at commit ``c80d66f``, both with four threads, with the reset class
-of section 3 and the sign-off rules of section 2, on the current RTL of
-each unit. ``make pnr`` passes for both. el_fkey has not changed since its
-run at commit ``19ecc0a``, which predates the reset class and the rules.
-Its ``rst_n`` had no port delay then, so its recovery and removal figures
-are not known, and its hold slack at the fast corner fails the current
-rules.
+figures at commit ``c80d66f``, both with four threads. The el_fkey and
+el_prs figures were taken at commit ``f7bac78``, with three threads each
+and both runs side by side. Every run used the reset class of section 3
+and the sign-off rules of section 2 on the current RTL of its unit, and
+``make pnr`` passes for all four.
 
-==================================  ============  ============  ============
-Figure                              ``el_evq``    ``el_csr``    ``el_fkey``
-==================================  ============  ============  ============
-Commit                              ``3580610``   ``c80d66f``   ``19ecc0a``
-Setup slack, slow corner (ps)       430.0         31.2          316.0
-Hold slack, slow corner (ps)        41.9          44.2          37.8
-Setup slack, fast corner (ps)       715.6         578.7         895.3
-Hold slack, fast corner (ps)        28.9          14.4          -1.7
-Recovery slack, slow corner (ps)    829.0         598.1         not timed
-Removal slack, slow corner (ps)     49.5          127.3         not timed
-Recovery slack, fast corner (ps)    943.3         813.6         not timed
-Removal slack, fast corner (ps)     36.9          79.3          not timed
-Router violations                   0             0             0
-Unrouted nets                       0             0             0
-Standard cells                      5,798         29,211        19,112
-Cell area (um2)                     583.2         3,625.7       2,657.7
-Macro area (um2)                    0             1,170.4       1,638.6
-Core area (um2)                     4,422.4       10,660.1      10,115.3
-Die area (um2)                      4,993.8       11,544.0      10,979.9
-Utilization (%)                     13.2          45.0          42.5
-Run time of the stages (min)        32.3          95.3          163.7
-Peak memory (MB)                    4,075         9,865         6,999
-``make pnr``                        passes        passes        fails (hold)
-==================================  ============  ============  ============
+==================================  ============  ============  ============  ============
+Figure                              ``el_evq``    ``el_csr``    ``el_fkey``   ``el_prs``
+==================================  ============  ============  ============  ============
+Commit                              ``3580610``   ``c80d66f``   ``f7bac78``   ``f7bac78``
+Setup slack, slow corner (ps)       430.0         31.2          302.1         421.6
+Hold slack, slow corner (ps)        41.9          44.2          31.4          23.1
+Setup slack, fast corner (ps)       715.6         578.7         906.5         710.4
+Hold slack, fast corner (ps)        28.9          14.4          21.3          19.8
+Recovery slack, slow corner (ps)    829.0         598.1         932.3         656.7
+Removal slack, slow corner (ps)     49.5          127.3         31.4          23.1
+Recovery slack, fast corner (ps)    943.3         813.6         1,005.2       862.0
+Removal slack, fast corner (ps)     36.9          79.3          30.6          30.0
+Router violations                   0             0             0             0
+Unrouted nets                       0             0             0             0
+Standard cells                      5,798         29,211        19,729        35,584
+Macros                              0             5             7             6
+Cell area (um2)                     583.2         3,625.7       2,700.0       5,091.3
+Macro area (um2)                    0             1,170.4       1,638.6       1,404.5
+Core area (um2)                     4,422.4       10,660.1      10,115.3      15,587.0
+Die area (um2)                      4,993.8       11,544.0      10,979.9      16,648.0
+Utilization (%)                     13.2          45.0          42.9          41.7
+Run time of the stages (min)        32.3          95.3          81.1          130.5
+Peak memory (MB)                    4,075         9,865         7,493         12,074
+``make pnr``                        passes        passes        passes        passes
+==================================  ============  ============  ============  ============
 
-Against the area budgets of the microarchitecture (section 3.9), el_fkey
-takes 4,296.3 um2 of cells and macros for a budget of 4,264 um2, 0.8% over,
-and el_evq 583.2 um2 for 467 um2, 25% over. The routed cell area includes
-the tap, hold buffer and clock tree cells, which the budget does not
-count separately. el_csr takes 4,796.1 um2 for a budget of 5,719 um2,
-16% under.
+The hold figures include the removal checks, which set the slow-corner
+figure of el_fkey and el_prs. Against the area budgets of the
+microarchitecture (section 3.9), el_fkey takes 4,338.6 um2 of cells and
+macros for a budget of 4,264 um2, 1.7% over, el_prs 6,495.8 um2 for
+5,865 um2, 10.8% over, and el_evq 583.2 um2 for 467 um2, 25% over. The
+routed cell area includes the tap, hold buffer and clock tree cells, which
+the budget does not count separately. el_csr takes 4,796.1 um2 for a
+budget of 5,719 um2, 16% under.
 
 el_evq has no total negative slack left at either corner. Its worst setup
 path at the slow corner runs from the input ``axi_wready`` (logic class,
@@ -913,29 +914,24 @@ took eight passes (7,380, 841, 609, 30, 9, 5, 5 and 0 violations) in 62
 minutes, with a peak of 9.9 GB. The whole run took 97 minutes on a machine
 at a load average of about 16.
 
-el_fkey (16,069 cells after synthesis, a die of 104.8 um) meets setup at
-both corners and hold at the slow corner, with no router violation and no
-unrouted net. The worst setup path at the slow corner runs from the input
-``cfg_hash_seed`` (reg class) into the fourth level of the fingerprint
-reduction. The flow inserted 524 hold buffers on the write data of the key
-delay macros after clock tree synthesis and 18 more after global routing,
-and still two endpoints miss hold at the fast corner after routing: the
-write data of a key delay macro from ``key_record_s2`` misses by 1.7 ps and
-another by 0.2 ps (total -1.9 ps). The macro's 50 ps hold time and 21 ps of
-clock skew toward it leave no margin once the routed parasitics replace the
-estimates with which the hold buffers were sized. ``syn/config.mk`` now
-asks the hold repair for 20 ps beyond zero (``HOLD_SLACK_MARGIN``), which
-the el_fkey run predates, and the unit has not been laid out again with
-it. The detailed router took five passes (4,143, 409, 164, 1 and 0
-violations) in 126 minutes, with a peak of 7.0 GB. The whole run took 166
-minutes beside a full-block synthesis, simulations and mutant runs at a
-load average of 5 to 18. An earlier run was stopped in the first pass of
-the detailed router when the shared machine ran short of memory.
+el_fkey (a die of 104.8 um) has its worst setup path at the slow corner
+from the input ``cfg_hash_seed`` (reg class) into the fourth level of the
+fingerprint reduction, and its worst removal path ends at the valid flags
+of the key delay. Its worst data hold path at the slow corner runs from
+the input ``prs_desc`` into the first key stage. The flow inserted 1,058
+hold buffers after clock tree synthesis and 107 after global routing, with
+the 20 ps hold margin of ``syn/config.mk`` (``HOLD_SLACK_MARGIN``), which
+covers the 50 ps hold time of the key delay macros and the clock skew
+toward them once the routed parasitics replace the estimates. The
+detailed router took six passes (432, 183, 8, 3, 3 and 0 violations).
 
-A run of ``make pnr UNIT=el_prs`` at commit ``7252b83``, with three
-threads, reached the first pass of the detailed router after 69 minutes and
-was stopped there, at 90% of that pass with 4,456 violations, so el_prs has
-no routed figure at the current RTL.
+el_prs (a die of 129.0 um) has its worst setup path at the slow corner
+from the input ``pbuf_ready`` into the output register of the beat queue,
+and its worst removal path ends at the byte counter. Its worst data hold
+path at the slow corner runs from the input ``cfg_ingress_open`` to the
+ready flop of the input port. The flow inserted 473 hold buffers after
+clock tree synthesis and 3 after global routing. The detailed router took
+five passes (8,601, 803, 423, 11 and 0 violations) with a peak of 12.1 GB.
 
 6.3 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -991,13 +987,10 @@ after 70 minutes, in the 22nd, at a peak of 4.6 GB, while the machine ran
 out of memory. Its cells, flops, slack and worst path are therefore not
 known at full size.
 
-Of the units, el_evq, el_csr and el_fkey have been laid out (section
-6.2). el_evq and el_csr pass ``make pnr``. el_fkey misses hold at the
-fast corner by 1.7 ps and has not been laid out again since ``rst_n`` was
-constrained and the hold margin was set. el_prs and el_act have not been
-laid out. el_disp, el_tcp, el_ftbl, el_rsm,
-el_pbuf and el_fcache were not laid out, and neither was el_dfa, which is
-too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
+Of the units, el_evq, el_csr, el_fkey and el_prs have been laid out
+(section 6.2), and all four pass ``make pnr``. el_act, el_disp, el_tcp,
+el_ftbl, el_rsm, el_pbuf and el_fcache were not laid out, and neither was
+el_dfa, which is too large (section 6.1). ``make pnr`` was not run on ``el_top``. The unit
 figures of section 4 were taken with a fifth of the period at every port
 and were not repeated with the budgets of section 3. The full-block runs of
 section 5 were made at commits ``9fd9138`` and ``42d4e0f``; the el_disp and

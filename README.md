@@ -108,7 +108,7 @@ requirements' figures.
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 312,958 cycles, 2.15 times the bound of 145,254 cycles, s_axis stalled 166,398 cycles (seed 1) at the current design; best 278,838 cycles, 1.91 times, at commit `c9b3ef0` before it, and 8.15 times before the release path was widened | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; three later runs on the shared machine were stopped, the last after 2 hours 58 minutes in the fourth of more than 50 modules that ABC maps one at a time, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
-| Routed unit at full size, setup and hold slack (recovery and removal included) at the slow (WC) and fast (BC) corners, router violations, unrouted nets | no negative slack, no violation, every net routed | missed for el_fkey. el_evq passes: setup 430.0 ps WC and 715.6 ps BC, hold 41.9 ps WC and 28.9 ps BC, recovery from `rst_n` 829.0 ps WC and 943.3 ps BC, removal 49.5 ps WC and 36.9 ps BC, 0 violations, 0 unrouted nets, 5,798 cells, 583.2 um2 of cells in a 4,422.4 um2 core (13.2%), 32.3 minutes, 4,075 MB peak, at commit `3580610`. el_fkey fails: hold missed at BC by 1.7 ps on a key delay macro's write data, setup 316.0 ps WC and 895.3 ps BC, hold 37.8 ps WC, 0 violations, 19,112 cells, 42.5% of a 10,115.3 um2 core, 163.7 minutes, 6,999 MB peak, at commit `19ecc0a` before `rst_n` was timed. el_csr passes: setup 31.2 ps WC and 578.7 ps BC, hold 44.2 ps WC and 14.4 ps BC, recovery 598.1 ps WC and 813.6 ps BC, removal 127.3 ps WC and 79.3 ps BC, 0 violations, 0 unrouted nets, 29,211 cells and 5 macros, 4,796.1 um2 in a 10,660.1 um2 core (45.0%), 95.3 minutes, 9,865 MB peak, at commit `c80d66f`. Other units not laid out (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq`, `make pnr UNIT=el_csr`, `make pnr UNIT=el_fkey` |
+| Routed unit at full size, setup and hold slack (recovery and removal included) at the slow (WC) and fast (BC) corners, router violations, unrouted nets | no negative slack, no violation, every net routed | met for the four units laid out, each at its current RTL. el_evq: setup 430.0 ps WC and 715.6 ps BC, hold 41.9 ps WC and 28.9 ps BC, 5,798 cells, at commit `3580610`. el_csr: setup 31.2 ps WC and 578.7 ps BC, hold 44.2 ps WC and 14.4 ps BC, 29,211 cells, at commit `c80d66f`. el_fkey: setup 302.1 ps WC and 906.5 ps BC, hold 31.4 ps WC and 21.3 ps BC, 19,729 cells, at commit `f7bac78`. el_prs: setup 421.6 ps WC and 710.4 ps BC, hold 23.1 ps WC and 19.8 ps BC, 35,584 cells, at commit `f7bac78`. All four have 0 router violations and 0 unrouted nets. el_tcp, el_pbuf, el_act, el_disp, el_rsm, el_fcache, el_ftbl and el_dfa are not laid out (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq`, `make pnr UNIT=el_csr`, `make pnr UNIT=el_fkey`, `make pnr UNIT=el_prs` |
 | Routed whole block | every net routed, no violation, no negative slack | not run: about 3.2 million cells need 730 to 970 GB in the flow (Synthesis and timing, section 6.1) | `make pnr` |
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `3580610` | `make test-gl-evq`, `make test-gl-evq-reset` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 20 of 20 runs pass, with the el_pbuf release bound checked from reset to 20 cycles; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
