@@ -75,6 +75,13 @@ module el_tcp_chk (
     input logic [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow,
     input logic [EL_TCP_PARKS-1:0]  pin_valid,
     input logic [EL_TCP_PARK_W:0]   divert_count,
+    input logic                     dp_wait,
+    input logic                     verdict_done,
+    input logic                     verdict_phase,
+    input logic [EL_PKT_ID_W:0]     open_count0,
+    input logic [EL_PKT_ID_W:0]     open_count1,
+    input logic [EL_TCP_PARKS-1:0]  park_wait,
+    input logic [EL_TCP_PARKS-1:0]  wait_over,
     input logic [EL_TCP_SIDE_W:0]   lane_count,
     input logic                     side_go,
     input logic                     out_room,
@@ -292,6 +299,26 @@ module el_tcp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dp_valid && dp_divert |-> side_room)
   else $error("el_tcp_chk: side lane full for a diverted record");
 
+  // Verdict waits
+  // Every verdict belongs to a frame counted in its phase, so the counts are
+  // exact, and the older phase closes once el_act has decided its frames.
+  // A waiting entry then ends as soon as the phase count has moved by two.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_done |-> (verdict_phase ? open_count1 : open_count0) != '0)
+  else $error("el_tcp_chk: verdict for a frame not counted as open");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(open_count0) + int'(open_count1) <= (1 << EL_PKT_ID_W))
+  else $error("el_tcp_chk: more open frames than packet ids");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dp_valid && dp_wait |-> side_room)
+  else $error("el_tcp_chk: side lane full for a waiting record");
+
+  for (genvar entry = 0; entry < EL_TCP_PARKS; entry++) begin : g_wait_end
+    assert property (@(posedge clk) disable iff (!rst_n) wait_over[entry] |=> !park_wait[entry])
+    else $error("el_tcp_chk: verdict wait not ended when the phase count moved on");
+  end
+
   // The lane and the packet, timer and side-lane records in the stages never
   // exceed the lane, whatever number of records el_fcache decided before a
   // PARK, so a record from el_rsm waits only for a lane replay, a park
@@ -392,7 +419,7 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .in_claim     (in_claim),
     .cl_claim     (cl_claim),
     .dp_claim     (dp_claim),
-    .cl_park_new  (class_park_alloc && (park_state == EL_TCP_PARK_NONE)),
+    .cl_park_new  ((class_park_alloc || class_park_wait) && (park_state == EL_TCP_PARK_NONE)),
     .cl_move      (cl_move),
     .dp_advance   (dp_advance),
     .dp_ptype     (dp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W]),
@@ -405,6 +432,13 @@ bind el_tcp el_tcp_chk u_el_tcp_chk (
     .park_flow    (park_flow),
     .pin_valid    (pin_valid),
     .divert_count (divert_count),
+    .dp_wait      (dp_wait),
+    .verdict_done (u_ticket.done_s1),
+    .verdict_phase(u_ticket.done_phase_s1),
+    .open_count0  (open_count0),
+    .open_count1  (open_count1),
+    .park_wait    (u_park.park_wait),
+    .wait_over    (u_park.wait_over),
     .lane_count   (lane_count),
     .side_go      (side_go),
     .out_room     (out_room),

@@ -21,6 +21,11 @@ localparam integer EL_TCP_SIDE_W = 3;
 localparam integer EL_TCP_QUEUE = 2;
 localparam integer EL_TCP_QUEUE_CNT_W = $clog2(EL_TCP_QUEUE + 1);
 
+// Verdict phases: a waiting record replays once the phase count has moved
+// on by two, so every frame sent before it without a verdict has one
+localparam integer EL_TCP_TICKET_W = 3;
+localparam [EL_TCP_TICKET_W-1:0] EL_TCP_TICKET_WAIT = 3'd2;
+
 // Park entries whose flow has packet, timer or side-lane records in the
 // stages or the lane; their views are kept in the history
 localparam integer EL_TCP_DIVERTS = 2;
@@ -119,5 +124,18 @@ localparam integer EL_TCP_CNT_DROP_TABLE_FULL = 6;
 localparam [1:0] EL_TCP_PARK_NONE = 2'd0;
 localparam [1:0] EL_TCP_PARK_PARKED = 2'd1;
 localparam [1:0] EL_TCP_PARK_DRAINING = 2'd2;
+localparam [1:0] EL_TCP_PARK_WAITING = 2'd3;
+
+// ============================================================================
+// Rule drop seen on el_act's context port
+// ============================================================================
+// Per direction a valid bit and DROPSEQ, then the blocked bit and the epoch
+localparam integer EL_TCP_MARK_VALID0 = 0;
+localparam integer EL_TCP_MARK_SEQ0_LSB = 1;
+localparam integer EL_TCP_MARK_VALID1 = 33;
+localparam integer EL_TCP_MARK_SEQ1_LSB = 34;
+localparam integer EL_TCP_MARK_BLOCKED = 66;
+localparam integer EL_TCP_MARK_EPOCH_LSB = 67;
+localparam integer EL_TCP_MARK_W = 75;
 
 `endif

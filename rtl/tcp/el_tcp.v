@@ -69,6 +69,19 @@ module el_tcp (
     input  wire                  evq_ready,
     output wire [EL_EVENT_W-1:0] evq_event,
 
+    // drop records and verdicts of el_act, observed
+    input wire                   act_ctx_valid,
+    input wire                   act_ctx_ready,
+    input wire [  EL_FLOW_W-1:0] act_ctx_flow,
+    input wire [ EL_EPOCH_W-1:0] act_ctx_epoch,
+    // only the action byte and the DROPSEQ words are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   EL_CTX_W-1:0] act_ctx_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   act_verdict_valid,
+    input wire                   act_verdict_ready,
+    input wire [EL_PKT_ID_W-1:0] act_verdict_pkt,
+
     // configuration
     input wire                 cfg_table_full_drop,
     input wire [          1:0] cfg_untracked,
@@ -160,6 +173,79 @@ module el_tcp (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Rule drops of one flow seen while its record is in the stages: the
+  // earliest DROPSEQ of each direction, and the newest epoch.
+  function automatic [EL_TCP_MARK_W-1:0] mark_join;
+    input [EL_TCP_MARK_W-1:0] mark;
+    input add;
+    input [EL_TCP_MARK_W-1:0] record;
+    // only the signs of the distances are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] distance0;
+    reg [31:0] distance1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      mark_join = mark;
+      distance0 = record[EL_TCP_MARK_SEQ0_LSB+:32] - mark[EL_TCP_MARK_SEQ0_LSB+:32];
+      distance1 = record[EL_TCP_MARK_SEQ1_LSB+:32] - mark[EL_TCP_MARK_SEQ1_LSB+:32];
+      if (add) begin
+        if (!(mark[EL_TCP_MARK_VALID0] || mark[EL_TCP_MARK_VALID1]) ||
+            (mark[EL_TCP_MARK_EPOCH_LSB+:EL_EPOCH_W] != record[EL_TCP_MARK_EPOCH_LSB+:EL_EPOCH_W])) begin
+          mark_join = record;
+        end else begin
+          mark_join[EL_TCP_MARK_BLOCKED] = mark[EL_TCP_MARK_BLOCKED] || record[EL_TCP_MARK_BLOCKED];
+          if (record[EL_TCP_MARK_VALID0] && (!mark[EL_TCP_MARK_VALID0] || distance0[31])) begin
+            mark_join[EL_TCP_MARK_VALID0] = 1'b1;
+            mark_join[EL_TCP_MARK_SEQ0_LSB+:32] = record[EL_TCP_MARK_SEQ0_LSB+:32];
+          end
+          if (record[EL_TCP_MARK_VALID1] && (!mark[EL_TCP_MARK_VALID1] || distance1[31])) begin
+            mark_join[EL_TCP_MARK_VALID1] = 1'b1;
+            mark_join[EL_TCP_MARK_SEQ1_LSB+:32] = record[EL_TCP_MARK_SEQ1_LSB+:32];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Rule drops seen on el_act's context port
+  // ==========================================================================
+  // A granted drop record reaches the bank word two cycles later, and a
+  // record that el_tcp takes in that time misses it. The records of the last
+  // two cycles are therefore kept and added to the record taken.
+  wire act_drop_dir0 = act_ctx_data[EL_CTX_ACT_LSB+EL_CTXA_DROPV0];
+  wire act_drop_dir1 = act_ctx_data[EL_CTX_ACT_LSB+EL_CTXA_DROPV1];
+  reg drop_valid_s1;
+  reg drop_valid_s2;
+  reg [EL_FLOW_W-1:0] drop_flow_s1;
+  reg [EL_FLOW_W-1:0] drop_flow_s2;
+  reg [EL_TCP_MARK_W-1:0] drop_mark_s1;
+  reg [EL_TCP_MARK_W-1:0] drop_mark_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_s1 <= 1'b0;
+      drop_valid_s2 <= 1'b0;
+    end else begin
+      drop_valid_s1 <= act_ctx_valid && act_ctx_ready;
+      drop_valid_s2 <= drop_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    drop_flow_s1 <= act_ctx_flow;
+    drop_mark_s1 <= {
+      act_ctx_epoch,
+      act_ctx_data[EL_CTX_ACT_LSB+EL_CTXA_BLOCKED],
+      act_ctx_data[EL_CTX_DROPSEQ1_LSB+:32],
+      act_drop_dir1,
+      act_ctx_data[EL_CTX_DROPSEQ0_LSB+:32],
+      act_drop_dir0
+    };
+    drop_flow_s2 <= drop_flow_s1;
+    drop_mark_s2 <= drop_mark_s1;
+  end
+
   // ==========================================================================
   // Pipeline registers
   // ==========================================================================
@@ -170,6 +256,8 @@ module el_tcp (
   reg [EL_LKS_W-1:0] in_status;
   reg [EL_CTX_W-1:0] in_ctx;
   reg in_side;
+  reg in_waited;
+  reg [EL_TCP_MARK_W-1:0] in_mark;
 
   // classify stage
   reg cl_valid;
@@ -178,6 +266,8 @@ module el_tcp (
   reg [EL_LKS_W-1:0] cl_status;
   reg cl_error;
   reg cl_side;
+  reg cl_waited;
+  reg [EL_TCP_MARK_W-1:0] cl_mark;
   reg cl_dp_same;
   reg [EL_TCPV_W-1:0] cl_view;
   reg [31:0] cl_ds;
@@ -195,6 +285,8 @@ module el_tcp (
   reg [31:0] dp_dend;
   reg [31:0] dp_fe;
   reg dp_divert;
+  reg dp_wait;
+  reg [EL_TCP_MARK_W-1:0] dp_mark;
   reg dp_has_view;
   reg dp_park_touch;
   reg dp_park_alloc;
@@ -249,8 +341,11 @@ module el_tcp (
   wire [EL_FLOW_W-1:0] side_flow;
   wire [EL_PKT_W-1:0] side_pkt;
   wire [EL_LKS_W-1:0] side_status;
+  wire side_waited;
 
-  wire dispatch = dp_valid && out_room && (!dp_divert || side_room);
+  // A waiting record is dispatched like a live one and also enters the lane
+  wire dp_lane_push = dp_divert || dp_wait;
+  wire dispatch = dp_valid && out_room && (!dp_lane_push || side_room);
   wire dp_live = dispatch && !dp_divert;
   wire dp_advance = !dp_valid || dispatch;
   wire hazard = dp_valid && cl_valid && dp_park_touch && cl_dp_same;
@@ -296,6 +391,7 @@ module el_tcp (
   wire fc_parked;
   wire check_hit;
   wire [7:0] check_held;
+  wire [63:0] check_next;
   reg in_claim;
   reg cl_claim;
   reg dp_claim;
@@ -307,7 +403,20 @@ module el_tcp (
   wire [3:0] fc_hist_held = fc_dir ? check_held[7:4] : check_held[3:0];
   wire fc_in_stages = (in_valid && (in_flow == fc_flow)) || (cl_valid && (cl_flow == fc_flow)) ||
       (dp_valid && (dp_flow == fc_flow));
-  wire fc_held_any = (fc_held != 4'd0) || (check_hit && (fc_hist_held != 4'd0)) || fc_in_stages;
+  // A segment that starts before N may be a partial retransmission that
+  // waits for verdicts in a park entry. N is taken from the delivered
+  // context and from the newest view in the history, and a record in the
+  // stages is counted above.
+  wire [31:0] fc_next = fc_dir ? fc_ctx[EL_CTX_NEXT1_LSB+:32] : fc_ctx[EL_CTX_NEXT0_LSB+:32];
+  wire [31:0] fc_hist_next = fc_dir ? check_next[63:32] : check_next[31:0];
+  // only the signs of the distances are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] fc_behind = fc_pkt[EL_PKT_SEQ_LSB+:32] - fc_next;
+  wire [31:0] fc_hist_behind = fc_pkt[EL_PKT_SEQ_LSB+:32] - fc_hist_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fc_may_wait = fc_behind[31] || (check_hit && fc_hist_behind[31]);
+  wire fc_held_any = (fc_held != 4'd0) || (check_hit && (fc_hist_held != 4'd0)) || fc_in_stages ||
+      fc_may_wait;
   wire fc_may_park = ((fc_ptype == EL_PTYPE_PKT) && (fc_status == EL_LKS_HIT) &&
       !fc_pkt[EL_PKT_UDP_LSB] && fc_held_any) || ((fc_ptype == EL_PTYPE_HOLD_TMO) && !cfg_hold_drop);
   wire [EL_TCP_PARK_W:0] park_claims = {{EL_TCP_PARK_W{1'b0}}, in_claim} +
@@ -355,6 +464,32 @@ module el_tcp (
         in_ctx    <= fc_ctx;
       end
       in_side <= side_go;
+    end
+  end
+
+  // Drops the delivered context may miss: the last two cycles for a record
+  // from el_fcache, none for a side-lane record, which reads the history.
+  wire [EL_FLOW_W-1:0] load_flow = fc_rsm_valid ? fc_rsm_flow : fc_flow;
+  wire [EL_TCP_MARK_W-1:0] load_mark = mark_join(
+      mark_join(
+          {EL_TCP_MARK_W{1'b0}}, drop_valid_s2 && (drop_flow_s2 == load_flow), drop_mark_s2
+      ),
+      drop_valid_s1 && (drop_flow_s1 == load_flow),
+      drop_mark_s1
+  );
+  wire [EL_TCP_MARK_W-1:0] in_mark_now = mark_join(
+      in_mark, drop_valid_s1 && (drop_flow_s1 == in_flow), drop_mark_s1
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_waited <= 1'b0;
+      in_mark   <= {EL_TCP_MARK_W{1'b0}};
+    end else if (in_load) begin
+      in_waited <= side_go && side_waited;
+      in_mark   <= side_go ? {EL_TCP_MARK_W{1'b0}} : load_mark;
+    end else if (in_valid) begin
+      in_mark <= in_mark_now;
     end
   end
 
@@ -422,6 +557,7 @@ module el_tcp (
   wire [EL_TCP_PARKS-1:0] pin_valid;
   wire [EL_TCP_PARKS*EL_FLOW_W-1:0] park_flow;
   wire hist_write;
+  wire [EL_TCPV_W-1:0] hist_write_view;
 
   el_tcp_hist u_hist (
       .clk        (clk),
@@ -432,9 +568,13 @@ module el_tcp (
       .check_flow (fc_flow),
       .check_hit  (check_hit),
       .check_held (check_held),
+      .check_next (check_next),
       .write_valid(hist_write),
       .write_flow (dp_flow),
-      .write_view (dp_view),
+      .write_view (hist_write_view),
+      .drop_valid (drop_valid_s1),
+      .drop_flow  (drop_flow_s1),
+      .drop_mark  (drop_mark_s1),
       .pin_valid  (pin_valid),
       .pin_flow   (park_flow)
   );
@@ -471,17 +611,25 @@ module el_tcp (
   wire in_same_cl = (in_flow == cl_flow);
   wire in_same_dp = (in_flow == dp_flow);
 
+  wire [EL_TCP_MARK_W-1:0] cl_mark_now = mark_join(
+      cl_mark, drop_valid_s1 && (drop_flow_s1 == cl_flow), drop_mark_s1
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_valid     <= 1'b0;
       cl_claim     <= 1'b0;
       cl_dp_same   <= 1'b0;
       cl_mark_pick <= 2'b00;
+      cl_waited    <= 1'b0;
+      cl_mark      <= {EL_TCP_MARK_W{1'b0}};
     end else if (in_move) begin
       cl_valid     <= 1'b1;
       cl_claim     <= in_claim;
       cl_dp_same   <= dp_advance ? in_same_cl : in_same_dp;
       cl_mark_pick <= in_mark_pick;
+      cl_waited    <= in_waited;
+      cl_mark      <= in_mark_now;
     end else if (cl_move) begin
       cl_valid     <= 1'b0;
       cl_claim     <= 1'b0;
@@ -489,8 +637,10 @@ module el_tcp (
     end else if (cl_valid) begin
       // the held view already carries the earlier mark
       cl_mark_pick <= 2'b00;
+      cl_mark      <= cl_mark_now;
     end
   end
+
 
   always @(posedge clk) begin
     if (in_move) begin
@@ -557,6 +707,7 @@ module el_tcp (
   wire                    class_park_tail_set;
   wire                    class_park_tail_keep;
   wire                    class_park_drain;
+  wire                    class_park_wait;
   wire                    class_ev_valid;
   wire [             7:0] class_ev_type;
   wire                    class_ev_dropped;
@@ -571,6 +722,7 @@ module el_tcp (
       .rec_status         (cl_status),
       .rec_error          (cl_error),
       .rec_side           (cl_side),
+      .rec_waited         (cl_waited),
       .rec_view           (cl_view_now),
       .rec_ds             (cl_ds),
       .rec_dend           (cl_dend),
@@ -621,6 +773,7 @@ module el_tcp (
       .park_tail_set      (class_park_tail_set),
       .park_tail_keep     (class_park_tail_keep),
       .park_drain         (class_park_drain),
+      .park_wait          (class_park_wait),
       .ev_valid           (class_ev_valid),
       .ev_type            (class_ev_type),
       .ev_dropped         (class_ev_dropped),
@@ -629,6 +782,10 @@ module el_tcp (
       .gen_inc            (class_gen_inc),
       .gen_dec            (class_gen_dec),
       .gen_dec_gen        (class_gen_dec_gen)
+  );
+
+  wire [EL_TCP_MARK_W-1:0] dp_mark_now = mark_join(
+      dp_mark, drop_valid_s1 && (drop_flow_s1 == dp_flow), drop_mark_s1
   );
 
   wire [EL_PTYPE_W-1:0] cl_ptype = cl_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
@@ -643,11 +800,17 @@ module el_tcp (
     if (!rst_n) begin
       dp_valid   <= 1'b0;
       dp_claim   <= 1'b0;
+      dp_wait    <= 1'b0;
+      dp_mark    <= {EL_TCP_MARK_W{1'b0}};
       idle_limit <= {EL_TIME_W{1'b0}};
     end else begin
       if (dp_advance) begin
         dp_valid <= cl_move;
         dp_claim <= cl_move && cl_claim;
+        dp_wait  <= cl_move && class_park_wait;
+        dp_mark  <= cl_mark_now;
+      end else if (dp_valid) begin
+        dp_mark <= dp_mark_now;
       end
       idle_limit <= now - cfg_idle_timeout;
     end
@@ -712,6 +875,8 @@ module el_tcp (
   // ==========================================================================
   // Park table and side lane
   // ==========================================================================
+  wire [EL_TCP_TICKET_W-1:0] ticket;
+
   wire                 park_empty;
   wire                 unpark_valid;
   wire                 unpark_ready;
@@ -738,16 +903,18 @@ module el_tcp (
       .update_tail_set  (dp_park_tail_set),
       .update_tail_clear(dp_last),
       .update_drain     (dp_park_drain),
+      .update_wait      (dp_wait),
       .update_pkt       (dp_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]),
       .update_poff      (dp_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
       .update_ds        (dp_ds),
       .update_dend      (dp_dend),
       .update_fe        (dp_fe),
       .update_fin       (dp_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_FIN]),
-      .push_valid       (dispatch && dp_divert),
+      .push_valid       (dispatch && dp_lane_push),
       .push_flow        (dp_flow),
       .push_pkt         (dp_pkt),
       .push_status      (dp_status),
+      .push_waited      (dp_wait),
       .push_room        (side_room),
       .lane_count       (lane_count),
       .side_valid       (side_valid),
@@ -755,11 +922,13 @@ module el_tcp (
       .side_flow        (side_flow),
       .side_pkt         (side_pkt),
       .side_status      (side_status),
+      .side_waited      (side_waited),
       .busy_valid       ({dp_valid && !dp_divert, cl_valid, in_valid}),
       .busy_flow        ({dp_flow, cl_flow, in_flow}),
       .lane_valid       ({dp_lane, cl_lane, in_lane}),
       .offer_flow       (fc_flow),
       .offer_parked     (fc_parked),
+      .ticket           (ticket),
       .unpark_valid     (unpark_valid),
       .unpark_ready     (unpark_ready),
       .unpark_flow      (unpark_flow),
@@ -772,6 +941,35 @@ module el_tcp (
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  // The view written to the history carries the rule drops that landed
+  // while the record was in the stages, so that a record of the flow
+  // replayed from the side lane sees them.
+  el_tcp_mark u_write_mark (
+      .enable  (1'b1),
+      .view    (dp_view),
+      .mark    (dp_mark_now),
+      .view_out(hist_write_view)
+  );
+
+  // Verdict phases
+  // the counts are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EL_PKT_ID_W:0] open_count0;
+  wire [EL_PKT_ID_W:0] open_count1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  el_tcp_ticket u_ticket (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue_valid(dp_live && dp_pb_valid && dp_pb_tracked && !dp_pb_vd_valid),
+      .issue_pkt  (dp_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W]),
+      .done_valid (act_verdict_valid && act_verdict_ready),
+      .done_pkt   (act_verdict_pkt),
+      .ticket     (ticket),
+      .open_count0(open_count0),
+      .open_count1(open_count1)
+  );
+
   wire ctx_written;
   wire out_empty;
   assign hist_write = dp_live && dp_has_view &&

@@ -11,6 +11,7 @@ module el_tcp_class (
     input wire [ EL_LKS_W-1:0] rec_status,
     input wire                 rec_error,
     input wire                 rec_side,
+    input wire                 rec_waited,
     input wire [EL_TCPV_W-1:0] rec_view,
     input wire [         31:0] rec_ds,
     input wire [         31:0] rec_dend,
@@ -67,6 +68,7 @@ module el_tcp_class (
     output reg                    park_tail_set,
     output reg                    park_tail_keep,
     output reg                    park_drain,
+    output reg                    park_wait,
     output reg                    ev_valid,
     output reg [             7:0] ev_type,
     output reg                    ev_dropped,
@@ -256,6 +258,7 @@ module el_tcp_class (
     park_tail_set   = 1'b0;
     park_tail_keep  = 1'b0;
     park_drain      = 1'b0;
+    park_wait       = 1'b0;
     ev_valid        = 1'b0;
     ev_type         = EL_EVT_FLOW_END;
     ev_dropped      = 1'b0;
@@ -667,6 +670,18 @@ module el_tcp_class (
           if (rel_start[31] && front_covers_drop && is_pkt) begin
             pb_vd_valid = 1'b1;
             pb_retx = EL_RETX_DROP;
+          end else if (rel_start[31] && is_pkt && !rec_waited) begin
+            // Partial retransmission: its old bytes may belong to a frame
+            // whose drop verdict is still to come. The flow is parked and
+            // the record waits in the side lane until every frame sent
+            // ahead of it without a verdict has one, and is then classified
+            // again with the drop marks that landed meanwhile.
+            pb_valid = 1'b0;
+            park_wait = 1'b1;
+            park_touch = 1'b1;
+            op0_valid = (park_state == EL_TCP_PARK_NONE);
+            op0 = EL_FCOP_PARK;
+            view_new[EL_TCPV_SEEN_LSB+:32] = seen_time;
           end else if (is_pkt && (held_count != 4'd0) && end_past_low) begin
             // runs past the lowest held segment: compare first
             pb_valid = 1'b0;

@@ -14,15 +14,21 @@ module el_tcp_hist (
     output reg                  look_hit,
     output reg  [EL_TCPV_W-1:0] look_view,
 
-    // held counts for the admission check
+    // held counts and next sequence numbers for the admission check
     input  wire [EL_FLOW_W-1:0] check_flow,
     output reg                  check_hit,
     output reg  [          7:0] check_held,
+    output reg  [         63:0] check_next,
 
     // update
     input wire                 write_valid,
     input wire [EL_FLOW_W-1:0] write_flow,
     input wire [EL_TCPV_W-1:0] write_view,
+
+    // rule drop landed on el_act's context port
+    input wire                     drop_valid,
+    input wire [    EL_FLOW_W-1:0] drop_flow,
+    input wire [EL_TCP_MARK_W-1:0] drop_mark,
 
     // flows that must stay resident
     input wire [          EL_TCP_PARKS-1:0] pin_valid,
@@ -56,12 +62,17 @@ module el_tcp_hist (
   always @* begin
     check_hit  = 1'b0;
     check_held = 8'd0;
+    check_next = 64'd0;
     for (check_index = 0; check_index < EL_TCP_HIST; check_index = check_index + 1) begin
       if (hist_valid[check_index] && (hist_flow[check_index] == check_flow)) begin
         check_hit = 1'b1;
         check_held = {
           hist_view[check_index][EL_TCPV_DIR_W+EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:4],
           hist_view[check_index][EL_TCPV_TCP_LSB+EL_TCPS_HELD_LSB+:4]
+        };
+        check_next = {
+          hist_view[check_index][EL_TCPV_DIR_W+EL_TCPV_NEXT_LSB+:32],
+          hist_view[check_index][EL_TCPV_NEXT_LSB+:32]
         };
       end
     end
@@ -139,11 +150,30 @@ module el_tcp_hist (
     end
   end
 
-  always @(posedge clk) begin
-    if (write_valid) begin
-      hist_flow[hist_write_index] <= write_flow;
-      hist_view[hist_write_index] <= write_view;
+  // Rule drops join the stored views, so that a record replayed from the
+  // side lane sees a drop that landed while its flow waited. A view written
+  // in the same cycle already carries the drop.
+  genvar entry;
+  generate
+    for (entry = 0; entry < EL_TCP_HIST; entry = entry + 1) begin : g_entry
+      wire [EL_TCPV_W-1:0] marked_view;
+
+      el_tcp_mark u_mark (
+          .enable  (drop_valid && (hist_flow[entry] == drop_flow)),
+          .view    (hist_view[entry]),
+          .mark    (drop_mark),
+          .view_out(marked_view)
+      );
+
+      always @(posedge clk) begin
+        if (write_valid && (hist_write_index == entry)) begin
+          hist_flow[entry] <= write_flow;
+          hist_view[entry] <= write_view;
+        end else begin
+          hist_view[entry] <= marked_view;
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule

@@ -30,6 +30,7 @@ module el_tcp_park (
     input wire                   update_tail_set,
     input wire                   update_tail_clear,
     input wire                   update_drain,
+    input wire                   update_wait,
     input wire [EL_PKT_ID_W-1:0] update_pkt,
     input wire [   EL_OFF_W-1:0] update_poff,
     input wire [   EL_OFF_W-1:0] update_ds,
@@ -42,6 +43,7 @@ module el_tcp_park (
     input  wire [  EL_FLOW_W-1:0] push_flow,
     input  wire [   EL_PKT_W-1:0] push_pkt,
     input  wire [   EL_LKS_W-1:0] push_status,
+    input  wire                   push_waited,
     output wire                   push_room,
     output wire [EL_TCP_SIDE_W:0] lane_count,
 
@@ -51,6 +53,7 @@ module el_tcp_park (
     output wire [EL_FLOW_W-1:0] side_flow,
     output wire [ EL_PKT_W-1:0] side_pkt,
     output wire [ EL_LKS_W-1:0] side_status,
+    output wire                 side_waited,
 
     // flows in the pipeline, and those of packet, timer and side-lane records
     input wire [            2:0] busy_valid,
@@ -60,6 +63,9 @@ module el_tcp_park (
     // flow of the record on offer from el_fcache
     input  wire [EL_FLOW_W-1:0] offer_flow,
     output reg                  offer_parked,
+
+    // verdict phase count
+    input wire [EL_TCP_TICKET_W-1:0] ticket,
 
     // end of park
     output wire                 unpark_valid,
@@ -76,19 +82,22 @@ module el_tcp_park (
   // ==========================================================================
   // Park table
   // ==========================================================================
-  reg     [ EL_TCP_PARKS-1:0] park_valid;
-  reg     [ EL_TCP_PARKS-1:0] park_parked;
-  reg     [ EL_TCP_PARKS-1:0] park_tail;
-  reg     [    EL_FLOW_W-1:0] park_flow   [0:EL_TCP_PARKS-1];
+  reg     [   EL_TCP_PARKS-1:0] park_valid;
+  reg     [   EL_TCP_PARKS-1:0] park_parked;
+  reg     [   EL_TCP_PARKS-1:0] park_tail;
+  reg     [      EL_FLOW_W-1:0] park_flow      [0:EL_TCP_PARKS-1];
+  reg     [   EL_TCP_PARKS-1:0] park_wait;
+  reg     [EL_TCP_TICKET_W-1:0] park_ticket    [0:EL_TCP_PARKS-1];
 
   // ==========================================================================
   // Side lane (kept compact, oldest first)
   // ==========================================================================
-  reg     [  EL_TCP_SIDE-1:0] side_used;
-  reg     [    EL_FLOW_W-1:0] side_flows  [ 0:EL_TCP_SIDE-1];
-  reg     [     EL_PKT_W-1:0] side_pkts   [ 0:EL_TCP_SIDE-1];
-  reg     [     EL_LKS_W-1:0] side_states [ 0:EL_TCP_SIDE-1];
-  reg     [  EL_TCP_SIDE_W:0] side_count;
+  reg     [    EL_TCP_SIDE-1:0] side_used;
+  reg     [      EL_FLOW_W-1:0] side_flows     [ 0:EL_TCP_SIDE-1];
+  reg     [       EL_PKT_W-1:0] side_pkts      [ 0:EL_TCP_SIDE-1];
+  reg     [       EL_LKS_W-1:0] side_states    [ 0:EL_TCP_SIDE-1];
+  reg     [    EL_TCP_SIDE-1:0] side_wait_done;
+  reg     [    EL_TCP_SIDE_W:0] side_count;
 
   // ==========================================================================
   // Lookup
@@ -96,15 +105,16 @@ module el_tcp_park (
   // The entry of the classify stage's flow is found a cycle ahead, against
   // the table as the next edge leaves it, so that the flow compare stays off
   // the path from the classify stage into the new view.
-  reg     [ EL_TCP_PARKS-1:0] look_match;
-  wire    [EL_TCP_TAIL_W-1:0] look_tail;
-  integer                     look_index;
+  reg     [   EL_TCP_PARKS-1:0] look_match;
+  wire    [  EL_TCP_TAIL_W-1:0] look_tail;
+  integer                       look_index;
   always @* begin
     look_state      = EL_TCP_PARK_NONE;
     look_tail_valid = 1'b0;
     for (look_index = 0; look_index < EL_TCP_PARKS; look_index = look_index + 1) begin
       if (look_match[look_index]) begin
-        look_state      = park_parked[look_index] ? EL_TCP_PARK_PARKED : EL_TCP_PARK_DRAINING;
+        look_state      = park_parked[look_index] ? EL_TCP_PARK_PARKED :
+            park_wait[look_index] ? EL_TCP_PARK_WAITING : EL_TCP_PARK_DRAINING;
         look_tail_valid = park_tail[look_index];
       end
     end
@@ -136,21 +146,33 @@ module el_tcp_park (
   endfunction
 
   // Park state of a side entry
+  // A record that has waited for verdicts was pushed back behind later
+  // records of its flow, so it goes first, and the others of the flow wait
+  // for it.
   reg [EL_TCP_SIDE-1:0] side_draining;
+  reg [EL_TCP_SIDE-1:0] side_behind;
   reg [EL_TCP_SIDE-1:0] side_eligible;
   integer side_index;
   integer side_park;
+  integer side_other;
   always @* begin
     for (side_index = 0; side_index < EL_TCP_SIDE; side_index = side_index + 1) begin
       side_draining[side_index] = 1'b0;
+      side_behind[side_index]   = 1'b0;
       for (side_park = 0; side_park < EL_TCP_PARKS; side_park = side_park + 1) begin
-        if (park_valid[side_park] && !park_parked[side_park] &&
+        if (park_valid[side_park] && !park_parked[side_park] && !park_wait[side_park] &&
             park_flow[side_park] == side_flows[side_index]) begin
           side_draining[side_index] = 1'b1;
         end
       end
+      for (side_other = 0; side_other < EL_TCP_SIDE; side_other = side_other + 1) begin
+        if ((side_other != side_index) && side_used[side_other] && side_wait_done[side_other] &&
+            !side_wait_done[side_index] && side_flows[side_other] == side_flows[side_index]) begin
+          side_behind[side_index] = 1'b1;
+        end
+      end
       side_eligible[side_index] = side_used[side_index] && side_draining[side_index] &&
-          !flow_busy(side_flows[side_index], busy_valid, busy_flow);
+          !side_behind[side_index] && !flow_busy(side_flows[side_index], busy_valid, busy_flow);
     end
   end
 
@@ -172,6 +194,7 @@ module el_tcp_park (
   assign side_flow   = side_flows[side_pick];
   assign side_pkt    = side_pkts[side_pick];
   assign side_status = side_states[side_pick];
+  assign side_waited = side_wait_done[side_pick];
   assign push_room   = (side_count != EL_TCP_SIDE[EL_TCP_SIDE_W:0]);
   assign lane_count  = side_count;
 
@@ -184,6 +207,7 @@ module el_tcp_park (
   always @* begin
     for (done_index = 0; done_index < EL_TCP_PARKS; done_index = done_index + 1) begin
       park_done[done_index] = park_valid[done_index] && !park_parked[done_index] &&
+          !park_wait[done_index] &&
           !flow_busy(park_flow[done_index], busy_valid, busy_flow) &&
           !(update_valid && update_flow == park_flow[done_index]);
       for (done_side = 0; done_side < EL_TCP_SIDE; done_side = done_side + 1) begin
@@ -236,13 +260,15 @@ module el_tcp_park (
   wire update_exists = |update_hit;
   wire [EL_TCP_PARK_W-1:0] update_target = update_exists ? update_index : alloc_index;
   wire update_any = update_valid && (update_alloc || update_tail_set || update_tail_clear ||
-      update_drain) && (update_exists || update_alloc);
+      update_drain || update_wait) && (update_exists || update_alloc || update_wait);
 
   // Next state of the table
   reg [EL_TCP_PARKS-1:0] park_write;
   reg [EL_TCP_PARKS-1:0] valid_next;
   reg [EL_TCP_PARKS-1:0] parked_next;
   reg [EL_TCP_PARKS-1:0] tail_next;
+  reg [EL_TCP_PARKS-1:0] wait_next;
+  reg [EL_TCP_PARKS-1:0] wait_over;
   reg [EL_TCP_PARKS-1:0] match_load;
   reg [EL_TCP_PARKS-1:0] match_keep;
   reg [EL_FLOW_W-1:0] flow_next;
@@ -251,8 +277,15 @@ module el_tcp_park (
     valid_next  = park_valid;
     parked_next = park_parked;
     tail_next   = park_tail;
-    for (next_index = 0; next_index < EL_TCP_PARKS; next_index = next_index + 1) begin
+    wait_next   = park_wait;
+    for (next_index = 0; next_index < EL_TCP_PARKS; next_index = next_index + 1) begin : next_entry
+      reg [EL_TCP_TICKET_W-1:0] ticket_distance;
       park_write[next_index] = update_any && (update_target == next_index[EL_TCP_PARK_W-1:0]);
+      ticket_distance = ticket - park_ticket[next_index];
+      wait_over[next_index] = park_wait[next_index] && (ticket_distance >= EL_TCP_TICKET_WAIT);
+      if (wait_over[next_index]) begin
+        wait_next[next_index] = 1'b0;
+      end
       if (park_release && (done_pick == next_index[EL_TCP_PARK_W-1:0])) begin
         valid_next[next_index] = 1'b0;
       end
@@ -272,6 +305,10 @@ module el_tcp_park (
           parked_next[next_index] = 1'b0;
           tail_next[next_index]   = 1'b0;
         end
+        if (update_wait) begin
+          parked_next[next_index] = 1'b0;
+          wait_next[next_index]   = 1'b1;
+        end
       end
       flow_next = park_write[next_index] ? update_flow : park_flow[next_index];
       match_load[next_index] = valid_next[next_index] && (flow_next == look_next_flow);
@@ -287,19 +324,27 @@ module el_tcp_park (
       park_valid  <= {EL_TCP_PARKS{1'b0}};
       park_parked <= {EL_TCP_PARKS{1'b0}};
       park_tail   <= {EL_TCP_PARKS{1'b0}};
+      park_wait   <= {EL_TCP_PARKS{1'b0}};
       look_match  <= {EL_TCP_PARKS{1'b0}};
     end else begin
       park_valid  <= valid_next;
       park_parked <= parked_next;
       park_tail   <= tail_next;
+      park_wait   <= wait_next;
       look_match  <= look_match_next;
     end
   end
 
   // Table data
+  // The ticket is the phase count in the cycle in which the waiting record
+  // is dispatched, so every frame sent ahead of it counts in that phase or
+  // an earlier one.
   always @(posedge clk) begin
     if (update_any) begin
       park_flow[update_target] <= update_flow;
+    end
+    if (update_any && update_wait) begin
+      park_ticket[update_target] <= ticket;
     end
   end
 
@@ -406,6 +451,33 @@ module el_tcp_park (
       side_flows[side_push_slot[EL_TCP_SIDE_W-1:0]]  <= push_flow;
       side_pkts[side_push_slot[EL_TCP_SIDE_W-1:0]]   <= push_pkt;
       side_states[side_push_slot[EL_TCP_SIDE_W-1:0]] <= push_status;
+    end
+  end
+
+  // The waited bit is control state, so it is shifted in a reset process of
+  // its own
+  reg [EL_TCP_SIDE-1:0] wait_done_next;
+  integer wait_index;
+  always @* begin
+    wait_done_next = side_wait_done;
+    if (side_pop) begin
+      for (wait_index = 0; wait_index < EL_TCP_SIDE - 1; wait_index = wait_index + 1) begin
+        if (wait_index >= side_pick) begin
+          wait_done_next[wait_index] = side_wait_done[wait_index+1];
+        end
+      end
+      wait_done_next[EL_TCP_SIDE-1] = 1'b0;
+    end
+    if (push_valid && push_room) begin
+      wait_done_next[side_push_slot[EL_TCP_SIDE_W-1:0]] = push_waited;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_wait_done <= {EL_TCP_SIDE{1'b0}};
+    end else begin
+      side_wait_done <= wait_done_next;
     end
   end
 

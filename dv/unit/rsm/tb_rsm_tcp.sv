@@ -102,6 +102,19 @@ module tb_rsm_tcp;
   logic [              6:0] tcp_cnt_inc;
   logic                     tcp_idle;
 
+  // verdicts of el_act: one for each frame whose last range was taken
+  logic                   verdict_valid = 1'b0;
+  logic [EL_PKT_ID_W-1:0] verdict_pkt = '0;
+  int                     verdict_queue[$];
+
+  always @(posedge clk) begin
+    verdict_valid <= 1'b0;
+    if (rst_n && verdict_queue.size() != 0) begin
+      verdict_valid <= 1'b1;
+      verdict_pkt   <= EL_PKT_ID_W'(verdict_queue.pop_front());
+    end
+  end
+
   el_tcp u_tcp (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -148,6 +161,14 @@ module tb_rsm_tcp;
       .evq_valid          (tcp_evq_valid),
       .evq_ready          (1'b1),
       .evq_event          (tcp_evq_event),
+      .act_ctx_valid      (1'b0),
+      .act_ctx_ready      (1'b1),
+      .act_ctx_flow       ('0),
+      .act_ctx_epoch      ('0),
+      .act_ctx_data       ('0),
+      .act_verdict_valid  (verdict_valid),
+      .act_verdict_ready  (1'b1),
+      .act_verdict_pkt    (verdict_pkt),
       .cfg_table_full_drop(1'b0),
       .cfg_untracked      (2'd1),
       .cfg_hold_drop      (1'b0),
@@ -636,6 +657,7 @@ module tb_rsm_tcp;
                            soff + i, flow, dir));
         end
         if (disp_rng[EL_RNG_LAST_LSB]) begin
+          verdict_queue.push_back(id);
           if (enq_wait.exists(id)) pb_done(id);
           else last_seen[id] = 1;
         end

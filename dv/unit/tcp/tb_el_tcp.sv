@@ -98,6 +98,14 @@ module tb_el_tcp;
   logic                     evq_valid;
   logic                     evq_ready;
   logic [   EL_EVENT_W-1:0] evq_event;
+  logic                     act_ctx_valid = 1'b0;
+  logic                     act_ctx_ready = 1'b1;
+  logic [    EL_FLOW_W-1:0] act_ctx_flow = '0;
+  logic [   EL_EPOCH_W-1:0] act_ctx_epoch = '0;
+  logic [     EL_CTX_W-1:0] act_ctx_data = '0;
+  logic                     act_verdict_valid = 1'b0;
+  logic                     act_verdict_ready = 1'b1;
+  logic [  EL_PKT_ID_W-1:0] act_verdict_pkt = '0;
   logic                     cfg_table_full_drop = 1'b0;
   logic [              1:0] cfg_untracked = 2'd1;
   logic                     cfg_hold_drop = 1'b0;
@@ -678,6 +686,7 @@ module tb_el_tcp;
     if (rst_n && disp_valid && disp_ready) begin
       observe_range(disp_rng);
       act_take_range(disp_rng);
+      verdict_take_range(disp_rng);
       if (!gen_queued[disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W]]) begin
         $display("ERROR: range of slot %0d handed over while gen_queued is %b",
                  disp_rng[EL_RNG_GEN_LSB+:EL_GEN_W], gen_queued);
@@ -756,10 +765,63 @@ module tb_el_tcp;
     store_write(d.flow, mask, data);
   endfunction
 
+  // One drop record a cycle, shown on el_act's context port as it lands
   always @(posedge clk) begin
-    while (act_pending.size() != 0 && act_pending[0].due <= cycle) begin
-      act_apply(act_pending[0]);
-      void'(act_pending.pop_front());
+    act_ctx_valid <= 1'b0;
+    if (rst_n && act_pending.size() != 0 && act_pending[0].due <= cycle) begin
+      drop_record_t d;
+      logic [EL_CTX_W-1:0] data;
+      d = act_pending.pop_front();
+      act_apply(d);
+      data = '0;
+      data[EL_CTX_ACT_LSB+(d.dir ? EL_TCP_CTXA_DROPV1 : EL_TCP_CTXA_DROPV0)] = 1'b1;
+      data[(d.dir ? EL_CTX_DROPSEQ1_LSB : EL_CTX_DROPSEQ0_LSB)+:32] = d.seq;
+      act_ctx_valid <= 1'b1;
+      act_ctx_flow  <= EL_FLOW_W'(d.flow);
+      act_ctx_epoch <= d.epoch;
+      act_ctx_data  <= data;
+    end
+  end
+
+  // ==========================================================================
+  // Verdict stub
+  // ==========================================================================
+  // Every frame enqueued without a verdict gets one from el_act once its
+  // last range has been taken, after its drop record for act_flow. The model
+  // keeps the frames of each flow still without one, for the records that
+  // wait for verdicts.
+  typedef struct {
+    int due;
+    int pkt;
+  } verdict_t;
+  verdict_t verdict_pending[$];
+  int verdict_delay = 0;
+  bit model_open[FLOWS][int];
+  int verdict_cycle[int];
+  int range_cycle[int];
+
+  function automatic void verdict_take_range(logic [EL_RNG_W-1:0] r);
+    verdict_t v;
+    int flow;
+    flow = int'(r[EL_RNG_FLOW_LSB+:EL_FLOW_W]);
+    range_cycle[int'(r[EL_RNG_PKT_LSB+:EL_PKT_ID_W])] = cycle;
+    if (!r[EL_RNG_LAST_LSB]) return;
+    v.pkt = int'(r[EL_RNG_PKT_LSB+:EL_PKT_ID_W]);
+    v.due = cycle + ((flow == act_flow) ? act_delay + 2 :
+                     (verdict_delay != 0) ? verdict_delay : $urandom_range(2, 24));
+    verdict_pending.push_back(v);
+    verdict_pending.sort(x) with (x.due);
+  endfunction
+
+  always @(posedge clk) begin
+    act_verdict_valid <= 1'b0;
+    if (rst_n && verdict_pending.size() != 0 && verdict_pending[0].due <= cycle) begin
+      verdict_t v;
+      v = verdict_pending.pop_front();
+      act_verdict_valid <= 1'b1;
+      act_verdict_pkt   <= EL_PKT_ID_W'(v.pkt);
+      verdict_cycle[v.pkt] = cycle;
+      if (frames.exists(v.pkt)) model_verdict(frames[v.pkt].flow, v.pkt);
     end
   end
 
@@ -952,6 +1014,12 @@ module tb_el_tcp;
   } model_t;
 
   model_t m[FLOWS];
+  // record waiting for the verdicts of the frames ahead, per flow
+  bit model_waited = 0;
+  int wait_id[FLOWS];
+  logic [EL_PKT_W-1:0] wait_rec[FLOWS];
+  bit wait_open[FLOWS][int];
+  int waits_started = 0;
   entry_t deferred[FLOWS][$];
   logic [EL_PKT_W-1:0] deferred_rec[FLOWS][$];
 
@@ -965,6 +1033,7 @@ module tb_el_tcp;
     string s;
     if (model_lost) return;
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, tracked, vd, vd ? verdict : 0);
+    if (tracked && !vd) model_open[flow][id] = 1;
     if (tracked && frames[id].ptype == EL_PTYPE_HOLD_NAK) want_refused.push_back(s);
     else if (tracked) want_pbuf[2 * flow + int'(frames[id].dir)].push_back(s);
     else untracked_want.push_back(s);
@@ -1380,6 +1449,16 @@ module tb_el_tcp;
         counts_expected[0]++;
         return;
       end
+      // a partial retransmission waits for the verdicts of the frames ahead
+      if (after(s.next[dir], seq) && ptype == EL_PTYPE_PKT && !model_waited) begin
+        if (m[flow].park == 0) want_fcop(flow, EL_FCOP_PARK);
+        m[flow].park = 3;
+        wait_id[flow] = id;
+        wait_rec[flow] = rec;
+        wait_open[flow] = model_open[flow];
+        if (wait_open[flow].size() == 0) wait_end(flow);
+        return;
+      end
       if (ptype == EL_PTYPE_PKT && s.count[dir] != 0 && after(fe, s.low[dir])) begin
         want_cmd(flow, EL_RSOP_RELEASE, dir, s.low[dir], 1);
         if (m[flow].park == 0) want_fcop(flow, EL_FCOP_PARK);
@@ -1492,6 +1571,27 @@ module tb_el_tcp;
     end
   endfunction
 
+  // The waiting record is classified again once the frames ahead of it have
+  // their verdicts, and the records deferred behind it follow.
+
+  function automatic void wait_end(int flow);
+    waits_started++;
+    m[flow].park = 2;
+    model_waited = 1;
+    model_record(flow, wait_id[flow], wait_rec[flow], EL_LKS_HIT, 1);
+    model_waited = 0;
+    if (m[flow].park == 2) end_park(flow);
+  endfunction
+
+  function automatic void model_verdict(int flow, int id);
+    if (flow < 0 || flow >= FLOWS) return;
+    if (model_open[flow].exists(id)) model_open[flow].delete(id);
+    if (m[flow].park == 3 && wait_open[flow].exists(id)) begin
+      wait_open[flow].delete(id);
+      if (wait_open[flow].size() == 0) wait_end(flow);
+    end
+  endfunction
+
   function automatic void observe_input(delivery_t d);
     if ($test$plusargs("trace")) $display("%0d in flow %0d pkt %0d ptype %0d status %0d seq %0d len %0d aux %h", cycle, d.e.flow, d.e.pkt, d.e.rec[EL_PKT_PTYPE_LSB+:3], d.status, d.e.rec[EL_PKT_SEQ_LSB+:32], d.e.rec[EL_PKT_PLEN_LSB+:12], d.e.rec[EL_PKT_AUX_LSB+:40]);
     model_record(d.e.flow, d.e.pkt, d.e.rec, d.status, 0);
@@ -1527,7 +1627,8 @@ module tb_el_tcp;
       @(posedge clk);
       if (idle && arrivals.size() == 0 && priority_q.size() == 0 && deliveries.size() == 0 &&
           rsm_deliveries.size() == 0 && !presented && !rsm_presented &&
-          writes_on_way.size() == 0 && act_pending.size() == 0) quiet++;
+          writes_on_way.size() == 0 && act_pending.size() == 0 &&
+          verdict_pending.size() == 0) quiet++;
       else quiet = 0;
     end
   endtask
@@ -2194,6 +2295,12 @@ module tb_el_tcp;
     gen_expected = '{0, 0};
     model_lost = 0;
     lost_unpin_pending = 0;
+    verdict_pending.delete();
+    model_waited = 0;
+    for (int f = 0; f < FLOWS; f++) begin
+      model_open[f].delete();
+      wait_open[f].delete();
+    end
   endfunction
 
   // Each call opens new connections above the sequence numbers of the last
@@ -2470,6 +2577,76 @@ module tb_el_tcp;
       expect_true(!forwarded(retrans_id, f, 0), "retransmission of the dropped bytes dropped");
       ready_percent = 70;
     end
+  endtask
+
+  // ==========================================================================
+  // Partial retransmissions ahead of verdicts
+  // ==========================================================================
+  function automatic bit op_seen(int flow, logic [EL_FCOP_W-1:0] op);
+    foreach (seen_op[flow][i]) if (seen_op[flow][i] == $sformatf("op %0d", op)) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_retxwait();
+    int f;
+    int first;
+    int dropped;
+    int retx;
+    int behind;
+    // A rule drops [190,220) 300 cycles after its scan, and [200,260)
+    // arrives at once: it waits, is dropped unscanned and leaves N at 220.
+    f = 24;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 32'd100, 90, F_ACK));
+    wait_idle();
+    act_flow = f;
+    act_delay = 300;
+    dropped = send(f, 0, 32'd190, 30, F_ACK);
+    retx = send(f, 0, 32'd200, 60, F_ACK);
+    repeat (150) @(posedge clk);
+    expect_true(op_seen(f, EL_FCOP_PARK) && !range_cycle.exists(retx),
+                "partial retransmission parked and not scanned before the drop verdict");
+    wait_idle();
+    expect_true(verdict_cycle.exists(dropped), "verdict of the dropped frame given");
+    expect_true(!forwarded(retx, f, 0) && !range_cycle.exists(retx),
+                "partial retransmission ahead of a drop verdict dropped unscanned");
+    expect_true(ctx_next(f, 0) == 32'd220, "N left at the end of the dropped frame");
+
+    // The same in direction 1 across 2^32, with an in-order segment right
+    // behind the retransmission, which waits behind it and is scanned.
+    act_flow = -1;
+    f = 26;
+    handshake(f, 32'd99, 32'hFFFF_FF00);
+    void'(send(f, 1, 32'hFFFF_FF01, 90, F_ACK));
+    wait_idle();
+    act_flow = f;
+    dropped = send(f, 1, 32'hFFFF_FF5B, 200, F_ACK);
+    retx = send(f, 1, 32'hFFFF_FF70, 300, F_ACK);
+    behind = send(f, 1, 32'h0000_0023, 40, F_ACK);
+    wait_idle();
+    expect_true(!forwarded(retx, f, 1) && !range_cycle.exists(retx),
+                "direction 1: partial retransmission dropped unscanned");
+    expect_true(range_cycle.exists(behind) && range_cycle[behind] > verdict_cycle[dropped],
+                "direction 1: segment behind the waiting record scanned after the verdict");
+    expect_true(ctx_next(f, 1) == 32'h0000_004B, "direction 1: N past the segment behind");
+    act_flow = -1;
+    act_delay = 8;
+
+    // Frames ahead forwarded: [160,220) waits for the verdict of [100,190)
+    // and is then scanned from N and forwarded.
+    f = 25;
+    handshake(f, 32'd99, 32'd0);
+    wait_idle();
+    verdict_delay = 200;
+    first = send(f, 0, 32'd100, 90, F_ACK);
+    retx = send(f, 0, 32'd160, 60, F_ACK);
+    wait_idle();
+    verdict_delay = 0;
+    expect_true(op_seen(f, EL_FCOP_PARK), "partial retransmission parked");
+    expect_true(range_cycle.exists(retx) && verdict_cycle.exists(first) &&
+                range_cycle[retx] > verdict_cycle[first],
+                "partial retransmission scanned after the verdict ahead of it");
+    expect_true(ctx_next(f, 0) == 32'd220, "N past the partial retransmission");
   endtask
 
   // ==========================================================================
@@ -2867,6 +3044,7 @@ module tb_el_tcp;
       "aging": run_aging();
       "rstdata": run_rstdata();
       "covered": run_covered();
+      "retxwait": run_retxwait();
       default: begin
         $display("ERROR: %s", $sformatf("unknown test %s", test_name));
         errors++;
