@@ -405,7 +405,10 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 
 .PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
         test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
-        test-top-synackisn test-top-retxdrop test-top-retxdrop-partial test-top-retxdrop-old
+        test-top-synackisn test-top-retxdrop test-top-retxdrop-partial test-top-retxdrop-old \
+        test-top-retxfwd-partial test-top-retxdrop-partial-mix test-top-retxdrop-partial-held \
+        test-top-retxdrop-partial-chain test-top-retxdrop-partial-late test-top-retxblock-partial \
+        test-top-retxdrop-partial-synless
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
@@ -456,9 +459,46 @@ test-top-retxdrop-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ret
 test-top-retxdrop-old: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop-old.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-old.hex +after0=wait20000
 
+# Partial copies right behind forwarded frames, and the next segment and the
+# FINs right behind each copy; tshark supplies the expected egress bytes.
+test-top-retxfwd-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxfwd-partial.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxfwd-partial.hex \
+	  +dump=$(TB_BUILD)/retxfwd-partial.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/retxfwd-partial.pcap $(TB_BUILD)/retxfwd-partial.egress \
+	  $(TB_CASES)/basic.rules
+
+# 48 flows: copies behind pending drops and forwarded frames among plain traffic
+test-top-retxdrop-partial-mix: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-mix.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-mix.hex +line_rate \
+	  +after0=wait20000
+
+test-top-retxdrop-partial-held: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-held.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-held.hex +after0=wait20000
+
+test-top-retxdrop-partial-chain: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-chain.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-chain.hex +after0=wait20000
+
+test-top-retxdrop-partial-late: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-late.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-late.hex +after0=wait20000
+
+test-top-retxblock-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxblock-partial.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxblock-partial.hex +after0=wait20000
+
+test-top-retxdrop-partial-synless: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-synless.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-synless.hex \
+	  +after0=wait20000
+
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
                     top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
-                    top-retxdrop-partial top-retxdrop-old
+                    top-retxdrop-partial top-retxdrop-old top-retxfwd-partial \
+                    top-retxdrop-partial-mix top-retxdrop-partial-held \
+                    top-retxdrop-partial-chain top-retxdrop-partial-late top-retxblock-partial \
+                    top-retxdrop-partial-synless
 # A partial retransmission ahead of a drop verdict is still scanned
 XFAIL += top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)

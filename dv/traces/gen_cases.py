@@ -737,6 +737,292 @@ def case_retx_drop_old(case):
         case.close(flow, len(client), len(server))
 
 
+# ============================================================================
+# Partial retransmissions around verdicts
+# ============================================================================
+
+def send(case, flow, from_client, stream, low, high, kind):
+    case.data(flow, low, stream[low:high], kind, from_client=from_client)
+
+
+def case_retx_forward_partial(case):
+    """Partial retransmissions right behind forwarded frames, and the next segment at once.
+
+    Each copy repeats the last 40 bytes of a long forwarded frame and carries
+    60 new bytes. In the client direction its new bytes hold a report rule's
+    string and begin one that the next segment ends. In the server direction a
+    string runs from the forwarded frame into the copy's new bytes, and another
+    from the copy into the next segment. Flows 0 and 1 send each direction in
+    turn, flows 2 and 3 interleave the directions, and the FINs follow at once.
+    """
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        client_plants = [(length + 10, b"attack"), (length + 57, b"ab12cd")]
+        if number % 2 == 1:
+            client_plants.append((200, b"attack"))
+        client = case.stream(length + 160, client_plants)
+        reply = 600
+        server = case.stream(reply + 160, [(reply - 2, b"ab77cd"), (reply + 56, b"attack")])
+        client_frames = [(0, length, "forwarded"), (length - 40, length + 60, "partial-retransmission"),
+                         (length + 60, length + 160, "next-segment")]
+        server_frames = [(0, reply, "forwarded-reply"),
+                         (reply - 40, reply + 60, "partial-retransmission-reply"),
+                         (reply + 60, reply + 160, "next-segment-reply")]
+        if number < 2:
+            for low, high, kind in client_frames:
+                send(case, flow, True, client, low, high, kind)
+            for low, high, kind in server_frames:
+                send(case, flow, False, server, low, high, kind)
+        else:
+            for (low, high, kind), (reply_low, reply_high, reply_kind) in zip(client_frames,
+                                                                              server_frames):
+                send(case, flow, True, client, low, high, kind)
+                send(case, flow, False, server, reply_low, reply_high, reply_kind)
+        case.close(flow, len(client), len(server))
+
+
+def case_retx_partial_mix(case):
+    """Forty-eight flows with partial retransmissions behind pending verdicts and plain traffic.
+
+    Kinds by flow number modulo 4: 0, a long frame dropped by a rule with a
+    partial copy of its tail right behind; 1, the same with a forwarded frame;
+    2, plain in-order segments; 3, a rule drop in the server direction and a
+    partial copy behind a forwarded client frame. Kinds 0 and 1 alternate the
+    direction. Half of the flows of kinds 0 and 1 send their next segment
+    right behind the copy, the others a round later. After the verdicts every
+    copy is sent again, and the flows close.
+    """
+    flows = []
+    for number in range(48):
+        flow = case.flow(ipv6=number % 3 == 0, vlans=number % 3 if number % 5 == 0 else 0)
+        case.handshake(flow)
+        flows.append(flow)
+
+    plans = []
+    for number, flow in enumerate(flows):
+        kind = number % 4
+        from_client = kind == 3 or (number // 4) % 2 == 0
+        length = payload_size(flow, 1500)
+        head = 100
+        end = head + length
+        plants = [(end + 10, b"attack"), (end + 57, b"ab12cd")]
+        if kind == 0:
+            plants.append((end - 30, b"evilpayload"))
+        stream = case.stream(end + 160, plants)
+        reply = case.stream(400, [(360, b"evilpayload")]) if kind == 3 else b""
+        plans.append(SimpleNamespace(flow=flow, kind=kind, from_client=from_client, stream=stream,
+                                     reply=reply, head=head, end=end, early=(number // 8) % 2 == 0))
+
+    # first round: each flow's frames back to back, flows one after another
+    for plan in plans:
+        side, stream, end = plan.from_client, plan.stream, plan.end
+        send(case, plan.flow, side, stream, 0, plan.head, "segment-1")
+        if plan.kind == 2:
+            send(case, plan.flow, side, stream, plan.head, end, "in-order")
+            continue
+        if plan.kind == 3:
+            send(case, plan.flow, False, plan.reply, 0, len(plan.reply), "rule-drop-reply")
+        send(case, plan.flow, side, stream, plan.head, end,
+             "rule-drop" if plan.kind == 0 else "forwarded")
+        send(case, plan.flow, side, stream, end - 40, end + 60, "partial-retransmission")
+        if plan.early:
+            send(case, plan.flow, side, stream, end + 60 if plan.kind else end, end + 160,
+                 "next-segment")
+
+    # second round: the other flows' next segments
+    for plan in plans:
+        side, stream, end = plan.from_client, plan.stream, plan.end
+        if plan.kind == 2:
+            send(case, plan.flow, side, stream, end, end + 160, "in-order")
+        elif not plan.early:
+            send(case, plan.flow, side, stream, end + 60 if plan.kind else end, end + 160,
+                 "next-segment")
+
+    # after the verdicts: the copies again, then the ends
+    case.phase = 1
+    for plan in plans:
+        if plan.kind != 2:
+            send(case, plan.flow, plan.from_client, plan.stream, plan.end - 40, plan.end + 60,
+                 "late-retransmission")
+    for plan in plans:
+        client_bytes = len(plan.stream) if plan.from_client else 0
+        server_bytes = len(plan.reply) if plan.kind == 3 else (0 if plan.from_client else
+                                                               len(plan.stream))
+        case.close(plan.flow, client_bytes, server_bytes)
+
+
+def case_retx_partial_held(case):
+    """Partial retransmissions behind pending verdicts on flows that hold a later segment.
+
+    The held segment starts 100 bytes past a long frame and carries a report
+    rule's string. In flows 0 to 3 a rule drops the long frame. The copy of
+    its tail carries 60 new bytes in flows 0 and 1, and runs into the held
+    segment with the same bytes in flows 2 and 3. Flows 1 and 3 send the gap
+    filler right behind the copy, flows 0 and 2 after the verdicts. In flows
+    4 to 7 the long frame is forwarded, and the copy ends at the held segment
+    (4 and 5) or runs into it (6 and 7). Even flows use the server direction.
+    """
+    flows = []
+    for number in range(8):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        from_client = number % 2 == 1
+        dropped = number < 4
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        plants = [(end + 20, b"ab12cd"), (end + 150, b"attack")]
+        if dropped:
+            plants.append((end - 30, b"evilpayload"))
+        stream = case.stream(end + 200, plants)
+        send(case, flow, from_client, stream, 0, 100, "segment-1")
+        send(case, flow, from_client, stream, 100, end, "rule-drop" if dropped else "forwarded")
+        send(case, flow, from_client, stream, end + 100, end + 200, "held")
+        if dropped:
+            reach = end + 60 if number < 2 else end + 150
+        else:
+            reach = end + 100 if number < 6 else end + 150
+        send(case, flow, from_client, stream, end - 40, reach, "partial-retransmission")
+        if dropped and number % 2 == 1:
+            send(case, flow, from_client, stream, end, end + 100, "gap-filler")
+        flows.append((flow, from_client, stream, end))
+
+    case.phase = 1
+    for number, (flow, from_client, stream, end) in enumerate(flows):
+        if number < 4 and number % 2 == 0:
+            send(case, flow, from_client, stream, end, end + 100, "gap-filler")
+        if from_client:
+            case.close(flow, len(stream))
+        else:
+            case.close(flow, 0, len(stream))
+
+
+def case_retx_partial_chain(case):
+    """Two overlapping partial copies behind a pending rule drop.
+
+    The first copy repeats the dropped frame's tail and carries 60 new bytes.
+    The second starts 20 bytes into those new bytes, so once the first is
+    dropped it lies ahead of N and is held. After the verdicts the bytes up
+    to the held copy are sent in order and release it. Odd flows use the
+    server direction.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        from_client = number % 2 == 0
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        stream = case.stream(end + 120, [(end - 30, b"evilpayload"), (end + 5, b"attack"),
+                                         (end + 70, b"ab12cd")])
+        send(case, flow, from_client, stream, 0, 100, "segment-1")
+        send(case, flow, from_client, stream, 100, end, "rule-drop")
+        send(case, flow, from_client, stream, end - 40, end + 60, "partial-retransmission")
+        send(case, flow, from_client, stream, end + 20, end + 120, "second-partial")
+        flows.append((flow, from_client, stream, end))
+
+    case.phase = 1
+    for flow, from_client, stream, end in flows:
+        send(case, flow, from_client, stream, end, end + 40, "gap-filler")
+        if from_client:
+            case.close(flow, len(stream))
+        else:
+            case.close(flow, 0, len(stream))
+
+
+def case_retx_partial_late(case):
+    """A partial retransmission of a rule-dropped frame's tail after the verdict is known.
+
+    The copy carries 60 new bytes with a report rule's string and is dropped.
+    The bytes from the end of the dropped frame on are then sent in order.
+    Odd flows use the server direction.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        from_client = number % 2 == 0
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        stream = case.stream(end + 160, [(end - 30, b"evilpayload"), (end + 10, b"attack"),
+                                         (end + 100, b"ab12cd")])
+        send(case, flow, from_client, stream, 0, 100, "segment-1")
+        send(case, flow, from_client, stream, 100, end, "rule-drop")
+        flows.append((flow, from_client, stream, end))
+
+    case.phase = 1
+    for flow, from_client, stream, end in flows:
+        send(case, flow, from_client, stream, end - 40, end + 60, "partial-retransmission")
+        send(case, flow, from_client, stream, end, end + 160, "after-drop")
+        if from_client:
+            case.close(flow, len(stream))
+        else:
+            case.close(flow, 0, len(stream))
+
+
+def case_retx_block_partial(case):
+    """Partial retransmissions in both directions behind a pending block verdict.
+
+    The client's copy repeats the block frame's tail and the server's copy its
+    own earlier reply, and both carry a report rule's string in their new
+    bytes. After the verdict a RST in the window ends the flow.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        client = case.stream(end + 60, [(end - 30, b"shutdown-now"), (end + 20, b"attack")])
+        server = case.stream(160, [(100, b"ab77cd")])
+        send(case, flow, True, client, 0, 100, "segment-1")
+        send(case, flow, False, server, 0, 60, "reply-1")
+        send(case, flow, True, client, 100, end, "block")
+        if number % 2 == 0:
+            send(case, flow, True, client, end - 40, end + 60, "partial-retransmission")
+            send(case, flow, False, server, 30, 160, "partial-retransmission-reply")
+        else:
+            send(case, flow, False, server, 30, 160, "partial-retransmission-reply")
+            send(case, flow, True, client, end - 40, end + 60, "partial-retransmission")
+        flows.append((flow, end))
+
+    case.phase = 1
+    for flow, end in flows:
+        case.add(flow, flow.tcp(True, "R", flow.client_next + end + 60, 0), "reset")
+
+
+def case_retx_synless(case):
+    """Partial retransmissions behind pending rule drops in directions that saw no SYN.
+
+    Every flow starts with data in both directions (POLICY.UNTRACKED 0 takes
+    the first sequence number as N). Each direction then sends a frame that a
+    rule drops and, right behind it, a copy of its tail with new bytes that
+    carry a report rule's string. After the verdicts, the bytes past the
+    dropped frames are sent in order and the flow closes.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        client = case.stream(end + 60, [(end - 30, b"evilpayload"), (end + 20, b"attack")])
+        server = case.stream(560, [(470, b"evilpayload"), (520, b"ab12cd")])
+        send(case, flow, True, client, 0, 100, "segment-1")
+        send(case, flow, False, server, 0, 60, "reply-1")
+        send(case, flow, True, client, 100, end, "rule-drop")
+        send(case, flow, True, client, end - 40, end + 60, "partial-retransmission")
+        send(case, flow, False, server, 60, 500, "rule-drop-reply")
+        send(case, flow, False, server, 400, 560, "partial-retransmission-reply")
+        flows.append((flow, client, server, end))
+
+    case.phase = 1
+    for flow, client, server, end in flows:
+        send(case, flow, True, client, end, end + 60, "after-drop")
+        send(case, flow, False, server, 500, 560, "after-drop-reply")
+        case.close(flow, len(client), len(server))
+
+
 def case_epoch(case):
     """A rule drop decided for the old connection after the SYN of a new one."""
     flows = []
@@ -1754,6 +2040,13 @@ CASES = {
     "retxdrop": case_retx_drop,
     "retxdrop-partial": lambda case: case_retx_drop(case, partial=True),
     "retxdrop-old": case_retx_drop_old,
+    "retxfwd-partial": case_retx_forward_partial,
+    "retxdrop-partial-mix": case_retx_partial_mix,
+    "retxdrop-partial-held": case_retx_partial_held,
+    "retxdrop-partial-chain": case_retx_partial_chain,
+    "retxdrop-partial-late": case_retx_partial_late,
+    "retxblock-partial": case_retx_block_partial,
+    "retxdrop-partial-synless": case_retx_synless,
     "epoch": case_epoch,
     "blockqueue": case_block_queue,
     "dropmark": case_drop_mark,
