@@ -407,8 +407,8 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
         test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
         test-top-synackisn test-top-retxdrop test-top-retxdrop-partial test-top-retxdrop-old \
         test-top-retxfwd-partial test-top-retxdrop-partial-mix test-top-retxdrop-partial-held \
-        test-top-retxdrop-partial-chain test-top-retxdrop-partial-late test-top-retxblock-partial \
-        test-top-retxdrop-partial-synless
+        test-top-retxdrop-partial-chain test-top-retxdrop-partial-late \
+        test-top-retxdrop-partial-end test-top-retxblock-partial test-top-retxdrop-partial-synless
 
 test-top-dropmark: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/dropmark.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/dropmark.hex +line_rate +after0=drain
@@ -485,6 +485,10 @@ test-top-retxdrop-partial-late: $(TB_BUILD)/top/sim $(TB_RULES) \
     $(TB_BUILD)/cases/retxdrop-partial-late.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-late.hex +after0=wait20000
 
+test-top-retxdrop-partial-end: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-end.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-end.hex +after0=wait20000
+
 test-top-retxblock-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxblock-partial.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxblock-partial.hex +after0=wait20000
 
@@ -497,8 +501,8 @@ TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd t
                     top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
                     top-retxdrop-partial top-retxdrop-old top-retxfwd-partial \
                     top-retxdrop-partial-mix top-retxdrop-partial-held \
-                    top-retxdrop-partial-chain top-retxdrop-partial-late top-retxblock-partial \
-                    top-retxdrop-partial-synless
+                    top-retxdrop-partial-chain top-retxdrop-partial-late \
+                    top-retxdrop-partial-end top-retxblock-partial top-retxdrop-partial-synless
 # A partial retransmission ahead of a drop verdict is still scanned
 XFAIL += top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)

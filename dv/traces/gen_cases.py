@@ -961,6 +961,49 @@ def case_retx_partial_late(case):
             case.close(flow, 0, len(stream))
 
 
+def case_retx_partial_end(case):
+    """A partial copy behind a pending rule drop, with the end of its connection right behind.
+
+    Flow 0 sends a RST at N behind its copy, flow 1 the FINs of both ends
+    behind a server copy, flow 2 a SYN that starts a new connection, and flow
+    3 the bytes from N on and then a RST. The new connection of flow 2
+    completes its handshake after the verdicts and sends data of its own.
+    """
+    flows = []
+    for number in range(4):
+        flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
+        case.handshake(flow)
+        from_client = number != 1
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        stream = case.stream(end + 160, [(end - 30, b"evilpayload"), (end + 10, b"attack"),
+                                         (end + 100, b"ab12cd")])
+        send(case, flow, from_client, stream, 0, 100, "segment-1")
+        send(case, flow, from_client, stream, 100, end, "rule-drop")
+        send(case, flow, from_client, stream, end - 40, end + 60, "partial-retransmission")
+        if number == 0:
+            case.add(flow, flow.tcp(True, "R", flow.client_next + end, 0), "reset")
+        elif number == 1:
+            case.close(flow, 0, end)
+        elif number == 2:
+            flow.client_isn = (flow.client_isn + 0x40000000 + case.rng.randrange(1 << 20)) & MASK32
+            flow.client_next = flow.client_isn + 1
+            case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn-new-connection")
+        else:
+            send(case, flow, True, stream, end, end + 160, "after-drop")
+            case.add(flow, flow.tcp(True, "R", flow.client_next + end + 160, 0), "reset")
+        flows.append(flow)
+
+    case.phase = 1
+    flow = flows[2]
+    flow.server_isn = case.rng.randrange(1 << 32)
+    flow.server_next = flow.server_isn + 1
+    case.add(flow, flow.tcp(False, "SA", flow.server_isn, flow.client_next), "syn-ack")
+    case.add(flow, flow.tcp(True, "A", flow.client_next, flow.server_next), "ack")
+    case.data(flow, 0, case.stream(200, [(50, b"attack")]), "new-connection")
+    case.close(flow, 200)
+
+
 def case_retx_block_partial(case):
     """Partial retransmissions in both directions behind a pending block verdict.
 
@@ -2045,6 +2088,7 @@ CASES = {
     "retxdrop-partial-held": case_retx_partial_held,
     "retxdrop-partial-chain": case_retx_partial_chain,
     "retxdrop-partial-late": case_retx_partial_late,
+    "retxdrop-partial-end": case_retx_partial_end,
     "retxblock-partial": case_retx_block_partial,
     "retxdrop-partial-synless": case_retx_synless,
     "epoch": case_epoch,
