@@ -936,25 +936,32 @@ def case_retx_partial_late(case):
 
     The copy carries 60 new bytes with a report rule's string and is dropped.
     The bytes from the end of the dropped frame on are then sent in order.
-    Odd flows use the server direction.
+    Flows 4 to 7 also hold a segment 100 bytes past the dropped frame, and
+    their copy runs into it with the same bytes. Odd flows use the server
+    direction.
     """
     flows = []
-    for number in range(4):
+    for number in range(8):
         flow = case.flow(ipv6=number % 2 == 1, vlans=number % 3)
         case.handshake(flow)
         from_client = number % 2 == 0
         length = payload_size(flow, 1500)
         end = 100 + length
-        stream = case.stream(end + 160, [(end - 30, b"evilpayload"), (end + 10, b"attack"),
+        stream = case.stream(end + 200, [(end - 30, b"evilpayload"), (end + 10, b"attack"),
                                          (end + 100, b"ab12cd")])
         send(case, flow, from_client, stream, 0, 100, "segment-1")
         send(case, flow, from_client, stream, 100, end, "rule-drop")
+        if number >= 4:
+            send(case, flow, from_client, stream, end + 100, end + 200, "held")
         flows.append((flow, from_client, stream, end))
 
     case.phase = 1
-    for flow, from_client, stream, end in flows:
-        send(case, flow, from_client, stream, end - 40, end + 60, "partial-retransmission")
-        send(case, flow, from_client, stream, end, end + 160, "after-drop")
+    for number, (flow, from_client, stream, end) in enumerate(flows):
+        reach = end + 60 if number < 4 else end + 150
+        send(case, flow, from_client, stream, end - 40, reach, "partial-retransmission")
+        send(case, flow, from_client, stream, end, end + 100, "after-drop")
+        if number < 4:
+            send(case, flow, from_client, stream, end + 100, end + 200, "after-drop")
         if from_client:
             case.close(flow, len(stream))
         else:
