@@ -459,8 +459,8 @@ test-top-retxdrop-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/ret
 test-top-retxdrop-old: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdrop-old.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-old.hex +after0=wait20000
 
-# Partial copies right behind forwarded frames, and the next segment and the
-# FINs right behind each copy; tshark supplies the expected egress bytes.
+# Partial copies right behind forwarded frames, with the next segment and the FINs
+# right behind each copy. tshark supplies the expected egress bytes as well.
 test-top-retxfwd-partial: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxfwd-partial.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxfwd-partial.hex \
 	  +dump=$(TB_BUILD)/retxfwd-partial.egress

@@ -786,13 +786,17 @@ def case_retx_forward_partial(case):
 def case_retx_partial_mix(case):
     """Forty-eight flows with partial retransmissions behind pending verdicts and plain traffic.
 
-    Kinds by flow number modulo 4: 0, a long frame dropped by a rule with a
-    partial copy of its tail right behind; 1, the same with a forwarded frame;
-    2, plain in-order segments; 3, a rule drop in the server direction and a
-    partial copy behind a forwarded client frame. Kinds 0 and 1 alternate the
-    direction. Half of the flows of kinds 0 and 1 send their next segment
-    right behind the copy, the others a round later. After the verdicts every
-    copy is sent again, and the flows close.
+    A flow's number modulo 4 gives its kind:
+
+    0. a long frame dropped by a rule, with a partial copy of its tail right behind
+    1. a long forwarded frame, with a partial copy of its tail right behind
+    2. plain in-order segments
+    3. a rule drop in the server direction, then a partial copy behind a
+       forwarded client frame
+
+    Kinds 0 and 1 alternate the direction. Half of the flows of kinds 0 and 1
+    send their next segment right behind the copy, the others a round later.
+    After the verdicts every copy is sent again, and the flows close.
     """
     flows = []
     for number in range(48):
