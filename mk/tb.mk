@@ -406,7 +406,8 @@ XFAIL += $(filter-out $(TB_TOP_PASSING),$(TB_TOP_TESTS))
 .PHONY: test-top-dropmark test-top-dropmark-hold test-top-findata test-top-findata-fwd \
         test-top-keepfwd test-top-synblock test-top-blockburst test-top-synpending \
         test-top-synackisn test-top-retxdrop test-top-retxdrop-partial test-top-retxdrop-old \
-        test-top-retxfwd-partial test-top-retxdrop-partial-mix test-top-retxdrop-partial-held \
+        test-top-retxfwd-partial test-top-retxdrop-partial-mix test-top-retxdrop-partial-many \
+        test-top-retxdrop-partial-held \
         test-top-retxdrop-partial-chain test-top-retxdrop-partial-late \
         test-top-retxdrop-partial-end test-top-retxblock-partial test-top-retxdrop-partial-synless
 
@@ -473,6 +474,11 @@ test-top-retxdrop-partial-mix: $(TB_BUILD)/top/sim $(TB_RULES) \
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-mix.hex +line_rate \
 	  +after0=wait20000
 
+test-top-retxdrop-partial-many: $(TB_BUILD)/top/sim $(TB_RULES) \
+    $(TB_BUILD)/cases/retxdrop-partial-many.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-many.hex +line_rate \
+	  +after0=wait20000
+
 test-top-retxdrop-partial-held: $(TB_BUILD)/top/sim $(TB_RULES) \
     $(TB_BUILD)/cases/retxdrop-partial-held.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/retxdrop-partial-held.hex +after0=wait20000
@@ -500,7 +506,7 @@ test-top-retxdrop-partial-synless: $(TB_BUILD)/top/sim $(TB_RULES) \
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
                     top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
                     top-retxdrop-partial top-retxdrop-old top-retxfwd-partial \
-                    top-retxdrop-partial-mix top-retxdrop-partial-held \
+                    top-retxdrop-partial-mix top-retxdrop-partial-many top-retxdrop-partial-held \
                     top-retxdrop-partial-chain top-retxdrop-partial-late \
                     top-retxdrop-partial-end top-retxblock-partial top-retxdrop-partial-synless
 # A partial retransmission ahead of a drop verdict is still scanned

@@ -857,6 +857,36 @@ def case_retx_partial_mix(case):
         case.close(plan.flow, client_bytes, server_bytes)
 
 
+def case_retx_partial_many(case):
+    """Ninety-six flows each send a long frame and a partial copy of its tail right behind it.
+
+    A rule drops the long frame of every even flow, and the long frames of odd
+    flows are forwarded. At line rate the scans fall behind, so many copies
+    wait for their verdicts at once. After the verdicts every flow sends the
+    bytes from its N on, and closes.
+    """
+    plans = []
+    for number in range(96):
+        flow = case.flow(ipv6=number % 4 >= 2, vlans=number % 3 if number % 7 == 0 else 0)
+        case.handshake(flow)
+        length = payload_size(flow, 1500)
+        end = 100 + length
+        plants = [(end + 10, b"attack"), (end + 100, b"ab12cd")]
+        if number % 2 == 0:
+            plants.append((end - 30, b"evilpayload"))
+        plans.append((flow, number % 2 == 0, case.stream(end + 160, plants), end))
+    for flow, dropped, stream, end in plans:
+        send(case, flow, True, stream, 0, 100, "segment-1")
+    for flow, dropped, stream, end in plans:
+        send(case, flow, True, stream, 100, end, "rule-drop" if dropped else "forwarded")
+        send(case, flow, True, stream, end - 40, end + 60, "partial-retransmission")
+
+    case.phase = 1
+    for flow, dropped, stream, end in plans:
+        send(case, flow, True, stream, end if dropped else end + 60, end + 160, "next-segment")
+        case.close(flow, len(stream))
+
+
 def case_retx_partial_held(case):
     """Partial retransmissions behind pending verdicts on flows that hold a later segment.
 
@@ -2096,6 +2126,7 @@ CASES = {
     "retxdrop-old": case_retx_drop_old,
     "retxfwd-partial": case_retx_forward_partial,
     "retxdrop-partial-mix": case_retx_partial_mix,
+    "retxdrop-partial-many": case_retx_partial_many,
     "retxdrop-partial-held": case_retx_partial_held,
     "retxdrop-partial-chain": case_retx_partial_chain,
     "retxdrop-partial-late": case_retx_partial_late,
