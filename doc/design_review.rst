@@ -473,8 +473,8 @@ test that reproduces the input at the ports.
    * - P12
      - A partial retransmission that flow tracking classifies before the drop verdict of the frame it repeats has its new bytes scanned before el_pbuf drops it.
      - minor
-     - Not fixed. Flow tracking would need a report of finished verdicts per flow direction and a wait that the report ends, which changes the architecture. Listed in the known issues.
-     - ``test-top-retxdrop-partial`` (known failure)
+     - Fixed. A segment that starts before ``N`` and ends after it parks its flow in el_tcp and waits in the side lane until every frame sent before it without a verdict has its el_act verdict, and el_act's rule drops seen on the context port are joined into the views it is then classified against (el_tcp unit document).
+     - ``test-tcp-retxwait``, ``test-top-retxdrop-partial``, ``test-top-retxdrop-partial-mix``, ``-many``, ``-held``, ``-chain``, ``-end``, ``-synless``
    * - P13
      - The reset port has no input delay in any constraint, and recovery and removal checks are off, so the release of the reset is timed in no run.
      - major

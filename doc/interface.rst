@@ -562,13 +562,18 @@ A retransmission of bytes at or after a byte that the block dropped (by a
 rule, a block, an overlap conflict, a hold timeout with the drop policy or a
 SYN dropped behind a block) is dropped, not forwarded unscanned, and counted
 RETRANS once. This holds also when the retransmission arrives before the
-verdict of the frame that dropped those bytes. Flow tracking then cannot see
-the drop, and the retransmission is dropped when it leaves, after that frame
-in flow order. In that window the rule is kept per direction and not per
-byte: a full or partial retransmission that arrives before any drop of its
-direction is known to flow tracking, and that leaves after a frame of the
-same direction whose bytes were scanned and that was then dropped, is
-dropped and counted RETRANS, even when all its bytes lie before the dropped
+verdict of the frame that dropped those bytes. A partial retransmission
+then waits, with the later frames of its flow only, until every frame
+accepted before it has its verdict, and is classified against the drops
+those verdicts made. A partial retransmission dropped by this rule leaves
+``N`` unchanged, so its new bytes are scanned when they arrive again. A full
+retransmission does not wait. Flow tracking cannot see the drop, and the
+retransmission is dropped when it leaves, after that frame in flow order.
+In that window the rule is kept per direction and not per byte: a full
+retransmission that arrives before any drop of its direction is known to
+flow tracking, and that leaves after a frame of the same direction whose
+bytes were scanned and that was then dropped, is dropped and counted
+RETRANS, even when all its bytes lie before the dropped
 ones. The receiver already holds such bytes. This state ends with the
 connection (a flow end or a SYN that starts a new connection).
 

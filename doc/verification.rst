@@ -161,368 +161,387 @@ gives the commands.
 The tests are listed in the following table. A test that fails is listed in
 the known issues and in ``XFAIL`` of its make fragment.
 
-======================= =========================================================
-Test                    Stimulus and check
-======================= =========================================================
-tb-axis                 400 random frames through MAC driver and host monitor
-                        with gaps, stalls and backpressure, then a trace file,
-                        then 120 paced frames of the target mix
-tb-dram                 scripted master: 40 writes and reads on 12 IDs, reorder
-                        seen, SLVERR on write and read, hazard counted, reset
-                        drops 7 bursts, image load
-tb-apb                  200 random accesses against a slave with wait states,
-                        SLVERR, watchdog expiry
-tb-model-inorder        model against Python re, 12 flows, IPv4 and IPv6, VLANs,
-                        UDP, patterns across two segments
-tb-model-span3          model against Python re, patterns across three segments
-top-inorder             inorder trace through el_top, all checks of section 2,
-                        also against tshark
-top-span3               span3 trace through el_top, also against tshark
-top-blocked             block rule: later frames of the flow dropped; also
-                        against tshark
-top-cache               2,600 flows, more than the 2,048 cache entries; also
-                        against tshark
-top-reset               reset in mid-traffic, APB read and stream beats in the
-                        first cycle after reset, discard up to the first tlast,
-                        RESET_DISCARD, a fresh model after initialization
-top-target1             one DFA, 4,096 flows, 7:4:1 mix of 64, 576 and 1500-byte
-                        frames paced at 125/12 bytes per cycle, warm-up of a
-                        third of the trace, then 200,000 cycles: no cycle with
-                        s_axis tvalid high and tready low
-top-target2             ``throughput.rules`` (256 rules) in four DFAs, the target
-                        trace offered at full ingress rate; the 20,000-cycle window
-                        starts after a third of the trace has been accepted, past
-                        the flow setup: CNT_SCAN_BYTES divided by 16 engines must
-                        reach 0.75 per cycle
-top-swap                long-running flows on set A; set B loaded by the rule DMA
-                        while a 1,400-byte job of A runs and the flows go on; new
-                        flows, UDP and a new connection take B, old flows keep A
-                        across the load; a third load waits (BUSY) while both
-                        sets hold flows and goes into A's slot when they end;
-                        GEN_FLOWS, RULE_STATUS and RULE_LOADED slots checked
-top-replace             sets A and B resident with flows; set C replaces A
-                        (RULE_CTRL.REPLACE) while a 1,400-byte job of A runs and
-                        a SYN reuses that flow's 5-tuple; old flows move to C
-                        with their states restarted (patterns split across the
-                        replace must not match); the new connection's generation
-                        is read from GEN_FLOWS; a SYN after the replace on a moved
-                        flow takes C
-top-reload              B into the free slot and C over A in replace mode, then C
-                        over its own slot eight more times, each after a replace
-                        of B's slot; a flow that sent under C stays idle through
-                        the eight loads and its last frames continue pattern
-                        heads, which must not match; another flow splits a
-                        pattern across a 3,000-cycle pause before every load,
-                        which must match from the saved state
-top-drain               a flow of set A ends right behind 45 segments of 1,460
-                        bytes of a set B flow, which fill the set B flow's
-                        engine list; set C is started into A's slot as soon as GEN_FLOWS of the
-                        slot reads zero; the load must wait until the last range
-                        has been scanned with A (A's match is in the ring when
-                        DONE is read), and every match is checked against the
-                        model; without the queued-range counts of el_tcp_out
-                        and el_disp, C loads while the range waits and A's
-                        match is missing
-top-target3             one DFA, 4,096 flows, the 7:4:1 mix with exactly 5% of
-                        the data segments displaced by one to four places within
-                        their flow (two displaced segments of a flow at least
-                        five places apart) and exactly 1% duplicated, 32,768
-                        blocks, offered at 125/12 bytes per
-                        cycle after a warm-up of a third of the trace: accepted
-                        bytes over 200,000 cycles at least 75/8 per cycle
-                        (45 Gb/s), egress, events and counters against the model
-top-reserve             forty flows hold eight 1,500-byte segments each, their
-                        gaps filled back to back, 1,200 frames of 40 other flows
-                        behind them, all at wire rate: no hang, model and
-                        tshark agree
-top-reserve-rate        the reserve trace, which must end within 1.25 times its
-                        scan bound (section 4.1); prints the bound, the
-                        completion and the s_axis stall cycles; known failure
-                        at 2.11 times the bound
-top-reorder             48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
-                        consistent overlaps; egress, scan count and matches also
-                        against tshark's TCP stream following
-top-wrap                24 flows whose client sequence crosses 2^32, patterns
-                        over three segments, reorder, duplicates and consistent
-                        overlaps; also against tshark
-top-overlap             40 flows with overlaps, half of them conflicting
-top-loss                32 flows with 4% loss; FINs wait until every held gap
-                        has timed out (skip policy), and a FIN behind a gap
-                        that segments refused for a full list left is held to
-                        the end; also against tshark with the lost gaps
-                        skipped and the eight-segment limit applied
-top-overlap-full        the overlap trace with another seed, in which a
-                        conflicting segment reaches a flow that holds eight
-                        segments
-top-overlap-fwd         the overlap trace with POLICY.EVASION_FWD, so that
-                        conflicting segments are held or scanned and
-                        forwarded with the held bytes winning
-top-loss-drop           the loss trace with POLICY.HOLD_DROP
-top-finhold             FINs without payload ahead of ``N``, and one on a
-                        segment with payload, held and released with their
-                        gap, so that the flow ends on the release; a second
-                        FIN on a held one and a FIN inside a held segment
-                        refused; a FIN sent again after it was taken
-                        (RETRANS); a gap never filled skipped by the hold
-                        timeout with the FIN behind it, and one timeout in
-                        each direction of another flow; also against tshark
-top-finhold-drop        the same with POLICY.HOLD_DROP, so the segments and
-                        the FIN held at the timeout are dropped
-top-span3-retx          a match over three segments with a retransmission of
-                        different bytes between them; the third segment held and
-                        overlapped with different bytes before the gap fills
-top-inorder-conflict    an in-order segment runs into a held one with different
-                        bytes (dropped), then a consistent one fills the gap
-top-duplicate           16 flows, IPv4 and IPv6, every data segment of 64, 576 or
-                        1,500 bytes followed at once by an identical copy, at
-                        wire rate; also against tshark
-top-evict               2,200 flows visited twice in clusters of 48, DRAM latency
-                        150 to 230 cycles, so that flows are evicted and refilled
-                        while misses are outstanding; also against tshark
-top-synreuse            a SYN on a 5-tuple whose connection holds two segments,
-                        with and without a retransmitted SYN first; also against
-                        tshark, the old connection up to its first gap
-top-rstsyn              RST on a flow holding eight segments, a SYN at once; also
-                        against tshark, the old connection up to its first gap
-top-race                24 flows hold segments; gap fillers sent from 0.5 to 3
-                        hold timeouts later; the order taken per flow is read
-                        from the egress and the model follows it (skip policy)
-top-race-drop           the same with POLICY.HOLD_DROP
-top-race-many           the race of top-race over 48 flows
-top-race-edge           48 flows; the first holds alone, and the cycles from its
-                        held frame to its HOLD_TIMEOUT count give the delay the
-                        block takes; each other gap filler is sent that delay
-                        after its own flow's first held frame, shifted from
-                        4,096 cycles before to 4,096 after in steps of 170
-                        cycles, so that the fillers bracket the sweep visit
-                        that applies the timeout; both orders must occur
-                        among those flows (skip policy)
-top-race-edge-drop      the same with POLICY.HOLD_DROP
-top-teardown            FIN from both sides, RST in the window from either side,
-                        a blocked flow ended by RST, a 5-tuple reused after FIN;
-                        also against tshark
-top-rstwindow           a RST beyond the window and one behind N, both forwarded
-                        as pure segments; also against tshark
-top-aging               flows aged by IDLE_TIMEOUT (FLOW_AGED exact), then data
-                        without SYN, new SYNs and UDP on the aged 5-tuples; also
-                        against tshark, each aged direction restarted at its
-                        next data
-top-tablefull           every free signature entry filled by the testbench; new
-                        flows refused and forwarded uninspected, TABLE_FULL events
-                        with bucket b1, old flows unaffected; also against
-                        tshark, refused flows sent and not scanned
-top-tablefull-drop      the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL);
-                        against tshark, refused flows neither sent nor scanned
-top-flood               64 established flows, then a full table at FLOWS_LOG2 =
-                        16; 64 frames of the established flows, each followed by
-                        eight 64-byte SYNs of new flows, one every 8 cycles
-                        (section 4.1): s_axis tready low in no cycle of the
-                        flood, every SYN refused and forwarded uninspected with
-                        its TABLE_FULL count and event; also against tshark
-top-flood-drop          the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL)
-top-kickout             table full but for two slots in one bucket; two new flows
-                        need paths of two and one moves through each other's
-                        buckets: both inserted, FLOW_KICKOUT 3; also against
-                        tshark
-top-forged              hold window 8,192: a segment beyond it (OUT_OF_WINDOW),
-                        one half the sequence space ahead (retransmission), one
-                        inside it held; the skip moves N to it, and the skipped
-                        bytes sent later are dropped
-top-axierr              SLVERR on a flow's signature read and on a held
-                        segment's read-back: ERR_STATUS, ERR_ADDR_CLIENT,
-                        AXI_ERRORS, AXI_ERROR event, frame dropped, traffic goes on
-top-flows20             reorder trace with FLOWS_LOG2 = 20 in its own simulator
-top-flows20-inorder     inorder trace with FLOWS_LOG2 = 20
-top-ruledrop            rule drops in both directions on four flows, a second
-                        drop in the first direction, then retransmissions of
-                        the first dropped bytes of each direction (RETRANS,
-                        dropped)
-top-epoch               a rule drop decided for a 1,500-byte frame after the
-                        SYN of a new connection on the same 5-tuple, then data
-                        and a retransmission of the new connection, both
-                        forwarded
-top-blockqueue          a drop verdict for a reply frame queued behind a block
-                        verdict, then later frames of the blocked flows
-top-dropmark            seven flows at wire rate, each with a 1,500-byte frame
-                        dropped by a rule: on two an overlap conflict at a
-                        later sequence number (in order, then future) is
-                        dropped before the rule verdict arrives; on two the
-                        verdict lands after a later frame passed flow
-                        tracking, and the conflict comes after a drain; on
-                        three the conflict and a retransmission follow 94,
-                        100 and 104 non-IP spacer frames of 500 bytes later,
-                        with ACKs of the flow in between, a few spacers
-                        after the verdict; then retransmissions of the
-                        rule-dropped bytes and of the conflicting range
-                        (RETRANS, dropped) and of a reply in the other
-                        direction (RETRANS, forwarded)
-top-dropmark-hold       POLICY.HOLD_DROP: on two flows a held segment is
-                        dropped by the hold timeout before a 1,500-byte frame
-                        in front of it is dropped by a rule, on two the rule
-                        verdict comes first; then a retransmission of the
-                        rule-dropped frame (RETRANS, dropped)
-top-findata             data over a held FIN, with and without payload on the
-                        FIN's segment, future and in order (EVASION, dropped),
-                        and data up to a held FIN and no further (held)
-top-findata-fwd         the same with POLICY.EVASION_FWD: the segments over
-                        the FIN are still dropped
-top-keepfwd             POLICY.EVASION_FWD: a conflicting future segment over
-                        a held one and past it is held, and after the gap
-                        fills the held bytes win (a pattern only in the
-                        forged bytes is not reported, one across the held and
-                        kept bytes is); one that reaches past one or two
-                        later held segments is refused (EVASION,
-                        HOLD_REFUSED), also when it starts on a held
-                        segment and keeps only the bytes past the next one
-top-synblock            a SYN of a new connection right behind a 1,500-byte
-                        block frame and one sent well after the block verdict
-                        (DROP_BLOCKED), then its retransmission (forwarded,
-                        not RETRANS), the handshake and data of the new
-                        connection (forwarded, scanned); also against tshark
-top-synpending          a SYN with payload of a new connection right behind a
-                        1,500-byte block frame, classified before the block
-                        verdict: dropped (DROP_BLOCKED) without a MATCH record,
-                        then the SYN again with other bytes and the SYN's bytes
-                        as data, both dropped (RETRANS), and the handshake and
-                        data of the new connection (forwarded, scanned)
-top-synackisn           a SYN-ACK with a new ISN, without and with payload, on
-                        two blocked flows (dropped, the block stays) and on two
-                        open flows between two segments that share a report
-                        pattern (forwarded, and dropped as OUT_OF_WINDOW with
-                        payload; the match across it is reported)
-top-retxdrop            a rule drop in each direction on four flows, each with a
-                        full retransmission of its bytes right behind it,
-                        classified before the drop mark lands (RETRANS,
-                        dropped)
-top-retxdrop-partial    the same with partial retransmissions that carry 60
-                        new bytes, then a reset in the window (RETRANS,
-                        dropped unscanned); known failure on SCAN_BYTES
-top-retxdrop-old        a rule drop in each direction on four flows, each with a
-                        full retransmission of the forwarded frame before it
-                        right behind it, classified before the drop mark lands
-                        (RETRANS, dropped although its bytes lie before the
-                        dropped ones); after a wait the same bytes again
-                        (RETRANS, forwarded)
-top-blockburst          a block frame, short or 1,500 bytes, from either
-                        direction, with data and ACKs of both directions right
-                        behind it at wire rate, and more later: every frame
-                        behind the block dropped (DROP_BLOCKED); also against
-                        tshark
-top-encap               IPv4 with options, IPv6 with one to four extension
-                        headers and with five (malformed), ICMP, IPv4 and IPv6
-                        fragments, protocol 47, non-IP and ARP frames with
-                        patterns left unscanned, and tracked frames of 1,523 to
-                        2,048 bytes
-top-errors              MAC error bit, bad IPv4 header, TCP and UDP checksums,
-                        truncated headers, a bad IP version and a 2,100-byte
-                        frame, each ahead of the good copy of its segment
-top-errors-fwd          as top-errors with POLICY.PARSE_ERR_FWD: error frames
-                        leave uninspected with tuser bit 4 zero, the oversize
-                        frame is still dropped
-top-overflow            TCP and UDP frames with one to six matches, so that the
-                        fourth MATCH record carries the overflow flag
-top-dfa3                span3 trace scanned by the basic rules in three DFAs
-top-overlap-full-fwd    overlap-full trace with POLICY.EVASION_FWD
-top-overlap-kinds       segments that start behind ``N`` and end beyond it, held
-                        segments over and inside held bytes with the same bytes,
-                        then the gaps filled
-top-overlap-kinds-fwd   as top-overlap-kinds with POLICY.EVASION_FWD
-top-irq                 IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: after the
-                        ring is serviced, four records leave EVENT clear, eight
-                        raise it at once, one raises it by the holdoff and not
-                        before
-top-irq-enable          as top-irq, and the RULE_LOADED record of the load
-                        before CTRL.ENABLE, alone in the ring, raises EVENT by
-                        the holdoff (interface specification, section 10.2)
-top-irq-rearm           as top-irq, then the records of the last phase are left
-                        unread and EVENT is cleared after each rise: it must
-                        come back IRQ_HOLDOFF times TICK_DIV cycles (within 2)
-                        after the previous rise and not before, three times,
-                        with irq watched in every cycle
-top-ringerr             SLVERR on the first record of a frame with four MATCH
-                        records: EVENTS_LOST, RING_HEAD on the failed record,
-                        the later records in place, AXI_WRITE of client 2 and
-                        no AXI_ERROR record
-top-ruleerr             SLVERR on the header read of a second generation image:
-                        RULE_STATUS.ERROR, CURRENT and VALID unchanged, no
-                        RULE_LOADED record, an AXI_ERROR record of client 3,
-                        and later flows scanned by the first generation
-top-kickout-one         the kick-out case with one entry moved for the first
-                        flow and a free slot for the second (FLOW_KICKOUT 1)
-top-writeerr            SLVERR on the flow-table write of a new flow's insert:
-                        AXI_WRITE of client 0 and every frame forwarded
-top-writeerr-block      SLVERR on the block write of a held segment: AXI_WRITE
-                        of client 1, the frame dropped at once and not counted
-                        HELD, a later segment held behind its gap, then a
-                        retransmission that fills the gap and releases it, and
-                        the FINs and FLOW_END of the flow
-top-writeerr-list       eight flows hold two segments each; SLVERR on every
-                        attempt of the list write of a third segment's hold
-                        (frame dropped, not counted HELD), on the first
-                        attempt of a release's list write (written again,
-                        nothing lost) and on every attempt of another
-                        release's (its segments never sent, the direction
-                        holds nothing); later holds of those flows write the
-                        record afresh, retransmissions complete the flows,
-                        and sixteen flows then hold and release 64 segments
-                        through the pool; AXI_WRITE of client 1, AXI_ERRORS
-                        equal to the error responses, no frame duplicated
-top-writeerr-rst        two flows exchange data; a third holds a segment whose
-                        block write fails with SLVERR (AXI_WRITE of client 1,
-                        frame dropped, not counted HELD), then a RST in its
-                        window ends the flow before the gap fills, and the two
-                        other flows send a signature and close with FINs
-top-dfa3-roundrobin     24 literal rules in three DFAs; 48 connections, then
-                        eight rounds of in-order 1,460-byte segments round
-                        robin as fast as s_axis takes them: every segment
-                        scanned and sent
-top-dfa3-mix            the same rules; 75 connections of 700- to 1,460-byte
-                        segments with some reordering and duplicates, back to
-                        back under POLICY.EVASION_FWD: every segment scanned
-                        and sent
-top-sidelane-a          twelve flows each hold eight 50-byte segments, then
-                        every filler back to back at DRAM latency 60 to 76:
-                        every held segment released and sent
-top-sidelane-b          forty flows hold eight 1,460-byte segments, the forty
-                        fillers together, then 100 in-order segments of the
-                        last flow back to back
-top-sidelane-c          24 connections, twelve at a time, with short segments
-                        reordered and duplicates that carry a changed byte,
-                        sent in bursts of one flow back to back
-top-covered             two to four held 100-byte segments, then an in-order
-                        segment that ends inside or beyond them: every held
-                        segment sent in order; also against tshark
-top-rstdata             RST and RST-ACK at ``N`` with 20 bytes holding a report
-                        or a drop rule's string, and a FIN beside them: bytes
-                        scanned, MATCH records, the verdict, FLOW_END
-top-active-block        a blocked UDP flow, an open UDP flow and a blocked TCP
-                        flow each send every 210 cycles against an IDLE_TIMEOUT
-                        of 2,000 cycles: no flow aged (FLOW_AGED, FLOW_INSERT
-                        exact), every later frame of a blocked flow dropped
-top-ipv6-route          IPv6 frames with a segment routing header (segments left
-                        1 and 2) or a type 2 routing header, checksum over the
-                        final destination (tracked, scanned, both directions
-                        meet) or over the header's destination (DROP_CSUM)
-top-hold-sweep0         one held segment never filled, SWEEP_RATE 0, TICK_DIV
-                        4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within the bound of
-                        specification section 8.7 plus 1,024 cycles from the
-                        held frame's last beat
-top-hold-sweep256       the same at SWEEP_RATE 256
-top-quiesce-sweep1      CTRL.QUIESCE with nothing in flight at SWEEP_RATE 1:
-                        STATUS.IDLE set and read 1 in 300 reads in a row, then
-                        ingress opened again
-top-quiesce-sweep256    the same at SWEEP_RATE 256
-top-rulecount           a second image whose header action count is one too
-                        many: RULE_STATUS.ERROR, no RULE_LOADED record, the
-                        first generation stays
-top-missrate            2,048 minimum frames of flows whose contexts were
-                        evicted, then 2,048 SYNs of new flows, paced like a
-                        50 Gb/s wire at DRAM latency 60: s_axis tready never
-                        low; known failure
-top-blockwindow         a segment and a RST 50 bytes beyond ``N + W`` right
-                        behind a block frame, and again after the verdict: all
-                        DROP_BLOCKED
-======================= =========================================================
+================================ =========================================================
+Test                             Stimulus and check
+================================ =========================================================
+tb-axis                          400 random frames through MAC driver and host monitor
+                                 with gaps, stalls and backpressure, then a trace file,
+                                 then 120 paced frames of the target mix
+tb-dram                          scripted master: 40 writes and reads on 12 IDs, reorder
+                                 seen, SLVERR on write and read, hazard counted, reset
+                                 drops 7 bursts, image load
+tb-apb                           200 random accesses against a slave with wait states,
+                                 SLVERR, watchdog expiry
+tb-model-inorder                 model against Python re, 12 flows, IPv4 and IPv6, VLANs,
+                                 UDP, patterns across two segments
+tb-model-span3                   model against Python re, patterns across three segments
+top-inorder                      inorder trace through el_top, all checks of section 2,
+                                 also against tshark
+top-span3                        span3 trace through el_top, also against tshark
+top-blocked                      block rule: later frames of the flow dropped; also
+                                 against tshark
+top-cache                        2,600 flows, more than the 2,048 cache entries; also
+                                 against tshark
+top-reset                        reset in mid-traffic, APB read and stream beats in the
+                                 first cycle after reset, discard up to the first tlast,
+                                 RESET_DISCARD, a fresh model after initialization
+top-target1                      one DFA, 4,096 flows, 7:4:1 mix of 64, 576 and 1500-byte
+                                 frames paced at 125/12 bytes per cycle, warm-up of a
+                                 third of the trace, then 200,000 cycles: no cycle with
+                                 s_axis tvalid high and tready low
+top-target2                      ``throughput.rules`` (256 rules) in four DFAs, the target
+                                 trace offered at full ingress rate; the 20,000-cycle window
+                                 starts after a third of the trace has been accepted, past
+                                 the flow setup: CNT_SCAN_BYTES divided by 16 engines must
+                                 reach 0.75 per cycle
+top-swap                         long-running flows on set A; set B loaded by the rule DMA
+                                 while a 1,400-byte job of A runs and the flows go on; new
+                                 flows, UDP and a new connection take B, old flows keep A
+                                 across the load; a third load waits (BUSY) while both
+                                 sets hold flows and goes into A's slot when they end;
+                                 GEN_FLOWS, RULE_STATUS and RULE_LOADED slots checked
+top-replace                      sets A and B resident with flows; set C replaces A
+                                 (RULE_CTRL.REPLACE) while a 1,400-byte job of A runs and
+                                 a SYN reuses that flow's 5-tuple; old flows move to C
+                                 with their states restarted (patterns split across the
+                                 replace must not match); the new connection's generation
+                                 is read from GEN_FLOWS; a SYN after the replace on a moved
+                                 flow takes C
+top-reload                       B into the free slot and C over A in replace mode, then C
+                                 over its own slot eight more times, each after a replace
+                                 of B's slot; a flow that sent under C stays idle through
+                                 the eight loads and its last frames continue pattern
+                                 heads, which must not match; another flow splits a
+                                 pattern across a 3,000-cycle pause before every load,
+                                 which must match from the saved state
+top-drain                        a flow of set A ends right behind 45 segments of 1,460
+                                 bytes of a set B flow, which fill the set B flow's
+                                 engine list; set C is started into A's slot as soon as GEN_FLOWS of the
+                                 slot reads zero; the load must wait until the last range
+                                 has been scanned with A (A's match is in the ring when
+                                 DONE is read), and every match is checked against the
+                                 model; without the queued-range counts of el_tcp_out
+                                 and el_disp, C loads while the range waits and A's
+                                 match is missing
+top-target3                      one DFA, 4,096 flows, the 7:4:1 mix with exactly 5% of
+                                 the data segments displaced by one to four places within
+                                 their flow (two displaced segments of a flow at least
+                                 five places apart) and exactly 1% duplicated, 32,768
+                                 blocks, offered at 125/12 bytes per
+                                 cycle after a warm-up of a third of the trace: accepted
+                                 bytes over 200,000 cycles at least 75/8 per cycle
+                                 (45 Gb/s), egress, events and counters against the model
+top-reserve                      forty flows hold eight 1,500-byte segments each, their
+                                 gaps filled back to back, 1,200 frames of 40 other flows
+                                 behind them, all at wire rate: no hang, model and
+                                 tshark agree
+top-reserve-rate                 the reserve trace, which must end within 1.25 times its
+                                 scan bound (section 4.1); prints the bound, the
+                                 completion and the s_axis stall cycles; known failure
+                                 at 2.11 times the bound
+top-reorder                      48 flows, IPv4 and IPv6, UDP, reorder, duplicates and
+                                 consistent overlaps; egress, scan count and matches also
+                                 against tshark's TCP stream following
+top-wrap                         24 flows whose client sequence crosses 2^32, patterns
+                                 over three segments, reorder, duplicates and consistent
+                                 overlaps; also against tshark
+top-overlap                      40 flows with overlaps, half of them conflicting
+top-loss                         32 flows with 4% loss; FINs wait until every held gap
+                                 has timed out (skip policy), and a FIN behind a gap
+                                 that segments refused for a full list left is held to
+                                 the end; also against tshark with the lost gaps
+                                 skipped and the eight-segment limit applied
+top-overlap-full                 the overlap trace with another seed, in which a
+                                 conflicting segment reaches a flow that holds eight
+                                 segments
+top-overlap-fwd                  the overlap trace with POLICY.EVASION_FWD, so that
+                                 conflicting segments are held or scanned and
+                                 forwarded with the held bytes winning
+top-loss-drop                    the loss trace with POLICY.HOLD_DROP
+top-finhold                      FINs without payload ahead of ``N``, and one on a
+                                 segment with payload, held and released with their
+                                 gap, so that the flow ends on the release; a second
+                                 FIN on a held one and a FIN inside a held segment
+                                 refused; a FIN sent again after it was taken
+                                 (RETRANS); a gap never filled skipped by the hold
+                                 timeout with the FIN behind it, and one timeout in
+                                 each direction of another flow; also against tshark
+top-finhold-drop                 the same with POLICY.HOLD_DROP, so the segments and
+                                 the FIN held at the timeout are dropped
+top-span3-retx                   a match over three segments with a retransmission of
+                                 different bytes between them; the third segment held and
+                                 overlapped with different bytes before the gap fills
+top-inorder-conflict             an in-order segment runs into a held one with different
+                                 bytes (dropped), then a consistent one fills the gap
+top-duplicate                    16 flows, IPv4 and IPv6, every data segment of 64, 576 or
+                                 1,500 bytes followed at once by an identical copy, at
+                                 wire rate; also against tshark
+top-evict                        2,200 flows visited twice in clusters of 48, DRAM latency
+                                 150 to 230 cycles, so that flows are evicted and refilled
+                                 while misses are outstanding; also against tshark
+top-synreuse                     a SYN on a 5-tuple whose connection holds two segments,
+                                 with and without a retransmitted SYN first; also against
+                                 tshark, the old connection up to its first gap
+top-rstsyn                       RST on a flow holding eight segments, a SYN at once; also
+                                 against tshark, the old connection up to its first gap
+top-race                         24 flows hold segments; gap fillers sent from 0.5 to 3
+                                 hold timeouts later; the order taken per flow is read
+                                 from the egress and the model follows it (skip policy)
+top-race-drop                    the same with POLICY.HOLD_DROP
+top-race-many                    the race of top-race over 48 flows
+top-race-edge                    48 flows; the first holds alone, and the cycles from its
+                                 held frame to its HOLD_TIMEOUT count give the delay the
+                                 block takes; each other gap filler is sent that delay
+                                 after its own flow's first held frame, shifted from
+                                 4,096 cycles before to 4,096 after in steps of 170
+                                 cycles, so that the fillers bracket the sweep visit
+                                 that applies the timeout; both orders must occur
+                                 among those flows (skip policy)
+top-race-edge-drop               the same with POLICY.HOLD_DROP
+top-teardown                     FIN from both sides, RST in the window from either side,
+                                 a blocked flow ended by RST, a 5-tuple reused after FIN;
+                                 also against tshark
+top-rstwindow                    a RST beyond the window and one behind N, both forwarded
+                                 as pure segments; also against tshark
+top-aging                        flows aged by IDLE_TIMEOUT (FLOW_AGED exact), then data
+                                 without SYN, new SYNs and UDP on the aged 5-tuples; also
+                                 against tshark, each aged direction restarted at its
+                                 next data
+top-tablefull                    every free signature entry filled by the testbench; new
+                                 flows refused and forwarded uninspected, TABLE_FULL events
+                                 with bucket b1, old flows unaffected; also against
+                                 tshark, refused flows sent and not scanned
+top-tablefull-drop               the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL);
+                                 against tshark, refused flows neither sent nor scanned
+top-flood                        64 established flows, then a full table at FLOWS_LOG2 =
+                                 16; 64 frames of the established flows, each followed by
+                                 eight 64-byte SYNs of new flows, one every 8 cycles
+                                 (section 4.1): s_axis tready low in no cycle of the
+                                 flood, every SYN refused and forwarded uninspected with
+                                 its TABLE_FULL count and event; also against tshark
+top-flood-drop                   the same with POLICY.TABLE_FULL_DROP (DROP_TABLE_FULL)
+top-kickout                      table full but for two slots in one bucket; two new flows
+                                 need paths of two and one moves through each other's
+                                 buckets: both inserted, FLOW_KICKOUT 3; also against
+                                 tshark
+top-forged                       hold window 8,192: a segment beyond it (OUT_OF_WINDOW),
+                                 one half the sequence space ahead (retransmission), one
+                                 inside it held; the skip moves N to it, and the skipped
+                                 bytes sent later are dropped
+top-axierr                       SLVERR on a flow's signature read and on a held
+                                 segment's read-back: ERR_STATUS, ERR_ADDR_CLIENT,
+                                 AXI_ERRORS, AXI_ERROR event, frame dropped, traffic goes on
+top-flows20                      reorder trace with FLOWS_LOG2 = 20 in its own simulator
+top-flows20-inorder              inorder trace with FLOWS_LOG2 = 20
+top-ruledrop                     rule drops in both directions on four flows, a second
+                                 drop in the first direction, then retransmissions of
+                                 the first dropped bytes of each direction (RETRANS,
+                                 dropped)
+top-epoch                        a rule drop decided for a 1,500-byte frame after the
+                                 SYN of a new connection on the same 5-tuple, then data
+                                 and a retransmission of the new connection, both
+                                 forwarded
+top-blockqueue                   a drop verdict for a reply frame queued behind a block
+                                 verdict, then later frames of the blocked flows
+top-dropmark                     seven flows at wire rate, each with a 1,500-byte frame
+                                 dropped by a rule: on two an overlap conflict at a
+                                 later sequence number (in order, then future) is
+                                 dropped before the rule verdict arrives; on two the
+                                 verdict lands after a later frame passed flow
+                                 tracking, and the conflict comes after a drain; on
+                                 three the conflict and a retransmission follow 94,
+                                 100 and 104 non-IP spacer frames of 500 bytes later,
+                                 with ACKs of the flow in between, a few spacers
+                                 after the verdict; then retransmissions of the
+                                 rule-dropped bytes and of the conflicting range
+                                 (RETRANS, dropped) and of a reply in the other
+                                 direction (RETRANS, forwarded)
+top-dropmark-hold                POLICY.HOLD_DROP: on two flows a held segment is
+                                 dropped by the hold timeout before a 1,500-byte frame
+                                 in front of it is dropped by a rule, on two the rule
+                                 verdict comes first; then a retransmission of the
+                                 rule-dropped frame (RETRANS, dropped)
+top-findata                      data over a held FIN, with and without payload on the
+                                 FIN's segment, future and in order (EVASION, dropped),
+                                 and data up to a held FIN and no further (held)
+top-findata-fwd                  the same with POLICY.EVASION_FWD: the segments over
+                                 the FIN are still dropped
+top-keepfwd                      POLICY.EVASION_FWD: a conflicting future segment over
+                                 a held one and past it is held, and after the gap
+                                 fills the held bytes win (a pattern only in the
+                                 forged bytes is not reported, one across the held and
+                                 kept bytes is); one that reaches past one or two
+                                 later held segments is refused (EVASION,
+                                 HOLD_REFUSED), also when it starts on a held
+                                 segment and keeps only the bytes past the next one
+top-synblock                     a SYN of a new connection right behind a 1,500-byte
+                                 block frame and one sent well after the block verdict
+                                 (DROP_BLOCKED), then its retransmission (forwarded,
+                                 not RETRANS), the handshake and data of the new
+                                 connection (forwarded, scanned); also against tshark
+top-synpending                   a SYN with payload of a new connection right behind a
+                                 1,500-byte block frame, classified before the block
+                                 verdict: dropped (DROP_BLOCKED) without a MATCH record,
+                                 then the SYN again with other bytes and the SYN's bytes
+                                 as data, both dropped (RETRANS), and the handshake and
+                                 data of the new connection (forwarded, scanned)
+top-synackisn                    a SYN-ACK with a new ISN, without and with payload, on
+                                 two blocked flows (dropped, the block stays) and on two
+                                 open flows between two segments that share a report
+                                 pattern (forwarded, and dropped as OUT_OF_WINDOW with
+                                 payload; the match across it is reported)
+top-retxdrop                     a rule drop in each direction on four flows, each with a
+                                 full retransmission of its bytes right behind it,
+                                 classified before the drop mark lands (RETRANS,
+                                 dropped)
+top-retxdrop-partial             the same with partial retransmissions that carry 60
+                                 new bytes, then a reset in the window (RETRANS,
+                                 dropped unscanned)
+top-retxfwd-partial              partial retransmissions right behind forwarded frames,
+                                 both directions, rule strings split across the copy (new
+                                 bytes scanned and forwarded); also against tshark
+top-retxdrop-partial-mix         48 interleaved flows: copies behind pending drops, behind
+                                 forwarded frames and in the other direction, beside plain
+                                 traffic, at line rate
+top-retxdrop-partial-many        96 flows, each with a copy waiting for a pending drop
+                                 verdict at once
+top-retxdrop-partial-held        a copy behind a pending drop on a flow that holds a
+                                 segment past a gap, then the gap filled
+top-retxdrop-partial-chain       two overlapping copies behind a pending drop, then the
+                                 filler
+top-retxdrop-partial-late        a copy sent after the drop verdict is known, then the
+                                 bytes from N on
+top-retxdrop-partial-end         a copy behind a pending drop followed at once by a RST,
+                                 both FINs, a new SYN, or data and a RST
+top-retxblock-partial            copies in both directions behind a pending block
+top-retxdrop-partial-synless     a drop and a copy in both directions of a flow that saw
+                                 no SYN
+top-retxdrop-old                 a rule drop in each direction on four flows, each with a
+                                 full retransmission of the forwarded frame before it
+                                 right behind it, classified before the drop mark lands
+                                 (RETRANS, dropped although its bytes lie before the
+                                 dropped ones); after a wait the same bytes again
+                                 (RETRANS, forwarded)
+top-blockburst                   a block frame, short or 1,500 bytes, from either
+                                 direction, with data and ACKs of both directions right
+                                 behind it at wire rate, and more later: every frame
+                                 behind the block dropped (DROP_BLOCKED); also against
+                                 tshark
+top-encap                        IPv4 with options, IPv6 with one to four extension
+                                 headers and with five (malformed), ICMP, IPv4 and IPv6
+                                 fragments, protocol 47, non-IP and ARP frames with
+                                 patterns left unscanned, and tracked frames of 1,523 to
+                                 2,048 bytes
+top-errors                       MAC error bit, bad IPv4 header, TCP and UDP checksums,
+                                 truncated headers, a bad IP version and a 2,100-byte
+                                 frame, each ahead of the good copy of its segment
+top-errors-fwd                   as top-errors with POLICY.PARSE_ERR_FWD: error frames
+                                 leave uninspected with tuser bit 4 zero, the oversize
+                                 frame is still dropped
+top-overflow                     TCP and UDP frames with one to six matches, so that the
+                                 fourth MATCH record carries the overflow flag
+top-dfa3                         span3 trace scanned by the basic rules in three DFAs
+top-overlap-full-fwd             overlap-full trace with POLICY.EVASION_FWD
+top-overlap-kinds                segments that start behind ``N`` and end beyond it, held
+                                 segments over and inside held bytes with the same bytes,
+                                 then the gaps filled
+top-overlap-kinds-fwd            as top-overlap-kinds with POLICY.EVASION_FWD
+top-irq                          IRQ_THRESHOLD 8 and IRQ_HOLDOFF 1,000 ticks: after the
+                                 ring is serviced, four records leave EVENT clear, eight
+                                 raise it at once, one raises it by the holdoff and not
+                                 before
+top-irq-enable                   as top-irq, and the RULE_LOADED record of the load
+                                 before CTRL.ENABLE, alone in the ring, raises EVENT by
+                                 the holdoff (interface specification, section 10.2)
+top-irq-rearm                    as top-irq, then the records of the last phase are left
+                                 unread and EVENT is cleared after each rise: it must
+                                 come back IRQ_HOLDOFF times TICK_DIV cycles (within 2)
+                                 after the previous rise and not before, three times,
+                                 with irq watched in every cycle
+top-ringerr                      SLVERR on the first record of a frame with four MATCH
+                                 records: EVENTS_LOST, RING_HEAD on the failed record,
+                                 the later records in place, AXI_WRITE of client 2 and
+                                 no AXI_ERROR record
+top-ruleerr                      SLVERR on the header read of a second generation image:
+                                 RULE_STATUS.ERROR, CURRENT and VALID unchanged, no
+                                 RULE_LOADED record, an AXI_ERROR record of client 3,
+                                 and later flows scanned by the first generation
+top-kickout-one                  the kick-out case with one entry moved for the first
+                                 flow and a free slot for the second (FLOW_KICKOUT 1)
+top-writeerr                     SLVERR on the flow-table write of a new flow's insert:
+                                 AXI_WRITE of client 0 and every frame forwarded
+top-writeerr-block               SLVERR on the block write of a held segment: AXI_WRITE
+                                 of client 1, the frame dropped at once and not counted
+                                 HELD, a later segment held behind its gap, then a
+                                 retransmission that fills the gap and releases it, and
+                                 the FINs and FLOW_END of the flow
+top-writeerr-list                eight flows hold two segments each; SLVERR on every
+                                 attempt of the list write of a third segment's hold
+                                 (frame dropped, not counted HELD), on the first
+                                 attempt of a release's list write (written again,
+                                 nothing lost) and on every attempt of another
+                                 release's (its segments never sent, the direction
+                                 holds nothing); later holds of those flows write the
+                                 record afresh, retransmissions complete the flows,
+                                 and sixteen flows then hold and release 64 segments
+                                 through the pool; AXI_WRITE of client 1, AXI_ERRORS
+                                 equal to the error responses, no frame duplicated
+top-writeerr-rst                 two flows exchange data; a third holds a segment whose
+                                 block write fails with SLVERR (AXI_WRITE of client 1,
+                                 frame dropped, not counted HELD), then a RST in its
+                                 window ends the flow before the gap fills, and the two
+                                 other flows send a signature and close with FINs
+top-dfa3-roundrobin              24 literal rules in three DFAs; 48 connections, then
+                                 eight rounds of in-order 1,460-byte segments round
+                                 robin as fast as s_axis takes them: every segment
+                                 scanned and sent
+top-dfa3-mix                     the same rules; 75 connections of 700- to 1,460-byte
+                                 segments with some reordering and duplicates, back to
+                                 back under POLICY.EVASION_FWD: every segment scanned
+                                 and sent
+top-sidelane-a                   twelve flows each hold eight 50-byte segments, then
+                                 every filler back to back at DRAM latency 60 to 76:
+                                 every held segment released and sent
+top-sidelane-b                   forty flows hold eight 1,460-byte segments, the forty
+                                 fillers together, then 100 in-order segments of the
+                                 last flow back to back
+top-sidelane-c                   24 connections, twelve at a time, with short segments
+                                 reordered and duplicates that carry a changed byte,
+                                 sent in bursts of one flow back to back
+top-covered                      two to four held 100-byte segments, then an in-order
+                                 segment that ends inside or beyond them: every held
+                                 segment sent in order; also against tshark
+top-rstdata                      RST and RST-ACK at ``N`` with 20 bytes holding a report
+                                 or a drop rule's string, and a FIN beside them: bytes
+                                 scanned, MATCH records, the verdict, FLOW_END
+top-active-block                 a blocked UDP flow, an open UDP flow and a blocked TCP
+                                 flow each send every 210 cycles against an IDLE_TIMEOUT
+                                 of 2,000 cycles: no flow aged (FLOW_AGED, FLOW_INSERT
+                                 exact), every later frame of a blocked flow dropped
+top-ipv6-route                   IPv6 frames with a segment routing header (segments left
+                                 1 and 2) or a type 2 routing header, checksum over the
+                                 final destination (tracked, scanned, both directions
+                                 meet) or over the header's destination (DROP_CSUM)
+top-hold-sweep0                  one held segment never filled, SWEEP_RATE 0, TICK_DIV
+                                 4, HOLD_TIMEOUT 100: HOLD_TIMEOUT within the bound of
+                                 specification section 8.7 plus 1,024 cycles from the
+                                 held frame's last beat
+top-hold-sweep256                the same at SWEEP_RATE 256
+top-quiesce-sweep1               CTRL.QUIESCE with nothing in flight at SWEEP_RATE 1:
+                                 STATUS.IDLE set and read 1 in 300 reads in a row, then
+                                 ingress opened again
+top-quiesce-sweep256             the same at SWEEP_RATE 256
+top-rulecount                    a second image whose header action count is one too
+                                 many: RULE_STATUS.ERROR, no RULE_LOADED record, the
+                                 first generation stays
+top-missrate                     2,048 minimum frames of flows whose contexts were
+                                 evicted, then 2,048 SYNs of new flows, paced like a
+                                 50 Gb/s wire at DRAM latency 60: s_axis tready never
+                                 low; known failure
+top-blockwindow                  a segment and a RST 50 bytes beyond ``N + W`` right
+                                 behind a block frame, and again after the verdict: all
+                                 DROP_BLOCKED
+================================ =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
 may carry a phase in header bits 31:24. ``+before<p>`` and ``+after<p>`` name

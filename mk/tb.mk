@@ -509,8 +509,6 @@ TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd t
                     top-retxdrop-partial-mix top-retxdrop-partial-many top-retxdrop-partial-held \
                     top-retxdrop-partial-chain top-retxdrop-partial-late \
                     top-retxdrop-partial-end top-retxblock-partial top-retxdrop-partial-synless
-# A partial retransmission ahead of a drop verdict is still scanned
-XFAIL += top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)
 
 # ----------------------------------------------------------------------------
