@@ -473,8 +473,8 @@ test that reproduces the input at the ports.
    * - P12
      - A partial retransmission that flow tracking classifies before the drop verdict of the frame it repeats has its new bytes scanned before el_pbuf drops it.
      - minor
-     - Not fixed. Flow tracking would need a report of finished verdicts per flow direction and a wait that the report ends, which changes the architecture. Listed in the known issues.
-     - ``test-top-retxdrop-partial`` (known failure)
+     - Fixed. Flow tracking parks the flow of a partial retransmission and holds the record in the side lane until every frame sent ahead of it without a verdict has its el_act verdict, counted in two phases over packet ids, and classifies it again against the rule drops seen on el_act's context port (el_tcp unit document, section 5.7).
+     - ``test-tcp-retxwait``, ``test-top-retxdrop-partial``
    * - P13
      - The reset port has no input delay in any constraint, and recovery and removal checks are off, so the release of the reset is timed in no run.
      - major

@@ -39,12 +39,6 @@ failing.
        (el_ftbl, section 7). Writing only the key at an insert, with
        el_fcache installing a NEW flow dirty so that its first write-back
        writes the context, would leave 6 beats.
-   * - ``test-top-retxdrop-partial``
-     - Eight partial retransmissions that flow tracking classifies before
-       the rule-drop verdict of the frame they repeat are dropped and
-       counted RETRANS as the model expects, but their new bytes were
-       scanned first, so SCAN_BYTES reads 960 above the model (section 3,
-       retransmission ahead of a drop verdict).
    * - ``test-top-missrate``
      - At one flow miss per minimum frame and DRAM latency 60, the 4,096
        frames take 36,431 cycles (8.89 a frame where 8.06 are offered)
@@ -356,24 +350,17 @@ failing.
        ``test-top-epoch``, ``test-top-synpending`` and ``test-top-retxdrop``
        pass with ``el_fcache_epoch_chk`` bound and silent, so the checker
        has not been seen to fire at the top level.
-   * - Retransmission ahead of a drop verdict
-     - A drop mark reaches the context with the drop record, just before the
-       frame's verdict. A retransmission that flow tracking classifies
-       before then is marked, and el_pbuf drops it when a scanned frame of
-       its direction was dropped ahead of it (the el_pbuf unit document,
-       section 3.2). ``test-top-retxdrop`` covers full retransmissions in
-       both directions and passes, and before the change it forwarded all
-       eight. A partial retransmission in that window still has its new
-       bytes scanned and ``N`` moved past them before el_pbuf drops it,
-       where section 8.4 of the specification drops it unscanned.
-       ``test-top-retxdrop-partial`` fails on RETRANS before the change and
-       on SCAN_BYTES after it, by 960 (60 new bytes of each of the eight
-       partial retransmissions, for two DFAs), and is listed as a known
-       failure. Closing it needs flow tracking to hold the partial
-       retransmission until the verdicts ahead of it are known. el_tcp
-       cannot see when that is: it needs a report of finished verdicts per
-       flow direction from el_act or el_pbuf, and a wait of the flow in the
-       park table that such a report ends, which changes the architecture.
+   * - Verdict wait of a partial retransmission
+     - A partial retransmission holds a park entry and a side-lane entry
+       until the frames sent ahead of it without a verdict have theirs,
+       which is two drains of the scan path. While two such entries divert
+       records, a packet that may start a park waits at the el_fcache port
+       and holds back the records behind it, so two flows that each send a
+       segment and a partial copy of it can hold the port for that long.
+       The admission check at the port now also compares the packet's
+       sequence number with ``N`` of the delivered context and of the
+       history view, two 32-bit subtractions in front of ``fc_ready``. No
+       synthesis of el_tcp was run after the change.
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 6) and the drop bits (2,048 x 2)
        of el_pbuf's release dispatch are 1R1W RAMs that map to 16

@@ -396,7 +396,7 @@ top-retxdrop            a rule drop in each direction on four flows, each with a
                         dropped)
 top-retxdrop-partial    the same with partial retransmissions that carry 60
                         new bytes, then a reset in the window (RETRANS,
-                        dropped unscanned); known failure on SCAN_BYTES
+                        dropped unscanned)
 top-retxdrop-old        a rule drop in each direction on four flows, each with a
                         full retransmission of the forwarded frame before it
                         right behind it, classified before the drop mark lands

@@ -459,8 +459,6 @@ test-top-retxdrop-old: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/retxdro
 TB_EVASION_TESTS := top-dropmark top-dropmark-hold top-findata top-findata-fwd top-keepfwd \
                     top-synblock top-blockburst top-synpending top-synackisn top-retxdrop \
                     top-retxdrop-partial top-retxdrop-old
-# A partial retransmission ahead of a drop verdict is still scanned
-XFAIL += top-retxdrop-partial
 TESTS += $(TB_EVASION_TESTS)
 
 # ----------------------------------------------------------------------------

@@ -50,6 +50,8 @@ el_tcp_class   classification and new context (combinational)
 el_tcp_hist    five most recent context views by flow handle
 el_tcp_park    28 parked flows, tails of compared segments, side lane of 8 records
 el_tcp_out     range, command, event and context-write formatting, output queues
+el_tcp_ticket  verdict phases of the frames sent without a verdict
+el_tcp_mark    rule drop of el_act applied to a view (history and write path)
 ============== ===================================================================
 
 2. Ports
@@ -71,6 +73,10 @@ pbuf_*               out   finished frames (valid/ready), with ``pbuf_dir`` and
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
 evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
+act_ctx_*            in    el_act's drop records to el_fcache, observed
+                           (valid, ready, flow, epoch, data)
+act_verdict_*        in    el_act's verdicts to el_pbuf, observed
+                           (valid, ready, packet id)
 cfg_idle_timeout     in    IDLE_TIMEOUT register, for the idle re-check
 cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
@@ -120,7 +126,8 @@ no payload and no FIN             forward uncounted (pure ACK, retransmitted SYN
                                   a released copy that is fully covered is dropped, uncounted
 ``s <= N < e``                    in order or partial: bytes ``[N, e)`` scanned, ``N = e``;
                                   a partial one whose old bytes reach DROPSEQ is dropped
-                                  (RETRANS)
+                                  (RETRANS), and a partial packet that shows no such mark
+                                  first waits for the verdicts ahead of it (section 5.7)
 ``N < s <= N + W``                held (section 5.1)
 otherwise                         drop (OUT_OF_WINDOW)
 ================================= ===========================================================
@@ -418,7 +425,8 @@ The park table holds 28 flows (EL_TCP_PARKS), so that enough releases run at
 once to keep the engines busy (Elster-DPI microarchitecture, section 3.8).
 The flows and states are flops, compared in every cycle, and the tail of a
 compared segment (section 5.2) sits in a 28 x 98 RAM read at the entry that
-the lookup registers. A flow is PARKED from the record that starts a release
+the lookup registers. A flow is WAITING while a partial retransmission waits
+for verdicts (section 5.7). A flow is PARKED from the record that starts a release
 until its last re-injected record, then DRAINING until the side lane holds
 no record of it, and then UNPARK is sent. Packets and timers
 of a parked flow that el_fcache delivered before it took the PARK wait in the
@@ -554,14 +562,15 @@ Each wait in the loop between the three units then ends:
 ~~~~~~~~~~~~~~~~~~
 
 A park is started only by a TCP packet with status HIT that reaches or runs
-past the lowest held segment of its direction, or by a hold timeout under
-the skip policy. Records from el_rsm and side-lane records never need a new
+past the lowest held segment of its direction or waits for verdicts, or by
+a hold timeout under the skip policy. Records from el_rsm and side-lane records never need a new
 entry, because their flow already holds one.
 
 A record from el_fcache may start a park when it is a hold timeout under the
 skip policy, or a TCP packet with status HIT whose direction holds segments
-in the delivered context or in the newest view of the history, or whose flow
-has a record in the input, classify or dispatch stage. Such a record is taken
+in the delivered context or in the newest view of the history, that starts
+before ``N`` of either, or whose flow has a record in the input, classify or
+dispatch stage. Such a record is taken
 only while the free park entries outnumber the records of this kind already
 in the three stages. Every record that starts a park has been taken this way,
 so it always finds a free entry. The bound checker asserts that the records
@@ -582,6 +591,8 @@ entry ends or stops diverting. This wait ends for the following reasons.
 #. A parked entry is ended by the last record of its release or by its
    compare answer. Both come from el_rsm on their own port, and el_rsm
    finishes every command by section 5.5.
+#. A waiting entry drains once the verdict phase count has moved by two,
+   which section 5.7 shows to happen.
 #. A draining entry ends once its side-lane records have been replayed,
    which the lane does ahead of both ports, and el_fcache has taken the
    UNPARK, which it does without waiting for el_tcp.
@@ -591,6 +602,65 @@ entry ends or stops diverting. This wait ends for the following reasons.
 
 A packet of a flow that holds segments therefore waits at the port only
 while all 28 entries are in use or two entries divert records.
+
+5.7 Verdict wait
+~~~~~~~~~~~~~~~~
+
+el_act writes a rule drop into the context just before it gives the
+frame's verdict, so a partial retransmission classified while a frame
+ahead of it is still scanned would not see the drop and would have its new
+bytes scanned. A TCP packet that starts before ``N`` and ends after it, and
+whose view shows no drop mark at or before ``N``, therefore waits. Its
+record makes no output but PARK (when its flow has no park entry), sets the
+entry WAITING with the current phase count as its ticket, writes its view
+to the history and enters the side lane marked as waited. Later records of
+the flow are diverted or wait in el_fcache's wait list, as for a release.
+When the phase count has moved by two (EL_TCP_TICKET_WAIT) past the
+ticket, the entry drains, and the waited record is replayed first and
+classified again. It does not wait a second time, and the lane replays
+the other records of its flow only after it. A replayed record that waits
+keeps the entry, and is put back into the lane marked as waited.
+
+el_tcp_ticket counts the frames enqueued to el_pbuf without a verdict in
+two phases. A frame counts in the current phase, whose bit is kept by
+packet id in a 2,048 x 1 array, and the verdict of that packet id on
+el_act's port removes it from its phase. Once the older phase holds no
+frame, the phases swap and the count moves on, which takes a cycle when
+nothing is pending. A frame enqueued before the waiting record's dispatch
+counts in the ticket's phase or an earlier one, and that phase has closed
+when the count has moved by two, so every such frame has its verdict and
+its drop record has been granted.
+
+The drop records granted on el_act's context port are joined into the
+history views of their flow and epoch by el_fcache's rules (the action
+bits added, the earliest DROPSEQ kept). A record in the stages collects
+those of its flow in a mark of its own, and a record from el_fcache also
+those of the two cycles before it was taken, which the delivered context
+can miss. The view written to the history carries the mark, so the
+replayed record is classified against every drop of the frames ahead of
+it. The record also counts as a record that may start a park at the port
+(section 5.6), so it always finds an entry and the diverting entries stay
+at two.
+
+The wait ends for the following reasons.
+
+#. Every frame that el_tcp enqueues without a verdict gets exactly one
+   verdict from el_act, by packet id, after its last range is scanned.
+#. Those frames do not wait for the waiting record. Their ranges and
+   context writes sit in el_tcp_out's queues, which drain by section 5.5,
+   and el_disp, el_dfa and el_act do not wait for el_tcp to take a record.
+#. The older phase therefore empties, and the count moves on. New frames
+   count in the other phase, so an open stream of traffic cannot keep the
+   older one open.
+#. The entry then drains by section 5.6.
+
+The bound checker asserts that no verdict arrives for a phase without an
+open frame, that the open frames never exceed the packet ids, that a
+waiting record finds room in the lane and that an entry whose count has
+moved by two stops waiting in the next cycle. The wait is two drains of the
+frames in the scan path, so a waiting entry diverts for that long, and
+while two entries divert a packet that may start a park waits at the port
+(section 5.6).
 
 6. Timers
 ---------
@@ -633,7 +703,8 @@ The unit testbench (dv/unit/tcp) holds a behavioural context store and stubs
 of el_fcache (delivery delay, park with pull-back of undelivered records or,
 in ``test-tcp-sidelane``, without it,
 wait-list replay, pin counts, the cause of a FULL record in its flow
-field), el_rsm (sorted lists of eight, compare by byte version, release,
+field), el_act (a verdict for every frame after its last range, and drop
+records on the observed context port), el_rsm (sorted lists of eight, compare by byte version, release,
 skip, refusal of payload over a held FIN, of a conflict, of a ninth segment
 or of a FIN whose sequence number is held, in that order, a segment lost at
 release), el_pbuf, el_disp and el_evq. A reference
@@ -732,6 +803,13 @@ test-tcp-rstdata     RST payload at ``N`` scanned before the flow ends, a partia
                      RST before ``N`` scanned from ``N`` and a full one counted
                      RETRANS without an end, RST ahead of ``N`` in and beyond
                      the window
+test-tcp-retxwait    a partial retransmission right behind a frame that a rule drops
+                     300 cycles after its scan, in direction 0 and in direction 1
+                     across 2^32 with an in-order segment behind it: parked, not
+                     scanned, dropped, ``N`` left at the dropped frame's end and the
+                     segment behind scanned after the verdict; and one behind a
+                     forwarded frame whose verdict comes 200 cycles late: scanned
+                     from ``N`` after that verdict
 test-tcp-covered     compared segments that cover two to four held segments whole
                      or in part, with and without gaps between them: every held
                      segment re-injected, scanned and sent, the gaps scanned
