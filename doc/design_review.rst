@@ -473,7 +473,7 @@ test that reproduces the input at the ports.
    * - P12
      - A partial retransmission that flow tracking classifies before the drop verdict of the frame it repeats has its new bytes scanned before el_pbuf drops it.
      - minor
-     - Fixed. A segment that starts before ``N`` and ends after it parks its flow in el_tcp and waits in the side lane until every frame sent before it without a verdict has its el_act verdict, and el_act's rule drops seen on the context port are joined into the views it is then classified against (el_tcp unit document).
+     - Fixed. Flow tracking parks the flow of a partial retransmission and holds the record in the side lane until every frame sent ahead of it without a verdict has its el_act verdict, counted in two phases over packet ids, and classifies it again against the rule drops seen on el_act's context port (el_tcp unit document, section 5.7).
      - ``test-tcp-retxwait``, ``test-top-retxdrop-partial``, ``test-top-retxdrop-partial-mix``, ``-many``, ``-held``, ``-chain``, ``-end``, ``-synless``
    * - P13
      - The reset port has no input delay in any constraint, and recovery and removal checks are off, so the release of the reset is timed in no run.

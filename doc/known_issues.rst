@@ -349,6 +349,17 @@ failing.
        ``test-top-epoch``, ``test-top-synpending`` and ``test-top-retxdrop``
        pass with ``el_fcache_epoch_chk`` bound and silent, so the checker
        has not been seen to fire at the top level.
+   * - Verdict wait of a partial retransmission
+     - A partial retransmission holds a park entry and a side-lane entry
+       until the frames sent ahead of it without a verdict have theirs,
+       which is two drains of the scan path. While two such entries divert
+       records, a packet that may start a park waits at the el_fcache port
+       and holds back the records behind it, so two flows that each send a
+       segment and a partial copy of it can hold the port for that long.
+       The admission check at the port now also compares the packet's
+       sequence number with ``N`` of the delivered context and of the
+       history view, two 32-bit subtractions in front of ``fc_ready``. No
+       synthesis of el_tcp was run after the change.
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 6) and the drop bits (2,048 x 2)
        of el_pbuf's release dispatch are 1R1W RAMs that map to 16
