@@ -541,6 +541,22 @@ top-missrate                     2,048 minimum frames of flows whose contexts we
 top-blockwindow                  a segment and a RST 50 bytes beyond ``N + W`` right
                                  behind a block frame, and again after the verdict: all
                                  DROP_BLOCKED
+top-holdevict                    one held segment, then 3,000 new UDP flows back to back
+                                 that take its flow out of the flow cache (its context
+                                 write-back seen before the timeout falls due), TICK_DIV
+                                 64, HOLD_TIMEOUT 1,000, SWEEP_RATE 0: one HOLD_TIMEOUT
+                                 and its record, and the held frame sent, no earlier
+                                 than one tick before HOLD_TIMEOUT ticks and within the
+                                 bound of specification section 8.7 plus 1,024 cycles,
+                                 every UDP frame forwarded
+top-holdevict-sweep              the same at SWEEP_RATE 256
+top-blockevasion                 a future segment, an overlap over it with other bytes
+                                 and the gap fill right behind a pending block verdict,
+                                 and again after it: every frame DROP_BLOCKED, no
+                                 EVASION count or record (specification sections 11
+                                 and 12)
+top-blockrefused                 the same with the future segment sent twice: every
+                                 frame DROP_BLOCKED, no HOLD_REFUSED
 ================================ =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -803,6 +819,8 @@ on all four attempts                            meet a waiting record and share 
                                                 record (section 10.3)
 failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear, CURRENT and
                                                 VALID unchanged
+future segment behind a block verdict that is   may count HELD, and RELEASED once its gap
+still pending                                   fills, before it is dropped (DROP_BLOCKED)
 =============================================== ===============================================
 
 7. Continuous integration

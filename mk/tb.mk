@@ -783,3 +783,36 @@ TESTS += $(TB_PORT_TESTS)
 # Known failure: miss entries and flow-table operations held beyond two reads
 # stall s_axis at one miss per minimum frame
 XFAIL += top-missrate
+
+# ----------------------------------------------------------------------------
+# Hold timeout off chip and frames behind a pending block
+# ----------------------------------------------------------------------------
+
+# The held flow's context is written back while 3,000 new UDP flows pass the
+# flow cache, and the flow sends nothing more.
+TB_HOLD_EVICT := +test=trace +frames=$(TB_BUILD)/cases/holdevict.hex +tick_div=64 \
+                 +hold_timeout=1000 +idle_timeout=1000000 +policy=0 +host_ready=100 \
+                 +back_to_back +after0=drain +before1=watch-context +after1=hold-evict \
+                 +compare=$(TB_FLOW_INSERT),$(TB_HOLD_TIMEOUT)
+
+# The frames behind the block frame are sent while its verdict is pending and
+# again by other flows after it is known.
+TB_UNTRACKED     := 19
+TB_BLOCK_OVERLAP := +test=trace +hold_window=3000 +line_rate +after0=drain \
+                    +after1=counters20000 +compare=$(TB_DROP_TABLE_FULL),$(TB_UNTRACKED)
+
+.PHONY: test-top-holdevict test-top-holdevict-sweep test-top-blockevasion test-top-blockrefused
+
+test-top-holdevict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdevict.hex
+	$(TB_BASIC) $(TB_HOLD_EVICT) +sweep_rate=0
+
+test-top-holdevict-sweep: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdevict.hex
+	$(TB_BASIC) $(TB_HOLD_EVICT) +sweep_rate=256
+
+test-top-blockevasion: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockevasion.hex
+	$(TB_BASIC) $(TB_BLOCK_OVERLAP) +frames=$(TB_BUILD)/cases/blockevasion.hex
+
+test-top-blockrefused: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockrefused.hex
+	$(TB_BASIC) $(TB_BLOCK_OVERLAP) +frames=$(TB_BUILD)/cases/blockrefused.hex
+
+TESTS += top-holdevict top-holdevict-sweep top-blockevasion top-blockrefused

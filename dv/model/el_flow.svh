@@ -8,17 +8,20 @@ class el_flow;
   bit           blocked;
   bit           evasion;
   int           epoch;
+  // trace phase of the block verdict
+  int           block_phase;
   el_direction  side  [2];
   el_held       held  [$];
 
   function new(string name, bit is_udp);
-    key     = name;
-    udp     = is_udp;
-    blocked = 0;
-    evasion = 0;
-    epoch   = 0;
-    side[0] = new();
-    side[1] = new();
+    key         = name;
+    udp         = is_udp;
+    blocked     = 0;
+    evasion     = 0;
+    epoch       = 0;
+    block_phase = 0;
+    side[0]     = new();
+    side[1]     = new();
   endfunction
 
   function void restart();

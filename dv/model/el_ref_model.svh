@@ -73,6 +73,10 @@ class el_ref_model;
   // section 12: later queued frames are dropped), so SCAN_BYTES may exceed the
   // model's count by up to this amount.
   longint       blocked_scan_slack;
+  // Future segments dropped on a flow blocked in the same phase. Flow tracking may
+  // have held such a segment while the verdict was on its way and released it
+  // later, so HELD and RELEASED may exceed the model's counts by up to this amount.
+  longint       blocked_hold_slack;
   // Trace phase of the frame in process. A drop verdict is taken to be known to
   // flow tracking from the next phase on, because a test that sends a retransmission
   // behind a pending verdict waits for the verdicts before its next phase.
@@ -95,6 +99,7 @@ class el_ref_model;
     lose_next_hold      = 0;
     dropped             = 0;
     blocked_scan_slack  = 0;
+    blocked_hold_slack  = 0;
     phase               = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
@@ -186,7 +191,10 @@ class el_ref_model;
     end
     drop(DROP_RULE);
     mark_drop(side, first_seq, 1);
-    if (verdict == 2) flow.blocked = 1;
+    if (verdict == 2 && !flow.blocked) begin
+      flow.blocked     = 1;
+      flow.block_phase = phase;
+    end
   endfunction
 
   // ==========================================================================
@@ -390,6 +398,9 @@ class el_ref_model;
     if (flow.blocked) begin
       drop(DROP_BLOCKED);
       blocked_scan_slack += longint'(packet.payload_length) * longint'(rules.dfas.size());
+      if (flow.block_phase == phase && packet.payload_length != 0 &&
+          distance(packet.payload_seq(), side.next) > 0)
+        blocked_hold_slack++;
       track_teardown(flow, packet);
       return;
     end

@@ -38,6 +38,12 @@ class el_dram_model;
   longint             client_writes   [8];
 
   el_dram_error       errors          [$];
+
+  // cycles of the committed writes that touch the watched byte range
+  bit       [ 39:0]   watch_low;
+  bit       [ 39:0]   watch_high;
+  bit                 watch_armed;
+  longint             watch_cycles    [$];
   local el_dram_burst aw_queue        [$];
   local logic [255:0] w_data          [$];
   local logic         w_last          [$];
@@ -80,6 +86,9 @@ class el_dram_model;
     hazards         = 0;
     outstanding_peak = 0;
     order_counter   = 0;
+    watch_low       = '0;
+    watch_high      = '0;
+    watch_armed     = 0;
     foreach (client_reads[client]) begin
       client_reads[client]  = 0;
       client_writes[client] = 0;
@@ -272,15 +281,31 @@ class el_dram_model;
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  // Records the cycle of every committed write into the range from low to high.
+  function void watch(bit [39:0] low, bit [39:0] high);
+    watch_low   = low;
+    watch_high  = high;
+    watch_armed = 1;
+    watch_cycles.delete();
+  endfunction
+
   local function void commit_write(el_dram_burst burst);
     logic [255:0] word;
+    bit   [ 39:0] address;
+    bit           touched = 0;
     if (burst.response == OKAY)
       foreach (burst.data[beat]) begin
+        address = burst.address + 40'(32 * beat);
+        for (int lane = 0; lane < 32; lane++)
+          if (burst.strobe[beat][lane] && address + 40'(lane) >= watch_low &&
+              address + 40'(lane) <= watch_high)
+            touched = watch_armed;
         word = peek(burst.address + 40'(32 * beat));
         for (int lane = 0; lane < 32; lane++)
           if (burst.strobe[beat][lane]) word[lane*8+:8] = burst.data[beat][lane*8+:8];
         memory[64'(burst.address>>5)+64'(beat)] = word;
       end
+    if (touched) watch_cycles.push_back(cycle);
   endfunction
 
   // ==========================================================================

@@ -321,6 +321,7 @@ module el_tb_top #(
     // ingress as fast as s_axis takes it, or one frame start every so many cycles
     if ($test$plusargs("back_to_back")) mac.gap_percent = 0;
     if ($value$plusargs("spacing=%d", mac.spacing)) mac.gap_percent = 0;
+    void'($value$plusargs("host_ready=%d", host.ready_percent));
     watchdog   = new(clock_bus, cycle_limit, 100000);
     watchdog.watch(mac, host);
     apb.reset_outputs();
@@ -413,6 +414,7 @@ module el_tb_top #(
 
   task automatic check_counters();
     longint value;
+    longint slack;
     int     exact[$] = '{
         el_ref_model::RX_FRAMES,
         el_ref_model::RX_BYTES,
@@ -435,12 +437,15 @@ module el_tb_top #(
     };
     foreach (exact[index]) begin
       read_counter(exact[index], value);
-      if (exact[index] == el_ref_model::SCAN_BYTES && model.blocked_scan_slack > 0) begin
-        el_report::check(value >= model.counter[el_ref_model::SCAN_BYTES] &&
-                         value <= model.counter[el_ref_model::SCAN_BYTES] + model.blocked_scan_slack,
-                         $sformatf("SCAN_BYTES %0d outside %0d to %0d", value,
-                                   model.counter[el_ref_model::SCAN_BYTES],
-                                   model.counter[el_ref_model::SCAN_BYTES] + model.blocked_scan_slack));
+      slack = 0;
+      if (exact[index] == el_ref_model::SCAN_BYTES) slack = model.blocked_scan_slack;
+      if (exact[index] == el_ref_model::HELD || exact[index] == el_ref_model::RELEASED)
+        slack = model.blocked_hold_slack;
+      if (slack > 0) begin
+        el_report::check(value >= model.counter[exact[index]] &&
+                         value <= model.counter[exact[index]] + slack,
+                         $sformatf("counter %0d reads %0d, outside %0d to %0d", exact[index], value,
+                                   model.counter[exact[index]], model.counter[exact[index]] + slack));
       end else begin
         scoreboard.check_counter(exact[index], value, $sformatf("index %0d", exact[index]));
       end
@@ -773,6 +778,108 @@ module el_tb_top #(
     drain_egress(50000);
   endtask
 
+  // ==========================================================================
+  // Hold timeout of a flow outside the flow cache
+  // ==========================================================================
+
+  localparam int CACHE_EVICT = 11;
+  int        watched_slot;
+
+  // Context bytes of the next frame's slot (interface specification, section 3.2),
+  // so that the write-back that takes the flow out of the flow cache is seen.
+  task automatic watch_context(el_frame frame);
+    watched_slot = stored_slot(frame);
+    el_report::check(watched_slot >= 0, "context watch: the flow is not in the table");
+    if (watched_slot < 0) return;
+    dram.watch(SLOT_BASE + 40'(watched_slot) * 128 + 64, SLOT_BASE + 40'(watched_slot) * 128 + 127);
+    el_report::note($sformatf("context watch: slot %0d", watched_slot));
+  endtask
+
+  // The only held segment of the run meets the hold policy no earlier than
+  // HOLD_TIMEOUT ticks and at most 32,768 cycles and one tick after it falls due
+  // (specification, section 8.7), although its flow left the flow cache first.
+  // Times count from the held frame's last beat at s_axis. The lower bound
+  // gives one tick for the phase of the tick counter, the upper bound 1,024
+  // cycles for the frame to reach the store, and the released frame 1,024
+  // cycles more for its read-back.
+  task automatic check_hold_evict();
+    el_frame held_frame = null;
+    el_frame seen       [$];
+    longint  held_cycle;
+    longint  earliest;
+    longint  due;
+    longint  bound;
+    longint  applied    = -1;
+    longint  released   = -1;
+    longint  write_back = -1;
+    longint  value      = 0;
+    longint  evicted;
+    el_frame frame;
+    mac.wait_idle();
+    foreach (model.flows[key])
+      foreach (model.flows[key].held[index]) begin
+        el_report::check(held_frame == null, "hold evict: the model holds more than one segment");
+        held_frame = model.flows[key].held[index].packet.frame;
+      end
+    el_report::check(held_frame != null, "hold evict: the model holds nothing");
+    if (held_frame == null) return;
+    held_cycle = held_frame.last_cycle + (cycle - mac.cycle);
+    earliest   = (longint'(hold_timeout) - 1) * longint'(tick_div);
+    due        = longint'(hold_timeout) * longint'(tick_div);
+    bound      = (longint'(hold_timeout) + 1) * longint'(tick_div) + 32768 + 1024;
+
+    // counter and egress until the timeout and its frame are seen or the bound has passed
+    do begin
+      repeat (100) @(posedge clk);
+      watchdog.kick();
+      while (host.frames.size() > 0) begin
+        frame = host.frames.pop_front();
+        if (released < 0 && frame.same(held_frame))
+          released = frame.last_cycle + (cycle - host.cycle);
+        seen.push_back(frame);
+      end
+      if (applied < 0) begin
+        read_counter(el_ref_model::HOLD_TIMEOUT, value);
+        if (value > 0) applied = cycle;
+      end
+    end while ((applied < 0 || released < 0) && cycle - held_cycle <= bound + 1024);
+
+    foreach (dram.watch_cycles[index])
+      if (write_back < 0 && dram.watch_cycles[index] + (cycle - dram.cycle) > held_cycle)
+        write_back = dram.watch_cycles[index] + (cycle - dram.cycle);
+    read_counter(CACHE_EVICT, evicted);
+    el_report::note($sformatf({"hold evict: context written back %0d cycles after the held frame, ",
+                               "CACHE_EVICT %0d, HOLD_TIMEOUT %0d seen %0d cycles after it, ",
+                               "held frame left %0d cycles after it (due %0d, bound %0d)"},
+                              write_back < 0 ? -1 : write_back - held_cycle, evicted, value,
+                              applied < 0 ? -1 : applied - held_cycle,
+                              released < 0 ? -1 : released - held_cycle, due, bound));
+    el_report::check(write_back >= 0 && write_back - held_cycle < due,
+                     "hold evict: no context write-back of the held flow before its timeout fell due");
+    el_report::check(value == 1,
+                     $sformatf("hold evict: HOLD_TIMEOUT %0d at %0d cycles after the held frame, expected 1 by %0d",
+                               value, cycle - held_cycle, bound));
+    if (applied >= 0)
+      el_report::check(applied - held_cycle >= earliest,
+                       $sformatf("hold evict: HOLD_TIMEOUT counted %0d cycles after the held frame, before %0d",
+                                 applied - held_cycle, earliest));
+    el_report::check(released >= 0,
+                     $sformatf("hold evict: the held frame has not left m_axis %0d cycles after its hold",
+                               cycle - held_cycle));
+    if (released >= 0)
+      el_report::check(released - held_cycle >= earliest && released - held_cycle <= bound + 1024,
+                       $sformatf("hold evict: the held frame left %0d cycles after its hold, outside %0d to %0d",
+                                 released - held_cycle, earliest, bound + 1024));
+
+    // the model's outcome of the skip, then every frame seen in arrival order; a
+    // held frame reported missing is not awaited again, so the counters and
+    // records are still compared
+    while (model.hold_timeout_all() > 0);
+    foreach (seen[index]) take_frame(seen[index]);
+    drain_egress(50000);
+    if (released < 0) scoreboard.forget_pending();
+  endtask
+
   // CTRL.QUIESCE with nothing in flight: STATUS.IDLE must come and stay for
   // 300 reads in a row (interface specification, section 5.3).
   task automatic check_quiesce();
@@ -952,6 +1059,11 @@ module el_tb_top #(
     end else if (action == "rulecount") begin
       drain_egress(50000);
       reject_action_count();
+    end else if (action == "watch-context") begin
+      drain_egress(50000);
+      watch_context(next_frames[0]);
+    end else if (action == "hold-evict") begin
+      check_hold_evict();
     end else if (action == "hold-bound") begin
       drain_egress(50000);
       check_hold_bound();
@@ -973,6 +1085,12 @@ module el_tb_top #(
     end else if (action.substr(0, 2) == "irq") begin
       drain_egress(50000);
       check_interrupt(action);
+    end else if ($sscanf(action, "counters%d", pause) == 1) begin
+      // the counters so far, once the verdicts of the phase are known
+      repeat (pause) @(posedge clk);
+      watchdog.kick();
+      drain_egress(50000);
+      check_counters();
     end else if ($sscanf(action, "wait%d", pause) == 1) begin
       repeat (pause) @(posedge clk);
       watchdog.kick();

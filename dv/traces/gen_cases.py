@@ -2087,6 +2087,63 @@ def case_block_window(case):
             case.add(flow, flow.tcp(True, "R", beyond, 0), "rst-beyond-window-late")
 
 
+def case_hold_evict(case):
+    """A held segment, then 3,000 new UDP flows that push its flow out of the flow cache."""
+    flow = case.flow()
+    case.handshake(flow)
+    stream = case.stream(140, [(110, b"attack")])
+    case.data(flow, 0, stream[:10], "in-order")
+
+    case.phase = 1
+    case.data(flow, 100, stream[100:], "held")
+    keys = {(flow.client, flow.client_port, flow.server, flow.server_port)}
+    count = 0
+    while count < 3000:
+        other = case.flow(udp=True)
+        key = (other.client, other.client_port, other.server, other.server_port)
+        if key in keys:
+            continue
+        keys.add(key)
+        case.add(other, other.udp_datagram(True, case.stream(18)), "udp")
+        count += 1
+
+
+def case_block_overlap(case, refused=False):
+    """A held segment and an overlap over it behind a pending block verdict, and after it.
+
+    Every flow sends a 1,200-byte block frame with its pattern at stream offset
+    1,180. Flows 0 and 1 send the three frames right behind it, flows 2 and 3
+    once the verdict is known: a future segment at offset 1,500, then a segment
+    from 1,300 to 1,560 whose bytes over the held ones differ (or the held
+    segment again), then the gap from 1,300 to 1,500.
+    """
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    streams = []
+    for flow in flows:
+        case.handshake(flow)
+        stream = case.stream(1560, [(1180, b"shutdown-now")])
+        case.data(flow, 0, stream[:100], "segment-1")
+        streams.append(stream)
+
+    def behind(flow, stream, kind):
+        case.data(flow, 1500, stream[1500:1540], "held-" + kind)
+        if refused:
+            case.data(flow, 1500, stream[1500:1540], "held-again-" + kind)
+        else:
+            case.data(flow, 1300, forge(stream[1300:1560], 200, 240), "conflict-" + kind)
+        case.data(flow, 1300, stream[1300:1500], "gap-" + kind)
+
+    case.phase = 1
+    for number, flow in enumerate(flows):
+        case.data(flow, 100, streams[number][100:1300], "block")
+        if number < 2:
+            behind(flow, streams[number], "behind-block")
+
+    case.phase = 2
+    for number, flow in enumerate(flows[2:], 2):
+        behind(flow, streams[number], "after-block")
+
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2100,6 +2157,9 @@ CASES = {
     "quiesce": case_quiesce,
     "missrate": case_miss_rate,
     "blockwindow": case_block_window,
+    "holdevict": case_hold_evict,
+    "blockevasion": case_block_overlap,
+    "blockrefused": lambda case: case_block_overlap(case, refused=True),
     "reserve": case_reserve,
     "flood": case_flood,
     "span3": case_span3,
