@@ -569,8 +569,11 @@ block pool (``sigerr``, ``blockerr``), inject a write error on the flow table,
 the block pool or the list record of the next frame's flow (``sigwerr``,
 ``blockwerr``, ``listwerr``, and ``listwerr4`` for all four attempts),
 check the error registers, wait for the hold timeouts within their bound
-(``hold-bound``), quiesce the block (``quiesce``) or load an image with a
-wrong action count (``rulecount``). The list record is found by the flow's
+(``hold-bound``), watch the context bytes of the next frame's slot for
+writes (``watch-context``) and time the hold timeout of its flow once it has
+left the flow cache (``hold-evict``), compare the counters after a wait of
+``n`` cycles (``counters<n>``), quiesce the block (``quiesce``) or load an
+image with a wrong action count (``rulecount``). The list record is found by the flow's
 fingerprint in the signature entries of its two buckets. A write error is
 checked only once every injected error has been answered and counted in
 AXI_ERRORS, or 50,000 cycles after the last frame was taken, which fails.
