@@ -10,4 +10,5 @@ rtl/fcache/el_fcache_credit.v
 rtl/fcache/el_fcache_pipe.v
 rtl/fcache/el_fcache_ctx.v
 rtl/fcache/el_fcache_sweep.v
+rtl/fcache/el_fcache_hold.v
 rtl/fcache/el_fcache.v

@@ -104,6 +104,15 @@ module el_fcache_chk (
     input logic                     sweep_write,
     input logic [    EL_FLOW_W-1:0] sweep_write_flow,
     input logic                     lookup_held,
+    // off-chip hold timers
+    input logic                     off_valid,
+    input logic                     off_hold,
+    input logic                     off_free,
+    input logic [EL_FC_HOLD_COUNT_W-1:0] off_used,
+    input logic [EL_FC_HOLD_COUNT_W-1:0] off_reserved,
+    input logic                     off_lookup,
+    input logic                     off_taken,
+    input logic                     quiesce,
     input logic                     idle
 );
 
@@ -347,6 +356,27 @@ module el_fcache_chk (
       !(sweep_write && (sweep_write_flow == sweep_read_flow)))
   else $error("el_fcache_chk: sweep read of a watch entry with a write pending");
 
+  // An evicted way that holds segments finds a free off-chip timer
+  assert property (@(posedge clk) disable iff (!rst_n) off_valid && off_hold |-> off_free)
+  else $error("el_fcache_chk: holding flow evicted without an off-chip timer");
+
+  // Timers in use never outnumber the reservations that cover them
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (off_used <= off_reserved) && (off_reserved <= EL_FC_HOLD_COUNT_W'(EL_FC_HOLDS + EL_FC_VICTIMS)))
+  else $error("el_fcache_chk: off-chip timer lost or reserved twice");
+
+  // A due timer's lookup is taken within a bound, unless quiesced. The wait
+  // is for a miss entry, whose fill waits at most a hold timeout.
+  localparam int OFF_TAKE_LIMIT = 400000;
+  int off_wait;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) off_wait <= 0;
+    else if (!off_lookup || off_taken || quiesce) off_wait <= 0;
+    else off_wait <= off_wait + 1;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) off_wait < OFF_TAKE_LIMIT)
+  else $error("el_fcache_chk: off-chip hold lookup never issued");
+
   // Every probe is answered
   int probes_open;
   always @(posedge clk or negedge rst_n) begin
@@ -450,12 +480,20 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .init_busy        (init_busy),
     .sweep_read       (u_sweep.read_valid),
     .sweep_read_flow  (u_sweep.read_flow),
-    .sweep_eval_valid (u_sweep.eval_valid),
+    .sweep_eval_valid (u_sweep.eval_valid && !u_sweep.eval_evict),
     .sweep_eval_flow  (u_sweep.eval_flow),
-    .sweep_check_valid(u_sweep.check_valid),
+    .sweep_check_valid(u_sweep.check_valid && !u_sweep.check_evict),
     .sweep_check_flow (u_sweep.check_flow),
     .sweep_write      (u_sweep.watch_we),
     .sweep_write_flow (u_sweep.watch_waddr),
     .lookup_held      (u_issue.held_valid),
+    .off_valid        (u_hold.off_valid),
+    .off_hold         (u_hold.off_hold),
+    .off_free         (u_hold.free_valid),
+    .off_used         (u_hold.used_count),
+    .off_reserved     (u_hold.reserved),
+    .off_lookup       (u_hold.lookup_valid),
+    .off_taken        (u_hold.lookup_ready),
+    .quiesce          (quiesce),
     .idle             (idle)
 );

@@ -250,6 +250,38 @@ module el_fcache #(
   wire [            FCP_W-1:0] l1_op;
   wire [                  3:0] port_ready;
 
+  // off-chip hold timers
+  localparam integer BANK_ADDR_W = FLOW_W - EL_FC_BANK_W;
+  localparam integer HOLD_WORD_W = KEY_W + 2 * BUCKET_W + FP_W;
+  wire                              hold_lookup_valid;
+  wire                              hold_lookup_ready;
+  wire [                 KEY_W-1:0] hold_lookup_key;
+  wire [              BUCKET_W-1:0] hold_lookup_bucket1;
+  wire [              BUCKET_W-1:0] hold_lookup_bucket2;
+  wire [                  FP_W-1:0] hold_lookup_fp;
+  wire                              hold_lookup_dir;
+  wire [              EL_AUX_W-1:0] hold_lookup_aux;
+  wire [                  WAYS-1:0] hold_ways;
+  wire                              hold_room;
+  wire                              hold_retry;
+  wire                              hold_read_valid;
+  wire [                 SET_W-1:0] hold_read_set;
+  wire                              hold_install_valid;
+  wire [                FLOW_W-1:0] hold_install_flow;
+  wire                              hold_evict_valid;
+  wire                              hold_stage_valid;
+  wire [              VICTIM_W-1:0] hold_stage_victim;
+  wire [           HOLD_WORD_W-1:0] hold_stage_word;
+  wire [           EL_FC_BANKS-1:0] hold_bank_we;
+  wire [EL_FC_BANKS*BANK_ADDR_W-1:0] hold_bank_addr;
+  wire [           EL_FC_BANKS-1:0] hold_bank_bit;
+  wire                              evict_read_valid;
+  wire [              VICTIM_W-1:0] evict_read_victim;
+  wire                              off_valid;
+  wire [              VICTIM_W-1:0] off_victim;
+  wire                              off_hold;
+  wire [              EL_FCE_W-1:0] off_word;
+
   // every operation in L1 to L3 and the command register may push a command
   wire [                  2:0] ops_in_flight;
   wire                         ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
@@ -308,6 +340,14 @@ module el_fcache #(
       .age_bucket1 (ftbl_age_bucket1),
       .age_bucket2 (ftbl_age_bucket2),
       .age_fp      (ftbl_age_fp),
+      .hold_valid  (hold_lookup_valid),
+      .hold_ready  (hold_lookup_ready),
+      .hold_key    (hold_lookup_key),
+      .hold_bucket1(hold_lookup_bucket1),
+      .hold_bucket2(hold_lookup_bucket2),
+      .hold_fp     (hold_lookup_fp),
+      .hold_dir    (hold_lookup_dir),
+      .hold_aux    (hold_lookup_aux),
       .fkey_valid  (fkey_valid),
       .fkey_ready  (fkey_ready),
       .fkey_pkt    (fkey_pkt),
@@ -392,6 +432,17 @@ module el_fcache #(
       .victim_data_ready (victim_data_ready),
       .probe_rvalid      (ftbl_probe_rvalid),
       .probe_hit         (ftbl_probe_hit),
+      .hold_ways         (hold_ways),
+      .hold_room         (hold_room),
+      .hold_retry        (hold_retry),
+      .hold_read_valid   (hold_read_valid),
+      .hold_read_set     (hold_read_set),
+      .hold_install_valid(hold_install_valid),
+      .hold_install_flow (hold_install_flow),
+      .hold_evict_valid  (hold_evict_valid),
+      .hold_stage_valid  (hold_stage_valid),
+      .hold_stage_victim (hold_stage_victim),
+      .hold_stage_word   (hold_stage_word),
       .ops_in_flight     (ops_in_flight),
       .cnt_inc           (cnt_inc),
       .idle              (pipe_idle)
@@ -485,6 +536,11 @@ module el_fcache #(
       .sweep_flow        (sweep_read_flow),
       .sweep_fp          (sweep_read_fp),
       .sweep_ctx         (sweep_read_ctx),
+      .evict_valid       (evict_read_valid),
+      .evict_victim      (evict_read_victim),
+      .hold_we           (hold_bank_we),
+      .hold_addr         (hold_bank_addr),
+      .hold_bit          (hold_bank_bit),
       .install_valid     (install_valid),
       .install_flow      (install_flow),
       .copy_busy         (copy_busy),
@@ -497,10 +553,11 @@ module el_fcache #(
   wire sweep_idle;
 
   el_fcache_sweep #(
-      .WAY_W (WAY_W),
-      .SET_W (SET_W),
-      .FP_W  (FP_W),
-      .FLOW_W(FLOW_W)
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .FLOW_W  (FLOW_W),
+      .VICTIM_W(VICTIM_W)
   ) u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -518,8 +575,64 @@ module el_fcache #(
       .read_ctx        (sweep_read_ctx),
       .timer_valid     (timer_valid),
       .timer_ready     (timer_ready),
+      .evict_valid     (evict_read_valid),
+      .evict_victim    (evict_read_victim),
       .timer_data      (timer_data),
+      .off_valid       (off_valid),
+      .off_victim      (off_victim),
+      .off_hold        (off_hold),
+      .off_word        (off_word),
       .idle            (sweep_idle)
+  );
+
+  // ==========================================================================
+  // Off-chip hold timers
+  // ==========================================================================
+  wire hold_idle;
+
+  el_fcache_hold #(
+      .VICTIMS (VICTIMS),
+      .VICTIM_W(VICTIM_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .SET_W   (SET_W),
+      .FP_W    (FP_W),
+      .KEY_W   (KEY_W),
+      .BUCKET_W(BUCKET_W),
+      .FLOW_W  (FLOW_W)
+  ) u_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_hold_timeout(cfg_hold_timeout),
+      .now             (now),
+      .quiesce         (quiesce),
+      .read_valid      (hold_read_valid),
+      .read_set        (hold_read_set),
+      .read_holds      (hold_ways),
+      .install_valid   (hold_install_valid),
+      .install_flow    (hold_install_flow),
+      .bank_we         (hold_bank_we),
+      .bank_addr       (hold_bank_addr),
+      .bank_bit        (hold_bank_bit),
+      .evict_valid     (hold_evict_valid),
+      .hold_room       (hold_room),
+      .retry           (hold_retry),
+      .stage_valid     (hold_stage_valid),
+      .stage_victim    (hold_stage_victim),
+      .stage_word      (hold_stage_word),
+      .off_valid       (off_valid),
+      .off_victim      (off_victim),
+      .off_hold        (off_hold),
+      .off_word        (off_word),
+      .lookup_valid    (hold_lookup_valid),
+      .lookup_ready    (hold_lookup_ready),
+      .lookup_key      (hold_lookup_key),
+      .lookup_bucket1  (hold_lookup_bucket1),
+      .lookup_bucket2  (hold_lookup_bucket2),
+      .lookup_fp       (hold_lookup_fp),
+      .lookup_dir      (hold_lookup_dir),
+      .lookup_aux      (hold_lookup_aux),
+      .idle            (hold_idle)
   );
 
   // ==========================================================================
@@ -604,7 +717,7 @@ module el_fcache #(
   assign ftbl_req_slot = send_word[FCF_SLOT_LSB+:SLOT_W];
   assign ftbl_req_ctx = send_ctx;
 
-  assign idle = pipe_idle && ctx_idle && sweep_idle && !reqq_valid && !send_valid &&
+  assign idle = pipe_idle && ctx_idle && sweep_idle && hold_idle && !reqq_valid && !send_valid &&
       !send_fetch && !rspq_valid && !fkey_valid && !rsm_valid;
 
 endmodule

@@ -95,6 +95,13 @@ module el_fcache_ctx #(
     output reg  [  FLOW_W-1:0] sweep_flow,
     output reg  [ FP_HI_W-1:0] sweep_fp,
     output wire [EL_CTX_W-1:0] sweep_ctx,
+    output reg                 evict_valid,
+    output reg  [VICTIM_W-1:0] evict_victim,
+
+    // segments held by each written bank word
+    output wire [            EL_FC_BANKS-1:0] hold_we,
+    output wire [EL_FC_BANKS*(FLOW_W-EL_FC_BANK_W)-1:0] hold_addr,
+    output wire [            EL_FC_BANKS-1:0] hold_bit,
 
     // handle filled with a flow
     output reg              install_valid,
@@ -535,6 +542,14 @@ module el_fcache_ctx #(
 
       assign bank_rdata[bank_index*EL_CTX_W+:EL_CTX_W] = ram_rdata;
 
+      // held segments of the written word, for the victim choice
+      assign hold_we[bank_index] = wb_pending[bank_index];
+      assign hold_addr[bank_index*BANK_ADDR_W+:BANK_ADDR_W] = wb_addr[bank_index];
+      assign hold_bit[bank_index] = ram_wdata[EL_CTX_FLAGS_LSB+EL_CTXF_VALID] &&
+          !ram_wdata[EL_CTX_FLAGS_LSB+EL_CTXF_CLOSING] &&
+          ((ram_wdata[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0) ||
+           (ram_wdata[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0));
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wb_pending[bank_index] <= 1'b0;
@@ -650,6 +665,7 @@ module el_fcache_ctx #(
       victim_lent_clear  <= 1'b0;
       fill_read          <= 1'b0;
       sweep_valid        <= 1'b0;
+      evict_valid        <= 1'b0;
       out_push           <= 1'b0;
       rsm_out_push       <= 1'b0;
     end else begin
@@ -662,6 +678,7 @@ module el_fcache_ctx #(
       victim_lent_clear  <= victim_read_int;
       fill_read          <= int_granted && int_source_read && !source_from_victim;
       sweep_valid        <= ib_valid && (ib_kind == EL_FCC_SWEEP);
+      evict_valid        <= ib_evict_data;
       out_push           <= direct_go || ib_deliver;
       rsm_out_push       <= ib_valid && ib_rsm;
     end
@@ -689,6 +706,7 @@ module el_fcache_ctx #(
     victim_lent_index <= head_copy ? head_victim : head_src[VICTIM_W-1:0];
     fill_read_index   <= head_src;
     sweep_flow        <= ib_flow;
+    evict_victim      <= ib_victim;
     sweep_fp          <= ib_fp;
     // an untracked delivery carries the cause of a FULL, or zero, as its flow
     if (direct_go) begin

@@ -81,7 +81,16 @@ module el_fcache_issue #(
     output wire              sweep_ready,
     input  wire [FLOW_W-1:0] sweep_flow,
 
-    // lookups: AGE_LOAD from the table, packets from el_fkey
+    // lookups: HOLD_TMO of off-chip timers, AGE_LOAD from the table,
+    // packets from el_fkey
+    input  wire                hold_valid,
+    output wire                hold_ready,
+    input  wire [   KEY_W-1:0] hold_key,
+    input  wire [BUCKET_W-1:0] hold_bucket1,
+    input  wire [BUCKET_W-1:0] hold_bucket2,
+    input  wire [    FP_W-1:0] hold_fp,
+    input  wire                hold_dir,
+    input  wire [EL_AUX_W-1:0] hold_aux,
     input  wire                age_valid,
     output wire                age_ready,
     input  wire [   KEY_W-1:0] age_key,
@@ -193,6 +202,7 @@ module el_fcache_issue #(
   wire want_probe = probe_valid;
   wire want_sweep = sweep_valid && ctx_room;
   wire lookup_ok = ctx_room && lookup_room && node_room;
+  wire want_hold = hold_valid && lookup_ok;
   wire want_age = age_valid && lookup_ok;
   wire want_fkey = lookup_valid && lookup_ok;
 
@@ -213,7 +223,9 @@ module el_fcache_issue #(
   wire pick_probe = enable && !above_probe && want_probe;
   wire above_sweep = above_probe || want_probe;
   wire pick_sweep = enable && !above_sweep && want_sweep;
-  wire above_age = above_sweep || want_sweep;
+  wire above_hold = above_sweep || want_sweep;
+  wire pick_hold = enable && !above_hold && want_hold;
+  wire above_age = above_hold || want_hold;
   wire pick_age = enable && !above_age && want_age;
   wire pick_fkey = enable && !above_age && !want_age && want_fkey;
 
@@ -244,6 +256,7 @@ module el_fcache_issue #(
   assign timer_ready = pick_timer;
   assign probe_ready = pick_probe;
   assign sweep_ready = pick_sweep;
+  assign hold_ready  = pick_hold;
   assign age_ready   = pick_age;
 
   always @(posedge clk or negedge rst_n) begin
@@ -289,6 +302,7 @@ module el_fcache_issue #(
   // pseudo-packet records
   reg [EL_PKT_W-1:0] timer_pkt;
   reg [EL_PKT_W-1:0] age_pkt;
+  reg [EL_PKT_W-1:0] hold_pkt;
   always @* begin
     timer_pkt = {EL_PKT_W{1'b0}};
     timer_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = timer_data[FCR_PTYPE_LSB+:EL_PTYPE_W];
@@ -296,6 +310,10 @@ module el_fcache_issue #(
     timer_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = timer_data[FCR_AUX_LSB+:EL_AUX_W];
     age_pkt = {EL_PKT_W{1'b0}};
     age_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_AGE_LOAD;
+    hold_pkt = {EL_PKT_W{1'b0}};
+    hold_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_HOLD_TMO;
+    hold_pkt[EL_PKT_DIR_LSB] = hold_dir;
+    hold_pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = hold_aux;
   end
 
   wire fkey_create = lookup_pkt[EL_PKT_FLAGS_LSB+EL_TCPF_SYN] || lookup_pkt[EL_PKT_UDP_LSB];
@@ -350,6 +368,14 @@ module el_fcache_issue #(
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_SWEEP;
       op_next[EL_FCP_SET_LSB+:SET_W] = sweep_flow[FLOW_W-1:WAY_W];
       op_next[FCP_WAY_LSB+:WAY_W] = sweep_flow[WAY_W-1:0];
+    end else if (pick_hold) begin
+      op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
+      op_next[EL_FCP_SET_LSB+:SET_W] = hold_fp[SET_W-1:0];
+      op_next[FCP_PKT_LSB+:EL_PKT_W] = hold_pkt;
+      op_next[FCP_KEY_LSB+:KEY_W] = hold_key;
+      op_next[FCP_B1_LSB+:BUCKET_W] = hold_bucket1;
+      op_next[FCP_B2_LSB+:BUCKET_W] = hold_bucket2;
+      op_next[FCP_FP_LSB+:FP_W] = hold_fp;
     end else if (pick_age) begin
       op_next[EL_FCP_KIND_LSB+:EL_FCO_W] = EL_FCO_LOOKUP;
       op_next[EL_FCP_SET_LSB+:SET_W] = age_fp[SET_W-1:0];
@@ -371,7 +397,7 @@ module el_fcache_issue #(
   end
 
   wire picked = pick_rsp || pick_replay || pick_retry || pick_rsm || pick_port || pick_timer ||
-      pick_probe || pick_sweep || pick_age || pick_fkey;
+      pick_probe || pick_sweep || pick_hold || pick_age || pick_fkey;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,7 @@ module el_fcache_sweep #(
     parameter integer SET_W   = EL_CACHE_SET_W,
     parameter integer FP_W    = EL_FP_W,
     parameter integer FLOW_W  = SET_W + WAY_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer FCR_W   = EL_FCR_W + (FLOW_W - EL_FLOW_W) + (FP_HI_W - EL_FC_FP_HI_W)
@@ -38,10 +39,20 @@ module el_fcache_sweep #(
     input wire [EL_CTX_W-1:0] read_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // context of an evicted way, read back by the context store
+    input wire                evict_valid,
+    input wire [VICTIM_W-1:0] evict_victim,
+
     // timer pseudo-packets
     output wire             timer_valid,
     input  wire             timer_ready,
     output wire [FCR_W-1:0] timer_data,
+
+    // hold timer of the evicted way
+    output wire                    off_valid,
+    output wire [      VICTIM_W-1:0] off_victim,
+    output wire                    off_hold,
+    output wire [    EL_FCE_W-1:0] off_word,
 
     output wire idle
 );
@@ -59,10 +70,6 @@ module el_fcache_sweep #(
   localparam integer FCR_PTYPE_LSB = EL_FCR_PTYPE_LSB + FLOW_SHIFT + FP_HI_SHIFT;
   localparam integer FCR_DIR_LSB = EL_FCR_DIR_LSB + FLOW_SHIFT + FP_HI_SHIFT;
   localparam integer FCR_AUX_LSB = EL_FCR_AUX_LSB + FLOW_SHIFT + FP_HI_SHIFT;
-
-  // ==========================================================================
-  // Watch word: hold timer of one entry
-  // ==========================================================================
 
   // ==========================================================================
   // Watch invalidation after reset
@@ -121,6 +128,8 @@ module el_fcache_sweep #(
   // ==========================================================================
   wire [EL_FCH_W-1:0] watch_rdata;
   reg                 eval_valid;
+  reg                 eval_evict;
+  reg  [VICTIM_W-1:0] eval_victim;
   reg  [  FLOW_W-1:0] eval_flow;
   reg  [ FP_HI_W-1:0] eval_fp;
   reg  [         7:0] eval_flags;
@@ -139,7 +148,7 @@ module el_fcache_sweep #(
       .DEPTH(FLOWS)
   ) u_watch (
       .clk  (clk),
-      .re   (read_valid),
+      .re   (read_valid || evict_valid),
       .raddr(read_flow),
       .rdata(watch_rdata),
       .we   (init_busy || watch_we),
@@ -150,13 +159,16 @@ module el_fcache_sweep #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_valid <= 1'b0;
+      eval_evict <= 1'b0;
     end else begin
-      eval_valid <= read_valid;
+      eval_valid <= read_valid || evict_valid;
+      eval_evict <= evict_valid;
     end
   end
 
   always @(posedge clk) begin
     eval_flow  <= read_flow;
+    eval_victim <= evict_victim;
     eval_fp    <= read_fp;
     eval_flags <= read_ctx[EL_CTX_FLAGS_LSB+:8];
     eval_held0 <= read_ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4];
@@ -170,6 +182,8 @@ module el_fcache_sweep #(
   // the ages are taken, so the RAM read and its row select are not in front
   // of the 32-bit subtracts.
   reg                check_valid;
+  reg                check_evict;
+  reg [  VICTIM_W-1:0] check_victim;
   reg [  FLOW_W-1:0] check_flow;
   reg [ FP_HI_W-1:0] check_fp;
   reg [         7:0] check_flags;
@@ -183,13 +197,16 @@ module el_fcache_sweep #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
+      check_evict <= 1'b0;
     end else begin
       check_valid <= eval_valid;
+      check_evict <= eval_evict;
     end
   end
 
   always @(posedge clk) begin
     check_flow  <= eval_flow;
+    check_victim <= eval_victim;
     check_fp    <= eval_fp;
     check_flags <= eval_flags;
     check_held0 <= eval_held0;
@@ -230,7 +247,7 @@ module el_fcache_sweep #(
   wire hold_due = flow_live && holding && watch_same && (hold_age >= hold_timeout_q);
 
   wire timer_in_ready;
-  wire emit = check_valid && (idle_due || hold_due) && timer_in_ready;
+  wire emit = check_valid && !check_evict && (idle_due || hold_due) && timer_in_ready;
 
   reg [FCR_W-1:0] timer_word;
   always @* begin
@@ -257,8 +274,28 @@ module el_fcache_sweep #(
       update_word[EL_FCH_LOW_LSB+:32] = hold_low;
       update_word[EL_FCH_SINCE_LSB+:32] = (watch_same && !(hold_due && emit && !idle_due)) ?
           watch_word[EL_FCH_SINCE_LSB+:32] : now_q;
+      update_word[EL_FCH_FIRED] = watch_same &&
+          (watch_word[EL_FCH_FIRED] || (hold_due && emit && !idle_due));
     end
   end
+
+  // Off-chip timer of an evicted way. It keeps the start of the watch word
+  // when that watches the same segment. A segment whose timeout was raised
+  // is due at once, because that pseudo-packet may have met the new flow.
+  reg [EL_FCE_W-1:0] off_timer;
+  always @* begin
+    off_timer = {EL_FCE_W{1'b0}};
+    off_timer[EL_FCE_DIR] = hold_dir;
+    off_timer[EL_FCE_LOW_LSB+:32] = hold_low;
+    off_timer[EL_FCE_COUNT_LSB+:4] = hold_count;
+    off_timer[EL_FCE_SINCE_LSB+:32] = !watch_same ? now_q :
+        (watch_word[EL_FCH_FIRED] ? now_q - hold_timeout_q : watch_word[EL_FCH_SINCE_LSB+:32]);
+  end
+
+  assign off_valid  = check_valid && check_evict;
+  assign off_victim = check_victim;
+  assign off_hold   = flow_live && holding;
+  assign off_word   = off_timer;
 
   // The write is registered so that the age compares do not drive the write
   // data of all the macro rows. It lands three cycles after the entry's read;
@@ -267,7 +304,7 @@ module el_fcache_sweep #(
     if (!rst_n) begin
       watch_we <= 1'b0;
     end else begin
-      watch_we <= check_valid;
+      watch_we <= check_valid && !check_evict;
     end
   end
 

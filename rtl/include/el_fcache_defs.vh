@@ -192,12 +192,35 @@ localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP0_MASK = 64'hF << (EL_CTX_DROPSEQ0_LSB 
 localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP1_MASK = 64'hF << (EL_CTX_DROPSEQ1_LSB / 8);
 localparam [EL_CTX_MASK_W-1:0] EL_FC_DROP_MASK = EL_FC_DROP0_MASK | EL_FC_DROP1_MASK;
 
-// Hold timer word: valid, direction, lowest held sequence, first seen
+// Hold timer word: valid, direction, lowest held sequence, first seen, and
+// a timeout already raised for this segment
 localparam integer EL_FCH_VALID = 0;
 localparam integer EL_FCH_DIR = 1;
 localparam integer EL_FCH_LOW_LSB = 2;
 localparam integer EL_FCH_SINCE_LSB = 34;
-localparam integer EL_FCH_W = 66;
+localparam integer EL_FCH_FIRED = 66;
+localparam integer EL_FCH_W = 67;
+
+// ============================================================================
+// Off-chip hold timers
+// ============================================================================
+localparam integer EL_FC_HOLDS = 2048;
+localparam integer EL_FC_HOLD_W = 11;
+localparam integer EL_FC_HOLD_COUNT_W = 12;
+
+// Timer word: direction, lowest held sequence, held count, start time
+localparam integer EL_FCE_DIR = 0;
+localparam integer EL_FCE_LOW_LSB = 1;
+localparam integer EL_FCE_COUNT_LSB = 33;
+localparam integer EL_FCE_SINCE_LSB = 37;
+localparam integer EL_FCE_W = 69;
+
+// Flow word: key, both buckets, fingerprint
+localparam integer EL_FCK_KEY_LSB = 0;
+localparam integer EL_FCK_B1_LSB = EL_FCK_KEY_LSB + EL_KEY_W;
+localparam integer EL_FCK_B2_LSB = EL_FCK_B1_LSB + EL_BUCKET_W;
+localparam integer EL_FCK_FP_LSB = EL_FCK_B2_LSB + EL_BUCKET_W;
+localparam integer EL_FCK_W = EL_FCK_FP_LSB + EL_FP_W;
 
 // Resident sweep wait before a step while SWEEP_RATE is 0 or at least 6,
 // which gives a step every 8 cycles and a pass in 16,384

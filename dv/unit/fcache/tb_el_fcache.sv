@@ -41,6 +41,10 @@ module tb_el_fcache;
   int refuse_percent;
   int sweep_rate;
   bit held_contexts;
+  // el_tcp stub ends a hold at its first matching timeout
+  bit hold_release;
+  bit hold_released[int];
+  int hold_accepts[int];
   // hold start and first hold timeout of each flow that holds a segment
   int hold_start_cycle[int];
   int hold_start_now[int];

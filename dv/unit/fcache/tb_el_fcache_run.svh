@@ -11,8 +11,12 @@
   task automatic timer_record(delivery_t item);
     int ptype;
     int flow;
+    int slot;
     ptype = field(item.record, EL_PKT_PTYPE_LSB, EL_PTYPE_W);
     flow  = flow_of_handle.exists(item.handle) ? flow_of_handle[item.handle] : -1;
+    // a timeout delivered after a fill names its flow by the slot only
+    slot  = int'(item.ctx[EL_CTX_SLOT_LSB+:EL_SLOT_W]);
+    if (hold_release && slot_flow.exists(slot)) flow = slot_flow[slot];
     if (ptype == int'(EL_PTYPE_HOLD_TMO)) begin
       hold_timers++;
       if (flow < 0 || flow % 2 != 1) fail("hold timeout for a flow without held segments");
@@ -25,6 +29,25 @@
     end else begin
       idle_timers++;
     end
+  endtask
+
+  // el_tcp ends a hold at a timeout of the segment it holds: the stub
+  // clears the held count, and later timeouts of that segment are stale
+  task automatic hold_end(delivery_t item);
+    int flow;
+    int slot;
+    slot = int'(item.ctx[EL_CTX_SLOT_LSB+:EL_SLOT_W]);
+    if (!slot_flow.exists(slot)) begin
+      fail("hold timeout with a context of no known slot");
+      return;
+    end
+    flow = slot_flow[slot];
+    if (!hold_start_cycle.exists(flow) || hold_released.exists(flow)) return;
+    if (item.ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] == 4'd0)
+      fail($sformatf("flow %0d: hold timeout delivered with a context holding nothing", flow));
+    hold_accepts[flow] = 1;
+    hold_released[flow] = 1'b1;
+    tcp_ctx_send(flow, item.handle, tcp_count[flow]);
   endtask
 
   // ==========================================================================
@@ -236,6 +259,83 @@
     end
     $display("hold timeouts: %0d flows, SWEEP_RATE %0d, latest %0d cycles after it fell due",
              hold_start_cycle.size(), cfg_sweep_rate, latest);
+  endtask
+
+  // ==========================================================================
+  // Hold timers of evicted flows
+  // ==========================================================================
+  // Holding flows are evicted by flows that hold nothing and do not return,
+  // or return once and are evicted again. Each must have its hold ended by
+  // exactly one timeout, within the bound of the resident timers, and most
+  // of those timeouts come through a lookup of the flow.
+  // off-chip hold timers of the unit (unit document, section 9.2)
+  localparam int OFFCHIP_TIMERS = 2048;
+  int hold_sets;
+  int hold_flows;
+  int evict_rounds;
+  int offchip_peak;
+
+  task automatic paced_wait();
+    while (packets_left() != 0 || lookup_queue.size() != 0) begin
+      @(negedge clk);
+      last_progress = cycle;
+    end
+  endtask
+
+  task automatic evict_stream(int first, int per_set);
+    for (int round = 0; round < per_set; round++)
+      for (int set_index = 0; set_index < hold_sets; set_index++) begin
+        int flow;
+        flow = first + 2 * (round * hold_sets + set_index);
+        flow_create(flow, set_index);
+        send_packet(flow, 1'b1);
+      end
+    paced_wait();
+  endtask
+
+  // holding flows whose context is in the table only, sampled
+  always @(posedge clk) begin
+    if (hold_release && rst_n && cycle % 32 == 0) begin
+      int off;
+      off = 0;
+      foreach (hold_start_cycle[flow])
+        if (!hold_released.exists(flow) && !(table_onchip.exists(flow) && table_onchip[flow]))
+          off++;
+      if (off > offchip_peak) offchip_peak <= off;
+    end
+  end
+
+  task automatic hold_evict_run();
+    int lookups;
+    for (int index = 0; index < hold_flows; index++) begin
+      flow_create(2 * index + 1, index % hold_sets);
+      send_packet(2 * index + 1, 1'b1);
+    end
+    paced_wait();
+    evict_stream(100000, evict_rounds);
+    if (test_name == "hold_evict_return") begin
+      // half the flows come back with the same segment held, then leave again
+      for (int index = 0; index < hold_flows; index += 2) send_packet(2 * index + 1, 1'b0);
+      paced_wait();
+      evict_stream(200000, evict_rounds);
+    end
+    hold_wait();
+    hold_check();
+    lookups = 0;
+    foreach (hold_start_cycle[flow]) begin
+      if (!hold_accepts.exists(flow))
+        fail($sformatf("flow %0d: hold never ended by a timeout", flow));
+      foreach (lookup_creates[flow][index]) if (!lookup_creates[flow][index]) lookups++;
+    end
+    if (hold_start_cycle.size() != hold_flows)
+      fail($sformatf("%0d of %0d flows held a segment", hold_start_cycle.size(), hold_flows));
+    $display("hold_evict: %0d flows, %0d lookups without create, at most %0d held off chip at once",
+             hold_flows, lookups, offchip_peak);
+    if (lookups < hold_flows / 2) fail($sformatf("only %0d lookups without create", lookups));
+    if (test_name == "hold_evict_full" && offchip_peak < OFFCHIP_TIMERS - 1 - EL_FC_VICTIMS)
+      fail($sformatf("the off-chip timers never filled, at most %0d", offchip_peak));
+    if (test_name == "hold_evict_rate0" && idle_timers != 0)
+      fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
   endtask
 
   // ==========================================================================
@@ -776,6 +876,30 @@
         // SWEEP_RATE 0 stops aging, so no idle timeout may come at all
         cfg_idle_timeout = (test_name == "hold_rate0") ? 32'd2000 : 32'd1000000;
       end
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_full": begin
+        // flows of 64 sets hold one segment each, eight new flows per set follow
+        held_contexts    = 1'b1;
+        hold_release     = 1'b1;
+        table_latency    = 60;
+        ack_latency      = 60;
+        disp_percent     = 0;
+        act_percent      = 0;
+        valid_percent    = 100;
+        hold_sets        = 64;
+        hold_flows       = 64;
+        evict_rounds     = 8;
+        cfg_hold_timeout = 32'd4000;
+        cfg_idle_timeout = 32'd1000000;
+        cfg_sweep_rate   = (test_name == "hold_evict_rate0") ? 16'd0 : 16'd256;
+        if (test_name == "hold_evict_full") begin
+          // more holding flows than timers: the full table keeps the rest on chip
+          hold_sets        = EL_FC_SETS;
+          hold_flows       = OFFCHIP_TIMERS + 300;
+          evict_rounds     = 5;
+          cfg_hold_timeout = 32'd30000;
+        end
+        flows_used = 0;
+      end
       "quiesce": begin
         setup_flows(16, 8);
         held_contexts    = 1'b1;
@@ -795,6 +919,10 @@
       flows_used = 1;
       random_traffic(1);
       flows_used = 8;
+    end else if (hold_release) begin
+      flow_create(0, 0);
+      flows_used = 1;
+      random_traffic(1);
     end else begin
       random_traffic(1);
     end
@@ -861,6 +989,8 @@
           fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
       end
       "quiesce": quiesce_run();
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_full":
+        hold_evict_run();
       "sweep": begin
         random_traffic(packets_total);
         wait_delivered();

@@ -274,13 +274,15 @@
       // flow valid, odd flows hold a segment in direction 0, last seen now
       tcp_ctx_mask = 64'h0F05_000F_0000_000F;
       tcp_ctx_data[EL_CTX_LOWSEQ0_LSB+:32] = 32'(flow * 1000 + 7);
-      tcp_ctx_data[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] = (flow % 2 == 1) ? 4'd1 : 4'd0;
+      tcp_ctx_data[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] =
+          (flow % 2 == 1 && !hold_released.exists(flow)) ? 4'd1 : 4'd0;
       tcp_ctx_data[EL_CTX_FLAGS_LSB+EL_CTXF_VALID] = 1'b1;
       tcp_ctx_data[EL_CTX_SEEN_LSB+:32] = now;
     end
     do @(negedge clk); while (!tcp_ctx_taken && !in_reset);
     tcp_ctx_valid = 1'b0;
-    if (held_contexts && flow % 2 == 1 && !in_reset && !hold_start_cycle.exists(flow)) begin
+    if (held_contexts && flow % 2 == 1 && !in_reset && !hold_start_cycle.exists(flow) &&
+        !hold_released.exists(flow)) begin
       hold_start_cycle[flow] = cycle;
       hold_start_now[flow]   = int'(now);
     end
@@ -561,8 +563,12 @@
       if (item.status == EL_LKS_HIT || item.status == EL_LKS_NEW) begin
         handle_pinned(handle);
         if (ptype != int'(EL_PTYPE_AGE_LOAD)) timer_record(item);
+        if (ptype == int'(EL_PTYPE_HOLD_TMO) && hold_release) hold_end(item);
         tcp_op_send(handle, EL_FCOP_UNPIN);
         handle_unpinned(handle, "pseudo");
+      end else if (ptype == int'(EL_PTYPE_HOLD_TMO) && hold_release) begin
+        // a lookup of an off-chip timer that met no flow, dropped by el_tcp
+        age_refused += (item.status == EL_LKS_ABSENT) ? 1 : 0;
       end else if (ptype != int'(EL_PTYPE_AGE_LOAD)) begin
         fail("timer record without a flow");
       end else if (item.status == EL_LKS_FULL && handle == EL_FTQ_FULL_ERROR) begin
