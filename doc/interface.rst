@@ -672,12 +672,17 @@ after its held segments are freed. A timeout and a frame of the same flow are
 applied in one order, and a timeout whose condition no longer holds when it
 is applied has no effect.
 
-Hold timeouts do not depend on SWEEP_RATE. For a flow that stays in the
-on-chip flow cache, the hold policy is applied no earlier than HOLD_TIMEOUT
-ticks after the segment became the lowest held one, and at most 32,768 clock
-cycles and one tick later unless egress backpressure holds the block. The
-hold timer of a flow that leaves the cache starts again when the flow
-returns.
+Hold timeouts do not depend on SWEEP_RATE or on whether the flow is kept in
+the on-chip flow cache. The hold policy is applied no earlier than
+HOLD_TIMEOUT ticks after the segment became the lowest held one, and at most
+32,768 clock cycles and one tick later unless egress backpressure holds the
+block. The hold timeout of a flow that is not on chip loads its context from
+the table like a lookup, and is counted in CACHE_HIT or CACHE_MISS. At most
+2,047 flows that hold segments are kept off chip at once. While that many
+are, a flow that holds segments stays in the cache, and the first frame of a
+new flow whose cache set has only such flows to replace waits until one of
+them no longer holds segments or an off-chip hold timeout falls due. Frames
+of other flows pass it.
 
 9. Scanning
 -----------

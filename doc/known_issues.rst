@@ -380,13 +380,18 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
-   * - Hold timer of an evicted flow
-     - The hold timers are kept for the flows in the on-chip flow cache. A
-       flow that leaves the cache while it holds segments starts its hold
-       timer again when it returns (specification, section 8.7), so a flow
-       evicted again and again can hold its segments far longer than
-       HOLD_TIMEOUT. No test measures how often a flow with held segments
-       is evicted.
+   * - Full off-chip hold timers
+     - While 2,047 flows with held segments are off chip, a cache set whose
+       ways all hold segments keeps its fill waiting, and a flow that gets
+       a new hole after each hold timeout can keep its way for as long as
+       it does so. With 32 such sets every miss entry waits and all new
+       flows stall until the holds end. ``hold_evict_full`` fills the
+       timers but measures no stall.
+   * - Off-chip hold timers at the top level
+     - The off-chip hold timers are tested in the el_fcache unit testbench
+       only, with a stub el_tcp. No top-level test, and no formal proof,
+       covers a HOLD_TMO that returns through a miss and a fill, or one for
+       a flow deleted, aged or reopened meanwhile.
    * - Drops behind a pending block
      - A frame that flow tracking drops for an overlap conflict (EVASION)
        or refuses to hold (HOLD_REFUSED) right behind a block frame whose

@@ -36,6 +36,7 @@ Block                  Function
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
                        delivery queue toward el_tcp
 ``el_fcache_sweep``    Resident sweep and timer pseudo-packets
+``el_fcache_hold``     Off-chip hold timers, their scan and lookups
 ``el_fcache``          Table request and response queues, wiring
 =====================  ===================================================
 
@@ -47,17 +48,26 @@ Kbit is an ``el_ram_sp`` or ``el_ram_1r1w``. The owner entries are flops
 Array                  Size                         Wrapper
 =====================  ===========================  ========================
 Tag set words          512 x 360 bits               ``el_ram_1r1w``
-Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
+Keys and buckets       4 x 512 x 343 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
 Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
 Fill data              32 x 512 bits                ``el_ram_1r1w``
 Victim keys and slots  24 x 322 bits                ``el_ram_1r1w``
 Victim data            24 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
-Hold timers            2,048 x 66 bits              ``el_ram_1r1w``
+Hold timers            2,048 x 67 bits              ``el_ram_1r1w``
+Off-chip timers        2,048 x 69 bits              ``el_ram_1r1w``
+Off-chip flow words    2,048 x 391 bits             ``el_ram_1r1w``
+Victim flow words      24 x 391 bits                ``el_ram_1r1w``
+Free off-chip timers   2,048 x 11 bits              ``el_fifo_sram``
 Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
 =====================  ===========================  ========================
+
+The off-chip timers add 0.98 Mbit of RAM to the unit, about as much as the
+context banks, and the buckets in the key RAMs another 94 Kbit. Two arrays
+of 2,048 flops go with them, the valid bit of each off-chip timer and the
+held-segments bit of each way (section 9.2).
 
 The sizes and widths are parameters of el_fcache and of every block that
 uses them, passed down by name. Their defaults come from ``el_defs.vh`` and
@@ -182,8 +192,9 @@ cycle after.
 6   Timers               Pseudo-packets from the resident sweep
 7   Probes               el_ftbl probe
 8   Sweep step           Next entry of the resident sweep
-9   AGE_LOAD             Lookup without insert
-10  el_fkey              Packet lookup
+9   Off-chip timer       HOLD_TMO lookup without insert (section 9.2)
+10  AGE_LOAD             Lookup without insert
+11  el_fkey              Packet lookup
 ==  ===================  ==================================================
 
 A lookup is issued only while the free miss entries outnumber the lookups
@@ -450,24 +461,76 @@ IDLE_TMO pseudo-packet is emitted when ``now`` minus the last-seen field
 reaches IDLE_TIMEOUT. Otherwise a HOLD_TMO pseudo-packet, with the
 direction, the lowest held sequence and the held count in its aux field, is
 emitted when the same lowest held segment has been seen for HOLD_TIMEOUT
-ticks, and the timer restarts. The pseudo-packet enters the pipeline with
-the fingerprint of the swept way and is dropped if the way now holds
-another flow, joins the wait list of a parked or replaying way, or is
-delivered with a pin.
+ticks, and the timer restarts with a mark that its timeout was raised. The
+pseudo-packet enters the pipeline with the fingerprint of the swept way and
+is dropped if the way now holds another flow, joins the wait list of a
+parked or replaying way, or is delivered with a pin.
 
 A hold timer starts at the first visit after its segment became the lowest
 held one, so a HOLD_TMO is never early. It is emitted at most two passes and
 one tick after it falls due, one pass for the start and one for the visit
 that finds it due, which is 32,768 cycles and one tick when every step
-issues at once. Only flows on chip are watched. The timer of a flow evicted
-with held segments starts again when the flow returns, and el_ftbl's aging
-sweep loads such a flow once it is idle (el_ftbl unit document, section 5).
+issues at once.
 
 The hold timer of an entry is read with its context, registered, compared,
 and written back from a register three cycles after its read, so that the
-age compares do not drive the write data of the 16 macro rows. No read can
-meet that write, because every step reads the next of the 2,048 entries,
-and ``el_fcache_chk`` asserts it.
+age compares do not drive the write data of the 16 macro rows. No sweep
+read can meet that write, because every step reads the next of the 2,048
+entries, and ``el_fcache_chk`` asserts it.
+
+A flow evicted while it holds segments keeps its timer off chip. Every
+install that replaces a valid way reserves an off-chip timer in L3, and
+the flow word of the victim (key, both buckets, fingerprint) is written
+into a victim flow-word RAM with its victim entry. The key RAM of each way
+keeps the buckets next to the key for this purpose. When the evict half of
+the install reads the victim's context, the sweep pipeline also reads the
+way's hold timer and checks the context as for a step. A context that is
+valid, not closing and holds segments in either direction gets an off-chip
+timer with the direction, lowest held sequence and count of the pseudo-
+packet. Its start is that of the hold timer when the hold timer watches the
+same segment, ``now`` minus HOLD_TIMEOUT when that timer's timeout was
+already raised (the pseudo-packet may have met the new flow), and ``now``
+otherwise, so it never starts later than the resident timer would have
+reached the same point. The timer is written one cycle later, from
+registers, at an index taken from a free list of the 2,048 timers. A
+victim that holds nothing returns its reservation.
+
+A scan reads one off-chip timer per cycle while any is valid and
+``quiesce`` is low. An entry that is due (``now`` minus its start at least
+HOLD_TIMEOUT) stops the scan, leaves the table, and has its flow word read
+into a lookup register, which issues a lookup with the HOLD_TMO record and
+no create at priority 9 (section 3.2). The scan resumes after it once the
+lookup is taken. The lookup hits the flow if it is on chip, and otherwise
+misses and fills from el_ftbl like any lookup, and the record is delivered
+to el_tcp as HOLD_TMO. A flow that is no longer in the table is answered
+ABSENT, and el_tcp drops the record without a counter or event, as it does
+any HOLD_TMO whose segment is no longer the lowest held one. A pass takes
+2,048 cycles plus 4 cycles and the issue wait of each due entry, so an
+off-chip timer is acted on within 32,768 cycles and one tick of falling due
+at the pace of section 9.1. A flow evicted again before its timeout gets a
+second timer. The first one to fall due applies the hold policy, and the
+others are ignored by el_tcp.
+
+The table is full when the reserved timers reach 2,047, one less than the
+table to cover the eviction in L3. While it is full, a way whose context
+holds segments is no candidate for eviction, like a pinned way, so its
+resident timer keeps running. A fill of its set that finds no other
+candidate is held (section 4.2) and other flows pass. It retries when a
+timer leaves the table or a reservation is returned, and, while the table
+is full, when a bank write clears a way's held-segments bit. The bit of
+each way is written by every bank write with the held state of the word
+written, and set by the install in L3 until its own bank write lands. A
+client writes the context only while it holds a pin, so the bit of an
+unpinned way is exact, and the checker asserts that no victim that holds
+segments finds the free list empty.
+
+No wait on the table can last. A held fill waits for a way that holds
+segments, whose resident timer applies the hold policy within the bound
+without a miss entry or a table entry, and a due off-chip timer leaves the
+table before its lookup waits for a miss entry. The lookup register waits
+only for a miss entry and a list node, which fills and replays return
+without a table entry. The flow-context ownership protocol is unchanged,
+because the off-chip timer issues an ordinary lookup.
 
 9.3 Quiesce
 ~~~~~~~~~~~
@@ -485,10 +548,13 @@ while ingress is closed, that is before READY and while CTRL.QUIESCE is set.
 ``cnt_inc[0]`` (CACHE_HIT) counts lookups that find their way,
 ``cnt_inc[1]`` (CACHE_MISS) all other lookups, and ``cnt_inc[2]``
 (CACHE_EVICT) installs that replace a valid way. ``idle`` is high when no
-operation, owner, victim entry, delete, command, table request, sweep step
-or timer record is pending. After reset the tag set words and the hold timers are written to
-invalid in 512 and 2,048 cycles, and no port is accepted until the tags are
-done.
+operation, owner, victim entry, delete, command, table request, sweep step,
+timer record or off-chip timer is pending (an off-chip timer is pending
+while ``quiesce`` is low). After reset the tag set words and the hold
+timers are written to invalid in 512 and 2,048 cycles, and no port is
+accepted until the tags are done. The off-chip timers are invalid at reset,
+and their free list is filled in 2,048 cycles, during which no way that
+holds segments is evicted.
 
 11. Deviations from the protocol specification
 ----------------------------------------------
@@ -540,52 +606,63 @@ writes accepted before the delivery read. Stub el_disp and el_act write
 their bytes and el_disp reads them back. The tests are listed in the
 following table and run with ``make test-fcache-<name>``.
 
-==================  ============================================================
-Test                Case
-==================  ============================================================
-``random``          3,000 flows over all sets, 20,000 packets, park, close,
-                    refusals, table errors, probes and AGE_LOAD
-``hit_under_miss``  Hits of flows of a set while a miss of that set waits
-``wait_list``       Bursts of one flow on a slow miss while other flows pass
-``victim``          Nine flows of one set with slow write acknowledges, so
-                    lookups take contexts back from the victim buffer
-``pinned``          Four pinned ways; the fifth flow's fill is held and other
-                    flows pass until the pins are released
-``park``            Park with records past the lookup (protocol rules 6, 7)
-``close``           Close, delete and SYN reopen
-``fill_lookup``     Fill in L3 with a lookup of its set in L1 and in L2, and
-                    lookups joining a replaying way (rules 8, 9, 10)
-``miss_entries``    All miss entries busy: lookups stall (rule 11, run with 32
-                    entries)
-``sweep``           Hold and idle timeouts of resident flows
-``hold_rate0``      Hold timeouts of eight flows with SWEEP_RATE 0, each no
-                    earlier than HOLD_TIMEOUT and at most two passes, one tick
-                    and 200 cycles later (section 9.2), and no idle timeout
-``hold_rate256``    The same with SWEEP_RATE 256
-``quiesce``         Sweep quiesced after hold timeouts: the unit stays idle
-                    for 20,000 cycles with no step, sweep read or timer
-                    record, then resumes at the entry where it stopped and
-                    emits the timeouts that fell due
-``refuse_list``     Four records of an unknown flow behind one lookup: an
-                    untracked record then a SYN, a table-full SYN then an
-                    untracked record and a SYN, and two table-full SYNs; each
-                    record's status and each lookup's create flag are checked
-``clean_evict``     Ten flows of one set, half never written: updated ways are
-                    written back and the others are not
-``error_outcome``   A table error for a SYN with an untracked record behind it,
-                    then a SYN of the same flow, a refusal with a SYN behind
-                    it, an error for the lookup repeated after a refusal, an
-                    error with a SYN behind it, and two errors in a row; each
-                    record's status and cause and each lookup's create flag
-                    are checked
-``line_rate``       One new flow every 8 cycles over 140-cycle table answers
-                    and acknowledges (section 12.1)
-``line_table``      Evicted known flows and then new flows, one per 8.06
-                    cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
-``reset``           Two resets in mid-traffic; on-chip updates are lost and the
-                    table keeps its slots, and a lookup waits at the port from
-                    the first cycle after reset
-==================  ============================================================
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``random``                3,000 flows over all sets, 20,000 packets, park, close,
+                          refusals, table errors, probes and AGE_LOAD
+``hit_under_miss``        Hits of flows of a set while a miss of that set waits
+``wait_list``             Bursts of one flow on a slow miss while other flows pass
+``victim``                Nine flows of one set with slow write acknowledges, so
+                          lookups take contexts back from the victim buffer
+``pinned``                Four pinned ways; the fifth flow's fill is held and other
+                          flows pass until the pins are released
+``park``                  Park with records past the lookup (protocol rules 6, 7)
+``close``                 Close, delete and SYN reopen
+``fill_lookup``           Fill in L3 with a lookup of its set in L1 and in L2, and
+                          lookups joining a replaying way (rules 8, 9, 10)
+``miss_entries``          All miss entries busy: lookups stall (rule 11, run with 32
+                          entries)
+``sweep``                 Hold and idle timeouts of resident flows
+``hold_rate0``            Hold timeouts of eight flows with SWEEP_RATE 0, each no
+                          earlier than HOLD_TIMEOUT and at most two passes, one tick
+                          and 200 cycles later (section 9.2), and no idle timeout
+``hold_rate256``          The same with SWEEP_RATE 256
+``hold_evict_rate0``      Flows of 64 sets hold a segment and are evicted by 512
+                          new flows that hold nothing, with SWEEP_RATE 0: each
+                          hold is ended by a timeout no earlier than HOLD_TIMEOUT
+                          and within the bound of ``hold_rate0``, and no idle
+                          timeout comes
+``hold_evict_rate256``    The same with SWEEP_RATE 256
+``hold_evict_return``     The same, and half the flows return with the same
+                          segment held and are evicted again
+``hold_evict_full``       2,348 holding flows over all sets: the off-chip timers
+                          fill (2,047 flows held off chip at once) and every hold
+                          is still ended within the bound
+``quiesce``               Sweep quiesced after hold timeouts: the unit stays idle
+                          for 20,000 cycles with no step, sweep read or timer
+                          record, then resumes at the entry where it stopped and
+                          emits the timeouts that fell due
+``refuse_list``           Four records of an unknown flow behind one lookup: an
+                          untracked record then a SYN, a table-full SYN then an
+                          untracked record and a SYN, and two table-full SYNs; each
+                          record's status and each lookup's create flag are checked
+``clean_evict``           Ten flows of one set, half never written: updated ways are
+                          written back and the others are not
+``error_outcome``         A table error for a SYN with an untracked record behind it,
+                          then a SYN of the same flow, a refusal with a SYN behind
+                          it, an error for the lookup repeated after a refusal, an
+                          error with a SYN behind it, and two errors in a row; each
+                          record's status and cause and each lookup's create flag
+                          are checked
+``line_rate``             One new flow every 8 cycles over 140-cycle table answers
+                          and acknowledges (section 12.1)
+``line_table``            Evicted known flows and then new flows, one per 8.06
+                          cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
+``reset``                 Two resets in mid-traffic; on-chip updates are lost and the
+                          table keeps its slots, and a lookup waits at the port from
+                          the first cycle after reset
+========================  ============================================================
 
 Each counterexample of the protocol models that names an el_fcache test has
 a target of that name. It runs the stimulus of the related test above and
