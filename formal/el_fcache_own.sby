@@ -29,10 +29,10 @@ deep: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -I . --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache.v el_fcache_own_formal.sv
-reach: read_slang -I . -G REACH=1 --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache.v el_fcache_own_formal.sv
-deep: read_slang -I . --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache.v el_fcache_own_formal.sv
-cover: read_slang -I . -G COVER=1 --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache.v el_fcache_own_formal.sv
+bmc: read_slang -I . --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache_hold.v el_fcache.v el_fcache_own_formal.sv
+reach: read_slang -I . -G REACH=1 --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache_hold.v el_fcache.v el_fcache_own_formal.sv
+deep: read_slang -I . --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache_hold.v el_fcache.v el_fcache_own_formal.sv
+cover: read_slang -I . -G COVER=1 --top el_fcache_own_formal el_fifo.v el_fifo_sram.v el_ram_sp.v el_ram_1r1w.v el_rr_arb.v el_fcache_issue.v el_fcache_own.v el_fcache_tags.v el_fcache_search.v el_fcache_keys.v el_fcache_records.v el_fcache_decide.v el_fcache_l2.v el_fcache_credit.v el_fcache_pipe.v el_fcache_ctx.v el_fcache_sweep.v el_fcache_hold.v el_fcache.v el_fcache_own_formal.sv
 prep -top el_fcache_own_formal
 # The context store is left out: its outputs toward the pipeline and el_tcp
 # are free in every cycle, so the check holds whatever it does. Outputs that
@@ -76,6 +76,7 @@ setundef -anyseq
 ../rtl/fcache/el_fcache_pipe.v
 ../rtl/fcache/el_fcache_ctx.v
 ../rtl/fcache/el_fcache_sweep.v
+../rtl/fcache/el_fcache_hold.v
 ../rtl/fcache/el_fcache.v
 ../rtl/include/el_defs.vh
 ../rtl/include/el_ftbl_defs.vh

@@ -162,6 +162,9 @@ module el_fcache_own_formal #(
       .KEY_W   (KEY_W),
       .BUCKET_W(BUCKET_W),
       .DELETES (DELETES),
+      .HOLDS   (2),
+      .HOLD_W  (1),
+      .HOLD_COUNT_W(3),
       .FLOW_W  (FLOW_W)
   ) u_dut (
       .clk             (clk),

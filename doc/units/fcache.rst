@@ -64,7 +64,7 @@ Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
 =====================  ===========================  ========================
 
-The off-chip timers add 0.98 Mbit of RAM to the unit, about as much as the
+The off-chip timers add 974 Kbit of RAM to the unit, about as much as the
 context banks, and the buckets in the key RAMs another 94 Kbit. Two arrays
 of 2,048 flops go with them, the valid bit of each off-chip timer and the
 held-segments bit of each way (section 9.2).

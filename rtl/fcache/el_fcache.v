@@ -26,6 +26,9 @@ module el_fcache #(
     parameter integer KEY_W    = EL_KEY_W,
     parameter integer BUCKET_W = EL_BUCKET_W,
     parameter integer DELETES  = EL_FC_DELETES,
+    parameter integer HOLDS    = EL_FC_HOLDS,
+    parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer HOLD_COUNT_W = EL_FC_HOLD_COUNT_W,
     parameter integer FLOW_W   = SET_W + WAY_W
 ) (
     input wire clk,
@@ -591,6 +594,9 @@ module el_fcache #(
   wire hold_idle;
 
   el_fcache_hold #(
+      .HOLDS       (HOLDS),
+      .HOLD_W      (HOLD_W),
+      .HOLD_COUNT_W(HOLD_COUNT_W),
       .VICTIMS (VICTIMS),
       .VICTIM_W(VICTIM_W),
       .WAYS    (WAYS),
