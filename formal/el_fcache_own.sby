@@ -50,6 +50,9 @@ cutpoint el_fcache_own_formal/u_dut.u_ctx.sweep_valid el_fcache_own_formal/u_dut
 cutpoint el_fcache_own_formal/u_dut.u_ctx.sweep_fp el_fcache_own_formal/u_dut.u_ctx.sweep_ctx
 cutpoint el_fcache_own_formal/u_dut.u_ctx.install_valid el_fcache_own_formal/u_dut.u_ctx.install_flow
 cutpoint el_fcache_own_formal/u_dut.u_ctx.copy_busy el_fcache_own_formal/u_dut.u_ctx.idle
+cutpoint el_fcache_own_formal/u_dut.u_ctx.evict_valid el_fcache_own_formal/u_dut.u_ctx.evict_victim
+cutpoint el_fcache_own_formal/u_dut.u_ctx.hold_we el_fcache_own_formal/u_dut.u_ctx.hold_addr
+cutpoint el_fcache_own_formal/u_dut.u_ctx.hold_bit
 opt_clean
 memory_map
 opt_clean
