@@ -8,28 +8,28 @@
 `include "el_rsm_defs.vh"
 
 module el_fcache #(
-    parameter integer MISSES   = EL_FC_MISSES,
-    parameter integer PARKS    = EL_FC_PARKS,
-    parameter integer OWNERS   = EL_FC_OWNERS,
-    parameter integer VICTIMS  = EL_FC_VICTIMS,
-    parameter integer NODES    = EL_FC_NODES,
-    parameter integer OWNER_W  = EL_FC_OWNER_W,
-    parameter integer MISS_W   = EL_FC_MISS_W,
-    parameter integer VICTIM_W = EL_FC_VICTIM_W,
-    parameter integer NODE_W   = EL_FC_NODE_W,
-    parameter integer COUNT_W  = EL_FC_COUNT_W,
-    parameter integer WAYS     = EL_FC_WAYS,
-    parameter integer WAY_W    = EL_FC_WAY_W,
-    parameter integer SET_W    = EL_CACHE_SET_W,
-    parameter integer FP_W     = EL_FP_W,
-    parameter integer SLOT_W   = EL_SLOT_W,
-    parameter integer KEY_W    = EL_KEY_W,
-    parameter integer BUCKET_W = EL_BUCKET_W,
-    parameter integer DELETES  = EL_FC_DELETES,
-    parameter integer HOLDS    = EL_FC_HOLDS,
-    parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer MISSES       = EL_FC_MISSES,
+    parameter integer PARKS        = EL_FC_PARKS,
+    parameter integer OWNERS       = EL_FC_OWNERS,
+    parameter integer VICTIMS      = EL_FC_VICTIMS,
+    parameter integer NODES        = EL_FC_NODES,
+    parameter integer OWNER_W      = EL_FC_OWNER_W,
+    parameter integer MISS_W       = EL_FC_MISS_W,
+    parameter integer VICTIM_W     = EL_FC_VICTIM_W,
+    parameter integer NODE_W       = EL_FC_NODE_W,
+    parameter integer COUNT_W      = EL_FC_COUNT_W,
+    parameter integer WAYS         = EL_FC_WAYS,
+    parameter integer WAY_W        = EL_FC_WAY_W,
+    parameter integer SET_W        = EL_CACHE_SET_W,
+    parameter integer FP_W         = EL_FP_W,
+    parameter integer SLOT_W       = EL_SLOT_W,
+    parameter integer KEY_W        = EL_KEY_W,
+    parameter integer BUCKET_W     = EL_BUCKET_W,
+    parameter integer DELETES      = EL_FC_DELETES,
+    parameter integer HOLDS        = EL_FC_HOLDS,
+    parameter integer HOLD_W       = EL_FC_HOLD_W,
     parameter integer HOLD_COUNT_W = EL_FC_HOLD_COUNT_W,
-    parameter integer FLOW_W   = SET_W + WAY_W
+    parameter integer FLOW_W       = SET_W + WAY_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -256,38 +256,38 @@ module el_fcache #(
   // off-chip hold timers
   localparam integer BANK_ADDR_W = FLOW_W - EL_FC_BANK_W;
   localparam integer HOLD_WORD_W = KEY_W + 2 * BUCKET_W + FP_W;
-  wire                              hold_lookup_valid;
-  wire                              hold_lookup_ready;
-  wire [                 KEY_W-1:0] hold_lookup_key;
-  wire [              BUCKET_W-1:0] hold_lookup_bucket1;
-  wire [              BUCKET_W-1:0] hold_lookup_bucket2;
-  wire [                  FP_W-1:0] hold_lookup_fp;
-  wire                              hold_lookup_dir;
-  wire [              EL_AUX_W-1:0] hold_lookup_aux;
-  wire [                  WAYS-1:0] hold_ways;
-  wire                              hold_room;
-  wire                              hold_retry;
-  wire                              hold_read_valid;
-  wire [                 SET_W-1:0] hold_read_set;
-  wire                              hold_install_valid;
-  wire [                FLOW_W-1:0] hold_install_flow;
-  wire                              hold_evict_valid;
-  wire                              hold_stage_valid;
-  wire [              VICTIM_W-1:0] hold_stage_victim;
-  wire [           HOLD_WORD_W-1:0] hold_stage_word;
-  wire [           EL_FC_BANKS-1:0] hold_bank_we;
+  wire                               hold_lookup_valid;
+  wire                               hold_lookup_ready;
+  wire [                  KEY_W-1:0] hold_lookup_key;
+  wire [               BUCKET_W-1:0] hold_lookup_bucket1;
+  wire [               BUCKET_W-1:0] hold_lookup_bucket2;
+  wire [                   FP_W-1:0] hold_lookup_fp;
+  wire                               hold_lookup_dir;
+  wire [               EL_AUX_W-1:0] hold_lookup_aux;
+  wire [                   WAYS-1:0] hold_ways;
+  wire                               hold_room;
+  wire                               hold_retry;
+  wire                               hold_read_valid;
+  wire [                  SET_W-1:0] hold_read_set;
+  wire                               hold_install_valid;
+  wire [                 FLOW_W-1:0] hold_install_flow;
+  wire                               hold_evict_valid;
+  wire                               hold_stage_valid;
+  wire [               VICTIM_W-1:0] hold_stage_victim;
+  wire [            HOLD_WORD_W-1:0] hold_stage_word;
+  wire [            EL_FC_BANKS-1:0] hold_bank_we;
   wire [EL_FC_BANKS*BANK_ADDR_W-1:0] hold_bank_addr;
-  wire [           EL_FC_BANKS-1:0] hold_bank_bit;
-  wire                              evict_read_valid;
-  wire [              VICTIM_W-1:0] evict_read_victim;
-  wire                              off_valid;
-  wire [              VICTIM_W-1:0] off_victim;
-  wire                              off_hold;
-  wire [              EL_FCE_W-1:0] off_word;
+  wire [            EL_FC_BANKS-1:0] hold_bank_bit;
+  wire                               evict_read_valid;
+  wire [               VICTIM_W-1:0] evict_read_victim;
+  wire                               off_valid;
+  wire [               VICTIM_W-1:0] off_victim;
+  wire                               off_hold;
+  wire [               EL_FCE_W-1:0] off_word;
 
   // every operation in L1 to L3 and the command register may push a command
-  wire [                  2:0] ops_in_flight;
-  wire                         ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  wire [                        2:0] ops_in_flight;
+  wire                               ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
 
   el_fcache_issue #(
       .OWNER_W (OWNER_W),
@@ -597,15 +597,15 @@ module el_fcache #(
       .HOLDS       (HOLDS),
       .HOLD_W      (HOLD_W),
       .HOLD_COUNT_W(HOLD_COUNT_W),
-      .VICTIMS (VICTIMS),
-      .VICTIM_W(VICTIM_W),
-      .WAYS    (WAYS),
-      .WAY_W   (WAY_W),
-      .SET_W   (SET_W),
-      .FP_W    (FP_W),
-      .KEY_W   (KEY_W),
-      .BUCKET_W(BUCKET_W),
-      .FLOW_W  (FLOW_W)
+      .VICTIMS     (VICTIMS),
+      .VICTIM_W    (VICTIM_W),
+      .WAYS        (WAYS),
+      .WAY_W       (WAY_W),
+      .SET_W       (SET_W),
+      .FP_W        (FP_W),
+      .KEY_W       (KEY_W),
+      .BUCKET_W    (BUCKET_W),
+      .FLOW_W      (FLOW_W)
   ) u_hold (
       .clk             (clk),
       .rst_n           (rst_n),

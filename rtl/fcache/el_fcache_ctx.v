@@ -99,9 +99,9 @@ module el_fcache_ctx #(
     output reg  [VICTIM_W-1:0] evict_victim,
 
     // segments held by each written bank word
-    output wire [            EL_FC_BANKS-1:0] hold_we,
+    output wire [                      EL_FC_BANKS-1:0] hold_we,
     output wire [EL_FC_BANKS*(FLOW_W-EL_FC_BANK_W)-1:0] hold_addr,
-    output wire [            EL_FC_BANKS-1:0] hold_bit,
+    output wire [                      EL_FC_BANKS-1:0] hold_bit,
 
     // handle filled with a flow
     output reg              install_valid,

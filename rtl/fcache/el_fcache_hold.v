@@ -142,7 +142,7 @@ module el_fcache_hold #(
   wire [HOLD_W-1:0] free_head;
   /* verilator lint_off UNUSEDSIGNAL */
   wire              free_in_ready;
-  wire [HOLD_W:0]   free_count;
+  wire [  HOLD_W:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo_sram #(
@@ -205,11 +205,11 @@ module el_fcache_hold #(
   // ==========================================================================
   // Timer and flow RAMs
   // ==========================================================================
-  reg  [HOLD_W-1:0] scan_cursor;
-  wire              scan_read;
+  reg  [  HOLD_W-1:0] scan_cursor;
+  wire                scan_read;
   wire [EL_FCE_W-1:0] timer_rdata;
-  wire              fetch_read;
-  reg  [HOLD_W-1:0] due_index;
+  wire                fetch_read;
+  reg  [  HOLD_W-1:0] due_index;
   wire [  WORD_W-1:0] word_rdata;
 
   el_ram_1r1w #(
@@ -244,18 +244,18 @@ module el_fcache_hold #(
   // One entry is read per cycle. A due entry stops the scan, leaves the table
   // and has its flow word read into the lookup register. The scan resumes
   // after it once the lookup is taken.
-  reg  [   HOLDS-1:0] entry_valid;
-  reg  [HOLD_COUNT_W-1:0] used_count;
-  reg                 fetch_valid;
-  reg                 s1_valid;
-  reg  [  HOLD_W-1:0] s1_index;
-  reg                 s2_valid;
-  reg  [  HOLD_W-1:0] s2_index;
-  reg  [EL_FCE_W-1:0] s2_word;
-  reg  [EL_FCE_W-1:0] due_word;
+  reg [       HOLDS-1:0] entry_valid;
+  reg [HOLD_COUNT_W-1:0] used_count;
+  reg                    fetch_valid;
+  reg                    s1_valid;
+  reg [      HOLD_W-1:0] s1_index;
+  reg                    s2_valid;
+  reg [      HOLD_W-1:0] s2_index;
+  reg [    EL_FCE_W-1:0] s2_word;
+  reg [    EL_FCE_W-1:0] due_word;
 
-  reg  [EL_TIME_W-1:0] now_q;
-  reg  [EL_TIME_W-1:0] timeout_q;
+  reg [   EL_TIME_W-1:0] now_q;
+  reg [   EL_TIME_W-1:0] timeout_q;
   always @(posedge clk) begin
     now_q     <= now;
     timeout_q <= cfg_hold_timeout;
@@ -263,7 +263,7 @@ module el_fcache_hold #(
 
   wire [31:0] hold_age = now_q - s2_word[EL_FCE_SINCE_LSB+:32];
   wire        due = s2_valid && (hold_age >= timeout_q);
-  reg load_valid;
+  reg         load_valid;
   assign scan_read = !init_busy && !quiesce && !lookup_valid && !fetch_valid && !load_valid &&
       (used_count != {HOLD_COUNT_W{1'b0}});
   assign fetch_read = fetch_valid;
@@ -306,8 +306,8 @@ module el_fcache_hold #(
   // Every eviction reserves an entry in L3. The sweep's record of a victim
   // that holds nothing returns it, one that holds keeps it as its entry.
   // The count is compared with one entry spare for the eviction in L3.
-  reg  [HOLD_COUNT_W-1:0] reserved;
-  wire                    release_one = off_valid && !free_pop;
+  reg [HOLD_COUNT_W-1:0] reserved;
+  wire release_one = off_valid && !free_pop;
   wire [HOLD_COUNT_W-1:0] reserved_next = reserved +
       {{(HOLD_COUNT_W - 1) {1'b0}}, evict_valid} -
       {{(HOLD_COUNT_W - 1) {1'b0}}, release_one} -

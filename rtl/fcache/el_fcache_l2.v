@@ -40,15 +40,15 @@ module el_fcache_l2 #(
     input wire clk,
 
     // operation in L2 and its set
-    input wire                  l2_valid,
-    input wire [     FCP_W-1:0] l2_op,
-    input wire [SET_WORD_W-1:0] tag_view,
-    input wire [WAYS*KEY_W-1:0] key_view,
+    input wire                       l2_valid,
+    input wire [          FCP_W-1:0] l2_op,
+    input wire [     SET_WORD_W-1:0] tag_view,
+    input wire [     WAYS*KEY_W-1:0] key_view,
     input wire [WAYS*2*BUCKET_W-1:0] bucket_view,
-    input wire [WAYS-1:0] hold_ways,
-    input wire hold_room,
-    input wire [      WAYS-1:0] way_key_equal,
-    input wire [      WAYS-1:0] way_fp_equal,
+    input wire [           WAYS-1:0] hold_ways,
+    input wire                       hold_room,
+    input wire [           WAYS-1:0] way_key_equal,
+    input wire [           WAYS-1:0] way_fp_equal,
 
     // owner, victim and node views
     input wire [OWNERS*EL_FCM_W-1:0] view_state,

@@ -80,16 +80,16 @@ module el_fcache_pipe #(
     output wire probe_hit,
 
     // off-chip hold timers: way bits read in L1, victims and installs in L3
-    input  wire [         WAYS-1:0] hold_ways,
-    input  wire                     hold_room,
-    input  wire                     hold_retry,
-    output wire                     hold_read_valid,
-    output wire [        SET_W-1:0] hold_read_set,
-    output wire                     hold_install_valid,
-    output wire [       FLOW_W-1:0] hold_install_flow,
-    output wire                     hold_evict_valid,
-    output wire                     hold_stage_valid,
-    output wire [     VICTIM_W-1:0] hold_stage_victim,
+    input  wire [       WAYS-1:0] hold_ways,
+    input  wire                   hold_room,
+    input  wire                   hold_retry,
+    output wire                   hold_read_valid,
+    output wire [      SET_W-1:0] hold_read_set,
+    output wire                   hold_install_valid,
+    output wire [     FLOW_W-1:0] hold_install_flow,
+    output wire                   hold_evict_valid,
+    output wire                   hold_stage_valid,
+    output wire [   VICTIM_W-1:0] hold_stage_victim,
     output wire [FP_W+MKEY_W-1:0] hold_stage_word,
 
     output wire [2:0] ops_in_flight,
@@ -171,68 +171,68 @@ module el_fcache_pipe #(
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  wire                  w_tag_we;
-  wire [SET_WORD_W-1:0] w_tag;
-  wire                  w_key_we;
-  wire [     WAY_W-1:0] w_key_way;
-  wire [     KEY_W-1:0] w_key;
-  wire                  w_own_we;
-  wire [   OWNER_W-1:0] w_own;
-  wire [  EL_FCM_W-1:0] w_own_state;
-  wire [      FP_W-1:0] w_own_fp;
-  wire [     WAY_W-1:0] w_own_way;
-  wire [    SLOT_W-1:0] w_own_slot;
-  wire [  EL_LKS_W-1:0] w_own_status;
-  wire                  w_own_new;
-  wire                  w_own_vv;
-  wire [  VICTIM_W-1:0] w_own_victim;
-  wire [    NODE_W-1:0] w_own_head;
-  wire [    NODE_W-1:0] w_own_tail;
-  wire [   COUNT_W-1:0] w_own_count;
-  wire                  w_own_due;
-  wire                  w_own_list;
-  wire                  w_mkey_we;
-  wire                  w_vic_we;
-  wire [  VICTIM_W-1:0] w_vic;
-  wire [           1:0] w_vic_state;
-  wire [      FP_W-1:0] w_vic_fp;
-  wire [    SLOT_W-1:0] w_vic_slot;
-  wire [     KEY_W-1:0] w_vic_key;
-  wire                  w_vic_lend;
-  wire                  w_push;
-  wire [    NODE_W-1:0] w_push_node;
-  wire                  w_push_create;
-  wire                  w_link;
-  wire [    NODE_W-1:0] w_link_node;
-  wire                  w_pop;
-  wire [    NODE_W-1:0] w_pop_node;
-  wire                  w_cmd;
-  wire [     FCQ_W-1:0] w_cmd_data;
-  wire                  w_cmd_pool;
-  wire                  w_req;
-  wire [  EL_FCG_W-1:0] w_req_source;
-  wire                  w_req_create;
-  wire [   FP_HI_W-1:0] w_req_fp_hi;
-  wire [    SLOT_W-1:0] w_req_slot;
-  wire [2*BUCKET_W-1:0] w_req_buckets;
-  wire [2*BUCKET_W-1:0] w_vic_buckets;
-  wire                  w_probe;
-  wire                  w_probe_hit;
-  wire [           2:0] w_cnt;
-  wire                  w_due_set;
-  wire                  w_due_victim;
-  wire                  w_del_inc;
-  wire                  w_del_dec;
+  wire                       w_tag_we;
+  wire [     SET_WORD_W-1:0] w_tag;
+  wire                       w_key_we;
+  wire [          WAY_W-1:0] w_key_way;
+  wire [          KEY_W-1:0] w_key;
+  wire                       w_own_we;
+  wire [        OWNER_W-1:0] w_own;
+  wire [       EL_FCM_W-1:0] w_own_state;
+  wire [           FP_W-1:0] w_own_fp;
+  wire [          WAY_W-1:0] w_own_way;
+  wire [         SLOT_W-1:0] w_own_slot;
+  wire [       EL_LKS_W-1:0] w_own_status;
+  wire                       w_own_new;
+  wire                       w_own_vv;
+  wire [       VICTIM_W-1:0] w_own_victim;
+  wire [         NODE_W-1:0] w_own_head;
+  wire [         NODE_W-1:0] w_own_tail;
+  wire [        COUNT_W-1:0] w_own_count;
+  wire                       w_own_due;
+  wire                       w_own_list;
+  wire                       w_mkey_we;
+  wire                       w_vic_we;
+  wire [       VICTIM_W-1:0] w_vic;
+  wire [                1:0] w_vic_state;
+  wire [           FP_W-1:0] w_vic_fp;
+  wire [         SLOT_W-1:0] w_vic_slot;
+  wire [          KEY_W-1:0] w_vic_key;
+  wire                       w_vic_lend;
+  wire                       w_push;
+  wire [         NODE_W-1:0] w_push_node;
+  wire                       w_push_create;
+  wire                       w_link;
+  wire [         NODE_W-1:0] w_link_node;
+  wire                       w_pop;
+  wire [         NODE_W-1:0] w_pop_node;
+  wire                       w_cmd;
+  wire [          FCQ_W-1:0] w_cmd_data;
+  wire                       w_cmd_pool;
+  wire                       w_req;
+  wire [       EL_FCG_W-1:0] w_req_source;
+  wire                       w_req_create;
+  wire [        FP_HI_W-1:0] w_req_fp_hi;
+  wire [         SLOT_W-1:0] w_req_slot;
+  wire [     2*BUCKET_W-1:0] w_req_buckets;
+  wire [     2*BUCKET_W-1:0] w_vic_buckets;
+  wire                       w_probe;
+  wire                       w_probe_hit;
+  wire [                2:0] w_cnt;
+  wire                       w_due_set;
+  wire                       w_due_victim;
+  wire                       w_del_inc;
+  wire                       w_del_dec;
 
 
   // ==========================================================================
   // Tag and key RAMs with their L2 views
   // ==========================================================================
-  wire [SET_WORD_W-1:0] tag_view;
-  wire [WAYS*KEY_W-1:0] key_view_flat;
+  wire [     SET_WORD_W-1:0] tag_view;
+  wire [     WAYS*KEY_W-1:0] key_view_flat;
   wire [WAYS*2*BUCKET_W-1:0] bucket_view_flat;
-  wire [      WAYS-1:0] way_key_equal;
-  wire [      WAYS-1:0] way_fp_equal;
+  wire [           WAYS-1:0] way_key_equal;
+  wire [           WAYS-1:0] way_fp_equal;
 
   el_fcache_tags #(
       .OWNER_W(OWNER_W),
@@ -667,14 +667,14 @@ module el_fcache_pipe #(
   // ==========================================================================
   // Off-chip hold timers
   // ==========================================================================
-  assign hold_read_valid    = l1_valid;
-  assign hold_read_set      = l1_set;
+  assign hold_read_valid = l1_valid;
+  assign hold_read_set = l1_set;
   assign hold_install_valid = l3_valid && w_key_we;
-  assign hold_install_flow  = {l3_set, w_key_way};
-  assign hold_evict_valid   = l3_valid && w_cnt[2];
-  assign hold_stage_valid   = l3_vkey_we;
-  assign hold_stage_victim  = w_vic;
-  assign hold_stage_word    = {w_vic_fp, w_vic_buckets, w_vic_key};
+  assign hold_install_flow = {l3_set, w_key_way};
+  assign hold_evict_valid = l3_valid && w_cnt[2];
+  assign hold_stage_valid = l3_vkey_we;
+  assign hold_stage_victim = w_vic;
+  assign hold_stage_word = {w_vic_fp, w_vic_buckets, w_vic_key};
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
       (vview_state == {(2 * VICTIMS) {1'b0}}) && (delete_view == {DELETE_W{1'b0}}) &&

@@ -49,10 +49,10 @@ module el_fcache_sweep #(
     output wire [FCR_W-1:0] timer_data,
 
     // hold timer of the evicted way
-    output wire                    off_valid,
-    output wire [      VICTIM_W-1:0] off_victim,
-    output wire                    off_hold,
-    output wire [    EL_FCE_W-1:0] off_word,
+    output wire                off_valid,
+    output wire [VICTIM_W-1:0] off_victim,
+    output wire                off_hold,
+    output wire [EL_FCE_W-1:0] off_word,
 
     output wire idle
 );
@@ -183,7 +183,7 @@ module el_fcache_sweep #(
   // of the 32-bit subtracts.
   reg                check_valid;
   reg                check_evict;
-  reg [  VICTIM_W-1:0] check_victim;
+  reg [VICTIM_W-1:0] check_victim;
   reg [  FLOW_W-1:0] check_flow;
   reg [ FP_HI_W-1:0] check_fp;
   reg [         7:0] check_flags;

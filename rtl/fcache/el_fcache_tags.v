@@ -26,16 +26,16 @@ module el_fcache_tags #(
     output wire init_busy,
 
     // reads in L1, views in L2
-    input  wire                  l1_valid,
-    input  wire [     SET_W-1:0] l1_set,
-    input  wire [     SET_W-1:0] l2_set,
-    input  wire [     KEY_W-1:0] l2_key,
-    input  wire [   FP_HI_W-1:0] l2_fp_hi,
-    output wire [SET_WORD_W-1:0] tag_view,
-    output wire [WAYS*KEY_W-1:0] key_view,
+    input  wire                       l1_valid,
+    input  wire [          SET_W-1:0] l1_set,
+    input  wire [          SET_W-1:0] l2_set,
+    input  wire [          KEY_W-1:0] l2_key,
+    input  wire [        FP_HI_W-1:0] l2_fp_hi,
+    output wire [     SET_WORD_W-1:0] tag_view,
+    output wire [     WAYS*KEY_W-1:0] key_view,
     output wire [WAYS*2*BUCKET_W-1:0] bucket_view,
-    output reg  [      WAYS-1:0] way_key_equal,
-    output reg  [      WAYS-1:0] way_fp_equal,
+    output reg  [           WAYS-1:0] way_key_equal,
+    output reg  [           WAYS-1:0] way_fp_equal,
 
     // writes in L3
     input wire                  l3_valid,
@@ -198,15 +198,15 @@ module el_fcache_tags #(
   always @* begin
     for (view_index = 0; view_index < WAYS; view_index = view_index + 1) begin
       if (l3_key_same && (w_key_way == view_index[WAY_W-1:0])) begin
-        key_way_view[view_index]  = w_key;
+        key_way_view[view_index] = w_key;
         bucket_way_view[view_index] = w_buckets;
         way_key_equal[view_index] = l3_key_equal;
       end else if (fwd_key_valid && (fwd_key_way == view_index[WAY_W-1:0])) begin
-        key_way_view[view_index]  = fwd_key;
+        key_way_view[view_index] = fwd_key;
         bucket_way_view[view_index] = fwd_buckets;
         way_key_equal[view_index] = fwd_key_equal;
       end else begin
-        key_way_view[view_index]  = key_rdata[view_index*WORD_W+:KEY_W];
+        key_way_view[view_index] = key_rdata[view_index*WORD_W+:KEY_W];
         bucket_way_view[view_index] = key_rdata[view_index*WORD_W+KEY_W+:2*BUCKET_W];
         way_key_equal[view_index] = key_rdata[view_index*WORD_W+:KEY_W] == l2_key;
       end
