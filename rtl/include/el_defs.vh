@@ -62,13 +62,15 @@ localparam [1:0]   EL_VERDICT_FREE = 2'd3;
 
 // Outcome that el_pbuf settles for a frame of flow tracking: retransmitted
 // bytes, or a drop whose counter waits for a block ahead of the frame
-localparam integer EL_RETX_W       = 3;
-localparam [2:0]   EL_RETX_NONE    = 3'd0;
-localparam [2:0]   EL_RETX_FULL    = 3'd1;
-localparam [2:0]   EL_RETX_PARTIAL = 3'd2;
-localparam [2:0]   EL_RETX_OOW     = 3'd3;
-localparam [2:0]   EL_RETX_COUNT   = 3'd4;
-localparam [2:0]   EL_RETX_DROP    = 3'd5;
+localparam integer EL_RETX_W        = 3;
+localparam [2:0]   EL_RETX_NONE     = 3'd0;
+localparam [2:0]   EL_RETX_FULL     = 3'd1;
+localparam [2:0]   EL_RETX_PARTIAL  = 3'd2;
+localparam [2:0]   EL_RETX_OOW      = 3'd3;
+localparam [2:0]   EL_RETX_COUNT    = 3'd4;
+localparam [2:0]   EL_RETX_DROP     = 3'd5;
+localparam [2:0]   EL_RETX_CONFLICT = 3'd6;
+localparam [2:0]   EL_RETX_REFUSED  = 3'd7;
 
 // ============================================================================
 // Flow identity

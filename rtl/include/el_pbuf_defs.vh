@@ -135,7 +135,8 @@ localparam integer EL_PBUF_RL_FLOW_LSB  = EL_PBUF_RL_PKT_LSB + EL_PKT_ID_W;
 localparam integer EL_PBUF_RL_UNPIN     = EL_PBUF_RL_FLOW_LSB + EL_FLOW_W;
 localparam integer EL_PBUF_RL_FWD       = EL_PBUF_RL_UNPIN + 1;
 localparam integer EL_PBUF_RL_BLOCKED   = EL_PBUF_RL_FWD + 1;
-localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BLOCKED + 1;
+localparam integer EL_PBUF_RL_BEHIND    = EL_PBUF_RL_BLOCKED + 1;
+localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_BEHIND + 1;
 localparam integer EL_PBUF_RL_FLAGS_W   = EL_PBUF_RL_W - EL_PKT_ID_W - EL_FLOW_W;
 
 // Retransmission entry by packet id, and drop bits by flow handle
@@ -143,7 +144,8 @@ localparam integer EL_PBUF_RX_RETX_LSB  = 0;
 localparam integer EL_PBUF_RX_DIR       = EL_PBUF_RX_RETX_LSB + EL_RETX_W;
 localparam integer EL_PBUF_RX_SCAN      = EL_PBUF_RX_DIR + 1;
 localparam integer EL_PBUF_RX_END       = EL_PBUF_RX_SCAN + 1;
-localparam integer EL_PBUF_RX_W         = EL_PBUF_RX_END + 1;
+localparam integer EL_PBUF_RX_EVASION   = EL_PBUF_RX_END + 1;
+localparam integer EL_PBUF_RX_W         = EL_PBUF_RX_EVASION + 1;
 localparam integer EL_PBUF_RD_W         = 2;
 localparam integer EL_PBUF_FILL_DEPTH   = 3;
 

@@ -48,8 +48,9 @@ localparam integer EL_RSM_INIT_BLOCKS_LOG2 = 7;
 localparam integer EL_RSM_FRAME_IDX_W  = 6;
 
 // Counter strobes (cnt_inc)
+// Bit 1 (HOLD_REFUSED) stays 0, because el_pbuf counts a refusal that the
+// HOLD_NAK record marks with EL_TCP_AUX_REFUSED.
 localparam integer EL_RSM_CNT_HELD     = 0;
-localparam integer EL_RSM_CNT_REFUSED  = 1;
 localparam integer EL_RSM_CNT_RELEASED = 2;
 
 // ============================================================================

@@ -76,6 +76,8 @@ localparam integer EL_TCP_AUX_FIN_CONFLICT = 36;
 // el_rsm to el_tcp: compare answer without CONFLICT whose list or held bytes
 // could not be read, so the frame is dropped
 localparam integer EL_TCP_AUX_FAILED = 36;
+// el_rsm to el_tcp: refusal that counts HOLD_REFUSED (HOLD_NAK)
+localparam integer EL_TCP_AUX_REFUSED = 39;
 
 // ============================================================================
 // Context view (el_tcp fields of the 64-byte context)
@@ -111,7 +113,9 @@ localparam integer EL_TCP_FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 *
 // Counter strobes (cnt_inc bits)
 // ============================================================================
 // Bits 0 (RETRANS) and 1 (OUT_OF_WINDOW) stay 0, because el_pbuf counts the
-// frames that flow tracking hands it with a code in pbuf_retx.
+// frames that flow tracking hands it with a code in pbuf_retx. EVASION is
+// pulsed only for a conflicting segment that el_rsm stored, which has no
+// packet-buffer entry until its release.
 localparam integer EL_TCP_CNT_UNTRACKED = 2;
 localparam integer EL_TCP_CNT_HOLD_TIMEOUT = 3;
 localparam integer EL_TCP_CNT_EVASION = 4;

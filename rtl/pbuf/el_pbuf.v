@@ -36,6 +36,7 @@ module el_pbuf (
     input  wire                    tcp_end,
     input  wire                    tcp_dir,
     input  wire [   EL_RETX_W-1:0] tcp_retx,
+    input  wire                    tcp_evasion,
 
     // el_act verdicts
     input  wire                    act_valid,
@@ -98,7 +99,7 @@ module el_pbuf (
     output wire [    EL_TUSER_W-1:0] m_axis_tuser,
 
     // counters and status
-    output wire [         3:0] cnt_inc,
+    output wire [         5:0] cnt_inc,
     output wire [EL_LEN_W-1:0] cnt_bytes,
     output wire                idle
 );
@@ -403,6 +404,8 @@ module el_pbuf (
   wire                    drop_blocked;
   wire                    drop_retrans;
   wire                    drop_window;
+  wire                    count_evasion;
+  wire                    drop_refused;
   wire                    dispatch_busy;
 
   el_pbuf_rel u_rel (
@@ -449,7 +452,7 @@ module el_pbuf (
       .rel          (rel),
       .tcp_fire     (tcp_valid && tcp_ready),
       .tcp_pkt      (tcp_pkt),
-      .tcp_entry    ({tcp_end, !tcp_vd_valid, tcp_dir, tcp_retx}),
+      .tcp_entry    ({tcp_evasion, tcp_end, !tcp_vd_valid, tcp_dir, tcp_retx}),
       .fill_valid   (fill_valid),
       .fill_flow    (fill_flow),
       .egress_valid (egress_job_valid),
@@ -464,6 +467,8 @@ module el_pbuf (
       .drop_blocked (drop_blocked),
       .drop_retrans (drop_retrans),
       .drop_window  (drop_window),
+      .count_evasion(count_evasion),
+      .drop_refused (drop_refused),
       .busy         (dispatch_busy)
   );
 
@@ -562,7 +567,7 @@ module el_pbuf (
   // ==========================================================================
   // Counters and idle
   // ==========================================================================
-  assign cnt_inc = {drop_window, drop_retrans, drop_blocked, tx_frame};
+  assign cnt_inc = {drop_refused, count_evasion, drop_window, drop_retrans, drop_blocked, tx_frame};
   assign cnt_bytes = tx_bytes;
   assign idle      = (pbuf_avail == EL_CELLS[EL_PBUF_COUNT_W-1:0]) &&
       (free_cells == EL_CELLS[EL_PBUF_COUNT_W-1:0]) && !prs_pack_busy && !prs_wr_busy &&

@@ -38,6 +38,8 @@ module el_pbuf_dispatch (
     output wire                    drop_blocked,
     output wire                    drop_retrans,
     output wire                    drop_window,
+    output wire                    count_evasion,
+    output wire                    drop_refused,
     output wire                    busy
 );
 
@@ -180,7 +182,8 @@ module el_pbuf_dispatch (
   // el_pbuf_rel turns them into DROP_BLOCKED when a block went ahead, and
   // only the others are dropped and counted here.
   wire disp_code_drop_s1 = disp_settle_s1 &&
-      ((disp_retx_s1 == EL_RETX_OOW) || (disp_retx_s1 == EL_RETX_DROP));
+      ((disp_retx_s1 == EL_RETX_OOW) || (disp_retx_s1 == EL_RETX_DROP) ||
+      (disp_retx_s1 == EL_RETX_CONFLICT) || (disp_retx_s1 == EL_RETX_REFUSED));
   wire disp_code_retrans_s1 = disp_settle_s1 &&
       ((disp_retx_s1 == EL_RETX_FULL) || (disp_retx_s1 == EL_RETX_COUNT) ||
       (disp_retx_s1 == EL_RETX_DROP));
@@ -291,6 +294,13 @@ module el_pbuf_dispatch (
   assign drop_retrans = disp_code_retrans_s1 ||
       (disp_retx_drop_s1 && (disp_retx_s1 == EL_RETX_PARTIAL));
   assign drop_window = disp_settle_s1 && (disp_retx_s1 == EL_RETX_OOW);
+  assign drop_refused = disp_settle_s1 && (disp_retx_s1 == EL_RETX_REFUSED);
+
+  // A conflict counts EVASION whatever its verdict, unless the frame is
+  // dropped behind a block. el_act drops such a frame itself when it knew the
+  // block, so the flow queue's blocked bit decides rather than the verdict.
+  assign count_evasion = disp_tracked_s1 && disp_entry_s1[EL_PBUF_RX_EVASION] &&
+      !disp_rel_s1[EL_PBUF_RL_BEHIND];
   assign busy          = !disp_init_done || (disp_fill_count != 0) || disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);
 

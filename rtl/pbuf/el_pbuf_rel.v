@@ -348,11 +348,13 @@ module el_pbuf_rel #(
   reg rel_is_head_s2;
   reg rel_fwd_s2;
   reg rel_dropb_s2;
+  reg rel_behind_s2;
   reg rel_succ_s2;
   reg [OP_W-1:0] rel_op_s3;
   reg rel_is_head_s3;
   reg rel_fwd_s3;
   reg rel_dropb_s3;
+  reg rel_behind_s3;
   reg rel_succ_s3;
   reg [PKT_ID_W-1:0] rel_pt_pkt_s3;
 
@@ -373,10 +375,12 @@ module el_pbuf_rel #(
       rel_is_head_s2 <= 1'b0;
       rel_fwd_s2     <= 1'b0;
       rel_dropb_s2   <= 1'b0;
+      rel_behind_s2  <= 1'b0;
       rel_succ_s2    <= 1'b0;
       rel_is_head_s3 <= 1'b0;
       rel_fwd_s3     <= 1'b0;
       rel_dropb_s3   <= 1'b0;
+      rel_behind_s3  <= 1'b0;
       rel_succ_s3    <= 1'b0;
       rel_pt_pkt_s3  <= {PKT_ID_W{1'b0}};
     end else begin
@@ -390,10 +394,12 @@ module el_pbuf_rel #(
       rel_is_head_s2 <= rel_empty_s1;
       rel_fwd_s2 <= rel_fwd_verdict_s1 && !rel_blocked_s1;
       rel_dropb_s2 <= rel_fwd_verdict_s1 && rel_blocked_s1;
+      rel_behind_s2 <= rel_blocked_s1;
       rel_succ_s2 <= rel_next_read_s1;
       rel_is_head_s3 <= rel_is_head_s2;
       rel_fwd_s3 <= rel_fwd_s2;
       rel_dropb_s3 <= rel_dropb_s2;
+      rel_behind_s3 <= rel_behind_s2;
       rel_succ_s3 <= rel_succ_s2;
       rel_pt_pkt_s3  <= ((rel_kind_s2 == EL_PBUF_OP_HEAD) && rel_succ_s2) ? rel_next_rdata :
           rel_op_s2[OP_PKT_LSB+:PKT_ID_W];
@@ -407,6 +413,7 @@ module el_pbuf_rel #(
   reg                 rel_is_head_s4;
   reg                 rel_fwd_s4;
   reg                 rel_dropb_s4;
+  reg                 rel_behind_s4;
   reg                 rel_succ_s4;
   reg  [PKT_ID_W-1:0] rel_pt_pkt_s4;
   wire [    PT_W-1:0] rel_pt_rdata;
@@ -420,6 +427,7 @@ module el_pbuf_rel #(
       rel_is_head_s4 <= 1'b0;
       rel_fwd_s4     <= 1'b0;
       rel_dropb_s4   <= 1'b0;
+      rel_behind_s4  <= 1'b0;
       rel_succ_s4    <= 1'b0;
       rel_pt_pkt_s4  <= {PKT_ID_W{1'b0}};
     end else begin
@@ -427,6 +435,7 @@ module el_pbuf_rel #(
       rel_is_head_s4 <= rel_is_head_s3;
       rel_fwd_s4     <= rel_fwd_s3;
       rel_dropb_s4   <= rel_dropb_s3;
+      rel_behind_s4  <= rel_behind_s3;
       rel_succ_s4    <= rel_succ_s3;
       rel_pt_pkt_s4  <= rel_pt_pkt_s3;
     end
@@ -464,7 +473,7 @@ module el_pbuf_rel #(
       EL_PBUF_OP_HEAD, rel_end_s4, rel_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pkt_s4
     };
     rel_out_s4 = 1'b0;
-    rel_out_rec_s4 = {1'b0, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
+    rel_out_rec_s4 = {2'b00, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
     if (rel_valid_s4) begin
       case (rel_kind_s4)
         EL_PBUF_OP_ENQ: begin
@@ -498,7 +507,7 @@ module el_pbuf_rel #(
         end
         default: begin
           rel_out_s4 = 1'b1;
-          rel_out_rec_s4 = {rel_dropb_s4, rel_fwd_s4, 1'b1, rel_flow_s4, rel_pkt_s4};
+          rel_out_rec_s4 = {rel_behind_s4, rel_dropb_s4, rel_fwd_s4, 1'b1, rel_flow_s4, rel_pkt_s4};
           if (rel_succ_s4) begin
             rel_pt_write_s4 = 1'b1;
             rel_pt_wdata_s4 = {

@@ -118,6 +118,7 @@ module el_rsm_ctl (
   reg [EL_AXI_ADDR_W-1:0] list_addr;
   wire cmd_compare;
   wire conflict;
+  wire refuse;
   wire stored;
   wire early;
   wire list_lost;
@@ -524,6 +525,7 @@ module el_rsm_ctl (
       .cmd_op           (cmd_op),
       .cmd_compare      (cmd_compare),
       .conflict         (conflict),
+      .refuse           (refuse),
       .stored           (stored),
       .early            (early),
       .list_lost        (list_lost),
@@ -641,6 +643,7 @@ module el_rsm_ctl (
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (state == EL_RSM_S_ANS);
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = (state == EL_RSM_S_ANS) || stored;
       fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = conflict && list_fin_conflict;
+      fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED] = (state == EL_RSM_S_NAK) && refuse;
       if ((state == EL_RSM_S_ANS) && failed) begin
         fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
       end

@@ -23,6 +23,7 @@ module el_rsm_seq (
     output reg  [     EL_RSOP_W-1:0] cmd_op,
     output reg                       cmd_compare,
     output reg                       conflict,
+    output reg                       refuse,
     output reg                       stored,
     output reg                       early,
     output reg                       list_lost,
@@ -74,7 +75,6 @@ module el_rsm_seq (
 );
 
   reg cmd_fresh;
-  reg refuse;
   reg list_error;
   reg [1:0] list_tries;
   reg [1:0] write_tries;
@@ -271,7 +271,6 @@ module el_rsm_seq (
         end
         EL_RSM_S_NAK: begin
           if (fc_ready) begin
-            cnt_inc[EL_RSM_CNT_REFUSED] <= refuse;
             // A record never written is written empty, so a later read finds
             // it valid. Without a stale slot it stays unwritten, and the flow
             // still holds nothing, so its next hold does not read it either.

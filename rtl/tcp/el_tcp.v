@@ -49,6 +49,7 @@ module el_tcp (
     output wire                    pbuf_end,
     output wire                    pbuf_dir,
     output wire [   EL_RETX_W-1:0] pbuf_retx,
+    output wire                    pbuf_evasion,
 
     // scan ranges
     output wire                disp_valid,
@@ -298,6 +299,7 @@ module el_tcp (
   reg dp_pb_vd_valid;
   reg [EL_VERDICT_W-1:0] dp_pb_verdict;
   reg [EL_RETX_W-1:0] dp_pb_retx;
+  reg dp_pb_evasion;
   reg dp_r0_valid;
   reg [31:0] dp_r0_start;
   reg [EL_LEN_W-1:0] dp_r0_end;
@@ -683,6 +685,7 @@ module el_tcp (
   wire                    class_pb_vd_valid;
   wire [EL_VERDICT_W-1:0] class_pb_verdict;
   wire [   EL_RETX_W-1:0] class_pb_retx;
+  wire                    class_pb_evasion;
   wire                    class_r0_valid;
   wire [            31:0] class_r0_start;
   wire [    EL_LEN_W-1:0] class_r0_end;
@@ -749,6 +752,7 @@ module el_tcp (
       .pb_vd_valid        (class_pb_vd_valid),
       .pb_verdict         (class_pb_verdict),
       .pb_retx            (class_pb_retx),
+      .pb_evasion         (class_pb_evasion),
       .r0_valid           (class_r0_valid),
       .r0_start           (class_r0_start),
       .r0_end             (class_r0_end),
@@ -838,6 +842,7 @@ module el_tcp (
       dp_pb_vd_valid   <= class_pb_vd_valid;
       dp_pb_verdict    <= class_pb_verdict;
       dp_pb_retx       <= class_pb_retx;
+      dp_pb_evasion    <= class_pb_evasion;
       dp_r0_valid      <= class_r0_valid;
       dp_r0_start      <= class_r0_start;
       dp_r0_end        <= class_r0_end;
@@ -1057,10 +1062,10 @@ module el_tcp (
       .empty          (out_empty)
   );
 
-  // Direction and retransmission of each packet-buffer record
+  // Direction, retransmission and conflict of each packet-buffer record
   // This queue is pushed and popped with the packet-buffer queue of el_tcp_out
   // and so holds the same records.
-  wire [EL_RETX_W:0] pbuf_side;
+  wire [EL_RETX_W+1:0] pbuf_side;
   /* verilator lint_off UNUSEDSIGNAL */
   wire               pbuf_side_valid;
   wire               pbuf_side_ready;
@@ -1068,22 +1073,23 @@ module el_tcp (
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo #(
-      .WIDTH(EL_RETX_W + 1),
+      .WIDTH(EL_RETX_W + 2),
       .DEPTH(EL_TCP_QUEUE)
   ) u_pbuf_side (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (dp_live && dp_pb_valid),
       .in_ready (pbuf_side_ready),
-      .in_data  ({dp_pkt[EL_PKT_DIR_LSB], dp_pb_retx}),
+      .in_data  ({dp_pb_evasion, dp_pkt[EL_PKT_DIR_LSB], dp_pb_retx}),
       .out_valid(pbuf_side_valid),
       .out_ready(pbuf_valid && pbuf_ready),
       .out_data (pbuf_side),
       .count    (pbuf_side_count)
   );
 
-  assign pbuf_dir  = pbuf_side[EL_RETX_W];
-  assign pbuf_retx = pbuf_side[EL_RETX_W-1:0];
+  assign pbuf_evasion = pbuf_side[EL_RETX_W+1];
+  assign pbuf_dir     = pbuf_side[EL_RETX_W];
+  assign pbuf_retx    = pbuf_side[EL_RETX_W-1:0];
 
   assign gen_inc_valid = dp_live && dp_gen_inc;
   assign gen_inc_gen   = dp_view[EL_TCPV_GEN_LSB+:EL_GEN_W];

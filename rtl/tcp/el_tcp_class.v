@@ -44,6 +44,7 @@ module el_tcp_class (
     output reg                    pb_vd_valid,
     output reg [EL_VERDICT_W-1:0] pb_verdict,
     output reg [   EL_RETX_W-1:0] pb_retx,
+    output reg                    pb_evasion,
     output reg                    r0_valid,
     output reg [            31:0] r0_start,
     output reg [    EL_LEN_W-1:0] r0_end,
@@ -101,6 +102,7 @@ module el_tcp_class (
   wire aux_void = aux[EL_TCP_AUX_VOID];
   wire aux_lost = aux[EL_TCP_AUX_LOST];
   wire aux_kept = aux[EL_TCP_AUX_KEPT];
+  wire aux_refused = aux[EL_TCP_AUX_REFUSED];
   // A conflict with a held FIN is dropped under either EVASION_FWD value
   wire conflict_drop = aux_conflict && (!cfg_evasion_fwd || aux[EL_TCP_AUX_FIN_CONFLICT]);
   // A compare that could not read the held bytes drops the frame as an error
@@ -204,10 +206,11 @@ module el_tcp_class (
   // Decision
   // ==========================================================================
   // A block verdict of a frame ahead can still be pending, so a frame dropped
-  // here as OUT_OF_WINDOW or RETRANS, and a retransmission that RETRANS
-  // counts, leaves with a forward verdict and its code in pb_retx. el_pbuf
-  // drops it or forwards it and counts it, or counts DROP_BLOCKED when the
-  // flow is blocked by then.
+  // here as OUT_OF_WINDOW, RETRANS, EVASION or HOLD_REFUSED, and a
+  // retransmission that RETRANS counts, leaves with a forward verdict and its
+  // code in pb_retx. el_pbuf drops it or forwards it and counts it, or counts
+  // DROP_BLOCKED when the flow is blocked by then. A conflict leaves with
+  // pb_evasion for the same reason.
   reg [EL_TCPV_DIR_W-1:0] dir_new;
   reg [EL_TCPV_DIR_W-1:0] other_new;
   reg [7:0] flag_new;
@@ -234,6 +237,7 @@ module el_tcp_class (
     pb_vd_valid     = 1'b0;
     pb_verdict      = EL_VERDICT_FWD;
     pb_retx         = EL_RETX_NONE;
+    pb_evasion      = 1'b0;
     r0_valid        = 1'b0;
     r0_start        = next_seq;
     r0_end          = rec_dend[EL_LEN_W-1:0];
@@ -377,6 +381,10 @@ module el_tcp_class (
         pb_vd_valid = 1'b1;
         pb_verdict  = EL_VERDICT_DROP;
         count_new   = (held_count == 4'd0) ? 4'd0 : held_count - 4'd1;
+        if (aux_refused) begin
+          pb_verdict = EL_VERDICT_FWD;
+          pb_retx    = EL_RETX_REFUSED;
+        end
         // The summary in aux misses holds still queued behind the refused
         // one. L is then kept at the refused segment, below every segment
         // still held, and the next release or compare answer corrects it.
@@ -389,7 +397,11 @@ module el_tcp_class (
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
           ev_dropped = conflict_drop;
-          cnt[EL_TCP_CNT_EVASION] = 1'b1;
+          pb_evasion = 1'b1;
+          if (!aux_refused) begin
+            pb_verdict = EL_VERDICT_FWD;
+            pb_retx    = EL_RETX_CONFLICT;
+          end
           // A future segment never leaves ahead of its gap, so a conflicting
           // one that el_rsm could not keep is dropped even under EVASION_FWD.
           set_dropseq = conflict_drop && !dropv;
@@ -495,11 +507,12 @@ module el_tcp_class (
           ev_type    = EL_EVT_EVASION;
           ev_offset  = seq;
           ev_dropped = conflict_drop;
-          cnt[EL_TCP_CNT_EVASION] = 1'b1;
+          pb_evasion = 1'b1;
         end
         if (conflict_drop || compare_failed) begin
           pb_vd_valid   = 1'b1;
-          pb_verdict    = EL_VERDICT_DROP;
+          pb_verdict    = conflict_drop ? EL_VERDICT_FWD : EL_VERDICT_DROP;
+          pb_retx       = conflict_drop ? EL_RETX_CONFLICT : EL_RETX_NONE;
           set_dropseq   = conflict_drop && !dropv;
           dropseq_value = next_seq;
           park_drain    = 1'b1;

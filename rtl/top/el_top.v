@@ -229,6 +229,7 @@ module el_top #(
   wire                                    tcp_pbuf_end;
   wire                                    tcp_pbuf_dir;
   wire [                   EL_RETX_W-1:0] tcp_pbuf_retx;
+  wire                                    tcp_pbuf_evasion;
   wire                                    tcp_disp_valid;
   wire                                    tcp_disp_ready;
   wire [                    EL_RNG_W-1:0] tcp_disp_rng;
@@ -373,7 +374,7 @@ module el_top #(
   // counters and idle
   wire [                             5:0] prs_cnt_inc;
   wire [                    EL_LEN_W-1:0] prs_cnt_bytes;
-  wire [                             3:0] pbuf_cnt_inc;
+  wire [                             5:0] pbuf_cnt_inc;
   wire [                    EL_LEN_W-1:0] pbuf_cnt_bytes;
   wire [                             2:0] fc_cnt_inc;
   wire [                             4:0] ftbl_cnt_inc;
@@ -705,6 +706,7 @@ module el_top #(
       .pbuf_end           (tcp_pbuf_end),
       .pbuf_dir           (tcp_pbuf_dir),
       .pbuf_retx          (tcp_pbuf_retx),
+      .pbuf_evasion       (tcp_pbuf_evasion),
       .disp_valid         (tcp_disp_valid),
       .disp_ready         (tcp_disp_ready),
       .disp_rng           (tcp_disp_rng),
@@ -850,6 +852,7 @@ module el_top #(
       .tcp_end       (tcp_pbuf_end),
       .tcp_dir       (tcp_pbuf_dir),
       .tcp_retx      (tcp_pbuf_retx),
+      .tcp_evasion   (tcp_pbuf_evasion),
       .act_valid     (act_pbuf_valid),
       .act_ready     (act_pbuf_ready),
       .act_pkt       (act_pbuf_pkt),
@@ -1238,9 +1241,9 @@ module el_top #(
   assign top_cnt_add[EL_CNT_OUT_OF_WINDOW*2+:2]   = top_cnt3(tcp_cnt_inc[1], pbuf_cnt_inc[3], 1'b0);
   assign top_cnt_add[EL_CNT_UNTRACKED*2+:2]       = {1'b0, tcp_cnt_inc[2]};
   assign top_cnt_add[EL_CNT_HELD*2+:2]            = {1'b0, rsm_cnt_inc[0]};
-  assign top_cnt_add[EL_CNT_HOLD_REFUSED*2+:2]    = {1'b0, rsm_cnt_inc[1]};
+  assign top_cnt_add[EL_CNT_HOLD_REFUSED*2+:2]    = top_cnt3(rsm_cnt_inc[1], pbuf_cnt_inc[5], 1'b0);
   assign top_cnt_add[EL_CNT_HOLD_TIMEOUT*2+:2]    = {1'b0, tcp_cnt_inc[3]};
-  assign top_cnt_add[EL_CNT_EVASION*2+:2]         = {1'b0, tcp_cnt_inc[4]};
+  assign top_cnt_add[EL_CNT_EVASION*2+:2]         = top_cnt3(tcp_cnt_inc[4], pbuf_cnt_inc[4], 1'b0);
   assign top_cnt_add[EL_CNT_MATCHES*2+:2]         = act_cnt_inc[1:0];
   assign top_cnt_add[EL_CNT_DROP_RULE*2+:2]       = {1'b0, act_cnt_inc[2]};
   assign top_cnt_add[EL_CNT_DROP_BLOCKED*2+:2]    = top_drop_blocked;

@@ -66,7 +66,9 @@ module tb_el_pbuf;
     bit vd_now;
     bit ends;
     bit late;
-    bit window_drop;
+    bit coded_drop;
+    logic [EL_RETX_W-1:0] drop_code;
+    bit evasion;
     logic [1:0] verdict;
     bit read_first;
     bit vd_sent;
@@ -135,6 +137,7 @@ module tb_el_pbuf;
   logic [  EL_VERDICT_W-1:0] tcp_verdict;
   logic                      tcp_end;
   logic [     EL_RETX_W-1:0] tcp_retx;
+  logic                      tcp_evasion;
   logic                      act_valid;
   logic                      act_ready;
   logic [   EL_PKT_ID_W-1:0] act_pkt;
@@ -170,7 +173,7 @@ module tb_el_pbuf;
   logic [EL_AXIS_KEEP_W-1:0] m_axis_tkeep;
   logic                      m_axis_tlast;
   logic [    EL_TUSER_W-1:0] m_axis_tuser;
-  logic [               3:0] cnt_inc;
+  logic [               5:0] cnt_inc;
   logic [      EL_LEN_W-1:0] cnt_bytes;
   logic                      idle;
 
@@ -199,6 +202,7 @@ module tb_el_pbuf;
       .tcp_end       (tcp_end),
       .tcp_dir       (1'b0),
       .tcp_retx      (tcp_retx),
+      .tcp_evasion   (tcp_evasion),
       .act_valid     (act_valid),
       .act_ready     (act_ready),
       .act_pkt       (act_pkt),
@@ -279,7 +283,12 @@ module tb_el_pbuf;
   int expected_drop_blocked;
   int expected_window;
   int counted_window;
-  int window_blocked;
+  int expected_refused;
+  int counted_refused;
+  int expected_evasion;
+  int counted_evasion;
+  int coded_blocked[2**EL_RETX_W];
+  int evasion_blocked;
   int counted_tx;
   int counted_drop_blocked;
   longint counted_tx_bytes;
@@ -356,8 +365,13 @@ module tb_el_pbuf;
       frame.verdict = (late_round % 5 == 0) ? EL_VERDICT_BLOCK : EL_VERDICT_FWD;
       frame.read_first = 1'b0;
       frame.ends    = (late_round % 5 == 3) && ((late_round / 5) % 2 == 0);
-      frame.window_drop = (late_round % 5 == 3) && ((late_round / 5) % 2 == 1);
-      if (frame.window_drop) frame.verdict = EL_VERDICT_DROP;
+      frame.coded_drop = (late_round % 5 == 3) && ((late_round / 5) % 2 == 1);
+      if (frame.coded_drop) begin
+        frame.verdict = EL_VERDICT_DROP;
+        draw_code(frame, (late_round / 10) % 3);
+      end
+      // the frame that waits for el_act is a conflict in every third round
+      frame.evasion = frame.evasion || ((late_round % 5 == 2) && ((late_round / 5) % 3 == 0));
       late_round++;
       tcp_queue.push_back(frame);
     end else if (mode != 1 && !frame.from_rsm && pick < 12) begin
@@ -376,11 +390,31 @@ module tb_el_pbuf;
           (($urandom_range(0, 99) < 80) ? EL_VERDICT_FWD : EL_VERDICT_DROP) : draw_verdict(1'b1);
       frame.read_first = !frame.vd_now && ($urandom_range(0, 99) < 40);
       frame.ends = ($urandom_range(0, 99) < ((mode == 2) ? 10 : 5));
-      // half the drops of el_tcp are out of window and settled here
-      frame.window_drop = frame.tracked && frame.vd_now && (frame.verdict == EL_VERDICT_DROP) &&
+      // half the drops of el_tcp carry a code and are settled here
+      frame.coded_drop = frame.tracked && frame.vd_now && (frame.verdict == EL_VERDICT_DROP) &&
           !frame.ends && ($urandom_range(0, 1) == 0);
+      if (frame.coded_drop) draw_code(frame, $urandom_range(0, 2));
+      // some frames that wait for el_act carry a conflict
+      frame.evasion = frame.evasion || (frame.tracked && !frame.vd_now &&
+          ($urandom_range(0, 99) < 15));
       tcp_queue.push_back(frame);
     end
+  endfunction
+
+  // Drop code of el_tcp: out of window, a dropped conflict, or a refused hold
+  // that is a conflict half the time
+  function automatic void draw_code(pb_frame frame, int kind);
+    case (kind)
+      0: frame.drop_code = EL_RETX_OOW;
+      1: begin
+        frame.drop_code = EL_RETX_CONFLICT;
+        frame.evasion   = 1'b1;
+      end
+      default: begin
+        frame.drop_code = EL_RETX_REFUSED;
+        frame.evasion   = ($urandom_range(0, 1) == 0);
+      end
+    endcase
   endfunction
 
   function automatic void frame_stored(pb_frame frame, int id);
@@ -532,6 +566,7 @@ module tb_el_pbuf;
     if (!rst_n) begin
       tcp_valid    <= 1'b0;
       tcp_retx     <= EL_RETX_NONE;
+      tcp_evasion  <= 1'b0;
       act_valid    <= 1'b0;
       prs_vd_valid <= 1'b0;
       rsm_vd_valid <= 1'b0;
@@ -582,7 +617,8 @@ module tb_el_pbuf;
               tcp_frame = null;
             end else if (tcp_frame.slot < 0) begin
               tcp_frame.tracked = 1'b0;
-              tcp_frame.window_drop = 1'b0;
+              tcp_frame.coded_drop = 1'b0;
+              tcp_frame.evasion = 1'b0;
             end
           end
         end
@@ -594,9 +630,11 @@ module tb_el_pbuf;
           tcp_flow     <= tcp_frame.tracked ? 11'(flow_ids[tcp_frame.slot]) : 11'($urandom);
           tcp_tracked  <= tcp_frame.tracked;
           tcp_vd_valid <= tcp_frame.vd_now;
-          tcp_verdict  <= tcp_frame.window_drop ? EL_VERDICT_FWD :
+          tcp_verdict  <= tcp_frame.coded_drop ? EL_VERDICT_FWD :
               tcp_frame.vd_now ? tcp_frame.verdict : 2'($urandom);
-          tcp_retx     <= tcp_frame.window_drop ? EL_RETX_OOW : EL_RETX_NONE;
+          tcp_retx     <= tcp_frame.coded_drop ? tcp_frame.drop_code : EL_RETX_NONE;
+          // an untracked frame's flag is never read
+          tcp_evasion  <= tcp_frame.tracked ? tcp_frame.evasion : 1'($urandom);
           tcp_end      <= tcp_frame.tracked && tcp_frame.ends;
         end
       end
@@ -788,12 +826,19 @@ module tb_el_pbuf;
         if (!frame.vd_sent)
           fail($sformatf(
                "frame %0d of flow %0d left before its verdict", frame.serial, fc_unpin_flow));
-        // an out-of-window drop of el_tcp counts DROP_BLOCKED behind a block
-        if (frame.window_drop && blocked[slot]) begin
+        // A coded drop of el_tcp counts DROP_BLOCKED behind a block and its
+        // code's counter otherwise. A conflict counts EVASION unless the
+        // frame is dropped behind a block, whatever its verdict.
+        if (frame.evasion && blocked[slot]) evasion_blocked++;
+        else if (frame.evasion) expected_evasion++;
+        if (frame.coded_drop && blocked[slot]) begin
           expected_drop_blocked++;
-          window_blocked++;
-        end else if (frame.window_drop) begin
+          coded_blocked[frame.drop_code]++;
+        end else if (frame.coded_drop && frame.drop_code == EL_RETX_OOW) begin
           expected_window++;
+        end else if (frame.coded_drop && frame.drop_code == EL_RETX_REFUSED) begin
+          expected_refused++;
+        end else if (frame.coded_drop) begin
         end else if (frame.verdict == EL_VERDICT_FWD && !blocked[slot]) begin
           fwd_order[slot].push_back(frame);
           expected_tx++;
@@ -906,6 +951,8 @@ module tb_el_pbuf;
       end
       if (cnt_inc[1]) counted_drop_blocked++;
       if (cnt_inc[3]) counted_window++;
+      if (cnt_inc[4]) counted_evasion++;
+      if (cnt_inc[5]) counted_refused++;
       // no frame is marked as a retransmission here
       if (cnt_inc[2]) fail("RETRANS counted without a retransmission");
       if (u_dut.link_write && u_dut.u_rsm_rd.rd_known &&
@@ -968,7 +1015,12 @@ module tb_el_pbuf;
     expected_drop_blocked = 0;
     expected_window       = 0;
     counted_window        = 0;
-    window_blocked        = 0;
+    expected_refused      = 0;
+    counted_refused       = 0;
+    expected_evasion      = 0;
+    counted_evasion       = 0;
+    evasion_blocked       = 0;
+    foreach (coded_blocked[code]) coded_blocked[code] = 0;
     counted_tx            = 0;
     counted_drop_blocked  = 0;
     counted_tx_bytes      = 0;
@@ -1050,8 +1102,17 @@ module tb_el_pbuf;
            "DROP_BLOCKED counted %0d, expected %0d", counted_drop_blocked, expected_drop_blocked));
     if (counted_window != expected_window)
       fail($sformatf("OUT_OF_WINDOW counted %0d, expected %0d", counted_window, expected_window));
-    if ((mode == 2 || mode == 4) && window_blocked == 0)
-      fail("no out-of-window drop of el_tcp behind a block");
+    if (counted_refused != expected_refused)
+      fail($sformatf("HOLD_REFUSED counted %0d, expected %0d", counted_refused, expected_refused));
+    if (counted_evasion != expected_evasion)
+      fail($sformatf("EVASION counted %0d, expected %0d", counted_evasion, expected_evasion));
+    if ((mode == 2 || mode == 4) && (coded_blocked[EL_RETX_OOW] == 0 ||
+        coded_blocked[EL_RETX_CONFLICT] == 0 || coded_blocked[EL_RETX_REFUSED] == 0))
+      fail($sformatf("coded drops of el_tcp behind a block: %0d out of window, %0d conflicts, %0d refused",
+                     coded_blocked[EL_RETX_OOW], coded_blocked[EL_RETX_CONFLICT],
+                     coded_blocked[EL_RETX_REFUSED]));
+    if ((mode == 2 || mode == 4) && evasion_blocked == 0)
+      fail("no conflict behind a block");
     if (unpins != tracked_count)
       fail($sformatf("%0d unpins for %0d tracked", unpins, tracked_count));
     for (int slot = 0; slot < FLOW_SLOTS; slot++) begin

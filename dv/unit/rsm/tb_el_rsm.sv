@@ -631,7 +631,8 @@ module tb_el_rsm;
 
   // Answer record: the command's record with a new type and the summary
   function automatic void expect_answer(int kind, bit [EL_PKT_W-1:0] pkt, int flow, int dir,
-                                        bit conflict, bit past_fin = 0, bit failed = 0);
+                                        bit conflict, bit past_fin = 0, bit failed = 0,
+                                        bit counts_refused = 0);
     /*verilator no_inline_task*/
     Expect e = new;
     e.kind = kind;
@@ -646,6 +647,11 @@ module tb_el_rsm;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FIN_CONFLICT] = past_fin;
     if (failed) e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
+    // el_pbuf counts HOLD_REFUSED for a refusal that carries the mark
+    if (counts_refused) begin
+      e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED] = 1'b1;
+      exp_counts[1]++;
+    end
     exp_out.push_back(e);
     answers[(kind == EXP_ANSWER) ? 2 + conflict : conflict]++;
   endfunction
@@ -708,8 +714,8 @@ module tb_el_rsm;
     if ((held[flow].size() == 8) || (s.len > 2016) || (differ && (!keep || split)) ||
         (all_held && !differ) || (in_use == pool_size()) || unkept) begin
       bit refused_conflict = differ && (s.len <= 2048);
-      expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict);
-      if (!refused_conflict || keep) exp_counts[1]++;
+      expect_answer(EXP_NAK, pkt, flow, dir, refused_conflict, 1'b0, 1'b0,
+                    !refused_conflict || keep);
       if (refused_conflict && keep && split) split_conflicts++;
       if (refused_conflict && (held[flow].size() == 8)) full_conflicts++;
       if (refused_conflict && (s.len > 2016)) long_conflicts++;
@@ -1075,7 +1081,11 @@ module tb_el_rsm;
     if (rst_n) begin
       if (fc_valid && fc_ready) check_fc(fc_pkt, int'(fc_flow));
       if (fc_op_valid && fc_op_ready) check_op(fc_op, int'(fc_op_flow));
-      for (int i = 0; i < 3; i++) if (cnt_inc[i]) got_counts[i]++;
+      for (int i = 0; i < 3; i++) if (cnt_inc[i] && (i != 1)) got_counts[i]++;
+      if (cnt_inc[1]) fail("HOLD_REFUSED pulsed by el_rsm");
+      if (fc_valid && fc_ready && (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) &&
+          fc_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED])
+        got_counts[1]++;
     end
   end
 

@@ -82,6 +82,7 @@ module tb_rsm_tcp;
   logic                     pbuf_end;
   logic                     pbuf_dir;
   logic [    EL_RETX_W-1:0] pbuf_retx;
+  logic                     pbuf_evasion;
   logic                     disp_valid;
   logic                     disp_ready = 1'b0;
   logic [     EL_RNG_W-1:0] disp_rng;
@@ -148,6 +149,7 @@ module tb_rsm_tcp;
       .pbuf_end           (pbuf_end),
       .pbuf_dir           (pbuf_dir),
       .pbuf_retx          (pbuf_retx),
+      .pbuf_evasion       (pbuf_evasion),
       .disp_valid         (disp_valid),
       .disp_ready         (disp_ready),
       .disp_rng           (disp_rng),
@@ -663,7 +665,9 @@ module tb_rsm_tcp;
         end
       end
     end
+    // a kept conflict counts at el_tcp, the others with their frame at el_pbuf
     if (rst_n && tcp_cnt_inc[4]) evasions++;
+    if (rst_n && pbuf_valid && pbuf_ready && pbuf_tracked && pbuf_evasion) evasions++;
     if (rst_n && tcp_cnt_inc[0]) retrans++;
   end
 
@@ -1009,7 +1013,14 @@ module tb_rsm_tcp;
   // Counters and main
   // ==========================================================================
   int rsm_counts[3];
-  always @(posedge clk) if (rst_n) for (int i = 0; i < 3; i++) if (rsm_cnt_inc[i]) rsm_counts[i]++;
+  // HOLD_REFUSED is counted from the refusals that carry the mark
+  always @(posedge clk) begin
+    if (rst_n) for (int i = 0; i < 3; i++) if (rsm_cnt_inc[i] && (i != 1)) rsm_counts[i]++;
+    if (rst_n && rsm_cnt_inc[1]) fail("HOLD_REFUSED pulsed by el_rsm");
+    if (rst_n && rf_valid && rf_ready && (rf_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK) &&
+        rf_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED])
+      rsm_counts[1]++;
+  end
 
   // FINs without payload that el_rsm re-injects
   int fins_released = 0;

@@ -85,6 +85,7 @@ module tb_el_tcp;
   logic                     pbuf_end;
   logic                     pbuf_dir;
   logic [    EL_RETX_W-1:0] pbuf_retx;
+  logic                     pbuf_evasion;
   logic                     disp_valid;
   logic                     disp_ready;
   logic [     EL_RNG_W-1:0] disp_rng;
@@ -534,7 +535,7 @@ module tb_el_tcp;
 
   function automatic void rsm_answer(int id, logic [EL_PTYPE_W-1:0] ptype, bit last, bit origin,
                                      bit conflict, int flow, bit dir, bit kept = 0,
-                                     bit fin_conflict = 0, bit failed = 0);
+                                     bit fin_conflict = 0, bit failed = 0, bit counts_refused = 0);
     entry_t e;
     logic [EL_AUX_W-1:0] aux;
     aux = '0;
@@ -548,6 +549,7 @@ module tb_el_tcp;
     if (failed) aux[EL_TCP_AUX_FAILED] = 1'b1;
     // KEPT shares its bit with ORIGIN
     if (kept) aux[EL_TCP_AUX_KEPT] = 1'b1;
+    if (counts_refused) aux[EL_TCP_AUX_REFUSED] = 1'b1;
     frames[id].ptype = ptype;
     frames[id].aux = aux;
     frames[id].state = 0;
@@ -582,7 +584,7 @@ module tb_el_tcp;
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir, 0, 1);
         end else if (!conflicts(id, flow, dir) &&
             (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir))) begin
-          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir);
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir, 0, 0, 0, 1);
         end else if (conflicts(id, flow, dir) && pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] &&
                      !stub_no_block && (held[flow][dir].size() < EL_HELD_MAX)) begin
           // kept under EVASION_FWD with no byte of its own; only all-held ones are sent
@@ -594,7 +596,9 @@ module tb_el_tcp;
           frames[id].state = 1;
           hold_insert(id, flow, dir, 1);
         end else if (conflicts(id, flow, dir)) begin
-          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir);
+          // a conflict that KEEP cannot keep counts HOLD_REFUSED
+          rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir, 0, 0, 0,
+                     pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP]);
         end else begin
           frames[id].state = 1;
           hold_insert(id, flow, dir);
@@ -825,8 +829,9 @@ module tb_el_tcp;
     end
   end
 
-  int counts_seen[7];
-  int counts_expected[7];
+  // cnt_inc bits, then HOLD_REFUSED as el_pbuf settles it
+  int counts_seen[8];
+  int counts_expected[8];
   int gen_live[2];
   int gen_expected[2];
 
@@ -861,7 +866,14 @@ module tb_el_tcp;
     if (pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FWD) begin
       if (pbuf_retx == EL_RETX_OOW) counts_seen[1]++;
       if (pbuf_retx inside {EL_RETX_FULL, EL_RETX_COUNT, EL_RETX_DROP}) counts_seen[0]++;
-      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP}) verdict = EL_VERDICT_DROP;
+      if (pbuf_retx == EL_RETX_REFUSED) counts_seen[7]++;
+      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP, EL_RETX_CONFLICT, EL_RETX_REFUSED})
+        verdict = EL_VERDICT_DROP;
+    end
+    if (pbuf_tracked && pbuf_evasion) counts_seen[4]++;
+    if (!pbuf_tracked && pbuf_evasion) begin
+      $display("ERROR: untracked packet %0d marked as a conflict", id);
+      errors++;
     end
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, pbuf_tracked, pbuf_vd_valid,
                   pbuf_vd_valid ? verdict : 2'd0);
@@ -1209,6 +1221,7 @@ module tb_el_tcp;
     end
 
     if (ptype == EL_PTYPE_HOLD_NAK) begin
+      if (rec[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED]) counts_expected[7]++;
       if (m[flow].count[dir] != 0) m[flow].count[dir] = m[flow].count[dir] - 1;
       // a summary that misses queued holds keeps the refused segment as lowest
       if (seq == s.low[dir] && aux_count == m[flow].count[dir]) m[flow].low[dir] = aux_low;
@@ -2287,7 +2300,7 @@ module tb_el_tcp;
     untracked_pbuf.delete();
     untracked_want.delete();
     pending_last.delete();
-    for (int c = 0; c < 7; c++) begin
+    for (int c = 0; c < 8; c++) begin
       counts_seen[c] = 0;
       counts_expected[c] = 0;
     end
@@ -2988,7 +3001,7 @@ module tb_el_tcp;
     untracked_pbuf.sort();
     untracked_want.sort();
     compare_lists("untracked", 0, untracked_pbuf, untracked_want);
-    for (int c = 0; c < 7; c++) begin
+    for (int c = 0; c < 8; c++) begin
       checks++;
       if (counts_seen[c] != counts_expected[c]) begin
         $display("ERROR: %s", $sformatf("counter %0d: got %0d want %0d", c, counts_seen[c], counts_expected[c]));
