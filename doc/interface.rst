@@ -866,6 +866,17 @@ not a frame and count only RESET_DISCARD. A zero UDP checksum over IPv6 is an
 error. Held frames freed by a new connection, a teardown, aging or
 POLICY.HOLD_DROP are counted by no drop counter.
 
+A frame dropped behind a block (section 7.2) counts DROP_BLOCKED and no
+other counter of this section, so it counts neither EVASION nor HOLD_REFUSED
+even when it conflicts with held bytes or its hold is refused. This holds
+whether or not the block verdict was known when flow tracking classified the
+frame. When the verdict was still on its way, the frame's EVASION event is
+written and the flow's evasion flag set all the same, because flow tracking
+finds the conflict before it can know the verdict. The event's dropped flag
+then tells whether the conflict itself would drop the frame. A conflicting
+frame that is not dropped behind a block counts EVASION once, whatever its
+verdict.
+
 12. Ordering where requests meet
 --------------------------------
 
@@ -883,8 +894,9 @@ cycle                                          tracking first; otherwise the tim
                                                and the segment is a retransmission of skipped
                                                bytes (dropped)
 SYN and held segments of the old connection    the held segments are freed first
-block verdict and later frames of the flow     the later frames are dropped (DROP_BLOCKED),
-                                               also those accepted before the verdict
+block verdict and later frames of the flow     the later frames are dropped and counted
+                                               DROP_BLOCKED alone (section 11), also those
+                                               accepted before the verdict
 block verdict and a SYN of a new connection    the SYN is dropped (DROP_BLOCKED) and starts
 behind it                                      the new connection, whose later frames are
                                                not blocked

@@ -51,8 +51,8 @@ flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1
 kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
 packet state       2048 x 17     flow, verdict, verdict known, tracked, head, flow end, 1R1W
-retransmissions    2048 x 6      retransmission or drop code, direction, scanned, flow end by
-                                 packet id, 1R1W
+retransmissions    2048 x 7      retransmission or drop code, direction, scanned, flow end,
+                                 conflict by packet id, 1R1W
 drop bits          2048 x 2      scanned frame dropped, per direction by flow handle, 1R1W
 ================== ============= ======================================================
 
@@ -219,27 +219,40 @@ all eight retransmissions were forwarded.
 3.3 Drops of flow tracking behind a block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-el_tcp decides some drops itself, before the block verdict of a frame ahead
-can be known. Such a frame must count DROP_BLOCKED when a block went ahead
-of it, and its own drop counter otherwise. el_tcp therefore enqueues it with
-a forward verdict and a code on ``tcp_retx``, and the release decides. Behind
-a block the head release drops the frame and counts DROP_BLOCKED as for any
-forward verdict. Otherwise the dispatch stage applies the code, as listed in
-the following table.
+el_tcp and el_rsm decide some drops before the block verdict of a frame
+ahead can be known. Such a frame must count DROP_BLOCKED when a block went
+ahead of it, and its own drop counter otherwise. el_tcp therefore enqueues
+it with a forward verdict and a code on ``tcp_retx``, and the release
+decides. Behind a block the head release drops the frame and counts
+DROP_BLOCKED as for any forward verdict. Otherwise the dispatch stage
+applies the code, as listed in the following table.
 
-=============  =====  ============================================  ========================
-Code           Value  Frame                                         Outcome
-=============  =====  ============================================  ========================
-EL_RETX_FULL   1      full retransmission, no drop mark in view     forwarded or dropped by
+================  =====  =========================================  ========================
+Code              Value  Frame                                      Outcome
+================  =====  =========================================  ========================
+EL_RETX_FULL      1      full retransmission, no drop mark in view  forwarded or dropped by
                                                                     the drop bit, RETRANS
-EL_RETX_OOW    3      out of window, RST beyond ``N + W``, stray    dropped, OUT_OF_WINDOW
-                      SYN-ACK with payload
-EL_RETX_COUNT  4      full retransmission before the drop mark      forwarded, RETRANS
-EL_RETX_DROP   5      retransmission of dropped bytes               dropped, RETRANS
-=============  =====  ============================================  ========================
+EL_RETX_OOW       3      out of window, RST beyond ``N + W``,       dropped, OUT_OF_WINDOW
+                         stray SYN-ACK with payload
+EL_RETX_COUNT     4      full retransmission before the drop mark   forwarded, RETRANS
+EL_RETX_DROP      5      retransmission of dropped bytes            dropped, RETRANS
+EL_RETX_CONFLICT  6      conflict with held bytes that is dropped   dropped, EVASION by
+                                                                    ``tcp_evasion``
+EL_RETX_REFUSED   7      hold refused by el_rsm                     dropped, HOLD_REFUSED
+================  =====  =========================================  ========================
 
-OUT_OF_WINDOW is bit 3 of ``cnt_inc`` and RETRANS bit 2, so el_tcp counts
-neither for tracked frames.
+``tcp_evasion`` marks every frame that conflicts with held bytes, whether it
+is dropped with EL_RETX_CONFLICT, refused with EL_RETX_REFUSED or scanned
+under EVASION_FWD and given its verdict by el_act. The dispatch stage counts
+EVASION for it unless the flow queue was blocked when the frame reached its
+head. That condition comes from the release record's BEHIND bit and not
+from the verdict, because el_act gives a drop verdict to a frame behind a
+block that it knew of. The bit is stored in the retransmission entry.
+
+RETRANS is bit 2 of ``cnt_inc``, OUT_OF_WINDOW bit 3, EVASION bit 4 and
+HOLD_REFUSED bit 5. el_tcp counts neither RETRANS nor OUT_OF_WINDOW for
+tracked frames, el_rsm never counts HOLD_REFUSED, and el_tcp counts EVASION
+only for a conflicting segment that el_rsm stores.
 
 4. Egress and drops
 -------------------
@@ -342,9 +355,12 @@ free and the unit idle at the end. A block verdict pauses new enqueues of
 its flow until the queue drains, so that the blocked outcome is exact. One
 tracked enqueue in 20 ends its flow (one in 10 in ``test-pbuf-block``).
 Half the drops that el_tcp enqueues with their verdict carry the
-out-of-window code instead, and the reference counts each as DROP_BLOCKED
-or OUT_OF_WINDOW by its flow's blocked bit at the unpin.
-``test-pbuf-block`` and ``test-pbuf-late`` fail unless such a drop meets a
+out-of-window, conflict or refusal code instead, and the reference counts
+each as DROP_BLOCKED or by its code, by its flow's blocked bit at the unpin.
+The conflict code and half the refusals also carry ``tcp_evasion``, as do
+15% of the frames that wait for el_act, and the reference counts EVASION for
+each of them whose flow was not blocked at the unpin. ``test-pbuf-block``
+and ``test-pbuf-late`` fail unless a drop of each code and a conflict meet a
 block. The bound checker keeps a copy of the
 link table and checks that the next cell remembered by each read port
 always equals it. The tests are listed in the following table.
@@ -370,8 +386,9 @@ test-pbuf-late         1,500 frames on one flow in rounds of five: a block, a
                        forward verdict from el_act, both held back from the
                        block verdict until the block frame has left the
                        queue, a frame that ends the flow in every other
-                       round and an out-of-window drop of el_tcp in the
-                       others, and one after it
+                       round and a coded drop of el_tcp in the others, and
+                       one after it. The frame with el_act's verdict is a
+                       conflict in every third round
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

@@ -58,7 +58,7 @@ Group                          Direction  Use
 ``axi_*``                      out/in     client 1 of ``el_axi_arb``
 ``evq_*``                      out        unused, ``evq_valid`` stays low
 ``cfg_*``, ``init_*``          in/out     base addresses, block count, stack build
-``cnt_inc[2:0]``               out        HELD, HOLD_REFUSED, RELEASED strobes
+``cnt_inc[2:0]``               out        HELD and RELEASED strobes, bit 1 (HOLD_REFUSED) low
 ``idle``                       out        no command, no DRAM transaction open
 =============================  =========  =====================================================
 
@@ -106,7 +106,12 @@ answered OKAY does the unit count HELD and free the frame's cells with
 keeps its cells: the unit sends the command's packet record back with ptype
 HOLD_NAK, and ``el_tcp`` enqueues the frame to ``el_pbuf``. The refusal's aux
 field holds the direction's current held count and lowest held sequence
-number, and CONFLICT (bit 37) when the refusal comes from a difference.
+number, CONFLICT (bit 37) when the refusal comes from a difference, and
+REFUSED (bit 39) when the table above counts HOLD_REFUSED. The unit does not
+count HOLD_REFUSED itself. el_tcp hands the mark to ``el_pbuf``, which counts
+HOLD_REFUSED when the frame is dropped and DROP_BLOCKED instead behind a
+block (el_pbuf, section 3.3), since a block verdict of a frame ahead can
+still be on its way when the hold is refused.
 
 A FIN without payload is held like any other segment and takes one of the
 eight entries. It is refused when its sequence number lies inside a held

@@ -68,8 +68,8 @@ fc_rsm_*             in    records from el_rsm, queued apart by el_fcache
                            (valid/ready, status HIT)
 fc_ctx_*             out   byte-masked context writes (valid/ready)
 fc_op_*              out   PARK, UNPARK, CLOSE, AGE, REOPEN, UNPIN (valid/ready)
-pbuf_*               out   finished frames (valid/ready), with ``pbuf_dir`` and
-                           ``pbuf_retx`` (section 3)
+pbuf_*               out   finished frames (valid/ready), with ``pbuf_dir``,
+                           ``pbuf_retx`` and ``pbuf_evasion`` (section 3)
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
 evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
@@ -82,8 +82,9 @@ cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
 gen_queued[1:0]      out   a range of the slot is queued in el_tcp_out
 cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW (both unused, section 3),
-                           UNTRACKED, HOLD_TIMEOUT, EVASION, DROP_BLOCKED,
-                           DROP_TABLE_FULL (pulses)
+                           UNTRACKED, HOLD_TIMEOUT, EVASION (stored conflicts
+                           only, section 5.4), DROP_BLOCKED, DROP_TABLE_FULL
+                           (pulses)
 idle                 out   no record in the pipeline, queues, park table or lane
 ==================== ===== ==================================================
 
@@ -137,17 +138,19 @@ carry ``pbuf_retx`` (EL_RETX_FULL or EL_RETX_PARTIAL) when their direction
 shows no drop mark (DROPV of el_tcp or el_act). A drop mark may then still
 be on its way with a drop record, and el_pbuf drops such a frame when a
 scanned frame of its direction was dropped ahead of it (el_pbuf, section
-3.2). ``pbuf_dir`` gives every frame's direction. The two fields travel in a
-queue of their own in el_tcp, pushed and popped with the packet-buffer
-queue.
+3.2). ``pbuf_dir`` gives every frame's direction. These fields and
+``pbuf_evasion`` travel in a queue of their own in el_tcp, pushed and popped
+with the packet-buffer queue.
 
 A block verdict of a frame ahead can also be on its way, and a frame behind
-it must count DROP_BLOCKED and no other drop counter. The rows of the table
-above that drop a tracked frame as OUT_OF_WINDOW or RETRANS, or count a
-forwarded one RETRANS, therefore give a forward verdict and a code in
-``pbuf_retx`` (EL_RETX_OOW, EL_RETX_DROP, EL_RETX_COUNT or EL_RETX_FULL),
-and el_pbuf applies it and counts (el_pbuf, section 3.3). el_tcp pulses
-neither counter on ``cnt_inc``.
+it must count DROP_BLOCKED and nothing else. The rows of the table above
+that drop a tracked frame as OUT_OF_WINDOW or RETRANS, or count a forwarded
+one RETRANS, therefore give a forward verdict and a code in ``pbuf_retx``
+(EL_RETX_OOW, EL_RETX_DROP, EL_RETX_COUNT or EL_RETX_FULL), and el_pbuf
+applies it and counts (el_pbuf, section 3.3). el_tcp pulses neither counter
+on ``cnt_inc``. Conflicts and refused holds are handed over in the same way
+with EL_RETX_CONFLICT, EL_RETX_REFUSED and ``pbuf_evasion`` (sections 5.2
+and 5.3).
 
 A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
 when the table lookup met a DRAM error and 0 for a refusal. The error is
@@ -375,7 +378,10 @@ With a conflict and no EVASION_FWD the frame is dropped, DROPSEQ is set to
 under EVASION_FWD when the answer also carries aux bit 36 (FIN_CONFLICT),
 which el_rsm sets when a payload byte of the frame lies at or beyond a held
 FIN, since no held byte could win there. A conflict always sets the EVASION
-flag, writes an EVASION event and counts EVASION. An answer with aux bit 36
+flag, writes an EVASION event and sets ``pbuf_evasion``, so that el_pbuf
+counts EVASION unless the frame is dropped behind a block. A conflict that
+is dropped is enqueued with a forward verdict and EL_RETX_CONFLICT, and one
+scanned under EVASION_FWD waits for its verdict from el_act. An answer with aux bit 36
 (FAILED) and without CONFLICT comes from a compare that could not read the
 held bytes or the list: the frame is dropped and the park ends, without an
 event, a count or DROPSEQ, so a retransmission of its bytes is tracked as
@@ -401,9 +407,15 @@ and the new frame ends with an empty range.
 el_rsm answers a hold that it cannot store (full list, empty pool, every byte
 already held) or whose
 bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
-and aux holds the current summary and the CONFLICT bit. el_tcp decrements the
-held count, and enqueues the frame with a drop verdict, also under
-EVASION_FWD, because a future segment never leaves ahead of its gap. Under
+and aux holds the current summary, the CONFLICT bit and REFUSED (bit 39) when
+the refusal counts HOLD_REFUSED. el_tcp decrements the held count and drops
+the frame, also under EVASION_FWD, because a future segment never leaves
+ahead of its gap. A refusal with REFUSED is enqueued with a forward verdict
+and EL_RETX_REFUSED, a conflict without it with a forward verdict and
+EL_RETX_CONFLICT, and every conflict with ``pbuf_evasion``, so that el_pbuf
+counts HOLD_REFUSED or EVASION, or DROP_BLOCKED alone behind a block. A
+refusal with neither bit comes from a DRAM error and is enqueued with a
+drop verdict and no counter. Under
 EVASION_FWD such a conflict comes only from a segment that el_rsm could not
 keep, because it found no free block, would have been the ninth held one
 or came in a frame above 2,016 bytes, or from payload over a held FIN
@@ -480,8 +492,10 @@ that took nothing: the held summary is taken from it as from a last record,
 the tail of a compared segment is emitted, and its pin is returned with
 UNPIN. Under EVASION_FWD every HOLD carries aux bit 38 (KEEP), and a
 HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
-stored: it sets EVASION, writes the EVASION event, counts EVASION and
-returns its pin, and changes nothing else.
+stored: it sets EVASION, writes the EVASION event, counts EVASION on
+``cnt_inc`` and returns its pin, and changes nothing else. The stored
+segment has no packet-buffer entry until its release, so this count cannot
+wait for the verdicts ahead of it (known issues).
 
 A REINJECT record with aux bit 37 (LOST) and without ORIGIN carries no frame
 either. el_rsm sends it in place of a held segment whose block read or write

@@ -829,9 +829,9 @@ module tb_el_tcp;
     end
   end
 
-  // cnt_inc bits, then HOLD_REFUSED as el_pbuf settles it
-  int counts_seen[8];
-  int counts_expected[8];
+  // cnt_inc bits, then HOLD_REFUSED and EVASION as el_pbuf settles them
+  int counts_seen[9];
+  int counts_expected[9];
   int gen_live[2];
   int gen_expected[2];
 
@@ -870,7 +870,7 @@ module tb_el_tcp;
       if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP, EL_RETX_CONFLICT, EL_RETX_REFUSED})
         verdict = EL_VERDICT_DROP;
     end
-    if (pbuf_tracked && pbuf_evasion) counts_seen[4]++;
+    if (pbuf_tracked && pbuf_evasion) counts_seen[8]++;
     if (!pbuf_tracked && pbuf_evasion) begin
       $display("ERROR: untracked packet %0d marked as a conflict", id);
       errors++;
@@ -1229,7 +1229,7 @@ module tb_el_tcp;
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
         want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
-        counts_expected[4]++;
+        counts_expected[8]++;
         // a future segment never leaves ahead of its gap
         want_pb(flow, id, 1, 1, 1);
         if (conflict_drop) mark_drop(flow, dir, seq);
@@ -1298,7 +1298,7 @@ module tb_el_tcp;
         m[flow].evasion = 1;
         evasion_seen[flow] = 1;
         want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
-        counts_expected[4]++;
+        counts_expected[8]++;
       end
       if (!conflict && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED]) begin
         // held bytes unreadable: dropped as an error, no drop mark
@@ -2300,7 +2300,7 @@ module tb_el_tcp;
     untracked_pbuf.delete();
     untracked_want.delete();
     pending_last.delete();
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < 9; c++) begin
       counts_seen[c] = 0;
       counts_expected[c] = 0;
     end
@@ -3001,7 +3001,7 @@ module tb_el_tcp;
     untracked_pbuf.sort();
     untracked_want.sort();
     compare_lists("untracked", 0, untracked_pbuf, untracked_want);
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < 9; c++) begin
       checks++;
       if (counts_seen[c] != counts_expected[c]) begin
         $display("ERROR: %s", $sformatf("counter %0d: got %0d want %0d", c, counts_seen[c], counts_expected[c]));
