@@ -404,7 +404,7 @@ module el_tcp_class (
           end
           // A future segment never leaves ahead of its gap, so a conflicting
           // one that el_rsm could not keep is dropped even under EVASION_FWD.
-          set_dropseq = conflict_drop && !dropv;
+          set_dropseq   = conflict_drop && !dropv;
           dropseq_value = seq;
         end
       end else if (is_void) begin
