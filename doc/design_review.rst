@@ -495,3 +495,13 @@ test that reproduces the input at the ports.
      - minor
      - Fixed. The extension-header walk runs only for IPv6 frames.
      - ``test-prs-v4-ext``
+   * - P17
+     - A TCP flow holds a segment and is evicted from the flow cache by a stream of new flows, and sends nothing more. Its hold timer was kept per cache entry only, so no hold timeout comes at SWEEP_RATE 0 or 256, and the held frame never leaves.
+     - major
+     - Fixed. An eviction of a way that holds segments writes an off-chip hold timer with the key, buckets, direction, lowest held sequence and start time, scanned once every 2,048 cycles; a due timer issues a HOLD_TMO lookup that fills the flow like any miss. While 2,047 timers are in use, a way that holds segments is not evicted (el_fcache unit document, section 9.2).
+     - ``test-fcache-hold_evict_rate0``, ``-hold_evict_rate256``, ``-hold_evict_return``, ``-hold_evict_full``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+   * - P18
+     - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
+     - minor
+     - Fixed. el_tcp hands a dropped conflict or a counted refusal to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION or HOLD_REFUSED at the release, or DROP_BLOCKED behind a block. A refusal that reaches el_pbuf after a later block frame, and a conflict stored under EVASION_FWD, are listed in the known issues.
+     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``test-rsm-full``, ``-random``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockevasion``, ``test-top-blockrefused``

@@ -553,8 +553,8 @@ top-holdevict-sweep              the same at SWEEP_RATE 256
 top-blockevasion                 a future segment, an overlap over it with other bytes
                                  and the gap fill right behind a pending block verdict,
                                  and again after it: every frame DROP_BLOCKED, no
-                                 EVASION count or record (specification sections 11
-                                 and 12)
+                                 EVASION count, and no EVASION record after the
+                                 verdict (specification sections 11 and 12)
 top-blockrefused                 the same with the future segment sent twice: every
                                  frame DROP_BLOCKED, no HOLD_REFUSED
 ================================ =========================================================
@@ -824,6 +824,8 @@ failed read of a generation image's header      RULE_STATUS.BUSY and DONE clear,
                                                 VALID unchanged
 future segment behind a block verdict that is   may count HELD, and RELEASED once its gap
 still pending                                   fills, before it is dropped (DROP_BLOCKED)
+conflicting frame behind a block verdict that   may write its EVASION record, counted
+is still pending                                neither EVASION nor HOLD_REFUSED (section 11)
 =============================================== ===============================================
 
 7. Continuous integration

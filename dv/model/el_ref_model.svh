@@ -77,6 +77,10 @@ class el_ref_model;
   // have held such a segment while the verdict was on its way and released it
   // later, so HELD and RELEASED may exceed the model's counts by up to this amount.
   longint       blocked_hold_slack;
+  // Frames dropped on a flow blocked in the same phase. Flow tracking may have
+  // found a conflict in them before the verdict reached it, and then writes
+  // their EVASION record all the same (interface specification, 11).
+  longint       blocked_event_slack;
   // Trace phase of the frame in process. A drop verdict is taken to be known to
   // flow tracking from the next phase on, because a test that sends a retransmission
   // behind a pending verdict waits for the verdicts before its next phase.
@@ -100,6 +104,7 @@ class el_ref_model;
     dropped             = 0;
     blocked_scan_slack  = 0;
     blocked_hold_slack  = 0;
+    blocked_event_slack = 0;
     phase               = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
@@ -401,6 +406,7 @@ class el_ref_model;
       if (flow.block_phase == phase && packet.payload_length != 0 &&
           distance(packet.payload_seq(), side.next) > 0)
         blocked_hold_slack++;
+      if (flow.block_phase == phase && packet.payload_length != 0) blocked_event_slack++;
       track_teardown(flow, packet);
       return;
     end

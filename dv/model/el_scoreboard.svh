@@ -109,13 +109,18 @@ class el_scoreboard;
   // A refusal made while four TABLE_FULL records wait writes none (section 8.3),
   // so the ring may hold fewer of them than the model, but every one must match
   // a refusal, and the first four refusals always find room.
+  // EVASION records beyond the model's are accepted up to the model's count
+  // of frames dropped behind a block of the same phase (section 11).
   function void check_events(el_event seen[$], longint error_spare = 0);
     string expected_signatures[$];
     string seen_signatures    [$];
     int    expected_errors    [string];
     int    seen_errors        [string];
     int    expected_refusals  [string];
+    int    expected_evasions  [string];
+    int    seen_evasions      [string];
     longint spare_used = 0;
+    longint evasion_spare = 0;
     longint refusals   = 0;
     longint written    = 0;
     `EL_COVER(ring_records(seen))
@@ -128,6 +133,8 @@ class el_scoreboard;
       expected_signatures.push_back(model.events[index].signature());
       if (model.events[index].kind == el_event::AXI_ERROR)
         expected_errors[model.events[index].signature()]++;
+      if (model.events[index].kind == el_event::EVASION)
+        expected_evasions[model.events[index].signature()]++;
     end
     foreach (seen[index]) begin
       if (seen[index].kind == el_event::TABLE_FULL) begin
@@ -147,8 +154,20 @@ class el_scoreboard;
           continue;
         end
       end
+      if (seen[index].kind == el_event::EVASION) begin
+        seen_evasions[seen[index].signature()]++;
+        if ((!expected_evasions.exists(seen[index].signature()) ||
+             seen_evasions[seen[index].signature()] > expected_evasions[seen[index].signature()]) &&
+            evasion_spare < model.blocked_event_slack) begin
+          evasion_spare++;
+          continue;
+        end
+      end
       seen_signatures.push_back(seen[index].signature());
     end
+    if (evasion_spare > 0)
+      el_report::note($sformatf("event ring holds %0d EVASION records of frames dropped behind a block (at most %0d accepted)",
+                                evasion_spare, model.blocked_event_slack));
     if (written < (refusals < 4 ? refusals : 4))
       el_report::error($sformatf("event ring holds %0d TABLE_FULL records for %0d refusals",
                                  written, refusals));
