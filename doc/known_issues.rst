@@ -428,8 +428,11 @@ failing.
        overflow. The scheduler checker bounds the progress of an engine as
        a whole, not of each context.
    * - Not built yet
-     - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, and a full-block
-       synthesis after the el_disp and el_dfa path fixes. The whole block,
+     - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
+       synthesis after the el_disp and el_dfa path fixes, and a unit
+       synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
+       off-chip hold timers, the key-only insert and the drop codes of
+       flow tracking, so the timing of those changes is not known. The whole block,
        about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
        unit by unit instead (Synthesis and timing, section 6.1).

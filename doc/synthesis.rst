@@ -272,7 +272,11 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 ``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
-The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4).
+The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
+``el_fcache``, ``el_ftbl``, ``el_tcp``, ``el_rsm`` and ``el_pbuf`` were taken
+before the off-chip hold timers of el_fcache (about 974 Kbit of further RAM),
+the key-only insert of el_ftbl and the drop codes of flow tracking, and
+those units were not synthesized again.
 The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at
 commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
 ``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow

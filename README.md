@@ -22,7 +22,7 @@ delta-DFA engines, and releases each flow's frames in order or drops them.
 | Ports | 128-bit AXI4-Stream ingress and egress with tuser {error, port}, 256-bit AXI4 master, APB4, one interrupt |
 | Parsing | Ethernet, two VLAN tags, IPv4 with options, IPv6 extension headers, TCP and UDP, pipelined IPv4 and TCP/UDP checksums |
 | Flows | canonical bidirectional key, keyed bucket hash and fingerprint, 2,048-entry 4-way cache, DRAM table of 64K to 16M flows |
-| TCP | modulo-2^32 tracking, retransmission and overlap handling, hold window, reassembly in 2 KiB DRAM blocks |
+| TCP | modulo-2^32 tracking, retransmission and overlap handling, hold window, hold timers for flows on and off chip (2,047 off chip), reassembly in 2 KiB DRAM blocks |
 | Scanning | 16 engines of four contexts, 512 KiB rule memory in 64 banks, delta-DFA images with char-state compression |
 | Actions | report, drop, block flow; four match reports per frame with an overflow flag |
 | Software | event ring with interrupt moderation, 32 64-bit counters, rule-image DMA with two generations |
@@ -97,6 +97,7 @@ requirements' figures.
 | Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | missed: evicted known flows 8.06 at seeds 36 and 1; new flows 8.06 at seed 36 and 8.17 at seed 1, where the test stops | `make test-fcache-line_table` |
 | One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | missed: 36,423 cycles for the 4,096 frames (8.89 a frame), s_axis tready low in 12,268 cycles | `make test-top-missrate` |
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
+| Hold timeout of a flow evicted from the flow cache by 3,000 new flows, SWEEP_RATE 0 and 256, HOLD_TIMEOUT 1,000 ticks of 64 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 78,499 and 78,286 cycles after the held frame's last beat, where it fell due after 64,000 | `make test-top-holdevict`, `make test-top-holdevict-sweep` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
 | A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 87.4 cycles mean without a seat; present lookups at 97.0% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
