@@ -91,6 +91,13 @@ test-fcache-line_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 
 TESTS += fcache-line_table
 
+# New flows that no client writes, evicted and found again with a zero context
+.PHONY: test-fcache-unwritten_new
+test-fcache-unwritten_new: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
+	$(FCACHE_FTBL_RUN) +verilator+seed+41 +test=unwritten_new
+
+TESTS += fcache-unwritten_new
+
 # New flows need 8 write beats per frame, so the write channel runs at 99%
 # and a backlog left by a bucket collision outlasts el_ftbl's 32 operations
 XFAIL += fcache-line_table

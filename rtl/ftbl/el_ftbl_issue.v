@@ -367,11 +367,13 @@ module el_ftbl_issue #(
     aw_desc[EL_FT_WD_SELECT_LSB] = aw_bucket != first_bucket(aw_op);
     case (aw_phase)
       EL_FT_INSERT_SLOT: begin
+        // Key half alone. el_fcache installs the new flow dirty, so its
+        // first write-back writes the context half.
         aw_block = 1'b0;
         aw_offset = slot_offset(aw_slot);
-        aw_len = 8'd3;
+        aw_len = 8'd1;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
-        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd3;
+        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       EL_FT_INSERT_SIG: begin
         aw_block = 1'b1;

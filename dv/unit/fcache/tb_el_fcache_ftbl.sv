@@ -355,8 +355,12 @@ module tb_el_fcache_ftbl;
   assign awready = rst_n;
   assign wready  = rst_n && write_queue.size() > 0;
 
+  // A slot that no flow has written holds the data of an earlier flow, which
+  // never reads as a zero context.
   function automatic logic [EL_AXI_DATA_W-1:0] memory_word(logic [EL_AXI_ADDR_W-1:0] addr);
-    return memory.exists(addr) ? memory[addr] : '0;
+    if (memory.exists(addr)) return memory[addr];
+    if (addr >= SLOT_BASE) return {8{32'h5A00_0000 | 32'(addr[EL_AXI_ADDR_W-1:5])}};
+    return '0;
   endfunction
 
   always @(posedge clk) begin
@@ -505,7 +509,11 @@ module tb_el_fcache_ftbl;
     int flow;
     int handle;
     int value;
+    bit write;
   } write_t;
+
+  // When clear the stub passes every packet without a context write
+  bit tcp_writes = 1'b1;
 
   write_t write_queue_tcp[$];
   int     delivered;
@@ -533,10 +541,11 @@ module tb_el_fcache_ftbl;
           if (int'(tcp_ctx[31:0]) != flow_count[flow])
             fail($sformatf("flow %0d: context counter %0d, %0d written", flow, tcp_ctx[31:0],
                            flow_count[flow]));
-          flow_count[flow]++;
+          if (tcp_writes) flow_count[flow]++;
           item.flow = flow;
           item.handle = int'(tcp_flow);
           item.value = flow_count[flow];
+          item.write = tcp_writes;
           write_queue_tcp.push_back(item);
         end
       end
@@ -551,15 +560,17 @@ module tb_el_fcache_ftbl;
       @(negedge clk);
       if (rst_n && write_queue_tcp.size() > 0) begin
         item = write_queue_tcp.pop_front();
-        tcp_ctx_valid = 1'b1;
-        tcp_ctx_flow = EL_FLOW_W'(item.handle);
-        tcp_ctx_mask = 64'h0000_0000_0000_000F;
-        tcp_ctx_data = '0;
-        tcp_ctx_data[31:0] = 32'(item.value);
-        @(posedge clk);
-        while (!tcp_ctx_ready) @(posedge clk);
-        @(negedge clk);
-        tcp_ctx_valid = 1'b0;
+        if (item.write) begin
+          tcp_ctx_valid = 1'b1;
+          tcp_ctx_flow = EL_FLOW_W'(item.handle);
+          tcp_ctx_mask = 64'h0000_0000_0000_000F;
+          tcp_ctx_data = '0;
+          tcp_ctx_data[31:0] = 32'(item.value);
+          @(posedge clk);
+          while (!tcp_ctx_ready) @(posedge clk);
+          @(negedge clk);
+          tcp_ctx_valid = 1'b0;
+        end
         pbuf_unpin_valid = 1'b1;
         pbuf_unpin_flow = EL_FLOW_W'(item.handle);
         @(posedge clk);
@@ -675,13 +686,33 @@ module tb_el_fcache_ftbl;
     while (!init_done) @(negedge clk);
     for (int flow = 0; flow < 4 * PHASE_FLOWS; flow++) flow_create(flow);
 
-    send_flows(0, 3 * PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b1);
-    wait_quiet();
-    if (delivered_new != 3 * PHASE_FLOWS)
-      fail($sformatf("%0d of %0d warm-up flows inserted", delivered_new, 3 * PHASE_FLOWS));
+    if (test_name == "unwritten_new") begin
+      // New flows that no client writes are evicted and looked up again. The
+      // table holds only their keys, so each must come back with the zero
+      // context of its NEW answer, through its first write-back.
+      tcp_writes = 1'b0;
+      send_flows(0, PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b1);
+      wait_quiet();
+      tcp_writes = 1'b1;
+      send_flows(PHASE_FLOWS, 2 * PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b1);
+      wait_quiet();
+      if (delivered_new != 3 * PHASE_FLOWS)
+        fail($sformatf("%0d of %0d flows inserted", delivered_new, 3 * PHASE_FLOWS));
+      send_flows(0, PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b0);
+      wait_quiet();
+      if (delivered_hit != PHASE_FLOWS)
+        fail($sformatf("%0d of %0d unwritten flows found again", delivered_hit, PHASE_FLOWS));
+      for (int flow = 0; flow < PHASE_FLOWS; flow++)
+        if (flow_seen[flow] != 2) fail($sformatf("flow %0d delivered %0d times", flow, flow_seen[flow]));
+    end else begin
+      send_flows(0, 3 * PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b1);
+      wait_quiet();
+      if (delivered_new != 3 * PHASE_FLOWS)
+        fail($sformatf("%0d of %0d warm-up flows inserted", delivered_new, 3 * PHASE_FLOWS));
 
-    measure("known flows", 0, 0, PHASE_FLOWS);
-    measure("new flows", 3 * PHASE_FLOWS, PHASE_FLOWS, 0);
+      measure("known flows", 0, 0, PHASE_FLOWS);
+      measure("new flows", 3 * PHASE_FLOWS, PHASE_FLOWS, 0);
+    end
 
     if (errors == 0) $display("PASS: tb_el_fcache_ftbl %s", test_name);
     else $fatal(1, "FAIL: tb_el_fcache_ftbl %s, %0d errors", test_name, errors);

@@ -488,7 +488,15 @@ module tb_el_ftbl;
       flow_state[flow] = FLOW_OFF;
       flow_pending[flow] = 0;
     end
-    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) table_valid[slot] = 0;
+    // An insert writes only the key half, so every context half starts with
+    // the data of an earlier flow.
+    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) begin
+      longint base = longint'((SLOT_BASE >> 5) + slot * 4);
+      table_valid[slot] = 0;
+      table_ctx[slot] = random_ctx(0);
+      memory[base+2] = table_ctx[slot][0+:EL_AXI_DATA_W];
+      memory[base+3] = table_ctx[slot][EL_AXI_DATA_W+:EL_AXI_DATA_W];
+    end
   endtask
 
   function automatic logic [EL_CTX_W-1:0] random_ctx(bit held);
@@ -661,7 +669,6 @@ module tb_el_ftbl;
           item.ctx = '0;
           table_valid[slot] = 1;
           table_flow[slot] = flow;
-          table_ctx[slot] = '0;
         end else begin
           item.status = EL_LKS_FULL;
           item.kick = 1;
