@@ -358,12 +358,14 @@ its 64-byte context half, two beats. The worst case of one miss per minimum
 frame, every 8 cycles, loads the read channel to 75% with about 18 misses in
 flight, within the 32 miss entries. When every miss also evicts a written
 context, its write-back writes the context and then only its own signature
-entry under a byte strobe, one more DRAM latency, and a new flow writes 8
-beats in all, which fills the write channel to 99% at one miss per 8.06
-cycles. el_ftbl then holds each miss and its write-back in its 32
-operations for about three DRAM latencies and the write queueing, about 27
-to 30 operations, so the case is sustained only while no bucket collision
-holds the request queue (el_ftbl, section 7). At the first target 4,096 flows share
+entry under a byte strobe, one more DRAM latency. An insert writes only the
+key half of its slot and its block, and the first write-back of the new
+flow writes the context, so a new flow writes 6 beats in all, which keeps
+the write channel 74% busy at one miss per 8.06 cycles. el_ftbl then holds
+each miss and its write-back in its 32 operations for about three DRAM
+latencies and the write queueing, about 27 operations on average over a
+DRAM that is always ready, and the head of its request queue finds none
+free in up to 13% of the cycles (el_ftbl, section 7). At the first target 4,096 flows share
 2,048 entries, about one miss every 70 cycles, 9% of the read channel.
 
 Held segments at 5% displacement by up to four places hold about 20% of the

@@ -29,21 +29,17 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-fcache-line_table``
-     - At a DRAM latency of 60 cycles el_fcache over el_ftbl sustains one
-       evicted known flow per 8.06 cycles, but new flows take 8.17 cycles
-       at seed 1 (8.06 at seed 36), and the test stops there before seed 7.
-       A new flow that evicts a written context needs 8 write beats, so the
-       write channel is 99% busy, and the backlog left while a bucket
-       collision holds the request queue fills el_ftbl's 32 operations
-       (el_ftbl, section 7). Writing only the key at an insert, with
-       el_fcache installing a NEW flow dirty so that its first write-back
-       writes the context, would leave 6 beats.
    * - ``test-top-missrate``
-     - At one flow miss per minimum frame and DRAM latency 60, the 4,096
-       frames take 36,431 cycles (8.89 a frame where 8.06 are offered)
-       and s_axis tready is low in 12,300 of them. The new flows fill the
-       write channel with 8 beats each, as in ``test-fcache-line_table``.
+     - At one flow miss per minimum frame and DRAM latency 60, with the
+       DRAM model ready in 80% of the cycles, the 4,096 frames take 31,930,
+       31,923 and 32,128 cycles at testbench seeds 1, 2 and 3, and s_axis
+       tready is low in 1,591, 2,294 and 2,830 of them, in both phases.
+       el_ftbl's 32 operations and el_fcache's 32 miss entries stay at 31 to
+       32 meanwhile. The operations are the limit, because each miss holds
+       them for about three DRAM latencies, and the DRAM's random ready and
+       the write queueing lengthen those. Over a DRAM that is always ready the same
+       load passes ``test-fcache-line_table``, but its lookup port still
+       stalls for up to 1,005 cycles a phase (el_ftbl, section 7).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -95,6 +91,12 @@ failing.
 
    * - Item
      - Reason
+   * - Failed first write-back of a new flow
+     - An insert writes only the key half of its slot. When the context
+       write of a flow's first write-back fails, the context half keeps the
+       data of an earlier flow, and the next lookup of the flow answers HIT
+       with it (el_ftbl, section 3.4). The AXI error is reported, but the
+       flow goes on with a wrong context.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

@@ -97,7 +97,3 @@ test-fcache-unwritten_new: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 	$(FCACHE_FTBL_RUN) +verilator+seed+41 +test=unwritten_new
 
 TESTS += fcache-unwritten_new
-
-# New flows need 8 write beats per frame, so the write channel runs at 99%
-# and a backlog left by a bucket collision outlasts el_ftbl's 32 operations
-XFAIL += fcache-line_table

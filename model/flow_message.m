@@ -26,6 +26,7 @@ const
   RULE_UNPARK_DRAINED  : 1;
   RULE_RETURN_LIST     : 1;
   RULE_KICK_PROBE      : 1;
+  RULE_NEW_DIRTY       : 1;
 
 type
   Flow      : 0..FLOWS-1;
@@ -619,7 +620,7 @@ begin
     miss[m].state := MISS_HELD;
     miss[m].slot := r.slot;
     miss[m].data := r.data;
-    miss[m].dirty := r.kind = RSP_NEW;
+    miss[m].dirty := RULE_NEW_DIRTY = 1 & r.kind = RSP_NEW;
   case RSP_REFUSED:
     m := r.miss;
     if miss[m].state != MISS_LOOKUP | miss[m].flow != r.flow then
@@ -976,7 +977,7 @@ ruleset o : OpIndex do
     operation[o].phase = OP_INSERT & operation[o].access.write_slot
   ==>
   begin
-    context[operation[o].slot] := 0;
+    -- key half only, the context half keeps what an earlier flow left
     operation[o].access.write_slot := false;
   end;
 

@@ -21,6 +21,7 @@ const
   RULE_FORWARD_DECIDE : 1;
   RULE_MISS_CREDIT    : 1;
   RULE_REPLAY_STATE   : 1;
+  RULE_NEW_DIRTY      : 1;
 
 type
   Flow      : 0..FLOWS-1;
@@ -322,7 +323,7 @@ begin
     end;
     o.write.install := true;
     o.write.install_data := data;
-    o.write.install_new := created;
+    o.write.install_new := RULE_NEW_DIRTY = 1 & created;
     o.write.miss_valid := true;
     o.write.miss_index := m;
     clear_miss(o.write.miss_value);
@@ -833,8 +834,9 @@ begin
       a.data := dram[r.flow];
     elsif r.create then
       a.kind := RSP_NEW;
+      -- the insert writes the key half alone
       dram_valid[r.flow] := true;
-      dram[r.flow] := 0;
+      undefine dram[r.flow];
       updates[r.flow] := 0;
       a.data := 0;
     else

@@ -319,8 +319,9 @@ and leaves once its context is in the victim RAM.
 
 A dirty flag per way (2,048 flops, one 512-bit array per bank) is set by
 every write granted to el_tcp, el_disp or el_act and written by every
-install: set for a NEW fill, whose DRAM copy holds no slot field, and clear
-for a HIT fill or a take-back. The evict half of an install reads the flag
+install: set for a NEW fill, whose DRAM slot holds no context yet because
+the insert writes only the key half, and clear for a HIT fill or a
+take-back. The evict half of an install reads the flag
 with the bank word, and it travels to the request queue with the victim's
 data-ready event. A clean write-back request at the head of the queue is not
 sent: its acknowledge enters the response queue in place of the table's, in
@@ -582,6 +583,9 @@ Test                Case
                     and acknowledges (section 12.1)
 ``line_table``      Evicted known flows and then new flows, one per 8.06
                     cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
+``unwritten_new``   2,048 new flows that no client writes, evicted and looked
+                    up again over el_ftbl: each returns with the zero context
+                    of its NEW answer although its slot held stale data
 ``reset``           Two resets in mid-traffic; on-chip updates are lost and the
                     table keeps its slots, and a lookup waits at the port from
                     the first cycle after reset
@@ -663,13 +667,15 @@ synth-unit UNIT=el_fcache``).
 ``line_rate`` answers every request after a fixed time, however many are
 outstanding, so it leaves out the limits of el_ftbl. There a write-back
 holds one of the 32 operations for its writes, and a new flow that evicts a
-written context brings 8 write beats in 4 bursts. At the top level both
+written context brings 6 write beats in 4 bursts. At the top level both
 limits apply.
 
 ``line_table`` therefore connects el_fcache to el_ftbl (FLOWS_LOG2 16)
 and a DRAM model that answers every read and write burst 60 cycles after
 its address or last beat and moves one beat per cycle on each data
-channel. A stub el_tcp writes a counter into every delivered context,
+channel. The context half of a slot that no flow has written reads as
+stale data, never as a zero context. A stub el_tcp writes a counter into
+every delivered context,
 checks the counter of every delivered context against the writes before,
 and unpins. 6,144 new flows fill all 2,048 ways, 4 per set, and evict the
 first 2,048. Then those 2,048 flows return, each a HIT fill that evicts a
@@ -677,7 +683,10 @@ written NEW flow, and 2,048 new flows follow, each evicting a returned
 flow. Lookups are offered one every 8.06 cycles, the rate of 64-byte frames
 on a 50 Gb/s wire, and the test fails when a phase needs more than 8.06
 cycles per lookup from the first offer to the last acceptance. It prints
-the mean busy miss entries, victim entries and el_ftbl operations, and the
-operations in each phase (el_ftbl section 7 gives the figures). It runs at
-seeds 36, 1 and 7. The known flows pass at each seed, the new flows fail at
-seeds 1 and 7, and the test is listed in the known issues.
+the mean busy miss entries, victim entries and el_ftbl operations, the
+operations in each phase, the busy share of the write channel and of the
+kick-out engine, and the share of cycles in which the head of el_ftbl's
+request queue waits on a bucket lock or for an operation (el_ftbl section
+7 gives the figures). It runs at seeds 36, 1 and 7, and both phases pass at
+each seed. The lookup port still stalls for up to about 1,000 cycles in a
+phase, which the top level sees as backpressure (known issues).

@@ -124,8 +124,9 @@ lookup       read both signature blocks (two 1-beat reads in parallel); on
              in full; answer HIT with the context, or FULL when the key
              differs
 insert       a lookup without a match that may create the flow: write the
-             slot (key and zero context, 4 beats) and the signature block
-             (1 beat) and answer NEW after both write responses
+             key half of the slot (2 beats) and the signature block (1
+             beat) and answer NEW with a zero context after both write
+             responses; the context half keeps an earlier flow's data
 write-back   write the context half (2 beats) and the slot's own signature
              entry (valid, fingerprint, age, generation and held bit) under
              a byte strobe, without reading the block
@@ -225,9 +226,17 @@ new lookups.
 Each way has a dirty flag in the context store. Every context write granted
 to el_tcp, el_disp or el_act sets it. A client writes only while it holds a
 pin and before its unpin, so the flag is set before an eviction of the way
-can be decided. An install writes the flag: set for a NEW fill, whose DRAM
-slot holds no context yet, and clear for a HIT fill or a take-back. The
-eviction reads the flag with the victim's context (section 2.3).
+can be decided. An install writes the flag: set for a NEW fill, and clear
+for a HIT fill or a take-back. The eviction reads the flag with the
+victim's context (section 2.3).
+
+The insert writes only the key half of a new flow's slot, so until the
+flow's first write-back the context half holds the data of an earlier flow.
+The dirty flag of a NEW fill makes that write-back leave before the flow
+leaves the chip, even when no client writes the context. While the flow is
+on chip no lookup reaches the table for it, the probe keeps the kick-out
+engine and the sweep away from it, and a delete ends it, so the unwritten
+context half is never read.
 
 4.4 Park and unpark
 ~~~~~~~~~~~~~~~~~~~
@@ -319,7 +328,9 @@ a fill or an eviction is one step), el_ftbl with its operations, locks,
 kick-out engine and sweep, DRAM that serves the pending accesses of all
 operations in any order, and el_tcp and el_rsm as environment. A response or
 acknowledge that its receiver does not expect is an error, as is a write-back
-or delete of a slot that does not hold the flow. The size is given in the
+or delete of a slot that does not hold the flow. An insert leaves the
+context of its slot undefined, so a read of it before the first write-back
+is an error. The size is given in the
 following table.
 
 ===========================  ==================================================
@@ -363,7 +374,8 @@ L1 and writes in L3 the fields it decided in L2. The operation issued in each
 cycle is chosen freely among those whose source has work, which covers every
 arbiter. Flow 0 sends 3 packets and flow 1 sends 2. The table serves requests
 in order and is modelled only as far as the pipeline sees it: it answers HIT,
-NEW for a lookup with the create flag of an absent flow, and ABSENT
+NEW for a lookup with the create flag of an absent flow, after which the
+flow's DRAM context is undefined until its first write-back, and ABSENT
 otherwise. A refusal makes the miss entry refused, and a deliver operation
 sends its head to el_tcp without a flow and repeats the lookup for the next
 record. The dirty flag of each way is kept beside the context store. A
@@ -395,20 +407,22 @@ Both models check the following properties.
   liveness property) and no state is stuck.
 
 The results of ``make model`` are given in the following table (rumur
-2025.02.02, gcc -O2 -mcx16, 8 threads on a shared machine, so the run times
+2025.02.02, gcc -O2 -mcx16, 3 threads on a shared machine, so the run times
 vary with its load). Both models found no error.
 
 =================  ==========  ============  =========
 Model              States      Rules fired   Run time
 =================  ==========  ============  =========
-``flow_message``   3,640,018   15,225,462    123 s
-``flow_pipeline``  4,843,394   21,648,297    182 s
+``flow_message``   4,333,625   17,954,955    193 s
+``flow_pipeline``  5,137,843   22,796,155    278 s
 =================  ==========  ============  =========
 
 ``make model`` runs both and fails on any error. ``make model-rules`` builds
 one variant per rule of section 7 with that rule removed and fails unless
-each variant finds a counterexample. It was not run again after the dirty
-flag and the repeated lookup were added. Neither target is part of CI.
+each variant finds a counterexample. Only the variants of rule 13 were run
+after the insert was cut to the key half, and the others were not run again
+after the dirty flag and the repeated lookup were added. Neither target is
+part of CI.
 
 As a check that the models can fail on the dirty flag, a copy of each model
 in which a write by el_act leaves the flag clear was run by hand. Both
@@ -493,6 +507,12 @@ of the el_fcache testbench (``test-fcache-*``).
                                                 way is evicted clean, its write-back is
                                                 acknowledged on chip and DRAM keeps the
                                                 old context
+13  A NEW fill installs dirty                   A new flow that no client writes is         ``test-fcache-unwritten_new``
+                                                evicted clean and acknowledged on chip,
+                                                and its slot keeps the context half of an
+                                                earlier flow (message model, 12 steps;
+                                                pipeline model, 34 steps, read of the
+                                                undefined DRAM context)
 ==  ==========================================  ==========================================  ========================================
 
 Two choices turned out not to be needed for correctness. Taking a context

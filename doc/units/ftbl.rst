@@ -102,9 +102,13 @@ compared with the request key, and the answer is HIT with the context half,
 or FULL when the key differs. Without a match, a request whose ``create`` bit
 is clear under POLICY.UNTRACKED 1 or 2 is answered ABSENT. Otherwise the new
 flow takes the lowest free entry of the first bucket, or else of the second:
-the slot is written with the key and a zero context (4 beats), the block is
-written with the new entry (valid, age of now, generation 0, fingerprint),
-and NEW is answered after both write responses. When both buckets are full
+the key half of the slot is written (2 beats), the block is written with the
+new entry (valid, age of now, generation 0, fingerprint), and NEW is
+answered with a zero context after both write responses. The context half
+keeps the data of an earlier flow until the first write-back of the new
+flow writes it. el_fcache installs a NEW flow dirty, so that write-back is
+sent before the flow leaves the chip (flow-protocol section, section 4.3),
+and no lookup, kick-out move or sweep step reads the slot before it. When both buckets are full
 the pair of buckets is checked against the remembered refusals (section
 4.1). A remembered pair is answered FULL at once. Otherwise the operation
 takes a seat at the kick-out engine and waits for it with its locks held,
@@ -182,7 +186,9 @@ insert slot or block write  both writes are issued again, up to four attempts
 clearing block write        written again, up to four attempts in all
                             (``EL_FT_CLEAR_TRIES``), then the answer as above
 write-back context write    the context update is lost, the entry is written,
-                            the acknowledge is sent
+                            the acknowledge is sent. After the first
+                            write-back of a flow the context half then holds
+                            the data of an earlier flow
 write-back entry write      the age, generation and held bit keep their old
                             values, the acknowledge is sent
 delete block read or write  the flow stays in the table, the acknowledge is
@@ -401,37 +407,50 @@ addresses of write-backs and the last write of every operation are picked
 ahead of the slot write of an insert, which frees first the operations
 closest to their end while the write channel is full.
 
-A lookup miss needs 6 read beats, an insert 5 write beats and a write-back
-3 write beats and no read. A new flow that evicts a written context
-therefore brings 8 write beats in 4 bursts, which fills the write channel
-at one new flow per 8 cycles. A miss that evicts a written context holds
-operations for three DRAM latencies, two for the lookup and one for the
-write-back, about 200 cycles at a latency of 60 and about 25 operations at
-one miss per 8.06 cycles. The write queueing adds the rest. At 8 beats per
-8.06 cycles the write channel is 99% busy, so a backlog left when a bucket
-collision holds the head of the request queue drains very slowly and
-occupies the remaining operations.
+A lookup miss needs 6 read beats, an insert 3 write beats (the key half and
+the block) and a write-back 3 write beats and no read. A new flow that
+evicts a written context therefore brings 6 write beats in 4 bursts, which
+keeps the write channel 74% busy at one new flow per 8.06 cycles. A miss
+that evicts a written context holds operations for three DRAM latencies,
+two for the lookup or insert and one for the write-back, about 200 cycles
+at a latency of 60 and about 25 operations at one miss per 8.06 cycles. The
+write queueing and the answers add the rest.
 
 ``make test-fcache-line_table`` measures this with el_fcache, el_ftbl and a
-DRAM of fixed latency (flow-context cache, section 12.2) at testbench seeds
-36, 1 and 7, whose keys give different bucket collisions. Its results are
-given in the following table, for 2,048 evicted known flows and then 2,048
-new flows, one per 8.06 cycles, each evicting a written context.
+DRAM of fixed latency that is always ready (flow-context cache, section
+12.2) at testbench seeds 36, 1 and 7, whose keys give different bucket
+collisions. The load is 2,048 evicted known flows and then 2,048 new flows,
+one per 8.06 cycles, each evicting a written context. The results at a
+latency of 60 cycles are given in the following table, for each phase the
+worst figure of the three seeds and, where they differ, the seed that gave
+it. Seeds 2, 3 and 11 gave figures within these.
 
-=======================================  ============  ==================  ==========
-Figure                                   Required      60 cycles, seeds    5 cycles,
-                                                       36, 1, 7            seed 36
-=======================================  ============  ==================  ==========
-Cycles per known flow                    at most 8.06  8.06, 8.06, 8.06    8.06
-Cycles per new flow                      at most 8.06  8.06, 8.18, 8.09    8.06
-Operations busy, known flows, mean       not stated    27.0, 27.0, 27.0    6.4
-Operations busy, new flows, mean         not stated    30.3, 30.2, 29.8    7.1
-=======================================  ============  ==================  ==========
+=======================================  ============  ===============  ===============
+Figure                                   Required      Known flows      New flows
+=======================================  ============  ===============  ===============
+Cycles per frame                         at most 8.06  8.06             8.06
+Cycles the lookup port was stalled       not stated    618 (seed 1)     1,005 (seed 7)
+Operations busy, mean                    not stated    27.1             27.1 (seed 7)
+Operations in a lookup read wait, mean   not stated    16.8             7.9
+Operations in a write wait, mean         not stated    8.0              16.4 (seed 7)
+Write channel busy                       not stated    36.8%            73.9%
+Head waiting on a bucket lock            not stated    4.9% (seed 1)    4.5% (seed 1)
+Head waiting for a free operation        not stated    11.3% (seed 1)   12.7% (seed 7)
+Kick-out engine busy                     not stated    0                0
+=======================================  ============  ===============  ===============
 
-Known flows need 3 write beats per frame and keep about 5 operations
-free. New flows fill the write channel, and at seeds 1 and 7 the head of
-the request queue waited on a bucket lock for about 900 and 550 cycles in
-all, and for a free operation in 65% and 50% of the cycles.
+The operations are the limit. About 27 of the 32 are busy on average, and
+the head of the request queue finds none free in up to 13% of the cycles,
+which stalls the lookup port of el_fcache while its miss entries fill. The
+write channel has a quarter of its cycles left, and the bucket locks and
+the kick-out engine hold the queue far less. At a latency of 5 cycles,
+6.5 operations are busy and the lookup port stalls for 1 cycle.
+
+The top-level test ``make test-top-missrate`` runs the same load through
+the whole block, with a DRAM model that is ready in 80% of the cycles. Its
+figures are listed with the known issues. There the operations and the
+miss entries of el_fcache stay at 31 to 32 in both phases, and s_axis is
+held back.
 
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
@@ -492,7 +511,9 @@ The testbench (``dv/unit/ftbl/tb_el_ftbl.sv``) holds a DRAM model that
 reorders read data and write responses across tags, keeps the order within a
 tag and applies random backpressure on every channel, a model of el_fcache
 that follows the flow protocol and answers probes from its own state, and a
-reference table updated in request order. ``el_axi_chk`` watches the DRAM
+reference table updated in request order. Every context half starts with
+random data, which an insert leaves in place, so the reference follows
+what DRAM holds and never assumes a zero context. ``el_axi_chk`` watches the DRAM
 port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
 entries hold one bucket, apart from inserts that wait for the engine or claim
 their buckets, locks are held exactly while an operation is active, at most

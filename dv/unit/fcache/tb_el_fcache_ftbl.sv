@@ -589,11 +589,20 @@ module tb_el_fcache_ftbl;
   longint victims_busy;
   longint busy_cycles;
   longint phase_busy[32];
+  longint head_lock_wait;
+  longint head_op_wait;
+  longint write_busy;
+  longint kick_busy;
   bit     measuring;
 
   always @(posedge clk) begin
     if (measuring) begin
       busy_cycles++;
+      if (u_ftbl.head_valid && !u_ftbl.head_ready && u_ftbl.head_busy) head_lock_wait++;
+      if (u_ftbl.head_valid && !u_ftbl.head_ready && !u_ftbl.head_busy && !u_ftbl.alloc_any)
+        head_op_wait++;
+      if (wvalid && wready) write_busy++;
+      if (u_ftbl.u_kick.kick_state_q != EL_FT_KICK_IDLE) kick_busy++;
       for (int owner = 0; owner < EL_FC_MISSES; owner++)
         if (u_fcache.u_pipe.view_state[owner*EL_FCM_W+:EL_FCM_W] != EL_FCM_FREE) misses_busy++;
       for (int victim = 0; victim < EL_FC_VICTIMS; victim++)
@@ -631,6 +640,10 @@ module tb_el_fcache_ftbl;
     operations_busy = 0;
     victims_busy = 0;
     busy_cycles = 0;
+    head_lock_wait = 0;
+    head_op_wait = 0;
+    write_busy = 0;
+    kick_busy = 0;
     foreach (phase_busy[phase]) phase_busy[phase] = 0;
     measuring = 1'b1;
     send_flows(first, PHASE_FLOWS, FRAME_CENTICYCLES, expect_new != 0);
@@ -650,6 +663,12 @@ module tb_el_fcache_ftbl;
       $display("%s", line);
     end
     $display("  write beats per frame %0.2f", real'(write_beats - writes_before) / PHASE_FLOWS);
+    $display("  write channel busy %0.1f%%, kick-out engine busy %0.1f%%",
+             100.0 * real'(write_busy) / real'(busy_cycles),
+             100.0 * real'(kick_busy) / real'(busy_cycles));
+    $display("  request head waiting on a bucket lock %0.1f%%, for an operation %0.1f%%",
+             100.0 * real'(head_lock_wait) / real'(busy_cycles),
+             100.0 * real'(head_op_wait) / real'(busy_cycles));
     if (delivered_new - new_before != expect_new || delivered_hit - hit_before != expect_hit)
       fail($sformatf("%s: %0d NEW and %0d HIT delivered, %0d and %0d expected", name,
                      delivered_new - new_before, delivered_hit - hit_before, expect_new,
