@@ -250,8 +250,8 @@ failing.
        of the kick-out engine are taken, and no request waits behind a
        search (``make test-ftbl-flood``). The seat bound also refuses new
        flows for which a path exists: at the insert rate of
-       ``make test-ftbl-kick-fill`` the first refusal comes at 57.9% to
-       60.1% of the slots (seeds 1, 7 and 2), where unbounded waiting
+       ``make test-ftbl-kick-fill`` the first refusal comes at 50.6% to
+       52.9% of the slots (seeds 1, 7 and 2), where unbounded waiting
        reached 81.9%. A seated insert in a full table can wait about 55,000
        cycles for its answer, holding an operation and a miss entry of
        el_fcache. A path that opens deeper in the tree, or through a victim

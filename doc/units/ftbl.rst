@@ -300,7 +300,7 @@ seats in use. Without a seat the insert is answered FULL at once, so the
 operations and locks held for the engine stay bounded and every further new
 flow costs a lookup. Eight seats cover the inserts that wait for the engine
 at once while a table fills at the rate of ``make test-ftbl-kick-fill``,
-where at most four were seen below F flows at seeds 7, 1 and 2.
+where at most seven were seen below F flows at seeds 7, 1 and 2.
 
 An insert in the waiting phase holds locks that only the sweep respects:
 the head's compare leaves them out, as the engine's victim compare already
@@ -620,9 +620,9 @@ the following table, with the lowest of the three seeds.
 Figure                                 Required      Measured
 =====================================  ============  ==========================
 TABLE_FULL refusals up to F flows      none          none at seeds 7, 1 and 2
-Slots used at the first refusal        not stated    75,939 of 131,072 (57.9%,
+Slots used at the first refusal        not stated    66,346 of 131,072 (50.6%,
                                                      seed 1)
-Inserts holding the engine at once     not stated    4
+Inserts holding the engine at once     not stated    7 (seed 2)
 below F flows
 =====================================  ============  ==========================
 
