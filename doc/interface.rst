@@ -152,8 +152,8 @@ Slot ``s`` is at ``SLOT_BASE + 128s``. Bytes 0 to 63 hold the canonical key
 (section 8.1) from bit 0, zero-padded, and bytes 64 to 127 hold the flow
 context (section 8.6). An insert writes bytes 0 to 63 only, so bytes 64 to
 127 of a new flow's slot hold the data of an earlier flow until the flow is
-first written back from the cache. A flow is stored in bucket ``b1`` or ``b2`` of its key
-(section 8.2). Fingerprints are unique within the two buckets of a flow.
+first written back from the cache. A flow is stored in bucket ``b1`` or
+``b2`` of its key (section 8.2). Fingerprints are unique within the two buckets of a flow.
 
 3.3 Reassembly store
 ~~~~~~~~~~~~~~~~~~~~

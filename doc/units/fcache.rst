@@ -607,6 +607,8 @@ Test                            Case that must be reached
                                 (32 entries, not the model's one)
 ``evict_after_update``          Evictions of updated ways, checked when the
                                 flows return
+``unwritten_new``               A table lookup of each of 2,048 flows evicted
+                                without a client write
 ==============================  ================================================
 
 12.1 Line rate

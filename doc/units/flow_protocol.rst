@@ -126,7 +126,7 @@ lookup       read both signature blocks (two 1-beat reads in parallel); on
 insert       a lookup without a match that may create the flow: write the
              key half of the slot (2 beats) and the signature block (1
              beat) and answer NEW with a zero context after both write
-             responses; the context half keeps an earlier flow's data
+             responses. The context half keeps an earlier flow's data
 write-back   write the context half (2 beats) and the slot's own signature
              entry (valid, fingerprint, age, generation and held bit) under
              a byte strobe, without reading the block

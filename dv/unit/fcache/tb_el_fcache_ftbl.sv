@@ -515,6 +515,14 @@ module tb_el_fcache_ftbl;
   // When clear the stub passes every packet without a context write
   bit tcp_writes = 1'b1;
 
+  // lookups accepted by the table
+  int table_lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) table_lookups <= 0;
+    else if (req_valid && req_ready && req_kind == EL_FTQ_LOOKUP) table_lookups <= table_lookups + 1;
+  end
+
   write_t write_queue_tcp[$];
   int     delivered;
   int     delivered_new;
@@ -717,8 +725,15 @@ module tb_el_fcache_ftbl;
       wait_quiet();
       if (delivered_new != 3 * PHASE_FLOWS)
         fail($sformatf("%0d of %0d flows inserted", delivered_new, 3 * PHASE_FLOWS));
-      send_flows(0, PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b0);
-      wait_quiet();
+      begin
+        int lookups_before;
+        lookups_before = table_lookups;
+        send_flows(0, PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b0);
+        wait_quiet();
+        if (table_lookups - lookups_before != PHASE_FLOWS)
+          fail($sformatf("%0d of %0d unwritten flows looked up in the table",
+                         table_lookups - lookups_before, PHASE_FLOWS));
+      end
       if (delivered_hit != PHASE_FLOWS)
         fail($sformatf("%0d of %0d unwritten flows found again", delivered_hit, PHASE_FLOWS));
       for (int flow = 0; flow < PHASE_FLOWS; flow++)
