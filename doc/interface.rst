@@ -795,6 +795,19 @@ counted, the TABLE_FULL event is written and the frame follows
 POLICY.TABLE_FULL_DROP. A write error therefore never drops a frame without
 a drop counter.
 
+A failed context write of a flow's write-back is written again, together
+with the flow's signature entry, up to four attempts in all, so one error
+costs no update. When all four attempts fail, the flow's entry is cleared
+from the table, because the context in DRAM may then be that of an earlier
+flow. The write-back completes as usual. AXI_ERRORS counts each of the four
+failed responses and no other counter changes, and the flow's rule-set
+generation is released as when the flow ages out. The next frame of the
+flow is handled as a frame of an unknown flow under POLICY.UNTRACKED, with
+a new context: its TCP state, DFA states and BLOCKED bit start afresh, and
+segments that it held in the reassembly store are not returned to it. A
+flow whose write fails therefore loses its state, and never takes on the
+state of another flow.
+
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to
 enter the ring shares one further record, which names the first client. An

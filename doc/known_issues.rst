@@ -91,12 +91,24 @@ failing.
 
    * - Item
      - Reason
-   * - Failed first write-back of a new flow
-     - An insert writes only the key half of its slot. When the context
-       write of a flow's first write-back fails, the context half keeps the
-       data of an earlier flow, and the next lookup of the flow answers HIT
-       with it (el_ftbl, section 3.4). The AXI error is reported, but the
-       flow goes on with a wrong context.
+   * - Held segments of a flow removed by failed write-backs
+     - When a write-back whose context write failed four times removes a
+       flow, el_ftbl does not send a flow with held segments to el_fcache
+       as the aging sweep does, so its held segments are not released.
+       Whether their blocks return to the pool has not been checked.
+   * - Flow taken back during a failed write-back
+     - A lookup that takes its flow back from a writing victim entry
+       installs it clean (flow-protocol section, section 2.3). When that
+       write-back then fails four times and the entry is cleared, the flow
+       stays on chip with a slot that the table has freed, and a later
+       insert into the bucket can take the slot, so two flows then own it.
+       No test reaches this case.
+   * - Failed clear after failed context writes
+     - When the clear that follows four failed context writes of a
+       write-back fails four times as well, the entry stays, and the next
+       lookup of the flow answers HIT with the context half as DRAM holds
+       it, which can be the data of an earlier flow (el_ftbl, section 3.4).
+       This takes eight failed writes in a row.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

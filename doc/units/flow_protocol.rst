@@ -236,7 +236,10 @@ The dirty flag of a NEW fill makes that write-back leave before the flow
 leaves the chip, even when no client writes the context. While the flow is
 on chip no lookup reaches the table for it, the probe keeps the kick-out
 engine and the sweep away from it, and a delete ends it, so the unwritten
-context half is never read.
+context half is never read. A write-back whose context write fails is
+written again, and after four failures el_ftbl clears the flow's entry
+(el_ftbl, section 3.4), so the flow is never found with that data. The
+acknowledge is the same in both cases.
 
 4.4 Park and unpark
 ~~~~~~~~~~~~~~~~~~~

@@ -80,7 +80,7 @@ Port                     Dir  Width         Meaning
 ``now``                  in   32            current time in ticks
 ``init_start``           in   1             pulse: clear the signature array
 ``init_done``            out  1             pulse: clear finished
-``gen_dec_valid``        out  1             pulse: an aged flow left the table
+``gen_dec_valid``        out  1             pulse: an aged or dropped flow left the table
 ``gen_dec_gen``          out  1             its generation slot
 ``cnt_inc``              out  5             FLOW_INSERT, FLOW_KICKOUT, TABLE_FULL,
                                             FLOW_DELETE, FLOW_AGED (a delete with the
@@ -185,10 +185,12 @@ insert slot or block write  both writes are issued again, up to four attempts
                             write, then FULL as a refusal
 clearing block write        written again, up to four attempts in all
                             (``EL_FT_CLEAR_TRIES``), then the answer as above
-write-back context write    the context update is lost, the entry is written,
-                            the acknowledge is sent. After the first
-                            write-back of a flow the context half then holds
-                            the data of an earlier flow
+write-back context write    both writes are issued again, up to four attempts
+                            in all, and the acknowledge is sent once the
+                            context write passes. After the fourth failure
+                            the entry is cleared by a one-entry write, the
+                            acknowledge is sent and ``gen_dec`` carries the
+                            context's generation slot
 write-back entry write      the age, generation and held bit keep their old
                             values, the acknowledge is sent
 delete block read or write  the flow stays in the table, the acknowledge is
@@ -208,7 +210,21 @@ it. A refused flow is looked up again with its next frame.
 
 An insert is written again only after both of its writes are answered, and
 it keeps its locks and its slot meanwhile, so no other operation sees the
-entry between attempts.
+entry between attempts. A write-back is written again in the same way. Its
+context write is issued before its entry write and write responses of one
+tag keep their order, so the first response of an attempt is the context
+write's. An error of the entry write alone is not written again.
+
+A write-back whose context write failed four times can leave the context
+half with the data of an earlier flow, so its entry is cleared rather than
+left to answer that data. The clear writes the entry's 8 bytes with zeros
+under the write-back's byte strobe, and a failed clear is written again up to
+``EL_FT_CLEAR_TRIES`` attempts, as the clear of an insert is. The flow's
+next lookup then finds no entry and inserts the flow as new. Because the
+flow leaves the table without a sweep or a FIN, ``gen_dec`` is pulsed with
+the generation slot of the written context once the clear has passed, and no
+flow counter counts the removal. The entry's held bit is not acted on, so
+segments that the flow holds in el_rsm are not released (known issues).
 
 The clearing write of a failed insert or move is the only write of its
 operation in flight, so an error response while it is outstanding marks the
@@ -561,8 +577,9 @@ Test                        Coverage
                             then random traffic and a DRAM check
 ``axi-errors``              SLVERR on the signature and slot reads of lookups
                             and inserts, on the slot and block writes of an
-                            insert, on the context and entry writes of a
-                            write-back, on the block read and write of a
+                            insert, on the context write of a write-back
+                            (written again) and on its entry write, on the
+                            block read and write of a
                             delete, on a kick-out search read and on the block
                             and slot writes of a kick-out move: answers, the
                             error mark of the four FULL answers after reads,
@@ -598,6 +615,13 @@ Test                        Coverage
 ``insert-retry``            slot or block write of an insert failing 1, 2 and 3
                             times: the flow is answered NEW, no FULL, and DRAM
                             holds the flow after its write-back
+``writeback-retry``         context write of a new flow's first write-back
+                            failing 1, 2, 3 and 4 times over a context half
+                            that holds an earlier flow's data: the context
+                            arrives after 1 to 3, the entry is gone and the
+                            generation is decremented once after 4, and the
+                            next lookup answers HIT with the written context
+                            or NEW with a zero context
 ``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
                             a bucket unvisited for far longer than 256 epochs:
                             the idle flow is aged 101 to 165 epochs after its

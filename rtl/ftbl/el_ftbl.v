@@ -175,6 +175,7 @@ module el_ftbl #(
   wire [            OPS*8-1:0] op_age_flat;
   wire [              OPS-1:0] op_gen_flat;
   wire [              OPS-1:0] op_held_flat;
+  wire [              OPS-1:0] op_drop_flat;
   wire [             OP_W-1:0] alloc_op;
   wire                         alloc_any;
   wire [             OP_W-1:0] kick_wait_op;
@@ -190,6 +191,7 @@ module el_ftbl #(
   wire [        EL_SLOT_W-1:0] build_slot;
   wire [          EL_FP_W-1:0] build_fp;
   wire                         build_gen;
+  wire                         build_dropped;
   wire                         sweep_probe_request;
   wire [          EL_FP_W-1:0] sweep_probe_fp;
   wire [        EL_SLOT_W-1:0] sweep_probe_slot;
@@ -400,6 +402,7 @@ module el_ftbl #(
       .op_age         (op_age_flat),
       .op_gen         (op_gen_flat),
       .op_held        (op_held_flat),
+      .op_drop        (op_drop_flat),
       .lock_bucket1   (lock_bucket1),
       .lock_bucket2   (lock_bucket2),
       .ar_take        (ar_take),
@@ -689,6 +692,7 @@ module el_ftbl #(
       .op_slot       (build_slot),
       .op_fp         (build_fp),
       .op_gen        (build_gen),
+      .op_dropped    (build_dropped),
       .op_bucket     (first_bucket(build_op_q)),
       .read_low_we   (r_low_we),
       .read_high_we  (r_high_we),
@@ -803,13 +807,15 @@ module el_ftbl #(
       .build_slot          (build_slot),
       .build_fp            (build_fp),
       .build_gen           (build_gen),
+      .build_dropped       (build_dropped),
       .op_phase_flat       (op_phase_flat),
       .op_kind_flat        (op_kind_flat),
       .op_slot_flat        (op_slot_flat),
       .op_fp_flat          (op_fp_flat),
       .op_age_flat         (op_age_flat),
       .op_gen_flat         (op_gen_flat),
-      .op_held_flat        (op_held_flat)
+      .op_held_flat        (op_held_flat),
+      .op_drop_flat        (op_drop_flat)
   );
 
   // ==========================================================================

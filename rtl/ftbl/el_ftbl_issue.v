@@ -19,6 +19,7 @@ module el_ftbl_issue #(
     input wire [            EL_FT_OPS*8-1:0] op_age,
     input wire [              EL_FT_OPS-1:0] op_gen,
     input wire [              EL_FT_OPS-1:0] op_held,
+    input wire [              EL_FT_OPS-1:0] op_drop,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
@@ -391,7 +392,9 @@ module el_ftbl_issue #(
         aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       default: begin
-        // write-back entry, or a clear by a delete, the sweep or a failed insert
+        // write-back entry, or a clear by a delete, the sweep or a failed
+        // insert or write-back
+        if (op_drop[aw_op]) aw_desc[EL_FT_WD_VALUE_LSB+:64] = 64'd0;
         aw_block = 1'b1;
         aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;

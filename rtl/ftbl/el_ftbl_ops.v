@@ -97,6 +97,7 @@ module el_ftbl_ops (
     output wire [    EL_LKS_W-1:0] build_status,
     output wire                    build_error,
     output wire                    build_read_error,
+    output wire                    build_dropped,
     output wire [EL_FTQ_TAG_W-1:0] build_tag,
     output wire [   EL_SLOT_W-1:0] build_slot,
     output wire [     EL_FP_W-1:0] build_fp,
@@ -109,7 +110,8 @@ module el_ftbl_ops (
     output wire [      EL_FT_OPS*EL_FP_W-1:0] op_fp_flat,
     output wire [            EL_FT_OPS*8-1:0] op_age_flat,
     output wire [              EL_FT_OPS-1:0] op_gen_flat,
-    output wire [              EL_FT_OPS-1:0] op_held_flat
+    output wire [              EL_FT_OPS-1:0] op_held_flat,
+    output wire [              EL_FT_OPS-1:0] op_drop_flat
 );
 
   // ==========================================================================
@@ -145,6 +147,9 @@ module el_ftbl_ops (
   reg [              OPS-1:0] op_read_failed;
   reg [   EL_FT_SEARCH_W-1:0] op_searches     [0:OPS-1];
   reg [              OPS-1:0] op_clear_failed;
+  reg [              OPS-1:0] op_answered;
+  reg [              OPS-1:0] op_ctx_failed;
+  reg [              OPS-1:0] op_drop;
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
     first_bucket = lock_bucket1[op*BW+:BW];
@@ -164,6 +169,7 @@ module el_ftbl_ops (
       assign op_age_flat[flat*8+:8]                           = op_age[flat];
       assign op_gen_flat[flat]                                = op_gen[flat];
       assign op_held_flat[flat]                               = op_held[flat];
+      assign op_drop_flat[flat]                               = op_drop[flat];
     end
   endgenerate
 
@@ -298,6 +304,10 @@ module el_ftbl_ops (
 
   wire head_lookup = head_kind == EL_FTQ_LOOKUP;
 
+  // a write-back whose entry was cleared
+  assign build_dropped = op_kind[build_op] == EL_FT_KIND_WRITE && op_drop[build_op]
+                         && !op_clear_failed[build_op];
+
   localparam [31:0] SEARCHES_WORD = EL_FT_KICK_SEARCHES - 1;
   localparam [EL_FT_SEARCH_W-1:0] SEARCH_LAST = SEARCHES_WORD[EL_FT_SEARCH_W-1:0];
 
@@ -413,6 +423,10 @@ module el_ftbl_ops (
   reg     [ OPS-1:0] clearing;
   reg     [ OPS-1:0] clear_failed_next;
   reg     [ OPS-1:0] clear_again;
+  reg     [ OPS-1:0] answered_next;
+  reg     [ OPS-1:0] ctx_failed_next;
+  reg     [ OPS-1:0] writeback_failed;
+  reg     [ OPS-1:0] writeback_again;
   integer            count_index;
   integer            update_index;
 
@@ -436,9 +450,24 @@ module el_ftbl_ops (
           && op_status[count_index] == EL_LKS_NEW && error_next[count_index];
       insert_again[count_index] = insert_failed[count_index] && op_inserts[count_index] != INSERT_LAST;
 
-      // The clearing write is the only write of a failed insert in flight.
-      clearing[count_index] = op_kind[count_index] == EL_FT_KIND_LOOKUP
-          && op_status[count_index] == EL_LKS_FULL && op_phase[count_index] == EL_FT_WRITE_WAIT;
+      // The context write of a write-back is issued first, and responses of
+      // one tag keep their order, so the first response of an attempt is
+      // the context write's.
+      answered_next[count_index] = op_answered[count_index]
+          || (b_op_fire && b_op == count_index[OP_W-1:0]);
+      ctx_failed_next[count_index] = op_ctx_failed[count_index]
+          || (b_op_fire && b_error && b_op == count_index[OP_W-1:0] && !op_answered[count_index]
+              && op_kind[count_index] == EL_FT_KIND_WRITE && !op_drop[count_index]);
+      writeback_failed[count_index] = op_kind[count_index] == EL_FT_KIND_WRITE
+          && !op_drop[count_index] && ctx_failed_next[count_index];
+      writeback_again[count_index] = writeback_failed[count_index]
+          && op_inserts[count_index] != INSERT_LAST;
+
+      // The clearing write is the only write of a failed insert or
+      // write-back in flight.
+      clearing[count_index] = op_phase[count_index] == EL_FT_WRITE_WAIT
+          && ((op_kind[count_index] == EL_FT_KIND_LOOKUP && op_status[count_index] == EL_LKS_FULL)
+              || (op_kind[count_index] == EL_FT_KIND_WRITE && op_drop[count_index]));
       clear_failed_next[count_index] = op_clear_failed[count_index]
           || (clearing[count_index] && b_op_fire && b_error && b_op == count_index[OP_W-1:0]);
       clear_again[count_index] = clearing[count_index] && clear_failed_next[count_index]
@@ -462,6 +491,9 @@ module el_ftbl_ops (
       op_retry        <= {OPS{1'b0}};
       op_clear_failed <= {OPS{1'b0}};
       op_read_failed  <= {OPS{1'b0}};
+      op_answered     <= {OPS{1'b0}};
+      op_ctx_failed   <= {OPS{1'b0}};
+      op_drop         <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
@@ -469,19 +501,29 @@ module el_ftbl_ops (
         op_error[update_index] <= error_next[update_index];
         op_clear_failed[update_index] <= clear_failed_next[update_index];
         op_read_failed[update_index] <= read_failed_next[update_index];
+        op_answered[update_index] <= answered_next[update_index];
+        op_ctx_failed[update_index] <= ctx_failed_next[update_index];
         if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
           // A failed insert writes its slot and block again, because a write
           // error must not cost the frame. After the last attempt the entry
           // is cleared before FULL is answered, and a clear that fails is
-          // written again up to its own attempt limit.
-          if (insert_again[update_index]) begin
-            op_phase[update_index]   <= EL_FT_INSERT_SLOT;
-            op_inserts[update_index] <= op_inserts[update_index] + 1'b1;
-            op_error[update_index]   <= 1'b0;
-          end else if (insert_failed[update_index] || clear_again[update_index]) begin
+          // written again up to its own attempt limit. A write-back whose
+          // context write failed is written again in the same way, and its
+          // entry is cleared after the last attempt, because the context
+          // half may still hold the data of an earlier flow.
+          if (insert_again[update_index] || writeback_again[update_index]) begin
+            if (insert_again[update_index]) op_phase[update_index] <= EL_FT_INSERT_SLOT;
+            else op_phase[update_index] <= EL_FT_CTX_WRITE;
+            op_inserts[update_index]    <= op_inserts[update_index] + 1'b1;
+            op_error[update_index]      <= 1'b0;
+            op_answered[update_index]   <= 1'b0;
+            op_ctx_failed[update_index] <= 1'b0;
+          end else if (insert_failed[update_index] || writeback_failed[update_index]
+                       || clear_again[update_index]) begin
             op_phase[update_index]        <= EL_FT_BLOCK_WRITE;
             op_clears[update_index]       <= op_clears[update_index] + 1'b1;
             op_clear_failed[update_index] <= 1'b0;
+            if (writeback_failed[update_index]) op_drop[update_index] <= 1'b1;
           end else begin
             op_phase[update_index] <= EL_FT_RESPOND;
           end
@@ -497,6 +539,9 @@ module el_ftbl_ops (
         op_searches[alloc_op] <= {EL_FT_SEARCH_W{1'b0}};
         op_clear_failed[alloc_op] <= 1'b0;
         op_read_failed[alloc_op] <= 1'b0;
+        op_answered[alloc_op] <= 1'b0;
+        op_ctx_failed[alloc_op] <= 1'b0;
+        op_drop[alloc_op] <= 1'b0;
         if (head_ready && head_lookup) begin
           op_phase[alloc_op] <= EL_FT_SIG_FIRST;
         end else if (head_ready && head_kind == EL_FTQ_WRITE) begin

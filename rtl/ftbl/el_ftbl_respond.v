@@ -25,6 +25,7 @@ module el_ftbl_respond #(
     input wire [   EL_SLOT_W-1:0] op_slot,
     input wire [     EL_FP_W-1:0] op_fp,
     input wire                    op_gen,
+    input wire                    op_dropped,
     input wire [ EL_BUCKET_W-1:0] op_bucket,
 
     // contexts and keys read from the table
@@ -325,7 +326,7 @@ module el_ftbl_respond #(
       cnt_q[2]    <= build_done && build_full;
       cnt_q[3]    <= build_done && build_delete && !delete_aged && !op_error;
       cnt_q[4]    <= build_done && (build_aged || (delete_aged && !op_error));
-      gen_dec_q   <= build_done && build_aged;
+      gen_dec_q   <= build_done && (build_aged || op_dropped);
       gen_value_q <= op_gen;
     end
   end

@@ -1393,10 +1393,10 @@ module tb_el_ftbl;
     lookup_on(d);
     expect_errors(3, 2, "signature write of an insert");
 
-    // write-back and delete
+    // write-back and delete: a failed context write is written again
     flow_state[c] = FLOW_OFF;
     write_error_word = slot_word(int'(flow_slot[c])) + 2;
-    request_error(EL_FTQ_WRITE, c, 0, random_ctx(0), EL_LKS_HIT);
+    request(EL_FTQ_WRITE, c, 0, random_ctx(0));
     wait_drained();
     expect_errors(3, 3, "context write of a write-back");
     flow_state[d] = FLOW_OFF;
@@ -1551,6 +1551,59 @@ module tb_el_ftbl;
     if (count_full != 0 || count_error_full != 0)
       fail($sformatf("%0d refusals and %0d error answers for inserts that passed", count_full,
                      count_error_full));
+  endtask
+
+  // ==========================================================================
+  // First write-backs whose context write fails
+  // ==========================================================================
+  // The context half of a new flow holds the data of an earlier flow until
+  // the first write-back writes it. A failed context write is written again,
+  // and after EL_FT_INSERT_TRIES failures the entry is cleared, so the next
+  // lookup of the flow inserts it afresh rather than answering that data.
+  task automatic run_writeback_retry();
+    logic [EL_CTX_W-1:0] ctx;
+    int                  slot;
+    int                  injected = 0;
+    int                  flow;
+    string               step;
+    for (int failures = 1; failures <= EL_FT_INSERT_TRIES; failures++) begin
+      flow = failures;
+      step = $sformatf("context write failed %0d times", failures);
+      place_flow(flow, failures, (failures + 4) % 8);
+      lookup_on(flow);
+      slot = int'(flow_slot[flow]);
+      if (table_ctx[slot] == '0) fail($sformatf("%s: slot %0d holds no earlier context", step, slot));
+      flow_state[flow] = FLOW_OFF;
+      ctx = random_ctx(0);
+      write_error_word  = slot_word(slot) + 2;
+      write_error_count = failures;
+      if (failures < EL_FT_INSERT_TRIES) begin
+        request(EL_FTQ_WRITE, flow, 0, ctx);
+      end else begin
+        request_error(EL_FTQ_WRITE, flow, 0, ctx, EL_LKS_HIT, 0);
+        table_valid[slot] = 0;
+      end
+      wait_drained();
+      injected += failures;
+      expect_errors(0, injected, step);
+      wait_cycles(4);
+      if (failures < EL_FT_INSERT_TRIES && count_gen_dec != 0)
+        fail($sformatf("%s: generation count decremented for a flow that stays", step));
+      if (failures == EL_FT_INSERT_TRIES) begin
+        if (count_gen_dec != 1) fail($sformatf("%s: generation count decremented %0d times", step, count_gen_dec));
+        else if (last_gen_dec != ctx[EL_CTX_GEN_LSB]) fail($sformatf("%s: wrong generation decremented", step));
+      end
+
+      // HIT with the written context, or NEW with a zero context
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) fail($sformatf("%s: flow not served afterwards", step));
+      write_back(flow);
+    end
+    check_memory();
+    if (count_new != EL_FT_INSERT_TRIES + 1)
+      fail($sformatf("%0d inserts, expected %0d", count_new, EL_FT_INSERT_TRIES + 1));
+    if (count_full != 0 || count_error_full != 0) fail("a lookup was refused");
   endtask
 
   // ==========================================================================
@@ -2196,6 +2249,7 @@ module tb_el_ftbl;
       "axi_errors": run_axi_errors();
       "clear_retry": run_clear_retry();
       "insert_retry": run_insert_retry();
+      "writeback_retry": run_writeback_retry();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
       "quiesce": run_quiesce();
