@@ -150,8 +150,10 @@ valid       63       the slot holds a flow
 
 Slot ``s`` is at ``SLOT_BASE + 128s``. Bytes 0 to 63 hold the canonical key
 (section 8.1) from bit 0, zero-padded, and bytes 64 to 127 hold the flow
-context (section 8.6). A flow is stored in bucket ``b1`` or ``b2`` of its key
-(section 8.2). Fingerprints are unique within the two buckets of a flow.
+context (section 8.6). An insert writes bytes 0 to 63 only, so bytes 64 to
+127 of a new flow's slot hold the data of an earlier flow until the flow is
+first written back from the cache. A flow is stored in bucket ``b1`` or
+``b2`` of its key (section 8.2). Fingerprints are unique within the two buckets of a flow.
 
 3.3 Reassembly store
 ~~~~~~~~~~~~~~~~~~~~
@@ -797,6 +799,19 @@ entry is cleared and the flow is refused as in section 8.3: TABLE_FULL is
 counted, the TABLE_FULL event is written and the frame follows
 POLICY.TABLE_FULL_DROP. A write error therefore never drops a frame without
 a drop counter.
+
+A failed context write of a flow's write-back is written again, together
+with the flow's signature entry, up to four attempts in all, so one error
+costs no update. When all four attempts fail, the flow's entry is cleared
+from the table, because the context in DRAM may then be that of an earlier
+flow. The write-back completes as usual. AXI_ERRORS counts each of the four
+failed responses and no other counter changes, and the flow's rule-set
+generation is released as when the flow ages out. The next frame of the
+flow is handled as a frame of an unknown flow under POLICY.UNTRACKED, with
+a new context: its TCP state, DFA states and BLOCKED bit start afresh, and
+segments that it held in the reassembly store are not returned to it. A
+flow whose write fails therefore loses its state, and never takes on the
+state of another flow.
 
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to

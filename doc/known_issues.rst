@@ -29,21 +29,17 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-fcache-line_table``
-     - At a DRAM latency of 60 cycles el_fcache over el_ftbl sustains one
-       evicted known flow per 8.06 cycles, but new flows take 8.17 cycles
-       at seed 1 (8.06 at seed 36), and the test stops there before seed 7.
-       A new flow that evicts a written context needs 8 write beats, so the
-       write channel is 99% busy, and the backlog left while a bucket
-       collision holds the request queue fills el_ftbl's 32 operations
-       (el_ftbl, section 7). Writing only the key at an insert, with
-       el_fcache installing a NEW flow dirty so that its first write-back
-       writes the context, would leave 6 beats.
    * - ``test-top-missrate``
-     - At one flow miss per minimum frame and DRAM latency 60, the 4,096
-       frames take 36,431 cycles (8.89 a frame where 8.06 are offered)
-       and s_axis tready is low in 12,300 of them. The new flows fill the
-       write channel with 8 beats each, as in ``test-fcache-line_table``.
+     - At one flow miss per minimum frame and DRAM latency 60, with the
+       DRAM model ready in 80% of the cycles, the 4,096 frames take 31,930,
+       31,923 and 32,128 cycles at testbench seeds 1, 2 and 3, and s_axis
+       tready is low in 1,591, 2,294 and 2,830 of them, in both phases.
+       el_ftbl's 32 operations and el_fcache's 32 miss entries stay at 31 to
+       32 meanwhile. The operations are the limit, because each miss holds
+       them for about three DRAM latencies, and the DRAM's random ready and
+       the write queueing lengthen those. Over a DRAM that is always ready the same
+       load passes ``test-fcache-line_table``, but its lookup port still
+       stalls for up to 1,005 cycles a phase (el_ftbl, section 7).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -95,6 +91,24 @@ failing.
 
    * - Item
      - Reason
+   * - Held segments of a flow removed by failed write-backs
+     - When a write-back whose context write failed four times removes a
+       flow, el_ftbl does not send a flow with held segments to el_fcache
+       as the aging sweep does, so its held segments are not released.
+       Whether their blocks return to the pool has not been checked.
+   * - Flow taken back during a failed write-back
+     - A lookup that takes its flow back from a writing victim entry
+       installs it clean (flow-protocol section, section 2.3). When that
+       write-back then fails four times and the entry is cleared, the flow
+       stays on chip with a slot that the table has freed, and a later
+       insert into the bucket can take the slot, so two flows then own it.
+       No test reaches this case.
+   * - Failed clear after failed context writes
+     - When the clear that follows four failed context writes of a
+       write-back fails four times as well, the entry stays, and the next
+       lookup of the flow answers HIT with the context half as DRAM holds
+       it, which can be the data of an earlier flow (el_ftbl, section 3.4).
+       This takes eight failed writes in a row.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was
@@ -248,8 +262,8 @@ failing.
        of the kick-out engine are taken, and no request waits behind a
        search (``make test-ftbl-flood``). The seat bound also refuses new
        flows for which a path exists: at the insert rate of
-       ``make test-ftbl-kick-fill`` the first refusal comes at 57.9% to
-       60.1% of the slots (seeds 1, 7 and 2), where unbounded waiting
+       ``make test-ftbl-kick-fill`` the first refusal comes at 50.6% to
+       52.9% of the slots (seeds 1, 7 and 2), where unbounded waiting
        reached 81.9%. A seated insert in a full table can wait about 55,000
        cycles for its answer, holding an operation and a miss entry of
        el_fcache. A path that opens deeper in the tree, or through a victim

@@ -330,16 +330,18 @@ and leaves once its context is in the victim RAM.
 
 A dirty flag per way (2,048 flops, one 512-bit array per bank) is set by
 every write granted to el_tcp, el_disp or el_act and written by every
-install: set for a NEW fill, whose DRAM copy holds no slot field, and clear
-for a HIT fill or a take-back. The evict half of an install reads the flag
+install: set for a NEW fill, whose DRAM slot holds no context yet because
+the insert writes only the key half, set for a take-back, and clear for a
+HIT fill. The evict half of an install reads the flag
 with the bank word, and it travels to the request queue with the victim's
 data-ready event. A clean write-back request at the head of the queue is not
 sent: its acknowledge enters the response queue in place of the table's, in
 queue order, and frees the victim entry as a table acknowledge would. A
 client writes only while it holds a pin and before its unpin, so the flag is
-set before any eviction of the way can be decided. A take-back is clean
-because the write-back of its victim entry, queued ahead of every later
-request of the flow, carries the same context. A
+set before any eviction of the way can be decided. The write-back of a
+take-back's victim entry, queued ahead of every later request of the flow,
+carries the same context, and the take-back is still installed dirty, so its
+next eviction writes the context again. A
 lookup whose key matches a writing entry takes the context back: it
 allocates a held miss entry, copies the victim data into the fill RAM and
 marks the entry drained. An entry is reused after its write acknowledge and
@@ -568,7 +570,8 @@ holds segments is evicted.
   ahead of the wait list, which is replayed into the queue behind it, so the
   order that rules 6 and 7 protect is kept by el_tcp.
 * Dirty bit. The context store sets the dirty flag at each client write
-  instead of at the unpin, which comes later, and a take-back installs clean
+  instead of at the unpin, which comes later, and a take-back installs
+  dirty where the protocol specification and its models install it clean
   (section 5). A clean victim still takes a victim entry, so that a lookup can
   take it back, but no table write.
 * Fingerprint collisions on chip. A lookup whose fingerprint matches a way,
@@ -606,64 +609,7 @@ writes accepted before the delivery read. Stub el_disp and el_act write
 their bytes and el_disp reads them back. The tests are listed in the
 following table and run with ``make test-fcache-<name>``.
 
-========================  ============================================================
-Test                      Case
-========================  ============================================================
-``random``                3,000 flows over all sets, 20,000 packets, park, close,
-                          refusals, table errors, probes and AGE_LOAD
-``hit_under_miss``        Hits of flows of a set while a miss of that set waits
-``wait_list``             Bursts of one flow on a slow miss while other flows pass
-``victim``                Nine flows of one set with slow write acknowledges, so
-                          lookups take contexts back from the victim buffer
-``pinned``                Four pinned ways; the fifth flow's fill is held and other
-                          flows pass until the pins are released
-``park``                  Park with records past the lookup (protocol rules 6, 7)
-``close``                 Close, delete and SYN reopen
-``fill_lookup``           Fill in L3 with a lookup of its set in L1 and in L2, and
-                          lookups joining a replaying way (rules 8, 9, 10)
-``miss_entries``          All miss entries busy: lookups stall (rule 11, run with 32
-                          entries)
-``sweep``                 Hold and idle timeouts of resident flows
-``hold_rate0``            Hold timeouts of eight flows with SWEEP_RATE 0, each no
-                          earlier than HOLD_TIMEOUT and at most two passes, one tick
-                          and 200 cycles later (section 9.2), and no idle timeout
-``hold_rate256``          The same with SWEEP_RATE 256
-``hold_evict_rate0``      Flows of 64 sets hold a segment and are evicted by 512
-                          new flows that hold nothing, with SWEEP_RATE 0: each
-                          hold is ended by a timeout no earlier than HOLD_TIMEOUT
-                          and within the bound of ``hold_rate0``, and no idle
-                          timeout comes
-``hold_evict_rate256``    The same with SWEEP_RATE 256
-``hold_evict_return``     The same, and half the flows return with the same
-                          segment held and are evicted again
-``hold_evict_full``       2,348 holding flows over all sets: the off-chip timers
-                          fill (2,047 flows held off chip at once) and every hold
-                          is still ended within the bound
-``quiesce``               Sweep quiesced after hold timeouts: the unit stays idle
-                          for 20,000 cycles with no step, sweep read or timer
-                          record, then resumes at the entry where it stopped and
-                          emits the timeouts that fell due
-``refuse_list``           Four records of an unknown flow behind one lookup: an
-                          untracked record then a SYN, a table-full SYN then an
-                          untracked record and a SYN, and two table-full SYNs; each
-                          record's status and each lookup's create flag are checked
-``clean_evict``           Ten flows of one set, half never written: updated ways are
-                          written back and the others are not
-``error_outcome``         A table error for a SYN with an untracked record behind it,
-                          then a SYN of the same flow, a refusal with a SYN behind
-                          it, an error for the lookup repeated after a refusal, an
-                          error with a SYN behind it, and two errors in a row; each
-                          record's status and cause and each lookup's create flag
-                          are checked
-``line_rate``             One new flow every 8 cycles over 140-cycle table answers
-                          and acknowledges (section 12.1)
-``line_table``            Evicted known flows and then new flows, one per 8.06
-                          cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
-``reset``                 Two resets in mid-traffic; on-chip updates are lost and the
-                          table keeps its slots, and a lookup waits at the port from
-                          the first cycle after reset
-========================  ============================================================
-
+========================  =====================================================
 Each counterexample of the protocol models that names an el_fcache test has
 a target of that name. It runs the stimulus of the related test above and
 fails unless the case named in the following table is reached.
@@ -680,6 +626,8 @@ Test                            Case that must be reached
                                 (32 entries, not the model's one)
 ``evict_after_update``          Evictions of updated ways, checked when the
                                 flows return
+``unwritten_new``               A table lookup of each of 2,048 flows evicted
+                                without a client write
 ==============================  ================================================
 
 12.1 Line rate
@@ -740,13 +688,15 @@ synth-unit UNIT=el_fcache``).
 ``line_rate`` answers every request after a fixed time, however many are
 outstanding, so it leaves out the limits of el_ftbl. There a write-back
 holds one of the 32 operations for its writes, and a new flow that evicts a
-written context brings 8 write beats in 4 bursts. At the top level both
+written context brings 6 write beats in 4 bursts. At the top level both
 limits apply.
 
 ``line_table`` therefore connects el_fcache to el_ftbl (FLOWS_LOG2 16)
 and a DRAM model that answers every read and write burst 60 cycles after
 its address or last beat and moves one beat per cycle on each data
-channel. A stub el_tcp writes a counter into every delivered context,
+channel. The context half of a slot that no flow has written reads as
+stale data, never as a zero context. A stub el_tcp writes a counter into
+every delivered context,
 checks the counter of every delivered context against the writes before,
 and unpins. 6,144 new flows fill all 2,048 ways, 4 per set, and evict the
 first 2,048. Then those 2,048 flows return, each a HIT fill that evicts a
@@ -754,7 +704,10 @@ written NEW flow, and 2,048 new flows follow, each evicting a returned
 flow. Lookups are offered one every 8.06 cycles, the rate of 64-byte frames
 on a 50 Gb/s wire, and the test fails when a phase needs more than 8.06
 cycles per lookup from the first offer to the last acceptance. It prints
-the mean busy miss entries, victim entries and el_ftbl operations, and the
-operations in each phase (el_ftbl section 7 gives the figures). It runs at
-seeds 36, 1 and 7. The known flows pass at each seed, the new flows fail at
-seeds 1 and 7, and the test is listed in the known issues.
+the mean busy miss entries, victim entries and el_ftbl operations, the
+operations in each phase, the busy share of the write channel and of the
+kick-out engine, and the share of cycles in which the head of el_ftbl's
+request queue waits on a bucket lock or for an operation (el_ftbl section
+7 gives the figures). It runs at seeds 36, 1 and 7, and both phases pass at
+each seed. The lookup port still stalls for up to about 1,000 cycles in a
+phase, which the top level sees as backpressure (known issues).

@@ -19,6 +19,7 @@ module el_ftbl_issue #(
     input wire [            EL_FT_OPS*8-1:0] op_age,
     input wire [              EL_FT_OPS-1:0] op_gen,
     input wire [              EL_FT_OPS-1:0] op_held,
+    input wire [              EL_FT_OPS-1:0] op_drop,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
@@ -367,11 +368,13 @@ module el_ftbl_issue #(
     aw_desc[EL_FT_WD_SELECT_LSB] = aw_bucket != first_bucket(aw_op);
     case (aw_phase)
       EL_FT_INSERT_SLOT: begin
+        // Key half alone. el_fcache installs the new flow dirty, so its
+        // first write-back writes the context half.
         aw_block = 1'b0;
         aw_offset = slot_offset(aw_slot);
-        aw_len = 8'd3;
+        aw_len = 8'd1;
         aw_desc[EL_FT_WD_KIND_LSB+:2] = EL_FT_WRITE_KEY;
-        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd3;
+        aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       EL_FT_INSERT_SIG: begin
         aw_block = 1'b1;
@@ -389,7 +392,9 @@ module el_ftbl_issue #(
         aw_desc[EL_FT_WD_LEN_LSB+:4] = 4'd1;
       end
       default: begin
-        // write-back entry, or a clear by a delete, the sweep or a failed insert
+        // write-back entry, or a clear by a delete, the sweep or a failed
+        // insert or write-back
+        if (op_drop[aw_op]) aw_desc[EL_FT_WD_VALUE_LSB+:64] = 64'd0;
         aw_block = 1'b1;
         aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;
