@@ -98,11 +98,14 @@ failing.
        Whether their blocks return to the pool has not been checked.
    * - Flow taken back during a failed write-back
      - A lookup that takes its flow back from a writing victim entry
-       installs it clean (flow-protocol section, section 2.3). When that
+       installs it dirty, where the flow-context ownership protocol document
+       (section 2.3) and its Murphi models install it clean, so the extra
+       write-back is not model-checked. When that
        write-back then fails four times and the entry is cleared, the flow
        stays on chip with a slot that the table has freed, and a later
-       insert into the bucket can take the slot, so two flows then own it.
-       No test reaches this case.
+       insert into the bucket can take the slot, so two flows then own it
+       and the next write-back of the first overwrites the second's
+       context. No test reaches this case.
    * - Failed clear after failed context writes
      - When the clear that follows four failed context writes of a
        write-back fails four times as well, the entry stays, and the next
