@@ -458,8 +458,8 @@ test that reproduces the input at the ports.
    * - P9
      - One cache miss per minimum frame at 60 cycles of DRAM latency, every miss evicting a dirty context. The miss entries are held far beyond the two dependent reads of the budget, and s_axis is held back.
      - major
-     - Partly fixed. A write-back writes its own signature entry under a byte strobe and no longer reads the block, write bursts leave back to back, and the answer builder takes one answer every 2 cycles. Evicted known flows now keep the pace. New flows need 8 write beats each, which keeps the write channel 99% busy, and a bucket collision at the head of the request queue leaves a backlog that fills el_ftbl's 32 operations. Listed in the known issues.
-     - ``test-fcache-line_table``, ``test-top-missrate``
+     - Partly fixed. A write-back writes its own signature entry under a byte strobe and no longer reads the block, write bursts leave back to back, and the answer builder takes one answer every 2 cycles. An insert writes only the key half of its slot and a NEW fill installs dirty, so a new flow costs 6 write beats and the write channel is 74% busy, and the unit case keeps the pace. At the top level el_ftbl's 32 operations and el_fcache's 32 miss entries saturate over the DRAM model's random ready, and s_axis is still held back. Listed in the known issues.
+     - ``test-fcache-line_table``, ``test-fcache-unwritten_new``, ``test-ftbl-writeback-retry``, ``test-top-missrate``
    * - P10
      - The rule DMA accepts a header whose action count does not match its rule count, and every rule word lands one word off.
      - major

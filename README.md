@@ -94,11 +94,11 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at the current design 0.913 at seed 1 and 0.918 at seed 5, the other seeds not yet run | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency, over a table model that answers every request in 140 cycles (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | missed: evicted known flows 8.06 at seeds 36 and 1; new flows 8.06 at seed 36 and 8.17 at seed 1, where the test stops | `make test-fcache-line_table` |
-| One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | missed: 36,423 cycles for the 4,096 frames (8.89 a frame), s_axis tready low in 12,268 cycles | `make test-top-missrate` |
+| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame for evicted known flows and for new flows at seeds 36, 1 and 7 | `make test-fcache-line_table` |
+| One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | missed: 31,923 to 32,128 cycles for the 4,096 frames and s_axis tready low in 1,591, 2,294 and 2,830 cycles at testbench seeds 1, 2 and 3 (lowest figure 2,830 low cycles, seed 3) | `make test-top-missrate` |
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
 | Hold timeout of a flow evicted from the flow cache by 3,000 new flows, SWEEP_RATE 0 and 256, HOLD_TIMEOUT 1,000 ticks of 64 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 78,499 and 78,286 cycles after the held frame's last beat, where it fell due after 64,000 | `make test-top-holdevict`, `make test-top-holdevict-sweep` |
-| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 57.9% of the slots (seed 1) | `make test-ftbl-kick-fill` |
+| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 50.6% of the slots (seed 1) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
 | A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 87.4 cycles mean without a seat; present lookups at 97.0% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
 | New flows into a full table at FLOWS_LOG2 = 16, one 64-byte SYN every 8 cycles beside established flows, 50 Gb/s in all, both table-full policies | no s_axis backpressure, every refusal counted by its policy, output agrees with the model | met: s_axis tready low in 0 of 6,269 cycles for 512 new flows and 64 established frames; egress, events and counters agree | `make test-top-flood`, `make test-top-flood-drop` |
@@ -114,7 +114,7 @@ requirements' figures.
 | Routed el_evq netlist, unit test and reset from X | passes, every control output known after reset | both pass (Verilator at seeds 11 and 12, Icarus from unknown flops), on the netlist of commit `3580610` | `make test-gl-evq`, `make test-gl-evq-reset` |
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 20 of 20 runs pass, with the el_pbuf release bound checked from reset to 20 cycles; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
 | RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,745 of 6,785) and 98.4% branches (2,478 of 2,518) over all 247 required tests at commit `c2f0084`, 152 of 152 plan bins hit; missed on 3 of 23 cover properties of the el_pbuf checkers (Coverage, section 3) | `make coverage` |
-| Murphi message and pipeline models, with the dirty flag and per-record refusals | no violation, no deadlock | 3.6M and 4.8M states, no violation | `make model` |
+| Murphi message and pipeline models, with the dirty flag, per-record refusals and the key-only insert | no violation, no deadlock | 4.3M and 5.1M states, no violation | `make model` |
 | Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 54 killed, 4 proved equivalent, none waived at commits `cb698fe` and `1d2c3d6`; the lines of m15 and m48 are gone with the el_disp queues they sat in. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
