@@ -405,10 +405,11 @@ failing.
        flows stall until the holds end. ``hold_evict_full`` fills the
        timers but measures no stall.
    * - Off-chip hold timers at the top level
-     - The off-chip hold timers are tested in the el_fcache unit testbench
-       only, with a stub el_tcp. No top-level test, and no formal proof,
-       covers a HOLD_TMO that returns through a miss and a fill, or one for
-       a flow deleted, aged or reopened meanwhile.
+     - ``test-top-holdevict`` and ``test-top-holdevict-sweep`` cover one
+       flow whose hold timeout loads it from the table. No top-level test,
+       and no formal proof, covers an off-chip HOLD_TMO of a flow deleted,
+       aged or reopened meanwhile, or many off-chip timers at once, which
+       only the el_fcache unit testbench drives, with a stub el_tcp.
    * - Refusal of a hold sent before a block frame
      - el_pbuf places a refused or conflicting segment in its flow's queue
        when the refusal reaches el_tcp, not when the hold was sent. A
