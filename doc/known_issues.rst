@@ -31,9 +31,9 @@ failing.
        cycle is the next limit (section 3, release throughput).
    * - ``test-top-missrate``
      - At one flow miss per minimum frame and DRAM latency 60, with the
-       DRAM model ready in 80% of the cycles, the 4,096 frames take 31,930,
-       31,923 and 32,128 cycles at testbench seeds 1, 2 and 3, and s_axis
-       tready is low in 1,591, 2,294 and 2,830 of them, in both phases.
+       DRAM model ready in 80% of the cycles, the 4,096 frames take 31,908,
+       31,942 and 31,917 cycles at testbench seeds 1, 2 and 3, and s_axis
+       tready is low in 1,887, 2,361 and 1,889 of them, in both phases.
        el_ftbl's 32 operations and el_fcache's 32 miss entries stay at 31 to
        32 meanwhile. The operations are the limit, because each miss holds
        them for about three DRAM latencies, and the DRAM's random ready and
