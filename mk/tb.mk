@@ -816,3 +816,55 @@ test-top-blockrefused: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockre
 	$(TB_BASIC) $(TB_BLOCK_OVERLAP) +frames=$(TB_BUILD)/cases/blockrefused.hex
 
 TESTS += top-holdevict top-holdevict-sweep top-blockevasion top-blockrefused
+
+# ----------------------------------------------------------------------------
+# Drops counted around a pending block, and the miss rate at six seeds
+# ----------------------------------------------------------------------------
+
+# A repeat of a held segment, a conflicting copy of it or a ninth future
+# segment sent right before the block frame of its flow counts its own drop.
+# Phase 0 ends once its segments are held and counted.
+TB_BLOCK_ORDER       := +test=trace +hold_window=3000 +line_rate +after0=counters5000 \
+                        +after1=counters20000 +compare=$(TB_DROP_TABLE_FULL),$(TB_UNTRACKED)
+TB_BLOCK_ORDER_SEEDS := 1 2 3 4 5 6
+TB_MISSRATE_SEEDS    := 1 2 3 4 5 6
+
+.PHONY: test-top-blockorder-repeat test-top-blockorder-conflict test-top-blockorder-ninth \
+        test-top-blockorder-evfwd test-top-missrate-seeds
+
+test-top-blockorder-repeat: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockorder-repeat.hex
+	$(TB_BASIC) $(TB_BLOCK_ORDER) +frames=$(TB_BUILD)/cases/blockorder-repeat.hex
+
+test-top-blockorder-conflict: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockorder-conflict.hex
+	$(TB_BASIC) $(TB_BLOCK_ORDER) +frames=$(TB_BUILD)/cases/blockorder-conflict.hex
+
+# the ninth segment's refusal races the block frame, so every seed is run
+test-top-blockorder-ninth: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockorder-ninth.hex
+	@status=0; for seed in $(TB_BLOCK_ORDER_SEEDS); do \
+	  log=$(TB_BUILD)/blockorder-ninth_seed$$seed.log; \
+	  $(TB_BUILD)/top/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +rules=$(TB_BUILD)/rules_basic $(TB_BLOCK_ORDER) \
+	    +frames=$(TB_BUILD)/cases/blockorder-ninth.hex > $$log 2>&1 || status=1; \
+	  echo "blockorder-ninth, seed $$seed: $$(grep -m 1 '^PASS\|^FAIL' $$log || echo 'no result')"; \
+	  grep -m 4 '^ERROR' $$log; \
+	done; exit $$status
+
+# EVASION_FWD: frames behind a pending block verdict in phase 1, behind a known one in phase 2
+test-top-blockorder-evfwd: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockorder-evfwd.hex
+	$(TB_BASIC) +test=trace +hold_window=3000 +line_rate +policy=20 +after0=drain \
+	  +after1=counters20000 +compare=$(TB_DROP_TABLE_FULL),$(TB_UNTRACKED) \
+	  +frames=$(TB_BUILD)/cases/blockorder-evfwd.hex
+
+# the test-top-missrate load at six seeds, with s_axis tready counted in the new-flow phase
+test-top-missrate-seeds: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/missrate.hex
+	@status=0; for seed in $(TB_MISSRATE_SEEDS); do \
+	  log=$(TB_BUILD)/missrate_seed$$seed.log; \
+	  $(TB_BUILD)/top/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +rules=$(TB_BUILD)/rules_basic +test=flood +frames=$(TB_BUILD)/cases/missrate.hex \
+	    +no_fill +wire_rate +new_flow_phase +limit=8000000 +compare=$(TB_FLOW_INSERT) \
+	    > $$log 2>&1 || status=1; \
+	  echo "missrate, seed $$seed: $$(grep -o 'known flows.*' $$log || echo 'no figure'), \
+	    $$(grep -m 1 '^PASS\|^FAIL' $$log || echo 'no result')"; \
+	done; exit $$status
+
+TESTS += top-blockorder-repeat top-blockorder-conflict top-blockorder-ninth top-blockorder-evfwd

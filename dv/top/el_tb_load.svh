@@ -129,6 +129,7 @@
     int       targets [int];
     int       keep    [int];
     longint   new_flows = 0;
+    longint   known_frames = 0;
     longint   elapsed;
     el_packet packet;
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
@@ -158,15 +159,20 @@
     foreach (flood[index]) begin
       packet = new();
       packet.parse(flood[index]);
-      if (!model.flows.exists(packet.key)) new_flows++;
+      if (!model.flows.exists(packet.key)) begin
+        if (new_flows == 0) known_frames = longint'(index);
+        new_flows++;
+      end
       model.process(flood[index]);
     end
     repeat (20) @(posedge clk);
     mac.clear_statistics();
     mac.measuring = 1;
+    if ($test$plusargs("new_flow_phase")) fork watch_new_flow_phase(known_frames); join_none
     foreach (flood[index]) mac.push(flood[index]);
     mac.wait_idle();
     mac.measuring = 0;
+    if ($test$plusargs("new_flow_phase")) check_new_flow_phase(longint'(flood.size()) - known_frames);
     elapsed = mac.cycle - mac.window_start;
     el_report::note($sformatf({"flood: %0d frames of %0d new flows and %0d established frames, ",
                                "%0d bytes in %0d cycles (%0d.%02d bytes a cycle), s_axis tready ",
@@ -185,4 +191,41 @@
     check_counters();
     check_events();
     dump_results();
+  endtask
+
+  // ==========================================================================
+  // New-flow phase of a flood
+  // ==========================================================================
+
+  // A flood whose frames of known flows all come before those of new flows is
+  // split at the last beat of the last known frame, so that s_axis tready is
+  // counted for the new flows alone.
+  longint new_phase_start;
+  longint new_phase_ready_low;
+
+  task automatic watch_new_flow_phase(longint known_frames);
+    new_phase_start = -1;
+    while (mac.frames_sent < known_frames) @(posedge clk);
+    new_phase_start     = mac.cycle;
+    new_phase_ready_low = mac.ready_low_cycles;
+  endtask
+
+  task automatic check_new_flow_phase(longint new_frames);
+    longint known_cycles;
+    longint new_cycles;
+    longint new_ready_low;
+    el_report::check(new_frames > 0 && new_phase_start >= 0,
+                     "flood: no frame of a new flow, or the new-flow phase never started");
+    if (new_frames == 0 || new_phase_start < 0) return;
+    known_cycles  = new_phase_start - mac.window_start;
+    new_cycles    = mac.cycle - new_phase_start;
+    new_ready_low = mac.ready_low_cycles - new_phase_ready_low;
+    el_report::note($sformatf({"flood phases: known flows %0d cycles, s_axis tready low %0d; new ",
+                               "flows %0d frames in %0d cycles (%0d.%02d cycles a frame), s_axis ",
+                               "tready low %0d"}, known_cycles, new_phase_ready_low, new_frames,
+                              new_cycles, new_cycles / new_frames,
+                              new_cycles * 100 / new_frames % 100, new_ready_low));
+    el_report::check(new_ready_low == 0,
+                     $sformatf("flood: s_axis tready low in %0d cycles of the new-flow phase",
+                               new_ready_low));
   endtask

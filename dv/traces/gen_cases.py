@@ -2144,6 +2144,79 @@ def case_block_overlap(case, refused=False):
         behind(flow, streams[number], "after-block")
 
 
+
+# ============================================================================
+# Drops counted around a pending block
+# ============================================================================
+
+def case_block_order(case, kind):
+    """A refused or conflicting segment sent right before a block frame of its flow.
+
+    Phase 0 opens four flows, forwards stream bytes 0 to 100 and holds the
+    segment from 1,500 to 1,540, or eight segments from 1,500 to 1,820 for the
+    ninth case. Phase 1 sends, flow after flow and back to back, the held
+    segment again, a copy of it whose bytes all differ, or a ninth future
+    segment at 1,900, and then the block frame from 100 to 1,300 with its
+    pattern at 1,180. The first frame of each pair is counted HOLD_REFUSED or
+    EVASION, never DROP_BLOCKED.
+    """
+    held = 8 if kind == "ninth" else 1
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    streams = []
+    for flow in flows:
+        case.handshake(flow)
+        stream = case.stream(1940, [(1180, b"shutdown-now")])
+        case.data(flow, 0, stream[:100], "segment-1")
+        for number in range(held):
+            low = 1500 + 40 * number
+            case.data(flow, low, stream[low:low + 40], "held")
+        streams.append(stream)
+
+    case.phase = 1
+    for flow, stream in zip(flows, streams):
+        if kind == "repeat":
+            case.data(flow, 1500, stream[1500:1540], "held-again-before-block")
+        elif kind == "conflict":
+            case.data(flow, 1500, forge(stream[1500:1540], 0, 40), "conflict-before-block")
+        else:
+            case.data(flow, 1900, stream[1900:1940], "ninth-before-block")
+        case.data(flow, 100, stream[100:1300], "block")
+
+
+def case_block_order_forward(case):
+    """A conflicting future segment kept under EVASION_FWD behind a block frame.
+
+    Four flows forward stream bytes 0 to 100 in phase 0. In phase 1 every flow
+    sends its block frame from 100 to 1,300 with the pattern at 1,180, and
+    flows 0 and 1 follow it at once with a future segment from 1,500 to 1,540,
+    a segment from 1,520 to 1,560 whose first 20 bytes differ from the held
+    ones, and the gap from 1,300 to 1,500. Flows 2 and 3 send the same three
+    frames in phase 2, once the verdict is known. All of them are counted
+    DROP_BLOCKED and none EVASION.
+    """
+    flows = [case.flow(ipv6=number % 2 == 1, vlans=number % 3) for number in range(4)]
+    streams = []
+    for flow in flows:
+        case.handshake(flow)
+        stream = case.stream(1560, [(1180, b"shutdown-now")])
+        case.data(flow, 0, stream[:100], "segment-1")
+        streams.append(stream)
+
+    def behind(flow, stream, kind):
+        case.data(flow, 1500, stream[1500:1540], "held-" + kind)
+        case.data(flow, 1520, forge(stream[1520:1560], 0, 20), "conflict-kept-" + kind)
+        case.data(flow, 1300, stream[1300:1500], "gap-" + kind)
+
+    case.phase = 1
+    for number, (flow, stream) in enumerate(zip(flows, streams)):
+        case.data(flow, 100, stream[100:1300], "block")
+        if number < 2:
+            behind(flow, stream, "behind-block")
+
+    case.phase = 2
+    for flow, stream in zip(flows[2:], streams[2:]):
+        behind(flow, stream, "after-block")
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2211,6 +2284,10 @@ CASES = {
     "ringerr": case_ring_error,
     "ruleerr": case_rule_error,
     "werrrst": case_write_error_reset,
+    "blockorder-repeat": lambda case: case_block_order(case, "repeat"),
+    "blockorder-conflict": lambda case: case_block_order(case, "conflict"),
+    "blockorder-ninth": lambda case: case_block_order(case, "ninth"),
+    "blockorder-evfwd": case_block_order_forward,
 }
 
 
