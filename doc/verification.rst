@@ -557,6 +557,23 @@ top-blockevasion                 a future segment, an overlap over it with other
                                  verdict (specification sections 11 and 12)
 top-blockrefused                 the same with the future segment sent twice: every
                                  frame DROP_BLOCKED, no HOLD_REFUSED
+top-blockorder-repeat            four flows each hold a segment, and its repeat, whose
+                                 bytes are all held, is sent right before the flow's
+                                 block frame: HOLD_REFUSED and no DROP_BLOCKED for the
+                                 repeat (specification sections 11 and 12)
+top-blockorder-conflict          the same with a copy whose bytes all differ from the
+                                 held ones: EVASION and its record, no DROP_BLOCKED
+top-blockorder-ninth             the same with eight held segments and a ninth future
+                                 segment: HOLD_REFUSED and no DROP_BLOCKED, at testbench
+                                 seeds 1 to 6
+top-blockorder-evfwd             POLICY.EVASION_FWD: a future segment, a segment that
+                                 conflicts with it and keeps the bytes past it, and the
+                                 gap fill, right behind a pending block verdict and
+                                 again after it: every frame DROP_BLOCKED, no EVASION
+                                 count
+top-missrate-seeds               the top-missrate load at testbench seeds 1 to 6, with
+                                 s_axis tready counted in the new-flow phase alone: no
+                                 low cycle in either phase
 ================================ =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
