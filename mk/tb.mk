@@ -863,8 +863,9 @@ test-top-missrate-seeds: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/missr
 	    +rules=$(TB_BUILD)/rules_basic +test=flood +frames=$(TB_BUILD)/cases/missrate.hex \
 	    +no_fill +wire_rate +new_flow_phase +limit=8000000 +compare=$(TB_FLOW_INSERT) \
 	    > $$log 2>&1 || status=1; \
-	  echo "missrate, seed $$seed: $$(grep -o 'known flows.*' $$log || echo 'no figure'), \
-	    $$(grep -m 1 '^PASS\|^FAIL' $$log || echo 'no result')"; \
+	  figure=$$(grep -o 'known flows.*' $$log || echo 'no figure'); \
+	  result=$$(grep -m 1 '^PASS\|^FAIL' $$log || echo 'no result'); \
+	  echo "missrate, seed $$seed: $$figure; $$result"; \
 	done; exit $$status
 
 TESTS += top-blockorder-repeat top-blockorder-conflict top-blockorder-ninth top-blockorder-evfwd
