@@ -167,6 +167,7 @@ module el_pbuf_rel_formal #(
       .rel_unpin     (rel[PKT_WIDTH+FLOW_WIDTH]),
       .rel_fwd       (rel[PKT_WIDTH+FLOW_WIDTH+1]),
       .rel_blocked   (rel[PKT_WIDTH+FLOW_WIDTH+2]),
+      .rel_answer    (rel[PKT_WIDTH+FLOW_WIDTH+5]),
       .busy          (busy),
       .tcp_issue     (u_dut.tcp_pop),
       .act_issue     (u_dut.act_pop)

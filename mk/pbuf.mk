@@ -48,3 +48,6 @@ $(eval $(call pbuf_test,fast,+verilator+seed+15 +mode=0 +frames=1500 +valid=100 
 $(eval $(call pbuf_test,reuse,+verilator+seed+17 +mode=3 +frames=6000))
 # Frames enqueued only after their flow's block frame has left the queue
 $(eval $(call pbuf_test,late,+verilator+seed+18 +mode=4 +frames=1500 +flows=1))
+# Held frames refused after a block frame that came behind them, and kept
+# conflicts on both sides of a block
+$(eval $(call pbuf_test,order,+verilator+seed+19 +mode=5 +frames=1600 +flows=1))

@@ -45,6 +45,7 @@ $(eval $(call tcp_test,aging,61))
 $(eval $(call tcp_test,rstdata,67))
 $(eval $(call tcp_test,covered,71))
 $(eval $(call tcp_test,retxwait,73))
+$(eval $(call tcp_test,arrival,79))
 
 .PHONY: test-tcp-random-b
 test-tcp-random-b: $(TCP_BUILD)/Vtb_el_tcp

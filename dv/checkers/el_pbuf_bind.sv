@@ -68,6 +68,7 @@ bind el_pbuf_rel el_pbuf_rel_chk #(
     .rel_unpin     (rel[PKT_ID_W+FLOW_W]),
     .rel_fwd       (rel[PKT_ID_W+FLOW_W+1]),
     .rel_blocked   (rel[PKT_ID_W+FLOW_W+2]),
+    .rel_answer    (rel[PKT_ID_W+FLOW_W+5]),
     .busy          (busy),
     .tcp_issue     (tcp_pop),
     .act_issue     (act_pop)

@@ -13,7 +13,7 @@ module el_pbuf_chk (
     input logic [ 10:0] prs_id,
     input logic         rsm_wr_valid,
     input logic         rsm_wr_ready,
-    input logic [266:0] rsm_word,
+    input logic [267:0] rsm_word,
     input logic         rsm_id_valid,
     input logic [ 10:0] rsm_id,
     // verdict channels
@@ -55,6 +55,8 @@ module el_pbuf_chk (
     input logic         rel_valid,
     input logic         rel_ready,
     input logic [ 10:0] rel_pkt,
+    input logic         rel_place,
+    input logic         rel_answer,
     input logic [ 11:0] avail,
     input logic [ 11:0] free_cells,
     input logic         egress_req,
@@ -91,7 +93,7 @@ module el_pbuf_chk (
       .payload(prs_beat)
   );
   el_hs_chk #(
-      .WIDTH(267)
+      .WIDTH(268)
   ) u_rsm_wr_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -182,30 +184,79 @@ module el_pbuf_chk (
   localparam logic [1:0] PKT_QUEUED = 2'd2;
   localparam logic [1:0] PKT_DECIDED = 2'd3;
 
+  localparam logic [1:0] VERDICT_FREE = 2'd3;
+
   logic [1:0] pkt_state[2048];
+  // A held frame's place and its answer each leave as a release of their
+  // own, in either order. el_rsm frees an ingress frame only to answer a
+  // hold, and a re-injected one when it could not release it.
+  logic pkt_ingress[2048];
+  logic pkt_placed[2048];
+  logic pkt_answered[2048];
+  logic pkt_place_out[2048];
+  logic pkt_answer_out[2048];
   logic tcp_fire;
+  logic tcp_place;
+  logic tcp_answer;
   logic act_fire;
   logic prs_vd_fire;
   logic rsm_vd_fire;
+  logic rsm_answer;
   logic rel_fire;
+  logic rel_held;
+  logic rel_done;
 
   assign tcp_fire    = tcp_valid && tcp_ready;
   assign act_fire    = act_valid && act_ready;
   assign prs_vd_fire = prs_vd_valid && prs_vd_ready;
   assign rsm_vd_fire = rsm_vd_valid && rsm_vd_ready;
   assign rel_fire    = rel_valid && rel_ready;
+  assign tcp_place   = tcp_fire && tcp_tracked && tcp_vd_valid &&
+      (tcp_payload[1:0] == VERDICT_FREE);
+  assign tcp_answer  = tcp_fire && !tcp_tracked && tcp_vd_valid &&
+      (tcp_payload[1:0] == VERDICT_FREE);
+  assign rsm_answer  = rsm_vd_fire && pkt_ingress[rsm_vd_pkt];
+  assign rel_held    = rel_fire && (rel_place || (rel_answer && pkt_ingress[rel_pkt]));
+  assign rel_done    = rel_held &&
+      (rel_place ? pkt_answer_out[rel_pkt] : pkt_place_out[rel_pkt]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < 2048; index++) pkt_state[index] <= PKT_FREE;
+      for (int index = 0; index < 2048; index++) begin
+        pkt_state[index]      <= PKT_FREE;
+        pkt_ingress[index]    <= 1'b0;
+        pkt_placed[index]     <= 1'b0;
+        pkt_answered[index]   <= 1'b0;
+        pkt_place_out[index]  <= 1'b0;
+        pkt_answer_out[index] <= 1'b0;
+      end
     end else begin
-      if (prs_id_valid) pkt_state[prs_id] <= PKT_STORED;
-      if (rsm_id_valid) pkt_state[rsm_id] <= PKT_STORED;
-      if (tcp_fire) pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
+      if (prs_id_valid) begin
+        pkt_state[prs_id]   <= PKT_STORED;
+        pkt_ingress[prs_id] <= 1'b1;
+      end
+      if (rsm_id_valid) begin
+        pkt_state[rsm_id]   <= PKT_STORED;
+        pkt_ingress[rsm_id] <= 1'b0;
+      end
+      if (tcp_answer) pkt_answered[tcp_pkt] <= 1'b1;
+      else if (tcp_fire) pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
+      if (tcp_place) pkt_placed[tcp_pkt] <= 1'b1;
       if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
       if (prs_vd_fire) pkt_state[prs_vd_pkt] <= PKT_DECIDED;
-      if (rsm_vd_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
-      if (rel_fire) pkt_state[rel_pkt] <= PKT_FREE;
+      if (rsm_answer) pkt_answered[rsm_vd_pkt] <= 1'b1;
+      else if (rsm_vd_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      if (rel_done || (rel_fire && !rel_held)) begin
+        pkt_state[rel_pkt]      <= PKT_FREE;
+        pkt_placed[rel_pkt]     <= 1'b0;
+        pkt_answered[rel_pkt]   <= 1'b0;
+        pkt_place_out[rel_pkt]  <= 1'b0;
+        pkt_answer_out[rel_pkt] <= 1'b0;
+      end else if (rel_held && rel_place) begin
+        pkt_place_out[rel_pkt] <= 1'b1;
+      end else if (rel_held) begin
+        pkt_answer_out[rel_pkt] <= 1'b1;
+      end
     end
   end
 
@@ -218,10 +269,14 @@ module el_pbuf_chk (
                    rsm_id_valid |-> pkt_state[rsm_id] == PKT_FREE)
   else $error("el_pbuf_chk: re-injection id %0d still in use", rsm_id);
 
-  // el_tcp names stored frames only
+  // el_tcp names stored frames only, and refuses a placed frame once
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tcp_fire |-> pkt_state[tcp_pkt] == PKT_STORED)
+                   tcp_fire && !tcp_answer |-> pkt_state[tcp_pkt] == PKT_STORED)
   else $error("el_pbuf_chk: el_tcp packet %0d not stored or already enqueued", tcp_pkt);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tcp_answer |-> pkt_placed[tcp_pkt] && !pkt_answered[tcp_pkt])
+  else $error("el_pbuf_chk: el_tcp refusal of packet %0d without a place", tcp_pkt);
 
   // Only a tracked frame ends its flow
   assert property (@(posedge clk) disable iff (!rst_n) tcp_fire && tcp_end |-> tcp_tracked)
@@ -232,19 +287,32 @@ module el_pbuf_chk (
                    act_fire |-> pkt_state[act_pkt] == PKT_QUEUED)
   else $error("el_pbuf_chk: el_act verdict for packet %0d not awaiting one", act_pkt);
 
-  // el_prs and el_rsm verdicts name frames el_tcp never enqueued
+  // el_prs verdicts name frames el_tcp never enqueued, and el_rsm answers a
+  // hold once or frees a re-injected frame that el_tcp never named
   assert property (@(posedge clk) disable iff (!rst_n)
                    prs_vd_fire |-> pkt_state[prs_vd_pkt] == PKT_STORED)
   else $error("el_pbuf_chk: el_prs verdict for packet %0d not stored or enqueued", prs_vd_pkt);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rsm_vd_fire |-> pkt_state[rsm_vd_pkt] == PKT_STORED)
+                   rsm_vd_fire |-> (rsm_answer ? !pkt_answered[rsm_vd_pkt] :
+                                    (pkt_state[rsm_vd_pkt] == PKT_STORED)))
   else $error("el_pbuf_chk: el_rsm free for packet %0d not stored or enqueued", rsm_vd_pkt);
 
-  // Release only with a verdict
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rel_fire |-> pkt_state[rel_pkt] == PKT_DECIDED)
+                   !(tcp_answer && rsm_answer && (tcp_pkt == rsm_vd_pkt)))
+  else $error("el_pbuf_chk: packet %0d answered twice", tcp_pkt);
+
+  // Release only with a verdict, and the place and answer of a held frame
+  // once each
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_fire && !rel_held |-> pkt_state[rel_pkt] == PKT_DECIDED)
   else $error("el_pbuf_chk: packet %0d released without a verdict", rel_pkt);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_held |-> (rel_place ? ((pkt_state[rel_pkt] == PKT_DECIDED) &&
+                                              pkt_placed[rel_pkt] && !pkt_place_out[rel_pkt]) :
+                                 (pkt_answered[rel_pkt] && !pkt_answer_out[rel_pkt])))
+  else $error("el_pbuf_chk: place or answer of held packet %0d released twice", rel_pkt);
 
   // ==========================================================================
   // Cells, egress and release engine
@@ -409,7 +477,7 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .prs_id        (prs_id),
     .rsm_wr_valid  (rsm_wr_valid),
     .rsm_wr_ready  (rsm_wr_ready),
-    .rsm_word      ({rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
+    .rsm_word      ({rsm_wr_kept, rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
     .rsm_id_valid  (rsm_id_valid),
     .rsm_id        (rsm_id),
     .tcp_valid     (tcp_valid),
@@ -447,6 +515,8 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .rel_valid     (rel_valid),
     .rel_ready     (rel_ready),
     .rel_pkt       (rel[10:0]),
+    .rel_place     (rel[EL_PBUF_RL_PLACE]),
+    .rel_answer    (rel[EL_PBUF_RL_ANSWER]),
     .avail         (pbuf_avail),
     .free_cells    (free_cells),
     .egress_req    (bank_req_valid[0]),

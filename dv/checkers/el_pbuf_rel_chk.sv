@@ -44,6 +44,7 @@ module el_pbuf_rel_chk #(
     input logic                  rel_unpin,
     input logic                  rel_fwd,
     input logic                  rel_blocked,
+    input logic                  rel_answer,
     input logic                  busy,
     // el_tcp and el_act operations taken by the release pipeline
     input logic                  tcp_issue,
@@ -63,6 +64,7 @@ module el_pbuf_rel_chk #(
   localparam logic [1:0] PKT_DECIDED = 2'd2;
   localparam logic [1:0] VERDICT_FWD = 2'd0;
   localparam logic [1:0] VERDICT_BLOCK = 2'd2;
+  localparam logic [1:0] VERDICT_FREE = 2'd3;
   localparam int SEQ_WIDTH = $clog2(CELLS) + 1;
   localparam int WAIT_WIDTH = $clog2(RELEASE_BOUND + 2);
 
@@ -77,6 +79,7 @@ module el_pbuf_rel_chk #(
   logic [     CELLS-1:0][ SEQ_WIDTH-1:0] pkt_seq;
   logic [     CELLS-1:0][           1:0] pkt_verdict;
   logic [     CELLS-1:0]                 pkt_end;
+  logic [     CELLS-1:0]                 pkt_answer;
   logic [     FLOWS-1:0]                 flow_blocked;
   logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_enq;
   logic [     FLOWS-1:0][ SEQ_WIDTH-1:0] flow_rel;
@@ -91,12 +94,37 @@ module el_pbuf_rel_chk #(
   logic                                  rel_was_blocked;
   logic                                  rel_send;
   logic [WAIT_WIDTH-1:0]                 rel_wait;
+  logic                                  tcp_place;
+  logic                                  tcp_answer;
+  logic                                  tcp_extra;
+  logic                                  rsm_extra;
+  logic                                  rel_extra;
+  logic                                  rel_main;
 
   assign tcp_fire        = tcp_valid && tcp_ready;
   assign act_fire        = act_valid && act_ready;
   assign prs_fire        = prs_vd_valid && prs_vd_ready;
   assign rsm_fire        = rsm_vd_valid && rsm_vd_ready;
   assign rel_fire        = rel_valid && rel_ready;
+
+  // Held frames
+  // The place of a held frame is a tracked packet with the free verdict,
+  // and el_rsm's free or el_tcp's untracked free verdict answers it. The
+  // answer can come while the place is queued, and the place while an
+  // answer that came first waits, so the later of the two is kept apart as
+  // an extra release of the packet. The proofs send neither early.
+  assign tcp_place       = tcp_fire && tcp_tracked && tcp_vd_valid && (tcp_verdict == VERDICT_FREE);
+  assign tcp_answer      = tcp_fire && !tcp_tracked && tcp_vd_valid &&
+      (tcp_verdict == VERDICT_FREE);
+  assign tcp_extra       = (tcp_answer && (pkt_state[tcp_pkt] != PKT_FREE) && pkt_tracked[tcp_pkt] &&
+      (pkt_verdict[tcp_pkt] == VERDICT_FREE) && !pkt_answer[tcp_pkt]) ||
+      (tcp_place && (pkt_state[tcp_pkt] == PKT_DECIDED) && !pkt_tracked[tcp_pkt] &&
+      (pkt_verdict[tcp_pkt] == VERDICT_FREE) && !pkt_answer[tcp_pkt]);
+  assign rsm_extra       = rsm_fire && (((pkt_state[rsm_vd_pkt] != PKT_FREE) &&
+      pkt_tracked[rsm_vd_pkt] && (pkt_verdict[rsm_vd_pkt] == VERDICT_FREE) &&
+      !pkt_answer[rsm_vd_pkt]) || (tcp_place && (tcp_pkt == rsm_vd_pkt)));
+  assign rel_extra       = rel_fire && rel_answer && pkt_answer[rel_pkt];
+  assign rel_main        = rel_fire && !rel_extra;
 
   assign rel_state       = pkt_state[rel_pkt];
   assign rel_tracked     = pkt_tracked[rel_pkt];
@@ -112,7 +140,10 @@ module el_pbuf_rel_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < CELLS; p++) pkt_state[p] <= PKT_FREE;
+      for (int p = 0; p < CELLS; p++) begin
+        pkt_state[p]  <= PKT_FREE;
+        pkt_answer[p] <= 1'b0;
+      end
       for (int f = 0; f < FLOWS; f++) begin
         flow_enq[f] <= '0;
         flow_rel[f] <= '0;
@@ -120,14 +151,18 @@ module el_pbuf_rel_chk #(
       end
     end else begin
       if (tcp_fire) begin
-        pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
+        if (!(tcp_extra && tcp_answer)) pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
+        if (tcp_extra) pkt_answer[tcp_pkt] <= 1'b1;
         if (tcp_tracked) flow_enq[tcp_flow] <= flow_enq[tcp_flow] + 1'b1;
       end
       if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
       if (prs_fire) pkt_state[prs_vd_pkt] <= PKT_DECIDED;
-      if (rsm_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      if (rsm_extra) pkt_answer[rsm_vd_pkt] <= 1'b1;
+      else if (rsm_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
       if (fill_valid) flow_blocked[fill_flow] <= 1'b0;
-      if (rel_fire) begin
+      if (rel_extra) begin
+        pkt_answer[rel_pkt] <= 1'b0;
+      end else if (rel_fire) begin
         pkt_state[rel_pkt] <= PKT_FREE;
         if (rel_tracked) begin
           flow_rel[rel_model_flow] <= rel_next_seq + 1'b1;
@@ -139,7 +174,7 @@ module el_pbuf_rel_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (tcp_fire) begin
+    if (tcp_fire && !(tcp_extra && tcp_answer)) begin
       pkt_tracked[tcp_pkt] <= tcp_tracked;
       pkt_flow[tcp_pkt]    <= tcp_flow;
       pkt_seq[tcp_pkt]     <= flow_enq[tcp_flow];
@@ -152,7 +187,7 @@ module el_pbuf_rel_chk #(
       pkt_end[prs_vd_pkt]     <= 1'b0;
       pkt_verdict[prs_vd_pkt] <= prs_vd_verdict;
     end
-    if (rsm_fire) begin
+    if (rsm_fire && !rsm_extra) begin
       pkt_tracked[rsm_vd_pkt] <= 1'b0;
       pkt_end[rsm_vd_pkt]     <= 1'b0;
       pkt_verdict[rsm_vd_pkt] <= 2'd3;
@@ -167,6 +202,7 @@ module el_pbuf_rel_chk #(
       if (pkt_state[p] == PKT_DECIDED) begin
         if (!pkt_tracked[p] || (pkt_seq[p] == flow_rel[pkt_flow[p]])) due = 1'b1;
       end
+      if (pkt_answer[p]) due = 1'b1;
     end
   end
 
@@ -211,8 +247,8 @@ module el_pbuf_rel_chk #(
                            !(tcp_fire && tcp_tracked && (tcp_flow == fill_flow))));
   end else begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-        !tcp_fire || (pkt_state[tcp_pkt] == PKT_FREE))
-    else $error("el_pbuf_rel_chk: el_tcp names packet %0d twice", tcp_pkt);
+        !tcp_fire || tcp_extra || (pkt_state[tcp_pkt] == PKT_FREE))
+    else $error("el_pbuf_rel_chk: el_tcp names packet %0d twice (state %0d, tracked %0d, verdict %0d, answer %0d, offer tracked %0d verdict %0d)", tcp_pkt, pkt_state[tcp_pkt], pkt_tracked[tcp_pkt], pkt_verdict[tcp_pkt], pkt_answer[tcp_pkt], tcp_tracked, tcp_verdict);
     assert property (@(posedge clk) disable iff (!rst_n) !(tcp_fire && tcp_end) || tcp_tracked)
     else $error("el_pbuf_rel_chk: flow end on untracked packet %0d", tcp_pkt);
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,12 +258,16 @@ module el_pbuf_rel_chk #(
         !prs_fire || (pkt_state[prs_vd_pkt] == PKT_FREE))
     else $error("el_pbuf_rel_chk: el_prs verdict for named packet %0d", prs_vd_pkt);
     assert property (@(posedge clk) disable iff (!rst_n)
-        !rsm_fire || (pkt_state[rsm_vd_pkt] == PKT_FREE))
+        !rsm_fire || rsm_extra || (pkt_state[rsm_vd_pkt] == PKT_FREE))
     else $error("el_pbuf_rel_chk: el_rsm free for named packet %0d", rsm_vd_pkt);
     assert property (@(posedge clk) disable iff (!rst_n)
         !(tcp_fire && prs_fire) || (tcp_pkt != prs_vd_pkt));
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(tcp_fire && rsm_fire) || (tcp_pkt != rsm_vd_pkt));
+        !(tcp_fire && rsm_fire) || (tcp_pkt != rsm_vd_pkt) || tcp_place);
+    // An extra release is an answer
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rel_fire && pkt_answer[rel_pkt] && !rel_unpin) || rel_answer)
+    else $error("el_pbuf_rel_chk: packet %0d released while its answer waits", rel_pkt);
     assert property (@(posedge clk) disable iff (!rst_n)
         !(prs_fire && rsm_fire) || (prs_vd_pkt != rsm_vd_pkt));
     // A handle is filled only after every frame of its old flow has left,
@@ -242,27 +282,28 @@ module el_pbuf_rel_chk #(
   // Properties
   // ==========================================================================
   // Release once, with a verdict
-  assert property (@(posedge clk) disable iff (!rst_n) !rel_fire || (rel_state == PKT_DECIDED))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rel_fire || rel_extra || (rel_state == PKT_DECIDED))
   else $error("el_pbuf_rel_chk: packet %0d released without a verdict or twice", rel_pkt);
 
   // Tracked packets leave in enqueue order of their flow and unpin it
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rel_fire && rel_tracked) ||
+      !(rel_main && rel_tracked) ||
       (rel_unpin && (rel_flow == rel_model_flow) && (rel_seq == rel_next_seq)))
   else $error("el_pbuf_rel_chk: packet %0d of flow %0d leaves out of order", rel_pkt, rel_flow);
 
   // Untracked packets unpin nothing
-  assert property (@(posedge clk) disable iff (!rst_n) !(rel_fire && !rel_tracked) || !rel_unpin)
+  assert property (@(posedge clk) disable iff (!rst_n) !(rel_main && !rel_tracked) || !rel_unpin)
   else $error("el_pbuf_rel_chk: untracked packet %0d unpins a flow", rel_pkt);
 
   // Sent only on a forward verdict
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rel_fire && rel_fwd) || (rel_verdict == VERDICT_FWD))
+      !(rel_main && rel_fwd) || (rel_verdict == VERDICT_FWD))
   else $error("el_pbuf_rel_chk: packet %0d sent without a forward verdict", rel_pkt);
 
   // Never sent while its flow is blocked, and sent on every other forward
   // verdict
-  assert property (@(posedge clk) disable iff (!rst_n) !rel_fire || (rel_fwd == rel_send))
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_main || (rel_fwd == rel_send))
   else
     $error(
         "el_pbuf_rel_chk: packet %0d of flow %0d sent %0d, blocked %0d",
@@ -274,7 +315,7 @@ module el_pbuf_rel_chk #(
 
   // Blocked drop flagged only on a forward verdict that the block overrides
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rel_fire || (rel_blocked == (rel_was_blocked && (rel_verdict == VERDICT_FWD))))
+      !rel_main || (rel_blocked == (rel_was_blocked && (rel_verdict == VERDICT_FWD))))
   else $error("el_pbuf_rel_chk: packet %0d blocked drop flag %0d wrong", rel_pkt, rel_blocked);
 
   // Idle only with no due packet left

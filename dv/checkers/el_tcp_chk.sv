@@ -279,10 +279,11 @@ module el_tcp_chk (
       pbuf_valid && !pbuf_tracked |-> pbuf_vd_valid)
   else $error("el_tcp_chk: untracked packet without verdict");
 
-  // Immediate verdicts are forward or drop
+  // Immediate verdicts are forward or drop, or free for the place of a
+  // held frame and the refusal that answers it
   assert property (@(posedge clk) disable iff (!rst_n)
       pbuf_valid && pbuf_vd_valid |-> (pbuf_verdict == EL_VERDICT_FWD) ||
-      (pbuf_verdict == EL_VERDICT_DROP))
+      (pbuf_verdict == EL_VERDICT_DROP) || (pbuf_verdict == EL_VERDICT_FREE))
   else $error("el_tcp_chk: unexpected verdict code");
 
   // Ranges never longer than a frame payload

@@ -539,11 +539,14 @@ class el_ref_model;
     return 0;
   endfunction
 
+  // Writes the EVASION record of a conflict and counts EVASION, unless the
+  // segment is kept under EVASION_FWD, which counts when it is released and
+  // not dropped behind a block (interface specification, 11)
   local function void evasion(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
-                              bit forced = 0);
+                              bit forced = 0, bit kept = 0);
     el_event record = new();
     flow.evasion     = 1;
-    counter[EVASION]++;
+    if (!kept) counter[EVASION]++;
     record.kind      = el_event::EVASION;
     record.direction = direction;
     record.offset    = start;
@@ -620,7 +623,7 @@ class el_ref_model;
     end
     conflict = conflicts(flow, packet, direction, start);
     if (conflict) begin
-      evasion(flow, packet, direction, start);
+      evasion(flow, packet, direction, start, 0, evasion_forward);
       if (!evasion_forward) begin
         mark_drop(flow.side[direction], start);
         dropped++;
@@ -628,6 +631,7 @@ class el_ref_model;
       end
     end
     if (flow.held.size() >= HELD_LIMIT || packet.frame.length() > 2016) begin
+      if (conflict) counter[EVASION]++;
       drop(HOLD_REFUSED);
       return;
     end
@@ -654,6 +658,7 @@ class el_ref_model;
     // A conflicting segment that reaches past a later held segment is refused like a
     // ninth one (interface specification, 8.5).
     if (conflict && reaches_past_held(flow, direction, start, span)) begin
+      counter[EVASION]++;
       drop(HOLD_REFUSED);
       return;
     end
@@ -661,15 +666,18 @@ class el_ref_model;
     // and its bytes stay a gap (interface specification, section 10.3).
     if (lose_next_hold) begin
       lose_next_hold = 0;
+      if (conflict) counter[EVASION]++;
       dropped++;
       return;
     end
     if (list_armed.exists(flow.key)) begin
       list_armed.delete(flow.key);
       list_kept[flow.key] = 1;
+      if (conflict) counter[EVASION]++;
       dropped++;
       return;
     end
+    entry.conflict = conflict;
     place = 0;
     while (place < flow.held.size() && distance(flow.held[place].start, start) <= 0) place++;
     flow.held.insert(place, entry);
@@ -762,8 +770,12 @@ class el_ref_model;
       end
       counter[RELEASED]++;
       verdict = finish_frame(flow, released[index].packet, direction, released_result[index]);
-      if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
-      else apply(flow, released[index].packet, direction, verdict, released[index].start);
+      if (flow.blocked && verdict == 0) begin
+        drop(DROP_BLOCKED);
+      end else begin
+        if (released[index].conflict) counter[EVASION]++;
+        apply(flow, released[index].packet, direction, verdict, released[index].start);
+      end
       track_teardown(flow, released[index].packet);
       // segments released behind the FIN that ended the flow are freed with it
       if (!flows.exists(flow.key)) begin

@@ -112,13 +112,12 @@ localparam integer EL_TCP_FCQ_W = 3 + EL_FLOW_W + EL_CTX_MASK_W + EL_CTX_W + 2 *
 // ============================================================================
 // Counter strobes (cnt_inc bits)
 // ============================================================================
-// Bits 0 (RETRANS) and 1 (OUT_OF_WINDOW) stay 0, because el_pbuf counts the
-// frames that flow tracking hands it with a code in pbuf_retx. EVASION is
-// pulsed only for a conflicting segment that el_rsm stored, which has no
-// packet-buffer entry until its release.
+// Bits 0 (RETRANS), 1 (OUT_OF_WINDOW) and 4 (EVASION) stay 0, because el_pbuf
+// counts the frames that flow tracking hands it with a code in pbuf_retx or
+// with pbuf_evasion, and the conflicting segments that el_rsm kept when they
+// are released.
 localparam integer EL_TCP_CNT_UNTRACKED = 2;
 localparam integer EL_TCP_CNT_HOLD_TIMEOUT = 3;
-localparam integer EL_TCP_CNT_EVASION = 4;
 localparam integer EL_TCP_CNT_DROP_BLOCKED = 5;
 localparam integer EL_TCP_CNT_DROP_TABLE_FULL = 6;
 

@@ -78,7 +78,12 @@ module el_pbuf_dispatch (
       .we(disp_write),
       .addr (disp_write ? disp_fin[EL_PBUF_FN_PKT_LSB+:EL_PKT_ID_W] :
              rel[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]),
-      .wdata({disp_fin[EL_PBUF_FN_PORT_LSB+:EL_PORT_W], disp_fin[EL_PBUF_FN_LEN_LSB+:EL_LEN_W]}),
+      .wdata({
+        disp_fin[EL_PBUF_FN_KEPT],
+        !prs_fin_valid,
+        disp_fin[EL_PBUF_FN_PORT_LSB+:EL_PORT_W],
+        disp_fin[EL_PBUF_FN_LEN_LSB+:EL_LEN_W]
+      }),
       .rdata(disp_info_s1)
   );
 
@@ -163,10 +168,25 @@ module el_pbuf_dispatch (
     end
   end
 
-  assign disp_ready_init = disp_init_done;
+  // The held frame entries are cleared in the same way, by packet id
+  reg disp_hold_init_done;
+  reg [EL_PKT_ID_W-1:0] disp_hold_init_pkt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_hold_init_done <= 1'b0;
+      disp_hold_init_pkt  <= {EL_PKT_ID_W{1'b0}};
+    end else if (!disp_hold_init_done) begin
+      disp_hold_init_pkt  <= disp_hold_init_pkt + 1'b1;
+      disp_hold_init_done <= (disp_hold_init_pkt == EL_CELLS[EL_PKT_ID_W-1:0] - 1'b1);
+    end
+  end
+
+  assign disp_ready_init = disp_init_done && disp_hold_init_done;
 
   wire [EL_FLOW_W-1:0] disp_flow_s1 = disp_rel_s1[EL_PBUF_RL_FLOW_LSB+:EL_FLOW_W];
-  wire disp_tracked_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_UNPIN];
+  wire disp_place_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_PLACE];
+  wire disp_tracked_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_UNPIN] && !disp_place_s1;
   wire [EL_PBUF_RD_W-1:0] disp_drops_s1 =
       (disp_drops_last_valid && (disp_drops_last_flow == disp_flow_s1)) ? disp_drops_last_data :
       disp_drops_rdata;
@@ -183,7 +203,7 @@ module el_pbuf_dispatch (
   // only the others are dropped and counted here.
   wire disp_code_drop_s1 = disp_settle_s1 &&
       ((disp_retx_s1 == EL_RETX_OOW) || (disp_retx_s1 == EL_RETX_DROP) ||
-      (disp_retx_s1 == EL_RETX_CONFLICT) || (disp_retx_s1 == EL_RETX_REFUSED));
+      (disp_retx_s1 == EL_RETX_CONFLICT));
   wire disp_code_retrans_s1 = disp_settle_s1 &&
       ((disp_retx_s1 == EL_RETX_FULL) || (disp_retx_s1 == EL_RETX_COUNT) ||
       (disp_retx_s1 == EL_RETX_DROP));
@@ -233,6 +253,72 @@ module el_pbuf_dispatch (
   end
 
   // ==========================================================================
+  // Held frames
+  // ==========================================================================
+  // The place of a held frame leaves its flow queue in flow order with the
+  // queue's blocked bit. The hold is answered by el_rsm's free when the
+  // frame is stored and by el_tcp's refusal when it is not, and either can
+  // come first. The first of the two waits here by packet id, and the second
+  // settles the frame. A stored frame's cells are freed, and a refused frame
+  // is dropped and counted by the blocked bit of its place. A free of a
+  // re-injected frame that el_rsm could not release answers no hold.
+  wire disp_answer_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_ANSWER] &&
+      !disp_info_s1[EL_PBUF_FI_RSM];
+  wire disp_held_s1 = disp_place_s1 || disp_answer_s1;
+  wire [EL_PBUF_HD_W-1:0] disp_hold_rdata;
+  reg disp_hold_last_valid;
+  reg [EL_PKT_ID_W-1:0] disp_hold_last_pkt;
+  reg [EL_PBUF_HD_W-1:0] disp_hold_last_data;
+  wire [EL_PKT_ID_W-1:0] disp_pkt_s1 = disp_rel_s1[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W];
+  wire [EL_PBUF_HD_W-1:0] disp_hold_s1 =
+      (disp_hold_last_valid && (disp_hold_last_pkt == disp_pkt_s1)) ? disp_hold_last_data :
+      disp_hold_rdata;
+  wire disp_hold_first_s1 = disp_held_s1 && !disp_hold_s1[EL_PBUF_HD_WAIT];
+  wire disp_hold_done_s1 = disp_held_s1 && disp_hold_s1[EL_PBUF_HD_WAIT];
+  wire disp_hold_behind_s1 = disp_place_s1 ? disp_rel_s1[EL_PBUF_RL_BEHIND] :
+      disp_hold_s1[EL_PBUF_HD_VALUE];
+  wire disp_hold_refused_s1 = disp_answer_s1 ? disp_rel_s1[EL_PBUF_RL_REFUSAL] :
+      disp_hold_s1[EL_PBUF_HD_VALUE];
+  wire disp_refusal_s1 = disp_hold_done_s1 && disp_hold_refused_s1;
+
+  // A refusal of el_rsm counts, one that a DRAM error caused does not
+  wire disp_refusal_code_s1 = (disp_retx_s1 == EL_RETX_REFUSED) ||
+      (disp_retx_s1 == EL_RETX_CONFLICT);
+  wire disp_refusal_counted_s1 = disp_refusal_s1 && disp_refusal_code_s1;
+
+  wire disp_hold_we = !disp_hold_init_done || disp_held_s1;
+  wire [EL_PKT_ID_W-1:0] disp_hold_waddr = disp_hold_init_done ? disp_pkt_s1 :
+      disp_hold_init_pkt;
+  wire [EL_PBUF_HD_W-1:0] disp_hold_wdata = (disp_hold_init_done && disp_hold_first_s1) ?
+      {disp_place_s1 ? disp_rel_s1[EL_PBUF_RL_BEHIND] : disp_rel_s1[EL_PBUF_RL_REFUSAL], 1'b1} :
+      {EL_PBUF_HD_W{1'b0}};
+
+  el_ram_1r1w #(
+      .WIDTH(EL_PBUF_HD_W),
+      .DEPTH(EL_CELLS)
+  ) u_hold (
+      .clk  (clk),
+      .re   (disp_read),
+      .raddr(rel[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]),
+      .rdata(disp_hold_rdata),
+      .we   (disp_hold_we),
+      .waddr(disp_hold_waddr),
+      .wdata(disp_hold_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_hold_last_valid <= 1'b0;
+      disp_hold_last_pkt   <= {EL_PKT_ID_W{1'b0}};
+      disp_hold_last_data  <= {EL_PBUF_HD_W{1'b0}};
+    end else begin
+      disp_hold_last_valid <= disp_hold_we;
+      disp_hold_last_pkt   <= disp_hold_waddr;
+      disp_hold_last_data  <= disp_hold_wdata;
+    end
+  end
+
+  // ==========================================================================
   // Job and unpin queues
   // ==========================================================================
   wire [EL_PBUF_JB_W-1:0] disp_job_s1 = {
@@ -263,7 +349,7 @@ module el_pbuf_dispatch (
   ) u_walk (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (disp_valid_s1 && !disp_fwd_s1),
+      .in_valid (disp_valid_s1 && !disp_fwd_s1 && !disp_hold_first_s1),
       .in_ready (disp_walk_in_ready),
       .in_data  (disp_job_s1[EL_PBUF_DJ_W-1:0]),
       .out_valid(walk_valid),
@@ -278,7 +364,7 @@ module el_pbuf_dispatch (
   ) u_unpin (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_UNPIN]),
+      .in_valid (disp_tracked_s1 || disp_refusal_s1),
       .in_ready (disp_unpin_in_ready),
       .in_data  (disp_rel_s1[EL_PBUF_RL_FLOW_LSB+:EL_FLOW_W]),
       .out_valid(unpin_valid),
@@ -290,18 +376,27 @@ module el_pbuf_dispatch (
   assign prs_fin_ready = 1'b1;
   assign rsm_fin_ready = !prs_fin_valid;
   assign rel_ready = disp_read;
-  assign drop_blocked = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED];
+  assign drop_blocked = (disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_BLOCKED]) ||
+      (disp_refusal_counted_s1 && disp_hold_behind_s1);
   assign drop_retrans = disp_code_retrans_s1 ||
       (disp_retx_drop_s1 && (disp_retx_s1 == EL_RETX_PARTIAL));
   assign drop_window = disp_settle_s1 && (disp_retx_s1 == EL_RETX_OOW);
-  assign drop_refused = disp_settle_s1 && (disp_retx_s1 == EL_RETX_REFUSED);
+  assign drop_refused = disp_refusal_s1 && !disp_hold_behind_s1 &&
+      (disp_retx_s1 == EL_RETX_REFUSED);
 
   // A conflict counts EVASION whatever its verdict, unless the frame is
   // dropped behind a block. el_act drops such a frame itself when it knew the
   // block, so the flow queue's blocked bit decides rather than the verdict.
-  assign count_evasion = disp_tracked_s1 && disp_entry_s1[EL_PBUF_RX_EVASION] &&
-      !disp_rel_s1[EL_PBUF_RL_BEHIND];
-  assign busy          = !disp_init_done || (disp_fill_count != 0) || disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
+  // A conflicting segment that el_rsm stored under EVASION_FWD counts at its
+  // release, unless el_tcp drops it there, which it does only behind a
+  // block or as a copy of bytes that have passed.
+  wire disp_kept_s1 = disp_info_s1[EL_PBUF_FI_KEPT] &&
+      (disp_entry_s1[EL_PBUF_RX_SCAN] || disp_rel_s1[EL_PBUF_RL_FWD]);
+  assign count_evasion = (disp_tracked_s1 && !disp_rel_s1[EL_PBUF_RL_BEHIND] &&
+      (disp_entry_s1[EL_PBUF_RX_EVASION] || disp_kept_s1)) ||
+      (disp_refusal_s1 && !disp_hold_behind_s1 && disp_entry_s1[EL_PBUF_RX_EVASION]);
+  assign busy = !disp_init_done || !disp_hold_init_done || (disp_fill_count != 0) ||
+      disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);
 
 endmodule

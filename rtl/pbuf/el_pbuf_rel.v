@@ -465,6 +465,16 @@ module el_pbuf_rel #(
   reg rel_out_s4;
   reg [RL_W-1:0] rel_out_rec_s4;
 
+  // Held frames
+  // A tracked enqueue with the free verdict is the place of a frame that
+  // el_tcp sent to el_rsm, and it leaves its queue without the frame. The
+  // free verdict of el_rsm and an untracked one of el_tcp answer the hold,
+  // and el_pbuf_dispatch joins each answer with its place.
+  wire rel_free_s4 = (rel_verdict_s4 == EL_VERDICT_FREE);
+  wire rel_place_s4 = (rel_kind_s4 == EL_PBUF_OP_HEAD) && rel_free_s4;
+  wire rel_refusal_s4 = (rel_kind_s4 == EL_PBUF_OP_ENQ) && !rel_tracked_s4 && rel_free_s4;
+  wire rel_answer_s4 = rel_refusal_s4 || ((rel_kind_s4 == EL_PBUF_OP_DIRECT) && rel_free_s4);
+
   always @(*) begin
     rel_pt_write_s4 = 1'b0;
     rel_pt_wdata_s4 = {rel_end_s4, 1'b0, rel_tracked_s4, rel_vdv_s4, rel_verdict_s4, rel_flow_s4};
@@ -473,7 +483,15 @@ module el_pbuf_rel #(
       EL_PBUF_OP_HEAD, rel_end_s4, rel_verdict_s4, 1'b1, 1'b1, rel_flow_s4, rel_pkt_s4
     };
     rel_out_s4 = 1'b0;
-    rel_out_rec_s4 = {2'b00, (rel_verdict_s4 == EL_VERDICT_FWD), 1'b0, rel_flow_s4, rel_pkt_s4};
+    rel_out_rec_s4 = {
+      rel_refusal_s4,
+      rel_answer_s4,
+      3'b000,
+      (rel_verdict_s4 == EL_VERDICT_FWD),
+      1'b0,
+      rel_flow_s4,
+      rel_pkt_s4
+    };
     if (rel_valid_s4) begin
       case (rel_kind_s4)
         EL_PBUF_OP_ENQ: begin
@@ -507,7 +525,16 @@ module el_pbuf_rel #(
         end
         default: begin
           rel_out_s4 = 1'b1;
-          rel_out_rec_s4 = {rel_behind_s4, rel_dropb_s4, rel_fwd_s4, 1'b1, rel_flow_s4, rel_pkt_s4};
+          rel_out_rec_s4 = {
+            2'b00,
+            rel_place_s4,
+            rel_behind_s4,
+            rel_dropb_s4,
+            rel_fwd_s4,
+            1'b1,
+            rel_flow_s4,
+            rel_pkt_s4
+          };
           if (rel_succ_s4) begin
             rel_pt_write_s4 = 1'b1;
             rel_pt_wdata_s4 = {

@@ -52,6 +52,7 @@ module el_rsm_ctl (
     output wire [  EL_BYTES_W-1:0] pbuf_wr_bytes,
     output wire                    pbuf_wr_last,
     output wire [   EL_PORT_W-1:0] pbuf_wr_port,
+    output wire                    pbuf_wr_kept,
     input  wire                    pbuf_id_valid,
     input  wire [ EL_PKT_ID_W-1:0] pbuf_id,
     output wire                    pbuf_vd_valid,
@@ -382,6 +383,7 @@ module el_rsm_ctl (
   );
 
   wire [HDR_W-1:0] hold_header = {
+    conflict,
     cmd_pkt[EL_PKT_ACK_LSB+:32],
     cmd_pkt[EL_PKT_PORT_LSB+:EL_PORT_W],
     cmd_dir,
@@ -453,6 +455,7 @@ module el_rsm_ctl (
       .pbuf_wr_bytes(pbuf_wr_bytes),
       .pbuf_wr_last (pbuf_wr_last),
       .pbuf_wr_port (pbuf_wr_port),
+      .pbuf_wr_kept (pbuf_wr_kept),
       .pbuf_id_valid(pbuf_id_valid),
       .pbuf_id      (pbuf_id),
       .id_clear     (id_clear),

@@ -206,11 +206,13 @@ module el_tcp_class (
   // Decision
   // ==========================================================================
   // A block verdict of a frame ahead can still be pending, so a frame dropped
-  // here as OUT_OF_WINDOW, RETRANS, EVASION or HOLD_REFUSED, and a
-  // retransmission that RETRANS counts, leaves with a forward verdict and its
-  // code in pb_retx. el_pbuf drops it or forwards it and counts it, or counts
-  // DROP_BLOCKED when the flow is blocked by then. A conflict leaves with
-  // pb_evasion for the same reason.
+  // here as OUT_OF_WINDOW or RETRANS, and a retransmission that RETRANS
+  // counts, leaves with a forward verdict and its code in pb_retx. el_pbuf
+  // drops it or forwards it and counts it, or counts DROP_BLOCKED when the
+  // flow is blocked by then. A conflict leaves with pb_evasion for the same
+  // reason. A held frame takes its place in the flow queue when it is sent
+  // to el_rsm (the free verdict), and a refusal answers that place, so it is
+  // counted in the order in which the frame arrived.
   reg [EL_TCPV_DIR_W-1:0] dir_new;
   reg [EL_TCPV_DIR_W-1:0] other_new;
   reg [7:0] flag_new;
@@ -364,26 +366,26 @@ module el_tcp_class (
         end
       end else if (is_nak && aux_kept) begin
         // --------------------------------------------------------------------
-        // Conflicting segment held under EVASION_FWD: evasion only
+        // Conflicting segment held under EVASION_FWD: event only
         // --------------------------------------------------------------------
+        // el_pbuf counts EVASION when the segment is released
         op0_valid = 1'b1;
         op0 = EL_FCOP_UNPIN;
         flag_new[EL_CTXF_EVASION] = 1'b1;
         ev_valid = 1'b1;
         ev_type = EL_EVT_EVASION;
         ev_offset = seq;
-        cnt[EL_TCP_CNT_EVASION] = 1'b1;
       end else if (is_nak) begin
         // --------------------------------------------------------------------
-        // Hold refused or conflicting
+        // Hold refused or conflicting: answer to the frame's place
         // --------------------------------------------------------------------
         pb_valid    = 1'b1;
+        pb_tracked  = 1'b0;
         pb_vd_valid = 1'b1;
-        pb_verdict  = EL_VERDICT_DROP;
+        pb_verdict  = EL_VERDICT_FREE;
         count_new   = (held_count == 4'd0) ? 4'd0 : held_count - 4'd1;
         if (aux_refused) begin
-          pb_verdict = EL_VERDICT_FWD;
-          pb_retx    = EL_RETX_REFUSED;
+          pb_retx = EL_RETX_REFUSED;
         end
         // The summary in aux misses holds still queued behind the refused
         // one. L is then kept at the refused segment, below every segment
@@ -399,8 +401,7 @@ module el_tcp_class (
           ev_dropped = conflict_drop;
           pb_evasion = 1'b1;
           if (!aux_refused) begin
-            pb_verdict = EL_VERDICT_FWD;
-            pb_retx    = EL_RETX_CONFLICT;
+            pb_retx = EL_RETX_CONFLICT;
           end
           // A future segment never leaves ahead of its gap, so a conflicting
           // one that el_rsm could not keep is dropped even under EVASION_FWD.
@@ -734,8 +735,9 @@ module el_tcp_class (
             end
           end
         end else if (start_in_window) begin
-          // future segment
-          pb_valid = 1'b0;
+          // future segment: held, and its place kept in the flow queue
+          pb_vd_valid = 1'b1;
+          pb_verdict = EL_VERDICT_FREE;
           c0_valid = 1'b1;
           c0_op = EL_RSOP_HOLD;
           c0_seq = seq;

@@ -257,6 +257,7 @@ module el_top #(
   wire [                  EL_BYTES_W-1:0] rsm_pbuf_wr_bytes;
   wire                                    rsm_pbuf_wr_last;
   wire [                   EL_PORT_W-1:0] rsm_pbuf_wr_port;
+  wire                                    rsm_pbuf_wr_kept;
   wire                                    pbuf_rsm_id_valid;
   wire [                 EL_PKT_ID_W-1:0] pbuf_rsm_id;
   wire                                    rsm_pbuf_vd_valid;
@@ -782,6 +783,7 @@ module el_top #(
       .pbuf_wr_bytes (rsm_pbuf_wr_bytes),
       .pbuf_wr_last  (rsm_pbuf_wr_last),
       .pbuf_wr_port  (rsm_pbuf_wr_port),
+      .pbuf_wr_kept  (rsm_pbuf_wr_kept),
       .pbuf_id_valid (pbuf_rsm_id_valid),
       .pbuf_id       (pbuf_rsm_id),
       .pbuf_vd_valid (rsm_pbuf_vd_valid),
@@ -872,6 +874,7 @@ module el_top #(
       .rsm_wr_bytes  (rsm_pbuf_wr_bytes),
       .rsm_wr_last   (rsm_pbuf_wr_last),
       .rsm_wr_port   (rsm_pbuf_wr_port),
+      .rsm_wr_kept   (rsm_pbuf_wr_kept),
       .rsm_id_valid  (pbuf_rsm_id_valid),
       .rsm_id        (pbuf_rsm_id),
       .rsm_vd_valid  (rsm_pbuf_vd_valid),

@@ -74,6 +74,20 @@ module tb_el_pbuf;
     bit vd_sent;
     bit left;
     bit resolved;
+    // held frame: its place in the flow queue and the answer to its hold
+    bit place;
+    bit place_queued;
+    bit answer_stage;
+    bit refused;
+    logic [EL_RETX_W-1:0] refuse_code;
+    bit refuse_evasion;
+    bit place_passed;
+    bit place_behind;
+    bit answer_sent;
+    bit settled;
+    // conflicting segment that el_rsm kept under EVASION_FWD
+    bit kept;
+    int role;
 
     function new(int serial_number, bit rsm_side);
       int pick;
@@ -89,11 +103,13 @@ module tb_el_pbuf;
       else if (pick < 92) len = $urandom_range(601, 1518);
       else len = $urandom_range(1519, 2048);
       oversize = 1'b0;
-      if (!rsm_side && mode != 1 && $urandom_range(0, 99) < 3) begin
+      if (!rsm_side && mode != 1 && mode != 5 && $urandom_range(0, 99) < 3) begin
         len      = $urandom_range(2049, 2300);
         oversize = 1'b1;
       end
       stored = (len > 2048) ? 2048 : len;
+      kept   = rsm_side && ($urandom_range(0, 99) < 30);
+      role   = -1;
       port   = $urandom_range(0, 15);
       data   = new[len];
       foreach (data[index]) data[index] = 8'($urandom);
@@ -157,6 +173,7 @@ module tb_el_pbuf;
   logic [    EL_BYTES_W-1:0] rsm_wr_bytes;
   logic                      rsm_wr_last;
   logic [     EL_PORT_W-1:0] rsm_wr_port;
+  logic                      rsm_wr_kept;
   logic                      rsm_id_valid;
   logic [   EL_PKT_ID_W-1:0] rsm_id;
   logic                      rsm_vd_valid;
@@ -222,6 +239,7 @@ module tb_el_pbuf;
       .rsm_wr_bytes  (rsm_wr_bytes),
       .rsm_wr_last   (rsm_wr_last),
       .rsm_wr_port   (rsm_wr_port),
+      .rsm_wr_kept   (rsm_wr_kept),
       .rsm_id_valid  (rsm_id_valid),
       .rsm_id        (rsm_id),
       .rsm_vd_valid  (rsm_vd_valid),
@@ -272,6 +290,13 @@ module tb_el_pbuf;
   bit paused[FLOW_SLOTS];
   bit [$clog2(FLOW_SLOTS)-1:0] install_slot;
   int live_id[int];
+  // refused held frames by packet id, waiting for their unpin
+  pb_frame refused_by_id[int][$];
+  // kinds of the unpins queued in el_pbuf_dispatch, and their packet ids
+  bit unpin_refusal[$];
+  int unpin_pkt[$];
+  pb_frame round_frames[int];
+  int round_next;
 
   int cycle;
   int last_progress;
@@ -300,6 +325,14 @@ module tb_el_pbuf;
   int end_lifts;
   int late_drops;
   int install_clears;
+  int places_passed;
+  int places_behind;
+  int refusals;
+  int refusals_early;
+  int refusals_late_block;
+  int answers_first;
+  int kept_counted;
+  int kept_blocked;
   int late_round;
   int forgets;
   int ingress_waits;
@@ -332,7 +365,12 @@ module tb_el_pbuf;
   // ==========================================================================
   function automatic void generate_frames();
     for (int index = 0; index < frames_total; index++) begin
-      pb_frame frame = new(generated, (mode != 1) && ($urandom_range(0, 99) < 15));
+      pb_frame frame = new(generated, (mode == 5) ? ((generated % 8 == 4) || (generated % 8 == 6)) :
+                           ((mode != 1) && ($urandom_range(0, 99) < 15)));
+      if (mode == 5) begin
+        frame.role = generated % 8;
+        frame.kept = frame.from_rsm;
+      end
       by_serial[generated] = frame;
       generated++;
       if (frame.from_rsm) rsm_todo.push_back(frame);
@@ -350,7 +388,9 @@ module tb_el_pbuf;
 
   function automatic void assign_fate(pb_frame frame);
     int pick = $urandom_range(0, 99);
-    if (frame.oversize) begin
+    if (mode == 5) begin
+      assign_round(frame);
+    end else if (frame.oversize) begin
       frame.fate    = FATE_PRS;
       frame.verdict = EL_VERDICT_DROP;
       prs_vd_pool.push_back(frame);
@@ -381,7 +421,22 @@ module tb_el_pbuf;
     end else if (mode != 1 && pick < ((mode == 3) ? 13 : 22)) begin
       frame.fate = FATE_HELD;
       frame.verdict = EL_VERDICT_FREE;
-      read_jobs[1].push_back(frame);
+      if (frame.from_rsm) begin
+        // a re-injected frame that el_rsm could not release: freed, no place
+        read_jobs[1].push_back(frame);
+      end else begin
+        // a held frame takes its place, and el_rsm stores it or el_tcp
+        // refuses it, in either order with the place for a stored one
+        frame.place   = 1'b1;
+        frame.tracked = 1'b1;
+        frame.vd_now  = 1'b1;
+        frame.refused = ($urandom_range(0, 99) < 40);
+        if (frame.refused) draw_refusal(frame, $urandom_range(0, 99));
+        else read_jobs[1].push_back(frame);
+        // el_tcp's queue toward el_pbuf can hold a place until after the free
+        frame.place_queued = frame.refused || ($urandom_range(0, 99) < 80);
+        if (frame.place_queued) tcp_queue.push_back(frame);
+      end
     end else begin
       frame.fate = FATE_TCP;
       frame.tracked = ($urandom_range(0, 99) < 85);
@@ -401,20 +456,116 @@ module tb_el_pbuf;
     end
   endfunction
 
-  // Drop code of el_tcp: out of window, a dropped conflict, or a refused hold
-  // that is a conflict half the time
+  // Drop code of el_tcp: out of window or a dropped conflict
   function automatic void draw_code(pb_frame frame, int kind);
-    case (kind)
-      0: frame.drop_code = EL_RETX_OOW;
-      1: begin
-        frame.drop_code = EL_RETX_CONFLICT;
-        frame.evasion   = 1'b1;
+    if (kind % 2 == 0) begin
+      frame.drop_code = EL_RETX_OOW;
+    end else begin
+      frame.drop_code = EL_RETX_CONFLICT;
+      frame.evasion   = 1'b1;
+    end
+  endfunction
+
+  // Refusal of a hold: counted HOLD_REFUSED and a conflict half the time, a
+  // conflict that is dropped, or a DRAM error that counts nothing
+  function automatic void draw_refusal(pb_frame frame, int pick);
+    if (pick < 45) begin
+      frame.refuse_code    = EL_RETX_REFUSED;
+      frame.refuse_evasion = (pick % 2 == 0);
+    end else if (pick < 90) begin
+      frame.refuse_code    = EL_RETX_CONFLICT;
+      frame.refuse_evasion = 1'b1;
+    end else begin
+      frame.refuse_code    = EL_RETX_NONE;
+      frame.refuse_evasion = 1'b0;
+    end
+  endfunction
+
+  // Rounds of eight frames of one flow, offered to el_tcp in this order: a
+  // frame that waits for el_act, a held frame refused only after the next
+  // frame, a block frame, a held frame after it that is refused, a kept
+  // conflict after it, a frame that ends the flow, a kept conflict after the
+  // end and a held frame that el_rsm stores
+  function automatic void assign_round(pb_frame frame);
+    int round = frame.serial / 8;
+    frame.fate    = FATE_TCP;
+    frame.tracked = 1'b1;
+    frame.vd_now  = 1'b0;
+    frame.verdict = EL_VERDICT_FWD;
+    case (frame.role)
+      1, 3, 7: begin
+        frame.fate    = FATE_HELD;
+        frame.place   = 1'b1;
+        frame.vd_now  = 1'b1;
+        frame.verdict = EL_VERDICT_FREE;
+        frame.refused = (frame.role != 7);
+        if (frame.role == 1) begin
+          frame.refuse_code    = (round % 3 == 1) ? EL_RETX_CONFLICT : EL_RETX_REFUSED;
+          frame.refuse_evasion = (round % 3 != 0);
+        end else if (frame.role == 3) begin
+          frame.refuse_code    = EL_RETX_REFUSED;
+          frame.refuse_evasion = 1'b1;
+        end else begin
+          read_jobs[1].push_back(frame);
+        end
+      end
+      2: frame.verdict = EL_VERDICT_BLOCK;
+      5: begin
+        frame.vd_now = 1'b1;
+        frame.ends   = 1'b1;
       end
       default: begin
-        frame.drop_code = EL_RETX_REFUSED;
-        frame.evasion   = ($urandom_range(0, 1) == 0);
       end
     endcase
+    frame.place_queued = frame.place;
+    round_frames[frame.serial] = frame;
+    while (round_frames.exists(round_next)) begin
+      tcp_queue.push_back(round_frames[round_next]);
+      round_frames.delete(round_next);
+      round_next++;
+    end
+  endfunction
+
+  // Places that reach the head of their flow queue leave it at once, with the
+  // queue's blocked bit
+  function automatic int pass_places(logic [2:0] slot);
+    int passed = 0;
+    while (model_queue[slot].size() != 0 && model_queue[slot][0].place) begin
+      pb_frame frame = model_queue[slot].pop_front();
+      frame.place_passed = 1'b1;
+      frame.place_behind = blocked[slot];
+      places_passed++;
+      if (blocked[slot]) places_behind++;
+      passed++;
+      settle(frame);
+    end
+    return passed;
+  endfunction
+
+  // A held frame is settled once its place has left and its hold is
+  // answered. A stored frame is freed, and a refused one is dropped and
+  // counted by the blocked bit of its place, and unpins its flow.
+  function automatic void settle(pb_frame frame);
+    if (!frame.place_passed || !frame.answer_sent || frame.settled) return;
+    frame.settled = 1'b1;
+    live_id.delete(frame.id);
+    if (!frame.refused) begin
+      resolve(frame);
+      return;
+    end
+    refusals++;
+    tracked_count++;
+    refused_by_id[frame.id].push_back(frame);
+    if (frame.refuse_code != EL_RETX_NONE) begin
+      if (frame.place_behind) begin
+        expected_drop_blocked++;
+        coded_blocked[frame.refuse_code]++;
+      end else if (frame.refuse_code == EL_RETX_REFUSED) begin
+        expected_refused++;
+      end
+    end
+    if (frame.refuse_evasion && frame.place_behind) evasion_blocked++;
+    else if (frame.refuse_evasion) expected_evasion++;
   endfunction
 
   function automatic void frame_stored(pb_frame frame, int id);
@@ -459,7 +610,9 @@ module tb_el_pbuf;
         end
       end
       if (!prs_valid || prs_ready) begin
-        if (prs_frame == null && prs_todo.size() != 0) begin
+        // the directed rounds store each round's frames together
+        if (prs_frame == null && prs_todo.size() != 0 &&
+            (mode != 5 || prs_todo[0].serial < round_next + 16)) begin
           prs_frame = prs_todo.pop_front();
           prs_beat_index = 0;
         end
@@ -501,7 +654,8 @@ module tb_el_pbuf;
         end
       end
       if (!rsm_wr_valid || rsm_wr_ready) begin
-        if (rsm_frame == null && rsm_todo.size() != 0) begin
+        if (rsm_frame == null && rsm_todo.size() != 0 &&
+            (mode != 5 || rsm_todo[0].serial < round_next + 16)) begin
           rsm_frame = rsm_todo.pop_front();
           rsm_word_index = 0;
         end
@@ -519,6 +673,7 @@ module tb_el_pbuf;
           rsm_wr_bytes <= 6'(count);
           rsm_wr_last  <= (first + count == rsm_frame.len);
           rsm_wr_port  <= 4'(rsm_frame.port);
+          rsm_wr_kept  <= rsm_frame.kept;
         end else begin
           rsm_wr_valid <= 1'b0;
         end
@@ -578,14 +733,31 @@ module tb_el_pbuf;
       // Transfers
       if (tcp_valid && tcp_ready) begin
         last_progress = cycle;
-        if (tcp_frame.tracked) begin
-          tcp_frame.late = blocked[tcp_frame.slot] && (model_queue[tcp_frame.slot].size() == 0);
+        if (tcp_frame.answer_stage) begin
+          // refusal of a held frame
+          tcp_frame.answer_sent = 1'b1;
+          if (!tcp_frame.place_passed) refusals_early++;
+          if (tcp_frame.role == 1 && !by_serial[tcp_frame.serial+1].vd_sent)
+            refusals_late_block++;
+          settle(tcp_frame);
+        end else if (tcp_frame.place) begin
           model_queue[tcp_frame.slot].push_back(tcp_frame);
-          tracked_count++;
+          if (tcp_frame.answer_sent) answers_first++;
+          void'(pass_places(3'(tcp_frame.slot)));
+          if (tcp_frame.refused) begin
+            tcp_frame.answer_stage = 1'b1;
+            tcp_queue.push_back(tcp_frame);
+          end
+        end else begin
+          if (tcp_frame.tracked) begin
+            tcp_frame.late = blocked[tcp_frame.slot] && (model_queue[tcp_frame.slot].size() == 0);
+            model_queue[tcp_frame.slot].push_back(tcp_frame);
+            tracked_count++;
+          end
+          if (tcp_frame.vd_now) verdict_given(tcp_frame);
+          else if (tcp_frame.read_first) read_jobs[0].push_back(tcp_frame);
+          else act_pool.push_back(tcp_frame);
         end
-        if (tcp_frame.vd_now) verdict_given(tcp_frame);
-        else if (tcp_frame.read_first) read_jobs[0].push_back(tcp_frame);
-        else act_pool.push_back(tcp_frame);
         tcp_frame = null;
       end
       if (act_valid && act_ready) begin
@@ -600,7 +772,16 @@ module tb_el_pbuf;
       end
       if (rsm_vd_valid && rsm_vd_ready) begin
         last_progress = cycle;
-        verdict_given(rsm_vd_frame);
+        if (rsm_vd_frame.place) begin
+          rsm_vd_frame.answer_sent = 1'b1;
+          if (!rsm_vd_frame.place_queued) begin
+            rsm_vd_frame.place_queued = 1'b1;
+            tcp_queue.push_back(rsm_vd_frame);
+          end
+          settle(rsm_vd_frame);
+        end else begin
+          verdict_given(rsm_vd_frame);
+        end
         rsm_vd_frame = null;
       end
 
@@ -609,10 +790,10 @@ module tb_el_pbuf;
         tcp_valid <= 1'b0;
         if (tcp_queue.size() != 0 && ($urandom_range(0, 99) < valid_percent)) begin
           tcp_frame = tcp_queue.pop_front();
-          if (tcp_frame.tracked) begin
+          if (tcp_frame.tracked && !tcp_frame.answer_stage) begin
             tcp_frame.slot = pick_slot();
-            // the directed rounds wait for their paused flow instead
-            if (tcp_frame.slot < 0 && mode == 4) begin
+            // the directed rounds and held frames wait for their paused flow
+            if (tcp_frame.slot < 0 && (mode == 4 || mode == 5 || tcp_frame.place)) begin
               tcp_queue.push_front(tcp_frame);
               tcp_frame = null;
             end else if (tcp_frame.slot < 0) begin
@@ -622,7 +803,27 @@ module tb_el_pbuf;
             end
           end
         end
-        if (tcp_frame != null) begin
+        if (tcp_frame != null && tcp_frame.answer_stage) begin
+          tcp_valid    <= 1'b1;
+          tcp_pkt      <= 11'(tcp_frame.id);
+          tcp_flow     <= 11'(flow_ids[tcp_frame.slot]);
+          tcp_tracked  <= 1'b0;
+          tcp_vd_valid <= 1'b1;
+          tcp_verdict  <= EL_VERDICT_FREE;
+          tcp_retx     <= tcp_frame.refuse_code;
+          tcp_evasion  <= tcp_frame.refuse_evasion;
+          tcp_end      <= 1'b0;
+        end else if (tcp_frame != null && tcp_frame.place) begin
+          tcp_valid    <= 1'b1;
+          tcp_pkt      <= 11'(tcp_frame.id);
+          tcp_flow     <= 11'(flow_ids[tcp_frame.slot]);
+          tcp_tracked  <= 1'b1;
+          tcp_vd_valid <= 1'b1;
+          tcp_verdict  <= EL_VERDICT_FREE;
+          tcp_retx     <= EL_RETX_NONE;
+          tcp_evasion  <= 1'b0;
+          tcp_end      <= 1'b0;
+        end else if (tcp_frame != null) begin
           if (!tcp_frame.tracked && tcp_frame.verdict == EL_VERDICT_BLOCK)
             tcp_frame.verdict = EL_VERDICT_DROP;
           tcp_valid    <= 1'b1;
@@ -816,21 +1017,46 @@ module tb_el_pbuf;
       if (install_valid) paused[install_slot] = 1'b0;
       if (fc_unpin_valid && fc_unpin_ready) begin
         int slot;
+        int pkt;
+        bit refusal;
+        bit conflict;
+        int passed;
         pb_frame frame;
         slot = slot_of(int'(fc_unpin_flow));
         last_progress = cycle;
         unpins++;
-        if (slot < 0 || model_queue[slot].size() == 0)
+        if (unpin_pkt.size() == 0) fail("unpin that el_pbuf_dispatch did not queue");
+        pkt = unpin_pkt.pop_front();
+        refusal = unpin_refusal.pop_front();
+        if (slot < 0) fail($sformatf("unpin of unknown flow %0d", fc_unpin_flow));
+        if (refusal) begin
+          // a refused held frame, settled by the reference already
+          if (!refused_by_id.exists(pkt) || refused_by_id[pkt].size() == 0)
+            fail($sformatf("refusal unpin of packet %0d, which is not a settled refusal", pkt));
+          frame = refused_by_id[pkt].pop_front();
+          if (frame.slot != slot)
+            fail($sformatf("refusal of frame %0d unpins flow %0d", frame.serial, fc_unpin_flow));
+          resolve(frame);
+        end else begin
+        if (model_queue[slot].size() == 0)
           fail($sformatf("unpin of flow %0d with no queued packet", fc_unpin_flow));
         frame = model_queue[slot].pop_front();
+        if (frame.id != pkt)
+          fail($sformatf("packet %0d unpins flow %0d, expected frame %0d (packet %0d)", pkt,
+                         fc_unpin_flow, frame.serial, frame.id));
         if (!frame.vd_sent)
           fail($sformatf(
                "frame %0d of flow %0d left before its verdict", frame.serial, fc_unpin_flow));
         // A coded drop of el_tcp counts DROP_BLOCKED behind a block and its
         // code's counter otherwise. A conflict counts EVASION unless the
-        // frame is dropped behind a block, whatever its verdict.
-        if (frame.evasion && blocked[slot]) evasion_blocked++;
-        else if (frame.evasion) expected_evasion++;
+        // frame is dropped behind a block, whatever its verdict, and so does
+        // a conflict that el_rsm kept unless flow tracking dropped it.
+        conflict = frame.evasion || (frame.kept && (!frame.vd_now || frame.coded_drop ||
+                                                    (frame.verdict == EL_VERDICT_FWD)));
+        if (frame.kept && conflict && blocked[slot]) kept_blocked++;
+        else if (frame.kept && conflict) kept_counted++;
+        if (conflict && blocked[slot]) evasion_blocked++;
+        else if (conflict) expected_evasion++;
         if (frame.coded_drop && blocked[slot]) begin
           expected_drop_blocked++;
           coded_blocked[frame.drop_code]++;
@@ -853,12 +1079,16 @@ module tb_el_pbuf;
           if (blocked[slot] && model_queue[slot].size() != 0) end_lifts++;
           blocked[slot] = 1'b0;
         end
+        // Places behind the frame leave with it
+        passed = pass_places(3'(slot));
         // A block outlives the empty queue. Half the time el_fcache fills
         // the handle with another flow, which lifts it. As in el_fcache, no
         // frame of the flow may be on its way from el_tcp at the fill, and
-        // none is presented in the cycle of the fill.
+        // none is presented in the cycle of the fill. A place that has just
+        // left may still be in the release pipeline, so no fill follows it.
         if (model_queue[slot].size() == 0) begin
-          if (blocked[slot] && !tcp_presents(slot) && $urandom_range(0, 1) == 0) begin
+          if (blocked[slot] && !tcp_presents(slot) && passed == 0 &&
+              $urandom_range(0, 1) == 0) begin
             install_valid <= 1'b1;
             install_flow  <= 11'(flow_ids[slot]);
             install_slot = $bits(install_slot)'(slot);
@@ -871,8 +1101,18 @@ module tb_el_pbuf;
         end
         resolve(frame);
         match_order(3'(slot));
+        end
       end
       fc_unpin_ready <= ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // Kind of each unpin that el_pbuf_dispatch queues: a frame that leaves its
+  // flow queue or a refused held frame, with its packet id
+  always @(posedge clk) begin
+    if (rst_n && in_test && u_dut.u_dispatch.u_unpin.in_valid) begin
+      unpin_refusal.push_back(u_dut.u_dispatch.disp_refusal_s1);
+      unpin_pkt.push_back(int'(u_dut.u_dispatch.disp_pkt_s1));
     end
   end
 
@@ -979,10 +1219,14 @@ module tb_el_pbuf;
     if (cycle > CYCLE_LIMIT) fail("cycle limit reached");
     if (in_test && cycle - last_progress > PROGRESS_LIMIT)
       fail($sformatf(
-           "no progress for %0d cycles (%0d of %0d resolved)",
+           "no progress for %0d cycles (%0d of %0d resolved, %0d to el_tcp, %0d to el_act, %0d queued in flow 0, paused %0d, next round frame %0d, %0d and %0d to write)",
            PROGRESS_LIMIT,
            resolved_count,
-           frames_total
+           frames_total,
+           tcp_queue.size(),
+           act_pool.size(),
+           model_queue[0].size(),
+           paused[0], round_next, prs_todo.size(), rsm_todo.size()
            ));
   end
 
@@ -1000,6 +1244,11 @@ module tb_el_pbuf;
     prs_vd_pool.delete();
     rsm_vd_pool.delete();
     live_id.delete();
+    refused_by_id.delete();
+    unpin_refusal.delete();
+    unpin_pkt.delete();
+    round_frames.delete();
+    round_next = generated;
     for (int port = 0; port < 2; port++) read_jobs[port].delete();
     for (int slot = 0; slot < FLOW_SLOTS; slot++) begin
       model_queue[slot].delete();
@@ -1032,6 +1281,14 @@ module tb_el_pbuf;
     end_lifts             = 0;
     late_drops            = 0;
     install_clears        = 0;
+    places_passed         = 0;
+    places_behind         = 0;
+    refusals              = 0;
+    refusals_early        = 0;
+    refusals_late_block   = 0;
+    answers_first         = 0;
+    kept_counted          = 0;
+    kept_blocked          = 0;
     late_round            = 0;
     forgets               = 0;
     ingress_waits         = 0;
@@ -1107,10 +1364,19 @@ module tb_el_pbuf;
     if (counted_evasion != expected_evasion)
       fail($sformatf("EVASION counted %0d, expected %0d", counted_evasion, expected_evasion));
     if ((mode == 2 || mode == 4) && (coded_blocked[EL_RETX_OOW] == 0 ||
-        coded_blocked[EL_RETX_CONFLICT] == 0 || coded_blocked[EL_RETX_REFUSED] == 0))
-      fail($sformatf("coded drops of el_tcp behind a block: %0d out of window, %0d conflicts, %0d refused",
-                     coded_blocked[EL_RETX_OOW], coded_blocked[EL_RETX_CONFLICT],
-                     coded_blocked[EL_RETX_REFUSED]));
+        coded_blocked[EL_RETX_CONFLICT] == 0))
+      fail($sformatf("coded drops of el_tcp behind a block: %0d out of window, %0d conflicts",
+                     coded_blocked[EL_RETX_OOW], coded_blocked[EL_RETX_CONFLICT]));
+    if ((mode == 2 || mode == 5) && coded_blocked[EL_RETX_REFUSED] == 0)
+      fail("no refused held frame behind a block");
+    if ((mode == 0 || mode == 2 || mode == 5) && (refusals_early == 0 || answers_first == 0))
+      fail($sformatf("%0d refusals before their place left, %0d stores answered before the place",
+                     refusals_early, answers_first));
+    if (mode == 5 && refusals_late_block == 0)
+      fail("no refusal of a frame ahead of a block frame while its verdict was pending");
+    if ((mode == 2 || mode == 5) && (kept_counted == 0 || kept_blocked == 0))
+      fail($sformatf("kept conflicts: %0d counted, %0d behind a block", kept_counted,
+                     kept_blocked));
     if ((mode == 2 || mode == 4) && evasion_blocked == 0)
       fail("no conflict behind a block");
     if (unpins != tracked_count)
@@ -1133,9 +1399,10 @@ module tb_el_pbuf;
     if (ready_percent == 100 && egress_gaps != 0)
       fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
-        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d behind a block that had left, %0d blocks lifted by a flow end, %0d by a handle fill, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d behind a block that had left, %0d blocks lifted by a flow end, %0d by a handle fill, %0d places (%0d behind a block), %0d refused (%0d before the place left, %0d ahead of a pending block), %0d stores answered first, %0d kept conflicts counted, %0d behind a block, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
         mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, late_drops,
-        end_lifts, install_clears,
+        end_lifts, install_clears, places_passed, places_behind, refusals, refusals_early,
+        refusals_late_block, answers_first, kept_counted, kept_blocked,
         stall_cycles,
         min_avail, reads_done, forgets, ingress_waits, max_read_latency, cycle);
     $finish;

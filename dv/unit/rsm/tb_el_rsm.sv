@@ -112,6 +112,7 @@ module tb_el_rsm;
   logic [   EL_BYTES_W-1:0] pbuf_wr_bytes;
   logic                     pbuf_wr_last;
   logic [    EL_PORT_W-1:0] pbuf_wr_port;
+  logic                     pbuf_wr_kept;
   logic                     pbuf_id_valid = 1'b0;
   logic [  EL_PKT_ID_W-1:0] pbuf_id = '0;
   logic                     pbuf_vd_valid;
@@ -181,6 +182,7 @@ module tb_el_rsm;
       .pbuf_wr_bytes (pbuf_wr_bytes),
       .pbuf_wr_last  (pbuf_wr_last),
       .pbuf_wr_port  (pbuf_wr_port),
+      .pbuf_wr_kept  (pbuf_wr_kept),
       .pbuf_id_valid (pbuf_id_valid),
       .pbuf_id       (pbuf_id),
       .pbuf_vd_valid (pbuf_vd_valid),
@@ -259,6 +261,7 @@ module tb_el_rsm;
     bit           [31:0] ack;
     byte unsigned        data  [];
     bit                  lost;
+    bit                  kept;
   endclass
 
   localparam int EXP_OP = 0;
@@ -301,6 +304,7 @@ module tb_el_rsm;
   bit                 cell_used [CELLS];
   int                 frame_len [CELLS];
   bit [EL_PORT_W-1:0] frame_port[CELLS];
+  bit frame_kept[CELLS];
   int                 free_cells[    $];
 
   function automatic void pb_reset();
@@ -336,6 +340,7 @@ module tb_el_rsm;
     end
     frame_len[chain[0]]  = data.size();
     frame_port[chain[0]] = port;
+    frame_kept[chain[0]] = pbuf_wr_kept;
     return chain[0];
   endfunction
 
@@ -760,6 +765,7 @@ module tb_el_rsm;
         answers[1]--;
         e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = 1'b1;
         kept++;
+        s.kept = 1'b1;
         if (all_held) begin
           kept_void++;
           s.plen = 0;
@@ -1046,15 +1052,18 @@ module tb_el_rsm;
       if ((pkt !== want) || (flow != e.flow)) begin
         fail($sformatf("re-injected record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
       end
-      if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port)) begin
+      if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port) ||
+          (frame_kept[id] != e.seg.kept)) begin
         fail($sformatf(
-             "re-injected frame %0d missing or wrong length: used %0d len %0d/%0d port %0d/%0d",
+             "re-injected frame %0d missing or wrong: used %0d len %0d/%0d port %0d/%0d kept %0d/%0d",
              id,
              cell_used[id],
              frame_len[id],
              e.seg.len,
              frame_port[id],
-             e.seg.port
+             e.seg.port,
+             frame_kept[id],
+             e.seg.kept
              ));
       end else begin
         pb_read(id, data);

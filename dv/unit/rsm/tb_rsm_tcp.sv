@@ -213,6 +213,7 @@ module tb_rsm_tcp;
   logic [   EL_BYTES_W-1:0] pbuf_wr_bytes;
   logic                     pbuf_wr_last;
   logic [    EL_PORT_W-1:0] pbuf_wr_port;
+  logic                     pbuf_wr_kept;
   logic                     pbuf_id_valid = 1'b0;
   logic [  EL_PKT_ID_W-1:0] pbuf_id = '0;
   logic                     rsm_vd_valid;
@@ -279,6 +280,7 @@ module tb_rsm_tcp;
       .pbuf_wr_bytes (pbuf_wr_bytes),
       .pbuf_wr_last  (pbuf_wr_last),
       .pbuf_wr_port  (pbuf_wr_port),
+      .pbuf_wr_kept  (pbuf_wr_kept),
       .pbuf_id_valid (pbuf_id_valid),
       .pbuf_id       (pbuf_id),
       .pbuf_vd_valid (rsm_vd_valid),
@@ -383,7 +385,15 @@ module tb_rsm_tcp;
   int                 frame_len [CELLS];
   int                 free_cells[    $];
 
-  function automatic int pb_store(byte unsigned data[]);
+  // Frames written back by el_rsm, and those of them that it kept as a
+  // conflict under EVASION_FWD
+  bit frame_reinjected[int];
+  bit frame_kept[int];
+  // Held frames: the place that el_tcp sends and the answer to the hold free
+  // the cells together
+  bit held_half[int];
+
+  function automatic int pb_store(byte unsigned data[], bit reinjected = 1'b0, bit kept = 1'b0);
     int cells = (data.size() + 63) / 64;
     int chain[$];
     for (int c = 0; c < cells; c++) begin
@@ -399,6 +409,8 @@ module tb_rsm_tcp;
     end
     foreach (data[i]) cell_word[chain[i/64]][(i%64)/32][(i%32)*8+:8] = data[i];
     frame_len[chain[0]] = data.size();
+    frame_reinjected[chain[0]] = reinjected;
+    frame_kept[chain[0]] = kept;
     return chain[0];
   endfunction
 
@@ -422,6 +434,15 @@ module tb_rsm_tcp;
   // A frame leaves once enqueued with a verdict, or enqueued and fully scanned
   bit enq_wait[int];
   bit last_seen[int];
+
+  function automatic void held_join(int id);
+    if (held_half.exists(id)) begin
+      held_half.delete(id);
+      pb_free(id);
+    end else begin
+      held_half[id] = 1'b1;
+    end
+  endfunction
 
   function automatic void pb_done(int id);
     enq_wait.delete(id);
@@ -635,9 +656,16 @@ module tb_rsm_tcp;
       automatic int id = int'(pbuf_pkt);
       if (trace) $display("%0d enqueue %0d vd %0d tracked %0d", cycle, id, pbuf_vd_valid, pbuf_tracked);
       if (!cell_used[id]) fail($sformatf("frame %0d enqueued without cells", id));
-      else if (pbuf_tracked) pins[int'(pbuf_flow)]--;
-      if (pbuf_vd_valid || last_seen.exists(id)) pb_done(id);
-      else enq_wait[id] = 1;
+      else if (pbuf_vd_valid && (pbuf_verdict == EL_VERDICT_FREE) && pbuf_tracked) held_join(id);
+      else if (pbuf_vd_valid && (pbuf_verdict == EL_VERDICT_FREE)) begin
+        // a refusal holds the pin of its record
+        pins[int'(pbuf_flow)]--;
+        held_join(id);
+      end else begin
+        if (pbuf_tracked) pins[int'(pbuf_flow)]--;
+        if (pbuf_vd_valid || last_seen.exists(id)) pb_done(id);
+        else enq_wait[id] = 1;
+      end
     end
     if (rst_n && disp_valid && disp_ready) begin
       automatic int id = int'(disp_rng[EL_RNG_PKT_LSB+:EL_PKT_ID_W]);
@@ -665,9 +693,13 @@ module tb_rsm_tcp;
         end
       end
     end
-    // a kept conflict counts at el_tcp, the others with their frame at el_pbuf
-    if (rst_n && tcp_cnt_inc[4]) evasions++;
-    if (rst_n && pbuf_valid && pbuf_ready && pbuf_tracked && pbuf_evasion) evasions++;
+    // a kept conflict counts when it is released, unless flow tracking drops
+    // it, and the others with their frame at el_pbuf
+    if (rst_n && tcp_cnt_inc[4]) fail("EVASION pulsed by el_tcp");
+    if (rst_n && pbuf_valid && pbuf_ready && pbuf_tracked && (pbuf_evasion ||
+        (frame_kept.exists(int'(pbuf_pkt)) && frame_kept[int'(pbuf_pkt)] &&
+         (!pbuf_vd_valid || (pbuf_verdict == EL_VERDICT_FWD)))))
+      evasions++;
     if (rst_n && tcp_cnt_inc[0]) retrans++;
   end
 
@@ -728,13 +760,14 @@ module tb_rsm_tcp;
           automatic byte unsigned data[] = new[wr_bytes.size()];
           foreach (data[i]) data[i] = wr_bytes[i];
           wr_bytes.delete();
-          id_q.push_back(pb_store(data));
+          id_q.push_back(pb_store(data, 1'b1, pbuf_wr_kept));
           id_due.push_back(cycle + $urandom_range(5, 1));
         end
       end
       if (rsm_vd_valid && rsm_vd_ready) begin
         if (trace) $display("%0d rsm frees %0d", cycle, rsm_vd_pkt);
-        pb_free(int'(rsm_vd_pkt));
+        if (frame_reinjected[int'(rsm_vd_pkt)]) pb_free(int'(rsm_vd_pkt));
+        else held_join(int'(rsm_vd_pkt));
       end
       if (trace && rsm_valid && rsm_ready)
         $display("%0d rsm op %0d pkt %0d seq %h aux %h", cycle, rsm_op,

@@ -447,6 +447,9 @@ module tb_el_tcp;
   held_t held[FLOWS][2][$];
   // a kept conflict finds no free block
   bit stub_no_block = 0;
+  // a segment whose bytes are all held already, without a difference, is
+  // refused and counts HOLD_REFUSED, as el_rsm does
+  bit stub_refuse_held = 0;
   // the next compare cannot read the list or the held bytes
   bit stub_compare_fails = 0;
   // held segments, by first sequence number, whose block read-back fails
@@ -583,7 +586,8 @@ module tb_el_tcp;
         if (past_fin(id, flow, dir)) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 1, flow, dir, 0, 1);
         end else if (!conflicts(id, flow, dir) &&
-            (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir))) begin
+            (held[flow][dir].size() >= EL_HELD_MAX || fin_held(id, flow, dir) ||
+             (stub_refuse_held && all_held(id, flow, dir)))) begin
           rsm_answer(id, EL_PTYPE_HOLD_NAK, 0, 0, 0, flow, dir, 0, 0, 0, 1);
         end else if (conflicts(id, flow, dir) && pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEEP] &&
                      !stub_no_block && (held[flow][dir].size() < EL_HELD_MAX)) begin
@@ -831,6 +835,7 @@ module tb_el_tcp;
 
   // cnt_inc bits, then HOLD_REFUSED and EVASION as el_pbuf settles them
   int counts_seen[9];
+  int places_seen;
   int counts_expected[9];
   int gen_live[2];
   int gen_expected[2];
@@ -866,17 +871,32 @@ module tb_el_tcp;
     if (pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FWD) begin
       if (pbuf_retx == EL_RETX_OOW) counts_seen[1]++;
       if (pbuf_retx inside {EL_RETX_FULL, EL_RETX_COUNT, EL_RETX_DROP}) counts_seen[0]++;
-      if (pbuf_retx == EL_RETX_REFUSED) counts_seen[7]++;
-      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP, EL_RETX_CONFLICT, EL_RETX_REFUSED})
+      if (pbuf_retx inside {EL_RETX_OOW, EL_RETX_DROP, EL_RETX_CONFLICT})
         verdict = EL_VERDICT_DROP;
-    end
-    if (pbuf_tracked && pbuf_evasion) counts_seen[8]++;
-    if (!pbuf_tracked && pbuf_evasion) begin
-      $display("ERROR: untracked packet %0d marked as a conflict", id);
-      errors++;
     end
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, pbuf_tracked, pbuf_vd_valid,
                   pbuf_vd_valid ? verdict : 2'd0);
+    // The place of a held frame: its pin has passed to el_rsm
+    if (pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FREE) begin
+      if (!frames.exists(id) || pbuf_evasion || pbuf_retx != EL_RETX_NONE) begin
+        $display("ERROR: place of packet %0d not a live frame, or marked", id);
+        errors++;
+      end else begin
+        places_seen++;
+        seen_pbuf[2 * int'(pbuf_flow) + int'(frames[id].dir)].push_back(s);
+      end
+      return;
+    end
+    // A refusal answers the place, and el_pbuf settles its counts
+    if (!pbuf_tracked && pbuf_vd_valid && pbuf_verdict == EL_VERDICT_FREE) begin
+      if (pbuf_retx == EL_RETX_REFUSED) counts_seen[7]++;
+      if (pbuf_evasion) counts_seen[8]++;
+    end else if (pbuf_tracked && pbuf_evasion) begin
+      counts_seen[8]++;
+    end else if (pbuf_evasion) begin
+      $display("ERROR: untracked packet %0d marked as a conflict", id);
+      errors++;
+    end
     if (!frames.exists(id) || frames[id].state != 0) begin
       $display("ERROR: %s", $sformatf("pbuf record for a frame that is not live: %0d state %0d",
                                       id, frames.exists(id) ? frames[id].state : -1));
@@ -889,14 +909,19 @@ module tb_el_tcp;
         errors++;
       end
     end
-    // A retransmission is marked only when flow tracking forwards or scans it
-    if (pbuf_retx != EL_RETX_NONE && pbuf_vd_valid && pbuf_verdict != EL_VERDICT_FWD) begin
+    // A code rides only on a frame that flow tracking forwards or scans, or
+    // on the refusal of a held frame
+    if (pbuf_retx != EL_RETX_NONE && pbuf_vd_valid && pbuf_verdict != EL_VERDICT_FWD &&
+        !(!pbuf_tracked && pbuf_verdict == EL_VERDICT_FREE &&
+          (pbuf_retx == EL_RETX_REFUSED || pbuf_retx == EL_RETX_CONFLICT))) begin
       $display("ERROR: packet %0d marked as a retransmission with verdict %0d", id, pbuf_verdict);
       errors++;
     end
-    if (pbuf_tracked) begin
-      if (frames[id].ptype == EL_PTYPE_HOLD_NAK) seen_refused.push_back(s);
-      else seen_pbuf[2 * int'(pbuf_flow) + int'(frames[id].dir)].push_back(s);
+    if (frames[id].ptype == EL_PTYPE_HOLD_NAK) begin
+      seen_refused.push_back(s);
+      pins[int'(pbuf_flow)]--;
+    end else if (pbuf_tracked) begin
+      seen_pbuf[2 * int'(pbuf_flow) + int'(frames[id].dir)].push_back(s);
       pins[int'(pbuf_flow)]--;
       if (!pbuf_vd_valid) pending_last[id] = pending_last.exists(id) ? pending_last[id] + 1 : 1;
     end else begin
@@ -1046,7 +1071,7 @@ module tb_el_tcp;
     if (model_lost) return;
     s = $sformatf("pkt %0d tracked %0d vd %0d verdict %0d", id, tracked, vd, vd ? verdict : 0);
     if (tracked && !vd) model_open[flow][id] = 1;
-    if (tracked && frames[id].ptype == EL_PTYPE_HOLD_NAK) want_refused.push_back(s);
+    if (frames[id].ptype == EL_PTYPE_HOLD_NAK) want_refused.push_back(s);
     else if (tracked) want_pbuf[2 * flow + int'(frames[id].dir)].push_back(s);
     else untracked_want.push_back(s);
   endfunction
@@ -1211,11 +1236,11 @@ module tb_el_tcp;
     end
 
     if (ptype == EL_PTYPE_HOLD_NAK && rec[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT]) begin
-      // kept under EVASION_FWD: the held count stands
+      // kept under EVASION_FWD: the held count stands, and el_pbuf counts
+      // EVASION at the release
       m[flow].evasion = 1;
       evasion_seen[flow] = 1;
       want_event(flow, EL_EVT_EVASION, dir, 0, seq);
-      counts_expected[4]++;
       want_fcop(flow, EL_FCOP_UNPIN);
       return;
     end
@@ -1231,10 +1256,10 @@ module tb_el_tcp;
         want_event(flow, EL_EVT_EVASION, dir, conflict_drop, seq);
         counts_expected[8]++;
         // a future segment never leaves ahead of its gap
-        want_pb(flow, id, 1, 1, 1);
+        want_pb(flow, id, 0, 1, 3);
         if (conflict_drop) mark_drop(flow, dir, seq);
       end else begin
-        want_pb(flow, id, 1, 1, 1);
+        want_pb(flow, id, 0, 1, 3);
       end
       return;
     end
@@ -1508,6 +1533,8 @@ module tb_el_tcp;
       return;
     end
     if ((seq - s.next[dir]) <= WINDOW) begin
+      // the frame keeps its place in the flow queue while it is held
+      want_pb(flow, id, 1, 1, 3);
       want_cmd(flow, EL_RSOP_HOLD, dir, seq, 0);
       if (s.count[dir] == 0 || after(s.low[dir], seq)) m[flow].low[dir] = seq;
       if (s.count[dir] < 15) m[flow].count[dir] = m[flow].count[dir] + 1;
@@ -2066,6 +2093,95 @@ module tb_el_tcp;
     void'(send(f, 0, 100, 100, F_ACK));
     wait_idle();
     expect_true(ctx_next(f, 0) == 32'd300 && ctx_held(f, 0) == 0, "gap fill releases the held segment");
+  endtask
+
+  // ==========================================================================
+  // Held segments around a block frame, in arrival order
+  // ==========================================================================
+  // Position of a packet's record among the frames sent to el_pbuf for a
+  // flow and direction, or -1
+  function automatic int pbuf_position(int flow, bit dir, int id);
+    string prefix;
+    prefix = $sformatf("pkt %0d ", id);
+    foreach (seen_pbuf[2*flow+int'(dir)][i])
+      if (seen_pbuf[2*flow+int'(dir)][i].substr(0, prefix.len() - 1) == prefix) return i;
+    return -1;
+  endfunction
+
+  function automatic bit refusal_seen(int id, int code);
+    string want;
+    want = $sformatf("pkt %0d tracked 0 vd 1 verdict 3", id);
+    foreach (seen_refused[i]) if (seen_refused[i] == want) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A held segment sent just before an in-order block frame takes its place
+  // in the flow queue ahead of it, and its refusal answers that place
+  // (a repeat of held bytes, a conflict and a ninth segment). A conflicting
+  // segment kept under EVASION_FWD behind the block frame moves no counter
+  // here, because el_pbuf counts it at its release.
+  task automatic run_arrival();
+    int f;
+    int held_id;
+    int late_id;
+    int block_id;
+    int refused_before;
+    int evasion_before;
+    int kept_before;
+    stub_refuse_held = 1'b1;
+    for (int variant = 0; variant < 3; variant++) begin
+      f = 20 + variant;
+      handshake(f, 32'd99, 32'd0);
+      void'(send(f, 0, 100, 100, F_ACK));
+      if (variant == 2) begin
+        for (int i = 0; i < EL_HELD_MAX; i++) void'(send(f, 0, 32'(1600 + 50 * i), 40, F_ACK));
+      end else begin
+        held_id = send(f, 0, 1600, 40, F_ACK);
+      end
+      wait_idle();
+      refused_before = counts_seen[7];
+      evasion_before = counts_seen[8];
+      // back to back: the refused segment, then the block frame
+      if (variant == 2) late_id = send(f, 0, 2000, 40, F_ACK);
+      else late_id = send(f, 0, 1600, 40, F_ACK, variant);
+      block_id = send(f, 0, 200, 1200, F_ACK);
+      wait_idle();
+      expect_true(frames[late_id].ptype == EL_PTYPE_HOLD_NAK, "segment ahead of the block refused");
+      expect_true(pbuf_position(f, 0, late_id) >= 0 && pbuf_position(f, 0, block_id) >= 0 &&
+                  pbuf_position(f, 0, late_id) < pbuf_position(f, 0, block_id),
+                  "refused segment placed ahead of the block frame");
+      expect_true(refusal_seen(late_id, 0), "refusal answers the place");
+      expect_true(counts_seen[7] == refused_before + ((variant == 1) ? 0 : 1),
+                  "HOLD_REFUSED settled for a repeat and a ninth segment");
+      expect_true(counts_seen[8] == evasion_before + ((variant == 1) ? 1 : 0),
+                  "EVASION settled for the conflict");
+    end
+    stub_refuse_held = 1'b0;
+
+    // kept conflict behind a block frame under EVASION_FWD
+    cfg_evasion_fwd = 1'b1;
+    f = 23;
+    handshake(f, 32'd99, 32'd0);
+    void'(send(f, 0, 100, 100, F_ACK));
+    wait_idle();
+    kept_before = counts_seen[4];
+    evasion_before = counts_seen[8];
+    block_id = send(f, 0, 200, 1200, F_ACK);
+    held_id = send(f, 0, 1600, 40, F_ACK);
+    late_id = send(f, 0, 1600, 40, F_ACK, 1);
+    void'(send(f, 0, 1400, 200, F_ACK));
+    wait_idle();
+    expect_true((frames[late_id].ptype == EL_PTYPE_HOLD_NAK) &&
+                frames[late_id].aux[EL_TCP_AUX_KEPT] && evasion_seen[f],
+                "conflicting segment kept with its EVASION event");
+    expect_true(pbuf_position(f, 0, block_id) < pbuf_position(f, 0, held_id) &&
+                pbuf_position(f, 0, held_id) < pbuf_position(f, 0, late_id),
+                "held segments placed behind the block frame");
+    expect_true(counts_seen[4] == kept_before && counts_seen[8] == evasion_before,
+                "kept conflict counts no EVASION in flow tracking");
+    expect_true(ctx_next(f, 0) == 32'd1640 && ctx_held(f, 0) == 0,
+                "gap fill releases the held and the kept segment");
+    cfg_evasion_fwd = 1'b0;
   endtask
 
   // ==========================================================================
@@ -3049,6 +3165,7 @@ module tb_el_tcp;
       "lost": run_lost();
       "evfwd": run_evfwd();
       "ninth": run_ninth();
+      "arrival": run_arrival();
       "findata": run_findata();
       "cmperr": run_cmperr();
       "reset": run_reset();
