@@ -503,5 +503,5 @@ test that reproduces the input at the ports.
    * - P18
      - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
      - minor
-     - Fixed. el_tcp hands a dropped conflict or a counted refusal to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION or HOLD_REFUSED at the release, or DROP_BLOCKED behind a block. A refusal that reaches el_pbuf after a later block frame, and a conflict stored under EVASION_FWD, are listed in the known issues.
-     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``test-rsm-full``, ``-random``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockevasion``, ``test-top-blockrefused``
+     - Fixed. el_tcp hands a dropped conflict to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION at the release, or DROP_BLOCKED behind a block. A frame sent to el_rsm keeps its place in its flow's queue from that moment, and its refusal answers the place, so a refusal that returns after a later block frame is counted by its own counter (el_pbuf unit document, section 3.4). A conflicting segment kept under EVASION_FWD is marked in its segment header and counts EVASION at its release unless it is dropped there behind a block.
+     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``-arrival``, ``test-rsm-full``, ``-random``, ``-keep``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-pbuf-order``, ``test-top-blockevasion``, ``test-top-blockrefused``

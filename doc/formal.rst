@@ -268,6 +268,9 @@ every one        ``rst_n`` is low in the first cycle
                  same cycle, el_act gives one verdict for a packet that el_tcp
                  enqueued without one in an earlier cycle, and only a tracked
                  packet ends its flow (el_pbuf unit document, section 3).
+                 The answer to a held frame's place therefore comes only after
+                 the place has left, and an earlier answer is checked in
+                 simulation only (el_pbuf unit document, section 3.4).
                  A handle is filled only while no tracked packet of its flow
                  is held and not in the cycle of an enqueue of that flow
                  (el_pbuf unit document, section 3.1)

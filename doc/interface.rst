@@ -173,6 +173,7 @@ flags           74:67     TCP flags
 dir             75        direction bit of the frame
 port            79:76     ingress port
 ack             111:80    acknowledgment number of the frame
+kept            112       conflicting segment held under POLICY.EVASION_FWD
 =============== ========= ==============================================
 
 The segment list of the flow in slot ``s`` is the 64-byte record at
@@ -619,7 +620,8 @@ Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
 the held ones. A difference sets the flow's evasion flag, writes an EVASION
 event (its offset field holds the segment's first sequence number), counts
-EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
+EVASION (a segment that is held, when it is released, section 11), and
+drops the segment unless POLICY.EVASION_FWD is 1. With
 EVASION_FWD set, a conflicting future segment is held and a conflicting
 in-order segment is scanned and forwarded, with the held bytes winning in
 both cases.
@@ -895,7 +897,17 @@ written and the flow's evasion flag set all the same, because flow tracking
 finds the conflict before it can know the verdict. The event's dropped flag
 then tells whether the conflict itself would drop the frame. A conflicting
 frame that is not dropped behind a block counts EVASION once, whatever its
-verdict.
+verdict. A conflicting segment held under POLICY.EVASION_FWD counts EVASION
+when it is released and not dropped behind a block, and none when it is
+freed without a release.
+
+A future segment that flow tracking sends to be held keeps its place among
+the frames of its flow in arrival order. When its hold is refused, it is
+counted at that place: a segment that arrived before the block frame counts
+HOLD_REFUSED or EVASION as in section 8.5, also when the refusal becomes
+known after the block frame, and one that arrived after it counts
+DROP_BLOCKED alone. A segment that is held takes the place of its release
+(section 7.4).
 
 12. Ordering where requests meet
 --------------------------------
@@ -917,6 +929,8 @@ SYN and held segments of the old connection    the held segments are freed first
 block verdict and later frames of the flow     the later frames are dropped and counted
                                                DROP_BLOCKED alone (section 11), also those
                                                accepted before the verdict
+refusal of a held segment and a block frame    counted in arrival order: the segment's own
+that arrived after the segment                 HOLD_REFUSED or EVASION (section 11)
 block verdict and a SYN of a new connection    the SYN is dropped (DROP_BLOCKED) and starts
 behind it                                      the new connection, whose later frames are
                                                not blocked

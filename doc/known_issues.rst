@@ -378,13 +378,13 @@ failing.
        history view, two 32-bit subtractions in front of ``fc_ready``. No
        synthesis of el_tcp was run after the change.
    * - Retransmission drop state in el_pbuf
-     - The retransmission table (2,048 x 7) and the drop bits (2,048 x 2)
-       of el_pbuf's release dispatch are 1R1W RAMs that map to 16
-       register-file macros each at the default sizes, because the
-       register-file macro is 128 words deep. Packing them into the packet
-       state and flow queue entries of ``el_pbuf_rel`` would cost no macro,
-       but changes the module whose release order is proved, and was not
-       done. No synthesis was run after the change.
+     - The retransmission table (2,048 x 7), the drop bits (2,048 x 2) and
+       the held frame table (2,048 x 2) of el_pbuf's release dispatch are
+       1R1W RAMs that map to 16 register-file macros each at the default
+       sizes, because the register-file macro is 128 words deep. Packing
+       them into the packet state and flow queue entries of ``el_pbuf_rel``
+       would cost no macro, but changes the module whose release order is
+       proved, and was not done. No synthesis was run after the change.
    * - Mutants m15 and m48
      - The line of mutant m15 in el_disp.v was removed when the intake was
        rebuilt around per-engine range queues, and that of m48 when the
@@ -410,22 +410,6 @@ failing.
        and no formal proof, covers an off-chip HOLD_TMO of a flow deleted,
        aged or reopened meanwhile, or many off-chip timers at once, which
        only the el_fcache unit testbench drives, with a stub el_tcp.
-   * - Refusal of a hold sent before a block frame
-     - el_pbuf places a refused or conflicting segment in its flow's queue
-       when the refusal reaches el_tcp, not when the hold was sent. A
-       segment held ahead of a gap just before an in-order frame whose block
-       verdict is pending is therefore counted DROP_BLOCKED when its refusal
-       comes after that frame, where section 12 of the specification counts
-       its own HOLD_REFUSED or EVASION. Exactness needs the frame to enter the
-       queue when the hold is sent and leave it by the refusal, which changes
-       el_pbuf and el_rsm. No test sends such a pair.
-   * - Conflict stored under EVASION_FWD behind a pending block
-     - A conflicting segment that el_rsm stores under POLICY.EVASION_FWD has
-       no packet-buffer entry until its release, so el_tcp counts EVASION
-       when el_rsm reports it stored. Such a segment behind a block whose
-       verdict is pending counts EVASION and, at its release, DROP_BLOCKED.
-       Counting at the release needs a conflict bit in the segment header
-       and the re-injected record. No test sends such a segment.
    * - RST with payload ahead of ``N``
      - A RST inside ``(N, N + W]`` ends the flow and is forwarded, and its
        payload, which holds no in-order byte, is neither held nor scanned.

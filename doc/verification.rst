@@ -76,9 +76,11 @@ modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
 all held already is refused, and under EVASION_FWD so is a conflicting one
-whose kept bytes would lie on both sides of a held segment. Held segments are
-released when the gap fills, and their kept ranges are scanned one at a time, lowest
-first, with ``N`` moved past each range before the next is chosen. The
+whose kept bytes would lie on both sides of a held segment. A conflicting
+segment held under EVASION_FWD counts EVASION when it is released and not
+dropped behind a block. Held segments are released when the gap fills, and
+their kept ranges are scanned one at a time, lowest first, with ``N`` moved
+past each range before the next is chosen. The
 released frames leave in the order of their first kept byte. A FIN takes the
 sequence number after its segment's payload and is classified with it, so a
 FIN without payload behind ``N`` is a full retransmission, and one ahead of

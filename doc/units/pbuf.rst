@@ -46,7 +46,8 @@ Table              Size          Use
 data banks         16 x 256x256  frame bytes, one SRAM macro per bank
 link table         2048 x 11     next cell of each cell, one-port SRAM
 free list          2048 x 11     returned cells, circular queue in one-port SRAM
-frame information  2048 x 16     length and port by packet id, one-port SRAM
+frame information  2048 x 18     length, port, written by el_rsm and kept conflict by
+                                 packet id, one-port SRAM
 flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1R1W
 kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
@@ -54,6 +55,8 @@ packet state       2048 x 17     flow, verdict, verdict known, tracked, head, fl
 retransmissions    2048 x 7      retransmission or drop code, direction, scanned, flow end,
                                  conflict by packet id, 1R1W
 drop bits          2048 x 2      scanned frame dropped, per direction by flow handle, 1R1W
+held frames        2048 x 2      place or answer of a held frame that came first, with the
+                                 place's blocked bit or the refusal flag, by packet id, 1R1W
 ================== ============= ======================================================
 
 2. Writing frames
@@ -83,7 +86,10 @@ Bytes after the first 2,048 of an oversized frame are accepted and
 discarded, and the frame is stored with length 2,048. el_prs drops such
 frames by verdict. Once the last word is written, the length and port go
 into the frame information table and the head cell is returned as the
-packet id on ``prs_id`` or ``rsm_id``, one cycle later.
+packet id on ``prs_id`` or ``rsm_id``, one cycle later. The table also
+records whether el_rsm wrote the frame and the ``rsm_wr_kept`` bit, which
+el_rsm holds for the whole frame of a conflicting segment that it kept under
+POLICY.EVASION_FWD (section 3.4).
 
 3. Release
 ----------
@@ -117,11 +123,13 @@ flow. Untracked packets leave as soon as their verdict is known.
 The verdict channels follow the rules below, which the bound checker
 asserts.
 
-#. el_tcp names a stored packet that no channel has named yet.
+#. el_tcp names a stored packet that no channel has named yet, except the
+   refusal that answers a held frame's place (section 3.4).
 #. el_act sends exactly one verdict for a packet that el_tcp enqueued
    without a verdict, after el_tcp's transfer of that packet.
-#. el_prs and el_rsm name stored packets that el_tcp never names, and
-   el_rsm always frees.
+#. el_prs names stored packets that el_tcp never names. el_rsm frees a held
+   frame once, to answer its place, and a re-injected frame that it wrote
+   and could not release, which no other channel names.
 
 el_tcp has priority over el_act at the pipeline input, so an enqueue and a
 verdict accepted in the same cycle are applied in that order. el_tcp must
@@ -238,21 +246,66 @@ EL_RETX_COUNT     4      full retransmission before the drop mark   forwarded, R
 EL_RETX_DROP      5      retransmission of dropped bytes            dropped, RETRANS
 EL_RETX_CONFLICT  6      conflict with held bytes that is dropped   dropped, EVASION by
                                                                     ``tcp_evasion``
-EL_RETX_REFUSED   7      hold refused by el_rsm                     dropped, HOLD_REFUSED
 ================  =====  =========================================  ========================
 
 ``tcp_evasion`` marks every frame that conflicts with held bytes, whether it
-is dropped with EL_RETX_CONFLICT, refused with EL_RETX_REFUSED or scanned
-under EVASION_FWD and given its verdict by el_act. The dispatch stage counts
-EVASION for it unless the flow queue was blocked when the frame reached its
-head. That condition comes from the release record's BEHIND bit and not
-from the verdict, because el_act gives a drop verdict to a frame behind a
-block that it knew of. The bit is stored in the retransmission entry.
+is dropped with EL_RETX_CONFLICT or scanned under EVASION_FWD and given its
+verdict by el_act. The dispatch stage counts EVASION for it unless the flow
+queue was blocked when the frame reached its head. That condition comes from
+the release record's BEHIND bit and not from the verdict, because el_act
+gives a drop verdict to a frame behind a block that it knew of. The bit is
+stored in the retransmission entry. Refused holds are settled as in section
+3.4.
 
 RETRANS is bit 2 of ``cnt_inc``, OUT_OF_WINDOW bit 3, EVASION bit 4 and
-HOLD_REFUSED bit 5. el_tcp counts neither RETRANS nor OUT_OF_WINDOW for
-tracked frames, el_rsm never counts HOLD_REFUSED, and el_tcp counts EVASION
-only for a conflicting segment that el_rsm stores.
+HOLD_REFUSED bit 5. el_tcp counts none of them for tracked frames, and el_rsm
+never counts HOLD_REFUSED.
+
+3.4 Held frames
+~~~~~~~~~~~~~~~
+
+A frame that el_tcp sends to el_rsm keeps its place in flow order, so that
+it is counted in the order in which it arrived (interface specification,
+sections 11 and 12). When el_tcp sends the HOLD, it enqueues the frame as
+a tracked packet with the free verdict, which is its place. The place leaves
+its queue as soon as it reaches the head, like a packet with its verdict, and
+the frames behind it never wait for el_rsm. Its release record carries the
+PLACE bit and the queue's blocked bit, and it unpins nothing, because the
+frame's pin has passed to el_rsm.
+
+The hold is answered once. el_rsm frees the frame when it has stored it, on
+``rsm_vd``. When el_rsm refuses the hold, el_tcp sends the refusal as an
+untracked free verdict with the refusal's code (EL_RETX_REFUSED,
+EL_RETX_CONFLICT, or none for a DRAM error) and ``tcp_evasion``. Both
+answers leave el_pbuf_rel at once with the ANSWER bit. A free of a frame
+that el_rsm wrote itself answers no place.
+
+The answer can reach the dispatch stage before or after the place, because
+the place may wait behind frames of its flow that have no verdict yet, and
+el_tcp's queue toward el_pbuf may hold the place while el_rsm answers. The
+first of the two writes the held frame table at its packet id, with the
+place's blocked bit or the refusal flag, and starts no job. The second
+clears the entry and settles the frame. A stored frame's cells are freed
+without a count. A refused frame is dropped, unpins its flow and is counted
+by the blocked bit of its place, as listed in the following table. The last
+write of the table is forwarded to the read of the next cycle, and the
+table is cleared during the 2,048 cycles after reset. Like the drop bits, it
+maps to 16 register-file macros at the default sizes.
+
+==============================  ==============================  ==================
+Refusal                         Place not blocked               Place blocked
+==============================  ==============================  ==================
+EL_RETX_REFUSED                 HOLD_REFUSED, EVASION when      DROP_BLOCKED
+                                ``tcp_evasion``
+EL_RETX_CONFLICT                EVASION                         DROP_BLOCKED
+none (DRAM error)               nothing                         nothing
+==============================  ==============================  ==================
+
+A conflicting segment that el_rsm kept under EVASION_FWD carries the kept
+bit of the frame information table when el_rsm re-injects it. The dispatch
+stage counts EVASION for it at its tracked release unless the flow queue was
+blocked, or el_tcp gave it a drop verdict, which it does only behind a block
+known to it or for a copy of bytes that have passed.
 
 4. Egress and drops
 -------------------
@@ -344,7 +397,13 @@ frames every 4 cycles needs 0.75 operations per cycle.
 ``dv/unit/pbuf/tb_el_pbuf.sv`` drives frames from an ingress side and a
 re-injection side, enqueues and verdicts in random order across and within
 flows, payload and block-copy reads that walk the chains, and random
-back-pressure on every output. Its reference keeps each flow's queue and
+back-pressure on every output. Held ingress frames take a place and are
+answered by a free after their block-copy read or by a refusal, in either
+order with the place for a free, and a re-injected frame is sometimes freed
+by el_rsm without a place. The reference passes a place when it reaches the
+head of its flow's queue and settles the frame once it is answered. The
+test learns from the unpin queue of el_pbuf_dispatch which unpin belongs to
+a refusal, and checks every unpin's packet id against the reference. Its reference keeps each flow's queue and
 blocked bit, updated at each unpin, lifted by a flow end and kept when the
 queue empties. When a blocked queue empties the test fills the handle half
 of the time, which lifts the block. It checks that every forwarded frame
@@ -355,13 +414,18 @@ free and the unit idle at the end. A block verdict pauses new enqueues of
 its flow until the queue drains, so that the blocked outcome is exact. One
 tracked enqueue in 20 ends its flow (one in 10 in ``test-pbuf-block``).
 Half the drops that el_tcp enqueues with their verdict carry the
-out-of-window, conflict or refusal code instead, and the reference counts
-each as DROP_BLOCKED or by its code, by its flow's blocked bit at the unpin.
-The conflict code and half the refusals also carry ``tcp_evasion``, as do
-15% of the frames that wait for el_act, and the reference counts EVASION for
-each of them whose flow was not blocked at the unpin. ``test-pbuf-block``
-and ``test-pbuf-late`` fail unless a drop of each code and a conflict meet a
-block. The bound checker keeps a copy of the
+out-of-window or conflict code instead, and the reference counts each as
+DROP_BLOCKED or by its code, by its flow's blocked bit at the unpin. The
+conflict code also carries ``tcp_evasion``, as do 15% of the frames that
+wait for el_act, and the reference counts EVASION for each of them whose
+flow was not blocked at the unpin. A refusal is counted by the blocked bit
+that its place saw. 30% of the re-injected frames carry the kept bit.
+``test-pbuf-block`` and ``test-pbuf-late`` fail unless a drop of each code
+and a conflict meet a block, and ``test-pbuf-block`` and
+``test-pbuf-order`` unless a refusal and a kept conflict do as well.
+``test-pbuf-random``, ``test-pbuf-block`` and ``test-pbuf-order`` fail
+unless a refusal arrives before its place leaves and a free before its
+place is enqueued. The bound checker keeps a copy of the
 link table and checks that the next cell remembered by each read port
 always equals it. The tests are listed in the following table.
 
@@ -389,6 +453,15 @@ test-pbuf-late         1,500 frames on one flow in rounds of five: a block, a
                        round and a coded drop of el_tcp in the others, and
                        one after it. The frame with el_act's verdict is a
                        conflict in every third round
+test-pbuf-order        1,600 frames on one flow in rounds of eight, offered
+                       in this order: a frame that waits for el_act, a held
+                       frame refused only after the next frame, a block
+                       frame, a held frame refused behind it, a kept
+                       conflict behind it, a frame that ends the flow, a
+                       kept conflict after the end and a held frame that
+                       el_rsm stores. The test fails unless a refusal ahead
+                       of the block frame arrives while the block verdict
+                       is pending
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

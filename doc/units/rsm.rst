@@ -438,7 +438,10 @@ after the compare with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
 writes the EVASION event and drops it. ``el_rsm_list`` finds such an entry at
 EVAL, from the same end difference as the held-FIN check. After the list
 write the unit sends the command's record as HOLD_NAK with CONFLICT and KEPT
-(aux bit 38), from which ``el_tcp`` writes the evasion.
+(aux bit 38), from which ``el_tcp`` writes the evasion. The segment header
+carries the kept bit (bit 112), and the unit holds ``pbuf_wr_kept`` high
+while it writes the frame back at release, so that ``el_pbuf`` counts
+EVASION then, unless the frame is dropped behind a block.
 
 A conflicting segment whose sequence numbers are all held already, and which
 reaches past no later held segment, is stored in the same way with a payload
@@ -468,9 +471,9 @@ random latency and backpressure, reads of different tags returned out of
 order and writes applied only when their response is sent, a packet-buffer
 model with scattered cell chains, and flow-cache and ``el_tcp`` stubs with
 random ready. It checks the order and every field of each record, the bytes
-of every re-injected frame, every freed packet id, pin order, the counter
-strobes, and at the end that every block is on the stack or in the cache
-exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
+and kept bit of every re-injected frame, every freed packet id, pin order,
+the counter strobes, and at the end that every block is on the stack or in
+the cache exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
 size, alignment and 4 KiB rule, write-data order, reads that overlap a write
 without response, pin balance, byte counts, idle, and that no kept
 conflicting segment reaches past a later held segment. For the stale slots it

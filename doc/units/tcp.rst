@@ -13,9 +13,10 @@ flow handle, the 64-byte context and the lookup status. It classifies TCP
 segments against the next expected sequence number of their direction, decides
 which bytes are new and in order, and updates the context. New in-order bytes
 go to el_disp as scan ranges. Segments ahead of a gap go to el_rsm. Every frame
-except a held one is finally enqueued to el_pbuf, with its verdict when el_tcp
-decides it (pure ACK, retransmission, blocked flow, out of window, refused
-flow) or without one when el_act will decide it after the scan.
+is enqueued to el_pbuf, with its verdict when el_tcp decides it (pure ACK,
+retransmission, blocked flow, out of window, refused flow), without one when
+el_act will decide it after the scan, or as the place of a frame sent to
+el_rsm (section 5.1).
 
 The unit is a three-stage pipeline that accepts one record per cycle:
 
@@ -82,9 +83,8 @@ cfg_hold_timeout     in    not used: the timer source measures the hold age
 gen_inc_*, gen_dec_* out   live-flow count per generation (pulses)
 gen_queued[1:0]      out   a range of the slot is queued in el_tcp_out
 cnt_inc[6:0]         out   RETRANS, OUT_OF_WINDOW (both unused, section 3),
-                           UNTRACKED, HOLD_TIMEOUT, EVASION (stored conflicts
-                           only, section 5.4), DROP_BLOCKED, DROP_TABLE_FULL
-                           (pulses)
+                           UNTRACKED, HOLD_TIMEOUT, EVASION (unused, section
+                           5.4), DROP_BLOCKED, DROP_TABLE_FULL (pulses)
 idle                 out   no record in the pipeline, queues, park table or lane
 ==================== ===== ==================================================
 
@@ -148,9 +148,9 @@ that drop a tracked frame as OUT_OF_WINDOW or RETRANS, or count a forwarded
 one RETRANS, therefore give a forward verdict and a code in ``pbuf_retx``
 (EL_RETX_OOW, EL_RETX_DROP, EL_RETX_COUNT or EL_RETX_FULL), and el_pbuf
 applies it and counts (el_pbuf, section 3.3). el_tcp pulses neither counter
-on ``cnt_inc``. Conflicts and refused holds are handed over in the same way
-with EL_RETX_CONFLICT, EL_RETX_REFUSED and ``pbuf_evasion`` (sections 5.2
-and 5.3).
+on ``cnt_inc``. Conflicts are handed over in the same way with
+EL_RETX_CONFLICT and ``pbuf_evasion`` (section 5.2), and refused holds as
+answers to the place of the held frame (section 5.3).
 
 A FULL record carries its cause in the flow field, 1 (EL_FTQ_FULL_ERROR)
 when the table lookup met a DRAM error and 0 for a refusal. The error is
@@ -336,8 +336,12 @@ Make target                               Seed  Target  Without  With
 ~~~~~~~~
 
 A future segment is sent to el_rsm with HOLD. The frame's pin passes to
-el_rsm. Every command to el_rsm carries, in its aux field, the direction's
-held count and lowest held sequence as they were before the command, and
+el_rsm. In the same dispatch the frame is enqueued to el_pbuf as a tracked
+packet with the free verdict, its place in flow order, which el_pbuf passes
+over without waiting and joins later with the answer to the hold (el_pbuf
+unit document, section 3.4). Every command to el_rsm carries, in its aux
+field, the direction's held count and lowest held sequence as they were
+before the command, and
 aux bit 39 set when the other direction holds segments, so that el_rsm can
 tell a flow that holds nothing. The direction's held count is incremented and
 ``L`` lowered to ``s`` when ``s`` is lower or nothing was held.
@@ -410,12 +414,14 @@ bytes differ from held ones with a HOLD_NAK record: the frame's cells are kept,
 and aux holds the current summary, the CONFLICT bit and REFUSED (bit 39) when
 the refusal counts HOLD_REFUSED. el_tcp decrements the held count and drops
 the frame, also under EVASION_FWD, because a future segment never leaves
-ahead of its gap. A refusal with REFUSED is enqueued with a forward verdict
-and EL_RETX_REFUSED, a conflict without it with a forward verdict and
-EL_RETX_CONFLICT, and every conflict with ``pbuf_evasion``, so that el_pbuf
-counts HOLD_REFUSED or EVASION, or DROP_BLOCKED alone behind a block. A
-refusal with neither bit comes from a DRAM error and is enqueued with a
-drop verdict and no counter. Under
+ahead of its gap. The frame's place is already in its flow's queue, so the
+refusal is sent to el_pbuf as an untracked free verdict that answers it,
+with EL_RETX_REFUSED when REFUSED is set, EL_RETX_CONFLICT for a conflict
+without it, and ``pbuf_evasion`` for every conflict. el_pbuf counts
+HOLD_REFUSED or EVASION, or DROP_BLOCKED alone when the place was behind a
+block, so the frame is counted where it arrived, also when a block frame
+sent after it reached el_pbuf first. A refusal with neither bit comes from
+a DRAM error and carries no code. Under
 EVASION_FWD such a conflict comes only from a segment that el_rsm could not
 keep, because it found no free block, would have been the ninth held one
 or came in a frame above 2,016 bytes, or from payload over a held FIN
@@ -492,10 +498,9 @@ that took nothing: the held summary is taken from it as from a last record,
 the tail of a compared segment is emitted, and its pin is returned with
 UNPIN. Under EVASION_FWD every HOLD carries aux bit 38 (KEEP), and a
 HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
-stored: it sets EVASION, writes the EVASION event, counts EVASION on
-``cnt_inc`` and returns its pin, and changes nothing else. The stored
-segment has no packet-buffer entry until its release, so this count cannot
-wait for the verdicts ahead of it (known issues).
+stored: it sets EVASION, writes the EVASION event and returns its pin, and
+changes nothing else. el_rsm marks the stored segment, and el_pbuf counts
+EVASION when it is released, unless it is dropped there behind a block.
 
 A REINJECT record with aux bit 37 (LOST) and without ORIGIN carries no frame
 either. el_rsm sends it in place of a held segment whose block read or write
@@ -706,9 +711,11 @@ DROPSEQ, so it is dropped and counted in RETRANS.
 
 Every record delivered with status HIT or NEW holds one pin, which el_tcp
 disposes of exactly once: a tracked enqueue to el_pbuf (el_pbuf unpins), a
-HOLD (the pin passes to el_rsm), or UNPIN (timers, the first pass of a
-compared segment). Re-injected and refused records hold their own pin, and
-the records without a frame (VOID, LOST) return it with UNPIN.
+HOLD (the pin passes to el_rsm, and the frame's place unpins nothing), or
+UNPIN (timers, the first pass of a compared segment). Re-injected and
+refused records hold their own pin, which el_pbuf returns with the frame
+(a refused one once the refusal has met its place), and the records without
+a frame (VOID, LOST) return it with UNPIN.
 
 8. Verification
 ---------------
@@ -720,7 +727,8 @@ wait-list replay, pin counts, the cause of a FULL record in its flow
 field), el_act (a verdict for every frame after its last range, and drop
 records on the observed context port), el_rsm (sorted lists of eight, compare by byte version, release,
 skip, refusal of payload over a held FIN, of a conflict, of a ninth segment
-or of a FIN whose sequence number is held, in that order, a segment lost at
+or of a FIN whose sequence number is held, in that order, and in
+``test-tcp-arrival`` of a segment whose bytes are all held, a segment lost at
 release), el_pbuf, el_disp and el_evq. A reference
 model of the rules above predicts, per flow, the frames sent to el_pbuf, the
 ranges, the el_rsm commands, the el_fcache operations and the events, and the
@@ -824,6 +832,13 @@ test-tcp-retxwait    a partial retransmission right behind a frame that a rule d
                      segment behind scanned after the verdict; and one behind a
                      forwarded frame whose verdict comes 200 cycles late: scanned
                      from ``N`` after that verdict
+test-tcp-arrival     a held segment sent just before an in-order block frame and
+                     then refused (a repeat of held bytes, a conflict and a ninth
+                     segment): its place precedes the block frame and the
+                     refusal answers it with its code; a kept conflict behind
+                     a block frame under EVASION_FWD: event written, no EVASION
+                     pulse. Before places, the refusals entered the queue
+                     behind the block frame and the kept conflict was counted
 test-tcp-covered     compared segments that cover two to four held segments whole
                      or in part, with and without gaps between them: every held
                      segment re-injected, scanned and sent, the gaps scanned
