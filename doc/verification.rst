@@ -557,6 +557,25 @@ top-blockevasion                 a future segment, an overlap over it with other
                                  verdict (specification sections 11 and 12)
 top-blockrefused                 the same with the future segment sent twice: every
                                  frame DROP_BLOCKED, no HOLD_REFUSED
+top-holdmany                     4,400 connections back to back, each a SYN, its SYN-ACK
+                                 and a 40-byte segment at stream offset 100, then 1,000
+                                 new UDP flows, then the 4,400 gap fillers, BLOCKS 8,192,
+                                 TICK_DIV 64, HOLD_TIMEOUT 100,000, DRAM latency 4 to 20:
+                                 every future segment held, no frame refused at s_axis
+                                 for more than 5,000 cycles, the UDP flows through s_axis
+                                 within 16,000 cycles, every held frame sent behind its
+                                 filler; also against tshark. A stall of 50,000 cycles
+                                 ends the run
+top-wbfail-reuse                 a blocked flow written back and ended by a RST, then a
+                                 new connection on its 5-tuple whose slot still holds the
+                                 blocked context; every write to that slot and to its
+                                 signature block fails while 3,000 new UDP flows evict
+                                 the connection: its next segment is not dropped as
+                                 blocked and is handled as its own or, with UNTRACKED
+                                 counted, as a frame of an unknown flow
+top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
+                                 every write to its slot fails: its entry is cleared, and
+                                 two new flows then hold eight segments each, all 16 held
 ================================ =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record
@@ -628,7 +647,9 @@ top-forged              the forged segment and the real bytes sent later at the
 top-axierr,             frames are lost to injected read or write errors
 top-writeerr-block,
 top-writeerr-list,
-top-writeerr-rst
+top-writeerr-rst,
+top-wbfail-reuse,
+top-wbfail-blocks
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold

@@ -816,3 +816,32 @@ test-top-blockrefused: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockre
 	$(TB_BASIC) $(TB_BLOCK_OVERLAP) +frames=$(TB_BUILD)/cases/blockrefused.hex
 
 TESTS += top-holdevict top-holdevict-sweep top-blockevasion top-blockrefused
+
+# ----------------------------------------------------------------------------
+# Held flows at scale and failed write-backs
+# ----------------------------------------------------------------------------
+
+# 4,400 connections hold one segment each, 1,000 new UDP flows follow, then
+# every gap filler, back to back at DRAM latency 4 to 20
+TB_HOLD_MANY := +test=holdmany +frames=$(TB_BUILD)/cases/holdmany.hex +blocks=8192 +tick_div=64 \
+                +hold_timeout=100000 +idle_timeout=1000000 +latency=4 +jitter=16 +back_to_back \
+                +host_ready=100 +limit=4000000 +compare=$(TB_FLOW_INSERT)
+
+# write errors on the slot of a flow being written back, and on its signature
+# block for the reuse case
+TB_WB_FAIL := +back_to_back +host_ready=100 +limit=4000000
+
+.PHONY: test-top-holdmany test-top-wbfail-reuse test-top-wbfail-blocks
+
+test-top-holdmany: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdmany.hex
+	$(TB_BASIC) $(TB_HOLD_MANY) +dump=$(TB_BUILD)/holdmany.egress
+	$(TB_TSHARK) $(TB_BUILD)/cases/holdmany.pcap $(TB_BUILD)/holdmany.egress $(TB_CASES)/basic.rules
+
+test-top-wbfail-reuse: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbreuse.hex
+	$(TB_BASIC) $(TB_WB_FAIL) +test=wbreuse +frames=$(TB_BUILD)/cases/wbreuse.hex
+
+test-top-wbfail-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbblocks.hex
+	$(TB_BASIC) $(TB_WB_FAIL) +test=wbblocks +frames=$(TB_BUILD)/cases/wbblocks.hex +blocks=16 \
+	  +hold_timeout=100000
+
+TESTS += top-holdmany top-wbfail-reuse top-wbfail-blocks

@@ -249,6 +249,19 @@ class el_ref_model;
     list_armed[packet.key] = 1;
   endfunction
 
+  // A write-back whose four context writes failed clears the flow's entry: the
+  // flow loses its state, its held frames are freed without a count, and its
+  // next frame meets POLICY.UNTRACKED as a frame of an unknown flow
+  // (interface specification, section 10.3).
+  function void fail_write_back(string key);
+    if (!flows.exists(key)) return;
+    dropped += longint'(flows[key].held.size());
+    flows.delete(key);
+    ended.delete(key);
+    list_armed.delete(key);
+    list_kept.delete(key);
+  endfunction
+
   function void process(el_frame frame);
     `EL_COVER(frame_begin(this, frame))
     process_frame(frame);

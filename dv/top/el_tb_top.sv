@@ -1487,6 +1487,8 @@ module el_tb_top #(
   `include "el_tb_drain.svh"
   `include "el_tb_load.svh"
   `include "el_tb_irq.svh"
+  `include "el_tb_holdmany.svh"
+  `include "el_tb_wbfail.svh"
 `ifdef EL_COVERAGE
   `include "el_tb_cover.svh"
 `endif
@@ -1533,6 +1535,9 @@ module el_tb_top #(
       "drain":   run_drain(frames_name, dfas);
       "target2": run_target_two(frames_name, window, dfas);
       "flood":   run_flood(frames_name);
+      "holdmany": run_hold_many(frames_name);
+      "wbreuse": run_write_back_reuse(frames_name);
+      "wbblocks": run_write_back_blocks(frames_name);
       default:   el_report::error({"unknown test ", test});
     endcase
 `ifdef EL_COVERAGE

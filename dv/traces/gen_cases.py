@@ -2144,6 +2144,104 @@ def case_block_overlap(case, refused=False):
         behind(flow, streams[number], "after-block")
 
 
+# ============================================================================
+# Held flows at scale and failed write-backs
+# ============================================================================
+
+def new_udp_flows(case, count, keys):
+    """Count UDP flows of 18 payload bytes each, none on a key already used."""
+    sent = 0
+    while sent < count:
+        other = case.flow(udp=True)
+        key = (other.client, other.client_port, other.server, other.server_port)
+        if key in keys:
+            continue
+        keys.add(key)
+        case.add(other, other.udp_datagram(True, case.stream(18)), "udp")
+        sent += 1
+
+
+def case_hold_many(case):
+    """4,400 connections that each hold one segment, 1,000 new UDP flows, then the gap fillers.
+
+    Every connection sends its SYN, the SYN-ACK and a 40-byte segment at stream
+    offset 100, so bytes 0 to 99 stay a gap until the fillers of phase 2. Every
+    hundredth stream carries a pattern across the end of its gap.
+    """
+    holders = [case.flow() for _ in range(4400)]
+    keys = {(flow.client, flow.client_port, flow.server, flow.server_port) for flow in holders}
+    streams = []
+    for number, flow in enumerate(holders):
+        plants = [(97, b"attack")] if number % 100 == 0 else []
+        streams.append(case.stream(140, plants))
+        case.add(flow, flow.tcp(True, "S", flow.client_isn, 0), "syn")
+        case.add(flow, flow.tcp(False, "SA", flow.server_isn, flow.client_next), "syn-ack")
+        case.data(flow, 100, streams[-1][100:], "held")
+
+    case.phase = 1
+    new_udp_flows(case, 1000, keys)
+
+    case.phase = 2
+    for flow, stream in zip(holders, streams):
+        case.data(flow, 0, stream[:100], "filler")
+
+
+def case_write_back_reuse(case):
+    """A blocked flow written back and ended, then a new connection on its 5-tuple evicted
+    while every write to its slot and signature block fails.
+
+    Phase 0 blocks flow X, phase 1 writes its context back, phase 2 ends it with
+    a RST at N, phase 3 opens connection Y on the same 5-tuple, phase 4 evicts Y
+    under the write errors and phase 5 carries Y's next segment.
+    """
+    first = case.flow()
+    case.handshake(first)
+    case.data(first, 0, case.stream(60, [(20, b"shutdown-now")]), "block")
+    keys = {(first.client, first.client_port, first.server, first.server_port)}
+
+    case.phase = 1
+    new_udp_flows(case, 3000, keys)
+
+    case.phase = 2
+    case.add(first, first.tcp(True, "RA", first.client_next + 60, first.server_next), "rst")
+
+    case.phase = 3
+    second = case.flow()
+    second.ipv6 = first.ipv6
+    second.vlans = first.vlans
+    second.client, second.server = first.client, first.server
+    second.client_port, second.server_port = first.client_port, first.server_port
+    case.handshake(second)
+    case.data(second, 0, case.stream(40), "data")
+
+    case.phase = 4
+    new_udp_flows(case, 3000, keys)
+
+    case.phase = 5
+    case.data(second, 40, case.stream(40), "after-errors")
+
+
+def case_write_back_blocks(case):
+    """A flow holding eight segments evicted while its slot writes fail, then two new holders."""
+    held = case.flow()
+    case.handshake(held)
+    case.data(held, 0, case.stream(10), "in-order")
+    for index in range(1, 9):
+        case.data(held, 100 * index, case.stream(50), "held")
+    keys = {(held.client, held.client_port, held.server, held.server_port)}
+
+    case.phase = 1
+    new_udp_flows(case, 3000, keys)
+
+    case.phase = 2
+    for _ in range(2):
+        flow = case.flow()
+        case.handshake(flow)
+        case.data(flow, 0, case.stream(10), "in-order")
+        for index in range(1, 9):
+            case.data(flow, 100 * index, case.stream(50), "held")
+
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2211,6 +2309,9 @@ CASES = {
     "ringerr": case_ring_error,
     "ruleerr": case_rule_error,
     "werrrst": case_write_error_reset,
+    "holdmany": case_hold_many,
+    "wbreuse": case_write_back_reuse,
+    "wbblocks": case_write_back_blocks,
 }
 
 
