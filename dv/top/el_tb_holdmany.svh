@@ -62,8 +62,8 @@
       read_counter(el_ref_model::HELD, held);
       read_counter(el_ref_model::FLOW_INSERT, inserted);
       el_report::error($sformatf({"hold many: s_axis tready low for %0d cycles in a row after %0d of ",
-                                  "%0d frames, HELD %0d, FLOW_INSERT %0d; nothing but a hold ",
-                                  "timeout, %0d cycles on, could free it"}, stall, mac.frames_sent,
+                                  "%0d frames, HELD %0d, FLOW_INSERT %0d; the first hold timeout ",
+                                  "falls due %0d cycles after its segment"}, stall, mac.frames_sent,
                                  trace.frames.size(), held, inserted,
                                  longint'(hold_timeout) * longint'(tick_div)));
       scoreboard.forget_pending();

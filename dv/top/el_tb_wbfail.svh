@@ -89,6 +89,7 @@
     el_frame      frames    [$];
     el_frame      seen      [$];
     el_frame      last_frame;
+    string        how;
     logic [255:0] context_lines [2];
     int           slot_x;
     int           slot_y;
@@ -133,8 +134,8 @@
       dram.poke(SLOT_BASE + 40'(slot_y) * 128 + 64, context_lines[0]);
       dram.poke(SLOT_BASE + 40'(slot_y) * 128 + 96, context_lines[1]);
     end
-    el_report::note($sformatf("write-back reuse: X in slot %0d, Y in slot %0d%s", slot_x, slot_y,
-                              slot_y == slot_x ? "" : ", context of X copied to it"));
+    how = slot_y == slot_x ? "" : ", context of X copied to it";
+    el_report::note($sformatf("write-back reuse: X in slot %0d, Y in slot %0d%s", slot_x, slot_y, how));
 
     // Y evicted while its slot and signature block take no writes
     bucket = slot_y / 4;
@@ -179,10 +180,9 @@
     watchdog.kick();
     read_counter(el_ref_model::UNTRACKED, untracked[1]);
     read_counter(el_ref_model::DROP_BLOCKED, blocked[1]);
-    el_report::note($sformatf("write-back reuse: Y's segment %s, DROP_BLOCKED +%0d, UNTRACKED +%0d",
-                              untracked[1] > untracked[0] ? "met as a frame of an unknown flow" :
-                              "handled as Y's own", blocked[1] - blocked[0],
-                              untracked[1] - untracked[0]));
+    how = untracked[1] > untracked[0] ? "met as a frame of an unknown flow" : "handled as Y's own";
+    el_report::note($sformatf("write-back reuse: Y's segment %s, DROP_BLOCKED +%0d, UNTRACKED +%0d", how,
+                              blocked[1] - blocked[0], untracked[1] - untracked[0]));
     el_report::check(blocked[1] == blocked[0],
                      "write-back reuse: Y's segment dropped as blocked, with the state of flow X");
     if (untracked[1] > untracked[0]) model.fail_write_back(key_of(last_frame));
