@@ -571,8 +571,8 @@ top-wbfail-reuse                 a blocked flow written back and ended by a RST,
                                  blocked context; every write to that slot and to its
                                  signature block fails while 3,000 new UDP flows evict
                                  the connection: its next segment is not dropped as
-                                 blocked and is handled as its own or, with UNTRACKED
-                                 counted, as a frame of an unknown flow
+                                 blocked and is handled as its own or, inserted anew
+                                 (FLOW_INSERT), as a frame of an unknown flow
 top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
                                  every write to its slot fails: its entry is cleared, and
                                  two new flows then hold eight segments each, all 16 held

@@ -838,7 +838,8 @@ test-top-holdmany: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdmany.he
 	$(TB_TSHARK) $(TB_BUILD)/cases/holdmany.pcap $(TB_BUILD)/holdmany.egress $(TB_CASES)/basic.rules
 
 test-top-wbfail-reuse: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbreuse.hex
-	$(TB_BASIC) $(TB_WB_FAIL) +test=wbreuse +frames=$(TB_BUILD)/cases/wbreuse.hex
+	$(TB_BASIC) $(TB_WB_FAIL) +test=wbreuse +frames=$(TB_BUILD)/cases/wbreuse.hex \
+	  +compare=$(TB_FLOW_INSERT)
 
 test-top-wbfail-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbblocks.hex
 	$(TB_BASIC) $(TB_WB_FAIL) +test=wbblocks +frames=$(TB_BUILD)/cases/wbblocks.hex +blocks=16 \

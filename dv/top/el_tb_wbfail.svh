@@ -99,7 +99,7 @@
     int           shared    = 0;
     int           neighbours = 0;
     longint       failed;
-    longint       untracked [2];
+    longint       inserted  [2];
     longint       blocked   [2];
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
     mac.clear_statistics();
@@ -166,10 +166,11 @@
     expect_write_errors(failed);
     check_error_registers(0, 1);
 
-    // Y's next segment, as Y's own or as a frame of an unknown flow
+    // Y's next segment, as Y's own or as a frame of an unknown flow, which
+    // POLICY.UNTRACKED 0 inserts as a new flow (section 8.3)
     frames_of_phase(trace, 5, frames);
     last_frame = frames[0];
-    read_counter(el_ref_model::UNTRACKED, untracked[0]);
+    read_counter(el_ref_model::FLOW_INSERT, inserted[0]);
     read_counter(el_ref_model::DROP_BLOCKED, blocked[0]);
     mac.push(last_frame);
     mac.wait_idle();
@@ -178,14 +179,14 @@
       while (host.frames.size() > 0) seen.push_back(host.frames.pop_front());
     end
     watchdog.kick();
-    read_counter(el_ref_model::UNTRACKED, untracked[1]);
+    read_counter(el_ref_model::FLOW_INSERT, inserted[1]);
     read_counter(el_ref_model::DROP_BLOCKED, blocked[1]);
-    how = untracked[1] > untracked[0] ? "met as a frame of an unknown flow" : "handled as Y's own";
-    el_report::note($sformatf("write-back reuse: Y's segment %s, DROP_BLOCKED +%0d, UNTRACKED +%0d", how,
-                              blocked[1] - blocked[0], untracked[1] - untracked[0]));
+    how = inserted[1] > inserted[0] ? "met as a frame of an unknown flow" : "handled as Y's own";
+    el_report::note($sformatf("write-back reuse: Y's segment %s, DROP_BLOCKED +%0d, FLOW_INSERT +%0d", how,
+                              blocked[1] - blocked[0], inserted[1] - inserted[0]));
     el_report::check(blocked[1] == blocked[0],
                      "write-back reuse: Y's segment dropped as blocked, with the state of flow X");
-    if (untracked[1] > untracked[0]) model.fail_write_back(key_of(last_frame));
+    if (inserted[1] > inserted[0]) model.fail_write_back(key_of(last_frame));
     model.process(last_frame);
     foreach (seen[index]) take_frame(seen[index]);
     drain_egress(50000);
