@@ -112,18 +112,20 @@ module el_pbuf_rel_chk #(
   // and el_rsm's free or el_tcp's untracked free verdict answers it. The
   // answer can come while the place is queued, and the place while an
   // answer that came first waits, so the later of the two is kept apart as
-  // an extra release of the packet. The proofs send neither early.
+  // an extra release of the packet. The proofs send neither early, so the
+  // extra release is left out of them.
   assign tcp_place       = tcp_fire && tcp_tracked && tcp_vd_valid && (tcp_verdict == VERDICT_FREE);
   assign tcp_answer      = tcp_fire && !tcp_tracked && tcp_vd_valid &&
       (tcp_verdict == VERDICT_FREE);
-  assign tcp_extra       = (tcp_answer && (pkt_state[tcp_pkt] != PKT_FREE) && pkt_tracked[tcp_pkt] &&
-      (pkt_verdict[tcp_pkt] == VERDICT_FREE) && !pkt_answer[tcp_pkt]) ||
-      (tcp_place && (pkt_state[tcp_pkt] == PKT_DECIDED) && !pkt_tracked[tcp_pkt] &&
-      (pkt_verdict[tcp_pkt] == VERDICT_FREE) && !pkt_answer[tcp_pkt]);
-  assign rsm_extra       = rsm_fire && (((pkt_state[rsm_vd_pkt] != PKT_FREE) &&
+  localparam bit EXTRA = !ASSUME_INPUTS;
+
+  assign tcp_extra       = EXTRA && !pkt_answer[tcp_pkt] && (pkt_verdict[tcp_pkt] == VERDICT_FREE) &&
+      ((tcp_answer && (pkt_state[tcp_pkt] != PKT_FREE) && pkt_tracked[tcp_pkt]) ||
+      (tcp_place && (pkt_state[tcp_pkt] == PKT_DECIDED) && !pkt_tracked[tcp_pkt]));
+  assign rsm_extra       = EXTRA && rsm_fire && (((pkt_state[rsm_vd_pkt] != PKT_FREE) &&
       pkt_tracked[rsm_vd_pkt] && (pkt_verdict[rsm_vd_pkt] == VERDICT_FREE) &&
       !pkt_answer[rsm_vd_pkt]) || (tcp_place && (tcp_pkt == rsm_vd_pkt)));
-  assign rel_extra       = rel_fire && rel_answer && pkt_answer[rel_pkt];
+  assign rel_extra       = EXTRA && rel_fire && rel_answer && pkt_answer[rel_pkt];
   assign rel_main        = rel_fire && !rel_extra;
 
   assign rel_state       = pkt_state[rel_pkt];
@@ -202,7 +204,7 @@ module el_pbuf_rel_chk #(
       if (pkt_state[p] == PKT_DECIDED) begin
         if (!pkt_tracked[p] || (pkt_seq[p] == flow_rel[pkt_flow[p]])) due = 1'b1;
       end
-      if (pkt_answer[p]) due = 1'b1;
+      if (EXTRA && pkt_answer[p]) due = 1'b1;
     end
   end
 
