@@ -118,7 +118,8 @@ bit from it. The kept bit is cleared by the head release of a ``tcp_end``
 packet and when el_fcache fills the handle with a flow (``fill_valid`` and
 ``fill_flow``). The reasons are given in section 3.1.
 Every tracked packet that leaves, sent or dropped, sends one unpin of its
-flow. Untracked packets leave as soon as their verdict is known.
+flow, except the place of a held frame (section 3.4). Untracked packets
+leave as soon as their verdict is known.
 
 The verdict channels follow the rules below, which the bound checker
 asserts.
@@ -388,7 +389,8 @@ bytes per cycle, so payload reads stay below 0.45 per cycle with any number
 of DFAs, and the table stays below 0.8 per cycle. A dropped frame replaces
 its egress reads by the same number of walker reads. The free list RAM sees one
 push and one pop per cell (about 0.33 per cycle), and the release pipeline
-about three operations per frame against one per cycle. A burst of minimum
+about three operations per frame against one per cycle. A held frame adds
+its place, the place's head release and the answer. A burst of minimum
 frames every 4 cycles needs 0.75 operations per cycle.
 
 7. Verification

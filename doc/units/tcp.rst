@@ -69,8 +69,9 @@ fc_rsm_*             in    records from el_rsm, queued apart by el_fcache
                            (valid/ready, status HIT)
 fc_ctx_*             out   byte-masked context writes (valid/ready)
 fc_op_*              out   PARK, UNPARK, CLOSE, AGE, REOPEN, UNPIN (valid/ready)
-pbuf_*               out   finished frames (valid/ready), with ``pbuf_dir``,
-                           ``pbuf_retx`` and ``pbuf_evasion`` (section 3)
+pbuf_*               out   finished frames, places of held frames and refusals
+                           (valid/ready), with ``pbuf_dir``, ``pbuf_retx`` and
+                           ``pbuf_evasion`` (sections 3 and 5.3)
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
 evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
