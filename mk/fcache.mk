@@ -63,12 +63,12 @@ $(eval $(call fcache_test,hold_rate256,+verilator+seed+37 +test=hold_rate256))
 $(eval $(call fcache_test,quiesce,+verilator+seed+38 +test=quiesce))
 
 # Holding flows evicted by new flows: one timeout each within the bound, at
-# either aging pace, after a return and a second eviction, and with more
-# holding flows than off-chip timers
+# either aging pace, after a return and a second eviction, and with 4,400
+# holding flows, more than twice the ways, and no fill waiting for a hold
 $(eval $(call fcache_test,hold_evict_rate0,+verilator+seed+39 +test=hold_evict_rate0))
 $(eval $(call fcache_test,hold_evict_rate256,+verilator+seed+40 +test=hold_evict_rate256))
 $(eval $(call fcache_test,hold_evict_return,+verilator+seed+41 +test=hold_evict_return))
-$(eval $(call fcache_test,hold_evict_full,+verilator+seed+42 +test=hold_evict_full))
+$(eval $(call fcache_test,hold_evict_many,+verilator+seed+42 +test=hold_evict_many))
 
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))

@@ -106,10 +106,10 @@ module el_fcache_chk (
     input logic                     lookup_held,
     // off-chip hold timers
     input logic                     off_valid,
-    input logic                     off_hold,
-    input logic                     off_free,
-    input logic [EL_FC_HOLD_COUNT_W-1:0] off_used,
-    input logic [EL_FC_HOLD_COUNT_W-1:0] off_reserved,
+    input logic                     off_stamp,
+    input logic [ EL_FC_VICTIMS-1:0] off_undecided,
+    input logic                     off_free_push,
+    input logic                     off_free_room,
     input logic                     off_lookup,
     input logic                     off_taken,
     input logic                     quiesce,
@@ -356,17 +356,30 @@ module el_fcache_chk (
       !(sweep_write && (sweep_write_flow == sweep_read_flow)))
   else $error("el_fcache_chk: sweep read of a watch entry with a write pending");
 
-  // An evicted way that holds segments finds a free off-chip timer
-  assert property (@(posedge clk) disable iff (!rst_n) off_valid && off_hold |-> off_free)
-  else $error("el_fcache_chk: holding flow evicted without an off-chip timer");
+  // Every eviction record is decided, three cycles later, and no victim
+  // waits for a decision longer than the record's fixed latency
+  assert property (@(posedge clk) disable iff (!rst_n) off_valid |-> ##3 off_stamp)
+  else $error("el_fcache_chk: eviction record without its off-chip timer decision");
 
-  // Timers in use never outnumber the reservations that cover them
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (off_used <= off_reserved) && (off_reserved <= EL_FC_HOLD_COUNT_W'(EL_FC_HOLDS + EL_FC_VICTIMS)))
-  else $error("el_fcache_chk: off-chip timer lost or reserved twice");
+  localparam int OFF_DECIDE_LIMIT = 12;
+  int off_decide_wait[EL_FC_VICTIMS];
+  always @(posedge clk or negedge rst_n) begin
+    for (int victim = 0; victim < EL_FC_VICTIMS; victim++) begin
+      if (!rst_n || !off_undecided[victim]) off_decide_wait[victim] <= 0;
+      else off_decide_wait[victim] <= off_decide_wait[victim] + 1;
+    end
+  end
+  for (genvar victim = 0; victim < EL_FC_VICTIMS; victim++) begin : g_decide
+    assert property (@(posedge clk) disable iff (!rst_n) off_decide_wait[victim] < OFF_DECIDE_LIMIT)
+    else $error("el_fcache_chk: victim %0d waits for its off-chip timer decision", victim);
+  end
 
-  // A due timer's lookup is taken within a bound, unless quiesced. The wait
-  // is for a miss entry, whose fill waits at most a hold timeout.
+  // An entry returned to the free list always finds room
+  assert property (@(posedge clk) disable iff (!rst_n) off_free_push |-> off_free_room)
+  else $error("el_fcache_chk: off-chip timer entry freed twice");
+
+  // A due timer's hold load is taken by the table within a bound, unless
+  // quiesced. The table serves one hold load at a time.
   localparam int OFF_TAKE_LIMIT = 400000;
   int off_wait;
   always @(posedge clk or negedge rst_n) begin
@@ -375,7 +388,7 @@ module el_fcache_chk (
     else off_wait <= off_wait + 1;
   end
   assert property (@(posedge clk) disable iff (!rst_n) off_wait < OFF_TAKE_LIMIT)
-  else $error("el_fcache_chk: off-chip hold lookup never issued");
+  else $error("el_fcache_chk: off-chip hold load never issued");
 
   // Every probe is answered
   int probes_open;
@@ -488,12 +501,12 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .sweep_write_flow (u_sweep.watch_waddr),
     .lookup_held      (u_issue.held_valid),
     .off_valid        (u_hold.off_valid),
-    .off_hold         (u_hold.off_hold),
-    .off_free         (u_hold.free_valid),
-    .off_used         (u_hold.used_count),
-    .off_reserved     (u_hold.reserved),
-    .off_lookup       (u_hold.lookup_valid),
-    .off_taken        (u_hold.lookup_ready),
+    .off_stamp        (u_hold.stamp_valid),
+    .off_undecided    (u_ctx.victim_undecided),
+    .off_free_push    (u_hold.free_push),
+    .off_free_room    (u_hold.free_in_ready),
+    .off_lookup       (u_hold.load_valid),
+    .off_taken        (u_hold.load_ready),
     .quiesce          (quiesce),
     .idle             (idle)
 );

@@ -28,7 +28,6 @@ module el_fcache #(
     parameter integer DELETES      = EL_FC_DELETES,
     parameter integer HOLDS        = EL_FC_HOLDS,
     parameter integer HOLD_W       = EL_FC_HOLD_W,
-    parameter integer HOLD_COUNT_W = EL_FC_HOLD_COUNT_W,
     parameter integer FLOW_W       = SET_W + WAY_W
 ) (
     input wire clk,
@@ -134,6 +133,14 @@ module el_fcache #(
     input  wire [     BUCKET_W-1:0] ftbl_age_bucket1,
     input  wire [     BUCKET_W-1:0] ftbl_age_bucket2,
     input  wire [         FP_W-1:0] ftbl_age_fp,
+    input  wire                     ftbl_age_hold,
+    input  wire                     ftbl_age_dir,
+    input  wire [     EL_AUX_W-1:0] ftbl_age_aux,
+    output wire                     ftbl_hold_valid,
+    input  wire                     ftbl_hold_ready,
+    output wire [       SLOT_W-1:0] ftbl_hold_slot,
+    output wire                     ftbl_hold_dir,
+    output wire [     EL_AUX_W-1:0] ftbl_hold_aux,
 
     // configuration and time
     input wire [EL_TIME_W-1:0] cfg_hold_timeout,
@@ -254,36 +261,29 @@ module el_fcache #(
   wire [                  3:0] port_ready;
 
   // off-chip hold timers
-  localparam integer BANK_ADDR_W = FLOW_W - EL_FC_BANK_W;
-  localparam integer HOLD_WORD_W = KEY_W + 2 * BUCKET_W + FP_W;
-  wire                               hold_lookup_valid;
-  wire                               hold_lookup_ready;
-  wire [                  KEY_W-1:0] hold_lookup_key;
-  wire [               BUCKET_W-1:0] hold_lookup_bucket1;
-  wire [               BUCKET_W-1:0] hold_lookup_bucket2;
-  wire [                   FP_W-1:0] hold_lookup_fp;
-  wire                               hold_lookup_dir;
-  wire [               EL_AUX_W-1:0] hold_lookup_aux;
-  wire [                   WAYS-1:0] hold_ways;
-  wire                               hold_room;
-  wire                               hold_retry;
-  wire                               hold_read_valid;
-  wire [                  SET_W-1:0] hold_read_set;
-  wire                               hold_install_valid;
-  wire [                 FLOW_W-1:0] hold_install_flow;
-  wire                               hold_evict_valid;
-  wire                               hold_stage_valid;
-  wire [               VICTIM_W-1:0] hold_stage_victim;
-  wire [            HOLD_WORD_W-1:0] hold_stage_word;
-  wire [            EL_FC_BANKS-1:0] hold_bank_we;
-  wire [EL_FC_BANKS*BANK_ADDR_W-1:0] hold_bank_addr;
-  wire [            EL_FC_BANKS-1:0] hold_bank_bit;
-  wire                               evict_read_valid;
-  wire [               VICTIM_W-1:0] evict_read_victim;
-  wire                               off_valid;
-  wire [               VICTIM_W-1:0] off_victim;
-  wire                               off_hold;
-  wire [               EL_FCE_W-1:0] off_word;
+  wire                hold_lookup_valid;
+  wire                hold_lookup_ready;
+  wire                age_lookup_valid;
+  wire                age_lookup_ready;
+  wire                evict_read_valid;
+  wire [  FLOW_W-1:0] evict_read_flow;
+  wire                evict_sweep_valid;
+  wire [VICTIM_W-1:0] evict_sweep_victim;
+  wire                off_valid;
+  wire [VICTIM_W-1:0] off_victim;
+  wire                off_hold;
+  wire [  SLOT_W-1:0] off_slot;
+  wire [EL_FCE_W-1:0] off_word;
+  wire                stamp_valid;
+  wire [VICTIM_W-1:0] stamp_victim;
+  wire [  HOLD_W-1:0] stamp_index;
+  wire                stamp_dirty;
+  wire [  HOLD_W-1:0] install_stamp;
+
+  // AGE_LOAD and the hold loads share the table's pseudo-packet port
+  assign hold_lookup_valid = ftbl_age_valid && ftbl_age_hold;
+  assign age_lookup_valid  = ftbl_age_valid && !ftbl_age_hold;
+  assign ftbl_age_ready    = ftbl_age_hold ? hold_lookup_ready : age_lookup_ready;
 
   // every operation in L1 to L3 and the command register may push a command
   wire [                        2:0] ops_in_flight;
@@ -337,20 +337,20 @@ module el_fcache #(
       .sweep_valid (step_valid),
       .sweep_ready (step_ready),
       .sweep_flow  (step_flow),
-      .age_valid   (ftbl_age_valid),
-      .age_ready   (ftbl_age_ready),
+      .age_valid   (age_lookup_valid),
+      .age_ready   (age_lookup_ready),
       .age_key     (ftbl_age_key),
       .age_bucket1 (ftbl_age_bucket1),
       .age_bucket2 (ftbl_age_bucket2),
       .age_fp      (ftbl_age_fp),
       .hold_valid  (hold_lookup_valid),
       .hold_ready  (hold_lookup_ready),
-      .hold_key    (hold_lookup_key),
-      .hold_bucket1(hold_lookup_bucket1),
-      .hold_bucket2(hold_lookup_bucket2),
-      .hold_fp     (hold_lookup_fp),
-      .hold_dir    (hold_lookup_dir),
-      .hold_aux    (hold_lookup_aux),
+      .hold_key    (ftbl_age_key),
+      .hold_bucket1(ftbl_age_bucket1),
+      .hold_bucket2(ftbl_age_bucket2),
+      .hold_fp     (ftbl_age_fp),
+      .hold_dir    (ftbl_age_dir),
+      .hold_aux    (ftbl_age_aux),
       .fkey_valid  (fkey_valid),
       .fkey_ready  (fkey_ready),
       .fkey_pkt    (fkey_pkt),
@@ -435,17 +435,6 @@ module el_fcache #(
       .victim_data_ready (victim_data_ready),
       .probe_rvalid      (ftbl_probe_rvalid),
       .probe_hit         (ftbl_probe_hit),
-      .hold_ways         (hold_ways),
-      .hold_room         (hold_room),
-      .hold_retry        (hold_retry),
-      .hold_read_valid   (hold_read_valid),
-      .hold_read_set     (hold_read_set),
-      .hold_install_valid(hold_install_valid),
-      .hold_install_flow (hold_install_flow),
-      .hold_evict_valid  (hold_evict_valid),
-      .hold_stage_valid  (hold_stage_valid),
-      .hold_stage_victim (hold_stage_victim),
-      .hold_stage_word   (hold_stage_word),
       .ops_in_flight     (ops_in_flight),
       .cnt_inc           (cnt_inc),
       .idle              (pipe_idle)
@@ -480,7 +469,8 @@ module el_fcache #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .SLOT_W  (SLOT_W),
-      .FLOW_W  (FLOW_W)
+      .FLOW_W  (FLOW_W),
+      .HOLD_W  (HOLD_W)
   ) u_ctx (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -539,13 +529,17 @@ module el_fcache #(
       .sweep_flow        (sweep_read_flow),
       .sweep_fp          (sweep_read_fp),
       .sweep_ctx         (sweep_read_ctx),
-      .evict_valid       (evict_read_valid),
-      .evict_victim      (evict_read_victim),
-      .hold_we           (hold_bank_we),
-      .hold_addr         (hold_bank_addr),
-      .hold_bit          (hold_bank_bit),
+      .evict_valid       (evict_sweep_valid),
+      .evict_victim      (evict_sweep_victim),
+      .evict_read_valid  (evict_read_valid),
+      .evict_read_flow   (evict_read_flow),
+      .stamp_valid       (stamp_valid),
+      .stamp_victim      (stamp_victim),
+      .stamp_index       (stamp_index),
+      .stamp_dirty       (stamp_dirty),
       .install_valid     (install_valid),
       .install_flow      (install_flow),
+      .install_stamp     (install_stamp),
       .copy_busy         (copy_busy),
       .idle              (ctx_idle)
   );
@@ -560,7 +554,8 @@ module el_fcache #(
       .SET_W   (SET_W),
       .FP_W    (FP_W),
       .FLOW_W  (FLOW_W),
-      .VICTIM_W(VICTIM_W)
+      .VICTIM_W(VICTIM_W),
+      .SLOT_W  (SLOT_W)
   ) u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -578,12 +573,13 @@ module el_fcache #(
       .read_ctx        (sweep_read_ctx),
       .timer_valid     (timer_valid),
       .timer_ready     (timer_ready),
-      .evict_valid     (evict_read_valid),
-      .evict_victim    (evict_read_victim),
+      .evict_valid     (evict_sweep_valid),
+      .evict_victim    (evict_sweep_victim),
       .timer_data      (timer_data),
       .off_valid       (off_valid),
       .off_victim      (off_victim),
       .off_hold        (off_hold),
+      .off_slot        (off_slot),
       .off_word        (off_word),
       .idle            (sweep_idle)
   );
@@ -594,50 +590,36 @@ module el_fcache #(
   wire hold_idle;
 
   el_fcache_hold #(
-      .HOLDS       (HOLDS),
-      .HOLD_W      (HOLD_W),
-      .HOLD_COUNT_W(HOLD_COUNT_W),
-      .VICTIMS     (VICTIMS),
-      .VICTIM_W    (VICTIM_W),
-      .WAYS        (WAYS),
-      .WAY_W       (WAY_W),
-      .SET_W       (SET_W),
-      .FP_W        (FP_W),
-      .KEY_W       (KEY_W),
-      .BUCKET_W    (BUCKET_W),
-      .FLOW_W      (FLOW_W)
+      .HOLDS   (HOLDS),
+      .HOLD_W  (HOLD_W),
+      .VICTIM_W(VICTIM_W),
+      .SLOT_W  (SLOT_W),
+      .FLOW_W  (FLOW_W)
   ) u_hold (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_hold_timeout(cfg_hold_timeout),
       .now             (now),
       .quiesce         (quiesce),
-      .read_valid      (hold_read_valid),
-      .read_set        (hold_read_set),
-      .read_holds      (hold_ways),
-      .install_valid   (hold_install_valid),
-      .install_flow    (hold_install_flow),
-      .bank_we         (hold_bank_we),
-      .bank_addr       (hold_bank_addr),
-      .bank_bit        (hold_bank_bit),
-      .evict_valid     (hold_evict_valid),
-      .hold_room       (hold_room),
-      .retry           (hold_retry),
-      .stage_valid     (hold_stage_valid),
-      .stage_victim    (hold_stage_victim),
-      .stage_word      (hold_stage_word),
+      .install_valid   (install_valid),
+      .install_flow    (install_flow),
+      .install_stamp   (install_stamp),
+      .evict_read_valid(evict_read_valid),
+      .evict_read_flow (evict_read_flow),
       .off_valid       (off_valid),
       .off_victim      (off_victim),
       .off_hold        (off_hold),
+      .off_slot        (off_slot),
       .off_word        (off_word),
-      .lookup_valid    (hold_lookup_valid),
-      .lookup_ready    (hold_lookup_ready),
-      .lookup_key      (hold_lookup_key),
-      .lookup_bucket1  (hold_lookup_bucket1),
-      .lookup_bucket2  (hold_lookup_bucket2),
-      .lookup_fp       (hold_lookup_fp),
-      .lookup_dir      (hold_lookup_dir),
-      .lookup_aux      (hold_lookup_aux),
+      .stamp_valid     (stamp_valid),
+      .stamp_victim    (stamp_victim),
+      .stamp_index     (stamp_index),
+      .stamp_dirty     (stamp_dirty),
+      .load_valid      (ftbl_hold_valid),
+      .load_ready      (ftbl_hold_ready),
+      .load_slot       (ftbl_hold_slot),
+      .load_dir        (ftbl_hold_dir),
+      .load_aux        (ftbl_hold_aux),
       .idle            (hold_idle)
   );
 

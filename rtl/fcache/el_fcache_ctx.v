@@ -17,6 +17,7 @@ module el_fcache_ctx #(
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
     parameter integer FLOW_W = SET_W + WAY_W,
+    parameter integer HOLD_W = EL_FC_HOLD_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer FCQ_W = EL_FCQ_W + (FLOW_W - EL_FLOW_W) + (VICTIM_W - EL_FC_VICTIM_W) +
@@ -97,15 +98,19 @@ module el_fcache_ctx #(
     output wire [EL_CTX_W-1:0] sweep_ctx,
     output reg                 evict_valid,
     output reg  [VICTIM_W-1:0] evict_victim,
+    output wire                evict_read_valid,
+    output wire [  FLOW_W-1:0] evict_read_flow,
 
-    // segments held by each written bank word
-    output wire [                      EL_FC_BANKS-1:0] hold_we,
-    output wire [EL_FC_BANKS*(FLOW_W-EL_FC_BANK_W)-1:0] hold_addr,
-    output wire [                      EL_FC_BANKS-1:0] hold_bit,
+    // off-chip timer entry of each victim
+    input wire                stamp_valid,
+    input wire [VICTIM_W-1:0] stamp_victim,
+    input wire [  HOLD_W-1:0] stamp_index,
+    input wire                stamp_dirty,
 
-    // handle filled with a flow
-    output reg              install_valid,
-    output reg [FLOW_W-1:0] install_flow,
+    // handle filled with a flow, and the timer entry its context named
+    output reg               install_valid,
+    output reg  [FLOW_W-1:0] install_flow,
+    output wire [HOLD_W-1:0] install_stamp,
 
     output wire copy_busy,
     output wire idle
@@ -116,6 +121,24 @@ module el_fcache_ctx #(
   // ==========================================================================
   localparam integer BANK_ADDR_W = FLOW_W - EL_FC_BANK_W;
   localparam integer BANK_WORDS = 1 << BANK_ADDR_W;
+
+  // ==========================================================================
+  // Timer entry stamp of a context
+  // ==========================================================================
+  function automatic [HOLD_W-1:0] stamp_of(input [EL_CTX_W-1:0] ctx);
+    stamp_of = {
+      ctx[EL_FC_STAMP_TOP], ctx[EL_FC_STAMP_MID_LSB+:7], ctx[EL_FC_STAMP_LOW_LSB+:7]
+    };
+  endfunction
+
+  function automatic [EL_CTX_W-1:0] stamped(input [EL_CTX_W-1:0] ctx, input [HOLD_W-1:0] index);
+    begin
+      stamped = ctx;
+      stamped[EL_FC_STAMP_LOW_LSB+:7] = index[6:0];
+      stamped[EL_FC_STAMP_MID_LSB+:7] = index[13:7];
+      stamped[EL_FC_STAMP_TOP] = index[14];
+    end
+  endfunction
 
   // Fields move by the width difference from the include file
   localparam integer SLOT_SHIFT = SLOT_W - EL_SLOT_W;
@@ -281,14 +304,20 @@ module el_fcache_ctx #(
   wire rsm_out_room = ({1'b0, rsm_out_count} + {1'b0, rsm_out_push} +
                        {1'b0, ib_valid && ib_rsm}) < 3'd2;
   reg copy_pending;
-  wire head_copy = cmdq_valid && (head_kind == EL_FCC_COPY) && !copy_pending;
+  // A victim's context is read for a take-back only once its timer entry is
+  // decided, a fixed few cycles after its eviction.
+  reg [VICTIMS-1:0] victim_undecided;
+  wire head_copy = cmdq_valid && (head_kind == EL_FCC_COPY) && !copy_pending &&
+      !victim_undecided[head_victim];
   wire head_direct = cmdq_valid && (head_kind == EL_FCC_DELIVER) && !head_tracked;
   wire head_evict_now = (head_kind == EL_FCC_INSTALL) && head_evict && !head_evicted;
+  wire source_wait = (head_kind == EL_FCC_INSTALL) && !head_evict_now && head_from_victim &&
+      victim_undecided[head_src[VICTIM_W-1:0]];
 
   // internal requester: el_rsm records first, then the command queue head
   wire int_rsm = rsmq_valid && rsm_out_room;
   wire int_main = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
-      ((head_kind != EL_FCC_DELIVER) || out_room);
+      !source_wait && ((head_kind != EL_FCC_DELIVER) || out_room);
   wire int_bank_req = int_rsm || int_main;
   wire [FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : head_flow;
   wire [EL_FC_BANK_W-1:0] int_bank = bank_of(int_flow);
@@ -524,6 +553,7 @@ module el_fcache_ctx #(
       always @* begin
         ram_wdata = ram_merge;
         if (wb_install[bank_index]) begin
+          ram_wdata = stamped(ram_wdata, {HOLD_W{1'b0}});
           ram_wdata[EL_CTX_SLOT_LSB+:SLOT_W] = ib_slot;
         end
       end
@@ -541,14 +571,6 @@ module el_fcache_ctx #(
       );
 
       assign bank_rdata[bank_index*EL_CTX_W+:EL_CTX_W] = ram_rdata;
-
-      // held segments of the written word, for the victim choice
-      assign hold_we[bank_index] = wb_pending[bank_index];
-      assign hold_addr[bank_index*BANK_ADDR_W+:BANK_ADDR_W] = wb_addr[bank_index];
-      assign hold_bit[bank_index] = ram_wdata[EL_CTX_FLAGS_LSB+EL_CTXF_VALID] &&
-          !ram_wdata[EL_CTX_FLAGS_LSB+EL_CTXF_CLOSING] &&
-          ((ram_wdata[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0) ||
-           (ram_wdata[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -603,6 +625,7 @@ module el_fcache_ctx #(
     copy_miss <= head_src;
   end
   wire [EL_CTX_W-1:0] miss_rdata;
+  wire [EL_CTX_W-1:0] victim_raw;
   wire [EL_CTX_W-1:0] victim_rdata;
   reg source_victim_s1;
 
@@ -631,7 +654,7 @@ module el_fcache_ctx #(
       .clk(clk),
       .re(victim_read_int || wb_read),
       .raddr(victim_read_int ? (head_copy ? head_victim : head_src[VICTIM_W-1:0]) : wb_victim),
-      .rdata(victim_rdata),
+      .rdata(victim_raw),
       .we(ib_evict_data),
       .waddr(ib_victim),
       .wdata(ib_rdata)
@@ -639,6 +662,39 @@ module el_fcache_ctx #(
 
   assign wb_grant = wb_read && !victim_read_int;
   assign wb_ctx = victim_rdata;
+
+  // ==========================================================================
+  // Timer entries of the victims
+  // ==========================================================================
+  // Every context read from a victim entry carries the entry index decided
+  // for it, so a write-back leaves it in the table and a take-back brings it
+  // back on chip. A victim given a new entry is written back even if clean.
+  reg [  HOLD_W-1:0] victim_stamp      [0:VICTIMS-1];
+  reg [ VICTIMS-1:0] victim_evict_dirty;
+  reg [VICTIM_W-1:0] victim_read_s1;
+
+  always @(posedge clk) begin
+    if (victim_read_int || wb_read) begin
+      victim_read_s1 <= victim_read_int ? (head_copy ? head_victim : head_src[VICTIM_W-1:0]) :
+          wb_victim;
+    end
+    if (stamp_valid) victim_stamp[stamp_victim] <= stamp_index;
+    if (ib_evict_data) victim_evict_dirty[ib_victim] <= ib_dirty;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_undecided <= {VICTIMS{1'b0}};
+    end else begin
+      if (stamp_valid) victim_undecided[stamp_victim] <= 1'b0;
+      if (main_granted && head_evict_now) victim_undecided[head_victim] <= 1'b1;
+    end
+  end
+
+  assign victim_rdata = stamped(victim_raw, victim_stamp[victim_read_s1]);
+  assign evict_read_valid = ib_evict_data;
+  assign evict_read_flow = ib_flow;
+  assign install_stamp = stamp_of(source_rdata);
   assign source_rdata = source_victim_s1 ? victim_rdata : miss_rdata;
 
   // ==========================================================================
@@ -674,7 +730,7 @@ module el_fcache_ctx #(
       ib_rsm             <= int_granted && int_rsm;
       ib_evict_data      <= main_granted && head_evict_now;
       disp_ctx_rvalid    <= disp_ctx_valid && disp_ctx_ready && !disp_ctx_write;
-      victim_ready_valid <= ib_evict_data;
+      victim_ready_valid <= stamp_valid;
       victim_lent_clear  <= victim_read_int;
       fill_read          <= int_granted && int_source_read && !source_from_victim;
       sweep_valid        <= ib_valid && (ib_kind == EL_FCC_SWEEP);
@@ -700,8 +756,8 @@ module el_fcache_ctx #(
       source_victim_s1 <= source_from_victim;
     end
     install_flow       <= head_flow;
-    victim_ready_index <= ib_victim;
-    victim_ready_dirty <= ib_dirty;
+    victim_ready_index <= stamp_victim;
+    victim_ready_dirty <= victim_evict_dirty[stamp_victim] || stamp_dirty;
     if (main_granted && head_evict_now) ib_dirty <= bank_dirty[int_grant_bank];
     victim_lent_index <= head_copy ? head_victim : head_src[VICTIM_W-1:0];
     fill_read_index   <= head_src;
@@ -826,6 +882,7 @@ module el_fcache_ctx #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle = !cmdq_valid && !rsmq_valid && !ib_valid && !out_valid && !rsm_out_valid &&
-      !out_push && !rsm_out_push && !(|wb_pending) && !(|wb_hold);
+      !out_push && !rsm_out_push && !(|wb_pending) && !(|wb_hold) && !(|victim_undecided) &&
+      !victim_ready_valid;
 
 endmodule

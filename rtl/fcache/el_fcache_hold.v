@@ -7,21 +7,13 @@
 `include "el_fcache_defs.vh"
 
 module el_fcache_hold #(
-    parameter integer HOLDS        = EL_FC_HOLDS,
-    parameter integer HOLD_W       = EL_FC_HOLD_W,
-    parameter integer HOLD_COUNT_W = EL_FC_HOLD_COUNT_W,
-    parameter integer VICTIMS      = EL_FC_VICTIMS,
-    parameter integer VICTIM_W     = EL_FC_VICTIM_W,
-    parameter integer WAYS         = EL_FC_WAYS,
-    parameter integer WAY_W        = EL_FC_WAY_W,
-    parameter integer SET_W        = EL_CACHE_SET_W,
-    parameter integer FP_W         = EL_FP_W,
-    parameter integer KEY_W        = EL_KEY_W,
-    parameter integer BUCKET_W     = EL_BUCKET_W,
-    parameter integer FLOW_W       = SET_W + WAY_W,
+    parameter integer HOLDS    = EL_FC_HOLDS,
+    parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer SLOT_W   = EL_SLOT_W,
+    parameter integer FLOW_W   = EL_FLOW_W,
     // derived, never set by an instance
-    parameter integer BANK_ADDR_W  = FLOW_W - EL_FC_BANK_W,
-    parameter integer WORD_W       = KEY_W + 2 * BUCKET_W + FP_W
+    parameter integer LOAD_W   = SLOT_W + 1 + EL_AUX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,116 +22,269 @@ module el_fcache_hold #(
     input wire [EL_TIME_W-1:0] now,
     input wire                 quiesce,
 
-    // way bits: read in L1, seen in L2, set by an install in L3
-    input  wire              read_valid,
-    input  wire [ SET_W-1:0] read_set,
-    output wire [  WAYS-1:0] read_holds,
-    input  wire              install_valid,
-    input  wire [FLOW_W-1:0] install_flow,
+    // entry index of each installed flow
+    input wire              install_valid,
+    input wire [FLOW_W-1:0] install_flow,
+    input wire [HOLD_W-1:0] install_stamp,
 
-    // bank writes of the context store
-    input wire [            EL_FC_BANKS-1:0] bank_we,
-    input wire [EL_FC_BANKS*BANK_ADDR_W-1:0] bank_addr,
-    input wire [            EL_FC_BANKS-1:0] bank_bit,
-
-    // evictions in L3, with the flow word of the victim entry
-    input  wire                evict_valid,
-    output reg                 hold_room,
-    output wire                retry,
-    input  wire                stage_valid,
-    input  wire [VICTIM_W-1:0] stage_victim,
-    input  wire [  WORD_W-1:0] stage_word,
+    // way of an eviction, read as its context leaves the bank
+    input wire              evict_read_valid,
+    input wire [FLOW_W-1:0] evict_read_flow,
 
     // evicted context and its timer from the resident sweep
     input wire                off_valid,
     input wire [VICTIM_W-1:0] off_victim,
     input wire                off_hold,
+    input wire [  SLOT_W-1:0] off_slot,
     input wire [EL_FCE_W-1:0] off_word,
 
-    // HOLD_TMO lookups
-    output reg                 lookup_valid,
-    input  wire                lookup_ready,
-    output wire [   KEY_W-1:0] lookup_key,
-    output wire [BUCKET_W-1:0] lookup_bucket1,
-    output wire [BUCKET_W-1:0] lookup_bucket2,
-    output wire [    FP_W-1:0] lookup_fp,
-    output wire                lookup_dir,
-    output wire [EL_AUX_W-1:0] lookup_aux,
+    // entry index of each victim, for its write-back
+    output reg                 stamp_valid,
+    output reg  [VICTIM_W-1:0] stamp_victim,
+    output reg  [  HOLD_W-1:0] stamp_index,
+    output reg                 stamp_dirty,
+
+    // hold loads to the flow table
+    output wire                load_valid,
+    input  wire                load_ready,
+    output wire [  SLOT_W-1:0] load_slot,
+    output wire                load_dir,
+    output wire [EL_AUX_W-1:0] load_aux,
 
     output wire idle
 );
 
   // ==========================================================================
-  // Sizes
+  // Sizes and entry layout
   // ==========================================================================
   localparam integer FLOWS = 1 << FLOW_W;
-  localparam integer HOLDS_LAST = HOLDS - 1;
-  localparam [HOLD_COUNT_W-1:0] ROOM_LIMIT = HOLDS_LAST[HOLD_COUNT_W-1:0];
-  localparam [HOLD_W-1:0] INDEX_LAST = HOLDS_LAST[HOLD_W-1:0];
+  localparam [HOLD_W:0] HOLDS_COUNT = HOLDS[HOLD_W:0];
+  localparam integer LOADS = 4;
+  localparam integer LOAD_COUNT_W = 3;
+
+  // Entry word: valid, direction, lowest held sequence, held count, start
+  // time, slot
+  localparam integer E_VALID = 0;
+  localparam integer E_DIR = 1;
+  localparam integer E_LOW_LSB = 2;
+  localparam integer E_COUNT_LSB = 34;
+  localparam integer E_SINCE_LSB = 38;
+  localparam integer E_SLOT_LSB = 70;
+  localparam integer E_W = E_SLOT_LSB + SLOT_W;
 
   // ==========================================================================
-  // Ways that hold segments
+  // Entry index of every way
   // ==========================================================================
-  // Every bank write gives the exact bit of its word. An install sets the bit
-  // until its own bank write, so a way is never taken for free of segments
-  // before its context has landed. An el_tcp write lands before its unpin
-  // is issued, so an unpinned way's bit is exact.
-  reg [FLOWS-1:0] way_holds;
+  // The index of an evicted way is read as its context leaves the bank, a
+  // cycle before an install can write the way, and follows the record
+  // through the two sweep stages.
+  wire [HOLD_W-1:0] way_stamp;
 
-  genvar flow_index;
-  generate
-    for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin : g_way
-      localparam [FLOW_W-1:0] FLOW = flow_index;
-      localparam integer BANK = (flow_index >> WAY_W) % EL_FC_BANKS;
-      localparam integer ADDR_VALUE = ((flow_index >> (WAY_W + EL_FC_BANK_W)) << WAY_W) |
-          (flow_index % WAYS);
-      localparam [BANK_ADDR_W-1:0] ADDR = ADDR_VALUE[BANK_ADDR_W-1:0];
-      wire bank_hit = bank_we[BANK] && (bank_addr[BANK*BANK_ADDR_W+:BANK_ADDR_W] == ADDR);
+  el_ram_1r1w #(
+      .WIDTH(HOLD_W),
+      .DEPTH(FLOWS)
+  ) u_way (
+      .clk  (clk),
+      .re   (evict_read_valid),
+      .raddr(evict_read_flow),
+      .rdata(way_stamp),
+      .we   (install_valid),
+      .waddr(install_flow),
+      .wdata(install_stamp)
+  );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          way_holds[flow_index] <= 1'b0;
-        end else if (install_valid && (install_flow == FLOW)) begin
-          way_holds[flow_index] <= 1'b1;
-        end else if (bank_hit) begin
-          way_holds[flow_index] <= bank_bit[BANK];
-        end
-      end
-    end
-  endgenerate
+  reg [HOLD_W-1:0] hint_eval;
+  reg [HOLD_W-1:0] hint_check;
 
-  // A way installed in the cycle of the read is seen here. One installed
-  // while the read is in L2 is attached to its miss entry, so it is no
-  // candidate then.
-  reg [WAYS-1:0] holds_l2;
-  integer read_way;
   always @(posedge clk) begin
-    for (read_way = 0; read_way < WAYS; read_way = read_way + 1) begin
-      holds_l2[read_way] <= way_holds[{read_set, read_way[WAY_W-1:0]}] ||
-          (read_valid && install_valid && (install_flow == {read_set, read_way[WAY_W-1:0]}));
-    end
+    hint_eval  <= way_stamp;
+    hint_check <= hint_eval;
   end
-  assign read_holds = holds_l2;
 
   // ==========================================================================
-  // Free list and init walk
+  // Time
   // ==========================================================================
-  reg  [HOLD_W:0] init_count;
-  wire            init_busy = !init_count[HOLD_W];
+  reg [EL_TIME_W-1:0] now_q;
+  reg [EL_TIME_W-1:0] timeout_q;
+
+  always @(posedge clk) begin
+    now_q     <= now;
+    timeout_q <= cfg_hold_timeout;
+  end
+
+  // ==========================================================================
+  // Entry pipeline
+  // ==========================================================================
+  // An eviction record or a scan step enters per cycle and reads its entry;
+  // the word is registered, and the decision writes the entry two cycles
+  // after the read. The two writes issued since a read are forwarded to it.
+  // Eviction records never wait, so the scan gives way to them.
+  reg  [HOLD_W:0] fresh;
+  reg  [HOLD_W-1:0] scan_cursor;
+  wire [LOAD_COUNT_W-1:0] load_count;
+
+  reg                b_valid;
+  reg                b_evict;
+  reg  [ HOLD_W-1:0] b_index;
+  reg  [VICTIM_W-1:0] b_victim;
+  reg                b_hold;
+  reg  [ SLOT_W-1:0] b_slot;
+  reg  [EL_FCE_W-1:0] b_timer;
+
+  reg                c_valid;
+  reg                c_evict;
+  reg  [ HOLD_W-1:0] c_index;
+  reg  [VICTIM_W-1:0] c_victim;
+  reg                c_hold;
+  reg  [ SLOT_W-1:0] c_slot;
+  reg  [EL_FCE_W-1:0] c_timer;
+  reg  [    E_W-1:0] c_ram_word;
+
+  // scan steps in flight hold a place in the load queue
+  wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_evict} +
+      {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_evict};
+  wire load_room = (load_count + scan_flight) < LOADS[LOAD_COUNT_W-1:0];
+  wire scan_step = !off_valid && !quiesce && load_room && (fresh != {(HOLD_W + 1) {1'b0}});
+  wire a_valid = off_valid || scan_step;
+  wire [HOLD_W-1:0] a_index = off_valid ? hint_check : scan_cursor;
+  wire [E_W-1:0] entry_rdata;
+
+  reg entry_we;
+  reg [HOLD_W-1:0] entry_waddr;
+  reg [E_W-1:0] entry_wdata;
+
+  el_ram_1r1w #(
+      .WIDTH(E_W),
+      .DEPTH(HOLDS)
+  ) u_entry (
+      .clk  (clk),
+      .re   (a_valid),
+      .raddr(a_index),
+      .rdata(entry_rdata),
+      .we   (entry_we),
+      .waddr(entry_waddr),
+      .wdata(entry_wdata)
+  );
+
+  wire [HOLD_W:0] cursor_next = {1'b0, scan_cursor} + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_count <= {(HOLD_W + 1) {1'b0}};
-    end else if (init_busy) begin
-      init_count <= init_count + 1'b1;
+      scan_cursor <= {HOLD_W{1'b0}};
+      b_valid     <= 1'b0;
+      c_valid     <= 1'b0;
+    end else begin
+      if (scan_step) begin
+        scan_cursor <= (cursor_next >= fresh) ? {HOLD_W{1'b0}} : cursor_next[HOLD_W-1:0];
+      end
+      b_valid <= a_valid;
+      c_valid <= b_valid;
     end
   end
 
-  wire              free_push;
-  wire [HOLD_W-1:0] free_index;
+  always @(posedge clk) begin
+    b_evict    <= off_valid;
+    b_index    <= a_index;
+    b_victim   <= off_victim;
+    b_hold     <= off_hold;
+    b_slot     <= off_slot;
+    b_timer    <= off_word;
+    c_evict    <= b_evict;
+    c_index    <= b_index;
+    c_victim   <= b_victim;
+    c_hold     <= b_hold;
+    c_slot     <= b_slot;
+    c_timer    <= b_timer;
+    c_ram_word <= entry_rdata;
+  end
+
+  // ==========================================================================
+  // Forwarding
+  // ==========================================================================
+  reg              w1_valid;
+  reg [HOLD_W-1:0] w1_addr;
+  reg [   E_W-1:0] w1_data;
+  reg              w2_valid;
+  reg [HOLD_W-1:0] w2_addr;
+  reg [   E_W-1:0] w2_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w1_valid <= 1'b0;
+      w2_valid <= 1'b0;
+    end else begin
+      w1_valid <= entry_we;
+      w2_valid <= w1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_addr <= entry_waddr;
+    w1_data <= entry_wdata;
+    w2_addr <= w1_addr;
+    w2_data <= w1_data;
+  end
+
+  // Entries at and above the fresh count were never written.
+  wire [E_W-1:0] c_word = (w1_valid && (w1_addr == c_index)) ? w1_data :
+      (w2_valid && (w2_addr == c_index)) ? w2_data : c_ram_word;
+  wire c_live = c_word[E_VALID] && ({1'b0, c_index} < fresh);
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+  wire [31:0] word_age = now_q - c_word[E_SINCE_LSB+:32];
+  wire [31:0] timer_age = now_q - c_timer[EL_FCE_SINCE_LSB+:32];
+  wire c_due = c_live && (word_age >= timeout_q);
+  wire c_own = c_live && (c_word[E_SLOT_LSB+:SLOT_W] == c_slot);
+
+  // An entry that watches the same segment keeps the earlier start, because
+  // the resident timer restarts when the flow returns to the cache.
+  wire c_same = (c_word[E_DIR] == c_timer[EL_FCE_DIR]) &&
+      (c_word[E_LOW_LSB+:32] == c_timer[EL_FCE_LOW_LSB+:32]);
+  wire [31:0] keep_since = (c_same && (word_age > timer_age)) ? c_word[E_SINCE_LSB+:32] :
+      c_timer[EL_FCE_SINCE_LSB+:32];
+
   wire              free_valid;
-  wire              free_pop;
   wire [HOLD_W-1:0] free_head;
+  wire              fresh_left = fresh != HOLDS_COUNT;
+  wire              new_entry = c_valid && c_evict && c_hold && !c_own;
+  wire              alloc_any = fresh_left || free_valid;
+  wire              alloc = new_entry && alloc_any;
+  wire [HOLD_W-1:0] alloc_index = fresh_left ? fresh[HOLD_W-1:0] : free_head;
+  wire              free_pop = alloc && !fresh_left;
+
+  // due entries and entries of victims that hold nothing leave the table
+  wire release_due = c_valid && !c_evict && c_due;
+  wire release_own = c_valid && c_evict && !c_hold && c_own;
+  wire update_own = c_valid && c_evict && c_hold && c_own;
+  wire free_push = release_due || release_own;
+
+  reg [E_W-1:0] timer_word;
+  always @* begin
+    timer_word = {E_W{1'b0}};
+    timer_word[E_VALID] = 1'b1;
+    timer_word[E_DIR] = c_timer[EL_FCE_DIR];
+    timer_word[E_LOW_LSB+:32] = c_timer[EL_FCE_LOW_LSB+:32];
+    timer_word[E_COUNT_LSB+:4] = c_timer[EL_FCE_COUNT_LSB+:4];
+    timer_word[E_SINCE_LSB+:32] = update_own ? keep_since : c_timer[EL_FCE_SINCE_LSB+:32];
+    timer_word[E_SLOT_LSB+:SLOT_W] = c_slot;
+  end
+
+  always @* begin
+    entry_we    = update_own || alloc || free_push;
+    entry_waddr = alloc ? alloc_index : c_index;
+    entry_wdata = free_push ? {c_word[E_W-1:1], 1'b0} : timer_word;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= {(HOLD_W + 1) {1'b0}};
+    end else if (alloc && fresh_left) begin
+      fresh <= fresh + 1'b1;
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire              free_in_ready;
   wire [  HOLD_W:0] free_count;
@@ -151,246 +296,65 @@ module el_fcache_hold #(
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (init_busy || free_push),
+      .in_valid (free_push),
       .in_ready (free_in_ready),
-      .in_data  (init_busy ? init_count[HOLD_W-1:0] : free_index),
+      .in_data  (c_index),
       .out_valid(free_valid),
       .out_ready(free_pop),
       .out_data (free_head),
       .count    (free_count)
   );
 
-  // ==========================================================================
-  // Flow words of the victim entries
-  // ==========================================================================
-  wire [WORD_W-1:0] stage_rdata;
-
-  el_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(VICTIMS)
-  ) u_stage (
-      .clk  (clk),
-      .re   (off_valid),
-      .raddr(off_victim),
-      .rdata(stage_rdata),
-      .we   (stage_valid),
-      .waddr(stage_victim),
-      .wdata(stage_word)
-  );
-
-  // ==========================================================================
-  // Entry write
-  // ==========================================================================
-  // The timer and the flow word are written a cycle after the sweep's record,
-  // from registers, at an index taken from the free list.
-  reg                alloc_valid;
-  reg [  HOLD_W-1:0] alloc_index;
-  reg [EL_FCE_W-1:0] alloc_word;
-
-  assign free_pop = off_valid && off_hold && free_valid && !init_busy;
-
+  // A holding victim with no entry of its own and none free keeps no
+  // off-chip timer; its hold timeout applies once it returns to the cache.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_valid <= 1'b0;
+      stamp_valid <= 1'b0;
     end else begin
-      alloc_valid <= free_pop;
+      stamp_valid <= c_valid && c_evict;
     end
   end
 
   always @(posedge clk) begin
-    alloc_index <= free_head;
-    alloc_word  <= off_word;
+    stamp_victim <= c_victim;
+    stamp_index  <= alloc ? alloc_index : update_own ? c_index : {HOLD_W{1'b0}};
+    stamp_dirty  <= alloc;
   end
 
   // ==========================================================================
-  // Timer and flow RAMs
+  // Hold loads
   // ==========================================================================
-  reg  [  HOLD_W-1:0] scan_cursor;
-  wire                scan_read;
-  wire [EL_FCE_W-1:0] timer_rdata;
-  wire                fetch_read;
-  reg  [  HOLD_W-1:0] due_index;
-  wire [  WORD_W-1:0] word_rdata;
-
-  el_ram_1r1w #(
-      .WIDTH(EL_FCE_W),
-      .DEPTH(HOLDS)
-  ) u_timer (
-      .clk  (clk),
-      .re   (scan_read),
-      .raddr(scan_cursor),
-      .rdata(timer_rdata),
-      .we   (alloc_valid),
-      .waddr(alloc_index),
-      .wdata(alloc_word)
-  );
-
-  el_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(HOLDS)
-  ) u_word (
-      .clk  (clk),
-      .re   (fetch_read),
-      .raddr(due_index),
-      .rdata(word_rdata),
-      .we   (alloc_valid),
-      .waddr(alloc_index),
-      .wdata(stage_rdata)
-  );
-
-  // ==========================================================================
-  // Scan
-  // ==========================================================================
-  // One entry is read per cycle. A due entry stops the scan, leaves the table
-  // and has its flow word read into the lookup register. The scan resumes
-  // after it once the lookup is taken.
-  reg [       HOLDS-1:0] entry_valid;
-  reg [HOLD_COUNT_W-1:0] used_count;
-  reg                    fetch_valid;
-  reg                    s1_valid;
-  reg [      HOLD_W-1:0] s1_index;
-  reg                    s2_valid;
-  reg [      HOLD_W-1:0] s2_index;
-  reg [    EL_FCE_W-1:0] s2_word;
-  reg [    EL_FCE_W-1:0] due_word;
-
-  reg [   EL_TIME_W-1:0] now_q;
-  reg [   EL_TIME_W-1:0] timeout_q;
-  always @(posedge clk) begin
-    now_q     <= now;
-    timeout_q <= cfg_hold_timeout;
-  end
-
-  wire [31:0] hold_age = now_q - s2_word[EL_FCE_SINCE_LSB+:32];
-  wire        due = s2_valid && (hold_age >= timeout_q);
-  reg         load_valid;
-  assign scan_read = !init_busy && !quiesce && !lookup_valid && !fetch_valid && !load_valid &&
-      (used_count != {HOLD_COUNT_W{1'b0}});
-  assign fetch_read = fetch_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_cursor <= {HOLD_W{1'b0}};
-      s1_valid    <= 1'b0;
-      s2_valid    <= 1'b0;
-      fetch_valid <= 1'b0;
-      load_valid  <= 1'b0;
-    end else begin
-      if (due) begin
-        scan_cursor <= (s2_index == INDEX_LAST) ? {HOLD_W{1'b0}} : s2_index + 1'b1;
-      end else if (scan_read) begin
-        scan_cursor <= (scan_cursor == INDEX_LAST) ? {HOLD_W{1'b0}} : scan_cursor + 1'b1;
-      end
-      // the valid bit is taken with the read, so an entry written meanwhile
-      // waits for the next pass
-      s1_valid    <= scan_read && !due && entry_valid[scan_cursor];
-      s2_valid    <= s1_valid && !due;
-      fetch_valid <= due;
-      load_valid  <= fetch_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_index <= scan_cursor;
-    s2_index <= s1_index;
-    s2_word  <= timer_rdata;
-    if (due) begin
-      due_index <= s2_index;
-      due_word  <= s2_word;
-    end
-  end
-
-  // ==========================================================================
-  // Entry state and reservations
-  // ==========================================================================
-  // Every eviction reserves an entry in L3. The sweep's record of a victim
-  // that holds nothing returns it, one that holds keeps it as its entry.
-  // The count is compared with one entry spare for the eviction in L3.
-  reg [HOLD_COUNT_W-1:0] reserved;
-  wire release_one = off_valid && !free_pop;
-  wire [HOLD_COUNT_W-1:0] reserved_next = reserved +
-      {{(HOLD_COUNT_W - 1) {1'b0}}, evict_valid} -
-      {{(HOLD_COUNT_W - 1) {1'b0}}, release_one} -
-      {{(HOLD_COUNT_W - 1) {1'b0}}, fetch_valid};
-
-  assign free_push  = fetch_valid;
-  assign free_index = due_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid <= {HOLDS{1'b0}};
-      used_count  <= {HOLD_COUNT_W{1'b0}};
-      reserved    <= {HOLD_COUNT_W{1'b0}};
-      hold_room   <= 1'b0;
-    end else begin
-      if (alloc_valid) entry_valid[alloc_index] <= 1'b1;
-      if (fetch_valid) entry_valid[due_index] <= 1'b0;
-      used_count <= used_count + {{(HOLD_COUNT_W - 1) {1'b0}}, alloc_valid} -
-          {{(HOLD_COUNT_W - 1) {1'b0}}, fetch_valid};
-      reserved <= reserved_next;
-      hold_room <= !init_busy && (reserved_next < ROOM_LIMIT);
-    end
-  end
-
-  // A fill held for want of a victim tries again once an entry is returned,
-  // and, while the table is full, once a way stops holding segments.
-  reg retry_now;
-  reg retry_late;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_now  <= 1'b0;
-      retry_late <= 1'b0;
-    end else begin
-      retry_now  <= release_one || fetch_valid || (!hold_room && (|(bank_we & ~bank_bit)));
-      retry_late <= retry_now;
-    end
-  end
-  assign retry = retry_now || retry_late;
-
-  // ==========================================================================
-  // Lookup register
-  // ==========================================================================
-  reg [EL_FCE_W-1:0] lookup_word;
-  reg [  WORD_W-1:0] lookup_flow;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid <= 1'b0;
-    end else if (load_valid) begin
-      lookup_valid <= 1'b1;
-    end else if (lookup_ready) begin
-      lookup_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load_valid) begin
-      lookup_word <= due_word;
-      lookup_flow <= word_rdata;
-    end
-  end
-
-  reg [EL_AUX_W-1:0] aux_word;
+  reg [EL_AUX_W-1:0] due_aux;
   always @* begin
-    aux_word = {EL_AUX_W{1'b0}};
-    aux_word[EL_AUX_LOWSEQ_LSB+:32] = lookup_word[EL_FCE_LOW_LSB+:32];
-    aux_word[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = lookup_word[EL_FCE_COUNT_LSB+:EL_AUX_COUNT_W];
+    due_aux = {EL_AUX_W{1'b0}};
+    due_aux[EL_AUX_LOWSEQ_LSB+:32] = c_word[E_LOW_LSB+:32];
+    due_aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = c_word[E_COUNT_LSB+:EL_AUX_COUNT_W];
   end
 
-  assign lookup_key     = lookup_flow[0+:KEY_W];
-  assign lookup_bucket1 = lookup_flow[KEY_W+:BUCKET_W];
-  assign lookup_bucket2 = lookup_flow[KEY_W+BUCKET_W+:BUCKET_W];
-  assign lookup_fp      = lookup_flow[KEY_W+2*BUCKET_W+:FP_W];
-  assign lookup_dir     = lookup_word[EL_FCE_DIR];
-  assign lookup_aux     = aux_word;
-
-  // the timer fields above the lowest sequence, count and direction are the
-  // start time, compared in the scan only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [EL_FCE_W-1:0] unused_word = lookup_word;
+  wire              load_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [LOAD_W-1:0] load_head;
 
-  assign idle = !init_busy && !alloc_valid && !s1_valid && !s2_valid && !fetch_valid &&
-      !load_valid && !lookup_valid;
+  el_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(LOADS)
+  ) u_load (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_due),
+      .in_ready (load_in_ready),
+      .in_data  ({due_aux, c_word[E_DIR], c_word[E_SLOT_LSB+:SLOT_W]}),
+      .out_valid(load_valid),
+      .out_ready(load_ready),
+      .out_data (load_head),
+      .count    (load_count)
+  );
+
+  assign load_slot = load_head[0+:SLOT_W];
+  assign load_dir  = load_head[SLOT_W];
+  assign load_aux  = load_head[SLOT_W+1+:EL_AUX_W];
+
+  assign idle = !b_valid && !c_valid && !stamp_valid && (load_count == {LOAD_COUNT_W{1'b0}});
 
 endmodule

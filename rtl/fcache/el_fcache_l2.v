@@ -40,15 +40,12 @@ module el_fcache_l2 #(
     input wire clk,
 
     // operation in L2 and its set
-    input wire                       l2_valid,
-    input wire [          FCP_W-1:0] l2_op,
-    input wire [     SET_WORD_W-1:0] tag_view,
-    input wire [     WAYS*KEY_W-1:0] key_view,
-    input wire [WAYS*2*BUCKET_W-1:0] bucket_view,
-    input wire [           WAYS-1:0] hold_ways,
-    input wire                       hold_room,
-    input wire [           WAYS-1:0] way_key_equal,
-    input wire [           WAYS-1:0] way_fp_equal,
+    input wire                  l2_valid,
+    input wire [     FCP_W-1:0] l2_op,
+    input wire [SET_WORD_W-1:0] tag_view,
+    input wire [WAYS*KEY_W-1:0] key_view,
+    input wire [      WAYS-1:0] way_key_equal,
+    input wire [      WAYS-1:0] way_fp_equal,
 
     // owner, victim and node views
     input wire [OWNERS*EL_FCM_W-1:0] view_state,
@@ -131,8 +128,7 @@ module el_fcache_l2 #(
     output reg                  w_due_victim,
     output reg                  w_del_inc,
     output reg                  w_del_dec,
-    output reg [2*BUCKET_W-1:0] w_req_buckets,
-    output reg [2*BUCKET_W-1:0] w_vic_buckets
+    output reg [2*BUCKET_W-1:0] w_req_buckets
 );
 
   // ==========================================================================
@@ -203,8 +199,6 @@ module el_fcache_l2 #(
       .tag_view          (tag_view),
       .way_key_equal     (way_key_equal),
       .way_fp_equal      (way_fp_equal),
-      .hold_ways         (hold_ways),
-      .hold_room         (hold_room),
       .view_state        (view_state),
       .owner_fp_equal    (owner_fp_equal),
       .miss_lent_view    (miss_lent_view),
@@ -549,7 +543,6 @@ module el_fcache_l2 #(
     w_del_inc <= d_del_inc;
     w_del_dec <= d_del_dec;
     w_req_buckets <= owner_mkey[KEY_W+:2*BUCKET_W];
-    w_vic_buckets <= bucket_view[d_key_way*2*BUCKET_W+:2*BUCKET_W];
   end
 
 endmodule

@@ -33,8 +33,7 @@ module el_fcache_pipe #(
         (OWNER_W - EL_FC_OWNER_W) + (SLOT_W - EL_SLOT_W) + (VICTIM_W - EL_FC_VICTIM_W) +
         (FP_W - EL_FP_W) + (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
     parameter integer FCF_W = EL_FCF_W + (FP_W - EL_FP_W) + (SLOT_W - EL_SLOT_W) +
-        (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W),
-    parameter integer MKEY_W = KEY_W + 2 * BUCKET_W
+        (KEY_W - EL_KEY_W) + 2 * (BUCKET_W - EL_BUCKET_W)
 ) (
     input wire clk,
     input wire rst_n,
@@ -79,19 +78,6 @@ module el_fcache_pipe #(
     output wire probe_rvalid,
     output wire probe_hit,
 
-    // off-chip hold timers: way bits read in L1, victims and installs in L3
-    input  wire [       WAYS-1:0] hold_ways,
-    input  wire                   hold_room,
-    input  wire                   hold_retry,
-    output wire                   hold_read_valid,
-    output wire [      SET_W-1:0] hold_read_set,
-    output wire                   hold_install_valid,
-    output wire [     FLOW_W-1:0] hold_install_flow,
-    output wire                   hold_evict_valid,
-    output wire                   hold_stage_valid,
-    output wire [   VICTIM_W-1:0] hold_stage_victim,
-    output wire [FP_W+MKEY_W-1:0] hold_stage_word,
-
     output wire [2:0] ops_in_flight,
     output wire [2:0] cnt_inc,
     output wire       idle
@@ -131,6 +117,7 @@ module el_fcache_pipe #(
   localparam integer RANK_LSB = WAYS * FCT_W;
   localparam integer SET_WORD_W = RANK_LSB + 2 * WAYS;
   localparam integer DELETE_W = $clog2(DELETES + 1);
+  localparam integer MKEY_W = KEY_W + 2 * BUCKET_W;
 
   // ==========================================================================
   // Stage registers
@@ -171,68 +158,66 @@ module el_fcache_pipe #(
   // ==========================================================================
   // L3 write record
   // ==========================================================================
-  wire                       w_tag_we;
-  wire [     SET_WORD_W-1:0] w_tag;
-  wire                       w_key_we;
-  wire [          WAY_W-1:0] w_key_way;
-  wire [          KEY_W-1:0] w_key;
-  wire                       w_own_we;
-  wire [        OWNER_W-1:0] w_own;
-  wire [       EL_FCM_W-1:0] w_own_state;
-  wire [           FP_W-1:0] w_own_fp;
-  wire [          WAY_W-1:0] w_own_way;
-  wire [         SLOT_W-1:0] w_own_slot;
-  wire [       EL_LKS_W-1:0] w_own_status;
-  wire                       w_own_new;
-  wire                       w_own_vv;
-  wire [       VICTIM_W-1:0] w_own_victim;
-  wire [         NODE_W-1:0] w_own_head;
-  wire [         NODE_W-1:0] w_own_tail;
-  wire [        COUNT_W-1:0] w_own_count;
-  wire                       w_own_due;
-  wire                       w_own_list;
-  wire                       w_mkey_we;
-  wire                       w_vic_we;
-  wire [       VICTIM_W-1:0] w_vic;
-  wire [                1:0] w_vic_state;
-  wire [           FP_W-1:0] w_vic_fp;
-  wire [         SLOT_W-1:0] w_vic_slot;
-  wire [          KEY_W-1:0] w_vic_key;
-  wire                       w_vic_lend;
-  wire                       w_push;
-  wire [         NODE_W-1:0] w_push_node;
-  wire                       w_push_create;
-  wire                       w_link;
-  wire [         NODE_W-1:0] w_link_node;
-  wire                       w_pop;
-  wire [         NODE_W-1:0] w_pop_node;
-  wire                       w_cmd;
-  wire [          FCQ_W-1:0] w_cmd_data;
-  wire                       w_cmd_pool;
-  wire                       w_req;
-  wire [       EL_FCG_W-1:0] w_req_source;
-  wire                       w_req_create;
-  wire [        FP_HI_W-1:0] w_req_fp_hi;
-  wire [         SLOT_W-1:0] w_req_slot;
-  wire [     2*BUCKET_W-1:0] w_req_buckets;
-  wire [     2*BUCKET_W-1:0] w_vic_buckets;
-  wire                       w_probe;
-  wire                       w_probe_hit;
-  wire [                2:0] w_cnt;
-  wire                       w_due_set;
-  wire                       w_due_victim;
-  wire                       w_del_inc;
-  wire                       w_del_dec;
+  wire                  w_tag_we;
+  wire [SET_WORD_W-1:0] w_tag;
+  wire                  w_key_we;
+  wire [     WAY_W-1:0] w_key_way;
+  wire [     KEY_W-1:0] w_key;
+  wire                  w_own_we;
+  wire [   OWNER_W-1:0] w_own;
+  wire [  EL_FCM_W-1:0] w_own_state;
+  wire [      FP_W-1:0] w_own_fp;
+  wire [     WAY_W-1:0] w_own_way;
+  wire [    SLOT_W-1:0] w_own_slot;
+  wire [  EL_LKS_W-1:0] w_own_status;
+  wire                  w_own_new;
+  wire                  w_own_vv;
+  wire [  VICTIM_W-1:0] w_own_victim;
+  wire [    NODE_W-1:0] w_own_head;
+  wire [    NODE_W-1:0] w_own_tail;
+  wire [   COUNT_W-1:0] w_own_count;
+  wire                  w_own_due;
+  wire                  w_own_list;
+  wire                  w_mkey_we;
+  wire                  w_vic_we;
+  wire [  VICTIM_W-1:0] w_vic;
+  wire [           1:0] w_vic_state;
+  wire [      FP_W-1:0] w_vic_fp;
+  wire [    SLOT_W-1:0] w_vic_slot;
+  wire [     KEY_W-1:0] w_vic_key;
+  wire                  w_vic_lend;
+  wire                  w_push;
+  wire [    NODE_W-1:0] w_push_node;
+  wire                  w_push_create;
+  wire                  w_link;
+  wire [    NODE_W-1:0] w_link_node;
+  wire                  w_pop;
+  wire [    NODE_W-1:0] w_pop_node;
+  wire                  w_cmd;
+  wire [     FCQ_W-1:0] w_cmd_data;
+  wire                  w_cmd_pool;
+  wire                  w_req;
+  wire [  EL_FCG_W-1:0] w_req_source;
+  wire                  w_req_create;
+  wire [   FP_HI_W-1:0] w_req_fp_hi;
+  wire [    SLOT_W-1:0] w_req_slot;
+  wire [2*BUCKET_W-1:0] w_req_buckets;
+  wire                  w_probe;
+  wire                  w_probe_hit;
+  wire [           2:0] w_cnt;
+  wire                  w_due_set;
+  wire                  w_due_victim;
+  wire                  w_del_inc;
+  wire                  w_del_dec;
 
 
   // ==========================================================================
   // Tag and key RAMs with their L2 views
   // ==========================================================================
-  wire [     SET_WORD_W-1:0] tag_view;
-  wire [     WAYS*KEY_W-1:0] key_view_flat;
-  wire [WAYS*2*BUCKET_W-1:0] bucket_view_flat;
-  wire [           WAYS-1:0] way_key_equal;
-  wire [           WAYS-1:0] way_fp_equal;
+  wire [SET_WORD_W-1:0] tag_view;
+  wire [WAYS*KEY_W-1:0] key_view_flat;
+  wire [      WAYS-1:0] way_key_equal;
+  wire [      WAYS-1:0] way_fp_equal;
 
   el_fcache_tags #(
       .OWNER_W(OWNER_W),
@@ -241,8 +226,7 @@ module el_fcache_pipe #(
       .SET_W  (SET_W),
       .FP_W   (FP_W),
       .SLOT_W (SLOT_W),
-      .KEY_W  (KEY_W),
-      .BUCKET_W(BUCKET_W)
+      .KEY_W  (KEY_W)
   ) u_tags (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -259,10 +243,8 @@ module el_fcache_pipe #(
       .w_key_we     (w_key_we),
       .w_key_way    (w_key_way),
       .w_key        (w_key),
-      .w_buckets    (w_req_buckets),
       .tag_view     (tag_view),
       .key_view     (key_view_flat),
-      .bucket_view  (bucket_view_flat),
       .way_key_equal(way_key_equal),
       .way_fp_equal (way_fp_equal)
   );
@@ -345,7 +327,7 @@ module el_fcache_pipe #(
       .w_list(w_own_list),
       .due_set(l3_valid && w_due_set),
       .due_set_index(l3_set),
-      .due_all((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late || hold_retry),
+      .due_all((l3_valid && w_due_victim) || victim_lent_clear || lent_clear_late),
       .retry_taken(retry_take_l1),
       .retry_taken_index(l1_op[FCP_OWNER_LSB+:OWNER_W]),
       .vic_we(l3_valid && w_vic_we),
@@ -479,9 +461,6 @@ module el_fcache_pipe #(
       .l2_op             (l2_op),
       .tag_view          (tag_view),
       .key_view          (key_view_flat),
-      .bucket_view       (bucket_view_flat),
-      .hold_ways         (hold_ways),
-      .hold_room         (hold_room),
       .way_key_equal     (way_key_equal),
       .way_fp_equal      (way_fp_equal),
       .view_state        (view_state),
@@ -560,8 +539,7 @@ module el_fcache_pipe #(
       .w_due_victim      (w_due_victim),
       .w_del_inc         (w_del_inc),
       .w_del_dec         (w_del_dec),
-      .w_req_buckets     (w_req_buckets),
-      .w_vic_buckets     (w_vic_buckets)
+      .w_req_buckets     (w_req_buckets)
   );
 
   // ==========================================================================
@@ -663,18 +641,6 @@ module el_fcache_pipe #(
       .retry_set    (retry_set),
       .ops_in_flight(ops_in_flight)
   );
-
-  // ==========================================================================
-  // Off-chip hold timers
-  // ==========================================================================
-  assign hold_read_valid = l1_valid;
-  assign hold_read_set = l1_set;
-  assign hold_install_valid = l3_valid && w_key_we;
-  assign hold_install_flow = {l3_set, w_key_way};
-  assign hold_evict_valid = l3_valid && w_cnt[2];
-  assign hold_stage_valid = l3_vkey_we;
-  assign hold_stage_victim = w_vic;
-  assign hold_stage_word = {w_vic_fp, w_vic_buckets, w_vic_key};
 
   assign idle = !init_busy && !l1_valid && !l2_valid && !l3_valid && !(|own_busy) &&
       (vview_state == {(2 * VICTIMS) {1'b0}}) && (delete_view == {DELETE_W{1'b0}}) &&

@@ -30,10 +30,6 @@ module el_fcache_search #(
     input wire [WAYS-1:0] way_key_equal,
     input wire [WAYS-1:0] way_fp_equal,
 
-    // ways that hold segments, and room for their off-chip timers
-    input wire [WAYS-1:0] hold_ways,
-    input wire            hold_room,
-
     // owner, victim and node views
     input wire [OWNERS*EL_FCM_W-1:0] view_state,
     input wire [         OWNERS-1:0] owner_fp_equal,
@@ -122,8 +118,7 @@ module el_fcache_search #(
           way_fp_equal[way_index];
       way_candidate[way_index] = way_valid[way_index] && !way_parked[way_index] &&
           !way_closing[way_index] && !way_deleting[way_index] && !way_attached[way_index] &&
-          (way_word[FCT_PINS_LSB+:EL_FC_PINS_W] == {EL_FC_PINS_W{1'b0}}) &&
-          (hold_room || !hold_ways[way_index]);
+          (way_word[FCT_PINS_LSB+:EL_FC_PINS_W] == {EL_FC_PINS_W{1'b0}});
     end
   end
 

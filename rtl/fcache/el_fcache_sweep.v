@@ -12,6 +12,7 @@ module el_fcache_sweep #(
     parameter integer FP_W    = EL_FP_W,
     parameter integer FLOW_W  = SET_W + WAY_W,
     parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer SLOT_W   = EL_SLOT_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer FCR_W   = EL_FCR_W + (FLOW_W - EL_FLOW_W) + (FP_HI_W - EL_FC_FP_HI_W)
@@ -34,7 +35,7 @@ module el_fcache_sweep #(
     input wire                read_valid,
     input wire [  FLOW_W-1:0] read_flow,
     input wire [ FP_HI_W-1:0] read_fp,
-    // the sweep reads the flag, TCP, lowest held and last-seen fields only
+    // the sweep reads the flag, TCP, lowest held, last-seen and slot fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [EL_CTX_W-1:0] read_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,6 +53,7 @@ module el_fcache_sweep #(
     output wire                off_valid,
     output wire [VICTIM_W-1:0] off_victim,
     output wire                off_hold,
+    output wire [  SLOT_W-1:0] off_slot,
     output wire [EL_FCE_W-1:0] off_word,
 
     output wire idle
@@ -138,6 +140,7 @@ module el_fcache_sweep #(
   reg  [        31:0] eval_low0;
   reg  [        31:0] eval_low1;
   reg  [        31:0] eval_seen;
+  reg  [  SLOT_W-1:0] eval_slot;
 
   reg                 watch_we;
   reg  [  FLOW_W-1:0] watch_waddr;
@@ -176,6 +179,7 @@ module el_fcache_sweep #(
     eval_low0  <= read_ctx[EL_CTX_LOWSEQ0_LSB+:32];
     eval_low1  <= read_ctx[EL_CTX_LOWSEQ1_LSB+:32];
     eval_seen  <= read_ctx[EL_CTX_SEEN_LSB+:32];
+    eval_slot  <= read_ctx[EL_CTX_SLOT_LSB+:SLOT_W];
   end
 
   // The watch word and the context fields are registered once more before
@@ -192,6 +196,7 @@ module el_fcache_sweep #(
   reg [        31:0] check_low0;
   reg [        31:0] check_low1;
   reg [        31:0] check_seen;
+  reg [  SLOT_W-1:0] check_slot;
   reg [EL_FCH_W-1:0] watch_word;
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,6 +219,7 @@ module el_fcache_sweep #(
     check_low0  <= eval_low0;
     check_low1  <= eval_low1;
     check_seen  <= eval_seen;
+    check_slot  <= eval_slot;
     watch_word  <= watch_rdata;
   end
 
@@ -295,6 +301,7 @@ module el_fcache_sweep #(
   assign off_valid  = check_valid && check_evict;
   assign off_victim = check_victim;
   assign off_hold   = flow_live && holding;
+  assign off_slot   = check_slot;
   assign off_word   = off_timer;
 
   // The write is registered so that the age compares do not drive the write

@@ -14,7 +14,6 @@ module el_fcache_tags #(
     parameter integer FP_W = EL_FP_W,
     parameter integer SLOT_W = EL_SLOT_W,
     parameter integer KEY_W = EL_KEY_W,
-    parameter integer BUCKET_W = EL_BUCKET_W,
     // derived, never set by an instance
     parameter integer FP_HI_W = FP_W - SET_W,
     parameter integer SET_WORD_W = WAYS * (EL_FCT_W + 2 + (OWNER_W - EL_FC_OWNER_W) +
@@ -26,16 +25,15 @@ module el_fcache_tags #(
     output wire init_busy,
 
     // reads in L1, views in L2
-    input  wire                       l1_valid,
-    input  wire [          SET_W-1:0] l1_set,
-    input  wire [          SET_W-1:0] l2_set,
-    input  wire [          KEY_W-1:0] l2_key,
-    input  wire [        FP_HI_W-1:0] l2_fp_hi,
-    output wire [     SET_WORD_W-1:0] tag_view,
-    output wire [     WAYS*KEY_W-1:0] key_view,
-    output wire [WAYS*2*BUCKET_W-1:0] bucket_view,
-    output reg  [           WAYS-1:0] way_key_equal,
-    output reg  [           WAYS-1:0] way_fp_equal,
+    input  wire                  l1_valid,
+    input  wire [     SET_W-1:0] l1_set,
+    input  wire [     SET_W-1:0] l2_set,
+    input  wire [     KEY_W-1:0] l2_key,
+    input  wire [   FP_HI_W-1:0] l2_fp_hi,
+    output wire [SET_WORD_W-1:0] tag_view,
+    output wire [WAYS*KEY_W-1:0] key_view,
+    output reg  [      WAYS-1:0] way_key_equal,
+    output reg  [      WAYS-1:0] way_fp_equal,
 
     // writes in L3
     input wire                  l3_valid,
@@ -44,16 +42,13 @@ module el_fcache_tags #(
     input wire [SET_WORD_W-1:0] w_tag,
     input wire                  w_key_we,
     input wire [     WAY_W-1:0] w_key_way,
-    input wire [     KEY_W-1:0] w_key,
-    input wire [2*BUCKET_W-1:0] w_buckets
+    input wire [     KEY_W-1:0] w_key
 );
 
   // ==========================================================================
   // Sizes and record layouts at the instance widths
   // ==========================================================================
   localparam integer SETS = 1 << SET_W;
-  // a way's key word keeps the buckets for its off-chip hold timer
-  localparam integer WORD_W = KEY_W + 2 * BUCKET_W;
 
   // Fields move by the width difference from the include file
   localparam integer FP_HI_SHIFT = FP_HI_W - EL_FC_FP_HI_W;
@@ -124,21 +119,21 @@ module el_fcache_tags #(
       .wdata(init_busy ? init_word : w_tag)
   );
 
-  wire [WAYS*WORD_W-1:0] key_rdata;
+  wire [WAYS*KEY_W-1:0] key_rdata;
   genvar key_index;
   generate
     for (key_index = 0; key_index < WAYS; key_index = key_index + 1) begin : g_key
       el_ram_1r1w #(
-          .WIDTH(WORD_W),
+          .WIDTH(KEY_W),
           .DEPTH(SETS)
       ) u_key (
           .clk  (clk),
           .re   (l1_valid),
           .raddr(l1_set),
-          .rdata(key_rdata[key_index*WORD_W+:WORD_W]),
+          .rdata(key_rdata[key_index*KEY_W+:KEY_W]),
           .we   (l3_valid && w_key_we && (w_key_way == key_index)),
           .waddr(key_waddr),
-          .wdata({w_buckets, w_key})
+          .wdata(w_key)
       );
     end
   endgenerate
@@ -149,7 +144,6 @@ module el_fcache_tags #(
   reg                  fwd_key_valid;
   reg [     WAY_W-1:0] fwd_key_way;
   reg [     KEY_W-1:0] fwd_key;
-  reg [2*BUCKET_W-1:0] fwd_buckets;
   reg                  l3_same_set;
 
   always @(posedge clk or negedge rst_n) begin
@@ -167,7 +161,6 @@ module el_fcache_tags #(
     fwd_tag     <= w_tag;
     fwd_key_way <= w_key_way;
     fwd_key     <= w_key;
-    fwd_buckets <= w_buckets;
     l3_same_set <= l1_set == l2_set;
   end
 
@@ -179,14 +172,12 @@ module el_fcache_tags #(
   assign tag_view = l3_tag_same ? w_tag : fwd_tag_valid ? fwd_tag : tag_rdata;
 
   reg [KEY_W-1:0] key_way_view[0:WAYS-1];
-  reg [2*BUCKET_W-1:0] bucket_way_view[0:WAYS-1];
   genvar key_view_index;
   generate
     for (
         key_view_index = 0; key_view_index < WAYS; key_view_index = key_view_index + 1
     ) begin : g_key_view
       assign key_view[key_view_index*KEY_W+:KEY_W] = key_way_view[key_view_index];
-      assign bucket_view[key_view_index*2*BUCKET_W+:2*BUCKET_W] = bucket_way_view[key_view_index];
     end
   endgenerate
 
@@ -198,17 +189,14 @@ module el_fcache_tags #(
   always @* begin
     for (view_index = 0; view_index < WAYS; view_index = view_index + 1) begin
       if (l3_key_same && (w_key_way == view_index[WAY_W-1:0])) begin
-        key_way_view[view_index] = w_key;
-        bucket_way_view[view_index] = w_buckets;
+        key_way_view[view_index]  = w_key;
         way_key_equal[view_index] = l3_key_equal;
       end else if (fwd_key_valid && (fwd_key_way == view_index[WAY_W-1:0])) begin
-        key_way_view[view_index] = fwd_key;
-        bucket_way_view[view_index] = fwd_buckets;
+        key_way_view[view_index]  = fwd_key;
         way_key_equal[view_index] = fwd_key_equal;
       end else begin
-        key_way_view[view_index] = key_rdata[view_index*WORD_W+:KEY_W];
-        bucket_way_view[view_index] = key_rdata[view_index*WORD_W+KEY_W+:2*BUCKET_W];
-        way_key_equal[view_index] = key_rdata[view_index*WORD_W+:KEY_W] == l2_key;
+        key_way_view[view_index]  = key_rdata[view_index*KEY_W+:KEY_W];
+        way_key_equal[view_index] = key_rdata[view_index*KEY_W+:KEY_W] == l2_key;
       end
       if (l3_tag_same) begin
         way_fp_equal[view_index] = w_tag[view_index*FCT_W+FCT_FP_LSB+:FP_HI_W] == l2_fp_hi;

@@ -48,6 +48,16 @@ module el_ftbl #(
     output wire [EL_BUCKET_W-1:0] fc_age_bucket1,
     output wire [EL_BUCKET_W-1:0] fc_age_bucket2,
     output wire [    EL_FP_W-1:0] fc_age_fp,
+    output wire                   fc_age_hold,
+    output wire                   fc_age_dir,
+    output wire [   EL_AUX_W-1:0] fc_age_aux,
+
+    // hold loads of evicted flows
+    input  wire                 fc_hold_valid,
+    output wire                 fc_hold_ready,
+    input  wire [EL_SLOT_W-1:0] fc_hold_slot,
+    input  wire                 fc_hold_dir,
+    input  wire [ EL_AUX_W-1:0] fc_hold_aux,
 
     // DRAM client port
     output wire                     axi_awvalid,
@@ -223,6 +233,10 @@ module el_ftbl #(
   wire                 sweep_active;
   wire [     OP_W-1:0] sweep_op;
   wire                 sweep_probe_answer;
+  wire                 sweep_probe_hit;
+  wire                 hold_active;
+  wire [          1:0] hold_entry;
+  wire                 hold_idle;
   wire                 probe_idle;
   wire                 kick_probe_request;
   wire [  EL_FP_W-1:0] kick_probe_fp;
@@ -259,10 +273,24 @@ module el_ftbl #(
       .done_status        (build_status),
       .done_error         (build_error),
       .done_entry         (build_slot[1:0]),
+      .fc_hold_valid      (fc_hold_valid),
+      .fc_hold_ready      (fc_hold_ready),
+      .fc_hold_slot       (fc_hold_slot),
+      .fc_hold_dir        (fc_hold_dir),
+      .fc_hold_aux        (fc_hold_aux),
+      .hold_active        (hold_active),
+      .hold_entry         (hold_entry),
+      .hold_idle          (hold_idle),
+      .fc_age_valid       (fc_age_valid),
+      .fc_age_ready       (fc_age_ready),
+      .fc_age_hold        (fc_age_hold),
+      .fc_age_dir         (fc_age_dir),
+      .fc_age_aux         (fc_age_aux),
       .sweep_probe_request(sweep_probe_request),
       .sweep_probe_fp     (sweep_probe_fp),
       .sweep_probe_slot   (sweep_probe_slot),
       .sweep_probe_answer (sweep_probe_answer),
+      .sweep_probe_hit    (sweep_probe_hit),
       .kick_probe_request (kick_probe_request),
       .kick_probe_fp      (kick_probe_fp),
       .kick_probe_slot    (kick_probe_slot),
@@ -273,7 +301,8 @@ module el_ftbl #(
       .fc_probe_ready     (fc_probe_ready),
       .fc_probe_fp        (fc_probe_fp),
       .fc_probe_slot      (fc_probe_slot),
-      .fc_probe_rvalid    (fc_probe_rvalid)
+      .fc_probe_rvalid    (fc_probe_rvalid),
+      .fc_probe_hit       (fc_probe_hit)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -557,6 +586,8 @@ module el_ftbl #(
       .age_now      (age_now),
       .age_limit    (age_limit),
       .expired_from (r_free),
+      .hold_only    (hold_active && r_op_q == sweep_op),
+      .hold_entry   (hold_entry),
       .hit          (r_hit),
       .hit_entry    (r_hit_entry),
       .space        (r_space),
@@ -770,7 +801,7 @@ module el_ftbl #(
       .r_key_high_equal    (r_key_high_equal),
       .cfg_untracked       (cfg_untracked),
       .sweep_probe_answer  (sweep_probe_answer),
-      .probe_hit           (fc_probe_hit),
+      .probe_hit           (sweep_probe_hit),
       .sweep_probe_request (sweep_probe_request),
       .sweep_probe_fp      (sweep_probe_fp),
       .sweep_probe_slot    (sweep_probe_slot),
@@ -823,6 +854,6 @@ module el_ftbl #(
   // ==========================================================================
   assign idle = !clear_active && !(|lock_valid) && head_count == 2'd0 && wdata_idle
                 && !axi_arvalid && !axi_awvalid && respond_idle && probe_idle && !r_valid_q
-                && !kick_busy;
+                && !kick_busy && hold_idle;
 
 endmodule

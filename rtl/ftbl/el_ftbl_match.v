@@ -11,6 +11,8 @@ module el_ftbl_match (
     input wire [              7:0] age_now,
     input wire [              7:0] age_limit,
     input wire [              2:0] expired_from,
+    input wire                     hold_only,
+    input wire [              1:0] hold_entry,
 
     output reg         hit,
     output reg  [ 1:0] hit_entry,
@@ -53,6 +55,12 @@ module el_ftbl_match (
         expired       = 1'b1;
         expired_entry = entry_index[1:0];
       end
+    end
+
+    // a hold load takes its own entry if it is valid and held, whatever its age
+    if (hold_only) begin
+      expired = block[hold_entry*64+EL_SIGE_VALID] && block[hold_entry*64+EL_SIGE_HELD];
+      expired_entry = hold_entry;
     end
   end
 

@@ -39,11 +39,29 @@ module el_ftbl_sweep #(
     input wire       done_error,
     input wire [1:0] done_entry,
 
+    // hold loads of the flow cache
+    input  wire                 fc_hold_valid,
+    output wire                 fc_hold_ready,
+    input  wire [EL_SLOT_W-1:0] fc_hold_slot,
+    input  wire                 fc_hold_dir,
+    input  wire [ EL_AUX_W-1:0] fc_hold_aux,
+    output wire                 hold_active,
+    output wire [          1:0] hold_entry,
+    output wire                 hold_idle,
+
+    // pseudo-packet fields of a hold load
+    input  wire                 fc_age_valid,
+    input  wire                 fc_age_ready,
+    output wire                 fc_age_hold,
+    output wire                 fc_age_dir,
+    output wire [ EL_AUX_W-1:0] fc_age_aux,
+
     // probe requests
     input  wire                 sweep_probe_request,
     input  wire [  EL_FP_W-1:0] sweep_probe_fp,
     input  wire [EL_SLOT_W-1:0] sweep_probe_slot,
     output wire                 sweep_probe_answer,
+    output wire                 sweep_probe_hit,
     input  wire                 kick_probe_request,
     input  wire [  EL_FP_W-1:0] kick_probe_fp,
     input  wire [EL_SLOT_W-1:0] kick_probe_slot,
@@ -56,7 +74,8 @@ module el_ftbl_sweep #(
     input  wire                 fc_probe_ready,
     output wire [  EL_FP_W-1:0] fc_probe_fp,
     output wire [EL_SLOT_W-1:0] fc_probe_slot,
-    input  wire                 fc_probe_rvalid
+    input  wire                 fc_probe_rvalid,
+    input  wire                 fc_probe_hit
 );
 
   // ==========================================================================
@@ -120,7 +139,8 @@ module el_ftbl_sweep #(
   wire [  BW-1:0] pass_progress = sweep_bucket_q >> PACE_SHIFT;
   wire            sweep_behind = pass_progress < {{(BW - 8) {1'b0}}, pass_epochs_q};
   wire            epoch_step = age_now_q != age_last_q;
-  wire            pass_end = done_valid && sweep_bucket_q == BUCKET_MASK;
+  reg             hold_active_q;
+  wire            pass_end = done_valid && !hold_active_q && sweep_bucket_q == BUCKET_MASK;
 
   // ==========================================================================
   // Scheduler
@@ -137,8 +157,72 @@ module el_ftbl_sweep #(
   wire done_resume = (done_status == EL_FT_SWEEP_AGED || done_status == EL_FT_SWEEP_LOAD)
                      && !done_error && done_entry != 2'd3;
 
-  assign sweep_alloc = sweep_on && (sweep_due_q || sweep_behind) && !sweep_active_q && alloc_any
-                       && !head_ready && !lock_busy;
+  // ==========================================================================
+  // Hold loads
+  // ==========================================================================
+  // A hold load is a step of its own on the slot's bucket. It reads the
+  // block under the bucket's lock and loads the flow if its entry is valid
+  // and held, without the probe, as the flow cache treats the pseudo-packet
+  // as an ordinary lookup. It goes ahead of aging steps and SWEEP_RATE.
+  reg                 hold_busy_q;
+  reg [EL_SLOT_W-1:0] hold_slot_q;
+  reg                 hold_dir_q;
+  reg [ EL_AUX_W-1:0] hold_aux_q;
+  reg                 age_hold_q;
+  reg                 age_dir_q;
+  reg [ EL_AUX_W-1:0] age_aux_q;
+
+  wire hold_wait = hold_busy_q && !hold_active_q;
+  wire step_free = !sweep_active_q && alloc_any && !head_ready && !lock_busy;
+  wire hold_alloc = table_ready && !quiesce && hold_wait && step_free;
+  wire age_alloc = sweep_on && (sweep_due_q || sweep_behind) && !hold_wait && step_free;
+  wire done_load = done_valid && done_status == EL_FT_SWEEP_LOAD && !done_error;
+
+  assign sweep_alloc = hold_alloc || age_alloc;
+  assign fc_hold_ready = !hold_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_busy_q   <= 1'b0;
+      hold_active_q <= 1'b0;
+      age_hold_q    <= 1'b0;
+    end else begin
+      if (fc_hold_valid && !hold_busy_q) begin
+        hold_busy_q <= 1'b1;
+      end else if (done_valid && hold_active_q) begin
+        hold_busy_q <= 1'b0;
+      end
+      if (hold_alloc) begin
+        hold_active_q <= 1'b1;
+      end else if (done_valid) begin
+        hold_active_q <= 1'b0;
+      end
+      if (done_load) age_hold_q <= hold_active_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fc_hold_valid && !hold_busy_q) begin
+      hold_slot_q <= fc_hold_slot;
+      hold_dir_q  <= fc_hold_dir;
+      hold_aux_q  <= fc_hold_aux;
+    end
+    if (done_load) begin
+      age_dir_q <= hold_dir_q;
+      age_aux_q <= hold_aux_q;
+    end
+  end
+
+  assign hold_active = hold_active_q;
+  assign hold_entry  = hold_slot_q[1:0];
+  assign hold_idle   = !hold_busy_q && !(fc_age_valid && age_hold_q);
+  assign fc_age_hold = age_hold_q;
+  assign fc_age_dir  = age_dir_q;
+  assign fc_age_aux  = age_aux_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_age_ready = fc_age_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +242,7 @@ module el_ftbl_sweep #(
         pass_epochs_q <= pass_epochs_q + 8'd1;
       end
 
-      if (!sweep_on || sweep_alloc) begin
+      if (!sweep_on || age_alloc) begin
         sweep_timer_q <= cfg_sweep_rate;
         sweep_due_q   <= 1'b0;
       end else if (sweep_timer_q != 16'd0) begin
@@ -174,9 +258,10 @@ module el_ftbl_sweep #(
         sweep_op_q     <= alloc_op;
       end else if (done_valid) begin
         sweep_active_q <= 1'b0;
-        if (done_resume) begin
+        // a hold load leaves the aging position alone
+        if (!hold_active_q && done_resume) begin
           sweep_from_q <= {1'b0, done_entry} + 3'd1;
-        end else begin
+        end else if (!hold_active_q) begin
           sweep_from_q   <= 3'd0;
           sweep_bucket_q <= (sweep_bucket_q + BUCKET_ONE) & BUCKET_MASK;
         end
@@ -184,8 +269,8 @@ module el_ftbl_sweep #(
     end
   end
 
-  assign sweep_bucket = sweep_bucket_q;
-  assign sweep_from   = sweep_from_q;
+  assign sweep_bucket = hold_wait ? hold_slot_q[EL_SLOT_W-1:2] & BUCKET_MASK : sweep_bucket_q;
+  assign sweep_from   = hold_wait ? {1'b0, hold_slot_q[1:0]} : sweep_from_q;
   assign sweep_active = sweep_active_q;
   assign sweep_op     = sweep_op_q;
 
@@ -196,8 +281,9 @@ module el_ftbl_sweep #(
   reg                  probe_kick_q;
   reg  [  EL_FP_W-1:0] probe_fp_q;
   reg  [EL_SLOT_W-1:0] probe_slot_q;
+  wire                 sweep_probe_port = sweep_probe_request && !hold_active_q;
   wire                 probe_start = probe_state_q == EL_FT_PROBE_IDLE
-                                     && (kick_probe_request || sweep_probe_request);
+                                     && (kick_probe_request || sweep_probe_port);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +313,9 @@ module el_ftbl_sweep #(
   end
 
   assign kick_probe_taken   = probe_state_q == EL_FT_PROBE_IDLE && kick_probe_request;
-  assign sweep_probe_answer = probe_state_q == EL_FT_PROBE_WAIT && fc_probe_rvalid && !probe_kick_q;
+  assign sweep_probe_answer = (probe_state_q == EL_FT_PROBE_WAIT && fc_probe_rvalid && !probe_kick_q)
+                              || (sweep_probe_request && hold_active_q);
+  assign sweep_probe_hit    = fc_probe_hit && !hold_active_q;
   assign kick_probe_answer  = probe_state_q == EL_FT_PROBE_WAIT && fc_probe_rvalid && probe_kick_q;
   assign probe_idle         = probe_state_q == EL_FT_PROBE_IDLE;
 

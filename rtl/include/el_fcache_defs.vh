@@ -204,9 +204,9 @@ localparam integer EL_FCH_W = 67;
 // ============================================================================
 // Off-chip hold timers
 // ============================================================================
-localparam integer EL_FC_HOLDS = 2048;
-localparam integer EL_FC_HOLD_W = 11;
-localparam integer EL_FC_HOLD_COUNT_W = 12;
+// One entry per flow that can hold a block of the reassembly store
+localparam integer EL_FC_HOLDS = 32768;
+localparam integer EL_FC_HOLD_W = 15;
 
 // Timer word: direction, lowest held sequence, held count, start time
 localparam integer EL_FCE_DIR = 0;
@@ -215,12 +215,12 @@ localparam integer EL_FCE_COUNT_LSB = 33;
 localparam integer EL_FCE_SINCE_LSB = 37;
 localparam integer EL_FCE_W = 69;
 
-// Flow word: key, both buckets, fingerprint
-localparam integer EL_FCK_KEY_LSB = 0;
-localparam integer EL_FCK_B1_LSB = EL_FCK_KEY_LSB + EL_KEY_W;
-localparam integer EL_FCK_B2_LSB = EL_FCK_B1_LSB + EL_BUCKET_W;
-localparam integer EL_FCK_FP_LSB = EL_FCK_B2_LSB + EL_BUCKET_W;
-localparam integer EL_FCK_W = EL_FCK_FP_LSB + EL_FP_W;
+// Entry index of a flow in the context it leaves in the table: seven bits
+// above the slot, seven above the generation bit and the top flag bit. The
+// cache clears them at an install and sets them at every write-back.
+localparam integer EL_FC_STAMP_LOW_LSB = EL_CTX_SLOT_LSB + EL_SLOT_W;
+localparam integer EL_FC_STAMP_MID_LSB = EL_CTX_GEN_LSB + 1;
+localparam integer EL_FC_STAMP_TOP = EL_CTX_FLAGS_LSB + 7;
 
 // Resident sweep wait before a step while SWEEP_RATE is 0 or at least 6,
 // which gives a step every 8 cycles and a pass in 16,384

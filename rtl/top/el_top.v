@@ -217,6 +217,14 @@ module el_top #(
   wire [                 EL_BUCKET_W-1:0] ftbl_fc_age_bucket1;
   wire [                 EL_BUCKET_W-1:0] ftbl_fc_age_bucket2;
   wire [                     EL_FP_W-1:0] ftbl_fc_age_fp;
+  wire                                    ftbl_fc_age_hold;
+  wire                                    ftbl_fc_age_dir;
+  wire [                    EL_AUX_W-1:0] ftbl_fc_age_aux;
+  wire                                    fc_ftbl_hold_valid;
+  wire                                    fc_ftbl_hold_ready;
+  wire [                   EL_SLOT_W-1:0] fc_ftbl_hold_slot;
+  wire                                    fc_ftbl_hold_dir;
+  wire [                    EL_AUX_W-1:0] fc_ftbl_hold_aux;
 
   // tracking outputs
   wire                                    tcp_pbuf_valid;
@@ -576,6 +584,14 @@ module el_top #(
       .ftbl_age_bucket1 (ftbl_fc_age_bucket1),
       .ftbl_age_bucket2 (ftbl_fc_age_bucket2),
       .ftbl_age_fp      (ftbl_fc_age_fp),
+      .ftbl_age_hold    (ftbl_fc_age_hold),
+      .ftbl_age_dir     (ftbl_fc_age_dir),
+      .ftbl_age_aux     (ftbl_fc_age_aux),
+      .ftbl_hold_valid  (fc_ftbl_hold_valid),
+      .ftbl_hold_ready  (fc_ftbl_hold_ready),
+      .ftbl_hold_slot   (fc_ftbl_hold_slot),
+      .ftbl_hold_dir    (fc_ftbl_hold_dir),
+      .ftbl_hold_aux    (fc_ftbl_hold_aux),
       .cfg_hold_timeout (cfg_hold_timeout),
       .cfg_idle_timeout (cfg_idle_timeout),
       .cfg_sweep_rate   (cfg_sweep_rate),
@@ -626,6 +642,14 @@ module el_top #(
       .fc_age_bucket1  (ftbl_fc_age_bucket1),
       .fc_age_bucket2  (ftbl_fc_age_bucket2),
       .fc_age_fp       (ftbl_fc_age_fp),
+      .fc_age_hold     (ftbl_fc_age_hold),
+      .fc_age_dir      (ftbl_fc_age_dir),
+      .fc_age_aux      (ftbl_fc_age_aux),
+      .fc_hold_valid   (fc_ftbl_hold_valid),
+      .fc_hold_ready   (fc_ftbl_hold_ready),
+      .fc_hold_slot    (fc_ftbl_hold_slot),
+      .fc_hold_dir     (fc_ftbl_hold_dir),
+      .fc_hold_aux     (fc_ftbl_hold_aux),
       .axi_awvalid     (axi_awvalid[EL_AXI_CLIENT_FTBL]),
       .axi_awready     (axi_awready[EL_AXI_CLIENT_FTBL]),
       .axi_awtag       (axi_awtag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),

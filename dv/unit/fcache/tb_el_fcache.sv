@@ -163,6 +163,14 @@ module tb_el_fcache;
   logic [  EL_BUCKET_W-1:0] ftbl_age_bucket1;
   logic [  EL_BUCKET_W-1:0] ftbl_age_bucket2;
   logic [      EL_FP_W-1:0] ftbl_age_fp;
+  logic                     ftbl_age_hold;
+  logic                     ftbl_age_dir;
+  logic [     EL_AUX_W-1:0] ftbl_age_aux;
+  logic                     ftbl_hold_valid;
+  logic                     ftbl_hold_ready;
+  logic [    EL_SLOT_W-1:0] ftbl_hold_slot;
+  logic                     ftbl_hold_dir;
+  logic [     EL_AUX_W-1:0] ftbl_hold_aux;
 
   el_fcache u_dut (
       .clk              (clk),
@@ -255,6 +263,14 @@ module tb_el_fcache;
       .ftbl_age_bucket1 (ftbl_age_bucket1),
       .ftbl_age_bucket2 (ftbl_age_bucket2),
       .ftbl_age_fp      (ftbl_age_fp),
+      .ftbl_age_hold    (ftbl_age_hold),
+      .ftbl_age_dir     (ftbl_age_dir),
+      .ftbl_age_aux     (ftbl_age_aux),
+      .ftbl_hold_valid  (ftbl_hold_valid),
+      .ftbl_hold_ready  (ftbl_hold_ready),
+      .ftbl_hold_slot   (ftbl_hold_slot),
+      .ftbl_hold_dir    (ftbl_hold_dir),
+      .ftbl_hold_aux    (ftbl_hold_aux),
       .cfg_hold_timeout (cfg_hold_timeout),
       .cfg_idle_timeout (cfg_idle_timeout),
       .cfg_sweep_rate   (cfg_sweep_rate),

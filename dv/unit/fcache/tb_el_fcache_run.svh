@@ -267,9 +267,11 @@
   // Holding flows are evicted by flows that hold nothing and do not return,
   // or return once and are evicted again. Each must have its hold ended by
   // exactly one timeout, within the bound of the resident timers, and most
-  // of those timeouts come through a lookup of the flow.
-  // off-chip hold timers of the unit (unit document, section 9.2)
-  localparam int OFFCHIP_TIMERS = 2048;
+  // of those timeouts come through a lookup of the flow. With more holding
+  // flows than ways, every flow that holds nothing still passes the cache
+  // within FILL_WAIT_LIMIT cycles, far below the hold timeout.
+  localparam int CACHE_WAYS = EL_FC_SETS * EL_FC_WAYS;
+  localparam int FILL_WAIT_LIMIT = 4000;
   int hold_sets;
   int hold_flows;
   int evict_rounds;
@@ -331,9 +333,13 @@
       fail($sformatf("%0d of %0d flows held a segment", hold_start_cycle.size(), hold_flows));
     $display("hold_evict: %0d flows, %0d lookups without create, at most %0d held off chip at once",
              hold_flows, lookups, offchip_peak);
+    $display("hold_evict: longest wait of a packet record %0d cycles", fill_wait_max);
     if (lookups < hold_flows / 2) fail($sformatf("only %0d lookups without create", lookups));
-    if (test_name == "hold_evict_full" && offchip_peak < OFFCHIP_TIMERS - 1 - EL_FC_VICTIMS)
-      fail($sformatf("the off-chip timers never filled, at most %0d", offchip_peak));
+    if (test_name == "hold_evict_many" && offchip_peak < hold_flows - CACHE_WAYS)
+      fail($sformatf("at most %0d holding flows off chip at once", offchip_peak));
+    if (fill_wait_max > FILL_WAIT_LIMIT)
+      fail($sformatf("a packet record waited %0d cycles, at most %0d allowed", fill_wait_max,
+                     FILL_WAIT_LIMIT));
     if (test_name == "hold_evict_rate0" && idle_timers != 0)
       fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
   endtask
@@ -549,6 +555,8 @@
     act_job_queue.delete();
     tcp_inbox.delete();
     answers.delete();
+    age_queue.delete();
+    hold_queue.delete();
     probe_expect.delete();
     side_lane.delete();
     reinjects_left.delete();
@@ -761,7 +769,6 @@
     #1 rst_n       = 1'b0;
     fkey_valid     = 1'b0;
     ftbl_probe_valid = 1'b0;
-    ftbl_age_valid = 1'b0;
     cfg_hold_timeout = 32'd200;
     cfg_idle_timeout = 32'd100000;
     cfg_sweep_rate = 16'd0;
@@ -876,7 +883,7 @@
         // SWEEP_RATE 0 stops aging, so no idle timeout may come at all
         cfg_idle_timeout = (test_name == "hold_rate0") ? 32'd2000 : 32'd1000000;
       end
-      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_full": begin
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many": begin
         // flows of 64 sets hold one segment each, eight new flows per set follow
         held_contexts    = 1'b1;
         hold_release     = 1'b1;
@@ -891,10 +898,10 @@
         cfg_hold_timeout = 32'd4000;
         cfg_idle_timeout = 32'd1000000;
         cfg_sweep_rate   = (test_name == "hold_evict_rate0") ? 16'd0 : 16'd256;
-        if (test_name == "hold_evict_full") begin
-          // more holding flows than timers: the full table keeps the rest on chip
+        if (test_name == "hold_evict_many") begin
+          // 4,400 holding flows, more than twice the ways, then 2,560 new flows
           hold_sets        = EL_FC_SETS;
-          hold_flows       = OFFCHIP_TIMERS + 300;
+          hold_flows       = 4400;
           evict_rounds     = 5;
           cfg_hold_timeout = 32'd30000;
         end
@@ -989,7 +996,7 @@
           fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
       end
       "quiesce": quiesce_run();
-      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_full":
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many":
         hold_evict_run();
       "sweep": begin
         random_traffic(packets_total);

@@ -101,6 +101,10 @@
   } op_item_t;
 
   lookup_item_t   lookup_queue  [$];
+  // cycle each record was taken by el_fcache, and the longest wait of a
+  // packet record from there to its delivery
+  int             fkey_accept_cycle[int];
+  int             fill_wait_max;
   reinject_item_t reinject_queue[$];
   op_item_t       disp_op_queue [$];
   op_item_t       rsm_op_queue  [$];
@@ -154,6 +158,7 @@
         fkey_fp      = flow_fp[item.flow];
         do @(negedge clk); while (!fkey_taken && !in_reset);
         fkey_valid = 1'b0;
+        fkey_accept_cycle[int'(item.record[EL_PKT_ACK_LSB+:32])] = cycle;
       end
     end
   end
@@ -582,6 +587,11 @@
     tag  = field(item.record, EL_PKT_ACK_LSB, 32);
     flow = tag_flow[tag];
     kind = tag_kind[tag];
+    if (kind == KIND_PKT && fkey_accept_cycle.exists(tag)) begin
+      if (cycle - fkey_accept_cycle[tag] > fill_wait_max)
+        fill_wait_max = cycle - fkey_accept_cycle[tag];
+      fkey_accept_cycle.delete(tag);
+    end
     syn  = item.record[EL_PKT_FLAGS_LSB+EL_TCPF_SYN];
 
     if (kind == KIND_PKT)

@@ -45,6 +45,14 @@
     return int'(key[31:0]);
   endfunction
 
+  // a context without the timer entry index that the cache keeps in it
+  function automatic logic [EL_CTX_W-1:0] unstamped(logic [EL_CTX_W-1:0] ctx);
+    ctx[EL_FC_STAMP_LOW_LSB+:7] = '0;
+    ctx[EL_FC_STAMP_MID_LSB+:7] = '0;
+    ctx[EL_FC_STAMP_TOP]        = 1'b0;
+    return ctx;
+  endfunction
+
   typedef struct {
     int                   ready_at;
     int                   flow;
@@ -186,12 +194,20 @@
           fail($sformatf("flow %0d: eviction without a write-back of another flow's slot", flow));
         if (victim_expect[victim])
           fail($sformatf("flow %0d: updated way evicted without a write-back", flow));
-        if (u_dut.u_ctx.u_victim_ram.g_flop.ram_memory[victim] !== table_ctx[flow])
+        if (unstamped(u_dut.u_ctx.u_victim_ram.g_flop.ram_memory[victim]) !==
+            unstamped(table_ctx[flow]))
           fail($sformatf("flow %0d: context evicted without a write-back differs from the table",
                          flow));
         table_onchip[flow] = 1'b0;
       end
     end
+  end
+
+  // A holding victim given a new off-chip timer entry is written back to
+  // leave its index in the table, even if clean.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.stamp_valid && u_dut.stamp_dirty)
+      victim_expect[int'(u_dut.stamp_victim)] = 1'b1;
   end
 
   // Expectation taken when the pipeline decides the eviction
@@ -295,19 +311,94 @@
   endtask
 
   // ==========================================================================
-  // AGE_LOAD pseudo-packets
+  // AGE_LOAD and hold-load pseudo-packets
   // ==========================================================================
-  int ages_sent;
-  logic age_taken;
+  // A hold load reads the flow's slot after the table latency. A flow whose
+  // last written context holds segments is loaded as HOLD_TMO with the aux
+  // of the request; any other slot drops the request, as el_ftbl does.
+  typedef struct {
+    int                  flow;
+    bit                  hold;
+    bit                  dir;
+    logic [EL_AUX_W-1:0] aux;
+  } age_item_t;
+
+  typedef struct {
+    int                  ready_at;
+    int                  slot;
+    bit                  dir;
+    logic [EL_AUX_W-1:0] aux;
+  } hold_item_t;
+
+  int         ages_sent;
+  int         ages_done;
+  bit         age_busy;
+  int         hold_loads;
+  int         hold_drops;
+  age_item_t  age_queue [$];
+  hold_item_t hold_queue[$];
+  logic       age_taken;
   always @(posedge clk) age_taken <= ftbl_age_valid && ftbl_age_ready;
 
-  task automatic age_send(int flow);
-    ftbl_age_valid   = 1'b1;
-    ftbl_age_key     = flow_key[flow];
-    ftbl_age_bucket1 = flow_bucket1[flow];
-    ftbl_age_bucket2 = flow_bucket2[flow];
-    ftbl_age_fp      = flow_fp[flow];
-    do @(negedge clk); while (!age_taken && !in_reset);
+  assign ftbl_hold_ready = rst_n;
+
+  function automatic bit table_holds(int flow);
+    return table_live.exists(flow) && table_live[flow] &&
+        ((table_ctx[flow][EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0) ||
+         (table_ctx[flow][EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] != 4'd0));
+  endfunction
+
+  always @(posedge clk) begin
+    hold_item_t item;
+    if (rst_n && ftbl_hold_valid && ftbl_hold_ready) begin
+      item.ready_at = cycle + 2 * table_latency;
+      item.slot     = int'(ftbl_hold_slot);
+      item.dir      = ftbl_hold_dir;
+      item.aux      = ftbl_hold_aux;
+      hold_queue.push_back(item);
+    end
+    if (hold_queue.size() > 0 && hold_queue[0].ready_at <= cycle) begin
+      item = hold_queue.pop_front();
+      if (slot_flow.exists(item.slot) && table_holds(slot_flow[item.slot])) begin
+        hold_loads++;
+        age_queue.push_back('{flow: slot_flow[item.slot], hold: 1'b1, dir: item.dir,
+                              aux: item.aux});
+      end else begin
+        hold_drops++;
+      end
+    end
+  end
+
+  initial begin : age_driver
+    age_item_t item;
     ftbl_age_valid = 1'b0;
+    ftbl_age_hold  = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && !in_reset && age_queue.size() > 0) begin
+        item = age_queue.pop_front();
+        age_busy         = 1'b1;
+        ftbl_age_valid   = 1'b1;
+        ftbl_age_key     = flow_key[item.flow];
+        ftbl_age_bucket1 = flow_bucket1[item.flow];
+        ftbl_age_bucket2 = flow_bucket2[item.flow];
+        ftbl_age_fp      = flow_fp[item.flow];
+        ftbl_age_hold    = item.hold;
+        ftbl_age_dir     = item.dir;
+        ftbl_age_aux     = item.aux;
+        do @(negedge clk); while (!age_taken && !in_reset);
+        ftbl_age_valid = 1'b0;
+        ftbl_age_hold  = 1'b0;
+        age_busy       = 1'b0;
+        ages_done++;
+      end
+    end
+  end
+
+  task automatic age_send(int flow);
+    int target;
+    target = ages_done + age_queue.size() + int'(age_busy) + 1;
+    age_queue.push_back('{flow: flow, hold: 1'b0, dir: 1'b0, aux: '0});
+    while (ages_done < target && !in_reset) @(negedge clk);
     ages_sent++;
   endtask
