@@ -111,6 +111,14 @@ module tb_el_fcache_ftbl;
   logic [   EL_BUCKET_W-1:0] age_bucket1;
   logic [   EL_BUCKET_W-1:0] age_bucket2;
   logic [       EL_FP_W-1:0] age_fp;
+  logic                      age_hold;
+  logic                      age_dir;
+  logic [      EL_AUX_W-1:0] age_aux;
+  logic                      hold_valid;
+  logic                      hold_ready;
+  logic [     EL_SLOT_W-1:0] hold_slot;
+  logic                      hold_dir;
+  logic [      EL_AUX_W-1:0] hold_aux;
 
   logic                      awvalid;
   logic                      awready;
@@ -243,6 +251,14 @@ module tb_el_fcache_ftbl;
       .ftbl_age_bucket1 (age_bucket1),
       .ftbl_age_bucket2 (age_bucket2),
       .ftbl_age_fp      (age_fp),
+      .ftbl_age_hold    (age_hold),
+      .ftbl_age_dir     (age_dir),
+      .ftbl_age_aux     (age_aux),
+      .ftbl_hold_valid  (hold_valid),
+      .ftbl_hold_ready  (hold_ready),
+      .ftbl_hold_slot   (hold_slot),
+      .ftbl_hold_dir    (hold_dir),
+      .ftbl_hold_aux    (hold_aux),
       .cfg_hold_timeout ({EL_TIME_W{1'b1}}),
       .cfg_idle_timeout ({EL_TIME_W{1'b1}}),
       .cfg_sweep_rate   (16'd0),
@@ -290,6 +306,14 @@ module tb_el_fcache_ftbl;
       .fc_age_bucket1  (age_bucket1),
       .fc_age_bucket2  (age_bucket2),
       .fc_age_fp       (age_fp),
+      .fc_age_hold     (age_hold),
+      .fc_age_dir      (age_dir),
+      .fc_age_aux      (age_aux),
+      .fc_hold_valid   (hold_valid),
+      .fc_hold_ready   (hold_ready),
+      .fc_hold_slot    (hold_slot),
+      .fc_hold_dir     (hold_dir),
+      .fc_hold_aux     (hold_aux),
       .axi_awvalid     (awvalid),
       .axi_awready     (awready),
       .axi_awtag       (awtag),

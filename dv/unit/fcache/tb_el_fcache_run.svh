@@ -138,6 +138,9 @@
       fail($sformatf("%0.2f cycles per new flow, at most %0d required", cycles_per_flow,
                      LINE_RATE_CYCLES));
     wait_delivered();
+    // the last write-backs can leave after the last record is delivered
+    for (int settle = 0; settle < 2000 && writes_seen - writes_before < 3 * ways; settle++)
+      @(negedge clk);
     if (writes_seen - writes_before < 3 * ways)
       fail($sformatf("%0d write-backs for %0d evictions of written ways",
                      writes_seen - writes_before, 3 * ways));

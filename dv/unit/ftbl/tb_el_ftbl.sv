@@ -90,6 +90,15 @@ module tb_el_ftbl;
   logic [  EL_BUCKET_W-1:0] age_bucket1;
   logic [  EL_BUCKET_W-1:0] age_bucket2;
   logic [      EL_FP_W-1:0] age_fp;
+  logic                     age_hold;
+  logic                     age_dir;
+  logic [     EL_AUX_W-1:0] age_aux;
+
+  logic                     hold_valid;
+  logic                     hold_ready;
+  logic [    EL_SLOT_W-1:0] hold_slot;
+  logic                     hold_dir;
+  logic [     EL_AUX_W-1:0] hold_aux;
 
   logic                     evq_valid;
   logic                     evq_ready;
@@ -156,6 +165,14 @@ module tb_el_ftbl;
       .fc_age_bucket1  (age_bucket1),
       .fc_age_bucket2  (age_bucket2),
       .fc_age_fp       (age_fp),
+      .fc_age_hold     (age_hold),
+      .fc_age_dir      (age_dir),
+      .fc_age_aux      (age_aux),
+      .fc_hold_valid   (hold_valid),
+      .fc_hold_ready   (hold_ready),
+      .fc_hold_slot    (hold_slot),
+      .fc_hold_dir     (hold_dir),
+      .fc_hold_aux     (hold_aux),
       .axi_awvalid     (awvalid),
       .axi_awready     (awready),
       .axi_awtag       (awtag),
@@ -808,6 +825,14 @@ module tb_el_ftbl;
   logic [EL_CTX_W-1:0] idle_ctx;
   int aged_loads [$];
 
+  typedef struct {
+    int                     flow;
+    logic [EL_BUCKET_W-1:0] bucket1;
+    logic                   dir;
+    logic [   EL_AUX_W-1:0] aux;
+  } hold_seen_t;
+  hold_seen_t hold_seen [$];
+
   function automatic bit on_chip(logic [EL_FP_W-1:0] fp);
     for (int flow = 0; flow < FLOWS; flow++) begin
       if (flow_fp[flow] == fp) return flow_state[flow] != FLOW_OFF || flow_pending[flow] != 0;
@@ -842,7 +867,9 @@ module tb_el_ftbl;
           if (!((age_bucket1 == flow_bucket1[match] && age_bucket2 == flow_bucket2[match])
                 || (age_bucket1 == flow_bucket2[match] && age_bucket2 == flow_bucket1[match])))
             fail("aged load buckets differ");
-          aged_loads.push_back(match);
+          if (age_hold) hold_seen.push_back('{flow: match, bucket1: age_bucket1, dir: age_dir,
+                                               aux: age_aux});
+          else aged_loads.push_back(match);
         end
       end
       // A refusal made while EL_FT_EVENTS records wait for the port writes
@@ -1222,6 +1249,99 @@ module tb_el_ftbl;
     else if (last_gen_dec != idle_ctx[EL_CTX_GEN_LSB]) fail("aged flow decremented the wrong generation");
     if (aged_loads.size() != 1 || aged_loads[0] != held) fail("held flow not loaded through the cache");
     if (count_probe_hit < 2) fail("cached and answering flows not probed");
+  endtask
+
+  // Hold loads by slot: a valid held entry is loaded as a pseudo-packet with
+  // the key of the slot, its own bucket first and the aux of the request,
+  // whether SWEEP_RATE is 0 and whether the flow is cached; a valid entry
+  // that holds nothing, an empty slot and an entry that stopped holding
+  // send nothing.
+  task automatic hold_send(input logic [EL_SLOT_W-1:0] slot, input bit dir,
+                           input logic [EL_AUX_W-1:0] aux);
+    @(negedge clk);
+    hold_valid = 1'b1;
+    hold_slot  = slot;
+    hold_dir   = dir;
+    hold_aux   = aux;
+    do @(posedge clk); while (!hold_ready);
+    @(negedge clk);
+    hold_valid = 1'b0;
+  endtask
+
+  task automatic expect_hold(input int flow, input bit dir, input logic [EL_AUX_W-1:0] aux,
+                             input string step);
+    hold_seen_t seen;
+    if (hold_seen.size() != 1) begin
+      fail($sformatf("%s: %0d hold loads, expected 1", step, hold_seen.size()));
+      hold_seen.delete();
+      return;
+    end
+    seen = hold_seen.pop_front();
+    if (seen.flow != flow) fail($sformatf("%s: hold load of flow %0d, expected %0d", step, seen.flow, flow));
+    if (seen.bucket1 != flow_slot[flow][EL_SLOT_W-1:2]) fail({step, ": hold load not in the slot's bucket"});
+    if (seen.dir != dir || seen.aux != aux) fail({step, ": hold load direction or aux differs"});
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    wait_cycles(4);
+    while (!idle && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000) fail("table never idle");
+  endtask
+
+  task automatic run_hold_load();
+    int held = 0;
+    int plain = 1;
+    int cached = 2;
+    logic [EL_AUX_W-1:0] aux;
+    logic [EL_CTX_W-1:0] ctx;
+    for (int flow = 0; flow < 3; flow++) begin
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+    end
+    flow_state[held] = FLOW_OFF;
+    request(EL_FTQ_WRITE, held, 0, random_ctx(1));
+    flow_state[plain] = FLOW_OFF;
+    request(EL_FTQ_WRITE, plain, 0, random_ctx(0));
+    flow_state[cached] = FLOW_OFF;
+    request(EL_FTQ_WRITE, cached, 0, random_ctx(1));
+    wait_drained();
+    flow_state[cached] = FLOW_LOOKUP;
+    request(EL_FTQ_LOOKUP, cached, 0, '0);
+    wait_drained();
+
+    for (int step = 0; step < 4; step++) begin
+      int flow = (step == 3) ? cached : held;
+      aux = {8'($urandom()), $urandom()};
+      hold_send(flow_slot[flow], step[0], aux);
+      wait_idle();
+      expect_hold(flow, step[0], aux, $sformatf("hold load %0d", step));
+    end
+    aux = {8'($urandom()), $urandom()};
+    hold_send(flow_slot[plain], 1'b0, aux);
+    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) begin
+      if (!table_valid[slot]) begin
+        hold_send(EL_SLOT_W'(slot), 1'b0, aux);
+        break;
+      end
+    end
+    wait_idle();
+    if (hold_seen.size() != 0) fail("hold load of a slot that holds nothing");
+
+    // the flow stops holding once a write-back without held segments lands
+    ctx = random_ctx(0);
+    flow_state[held] = FLOW_OFF;
+    request(EL_FTQ_WRITE, held, 0, ctx);
+    wait_drained();
+    hold_send(flow_slot[held], 1'b0, aux);
+    wait_idle();
+    if (hold_seen.size() != 0) fail("hold load of a flow that stopped holding");
+    if (aged_loads.size() != 0) fail("hold load answered as an aged load");
+    if (count_probe_hit + count_probe_miss != 0) fail("hold load probed the cache");
+    check_memory();
   endtask
 
   task automatic place_flow(input int flow, input int bucket1, input int bucket2);
@@ -2226,6 +2346,7 @@ module tb_el_ftbl;
     quiesce = 1'b0;
     now = 32'd0;
     init_start = 1'b0;
+    hold_valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     make_flows();
     initialize();
@@ -2253,6 +2374,7 @@ module tb_el_ftbl;
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
       "quiesce": run_quiesce();
+      "hold_load": run_hold_load();
       "refused": run_refused();
       "flood": run_flood();
       default: fail({"unknown test ", test_name});
