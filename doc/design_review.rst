@@ -498,10 +498,15 @@ test that reproduces the input at the ports.
    * - P17
      - A TCP flow holds a segment and is evicted from the flow cache by a stream of new flows, and sends nothing more. Its hold timer was kept per cache entry only, so no hold timeout comes at SWEEP_RATE 0 or 256, and the held frame never leaves.
      - major
-     - Fixed. An eviction of a way that holds segments writes an off-chip hold timer with the key, buckets, direction, lowest held sequence and start time, scanned once every 2,048 cycles; a due timer issues a HOLD_TMO lookup that fills the flow like any miss. While 2,047 timers are in use, a way that holds segments is not evicted (el_fcache unit document, section 9.2).
-     - ``test-fcache-hold_evict_rate0``, ``-hold_evict_rate256``, ``-hold_evict_return``, ``-hold_evict_full``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+     - Fixed. An eviction of a way that holds segments writes an off-chip hold timer with the slot, direction, lowest held sequence and start time, one entry per flow among 32,768. A due timer sends a hold load to el_ftbl, which reads the slot and sends the flow to el_fcache as a HOLD_TMO lookup that fills the flow like any miss. Every way stays a victim candidate (el_fcache unit document, section 9.2).
+     - ``test-fcache-hold_evict_rate0``, ``-hold_evict_rate256``, ``-hold_evict_return``, ``-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
    * - P18
      - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
      - minor
      - Fixed. el_tcp hands a dropped conflict or a counted refusal to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION or HOLD_REFUSED at the release, or DROP_BLOCKED behind a block. A refusal that reaches el_pbuf after a later block frame, and a conflict stored under EVASION_FWD, are listed in the known issues.
      - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``test-rsm-full``, ``-random``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockevasion``, ``test-top-blockrefused``
+   * - P19
+     - 4,400 TCP flows each hold one segment behind a gap, followed by new UDP flows. With 2,047 off-chip timers in use no way that holds segments may be evicted, the cache fills with holding flows, every miss entry waits for a fill and s_axis stops until a hold timeout falls due.
+     - major
+     - Fixed. The off-chip timer table has 32,768 entries of slot and timer, one per flow: its index travels in spare context bits of the flow's table copy and is kept per way while the flow is cached. A due entry is loaded through el_ftbl by its slot, and every way is a victim candidate again (el_fcache unit document, section 9.2).
+     - ``test-fcache-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``

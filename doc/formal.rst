@@ -121,7 +121,9 @@ check holds whatever the context store answers, and the bank data paths stay
 out of the solver. The tag RAM, key RAMs, miss, park and victim entries,
 wait lists, issue, credits and table request and response queues are those
 of the design. So are the off-chip hold timers, with two entries, fed by the
-free eviction records and bank writes of the context store. The harness plays el_fkey, el_tcp and el_ftbl by the rules of
+free eviction records, installs and entry stamps of the context store, and
+the hold-load pseudo-packets, which enter on the AGE_LOAD port with a free
+hold bit. The harness plays el_fkey, el_tcp and el_ftbl by the rules of
 section 3 and asserts the ownership property of the flow-context ownership
 specification (section 6.3) on the tag set words held in the tag RAM, the
 miss entries and the victim entries, from the cycle after the tag

@@ -397,19 +397,23 @@ failing.
        adds the field to MATCHES at the verdict, so a frame with more than
        65,535 matches is counted as 65,535. A rule set that matches many
        rules at every offset of a 2,048-byte frame can reach that number.
-   * - Full off-chip hold timers
-     - While 2,047 flows with held segments are off chip, a cache set whose
-       ways all hold segments keeps its fill waiting, and a flow that gets
-       a new hole after each hold timeout can keep its way for as long as
-       it does so. With 32 such sets every miss entry waits and all new
-       flows stall until the holds end. ``hold_evict_full`` fills the
-       timers but measures no stall.
    * - Off-chip hold timers at the top level
      - ``test-top-holdevict`` and ``test-top-holdevict-sweep`` cover one
        flow whose hold timeout loads it from the table. No top-level test,
        and no formal proof, covers an off-chip HOLD_TMO of a flow deleted,
        aged or reopened meanwhile, or many off-chip timers at once, which
-       only the el_fcache unit testbench drives, with a stub el_tcp.
+       only the el_fcache unit testbench drives, with a stub el_tcp and a
+       table model that serves hold loads in parallel. el_ftbl serves one
+       hold load at a time, about two DRAM reads each, so many off-chip
+       timeouts that fall due together are applied one after another.
+   * - Off-chip timer entries beyond the store
+     - An off-chip timer entry is freed when it falls due or when its flow
+       is evicted again without held segments, not when a flow on chip
+       stops holding or is deleted. A flow that returns to the cache, is
+       released and ends there leaves its entry until it falls due, so with
+       32,768 blocks in the reassembly store the 32,768 entries can run
+       out. A holding flow evicted then keeps no off-chip timer until it
+       returns to the cache. No test reaches it.
    * - Refusal of a hold sent before a block frame
      - el_pbuf places a refused or conflicting segment in its flow's queue
        when the refusal reaches el_tcp, not when the hold was sent. A

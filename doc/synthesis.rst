@@ -274,7 +274,7 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 
 The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
 ``el_fcache``, ``el_ftbl``, ``el_tcp``, ``el_rsm`` and ``el_pbuf`` were taken
-before the off-chip hold timers of el_fcache (about 974 Kbit of further RAM),
+before the off-chip hold timers of el_fcache (about 3,550 Kbit of further RAM),
 the key-only insert of el_ftbl and the drop codes of flow tracking, and
 those units were not synthesized again.
 The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at

@@ -51,8 +51,8 @@ cutpoint el_fcache_own_formal/u_dut.u_ctx.sweep_fp el_fcache_own_formal/u_dut.u_
 cutpoint el_fcache_own_formal/u_dut.u_ctx.install_valid el_fcache_own_formal/u_dut.u_ctx.install_flow
 cutpoint el_fcache_own_formal/u_dut.u_ctx.copy_busy el_fcache_own_formal/u_dut.u_ctx.idle
 cutpoint el_fcache_own_formal/u_dut.u_ctx.evict_valid el_fcache_own_formal/u_dut.u_ctx.evict_victim
-cutpoint el_fcache_own_formal/u_dut.u_ctx.hold_we el_fcache_own_formal/u_dut.u_ctx.hold_addr
-cutpoint el_fcache_own_formal/u_dut.u_ctx.hold_bit
+cutpoint el_fcache_own_formal/u_dut.u_ctx.evict_read_valid el_fcache_own_formal/u_dut.u_ctx.evict_read_flow
+cutpoint el_fcache_own_formal/u_dut.u_ctx.install_stamp
 opt_clean
 memory_map
 opt_clean

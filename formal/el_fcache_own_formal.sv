@@ -45,6 +45,7 @@ module el_fcache_own_formal #(
     input logic              age_valid,
     input logic [FP_W-1:0]   age_fp,
     input logic [       1:0] age_key_low,
+    input logic              age_hold,
 
     // el_tcp side
     input logic              tcp_ready,
@@ -164,7 +165,6 @@ module el_fcache_own_formal #(
       .DELETES (DELETES),
       .HOLDS   (2),
       .HOLD_W  (1),
-      .HOLD_COUNT_W(3),
       .FLOW_W  (FLOW_W)
   ) u_dut (
       .clk             (clk),
@@ -256,6 +256,14 @@ module el_fcache_own_formal #(
       .ftbl_age_bucket1('0),
       .ftbl_age_bucket2('0),
       .ftbl_age_fp     (age_fp),
+      .ftbl_age_hold   (age_hold),
+      .ftbl_age_dir    (1'b0),
+      .ftbl_age_aux    ('0),
+      .ftbl_hold_valid (),
+      .ftbl_hold_ready (1'b1),
+      .ftbl_hold_slot  (),
+      .ftbl_hold_dir   (),
+      .ftbl_hold_aux   (),
       .cfg_hold_timeout(cfg_hold_timeout),
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),
@@ -279,7 +287,7 @@ module el_fcache_own_formal #(
   logic              ctx_wait;
   logic              rsp_wait;
   logic [FP_W+4-1:0] fkey_last;
-  logic [FP_W+2-1:0] age_last;
+  logic [FP_W+3-1:0] age_last;
   logic [FP_W+SLOT_W-1:0] probe_last;
   logic [FLOW_W+3-1:0] op_last;
   logic [FLOW_W-1:0] ctx_last;
@@ -294,7 +302,7 @@ module el_fcache_own_formal #(
     ctx_wait   <= rst_n && tcp_ctx_valid && !tcp_ctx_ready;
     rsp_wait   <= rst_n && rsp_valid && !rsp_ready;
     fkey_last  <= {fkey_create, fkey_udp, fkey_key_low, fkey_fp};
-    age_last   <= {age_key_low, age_fp};
+    age_last   <= {age_hold, age_key_low, age_fp};
     probe_last <= {probe_slot, probe_fp};
     op_last    <= {tcp_op, tcp_op_flow};
     ctx_last   <= tcp_ctx_flow;
@@ -304,7 +312,7 @@ module el_fcache_own_formal #(
 
   always_comb begin
     if (fkey_wait) assume (fkey_valid && ({fkey_create, fkey_udp, fkey_key_low, fkey_fp} == fkey_last));
-    if (age_wait) assume (age_valid && ({age_key_low, age_fp} == age_last));
+    if (age_wait) assume (age_valid && ({age_hold, age_key_low, age_fp} == age_last));
     if (probe_wait) assume (probe_valid && ({probe_slot, probe_fp} == probe_last));
     if (op_wait) assume (tcp_op_valid && ({tcp_op, tcp_op_flow} == op_last));
     if (ctx_wait) assume (tcp_ctx_valid && (tcp_ctx_flow == ctx_last));

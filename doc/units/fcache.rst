@@ -36,7 +36,7 @@ Block                  Function
 ``el_fcache_ctx``      Context store in 4 banks, fill and victim data,
                        delivery queue toward el_tcp
 ``el_fcache_sweep``    Resident sweep and timer pseudo-packets
-``el_fcache_hold``     Off-chip hold timers, their scan and lookups
+``el_fcache_hold``     Off-chip hold timers, their scan and hold loads
 ``el_fcache``          Table request and response queues, wiring
 =====================  ===================================================
 
@@ -48,7 +48,7 @@ Kbit is an ``el_ram_sp`` or ``el_ram_1r1w``. The owner entries are flops
 Array                  Size                         Wrapper
 =====================  ===========================  ========================
 Tag set words          512 x 360 bits               ``el_ram_1r1w``
-Keys and buckets       4 x 512 x 343 bits           ``el_ram_1r1w``
+Keys, one per way      4 x 512 x 297 bits           ``el_ram_1r1w``
 Context banks          4 x 512 x 512 bits           ``el_ram_sp``
 Miss-entry keys        32 x 343 bits                ``el_ram_1r1w``
 Fill data              32 x 512 bits                ``el_ram_1r1w``
@@ -56,18 +56,17 @@ Victim keys and slots  24 x 322 bits                ``el_ram_1r1w``
 Victim data            24 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 67 bits              ``el_ram_1r1w``
-Off-chip timers        2,048 x 69 bits              ``el_ram_1r1w``
-Off-chip flow words    2,048 x 391 bits             ``el_ram_1r1w``
-Victim flow words      24 x 391 bits                ``el_ram_1r1w``
-Free off-chip timers   2,048 x 11 bits              ``el_fifo_sram``
+Off-chip timers        32,768 x 95 bits             ``el_ram_1r1w``
+Free off-chip timers   32,768 x 15 bits             ``el_fifo_sram``
+Timer index per way    2,048 x 15 bits              ``el_ram_1r1w``
 Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
 =====================  ===========================  ========================
 
-The off-chip timers add 974 Kbit of RAM to the unit, about as much as the
-context banks, and the buckets in the key RAMs another 94 Kbit. Two arrays
-of 2,048 flops go with them, the valid bit of each off-chip timer and the
-held-segments bit of each way (section 9.2).
+The off-chip timers add 3,550 Kbit of RAM to the unit, three and a half
+times the context banks, because every flow that holds a block of the
+reassembly store may be off chip (section 9.2). The timer index, dirty bit
+and decision bit of each victim entry are flops (24 x 17 bits).
 
 The sizes and widths are parameters of el_fcache and of every block that
 uses them, passed down by name. Their defaults come from ``el_defs.vh`` and
@@ -97,6 +96,8 @@ Parameter      Default                 Meaning
 ``COUNT_W``    ``EL_FC_COUNT_W`` (8)   List length width
 ``WAY_W``      ``EL_FC_WAY_W`` (2)     Way index width
 ``FLOW_W``     ``SET_W + WAY_W``       Flow handle width
+``HOLDS``      ``EL_FC_HOLDS`` (32768) Off-chip timers
+``HOLD_W``     ``EL_FC_HOLD_W`` (15)   Off-chip timer index width, at most 15
 =============  ======================  ==========================================
 
 The free-entry, park and delete count widths are derived from the sizes.
@@ -131,9 +132,14 @@ Port                               Dir  Meaning
 ``ftbl_probe_valid/ready``         in   Probe of a fingerprint and slot
 ``ftbl_probe_fp``, ``_slot``       in   Probed flow
 ``ftbl_probe_rvalid``, ``_hit``    out  Answer, one per probe, in order
-``ftbl_age_valid/ready``           in   AGE_LOAD pseudo-packet
-``ftbl_age_key``, ``_bucket1``     in   Key and bucket of the aged flow
+``ftbl_age_valid/ready``           in   AGE_LOAD or hold-load pseudo-packet
+``ftbl_age_key``, ``_bucket1``     in   Key and bucket of the loaded flow
 ``ftbl_age_bucket2``, ``_fp``      in   Other bucket and fingerprint
+``ftbl_age_hold``                  in   HOLD_TMO of an off-chip timer, not AGE_LOAD
+``ftbl_age_dir``, ``_aux``         in   Direction and aux field of the HOLD_TMO
+``ftbl_hold_valid/ready``          out  Hold load of a due off-chip timer
+``ftbl_hold_slot``                 out  Slot of the flow
+``ftbl_hold_dir``, ``_aux``        out  Direction and aux field of its HOLD_TMO
 =================================  ===  ================================================
 
 3. Lookup pipeline
@@ -192,7 +198,7 @@ cycle after.
 6   Timers               Pseudo-packets from the resident sweep
 7   Probes               el_ftbl probe
 8   Sweep step           Next entry of the resident sweep
-9   Off-chip timer       HOLD_TMO lookup without insert (section 9.2)
+9   Hold load            HOLD_TMO lookup without insert (section 9.2)
 10  AGE_LOAD             Lookup without insert
 11  el_fkey              Packet lookup
 ==  ===================  ==================================================
@@ -334,7 +340,8 @@ install: set for a NEW fill, whose DRAM slot holds no context yet because
 the insert writes only the key half, set for a take-back, and clear for a
 HIT fill. The evict half of an install reads the flag
 with the bank word, and it travels to the request queue with the victim's
-data-ready event. A clean write-back request at the head of the queue is not
+data-ready event, which waits for the victim's off-chip timer decision
+(section 9.2) and sets the flag as well for a victim given a new timer. A clean write-back request at the head of the queue is not
 sent: its acknowledge enters the response queue in place of the table's, in
 queue order, and frees the victim entry as a table acknowledge would. A
 client writes only while it holds a pin and before its unpin, so the flag is
@@ -368,8 +375,10 @@ flag (section 5).
 
 The internal commands are handled in order: deliveries (a bank read into a
 two-entry queue toward el_tcp), installs (fill or copied data written with
-the slot field set, after the victim's context is read when a way is
-replaced), take-back copies and sweep reads. Every install names its handle
+the slot field set and the off-chip timer index cleared, after the victim's
+context is read when a way is replaced), take-back copies and sweep reads.
+A take-back copy, or an install from a victim entry, waits until the
+victim's off-chip timer is decided, at most 8 cycles after its eviction. Every install names its handle
 on ``install_valid`` and ``install_flow`` one cycle after its write half is
 granted, ahead of any delivery of the new flow, and el_act and el_pbuf clear
 the block state they keep for that handle. A refused record is delivered
@@ -480,59 +489,72 @@ age compares do not drive the write data of the 16 macro rows. No sweep
 read can meet that write, because every step reads the next of the 2,048
 entries, and ``el_fcache_chk`` asserts it.
 
-A flow evicted while it holds segments keeps its timer off chip. Every
-install that replaces a valid way reserves an off-chip timer in L3, and
-the flow word of the victim (key, both buckets, fingerprint) is written
-into a victim flow-word RAM with its victim entry. The key RAM of each way
-keeps the buckets next to the key for this purpose. When the evict half of
-the install reads the victim's context, the sweep pipeline also reads the
-way's hold timer and checks the context as for a step. A context that is
-valid, not closing and holds segments in either direction gets an off-chip
-timer with the direction, lowest held sequence and count of the pseudo-
-packet. Its start is that of the hold timer when the hold timer watches the
-same segment, ``now`` minus HOLD_TIMEOUT when that timer's timeout was
-already raised (the pseudo-packet may have met the new flow), and ``now``
-otherwise, so it never starts later than the resident timer would have
-reached the same point. The timer is written one cycle later, from
-registers, at an index taken from a free list of the 2,048 timers. A
-victim that holds nothing returns its reservation.
+A flow evicted while it holds segments keeps its timer off chip, in a table
+of 32,768 entries, one for each block of the largest reassembly store. An
+entry holds a valid bit, the flow's DRAM slot, and the direction, lowest
+held sequence, held count and start time of the pseudo-packet (95 bits).
+A flow has at most one entry. Its index is kept in seven bits above the
+slot field, seven bits above the generation bit and the top flag bit of the
+context (``EL_FC_STAMP_*`` in ``el_fcache_defs.vh``), which no client uses:
+every write-back and take-back carries the index of the flow's entry, or
+zero, and every install clears these bits and keeps the index in a RAM per
+way. An index is the flow's own while its entry is valid and names the
+flow's slot, so an index that a flow brings from an earlier slot or from a
+freed entry is never taken for its own.
 
-A scan reads one off-chip timer per cycle while any is valid and
-``quiesce`` is low. An entry that is due (``now`` minus its start at least
-HOLD_TIMEOUT) stops the scan, leaves the table, and has its flow word read
-into a lookup register, which issues a lookup with the HOLD_TMO record and
-no create at priority 9 (section 3.2). The scan resumes after it once the
-lookup is taken. The lookup hits the flow if it is on chip, and otherwise
-misses and fills from el_ftbl like any lookup, and the record is delivered
-to el_tcp as HOLD_TMO. A flow that is no longer in the table is answered
-ABSENT, and el_tcp drops the record without a counter or event, as it does
-any HOLD_TMO whose segment is no longer the lowest held one. A pass takes
-2,048 cycles plus 4 cycles and the issue wait of each due entry, so an
-off-chip timer is acted on within 32,768 cycles and one tick of falling due
-at the pace of section 9.1. A flow evicted again before its timeout gets a
-second timer. The first one to fall due applies the hold policy, and the
-others are ignored by el_tcp.
+When the evict half of an install reads the victim's context, the sweep
+pipeline also reads the way's hold timer and checks the context as for a
+step, and the timer RAM reads the way's index. A context that is valid, not
+closing and holds segments in either direction has its own entry updated in
+place, or, without one, is given a free entry, and the write-back of such a
+victim is sent even if it is clean, so that the table keeps the new index.
+A victim that holds nothing frees its own entry. The start written is that
+of the hold timer when the hold timer watches the same segment, ``now``
+minus HOLD_TIMEOUT when that timer's timeout was already raised (the
+pseudo-packet may have met the new flow), and ``now`` otherwise. An entry
+updated in place that watches the same segment keeps the earlier of its own
+start and that one, because the hold timer restarts when the flow returns to
+the cache. No start is later than the resident timer would have reached the
+same point, and none is before the segment became the lowest held one. The
+decision takes three cycles after the sweep's check, and the victim's
+write-back and any take-back wait for it. Freed entries are taken before
+unused ones. A holding victim that finds no entry free keeps no off-chip
+timer, and its hold timeout applies once it returns to the cache (Known
+issues).
 
-The table is full when the reserved timers reach 2,047, one less than the
-table to cover the eviction in L3. While it is full, a way whose context
-holds segments is no candidate for eviction, like a pinned way, so its
-resident timer keeps running. A fill of its set that finds no other
-candidate is held (section 4.2) and other flows pass. It retries when a
-timer leaves the table or a reservation is returned, and, while the table
-is full, when a bank write clears a way's held-segments bit. The bit of
-each way is written by every bank write with the held state of the word
-written, and set by the install in L3 until its own bank write lands. A
-client writes the context only while it holds a pin, so the bit of an
-unpinned way is exact, and the checker asserts that no victim that holds
-segments finds the free list empty.
+The entries are read by a pipeline of three stages: a read, a register of
+the word, and a decision that writes the entry. The two writes issued since
+a read are forwarded to it, so an eviction and a scan step of the same entry
+see each other's effect. An eviction record enters in the cycle of the
+sweep's check, and a scan step in every other cycle while ``quiesce`` is low
+and the queue of hold loads has room for it and the scan steps in flight.
+The scan covers the entries below the count of entries ever taken, so at
+most 32,768. An entry that is due (``now`` minus its start at least
+HOLD_TIMEOUT) leaves the table and its slot, direction and aux field enter
+a queue of four hold loads toward el_ftbl. el_ftbl reads the slot's
+signature block and key and, if the entry is still valid and held, sends the
+flow back on the AGE_LOAD port with ``ftbl_age_hold`` set (el_ftbl unit
+document, section 5). The pseudo-packet is issued at priority 9 (section
+3.2) as a lookup with the HOLD_TMO record and no create. The lookup hits the
+flow if it is on chip, and otherwise misses and fills from el_ftbl like any
+lookup, and the record is delivered to el_tcp as HOLD_TMO. el_tcp ignores
+any HOLD_TMO whose segment is no longer the lowest held one.
 
-No wait on the table can last. A held fill waits for a way that holds
-segments, whose resident timer applies the hold policy within the bound
-without a miss entry or a table entry, and a due off-chip timer leaves the
-table before its lookup waits for a miss entry. The lookup register waits
-only for a miss entry and a list node, which fills and replays return
-without a table entry. The flow-context ownership protocol is unchanged,
-because the off-chip timer issues an ordinary lookup.
+A hold timeout of a flow evicted while it holds segments is acted on within
+one resident pass for its start, one scan pass, and the hold load. A scan
+pass is 32,768 cycles at most, longer by a cycle for each eviction record
+met, so at the pace of section 9.1 and an eviction at most every 8 cycles
+the timeout comes within 65,536 cycles and one tick of falling due, plus two
+DRAM reads for each hold load ahead of it, since el_ftbl serves one hold
+load at a time.
+
+No wait on the table can last, and every way is a candidate for eviction
+whatever it holds. The decision of an eviction record waits for nothing, a
+due entry leaves the table before its hold load waits, and the hold-load
+pseudo-packet waits only for a miss entry and a list node, which fills and
+replays return. The flow-context ownership protocol is unchanged, because
+the hold load reaches the pipeline as an ordinary lookup without insert,
+like an AGE_LOAD.
 
 9.3 Quiesce
 ~~~~~~~~~~~
@@ -551,12 +573,13 @@ while ingress is closed, that is before READY and while CTRL.QUIESCE is set.
 ``cnt_inc[1]`` (CACHE_MISS) all other lookups, and ``cnt_inc[2]``
 (CACHE_EVICT) installs that replace a valid way. ``idle`` is high when no
 operation, owner, victim entry, delete, command, table request, sweep step,
-timer record or off-chip timer is pending (an off-chip timer is pending
-while ``quiesce`` is low). After reset the tag set words and the hold
+timer record, off-chip timer decision or hold load is pending, and the
+off-chip scan keeps it low while ``quiesce`` is low once a timer has been
+taken. After reset the tag set words and the hold
 timers are written to invalid in 512 and 2,048 cycles, and no port is
-accepted until the tags are done. The off-chip timers are invalid at reset,
-and their free list is filled in 2,048 cycles, during which no way that
-holds segments is evicted.
+accepted until the tags are done. The off-chip timers need no walk: the
+count of entries ever taken is reset, and no entry at or above it is read
+as valid.
 
 11. Deviations from the protocol specification
 ----------------------------------------------
@@ -651,12 +674,12 @@ table.
 Figure                                      4 victims     24 victims
 ==========================================  ============  ============
 Cycles per new flow                         39.05         8.00
-Cycles a lookup waited at the port          227,437       1,090
+Cycles a lookup waited at the port          227,437       1,956
 Of these, without a free miss entry         175,696       0
 ==========================================  ============  ============
 
 With 24 victim entries no lookup waits for a miss entry, and lookups waited
-7 cycles in all for room in the command queue, which the sweep's reads
+8 cycles in all for room in the command queue, which the sweep's reads
 share. A lookup that meets an operation of higher priority (a fill, an
 acknowledge, a replay, a pin or a sweep step) waits in the holding register,
 and the next lookup waits at the port only while one is held. Before the

@@ -177,6 +177,15 @@ clear; if it is set, the flow is loaded through el_fcache by an AGE_LOAD
 pseudo-packet so that el_tcp frees the held segments and closes the flow. An
 on-chip flow is left to the cache's resident sweep.
 
+A hold load from el_fcache names the slot of a flow whose off-chip hold timer
+fell due. The sweep locks the slot's bucket, reads its block and, if the
+slot's entry is valid with its held bit set, reads the key and sends the
+flow on the same port as a HOLD_TMO pseudo-packet with the direction and aux
+field of the request. It sends no probe: el_fcache issues the pseudo-packet
+as an ordinary lookup without insert, like an AGE_LOAD, which hits the flow
+if it is on chip. A flow with its held bit set is never moved, so its slot
+stays its own while it holds segments.
+
 3.4 Probe
 ~~~~~~~~~
 
@@ -289,12 +298,20 @@ Signal                       Dir  Width            Meaning
 ``ftbl_fc_probe_slot``       t>c  ``EL_SLOT_W``    slot of the victim
 ``fc_ftbl_probe_rvalid``     c>t  1                answer, one per probe, in order
 ``fc_ftbl_probe_hit``        c>t  1                flow is on chip
-``ftbl_fc_age_valid``        t>c  1                AGE_LOAD pseudo-packet valid
+``ftbl_fc_age_valid``        t>c  1                AGE_LOAD or HOLD_TMO pseudo-packet valid
 ``ftbl_fc_age_ready``        c>t  1                pseudo-packet accepted
 ``ftbl_fc_age_key``          t>c  ``EL_KEY_W``     key read from the slot
 ``ftbl_fc_age_bucket1``      t>c  ``EL_BUCKET_W``  bucket of the slot
 ``ftbl_fc_age_bucket2``      t>c  ``EL_BUCKET_W``  other bucket of the flow
 ``ftbl_fc_age_fp``           t>c  ``EL_FP_W``      fingerprint
+``ftbl_fc_age_hold``         t>c  1                HOLD_TMO of a hold load, not AGE_LOAD
+``ftbl_fc_age_dir``          t>c  1                direction of the HOLD_TMO
+``ftbl_fc_age_aux``          t>c  ``EL_AUX_W``     aux field of the HOLD_TMO
+``fc_ftbl_hold_valid``       c>t  1                hold load of a due off-chip timer
+``fc_ftbl_hold_ready``       t>c  1                hold load accepted
+``fc_ftbl_hold_slot``        c>t  ``EL_SLOT_W``    slot of the flow
+``fc_ftbl_hold_dir``         c>t  1                direction of its HOLD_TMO
+``fc_ftbl_hold_aux``         c>t  ``EL_AUX_W``     aux field of its HOLD_TMO
 ===========================  ===  ===============  =========================================
 
 el_fcache accepts every response without waiting for another request, and
@@ -442,8 +459,9 @@ acknowledged on chip (342,039 states).
 
 The message model has one slot per bucket and one kick-out move, so paths of
 several moves and the skip of locked path buckets are argued in section 3.2
-and not checked. Held segments, AGE_LOAD pseudo-packets and fingerprint
-collisions are not modelled. The pipeline model has one set, so forwarding is
+and not checked. Held segments, AGE_LOAD and hold-load pseudo-packets and
+fingerprint collisions are not modelled; both pseudo-packets are lookups
+without insert, which the models have. The pipeline model has one set, so forwarding is
 checked only between operations of one set, and park, close, probes and the
 table's hazards are left to the message model. Neither model has more than
 three packets per flow, AXI error responses or reset.

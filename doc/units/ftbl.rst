@@ -368,6 +368,24 @@ pseudo-packet, with its bucket and the other bucket of its fingerprint.
 After a removal or a load the next step returns to the same bucket from the
 following entry, so a visit leaves no expired off-chip entry behind.
 
+A hold load from el_fcache (``fc_hold_valid/ready``) names a slot, with the
+direction and aux field of a HOLD_TMO. The sweep keeps one hold load in a
+register and runs it as a step of its own ahead of the next aging step,
+whatever SWEEP_RATE is, while ``quiesce`` is low. The step takes the slot's
+bucket ``slot >> 2`` when it is unlocked and reads its block under its lock.
+Entry ``slot & 3`` is taken if it is valid with the held bit set, whatever
+its age, and any other entry is ignored. The step skips the probe, has the
+key half of the slot read, and sends the flow on the age port with
+``fc_age_hold`` set and the direction and aux of the request, its bucket as
+``bucket1`` and the other bucket of its fingerprint as ``bucket2``. An entry
+that is not valid or not held, or a read that fails, ends the step without a
+pseudo-packet. The step leaves the bucket and entry of the aging sweep
+unchanged. el_fcache issues the pseudo-packet as a lookup without insert,
+like an AGE_LOAD, so a flow that is on chip meanwhile is hit, and el_tcp
+ignores a HOLD_TMO whose segment is no longer the lowest held one. A flow
+with the held bit set is never moved by the kick-out engine, so the slot of
+a flow that holds segments stays its own.
+
 A pass over all buckets is paced to finish within 32 epochs whatever
 SWEEP_RATE is. The sweep counts the epochs since the pass started, and while
 that count exceeds the fraction of the pass already covered (the bucket

@@ -125,18 +125,26 @@ module el_fcache_ctx #(
   // ==========================================================================
   // Timer entry stamp of a context
   // ==========================================================================
+  // The stamp holds up to 15 index bits; a narrower index fills its low bits.
+  localparam integer STAMP_W = 15;
+
   function automatic [HOLD_W-1:0] stamp_of(input [EL_CTX_W-1:0] ctx);
-    stamp_of = {
-      ctx[EL_FC_STAMP_TOP], ctx[EL_FC_STAMP_MID_LSB+:7], ctx[EL_FC_STAMP_LOW_LSB+:7]
-    };
+    reg [STAMP_W-1:0] wide;
+    begin
+      wide = {ctx[EL_FC_STAMP_TOP], ctx[EL_FC_STAMP_MID_LSB+:7], ctx[EL_FC_STAMP_LOW_LSB+:7]};
+      stamp_of = wide[HOLD_W-1:0];
+    end
   endfunction
 
   function automatic [EL_CTX_W-1:0] stamped(input [EL_CTX_W-1:0] ctx, input [HOLD_W-1:0] index);
+    reg [STAMP_W-1:0] wide;
     begin
+      wide = {STAMP_W{1'b0}};
+      wide[HOLD_W-1:0] = index;
       stamped = ctx;
-      stamped[EL_FC_STAMP_LOW_LSB+:7] = index[6:0];
-      stamped[EL_FC_STAMP_MID_LSB+:7] = index[13:7];
-      stamped[EL_FC_STAMP_TOP] = index[14];
+      stamped[EL_FC_STAMP_LOW_LSB+:7] = wide[6:0];
+      stamped[EL_FC_STAMP_MID_LSB+:7] = wide[13:7];
+      stamped[EL_FC_STAMP_TOP] = wide[14];
     end
   endfunction
 

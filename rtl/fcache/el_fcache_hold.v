@@ -249,10 +249,12 @@ module el_fcache_hold #(
   wire [HOLD_W-1:0] free_head;
   wire              fresh_left = fresh != HOLDS_COUNT;
   wire              new_entry = c_valid && c_evict && c_hold && !c_own;
+  // Freed entries are taken before unused ones, so the scan covers no more
+  // entries than were ever in use at once.
   wire              alloc_any = fresh_left || free_valid;
   wire              alloc = new_entry && alloc_any;
-  wire [HOLD_W-1:0] alloc_index = fresh_left ? fresh[HOLD_W-1:0] : free_head;
-  wire              free_pop = alloc && !fresh_left;
+  wire [HOLD_W-1:0] alloc_index = free_valid ? free_head : fresh[HOLD_W-1:0];
+  wire              free_pop = alloc && free_valid;
 
   // due entries and entries of victims that hold nothing leave the table
   wire release_due = c_valid && !c_evict && c_due;
@@ -280,7 +282,7 @@ module el_fcache_hold #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh <= {(HOLD_W + 1) {1'b0}};
-    end else if (alloc && fresh_left) begin
+    end else if (alloc && !free_valid) begin
       fresh <= fresh + 1'b1;
     end
   end

@@ -22,7 +22,7 @@ delta-DFA engines, and releases each flow's frames in order or drops them.
 | Ports | 128-bit AXI4-Stream ingress and egress with tuser {error, port}, 256-bit AXI4 master, APB4, one interrupt |
 | Parsing | Ethernet, two VLAN tags, IPv4 with options, IPv6 extension headers, TCP and UDP, pipelined IPv4 and TCP/UDP checksums |
 | Flows | canonical bidirectional key, keyed bucket hash and fingerprint, 2,048-entry 4-way cache, DRAM table of 64K to 16M flows |
-| TCP | modulo-2^32 tracking, retransmission and overlap handling, hold window, hold timers for flows on and off chip (2,047 off chip), reassembly in 2 KiB DRAM blocks |
+| TCP | modulo-2^32 tracking, retransmission and overlap handling, hold window, hold timers for flows on and off chip (up to 32,768 off chip), reassembly in 2 KiB DRAM blocks |
 | Scanning | 16 engines of four contexts, 512 KiB rule memory in 64 banks, delta-DFA images with char-state compression |
 | Actions | report, drop, block flow; four match reports per frame with an overflow flag |
 | Software | event ring with interrupt moderation, 32 64-bit counters, rule-image DMA with two generations |
