@@ -526,8 +526,9 @@ The entries are read by a pipeline of three stages: a read, a register of
 the word, and a decision that writes the entry. The two writes issued since
 a read are forwarded to it, so an eviction and a scan step of the same entry
 see each other's effect. An eviction record enters in the cycle of the
-sweep's check, and a scan step in every other cycle while ``quiesce`` is low
-and the queue of hold loads has room for it and the scan steps in flight.
+sweep's check, and a scan step in every other cycle while an entry is valid,
+``quiesce`` is low and the queue of hold loads has room for it and the scan
+steps in flight.
 The scan covers the entries below the count of entries ever taken, so at
 most 32,768. An entry that is due (``now`` minus its start at least
 HOLD_TIMEOUT) leaves the table and its slot, direction and aux field enter
@@ -574,8 +575,8 @@ while ingress is closed, that is before READY and while CTRL.QUIESCE is set.
 (CACHE_EVICT) installs that replace a valid way. ``idle`` is high when no
 operation, owner, victim entry, delete, command, table request, sweep step,
 timer record, off-chip timer decision or hold load is pending, and the
-off-chip scan keeps it low while ``quiesce`` is low once a timer has been
-taken. After reset the tag set words and the hold
+off-chip scan keeps it low while any off-chip timer is valid and
+``quiesce`` is low. After reset the tag set words and the hold
 timers are written to invalid in 512 and 2,048 cycles, and no port is
 accepted until the tags are done. The off-chip timers need no walk: the
 count of entries ever taken is reset, and no entry at or above it is read

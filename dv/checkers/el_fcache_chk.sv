@@ -110,6 +110,8 @@ module el_fcache_chk (
     input logic [ EL_FC_VICTIMS-1:0] off_undecided,
     input logic                     off_free_push,
     input logic                     off_free_room,
+    input logic [ EL_FC_HOLD_W:0]   off_used,
+    input logic [ EL_FC_HOLD_W:0]   off_taken_ever,
     input logic                     off_lookup,
     input logic                     off_taken,
     input logic                     quiesce,
@@ -374,6 +376,10 @@ module el_fcache_chk (
     else $error("el_fcache_chk: victim %0d waits for its off-chip timer decision", victim);
   end
 
+  // Valid timers never outnumber the entries ever taken
+  assert property (@(posedge clk) disable iff (!rst_n) off_used <= off_taken_ever)
+  else $error("el_fcache_chk: off-chip timer freed twice or lost");
+
   // An entry returned to the free list always finds room
   assert property (@(posedge clk) disable iff (!rst_n) off_free_push |-> off_free_room)
   else $error("el_fcache_chk: off-chip timer entry freed twice");
@@ -505,6 +511,8 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .off_undecided    (u_ctx.victim_undecided),
     .off_free_push    (u_hold.free_push),
     .off_free_room    (u_hold.free_in_ready),
+    .off_used         (u_hold.used),
+    .off_taken_ever   (u_hold.fresh),
     .off_lookup       (u_hold.load_valid),
     .off_taken        (u_hold.load_ready),
     .quiesce          (quiesce),

@@ -8,27 +8,27 @@
 `include "el_rsm_defs.vh"
 
 module el_fcache #(
-    parameter integer MISSES       = EL_FC_MISSES,
-    parameter integer PARKS        = EL_FC_PARKS,
-    parameter integer OWNERS       = EL_FC_OWNERS,
-    parameter integer VICTIMS      = EL_FC_VICTIMS,
-    parameter integer NODES        = EL_FC_NODES,
-    parameter integer OWNER_W      = EL_FC_OWNER_W,
-    parameter integer MISS_W       = EL_FC_MISS_W,
-    parameter integer VICTIM_W     = EL_FC_VICTIM_W,
-    parameter integer NODE_W       = EL_FC_NODE_W,
-    parameter integer COUNT_W      = EL_FC_COUNT_W,
-    parameter integer WAYS         = EL_FC_WAYS,
-    parameter integer WAY_W        = EL_FC_WAY_W,
-    parameter integer SET_W        = EL_CACHE_SET_W,
-    parameter integer FP_W         = EL_FP_W,
-    parameter integer SLOT_W       = EL_SLOT_W,
-    parameter integer KEY_W        = EL_KEY_W,
-    parameter integer BUCKET_W     = EL_BUCKET_W,
-    parameter integer DELETES      = EL_FC_DELETES,
-    parameter integer HOLDS        = EL_FC_HOLDS,
-    parameter integer HOLD_W       = EL_FC_HOLD_W,
-    parameter integer FLOW_W       = SET_W + WAY_W
+    parameter integer MISSES   = EL_FC_MISSES,
+    parameter integer PARKS    = EL_FC_PARKS,
+    parameter integer OWNERS   = EL_FC_OWNERS,
+    parameter integer VICTIMS  = EL_FC_VICTIMS,
+    parameter integer NODES    = EL_FC_NODES,
+    parameter integer OWNER_W  = EL_FC_OWNER_W,
+    parameter integer MISS_W   = EL_FC_MISS_W,
+    parameter integer VICTIM_W = EL_FC_VICTIM_W,
+    parameter integer NODE_W   = EL_FC_NODE_W,
+    parameter integer COUNT_W  = EL_FC_COUNT_W,
+    parameter integer WAYS     = EL_FC_WAYS,
+    parameter integer WAY_W    = EL_FC_WAY_W,
+    parameter integer SET_W    = EL_CACHE_SET_W,
+    parameter integer FP_W     = EL_FP_W,
+    parameter integer SLOT_W   = EL_SLOT_W,
+    parameter integer KEY_W    = EL_KEY_W,
+    parameter integer BUCKET_W = EL_BUCKET_W,
+    parameter integer DELETES  = EL_FC_DELETES,
+    parameter integer HOLDS    = EL_FC_HOLDS,
+    parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer FLOW_W   = SET_W + WAY_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -261,24 +261,24 @@ module el_fcache #(
   wire [                  3:0] port_ready;
 
   // off-chip hold timers
-  wire                hold_lookup_valid;
-  wire                hold_lookup_ready;
-  wire                age_lookup_valid;
-  wire                age_lookup_ready;
-  wire                evict_read_valid;
-  wire [  FLOW_W-1:0] evict_read_flow;
-  wire                evict_sweep_valid;
-  wire [VICTIM_W-1:0] evict_sweep_victim;
-  wire                off_valid;
-  wire [VICTIM_W-1:0] off_victim;
-  wire                off_hold;
-  wire [  SLOT_W-1:0] off_slot;
-  wire [EL_FCE_W-1:0] off_word;
-  wire                stamp_valid;
-  wire [VICTIM_W-1:0] stamp_victim;
-  wire [  HOLD_W-1:0] stamp_index;
-  wire                stamp_dirty;
-  wire [  HOLD_W-1:0] install_stamp;
+  wire                         hold_lookup_valid;
+  wire                         hold_lookup_ready;
+  wire                         age_lookup_valid;
+  wire                         age_lookup_ready;
+  wire                         evict_read_valid;
+  wire [           FLOW_W-1:0] evict_read_flow;
+  wire                         evict_sweep_valid;
+  wire [         VICTIM_W-1:0] evict_sweep_victim;
+  wire                         off_valid;
+  wire [         VICTIM_W-1:0] off_victim;
+  wire                         off_hold;
+  wire [           SLOT_W-1:0] off_slot;
+  wire [         EL_FCE_W-1:0] off_word;
+  wire                         stamp_valid;
+  wire [         VICTIM_W-1:0] stamp_victim;
+  wire [           HOLD_W-1:0] stamp_index;
+  wire                         stamp_dirty;
+  wire [           HOLD_W-1:0] install_stamp;
 
   // AGE_LOAD and the hold loads share the table's pseudo-packet port
   assign hold_lookup_valid = ftbl_age_valid && ftbl_age_hold;
@@ -286,8 +286,8 @@ module el_fcache #(
   assign ftbl_age_ready    = ftbl_age_hold ? hold_lookup_ready : age_lookup_ready;
 
   // every operation in L1 to L3 and the command register may push a command
-  wire [                        2:0] ops_in_flight;
-  wire                               ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  wire [2:0] ops_in_flight;
+  wire       ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
 
   el_fcache_issue #(
       .OWNER_W (OWNER_W),

@@ -669,7 +669,7 @@ module el_fcache_ctx #(
   );
 
   assign wb_grant = wb_read && !victim_read_int;
-  assign wb_ctx = victim_rdata;
+  assign wb_ctx   = victim_rdata;
 
   // ==========================================================================
   // Timer entries of the victims
@@ -677,7 +677,7 @@ module el_fcache_ctx #(
   // Every context read from a victim entry carries the entry index decided
   // for it, so a write-back leaves it in the table and a take-back brings it
   // back on chip. A victim given a new entry is written back even if clean.
-  reg [  HOLD_W-1:0] victim_stamp      [0:VICTIMS-1];
+  reg [  HOLD_W-1:0] victim_stamp       [0:VICTIMS-1];
   reg [ VICTIMS-1:0] victim_evict_dirty;
   reg [VICTIM_W-1:0] victim_read_s1;
 

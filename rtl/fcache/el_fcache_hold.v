@@ -39,10 +39,10 @@ module el_fcache_hold #(
     input wire [EL_FCE_W-1:0] off_word,
 
     // entry index of each victim, for its write-back
-    output reg                 stamp_valid,
-    output reg  [VICTIM_W-1:0] stamp_victim,
-    output reg  [  HOLD_W-1:0] stamp_index,
-    output reg                 stamp_dirty,
+    output reg                stamp_valid,
+    output reg [VICTIM_W-1:0] stamp_victim,
+    output reg [  HOLD_W-1:0] stamp_index,
+    output reg                stamp_dirty,
 
     // hold loads to the flow table
     output wire                load_valid,
@@ -119,32 +119,33 @@ module el_fcache_hold #(
   // the word is registered, and the decision writes the entry two cycles
   // after the read. The two writes issued since a read are forwarded to it.
   // Eviction records never wait, so the scan gives way to them.
-  reg  [HOLD_W:0] fresh;
-  reg  [HOLD_W-1:0] scan_cursor;
+  reg [HOLD_W:0] fresh;
+  reg [HOLD_W:0] used;
+  reg [HOLD_W-1:0] scan_cursor;
   wire [LOAD_COUNT_W-1:0] load_count;
 
-  reg                b_valid;
-  reg                b_evict;
-  reg  [ HOLD_W-1:0] b_index;
-  reg  [VICTIM_W-1:0] b_victim;
-  reg                b_hold;
-  reg  [ SLOT_W-1:0] b_slot;
-  reg  [EL_FCE_W-1:0] b_timer;
+  reg b_valid;
+  reg b_evict;
+  reg [HOLD_W-1:0] b_index;
+  reg [VICTIM_W-1:0] b_victim;
+  reg b_hold;
+  reg [SLOT_W-1:0] b_slot;
+  reg [EL_FCE_W-1:0] b_timer;
 
-  reg                c_valid;
-  reg                c_evict;
-  reg  [ HOLD_W-1:0] c_index;
-  reg  [VICTIM_W-1:0] c_victim;
-  reg                c_hold;
-  reg  [ SLOT_W-1:0] c_slot;
-  reg  [EL_FCE_W-1:0] c_timer;
-  reg  [    E_W-1:0] c_ram_word;
+  reg c_valid;
+  reg c_evict;
+  reg [HOLD_W-1:0] c_index;
+  reg [VICTIM_W-1:0] c_victim;
+  reg c_hold;
+  reg [SLOT_W-1:0] c_slot;
+  reg [EL_FCE_W-1:0] c_timer;
+  reg [E_W-1:0] c_ram_word;
 
   // scan steps in flight hold a place in the load queue
   wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_evict} +
       {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_evict};
   wire load_room = (load_count + scan_flight) < LOADS[LOAD_COUNT_W-1:0];
-  wire scan_step = !off_valid && !quiesce && load_room && (fresh != {(HOLD_W + 1) {1'b0}});
+  wire scan_step = !off_valid && !quiesce && load_room && (used != {(HOLD_W + 1) {1'b0}});
   wire a_valid = off_valid || scan_step;
   wire [HOLD_W-1:0] a_index = off_valid ? hint_check : scan_cursor;
   wire [E_W-1:0] entry_rdata;
@@ -245,16 +246,16 @@ module el_fcache_hold #(
   wire [31:0] keep_since = (c_same && (word_age > timer_age)) ? c_word[E_SINCE_LSB+:32] :
       c_timer[EL_FCE_SINCE_LSB+:32];
 
-  wire              free_valid;
+  wire free_valid;
   wire [HOLD_W-1:0] free_head;
-  wire              fresh_left = fresh != HOLDS_COUNT;
-  wire              new_entry = c_valid && c_evict && c_hold && !c_own;
+  wire fresh_left = fresh != HOLDS_COUNT;
+  wire new_entry = c_valid && c_evict && c_hold && !c_own;
   // Freed entries are taken before unused ones, so the scan covers no more
   // entries than were ever in use at once.
-  wire              alloc_any = fresh_left || free_valid;
-  wire              alloc = new_entry && alloc_any;
+  wire alloc_any = fresh_left || free_valid;
+  wire alloc = new_entry && alloc_any;
   wire [HOLD_W-1:0] alloc_index = free_valid ? free_head : fresh[HOLD_W-1:0];
-  wire              free_pop = alloc && free_valid;
+  wire free_pop = alloc && free_valid;
 
   // due entries and entries of victims that hold nothing leave the table
   wire release_due = c_valid && !c_evict && c_due;
@@ -279,17 +280,20 @@ module el_fcache_hold #(
     entry_wdata = free_push ? {c_word[E_W-1:1], 1'b0} : timer_word;
   end
 
+  // entries ever taken, and entries valid now
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh <= {(HOLD_W + 1) {1'b0}};
-    end else if (alloc && !free_valid) begin
-      fresh <= fresh + 1'b1;
+      used  <= {(HOLD_W + 1) {1'b0}};
+    end else begin
+      if (alloc && !free_valid) fresh <= fresh + 1'b1;
+      used <= used + {{HOLD_W{1'b0}}, alloc} - {{HOLD_W{1'b0}}, free_push};
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              free_in_ready;
-  wire [  HOLD_W:0] free_count;
+  wire            free_in_ready;
+  wire [HOLD_W:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   el_fifo_sram #(
@@ -354,8 +358,8 @@ module el_fcache_hold #(
   );
 
   assign load_slot = load_head[0+:SLOT_W];
-  assign load_dir  = load_head[SLOT_W];
-  assign load_aux  = load_head[SLOT_W+1+:EL_AUX_W];
+  assign load_dir = load_head[SLOT_W];
+  assign load_aux = load_head[SLOT_W+1+:EL_AUX_W];
 
   assign idle = !b_valid && !c_valid && !stamp_valid && (load_count == {LOAD_COUNT_W{1'b0}});
 

@@ -282,7 +282,6 @@ module el_ftbl #(
       .hold_entry         (hold_entry),
       .hold_idle          (hold_idle),
       .fc_age_valid       (fc_age_valid),
-      .fc_age_ready       (fc_age_ready),
       .fc_age_hold        (fc_age_hold),
       .fc_age_dir         (fc_age_dir),
       .fc_age_aux         (fc_age_aux),

@@ -51,7 +51,6 @@ module el_ftbl_sweep #(
 
     // pseudo-packet fields of a hold load
     input  wire                 fc_age_valid,
-    input  wire                 fc_age_ready,
     output wire                 fc_age_hold,
     output wire                 fc_age_dir,
     output wire [ EL_AUX_W-1:0] fc_age_aux,
@@ -219,10 +218,6 @@ module el_ftbl_sweep #(
   assign fc_age_hold = age_hold_q;
   assign fc_age_dir  = age_dir_q;
   assign fc_age_aux  = age_aux_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_age_ready = fc_age_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
