@@ -526,11 +526,10 @@ The entries are read by a pipeline of three stages: a read, a register of
 the word, and a decision that writes the entry. The two writes issued since
 a read are forwarded to it, so an eviction and a scan step of the same entry
 see each other's effect. An eviction record enters in the cycle of the
-sweep's check, and a scan step in every other cycle while an entry is valid,
+sweep's check, and a scan step in any other cycle while an entry is valid,
 ``quiesce`` is low and the queue of hold loads has room for it and the scan
-steps in flight.
-The scan covers the entries below the count of entries ever taken, so at
-most 32,768. An entry that is due (``now`` minus its start at least
+steps in flight. The scan covers the entries below the count of entries
+ever taken, so at most 32,768. An entry that is due (``now`` minus its start at least
 HOLD_TIMEOUT) leaves the table and its slot, direction and aux field enter
 a queue of four hold loads toward el_ftbl. el_ftbl reads the slot's
 signature block and key and, if the entry is still valid and held, sends the
@@ -544,7 +543,7 @@ any HOLD_TMO whose segment is no longer the lowest held one.
 A hold timeout of a flow evicted while it holds segments is acted on within
 one resident pass for its start, one scan pass, and the hold load. A scan
 pass is 32,768 cycles at most, longer by a cycle for each eviction record
-met, so at the pace of section 9.1 and an eviction at most every 8 cycles
+met and for each cycle the queue of hold loads is full, so at the pace of section 9.1 and an eviction at most every 8 cycles
 the timeout comes within 65,536 cycles and one tick of falling due, plus two
 DRAM reads for each hold load ahead of it, since el_ftbl serves one hold
 load at a time.
@@ -633,7 +632,66 @@ writes accepted before the delivery read. Stub el_disp and el_act write
 their bytes and el_disp reads them back. The tests are listed in the
 following table and run with ``make test-fcache-<name>``.
 
-========================  =====================================================
+========================  ============================================================
+Test                      Case
+========================  ============================================================
+``random``                3,000 flows over all sets, 20,000 packets, park, close,
+                          refusals, table errors, probes and AGE_LOAD
+``hit_under_miss``        Hits of flows of a set while a miss of that set waits
+``wait_list``             Bursts of one flow on a slow miss while other flows pass
+``victim``                Nine flows of one set with slow write acknowledges, so
+                          lookups take contexts back from the victim buffer
+``pinned``                Four pinned ways; the fifth flow's fill is held and other
+                          flows pass until the pins are released
+``park``                  Park with records past the lookup (protocol rules 6, 7)
+``close``                 Close, delete and SYN reopen
+``fill_lookup``           Fill in L3 with a lookup of its set in L1 and in L2, and
+                          lookups joining a replaying way (rules 8, 9, 10)
+``miss_entries``          All miss entries busy: lookups stall (rule 11, run with 32
+                          entries)
+``sweep``                 Hold and idle timeouts of resident flows
+``hold_rate0``            Hold timeouts of eight flows with SWEEP_RATE 0, each no
+                          earlier than HOLD_TIMEOUT and at most two passes, one tick
+                          and 200 cycles later (section 9.2), and no idle timeout
+``hold_rate256``          The same with SWEEP_RATE 256
+``hold_evict_rate0``      Flows of 64 sets hold a segment and are evicted by 512
+                          new flows that hold nothing, with SWEEP_RATE 0: each
+                          hold is ended by a timeout no earlier than HOLD_TIMEOUT
+                          and within the bound of ``hold_rate0``, and no idle
+                          timeout comes
+``hold_evict_rate256``    The same with SWEEP_RATE 256
+``hold_evict_return``     The same, and half the flows return with the same
+                          segment held and are evicted again
+``hold_evict_many``       4,400 flows over all sets hold a segment each and are
+                          evicted by 2,560 new flows: every hold is ended within
+                          the bound, at least 2,352 flows are held off chip at
+                          once, and no packet record waits more than 4,000 cycles
+                          from its acceptance to its delivery
+``quiesce``               Sweep quiesced after hold timeouts: the unit stays idle
+                          for 20,000 cycles with no step, sweep read or timer
+                          record, then resumes at the entry where it stopped and
+                          emits the timeouts that fell due
+``refuse_list``           Four records of an unknown flow behind one lookup: an
+                          untracked record then a SYN, a table-full SYN then an
+                          untracked record and a SYN, and two table-full SYNs; each
+                          record's status and each lookup's create flag are checked
+``clean_evict``           Ten flows of one set, half never written: updated ways are
+                          written back and the others are not
+``error_outcome``         A table error for a SYN with an untracked record behind it,
+                          then a SYN of the same flow, a refusal with a SYN behind
+                          it, an error for the lookup repeated after a refusal, an
+                          error with a SYN behind it, and two errors in a row; each
+                          record's status and cause and each lookup's create flag
+                          are checked
+``line_rate``             One new flow every 8 cycles over 140-cycle table answers
+                          and acknowledges (section 12.1)
+``line_table``            Evicted known flows and then new flows, one per 8.06
+                          cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
+``reset``                 Two resets in mid-traffic; on-chip updates are lost and the
+                          table keeps its slots, and a lookup waits at the port from
+                          the first cycle after reset
+========================  ============================================================
+
 Each counterexample of the protocol models that names an el_fcache test has
 a target of that name. It runs the stimulus of the related test above and
 fails unless the case named in the following table is reached.

@@ -651,6 +651,14 @@ Test                        Coverage
                             while the flow expires, and after the quiesce the
                             sweep resumes at its bucket and entry and ages the
                             flow
+``hold-load``               hold loads of a held flow in both directions, of the
+                            same flow while it is cached and at SWEEP_RATE 0, of
+                            a flow that holds nothing, of an empty slot and of
+                            the held flow after a write-back without held
+                            segments: one HOLD_TMO pseudo-packet with the key,
+                            the slot's bucket first and the request's direction
+                            and aux for each held flow, nothing for the others,
+                            no probe and no AGE_LOAD
 ==========================  ======================================================
 
 The kick-out engine was measured with ``make test-ftbl-kick-fill`` at
