@@ -206,13 +206,13 @@ module el_tcp_class (
   // Decision
   // ==========================================================================
   // A block verdict of a frame ahead can still be pending, so a frame dropped
-  // here as OUT_OF_WINDOW or RETRANS, and a retransmission that RETRANS
-  // counts, leaves with a forward verdict and its code in pb_retx. el_pbuf
-  // drops it or forwards it and counts it, or counts DROP_BLOCKED when the
-  // flow is blocked by then. A conflict leaves with pb_evasion for the same
-  // reason. A held frame takes its place in the flow queue when it is sent
-  // to el_rsm (the free verdict), and a refusal answers that place, so it is
-  // counted in the order in which the frame arrived.
+  // here as OUT_OF_WINDOW, RETRANS or EVASION, and a retransmission that
+  // RETRANS counts, leaves with a forward verdict and its code in pb_retx.
+  // el_pbuf drops it or forwards it and counts it, or counts DROP_BLOCKED
+  // when the flow is blocked by then. A conflict leaves with pb_evasion for
+  // the same reason. A held frame takes its place in the flow queue when it
+  // is sent to el_rsm (the free verdict), and a refusal answers that place,
+  // so it is counted in the order in which the frame arrived.
   reg [EL_TCPV_DIR_W-1:0] dir_new;
   reg [EL_TCPV_DIR_W-1:0] other_new;
   reg [7:0] flag_new;
