@@ -99,6 +99,16 @@ test-fcache-line_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 
 TESTS += fcache-line_table
 
+# The same load over a DRAM whose channels are ready, and whose read bursts and
+# write responses start, in 80% of the cycles, like the top-level DRAM model
+.PHONY: test-fcache-line_table_ready
+test-fcache-line_table_ready: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
+	$(FCACHE_FTBL_RUN) +verilator+seed+1 +test=line_table +ready=80
+	$(FCACHE_FTBL_RUN) +verilator+seed+2 +test=line_table +ready=80
+	$(FCACHE_FTBL_RUN) +verilator+seed+3 +test=line_table +ready=80
+
+TESTS += fcache-line_table_ready
+
 # New flows that no client writes, evicted and found again with a zero context
 .PHONY: test-fcache-unwritten_new
 test-fcache-unwritten_new: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl

@@ -18,13 +18,15 @@ module el_ftbl_chk (
 
   // An insert waiting for the kick-out engine holds locks that only the sweep
   // respects, so it may share a bucket with another operation, and so may an
-  // insert that claims its buckets until the others have left them.
+  // insert that claims its buckets until the others have left them, and an
+  // operation that waits for the locks of earlier ones.
   logic [EL_FT_OPS-1:0] lock_shared;
 
   always_comb begin
     for (int op = 0; op < EL_FT_OPS; op++) begin
       lock_shared[op] = el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_WAIT
-                        || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM;
+                        || el_ftbl.u_ops.op_phase[op] == EL_FT_KICK_CLAIM
+                        || el_ftbl.u_lock.op_waiting[op];
     end
   end
 
@@ -84,6 +86,19 @@ module el_ftbl_chk (
   // No two operations own one bucket
   assert property (@(posedge clk) disable iff (!rst_n) !lock_conflict)
   else $error("el_ftbl_chk: two operations hold one bucket");
+
+  // A waiting operation issues nothing and stays in its first phase
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|((el_ftbl.ar_take | el_ftbl.aw_take) & el_ftbl.u_lock.op_waiting)))
+  else $error("el_ftbl_chk: an operation issued an access while it waited for a lock");
+
+  for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_waiting
+    assert property (@(posedge clk) disable iff (!rst_n)
+        el_ftbl.u_lock.op_waiting[op] |-> el_ftbl.u_ops.op_phase[op] == EL_FT_SIG_FIRST
+            || el_ftbl.u_ops.op_phase[op] == EL_FT_CTX_WRITE
+            || el_ftbl.u_ops.op_phase[op] == EL_FT_BLOCK_READ)
+    else $error("el_ftbl_chk: operation %0d left its first phase while it waited", op);
+  end
 
   // A lock is held exactly while its operation is active
   for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_op

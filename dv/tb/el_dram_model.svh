@@ -6,6 +6,9 @@ class el_dram_model;
   localparam bit [1:0] OKAY   = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
 
+  // ID bits above the client's own tag
+  localparam int CLIENT_LSB = 6;
+
   virtual el_axi_if vif;
 
   // behaviour
@@ -219,12 +222,12 @@ class el_dram_model;
   // A client must never read an address whose write it has not seen acknowledged.
   local function void check_hazard(bit [7:0] id, bit [39:0] address, int beats);
     foreach (aw_queue[position])
-      if (aw_queue[position].id[7:5] == id[7:5] && overlaps(aw_queue[position], address, beats))
+      if (aw_queue[position].id >> CLIENT_LSB == id >> CLIENT_LSB && overlaps(aw_queue[position], address, beats))
         hazards++;
     foreach (b_pending[position])
-      if (b_pending[position].id[7:5] == id[7:5] && overlaps(b_pending[position], address, beats))
+      if (b_pending[position].id >> CLIENT_LSB == id >> CLIENT_LSB && overlaps(b_pending[position], address, beats))
         hazards++;
-    if (b_current != null && b_current.id[7:5] == id[7:5] && overlaps(b_current, address, beats))
+    if (b_current != null && b_current.id >> CLIENT_LSB == id >> CLIENT_LSB && overlaps(b_current, address, beats))
       hazards++;
   endfunction
 
@@ -367,7 +370,7 @@ class el_dram_model;
         check_address("aw", vif.awaddr, burst.beats, vif.awsize, vif.awburst);
         aw_queue.push_back(burst);
         writes++;
-        client_writes[vif.awid[7:5]]++;
+        client_writes[3'(vif.awid >> CLIENT_LSB)]++;
       end
 
       // write data
@@ -405,7 +408,7 @@ class el_dram_model;
         end
         r_pending.push_back(burst);
         reads++;
-        client_reads[vif.arid[7:5]]++;
+        client_reads[3'(vif.arid >> CLIENT_LSB)]++;
       end
 
       // read data

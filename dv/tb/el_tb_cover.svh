@@ -107,14 +107,14 @@
       cover_traffic = ingress.tvalid === 1'b1 || egress.tvalid === 1'b1 || cover_in_frame;
 
       // ring writes and error responses
-      if (memory_bus.awvalid && memory_bus.awready && memory_bus.awid[7:5] == 3'd2)
+      if (memory_bus.awvalid && memory_bus.awready && memory_bus.awid >> el_dram_model::CLIENT_LSB == 2)
         cover_records += 32'(memory_bus.awlen) + 1;
       if (memory_bus.bvalid && memory_bus.bready && memory_bus.bresp != 2'b00) begin
-        axi_error_cover.sample(int'(memory_bus.bid[7:5]) * 2 + 1);
+        axi_error_cover.sample(int'(memory_bus.bid >> el_dram_model::CLIENT_LSB) * 2 + 1);
         cover_error = 1;
       end
       if (memory_bus.rvalid && memory_bus.rready && memory_bus.rresp != 2'b00) begin
-        axi_error_cover.sample(int'(memory_bus.rid[7:5]) * 2);
+        axi_error_cover.sample(int'(memory_bus.rid >> el_dram_model::CLIENT_LSB) * 2);
         cover_error = 1;
       end
 

@@ -208,8 +208,15 @@ module el_ftbl #(
   wire [OPS-1:0] head_hit_ops;
   wire           head_hit_tree;
   wire           sweep_lock_busy;
+  wire           wait_room;
+  wire [OPS-1:0] op_waiting;
+  wire [OPS-1:0] engine_ops;
 
-  assign head_ready = head_valid && table_ready && alloc_any && !head_busy;
+  // A head whose buckets are held waits in an operation of its own, unless
+  // the kick-out engine holds them, which must see the head to give way.
+  wire head_wait = head_busy && wait_room && !head_hit_tree && !(|(head_hit_ops & engine_ops));
+
+  assign head_ready = head_valid && table_ready && alloc_any && (!head_busy || head_wait);
 
   // ==========================================================================
   // Sweep, epochs and probe port
@@ -339,6 +346,8 @@ module el_ftbl #(
   wire           claim_valid;
   wire [OPS-1:0] claim_mask = {{(OPS - 1) {1'b0}}, claim_valid} << kick_wait_op;
 
+  assign engine_ops = claim_mask | ({{(OPS - 1) {1'b0}}, kick_busy} << kick_op);
+
   el_ftbl_lock u_lock (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -356,6 +365,9 @@ module el_ftbl #(
       .query_busy       (head_busy),
       .query_hit_ops    (head_hit_ops),
       .query_hit_tree   (head_hit_tree),
+      .wait_valid       (head_ready && head_busy),
+      .wait_room        (wait_room),
+      .op_waiting       (op_waiting),
       .claim_bucket1    (first_bucket(kick_wait_op)),
       .claim_bucket2    (second_bucket(kick_wait_op)),
       .claim_skip       (kick_waiting | claim_mask),
@@ -403,6 +415,7 @@ module el_ftbl #(
       .op_gen         (op_gen_flat),
       .op_held        (op_held_flat),
       .op_drop        (op_drop_flat),
+      .op_waiting     (op_waiting),
       .lock_bucket1   (lock_bucket1),
       .lock_bucket2   (lock_bucket2),
       .ar_take        (ar_take),

@@ -20,6 +20,7 @@ module el_ftbl_issue #(
     input wire [              EL_FT_OPS-1:0] op_gen,
     input wire [              EL_FT_OPS-1:0] op_held,
     input wire [              EL_FT_OPS-1:0] op_drop,
+    input wire [              EL_FT_OPS-1:0] op_waiting,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
     input wire [  EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2,
 
@@ -162,12 +163,13 @@ module el_ftbl_issue #(
   reg     [ EL_AXI_LEN_W-1:0] ar_pick_len_q;
   integer                     ar_index;
 
+  // An operation waiting for the locks of earlier ones issues nothing.
   always @(*) begin
     for (ar_index = 0; ar_index < OPS; ar_index = ar_index + 1) begin
-      ar_request[ar_index] = phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_FIRST ||
-          phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND || phase_of(ar_index[OP_W-1:0]) ==
-          EL_FT_SLOT_READ || phase_of(ar_index[OP_W-1:0]) == EL_FT_BLOCK_READ ||
-          phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ;
+      ar_request[ar_index] = !op_waiting[ar_index] && (phase_of(ar_index[OP_W-1:0]) ==
+          EL_FT_SIG_FIRST || phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND ||
+          phase_of(ar_index[OP_W-1:0]) == EL_FT_SLOT_READ || phase_of(ar_index[OP_W-1:0]) ==
+          EL_FT_BLOCK_READ || phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ);
     end
   end
 
@@ -287,9 +289,10 @@ module el_ftbl_issue #(
 
   always @(*) begin
     for (aw_index = 0; aw_index < OPS; aw_index = aw_index + 1) begin
-      aw_request[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SLOT ||
-          phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG || phase_of(aw_index[OP_W-1:0]) ==
-          EL_FT_CTX_WRITE || phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE;
+      aw_request[aw_index] = !op_waiting[aw_index] && (phase_of(aw_index[OP_W-1:0]) ==
+          EL_FT_INSERT_SLOT || phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG ||
+          phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE || phase_of(aw_index[OP_W-1:0]) ==
+          EL_FT_BLOCK_WRITE);
       aw_first[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG ||
           phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE ||
           phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE;

@@ -29,6 +29,11 @@ module el_ftbl_lock (
     output wire [  EL_FT_OPS-1:0] query_hit_ops,
     output wire                   query_hit_tree,
 
+    // operations accepted while their buckets are held
+    input  wire                 wait_valid,
+    output wire                 wait_room,
+    output wire [EL_FT_OPS-1:0] op_waiting,
+
     // buckets claimed by the insert the engine takes next
     input  wire [EL_BUCKET_W-1:0] claim_bucket1,
     input  wire [EL_BUCKET_W-1:0] claim_bucket2,
@@ -178,6 +183,73 @@ module el_ftbl_lock (
   assign query_hit_tree = tree_hit;
   assign sweep_busy = sweep_hit;
   assign kick_query_busy = kick_hit || kick_set_hit;
+
+  // ==========================================================================
+  // Waiting operations
+  // ==========================================================================
+  // A request whose buckets are held is accepted into a wait entry with the
+  // set of operations that hold them, so requests on other buckets pass it.
+  // Each cycle the set drops the operations that have released their locks
+  // or wait for the kick-out engine, as the head's compare drops them, and
+  // the operation starts once the set is empty. An operation index leaves
+  // the lock table for at least one cycle before it is given again, so a
+  // later request never inherits a place in the set. Later requests on the
+  // same bucket see the waiting operation's lock and wait for it in turn.
+  localparam integer WAITS = EL_FT_LOCK_WAITS;
+
+  reg     [    WAITS-1:0] wait_valid_q;
+  reg     [ EL_FT_OP_W-1:0] wait_op_q      [0:WAITS-1];
+  reg     [  EL_FT_OPS-1:0] wait_set_q     [0:WAITS-1];
+  wire    [  EL_FT_OPS-1:0] live_locks = lock_valid_q & ~query_skip;
+  reg     [    WAITS-1:0] wait_take;
+  reg                     wait_found;
+  reg     [  EL_FT_OPS-1:0] waiting;
+  integer                 wait_index;
+
+  // lowest free entry
+  always @(*) begin
+    wait_found = 1'b0;
+    for (wait_index = 0; wait_index < WAITS; wait_index = wait_index + 1) begin
+      wait_take[wait_index] = wait_valid && !wait_valid_q[wait_index] && !wait_found;
+      if (!wait_valid_q[wait_index]) wait_found = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    waiting = {EL_FT_OPS{1'b0}};
+    for (wait_index = 0; wait_index < WAITS; wait_index = wait_index + 1) begin
+      if (wait_valid_q[wait_index]) waiting[wait_op_q[wait_index]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= {WAITS{1'b0}};
+    end else begin
+      for (wait_index = 0; wait_index < WAITS; wait_index = wait_index + 1) begin
+        if (wait_take[wait_index]) begin
+          wait_valid_q[wait_index] <= 1'b1;
+        end else if (!(|(wait_set_q[wait_index] & live_locks))) begin
+          wait_valid_q[wait_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The set is data: it is read only while its entry is valid.
+  always @(posedge clk) begin
+    for (wait_index = 0; wait_index < WAITS; wait_index = wait_index + 1) begin
+      if (wait_take[wait_index]) begin
+        wait_op_q[wait_index]  <= set_op;
+        wait_set_q[wait_index] <= op_hit;
+      end else begin
+        wait_set_q[wait_index] <= wait_set_q[wait_index] & live_locks;
+      end
+    end
+  end
+
+  assign wait_room  = !(&wait_valid_q);
+  assign op_waiting = waiting;
 
   // ==========================================================================
   // Outputs

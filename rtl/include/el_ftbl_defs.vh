@@ -48,8 +48,8 @@ localparam integer EL_FT_KEY_HIGH_W = EL_KEY_W - EL_AXI_DATA_W;
 // ============================================================================
 // Table engine sizes
 // ============================================================================
-localparam integer EL_FT_OPS = 32;
-localparam integer EL_FT_OP_W = 5;
+localparam integer EL_FT_OPS = 64;
+localparam integer EL_FT_OP_W = 6;
 localparam integer EL_FT_KICK_MOVES = 8;
 localparam integer EL_FT_MOVE_W = 4;
 localparam integer EL_FT_KICK_NODES = 32;
@@ -62,6 +62,10 @@ localparam integer EL_FT_KICK_ROOTS = 2;
 // Victim record of a search node: parent node, entry in the parent,
 // signature word
 localparam integer EL_FT_LINK_W = EL_FT_NODE_W + 2 + 64;
+
+// Operations accepted while an earlier operation holds one of their buckets.
+// They wait without holding up the requests behind them.
+localparam integer EL_FT_LOCK_WAITS = 8;
 
 // Inserts that may hold the kick-out engine, the one it serves included. A
 // further insert with both buckets full is refused at once.

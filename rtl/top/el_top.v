@@ -424,7 +424,7 @@ module el_top #(
   wire [            EL_AXI_CLIENTS*2-1:0] axi_rresp;
   wire [              EL_AXI_CLIENTS-1:0] axi_rlast;
   wire                                    axi_err_valid;
-  wire [                             2:0] axi_err_client;
+  wire [             EL_AXI_CLIENT_W-1:0] axi_err_client;
   wire                                    axi_err_write;
 
   // ==========================================================================
@@ -1119,7 +1119,7 @@ module el_top #(
       .axi_rresp          (axi_rresp[EL_AXI_CLIENT_DMA*2+:2]),
       .axi_rlast          (axi_rlast[EL_AXI_CLIENT_DMA]),
       .axi_err_valid      (axi_err_valid),
-      .axi_err_client     (axi_err_client),
+      .axi_err_client     ({{(3 - EL_AXI_CLIENT_W) {1'b0}}, axi_err_client}),
       .axi_err_write      (axi_err_write),
       .dfa_rld_valid      (csr_dfa_rld_valid),
       .dfa_rld_ready      (csr_dfa_rld_ready),
@@ -1257,7 +1257,9 @@ module el_top #(
   // DRAM arbiter
   // ==========================================================================
   el_axi_arb #(
-      .CLIENTS(EL_AXI_CLIENTS)
+      .CLIENTS     (EL_AXI_CLIENTS),
+      .TAG_WIDTH   (EL_AXI_TAG_W),
+      .CLIENT_WIDTH(EL_AXI_CLIENT_W)
   ) u_axi_arb (
       .clk       (clk),
       .rst_n     (top_rst_n),

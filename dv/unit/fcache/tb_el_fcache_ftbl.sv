@@ -27,8 +27,11 @@ module tb_el_fcache_ftbl;
   localparam logic [EL_BUCKET_W-1:0] BUCKET_MASK = (1 << (FLOWS_LOG2 - 1)) - 1;
   // 64-byte frames with preamble and gap on a 50 Gb/s wire, in 1/100 cycles
   localparam int FRAME_CENTICYCLES = 806;
+  // Cycles in a phase in which the lookup port may hold a lookup back
+  localparam int STALL_LIMIT = 16;
 
   int dram_latency;
+  int ready_percent;
   int errors;
   longint cycle;
 
@@ -336,6 +339,8 @@ module tb_el_fcache_ftbl;
   // ==========================================================================
   // DRAM: fixed latency, one beat per cycle on each data channel
   // ==========================================================================
+  // With +ready below 100 the address and write data channels are ready, and
+  // a read burst or write response starts, each in that share of the cycles.
   typedef struct {
     longint                   due;
     logic [EL_AXI_TAG_W-1:0]  tag;
@@ -351,9 +356,23 @@ module tb_el_fcache_ftbl;
   int write_beat;
   int write_beats;
 
-  assign arready = rst_n;
-  assign awready = rst_n;
-  assign wready  = rst_n && write_queue.size() > 0;
+  logic ar_draw;
+  logic aw_draw;
+  logic w_draw;
+  logic r_draw;
+  logic b_draw;
+
+  always @(posedge clk) begin
+    ar_draw <= $urandom_range(99) < ready_percent;
+    aw_draw <= $urandom_range(99) < ready_percent;
+    w_draw  <= $urandom_range(99) < ready_percent;
+    r_draw  <= $urandom_range(99) < ready_percent;
+    b_draw  <= $urandom_range(99) < ready_percent;
+  end
+
+  assign arready = rst_n && ar_draw;
+  assign awready = rst_n && aw_draw;
+  assign wready  = rst_n && w_draw && write_queue.size() > 0;
 
   // A slot that no flow has written holds the data of an earlier flow, which
   // never reads as a zero context.
@@ -419,12 +438,12 @@ module tb_el_fcache_ftbl;
   end
 
   always @(*) begin
-    rvalid = read_queue.size() > 0 && read_queue[0].due <= cycle;
+    rvalid = read_queue.size() > 0 && read_queue[0].due <= cycle && (read_beat != 0 || r_draw);
     rtag   = rvalid ? read_queue[0].tag : '0;
     rdata  = rvalid ? memory_word(read_queue[0].addr + EL_AXI_ADDR_W'(32 * read_beat)) : '0;
     rresp  = 2'b00;
     rlast  = rvalid && read_beat + 1 == read_queue[0].beats;
-    bvalid = response_queue.size() > 0 && response_queue[0].due <= cycle;
+    bvalid = response_queue.size() > 0 && response_queue[0].due <= cycle && b_draw;
     btag   = bvalid ? response_queue[0].tag : '0;
     bresp  = 2'b00;
   end
@@ -601,10 +620,19 @@ module tb_el_fcache_ftbl;
   longint head_op_wait;
   longint write_busy;
   longint kick_busy;
+  int     misses_peak;
+  int     operations_peak;
+  int     waiting_peak;
   bit     measuring;
 
   always @(posedge clk) begin
+    int misses_now;
+    int operations_now;
+    int waiting_now;
     if (measuring) begin
+      misses_now = 0;
+      operations_now = 0;
+      waiting_now = $countones(u_ftbl.u_lock.op_waiting);
       busy_cycles++;
       if (u_ftbl.head_valid && !u_ftbl.head_ready && u_ftbl.head_busy) head_lock_wait++;
       if (u_ftbl.head_valid && !u_ftbl.head_ready && !u_ftbl.head_busy && !u_ftbl.alloc_any)
@@ -612,14 +640,19 @@ module tb_el_fcache_ftbl;
       if (wvalid && wready) write_busy++;
       if (u_ftbl.u_kick.kick_state_q != EL_FT_KICK_IDLE) kick_busy++;
       for (int owner = 0; owner < EL_FC_MISSES; owner++)
-        if (u_fcache.u_pipe.view_state[owner*EL_FCM_W+:EL_FCM_W] != EL_FCM_FREE) misses_busy++;
+        if (u_fcache.u_pipe.view_state[owner*EL_FCM_W+:EL_FCM_W] != EL_FCM_FREE) misses_now++;
       for (int victim = 0; victim < EL_FC_VICTIMS; victim++)
         if (u_fcache.u_pipe.vview_state[victim*2+:2] != EL_FCV_FREE) victims_busy++;
       for (int operation = 0; operation < EL_FT_OPS; operation++)
         if (u_ftbl.u_ops.op_phase_flat[operation*EL_FT_PHASE_W+:EL_FT_PHASE_W] != EL_FT_FREE) begin
-          operations_busy++;
+          operations_now++;
           phase_busy[u_ftbl.u_ops.op_phase_flat[operation*EL_FT_PHASE_W+:EL_FT_PHASE_W]]++;
         end
+      misses_busy += longint'(misses_now);
+      operations_busy += longint'(operations_now);
+      if (misses_now > misses_peak) misses_peak = misses_now;
+      if (operations_now > operations_peak) operations_peak = operations_now;
+      if (waiting_now > waiting_peak) waiting_peak = waiting_now;
     end
   end
 
@@ -652,6 +685,9 @@ module tb_el_fcache_ftbl;
     head_op_wait = 0;
     write_busy = 0;
     kick_busy = 0;
+    misses_peak = 0;
+    operations_peak = 0;
+    waiting_peak = 0;
     foreach (phase_busy[phase]) phase_busy[phase] = 0;
     measuring = 1'b1;
     send_flows(first, PHASE_FLOWS, FRAME_CENTICYCLES, expect_new != 0);
@@ -663,6 +699,8 @@ module tb_el_fcache_ftbl;
     $display("  average busy: miss entries %0.1f, victim entries %0.1f, table operations %0.1f",
              real'(misses_busy) / real'(busy_cycles), real'(victims_busy) / real'(busy_cycles),
              real'(operations_busy) / real'(busy_cycles));
+    $display("  peak busy: miss entries %0d, table operations %0d, operations waiting for a lock %0d",
+             misses_peak, operations_peak, waiting_peak);
     begin
       string line = "  table operations by phase:";
       foreach (phase_busy[phase])
@@ -681,6 +719,9 @@ module tb_el_fcache_ftbl;
       fail($sformatf("%s: %0d NEW and %0d HIT delivered, %0d and %0d expected", name,
                      delivered_new - new_before, delivered_hit - hit_before, expect_new,
                      expect_hit));
+    if (stalled > STALL_LIMIT)
+      fail($sformatf("%s: lookup port stalled %0d cycles, at most %0d allowed", name, stalled,
+                     STALL_LIMIT));
     if (per_frame > real'(FRAME_CENTICYCLES) / 100.0)
       fail($sformatf("%s: %0.2f cycles per frame, at most %0.2f required", name, per_frame,
                      real'(FRAME_CENTICYCLES) / 100.0));
@@ -697,9 +738,11 @@ module tb_el_fcache_ftbl;
     errors = 0;
     cycle = 0;
     dram_latency = 60;
+    ready_percent = 100;
     measuring = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "line_table";
     void'($value$plusargs("latency=%d", dram_latency));
+    void'($value$plusargs("ready=%d", ready_percent));
     now = '0;
     fkey_valid = 1'b0;
     init_start = 1'b0;
