@@ -103,19 +103,21 @@ el_fcache    bank write stage     4 x 595    one read-modify-write register per 
 
 In el_ftbl every indexed table above 2 Kbit is an SRAM except the two
 arrays in the following table. Each is kept as separate field arrays of at
-most 1.5 Kbit.
+most 3 Kbit.
 
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use
 ============ ==================== ========== ============================================
-el_ftbl      operation table      32 x 124   every phase is compared in every cycle by
+el_ftbl      operation table      64 x 124   every phase is compared in every cycle by
                                              the read, write, answer, refusal and
                                              kick-out picks, and the fields of up to six
                                              operations are read and several written in
                                              one cycle
-el_ftbl      lock table           32 x 48 +  the request at the head, the sweep and the
-                                  32 x 24    kick-out engine compare their buckets with
-                                             every held lock in every cycle
+el_ftbl      lock table           64 x 48 +  the request at the head, the sweep and the
+                                  32 x 24 +  kick-out engine compare their buckets with
+                                  8 x 71     every held lock in every cycle, and every
+                                             lock wait drops released operations from
+                                             its set in every cycle
 ============ ==================== ========== ============================================
 
 In el_prs, el_fkey, el_tcp, el_rsm, el_evq and el_csr every indexed table
@@ -362,10 +364,13 @@ entry under a byte strobe, one more DRAM latency. An insert writes only the
 key half of its slot and its block, and the first write-back of the new
 flow writes the context, so a new flow writes 6 beats in all, which keeps
 the write channel 74% busy at one miss per 8.06 cycles. el_ftbl then holds
-each miss and its write-back in its 32 operations for about three DRAM
-latencies and the write queueing, about 27 operations on average over a
-DRAM that is always ready, and the head of its request queue finds none
-free in up to 13% of the cycles (el_ftbl, section 7). At the first target 4,096 flows share
+each miss and its write-back in its operations for about three DRAM
+latencies and the write queueing, about 27 operations on average and 32 at
+the peak. The 32 lookups of the budget and the write-backs and inserts
+beside them need more than 32 operations, so el_ftbl has 64. A request
+whose bucket an earlier operation holds waits in a lock wait and lets the
+requests behind it pass, so no request waits for another bucket's DRAM
+latencies (el_ftbl, section 7). At the first target 4,096 flows share
 2,048 entries, about one miss every 70 cycles, 9% of the read channel.
 
 Held segments at 5% displacement by up to four places hold about 20% of the
@@ -717,10 +722,10 @@ el_fcache off-chip flow words   2,048 x 391       1 ``fakeregfile_128x64``    11
 el_fcache off-chip free list    2,048 x 11        1 ``fakeregfile_128x64``     16
 el_fcache victim flow words     24 x 391          1 ``fakeregfile_64x64``       7
 el_fcache table request queue   72 x 430          1 ``fakeregfile_128x64``      7
-el_ftbl   operation keys        32 x 297          2 ``fakeregfile_64x64``      10
-el_ftbl   write-back contexts   32 x 256          2 ``fakeregfile_64x64``       8
-el_ftbl   signature blocks      64 x 256          1 ``fakeregfile_64x64``       4
-el_ftbl   response contexts     32 x 256          2 ``fakeregfile_64x64``       8
+el_ftbl   operation keys        64 x 297          2 ``fakeregfile_64x64``      10
+el_ftbl   write-back contexts   64 x 256          2 ``fakeregfile_64x64``       8
+el_ftbl   signature blocks      128 x 256         1 ``fakeregfile_128x64``      4
+el_ftbl   response contexts     64 x 256          2 ``fakeregfile_64x64``       8
 el_ftbl   kick-out blocks       32 x 256          2 ``fakeregfile_64x64``       8
 el_ftbl   kick-out links        32 x 71           1 ``fakeregfile_64x64``       2
 el_tcp    command queue         64 x 240          1 ``fakeregfile_64x64``       4
@@ -781,7 +786,7 @@ Unit      Macros Macro (um2) Flop bits Flop (um2) Logic (um2) Budget (um2)
 el_prs         6       1,404     5,100      1,487       2,974        5,865
 el_fkey        7       1,639     3,000        875       1,750        4,264
 el_fcache    373     143,330    29,400      8,573      25,719      177,622
-el_ftbl       40       9,363    12,300      3,587      10,760       23,710
+el_ftbl       40       9,550    18,600      5,424      16,271       31,245
 el_tcp         6       1,404     9,700      2,829       8,486       12,719
 el_rsm        12       2,809     3,300        962       2,887        6,658
 el_pbuf       84      76,213     7,400      2,158       4,316       82,687
@@ -791,10 +796,10 @@ el_act        15      12,938     4,700      1,371       4,112       18,421
 el_evq         0           0       400        117         350          467
 el_csr         5       1,170     3,900      1,137       3,412        5,719
 el_top         0           0     1,300        379       1,137        1,516
-Block        695     449,153   331,800     96,754     215,814      761,721
+Block        695     449,340   338,100     98,591     221,325      769,256
 ========= ====== =========== ========= ========== =========== ============
 
-Macros are 59% of the block budget and flops 13%. el_dfa takes 53% of the
+Macros are 58% of the block budget and flops 13%. el_dfa takes 52% of the
 block, and its transition sets and start flags hold 147,456 flop bits,
 43,000 um2. The four 1R1W tables of el_pbuf hold 2 to 17 bits an entry and
 take 64 register-file macros, 17,977 um2, because the register-file macro

@@ -458,8 +458,8 @@ test that reproduces the input at the ports.
    * - P9
      - One cache miss per minimum frame at 60 cycles of DRAM latency, every miss evicting a dirty context. The miss entries are held far beyond the two dependent reads of the budget, and s_axis is held back.
      - major
-     - Partly fixed. A write-back writes its own signature entry under a byte strobe and no longer reads the block, write bursts leave back to back, and the answer builder takes one answer every 2 cycles. An insert writes only the key half of its slot and a NEW fill installs dirty, so a new flow costs 6 write beats and the write channel is 74% busy, and the unit case keeps the pace. At the top level el_ftbl's 32 operations and el_fcache's 32 miss entries saturate over the DRAM model's random ready, and s_axis is still held back. Listed in the known issues.
-     - ``test-fcache-line_table``, ``test-fcache-unwritten_new``, ``test-ftbl-writeback-retry``, ``test-top-missrate``
+     - Fixed. A write-back writes its own signature entry under a byte strobe and no longer reads the block, write bursts leave back to back, and the answer builder takes one answer every 2 cycles. An insert writes only the key half of its slot and a NEW fill installs dirty, so a new flow costs 6 write beats and the write channel is 74% busy. el_ftbl has 64 operations, and a request whose bucket an earlier operation holds waits in a lock wait while the requests behind it pass (section 8), so the miss entries stay at 23 or fewer and s_axis is not held back.
+     - ``test-fcache-line_table``, ``test-fcache-line_table_ready``, ``test-fcache-unwritten_new``, ``test-ftbl-writeback-retry``, ``test-top-missrate``
    * - P10
      - The rule DMA accepts a header whose action count does not match its rule count, and every rule word lands one word off.
      - major
@@ -505,3 +505,46 @@ test that reproduces the input at the ports.
      - minor
      - Fixed. el_tcp hands a dropped conflict or a counted refusal to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION or HOLD_REFUSED at the release, or DROP_BLOCKED behind a block. A refusal that reaches el_pbuf after a later block frame, and a conflict stored under EVASION_FWD, are listed in the known issues.
      - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``test-rsm-full``, ``-random``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockevasion``, ``test-top-blockrefused``
+
+8. Flow table lock wait review
+------------------------------
+
+el_ftbl was changed so that a request whose buckets are held by earlier
+operations is accepted into one of 64 operations and waits there, in one of
+eight lock waits, until those operations have released their locks, while
+the requests behind it are taken (el_ftbl unit document, section 3.3). The
+cases in the following table were worked through the change against the
+flow protocol (section 3), the kick-out claim and give-way rules and the
+message model when it was made. No reviewer outside the change has checked
+it yet (known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A request waits for a lookup that later turns into an insert waiting for the kick-out engine. The insert claims its buckets, the claim waits for the waiting request's lock, and the request waits for the insert.
+     - critical
+     - Fixed. A lock wait drops an operation from its set when it enters the kick-out wait, as the head's compare leaves such an insert out, and a head that meets the claiming insert, the insert being searched for or the search tree stays in the queue, so no lock wait waits for the engine.
+     - ``test-ftbl-kick-fill``, ``test-ftbl-flood``, ``test-ftbl-refused`` with ``el_ftbl_chk``
+   * - L2
+     - An operation in a set ends and its slot is given to a later request on the same bucket, which the set then names, so the earlier request waits for the later one while the later one waits for it.
+     - critical
+     - Fixed. A slot leaves the lock table for at least one cycle between two operations, and every set drops the slots without a lock in every cycle, so a set names only operations older than its own.
+     - ``test-fcache-line_table``, ``test-fcache-line_table_ready``, every el_ftbl unit test with ``el_ftbl_chk``
+   * - L3
+     - A delete queued behind a write-back of the same slot passes it while the write-back waits for another operation on that bucket.
+     - major
+     - None needed. The waiting write-back holds its lock, so the delete meets it and waits in turn. ``el_ftbl_chk`` asserts that no two started operations hold one bucket.
+     - ``test-ftbl-writeback-delete-order``, ``make model`` (rule 2 of the flow protocol)
+   * - L4
+     - Nine requests on held buckets arrive in a row, so the eight lock waits are full.
+     - minor
+     - None needed. The ninth stays at the head of the queue until a wait is free, as a head that meets the kick-out engine does, and the operations it waits for progress without it.
+     - Not covered by a directed test. The line-rate tests saw at most two lock waits at once.
+

@@ -77,7 +77,7 @@ crosses a 4 KiB boundary. Every write beat has full strobes except the
 signature-entry write of a flow-table write-back (client 0). That write is
 one beat whose strobe covers exactly one 8-byte entry, bytes 8i to 8i+7 of
 the bucket's signature block, and the memory must keep the other bytes. The ID names the client in
-bits 7:5, as shown below, and the client's own tag in bits 4:0. Read data of
+bits 7:6, as shown below, and the client's own tag in bits 5:0. Read data of
 different IDs may return in any order. Read data and write responses of one
 ID return in request order.
 
@@ -493,9 +493,11 @@ and never hold up other requests.
   searched for included. A new flow whose two buckets are full and whose
   pair is not remembered is refused without a search when all eight are
   taken.
-* Requests are accepted in arrival order, each once the buckets it needs are
-  free. A new flow that waits for the engine does not hold its buckets
-  against later requests. Its search reads them again when it starts,
+* Requests are taken in arrival order. A request whose buckets are held by
+  earlier ones waits for them without holding up later requests on other
+  buckets, so requests that share a bucket are served in arrival order. A
+  new flow that waits for the engine does not hold its buckets against later
+  requests. Its search reads them again when it starts,
   refuses the flow when a flow with the same fingerprint was stored there
   meanwhile, and stores it without a move in an entry freed there meanwhile
   (the first bucket's lowest free entry before the second's). When the oldest request waiting needs a bucket of a search that

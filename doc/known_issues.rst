@@ -29,17 +29,6 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-top-missrate``
-     - At one flow miss per minimum frame and DRAM latency 60, with the
-       DRAM model ready in 80% of the cycles, the 4,096 frames take 31,908,
-       31,942 and 31,917 cycles at testbench seeds 1, 2 and 3, and s_axis
-       tready is low in 1,887, 2,361 and 1,889 of them, in both phases.
-       el_ftbl's 32 operations and el_fcache's 32 miss entries stay at 31 to
-       32 meanwhile. The operations are the limit, because each miss holds
-       them for about three DRAM latencies, and the DRAM's random ready and
-       the write queueing lengthen those. Over a DRAM that is always ready the same
-       load passes ``test-fcache-line_table``, but its lookup port still
-       stalls for up to 1,005 cycles a phase (el_ftbl, section 7).
 
 2. Missed or unmeasured targets
 -------------------------------
@@ -293,12 +282,19 @@ failing.
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl
-       holds fewer than its 36 while a locked bucket stops its queue. A
+       holds fewer than its 66 (64 operations and a queue of two) while the
+       kick-out engine or eight lock waits stop its queue. A
        credit check in the issue stage, with the deletes of port operations
        deferred as the delete limit already defers them, would let it
        shrink toward what el_ftbl holds. The 72 entries and the 24 victim
        entries still take 128-deep and 64-deep register-file tiles, so the
        trimming saved cells but no macro.
+   * - el_ftbl lock waits
+     - The lock waits of el_ftbl change its architecture and have been
+       worked through only by the change itself (Design review, section 8),
+       not by reviewers outside it. No directed test fills all eight lock
+       waits. The Murphi message model checks the order they keep, but not
+       the claim of the kick-out engine, which it does not model.
    * - el_ftbl double faults
      - The block write that clears a failed insert or a failed kick-out
        move is written again when it fails, up to four attempts
@@ -449,8 +445,11 @@ failing.
      - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
        synthesis after the el_disp and el_dfa path fixes, and a unit
        synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
-       off-chip hold timers, the key-only insert and the drop codes of
-       flow tracking, so the timing of those changes is not known. The whole block,
+       off-chip hold timers, the key-only insert, the drop codes of flow
+       tracking and the 64 operations and lock waits of el_ftbl, so the
+       timing of those changes is not known. el_ftbl now compares the
+       head's buckets with 64 locks and takes the lock-wait decision in the
+       cycle of the acceptance. The whole block,
        about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
        unit by unit instead (Synthesis and timing, section 6.1).

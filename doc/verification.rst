@@ -537,7 +537,7 @@ top-rulecount                    a second image whose header action count is one
 top-missrate                     2,048 minimum frames of flows whose contexts were
                                  evicted, then 2,048 SYNs of new flows, paced like a
                                  50 Gb/s wire at DRAM latency 60: s_axis tready never
-                                 low; known failure
+                                 low
 top-blockwindow                  a segment and a RST 50 bytes beyond ``N + W`` right
                                  behind a block frame, and again after the verdict: all
                                  DROP_BLOCKED

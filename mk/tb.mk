@@ -780,10 +780,6 @@ TB_PORT_TESTS := top-dfa3-roundrobin top-dfa3-mix top-sidelane-a top-sidelane-b 
                  top-blockwindow
 TESTS += $(TB_PORT_TESTS)
 
-# Known failure: miss entries and flow-table operations held beyond two reads
-# stall s_axis at one miss per minimum frame
-XFAIL += top-missrate
-
 # ----------------------------------------------------------------------------
 # Hold timeout off chip and frames behind a pending block
 # ----------------------------------------------------------------------------

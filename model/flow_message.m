@@ -438,6 +438,17 @@ begin
   return exists b : Bucket do request_locks(request_queue[i], b) & locked(b) end;
 end;
 
+-- An earlier request that needs one of the same buckets waits in a lock wait
+-- of its own, so the later one waits for it.
+function request_behind(i : Position) : boolean;
+begin
+  return exists j : Position do
+           j < i & exists b : Bucket do
+             request_locks(request_queue[j], b) & request_locks(request_queue[i], b)
+           end
+         end;
+end;
+
 procedure free_op(o : OpIndex);
 begin
   undefine operation[o];
@@ -870,7 +881,7 @@ end;
 ruleset i : Position; o : OpIndex do
   rule "table accept"
     i < request_count & operation[o].phase = OP_FREE
-    & (RULE_IN_ORDER_ACCEPT = 0 | i = 0)
+    & (RULE_IN_ORDER_ACCEPT = 0 | !request_behind(i))
     & !(request_queue[i].kind = REQ_WRITE_BACK & !victim[request_queue[i].entry].dirty)
     & !request_blocked(i)
   ==>

@@ -300,14 +300,14 @@ Total                                                        about 140
 ===========================================================  ==========
 
 One eviction every 8 cycles therefore keeps about 140 / 8 = 18 entries
-busy. Most of that time the write-back is held by el_ftbl, which has 32
+busy. Most of that time the write-back is held by el_ftbl, which has 64
 operation slots for lookups, write-backs and deletes together (el_ftbl
-section 1). Each new flow of this case brings el_ftbl one lookup and one
-write-back, and both take two dependent DRAM accesses, so while el_ftbl
-keeps pace with the lookups it holds at most 16 write-backs. The steps
-outside el_ftbl take about 40 cycles, 5 more entries at one eviction every
-8 cycles. The buffer has 24 entries, 16 for the write-backs el_ftbl can
-hold and 8 for those before and after it. When more installs evict at once
+section 1). A write-back writes the context half and its signature entry
+back to back and is acknowledged after one DRAM latency and the write
+queueing, so at one eviction every 8 cycles el_ftbl holds about 8 of them
+(el_ftbl section 7). The steps outside el_ftbl take about 40 cycles, 5 more
+entries at one eviction every 8 cycles. The buffer has 24 entries, and the
+line-rate tests over el_ftbl keep 10.6 to 11.3 of them busy on average. When more installs evict at once
 after a burst of fills, the fill waits held in its miss entry until an
 acknowledge frees a victim entry.
 
@@ -687,7 +687,7 @@ synth-unit UNIT=el_fcache``).
 
 ``line_rate`` answers every request after a fixed time, however many are
 outstanding, so it leaves out the limits of el_ftbl. There a write-back
-holds one of the 32 operations for its writes, and a new flow that evicts a
+holds one of the 64 operations for its writes, and a new flow that evicts a
 written context brings 6 write beats in 4 bursts. At the top level both
 limits apply.
 
@@ -703,11 +703,17 @@ first 2,048. Then those 2,048 flows return, each a HIT fill that evicts a
 written NEW flow, and 2,048 new flows follow, each evicting a returned
 flow. Lookups are offered one every 8.06 cycles, the rate of 64-byte frames
 on a 50 Gb/s wire, and the test fails when a phase needs more than 8.06
-cycles per lookup from the first offer to the last acceptance. It prints
-the mean busy miss entries, victim entries and el_ftbl operations, the
-operations in each phase, the busy share of the write channel and of the
-kick-out engine, and the share of cycles in which the head of el_ftbl's
-request queue waits on a bucket lock or for an operation (el_ftbl section
-7 gives the figures). It runs at seeds 36, 1 and 7, and both phases pass at
-each seed. The lookup port still stalls for up to about 1,000 cycles in a
-phase, which the top level sees as backpressure (known issues).
+cycles per lookup from the first offer to the last acceptance, or when the
+lookup port holds a lookup back in more than 16 cycles of a phase. It
+prints the mean and peak busy miss entries and el_ftbl operations, the
+peak of el_ftbl's lock waits, the mean busy victim entries, the operations
+in each phase, the busy share of the write channel and of the kick-out
+engine, and the share of cycles in which the head of el_ftbl's request
+queue waits on a bucket lock or for an operation (el_ftbl section 7 gives
+the figures). With ``+ready=80`` the DRAM's address and write data channels
+are ready, and its read bursts and write responses start, in 80% of the
+cycles, as in the top-level DRAM model. ``make test-fcache-line_table`` runs
+at seeds 36, 1 and 7 over a DRAM that is always ready, and ``make
+test-fcache-line_table_ready`` at seeds 1, 2 and 3 with ``+ready=80``. Both
+phases pass at each seed, with the lookup port stalled for at most 12
+cycles in a phase.

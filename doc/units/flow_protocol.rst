@@ -15,9 +15,9 @@ el_tcp in arrival order with the context of the last update before it.
 
 el_fcache owns the on-chip copies. Every change of its tags, miss entries,
 wait lists and victim buffer is made by one operation of its lookup pipeline
-(section 4). el_ftbl owns the DRAM table. It serves the requests of el_fcache
-one at a time in arrival order, each under the locks of the buckets it
-touches, and runs the kick-out engine and the aging sweep under the same
+(section 4). el_ftbl owns the DRAM table. It takes the requests of el_fcache
+in arrival order and serves each under the locks of the buckets it touches,
+those that share a bucket one after the other, and runs the kick-out engine and the aging sweep under the same
 locks (section 3). Both halves were model-checked in Murphi before their RTL
 was written (section 6).
 
@@ -104,10 +104,13 @@ the table and is served after the write-back.
 ~~~~~~~~~~~~~~~~~~~~~~
 
 el_fcache sends lookups, write-backs and deletes on one request channel, and
-el_ftbl accepts them strictly in arrival order. The request at the head waits
-until every bucket it needs is unlocked and then locks them all in one step.
-The locks of an insert that waits for the kick-out engine do not count, as
-section 3.2 describes.
+el_ftbl takes them in arrival order and locks every bucket that a request
+needs in one step. A request whose buckets are held by earlier operations
+waits, with its locks, until those operations have released them, and reads
+or writes nothing meanwhile. The requests behind it go on, and a later
+request that needs one of its buckets waits for it in turn, so requests that
+share a bucket are served in arrival order. The locks of an insert that waits
+for the kick-out engine do not count, as section 3.2 describes.
 A lookup locks both buckets of the flow. A write-back or a delete locks the
 bucket of its slot. Locks are released only after the last write response of
 the operation has returned, and the response to el_fcache is sent before the
@@ -329,7 +332,10 @@ el_tcp drops an error record without a drop counter.
 ``model/flow_message.m`` holds el_fcache at the level of messages (a lookup,
 a fill or an eviction is one step), el_ftbl with its operations, locks,
 kick-out engine and sweep, DRAM that serves the pending accesses of all
-operations in any order, and el_tcp and el_rsm as environment. A response or
+operations in any order, and el_tcp and el_rsm as environment. The table
+accepts a request of the channel when no earlier request in the channel
+needs one of its buckets and none of them is locked, which stands in for
+the lock waits of section 3.1. A response or
 acknowledge that its receiver does not expect is an error, as is a write-back
 or delete of a slot that does not hold the flow. An insert leaves the
 context of its slot undefined, so a read of it before the first write-back
@@ -416,16 +422,18 @@ vary with its load). Both models found no error.
 =================  ==========  ============  =========
 Model              States      Rules fired   Run time
 =================  ==========  ============  =========
-``flow_message``   4,333,625   17,954,955    193 s
+``flow_message``   4,411,652   18,534,524    236 s
 ``flow_pipeline``  5,137,843   22,796,155    278 s
 =================  ==========  ============  =========
 
 ``make model`` runs both and fails on any error. ``make model-rules`` builds
 one variant per rule of section 7 with that rule removed and fails unless
-each variant finds a counterexample. Only the variants of rule 13 were run
-after the insert was cut to the key half, and the others were not run again
-after the dirty flag and the repeated lookup were added. Neither target is
-part of CI.
+each variant finds a counterexample. Only the variant of rule 13 was run
+after the insert was cut to the key half, and only that of rule 2 after the
+lock waits were added. The others were not run again after the dirty flag,
+the repeated lookup and the lock waits were added, and the pipeline model,
+which does not model the table's acceptance, was not run again after the
+lock waits. Neither target is part of CI.
 
 As a check that the models can fail on the dirty flag, a copy of each model
 in which a write by el_act leaves the flag clear was run by hand. Both
@@ -478,9 +486,11 @@ of the el_fcache testbench (``test-fcache-*``).
     response                                    early; a SYN's lookup reads the slot
                                                 before the delete lands and finds the dead
                                                 flow
-2   Requests are accepted in arrival order      A delete passes the earlier write-back of   ``test-ftbl-writeback-delete-order``
-                                                the same slot, which then writes a slot
-                                                the flow no longer owns
+2   Requests that share a bucket are served in  A lookup of a closed flow passes the       ``test-ftbl-writeback-delete-order``
+    arrival order                               earlier requests of the flow in the
+                                                channel and reads the slot before its
+                                                context is written (19 steps, read of the
+                                                undefined DRAM context)
 3   The probe counts miss entries of any state  The sweep deletes a flow whose NEW answer   ``test-ftbl-sweep``
                                                 is on its way to the cache
 4   The sweep probes before it deletes          The sweep deletes a cached flow; its later  ``test-ftbl-sweep``

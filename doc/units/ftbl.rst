@@ -11,10 +11,12 @@ el_ftbl: DRAM flow table
 el_ftbl keeps the two-choice cuckoo table of the interface specification
 (section 3.2) in DRAM and serves the lookups, write-backs and deletes of
 el_fcache under the ownership protocol of the flow-protocol section. It has
-32 operation slots, so up to 32 requests are in flight, and every DRAM access
-of an operation carries the slot index as its AXI tag. A request is accepted
-in arrival order once its buckets are unlocked and a slot is free. The bucket
-locks are held in a table of flops next to the slots. One kick-out engine,
+64 operation slots, so up to 64 requests are in flight, and every DRAM access
+of an operation carries the slot index as its 6-bit AXI tag. A request is
+accepted in arrival order once a slot is free. A request whose buckets are
+held by earlier operations waits in its slot until they are released, and
+the requests behind it go on. The bucket locks are held in a table of flops
+next to the slots. One kick-out engine,
 one aging sweep and the table clear share the DRAM port with the operations.
 At most eight inserts hold the kick-out engine, inserts that wait for it
 hold no bucket against other requests, and a search gives way to the oldest
@@ -33,7 +35,8 @@ Module                 Content
 ``el_ftbl_issue``      read and write address issue, table clear
 ``el_ftbl_sweep``      aging epochs, sweep scheduler and pace, probe port
 ``el_ftbl_respond``    answers, aged-flow loads, events and counters
-``el_ftbl_lock``       lock table of the operations and of the kick-out tree
+``el_ftbl_lock``       lock table of the operations and of the kick-out tree,
+                       lock waits
 ``el_ftbl_kick``       kick-out path search and moves
 ``el_ftbl_refuse``     failed searches remembered by their pair of buckets
 ``el_ftbl_pick``       round-robin pick among the operations (three copies)
@@ -49,7 +52,8 @@ the write-back contexts, the signature blocks read by the operations, the
 contexts read for responses, the blocks of the kick-out tree (two
 copies, one for the search and one for the move writes) and the link
 records of the tree (parent, entry and signature word of each node).
-Per-slot control fields are separate flop arrays of at most 1.5 Kbit each.
+Per-slot control fields are separate flop arrays of at most 3 Kbit each
+(the fingerprints, 64 x 48 bits).
 The flop arrays above 2 Kbit are listed with their reasons in the
 architecture document (section 2).
 
@@ -147,17 +151,31 @@ other writes on the DRAM port, carry partial strobes.
 3.3 Locks and order
 ~~~~~~~~~~~~~~~~~~~
 
-The head of the request queue is accepted only when none of its buckets is
-held by an operation or by the kick-out path, so requests that share a bucket
-are served in arrival order, apart from an insert that waits for the kick-out
-engine, and requests on other buckets pass freely once accepted. The locks of
-an insert that waits for the kick-out engine are left out of the head's
-compare, and a search that has not begun its moves gives way to the head
-(section 4.2), so the head waits for the engine at most one block read or
-probe and an answer. The sweep respects every lock. An operation releases its
-locks in the cycle its response enters the response queue, which is after its
-last write response. The sweep allocates an operation slot of its own and
-locks one bucket.
+The head of the request queue takes a free slot and locks its buckets in
+arrival order. When none of its buckets is held it starts at once. When
+operations hold one of them, the head enters one of eight lock waits
+(``EL_FT_LOCK_WAITS``) with the set of those operations, and its slot issues
+nothing until every one of them has released its locks or entered the
+kick-out wait. The next request is taken in the following cycle. A later
+request on the same bucket sees the waiting slot's lock and waits for it in
+turn, so requests that share a bucket are served in arrival order, apart from
+an insert that waits for the kick-out engine, and requests on other buckets
+pass a waiting one. A slot index leaves the lock table for at least one
+cycle between two operations, and every set drops released slots each
+cycle, so a set never names a later operation.
+
+The head stays in the queue instead when all eight waits are taken, or when
+it needs a bucket of the kick-out tree, of the insert being searched for or
+of the insert claiming its buckets. The locks of an insert that waits for
+the kick-out engine are left out of the head's compare, and a search that
+has not begun its moves gives way to the head (section 4.2), so the head
+waits for the engine at most one block read or probe and an answer. An
+insert that claims its buckets waits for every other lock on them, lock
+waits included, and no lock wait waits for it, so the two cannot hold each
+other. The sweep and the victim check of the kick-out engine respect every
+lock, lock waits included. An operation releases its locks in the cycle its
+response enters the response queue, which is after its last write response.
+The sweep allocates an operation slot of its own and locks one bucket.
 
 3.4 Error responses
 ~~~~~~~~~~~~~~~~~~~
@@ -316,7 +334,7 @@ seats in use. Without a seat the insert is answered FULL at once, so the
 operations and locks held for the engine stay bounded and every further new
 flow costs a lookup. Eight seats cover the inserts that wait for the engine
 at once while a table fills at the rate of ``make test-ftbl-kick-fill``,
-where at most seven were seen below F flows at seeds 7, 1 and 2.
+where at most six were seen below F flows at seeds 7, 1 and 2.
 
 An insert in the waiting phase holds locks that only the sweep respects:
 the head's compare leaves them out, as the engine's victim compare already
@@ -338,7 +356,7 @@ state that waits for nothing: after the block read or the probe in flight,
 or at once between them. Its tree locks are released, and the insert returns
 to the waiting phase like a search that met a lock. A search that has begun
 its moves never gives way. In ``make test-ftbl-kick-fill`` a search gave way
-up to three times before the first refusal.
+at most once before the first refusal.
 
 Refusals without a seat, collisions and third searches count TABLE_FULL and
 raise the event like any other, and none is remembered. The
@@ -402,7 +420,7 @@ clear has finished, and the sweep stays off.
 -------------
 
 One read address and one write address can be issued per cycle. The read,
-write and answer picks are round robin over the 32 operations, each a
+write and answer picks are round robin over the 64 operations, each a
 prefix OR of doubling shifts, and work on requests registered from the
 phases of the previous cycle. An issued address updates its operation
 through a one-hot take. The picked source waits one cycle in a pick
@@ -435,38 +453,45 @@ write queueing and the answers add the rest.
 ``make test-fcache-line_table`` measures this with el_fcache, el_ftbl and a
 DRAM of fixed latency that is always ready (flow-context cache, section
 12.2) at testbench seeds 36, 1 and 7, whose keys give different bucket
-collisions. The load is 2,048 evicted known flows and then 2,048 new flows,
-one per 8.06 cycles, each evicting a written context. The results at a
-latency of 60 cycles are given in the following table, for each phase the
-worst figure of the three seeds and, where they differ, the seed that gave
-it. Seeds 2, 3 and 11 gave figures within these.
+collisions. ``make test-fcache-line_table_ready`` runs the same load at seeds
+1, 2 and 3 over a DRAM whose address and write data channels are ready, and
+whose read bursts and write responses start, in 80% of the cycles, as in the
+top-level DRAM model. The load is 2,048 evicted known flows and then 2,048
+new flows, one per 8.06 cycles, each evicting a written context. The results
+at a latency of 60 cycles are given in the following table, for each phase
+and DRAM the worst figure of the three seeds.
 
-=======================================  ============  ===============  ===============
-Figure                                   Required      Known flows      New flows
-=======================================  ============  ===============  ===============
-Cycles per frame                         at most 8.06  8.06             8.06
-Cycles the lookup port was stalled       not stated    618 (seed 1)     1,005 (seed 7)
-Operations busy, mean                    not stated    27.1             27.1 (seed 7)
-Operations in a lookup read wait, mean   not stated    16.8             7.9
-Operations in a write wait, mean         not stated    8.0              16.4 (seed 7)
-Write channel busy                       not stated    36.8%            73.9%
-Head waiting on a bucket lock            not stated    4.9% (seed 1)    4.5% (seed 1)
-Head waiting for a free operation        not stated    11.3% (seed 1)   12.7% (seed 7)
-Kick-out engine busy                     not stated    0                0
-=======================================  ============  ===============  ===============
+=======================================  ============  ==========  ==========  ==========  ==========
+Figure                                   Required      Known       New         Known,      New,
+                                                                               80% ready   80% ready
+=======================================  ============  ==========  ==========  ==========  ==========
+Cycles per frame                         at most 8.06  8.06        8.06        8.06        8.06
+Cycles the lookup port was stalled       at most 16    12          4           3           7
+Miss entries busy, peak                  not stated    23          22          23          23
+Operations busy, mean                    not stated    26.8        26.8        27.3        28.0
+Operations busy, peak                    not stated    30          31          31          32
+Operations in a lock wait, peak          not stated    2           2           1           1
+Operations in a lookup read wait, mean   not stated    16.4        7.9         16.8        8.0
+Operations in a write wait, mean         not stated    8.0         16.3        8.2         17.1
+Write channel busy                       not stated    36.8%       73.9%       36.8%       73.8%
+Head waiting at the queue                not stated    0.0%        0.0%        0.0%        0.0%
+Kick-out engine busy                     not stated    0.0%        0.0%        0.0%        0.0%
+=======================================  ============  ==========  ==========  ==========  ==========
 
-The operations are the limit. About 27 of the 32 are busy on average, and
-the head of the request queue finds none free in up to 13% of the cycles,
-which stalls the lookup port of el_fcache while its miss entries fill. The
-write channel has a quarter of its cycles left, and the bucket locks and
-the kick-out engine hold the queue far less. At a latency of 5 cycles,
-6.5 operations are busy and the lookup port stalls for 1 cycle.
+No request waits for a free operation, and the peak of 32 busy operations
+leaves the other 32 for the write-backs and deletes that el_fcache may send
+beside 32 lookups. A request that finds one of its buckets held waits in a
+lock wait while the requests behind it are taken, so a held bucket costs
+that request the rest of the holder's DRAM latencies and nobody else. At
+most two requests waited at once. In the few stalled cycles of the lookup
+port the miss entries of el_fcache were not all busy and the head of
+el_ftbl's request queue did not wait. At a latency of 5 cycles, 6.5
+operations are busy and the lookup port does not stall.
 
 The top-level test ``make test-top-missrate`` runs the same load through
-the whole block, with a DRAM model that is ready in 80% of the cycles. Its
-figures are listed with the known issues. There the operations and the
-miss entries of el_fcache stay at 31 to 32 in both phases, and s_axis is
-held back.
+the whole block over the top-level DRAM model, which is ready in 80% of the
+cycles. s_axis tready stays high through both phases at testbench seeds 1,
+2 and 3 (README).
 
 A later frame of a refused flow costs one lookup of two signature reads, a
 three-cycle refusal check and an answer. ``make test-ftbl-refused`` fills
@@ -481,7 +506,7 @@ Figure                                   Required      Measured
 =======================================  ============  ==========================
 Cycles per later frame of a refused      at most 8     3.56
 flow
-Cycles per first frame of a flow, with   not stated    2,563
+Cycles per first frame of a flow, with   not stated    2,565
 a full search, from request to answer
 Searches for the 2,400 later frames      none          none
 =======================================  ============  ==========================
@@ -499,18 +524,18 @@ worst of testbench seeds 7, 1 and 2 over both flood windows.
 Figure                                   Required      Measured
 =======================================  ============  ==========================
 New flows refused and counted            all 5,000     all 5,000 in each window
-Refusals answered inside the window      not stated    4,972 of 5,000 (8.05
+Refusals answered inside the window      not stated    4,982 of 5,000 (8.03
                                                        cycles per refused frame),
                                                        the rest in flight at its
                                                        end
-Refusal latency without a seat, mean     not stated    87.4 cycles
+Refusal latency without a seat, mean     not stated    84.0 cycles
 Refusals above 512 cycles                seated        every one a seated insert
                                          inserts only  (18 to 22 per window)
-Present lookups beside the flood, share  at least 90%  97.0% (seed 7, event port
+Present lookups beside the flood, share  at least 90%  98.6% (seed 1, event port
 of those made alone                                    stalled)
-Longest present lookup beside the flood  at most 512   316 cycles (seed 2),
-                                                       182 to 186 alone
-Longest wait at the request port         not stated    141 cycles (seed 2),
+Longest present lookup beside the flood  at most 512   242 cycles (seed 1),
+                                                       182 to 185 alone
+Longest wait at the request port         not stated    57 cycles (seed 1),
                                                        8 alone
 =======================================  ============  ==========================
 
@@ -532,7 +557,9 @@ random data, which an insert leaves in place, so the reference follows
 what DRAM holds and never assumes a zero context. ``el_axi_chk`` watches the DRAM
 port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
 entries hold one bucket, apart from inserts that wait for the engine or claim
-their buckets, locks are held exactly while an operation is active, at most
+their buckets and operations in a lock wait, an operation in a lock wait
+issues no access and stays in its first phase, locks are held exactly while
+an operation is active, at most
 eight inserts hold the engine, the engine serves only an insert that has
 claimed its buckets, a search that gave way has moved nothing, clearing
 writes stay within four attempts, a partial write strobe covers exactly one
@@ -644,9 +671,9 @@ the following table, with the lowest of the three seeds.
 Figure                                 Required      Measured
 =====================================  ============  ==========================
 TABLE_FULL refusals up to F flows      none          none at seeds 7, 1 and 2
-Slots used at the first refusal        not stated    66,346 of 131,072 (50.6%,
-                                                     seed 1)
-Inserts holding the engine at once     not stated    7 (seed 2)
+Slots used at the first refusal        not stated    67,202 of 131,072 (51.3%,
+                                                     seed 2)
+Inserts holding the engine at once     not stated    6 (seed 7)
 below F flows
 =====================================  ============  ==========================
 

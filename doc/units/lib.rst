@@ -184,8 +184,9 @@ never given to synthesis.
 ~~~~~~~~~~~~~
 
 ``el_axi_arb`` merges ``CLIENTS`` AXI4 masters onto the ``m_axi`` port. The
-transaction ID is ``{client[2:0], tag[4:0]}``, where the client is the index
-of the client port and the tag is the client's own. Every burst is INCR with
+transaction ID is ``{client, tag}`` of ``CLIENT_WIDTH`` and ``TAG_WIDTH``
+bits, 3 and 5 by default and 2 and 6 in ``el_top``, where the client is the
+index of the client port and the tag is the client's own. Every burst is INCR with
 32-byte beats, so the client ports carry no size or burst. The write strobe
 of each beat travels with its data, and every client but the flow table
 ties its strobe to all ones.
@@ -198,7 +199,7 @@ so bursts are never interleaved and leave in write-address order. A client
 cannot send write data before its write address is granted, and on
 ``m_axi`` the data of a burst is held back until its address has been
 issued. Write responses and read data are routed to the client named in
-``ID[7:5]``. Read data of different IDs may interleave beat by beat, and the
+the ID bits above the tag. Read data of different IDs may interleave beat by beat, and the
 tag is returned with every beat.
 
 Every channel passes through a two-entry ``el_fifo``, so all ``m_axi``

@@ -94,13 +94,14 @@ requirements' figures.
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
 | Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at the current design 0.918 at seed 1 and 0.916 at seed 5, the other seeds not yet run | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency, over a table model that answers every request in 140 cycles (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
-| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame for evicted known flows and for new flows at seeds 36, 1 and 7 | `make test-fcache-line_table` |
-| One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | missed: 31,908 to 31,942 cycles for the 4,096 frames and s_axis tready low in 1,887, 2,361 and 1,889 cycles at testbench seeds 1, 2 and 3 (worst 2,361, seed 2) | `make test-top-missrate` |
+| Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame, lookup port stalled at most 16 cycles a phase | met: 8.06 cycles a frame for evicted known flows and for new flows at seeds 36, 1 and 7, lookup port stalled at most 12 cycles a phase (seed 36) | `make test-fcache-line_table` |
+| The same over a DRAM ready in 80% of the cycles, seeds 1, 2 and 3 (unit) | at most 8.06 cycles a frame, lookup port stalled at most 16 cycles a phase | met: 8.06 cycles a frame, lookup port stalled at most 7 cycles a phase (seed 1) | `make test-fcache-line_table_ready` |
+| One flow miss per minimum frame through the whole block: 2,048 frames of evicted known flows, then 2,048 SYNs of new flows, 64-byte frames paced like a 50 Gb/s wire, 60-cycle DRAM latency | no s_axis backpressure | met: 31,449 cycles for the 4,096 frames and s_axis tready never low at testbench seeds 1, 2 and 3 | `make test-top-missrate` |
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
 | Hold timeout of a flow evicted from the flow cache by 3,000 new flows, SWEEP_RATE 0 and 256, HOLD_TIMEOUT 1,000 ticks of 64 cycles, testbench seeds 1 to 3 | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met: counted at most 77,816 (SWEEP_RATE 0) and 77,900 (SWEEP_RATE 256) cycles after the held frame's last beat, and the frame sent by 78,160 and 78,211, where it fell due after 64,000 | `make test-top-holdevict`, `make test-top-holdevict-sweep` |
-| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 50.6% of the slots (seed 1) | `make test-ftbl-kick-fill` |
+| Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 51.3% of the slots (seed 2) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
-| A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 87.4 cycles mean without a seat; present lookups at 97.0% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
+| A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 84.0 cycles mean without a seat; present lookups at 98.6% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
 | New flows into a full table at FLOWS_LOG2 = 16, one 64-byte SYN every 8 cycles beside established flows, 50 Gb/s in all, both table-full policies | no s_axis backpressure, every refusal counted by its policy, output agrees with the model | met: s_axis tready low in 0 of 6,269 cycles for 512 new flows and 64 established frames; egress, events and counters agree | `make test-top-flood`, `make test-top-flood-drop` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
