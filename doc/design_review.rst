@@ -546,5 +546,5 @@ it yet (known issues).
      - Nine requests on held buckets arrive in a row, so the eight lock waits are full.
      - minor
      - None needed. The ninth stays at the head of the queue until a wait is free, as a head that meets the kick-out engine does, and the operations it waits for progress without it.
-     - Not covered by a directed test. The line-rate tests saw at most two lock waits at once.
+     - ``test-ftbl-lock-wait``
 

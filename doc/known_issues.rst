@@ -292,9 +292,9 @@ failing.
    * - el_ftbl lock waits
      - The lock waits of el_ftbl change its architecture and have been
        worked through only by the change itself (Design review, section 8),
-       not by reviewers outside it. No directed test fills all eight lock
-       waits. The Murphi message model checks the order they keep, but not
-       the claim of the kick-out engine, which it does not model.
+       not by reviewers outside it. The Murphi message model checks the
+       order they keep, but not the claim of the kick-out engine, which it
+       does not model.
    * - el_ftbl double faults
      - The block write that clears a failed insert or a failed kick-out
        move is written again when it fails, up to four attempts

@@ -632,6 +632,13 @@ Test                        Coverage
                             seated inserts above 512 cycles, searches run,
                             event records against a queue of four with some
                             refusals writing none (section 7)
+``lock-wait``               a write-back holds a bucket while nine inserts on
+                            it and eight on other buckets arrive back to back
+                            at a DRAM latency of 200 cycles: eight inserts take
+                            the lock waits, the ninth stays at the head, the
+                            inserts on other buckets are answered before the
+                            last waiting one, and every answer keeps the order
+                            of its bucket
 ``clear-retry``             slot write of a kick-out move failing once and of
                             an insert failing four times while its block write
                             passes, with the clearing write failing 1, 3 and 4

@@ -717,6 +717,7 @@ module tb_el_ftbl;
 
   // response checker
   bit hold_responses = 0;
+  int answered[$];
   bit fill_mode = 0;
   bit flood_mode = 0;
 
@@ -780,6 +781,7 @@ module tb_el_ftbl;
             if (!item.error && item.create) count_aged_delete++;
             else if (!item.error) count_delete++;
           end
+          answered.push_back(item.flow);
           flow_pending[item.flow]--;
           outstanding.delete(found);
         end
@@ -1175,6 +1177,70 @@ module tb_el_ftbl;
       request(EL_FTQ_LOOKUP, flow, 0, '0);
       wait_drained();
     end
+  endtask
+
+  // A write-back holds bucket 0 while nine inserts on bucket 0 arrive behind
+  // it: eight take the lock waits, the ninth stays at the head of the queue,
+  // and inserts on other buckets sent between them are answered first. The
+  // response checker fails any answer that overtakes an earlier request on
+  // its buckets, and the reference table any slot given out of order.
+  localparam int LOCK_HOLDER = 0;
+  localparam int LOCK_SHARED = 9;
+  localparam int LOCK_OTHERS = 8;
+
+  int  lock_waits_peak = 0;
+  bit  lock_sampling = 0;
+
+  always @(posedge clk) begin
+    if (lock_sampling && $countones(el_ftbl.u_lock.op_waiting) > lock_waits_peak)
+      lock_waits_peak = $countones(el_ftbl.u_lock.op_waiting);
+  end
+
+  task automatic run_lock_wait();
+    int shared_last;
+    int other_first;
+    cfg_untracked = 2'd1;
+    latency_base = 200;
+    latency_spread = 0;
+    full_speed = 1;
+    place_flow(LOCK_HOLDER, 0, 1);
+    for (int index = 0; index < LOCK_SHARED; index++)
+      place_flow(1 + index, 0, (index < 5) ? 1 : 2);
+    for (int index = 0; index < LOCK_OTHERS; index++)
+      place_flow(1 + LOCK_SHARED + index, (index < 4) ? 4 : 6, (index < 4) ? 5 : 7);
+
+    request(EL_FTQ_LOOKUP, LOCK_HOLDER, 1, '0);
+    wait_drained();
+    if (flow_state[LOCK_HOLDER] != FLOW_ON) fail("the holder was not inserted");
+    flow_state[LOCK_HOLDER] = FLOW_OFF;
+
+    answered.delete();
+    lock_sampling = 1;
+    request(EL_FTQ_WRITE, LOCK_HOLDER, 0, random_ctx(0));
+    for (int index = 0; index < LOCK_SHARED - 1; index++)
+      request(EL_FTQ_LOOKUP, 1 + index, 1, '0);
+    for (int index = 0; index < LOCK_OTHERS / 2; index++)
+      request(EL_FTQ_LOOKUP, 1 + LOCK_SHARED + index, 1, '0);
+    request(EL_FTQ_LOOKUP, LOCK_SHARED, 1, '0);
+    for (int index = LOCK_OTHERS / 2; index < LOCK_OTHERS; index++)
+      request(EL_FTQ_LOOKUP, 1 + LOCK_SHARED + index, 1, '0);
+    wait_drained();
+    lock_sampling = 0;
+
+    shared_last = -1;
+    other_first = -1;
+    foreach (answered[position]) begin
+      if (answered[position] >= 1 && answered[position] <= LOCK_SHARED - 1) shared_last = position;
+      if (answered[position] > LOCK_SHARED && other_first < 0) other_first = position;
+    end
+    if (lock_waits_peak != EL_FT_LOCK_WAITS)
+      fail($sformatf("%0d lock waits taken at once, %0d expected", lock_waits_peak, EL_FT_LOCK_WAITS));
+    if (other_first < 0 || other_first > shared_last)
+      fail("no insert on other buckets passed the inserts waiting for a lock");
+    $display("lock_wait: %0d lock waits at once, first insert on other buckets answered %0d of %0d",
+             lock_waits_peak, other_first + 1, answered.size());
+    full_speed = 0;
+    check_memory();
   endtask
 
   // Murphi counterexamples: the sweep skips cached flows and flows whose
@@ -2255,6 +2321,7 @@ module tb_el_ftbl;
       "quiesce": run_quiesce();
       "refused": run_refused();
       "flood": run_flood();
+      "lock_wait": run_lock_wait();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(100);
