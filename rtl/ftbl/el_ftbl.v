@@ -208,13 +208,16 @@ module el_ftbl #(
   wire [OPS-1:0] head_hit_ops;
   wire           head_hit_tree;
   wire           sweep_lock_busy;
+
+  // lock waits
   wire           wait_room;
   wire [OPS-1:0] op_waiting;
   wire [OPS-1:0] engine_ops;
+  wire           head_wait;
 
   // A head whose buckets are held waits in an operation of its own, unless
   // the kick-out engine holds them, which must see the head to give way.
-  wire head_wait = head_busy && wait_room && !head_hit_tree && !(|(head_hit_ops & engine_ops));
+  assign head_wait  = head_busy && wait_room && !head_hit_tree && !(|(head_hit_ops & engine_ops));
 
   assign head_ready = head_valid && table_ready && alloc_any && (!head_busy || head_wait);
 

@@ -166,10 +166,11 @@ module el_ftbl_issue #(
   // An operation waiting for the locks of earlier ones issues nothing.
   always @(*) begin
     for (ar_index = 0; ar_index < OPS; ar_index = ar_index + 1) begin
-      ar_request[ar_index] = !op_waiting[ar_index] && (phase_of(ar_index[OP_W-1:0]) ==
-          EL_FT_SIG_FIRST || phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_SECOND ||
-          phase_of(ar_index[OP_W-1:0]) == EL_FT_SLOT_READ || phase_of(ar_index[OP_W-1:0]) ==
-          EL_FT_BLOCK_READ || phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ);
+      ar_request[ar_index] = !op_waiting[ar_index] &&
+          (phase_of(ar_index[OP_W-1:0]) == EL_FT_SIG_FIRST || phase_of(ar_index[OP_W-1:0]) ==
+           EL_FT_SIG_SECOND || phase_of(ar_index[OP_W-1:0]) == EL_FT_SLOT_READ ||
+           phase_of(ar_index[OP_W-1:0]) == EL_FT_BLOCK_READ ||
+           phase_of(ar_index[OP_W-1:0]) == EL_FT_KEY_READ);
     end
   end
 
@@ -289,10 +290,10 @@ module el_ftbl_issue #(
 
   always @(*) begin
     for (aw_index = 0; aw_index < OPS; aw_index = aw_index + 1) begin
-      aw_request[aw_index] = !op_waiting[aw_index] && (phase_of(aw_index[OP_W-1:0]) ==
-          EL_FT_INSERT_SLOT || phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG ||
-          phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE || phase_of(aw_index[OP_W-1:0]) ==
-          EL_FT_BLOCK_WRITE);
+      aw_request[aw_index] = !op_waiting[aw_index] &&
+          (phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SLOT || phase_of(aw_index[OP_W-1:0]) ==
+           EL_FT_INSERT_SIG || phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE ||
+           phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE);
       aw_first[aw_index] = phase_of(aw_index[OP_W-1:0]) == EL_FT_INSERT_SIG ||
           phase_of(aw_index[OP_W-1:0]) == EL_FT_BLOCK_WRITE ||
           phase_of(aw_index[OP_W-1:0]) == EL_FT_CTX_WRITE;

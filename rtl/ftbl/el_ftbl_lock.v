@@ -185,26 +185,24 @@ module el_ftbl_lock (
   assign kick_query_busy = kick_hit || kick_set_hit;
 
   // ==========================================================================
-  // Waiting operations
+  // Lock waits
   // ==========================================================================
-  // A request whose buckets are held is accepted into a wait entry with the
-  // set of operations that hold them, so requests on other buckets pass it.
-  // Each cycle the set drops the operations that have released their locks
-  // or wait for the kick-out engine, as the head's compare drops them, and
-  // the operation starts once the set is empty. An operation index leaves
-  // the lock table for at least one cycle before it is given again, so a
-  // later request never inherits a place in the set. Later requests on the
-  // same bucket see the waiting operation's lock and wait for it in turn.
+  // A head whose buckets are held takes a wait entry with the set of
+  // operations that hold them. The set drops an operation once its lock is
+  // released or it waits for the kick-out engine, as the head's compare
+  // does, and the waiting operation starts when the set is empty. A slot
+  // index is out of the lock table for at least one cycle between two
+  // operations, so a set never names a later request.
   localparam integer WAITS = EL_FT_LOCK_WAITS;
 
-  reg     [    WAITS-1:0] wait_valid_q;
-  reg     [ EL_FT_OP_W-1:0] wait_op_q      [0:WAITS-1];
-  reg     [  EL_FT_OPS-1:0] wait_set_q     [0:WAITS-1];
-  wire    [  EL_FT_OPS-1:0] live_locks = lock_valid_q & ~query_skip;
-  reg     [    WAITS-1:0] wait_take;
-  reg                     wait_found;
-  reg     [  EL_FT_OPS-1:0] waiting;
-  integer                 wait_index;
+  reg     [     WAITS-1:0] wait_valid_q;
+  reg     [EL_FT_OP_W-1:0] wait_op_q                               [0:WAITS-1];
+  reg     [ EL_FT_OPS-1:0] wait_set_q                              [0:WAITS-1];
+  wire    [ EL_FT_OPS-1:0] live_locks = lock_valid_q & ~query_skip;
+  reg     [     WAITS-1:0] wait_take;
+  reg                      wait_found;
+  reg     [ EL_FT_OPS-1:0] waiting;
+  integer                  wait_index;
 
   // lowest free entry
   always @(*) begin
