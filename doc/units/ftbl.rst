@@ -16,12 +16,11 @@ of an operation carries the slot index as its 6-bit AXI tag. A request is
 accepted in arrival order once a slot is free. A request whose buckets are
 held by earlier operations waits in its slot until they are released, and
 the requests behind it go on. The bucket locks are held in a table of flops
-next to the slots. One kick-out engine,
-one aging sweep and the table clear share the DRAM port with the operations.
-At most eight inserts hold the kick-out engine, inserts that wait for it
-hold no bucket against other requests, and a search gives way to the oldest
-request, so a new flow into a full table costs one lookup and never holds up
-other requests.
+next to the slots. One kick-out engine, one aging sweep and the table clear
+share the DRAM port with the operations. At most eight inserts hold the
+kick-out engine, inserts that wait for it hold no bucket against other
+requests, and a search gives way to the oldest request, so a new flow into
+a full table costs one lookup and never holds up other requests.
 
 The unit is split into eleven modules, listed in the following table.
 
