@@ -17,8 +17,8 @@ el_fcache owns the on-chip copies. Every change of its tags, miss entries,
 wait lists and victim buffer is made by one operation of its lookup pipeline
 (section 4). el_ftbl owns the DRAM table. It takes the requests of el_fcache
 in arrival order and serves each under the locks of the buckets it touches,
-those that share a bucket one after the other, and runs the kick-out engine and the aging sweep under the same
-locks (section 3). Both halves were model-checked in Murphi before their RTL
+those that share a bucket one after the other. It runs the kick-out engine
+and the aging sweep under the same locks (section 3). Both halves were model-checked in Murphi before their RTL
 was written (section 6).
 
 The context owner is given for each state in the following table.
@@ -335,9 +335,9 @@ kick-out engine and sweep, DRAM that serves the pending accesses of all
 operations in any order, and el_tcp and el_rsm as environment. The table
 accepts a request of the channel when no earlier request in the channel
 needs one of its buckets and none of them is locked, which stands in for
-the lock waits of section 3.1. A response or
-acknowledge that its receiver does not expect is an error, as is a write-back
-or delete of a slot that does not hold the flow. An insert leaves the
+the lock waits of section 3.1. A response or acknowledge that its receiver
+does not expect is an error, as is a write-back or delete of a slot that
+does not hold the flow. An insert leaves the
 context of its slot undefined, so a read of it before the first write-back
 is an error. The size is given in the
 following table.
@@ -486,7 +486,7 @@ of the el_fcache testbench (``test-fcache-*``).
     response                                    early; a SYN's lookup reads the slot
                                                 before the delete lands and finds the dead
                                                 flow
-2   Requests that share a bucket are served in  A lookup of a closed flow passes the       ``test-ftbl-writeback-delete-order``
+2   Requests that share a bucket are served in  A lookup of a closed flow passes the        ``test-ftbl-writeback-delete-order``
     arrival order                               earlier requests of the flow in the
                                                 channel and reads the slot before its
                                                 context is written (19 steps, read of the
