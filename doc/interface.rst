@@ -77,7 +77,8 @@ crosses a 4 KiB boundary. Every write beat has full strobes except the
 signature-entry write of a flow-table write-back (client 0). That write is
 one beat whose strobe covers exactly one 8-byte entry, bytes 8i to 8i+7 of
 the bucket's signature block, and the memory must keep the other bytes. The ID names the client in
-bits 7:6, as shown below, and the client's own tag in bits 5:0. Read data of
+bits 7:6, as shown below, and the client's own tag in bits 5:0, of which the
+clients other than the flow table use bits 4:0 and keep bit 5 low. Read data of
 different IDs may return in any order. Read data and write responses of one
 ID return in request order.
 

@@ -63,13 +63,13 @@ module el_ftbl_issue #(
     // DRAM client address channels
     output wire                     axi_awvalid,
     input  wire                     axi_awready,
-    output wire [ EL_AXI_TAG_W-1:0] axi_awtag,
+    output wire [ EL_AXI_FT_TAG_W-1:0] axi_awtag,
     output wire [EL_AXI_ADDR_W-1:0] axi_awaddr,
     output wire [ EL_AXI_LEN_W-1:0] axi_awlen,
     input  wire                     axi_bvalid,
     output wire                     axi_arvalid,
     input  wire                     axi_arready,
-    output wire [ EL_AXI_TAG_W-1:0] axi_artag,
+    output wire [ EL_AXI_FT_TAG_W-1:0] axi_artag,
     output wire [EL_AXI_ADDR_W-1:0] axi_araddr,
     output wire [ EL_AXI_LEN_W-1:0] axi_arlen,
 
@@ -153,11 +153,11 @@ module el_ftbl_issue #(
   wire    [         OP_W-1:0] ar_op;
   wire                        ar_any;
   reg                         ar_valid_q;
-  reg     [ EL_AXI_TAG_W-1:0] ar_tag_q;
+  reg     [ EL_AXI_FT_TAG_W-1:0] ar_tag_q;
   reg     [EL_AXI_ADDR_W-1:0] ar_addr_q;
   reg     [ EL_AXI_LEN_W-1:0] ar_len_q;
   reg                         ar_pick_valid_q;
-  reg     [ EL_AXI_TAG_W-1:0] ar_pick_tag_q;
+  reg     [ EL_AXI_FT_TAG_W-1:0] ar_pick_tag_q;
   reg                         ar_pick_block_q;
   reg     [             31:0] ar_pick_offset_q;
   reg     [ EL_AXI_LEN_W-1:0] ar_pick_len_q;
@@ -273,12 +273,12 @@ module el_ftbl_issue #(
   reg     [          OPS-1:0] aw_first;
   wire    [          OPS-1:0] aw_grant;
   reg                         aw_valid_q;
-  reg     [ EL_AXI_TAG_W-1:0] aw_tag_q;
+  reg     [ EL_AXI_FT_TAG_W-1:0] aw_tag_q;
   reg     [EL_AXI_ADDR_W-1:0] aw_addr_q;
   reg     [ EL_AXI_LEN_W-1:0] aw_len_q;
   reg     [   EL_FT_WD_W-1:0] aw_desc_q;
   reg                         aw_pick_valid_q;
-  reg     [ EL_AXI_TAG_W-1:0] aw_pick_tag_q;
+  reg     [ EL_AXI_FT_TAG_W-1:0] aw_pick_tag_q;
   reg                         aw_pick_block_q;
   reg     [             31:0] aw_pick_offset_q;
   reg     [ EL_AXI_LEN_W-1:0] aw_pick_len_q;
@@ -448,7 +448,7 @@ module el_ftbl_issue #(
       aw_pick_block_q  <= 1'b1;
       aw_pick_offset_q <= clear_offset;
       aw_pick_desc_q   <= clear_desc;
-      aw_pick_tag_q    <= {EL_AXI_TAG_W{1'b0}};
+      aw_pick_tag_q    <= {EL_AXI_FT_TAG_W{1'b0}};
       aw_pick_len_q    <= CLEAR_LEN;
     end else if (kick_aw_taken) begin
       aw_pick_block_q  <= kick_aw_block;

@@ -33,7 +33,7 @@ module el_ftbl_ops (
     input wire [   EL_FT_OPS-1:0] ar_take,
     input wire [   EL_FT_OPS-1:0] aw_take,
     input wire                    axi_bvalid,
-    input wire [EL_AXI_TAG_W-1:0] axi_btag,
+    input wire [EL_AXI_FT_TAG_W-1:0] axi_btag,
     input wire [             1:0] axi_bresp,
     input wire                    clear_active,
 

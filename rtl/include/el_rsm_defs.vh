@@ -56,10 +56,10 @@ localparam integer EL_RSM_CNT_RELEASED = 2;
 // ============================================================================
 // DRAM read tags
 // ============================================================================
-localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_LIST  = 6'd0;
-localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_STACK = 6'd1;
-localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_BLOCK = 6'd2;
-localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_WRITE = 6'd0;
+localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_LIST  = 5'd0;
+localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_STACK = 5'd1;
+localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_BLOCK = 5'd2;
+localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_WRITE = 5'd0;
 
 // ============================================================================
 // Segment header (word 0 of a block)

@@ -409,7 +409,7 @@ module el_top #(
   // DRAM clients
   wire [              EL_AXI_CLIENTS-1:0] axi_awvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_awready;
-  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_awtag;
+  wire [ EL_AXI_CLIENTS*EL_AXI_FT_TAG_W-1:0] axi_awtag;
   wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0] axi_awaddr;
   wire [ EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0] axi_awlen;
   wire [              EL_AXI_CLIENTS-1:0] axi_wvalid;
@@ -419,16 +419,16 @@ module el_top #(
   wire [              EL_AXI_CLIENTS-1:0] axi_wlast;
   wire [              EL_AXI_CLIENTS-1:0] axi_bvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_bready;
-  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_btag;
+  wire [ EL_AXI_CLIENTS*EL_AXI_FT_TAG_W-1:0] axi_btag;
   wire [            EL_AXI_CLIENTS*2-1:0] axi_bresp;
   wire [              EL_AXI_CLIENTS-1:0] axi_arvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_arready;
-  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_artag;
+  wire [ EL_AXI_CLIENTS*EL_AXI_FT_TAG_W-1:0] axi_artag;
   wire [EL_AXI_CLIENTS*EL_AXI_ADDR_W-1:0] axi_araddr;
   wire [ EL_AXI_CLIENTS*EL_AXI_LEN_W-1:0] axi_arlen;
   wire [              EL_AXI_CLIENTS-1:0] axi_rvalid;
   wire [              EL_AXI_CLIENTS-1:0] axi_rready;
-  wire [ EL_AXI_CLIENTS*EL_AXI_TAG_W-1:0] axi_rtag;
+  wire [ EL_AXI_CLIENTS*EL_AXI_FT_TAG_W-1:0] axi_rtag;
   wire [EL_AXI_CLIENTS*EL_AXI_DATA_W-1:0] axi_rdata;
   wire [            EL_AXI_CLIENTS*2-1:0] axi_rresp;
   wire [              EL_AXI_CLIENTS-1:0] axi_rlast;
@@ -653,7 +653,7 @@ module el_top #(
       .fc_hold_aux     (fc_ftbl_hold_aux),
       .axi_awvalid     (axi_awvalid[EL_AXI_CLIENT_FTBL]),
       .axi_awready     (axi_awready[EL_AXI_CLIENT_FTBL]),
-      .axi_awtag       (axi_awtag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_awtag       (axi_awtag[EL_AXI_CLIENT_FTBL*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W]),
       .axi_awaddr      (axi_awaddr[EL_AXI_CLIENT_FTBL*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_awlen       (axi_awlen[EL_AXI_CLIENT_FTBL*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_wvalid      (axi_wvalid[EL_AXI_CLIENT_FTBL]),
@@ -663,16 +663,16 @@ module el_top #(
       .axi_wlast       (axi_wlast[EL_AXI_CLIENT_FTBL]),
       .axi_bvalid      (axi_bvalid[EL_AXI_CLIENT_FTBL]),
       .axi_bready      (axi_bready[EL_AXI_CLIENT_FTBL]),
-      .axi_btag        (axi_btag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_btag        (axi_btag[EL_AXI_CLIENT_FTBL*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W]),
       .axi_bresp       (axi_bresp[EL_AXI_CLIENT_FTBL*2+:2]),
       .axi_arvalid     (axi_arvalid[EL_AXI_CLIENT_FTBL]),
       .axi_arready     (axi_arready[EL_AXI_CLIENT_FTBL]),
-      .axi_artag       (axi_artag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_artag       (axi_artag[EL_AXI_CLIENT_FTBL*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W]),
       .axi_araddr      (axi_araddr[EL_AXI_CLIENT_FTBL*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_arlen       (axi_arlen[EL_AXI_CLIENT_FTBL*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_rvalid      (axi_rvalid[EL_AXI_CLIENT_FTBL]),
       .axi_rready      (axi_rready[EL_AXI_CLIENT_FTBL]),
-      .axi_rtag        (axi_rtag[EL_AXI_CLIENT_FTBL*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_rtag        (axi_rtag[EL_AXI_CLIENT_FTBL*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W]),
       .axi_rdata       (axi_rdata[EL_AXI_CLIENT_FTBL*EL_AXI_DATA_W+:EL_AXI_DATA_W]),
       .axi_rresp       (axi_rresp[EL_AXI_CLIENT_FTBL*2+:2]),
       .axi_rlast       (axi_rlast[EL_AXI_CLIENT_FTBL]),
@@ -815,7 +815,7 @@ module el_top #(
       .pbuf_vd_pkt   (rsm_pbuf_vd_pkt),
       .axi_awvalid   (axi_awvalid[EL_AXI_CLIENT_RSM]),
       .axi_awready   (axi_awready[EL_AXI_CLIENT_RSM]),
-      .axi_awtag     (axi_awtag[EL_AXI_CLIENT_RSM*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_awtag     (axi_awtag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_awaddr    (axi_awaddr[EL_AXI_CLIENT_RSM*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_awlen     (axi_awlen[EL_AXI_CLIENT_RSM*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_wvalid    (axi_wvalid[EL_AXI_CLIENT_RSM]),
@@ -824,16 +824,16 @@ module el_top #(
       .axi_wlast     (axi_wlast[EL_AXI_CLIENT_RSM]),
       .axi_bvalid    (axi_bvalid[EL_AXI_CLIENT_RSM]),
       .axi_bready    (axi_bready[EL_AXI_CLIENT_RSM]),
-      .axi_btag      (axi_btag[EL_AXI_CLIENT_RSM*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_btag      (axi_btag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_bresp     (axi_bresp[EL_AXI_CLIENT_RSM*2+:2]),
       .axi_arvalid   (axi_arvalid[EL_AXI_CLIENT_RSM]),
       .axi_arready   (axi_arready[EL_AXI_CLIENT_RSM]),
-      .axi_artag     (axi_artag[EL_AXI_CLIENT_RSM*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_artag     (axi_artag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_araddr    (axi_araddr[EL_AXI_CLIENT_RSM*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_arlen     (axi_arlen[EL_AXI_CLIENT_RSM*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_rvalid    (axi_rvalid[EL_AXI_CLIENT_RSM]),
       .axi_rready    (axi_rready[EL_AXI_CLIENT_RSM]),
-      .axi_rtag      (axi_rtag[EL_AXI_CLIENT_RSM*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_rtag      (axi_rtag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_rdata     (axi_rdata[EL_AXI_CLIENT_RSM*EL_AXI_DATA_W+:EL_AXI_DATA_W]),
       .axi_rresp     (axi_rresp[EL_AXI_CLIENT_RSM*2+:2]),
       .axi_rlast     (axi_rlast[EL_AXI_CLIENT_RSM]),
@@ -1064,7 +1064,7 @@ module el_top #(
       .csr_event         (csr_evq_event),
       .axi_awvalid       (axi_awvalid[EL_AXI_CLIENT_EVQ]),
       .axi_awready       (axi_awready[EL_AXI_CLIENT_EVQ]),
-      .axi_awtag         (axi_awtag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_awtag         (axi_awtag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_awaddr        (axi_awaddr[EL_AXI_CLIENT_EVQ*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_awlen         (axi_awlen[EL_AXI_CLIENT_EVQ*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_wvalid        (axi_wvalid[EL_AXI_CLIENT_EVQ]),
@@ -1073,7 +1073,7 @@ module el_top #(
       .axi_wlast         (axi_wlast[EL_AXI_CLIENT_EVQ]),
       .axi_bvalid        (axi_bvalid[EL_AXI_CLIENT_EVQ]),
       .axi_bready        (axi_bready[EL_AXI_CLIENT_EVQ]),
-      .axi_btag          (axi_btag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_btag          (axi_btag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_bresp         (axi_bresp[EL_AXI_CLIENT_EVQ*2+:2]),
       .cfg_ring_base     (cfg_ring_base),
       .cfg_ring_size_log2(cfg_ring_size_log2),
@@ -1090,7 +1090,7 @@ module el_top #(
 
   // the ring writer never reads
   assign axi_arvalid[EL_AXI_CLIENT_EVQ] = 1'b0;
-  assign axi_artag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W] = {EL_AXI_TAG_W{1'b0}};
+  assign axi_artag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W] = {EL_AXI_TAG_W{1'b0}};
   assign axi_araddr[EL_AXI_CLIENT_EVQ*EL_AXI_ADDR_W+:EL_AXI_ADDR_W] = {EL_AXI_ADDR_W{1'b0}};
   assign axi_arlen[EL_AXI_CLIENT_EVQ*EL_AXI_LEN_W+:EL_AXI_LEN_W] = {EL_AXI_LEN_W{1'b0}};
   assign axi_rready[EL_AXI_CLIENT_EVQ] = 1'b1;
@@ -1136,12 +1136,12 @@ module el_top #(
       .evq_event          (csr_evq_event),
       .axi_arvalid        (axi_arvalid[EL_AXI_CLIENT_DMA]),
       .axi_arready        (axi_arready[EL_AXI_CLIENT_DMA]),
-      .axi_artag          (axi_artag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_artag          (axi_artag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_araddr         (axi_araddr[EL_AXI_CLIENT_DMA*EL_AXI_ADDR_W+:EL_AXI_ADDR_W]),
       .axi_arlen          (axi_arlen[EL_AXI_CLIENT_DMA*EL_AXI_LEN_W+:EL_AXI_LEN_W]),
       .axi_rvalid         (axi_rvalid[EL_AXI_CLIENT_DMA]),
       .axi_rready         (axi_rready[EL_AXI_CLIENT_DMA]),
-      .axi_rtag           (axi_rtag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W]),
+      .axi_rtag           (axi_rtag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
       .axi_rdata          (axi_rdata[EL_AXI_CLIENT_DMA*EL_AXI_DATA_W+:EL_AXI_DATA_W]),
       .axi_rresp          (axi_rresp[EL_AXI_CLIENT_DMA*2+:2]),
       .axi_rlast          (axi_rlast[EL_AXI_CLIENT_DMA]),
@@ -1208,7 +1208,7 @@ module el_top #(
 
   // the rule DMA never writes
   assign axi_awvalid[EL_AXI_CLIENT_DMA]                             = 1'b0;
-  assign axi_awtag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W]    = {EL_AXI_TAG_W{1'b0}};
+  assign axi_awtag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]    = {EL_AXI_TAG_W{1'b0}};
   assign axi_awaddr[EL_AXI_CLIENT_DMA*EL_AXI_ADDR_W+:EL_AXI_ADDR_W] = {EL_AXI_ADDR_W{1'b0}};
   assign axi_awlen[EL_AXI_CLIENT_DMA*EL_AXI_LEN_W+:EL_AXI_LEN_W]    = {EL_AXI_LEN_W{1'b0}};
   assign axi_wvalid[EL_AXI_CLIENT_DMA]                              = 1'b0;
@@ -1221,13 +1221,28 @@ module el_top #(
   assign axi_wstrb[EL_AXI_CLIENT_EVQ*EL_AXI_STRB_W+:EL_AXI_STRB_W]  = {EL_AXI_STRB_W{1'b1}};
   assign axi_wstrb[EL_AXI_CLIENT_DMA*EL_AXI_STRB_W+:EL_AXI_STRB_W]  = {EL_AXI_STRB_W{1'b1}};
 
+  // top tag bit of the clients with the narrower tag
+  localparam integer TOP_TAG_LSB = EL_AXI_TAG_W;
+  localparam integer TOP_TAG_PAD = EL_AXI_FT_TAG_W - EL_AXI_TAG_W;
+
+  assign axi_awtag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+  assign axi_artag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+  assign axi_awtag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+  assign axi_artag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+  assign axi_awtag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+  assign axi_artag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD] = {TOP_TAG_PAD{1'b0}};
+
   // responses of channels that a write-only or read-only client never uses
   /* verilator lint_off UNUSEDSIGNAL */
-  wire top_unused_axi = ^{axi_btag[EL_AXI_CLIENT_DMA*EL_AXI_TAG_W+:EL_AXI_TAG_W],
+  wire top_unused_axi = ^{axi_btag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W],
                           axi_bresp[EL_AXI_CLIENT_DMA*2+:2],
-                          axi_rtag[EL_AXI_CLIENT_EVQ*EL_AXI_TAG_W+:EL_AXI_TAG_W],
+                          axi_rtag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+:EL_AXI_FT_TAG_W],
                           axi_rdata[EL_AXI_CLIENT_EVQ*EL_AXI_DATA_W+:EL_AXI_DATA_W],
-                          axi_rresp[EL_AXI_CLIENT_EVQ*2+:2]};
+                          axi_rresp[EL_AXI_CLIENT_EVQ*2+:2],
+                          axi_btag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD],
+                          axi_rtag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD],
+                          axi_btag[EL_AXI_CLIENT_EVQ*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD],
+                          axi_rtag[EL_AXI_CLIENT_DMA*EL_AXI_FT_TAG_W+TOP_TAG_LSB+:TOP_TAG_PAD]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -1285,7 +1300,7 @@ module el_top #(
   // ==========================================================================
   el_axi_arb #(
       .CLIENTS     (EL_AXI_CLIENTS),
-      .TAG_WIDTH   (EL_AXI_TAG_W),
+      .TAG_WIDTH   (EL_AXI_FT_TAG_W),
       .CLIENT_WIDTH(EL_AXI_CLIENT_W)
   ) u_axi_arb (
       .clk       (clk),

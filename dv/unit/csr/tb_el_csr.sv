@@ -41,7 +41,7 @@ module tb_el_csr;
   logic [255:0] evq_event;
   logic         arvalid;
   logic         arready;
-  logic [5:0]   artag;
+  logic [4:0]   artag;
   logic [39:0]  araddr;
   logic [7:0]   arlen;
   logic         rvalid;
@@ -112,7 +112,7 @@ module tb_el_csr;
       .axi_arlen          (arlen),
       .axi_rvalid         (rvalid),
       .axi_rready         (rready),
-      .axi_rtag           (6'd0),
+      .axi_rtag           (5'd0),
       .axi_rdata          (rdata),
       .axi_rresp          (rresp),
       .axi_rlast          (rlast),

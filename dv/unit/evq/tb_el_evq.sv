@@ -33,7 +33,7 @@ module tb_el_evq;
 
   logic         axi_awvalid;
   logic         axi_awready;
-  logic [5:0]   axi_awtag;
+  logic [4:0]   axi_awtag;
   logic [39:0]  axi_awaddr;
   logic [7:0]   axi_awlen;
   logic         axi_wvalid;
@@ -42,7 +42,7 @@ module tb_el_evq;
   logic         axi_wlast;
   logic         axi_bvalid;
   logic         axi_bready;
-  logic [5:0]   axi_btag;
+  logic [4:0]   axi_btag;
   logic [1:0]   axi_bresp;
 
   logic [19:0]  ring_tail;

@@ -125,7 +125,7 @@ module tb_el_fcache_ftbl;
 
   logic                      awvalid;
   logic                      awready;
-  logic [  EL_AXI_TAG_W-1:0] awtag;
+  logic [  EL_AXI_FT_TAG_W-1:0] awtag;
   logic [ EL_AXI_ADDR_W-1:0] awaddr;
   logic [  EL_AXI_LEN_W-1:0] awlen;
   logic                      wvalid;
@@ -135,16 +135,16 @@ module tb_el_fcache_ftbl;
   logic                      wlast;
   logic                      bvalid;
   logic                      bready;
-  logic [  EL_AXI_TAG_W-1:0] btag;
+  logic [  EL_AXI_FT_TAG_W-1:0] btag;
   logic [               1:0] bresp;
   logic                      arvalid;
   logic                      arready;
-  logic [  EL_AXI_TAG_W-1:0] artag;
+  logic [  EL_AXI_FT_TAG_W-1:0] artag;
   logic [ EL_AXI_ADDR_W-1:0] araddr;
   logic [  EL_AXI_LEN_W-1:0] arlen;
   logic                      rvalid;
   logic                      rready;
-  logic [  EL_AXI_TAG_W-1:0] rtag;
+  logic [  EL_AXI_FT_TAG_W-1:0] rtag;
   logic [ EL_AXI_DATA_W-1:0] rdata;
   logic [               1:0] rresp;
   logic                      rlast;
@@ -367,7 +367,7 @@ module tb_el_fcache_ftbl;
   // a read burst or write response starts, each in that share of the cycles.
   typedef struct {
     longint                   due;
-    logic [EL_AXI_TAG_W-1:0]  tag;
+    logic [EL_AXI_FT_TAG_W-1:0]  tag;
     logic [EL_AXI_ADDR_W-1:0] addr;
     int                       beats;
   } burst_t;

@@ -106,7 +106,7 @@ module tb_el_ftbl;
 
   logic                     awvalid;
   logic                     awready;
-  logic [ EL_AXI_TAG_W-1:0] awtag;
+  logic [ EL_AXI_FT_TAG_W-1:0] awtag;
   logic [EL_AXI_ADDR_W-1:0] awaddr;
   logic [ EL_AXI_LEN_W-1:0] awlen;
   logic                     wvalid;
@@ -116,16 +116,16 @@ module tb_el_ftbl;
   logic                     wlast;
   logic                     bvalid;
   logic                     bready;
-  logic [ EL_AXI_TAG_W-1:0] btag;
+  logic [ EL_AXI_FT_TAG_W-1:0] btag;
   logic [              1:0] bresp;
   logic                     arvalid;
   logic                     arready;
-  logic [ EL_AXI_TAG_W-1:0] artag;
+  logic [ EL_AXI_FT_TAG_W-1:0] artag;
   logic [EL_AXI_ADDR_W-1:0] araddr;
   logic [ EL_AXI_LEN_W-1:0] arlen;
   logic                     rvalid;
   logic                     rready;
-  logic [ EL_AXI_TAG_W-1:0] rtag;
+  logic [ EL_AXI_FT_TAG_W-1:0] rtag;
   logic [EL_AXI_DATA_W-1:0] rdata;
   logic [              1:0] rresp;
   logic                     rlast;
@@ -218,8 +218,8 @@ module tb_el_ftbl;
   );
 
   el_axi_chk #(
-      .ID_WIDTH  (EL_AXI_TAG_W),
-      .CLIENT_LSB(EL_AXI_TAG_W)
+      .ID_WIDTH  (EL_AXI_FT_TAG_W),
+      .CLIENT_LSB(EL_AXI_FT_TAG_W)
   ) u_axi_chk (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -283,7 +283,7 @@ module tb_el_ftbl;
   // DRAM model
   // ==========================================================================
   typedef struct {
-    logic [EL_AXI_TAG_W-1:0] tag;
+    logic [EL_AXI_FT_TAG_W-1:0] tag;
     longint                  word;
     int                      beats;
     longint                  due;
@@ -291,7 +291,7 @@ module tb_el_ftbl;
   } burst_t;
 
   typedef struct {
-    logic [EL_AXI_TAG_W-1:0] tag;
+    logic [EL_AXI_FT_TAG_W-1:0] tag;
     longint                  due;
     bit                      error;
   } ack_t;
@@ -343,14 +343,14 @@ module tb_el_ftbl;
     return {8{$urandom()}};
   endfunction
 
-  function automatic bit tag_older(int position, logic [EL_AXI_TAG_W-1:0] tag);
+  function automatic bit tag_older(int position, logic [EL_AXI_FT_TAG_W-1:0] tag);
     for (int index = 0; index < position; index++) begin
       if (reads[index].tag == tag) return 1;
     end
     return 0;
   endfunction
 
-  function automatic bit ack_older(int position, logic [EL_AXI_TAG_W-1:0] tag);
+  function automatic bit ack_older(int position, logic [EL_AXI_FT_TAG_W-1:0] tag);
     for (int index = 0; index < position; index++) begin
       if (acks[index].tag == tag) return 1;
     end

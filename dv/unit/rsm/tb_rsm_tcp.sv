@@ -297,7 +297,7 @@ module tb_rsm_tcp;
       .axi_wlast     (axi_wlast),
       .axi_bvalid    (axi_bvalid),
       .axi_bready    (axi_bready),
-      .axi_btag      (6'd0),
+      .axi_btag      (5'd0),
       .axi_bresp     (EL_AXI_RESP_OKAY),
       .axi_arvalid   (axi_arvalid),
       .axi_arready   (axi_arready),
