@@ -712,7 +712,7 @@ el_fcache victim keys and slots 24 x 322          1 ``fakeregfile_64x64``       
 el_fcache victim data           24 x 512          1 ``fakeregfile_64x64``       8
 el_fcache wait-list records     128 x 167         1 ``fakeregfile_128x64``      3
 el_fcache hold timers           2,048 x 67        1 ``fakeregfile_128x64``     32
-el_fcache off-chip timers       32,768 x 95       1 ``fakeregfile_128x64``    512
+el_fcache off-chip timers       4,096 x 95        8 ``fakeregfile_128x64``    512
 el_fcache off-chip free list    32,768 x 15       1 ``fakeregfile_128x64``    256
 el_fcache timer index per way   2,048 x 15        1 ``fakeregfile_128x64``     16
 el_fcache table request queue   72 x 430          1 ``fakeregfile_128x64``      7

@@ -74,6 +74,26 @@ $(eval $(call fcache_test,hold_evict_many,+verilator+seed+42 +test=hold_evict_ma
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))
 
 # ============================================================================
+# Off-chip hold timers alone
+# ============================================================================
+
+FCACHE_HOLD_RUN := $(FCACHE_BUILD)/hold/Vtb_el_fcache_hold +verilator+rand+reset+2
+
+$(FCACHE_BUILD)/hold/Vtb_el_fcache_hold: $(FCACHE_SOURCES)
+	mkdir -p $(FCACHE_BUILD)/hold
+	$(FCACHE_VERILATOR) --Mdir $(FCACHE_BUILD)/hold --top-module tb_el_fcache_hold -f rtl/lib.f \
+	    -f rtl/fcache.f dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
+	    dv/checkers/el_lib_bind.sv dv/unit/fcache/tb_el_fcache_hold.sv
+
+# Every entry taken by a holding victim while records keep coming: each hold
+# load within one scan pass of falling due
+.PHONY: test-fcache-hold_full
+test-fcache-hold_full: $(FCACHE_BUILD)/hold/Vtb_el_fcache_hold
+	$(FCACHE_HOLD_RUN) +verilator+seed+43
+
+TESTS += fcache-hold_full
+
+# ============================================================================
 # Flow cache over the flow table and a DRAM of fixed latency
 # ============================================================================
 

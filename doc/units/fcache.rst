@@ -493,6 +493,9 @@ A flow evicted while it holds segments keeps its timer off chip, in a table
 of 32,768 entries, one for each block of the largest reassembly store. An
 entry holds a valid bit, the flow's DRAM slot, and the direction, lowest
 held sequence, held count and start time of the pseudo-packet (95 bits).
+Eight entries form a word, and each of the eight lanes of a word is kept in
+a RAM of 4,096 entries of its own, so that a scan step reads eight entries
+and a decision writes one entry without the others.
 A flow has at most one entry. Its index is kept in seven bits above the
 slot field, seven bits above the generation bit and the top flag bit of the
 context (``EL_FC_STAMP_*`` in ``el_fcache_defs.vh``), which no client uses:
@@ -522,16 +525,18 @@ unused ones. A holding victim that finds no entry free keeps no off-chip
 timer, and its hold timeout applies once it returns to the cache (Known
 issues).
 
-The entries are read by a pipeline of three stages: a read, a register of
-the word, and a decision that writes the entry. The two writes issued since
-a read are forwarded to it, so an eviction and a scan step of the same entry
-see each other's effect. An eviction record enters in the cycle of the
+The entries are read by a pipeline of three stages: a read of the word
+that holds the entry, a register of the word, and a decision that writes
+one entry. The two writes issued since a read are forwarded to it, so an
+eviction and a scan step of the same entry see each other's effect. An eviction record enters in the cycle of the
 sweep's check, and a scan step in any other cycle while an entry is valid,
 ``quiesce`` is low and the queue of hold loads has room for it and the scan
-steps in flight. The scan covers the entries below the count of entries
-ever taken, so at most 32,768. An entry that is due (``now`` minus its start at least
-HOLD_TIMEOUT) leaves the table and its slot, direction and aux field enter
-a queue of four hold loads toward el_ftbl. el_ftbl reads the slot's
+steps in flight. The scan covers the words that hold an entry below the
+count of entries ever taken, so at most 4,096. The lowest entry of the word
+that is due (``now`` minus its start at least HOLD_TIMEOUT) leaves the
+table, and its slot, direction and aux field enter a queue of four hold
+loads toward el_ftbl. While another entry of the word is due, the scan
+reads the word again. el_ftbl reads the slot's
 signature block and key and, if the entry is still valid and held, sends the
 flow back on the AGE_LOAD port with ``ftbl_age_hold`` set (el_ftbl unit
 document, section 5). The pseudo-packet is issued at priority 9 (section
@@ -542,11 +547,13 @@ any HOLD_TMO whose segment is no longer the lowest held one.
 
 A hold timeout of a flow evicted while it holds segments is acted on within
 one resident pass for its start, one scan pass, and the hold load. A scan
-pass is 32,768 cycles at most, longer by a cycle for each eviction record
-met and for each cycle the queue of hold loads is full, so at the pace of section 9.1 and an eviction at most every 8 cycles
-the timeout comes within 65,536 cycles and one tick of falling due, plus two
-DRAM reads for each hold load ahead of it, since el_ftbl serves one hold
-load at a time.
+pass reads at most 4,096 words. It is longer by a cycle for each eviction
+record met, by a cycle for each cycle the queue of hold loads is full, and
+by at most three cycles for each further due entry of a word. An eviction
+takes two cycles of the context port, so a scan pass without due entries
+takes at most 8,192 cycles, and the timeout comes within 32,768 cycles and
+one tick of falling due, plus two DRAM reads for each hold load ahead of
+it, since el_ftbl serves one hold load at a time.
 
 No wait on the table can last, and every way is a candidate for eviction
 whatever it holds. The decision of an eviction record waits for nothing, a
@@ -667,6 +674,11 @@ Test                      Case
                           the bound, at least 2,352 flows are held off chip at
                           once, and no packet record waits more than 4,000 cycles
                           from its acceptance to its delivery
+``hold_full``             el_fcache_hold alone: 32,768 holding victims take every
+                          entry, then records keep coming in four cycles of six;
+                          each hold load leaves once, within 16,400 cycles of its
+                          timeout falling due plus 6 for each load that left
+                          meanwhile
 ``quiesce``               Sweep quiesced after hold timeouts: the unit stays idle
                           for 20,000 cycles with no step, sweep read or timer
                           record, then resumes at the entry where it stopped and

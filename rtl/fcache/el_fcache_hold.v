@@ -9,10 +9,13 @@
 module el_fcache_hold #(
     parameter integer HOLDS    = EL_FC_HOLDS,
     parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer LANES    = EL_FC_HOLD_LANES,
+    parameter integer LANE_W   = EL_FC_HOLD_LANE_W,
     parameter integer VICTIM_W = EL_FC_VICTIM_W,
     parameter integer SLOT_W   = EL_SLOT_W,
     parameter integer FLOW_W   = EL_FLOW_W,
     // derived, never set by an instance
+    parameter integer WORD_W   = HOLD_W - LANE_W,
     parameter integer LOAD_W   = SLOT_W + 1 + EL_AUX_W
 ) (
     input wire clk,
@@ -58,12 +61,14 @@ module el_fcache_hold #(
   // Sizes and entry layout
   // ==========================================================================
   localparam integer FLOWS = 1 << FLOW_W;
+  localparam integer WORDS = HOLDS / LANES;
   localparam [HOLD_W:0] HOLDS_COUNT = HOLDS[HOLD_W:0];
+  localparam [HOLD_W:0] LANES_ROUND = LANES[HOLD_W:0] - 1'b1;
   localparam integer LOADS = 4;
   localparam integer LOAD_COUNT_W = 3;
 
-  // Entry word: valid, direction, lowest held sequence, held count, start
-  // time, slot
+  // Entry: valid, direction, lowest held sequence, held count, start time,
+  // slot
   localparam integer E_VALID = 0;
   localparam integer E_DIR = 1;
   localparam integer E_LOW_LSB = 2;
@@ -115,18 +120,26 @@ module el_fcache_hold #(
   // ==========================================================================
   // Entry pipeline
   // ==========================================================================
-  // An eviction record or a scan step enters per cycle and reads its entry;
-  // the word is registered, and the decision writes the entry two cycles
-  // after the read. The two writes issued since a read are forwarded to it.
-  // Eviction records never wait, so the scan gives way to them.
+  // An eviction record or a scan step enters per cycle and reads the word of
+  // LANES entries that holds its entry; the words are registered, and the
+  // decision writes one entry two cycles after the read. The two writes
+  // issued since a read are forwarded to it. Eviction records never wait, so
+  // the scan gives way to them.
   reg [HOLD_W:0] fresh;
   reg [HOLD_W:0] used;
-  reg [HOLD_W-1:0] scan_cursor;
+  reg [WORD_W-1:0] scan_cursor;
+  wire scan_rewind;
   wire [LOAD_COUNT_W-1:0] load_count;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HOLD_W:0] fresh_round = fresh + LANES_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W:0] fresh_words = fresh_round[HOLD_W:LANE_W];
 
   reg b_valid;
   reg b_evict;
-  reg [HOLD_W-1:0] b_index;
+  reg [WORD_W-1:0] b_word;
+  reg [LANE_W-1:0] b_lane;
   reg [VICTIM_W-1:0] b_victim;
   reg b_hold;
   reg [SLOT_W-1:0] b_slot;
@@ -134,12 +147,13 @@ module el_fcache_hold #(
 
   reg c_valid;
   reg c_evict;
-  reg [HOLD_W-1:0] c_index;
+  reg [WORD_W-1:0] c_word;
+  reg [LANE_W-1:0] c_lane;
   reg [VICTIM_W-1:0] c_victim;
   reg c_hold;
   reg [SLOT_W-1:0] c_slot;
   reg [EL_FCE_W-1:0] c_timer;
-  reg [E_W-1:0] c_ram_word;
+  reg [LANES*E_W-1:0] c_ram_words;
 
   // scan steps in flight hold a place in the load queue
   wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_evict} +
@@ -147,36 +161,45 @@ module el_fcache_hold #(
   wire load_room = (load_count + scan_flight) < LOADS[LOAD_COUNT_W-1:0];
   wire scan_step = !off_valid && !quiesce && load_room && (used != {(HOLD_W + 1) {1'b0}});
   wire a_valid = off_valid || scan_step;
-  wire [HOLD_W-1:0] a_index = off_valid ? hint_check : scan_cursor;
-  wire [E_W-1:0] entry_rdata;
+  wire [WORD_W-1:0] a_word = off_valid ? hint_check[HOLD_W-1:LANE_W] : scan_cursor;
+  wire [LANES*E_W-1:0] entry_rdata;
 
   reg entry_we;
-  reg [HOLD_W-1:0] entry_waddr;
+  reg [WORD_W-1:0] entry_word;
+  reg [LANE_W-1:0] entry_lane;
   reg [E_W-1:0] entry_wdata;
 
-  el_ram_1r1w #(
-      .WIDTH(E_W),
-      .DEPTH(HOLDS)
-  ) u_entry (
-      .clk  (clk),
-      .re   (a_valid),
-      .raddr(a_index),
-      .rdata(entry_rdata),
-      .we   (entry_we),
-      .waddr(entry_waddr),
-      .wdata(entry_wdata)
-  );
+  // One RAM per lane, so that a decision writes its entry alone
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      el_ram_1r1w #(
+          .WIDTH(E_W),
+          .DEPTH(WORDS)
+      ) u_entry (
+          .clk  (clk),
+          .re   (a_valid),
+          .raddr(a_word),
+          .rdata(entry_rdata[lane*E_W+:E_W]),
+          .we   (entry_we && (entry_lane == lane)),
+          .waddr(entry_word),
+          .wdata(entry_wdata)
+      );
+    end
+  endgenerate
 
-  wire [HOLD_W:0] cursor_next = {1'b0, scan_cursor} + 1'b1;
+  wire [WORD_W:0] cursor_next = {1'b0, scan_cursor} + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_cursor <= {HOLD_W{1'b0}};
+      scan_cursor <= {WORD_W{1'b0}};
       b_valid     <= 1'b0;
       c_valid     <= 1'b0;
     end else begin
-      if (scan_step) begin
-        scan_cursor <= (cursor_next >= fresh) ? {HOLD_W{1'b0}} : cursor_next[HOLD_W-1:0];
+      if (scan_rewind) begin
+        scan_cursor <= c_word;
+      end else if (scan_step) begin
+        scan_cursor <= (cursor_next >= fresh_words) ? {WORD_W{1'b0}} : cursor_next[WORD_W-1:0];
       end
       b_valid <= a_valid;
       c_valid <= b_valid;
@@ -184,29 +207,33 @@ module el_fcache_hold #(
   end
 
   always @(posedge clk) begin
-    b_evict    <= off_valid;
-    b_index    <= a_index;
-    b_victim   <= off_victim;
-    b_hold     <= off_hold;
-    b_slot     <= off_slot;
-    b_timer    <= off_word;
-    c_evict    <= b_evict;
-    c_index    <= b_index;
-    c_victim   <= b_victim;
-    c_hold     <= b_hold;
-    c_slot     <= b_slot;
-    c_timer    <= b_timer;
-    c_ram_word <= entry_rdata;
+    b_evict     <= off_valid;
+    b_word      <= a_word;
+    b_lane      <= hint_check[LANE_W-1:0];
+    b_victim    <= off_victim;
+    b_hold      <= off_hold;
+    b_slot      <= off_slot;
+    b_timer     <= off_word;
+    c_evict     <= b_evict;
+    c_word      <= b_word;
+    c_lane      <= b_lane;
+    c_victim    <= b_victim;
+    c_hold      <= b_hold;
+    c_slot      <= b_slot;
+    c_timer     <= b_timer;
+    c_ram_words <= entry_rdata;
   end
 
   // ==========================================================================
   // Forwarding
   // ==========================================================================
   reg              w1_valid;
-  reg [HOLD_W-1:0] w1_addr;
+  reg [WORD_W-1:0] w1_word;
+  reg [LANE_W-1:0] w1_lane;
   reg [   E_W-1:0] w1_data;
   reg              w2_valid;
-  reg [HOLD_W-1:0] w2_addr;
+  reg [WORD_W-1:0] w2_word;
+  reg [LANE_W-1:0] w2_lane;
   reg [   E_W-1:0] w2_data;
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,31 +247,72 @@ module el_fcache_hold #(
   end
 
   always @(posedge clk) begin
-    w1_addr <= entry_waddr;
+    w1_word <= entry_word;
+    w1_lane <= entry_lane;
     w1_data <= entry_wdata;
-    w2_addr <= w1_addr;
+    w2_word <= w1_word;
+    w2_lane <= w1_lane;
     w2_data <= w1_data;
   end
 
   // Entries at and above the fresh count were never written.
-  wire [E_W-1:0] c_word = (w1_valid && (w1_addr == c_index)) ? w1_data :
-      (w2_valid && (w2_addr == c_index)) ? w2_data : c_ram_word;
-  wire c_live = c_word[E_VALID] && ({1'b0, c_index} < fresh);
+  reg [LANES*E_W-1:0] c_entries;
+  reg [LANES-1:0] c_live;
+  reg [LANES-1:0] c_due;
+  reg [31:0] lane_age;
+  integer scan_lane;
+
+  always @* begin
+    c_entries = c_ram_words;
+    c_live    = {LANES{1'b0}};
+    c_due     = {LANES{1'b0}};
+    lane_age  = 32'd0;
+    for (scan_lane = 0; scan_lane < LANES; scan_lane = scan_lane + 1) begin
+      if (w2_valid && (w2_word == c_word) && (w2_lane == scan_lane[LANE_W-1:0])) begin
+        c_entries[scan_lane*E_W+:E_W] = w2_data;
+      end
+      if (w1_valid && (w1_word == c_word) && (w1_lane == scan_lane[LANE_W-1:0])) begin
+        c_entries[scan_lane*E_W+:E_W] = w1_data;
+      end
+      c_live[scan_lane] = c_entries[scan_lane*E_W+E_VALID] &&
+          ({1'b0, c_word, scan_lane[LANE_W-1:0]} < fresh);
+      lane_age = now_q - c_entries[scan_lane*E_W+E_SINCE_LSB+:32];
+      c_due[scan_lane] = c_live[scan_lane] && (lane_age >= timeout_q);
+    end
+  end
 
   // ==========================================================================
   // Decision
   // ==========================================================================
-  wire [31:0] word_age = now_q - c_word[E_SINCE_LSB+:32];
+  wire [E_W-1:0] c_entry = c_entries[c_lane*E_W+:E_W];
+  wire [HOLD_W-1:0] c_index = {c_word, c_lane};
+  wire c_entry_live = c_live[c_lane];
+  wire [31:0] entry_age = now_q - c_entry[E_SINCE_LSB+:32];
   wire [31:0] timer_age = now_q - c_timer[EL_FCE_SINCE_LSB+:32];
-  wire c_due = c_live && (word_age >= timeout_q);
-  wire c_own = c_live && (c_word[E_SLOT_LSB+:SLOT_W] == c_slot);
+  wire c_own = c_entry_live && (c_entry[E_SLOT_LSB+:SLOT_W] == c_slot);
 
   // An entry that watches the same segment keeps the earlier start, because
   // the resident timer restarts when the flow returns to the cache.
-  wire c_same = (c_word[E_DIR] == c_timer[EL_FCE_DIR]) &&
-      (c_word[E_LOW_LSB+:32] == c_timer[EL_FCE_LOW_LSB+:32]);
-  wire [31:0] keep_since = (c_same && (word_age > timer_age)) ? c_word[E_SINCE_LSB+:32] :
+  wire c_same = (c_entry[E_DIR] == c_timer[EL_FCE_DIR]) &&
+      (c_entry[E_LOW_LSB+:32] == c_timer[EL_FCE_LOW_LSB+:32]);
+  wire [31:0] keep_since = (c_same && (entry_age > timer_age)) ? c_entry[E_SINCE_LSB+:32] :
       c_timer[EL_FCE_SINCE_LSB+:32];
+
+  // A scan step releases its lowest due entry and reads its word again while
+  // another entry of it is due.
+  reg [LANE_W-1:0] due_lane;
+  integer due_scan;
+  always @* begin
+    due_lane = {LANE_W{1'b0}};
+    for (due_scan = LANES - 1; due_scan >= 0; due_scan = due_scan - 1) begin
+      if (c_due[due_scan]) due_lane = due_scan[LANE_W-1:0];
+    end
+  end
+
+  wire scan_decide = c_valid && !c_evict;
+  wire [E_W-1:0] due_entry = c_entries[due_lane*E_W+:E_W];
+  wire due_more = (c_due & (c_due - 1'b1)) != {LANES{1'b0}};
+  assign scan_rewind = scan_decide && due_more;
 
   wire free_valid;
   wire [HOLD_W-1:0] free_head;
@@ -258,26 +326,29 @@ module el_fcache_hold #(
   wire free_pop = alloc && free_valid;
 
   // due entries and entries of victims that hold nothing leave the table
-  wire release_due = c_valid && !c_evict && c_due;
+  wire release_due = scan_decide && (c_due != {LANES{1'b0}});
   wire release_own = c_valid && c_evict && !c_hold && c_own;
   wire update_own = c_valid && c_evict && c_hold && c_own;
   wire free_push = release_due || release_own;
+  wire [HOLD_W-1:0] free_index = release_due ? {c_word, due_lane} : c_index;
 
-  reg [E_W-1:0] timer_word;
+  reg [E_W-1:0] timer_entry;
   always @* begin
-    timer_word = {E_W{1'b0}};
-    timer_word[E_VALID] = 1'b1;
-    timer_word[E_DIR] = c_timer[EL_FCE_DIR];
-    timer_word[E_LOW_LSB+:32] = c_timer[EL_FCE_LOW_LSB+:32];
-    timer_word[E_COUNT_LSB+:4] = c_timer[EL_FCE_COUNT_LSB+:4];
-    timer_word[E_SINCE_LSB+:32] = update_own ? keep_since : c_timer[EL_FCE_SINCE_LSB+:32];
-    timer_word[E_SLOT_LSB+:SLOT_W] = c_slot;
+    timer_entry = {E_W{1'b0}};
+    timer_entry[E_VALID] = 1'b1;
+    timer_entry[E_DIR] = c_timer[EL_FCE_DIR];
+    timer_entry[E_LOW_LSB+:32] = c_timer[EL_FCE_LOW_LSB+:32];
+    timer_entry[E_COUNT_LSB+:4] = c_timer[EL_FCE_COUNT_LSB+:4];
+    timer_entry[E_SINCE_LSB+:32] = update_own ? keep_since : c_timer[EL_FCE_SINCE_LSB+:32];
+    timer_entry[E_SLOT_LSB+:SLOT_W] = c_slot;
   end
 
   always @* begin
     entry_we    = update_own || alloc || free_push;
-    entry_waddr = alloc ? alloc_index : c_index;
-    entry_wdata = free_push ? {c_word[E_W-1:1], 1'b0} : timer_word;
+    entry_word  = alloc ? alloc_index[HOLD_W-1:LANE_W] : c_word;
+    entry_lane  = alloc ? alloc_index[LANE_W-1:0] : release_due ? due_lane : c_lane;
+    entry_wdata = release_due ? {due_entry[E_W-1:1], 1'b0} :
+        release_own ? {c_entry[E_W-1:1], 1'b0} : timer_entry;
   end
 
   // entries ever taken, and entries valid now
@@ -304,7 +375,7 @@ module el_fcache_hold #(
       .rst_n    (rst_n),
       .in_valid (free_push),
       .in_ready (free_in_ready),
-      .in_data  (c_index),
+      .in_data  (free_index),
       .out_valid(free_valid),
       .out_ready(free_pop),
       .out_data (free_head),
@@ -333,8 +404,8 @@ module el_fcache_hold #(
   reg [EL_AUX_W-1:0] due_aux;
   always @* begin
     due_aux = {EL_AUX_W{1'b0}};
-    due_aux[EL_AUX_LOWSEQ_LSB+:32] = c_word[E_LOW_LSB+:32];
-    due_aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = c_word[E_COUNT_LSB+:EL_AUX_COUNT_W];
+    due_aux[EL_AUX_LOWSEQ_LSB+:32] = due_entry[E_LOW_LSB+:32];
+    due_aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = due_entry[E_COUNT_LSB+:EL_AUX_COUNT_W];
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -350,7 +421,7 @@ module el_fcache_hold #(
       .rst_n    (rst_n),
       .in_valid (release_due),
       .in_ready (load_in_ready),
-      .in_data  ({due_aux, c_word[E_DIR], c_word[E_SLOT_LSB+:SLOT_W]}),
+      .in_data  ({due_aux, due_entry[E_DIR], due_entry[E_SLOT_LSB+:SLOT_W]}),
       .out_valid(load_valid),
       .out_ready(load_ready),
       .out_data (load_head),

@@ -208,6 +208,10 @@ localparam integer EL_FCH_W = 67;
 localparam integer EL_FC_HOLDS = 32768;
 localparam integer EL_FC_HOLD_W = 15;
 
+// Entries per timer word, so that a scan pass reads 4,096 words
+localparam integer EL_FC_HOLD_LANES = 8;
+localparam integer EL_FC_HOLD_LANE_W = 3;
+
 // Timer word: direction, lowest held sequence, held count, start time
 localparam integer EL_FCE_DIR = 0;
 localparam integer EL_FCE_LOW_LSB = 1;
