@@ -406,14 +406,16 @@ failing.
        table model that serves hold loads in parallel. el_ftbl serves one
        hold load at a time, about two DRAM reads each, so many off-chip
        timeouts that fall due together are applied one after another.
-   * - Off-chip timer entries beyond the store
-     - An off-chip timer entry is freed when it falls due or when its flow
-       is evicted again without held segments, not when a flow on chip
-       stops holding or is deleted. A flow that returns to the cache, is
-       released and ends there leaves its entry until it falls due, so with
-       32,768 blocks in the reassembly store the 32,768 entries can run
-       out. A holding flow evicted then keeps no off-chip timer until it
-       returns to the cache. No test reaches it.
+   * - Off-chip timer entries of closed flows
+     - An off-chip timer entry is freed when it falls due, when its flow is
+       evicted again without held segments, or when a sweep step finds the
+       flow on chip holding nothing. The entry of a flow that is closed,
+       deleted or aged on chip before a sweep step has seen it hold nothing
+       is freed only when it falls due, because closing and deleting ways
+       are not swept. The 32,768 entries can run out only if such flows and
+       the flows that hold off chip take more than 32,768 entries within one
+       HOLD_TIMEOUT. A holding flow evicted then keeps no off-chip timer
+       until it returns to the cache. No test reaches it.
    * - Refusal of a hold sent before a block frame
      - el_pbuf places a refused or conflicting segment in its flow's queue
        when the refusal reaches el_tcp, not when the hold was sent. A

@@ -70,6 +70,10 @@ $(eval $(call fcache_test,hold_evict_rate256,+verilator+seed+40 +test=hold_evict
 $(eval $(call fcache_test,hold_evict_return,+verilator+seed+41 +test=hold_evict_return))
 $(eval $(call fcache_test,hold_evict_many,+verilator+seed+42 +test=hold_evict_many))
 
+# Holding flows evicted, then back on chip where their holds end: no hold load
+# names them two sweep passes later
+$(eval $(call fcache_test,hold_evict_end,+verilator+seed+44 +test=hold_evict_end))
+
 # One new flow per 8 cycles with dirty evictions over 140-cycle table answers
 $(eval $(call fcache_test,line_rate,+verilator+seed+34 +test=line_rate))
 

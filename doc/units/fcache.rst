@@ -511,7 +511,11 @@ step, and the timer RAM reads the way's index. A context that is valid, not
 closing and holds segments in either direction has its own entry updated in
 place, or, without one, is given a free entry, and the write-back of such a
 victim is sent even if it is clean, so that the table keeps the new index.
-A victim that holds nothing frees its own entry. The start written is that
+A victim that holds nothing frees its own entry. A sweep step reads the
+way's index with its context in the same cycle of the context port, and a
+swept way that holds nothing frees its own entry in the same way, so the
+entry of a flow that returns to the cache and ends its hold there is freed
+within one resident pass. The start written is that
 of the hold timer when the hold timer watches the same segment, ``now``
 minus HOLD_TIMEOUT when that timer's timeout was already raised (the
 pseudo-packet may have met the new flow), and ``now`` otherwise. An entry
@@ -528,10 +532,11 @@ issues).
 The entries are read by a pipeline of three stages: a read of the word
 that holds the entry, a register of the word, and a decision that writes
 one entry. The two writes issued since a read are forwarded to it, so an
-eviction and a scan step of the same entry see each other's effect. An eviction record enters in the cycle of the
-sweep's check, and a scan step in any other cycle while an entry is valid,
-``quiesce`` is low and the queue of hold loads has room for it and the scan
-steps in flight. The scan covers the words that hold an entry below the
+eviction and a scan step of the same entry see each other's effect. A
+record, which is an eviction or a sweep step of a way that holds nothing,
+enters in the cycle of the sweep's check. A scan step enters in any other
+cycle while an entry is valid, ``quiesce`` is low and the queue of hold
+loads has room for it and the scan steps in flight. The scan covers the words that hold an entry below the
 count of entries ever taken, so at most 4,096. The lowest entry of the word
 that is due (``now`` minus its start at least HOLD_TIMEOUT) leaves the
 table, and its slot, direction and aux field enter a queue of four hold
@@ -547,11 +552,12 @@ any HOLD_TMO whose segment is no longer the lowest held one.
 
 A hold timeout of a flow evicted while it holds segments is acted on within
 one resident pass for its start, one scan pass, and the hold load. A scan
-pass reads at most 4,096 words. It is longer by a cycle for each eviction
-record met, by a cycle for each cycle the queue of hold loads is full, and
-by at most three cycles for each further due entry of a word. An eviction
-takes two cycles of the context port, so a scan pass without due entries
-takes at most 8,192 cycles, and the timeout comes within 32,768 cycles and
+pass reads at most 4,096 words. It is longer by a cycle for each record
+met, by a cycle for each cycle the queue of hold loads is full, and by at
+most three cycles for each further due entry of a word. An eviction takes
+two cycles of the context port and the sweep steps at most one in three, so
+records take at most four cycles in six, a scan pass without due entries
+takes at most 12,288 cycles, and the timeout comes within 32,768 cycles and
 one tick of falling due, plus two DRAM reads for each hold load ahead of
 it, since el_ftbl serves one hold load at a time.
 
@@ -674,6 +680,9 @@ Test                      Case
                           the bound, at least 2,352 flows are held off chip at
                           once, and no packet record waits more than 4,000 cycles
                           from its acceptance to its delivery
+``hold_evict_end``        Flows of 64 sets hold a segment, are evicted, return and
+                          end their holds on chip: no hold load names one of them
+                          later than two passes and 200 cycles after its hold ended
 ``hold_full``             el_fcache_hold alone: 32,768 holding victims take every
                           entry, then records keep coming in four cycles of six;
                           each hold load leaves once, within 16,400 cycles of its

@@ -506,7 +506,7 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .sweep_write      (u_sweep.watch_we),
     .sweep_write_flow (u_sweep.watch_waddr),
     .lookup_held      (u_issue.held_valid),
-    .off_valid        (u_hold.off_valid),
+    .off_valid        (u_hold.off_valid && u_hold.off_evict),
     .off_stamp        (u_hold.stamp_valid),
     .off_undecided    (u_ctx.victim_undecided),
     .off_free_push    (u_hold.free_push),

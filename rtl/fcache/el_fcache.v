@@ -265,11 +265,12 @@ module el_fcache #(
   wire                         hold_lookup_ready;
   wire                         age_lookup_valid;
   wire                         age_lookup_ready;
-  wire                         evict_read_valid;
-  wire [           FLOW_W-1:0] evict_read_flow;
+  wire                         index_read_valid;
+  wire [           FLOW_W-1:0] index_read_flow;
   wire                         evict_sweep_valid;
   wire [         VICTIM_W-1:0] evict_sweep_victim;
   wire                         off_valid;
+  wire                         off_evict;
   wire [         VICTIM_W-1:0] off_victim;
   wire                         off_hold;
   wire [           SLOT_W-1:0] off_slot;
@@ -531,8 +532,8 @@ module el_fcache #(
       .sweep_ctx         (sweep_read_ctx),
       .evict_valid       (evict_sweep_valid),
       .evict_victim      (evict_sweep_victim),
-      .evict_read_valid  (evict_read_valid),
-      .evict_read_flow   (evict_read_flow),
+      .index_read_valid  (index_read_valid),
+      .index_read_flow   (index_read_flow),
       .stamp_valid       (stamp_valid),
       .stamp_victim      (stamp_victim),
       .stamp_index       (stamp_index),
@@ -577,6 +578,7 @@ module el_fcache #(
       .evict_victim    (evict_sweep_victim),
       .timer_data      (timer_data),
       .off_valid       (off_valid),
+      .off_evict       (off_evict),
       .off_victim      (off_victim),
       .off_hold        (off_hold),
       .off_slot        (off_slot),
@@ -604,9 +606,10 @@ module el_fcache #(
       .install_valid   (install_valid),
       .install_flow    (install_flow),
       .install_stamp   (install_stamp),
-      .evict_read_valid(evict_read_valid),
-      .evict_read_flow (evict_read_flow),
+      .index_read_valid(index_read_valid),
+      .index_read_flow (index_read_flow),
       .off_valid       (off_valid),
+      .off_evict       (off_evict),
       .off_victim      (off_victim),
       .off_hold        (off_hold),
       .off_slot        (off_slot),

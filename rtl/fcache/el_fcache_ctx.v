@@ -98,8 +98,8 @@ module el_fcache_ctx #(
     output wire [EL_CTX_W-1:0] sweep_ctx,
     output reg                 evict_valid,
     output reg  [VICTIM_W-1:0] evict_victim,
-    output wire                evict_read_valid,
-    output wire [  FLOW_W-1:0] evict_read_flow,
+    output wire                index_read_valid,
+    output wire [  FLOW_W-1:0] index_read_flow,
 
     // off-chip timer entry of each victim
     input wire                stamp_valid,
@@ -700,8 +700,10 @@ module el_fcache_ctx #(
   end
 
   assign victim_rdata = stamped(victim_raw, victim_stamp[victim_read_s1]);
-  assign evict_read_valid = ib_evict_data;
-  assign evict_read_flow = ib_flow;
+  // the timer index of a way is read with its context by an eviction or a
+  // sweep step, which share the port
+  assign index_read_valid = ib_evict_data || (ib_valid && (ib_kind == EL_FCC_SWEEP));
+  assign index_read_flow = ib_flow;
   assign install_stamp = stamp_of(source_rdata);
   assign source_rdata = source_victim_s1 ? victim_rdata : miss_rdata;
 

@@ -30,12 +30,13 @@ module el_fcache_hold #(
     input wire [FLOW_W-1:0] install_flow,
     input wire [HOLD_W-1:0] install_stamp,
 
-    // way of an eviction, read as its context leaves the bank
-    input wire              evict_read_valid,
-    input wire [FLOW_W-1:0] evict_read_flow,
+    // way of an eviction or a sweep step, read with its context
+    input wire              index_read_valid,
+    input wire [FLOW_W-1:0] index_read_flow,
 
-    // evicted context and its timer from the resident sweep
+    // evicted context and its timer, or a swept way that holds nothing
     input wire                off_valid,
+    input wire                off_evict,
     input wire [VICTIM_W-1:0] off_victim,
     input wire                off_hold,
     input wire [  SLOT_W-1:0] off_slot,
@@ -82,7 +83,9 @@ module el_fcache_hold #(
   // ==========================================================================
   // The index of an evicted way is read as its context leaves the bank, a
   // cycle before an install can write the way, and follows the record
-  // through the two sweep stages.
+  // through the two sweep stages. A sweep step reads it in the same cycle of
+  // the context port. An index read as an install writes the way is the old
+  // one, which names another slot than the context read.
   wire [HOLD_W-1:0] way_stamp;
 
   el_ram_1r1w #(
@@ -90,8 +93,8 @@ module el_fcache_hold #(
       .DEPTH(FLOWS)
   ) u_way (
       .clk  (clk),
-      .re   (evict_read_valid),
-      .raddr(evict_read_flow),
+      .re   (index_read_valid),
+      .raddr(index_read_flow),
       .rdata(way_stamp),
       .we   (install_valid),
       .waddr(install_flow),
@@ -120,11 +123,11 @@ module el_fcache_hold #(
   // ==========================================================================
   // Entry pipeline
   // ==========================================================================
-  // An eviction record or a scan step enters per cycle and reads the word of
-  // LANES entries that holds its entry; the words are registered, and the
-  // decision writes one entry two cycles after the read. The two writes
-  // issued since a read are forwarded to it. Eviction records never wait, so
-  // the scan gives way to them.
+  // A record or a scan step enters per cycle and reads the word of LANES
+  // entries that holds its entry; the words are registered, and the decision
+  // writes one entry two cycles after the read. The two writes issued since
+  // a read are forwarded to it. Records never wait, so the scan gives way to
+  // them.
   reg [HOLD_W:0] fresh;
   reg [HOLD_W:0] used;
   reg [WORD_W-1:0] scan_cursor;
@@ -137,6 +140,7 @@ module el_fcache_hold #(
   wire [WORD_W:0] fresh_words = fresh_round[HOLD_W:LANE_W];
 
   reg b_valid;
+  reg b_record;
   reg b_evict;
   reg [WORD_W-1:0] b_word;
   reg [LANE_W-1:0] b_lane;
@@ -146,6 +150,7 @@ module el_fcache_hold #(
   reg [EL_FCE_W-1:0] b_timer;
 
   reg c_valid;
+  reg c_record;
   reg c_evict;
   reg [WORD_W-1:0] c_word;
   reg [LANE_W-1:0] c_lane;
@@ -156,8 +161,8 @@ module el_fcache_hold #(
   reg [LANES*E_W-1:0] c_ram_words;
 
   // scan steps in flight hold a place in the load queue
-  wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_evict} +
-      {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_evict};
+  wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_record} +
+      {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_record};
   wire load_room = (load_count + scan_flight) < LOADS[LOAD_COUNT_W-1:0];
   wire scan_step = !off_valid && !quiesce && load_room && (used != {(HOLD_W + 1) {1'b0}});
   wire a_valid = off_valid || scan_step;
@@ -207,13 +212,15 @@ module el_fcache_hold #(
   end
 
   always @(posedge clk) begin
-    b_evict     <= off_valid;
+    b_record    <= off_valid;
+    b_evict     <= off_evict;
     b_word      <= a_word;
     b_lane      <= hint_check[LANE_W-1:0];
     b_victim    <= off_victim;
     b_hold      <= off_hold;
     b_slot      <= off_slot;
     b_timer     <= off_word;
+    c_record    <= b_record;
     c_evict     <= b_evict;
     c_word      <= b_word;
     c_lane      <= b_lane;
@@ -309,7 +316,7 @@ module el_fcache_hold #(
     end
   end
 
-  wire scan_decide = c_valid && !c_evict;
+  wire scan_decide = c_valid && !c_record;
   wire [E_W-1:0] due_entry = c_entries[due_lane*E_W+:E_W];
   wire due_more = (c_due & (c_due - 1'b1)) != {LANES{1'b0}};
   assign scan_rewind = scan_decide && due_more;
@@ -317,7 +324,7 @@ module el_fcache_hold #(
   wire free_valid;
   wire [HOLD_W-1:0] free_head;
   wire fresh_left = fresh != HOLDS_COUNT;
-  wire new_entry = c_valid && c_evict && c_hold && !c_own;
+  wire new_entry = c_valid && c_record && c_evict && c_hold && !c_own;
   // Freed entries are taken before unused ones, so the scan covers no more
   // entries than were ever in use at once.
   wire alloc_any = fresh_left || free_valid;
@@ -325,10 +332,11 @@ module el_fcache_hold #(
   wire [HOLD_W-1:0] alloc_index = free_valid ? free_head : fresh[HOLD_W-1:0];
   wire free_pop = alloc && free_valid;
 
-  // due entries and entries of victims that hold nothing leave the table
+  // Due entries leave the table, and so do the entries of victims and swept
+  // ways that hold nothing
   wire release_due = scan_decide && (c_due != {LANES{1'b0}});
-  wire release_own = c_valid && c_evict && !c_hold && c_own;
-  wire update_own = c_valid && c_evict && c_hold && c_own;
+  wire release_own = c_valid && c_record && !c_hold && c_own;
+  wire update_own = c_valid && c_record && c_evict && c_hold && c_own;
   wire free_push = release_due || release_own;
   wire [HOLD_W-1:0] free_index = release_due ? {c_word, due_lane} : c_index;
 
@@ -388,7 +396,7 @@ module el_fcache_hold #(
     if (!rst_n) begin
       stamp_valid <= 1'b0;
     end else begin
-      stamp_valid <= c_valid && c_evict;
+      stamp_valid <= c_valid && c_record && c_evict;
     end
   end
 

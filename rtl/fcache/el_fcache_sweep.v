@@ -49,8 +49,9 @@ module el_fcache_sweep #(
     input  wire             timer_ready,
     output wire [FCR_W-1:0] timer_data,
 
-    // hold timer of the evicted way
+    // hold timer of an evicted way, or a swept way that holds nothing
     output wire                off_valid,
+    output wire                off_evict,
     output wire [VICTIM_W-1:0] off_victim,
     output wire                off_hold,
     output wire [  SLOT_W-1:0] off_slot,
@@ -298,7 +299,8 @@ module el_fcache_sweep #(
         (watch_word[EL_FCH_FIRED] ? now_q - hold_timeout_q : watch_word[EL_FCH_SINCE_LSB+:32]);
   end
 
-  assign off_valid  = check_valid && check_evict;
+  assign off_valid  = check_valid && (check_evict || !(flow_live && holding));
+  assign off_evict  = check_evict;
   assign off_victim = check_victim;
   assign off_hold   = flow_live && holding;
   assign off_slot   = check_slot;

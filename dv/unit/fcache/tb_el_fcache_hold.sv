@@ -16,8 +16,8 @@ module tb_el_fcache_hold;
   // Settings
   // ==========================================================================
   // Every entry is taken by a holding victim, records then keep coming in
-  // four cycles of six, above the rate of evictions and sweep steps that the
-  // context port can give, and each hold load must leave within one scan
+  // four cycles of six, the highest rate of evictions and sweep steps that
+  // the context port gives, and each hold load must leave within one scan
   // pass of its timeout falling due, plus AHEAD_CYCLES for each hold load
   // that left meanwhile. The specification's bound gives the scan 16,384
   // cycles and each load ahead two DRAM reads; a load ahead costs the unit
@@ -67,8 +67,8 @@ module tb_el_fcache_hold;
   logic                      install_valid;
   logic [     EL_FLOW_W-1:0] install_flow;
   logic [  EL_FC_HOLD_W-1:0] install_stamp;
-  logic                      evict_read_valid;
-  logic [     EL_FLOW_W-1:0] evict_read_flow;
+  logic                      index_read_valid;
+  logic [     EL_FLOW_W-1:0] index_read_flow;
   logic                      off_valid;
   logic [EL_FC_VICTIM_W-1:0] off_victim;
   logic                      off_hold;
@@ -94,9 +94,10 @@ module tb_el_fcache_hold;
       .install_valid   (install_valid),
       .install_flow    (install_flow),
       .install_stamp   (install_stamp),
-      .evict_read_valid(evict_read_valid),
-      .evict_read_flow (evict_read_flow),
+      .index_read_valid(index_read_valid),
+      .index_read_flow (index_read_flow),
       .off_valid       (off_valid),
+      .off_evict       (1'b1),
       .off_victim      (off_victim),
       .off_hold        (off_hold),
       .off_slot        (off_slot),
@@ -171,8 +172,8 @@ module tb_el_fcache_hold;
         pipe_record[0].slot = NOHOLD_SLOT + others_sent;
         others_sent++;
       end
-      evict_read_valid = issue;
-      evict_read_flow  = EL_FLOW_W'($urandom);
+      index_read_valid = issue;
+      index_read_flow  = EL_FLOW_W'($urandom);
     end
   endtask
 
@@ -231,7 +232,7 @@ module tb_el_fcache_hold;
     install_stamp = '0;
     load_ready    = 1'b1;
     off_valid     = 1'b0;
-    evict_read_valid = 1'b0;
+    index_read_valid = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     fork

@@ -310,6 +310,40 @@
     end
   end
 
+  // Flows that return after their eviction and end their hold on chip give
+  // up their off-chip entries at the resident sweep's next visits, so no
+  // hold load names their slot later than two passes after the hold ended.
+  int hold_end_cycle[int];
+
+  task automatic hold_end_on_chip();
+    int last_due;
+    int ended;
+    for (int index = 0; index < hold_flows; index++) begin
+      ended = 2 * index + 1;
+      hold_released[ended]  = 1'b1;
+      hold_accepts[ended]   = 1;
+      hold_end_cycle[ended] = cycle;
+      send_packet(ended, 1'b0);
+    end
+    paced_wait();
+    last_due = 0;
+    foreach (hold_start_cycle[flow])
+      if (hold_deadline(flow) > last_due) last_due = hold_deadline(flow);
+    while (cycle <= last_due) begin
+      @(negedge clk);
+      last_progress = cycle;
+    end
+    foreach (hold_request_last[slot]) begin
+      if (!slot_flow.exists(slot) || !hold_end_cycle.exists(slot_flow[slot])) continue;
+      ended = slot_flow[slot];
+      if (hold_request_last[slot] > hold_end_cycle[ended] + 2 * HOLD_PASS_CYCLES + HOLD_MARGIN)
+        fail($sformatf("flow %0d: hold load %0d cycles after its hold ended on chip", ended,
+                       hold_request_last[slot] - hold_end_cycle[ended]));
+    end
+    $display("hold_evict_end: %0d hold loads, %0d flows ended on chip", hold_loads + hold_drops,
+             hold_end_cycle.size());
+  endtask
+
   task automatic hold_evict_run();
     int lookups;
     for (int index = 0; index < hold_flows; index++) begin
@@ -318,6 +352,10 @@
     end
     paced_wait();
     evict_stream(100000, evict_rounds);
+    if (test_name == "hold_evict_end") begin
+      hold_end_on_chip();
+      return;
+    end
     if (test_name == "hold_evict_return") begin
       // half the flows come back with the same segment held, then leave again
       for (int index = 0; index < hold_flows; index += 2) send_packet(2 * index + 1, 1'b0);
@@ -886,7 +924,8 @@
         // SWEEP_RATE 0 stops aging, so no idle timeout may come at all
         cfg_idle_timeout = (test_name == "hold_rate0") ? 32'd2000 : 32'd1000000;
       end
-      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many": begin
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many",
+      "hold_evict_end": begin
         // flows of 64 sets hold one segment each, eight new flows per set follow
         held_contexts    = 1'b1;
         hold_release     = 1'b1;
@@ -908,6 +947,8 @@
           evict_rounds     = 5;
           cfg_hold_timeout = 32'd30000;
         end
+        // holds end on chip long before the off-chip timers fall due
+        if (test_name == "hold_evict_end") cfg_hold_timeout = 32'd30000;
         flows_used = 0;
       end
       "quiesce": begin
@@ -999,7 +1040,8 @@
           fail($sformatf("%0d idle timeouts with SWEEP_RATE 0", idle_timers));
       end
       "quiesce": quiesce_run();
-      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many":
+      "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many",
+      "hold_evict_end":
         hold_evict_run();
       "sweep": begin
         random_traffic(packets_total);

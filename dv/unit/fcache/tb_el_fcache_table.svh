@@ -335,6 +335,7 @@
   bit         age_busy;
   int         hold_loads;
   int         hold_drops;
+  int         hold_request_last[int];
   age_item_t  age_queue [$];
   hold_item_t hold_queue[$];
   logic       age_taken;
@@ -356,6 +357,7 @@
       item.dir      = ftbl_hold_dir;
       item.aux      = ftbl_hold_aux;
       hold_queue.push_back(item);
+      hold_request_last[item.slot] = cycle;
     end
     if (hold_queue.size() > 0 && hold_queue[0].ready_at <= cycle) begin
       item = hold_queue.pop_front();
