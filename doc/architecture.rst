@@ -713,7 +713,7 @@ el_fcache victim data           24 x 512          1 ``fakeregfile_64x64``       
 el_fcache wait-list records     128 x 167         1 ``fakeregfile_128x64``      3
 el_fcache hold timers           2,048 x 67        1 ``fakeregfile_128x64``     32
 el_fcache off-chip timers       4,096 x 95        8 ``fakeregfile_128x64``    512
-el_fcache off-chip free list    32,768 x 15       1 ``fakeregfile_128x64``    256
+el_fcache off-chip free list    8,192 x 60        1 ``fakeregfile_128x64``     64
 el_fcache timer index per way   2,048 x 15        1 ``fakeregfile_128x64``     16
 el_fcache table request queue   72 x 430          1 ``fakeregfile_128x64``      7
 el_ftbl   operation keys        32 x 297          2 ``fakeregfile_64x64``      10
@@ -779,7 +779,7 @@ Unit      Macros Macro (um2) Flop bits Flop (um2) Logic (um2) Budget (um2)
 ========= ====== =========== ========= ========== =========== ============
 el_prs         6       1,404     5,100      1,487       2,974        5,865
 el_fkey        7       1,639     3,000        875       1,750        4,264
-el_fcache    974     312,479    25,800      7,523      22,570      342,572
+el_fcache    782     258,546    26,600      7,757      23,270      289,572
 el_ftbl       40       9,363    12,300      3,587      10,760       23,710
 el_tcp         6       1,404     9,700      2,829       8,486       12,719
 el_rsm        12       2,809     3,300        962       2,887        6,658
@@ -790,12 +790,12 @@ el_act        15      12,938     4,700      1,371       4,112       18,421
 el_evq         0           0       400        117         350          467
 el_csr         5       1,170     3,900      1,137       3,412        5,719
 el_top         0           0     1,300        379       1,137        1,516
-Block      1,296     618,302   328,200     95,704     212,665      926,671
+Block      1,104     564,369   329,000     95,937     213,365      873,671
 ========= ====== =========== ========= ========== =========== ============
 
-Macros are 67% of the block budget and flops 10%. el_dfa takes 44% of the
-block, and el_fcache 37%, of which its off-chip hold timers take 220,226
-um2 in 784 register-file macros, one timer for each block of the largest
+Macros are 65% of the block budget and flops 11%. el_dfa takes 46% of the
+block, and el_fcache 33%, of which its off-chip hold timers take 166,293
+um2 in 592 register-file macros, one timer for each block of the largest
 reassembly store. el_dfa's transition sets and start flags hold 147,456
 flop bits, 43,000 um2. The four 1R1W tables of el_pbuf hold 2 to 17 bits an entry and
 take 64 register-file macros, 17,977 um2, because the register-file macro

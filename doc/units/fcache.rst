@@ -56,8 +56,8 @@ Victim keys and slots  24 x 322 bits                ``el_ram_1r1w``
 Victim data            24 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 67 bits              ``el_ram_1r1w``
-Off-chip timers        32,768 x 95 bits             ``el_ram_1r1w``
-Free off-chip timers   32,768 x 15 bits             ``el_fifo_sram``
+Off-chip timers        8 x 4,096 x 95 bits          ``el_ram_1r1w``
+Free off-chip timers   8,192 x 60 bits              ``el_fifo_sram``
 Timer index per way    2,048 x 15 bits              ``el_ram_1r1w``
 Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
@@ -525,9 +525,12 @@ the cache. No start is later than the resident timer would have reached the
 same point, and none is before the segment became the lowest held one. The
 decision takes three cycles after the sweep's check, and the victim's
 write-back and any take-back wait for it. Freed entries are taken before
-unused ones. A holding victim that finds no entry free keeps no off-chip
-timer, and its hold timeout applies once it returns to the cache (Known
-issues).
+unused ones. The free list packs four indices to a RAM word, written when
+four freed indices have collected. An index is taken from the word last
+read from the RAM, or from those collected while that word is used up, so
+every freed index can be taken at once. A holding victim that finds no
+entry free keeps no off-chip timer, and its hold timeout applies once it
+returns to the cache (Known issues).
 
 The entries are read by a pipeline of three stages: a read of the word
 that holds the entry, a register of the word, and a decision that writes

@@ -112,6 +112,9 @@ module el_fcache_chk (
     input logic                     off_free_room,
     input logic [ EL_FC_HOLD_W:0]   off_used,
     input logic [ EL_FC_HOLD_W:0]   off_taken_ever,
+    input logic [              2:0] off_free_in,
+    input logic [              2:0] off_free_out,
+    input logic [EL_FC_HOLD_W-2:0]  off_free_words,
     input logic                     off_lookup,
     input logic                     off_taken,
     input logic                     quiesce,
@@ -380,6 +383,12 @@ module el_fcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) off_used <= off_taken_ever)
   else $error("el_fcache_chk: off-chip timer freed twice or lost");
 
+  // Every entry ever taken is valid or on the free list, four to a word
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(off_used) + 32'(off_free_in) + 32'(off_free_out) + 4 * 32'(off_free_words) ==
+      32'(off_taken_ever))
+  else $error("el_fcache_chk: off-chip timer entry lost or on the free list twice");
+
   // An entry returned to the free list always finds room
   assert property (@(posedge clk) disable iff (!rst_n) off_free_push |-> off_free_room)
   else $error("el_fcache_chk: off-chip timer entry freed twice");
@@ -513,6 +522,9 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .off_free_room    (u_hold.free_in_ready),
     .off_used         (u_hold.used),
     .off_taken_ever   (u_hold.fresh),
+    .off_free_in      (u_hold.free_in_count),
+    .off_free_out     (u_hold.free_out_count),
+    .off_free_words   (u_hold.free_ram_count),
     .off_lookup       (u_hold.load_valid),
     .off_taken        (u_hold.load_ready),
     .quiesce          (quiesce),

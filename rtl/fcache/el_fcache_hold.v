@@ -68,6 +68,14 @@ module el_fcache_hold #(
   localparam integer LOADS = 4;
   localparam integer LOAD_COUNT_W = 3;
 
+  // free list words of four indices
+  localparam integer FREE_PACK = 4;
+  localparam integer FREE_LOW_W = 2;
+  localparam integer FREE_COUNT_W = 3;
+  localparam integer FREE_WORDS = HOLDS / FREE_PACK;
+  localparam integer FREE_WORD_W = HOLD_W - FREE_LOW_W;
+  localparam [FREE_COUNT_W-1:0] FREE_PACK_COUNT = FREE_PACK[FREE_COUNT_W-1:0];
+
   // Entry: valid, direction, lowest held sequence, held count, start time,
   // slot
   localparam integer E_VALID = 0;
@@ -370,25 +378,89 @@ module el_fcache_hold #(
     end
   end
 
+  // ==========================================================================
+  // Free list
+  // ==========================================================================
+  // Freed indices are packed FREE_PACK to a RAM word, so that a macro word
+  // holds four indices instead of one. A push collects in the input buffer,
+  // which is written to the RAM when full; a pop takes the output buffer,
+  // refilled from the RAM, and otherwise the input buffer, so that no free
+  // index waits in a partial word.
+  reg [FREE_PACK*HOLD_W-1:0] free_in_buf;
+  reg [FREE_COUNT_W-1:0] free_in_count;
+  reg [FREE_PACK*HOLD_W-1:0] free_out_buf;
+  reg [FREE_COUNT_W-1:0] free_out_count;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire            free_in_ready;
-  wire [HOLD_W:0] free_count;
+  wire free_ram_in_ready;
+  wire [FREE_WORD_W:0] free_ram_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire free_ram_valid;
+  wire [FREE_PACK*HOLD_W-1:0] free_ram_head;
+
+  wire free_in_full = free_in_count == FREE_PACK_COUNT;
+  wire free_from_out = free_out_count != {FREE_COUNT_W{1'b0}};
+  wire free_pop_out = free_pop && free_from_out;
+  wire free_pop_in = free_pop && !free_from_out;
+  wire free_flush = free_push && !free_pop_in && free_in_full;
+  wire free_refill = !free_from_out && free_ram_valid;
+  // room for a push, read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire free_in_ready = !free_in_full || free_ram_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FREE_COUNT_W-1:0] free_out_top = free_out_count - 1'b1;
+  wire [FREE_COUNT_W-1:0] free_in_top = free_in_count - 1'b1;
+
+  assign free_valid = free_from_out || (free_in_count != {FREE_COUNT_W{1'b0}});
+  assign free_head  = free_from_out ? free_out_buf[free_out_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] :
+      free_in_buf[free_in_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W];
 
   el_fifo_sram #(
-      .WIDTH(HOLD_W),
-      .DEPTH(HOLDS)
+      .WIDTH(FREE_PACK * HOLD_W),
+      .DEPTH(FREE_WORDS)
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (free_push),
-      .in_ready (free_in_ready),
-      .in_data  (free_index),
-      .out_valid(free_valid),
-      .out_ready(free_pop),
-      .out_data (free_head),
-      .count    (free_count)
+      .in_valid (free_flush),
+      .in_ready (free_ram_in_ready),
+      .in_data  (free_in_buf),
+      .out_valid(free_ram_valid),
+      .out_ready(free_refill),
+      .out_data (free_ram_head),
+      .count    (free_ram_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_in_count  <= {FREE_COUNT_W{1'b0}};
+      free_out_count <= {FREE_COUNT_W{1'b0}};
+    end else begin
+      if (free_flush) begin
+        free_in_count <= {{(FREE_COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (free_push && !free_pop_in) begin
+        free_in_count <= free_in_count + 1'b1;
+      end else if (free_pop_in && !free_push) begin
+        free_in_count <= free_in_top;
+      end
+      if (free_refill) begin
+        free_out_count <= FREE_PACK_COUNT;
+      end else if (free_pop_out) begin
+        free_out_count <= free_out_top;
+      end
+    end
+  end
+
+  // A push in the cycle of a pop from the input buffer takes the popped place.
+  always @(posedge clk) begin
+    if (free_flush) begin
+      free_in_buf[0+:HOLD_W] <= free_index;
+    end else if (free_push && free_pop_in) begin
+      free_in_buf[free_in_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] <= free_index;
+    end else if (free_push) begin
+      free_in_buf[free_in_count[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] <= free_index;
+    end
+    if (free_refill) free_out_buf <= free_ram_head;
+  end
 
   // A holding victim with no entry of its own and none free keeps no
   // off-chip timer; its hold timeout applies once it returns to the cache.

@@ -22,7 +22,7 @@ module tb_el_fcache_hold;
   // that left meanwhile. The specification's bound gives the scan 16,384
   // cycles and each load ahead two DRAM reads; a load ahead costs the unit
   // one more read of its word. PIPE_MARGIN covers the read, decision and
-  // queue.
+  // queue. A second round takes every entry again, from the free list.
   localparam int HOLDS = EL_FC_HOLDS;
   localparam int TICK_CYCLES = 4;
   localparam int HOLD_TICKS = 16000;
@@ -30,7 +30,8 @@ module tb_el_fcache_hold;
   localparam int PIPE_MARGIN = 16;
   localparam int AHEAD_CYCLES = 6;
   localparam int NOHOLD_SLOT = 1 << 20;
-  localparam int CYCLE_LIMIT = 400000;
+  localparam int ROUNDS = 2;
+  localparam int CYCLE_LIMIT = 800000;
 
   int errors;
   int cycle;
@@ -128,6 +129,7 @@ module tb_el_fcache_hold;
   record_t pipe_record[3];
   bit      pipe_valid  [3];
   int      holds_sent;
+  int      holds_limit;
   int      others_sent;
   int      since_of    [int];
   bit      loaded      [int];
@@ -163,7 +165,7 @@ module tb_el_fcache_hold;
       pipe_valid[1]  = pipe_valid[0];
       pipe_record[1] = pipe_record[0];
       pipe_valid[0]  = issue;
-      if (issue && holds_sent < HOLDS) begin
+      if (issue && holds_sent < holds_limit) begin
         pipe_record[0].hold = 1'b1;
         pipe_record[0].slot = holds_sent;
         holds_sent++;
@@ -226,6 +228,7 @@ module tb_el_fcache_hold;
     int deadline;
     errors        = 0;
     cycle         = 0;
+    holds_limit   = 0;
     rst_n         = 1'b0;
     install_valid = 1'b0;
     install_flow  = '0;
@@ -238,12 +241,19 @@ module tb_el_fcache_hold;
     fork
       drive();
     join_none
-    wait (holds_sent == HOLDS);
-    deadline = (int'(now) + HOLD_TICKS) * TICK_CYCLES + SCAN_PASS + HOLDS * AHEAD_CYCLES;
-    while (loads_seen < HOLDS && cycle < deadline) @(negedge clk);
-    if (stamps_new != HOLDS)
-      fail($sformatf("%0d of %0d holding victims given an entry", stamps_new, HOLDS));
-    if (loads_seen != HOLDS) fail($sformatf("%0d of %0d hold loads", loads_seen, HOLDS));
+    // the second round takes every entry from the free list
+    for (int round = 1; round <= ROUNDS; round++) begin
+      index_taken.delete();
+      holds_limit = round * HOLDS;
+      wait (holds_sent == round * HOLDS);
+      deadline = (int'(now) + HOLD_TICKS) * TICK_CYCLES + SCAN_PASS + HOLDS * AHEAD_CYCLES;
+      while (loads_seen < round * HOLDS && cycle < deadline) @(negedge clk);
+      if (stamps_new != round * HOLDS)
+        fail($sformatf("round %0d: %0d of %0d holding victims given an entry", round,
+                       stamps_new, round * HOLDS));
+      if (loads_seen != round * HOLDS)
+        fail($sformatf("round %0d: %0d of %0d hold loads", round, loads_seen, round * HOLDS));
+    end
     $display("off-chip timers: %0d entries, %0d hold loads, latest %0d cycles after due",
              stamps_new, loads_seen, latest);
     if (errors == 0) $display("PASS: tb_el_fcache_hold full_table");
