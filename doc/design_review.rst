@@ -510,3 +510,13 @@ test that reproduces the input at the ports.
      - major
      - Fixed. The off-chip timer table has 32,768 entries of slot and timer, one per flow: its index travels in spare context bits of the flow's table copy and is kept per way while the flow is cached. A due entry is loaded through el_ftbl by its slot, and every way is a victim candidate again (el_fcache unit document, section 9.2).
      - ``test-fcache-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+   * - P20
+     - 32,768 flows are evicted while they hold segments, and their hold timers fall due. The off-chip scan reads one entry per cycle and gives way to every eviction, so a pass over 32,768 entries takes 32,768 cycles or more, and with the start of the resident timer up to one sweep pass late a timeout comes up to 65,536 cycles and one tick after it falls due, past the bound of 32,768 cycles and one tick.
+     - major
+     - Fixed. The off-chip timers are kept eight to a word in eight lane RAMs, so a scan pass reads at most 4,096 words and takes at most 12,288 cycles while evictions and sweep steps take four cycles in six (el_fcache unit document, section 9.2).
+     - ``test-fcache-hold_full``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+   * - P21
+     - A flow is evicted while it holds a segment, returns to the cache, ends its hold there and stays. Its off-chip timer entry is kept until it falls due, so enough such flows take all 32,768 entries, and a holding flow evicted then keeps no off-chip timer.
+     - major
+     - Fixed for flows that stay on chip. A resident sweep step reads the way's timer index and frees the flow's own entry when the way holds nothing. An entry of a flow closed, deleted or aged before a sweep step sees it is freed when it falls due (Known issues).
+     - ``test-fcache-hold_evict_end``
