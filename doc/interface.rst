@@ -680,9 +680,9 @@ HOLD_TIMEOUT ticks after the segment became the lowest held one, and at most
 32,768 clock cycles and one tick later, also for a flow evicted from the
 cache while it holds segments. The bound is longer while egress
 backpressure holds the block, and for an evicted flow by two DRAM reads for
-each hold timeout of an evicted flow applied ahead of it. The hold timeout of a flow that is not on chip
-loads its context from the table like a lookup, and is counted in CACHE_HIT
-or CACHE_MISS. Every flow can hold segments off chip, up to one per block of
+each hold timeout of an evicted flow applied ahead of it. The hold timeout
+of a flow that is not on chip loads its context from the table like a
+lookup, and is counted in CACHE_HIT or CACHE_MISS. Every flow can hold segments off chip, up to one per block of
 the reassembly store, and no flow or frame waits for a hold timeout to enter
 the cache.
 
