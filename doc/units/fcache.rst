@@ -56,8 +56,8 @@ Victim keys and slots  24 x 322 bits                ``el_ram_1r1w``
 Victim data            24 x 512 bits                ``el_ram_1r1w``
 Wait-list records      128 x 167 bits               ``el_ram_1r1w``
 Hold timers            2,048 x 67 bits              ``el_ram_1r1w``
-Off-chip timers        32,768 x 95 bits             ``el_ram_1r1w``
-Free off-chip timers   32,768 x 15 bits             ``el_fifo_sram``
+Off-chip timers        8 x 4,096 x 95 bits          ``el_ram_1r1w``
+Free off-chip timers   8,192 x 60 bits              ``el_fifo_sram``
 Timer index per way    2,048 x 15 bits              ``el_ram_1r1w``
 Table request queue    72 x 430 bits                ``el_fifo_sram``
 Table response queue   4 x 40 bits                  ``el_fifo`` (flops)
@@ -493,6 +493,9 @@ A flow evicted while it holds segments keeps its timer off chip, in a table
 of 32,768 entries, one for each block of the largest reassembly store. An
 entry holds a valid bit, the flow's DRAM slot, and the direction, lowest
 held sequence, held count and start time of the pseudo-packet (95 bits).
+Eight entries form a word, and each of the eight lanes of a word is kept in
+a RAM of 4,096 entries of its own, so that a scan step reads eight entries
+and a decision writes one entry without the others.
 A flow has at most one entry. Its index is kept in seven bits above the
 slot field, seven bits above the generation bit and the top flag bit of the
 context (``EL_FC_STAMP_*`` in ``el_fcache_defs.vh``), which no client uses:
@@ -508,7 +511,11 @@ step, and the timer RAM reads the way's index. A context that is valid, not
 closing and holds segments in either direction has its own entry updated in
 place, or, without one, is given a free entry, and the write-back of such a
 victim is sent even if it is clean, so that the table keeps the new index.
-A victim that holds nothing frees its own entry. The start written is that
+A victim that holds nothing frees its own entry. A sweep step reads the
+way's index with its context in the same cycle of the context port, and a
+swept way that holds nothing frees its own entry in the same way, so the
+entry of a flow that returns to the cache and ends its hold there is freed
+within one resident pass. The start written is that
 of the hold timer when the hold timer watches the same segment, ``now``
 minus HOLD_TIMEOUT when that timer's timeout was already raised (the
 pseudo-packet may have met the new flow), and ``now`` otherwise. An entry
@@ -518,20 +525,26 @@ the cache. No start is later than the resident timer would have reached the
 same point, and none is before the segment became the lowest held one. The
 decision takes three cycles after the sweep's check, and the victim's
 write-back and any take-back wait for it. Freed entries are taken before
-unused ones. A holding victim that finds no entry free keeps no off-chip
-timer, and its hold timeout applies once it returns to the cache (Known
-issues).
+unused ones. The free list packs four indices to a RAM word, written when
+four freed indices have collected. An index is taken from the word last
+read from the RAM, or from those collected while that word is used up, so
+every freed index can be taken at once. A holding victim that finds no
+entry free keeps no off-chip timer, and its hold timeout applies once it
+returns to the cache (Known issues).
 
-The entries are read by a pipeline of three stages: a read, a register of
-the word, and a decision that writes the entry. The two writes issued since
-a read are forwarded to it, so an eviction and a scan step of the same entry
-see each other's effect. An eviction record enters in the cycle of the
-sweep's check, and a scan step in any other cycle while an entry is valid,
-``quiesce`` is low and the queue of hold loads has room for it and the scan
-steps in flight. The scan covers the entries below the count of entries
-ever taken, so at most 32,768. An entry that is due (``now`` minus its start at least
-HOLD_TIMEOUT) leaves the table and its slot, direction and aux field enter
-a queue of four hold loads toward el_ftbl. el_ftbl reads the slot's
+The entries are read by a pipeline of three stages: a read of the word
+that holds the entry, a register of the word, and a decision that writes
+one entry. The two writes issued since a read are forwarded to it, so an
+eviction and a scan step of the same entry see each other's effect. A
+record, which is an eviction or a sweep step of a way that holds nothing,
+enters in the cycle of the sweep's check. A scan step enters in any other
+cycle while an entry is valid, ``quiesce`` is low and the queue of hold
+loads has room for it and the scan steps in flight. The scan covers the words that hold an entry below the
+count of entries ever taken, so at most 4,096. The lowest entry of the word
+that is due (``now`` minus its start at least HOLD_TIMEOUT) leaves the
+table, and its slot, direction and aux field enter a queue of four hold
+loads toward el_ftbl. While another entry of the word is due, the scan
+reads the word again. el_ftbl reads the slot's
 signature block and key and, if the entry is still valid and held, sends the
 flow back on the AGE_LOAD port with ``ftbl_age_hold`` set (el_ftbl unit
 document, section 5). The pseudo-packet is issued at priority 9 (section
@@ -542,11 +555,14 @@ any HOLD_TMO whose segment is no longer the lowest held one.
 
 A hold timeout of a flow evicted while it holds segments is acted on within
 one resident pass for its start, one scan pass, and the hold load. A scan
-pass is 32,768 cycles at most, longer by a cycle for each eviction record
-met and for each cycle the queue of hold loads is full, so at the pace of section 9.1 and an eviction at most every 8 cycles
-the timeout comes within 65,536 cycles and one tick of falling due, plus two
-DRAM reads for each hold load ahead of it, since el_ftbl serves one hold
-load at a time.
+pass reads at most 4,096 words. It is longer by a cycle for each record
+met, by a cycle for each cycle the queue of hold loads is full, and by at
+most three cycles for each further due entry of a word. An eviction takes
+two cycles of the context port and the sweep steps at most one in three, so
+records take at most four cycles in six, a scan pass without due entries
+takes at most 12,288 cycles, and the timeout comes within 32,768 cycles and
+one tick of falling due, plus two DRAM reads for each hold load ahead of
+it, since el_ftbl serves one hold load at a time.
 
 No wait on the table can last, and every way is a candidate for eviction
 whatever it holds. The decision of an eviction record waits for nothing, a
@@ -667,6 +683,14 @@ Test                      Case
                           the bound, at least 2,352 flows are held off chip at
                           once, and no packet record waits more than 4,000 cycles
                           from its acceptance to its delivery
+``hold_evict_end``        Flows of 64 sets hold a segment, are evicted, return and
+                          end their holds on chip: no hold load names one of them
+                          later than two passes and 200 cycles after its hold ended
+``hold_full``             el_fcache_hold alone: 32,768 holding victims take every
+                          entry, then records keep coming in four cycles of six;
+                          each hold load leaves once, within 16,400 cycles of its
+                          timeout falling due plus 6 for each load that left
+                          meanwhile
 ``quiesce``               Sweep quiesced after hold timeouts: the unit stays idle
                           for 20,000 cycles with no step, sweep read or timer
                           record, then resumes at the entry where it stopped and

@@ -9,10 +9,13 @@
 module el_fcache_hold #(
     parameter integer HOLDS    = EL_FC_HOLDS,
     parameter integer HOLD_W   = EL_FC_HOLD_W,
+    parameter integer LANES    = EL_FC_HOLD_LANES,
+    parameter integer LANE_W   = EL_FC_HOLD_LANE_W,
     parameter integer VICTIM_W = EL_FC_VICTIM_W,
     parameter integer SLOT_W   = EL_SLOT_W,
     parameter integer FLOW_W   = EL_FLOW_W,
     // derived, never set by an instance
+    parameter integer WORD_W   = HOLD_W - LANE_W,
     parameter integer LOAD_W   = SLOT_W + 1 + EL_AUX_W
 ) (
     input wire clk,
@@ -27,12 +30,13 @@ module el_fcache_hold #(
     input wire [FLOW_W-1:0] install_flow,
     input wire [HOLD_W-1:0] install_stamp,
 
-    // way of an eviction, read as its context leaves the bank
-    input wire              evict_read_valid,
-    input wire [FLOW_W-1:0] evict_read_flow,
+    // way of an eviction or a sweep step, read with its context
+    input wire              index_read_valid,
+    input wire [FLOW_W-1:0] index_read_flow,
 
-    // evicted context and its timer from the resident sweep
+    // evicted context and its timer, or a swept way that holds nothing
     input wire                off_valid,
+    input wire                off_evict,
     input wire [VICTIM_W-1:0] off_victim,
     input wire                off_hold,
     input wire [  SLOT_W-1:0] off_slot,
@@ -58,12 +62,22 @@ module el_fcache_hold #(
   // Sizes and entry layout
   // ==========================================================================
   localparam integer FLOWS = 1 << FLOW_W;
+  localparam integer WORDS = HOLDS / LANES;
   localparam [HOLD_W:0] HOLDS_COUNT = HOLDS[HOLD_W:0];
+  localparam [HOLD_W:0] LANES_ROUND = LANES[HOLD_W:0] - 1'b1;
   localparam integer LOADS = 4;
   localparam integer LOAD_COUNT_W = 3;
 
-  // Entry word: valid, direction, lowest held sequence, held count, start
-  // time, slot
+  // free list words of four indices
+  localparam integer FREE_PACK = 4;
+  localparam integer FREE_LOW_W = 2;
+  localparam integer FREE_COUNT_W = 3;
+  localparam integer FREE_WORDS = HOLDS / FREE_PACK;
+  localparam integer FREE_WORD_W = HOLD_W - FREE_LOW_W;
+  localparam [FREE_COUNT_W-1:0] FREE_PACK_COUNT = FREE_PACK[FREE_COUNT_W-1:0];
+
+  // Entry: valid, direction, lowest held sequence, held count, start time,
+  // slot
   localparam integer E_VALID = 0;
   localparam integer E_DIR = 1;
   localparam integer E_LOW_LSB = 2;
@@ -77,7 +91,9 @@ module el_fcache_hold #(
   // ==========================================================================
   // The index of an evicted way is read as its context leaves the bank, a
   // cycle before an install can write the way, and follows the record
-  // through the two sweep stages.
+  // through the two sweep stages. A sweep step reads it in the same cycle of
+  // the context port. An index read as an install writes the way is the old
+  // one, which names another slot than the context read.
   wire [HOLD_W-1:0] way_stamp;
 
   el_ram_1r1w #(
@@ -85,8 +101,8 @@ module el_fcache_hold #(
       .DEPTH(FLOWS)
   ) u_way (
       .clk  (clk),
-      .re   (evict_read_valid),
-      .raddr(evict_read_flow),
+      .re   (index_read_valid),
+      .raddr(index_read_flow),
       .rdata(way_stamp),
       .we   (install_valid),
       .waddr(install_flow),
@@ -115,68 +131,88 @@ module el_fcache_hold #(
   // ==========================================================================
   // Entry pipeline
   // ==========================================================================
-  // An eviction record or a scan step enters per cycle and reads its entry;
-  // the word is registered, and the decision writes the entry two cycles
-  // after the read. The two writes issued since a read are forwarded to it.
-  // Eviction records never wait, so the scan gives way to them.
+  // A record or a scan step enters per cycle and reads the word of LANES
+  // entries that holds its entry; the words are registered, and the decision
+  // writes one entry two cycles after the read. The two writes issued since
+  // a read are forwarded to it. Records never wait, so the scan gives way to
+  // them.
   reg [HOLD_W:0] fresh;
   reg [HOLD_W:0] used;
-  reg [HOLD_W-1:0] scan_cursor;
+  reg [WORD_W-1:0] scan_cursor;
+  wire scan_rewind;
   wire [LOAD_COUNT_W-1:0] load_count;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HOLD_W:0] fresh_round = fresh + LANES_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W:0] fresh_words = fresh_round[HOLD_W:LANE_W];
+
   reg b_valid;
+  reg b_record;
   reg b_evict;
-  reg [HOLD_W-1:0] b_index;
+  reg [WORD_W-1:0] b_word;
+  reg [LANE_W-1:0] b_lane;
   reg [VICTIM_W-1:0] b_victim;
   reg b_hold;
   reg [SLOT_W-1:0] b_slot;
   reg [EL_FCE_W-1:0] b_timer;
 
   reg c_valid;
+  reg c_record;
   reg c_evict;
-  reg [HOLD_W-1:0] c_index;
+  reg [WORD_W-1:0] c_word;
+  reg [LANE_W-1:0] c_lane;
   reg [VICTIM_W-1:0] c_victim;
   reg c_hold;
   reg [SLOT_W-1:0] c_slot;
   reg [EL_FCE_W-1:0] c_timer;
-  reg [E_W-1:0] c_ram_word;
+  reg [LANES*E_W-1:0] c_ram_words;
 
   // scan steps in flight hold a place in the load queue
-  wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_evict} +
-      {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_evict};
+  wire [LOAD_COUNT_W-1:0] scan_flight = {{(LOAD_COUNT_W - 1) {1'b0}}, b_valid && !b_record} +
+      {{(LOAD_COUNT_W - 1) {1'b0}}, c_valid && !c_record};
   wire load_room = (load_count + scan_flight) < LOADS[LOAD_COUNT_W-1:0];
   wire scan_step = !off_valid && !quiesce && load_room && (used != {(HOLD_W + 1) {1'b0}});
   wire a_valid = off_valid || scan_step;
-  wire [HOLD_W-1:0] a_index = off_valid ? hint_check : scan_cursor;
-  wire [E_W-1:0] entry_rdata;
+  wire [WORD_W-1:0] a_word = off_valid ? hint_check[HOLD_W-1:LANE_W] : scan_cursor;
+  wire [LANES*E_W-1:0] entry_rdata;
 
   reg entry_we;
-  reg [HOLD_W-1:0] entry_waddr;
+  reg [WORD_W-1:0] entry_word;
+  reg [LANE_W-1:0] entry_lane;
   reg [E_W-1:0] entry_wdata;
 
-  el_ram_1r1w #(
-      .WIDTH(E_W),
-      .DEPTH(HOLDS)
-  ) u_entry (
-      .clk  (clk),
-      .re   (a_valid),
-      .raddr(a_index),
-      .rdata(entry_rdata),
-      .we   (entry_we),
-      .waddr(entry_waddr),
-      .wdata(entry_wdata)
-  );
+  // One RAM per lane, so that a decision writes its entry alone
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      el_ram_1r1w #(
+          .WIDTH(E_W),
+          .DEPTH(WORDS)
+      ) u_entry (
+          .clk  (clk),
+          .re   (a_valid),
+          .raddr(a_word),
+          .rdata(entry_rdata[lane*E_W+:E_W]),
+          .we   (entry_we && (entry_lane == lane)),
+          .waddr(entry_word),
+          .wdata(entry_wdata)
+      );
+    end
+  endgenerate
 
-  wire [HOLD_W:0] cursor_next = {1'b0, scan_cursor} + 1'b1;
+  wire [WORD_W:0] cursor_next = {1'b0, scan_cursor} + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_cursor <= {HOLD_W{1'b0}};
+      scan_cursor <= {WORD_W{1'b0}};
       b_valid     <= 1'b0;
       c_valid     <= 1'b0;
     end else begin
-      if (scan_step) begin
-        scan_cursor <= (cursor_next >= fresh) ? {HOLD_W{1'b0}} : cursor_next[HOLD_W-1:0];
+      if (scan_rewind) begin
+        scan_cursor <= c_word;
+      end else if (scan_step) begin
+        scan_cursor <= (cursor_next >= fresh_words) ? {WORD_W{1'b0}} : cursor_next[WORD_W-1:0];
       end
       b_valid <= a_valid;
       c_valid <= b_valid;
@@ -184,29 +220,35 @@ module el_fcache_hold #(
   end
 
   always @(posedge clk) begin
-    b_evict    <= off_valid;
-    b_index    <= a_index;
-    b_victim   <= off_victim;
-    b_hold     <= off_hold;
-    b_slot     <= off_slot;
-    b_timer    <= off_word;
-    c_evict    <= b_evict;
-    c_index    <= b_index;
-    c_victim   <= b_victim;
-    c_hold     <= b_hold;
-    c_slot     <= b_slot;
-    c_timer    <= b_timer;
-    c_ram_word <= entry_rdata;
+    b_record    <= off_valid;
+    b_evict     <= off_evict;
+    b_word      <= a_word;
+    b_lane      <= hint_check[LANE_W-1:0];
+    b_victim    <= off_victim;
+    b_hold      <= off_hold;
+    b_slot      <= off_slot;
+    b_timer     <= off_word;
+    c_record    <= b_record;
+    c_evict     <= b_evict;
+    c_word      <= b_word;
+    c_lane      <= b_lane;
+    c_victim    <= b_victim;
+    c_hold      <= b_hold;
+    c_slot      <= b_slot;
+    c_timer     <= b_timer;
+    c_ram_words <= entry_rdata;
   end
 
   // ==========================================================================
   // Forwarding
   // ==========================================================================
   reg              w1_valid;
-  reg [HOLD_W-1:0] w1_addr;
+  reg [WORD_W-1:0] w1_word;
+  reg [LANE_W-1:0] w1_lane;
   reg [   E_W-1:0] w1_data;
   reg              w2_valid;
-  reg [HOLD_W-1:0] w2_addr;
+  reg [WORD_W-1:0] w2_word;
+  reg [LANE_W-1:0] w2_lane;
   reg [   E_W-1:0] w2_data;
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,36 +262,77 @@ module el_fcache_hold #(
   end
 
   always @(posedge clk) begin
-    w1_addr <= entry_waddr;
+    w1_word <= entry_word;
+    w1_lane <= entry_lane;
     w1_data <= entry_wdata;
-    w2_addr <= w1_addr;
+    w2_word <= w1_word;
+    w2_lane <= w1_lane;
     w2_data <= w1_data;
   end
 
   // Entries at and above the fresh count were never written.
-  wire [E_W-1:0] c_word = (w1_valid && (w1_addr == c_index)) ? w1_data :
-      (w2_valid && (w2_addr == c_index)) ? w2_data : c_ram_word;
-  wire c_live = c_word[E_VALID] && ({1'b0, c_index} < fresh);
+  reg [LANES*E_W-1:0] c_entries;
+  reg [LANES-1:0] c_live;
+  reg [LANES-1:0] c_due;
+  reg [31:0] lane_age;
+  integer scan_lane;
+
+  always @* begin
+    c_entries = c_ram_words;
+    c_live    = {LANES{1'b0}};
+    c_due     = {LANES{1'b0}};
+    lane_age  = 32'd0;
+    for (scan_lane = 0; scan_lane < LANES; scan_lane = scan_lane + 1) begin
+      if (w2_valid && (w2_word == c_word) && (w2_lane == scan_lane[LANE_W-1:0])) begin
+        c_entries[scan_lane*E_W+:E_W] = w2_data;
+      end
+      if (w1_valid && (w1_word == c_word) && (w1_lane == scan_lane[LANE_W-1:0])) begin
+        c_entries[scan_lane*E_W+:E_W] = w1_data;
+      end
+      c_live[scan_lane] = c_entries[scan_lane*E_W+E_VALID] &&
+          ({1'b0, c_word, scan_lane[LANE_W-1:0]} < fresh);
+      lane_age = now_q - c_entries[scan_lane*E_W+E_SINCE_LSB+:32];
+      c_due[scan_lane] = c_live[scan_lane] && (lane_age >= timeout_q);
+    end
+  end
 
   // ==========================================================================
   // Decision
   // ==========================================================================
-  wire [31:0] word_age = now_q - c_word[E_SINCE_LSB+:32];
+  wire [E_W-1:0] c_entry = c_entries[c_lane*E_W+:E_W];
+  wire [HOLD_W-1:0] c_index = {c_word, c_lane};
+  wire c_entry_live = c_live[c_lane];
+  wire [31:0] entry_age = now_q - c_entry[E_SINCE_LSB+:32];
   wire [31:0] timer_age = now_q - c_timer[EL_FCE_SINCE_LSB+:32];
-  wire c_due = c_live && (word_age >= timeout_q);
-  wire c_own = c_live && (c_word[E_SLOT_LSB+:SLOT_W] == c_slot);
+  wire c_own = c_entry_live && (c_entry[E_SLOT_LSB+:SLOT_W] == c_slot);
 
   // An entry that watches the same segment keeps the earlier start, because
   // the resident timer restarts when the flow returns to the cache.
-  wire c_same = (c_word[E_DIR] == c_timer[EL_FCE_DIR]) &&
-      (c_word[E_LOW_LSB+:32] == c_timer[EL_FCE_LOW_LSB+:32]);
-  wire [31:0] keep_since = (c_same && (word_age > timer_age)) ? c_word[E_SINCE_LSB+:32] :
+  wire c_same = (c_entry[E_DIR] == c_timer[EL_FCE_DIR]) &&
+      (c_entry[E_LOW_LSB+:32] == c_timer[EL_FCE_LOW_LSB+:32]);
+  wire [31:0] keep_since = (c_same && (entry_age > timer_age)) ? c_entry[E_SINCE_LSB+:32] :
       c_timer[EL_FCE_SINCE_LSB+:32];
+
+  // A scan step releases its lowest due entry and reads its word again while
+  // another entry of it is due.
+  reg [LANE_W-1:0] due_lane;
+  integer due_scan;
+  always @* begin
+    due_lane = {LANE_W{1'b0}};
+    for (due_scan = LANES - 1; due_scan >= 0; due_scan = due_scan - 1) begin
+      if (c_due[due_scan]) due_lane = due_scan[LANE_W-1:0];
+    end
+  end
+
+  wire scan_decide = c_valid && !c_record;
+  wire [E_W-1:0] due_entry = c_entries[due_lane*E_W+:E_W];
+  wire due_more = (c_due & (c_due - 1'b1)) != {LANES{1'b0}};
+  assign scan_rewind = scan_decide && due_more;
 
   wire free_valid;
   wire [HOLD_W-1:0] free_head;
   wire fresh_left = fresh != HOLDS_COUNT;
-  wire new_entry = c_valid && c_evict && c_hold && !c_own;
+  wire new_entry = c_valid && c_record && c_evict && c_hold && !c_own;
   // Freed entries are taken before unused ones, so the scan covers no more
   // entries than were ever in use at once.
   wire alloc_any = fresh_left || free_valid;
@@ -257,27 +340,31 @@ module el_fcache_hold #(
   wire [HOLD_W-1:0] alloc_index = free_valid ? free_head : fresh[HOLD_W-1:0];
   wire free_pop = alloc && free_valid;
 
-  // due entries and entries of victims that hold nothing leave the table
-  wire release_due = c_valid && !c_evict && c_due;
-  wire release_own = c_valid && c_evict && !c_hold && c_own;
-  wire update_own = c_valid && c_evict && c_hold && c_own;
+  // Due entries leave the table, and so do the entries of victims and swept
+  // ways that hold nothing
+  wire release_due = scan_decide && (c_due != {LANES{1'b0}});
+  wire release_own = c_valid && c_record && !c_hold && c_own;
+  wire update_own = c_valid && c_record && c_evict && c_hold && c_own;
   wire free_push = release_due || release_own;
+  wire [HOLD_W-1:0] free_index = release_due ? {c_word, due_lane} : c_index;
 
-  reg [E_W-1:0] timer_word;
+  reg [E_W-1:0] timer_entry;
   always @* begin
-    timer_word = {E_W{1'b0}};
-    timer_word[E_VALID] = 1'b1;
-    timer_word[E_DIR] = c_timer[EL_FCE_DIR];
-    timer_word[E_LOW_LSB+:32] = c_timer[EL_FCE_LOW_LSB+:32];
-    timer_word[E_COUNT_LSB+:4] = c_timer[EL_FCE_COUNT_LSB+:4];
-    timer_word[E_SINCE_LSB+:32] = update_own ? keep_since : c_timer[EL_FCE_SINCE_LSB+:32];
-    timer_word[E_SLOT_LSB+:SLOT_W] = c_slot;
+    timer_entry = {E_W{1'b0}};
+    timer_entry[E_VALID] = 1'b1;
+    timer_entry[E_DIR] = c_timer[EL_FCE_DIR];
+    timer_entry[E_LOW_LSB+:32] = c_timer[EL_FCE_LOW_LSB+:32];
+    timer_entry[E_COUNT_LSB+:4] = c_timer[EL_FCE_COUNT_LSB+:4];
+    timer_entry[E_SINCE_LSB+:32] = update_own ? keep_since : c_timer[EL_FCE_SINCE_LSB+:32];
+    timer_entry[E_SLOT_LSB+:SLOT_W] = c_slot;
   end
 
   always @* begin
     entry_we    = update_own || alloc || free_push;
-    entry_waddr = alloc ? alloc_index : c_index;
-    entry_wdata = free_push ? {c_word[E_W-1:1], 1'b0} : timer_word;
+    entry_word  = alloc ? alloc_index[HOLD_W-1:LANE_W] : c_word;
+    entry_lane  = alloc ? alloc_index[LANE_W-1:0] : release_due ? due_lane : c_lane;
+    entry_wdata = release_due ? {due_entry[E_W-1:1], 1'b0} :
+        release_own ? {c_entry[E_W-1:1], 1'b0} : timer_entry;
   end
 
   // entries ever taken, and entries valid now
@@ -291,25 +378,89 @@ module el_fcache_hold #(
     end
   end
 
+  // ==========================================================================
+  // Free list
+  // ==========================================================================
+  // Freed indices are packed FREE_PACK to a RAM word, so that a macro word
+  // holds four indices instead of one. A push collects in the input buffer,
+  // which is written to the RAM when full; a pop takes the output buffer,
+  // refilled from the RAM, and otherwise the input buffer, so that no free
+  // index waits in a partial word.
+  reg [FREE_PACK*HOLD_W-1:0] free_in_buf;
+  reg [FREE_COUNT_W-1:0] free_in_count;
+  reg [FREE_PACK*HOLD_W-1:0] free_out_buf;
+  reg [FREE_COUNT_W-1:0] free_out_count;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire            free_in_ready;
-  wire [HOLD_W:0] free_count;
+  wire free_ram_in_ready;
+  wire [FREE_WORD_W:0] free_ram_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire free_ram_valid;
+  wire [FREE_PACK*HOLD_W-1:0] free_ram_head;
+
+  wire free_in_full = free_in_count == FREE_PACK_COUNT;
+  wire free_from_out = free_out_count != {FREE_COUNT_W{1'b0}};
+  wire free_pop_out = free_pop && free_from_out;
+  wire free_pop_in = free_pop && !free_from_out;
+  wire free_flush = free_push && !free_pop_in && free_in_full;
+  wire free_refill = !free_from_out && free_ram_valid;
+  // room for a push, read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire free_in_ready = !free_in_full || free_ram_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FREE_COUNT_W-1:0] free_out_top = free_out_count - 1'b1;
+  wire [FREE_COUNT_W-1:0] free_in_top = free_in_count - 1'b1;
+
+  assign free_valid = free_from_out || (free_in_count != {FREE_COUNT_W{1'b0}});
+  assign free_head  = free_from_out ? free_out_buf[free_out_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] :
+      free_in_buf[free_in_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W];
 
   el_fifo_sram #(
-      .WIDTH(HOLD_W),
-      .DEPTH(HOLDS)
+      .WIDTH(FREE_PACK * HOLD_W),
+      .DEPTH(FREE_WORDS)
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (free_push),
-      .in_ready (free_in_ready),
-      .in_data  (c_index),
-      .out_valid(free_valid),
-      .out_ready(free_pop),
-      .out_data (free_head),
-      .count    (free_count)
+      .in_valid (free_flush),
+      .in_ready (free_ram_in_ready),
+      .in_data  (free_in_buf),
+      .out_valid(free_ram_valid),
+      .out_ready(free_refill),
+      .out_data (free_ram_head),
+      .count    (free_ram_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_in_count  <= {FREE_COUNT_W{1'b0}};
+      free_out_count <= {FREE_COUNT_W{1'b0}};
+    end else begin
+      if (free_flush) begin
+        free_in_count <= {{(FREE_COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (free_push && !free_pop_in) begin
+        free_in_count <= free_in_count + 1'b1;
+      end else if (free_pop_in && !free_push) begin
+        free_in_count <= free_in_top;
+      end
+      if (free_refill) begin
+        free_out_count <= FREE_PACK_COUNT;
+      end else if (free_pop_out) begin
+        free_out_count <= free_out_top;
+      end
+    end
+  end
+
+  // A push in the cycle of a pop from the input buffer takes the popped place.
+  always @(posedge clk) begin
+    if (free_flush) begin
+      free_in_buf[0+:HOLD_W] <= free_index;
+    end else if (free_push && free_pop_in) begin
+      free_in_buf[free_in_top[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] <= free_index;
+    end else if (free_push) begin
+      free_in_buf[free_in_count[FREE_LOW_W-1:0]*HOLD_W+:HOLD_W] <= free_index;
+    end
+    if (free_refill) free_out_buf <= free_ram_head;
+  end
 
   // A holding victim with no entry of its own and none free keeps no
   // off-chip timer; its hold timeout applies once it returns to the cache.
@@ -317,7 +468,7 @@ module el_fcache_hold #(
     if (!rst_n) begin
       stamp_valid <= 1'b0;
     end else begin
-      stamp_valid <= c_valid && c_evict;
+      stamp_valid <= c_valid && c_record && c_evict;
     end
   end
 
@@ -333,8 +484,8 @@ module el_fcache_hold #(
   reg [EL_AUX_W-1:0] due_aux;
   always @* begin
     due_aux = {EL_AUX_W{1'b0}};
-    due_aux[EL_AUX_LOWSEQ_LSB+:32] = c_word[E_LOW_LSB+:32];
-    due_aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = c_word[E_COUNT_LSB+:EL_AUX_COUNT_W];
+    due_aux[EL_AUX_LOWSEQ_LSB+:32] = due_entry[E_LOW_LSB+:32];
+    due_aux[EL_AUX_COUNT_LSB+:EL_AUX_COUNT_W] = due_entry[E_COUNT_LSB+:EL_AUX_COUNT_W];
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -350,7 +501,7 @@ module el_fcache_hold #(
       .rst_n    (rst_n),
       .in_valid (release_due),
       .in_ready (load_in_ready),
-      .in_data  ({due_aux, c_word[E_DIR], c_word[E_SLOT_LSB+:SLOT_W]}),
+      .in_data  ({due_aux, due_entry[E_DIR], due_entry[E_SLOT_LSB+:SLOT_W]}),
       .out_valid(load_valid),
       .out_ready(load_ready),
       .out_data (load_head),
