@@ -191,7 +191,8 @@ module el_ftbl #(
   wire [        EL_SLOT_W-1:0] build_slot;
   wire [          EL_FP_W-1:0] build_fp;
   wire                         build_gen;
-  wire                         build_dropped;
+  wire                         build_lost;
+  wire                         build_held;
   wire                         sweep_probe_request;
   wire [          EL_FP_W-1:0] sweep_probe_fp;
   wire [        EL_SLOT_W-1:0] sweep_probe_slot;
@@ -545,6 +546,9 @@ module el_ftbl #(
 
   wire        r_hit;
   wire [ 1:0] r_hit_entry;
+  wire        r_hit_written;
+  wire        r_hit_held;
+  wire        r_hit_gen;
   wire        r_space;
   wire [ 1:0] r_space_entry;
   wire        r_expired;
@@ -559,6 +563,9 @@ module el_ftbl #(
       .expired_from (r_free),
       .hit          (r_hit),
       .hit_entry    (r_hit_entry),
+      .hit_written  (r_hit_written),
+      .hit_held     (r_hit_held),
+      .hit_gen      (r_hit_gen),
       .space        (r_space),
       .space_entry  (r_space_entry),
       .expired      (r_expired),
@@ -692,7 +699,8 @@ module el_ftbl #(
       .op_slot       (build_slot),
       .op_fp         (build_fp),
       .op_gen        (build_gen),
-      .op_dropped    (build_dropped),
+      .op_lost       (build_lost),
+      .op_held       (build_held),
       .op_bucket     (first_bucket(build_op_q)),
       .read_low_we   (r_low_we),
       .read_high_we  (r_high_we),
@@ -761,6 +769,9 @@ module el_ftbl #(
       .r_free              (r_free),
       .r_hit               (r_hit),
       .r_hit_entry         (r_hit_entry),
+      .r_hit_written       (r_hit_written),
+      .r_hit_held          (r_hit_held),
+      .r_hit_gen           (r_hit_gen),
       .r_space             (r_space),
       .r_space_entry       (r_space_entry),
       .r_expired           (r_expired),
@@ -807,7 +818,8 @@ module el_ftbl #(
       .build_slot          (build_slot),
       .build_fp            (build_fp),
       .build_gen           (build_gen),
-      .build_dropped       (build_dropped),
+      .build_lost          (build_lost),
+      .build_held          (build_held),
       .op_phase_flat       (op_phase_flat),
       .op_kind_flat        (op_kind_flat),
       .op_slot_flat        (op_slot_flat),

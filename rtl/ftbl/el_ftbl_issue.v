@@ -360,6 +360,7 @@ module el_ftbl_issue #(
     new_entry[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = op_age[aw_op*8+:8];
     new_entry[EL_SIGE_GEN_LSB] = op_gen[aw_op];
     new_entry[EL_SIGE_HELD] = op_held[aw_op];
+    new_entry[EL_SIGE_WRITTEN] = aw_kind == EL_FT_KIND_WRITE && !op_drop[aw_op];
 
     aw_desc = {EL_FT_WD_W{1'b0}};
     aw_desc[EL_FT_WD_OP_LSB+:OP_W] = aw_op;
@@ -393,8 +394,7 @@ module el_ftbl_issue #(
       end
       default: begin
         // write-back entry, or a clear by a delete, the sweep or a failed
-        // insert or write-back
-        if (op_drop[aw_op]) aw_desc[EL_FT_WD_VALUE_LSB+:64] = 64'd0;
+        // insert
         aw_block = 1'b1;
         aw_offset = block_offset(aw_bucket);
         aw_len = 8'd0;

@@ -14,6 +14,9 @@ module el_ftbl_match (
 
     output reg         hit,
     output reg  [ 1:0] hit_entry,
+    output wire        hit_written,
+    output wire        hit_held,
+    output wire        hit_gen,
     output reg         space,
     output reg  [ 1:0] space_entry,
     output reg         expired,
@@ -57,5 +60,10 @@ module el_ftbl_match (
   end
 
   assign expired_word = block[expired_entry*64+:64];
+
+  // entry fields of the hit
+  assign hit_written = block[hit_entry*64+EL_SIGE_WRITTEN];
+  assign hit_held    = block[hit_entry*64+EL_SIGE_HELD];
+  assign hit_gen     = block[hit_entry*64+EL_SIGE_GEN_LSB];
 
 endmodule

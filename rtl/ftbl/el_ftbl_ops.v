@@ -47,6 +47,9 @@ module el_ftbl_ops (
     output wire [              2:0] r_free,
     input  wire                     r_hit,
     input  wire [              1:0] r_hit_entry,
+    input  wire                     r_hit_written,
+    input  wire                     r_hit_held,
+    input  wire                     r_hit_gen,
     input  wire                     r_space,
     input  wire [              1:0] r_space_entry,
     input  wire                     r_expired,
@@ -97,7 +100,8 @@ module el_ftbl_ops (
     output wire [    EL_LKS_W-1:0] build_status,
     output wire                    build_error,
     output wire                    build_read_error,
-    output wire                    build_dropped,
+    output wire                    build_lost,
+    output wire                    build_held,
     output wire [EL_FTQ_TAG_W-1:0] build_tag,
     output wire [   EL_SLOT_W-1:0] build_slot,
     output wire [     EL_FP_W-1:0] build_fp,
@@ -150,6 +154,7 @@ module el_ftbl_ops (
   reg [              OPS-1:0] op_answered;
   reg [              OPS-1:0] op_ctx_failed;
   reg [              OPS-1:0] op_drop;
+  reg [              OPS-1:0] op_lost;
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
     first_bucket = lock_bucket1[op*BW+:BW];
@@ -304,10 +309,6 @@ module el_ftbl_ops (
 
   wire head_lookup = head_kind == EL_FTQ_LOOKUP;
 
-  // a write-back whose entry was cleared
-  assign build_dropped = op_kind[build_op] == EL_FT_KIND_WRITE && op_drop[build_op]
-                         && !op_clear_failed[build_op];
-
   localparam [31:0] SEARCHES_WORD = EL_FT_KICK_SEARCHES - 1;
   localparam [EL_FT_SEARCH_W-1:0] SEARCH_LAST = SEARCHES_WORD[EL_FT_SEARCH_W-1:0];
 
@@ -328,6 +329,8 @@ module el_ftbl_ops (
   assign build_slot          = op_slot[build_op];
   assign build_fp            = op_fp[build_op];
   assign build_gen           = op_gen[build_op];
+  assign build_lost          = op_lost[build_op];
+  assign build_held          = op_held[build_op];
 
   assign sweep_probe_request = sweep_active && op_phase[sweep_op] == EL_FT_PROBE;
   assign sweep_probe_fp      = op_fp[sweep_op];
@@ -350,6 +353,9 @@ module el_ftbl_ops (
   reg             s2_key_q;
   reg             s2_hit_q;
   reg  [     1:0] s2_hit_entry_q;
+  reg             s2_hit_written_q;
+  reg             s2_hit_held_q;
+  reg             s2_hit_gen_q;
   reg             s2_space_q;
   reg  [     1:0] s2_space_entry_q;
   reg             s2_expired_q;
@@ -390,6 +396,9 @@ module el_ftbl_ops (
       s2_key_q            <= r_phase == EL_FT_KEY_WAIT;
       s2_hit_q            <= r_hit;
       s2_hit_entry_q      <= r_hit_entry;
+      s2_hit_written_q    <= r_hit_written;
+      s2_hit_held_q       <= r_hit_held;
+      s2_hit_gen_q        <= r_hit_gen;
       s2_space_q          <= r_space;
       s2_space_entry_q    <= r_space_entry;
       s2_expired_q        <= r_expired;
@@ -406,6 +415,7 @@ module el_ftbl_ops (
 
   // an error on this beat or an earlier one of the operation
   wire               s2_failed = s2_error_q || op_error[s2_op_q];
+  wire               s2_read_failed = s2_error_q || op_read_failed[s2_op_q];
   wire               s2_found = op_found[s2_op_q] || s2_hit_q;
   wire    [  BW-1:0] s2_bucket = s2_beat_q[0] ? s2_second_q : s2_first_q;
 
@@ -427,6 +437,8 @@ module el_ftbl_ops (
   reg     [ OPS-1:0] ctx_failed_next;
   reg     [ OPS-1:0] writeback_failed;
   reg     [ OPS-1:0] writeback_again;
+  reg     [ OPS-1:0] entry_failed;
+  reg     [ OPS-1:0] lost_load;
   integer            count_index;
   integer            update_index;
 
@@ -463,15 +475,29 @@ module el_ftbl_ops (
       writeback_again[count_index] = writeback_failed[count_index]
           && op_inserts[count_index] != INSERT_LAST;
 
-      // The clearing write is the only write of a failed insert or
-      // write-back in flight.
+      // An entry write of a write-back that failed after its context write
+      // passed is written again alone.
+      entry_failed[count_index] = op_kind[count_index] == EL_FT_KIND_WRITE
+          && !op_drop[count_index] && op_clears[count_index] == {EL_FT_CLEAR_TRY_W{1'b0}}
+          && !ctx_failed_next[count_index] && error_next[count_index];
+
+      // The clearing write of a failed insert, and the entry write of a
+      // write-back written alone, is the only write of its operation in
+      // flight.
       clearing[count_index] = op_phase[count_index] == EL_FT_WRITE_WAIT
           && ((op_kind[count_index] == EL_FT_KIND_LOOKUP && op_status[count_index] == EL_LKS_FULL)
-              || (op_kind[count_index] == EL_FT_KIND_WRITE && op_drop[count_index]));
+              || (op_kind[count_index] == EL_FT_KIND_WRITE
+                  && op_clears[count_index] != {EL_FT_CLEAR_TRY_W{1'b0}}));
       clear_failed_next[count_index] = op_clear_failed[count_index]
           || (clearing[count_index] && b_op_fire && b_error && b_op == count_index[OP_W-1:0]);
       clear_again[count_index] = clearing[count_index] && clear_failed_next[count_index]
           && op_clears[count_index] != CLEAR_TRIES;
+
+      // A flow whose entry now says that its context was not written, and
+      // whose context holds segments, is loaded through the age port, so
+      // that el_tcp frees its segment list.
+      lost_load[count_index] = clearing[count_index] && op_drop[count_index]
+          && op_held[count_index] && !clear_failed_next[count_index];
     end
   end
 
@@ -494,6 +520,7 @@ module el_ftbl_ops (
       op_answered     <= {OPS{1'b0}};
       op_ctx_failed   <= {OPS{1'b0}};
       op_drop         <= {OPS{1'b0}};
+      op_lost         <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
@@ -508,9 +535,10 @@ module el_ftbl_ops (
           // error must not cost the frame. After the last attempt the entry
           // is cleared before FULL is answered, and a clear that fails is
           // written again up to its own attempt limit. A write-back whose
-          // context write failed is written again in the same way, and its
-          // entry is cleared after the last attempt, because the context
-          // half may still hold the data of an earlier flow.
+          // context write failed is written again in the same way. After
+          // the last attempt its entry is written with the written bit
+          // clear, because the context half may still hold the data of an
+          // earlier flow, and the flow keeps its slot.
           if (insert_again[update_index] || writeback_again[update_index]) begin
             if (insert_again[update_index]) op_phase[update_index] <= EL_FT_INSERT_SLOT;
             else op_phase[update_index] <= EL_FT_CTX_WRITE;
@@ -519,11 +547,13 @@ module el_ftbl_ops (
             op_answered[update_index]   <= 1'b0;
             op_ctx_failed[update_index] <= 1'b0;
           end else if (insert_failed[update_index] || writeback_failed[update_index]
-                       || clear_again[update_index]) begin
+                       || entry_failed[update_index] || clear_again[update_index]) begin
             op_phase[update_index]        <= EL_FT_BLOCK_WRITE;
             op_clears[update_index]       <= op_clears[update_index] + 1'b1;
             op_clear_failed[update_index] <= 1'b0;
             if (writeback_failed[update_index]) op_drop[update_index] <= 1'b1;
+          end else if (lost_load[update_index]) begin
+            op_phase[update_index] <= EL_FT_KEY_READ;
           end else begin
             op_phase[update_index] <= EL_FT_RESPOND;
           end
@@ -542,6 +572,7 @@ module el_ftbl_ops (
         op_answered[alloc_op] <= 1'b0;
         op_ctx_failed[alloc_op] <= 1'b0;
         op_drop[alloc_op] <= 1'b0;
+        op_lost[alloc_op] <= 1'b0;
         if (head_ready && head_lookup) begin
           op_phase[alloc_op] <= EL_FT_SIG_FIRST;
         end else if (head_ready && head_kind == EL_FTQ_WRITE) begin
@@ -578,6 +609,7 @@ module el_ftbl_ops (
       // read data, second stage
       if (s2_valid_q) begin
         op_beats[s2_op_q] <= s2_beat_q + 3'd1;
+        if (s2_sig_q && !op_found[s2_op_q] && s2_hit_q) op_lost[s2_op_q] <= !s2_hit_written_q;
         if (s2_sig_q && s2_beat_q[0]) begin
           if (s2_failed || (!s2_found && !s2_may_create_q)) begin
             op_phase[s2_op_q] <= EL_FT_RESPOND;
@@ -667,11 +699,15 @@ module el_ftbl_ops (
   end
 
   always @(posedge clk) begin
-    // failed insert
+    // failed insert, or a lost flow to load
     for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
       if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0
           && insert_failed[update_index] && !insert_again[update_index]) begin
         op_status[update_index] <= EL_LKS_FULL;
+      end
+      if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0
+          && !clear_again[update_index] && lost_load[update_index]) begin
+        op_status[update_index] <= EL_FT_SWEEP_LOAD;
       end
     end
 
@@ -704,6 +740,8 @@ module el_ftbl_ops (
         if (!op_found[s2_op_q] && s2_hit_q) begin
           op_found[s2_op_q] <= 1'b1;
           op_slot[s2_op_q]  <= {s2_bucket, s2_hit_entry_q};
+          op_gen[s2_op_q]   <= s2_hit_gen_q;
+          op_held[s2_op_q]  <= s2_hit_held_q;
         end
         if (!op_space[s2_op_q] && s2_space_q) begin
           op_space[s2_op_q] <= 1'b1;
@@ -730,8 +768,11 @@ module el_ftbl_ops (
         if ((s2_beat_q == 3'd0 && !s2_key_low_equal_q) || (s2_beat_q == 3'd1 && !s2_key_high_equal_q)) begin
           op_mismatch[s2_op_q] <= 1'b1;
         end
+        // A flow whose entry says that its context half was not written
+        // lost its state, and is answered NEW in its slot.
         if (s2_beat_q == 3'd3) begin
-          op_status[s2_op_q] <= (op_mismatch[s2_op_q] || s2_failed) ? EL_LKS_FULL : EL_LKS_HIT;
+          op_status[s2_op_q] <= (op_mismatch[s2_op_q] || s2_failed) ? EL_LKS_FULL
+                              : op_lost[s2_op_q] ? EL_LKS_NEW : EL_LKS_HIT;
         end
       end
       if (s2_block_q && s2_kind_q == EL_FT_KIND_SWEEP && !s2_failed && s2_expired_q) begin
@@ -740,7 +781,7 @@ module el_ftbl_ops (
         op_gen[s2_op_q]  <= s2_expired_word_q[EL_SIGE_GEN_LSB];
         op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD];
       end
-      if (s2_key_q && s2_beat_q == 3'd1 && s2_failed) begin
+      if (s2_key_q && s2_beat_q == 3'd1 && s2_read_failed) begin
         op_status[s2_op_q] <= EL_FT_SWEEP_NONE;
       end
     end

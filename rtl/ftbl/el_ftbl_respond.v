@@ -25,7 +25,8 @@ module el_ftbl_respond #(
     input wire [   EL_SLOT_W-1:0] op_slot,
     input wire [     EL_FP_W-1:0] op_fp,
     input wire                    op_gen,
-    input wire                    op_dropped,
+    input wire                    op_lost,
+    input wire                    op_held,
     input wire [ EL_BUCKET_W-1:0] op_bucket,
 
     // contexts and keys read from the table
@@ -163,11 +164,14 @@ module el_ftbl_respond #(
   wire build_sweep = op_kind == EL_FT_KIND_SWEEP;
   wire build_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL && !op_read_error;
   wire build_load = build_sweep && op_status == EL_FT_SWEEP_LOAD && !op_error;
+  wire build_write = op_kind == EL_FT_KIND_WRITE;
+  wire build_write_load = build_write && op_status == EL_FT_SWEEP_LOAD && !op_read_error;
+  wire build_any_load = build_load || build_write_load;
   wire build_delete = op_kind == EL_FT_KIND_DELETE;
   wire build_aged = build_sweep && op_status == EL_FT_SWEEP_AGED && !op_error;
   wire delete_aged = build_delete && op_status == EL_FT_SWEEP_AGED;
-  assign build_done = build_state_q == EL_FT_BUILD_OUT
-                    && (build_sweep ? (!build_load || !age_valid_q) : rsp_in_ready);
+  assign build_done = build_state_q == EL_FT_BUILD_OUT && (!build_any_load || !age_valid_q)
+                    && (build_sweep || rsp_in_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,8 +207,22 @@ module el_ftbl_respond #(
   wire [EL_FTQ_KIND_W-1:0] rsp_kind = (op_kind == EL_FT_KIND_LOOKUP) ? EL_FTQ_LOOKUP :
                                       (op_kind == EL_FT_KIND_WRITE) ? EL_FTQ_WRITE : EL_FTQ_DELETE;
   wire rsp_hit = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_HIT;
-  wire [EL_LKS_W-1:0] rsp_status = build_delete ? {EL_LKS_W{1'b0}} : op_status;
-  wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low} : {EL_CTX_W{1'b0}};
+  wire rsp_lost = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW && op_lost;
+  wire [EL_LKS_W-1:0] rsp_status = (build_delete || build_write) ? {EL_LKS_W{1'b0}} : op_status;
+
+  // A flow that lost its state gets a zero context that carries its
+  // generation and the marks for el_tcp.
+  reg [EL_CTX_W-1:0] lost_ctx;
+
+  always @(*) begin
+    lost_ctx                   = {EL_CTX_W{1'b0}};
+    lost_ctx[EL_CTX_GEN_LSB]   = op_gen;
+    lost_ctx[EL_CTX_LOST]      = 1'b1;
+    lost_ctx[EL_CTX_LOST_LIST] = op_held;
+  end
+
+  wire [EL_CTX_W-1:0] rsp_ctx = rsp_hit ? {read_high, read_low}
+                              : rsp_lost ? lost_ctx : {EL_CTX_W{1'b0}};
   wire rsp_full = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_FULL;
   wire [EL_SLOT_W-1:0] rsp_slot = !rsp_full ? op_slot
                                 : op_read_error ? EL_FTQ_FULL_ERROR[EL_SLOT_W-1:0]
@@ -246,7 +264,7 @@ module el_ftbl_respond #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_valid_q <= 1'b0;
-    end else if (build_done && build_load) begin
+    end else if (build_done && build_any_load) begin
       age_valid_q <= 1'b1;
     end else if (fc_age_ready) begin
       age_valid_q <= 1'b0;
@@ -254,7 +272,7 @@ module el_ftbl_respond #(
   end
 
   always @(posedge clk) begin
-    if (build_done && build_load) begin
+    if (build_done && build_any_load) begin
       age_key_q     <= {read_high[0+:EL_FT_KEY_HIGH_W], read_low};
       age_bucket1_q <= op_bucket;
       age_bucket2_q <= op_bucket ^ distance;
@@ -321,12 +339,13 @@ module el_ftbl_respond #(
       gen_dec_q   <= 1'b0;
       gen_value_q <= 1'b0;
     end else begin
-      cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW;
+      cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW
+                     && !op_lost;
       cnt_q[1]    <= kick_move;
       cnt_q[2]    <= build_done && build_full;
       cnt_q[3]    <= build_done && build_delete && !delete_aged && !op_error;
       cnt_q[4]    <= build_done && (build_aged || (delete_aged && !op_error));
-      gen_dec_q   <= build_done && (build_aged || op_dropped);
+      gen_dec_q   <= build_done && build_aged;
       gen_value_q <= op_gen;
     end
   end

@@ -199,6 +199,12 @@ localparam integer EL_CTX_STAG1_LSB    = 440;
 localparam integer EL_CTX_SEEN_LSB     = 448;
 localparam integer EL_CTX_SLOT_LSB     = 480;
 
+// Marks in the generation byte of a context that el_ftbl answers for a flow
+// whose context half was never written: the flow lost its state, and its
+// segment list is to be freed
+localparam integer EL_CTX_LOST         = EL_CTX_GEN_LSB + 1;
+localparam integer EL_CTX_LOST_LIST    = EL_CTX_GEN_LSB + 2;
+
 // Per-direction TCP byte: state in [3:0], held count in [7:4]
 localparam integer EL_TCPS_SYN       = 0;
 localparam integer EL_TCPS_FIN       = 1;
@@ -248,6 +254,7 @@ localparam integer EL_SIGE_FP_LSB      = 0;
 localparam integer EL_SIGE_AGE_LSB     = 48;
 localparam integer EL_SIGE_AGE_W       = 8;
 localparam integer EL_SIGE_GEN_LSB     = 56;
+localparam integer EL_SIGE_WRITTEN     = 57;
 localparam integer EL_SIGE_HELD        = 62;
 localparam integer EL_SIGE_VALID       = 63;
 

@@ -469,6 +469,9 @@ module tb_el_ftbl;
   bit                              table_valid   [TABLE_BUCKETS*4];
   int                              table_flow    [TABLE_BUCKETS*4];
   logic        [     EL_CTX_W-1:0] table_ctx     [TABLE_BUCKETS*4];
+  bit                              table_written [TABLE_BUCKETS*4];
+  bit                              table_gen     [TABLE_BUCKETS*4];
+  bit                              table_held    [TABLE_BUCKETS*4];
 
   function automatic logic [EL_BUCKET_W-1:0] distance(logic [EL_FP_W-1:0] fp);
     logic [EL_BUCKET_W-1:0] value = (fp[22:0] ^ fp[46:24]) & BUCKET_MASK;
@@ -493,6 +496,7 @@ module tb_el_ftbl;
     for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) begin
       longint base = longint'((SLOT_BASE >> 5) + slot * 4);
       table_valid[slot] = 0;
+      table_written[slot] = 0;
       table_ctx[slot] = random_ctx(0);
       memory[base+2] = table_ctx[slot][0+:EL_AXI_DATA_W];
       memory[base+3] = table_ctx[slot][EL_AXI_DATA_W+:EL_AXI_DATA_W];
@@ -507,6 +511,24 @@ module tb_el_ftbl;
     value[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4] = 4'd0;
     return value;
   endfunction
+
+  // Context answered for a flow whose entry says that its context half was
+  // never written
+  function automatic logic [EL_CTX_W-1:0] lost_ctx(bit gen, bit held);
+    logic [EL_CTX_W-1:0] value = '0;
+    value[EL_CTX_GEN_LSB]   = gen;
+    value[EL_CTX_LOST]      = 1'b1;
+    value[EL_CTX_LOST_LIST] = held;
+    return value;
+  endfunction
+
+  // entry fields of a write-back that passed
+  task automatic table_written_by(input int slot, input logic [EL_CTX_W-1:0] ctx);
+    table_ctx[slot] = ctx;
+    table_written[slot] = 1;
+    table_gen[slot] = ctx[EL_CTX_GEN_LSB];
+    table_held[slot] = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+  endtask
 
   function automatic int table_find(int flow);
     for (int side = 0; side < 2; side++) begin
@@ -577,6 +599,9 @@ module tb_el_ftbl;
           table_valid[index] = 1;
           table_flow[index] = flow;
           table_ctx[index] = {memory_word(base + 3), memory_word(base + 2)};
+          table_written[index] = word[EL_SIGE_WRITTEN];
+          table_gen[index] = word[EL_SIGE_GEN_LSB];
+          table_held[index] = word[EL_SIGE_HELD];
           if ({memory_word(base + 1), memory_word(base)} != {{(512 - EL_KEY_W) {1'b0}}, flow_key[flow]})
             fail($sformatf("flow %0d key damaged by a move", flow));
           if (flow == inserted) begin
@@ -629,6 +654,7 @@ module tb_el_ftbl;
   request_t outstanding[$];
   longint   order_next = 0;
   int       count_new = 0;
+  int       count_lost = 0;
   int       count_full = 0;
   int       count_delete = 0;
   int       count_aged_delete = 0;
@@ -655,7 +681,11 @@ module tb_el_ftbl;
       item.bucket_a = int'(flow_bucket1[flow]);
       item.bucket_b = int'(flow_bucket2[flow]);
       slot = table_find(flow);
-      if (slot >= 0) begin
+      if (slot >= 0 && !table_written[slot]) begin
+        item.status = EL_LKS_NEW;
+        item.slot = EL_SLOT_W'(slot);
+        item.ctx = lost_ctx(table_gen[slot], table_held[slot]);
+      end else if (slot >= 0) begin
         item.status = EL_LKS_HIT;
         item.slot = EL_SLOT_W'(slot);
         item.ctx = table_ctx[slot];
@@ -669,6 +699,9 @@ module tb_el_ftbl;
           item.ctx = '0;
           table_valid[slot] = 1;
           table_flow[slot] = flow;
+          table_written[slot] = 0;
+          table_gen[slot] = 0;
+          table_held[slot] = 0;
         end else begin
           item.status = EL_LKS_FULL;
           item.kick = 1;
@@ -681,7 +714,7 @@ module tb_el_ftbl;
         fail($sformatf("testbench sent a request for slot %0d that flow %0d does not own",
                        flow_slot[flow], flow));
       end
-      if (kind == EL_FTQ_WRITE) table_ctx[flow_slot[flow]] = ctx;
+      if (kind == EL_FTQ_WRITE) table_written_by(int'(flow_slot[flow]), ctx);
       else table_valid[flow_slot[flow]] = 0;
     end
     flow_pending[flow]++;
@@ -765,7 +798,8 @@ module tb_el_ftbl;
                          && rsp_slot != EL_SLOT_W'(item.error ? EL_FTQ_FULL_ERROR : EL_FTQ_FULL_REFUSED)) begin
               fail($sformatf("flow %0d FULL with slot field %0d, error %0d", item.flow, rsp_slot, item.error));
             end
-            if (rsp_status == EL_LKS_NEW) count_new++;
+            if (rsp_status == EL_LKS_NEW && !rsp_ctx[EL_CTX_LOST]) count_new++;
+            if (rsp_status == EL_LKS_NEW && rsp_ctx[EL_CTX_LOST]) count_lost++;
             if (rsp_status == EL_LKS_FULL && !item.error) count_full++;
             if (rsp_status == EL_LKS_FULL && item.error) count_error_full++;
             if (rsp_status == EL_LKS_HIT || rsp_status == EL_LKS_NEW) begin
@@ -933,6 +967,12 @@ module tb_el_ftbl;
             fail($sformatf("slot %0d key differs", slot));
           if ({memory_word(base + 3), memory_word(base + 2)} != table_ctx[slot])
             fail($sformatf("slot %0d context differs", slot));
+          if (word[EL_SIGE_WRITTEN] != table_written[slot])
+            fail($sformatf("slot %0d written bit %0d, expected %0d", slot, word[EL_SIGE_WRITTEN],
+                           table_written[slot]));
+          else if (table_written[slot] && (word[EL_SIGE_GEN_LSB] != table_gen[slot]
+                                           || word[EL_SIGE_HELD] != table_held[slot]))
+            fail($sformatf("slot %0d generation or held bit differs", slot));
         end
       end
     end
@@ -1118,6 +1158,7 @@ module tb_el_ftbl;
       ctx = random_ctx(round[0]);
       ctx[EL_CTX_GEN_LSB] = round[1];
       expected[EL_SIGE_VALID] = 1'b1;
+      expected[EL_SIGE_WRITTEN] = 1'b1;
       expected[EL_SIGE_HELD] = round[0];
       expected[EL_SIGE_GEN_LSB] = round[1];
       expected[EL_SIGE_AGE_LSB+:EL_SIGE_AGE_W] = epoch_of(now);
@@ -1403,7 +1444,7 @@ module tb_el_ftbl;
     ctx = random_ctx(0);
     write_error_word = block_word(5);
     request_error(EL_FTQ_WRITE, d, 0, ctx, EL_LKS_HIT);
-    table_ctx[flow_slot[d]] = ctx;
+    table_written_by(int'(flow_slot[d]), ctx);
     wait_drained();
     expect_errors(3, 4, "block write of a write-back");
     read_error_word = block_word(3);
@@ -1554,12 +1595,19 @@ module tb_el_ftbl;
   endtask
 
   // ==========================================================================
-  // First write-backs whose context write fails
+  // Write-backs whose context write fails
   // ==========================================================================
   // The context half of a new flow holds the data of an earlier flow until
   // the first write-back writes it. A failed context write is written again,
-  // and after EL_FT_INSERT_TRIES failures the entry is cleared, so the next
-  // lookup of the flow inserts it afresh rather than answering that data.
+  // and after EL_FT_INSERT_TRIES failures the entry is written with its
+  // written bit clear, so the next lookup of the flow answers NEW in the same
+  // slot with the marks of a lost context rather than that data.
+  task automatic lost_by(input int slot, input logic [EL_CTX_W-1:0] ctx);
+    table_written[slot] = 0;
+    table_gen[slot] = ctx[EL_CTX_GEN_LSB];
+    table_held[slot] = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+  endtask
+
   task automatic run_writeback_retry();
     logic [EL_CTX_W-1:0] ctx;
     int                  slot;
@@ -1581,29 +1629,145 @@ module tb_el_ftbl;
         request(EL_FTQ_WRITE, flow, 0, ctx);
       end else begin
         request_error(EL_FTQ_WRITE, flow, 0, ctx, EL_LKS_HIT, 0);
-        table_valid[slot] = 0;
+        lost_by(slot, ctx);
       end
       wait_drained();
       injected += failures;
       expect_errors(0, injected, step);
       wait_cycles(4);
-      if (failures < EL_FT_INSERT_TRIES && count_gen_dec != 0)
-        fail($sformatf("%s: generation count decremented for a flow that stays", step));
-      if (failures == EL_FT_INSERT_TRIES) begin
-        if (count_gen_dec != 1) fail($sformatf("%s: generation count decremented %0d times", step, count_gen_dec));
-        else if (last_gen_dec != ctx[EL_CTX_GEN_LSB]) fail($sformatf("%s: wrong generation decremented", step));
-      end
+      if (count_gen_dec != 0) fail($sformatf("%s: generation count decremented", step));
 
-      // HIT with the written context, or NEW with a zero context
+      // HIT with the written context, or NEW in the same slot with the marks
       request(EL_FTQ_LOOKUP, flow, 1, '0);
       wait_drained();
       if (flow_state[flow] != FLOW_ON) fail($sformatf("%s: flow not served afterwards", step));
+      else if (int'(flow_slot[flow]) != slot) fail($sformatf("%s: flow moved to slot %0d", step, flow_slot[flow]));
       write_back(flow);
     end
     check_memory();
-    if (count_new != EL_FT_INSERT_TRIES + 1)
-      fail($sformatf("%0d inserts, expected %0d", count_new, EL_FT_INSERT_TRIES + 1));
+    if (count_new != EL_FT_INSERT_TRIES) fail($sformatf("%0d inserts, expected %0d", count_new, EL_FT_INSERT_TRIES));
+    if (count_lost != 1) fail($sformatf("%0d lost contexts answered, expected 1", count_lost));
+    if (aged_loads.size() != 0) fail("a flow without held segments was loaded");
     if (count_full != 0 || count_error_full != 0) fail("a lookup was refused");
+  endtask
+
+  // Write-backs whose entry writes fail as well. A first write-back whose
+  // every write fails leaves the entry as the insert wrote it, and a flow
+  // with held segments is loaded through the age port once its entry says
+  // that the context was lost. A flow whose earlier write-back passed keeps
+  // the context that it wrote last when every later write fails.
+  task automatic run_writeback_lost();
+    int                  unwritten = 1;
+    int                  held = 2;
+    int                  written = 3;
+    int                  slot;
+    int                  injected = 0;
+    logic [EL_CTX_W-1:0] ctx;
+    logic [EL_CTX_W-1:0] last_ctx;
+
+    // first write-back, every context and entry write fails
+    place_flow(unwritten, 1, 5);
+    lookup_on(unwritten);
+    slot = int'(flow_slot[unwritten]);
+    flow_state[unwritten] = FLOW_OFF;
+    ctx = random_ctx(0);
+    ctx[EL_CTX_GEN_LSB] = 1'b1;
+    write_error_word   = slot_word(slot) + 2;
+    write_error_count  = EL_FT_INSERT_TRIES;
+    second_error_word  = block_word(1);
+    second_error_count = EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
+    request_error(EL_FTQ_WRITE, unwritten, 0, ctx, EL_LKS_HIT, 0);
+    wait_drained();
+    injected += 2 * EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
+    expect_errors(0, injected, "first write-back with every write failed");
+    request(EL_FTQ_LOOKUP, unwritten, 0, '0);
+    wait_drained();
+    if (flow_ctx[unwritten] != lost_ctx(0, 0))
+      fail("first write-back with every write failed: the next lookup did not answer a lost context");
+
+    // first write-back of a flow with held segments, context writes fail
+    place_flow(held, 2, 6);
+    lookup_on(held);
+    slot = int'(flow_slot[held]);
+    flow_state[held] = FLOW_OFF;
+    ctx = random_ctx(1);
+    write_error_word  = slot_word(slot) + 2;
+    write_error_count = EL_FT_INSERT_TRIES;
+    request_error(EL_FTQ_WRITE, held, 0, ctx, EL_LKS_HIT, 0);
+    lost_by(slot, ctx);
+    wait_drained();
+    injected += EL_FT_INSERT_TRIES;
+    expect_errors(0, injected, "first write-back of a held flow");
+    wait_cycles(20);
+    if (aged_loads.size() != 1 || aged_loads[0] != held) fail("lost flow with held segments not loaded");
+    request(EL_FTQ_LOOKUP, held, 0, '0);
+    wait_drained();
+    if (flow_ctx[held] != lost_ctx(ctx[EL_CTX_GEN_LSB], 1))
+      fail("lost flow with held segments answered without the list mark");
+
+    // written flow, then a write-back whose every write fails
+    place_flow(written, 3, 7);
+    lookup_on(written);
+    write_back(written);
+    lookup_on(written);
+    slot = int'(flow_slot[written]);
+    last_ctx = table_ctx[slot];
+    flow_state[written] = FLOW_OFF;
+    write_error_word   = slot_word(slot) + 2;
+    write_error_count  = EL_FT_INSERT_TRIES;
+    second_error_word  = block_word(3);
+    second_error_count = EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
+    request_error(EL_FTQ_WRITE, written, 0, random_ctx(0), EL_LKS_HIT, 0);
+    wait_drained();
+    injected += 2 * EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
+    expect_errors(0, injected, "written flow with every write failed");
+    lookup_on(written);
+    if (flow_ctx[written] != last_ctx) fail("written flow lost the context that it wrote last");
+
+    wait_cycles(20);
+    if (count_gen_dec != 0) fail($sformatf("generation count decremented %0d times", count_gen_dec));
+    if (count_lost != 2) fail($sformatf("%0d lost contexts answered, expected 2", count_lost));
+    if (aged_loads.size() != 1) fail($sformatf("%0d flows loaded, expected 1", aged_loads.size()));
+    write_back(unwritten);
+    write_back(held);
+    write_back(written);
+    check_memory();
+  endtask
+
+  // A flow taken back from the victim buffer while its write-back fails
+  // keeps its slot: an insert into its bucket takes another entry, and the
+  // flow's next write-back writes its own slot.
+  task automatic run_writeback_takeback();
+    int                  taken = 1;
+    int                  newcomer = 2;
+    int                  slot;
+    logic [EL_CTX_W-1:0] ctx;
+    place_flow(taken, 4, 5);
+    lookup_on(taken);
+    write_back(taken);
+    lookup_on(taken);
+    slot = int'(flow_slot[taken]);
+    flow_state[taken] = FLOW_OFF;
+    ctx = random_ctx(0);
+    write_error_word  = slot_word(slot) + 2;
+    write_error_count = EL_FT_INSERT_TRIES;
+    request_error(EL_FTQ_WRITE, taken, 0, ctx, EL_LKS_HIT, 0);
+    lost_by(slot, ctx);
+    wait_drained();
+    expect_errors(0, EL_FT_INSERT_TRIES, "write-back of a taken-back flow");
+    flow_state[taken] = FLOW_ON;
+
+    place_flow(newcomer, 4, 6);
+    lookup_on(newcomer);
+    if (flow_slot[newcomer] == flow_slot[taken]) fail("insert took the slot of a flow taken back");
+    write_back(taken);
+    write_back(newcomer);
+    lookup_on(taken);
+    lookup_on(newcomer);
+    if (count_gen_dec != 0) fail("generation count decremented for a flow taken back");
+    write_back(taken);
+    write_back(newcomer);
+    check_memory();
   endtask
 
   // ==========================================================================
@@ -2250,6 +2414,8 @@ module tb_el_ftbl;
       "clear_retry": run_clear_retry();
       "insert_retry": run_insert_retry();
       "writeback_retry": run_writeback_retry();
+      "writeback_lost": run_writeback_lost();
+      "writeback_takeback": run_writeback_takeback();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
       "quiesce": run_quiesce();
