@@ -119,6 +119,9 @@ module el_tcp_class (
   wire is_origin = is_reinject && aux_origin;
   wire is_last = is_reinject && aux_last && !aux_origin;
   wire has_flow = (rec_status == EL_LKS_HIT) || (rec_status == EL_LKS_NEW);
+  // el_ftbl answers a flow whose context it lost with these marks
+  wire lost = has_flow && rec_view[EL_TCPV_LOST];
+  wire lost_list = rec_view[EL_TCPV_LOST_LIST];
 
   // ==========================================================================
   // Context fields
@@ -843,6 +846,34 @@ module el_tcp_class (
         ev_dropped = 1'b0;
         gen_dec = 1'b1;
         gen_dec_gen = view_new[EL_TCPV_GEN_LSB+:EL_GEN_W];
+      end
+
+      // The table lost this flow's context. Its generation is released, its
+      // segment list is freed when the table kept its held bit, and a
+      // timeout or aged load closes it as aging does. A frame starts a new
+      // flow in its place, so a new flow that the frame closes at once
+      // counts in no generation.
+      if (lost) begin
+        view_new[EL_TCPV_LOST]      = 1'b0;
+        view_new[EL_TCPV_LOST_LIST] = 1'b0;
+        if (lost_list) begin
+          c0_valid = 1'b1;
+          c0_op    = EL_RSOP_FREE;
+          c0_dir   = 1'b0;
+          c1_valid = 1'b1;
+        end
+        if (gen_inc && gen_dec) gen_inc = 1'b0;
+        gen_dec     = 1'b1;
+        gen_dec_gen = flow_gen;
+        if (!is_frame) begin
+          flag_new                  = 8'd0;
+          flag_new[EL_CTXF_VALID]   = 1'b1;
+          flag_new[EL_CTXF_CLOSING] = 1'b1;
+          op0_valid                 = 1'b1;
+          op0                       = EL_FCOP_AGE;
+          op1_valid                 = 1'b1;
+          op1                       = EL_FCOP_UNPIN;
+        end
       end
 
       if (set_dropseq) begin

@@ -207,6 +207,11 @@ module tb_el_tcp;
 
   logic [EL_CTX_W-1:0] ctx_store[FLOWS];
   bit created[FLOWS];
+  // the next lookup of the flow meets an entry whose context half el_ftbl
+  // never wrote: NEW with the lost marks, whatever the record
+  bit lost_next[FLOWS];
+  bit lost_next_list[FLOWS];
+  bit lost_next_gen[FLOWS];
   bit refused[FLOWS];
   bit parked[FLOWS];
   int pins[FLOWS];
@@ -287,7 +292,17 @@ module tb_el_tcp;
     if (found) begin
       d.e = e;
       d.status = lookup_status(e);
-      if (d.status == EL_LKS_NEW) begin
+      if (lost_next[e.flow] && !e.from_rsm) begin
+        d.status = EL_LKS_NEW;
+        lost_next[e.flow] = 0;
+        refused[e.flow] = 0;
+        created[e.flow] = 1;
+        ctx_store[e.flow] = '0;
+        ctx_store[e.flow][EL_CTX_SLOT_LSB+:32] = 32'(e.flow + 100);
+        ctx_store[e.flow][EL_CTX_GEN_LSB] = lost_next_gen[e.flow];
+        ctx_store[e.flow][EL_CTX_LOST] = 1'b1;
+        ctx_store[e.flow][EL_CTX_LOST_LIST] = lost_next_list[e.flow];
+      end else if (d.status == EL_LKS_NEW) begin
         created[e.flow] = 1;
         ctx_store[e.flow] = '0;
         ctx_store[e.flow][EL_CTX_SLOT_LSB+:32] = 32'(e.flow + 100);
@@ -1098,6 +1113,31 @@ module tb_el_tcp;
     end
   endfunction
 
+  // A context that el_ftbl answered for a flow whose state it lost: the
+  // flow's generation is released and its segment list freed when the table
+  // kept its held bit. A timeout or aged load closes the flow as aging does,
+  // and a frame starts a new flow.
+  bit model_ctx_lost = 0;
+  bit model_ctx_list = 0;
+  int model_ctx_gen = 0;
+
+  function automatic bit model_lost_context(int flow, logic [2:0] ptype);
+    if (!model_ctx_lost) return 0;
+    if (model_ctx_list) begin
+      want_cmd(flow, EL_RSOP_FREE, 0, 0, 0);
+      want_cmd(flow, EL_RSOP_FREE, 1, 0, 0);
+    end
+    gen_expected[model_ctx_gen]--;
+    m[flow] = '0;
+    if (ptype == EL_PTYPE_PKT) return 0;
+    m[flow].valid = 1;
+    m[flow].closing = 1;
+    m[flow].gen = model_ctx_gen;
+    want_fcop(flow, EL_FCOP_AGE);
+    want_fcop(flow, EL_FCOP_UNPIN);
+    return 1;
+  endfunction
+
   // A lost record enqueues no frame, scans nothing, applies no FIN and
   // returns its pin after any close it makes and before its park ends.
   bit model_lost = 0;
@@ -1172,6 +1212,7 @@ module tb_el_tcp;
       deferred[flow].push_back('{flow, id, rec, 0, 0});
       return;
     end
+    if (model_lost_context(flow, ptype)) return;
     s = m[flow];
 
     if (ptype == EL_PTYPE_HOLD_TMO) begin
@@ -1607,7 +1648,11 @@ module tb_el_tcp;
 
   function automatic void observe_input(delivery_t d);
     if ($test$plusargs("trace")) $display("%0d in flow %0d pkt %0d ptype %0d status %0d seq %0d len %0d aux %h", cycle, d.e.flow, d.e.pkt, d.e.rec[EL_PKT_PTYPE_LSB+:3], d.status, d.e.rec[EL_PKT_SEQ_LSB+:32], d.e.rec[EL_PKT_PLEN_LSB+:12], d.e.rec[EL_PKT_AUX_LSB+:40]);
+    model_ctx_lost = d.status == EL_LKS_NEW && d.ctx[EL_CTX_LOST];
+    model_ctx_list = d.ctx[EL_CTX_LOST_LIST];
+    model_ctx_gen  = int'(d.ctx[EL_CTX_GEN_LSB]);
     model_record(d.e.flow, d.e.pkt, d.e.rec, d.status, 0);
+    model_ctx_lost = 0;
   endfunction
 
   // ==========================================================================
@@ -2916,6 +2961,62 @@ module tb_el_tcp;
   endfunction
 
   // SYN that reopens an open flow after a generation change
+  // ==========================================================================
+  // Contexts that the flow table lost
+  // ==========================================================================
+  function automatic bit scanned(int id, int flow);
+    string prefix;
+    prefix = $sformatf("pkt %0d ", id);
+    foreach (seen_rng[flow][i]) if (seen_rng[flow][i].substr(0, prefix.len() - 1) == prefix) return 1;
+    return 0;
+  endfunction
+
+  function automatic void lose_context(int flow, bit list);
+    lost_next[flow] = 1;
+    lost_next_list[flow] = list;
+    lost_next_gen[flow] = 1'(m[flow].gen);
+    created[flow] = 0;
+  endfunction
+
+  // A flow with held segments in both directions whose context the table
+  // lost is freed by its aged load, one with held segments freed by its next
+  // frame, which starts a new flow, and one without held segments closed by
+  // its aged load without a FREE.
+  task automatic run_lostctx();
+    int id;
+    handshake(0, 32'd1000, 32'd5000);
+    void'(send(0, 0, 32'd1001, 10, F_ACK));
+    void'(send(0, 0, 32'd1101, 50, F_ACK));
+    void'(send(0, 0, 32'd1201, 50, F_ACK));
+    void'(send(0, 1, 32'd5101, 50, F_ACK));
+    cur_gen = 1'b1;
+    handshake(1, 32'd2000, 32'd6000);
+    void'(send(1, 0, 32'd2101, 40, F_ACK));
+    handshake(2, 32'd3000, 32'd7000);
+    void'(send(2, 0, 32'd3001, 20, F_ACK));
+    wait_idle();
+    expect_true(held[0][0].size() == 2 && held[0][1].size() == 1 && held[1][0].size() == 1,
+                "segments held before the contexts are lost");
+
+    lose_context(0, 1);
+    lose_context(1, 1);
+    lose_context(2, 0);
+    queue_timer(0, 0, EL_PTYPE_AGE_LOAD, 32'd0);
+    id = send(1, 0, 32'd2051, 30, F_ACK);
+    queue_timer(2, 0, EL_PTYPE_AGE_LOAD, 32'd0);
+    wait_idle();
+    expect_true(held[0][0].size() == 0 && held[0][1].size() == 0, "segment list freed by the aged load");
+    expect_true(ctx_closing(0), "lost flow closed by its aged load");
+    expect_true(held[1][0].size() == 0, "segment list freed by the next frame");
+    expect_true(!ctx_closing(1) && ctx_store[1][EL_CTX_FLAGS_LSB+EL_CTXF_VALID] &&
+                ctx_store[1][EL_CTX_GEN_LSB] == cur_gen, "next frame starts a new flow");
+    expect_true(scanned(id, 1), "frame of the lost flow scanned");
+    expect_true(ctx_closing(2), "lost flow without segments closed by its aged load");
+    for (int f = 0; f < 3; f++)
+      expect_true(!ctx_store[f][EL_CTX_LOST] && !ctx_store[f][EL_CTX_LOST_LIST],
+                  $sformatf("lost marks of flow %0d cleared", f));
+  endtask
+
   task automatic run_gen();
     int f;
     f = 3;
@@ -3047,6 +3148,7 @@ module tb_el_tcp;
       "fin": run_fin();
       "refused": run_refused();
       "lost": run_lost();
+      "lostctx": run_lostctx();
       "evfwd": run_evfwd();
       "ninth": run_ninth();
       "findata": run_findata();
