@@ -79,6 +79,12 @@ RSM_PAIR_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 
 $(eval $(call rsm_pair_test,tcp,41))
 
+.PHONY: test-rsm-tcp-lost
+test-rsm-tcp-lost: $(RSM_BUILD)/pair/Vtb_rsm_tcp
+	$(RSM_BUILD)/pair/Vtb_rsm_tcp +verilator+rand+reset+2 +verilator+seed+47 +lost
+
+TESTS += rsm-tcp-lost
+
 # FINs without payload sent ahead of N in each flow
 # rsm_fin_test(name, seed)
 define rsm_fin_test

@@ -327,6 +327,7 @@ module tb_rsm_tcp;
   int errors = 0;
   bit trace = 0;
   bit early_fin = 0;
+  bit lost_mode = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -447,6 +448,8 @@ module tb_rsm_tcp;
 
   logic      [EL_CTX_W-1:0] ctx_store [FLOWS];
   bit                       created   [FLOWS];
+  // the next lookup meets an entry whose context half el_ftbl never wrote
+  bit                       lost_next [FLOWS];
   bit                       parked    [FLOWS];
   int                       pins      [FLOWS];
   entry_t                   arrivals  [$];
@@ -483,11 +486,14 @@ module tb_rsm_tcp;
     end
     if (found) begin
       d.e = e;
-      if (!e.from_rsm && !created[e.flow]) begin
+      if (!e.from_rsm && (!created[e.flow] || lost_next[e.flow])) begin
         d.status = EL_LKS_NEW;
         created[e.flow] = 1;
         ctx_store[e.flow] = '0;
         ctx_store[e.flow][EL_CTX_SLOT_LSB+:32] = 32'(e.flow + 100);
+        ctx_store[e.flow][EL_CTX_LOST] = lost_next[e.flow];
+        ctx_store[e.flow][EL_CTX_LOST_LIST] = lost_next[e.flow];
+        lost_next[e.flow] = 0;
       end else begin
         d.status = EL_LKS_HIT;
       end
@@ -966,6 +972,32 @@ module tb_rsm_tcp;
     end
   endtask
 
+  // Held segments in both directions of every flow, whose contexts the
+  // table then loses while they hold segments. The aged load of each lost
+  // flow must return every block to the pool.
+  task automatic traffic_lost();
+    entry_t e;
+    for (int f = 0; f < FLOWS; f++) begin
+      for (int d = 0; d < 2; d++) begin
+        isn[f][d] = $urandom;
+        stream_end[f][d] = 0;
+      end
+      send(f, 0, -1, 0, F_SYN);
+      send(f, 1, -1, 0, F_SYN | F_ACK);
+      for (int k = 1; k <= EL_HELD_MAX / 2; k++) begin
+        send(f, 0, k * seg_len, seg_len, F_ACK);
+        send(f, 1, k * seg_len, seg_len / 2, F_ACK);
+      end
+    end
+    wait_quiet();
+    for (int f = 0; f < FLOWS; f++) begin
+      lost_next[f] = 1;
+      e = '{flow: f, rec: '0, from_rsm: 0, ready_at: 0};
+      e.rec[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_AGE_LOAD;
+      arrivals.push_back(e);
+    end
+  endtask
+
   task automatic wait_quiet();
     int quiet = 0;
     while (quiet < 200) begin
@@ -1001,7 +1033,7 @@ module tb_rsm_tcp;
     if (free_cells.size() != CELLS) fail($sformatf("%0d cells still used", CELLS - free_cells.size()));
     for (int f = 0; f < FLOWS; f++) begin
       if (pins[f] != 0) fail($sformatf("flow %0d ends with %0d pins", f, pins[f]));
-      for (int d = 0; d < 2; d++) begin
+      for (int d = 0; d < 2 && !lost_mode; d++) begin
         if (scanned[f][d].size() != stream_end[f][d])
           fail($sformatf("flow %0d dir %0d: %0d of %0d stream bytes scanned", f, d,
                          scanned[f][d].size(), stream_end[f][d]));
@@ -1033,6 +1065,7 @@ module tb_rsm_tcp;
   initial begin
     trace = $test$plusargs("trace");
     early_fin = $test$plusargs("early_fin");
+    lost_mode = $test$plusargs("lost");
     void'($value$plusargs("segments=%d", segments));
     void'($value$plusargs("seglen=%d", seg_len));
     void'($value$plusargs("blocks=%d", blocks_cfg));
@@ -1044,14 +1077,18 @@ module tb_rsm_tcp;
     @(negedge clk);
     init_start = 1'b0;
     while (!init_done) @(negedge clk);
-    traffic();
+    if (lost_mode) traffic_lost();
+    else traffic();
     wait_quiet();
     check_end();
     $display("FINs without payload released %0d", fins_released);
     $display("held %0d, refused %0d, released %0d, evasions %0d (%0d changed copies sent), retrans %0d, empty releases %0d, kept conflicts %0d, cycles %0d",
              rsm_counts[0], rsm_counts[1], rsm_counts[2], evasions, conflicts_sent, retrans, voids, kept,
              cycle);
-    if ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0))
+    if (lost_mode && (rsm_counts[0] != FLOWS * EL_HELD_MAX || rsm_counts[2] != 0))
+      fail($sformatf("%0d segments held and %0d released, expected %0d and none", rsm_counts[0],
+                     rsm_counts[2], FLOWS * EL_HELD_MAX));
+    if (!lost_mode && ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0)))
       fail("no holds, releases or conflicts exercised");
     if (early_fin && (fins_released != FLOWS + 1))
       fail($sformatf("%0d FINs without payload released, expected %0d", fins_released, FLOWS + 1));
