@@ -505,3 +505,18 @@ test that reproduces the input at the ports.
      - minor
      - Fixed. el_tcp hands a dropped conflict or a counted refusal to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION or HOLD_REFUSED at the release, or DROP_BLOCKED behind a block. A refusal that reaches el_pbuf after a later block frame, and a conflict stored under EVASION_FWD, are listed in the known issues.
      - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``test-rsm-full``, ``-random``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-top-blockevasion``, ``test-top-blockrefused``
+   * - P19
+     - A new flow's first write-back fails four times, and so does the clear of its entry. The entry stays over a context half that holds an earlier flow's data, and the next lookup answers HIT with it.
+     - critical
+     - Fixed. Bit 57 of the signature entry says that the context half was written for the flow: an insert writes it clear, and a write-back's entry write sets it. A lookup that meets the bit clear answers NEW in place with a zero context and the lost marks, and a failed write-back writes the entry with the bit clear instead of clearing it. Eight failed writes in one pattern still leave the bit set over such data (known issues).
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``make model``
+   * - P20
+     - A flow is taken back from the victim buffer while its write-back fails four times, and the table clears its entry. A later insert into the bucket takes the slot, and two flows own it.
+     - critical
+     - Fixed. A failed write-back keeps the flow's entry and slot, and the take-back installs dirty, so its next eviction writes the context again. Both models check the rules.
+     - ``test-ftbl-writeback-takeback``, ``make model``
+   * - P21
+     - A flow with held segments is removed by failed write-backs, and its blocks never return to the pool, so holds of other flows are refused.
+     - major
+     - Fixed. A lost flow whose entry says that it holds segments is loaded through the age port, and el_tcp frees both directions of its segment list when it meets the lost marks, then closes it.
+     - ``test-ftbl-writeback-lost``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``

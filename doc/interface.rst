@@ -144,16 +144,21 @@ Field       Bits     Meaning
 fingerprint 47:0     48-bit fingerprint of the flow's key
 age         55:48    aging epoch of the last write-back
 gen         56       rule generation slot of the flow
+written     57       bytes 64 to 127 of the slot hold a context written
+                     for this flow
 held        62       the flow has held segments
 valid       63       the slot holds a flow
 =========== ======== ====================================================
 
 Slot ``s`` is at ``SLOT_BASE + 128s``. Bytes 0 to 63 hold the canonical key
 (section 8.1) from bit 0, zero-padded, and bytes 64 to 127 hold the flow
-context (section 8.6). An insert writes bytes 0 to 63 only, so bytes 64 to
-127 of a new flow's slot hold the data of an earlier flow until the flow is
-first written back from the cache. A flow is stored in bucket ``b1`` or
-``b2`` of its key (section 8.2). Fingerprints are unique within the two buckets of a flow.
+context (section 8.6). An insert writes bytes 0 to 63 only and an entry
+with written clear, so bytes 64 to 127 of a new flow's slot hold the data of
+an earlier flow until the flow is first written back from the cache. A
+write-back writes the context and then its entry with written set. A lookup
+never returns bytes 64 to 127 of an entry whose written bit is clear
+(section 10.3). A flow is stored in bucket ``b1`` or ``b2`` of its key
+(section 8.2). Fingerprints are unique within the two buckets of a flow.
 
 3.3 Reassembly store
 ~~~~~~~~~~~~~~~~~~~~
@@ -802,16 +807,39 @@ a drop counter.
 
 A failed context write of a flow's write-back is written again, together
 with the flow's signature entry, up to four attempts in all, so one error
-costs no update. When all four attempts fail, the flow's entry is cleared
-from the table, because the context in DRAM may then be that of an earlier
-flow. The write-back completes as usual. AXI_ERRORS counts each of the four
-failed responses and no other counter changes, and the flow's rule-set
-generation is released as when the flow ages out. The next frame of the
-flow is handled as a frame of an unknown flow under POLICY.UNTRACKED, with
-a new context: its TCP state, DFA states and BLOCKED bit start afresh, and
-segments that it held in the reassembly store are not returned to it. A
-flow whose write fails therefore loses its state, and never takes on the
-state of another flow.
+costs no update. A failed entry write whose context write passed is written
+again alone, up to four attempts. When all four attempts of the context
+write fail, the flow keeps its entry and slot, and the entry is written with
+written clear, held as the context gives it. The write-back completes as
+usual, and AXI_ERRORS counts each failed response. The flow has then lost
+its state.
+
+A lookup of a flow whose entry has written clear finds the flow in its slot
+with a new context, whatever its create bit and POLICY.UNTRACKED. Its next
+frame is handled as the first frame of a new flow (a TCP frame without SYN
+takes its sequence number as the next expected, as under POLICY.UNTRACKED
+0): its TCP state, DFA states and BLOCKED bit start afresh. The lost flow's
+rule-set generation is released, FLOW_INSERT does not count the flow, and
+segments that it held are freed, not returned to it.
+
+A lost flow whose entry has held set is loaded through the flow cache like
+an aged flow (section 8.7) as soon as its entry is written, without waiting
+for a frame. Every segment of its list in both directions is freed, and its
+blocks return to the pool, its generation is released, and the flow is
+deleted and counted in FLOW_AGED. A flow that is cached again meanwhile
+keeps its context, and nothing is freed. The aging sweep ages a lost flow
+like any other. A flow whose write fails therefore loses its state, and
+never takes on the state of another flow.
+
+When the entry write with written clear fails four times as well, the entry
+keeps its earlier value. A flow whose earlier write-back passed is then
+found with the context that it last wrote. Its held segments are taken from
+its segment list, which always names the segments that it holds, so no
+block is used twice. A context write that fails while the entry write of
+the same attempt passes, followed by four failed writes of the entry with
+written clear, leaves written set over a context half that the failed
+writes did not write, which can hold an earlier flow's data. That takes
+eight failed writes with a passed write of the same entry among them.
 
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to

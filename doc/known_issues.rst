@@ -91,27 +91,22 @@ failing.
 
    * - Item
      - Reason
-   * - Held segments of a flow removed by failed write-backs
-     - When a write-back whose context write failed four times removes a
-       flow, el_ftbl does not send a flow with held segments to el_fcache
-       as the aging sweep does, so its held segments are not released.
-       Whether their blocks return to the pool has not been checked.
-   * - Flow taken back during a failed write-back
-     - A lookup that takes its flow back from a writing victim entry
-       installs it dirty, where the flow-context ownership protocol document
-       (section 2.3) and its Murphi models install it clean, so the extra
-       write-back is not model-checked. When that
-       write-back then fails four times and the entry is cleared, the flow
-       stays on chip with a slot that the table has freed, and a later
-       insert into the bucket can take the slot, so two flows then own it
-       and the next write-back of the first overwrites the second's
-       context. No test reaches this case.
-   * - Failed clear after failed context writes
-     - When the clear that follows four failed context writes of a
-       write-back fails four times as well, the entry stays, and the next
-       lookup of the flow answers HIT with the context half as DRAM holds
-       it, which can be the data of an earlier flow (el_ftbl, section 3.4).
-       This takes eight failed writes in a row.
+   * - Write-backs whose entry writes fail as well
+     - Eight failed writes of one write-back can leave a flow's entry
+       wrong (el_ftbl unit document, section 3.4). When every entry write
+       of a first write-back fails, the flow's state is lost as after a
+       failed context write, but its entry keeps the insert's generation
+       slot 0 and held bit clear, so a flow created under slot 1 releases
+       slot 0, and the blocks of a flow that held segments stay out of the
+       pool. When a context write fails while the entry write of the same
+       attempt passes and the four writes of the entry with its written bit
+       clear then fail, a later lookup answers HIT with a context half that
+       the flow did not write, which after a first write-back is an earlier
+       flow's data. Closing that window needs the entry write of a first
+       write-back to wait for its context write's response, one more DRAM
+       latency for each new flow. ``test-ftbl-writeback-lost`` covers the
+       first case and the case of a written flow, and no test sends the
+       second pattern.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

@@ -91,9 +91,10 @@ request of a clean victim is not sent: when it reaches the head of the
 request queue, its acknowledge enters the response queue in place of the
 table's. The entry stays until the acknowledge. A lookup that finds its flow
 in a writing entry takes the context back into a miss entry that holds it,
-and the buffer entry becomes drained. The taken-back context installs clean,
-because the write-back of its entry, queued ahead of every later request of
-the flow, carries the same context. A drained entry holds no data and only
+and the buffer entry becomes drained. The write-back of its entry, queued
+ahead of every later request of the flow, carries the same context, but it
+can fail (section 3.5), so the taken-back context installs dirty and its
+next eviction writes it again. A drained entry holds no data and only
 waits for the acknowledge. A lookup of a flow whose entry is drained goes to
 the table and is served after the write-back.
 
@@ -125,11 +126,12 @@ lookup       read both signature blocks (two 1-beat reads in parallel); on
              differs
 insert       a lookup without a match that may create the flow: write the
              key half of the slot (2 beats) and the signature block (1
-             beat) and answer NEW with a zero context after both write
-             responses. The context half keeps an earlier flow's data
+             beat) with the entry's written bit clear, and answer NEW with
+             a zero context after both write responses. The context half
+             keeps an earlier flow's data
 write-back   write the context half (2 beats) and the slot's own signature
-             entry (valid, fingerprint, age, generation and held bit) under
-             a byte strobe, without reading the block
+             entry (valid, written, fingerprint, age, generation and held
+             bit) under a byte strobe, without reading the block
 delete       read the slot's signature block and write it with the entry
              invalid
 ===========  ===============================================================
@@ -177,7 +179,23 @@ clear; if it is set, the flow is loaded through el_fcache by an AGE_LOAD
 pseudo-packet so that el_tcp frees the held segments and closes the flow. An
 on-chip flow is left to the cache's resident sweep.
 
-3.4 Probe
+3.4 Failed write-backs
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write-back whose context write fails in all four attempts writes the
+flow's entry with the written bit clear, and the flow keeps its entry and
+slot. Its owner does not change: it stays with the DRAM slot, or with the
+way or miss entry that took the context back, whose next write-back sets
+the bit again. A lookup never answers the context half of an entry with the
+bit clear. It answers NEW in the entry's slot with a zero context that
+carries the lost marks (el_ftbl unit document, section 3.1), so the flow is
+installed dirty like a new one and its next write-back writes the context.
+A flow whose entry also says that it holds segments is sent on the age port
+as soon as the entry is written, and the lookup of that AGE_LOAD installs
+it, so that el_tcp frees its segment list and closes it. A flow that is on
+chip when the load arrives keeps its context, and the load only meets it.
+
+3.5 Probe
 ~~~~~~~~~
 
 A probe asks whether a fingerprint and slot are on chip. el_fcache answers
@@ -231,15 +249,14 @@ for a HIT fill or a take-back. The eviction reads the flag with the
 victim's context (section 2.3).
 
 The insert writes only the key half of a new flow's slot, so until the
-flow's first write-back the context half holds the data of an earlier flow.
-The dirty flag of a NEW fill makes that write-back leave before the flow
-leaves the chip, even when no client writes the context. While the flow is
-on chip no lookup reaches the table for it, the probe keeps the kick-out
-engine and the sweep away from it, and a delete ends it, so the unwritten
-context half is never read. A write-back whose context write fails is
-written again, and after four failures el_ftbl clears the flow's entry
-(el_ftbl, section 3.4), so the flow is never found with that data. The
-acknowledge is the same in both cases.
+flow's first write-back the context half holds the data of an earlier flow,
+and the entry's written bit is clear. The dirty flag of a NEW fill makes
+that write-back leave before the flow leaves the chip, even when no client
+writes the context, so the flow keeps its state. The written bit makes the
+table answer a lookup of an entry that was never written as a lost flow
+(section 3.4), so the flow is never found with that data, also after failed
+write-backs. The acknowledge is the same whether the write-back passed or
+failed.
 
 4.4 Park and unpark
 ~~~~~~~~~~~~~~~~~~~
@@ -282,14 +299,16 @@ Signal                       Dir  Width            Meaning
 ``ftbl_fc_rsp_slot``         t>c  ``EL_SLOT_W``    slot (HIT, NEW); for FULL, 1 when a DRAM
                                                    access of the lookup failed and 0 for a
                                                    refusal
-``ftbl_fc_rsp_ctx``          t>c  ``EL_CTX_W``     context (HIT), zero for NEW
+``ftbl_fc_rsp_ctx``          t>c  ``EL_CTX_W``     context (HIT), zero for NEW, lost marks for
+                                                   a flow whose context was not written
 ``ftbl_fc_probe_valid``      t>c  1                probe valid
 ``ftbl_fc_probe_ready``      c>t  1                probe accepted
 ``ftbl_fc_probe_fp``         t>c  ``EL_FP_W``      fingerprint of the victim
 ``ftbl_fc_probe_slot``       t>c  ``EL_SLOT_W``    slot of the victim
 ``fc_ftbl_probe_rvalid``     c>t  1                answer, one per probe, in order
 ``fc_ftbl_probe_hit``        c>t  1                flow is on chip
-``ftbl_fc_age_valid``        t>c  1                AGE_LOAD pseudo-packet valid
+``ftbl_fc_age_valid``        t>c  1                AGE_LOAD pseudo-packet valid (aged flow, or
+                                                   lost flow with held segments)
 ``ftbl_fc_age_ready``        c>t  1                pseudo-packet accepted
 ``ftbl_fc_age_key``          t>c  ``EL_KEY_W``     key read from the slot
 ``ftbl_fc_age_bucket1``      t>c  ``EL_BUCKET_W``  bucket of the slot

@@ -80,7 +80,7 @@ Port                     Dir  Width         Meaning
 ``now``                  in   32            current time in ticks
 ``init_start``           in   1             pulse: clear the signature array
 ``init_done``            out  1             pulse: clear finished
-``gen_dec_valid``        out  1             pulse: an aged or dropped flow left the table
+``gen_dec_valid``        out  1             pulse: an aged flow left the table
 ``gen_dec_gen``          out  1             its generation slot
 ``cnt_inc``              out  5             FLOW_INSERT, FLOW_KICKOUT, TABLE_FULL,
                                             FLOW_DELETE, FLOW_AGED (a delete with the
@@ -103,12 +103,23 @@ or FULL when the key differs. Without a match, a request whose ``create`` bit
 is clear under POLICY.UNTRACKED 1 or 2 is answered ABSENT. Otherwise the new
 flow takes the lowest free entry of the first bucket, or else of the second:
 the key half of the slot is written (2 beats), the block is written with the
-new entry (valid, age of now, generation 0, fingerprint), and NEW is
-answered with a zero context after both write responses. The context half
-keeps the data of an earlier flow until the first write-back of the new
-flow writes it. el_fcache installs a NEW flow dirty, so that write-back is
-sent before the flow leaves the chip (flow-protocol section, section 4.3),
-and no lookup, kick-out move or sweep step reads the slot before it. When both buckets are full
+new entry (valid, written clear, age of now, generation 0, fingerprint), and
+NEW is answered with a zero context after both write responses. The context
+half keeps the data of an earlier flow until the first write-back of the new
+flow writes it and sets the entry's written bit. el_fcache installs a NEW
+flow dirty, so that write-back is sent before the flow leaves the chip
+(flow-protocol section, section 4.3).
+
+A matching entry whose written bit is clear belongs to a flow whose context
+was never written, after failed write-backs (section 3.4). Its key is
+compared as usual, and the answer is NEW in the entry's slot, whatever the
+``create`` bit and POLICY.UNTRACKED, with a zero context that carries the
+entry's generation slot in ``EL_CTX_GEN_LSB``, ``EL_CTX_LOST`` set and
+``EL_CTX_LOST_LIST`` equal to the entry's held bit. Nothing is written, and
+FLOW_INSERT is not counted. el_fcache installs the flow dirty as for any NEW
+answer, and el_tcp releases the generation and frees the segment list
+(el_tcp unit document, section 3.3). The context half read with the key is never
+answered. When both buckets are full
 the pair of buckets is checked against the remembered refusals (section
 4.1). A remembered pair is answered FULL at once. Otherwise the operation
 takes a seat at the kick-out engine and waits for it with its locks held,
@@ -127,7 +138,7 @@ second stage is passed forward to the next beat of the same operation.
 
 A write-back locks the bucket of its slot and reads nothing. It writes the
 context half (2 beats) and then its own signature entry alone, one beat
-whose byte strobe covers the entry's 8 bytes: valid, the request's
+whose byte strobe covers the entry's 8 bytes: valid, written, the request's
 fingerprint, the age taken from the context's last-seen time, the
 generation slot from the context, and the held bit set when either
 direction counts held segments. A delete reads the block and writes it with
@@ -188,11 +199,12 @@ clearing block write        written again, up to four attempts in all
 write-back context write    both writes are issued again, up to four attempts
                             in all, and the acknowledge is sent once the
                             context write passes. After the fourth failure
-                            the entry is cleared by a one-entry write, the
-                            acknowledge is sent and ``gen_dec`` carries the
-                            context's generation slot
-write-back entry write      the age, generation and held bit keep their old
-                            values, the acknowledge is sent
+                            the entry is written alone with written clear,
+                            up to four attempts (``EL_FT_CLEAR_TRIES``), then
+                            the acknowledge is sent, after an age-port load
+                            of a flow whose held bit is set
+write-back entry write      written again alone with written set, up to four
+                            attempts, then the acknowledge is sent
 delete block read or write  the flow stays in the table, the acknowledge is
                             sent, FLOW_DELETE is not counted
 sweep block or key read     the entry is left for the next pass
@@ -213,18 +225,62 @@ it keeps its locks and its slot meanwhile, so no other operation sees the
 entry between attempts. A write-back is written again in the same way. Its
 context write is issued before its entry write and write responses of one
 tag keep their order, so the first response of an attempt is the context
-write's. An error of the entry write alone is not written again.
+write's. An entry write that failed while the context write of its attempt
+passed is written again alone (``EL_FT_CLEAR_TRIES`` attempts in all).
 
 A write-back whose context write failed four times can leave the context
-half with the data of an earlier flow, so its entry is cleared rather than
-left to answer that data. The clear writes the entry's 8 bytes with zeros
-under the write-back's byte strobe, and a failed clear is written again up to
-``EL_FT_CLEAR_TRIES`` attempts, as the clear of an insert is. The flow's
-next lookup then finds no entry and inserts the flow as new. Because the
-flow leaves the table without a sweep or a FIN, ``gen_dec`` is pulsed with
-the generation slot of the written context once the clear has passed, and no
-flow counter counts the removal. The entry's held bit is not acted on, so
-segments that the flow holds in el_rsm are not released (known issues).
+half with the data of an earlier flow or a partial copy, so its entry is
+written with written clear: valid, the fingerprint, age, generation slot and
+held bit as the context gives them, under the write-back's byte strobe. The
+flow keeps its entry and slot. A flow that el_fcache took back from its
+victim entry while the write-back failed therefore still owns the slot, and
+its next write-back sets the bit again. A failed write of that entry is
+written again up to ``EL_FT_CLEAR_TRIES`` attempts, as the clear of an
+insert is. No generation is released here, since the flow may be on chip:
+an entry with written clear keeps its generation slot until el_tcp meets the
+lost context (section 3.1) or the sweep deletes the entry, which pulses
+``gen_dec`` as for any aged entry.
+
+Once that entry write has passed with the held bit set, the operation reads
+the key half of the slot (2 beats, as the sweep does) and sends the flow on
+the age port with its acknowledge, so that el_fcache loads it like an aged
+flow with held segments and el_tcp frees its segment list without waiting
+for a frame. A flow that is on chip when the load arrives keeps its context,
+and nothing is freed. A failed key read skips the load, and the sweep loads
+the flow once its entry has expired.
+
+What a later lookup of the flow finds after failed writes of a write-back
+is listed in the following table. The earlier entry is the entry's value
+before the write-back: written clear after the insert of a flow that was
+never written back, written set after a write-back that passed.
+
+=========================================  =========================================
+Writes that failed                         Next lookup of the flow
+=========================================  =========================================
+context write up to three times, or        HIT with the context written
+entry write up to three times
+entry write four times, context passed     the earlier entry: NEW with the lost
+                                           marks, or HIT with the context written
+context write four times, the entry with   NEW with the lost marks, the generation
+written clear passed                       slot and held bit of the context
+context write four times, every entry      the earlier entry: NEW with the lost
+write failed                               marks, generation slot 0 and held clear
+                                           after an insert, or HIT with the
+                                           context that the flow wrote last
+context write four times, an entry write   HIT with a context half that the flow
+of an attempt passed, the four entry       did not write
+writes with written clear failed
+=========================================  =========================================
+
+The last two rows take eight failed writes. In the second and fourth rows,
+a flow that holds segments while its earlier entry says otherwise leaves
+their blocks out of the pool, and a lost flow created under generation slot
+1 releases slot 0.
+The HIT of the fourth row answers the flow's own last context, whose held
+counts can be stale. el_rsm takes held segments from the flow's segment
+list, which always names the segments that the flow holds, so no block is
+used twice. The last row is the one case in which a lookup can answer a
+context that was not written for its flow (known issues).
 
 The clearing write of a failed insert or move is the only write of its
 operation in flight, so an error response while it is outstanding marks the
@@ -618,10 +674,22 @@ Test                        Coverage
 ``writeback-retry``         context write of a new flow's first write-back
                             failing 1, 2, 3 and 4 times over a context half
                             that holds an earlier flow's data: the context
-                            arrives after 1 to 3, the entry is gone and the
-                            generation is decremented once after 4, and the
-                            next lookup answers HIT with the written context
-                            or NEW with a zero context
+                            arrives after 1 to 3, the entry has written clear
+                            after 4, no generation is released, and the next
+                            lookup answers HIT with the written context or
+                            NEW in the same slot with the lost marks
+``writeback-lost``          first write-back whose context and entry writes
+                            all fail (12 errors): NEW with the lost marks and
+                            the insert's generation; first write-back of a
+                            flow with held segments whose context writes
+                            fail: key read and age-port load, then NEW with
+                            both marks; written flow whose every write fails:
+                            HIT with the context that it wrote last; no
+                            generation released
+``writeback-takeback``      flow on chip again after its write-back failed
+                            four times: an insert into its bucket takes
+                            another entry, both flows write back and are found
+                            with their own contexts
 ``sweep-alias``             SWEEP_RATE of 65,535 cycles, which alone would leave
                             a bucket unvisited for far longer than 256 epochs:
                             the idle flow is aged 101 to 165 epochs after its

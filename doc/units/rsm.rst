@@ -206,8 +206,16 @@ pin of its own. List records are never cleared by the hardware, so the unit
 relies on these rules from ``el_tcp``:
 
 * a HOLD's aux count and bit 39 are zero only when the flow holds nothing;
-* RELEASE, SKIP and FREE are sent only for a flow that holds segments;
+* RELEASE, SKIP and FREE are sent only for a flow that holds segments, or
+  whose list record is its own and may list segments;
 * the flow handle stays valid while a command is queued.
+
+FREE reads the record whatever its aux count says. A flow whose context the
+flow table lost while it held segments is freed by FREE of direction 0 and
+then of direction 1, which together free every block that its record lists
+and leave the record empty (el_tcp unit document, section 3.3). The flow
+left the chip with no command queued, so its record is the one that its
+last command wrote.
 
 3.6 Progress
 ~~~~~~~~~~~~
@@ -584,6 +592,11 @@ in-order sweep. The test checks that el_rsm re-injects exactly those three
 FINs. It runs on seed 42 (``test-rsm-tcp-fin``) and on seeds 1 to 10
 (``test-rsm-tcp-fin-1`` to ``test-rsm-tcp-fin-10``), which all pass. Seeds 11
 to 60 were also run once and passed.
+With ``+lost`` (``test-rsm-tcp-lost``) both flows hold eight segments, four
+in each direction, and the flow table then loses both contexts: each flow's
+aged load is answered with the lost marks, el_tcp sends the two FREE
+commands, and the test checks that every block is back in the pool and every
+cell released.
 
 At the top level, ``test-top-overlap-full`` sends the overlap trace of
 ``test-top-overlap`` with seed 41, in which a conflicting segment meets a

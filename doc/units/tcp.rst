@@ -235,6 +235,27 @@ generation slot and reports each slot with a range queued in
 specification, section 6.2). The count falls in the cycle in which
 el_disp takes the last range of the entry.
 
+3.3 Lost contexts
+~~~~~~~~~~~~~~~~~
+
+el_ftbl answers a flow whose context it lost after failed write-backs with
+status NEW and a zero context that carries the lost flow's generation slot
+and two marks in the generation byte: ``EL_CTX_LOST``, and
+``EL_CTX_LOST_LIST`` when the table's entry says that the flow held
+segments (el_ftbl unit document, section 3.1). The record that meets the
+marks releases that generation slot (decrement pulse) and clears both
+marks in its context write. With ``EL_CTX_LOST_LIST`` it also sends FREE for
+direction 0 and then for direction 1. The flow's list record in DRAM is
+still its own, because no command of the flow was queued when it left the
+chip, so the two commands free every segment that it held.
+
+A timeout or aged-flow load that meets the marks closes the flow as an idle
+timeout does (VALID and CLOSING, AGE, then UNPIN), without a further
+decrement. A packet record is handled as the first frame of a new flow
+(section 3.1) in the lost flow's slot, which counts the current generation,
+so a frame that ends that new flow at once nets no generation pulse beyond
+the lost flow's decrement.
+
 4. Context writes and bypass
 ----------------------------
 
@@ -777,6 +798,13 @@ test-tcp-refused     compare answer after the refusal of the held segment that
 test-tcp-lost        released segments lost to block errors: in the middle of a
                      release, as the last record with a FIN, in a blocked flow
                      and in a hold-timeout skip
+test-tcp-lostctx     lost contexts (section 3.3) of a flow with held segments in
+                     both directions met by its aged load, of a flow with held
+                     segments met by a frame, and of a flow without them met by
+                     its aged load: FREE of both directions where the list mark
+                     is set, AGE and CLOSING for the loads, a new flow of the
+                     current generation for the frame, the lost generations
+                     released and the marks cleared
 test-tcp-evfwd       EVASION_FWD: a conflicting future segment whose bytes are
                      all held is kept and leaves after the frames that fill its
                      gap, and one refused for want of a block is dropped
