@@ -12,8 +12,10 @@ MODEL_RUMUR  := --deadlock-detection stuck
 # Rule switches of each model; clearing one must give a counterexample
 MODEL_RULES_flow_message  := RULE_LOCK_UNTIL_ACK RULE_IN_ORDER_ACCEPT \
                              RULE_PROBE_MISSES RULE_SWEEP_PROBE RULE_KICK_PROBE \
-                             RULE_UNPARK_DRAINED RULE_RETURN_LIST RULE_NEW_DIRTY
-MODEL_RULES_flow_pipeline := RULE_FORWARD_READ RULE_FORWARD_DECIDE RULE_REPLAY_STATE RULE_NEW_DIRTY
+                             RULE_UNPARK_DRAINED RULE_RETURN_LIST RULE_NEW_DIRTY \
+                             RULE_WRITTEN_BIT RULE_FAILED_KEEPS
+MODEL_RULES_flow_pipeline := RULE_FORWARD_READ RULE_FORWARD_DECIDE RULE_REPLAY_STATE RULE_NEW_DIRTY \
+                             RULE_WRITTEN_BIT
 
 .PHONY: model model-rules $(addprefix model-,$(MODEL_NAMES))
 

@@ -27,6 +27,8 @@ const
   RULE_RETURN_LIST     : 1;
   RULE_KICK_PROBE      : 1;
   RULE_NEW_DIRTY       : 1;
+  RULE_WRITTEN_BIT     : 1;
+  RULE_FAILED_KEEPS    : 1;
 
 type
   Flow      : 0..FLOWS-1;
@@ -131,13 +133,14 @@ type
   KickPhase : enum { KICK_IDLE, KICK_READ, KICK_WRITE };
 
   Kick : record
-    phase  : KickPhase;
-    op     : OpIndex;
-    victim : Owner;
-    source : Bucket;
-    target : Bucket;
-    data   : Count;
-    access : Access;
+    phase   : KickPhase;
+    op      : OpIndex;
+    victim  : Owner;
+    source  : Bucket;
+    target  : Bucket;
+    data    : Count;
+    written : boolean;
+    access  : Access;
   end;
 
   SweepPhase : enum { SWEEP_IDLE, SWEEP_READ, SWEEP_WRITE };
@@ -149,9 +152,11 @@ type
     access : Access;
   end;
 
+  -- written: the context half holds a context that the owner wrote
   Signature : record
-    valid : boolean;
-    owner : Owner;
+    valid   : boolean;
+    owner   : Owner;
+    written : boolean;
   end;
 
 var
@@ -181,12 +186,14 @@ var
   close_budget   : array [Flow] of 0..1;
   sweep_budget   : 0..1;
   read_budget    : 0..1;
+  fail_budget    : 0..1;
   release_wanted : array [Flow] of boolean;
 
   -- reference state
   expected    : array [Flow] of Sequence;
   updates     : array [Flow] of Count;
   alive       : array [Flow] of boolean;
+  failed      : array [Flow] of boolean;
 
 -- ============================================================================
 -- Flow placement and traffic
@@ -488,6 +495,7 @@ begin
   for b : Bucket do
     signature[b].valid := false;
     undefine signature[b].owner;
+    undefine signature[b].written;
     undefine context[b];
   end;
   for f : Flow do
@@ -498,9 +506,11 @@ begin
     expected[f] := 0;
     updates[f] := 0;
     alive[f] := false;
+    failed[f] := false;
   end;
   sweep_budget := 1;
   read_budget := 1;
+  fail_budget := 1;
 end;
 
 startstate "empty table"
@@ -508,15 +518,19 @@ begin
   reset_common();
 end;
 
+-- write-backs fail only from the empty table, to keep the run short
 startstate "shared bucket taken, kick-out needed"
 begin
   reset_common();
+  fail_budget := 0;
   signature[1].valid := true;
   signature[1].owner := 0;
+  signature[1].written := true;
   context[1] := 0;
   alive[0] := true;
   signature[BUCKETS-1].valid := true;
   signature[BUCKETS-1].owner := FLOWS;
+  signature[BUCKETS-1].written := true;
   context[BUCKETS-1] := 0;
 end;
 
@@ -556,8 +570,9 @@ ruleset f : Flow do
       end;
     end;
 
-    -- Take back from the victim buffer. The way installs clean because the
-    -- write-back of the entry, queued ahead, carries the same context.
+    -- Take back from the victim buffer. The way installs dirty: the
+    -- write-back of the entry, queued ahead, carries the same context, but
+    -- it can fail, and the next eviction then writes the context again.
     for v : VictimIndex do
       if !done & victim[v].state = VICTIM_WRITING & victim[v].flow = f then
         for m : MissIndex do
@@ -566,7 +581,7 @@ ruleset f : Flow do
             miss[m].flow := f;
             miss[m].slot := victim[v].slot;
             miss[m].data := victim[v].data;
-            miss[m].dirty := false;
+            miss[m].dirty := true;
             list_push(miss[m].waiting, s);
             victim[v].state := VICTIM_DRAINED;
             undefine victim[v].data;
@@ -957,11 +972,28 @@ ruleset o : OpIndex do
     end;
   end;
 
+  -- An entry whose context half was not written answers NEW in place with a
+  -- zero context: the flow lost its state, which only a failed write-back
+  -- may cause.
   rule "dram read slot"
     operation[o].phase = OP_SLOT & operation[o].access.read_slot & response_count < CHANNEL
   ==>
+  var
+    f : Flow;
+    b : Bucket;
   begin
-    finish_op(o, RSP_FOUND, operation[o].slot, context[operation[o].slot]);
+    f := operation[o].request.flow;
+    b := operation[o].slot;
+    if RULE_WRITTEN_BIT = 1 & !signature[b].written then
+      if !failed[f] then
+        error "context lost without a failed write";
+      end;
+      failed[f] := false;
+      updates[f] := 0;
+      finish_op(o, RSP_NEW, b, 0);
+    else
+      finish_op(o, RSP_FOUND, b, context[b]);
+    end;
   end;
 
   rule "dram insert signature"
@@ -970,6 +1002,7 @@ ruleset o : OpIndex do
   begin
     signature[operation[o].slot].valid := true;
     signature[operation[o].slot].owner := operation[o].request.flow;
+    signature[operation[o].slot].written := false;
     operation[o].access.write_signature := false;
   end;
 
@@ -990,9 +1023,11 @@ ruleset o : OpIndex do
     f := operation[o].request.flow;
     updates[f] := 0;
     alive[f] := true;
+    failed[f] := false;
     finish_op(o, RSP_NEW, operation[o].slot, 0);
   end;
 
+  -- The entry write follows the context write and sets the written bit.
   rule "dram write-back"
     operation[o].phase = OP_WRITE & operation[o].access.write_slot & response_count < CHANNEL
   ==>
@@ -1001,6 +1036,39 @@ ruleset o : OpIndex do
   begin
     r := operation[o].request;
     context[r.slot] := r.data;
+    signature[r.slot].written := true;
+    failed[r.flow] := false;
+    finish_op(o, RSP_WRITE_ACK, 0, 0);
+  end;
+
+  -- Every attempt of the context write failed: the entry is written with
+  -- the written bit clear and keeps its slot, and the context half holds
+  -- anything. The acknowledge is the same. Only a first write-back fails,
+  -- whose context half holds an earlier flow's data, and only in a run in
+  -- which every packet is written and flow 1 is never closed, to keep the
+  -- run short.
+  rule "dram write-back fails"
+    operation[o].phase = OP_WRITE & operation[o].access.write_slot & response_count < CHANNEL
+    & fail_budget > 0 & operation[o].request.flow = 1
+    & !signature[operation[o].request.slot].written & read_budget > 0
+    & close_budget[1] > 0
+  ==>
+  var
+    r : Request;
+  begin
+    r := operation[o].request;
+    fail_budget := 0;
+    read_budget := 0;
+    close_budget[1] := 0;
+    failed[r.flow] := true;
+    undefine context[r.slot];
+    if RULE_FAILED_KEEPS = 1 then
+      signature[r.slot].written := false;
+    else
+      signature[r.slot].valid := false;
+      undefine signature[r.slot].owner;
+      undefine signature[r.slot].written;
+    end;
     finish_op(o, RSP_WRITE_ACK, 0, 0);
   end;
 
@@ -1013,6 +1081,7 @@ ruleset o : OpIndex do
     r := operation[o].request;
     signature[r.slot].valid := false;
     undefine signature[r.slot].owner;
+    undefine signature[r.slot].written;
     undefine context[r.slot];
     finish_op(o, RSP_DELETE_ACK, 0, 0);
   end;
@@ -1064,7 +1133,11 @@ rule "kick-out read victim"
   kick.phase = KICK_READ
 ==>
 begin
-  kick.data := context[kick.source];
+  -- a move copies the slot and the entry whole, the written bit with them
+  kick.written := signature[kick.source].written;
+  if kick.written then
+    kick.data := context[kick.source];
+  end;
   kick.access.read_slot := false;
   kick.phase := KICK_WRITE;
   kick.access.write_signature := true;
@@ -1077,6 +1150,7 @@ rule "kick-out write signature"
 begin
   signature[kick.target].valid := true;
   signature[kick.target].owner := kick.victim;
+  signature[kick.target].written := kick.written;
   kick.access.write_signature := false;
 end;
 
@@ -1084,7 +1158,11 @@ rule "kick-out write slot"
   kick.phase = KICK_WRITE & kick.access.write_slot
 ==>
 begin
-  context[kick.target] := kick.data;
+  if kick.written then
+    context[kick.target] := kick.data;
+  else
+    undefine context[kick.target];
+  end;
   kick.access.write_slot := false;
 end;
 
@@ -1148,8 +1226,10 @@ rule "sweep delete"
 begin
   signature[sweep.slot].valid := false;
   undefine signature[sweep.slot].owner;
+  undefine signature[sweep.slot].written;
   undefine context[sweep.slot];
   alive[sweep.flow] := false;
+  failed[sweep.flow] := false;
   undefine sweep;
   sweep.phase := SWEEP_IDLE;
 end;
@@ -1216,7 +1296,8 @@ invariant "resting context is current"
      & !(exists o : OpIndex do operation[o].phase = OP_WRITE & operation[o].request.flow = f end))
       -> (exists b : Bucket do
             signature[b].valid & signature[b].owner = f
-            & !isundefined(context[b]) & context[b] = updates[f]
+            & ((signature[b].written & !isundefined(context[b]) & context[b] = updates[f])
+               | (!signature[b].written & failed[f]))
           end)
   end;
 

@@ -22,6 +22,7 @@ const
   RULE_MISS_CREDIT    : 1;
   RULE_REPLAY_STATE   : 1;
   RULE_NEW_DIRTY      : 1;
+  RULE_WRITTEN_BIT    : 1;
 
 type
   Flow      : 0..FLOWS-1;
@@ -151,7 +152,10 @@ var
   done_queue     : array [0..FLOWS*PACKETS-1] of WayIndex;
 
   dram_valid     : array [Flow] of boolean;
+  dram_written   : array [Flow] of boolean;
   dram           : array [Flow] of Count;
+  failed         : array [Flow] of boolean;
+  fail_budget    : 0..1;
 
   arrived        : array [Flow] of Sequence;
   plain_budget   : 0..1;
@@ -270,7 +274,9 @@ begin
   undefine done_queue;
   for f : Flow do
     dram_valid[f] := false;
+    dram_written[f] := false;
     undefine dram[f];
+    failed[f] := false;
     arrived[f] := 0;
     undefine create[f];
     expected[f] := 0;
@@ -278,6 +284,7 @@ begin
   end;
   plain_budget := 1;
   read_budget := 1;
+  fail_budget := 1;
 end;
 
 -- ============================================================================
@@ -829,13 +836,24 @@ begin
   a.flow := r.flow;
   if r.kind = REQ_LOOKUP then
     a.miss := r.miss;
-    if dram_valid[r.flow] then
+    if dram_valid[r.flow] & (dram_written[r.flow] | RULE_WRITTEN_BIT = 0) then
       a.kind := RSP_HIT;
       a.data := dram[r.flow];
+    elsif dram_valid[r.flow] then
+      -- the entry says that the context half was not written: the flow lost
+      -- its state, which only a failed write-back may cause
+      if !failed[r.flow] then
+        error "context lost without a failed write";
+      end;
+      failed[r.flow] := false;
+      a.kind := RSP_NEW;
+      updates[r.flow] := 0;
+      a.data := 0;
     elsif r.create then
       a.kind := RSP_NEW;
       -- the insert writes the key half alone
       dram_valid[r.flow] := true;
+      dram_written[r.flow] := false;
       undefine dram[r.flow];
       updates[r.flow] := 0;
       a.data := 0;
@@ -848,7 +866,42 @@ begin
     end;
     a.kind := RSP_ACK;
     dram[r.flow] := r.data;
+    dram_written[r.flow] := true;
+    failed[r.flow] := false;
   end;
+  response_queue[response_count] := a;
+  response_count := response_count + 1;
+end;
+
+-- Every attempt of a write-back's context write failed: the entry keeps the
+-- flow with the written bit clear, and the acknowledge is the same. Only a
+-- first write-back of flow 1 fails, and only in a run that has neither a
+-- record without the create flag nor a packet left unwritten, to keep the
+-- run short.
+rule "table write-back fails"
+  request_count > 0 & response_count < CHANNEL & fail_budget > 0
+  & request_queue[0].kind = REQ_WRITE_BACK & victim_dirty & request_queue[0].flow = 1
+  & !dram_written[1] & plain_budget > 0 & read_budget > 0
+==>
+var
+  a : Response;
+begin
+  undefine a;
+  a.kind := RSP_ACK;
+  a.flow := request_queue[0].flow;
+  fail_budget := 0;
+  plain_budget := 0;
+  read_budget := 0;
+  failed[a.flow] := true;
+  dram_written[a.flow] := false;
+  undefine dram[a.flow];
+  for j : 0..CHANNEL-2 do
+    if j + 1 < request_count then
+      request_queue[j] := request_queue[j + 1];
+    end;
+  end;
+  request_count := request_count - 1;
+  undefine request_queue[request_count];
   response_queue[response_count] := a;
   response_count := response_count + 1;
 end;
@@ -920,7 +973,8 @@ invariant "drained context is current"
           table.tag[w].state = TAG_VALID & table.tag[w].flow = f & store[w] = updates[f]
         end)
        | (!(exists w : WayIndex do table.tag[w].state = TAG_VALID & table.tag[w].flow = f end)
-          & (!dram_valid[f] | dram[f] = updates[f]))
+          & (!dram_valid[f] | (dram_written[f] & dram[f] = updates[f])
+             | (!dram_written[f] & failed[f])))
      end;
 
 -- off chip: no way, miss entry, victim entry, request, response or fill or
@@ -939,7 +993,8 @@ end;
 
 invariant "resting context is current"
   forall f : Flow do
-    (dram_valid[f] & off_chip(f)) -> dram[f] = updates[f]
+    (dram_valid[f] & off_chip(f))
+      -> ((dram_written[f] & dram[f] = updates[f]) | (!dram_written[f] & failed[f]))
   end;
 
 liveness "every packet is delivered and the pipeline drains"

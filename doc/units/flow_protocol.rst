@@ -351,9 +351,15 @@ kick-out engine and sweep, DRAM that serves the pending accesses of all
 operations in any order, and el_tcp and el_rsm as environment. A response or
 acknowledge that its receiver does not expect is an error, as is a write-back
 or delete of a slot that does not hold the flow. An insert leaves the
-context of its slot undefined, so a read of it before the first write-back
-is an error. The size is given in the
-following table.
+context of its slot undefined and its written bit clear, so a read of the
+context before the first write-back is an error. One write-back of flow 1
+may fail, from the empty start state only: every attempt of its context
+write fails, the entry keeps the flow with the written bit clear, the
+context becomes undefined and the acknowledge is the usual one. A lookup
+that meets the bit clear answers NEW in place with a zero context, and it
+is an error unless a write-back of the flow failed. A kick-out move copies
+the entry and the slot whole, the written bit with them. The size is given
+in the following table.
 
 ===========================  ==================================================
 Item                         Size
@@ -371,6 +377,7 @@ cache                        1 set of 2 ways, 2 miss entries, 1 victim entry
 table operations in flight   2, channels of depth 4
 park, close, sweep           one park of flow 0, one close per flow, one
                              sweep step
+failed write-backs           one, of flow 1, from the empty start state
 start states                 empty table; flow 0 stored in the shared bucket
                              so that inserting flow 1 needs a kick-out
 ===========================  ==================================================
@@ -378,8 +385,8 @@ start states                 empty table; flow 0 stored in the shared bucket
 el_tcp may park, close or reopen a flow at any packet, and el_rsm releases a
 parked flow at any time. The resident sweep may evict any idle way at any
 time, which stands in for replacement pressure. A write sets the way's dirty
-flag, an install writes it as section 4.3 gives, and an eviction takes the
-victim entry with the flag. A clean write-back request is acknowledged on
+flag, an install writes it as section 4.3 gives (a take-back installs dirty,
+section 2.3), and an eviction takes the victim entry with the flag. A clean write-back request is acknowledged on
 chip when it reaches the head of the request channel and is never accepted
 by the table. The table refuses an insert without a kick-out path (FULL),
 and the refused miss entry delivers its head and repeats the lookup for the
@@ -398,7 +405,10 @@ arbiter. Flow 0 sends 3 packets and flow 1 sends 2. The table serves requests
 in order and is modelled only as far as the pipeline sees it: it answers HIT,
 NEW for a lookup with the create flag of an absent flow, after which the
 flow's DRAM context is undefined until its first write-back, and ABSENT
-otherwise. A refusal makes the miss entry refused, and a deliver operation
+otherwise. One write-back of flow 1 may fail, after which the flow's entry
+has the written bit clear and its DRAM context is undefined, and a lookup of
+it answers NEW with a zero context. A refusal makes the miss entry refused,
+and a deliver operation
 sends its head to el_tcp without a flow and repeats the lookup for the next
 record. The dirty flag of each way is kept beside the context store. A
 write by el_tcp, el_disp or el_act sets it, an install in L3 writes it, and
@@ -421,30 +431,40 @@ Both models check the following properties.
   update is found at the next packet. The DRAM copy holds the current count
   whenever the flow is off chip, that is, when no way, miss entry, victim
   entry or write-back in flight holds it (the pipeline model also counts its
-  requests, responses and fills). A dirty flag left clear after a write
-  breaks this property at once.
+  requests, responses and fills), unless a write-back of the flow failed
+  and its entry has the written bit clear. A dirty flag left clear after a
+  write breaks this property at once. A lookup that answers the lost state
+  of a flow whose write-backs never failed is an error, and the count of a
+  flow found lost starts again from zero.
 * Order: el_tcp receives each flow's packets in arrival order, and the flow
   handle of every packet holds the flow.
 * Deadlock: every reachable state can reach the drained state (a rumur
   liveness property) and no state is stuck.
 
 The results of ``make model`` are given in the following table (rumur
-2025.02.02, gcc -O2 -mcx16, 3 threads on a shared machine, so the run times
-vary with its load). Both models found no error.
+2025.02.02, gcc -O2 -mcx16, 2 threads on a shared machine at a load average
+of 5 to 10 beside simulator builds and tests, so the run times vary with its
+load). Both models found no error. Before the failed write-back was added,
+the two models had 4,333,625 and 5,137,843 states and took 193 s and 278 s
+with 3 threads.
 
 =================  ==========  ============  =========
 Model              States      Rules fired   Run time
 =================  ==========  ============  =========
-``flow_message``   4,333,625   17,954,955    193 s
-``flow_pipeline``  5,137,843   22,796,155    278 s
+``flow_message``   4,965,640   20,846,726    385 s
+``flow_pipeline``  5,509,865   24,389,963    404 s
 =================  ==========  ============  =========
+
+Both runs took longer than five minutes on the loaded machine, most of it
+in the single-threaded liveness check, and neither was timed on an idle
+one (known issues).
 
 ``make model`` runs both and fails on any error. ``make model-rules`` builds
 one variant per rule of section 7 with that rule removed and fails unless
-each variant finds a counterexample. Only the variants of rule 13 were run
-after the insert was cut to the key half, and the others were not run again
-after the dirty flag and the repeated lookup were added. Neither target is
-part of CI.
+each variant finds a counterexample. Only the variants of rules 13 to 15
+were run after the written bit was added, and each found the counterexample
+of section 7. The others were not run again after the dirty flag and the
+repeated lookup were added. Neither target is part of CI.
 
 As a check that the models can fail on the dirty flag, a copy of each model
 in which a write by el_act leaves the flag clear was run by hand. Both
@@ -462,13 +482,22 @@ acknowledged on chip (342,039 states).
 The message model has one slot per bucket and one kick-out move, so paths of
 several moves and the skip of locked path buckets are argued in section 3.2
 and not checked. Held segments, AGE_LOAD pseudo-packets and fingerprint
-collisions are not modelled. The pipeline model has one set, so forwarding is
+collisions are not modelled, so the load of a lost flow with held segments
+and the freeing of its segment list are checked only by the unit tests
+(el_ftbl, el_tcp and el_rsm). A failed write-back is one step: its four
+attempts, a failing entry write and the double faults of el_ftbl (section
+3.4) are not modelled. The pipeline model has one set, so forwarding is
 checked only between operations of one set, and park, close, probes and the
 table's hazards are left to the message model. Neither model has more than
-three packets per flow, AXI error responses or reset.
+three packets per flow, AXI error responses other than the failed
+write-back, or reset.
 
-Both models were cut to finish in under five minutes. In the message model
-every record has the create flag, so that its refusals are FULL, flow 1 is
+Both models were cut to keep their runs near five minutes. The failed
+write-back is one only, of the first write-back of flow 1: in the message
+model from the empty start state, in runs in which every packet is written
+and flow 1 is never closed, and in the pipeline model in runs without the
+record that lacks the create flag and without the unwritten packet. In the
+message model every record has the create flag, so that its refusals are FULL, flow 1 is
 never parked, and at most one packet of flow 0 is not written. A refused
 record followed by a SYN is therefore checked in the pipeline model only,
 and the table's ABSENT answer under its locks is not checked. A run of the
@@ -531,10 +560,20 @@ of the el_fcache testbench (``test-fcache-*``).
                                                 old context
 13  A NEW fill installs dirty                   A new flow that no client writes is         ``test-fcache-unwritten_new``
                                                 evicted clean and acknowledged on chip,
-                                                and its slot keeps the context half of an
-                                                earlier flow (message model, 12 steps;
-                                                pipeline model, 34 steps, read of the
-                                                undefined DRAM context)
+                                                and its entry says that its context was
+                                                never written although no write failed,
+                                                so its state would be lost (message model,
+                                                12 steps; pipeline model, 34 steps)
+14  A lookup never answers the context half of  A new flow's first write-back fails, and    ``test-ftbl-writeback-retry``,
+    an entry whose written bit is clear         the next lookup of the flow reads the       ``test-ftbl-writeback-lost``
+                                                context half that the insert left to an
+                                                earlier flow (message model, 17 steps;
+                                                pipeline model, 44 steps)
+15  A failed write-back keeps the flow's entry  A write-back fails and clears the entry     ``test-ftbl-writeback-takeback``
+    with the written bit clear                  while its victim entry still owns the
+                                                context, which a lookup can take back
+                                                into a way whose slot the table has freed
+                                                (message model, 12 steps)
 ==  ==========================================  ==========================================  ========================================
 
 Two choices turned out not to be needed for correctness. Taking a context

@@ -213,9 +213,9 @@ relies on these rules from ``el_tcp``:
 FREE reads the record whatever its aux count says. A flow whose context the
 flow table lost while it held segments is freed by FREE of direction 0 and
 then of direction 1, which together free every block that its record lists
-and leave the record empty (el_tcp unit document, section 3.3). The flow
-left the chip with no command queued, so its record is the one that its
-last command wrote.
+and leave the record empty (el_tcp unit document, section 3.3). Commands
+are taken in arrival order, so the two commands find the record as the
+flow's last command left it.
 
 3.6 Progress
 ~~~~~~~~~~~~

@@ -246,8 +246,8 @@ segments (el_ftbl unit document, section 3.1). The record that meets the
 marks releases that generation slot (decrement pulse) and clears both
 marks in its context write. With ``EL_CTX_LOST_LIST`` it also sends FREE for
 direction 0 and then for direction 1. The flow's list record in DRAM is
-still its own, because no command of the flow was queued when it left the
-chip, so the two commands free every segment that it held.
+still its own, and el_rsm applies commands in arrival order, so the two
+commands free every segment that the flow held.
 
 A timeout or aged-flow load that meets the marks closes the flow as an idle
 timeout does (VALID and CLOSING, AGE, then UNPIN), without a further
