@@ -1941,6 +1941,7 @@ module tb_el_ftbl;
       for (int entry = 0; entry < 4; entry++) begin
         logic [63:0] word = '0;
         word[EL_SIGE_VALID] = 1'b1;
+        word[EL_SIGE_WRITTEN] = 1'b1;
         word[EL_SIGE_FP_LSB+:EL_FP_W] = {16'($urandom()), 32'($urandom())};
         block[entry*64+:64] = word;
       end
@@ -2211,6 +2212,7 @@ module tb_el_ftbl;
       for (int entry = 0; entry < 4; entry++) begin
         logic [63:0] word = '0;
         word[EL_SIGE_VALID] = 1'b1;
+        word[EL_SIGE_WRITTEN] = 1'b1;
         word[EL_SIGE_FP_LSB+:EL_FP_W] = {16'($urandom()), 32'($urandom())};
         block[entry*64+:64] = word;
       end
@@ -2231,6 +2233,7 @@ module tb_el_ftbl;
       slot = int'(present_bucket[flow]) * 4 + entry;
       present_slot[flow] = EL_SLOT_W'(slot);
       word[EL_SIGE_VALID] = 1'b1;
+      word[EL_SIGE_WRITTEN] = 1'b1;
       word[EL_SIGE_FP_LSB+:EL_FP_W] = present_fp[flow];
       block = memory[block_word(int'(present_bucket[flow]))];
       block[entry*64+:64] = word;
