@@ -62,8 +62,8 @@ module el_ftbl_match (
   assign expired_word = block[expired_entry*64+:64];
 
   // entry fields of the hit
-  assign hit_written = block[hit_entry*64+EL_SIGE_WRITTEN];
-  assign hit_held    = block[hit_entry*64+EL_SIGE_HELD];
-  assign hit_gen     = block[hit_entry*64+EL_SIGE_GEN_LSB];
+  assign hit_written  = block[hit_entry*64+EL_SIGE_WRITTEN];
+  assign hit_held     = block[hit_entry*64+EL_SIGE_HELD];
+  assign hit_gen      = block[hit_entry*64+EL_SIGE_GEN_LSB];
 
 endmodule

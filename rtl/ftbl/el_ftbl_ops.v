@@ -425,8 +425,8 @@ module el_ftbl_ops (
   wire               b_op_fire = axi_bvalid && !clear_active;
   wire               b_error = axi_bresp != 2'b00;
   wire    [OP_W-1:0] b_op = axi_btag;
-  reg     [     1:0] writes_next                                         [0:OPS-1];
-  reg                error_next                                          [0:OPS-1];
+  reg     [     1:0] writes_next                                            [0:OPS-1];
+  reg                error_next                                             [0:OPS-1];
   reg     [ OPS-1:0] insert_failed;
   reg     [ OPS-1:0] insert_again;
   reg     [ OPS-1:0] read_failed_next;

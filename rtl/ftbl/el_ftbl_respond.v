@@ -329,9 +329,11 @@ module el_ftbl_respond #(
   // ==========================================================================
   // Counters and generation count
   // ==========================================================================
-  reg [4:0] cnt_q;
-  reg       gen_dec_q;
-  reg       gen_value_q;
+  // a flow that lost its state is found, not inserted
+  wire       build_insert = op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW && !op_lost;
+  reg  [4:0] cnt_q;
+  reg        gen_dec_q;
+  reg        gen_value_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,8 +341,7 @@ module el_ftbl_respond #(
       gen_dec_q   <= 1'b0;
       gen_value_q <= 1'b0;
     end else begin
-      cnt_q[0]    <= build_done && op_kind == EL_FT_KIND_LOOKUP && op_status == EL_LKS_NEW
-                     && !op_lost;
+      cnt_q[0]    <= build_done && build_insert;
       cnt_q[1]    <= kick_move;
       cnt_q[2]    <= build_done && build_full;
       cnt_q[3]    <= build_done && build_delete && !delete_aged && !op_error;
