@@ -497,8 +497,9 @@ Eight entries form a word, and each of the eight lanes of a word is kept in
 a RAM of 4,096 entries of its own, so that a scan step reads eight entries
 and a decision writes one entry without the others.
 A flow has at most one entry. Its index is kept in seven bits above the
-slot field, seven bits above the generation bit and the top flag bit of the
-context (``EL_FC_STAMP_*`` in ``el_fcache_defs.vh``), which no client uses:
+slot field, the top five bits of the generation byte, the top two of the
+action byte and the top flag bit of the context (``EL_FC_STAMP_*`` in
+``el_fcache_defs.vh``), which no client uses:
 every write-back and take-back carries the index of the flow's entry, or
 zero, and every install clears these bits and keeps the index in a RAM per
 way. An index is the flow's own while its entry is valid and names the

@@ -131,7 +131,8 @@ module el_fcache_ctx #(
   function automatic [HOLD_W-1:0] stamp_of(input [EL_CTX_W-1:0] ctx);
     reg [STAMP_W-1:0] wide;
     begin
-      wide = {ctx[EL_FC_STAMP_TOP], ctx[EL_FC_STAMP_MID_LSB+:7], ctx[EL_FC_STAMP_LOW_LSB+:7]};
+      wide = {ctx[EL_FC_STAMP_TOP], ctx[EL_FC_STAMP_ACT_LSB+:2], ctx[EL_FC_STAMP_MID_LSB+:5],
+              ctx[EL_FC_STAMP_LOW_LSB+:7]};
       stamp_of = wide[HOLD_W-1:0];
     end
   endfunction
@@ -143,7 +144,8 @@ module el_fcache_ctx #(
       wide[HOLD_W-1:0] = index;
       stamped = ctx;
       stamped[EL_FC_STAMP_LOW_LSB+:7] = wide[6:0];
-      stamped[EL_FC_STAMP_MID_LSB+:7] = wide[13:7];
+      stamped[EL_FC_STAMP_MID_LSB+:5] = wide[11:7];
+      stamped[EL_FC_STAMP_ACT_LSB+:2] = wide[13:12];
       stamped[EL_FC_STAMP_TOP] = wide[14];
     end
   endfunction

@@ -220,11 +220,14 @@ localparam integer EL_FCE_SINCE_LSB = 37;
 localparam integer EL_FCE_W = 69;
 
 // Entry index of a flow in the context it leaves in the table: seven bits
-// above the slot, seven above the generation bit and the top flag bit. The
-// cache clears them at an install and sets them at every write-back.
+// above the slot, the top five of the generation byte, the top two of the
+// action byte and the top flag bit. The cache clears them at an install and
+// sets them at every write-back. Generation bits 1 and 2 carry the lost
+// marks of el_ftbl.
 localparam integer EL_FC_STAMP_LOW_LSB = EL_CTX_SLOT_LSB + EL_SLOT_W;
-localparam integer EL_FC_STAMP_MID_LSB = EL_CTX_GEN_LSB + 1;
-localparam integer EL_FC_STAMP_TOP = EL_CTX_FLAGS_LSB + 7;
+localparam integer EL_FC_STAMP_MID_LSB = EL_CTX_GEN_LSB + 3;
+localparam integer EL_FC_STAMP_ACT_LSB = EL_CTX_ACT_LSB + 6;
+localparam integer EL_FC_STAMP_TOP     = EL_CTX_FLAGS_LSB + 7;
 
 // Resident sweep wait before a step while SWEEP_RATE is 0 or at least 6,
 // which gives a step every 8 cycles and a pass in 16,384

@@ -48,7 +48,8 @@
   // a context without the timer entry index that the cache keeps in it
   function automatic logic [EL_CTX_W-1:0] unstamped(logic [EL_CTX_W-1:0] ctx);
     ctx[EL_FC_STAMP_LOW_LSB+:7] = '0;
-    ctx[EL_FC_STAMP_MID_LSB+:7] = '0;
+    ctx[EL_FC_STAMP_MID_LSB+:5] = '0;
+    ctx[EL_FC_STAMP_ACT_LSB+:2] = '0;
     ctx[EL_FC_STAMP_TOP]        = 1'b0;
     return ctx;
   endfunction
