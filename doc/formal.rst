@@ -386,7 +386,7 @@ Block            Fault                                        Outcome
 ``el_pbuf_rel``  a handle fill does not clear the kept bit    not proved,
                                                               counterexample in
                                                               cycle 28 (direct)
-``el_pbuf_rel``  release bound of the checker lowered to 8   counterexample in
+``el_pbuf_rel``  release bound of the checker lowered to 8    counterexample in
                  (``progress`` task)                          cycle 15
 ``el_fcache``    a lookup of a flow that waits in a miss      counterexample in
                  entry takes another miss entry (``WAIT``     cycle 20 (a miss

@@ -397,13 +397,15 @@ failing.
        rules at every offset of a 2,048-byte frame can reach that number.
    * - Off-chip hold timers at the top level
      - ``test-top-holdevict`` and ``test-top-holdevict-sweep`` cover one
-       flow whose hold timeout loads it from the table. No top-level test,
-       and no formal proof, covers an off-chip HOLD_TMO of a flow deleted,
-       aged or reopened meanwhile, or many off-chip timers at once, which
-       only the el_fcache unit testbench drives, with a stub el_tcp and a
-       table model that serves hold loads in parallel. el_ftbl serves one
-       hold load at a time, about two DRAM reads each, so many off-chip
-       timeouts that fall due together are applied one after another.
+       flow whose hold timeout loads it from the table, and
+       ``test-top-holdmany`` keeps 4,400 holding flows off chip, whose
+       timers do not fall due in the test. No top-level test, and no formal
+       proof, covers an off-chip HOLD_TMO of a flow deleted, aged or
+       reopened meanwhile, or many off-chip timeouts at once, which only
+       the el_fcache unit testbench drives, with a stub el_tcp and a table
+       model that serves hold loads in parallel. el_ftbl serves one hold
+       load at a time, about two DRAM reads each, so many off-chip timeouts
+       that fall due together are applied one after another.
    * - Off-chip timer entries of closed flows
      - An off-chip timer entry is freed when it falls due, when its flow is
        evicted again without held segments, or when a sweep step finds the
@@ -414,6 +416,25 @@ failing.
        the flows that hold off chip take more than 32,768 entries within one
        HOLD_TIMEOUT. A holding flow evicted then keeps no off-chip timer
        until it returns to the cache. No test reaches it.
+   * - FIN stored late behind held segments
+     - In ``test-top-loss-drop`` a FIN behind held segments is stored in the
+       reassembly store thousands of cycles after it arrives, in the design
+       before the 64 operations of el_ftbl as well. The cause was not
+       looked for.
+   * - Kept conflict dropped as a copy
+     - A conflicting segment kept under POLICY.EVASION_FWD counts EVASION at
+       its release. If flow tracking drops it there as a copy of bytes that
+       have already passed, it counts no EVASION, although its EVASION event
+       was written when the conflict was found. No test sends such a
+       segment.
+   * - UNTRACKED under policy 0 in the reference model
+     - The reference model counts UNTRACKED for a frame of an unknown flow
+       under POLICY.UNTRACKED 0 and UNINSPECTED under policy 1, where the
+       register table counts UNTRACKED under policies 1 and 2 only and does
+       not count a frame forwarded under policy 1 in UNINSPECTED. Section
+       8.3 of the specification says that both policies count UNTRACKED
+       after listing three. No top-level test meets the difference, and
+       neither the model nor the specification was changed.
    * - RST with payload ahead of ``N``
      - A RST inside ``(N, N + W]`` ends the flow and is forwarded, and its
        payload, which holds no in-order byte, is neither held nor scanned.
@@ -437,11 +458,13 @@ failing.
      - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
        synthesis after the el_disp and el_dfa path fixes, and a unit
        synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
-       off-chip hold timers, the key-only insert, the drop codes of flow
-       tracking and the 64 operations and lock waits of el_ftbl, so the
-       timing of those changes is not known. el_ftbl now compares the
-       head's buckets with 64 locks and takes the lock-wait decision in the
-       cycle of the acceptance. The whole block,
+       off-chip hold timers of every holding flow, the key-only insert, the
+       written bit of the signature entry, the held-frame places of el_pbuf
+       and the 64 operations and lock waits of el_ftbl, so the timing of
+       those changes is not known. el_ftbl now compares the head's buckets
+       with 64 locks and takes the lock-wait decision in the cycle of the
+       acceptance, and el_fcache_hold compares the start times of eight
+       off-chip timers in the cycle of a scan step. The whole block,
        about 3.2
        million cells, would need 730 to 970 GB in the flow and is laid out
        unit by unit instead (Synthesis and timing, section 6.1).

@@ -965,7 +965,7 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``1d2c3d6`` two unit layouts, load  283 passed, 4 known failures,  28       44
             14 to 21                54 killed, 4 proved, 2 gone,
                                     20 of 20
-``312b308`` no other build         305 passed, 2 known failures,  21       37
+``312b308`` no other build          305 passed, 2 known failures,  21       37
                                     54 killed, 4 proved, 2 gone,
                                     20 of 20
 =========== ======================= ============================== ======== ========

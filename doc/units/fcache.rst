@@ -74,31 +74,31 @@ uses them, passed down by name. Their defaults come from ``el_defs.vh`` and
 harness sets other values (Formal Proofs, section 2). The parameters are
 listed in the following table.
 
-=============  ======================  ==========================================
-Parameter      Default                 Meaning
-=============  ======================  ==========================================
-``MISSES``     ``EL_FC_MISSES`` (32)   Miss entries
-``PARKS``      ``EL_FC_PARKS`` (30)    Park entries
-``OWNERS``     ``EL_FC_OWNERS`` (62)   Miss and park entries together
-``VICTIMS``    ``EL_FC_VICTIMS`` (24)  Victim entries
-``NODES``      ``EL_FC_NODES`` (128)   Wait-list nodes
-``DELETES``    ``EL_FC_DELETES`` (16)  Deletes outstanding at most
-``WAYS``       ``EL_FC_WAYS`` (4)      Ways per set, at most 4
-``SET_W``      ``EL_CACHE_SET_W`` (9)  Set index width, at least 2
-``FP_W``       ``EL_FP_W`` (48)        Fingerprint width
-``SLOT_W``     ``EL_SLOT_W`` (25)      DRAM slot width
-``KEY_W``      ``EL_KEY_W``            Canonical key width
-``BUCKET_W``   ``EL_BUCKET_W`` (23)    Bucket width
-``OWNER_W``    ``EL_FC_OWNER_W`` (6)   Owner index width
-``MISS_W``     ``EL_FC_MISS_W`` (5)    Miss entry index width
-``VICTIM_W``   ``EL_FC_VICTIM_W`` (5)  Victim entry index width
-``NODE_W``     ``EL_FC_NODE_W`` (7)    Node index width
-``COUNT_W``    ``EL_FC_COUNT_W`` (8)   List length width
-``WAY_W``      ``EL_FC_WAY_W`` (2)     Way index width
-``FLOW_W``     ``SET_W + WAY_W``       Flow handle width
-``HOLDS``      ``EL_FC_HOLDS`` (32768) Off-chip timers
-``HOLD_W``     ``EL_FC_HOLD_W`` (15)   Off-chip timer index width, at most 15
-=============  ======================  ==========================================
+=============  =======================  ==========================================
+Parameter      Default                  Meaning
+=============  =======================  ==========================================
+``MISSES``     ``EL_FC_MISSES`` (32)    Miss entries
+``PARKS``      ``EL_FC_PARKS`` (30)     Park entries
+``OWNERS``     ``EL_FC_OWNERS`` (62)    Miss and park entries together
+``VICTIMS``    ``EL_FC_VICTIMS`` (24)   Victim entries
+``NODES``      ``EL_FC_NODES`` (128)    Wait-list nodes
+``DELETES``    ``EL_FC_DELETES`` (16)   Deletes outstanding at most
+``WAYS``       ``EL_FC_WAYS`` (4)       Ways per set, at most 4
+``SET_W``      ``EL_CACHE_SET_W`` (9)   Set index width, at least 2
+``FP_W``       ``EL_FP_W`` (48)         Fingerprint width
+``SLOT_W``     ``EL_SLOT_W`` (25)       DRAM slot width
+``KEY_W``      ``EL_KEY_W``             Canonical key width
+``BUCKET_W``   ``EL_BUCKET_W`` (23)     Bucket width
+``OWNER_W``    ``EL_FC_OWNER_W`` (6)    Owner index width
+``MISS_W``     ``EL_FC_MISS_W`` (5)     Miss entry index width
+``VICTIM_W``   ``EL_FC_VICTIM_W`` (5)   Victim entry index width
+``NODE_W``     ``EL_FC_NODE_W`` (7)     Node index width
+``COUNT_W``    ``EL_FC_COUNT_W`` (8)    List length width
+``WAY_W``      ``EL_FC_WAY_W`` (2)      Way index width
+``FLOW_W``     ``SET_W + WAY_W``        Flow handle width
+``HOLDS``      ``EL_FC_HOLDS`` (32768)  Off-chip timers
+``HOLD_W``     ``EL_FC_HOLD_W`` (15)    Off-chip timer index width, at most 15
+=============  =======================  ==========================================
 
 The free-entry, park and delete count widths are derived from the sizes.
 The fields of the tag way word, the operation, command, timer, table

@@ -505,8 +505,7 @@ both, so one write address can leave every cycle. The free operation, the
 insert for the kick-out engine and the insert for the refusal check are
 picked one cycle ahead. The write data sequencer takes the next descriptor,
 and reads its data, in the cycle in which it forms the last beat of the
-current burst, so bursts leave back to back at one beat per cycle. The
-response builder answers one operation every three cycles.
+current burst, so bursts leave back to back at one beat per cycle.
 
 The response builder picks the next answer in the cycle in which the
 current one leaves, so it answers one operation every two cycles. Write
