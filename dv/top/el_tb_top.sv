@@ -1129,9 +1129,24 @@ module el_tb_top #(
                               mac.frames_sent, mac.cycle - mac.window_start, mac.stall_cycles));
     if ($value$plusargs("scan_bound=%d", bound_percent))
       check_scan_bound(trace.frames, rules.dfas.size(), bound_percent);
+    wait_held();
     check_counters();
     check_events();
     dump_results();
+  endtask
+
+  // A segment held behind a gap that stays open leaves no egress, so the drain
+  // does not wait for it. The counters are read once HELD has caught up with
+  // the model or 100,000 cycles have passed.
+  task automatic wait_held();
+    longint value;
+    longint start = cycle;
+    read_counter(el_ref_model::HELD, value);
+    while (value < model.counter[el_ref_model::HELD] && cycle - start < 100000) begin
+      repeat (500) @(posedge clk);
+      watchdog.kick();
+      read_counter(el_ref_model::HELD, value);
+    end
   endtask
 
   // Egress frames in arrival order and the scan results, for the tshark comparison.
