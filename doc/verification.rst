@@ -56,6 +56,12 @@ hold m_axis tready low (a change not kept), the reserve trace stopped after
 66 frames and the drain ended 50,000 cycles later with the frames reported
 missing, so a real hang is still caught.
 
+A segment held behind a gap that stays open until the end of a trace leaves
+no egress, so the drain does not wait for it to be stored. Before it reads
+the counters, the testbench therefore reads HELD every 500 cycles until it
+has reached the model's count, for at most 100,000 cycles, and the counter
+check then compares it as before.
+
 The scoreboard counts the frames still expected as the model's TX_FRAMES
 count, which grows with every frame the model queues for egress, less the
 frames it has retired. At every drain and at the end of a run it compares
