@@ -182,11 +182,15 @@ module tb_el_act_ctx;
       .sweep_ctx         (),
       .evict_valid       (),
       .evict_victim      (),
-      .hold_we           (),
-      .hold_addr         (),
-      .hold_bit          (),
+      .index_read_valid  (),
+      .index_read_flow   (),
+      .stamp_valid       (1'b0),
+      .stamp_victim      ({EL_FC_VICTIM_W{1'b0}}),
+      .stamp_index       ({EL_FC_HOLD_W{1'b0}}),
+      .stamp_dirty       (1'b0),
       .install_valid     (),
       .install_flow      (),
+      .install_stamp     (),
       .copy_busy         (),
       .idle              ()
   );

@@ -621,8 +621,8 @@
       ctx = (table_live.exists(flow) && table_live[flow]) ? table_ctx[flow] : '0;
       tcp_count[flow]     = int'(ctx[31:0]);
       tcp_accepted[flow]  = int'(ctx[31:0]);
-      act_count[flow]     = int'(ctx[EL_CTX_ACT_LSB+:8]);
-      act_accepted[flow]  = int'(ctx[EL_CTX_ACT_LSB+:8]);
+      act_count[flow]     = int'(ctx[EL_CTX_ACT_LSB+:6]);
+      act_accepted[flow]  = int'(ctx[EL_CTX_ACT_LSB+:6]);
       disp_count[flow]    = int'(ctx[EL_CTX_STATES0_LSB+:32]);
       disp_accepted[flow] = int'(ctx[EL_CTX_STATES0_LSB+:32]);
     end

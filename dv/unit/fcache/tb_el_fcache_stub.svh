@@ -33,6 +33,8 @@
   int                     tag_next = 1;
 
   localparam int KIND_PKT = 0;
+  localparam int ACT_FIELD_W   = 6;
+  localparam int ACT_FIELD_MOD = 1 << ACT_FIELD_W;
   localparam int KIND_REINJECT = 1;
 
   function automatic void flow_create(int flow, int set_index);
@@ -370,7 +372,7 @@
         act_ctx_flow  = EL_FLOW_W'(item.handle);
         act_ctx_mask  = 64'h0008_0000_0000_0000;
         act_ctx_data  = '0;
-        act_ctx_data[EL_CTX_ACT_LSB+:8] = 8'(act_count[item.flow]);
+        act_ctx_data[EL_CTX_ACT_LSB+:ACT_FIELD_W] = ACT_FIELD_W'(act_count[item.flow]);
         do @(negedge clk); while (!act_ctx_taken && !in_reset);
         act_ctx_valid = 1'b0;
         if (in_reset) continue;
@@ -422,6 +424,14 @@
   function automatic bit field_ok(int value, int at_read, int at_take, bit settled);
     if (settled) return value == at_take;
     return value >= at_read && value <= at_take;
+  endfunction
+
+  // The el_act count keeps to the low six bits of the action byte, because
+  // the top two carry el_fcache's timer stamp off chip and an install clears
+  // them. Counts are compared modulo 64.
+  function automatic bit act_field_ok(int value, int at_read, int at_take, bit settled);
+    if (settled) return value == at_take % ACT_FIELD_MOD;
+    return ((value - at_read) % ACT_FIELD_MOD + ACT_FIELD_MOD) % ACT_FIELD_MOD <= at_take - at_read;
   endfunction
 
   // ==========================================================================
@@ -526,10 +536,11 @@
         fail($sformatf("flow %0d: el_tcp field %0d, %0d accepted before the read, %0d before the take",
                        flow, item.ctx[31:0], tag_tcp_seen[tag], tag_tcp_take[tag]));
       end
-      if (!field_ok(int'(item.ctx[EL_CTX_ACT_LSB+:8]), tag_act_seen[tag] % 256,
-                    tag_act_take[tag] % 256, tag_settled[tag])) begin
+      if (!act_field_ok(int'(item.ctx[EL_CTX_ACT_LSB+:ACT_FIELD_W]), tag_act_seen[tag],
+                        tag_act_take[tag], tag_settled[tag])) begin
         fail($sformatf("flow %0d: el_act field %0d, %0d accepted before the read, %0d before the take",
-                       flow, item.ctx[EL_CTX_ACT_LSB+:8], tag_act_seen[tag], tag_act_take[tag]));
+                       flow, item.ctx[EL_CTX_ACT_LSB+:ACT_FIELD_W], tag_act_seen[tag] % ACT_FIELD_MOD,
+                       tag_act_take[tag] % ACT_FIELD_MOD));
       end
       if (!field_ok(int'(item.ctx[EL_CTX_STATES0_LSB+:32]), tag_disp_seen[tag],
                     tag_disp_take[tag], tag_settled[tag])) begin
