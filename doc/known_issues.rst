@@ -29,6 +29,16 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-fcache-line_table_stall``
+     - The line-rate loads of el_fcache over el_ftbl keep 8.06 cycles a
+       frame, but the lookup port holds lookups back in 56, 49 and 46
+       cycles of the known-flow phase at seeds 36, 1 and 7, and in 20, 31
+       and 20 over the DRAM that is ready in 80% of the cycles (seeds 1, 2
+       and 3), where 16 are allowed; the new-flow phase stays at 11 to 20.
+       Every eviction now waits for the decision of the off-chip hold
+       timers before its victim is ready for its write-back, even a victim
+       that holds nothing. ``test-top-missrate`` and
+       ``test-top-missrate-seeds`` still see no s_axis backpressure.
 
 2. Missed or unmeasured targets
 -------------------------------

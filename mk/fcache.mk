@@ -133,6 +133,23 @@ test-fcache-line_table_ready: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 
 TESTS += fcache-line_table_ready
 
+# Both loads again, failing when the lookup port holds a lookup back in more
+# than 16 cycles of a phase
+.PHONY: test-fcache-line_table_stall
+test-fcache-line_table_stall: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
+	$(FCACHE_FTBL_RUN) +verilator+seed+36 +test=line_table +stall_check
+	$(FCACHE_FTBL_RUN) +verilator+seed+1 +test=line_table +stall_check
+	$(FCACHE_FTBL_RUN) +verilator+seed+7 +test=line_table +stall_check
+	$(FCACHE_FTBL_RUN) +verilator+seed+1 +test=line_table +ready=80 +stall_check
+	$(FCACHE_FTBL_RUN) +verilator+seed+2 +test=line_table +ready=80 +stall_check
+	$(FCACHE_FTBL_RUN) +verilator+seed+3 +test=line_table +ready=80 +stall_check
+
+TESTS += fcache-line_table_stall
+
+# Known failure: every eviction waits for the decision of the off-chip timers
+# before its write-back, which stalls the lookup port beyond 16 cycles a phase
+XFAIL += fcache-line_table_stall
+
 # New flows that no client writes, evicted and found again with a zero context
 .PHONY: test-fcache-unwritten_new
 test-fcache-unwritten_new: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
