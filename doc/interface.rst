@@ -687,10 +687,9 @@ is applied has no effect.
 Hold timeouts do not depend on SWEEP_RATE or on whether the flow is kept in
 the on-chip flow cache. The hold policy is applied no earlier than
 HOLD_TIMEOUT ticks after the segment became the lowest held one, and at most
-32,768 clock cycles and one tick later, also for a flow evicted from the
-cache while it holds segments. The bound is longer while egress
-backpressure holds the block, and for an evicted flow by two DRAM reads for
-each hold timeout of an evicted flow applied ahead of it. The hold timeout
+32,768 clock cycles and one tick later unless egress backpressure holds the
+block, also for a flow evicted from the cache while it holds segments. The
+hold timeout
 of a flow that is not on chip loads its context from the table like a
 lookup, and is counted in CACHE_HIT or CACHE_MISS. Every flow can hold segments off chip, up to one per block of
 the reassembly store, and no flow or frame waits for a hold timeout to enter

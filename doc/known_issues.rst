@@ -413,9 +413,15 @@ failing.
        proof, covers an off-chip HOLD_TMO of a flow deleted, aged or
        reopened meanwhile, or many off-chip timeouts at once, which only
        the el_fcache unit testbench drives, with a stub el_tcp and a table
-       model that serves hold loads in parallel. el_ftbl serves one hold
-       load at a time, about two DRAM reads each, so many off-chip timeouts
-       that fall due together are applied one after another.
+       model that serves hold loads in parallel.
+   * - Serial hold loads
+     - el_ftbl serves one hold load at a time, about two DRAM reads each
+       (about 130 cycles at a DRAM latency of 60), so off-chip hold
+       timeouts that fall due together are applied one after another. Of
+       more than about 250 that fall due within one bound, the later ones
+       are applied after the 32,768 cycles and one tick of section 8.7 of
+       the specification. Serving several hold loads at once needs the
+       sweep operation of ``el_ftbl_ops`` to be replicated. Not measured.
    * - Off-chip timer entries of closed flows
      - An off-chip timer entry is freed when it falls due, when its flow is
        evicted again without held segments, or when a sweep step finds the

@@ -562,8 +562,10 @@ most three cycles for each further due entry of a word. An eviction takes
 two cycles of the context port and the sweep steps at most one in three, so
 records take at most four cycles in six, a scan pass without due entries
 takes at most 12,288 cycles, and the timeout comes within 32,768 cycles and
-one tick of falling due, plus two DRAM reads for each hold load ahead of
-it, since el_ftbl serves one hold load at a time.
+one tick of falling due as long as the hold loads ahead of it leave el_ftbl
+in time. el_ftbl serves one hold load at a time, about two DRAM reads each,
+so that holds only while a few hundred off-chip timeouts fall due together
+(known issues).
 
 No wait on the table can last, and every way is a candidate for eviction
 whatever it holds. The decision of an eviction record waits for nothing, a

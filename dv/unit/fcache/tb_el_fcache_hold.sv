@@ -19,10 +19,11 @@ module tb_el_fcache_hold;
   // four cycles of six, the highest rate of evictions and sweep steps that
   // the context port gives, and each hold load must leave within one scan
   // pass of its timeout falling due, plus AHEAD_CYCLES for each hold load
-  // that left meanwhile. The specification's bound gives the scan 16,384
-  // cycles and each load ahead two DRAM reads; a load ahead costs the unit
-  // one more read of its word. PIPE_MARGIN covers the read, decision and
-  // queue. A second round takes every entry again, from the free list.
+  // that left meanwhile. The specification's bound leaves the scan 16,384
+  // cycles, and a load ahead costs the unit one more read of its word; the
+  // table serves the loads at once here. PIPE_MARGIN covers the read,
+  // decision and queue. A second round takes every entry again, from the
+  // free list.
   localparam int HOLDS = EL_FC_HOLDS;
   localparam int TICK_CYCLES = 4;
   localparam int HOLD_TICKS = 16000;
