@@ -35,9 +35,11 @@ failing.
        cycles of the known-flow phase at seeds 36, 1 and 7, and in 20, 31
        and 20 over the DRAM that is ready in 80% of the cycles (seeds 1, 2
        and 3), where 16 are allowed; the new-flow phase stays at 11 to 20.
-       Every eviction now waits for the decision of the off-chip hold
-       timers before its victim is ready for its write-back, even a victim
-       that holds nothing. ``test-top-missrate`` and
+       The stalls appeared when every eviction began to wait for the
+       decision of the off-chip hold timers before its victim is ready for
+       its write-back, even a victim that holds nothing; the cause was not
+       analysed further. The head of el_ftbl's request queue never waited,
+       and at most 26 miss entries were busy. ``test-top-missrate`` and
        ``test-top-missrate-seeds`` still see no s_axis backpressure.
 
 2. Missed or unmeasured targets

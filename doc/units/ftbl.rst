@@ -538,21 +538,23 @@ Figure                                   Required      Known       New         K
                                                                                80% ready   80% ready
 =======================================  ============  ==========  ==========  ==========  ==========
 Cycles per frame                         at most 8.06  8.06        8.06        8.06        8.06
-Cycles the lookup port was stalled       at most 16    12          4           3           7
-Miss entries busy, peak                  not stated    23          22          23          23
-Operations busy, mean                    not stated    26.8        26.8        27.3        28.0
-Operations busy, peak                    not stated    30          31          31          32
+Cycles the lookup port was stalled       at most 16    56          20          31          14
+Miss entries busy, peak                  not stated    23          23          25          26
+Operations busy, mean                    not stated    27.0        27.0        27.6        28.2
+Operations busy, peak                    not stated    32          31          33          34
 Operations in a lock wait, peak          not stated    2           2           1           1
-Operations in a lookup read wait, mean   not stated    16.4        7.9         16.8        8.0
-Operations in a write wait, mean         not stated    8.0         16.3        8.2         17.1
-Write channel busy                       not stated    36.8%       73.9%       36.8%       73.8%
+Operations in a lookup read wait, mean   not stated    16.6        7.9         17.0        8.0
+Operations in a write wait, mean         not stated    8.0         16.3        8.2         17.2
+Write channel busy                       not stated    36.8%       73.8%       36.8%       73.8%
 Head waiting at the queue                not stated    0.0%        0.0%        0.0%        0.0%
 Kick-out engine busy                     not stated    0.0%        0.0%        0.0%        0.0%
 =======================================  ============  ==========  ==========  ==========  ==========
 
-No request waits for a free operation, and the peak of 32 busy operations
-leaves the other 32 for the write-backs and deletes that el_fcache may send
-beside 32 lookups. A request that finds one of its buckets held waits in a
+No request waits for a free operation, and the peak of 34 busy operations
+leaves the other 30 for the write-backs and deletes that el_fcache may send
+beside 32 lookups. The stalls of the lookup port above 16 cycles appeared
+when every eviction of el_fcache began to wait for the decision of the
+off-chip hold timers, and were not analysed further (known issues). A request that finds one of its buckets held waits in a
 lock wait while the requests behind it are taken, so a held bucket costs
 that request the rest of the holder's DRAM latencies and nobody else. At
 most two requests waited at once. In the few stalled cycles of the lookup
