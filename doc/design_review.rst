@@ -459,7 +459,7 @@ test that reproduces the input at the ports.
      - One cache miss per minimum frame at 60 cycles of DRAM latency, every miss evicting a dirty context. The miss entries are held far beyond the two dependent reads of the budget, and s_axis is held back.
      - major
      - Fixed. A write-back writes its own signature entry under a byte strobe and no longer reads the block, write bursts leave back to back, and the answer builder takes one answer every 2 cycles. An insert writes only the key half of its slot and a NEW fill installs dirty, so a new flow costs 6 write beats and the write channel is 74% busy. el_ftbl has 64 operations, and a request whose bucket an earlier operation holds waits in a lock wait while the requests behind it pass (section 8), so the miss entries stay at 23 or fewer and s_axis is not held back.
-     - ``test-fcache-line_table``, ``test-fcache-line_table_ready``, ``test-fcache-unwritten_new``, ``test-ftbl-writeback-retry``, ``test-top-missrate``
+     - ``test-fcache-line_table``, ``test-fcache-line_table_ready``, ``test-fcache-unwritten_new``, ``test-ftbl-writeback-retry``, ``test-ftbl-lock-wait``, ``test-top-missrate``, ``test-top-missrate-seeds``
    * - P10
      - The rule DMA accepts a header whose action count does not match its rule count, and every rule word lands one word off.
      - major
@@ -504,12 +504,12 @@ test that reproduces the input at the ports.
      - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
      - minor
      - Fixed. el_tcp hands a dropped conflict to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION at the release, or DROP_BLOCKED behind a block. A frame sent to el_rsm keeps its place in its flow's queue from that moment, and its refusal answers the place, so a refusal that returns after a later block frame is counted by its own counter (el_pbuf unit document, section 3.4). A conflicting segment kept under EVASION_FWD is marked in its segment header and counts EVASION at its release unless it is dropped there behind a block.
-     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``-arrival``, ``test-rsm-full``, ``-random``, ``-keep``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-pbuf-order``, ``test-top-blockevasion``, ``test-top-blockrefused``
+     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``-arrival``, ``test-rsm-full``, ``-random``, ``-keep``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-pbuf-order``, ``test-top-blockevasion``, ``test-top-blockrefused``, ``test-top-blockorder-repeat``, ``-conflict``, ``-ninth``, ``-evfwd``
    * - P19
      - 4,400 TCP flows each hold one segment behind a gap, followed by new UDP flows. With 2,047 off-chip timers in use no way that holds segments may be evicted, the cache fills with holding flows, every miss entry waits for a fill and s_axis stops until a hold timeout falls due.
      - major
      - Fixed. The off-chip timer table has 32,768 entries of slot and timer, one per flow: its index travels in spare context bits of the flow's table copy and is kept per way while the flow is cached. A due entry is loaded through el_ftbl by its slot, and every way is a victim candidate again (el_fcache unit document, section 9.2).
-     - ``test-fcache-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+     - ``test-fcache-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``, ``test-top-holdmany``
    * - P20
      - 32,768 flows are evicted while they hold segments, and their hold timers fall due. The off-chip scan reads one entry per cycle and gives way to every eviction, so a pass over 32,768 entries takes 32,768 cycles or more, and with the start of the resident timer up to one sweep pass late a timeout comes up to 65,536 cycles and one tick after it falls due, past the bound of 32,768 cycles and one tick.
      - major
@@ -524,17 +524,17 @@ test that reproduces the input at the ports.
      - A new flow's first write-back fails four times, and so does the clear of its entry. The entry stays over a context half that holds an earlier flow's data, and the next lookup answers HIT with it.
      - critical
      - Fixed. Bit 57 of the signature entry says that the context half was written for the flow: an insert writes it clear, and a write-back's entry write sets it. A lookup that meets the bit clear answers NEW in place with a zero context and the lost marks, and a failed write-back writes the entry with the bit clear instead of clearing it. Eight failed writes in one pattern still leave the bit set over such data (known issues).
-     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``make model``
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``make model``, ``test-top-wbfail-reuse``
    * - P23
      - A flow is taken back from the victim buffer while its write-back fails four times, and the table clears its entry. A later insert into the bucket takes the slot, and two flows own it.
      - critical
      - Fixed. A failed write-back keeps the flow's entry and slot, and the take-back installs dirty, so its next eviction writes the context again. Both models check the rules.
-     - ``test-ftbl-writeback-takeback``, ``make model``
+     - ``test-ftbl-writeback-takeback``, ``make model``, ``test-top-wbfail-reuse``
    * - P24
      - A flow with held segments is removed by failed write-backs, and its blocks never return to the pool, so holds of other flows are refused.
      - major
      - Fixed. A lost flow whose entry says that it holds segments is loaded through the age port, and el_tcp frees both directions of its segment list when it meets the lost marks, then closes it.
-     - ``test-ftbl-writeback-lost``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``
+     - ``test-ftbl-writeback-lost``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``, ``test-top-wbfail-blocks``
 
 8. Flow table lock wait review
 ------------------------------

@@ -163,8 +163,8 @@ module el_fcache_own_formal #(
       .KEY_W   (KEY_W),
       .BUCKET_W(BUCKET_W),
       .DELETES (DELETES),
-      .HOLDS   (2),
-      .HOLD_W  (1),
+      .HOLDS   (16),
+      .HOLD_W  (4),
       .FLOW_W  (FLOW_W)
   ) u_dut (
       .clk             (clk),

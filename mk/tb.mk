@@ -864,7 +864,8 @@ test-top-missrate-seeds: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/missr
 	  echo "missrate, seed $$seed: $$figure; $$result"; \
 	done; exit $$status
 
-TESTS += top-blockorder-repeat top-blockorder-conflict top-blockorder-ninth top-blockorder-evfwd
+TESTS += top-blockorder-repeat top-blockorder-conflict top-blockorder-ninth top-blockorder-evfwd \
+         top-missrate-seeds
 # Held flows at scale and failed write-backs
 # ----------------------------------------------------------------------------
 
