@@ -120,7 +120,8 @@ and el_tcp, and its data RAMs with them, are free in every cycle, so the
 check holds whatever the context store answers, and the bank data paths stay
 out of the solver. The tag RAM, key RAMs, miss, park and victim entries,
 wait lists, issue, credits and table request and response queues are those
-of the design. So are the off-chip hold timers, with two entries, fed by the
+of the design. So are the off-chip hold timers, with 16 entries in two words
+of eight, fed by the
 free eviction records, installs and entry stamps of the context store, and
 the hold-load pseudo-packets, which enter on the AGE_LOAD port with a free
 hold bit. The harness plays el_fkey, el_tcp and el_ftbl by the rules of
