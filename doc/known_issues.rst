@@ -108,13 +108,6 @@ failing.
        latency for each new flow. ``test-ftbl-writeback-lost`` covers the
        first case and the case of a written flow, and no test sends the
        second pattern.
-   * - Murphi model run time
-     - With a failed write-back added, ``make model`` took 385 s for the
-       message model and 404 s for the pipeline model, with 2 threads on a
-       machine at a load average of 5 to 10 (flow-context ownership
-       protocol document, section 6.3). Both are over the five minutes
-       that a model may take, most of it in the single-threaded liveness
-       check, and neither has been timed on an idle machine.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

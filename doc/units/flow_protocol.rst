@@ -467,20 +467,14 @@ Both models check the following properties.
 The results of ``make model`` are given in the following table (rumur
 2025.02.02, gcc -O2 -mcx16, 2 threads on a shared machine at a load average
 of 5 to 10 beside simulator builds and tests, so the run times vary with its
-load). Both models found no error. Before the failed write-back was added,
-the two models had 4,333,625 and 5,137,843 states and took 193 s and 278 s
-with 3 threads.
+load). Both models found no error.
 
 =================  ==========  ============  =========
 Model              States      Rules fired   Run time
 =================  ==========  ============  =========
-``flow_message``   4,965,640   20,846,726    385 s
-``flow_pipeline``  5,509,865   24,389,963    404 s
+``flow_message``   5,047,242   21,470,124    139 s
+``flow_pipeline``  5,509,865   24,389,963    239 s
 =================  ==========  ============  =========
-
-Both runs took longer than five minutes on the loaded machine, most of it
-in the single-threaded liveness check, and neither was timed on an idle
-one (known issues).
 
 ``make model`` runs both and fails on any error. ``make model-rules`` builds
 one variant per rule of section 7 with that rule removed and fails unless
