@@ -974,6 +974,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``312b308`` no other build          305 passed, 2 known failures,  21       37
                                     54 killed, 4 proved, 2 gone,
                                     20 of 20
+``a00d6e1`` a Murphi model run at   325 passed, 2 known failures,  19       30
+            its start               54 killed, 4 proved, 2 gone,
+                                    20 of 20
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the

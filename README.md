@@ -117,7 +117,7 @@ requirements' figures.
 | Formal proofs of FIFO, arbiter, AXI arbiter and event ring order, the packet-buffer free list, and the packet-buffer release order and block rules at 2 and 4 packet numbers and 2 flows (all unbounded); flow-context ownership of el_fcache on a reduced instance (bounded, 24 cycles) | every proof passes | 20 of 20 runs pass, with the el_pbuf release bound checked from reset to 20 cycles; the ownership check is bounded and reaches installs, refusals and held fills but no eviction (Formal Proofs, section 6) | `make formal` |
 | RTL line and branch coverage over the required tests, cover properties and the test plan's covergroup bins | 90% lines and branches, every cover property and plan bin hit | partly met: 99.4% lines (6,745 of 6,785) and 98.4% branches (2,478 of 2,518) over all 247 required tests at commit `c2f0084`, 152 of 152 plan bins hit; missed on 3 of 23 cover properties of the el_pbuf checkers (Coverage, section 3) | `make coverage` |
 | Murphi message and pipeline models, with the dirty flag, per-record refusals, the key-only insert, a failed write-back and the lock-wait acceptance of el_ftbl | no violation, no deadlock | 5.0M and 5.5M states, no violation, 139 s and 239 s | `make model` |
-| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 54 killed, 4 proved equivalent, none waived at commits `cb698fe`, `1d2c3d6` and `312b308`; the lines of m15 and m48 are gone with the el_disp queues they sat in. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
+| Planted one-line faults (deliberate test bugs on copies) | every fault caught, proved equivalent or waived (at most two) | met: of 60 rows, 54 killed, 4 proved equivalent, none waived at commits `cb698fe`, `1d2c3d6`, `312b308` and `a00d6e1`; the lines of m15 and m48 are gone with the el_disp queues they sat in. The run of all rows took 26.0 minutes with two jobs on the shared machine and found m67 surviving, which `make test-tcp-gen` now kills | `make mutants-ci` |
 
 Missed targets, failing tests and missing features are listed in
 `doc/known_issues.rst`.
