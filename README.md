@@ -92,7 +92,7 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
-| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at the current design 0.918 at seed 1 and 0.916 at seed 5, the other seeds not yet run | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
+| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at commit `a00d6e1` 0.917 at seed 1 and 0.916 at seed 5, the other seeds not run since | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency, over a table model that answers every request in 140 cycles (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
 | Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame for evicted known flows and for new flows at seeds 36, 1 and 7 | `make test-fcache-line_table` |
 | The same over a DRAM ready in 80% of the cycles, seeds 1, 2 and 3 (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame in both phases at seeds 1, 2 and 3 | `make test-fcache-line_table_ready` |
@@ -107,7 +107,7 @@ requirements' figures.
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, and nine replace loads of one slot past an idle flow, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace`, `make test-top-reload` |
-| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.2 Gb/s) accepted, s_axis tready low 8,044 cycles, egress, events and counters agree | `make test-top-target3` |
+| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.3 Gb/s) accepted, s_axis tready low 7,966 cycles at commit `a00d6e1`, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 312,958 cycles, 2.15 times the bound of 145,254 cycles, s_axis stalled 166,398 cycles (seed 1) at the current design; best 278,838 cycles, 1.91 times, at commit `c9b3ef0` before it, and 8.15 times before the release path was widened | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; three later runs on the shared machine were stopped, the last after 2 hours 58 minutes in the fourth of more than 50 modules that ABC maps one at a time, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
