@@ -894,3 +894,33 @@ test-top-wbfail-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbbloc
 	  +hold_timeout=100000
 
 TESTS += top-holdmany top-wbfail-reuse top-wbfail-blocks
+
+# ----------------------------------------------------------------------------
+# Register reset values at the ports of el_top
+# ----------------------------------------------------------------------------
+
+# el_top with the ASAP7 RAM macro models in place of the inferred RAMs
+TB_ASAP7 := +define+EL_ASAP7 -f rtl/lib/asap7/macros.f -f rtl/lib/asap7/models.f
+
+$(TB_BUILD)/top_asap7/sim: $(TB_SOURCES) $(TB_MODEL) dv/top/el_tb_top.sv $(wildcard dv/top/*.svh) \
+    $(TB_TOP_RTL) $(TB_TOP_CHECKERS) $(wildcard rtl/lib/asap7/*.v rtl/lib/asap7/*.f)
+	mkdir -p $(TB_BUILD)/top_asap7
+	$(VERILATOR) $(TB_FLAGS) --top-module el_tb_top --Mdir $(TB_BUILD)/top_asap7 -o sim $(TB_ASAP7) \
+	  -f rtl/el_top.f $(TB_TOP_SOURCES)
+
+# every word of the register table after the power-on reset, after a reset
+# that follows writes of every RW field, and after a reset that follows traffic
+TB_REGS := +rules=$(TB_BUILD)/rules_basic +test=regs +frames=$(TB_CASES)/inorder.hex \
+           +reg_table=sw/el_regs.csv
+
+.PHONY: test-top-regs test-top-regs-asap7
+
+test-top-regs: $(TB_BUILD)/top/sim $(TB_RULES) sw/el_regs.csv
+	$(TB_TOP) $(TB_REGS) +dump=$(TB_BUILD)/regs.egress
+	$(TB_TSHARK) $(TB_CASES)/inorder.pcap $(TB_BUILD)/regs.egress $(TB_CASES)/basic.rules
+
+test-top-regs-asap7: $(TB_BUILD)/top_asap7/sim $(TB_RULES) sw/el_regs.csv
+	$(TB_BUILD)/top_asap7/sim $(TB_RUN_FLAGS) $(TB_REGS) +dump=$(TB_BUILD)/regs_asap7.egress
+	$(TB_TSHARK) $(TB_CASES)/inorder.pcap $(TB_BUILD)/regs_asap7.egress $(TB_CASES)/basic.rules
+
+TESTS += top-regs top-regs-asap7

@@ -17,6 +17,8 @@ package el_tb_pkg;
   `include "el_dram_model.svh"
   `include "el_apb_driver.svh"
   `include "el_watchdog.svh"
+  `include "el_reg_word.svh"
+  `include "el_reg_table.svh"
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 endpackage

@@ -1504,6 +1504,7 @@ module el_tb_top #(
   `include "el_tb_irq.svh"
   `include "el_tb_holdmany.svh"
   `include "el_tb_wbfail.svh"
+  `include "el_tb_regs.svh"
 `ifdef EL_COVERAGE
   `include "el_tb_cover.svh"
 `endif
@@ -1533,6 +1534,7 @@ module el_tb_top #(
     new_model(folder, dfas);
     reset_block($urandom_range(8, 3));
     repeat (2) @(posedge clk);
+    if (test == "regs") check_resets_before_enable();
     discard_after_reset();
     configure();
     load_rules(folder);
@@ -1553,6 +1555,7 @@ module el_tb_top #(
       "holdmany": run_hold_many(frames_name);
       "wbreuse": run_write_back_reuse(frames_name);
       "wbblocks": run_write_back_blocks(frames_name);
+      "regs":    run_register_resets(frames_name);
       default:   el_report::error({"unknown test ", test});
     endcase
 `ifdef EL_COVERAGE
