@@ -601,6 +601,16 @@ top-wbfail-reuse                 a blocked flow written back and ended by a RST,
 top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
                                  every write to its slot fails: its entry is cleared, and
                                  two new flows then hold eight segments each, all 16 held
+top-regs                         every word of the register table, read from
+                                 ``sw/el_regs.csv``, against its reset value after the
+                                 power-on reset; every RW field written to the inverse of
+                                 its reset value (CTRL.ENABLE left 0) and read back
+                                 changed, with bits no field covers zero; every word
+                                 again after a second reset; then bring-up and the
+                                 inorder trace against the model and tshark; every word
+                                 again after a reset with the block idle
+top-regs-asap7                   top-regs on el_top built with ``EL_ASAP7``, the ASAP7
+                                 RAM macro models in place of the inferred RAMs
 ================================ =========================================================
 
 The directed traces are written by ``dv/traces/gen_cases.py``. A frame record

@@ -12,7 +12,8 @@ class el_reg_table;
 
   // A number cell: hexadecimal after 0x, decimal otherwise
   static function longint number(string text);
-    if (text.len() > 2 && text.substr(0, 1) == "0x") return longint'(text.substr(2, text.len() - 1).atohex());
+    if (text.len() > 2 && text.substr(0, 1) == "0x")
+      return longint'(text.substr(2, text.len() - 1).atohex());
     return longint'(text.atoi());
   endfunction
 

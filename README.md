@@ -106,6 +106,7 @@ requirements' figures.
 | A new flow every 8 cycles into a full table beside lookups of present flows, 60-cycle DRAM latency (unit) | every new flow refused; present lookups at 90% of their rate alone or more | all refused, 84.0 cycles mean without a seat; present lookups at 98.6% (lowest of seeds 7, 1, 2) | `make test-ftbl-flood` |
 | New flows into a full table at FLOWS_LOG2 = 16, one 64-byte SYN every 8 cycles beside established flows, 50 Gb/s in all, both table-full policies | no s_axis backpressure, every refusal counted by its policy, output agrees with the model | met: s_axis tready low in 0 of 6,269 cycles for 512 new flows and 64 established frames; egress, events and counters agree | `make test-top-flood`, `make test-top-flood-drop` |
 | In-order TCP and UDP flows, IPv4 and IPv6, against the reference model | agree | agree (egress, events, counters) | `make test-top-inorder`, `make test-top-span3`, `make test-top-cache`, `make test-top-reset` |
+| Every register word of the register table at the APB port of el_top, after the power-on reset, after a reset that follows writes of every RW field and after a reset that follows traffic, on the default build and on the `EL_ASAP7` build with the RAM macro models | every word reads its listed reset value | met: 104 of 104 words at all three points on both builds (testbench seed 1) | `make test-top-regs`, `make test-top-regs-asap7` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, and nine replace loads of one slot past an idle flow, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace`, `make test-top-reload` |
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.3 Gb/s) accepted, s_axis tready low 7,966 cycles at commit `a00d6e1`, egress, events and counters agree | `make test-top-target3` |
