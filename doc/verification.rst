@@ -719,6 +719,16 @@ early       expiry at a count of 2, not  21, 24, 26: ``irq_set``      EVENT rais
             1 (one tick early)           before the holdoff           15,984 cycles, not 16,000
 =========== ============================ ============================ ============================
 
+The register reset checks were run on one planted fault, a deliberate test
+bug applied by hand to a copy of the repository outside ``rtl/``: the reset
+assignment of STACK_BASE_LO in ``el_csr.v`` replaced by an empty statement.
+Both top-regs and top-regs-asap7 failed on it at testbench seed 1 with three
+errors each: STACK_BASE_LO read ``d78385eb`` (its random power-on value)
+after the power-on reset, ``fffff000`` after the reset that follows the
+writes, and ``04000000`` (the base the bring-up wrote) after the reset that
+follows traffic, where the register table lists 0. Before these tests no test
+read STACK_BASE_LO before writing it.
+
 4.1 Load figures
 ~~~~~~~~~~~~~~~~
 
