@@ -80,8 +80,11 @@ failing.
        layout at a load average of 7 to 12, lint, elab and test took 28
        minutes and the whole run 45, and at commit ``1d2c3d6``, with 287
        tests beside two unit layouts at a load average of 14 to 21, 28 and
-       44, and at commit ``a00d6e1``, with 327 tests and no other build
-       after its first minutes, 19 and 30 (Verification, section 7)
+       44, at commit ``a00d6e1``, with 327 tests and no other build
+       after its first minutes, 19 and 30, and at commit ``753cf56``, with
+       329 tests (test-top-regs-asap7 on a simulator of its own, el_top
+       with the ASAP7 RAM macro models) and no other build, 27 and 39
+       (Verification, section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

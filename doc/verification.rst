@@ -997,6 +997,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``a00d6e1`` a Murphi model run at   325 passed, 2 known failures,  19       30
             its start               54 killed, 4 proved, 2 gone,
                                     20 of 20
+``753cf56`` no other build          327 passed, 2 known failures,  27       39
+                                    54 killed, 4 proved, 2 gone,
+                                    20 of 20
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the
