@@ -720,7 +720,7 @@ early       expiry at a count of 2, not  21, 24, 26: ``irq_set``      EVENT rais
 =========== ============================ ============================ ============================
 
 The register reset checks were run on one planted fault, a deliberate test
-bug applied by hand to a copy of the repository outside ``rtl/``: the reset
+bug applied with sed to a copy of the repository outside ``rtl/``: the reset
 assignment of STACK_BASE_LO in ``el_csr.v`` replaced by an empty statement.
 Both top-regs and top-regs-asap7 failed on it at testbench seed 1 with three
 errors each: STACK_BASE_LO read ``d78385eb`` (its random power-on value)
