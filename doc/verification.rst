@@ -726,8 +726,7 @@ Both top-regs and top-regs-asap7 failed on it at testbench seed 1 with three
 errors each: STACK_BASE_LO read ``d78385eb`` (its random power-on value)
 after the power-on reset, ``fffff000`` after the reset that follows the
 writes, and ``04000000`` (the base the bring-up wrote) after the reset that
-follows traffic, where the register table lists 0. Before these tests no test
-read STACK_BASE_LO before writing it.
+follows traffic, where the register table lists 0.
 
 4.1 Load figures
 ~~~~~~~~~~~~~~~~
