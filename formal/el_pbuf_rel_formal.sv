@@ -71,6 +71,7 @@ module el_pbuf_rel_formal #(
     input logic [           1:0] prs_vd_verdict,
     input logic                  rsm_vd_valid,
     input logic [ PKT_WIDTH-1:0] rsm_vd_pkt,
+    input logic                  rsm_vd_kept,
     input logic                  fill_valid,
     input logic [FLOW_WIDTH-1:0] fill_flow,
     input logic                  rel_ready
@@ -121,6 +122,7 @@ module el_pbuf_rel_formal #(
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .rsm_vd_kept   (rsm_vd_kept),
       .fill_valid    (fill_valid),
       .fill_flow     (fill_flow),
       .rel_valid     (rel_valid),

@@ -13,7 +13,7 @@ module el_pbuf_chk (
     input logic [ 10:0] prs_id,
     input logic         rsm_wr_valid,
     input logic         rsm_wr_ready,
-    input logic [267:0] rsm_word,
+    input logic [266:0] rsm_word,
     input logic         rsm_id_valid,
     input logic [ 10:0] rsm_id,
     // verdict channels
@@ -35,6 +35,7 @@ module el_pbuf_chk (
     input logic         rsm_vd_valid,
     input logic         rsm_vd_ready,
     input logic [ 10:0] rsm_vd_pkt,
+    input logic         rsm_vd_kept,
     // read ports
     input logic         dfa_rd_valid,
     input logic         dfa_rd_ready,
@@ -57,6 +58,9 @@ module el_pbuf_chk (
     input logic [ 10:0] rel_pkt,
     input logic         rel_place,
     input logic         rel_answer,
+    input logic         rel_behind,
+    input logic         rel_kept,
+    input logic         count_evasion,
     input logic [ 11:0] avail,
     input logic [ 11:0] free_cells,
     input logic         egress_req,
@@ -93,7 +97,7 @@ module el_pbuf_chk (
       .payload(prs_beat)
   );
   el_hs_chk #(
-      .WIDTH(268)
+      .WIDTH(267)
   ) u_rsm_wr_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -129,13 +133,13 @@ module el_pbuf_chk (
       .payload({prs_vd_pkt, prs_vd_verdict})
   );
   el_hs_chk #(
-      .WIDTH(11)
+      .WIDTH(12)
   ) u_rsm_vd_chk (
       .clk(clk),
       .rst_n(rst_n),
       .valid(rsm_vd_valid),
       .ready(rsm_vd_ready),
-      .payload(rsm_vd_pkt)
+      .payload({rsm_vd_kept, rsm_vd_pkt})
   );
   el_hs_chk #(
       .WIDTH(20)
@@ -195,6 +199,10 @@ module el_pbuf_chk (
   logic pkt_answered[2048];
   logic pkt_place_out[2048];
   logic pkt_answer_out[2048];
+  // A stored hold, its kept bit, and the blocked bit that its place saw
+  logic pkt_stored[2048];
+  logic pkt_kept[2048];
+  logic pkt_behind[2048];
   logic tcp_fire;
   logic tcp_place;
   logic tcp_answer;
@@ -229,6 +237,9 @@ module el_pbuf_chk (
         pkt_answered[index]   <= 1'b0;
         pkt_place_out[index]  <= 1'b0;
         pkt_answer_out[index] <= 1'b0;
+        pkt_stored[index]     <= 1'b0;
+        pkt_kept[index]       <= 1'b0;
+        pkt_behind[index]     <= 1'b0;
       end
     end else begin
       if (prs_id_valid) begin
@@ -244,16 +255,25 @@ module el_pbuf_chk (
       if (tcp_place) pkt_placed[tcp_pkt] <= 1'b1;
       if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
       if (prs_vd_fire) pkt_state[prs_vd_pkt] <= PKT_DECIDED;
-      if (rsm_answer) pkt_answered[rsm_vd_pkt] <= 1'b1;
-      else if (rsm_vd_fire) pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      if (rsm_answer) begin
+        pkt_answered[rsm_vd_pkt] <= 1'b1;
+        pkt_stored[rsm_vd_pkt]   <= 1'b1;
+        pkt_kept[rsm_vd_pkt]     <= rsm_vd_kept;
+      end else if (rsm_vd_fire) begin
+        pkt_state[rsm_vd_pkt] <= PKT_DECIDED;
+      end
       if (rel_done || (rel_fire && !rel_held)) begin
         pkt_state[rel_pkt]      <= PKT_FREE;
         pkt_placed[rel_pkt]     <= 1'b0;
         pkt_answered[rel_pkt]   <= 1'b0;
         pkt_place_out[rel_pkt]  <= 1'b0;
         pkt_answer_out[rel_pkt] <= 1'b0;
+        pkt_stored[rel_pkt]     <= 1'b0;
+        pkt_kept[rel_pkt]       <= 1'b0;
+        pkt_behind[rel_pkt]     <= 1'b0;
       end else if (rel_held && rel_place) begin
         pkt_place_out[rel_pkt] <= 1'b1;
+        pkt_behind[rel_pkt]    <= rel_behind;
       end else if (rel_held) begin
         pkt_answer_out[rel_pkt] <= 1'b1;
       end
@@ -313,6 +333,46 @@ module el_pbuf_chk (
                                               pkt_placed[rel_pkt] && !pkt_place_out[rel_pkt]) :
                                  (pkt_answered[rel_pkt] && !pkt_answer_out[rel_pkt])))
   else $error("el_pbuf_chk: place or answer of held packet %0d released twice", rel_pkt);
+
+  // ==========================================================================
+  // Kept conflicts
+  // ==========================================================================
+  // el_rsm marks only a hold that it stored, the answer's release carries
+  // the mark, and the frame counts EVASION once, in the cycle after the
+  // later of its place and its answer leaves, unless the place was behind a
+  // block. Whatever happens to the stored segment later, it counts no more.
+  logic settle_stored;
+  logic settle_behind;
+  logic settle_kept;
+  logic expect_evasion;
+  logic expect_none;
+
+  assign settle_stored = rel_done && pkt_stored[rel_pkt];
+  assign settle_behind = rel_place ? rel_behind : pkt_behind[rel_pkt];
+  assign settle_kept   = rel_place ? pkt_kept[rel_pkt] : rel_kept;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_evasion <= 1'b0;
+      expect_none    <= 1'b0;
+    end else begin
+      expect_evasion <= settle_stored && settle_kept && !settle_behind;
+      expect_none    <= settle_stored && !(settle_kept && !settle_behind);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsm_vd_fire && rsm_vd_kept |-> rsm_answer)
+  else $error("el_pbuf_chk: kept mark on a free of re-injected packet %0d", rsm_vd_pkt);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_fire |-> (rel_kept == (rel_held && !rel_place && pkt_kept[rel_pkt])))
+  else $error("el_pbuf_chk: release of packet %0d with kept mark %0d", rel_pkt, rel_kept);
+
+  assert property (@(posedge clk) disable iff (!rst_n) expect_evasion |-> count_evasion)
+  else $error("el_pbuf_chk: kept conflict settled without EVASION");
+
+  assert property (@(posedge clk) disable iff (!rst_n) expect_none |-> !count_evasion)
+  else $error("el_pbuf_chk: EVASION counted for a stored hold that owes none");
 
   // ==========================================================================
   // Cells, egress and release engine
@@ -477,7 +537,7 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .prs_id        (prs_id),
     .rsm_wr_valid  (rsm_wr_valid),
     .rsm_wr_ready  (rsm_wr_ready),
-    .rsm_word      ({rsm_wr_kept, rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
+    .rsm_word      ({rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
     .rsm_id_valid  (rsm_id_valid),
     .rsm_id        (rsm_id),
     .tcp_valid     (tcp_valid),
@@ -498,6 +558,7 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .rsm_vd_valid  (rsm_vd_valid),
     .rsm_vd_ready  (rsm_vd_ready),
     .rsm_vd_pkt    (rsm_vd_pkt),
+    .rsm_vd_kept   (rsm_vd_kept),
     .dfa_rd_valid  (dfa_rd_valid),
     .dfa_rd_ready  (dfa_rd_ready),
     .dfa_rd_payload({dfa_rd_tag, dfa_rd_word, dfa_rd_cell}),
@@ -517,6 +578,9 @@ bind el_pbuf el_pbuf_chk u_el_pbuf_chk (
     .rel_pkt       (rel[10:0]),
     .rel_place     (rel[EL_PBUF_RL_PLACE]),
     .rel_answer    (rel[EL_PBUF_RL_ANSWER]),
+    .rel_behind    (rel[EL_PBUF_RL_BEHIND]),
+    .rel_kept      (rel[EL_PBUF_RL_KEPT]),
+    .count_evasion (count_evasion),
     .avail         (pbuf_avail),
     .free_cells    (free_cells),
     .egress_req    (bank_req_valid[0]),

@@ -100,6 +100,7 @@ module el_pbuf_rel_chk #(
   logic                                  rsm_extra;
   logic                                  rel_extra;
   logic                                  rel_main;
+  logic                                  rel_taken_over;
 
   assign tcp_fire        = tcp_valid && tcp_ready;
   assign act_fire        = act_valid && act_ready;
@@ -127,6 +128,9 @@ module el_pbuf_rel_chk #(
       !pkt_answer[rsm_vd_pkt]) || (tcp_place && (tcp_pkt == rsm_vd_pkt)));
   assign rel_extra       = EXTRA && rel_fire && rel_answer && pkt_answer[rel_pkt];
   assign rel_main        = rel_fire && !rel_extra;
+  // A place that comes in the cycle in which its answer leaves is the
+  // packet's only release left
+  assign rel_taken_over  = rel_main && tcp_extra && tcp_place && (tcp_pkt == rel_pkt);
 
   assign rel_state       = pkt_state[rel_pkt];
   assign rel_tracked     = pkt_tracked[rel_pkt];
@@ -154,7 +158,7 @@ module el_pbuf_rel_chk #(
     end else begin
       if (tcp_fire) begin
         if (!(tcp_extra && tcp_answer)) pkt_state[tcp_pkt] <= tcp_vd_valid ? PKT_DECIDED : PKT_QUEUED;
-        if (tcp_extra) pkt_answer[tcp_pkt] <= 1'b1;
+        if (tcp_extra && !rel_taken_over) pkt_answer[tcp_pkt] <= 1'b1;
         if (tcp_tracked) flow_enq[tcp_flow] <= flow_enq[tcp_flow] + 1'b1;
       end
       if (act_fire) pkt_state[act_pkt] <= PKT_DECIDED;
@@ -164,7 +168,7 @@ module el_pbuf_rel_chk #(
       if (fill_valid) flow_blocked[fill_flow] <= 1'b0;
       if (rel_extra) begin
         pkt_answer[rel_pkt] <= 1'b0;
-      end else if (rel_fire) begin
+      end else if (rel_fire && !rel_taken_over) begin
         pkt_state[rel_pkt] <= PKT_FREE;
         if (rel_tracked) begin
           flow_rel[rel_model_flow] <= rel_next_seq + 1'b1;

@@ -41,6 +41,7 @@ module el_rsm_chk (
     input logic                     pbuf_vd_valid,
     input logic                     pbuf_vd_ready,
     input logic [  EL_PKT_ID_W-1:0] pbuf_vd_pkt,
+    input logic                     pbuf_vd_kept,
     input logic                     axi_awvalid,
     input logic                     axi_awready,
     input logic [ EL_AXI_TAG_W-1:0] axi_awtag,
@@ -143,13 +144,13 @@ module el_rsm_chk (
   );
 
   el_hs_chk #(
-      .WIDTH(EL_PKT_ID_W)
+      .WIDTH(EL_PKT_ID_W + 1)
   ) u_vd_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (pbuf_vd_valid),
       .ready  (pbuf_vd_ready),
-      .payload(pbuf_vd_pkt)
+      .payload({pbuf_vd_kept, pbuf_vd_pkt})
   );
 
   el_hs_chk #(
@@ -352,6 +353,34 @@ module el_rsm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_kept_conflict |-> !list_split)
   else $error("el_rsm_chk: conflicting segment kept past a later held segment");
 
+  // The free that answers a kept conflict's hold carries the mark, and the
+  // notice to el_tcp follows it for the same frame. Every other free and
+  // notice carries none.
+  logic                   kept_pending;
+  logic [EL_PKT_ID_W-1:0] kept_pkt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_pending <= 1'b0;
+      kept_pkt     <= '0;
+    end else if (pbuf_vd_valid && pbuf_vd_ready && pbuf_vd_kept) begin
+      kept_pending <= 1'b1;
+      kept_pkt     <= pbuf_vd_pkt;
+    end else if (fc_valid && fc_ready && fc_kept_conflict) begin
+      kept_pending <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_vd_valid && pbuf_vd_kept |-> !kept_pending)
+  else $error("el_rsm_chk: kept free of packet %0d before the notice of the last one", pbuf_vd_pkt);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_kept_conflict |->
+                   kept_pending && (fc_pkt[EL_PKT_ID_LSB+:EL_PKT_ID_W] == kept_pkt))
+  else $error("el_rsm_chk: kept-conflict notice without a kept free of its frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !kept_pending)
+  else $error("el_rsm_chk: idle with a kept free whose notice was not sent");
+
   // ==========================================================================
   // Stale slots
   // ==========================================================================
@@ -457,6 +486,7 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .pbuf_vd_valid(pbuf_vd_valid),
     .pbuf_vd_ready(pbuf_vd_ready),
     .pbuf_vd_pkt  (pbuf_vd_pkt),
+    .pbuf_vd_kept (pbuf_vd_kept),
     .axi_awvalid  (axi_awvalid),
     .axi_awready  (axi_awready),
     .axi_awtag    (axi_awtag),

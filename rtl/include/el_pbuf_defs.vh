@@ -68,8 +68,7 @@ localparam integer EL_PBUF_WD_DATA_LSB  = 0;
 localparam integer EL_PBUF_WD_BYTES_LSB = EL_PBUF_WD_DATA_LSB + EL_WORD_W;
 localparam integer EL_PBUF_WD_LAST_LSB  = EL_PBUF_WD_BYTES_LSB + EL_BYTES_W;
 localparam integer EL_PBUF_WD_PORT_LSB  = EL_PBUF_WD_LAST_LSB + 1;
-localparam integer EL_PBUF_WD_KEPT      = EL_PBUF_WD_PORT_LSB + EL_PORT_W;
-localparam integer EL_PBUF_WD_W         = EL_PBUF_WD_KEPT + 1;
+localparam integer EL_PBUF_WD_W         = EL_PBUF_WD_PORT_LSB + EL_PORT_W;
 
 // Ingress beat
 localparam integer EL_PBUF_BT_DATA_LSB  = 0;
@@ -90,15 +89,13 @@ localparam integer EL_PBUF_RQ_W         = EL_PBUF_RQ_TAG_LSB + EL_PRD_TAG_W;
 localparam integer EL_PBUF_FI_LEN_LSB   = 0;
 localparam integer EL_PBUF_FI_PORT_LSB  = EL_PBUF_FI_LEN_LSB + EL_LEN_W;
 localparam integer EL_PBUF_FI_RSM       = EL_PBUF_FI_PORT_LSB + EL_PORT_W;
-localparam integer EL_PBUF_FI_KEPT      = EL_PBUF_FI_RSM + 1;
-localparam integer EL_PBUF_FI_W         = EL_PBUF_FI_KEPT + 1;
+localparam integer EL_PBUF_FI_W         = EL_PBUF_FI_RSM + 1;
 
 // Finished frame (writer to frame information table)
 localparam integer EL_PBUF_FN_PKT_LSB   = 0;
 localparam integer EL_PBUF_FN_LEN_LSB   = EL_PBUF_FN_PKT_LSB + EL_PKT_ID_W;
 localparam integer EL_PBUF_FN_PORT_LSB  = EL_PBUF_FN_LEN_LSB + EL_LEN_W;
-localparam integer EL_PBUF_FN_KEPT      = EL_PBUF_FN_PORT_LSB + EL_PORT_W;
-localparam integer EL_PBUF_FN_W         = EL_PBUF_FN_KEPT + 1;
+localparam integer EL_PBUF_FN_W         = EL_PBUF_FN_PORT_LSB + EL_PORT_W;
 
 // ============================================================================
 // Release engine
@@ -117,6 +114,9 @@ localparam integer EL_PBUF_OP_VD_LSB    = EL_PBUF_OP_VDV_LSB + 1;
 localparam integer EL_PBUF_OP_END      = EL_PBUF_OP_VD_LSB + EL_VERDICT_W;
 localparam integer EL_PBUF_OP_KIND_LSB  = EL_PBUF_OP_END + 1;
 localparam integer EL_PBUF_OP_W         = EL_PBUF_OP_KIND_LSB + EL_PBUF_OP_KIND_W;
+// A free from el_rsm carries the kept bit of its hold in the end field,
+// which no direct operation uses otherwise
+localparam integer EL_PBUF_OP_KEPT      = EL_PBUF_OP_END;
 
 // Flow queue entry
 localparam integer EL_PBUF_FQ_TAIL_LSB  = 0;
@@ -143,7 +143,8 @@ localparam integer EL_PBUF_RL_BEHIND    = EL_PBUF_RL_BLOCKED + 1;
 localparam integer EL_PBUF_RL_PLACE     = EL_PBUF_RL_BEHIND + 1;
 localparam integer EL_PBUF_RL_ANSWER    = EL_PBUF_RL_PLACE + 1;
 localparam integer EL_PBUF_RL_REFUSAL   = EL_PBUF_RL_ANSWER + 1;
-localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_REFUSAL + 1;
+localparam integer EL_PBUF_RL_KEPT      = EL_PBUF_RL_REFUSAL + 1;
+localparam integer EL_PBUF_RL_W         = EL_PBUF_RL_KEPT + 1;
 localparam integer EL_PBUF_RL_FLAGS_W   = EL_PBUF_RL_W - EL_PKT_ID_W - EL_FLOW_W;
 
 // Retransmission entry by packet id, and drop bits by flow handle
@@ -156,10 +157,12 @@ localparam integer EL_PBUF_RX_W         = EL_PBUF_RX_EVASION + 1;
 localparam integer EL_PBUF_RD_W         = 2;
 
 // Held frame entry by packet id: one of its place and its answer has come,
-// and the place's blocked bit or the answer's refusal flag
+// the place's blocked bit or the answer's refusal flag, and the answer's
+// kept bit
 localparam integer EL_PBUF_HD_WAIT      = 0;
 localparam integer EL_PBUF_HD_VALUE     = 1;
-localparam integer EL_PBUF_HD_W         = 2;
+localparam integer EL_PBUF_HD_KEPT      = 2;
+localparam integer EL_PBUF_HD_W         = 3;
 localparam integer EL_PBUF_FILL_DEPTH   = 3;
 
 // Queue depths

@@ -72,7 +72,7 @@ localparam integer EL_RSM_HDR_FLAGS_LSB = 67;
 localparam integer EL_RSM_HDR_DIR       = 75;
 localparam integer EL_RSM_HDR_PORT_LSB  = 76;
 localparam integer EL_RSM_HDR_ACK_LSB   = 80;
-// A conflicting segment kept under EVASION_FWD, which counts EVASION at release
+// A conflicting segment kept under EVASION_FWD
 localparam integer EL_RSM_HDR_KEPT      = 112;
 localparam integer EL_RSM_HDR_W         = 113;
 

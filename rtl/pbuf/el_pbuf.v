@@ -62,7 +62,6 @@ module el_pbuf (
     input  wire [ EL_BYTES_W-1:0] rsm_wr_bytes,
     input  wire                   rsm_wr_last,
     input  wire [  EL_PORT_W-1:0] rsm_wr_port,
-    input  wire                   rsm_wr_kept,
     output wire                   rsm_id_valid,
     output wire [EL_PKT_ID_W-1:0] rsm_id,
 
@@ -70,6 +69,7 @@ module el_pbuf (
     input  wire                   rsm_vd_valid,
     output wire                   rsm_vd_ready,
     input  wire [EL_PKT_ID_W-1:0] rsm_vd_pkt,
+    input  wire                   rsm_vd_kept,
 
     // el_dfa payload reads
     input  wire                    dfa_rd_valid,
@@ -166,7 +166,7 @@ module el_pbuf (
       .rst_n    (rst_n),
       .in_valid (rsm_wr_valid),
       .in_ready (rsm_wr_ready),
-      .in_data  ({rsm_wr_kept, rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
+      .in_data  ({rsm_wr_port, rsm_wr_last, rsm_wr_bytes, rsm_wr_data}),
       .out_valid(rsm_word_valid),
       .out_ready(rsm_word_ready),
       .out_data (rsm_word),
@@ -278,7 +278,6 @@ module el_pbuf (
       .word_bytes    (prs_word_bytes),
       .word_last     (prs_word_last),
       .word_port     (prs_word_port),
-      .word_kept     (1'b0),
       .admit_ok      (prs_admit_ok),
       .admit         (prs_admit),
       .done          (prs_done),
@@ -310,7 +309,6 @@ module el_pbuf (
       .word_bytes    (rsm_word[EL_PBUF_WD_BYTES_LSB+:EL_BYTES_W]),
       .word_last     (rsm_word[EL_PBUF_WD_LAST_LSB]),
       .word_port     (rsm_word[EL_PBUF_WD_PORT_LSB+:EL_PORT_W]),
-      .word_kept     (rsm_word[EL_PBUF_WD_KEPT]),
       .admit_ok      (rsm_admit_ok),
       .admit         (rsm_admit),
       .done          (rsm_done),
@@ -433,6 +431,7 @@ module el_pbuf (
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .rsm_vd_kept   (rsm_vd_kept),
       .fill_valid    (fill_valid),
       .fill_flow     (fill_flow),
       .rel_valid     (rel_valid),

@@ -79,7 +79,6 @@ module el_pbuf_dispatch (
       .addr (disp_write ? disp_fin[EL_PBUF_FN_PKT_LSB+:EL_PKT_ID_W] :
              rel[EL_PBUF_RL_PKT_LSB+:EL_PKT_ID_W]),
       .wdata({
-        disp_fin[EL_PBUF_FN_KEPT],
         !prs_fin_valid,
         disp_fin[EL_PBUF_FN_PORT_LSB+:EL_PORT_W],
         disp_fin[EL_PBUF_FN_LEN_LSB+:EL_LEN_W]
@@ -260,8 +259,10 @@ module el_pbuf_dispatch (
   // frame is stored and by el_tcp's refusal when it is not, and either can
   // come first. The first of the two waits here by packet id, and the second
   // settles the frame. A stored frame's cells are freed, and a refused frame
-  // is dropped and counted by the blocked bit of its place. A free of a
-  // re-injected frame that el_rsm could not release answers no hold.
+  // is dropped and counted by the blocked bit of its place. A conflicting
+  // segment that el_rsm stored under EVASION_FWD counts EVASION at this
+  // point too, because it can leave the store without a release. A free of
+  // a re-injected frame that el_rsm could not release answers no hold.
   wire disp_answer_s1 = disp_valid_s1 && disp_rel_s1[EL_PBUF_RL_ANSWER] &&
       !disp_info_s1[EL_PBUF_FI_RSM];
   wire disp_held_s1 = disp_place_s1 || disp_answer_s1;
@@ -280,6 +281,9 @@ module el_pbuf_dispatch (
   wire disp_hold_refused_s1 = disp_answer_s1 ? disp_rel_s1[EL_PBUF_RL_REFUSAL] :
       disp_hold_s1[EL_PBUF_HD_VALUE];
   wire disp_refusal_s1 = disp_hold_done_s1 && disp_hold_refused_s1;
+  wire disp_hold_kept_s1 = disp_answer_s1 ? disp_rel_s1[EL_PBUF_RL_KEPT] :
+      disp_hold_s1[EL_PBUF_HD_KEPT];
+  wire disp_kept_s1 = disp_hold_done_s1 && disp_hold_kept_s1;
 
   // A refusal of el_rsm counts, one that a DRAM error caused does not
   wire disp_refusal_code_s1 = (disp_retx_s1 == EL_RETX_REFUSED) ||
@@ -290,7 +294,8 @@ module el_pbuf_dispatch (
   wire [EL_PKT_ID_W-1:0] disp_hold_waddr = disp_hold_init_done ? disp_pkt_s1 :
       disp_hold_init_pkt;
   wire [EL_PBUF_HD_W-1:0] disp_hold_wdata = (disp_hold_init_done && disp_hold_first_s1) ?
-      {disp_place_s1 ? disp_rel_s1[EL_PBUF_RL_BEHIND] : disp_rel_s1[EL_PBUF_RL_REFUSAL], 1'b1} :
+      (disp_place_s1 ? {1'b0, disp_rel_s1[EL_PBUF_RL_BEHIND], 1'b1} :
+      {disp_rel_s1[EL_PBUF_RL_KEPT], disp_rel_s1[EL_PBUF_RL_REFUSAL], 1'b1}) :
       {EL_PBUF_HD_W{1'b0}};
 
   el_ram_1r1w #(
@@ -387,14 +392,11 @@ module el_pbuf_dispatch (
   // A conflict counts EVASION whatever its verdict, unless the frame is
   // dropped behind a block. el_act drops such a frame itself when it knew the
   // block, so the flow queue's blocked bit decides rather than the verdict.
-  // A conflicting segment that el_rsm stored under EVASION_FWD counts at its
-  // release, unless el_tcp drops it there, which it does only behind a
-  // block or as a copy of bytes that have passed.
-  wire disp_kept_s1 = disp_info_s1[EL_PBUF_FI_KEPT] &&
-      (disp_entry_s1[EL_PBUF_RX_SCAN] || disp_rel_s1[EL_PBUF_RL_FWD]);
+  // A held frame counts at its place, which is behind a block when the frame
+  // arrived after the block frame.
   assign count_evasion = (disp_tracked_s1 && !disp_rel_s1[EL_PBUF_RL_BEHIND] &&
-      (disp_entry_s1[EL_PBUF_RX_EVASION] || disp_kept_s1)) ||
-      (disp_refusal_s1 && !disp_hold_behind_s1 && disp_entry_s1[EL_PBUF_RX_EVASION]);
+      disp_entry_s1[EL_PBUF_RX_EVASION]) || (!disp_hold_behind_s1 &&
+      ((disp_refusal_s1 && disp_entry_s1[EL_PBUF_RX_EVASION]) || disp_kept_s1));
   assign busy = !disp_init_done || !disp_hold_init_done || (disp_fill_count != 0) ||
       disp_valid_s1 || (disp_egress_count != 0) || (disp_walk_count != 0) ||
       (disp_unpin_count != 0);

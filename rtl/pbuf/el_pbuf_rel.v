@@ -39,6 +39,7 @@ module el_pbuf_rel #(
     input  wire                                          rsm_vd_valid,
     output wire                                          rsm_vd_ready,
     input  wire [                          PKT_ID_W-1:0] rsm_vd_pkt,
+    input  wire                                          rsm_vd_kept,
     // flow handles filled by el_fcache
     input  wire                                          fill_valid,
     input  wire [                            FLOW_W-1:0] fill_flow,
@@ -64,6 +65,7 @@ module el_pbuf_rel #(
   localparam integer OP_VDV_LSB = EL_PBUF_OP_VDV_LSB + ID_SHIFT;
   localparam integer OP_VD_LSB = EL_PBUF_OP_VD_LSB + ID_SHIFT;
   localparam integer OP_END = EL_PBUF_OP_END + ID_SHIFT;
+  localparam integer OP_KEPT = EL_PBUF_OP_KEPT + ID_SHIFT;
   localparam integer OP_KIND_LSB = EL_PBUF_OP_KIND_LSB + ID_SHIFT;
   localparam integer OP_W = EL_PBUF_OP_W + ID_SHIFT;
 
@@ -183,7 +185,9 @@ module el_pbuf_rel #(
       .rst_n(rst_n),
       .in_valid(rsm_vd_valid && rel_init_done),
       .in_ready(rsm_in_ready),
-      .in_data({EL_PBUF_OP_DIRECT, 1'b0, EL_VERDICT_FREE, 1'b1, 1'b0, {FLOW_W{1'b0}}, rsm_vd_pkt}),
+      .in_data({
+        EL_PBUF_OP_DIRECT, rsm_vd_kept, EL_VERDICT_FREE, 1'b1, 1'b0, {FLOW_W{1'b0}}, rsm_vd_pkt
+      }),
       .out_valid(rsm_op_valid),
       .out_ready(rsm_pop),
       .out_data(rsm_op),
@@ -469,11 +473,14 @@ module el_pbuf_rel #(
   // A tracked enqueue with the free verdict is the place of a frame that
   // el_tcp sent to el_rsm, and it leaves its queue without the frame. The
   // free verdict of el_rsm and an untracked one of el_tcp answer the hold,
-  // and el_pbuf_dispatch joins each answer with its place.
+  // and el_pbuf_dispatch joins each answer with its place. el_rsm's free
+  // also tells whether it stored a conflicting segment under EVASION_FWD.
   wire rel_free_s4 = (rel_verdict_s4 == EL_VERDICT_FREE);
   wire rel_place_s4 = (rel_kind_s4 == EL_PBUF_OP_HEAD) && rel_free_s4;
   wire rel_refusal_s4 = (rel_kind_s4 == EL_PBUF_OP_ENQ) && !rel_tracked_s4 && rel_free_s4;
-  wire rel_answer_s4 = rel_refusal_s4 || ((rel_kind_s4 == EL_PBUF_OP_DIRECT) && rel_free_s4);
+  wire rel_direct_s4 = (rel_kind_s4 == EL_PBUF_OP_DIRECT);
+  wire rel_answer_s4 = rel_refusal_s4 || (rel_direct_s4 && rel_free_s4);
+  wire rel_kept_s4 = rel_direct_s4 && rel_op_s4[OP_KEPT];
 
   always @(*) begin
     rel_pt_write_s4 = 1'b0;
@@ -484,6 +491,7 @@ module el_pbuf_rel #(
     };
     rel_out_s4 = 1'b0;
     rel_out_rec_s4 = {
+      rel_kept_s4,
       rel_refusal_s4,
       rel_answer_s4,
       3'b000,
@@ -526,7 +534,7 @@ module el_pbuf_rel #(
         default: begin
           rel_out_s4 = 1'b1;
           rel_out_rec_s4 = {
-            2'b00,
+            3'b000,
             rel_place_s4,
             rel_behind_s4,
             rel_dropb_s4,

@@ -15,7 +15,6 @@ module el_pbuf_wr (
     input  wire [        EL_BYTES_W-1:0] word_bytes,
     input  wire                          word_last,
     input  wire [         EL_PORT_W-1:0] word_port,
-    input  wire                          word_kept,
     // admission
     input  wire                          admit_ok,
     output wire                          admit,
@@ -53,7 +52,6 @@ module el_pbuf_wr (
   reg [EL_PBUF_WORD_IDX_W-1:0] wr_word_index;
   reg [EL_LEN_W-1:0] wr_len;
   reg [EL_PORT_W-1:0] wr_port;
-  reg wr_kept;
   reg [EL_PBUF_CELL_CNT_W-1:0] wr_cells;
 
   reg wr_req_valid;
@@ -115,7 +113,6 @@ module el_pbuf_wr (
       wr_word_index <= {EL_PBUF_WORD_IDX_W{1'b0}};
       wr_len        <= {EL_LEN_W{1'b0}};
       wr_port       <= {EL_PORT_W{1'b0}};
-      wr_kept       <= 1'b0;
       wr_cells      <= {EL_PBUF_CELL_CNT_W{1'b0}};
     end else if (wr_store) begin
       wr_in_frame   <= !word_last;
@@ -126,7 +123,6 @@ module el_pbuf_wr (
       if (wr_first) begin
         wr_head <= spare_cell;
         wr_port <= word_port;
-        wr_kept <= word_kept;
       end
       if (wr_take) begin
         wr_cell <= spare_cell;
@@ -181,7 +177,7 @@ module el_pbuf_wr (
     end else begin
       if (wr_end_grant || wr_discard_end) begin
         wr_fin_valid <= 1'b1;
-        wr_fin_frame <= {wr_kept, wr_port, wr_len, wr_head};
+        wr_fin_frame <= {wr_port, wr_len, wr_head};
         wr_fin_cells <= wr_cells;
       end else if (fin_ready) begin
         wr_fin_valid <= 1'b0;

@@ -52,12 +52,12 @@ module el_rsm_ctl (
     output wire [  EL_BYTES_W-1:0] pbuf_wr_bytes,
     output wire                    pbuf_wr_last,
     output wire [   EL_PORT_W-1:0] pbuf_wr_port,
-    output wire                    pbuf_wr_kept,
     input  wire                    pbuf_id_valid,
     input  wire [ EL_PKT_ID_W-1:0] pbuf_id,
     output wire                    pbuf_vd_valid,
     input  wire                    pbuf_vd_ready,
     output wire [ EL_PKT_ID_W-1:0] pbuf_vd_pkt,
+    output wire                    pbuf_vd_kept,
 
     // free blocks
     input  wire                          alloc_valid,
@@ -455,7 +455,6 @@ module el_rsm_ctl (
       .pbuf_wr_bytes(pbuf_wr_bytes),
       .pbuf_wr_last (pbuf_wr_last),
       .pbuf_wr_port (pbuf_wr_port),
-      .pbuf_wr_kept (pbuf_wr_kept),
       .pbuf_id_valid(pbuf_id_valid),
       .pbuf_id      (pbuf_id),
       .id_clear     (id_clear),
@@ -600,6 +599,8 @@ module el_rsm_ctl (
 
   assign pbuf_vd_valid = (state == EL_RSM_S_VD) || (state == EL_RSM_S_LOST_VD);
   assign pbuf_vd_pkt = (state == EL_RSM_S_LOST_VD) ? id_reg : cmd_id;
+  // Answer of a kept conflict
+  assign pbuf_vd_kept = (state == EL_RSM_S_VD) && conflict;
 
   // A block goes back to the cache only once its writes are answered, so a
   // late error never marks a block that a later hold reuses

@@ -41,7 +41,6 @@ module el_rsm_rel (
     output wire [ EL_BYTES_W-1:0] pbuf_wr_bytes,
     output wire                   pbuf_wr_last,
     output wire [  EL_PORT_W-1:0] pbuf_wr_port,
-    output wire                   pbuf_wr_kept,
     input  wire                   pbuf_id_valid,
     input  wire [EL_PKT_ID_W-1:0] pbuf_id,
     input  wire                   id_clear,
@@ -181,6 +180,5 @@ module el_rsm_rel (
   assign pbuf_wr_bytes = !out_last ? 6'd32 :
       ((hdr_len[4:0] == 5'd0) ? 6'd32 : {1'b0, hdr_len[4:0]});
   assign pbuf_wr_port = hdr[EL_RSM_HDR_PORT_LSB+:EL_PORT_W];
-  assign pbuf_wr_kept = hdr[EL_RSM_HDR_KEPT];
 
 endmodule

@@ -265,12 +265,12 @@ module el_top #(
   wire [                  EL_BYTES_W-1:0] rsm_pbuf_wr_bytes;
   wire                                    rsm_pbuf_wr_last;
   wire [                   EL_PORT_W-1:0] rsm_pbuf_wr_port;
-  wire                                    rsm_pbuf_wr_kept;
   wire                                    pbuf_rsm_id_valid;
   wire [                 EL_PKT_ID_W-1:0] pbuf_rsm_id;
   wire                                    rsm_pbuf_vd_valid;
   wire                                    rsm_pbuf_vd_ready;
   wire [                 EL_PKT_ID_W-1:0] rsm_pbuf_vd_pkt;
+  wire                                    rsm_pbuf_vd_kept;
 
   // scan path
   wire                                    dfa_pbuf_rd_valid;
@@ -807,12 +807,12 @@ module el_top #(
       .pbuf_wr_bytes (rsm_pbuf_wr_bytes),
       .pbuf_wr_last  (rsm_pbuf_wr_last),
       .pbuf_wr_port  (rsm_pbuf_wr_port),
-      .pbuf_wr_kept  (rsm_pbuf_wr_kept),
       .pbuf_id_valid (pbuf_rsm_id_valid),
       .pbuf_id       (pbuf_rsm_id),
       .pbuf_vd_valid (rsm_pbuf_vd_valid),
       .pbuf_vd_ready (rsm_pbuf_vd_ready),
       .pbuf_vd_pkt   (rsm_pbuf_vd_pkt),
+      .pbuf_vd_kept  (rsm_pbuf_vd_kept),
       .axi_awvalid   (axi_awvalid[EL_AXI_CLIENT_RSM]),
       .axi_awready   (axi_awready[EL_AXI_CLIENT_RSM]),
       .axi_awtag     (axi_awtag[EL_AXI_CLIENT_RSM*EL_AXI_FT_TAG_W+:EL_AXI_TAG_W]),
@@ -898,12 +898,12 @@ module el_top #(
       .rsm_wr_bytes  (rsm_pbuf_wr_bytes),
       .rsm_wr_last   (rsm_pbuf_wr_last),
       .rsm_wr_port   (rsm_pbuf_wr_port),
-      .rsm_wr_kept   (rsm_pbuf_wr_kept),
       .rsm_id_valid  (pbuf_rsm_id_valid),
       .rsm_id        (pbuf_rsm_id),
       .rsm_vd_valid  (rsm_pbuf_vd_valid),
       .rsm_vd_ready  (rsm_pbuf_vd_ready),
       .rsm_vd_pkt    (rsm_pbuf_vd_pkt),
+      .rsm_vd_kept   (rsm_pbuf_vd_kept),
       .dfa_rd_valid  (dfa_pbuf_rd_valid),
       .dfa_rd_ready  (dfa_pbuf_rd_ready),
       .dfa_rd_cell   (dfa_pbuf_rd_cell),

@@ -85,8 +85,17 @@ module tb_el_pbuf;
     bit place_behind;
     bit answer_sent;
     bit settled;
-    // conflicting segment that el_rsm kept under EVASION_FWD
+    bit place_sent;
+    // the answer reached el_pbuf_dispatch before the place
+    bit answered_first;
+    // the directed rounds send the place only after the answer, or start the
+    // copy that leads to the answer only after the place
+    bit wait_answer;
+    bit wait_place;
+    // conflicting segment that el_rsm stored under EVASION_FWD, whose free
+    // carries the kept mark, and the EVASION count seen at its settle
     bit kept;
+    bit evasion_counted;
     int role;
 
     function new(int serial_number, bit rsm_side);
@@ -108,7 +117,6 @@ module tb_el_pbuf;
         oversize = 1'b1;
       end
       stored = (len > 2048) ? 2048 : len;
-      kept   = rsm_side && ($urandom_range(0, 99) < 30);
       role   = -1;
       port   = $urandom_range(0, 15);
       data   = new[len];
@@ -173,12 +181,12 @@ module tb_el_pbuf;
   logic [    EL_BYTES_W-1:0] rsm_wr_bytes;
   logic                      rsm_wr_last;
   logic [     EL_PORT_W-1:0] rsm_wr_port;
-  logic                      rsm_wr_kept;
   logic                      rsm_id_valid;
   logic [   EL_PKT_ID_W-1:0] rsm_id;
   logic                      rsm_vd_valid;
   logic                      rsm_vd_ready;
   logic [   EL_PKT_ID_W-1:0] rsm_vd_pkt;
+  logic                      rsm_vd_kept;
   logic                      fc_unpin_valid;
   logic                      fc_unpin_ready;
   logic [     EL_FLOW_W-1:0] fc_unpin_flow;
@@ -239,12 +247,12 @@ module tb_el_pbuf;
       .rsm_wr_bytes  (rsm_wr_bytes),
       .rsm_wr_last   (rsm_wr_last),
       .rsm_wr_port   (rsm_wr_port),
-      .rsm_wr_kept   (rsm_wr_kept),
       .rsm_id_valid  (rsm_id_valid),
       .rsm_id        (rsm_id),
       .rsm_vd_valid  (rsm_vd_valid),
       .rsm_vd_ready  (rsm_vd_ready),
       .rsm_vd_pkt    (rsm_vd_pkt),
+      .rsm_vd_kept   (rsm_vd_kept),
       .dfa_rd_valid  (rd_valid[0]),
       .dfa_rd_ready  (rd_ready[0]),
       .dfa_rd_cell   (rd_cell[0]),
@@ -290,6 +298,8 @@ module tb_el_pbuf;
   bit paused[FLOW_SLOTS];
   bit [$clog2(FLOW_SLOTS)-1:0] install_slot;
   int live_id[int];
+  // held frames by packet id, the latest to use each id
+  pb_frame held_by_id[int];
   // refused held frames by packet id, waiting for their unpin
   pb_frame refused_by_id[int][$];
   // kinds of the unpins queued in el_pbuf_dispatch, and their packet ids
@@ -333,6 +343,8 @@ module tb_el_pbuf;
   int answers_first;
   int kept_counted;
   int kept_blocked;
+  // kept conflicts by order (answer first) and place (behind a block)
+  int kept_cases[2][2];
   int late_round;
   int forgets;
   int ingress_waits;
@@ -365,12 +377,8 @@ module tb_el_pbuf;
   // ==========================================================================
   function automatic void generate_frames();
     for (int index = 0; index < frames_total; index++) begin
-      pb_frame frame = new(generated, (mode == 5) ? ((generated % 8 == 4) || (generated % 8 == 6)) :
-                           ((mode != 1) && ($urandom_range(0, 99) < 15)));
-      if (mode == 5) begin
-        frame.role = generated % 8;
-        frame.kept = frame.from_rsm;
-      end
+      pb_frame frame = new(generated, (mode != 1) && (mode != 5) && ($urandom_range(0, 99) < 15));
+      if (mode == 5) frame.role = generated % 8;
       by_serial[generated] = frame;
       generated++;
       if (frame.from_rsm) rsm_todo.push_back(frame);
@@ -433,6 +441,8 @@ module tb_el_pbuf;
         frame.refused = ($urandom_range(0, 99) < 40);
         if (frame.refused) draw_refusal(frame, $urandom_range(0, 99));
         else read_jobs[1].push_back(frame);
+        frame.kept = !frame.refused && ($urandom_range(0, 99) < 30);
+        held_by_id[frame.id] = frame;
         // el_tcp's queue toward el_pbuf can hold a place until after the free
         frame.place_queued = frame.refused || ($urandom_range(0, 99) < 80);
         if (frame.place_queued) tcp_queue.push_back(frame);
@@ -485,7 +495,10 @@ module tb_el_pbuf;
   // frame that waits for el_act, a held frame refused only after the next
   // frame, a block frame, a held frame after it that is refused, a kept
   // conflict after it, a frame that ends the flow, a kept conflict after the
-  // end and a held frame that el_rsm stores
+  // end and a held frame that el_rsm stores. Every kept conflict is freed
+  // without a release. The first of them is answered before its place is
+  // sent in even rounds and after it in odd rounds, and the second the other
+  // way round.
   function automatic void assign_round(pb_frame frame);
     int round = frame.serial / 8;
     frame.fate    = FATE_TCP;
@@ -493,20 +506,26 @@ module tb_el_pbuf;
     frame.vd_now  = 1'b0;
     frame.verdict = EL_VERDICT_FWD;
     case (frame.role)
-      1, 3, 7: begin
+      1, 3, 4, 6, 7: begin
         frame.fate    = FATE_HELD;
         frame.place   = 1'b1;
         frame.vd_now  = 1'b1;
         frame.verdict = EL_VERDICT_FREE;
-        frame.refused = (frame.role != 7);
+        frame.refused = (frame.role == 1) || (frame.role == 3);
+        held_by_id[frame.id] = frame;
         if (frame.role == 1) begin
           frame.refuse_code    = (round % 3 == 1) ? EL_RETX_CONFLICT : EL_RETX_REFUSED;
           frame.refuse_evasion = (round % 3 != 0);
         end else if (frame.role == 3) begin
           frame.refuse_code    = EL_RETX_REFUSED;
           frame.refuse_evasion = 1'b1;
-        end else begin
+        end else if (frame.role == 7) begin
           read_jobs[1].push_back(frame);
+        end else begin
+          frame.kept        = 1'b1;
+          frame.wait_answer = ((round % 2 == 0) == (frame.role == 4));
+          frame.wait_place  = !frame.wait_answer;
+          if (frame.wait_answer) read_jobs[1].push_back(frame);
         end
       end
       2: frame.verdict = EL_VERDICT_BLOCK;
@@ -550,6 +569,15 @@ module tb_el_pbuf;
     frame.settled = 1'b1;
     live_id.delete(frame.id);
     if (!frame.refused) begin
+      // a kept conflict counts here, whatever later happens to the segment
+      if (frame.kept) begin
+        if (frame.place_behind) begin
+          kept_blocked++;
+        end else begin
+          kept_counted++;
+          expected_evasion++;
+        end
+      end
       resolve(frame);
       return;
     end
@@ -566,6 +594,26 @@ module tb_el_pbuf;
     end
     if (frame.refuse_evasion && frame.place_behind) evasion_blocked++;
     else if (frame.refuse_evasion) expected_evasion++;
+  endfunction
+
+  // An EVASION count at the settle of a held frame: both its place and its
+  // answer have been sent, the frame owes the count as a kept conflict or a
+  // counted refusal, and it is counted once. Whether its place was behind a
+  // block is known to the reference only when the place leaves, so that is
+  // checked at the end.
+  function automatic void count_held_evasion();
+    int pkt = int'(u_dut.u_dispatch.disp_pkt_s1);
+    pb_frame frame;
+    if (!held_by_id.exists(pkt)) fail($sformatf("EVASION at the settle of packet %0d, not held", pkt));
+    frame = held_by_id[pkt];
+    if (!frame.place_sent || !frame.answer_sent)
+      fail($sformatf("EVASION for held frame %0d before its place and answer were sent",
+                     frame.serial));
+    if (frame.refused ? !frame.refuse_evasion : !frame.kept)
+      fail($sformatf("EVASION at the settle of held frame %0d, which owes none", frame.serial));
+    if (frame.evasion_counted)
+      fail($sformatf("EVASION counted twice for held frame %0d", frame.serial));
+    frame.evasion_counted = 1'b1;
   endfunction
 
   function automatic void frame_stored(pb_frame frame, int id);
@@ -673,7 +721,6 @@ module tb_el_pbuf;
           rsm_wr_bytes <= 6'(count);
           rsm_wr_last  <= (first + count == rsm_frame.len);
           rsm_wr_port  <= 4'(rsm_frame.port);
-          rsm_wr_kept  <= rsm_frame.kept;
         end else begin
           rsm_wr_valid <= 1'b0;
         end
@@ -742,7 +789,9 @@ module tb_el_pbuf;
           settle(tcp_frame);
         end else if (tcp_frame.place) begin
           model_queue[tcp_frame.slot].push_back(tcp_frame);
+          tcp_frame.place_sent = 1'b1;
           if (tcp_frame.answer_sent) answers_first++;
+          if (tcp_frame.wait_place) read_jobs[1].push_back(tcp_frame);
           void'(pass_places(3'(tcp_frame.slot)));
           if (tcp_frame.refused) begin
             tcp_frame.answer_stage = 1'b1;
@@ -790,7 +839,11 @@ module tb_el_pbuf;
         tcp_valid <= 1'b0;
         if (tcp_queue.size() != 0 && ($urandom_range(0, 99) < valid_percent)) begin
           tcp_frame = tcp_queue.pop_front();
-          if (tcp_frame.tracked && !tcp_frame.answer_stage) begin
+          if (tcp_frame.place && !tcp_frame.answer_stage && tcp_frame.wait_answer &&
+              !tcp_frame.answer_sent) begin
+            tcp_queue.push_front(tcp_frame);
+            tcp_frame = null;
+          end else if (tcp_frame.tracked && !tcp_frame.answer_stage) begin
             tcp_frame.slot = pick_slot();
             // the directed rounds and held frames wait for their paused flow
             if (tcp_frame.slot < 0 && (mode == 4 || mode == 5 || tcp_frame.place)) begin
@@ -886,6 +939,7 @@ module tb_el_pbuf;
           rsm_vd_frame = rsm_vd_pool.pop_front();
           rsm_vd_valid <= 1'b1;
           rsm_vd_pkt   <= 11'(rsm_vd_frame.id);
+          rsm_vd_kept  <= rsm_vd_frame.kept;
         end
       end
     end
@@ -1049,12 +1103,8 @@ module tb_el_pbuf;
                "frame %0d of flow %0d left before its verdict", frame.serial, fc_unpin_flow));
         // A coded drop of el_tcp counts DROP_BLOCKED behind a block and its
         // code's counter otherwise. A conflict counts EVASION unless the
-        // frame is dropped behind a block, whatever its verdict, and so does
-        // a conflict that el_rsm kept unless flow tracking dropped it.
-        conflict = frame.evasion || (frame.kept && (!frame.vd_now || frame.coded_drop ||
-                                                    (frame.verdict == EL_VERDICT_FWD)));
-        if (frame.kept && conflict && blocked[slot]) kept_blocked++;
-        else if (frame.kept && conflict) kept_counted++;
+        // frame is dropped behind a block, whatever its verdict.
+        conflict = frame.evasion;
         if (conflict && blocked[slot]) evasion_blocked++;
         else if (conflict) expected_evasion++;
         if (frame.coded_drop && blocked[slot]) begin
@@ -1192,6 +1242,11 @@ module tb_el_pbuf;
       if (cnt_inc[1]) counted_drop_blocked++;
       if (cnt_inc[3]) counted_window++;
       if (cnt_inc[4]) counted_evasion++;
+      if (cnt_inc[4] && u_dut.u_dispatch.disp_hold_done_s1) count_held_evasion();
+      if (u_dut.u_dispatch.disp_hold_first_s1 &&
+          held_by_id.exists(int'(u_dut.u_dispatch.disp_pkt_s1)))
+        held_by_id[int'(u_dut.u_dispatch.disp_pkt_s1)].answered_first =
+            u_dut.u_dispatch.disp_answer_s1;
       if (cnt_inc[5]) counted_refused++;
       // no frame is marked as a retransmission here
       if (cnt_inc[2]) fail("RETRANS counted without a retransmission");
@@ -1244,6 +1299,7 @@ module tb_el_pbuf;
     prs_vd_pool.delete();
     rsm_vd_pool.delete();
     live_id.delete();
+    held_by_id.delete();
     refused_by_id.delete();
     unpin_refusal.delete();
     unpin_pkt.delete();
@@ -1289,6 +1345,7 @@ module tb_el_pbuf;
     answers_first         = 0;
     kept_counted          = 0;
     kept_blocked          = 0;
+    foreach (kept_cases[first, behind]) kept_cases[first][behind] = 0;
     late_round            = 0;
     forgets               = 0;
     ingress_waits         = 0;
@@ -1377,6 +1434,22 @@ module tb_el_pbuf;
     if ((mode == 2 || mode == 5) && (kept_counted == 0 || kept_blocked == 0))
       fail($sformatf("kept conflicts: %0d counted, %0d behind a block", kept_counted,
                      kept_blocked));
+    // Each held frame that owes EVASION was counted at its settle exactly
+    // when its place was clear of a block
+    foreach (by_serial[serial]) begin
+      automatic pb_frame frame = by_serial[serial];
+      automatic bit owes = frame.refused ? frame.refuse_evasion : frame.kept;
+      if (frame.place && owes && (frame.evasion_counted == frame.place_behind))
+        fail($sformatf("held frame %0d, behind a block %0d, EVASION counted %0d", serial,
+                       frame.place_behind, frame.evasion_counted));
+      if (frame.place && frame.kept) kept_cases[frame.answered_first][frame.place_behind]++;
+    end
+    if ((mode == 0 || mode == 3) && kept_counted == 0) fail("no kept conflict counted");
+    if (mode == 5 && (kept_cases[0][0] == 0 || kept_cases[0][1] == 0 || kept_cases[1][0] == 0 ||
+                      kept_cases[1][1] == 0))
+      fail($sformatf(
+           "kept conflicts answered after and before the place, clear and behind a block: %0d %0d %0d %0d",
+           kept_cases[0][0], kept_cases[0][1], kept_cases[1][0], kept_cases[1][1]));
     if ((mode == 2 || mode == 4) && evasion_blocked == 0)
       fail("no conflict behind a block");
     if (unpins != tracked_count)
@@ -1399,10 +1472,11 @@ module tb_el_pbuf;
     if (ready_percent == 100 && egress_gaps != 0)
       fail($sformatf("%0d idle cycles inside egress frames", egress_gaps));
     $display(
-        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d behind a block that had left, %0d blocks lifted by a flow end, %0d by a handle fill, %0d places (%0d behind a block), %0d refused (%0d before the place left, %0d ahead of a pending block), %0d stores answered first, %0d kept conflicts counted, %0d behind a block, %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
+        "PASS tb_el_pbuf: mode %0d, %0d frames, %0d sent, %0d unpins, %0d blocks, %0d dropped blocked, %0d behind a block that had left, %0d blocks lifted by a flow end, %0d by a handle fill, %0d places (%0d behind a block), %0d refused (%0d before the place left, %0d ahead of a pending block), %0d stores answered first, %0d kept conflicts counted, %0d behind a block (%0d %0d %0d %0d by order and place), %0d full-buffer stall cycles, min free %0d, %0d frames read, %0d remembered next cells rewritten, %0d ingress wait cycles, max read latency %0d, %0d cycles",
         mode, frames_total, seen_tx, unpins, block_verdicts, expected_drop_blocked, late_drops,
         end_lifts, install_clears, places_passed, places_behind, refusals, refusals_early,
-        refusals_late_block, answers_first, kept_counted, kept_blocked,
+        refusals_late_block, answers_first, kept_counted, kept_blocked, kept_cases[0][0],
+        kept_cases[0][1], kept_cases[1][0], kept_cases[1][1],
         stall_cycles,
         min_avail, reads_done, forgets, ingress_waits, max_read_latency, cycle);
     $finish;

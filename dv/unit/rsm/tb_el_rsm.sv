@@ -112,12 +112,12 @@ module tb_el_rsm;
   logic [   EL_BYTES_W-1:0] pbuf_wr_bytes;
   logic                     pbuf_wr_last;
   logic [    EL_PORT_W-1:0] pbuf_wr_port;
-  logic                     pbuf_wr_kept;
   logic                     pbuf_id_valid = 1'b0;
   logic [  EL_PKT_ID_W-1:0] pbuf_id = '0;
   logic                     pbuf_vd_valid;
   logic                     pbuf_vd_ready = 1'b0;
   logic [  EL_PKT_ID_W-1:0] pbuf_vd_pkt;
+  logic                     pbuf_vd_kept;
   logic                     axi_awvalid;
   logic                     axi_awready = 1'b0;
   logic [ EL_AXI_TAG_W-1:0] axi_awtag;
@@ -182,12 +182,12 @@ module tb_el_rsm;
       .pbuf_wr_bytes (pbuf_wr_bytes),
       .pbuf_wr_last  (pbuf_wr_last),
       .pbuf_wr_port  (pbuf_wr_port),
-      .pbuf_wr_kept  (pbuf_wr_kept),
       .pbuf_id_valid (pbuf_id_valid),
       .pbuf_id       (pbuf_id),
       .pbuf_vd_valid (pbuf_vd_valid),
       .pbuf_vd_ready (pbuf_vd_ready),
       .pbuf_vd_pkt   (pbuf_vd_pkt),
+      .pbuf_vd_kept  (pbuf_vd_kept),
       .axi_awvalid   (axi_awvalid),
       .axi_awready   (axi_awready),
       .axi_awtag     (axi_awtag),
@@ -304,7 +304,6 @@ module tb_el_rsm;
   bit                 cell_used [CELLS];
   int                 frame_len [CELLS];
   bit [EL_PORT_W-1:0] frame_port[CELLS];
-  bit frame_kept[CELLS];
   int                 free_cells[    $];
 
   function automatic void pb_reset();
@@ -340,7 +339,6 @@ module tb_el_rsm;
     end
     frame_len[chain[0]]  = data.size();
     frame_port[chain[0]] = port;
-    frame_kept[chain[0]] = pbuf_wr_kept;
     return chain[0];
   endfunction
 
@@ -404,6 +402,8 @@ module tb_el_rsm;
   bit            lost_keys          [bit [32:0]];
   Expect         exp_out            [        $];
   int            exp_vd             [        $];
+  // the kept mark that each expected free carries
+  bit            exp_vd_kept        [        $];
   Cmd            cmd_q              [        $];
 
   // Blocks the pool holds: all, or those below the first initialization
@@ -783,6 +783,7 @@ module tb_el_rsm;
       held[flow].insert(at, s);
     end
     exp_vd.push_back(id);
+    exp_vd_kept.push_back(s.kept);
     expect_op(EL_FCOP_UNPIN, flow);
     in_use++;
     exp_counts[0]++;
@@ -949,6 +950,7 @@ module tb_el_rsm;
     lost_keys.delete();
     exp_out.delete();
     exp_vd.delete();
+    exp_vd_kept.delete();
     cmd_q.delete();
     for (int i = 0; i < 3; i++) begin
       exp_counts[i] = 0;
@@ -1002,6 +1004,10 @@ module tb_el_rsm;
       fail($sformatf("lost segment record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
   endfunction
 
+  // Segment header of the block that a release read last
+  bit [32:0] header_key;
+  bit        header_kept;
+
   function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow);
     /*verilator no_inline_task*/
     Expect e;
@@ -1052,18 +1058,19 @@ module tb_el_rsm;
       if ((pkt !== want) || (flow != e.flow)) begin
         fail($sformatf("re-injected record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
       end
-      if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port) ||
-          (frame_kept[id] != e.seg.kept)) begin
+      if ((header_key != {e.seg.dir[0], e.seg.seq}) || (header_kept != e.seg.kept)) begin
+        fail($sformatf("segment header of seq %h read back with kept bit %0d, expected %0d",
+                       e.seg.seq, header_kept, e.seg.kept));
+      end
+      if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port)) begin
         fail($sformatf(
-             "re-injected frame %0d missing or wrong: used %0d len %0d/%0d port %0d/%0d kept %0d/%0d",
+             "re-injected frame %0d missing or wrong: used %0d len %0d/%0d port %0d/%0d",
              id,
              cell_used[id],
              frame_len[id],
              e.seg.len,
              frame_port[id],
-             e.seg.port,
-             frame_kept[id],
-             e.seg.kept
+             e.seg.port
              ));
       end else begin
         pb_read(id, data);
@@ -1169,6 +1176,7 @@ module tb_el_rsm;
         if (((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) &&
             given_id.exists(int'(pbuf_vd_pkt))) begin
           // a frame written back for a segment whose block read failed
+          if (pbuf_vd_kept) fail($sformatf("free of re-injected frame %0d marked kept", pbuf_vd_pkt));
           given_id.delete(int'(pbuf_vd_pkt));
           lost_frees++;
           pb_free(int'(pbuf_vd_pkt));
@@ -1176,6 +1184,8 @@ module tb_el_rsm;
           fail($sformatf("free of frame %0d not expected", pbuf_vd_pkt));
         end else begin
           void'(exp_vd.pop_front());
+          if (pbuf_vd_kept != exp_vd_kept.pop_front())
+            fail($sformatf("free of frame %0d has kept mark %0d", pbuf_vd_pkt, pbuf_vd_kept));
           pb_free(int'(pbuf_vd_pkt));
         end
       end
@@ -1304,6 +1314,13 @@ module tb_el_rsm;
       end
       if (axi_arvalid && axi_arready) begin
         automatic int fail_beat = -1;
+        if ((dut.u_ctl.state == EL_RSM_S_BLK) && (axi_artag == EL_RSM_TAG_BLOCK) &&
+            (axi_araddr[10:0] == 11'd0)) begin
+          automatic longint head = longint'(axi_araddr) >> 5;
+          automatic bit [EL_AXI_DATA_W-1:0] word = mem.exists(head) ? mem[head] : '0;
+          header_key  = {word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]};
+          header_kept = word[EL_RSM_HDR_KEPT];
+        end
         // Random errors hit only the block reads of a release, whose segment
         // is known from the header already in memory
         if ((dut.u_ctl.state == EL_RSM_S_BLK) && (axi_artag == EL_RSM_TAG_BLOCK) &&

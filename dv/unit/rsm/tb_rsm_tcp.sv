@@ -213,12 +213,12 @@ module tb_rsm_tcp;
   logic [   EL_BYTES_W-1:0] pbuf_wr_bytes;
   logic                     pbuf_wr_last;
   logic [    EL_PORT_W-1:0] pbuf_wr_port;
-  logic                     pbuf_wr_kept;
   logic                     pbuf_id_valid = 1'b0;
   logic [  EL_PKT_ID_W-1:0] pbuf_id = '0;
   logic                     rsm_vd_valid;
   logic                     rsm_vd_ready = 1'b0;
   logic [  EL_PKT_ID_W-1:0] rsm_vd_pkt;
+  logic                     rsm_vd_kept;
   logic                     axi_awvalid;
   logic                     axi_awready = 1'b0;
   logic [ EL_AXI_TAG_W-1:0] axi_awtag;
@@ -280,12 +280,12 @@ module tb_rsm_tcp;
       .pbuf_wr_bytes (pbuf_wr_bytes),
       .pbuf_wr_last  (pbuf_wr_last),
       .pbuf_wr_port  (pbuf_wr_port),
-      .pbuf_wr_kept  (pbuf_wr_kept),
       .pbuf_id_valid (pbuf_id_valid),
       .pbuf_id       (pbuf_id),
       .pbuf_vd_valid (rsm_vd_valid),
       .pbuf_vd_ready (rsm_vd_ready),
       .pbuf_vd_pkt   (rsm_vd_pkt),
+      .pbuf_vd_kept  (rsm_vd_kept),
       .axi_awvalid   (axi_awvalid),
       .axi_awready   (axi_awready),
       .axi_awtag     (axi_awtag),
@@ -386,15 +386,16 @@ module tb_rsm_tcp;
   int                 frame_len [CELLS];
   int                 free_cells[    $];
 
-  // Frames written back by el_rsm, and those of them that it kept as a
-  // conflict under EVASION_FWD
+  // Frames written back by el_rsm
   bit frame_reinjected[int];
-  bit frame_kept[int];
   // Held frames: the place that el_tcp sends and the answer to the hold free
-  // the cells together
+  // the cells together, and a conflict that el_rsm kept counts EVASION then
   bit held_half[int];
+  bit held_kept[int];
+  int kept_frees = 0;
+  int evasions = 0;
 
-  function automatic int pb_store(byte unsigned data[], bit reinjected = 1'b0, bit kept = 1'b0);
+  function automatic int pb_store(byte unsigned data[], bit reinjected = 1'b0);
     int cells = (data.size() + 63) / 64;
     int chain[$];
     for (int c = 0; c < cells; c++) begin
@@ -411,7 +412,6 @@ module tb_rsm_tcp;
     foreach (data[i]) cell_word[chain[i/64]][(i%64)/32][(i%32)*8+:8] = data[i];
     frame_len[chain[0]] = data.size();
     frame_reinjected[chain[0]] = reinjected;
-    frame_kept[chain[0]] = kept;
     return chain[0];
   endfunction
 
@@ -439,6 +439,8 @@ module tb_rsm_tcp;
   function automatic void held_join(int id);
     if (held_half.exists(id)) begin
       held_half.delete(id);
+      if (held_kept.exists(id)) evasions++;
+      held_kept.delete(id);
       pb_free(id);
     end else begin
       held_half[id] = 1'b1;
@@ -650,7 +652,6 @@ module tb_rsm_tcp;
   // Frames leaving el_tcp, scan ranges and events
   // ==========================================================================
   byte unsigned scanned[FLOWS][2][int];
-  int evasions = 0;
   int voids = 0;
   int kept = 0;
   int retrans = 0;
@@ -699,13 +700,10 @@ module tb_rsm_tcp;
         end
       end
     end
-    // a kept conflict counts when it is released, unless flow tracking drops
-    // it, and the others with their frame at el_pbuf
+    // a kept conflict counts when its place and its answer have met, and the
+    // others with their frame at el_pbuf
     if (rst_n && tcp_cnt_inc[4]) fail("EVASION pulsed by el_tcp");
-    if (rst_n && pbuf_valid && pbuf_ready && pbuf_tracked && (pbuf_evasion ||
-        (frame_kept.exists(int'(pbuf_pkt)) && frame_kept[int'(pbuf_pkt)] &&
-         (!pbuf_vd_valid || (pbuf_verdict == EL_VERDICT_FWD)))))
-      evasions++;
+    if (rst_n && pbuf_valid && pbuf_ready && pbuf_tracked && pbuf_evasion) evasions++;
     if (rst_n && tcp_cnt_inc[0]) retrans++;
   end
 
@@ -766,12 +764,18 @@ module tb_rsm_tcp;
           automatic byte unsigned data[] = new[wr_bytes.size()];
           foreach (data[i]) data[i] = wr_bytes[i];
           wr_bytes.delete();
-          id_q.push_back(pb_store(data, 1'b1, pbuf_wr_kept));
+          id_q.push_back(pb_store(data, 1'b1));
           id_due.push_back(cycle + $urandom_range(5, 1));
         end
       end
       if (rsm_vd_valid && rsm_vd_ready) begin
         if (trace) $display("%0d rsm frees %0d", cycle, rsm_vd_pkt);
+        if (frame_reinjected[int'(rsm_vd_pkt)] && rsm_vd_kept)
+          fail($sformatf("free of re-injected frame %0d marked kept", rsm_vd_pkt));
+        if (rsm_vd_kept) begin
+          kept_frees++;
+          held_kept[int'(rsm_vd_pkt)] = 1'b1;
+        end
         if (frame_reinjected[int'(rsm_vd_pkt)]) pb_free(int'(rsm_vd_pkt));
         else held_join(int'(rsm_vd_pkt));
       end
@@ -1123,6 +1127,8 @@ module tb_rsm_tcp;
                      rsm_counts[2], FLOWS * EL_HELD_MAX));
     if (!lost_mode && ((rsm_counts[0] == 0) || (rsm_counts[2] == 0) || (evasions == 0)))
       fail("no holds, releases or conflicts exercised");
+    if (kept_frees != kept)
+      fail($sformatf("%0d frees marked kept, %0d kept-conflict notices", kept_frees, kept));
     if (early_fin && (fins_released != FLOWS + 1))
       fail($sformatf("%0d FINs without payload released, expected %0d", fins_released, FLOWS + 1));
     if (errors == 0) $display("PASS: tb_rsm_tcp");
