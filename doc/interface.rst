@@ -628,8 +628,7 @@ Bytes received first win. Where a new segment overlaps held bytes, only its
 bytes that are not held are kept, and its overlapping bytes are compared with
 the held ones. A difference sets the flow's evasion flag, writes an EVASION
 event (its offset field holds the segment's first sequence number), counts
-EVASION (a segment that is held, when it is released, section 11), and
-drops the segment unless POLICY.EVASION_FWD is 1. With
+EVASION, and drops the segment unless POLICY.EVASION_FWD is 1. With
 EVASION_FWD set, a conflicting future segment is held and a conflicting
 in-order segment is scanned and forwarded, with the held bytes winning in
 both cases.
@@ -927,9 +926,7 @@ written and the flow's evasion flag set all the same, because flow tracking
 finds the conflict before it can know the verdict. The event's dropped flag
 then tells whether the conflict itself would drop the frame. A conflicting
 frame that is not dropped behind a block counts EVASION once, whatever its
-verdict. A conflicting segment held under POLICY.EVASION_FWD counts EVASION
-when it is released and not dropped behind a block, and none when it is
-freed without a release.
+verdict.
 
 A future segment that flow tracking sends to be held keeps its place among
 the frames of its flow in arrival order. When its hold is refused, it is

@@ -386,7 +386,7 @@ failing.
        synthesis of el_tcp was run after the change.
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 7), the drop bits (2,048 x 2) and
-       the held frame table (2,048 x 2) of el_pbuf's release dispatch are
+       the held frame table (2,048 x 3) of el_pbuf's release dispatch are
        1R1W RAMs that map to 16 register-file macros each at the default
        sizes, because the register-file macro is 128 words deep. Packing
        them into the packet state and flow queue entries of ``el_pbuf_rel``
@@ -436,12 +436,6 @@ failing.
        reassembly store thousands of cycles after it arrives, in the design
        before the 64 operations of el_ftbl as well. The cause was not
        looked for.
-   * - Kept conflict dropped as a copy
-     - A conflicting segment kept under POLICY.EVASION_FWD counts EVASION at
-       its release. If flow tracking drops it there as a copy of bytes that
-       have already passed, it counts no EVASION, although its EVASION event
-       was written when the conflict was found. No test sends such a
-       segment.
    * - UNTRACKED under policy 0 in the reference model
      - The reference model counts UNTRACKED for a frame of an unknown flow
        under POLICY.UNTRACKED 0 and UNINSPECTED under policy 1, where the

@@ -46,8 +46,8 @@ Table              Size          Use
 data banks         16 x 256x256  frame bytes, one SRAM macro per bank
 link table         2048 x 11     next cell of each cell, one-port SRAM
 free list          2048 x 11     returned cells, circular queue in one-port SRAM
-frame information  2048 x 18     length, port, written by el_rsm and kept conflict by
-                                 packet id, one-port SRAM
+frame information  2048 x 17     length, port and written by el_rsm, by packet id,
+                                 one-port SRAM
 flow queues        2048 x 13     busy, blocked and tail packet by flow handle, 1R1W
 kept blocks        2048 flops    block kept past an empty queue, by flow handle, reset
 next packet        2048 x 11     next packet of the flow queue by packet id, one-port
@@ -55,8 +55,9 @@ packet state       2048 x 17     flow, verdict, verdict known, tracked, head, fl
 retransmissions    2048 x 7      retransmission or drop code, direction, scanned, flow end,
                                  conflict by packet id, 1R1W
 drop bits          2048 x 2      scanned frame dropped, per direction by flow handle, 1R1W
-held frames        2048 x 2      place or answer of a held frame that came first, with the
-                                 place's blocked bit or the refusal flag, by packet id, 1R1W
+held frames        2048 x 3      place or answer of a held frame that came first, with the
+                                 place's blocked bit or the answer's refusal flag and kept
+                                 bit, by packet id, 1R1W
 ================== ============= ======================================================
 
 2. Writing frames
@@ -87,9 +88,7 @@ discarded, and the frame is stored with length 2,048. el_prs drops such
 frames by verdict. Once the last word is written, the length and port go
 into the frame information table and the head cell is returned as the
 packet id on ``prs_id`` or ``rsm_id``, one cycle later. The table also
-records whether el_rsm wrote the frame and the ``rsm_wr_kept`` bit, which
-el_rsm holds for the whole frame of a conflicting segment that it kept under
-POLICY.EVASION_FWD (section 3.4).
+records whether el_rsm wrote the frame (section 3.4).
 
 3. Release
 ----------
@@ -275,38 +274,41 @@ PLACE bit and the queue's blocked bit, and it unpins nothing, because the
 frame's pin has passed to el_rsm.
 
 The hold is answered once. el_rsm frees the frame when it has stored it, on
-``rsm_vd``. When el_rsm refuses the hold, el_tcp sends the refusal as an
-untracked free verdict with the refusal's code (EL_RETX_REFUSED,
-EL_RETX_CONFLICT, or none for a DRAM error) and ``tcp_evasion``. Both
-answers leave el_pbuf_rel at once with the ANSWER bit. A free of a frame
-that el_rsm wrote itself answers no place.
+``rsm_vd``, with ``rsm_vd_kept`` set when the frame is a conflicting segment
+that it kept under POLICY.EVASION_FWD. The kept bit travels in the end field
+of the free's operation, which a direct operation does not use otherwise,
+and leaves as the KEPT bit of the release record. When el_rsm refuses the
+hold, el_tcp sends the refusal as an untracked free verdict with the
+refusal's code (EL_RETX_REFUSED, EL_RETX_CONFLICT, or none for a DRAM error)
+and ``tcp_evasion``. Both answers leave el_pbuf_rel at once with the ANSWER
+bit. A free of a frame that el_rsm wrote itself answers no place.
 
 The answer can reach the dispatch stage before or after the place, because
 the place may wait behind frames of its flow that have no verdict yet, and
 el_tcp's queue toward el_pbuf may hold the place while el_rsm answers. The
 first of the two writes the held frame table at its packet id, with the
-place's blocked bit or the refusal flag, and starts no job. The second
-clears the entry and settles the frame. A stored frame's cells are freed
-without a count. A refused frame is dropped, unpins its flow and is counted
-by the blocked bit of its place, as listed in the following table. The last
-write of the table is forwarded to the read of the next cycle, and the
-table is cleared during the 2,048 cycles after reset. Like the drop bits, it
-maps to 16 register-file macros at the default sizes.
+place's blocked bit, or the answer's refusal flag and kept bit, and starts
+no job. The second clears the entry and settles the frame. A stored frame's
+cells are freed, and a refused frame is dropped and unpins its flow. Each
+is counted by the blocked bit of its place, as listed in the following
+table. A kept conflict is counted here because its segment can leave the
+reassembly store without a release, by a flow end, a new connection, aging
+or POLICY.HOLD_DROP. Its release, when it comes, is a re-injected frame that
+counts nothing for the conflict. The last write of the table is forwarded to
+the read of the next cycle, and the table is cleared during the 2,048 cycles
+after reset. Like the drop bits, it maps to 16 register-file macros at the
+default sizes.
 
 ==============================  ==============================  ==================
-Refusal                         Place not blocked               Place blocked
+Answer                          Place not blocked               Place blocked
 ==============================  ==============================  ==================
+el_rsm's free                   nothing                         nothing
+el_rsm's free, ``rsm_vd_kept``  EVASION                         nothing
 EL_RETX_REFUSED                 HOLD_REFUSED, EVASION when      DROP_BLOCKED
                                 ``tcp_evasion``
 EL_RETX_CONFLICT                EVASION                         DROP_BLOCKED
 none (DRAM error)               nothing                         nothing
 ==============================  ==============================  ==================
-
-A conflicting segment that el_rsm kept under EVASION_FWD carries the kept
-bit of the frame information table when el_rsm re-injects it. The dispatch
-stage counts EVASION for it at its tracked release unless the flow queue was
-blocked, or el_tcp gave it a drop verdict, which it does only behind a block
-known to it or for a copy of bytes that have passed.
 
 4. Egress and drops
 -------------------
@@ -421,7 +423,13 @@ DROP_BLOCKED or by its code, by its flow's blocked bit at the unpin. The
 conflict code also carries ``tcp_evasion``, as do 15% of the frames that
 wait for el_act, and the reference counts EVASION for each of them whose
 flow was not blocked at the unpin. A refusal is counted by the blocked bit
-that its place saw. 30% of the re-injected frames carry the kept bit.
+that its place saw. 30% of the held frames that el_rsm stores are kept
+conflicts, whose free carries the kept bit, and the reference counts EVASION
+for each whose place was not blocked. At every EVASION count at a settle the
+test takes the packet id from the dispatch stage and checks that the frame's
+place and answer have both been sent, that the frame owes the count and that
+it was not counted before. At the end it checks that every held frame that
+owes EVASION was counted exactly when its place was not blocked.
 ``test-pbuf-block`` and ``test-pbuf-late`` fail unless a drop of each code
 and a conflict meet a block, and ``test-pbuf-block`` and
 ``test-pbuf-order`` unless a refusal and a kept conflict do as well.
@@ -429,7 +437,11 @@ and a conflict meet a block, and ``test-pbuf-block`` and
 unless a refusal arrives before its place leaves and a free before its
 place is enqueued. The bound checker keeps a copy of the
 link table and checks that the next cell remembered by each read port
-always equals it. The tests are listed in the following table.
+always equals it. It also checks that el_rsm marks only the free of a
+stored hold, that the mark reaches the answer's release record, and that
+the settle of a stored hold counts EVASION in the next cycle exactly when
+the hold is a kept conflict whose place was not blocked. The tests are
+listed in the following table.
 
 ====================== ==========================================================
 Target                 Run
@@ -461,9 +473,14 @@ test-pbuf-order        1,600 frames on one flow in rounds of eight, offered
                        frame, a held frame refused behind it, a kept
                        conflict behind it, a frame that ends the flow, a
                        kept conflict after the end and a held frame that
-                       el_rsm stores. The test fails unless a refusal ahead
-                       of the block frame arrives while the block verdict
-                       is pending
+                       el_rsm stores. Neither kept conflict is released.
+                       In even rounds the first is answered before its
+                       place is sent and the second after it, and in odd
+                       rounds the other way round. The test fails unless a
+                       refusal ahead of the block frame arrives while the
+                       block verdict is pending, and unless kept conflicts
+                       reach the dispatch stage answer first and place
+                       first, each clear of a block and behind one
 test-pbuf-asap7        1,000 frames over the ASAP7 macro models
 ====================== ==========================================================
 

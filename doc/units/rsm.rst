@@ -54,7 +54,8 @@ Group                          Direction  Use
 ``fc_op_*``                    out        PIN and UNPIN of the flow (section 3.5)
 ``pbuf_rd_*``, ``pbuf_rsp_*``  out/in     reads of a frame's words and cell chain
 ``pbuf_wr_*``, ``pbuf_id*``    out/in     re-injected frame words and the new packet id
-``pbuf_vd_*``                  out        free of a stored frame's cells
+``pbuf_vd_*``                  out        free of a stored frame's cells, ``pbuf_vd_kept`` for
+                                          a kept conflict (section 7)
 ``axi_*``                      out/in     client 1 of ``el_axi_arb``
 ``evq_*``                      out        unused, ``evq_valid`` stays low
 ``cfg_*``, ``init_*``          in/out     base addresses, block count, stack build
@@ -445,11 +446,15 @@ on both sides of it, which its single entry cannot describe, so it is refused
 after the compare with CONFLICT set and HOLD_REFUSED counted, and ``el_tcp``
 writes the EVASION event and drops it. ``el_rsm_list`` finds such an entry at
 EVAL, from the same end difference as the held-FIN check. After the list
-write the unit sends the command's record as HOLD_NAK with CONFLICT and KEPT
-(aux bit 38), from which ``el_tcp`` writes the evasion. The segment header
-carries the kept bit (bit 112), and the unit holds ``pbuf_wr_kept`` high
-while it writes the frame back at release, so that ``el_pbuf`` counts
-EVASION then, unless the frame is dropped behind a block.
+write the unit frees the frame's cells with ``pbuf_vd_kept`` set, and
+``el_pbuf`` counts EVASION at the frame's place in its flow's order unless
+that place is behind a block. The count therefore does not depend on how the
+segment later leaves the store. The unit then sends the command's record as
+HOLD_NAK with CONFLICT and KEPT (aux bit 38), from which ``el_tcp`` writes
+the EVASION event. The segment header carries the kept bit (bit 112), which
+the unit writes and does not read. A kept conflict whose block or list write
+fails is refused with CONFLICT instead, so it is counted through the refusal
+(section 4.2).
 
 A conflicting segment whose sequence numbers are all held already, and which
 reaches past no later held segment, is stored in the same way with a payload
@@ -479,12 +484,16 @@ random latency and backpressure, reads of different tags returned out of
 order and writes applied only when their response is sent, a packet-buffer
 model with scattered cell chains, and flow-cache and ``el_tcp`` stubs with
 random ready. It checks the order and every field of each record, the bytes
-and kept bit of every re-injected frame, every freed packet id, pin order,
-the counter strobes, and at the end that every block is on the stack or in
-the cache exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
+of every re-injected frame and the kept bit of its segment header as the
+release reads it, every freed packet id and its kept mark, pin order, the
+counter strobes, and at the end that every block is on the stack or in the
+cache exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
 size, alignment and 4 KiB rule, write-data order, reads that overlap a write
-without response, pin balance, byte counts, idle, and that no kept
-conflicting segment reaches past a later held segment. For the stale slots it
+without response, pin balance, byte counts, idle, that no kept
+conflicting segment reaches past a later held segment, that every free
+marked kept is followed by the kept-conflict record of the same frame before
+the next marked free, and that no kept-conflict record comes without such a
+free. For the stale slots it
 checks that no list record of a kept slot is read or written except by a
 hold of a flow that holds nothing, that a record is given up only when its
 slot is kept or an entry is free, that an entry is set only by a record given
