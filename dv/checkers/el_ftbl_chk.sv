@@ -147,6 +147,61 @@ module el_ftbl_chk (
   end
 
   // ==========================================================================
+  // Lost-slot table
+  // ==========================================================================
+  logic lost_twice;
+  logic lost_answered;
+  logic lost_victim;
+
+  always_comb begin
+    lost_twice    = 1'b0;
+    lost_answered = 1'b0;
+    lost_victim   = 1'b0;
+    for (int first = 0; first < EL_FT_LOST_SLOTS; first++) begin
+      if (el_ftbl.u_lost.valid_q[first]) begin
+        for (int second = first + 1; second < EL_FT_LOST_SLOTS; second++) begin
+          if (el_ftbl.u_lost.valid_q[second]
+              && el_ftbl.u_lost.slot_q[first] == el_ftbl.u_lost.slot_q[second]) begin
+            lost_twice = 1'b1;
+          end
+        end
+        if (el_ftbl.u_lost.slot_q[first] == el_ftbl.build_slot) lost_answered = 1'b1;
+        if (el_ftbl.u_lost.slot_q[first] == {el_ftbl.u_kick.expand_bucket, el_ftbl.u_kick.try_q}) begin
+          lost_victim = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !lost_twice)
+  else $error("el_ftbl_chk: one slot entered twice in the lost-slot table");
+
+  // Only the operation that ends at its last write response updates the
+  // table, and a record always finds a place.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(el_ftbl.u_ops.lost_record | el_ftbl.u_ops.lost_remove))
+  else $error("el_ftbl_chk: two lost-slot table updates in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.lost_update_valid |-> el_ftbl.axi_bvalid && !el_ftbl.clear_active
+          && (el_ftbl.u_ops.lost_record | el_ftbl.u_ops.lost_remove) == EL_FT_OPS'(1) << el_ftbl.axi_btag)
+  else $error("el_ftbl_chk: lost-slot table updated by an operation without a write response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.u_lost.update_valid_q && el_ftbl.u_lost.update_record_q
+          |-> (|el_ftbl.u_lost.update_match) || !(&el_ftbl.u_lost.valid_q))
+  else $error("el_ftbl_chk: lost-slot record without a free place");
+
+  // A lost slot is never answered with its context half, and never moved
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.build_done && el_ftbl.build_kind == EL_FT_KIND_LOOKUP && el_ftbl.build_status == EL_LKS_HIT
+          |-> !lost_answered)
+  else $error("el_ftbl_chk: lookup answered HIT for a slot in the lost-slot table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) el_ftbl.kick_lock_set |-> !lost_victim)
+  else $error("el_ftbl_chk: kick-out took a victim in the lost-slot table");
+
+  // ==========================================================================
   // DRAM responses
   // ==========================================================================
   // Write response for an operation with a write outstanding

@@ -359,6 +359,8 @@ module el_ftbl #(
   wire                    kick_lock_clear_all;
   wire [          BW-1:0] kick_lock_query;
   wire                    kick_lock_busy;
+  wire [   EL_SLOT_W-1:0] kick_lost_slot;
+  wire                    kick_lost_hit;
 
   // ==========================================================================
   // Inserts waiting for the kick-out engine
@@ -686,12 +688,46 @@ module el_ftbl #(
       .lock_clear_all   (kick_lock_clear_all),
       .lock_query_bucket(kick_lock_query),
       .lock_query_busy  (kick_lock_busy),
+      .lost_query_slot  (kick_lost_slot),
+      .lost_query_hit   (kick_lost_hit),
       .probe_request    (kick_probe_request),
       .probe_taken      (kick_probe_taken),
       .probe_fp         (kick_probe_fp),
       .probe_slot       (kick_probe_slot),
       .probe_answer     (kick_probe_answer),
       .probe_hit        (fc_probe_hit)
+  );
+
+  // ==========================================================================
+  // Lost-slot table
+  // ==========================================================================
+  wire [EL_SLOT_W-1:0] lost_query_slot;
+  wire                 lost_query_hit;
+  wire                 lost_query_gen;
+  wire                 lost_query_held;
+  wire                 lost_room;
+  wire                 lost_update_valid;
+  wire                 lost_update_record;
+  wire [EL_SLOT_W-1:0] lost_update_slot;
+  wire                 lost_update_gen;
+  wire                 lost_update_held;
+
+  el_ftbl_lost u_lost (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (init_start),
+      .update_valid (lost_update_valid),
+      .update_record(lost_update_record),
+      .update_slot  (lost_update_slot),
+      .update_gen   (lost_update_gen),
+      .update_held  (lost_update_held),
+      .room         (lost_room),
+      .query_slot   (lost_query_slot),
+      .query_hit    (lost_query_hit),
+      .query_gen    (lost_query_gen),
+      .query_held   (lost_query_held),
+      .victim_slot  (kick_lost_slot),
+      .victim_hit   (kick_lost_hit)
   );
 
   // ==========================================================================
@@ -873,7 +909,17 @@ module el_ftbl #(
       .op_age_flat         (op_age_flat),
       .op_gen_flat         (op_gen_flat),
       .op_held_flat        (op_held_flat),
-      .op_drop_flat        (op_drop_flat)
+      .op_drop_flat        (op_drop_flat),
+      .lost_query_slot     (lost_query_slot),
+      .lost_query_hit      (lost_query_hit),
+      .lost_query_gen      (lost_query_gen),
+      .lost_query_held     (lost_query_held),
+      .lost_room           (lost_room),
+      .lost_update_valid   (lost_update_valid),
+      .lost_update_record  (lost_update_record),
+      .lost_update_slot    (lost_update_slot),
+      .lost_update_gen     (lost_update_gen),
+      .lost_update_held    (lost_update_held)
   );
 
   // ==========================================================================

@@ -69,6 +69,10 @@ module el_ftbl_kick #(
     output wire [ EL_BUCKET_W-1:0] lock_query_bucket,
     input  wire                    lock_query_busy,
 
+    // slots whose loss is kept on chip
+    output wire [EL_SLOT_W-1:0] lost_query_slot,
+    input  wire                 lost_query_hit,
+
     // probe
     output wire                 probe_request,
     input  wire                 probe_taken,
@@ -159,10 +163,13 @@ module el_ftbl_kick #(
   end
 
   wire try_room = node_count_q != NODE_LIMIT && node_depth_q[expand_q] != MOVES;
-  wire try_usable = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_in_tree
-                    && !lock_query_busy && try_room;
-  wire try_locked = try_word[EL_SIGE_VALID] && !try_word[EL_SIGE_HELD] && !try_in_tree
-                    && lock_query_busy && try_room;
+  // A slot in the lost-slot table stays in place like a held one, because
+  // its entry in DRAM does not describe the flow.
+  wire try_held = try_word[EL_SIGE_HELD] || lost_query_hit;
+  wire try_usable = try_word[EL_SIGE_VALID] && !try_held && !try_in_tree && !lock_query_busy
+                    && try_room;
+  wire try_locked = try_word[EL_SIGE_VALID] && !try_held && !try_in_tree && lock_query_busy
+                    && try_room;
   wire try_last = try_q == 2'd3;
   wire expand_last = {1'b0, expand_q} + 1'b1 == node_count_q;
 
@@ -508,6 +515,7 @@ module el_ftbl_kick #(
 
   // a bucket is locked when its victim is probed and kept while it is a node
   assign lock_query_bucket = try_bucket;
+  assign lost_query_slot = try_slot;
   assign lock_set_valid = kick_state_q == EL_FT_KICK_PICK && try_usable && !abort_q;
   assign lock_set_index = new_node;
   assign lock_set_bucket = try_bucket;

@@ -115,7 +115,19 @@ module el_ftbl_ops (
     output wire [            EL_FT_OPS*8-1:0] op_age_flat,
     output wire [              EL_FT_OPS-1:0] op_gen_flat,
     output wire [              EL_FT_OPS-1:0] op_held_flat,
-    output wire [              EL_FT_OPS-1:0] op_drop_flat
+    output wire [              EL_FT_OPS-1:0] op_drop_flat,
+
+    // lost-slot table
+    output wire [EL_SLOT_W-1:0] lost_query_slot,
+    input  wire                 lost_query_hit,
+    input  wire                 lost_query_gen,
+    input  wire                 lost_query_held,
+    input  wire                 lost_room,
+    output wire                 lost_update_valid,
+    output wire                 lost_update_record,
+    output wire [EL_SLOT_W-1:0] lost_update_slot,
+    output wire                 lost_update_gen,
+    output wire                 lost_update_held
 );
 
   // ==========================================================================
@@ -155,6 +167,7 @@ module el_ftbl_ops (
   reg [              OPS-1:0] op_ctx_failed;
   reg [              OPS-1:0] op_drop;
   reg [              OPS-1:0] op_lost;
+  reg [              OPS-1:0] op_entry_set;
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
     first_bucket = lock_bucket1[op*BW+:BW];
@@ -438,6 +451,13 @@ module el_ftbl_ops (
   reg     [ OPS-1:0] writeback_failed;
   reg     [ OPS-1:0] writeback_again;
   reg     [ OPS-1:0] entry_failed;
+  reg     [ OPS-1:0] entry_set_next;
+  reg     [ OPS-1:0] writes_done;
+  reg     [ OPS-1:0] writeback_final;
+  reg     [ OPS-1:0] writeback_recorded;
+  reg     [ OPS-1:0] lost_record;
+  reg     [ OPS-1:0] lost_wait;
+  reg     [ OPS-1:0] lost_remove;
   reg     [ OPS-1:0] lost_load;
   integer            count_index;
   integer            update_index;
@@ -493,13 +513,57 @@ module el_ftbl_ops (
       clear_again[count_index] = clearing[count_index] && clear_failed_next[count_index]
           && op_clears[count_index] != CLEAR_TRIES;
 
-      // A flow whose entry now says that its context was not written, and
-      // whose context holds segments, is loaded through the age port, so
-      // that el_tcp frees its segment list.
-      lost_load[count_index] = clearing[count_index] && op_drop[count_index]
-          && op_held[count_index] && !clear_failed_next[count_index];
+      // An OKAY after the context write's response of an attempt belongs to
+      // an entry write with the written bit set.
+      entry_set_next[count_index] = op_entry_set[count_index]
+          || (b_op_fire && !b_error && b_op == count_index[OP_W-1:0] && op_answered[count_index]
+              && op_kind[count_index] == EL_FT_KIND_WRITE && !op_drop[count_index]);
+
+      // outcome of a write-back once its last write is answered
+      writes_done[count_index] = op_phase[count_index] == EL_FT_WRITE_WAIT
+          && writes_next[count_index] == 2'd0;
+      writeback_final[count_index] = op_kind[count_index] == EL_FT_KIND_WRITE
+          && !writeback_failed[count_index] && !entry_failed[count_index] && !clear_again[count_index];
+
+      // Every attempt writes the same data, so the flow is in DRAM as written
+      // once a context write and an entry write with the bit set have both
+      // passed, in any order. Without a passed context write it is lost in
+      // DRAM once a clearing write has passed, which is issued after every
+      // other write of the operation has been answered.
+      writeback_recorded[count_index] = op_drop[count_index] ? !clear_failed_next[count_index]
+                                                             : entry_set_next[count_index];
+
+      // Otherwise the entry in DRAM may say written over a context half that
+      // the flow never wrote, or keep the generation and held bit of an
+      // earlier write, so the slot is kept in the lost-slot table instead.
+      // With the table full the entry is written again until a write passes
+      // or a slot leaves the table.
+      lost_record[count_index] = writes_done[count_index] && writeback_final[count_index]
+          && !writeback_recorded[count_index] && lost_room;
+      lost_wait[count_index] = writes_done[count_index] && writeback_final[count_index]
+          && !writeback_recorded[count_index] && !lost_room;
+      lost_remove[count_index] = writes_done[count_index]
+          && ((writeback_final[count_index] && writeback_recorded[count_index])
+              || ((op_kind[count_index] == EL_FT_KIND_DELETE || op_kind[count_index] == EL_FT_KIND_SWEEP)
+                  && !error_next[count_index]));
+
+      // A lost flow whose context holds segments is loaded through the age
+      // port, so that el_tcp frees its segment list.
+      lost_load[count_index] = writeback_final[count_index] && op_held[count_index]
+          && (op_drop[count_index] || !writeback_recorded[count_index])
+          && (writeback_recorded[count_index] || lost_room);
     end
   end
+
+  // One operation at most ends in a cycle, at its last write response.
+  assign lost_update_valid = |(lost_record | lost_remove);
+  assign lost_update_record = |lost_record;
+  assign lost_update_slot = op_slot[b_op];
+  assign lost_update_gen = op_gen[b_op];
+  assign lost_update_held = op_held[b_op];
+
+  // slot of a lookup's hit or of the sweep's expired entry
+  assign lost_query_slot = s2_sig_q ? {s2_bucket, s2_hit_entry_q} : {s2_first_q, s2_expired_entry_q};
 
   // Phases, write counts, errors and beat counts are control and reset;
   // the other fields are written before any phase reads them.
@@ -521,6 +585,7 @@ module el_ftbl_ops (
       op_ctx_failed   <= {OPS{1'b0}};
       op_drop         <= {OPS{1'b0}};
       op_lost         <= {OPS{1'b0}};
+      op_entry_set    <= {OPS{1'b0}};
     end else begin
       // write responses and errors
       for (update_index = 0; update_index < OPS; update_index = update_index + 1) begin
@@ -530,6 +595,7 @@ module el_ftbl_ops (
         op_read_failed[update_index] <= read_failed_next[update_index];
         op_answered[update_index] <= answered_next[update_index];
         op_ctx_failed[update_index] <= ctx_failed_next[update_index];
+        op_entry_set[update_index] <= entry_set_next[update_index];
         if (op_phase[update_index] == EL_FT_WRITE_WAIT && writes_next[update_index] == 2'd0) begin
           // A failed insert writes its slot and block again, because a write
           // error must not cost the frame. After the last attempt the entry
@@ -538,7 +604,9 @@ module el_ftbl_ops (
           // context write failed is written again in the same way. After
           // the last attempt its entry is written with the written bit
           // clear, because the context half may still hold the data of an
-          // earlier flow, and the flow keeps its slot.
+          // earlier flow, and the flow keeps its slot. A write-back that
+          // could not record its flow either way leaves its slot in the
+          // lost-slot table.
           if (insert_again[update_index] || writeback_again[update_index]) begin
             if (insert_again[update_index]) op_phase[update_index] <= EL_FT_INSERT_SLOT;
             else op_phase[update_index] <= EL_FT_CTX_WRITE;
@@ -547,10 +615,11 @@ module el_ftbl_ops (
             op_answered[update_index]   <= 1'b0;
             op_ctx_failed[update_index] <= 1'b0;
           end else if (insert_failed[update_index] || writeback_failed[update_index]
-                       || entry_failed[update_index] || clear_again[update_index]) begin
+                       || entry_failed[update_index] || clear_again[update_index]
+                       || lost_wait[update_index]) begin
             op_phase[update_index]        <= EL_FT_BLOCK_WRITE;
-            op_clears[update_index]       <= op_clears[update_index] + 1'b1;
             op_clear_failed[update_index] <= 1'b0;
+            if (!lost_wait[update_index]) op_clears[update_index] <= op_clears[update_index] + 1'b1;
             if (writeback_failed[update_index]) op_drop[update_index] <= 1'b1;
           end else if (lost_load[update_index]) begin
             op_phase[update_index] <= EL_FT_KEY_READ;
@@ -573,6 +642,7 @@ module el_ftbl_ops (
         op_ctx_failed[alloc_op] <= 1'b0;
         op_drop[alloc_op] <= 1'b0;
         op_lost[alloc_op] <= 1'b0;
+        op_entry_set[alloc_op] <= 1'b0;
         if (head_ready && head_lookup) begin
           op_phase[alloc_op] <= EL_FT_SIG_FIRST;
         end else if (head_ready && head_kind == EL_FTQ_WRITE) begin
@@ -609,7 +679,9 @@ module el_ftbl_ops (
       // read data, second stage
       if (s2_valid_q) begin
         op_beats[s2_op_q] <= s2_beat_q + 3'd1;
-        if (s2_sig_q && !op_found[s2_op_q] && s2_hit_q) op_lost[s2_op_q] <= !s2_hit_written_q;
+        if (s2_sig_q && !op_found[s2_op_q] && s2_hit_q) begin
+          op_lost[s2_op_q] <= !s2_hit_written_q || lost_query_hit;
+        end
         if (s2_sig_q && s2_beat_q[0]) begin
           if (s2_failed || (!s2_found && !s2_may_create_q)) begin
             op_phase[s2_op_q] <= EL_FT_RESPOND;
@@ -740,8 +812,8 @@ module el_ftbl_ops (
         if (!op_found[s2_op_q] && s2_hit_q) begin
           op_found[s2_op_q] <= 1'b1;
           op_slot[s2_op_q]  <= {s2_bucket, s2_hit_entry_q};
-          op_gen[s2_op_q]   <= s2_hit_gen_q;
-          op_held[s2_op_q]  <= s2_hit_held_q;
+          op_gen[s2_op_q]   <= lost_query_hit ? lost_query_gen : s2_hit_gen_q;
+          op_held[s2_op_q]  <= lost_query_hit ? lost_query_held : s2_hit_held_q;
         end
         if (!op_space[s2_op_q] && s2_space_q) begin
           op_space[s2_op_q] <= 1'b1;
@@ -779,7 +851,8 @@ module el_ftbl_ops (
         op_slot[s2_op_q] <= {s2_first_q, s2_expired_entry_q};
         op_fp[s2_op_q]   <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
         op_gen[s2_op_q]  <= s2_expired_word_q[EL_SIGE_GEN_LSB];
-        op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD];
+        // a lost slot is loaded, so that el_tcp closes the lost flow
+        op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD] || lost_query_hit;
       end
       if (s2_key_q && s2_beat_q == 3'd1 && s2_read_failed) begin
         op_status[s2_op_q] <= EL_FT_SWEEP_NONE;

@@ -87,6 +87,11 @@ localparam integer EL_FT_CLEAR_TRY_W = 3;
 // Attempts of an insert's slot and block writes before the flow is refused
 localparam integer EL_FT_INSERT_TRIES = 4;
 
+// Slots of write-backs that could record neither their context nor the loss
+// of it in DRAM. A write-back that needs a place while all are taken writes
+// its entry again until a write passes or a place frees.
+localparam integer EL_FT_LOST_SLOTS = 8;
+
 // Remembered failed searches and their lifetime of three to four ticks of
 // 2^18 cycles (about 1.3 to 1.75 ms at 600 MHz)
 localparam integer EL_FT_REFUSALS = 32;

@@ -1,0 +1,133 @@
+// ============================================================================
+// el_ftbl_lost.v : slots whose loss is kept on chip
+// ============================================================================
+
+`include "el_defs.vh"
+`include "el_ftbl_defs.vh"
+
+module el_ftbl_lost (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // write-back outcomes, deletes and aging steps
+    input  wire                 update_valid,
+    input  wire                 update_record,
+    input  wire [EL_SLOT_W-1:0] update_slot,
+    input  wire                 update_gen,
+    input  wire                 update_held,
+    output wire                 room,
+
+    // lookups and sweep steps
+    input  wire [EL_SLOT_W-1:0] query_slot,
+    output wire                 query_hit,
+    output wire                 query_gen,
+    output wire                 query_held,
+
+    // kick-out victims
+    input  wire [EL_SLOT_W-1:0] victim_slot,
+    output wire                 victim_hit
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer SLOTS = EL_FT_LOST_SLOTS;
+
+  // ==========================================================================
+  // Table
+  // ==========================================================================
+  reg [    SLOTS-1:0] valid_q;
+  reg [EL_SLOT_W-1:0] slot_q          [0:SLOTS-1];
+  reg [    SLOTS-1:0] gen_q;
+  reg [    SLOTS-1:0] held_q;
+
+  // An update is applied in the cycle after its operation ended, which is
+  // before that operation releases its bucket lock.
+  reg                 update_valid_q;
+  reg                 update_record_q;
+  reg [EL_SLOT_W-1:0] update_slot_q;
+  reg                 update_gen_q;
+  reg                 update_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= update_valid && !clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (update_valid) begin
+      update_record_q <= update_record;
+      update_slot_q   <= update_slot;
+      update_gen_q    <= update_gen;
+      update_held_q   <= update_held;
+    end
+  end
+
+  // ==========================================================================
+  // Compares
+  // ==========================================================================
+  reg     [SLOTS-1:0] update_match;
+  reg     [SLOTS-1:0] query_match;
+  reg     [SLOTS-1:0] victim_match;
+  reg     [SLOTS-1:0] free_first;
+  reg                 free_found;
+  integer             entry_index;
+
+  always @(*) begin
+    free_first = {SLOTS{1'b0}};
+    free_found = 1'b0;
+    for (entry_index = 0; entry_index < SLOTS; entry_index = entry_index + 1) begin
+      update_match[entry_index] = valid_q[entry_index] && slot_q[entry_index] == update_slot_q;
+      query_match[entry_index]  = valid_q[entry_index] && slot_q[entry_index] == query_slot;
+      victim_match[entry_index] = valid_q[entry_index] && slot_q[entry_index] == victim_slot;
+      if (!valid_q[entry_index] && !free_found) begin
+        free_first[entry_index] = 1'b1;
+        free_found              = 1'b1;
+      end
+    end
+  end
+
+  // A slot is entered once, so at most one entry matches.
+  assign query_hit  = |query_match;
+  assign query_gen  = |(query_match & gen_q);
+  assign query_held = |(query_match & held_q);
+  assign victim_hit = |victim_match;
+
+  // The update in flight may take the last free entry.
+  wire [SLOTS-1:0] free = ~valid_q;
+  wire             free_two = |(free & (free - 1'b1));
+  assign room = (update_valid_q && update_record_q) ? free_two : |free;
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+  wire [SLOTS-1:0] update_place = (|update_match) ? update_match : free_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {SLOTS{1'b0}};
+    end else if (clear) begin
+      valid_q <= {SLOTS{1'b0}};
+    end else if (update_valid_q) begin
+      if (update_record_q) valid_q <= valid_q | update_place;
+      else valid_q <= valid_q & ~update_match;
+    end
+  end
+
+  integer place_index;
+
+  always @(posedge clk) begin
+    for (place_index = 0; place_index < SLOTS; place_index = place_index + 1) begin
+      if (update_valid_q && update_record_q && update_place[place_index]) begin
+        slot_q[place_index] <= update_slot_q;
+        gen_q[place_index]  <= update_gen_q;
+        held_q[place_index] <= update_held_q;
+      end
+    end
+  end
+
+endmodule
