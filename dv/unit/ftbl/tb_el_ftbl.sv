@@ -489,6 +489,10 @@ module tb_el_ftbl;
   bit                              table_written [TABLE_BUCKETS*4];
   bit                              table_gen     [TABLE_BUCKETS*4];
   bit                              table_held    [TABLE_BUCKETS*4];
+  // slots whose loss the table keeps on chip, with the answer's marks
+  bit                              table_lost    [TABLE_BUCKETS*4];
+  bit                              lost_gen      [TABLE_BUCKETS*4];
+  bit                              lost_held     [TABLE_BUCKETS*4];
 
   function automatic logic [EL_BUCKET_W-1:0] distance(logic [EL_FP_W-1:0] fp);
     logic [EL_BUCKET_W-1:0] value = (fp[22:0] ^ fp[46:24]) & BUCKET_MASK;
@@ -514,6 +518,7 @@ module tb_el_ftbl;
       longint base = longint'((SLOT_BASE >> 5) + slot * 4);
       table_valid[slot] = 0;
       table_written[slot] = 0;
+      table_lost[slot] = 0;
       table_ctx[slot] = random_ctx(0);
       memory[base+2] = table_ctx[slot][0+:EL_AXI_DATA_W];
       memory[base+3] = table_ctx[slot][EL_AXI_DATA_W+:EL_AXI_DATA_W];
@@ -543,6 +548,7 @@ module tb_el_ftbl;
   task automatic table_written_by(input int slot, input logic [EL_CTX_W-1:0] ctx);
     table_ctx[slot] = ctx;
     table_written[slot] = 1;
+    table_lost[slot] = 0;
     table_gen[slot] = ctx[EL_CTX_GEN_LSB];
     table_held[slot] = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
   endtask
@@ -698,7 +704,11 @@ module tb_el_ftbl;
       item.bucket_a = int'(flow_bucket1[flow]);
       item.bucket_b = int'(flow_bucket2[flow]);
       slot = table_find(flow);
-      if (slot >= 0 && !table_written[slot]) begin
+      if (slot >= 0 && table_lost[slot]) begin
+        item.status = EL_LKS_NEW;
+        item.slot = EL_SLOT_W'(slot);
+        item.ctx = lost_ctx(lost_gen[slot], lost_held[slot]);
+      end else if (slot >= 0 && !table_written[slot]) begin
         item.status = EL_LKS_NEW;
         item.slot = EL_SLOT_W'(slot);
         item.ctx = lost_ctx(table_gen[slot], table_held[slot]);
@@ -732,7 +742,10 @@ module tb_el_ftbl;
                        flow_slot[flow], flow));
       end
       if (kind == EL_FTQ_WRITE) table_written_by(int'(flow_slot[flow]), ctx);
-      else table_valid[flow_slot[flow]] = 0;
+      else begin
+        table_valid[flow_slot[flow]] = 0;
+        table_lost[flow_slot[flow]] = 0;
+      end
     end
     flow_pending[flow]++;
     send_queue.push_back(item);
@@ -1078,7 +1091,10 @@ module tb_el_ftbl;
       flow_state[flow] = FLOW_OFF;
       flow_pending[flow] = 0;
     end
-    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) table_valid[slot] = 0;
+    for (int slot = 0; slot < TABLE_BUCKETS * 4; slot++) begin
+      table_valid[slot] = 0;
+      table_lost[slot] = 0;
+    end
     wait_cycles(5);
     abort_traffic = 0;
     count_new = 0;
@@ -1837,11 +1853,24 @@ module tb_el_ftbl;
     if (count_full != 0 || count_error_full != 0) fail("a lookup was refused");
   endtask
 
-  // Write-backs whose entry writes fail as well. A first write-back whose
-  // every write fails leaves the entry as the insert wrote it, and a flow
-  // with held segments is loaded through the age port once its entry says
-  // that the context was lost. A flow whose earlier write-back passed keeps
-  // the context that it wrote last when every later write fails.
+  // Write-backs whose entry writes fail as well. A write-back that records
+  // neither its context nor its loss in DRAM leaves its slot in the
+  // lost-slot table, so the next lookup answers NEW with the lost marks, the
+  // generation slot and held bit of that write-back, and a flow with held
+  // segments is loaded through the age port at once.
+  task automatic lost_on_chip(input int slot, input logic [EL_CTX_W-1:0] ctx);
+    table_lost[slot] = 1;
+    lost_gen[slot] = ctx[EL_CTX_GEN_LSB];
+    lost_held[slot] = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+  endtask
+
+  // entry in DRAM after an entry write with the written bit set passed
+  task automatic entry_set_by(input int slot, input logic [EL_CTX_W-1:0] ctx);
+    table_written[slot] = 1;
+    table_gen[slot] = ctx[EL_CTX_GEN_LSB];
+    table_held[slot] = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+  endtask
+
   task automatic run_writeback_lost();
     int                  unwritten = 1;
     int                  held = 2;
@@ -1849,7 +1878,6 @@ module tb_el_ftbl;
     int                  slot;
     int                  injected = 0;
     logic [EL_CTX_W-1:0] ctx;
-    logic [EL_CTX_W-1:0] last_ctx;
 
     // first write-back, every context and entry write fails
     place_flow(unwritten, 1, 5);
@@ -1863,13 +1891,14 @@ module tb_el_ftbl;
     second_error_word  = block_word(1);
     second_error_count = EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
     request_error(EL_FTQ_WRITE, unwritten, 0, ctx, EL_LKS_HIT, 0);
+    lost_on_chip(slot, ctx);
     wait_drained();
     injected += 2 * EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
     expect_errors(0, injected, "first write-back with every write failed");
     request(EL_FTQ_LOOKUP, unwritten, 0, '0);
     wait_drained();
-    if (flow_ctx[unwritten] != lost_ctx(0, 0))
-      fail("first write-back with every write failed: the next lookup did not answer a lost context");
+    if (flow_ctx[unwritten] != lost_ctx(1, 0))
+      fail("first write-back with every write failed: lost context without the generation of the flow");
 
     // first write-back of a flow with held segments, context writes fail
     place_flow(held, 2, 6);
@@ -1891,33 +1920,298 @@ module tb_el_ftbl;
     if (flow_ctx[held] != lost_ctx(ctx[EL_CTX_GEN_LSB], 1))
       fail("lost flow with held segments answered without the list mark");
 
-    // written flow, then a write-back whose every write fails
+    // written flow, then a write-back whose every write fails: the context
+    // half holds the flow's earlier context, which is not what it wrote last
     place_flow(written, 3, 7);
     lookup_on(written);
     write_back(written);
     lookup_on(written);
     slot = int'(flow_slot[written]);
-    last_ctx = table_ctx[slot];
     flow_state[written] = FLOW_OFF;
+    ctx = random_ctx(0);
     write_error_word   = slot_word(slot) + 2;
     write_error_count  = EL_FT_INSERT_TRIES;
     second_error_word  = block_word(3);
     second_error_count = EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
-    request_error(EL_FTQ_WRITE, written, 0, random_ctx(0), EL_LKS_HIT, 0);
+    request_error(EL_FTQ_WRITE, written, 0, ctx, EL_LKS_HIT, 0);
+    lost_on_chip(slot, ctx);
     wait_drained();
     injected += 2 * EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES;
     expect_errors(0, injected, "written flow with every write failed");
     lookup_on(written);
-    if (flow_ctx[written] != last_ctx) fail("written flow lost the context that it wrote last");
+    if (flow_ctx[written] != lost_ctx(ctx[EL_CTX_GEN_LSB], 0))
+      fail("written flow found with an earlier context after every write failed");
 
     wait_cycles(20);
     if (count_gen_dec != 0) fail($sformatf("generation count decremented %0d times", count_gen_dec));
-    if (count_lost != 2) fail($sformatf("%0d lost contexts answered, expected 2", count_lost));
+    if (count_lost != 3) fail($sformatf("%0d lost contexts answered, expected 3", count_lost));
     if (aged_loads.size() != 1) fail($sformatf("%0d flows loaded, expected 1", aged_loads.size()));
     write_back(unwritten);
     write_back(held);
     write_back(written);
     check_memory();
+    lookup_on(unwritten);
+    lookup_on(written);
+    if (count_lost != 3) fail("a flow written back again was still answered lost");
+    write_back(unwritten);
+    write_back(written);
+    check_memory();
+  endtask
+
+  // ==========================================================================
+  // Failure patterns of a write-back
+  // ==========================================================================
+  // One write-back of a flow, with its context writes failing from the first
+  // attempt on ctx_failures times and its entry writes, in issue order (one
+  // per attempt, then those written alone), failing entry_failures times
+  // after entry_skip have passed. The caller enters the outcome in the
+  // reference table, and expect_after checks it.
+  int pattern_errors = 0;
+
+  task automatic pattern_write_back(input int flow, input logic [EL_CTX_W-1:0] ctx,
+                                    input int ctx_failures, input int entry_skip,
+                                    input int entry_failures, input string step);
+    int slot = int'(flow_slot[flow]);
+    flow_state[flow] = FLOW_OFF;
+    if (ctx_failures > 0) begin
+      write_error_word  = slot_word(slot) + 2;
+      write_error_count = ctx_failures;
+    end
+    if (entry_failures > 0) begin
+      second_error_word  = block_word(slot / 4);
+      second_error_skip  = entry_skip;
+      second_error_count = entry_failures;
+    end
+    request_error(EL_FTQ_WRITE, flow, 0, ctx, EL_LKS_HIT, 0);
+    wait_drained();
+    pattern_errors += ctx_failures + entry_failures;
+    wait_cycles(20);
+  endtask
+
+  // Next lookup of the flow: NEW in its slot with the lost marks of the
+  // write-back's context, or HIT with that context
+  task automatic expect_after(input int flow, input int slot, input logic [EL_CTX_W-1:0] ctx,
+                              input bit lost, input string step);
+    bit held = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
+    expect_errors(0, pattern_errors, step);
+    request(EL_FTQ_LOOKUP, flow, 0, '0);
+    wait_drained();
+    if (flow_state[flow] != FLOW_ON) fail($sformatf("%s: flow not found", step));
+    else if (int'(flow_slot[flow]) != slot) fail($sformatf("%s: flow moved to slot %0d", step, flow_slot[flow]));
+    else if (lost && flow_ctx[flow] != lost_ctx(ctx[EL_CTX_GEN_LSB], held))
+      fail($sformatf("%s: not answered as a lost flow with its generation and held bit", step));
+    else if (!lost && flow_ctx[flow] != ctx) fail($sformatf("%s: not answered with its context", step));
+  endtask
+
+  task automatic run_writeback_patterns();
+    int                  slot;
+    int                  loads = 0;
+    int                  lost = 0;
+    logic [EL_CTX_W-1:0] ctx;
+    string               step;
+
+    // Context writes fail four times, the first entry write with the
+    // written bit set passes and the seven after it fail: a first write-back
+    // over an earlier flow's context half, and a later one.
+    step = "first write-back, entry set once over failed context writes";
+    place_flow(1, 1, 5);
+    lookup_on(1);
+    slot = int'(flow_slot[1]);
+    ctx = random_ctx(0);
+    ctx[EL_CTX_GEN_LSB] = 1'b1;
+    pattern_write_back(1, ctx, EL_FT_INSERT_TRIES, 1, EL_FT_INSERT_TRIES - 1 + EL_FT_CLEAR_TRIES, step);
+    entry_set_by(slot, ctx);
+    lost_on_chip(slot, ctx);
+    expect_after(1, slot, ctx, 1, step);
+    lost++;
+
+    step = "later write-back, entry set once over failed context writes";
+    write_back(1);
+    lookup_on(1);
+    ctx = random_ctx(0);
+    pattern_write_back(1, ctx, EL_FT_INSERT_TRIES, 1, EL_FT_INSERT_TRIES - 1 + EL_FT_CLEAR_TRIES, step);
+    entry_set_by(slot, ctx);
+    lost_on_chip(slot, ctx);
+    expect_after(1, slot, ctx, 1, step);
+    lost++;
+
+    // Every write of a first write-back of a flow with held segments fails.
+    step = "first write-back of a held flow, every write failed";
+    place_flow(2, 2, 6);
+    lookup_on(2);
+    slot = int'(flow_slot[2]);
+    ctx = random_ctx(1);
+    ctx[EL_CTX_GEN_LSB] = 1'b1;
+    pattern_write_back(2, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
+    lost_on_chip(slot, ctx);
+    loads++;
+    if (aged_loads.size() != loads || aged_loads[loads-1] != 2) fail($sformatf("%s: flow not loaded", step));
+    expect_after(2, slot, ctx, 1, step);
+    lost++;
+
+    // The context write passes and every entry write fails.
+    step = "first write-back of a held flow, every entry write failed";
+    place_flow(3, 3, 7);
+    lookup_on(3);
+    slot = int'(flow_slot[3]);
+    ctx = random_ctx(1);
+    pattern_write_back(3, ctx, 0, 0, 1 + EL_FT_CLEAR_TRIES, step);
+    table_ctx[slot] = ctx;
+    lost_on_chip(slot, ctx);
+    loads++;
+    if (aged_loads.size() != loads || aged_loads[loads-1] != 3) fail($sformatf("%s: flow not loaded", step));
+    expect_after(3, slot, ctx, 1, step);
+    lost++;
+
+    // Every write of a later write-back of a flow with held segments fails.
+    step = "later write-back of a held flow, every write failed";
+    write_back(3);
+    lookup_on(3);
+    ctx = random_ctx(1);
+    pattern_write_back(3, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
+    lost_on_chip(slot, ctx);
+    loads++;
+    if (aged_loads.size() != loads || aged_loads[loads-1] != 3) fail($sformatf("%s: flow not loaded", step));
+    expect_after(3, slot, ctx, 1, step);
+    lost++;
+
+    // The entry write of the first attempt passes over a failed context
+    // write, and the second attempt's context write passes while its entry
+    // write and the four written alone fail: the flow is in DRAM as written.
+    step = "context passed in the second attempt, entry only in the first";
+    place_flow(4, 4, 0);
+    lookup_on(4);
+    slot = int'(flow_slot[4]);
+    ctx = random_ctx(0);
+    pattern_write_back(4, ctx, 1, 1, 1 + EL_FT_CLEAR_TRIES, step);
+    table_written_by(slot, ctx);
+    expect_after(4, slot, ctx, 0, step);
+
+    // The entry set in the first attempt, then the clear of the entry
+    // passes at its third attempt: the loss is recorded in DRAM.
+    step = "entry set over failed context writes, then cleared";
+    write_back(4);
+    lookup_on(4);
+    ctx = random_ctx(1);
+    pattern_write_back(4, ctx, EL_FT_INSERT_TRIES, 1, EL_FT_INSERT_TRIES - 1 + 2, step);
+    lost_by(slot, ctx);
+    loads++;
+    if (aged_loads.size() != loads || aged_loads[loads-1] != 4) fail($sformatf("%s: flow not loaded", step));
+    expect_after(4, slot, ctx, 1, step);
+    lost++;
+
+    // A write-back that passes removes the slot from the table.
+    for (int flow = 1; flow <= 4; flow++) write_back(flow);
+    check_memory();
+    for (int flow = 1; flow <= 4; flow++) begin
+      slot = int'(flow_slot[flow]);
+      expect_after(flow, slot, table_ctx[slot], 0, $sformatf("flow %0d written back again", flow));
+      write_back(flow);
+    end
+    check_memory();
+    wait_cycles(20);
+    if (count_gen_dec != 0) fail($sformatf("generation count decremented %0d times", count_gen_dec));
+    if (count_lost != lost) fail($sformatf("%0d lost contexts answered, expected %0d", count_lost, lost));
+    if (aged_loads.size() != loads) fail($sformatf("%0d flows loaded, expected %0d", aged_loads.size(), loads));
+    $display("writeback_patterns: %0d lost answers, %0d loads, %0d failed writes", lost, loads, pattern_errors);
+  endtask
+
+  // ==========================================================================
+  // Lost-slot table
+  // ==========================================================================
+  // Slots in the table are loaded by the sweep rather than aged, are never
+  // moved by the kick-out engine, and leave the table with a delete or a
+  // write-back that passes. A write-back that finds the table full writes
+  // its entry until a write passes.
+  task automatic lose_flow(input int flow, input bit held, input int extra, input string step);
+    int                  slot;
+    logic [EL_CTX_W-1:0] ctx;
+    if (flow_state[flow] != FLOW_ON) lookup_on(flow);
+    slot = int'(flow_slot[flow]);
+    ctx = random_ctx(held);
+    ctx[EL_CTX_GEN_LSB] = 1'b1;
+    pattern_write_back(flow, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES + extra, step);
+    if (extra == 0) lost_on_chip(slot, ctx);
+    else lost_by(slot, ctx);
+    expect_errors(0, pattern_errors, step);
+  endtask
+
+  task automatic run_lost_table();
+    int slot;
+    int first_aged;
+    int wait_errors = 3;
+
+    // kick-out: flows 0 to 6 cached, flow 7 off chip but lost on chip
+    for (int flow = 0; flow < 8; flow++) begin
+      place_flow(flow, flow < 4 ? 0 : 1, 2 + flow % 6);
+      lookup_on(flow);
+    end
+    lose_flow(7, 0, 0, "victim of the kick-out");
+    place_flow(8, 0, 1);
+    request(EL_FTQ_LOOKUP, 8, 1, '0);
+    wait_drained();
+    if (flow_state[8] != FLOW_OFF || count_moves != 0) fail("kick-out moved a flow in the lost-slot table");
+    check_memory();
+
+    // table full: seven more lost flows, then a write-back that waits for a
+    // passing entry write
+    for (int flow = 9; flow < 16; flow++) begin
+      place_flow(flow, 2 + (flow - 9) % 6, (2 + (flow - 9) % 6) ^ 1);
+      lose_flow(flow, 0, 0, $sformatf("lost flow %0d", flow));
+    end
+    place_flow(16, 6, 7);
+    lose_flow(16, 0, wait_errors, "write-back with the table full");
+    request(EL_FTQ_LOOKUP, 16, 0, '0);
+    wait_drained();
+
+    // a delete and a write-back that passes free a place each
+    request(EL_FTQ_LOOKUP, 9, 0, '0);
+    wait_drained();
+    slot = int'(flow_slot[9]);
+    flow_state[9] = FLOW_OFF;
+    request(EL_FTQ_DELETE, 9, 0, '0);
+    wait_drained();
+    lookup_on(9);
+    if (int'(flow_slot[9]) != slot) fail("flow inserted again into another slot");
+    request(EL_FTQ_LOOKUP, 9, 0, '0);
+    wait_drained();
+    if (flow_ctx[9] != lost_ctx(0, 0)) fail("deleted slot kept in the lost-slot table");
+    write_back(9);
+    request(EL_FTQ_LOOKUP, 10, 0, '0);
+    wait_drained();
+    write_back(10);
+    lookup_on(10);
+    if (flow_ctx[10] != table_ctx[flow_slot[10]]) fail("written slot kept in the lost-slot table");
+    write_back(10);
+    place_flow(17, 6, 7);
+    lose_flow(17, 1, 0, "lost flow after places freed");
+    if (aged_loads.size() != 1 || aged_loads[0] != 17) fail("lost flow with held segments not loaded");
+    check_memory();
+
+    // the sweep loads an expired lost slot that holds nothing and ages none
+    first_aged = count_aged_pulses;
+    now = now + 150;
+    wait_cycles(4);
+    cfg_sweep_rate = 16'd4;
+    while (el_ftbl.u_sweep.sweep_bucket_q < TABLE_BUCKETS) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
+    cfg_sweep_rate = 16'd0;
+    wait_drained();
+    wait_cycles(50);
+    foreach (table_valid[index]) begin
+      if (!table_valid[index] || flow_state[table_flow[index]] != FLOW_OFF) continue;
+      if (table_lost[index]) begin
+        int found = 0;
+        foreach (aged_loads[load]) if (aged_loads[load] == table_flow[index]) found++;
+        if (found == 0) fail($sformatf("lost flow %0d in slot %0d not loaded by the sweep", table_flow[index], index));
+      end else begin
+        table_valid[index] = 0;
+      end
+    end
+    if (count_gen_dec != count_aged_pulses - first_aged) fail("generation decrements differ from aged flows");
+    check_memory();
+    $display("lost_table: %0d loads, %0d flows aged, %0d failed writes", aged_loads.size(),
+             count_aged_pulses - first_aged, pattern_errors);
   endtask
 
   // A flow taken back from the victim buffer while its write-back fails
@@ -2605,6 +2899,8 @@ module tb_el_ftbl;
       "insert_retry": run_insert_retry();
       "writeback_retry": run_writeback_retry();
       "writeback_lost": run_writeback_lost();
+      "writeback_patterns": run_writeback_patterns();
+      "lost_table": run_lost_table();
       "writeback_takeback": run_writeback_takeback();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
