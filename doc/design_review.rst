@@ -523,8 +523,8 @@ test that reproduces the input at the ports.
    * - P22
      - A new flow's first write-back fails four times, and so does the clear of its entry. The entry stays over a context half that holds an earlier flow's data, and the next lookup answers HIT with it.
      - critical
-     - Fixed. Bit 57 of the signature entry says that the context half was written for the flow: an insert writes it clear, and a write-back's entry write sets it. A lookup that meets the bit clear answers NEW in place with a zero context and the lost marks, and a failed write-back writes the entry with the bit clear instead of clearing it. Eight failed writes in one pattern still leave the bit set over such data (known issues).
-     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``make model``, ``test-top-wbfail-reuse``
+     - Fixed. Bit 57 of the signature entry says that the context half was written for the flow: an insert writes it clear, and a write-back's entry write sets it. A lookup that meets the bit clear answers NEW in place with a zero context and the lost marks, and a failed write-back writes the entry with the bit clear instead of clearing it. A write-back whose writes leave the bit set over such data, or leave an earlier entry, keeps its slot in a lost-slot table of eight, which answers the flow as lost (el_ftbl unit document, section 3.4).
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``test-ftbl-writeback-patterns``, ``test-ftbl-lost-table``, ``make model``, ``test-top-wbfail-reuse``
    * - P23
      - A flow is taken back from the victim buffer while its write-back fails four times, and the table clears its entry. A later insert into the bucket takes the slot, and two flows own it.
      - critical
@@ -533,8 +533,8 @@ test that reproduces the input at the ports.
    * - P24
      - A flow with held segments is removed by failed write-backs, and its blocks never return to the pool, so holds of other flows are refused.
      - major
-     - Fixed. A lost flow whose entry says that it holds segments is loaded through the age port, and el_tcp frees both directions of its segment list when it meets the lost marks, then closes it.
-     - ``test-ftbl-writeback-lost``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``, ``test-top-wbfail-blocks``
+     - Fixed. A lost flow whose entry says that it holds segments is loaded through the age port, and el_tcp frees both directions of its segment list when it meets the lost marks, then closes it. When every entry write fails as well, the held bit and generation slot of the write-back are kept in the lost-slot table, which loads and answers the flow in the same way.
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-patterns``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``, ``test-top-wbfail-blocks``
 
 8. Flow table lock wait review
 ------------------------------

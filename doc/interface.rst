@@ -814,36 +814,40 @@ with the flow's signature entry, up to four attempts in all, so one error
 costs no update. A failed entry write whose context write passed is written
 again alone, up to four attempts. When all four attempts of the context
 write fail, the flow keeps its entry and slot, and the entry is written with
-written clear, held as the context gives it. The write-back completes as
-usual, and AXI_ERRORS counts each failed response. The flow has then lost
-its state.
+written clear, held and gen as the context gives them, up to four attempts.
+The write-back completes as usual, and AXI_ERRORS counts each failed
+response. The flow has then lost its state.
 
-A lookup of a flow whose entry has written clear finds the flow in its slot
-with a new context, whatever its create bit and POLICY.UNTRACKED. Its next
-frame is handled as the first frame of a new flow (a TCP frame without SYN
-takes its sequence number as the next expected, as under POLICY.UNTRACKED
-0): its TCP state, DFA states and BLOCKED bit start afresh. The lost flow's
-rule-set generation is released, FLOW_INSERT does not count the flow, and
-segments that it held are freed, not returned to it.
+The flow also loses its state when the failed writes leave its entry unable
+to say so: a context write passed but no entry write did, or neither a
+context write nor an entry write with written clear passed. The entry in
+DRAM then keeps an earlier value, or has written set over bytes 64 to 127
+that the flow did not write. The block keeps such a slot on chip, with the
+gen and held of the failed write-back, in a table of eight lost slots. A
+lost slot is handled as an entry with written clear and with the gen and
+held kept for it, until a later write-back of the flow passes or the flow is
+deleted. The aging sweep loads an expired lost slot through the flow cache,
+and a kick-out never moves one. While all eight places are taken, a
+write-back in that state writes its entry again until a write passes or a
+place frees, and requests on its bucket wait meanwhile.
 
-A lost flow whose entry has held set is loaded through the flow cache like
-an aged flow (section 8.7) as soon as its entry is written, without waiting
-for a frame. Every segment of its list in both directions is freed, and its
-blocks return to the pool, its generation is released, and the flow is
-deleted and counted in FLOW_AGED. A flow that is cached again meanwhile
+A lookup of a flow whose entry has written clear, or whose slot is a lost
+slot, finds the flow in its slot with a new context, whatever its create bit
+and POLICY.UNTRACKED. Its next frame is handled as the first frame of a new
+flow (a TCP frame without SYN takes its sequence number as the next
+expected, as under POLICY.UNTRACKED 0): its TCP state, DFA states and
+BLOCKED bit start afresh. The rule-set generation of the lost flow's last
+write-back is released, FLOW_INSERT does not count the flow, and segments
+that it held are freed, not returned to it.
+
+A lost flow whose entry or lost slot has held set is loaded through the flow
+cache like an aged flow (section 8.7) as soon as its write-back ends, without
+waiting for a frame. Every segment of its list in both directions is freed,
+and its blocks return to the pool, its generation is released, and the flow
+is deleted and counted in FLOW_AGED. A flow that is cached again meanwhile
 keeps its context, and nothing is freed. The aging sweep ages a lost flow
 like any other. A flow whose write fails therefore loses its state, and
 never takes on the state of another flow.
-
-When the entry write with written clear fails four times as well, the entry
-keeps its earlier value. A flow whose earlier write-back passed is then
-found with the context that it last wrote. Its held segments are taken from
-its segment list, which always names the segments that it holds, so no
-block is used twice. A context write that fails while the entry write of
-the same attempt passes, followed by four failed writes of the entry with
-written clear, leaves written set over a context half that the failed
-writes did not write, which can hold an earlier flow's data. That takes
-eight failed writes with a passed write of the same entry among them.
 
 Each read beat and each write response with an error counts once in
 AXI_ERRORS. An error that arrives while an AXI_ERROR record still waits to

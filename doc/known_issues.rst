@@ -96,22 +96,15 @@ failing.
 
    * - Item
      - Reason
-   * - Write-backs whose entry writes fail as well
-     - Eight failed writes of one write-back can leave a flow's entry
-       wrong (el_ftbl unit document, section 3.4). When every entry write
-       of a first write-back fails, the flow's state is lost as after a
-       failed context write, but its entry keeps the insert's generation
-       slot 0 and held bit clear, so a flow created under slot 1 releases
-       slot 0, and the blocks of a flow that held segments stay out of the
-       pool. When a context write fails while the entry write of the same
-       attempt passes and the four writes of the entry with its written bit
-       clear then fail, a later lookup answers HIT with a context half that
-       the flow did not write, which after a first write-back is an earlier
-       flow's data. Closing that window needs the entry write of a first
-       write-back to wait for its context write's response, one more DRAM
-       latency for each new flow. ``test-ftbl-writeback-lost`` covers the
-       first case and the case of a written flow, and no test sends the
-       second pattern.
+   * - Lost-slot table full
+     - el_ftbl keeps on chip up to eight slots whose write-backs could record
+       neither the context nor its loss in DRAM (specification section
+       10.3). While eight are kept, a further write-back in that state writes
+       its entry until a write passes or a place frees, and requests on its
+       bucket wait. Under write errors that persist on more than eight such
+       slots whose flows are not seen again, and with SWEEP_RATE 0, those
+       requests wait for good (``test-ftbl-lost-table`` covers a full table
+       whose errors stop).
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

@@ -207,6 +207,14 @@ as soon as the entry is written, and the lookup of that AGE_LOAD installs
 it, so that el_tcp frees its segment list and closes it. A flow that is on
 chip when the load arrives keeps its context, and the load only meets it.
 
+When the failed writes leave an entry that cannot say so (its written bit
+set over a context half that the flow did not write, or the generation slot
+and held bit of an earlier write), el_ftbl keeps the slot, its generation
+slot and held bit in its lost-slot table (el_ftbl unit document, section
+3.4). The table stands for an entry with the written bit clear until a
+write-back of the flow passes or the flow is deleted, so the owners and
+messages are those above, and the models' written bit covers both.
+
 3.5 Probe
 ~~~~~~~~~
 
@@ -506,8 +514,9 @@ fingerprint collisions are not modelled; both pseudo-packets are lookups
 without insert, which the models have. The load of a lost flow with held
 segments and the freeing of its segment list are therefore checked only by
 the unit tests (el_ftbl, el_tcp and el_rsm). A failed write-back is one
-step: its four attempts, a failing entry write and the double faults of
-el_ftbl (section 3.4) are not modelled. The pipeline model has one set, so forwarding is
+step: its four attempts, the failing entry writes that leave the slot in
+the lost-slot table and the double faults of el_ftbl (section 3.4) are not
+modelled. The pipeline model has one set, so forwarding is
 checked only between operations of one set, and park, close, probes and the
 table's hazards are left to the message model. Neither model has more than
 three packets per flow, AXI error responses other than the failed

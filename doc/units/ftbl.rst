@@ -22,7 +22,7 @@ kick-out engine, inserts that wait for it hold no bucket against other
 requests, and a search gives way to the oldest request, so a new flow into
 a full table costs one lookup and never holds up other requests.
 
-The unit is split into eleven modules, listed in the following table.
+The unit is split into twelve modules, listed in the following table.
 
 =====================  ========================================================
 Module                 Content
@@ -38,6 +38,8 @@ Module                 Content
                        lock waits
 ``el_ftbl_kick``       kick-out path search and moves
 ``el_ftbl_refuse``     failed searches remembered by their pair of buckets
+``el_ftbl_lost``       lost-slot table of write-backs that left no record
+                       in DRAM
 ``el_ftbl_pick``       round-robin pick among the operations (three copies)
 ``el_ftbl_wdata``      write-data sequencer and the data the writes need
 =====================  ========================================================
@@ -113,12 +115,14 @@ flow writes it and sets the entry's written bit. el_fcache installs a NEW
 flow dirty, so that write-back is sent before the flow leaves the chip
 (flow-protocol section, section 4.3).
 
-A matching entry whose written bit is clear belongs to a flow whose context
-was never written, after failed write-backs (section 3.4). Its key is
-compared as usual, and the answer is NEW in the entry's slot, whatever the
-``create`` bit and POLICY.UNTRACKED, with a zero context that carries the
-entry's generation slot in ``EL_CTX_GEN_LSB``, ``EL_CTX_LOST`` set and
-``EL_CTX_LOST_LIST`` equal to the entry's held bit. Nothing is written, and
+A matching entry whose written bit is clear, or whose slot is in the
+lost-slot table, belongs to a flow whose context was lost after failed
+write-backs (section 3.4). Its key is compared as usual, and the answer is
+NEW in the entry's slot, whatever the ``create`` bit and POLICY.UNTRACKED,
+with a zero context that carries the generation slot in ``EL_CTX_GEN_LSB``,
+``EL_CTX_LOST`` set and ``EL_CTX_LOST_LIST`` equal to the held bit. Both
+bits come from the lost-slot table when the slot is in it, and from the
+entry otherwise. Nothing is written, and
 FLOW_INSERT is not counted. el_fcache installs the flow dirty as for any NEW
 answer, and el_tcp releases the generation and frees the segment list
 (el_tcp unit document, section 3.3). The context half read with the key is never
@@ -221,7 +225,9 @@ write-back context write    both writes are issued again, up to four attempts
                             the acknowledge is sent, after an age-port load
                             of a flow whose held bit is set
 write-back entry write      written again alone with written set, up to four
-                            attempts, then the acknowledge is sent
+                            attempts, then the acknowledge is sent. A
+                            write-back that recorded neither its context nor
+                            its loss enters the lost-slot table first
 delete block read or write  the flow stays in the table, the acknowledge is
                             sent, FLOW_DELETE is not counted
 sweep block or key read     the entry is left for the next pass
@@ -258,46 +264,69 @@ an entry with written clear keeps its generation slot until el_tcp meets the
 lost context (section 3.1) or the sweep deletes the entry, which pulses
 ``gen_dec`` as for any aged entry.
 
-Once that entry write has passed with the held bit set, the operation reads
-the key half of the slot (2 beats, as the sweep does) and sends the flow on
-the age port with its acknowledge, so that el_fcache loads it like an aged
-flow with held segments and el_tcp frees its segment list without waiting
-for a frame. A flow that is on chip when the load arrives keeps its context,
-and nothing is freed. A failed key read skips the load, and the sweep loads
-the flow once its entry has expired.
+Every attempt writes the same context and the same entry, so the flow is
+in DRAM as written once a context write and an entry write with written set
+have both passed, in whichever attempts. Without a passed context write,
+the loss is in DRAM once a write with written clear has passed, because it
+is issued after every other write of the operation has been answered. Any
+other end leaves an entry that cannot be trusted: the earlier entry, with
+the generation slot and held bit of an earlier write, or written set by an
+attempt whose context write failed, over a context half that the flow did
+not write. The operation then enters its slot, generation slot and held bit
+in the lost-slot table before it answers, and a later lookup of the slot
+answers the lost flow from the table (section 3.1). The sweep treats an
+expired entry of a slot in the table as held, so it loads the flow instead
+of deleting it, and the kick-out engine never takes it as a victim. A slot
+leaves the table when a write-back of the slot ends with the flow recorded
+in DRAM, or when a delete or an aging step writes its entry cleared.
+
+The table has eight places (``EL_FT_LOST_SLOTS``). A write-back that needs
+a place while all eight are taken writes its last entry write again,
+clear or set as before, until a write passes or a place frees, and holds
+its bucket meanwhile. That happens only when eight slots are in the table
+at once, which takes eight write-backs with at least five failed writes
+each, none of whose flows has since been written back or deleted.
+
+Waiting for the context write's response before every entry write would
+also close the case of a passed entry write over a failed context write, at
+one more DRAM latency per write-back, but it would not cover a write-back
+whose entry writes all fail, where the flow's generation slot and held bit
+exist only on chip. A tag written in both halves and compared at the lookup
+has the same gap and cannot tell two connections of one 5-tuple apart
+without a count that never wraps. The table covers every pattern and adds
+no latency.
+
+Once the entry write with written clear has passed with the held bit set,
+or a write-back with the held bit set has entered the lost-slot table, the
+operation reads the key half of the slot (2 beats, as the sweep does) and
+sends the flow on the age port with its acknowledge, so that el_fcache loads
+it like an aged flow with held segments and el_tcp frees its segment list
+without waiting for a frame. A flow that is on chip when the load arrives
+keeps its context, and nothing is freed. A failed key read skips the load,
+and the sweep loads the flow once its entry has expired.
 
 What a later lookup of the flow finds after failed writes of a write-back
-is listed in the following table. The earlier entry is the entry's value
-before the write-back: written clear after the insert of a flow that was
-never written back, written set after a write-back that passed.
+is listed in the following table.
 
 =========================================  =========================================
 Writes that failed                         Next lookup of the flow
 =========================================  =========================================
 context write up to three times, or        HIT with the context written
 entry write up to three times
-entry write four times, context passed     the earlier entry: NEW with the lost
-                                           marks, or HIT with the context written
-context write four times, the entry with   NEW with the lost marks, the generation
-written clear passed                       slot and held bit of the context
-context write four times, every entry      the earlier entry: NEW with the lost
-write failed                               marks, generation slot 0 and held clear
-                                           after an insert, or HIT with the
-                                           context that the flow wrote last
-context write four times, an entry write   HIT with a context half that the flow
-of an attempt passed, the four entry       did not write
-writes with written clear failed
+context write passed in one attempt, an    HIT with the context written
+entry write with written set passed in
+another
+context write four times, an entry write   NEW with the lost marks, the generation
+with written clear passed                  slot and held bit of the context
+any other pattern, every write included    NEW with the lost marks, the generation
+                                           slot and held bit of the context, from
+                                           the lost-slot table
 =========================================  =========================================
 
-The last two rows take eight failed writes. In the second and fourth rows,
-a flow that holds segments while its earlier entry says otherwise leaves
-their blocks out of the pool, and a lost flow created under generation slot
-1 releases slot 0.
-The HIT of the fourth row answers the flow's own last context, whose held
-counts can be stale. el_rsm takes held segments from the flow's segment
-list, which always names the segments that the flow holds, so no block is
-used twice. The last row is the one case in which a lookup can answer a
-context that was not written for its flow (known issues).
+A lookup therefore never answers a context half that was not written for
+its flow, and a lost flow's marks always carry the generation slot and held
+bit of its last write-back, so a lost flow releases its own generation and
+the blocks of its segment list return to the pool.
 
 The clearing write of a failed insert or move is the only write of its
 operation in flight, so an error response while it is outstanding marks the
@@ -636,7 +665,10 @@ issues no access and stays in its first phase, locks are held exactly while
 an operation is active, at most
 eight inserts hold the engine, the engine serves only an insert that has
 claimed its buckets, a search that gave way has moved nothing, clearing
-writes stay within four attempts, a partial write strobe covers exactly one
+writes stay within four attempts, the lost-slot table holds a slot once, is
+updated only by the operation whose last write response arrives and never
+without a place, never answers HIT for a slot that it holds and never
+gives the kick-out engine such a victim, a partial write strobe covers exactly one
 signature entry of a one-beat write, write responses and read data belong to
 a waiting operation, nothing is accepted before the clear ends, one probe at a
 time, and the handshakes of the response, probe, age and event ports. The
@@ -732,12 +764,33 @@ Test                        Coverage
                             NEW in the same slot with the lost marks
 ``writeback-lost``          first write-back whose context and entry writes
                             all fail (12 errors): NEW with the lost marks and
-                            the insert's generation; first write-back of a
-                            flow with held segments whose context writes
-                            fail: key read and age-port load, then NEW with
-                            both marks; written flow whose every write fails:
-                            HIT with the context that it wrote last; no
+                            the generation slot of its context; first
+                            write-back of a flow with held segments whose
+                            context writes fail: key read and age-port load,
+                            then NEW with both marks; written flow whose every
+                            write fails: NEW with the lost marks, never the
+                            context that it wrote before; each flow found with
+                            its context after a write-back that passes; no
                             generation released
+``writeback-patterns``      one write-back per pattern: context writes failing
+                            four times under one passed entry write with
+                            written set and seven failed ones, for a first
+                            and a later write-back; every write of a first
+                            and of a later write-back of a held flow failing;
+                            a passed context write under five failed entry
+                            writes; context and entry passing in different
+                            attempts; a clear passing at its third attempt:
+                            the answer, the generation slot and held bit of
+                            a lost flow, the age-port loads and DRAM contents,
+                            then a passed write-back that takes the slot out
+                            of the lost-slot table
+``lost-table``              a lost slot off chip among cached victims: the
+                            insert is refused and nothing moves; eight lost
+                            slots, then a write-back that finds the table full
+                            and writes its entry until the fourth extra write
+                            passes; a delete and a passed write-back free a
+                            place each; the sweep loads the expired lost slots
+                            and ages the others
 ``writeback-takeback``      flow on chip again after its write-back failed
                             four times: an insert into its bucket takes
                             another entry, both flows write back and are found

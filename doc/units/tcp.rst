@@ -242,13 +242,16 @@ el_disp takes the last range of the entry.
 el_ftbl answers a flow whose context it lost after failed write-backs with
 status NEW and a zero context that carries the lost flow's generation slot
 and two marks in the generation byte: ``EL_CTX_LOST``, and
-``EL_CTX_LOST_LIST`` when the table's entry says that the flow held
-segments (el_ftbl unit document, section 3.1). The record that meets the
+``EL_CTX_LOST_LIST`` when the flow held segments at its last write-back,
+whichever of that write-back's writes failed (el_ftbl unit document,
+sections 3.1 and 3.4). The record that meets the
 marks releases that generation slot (decrement pulse) and clears both
 marks in its context write. With ``EL_CTX_LOST_LIST`` it also sends FREE for
 direction 0 and then for direction 1. The flow's list record in DRAM is
 still its own, and el_rsm applies commands in arrival order, so the two
-commands free every segment that the flow held.
+commands free every segment that the flow held. Without the mark nothing is
+freed, because the list record of a slot whose flows never held segments
+can hold data that was never a list.
 
 A timeout or aged-flow load that meets the marks closes the flow as an idle
 timeout does (VALID and CLOSING, AGE, then UNPIN), without a further
