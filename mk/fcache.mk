@@ -133,6 +133,18 @@ test-fcache-line_table_ready: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
 
 TESTS += fcache-line_table_ready
 
+# Holding flows evicted by the flows between them, one hold per eight lookups
+# and one per two, so that their timeouts fall due off chip faster than a
+# hold load every 330 cycles: every hold ended through a hold load of the
+# table within the bound of the interface specification
+.PHONY: test-fcache-hold_table
+test-fcache-hold_table: $(FCACHE_BUILD)/ftbl/Vtb_el_fcache_ftbl
+	$(FCACHE_FTBL_RUN) +verilator+seed+45 +test=hold_table
+	$(FCACHE_FTBL_RUN) +verilator+seed+46 +test=hold_table +holds=1500 +hold_every=2
+	$(FCACHE_FTBL_RUN) +verilator+seed+47 +test=hold_table +ready=80
+
+TESTS += fcache-hold_table
+
 # Both loads again, failing when the lookup port holds a lookup back in more
 # than 16 cycles of a phase
 .PHONY: test-fcache-line_table_stall

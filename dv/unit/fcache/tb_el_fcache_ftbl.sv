@@ -30,6 +30,11 @@ module tb_el_fcache_ftbl;
   // Cycles in a phase in which the lookup port may hold a lookup back, with
   // +stall_check
   localparam int STALL_LIMIT = 16;
+  // Hold timeouts: ticks of TICK_DIV 64, HOLD_TIMEOUT of 500 ticks, and the
+  // bound of the interface specification (section 8.7) beyond the timeout
+  localparam int TICK_CYCLES = 64;
+  localparam int HOLD_TICKS = 500;
+  localparam int HOLD_SLACK = 32768 + TICK_CYCLES;
 
   int dram_latency;
   int ready_percent;
@@ -164,6 +169,13 @@ module tb_el_fcache_ftbl;
   // only while quiesced.
   logic                      quiesce = 1'b0;
   logic [     EL_TIME_W-1:0] now;
+  logic [     EL_TIME_W-1:0] hold_timeout = '1;
+  bit                        ticking = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else if (ticking && cycle % longint'(TICK_CYCLES) == 0) now <= now + 1'b1;
+  end
 
   el_fcache u_fcache (
       .clk              (clk),
@@ -264,7 +276,7 @@ module tb_el_fcache_ftbl;
       .ftbl_hold_slot   (hold_slot),
       .ftbl_hold_dir    (hold_dir),
       .ftbl_hold_aux    (hold_aux),
-      .cfg_hold_timeout ({EL_TIME_W{1'b1}}),
+      .cfg_hold_timeout (hold_timeout),
       .cfg_idle_timeout ({EL_TIME_W{1'b1}}),
       .cfg_sweep_rate   (16'd0),
       .tick             (1'b0),
@@ -550,11 +562,13 @@ module tb_el_fcache_ftbl;
   // ==========================================================================
   // Stub el_tcp: check the counter, write it once more, then release the pin
   // ==========================================================================
+  // hold: 0 for a plain write, 1 to start a hold, 2 to end it
   typedef struct {
     int flow;
     int handle;
     int value;
     bit write;
+    int hold;
   } write_t;
 
   // When clear the stub passes every packet without a context write
@@ -573,10 +587,57 @@ module tb_el_fcache_ftbl;
   int     delivered_new;
   int     delivered_hit;
 
+  // Holding flows: a flow in flow_holds holds one segment in direction 0
+  // from the context write that follows its first delivery until the first
+  // HOLD_TMO that reaches el_tcp
+  bit     flow_holds[int];
+  longint hold_start_cycle[int];
+  longint hold_start_now[int];
+  longint hold_end_cycle[int];
+  longint hold_end_now[int];
+  int     hold_timeouts;
+  int     hold_stale;
+
+  task automatic hold_timeout_record(int handle);
+    write_t item;
+    int lowseq;
+    int flow;
+    lowseq = int'(tcp_pkt[EL_PKT_AUX_LSB+EL_AUX_LOWSEQ_LSB+:32]);
+    flow = (lowseq - 7) / 1000;
+    hold_timeouts++;
+    item.flow = flow;
+    item.handle = handle;
+    item.write = 1'b0;
+    item.hold = 0;
+    item.value = 0;
+    if (lowseq % 1000 != 7 || !flow_holds.exists(flow) || !hold_start_cycle.exists(flow)) begin
+      fail($sformatf("HOLD_TMO with lowest sequence %0d of no holding flow", lowseq));
+    end else if (hold_end_cycle.exists(flow)) begin
+      hold_stale++;
+    end else begin
+      if (tcp_status != EL_LKS_HIT)
+        fail($sformatf("flow %0d: HOLD_TMO with status %0d", flow, tcp_status));
+      if (tcp_ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] != 4'd1
+          || int'(tcp_ctx[EL_CTX_LOWSEQ0_LSB+:32]) != lowseq)
+        fail($sformatf("flow %0d: HOLD_TMO with a context that does not hold its segment", flow));
+      if (int'(tcp_ctx[31:0]) != flow_count[flow])
+        fail($sformatf("flow %0d: HOLD_TMO with context counter %0d, %0d written", flow,
+                       tcp_ctx[31:0], flow_count[flow]));
+      hold_end_cycle[flow] = cycle;
+      hold_end_now[flow] = longint'(now);
+      item.write = 1'b1;
+      item.hold = 2;
+      item.value = flow_count[flow];
+    end
+    write_queue_tcp.push_back(item);
+  endtask
+
   always @(posedge clk) begin
     write_t item;
     int flow;
-    if (rst_n && tcp_valid) begin
+    if (rst_n && tcp_valid && tcp_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_TMO) begin
+      hold_timeout_record(int'(tcp_flow));
+    end else if (rst_n && tcp_valid) begin
       flow = int'(tcp_pkt[EL_PKT_SEQ_LSB+:32]);
       delivered++;
       if (!flow_key.exists(flow)) begin
@@ -599,6 +660,7 @@ module tb_el_fcache_ftbl;
           item.handle = int'(tcp_flow);
           item.value = flow_count[flow];
           item.write = tcp_writes;
+          item.hold = (flow_holds.exists(flow) && !hold_start_cycle.exists(flow)) ? 1 : 0;
           write_queue_tcp.push_back(item);
         end
       end
@@ -619,8 +681,20 @@ module tb_el_fcache_ftbl;
           tcp_ctx_mask = 64'h0000_0000_0000_000F;
           tcp_ctx_data = '0;
           tcp_ctx_data[31:0] = 32'(item.value);
+          if (item.hold != 0) begin
+            // flow valid, one segment held in direction 0 or none, last seen now
+            tcp_ctx_mask = 64'h0F05_000F_0000_000F;
+            tcp_ctx_data[EL_CTX_LOWSEQ0_LSB+:32] = 32'(item.flow * 1000 + 7);
+            tcp_ctx_data[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] = (item.hold == 1) ? 4'd1 : 4'd0;
+            tcp_ctx_data[EL_CTX_FLAGS_LSB+EL_CTXF_VALID] = 1'b1;
+            tcp_ctx_data[EL_CTX_SEEN_LSB+:32] = now;
+          end
           @(posedge clk);
           while (!tcp_ctx_ready) @(posedge clk);
+          if (item.hold == 1) begin
+            hold_start_cycle[item.flow] = cycle;
+            hold_start_now[item.flow] = longint'(now);
+          end
           @(negedge clk);
           tcp_ctx_valid = 1'b0;
         end
@@ -754,6 +828,141 @@ module tb_el_fcache_ftbl;
   endtask
 
   // ==========================================================================
+  // Hold timeouts of evicted flows
+  // ==========================================================================
+  // One flow in every hold_every holds a segment, and the flows between
+  // evict it, so its hold timer falls due off chip and its HOLD_TMO comes
+  // through a hold load of the table. The holds start one per hold_every
+  // lookups, and every hold must end within the bound of the interface
+  // specification (section 8.7).
+  localparam int HOLD_TAIL_FLOWS = 2560;
+
+  int     hold_requests;
+  int     hold_answers;
+  int     hold_flight_peak;
+  int     hold_port_wait;
+  int     hold_port_wait_max;
+  longint hold_first_request;
+  longint hold_last_answer;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_requests      <= 0;
+      hold_answers       <= 0;
+      hold_flight_peak   <= 0;
+      hold_port_wait     <= 0;
+      hold_port_wait_max <= 0;
+    end else begin
+      if (hold_valid && hold_ready) begin
+        hold_requests <= hold_requests + 1;
+        if (hold_requests == 0) hold_first_request <= cycle;
+      end
+      if (age_valid && age_ready && age_hold) begin
+        hold_answers <= hold_answers + 1;
+        hold_last_answer <= cycle;
+      end
+      if (hold_requests - hold_answers > hold_flight_peak)
+        hold_flight_peak <= hold_requests - hold_answers;
+      if (hold_valid && !hold_ready) begin
+        hold_port_wait <= hold_port_wait + 1;
+        if (hold_port_wait + 1 > hold_port_wait_max) hold_port_wait_max <= hold_port_wait + 1;
+      end else begin
+        hold_port_wait <= 0;
+      end
+    end
+  end
+
+  task automatic hold_table_run();
+    int     holds;
+    int     hold_every;
+    int     flows;
+    longint deadline;
+    longint last_deadline;
+    longint late;
+    longint latest;
+    longint late_sum;
+    bit     waiting;
+    int     late_flows;
+    int     early_flows;
+    int     open_flows;
+    holds = 600;
+    hold_every = 8;
+    void'($value$plusargs("holds=%d", holds));
+    void'($value$plusargs("hold_every=%d", hold_every));
+    flows = holds * hold_every + HOLD_TAIL_FLOWS;
+    for (int flow = 4 * PHASE_FLOWS; flow < flows; flow++) flow_create(flow);
+    for (int index = 0; index < holds; index++) flow_holds[index * hold_every] = 1'b1;
+    hold_timeout = EL_TIME_W'(HOLD_TICKS);
+    ticking = 1'b1;
+    send_flows(0, flows, 800, 1'b1);
+    while (write_queue_tcp.size() != 0 || tcp_ctx_valid) @(negedge clk);
+    if (hold_start_cycle.size() != holds)
+      fail($sformatf("%0d of %0d flows held a segment", hold_start_cycle.size(), holds));
+
+    // every hold ended, or the last deadline passed
+    last_deadline = 0;
+    foreach (hold_start_cycle[flow]) begin
+      deadline = hold_start_cycle[flow] + longint'(HOLD_TICKS * TICK_CYCLES) + longint'(HOLD_SLACK);
+      if (deadline > last_deadline) last_deadline = deadline;
+    end
+    do begin
+      @(negedge clk);
+      waiting = 1'b0;
+      foreach (hold_start_cycle[flow]) if (!hold_end_cycle.exists(flow)) waiting = 1'b1;
+    end while (waiting && longint'(cycle) <= last_deadline);
+    repeat (200) @(negedge clk);
+
+    // the first cases of each fault are listed, then their counts
+    latest = 0;
+    late_sum = 0;
+    late_flows = 0;
+    early_flows = 0;
+    open_flows = 0;
+    foreach (hold_start_cycle[flow]) begin
+      if (!hold_end_cycle.exists(flow)) begin
+        if (open_flows++ < 3)
+          $display("  flow %0d: no hold timeout %0d cycles after the hold began", flow,
+                   longint'(cycle) - hold_start_cycle[flow]);
+        continue;
+      end
+      if (hold_end_now[flow] - hold_start_now[flow] < longint'(HOLD_TICKS)) begin
+        if (early_flows++ < 3)
+          $display("  flow %0d: hold timeout after %0d ticks, HOLD_TIMEOUT is %0d", flow,
+                   hold_end_now[flow] - hold_start_now[flow], HOLD_TICKS);
+      end
+      late = hold_end_cycle[flow] - hold_start_cycle[flow] - longint'(HOLD_TICKS * TICK_CYCLES);
+      late_sum += late;
+      if (late > latest) latest = late;
+      if (late > longint'(HOLD_SLACK)) begin
+        if (late_flows++ < 3)
+          $display("  flow %0d: hold timeout %0d cycles after it fell due", flow, late);
+      end
+    end
+    $display("hold_table: %0d holds, one per %0d lookups, %0d flows in all", holds, hold_every,
+             flows);
+    $display("  hold loads: %0d requested, %0d answered, at most %0d in flight", hold_requests,
+             hold_answers, hold_flight_peak);
+    if (hold_answers > 1)
+      $display("  hold loads answered one per %0.1f cycles from the first request",
+               real'(hold_last_answer - hold_first_request) / real'(hold_answers));
+    $display("  longest wait of a hold load at the table port %0d cycles", hold_port_wait_max);
+    $display("  HOLD_TMO delivered %0d, stale %0d", hold_timeouts, hold_stale);
+    if (hold_end_cycle.size() > 0)
+      $display("  after falling due: latest %0d cycles, mean %0.1f, bound %0d", latest,
+               real'(late_sum) / real'(hold_end_cycle.size()), HOLD_SLACK);
+    if (open_flows != 0) fail($sformatf("%0d holds never ended by a timeout", open_flows));
+    if (early_flows != 0) fail($sformatf("%0d hold timeouts before HOLD_TIMEOUT", early_flows));
+    if (late_flows != 0)
+      fail($sformatf("%0d hold timeouts more than %0d cycles after falling due", late_flows,
+                     HOLD_SLACK));
+    if (hold_answers < holds)
+      fail($sformatf("%0d of %0d holds ended through a hold load of the table", hold_answers,
+                     holds));
+    if (delivered_new != flows)
+      fail($sformatf("%0d of %0d flows inserted", delivered_new, flows));
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
   // Flows 0 to 2,047 are inserted and written, flows 2,048 to 6,143 evict
@@ -770,7 +979,6 @@ module tb_el_fcache_ftbl;
     void'($value$plusargs("latency=%d", dram_latency));
     void'($value$plusargs("ready=%d", ready_percent));
     stall_check = $test$plusargs("stall_check");
-    now = '0;
     fkey_valid = 1'b0;
     init_start = 1'b0;
     rst_n = 1'b0;
@@ -808,6 +1016,8 @@ module tb_el_fcache_ftbl;
         fail($sformatf("%0d of %0d unwritten flows found again", delivered_hit, PHASE_FLOWS));
       for (int flow = 0; flow < PHASE_FLOWS; flow++)
         if (flow_seen[flow] != 2) fail($sformatf("flow %0d delivered %0d times", flow, flow_seen[flow]));
+    end else if (test_name == "hold_table") begin
+      hold_table_run();
     end else begin
       send_flows(0, 3 * PHASE_FLOWS, 2 * FRAME_CENTICYCLES, 1'b1);
       wait_quiet();
