@@ -147,6 +147,46 @@ module el_ftbl_chk (
   end
 
   // ==========================================================================
+  // Hold loads
+  // ==========================================================================
+  // Every hold-load operation belongs to exactly one active load, and none
+  // sends a probe
+  int hold_ops;
+  int hold_active;
+
+  always_comb begin
+    hold_ops = 0;
+    hold_active = 0;
+    for (int op = 0; op < EL_FT_OPS; op++) begin
+      if (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE && el_ftbl.u_ops.op_kind[op] == EL_FT_KIND_SWEEP
+          && el_ftbl.u_ops.op_hold[op]) begin
+        hold_ops++;
+      end
+    end
+    for (int load = 0; load < EL_FT_HOLD_LOADS; load++) begin
+      if (el_ftbl.u_sweep.load_active_q[load]) hold_active++;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_ops == hold_active)
+  else $error("el_ftbl_chk: %0d hold-load operations for %0d active loads", hold_ops, hold_active);
+
+  for (genvar load = 0; load < EL_FT_HOLD_LOADS; load++) begin : g_load
+    assert property (@(posedge clk) disable iff (!rst_n)
+        el_ftbl.u_sweep.load_active_q[load] |->
+            el_ftbl.u_sweep.load_busy_q[load]
+            && el_ftbl.u_ops.op_phase[el_ftbl.u_sweep.load_op_q[load]] != EL_FT_FREE
+            && el_ftbl.u_ops.op_hold[el_ftbl.u_sweep.load_op_q[load]])
+    else $error("el_ftbl_chk: hold load %0d names an operation that is not its own", load);
+  end
+
+  for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_hold_probe
+    assert property (@(posedge clk) disable iff (!rst_n)
+        el_ftbl.u_ops.op_phase[op] == EL_FT_PROBE |-> !el_ftbl.u_ops.op_hold[op])
+    else $error("el_ftbl_chk: hold-load operation %0d in the probe phase", op);
+  end
+
+  // ==========================================================================
   // DRAM responses
   // ==========================================================================
   // Write response for an operation with a write outstanding
@@ -201,14 +241,24 @@ module el_ftbl_chk (
   );
 
   el_hs_chk #(
-      .WIDTH(EL_KEY_W + 2 * EL_BUCKET_W + EL_FP_W)
+      .WIDTH(EL_KEY_W + 2 * EL_BUCKET_W + EL_FP_W + 2 + EL_AUX_W)
   ) u_age_hs (
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (el_ftbl.fc_age_valid),
       .ready  (el_ftbl.fc_age_ready),
       .payload({el_ftbl.fc_age_key, el_ftbl.fc_age_bucket1, el_ftbl.fc_age_bucket2,
-                el_ftbl.fc_age_fp})
+                el_ftbl.fc_age_fp, el_ftbl.fc_age_hold, el_ftbl.fc_age_dir, el_ftbl.fc_age_aux})
+  );
+
+  el_hs_chk #(
+      .WIDTH(EL_SLOT_W + 1 + EL_AUX_W)
+  ) u_hold_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (el_ftbl.fc_hold_valid),
+      .ready  (el_ftbl.fc_hold_ready),
+      .payload({el_ftbl.fc_hold_slot, el_ftbl.fc_hold_dir, el_ftbl.fc_hold_aux})
   );
 
   el_hs_chk #(

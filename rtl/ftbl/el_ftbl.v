@@ -245,9 +245,12 @@ module el_ftbl #(
   wire [     OP_W-1:0] sweep_op;
   wire                 sweep_probe_answer;
   wire                 sweep_probe_hit;
-  wire                 hold_active;
-  wire [          1:0] hold_entry;
+  wire                 sweep_hold;
   wire                 hold_idle;
+  wire                 age_start;
+  wire                 age_block;
+  wire                 build_hold;
+  wire                 r_hold;
   wire                 probe_idle;
   wire                 kick_probe_request;
   wire [  EL_FP_W-1:0] kick_probe_fp;
@@ -281,6 +284,8 @@ module el_ftbl #(
       .sweep_active       (sweep_active),
       .sweep_op           (sweep_op),
       .done_valid         (build_done && build_sweep),
+      .done_hold          (build_hold),
+      .done_op            (build_op_q),
       .done_status        (build_status),
       .done_error         (build_error),
       .done_entry         (build_slot[1:0]),
@@ -289,9 +294,9 @@ module el_ftbl #(
       .fc_hold_slot       (fc_hold_slot),
       .fc_hold_dir        (fc_hold_dir),
       .fc_hold_aux        (fc_hold_aux),
-      .hold_active        (hold_active),
-      .hold_entry         (hold_entry),
+      .sweep_hold         (sweep_hold),
       .hold_idle          (hold_idle),
+      .age_start          (age_start),
       .fc_age_valid       (fc_age_valid),
       .fc_age_hold        (fc_age_hold),
       .fc_age_dir         (fc_age_dir),
@@ -605,8 +610,8 @@ module el_ftbl #(
       .age_now      (age_now),
       .age_limit    (age_limit),
       .expired_from (r_free),
-      .hold_only    (hold_active && r_op_q == sweep_op),
-      .hold_entry   (hold_entry),
+      .hold_only    (r_hold),
+      .hold_entry   (r_free[1:0]),
       .hit          (r_hit),
       .hit_entry    (r_hit_entry),
       .hit_written  (r_hit_written),
@@ -769,6 +774,8 @@ module el_ftbl #(
       .evq_ready     (evq_ready),
       .evq_event     (evq_event),
       .kick_move     (kick_move),
+      .age_start     (age_start),
+      .age_block     (age_block),
       .cnt_inc       (cnt_inc),
       .gen_dec_valid (gen_dec_valid),
       .gen_dec_gen   (gen_dec_gen),
@@ -794,6 +801,7 @@ module el_ftbl #(
       .head_gen            (!head_lookup && head_ctx[EL_CTX_GEN_LSB]),
       .head_held           (!head_lookup && head_held),
       .sweep_alloc         (sweep_alloc),
+      .sweep_hold          (sweep_hold),
       .sweep_from          (sweep_from),
       .sweep_op            (sweep_op),
       .alloc_op            (alloc_op),
@@ -813,6 +821,7 @@ module el_ftbl #(
       .r_beat              (r_beat),
       .r_fp                (r_fp),
       .r_free              (r_free),
+      .r_hold              (r_hold),
       .r_hit               (r_hit),
       .r_hit_entry         (r_hit_entry),
       .r_hit_written       (r_hit_written),
@@ -855,6 +864,7 @@ module el_ftbl #(
       .check_result_refused(check_result_refused),
       .build_done          (build_done),
       .build_op            (build_op_q),
+      .age_block           (age_block),
       .build_request       (build_request),
       .build_kind          (build_kind),
       .build_status        (build_status),
@@ -866,6 +876,7 @@ module el_ftbl #(
       .build_gen           (build_gen),
       .build_lost          (build_lost),
       .build_held          (build_held),
+      .build_hold          (build_hold),
       .op_phase_flat       (op_phase_flat),
       .op_kind_flat        (op_kind_flat),
       .op_slot_flat        (op_slot_flat),

@@ -20,6 +20,7 @@ module el_ftbl_ops (
     input  wire                     head_gen,
     input  wire                     head_held,
     input  wire                     sweep_alloc,
+    input  wire                     sweep_hold,
     input  wire [              2:0] sweep_from,
     input  wire [   EL_FT_OP_W-1:0] sweep_op,
     output wire [   EL_FT_OP_W-1:0] alloc_op,
@@ -45,6 +46,7 @@ module el_ftbl_ops (
     output wire [              2:0] r_beat,
     output wire [      EL_FP_W-1:0] r_fp,
     output wire [              2:0] r_free,
+    output wire                     r_hold,
     input  wire                     r_hit,
     input  wire [              1:0] r_hit_entry,
     input  wire                     r_hit_written,
@@ -95,6 +97,7 @@ module el_ftbl_ops (
     // answered operation
     input  wire                    build_done,
     input  wire [  EL_FT_OP_W-1:0] build_op,
+    input  wire                    age_block,
     output reg  [   EL_FT_OPS-1:0] build_request,
     output wire [             1:0] build_kind,
     output wire [    EL_LKS_W-1:0] build_status,
@@ -102,6 +105,7 @@ module el_ftbl_ops (
     output wire                    build_read_error,
     output wire                    build_lost,
     output wire                    build_held,
+    output wire                    build_hold,
     output wire [EL_FTQ_TAG_W-1:0] build_tag,
     output wire [   EL_SLOT_W-1:0] build_slot,
     output wire [     EL_FP_W-1:0] build_fp,
@@ -155,6 +159,7 @@ module el_ftbl_ops (
   reg [              OPS-1:0] op_ctx_failed;
   reg [              OPS-1:0] op_drop;
   reg [              OPS-1:0] op_lost;
+  reg [              OPS-1:0] op_hold;
 
   function automatic [BW-1:0] first_bucket(input [OP_W-1:0] op);
     first_bucket = lock_bucket1[op*BW+:BW];
@@ -301,9 +306,14 @@ module el_ftbl_ops (
   assign kick_wait_op = claim_op_q;
   assign claim_valid  = claim_valid_q;
 
+  // A sweep step or write-back that loads its flow on the age port waits
+  // while the port is taken.
   always @(*) begin
     for (build_index = 0; build_index < OPS; build_index = build_index + 1) begin
-      build_request[build_index] = op_phase[build_index] == EL_FT_RESPOND;
+      build_request[build_index] = op_phase[build_index] == EL_FT_RESPOND
+          && !(age_block && op_status[build_index] == EL_FT_SWEEP_LOAD
+               && (op_kind[build_index] == EL_FT_KIND_SWEEP
+                   || op_kind[build_index] == EL_FT_KIND_WRITE));
     end
   end
 
@@ -331,6 +341,7 @@ module el_ftbl_ops (
   assign build_gen           = op_gen[build_op];
   assign build_lost          = op_lost[build_op];
   assign build_held          = op_held[build_op];
+  assign build_hold          = op_hold[build_op];
 
   assign sweep_probe_request = sweep_active && op_phase[sweep_op] == EL_FT_PROBE;
   assign sweep_probe_fp      = op_fp[sweep_op];
@@ -367,6 +378,7 @@ module el_ftbl_ops (
   reg  [  BW-1:0] s2_second_q;
   reg             s2_may_create_q;
   reg  [     1:0] s2_kind_q;
+  reg             s2_hold_q;
 
   wire            r_beat_forward = s2_valid_q && s2_op_q == r_op_q;
 
@@ -374,6 +386,7 @@ module el_ftbl_ops (
   assign r_beat  = op_beats[r_op_q] + {2'd0, r_beat_forward};
   assign r_fp    = op_fp[r_op_q];
   assign r_free  = op_free[r_op_q];
+  assign r_hold  = op_hold[r_op_q];
 
   wire r_sig_beat = r_phase == EL_FT_SIG_SECOND || r_phase == EL_FT_SIG_WAIT;
 
@@ -410,6 +423,7 @@ module el_ftbl_ops (
       s2_second_q         <= second_bucket(r_op_q);
       s2_may_create_q     <= op_create[r_op_q] || cfg_untracked == 2'd0;
       s2_kind_q           <= op_kind[r_op_q];
+      s2_hold_q           <= op_hold[r_op_q];
     end
   end
 
@@ -630,6 +644,8 @@ module el_ftbl_ops (
             op_phase[s2_op_q] <= EL_FT_RESPOND;
           end else if (s2_kind_q == EL_FT_KIND_DELETE) begin
             op_phase[s2_op_q] <= EL_FT_BLOCK_WRITE;
+          end else if (s2_expired_q && s2_hold_q) begin
+            op_phase[s2_op_q] <= EL_FT_KEY_READ;
           end else if (s2_expired_q) begin
             op_phase[s2_op_q] <= EL_FT_PROBE;
           end else begin
@@ -714,6 +730,7 @@ module el_ftbl_ops (
     // allocation
     if (alloc_valid) begin
       op_kind[alloc_op]     <= head_ready ? head_kind : EL_FT_KIND_SWEEP;
+      op_hold[alloc_op]     <= !head_ready && sweep_hold;
       op_found[alloc_op]    <= 1'b0;
       op_space[alloc_op]    <= 1'b0;
       op_mismatch[alloc_op] <= 1'b0;
@@ -780,6 +797,8 @@ module el_ftbl_ops (
         op_fp[s2_op_q]   <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
         op_gen[s2_op_q]  <= s2_expired_word_q[EL_SIGE_GEN_LSB];
         op_held[s2_op_q] <= s2_expired_word_q[EL_SIGE_HELD];
+        // a hold load sends no probe
+        if (s2_hold_q) op_status[s2_op_q] <= EL_FT_SWEEP_LOAD;
       end
       if (s2_key_q && s2_beat_q == 3'd1 && s2_read_failed) begin
         op_status[s2_op_q] <= EL_FT_SWEEP_NONE;

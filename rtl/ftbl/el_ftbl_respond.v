@@ -57,6 +57,8 @@ module el_ftbl_respond #(
     input  wire                  evq_ready,
     output wire [EL_EVENT_W-1:0] evq_event,
     input  wire                  kick_move,
+    output wire                  age_start,
+    output wire                  age_block,
     output wire [           4:0] cnt_inc,
     output wire                  gen_dec_valid,
     output wire [  EL_GEN_W-1:0] gen_dec_gen,
@@ -279,6 +281,12 @@ module el_ftbl_respond #(
       age_fp_q      <= op_fp;
     end
   end
+
+  // A load is not picked while the age port or the builder holds another,
+  // because an answer that waits for the port would hold back the fills
+  // that free the miss entries the flow cache needs to take the port.
+  assign age_start      = build_done && build_any_load;
+  assign age_block      = age_valid_q || (building && build_any_load);
 
   assign fc_age_valid   = age_valid_q;
   assign fc_age_key     = age_key_q;

@@ -98,6 +98,12 @@ localparam integer EL_FT_REFUSE_AGE_W = 2;
 // bucket is visited at least once per 64 epochs.
 localparam integer EL_FT_PASS_EPOCHS_LOG2 = 5;
 
+// Hold loads in flight at once, each a sweep step of its own under the lock
+// of its slot's bucket. Eight cover a load every 25 cycles at a step of about
+// 200 cycles, far above the rate at which holds are stored.
+localparam integer EL_FT_HOLD_LOADS = 8;
+localparam integer EL_FT_HOLD_LOAD_W = 3;
+
 // ============================================================================
 // Operation kinds and phases
 // ============================================================================

@@ -844,6 +844,8 @@ module tb_el_fcache_ftbl;
   int     hold_port_wait_max;
   longint hold_first_request;
   longint hold_last_answer;
+  longint hold_queued_cycles;
+  longint hold_active_cycles;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -852,7 +854,11 @@ module tb_el_fcache_ftbl;
       hold_flight_peak   <= 0;
       hold_port_wait     <= 0;
       hold_port_wait_max <= 0;
+      hold_queued_cycles <= 0;
+      hold_active_cycles <= 0;
     end else begin
+      hold_queued_cycles <= hold_queued_cycles + longint'($countones(u_ftbl.u_sweep.load_busy_q));
+      hold_active_cycles <= hold_active_cycles + longint'($countones(u_ftbl.u_sweep.load_active_q));
       if (hold_valid && hold_ready) begin
         hold_requests <= hold_requests + 1;
         if (hold_requests == 0) hold_first_request <= cycle;
@@ -946,6 +952,10 @@ module tb_el_fcache_ftbl;
       $display("  hold loads answered one per %0.1f cycles from the first request",
                real'(hold_last_answer - hold_first_request) / real'(hold_answers));
     $display("  longest wait of a hold load at the table port %0d cycles", hold_port_wait_max);
+    if (hold_requests > 0)
+      $display("  mean cycles of a hold load in el_ftbl %0.1f, in its operation %0.1f",
+               real'(hold_queued_cycles) / real'(hold_requests),
+               real'(hold_active_cycles) / real'(hold_requests));
     $display("  HOLD_TMO delivered %0d, stale %0d", hold_timeouts, hold_stale);
     if (hold_end_cycle.size() > 0)
       $display("  after falling due: latest %0d cycles, mean %0.1f, bound %0d", latest,
