@@ -108,7 +108,7 @@ most 3 Kbit.
 ============ ==================== ========== ============================================
 Unit         Array                Bits       Use
 ============ ==================== ========== ============================================
-el_ftbl      operation table      64 x 124   every phase is compared in every cycle by
+el_ftbl      operation table      64 x 125   every phase is compared in every cycle by
                                              the read, write, answer, refusal and
                                              kick-out picks, and the fields of up to six
                                              operations are read and several written in
@@ -372,6 +372,17 @@ whose bucket an earlier operation holds waits in a lock wait and lets the
 requests behind it pass, so no request waits for another bucket's DRAM
 latencies (el_ftbl, section 7). At the first target 4,096 flows share
 2,048 entries, about one miss every 70 cycles, 9% of the read channel.
+
+A hold timeout of a flow that is off chip costs a hold load in el_ftbl, a
+block read and a key read under the bucket's lock, and then a lookup through
+el_fcache like any miss. el_rsm takes one command at a time, and a hold
+waits for its block writes and its list write, about two DRAM latencies, so
+the timeouts of held segments fall due at most about once every 130 cycles.
+el_ftbl runs up to eight hold loads at once in operations of their own,
+each for about 140 cycles, one load every 18 cycles, so the loads never fall
+behind the timeouts, and a timeout waits only for the loads that fell due
+with it. The eight loads and the aging step take at most nine of the 64
+operations beside the 34 of the line-rate peak.
 
 Held segments at 5% displacement by up to four places hold about 20% of the
 data segments, about 2 bytes a cycle written and read back, 6% of each

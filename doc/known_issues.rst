@@ -411,16 +411,8 @@ failing.
        timers do not fall due in the test. No top-level test, and no formal
        proof, covers an off-chip HOLD_TMO of a flow deleted, aged or
        reopened meanwhile, or many off-chip timeouts at once, which only
-       the el_fcache unit testbench drives, with a stub el_tcp and a table
-       model that serves hold loads in parallel.
-   * - Serial hold loads
-     - el_ftbl serves one hold load at a time, about two DRAM reads each
-       (about 130 cycles at a DRAM latency of 60), so off-chip hold
-       timeouts that fall due together are applied one after another. Of
-       more than about 250 that fall due within one bound, the later ones
-       are applied after the 32,768 cycles and one tick of section 8.7 of
-       the specification. Serving several hold loads at once needs the
-       sweep operation of ``el_ftbl_ops`` to be replicated. Not measured.
+       the el_fcache unit testbenches drive, with a stub el_tcp over a table
+       model and over el_ftbl (``test-fcache-hold_table``).
    * - Off-chip timer entries of closed flows
      - An off-chip timer entry is freed when it falls due, when its flow is
        evicted again without held segments, or when a sweep step finds the
@@ -474,15 +466,15 @@ failing.
        synthesis after the el_disp and el_dfa path fixes, and a unit
        synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
        off-chip hold timers of every holding flow, the key-only insert, the
-       written bit of the signature entry, the held-frame places of el_pbuf
-       and the 64 operations and lock waits of el_ftbl, so the timing of
-       those changes is not known. el_ftbl now compares the head's buckets
-       with 64 locks and takes the lock-wait decision in the cycle of the
-       acceptance, and el_fcache_hold compares the start times of eight
-       off-chip timers in the cycle of a scan step. The whole block,
-       about 3.2
-       million cells, would need 730 to 970 GB in the flow and is laid out
-       unit by unit instead (Synthesis and timing, section 6.1).
+       written bit of the signature entry, the held-frame places of el_pbuf,
+       the 64 operations and lock waits of el_ftbl and its eight hold loads
+       in flight, so the timing of those changes is not known. el_ftbl now
+       compares the head's buckets with 64 locks and takes the lock-wait
+       decision in the cycle of the acceptance, and el_fcache_hold compares
+       the start times of eight off-chip timers in the cycle of a scan step.
+       The whole block, about 3.2 million cells, would need 730 to 970 GB in
+       the flow and is laid out unit by unit instead (Synthesis and timing,
+       section 6.1).
    * - Unit port budgets
      - The port delays of a unit run come from three classes set by the
        logic on the far side of each port, with values taken from measured

@@ -563,9 +563,10 @@ two cycles of the context port and the sweep steps at most one in three, so
 records take at most four cycles in six, a scan pass without due entries
 takes at most 12,288 cycles, and the timeout comes within 32,768 cycles and
 one tick of falling due as long as the hold loads ahead of it leave el_ftbl
-in time. el_ftbl serves one hold load at a time, about two DRAM reads each,
-so that holds only while a few hundred off-chip timeouts fall due together
-(known issues).
+in time. el_ftbl runs up to eight hold loads at once, each a block read and
+a key read under the lock of the slot's bucket (el_ftbl unit document,
+section 5), so the loads keep up with timeouts that fall due much faster
+than holds can be stored (section 12.3).
 
 No wait on the table can last, and every way is a candidate for eviction
 whatever it holds. The decision of an eviction record waits for nothing, a
@@ -714,6 +715,10 @@ Test                      Case
                           and acknowledges (section 12.1)
 ``line_table``            Evicted known flows and then new flows, one per 8.06
                           cycles, over el_ftbl and a 60-cycle DRAM (section 12.2)
+``hold_table``            Holding flows evicted by the flows between them, over
+                          el_ftbl and a 60-cycle DRAM: every hold ended by a
+                          HOLD_TMO through a hold load of el_ftbl within the
+                          bound (section 12.3)
 ``reset``                 Two resets in mid-traffic; on-chip updates are lost and the
                           table keeps its slots, and a lookup waits at the port from
                           the first cycle after reset
@@ -828,3 +833,45 @@ test-fcache-line_table_ready`` at seeds 1, 2 and 3 with ``+ready=80``. Both
 phases pass at each seed. ``make test-fcache-line_table_stall`` runs both
 with ``+stall_check`` and is a known failure: the port is stalled for up to
 56 cycles in the known-flow phase (known issues).
+
+12.3 Hold timeouts over the flow table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hold_table`` runs on the bench of ``line_table``, with TICK_DIV 64 and a
+HOLD_TIMEOUT of 500 ticks (32,000 cycles). New flows are looked up one every
+8 cycles, and every eighth flow (every second with ``+hold_every=2``) holds
+one segment from the stub el_tcp's context write after its delivery. The
+flows between evict it about 2,048 lookups later, long before its timeout,
+so its timer falls due off chip, and 2,560 flows that hold nothing follow
+the last holding flow. The stub el_tcp ends a hold at the first HOLD_TMO of
+the flow, which must come through a lookup hit with the context that the
+flow wrote, and counts any later one as stale. The test fails unless every
+hold ends no earlier than HOLD_TIMEOUT ticks after it began and at most
+32,768 cycles and one tick later (32,832 cycles), the bound of the
+interface specification (section 8.7), and unless every hold ends through a
+hold load answered on el_ftbl's age port. ``make test-fcache-hold_table``
+runs the three cases of the following table.
+
+=========================================  =============  =============  =============
+Figure                                     600 holds,     1,500 holds,   600 holds,
+                                           one per 64     one per 16     one per 64
+                                           cycles         cycles         cycles, 80%
+                                                                         ready
+=========================================  =============  =============  =============
+Testbench seed                             45             46             47
+Hold loads answered                        600            1,500          600
+Hold loads in flight, peak                 8              9              7
+Mean cycles of a load in its operation     138.1          142.2          139.9
+Longest wait at the hold-load port         0              92             0
+Latest timeout after falling due           16,759         17,312         16,798
+Mean timeout after falling due             8,412          8,772          8,883
+=========================================  =============  =============  =============
+
+Times are in cycles. The peak in flight counts a load from its acceptance to
+its pseudo-packet on the age port, so it can exceed the eight loads of el_ftbl
+by one. Most of
+the time after falling due is the resident pass that starts the timer and
+the scan pass that finds it due (section 9.2). One hold every 16 cycles is
+about the rate that eight loads of 140 cycles serve, so loads wait at the
+port there, and every timeout is still applied 15,500 cycles inside the
+bound.

@@ -183,7 +183,8 @@ pseudo-packet so that el_tcp frees the held segments and closes the flow. An
 on-chip flow is left to the cache's resident sweep.
 
 A hold load from el_fcache names the slot of a flow whose off-chip hold timer
-fell due. The sweep locks the slot's bucket, reads its block and, if the
+fell due. Up to eight hold loads run at once, each in an operation of its
+own. A load locks the slot's bucket, reads its block and, if the
 slot's entry is valid with its held bit set, reads the key and sends the
 flow on the same port as a HOLD_TMO pseudo-packet with the direction and aux
 field of the request. It sends no probe: el_fcache issues the pseudo-packet

@@ -32,7 +32,8 @@ Module                 Content
                        flags
 ``el_ftbl_match``      signature block compare (hit, free entry, expired entry)
 ``el_ftbl_issue``      read and write address issue, table clear
-``el_ftbl_sweep``      aging epochs, sweep scheduler and pace, probe port
+``el_ftbl_sweep``      aging epochs, sweep and hold-load scheduler, pace,
+                       probe port
 ``el_ftbl_respond``    answers, aged-flow loads, events and counters
 ``el_ftbl_lock``       lock table of the operations and of the kick-out tree,
                        lock waits
@@ -185,7 +186,8 @@ waits included, and no lock wait waits for it, so the two cannot hold each
 other. The sweep and the victim check of the kick-out engine respect every
 lock, lock waits included. An operation releases its locks in the cycle its
 response enters the response queue, which is after its last write response.
-The sweep allocates an operation slot of its own and locks one bucket.
+The aging sweep and every hold load (section 5) allocate an operation slot of
+their own and lock one bucket each.
 
 3.4 Error responses
 ~~~~~~~~~~~~~~~~~~~
@@ -442,10 +444,16 @@ After a removal or a load the next step returns to the same bucket from the
 following entry, so a visit leaves no expired off-chip entry behind.
 
 A hold load from el_fcache (``fc_hold_valid/ready``) names a slot, with the
-direction and aux field of a HOLD_TMO. The sweep keeps one hold load in a
-register and runs it as a step of its own ahead of the next aging step,
-whatever SWEEP_RATE is, while ``quiesce`` is low. The step takes the slot's
-bucket ``slot >> 2`` when it is unlocked and reads its block under its lock.
+direction and aux field of a HOLD_TMO. The sweep keeps up to eight hold loads
+(``EL_FT_HOLD_LOADS``) in a table of flops, and ``fc_hold_ready`` is high
+while an entry is free. Each load runs as a step of its own in an operation
+slot of its own, whatever SWEEP_RATE is, while ``quiesce`` is low, so up to
+eight are in flight beside the aging step. The waiting loads and the aging
+step take turns at the allocation, round robin, and the pick and its bucket
+are registered a cycle ahead of the lock compare. A candidate whose bucket
+is locked passes the turn on, so it holds up neither the other loads nor the
+aging pace. The step takes the slot's bucket ``slot >> 2`` when it is
+unlocked and reads its block under its lock.
 Entry ``slot & 3`` is taken if it is valid with the held bit set, whatever
 its age, and any other entry is ignored. The step skips the probe, has the
 key half of the slot read, and sends the flow on the age port with
@@ -457,7 +465,23 @@ unchanged. el_fcache issues the pseudo-packet as a lookup without insert,
 like an AGE_LOAD, so a flow that is on chip meanwhile is hit, and el_tcp
 ignores a HOLD_TMO whose segment is no longer the lowest held one. A flow
 with the held bit set is never moved by the kick-out engine, so the slot of
-a flow that holds segments stays its own.
+a flow that holds segments stays its own. Two loads of one bucket run one
+after the other under its lock, and loads of different flows may reach the
+age port in any order.
+
+Every load on the age port, of the aging sweep, of a hold load or of a
+write-back (section 3.4), passes one register, and ``fc_age_hold`` is set
+for exactly the loads of hold loads. The response builder does not pick an
+operation that would load a flow while that register or the builder holds
+another load. An answer therefore never waits for the age port, which
+el_fcache takes only with a free miss entry, while the fills that free the
+miss entries wait behind it.
+
+A hold load holds its operation for a block read and a key read, about 140
+cycles at a DRAM latency of 60 cycles, so eight loads in flight serve about
+one every 18 cycles, far more often than el_rsm can store holds. ``make
+test-fcache-hold_table`` measures the loads through el_fcache
+(flow-context cache, section 12.3).
 
 A pass over all buckets is paced to finish within 32 epochs whatever
 SWEEP_RATE is. The sweep counts the epochs since the pass started, and while
