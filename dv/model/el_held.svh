@@ -10,6 +10,6 @@ class el_held;
   bit    [31:0] kept_finish [$];
   bit           direction;
   bit           lost;
-  // conflicting segment kept under EVASION_FWD, which counts EVASION at release
+  // conflicting segment held under EVASION_FWD
   bit           conflict;
 endclass

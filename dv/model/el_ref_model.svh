@@ -81,6 +81,9 @@ class el_ref_model;
   // found a conflict in them before the verdict reached it, and then writes
   // their EVASION record all the same (interface specification, 11).
   longint       blocked_event_slack;
+  // Conflicting segments held under EVASION_FWD and then freed without a
+  // release, so that a test can show that it reached the case.
+  longint       kept_freed;
   // Trace phase of the frame in process. A drop verdict is taken to be known to
   // flow tracking from the next phase on, because a test that sends a retransmission
   // behind a pending verdict waits for the verdicts before its next phase.
@@ -105,6 +108,7 @@ class el_ref_model;
     blocked_scan_slack  = 0;
     blocked_hold_slack  = 0;
     blocked_event_slack = 0;
+    kept_freed          = 0;
     phase               = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
@@ -137,6 +141,16 @@ class el_ref_model;
   local function void drop(int reason);
     counter[reason]++;
     dropped++;
+  endfunction
+
+  // A held segment freed without a release is counted by no drop counter.
+  local function void free_held(el_held entry);
+    dropped++;
+    if (entry.conflict) kept_freed++;
+  endfunction
+
+  local function void free_flow_held(el_flow flow);
+    foreach (flow.held[index]) free_held(flow.held[index]);
   endfunction
 
   // ==========================================================================
@@ -255,7 +269,7 @@ class el_ref_model;
   // (interface specification, section 10.3).
   function void fail_write_back(string key);
     if (!flows.exists(key)) return;
-    dropped += longint'(flows[key].held.size());
+    free_flow_held(flows[key]);
     flows.delete(key);
     ended.delete(key);
     list_armed.delete(key);
@@ -363,7 +377,7 @@ class el_ref_model;
     record.key  = flow.key;
     events.push_back(record);
     counter[FLOW_DELETE]++;
-    dropped += longint'(flow.held.size());
+    free_flow_held(flow);
     flows.delete(flow.key);
     ended[flow.key] = 1;
     list_armed.delete(flow.key);
@@ -392,7 +406,7 @@ class el_ref_model;
       if (side.known && packet.seq + 32'd1 != side.base &&
           ((packet.flags & el_packet::ACK) == 0 || other.known == 0)) begin
         behind_block = flow.blocked;
-        dropped += longint'(flow.held.size());
+        free_flow_held(flow);
         // the FREE of the old connection's segments is a list write
         if (flow.held.size() > 0 && list_armed.exists(flow.key)) begin
           list_armed.delete(flow.key);
@@ -552,14 +566,14 @@ class el_ref_model;
     return 0;
   endfunction
 
-  // Writes the EVASION record of a conflict and counts EVASION, unless the
-  // segment is kept under EVASION_FWD, which counts when it is released and
-  // not dropped behind a block (interface specification, 11)
+  // Writes the EVASION record of a conflict and counts EVASION. A conflicting
+  // segment held under EVASION_FWD is counted here as well, whatever later
+  // happens to it (interface specification, 8.5 and 11).
   local function void evasion(el_flow flow, el_packet packet, bit direction, bit [31:0] start,
-                              bit forced = 0, bit kept = 0);
+                              bit forced = 0);
     el_event record = new();
     flow.evasion     = 1;
-    if (!kept) counter[EVASION]++;
+    counter[EVASION]++;
     record.kind      = el_event::EVASION;
     record.direction = direction;
     record.offset    = start;
@@ -636,7 +650,7 @@ class el_ref_model;
     end
     conflict = conflicts(flow, packet, direction, start);
     if (conflict) begin
-      evasion(flow, packet, direction, start, 0, evasion_forward);
+      evasion(flow, packet, direction, start);
       if (!evasion_forward) begin
         mark_drop(flow.side[direction], start);
         dropped++;
@@ -644,7 +658,6 @@ class el_ref_model;
       end
     end
     if (flow.held.size() >= HELD_LIMIT || packet.frame.length() > 2016) begin
-      if (conflict) counter[EVASION]++;
       drop(HOLD_REFUSED);
       return;
     end
@@ -671,7 +684,6 @@ class el_ref_model;
     // A conflicting segment that reaches past a later held segment is refused like a
     // ninth one (interface specification, 8.5).
     if (conflict && reaches_past_held(flow, direction, start, span)) begin
-      counter[EVASION]++;
       drop(HOLD_REFUSED);
       return;
     end
@@ -679,14 +691,12 @@ class el_ref_model;
     // and its bytes stay a gap (interface specification, section 10.3).
     if (lose_next_hold) begin
       lose_next_hold = 0;
-      if (conflict) counter[EVASION]++;
       dropped++;
       return;
     end
     if (list_armed.exists(flow.key)) begin
       list_armed.delete(flow.key);
       list_kept[flow.key] = 1;
-      if (conflict) counter[EVASION]++;
       dropped++;
       return;
     end
@@ -783,12 +793,8 @@ class el_ref_model;
       end
       counter[RELEASED]++;
       verdict = finish_frame(flow, released[index].packet, direction, released_result[index]);
-      if (flow.blocked && verdict == 0) begin
-        drop(DROP_BLOCKED);
-      end else begin
-        if (released[index].conflict) counter[EVASION]++;
-        apply(flow, released[index].packet, direction, verdict, released[index].start);
-      end
+      if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
+      else apply(flow, released[index].packet, direction, verdict, released[index].start);
       track_teardown(flow, released[index].packet);
       // segments released behind the FIN that ended the flow are freed with it
       if (!flows.exists(flow.key)) begin
@@ -864,8 +870,8 @@ class el_ref_model;
       if (hold_drop) begin
         for (int index = flow.held.size() - 1; index >= 0; index--)
           if (flow.held[index].direction == 1'(direction)) begin
+            free_held(flow.held[index]);
             flow.held.delete(index);
-            dropped++;
           end
         mark_drop(side, lowest);
         continue;
@@ -890,7 +896,7 @@ class el_ref_model;
     string keys[$];
     foreach (flows[key]) keys.push_back(key);
     foreach (keys[index]) begin
-      dropped += longint'(flows[keys[index]].held.size());
+      free_flow_held(flows[keys[index]]);
       flows.delete(keys[index]);
       list_armed.delete(keys[index]);
       list_kept.delete(keys[index]);
@@ -940,8 +946,8 @@ class el_ref_model;
       list_kept[flow.key] = 1;
       for (int entry = flow.held.size() - 1; entry >= 0; entry--)
         if (flow.held[entry].direction == direction) begin
+          free_held(flow.held[entry]);
           flow.held.delete(entry);
-          dropped++;
         end
       return;
     end
