@@ -143,11 +143,33 @@ class el_dram_model;
   // Next bursts touching [low, high] answer SLVERR, count times.
   function void inject_error(bit [39:0] low, bit [39:0] high, bit write, int count);
     el_dram_error entry = new();
-    entry.low   = low;
-    entry.high  = high;
-    entry.write = write;
-    entry.count = count;
+    entry.low      = low;
+    entry.high     = high;
+    entry.write    = write;
+    entry.count    = count;
+    entry.strobe   = '0;
+    entry.data_bit = -1;
+    entry.pass     = 0;
+    entry.passed   = 0;
     errors.push_back(entry);
+  endfunction
+
+  // Next one-beat writes into [low, high] with exactly the given strobe answer
+  // SLVERR, count times, except the first pass of them that have data_bit set.
+  // These are decided once the write data is in.
+  function el_dram_error inject_strobe_error(bit [39:0] low, bit [39:0] high, bit [31:0] strobe,
+                                             int data_bit, int pass, int count);
+    el_dram_error entry = new();
+    entry.low      = low;
+    entry.high     = high;
+    entry.write    = 1;
+    entry.count    = count;
+    entry.strobe   = strobe;
+    entry.data_bit = data_bit;
+    entry.pass     = pass;
+    entry.passed   = 0;
+    errors.push_back(entry);
+    return entry;
   endfunction
 
   // injected errors not yet answered
@@ -204,12 +226,34 @@ class el_dram_model;
     bit [39:0] last = address + 40'(beats * 32 - 1);
     foreach (errors[position]) begin
       if (errors[position].write == write && errors[position].count > 0 &&
+          errors[position].strobe == '0 &&
           !(last < errors[position].low || address > errors[position].high)) begin
         errors[position].count--;
         return SLVERR;
       end
     end
     if (error_percent > 0 && $urandom_range(99) < error_percent) return SLVERR;
+    return OKAY;
+  endfunction
+
+  // strobe-filtered errors, once the burst's data is in
+  local function bit [1:0] choose_data_response(el_dram_burst burst);
+    el_dram_error entry;
+    foreach (errors[position]) begin
+      entry = errors[position];
+      if (entry.strobe == '0 || burst.beats != 1 || burst.strobe[0] !== entry.strobe ||
+          burst.address + 40'd31 < entry.low || burst.address > entry.high)
+        continue;
+      if (entry.pass > 0 && (entry.data_bit < 0 || burst.data[0][entry.data_bit] === 1'b1)) begin
+        entry.pass--;
+        entry.passed++;
+        return OKAY;
+      end
+      if (entry.count > 0) begin
+        entry.count--;
+        return SLVERR;
+      end
+    end
     return OKAY;
   endfunction
 
@@ -261,6 +305,7 @@ class el_dram_model;
                                  burst.data.size(), burst.beats));
       if (burst.data.size() == burst.beats) begin
         void'(aw_queue.pop_front());
+        if (burst.response == OKAY) burst.response = choose_data_response(burst);
         burst.due = cycle + longint'(latency) + delay_jitter();
         b_pending.push_back(burst);
       end

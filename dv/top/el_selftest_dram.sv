@@ -65,6 +65,7 @@ module el_selftest_dram;
   bit     [39:0] aw_address [$];
   int            aw_beats   [$];
   logic [255:0]  w_data     [$];
+  bit   [ 31:0]  w_strobe   [$];
   bit            w_last     [$];
   int            aw_sent;
   int            w_sent;
@@ -78,6 +79,7 @@ module el_selftest_dram;
       aw_address.delete();
       aw_beats.delete();
       w_data.delete();
+      w_strobe.delete();
       w_last.delete();
     end else begin
       if (memory_bus.arvalid && memory_bus.arready) begin
@@ -93,6 +95,7 @@ module el_selftest_dram;
       end
       if (memory_bus.wvalid && memory_bus.wready) begin
         void'(w_data.pop_front());
+        void'(w_strobe.pop_front());
         void'(w_last.pop_front());
         w_sent <= w_sent + 1;
       end
@@ -112,7 +115,7 @@ module el_selftest_dram;
     memory_bus.wvalid  <= rst_n && w_data.size() > 0;
     memory_bus.wdata   <= w_data.size() > 0 ? w_data[0] : '0;
     memory_bus.wlast   <= w_last.size() > 0 ? w_last[0] : 1'b0;
-    memory_bus.wstrb   <= '1;
+    memory_bus.wstrb   <= w_strobe.size() > 0 ? w_strobe[0] : '1;
   end
 
   task automatic quiet();
@@ -130,8 +133,19 @@ module el_selftest_dram;
       value = {8{$urandom()}};
       if (update_shadow) shadow[address+40'(beat*32)] = value;
       w_data.push_back(value);
+      w_strobe.push_back('1);
       w_last.push_back(beat == beats - 1);
     end
+  endfunction
+
+  function automatic void write_lanes(bit [7:0] id, bit [39:0] address, logic [255:0] value,
+                                      bit [31:0] strobe);
+    aw_id.push_back(id);
+    aw_address.push_back(address);
+    aw_beats.push_back(1);
+    w_data.push_back(value);
+    w_strobe.push_back(strobe);
+    w_last.push_back(1'b1);
   endfunction
 
   function automatic void read_request(bit [7:0] id, bit [39:0] address, int beats);
@@ -198,6 +212,11 @@ module el_selftest_dram;
     int                  handle;
     int                  dropped_reads;
     int                  dropped_writes;
+    el_dram_error        filter;
+    logic         [255:0] written;
+    logic         [255:0] later;
+    logic         [255:0] stored;
+    bit           [  1:0] responses [$];
 
     el_report::test_name = "selftest-dram";
     foreach (read_bursts[index]) begin
@@ -266,6 +285,41 @@ module el_selftest_dram;
     el_report::check(read_response[8'h22][0] == 2'b10, "read slverr missing");
     read_data[8'h22].delete();
     read_response[8'h22].delete();
+
+    // Strobe filter on bytes 8 to 15 of one word: full-strobe and other-lane
+    // writes pass, the lane write without bit 121 fails, the first with it
+    // passes, and the next with it fails.
+    filter = dram.inject_strobe_error(40'h10_2000, 40'h10_201F, 32'h0000_FF00, 121, 1, 8);
+    written      = {8{$urandom()}};
+    written[121] = 1'b0;
+    write_response[8'hA3].delete();
+    mark();
+    write_burst(8'hA3, 40'h10_2000, 1, 1);
+    write_lanes(8'hA3, 40'h10_2000, written, 32'h0000_00FF);
+    write_lanes(8'hA3, 40'h10_2000, written, 32'h0000_FF00);
+    written[121] = 1'b1;
+    later        = ~written;
+    later[121]   = 1'b1;
+    write_lanes(8'hA3, 40'h10_2000, written, 32'h0000_FF00);
+    write_lanes(8'hA3, 40'h10_2000, later, 32'h0000_FF00);
+    wait_writes(8'hA3, 5);
+    repeat (4) @(posedge clk);
+    responses = write_response[8'hA3];
+    el_report::check(responses.size() == 5 && responses[0] == 2'b00 && responses[1] == 2'b00 &&
+                     responses[2] == 2'b10 && responses[3] == 2'b00 && responses[4] == 2'b10,
+                     $sformatf("strobe filter responses %p, expected OKAY OKAY SLVERR OKAY SLVERR",
+                               responses));
+    el_report::check(filter.passed == 1 && filter.count == 6,
+                     $sformatf("strobe filter passed %0d and has %0d errors left, expected 1 and 6",
+                               filter.passed, filter.count));
+    stored = dram.peek(40'h10_2000);
+    el_report::check(stored[127:64] === written[127:64],
+                     "strobe filter: the passed lane write is not in memory");
+    el_report::check(stored[63:0] === written[63:0],
+                     "strobe filter: the lane write of bytes 0 to 7 is not in memory");
+    el_report::check(stored[255:128] === shadow[40'h10_2000][255:128],
+                     "strobe filter: bytes outside the strobes changed");
+    filter.count = 0;
 
     // hazard: a read of the same client's unacknowledged write
     mark();
