@@ -82,9 +82,10 @@ modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
 all held already is refused, and under EVASION_FWD so is a conflicting one
-whose kept bytes would lie on both sides of a held segment. A conflicting
-segment held under EVASION_FWD counts EVASION when it is released and not
-dropped behind a block. Held segments are released when the gap fills, and
+whose kept bytes would lie on both sides of a held segment. Every conflict
+counts EVASION when it is found, also one held under EVASION_FWD, whatever
+then happens to the held segment, and a frame that arrives behind a block
+counts DROP_BLOCKED alone. Held segments are released when the gap fills, and
 their kept ranges are scanned one at a time, lowest first, with ``N`` moved
 past each range before the next is chosen. The
 released frames leave in the order of their first kept byte. A FIN takes the
@@ -601,6 +602,21 @@ top-wbfail-reuse                 a blocked flow written back and ended by a RST,
 top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
                                  every write to its slot fails: its entry is cleared, and
                                  two new flows then hold eight segments each, all 16 held
+top-keptrst                      POLICY.EVASION_FWD, HOLD_WINDOW 3,000, m_axis tready
+                                 always high; one flow forwards stream bytes 0 to 100,
+                                 holds 1,500 to 1,540 and then 1,520 to 1,560, whose
+                                 first 20 bytes differ from the held ones; the counters
+                                 are compared 3,000 cycles later with the segment held
+                                 (EVASION +1 and its record), then a RST with ACK at
+                                 ``N`` frees it, and counters, records and egress are
+                                 compared again
+top-keptdrop                     POLICY.EVASION_FWD and HOLD_DROP, 32 TCP flows with 4%
+                                 loss, reorder, duplicates and overlaps of which half
+                                 carry other bytes, TICK_DIV 100, HOLD_TIMEOUT 1,500: the
+                                 hold timeouts drop every held segment, among them at
+                                 least two held conflicts, and the counters after the
+                                 traffic agree with the model (EVASION for every
+                                 conflict, specification sections 8.5 and 11)
 top-regs                         every word of the register table, read from
                                  ``sw/el_regs.csv``, against its reset value after the
                                  power-on reset; every RW field written to the inverse of
@@ -687,13 +703,15 @@ top-wbfail-reuse,
 top-wbfail-blocks
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
-top-dropmark-hold
+top-dropmark-hold,
+top-keptdrop
 top-swap, top-replace,  the rule set changes between generations
 top-reload
 top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
 top-findata-fwd,
-top-keepfwd
+top-keepfwd,
+top-keptrst
 top-synpending,         the SYN's bytes are sent again with other bytes, and a
 top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
                         block drops

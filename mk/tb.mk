@@ -924,3 +924,29 @@ test-top-regs-asap7: $(TB_BUILD)/top_asap7/sim $(TB_RULES) sw/el_regs.csv
 	$(TB_TSHARK) $(TB_CASES)/inorder.pcap $(TB_BUILD)/regs_asap7.egress $(TB_CASES)/basic.rules
 
 TESTS += top-regs top-regs-asap7
+
+# ----------------------------------------------------------------------------
+# Conflicts kept under EVASION_FWD
+# ----------------------------------------------------------------------------
+
+# loss leaves gaps that only the hold timeout ends, and overlaps with other
+# bytes over held segments are kept under EVASION_FWD until it drops them
+$(TB_BUILD)/keptdrop.hex: dv/traces/gen_traces.py
+	@mkdir -p $(TB_BUILD)
+	$(TB_GEN) --out $(TB_BUILD)/keptdrop --seed 26 --flows 32 --udp 0 --bytes 1500 $(TB_PATTERNS) \
+	  --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 --duplicate 0.01 \
+	  --overlap 0.15 --conflict 0.5 --phase-fin
+
+.PHONY: test-top-keptrst test-top-keptdrop
+
+# a conflict kept under EVASION_FWD, the counters read while it is held, then a RST at N
+test-top-keptrst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/keptrst.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/cases/keptrst.hex +policy=20 +hold_window=3000 \
+	  +host_ready=100 +after0=counters3000 +kept_freed=1
+
+# EVASION_FWD and HOLD_DROP: kept conflicts dropped by the hold timeout
+test-top-keptdrop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/keptdrop.hex
+	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/keptdrop.hex +policy=30 +tick_div=100 \
+	  +hold_timeout=1500 +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT) +kept_freed=2
+
+TESTS += top-keptrst top-keptdrop

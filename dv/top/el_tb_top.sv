@@ -1130,10 +1130,23 @@ module el_tb_top #(
     if ($value$plusargs("scan_bound=%d", bound_percent))
       check_scan_bound(trace.frames, rules.dfas.size(), bound_percent);
     wait_held();
+    check_kept_freed();
     check_counters();
     check_events();
     dump_results();
   endtask
+
+  // +kept_freed=<n>: the trace must free at least n conflicting segments held
+  // under EVASION_FWD without a release, or it does not test that case.
+  function automatic void check_kept_freed();
+    int least;
+    if (!$value$plusargs("kept_freed=%d", least)) return;
+    el_report::note($sformatf("model: %0d conflicting segments held and freed without a release",
+                              model.kept_freed));
+    el_report::check(model.kept_freed >= longint'(least),
+                     $sformatf("the model freed %0d held conflicting segments without a release, fewer than %0d",
+                               model.kept_freed, least));
+  endfunction
 
   // A segment held behind a gap that stays open leaves no egress, so the drain
   // does not wait for it. The counters are read once HELD has caught up with

@@ -2314,6 +2314,29 @@ def case_write_back_blocks(case):
             case.data(flow, 100 * index, case.stream(50), "held")
 
 
+# ============================================================================
+# Conflicts kept under EVASION_FWD
+# ============================================================================
+
+def case_kept_reset(case):
+    """A conflicting segment kept under EVASION_FWD, then a RST at N that frees it.
+
+    Stream bytes 0 to 100 are in order, 1,500 to 1,540 are held, and a segment
+    from 1,520 to 1,560 whose first 20 bytes differ from the held ones keeps
+    1,540 to 1,560 and is held. Phase 1 carries the RST with ACK at stream
+    offset 100.
+    """
+    flow = case.flow()
+    case.handshake(flow)
+    stream = case.stream(1560)
+    case.data(flow, 0, stream[:100], "in-order")
+    case.data(flow, 1500, stream[1500:1540], "held")
+    case.data(flow, 1520, forge(stream[1520:1560], 0, 20), "conflict-kept")
+
+    case.phase = 1
+    case.add(flow, flow.tcp(True, "RA", flow.client_next + 100, flow.server_next), "rst")
+
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2388,6 +2411,7 @@ CASES = {
     "holdmany": case_hold_many,
     "wbreuse": case_write_back_reuse,
     "wbblocks": case_write_back_blocks,
+    "keptrst": case_kept_reset,
 }
 
 
