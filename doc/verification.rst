@@ -22,9 +22,11 @@ MAC driver        frames from records or tests, random gaps and stalls inside a
 host monitor      random m_axis tready, frame assembly, stability and tkeep rules
 DRAM model        sparse 256-bit memory, latency 60 cycles plus optional jitter,
                   read bursts of different IDs out of order, random ready and
-                  valid gaps on every channel, injected SLVERR by address range,
-                  every transaction dropped while rst_n is low, ``$readmemh``
-                  images at a given address, burst format and hazard checks
+                  valid gaps on every channel, injected SLVERR by address range
+                  or on one-beat writes with a given strobe, of which the first
+                  writes with a given data bit set can be let pass, every
+                  transaction dropped while rst_n is low, ``$readmemh`` images
+                  at a given address, burst format and hazard checks
 APB driver        APB4 transfers with a pready timeout and random idle cycles
 watchdog          total cycle limit, and a progress limit of 100,000 cycles in
                   which no frame is taken at ingress and none leaves at egress
@@ -178,7 +180,11 @@ tb-axis                          400 random frames through MAC driver and host m
                                  then 120 paced frames of the target mix
 tb-dram                          scripted master: 40 writes and reads on 12 IDs, reorder
                                  seen, SLVERR on write and read, hazard counted, reset
-                                 drops 7 bursts, image load
+                                 drops 7 bursts, image load; one-beat writes under a
+                                 strobe filter that lets the first write with its data
+                                 bit set pass: OKAY for a full-strobe and an other-lane
+                                 write, SLVERR, OKAY, SLVERR for three lane writes, and
+                                 only the passed lanes in memory
 tb-apb                           200 random accesses against a slave with wait states,
                                  SLVERR, watchdog expiry
 tb-model-inorder                 model against Python re, 12 flows, IPv4 and IPv6, VLANs,
@@ -602,6 +608,24 @@ top-wbfail-reuse                 a blocked flow written back and ended by a RST,
 top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
                                  every write to its slot fails: its entry is cleared, and
                                  two new flows then hold eight segments each, all 16 held
+top-wbentry-reuse                rule 1 blocks ``BLOCKME``; flow X is blocked by it at
+                                 stream offset 20, written back, ended by a RST with ACK
+                                 at ``N``, and connection Y on its 5-tuple takes X's slot;
+                                 SWEEP_RATE 0, IDLE_TIMEOUT 1,000,000. While 3,000 new
+                                 UDP flows evict Y, every write to the slot fails, and
+                                 of the one-beat writes of Y's signature entry the first
+                                 that sets written passes and every other fails. 20,000
+                                 cycles after the errors stop, Y's next 40-byte segment
+                                 is forwarded as Y's own or as a new flow's first frame,
+                                 never dropped as blocked (specification section 10.3)
+top-wbentry-blocks               BLOCKS 16, TICK_DIV 64, HOLD_TIMEOUT 100,000,
+                                 IDLE_TIMEOUT 1,000,000, SWEEP_RATE 0; a flow holding
+                                 eight segments is evicted while every write to its slot
+                                 and every one-beat write of its signature entry fails;
+                                 it then sends stream bytes 10 to 20, forwarded as a new
+                                 flow's first frame, and two new flows hold eight
+                                 segments each: HELD +16, no HOLD_REFUSED (sections 3.3,
+                                 8.5 and 10.3)
 top-keptrst                      POLICY.EVASION_FWD, HOLD_WINDOW 3,000, m_axis tready
                                  always high; one flow forwards stream bytes 0 to 100,
                                  holds 1,500 to 1,540 and then 1,520 to 1,560, whose
@@ -700,7 +724,9 @@ top-writeerr-block,
 top-writeerr-list,
 top-writeerr-rst,
 top-wbfail-reuse,
-top-wbfail-blocks
+top-wbfail-blocks,
+top-wbentry-reuse,
+top-wbentry-blocks
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
 top-dropmark-hold,

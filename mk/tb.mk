@@ -926,8 +926,11 @@ test-top-regs-asap7: $(TB_BUILD)/top_asap7/sim $(TB_RULES) sw/el_regs.csv
 TESTS += top-regs top-regs-asap7
 
 # ----------------------------------------------------------------------------
-# Conflicts kept under EVASION_FWD
+# Kept conflicts and write-backs whose entry writes fail
 # ----------------------------------------------------------------------------
+
+$(TB_BUILD)/rules_blockme/actions.hex: dv/tests/cases/rules/blockme.rules $(wildcard dv/rulec/*.py)
+	$(PYTHON) dv/rulec/rulec.py --dfas 1 --out $(TB_BUILD)/rules_blockme $<
 
 # loss leaves gaps that only the hold timeout ends, and overlaps with other
 # bytes over held segments are kept under EVASION_FWD until it drops them
@@ -937,7 +940,7 @@ $(TB_BUILD)/keptdrop.hex: dv/traces/gen_traces.py
 	  --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 --duplicate 0.01 \
 	  --overlap 0.15 --conflict 0.5 --phase-fin
 
-.PHONY: test-top-keptrst test-top-keptdrop
+.PHONY: test-top-keptrst test-top-keptdrop test-top-wbentry-reuse test-top-wbentry-blocks
 
 # a conflict kept under EVASION_FWD, the counters read while it is held, then a RST at N
 test-top-keptrst: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/keptrst.hex
@@ -949,4 +952,17 @@ test-top-keptdrop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/keptdrop.hex
 	$(TB_BASIC) +test=trace +frames=$(TB_BUILD)/keptdrop.hex +policy=30 +tick_div=100 \
 	  +hold_timeout=1500 +sweep_rate=1 +after0=hold +compare=$(TB_HOLD_TIMEOUT) +kept_freed=2
 
-TESTS += top-keptrst top-keptdrop
+# the first write of the new connection's entry that sets written passes, every
+# other write of its entry and slot fails
+test-top-wbentry-reuse: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_blockme/actions.hex \
+    $(TB_BUILD)/cases/wbentry-reuse.hex
+	$(TB_TOP) +rules=$(TB_BUILD)/rules_blockme +dfas=1 $(TB_WB_FAIL) +test=wbentry-reuse \
+	  +frames=$(TB_BUILD)/cases/wbentry-reuse.hex +sweep_rate=0 +idle_timeout=1000000 \
+	  +compare=$(TB_FLOW_INSERT)
+
+# every write of the held flow's slot and entry fails during its first write-back
+test-top-wbentry-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbentry-blocks.hex
+	$(TB_BASIC) $(TB_WB_FAIL) +test=wbentry-blocks +frames=$(TB_BUILD)/cases/wbentry-blocks.hex \
+	  +blocks=16 +tick_div=64 +hold_timeout=100000 +idle_timeout=1000000 +sweep_rate=0
+
+TESTS += top-keptrst top-keptdrop top-wbentry-reuse top-wbentry-blocks

@@ -1568,6 +1568,8 @@ module el_tb_top #(
       "holdmany": run_hold_many(frames_name);
       "wbreuse": run_write_back_reuse(frames_name);
       "wbblocks": run_write_back_blocks(frames_name);
+      "wbentry-reuse": run_write_back_reuse(frames_name, 1);
+      "wbentry-blocks": run_write_back_blocks(frames_name, 1);
       "regs":    run_register_resets(frames_name);
       default:   el_report::error({"unknown test ", test});
     endcase

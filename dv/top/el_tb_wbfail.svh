@@ -6,9 +6,12 @@
   // Write error windows
   // ==========================================================================
 
+  localparam int ENTRY_WRITTEN = 57;
+
   // Every write burst that touches an open window is answered SLVERR, however
   // often, until the windows close.
-  el_dram_error error_windows [$];
+  el_dram_error error_windows   [$];
+  longint       window_failures [$];
   int           window_limit;
 
   function automatic void open_write_window(bit [39:0] low, bit [39:0] high);
@@ -17,8 +20,21 @@
     error_windows.push_back(dram.errors[dram.errors.size()-1]);
   endfunction
 
+  // One-beat writes of entry i of bucket b, with the strobe on its eight bytes
+  // (interface specification, sections 2.3 and 3.2). With pass set, the first
+  // of them that sets the written bit is answered OKAY and every other SLVERR.
+  function automatic el_dram_error open_entry_window(int bucket, int entry, bit pass);
+    el_dram_error window;
+    window_limit = 32'h7FFF_FFFF;
+    window = dram.inject_strobe_error(SIG_BASE + 40'(bucket) * 32, SIG_BASE + 40'(bucket) * 32 + 31,
+                                      32'hFF << (8 * entry), 64 * entry + ENTRY_WRITTEN, pass ? 1 : 0,
+                                      window_limit);
+    error_windows.push_back(window);
+    return window;
+  endfunction
+
   // Closes the windows once no failed write has come for a while, waits for the
-  // responses, and returns how many writes they failed.
+  // responses, and returns how many writes they failed, also per window.
   task automatic close_write_windows(output longint failed);
     longint earlier;
     longint taken;
@@ -32,6 +48,9 @@
       taken = 0;
       foreach (error_windows[index]) taken += longint'(window_limit) - longint'(error_windows[index].count);
     end while (taken != earlier);
+    window_failures.delete();
+    foreach (error_windows[index])
+      window_failures.push_back(longint'(window_limit) - longint'(error_windows[index].count));
     foreach (error_windows[index]) error_windows[index].count = 0;
     error_windows.delete();
     failed = taken;
@@ -84,7 +103,11 @@
   // signature block fails while phase 4 evicts Y. Y's segment of phase 5 must
   // be handled with Y's own state or, once its entry is cleared, as a frame of
   // an unknown flow, and never with the block of X (section 10.3).
-  task automatic run_write_back_reuse(string frames_name);
+  //
+  // With entry_writes, only the one-beat writes of Y's own signature entry
+  // fail besides the slot writes, and the first of them that sets the written
+  // bit passes. Y's segment follows 20,000 cycles after the errors stop.
+  task automatic run_write_back_reuse(string frames_name, bit entry_writes = 0);
     static el_frame_file trace = new();
     el_frame      frames    [$];
     el_frame      seen      [$];
@@ -101,6 +124,7 @@
     longint       failed;
     longint       inserted  [2];
     longint       blocked   [2];
+    el_dram_error entry_window;
     if (!trace.load(frames_name)) el_report::error({"cannot read ", frames_name});
     mac.clear_statistics();
 
@@ -152,7 +176,8 @@
       if (signature_entry(bucket, index) >= 64'h8000_0000_0000_0000 && bucket * 4 + index != slot_y)
         neighbours++;
     open_write_window(SLOT_BASE + 40'(slot_y) * 128, SLOT_BASE + 40'(slot_y) * 128 + 127);
-    open_write_window(SIG_BASE + 40'(bucket) * 32, SIG_BASE + 40'(bucket) * 32 + 31);
+    if (entry_writes) entry_window = open_entry_window(bucket, slot_y % 4, 1);
+    else open_write_window(SIG_BASE + 40'(bucket) * 32, SIG_BASE + 40'(bucket) * 32 + 31);
     foreach (frames[index]) begin
       model.process(frames[index]);
       mac.push(frames[index]);
@@ -163,8 +188,21 @@
                               neighbours));
     el_report::check(failed >= 4, $sformatf("write-back reuse: %0d failed writes, Y not written back",
                                             failed));
+    if (entry_writes) begin
+      el_report::note($sformatf({"write-back reuse: %0d failed writes to slot %0d, entry %0d of ",
+                                 "bucket %0d written %0d times with written set and OKAY, %0d ",
+                                 "times with SLVERR"}, window_failures[0], slot_y, slot_y % 4,
+                                bucket, entry_window.passed, window_failures[1]));
+      el_report::check(window_failures[0] >= 4,
+                       $sformatf("write-back reuse: %0d failed context writes, Y not written back",
+                                 window_failures[0]));
+    end
     expect_write_errors(failed);
     check_error_registers(0, 1);
+    if (entry_writes) begin
+      repeat (20000) @(posedge clk);
+      watchdog.kick();
+    end
 
     // Y's next segment, as Y's own or as a frame of an unknown flow, which
     // POLICY.UNTRACKED 0 inserts as a new flow (section 8.3)
@@ -203,7 +241,12 @@
   // its entry removes it (interface specification, section 10.3). Its blocks
   // must return to the pool, so the sixteen holds of the two flows of phase 2
   // all find a block among the sixteen (sections 3.3 and 8.5).
-  task automatic run_write_back_blocks(string frames_name);
+  //
+  // With entry_writes, every one-beat write of H's signature entry fails as
+  // well, so its entry keeps the value of the insert. H has lost its state
+  // all the same, and its next segment, ahead of the two flows, is the first
+  // frame of a new flow.
+  task automatic run_write_back_blocks(string frames_name, bit entry_writes = 0);
     static el_frame_file trace = new();
     el_frame frames    [$];
     el_frame held_frame = null;
@@ -232,6 +275,7 @@
 
     // H evicted while its slot takes no writes
     open_write_window(SLOT_BASE + 40'(slot) * 128, SLOT_BASE + 40'(slot) * 128 + 127);
+    if (entry_writes) void'(open_entry_window(slot / 4, slot % 4, 0));
     frames_of_phase(trace, 1, frames);
     foreach (frames[index]) begin
       model.process(frames[index]);
@@ -241,8 +285,18 @@
     el_report::note($sformatf("write-back blocks: %0d writes to slot %0d failed", failed, slot));
     el_report::check(failed >= 4, $sformatf("write-back blocks: %0d failed writes, H not written back",
                                             failed));
-    el_report::check(stored_slot(held_frame) < 0,
-                     "write-back blocks: H's entry stays in the table after four failed context writes");
+    if (entry_writes) begin
+      el_report::note($sformatf({"write-back blocks: %0d failed writes to slot %0d, %0d failed ",
+                                 "writes of entry %0d of bucket %0d"}, window_failures[0], slot,
+                                window_failures[1], slot % 4, slot / 4));
+      el_report::check(window_failures[0] >= 4 && window_failures[1] > 0,
+                       $sformatf({"write-back blocks: %0d failed context writes and %0d failed ",
+                                  "entry writes, H's entry not written back"},
+                                 window_failures[0], window_failures[1]));
+    end else begin
+      el_report::check(stored_slot(held_frame) < 0,
+                       "write-back blocks: H's entry stays in the table after four failed context writes");
+    end
     model.fail_write_back(held_key);
     expect_write_errors(failed);
     check_error_registers(0, 1);

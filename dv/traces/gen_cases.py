@@ -2258,17 +2258,18 @@ def case_hold_many(case):
         case.data(flow, 0, stream[:100], "filler")
 
 
-def case_write_back_reuse(case):
+def case_write_back_reuse(case, pattern=b"shutdown-now"):
     """A blocked flow written back and ended, then a new connection on its 5-tuple evicted
-    while every write to its slot and signature block fails.
+    while the writes of its write-back fail.
 
-    Phase 0 blocks flow X, phase 1 writes its context back, phase 2 ends it with
-    a RST at N, phase 3 opens connection Y on the same 5-tuple, phase 4 evicts Y
-    under the write errors and phase 5 carries Y's next segment.
+    Phase 0 blocks flow X with the block rule's pattern at offset 20, phase 1
+    writes its context back, phase 2 ends it with a RST at N, phase 3 opens
+    connection Y on the same 5-tuple, phase 4 evicts Y under the write errors
+    and phase 5 carries Y's next segment.
     """
     first = case.flow()
     case.handshake(first)
-    case.data(first, 0, case.stream(60, [(20, b"shutdown-now")]), "block")
+    case.data(first, 0, case.stream(60, [(20, pattern)]), "block")
     keys = {(first.client, first.client_port, first.server, first.server_port)}
 
     case.phase = 1
@@ -2293,8 +2294,12 @@ def case_write_back_reuse(case):
     case.data(second, 40, case.stream(40), "after-errors")
 
 
-def case_write_back_blocks(case):
-    """A flow holding eight segments evicted while its slot writes fail, then two new holders."""
+def case_write_back_blocks(case, resume=False):
+    """A flow holding eight segments evicted while its writes fail, then two new holders.
+
+    With resume, the evicted flow sends stream bytes 10 to 20 ahead of the two
+    new flows.
+    """
     held = case.flow()
     case.handshake(held)
     case.data(held, 0, case.stream(10), "in-order")
@@ -2306,6 +2311,8 @@ def case_write_back_blocks(case):
     new_udp_flows(case, 3000, keys)
 
     case.phase = 2
+    if resume:
+        case.data(held, 10, case.stream(10), "resume")
     for _ in range(2):
         flow = case.flow()
         case.handshake(flow)
@@ -2411,6 +2418,8 @@ CASES = {
     "holdmany": case_hold_many,
     "wbreuse": case_write_back_reuse,
     "wbblocks": case_write_back_blocks,
+    "wbentry-reuse": lambda case: case_write_back_reuse(case, b"BLOCKME"),
+    "wbentry-blocks": lambda case: case_write_back_blocks(case, resume=True),
     "keptrst": case_kept_reset,
 }
 
