@@ -22,9 +22,11 @@ MAC driver        frames from records or tests, random gaps and stalls inside a
 host monitor      random m_axis tready, frame assembly, stability and tkeep rules
 DRAM model        sparse 256-bit memory, latency 60 cycles plus optional jitter,
                   read bursts of different IDs out of order, random ready and
-                  valid gaps on every channel, injected SLVERR by address range,
-                  every transaction dropped while rst_n is low, ``$readmemh``
-                  images at a given address, burst format and hazard checks
+                  valid gaps on every channel, injected SLVERR by address range
+                  or on one-beat writes with a given strobe, of which the first
+                  writes with a given data bit set can be let pass, every
+                  transaction dropped while rst_n is low, ``$readmemh`` images
+                  at a given address, burst format and hazard checks
 APB driver        APB4 transfers with a pready timeout and random idle cycles
 watchdog          total cycle limit, and a progress limit of 100,000 cycles in
                   which no frame is taken at ingress and none leaves at egress
@@ -82,9 +84,10 @@ modulo ``2^32`` arithmetic as in order, full or partial retransmission, future
 within the hold window, or out of window. Future segments are held up to eight
 per flow with first-received-wins overlap checking, a segment whose bytes are
 all held already is refused, and under EVASION_FWD so is a conflicting one
-whose kept bytes would lie on both sides of a held segment. A conflicting
-segment held under EVASION_FWD counts EVASION when it is released and not
-dropped behind a block. Held segments are released when the gap fills, and
+whose kept bytes would lie on both sides of a held segment. Every conflict
+counts EVASION when it is found, also one held under EVASION_FWD, whatever
+then happens to the held segment, and a frame that arrives behind a block
+counts DROP_BLOCKED alone. Held segments are released when the gap fills, and
 their kept ranges are scanned one at a time, lowest first, with ``N`` moved
 past each range before the next is chosen. The
 released frames leave in the order of their first kept byte. A FIN takes the
@@ -177,7 +180,11 @@ tb-axis                          400 random frames through MAC driver and host m
                                  then 120 paced frames of the target mix
 tb-dram                          scripted master: 40 writes and reads on 12 IDs, reorder
                                  seen, SLVERR on write and read, hazard counted, reset
-                                 drops 7 bursts, image load
+                                 drops 7 bursts, image load; one-beat writes under a
+                                 strobe filter that lets the first write with its data
+                                 bit set pass: OKAY for a full-strobe and an other-lane
+                                 write, SLVERR, OKAY, SLVERR for three lane writes, and
+                                 only the passed lanes in memory
 tb-apb                           200 random accesses against a slave with wait states,
                                  SLVERR, watchdog expiry
 tb-model-inorder                 model against Python re, 12 flows, IPv4 and IPv6, VLANs,
@@ -601,6 +608,39 @@ top-wbfail-reuse                 a blocked flow written back and ended by a RST,
 top-wbfail-blocks                BLOCKS 16; a flow holding eight segments is evicted while
                                  every write to its slot fails: its entry is cleared, and
                                  two new flows then hold eight segments each, all 16 held
+top-wbentry-reuse                rule 1 blocks ``BLOCKME``; flow X is blocked by it at
+                                 stream offset 20, written back, ended by a RST with ACK
+                                 at ``N``, and connection Y on its 5-tuple takes X's slot;
+                                 SWEEP_RATE 0, IDLE_TIMEOUT 1,000,000. While 3,000 new
+                                 UDP flows evict Y, every write to the slot fails, and
+                                 of the one-beat writes of Y's signature entry the first
+                                 that sets written passes and every other fails. 20,000
+                                 cycles after the errors stop, Y's next 40-byte segment
+                                 is forwarded as Y's own or as a new flow's first frame,
+                                 never dropped as blocked (specification section 10.3)
+top-wbentry-blocks               BLOCKS 16, TICK_DIV 64, HOLD_TIMEOUT 100,000,
+                                 IDLE_TIMEOUT 1,000,000, SWEEP_RATE 0; a flow holding
+                                 eight segments is evicted while every write to its slot
+                                 and every one-beat write of its signature entry fails;
+                                 it then sends stream bytes 10 to 20, forwarded as a new
+                                 flow's first frame, and two new flows hold eight
+                                 segments each: HELD +16, no HOLD_REFUSED (sections 3.3,
+                                 8.5 and 10.3)
+top-keptrst                      POLICY.EVASION_FWD, HOLD_WINDOW 3,000, m_axis tready
+                                 always high; one flow forwards stream bytes 0 to 100,
+                                 holds 1,500 to 1,540 and then 1,520 to 1,560, whose
+                                 first 20 bytes differ from the held ones; the counters
+                                 are compared 3,000 cycles later with the segment held
+                                 (EVASION +1 and its record), then a RST with ACK at
+                                 ``N`` frees it, and counters, records and egress are
+                                 compared again
+top-keptdrop                     POLICY.EVASION_FWD and HOLD_DROP, 32 TCP flows with 4%
+                                 loss, reorder, duplicates and overlaps of which half
+                                 carry other bytes, TICK_DIV 100, HOLD_TIMEOUT 1,500: the
+                                 hold timeouts drop every held segment, among them at
+                                 least two held conflicts, and the counters after the
+                                 traffic agree with the model (EVASION for every
+                                 conflict, specification sections 8.5 and 11)
 top-regs                         every word of the register table, read from
                                  ``sw/el_regs.csv``, against its reset value after the
                                  power-on reset; every RW field written to the inverse of
@@ -684,16 +724,20 @@ top-writeerr-block,
 top-writeerr-list,
 top-writeerr-rst,
 top-wbfail-reuse,
-top-wbfail-blocks
+top-wbfail-blocks,
+top-wbentry-reuse,
+top-wbentry-blocks
 top-finhold-drop,       the drop policy of the hold timeout drops bytes that
 top-loss-drop,          tshark follows
-top-dropmark-hold
+top-dropmark-hold,
+top-keptdrop
 top-swap, top-replace,  the rule set changes between generations
 top-reload
 top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
 top-findata-fwd,
-top-keepfwd
+top-keepfwd,
+top-keptrst
 top-synpending,         the SYN's bytes are sent again with other bytes, and a
 top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
                         block drops
