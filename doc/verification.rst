@@ -558,6 +558,23 @@ top-holdevict                    one held segment, then 3,000 new UDP flows back
                                  bound of specification section 8.7 plus 1,024 cycles,
                                  every UDP frame forwarded
 top-holdevict-sweep              the same at SWEEP_RATE 256
+top-holdrate                     300 connections, each a SYN, its SYN-ACK and its ACK,
+                                 then one 40-byte segment each at stream offset 100 back
+                                 to back, then 3,000 new UDP flows that evict them, no
+                                 gap ever filled, BLOCKS 8,192, TICK_DIV 64, HOLD_TIMEOUT
+                                 1,500, IDLE_TIMEOUT 1,000,000, DRAM latency 60, m_axis
+                                 always ready: the timeout of every segment, seen by its
+                                 HOLD_TIMEOUT record or by the released segment, no
+                                 earlier than HOLD_TIMEOUT ticks after the segment's
+                                 last beat at s_axis and no later than the bound of
+                                 specification section 8.7 with 3,000 cycles for storing
+                                 the hold and 1,024 for the sighting; HOLD_TIMEOUT, read
+                                 every 200 cycles, within the same bounds; 300 timeouts
+                                 seen; egress, records and counters against the model.
+                                 Prints the worst and mean delay
+top-holdrate-seeds               the same at testbench seeds 2 and 3
+top-holdrate-many                the same with 2,000 connections, so that holds are
+                                 still being stored when the first timeouts fall due
 top-blockevasion                 a future segment, an overlap over it with other bytes
                                  and the gap fill right behind a pending block verdict,
                                  and again after it: every frame DROP_BLOCKED, no
@@ -699,6 +716,9 @@ top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
                         block drops
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
+top-holdrate,           no gap is filled and no connection ends, so tshark
+top-holdrate-seeds,     follows no byte of the held segments
+top-holdrate-many
 ======================= =========================================================
 
 The interrupt checks of el_evq were run on planted faults, each one line

@@ -814,6 +814,41 @@ test-top-blockrefused: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/blockre
 TESTS += top-holdevict top-holdevict-sweep top-blockevasion top-blockrefused
 
 # ----------------------------------------------------------------------------
+# Off-chip hold timeouts at the rate of holds
+# ----------------------------------------------------------------------------
+
+# Connections each hold one segment, back to back, and 3,000 new UDP flows
+# evict them at DRAM latency 60; no gap is filled, so every segment waits for
+# its hold timeout, timed from its last beat at s_axis.
+TB_HOLD_RATE       := +test=holdrate +blocks=8192 +tick_div=64 +hold_timeout=1500 \
+                      +idle_timeout=1000000 +policy=0 +latency=60 +host_ready=100 +back_to_back \
+                      +limit=4000000 +compare=$(TB_FLOW_INSERT),$(TB_HOLD_TIMEOUT)
+TB_HOLD_RATE_SEEDS := 2 3
+
+.PHONY: test-top-holdrate test-top-holdrate-seeds test-top-holdrate-many
+
+test-top-holdrate: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdrate.hex
+	$(TB_BASIC) $(TB_HOLD_RATE) +frames=$(TB_BUILD)/cases/holdrate.hex +holders=300
+
+# the same at further testbench seeds, one line a seed
+test-top-holdrate-seeds: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdrate.hex
+	@status=0; for seed in $(TB_HOLD_RATE_SEEDS); do \
+	  log=$(TB_BUILD)/holdrate_seed$$seed.log; \
+	  $(TB_BUILD)/top/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +rules=$(TB_BUILD)/rules_basic $(TB_HOLD_RATE) +frames=$(TB_BUILD)/cases/holdrate.hex \
+	    +holders=300 > $$log 2>&1 || status=1; \
+	  echo "holdrate, seed $$seed: $$(grep -o 'least.*by the egress' $$log || echo 'no figure'); \
+	    $$(grep -m 1 '^PASS\|^FAIL' $$log || echo 'no result')"; \
+	  grep -m 4 '^ERROR' $$log; \
+	done; exit $$status
+
+# 2,000 holding connections, so holds go on while the first timeouts fall due
+test-top-holdrate-many: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdrate-many.hex
+	$(TB_BASIC) $(TB_HOLD_RATE) +frames=$(TB_BUILD)/cases/holdrate-many.hex +holders=2000
+
+TESTS += top-holdrate top-holdrate-seeds top-holdrate-many
+
+# ----------------------------------------------------------------------------
 # Drops counted around a pending block, and the miss rate at six seeds
 # ----------------------------------------------------------------------------
 

@@ -1503,6 +1503,7 @@ module el_tb_top #(
   `include "el_tb_load.svh"
   `include "el_tb_irq.svh"
   `include "el_tb_holdmany.svh"
+  `include "el_tb_holdrate.svh"
   `include "el_tb_wbfail.svh"
   `include "el_tb_regs.svh"
 `ifdef EL_COVERAGE
@@ -1553,6 +1554,7 @@ module el_tb_top #(
       "target2": run_target_two(frames_name, window, dfas);
       "flood":   run_flood(frames_name);
       "holdmany": run_hold_many(frames_name);
+      "holdrate": run_hold_rate(frames_name);
       "wbreuse": run_write_back_reuse(frames_name);
       "wbblocks": run_write_back_blocks(frames_name);
       "regs":    run_register_resets(frames_name);

@@ -2258,6 +2258,37 @@ def case_hold_many(case):
         case.data(flow, 0, stream[:100], "filler")
 
 
+def case_hold_rate(case, count):
+    """Count connections that each hold one segment, then 3,000 new UDP flows evict them.
+
+    Every connection sends its SYN, the SYN-ACK and the ACK, and then each sends
+    a 40-byte segment at stream offset 100, back to back. Bytes 0 to 99 are never
+    sent, so every segment stays held until its hold timeout. Every fiftieth
+    segment carries a pattern, which is scanned from the start state when the
+    gap is skipped.
+    """
+    holders = []
+    keys = set()
+    while len(holders) < count:
+        flow = case.flow()
+        key = (flow.client, flow.client_port, flow.server, flow.server_port)
+        if key in keys:
+            continue
+        keys.add(key)
+        holders.append(flow)
+    for flow in holders:
+        case.handshake(flow)
+
+    case.phase = 1
+    for number, flow in enumerate(holders):
+        plants = [(112, b"attack")] if number % 50 == 0 else []
+        stream = case.stream(140, plants)
+        case.data(flow, 100, stream[100:], "held")
+
+    case.phase = 2
+    new_udp_flows(case, 3000, keys)
+
+
 def case_write_back_reuse(case):
     """A blocked flow written back and ended, then a new connection on its 5-tuple evicted
     while every write to its slot and signature block fails.
@@ -2328,6 +2359,8 @@ CASES = {
     "missrate": case_miss_rate,
     "blockwindow": case_block_window,
     "holdevict": case_hold_evict,
+    "holdrate": lambda case: case_hold_rate(case, 300),
+    "holdrate-many": lambda case: case_hold_rate(case, 2000),
     "blockevasion": case_block_overlap,
     "blockrefused": lambda case: case_block_overlap(case, refused=True),
     "reserve": case_reserve,
