@@ -148,7 +148,6 @@ module el_ftbl_chk (
 
   // ==========================================================================
   // Lost-slot table
-  // ===================================================================
   // ==========================================================================
   logic lost_twice;
   logic lost_answered;
@@ -201,7 +200,8 @@ module el_ftbl_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) el_ftbl.kick_lock_set |-> !lost_victim)
   else $error("el_ftbl_chk: kick-out took a victim in the lost-slot table");
-=======
+
+  // ==========================================================================
   // Hold loads
   // ==========================================================================
   // Every hold-load operation belongs to exactly one active load, and none
