@@ -1989,11 +1989,21 @@ module tb_el_ftbl;
   endtask
 
   // Next lookup of the flow: NEW in its slot with the lost marks of the
-  // write-back's context, or HIT with that context
+  // write-back's context, or HIT with that context. A lost flow with held
+  // segments has been loaded through the age port.
+  int pattern_lost = 0;
+  int pattern_loads = 0;
+
   task automatic expect_after(input int flow, input int slot, input logic [EL_CTX_W-1:0] ctx,
                               input bit lost, input string step);
     bit held = |ctx[EL_CTX_TCP0_LSB+EL_TCPS_HELD_LSB+:4] || |ctx[EL_CTX_TCP1_LSB+EL_TCPS_HELD_LSB+:4];
     expect_errors(0, pattern_errors, step);
+    if (lost) pattern_lost++;
+    if (lost && held) begin
+      pattern_loads++;
+      if (aged_loads.size() != pattern_loads || aged_loads[pattern_loads-1] != flow)
+        fail($sformatf("%s: flow not loaded", step));
+    end
     request(EL_FTQ_LOOKUP, flow, 0, '0);
     wait_drained();
     if (flow_state[flow] != FLOW_ON) fail($sformatf("%s: flow not found", step));
@@ -2005,8 +2015,6 @@ module tb_el_ftbl;
 
   task automatic run_writeback_patterns();
     int                  slot;
-    int                  loads = 0;
-    int                  lost = 0;
     logic [EL_CTX_W-1:0] ctx;
     string               step;
 
@@ -2023,7 +2031,6 @@ module tb_el_ftbl;
     entry_set_by(slot, ctx);
     lost_on_chip(slot, ctx);
     expect_after(1, slot, ctx, 1, step);
-    lost++;
 
     step = "later write-back, entry set once over failed context writes";
     write_back(1);
@@ -2033,7 +2040,6 @@ module tb_el_ftbl;
     entry_set_by(slot, ctx);
     lost_on_chip(slot, ctx);
     expect_after(1, slot, ctx, 1, step);
-    lost++;
 
     // Every write of a first write-back of a flow with held segments fails.
     step = "first write-back of a held flow, every write failed";
@@ -2044,10 +2050,7 @@ module tb_el_ftbl;
     ctx[EL_CTX_GEN_LSB] = 1'b1;
     pattern_write_back(2, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
     lost_on_chip(slot, ctx);
-    loads++;
-    if (aged_loads.size() != loads || aged_loads[loads-1] != 2) fail($sformatf("%s: flow not loaded", step));
     expect_after(2, slot, ctx, 1, step);
-    lost++;
 
     // The context write passes and every entry write fails.
     step = "first write-back of a held flow, every entry write failed";
@@ -2058,10 +2061,7 @@ module tb_el_ftbl;
     pattern_write_back(3, ctx, 0, 0, 1 + EL_FT_CLEAR_TRIES, step);
     table_ctx[slot] = ctx;
     lost_on_chip(slot, ctx);
-    loads++;
-    if (aged_loads.size() != loads || aged_loads[loads-1] != 3) fail($sformatf("%s: flow not loaded", step));
     expect_after(3, slot, ctx, 1, step);
-    lost++;
 
     // Every write of a later write-back of a flow with held segments fails.
     step = "later write-back of a held flow, every write failed";
@@ -2070,10 +2070,7 @@ module tb_el_ftbl;
     ctx = random_ctx(1);
     pattern_write_back(3, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
     lost_on_chip(slot, ctx);
-    loads++;
-    if (aged_loads.size() != loads || aged_loads[loads-1] != 3) fail($sformatf("%s: flow not loaded", step));
     expect_after(3, slot, ctx, 1, step);
-    lost++;
 
     // The entry write of the first attempt passes over a failed context
     // write, and the second attempt's context write passes while its entry
@@ -2095,10 +2092,7 @@ module tb_el_ftbl;
     ctx = random_ctx(1);
     pattern_write_back(4, ctx, EL_FT_INSERT_TRIES, 1, EL_FT_INSERT_TRIES - 1 + 2, step);
     lost_by(slot, ctx);
-    loads++;
-    if (aged_loads.size() != loads || aged_loads[loads-1] != 4) fail($sformatf("%s: flow not loaded", step));
     expect_after(4, slot, ctx, 1, step);
-    lost++;
 
     // A write-back that passes removes the slot from the table.
     for (int flow = 1; flow <= 4; flow++) write_back(flow);
@@ -2111,9 +2105,12 @@ module tb_el_ftbl;
     check_memory();
     wait_cycles(20);
     if (count_gen_dec != 0) fail($sformatf("generation count decremented %0d times", count_gen_dec));
-    if (count_lost != lost) fail($sformatf("%0d lost contexts answered, expected %0d", count_lost, lost));
-    if (aged_loads.size() != loads) fail($sformatf("%0d flows loaded, expected %0d", aged_loads.size(), loads));
-    $display("writeback_patterns: %0d lost answers, %0d loads, %0d failed writes", lost, loads, pattern_errors);
+    if (count_lost != pattern_lost)
+      fail($sformatf("%0d lost contexts answered, expected %0d", count_lost, pattern_lost));
+    if (aged_loads.size() != pattern_loads)
+      fail($sformatf("%0d flows loaded, expected %0d", aged_loads.size(), pattern_loads));
+    $display("writeback_patterns: %0d lost answers, %0d loads, %0d failed writes", pattern_lost,
+             pattern_loads, pattern_errors);
   endtask
 
   // ==========================================================================
