@@ -473,9 +473,9 @@ Every load on the age port, of the aging sweep, of a hold load or of a
 write-back (section 3.4), passes one register, and ``fc_age_hold`` is set
 for exactly the loads of hold loads. The response builder does not pick an
 operation that would load a flow while that register or the builder holds
-another load. An answer therefore never waits for the age port, which
-el_fcache takes only with a free miss entry, while the fills that free the
-miss entries wait behind it.
+another load, so no answer waits behind a load that waits for the port.
+el_fcache takes the port only with a free miss entry, and the answers of
+el_ftbl are the fills that free its miss entries.
 
 A hold load holds its operation for a block read and a key read, about 140
 cycles at a DRAM latency of 60 cycles, so eight loads in flight serve about
@@ -651,21 +651,21 @@ reorders read data and write responses across tags, keeps the order within a
 tag and applies random backpressure on every channel, a model of el_fcache
 that follows the flow protocol and answers probes from its own state, and a
 reference table updated in request order. Every context half starts with
-random data, which an insert leaves in place, so the reference follows
-what DRAM holds and never assumes a zero context. ``el_axi_chk`` watches the DRAM
+random data, which an insert leaves in place, so the reference follows what
+DRAM holds and never assumes a zero context. ``el_axi_chk`` watches the DRAM
 port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
-entries hold one bucket, apart from inserts that wait for the engine or claim
-their buckets and operations in a lock wait, an operation in a lock wait
-issues no access and stays in its first phase, locks are held exactly while
-an operation is active, at most
-eight inserts hold the engine, the engine serves only an insert that has
-claimed its buckets, a search that gave way has moved nothing, clearing
-writes stay within four attempts, a partial write strobe covers exactly one
-signature entry of a one-beat write, write responses and read data belong to
-a waiting operation, nothing is accepted before the clear ends, one probe at a
-time, and the handshakes of the response, probe, age and event ports. The
-tests are listed in the following table and run with ``make
-test-ftbl-<name>``.
+entries hold one bucket, apart from inserts that wait for the engine or
+claim their buckets and operations in a lock wait, an operation in a lock
+wait issues no access and stays in its first phase, locks are held exactly
+while an operation is active, at most eight inserts hold the engine, the
+engine serves only an insert that has claimed its buckets, a search that
+gave way has moved nothing, clearing writes stay within four attempts, a
+partial write strobe covers exactly one signature entry of a one-beat write,
+write responses and read data belong to a waiting operation, every hold-load
+operation belongs to one active hold load and sends no probe, nothing is
+accepted before the clear ends, one probe at a time, and the handshakes of
+the response, probe, age, hold-load and event ports. The tests are listed in
+the following table and run with ``make test-ftbl-<name>``.
 
 ==========================  ======================================================
 Test                        Coverage
