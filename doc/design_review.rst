@@ -503,8 +503,8 @@ test that reproduces the input at the ports.
    * - P18
      - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
      - minor
-     - Fixed. el_tcp hands a dropped conflict to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION at the release, or DROP_BLOCKED behind a block. A frame sent to el_rsm keeps its place in its flow's queue from that moment, and its refusal answers the place, so a refusal that returns after a later block frame is counted by its own counter (el_pbuf unit document, section 3.4). A conflicting segment kept under EVASION_FWD is marked in its segment header and counts EVASION at its release unless it is dropped there behind a block.
-     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``-arrival``, ``test-rsm-full``, ``-random``, ``-keep``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-pbuf-order``, ``test-top-blockevasion``, ``test-top-blockrefused``, ``test-top-blockorder-repeat``, ``-conflict``, ``-ninth``, ``-evfwd``
+     - Fixed. el_tcp hands a dropped conflict to el_pbuf with a forward verdict and a drop code, and el_pbuf counts EVASION at the release, or DROP_BLOCKED behind a block. A frame sent to el_rsm keeps its place in its flow's queue from that moment, and its refusal answers the place, so a refusal that returns after a later block frame is counted by its own counter (el_pbuf unit document, section 3.4). A conflicting segment kept under EVASION_FWD is marked in el_rsm's free of its frame and counts EVASION where its place leaves the flow queue, unless the place is behind a block, whatever then happens to the held segment.
+     - ``test-tcp-refused``, ``-evfwd``, ``-findata``, ``-ninth``, ``-arrival``, ``test-rsm-full``, ``-random``, ``-keep``, ``test-pbuf-block``, ``test-pbuf-late``, ``test-pbuf-order``, ``test-top-blockevasion``, ``test-top-blockrefused``, ``test-top-blockorder-repeat``, ``-conflict``, ``-ninth``, ``-evfwd``, ``test-top-keptrst``, ``test-top-keptdrop``
    * - P19
      - 4,400 TCP flows each hold one segment behind a gap, followed by new UDP flows. With 2,047 off-chip timers in use no way that holds segments may be evicted, the cache fills with holding flows, every miss entry waits for a fill and s_axis stops until a hold timeout falls due.
      - major

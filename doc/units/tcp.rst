@@ -524,8 +524,9 @@ the tail of a compared segment is emitted, and its pin is returned with
 UNPIN. Under EVASION_FWD every HOLD carries aux bit 38 (KEEP), and a
 HOLD_NAK with aux bit 38 (KEPT) reports a conflicting segment that el_rsm
 stored: it sets EVASION, writes the EVASION event and returns its pin, and
-changes nothing else. el_rsm marks the stored segment, and el_pbuf counts
-EVASION when it is released, unless it is dropped there behind a block.
+changes nothing else. el_rsm marks its free of the stored frame, and
+el_pbuf counts EVASION where the frame's place leaves its flow queue, unless
+that place is behind a block.
 
 A REINJECT record with aux bit 37 (LOST) and without ORIGIN carries no frame
 either. el_rsm sends it in place of a held segment whose block read or write
