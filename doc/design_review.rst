@@ -499,7 +499,7 @@ test that reproduces the input at the ports.
      - A TCP flow holds a segment and is evicted from the flow cache by a stream of new flows, and sends nothing more. Its hold timer was kept per cache entry only, so no hold timeout comes at SWEEP_RATE 0 or 256, and the held frame never leaves.
      - major
      - Fixed. An eviction of a way that holds segments writes an off-chip hold timer with the slot, direction, lowest held sequence and start time, one entry per flow among 32,768. A due timer sends a hold load to el_ftbl, which reads the slot and sends the flow to el_fcache as a HOLD_TMO lookup that fills the flow like any miss. Every way stays a victim candidate (el_fcache unit document, section 9.2).
-     - ``test-fcache-hold_evict_rate0``, ``-hold_evict_rate256``, ``-hold_evict_return``, ``-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``
+     - ``test-fcache-hold_evict_rate0``, ``-hold_evict_rate256``, ``-hold_evict_return``, ``-hold_evict_many``, ``test-ftbl-hold-load``, ``test-top-holdevict``, ``test-top-holdevict-sweep``, ``test-top-holdrate``, ``test-top-holdrate-many``
    * - P18
      - A block frame whose verdict waits for its scan is followed by a held segment and a conflicting overlap, or by a copy of the held segment. The later frames count EVASION or HOLD_REFUSED, where a frame behind a block counts DROP_BLOCKED alone.
      - minor
@@ -524,7 +524,7 @@ test that reproduces the input at the ports.
      - A new flow's first write-back fails four times, and so does the clear of its entry. The entry stays over a context half that holds an earlier flow's data, and the next lookup answers HIT with it.
      - critical
      - Fixed. Bit 57 of the signature entry says that the context half was written for the flow: an insert writes it clear, and a write-back's entry write sets it. A lookup that meets the bit clear answers NEW in place with a zero context and the lost marks, and a failed write-back writes the entry with the bit clear instead of clearing it. A write-back whose writes leave the bit set over such data, or leave an earlier entry, keeps its slot in a lost-slot table of eight, which answers the flow as lost (el_ftbl unit document, section 3.4).
-     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``test-ftbl-writeback-patterns``, ``test-ftbl-lost-table``, ``make model``, ``test-top-wbfail-reuse``
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-retry``, ``test-ftbl-writeback-patterns``, ``test-ftbl-lost-table``, ``make model``, ``test-top-wbfail-reuse``, ``test-top-wbentry-reuse``
    * - P23
      - A flow is taken back from the victim buffer while its write-back fails four times, and the table clears its entry. A later insert into the bucket takes the slot, and two flows own it.
      - critical
@@ -534,7 +534,7 @@ test that reproduces the input at the ports.
      - A flow with held segments is removed by failed write-backs, and its blocks never return to the pool, so holds of other flows are refused.
      - major
      - Fixed. A lost flow whose entry says that it holds segments is loaded through the age port, and el_tcp frees both directions of its segment list when it meets the lost marks, then closes it. When every entry write fails as well, the held bit and generation slot of the write-back are kept in the lost-slot table, which loads and answers the flow in the same way.
-     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-patterns``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``, ``test-top-wbfail-blocks``
+     - ``test-ftbl-writeback-lost``, ``test-ftbl-writeback-patterns``, ``test-tcp-lostctx``, ``test-rsm-tcp-lost``, ``test-top-wbfail-blocks``, ``test-top-wbentry-blocks``
 
 8. Flow table lock wait review
 ------------------------------
