@@ -937,8 +937,10 @@ the frames of its flow in arrival order. When its hold is refused, it is
 counted at that place: a segment that arrived before the block frame counts
 HOLD_REFUSED or EVASION as in section 8.5, also when the refusal becomes
 known after the block frame, and one that arrived after it counts
-DROP_BLOCKED alone. A segment that is held takes the place of its release
-(section 7.4).
+DROP_BLOCKED alone. A conflicting segment that is held under
+POLICY.EVASION_FWD counts EVASION at that place in the same way, whatever
+then happens to it, unless it arrived after the block frame. A segment that
+is held takes the place of its release (section 7.4).
 
 12. Ordering where requests meet
 --------------------------------
