@@ -401,11 +401,12 @@ failing.
      - ``test-top-holdevict`` and ``test-top-holdevict-sweep`` cover one
        flow whose hold timeout loads it from the table, and
        ``test-top-holdmany`` keeps 4,400 holding flows off chip, whose
-       timers do not fall due in the test. No top-level test, and no formal
-       proof, covers an off-chip HOLD_TMO of a flow deleted, aged or
-       reopened meanwhile, or many off-chip timeouts at once, which only
-       the el_fcache unit testbenches drive, with a stub el_tcp over a table
-       model and over el_ftbl (``test-fcache-hold_table``).
+       timers do not fall due in the test. ``test-top-holdrate`` and
+       ``test-top-holdrate-many`` let 300 and 2,000 off-chip timeouts fall
+       due one after another. No top-level test, and no formal proof, covers
+       an off-chip HOLD_TMO of a flow deleted, aged or reopened meanwhile,
+       which only the el_fcache unit testbenches drive, with a stub el_tcp
+       over a table model and over el_ftbl (``test-fcache-hold_table``).
    * - Off-chip timer entries of closed flows
      - An off-chip timer entry is freed when it falls due, when its flow is
        evicted again without held segments, or when a sweep step finds the
