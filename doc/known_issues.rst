@@ -455,8 +455,8 @@ failing.
        synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
        off-chip hold timers of every holding flow, the key-only insert, the
        written bit of the signature entry, the held-frame places of el_pbuf,
-       the 64 operations and lock waits of el_ftbl and its eight hold loads
-       in flight, so the timing of those changes is not known. el_ftbl now
+       the 64 operations and lock waits of el_ftbl, its eight hold loads in
+       flight and its lost-slot table, so the timing of those changes is not known. el_ftbl now
        compares the head's buckets with 64 locks and takes the lock-wait
        decision in the cycle of the acceptance, and el_fcache_hold compares
        the start times of eight off-chip timers in the cycle of a scan step.
