@@ -450,9 +450,10 @@ while an entry is free. Each load runs as a step of its own in an operation
 slot of its own, whatever SWEEP_RATE is, while ``quiesce`` is low, so up to
 eight are in flight beside the aging step. The waiting loads and the aging
 step take turns at the allocation, round robin, and the pick and its bucket
-are registered a cycle ahead of the lock compare. A candidate whose bucket
-is locked passes the turn on, so it holds up neither the other loads nor the
-aging pace. The step takes the slot's bucket ``slot >> 2`` when it is
+are registered a cycle ahead of the lock compare. While nothing is picked,
+the aging step is offered directly, so without hold loads it steps as soon
+as it is due. A candidate whose bucket is locked passes the turn on, so it
+holds up neither the other loads nor the aging pace. The step takes the slot's bucket ``slot >> 2`` when it is
 unlocked and reads its block under its lock.
 Entry ``slot & 3`` is taken if it is valid with the held bit set, whatever
 its age, and any other entry is ignored. The step skips the probe, has the

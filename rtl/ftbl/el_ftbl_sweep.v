@@ -231,7 +231,9 @@ module el_ftbl_sweep #(
   // The waiting hold loads and the aging step take turns, round robin, so a
   // load whose bucket is locked holds up neither the others nor the aging
   // pace. The pick and its bucket are registered a cycle ahead of the lock
-  // compare. Candidate LOADS is the aging step.
+  // compare. Candidate LOADS is the aging step, which is offered directly
+  // while nothing is picked, so that without hold loads it steps as soon as
+  // it is due.
   localparam integer CANDIDATES = LOADS + 1;
   localparam [LOAD_W:0] AGE_PICK = LOADS[LOAD_W:0];
 
@@ -241,10 +243,11 @@ module el_ftbl_sweep #(
   reg [2:0] pick_from_q;
 
   wire pick_age = pick_q == AGE_PICK;
+  wire offer_age = !pick_valid_q || pick_age;
   wire age_request = sweep_on && (sweep_due_q || sweep_behind) && !sweep_active_q;
   wire step_free = table_ready && !quiesce && alloc_any && !head_ready && !lock_busy;
   wire hold_alloc = pick_valid_q && !pick_age && step_free;
-  wire age_alloc = pick_valid_q && pick_age && age_request && step_free;
+  wire age_alloc = offer_age && age_request && step_free;
 
   wire [LOADS-1:0] load_waiting = load_busy_q & ~load_active_q;
   wire [LOADS-1:0] load_started = {{(LOADS - 1) {1'b0}}, hold_alloc} << pick_q[LOAD_W-1:0];
@@ -288,9 +291,9 @@ module el_ftbl_sweep #(
   end
 
   assign sweep_alloc  = hold_alloc || age_alloc;
-  assign sweep_hold   = !pick_age;
-  assign sweep_bucket = pick_bucket_q;
-  assign sweep_from   = pick_from_q;
+  assign sweep_hold   = !offer_age;
+  assign sweep_bucket = pick_valid_q ? pick_bucket_q : sweep_bucket_q;
+  assign sweep_from   = pick_valid_q ? pick_from_q : sweep_from_q;
 
   // ==========================================================================
   // Load table
