@@ -198,6 +198,12 @@ module el_ftbl_chk (
           |-> !lost_answered)
   else $error("el_ftbl_chk: lookup answered HIT for a slot in the lost-slot table");
 
+  // An insert answered NEW has written its entry whole, and leaves no place
+  assert property (@(posedge clk) disable iff (!rst_n)
+      el_ftbl.build_done && el_ftbl.build_kind == EL_FT_KIND_LOOKUP && el_ftbl.build_status == EL_LKS_NEW
+          && !el_ftbl.build_lost |-> !lost_answered)
+  else $error("el_ftbl_chk: inserted flow answered NEW while its slot is in the lost-slot table");
+
   assert property (@(posedge clk) disable iff (!rst_n) el_ftbl.kick_lock_set |-> !lost_victim)
   else $error("el_ftbl_chk: kick-out took a victim in the lost-slot table");
 

@@ -340,6 +340,7 @@ module el_ftbl #(
   wire                    kick_collided;
   wire [   EL_SLOT_W-1:0] kick_slot;
   wire                    kick_move;
+  wire [   EL_SLOT_W-1:0] kick_move_slot;
   wire                    kick_ar_request;
   wire                    kick_ar_block;
   wire [            31:0] kick_ar_offset;
@@ -662,6 +663,7 @@ module el_ftbl #(
       .finish_collided  (kick_collided),
       .finish_slot      (kick_slot),
       .move_done        (kick_move),
+      .move_slot        (kick_move_slot),
       .ar_request       (kick_ar_request),
       .ar_block         (kick_ar_block),
       .ar_offset        (kick_ar_offset),
@@ -727,6 +729,8 @@ module el_ftbl #(
       .update_gen   (lost_update_gen),
       .update_held  (lost_update_held),
       .room         (lost_room),
+      .drop_valid   (kick_move),
+      .drop_slot    (kick_move_slot),
       .query_slot   (lost_query_slot),
       .query_hit    (lost_query_hit),
       .query_gen    (lost_query_gen),

@@ -31,6 +31,7 @@ module el_ftbl_kick #(
     output wire                 finish_collided,
     output wire [EL_SLOT_W-1:0] finish_slot,
     output wire                 move_done,
+    output wire [EL_SLOT_W-1:0] move_slot,
 
     // DRAM requests under the insert's tag
     output wire                    ar_request,
@@ -534,6 +535,7 @@ module el_ftbl_kick #(
   assign finish_collided = collide_q;
   assign finish_slot = finish_slot_q;
   assign move_done = kick_state_q == EL_FT_KICK_MOVE_ACK && writes_done && !writes_error;
+  assign move_slot = target_slot;
   assign busy = kick_state_q != EL_FT_KICK_IDLE;
   assign searching = search_state;
   assign kick_op = kick_op_q;

@@ -556,10 +556,14 @@ module el_ftbl_ops (
           && !writeback_recorded[count_index] && lost_room;
       lost_wait[count_index] = writes_done[count_index] && writeback_final[count_index]
           && !writeback_recorded[count_index] && !lost_room;
+      // An insert that passes writes the entry whole, over a slot that a
+      // delete whose write failed may have left in the table.
       lost_remove[count_index] = writes_done[count_index]
           && ((writeback_final[count_index] && writeback_recorded[count_index])
               || ((op_kind[count_index] == EL_FT_KIND_DELETE || op_kind[count_index] == EL_FT_KIND_SWEEP)
-                  && !error_next[count_index]));
+                  && !error_next[count_index])
+              || (op_kind[count_index] == EL_FT_KIND_LOOKUP && op_status[count_index] == EL_LKS_NEW
+                  && !op_lost[count_index] && !error_next[count_index]));
 
       // A lost flow whose context holds segments is loaded through the age
       // port, so that el_tcp frees its segment list.
