@@ -583,6 +583,11 @@ module el_ftbl_ops (
   // slot of a lookup's hit or of the sweep's expired entry
   assign lost_query_slot = s2_sig_q ? {s2_bucket, s2_hit_entry_q} : {s2_first_q, s2_expired_entry_q};
 
+  // A hold load takes the held bit of a lost slot from the lost-slot table.
+  wire s2_hold_taken = s2_expired_word_q[EL_SIGE_VALID]
+      && (lost_query_hit ? lost_query_held : s2_expired_word_q[EL_SIGE_HELD]);
+  wire s2_taken = s2_hold_q ? s2_hold_taken : s2_expired_q;
+
   // Phases, write counts, errors and beat counts are control and reset;
   // the other fields are written before any phase reads them.
   always @(posedge clk or negedge rst_n) begin
@@ -720,9 +725,9 @@ module el_ftbl_ops (
             op_phase[s2_op_q] <= EL_FT_RESPOND;
           end else if (s2_kind_q == EL_FT_KIND_DELETE) begin
             op_phase[s2_op_q] <= EL_FT_BLOCK_WRITE;
-          end else if (s2_expired_q && s2_hold_q) begin
+          end else if (s2_taken && s2_hold_q) begin
             op_phase[s2_op_q] <= EL_FT_KEY_READ;
-          end else if (s2_expired_q) begin
+          end else if (s2_taken) begin
             op_phase[s2_op_q] <= EL_FT_PROBE;
           end else begin
             op_phase[s2_op_q] <= EL_FT_RESPOND;
@@ -868,7 +873,7 @@ module el_ftbl_ops (
                               : op_lost[s2_op_q] ? EL_LKS_NEW : EL_LKS_HIT;
         end
       end
-      if (s2_block_q && s2_kind_q == EL_FT_KIND_SWEEP && !s2_failed && s2_expired_q) begin
+      if (s2_block_q && s2_kind_q == EL_FT_KIND_SWEEP && !s2_failed && s2_taken) begin
         op_slot[s2_op_q] <= {s2_first_q, s2_expired_entry_q};
         op_fp[s2_op_q]   <= s2_expired_word_q[EL_SIGE_FP_LSB+:EL_FP_W];
         op_gen[s2_op_q]  <= s2_expired_word_q[EL_SIGE_GEN_LSB];
