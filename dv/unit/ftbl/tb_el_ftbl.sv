@@ -288,6 +288,7 @@ module tb_el_ftbl;
     int                      beats;
     longint                  due;
     bit                      error;
+    bit                      lands;
   } burst_t;
 
   typedef struct {
@@ -309,6 +310,8 @@ module tb_el_ftbl;
   int     second_error_count = 1;
   int     read_errors = 0;
   int     write_errors = 0;
+  // a failed write still lands in memory while this is set
+  bit     write_error_lands = 0;
   int     latency_base = 8;
   // full speed drives every port and the read data without random stalls
   bit     full_speed = 0;
@@ -337,6 +340,11 @@ module tb_el_ftbl;
   int                         read_beat = 0;
   int                         write_beat = 0;
   int                         ready_percent = 70;
+  int                         write_bursts [longint];
+
+  function automatic int bursts_to(longint word);
+    return write_bursts.exists(word) ? write_bursts[word] : 0;
+  endfunction
 
   function automatic logic [EL_AXI_DATA_W-1:0] memory_word(longint word);
     if (memory.exists(word)) return memory[word];
@@ -389,7 +397,9 @@ module tb_el_ftbl;
         burst.due = 0;
         burst.error = inject(burst.word, write_error_word, write_error_skip, write_error_count)
                       || inject(burst.word, second_error_word, second_error_skip, second_error_count);
+        burst.lands = burst.error && write_error_lands;
         if (burst.error) write_errors++;
+        write_bursts[burst.word] = bursts_to(burst.word) + 1;
         writes.push_back(burst);
       end
       arready <= ($urandom_range(0, 99) < ready_percent);
@@ -400,7 +410,7 @@ module tb_el_ftbl;
         if (writes.size() == 0) begin
           fail("write data without an address");
         end else begin
-          if (!writes[0].error) begin
+          if (!writes[0].error || writes[0].lands) begin
             automatic logic [EL_AXI_DATA_W-1:0] merged = memory_word(writes[0].word + write_beat);
             for (int lane = 0; lane < EL_AXI_STRB_W; lane++)
               if (wstrb[lane]) merged[lane*8+:8] = wdata[lane*8+:8];
@@ -2041,6 +2051,17 @@ module tb_el_ftbl;
     lost_on_chip(slot, ctx);
     expect_after(1, slot, ctx, 1, step);
 
+    // The slot is in the lost-slot table, and the next write-back records
+    // the loss with a clear that passes at its first attempt: the slot
+    // leaves the table, and the marks of that write-back are answered.
+    step = "slot in the table, next write-back records its loss";
+    ctx = random_ctx(1);
+    ctx[EL_CTX_GEN_LSB] = !lost_gen[slot];
+    pattern_write_back(1, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES, step);
+    lost_by(slot, ctx);
+    table_lost[slot] = 0;
+    expect_after(1, slot, ctx, 1, step);
+
     // Every write of a first write-back of a flow with held segments fails.
     step = "first write-back of a held flow, every write failed";
     place_flow(2, 2, 6);
@@ -2068,6 +2089,15 @@ module tb_el_ftbl;
     write_back(3);
     lookup_on(3);
     ctx = random_ctx(1);
+    pattern_write_back(3, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
+    lost_on_chip(slot, ctx);
+    expect_after(3, slot, ctx, 1, step);
+
+    // The slot is in the table, and every write of the next write-back
+    // fails: its marks replace those of the earlier one.
+    step = "slot in the table, next write-back with every write failed";
+    ctx = random_ctx(0);
+    ctx[EL_CTX_GEN_LSB] = !lost_gen[slot];
     pattern_write_back(3, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES, step);
     lost_on_chip(slot, ctx);
     expect_after(3, slot, ctx, 1, step);
@@ -2134,9 +2164,14 @@ module tb_el_ftbl;
   endtask
 
   task automatic run_lost_table();
-    int slot;
-    int first_aged;
-    int wait_errors = 3;
+    int                  slot;
+    int                  first_aged;
+    int                  wait_errors = 3;
+    int                  passer = 20;
+    int                  bursts;
+    int                  passer_at;
+    int                  waiter_at;
+    logic [EL_CTX_W-1:0] ctx;
 
     // kick-out: flows 0 to 6 cached, flow 7 off chip but lost on chip
     for (int flow = 0; flow < 8; flow++) begin
@@ -2151,15 +2186,58 @@ module tb_el_ftbl;
     check_memory();
 
     // table full: seven more lost flows, then a write-back that waits for a
-    // passing entry write
+    // passing entry write while an insert on another bucket is served
     for (int flow = 9; flow < 16; flow++) begin
       place_flow(flow, 2 + (flow - 9) % 6, (2 + (flow - 9) % 6) ^ 1);
       lose_flow(flow, 0, 0, $sformatf("lost flow %0d", flow));
     end
     place_flow(16, 6, 7);
-    lose_flow(16, 0, wait_errors, "write-back with the table full");
+    lookup_on(16);
+    slot = int'(flow_slot[16]);
+    ctx = random_ctx(0);
+    ctx[EL_CTX_GEN_LSB] = 1'b1;
+    flow_state[16] = FLOW_OFF;
+    write_error_word   = slot_word(slot) + 2;
+    write_error_count  = EL_FT_INSERT_TRIES;
+    second_error_word  = block_word(slot / 4);
+    second_error_count = EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES + wait_errors;
+    place_flow(passer, 3, 5);
+    answered.delete();
+    request_error(EL_FTQ_WRITE, 16, 0, ctx, EL_LKS_HIT, 0);
+    request(EL_FTQ_LOOKUP, passer, 1, '0);
+    wait_drained();
+    pattern_errors += 2 * EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES + wait_errors;
+    lost_by(slot, ctx);
+    expect_errors(0, pattern_errors, "write-back with the table full");
+    passer_at = -1;
+    waiter_at = -1;
+    foreach (answered[position]) begin
+      if (answered[position] == passer) passer_at = position;
+      if (answered[position] == 16) waiter_at = position;
+    end
+    if (passer_at < 0 || passer_at > waiter_at)
+      fail("insert on another bucket waited for the write-back with the table full");
     request(EL_FTQ_LOOKUP, 16, 0, '0);
     wait_drained();
+
+    // A write-back of a slot that is already in the full table keeps its
+    // place and takes the marks of that write-back, without further writes.
+    request(EL_FTQ_LOOKUP, 15, 0, '0);
+    wait_drained();
+    slot = int'(flow_slot[15]);
+    ctx = random_ctx(0);
+    ctx[EL_CTX_GEN_LSB] = 1'b0;
+    bursts = bursts_to(block_word(slot / 4));
+    pattern_write_back(15, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES,
+                       "write-back of a slot in the full table");
+    lost_on_chip(slot, ctx);
+    expect_errors(0, pattern_errors, "write-back of a slot in the full table");
+    if (bursts_to(block_word(slot / 4)) - bursts != EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES)
+      fail($sformatf("write-back of a slot in the full table wrote its entry %0d times, expected %0d",
+                     bursts_to(block_word(slot / 4)) - bursts, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES));
+    request(EL_FTQ_LOOKUP, 15, 0, '0);
+    wait_drained();
+    if (flow_ctx[15] != lost_ctx(0, 0)) fail("write-back of a slot in the full table kept the earlier marks");
 
     // a delete and a write-back that passes free a place each
     request(EL_FTQ_LOOKUP, 9, 0, '0);
@@ -2209,6 +2287,194 @@ module tb_el_ftbl;
     check_memory();
     $display("lost_table: %0d loads, %0d flows aged, %0d failed writes", aged_loads.size(),
              count_aged_pulses - first_aged, pattern_errors);
+  endtask
+
+  // A lost slot whose delete fails with its write landed stays in the
+  // lost-slot table over a free entry. A kick-out move or an insert that
+  // writes that entry takes the slot out of the table, so the flow written
+  // there is never answered with the lost flow's marks.
+  task automatic delete_landed(input int flow, input string step);
+    int slot = int'(flow_slot[flow]);
+    flow_state[flow] = FLOW_OFF;
+    write_error_lands = 1;
+    write_error_word  = block_word(slot / 4);
+    write_error_count = 1;
+    request_error(EL_FTQ_DELETE, flow, 0, '0, EL_LKS_HIT);
+    wait_drained();
+    write_error_lands = 0;
+    pattern_errors++;
+    table_valid[slot] = 0;
+    table_lost[slot] = 0;
+    expect_errors(0, pattern_errors, step);
+  endtask
+
+  // every flow off chip and every entry cleared by init_start
+  task automatic clear_table();
+    wait_idle();
+    @(negedge clk);
+    init_start = 1'b1;
+    @(negedge clk);
+    init_start = 1'b0;
+    while (!init_done) @(posedge clk);
+    wait_cycles(2);
+    foreach (table_valid[slot]) begin
+      table_valid[slot] = 0;
+      table_lost[slot]  = 0;
+    end
+    foreach (flow_state[flow]) flow_state[flow] = FLOW_OFF;
+  endtask
+
+  task automatic run_lost_reuse();
+    int victim = 0;
+    int newcomer = 8;
+    int mover_lost = 9;
+    int insert_lost = 10;
+    int inserted = 11;
+    int after_clear = 20;
+    int others[8] = '{2, 3, 4, 5, 3, 4, 5, 7};
+    int first_aged;
+    int first_gen_dec;
+    int bursts;
+
+    // kick-out move into the entry of a lost slot whose delete landed
+    place_flow(mover_lost, 2, 6);
+    lookup_on(mover_lost);
+    if (flow_slot[mover_lost] != 8) fail("lost flow not in the first entry of bucket 2");
+    lose_flow(mover_lost, 0, 0, "lost flow before the move");
+    request(EL_FTQ_LOOKUP, mover_lost, 0, '0);
+    wait_drained();
+    delete_landed(mover_lost, "delete of a lost slot that landed before the move");
+    for (int flow = 0; flow < 8; flow++) begin
+      place_flow(flow, flow < 4 ? 0 : 1, others[flow]);
+      lookup_on(flow);
+    end
+    write_back(victim);
+    place_flow(newcomer, 0, 1);
+    request(EL_FTQ_LOOKUP, newcomer, 1, '0);
+    wait_drained();
+    if (flow_state[newcomer] != FLOW_ON || count_moves != 1) fail("the victim was not moved");
+    else if (table_find(victim) != 8) fail("the victim was not moved into the freed entry");
+    request(EL_FTQ_LOOKUP, victim, 0, '0);
+    wait_drained();
+    if (flow_state[victim] != FLOW_ON || flow_ctx[victim] != table_ctx[8])
+      fail("moved flow not found with its own context");
+
+    // insert into such an entry, then a delete of the new flow that fails
+    // without landing: the sweep ages the new flow instead of loading it
+    place_flow(insert_lost, 3, 7);
+    lookup_on(insert_lost);
+    if (flow_slot[insert_lost] != 12) fail("lost flow not in the first entry of bucket 3");
+    lose_flow(insert_lost, 0, 0, "lost flow before the insert");
+    request(EL_FTQ_LOOKUP, insert_lost, 0, '0);
+    wait_drained();
+    delete_landed(insert_lost, "delete of a lost slot that landed before the insert");
+    place_flow(inserted, 3, 7);
+    lookup_on(inserted);
+    if (flow_slot[inserted] != 12) fail("new flow not in the freed entry");
+    flow_state[inserted] = FLOW_OFF;
+    write_error_word  = block_word(3);
+    write_error_count = 1;
+    request_error(EL_FTQ_DELETE, inserted, 0, '0, EL_LKS_HIT);
+    wait_drained();
+    pattern_errors++;
+    expect_errors(0, pattern_errors, "delete of the new flow that failed");
+    aged_loads.delete();
+    first_aged = count_aged_pulses;
+    first_gen_dec = count_gen_dec;
+    now = now + 150;
+    wait_cycles(4);
+    cfg_sweep_rate = 16'd4;
+    while (el_ftbl.u_sweep.sweep_bucket_q < TABLE_BUCKETS) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
+    cfg_sweep_rate = 16'd0;
+    wait_drained();
+    wait_cycles(50);
+    if (aged_loads.size() != 0) fail($sformatf("%0d flows loaded by the sweep, expected none", aged_loads.size()));
+    if (count_aged_pulses - first_aged != 1 || count_gen_dec - first_gen_dec != 1)
+      fail($sformatf("%0d flows aged and %0d generations released, expected 1 each",
+                     count_aged_pulses - first_aged, count_gen_dec - first_gen_dec));
+    table_valid[12] = 0;
+    check_memory();
+
+    // init_start empties the lost-slot table: a full table, a clear, and a
+    // write-back that finds a place at once
+    for (int flow = 12; flow < 20; flow++) begin
+      place_flow(flow, 4 + (flow - 12) % 4, (4 + (flow - 12) % 4) ^ 1);
+      lose_flow(flow, 0, 0, $sformatf("lost flow %0d before the clear", flow));
+    end
+    clear_table();
+    check_memory();
+    place_flow(after_clear, 4, 5);
+    lookup_on(after_clear);
+    bursts = bursts_to(block_word(4));
+    lose_flow(after_clear, 0, 0, "lost flow after the clear");
+    if (bursts_to(block_word(4)) - bursts != EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES)
+      fail("write-back after the clear waited for a place in the lost-slot table");
+    request(EL_FTQ_LOOKUP, after_clear, 0, '0);
+    wait_drained();
+    write_back(after_clear);
+    lookup_on(after_clear);
+    write_back(after_clear);
+    check_memory();
+    $display("lost_reuse: %0d moves, %0d flows aged, %0d failed writes", count_moves,
+             count_aged_pulses - first_aged, pattern_errors);
+  endtask
+
+  // A hold load takes the held bit of a lost slot from the lost-slot table,
+  // not from its entry in DRAM.
+  task automatic run_lost_hold();
+    int                  held = 1;
+    int                  plain = 2;
+    int                  slot;
+    logic [EL_CTX_W-1:0] ctx;
+    logic [EL_AUX_W-1:0] aux;
+
+    // held in the table over an entry that holds nothing, and the key read
+    // of the write-back fails, so only the hold load can free the segments
+    place_flow(held, 1, 5);
+    lookup_on(held);
+    slot = int'(flow_slot[held]);
+    ctx = random_ctx(1);
+    read_error_word = slot_word(slot);
+    pattern_write_back(held, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES,
+                       "held flow lost over an entry that holds nothing");
+    lost_on_chip(slot, ctx);
+    expect_errors(1, pattern_errors, "held flow lost over an entry that holds nothing");
+    if (aged_loads.size() != 0) fail("lost flow loaded after its key read failed");
+    aux = {8'($urandom()), $urandom()};
+    hold_send(EL_SLOT_W'(slot), 1'b1, aux);
+    wait_idle();
+    expect_hold(held, 1'b1, aux, "hold load of a lost slot held in the table");
+    request(EL_FTQ_LOOKUP, held, 0, '0);
+    wait_drained();
+
+    // an entry that holds segments under a lost slot that holds none
+    place_flow(plain, 2, 6);
+    lookup_on(plain);
+    slot = int'(flow_slot[plain]);
+    flow_state[plain] = FLOW_OFF;
+    request(EL_FTQ_WRITE, plain, 0, random_ctx(1));
+    wait_drained();
+    lookup_on(plain);
+    ctx = random_ctx(0);
+    pattern_write_back(plain, ctx, EL_FT_INSERT_TRIES, 0, EL_FT_INSERT_TRIES + EL_FT_CLEAR_TRIES,
+                       "flow lost without segments over a held entry");
+    lost_on_chip(slot, ctx);
+    expect_errors(1, pattern_errors, "flow lost without segments over a held entry");
+    hold_send(EL_SLOT_W'(slot), 1'b0, aux);
+    wait_idle();
+    if (hold_seen.size() != 0) fail("hold load of a lost slot that holds nothing in the table");
+    request(EL_FTQ_LOOKUP, plain, 0, '0);
+    wait_drained();
+
+    write_back(held);
+    write_back(plain);
+    lookup_on(held);
+    lookup_on(plain);
+    write_back(held);
+    write_back(plain);
+    if (aged_loads.size() != 0) fail("a flow was loaded as aged");
+    check_memory();
   endtask
 
   // A flow taken back from the victim buffer while its write-back fails
@@ -2898,6 +3164,8 @@ module tb_el_ftbl;
       "writeback_lost": run_writeback_lost();
       "writeback_patterns": run_writeback_patterns();
       "lost_table": run_lost_table();
+      "lost_reuse": run_lost_reuse();
+      "lost_hold": run_lost_hold();
       "writeback_takeback": run_writeback_takeback();
       "kick_fill": run_fill();
       "sweep_alias": run_sweep_alias();
