@@ -811,7 +811,7 @@ a drop counter.
 A failed context write of a flow's write-back is written again, together
 with the flow's signature entry, up to four attempts in all, so one error
 costs no update. A failed entry write whose context write passed is written
-again alone, up to four attempts. When all four attempts of the context
+again alone, up to four more times. When all four attempts of the context
 write fail, the flow keeps its entry and slot, and the entry is written with
 written clear, held and gen as the context gives them, up to four attempts.
 The write-back completes as usual, and AXI_ERRORS counts each failed
@@ -822,13 +822,23 @@ to say so: a context write passed but no entry write did, or neither a
 context write nor an entry write with written clear passed. The entry in
 DRAM then keeps an earlier value, or has written set over bytes 64 to 127
 that the flow did not write. The block keeps such a slot on chip, with the
-gen and held of the failed write-back, in a table of eight lost slots. A
-lost slot is handled as an entry with written clear and with the gen and
-held kept for it, until a later write-back of the flow passes or the flow is
-deleted. The aging sweep loads an expired lost slot through the flow cache,
-and a kick-out never moves one. While all eight places are taken, a
-write-back in that state writes its entry again until a write passes or a
-place frees, and requests on its bucket wait meanwhile.
+gen and held of the last failed write-back of the slot, in a table of eight
+lost slots. A lost slot is handled as an entry with written clear and with
+the gen and held kept for it, until a later write-back of the flow records
+the flow or its loss in DRAM, the flow is deleted, or a new flow is written
+into the slot. The aging sweep loads an expired lost slot through the flow
+cache, a hold timeout of a flow in a lost slot uses the held kept for it,
+and a kick-out never moves one. Initialization empties the table.
+
+While all eight places are taken, a write-back in that state whose slot is
+not in the table writes its entry again until a write passes or a place
+frees. Requests on its bucket wait meanwhile, and so do requests that share
+a bucket with a waiting request. Once eight flow-table requests wait, every
+later flow-table request waits too, and ingress stops once the flow cache
+has no free miss entry. The aging sweep stops at that bucket. Everything
+goes on once a write passes or a place frees. Under write errors that
+persist, the block therefore waits for as long as they last, as the
+reassembly store does for its kept records.
 
 A lookup of a flow whose entry has written clear, or whose slot is a lost
 slot, finds the flow in its slot with a new context, whatever its create bit

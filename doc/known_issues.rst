@@ -99,12 +99,17 @@ failing.
    * - Lost-slot table full
      - el_ftbl keeps on chip up to eight slots whose write-backs could record
        neither the context nor its loss in DRAM (specification section
-       10.3). While eight are kept, a further write-back in that state writes
-       its entry until a write passes or a place frees, and requests on its
-       bucket wait. Under write errors that persist on more than eight such
-       slots whose flows are not seen again, and with SWEEP_RATE 0, those
-       requests wait for good (``test-ftbl-lost-table`` covers a full table
-       whose errors stop).
+       10.3). While eight are kept, a write-back of a ninth such slot writes
+       its entry until a write passes or a place frees, and holds its bucket.
+       Requests on that bucket, and requests that share a bucket with them,
+       take the eight lock waits, after which every flow-table request waits
+       and ingress stops. When the errors persist, for example on one 4 KiB
+       page of the signature array (128 buckets), no place can free, and the
+       block waits for as long as the errors last. Answering the lookups of
+       that bucket at once would not keep the block going, because an insert
+       that claims the bucket for the kick-out engine and the aging sweep
+       wait for it too. ``test-ftbl-lost-table`` covers a full table whose
+       errors stop.
    * - el_dfa synthesis
      - ``make synth-unit UNIT=el_dfa`` has not completed at full size: a
        flat run was stopped in the coarse passes, and a hierarchical run was

@@ -251,7 +251,7 @@ entry between attempts. A write-back is written again in the same way. Its
 context write is issued before its entry write and write responses of one
 tag keep their order, so the first response of an attempt is the context
 write's. An entry write that failed while the context write of its attempt
-passed is written again alone (``EL_FT_CLEAR_TRIES`` attempts in all).
+passed is written again alone, up to ``EL_FT_CLEAR_TRIES`` more times.
 
 A write-back whose context write failed four times can leave the context
 half with the data of an earlier flow or a partial copy, so its entry is
@@ -276,18 +276,41 @@ the generation slot and held bit of an earlier write, or written set by an
 attempt whose context write failed, over a context half that the flow did
 not write. The operation then enters its slot, generation slot and held bit
 in the lost-slot table before it answers, and a later lookup of the slot
-answers the lost flow from the table (section 3.1). The sweep treats an
-expired entry of a slot in the table as held, so it loads the flow instead
-of deleting it, and the kick-out engine never takes it as a victim. A slot
-leaves the table when a write-back of the slot ends with the flow recorded
-in DRAM, or when a delete or an aging step writes its entry cleared.
+answers the lost flow from the table (section 3.1). A slot that is already
+in the table keeps its place and takes the generation slot and held bit of
+the new write-back, so the table always holds the marks of the last
+write-back of the slot. The sweep treats an expired entry of a slot in the
+table as held, so it loads the flow instead of deleting it, a hold load
+takes its held bit from the table (section 5), and the kick-out engine
+never takes it as a victim.
+
+A slot leaves the table in the following cases, each applied before the
+operation or the kick-out engine releases its locks:
+
+* a write-back of the slot ends with the flow or its loss recorded in DRAM;
+* a delete or an aging step writes its entry cleared;
+* an insert into the slot passes both of its writes, or a kick-out move
+  into the slot passes both of its writes.
+
+The last case matters after a delete whose block write failed but landed.
+The entry is then free in DRAM while the slot is still in the table, and
+the flow that an insert or a move places in it next must not be answered
+as lost. A move and an operation that ends in the same cycle hold different
+buckets, so the table takes both updates at once.
 
 The table has eight places (``EL_FT_LOST_SLOTS``). A write-back that needs
-a place while all eight are taken writes its last entry write again,
+a new place while all eight are taken writes its last entry write again,
 clear or set as before, until a write passes or a place frees, and holds
-its bucket meanwhile. That happens only when eight slots are in the table
-at once, which takes eight write-backs with at least five failed writes
-each, none of whose flows has since been written back or deleted.
+its bucket meanwhile. That happens only when eight other slots are in the
+table at once, which takes eight write-backs with at least five failed
+writes each, none of whose flows has since been written back or deleted.
+
+While such a write-back waits, requests on its bucket take lock waits, and
+so do requests that share a bucket with a waiting one. An insert that
+claims the bucket for the kick-out engine and the aging sweep wait for the
+bucket as well. Under write errors that persist, the eight lock waits fill,
+the head of the request queue stays, and every later request waits with it
+until a write passes or a place frees (specification section 10.3).
 
 Waiting for the context write's response before every entry write would
 also close the case of a passed entry write over a failed context write, at
@@ -311,19 +334,21 @@ What a later lookup of the flow finds after failed writes of a write-back
 is listed in the following table.
 
 =========================================  =========================================
-Writes that failed                         Next lookup of the flow
+Writes that passed                         Next lookup of the flow
 =========================================  =========================================
-context write up to three times, or        HIT with the context written
-entry write up to three times
-context write passed in one attempt, an    HIT with the context written
-entry write with written set passed in
-another
-context write four times, an entry write   NEW with the lost marks, the generation
-with written clear passed                  slot and held bit of the context
-any other pattern, every write included    NEW with the lost marks, the generation
+a context write and an entry write with    HIT with the context written
+written set, in the same attempt or in
+different ones
+no context write, and an entry write with  NEW with the lost marks, the generation
+written clear                              slot and held bit of the context
+any other pattern, or no write at all      NEW with the lost marks, the generation
                                            slot and held bit of the context, from
                                            the lost-slot table
 =========================================  =========================================
+
+A context write therefore fails up to three times, and an entry write up to
+four times after its attempt's context write passed, without costing the
+flow its context.
 
 A lookup therefore never answers a context half that was not written for
 its flow, and a lost flow's marks always carry the generation slot and held
@@ -484,10 +509,12 @@ is locked passes the turn on, so it holds up neither the other loads nor the
 aging pace. The step takes the slot's bucket ``slot >> 2`` when it is
 unlocked and reads its block under its lock.
 Entry ``slot & 3`` is taken if it is valid with the held bit set, whatever
-its age, and any other entry is ignored. The step skips the probe, has the
-key half of the slot read, and sends the flow on the age port with
-``fc_age_hold`` set and the direction and aux of the request, its bucket as
-``bucket1`` and the other bucket of its fingerprint as ``bucket2``. An entry
+its age, and any other entry is ignored. The held bit comes from the
+lost-slot table when the slot is in it (section 3.4). The step skips the
+probe, has the key half of the slot read, and sends the flow on the age
+port with ``fc_age_hold`` set and the direction and aux of the request, its
+bucket as ``bucket1`` and the other bucket of its fingerprint as
+``bucket2``. An entry
 that is not valid or not held, or a read that fails, ends the step without a
 pseudo-packet. The step leaves the bucket and entry of the aging sweep
 unchanged. el_fcache issues the pseudo-packet as a lookup without insert,
@@ -540,7 +567,8 @@ SWEEP_RATE of 0.
 ``init_start`` starts the clear: the signature array is written with zeros
 in 512-byte bursts of 16 beats, and ``init_done`` pulses after the last write
 response. Requests are refused (``fc_req_ready`` low) from reset until the
-clear has finished, and the sweep stays off.
+clear has finished, and the sweep stays off. The clear also empties the
+lost-slot table (section 3.4), whether or not a reset came before it.
 
 7. Throughput
 -------------
@@ -691,7 +719,8 @@ engine serves only an insert that has claimed its buckets, a search that
 gave way has moved nothing, clearing writes stay within four attempts, the
 lost-slot table holds a slot once, is updated only by the operation whose
 last write response arrives and never without a place, never answers HIT
-for a slot that it holds and never gives the kick-out engine such a victim,
+for a slot that it holds, never holds the slot of an insert answered NEW
+and never gives the kick-out engine such a victim,
 a partial write strobe covers exactly one signature entry of a one-beat
 write, write responses and read data belong to a waiting operation, every
 hold-load operation belongs to one active hold load and sends no probe,
@@ -803,7 +832,10 @@ Test                        Coverage
                             and of a later write-back of a held flow failing;
                             a passed context write under five failed entry
                             writes; context and entry passing in different
-                            attempts; a clear passing at its third attempt:
+                            attempts; a clear passing at its third attempt;
+                            a slot in the lost-slot table whose next
+                            write-back records the loss with a clear, and
+                            one whose next write-back fails every write:
                             the answer, the generation slot and held bit of
                             a lost flow, the age-port loads and DRAM contents,
                             then a passed write-back that takes the slot out
@@ -812,9 +844,26 @@ Test                        Coverage
                             insert is refused and nothing moves; eight lost
                             slots, then a write-back that finds the table full
                             and writes its entry until the fourth extra write
-                            passes; a delete and a passed write-back free a
-                            place each; the sweep loads the expired lost slots
-                            and ages the others
+                            passes, while an insert on another bucket is
+                            answered before it; a write-back of a slot already
+                            in the full table takes the new marks without a
+                            further write; a delete and a passed write-back
+                            free a place each; the sweep loads the expired
+                            lost slots and ages the others
+``lost-reuse``              a delete of a lost slot whose failed write landed,
+                            then a kick-out move into its entry: the moved
+                            flow is found with its own context; the same
+                            delete, then an insert into the entry and a delete
+                            of the new flow that fails: the sweep ages the new
+                            flow and loads nothing; eight lost slots, a clear
+                            by ``init_start`` without a reset, and a lost
+                            write-back that takes a place without a further
+                            write
+``lost-hold``               hold loads of lost slots: held in the table over an
+                            entry that holds nothing, after a failed key read
+                            of the write-back, gives one HOLD_TMO pseudo-packet;
+                            holding nothing in the table over a held entry
+                            gives none
 ``writeback-takeback``      flow on chip again after its write-back failed
                             four times: an insert into its bucket takes
                             another entry, both flows write back and are found
