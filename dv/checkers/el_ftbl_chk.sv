@@ -100,12 +100,39 @@ module el_ftbl_chk (
     else $error("el_ftbl_chk: operation %0d left its first phase while it waited", op);
   end
 
-  // A lock is held exactly while its operation is active
+  // A lock is held exactly while its operation is active, until a load gives
+  // it back at the end of its key read
+  logic [EL_FT_OPS-1:0] lock_returned;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_returned <= '0;
+    end else begin
+      for (int op = 0; op < EL_FT_OPS; op++) begin
+        if (el_ftbl.load_unlock_valid && int'(el_ftbl.load_unlock_op) == op) lock_returned[op] <= 1'b1;
+        else if (el_ftbl.u_ops.op_phase[op] == EL_FT_FREE) lock_returned[op] <= 1'b0;
+      end
+    end
+  end
+
   for (genvar op = 0; op < EL_FT_OPS; op++) begin : g_op
     assert property (@(posedge clk) disable iff (!rst_n)
-        el_ftbl.u_lock.lock_valid_q[op] == (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE))
+        el_ftbl.u_lock.lock_valid_q[op]
+            == (el_ftbl.u_ops.op_phase[op] != EL_FT_FREE && !lock_returned[op]))
     else $error("el_ftbl_chk: lock of operation %0d out of step with its phase", op);
+
+    // only a load in its answer phase has given its lock back
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lock_returned[op] |-> el_ftbl.u_ops.op_phase[op] == EL_FT_RESPOND
+            || el_ftbl.u_ops.op_phase[op] == EL_FT_FREE)
+    else $error("el_ftbl_chk: operation %0d went on after giving its lock back", op);
   end
+
+  // the lock is given back by the last beat of a key read
+  assert property (@(posedge clk) disable iff (!rst_n) el_ftbl.load_unlock_valid |->
+      el_ftbl.u_ops.op_phase[el_ftbl.load_unlock_op] == EL_FT_KEY_WAIT
+      && el_ftbl.u_lock.lock_valid_q[el_ftbl.load_unlock_op])
+  else $error("el_ftbl_chk: lock given back outside the end of a key read");
 
   // ==========================================================================
   // Kick-out engine seats

@@ -173,7 +173,7 @@ module el_ftbl #(
   // ==========================================================================
   // Operation table wires
   // ==========================================================================
-  wire [              OPS-1:0] lock_valid;
+  wire [              OPS-1:0] op_active;
   wire [           OPS*BW-1:0] lock_bucket1;
   wire [           OPS*BW-1:0] lock_bucket2;
   wire [OPS*EL_FT_PHASE_W-1:0] op_phase_flat;
@@ -260,6 +260,8 @@ module el_ftbl #(
   wire [     OP_W-1:0] build_op_q;
   wire                 build_done;
   wire                 build_sweep = build_kind == EL_FT_KIND_SWEEP;
+  wire                 load_unlock_valid;
+  wire [     OP_W-1:0] load_unlock_op;
 
   el_ftbl_sweep #(
       .FLOWS_LOG2(FLOWS_LOG2)
@@ -375,6 +377,8 @@ module el_ftbl #(
     for (waiting = 0; waiting < OPS; waiting = waiting + 1) begin : g_waiting
       assign kick_waiting[waiting] =
           op_phase_flat[waiting*EL_FT_PHASE_W+:EL_FT_PHASE_W] == EL_FT_KICK_WAIT;
+      assign op_active[waiting] =
+          op_phase_flat[waiting*EL_FT_PHASE_W+:EL_FT_PHASE_W] != EL_FT_FREE;
     end
   endgenerate
 
@@ -397,6 +401,8 @@ module el_ftbl #(
       .set_pair         (alloc_pair),
       .clear_valid      (build_done),
       .clear_op         (build_op_q),
+      .unlock_valid     (load_unlock_valid),
+      .unlock_op        (load_unlock_op),
       .query_bucket1    (head_lock1),
       .query_bucket2    (head_bucket2),
       .query_pair       (head_lookup),
@@ -422,7 +428,6 @@ module el_ftbl #(
       .kick_query_bucket(kick_lock_query),
       .kick_query_skip  (kick_waiting),
       .kick_query_busy  (kick_lock_busy),
-      .lock_valid       (lock_valid),
       .lock_bucket1     (lock_bucket1),
       .lock_bucket2     (lock_bucket2)
   );
@@ -913,6 +918,8 @@ module el_ftbl #(
       .build_lost          (build_lost),
       .build_held          (build_held),
       .build_hold          (build_hold),
+      .unlock_valid        (load_unlock_valid),
+      .unlock_op           (load_unlock_op),
       .op_phase_flat       (op_phase_flat),
       .op_kind_flat        (op_kind_flat),
       .op_slot_flat        (op_slot_flat),
@@ -936,7 +943,7 @@ module el_ftbl #(
   // ==========================================================================
   // Idle
   // ==========================================================================
-  assign idle = !clear_active && !(|lock_valid) && head_count == 2'd0 && wdata_idle
+  assign idle = !clear_active && !(|op_active) && head_count == 2'd0 && wdata_idle
                 && !axi_arvalid && !axi_awvalid && respond_idle && probe_idle && !r_valid_q
                 && !kick_busy && hold_idle;
 

@@ -20,6 +20,10 @@ module el_ftbl_lock (
     input wire                  clear_valid,
     input wire [EL_FT_OP_W-1:0] clear_op,
 
+    // release by a load whose key read has returned
+    input wire                  unlock_valid,
+    input wire [EL_FT_OP_W-1:0] unlock_op,
+
     // request at the head
     input  wire [EL_BUCKET_W-1:0] query_bucket1,
     input  wire [EL_BUCKET_W-1:0] query_bucket2,
@@ -56,7 +60,6 @@ module el_ftbl_lock (
     output wire                    kick_query_busy,
 
     // held locks
-    output wire [            EL_FT_OPS-1:0] lock_valid,
     output wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket1,
     output wire [EL_FT_OPS*EL_BUCKET_W-1:0] lock_bucket2
 );
@@ -102,6 +105,9 @@ module el_ftbl_lock (
     end else begin
       if (clear_valid) begin
         lock_valid_q[clear_op] <= 1'b0;
+      end
+      if (unlock_valid) begin
+        lock_valid_q[unlock_op] <= 1'b0;
       end
       if (set_valid) begin
         lock_valid_q[set_op] <= 1'b1;
@@ -259,7 +265,5 @@ module el_ftbl_lock (
       assign lock_bucket2[slot*EL_BUCKET_W+:EL_BUCKET_W] = lock_second_q[slot];
     end
   endgenerate
-
-  assign lock_valid = lock_valid_q;
 
 endmodule

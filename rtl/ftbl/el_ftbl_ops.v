@@ -107,6 +107,10 @@ module el_ftbl_ops (
     output wire                    build_held,
     output wire                    build_hold,
     output wire [EL_FTQ_TAG_W-1:0] build_tag,
+
+    // lock released by a load whose key read has returned
+    output wire                  unlock_valid,
+    output wire [EL_FT_OP_W-1:0] unlock_op,
     output wire [   EL_SLOT_W-1:0] build_slot,
     output wire [     EL_FP_W-1:0] build_fp,
     output wire                    build_gen,
@@ -439,6 +443,13 @@ module el_ftbl_ops (
       s2_hold_q           <= op_hold[r_op_q];
     end
   end
+
+  // A load gives its bucket back once its key read has returned, because it
+  // may then wait for the age port, whose load waits for a miss entry that
+  // only lookups behind this lock can free. Its pseudo-packet is looked up
+  // again under locks of its own, so nothing depends on the lock meanwhile.
+  assign unlock_valid = s2_valid_q && s2_key_q && (s2_beat_q == 3'd1);
+  assign unlock_op    = s2_op_q;
 
   // an error on this beat or an earlier one of the operation
   wire               s2_failed = s2_error_q || op_error[s2_op_q];
