@@ -9,7 +9,7 @@ FTBL_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 FTBL_RTL       := $(shell cat rtl/lib.f) $(shell cat rtl/ftbl.f)
 FTBL_DV        := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv dv/checkers/el_lib_bind.sv \
                   dv/checkers/el_axi_chk.sv dv/checkers/el_ftbl_chk.sv dv/unit/ftbl/tb_el_ftbl.sv
-FTBL_TESTS     := random delete_then_lookup writeback_delete_order writeback_strobe sweep kick_cached_victim kick_all_cached kick_free_victims kick_freed_root reset axi_errors kick_fill sweep_alias refused flood clear_retry insert_retry writeback_retry writeback_lost writeback_takeback quiesce hold_load lock_wait writeback_patterns lost_table
+FTBL_TESTS     := random delete_then_lookup writeback_delete_order writeback_strobe sweep kick_cached_victim kick_all_cached kick_free_victims kick_freed_root reset axi_errors kick_fill sweep_alias refused flood clear_retry insert_retry writeback_retry writeback_lost writeback_takeback quiesce hold_load lock_wait writeback_patterns lost_table load_lock
 
 .PHONY: $(addprefix test-ftbl-,$(subst _,-,$(FTBL_TESTS)))
 

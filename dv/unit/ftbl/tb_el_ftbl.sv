@@ -882,6 +882,17 @@ module tb_el_ftbl;
   } hold_seen_t;
   hold_seen_t hold_seen [$];
 
+  // el_fcache takes the age port only with a free miss entry, and every
+  // lookup it has sent holds one until its answer
+  localparam int MISS_ENTRIES = 32;
+  bit age_needs_entry = 0;
+
+  function automatic int lookups_open();
+    int count = 0;
+    foreach (outstanding[index]) if (outstanding[index].kind == EL_FTQ_LOOKUP) count++;
+    return count;
+  endfunction
+
   function automatic bit on_chip(logic [EL_FP_W-1:0] fp);
     for (int flow = 0; flow < FLOWS; flow++) begin
       if (flow_fp[flow] == fp) return flow_state[flow] != FLOW_OFF || flow_pending[flow] != 0;
@@ -906,7 +917,7 @@ module tb_el_ftbl;
         if (on_chip(probe_fp)) count_probe_hit++;
         else count_probe_miss++;
       end
-      age_ready <= $urandom_range(0, 1) != 0;
+      age_ready <= ($urandom_range(0, 1) != 0) && (!age_needs_entry || lookups_open() < MISS_ENTRIES);
       if (age_valid && age_ready) begin
         automatic int match = -1;
         for (int flow = 0; flow < FLOWS; flow++) if (flow_fp[flow] == age_fp) match = flow;
@@ -1413,6 +1424,80 @@ module tb_el_ftbl;
       guard++;
     end
     if (guard >= 100000) fail("table never idle");
+  endtask
+
+  // A hold load that holds its bucket's lock and waits for the age-port
+  // register, whose load waits for a miss entry, while every miss entry
+  // belongs to a lookup behind that lock (eight in lock waits, the ninth at
+  // the head, the rest queued behind it). The first load finishes its reads
+  // before the second, so it takes the register; the second then finishes
+  // under its lock.
+  localparam int LOAD_FIRST = 0;
+  localparam int LOAD_SECOND = 1;
+  localparam int LOAD_LOOKUPS = MISS_ENTRIES;
+
+  bit load_watch = 0;
+  bit load_blocked_seen = 0;
+  int load_waits_peak = 0;
+
+  always @(posedge clk) begin
+    if (load_watch) begin
+      if ($countones(el_ftbl.u_lock.op_waiting) > load_waits_peak)
+        load_waits_peak = $countones(el_ftbl.u_lock.op_waiting);
+      if (age_valid && lookups_open() == MISS_ENTRIES) load_blocked_seen = 1;
+    end
+  end
+
+  task automatic run_load_lock();
+    logic [EL_AUX_W-1:0] aux_first = {8'($urandom()), $urandom()};
+    logic [EL_AUX_W-1:0] aux_second = {8'($urandom()), $urandom()};
+    hold_seen_t seen;
+    cfg_untracked = 2'd1;
+    place_flow(LOAD_FIRST, 5, 6);
+    place_flow(LOAD_SECOND, 2, 3);
+    for (int index = 0; index < LOAD_LOOKUPS; index++) place_flow(2 + index, 2, (index % 2 == 0) ? 0 : 7);
+    for (int flow = 0; flow < 2; flow++) begin
+      request(EL_FTQ_LOOKUP, flow, 1, '0);
+      wait_drained();
+      if (flow_state[flow] != FLOW_ON) fail($sformatf("flow %0d not inserted", flow));
+      flow_state[flow] = FLOW_OFF;
+      request(EL_FTQ_WRITE, flow, 0, random_ctx(1));
+      wait_drained();
+    end
+
+    latency_base = 200;
+    latency_spread = 0;
+    ready_percent = 100;
+    full_speed = 1;
+    age_needs_entry = 1;
+    load_watch = 1;
+    watchdog_limit = cycle + 200000;
+    hold_send(flow_slot[LOAD_FIRST], 1'b0, aux_first);
+    wait_cycles(40);
+    hold_send(flow_slot[LOAD_SECOND], 1'b1, aux_second);
+    wait_cycles(20);
+    for (int index = 0; index < LOAD_LOOKUPS; index++) request(EL_FTQ_LOOKUP, 2 + index, 0, '0);
+    wait_drained();
+    wait_idle();
+    load_watch = 0;
+    age_needs_entry = 0;
+    full_speed = 0;
+
+    if (load_waits_peak != EL_FT_LOCK_WAITS)
+      fail($sformatf("%0d lock waits taken at once, %0d expected", load_waits_peak, EL_FT_LOCK_WAITS));
+    if (!load_blocked_seen) fail("the age port never waited for a miss entry");
+    if (hold_seen.size() != 2) begin
+      fail($sformatf("%0d hold loads, expected 2", hold_seen.size()));
+    end else begin
+      seen = hold_seen.pop_front();
+      if (seen.flow != LOAD_FIRST || seen.aux != aux_first) fail("first hold load out of order or wrong");
+      seen = hold_seen.pop_front();
+      if (seen.flow != LOAD_SECOND || seen.dir != 1'b1 || seen.aux != aux_second)
+        fail("second hold load wrong");
+    end
+    $display("load_lock: %0d lock waits, %0d lookups answered, both hold loads taken", load_waits_peak,
+             LOAD_LOOKUPS);
+    check_memory();
   endtask
 
   task automatic run_hold_load();
@@ -2903,6 +2988,7 @@ module tb_el_ftbl;
       "sweep_alias": run_sweep_alias();
       "quiesce": run_quiesce();
       "hold_load": run_hold_load();
+      "load_lock": run_load_lock();
       "refused": run_refused();
       "flood": run_flood();
       "lock_wait": run_lock_wait();
