@@ -578,3 +578,59 @@ it yet (known issues).
      - None needed. The ninth stays at the head of the queue until a wait is free, as a head that meets the kick-out engine does, and the operations it waits for progress without it.
      - ``test-ftbl-lock-wait``
 
+
+9. Lost-slot table review
+-------------------------
+
+el_ftbl keeps on chip, in a table of eight lost slots, the slots whose
+write-backs could record neither the flow nor its loss in DRAM (el_ftbl unit
+document, sections 3.1 and 3.4), and el_pbuf counts EVASION for a
+conflicting segment held under POLICY.EVASION_FWD where its place in arrival
+order settles (el_pbuf unit document, section 3.4). Both changes were
+reviewed from the requirements and the documents alone, by working concrete
+cases of operations that meet on one slot or bucket, failed writes in every
+order and number, a full table and resets. The faults found are listed in
+the following table. The review found none in a lookup, insert, kick-out or
+sweep step that meets a lost slot, in the classification of failed-write
+patterns, in a take-back, or in the two orders of a held frame's place and
+answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - Eight slots are in the lost-slot table, and a later write-back of one of them fails as well. It asks for a free place, writes its entry again until a write passes, and under a persistent fault holds its bucket for good.
+     - major
+     - Fixed. The table finds room for a slot that it already holds, and every write-back of a held slot either removes it (the flow or its loss is recorded in DRAM) or replaces its generation slot and held bit with its own.
+     - ``test-ftbl-writeback-patterns``, ``test-ftbl-lost-table``
+   * - T2
+     - A delete of a lost slot is answered SLVERR although its write landed. A kick-out move into the freed entry leaves the moved flow answered as lost, with the lost flow's marks.
+     - major
+     - Fixed. An insert or a kick-out move whose writes pass takes its slot out of the table, and the signature clear empties it.
+     - ``test-ftbl-lost-reuse``
+   * - T3
+     - The table is full and a signature page fails every write. A write-back in that state holds its bucket, the eight lock waits fill, and the queue head stops every flow-table request, not only those of the bucket.
+     - major
+     - None in the RTL. The specification (section 10.3) states that every flow-table request waits while such errors last, as commands of el_rsm wait behind a kept record, and the block goes on once a write passes (known issues).
+     - ``test-ftbl-lost-table`` (a full table whose errors stop)
+   * - T4
+     - A load operation holds its bucket lock while it waits for the age-port register, whose load waits for a miss entry of el_fcache. When every miss entry belongs to a lookup that waits behind that lock or the blocked queue head, nothing drains.
+     - critical
+     - Fixed. A load gives its bucket lock back once its key read has returned, before it waits for the age port. The pseudo-packet reads the table again under its own locks.
+     - ``test-ftbl-load-lock``
+   * - T5
+     - A hold load reads the held bit from DRAM and ignores the table. With SWEEP_RATE 0 and a failed key read after the write-back, a lost flow's held segments are never freed.
+     - minor
+     - Fixed. A hold load takes the held bit from the table when its slot is there.
+     - ``test-ftbl-lost-hold``
+   * - T6
+     - A conflicting segment held under EVASION_FWD counts EVASION at its arrival place, and a block frame that fills the gap after it drops its release as DROP_BLOCKED, so the segment counts both.
+     - minor
+     - None needed. The specification (section 11) counts the conflict at the segment's arrival place, whatever then happens to it, and the dropped release as any frame behind a block.
+     - ``test-top-keptblock``
