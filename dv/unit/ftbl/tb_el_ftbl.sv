@@ -2163,6 +2163,18 @@ module tb_el_ftbl;
     expect_errors(0, pattern_errors, step);
   endtask
 
+  // every entry expired, then one sweep pass over the buckets in use
+  task automatic sweep_expired();
+    now = now + 150;
+    wait_cycles(4);
+    cfg_sweep_rate = 16'd4;
+    while (el_ftbl.u_sweep.sweep_bucket_q < TABLE_BUCKETS) @(posedge clk);
+    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
+    cfg_sweep_rate = 16'd0;
+    wait_drained();
+    wait_cycles(50);
+  endtask
+
   task automatic run_lost_table();
     int                  slot;
     int                  first_aged;
@@ -2265,14 +2277,7 @@ module tb_el_ftbl;
 
     // the sweep loads an expired lost slot that holds nothing and ages none
     first_aged = count_aged_pulses;
-    now = now + 150;
-    wait_cycles(4);
-    cfg_sweep_rate = 16'd4;
-    while (el_ftbl.u_sweep.sweep_bucket_q < TABLE_BUCKETS) @(posedge clk);
-    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
-    cfg_sweep_rate = 16'd0;
-    wait_drained();
-    wait_cycles(50);
+    sweep_expired();
     foreach (table_valid[index]) begin
       if (!table_valid[index] || flow_state[table_flow[index]] != FLOW_OFF) continue;
       if (table_lost[index]) begin
@@ -2381,14 +2386,7 @@ module tb_el_ftbl;
     aged_loads.delete();
     first_aged = count_aged_pulses;
     first_gen_dec = count_gen_dec;
-    now = now + 150;
-    wait_cycles(4);
-    cfg_sweep_rate = 16'd4;
-    while (el_ftbl.u_sweep.sweep_bucket_q < TABLE_BUCKETS) @(posedge clk);
-    while (el_ftbl.u_sweep.sweep_active_q) @(posedge clk);
-    cfg_sweep_rate = 16'd0;
-    wait_drained();
-    wait_cycles(50);
+    sweep_expired();
     if (aged_loads.size() != 0) fail($sformatf("%0d flows loaded by the sweep, expected none", aged_loads.size()));
     if (count_aged_pulses - first_aged != 1 || count_gen_dec - first_gen_dec != 1)
       fail($sformatf("%0d flows aged and %0d generations released, expected 1 each",
