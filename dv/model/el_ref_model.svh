@@ -84,6 +84,8 @@ class el_ref_model;
   // Conflicting segments held under EVASION_FWD and then freed without a
   // release, so that a test can show that it reached the case.
   longint       kept_freed;
+  // Conflicting segments held under EVASION_FWD and released behind a block.
+  longint       kept_blocked;
   // Trace phase of the frame in process. A drop verdict is taken to be known to
   // flow tracking from the next phase on, because a test that sends a retransmission
   // behind a pending verdict waits for the verdicts before its next phase.
@@ -109,6 +111,7 @@ class el_ref_model;
     blocked_hold_slack  = 0;
     blocked_event_slack = 0;
     kept_freed          = 0;
+    kept_blocked        = 0;
     phase               = 0;
     foreach (counter[index]) counter[index] = 0;
   endfunction
@@ -793,8 +796,10 @@ class el_ref_model;
       end
       counter[RELEASED]++;
       verdict = finish_frame(flow, released[index].packet, direction, released_result[index]);
-      if (flow.blocked && verdict == 0) drop(DROP_BLOCKED);
-      else apply(flow, released[index].packet, direction, verdict, released[index].start);
+      if (flow.blocked && verdict == 0) begin
+        drop(DROP_BLOCKED);
+        if (released[index].conflict) kept_blocked++;
+      end else apply(flow, released[index].packet, direction, verdict, released[index].start);
       track_teardown(flow, released[index].packet);
       // segments released behind the FIN that ended the flow are freed with it
       if (!flows.exists(flow.key)) begin

@@ -1130,22 +1130,23 @@ module el_tb_top #(
     if ($value$plusargs("scan_bound=%d", bound_percent))
       check_scan_bound(trace.frames, rules.dfas.size(), bound_percent);
     wait_held();
-    check_kept_freed();
+    check_kept("kept_freed", model.kept_freed, "freed without a release");
+    check_kept("kept_blocked", model.kept_blocked, "released behind a block");
     check_counters();
     check_events();
     dump_results();
   endtask
 
-  // +kept_freed=<n>: the trace must free at least n conflicting segments held
-  // under EVASION_FWD without a release, or it does not test that case.
-  function automatic void check_kept_freed();
+  // +kept_freed=<n> and +kept_blocked=<n>: the model must have freed n or more
+  // conflicting segments held under EVASION_FWD without a release, or released
+  // them behind a block, or the trace does not test that case.
+  function automatic void check_kept(string name, longint count, string outcome);
     int least;
-    if (!$value$plusargs("kept_freed=%d", least)) return;
-    el_report::note($sformatf("model: %0d conflicting segments held and freed without a release",
-                              model.kept_freed));
-    el_report::check(model.kept_freed >= longint'(least),
-                     $sformatf("the model freed %0d held conflicting segments without a release, fewer than %0d",
-                               model.kept_freed, least));
+    if (!$value$plusargs({name, "=%d"}, least)) return;
+    el_report::note($sformatf("model: %0d conflicting segments held and %s", count, outcome));
+    el_report::check(count >= longint'(least),
+                     $sformatf("the model held %0d conflicting segments and %s, fewer than %0d",
+                               count, outcome, least));
   endfunction
 
   // A segment held behind a gap that stays open leaves no egress, so the drain
