@@ -8,9 +8,10 @@ Known issues
 1. Failing tests
 ----------------
 
-The tests below fail and stay in the suite. They are listed in ``XFAIL`` in
-their make fragments, so ``make test`` runs them and reports them without
-failing.
+The tests below fail and stay in the suite. All but ``test-top-keptblock``
+are listed in ``XFAIL`` in their make fragments, so ``make test`` runs them
+and reports them without failing. ``test-top-keptblock`` is not, so ``make
+test`` fails on it.
 
 .. list-table::
    :header-rows: 1
@@ -29,6 +30,16 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
+   * - ``test-top-keptblock``
+     - Under POLICY.EVASION_FWD a flow holds stream bytes 200 to 300 and then
+       a segment from 250 to 350 whose first 50 bytes differ, which keeps 300
+       to 350, and the block frame from 100 to 200 fills the gap. The
+       specification (sections 8.5 and 11) releases both held segments behind
+       the block and drops each as DROP_BLOCKED. The block counts RELEASED 1
+       and DROP_BLOCKED 1 where the model counts 2 and 2, and SCAN_BYTES
+       holds none of the 150 released bytes. One segment stays held until its
+       hold timeout releases it. EVASION, DROP_RULE, the records and the
+       egress agree with the model.
    * - ``test-fcache-line_table_stall``
      - The line-rate loads of el_fcache over el_ftbl keep 8.06 cycles a
        frame, but the lookup port holds lookups back in 56, 49 and 46

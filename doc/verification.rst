@@ -651,6 +651,22 @@ top-keptrst                      POLICY.EVASION_FWD, HOLD_WINDOW 3,000, m_axis t
                                  (EVASION +1 and its record), then a RST with ACK at
                                  ``N`` frees it, and counters, records and egress are
                                  compared again
+top-keptblock                    POLICY.EVASION_FWD, rule 1 blocks ``BLOCKME``, m_axis
+                                 tready always high; flow 0 forwards stream bytes 0 to
+                                 100, holds 200 to 300 and then 250 to 350, whose first
+                                 50 bytes differ from the held ones, and fills the gap
+                                 with 100 to 200, which carries ``BLOCKME``: EVASION +1
+                                 and its record for the conflict, which arrived ahead
+                                 of the block frame, DROP_RULE and the MATCH record for
+                                 the block frame, and both released segments
+                                 DROP_BLOCKED (specification sections 8.5 and 11).
+                                 Flow 1 holds 200 to 300 and is blocked by 100 to 150;
+                                 once its verdict is known, a segment from 250 to 350
+                                 whose first 50 bytes differ from the held ones is
+                                 DROP_BLOCKED alone, without EVASION or its record.
+                                 Counters are compared before and after that segment,
+                                 and the model must have released a kept conflict
+                                 behind the block
 top-keptdrop                     POLICY.EVASION_FWD and HOLD_DROP, 32 TCP flows with 4%
                                  loss, reorder, duplicates and overlaps of which half
                                  carry other bytes, TICK_DIV 100, HOLD_TIMEOUT 1,500: the
@@ -754,7 +770,8 @@ top-dropmark,           the traces carry conflicting overlaps, and data beyond
 top-findata,            a held FIN that tshark follows but the block drops
 top-findata-fwd,
 top-keepfwd,
-top-keptrst
+top-keptrst,
+top-keptblock
 top-synpending,         the SYN's bytes are sent again with other bytes, and a
 top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
                         block drops

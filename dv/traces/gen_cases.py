@@ -2375,6 +2375,35 @@ def case_kept_reset(case):
     case.add(flow, flow.tcp(True, "RA", flow.client_next + 100, flow.server_next), "rst")
 
 
+def case_kept_block(case):
+    """A conflicting segment kept under EVASION_FWD, then released behind a block frame.
+
+    Flow 0 forwards stream bytes 0 to 100, holds 200 to 300 and then 250 to
+    350, whose first 50 bytes differ from the held ones, and fills the gap
+    from 100 to 200 with BLOCKME at 150. Flow 1 forwards 0 to 100, holds 200
+    to 300 and is blocked by 100 to 150 with BLOCKME at 120, so its gap stays
+    open. Phase 1 carries flow 1's segment from 250 to 350, whose first 50
+    bytes differ from the held ones.
+    """
+    kept = case.flow()
+    case.handshake(kept)
+    stream = case.stream(350, [(150, b"BLOCKME")])
+    case.data(kept, 0, stream[:100], "in-order")
+    case.data(kept, 200, stream[200:300], "held")
+    case.data(kept, 250, forge(stream[250:350], 0, 50), "conflict-kept")
+    case.data(kept, 100, stream[100:200], "block")
+
+    late = case.flow()
+    case.handshake(late)
+    late_stream = case.stream(350, [(120, b"BLOCKME")])
+    case.data(late, 0, late_stream[:100], "in-order")
+    case.data(late, 200, late_stream[200:300], "held")
+    case.data(late, 100, late_stream[100:150], "block")
+
+    case.phase = 1
+    case.data(late, 250, forge(late_stream[250:350], 0, 50), "conflict-after-block")
+
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2454,6 +2483,7 @@ CASES = {
     "wbentry-reuse": lambda case: case_write_back_reuse(case, b"BLOCKME"),
     "wbentry-blocks": lambda case: case_write_back_blocks(case, resume=True),
     "keptrst": case_kept_reset,
+    "keptblock": case_kept_block,
 }
 
 
