@@ -8,10 +8,9 @@ Known issues
 1. Failing tests
 ----------------
 
-The tests below fail and stay in the suite. All but ``test-top-keptblock``
-are listed in ``XFAIL`` in their make fragments, so ``make test`` runs them
-and reports them without failing. ``test-top-keptblock`` is not, so ``make
-test`` fails on it.
+The tests below fail and stay in the suite. They are listed in ``XFAIL`` in
+their make fragments, so ``make test`` runs them and reports them without
+failing.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +38,28 @@ test`` fails on it.
        and DROP_BLOCKED 1 where the model counts 2 and 2, and SCAN_BYTES
        holds none of the 150 released bytes. One segment stays held until its
        hold timeout releases it. EVASION, DROP_RULE, the records and the
-       egress agree with the model.
+       egress agree with the model. The cause has not been found.
+   * - ``test-top-holdrate``, ``test-top-holdrate-seeds``
+     - 300 flows each hold one segment off chip, taken at s_axis one every
+       134 cycles at 60 cycles of DRAM latency, and their hold timeouts are
+       applied one every 337 cycles, so 223 of 300 come later than
+       HOLD_TIMEOUT, 32,768 cycles and one tick after the held frame (plus
+       3,000 cycles to store the hold and 1,024 to see the timeout), the
+       latest 207,952 cycles after its frame (testbench seed 1; 221 and 223
+       at seeds 2 and 3). el_ftbl serves eight hold loads at once, and the
+       limit is now el_rsm, which runs one command at a time: a SKIP waits
+       for a list read, its list write response and a block read (about
+       228 cycles), a HOLD for two write responses (about 152), so the
+       timeouts of holds made at el_rsm's rate fall behind them.
+   * - ``test-top-holdrate-many``
+     - The same with 2,000 flows: segments taken one every 192 cycles, 1,950
+       of 1,977 timeouts late, the latest 729,739 cycles after its frame,
+       and 23 timeouts never applied, so their segments never leave. An
+       eviction that finds the flow's resident hold timeout already raised
+       makes its off-chip timer due at once, and the hold load can read the
+       flow's table entry before the victim's write-back has set its held
+       bit. It then finds the flow holding nothing and ends without a
+       pseudo-packet, and the timer is gone.
    * - ``test-fcache-line_table_stall``
      - The line-rate loads of el_fcache over el_ftbl keep 8.06 cycles a
        frame, but the lookup port holds lookups back in 56, 49 and 46

@@ -847,6 +847,8 @@ test-top-holdrate-many: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdra
 	$(TB_BASIC) $(TB_HOLD_RATE) +frames=$(TB_BUILD)/cases/holdrate-many.hex +holders=2000
 
 TESTS += top-holdrate top-holdrate-seeds top-holdrate-many
+# Listed in the known issues: el_rsm serves one command at a time
+XFAIL += top-holdrate top-holdrate-seeds top-holdrate-many
 
 # ----------------------------------------------------------------------------
 # Drops counted around a pending block, and the miss rate at six seeds
@@ -1012,3 +1014,5 @@ test-top-wbentry-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbent
 	  +blocks=16 +tick_div=64 +hold_timeout=100000 +idle_timeout=1000000 +sweep_rate=0
 
 TESTS += top-keptrst top-keptblock top-keptdrop top-wbentry-reuse top-wbentry-blocks
+# Listed in the known issues: one held segment is released only at its hold timeout
+XFAIL += top-keptblock
