@@ -38,7 +38,12 @@ failing.
        and DROP_BLOCKED 1 where the model counts 2 and 2, and SCAN_BYTES
        holds none of the 150 released bytes. One segment stays held until its
        hold timeout releases it. EVASION, DROP_RULE, the records and the
-       egress agree with the model. The cause has not been found.
+       egress agree with the model. The cause is in el_tcp: when the block
+       verdict reaches the flow's context before the first released segment
+       comes back, the blocked-flow branch of flow tracking takes that
+       segment, drops it unscanned and ends the release without asking
+       el_rsm for the next held segment. The same holds for two held
+       segments without a conflict.
    * - ``test-top-holdrate``, ``test-top-holdrate-seeds``
      - 300 flows each hold one segment off chip, taken at s_axis one every
        134 cycles at 60 cycles of DRAM latency, and their hold timeouts are
