@@ -119,8 +119,9 @@ failing.
        44, at commit ``a00d6e1``, with 327 tests and no other build
        after its first minutes, 19 and 30, and at commit ``753cf56``, with
        329 tests (test-top-regs-asap7 on a simulator of its own, el_top
-       with the ASAP7 RAM macro models) and no other build, 27 and 39
-       (Verification, section 7)
+       with the ASAP7 RAM macro models) and no other build, 27 and 39, and at
+       commit ``2a77ca4``, with 343 tests beside other simulator builds at a
+       load average of 8 to 25, 46 and 73 (Verification, section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

@@ -1080,6 +1080,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``753cf56`` no other build          327 passed, 2 known failures,  27       39
                                     54 killed, 4 proved, 2 gone,
                                     20 of 20
+``2a77ca4`` unit and top-level      337 passed, 6 known failures,  46       73
+            builds, load 8 to 25    54 killed, 4 proved, 2 gone,
+                                    20 of 20
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the
