@@ -6,7 +6,8 @@ RSM_BUILD     := $(BUILD)/rsm
 RSM_VERILATOR := $(VERILATOR) --binary --timing --assert -Wall -Wno-IMPURE -j 2 --no-skip-identical \
                  --timescale 1ns/1ps --x-assign unique --x-initial unique -Irtl/include
 RSM_CHECKERS  := dv/checkers/el_hs_chk.sv dv/checkers/el_fifo_chk.sv \
-                 dv/checkers/el_lib_bind.sv dv/checkers/el_rsm_chk.sv
+                 dv/checkers/el_lib_bind.sv dv/checkers/el_rsm_chk.sv \
+                 dv/checkers/el_rsm_ctl_chk.sv
 RSM_SOURCES   := $(wildcard rtl/lib/*.v rtl/rsm/*.v) rtl/include/el_rsm_defs.vh \
                  rtl/include/el_defs.vh rtl/include/el_tcp_defs.vh $(RSM_CHECKERS) dv/unit/rsm/tb_el_rsm.sv \
                  rtl/rsm.f rtl/lib.f mk/rsm.mk

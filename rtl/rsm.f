@@ -6,4 +6,6 @@ rtl/rsm/el_rsm_hold.v
 rtl/rsm/el_rsm_rel.v
 rtl/rsm/el_rsm_seq.v
 rtl/rsm/el_rsm_ctl.v
+rtl/rsm/el_rsm_disp.v
+rtl/rsm/el_rsm_port.v
 rtl/rsm/el_rsm.v

@@ -65,24 +65,23 @@ module el_rsm_chk (
     input logic                     init_done,
     input logic [              2:0] cnt_inc,
     input logic                     idle,
+    input logic                     pbuf_id_valid,
+    input logic                     id_owed,
     input logic                     put_valid,
     input logic                     put_ready,
-    input logic                     mark_pending,
     input logic [EL_RSM_MARKS-1:0]  mark_valid,
     input logic                     list_split,
     input logic [  EL_BLOCK_W-1:0]  cfg_blocks,
+    input logic [EL_AXI_ADDR_W-1:0] cfg_block_base,
     input logic                     alloc_valid,
     input logic                     alloc_ready,
     input logic [EL_RSM_ENT_BLOCK_W-1:0] alloc_block,
     input logic [EL_RSM_ENT_BLOCK_W-1:0] put_block,
-    input logic [EL_RSM_STATE_W-1:0] state,
-    input logic [    EL_RSOP_W-1:0] cmd_op,
-    input logic                     cmd_fresh,
-    input logic                     list_b_valid,
-    input logic                     list_b_error,
-    input logic                     list_given_up,
+    input logic [EL_RSM_ENGINES-1:0] eng_idle,
+    input logic [EL_RSM_ENGINES*EL_SLOT_W-1:0] eng_slots,
+    input logic [EL_RSM_ENGINES-1:0] stale_add,
+    input logic [EL_RSM_ENGINES-1:0] stale_remove,
     input logic [EL_RSM_STALE_SLOTS-1:0] stale_valid,
-    input logic [EL_RSM_STALE_SLOTS-1:0] stale_cmd_match,
     input logic [EL_RSM_STALE_SLOTS*EL_SLOT_W-1:0] stale_slots
 );
 
@@ -197,7 +196,10 @@ module el_rsm_chk (
   bit          read_hazard;
   bit          initialized;
   bit          started;
-  int          pins;
+  // pins of each flow: handed over by a HOLD as it is accepted, taken by
+  // PIN and given back by UNPIN
+  int          pins        [int];
+  int          pins_total;
 
   always_comb begin
     read_hazard = 1'b0;
@@ -221,7 +223,6 @@ module el_rsm_chk (
       w_beat      <= 0;
       initialized <= 1'b0;
       started     <= 1'b0;
-      pins        <= 0;
     end else begin
       if (axi_awvalid && axi_awready) begin
         writes_open.push_back('{longint'(axi_awaddr),
@@ -243,11 +244,28 @@ module el_rsm_chk (
       if (init_start) begin
         started <= 1'b1;
       end
-      // A HOLD hands its pin over; PIN and UNPIN take and give back
-      pins <= pins + ((tcp_valid && tcp_ready && (tcp_op == EL_RSOP_HOLD)) ? 1 : 0) +
-          ((fc_op_valid && fc_op_ready) ? ((fc_op == EL_FCOP_PIN) ? 1 : -1) : 0);
     end
   end
+
+  // The map is updated in one process, in program order
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pins.delete();
+      pins_total = 0;
+    end else begin
+      if (tcp_valid && tcp_ready && (tcp_op == EL_RSOP_HOLD)) begin
+        pins[int'(tcp_flow)] = pins.exists(int'(tcp_flow)) ? pins[int'(tcp_flow)] + 1 : 1;
+        pins_total++;
+      end
+      if (fc_op_valid && fc_op_ready) begin
+        if (!pins.exists(int'(fc_op_flow))) pins[int'(fc_op_flow)] = 0;
+        pins[int'(fc_op_flow)] += (fc_op == EL_FCOP_PIN) ? 1 : -1;
+        pins_total += (fc_op == EL_FCOP_PIN) ? 1 : -1;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 
   // ==========================================================================
   // DRAM rules
@@ -293,16 +311,26 @@ module el_rsm_chk (
                     (fc_pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] == EL_PTYPE_HOLD_NAK)))
   else $error("el_rsm_chk: record type other than REINJECT or HOLD_NAK");
 
-  assert property (@(posedge clk) disable iff (!rst_n) fc_op_valid |->
-                   ((fc_op == EL_FCOP_PIN) ? (pins == 0) : ((fc_op == EL_FCOP_UNPIN) && (pins == 1))))
-  else $error("el_rsm_chk: pins not balanced");
+  // The pins of one engine are checked by el_rsm_ctl_chk; here every pin
+  // given back was taken and every record's flow holds one
+  function automatic int pins_of(input logic [EL_FLOW_W-1:0] flow);
+    return pins.exists(int'(flow)) ? pins[int'(flow)] : 0;
+  endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |->
-                   (pins == 1) && (fc_flow == fc_op_flow))
+  assert property (@(posedge clk) disable iff (!rst_n) fc_op_valid && (fc_op == EL_FCOP_UNPIN) |->
+                   (pins_of(fc_op_flow) >= 1))
+  else $error("el_rsm_chk: UNPIN of flow %0d without a pin", fc_op_flow);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_op_valid |->
+                   (fc_op == EL_FCOP_PIN) || (fc_op == EL_FCOP_UNPIN))
+  else $error("el_rsm_chk: pin operation other than PIN or UNPIN");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> (pins_of(fc_flow) >= 1))
   else $error("el_rsm_chk: record without a pin on its flow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tcp_valid && tcp_ready |-> (pins == 0))
-  else $error("el_rsm_chk: command accepted while a pin is held");
+  // el_pbuf returns one id for every frame written, in order
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_id_valid |-> id_owed)
+  else $error("el_rsm_chk: packet id returned for no frame");
 
   assert property (@(posedge clk) disable iff (!rst_n) pbuf_wr_valid |->
                    (pbuf_wr_bytes != 0) && (pbuf_wr_bytes <= 32) &&
@@ -310,14 +338,20 @@ module el_rsm_chk (
   else $error("el_rsm_chk: byte count out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n) idle |->
-                   (writes_open.size() == 0) && (pins == 0) && !axi_awvalid && !axi_arvalid)
+                   (writes_open.size() == 0) && (pins_total == 0) && !axi_awvalid && !axi_arvalid)
   else $error("el_rsm_chk: idle with work outstanding");
 
   assert property (@(posedge clk) disable iff (!rst_n) !evq_valid)
   else $error("el_rsm_chk: event from el_rsm");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cnt_inc))
-  else $error("el_rsm_chk: two counter strobes in one cycle");
+  // HELD is checked against the model by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_held = cnt_inc[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HOLD_REFUSED is counted by el_pbuf from the refusal record
+  assert property (@(posedge clk) disable iff (!rst_n) !cnt_inc[1])
+  else $error("el_rsm_chk: HOLD_REFUSED strobed");
 
   // ==========================================================================
   // Error responses
@@ -334,7 +368,20 @@ module el_rsm_chk (
   else $error("el_rsm_chk: lost record counted RELEASED");
 
   // A block goes back to the free cache with every write answered
-  assert property (@(posedge clk) disable iff (!rst_n) put_valid && put_ready |-> !mark_pending)
+  logic put_pending;
+  longint put_first;
+
+  always_comb begin
+    put_first = longint'(cfg_block_base) + longint'(put_block) * 2048;
+    put_pending = 1'b0;
+    foreach (writes_open[i]) begin
+      if ((writes_open[i].first <= put_first + 2047) && (put_first <= writes_open[i].last)) begin
+        put_pending = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) put_valid && put_ready |-> !put_pending)
   else $error("el_rsm_chk: block returned with a write outstanding");
 
   // A hold returns a block whose write failed before it ends, and only the
@@ -382,36 +429,31 @@ module el_rsm_chk (
   else $error("el_rsm_chk: idle with a kept free whose notice was not sent");
 
   // ==========================================================================
-  // Stale slots
+  // Engines and stale slots
   // ==========================================================================
+  localparam int ENGINES = EL_RSM_ENGINES;
   localparam int STALE = EL_RSM_STALE_SLOTS;
 
-  wire stale_kept = |stale_cmd_match;
-  wire stale_full = &stale_valid;
-  wire fresh_written = (state == EL_RSM_S_LIST_B) && list_b_valid && !list_b_error &&
-      (cmd_op == EL_RSOP_HOLD) && cmd_fresh;
+  // The commands of one slot run one at a time
+  for (genvar i = 0; i < ENGINES; i++) begin : g_engine_pair
+    for (genvar j = i + 1; j < ENGINES; j++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n) !eng_idle[i] && !eng_idle[j] |->
+                       (eng_slots[i*EL_SLOT_W+:EL_SLOT_W] != eng_slots[j*EL_SLOT_W+:EL_SLOT_W]))
+      else $error("el_rsm_chk: engines %0d and %0d run commands of one slot", i, j);
+    end
+  end
 
-  // The record of a kept slot is undefined, so it is never read
-  assert property (@(posedge clk) disable iff (!rst_n) (state == EL_RSM_S_LIST_REQ) |-> !stale_kept)
-  else $error("el_rsm_chk: list record of a stale slot read");
-
-  // A record is given up only when its slot is kept or can be entered
-  assert property (@(posedge clk) disable iff (!rst_n) list_given_up |-> stale_kept || !stale_full)
-  else $error("el_rsm_chk: list record given up with no stale slot free");
-
-  // Only a hold of a flow that holds nothing writes a kept slot
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (state == EL_RSM_S_LIST_AW) && stale_kept |-> (cmd_op == EL_RSOP_HOLD) && cmd_fresh)
-  else $error("el_rsm_chk: stale slot written by a command that reads it");
+  // Write responses come one per cycle, and only they change the table
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({stale_add, stale_remove}))
+  else $error("el_rsm_chk: two stale-slot updates in one cycle");
 
   for (genvar i = 0; i < STALE; i++) begin : g_stale
-    // An entry clears only on an OKAY write of a hold of a flow that holds nothing
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     stale_valid[i] && !(fresh_written && stale_cmd_match[i]) |=> stale_valid[i])
+    // An entry clears only when an engine writes the record of its slot
+    assert property (@(posedge clk) disable iff (!rst_n) stale_valid[i] && !(|stale_remove) |=> stale_valid[i])
     else $error("el_rsm_chk: stale slot %0d cleared without a fresh record", i);
 
     // An entry is set only when a record is given up
-    assert property (@(posedge clk) disable iff (!rst_n) !stale_valid[i] && !list_given_up |=> !stale_valid[i])
+    assert property (@(posedge clk) disable iff (!rst_n) !stale_valid[i] && !(|stale_add) |=> !stale_valid[i])
     else $error("el_rsm_chk: stale slot %0d set without a given-up record", i);
 
     for (genvar j = i + 1; j < STALE; j++) begin : g_pair
@@ -510,23 +552,22 @@ bind el_rsm el_rsm_chk u_el_rsm_chk (
     .init_done    (init_done),
     .cnt_inc      (cnt_inc),
     .idle         (idle),
+    .pbuf_id_valid(pbuf_id_valid),
+    .id_owed      (u_port.owed_count != '0),
     .put_valid    (put_valid),
     .put_ready    (put_ready),
-    .mark_pending (mark_pending),
     .mark_valid   (u_axi.mark_valid),
-    .list_split   (u_ctl.list_split),
+    .list_split   (g_engine[0].u_ctl.list_split),
     .cfg_blocks   (cfg_blocks),
+    .cfg_block_base(cfg_block_base),
     .alloc_valid  (alloc_valid),
     .alloc_ready  (alloc_ready),
     .alloc_block  (alloc_block),
     .put_block    (put_block),
-    .state        (u_ctl.state),
-    .cmd_op       (u_ctl.cmd_op),
-    .cmd_fresh    (u_ctl.u_seq.cmd_fresh),
-    .list_b_valid (u_ctl.list_b_valid),
-    .list_b_error (u_ctl.list_b_error),
-    .list_given_up(u_ctl.list_given_up),
-    .stale_valid  (u_ctl.stale_valid),
-    .stale_cmd_match(u_ctl.stale_cmd_match),
-    .stale_slots  ({u_ctl.stale_slot[3], u_ctl.stale_slot[2], u_ctl.stale_slot[1], u_ctl.stale_slot[0]})
+    .eng_idle     (eng_idle),
+    .eng_slots    ({u_disp.engine_slot[2], u_disp.engine_slot[1], u_disp.engine_slot[0]}),
+    .stale_add    (stale_add),
+    .stale_remove (stale_remove),
+    .stale_valid  (u_disp.stale_valid),
+    .stale_slots  ({u_disp.stale_slot[3], u_disp.stale_slot[2], u_disp.stale_slot[1], u_disp.stale_slot[0]})
 );

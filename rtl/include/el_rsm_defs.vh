@@ -26,6 +26,13 @@ localparam [1:0]   EL_RSM_RETRIES      = 2'd3;
 // Slots whose list record could not be written
 localparam integer EL_RSM_STALE_SLOTS  = 4;
 localparam integer EL_RSM_GRANULE_LSB  = 11;
+// Command engines: engine 0 takes every command, the others release, skip
+// and FREE only. Commands wait in a window from which any command that no
+// earlier command of its slot precedes is started.
+localparam integer EL_RSM_ENGINES      = 3;
+localparam integer EL_RSM_ENGINE_W     = 2;
+localparam integer EL_RSM_WINDOW       = 4;
+localparam integer EL_RSM_WINDOW_W     = 3;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
 // Records from el_rsm queued in el_fcache toward el_tcp
@@ -56,10 +63,13 @@ localparam integer EL_RSM_CNT_RELEASED = 2;
 // ============================================================================
 // DRAM read tags
 // ============================================================================
+// An engine's reads carry its index above the two low bits, so engine 0
+// reads lists with tag 0 and blocks with tag 2, engine 1 with 4 and 6.
 localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_LIST  = 5'd0;
 localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_STACK = 5'd1;
 localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_BLOCK = 5'd2;
 localparam [EL_AXI_TAG_W-1:0] EL_RSM_TAG_WRITE = 5'd0;
+localparam integer            EL_RSM_TAG_KIND_W = 2;
 
 // ============================================================================
 // Segment header (word 0 of a block)

@@ -9,7 +9,12 @@
 `include "el_tcp_defs.vh"
 /* verilator lint_on UNUSEDPARAM */
 
-module el_rsm_ctl (
+module el_rsm_ctl #(
+    // index of the engine, carried in its read tags
+    parameter integer ENGINE = 0,
+    // 1: holds and compares as well, 0: releases, skips and FREEs only
+    parameter integer FULL   = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -25,6 +30,14 @@ module el_rsm_ctl (
     input  wire [EL_FLOW_W-1:0] tcp_flow,
     input  wire [EL_SLOT_W-1:0] tcp_slot,
     input  wire [         31:0] tcp_seq,
+    input  wire                 tcp_stale,
+
+    // stale slots: the command's own slot kept, every place taken, and the
+    // command's record given up or written
+    input  wire stale_mine,
+    input  wire stale_full,
+    output wire stale_add,
+    output wire stale_remove,
 
     // re-injection and pins
     output wire                 fc_valid,
@@ -90,7 +103,6 @@ module el_rsm_ctl (
 
     // blocks with failed writes
     output wire [EL_RSM_GRANULE_W-1:0] mark_granule,
-    output wire                        mark_clear,
     input  wire                        mark_pending,
     input  wire                        mark_hit,
 
@@ -172,59 +184,29 @@ module el_rsm_ctl (
   // ==========================================================================
   // Such a record is undefined in DRAM and is never read again. A hold of a
   // flow that holds nothing writes it afresh, and its OKAY frees the entry.
-  localparam integer STALE = EL_RSM_STALE_SLOTS;
-
-  reg [EL_SLOT_W-1:0] stale_slot[0:STALE-1];
-  reg [STALE-1:0] stale_valid;
-  reg [STALE-1:0] stale_tcp_match;
-  reg [STALE-1:0] stale_cmd_match;
-  reg [STALE-1:0] stale_pick;
-  reg [EL_SLOT_W-1:0] cmd_slot;
+  // The table is shared by the engines; the command's slot is looked up as
+  // the command starts and while it runs.
   wire list_given_up;
   wire list_written = (state == EL_RSM_S_LIST_B) && list_b_valid && !list_b_error;
 
-  integer stale_index;
-  always @* begin
-    stale_pick = {STALE{1'b0}};
-    for (stale_index = STALE - 1; stale_index >= 0; stale_index = stale_index - 1) begin
-      stale_tcp_match[stale_index] = stale_valid[stale_index] && (stale_slot[stale_index] == tcp_slot);
-      stale_cmd_match[stale_index] = stale_valid[stale_index] && (stale_slot[stale_index] == cmd_slot);
-      if (!stale_valid[stale_index]) begin
-        stale_pick = {STALE{1'b0}};
-        stale_pick[stale_index] = 1'b1;
-      end
-    end
-  end
-
-  wire tcp_stale = |stale_tcp_match;
-  wire stale_add = list_given_up && !(|stale_cmd_match);
+  assign stale_add = list_given_up && !stale_mine;
+  assign stale_remove = list_written && stale_mine;
   // With every entry in use a record of another slot could not be kept, so
   // its hold is refused before it writes and its other writes are repeated
-  wire stale_no_room = (&stale_valid) && !(|stale_cmd_match);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_valid <= {STALE{1'b0}};
-    end else if (list_written) begin
-      stale_valid <= stale_valid & ~stale_cmd_match;
-    end else if (stale_add) begin
-      stale_valid <= stale_valid | stale_pick;
-    end
-  end
-
-  integer stale_write;
-  always @(posedge clk) begin
-    for (stale_write = 0; stale_write < STALE; stale_write = stale_write + 1) begin
-      if (stale_add && stale_pick[stale_write]) begin
-        stale_slot[stale_write] <= cmd_slot;
-      end
-    end
-  end
+  wire stale_no_room = stale_full && !stale_mine;
 
   // ==========================================================================
   // Segment list
   // ==========================================================================
-  wire list_beat_fire = (state == EL_RSM_S_LIST_RD) && rd_valid && (rd_tag == EL_RSM_TAG_LIST);
+  // Reads of this engine, with its index taken off the tag. Another
+  // engine's read matches no tag of this one.
+  localparam integer TAG_ENGINE_W = EL_AXI_TAG_W - EL_RSM_TAG_KIND_W;
+  localparam [TAG_ENGINE_W-1:0] TAG_ENGINE = ENGINE[TAG_ENGINE_W-1:0];
+  wire rd_mine = rd_tag[EL_AXI_TAG_W-1:EL_RSM_TAG_KIND_W] == TAG_ENGINE;
+  wire [EL_AXI_TAG_W-1:0] rd_local = rd_mine ?
+      {{TAG_ENGINE_W{1'b0}}, rd_tag[EL_RSM_TAG_KIND_W-1:0]} : EL_RSM_TAG_STACK;
+
+  wire list_beat_fire = (state == EL_RSM_S_LIST_RD) && rd_valid && (rd_local == EL_RSM_TAG_LIST);
   wire list_beat;
   reg [EL_RSM_ENT_BLOCK_W-1:0] cur_block;
   wire put_armed;
@@ -350,37 +332,60 @@ module el_rsm_ctl (
   wire copy_init = alloc_on || (state == EL_RSM_S_LOAD_INIT) || early_take;
   wire load_on = (state == EL_RSM_S_LOAD);
 
-  el_rsm_hold u_hold (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .copy_start    (copy_start),
-      .copy_init     (copy_init),
-      .load_on       (load_on),
-      .cmd_id        (cmd_id),
-      .cmd_len       (cmd_len),
-      .copy_on       (copy_on),
-      .copy_fin      (copy_fin),
-      .hdr_pushed    (hdr_pushed),
-      .load_done     (load_done),
-      .buf_count     (buf_count),
-      .buf_in_ready  (buf_in_ready),
-      .buf_out_valid (buf_out_valid),
-      .pbuf_rd_valid (pbuf_rd_valid),
-      .pbuf_rd_ready (pbuf_rd_ready),
-      .pbuf_rd_cell  (pbuf_rd_cell),
-      .pbuf_rd_word  (pbuf_rd_word),
-      .pbuf_rd_tag   (pbuf_rd_tag),
-      .pbuf_rsp_valid(pbuf_rsp_valid),
-      .pbuf_rsp_next (pbuf_rsp_next),
-      .pbuf_rsp_tag  (pbuf_rsp_tag),
-      .wq_valid      (copy_wq_valid),
-      .wq_ready      (wq_ready),
-      .wq_beat       (wr_beat),
-      .wq_beats      (wr_len),
-      .w_ready       (w_ready),
-      .w_valid       (copy_w_valid),
-      .w_fire        (copy_w_fire)
-  );
+  // An engine that takes no hold reads nothing from el_pbuf
+  generate
+    if (FULL != 0) begin : g_hold
+      el_rsm_hold u_hold (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .copy_start    (copy_start),
+          .copy_init     (copy_init),
+          .load_on       (load_on),
+          .cmd_id        (cmd_id),
+          .cmd_len       (cmd_len),
+          .copy_on       (copy_on),
+          .copy_fin      (copy_fin),
+          .hdr_pushed    (hdr_pushed),
+          .load_done     (load_done),
+          .buf_count     (buf_count),
+          .buf_in_ready  (buf_in_ready),
+          .buf_out_valid (buf_out_valid),
+          .pbuf_rd_valid (pbuf_rd_valid),
+          .pbuf_rd_ready (pbuf_rd_ready),
+          .pbuf_rd_cell  (pbuf_rd_cell),
+          .pbuf_rd_word  (pbuf_rd_word),
+          .pbuf_rd_tag   (pbuf_rd_tag),
+          .pbuf_rsp_valid(pbuf_rsp_valid),
+          .pbuf_rsp_next (pbuf_rsp_next),
+          .pbuf_rsp_tag  (pbuf_rsp_tag),
+          .wq_valid      (copy_wq_valid),
+          .wq_ready      (wq_ready),
+          .wq_beat       (wr_beat),
+          .wq_beats      (wr_len),
+          .w_ready       (w_ready),
+          .w_valid       (copy_w_valid),
+          .w_fire        (copy_w_fire)
+      );
+    end else begin : g_no_hold
+      assign copy_on       = 1'b0;
+      assign copy_fin      = 1'b0;
+      assign hdr_pushed    = 1'b0;
+      assign load_done     = 1'b0;
+      assign copy_wq_valid = 1'b0;
+      assign wr_beat       = {BW{1'b0}};
+      assign wr_len        = {BW{1'b0}};
+      assign copy_w_valid  = 1'b0;
+      assign copy_w_fire   = 1'b0;
+      assign pbuf_rd_valid = 1'b0;
+      assign pbuf_rd_cell  = {EL_CELL_W{1'b0}};
+      assign pbuf_rd_word  = 1'b0;
+      assign pbuf_rd_tag   = {EL_PRD_TAG_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_hold = ^{copy_start, copy_init, cmd_id, pbuf_rd_ready, pbuf_rsp_next,
+                           pbuf_rsp_tag, buf_in_ready};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   wire [HDR_W-1:0] hold_header = {
     conflict,
@@ -446,7 +451,7 @@ module el_rsm_ctl (
       .rq_beat      (blk_next),
       .rq_beats     (blk_len),
       .rd_valid     (rd_valid),
-      .rd_tag       (rd_tag),
+      .rd_tag       (rd_local),
       .rd_header    (rd_data[HDR_W-1:0]),
       .rd_error     (rd_error),
       .pbuf_wr_valid(pbuf_wr_valid),
@@ -480,32 +485,47 @@ module el_rsm_ctl (
   wire [EL_AXI_LEN_W-1:0] cmp_rq_len;
   assign ovl_clear = (state == EL_RSM_S_CMP_WAIT) && !cmp_busy;
 
-  el_rsm_cmp u_cmp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_block_base(cfg_block_base),
-      .load_start    (state == EL_RSM_S_LOAD_INIT),
-      .load_valid    (load_on && pbuf_rsp_valid),
-      .load_data     (pbuf_rsp_data),
-      .seg_seq       (cmd_pkt[EL_PKT_SEQ_LSB+:32]),
-      .seg_plen      (cmd_plen),
-      .seg_poff      (cmd_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
-      .start         (cmp_start),
-      .ent_block     (ovl_block),
-      .ent_seq       (ovl_seq),
-      .ent_plen      (ovl_plen),
-      .busy          (cmp_busy),
-      .differ        (cmp_differ),
-      .failed        (cmp_failed),
-      .rq_valid      (cmp_rq_valid),
-      .rq_ready      (rq_ready),
-      .rq_addr       (cmp_rq_addr),
-      .rq_len        (cmp_rq_len),
-      .rd_valid      (rd_valid),
-      .rd_tag        (rd_tag),
-      .rd_data       (rd_data),
-      .rd_error      (rd_error)
-  );
+  generate
+    if (FULL != 0) begin : g_cmp
+      el_rsm_cmp u_cmp (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .cfg_block_base(cfg_block_base),
+          .load_start    (state == EL_RSM_S_LOAD_INIT),
+          .load_valid    (load_on && pbuf_rsp_valid),
+          .load_data     (pbuf_rsp_data),
+          .seg_seq       (cmd_pkt[EL_PKT_SEQ_LSB+:32]),
+          .seg_plen      (cmd_plen),
+          .seg_poff      (cmd_pkt[EL_PKT_POFF_LSB+:EL_OFF_W]),
+          .start         (cmp_start),
+          .ent_block     (ovl_block),
+          .ent_seq       (ovl_seq),
+          .ent_plen      (ovl_plen),
+          .busy          (cmp_busy),
+          .differ        (cmp_differ),
+          .failed        (cmp_failed),
+          .rq_valid      (cmp_rq_valid),
+          .rq_ready      (rq_ready),
+          .rq_addr       (cmp_rq_addr),
+          .rq_len        (cmp_rq_len),
+          .rd_valid      (rd_valid),
+          .rd_tag        (rd_local),
+          .rd_data       (rd_data),
+          .rd_error      (rd_error)
+      );
+    end else begin : g_no_cmp
+      assign cmp_busy     = 1'b0;
+      assign cmp_differ   = 1'b0;
+      assign cmp_failed   = 1'b0;
+      assign cmp_rq_valid = 1'b0;
+      assign cmp_rq_addr  = {EL_AXI_ADDR_W{1'b0}};
+      assign cmp_rq_len   = {EL_AXI_LEN_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_cmp = ^{cmp_start, load_on, pbuf_rsp_valid, pbuf_rsp_data, ovl_block, ovl_seq,
+                          ovl_plen, cfg_block_base};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // ==========================================================================
   // Command sequence
@@ -578,7 +598,6 @@ module el_rsm_ctl (
       cmd_flow  <= tcp_flow;
       // A compare measures the frame's own bytes
       cmd_seq   <= tcp_compare ? tcp_pkt[EL_PKT_SEQ_LSB+:32] : tcp_seq;
-      cmd_slot  <= tcp_slot;
       list_addr <= cfg_list_base + {{(EL_AXI_ADDR_W - EL_SLOT_W - 6) {1'b0}}, tcp_slot, 6'd0};
     end
     if ((alloc_on && alloc_valid) || early_take) begin
@@ -608,7 +627,6 @@ module el_rsm_ctl (
       (state == EL_RSM_S_BLK_PUT) || ((state == EL_RSM_S_DROP) && !copy_on && !mark_pending);
   assign put_block = (state == EL_RSM_S_PUT) ? rel_block : cur_block;
   assign mark_granule = block_granule;
-  assign mark_clear = put_fire;
 
   // Block bursts stay inside the 2 KiB block, so the offset is ORed in
   wire [EL_AXI_ADDR_W-1:0] beat_addr_base = {block_granule, {EL_RSM_GRANULE_LSB{1'b0}}};
@@ -625,9 +643,13 @@ module el_rsm_ctl (
 
   wire cmp_on = (state == EL_RSM_S_CMP_WAIT);
   assign rq_valid = blk_rq_valid || cmp_rq_valid || (state == EL_RSM_S_LIST_REQ);
-  assign rq_addr  = blk_on ? beat_addr : (cmp_on ? cmp_rq_addr : list_addr);
-  assign rq_len   = blk_on ? ({1'b0, blk_len} - 1'b1) : (cmp_on ? cmp_rq_len : 8'd1);
-  assign rq_tag   = (blk_on || cmp_on) ? EL_RSM_TAG_BLOCK : EL_RSM_TAG_LIST;
+  assign rq_addr = blk_on ? beat_addr : (cmp_on ? cmp_rq_addr : list_addr);
+  assign rq_len = blk_on ? ({1'b0, blk_len} - 1'b1) : (cmp_on ? cmp_rq_len : 8'd1);
+  assign rq_tag = {
+    TAG_ENGINE,
+    (blk_on || cmp_on) ? EL_RSM_TAG_BLOCK[EL_RSM_TAG_KIND_W-1:0] :
+      EL_RSM_TAG_LIST[EL_RSM_TAG_KIND_W-1:0]
+  };
 
   // Re-injected record from the segment header, the refused record or the
   // compare answer

@@ -400,11 +400,16 @@ module tb_el_rsm;
   int            lost_frees = 0;
   bit            given_id           [int];
   bit            lost_keys          [bit [32:0]];
-  Expect         exp_out            [        $];
-  int            exp_vd             [        $];
+  // Records and pin operations of each flow, in order; flows interleave
+  Expect         exp_out            [MAX_FLOWS] [$];
+  // frees of the frames of stored holds, in order within each flow
+  int            exp_vd             [MAX_FLOWS] [$];
+  int            vd_flow            [int];
   // the kept mark that each expected free carries
-  bit            exp_vd_kept        [        $];
+  bit            exp_vd_kept        [MAX_FLOWS] [$];
   Cmd            cmd_q              [        $];
+  // blocks that releases sent since the last drain give back
+  int            release_blocks_out = 0;
 
   // Blocks the pool holds: all, or those below the first initialization
   // burst whose write failed, less the blocks of stack beats given up
@@ -470,7 +475,7 @@ module tb_el_rsm;
     e.kind = EXP_OP;
     e.op   = op;
     e.flow = flow;
-    exp_out.push_back(e);
+    exp_out[e.flow].push_back(e);
   endfunction
 
   // Stream bytes of a direction, so that copies of the same bytes agree
@@ -617,7 +622,7 @@ module tb_el_rsm;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_CONFLICT] = conflict;
     e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_ORIGIN] = (kind == EXP_ANSWER);
     if (kind == EXP_ANSWER) e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_FAILED] = 1'b1;
-    exp_out.push_back(e);
+    exp_out[e.flow].push_back(e);
   endfunction
 
   // Release end without a frame: nothing held after an error
@@ -631,7 +636,7 @@ module tb_el_rsm;
     e.pkt[EL_PKT_SEQ_LSB+:32] = seq;
     e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
     e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'd0, 32'd0};
-    exp_out.push_back(e);
+    exp_out[e.flow].push_back(e);
   endfunction
 
   // Answer record: the command's record with a new type and the summary
@@ -657,7 +662,7 @@ module tb_el_rsm;
       e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_REFUSED] = 1'b1;
       exp_counts[1]++;
     end
-    exp_out.push_back(e);
+    exp_out[e.flow].push_back(e);
     answers[(kind == EXP_ANSWER) ? 2 + conflict : conflict]++;
   endfunction
 
@@ -760,7 +765,7 @@ module tb_el_rsm;
         // the notice carries the summary before the insert
         Expect e;
         expect_answer(EXP_NAK, pkt, flow, dir, 1'b1);
-        e = exp_out[$];
+        e = exp_out[flow][$];
         e.kind = EXP_KEPT;
         answers[1]--;
         e.pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_KEPT] = 1'b1;
@@ -782,8 +787,9 @@ module tb_el_rsm;
       end
       held[flow].insert(at, s);
     end
-    exp_vd.push_back(id);
-    exp_vd_kept.push_back(s.kept);
+    exp_vd[flow].push_back(id);
+    exp_vd_kept[flow].push_back(s.kept);
+    vd_flow[id] = flow;
     expect_op(EL_FCOP_UNPIN, flow);
     in_use++;
     exp_counts[0]++;
@@ -869,7 +875,7 @@ module tb_el_rsm;
         e.pkt[EL_PKT_SEQ_LSB+:32] = seq;
         e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
         e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'd0, 32'd0};
-        exp_out.push_back(e);
+        exp_out[e.flow].push_back(e);
       end
       expect_op(EL_FCOP_UNPIN, flow);
       return;
@@ -890,6 +896,7 @@ module tb_el_rsm;
     end
     held[flow] = keep;
     in_use -= take.size();
+    release_blocks_out += take.size();
     if (op == EL_RSOP_FREE) return;
     if (op == EL_RSOP_RELEASE) next_seq[flow][dir] = expect_seq;
     expect_op(EL_FCOP_PIN, flow);
@@ -904,7 +911,7 @@ module tb_el_rsm;
       e.pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W] = EL_PTYPE_REINJECT;
       e.pkt[EL_PKT_AUX_LSB+:EL_AUX_W] = {1'b1, 2'd0, 1'b1, 4'(dir_count(flow, dir)),
                                          dir_low(flow, dir)};
-      exp_out.push_back(e);
+      exp_out[e.flow].push_back(e);
       voids++;
       expect_op(EL_FCOP_UNPIN, flow);
       return;
@@ -918,7 +925,7 @@ module tb_el_rsm;
       if (i == take.size() - 1) begin
         e.aux = {3'd0, 1'b1, 4'(dir_count(flow, dir)), dir_low(flow, dir)};
       end
-      exp_out.push_back(e);
+      exp_out[e.flow].push_back(e);
       if (take[i].lost) begin
         lost_records++;
       end else begin
@@ -946,11 +953,15 @@ module tb_el_rsm;
       unit_len[f] = $urandom_range(unit_max, 16);
     end
     in_use = 0;
+    release_blocks_out = 0;
     given_id.delete();
     lost_keys.delete();
-    exp_out.delete();
-    exp_vd.delete();
-    exp_vd_kept.delete();
+    foreach (exp_out[f]) exp_out[f].delete();
+    foreach (exp_vd[f]) begin
+      exp_vd[f].delete();
+      exp_vd_kept[f].delete();
+    end
+    vd_flow.delete();
     cmd_q.delete();
     for (int i = 0; i < 3; i++) begin
       exp_counts[i] = 0;
@@ -1004,19 +1015,47 @@ module tb_el_rsm;
       fail($sformatf("lost segment record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
   endfunction
 
-  // Segment header of the block that a release read last
-  bit [32:0] header_key;
-  bit        header_kept;
+  // Segment header of the block that each engine's release read last
+  bit [32:0] header_key  [EL_RSM_ENGINES];
+  bit        header_kept [EL_RSM_ENGINES];
 
-  function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow);
+  function automatic int exp_pending();
+    /*verilator no_inline_task*/
+    int count = 0;
+    foreach (exp_out[f]) count += exp_out[f].size();
+    return count;
+  endfunction
+
+  // Sequencer state of the engine whose index a read tag carries
+  function automatic bit [EL_RSM_STATE_W-1:0] engine_state(int engine);
+    /*verilator no_inline_task*/
+    case (engine)
+      0: return dut.g_engine[0].u_ctl.state;
+      1: return dut.g_engine[1].u_ctl.state;
+      2: return dut.g_engine[2].u_ctl.state;
+      default: return EL_RSM_S_IDLE;
+    endcase
+  endfunction
+
+  function automatic int tag_engine(bit [EL_AXI_TAG_W-1:0] tag);
+    /*verilator no_inline_task*/
+    return int'(tag >> EL_RSM_TAG_KIND_W);
+  endfunction
+
+  function automatic bit [EL_AXI_TAG_W-1:0] tag_kind(bit [EL_AXI_TAG_W-1:0] tag);
+    /*verilator no_inline_task*/
+    return tag & EL_AXI_TAG_W'((1 << EL_RSM_TAG_KIND_W) - 1);
+  endfunction
+
+  function automatic void check_fc(bit [EL_PKT_W-1:0] pkt, int flow, int engine);
     /*verilator no_inline_task*/
     Expect e;
     bit [2:0] ptype = pkt[EL_PKT_PTYPE_LSB+:EL_PTYPE_W];
-    if (exp_out.size() == 0) begin
-      fail("unexpected record");
+    if ((flow >= MAX_FLOWS) || (exp_out[flow].size() == 0)) begin
+      fail($sformatf("unexpected record of flow %0d", flow));
       return;
     end
-    e = exp_out.pop_front();
+    e = exp_out[flow].pop_front();
     if ((e.kind == EXP_VOID) || (e.kind == EXP_KEPT)) begin
       if ((pkt !== e.pkt) || (flow != e.flow))
         fail($sformatf("%s record %h, expected %h", (e.kind == EXP_VOID) ? "release end" : "kept conflict",
@@ -1058,9 +1097,9 @@ module tb_el_rsm;
       if ((pkt !== want) || (flow != e.flow)) begin
         fail($sformatf("re-injected record %h, expected %h (seq %h)", pkt, want, e.seg.seq));
       end
-      if ((header_key != {e.seg.dir[0], e.seg.seq}) || (header_kept != e.seg.kept)) begin
+      if ((header_key[engine] != {e.seg.dir[0], e.seg.seq}) || (header_kept[engine] != e.seg.kept)) begin
         fail($sformatf("segment header of seq %h read back with kept bit %0d, expected %0d",
-                       e.seg.seq, header_kept, e.seg.kept));
+                       e.seg.seq, header_kept[engine], e.seg.kept));
       end
       if (!cell_used[id] || (frame_len[id] != e.seg.len) || (frame_port[id] != e.seg.port)) begin
         fail($sformatf(
@@ -1085,17 +1124,17 @@ module tb_el_rsm;
   function automatic void check_op(bit [EL_FCOP_W-1:0] op, int flow);
     /*verilator no_inline_task*/
     Expect e;
-    if ((exp_out.size() == 0) || (exp_out[0].kind != EXP_OP)) begin
-      fail($sformatf("unexpected pin operation %0d", op));
+    if ((flow >= MAX_FLOWS) || (exp_out[flow].size() == 0) || (exp_out[flow][0].kind != EXP_OP)) begin
+      fail($sformatf("unexpected pin operation %0d of flow %0d", op, flow));
       return;
     end
-    e = exp_out.pop_front();
+    e = exp_out[flow].pop_front();
     if ((op != e.op) || (flow != e.flow)) fail($sformatf("pin operation %0d flow %0d", op, flow));
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fc_valid && fc_ready) check_fc(fc_pkt, int'(fc_flow));
+      if (fc_valid && fc_ready) check_fc(fc_pkt, int'(fc_flow), int'(dut.fc_engine));
       if (fc_op_valid && fc_op_ready) check_op(fc_op, int'(fc_op_flow));
       for (int i = 0; i < 3; i++) if (cnt_inc[i] && (i != 1)) got_counts[i]++;
       if (cnt_inc[1]) fail("HOLD_REFUSED pulsed by el_rsm");
@@ -1173,19 +1212,22 @@ module tb_el_rsm;
         end
       end
       if (pbuf_vd_valid && pbuf_vd_ready) begin
-        if (((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) &&
-            given_id.exists(int'(pbuf_vd_pkt))) begin
+        automatic int vd_id = int'(pbuf_vd_pkt);
+        automatic bit vd_next = vd_flow.exists(vd_id) && (exp_vd[vd_flow[vd_id]].size() != 0) &&
+            (exp_vd[vd_flow[vd_id]][0] == vd_id);
+        if (!vd_next && given_id.exists(vd_id)) begin
           // a frame written back for a segment whose block read failed
           if (pbuf_vd_kept) fail($sformatf("free of re-injected frame %0d marked kept", pbuf_vd_pkt));
           given_id.delete(int'(pbuf_vd_pkt));
           lost_frees++;
           pb_free(int'(pbuf_vd_pkt));
-        end else if ((exp_vd.size() == 0) || (exp_vd[0] != int'(pbuf_vd_pkt))) begin
+        end else if (!vd_next) begin
           fail($sformatf("free of frame %0d not expected", pbuf_vd_pkt));
         end else begin
-          void'(exp_vd.pop_front());
-          if (pbuf_vd_kept != exp_vd_kept.pop_front())
+          void'(exp_vd[vd_flow[vd_id]].pop_front());
+          if (pbuf_vd_kept != exp_vd_kept[vd_flow[vd_id]].pop_front())
             fail($sformatf("free of frame %0d has kept mark %0d", pbuf_vd_pkt, pbuf_vd_kept));
+          vd_flow.delete(vd_id);
           pb_free(int'(pbuf_vd_pkt));
         end
       end
@@ -1241,17 +1283,28 @@ module tb_el_rsm;
   int                         cmp_fail_skip = 0;
   int                         stack_fail_count = 0;
   int                         spill_fail_count = 0;
-  int                         list_fail_run = 0;
+  // failures in a row of each list record's reads and writes
+  int                         list_fail_run [longint];
   int                         spill_fail_run = 0;
   int                         init_bursts = 0;
   int                         spill_errors = 0;
   int                         list_errors = 0;
   // List record writes: armed failures, and random ones at most three in a row
   int                         list_write_fail_count = 0;
-  int                         list_write_fail_run = 0;
+  int                         list_write_fail_run [longint];
   int                         list_write_errors = 0;
   bit                         init_seen = 1'b0;
   always @(posedge clk) if (init_done) init_seen <= 1'b1;
+
+  function automatic int read_run(longint addr);
+    /*verilator no_inline_task*/
+    return list_fail_run.exists(addr) ? list_fail_run[addr] : 0;
+  endfunction
+
+  function automatic int write_run(longint addr);
+    /*verilator no_inline_task*/
+    return list_write_fail_run.exists(addr) ? list_write_fail_run[addr] : 0;
+  endfunction
 
   always @(posedge clk) begin
     r_taken <= axi_rvalid && axi_rready;
@@ -1280,12 +1333,12 @@ module tb_el_rsm;
               if (list_write_fail_count > 0) begin
                 w_cur.error = 1'b1;
                 list_write_fail_count--;
-              end else if ((list_write_error_pct != 0) && (list_write_fail_run < 3) &&
+              end else if ((list_write_error_pct != 0) && (write_run(w_cur.addr) < 3) &&
                            chance(list_write_error_pct)) begin
                 w_cur.error = 1'b1;
-                list_write_fail_run++;
+                list_write_fail_run[w_cur.addr] = write_run(w_cur.addr) + 1;
               end else begin
-                list_write_fail_run = 0;
+                list_write_fail_run[w_cur.addr] = 0;
               end
               if (w_cur.error) list_write_errors++;
             end
@@ -1314,35 +1367,38 @@ module tb_el_rsm;
       end
       if (axi_arvalid && axi_arready) begin
         automatic int fail_beat = -1;
-        if ((dut.u_ctl.state == EL_RSM_S_BLK) && (axi_artag == EL_RSM_TAG_BLOCK) &&
-            (axi_araddr[10:0] == 11'd0)) begin
+        automatic int engine = tag_engine(axi_artag);
+        automatic bit block_read = (tag_kind(axi_artag) == EL_RSM_TAG_BLOCK) &&
+            (engine < EL_RSM_ENGINES) && (engine_state(engine) == EL_RSM_S_BLK);
+        automatic bit compare_read = (tag_kind(axi_artag) == EL_RSM_TAG_BLOCK) &&
+            (engine < EL_RSM_ENGINES) && (engine_state(engine) == EL_RSM_S_CMP_WAIT);
+        automatic bit list_read = (tag_kind(axi_artag) == EL_RSM_TAG_LIST);
+        if (block_read && (axi_araddr[10:0] == 11'd0)) begin
           automatic longint head = longint'(axi_araddr) >> 5;
           automatic bit [EL_AXI_DATA_W-1:0] word = mem.exists(head) ? mem[head] : '0;
-          header_key  = {word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]};
-          header_kept = word[EL_RSM_HDR_KEPT];
+          header_key[engine]  = {word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]};
+          header_kept[engine] = word[EL_RSM_HDR_KEPT];
         end
         // Random errors hit only the block reads of a release, whose segment
         // is known from the header already in memory
-        if ((dut.u_ctl.state == EL_RSM_S_BLK) && (axi_artag == EL_RSM_TAG_BLOCK) &&
-            (read_error_pct != 0) && chance(read_error_pct)) begin
+        if (block_read && (read_error_pct != 0) && chance(read_error_pct)) begin
           automatic longint head = (longint'(axi_araddr) & ~longint'(2047)) >> 5;
           automatic bit [EL_AXI_DATA_W-1:0] word = mem.exists(head) ? mem[head] : '0;
           fail_beat = $urandom_range(int'(axi_arlen));
           lost_keys[{word[EL_RSM_HDR_DIR], word[EL_RSM_HDR_SEQ_LSB+:32]}] = 1'b1;
-        end else if ((axi_artag == EL_RSM_TAG_LIST) && (list_fail_count > 0)) begin
+        end else if (list_read && (list_fail_count > 0)) begin
           fail_beat = $urandom_range(int'(axi_arlen));
           list_fail_count--;
-        end else if ((axi_artag == EL_RSM_TAG_LIST) && (list_error_pct != 0)) begin
-          // at most three failures in a row, which the retries absorb
-          if ((list_fail_run < 3) && chance(list_error_pct)) begin
+        end else if (list_read && (list_error_pct != 0)) begin
+          // at most three failures in a row of one record, which the retries absorb
+          if ((read_run(longint'(axi_araddr)) < 3) && chance(list_error_pct)) begin
             fail_beat = $urandom_range(int'(axi_arlen));
-            list_fail_run++;
+            list_fail_run[longint'(axi_araddr)] = read_run(longint'(axi_araddr)) + 1;
             list_errors++;
           end else begin
-            list_fail_run = 0;
+            list_fail_run[longint'(axi_araddr)] = 0;
           end
-        end else if ((axi_artag == EL_RSM_TAG_BLOCK) && (dut.u_ctl.state == EL_RSM_S_CMP_WAIT) &&
-                     (cmp_fail_count > 0)) begin
+        end else if (compare_read && (cmp_fail_count > 0)) begin
           if (cmp_fail_skip > 0) begin
             cmp_fail_skip--;
           end else begin
@@ -1410,7 +1466,7 @@ module tb_el_rsm;
             r_active = 1'b1;
             r_beat   = 0;
             read_fail_at = -1;
-            if ((read_error_beat >= 0) && (r_cur.tag == int'(EL_RSM_TAG_BLOCK))) begin
+            if ((read_error_beat >= 0) && (tag_kind(EL_AXI_TAG_W'(r_cur.tag)) == EL_RSM_TAG_BLOCK)) begin
               read_fail_at = (read_error_beat > r_cur.len) ? r_cur.len : read_error_beat;
               read_error_beat = -1;
             end else begin
@@ -1452,16 +1508,17 @@ module tb_el_rsm;
     longint start = cycle;
     while (quiet < 20) begin
       @(negedge clk);
-      if (idle && (cmd_q.size() == 0) && !tcp_valid && (exp_out.size() == 0) &&
-          (exp_vd.size() == 0) && (id_q.size() == 0))
+      if (idle && (cmd_q.size() == 0) && !tcp_valid && (exp_pending() == 0) &&
+          (vd_flow.size() == 0) && (id_q.size() == 0))
         quiet++;
       else quiet = 0;
       if (cycle - start > watchdog / 2) begin
         $display("FAIL: tb_el_rsm watchdog (queued %0d, records %0d, frees %0d)", cmd_q.size(),
-                 exp_out.size(), exp_vd.size());
+                 exp_pending(), vd_flow.size());
         $fatal(1);
       end
     end
+    release_blocks_out = 0;
   endtask
 
   function automatic bit [31:0] unit_seq(int flow, int dir, int k);
@@ -1540,7 +1597,7 @@ module tb_el_rsm;
     end
   endfunction
 
-  function automatic void gen_directed();
+  task automatic gen_directed();
     /*verilator no_inline_task*/
     case (mode)
       MODE_ORDER: begin
@@ -1581,7 +1638,11 @@ module tb_el_rsm;
         for (int f = 0; f < 4; f++) begin
           for (int k = 1; k <= 5; k++) gen_hold(f, 0, unit_seq(f, 0, k + 1), unit_len[f], 54);
         end
+        // Commands of different flows may run in any order, so the FREE
+        // follows the refused holds and the later holds follow its blocks
+        wait_drained();
         gen_release(EL_RSOP_FREE, 1, 0, next_seq[1][0]);
+        wait_drained();
         for (int k = 1; k <= 3; k++) gen_hold(5, 1, unit_seq(5, 1, k), unit_len[5], 60);
         gen_release(EL_RSOP_RELEASE, 5, 1, unit_seq(5, 1, 1));
       end
@@ -1767,7 +1828,7 @@ module tb_el_rsm;
       default: begin
       end
     endcase
-  endfunction
+  endtask
 
   // Failed block reads come back as lost records without their frames. A
   // failed block write, a list record that cannot be read in four tries and
@@ -2176,7 +2237,12 @@ module tb_el_rsm;
           model_reset();
           start_block();
         end
+        // Commands of different flows may run in any order, so a hold that
+        // could meet an empty pool waits for the blocks of the releases sent
+        // before it, and a hold refused for want of a block is not overtaken
+        if (in_use + release_blocks_out >= pool_size()) wait_drained();
         gen_random();
+        if (in_use >= pool_size()) wait_drained();
       end
     end
     wait_drained();
