@@ -70,6 +70,10 @@ $(eval $(call fcache_test,hold_evict_rate256,+verilator+seed+40 +test=hold_evict
 $(eval $(call fcache_test,hold_evict_return,+verilator+seed+41 +test=hold_evict_return))
 $(eval $(call fcache_test,hold_evict_many,+verilator+seed+42 +test=hold_evict_many))
 
+# The same while el_tcp takes a packet record only every 150 cycles for
+# 50,000 cycles: the resident sweep keeps its pace and the timers start on time
+$(eval $(call fcache_test,hold_evict_stall,+verilator+seed+45 +test=hold_evict_stall))
+
 # Holding flows evicted, then back on chip where their holds end: no hold load
 # names them two sweep passes later
 $(eval $(call fcache_test,hold_evict_end,+verilator+seed+44 +test=hold_evict_end))

@@ -74,6 +74,8 @@ module el_fcache_chk (
     input logic [              5:0] free_misses,
     input logic                     cmd_push,
     input logic                     cmd_in_ready,
+    input logic                     sweep_push,
+    input logic                     sweep_full,
     input logic                     out_push,
     input logic                     out_in_ready,
     input logic                     rspq_in_ready,
@@ -269,6 +271,8 @@ module el_fcache_chk (
   // Context command queue keeps its credit
   assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_in_ready)
   else $error("el_fcache_chk: context command queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_push |-> !sweep_full)
+  else $error("el_fcache_chk: sweep read queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
   else $error("el_fcache_chk: delivery queue overflow");
 
@@ -482,8 +486,10 @@ bind el_fcache el_fcache_chk u_el_fcache_chk (
     .pop              (u_pipe.l3_valid && u_pipe.w_pop),
     .free_nodes       (u_pipe.free_nodes),
     .free_misses      (u_pipe.free_misses),
-    .cmd_push         (cmd_valid),
+    .cmd_push         (cmd_valid && !u_ctx.cmd_sweep),
     .cmd_in_ready     (u_ctx.cmdq_in_ready),
+    .sweep_push       (u_ctx.sweep_push),
+    .sweep_full       ((u_ctx.sweepq_count == EL_FC_SWEEPQ_W'(EL_FC_SWEEPQ)) && !u_ctx.sweepq_pop),
     .out_push         (u_ctx.out_push),
     .out_in_ready     (u_ctx.out_in_ready),
     .rspq_in_ready    (rspq_in_ready),

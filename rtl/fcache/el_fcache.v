@@ -242,6 +242,7 @@ module el_fcache #(
   wire                         park_room;
   wire [                  3:0] cmd_count;
   wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count;
+  wire [   EL_FC_SWEEPQ_W-1:0] sweep_count;
   wire                         rsm_cmd_valid;
   wire [            SET_W-1:0] rsp_set;
   wire                         replay_valid;
@@ -289,6 +290,8 @@ module el_fcache #(
   // every operation in L1 to L3 and the command register may push a command
   wire [2:0] ops_in_flight;
   wire       ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  // sweep reads have a queue of their own, with the same reserve
+  wire       sweep_room = ({1'b0, sweep_count} + {1'b0, ops_in_flight}) < EL_FC_SWEEPQ[3:0];
 
   el_fcache_issue #(
       .OWNER_W (OWNER_W),
@@ -305,6 +308,7 @@ module el_fcache #(
       .rst_n       (rst_n),
       .enable      (!init_busy),
       .ctx_room    (ctx_room),
+      .sweep_room  (sweep_room),
       .lookup_room (lookup_room),
       .node_room   (node_room),
       .park_room   (park_room),
@@ -481,6 +485,7 @@ module el_fcache #(
       .cmd_data          (cmd_data),
       .cmd_count         (cmd_count),
       .rsm_count         (rsm_count),
+      .sweep_count       (sweep_count),
       .tcp_ctx_valid     (tcp_ctx_valid),
       .tcp_ctx_ready     (tcp_ctx_ready),
       .tcp_ctx_flow      (tcp_ctx_flow),

@@ -35,6 +35,7 @@ module el_fcache_ctx #(
     input  wire [            FCQ_W-1:0] cmd_data,
     output wire [                  3:0] cmd_count,
     output wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count,
+    output wire [   EL_FC_SWEEPQ_W-1:0] sweep_count,
 
     // client ports
     input  wire                     tcp_ctx_valid,
@@ -193,6 +194,7 @@ module el_fcache_ctx #(
   wire             cmdq_valid;
   wire             cmdq_pop;
   wire [FCQ_W-1:0] cmdq_head;
+  wire cmd_sweep = cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_SWEEP;
   // the pipeline issues only with room for three commands ahead of its own
   /* verilator lint_off UNUSEDSIGNAL */
   wire             cmdq_in_ready;
@@ -204,7 +206,7 @@ module el_fcache_ctx #(
   ) u_cmdq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cmd_valid),
+      .in_valid (cmd_valid && !cmd_sweep),
       .in_ready (cmdq_in_ready),
       .in_data  (cmd_data),
       .out_valid(cmdq_valid),
@@ -256,6 +258,75 @@ module el_fcache_ctx #(
 
   wire [  FLOW_W-1:0] rsmq_flow = rsmq_head[EL_PKT_W+:FLOW_W];
   wire [EL_PKT_W-1:0] rsmq_pkt = rsmq_head[0+:EL_PKT_W];
+
+  // ==========================================================================
+  // Queue of sweep reads
+  // ==========================================================================
+  // A sweep read only reads, so it passes the deliveries queued ahead of it,
+  // which wait while el_tcp holds packet records back, and the hold timers
+  // keep their pace whatever el_tcp takes. It never passes an install or a
+  // take-back copy queued ahead of it, since those change the context and
+  // the timer index of a way: each entry counts the ones still ahead of it
+  // and is read when none is.
+  localparam integer SWEEPS = EL_FC_SWEEPQ;
+  localparam integer SWEEP_W = EL_FC_SWEEPQ_W;
+  localparam integer AHEAD_W = 4;
+
+  reg  [SWEEPS-1:0] sweepq_valid;
+  reg  [SWEEP_W-1:0] sweepq_count;
+  reg  [ FLOW_W-1:0] sweepq_flow [0:SWEEPS-1];
+  reg  [FP_HI_W-1:0] sweepq_fp   [0:SWEEPS-1];
+  reg  [AHEAD_W-1:0] sweepq_ahead[0:SWEEPS-1];
+  reg  [AHEAD_W-1:0] cmdq_changes;
+  wire               sweepq_pop;
+
+  wire cmd_change = (cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_INSTALL) ||
+      (cmd_data[EL_FCQ_KIND_LSB+:EL_FCC_W] == EL_FCC_COPY);
+  wire change_pop = cmdq_pop && ((head_kind == EL_FCC_INSTALL) || (head_kind == EL_FCC_COPY));
+  wire sweep_push = cmd_valid && cmd_sweep;
+  wire [SWEEP_W-1:0] sweep_join = sweepq_count - {{(SWEEP_W - 1) {1'b0}}, sweepq_pop};
+  wire [AHEAD_W-1:0] changes_left = cmdq_changes - {{(AHEAD_W - 1) {1'b0}}, change_pop};
+  wire sweepq_go = sweepq_valid[0] && (sweepq_ahead[0] == {AHEAD_W{1'b0}});
+  integer sweep_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmdq_changes <= {AHEAD_W{1'b0}};
+      sweepq_valid <= {SWEEPS{1'b0}};
+      sweepq_count <= {SWEEP_W{1'b0}};
+    end else begin
+      cmdq_changes <= changes_left + {{(AHEAD_W - 1) {1'b0}}, cmd_valid && cmd_change};
+      for (sweep_move = 0; sweep_move < SWEEPS; sweep_move = sweep_move + 1) begin
+        if (sweepq_pop) begin
+          sweepq_valid[sweep_move] <= (sweep_move + 1 < SWEEPS) ?
+              sweepq_valid[(sweep_move+1)%SWEEPS] : 1'b0;
+        end
+      end
+      if (sweep_push) sweepq_valid[sweep_join] <= 1'b1;
+      sweepq_count <= sweep_join + {{(SWEEP_W - 1) {1'b0}}, sweep_push};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (sweep_move = 0; sweep_move < SWEEPS; sweep_move = sweep_move + 1) begin
+      if (sweepq_pop && (sweep_move + 1 < SWEEPS)) begin
+        sweepq_flow[sweep_move]  <= sweepq_flow[(sweep_move+1)%SWEEPS];
+        sweepq_fp[sweep_move]    <= sweepq_fp[(sweep_move+1)%SWEEPS];
+        sweepq_ahead[sweep_move] <= sweepq_ahead[(sweep_move+1)%SWEEPS] -
+            {{(AHEAD_W - 1) {1'b0}}, change_pop && (sweepq_ahead[(sweep_move+1)%SWEEPS] != 0)};
+      end else if (!sweepq_pop) begin
+        sweepq_ahead[sweep_move] <= sweepq_ahead[sweep_move] -
+            {{(AHEAD_W - 1) {1'b0}}, change_pop && (sweepq_ahead[sweep_move] != 0)};
+      end
+    end
+    if (sweep_push) begin
+      sweepq_flow[sweep_join]  <= cmd_data[EL_FCQ_FLOW_LSB+:FLOW_W];
+      sweepq_fp[sweep_join]    <= cmd_data[FCQ_FP_LSB+:FP_HI_W];
+      sweepq_ahead[sweep_join] <= changes_left;
+    end
+  end
+
+  assign sweep_count = sweepq_count;
 
   // ==========================================================================
   // Delivery queues toward el_tcp (section below the banks)
@@ -324,23 +395,26 @@ module el_fcache_ctx #(
   wire source_wait = (head_kind == EL_FCC_INSTALL) && !head_evict_now && head_from_victim &&
       victim_undecided[head_src[VICTIM_W-1:0]];
 
-  // internal requester: el_rsm records first, then the command queue head
+  // internal requester: el_rsm records first, then sweep reads, then the
+  // command queue head
   wire int_rsm = rsmq_valid && rsm_out_room;
+  wire int_sweep = !int_rsm && sweepq_go;
   wire int_main = cmdq_valid && !head_direct && (head_kind != EL_FCC_COPY) && !copy_pending &&
       !source_wait && ((head_kind != EL_FCC_DELIVER) || out_room);
-  wire int_bank_req = int_rsm || int_main;
-  wire [FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : head_flow;
+  wire int_bank_req = int_rsm || int_sweep || int_main;
+  wire [FLOW_W-1:0] int_flow = int_rsm ? rsmq_flow : int_sweep ? sweepq_flow[0] : head_flow;
   wire [EL_FC_BANK_W-1:0] int_bank = bank_of(int_flow);
-  wire int_source_read = !int_rsm && (head_kind == EL_FCC_INSTALL) && !head_evict_now;
+  wire int_source_read = !int_rsm && !int_sweep && (head_kind == EL_FCC_INSTALL) && !head_evict_now;
 
   wire [EL_FC_BANKS-1:0] bank_int_grant;
   wire int_granted = |bank_int_grant;
-  wire main_granted = int_granted && !int_rsm;
+  wire main_granted = int_granted && !int_rsm && !int_sweep;
   wire direct_go = head_direct && out_room && !ib_deliver;
 
   // a take-back copies its victim entry into the fill RAM of its miss entry
   assign cmdq_pop = direct_go || head_copy || (main_granted && !head_evict_now);
   assign rsmq_pop = int_granted && int_rsm;
+  assign sweepq_pop = int_granted && int_sweep;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -757,14 +831,14 @@ module el_fcache_ctx #(
       disp_bank_s1 <= disp_bank;
     end
     if (int_granted) begin
-      ib_kind          <= int_rsm ? EL_FCC_DELIVER : head_kind;
+      ib_kind          <= int_rsm ? EL_FCC_DELIVER : int_sweep ? EL_FCC_SWEEP : head_kind;
       ib_bank          <= int_grant_bank;
       ib_flow          <= int_flow;
       ib_status        <= int_rsm ? EL_LKS_HIT : head_status;
       ib_pkt           <= int_rsm ? rsmq_pkt : head_pkt;
       ib_victim        <= head_victim;
       ib_slot          <= head_slot;
-      ib_fp            <= head_fp;
+      ib_fp            <= int_sweep ? sweepq_fp[0] : head_fp;
       source_victim_s1 <= source_from_victim;
     end
     install_flow       <= head_flow;
@@ -889,11 +963,11 @@ module el_fcache_ctx #(
   // Delivery read, seen by the testbench and the checker
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire dlv_read_fire = int_granted && (int_rsm || (head_kind == EL_FCC_DELIVER));
+  wire dlv_read_fire = int_granted && (int_rsm || (!int_sweep && (head_kind == EL_FCC_DELIVER)));
   wire [EL_PKT_W-1:0] dlv_read_pkt = int_rsm ? rsmq_pkt : head_pkt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !cmdq_valid && !rsmq_valid && !ib_valid && !out_valid && !rsm_out_valid &&
+  assign idle = !cmdq_valid && !rsmq_valid && !(|sweepq_valid) && !ib_valid && !out_valid && !rsm_out_valid &&
       !out_push && !rsm_out_push && !(|wb_pending) && !(|wb_hold) && !(|victim_undecided) &&
       !victim_ready_valid;
 

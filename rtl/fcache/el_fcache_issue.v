@@ -30,6 +30,7 @@ module el_fcache_issue #(
     // issue permissions
     input wire enable,
     input wire ctx_room,
+    input wire sweep_room,
     input wire lookup_room,
     input wire node_room,
     input wire park_room,
@@ -200,7 +201,7 @@ module el_fcache_issue #(
   wire want_port = |port_eligible;
   wire want_timer = timer_valid && ctx_room && node_room;
   wire want_probe = probe_valid;
-  wire want_sweep = sweep_valid && ctx_room;
+  wire want_sweep = sweep_valid && sweep_room;
   wire lookup_ok = ctx_room && lookup_room && node_room;
   wire want_hold = hold_valid && lookup_ok;
   wire want_age = age_valid && lookup_ok;

@@ -33,6 +33,10 @@ localparam integer EL_FC_BANKS = 4;
 localparam integer EL_FC_BANK_W = 2;
 localparam integer EL_FC_BANK_WORDS = 512;
 localparam integer EL_FC_CMDQ = 8;
+// Sweep reads, which pass queued deliveries: room for every operation in L1
+// to L3 and the command register beside the ones queued
+localparam integer EL_FC_SWEEPQ = 6;
+localparam integer EL_FC_SWEEPQ_W = 3;
 localparam integer EL_FC_FTQ = EL_FC_MISSES + EL_FC_VICTIMS + EL_FC_DELETES;
 localparam integer EL_FC_FTQ_COUNT_W = 7;
 localparam integer EL_FC_RSPQ = 4;

@@ -43,6 +43,8 @@ module tb_el_fcache;
   bit held_contexts;
   // el_tcp stub ends a hold at its first matching timeout
   bit hold_release;
+  // el_tcp stub takes a packet record only every tcp_pace cycles, 0: any cycle
+  int tcp_pace;
   bit hold_released[int];
   int hold_accepts[int];
   // hold start and first hold timeout of each flow that holds a segment

@@ -344,6 +344,42 @@
              hold_end_cycle.size());
   endtask
 
+  // While the holds begin, el_tcp takes a packet record only every
+  // STALL_PACE cycles for STALL_CYCLES, as when el_rsm holds it back, and
+  // flows that hold nothing keep the delivery queue full meanwhile. The
+  // hold timers must still start within a resident pass.
+  localparam int STALL_PACE = 150;
+  localparam int STALL_CYCLES = 50000;
+  localparam int STALL_FLOWS = 128;
+  int stall_steps;
+  bit stall_on;
+
+  always @(posedge clk) if (stall_on && u_dut.u_sweep.step_valid && u_dut.u_sweep.step_ready) stall_steps++;
+
+  task automatic hold_stall();
+    int start;
+    for (int index = 0; index < STALL_FLOWS; index++) begin
+      flow_create(300000 + 2 * index, index % hold_sets);
+      send_packet(300000 + 2 * index, 1'b1);
+    end
+    paced_wait();
+    tcp_pace = STALL_PACE;
+    stall_on = 1'b1;
+    start = cycle;
+    while (cycle - start < STALL_CYCLES) begin
+      if (lookup_queue.size() < 8) send_packet(300000 + 2 * $urandom_range(0, STALL_FLOWS - 1), 1'b0);
+      @(negedge clk);
+      last_progress = cycle;
+    end
+    stall_on = 1'b0;
+    tcp_pace = 0;
+    paced_wait();
+    $display("hold_evict_stall: %0d resident sweep steps in %0d cycles with el_tcp held back",
+             stall_steps, STALL_CYCLES);
+    if (stall_steps < STALL_CYCLES / (2 * HOLD_PASS_CYCLES / EL_FC_SETS / EL_FC_WAYS))
+      fail($sformatf("the resident sweep took %0d steps in %0d cycles", stall_steps, STALL_CYCLES));
+  endtask
+
   task automatic hold_evict_run();
     int lookups;
     for (int index = 0; index < hold_flows; index++) begin
@@ -351,6 +387,7 @@
       send_packet(2 * index + 1, 1'b1);
     end
     paced_wait();
+    if (test_name == "hold_evict_stall") hold_stall();
     evict_stream(100000, evict_rounds);
     if (test_name == "hold_evict_end") begin
       hold_end_on_chip();
@@ -925,7 +962,7 @@
         cfg_idle_timeout = (test_name == "hold_rate0") ? 32'd2000 : 32'd1000000;
       end
       "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many",
-      "hold_evict_end": begin
+      "hold_evict_end", "hold_evict_stall": begin
         // flows of 64 sets hold one segment each, eight new flows per set follow
         held_contexts    = 1'b1;
         hold_release     = 1'b1;
@@ -949,6 +986,8 @@
         end
         // holds end on chip long before the off-chip timers fall due
         if (test_name == "hold_evict_end") cfg_hold_timeout = 32'd30000;
+        // the holds fall due after the stall
+        if (test_name == "hold_evict_stall") cfg_hold_timeout = 32'd16000;
         flows_used = 0;
       end
       "quiesce": begin
@@ -1041,7 +1080,7 @@
       end
       "quiesce": quiesce_run();
       "hold_evict_rate0", "hold_evict_rate256", "hold_evict_return", "hold_evict_many",
-      "hold_evict_end":
+      "hold_evict_end", "hold_evict_stall":
         hold_evict_run();
       "sweep": begin
         random_traffic(packets_total);

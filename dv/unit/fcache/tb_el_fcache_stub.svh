@@ -737,7 +737,7 @@
         // el_tcp takes one record a cycle, el_rsm records first
         tcp_rsm_ready = rst_n && ($urandom_range(0, 99) < ready_percent);
         tcp_ready = rst_n && ($urandom_range(0, 99) < ready_percent) &&
-            !(tcp_rsm_valid && tcp_rsm_ready);
+            !(tcp_rsm_valid && tcp_rsm_ready) && ((tcp_pace == 0) || (cycle % tcp_pace == 0));
       end
     end
   end
