@@ -211,6 +211,8 @@ module el_fcache #(
   wire ack_local;
   wire [FCS_W-1:0] ack_word;
   wire rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
+  // a victim's context and held bit are in the table once its write-back is answered
+  wire written_valid = rsp_take && (ftbl_rsp_kind == EL_FTQ_WRITE);
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
 
@@ -599,6 +601,7 @@ module el_fcache #(
   el_fcache_hold #(
       .HOLDS   (HOLDS),
       .HOLD_W  (HOLD_W),
+      .VICTIMS (VICTIMS),
       .VICTIM_W(VICTIM_W),
       .SLOT_W  (SLOT_W),
       .FLOW_W  (FLOW_W)
@@ -619,6 +622,8 @@ module el_fcache #(
       .off_hold        (off_hold),
       .off_slot        (off_slot),
       .off_word        (off_word),
+      .written_valid   (written_valid),
+      .written_victim  (ftbl_rsp_tag[VICTIM_W-1:0]),
       .stamp_valid     (stamp_valid),
       .stamp_victim    (stamp_victim),
       .stamp_index     (stamp_index),

@@ -11,6 +11,7 @@ module el_fcache_hold #(
     parameter integer HOLD_W   = EL_FC_HOLD_W,
     parameter integer LANES    = EL_FC_HOLD_LANES,
     parameter integer LANE_W   = EL_FC_HOLD_LANE_W,
+    parameter integer VICTIMS  = EL_FC_VICTIMS,
     parameter integer VICTIM_W = EL_FC_VICTIM_W,
     parameter integer SLOT_W   = EL_SLOT_W,
     parameter integer FLOW_W   = EL_FLOW_W,
@@ -41,6 +42,10 @@ module el_fcache_hold #(
     input wire                off_hold,
     input wire [  SLOT_W-1:0] off_slot,
     input wire [EL_FCE_W-1:0] off_word,
+
+    // write-back of a victim acknowledged by the table
+    input wire                written_valid,
+    input wire [VICTIM_W-1:0] written_victim,
 
     // entry index of each victim, for its write-back
     output reg                stamp_valid,
@@ -270,6 +275,27 @@ module el_fcache_hold #(
     w2_data <= w1_data;
   end
 
+  // ==========================================================================
+  // Entries of victims not yet written back
+  // ==========================================================================
+  // A hold load reads the flow's held bit in the table, which the victim's
+  // write-back sets. An entry that an eviction made or updated is therefore
+  // not released until that write-back is acknowledged, even when it is due
+  // at once; the scan finds it on a later pass.
+  reg [VICTIMS-1:0] pend_valid;
+  reg [ HOLD_W-1:0] pend_index[0:VICTIMS-1];
+  reg [  LANES-1:0] c_pending;
+  integer pend_scan;
+
+  always @* begin
+    c_pending = {LANES{1'b0}};
+    for (pend_scan = 0; pend_scan < VICTIMS; pend_scan = pend_scan + 1) begin
+      if (pend_valid[pend_scan] && (pend_index[pend_scan][HOLD_W-1:LANE_W] == c_word)) begin
+        c_pending = c_pending | ({{(LANES - 1) {1'b0}}, 1'b1} << pend_index[pend_scan][LANE_W-1:0]);
+      end
+    end
+  end
+
   // Entries at and above the fresh count were never written.
   reg [LANES*E_W-1:0] c_entries;
   reg [LANES-1:0] c_live;
@@ -292,7 +318,7 @@ module el_fcache_hold #(
       c_live[scan_lane] = c_entries[scan_lane*E_W+E_VALID] &&
           ({1'b0, c_word, scan_lane[LANE_W-1:0]} < fresh);
       lane_age = now_q - c_entries[scan_lane*E_W+E_SINCE_LSB+:32];
-      c_due[scan_lane] = c_live[scan_lane] && (lane_age >= timeout_q);
+      c_due[scan_lane] = c_live[scan_lane] && (lane_age >= timeout_q) && !c_pending[scan_lane];
     end
   end
 
@@ -470,6 +496,28 @@ module el_fcache_hold #(
     end else begin
       stamp_valid <= c_valid && c_record && c_evict;
     end
+  end
+
+  wire pend_set = c_valid && c_record && c_evict && c_hold && (alloc || update_own);
+  wire [HOLD_W-1:0] pend_entry = alloc ? alloc_index : c_index;
+  integer pend_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= {VICTIMS{1'b0}};
+    end else begin
+      for (pend_write = 0; pend_write < VICTIMS; pend_write = pend_write + 1) begin
+        if (pend_set && (c_victim == pend_write[VICTIM_W-1:0])) begin
+          pend_valid[pend_write] <= 1'b1;
+        end else if (written_valid && (written_victim == pend_write[VICTIM_W-1:0])) begin
+          pend_valid[pend_write] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pend_set) pend_index[c_victim] <= pend_entry;
   end
 
   always @(posedge clk) begin

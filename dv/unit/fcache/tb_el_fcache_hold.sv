@@ -33,6 +33,9 @@ module tb_el_fcache_hold;
   localparam int NOHOLD_SLOT = 1 << 20;
   localparam int ROUNDS = 2;
   localparam int CYCLE_LIMIT = 800000;
+  // each victim's write-back is acknowledged this long after its stamp, and
+  // the victims are taken in turn, so none is reused before its acknowledge
+  localparam int ACK_CYCLES = 20;
 
   int errors;
   int cycle;
@@ -86,6 +89,8 @@ module tb_el_fcache_hold;
   logic                      load_dir;
   logic [      EL_AUX_W-1:0] load_aux;
   logic                      idle;
+  logic                      written_valid;
+  logic [EL_FC_VICTIM_W-1:0] written_victim;
 
   el_fcache_hold u_hold (
       .clk             (clk),
@@ -104,6 +109,8 @@ module tb_el_fcache_hold;
       .off_hold        (off_hold),
       .off_slot        (off_slot),
       .off_word        (off_word),
+      .written_valid   (written_valid),
+      .written_victim  (written_victim),
       .stamp_valid     (stamp_valid),
       .stamp_victim    (stamp_victim),
       .stamp_index     (stamp_index),
@@ -138,6 +145,9 @@ module tb_el_fcache_hold;
   int      latest;
   bit      index_taken [int];
   int      stamps_new;
+  int      victim_next;
+  int      ack_victim[$];
+  int      ack_cycle[$];
   int      loads_by_cycle[CYCLE_LIMIT+2];
 
   function automatic logic [EL_FCE_W-1:0] timer_of(int slot, int since);
@@ -158,7 +168,8 @@ module tb_el_fcache_hold;
       off_valid = pipe_valid[2];
       off_hold  = pipe_record[2].hold;
       off_slot  = EL_SLOT_W'(pipe_record[2].slot);
-      off_victim = EL_FC_VICTIM_W'(cycle);
+      off_victim = EL_FC_VICTIM_W'(victim_next % EL_FC_VICTIMS);
+      if (pipe_valid[2]) victim_next++;
       off_word  = timer_of(pipe_record[2].slot, int'(now));
       if (pipe_valid[2] && pipe_record[2].hold) since_of[pipe_record[2].slot] = int'(now);
       pipe_valid[2]  = pipe_valid[1];
@@ -186,9 +197,22 @@ module tb_el_fcache_hold;
   // Every holding victim is given an entry of its own, and every hold load
   // names a holding slot once, with its aux, no earlier than HOLD_TIMEOUT
   // and within one scan pass of falling due.
+  always @(negedge clk) begin
+    written_valid = 1'b0;
+    if (ack_cycle.size() != 0 && ack_cycle[0] <= cycle) begin
+      written_valid  = 1'b1;
+      written_victim = EL_FC_VICTIM_W'(ack_victim.pop_front());
+      void'(ack_cycle.pop_front());
+    end
+  end
+
   always @(posedge clk) begin
     int allowed;
     loads_by_cycle[cycle] = loads_seen;
+    if (rst_n && stamp_valid) begin
+      ack_victim.push_back(int'(stamp_victim));
+      ack_cycle.push_back(cycle + ACK_CYCLES);
+    end
     if (rst_n && stamp_valid && stamp_dirty) begin
       if (index_taken.exists(int'(stamp_index)))
         fail($sformatf("entry %0d given twice", stamp_index));
