@@ -264,6 +264,8 @@ module el_fcache_own_formal #(
       .ftbl_hold_slot  (),
       .ftbl_hold_dir   (),
       .ftbl_hold_aux   (),
+      .rsm_hold_waiting(1'b0),
+      .tcp_holds_queued(1'b0),
       .cfg_hold_timeout(cfg_hold_timeout),
       .cfg_idle_timeout(cfg_idle_timeout),
       .cfg_sweep_rate  (cfg_sweep_rate),

@@ -142,6 +142,11 @@ module el_fcache #(
     output wire                     ftbl_hold_dir,
     output wire [     EL_AUX_W-1:0] ftbl_hold_aux,
 
+    // holds or compares waiting for engine 0 of el_rsm, in its window and in
+    // the command queue of el_tcp
+    input wire rsm_hold_waiting,
+    input wire tcp_holds_queued,
+
     // configuration and time
     input wire [EL_TIME_W-1:0] cfg_hold_timeout,
     input wire [EL_TIME_W-1:0] cfg_idle_timeout,
@@ -292,6 +297,20 @@ module el_fcache #(
   // every operation in L1 to L3 and the command register may push a command
   wire [2:0] ops_in_flight;
   wire       ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  // New packets wait while a hold or compare waits for engine 0 of el_rsm,
+  // in its window or in the command queue of el_tcp. Packets can make holds
+  // faster than engine 0 stores them, and their commands would then fill
+  // both queues and hold back the timeouts, whose skips the other engines
+  // run. Timers, hold loads and fills still issue.
+  reg hold_backlog_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_backlog_q <= 1'b0;
+    end else begin
+      hold_backlog_q <= rsm_hold_waiting || tcp_holds_queued;
+    end
+  end
+
   // sweep reads have a queue of their own, with the same reserve
   wire       sweep_room = ({1'b0, sweep_count} + {1'b0, ops_in_flight}) < EL_FC_SWEEPQ[3:0];
 
@@ -311,6 +330,7 @@ module el_fcache #(
       .enable      (!init_busy),
       .ctx_room    (ctx_room),
       .sweep_room  (sweep_room),
+      .hold_backlog(hold_backlog_q),
       .lookup_room (lookup_room),
       .node_room   (node_room),
       .park_room   (park_room),

@@ -31,6 +31,7 @@ module el_fcache_issue #(
     input wire enable,
     input wire ctx_room,
     input wire sweep_room,
+    input wire hold_backlog,
     input wire lookup_room,
     input wire node_room,
     input wire park_room,
@@ -205,7 +206,7 @@ module el_fcache_issue #(
   wire lookup_ok = ctx_room && lookup_room && node_room;
   wire want_hold = hold_valid && lookup_ok;
   wire want_age = age_valid && lookup_ok;
-  wire want_fkey = lookup_valid && lookup_ok;
+  wire want_fkey = lookup_valid && lookup_ok && !hold_backlog;
 
   // ==========================================================================
   // Priority: responses, replays, retries, re-injection, ports, timers,

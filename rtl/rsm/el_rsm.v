@@ -90,6 +90,7 @@ module el_rsm (
     input  wire                     init_start,
     output wire                     init_done,
     output wire [              2:0] cnt_inc,
+    output wire                     hold_waiting,
     output wire                     idle
 );
 
@@ -222,6 +223,7 @@ module el_rsm (
       .stale_remove(stale_remove),
       .stale_mine  (stale_mine),
       .stale_full  (stale_full),
+      .hold_waiting(hold_waiting),
       .idle        (disp_idle)
   );
 

@@ -45,6 +45,9 @@ module el_rsm_disp #(
     output reg  [ENGINES-1:0] stale_mine,
     output wire               stale_full,
 
+    // a hold or compare waits for engine 0
+    output wire hold_waiting,
+
     output wire idle
 );
 
@@ -254,6 +257,7 @@ module el_rsm_disp #(
   end
 
   assign stale_full = &stale_valid;
+  assign hold_waiting = |(win_valid & win_full_only);
   assign eng_stale = stale_start;
   assign idle = (win_count == {WINDOW_W{1'b0}});
 

@@ -64,6 +64,7 @@ module el_tcp (
     output wire [EL_FLOW_W-1:0] rsm_flow,
     output wire [EL_SLOT_W-1:0] rsm_slot,
     output wire [         31:0] rsm_seq,
+    output wire                 rsm_holds_queued,
 
     // events
     output wire                  evq_valid,
@@ -1058,6 +1059,7 @@ module el_tcp (
       .evq_ready      (evq_ready),
       .evq_event      (evq_event),
       .commands_queued(commands_queued),
+      .holds_queued   (rsm_holds_queued),
       .gen_queued     (gen_queued),
       .empty          (out_empty)
   );

@@ -100,6 +100,7 @@ module el_tcp_out (
     output wire [EL_EVENT_W-1:0] evq_event,
 
     output wire [EL_TCP_COMMANDS_W-1:0] commands_queued,
+    output wire                         holds_queued,
     output wire [                  1:0] gen_queued,
     output wire                         empty
 );
@@ -592,6 +593,24 @@ module el_tcp_out (
   end
 
   assign commands_queued = shared_count;
+
+  // Holds and compares queued, which only engine 0 of el_rsm runs
+  reg [EL_TCP_COMMANDS_W-1:0] hold_count;
+  wire hold_push = push && need_rs && c0_valid &&
+      ((c0_op == EL_RSOP_HOLD) || ((c0_op == EL_RSOP_RELEASE) && c0_compare));
+  wire [EL_RSOP_W-1:0] rsq_op0 = rsq_out[EL_TCP_RSQ_W-3-:EL_RSOP_W];
+  wire hold_pop = rsq_pop && rsq_has0 && ((rsq_op0 == EL_RSOP_HOLD) ||
+      ((rsq_op0 == EL_RSOP_RELEASE) && rsq_pkt[EL_PKT_AUX_LSB+EL_TCP_AUX_COMPARE]));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count <= {EL_TCP_COMMANDS_W{1'b0}};
+    end else begin
+      hold_count <= hold_count + {{(EL_TCP_COMMANDS_W - 1) {1'b0}}, hold_push} -
+          {{(EL_TCP_COMMANDS_W - 1) {1'b0}}, hold_pop};
+    end
+  end
+
+  assign holds_queued = hold_count != {EL_TCP_COMMANDS_W{1'b0}};
   assign empty = (pbq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) && (dsq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) &&
       (rsq_count == {EL_TCP_COMMANDS_W{1'b0}}) && (fcq_count == {EL_TCP_QUEUE_CNT_W{1'b0}}) &&
       (evq_count == {EL_TCP_QUEUE_CNT_W{1'b0}});

@@ -248,6 +248,8 @@ module el_top #(
   wire [                   EL_FLOW_W-1:0] tcp_rsm_flow;
   wire [                   EL_SLOT_W-1:0] tcp_rsm_slot;
   wire [                            31:0] tcp_rsm_seq;
+  wire                                    tcp_rsm_holds_queued;
+  wire                                    rsm_hold_waiting;
 
   // reassembly and the packet buffer
   wire                                    rsm_pbuf_rd_valid;
@@ -593,6 +595,8 @@ module el_top #(
       .ftbl_hold_slot   (fc_ftbl_hold_slot),
       .ftbl_hold_dir    (fc_ftbl_hold_dir),
       .ftbl_hold_aux    (fc_ftbl_hold_aux),
+      .rsm_hold_waiting (rsm_hold_waiting),
+      .tcp_holds_queued (tcp_rsm_holds_queued),
       .cfg_hold_timeout (cfg_hold_timeout),
       .cfg_idle_timeout (cfg_idle_timeout),
       .cfg_sweep_rate   (cfg_sweep_rate),
@@ -742,6 +746,7 @@ module el_top #(
       .rsm_flow           (tcp_rsm_flow),
       .rsm_slot           (tcp_rsm_slot),
       .rsm_seq            (tcp_rsm_seq),
+      .rsm_holds_queued   (tcp_rsm_holds_queued),
       .evq_valid          (tcp_evq_valid),
       .evq_ready          (tcp_evq_ready),
       .evq_event          (tcp_evq_event),
@@ -847,6 +852,7 @@ module el_top #(
       .init_start    (csr_init_start),
       .init_done     (rsm_init_done),
       .cnt_inc       (rsm_cnt_inc),
+      .hold_waiting  (rsm_hold_waiting),
       .idle          (rsm_idle)
   );
 

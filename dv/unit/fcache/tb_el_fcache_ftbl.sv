@@ -276,6 +276,8 @@ module tb_el_fcache_ftbl;
       .ftbl_hold_slot   (hold_slot),
       .ftbl_hold_dir    (hold_dir),
       .ftbl_hold_aux    (hold_aux),
+      .rsm_hold_waiting (1'b0),
+      .tcp_holds_queued (1'b0),
       .cfg_hold_timeout (hold_timeout),
       .cfg_idle_timeout ({EL_TIME_W{1'b1}}),
       .cfg_sweep_rate   (16'd0),

@@ -147,6 +147,7 @@ module tb_el_rsm;
   logic                     init_start = 1'b0;
   logic                     init_done;
   logic [              2:0] cnt_inc;
+  logic                     hold_waiting;
   logic                     idle;
 
   el_rsm dut (
@@ -222,6 +223,7 @@ module tb_el_rsm;
       .init_start    (init_start),
       .init_done     (init_done),
       .cnt_inc       (cnt_inc),
+      .hold_waiting  (hold_waiting),
       .idle          (idle)
   );
 

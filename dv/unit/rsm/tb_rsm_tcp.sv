@@ -93,6 +93,8 @@ module tb_rsm_tcp;
   logic [    EL_FLOW_W-1:0] rsm_flow;
   logic [    EL_SLOT_W-1:0] rsm_slot;
   logic [             31:0] rsm_seq;
+  logic                     tcp_holds_queued;
+  logic                     rsm_hold_waiting;
   logic                     tcp_evq_valid;
   logic [   EL_EVENT_W-1:0] tcp_evq_event;
   logic                     gen_inc_valid;
@@ -160,6 +162,7 @@ module tb_rsm_tcp;
       .rsm_flow           (rsm_flow),
       .rsm_slot           (rsm_slot),
       .rsm_seq            (rsm_seq),
+      .rsm_holds_queued   (tcp_holds_queued),
       .evq_valid          (tcp_evq_valid),
       .evq_ready          (1'b1),
       .evq_event          (tcp_evq_event),
@@ -320,6 +323,7 @@ module tb_rsm_tcp;
       .init_start    (init_start),
       .init_done     (init_done),
       .cnt_inc       (rsm_cnt_inc),
+      .hold_waiting  (rsm_hold_waiting),
       .idle          (rsm_idle)
   );
 

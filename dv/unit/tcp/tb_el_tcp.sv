@@ -96,6 +96,7 @@ module tb_el_tcp;
   logic [    EL_FLOW_W-1:0] rsm_flow;
   logic [    EL_SLOT_W-1:0] rsm_slot;
   logic [             31:0] rsm_seq;
+  logic                     rsm_holds_queued;
   logic                     evq_valid;
   logic                     evq_ready;
   logic [   EL_EVENT_W-1:0] evq_event;
