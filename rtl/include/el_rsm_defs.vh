@@ -31,8 +31,8 @@ localparam integer EL_RSM_GRANULE_LSB  = 11;
 // earlier command of its slot precedes is started.
 localparam integer EL_RSM_ENGINES      = 3;
 localparam integer EL_RSM_ENGINE_W     = 2;
-localparam integer EL_RSM_WINDOW       = 4;
-localparam integer EL_RSM_WINDOW_W     = 3;
+localparam integer EL_RSM_WINDOW       = 8;
+localparam integer EL_RSM_WINDOW_W     = 4;
 localparam integer EL_RSM_GRANULE_W    = EL_AXI_ADDR_W - EL_RSM_GRANULE_LSB;
 
 // Records from el_rsm queued in el_fcache toward el_tcp
