@@ -74,6 +74,8 @@ module el_fcache_sweep #(
   localparam integer FCR_DIR_LSB = EL_FCR_DIR_LSB + FLOW_SHIFT + FP_HI_SHIFT;
   localparam integer FCR_AUX_LSB = EL_FCR_AUX_LSB + FLOW_SHIFT + FP_HI_SHIFT;
 
+  localparam integer CREDIT_W = 6;
+
   // ==========================================================================
   // Watch invalidation after reset
   // ==========================================================================
@@ -92,37 +94,52 @@ module el_fcache_sweep #(
   // Step generator
   // ==========================================================================
   // The hold timers set the slowest pace, so SWEEP_RATE 0 or a large value
-  // still visits every entry at EL_FC_HOLD_PACE. A quiesce holds the cursor
-  // and lets an offered step issue.
-  reg [15:0] step_pace;
-  reg [15:0] step_wait;
-  reg        aging_on;
+  // still visits every entry at EL_FC_HOLD_PACE. A step is due every
+  // step_pace + 2 cycles. The credit counts the cycles of the pace less the
+  // steps taken, so steps that waited for the issue stage are made up by the
+  // next ones, which follow two cycles apart, up to EL_FC_SWEEP_CATCHUP
+  // cycles of credit. A quiesce holds the cursor and the credit and lets an
+  // offered step issue.
+  reg [CREDIT_W-1:0] step_pace;
+  reg                aging_on;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_pace <= EL_FC_HOLD_PACE;
+      step_pace <= EL_FC_HOLD_PACE[CREDIT_W-1:0];
       aging_on  <= 1'b0;
     end else begin
       step_pace <= ((cfg_sweep_rate != 16'd0) && (cfg_sweep_rate < EL_FC_HOLD_PACE)) ?
-          cfg_sweep_rate : EL_FC_HOLD_PACE;
+          cfg_sweep_rate[CREDIT_W-1:0] : EL_FC_HOLD_PACE[CREDIT_W-1:0];
       aging_on <= cfg_sweep_rate != 16'd0;
     end
   end
 
+  // step_pace is at most EL_FC_HOLD_PACE, so the interval fits the credit
+  reg  [CREDIT_W-1:0] step_credit;
+  wire [CREDIT_W-1:0] step_interval = step_pace + 6'd2;
+  wire                step_take = step_valid && step_ready;
+  wire                credit_run = !init_busy && !quiesce;
+  wire [CREDIT_W-1:0] credit_add = step_credit +
+      {{(CREDIT_W - 1) {1'b0}}, credit_run && (step_credit < EL_FC_SWEEP_CATCHUP[CREDIT_W-1:0])};
+  // a SWEEP_RATE change may lengthen the interval of an offered step
+  wire [CREDIT_W-1:0] credit_next = !step_take ? credit_add :
+      (credit_add > step_interval) ? credit_add - step_interval : {CREDIT_W{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_valid <= 1'b0;
-      step_flow  <= {FLOW_W{1'b0}};
-      step_wait  <= 16'd0;
-    end else if (step_valid) begin
-      if (step_ready) begin
-        step_valid <= 1'b0;
-        step_flow  <= step_flow + 1'b1;
-        step_wait  <= 16'd0;
+      step_valid  <= 1'b0;
+      step_flow   <= {FLOW_W{1'b0}};
+      step_credit <= {CREDIT_W{1'b0}};
+    end else begin
+      step_credit <= credit_next;
+      if (step_valid) begin
+        if (step_ready) begin
+          step_valid <= 1'b0;
+          step_flow  <= step_flow + 1'b1;
+        end
+      end else if (credit_run && (credit_next >= step_interval)) begin
+        step_valid <= 1'b1;
       end
-    end else if (!init_busy && !quiesce) begin
-      if (step_wait >= step_pace) step_valid <= 1'b1;
-      else step_wait <= step_wait + 16'd1;
     end
   end
 

@@ -237,6 +237,10 @@ localparam integer EL_FC_STAMP_TOP     = EL_CTX_FLAGS_LSB + 7;
 // which gives a step every 8 cycles and a pass in 16,384
 localparam [15:0] EL_FC_HOLD_PACE = 16'd6;
 
+// Cycles of pace a sweep that waited to issue may make up, four steps at
+// EL_FC_HOLD_PACE; at most 63
+localparam integer EL_FC_SWEEP_CATCHUP = 32;
+
 // Table response record (response queue)
 localparam integer EL_FCS_KIND_LSB = 0;
 localparam integer EL_FCS_TAG_LSB = EL_FCS_KIND_LSB + EL_FTQ_KIND_W;
