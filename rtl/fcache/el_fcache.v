@@ -142,6 +142,11 @@ module el_fcache #(
     output wire                     ftbl_hold_dir,
     output wire [     EL_AUX_W-1:0] ftbl_hold_aux,
 
+    // holds or compares waiting for engine 0 of el_rsm, in its window and in
+    // the command queue of el_tcp
+    input wire rsm_hold_waiting,
+    input wire tcp_holds_queued,
+
     // configuration and time
     input wire [EL_TIME_W-1:0] cfg_hold_timeout,
     input wire [EL_TIME_W-1:0] cfg_idle_timeout,
@@ -211,6 +216,8 @@ module el_fcache #(
   wire ack_local;
   wire [FCS_W-1:0] ack_word;
   wire rsp_take = ftbl_rsp_valid && ftbl_rsp_ready;
+  // a victim's context and held bit are in the table once its write-back is answered
+  wire written_valid = rsp_take && (ftbl_rsp_kind == EL_FTQ_WRITE);
   wire fill_we = rsp_take && (ftbl_rsp_kind == EL_FTQ_LOOKUP) &&
       ((ftbl_rsp_status == EL_LKS_HIT) || (ftbl_rsp_status == EL_LKS_NEW));
 
@@ -242,6 +249,7 @@ module el_fcache #(
   wire                         park_room;
   wire [                  3:0] cmd_count;
   wire [EL_RSM_FC_QUEUE_W-1:0] rsm_count;
+  wire [   EL_FC_SWEEPQ_W-1:0] sweep_count;
   wire                         rsm_cmd_valid;
   wire [            SET_W-1:0] rsp_set;
   wire                         replay_valid;
@@ -289,6 +297,22 @@ module el_fcache #(
   // every operation in L1 to L3 and the command register may push a command
   wire [2:0] ops_in_flight;
   wire       ctx_room = ({1'b0, cmd_count} + {2'b0, ops_in_flight}) < 5'd8;
+  // New packets wait while a hold or compare waits for engine 0 of el_rsm,
+  // in its window or in the command queue of el_tcp. Packets can make holds
+  // faster than engine 0 stores them, and their commands would then fill
+  // both queues and hold back the timeouts, whose skips the other engines
+  // run. Timers, hold loads and fills still issue.
+  reg hold_backlog_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_backlog_q <= 1'b0;
+    end else begin
+      hold_backlog_q <= rsm_hold_waiting || tcp_holds_queued;
+    end
+  end
+
+  // sweep reads have a queue of their own, with the same reserve
+  wire       sweep_room = ({1'b0, sweep_count} + {1'b0, ops_in_flight}) < EL_FC_SWEEPQ[3:0];
 
   el_fcache_issue #(
       .OWNER_W (OWNER_W),
@@ -305,6 +329,8 @@ module el_fcache #(
       .rst_n       (rst_n),
       .enable      (!init_busy),
       .ctx_room    (ctx_room),
+      .sweep_room  (sweep_room),
+      .hold_backlog(hold_backlog_q),
       .lookup_room (lookup_room),
       .node_room   (node_room),
       .park_room   (park_room),
@@ -481,6 +507,7 @@ module el_fcache #(
       .cmd_data          (cmd_data),
       .cmd_count         (cmd_count),
       .rsm_count         (rsm_count),
+      .sweep_count       (sweep_count),
       .tcp_ctx_valid     (tcp_ctx_valid),
       .tcp_ctx_ready     (tcp_ctx_ready),
       .tcp_ctx_flow      (tcp_ctx_flow),
@@ -594,6 +621,7 @@ module el_fcache #(
   el_fcache_hold #(
       .HOLDS   (HOLDS),
       .HOLD_W  (HOLD_W),
+      .VICTIMS (VICTIMS),
       .VICTIM_W(VICTIM_W),
       .SLOT_W  (SLOT_W),
       .FLOW_W  (FLOW_W)
@@ -614,6 +642,8 @@ module el_fcache #(
       .off_hold        (off_hold),
       .off_slot        (off_slot),
       .off_word        (off_word),
+      .written_valid   (written_valid),
+      .written_victim  (ftbl_rsp_tag[VICTIM_W-1:0]),
       .stamp_valid     (stamp_valid),
       .stamp_victim    (stamp_victim),
       .stamp_index     (stamp_index),

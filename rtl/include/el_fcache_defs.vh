@@ -33,6 +33,10 @@ localparam integer EL_FC_BANKS = 4;
 localparam integer EL_FC_BANK_W = 2;
 localparam integer EL_FC_BANK_WORDS = 512;
 localparam integer EL_FC_CMDQ = 8;
+// Sweep reads, which pass queued deliveries: room for every operation in L1
+// to L3 and the command register beside the ones queued
+localparam integer EL_FC_SWEEPQ = 6;
+localparam integer EL_FC_SWEEPQ_W = 3;
 localparam integer EL_FC_FTQ = EL_FC_MISSES + EL_FC_VICTIMS + EL_FC_DELETES;
 localparam integer EL_FC_FTQ_COUNT_W = 7;
 localparam integer EL_FC_RSPQ = 4;
@@ -232,6 +236,10 @@ localparam integer EL_FC_STAMP_TOP     = EL_CTX_FLAGS_LSB + 7;
 // Resident sweep wait before a step while SWEEP_RATE is 0 or at least 6,
 // which gives a step every 8 cycles and a pass in 16,384
 localparam [15:0] EL_FC_HOLD_PACE = 16'd6;
+
+// Cycles of pace a sweep that waited to issue may make up, four steps at
+// EL_FC_HOLD_PACE; at most 63
+localparam integer EL_FC_SWEEP_CATCHUP = 32;
 
 // Table response record (response queue)
 localparam integer EL_FCS_KIND_LSB = 0;
