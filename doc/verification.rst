@@ -667,6 +667,15 @@ top-keptblock                    POLICY.EVASION_FWD, rule 1 blocks ``BLOCKME``, 
                                  Counters are compared before and after that segment,
                                  and the model must have released a kept conflict
                                  behind the block
+top-heldblock                    rule 1 blocks ``BLOCKME``, m_axis tready always high;
+                                 flow 0 forwards stream bytes 0 to 100, holds 200 to
+                                 300 and then 250 to 350 with the same bytes, and flow
+                                 1 forwards 0 to 100 and holds 200 to 300 and 300 to
+                                 400; each fills its gap with 100 to 200, which carries
+                                 ``BLOCKME`` at 150: both held segments of each flow are
+                                 released, scanned and dropped as DROP_BLOCKED
+                                 (specification sections 8.5 and 11), and counters,
+                                 records and egress agree with the model
 top-keptdrop                     POLICY.EVASION_FWD and HOLD_DROP, 32 TCP flows with 4%
                                  loss, reorder, duplicates and overlaps of which half
                                  carry other bytes, TICK_DIV 100, HOLD_TIMEOUT 1,500: the
@@ -777,6 +786,9 @@ top-synackisn           forged SYN-ACK carries bytes that tshark follows but the
                         block drops
 top-flows20,            the traces of top-reorder and top-inorder at another
 top-flows20-inorder     table size
+top-heldblock           segments held ahead of the block frame leave behind it
+                        and are dropped, where the checker places the block by
+                        arrival order
 top-holdrate,           no gap is filled and no connection ends, so tshark
 top-holdrate-seeds,     follows no byte of the held segments
 top-holdrate-many

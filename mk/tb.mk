@@ -977,7 +977,7 @@ $(TB_BUILD)/keptdrop.hex: dv/traces/gen_traces.py
 	  --matches 3 --span 2 --loss 0.04 --reorder 0.05 --displace 4 --duplicate 0.01 \
 	  --overlap 0.15 --conflict 0.5 --phase-fin
 
-.PHONY: test-top-keptrst test-top-keptblock test-top-keptdrop test-top-wbentry-reuse \
+.PHONY: test-top-keptrst test-top-keptblock test-top-heldblock test-top-keptdrop test-top-wbentry-reuse \
         test-top-wbentry-blocks
 
 # a conflict kept under EVASION_FWD, the counters read while it is held, then a RST at N
@@ -994,6 +994,13 @@ test-top-keptblock: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_blockme/actions.hex \
 	$(TB_TOP) +rules=$(TB_BUILD)/rules_blockme +dfas=1 +test=trace \
 	  +frames=$(TB_BUILD)/cases/keptblock.hex +policy=20 +host_ready=100 +after0=counters5000 \
 	  +after1=counters5000 +kept_blocked=1
+
+# two held segments of each of two flows released behind the block frame that
+# fills their gap, the second of one flow kept in part
+test-top-heldblock: $(TB_BUILD)/top/sim $(TB_BUILD)/rules_blockme/actions.hex \
+    $(TB_BUILD)/cases/heldblock.hex
+	$(TB_TOP) +rules=$(TB_BUILD)/rules_blockme +dfas=1 +test=trace \
+	  +frames=$(TB_BUILD)/cases/heldblock.hex +host_ready=100 +after0=counters5000
 
 # EVASION_FWD and HOLD_DROP: kept conflicts dropped by the hold timeout
 test-top-keptdrop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/keptdrop.hex
@@ -1013,6 +1020,4 @@ test-top-wbentry-blocks: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/wbent
 	$(TB_BASIC) $(TB_WB_FAIL) +test=wbentry-blocks +frames=$(TB_BUILD)/cases/wbentry-blocks.hex \
 	  +blocks=16 +tick_div=64 +hold_timeout=100000 +idle_timeout=1000000 +sweep_rate=0
 
-TESTS += top-keptrst top-keptblock top-keptdrop top-wbentry-reuse top-wbentry-blocks
-# Listed in the known issues: one held segment is released only at its hold timeout
-XFAIL += top-keptblock
+TESTS += top-keptrst top-keptblock top-heldblock top-keptdrop top-wbentry-reuse top-wbentry-blocks

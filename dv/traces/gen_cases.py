@@ -2404,6 +2404,30 @@ def case_kept_block(case):
     case.data(late, 250, forge(late_stream[250:350], 0, 50), "conflict-after-block")
 
 
+def case_held_block(case):
+    """Two held segments of each flow released behind the block frame that fills their gap.
+
+    Flow 0 forwards stream bytes 0 to 100, holds 200 to 300 and then 250 to
+    350 with the same bytes, which keeps 300 to 350. Flow 1 forwards 0 to 100
+    and holds 200 to 300 and 300 to 400. Each flow then fills its gap with 100
+    to 200, which carries BLOCKME at 150.
+    """
+    overlap = case.flow()
+    case.handshake(overlap)
+    stream = case.stream(350, [(150, b"BLOCKME")])
+    case.data(overlap, 0, stream[:100], "in-order")
+    case.data(overlap, 200, stream[200:300], "held")
+    case.data(overlap, 250, stream[250:350], "held-overlap")
+    case.data(overlap, 100, stream[100:200], "block")
+
+    adjacent = case.flow()
+    case.handshake(adjacent)
+    adjacent_stream = case.stream(400, [(150, b"BLOCKME")])
+    case.data(adjacent, 0, adjacent_stream[:100], "in-order")
+    case.data(adjacent, 200, adjacent_stream[200:300], "held")
+    case.data(adjacent, 300, adjacent_stream[300:400], "held-next")
+    case.data(adjacent, 100, adjacent_stream[100:200], "block")
+
 CASES = {
     "roundrobin": case_round_robin,
     "sidelane-a": case_side_lane_a,
@@ -2484,6 +2508,7 @@ CASES = {
     "wbentry-blocks": lambda case: case_write_back_blocks(case, resume=True),
     "keptrst": case_kept_reset,
     "keptblock": case_kept_block,
+    "heldblock": case_held_block,
 }
 
 
