@@ -29,21 +29,6 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-top-keptblock``
-     - Under POLICY.EVASION_FWD a flow holds stream bytes 200 to 300 and then
-       a segment from 250 to 350 whose first 50 bytes differ, which keeps 300
-       to 350, and the block frame from 100 to 200 fills the gap. The
-       specification (sections 8.5 and 11) releases both held segments behind
-       the block and drops each as DROP_BLOCKED. The block counts RELEASED 1
-       and DROP_BLOCKED 1 where the model counts 2 and 2, and SCAN_BYTES
-       holds none of the 150 released bytes. One segment stays held until its
-       hold timeout releases it. EVASION, DROP_RULE, the records and the
-       egress agree with the model. The cause is in el_tcp: when the block
-       verdict reaches the flow's context before the first released segment
-       comes back, the blocked-flow branch of flow tracking takes that
-       segment, drops it unscanned and ends the release without asking
-       el_rsm for the next held segment. The same holds for two held
-       segments without a conflict.
    * - ``test-top-holdrate``, ``test-top-holdrate-seeds``
      - 300 flows each hold one segment off chip, taken at s_axis one every
        134 cycles at 60 cycles of DRAM latency, and their hold timeouts are

@@ -384,6 +384,10 @@ if ``N`` has then reached the new ``L``, a further RELEASE is sent and the flow
 stays parked, otherwise the park ends. The further RELEASE joins the command
 queue behind those of the other parked flows, so parked flows take turns at
 el_rsm and their ranges reach el_disp interleaved.
+The same holds on a blocked flow. A released segment is never dropped by
+the blocked-flow row of section 3, because the block verdict can reach the
+context while the release runs. Its bytes are scanned, the release goes on,
+and el_pbuf drops it behind the block and counts DROP_BLOCKED.
 
 An in-order packet that runs past ``L`` has bytes that overlap held ones.
 First-received bytes win, so it is first sent to el_rsm with RELEASE and the

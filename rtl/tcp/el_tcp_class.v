@@ -118,6 +118,7 @@ module el_tcp_class (
   wire is_frame = is_pkt || (is_reinject && !aux_void && !is_lost) || is_nak;
   wire is_origin = is_reinject && aux_origin;
   wire is_last = is_reinject && aux_last && !aux_origin;
+  wire is_released = is_reinject && !aux_origin;
   wire has_flow = (rec_status == EL_LKS_HIT) || (rec_status == EL_LKS_NEW);
   // el_ftbl answers a flow whose context it lost with these marks
   wire lost = has_flow && rec_view[EL_TCPV_LOST];
@@ -447,15 +448,17 @@ module el_tcp_class (
           end
         end
         again = !blocked && (aux_count != 4'd0) && !again_rel[31];
-      end else if (blocked && !flow_closing && !syn_restart) begin
+      end else if (blocked && !flow_closing && !syn_restart && !is_released) begin
         // --------------------------------------------------------------------
         // Blocked flow: dropped, still ended by RST or FINs
         // --------------------------------------------------------------------
+        // A released segment is not taken here. It is scanned in order and
+        // chains the next release, and el_pbuf drops it behind the block.
         pb_valid    = 1'b1;
         pb_vd_valid = 1'b1;
         pb_verdict  = EL_VERDICT_DROP;
         cnt[EL_TCP_CNT_DROP_BLOCKED] = 1'b1;
-        set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv && !is_lost;
+        set_dropseq = !udp && (plen != {EL_LEN_W{1'b0}}) && !dropv;
         dropseq_value = rec_ds;
         if (is_pkt) begin
           view_new[EL_TCPV_SEEN_LSB+:32] = now;
@@ -463,13 +466,6 @@ module el_tcp_class (
         if (is_origin) begin
           park_drain = 1'b1;
           park_touch = 1'b1;
-        end else if (is_last) begin
-          count_new = aux_count;
-          dir_new[EL_TCPV_LOW_LSB+:32] = aux_low;
-          park_drain = 1'b1;
-          park_touch = 1'b1;
-          r1_valid = park_tail_valid;
-          r1_start = park_tail_dend;
         end
         if (is_pkt && !udp && rst && !syn && (!dir_seen || rst_in_window)) begin
           close_flow = 1'b1;

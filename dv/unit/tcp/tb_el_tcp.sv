@@ -1312,23 +1312,12 @@ module tb_el_tcp;
     // a SYN that starts a new connection leaves the blocked one behind
     syn_restart = (ptype == EL_PTYPE_PKT) && !udp && syn && !rst && s.valid &&
         (status != EL_LKS_NEW) && s.seen[dir] && (ds != s.base[dir]) && !syn_stray;
-    if (s.blocked && !s.closing && !syn_restart) begin
+    // a released segment is scanned in order and left to el_pbuf to drop
+    if (s.blocked && !s.closing && !syn_restart && !(ptype == EL_PTYPE_REINJECT && !origin)) begin
       want_pb(flow, id, 1, 1, 1);
-      if (!model_lost) counts_expected[5]++;
-      if (!udp && plen != 0 && !model_lost) mark_drop(flow, dir, ds);
+      counts_expected[5]++;
+      if (!udp && plen != 0) mark_drop(flow, dir, ds);
       if (origin) end_park(flow);
-      if (last) begin
-        m[flow].count[dir] = aux_count;
-        m[flow].low[dir] = aux_low;
-        if (m[flow].tail) begin
-          frame_t t;
-          logic [31:0] t_end;
-          t = frames[m[flow].tail_pkt];
-          t_end = t.seq + 32'(t.flags[EL_TCPF_SYN]) + 32'(t.plen);
-          want_range(flow, m[flow].tail_pkt, t_end, t_end, 0, 1);
-        end
-        end_park(flow);
-      end
       // a blocked flow still ends on RST or FINs
       if (ptype == EL_PTYPE_PKT && !udp) begin
         logic [31:0] rel;
