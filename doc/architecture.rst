@@ -374,15 +374,30 @@ latencies (el_ftbl, section 7). At the first target 4,096 flows share
 2,048 entries, about one miss every 70 cycles, 9% of the read channel.
 
 A hold timeout of a flow that is off chip costs a hold load in el_ftbl, a
-block read and a key read under the bucket's lock, and then a lookup through
-el_fcache like any miss. el_rsm takes one command at a time, and a hold
-waits for its block writes and its list write, about two DRAM latencies, so
-the timeouts of held segments fall due at most about once every 130 cycles.
-el_ftbl runs up to eight hold loads at once in operations of their own,
-each for about 140 cycles, one load every 18 cycles, so the loads never fall
-behind the timeouts, and a timeout waits only for the loads that fell due
-with it. The eight loads and the aging step take at most nine of the 64
-operations beside the 34 of the line-rate peak.
+block read and a key read under the bucket's lock, then a lookup through
+el_fcache like any miss, and a SKIP in el_rsm. el_rsm stores holds on one
+of its three engines, and a hold waits for its block writes and its list
+write, about two DRAM latencies, so the timeouts of held segments fall due
+at most about once every 150 cycles. A SKIP waits for three DRAM latencies,
+about 230 cycles, and the two engines that take no hold run the skips while
+holds go on, one every 115 cycles. el_ftbl runs up to eight hold loads at
+once in operations of their own, each for about 140 cycles, one load every
+18 cycles, so the loads never fall behind the timeouts, and a timeout waits
+only for the loads that fell due with it. A load gives its bucket lock back
+when its key read returns, before it waits for the age port, so the lookups
+that free the miss entries el_fcache needs to take the port never wait for
+it. The eight loads and the aging step take at most nine of the 64
+operations beside the 34 of the line-rate peak. While holds keep el_rsm
+busy, el_tcp takes packet records only as fast as el_rsm stores them, and
+the deliveries of el_fcache wait. el_fcache then issues no new packet while
+a hold waits for engine 0, and el_rsm keeps eight commands waiting, so the
+holds of packets already past that point do not keep the skips of timeouts
+out of the engines that are free. The resident sweep reads contexts past
+the deliveries that wait and makes up the steps that waited to issue, so a
+pass stays 16,384 cycles and a resident hold timeout comes out within two
+passes of its segment becoming the lowest held one. An off-chip timer
+leaves for its hold load only once the victim's write-back has set the
+held bit in the table.
 
 Held segments at 5% displacement by up to four places hold about 20% of the
 data segments, about 2 bytes a cycle written and read back, 6% of each
@@ -640,9 +655,9 @@ following table for 1,448-byte segments and two DFAs.
 ====================== ================================================ ==================
 Stage                  Limit                                            Byte scans a cycle
 ====================== ================================================ ==================
-el_rsm read-back       one command at a time, about 270 cycles for a    10.7
+el_rsm read-back       three engines, each about 270 cycles for a       32.2
                        paced RELEASE (list read of about 65 cycles,
-                       block read-back of about 180 cycles through the
+                       block read-back of about 180 cycles through its
                        32-word buffer at 60 cycles of DRAM latency)
 el_tcp park table      28 flows releasing, 0.67 each                    18.7
 el_fcache park entries 30, one per el_tcp entry and two for lists       18.7
@@ -658,10 +673,10 @@ engines                16 at the target of 0.75 bytes a cycle           12
 The number of park entries is set by the engines: 18 flows at 0.67 byte
 scans a cycle fill the target of 12, and the rest covers engines that hold
 a single released flow. The el_fcache owner index of six bits allows 32 miss
-entries and at most 32 park entries. The block read-back time is the mean
-measured by a probe on the trace of ``make test-top-reserve``. el_rsm is
-therefore the narrowest stage of the release path, below the engines, and
-the intake of el_disp is not sized by this budget. The packet buffer holds
+entries and at most 32 park entries. The block read-back time of one
+command is the mean measured by a probe on the trace of ``make
+test-top-reserve``. The engines are therefore the narrowest stage of
+the release path, and the intake of el_disp is not sized by this budget. The packet buffer holds
 about 87 frames of 1,500 bytes, which also bounds the released frames that
 wait for their scan.
 
@@ -740,7 +755,7 @@ el_ftbl   kick-out blocks       32 x 256          2 ``fakeregfile_64x64``       
 el_ftbl   kick-out links        32 x 71           1 ``fakeregfile_64x64``       2
 el_tcp    command queue         64 x 240          1 ``fakeregfile_64x64``       4
 el_tcp    park tails            28 x 98           1 ``fakeregfile_64x64``       2
-el_rsm    data buffer           32 x 256          1 ``fakeregfile_64x64``       4
+el_rsm    data buffer           32 x 256          3 ``fakeregfile_64x64``      12
 el_rsm    frame store           32 x 256          2 ``fakeregfile_64x64``       8
 el_pbuf   data banks            256 x 256        16 ``fakeram7_256x256``       16
 el_pbuf   link table            2,048 x 11        1 ``fakeram7_2048x39``        1
@@ -765,6 +780,12 @@ el_act    block epochs          2,048 x 8         1 ``fakeram7_2048x39``        
 el_act    report pool           260 x 213         1 ``fakeregfile_128x64``     12
 el_csr    DMA read buffer       32 x 257          1 ``fakeregfile_64x64``       5
 ========= ===================== ============ ====== ====================== ======
+
+The el_rsm flop bits were counted on the elaborated RTL (Yosys after
+``proc`` and ``flatten``: flops and flop arrays, without the read registers
+of the RAM macros), 11,700 for three engines and a window of eight. The same
+count gives 4,800 for the unit of one engine, which this table listed as
+3,300, so the other units' figures may be low by a similar share.
 
 The el_disp rows above and the el_disp budget below were derived for the
 per-engine regions. The linked range store of section 3.7.1 replaces the
@@ -799,7 +820,7 @@ el_fkey        7       1,639     3,000        875       1,750        4,264
 el_fcache    782     258,546    26,600      7,757      23,270      289,572
 el_ftbl       40       9,550    18,600      5,424      16,271       31,245
 el_tcp         6       1,404     9,700      2,829       8,486       12,719
-el_rsm        12       2,809     3,300        962       2,887        6,658
+el_rsm        20       4,682    11,700      3,412      10,235       18,329
 el_pbuf      100      80,707     7,400      2,158       4,316       87,181
 el_disp       19       5,150    11,500      3,353      10,060       18,563
 el_dfa       128     193,733   239,800     69,926     139,851      403,510
@@ -807,11 +828,11 @@ el_act        15      12,938     4,700      1,371       4,112       18,421
 el_evq         0           0       400        117         350          467
 el_csr         5       1,170     3,900      1,137       3,412        5,719
 el_top         0           0     1,300        379       1,137        1,516
-Block      1,120     569,050   335,300     97,775     218,876      885,700
+Block      1,128     570,923   343,700    100,225     226,224      897,371
 ========= ====== =========== ========= ========== =========== ============
 
-Macros are 64% of the block budget and flops 11%. el_dfa takes 46% of the
-block, and el_fcache 33%, of which its off-chip hold timers take 166,293
+Macros are 64% of the block budget and flops 11%. el_dfa takes 45% of the
+block, and el_fcache 32%, of which its off-chip hold timers take 166,293
 um2 in 592 register-file macros, one timer for each block of the largest
 reassembly store. el_dfa's transition sets and start flags hold 147,456
 flop bits, 43,000 um2. The five 1R1W tables of el_pbuf hold 2 to 17 bits an

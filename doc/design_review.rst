@@ -633,4 +633,4 @@ answer.
      - A conflicting segment held under EVASION_FWD counts EVASION at its arrival place, and a block frame that fills the gap after it drops its release as DROP_BLOCKED, so the segment counts both.
      - minor
      - None needed. The specification (section 11) counts the conflict at the segment's arrival place, whatever then happens to it, and the dropped release as any frame behind a block.
-     - ``test-top-keptblock``, which fails because one of the two held segments is released only at its hold timeout (known issues)
+     - ``test-top-keptblock``, ``test-top-heldblock``

@@ -899,7 +899,8 @@ While four slots are kept, the record of any other flow is never given up.
 A hold of such a flow is refused as when no block is free, and is dropped as
 HOLD_REFUSED. A release, skip or FREE of such a flow writes its record again
 until a write is answered OKAY, so it waits for as long as the write errors
-last, and commands behind it wait as well. No command therefore reads a
+last, and the later commands of that flow wait as well, and so may commands
+of other flows. No command therefore reads a
 record whose writes failed, a block is never handed out twice, and a held
 segment is never released twice.
 
@@ -974,6 +975,9 @@ block verdict and later frames of the flow     the later frames are dropped and 
                                                accepted before the verdict
 refusal of a held segment and a block frame    counted in arrival order: the segment's own
 that arrived after the segment                 HOLD_REFUSED or EVASION (section 11)
+hold of one flow and a release, skip or FREE   order free: the hold is refused when no block
+of another flow sent before it                 is free as it is stored, also while the blocks
+                                               of the earlier command are not yet back
 block verdict and a SYN of a new connection    the SYN is dropped (DROP_BLOCKED) and starts
 behind it                                      the new connection, whose later frames are
                                                not blocked

@@ -233,8 +233,10 @@ failing.
        succeeds. A slot is freed only by a later hold of its own flow while
        that flow holds nothing, so after persistent write errors on four
        records, holding can stay off for other flows until the next
-       initialization, and a fifth record whose writes always fail stops
-       el_rsm on that command. No block is handed out twice in either case
+       initialization, and a fifth record whose writes always fail keeps
+       its el_rsm engine on that command, with the later commands of its
+       flow, and when it is engine 0, the holds of every flow. No block is
+       handed out twice in either case
        (``test-rsm-stale``). ERR_STATUS.AXI_WRITE, AXI_ERRORS and the
        AXI_ERROR event report each error.
    * - Reassembly store initialization error at another seed
@@ -426,14 +428,15 @@ failing.
        rules at every offset of a 2,048-byte frame can reach that number.
    * - Off-chip hold timers at the top level
      - ``test-top-holdevict`` and ``test-top-holdevict-sweep`` cover one
-       flow whose hold timeout loads it from the table, and
+       flow whose hold timeout loads it from the table,
        ``test-top-holdmany`` keeps 4,400 holding flows off chip, whose
-       timers do not fall due in the test. ``test-top-holdrate`` and
-       ``test-top-holdrate-many`` let 300 and 2,000 off-chip timeouts fall
-       due one after another. No top-level test, and no formal proof, covers
-       an off-chip HOLD_TMO of a flow deleted, aged or reopened meanwhile,
-       which only the el_fcache unit testbenches drive, with a stub el_tcp
-       over a table model and over el_ftbl (``test-fcache-hold_table``).
+       timers do not fall due in the test, and ``test-top-holdrate`` and
+       ``test-top-holdrate-many`` let 300 and 2,000 off-chip and resident
+       timeouts fall due at the rate of holds. No top-level test, and no
+       formal proof, covers an off-chip HOLD_TMO of a flow deleted, aged or
+       reopened meanwhile, which only the el_fcache unit testbenches drive,
+       with a stub el_tcp over a table model and over el_ftbl
+       (``test-fcache-hold_table``).
    * - Off-chip timer entries of closed flows
      - An off-chip timer entry is freed when it falls due, when its flow is
        evicted again without held segments, or when a sweep step finds the

@@ -140,6 +140,8 @@ Port                               Dir  Meaning
 ``ftbl_hold_valid/ready``          out  Hold load of a due off-chip timer
 ``ftbl_hold_slot``                 out  Slot of the flow
 ``ftbl_hold_dir``, ``_aux``        out  Direction and aux field of its HOLD_TMO
+``rsm_hold_waiting``               in   A HOLD or compare waits for engine 0 of el_rsm
+``tcp_holds_queued``               in   el_tcp queues a HOLD or compare for el_rsm
 =================================  ===  ================================================
 
 3. Lookup pipeline
@@ -205,9 +207,17 @@ cycle after.
 
 A lookup is issued only while the free miss entries outnumber the lookups
 in L1 to L3 and the free list nodes outnumber the lookups and timers in L1
-to L3. A PARK is issued only while a park entry is free for it. Any
+to L3. An el_fkey lookup is also held back while a HOLD or a compare waits
+for engine 0 of el_rsm, in its window or in the command queue of el_tcp
+(``rsm_hold_waiting``, ``tcp_holds_queued``, registered). Packets can make
+holds faster than engine 0 stores them, and their commands would then fill
+both queues and hold back the commands of the timeouts, whose skips the
+other engines of el_rsm run. A PARK is issued only while a park entry is
+free for it. Any
 operation that can push a context command is issued only while the command
 queue has room for every operation in L1 to L3 and its output register. A
+sweep step needs the same room in the queue of sweep reads (section 6)
+instead. A
 record from el_rsm is issued only while the queue of el_rsm records has room
 for it and for the el_rsm records in L1 to L3 and the output register, and
 never waits for the command queue.
@@ -376,7 +386,14 @@ flag (section 5).
 The internal commands are handled in order: deliveries (a bank read into a
 two-entry queue toward el_tcp), installs (fill or copied data written with
 the slot field set and the off-chip timer index cleared, after the victim's
-context is read when a way is replaced), take-back copies and sweep reads.
+context is read when a way is replaced) and take-back copies. Sweep reads
+wait in a queue of six entries of their own (``EL_FC_SWEEPQ``), which the
+internal requester serves after the el_rsm records and before the command
+queue, so that they pass deliveries that wait for el_tcp and the resident
+sweep keeps its pace while el_tcp holds packet records back. A sweep read
+never passes an install or take-back copy queued ahead of it, because those
+change the context and the off-chip timer index of a way: each entry counts
+the ones still ahead of it and is read only when none is.
 A take-back copy, or an install from a victim entry, waits until the
 victim's off-chip timer is decided, at most 8 cycles after its eviction. Every install names its handle
 on ``install_valid`` and ``install_flow`` one cycle after its write half is
@@ -454,13 +471,23 @@ written into the fill RAM at that time.
 ~~~~~~~~
 
 The sweep visits the 2,048 entries in turn, and its steps take the eighth
-issue priority (section 3.2). A step is offered 8 cycles after the previous
-one was taken (``EL_FC_HOLD_PACE`` of 6 wait cycles in
-``el_fcache_defs.vh``). A SWEEP_RATE of 1 to 5 shortens this to
-SWEEP_RATE + 2 cycles, and any other value, 0 included, leaves it at 8. A
-pass therefore takes 16,384 cycles when every step issues at once. A step
+issue priority (section 3.2). A step is due every 8 cycles
+(``EL_FC_HOLD_PACE`` of 6 wait cycles, plus two, in ``el_fcache_defs.vh``).
+A SWEEP_RATE of 1 to 5 shortens this to SWEEP_RATE + 2 cycles, and any other
+value, 0 included, leaves it at 8. A credit counts the cycles of the pace
+less the steps taken, up to 32 cycles (``EL_FC_SWEEP_CATCHUP``), so steps
+that waited to issue are made up by the next ones, offered two cycles
+apart, and a pass takes 16,384 cycles as long as the steps wait for no more
+than four steps' worth of cycles at a time. A quiesce holds the credit. A step
 waits to issue only while operations of higher priority take every cycle or
-the command queue is full because el_tcp holds deliveries back.
+the queue of sweep reads is full, which it is only while an install or
+take-back copy ahead of its reads waits. The deliveries that el_tcp holds
+back do not hold the sweep. Without the credit, each cycle a step lost to a
+higher priority was lost to the pass: under the holds and timeouts of
+``test-top-holdrate-many`` a monitor (not kept in the repository) measured
+passes of about 18,300 cycles, so resident hold timeouts came out up to
+about 36,600 cycles after they fell due. With the credit the same monitor
+measured 16,384 cycles for most passes and at most 19,407.
 
 9.2 Timers
 ~~~~~~~~~~
@@ -480,8 +507,10 @@ parked or replaying way, or is delivered with a pin.
 A hold timer starts at the first visit after its segment became the lowest
 held one, so a HOLD_TMO is never early. It is emitted at most two passes and
 one tick after it falls due, one pass for the start and one for the visit
-that finds it due, which is 32,768 cycles and one tick when every step
-issues at once.
+that finds it due, which is 32,768 cycles and one tick when the steps keep
+their pace. A step that finds a timeout due while the two entries of the
+timer queue are full emits nothing and leaves the timer as it was, so the
+timeout is found again one pass later.
 
 The hold timer of an entry is read with its context, registered, compared,
 and written back from a register three cycles after its read, so that the
@@ -544,7 +573,12 @@ loads has room for it and the scan steps in flight. The scan covers the words th
 count of entries ever taken, so at most 4,096. The lowest entry of the word
 that is due (``now`` minus its start at least HOLD_TIMEOUT) leaves the
 table, and its slot, direction and aux field enter a queue of four hold
-loads toward el_ftbl. While another entry of the word is due, the scan
+loads toward el_ftbl. An entry that an eviction made or updated is not due
+until el_ftbl has acknowledged that victim's write-back, because the hold
+load reads the held bit that the write-back sets: one that falls due
+earlier, or at once after a raised timeout, leaves at a later pass. The
+entry of each victim waiting for its acknowledge is kept in a register per
+victim entry. While another entry of the word is due, the scan
 reads the word again. el_ftbl reads the slot's
 signature block and key and, if the entry is still valid and held, sends the
 flow back on the AGE_LOAD port with ``ftbl_age_hold`` set (el_ftbl unit
@@ -687,6 +721,11 @@ Test                      Case
                           the bound, at least 2,352 flows are held off chip at
                           once, and no packet record waits more than 4,000 cycles
                           from its acceptance to its delivery
+``hold_evict_stall``      The flows of ``hold_evict_rate256`` while el_tcp takes a
+                          packet record only every 150 cycles for 50,000 cycles
+                          and resident flows keep the delivery queue full: the
+                          sweep takes at least one step every 16 cycles, and
+                          every hold is ended within the bound
 ``hold_evict_end``        Flows of 64 sets hold a segment, are evicted, return and
                           end their holds on chip: no hold load names one of them
                           later than two passes and 200 cycles after its hold ended

@@ -187,7 +187,9 @@ fell due. Up to eight hold loads run at once, each in an operation of its
 own. A load locks the slot's bucket, reads its block and, if the
 slot's entry is valid with its held bit set, reads the key and sends the
 flow on the same port as a HOLD_TMO pseudo-packet with the direction and aux
-field of the request. It sends no probe: el_fcache issues the pseudo-packet
+field of the request. Every load, an AGE_LOAD included, gives its lock back
+when its key read returns, so no lookup waits behind a load that waits for
+the port. It sends no probe: el_fcache issues the pseudo-packet
 as an ordinary lookup without insert, like an AGE_LOAD, which hits the flow
 if it is on chip. A flow with its held bit set is never moved, so its slot
 stays its own while it holds segments.

@@ -190,6 +190,9 @@ waits included, and no lock wait waits for it, so the two cannot hold each
 other. The sweep and the victim check of the kick-out engine respect every
 lock, lock waits included. An operation releases its locks in the cycle its
 response enters the response queue, which is after its last write response.
+An operation that loads a flow on the age port (section 5) releases its lock
+earlier, in the cycle its last key beat is taken, because it may then wait
+for the port.
 The aging sweep and every hold load (section 5) allocate an operation slot of
 their own and lock one bucket each.
 
@@ -532,7 +535,13 @@ for exactly the loads of hold loads. The response builder does not pick an
 operation that would load a flow while that register or the builder holds
 another load, so no answer waits behind a load that waits for the port.
 el_fcache takes the port only with a free miss entry, and the answers of
-el_ftbl are the fills that free its miss entries.
+el_ftbl are the fills that free its miss entries. A load gives its bucket
+lock back once its key read has returned and waits for the port without it,
+because the lookups that would free a miss entry may wait for that lock:
+were it kept, a load in the register waiting for a miss entry, a load
+waiting for the register under its lock, and 32 lookups behind that lock
+would wait for each other for ever. The pseudo-packet is looked up again
+under locks of its own, so nothing depends on the lock meanwhile.
 
 A hold load holds its operation for a block read and a key read, about 140
 cycles at a DRAM latency of 60 cycles, so eight loads in flight serve about
@@ -715,7 +724,9 @@ port and ``el_ftbl_chk`` is bound into el_ftbl: no two operations or path
 entries hold one bucket, apart from inserts that wait for the engine or
 claim their buckets and operations in a lock wait, an operation in a lock
 wait issues no access and stays in its first phase, locks are held exactly
-while an operation is active, at most eight inserts hold the engine, the
+while an operation is active until a load gives its lock back at the last
+beat of its key read and then only answers, at most eight inserts hold the
+engine, the
 engine serves only an insert that has claimed its buckets, a search that
 gave way has moved nothing, clearing writes stay within four attempts, the
 lost-slot table holds a slot once, is updated only by the operation whose
@@ -888,6 +899,14 @@ Test                        Coverage
                             the slot's bucket first and the request's direction
                             and aux for each held flow, nothing for the others,
                             no probe and no AGE_LOAD
+``load-lock``               the flow-cache model takes the age port only while
+                            fewer than 32 lookups are open; a hold load takes
+                            the age register, a second one on bucket 2 ends
+                            its reads under the lock, and 32 lookups on bucket
+                            2 take the eight lock waits, the queue head and
+                            every miss entry at a DRAM latency of 200: every
+                            lookup is answered and both loads arrive with
+                            their fields
 ==========================  ======================================================
 
 The kick-out engine was measured with ``make test-ftbl-kick-fill`` at

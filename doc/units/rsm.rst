@@ -20,24 +20,37 @@ The unit is built from the modules listed in the following table.
 ================  ===============================================================
 Module            Content
 ================  ===============================================================
-``el_rsm_ctl``    command registers, the 32-word data buffer (``el_fifo_sram``)
-                  that carries block data in either direction, request muxes,
-                  the records sent to ``el_fcache`` and the stale slots
+``el_rsm_disp``   command window, start of commands on the engines, stale slots
                   (section 4.4)
-``el_rsm_seq``    command sequencer, one command at a time
+``el_rsm_ctl``    one command engine: command registers, the 32-word data buffer
+                  (``el_fifo_sram``) that carries block data in either
+                  direction, request muxes and the records sent to ``el_fcache``
+``el_rsm_seq``    command sequencer of an engine
 ``el_rsm_hold``   frame reads from ``el_pbuf`` and block write bursts of a hold
 ``el_rsm_rel``    block read bursts and frame writes to ``el_pbuf`` of a release
 ``el_rsm_cmp``    compare of a frame's bytes with held bytes
 ``el_rsm_list``   list record of the command, insert, coverage and release scan,
                   overlap selection
 ``el_rsm_free``   free-block cache, stack top and stack initialization
+``el_rsm_port``   turns of the engines at the record, pin, frame write, free and
+                  block return ports, packet ids back to their engines
 ``el_rsm_axi``    DRAM request merge, pending-write table, marks of failed writes,
                   list write responses
 ================  ===============================================================
 
-Commands are processed in arrival order and one at a time, since the hold
-path is off the line-rate path. The block transfers inside a command are
-pipelined in bursts of up to 16 beats.
+Three command engines (``EL_RSM_ENGINES``) run commands at once. Engine 0
+takes every command; engines 1 and 2 take RELEASE without COMPARE, SKIP and
+FREE, and have no frame store, hold copy or compare. Commands wait in a
+window of eight (``EL_RSM_WINDOW``), and each cycle the oldest command that
+may start is handed to an engine: a HOLD or a RELEASE with COMPARE when
+engine 0 is free, any other command when an engine is free, the lowest one
+above 0 first. A command may start only when no older command in the window
+and no running command has its slot, so the commands of one slot, and so of
+one flow, run one at a time in arrival order. Commands of different flows
+run in any order. A release, skip or FREE does not wait for a hold of
+another flow ahead of it, so the skips of hold timeouts go on while holds
+are stored (section 3.7). The block transfers
+inside a command are pipelined in bursts of up to 16 beats.
 
 2. Ports
 --------
@@ -60,6 +73,7 @@ Group                          Direction  Use
 ``evq_*``                      out        unused, ``evq_valid`` stays low
 ``cfg_*``, ``init_*``          in/out     base addresses, block count, stack build
 ``cnt_inc[2:0]``               out        HELD and RELEASED strobes, bit 1 (HOLD_REFUSED) low
+``hold_waiting``               out        a HOLD or a compare waits in the window for engine 0
 ``idle``                       out        no command, no DRAM transaction open
 =============================  =========  =====================================================
 
@@ -214,23 +228,53 @@ relies on these rules from ``el_tcp``:
 FREE reads the record whatever its aux count says. A flow whose context the
 flow table lost while it held segments is freed by FREE of direction 0 and
 then of direction 1, which together free every block that its record lists
-and leave the record empty (el_tcp unit document, section 3.3). Commands
-are taken in arrival order, so the two commands find the record as the
-flow's last command left it.
+and leave the record empty (el_tcp unit document, section 3.3). The
+commands of one slot run in arrival order, so the two commands find the
+record as the flow's last command left it.
 
 3.6 Progress
 ~~~~~~~~~~~~
 
-The unit waits on ``fc_*`` while it holds a refusal, a compare answer or a
-re-injected record, and it takes no command until the current one has
-ended. ``el_fcache`` queues these records apart from packet records, in four
+An engine waits on ``fc_*`` while it holds a refusal, a compare answer or a
+re-injected record, and it takes no command until its current one has
+ended. The engines take turns at each shared port, a record or pin operation
+keeps its turn until it is accepted, and a frame keeps the frame write port
+from its first word to its last. ``el_fcache`` queues these records apart from packet records, in four
 entries of their own, and delivers them to ``el_tcp`` on a port of their
 own. ``el_tcp`` takes them ahead of new records and keeps four of the six
 entries of its command queue for the commands they make, so it never stops
 taking them while this unit is busy (the el_tcp section, 5.5). Every wait of
-the unit on ``el_fcache`` therefore ends, the unit finishes each command, and
-the command queue of ``el_tcp`` drains. The unit's other waits are on DRAM,
-``el_pbuf`` and the free-block cache, none of which waits for ``el_tcp``.
+an engine on ``el_fcache`` therefore ends, each engine finishes its command,
+and the window and the command queue of ``el_tcp`` drain. The engines'
+other waits are on DRAM, ``el_pbuf`` and the free-block cache, none of which
+waits for ``el_tcp``. A frame that holds the frame write port waits only
+for its own block reads, which were issued with room in its engine's
+buffer.
+
+3.7 Rate
+~~~~~~~~
+
+At 60 cycles of DRAM latency a HOLD of a flow that holds nothing waits for
+two write responses in a row, its block's and its list record's, and takes
+engine 0 for about 150 cycles. A SKIP of one segment waits for a list read,
+its list write response and the block read, about 230 cycles, on any
+engine. Holds are therefore stored at most about once every 150 cycles, and
+the two release engines apply the skips of their hold timeouts about once
+every 115 cycles even while holds go on, so the skips keep up with the
+holds (interface specification, section 8.7). These are estimates from the
+DRAM round trips; ``test-top-holdrate`` measures the result at the top
+level, 300 holds taken from s_axis one every 139 cycles and their timeouts
+applied within the bound.
+
+The window has eight entries so that the skips pass the holds that wait for
+engine 0. el_fcache issues no new packet while a hold waits (el_fcache,
+section 3.2), but the packets already past that point, misses and fills
+among them, still make holds, and in ``test-top-holdrate-many`` up to eight
+holds waited at once. With a window of four they filled it, the skips
+behind them in the command queue of el_tcp waited with engines 1 and 2
+free, and the resident sweep of el_fcache found 26 timeouts due while its
+timer queue was full, each of which then waited a further pass; with eight
+it found none.
 
 4. DRAM use
 -----------
@@ -242,17 +286,19 @@ The block, list and stack layouts are those of the interface specification,
 section 3.3. Block ``b`` is at ``BLOCK_BASE + 2048b``, the list of slot
 ``s`` at ``LIST_BASE + 64s`` and stack entry ``k`` at ``STACK_BASE + 4k``.
 The list entry has a 15-bit block field, so BLOCKS must not exceed 32,768.
-The requests of the unit are listed in the following table.
+The requests of the unit are listed in the following table, where ``e`` is
+the index of the engine that issues the request. Read data is taken by the
+engine whose index the tag carries.
 
 ================  ===========  =====================================================
 Request           Tag          Bursts
 ================  ===========  =====================================================
 block write       0            header and frame words, up to 16 beats each
-block read        2            first burst sized from the payload length plus 96
+block read        4e + 2       first burst sized from the payload length plus 96
                                header bytes, the rest after the header arrives;
                                beats past the frame are discarded
 compare reads     2            header beat, then the words of the overlap
-list read         0            2 beats
+list read         4e           2 beats
 list write        0            2 beats, the command waits for the response
 stack build       0            up to 16 beats at 512-byte boundaries
 stack spill       0            1 beat of eight entries
@@ -260,8 +306,8 @@ stack refill      1            1 beat of up to eight entries
 ================  ===========  =====================================================
 
 Every burst stays within one 2 KiB block, list record or stack beat, so no
-burst crosses 4 KiB. A read is issued only when the data buffer has room for
-all its beats, so ``axi_rready`` is always high and the shared response
+burst crosses 4 KiB. A read is issued only when its engine's data buffer has
+room for all its beats, so ``axi_rready`` is always high and the shared response
 queue of ``el_axi_arb`` never waits on this unit. The copy from ``el_pbuf``
 issues a word read only when the buffer has room for its response, and a
 block write burst starts only when all its beats are in the buffer.
@@ -328,8 +374,9 @@ other fields      zero
 ================  ==============================================================
 
 A failed block write sets a mark on the block in ``el_rsm_axi``, which the
-put of the block clears. A hold is the only command that writes a block, and
-it puts a failed block back before it ends, so at most one mark is in use,
+put of the block clears. A hold is the only command that writes a block, it
+runs on engine 0 alone, and it puts a failed block back before it ends, so at
+most one mark is in use,
 which ``el_rsm_chk`` asserts. The table keeps four marks. A segment is listed
 only after its block writes are answered without error, so no listed block
 carries a mark, and the compare and the release do not look the marks up. A
@@ -341,8 +388,11 @@ responses of their blocks.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 All writes use one tag, so their responses return in issue order. The table
-is a queue of 16 entries, each holding the 2 KiB granule of one write from
-its address handshake to its response. A read whose granule matches a queued
+is a queue of 16 entries, each holding the 2 KiB granule of one write and
+the engine that issued it, from its address handshake to its response, which
+goes to that engine. The engines take turns at the write and read address
+channels, and a write burst keeps the write channel from its address to its
+last beat. A read whose granule matches a queued
 write, the write being presented, or the write being loaded in the same
 cycle, waits. The compare is coarse: a list read can wait for the write of
 another list record in the same granule, which costs time only. A write is
@@ -356,7 +406,7 @@ for the write response before it goes on, so its effects follow an OKAY
 response only. An error response writes the same record again, up to four
 attempts in all, and one to three errors cost only time. The write response
 of a list record is told apart from block and stack writes by the
-pending-write table, and only one list write is open at a time.
+pending-write table, and each engine has at most one list write open.
 
 When the fourth attempt fails, the record in DRAM may be the old one, the
 new one, two beats of different versions or anything else. The unit then
@@ -368,7 +418,9 @@ and the hold's refusal carries the command's own held summary and CONFLICT
 when it was a kept conflict. HOLD_REFUSED is not counted.
 
 The slot of such a record is entered in a table of four stale slots in
-``el_rsm_ctl``. A command whose slot is stale issues no list read and is
+``el_rsm_disp``, which every engine reads. Write responses come one per
+cycle, so at most one engine enters or removes a slot in a cycle. A command
+whose slot is stale issues no list read and is
 handled as if four reads had failed, except a HOLD of a flow that holds
 nothing, which writes the record afresh. An OKAY response to that write
 removes the slot from the table. The release and skip answers with nothing
@@ -386,14 +438,14 @@ That flow still holds nothing, so its next hold does not read the record
 either. A RELEASE, SKIP or FREE of another flow cannot be refused without
 losing held segments, so it writes its record again until a write is
 answered OKAY. Each failure is counted by ``el_axi_arb``, and a record whose
-writes always fail keeps the unit on that command until the next reset. A
+writes always fail keeps its engine on that command until the next reset,
+and the later commands of its slot wait with it. A
 record is thus given up only when its slot is, or can be, in the table, and
 no block is handed out twice or returned twice.
 
-Waiting costs one DRAM write latency per command, because the commands of
-other flows no longer overlap the response. At a DRAM latency of 60 cycles
-``test-rsm-rate`` falls from 1.72 to 1.26 frame bytes per busy cycle at its
-seed 31 (section 8).
+Waiting costs one DRAM write latency per command. The commands of other
+flows overlap it on the other engines, and a hold of another flow on the
+next free turn of engine 0.
 
 5. Free-block cache and initialization
 --------------------------------------
@@ -427,13 +479,13 @@ record written before the reset. After reset the unit accepts no command until
 The following items are not built in this version:
 
 * while four stale slots are kept, holds of other flows are refused, and a
-  release, skip or FREE of another flow whose list writes always fail stops
-  the unit (known issues);
+  release, skip or FREE of another flow whose list writes always fail keeps
+  its engine and the commands of its slot (known issues);
 * a list record that cannot be read in four tries leaves its blocks listed,
   and they leave the pool if a later hold of a flow that holds nothing
   writes the record afresh;
 * no event records: ``el_tcp`` writes the EVASION event;
-* one command at a time;
+* one hold at a time, on engine 0;
 * the compare takes the sequence number of a frame's first payload byte from
   the record's seq field, without the SYN offset.
 
@@ -483,23 +535,31 @@ model of the lists and the block pool. It contains a sparse DRAM model with
 random latency and backpressure, reads of different tags returned out of
 order and writes applied only when their response is sent, a packet-buffer
 model with scattered cell chains, and flow-cache and ``el_tcp`` stubs with
-random ready. It checks the order and every field of each record, the bytes
-of every re-injected frame and the kept bit of its segment header as the
-release reads it, every freed packet id and its kept mark, pin order, the
-counter strobes, and at the end that every block is on the stack or in the
-cache exactly once. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
+random ready. It checks the order of each flow's records and pin operations
+and every field of each record, the bytes of every re-injected frame and the
+kept bit of its segment header as its engine's release reads it, every freed
+packet id, its flow's order and its kept mark, the counter strobes, and at
+the end that every block is on the stack or in the cache exactly once. The
+model decides a hold's refusal for an empty pool in the order the commands
+are sent, so while the pool may run out the stub sends a hold only after the
+releases before it have ended, and the next command only after a hold that
+finds no block. ``dv/checkers/el_rsm_chk.sv`` checks every handshake, burst
 size, alignment and 4 KiB rule, write-data order, reads that overlap a write
-without response, pin balance, byte counts, idle, that no kept
-conflicting segment reaches past a later held segment, that every free
-marked kept is followed by the kept-conflict record of the same frame before
-the next marked free, and that no kept-conflict record comes without such a
-free. For the stale slots it
-checks that no list record of a kept slot is read or written except by a
-hold of a flow that holds nothing, that a record is given up only when its
-slot is kept or an entry is free, that an entry is set only by a record given
-up and cleared only by an OKAY write of such a hold, and that no slot is kept
-twice. It keeps a map of the free blocks and checks that no block is handed
-out while in use and none is returned while free. The tests are listed
+without response, that no block goes back to the cache while a write to it
+is open, pins per flow, one packet id for each frame written, byte counts,
+idle, that no kept conflicting segment reaches past a later held segment,
+that every free marked kept is followed by the kept-conflict record of the
+same frame before the next marked free, that no kept-conflict record comes
+without such a free, that no two engines run commands of one slot, and that
+a stale slot is entered or removed by one engine at a time, set only by a
+record given up and cleared only when its record is written. It keeps a map
+of the free blocks and checks that no block is handed out while in use and
+none is returned while free. ``dv/checkers/el_rsm_ctl_chk.sv``, bound into
+each engine, checks the engine's pin balance, that it takes a command only
+without a pin, that no list record of a kept slot is read or written except
+by a hold of a flow that holds nothing, that a record is given up only when
+its slot is kept or an entry is free, and that only such a hold's OKAY
+clears the entry. The tests are listed
 in the following table and run with ``make test-rsm-<name>``.
 
 ===================  ==============================================================
@@ -511,7 +571,7 @@ Test                 Content
                      frame, frames of 2,040 to 2,048 bytes over held bytes with
                      and without a difference, SKIP of both sides; refused frames
                      keep their cells
-``pool``             12 blocks: pool empty, FREE, holds again
+``pool``             12 blocks: pool empty, FREE alone, holds again
 ``free``             FREE of each direction
 ``skip``             SKIP over gaps
 ``slowb``            write responses after 300 to 700 cycles, release right after
@@ -649,21 +709,16 @@ The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
 with the refusal of a segment that reaches past a later held segment removed.
 With a DRAM latency of 60 cycles and full readiness, ``rate``
-(``make test-rsm-rate``) measures 1.26 frame bytes per busy cycle in each
+(``make test-rsm-rate``) measures 2.03 frame bytes per busy cycle in each
 direction at its seed 31, with random compares, refusals and FINs without
 payload among its commands. The same run at seeds 1, 2 and 3 measures
-1.28, 0.99 and 1.01, so the lowest figure is 0.99. Before each command
-waited for its list write response (section 4.4), the four runs measured
-1.72, 1.58, 1.10 and 1.25, and the same run at seed 31 with frames of up to
-100 bytes (``+unit=100``) fell from 0.41 to 0.28 with the wait. The earlier
-figures below were measured at seed 31 only. It measured 1.56 while each
-compared entry took a cycle for its mark check. It measured 1.89 before a hold waited for the write
-responses of its block and before the share of segments with a FIN fell from
-half to 10 percent, which makes fewer holds conflict with a held FIN. The two
-changes were not measured apart. It measured 1.91 before FINs without payload
-joined the mix and the mark check was added, and 1.70 before the early copy
-of section 3.1. Small frames gain least from the pipelined block copies,
-because each command waits for its list read and its list write. Formal
+2.16, 1.82 and 1.52, so the lowest figure is 1.52, and at seed 31 with
+frames of up to 100 bytes (``+unit=100``) 0.42. With a window of four
+commands the four runs measured 1.86, 2.04, 1.66 and 1.48, and 0.43 with
+frames of up to 100 bytes; with one engine, before this change, 1.26,
+1.28, 0.99 and 1.01. Small frames gain least
+from the pipelined block copies, because each command waits for its list
+read and its list write. Formal
 proofs of this unit have not been run. Its line and branch coverage is given
 in the Coverage document, section 3, and its synthesis before placement in
 Synthesis and timing, section 4.

@@ -74,6 +74,9 @@ pbuf_*               out   finished frames, places of held frames and refusals
                            ``pbuf_evasion`` (sections 3 and 5.3)
 disp_*               out   scan ranges, EL_RNG_* (valid/ready)
 rsm_*                out   HOLD, RELEASE, SKIP, FREE (valid/ready)
+rsm_holds_queued     out   a HOLD or a RELEASE with COMPARE is queued for
+                           el_rsm, read by el_fcache (section 1 of its
+                           document, issue priority)
 evq_*                out   EVASION, HOLD_TIMEOUT, FLOW_END events (valid/ready)
 act_ctx_*            in    el_act's drop records to el_fcache, observed
                            (valid, ready, flow, epoch, data)
