@@ -783,9 +783,10 @@ el_csr    DMA read buffer       32 x 257          1 ``fakeregfile_64x64``       
 
 The el_rsm flop bits were counted on the elaborated RTL (Yosys after
 ``proc`` and ``flatten``: flops and flop arrays, without the read registers
-of the RAM macros), 11,700 for three engines and a window of eight. The same
-count gives 4,800 for the unit of one engine, which this table listed as
-3,300, so the other units' figures may be low by a similar share.
+of the RAM macros): 11,700 for three engines and a window of eight. The same
+count gives 4,800 for a unit of one engine, where the estimate by which the
+other rows were made gives 3,300, so the other units' figures may be low by
+a similar share.
 
 The el_disp rows above and the el_disp budget below were derived for the
 per-engine regions. The linked range store of section 3.7.1 replaces the

@@ -482,12 +482,7 @@ than four steps' worth of cycles at a time. A quiesce holds the credit. A step
 waits to issue only while operations of higher priority take every cycle or
 the queue of sweep reads is full, which it is only while an install or
 take-back copy ahead of its reads waits. The deliveries that el_tcp holds
-back do not hold the sweep. Without the credit, each cycle a step lost to a
-higher priority was lost to the pass: under the holds and timeouts of
-``test-top-holdrate-many`` a monitor (not kept in the repository) measured
-passes of about 18,300 cycles, so resident hold timeouts came out up to
-about 36,600 cycles after they fell due. With the credit the same monitor
-measured 16,384 cycles for most passes and at most 19,407.
+back do not hold the sweep.
 
 9.2 Timers
 ~~~~~~~~~~

@@ -270,11 +270,7 @@ The window has eight entries so that the skips pass the holds that wait for
 engine 0. el_fcache issues no new packet while a hold waits (el_fcache,
 section 3.2), but the packets already past that point, misses and fills
 among them, still make holds, and in ``test-top-holdrate-many`` up to eight
-holds waited at once. With a window of four they filled it, the skips
-behind them in the command queue of el_tcp waited with engines 1 and 2
-free, and the resident sweep of el_fcache found 26 timeouts due while its
-timer queue was full, each of which then waited a further pass; with eight
-it found none.
+holds wait at once.
 
 4. DRAM use
 -----------
@@ -713,10 +709,7 @@ With a DRAM latency of 60 cycles and full readiness, ``rate``
 direction at its seed 31, with random compares, refusals and FINs without
 payload among its commands. The same run at seeds 1, 2 and 3 measures
 2.16, 1.82 and 1.52, so the lowest figure is 1.52, and at seed 31 with
-frames of up to 100 bytes (``+unit=100``) 0.42. With a window of four
-commands the four runs measured 1.86, 2.04, 1.66 and 1.48, and 0.43 with
-frames of up to 100 bytes; with one engine, before this change, 1.26,
-1.28, 0.99 and 1.01. Small frames gain least
+frames of up to 100 bytes (``+unit=100``) 0.42. Small frames gain least
 from the pipelined block copies, because each command waits for its list
 read and its list write. Formal
 proofs of this unit have not been run. Its line and branch coverage is given
