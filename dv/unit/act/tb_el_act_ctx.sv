@@ -131,6 +131,7 @@ module tb_el_act_ctx;
       .cmd_data          (cmd_data),
       .cmd_count         (cmd_count),
       .rsm_count         (rsm_count),
+      .sweep_count       (),
       .tcp_ctx_valid     (tcp_valid),
       .tcp_ctx_ready     (tcp_ready),
       .tcp_ctx_flow      (tcp_flow),
