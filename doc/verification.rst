@@ -303,7 +303,8 @@ top-race                         24 flows hold segments; gap fillers sent from 0
                                  hold timeouts later; the order taken per flow is read
                                  from the egress and the model follows it (skip policy)
 top-race-drop                    the same with POLICY.HOLD_DROP
-top-race-many                    the race of top-race over 48 flows
+top-race-many                    the race of top-race over 48 flows, with a timeout of
+                                 2,000 ticks, longer than the 96 holds take to store
 top-race-edge                    48 flows; the first holds alone, and the cycles from its
                                  held frame to its HOLD_TIMEOUT count give the delay the
                                  block takes; each other gap filler is sent that delay

@@ -308,8 +308,10 @@ test-top-race-drop: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race.hex
 	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race.hex $(TB_TIMERS) +hold_timeout=500 \
 	  +policy=10 +compare=$(TB_HOLD_TIMEOUT)
 
+# The 96 holds are stored one after another, about 15,000 cycles, so the timeout is
+# longer than that and the first flows' timeouts fall after the setup
 test-top-race-many: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/race-edge.hex
-	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race-edge.hex $(TB_TIMERS) +hold_timeout=500 \
+	$(TB_BASIC) +test=race +frames=$(TB_BUILD)/cases/race-edge.hex $(TB_TIMERS) +hold_timeout=2000 \
 	  +compare=$(TB_HOLD_TIMEOUT)
 
 # one flow calibrates the timeout delay; the other fillers bracket it over 8,192 cycles

@@ -33,6 +33,8 @@ class el_dram_model;
   longint             reordered;
   longint             slverr_count;
   longint             slverr_beats;
+  // error responses chosen, counted before they are sent
+  longint             slverr_chosen;
   longint             dropped;
   longint             protocol_errors;
   longint             hazards;
@@ -84,6 +86,7 @@ class el_dram_model;
     reordered       = 0;
     slverr_count    = 0;
     slverr_beats    = 0;
+    slverr_chosen   = 0;
     dropped         = 0;
     protocol_errors = 0;
     hazards         = 0;
@@ -229,10 +232,14 @@ class el_dram_model;
           errors[position].strobe == '0 &&
           !(last < errors[position].low || address > errors[position].high)) begin
         errors[position].count--;
+        slverr_chosen++;
         return SLVERR;
       end
     end
-    if (error_percent > 0 && $urandom_range(99) < error_percent) return SLVERR;
+    if (error_percent > 0 && $urandom_range(99) < error_percent) begin
+      slverr_chosen++;
+      return SLVERR;
+    end
     return OKAY;
   endfunction
 
@@ -251,6 +258,7 @@ class el_dram_model;
       end
       if (entry.count > 0) begin
         entry.count--;
+        slverr_chosen++;
         return SLVERR;
       end
     end

@@ -689,7 +689,8 @@ module el_tb_top #(
       watchdog.kick();
       read_register(REG_ERR_STATUS, value);
       read_counter(el_ref_model::AXI_ERRORS, errors);
-    end while (((value & 32'h3) == 0 || dram.errors_armed() > 0 || errors < dram.slverr_count) &&
+    end while (((value & 32'h3) == 0 || dram.errors_armed() > 0 ||
+                dram.slverr_count < dram.slverr_chosen || errors < dram.slverr_count) &&
                cycle - start < longint'(limit_cycles));
     el_report::check(dram.errors_armed() == 0,
                      $sformatf("%0d injected write errors not taken %0d cycles after the last frame",
