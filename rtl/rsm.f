@@ -7,5 +7,6 @@ rtl/rsm/el_rsm_rel.v
 rtl/rsm/el_rsm_seq.v
 rtl/rsm/el_rsm_ctl.v
 rtl/rsm/el_rsm_disp.v
+rtl/rsm/el_rsm_turn.v
 rtl/rsm/el_rsm_port.v
 rtl/rsm/el_rsm.v

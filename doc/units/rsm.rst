@@ -34,6 +34,8 @@ Module            Content
 ``el_rsm_free``   free-block cache, stack top and stack initialization
 ``el_rsm_port``   turns of the engines at the record, pin, frame write, free and
                   block return ports, packet ids back to their engines
+``el_rsm_turn``   round-robin turn at one shared port, held while a transfer or
+                  a frame is open
 ``el_rsm_axi``    DRAM request merge, pending-write table, marks of failed writes,
                   list write responses
 ================  ===============================================================

@@ -72,48 +72,29 @@ module el_rsm_port #(
     output wire idle
 );
 
-  function automatic [ENGINE_W-1:0] index_of(input [ENGINES-1:0] onehot);
-    integer position;
-    begin
-      index_of = {ENGINE_W{1'b0}};
-      for (position = 0; position < ENGINES; position = position + 1) begin
-        if (onehot[position]) index_of = position[ENGINE_W-1:0];
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Records
   // ==========================================================================
-  // Each port is taken in turns. A grant stays while its transfer waits,
-  // so an offered transfer never changes.
-  wire [ENGINES-1:0] fc_turn;
-  reg fc_hold_q;
-  reg [ENGINES-1:0] fc_held_q;
-  wire [ENGINES-1:0] fc_grant = fc_hold_q ? fc_held_q : fc_turn;
-  wire [ENGINE_W-1:0] fc_pick = index_of(fc_grant);
+  // Each port is taken in turns
+  wire [ENGINES-1:0] fc_grant;
+  wire [ENGINE_W-1:0] fc_pick;
+  wire fc_open;
 
-  el_rr_arb #(
-      .N(ENGINES)
-  ) u_fc_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (eng_fc_valid),
-      .grant (fc_turn),
-      .accept(fc_valid && fc_ready)
+  el_rsm_turn #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) u_fc_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eng_fc_valid),
+      .ready(fc_ready),
+      .last (1'b1),
+      .grant(fc_grant),
+      .pick (fc_pick),
+      .valid(fc_valid),
+      .open (fc_open)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fc_hold_q <= 1'b0;
-      fc_held_q <= {ENGINES{1'b0}};
-    end else begin
-      fc_hold_q <= fc_valid && !fc_ready;
-      fc_held_q <= fc_grant;
-    end
-  end
-
-  assign fc_valid     = |(eng_fc_valid & fc_grant);
   assign fc_pkt       = eng_fc_pkt[fc_pick*EL_PKT_W+:EL_PKT_W];
   assign fc_flow      = eng_fc_flow[fc_pick*EL_FLOW_W+:EL_FLOW_W];
   assign fc_engine    = fc_pick;
@@ -122,33 +103,25 @@ module el_rsm_port #(
   // ==========================================================================
   // Pins
   // ==========================================================================
-  wire [ENGINES-1:0] op_turn;
-  reg op_hold_q;
-  reg [ENGINES-1:0] op_held_q;
-  wire [ENGINES-1:0] op_grant = op_hold_q ? op_held_q : op_turn;
-  wire [ENGINE_W-1:0] op_pick = index_of(op_grant);
+  wire [ENGINES-1:0] op_grant;
+  wire [ENGINE_W-1:0] op_pick;
+  wire op_open;
 
-  el_rr_arb #(
-      .N(ENGINES)
-  ) u_op_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (eng_op_valid),
-      .grant (op_turn),
-      .accept(fc_op_valid && fc_op_ready)
+  el_rsm_turn #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) u_op_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eng_op_valid),
+      .ready(fc_op_ready),
+      .last (1'b1),
+      .grant(op_grant),
+      .pick (op_pick),
+      .valid(fc_op_valid),
+      .open (op_open)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_hold_q <= 1'b0;
-      op_held_q <= {ENGINES{1'b0}};
-    end else begin
-      op_hold_q <= fc_op_valid && !fc_op_ready;
-      op_held_q <= op_grant;
-    end
-  end
-
-  assign fc_op_valid  = |(eng_op_valid & op_grant);
   assign fc_op        = eng_op[op_pick*EL_FCOP_W+:EL_FCOP_W];
   assign fc_op_flow   = eng_op_flow[op_pick*EL_FLOW_W+:EL_FLOW_W];
   assign eng_op_ready = fc_op_ready ? op_grant : {ENGINES{1'b0}};
@@ -160,38 +133,27 @@ module el_rsm_port #(
   // returns the ids in frame order, so each id goes to the oldest engine
   // whose last word has passed. An engine writes its next frame only after
   // its id, so at most one id per engine is owed.
-  wire [ENGINES-1:0] wr_turn;
-  reg wr_open_q;
-  reg [ENGINES-1:0] wr_owner_q;
-  wire [ENGINES-1:0] wr_grant = wr_open_q ? wr_owner_q : wr_turn;
-  wire [ENGINE_W-1:0] wr_pick = index_of(wr_grant);
+  wire [ENGINES-1:0] wr_grant;
+  wire [ENGINE_W-1:0] wr_pick;
+  wire wr_open;
   wire wr_fire = pbuf_wr_valid && pbuf_wr_ready;
 
-  el_rr_arb #(
-      .N(ENGINES)
-  ) u_wr_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (eng_wr_valid),
-      .grant (wr_turn),
-      .accept(wr_fire && pbuf_wr_last)
+  el_rsm_turn #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W),
+      .BURST   (1)
+  ) u_wr_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eng_wr_valid),
+      .ready(pbuf_wr_ready),
+      .last (pbuf_wr_last),
+      .grant(wr_grant),
+      .pick (wr_pick),
+      .valid(pbuf_wr_valid),
+      .open (wr_open)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_open_q  <= 1'b0;
-      wr_owner_q <= {ENGINES{1'b0}};
-    end else begin
-      if (wr_fire) begin
-        wr_open_q <= !pbuf_wr_last;
-      end else if (pbuf_wr_valid) begin
-        wr_open_q <= 1'b1;
-      end
-      wr_owner_q <= wr_grant;
-    end
-  end
-
-  assign pbuf_wr_valid = |(eng_wr_valid & wr_grant);
   assign pbuf_wr_data  = eng_wr_data[wr_pick*EL_WORD_W+:EL_WORD_W];
   assign pbuf_wr_bytes = eng_wr_bytes[wr_pick*EL_BYTES_W+:EL_BYTES_W];
   assign pbuf_wr_last  = eng_wr_last[wr_pick];
@@ -236,71 +198,60 @@ module el_rsm_port #(
   // ==========================================================================
   // Frees of stored frames
   // ==========================================================================
-  wire [ENGINES-1:0] vd_turn;
-  reg vd_hold_q;
-  reg [ENGINES-1:0] vd_held_q;
-  wire [ENGINES-1:0] vd_grant = vd_hold_q ? vd_held_q : vd_turn;
-  wire [ENGINE_W-1:0] vd_pick = index_of(vd_grant);
+  wire [ENGINES-1:0] vd_grant;
+  wire [ENGINE_W-1:0] vd_pick;
+  wire vd_open;
 
-  el_rr_arb #(
-      .N(ENGINES)
-  ) u_vd_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (eng_vd_valid),
-      .grant (vd_turn),
-      .accept(pbuf_vd_valid && pbuf_vd_ready)
+  el_rsm_turn #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) u_vd_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eng_vd_valid),
+      .ready(pbuf_vd_ready),
+      .last (1'b1),
+      .grant(vd_grant),
+      .pick (vd_pick),
+      .valid(pbuf_vd_valid),
+      .open (vd_open)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vd_hold_q <= 1'b0;
-      vd_held_q <= {ENGINES{1'b0}};
-    end else begin
-      vd_hold_q <= pbuf_vd_valid && !pbuf_vd_ready;
-      vd_held_q <= vd_grant;
-    end
-  end
-
-  assign pbuf_vd_valid = |(eng_vd_valid & vd_grant);
-  assign pbuf_vd_pkt   = eng_vd_pkt[vd_pick*EL_PKT_ID_W+:EL_PKT_ID_W];
-  assign pbuf_vd_kept  = eng_vd_kept[vd_pick];
-  assign eng_vd_ready  = pbuf_vd_ready ? vd_grant : {ENGINES{1'b0}};
+  assign pbuf_vd_pkt  = eng_vd_pkt[vd_pick*EL_PKT_ID_W+:EL_PKT_ID_W];
+  assign pbuf_vd_kept = eng_vd_kept[vd_pick];
+  assign eng_vd_ready = pbuf_vd_ready ? vd_grant : {ENGINES{1'b0}};
 
   // ==========================================================================
   // Blocks back to the free cache
   // ==========================================================================
-  wire [ENGINES-1:0] put_turn;
-  reg put_hold_q;
-  reg [ENGINES-1:0] put_held_q;
-  wire [ENGINES-1:0] put_grant = put_hold_q ? put_held_q : put_turn;
-  wire [ENGINE_W-1:0] put_pick = index_of(put_grant);
+  wire [ENGINES-1:0] put_grant;
+  wire [ENGINE_W-1:0] put_pick;
+  wire put_open;
 
-  el_rr_arb #(
-      .N(ENGINES)
-  ) u_put_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (eng_put_valid),
-      .grant (put_turn),
-      .accept(put_valid && put_ready)
+  el_rsm_turn #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) u_put_turn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eng_put_valid),
+      .ready(put_ready),
+      .last (1'b1),
+      .grant(put_grant),
+      .pick (put_pick),
+      .valid(put_valid),
+      .open (put_open)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      put_hold_q <= 1'b0;
-      put_held_q <= {ENGINES{1'b0}};
-    end else begin
-      put_hold_q <= put_valid && !put_ready;
-      put_held_q <= put_grant;
-    end
-  end
-
-  assign put_valid     = |(eng_put_valid & put_grant);
   assign put_block     = eng_put_block[put_pick*EL_RSM_ENT_BLOCK_W+:EL_RSM_ENT_BLOCK_W];
   assign put_granule   = eng_put_granule[put_pick*EL_RSM_GRANULE_W+:EL_RSM_GRANULE_W];
   assign eng_put_ready = put_ready ? put_grant : {ENGINES{1'b0}};
 
-  assign idle          = !wr_open_q && (owed_count == {OWED_W{1'b0}});
+  // single transfers need no open flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_open = ^{fc_open, op_open, vd_open, put_open};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign idle = !wr_open && (owed_count == {OWED_W{1'b0}});
 
 endmodule
