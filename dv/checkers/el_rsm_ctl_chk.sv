@@ -1,5 +1,5 @@
 // ============================================================================
-// el_rsm_ctl_chk.sv : pin and stale-slot checker of one command engine
+// el_rsm_ctl_chk.sv : pin, stale-slot and list checker of one command engine
 // ============================================================================
 
 `include "el_defs.vh"
@@ -27,7 +27,19 @@ module el_rsm_ctl_chk (
     input logic                      list_given_up,
     input logic                      stale_mine,
     input logic                      stale_full,
-    input logic                      stale_remove
+    input logic                      stale_remove,
+    input logic [EL_RSM_ENTRIES-1:0] list_valid,
+    input logic [EL_RSM_ENTRIES-1:0] list_valid_s1,
+    input logic [EL_RSM_ENTRIES-1:0] list_before,
+    input logic [EL_RSM_ENTRIES-1:0] list_before_s1,
+    input logic [EL_RSM_ENTRIES-1:0] list_overlap,
+    input logic [EL_RSM_ENTRIES-1:0] list_overlap_s1,
+    input logic [EL_RSM_ENTRIES-1:0] list_later,
+    input logic [EL_RSM_ENTRIES-1:0] list_later_s1,
+    input logic [EL_RSM_ENTRIES-1:0] list_inside,
+    input logic [EL_RSM_ENTRIES-1:0] list_inside_s1,
+    input logic [EL_RSM_ENTRIES-1:0] list_past_fin,
+    input logic [EL_RSM_ENTRIES-1:0] list_past_fin_s1
 );
 
   // ==========================================================================
@@ -85,29 +97,53 @@ module el_rsm_ctl_chk (
                    (state == EL_RSM_S_LIST_B) && (cmd_op == EL_RSOP_HOLD) && cmd_fresh)
   else $error("el_rsm_ctl_chk: stale slot cleared without a fresh record");
 
+  // ==========================================================================
+  // List evaluation
+  // ==========================================================================
+  // The entry checks are registered during the scan and used at the
+  // evaluation, so they must still match the record and the command there
+  assert property (@(posedge clk) disable iff (!rst_n) (state == EL_RSM_S_EVAL) |->
+                   ({list_valid_s1, list_before_s1, list_overlap_s1, list_later_s1,
+                     list_inside_s1, list_past_fin_s1} ==
+                    {list_valid, list_before, list_overlap, list_later, list_inside,
+                     list_past_fin}))
+  else $error("el_rsm_ctl_chk: list checks changed between the scan and the evaluation");
+
 endmodule
 
 bind el_rsm_ctl el_rsm_ctl_chk u_el_rsm_ctl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .tcp_valid    (tcp_valid),
-    .tcp_ready    (tcp_ready),
-    .tcp_op       (tcp_op),
-    .fc_valid     (fc_valid),
-    .fc_flow      (fc_flow),
-    .fc_op_valid  (fc_op_valid),
-    .fc_op_ready  (fc_op_ready),
-    .fc_op        (fc_op),
-    .fc_op_flow   (fc_op_flow),
-    .put_valid    (put_valid),
-    .put_ready    (put_ready),
-    .mark_pending (mark_pending),
-    .idle         (idle),
-    .state        (state),
-    .cmd_op       (cmd_op),
-    .cmd_fresh    (u_seq.cmd_fresh),
-    .list_given_up(list_given_up),
-    .stale_mine   (stale_mine),
-    .stale_full   (stale_full),
-    .stale_remove (stale_remove)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tcp_valid       (tcp_valid),
+    .tcp_ready       (tcp_ready),
+    .tcp_op          (tcp_op),
+    .fc_valid        (fc_valid),
+    .fc_flow         (fc_flow),
+    .fc_op_valid     (fc_op_valid),
+    .fc_op_ready     (fc_op_ready),
+    .fc_op           (fc_op),
+    .fc_op_flow      (fc_op_flow),
+    .put_valid       (put_valid),
+    .put_ready       (put_ready),
+    .mark_pending    (mark_pending),
+    .idle            (idle),
+    .state           (state),
+    .cmd_op          (cmd_op),
+    .cmd_fresh       (u_seq.cmd_fresh),
+    .list_given_up   (list_given_up),
+    .stale_mine      (stale_mine),
+    .stale_full      (stale_full),
+    .stale_remove    (stale_remove),
+    .list_valid      (u_list.entry_valid),
+    .list_valid_s1   (u_list.entry_valid_s1),
+    .list_before     (u_list.entry_before),
+    .list_before_s1  (u_list.entry_before_s1),
+    .list_overlap    (u_list.entry_overlap),
+    .list_overlap_s1 (u_list.entry_overlap_s1),
+    .list_later      (u_list.entry_later),
+    .list_later_s1   (u_list.entry_later_s1),
+    .list_inside     (u_list.entry_inside),
+    .list_inside_s1  (u_list.entry_inside_s1),
+    .list_past_fin   (u_list.entry_past_fin),
+    .list_past_fin_s1(u_list.entry_past_fin_s1)
 );

@@ -71,6 +71,7 @@ module el_rsm_list (
   reg  [EL_RSM_ENTRIES-1:0] before_mask;
   reg  [EL_RSM_ENTRIES-1:0] rel_mask;
   reg  [EL_RSM_ENTRIES-1:0] ovl_mask;
+  reg                       scan_on;
 
   wire [EL_RSM_ENTRIES-1:0] entry_valid;
   wire [EL_RSM_ENTRIES-1:0] entry_same;
@@ -117,12 +118,43 @@ module el_rsm_list (
   endgenerate
 
   // ==========================================================================
+  // Entry checks, registered during the scan
+  // ==========================================================================
+  // The record and the command do not change from the scan to the
+  // evaluation that follows it. The checks are taken while the scan runs,
+  // so the serial differences are not in series with the pick and the
+  // subtraction of the trim.
+  reg [EL_RSM_ENTRIES-1:0] entry_valid_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_before_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_overlap_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_later_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_inside_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_past_fin_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_s1    <= {EL_RSM_ENTRIES{1'b0}};
+      entry_before_s1   <= {EL_RSM_ENTRIES{1'b0}};
+      entry_overlap_s1  <= {EL_RSM_ENTRIES{1'b0}};
+      entry_later_s1    <= {EL_RSM_ENTRIES{1'b0}};
+      entry_inside_s1   <= {EL_RSM_ENTRIES{1'b0}};
+      entry_past_fin_s1 <= {EL_RSM_ENTRIES{1'b0}};
+    end else if (scan_on) begin
+      entry_valid_s1    <= entry_valid;
+      entry_before_s1   <= entry_before;
+      entry_overlap_s1  <= entry_overlap;
+      entry_later_s1    <= entry_later;
+      entry_inside_s1   <= entry_inside;
+      entry_past_fin_s1 <= entry_past_fin;
+    end
+  end
+
+  // ==========================================================================
   // Scan, one entry per cycle
   // ==========================================================================
   // Entries are sorted, so once an entry lies beyond the running end every
   // later entry of the direction does too. Without take the scan only
   // measures how far held bytes cover the command's segment.
-  reg scan_on;
   reg [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
   reg [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
   reg [31:0] scan_expect;
@@ -179,12 +211,12 @@ module el_rsm_list (
       dir_count    <= {EL_AUX_COUNT_W{1'b0}};
       dir_low      <= 32'd0;
     end else if (eval) begin
-      before_mask  <= entry_before;
-      ovl_mask     <= entry_overlap;
-      full         <= &entry_valid;
-      trim_any     <= |entry_later;
-      split_any    <= |entry_inside;
-      fin_conflict <= |entry_past_fin;
+      before_mask  <= entry_before_s1;
+      ovl_mask     <= entry_overlap_s1;
+      full         <= &entry_valid_s1;
+      trim_any     <= |entry_later_s1;
+      split_any    <= |entry_inside_s1;
+      fin_conflict <= |entry_past_fin_s1;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
       take_count <= {(EL_RSM_ENTRY_IDX_W + 1) {1'b0}};
@@ -219,11 +251,10 @@ module el_rsm_list (
   end
 
   // Bytes of a kept conflicting segment before the held entry it runs into
-  wire [EL_RSM_ENTRY_IDX_W-1:0] later_index = lowest(entry_later);
-  wire [31:0] later_seq = list_record[later_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] later_lead = later_seq - cmd_seq;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EL_RSM_ENTRY_IDX_W-1:0] later_index = lowest(entry_later_s1);
+  wire [EL_LEN_W-1:0] later_seq =
+      list_record[later_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:EL_LEN_W];
+  wire [EL_LEN_W-1:0] later_lead = later_seq - cmd_seq[EL_LEN_W-1:0];
 
   always @(posedge clk) begin
     if (eval) begin
