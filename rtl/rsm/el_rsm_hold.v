@@ -62,13 +62,19 @@ module el_rsm_hold (
   reg [CW-1:0] rd_open;
   reg [BW-1:0] wr_beat;
   reg [BW-1:0] wr_burst;
+  reg [BW-1:0] wr_rest;
+  reg [BW-1:0] wr_len;
   reg wr_busy;
   reg [EL_AXI_LEN_W-1:0] wr_left;
   reg copy_run;
 
-  wire [BW-1:0] hold_beats = frame_words + 1'b1;
-  wire [BW-1:0] wr_rest = hold_beats - wr_beat;
-  wire [BW-1:0] wr_len = (wr_rest > BURST_BEATS) ? BURST_BEATS : wr_rest;
+  // The beats left and the next burst length are kept in flops, because the
+  // burst valid feeds the write pick and the pending-write checks of all
+  // engines in the same cycle.
+  wire [BW-1:0] frame_words_next =
+      cmd_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
+  wire [BW-1:0] hold_beats_next = frame_words_next + 1'b1;
+  wire [BW-1:0] wr_rest_next = wr_rest - wr_burst;
 
   wire pb_on = copy_on || load_on;
   // A load writes the frame store, which always has room
@@ -76,9 +82,9 @@ module el_rsm_hold (
       rd_known && (load_on || ((buf_count + rd_open) < BUF_DEPTH));
   wire rd_fire = copy_rd_valid && pbuf_rd_ready;
   wire rsp_word0 = pbuf_rsp_valid && (pbuf_rsp_tag == {EL_PRD_TAG_W{1'b0}});
-  wire copy_wq_valid = copy_on && !wr_busy && (wr_beat != hold_beats) && (buf_count >= wr_len);
+  wire copy_wq_valid = copy_on && !wr_busy && (wr_rest != {BW{1'b0}}) && (buf_count >= wr_len);
   wire copy_w_fire = copy_on && wr_busy && buf_out_valid && w_ready;
-  wire copy_end = copy_on && !wr_busy && (wr_beat == hold_beats);
+  wire copy_end = copy_on && !wr_busy && (wr_rest == {BW{1'b0}});
 
   assign copy_on   = copy_run;
   assign load_done = load_on && (rd_word == frame_words) && (rd_open == {CW{1'b0}});
@@ -108,6 +114,8 @@ module el_rsm_hold (
       rd_open    <= {CW{1'b0}};
       wr_beat    <= {BW{1'b0}};
       wr_burst   <= {BW{1'b0}};
+      wr_rest    <= {BW{1'b0}};
+      wr_len     <= {BW{1'b0}};
       wr_busy    <= 1'b0;
       wr_left    <= {EL_AXI_LEN_W{1'b0}};
     end else if (copy_init) begin
@@ -117,6 +125,8 @@ module el_rsm_hold (
       next_known <= 1'b0;
       rd_open    <= {CW{1'b0}};
       wr_beat    <= {BW{1'b0}};
+      wr_rest    <= hold_beats_next;
+      wr_len     <= (hold_beats_next > BURST_BEATS) ? BURST_BEATS : hold_beats_next;
       wr_busy    <= 1'b0;
     end else if (pb_on) begin
       hdr_pushed <= hdr_pushed || (copy_on && buf_in_ready);
@@ -146,6 +156,8 @@ module el_rsm_hold (
         if (wr_left == {EL_AXI_LEN_W{1'b0}}) begin
           wr_busy <= 1'b0;
           wr_beat <= wr_beat + wr_burst;
+          wr_rest <= wr_rest_next;
+          wr_len  <= (wr_rest_next > BURST_BEATS) ? BURST_BEATS : wr_rest_next;
         end
       end
     end
@@ -165,7 +177,7 @@ module el_rsm_hold (
       end
     end
     if (copy_init) begin
-      frame_words <= cmd_len[EL_LEN_W-1:5] + {{(BW - 1) {1'b0}}, (cmd_len[4:0] != 5'd0)};
+      frame_words <= frame_words_next;
     end
   end
 
