@@ -39,7 +39,10 @@ module el_rsm_ctl_chk (
     input logic [EL_RSM_ENTRIES-1:0] list_inside,
     input logic [EL_RSM_ENTRIES-1:0] list_inside_s1,
     input logic [EL_RSM_ENTRIES-1:0] list_past_fin,
-    input logic [EL_RSM_ENTRIES-1:0] list_past_fin_s1
+    input logic [EL_RSM_ENTRIES-1:0] list_past_fin_s1,
+    input logic                      cmd_check,
+    input logic                      list_all_held,
+    input logic                      list_all_held_now
 );
 
   // ==========================================================================
@@ -109,41 +112,52 @@ module el_rsm_ctl_chk (
                      list_past_fin}))
   else $error("el_rsm_ctl_chk: list checks changed between the scan and the evaluation");
 
+  // The coverage of a hold or compare is registered at the evaluation and
+  // used until the command ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_check && !(state inside {EL_RSM_S_IDLE, EL_RSM_S_LIST_REQ, EL_RSM_S_LIST_RD,
+                                                EL_RSM_S_SCAN_GO, EL_RSM_S_SCAN, EL_RSM_S_EVAL}) |->
+                   (list_all_held == list_all_held_now))
+  else $error("el_rsm_ctl_chk: registered coverage differs from the scan result");
+
 endmodule
 
 bind el_rsm_ctl el_rsm_ctl_chk u_el_rsm_ctl_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .tcp_valid       (tcp_valid),
-    .tcp_ready       (tcp_ready),
-    .tcp_op          (tcp_op),
-    .fc_valid        (fc_valid),
-    .fc_flow         (fc_flow),
-    .fc_op_valid     (fc_op_valid),
-    .fc_op_ready     (fc_op_ready),
-    .fc_op           (fc_op),
-    .fc_op_flow      (fc_op_flow),
-    .put_valid       (put_valid),
-    .put_ready       (put_ready),
-    .mark_pending    (mark_pending),
-    .idle            (idle),
-    .state           (state),
-    .cmd_op          (cmd_op),
-    .cmd_fresh       (u_seq.cmd_fresh),
-    .list_given_up   (list_given_up),
-    .stale_mine      (stale_mine),
-    .stale_full      (stale_full),
-    .stale_remove    (stale_remove),
-    .list_valid      (u_list.entry_valid),
-    .list_valid_s1   (u_list.entry_valid_s1),
-    .list_before     (u_list.entry_before),
-    .list_before_s1  (u_list.entry_before_s1),
-    .list_overlap    (u_list.entry_overlap),
-    .list_overlap_s1 (u_list.entry_overlap_s1),
-    .list_later      (u_list.entry_later),
-    .list_later_s1   (u_list.entry_later_s1),
-    .list_inside     (u_list.entry_inside),
-    .list_inside_s1  (u_list.entry_inside_s1),
-    .list_past_fin   (u_list.entry_past_fin),
-    .list_past_fin_s1(u_list.entry_past_fin_s1)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tcp_valid        (tcp_valid),
+    .tcp_ready        (tcp_ready),
+    .tcp_op           (tcp_op),
+    .fc_valid         (fc_valid),
+    .fc_flow          (fc_flow),
+    .fc_op_valid      (fc_op_valid),
+    .fc_op_ready      (fc_op_ready),
+    .fc_op            (fc_op),
+    .fc_op_flow       (fc_op_flow),
+    .put_valid        (put_valid),
+    .put_ready        (put_ready),
+    .mark_pending     (mark_pending),
+    .idle             (idle),
+    .state            (state),
+    .cmd_op           (cmd_op),
+    .cmd_fresh        (u_seq.cmd_fresh),
+    .list_given_up    (list_given_up),
+    .stale_mine       (stale_mine),
+    .stale_full       (stale_full),
+    .stale_remove     (stale_remove),
+    .list_valid       (u_list.entry_valid),
+    .list_valid_s1    (u_list.entry_valid_s1),
+    .list_before      (u_list.entry_before),
+    .list_before_s1   (u_list.entry_before_s1),
+    .list_overlap     (u_list.entry_overlap),
+    .list_overlap_s1  (u_list.entry_overlap_s1),
+    .list_later       (u_list.entry_later),
+    .list_later_s1    (u_list.entry_later_s1),
+    .list_inside      (u_list.entry_inside),
+    .list_inside_s1   (u_list.entry_inside_s1),
+    .list_past_fin    (u_list.entry_past_fin),
+    .list_past_fin_s1 (u_list.entry_past_fin_s1),
+    .cmd_check        (cmd_check),
+    .list_all_held    (list_all_held),
+    .list_all_held_now((u_list.cmd_bytes || u_list.cmd_fin) && !u_list.cover_lead[31])
 );

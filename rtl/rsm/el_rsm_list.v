@@ -30,7 +30,7 @@ module el_rsm_list (
     // hold check
     input  wire                      eval,
     output reg                       full,
-    output wire                      all_held,
+    output reg                       all_held,
     output reg  [EL_AUX_COUNT_W-1:0] dir_count,
     output reg  [              31:0] dir_low,
     output reg                       fin_conflict,
@@ -80,10 +80,18 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_later;
   wire [EL_RSM_ENTRIES-1:0] entry_inside;
   wire [EL_RSM_ENTRIES-1:0] entry_past_fin;
-  wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
-  // A FIN takes the sequence number after the payload
-  wire [              31:0] cmd_stop = cmd_end + {31'd0, cmd_fin};
+  reg  [              31:0] cmd_end;
+  reg  [              31:0] cmd_stop;
   wire                      cmd_bytes = (cmd_plen != {EL_LEN_W{1'b0}});
+
+  // Command end, taken as the scan starts
+  always @(posedge clk) begin
+    if (scan_start) begin
+      cmd_end  <= cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
+      // A FIN takes the sequence number after the payload
+      cmd_stop <= cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen} + {31'd0, cmd_fin};
+    end
+  end
 
   genvar entry;
   generate
@@ -159,7 +167,8 @@ module el_rsm_list (
   reg [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
   reg [31:0] scan_expect;
 
-  wire [EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+  reg [EL_RSM_ENTRY_W-1:0] scan_word;
+  wire [EL_RSM_ENTRY_IDX_W-1:0] scan_next = scan_index + 1'b1;
   wire [31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
   wire [                  31:0] scan_end = scan_seq +
       {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]} +
@@ -205,6 +214,7 @@ module el_rsm_list (
       ovl_mask     <= {EL_RSM_ENTRIES{1'b0}};
       before_mask  <= {EL_RSM_ENTRIES{1'b0}};
       full         <= 1'b0;
+      all_held     <= 1'b0;
       trim_any     <= 1'b0;
       split_any    <= 1'b0;
       fin_conflict <= 1'b0;
@@ -214,6 +224,7 @@ module el_rsm_list (
       before_mask  <= entry_before_s1;
       ovl_mask     <= entry_overlap_s1;
       full         <= &entry_valid_s1;
+      all_held     <= (cmd_bytes || cmd_fin) && !cover_lead[31];
       trim_any     <= |entry_later_s1;
       split_any    <= |entry_inside_s1;
       fin_conflict <= |entry_past_fin_s1;
@@ -259,6 +270,17 @@ module el_rsm_list (
   always @(posedge clk) begin
     if (eval) begin
       trim_plen <= later_lead[EL_LEN_W-1:0];
+    end
+  end
+
+  // Scan entry, read a cycle ahead to keep the select of eight entries out
+  // of the running end and the kept-entry writes. A record cleared as the
+  // scan starts is read as empty.
+  always @(posedge clk) begin
+    if (scan_start) begin
+      scan_word <= clear ? {EL_RSM_ENTRY_W{1'b0}} : list_record[0+:EL_RSM_ENTRY_W];
+    end else if (scan_on) begin
+      scan_word <= list_record[scan_next*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
     end
   end
 
@@ -324,7 +346,6 @@ module el_rsm_list (
   // Outputs
   // ==========================================================================
   assign scan_busy = scan_on || scan_start;
-  assign all_held = (cmd_bytes || cmd_fin) && !cover_lead[31];
   assign rel_any = |rel_mask;
   assign rel_last = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
   assign rel_block = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
