@@ -87,7 +87,10 @@ module el_rsm_free (
   wire do_alloc = alloc_ready && !cache_empty;
   wire do_put = put_valid && !do_alloc && !cache_full;
   wire do_refill = (free_state == EL_RSM_FREE_REFILL_PUSH) && !do_alloc && !put_valid && !cache_full;
-  wire do_spill = (free_state == EL_RSM_FREE_SPILL_POP) && !do_alloc && !put_valid && !cache_empty;
+  // A spill gives way to a put, except when the cache is full: the put
+  // cannot go in then, and waiting for it would never end
+  wire do_spill = (free_state == EL_RSM_FREE_SPILL_POP) && !do_alloc &&
+      (!put_valid || cache_full) && !cache_empty;
   wire cache_push = do_put || do_refill;
   wire cache_pop = do_alloc || do_spill;
 
@@ -292,8 +295,22 @@ module el_rsm_free (
     stack_base <= cfg_stack_base;
   end
 
-  wire [EL_AXI_ADDR_W-1:0] init_addr = stack_base +
-      {{(EL_AXI_ADDR_W - BEAT_INDEX_W - 5) {1'b0}}, init_beat, 5'd0};
+  // Initialization address registered. init_beat holds still through
+  // INIT_REQ, so a request waits there one cycle for the sum to follow it.
+  reg [EL_AXI_ADDR_W-1:0] init_addr;
+  reg init_settled;
+  always @(posedge clk) begin
+    init_addr <= stack_base + {{(EL_AXI_ADDR_W - BEAT_INDEX_W - 5) {1'b0}}, init_beat, 5'd0};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_settled <= 1'b0;
+    end else begin
+      init_settled <= (free_state == EL_RSM_FREE_INIT_REQ);
+    end
+  end
+
   wire [EL_AXI_ADDR_W-1:0] spill_addr = stack_base +
       {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, stack_top, 2'd0};
 
@@ -305,7 +322,7 @@ module el_rsm_free (
         {{(EL_AXI_ADDR_W - EL_BLOCK_W - 2) {1'b0}}, top_last[EL_BLOCK_W-1:LANE_W], 5'd0};
   end
 
-  wire init_req = (free_state == EL_RSM_FREE_INIT_REQ) && (init_beat != init_beats);
+  wire init_req = (free_state == EL_RSM_FREE_INIT_REQ) && init_settled && (init_beat != init_beats);
   assign wq_valid = init_req || (free_state == EL_RSM_FREE_SPILL_REQ);
   assign wq_addr  = init_req ? init_addr : spill_addr;
   assign wq_len   = init_req ? (init_burst - 1'b1) : {EL_AXI_LEN_W{1'b0}};
