@@ -87,8 +87,7 @@ failing.
        has -591.7 ps at the slow corner with 10,699 negative endpoints at
        commit ``9fd9138``, and -527.2 ps with 7,401 at commit ``42d4e0f``,
        before the el_disp and el_dfa path fixes (Synthesis and timing,
-       section 5). The unit runs give el_rsm -60.8 ps and el_fcache
-       -11.9 ps (section 4)
+       section 5). The unit runs give el_fcache -11.9 ps (section 4)
      - ``make synth``, ``make synth-unit``, ``make pnr``
    * - Per-landing CI time (lint, test and elab) on a shared machine
      - about 10 minutes
@@ -482,7 +481,7 @@ failing.
    * - Not built yet
      - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
        synthesis after the el_disp and el_dfa path fixes, and a unit
-       synthesis of el_fcache, el_ftbl, el_tcp, el_rsm and el_pbuf after the
+       synthesis of el_fcache, el_ftbl, el_tcp and el_pbuf after the
        off-chip hold timers of every holding flow, the key-only insert, the
        written bit of the signature entry, the held-frame places of el_pbuf,
        the 64 operations and lock waits of el_ftbl, its eight hold loads in

@@ -267,13 +267,13 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
                                              ``u_eth.out_state[19]``
-``el_rsm``     50,410    12      -60.8       ``u_ctl.cmd_pkt[40]`` to
-                                             ``u_ctl.u_list.trim_plen[10]``
+``el_rsm``     122,398   20      120.7       ``u_hold.wq_beats[0]`` of engine 0 to
+                                             ``u_free.stack_beat[150]``
 ``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
-``el_fcache``, ``el_ftbl``, ``el_tcp``, ``el_rsm`` and ``el_pbuf`` were taken
+``el_fcache``, ``el_ftbl``, ``el_tcp`` and ``el_pbuf`` were taken
 before the off-chip hold timers of el_fcache (about 3,550 Kbit of further RAM),
 the key-only insert of el_ftbl and the drop codes of flow tracking, and
 those units were not synthesized again.
@@ -287,21 +287,23 @@ gave 56,560 cells and 134.5 ps at commit ``1fad907``. The compare answer of
 a refused segment then added a branch to the classification, which gave the
 row in the table. The worst path left is the bypass of the dispatch stage's
 view into the classification, a 32-bit equality compare and the el_rsm
-command fields, and the fast corner has 705.2 ps of setup slack. The first run of el_rsm gave 46,810 cells and
--298.1 ps, and a run at commit ``51e65de`` gave 46,879 cells and -242.7 ps,
-on a path from the stack base through the address adder of the free-list
-refill, the compare with the pending writes and the read grant into the
-open-block count of the control. The free list now registers the stack
-base at its port and the refill address before the request, which gave
-47,177 cells and -45.8 ps at commit ``f1d5877``, on a path of the segment
-trim instead. A run at commit ``25743d3``, after the command engine was
-split and FINs without payload and error responses were added, gave 50,410
-cells and -113.5 ps. The row in the table was taken at commit ``abbc99b``,
-where an overlap compare also skips an entry whose block write failed. Its
-worst path is the same trim in both runs, from the command's payload length
-through the overlap test of every entry, the pick of the first later entry
-and the subtraction of its sequence number. Both negative
-paths are listed in the known issues. The row of ``el_ftbl`` was
+command fields, and the fast corner has 705.2 ps of setup slack.
+
+The row of ``el_rsm`` was taken at commit ``1b213ae``, with three command
+engines. The segment list of each engine registers its per-entry checks
+while the scan runs, the command's end as the scan starts and the coverage
+at the evaluation, and the scan reads each entry a cycle ahead. The hold
+copy keeps its beats left and its burst length in flops, and the free list
+registers its initialization address, so neither sum lies in front of the
+write pick of ``el_rsm_axi``, whose granule compare gates the reads and
+block returns of every engine. The worst path
+runs from the burst length of engine 0's hold copy through the compare
+with the buffer count, the write pick, that granule compare and the block
+return into the spill beat of the free list. The fast corner has 920.2 ps
+of setup slack. The negative path of el_fcache is listed in the known
+issues.
+
+The row of ``el_ftbl`` was
 taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
 in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
