@@ -30,7 +30,7 @@ module el_rsm_list (
     // hold check
     input  wire                      eval,
     output reg                       full,
-    output wire                      all_held,
+    output reg                       all_held,
     output reg  [EL_AUX_COUNT_W-1:0] dir_count,
     output reg  [              31:0] dir_low,
     output reg                       fin_conflict,
@@ -71,6 +71,7 @@ module el_rsm_list (
   reg  [EL_RSM_ENTRIES-1:0] before_mask;
   reg  [EL_RSM_ENTRIES-1:0] rel_mask;
   reg  [EL_RSM_ENTRIES-1:0] ovl_mask;
+  reg                       scan_on;
 
   wire [EL_RSM_ENTRIES-1:0] entry_valid;
   wire [EL_RSM_ENTRIES-1:0] entry_same;
@@ -79,10 +80,18 @@ module el_rsm_list (
   wire [EL_RSM_ENTRIES-1:0] entry_later;
   wire [EL_RSM_ENTRIES-1:0] entry_inside;
   wire [EL_RSM_ENTRIES-1:0] entry_past_fin;
-  wire [              31:0] cmd_end = cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
-  // A FIN takes the sequence number after the payload
-  wire [              31:0] cmd_stop = cmd_end + {31'd0, cmd_fin};
+  reg  [              31:0] cmd_end;
+  reg  [              31:0] cmd_stop;
   wire                      cmd_bytes = (cmd_plen != {EL_LEN_W{1'b0}});
+
+  // Command end, taken as the scan starts
+  always @(posedge clk) begin
+    if (scan_start) begin
+      cmd_end  <= cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen};
+      // A FIN takes the sequence number after the payload
+      cmd_stop <= cmd_seq + {{(32 - EL_LEN_W) {1'b0}}, cmd_plen} + {31'd0, cmd_fin};
+    end
+  end
 
   genvar entry;
   generate
@@ -117,17 +126,49 @@ module el_rsm_list (
   endgenerate
 
   // ==========================================================================
+  // Entry checks, registered during the scan
+  // ==========================================================================
+  // The record and the command do not change from the scan to the
+  // evaluation that follows it. The checks are taken while the scan runs,
+  // so the serial differences are not in series with the pick and the
+  // subtraction of the trim.
+  reg [EL_RSM_ENTRIES-1:0] entry_valid_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_before_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_overlap_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_later_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_inside_s1;
+  reg [EL_RSM_ENTRIES-1:0] entry_past_fin_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_s1    <= {EL_RSM_ENTRIES{1'b0}};
+      entry_before_s1   <= {EL_RSM_ENTRIES{1'b0}};
+      entry_overlap_s1  <= {EL_RSM_ENTRIES{1'b0}};
+      entry_later_s1    <= {EL_RSM_ENTRIES{1'b0}};
+      entry_inside_s1   <= {EL_RSM_ENTRIES{1'b0}};
+      entry_past_fin_s1 <= {EL_RSM_ENTRIES{1'b0}};
+    end else if (scan_on) begin
+      entry_valid_s1    <= entry_valid;
+      entry_before_s1   <= entry_before;
+      entry_overlap_s1  <= entry_overlap;
+      entry_later_s1    <= entry_later;
+      entry_inside_s1   <= entry_inside;
+      entry_past_fin_s1 <= entry_past_fin;
+    end
+  end
+
+  // ==========================================================================
   // Scan, one entry per cycle
   // ==========================================================================
   // Entries are sorted, so once an entry lies beyond the running end every
   // later entry of the direction does too. Without take the scan only
   // measures how far held bytes cover the command's segment.
-  reg scan_on;
   reg [EL_RSM_ENTRY_IDX_W-1:0] scan_index;
   reg [EL_RSM_ENTRY_IDX_W-1:0] keep_index;
   reg [31:0] scan_expect;
 
-  wire [EL_RSM_ENTRY_W-1:0] scan_word = list_record[scan_index*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
+  reg [EL_RSM_ENTRY_W-1:0] scan_word;
+  wire [EL_RSM_ENTRY_IDX_W-1:0] scan_next = scan_index + 1'b1;
   wire [31:0] scan_seq = scan_word[EL_RSM_ENT_SEQ_LSB+:32];
   wire [                  31:0] scan_end = scan_seq +
       {{(32 - EL_LEN_W) {1'b0}}, scan_word[EL_RSM_ENT_LEN_LSB+:EL_LEN_W]} +
@@ -173,18 +214,20 @@ module el_rsm_list (
       ovl_mask     <= {EL_RSM_ENTRIES{1'b0}};
       before_mask  <= {EL_RSM_ENTRIES{1'b0}};
       full         <= 1'b0;
+      all_held     <= 1'b0;
       trim_any     <= 1'b0;
       split_any    <= 1'b0;
       fin_conflict <= 1'b0;
       dir_count    <= {EL_AUX_COUNT_W{1'b0}};
       dir_low      <= 32'd0;
     end else if (eval) begin
-      before_mask  <= entry_before;
-      ovl_mask     <= entry_overlap;
-      full         <= &entry_valid;
-      trim_any     <= |entry_later;
-      split_any    <= |entry_inside;
-      fin_conflict <= |entry_past_fin;
+      before_mask  <= entry_before_s1;
+      ovl_mask     <= entry_overlap_s1;
+      full         <= &entry_valid_s1;
+      all_held     <= (cmd_bytes || cmd_fin) && !cover_lead[31];
+      trim_any     <= |entry_later_s1;
+      split_any    <= |entry_inside_s1;
+      fin_conflict <= |entry_past_fin_s1;
     end else if (scan_start) begin
       scan_on    <= 1'b1;
       take_count <= {(EL_RSM_ENTRY_IDX_W + 1) {1'b0}};
@@ -219,15 +262,25 @@ module el_rsm_list (
   end
 
   // Bytes of a kept conflicting segment before the held entry it runs into
-  wire [EL_RSM_ENTRY_IDX_W-1:0] later_index = lowest(entry_later);
-  wire [31:0] later_seq = list_record[later_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:32];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] later_lead = later_seq - cmd_seq;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EL_RSM_ENTRY_IDX_W-1:0] later_index = lowest(entry_later_s1);
+  wire [EL_LEN_W-1:0] later_seq =
+      list_record[later_index*EL_RSM_ENTRY_W+EL_RSM_ENT_SEQ_LSB+:EL_LEN_W];
+  wire [EL_LEN_W-1:0] later_lead = later_seq - cmd_seq[EL_LEN_W-1:0];
 
   always @(posedge clk) begin
     if (eval) begin
       trim_plen <= later_lead[EL_LEN_W-1:0];
+    end
+  end
+
+  // Scan entry, read a cycle ahead to keep the select of eight entries out
+  // of the running end and the kept-entry writes. A record cleared as the
+  // scan starts is read as empty.
+  always @(posedge clk) begin
+    if (scan_start) begin
+      scan_word <= clear ? {EL_RSM_ENTRY_W{1'b0}} : list_record[0+:EL_RSM_ENTRY_W];
+    end else if (scan_on) begin
+      scan_word <= list_record[scan_next*EL_RSM_ENTRY_W+:EL_RSM_ENTRY_W];
     end
   end
 
@@ -293,7 +346,6 @@ module el_rsm_list (
   // Outputs
   // ==========================================================================
   assign scan_busy = scan_on || scan_start;
-  assign all_held = (cmd_bytes || cmd_fin) && !cover_lead[31];
   assign rel_any = |rel_mask;
   assign rel_last = (rel_rest == {EL_RSM_ENTRIES{1'b0}});
   assign rel_block = list_record[rel_index*EL_RSM_ENTRY_W+EL_RSM_ENT_BLOCK_LSB+:EL_RSM_ENT_BLOCK_W];
