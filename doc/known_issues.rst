@@ -29,27 +29,6 @@ failing.
        entries in el_tcp and the earlier el_disp intake it took 1,183,898
        cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
        cycle is the next limit (section 3, release throughput).
-   * - ``test-top-holdrate``, ``test-top-holdrate-seeds``
-     - 300 flows each hold one segment off chip, taken at s_axis one every
-       134 cycles at 60 cycles of DRAM latency, and their hold timeouts are
-       applied one every 337 cycles, so 223 of 300 come later than
-       HOLD_TIMEOUT, 32,768 cycles and one tick after the held frame (plus
-       3,000 cycles to store the hold and 1,024 to see the timeout), the
-       latest 207,952 cycles after its frame (testbench seed 1; 221 and 223
-       at seeds 2 and 3). el_ftbl serves eight hold loads at once, and the
-       limit is now el_rsm, which runs one command at a time: a SKIP waits
-       for a list read, its list write response and a block read (about
-       228 cycles), a HOLD for two write responses (about 152), so the
-       timeouts of holds made at el_rsm's rate fall behind them.
-   * - ``test-top-holdrate-many``
-     - The same with 2,000 flows: segments taken one every 192 cycles, 1,950
-       of 1,977 timeouts late, the latest 729,739 cycles after its frame,
-       and 23 timeouts never applied, so their segments never leave. An
-       eviction that finds the flow's resident hold timeout already raised
-       makes its off-chip timer due at once, and the hold load can read the
-       flow's table entry before the victim's write-back has set its held
-       bit. It then finds the flow holding nothing and ends without a
-       pseudo-packet, and the timer is gone.
    * - ``test-fcache-line_table_stall``
      - The line-rate loads of el_fcache over el_ftbl keep 8.06 cycles a
        frame, but the lookup port holds lookups back in 56, 49 and 46
@@ -446,6 +425,25 @@ failing.
        the flows that hold off chip take more than 32,768 entries within one
        HOLD_TIMEOUT. A holding flow evicted then keeps no off-chip timer
        until it returns to the cache. No test reaches it.
+   * - Hold store rate
+     - el_rsm stores holds and compares on engine 0 alone, about 150 cycles
+       each at 60 cycles of DRAM latency, and el_fcache issues no new packet
+       while one waits for that engine, so traffic that holds a segment more
+       often than about once every 150 cycles is held back at s_axis
+       (``test-top-holdrate`` takes its 300 held segments one every 140
+       cycles, ``test-top-holdrate-many`` its 2,000 one every 154). No
+       target of the requirements is set for that load. The skips of hold
+       timeouts run on the other two engines, so the timeouts keep up.
+   * - Resident sweep pace under load
+     - A pass of the resident sweep takes 16,384 cycles while its steps wait
+       to issue for no more than the catch-up credit of 32 cycles at a
+       time. A temporary monitor on ``test-top-holdrate-many`` measured most
+       passes at 16,384 cycles and the longest at 19,407. A resident hold
+       timeout comes out within two passes and one tick of falling due, so
+       under such a load it can come out up to about 6,000 cycles past the
+       32,768 cycles of specification section 8.7. The top-level tests
+       allow 4,024 cycles more for storing the hold and seeing the timeout,
+       and none has found a late one.
    * - FIN stored late behind held segments
      - In ``test-top-loss-drop`` a FIN behind held segments is stored in the
        reassembly store thousands of cycles after it arrives, in the design
@@ -481,14 +479,12 @@ failing.
    * - Not built yet
      - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
        synthesis after the el_disp and el_dfa path fixes, and a unit
-       synthesis of el_fcache, el_ftbl, el_tcp and el_pbuf after the
-       off-chip hold timers of every holding flow, the key-only insert, the
-       written bit of the signature entry, the held-frame places of el_pbuf,
-       the 64 operations and lock waits of el_ftbl, its eight hold loads in
-       flight and its lost-slot table, so the timing of those changes is not known. el_ftbl now
-       compares the head's buckets with 64 locks and takes the lock-wait
-       decision in the cycle of the acceptance, and el_fcache_hold compares
-       the start times of eight off-chip timers in the cycle of a scan step.
+       synthesis of el_fcache, el_tcp and el_pbuf after the off-chip hold
+       timers of every holding flow, the written bit of the signature entry,
+       the held-frame places of el_pbuf and the sweep-read queue of
+       el_fcache, so the timing of those changes is not known.
+       el_fcache_hold compares the start times of eight off-chip timers in
+       the cycle of a scan step.
        The whole block, about 3.2 million cells, would need 730 to 970 GB in
        the flow and is laid out unit by unit instead (Synthesis and timing,
        section 6.1).

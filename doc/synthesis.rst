@@ -261,8 +261,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``ftbl_age_ready``
 ``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                              ``u_lane_print_high.lane_level1_s1``
-``el_ftbl``    137,360   40      214.7       ``u_ops.alloc_pick_q[2]`` to
-                                             ``u_ops.alloc_pick_q[1]``
+``el_ftbl``    236,447   40      104.6       ``u_request.out_data[0]`` to
+                                             ``u_sweep.pick_from_q[1]``
 ``el_pbuf``    61,087    52      207.9       ``u_rel.u_pt.g_macro.ram_read_bank_s1[0]``
                                              to ``u_rel.u_fb.out_data[25]``
 ``el_prs``     29,560    6       569.4       Input ``s_axis_tkeep[6]`` to
@@ -273,10 +273,15 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
-``el_fcache``, ``el_ftbl``, ``el_tcp`` and ``el_pbuf`` were taken
-before the off-chip hold timers of el_fcache (about 3,550 Kbit of further RAM),
-the key-only insert of el_ftbl and the drop codes of flow tracking, and
+``el_fcache``, ``el_tcp`` and ``el_pbuf`` were taken
+before the off-chip hold timers of el_fcache (about 3,550 Kbit of further RAM)
+and the drop codes of flow tracking, and
 those units were not synthesized again.
+The row of ``el_ftbl`` was taken at commit ``3c9fce1``, with 64 operations,
+their lock waits, eight hold loads in flight and the lost-slot table. The
+fast corner has 920.1 ps of setup slack. The hold slack before placement is
+-25.0 ps at both corners, from the read tag input into the address of the
+key-compare macro, as in the other units whose inputs drive a macro.
 The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at
 commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
 ``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow

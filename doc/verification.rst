@@ -59,10 +59,12 @@ hold m_axis tready low (a change not kept), the reserve trace stopped after
 missing, so a real hang is still caught.
 
 A segment held behind a gap that stays open until the end of a trace leaves
-no egress, so the drain does not wait for it to be stored. Before it reads
-the counters, the testbench therefore reads HELD every 500 cycles until it
-has reached the model's count, for at most 100,000 cycles, and the counter
-check then compares it as before.
+no egress, so the drain does not wait for it to be stored, and a refused or
+conflicting segment is counted at its place in its flow, which can come a
+few hundred cycles after the last frame has left. Before it reads the
+counters, the testbench therefore reads HELD, HOLD_REFUSED, EVASION and
+DROP_BLOCKED every 500 cycles until each has reached the model's count, for
+at most 100,000 cycles, and the counter check then compares them exactly.
 
 The scoreboard counts the frames still expected as the model's TX_FRAMES
 count, which grows with every frame the model queues for egress, less the

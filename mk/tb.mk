@@ -849,8 +849,6 @@ test-top-holdrate-many: $(TB_BUILD)/top/sim $(TB_RULES) $(TB_BUILD)/cases/holdra
 	$(TB_BASIC) $(TB_HOLD_RATE) +frames=$(TB_BUILD)/cases/holdrate-many.hex +holders=2000
 
 TESTS += top-holdrate top-holdrate-seeds top-holdrate-many
-# Listed in the known issues: el_rsm serves one command at a time
-XFAIL += top-holdrate top-holdrate-seeds top-holdrate-many
 
 # ----------------------------------------------------------------------------
 # Drops counted around a pending block, and the miss rate at six seeds

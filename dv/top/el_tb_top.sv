@@ -1151,17 +1151,27 @@ module el_tb_top #(
   endfunction
 
   // A segment held behind a gap that stays open leaves no egress, so the drain
-  // does not wait for it. The counters are read once HELD has caught up with
-  // the model or 100,000 cycles have passed.
+  // does not wait for it, and a refused or conflicting segment is counted at
+  // its place in its flow, which can come after the last frame that leaves.
+  // The counters are read once HELD and the counts made at those places have
+  // caught up with the model or 100,000 cycles have passed.
   task automatic wait_held();
+    int     settled[$] = '{el_ref_model::HELD, el_ref_model::HOLD_REFUSED, el_ref_model::EVASION,
+                           el_ref_model::DROP_BLOCKED};
     longint value;
     longint start = cycle;
-    read_counter(el_ref_model::HELD, value);
-    while (value < model.counter[el_ref_model::HELD] && cycle - start < 100000) begin
-      repeat (500) @(posedge clk);
-      watchdog.kick();
-      read_counter(el_ref_model::HELD, value);
-    end
+    bit     behind;
+    do begin
+      behind = 0;
+      foreach (settled[index]) begin
+        read_counter(settled[index], value);
+        if (value < model.counter[settled[index]]) behind = 1;
+      end
+      if (behind) begin
+        repeat (500) @(posedge clk);
+        watchdog.kick();
+      end
+    end while (behind && cycle - start < 100000);
   endtask
 
   // Egress frames in arrival order and the scan results, for the tshark comparison.

@@ -101,7 +101,7 @@ requirements' figures.
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
 | Hold timeout of a flow evicted from the flow cache by 3,000 new flows, SWEEP_RATE 0 and 256, HOLD_TIMEOUT 1,000 ticks of 64 cycles, testbench seed 1 | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met at commit `a00d6e1`: counted 76,307 (SWEEP_RATE 0) and 75,993 (SWEEP_RATE 256) cycles after the held frame's last beat, and the frame sent by 76,639 and 76,319, where it fell due after 64,000 | `make test-top-holdevict`, `make test-top-holdevict-sweep` |
 | Hold timeouts of flows evicted while they hold a segment, falling due off chip: 600 holds made one per 64 cycles (seeds 45 and 47, the second over a DRAM ready in 80% of the cycles) and 1,500 made one per 16 cycles (seed 46), HOLD_TIMEOUT 500 ticks of 64 cycles, over el_ftbl and a 60-cycle DRAM (unit) | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met: latest 17,312 cycles after falling due, every timeout through a hold load of el_ftbl, about 140 cycles per load and up to eight at once | `make test-fcache-hold_table` |
-| Hold timeouts of 300 TCP flows each holding one segment off chip, the segments sent back to back and their flows evicted by 3,000 new flows, HOLD_TIMEOUT 1,500 ticks of 64 cycles, 60-cycle DRAM latency, testbench seeds 1 to 3; the same with 2,000 flows | every timeout applied at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | missed: 223 of 300 late at seed 1, the latest 207,952 cycles after its frame (221 and 223 at seeds 2 and 3); with 2,000 flows 1,950 late and 23 never applied, since el_rsm runs one command at a time (known issues) | `make test-top-holdrate`, `make test-top-holdrate-seeds`, `make test-top-holdrate-many` |
+| Hold timeouts of 300 TCP flows each holding one segment off chip, the segments sent back to back and their flows evicted by 3,000 new flows, HOLD_TIMEOUT 1,500 ticks of 64 cycles, 60-cycle DRAM latency, testbench seeds 1 to 3; the same with 2,000 flows | every timeout applied at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met: at most 121,801 cycles from the held frame's last beat to its timeout at seeds 1 to 3 (121,333 and 120,842 at seeds 2 and 3), and 122,753 with 2,000 flows, against 132,856 (96,000 to fall due, 32,768 and one tick, 3,000 to store the hold and 1,024 to see the timeout) | `make test-top-holdrate`, `make test-top-holdrate-seeds`, `make test-top-holdrate-many` |
 | 4,400 TCP flows each holding one segment behind a gap and evicted, then 1,000 new UDP flows, then the 4,400 gap fillers, BLOCKS 8,192, DRAM latency 4 to 20 | every segment held, no frame kept at s_axis over 5,000 cycles, output agrees with the model and tshark | met at commit `a00d6e1`: longest wait of a frame 1,930 cycles, the UDP flows through s_axis in 10,031 cycles | `make test-top-holdmany` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 51.3% of the slots (seed 2) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
