@@ -281,15 +281,16 @@ failing.
        fewer TABLE_FULL records than refusals, as section 8.3 of the
        specification allows.
    * - el_fcache setup slack
-     - ``make synth-unit UNIT=el_fcache`` at commit ``dcacdbe`` gives
-       -11.9 ps before placement at one endpoint, the output
-       ``ftbl_age_ready``, from the issue register through the issue pick,
-       where an inverter drives 16 loads unbuffered for 238.8 ps of the
-       path (Synthesis and timing, section 4.6). The same output had
-       44.5 ps at commit ``83b12ba`` with the same issue logic. The
-       hold-timer RAM is now written from a register, and the sweep's worst
-       path has 148.9 ps. The L2 decision registers follow with 0.5 ps and
-       more, so the unit has no margin at the slow corner before placement.
+     - ``make synth-unit UNIT=el_fcache`` at commit ``3c9fce1`` gives
+       -18,391.5 ps before placement (-5,697.2 ps at the fast corner) on
+       the read address of the off-chip hold timers in ``el_fcache_hold``.
+       One gate drives the address bit to 512 register-file macros and
+       ``b_word``, 513 loads that synthesis leaves unbuffered, for 16.4 ns
+       of the path; the logic ahead of it takes 506 ps. The buffer tree and
+       the wires across the 592 timer macros that placement adds were not
+       measured. Registering the address once per group of macros would
+       shorten the net at the cost of a cycle of the scan
+       (Synthesis and timing, section 4).
    * - el_fcache size
      - The request queue keeps 72 entries, one for every request that the
        miss, victim and delete entries can have outstanding, because el_ftbl

@@ -257,8 +257,8 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_track.trk_used[223]``
 ``el_evq``     3,549     0       330.5       Input ``cfg_ring_tail[4]`` to output
                                              ``irq_set``
-``el_fcache``  219,811   190     -11.9       ``u_issue.op_valid`` to output
-                                             ``ftbl_age_ready``
+``el_fcache``  328,395   782     -18,391.5   ``u_sweep.check_held0[0]`` to
+                                             ``u_hold.b_word[0]``
 ``el_fkey``    16,062    7       293.2       Input ``cfg_hash_seed[35]`` to
                                              ``u_lane_print_high.lane_level1_s1``
 ``el_ftbl``    236,447   40      104.6       ``u_request.out_data[0]`` to
@@ -273,10 +273,15 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
 =============  ========  ======  ==========  ==========================================
 
 The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
-``el_fcache``, ``el_tcp`` and ``el_pbuf`` were taken
-before the off-chip hold timers of el_fcache (about 3,550 Kbit of further RAM)
-and the drop codes of flow tracking, and
-those units were not synthesized again.
+``el_tcp`` and ``el_pbuf`` were taken before the drop codes of flow tracking
+and the held-frame places of el_pbuf, and those units were not synthesized
+again.
+The row of ``el_fcache`` was taken at commit ``3c9fce1``, with the off-chip
+hold timers. Its worst path ends in one gate that drives a read address bit
+of the timer table to 512 register-file macros and to ``b_word``, 513 loads
+that synthesis does not buffer, for 16.4 ns of the path. The logic ahead of
+that gate takes 506 ps. The figure stands until the net is buffered or the
+address is registered per group of macros (known issues).
 The row of ``el_ftbl`` was taken at commit ``3c9fce1``, with 64 operations,
 their lock waits, eight hold loads in flight and the lost-slot table. The
 fast corner has 920.1 ps of setup slack. The hold slack before placement is
@@ -308,11 +313,10 @@ return into the spill beat of the free list. The fast corner has 920.2 ps
 of setup slack. The negative path of el_fcache is listed in the known
 issues.
 
-The row of ``el_ftbl`` was
-taken at commit ``1e7ff0c`` (section 4.5). The row of ``el_fkey`` was taken at
+Sections 4.5 and 4.6 describe the earlier runs of el_ftbl and el_fcache.
+The row of ``el_fkey`` was taken at
 commit ``15ea9aa``, where the key and the record wait beside the hash lanes
-in seven ``fakeregfile_64x64`` macros. The row of ``el_fcache`` was taken
-at commit ``dcacdbe`` (section 4.6). The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
+in seven ``fakeregfile_64x64`` macros. The hold figures of these runs at macro inputs (-25 ps) come from unbuffered
 input ports and are repaired after clock tree synthesis.
 
 4.1 el_act
