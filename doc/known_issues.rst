@@ -19,16 +19,16 @@ failing.
    * - Test
      - Reason
    * - ``test-top-reserve-rate``
-     - The reserve trace ends 312,958 cycles after its first beat at
-       testbench seed 1, 2.15 times its scan bound of 145,254 cycles
+     - The reserve trace ends 327,943 cycles after its first beat at
+       testbench seed 1, 2.25 times its scan bound of 145,254 cycles
        (Elster-DPI microarchitecture, section 3.8), where 1.25 times is
-       allowed, and s_axis is stalled in 166,398 cycles. Before the linked
-       range store of el_disp it ended after 278,838 cycles at commit
-       ``c9b3ef0`` (1.91 times), the best figure so far, and why the store
-       lengthens it has not been analysed. With two park
-       entries in el_tcp and the earlier el_disp intake it took 1,183,898
-       cycles (8.15 times). el_rsm's read-back of about 10.7 byte scans a
-       cycle is the next limit (section 3, release throughput).
+       allowed, and s_axis is stalled in 166,042 cycles. It ended after
+       312,958 cycles (2.15 times) before el_rsm ran three command engines
+       and el_fcache held new packets back while a hold waits for engine 0,
+       and after 278,838 cycles at commit ``c9b3ef0`` (1.91 times), before
+       the linked range store of el_disp; neither change has been
+       analysed for this trace. With two park entries in el_tcp and the
+       earlier el_disp intake it took 1,183,898 cycles (8.15 times).
    * - ``test-fcache-line_table_stall``
      - The line-rate loads of el_fcache over el_ftbl keep 8.06 cycles a
        frame, but the lookup port holds lookups back in 56, 49 and 46
@@ -352,7 +352,7 @@ failing.
    * - Release throughput
      - ``make test-top-reserve-rate`` ends 278,838 cycles after the first
        beat at testbench seed 1 at commit ``5db2ea0``, with s_axis stalled
-       in 182,492 of them (312,958 at the current design, section 1),
+       in 182,492 of them (327,943 at the current design, section 1),
        against the release bound of 145,254 cycles and
        the limit of 1.25 times the bound, 181,567 cycles (Elster-DPI
        microarchitecture, section 3.8). With two park entries the trace
@@ -362,9 +362,11 @@ failing.
        2 and 3 took 270,814, 275,644 and 291,774 cycles, and a probe run
        found the range port from el_tcp stalled in about 98% of the cycles
        after the gaps were filled while the range at the head of el_disp
-       waited for its engine. el_rsm's read-back, about 10.7 byte scans a
-       cycle with two DFAs, is the next limit. Seeds 2 and 3 were not
-       measured after the range queues.
+       waited for its engine. el_rsm now reads back on three engines
+       (about 32 byte scans a cycle with two DFAs by the microarchitecture's
+       estimate, section 3.8), so its read-back is no longer the first
+       limit, and the trace did not end sooner; no probe has looked for the
+       limit since. Seeds 2 and 3 were not measured after the range queues.
    * - Epoch order at the top level
      - el_tcp hands a range to el_disp only after the context writes
        queued ahead of it have been granted (el_tcp unit document, section

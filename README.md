@@ -112,7 +112,7 @@ requirements' figures.
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, and nine replace loads of one slot past an idle flow, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace`, `make test-top-reload` |
 | Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.3 Gb/s) accepted, s_axis tready low 7,966 cycles at commit `a00d6e1`, egress, events and counters agree | `make test-top-target3` |
-| Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 312,958 cycles, 2.15 times the bound of 145,254 cycles, s_axis stalled 166,398 cycles (seed 1) at the current design; best 278,838 cycles, 1.91 times, at commit `c9b3ef0` before it, and 8.15 times before the release path was widened | `make test-top-reserve-rate` |
+| Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 327,943 cycles, 2.25 times the bound of 145,254 cycles, s_axis stalled 166,042 cycles (seed 1) at the current design, 312,958 cycles (2.15 times) before el_rsm ran three command engines; best 278,838 cycles, 1.91 times, at commit `c9b3ef0`, and 8.15 times before the release path was widened | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; three later runs on the shared machine were stopped, the last after 2 hours 58 minutes in the fourth of more than 50 modules that ABC maps one at a time, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
 | Routed unit at full size, setup and hold slack (recovery and removal included) at the slow (WC) and fast (BC) corners, router violations, unrouted nets | no negative slack, no violation, every net routed | met for the four units laid out, each at its current RTL. el_evq: setup 430.0 ps WC and 715.6 ps BC, hold 41.9 ps WC and 28.9 ps BC, 5,798 cells, at commit `3580610`. el_csr: setup 31.2 ps WC and 578.7 ps BC, hold 44.2 ps WC and 14.4 ps BC, 29,211 cells, at commit `c80d66f`. el_fkey: setup 302.1 ps WC and 906.5 ps BC, hold 31.4 ps WC and 21.3 ps BC, 19,729 cells, at commit `f7bac78`. el_prs: setup 421.6 ps WC and 710.4 ps BC, hold 23.1 ps WC and 19.8 ps BC, 35,584 cells, at commit `f7bac78`. All four have 0 router violations and 0 unrouted nets. el_tcp, el_pbuf, el_act, el_disp, el_rsm, el_fcache, el_ftbl and el_dfa are not laid out (Synthesis and timing, section 6.2) | `make pnr UNIT=el_evq`, `make pnr UNIT=el_csr`, `make pnr UNIT=el_fkey`, `make pnr UNIT=el_prs` |
