@@ -92,7 +92,7 @@ requirements' figures.
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, random payload | at least 0.75 B/cycle | 0.942 B/cycle | `make test-dfa-wide4` |
 | Scan rate per engine, 256-rule set in 4 DFAs of 64 rules, text with rule samples | at least 0.75 B/cycle | 0.862 B/cycle | `make test-dfa-wide4-text` |
 | 50 Gb/s without backpressure, 4,096 flows, 200,000 cycles | no tready-low cycle | met: no tready-low cycle, 2,082,817 bytes offered | `make test-top-target1` |
-| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at commit `a00d6e1` 0.917 at seed 1 and 0.916 at seed 5, the other seeds not run since | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
+| Scan rate per engine through the whole block, 256-rule set in 4 DFAs, window after the flow setup, testbench timing seeds 1 to 8 | at least 0.75 B/cycle at every seed | met: lowest 0.913 B/cycle (seed 1), 0.913 to 0.921 over the eight seeds at commit `c9b3ef0`, before the linked range store of el_disp; at commit `954b64b` 0.918 at seed 1 and 0.919 at seed 5, the other seeds not run since | `make test-top-target2-seeds` (CI runs `test-top-target2` and `test-top-target2-seed5`) |
 | New flows at the minimum-frame rate, every one evicting a dirty context, 60-cycle DRAM latency, over a table model that answers every request in 140 cycles (unit) | at most 8 cycles per new flow | 8.00 cycles | `make test-fcache-line_rate` |
 | Flow cache over the flow table, one frame per 8.06 cycles, every miss evicting a written context, 60-cycle DRAM latency, seeds 36, 1 and 7 in turn (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame for evicted known flows and for new flows at seeds 36, 1 and 7 | `make test-fcache-line_table` |
 | The same over a DRAM ready in 80% of the cycles, seeds 1, 2 and 3 (unit) | at most 8.06 cycles a frame | met: 8.06 cycles a frame in both phases at seeds 1, 2 and 3 | `make test-fcache-line_table_ready` |
@@ -101,7 +101,7 @@ requirements' figures.
 | Hold timeout at SWEEP_RATE 0 and 256, HOLD_TIMEOUT 100 ticks of 4 cycles | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | applied 27,763 and 27,756 cycles after the held frame's last beat | `make test-top-hold-sweep0`, `make test-top-hold-sweep256` |
 | Hold timeout of a flow evicted from the flow cache by 3,000 new flows, SWEEP_RATE 0 and 256, HOLD_TIMEOUT 1,000 ticks of 64 cycles, testbench seed 1 | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met at commit `a00d6e1`: counted 76,307 (SWEEP_RATE 0) and 75,993 (SWEEP_RATE 256) cycles after the held frame's last beat, and the frame sent by 76,639 and 76,319, where it fell due after 64,000 | `make test-top-holdevict`, `make test-top-holdevict-sweep` |
 | Hold timeouts of flows evicted while they hold a segment, falling due off chip: 600 holds made one per 64 cycles (seeds 45 and 47, the second over a DRAM ready in 80% of the cycles) and 1,500 made one per 16 cycles (seed 46), HOLD_TIMEOUT 500 ticks of 64 cycles, over el_ftbl and a 60-cycle DRAM (unit) | at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met: latest 17,312 cycles after falling due, every timeout through a hold load of el_ftbl, about 140 cycles per load and up to eight at once | `make test-fcache-hold_table` |
-| Hold timeouts of 300 TCP flows each holding one segment off chip, the segments sent back to back and their flows evicted by 3,000 new flows, HOLD_TIMEOUT 1,500 ticks of 64 cycles, 60-cycle DRAM latency, testbench seeds 1 to 3; the same with 2,000 flows | every timeout applied at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met: at most 121,801 cycles from the held frame's last beat to its timeout at seeds 1 to 3 (121,333 and 120,842 at seeds 2 and 3), and 122,753 with 2,000 flows, against 132,856 (96,000 to fall due, 32,768 and one tick, 3,000 to store the hold and 1,024 to see the timeout) | `make test-top-holdrate`, `make test-top-holdrate-seeds`, `make test-top-holdrate-many` |
+| Hold timeouts of 300 TCP flows each holding one segment off chip, the segments sent back to back and their flows evicted by 3,000 new flows, HOLD_TIMEOUT 1,500 ticks of 64 cycles, 60-cycle DRAM latency, testbench seeds 1 to 3; the same with 2,000 flows | every timeout applied at most 32,768 cycles and one tick after it falls due (specification, section 8.7) | met at commit `954b64b`: the latest timeout 121,801 cycles after its held frame's last beat at seed 1, 121,333 and 118,961 at seeds 2 and 3, and 122,753 with 2,000 flows, against 132,856 (96,000 to fall due, 32,768 and one tick, 3,000 to store the hold and 1,024 to see the timeout) | `make test-top-holdrate`, `make test-top-holdrate-seeds`, `make test-top-holdrate-many` |
 | 4,400 TCP flows each holding one segment behind a gap and evicted, then 1,000 new UDP flows, then the 4,400 gap fillers, BLOCKS 8,192, DRAM latency 4 to 20 | every segment held, no frame kept at s_axis over 5,000 cycles, output agrees with the model and tshark | met at commit `a00d6e1`: longest wait of a frame 1,930 cycles, the UDP flows through s_axis in 10,031 cycles | `make test-top-holdmany` |
 | Flow table at FLOWS_LOG2 = 16, F flows into 2F slots (unit) | no TABLE_FULL | none at seeds 7, 1 and 2; first refusal at 51.3% of the slots (seed 2) | `make test-ftbl-kick-fill` |
 | Later frames of refused flows at a full table, 24 flows, 60-cycle DRAM latency (unit) | at most 8 cycles per frame | 3.56 cycles, no search | `make test-ftbl-refused` |
@@ -111,7 +111,7 @@ requirements' figures.
 | Every register word of the register table at the APB port of el_top, after the power-on reset, after a reset that follows writes of every RW field and after a reset that follows traffic, on the default build and on the `EL_ASAP7` build with the RAM macro models | every word reads its listed reset value | met: 104 of 104 words at all three points on both builds (testbench seed 1) | `make test-top-regs`, `make test-top-regs-asap7` |
 | Sent and scanned stream bytes and matches against tshark's TCP stream following | agree | agree in the 18 tests named (2,600-flow cache trace: 740,245 bytes, 2,600 matches) | `make test-top-reserve`, `make test-top-loss`, `make test-top-finhold`, `make test-top-reorder`, `make test-top-wrap`, `make test-top-inorder`, `make test-top-blocked`, `make test-top-cache`, `make test-top-evict`, `make test-top-teardown`, `make test-top-aging`, `make test-top-tablefull`, `make test-top-tablefull-drop`, `make test-top-kickout`, `make test-top-synreuse`, `make test-top-rstsyn`, `make test-top-rstwindow`, `make test-top-span3` |
 | Rule-set loads in mid-traffic, normal and replace mode, and nine replace loads of one slot past an idle flow, against the reference model | agree | agree (egress, events, counters, GEN_FLOWS, frame accounting, in-sequence bytes) | `make test-top-swap`, `make test-top-replace`, `make test-top-reload` |
-| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.05 B/cycle (48.3 Gb/s) accepted, s_axis tready low 7,966 cycles at commit `a00d6e1`, egress, events and counters agree | `make test-top-target3` |
+| Reorder throughput, 4,096 flows, 5% of data segments displaced by one to four places within their flow, 1% duplicated, 200,000 cycles after a warm-up of a third of the trace | at least 45 Gb/s (9.375 B/cycle accepted), output agrees with the model | met: 10.27 B/cycle (49.3 Gb/s) accepted, s_axis tready low 3,342 cycles at commit `954b64b`, egress, events and counters agree | `make test-top-target3` |
 | Release of held segments, 40 flows of eight 1,500-byte segments each with their gaps filled close together and line-rate traffic behind them | complete within 1.25 times the scan bound (Verification, section 4.1) | missed: 327,943 cycles, 2.25 times the bound of 145,254 cycles, s_axis stalled 166,042 cycles (seed 1) at the current design, 312,958 cycles (2.15 times) before el_rsm ran three command engines; best 278,838 cycles, 1.91 times, at commit `c9b3ef0`, and 8.15 times before the release path was widened | `make test-top-reserve-rate` |
 | Worst setup slack before placement, slow corner, per unit | not negative | see `doc/synthesis.rst` | `make synth-unit UNIT=<unit>` |
 | Worst setup slack before placement, slow corner, whole block | not negative | missed: -527.2 ps and 7,401 negative endpoints at the second run (3,217,030 cells, 466 macros), -591.7 ps at the first; three later runs on the shared machine were stopped, the last after 2 hours 58 minutes in the fourth of more than 50 modules that ABC maps one at a time, so no figure exists for the current RTL (Synthesis and timing, sections 5 and 7) | `make synth` |
