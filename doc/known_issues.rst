@@ -385,8 +385,9 @@ failing.
        segment and a partial copy of it can hold the port for that long.
        The admission check at the port now also compares the packet's
        sequence number with ``N`` of the delivered context and of the
-       history view, two 32-bit subtractions in front of ``fc_ready``. No
-       synthesis of el_tcp was run after the change.
+       history view, two 32-bit subtractions in front of ``fc_ready``.
+       el_tcp meets the clock before placement with them (Synthesis and
+       timing, section 4).
    * - Retransmission drop state in el_pbuf
      - The retransmission table (2,048 x 7), the drop bits (2,048 x 2) and
        the held frame table (2,048 x 3) of el_pbuf's release dispatch are
@@ -482,12 +483,10 @@ failing.
    * - Not built yet
      - A layout of every unit but el_evq, el_csr, el_fkey and el_prs, a full-block
        synthesis after the el_disp and el_dfa path fixes, and a unit
-       synthesis of el_fcache, el_tcp and el_pbuf after the off-chip hold
-       timers of every holding flow, the written bit of the signature entry,
-       the held-frame places of el_pbuf and the sweep-read queue of
-       el_fcache, so the timing of those changes is not known.
-       el_fcache_hold compares the start times of eight off-chip timers in
-       the cycle of a scan step.
+       synthesis of el_pbuf after its held-frame places, so the timing of
+       that change is not known. el_fcache was synthesized with its
+       off-chip hold timers, but the figure is dominated by an unbuffered
+       net (el_fcache setup slack, above).
        The whole block, about 3.2 million cells, would need 730 to 970 GB in
        the flow and is laid out unit by unit instead (Synthesis and timing,
        section 6.1).

@@ -269,13 +269,13 @@ Unit           Cells     Macros  Slack (ps)  Worst path (start to end)
                                              ``u_eth.out_state[19]``
 ``el_rsm``     122,398   20      120.7       ``u_hold.wq_beats[0]`` of engine 0 to
                                              ``u_free.stack_beat[150]``
-``el_tcp``     56,622    0       100.5       ``dp_divert`` to ``dp_c0_seq[11]``
+``el_tcp``     87,364    6       40.2        ``dp_flow[10]`` to
+                                             ``u_park.tail_bypass``
 =============  ========  ======  ==========  ==========================================
 
-The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The rows of
-``el_tcp`` and ``el_pbuf`` were taken before the drop codes of flow tracking
-and the held-frame places of el_pbuf, and those units were not synthesized
-again.
+The row of ``el_disp`` was taken at commit ``fd52f9f`` (section 4.4). The row of
+``el_pbuf`` was taken before its held-frame places, and the unit was not
+synthesized again.
 The row of ``el_fcache`` was taken at commit ``3c9fce1``, with the off-chip
 hold timers. Its worst path ends in one gate that drives a read address bit
 of the timer table to 512 register-file macros and to ``b_word``, 513 loads
@@ -287,17 +287,11 @@ their lock waits, eight hold loads in flight and the lost-slot table. The
 fast corner has 920.1 ps of setup slack. The hold slack before placement is
 -25.0 ps at both corners, from the read tag input into the address of the
 key-compare macro, as in the other units whose inputs drive a macro.
-The row of ``el_tcp`` was taken at commit ``e746d2c``. Its first run, at
-commit ``01a0a0d``, gave 52,167 cells and -80.1 ps, and a run at commit
-``9948275`` gave 56,204 cells and -30.9 ps, from the classify stage's flow
-handle through its compares with the dispatch stage and the park table into
-the new view. Both compares are now made a cycle ahead, as the record is
-loaded into the classify stage (the el_tcp unit document, section 1), which
-gave 56,560 cells and 134.5 ps at commit ``1fad907``. The compare answer of
-a refused segment then added a branch to the classification, which gave the
-row in the table. The worst path left is the bypass of the dispatch stage's
-view into the classification, a 32-bit equality compare and the el_rsm
-command fields, and the fast corner has 705.2 ps of setup slack.
+The row of ``el_tcp`` was taken at commit ``3c9fce1``, with the drop codes
+of flow tracking, the count of holds queued for el_rsm and the released
+segments of a blocked flow classified as in-order segments. Its worst path
+runs from the flow handle of the dispatch stage to the tail bypass of the
+park table, and the fast corner has 858.9 ps of setup slack.
 
 The row of ``el_rsm`` was taken at commit ``1b213ae``, with three command
 engines. The segment list of each engine registers its per-entry checks
