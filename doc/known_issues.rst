@@ -84,7 +84,9 @@ failing.
        329 tests (test-top-regs-asap7 on a simulator of its own, el_top
        with the ASAP7 RAM macro models) and no other build, 27 and 39, and at
        commit ``2a77ca4``, with 343 tests beside other simulator builds at a
-       load average of 8 to 25, 46 and 73 (Verification, section 7)
+       load average of 8 to 25, 46 and 73, and at commit ``954b64b``, with
+       345 tests beside unit syntheses and simulator builds at a load
+       average of 1 to 11, 38 and 67 (Verification, section 7)
      - ``.ci/run``
 
 3. Missing features and weaknesses

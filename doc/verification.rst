@@ -1098,6 +1098,9 @@ Commit      Shared with             Tests, mutants, proofs         Test     Whol
 ``2a77ca4`` unit and top-level      337 passed, 6 known failures,  46       73
             builds, load 8 to 25    54 killed, 4 proved, 2 gone,
                                     20 of 20
+``954b64b`` unit syntheses and      343 passed, 2 known failures,  38       67
+            top-level builds, load  54 killed, 4 proved, 2 gone,
+            1 to 11                 20 of 20
 =========== ======================= ============================== ======== ========
 
 The ten-minute aim is met on a lightly loaded machine and missed when the
