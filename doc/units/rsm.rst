@@ -707,11 +707,11 @@ The read-overlap assertion was checked to fire by running ``slowb`` with the
 pending check removed, and the kept-conflict assertion by running ``split``
 with the refusal of a segment that reaches past a later held segment removed.
 With a DRAM latency of 60 cycles and full readiness, ``rate``
-(``make test-rsm-rate``) measures 2.03 frame bytes per busy cycle in each
+(``make test-rsm-rate``) measures 1.97 frame bytes per busy cycle in each
 direction at its seed 31, with random compares, refusals and FINs without
 payload among its commands. The same run at seeds 1, 2 and 3 measures
-2.16, 1.82 and 1.52, so the lowest figure is 1.52, and at seed 31 with
-frames of up to 100 bytes (``+unit=100``) 0.42. Small frames gain least
+2.14, 1.74 and 1.57, so the lowest figure is 1.57, and at seed 31 with
+frames of up to 100 bytes (``+unit=100``) 0.48. Small frames gain least
 from the pipelined block copies, because each command waits for its list
 read and its list write. Formal
 proofs of this unit have not been run. Its line and branch coverage is given
