@@ -265,7 +265,7 @@ the two release engines apply the skips of their hold timeouts about once
 every 115 cycles even while holds go on, so the skips keep up with the
 holds (interface specification, section 8.7). These are estimates from the
 DRAM round trips; ``test-top-holdrate`` measures the result at the top
-level, 300 holds taken from s_axis one every 139 cycles and their timeouts
+level, 300 holds taken from s_axis one every 140 cycles and their timeouts
 applied within the bound.
 
 The window has eight entries so that the skips pass the holds that wait for
